@@ -1,0 +1,48 @@
+# Mealworm-FTL build
+
+SHELL      := /bin/bash
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+
+RTL_F      := rtl/mw.f
+VFLAGS     := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+              -CFLAGS -O1 -Irtl -j $(JOBS)
+
+UNITS      := $(notdir $(wildcard dv/unit/*))
+
+.PHONY: all lint test elab mutants model unit clean
+
+all: lint test elab
+
+# Verilator -Wall and slang on the shipped build
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/verilator.vlt -f $(RTL_F) --top-module mw_top
+	$(SLANG) -q -f $(RTL_F) --top mw_top -Werror
+
+# Yosys elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+# Unit and top-level tests
+test:
+	scripts/run_tests.sh $(BUILD)
+
+# One unit testbench: make unit U=mapc
+unit:
+	@test -n "$(U)" || (echo "set U=<unit>"; exit 1)
+	mkdir -p $(BUILD)/unit/$(U)
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(U) -f dv/unit/$(U)/files.f --top-module tb_$(U) -o sim > $(BUILD)/unit/$(U)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(U)/build.log; exit 1)
+	$(BUILD)/unit/$(U)/sim +verilator+seed+1 $(PLUSARGS)
+
+mutants:
+	scripts/mutants.py run
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)
