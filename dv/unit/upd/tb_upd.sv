@@ -1,0 +1,728 @@
+// Map update pipeline testbench
+
+module tb_upd;
+  import mw_pkg::*;
+
+  localparam int unsigned NumIndexes = 512;
+  localparam int unsigned IndexBase = 32'h0000_1238;
+  localparam int unsigned NumSbs = 8;
+  localparam logic [39:0] MapBase = 40'h01_0000_0000;
+  localparam logic [39:0] BitmapBase = 40'h02_0000_0000;
+  localparam int unsigned TargetCycles = 16;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  cfg_t                          cfg;
+  logic                          stop;
+  upd_req_t  [NumUpdSources-1:0] req;
+  logic      [NumUpdSources-1:0] req_valid;
+  logic      [NumUpdSources-1:0] req_ready;
+  upd_done_t                     done;
+  logic                          done_valid;
+  mapc_req_t                     mapc_req;
+  logic                          mapc_valid;
+  logic                          mapc_ready;
+  mapc_rsp_t                     mapc_rsp;
+  logic                          mapc_rsp_valid;
+  cnt_upd_t                      cnt;
+  logic                          cnt_valid;
+  logic                          cnt_ready;
+  jrec_t                         jrec;
+  logic                          jrec_valid;
+  logic                          jrec_ready;
+
+  mw_upd dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .cfg_i            (cfg),
+    .stop_i           (stop),
+    .req_i            (req),
+    .req_valid_i      (req_valid),
+    .req_ready_o      (req_ready),
+    .done_o           (done),
+    .done_valid_o     (done_valid),
+    .mapc_req_o       (mapc_req),
+    .mapc_valid_o     (mapc_valid),
+    .mapc_ready_i     (mapc_ready),
+    .mapc_rsp_i       (mapc_rsp),
+    .mapc_rsp_valid_i (mapc_rsp_valid),
+    .cnt_o            (cnt),
+    .cnt_valid_o      (cnt_valid),
+    .cnt_ready_i      (cnt_ready),
+    .jrec_o           (jrec),
+    .jrec_valid_o     (jrec_valid),
+    .jrec_ready_i     (jrec_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Test knobs
+  // ---------------------------------------------------------------------------
+
+  bit          perf_latency = 0;
+  int unsigned mapc_ready_pct = 70;
+  int unsigned cnt_ready_pct = 70;
+  int unsigned jrec_ready_pct = 60;
+  int unsigned gen_pct [NumUpdSources] = '{60, 10, 10};
+  int unsigned budget [NumUpdSources] = '{0, 0, 0};
+  int unsigned reloc_pct = 30;
+  int unsigned trim_max = 32;
+  longint      cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+
+  logic [SbWidth-1:0] sb_list [NumSbs] = '{11'd0, 11'd3, 11'd100, 11'd511, 11'd512, 11'd1024,
+                                           11'd2046, 11'd2047};
+  int unsigned        sb_next_low [NumSbs];
+
+  map_entry_t  model_map [NumIndexes];
+  map_entry_t  prior_map [NumIndexes];
+  map_entry_t  snapshot_map [NumIndexes];
+  int          model_cnt [logic [SbWidth-1:0]];
+  int          sink_cnt [logic [SbWidth-1:0]];
+  bit          ppa_seen [ppa_t];
+  int unsigned owner_src [NumIndexes];
+  int unsigned owner_cnt [NumIndexes];
+
+  typedef struct {
+    upd_op_e     op;
+    logic [7:0]  tag;
+    logic        ok;
+    int unsigned nrec;
+    int unsigned seen;
+    int unsigned first;
+    int unsigned count;
+  } op_t;
+
+  op_t         pending_ops [NumUpdSources][$];
+  jrec_t       expected_rec [NumUpdSources][$];
+  jrec_t       observed_rec [$];
+  logic [7:0]  next_tag [NumUpdSources];
+  int unsigned dones_seen = 0;
+  int unsigned records_seen = 0;
+  int unsigned mismatches_seen = 0;
+  int unsigned empty_trims_seen = 0;
+
+  function automatic ppa_t fresh_ppa();
+    int unsigned k;
+    ppa_t ppa;
+    k = $urandom_range(0, NumSbs - 1);
+    ppa = ppa_t'({sb_list[k], 19'(sb_next_low[k])});
+    sb_next_low[k] = sb_next_low[k] + 1;
+    ppa_seen[ppa] = 1'b1;
+    return ppa;
+  endfunction
+
+  function automatic logic [39:0] map_addr(int unsigned idx);
+    return MapBase + 40'(4 * (IndexBase + idx));
+  endfunction
+
+  function automatic logic [39:0] bit_addr(ppa_t ppa);
+    return BitmapBase + 40'({ppa[PpaWidth-1:5], 2'b00});
+  endfunction
+
+  // Apply one unit to the model map and its counts
+  function automatic void model_apply(int unsigned idx, map_entry_t entry);
+    map_entry_t old;
+    old = model_map[idx];
+    if (old != entry) begin
+      if (entry.valid) model_cnt[entry.ppa.block] = model_cnt[entry.ppa.block] + 1;
+      if (old.valid) model_cnt[old.ppa.block] = model_cnt[old.ppa.block] - 1;
+    end
+    prior_map[idx] = old;
+    model_map[idx] = entry;
+  endfunction
+
+  function automatic jrec_t make_rec(jr_type_e typ, int unsigned idx, map_entry_t old,
+                                     map_entry_t entry);
+    jrec_t rec;
+    rec = '0;
+    rec.typ = typ;
+    rec.map_idx = MapIdxWidth'(IndexBase + idx);
+    rec.old_loc = '{valid: old.valid, ppa: old.ppa};
+    rec.new_loc = '{valid: entry.valid, ppa: entry.ppa};
+    return rec;
+  endfunction
+
+  function automatic bit index_free(int unsigned s, int unsigned idx);
+    return (owner_cnt[idx] == 0) || (owner_src[idx] == s);
+  endfunction
+
+  function automatic void claim(int unsigned s, int unsigned first, int unsigned count);
+    for (int unsigned i = first; i < first + count; i++) begin
+      owner_src[i] = s;
+      owner_cnt[i] = owner_cnt[i] + 1;
+    end
+  endfunction
+
+  // Build the next request of a source and predict its outcome
+  function automatic bit make_req(int unsigned s, output upd_req_t r);
+    op_t op;
+    int unsigned idx;
+    bit found;
+    r = '0;
+    op = '{op: UpdHost, tag: next_tag[s], ok: 1'b1, nrec: 0, seen: 0, first: 0, count: 0};
+    r.tag = next_tag[s];
+    found = 1'b0;
+    for (int t = 0; t < 8 && !found; t++) begin
+      idx = $urandom_range(0, NumIndexes - 1);
+      found = index_free(s, idx);
+    end
+    if (s == UpdSrcAlloc) begin
+      map_entry_t old;
+      map_entry_t entry;
+      if (!found) return 1'b0;
+      old = model_map[idx];
+      entry = '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
+      r.map_idx = MapIdxWidth'(IndexBase + idx);
+      r.new_ppa = entry.ppa;
+      op.first = idx;
+      op.count = 1;
+      if ($urandom_range(0, 99) < reloc_pct) begin
+        int unsigned pick;
+        op.op = UpdReloc;
+        r.op = UpdReloc;
+        pick = $urandom_range(0, 3);
+        if (pick < 2) r.expected = old;
+        else if (pick == 2) r.expected = prior_map[idx];
+        else r.expected = '{valid: 1'b1, lost: 1'b0, ppa: ppa_t'($urandom)};
+        op.ok = (r.expected == old);
+        if (op.ok) begin
+          expected_rec[s].push_back(make_rec(JrReloc, idx, old, entry));
+          op.nrec = 1;
+          model_apply(idx, entry);
+        end else begin
+          mismatches_seen++;
+        end
+      end else begin
+        op.op = UpdHost;
+        r.op = UpdHost;
+        expected_rec[s].push_back(make_rec(JrHost, idx, old, entry));
+        op.nrec = 1;
+        model_apply(idx, entry);
+      end
+    end else if (s == UpdSrcCmd) begin
+      int unsigned count;
+      int unsigned first;
+      op.op = UpdTrim;
+      r.op = UpdTrim;
+      count = ($urandom_range(0, 19) == 0) ? 0 : $urandom_range(1, trim_max);
+      first = $urandom_range(0, NumIndexes - count);
+      for (int unsigned i = first; i < first + count; i++) begin
+        if (!index_free(s, i)) return 1'b0;
+      end
+      if (count == 0) empty_trims_seen++;
+      r.map_idx = MapIdxWidth'(IndexBase + first);
+      r.count = UnitCountWidth'(count);
+      op.first = first;
+      op.count = count;
+      for (int unsigned i = first; i < first + count; i++) begin
+        if (model_map[i] != '0) begin
+          expected_rec[s].push_back(make_rec(JrTrim, i, model_map[i], '0));
+          op.nrec++;
+        end
+        model_apply(i, '0);
+      end
+    end else begin
+      int unsigned pick;
+      map_entry_t entry;
+      op.op = UpdReplay;
+      r.op = UpdReplay;
+      if (!found) return 1'b0;
+      pick = $urandom_range(0, 9);
+      r.record.map_idx = MapIdxWidth'(IndexBase + idx);
+      r.record.old_loc = '{valid: 1'b1, ppa: ppa_t'($urandom)};
+      entry = '0;
+      if (pick < 4) begin
+        r.record.typ = JrHost;
+        entry = (pick == 0) ? model_map[idx] : '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
+        if (!entry.valid) entry = '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
+      end else if (pick < 5) begin
+        r.record.typ = JrReloc;
+        entry = '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
+      end else if (pick < 8) begin
+        r.record.typ = JrTrim;
+      end else begin
+        r.record.typ = (pick == 8) ? JrSbOpen : JrPad;
+      end
+      r.record.new_loc = '{valid: entry.valid, ppa: entry.ppa};
+      if (pick < 8) begin
+        op.first = idx;
+        op.count = 1;
+        model_apply(idx, entry);
+      end else begin
+        op.ok = 1'b0;
+      end
+    end
+    claim(s, op.first, op.count);
+    pending_ops[s].push_back(op);
+    next_tag[s] = next_tag[s] + 1;
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request drivers
+  // ---------------------------------------------------------------------------
+
+  bit          drive_on = 1'b0;
+  longint      first_accept = -1;
+  int unsigned accepted = 0;
+
+  for (genvar s = 0; s < NumUpdSources; s++) begin : g_drv
+    always @(posedge clk) begin
+      if (!rst_n || !drive_on) begin
+        req_valid[s] <= 1'b0;
+      end else if (!req_valid[s] || req_ready[s]) begin
+        upd_req_t r;
+        if (req_valid[s]) begin
+          accepted++;
+          if (first_accept < 0) first_accept = cycle;
+        end
+        req_valid[s] <= 1'b0;
+        if (budget[s] > 0 && $urandom_range(0, 99) < gen_pct[s]) begin
+          if (make_req(s, r)) begin
+            req[s] <= r;
+            req_valid[s] <= 1'b1;
+            budget[s] = budget[s] - 1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Map cache responder: random latency, per-line order
+  // ---------------------------------------------------------------------------
+
+  logic [31:0] dram [logic [39:0]];
+
+  typedef struct {
+    longint    due;
+    longint    seq;
+    mapc_req_t req;
+  } pend_t;
+
+  pend_t  pend [$];
+  longint line_due [logic [34:0]];
+  longint req_seq = 0;
+  longint stop_cycle = -1;
+  int unsigned map_ops = 0;
+  int unsigned bit_ops = 0;
+  bit     mapc_prev_wait = 1'b0;
+
+  function automatic logic [31:0] dram_rd(logic [39:0] addr);
+    return dram.exists(addr) ? dram[addr] : 32'h0;
+  endfunction
+
+  function automatic int unsigned pick_latency();
+    if (perf_latency) begin
+      return ($urandom_range(0, 9) == 0) ? $urandom_range(40, 100) : 3;
+    end
+    return $urandom_range(3, 100);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend.delete();
+      line_due.delete();
+      mapc_rsp_valid <= 1'b0;
+      mapc_ready <= 1'b0;
+      mapc_prev_wait = 1'b0;
+    end else begin
+      int best;
+
+      // Accept one request
+      if (mapc_valid && mapc_ready) begin
+        longint due;
+        logic [34:0] line;
+        if (mapc_req.addr[1:0] != 2'b00) $fatal(1, "unaligned map cache address");
+        if (!mapc_req.id[MapcIdWidth-1]) begin
+          logic [39:0] offset;
+          offset = mapc_req.addr - map_addr(0);
+          if (offset >= 40'(4 * NumIndexes)) $fatal(1, "map operation outside the map: %h", mapc_req.addr);
+          if (mapc_req.op != MapcWrite && mapc_req.op != MapcCas) $fatal(1, "bad map operation");
+          map_ops++;
+        end else begin
+          if (mapc_req.op != MapcSetBit && mapc_req.op != MapcClrBit) $fatal(1, "bad bitmap operation");
+          if (mapc_req.addr < BitmapBase) $fatal(1, "bitmap operation outside the bitmap");
+          bit_ops++;
+        end
+        line = mapc_req.addr[39:5];
+        due = cycle + longint'(pick_latency()) - 1;
+        if (line_due.exists(line) && line_due[line] > due) due = line_due[line];
+        line_due[line] = due;
+        pend.push_back('{due: due, seq: req_seq, req: mapc_req});
+        req_seq++;
+      end
+
+      // Catch a map operation that starts after the stop took effect
+      if (mapc_valid && !mapc_req.id[MapcIdWidth-1] && !mapc_prev_wait && stop_cycle >= 0 &&
+          cycle > stop_cycle + 1) begin
+        $fatal(1, "map operation started after stop");
+      end
+      mapc_prev_wait = mapc_valid && !mapc_ready && !mapc_req.id[MapcIdWidth-1];
+
+      // Perform and answer the oldest due request
+      best = -1;
+      foreach (pend[i]) begin
+        if (pend[i].due <= cycle) begin
+          if (best < 0 || pend[i].due < pend[best].due ||
+              (pend[i].due == pend[best].due && pend[i].seq < pend[best].seq)) begin
+            best = i;
+          end
+        end
+      end
+      if (best >= 0) begin
+        mapc_req_t r;
+        logic [31:0] old;
+        mapc_rsp_t rsp;
+        r = pend[best].req;
+        old = dram_rd(r.addr);
+        rsp.id = r.id;
+        rsp.rdata = old;
+        rsp.ok = 1'b1;
+        unique case (r.op)
+          MapcWrite: dram[r.addr] = r.wdata;
+          MapcCas: begin
+            rsp.ok = (old == r.expected);
+            if (rsp.ok) dram[r.addr] = r.wdata;
+          end
+          // A fresh location is never set twice and a live one is never cleared twice
+          MapcSetBit: begin
+            if (old[r.wdata[4:0]]) $fatal(1, "bitmap bit %h.%0d set twice", r.addr, r.wdata[4:0]);
+            dram[r.addr] = old | (32'h1 << r.wdata[4:0]);
+          end
+          MapcClrBit: begin
+            if (!old[r.wdata[4:0]]) $fatal(1, "bitmap bit %h.%0d cleared twice", r.addr, r.wdata[4:0]);
+            dram[r.addr] = old & ~(32'h1 << r.wdata[4:0]);
+          end
+          default: $fatal(1, "unexpected map cache operation");
+        endcase
+        pend.delete(best);
+        mapc_rsp <= rsp;
+        mapc_rsp_valid <= 1'b1;
+      end else begin
+        mapc_rsp_valid <= 1'b0;
+      end
+      mapc_ready <= ($urandom_range(0, 99) < mapc_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Count and journal sinks, completion monitor
+  // ---------------------------------------------------------------------------
+
+  longint last_done = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_ready <= 1'b0;
+      jrec_ready <= 1'b0;
+    end else begin
+      // Apply count updates
+      if (cnt_valid && cnt_ready) begin
+        if (!sink_cnt.exists(cnt.sb)) $fatal(1, "count update for unknown superblock %0d", cnt.sb);
+        if (cnt.inc) begin
+          sink_cnt[cnt.sb] = sink_cnt[cnt.sb] + 1;
+        end else begin
+          if (sink_cnt[cnt.sb] == 0) $fatal(1, "count of superblock %0d underflows", cnt.sb);
+          sink_cnt[cnt.sb] = sink_cnt[cnt.sb] - 1;
+        end
+      end
+
+      // Match journal records per source
+      if (jrec_valid && jrec_ready) begin
+        int unsigned s;
+        jrec_t exp_rec;
+        bit owned;
+        s = (jrec.typ == JrTrim) ? UpdSrcCmd : UpdSrcAlloc;
+        if (jrec.typ != JrTrim && jrec.typ != JrHost && jrec.typ != JrReloc) begin
+          $fatal(1, "unexpected record type %0d", jrec.typ);
+        end
+        if (jrec.seq != '0) $fatal(1, "record sequence not left to the journal");
+        if (expected_rec[s].size() == 0) $fatal(1, "unexpected record %p", jrec);
+        exp_rec = expected_rec[s].pop_front();
+        if (jrec != exp_rec) $fatal(1, "record mismatch\n got %p\n exp %p", jrec, exp_rec);
+        owned = 1'b0;
+        foreach (pending_ops[s][k]) begin
+          if (!owned && pending_ops[s][k].seen < pending_ops[s][k].nrec) begin
+            pending_ops[s][k].seen++;
+            owned = 1'b1;
+          end
+        end
+        if (!owned) $fatal(1, "record without an operation");
+        observed_rec.push_back(jrec);
+        records_seen++;
+      end
+
+      // Match completions per source
+      if (done_valid) begin
+        int unsigned s;
+        op_t op;
+        unique case (done.op)
+          UpdHost, UpdReloc: s = UpdSrcAlloc;
+          UpdTrim: s = UpdSrcCmd;
+          default: s = UpdSrcJrnl;
+        endcase
+        if (pending_ops[s].size() == 0) $fatal(1, "unexpected done %p", done);
+        op = pending_ops[s].pop_front();
+        if (done.op != op.op || done.tag != op.tag || done.ok != op.ok) begin
+          $fatal(1, "done mismatch: got op %0d tag %0d ok %0d, expected op %0d tag %0d ok %0d",
+                 done.op, done.tag, done.ok, op.op, op.tag, op.ok);
+        end
+        if (op.seen != op.nrec) $fatal(1, "done before its %0d records (%0d seen)", op.nrec, op.seen);
+        for (int unsigned i = op.first; i < op.first + op.count; i++) begin
+          owner_cnt[i] = owner_cnt[i] - 1;
+        end
+        dones_seen++;
+        last_done = cycle;
+      end
+
+      cnt_ready <= ($urandom_range(0, 99) < cnt_ready_pct);
+      jrec_ready <= ($urandom_range(0, 99) < jrec_ready_pct);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  function automatic map_entry_t dram_entry(int unsigned idx);
+    return map_entry_t'(dram_rd(map_addr(idx)));
+  endfunction
+
+  function automatic bit dram_bit(ppa_t ppa);
+    logic [31:0] word;
+    word = dram_rd(bit_addr(ppa));
+    return word[ppa[4:0]];
+  endfunction
+
+  // Compare map, counts and bitmap of DRAM and sink against one map
+  task automatic check_against(input map_entry_t expect_map [NumIndexes], input string label);
+    int derived [logic [SbWidth-1:0]];
+    bit mapped [ppa_t];
+    foreach (sb_list[k]) derived[sb_list[k]] = 0;
+    for (int unsigned i = 0; i < NumIndexes; i++) begin
+      map_entry_t got;
+      got = dram_entry(i);
+      if (got != expect_map[i]) begin
+        $fatal(1, "%s: map index %0d holds %h, expected %h", label, i, got, expect_map[i]);
+      end
+      if (got.valid) begin
+        derived[got.ppa.block] = derived[got.ppa.block] + 1;
+        mapped[got.ppa] = 1'b1;
+      end
+    end
+    foreach (sb_list[k]) begin
+      if (sink_cnt[sb_list[k]] != derived[sb_list[k]]) begin
+        $fatal(1, "%s: superblock %0d count %0d, map holds %0d", label, sb_list[k],
+               sink_cnt[sb_list[k]], derived[sb_list[k]]);
+      end
+    end
+    foreach (ppa_seen[p]) begin
+      if (dram_bit(p) != mapped.exists(p)) begin
+        $fatal(1, "%s: bitmap bit of %h is %0d", label, p, dram_bit(p));
+      end
+    end
+    $display("[%0t] %s: map, counts and bitmap agree (%0d records, %0d done)", $time, label,
+             records_seen, dones_seen);
+  endtask
+
+  task automatic wait_idle();
+    int unsigned quiet;
+    quiet = 0;
+    while (quiet < 200) begin
+      @(posedge clk);
+      if (mapc_valid || cnt_valid || jrec_valid || pend.size() != 0 || |req_valid) quiet = 0;
+      else quiet++;
+    end
+  endtask
+
+  task automatic wait_sources_done(input longint limit);
+    longint start;
+    start = cycle;
+    while (budget[0] + budget[1] + budget[2] != 0 || pending_ops[0].size() != 0 ||
+           pending_ops[1].size() != 0 || pending_ops[2].size() != 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        $fatal(1, "stalled: %0d %0d %0d operations open", pending_ops[0].size(),
+               pending_ops[1].size(), pending_ops[2].size());
+      end
+    end
+  endtask
+
+  // Take the DRAM state as the new reference, as a mount would
+  task automatic resync();
+    bit mapped [ppa_t];
+    foreach (sb_list[k]) begin
+      model_cnt[sb_list[k]] = 0;
+    end
+    for (int unsigned i = 0; i < NumIndexes; i++) begin
+      model_map[i] = dram_entry(i);
+      prior_map[i] = model_map[i];
+      owner_cnt[i] = 0;
+      if (model_map[i].valid) begin
+        model_cnt[model_map[i].ppa.block] = model_cnt[model_map[i].ppa.block] + 1;
+        mapped[model_map[i].ppa] = 1'b1;
+      end
+    end
+    foreach (sb_list[k]) sink_cnt[sb_list[k]] = model_cnt[sb_list[k]];
+    foreach (ppa_seen[p]) begin
+      logic [31:0] word;
+      word = dram_rd(bit_addr(p));
+      word[p[4:0]] = mapped.exists(p);
+      dram[bit_addr(p)] = word;
+    end
+    for (int s = 0; s < NumUpdSources; s++) begin
+      pending_ops[s].delete();
+      expected_rec[s].delete();
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    longint stop_at;
+    void'($urandom(32'h5eed_0001));
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.map_base = MapBase;
+    cfg.bitmap_base = BitmapBase;
+    stop = 1'b0;
+    req = '0;
+    foreach (next_tag[s]) next_tag[s] = 8'(16 * s);
+
+    // Fill the map, about 5% lost entries
+    foreach (sb_list[k]) begin
+      sb_next_low[k] = $urandom_range(0, 40);
+      model_cnt[sb_list[k]] = 0;
+    end
+    for (int unsigned i = 0; i < NumIndexes; i++) begin
+      int unsigned pick;
+      pick = $urandom_range(0, 19);
+      model_map[i] = '0;
+      if (pick < 10) model_map[i] = '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
+      else if (pick == 10) model_map[i] = '{valid: 1'b0, lost: 1'b1, ppa: fresh_ppa()};
+      dram[map_addr(i)] = model_map[i];
+    end
+    resync();
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    drive_on = 1'b1;
+
+    // Phase 1: every source at random, random latency and backpressure
+    $display("[%0t] phase 1: HOST, RELOC, TRIM and REPLAY at random", $time);
+    budget = '{3000, 150, 200};
+    wait_sources_done(400000);
+    wait_idle();
+    check_against(model_map, "phase 1");
+    if (mismatches_seen == 0 || empty_trims_seen == 0) $fatal(1, "phase 1 missed a case");
+
+    // Phase 2: a long TRIM interleaved with HOST traffic
+    $display("[%0t] phase 2: long TRIM under HOST traffic", $time);
+    trim_max = 400;
+    gen_pct = '{70, 100, 0};
+    budget = '{1500, 3, 0};
+    wait_sources_done(400000);
+    wait_idle();
+    check_against(model_map, "phase 2");
+
+    // Phase 3: stop in traffic, then check the journal against the map
+    $display("[%0t] phase 3: stop at a unit boundary", $time);
+    observed_rec.delete();
+    snapshot_map = model_map;
+    trim_max = 64;
+    gen_pct = '{60, 30, 0};
+    budget = '{100000, 100000, 0};
+    stop_at = cycle + $urandom_range(800, 1600);
+    while (cycle < stop_at) @(posedge clk);
+    stop <= 1'b1;
+    stop_cycle = cycle;
+    drive_on = 1'b0;
+    budget = '{0, 0, 0};
+    wait_idle();
+    begin
+      map_entry_t journal_map [NumIndexes];
+      journal_map = snapshot_map;
+      foreach (observed_rec[k]) begin
+        int unsigned idx;
+        jr_loc_t had;
+        idx = observed_rec[k].map_idx - IndexBase;
+        had = '{valid: journal_map[idx].valid, ppa: journal_map[idx].ppa};
+        if (observed_rec[k].old_loc != had) $fatal(1, "record %0d old location breaks the chain", k);
+        journal_map[idx] = observed_rec[k].new_loc.valid ?
+                           '{valid: 1'b1, lost: 1'b0, ppa: observed_rec[k].new_loc.ppa} : '0;
+      end
+      check_against(journal_map, "phase 3 journal replay");
+    end
+    if (pending_ops[UpdSrcCmd].size() == 0) $display("[%0t] note: no TRIM was cut", $time);
+
+    // Reset after the stop and start again in the first cycle
+    reset_dut();
+    stop <= 1'b0;
+    stop_cycle = -1;
+    resync();
+    drive_on = 1'b1;
+
+    // Phase 4: reset in the middle of traffic
+    $display("[%0t] phase 4: reset under traffic", $time);
+    gen_pct = '{60, 10, 10};
+    budget = '{100000, 100000, 100000};
+    repeat ($urandom_range(500, 900)) @(posedge clk);
+    drive_on = 1'b0;
+    budget = '{0, 0, 0};
+    reset_dut();
+    resync();
+    drive_on = 1'b1;
+    budget = '{1500, 60, 60};
+    wait_sources_done(400000);
+    wait_idle();
+    check_against(model_map, "phase 4");
+
+    // Phase 5: throughput at a 90% hit rate
+    $display("[%0t] phase 5: HOST throughput, 10%% of answers 40..100 cycles late", $time);
+    perf_latency = 1'b1;
+    mapc_ready_pct = 100;
+    cnt_ready_pct = 100;
+    jrec_ready_pct = 100;
+    reloc_pct = 0;
+    gen_pct = '{100, 0, 0};
+    first_accept = -1;
+    accepted = 0;
+    budget = '{3000, 0, 0};
+    wait_sources_done(400000);
+    begin
+      real per_unit;
+      per_unit = real'(last_done - first_accept) / 3000.0;
+      $display("[%0t] throughput: %0d units in %0d cycles, %.2f cycles per unit (target %0d)",
+               $time, 3000, last_done - first_accept, per_unit, TargetCycles);
+      if (per_unit > real'(TargetCycles)) $fatal(1, "update pipeline misses its target");
+    end
+    wait_idle();
+    check_against(model_map, "phase 5");
+
+    $display("map operations %0d, bitmap operations %0d", map_ops, bit_ops);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #50ms;
+    $fatal(1, "timeout");
+  end
+
+endmodule

@@ -1,0 +1,215 @@
+// Bad-block table testbench
+
+module tb_wear;
+  import mw_pkg::*;
+
+  localparam int unsigned NumBlocks = 64;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  cfg_t                                    cfg;
+  bbt_wr_t                                 bbt_wr;
+  logic                                    bbt_wr_valid;
+  logic                                    ready;
+  logic [NumMaskPorts-1:0]                 mask_req_valid;
+  logic [NumMaskPorts-1:0][SbWidth-1:0]    mask_req_sb;
+  logic [NumMaskPorts-1:0]                 mask_req_ready;
+  logic [NumMaskPorts-1:0]                 mask_rsp_valid;
+  logic [NumMaskPorts-1:0][MaxMembers-1:0] mask_rsp;
+
+  mw_wear dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .cfg_i            (cfg),
+    .bbt_wr_i         (bbt_wr),
+    .bbt_wr_valid_i   (bbt_wr_valid),
+    .ready_o          (ready),
+    .mask_req_valid_i (mask_req_valid),
+    .mask_req_sb_i    (mask_req_sb),
+    .mask_req_ready_o (mask_req_ready),
+    .mask_rsp_valid_o (mask_rsp_valid),
+    .mask_rsp_o       (mask_rsp)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+
+  logic [MaxMembers-1:0] bad [MaxSuperblocks];
+  logic [MaxMembers-1:0] expected [NumMaskPorts][$];
+  int unsigned           answered = 0;
+  int unsigned           writes = 0;
+  bit                    traffic = 1'b0;
+  int unsigned           write_pct = 20;
+  int unsigned           block_span = NumBlocks;
+
+  function automatic logic [MaxMembers-1:0] geometry_mask();
+    logic [MaxMembers-1:0] mask;
+    mask = '0;
+    for (int ch = 0; ch < int'(cfg.channels); ch++) begin
+      for (int die = 0; die < int'(cfg.dies_per_ch); die++) begin
+        for (int plane = 0; plane < int'(cfg.planes); plane++) begin
+          mask[ch * 8 + die * 2 + plane] = 1'b1;
+        end
+      end
+    end
+    return mask;
+  endfunction
+
+  // Writes apply in their cycle, lookups see the table at their handshake
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NumMaskPorts; p++) expected[p].delete();
+    end else begin
+      if (bbt_wr_valid) begin
+        if (!ready) $fatal(1, "testbench wrote during the sweep");
+        bad[bbt_wr.block][bbt_wr.member] = bbt_wr.bad;
+        writes++;
+      end
+      for (int p = 0; p < NumMaskPorts; p++) begin
+        if (mask_req_valid[p] && mask_req_ready[p]) begin
+          if (!ready) $fatal(1, "lookup accepted during the sweep");
+          expected[p].push_back(~bad[mask_req_sb[p]] & geometry_mask());
+        end
+        if (mask_rsp_valid[p]) begin
+          logic [MaxMembers-1:0] want;
+          if (expected[p].size() == 0) $fatal(1, "port %0d: unexpected answer", p);
+          want = expected[p].pop_front();
+          if (mask_rsp[p] != want) begin
+            $fatal(1, "port %0d: mask %h, expected %h", p, mask_rsp[p], want);
+          end
+          answered++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (!rst_n || !traffic || !ready) begin
+      bbt_wr_valid <= 1'b0;
+    end else begin
+      bbt_wr_valid <= ($urandom_range(0, 99) < write_pct);
+      bbt_wr.block <= BlockWidth'($urandom_range(0, block_span - 1));
+      bbt_wr.member <= MemberWidth'($urandom_range(0, MaxMembers - 1));
+      bbt_wr.bad <= ($urandom_range(0, 2) != 0);
+    end
+  end
+
+  for (genvar p = 0; p < NumMaskPorts; p++) begin : g_port
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        mask_req_valid[p] <= 1'b0;
+      end else if (!mask_req_valid[p] || mask_req_ready[p]) begin
+        mask_req_valid[p] <= traffic && ($urandom_range(0, 99) < 40);
+        mask_req_sb[p] <= SbWidth'($urandom_range(0, block_span - 1));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  task automatic sweep_check();
+    int unsigned wait_cycles;
+    wait_cycles = 0;
+    while (!ready) begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > 2100) $fatal(1, "sweep does not finish");
+    end
+    if (wait_cycles < 2000) $fatal(1, "sweep ended after %0d cycles", wait_cycles);
+    $display("[%0t] sweep took %0d cycles", $time, wait_cycles);
+  endtask
+
+  task automatic drain();
+    traffic = 1'b0;
+    repeat (20) @(posedge clk);
+    for (int p = 0; p < NumMaskPorts; p++) begin
+      if (expected[p].size() != 0) $fatal(1, "port %0d: answers missing", p);
+    end
+  endtask
+
+  task automatic set_geometry(int unsigned channels, int unsigned dies, int unsigned planes);
+    cfg.channels = 4'(channels);
+    cfg.dies_per_ch = 3'(dies);
+    cfg.planes = 2'(planes);
+    repeat (2) @(posedge clk);
+    $display("[%0t] geometry %0d channels, %0d dies, %0d planes", $time, channels, dies, planes);
+  endtask
+
+  // Check every block of the span on one port without other traffic
+  task automatic read_all();
+    for (int b = 0; b < int'(block_span); b++) begin
+      force mask_req_valid[0] = 1'b1;
+      force mask_req_sb[0] = SbWidth'(b);
+      @(posedge clk);
+      while (!mask_req_ready[0]) @(posedge clk);
+    end
+    release mask_req_valid[0];
+    release mask_req_sb[0];
+    repeat (4) @(posedge clk);
+  endtask
+
+  initial begin
+    void'($urandom(32'h5eed_0003));
+    cfg = '0;
+    cfg.enable = 1'b1;
+    bbt_wr = '0;
+    foreach (bad[b]) bad[b] = '0;
+    set_geometry(8, 4, 2);
+
+    // Sweep after reset
+    $display("[%0t] reset and sweep", $time);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    sweep_check();
+    block_span = MaxSuperblocks;
+    read_all();
+    block_span = NumBlocks;
+    $display("[%0t] every block reads all good (%0d answers)", $time, answered);
+
+    // Random writes and lookups under each geometry
+    for (int g = 0; g < 4; g++) begin
+      int unsigned shapes [4][3] = '{'{8, 4, 2}, '{2, 2, 1}, '{1, 1, 1}, '{5, 3, 2}};
+      set_geometry(shapes[g][0], shapes[g][1], shapes[g][2]);
+      traffic = 1'b1;
+      repeat (3000) @(posedge clk);
+      drain();
+      read_all();
+      $display("[%0t] %0d writes, %0d answers checked", $time, writes, answered);
+    end
+
+    // Reset under traffic, then the table must read clear again
+    $display("[%0t] reset under traffic", $time);
+    traffic = 1'b1;
+    repeat (500) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    foreach (bad[b]) bad[b] = '0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    sweep_check();
+    traffic = 1'b0;
+    repeat (4) @(posedge clk);
+    block_span = MaxSuperblocks;
+    read_all();
+    block_span = NumBlocks;
+    traffic = 1'b1;
+    write_pct = 50;
+    repeat (3000) @(posedge clk);
+    drain();
+    read_all();
+    if (answered < 5000 || writes < 1000) $fatal(1, "too little traffic");
+    $display("[%0t] %0d writes, %0d answers checked", $time, writes, answered);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
