@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/mw_pkg.sv
+rtl/mw_ram_1r1w.sv
+rtl/mw_alloc_open.sv
+rtl/mw_alloc_issue.sv
+rtl/mw_alloc_drain.sv
+rtl/mw_alloc_stream.sv
+rtl/mw_alloc.sv
+dv/unit/alloc/tb_alloc.sv

@@ -1,0 +1,997 @@
+// Allocator testbench
+
+module tb_alloc;
+  import mw_pkg::*;
+
+  localparam int unsigned Channels = 2;
+  localparam int unsigned DiesPerCh = 2;
+  localparam int unsigned Planes = 2;
+  localparam int unsigned Pages = 4;
+  localparam int unsigned PadTimeout = 300;
+  localparam int unsigned HostUnits = 2500;
+  localparam int unsigned MetaUnits = 40;
+  localparam int unsigned Part0First = 0;
+  localparam int unsigned Part0Last = 47;
+  localparam int unsigned Part1First = 48;
+  localparam int unsigned Part1Last = 53;
+  localparam int unsigned MetaFirst = 56;
+  localparam int unsigned MetaLast = 63;
+  localparam logic [AddrWidth-1:0] ScratchBase = 40'h10_0000_0000;
+  localparam logic [AddrWidth-1:0] HostBase = 40'h01_0000_0000;
+  localparam logic [AddrWidth-1:0] MetaBase = 40'h02_0000_0000;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic pwr_fail;
+
+  wr_unit_t        wr_unit;
+  logic            wr_unit_valid;
+  logic            wr_unit_ready;
+  unit_done_t      done;
+  logic            done_valid;
+  meta_wr_t        meta_wr;
+  logic            meta_wr_valid;
+  logic            meta_wr_ready;
+  meta_done_t      meta_done;
+  logic            meta_done_valid;
+  logic            free_req_valid;
+  logic            free_req_part;
+  logic            free_req_ready;
+  logic            free_rsp_valid;
+  logic [SbWidth-1:0] free_rsp_sb;
+  logic            free_rsp_empty;
+  logic [1:0][SbWidth:0] free_count;
+  sb_set_t         set;
+  logic            set_valid;
+  logic            set_ready;
+  logic            mask_req_valid;
+  logic [SbWidth-1:0] mask_req_sb;
+  logic            mask_req_ready;
+  logic            mask_rsp_valid;
+  logic [MaxMembers-1:0] mask_rsp;
+  jrec_t           jrec;
+  logic            jrec_valid;
+  logic            jrec_ready;
+  logic [JrnlSeqWidth-1:0] jrnl_head;
+  logic [JrnlSeqWidth-1:0] jrnl_durable;
+  prog_req_t       prog;
+  logic            prog_valid;
+  logic            prog_ready;
+  prog_done_t      prog_done;
+  logic            prog_done_valid;
+  slot_rd_t        slot_rd;
+  logic            slot_rd_valid;
+  die_unit_t       slot_rd_data;
+  par_src_t        par_src;
+  logic            par_src_valid;
+  logic            par_src_ready;
+  logic            par_src_done_valid;
+  logic [ProgSlotWidth-1:0] par_src_done_slot;
+  par_close_t      par_close;
+  logic            par_close_valid;
+  logic            par_close_ready;
+  par_close_done_t par_close_done;
+  logic            par_close_done_valid;
+  upd_req_t        upd_req;
+  logic            upd_req_valid;
+  logic            upd_req_ready;
+  upd_done_t       upd_done;
+  logic            upd_done_valid;
+  logic [WriteSeqWidth-1:0] write_seq;
+
+  mw_alloc u_dut (
+    .clk_i                  (clk),
+    .rst_ni                 (rst_n),
+    .cfg_i                  (cfg),
+    .pwr_fail_i             (pwr_fail),
+    .wr_unit_i              (wr_unit),
+    .wr_unit_valid_i        (wr_unit_valid),
+    .wr_unit_ready_o        (wr_unit_ready),
+    .done_o                 (done),
+    .done_valid_o           (done_valid),
+    .meta_wr_i              (meta_wr),
+    .meta_wr_valid_i        (meta_wr_valid),
+    .meta_wr_ready_o        (meta_wr_ready),
+    .meta_done_o            (meta_done),
+    .meta_done_valid_o      (meta_done_valid),
+    .free_req_valid_o       (free_req_valid),
+    .free_req_part_o        (free_req_part),
+    .free_req_ready_i       (free_req_ready),
+    .free_rsp_valid_i       (free_rsp_valid),
+    .free_rsp_sb_i          (free_rsp_sb),
+    .free_rsp_empty_i       (free_rsp_empty),
+    .free_count_i           (free_count),
+    .set_o                  (set),
+    .set_valid_o            (set_valid),
+    .set_ready_i            (set_ready),
+    .mask_req_valid_o       (mask_req_valid),
+    .mask_req_sb_o          (mask_req_sb),
+    .mask_req_ready_i       (mask_req_ready),
+    .mask_rsp_valid_i       (mask_rsp_valid),
+    .mask_rsp_i             (mask_rsp),
+    .jrec_o                 (jrec),
+    .jrec_valid_o           (jrec_valid),
+    .jrec_ready_i           (jrec_ready),
+    .jrnl_head_i            (jrnl_head),
+    .jrnl_durable_i         (jrnl_durable),
+    .prog_o                 (prog),
+    .prog_valid_o           (prog_valid),
+    .prog_ready_i           (prog_ready),
+    .prog_done_i            (prog_done),
+    .prog_done_valid_i      (prog_done_valid),
+    .slot_rd_i              (slot_rd),
+    .slot_rd_valid_i        (slot_rd_valid),
+    .slot_rd_data_o         (slot_rd_data),
+    .par_src_o              (par_src),
+    .par_src_valid_o        (par_src_valid),
+    .par_src_ready_i        (par_src_ready),
+    .par_src_done_valid_i   (par_src_done_valid),
+    .par_src_done_slot_i    (par_src_done_slot),
+    .par_close_o            (par_close),
+    .par_close_valid_o      (par_close_valid),
+    .par_close_ready_i      (par_close_ready),
+    .par_close_done_i       (par_close_done),
+    .par_close_done_valid_i (par_close_done_valid),
+    .upd_req_o              (upd_req),
+    .upd_req_valid_o        (upd_req_valid),
+    .upd_req_ready_i        (upd_req_ready),
+    .upd_done_i             (upd_done),
+    .upd_done_valid_i       (upd_done_valid),
+    .write_seq_o            (write_seq)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  longint unsigned cycle;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---------------------------------------------------------------------------
+  // Reference state
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned     map_idx;
+    logic [AddrWidth-1:0] addr;
+    int unsigned     tag;
+    int unsigned     part;
+    int unsigned     stream;
+    bit              meta;
+    oob_t            oob;
+  } unit_t;
+
+  logic [MaxMembers-1:0] sb_mask [64];
+  int unsigned free_list [2][$];
+  int          sb_owner [64];
+  sb_state_e   sb_state [64];
+  longint      sb_open_seq [64];
+  bit          sb_failed [64];
+  bit          sb_retired [64];
+
+  unit_t       units_by_addr [logic [AddrWidth-1:0]];
+  bit          host_pending [int unsigned];
+  bit          meta_pending [int unsigned];
+  int unsigned programmed [int unsigned];
+  int          last_page [int unsigned];
+  oob_t        parity_oob [NumProgSlots][UnitsPerPlanePage];
+  longint      seq_seen [longint unsigned];
+
+  typedef struct {
+    longint unsigned pos;
+    longint unsigned seq;
+  } order_t;
+  order_t      block_order [int unsigned][$];
+
+  int host_sent;
+  int host_updated;
+  int host_no_space;
+  int meta_sent;
+  int meta_completed;
+  int progs_done;
+  int progs_failed;
+  int pad_units;
+  int parity_only_progs;
+  int retired_sets;
+
+  function automatic int unsigned member(input int ch, input int die, input int plane);
+    return unsigned'(ch * 8 + die * 2 + plane);
+  endfunction
+
+  function automatic logic [1:0] good_planes(input int sb, input int ch, input int die);
+    return {sb_mask[sb][member(ch, die, 1)], sb_mask[sb][member(ch, die, 0)]};
+  endfunction
+
+  // Last good die program of a row in stripe order, as {die, ch}
+  function automatic int last_die_program(input int sb);
+    int last;
+    last = -1;
+    for (int die = 0; die < DiesPerCh; die++) begin
+      for (int ch = 0; ch < Channels; ch++) begin
+        if (good_planes(sb, ch, die) != 2'b00) begin
+          last = die * 8 + ch;
+        end
+      end
+    end
+    return last;
+  endfunction
+
+  function automatic int count_ones(input logic [MaxMembers-1:0] mask);
+    int n;
+    n = 0;
+    for (int m = 0; m < MaxMembers; m++) begin
+      n += int'(mask[m]);
+    end
+    return n;
+  endfunction
+
+  function automatic int unsigned ppa_key(input ppa_t ppa);
+    return unsigned'(32'(ppa));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Superblock table and mask stubs
+  // ---------------------------------------------------------------------------
+
+  int free_rsp_due;
+  int free_rsp_part_q;
+  int mask_due [$];
+  int mask_sb_q [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (free_req_valid && free_req_ready) begin
+        free_rsp_due = int'(cycle) + $urandom_range(1, 4);
+        free_rsp_part_q = int'(free_req_part);
+      end
+      if (mask_req_valid && mask_req_ready) begin
+        mask_due.push_back(int'(cycle) + $urandom_range(1, 3));
+        mask_sb_q.push_back(int'(mask_req_sb));
+      end
+      if (set_valid && set_ready) begin
+        int sb;
+        sb = int'(set.sb);
+        case (set.state)
+          SbOpen: begin
+            if (sb_state[sb] != SbFree || sb_owner[sb] != -2) begin
+              $fatal(1, "OPEN of superblock %0d that was not popped", sb);
+            end
+            if (int'(set.capacity) != (count_ones(sb_mask[sb]) - 1) * Pages * 4) begin
+              $fatal(1, "superblock %0d capacity %0d wrong", sb, set.capacity);
+            end
+            if (set.part != (sb >= int'(Part1First))) begin
+              $fatal(1, "superblock %0d opened in the wrong partition", sb);
+            end
+            sb_state[sb] = SbOpen;
+            sb_owner[sb] = int'(set.owner);
+          end
+          SbClosed: begin
+            if (sb_state[sb] != SbOpen || sb_owner[sb] != int'(set.owner)) begin
+              $fatal(1, "CLOSE of superblock %0d in state %0d", sb, sb_state[sb]);
+            end
+            if (set.close_seq > write_seq + 1) begin
+              $fatal(1, "close sequence ahead of the write sequence");
+            end
+            sb_state[sb] = SbClosed;
+          end
+          SbRetiring: begin
+            if (!sb_failed[sb]) begin
+              $fatal(1, "superblock %0d retired without a failed program", sb);
+            end
+            sb_state[sb] = SbRetiring;
+            sb_retired[sb] = 1'b1;
+            retired_sets++;
+          end
+          default: $fatal(1, "unexpected superblock state %0d", set.state);
+        endcase
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    free_req_ready = ($urandom_range(0, 2) != 0);
+    mask_req_ready = ($urandom_range(0, 2) != 0);
+    set_ready = ($urandom_range(0, 3) != 0);
+    free_rsp_valid = 1'b0;
+    mask_rsp_valid = 1'b0;
+    if (free_rsp_due >= 0 && int'(cycle) >= free_rsp_due) begin
+      free_rsp_valid = 1'b1;
+      free_rsp_empty = (free_list[free_rsp_part_q].size() == 0);
+      free_rsp_sb = '0;
+      if (!free_rsp_empty) begin
+        free_rsp_sb = SbWidth'(free_list[free_rsp_part_q].pop_front());
+        sb_owner[free_rsp_sb] = -2;
+      end
+      free_rsp_due = -1;
+    end
+    if (mask_due.size() != 0 && int'(cycle) >= mask_due[0]) begin
+      void'(mask_due.pop_front());
+      mask_rsp_valid = 1'b1;
+      mask_rsp = sb_mask[mask_sb_q.pop_front()];
+    end
+    free_count[0] = (SbWidth + 1)'(free_list[0].size());
+    free_count[1] = (SbWidth + 1)'(free_list[1].size());
+  end
+
+  // ---------------------------------------------------------------------------
+  // Journal stub: records become durable after a delay
+  // ---------------------------------------------------------------------------
+
+  longint durable_due [$];
+  logic [JrnlSeqWidth-1:0] durable_value [$];
+
+  always @(posedge clk) begin
+    if (rst_n && jrec_valid && jrec_ready) begin
+      if (jrec.typ == JrSbOpen) begin
+        int sb;
+        sb = int'(jrec.map_idx[SbWidth-1:0]);
+        if (jrec.map_idx[SbWidth+:StreamWidth] != StreamWidth'(sb_owner[sb]) ||
+            sb_state[sb] != SbOpen) begin
+          $fatal(1, "open record of superblock %0d does not match the table", sb);
+        end
+        sb_open_seq[sb] = longint'(jrnl_head);
+      end else if (jrec.typ != JrSbClose) begin
+        $fatal(1, "unexpected journal record type %0d", jrec.typ);
+      end
+      durable_due.push_back(longint'(cycle) + longint'($urandom_range(30, 400)));
+      durable_value.push_back(jrnl_head + 1'b1);
+      jrnl_head <= jrnl_head + 1'b1;
+    end
+  end
+
+  always @(negedge clk) begin
+    jrec_ready = ($urandom_range(0, 3) != 0);
+    if (durable_due.size() != 0 && longint'(cycle) >= durable_due[0]) begin
+      void'(durable_due.pop_front());
+      jrnl_durable = durable_value.pop_front();
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Die scheduler stub: reads every unit through the slot port
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    prog_req_t req;
+    longint    due;
+    bit        fail;
+  } prog_entry_t;
+
+  prog_entry_t prog_read_q [$];
+  prog_entry_t prog_wait_q [$];
+  die_unit_t   prog_units [NumProgSlots][UnitsPerProgram];
+  int          read_index;
+  bit          read_pending;
+  prog_req_t   read_req;
+  int          read_j;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (prog_valid && prog_ready) begin
+        prog_entry_t e;
+        int key;
+        int sb;
+        logic [1:0] planes;
+        sb = int'(prog.block);
+        planes = good_planes(sb, int'(prog.ch), int'(prog.die));
+        if (prog.plane_mask != planes || planes == 2'b00) begin
+          $fatal(1, "program plane mask %b, good planes %b", prog.plane_mask, planes);
+        end
+        if (int'(prog.count) != 4 * count_ones(64'(planes))) begin
+          $fatal(1, "program unit count %0d wrong", prog.count);
+        end
+        key = sb * 4096 + int'(prog.ch) * 16 + int'(prog.die);
+        if (!last_page.exists(key)) begin
+          last_page[key] = -1;
+        end
+        if (int'(prog.page) != last_page[key] + 1) begin
+          $fatal(1, "block %0d ch %0d die %0d page %0d after page %0d", sb, prog.ch, prog.die,
+                 prog.page, last_page[key]);
+        end
+        last_page[key] = int'(prog.page);
+        if ((int'(prog.die) * 8 + int'(prog.ch)) == last_die_program(sb) && planes != 2'b11) begin
+          parity_only_progs++;
+        end
+        if (sb < int'(MetaFirst) &&
+            !seq_reached(jrnl_durable, JrnlSeqWidth'(sb_open_seq[sb] + 1))) begin
+          $fatal(1, "program to superblock %0d before its open record is durable", sb);
+        end
+        e.req = prog;
+        e.due = 0;
+        e.fail = ($urandom_range(0, 99) < 3);
+        prog_read_q.push_back(e);
+      end
+      if (slot_rd_valid) begin
+        read_pending <= 1'b1;
+      end else begin
+        read_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Check one unit read back from the slot RAM
+  task automatic check_unit(input prog_req_t req, input int j, input die_unit_t u);
+    int sb;
+    logic [1:0] planes;
+    bit parity_die;
+    int parity_plane;
+    logic exp_plane;
+    sb = int'(req.block);
+    planes = req.plane_mask;
+    exp_plane = (planes == 2'b11) ? j[2] : planes[1];
+    if (u.plane != exp_plane || u.unit != UnitWidth'(j)) begin
+      $fatal(1, "slot %0d unit %0d sits at plane %0d unit %0d", req.slot, j, u.plane, u.unit);
+    end
+    parity_die = (int'(req.die) * 8 + int'(req.ch)) == last_die_program(sb);
+    parity_plane = planes[1] ? 1 : 0;
+    if (parity_die && int'(u.plane) == parity_plane) begin
+      if (u.oob.kind != OobParity ||
+          u.addr != ScratchBase + ScratchParityOffset + AddrWidth'(req.slot) * 16384 +
+                    AddrWidth'(u.unit) * 4096 ||
+          u.oob != parity_oob[req.slot][u.unit]) begin
+        $fatal(1, "parity unit %0d of slot %0d wrong: kind %0d addr %h", j, req.slot,
+               u.oob.kind, u.addr);
+      end
+      return;
+    end
+    case (u.oob.kind)
+      OobPad: begin
+        if (u.addr < ScratchBase + AddrWidth'(req.slot) * 16384 ||
+            u.addr >= ScratchBase + AddrWidth'(req.slot + 1) * 16384) begin
+          $fatal(1, "pad unit outside the slot's parity buffer");
+        end
+      end
+      OobHost, OobJournal: begin
+        unit_t src;
+        longint unsigned pos;
+        if (!units_by_addr.exists(u.addr)) begin
+          $fatal(1, "unit with unknown source %h", u.addr);
+        end
+        src = units_by_addr[u.addr];
+        if (src.meta) begin
+          if (u.oob.kind != src.oob.kind || u.oob.word != src.oob.word ||
+              u.oob.index != src.oob.index || sb < int'(MetaFirst)) begin
+            $fatal(1, "metadata unit OOB or placement wrong");
+          end
+        end else begin
+          if (u.oob.kind != OobHost || u.oob.word != 32'(src.map_idx) ||
+              u.oob.aux != 16'({src.part[0], 3'(src.stream)}) || u.oob.index != '0 ||
+              u.oob.epoch != '0) begin
+            $fatal(1, "host unit OOB wrong for map index %0d", src.map_idx);
+          end
+          if (sb_owner[sb] != int'(src.stream)) begin
+            $fatal(1, "map index %0d placed in superblock %0d of stream %0d", src.map_idx, sb,
+                   sb_owner[sb]);
+          end
+        end
+        if (seq_seen.exists(u.oob.seq) && seq_seen[u.oob.seq] != longint'(u.addr)) begin
+          $fatal(1, "write sequence %0d used twice", u.oob.seq);
+        end
+        seq_seen[u.oob.seq] = longint'(u.addr);
+        pos = longint'(req.page) * 1024 + longint'(req.die) * 256 + longint'(req.ch) * 16 +
+              longint'(j);
+        block_order[sb].push_back('{pos, u.oob.seq});
+      end
+      default: $fatal(1, "unit of kind %0d in a data position", u.oob.kind);
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    prog_ready = ($urandom_range(0, 3) != 0);
+    // Capture the unit read in the previous cycle
+    if (read_pending) begin
+      prog_units[read_req.slot][read_j] = slot_rd_data;
+      check_unit(read_req, read_j, slot_rd_data);
+      if (slot_rd_data.oob.kind == OobPad) begin
+        pad_units++;
+      end
+      read_j++;
+      if (read_j == int'(read_req.count)) begin
+        prog_entry_t e;
+        e = prog_read_q.pop_front();
+        e.due = longint'(cycle) + longint'($urandom_range(10, 300));
+        prog_wait_q.push_back(e);
+        read_j = 0;
+      end
+    end
+    slot_rd_valid = 1'b0;
+    if (rst_n && prog_read_q.size() != 0 && $urandom_range(0, 3) != 0) begin
+      read_req = prog_read_q[0].req;
+      slot_rd_valid = 1'b1;
+      slot_rd.slot = read_req.slot;
+      slot_rd.index = ProgUnitIdxWidth'(read_j);
+    end
+    // Complete one due program
+    prog_done_valid = 1'b0;
+    for (int i = 0; i < prog_wait_q.size(); i++) begin
+      if (prog_wait_q[i].due <= longint'(cycle)) begin
+        prog_entry_t e;
+        e = prog_wait_q[i];
+        prog_wait_q.delete(i);
+        prog_done_valid = 1'b1;
+        prog_done.slot = e.req.slot;
+        prog_done.status = e.fail ? DieProgFail : DieOk;
+        progs_done++;
+        if (e.fail) begin
+          progs_failed++;
+          sb_failed[e.req.block] = 1'b1;
+        end else begin
+          for (int j = 0; j < int'(e.req.count); j++) begin
+            die_unit_t u;
+            ppa_t ppa;
+            u = prog_units[e.req.slot][j];
+            ppa.block = e.req.block;
+            ppa.page = e.req.page;
+            ppa.ch = e.req.ch;
+            ppa.die = e.req.die;
+            ppa.plane = u.plane;
+            ppa.unit = u.unit;
+            if (programmed.exists(ppa_key(ppa))) begin
+              $fatal(1, "PPA %h programmed twice", ppa);
+            end
+            if (u.oob.kind == OobHost || u.oob.kind == OobJournal) begin
+              programmed[ppa_key(ppa)] = unsigned'(32'(u.addr >> 12));
+            end else begin
+              programmed[ppa_key(ppa)] = 0;
+            end
+          end
+        end
+        break;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Parity stub
+  // ---------------------------------------------------------------------------
+
+  oob_t    acc_oob [NumAccumulators][UnitsPerPlanePage];
+  bit      acc_used [NumAccumulators][UnitsPerPlanePage];
+  bit      acc_closing [NumAccumulators];
+  longint  src_done_due [$];
+  int      src_done_slots [$];
+  longint  close_due [$];
+  par_close_t close_req [$];
+  longint  last_close_done;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (par_src_valid && par_src_ready) begin
+        if (acc_closing[par_src.acc]) begin
+          $fatal(1, "source for accumulator %0d while it closes", par_src.acc);
+        end
+        if (!units_by_addr.exists(par_src.addr)) begin
+          $fatal(1, "parity source of unknown unit %h", par_src.addr);
+        end
+        acc_oob[par_src.acc][par_src.position] =
+            acc_used[par_src.acc][par_src.position] ?
+            acc_oob[par_src.acc][par_src.position] ^ par_src.oob : par_src.oob;
+        acc_used[par_src.acc][par_src.position] = 1'b1;
+        if (par_src.last) begin
+          src_done_due.push_back(longint'(cycle) + longint'($urandom_range(5, 80)));
+          src_done_slots.push_back(int'(par_src.slot));
+        end
+      end
+      if (par_close_valid && par_close_ready) begin
+        if (acc_closing[par_close.acc]) begin
+          $fatal(1, "second close of accumulator %0d", par_close.acc);
+        end
+        acc_closing[par_close.acc] = 1'b1;
+        close_due.push_back(longint'(cycle) + longint'($urandom_range(20, 200)));
+        close_req.push_back(par_close);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    par_src_ready = ($urandom_range(0, 3) != 0);
+    par_close_ready = ($urandom_range(0, 2) != 0);
+    par_src_done_valid = 1'b0;
+    if (src_done_due.size() != 0 && src_done_due[0] <= longint'(cycle)) begin
+      void'(src_done_due.pop_front());
+      par_src_done_valid = 1'b1;
+      par_src_done_slot = ProgSlotWidth'(src_done_slots.pop_front());
+    end
+    par_close_done_valid = 1'b0;
+    if (close_due.size() != 0 && close_due[0] <= longint'(cycle) &&
+        longint'(cycle) > last_close_done + 12) begin
+      par_close_t c;
+      void'(close_due.pop_front());
+      c = close_req.pop_front();
+      par_close_done_valid = 1'b1;
+      par_close_done.acc = c.acc;
+      par_close_done.slot = c.slot;
+      for (int u = 0; u < UnitsPerPlanePage; u++) begin
+        par_close_done.oob[u] = acc_used[c.acc][u] ? acc_oob[c.acc][u] : '0;
+        par_close_done.oob[u].kind = OobParity;
+        parity_oob[c.slot][u] = par_close_done.oob[u];
+        acc_used[c.acc][u] = 1'b0;
+      end
+      acc_closing[c.acc] = 1'b0;
+      last_close_done = longint'(cycle);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Update, completion and metadata checks
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && upd_req_valid && upd_req_ready) begin
+      int unsigned idx;
+      logic [AddrWidth-1:0] addr;
+      idx = unsigned'(int'(upd_req.map_idx));
+      if (upd_req.op != UpdHost || upd_req.expected != '0) begin
+        $fatal(1, "update op %0d", upd_req.op);
+      end
+      if (!host_pending.exists(idx)) begin
+        $fatal(1, "update for map index %0d that is not outstanding", idx);
+      end
+      addr = HostBase + AddrWidth'(idx) * 4096;
+      if (!programmed.exists(ppa_key(upd_req.new_ppa)) ||
+          programmed[ppa_key(upd_req.new_ppa)] != unsigned'(32'(addr >> 12))) begin
+        $fatal(1, "update of map index %0d points at PPA %h holding other data", idx,
+               upd_req.new_ppa);
+      end
+      if (int'(upd_req.tag) != int'(idx % NumTags)) begin
+        $fatal(1, "update tag %0d wrong", upd_req.tag);
+      end
+      host_pending.delete(idx);
+      host_updated++;
+    end
+    if (rst_n && done_valid) begin
+      if (done.status != StNoSpace) begin
+        $fatal(1, "unit done with status %0d", done.status);
+      end
+      host_no_space++;
+    end
+    if (rst_n && meta_done_valid) begin
+      int unsigned tag;
+      tag = unsigned'(int'(meta_done.tag));
+      if (!meta_pending.exists(tag) || !meta_done.ok ||
+          programmed[ppa_key(meta_done.ppa)] != unsigned'(32'((MetaBase + AddrWidth'(tag) * 4096)
+                                                             >> 12))) begin
+        $fatal(1, "metadata completion for tag %0d wrong", tag);
+      end
+      meta_pending.delete(tag);
+      meta_completed++;
+    end
+  end
+
+  always @(negedge clk) begin
+    upd_req_ready = ($urandom_range(0, 2) != 0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  int unsigned next_idx;
+  unit_t wr_sent [$];
+  logic wr_taken;
+  int accept_run;
+  int accept_run_max;
+  int unsigned last_taken_idx;
+  logic meta_taken;
+  longint lone_sent;
+
+  always @(posedge clk) begin
+    wr_taken <= wr_unit_valid && wr_unit_ready;
+    if (wr_unit_valid && wr_unit_ready) begin
+      accept_run++;
+      if (accept_run > accept_run_max) begin
+        accept_run_max = accept_run;
+      end
+    end else begin
+      accept_run = 0;
+    end
+    if (wr_unit_valid && wr_unit_ready) begin
+      last_taken_idx <= unsigned'(int'(wr_unit.map_idx));
+    end
+    meta_taken <= meta_wr_valid && meta_wr_ready;
+    if (rst_n && done_valid) begin
+      // Match the NO_SPACE completion to the unit just taken, else to the oldest
+      // outstanding unit of its tag in a partition that has run out
+      int unsigned hit;
+      bit found;
+      found = 1'b0;
+      if (host_pending.exists(last_taken_idx) && (last_taken_idx % NumTags) == done.tag &&
+          free_list[units_by_addr[HostBase + AddrWidth'(last_taken_idx) * 4096].part].size()
+          == 0) begin
+        hit = last_taken_idx;
+        found = 1'b1;
+      end
+      foreach (host_pending[idx]) begin
+        if (!found && (idx % NumTags) == done.tag &&
+            free_list[units_by_addr[HostBase + AddrWidth'(idx) * 4096].part].size() == 0) begin
+          hit = idx;
+          found = 1'b1;
+        end
+      end
+      if (!found) begin
+        $fatal(1, "NO_SPACE for tag %0d while its partition still has space", done.tag);
+      end
+      host_pending.delete(hit);
+    end
+  end
+
+  task automatic send_host(input int part, input int temp);
+    unit_t u;
+    u.map_idx = next_idx;
+    u.addr = HostBase + AddrWidth'(next_idx) * 4096;
+    u.tag = next_idx % NumTags;
+    u.part = unsigned'(part);
+    u.stream = unsigned'(part * 3 + temp);
+    u.meta = 1'b0;
+    u.oob = '0;
+    next_idx++;
+    units_by_addr[u.addr] = u;
+    host_pending[u.map_idx] = 1'b1;
+    wr_unit.tag = TagWidth'(u.tag);
+    wr_unit.part = 1'(part);
+    wr_unit.temp = temp_e'(temp);
+    wr_unit.map_idx = MapIdxWidth'(u.map_idx);
+    wr_unit.addr = u.addr;
+    wr_unit_valid = 1'b1;
+    host_sent++;
+    do begin
+      @(negedge clk);
+    end while (!wr_taken);
+    wr_unit_valid = 1'b0;
+  endtask
+
+  task automatic send_meta();
+    unit_t u;
+    u.map_idx = 0;
+    u.addr = MetaBase + AddrWidth'(meta_sent) * 4096;
+    u.tag = unsigned'(meta_sent);
+    u.part = 0;
+    u.stream = 6;
+    u.meta = 1'b1;
+    u.oob = '0;
+    u.oob.kind = OobJournal;
+    u.oob.index = 20'($urandom());
+    u.oob.word = $urandom();
+    units_by_addr[u.addr] = u;
+    meta_pending[u.tag] = 1'b1;
+    meta_wr.tag = OpTagWidth'(u.tag);
+    meta_wr.addr = u.addr;
+    meta_wr.oob = u.oob;
+    meta_wr_valid = 1'b1;
+    meta_sent++;
+    do begin
+      @(negedge clk);
+    end while (!meta_taken);
+    meta_wr_valid = 1'b0;
+  endtask
+
+  // Watch the lone unit of the pad test reach the die scheduler
+  longint lone_prog_cycle;
+  always @(posedge clk) begin
+    if (rst_n && prog_valid && prog_ready && lone_prog_cycle < 0) begin
+      lone_prog_cycle = longint'(cycle);
+    end
+  end
+
+  // Forget everything in flight, as the design does on reset
+  task automatic clear_in_flight();
+    host_pending.delete();
+    meta_pending.delete();
+    seq_seen.delete();
+    prog_read_q.delete();
+    prog_wait_q.delete();
+    read_j = 0;
+    read_pending = 1'b0;
+    src_done_due.delete();
+    src_done_slots.delete();
+    close_due.delete();
+    close_req.delete();
+    for (int a = 0; a < NumAccumulators; a++) begin
+      acc_closing[a] = 1'b0;
+      for (int u = 0; u < UnitsPerPlanePage; u++) begin
+        acc_used[a][u] = 1'b0;
+      end
+    end
+    durable_due.delete();
+    durable_value.delete();
+    jrnl_durable = jrnl_head;
+    mask_due.delete();
+    mask_sb_q.delete();
+    free_rsp_due = -1;
+  endtask
+
+  task automatic random_host(input int count);
+    for (int n = 0; n < count; n++) begin
+      int part;
+      part = ($urandom_range(0, 5) == 0) ? 1 : 0;
+      send_host(part, $urandom_range(0, 1));
+      if ($urandom_range(0, 2) == 0) begin
+        repeat ($urandom_range(1, 6)) @(negedge clk);
+      end
+    end
+  endtask
+
+  task automatic drain_all();
+    longint start;
+    start = longint'(cycle);
+    while (host_pending.size() != 0 || meta_pending.size() != 0) begin
+      @(negedge clk);
+      if (longint'(cycle) > start + 200000) begin
+        $fatal(1, "%0d host and %0d metadata units never completed", host_pending.size(),
+               meta_pending.size());
+      end
+    end
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.channels = 4'(Channels);
+    cfg.dies_per_ch = 3'(DiesPerCh);
+    cfg.planes = 2'(Planes);
+    cfg.pages = (PageWidth + 1)'(Pages);
+    cfg.cell_mode = CellTlc;
+    cfg.scratch_base = ScratchBase;
+    cfg.meta_sb_first = SbWidth'(MetaFirst);
+    cfg.meta_sb_last = SbWidth'(MetaLast);
+    cfg.gc_reserve = '0;
+    cfg.pad_timeout = 16'(PadTimeout);
+    pwr_fail = 1'b0;
+    wr_unit = '0;
+    wr_unit_valid = 1'b0;
+    meta_wr = '0;
+    meta_wr_valid = 1'b0;
+    upd_done = '0;
+    upd_done_valid = 1'b0;
+    jrnl_head = '0;
+    jrnl_durable = '0;
+    free_rsp_due = -1;
+    read_j = 0;
+    read_pending = 1'b0;
+    last_close_done = 0;
+    lone_prog_cycle = 0;
+    cycle = 0;
+    next_idx = 0;
+
+    // Random member masks with bad members, at least two good
+    for (int sb = 0; sb < 64; sb++) begin
+      do begin
+        sb_mask[sb] = '0;
+        for (int ch = 0; ch < Channels; ch++) begin
+          for (int die = 0; die < DiesPerCh; die++) begin
+            for (int plane = 0; plane < Planes; plane++) begin
+              sb_mask[sb][member(ch, die, plane)] = ($urandom_range(0, 99) < 80);
+            end
+          end
+        end
+      end while (count_ones(sb_mask[sb]) < 2);
+      sb_state[sb] = SbFree;
+      sb_owner[sb] = -1;
+      sb_open_seq[sb] = 0;
+      sb_failed[sb] = 1'b0;
+      sb_retired[sb] = 1'b0;
+    end
+    for (int sb = Part0First; sb <= Part0Last; sb++) free_list[0].push_back(sb);
+    for (int sb = Part1First; sb <= Part1Last; sb++) free_list[1].push_back(sb);
+
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // One lone unit: padded and issued after PAD_TIMEOUT
+    $display("tb_alloc: lone unit, pad timeout %0d", PadTimeout);
+    lone_prog_cycle = -1;
+    send_host(0, 0);
+    lone_sent = longint'(cycle);
+    while (lone_prog_cycle < 0) begin
+      @(negedge clk);
+      if (longint'(cycle) > lone_sent + 3000) begin
+        $fatal(1, "lone unit never issued");
+      end
+    end
+    if (lone_prog_cycle < lone_sent + PadTimeout ||
+        lone_prog_cycle > lone_sent + PadTimeout + 700) begin
+      $fatal(1, "lone unit issued after %0d cycles", lone_prog_cycle - lone_sent);
+    end
+    $display("tb_alloc: lone unit issued %0d cycles after acceptance",
+             lone_prog_cycle - lone_sent);
+
+    // Random traffic in both partitions and the metadata stream
+    $display("tb_alloc: random traffic, %0d host units", HostUnits);
+    fork
+      begin
+        for (int n = 0; n < int'(HostUnits); n++) begin
+          int part;
+          part = ($urandom_range(0, 5) == 0) ? 1 : 0;
+          send_host(part, $urandom_range(0, 1));
+          if ($urandom_range(0, 2) == 0) begin
+            repeat ($urandom_range(1, 6)) @(negedge clk);
+          end
+          if (n % 500 == 499) begin
+            $display("tb_alloc: %0d host units sent, %0d updated, %0d programs, %0d failed",
+                     n + 1, host_updated, progs_done, progs_failed);
+          end
+        end
+      end
+      begin
+        for (int n = 0; n < int'(MetaUnits); n++) begin
+          repeat ($urandom_range(20, 200)) @(negedge clk);
+          send_meta();
+        end
+      end
+    join
+
+    // Drain: pad timeouts flush the partial programs
+    $display("tb_alloc: draining");
+    drain_all();
+
+    // Back-to-back units into open superblocks
+    begin
+      longint start;
+      int accepted;
+      start = longint'(cycle);
+      accepted = 0;
+      accept_run_max = 0;
+      for (int n = 0; n < 48; n++) begin
+        send_host(0, 1);
+        accepted++;
+      end
+      $display("tb_alloc: burst of %0d units accepted in %0d cycles, longest run %0d a cycle",
+               accepted, longint'(cycle) - start, accept_run_max);
+    end
+    drain_all();
+
+    // Reset in the middle of traffic
+    $display("tb_alloc: reset in traffic");
+    fork
+      random_host(400);
+      repeat (600) @(negedge clk);
+    join_any
+    disable fork;
+    wr_unit_valid = 1'b0;
+    meta_wr_valid = 1'b0;
+    rst_n = 1'b0;
+    clear_in_flight();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    $display("tb_alloc: traffic after reset");
+    random_host(600);
+    drain_all();
+
+    // Stripe order: data of a superblock takes write sequences in position order
+    foreach (block_order[sb]) begin
+      order_t list [$];
+      list = block_order[sb];
+      list.sort() with (item.pos);
+      for (int i = 1; i < list.size(); i++) begin
+        if (list[i].seq < list[i - 1].seq && !sb_failed[sb]) begin
+          $fatal(1, "superblock %0d: position %0d has an older sequence than %0d", sb,
+                 list[i].pos, list[i - 1].pos);
+        end
+      end
+    end
+    foreach (sb_failed[sb]) begin
+      if (sb_failed[sb] && !sb_retired[sb] && sb < int'(MetaFirst)) begin
+        $fatal(1, "superblock %0d had a failed program but was not retired", sb);
+      end
+    end
+    if (progs_failed == 0 || host_no_space == 0 || pad_units == 0 || retired_sets == 0 ||
+        parity_only_progs == 0) begin
+      $fatal(1, "coverage hole: %0d failures, %0d NO_SPACE, %0d pads, %0d retired, %0d parity only",
+             progs_failed, host_no_space, pad_units, retired_sets, parity_only_progs);
+    end
+    $display("tb_alloc: %0d host units updated, %0d NO_SPACE, %0d metadata units", host_updated,
+             host_no_space, meta_completed);
+    $display("tb_alloc: %0d programs, %0d failed and requeued, %0d pad units, %0d retired",
+             progs_done, progs_failed, pad_units, retired_sets);
+    $display("tb_alloc: %0d parity-only programs", parity_only_progs);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #100ms;
+    $fatal(1, "timeout");
+  end
+
+endmodule

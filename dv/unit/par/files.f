@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/mw_pkg.sv
+rtl/mw_ram_1r1w.sv
+rtl/mw_par.sv
+dv/unit/par/tb_par.sv

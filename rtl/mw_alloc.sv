@@ -1,0 +1,885 @@
+// Write allocator
+
+module mw_alloc
+  import mw_pkg::*;
+(
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  cfg_t                          cfg_i,
+  input  logic                          pwr_fail_i,
+
+  // Host and metadata units
+  input  wr_unit_t                      wr_unit_i,
+  input  logic                          wr_unit_valid_i,
+  output logic                          wr_unit_ready_o,
+  output unit_done_t                    done_o,
+  output logic                          done_valid_o,
+  input  meta_wr_t                      meta_wr_i,
+  input  logic                          meta_wr_valid_i,
+  output logic                          meta_wr_ready_o,
+  output meta_done_t                    meta_done_o,
+  output logic                          meta_done_valid_o,
+
+  // Superblock table, masks, journal
+  output logic                          free_req_valid_o,
+  output logic                          free_req_part_o,
+  input  logic                          free_req_ready_i,
+  input  logic                          free_rsp_valid_i,
+  input  logic [SbWidth-1:0]            free_rsp_sb_i,
+  input  logic                          free_rsp_empty_i,
+  input  logic [1:0][SbWidth:0]         free_count_i,
+  output sb_set_t                       set_o,
+  output logic                          set_valid_o,
+  input  logic                          set_ready_i,
+  output logic                          mask_req_valid_o,
+  output logic [SbWidth-1:0]            mask_req_sb_o,
+  input  logic                          mask_req_ready_i,
+  input  logic                          mask_rsp_valid_i,
+  input  logic [MaxMembers-1:0]         mask_rsp_i,
+  output jrec_t                         jrec_o,
+  output logic                          jrec_valid_o,
+  input  logic                          jrec_ready_i,
+  input  logic [JrnlSeqWidth-1:0]       jrnl_head_i,
+  input  logic [JrnlSeqWidth-1:0]       jrnl_durable_i,
+
+  // Programs
+  output prog_req_t                     prog_o,
+  output logic                          prog_valid_o,
+  input  logic                          prog_ready_i,
+  input  prog_done_t                    prog_done_i,
+  input  logic                          prog_done_valid_i,
+  input  slot_rd_t                      slot_rd_i,
+  input  logic                          slot_rd_valid_i,
+  output die_unit_t                     slot_rd_data_o,
+
+  // Parity
+  output par_src_t                      par_src_o,
+  output logic                          par_src_valid_o,
+  input  logic                          par_src_ready_i,
+  input  logic                          par_src_done_valid_i,
+  input  logic [ProgSlotWidth-1:0]      par_src_done_slot_i,
+  output par_close_t                    par_close_o,
+  output logic                          par_close_valid_o,
+  input  logic                          par_close_ready_i,
+  input  par_close_done_t               par_close_done_i,
+  input  logic                          par_close_done_valid_i,
+
+  // Map updates
+  output upd_req_t                      upd_req_o,
+  output logic                          upd_req_valid_o,
+  input  logic                          upd_req_ready_i,
+  // Relocation results are consumed with the GC streams
+  // verilator lint_off UNUSEDSIGNAL
+  input  upd_done_t                     upd_done_i,
+  input  logic                          upd_done_valid_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic [WriteSeqWidth-1:0]      write_seq_o
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned KWidth = DieIdWidth;
+  localparam int unsigned SlotUnitWidth = ProgSlotWidth + ProgUnitIdxWidth;
+  localparam int unsigned SlotUnits = NumProgSlots * UnitsPerProgram;
+  localparam int unsigned RequeueDepth = 8;
+  localparam int unsigned RequeuePtrWidth = $clog2(RequeueDepth);
+  localparam int unsigned SlotShift = $clog2(UnitsPerPlanePage * UnitBytes);
+  localparam int unsigned UnitShift = $clog2(UnitBytes);
+  localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
+
+  typedef struct packed {
+    logic [StreamWidth-1:0] stream;
+    logic [OpTagWidth-1:0]  tag;
+    logic [AddrWidth-1:0]   addr;
+    oob_t                   oob;
+  } unit_src_t;
+
+  typedef struct packed {
+    die_unit_t              unit;
+    logic [OpTagWidth-1:0]  tag;
+  } slot_entry_t;
+
+  function automatic logic stream_part(input logic [StreamWidth-1:0] stream);
+    return (stream >= StreamWidth'(3)) && (stream != MetaStream);
+  endfunction
+
+  function automatic logic [MaxPlanes-1:0] planes_at(input logic [MaxMembers-1:0] mask,
+                                                     input logic [KWidth-1:0] k);
+    return {mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}],
+            mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b0}]};
+  endfunction
+
+  function automatic logic [MaxDies-1:0] dies_of(input logic [MaxMembers-1:0] mask);
+    logic [MaxDies-1:0] dies;
+    for (int k = 0; k < MaxDies; k++) begin
+      dies[k] = |planes_at(mask, KWidth'(k));
+    end
+    return dies;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stream contexts
+  // ---------------------------------------------------------------------------
+
+  logic [NumStreams-1:0]                         used_q;
+  logic [NumStreams-1:0]                         cur_valid_q;
+  logic [NumStreams-1:0][SbWidth-1:0]            cur_sb_q;
+  logic [NumStreams-1:0][MaxMembers-1:0]         cur_mask_q;
+  logic [NumStreams-1:0][PageWidth-1:0]          cur_page_q;
+  logic [NumStreams-1:0][KWidth-1:0]             cur_k_q;
+  logic [NumStreams-1:0][KWidth-1:0]             cur_last_q;
+  logic [NumStreams-1:0][ValidCountWidth-1:0]    cur_capacity_q;
+  logic [NumStreams-1:0]                         next_valid_q;
+  logic [NumStreams-1:0]                         prog_open_q;
+  logic [NumStreams-1:0][ProgSlotWidth-1:0]      prog_slot_q;
+  logic [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_q;
+  logic [NumStreams-1:0]                         acc_valid_q;
+  logic [NumStreams-1:0][AccWidth-1:0]           acc_q;
+  logic [NumStreams-1:0]                         empty_push_q;
+  logic [NumStreams-1:0]                         abandon_q;
+  logic [NumStreams-1:0][SbWidth-1:0]            abandon_sb_q;
+  logic [NumStreams-1:0]                         gate_ok;
+  logic [NumStreams-1:0]                         pad_want;
+  logic [WriteSeqWidth-1:0]                      seq_q;
+  logic [WriteSeqWidth-1:0]                      seq_d;
+  // ---------------------------------------------------------------------------
+  // Superblock sequencer
+  // ---------------------------------------------------------------------------
+
+  logic [NumStreams-1:0]      open_want;
+  logic                       open_busy;
+  logic [StreamWidth-1:0]     open_busy_stream;
+  logic                       open_done;
+  logic [StreamWidth-1:0]     open_stream;
+  logic [SbWidth-1:0]         open_sb;
+  logic [MaxMembers-1:0]      open_mask;
+  logic [JrnlSeqWidth-1:0]    open_seq;
+  logic [ValidCountWidth-1:0] open_capacity;
+  logic [KWidth-1:0]          open_first;
+  logic [KWidth-1:0]          open_last;
+  sb_set_t                    event_set;
+  logic                       event_journal;
+  logic                       event_valid;
+  logic                       event_ready;
+
+  // Open the next superblock once the current one reaches its last row
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      open_want[s] = used_q[s] && !next_valid_q[s] &&
+                     (!cur_valid_q[s] || (cur_page_q[s] == PageWidth'(cfg_i.pages - 1'b1))) &&
+                     !(open_busy && (open_busy_stream == StreamWidth'(s)));
+    end
+  end
+
+  mw_alloc_open u_open (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfg_i            (cfg_i),
+    .want_i           (open_want),
+    .busy_o           (open_busy),
+    .busy_stream_o    (open_busy_stream),
+    .done_o           (open_done),
+    .done_stream_o    (open_stream),
+    .done_sb_o        (open_sb),
+    .done_mask_o      (open_mask),
+    .done_seq_o       (open_seq),
+    .done_capacity_o  (open_capacity),
+    .done_first_o     (open_first),
+    .done_last_o      (open_last),
+    .close_i          (event_set),
+    .close_journal_i  (event_journal),
+    .close_valid_i    (event_valid),
+    .close_ready_o    (event_ready),
+    .free_req_valid_o (free_req_valid_o),
+    .free_req_part_o  (free_req_part_o),
+    .free_req_ready_i (free_req_ready_i),
+    .free_rsp_valid_i (free_rsp_valid_i),
+    .free_rsp_sb_i    (free_rsp_sb_i),
+    .free_rsp_empty_i (free_rsp_empty_i),
+    .free_count_i     (free_count_i),
+    .mask_req_valid_o (mask_req_valid_o),
+    .mask_req_sb_o    (mask_req_sb_o),
+    .mask_req_ready_i (mask_req_ready_i),
+    .mask_rsp_valid_i (mask_rsp_valid_i),
+    .mask_rsp_i       (mask_rsp_i),
+    .set_o            (set_o),
+    .set_valid_o      (set_valid_o),
+    .set_ready_i      (set_ready_i),
+    .jrec_o           (jrec_o),
+    .jrec_valid_o     (jrec_valid_o),
+    .jrec_ready_i     (jrec_ready_i),
+    .jrnl_head_i      (jrnl_head_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Program slots: table, free set, unit RAMs
+  // ---------------------------------------------------------------------------
+
+  logic [NumProgSlots-1:0]                        slot_free_q;
+  logic [NumProgSlots-1:0][StreamWidth-1:0]       st_stream_q;
+  logic [NumProgSlots-1:0][AccWidth-1:0]          st_acc_q;
+  logic [NumProgSlots-1:0]                        st_parity_q;
+  logic [NumProgSlots-1:0]                        st_discard_q;
+  logic [NumProgSlots-1:0][ProgUnitCountWidth-1:0] st_ndata_q;
+  logic [NumProgSlots-1:0][KWidth-1:0]            st_k_q;
+  logic [NumProgSlots-1:0][MaxPlanes-1:0]         st_planes_q;
+  logic [NumProgSlots-1:0][BlockWidth-1:0]        st_block_q;
+  logic [NumProgSlots-1:0][PageWidth-1:0]         st_page_q;
+  logic [NumProgSlots-1:0]                        st_done_q;
+  logic [NumProgSlots-1:0]                        st_fail_q;
+  logic [NumProgSlots-1:0]                        st_retire_q;
+  logic [NumProgSlots-1:0]                        st_src_done_q;
+  logic [NumProgSlots-1:0]                        st_busy_q;
+
+  logic                     slot_avail;
+  logic [ProgSlotWidth-1:0] alloc_slot;
+
+  always_comb begin
+    slot_avail = |slot_free_q;
+    alloc_slot = '0;
+    for (int i = NumProgSlots - 1; i >= 0; i--) begin
+      if (slot_free_q[i]) begin
+        alloc_slot = ProgSlotWidth'(i);
+      end
+    end
+  end
+
+  logic                     ram_we;
+  logic [SlotUnitWidth-1:0] ram_waddr;
+  slot_entry_t              ram_wdata;
+  logic                     ram_re;
+  logic [SlotUnitWidth-1:0] ram_raddr;
+  slot_entry_t              ram_rdata;
+  die_unit_t                die_rdata;
+
+  // The die scheduler owns the read port of one copy, the engines share the other
+  mw_ram_1r1w #(
+    .Depth (SlotUnits),
+    .Width ($bits(die_unit_t))
+  ) u_die_ram (
+    .clk_i   (clk_i),
+    .we_i    (ram_we),
+    .waddr_i (ram_waddr),
+    .wdata_i (ram_wdata.unit),
+    .re_i    (slot_rd_valid_i),
+    .raddr_i ({slot_rd_i.slot, slot_rd_i.index}),
+    .rdata_o (die_rdata)
+  );
+
+  mw_ram_1r1w #(
+    .Depth (SlotUnits),
+    .Width ($bits(slot_entry_t))
+  ) u_unit_ram (
+    .clk_i   (clk_i),
+    .we_i    (ram_we),
+    .waddr_i (ram_waddr),
+    .wdata_i (ram_wdata),
+    .re_i    (ram_re),
+    .raddr_i (ram_raddr),
+    .rdata_o (ram_rdata)
+  );
+
+  assign slot_rd_data_o = die_rdata;
+
+  // ---------------------------------------------------------------------------
+  // Requeue queue for units of failed programs
+  // ---------------------------------------------------------------------------
+
+  unit_src_t                  rq_mem_q [RequeueDepth];
+  logic [RequeuePtrWidth-1:0] rq_wr_q;
+  logic [RequeuePtrWidth-1:0] rq_rd_q;
+  logic [RequeuePtrWidth:0]   rq_count_q;
+  logic                       rq_push;
+  logic                       rq_pop;
+  unit_src_t                  rq_push_unit;
+  logic                       rq_full;
+
+  assign rq_full = (rq_count_q == (RequeuePtrWidth + 1)'(RequeueDepth));
+
+  always_ff @(posedge clk_i) begin
+    if (rq_push) begin
+      rq_mem_q[rq_wr_q] <= rq_push_unit;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_wr_q    <= '0;
+      rq_rd_q    <= '0;
+      rq_count_q <= '0;
+    end else begin
+      if (rq_push) begin
+        rq_wr_q <= rq_wr_q + 1'b1;
+      end
+      if (rq_pop) begin
+        rq_rd_q <= rq_rd_q + 1'b1;
+      end
+      rq_count_q <= rq_count_q + (RequeuePtrWidth + 1)'(rq_push) -
+                    (RequeuePtrWidth + 1)'(rq_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Intake: choose one action a cycle
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    SrcRequeue,
+    SrcMeta,
+    SrcHost
+  } in_source_e;
+
+  logic       in_valid;
+  in_source_e in_source;
+  unit_src_t  in_unit;
+  logic       in_host;
+
+  always_comb begin
+    in_valid = 1'b0;
+    in_source = SrcHost;
+    in_unit = '0;
+    if (rq_count_q != '0) begin
+      in_valid = 1'b1;
+      in_source = SrcRequeue;
+      in_unit = rq_mem_q[rq_rd_q];
+    end else if (meta_wr_valid_i && cfg_i.enable) begin
+      in_valid = 1'b1;
+      in_source = SrcMeta;
+      in_unit.stream = MetaStream;
+      in_unit.tag = meta_wr_i.tag;
+      in_unit.addr = meta_wr_i.addr;
+      in_unit.oob = meta_wr_i.oob;
+    end else if (wr_unit_valid_i && cfg_i.enable && !pwr_fail_i) begin
+      in_valid = 1'b1;
+      in_source = SrcHost;
+      in_unit.stream = StreamWidth'(wr_unit_i.part) * StreamWidth'(3) + StreamWidth'(wr_unit_i.temp);
+      in_unit.tag = OpTagWidth'(wr_unit_i.tag);
+      in_unit.addr = wr_unit_i.addr;
+      in_unit.oob.kind = OobHost;
+      in_unit.oob.word = 32'(wr_unit_i.map_idx);
+    end
+    in_host = (in_unit.stream != MetaStream);
+  end
+
+  // Special actions of a stream take the intake ahead of units
+  logic                  special_valid;
+  logic [StreamWidth-1:0] special_stream;
+  logic                  special_pad;
+  logic                  special_empty;
+  logic                  special_abandon;
+  logic                  fill_write;
+
+  always_comb begin
+    special_valid = 1'b0;
+    special_stream = '0;
+    special_pad = 1'b0;
+    special_empty = 1'b0;
+    special_abandon = 1'b0;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (abandon_q[s]) begin
+        special_valid = 1'b1;
+        special_stream = StreamWidth'(s);
+      end
+    end
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (empty_push_q[s]) begin
+        special_valid = 1'b1;
+        special_stream = StreamWidth'(s);
+      end
+    end
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (pad_want[s]) begin
+        special_valid = 1'b1;
+        special_stream = StreamWidth'(s);
+      end
+    end
+    if (special_valid) begin
+      special_pad = pad_want[special_stream];
+      special_empty = !special_pad && empty_push_q[special_stream];
+      special_abandon = !special_pad && !special_empty;
+    end
+  end
+
+  // Selected stream and its stripe position
+  logic [StreamWidth-1:0]        act_stream;
+  logic [MaxMembers-1:0]         act_mask;
+  logic [KWidth-1:0]             act_k;
+  logic [MaxPlanes-1:0]          act_planes;
+  logic                          act_is_last;
+  logic [ProgUnitCountWidth-1:0] act_total;
+  logic [ProgUnitCountWidth-1:0] act_cap;
+  logic [ProgUnitCountWidth-1:0] act_j;
+  logic [ProgSlotWidth-1:0]      act_slot;
+  logic [MaxDies-1:0]            act_dies_above;
+  logic [KWidth-1:0]             act_next_k;
+  logic [MaxPlanes-1:0]          act_next_planes;
+  logic                          act_part;
+
+  assign act_stream = special_valid ? special_stream : in_unit.stream;
+  assign act_mask = cur_mask_q[act_stream];
+  assign act_k = cur_k_q[act_stream];
+  assign act_planes = planes_at(act_mask, act_k);
+  assign act_is_last = (act_k == cur_last_q[act_stream]);
+  assign act_total = (act_planes == 2'b11) ? ProgUnitCountWidth'(UnitsPerProgram) :
+                                             ProgUnitCountWidth'(UnitsPerPlanePage);
+  assign act_cap = act_is_last ? act_total - ProgUnitCountWidth'(UnitsPerPlanePage) : act_total;
+  assign act_j = prog_count_q[act_stream];
+  assign act_slot = prog_open_q[act_stream] ? prog_slot_q[act_stream] : alloc_slot;
+  assign act_dies_above = dies_of(act_mask) & ({MaxDies{1'b1}} << (act_k + 1'b1));
+  assign act_part = stream_part(act_stream);
+
+  always_comb begin
+    act_next_k = act_k;
+    for (int k = MaxDies - 1; k >= 0; k--) begin
+      if (act_dies_above[k]) begin
+        act_next_k = KWidth'(k);
+      end
+    end
+  end
+  assign act_next_planes = planes_at(act_mask, act_next_k);
+
+  // Unit placement conditions
+  logic in_can_place;
+  logic in_no_space;
+  logic in_consume;
+  logic place;
+  logic pad;
+  logic empty_push;
+  logic abandon;
+  logic unit_write;
+  logic prog_push;
+  logic abandon_current;
+
+  // NO_SPACE: a host unit completes with StNoSpace when its stream has no open or
+  // opening superblock and its partition has no free superblock at all. While the
+  // free count is above zero but at or below the GC reserve the unit waits.
+  always_comb begin
+    in_can_place = cur_valid_q[in_unit.stream] && gate_ok[in_unit.stream] &&
+                   acc_valid_q[in_unit.stream] && !empty_push_q[in_unit.stream] &&
+                   !abandon_q[in_unit.stream] &&
+                   (prog_open_q[in_unit.stream] || slot_avail);
+    in_no_space = in_host && !cur_valid_q[in_unit.stream] && !next_valid_q[in_unit.stream] &&
+                  (free_count_i[stream_part(in_unit.stream)] == '0) &&
+                  !(open_busy && (open_busy_stream == in_unit.stream));
+  end
+
+  assign place = in_valid && !special_valid && in_can_place && !fill_write && event_ready;
+  assign in_consume = place || (in_valid && !special_valid && !in_can_place && in_no_space);
+  assign pad = special_pad && !fill_write && event_ready;
+  assign empty_push = special_empty && slot_avail && event_ready;
+  assign abandon_current = cur_valid_q[special_stream] &&
+                           (cur_sb_q[special_stream] == abandon_sb_q[special_stream]);
+  assign abandon = special_abandon && event_ready &&
+                   (slot_avail || !abandon_current || !acc_valid_q[special_stream]);
+  assign unit_write = place || pad;
+  assign prog_push = (unit_write && (act_j + 1'b1 == act_cap)) || empty_push;
+
+  assign wr_unit_ready_o = in_consume && (in_source == SrcHost);
+  assign meta_wr_ready_o = in_consume && (in_source == SrcMeta);
+  assign rq_pop = in_consume && (in_source == SrcRequeue);
+
+  // Unit written at the cursor
+  slot_entry_t intake_entry;
+  logic [UnitWidth-1:0]  intake_unit;
+  logic [PlaneWidth-1:0] intake_plane;
+
+  assign intake_unit = act_j[UnitWidth-1:0];
+  assign intake_plane = (act_planes == 2'b11) ? act_j[UnitWidth] : act_planes[1];
+
+  always_comb begin
+    intake_entry = '0;
+    intake_entry.unit.plane = intake_plane;
+    intake_entry.unit.unit = intake_unit;
+    if (pad) begin
+      // Pad units read the slot's parity buffer; their contents do not matter
+      intake_entry.unit.addr = cfg_i.scratch_base + ScratchParityOffset +
+                               (AddrWidth'(act_slot) << SlotShift) +
+                               (AddrWidth'(intake_unit) << UnitShift);
+      intake_entry.unit.oob.kind = OobPad;
+      intake_entry.unit.oob.seq = seq_q;
+      intake_entry.unit.oob.aux = 16'({act_part, act_stream});
+    end else begin
+      intake_entry.unit.addr = in_unit.addr;
+      intake_entry.unit.oob = in_unit.oob;
+      intake_entry.unit.oob.seq = seq_q;
+      intake_entry.tag = in_unit.tag;
+      if (in_host) begin
+        intake_entry.unit.oob.epoch = '0;
+        intake_entry.unit.oob.index = '0;
+        intake_entry.unit.oob.aux = 16'({act_part, act_stream});
+      end
+    end
+  end
+
+  // Close event from the intake: end of superblock or abandon
+  sb_set_t intake_event;
+  logic    intake_event_valid;
+  logic    intake_event_journal;
+  logic    row_end;
+  logic    sb_end;
+
+  assign row_end = prog_push && act_is_last;
+  assign sb_end = row_end && (cur_page_q[act_stream] == PageWidth'(cfg_i.pages - 1'b1));
+
+  always_comb begin
+    intake_event = '0;
+    intake_event_valid = 1'b0;
+    intake_event_journal = 1'b1;
+    intake_event.part = act_part;
+    intake_event.owner = act_stream;
+    intake_event.capacity = cur_capacity_q[act_stream];
+    intake_event.close_seq = seq_d;
+    if (abandon) begin
+      intake_event_valid = (act_stream != MetaStream);
+      intake_event_journal = abandon_current;
+      intake_event.sb = abandon_sb_q[act_stream];
+      intake_event.state = SbRetiring;
+    end else if (sb_end) begin
+      intake_event_valid = (act_stream != MetaStream);
+      intake_event.sb = cur_sb_q[act_stream];
+      intake_event.state = SbClosed;
+    end
+  end
+
+  assign event_set = intake_event;
+  assign event_journal = intake_event_journal;
+  assign event_valid = intake_event_valid;
+
+  logic                     drain_retire_go;
+  logic [StreamWidth-1:0]   drain_stream;
+  logic [SbWidth-1:0]       drain_retire_sb;
+
+  // ---------------------------------------------------------------------------
+  // Stream state update
+  // ---------------------------------------------------------------------------
+
+  logic dummy_close;
+  assign dummy_close = abandon && abandon_current && acc_valid_q[act_stream];
+
+  mw_alloc_stream u_stream (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .pad_timeout_i      (cfg_i.pad_timeout),
+    .jrnl_durable_i     (jrnl_durable_i),
+    .in_valid_i         (in_valid),
+    .in_stream_i        (in_unit.stream),
+    .act_stream_i       (act_stream),
+    .act_slot_i         (act_slot),
+    .act_j_i            (act_j),
+    .act_is_last_i      (act_is_last),
+    .act_next_k_i       (act_next_k),
+    .act_next_planes_i  (act_next_planes),
+    .unit_write_i       (unit_write),
+    .prog_push_i        (prog_push),
+    .sb_end_i           (sb_end),
+    .abandon_i          (abandon),
+    .abandon_current_i  (abandon_current),
+    .open_done_i        (open_done),
+    .open_stream_i      (open_stream),
+    .open_sb_i          (open_sb),
+    .open_mask_i        (open_mask),
+    .open_seq_i         (open_seq),
+    .open_capacity_i    (open_capacity),
+    .open_first_i       (open_first),
+    .open_last_i        (open_last),
+    .retire_i           (drain_retire_go),
+    .retire_stream_i    (drain_stream),
+    .retire_sb_i        (drain_retire_sb),
+    .close_done_valid_i (par_close_done_valid_i),
+    .close_done_acc_i   (par_close_done_i.acc),
+    .used_o             (used_q),
+    .cur_valid_o        (cur_valid_q),
+    .cur_sb_o           (cur_sb_q),
+    .cur_mask_o         (cur_mask_q),
+    .cur_page_o         (cur_page_q),
+    .cur_k_o            (cur_k_q),
+    .cur_last_o         (cur_last_q),
+    .cur_capacity_o     (cur_capacity_q),
+    .next_valid_o       (next_valid_q),
+    .prog_open_o        (prog_open_q),
+    .prog_slot_o        (prog_slot_q),
+    .prog_count_o       (prog_count_q),
+    .acc_valid_o        (acc_valid_q),
+    .acc_o              (acc_q),
+    .empty_push_o       (empty_push_q),
+    .abandon_o          (abandon_q),
+    .abandon_sb_o       (abandon_sb_q),
+    .gate_ok_o          (gate_ok),
+    .pad_want_o         (pad_want)
+  );
+
+  // Write sequence, one per data or metadata unit placed
+  assign seq_d = seq_q + WriteSeqWidth'(place);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_q <= '0;
+    end else begin
+      seq_q <= seq_d;
+    end
+  end
+
+  assign write_seq_o = seq_q;
+
+  // NO_SPACE completions
+  logic       done_valid_q;
+  unit_done_t done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_q       <= '0;
+    end else begin
+      done_valid_q <= in_consume && !place;
+      if (in_consume && !place) begin
+        done_q.tag    <= in_unit.tag[TagWidth-1:0];
+        done_q.status <= StNoSpace;
+      end
+    end
+  end
+
+  assign done_o = done_q;
+  assign done_valid_o = done_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Program issue and parity fill
+  // ---------------------------------------------------------------------------
+
+  logic                     issue_push;
+  logic [ProgSlotWidth-1:0] push_slot;
+  logic                     issue_read;
+  logic [SlotUnitWidth-1:0] issue_read_addr;
+  logic                     issue_grant;
+  logic                     nosrc;
+  logic [ProgSlotWidth-1:0] nosrc_slot;
+  logic                     fill_discard;
+  logic [ProgSlotWidth-1:0] fill_discard_slot;
+  logic [SlotUnitWidth-1:0] fill_addr;
+  die_unit_t                fill_unit;
+
+  // A dummy close for an abandoned row takes a fresh slot
+  assign issue_push = prog_push || dummy_close;
+  assign push_slot = dummy_close ? alloc_slot : act_slot;
+
+  mw_alloc_issue u_issue (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .scratch_base_i     (cfg_i.scratch_base),
+    .cell_mode_i        (cfg_i.cell_mode),
+    .push_i             (issue_push),
+    .push_slot_i        (push_slot),
+    .ndata_i            (st_ndata_q),
+    .parity_i           (st_parity_q),
+    .discard_i          (st_discard_q),
+    .acc_i              (st_acc_q),
+    .k_i                (st_k_q),
+    .planes_i           (st_planes_q),
+    .block_i            (st_block_q),
+    .page_i             (st_page_q),
+    .nosrc_o            (nosrc),
+    .nosrc_slot_o       (nosrc_slot),
+    .discard_o          (fill_discard),
+    .discard_slot_o     (fill_discard_slot),
+    .read_o             (issue_read),
+    .read_addr_o        (issue_read_addr),
+    .read_grant_i       (issue_grant),
+    .read_unit_i        (ram_rdata.unit),
+    .fill_write_o       (fill_write),
+    .fill_addr_o        (fill_addr),
+    .fill_unit_o        (fill_unit),
+    .par_src_o          (par_src_o),
+    .par_src_valid_o    (par_src_valid_o),
+    .par_src_ready_i    (par_src_ready_i),
+    .par_close_o        (par_close_o),
+    .par_close_valid_o  (par_close_valid_o),
+    .par_close_ready_i  (par_close_ready_i),
+    .close_done_i       (par_close_done_i),
+    .close_done_valid_i (par_close_done_valid_i),
+    .prog_o             (prog_o),
+    .prog_valid_o       (prog_valid_o),
+    .prog_ready_i       (prog_ready_i)
+  );
+
+  // Unit RAM write port: parity fill first, then the intake
+  always_comb begin
+    ram_we = fill_write || unit_write;
+    if (fill_write) begin
+      ram_waddr = fill_addr;
+      ram_wdata.unit = fill_unit;
+      ram_wdata.tag = '0;
+    end else begin
+      ram_waddr = {act_slot, act_j[ProgUnitIdxWidth-1:0]};
+      ram_wdata = intake_entry;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion: map updates, metadata completions, requeue after a failure
+  // ---------------------------------------------------------------------------
+
+  logic                     drain_read;
+  logic [SlotUnitWidth-1:0] drain_read_addr;
+  logic                     drain_pick;
+  logic [ProgSlotWidth-1:0] drain_pick_slot;
+  logic                     drain_free;
+  logic [ProgSlotWidth-1:0] drain_free_slot;
+
+  mw_alloc_drain u_drain (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .free_i            (slot_free_q),
+    .done_i            (st_done_q),
+    .src_done_i        (st_src_done_q),
+    .busy_i            (st_busy_q),
+    .fail_i            (st_fail_q),
+    .retire_i          (st_retire_q),
+    .ndata_i           (st_ndata_q),
+    .stream_i          (st_stream_q),
+    .block_i           (st_block_q),
+    .page_i            (st_page_q),
+    .k_i               (st_k_q),
+    .pick_o            (drain_pick),
+    .pick_slot_o       (drain_pick_slot),
+    .free_o            (drain_free),
+    .free_slot_o       (drain_free_slot),
+    .abandon_i         (abandon_q),
+    .retire_o          (drain_retire_go),
+    .retire_stream_o   (drain_stream),
+    .retire_sb_o       (drain_retire_sb),
+    .read_o            (drain_read),
+    .read_addr_o       (drain_read_addr),
+    .read_unit_i       (ram_rdata.unit),
+    .read_tag_i        (ram_rdata.tag),
+    .rq_push_o         (rq_push),
+    .rq_stream_o       (rq_push_unit.stream),
+    .rq_tag_o          (rq_push_unit.tag),
+    .rq_addr_o         (rq_push_unit.addr),
+    .rq_oob_o          (rq_push_unit.oob),
+    .rq_full_i         (rq_full),
+    .upd_req_o         (upd_req_o),
+    .upd_req_valid_o   (upd_req_valid_o),
+    .upd_req_ready_i   (upd_req_ready_i),
+    .meta_done_o       (meta_done_o),
+    .meta_done_valid_o (meta_done_valid_o)
+  );
+
+  // Unit RAM read port: completion first
+  assign issue_grant = !drain_read;
+  assign ram_re = drain_read || issue_read;
+  assign ram_raddr = drain_read ? drain_read_addr : issue_read_addr;
+
+  // ---------------------------------------------------------------------------
+  // Slot table
+  // ---------------------------------------------------------------------------
+
+  logic slot_open;
+  assign slot_open = (unit_write && !prog_open_q[act_stream]) || empty_push || dummy_close;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q   <= '1;
+      st_stream_q   <= '0;
+      st_acc_q      <= '0;
+      st_parity_q   <= '0;
+      st_discard_q  <= '0;
+      st_ndata_q    <= '0;
+      st_k_q        <= '0;
+      st_planes_q   <= '0;
+      st_block_q    <= '0;
+      st_page_q     <= '0;
+      st_done_q     <= '0;
+      st_fail_q     <= '0;
+      st_retire_q   <= '0;
+      st_src_done_q <= '0;
+      st_busy_q     <= '0;
+    end else begin
+      // Open a program, a parity-only program or a dummy close
+      if (slot_open) begin
+        slot_free_q[push_slot]   <= 1'b0;
+        st_stream_q[push_slot]   <= act_stream;
+        st_acc_q[push_slot]      <= acc_q[act_stream];
+        st_parity_q[push_slot]   <= act_is_last || dummy_close;
+        st_discard_q[push_slot]  <= dummy_close;
+        st_ndata_q[push_slot]    <= '0;
+        st_k_q[push_slot]        <= act_k;
+        st_planes_q[push_slot]   <= act_planes;
+        st_block_q[push_slot]    <= cur_sb_q[act_stream];
+        st_page_q[push_slot]     <= cur_page_q[act_stream];
+        st_done_q[push_slot]     <= 1'b0;
+        st_fail_q[push_slot]     <= 1'b0;
+        st_retire_q[push_slot]   <= 1'b0;
+        st_src_done_q[push_slot] <= 1'b0;
+        st_busy_q[push_slot]     <= 1'b0;
+      end
+      if (place) begin
+        st_ndata_q[act_slot] <= act_j + 1'b1;
+      end
+
+      // Units of a program still assembling go back to the stream
+      if (abandon && abandon_current && prog_open_q[act_stream]) begin
+        st_done_q[prog_slot_q[act_stream]]     <= 1'b1;
+        st_fail_q[prog_slot_q[act_stream]]     <= 1'b1;
+        st_src_done_q[prog_slot_q[act_stream]] <= 1'b1;
+      end
+
+      // Programs without sources complete their parity step at once
+      if (nosrc) begin
+        st_src_done_q[nosrc_slot] <= 1'b1;
+      end
+      if (par_src_done_valid_i) begin
+        st_src_done_q[par_src_done_slot_i] <= 1'b1;
+      end
+      if (prog_done_valid_i) begin
+        st_done_q[prog_done_i.slot]   <= 1'b1;
+        st_fail_q[prog_done_i.slot]   <= (prog_done_i.status != DieOk);
+        st_retire_q[prog_done_i.slot] <= (prog_done_i.status != DieOk);
+      end
+
+      if (drain_pick) begin
+        st_busy_q[drain_pick_slot] <= 1'b1;
+      end
+      if (drain_free) begin
+        slot_free_q[drain_free_slot] <= 1'b1;
+      end
+      if (fill_discard) begin
+        slot_free_q[fill_discard_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT(a_slot_alloc_free, slot_open |-> slot_free_q[push_slot])
+  `MW_ASSERT(a_prog_done_busy, prog_done_valid_i |-> !slot_free_q[prog_done_i.slot])
+  `MW_ASSERT(a_src_done_busy, par_src_done_valid_i |-> !slot_free_q[par_src_done_slot_i])
+  `MW_ASSERT(a_place_in_geometry, unit_write |-> (act_planes != '0) && (act_j < act_cap))
+  `MW_ASSERT(a_one_open, !(dummy_close && (prog_push || unit_write)))
+  `MW_COVER(c_pad, pad)
+  `MW_COVER(c_empty_push, empty_push)
+  `MW_COVER(c_abandon, abandon && abandon_current)
+  `MW_COVER(c_no_space, in_consume && !place)
+
+  // Stripe order: a stream's programs in one superblock advance in (page, die program) order
+  logic [NumStreams-1:0][SbWidth-1:0]              last_push_sb_q;
+  logic [NumStreams-1:0][PageWidth+KWidth-1:0]     last_push_pos_q;
+  logic [NumStreams-1:0]                           last_push_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_push_sb_q    <= '0;
+      last_push_pos_q   <= '0;
+      last_push_valid_q <= '0;
+    end else if (prog_push) begin
+      last_push_valid_q[act_stream] <= 1'b1;
+      last_push_sb_q[act_stream]    <= cur_sb_q[act_stream];
+      last_push_pos_q[act_stream]   <= {cur_page_q[act_stream], act_k};
+    end
+  end
+
+  `MW_ASSERT(a_stripe_order, (prog_push && last_push_valid_q[act_stream] &&
+                              (last_push_sb_q[act_stream] == cur_sb_q[act_stream])) |->
+                             ({cur_page_q[act_stream], act_k} > last_push_pos_q[act_stream]))
+
+endmodule

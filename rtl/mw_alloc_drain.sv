@@ -1,0 +1,212 @@
+// Allocator program completion
+
+module mw_alloc_drain
+  import mw_pkg::*;
+#(
+  localparam int unsigned KWidth = DieIdWidth,
+  localparam int unsigned SlotUnitWidth = ProgSlotWidth + ProgUnitIdxWidth
+) (
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+
+  // Slot table
+  input  logic [NumProgSlots-1:0]                     free_i,
+  input  logic [NumProgSlots-1:0]                     done_i,
+  input  logic [NumProgSlots-1:0]                     src_done_i,
+  input  logic [NumProgSlots-1:0]                     busy_i,
+  input  logic [NumProgSlots-1:0]                     fail_i,
+  input  logic [NumProgSlots-1:0]                     retire_i,
+  input  logic [NumProgSlots-1:0][ProgUnitCountWidth-1:0] ndata_i,
+  input  logic [NumProgSlots-1:0][StreamWidth-1:0]    stream_i,
+  input  logic [NumProgSlots-1:0][BlockWidth-1:0]     block_i,
+  input  logic [NumProgSlots-1:0][PageWidth-1:0]      page_i,
+  input  logic [NumProgSlots-1:0][KWidth-1:0]         k_i,
+  output logic                                        pick_o,
+  output logic [ProgSlotWidth-1:0]                    pick_slot_o,
+  output logic                                        free_o,
+  output logic [ProgSlotWidth-1:0]                    free_slot_o,
+
+  // Superblock retirement through the stream
+  input  logic [NumStreams-1:0]                       abandon_i,
+  output logic                                        retire_o,
+  output logic [StreamWidth-1:0]                      retire_stream_o,
+  output logic [SbWidth-1:0]                          retire_sb_o,
+
+  // Unit RAM read
+  output logic                                        read_o,
+  output logic [SlotUnitWidth-1:0]                    read_addr_o,
+  input  die_unit_t                                   read_unit_i,
+  input  logic [OpTagWidth-1:0]                       read_tag_i,
+
+  // Requeue of the units of a failed program
+  output logic                                        rq_push_o,
+  output logic [StreamWidth-1:0]                      rq_stream_o,
+  output logic [OpTagWidth-1:0]                       rq_tag_o,
+  output logic [AddrWidth-1:0]                        rq_addr_o,
+  output oob_t                                        rq_oob_o,
+  input  logic                                        rq_full_i,
+
+  // Completions
+  output upd_req_t                                    upd_req_o,
+  output logic                                        upd_req_valid_o,
+  input  logic                                        upd_req_ready_i,
+  output meta_done_t                                  meta_done_o,
+  output logic                                        meta_done_valid_o
+);
+
+  `include "mw_assert.svh"
+
+  typedef enum logic [1:0] {
+    DrainIdle,
+    DrainRetire,
+    DrainRun
+  } drain_state_e;
+
+  drain_state_e                  state_q;
+  logic [ProgSlotWidth-1:0]      slot_q;
+  logic [ProgUnitCountWidth-1:0] j_q;
+  logic                          inflight_q;
+  logic [NumProgSlots-1:0]       ready;
+  logic                          out_valid_q;
+  die_unit_t                     out_unit_q;
+  logic [OpTagWidth-1:0]         out_tag_q;
+  logic                          out_fail_q;
+  logic                          out_done;
+  logic                          out_host;
+  upd_req_t                      upd_q;
+  logic                          upd_valid_q;
+  meta_done_t                    meta_done_q;
+  logic                          meta_done_valid_q;
+
+  // Pick a slot whose program and parity reads have both finished
+  always_comb begin
+    ready = done_i & src_done_i & ~busy_i & ~free_i;
+    pick_o = (state_q == DrainIdle) && (|ready);
+    pick_slot_o = '0;
+    for (int i = NumProgSlots - 1; i >= 0; i--) begin
+      if (ready[i]) begin
+        pick_slot_o = ProgSlotWidth'(i);
+      end
+    end
+  end
+
+  assign retire_stream_o = stream_i[slot_q];
+  assign retire_sb_o = block_i[slot_q];
+  assign retire_o = (state_q == DrainRetire) && !abandon_i[retire_stream_o];
+
+  assign read_o = (state_q == DrainRun) && (j_q != ndata_i[slot_q]) && !inflight_q && !out_valid_q;
+  assign read_addr_o = {slot_q, j_q[ProgUnitIdxWidth-1:0]};
+  assign free_o = (state_q == DrainRun) && (j_q == ndata_i[slot_q]) && !inflight_q && !out_valid_q;
+  assign free_slot_o = slot_q;
+
+  // Output stage of one unit
+  assign out_host = (out_unit_q.oob.kind == OobHost) || (out_unit_q.oob.kind == OobGc);
+  assign out_done = out_valid_q &&
+                    (out_fail_q ? !rq_full_i : (!out_host || !upd_valid_q || upd_req_ready_i));
+
+  assign rq_push_o = out_valid_q && out_fail_q && !rq_full_i;
+  assign rq_stream_o = stream_i[slot_q];
+  assign rq_tag_o = out_tag_q;
+  assign rq_addr_o = out_unit_q.addr;
+  assign rq_oob_o = out_unit_q.oob;
+
+  ppa_t ppa;
+  always_comb begin
+    ppa.block = block_i[slot_q];
+    ppa.page = page_i[slot_q];
+    ppa.ch = k_i[slot_q][ChWidth-1:0];
+    ppa.die = k_i[slot_q][KWidth-1:ChWidth];
+    ppa.plane = out_unit_q.plane;
+    ppa.unit = out_unit_q.unit;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q           <= DrainIdle;
+      slot_q            <= '0;
+      j_q               <= '0;
+      inflight_q        <= 1'b0;
+      out_valid_q       <= 1'b0;
+      out_unit_q        <= '0;
+      out_tag_q         <= '0;
+      out_fail_q        <= 1'b0;
+      upd_valid_q       <= 1'b0;
+      upd_q             <= '0;
+      meta_done_valid_q <= 1'b0;
+      meta_done_q       <= '0;
+    end else begin
+      inflight_q <= read_o;
+      if (read_o) begin
+        j_q <= j_q + 1'b1;
+      end
+      if (inflight_q) begin
+        out_valid_q <= 1'b1;
+        out_unit_q  <= read_unit_i;
+        out_tag_q   <= read_tag_i;
+        out_fail_q  <= fail_i[slot_q];
+      end else if (out_done) begin
+        out_valid_q <= 1'b0;
+      end
+
+      // Host units update the map, metadata units complete to the journal
+      if (upd_req_ready_i) begin
+        upd_valid_q <= 1'b0;
+      end
+      meta_done_valid_q <= 1'b0;
+      if (out_done && !out_fail_q) begin
+        if (out_host) begin
+          upd_valid_q   <= 1'b1;
+          upd_q         <= '0;
+          upd_q.op      <= UpdHost;
+          upd_q.tag     <= out_tag_q;
+          upd_q.map_idx <= out_unit_q.oob.word[MapIdxWidth-1:0];
+          upd_q.new_ppa <= ppa;
+          upd_q.count   <= UnitCountWidth'(1);
+        end else begin
+          meta_done_valid_q <= 1'b1;
+          meta_done_q.tag   <= out_tag_q;
+          meta_done_q.ppa   <= ppa;
+          meta_done_q.ok    <= 1'b1;
+        end
+      end
+
+      unique case (state_q)
+        DrainIdle: begin
+          if (pick_o) begin
+            slot_q  <= pick_slot_o;
+            j_q     <= '0;
+            state_q <= retire_i[pick_slot_o] ? DrainRetire : DrainRun;
+          end
+        end
+        DrainRetire: begin
+          if (retire_o) begin
+            state_q <= DrainRun;
+          end
+        end
+        DrainRun: begin
+          if (free_o) begin
+            state_q <= DrainIdle;
+          end
+        end
+        default: state_q <= DrainIdle;
+      endcase
+    end
+  end
+
+  assign upd_req_o = upd_q;
+  assign upd_req_valid_o = upd_valid_q;
+  assign meta_done_o = meta_done_q;
+  assign meta_done_valid_o = meta_done_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT_HANDSHAKE(a_upd_hs, upd_req_valid_o, upd_req_ready_i, upd_req_o)
+  `MW_ASSERT(a_free_allocated, free_o |-> !free_i[slot_q])
+  `MW_ASSERT(a_run_owned, (state_q != DrainIdle) |-> busy_i[slot_q])
+  `MW_ASSERT(a_upd_kept, (upd_req_valid_o && !upd_req_ready_i) |-> !(out_done && out_host &&
+                                                                     !out_fail_q))
+  `MW_ASSERT_KNOWN(a_upd_valid_known, upd_req_valid_o)
+
+endmodule

@@ -1,0 +1,355 @@
+// Superblock open and close sequencer
+
+module mw_alloc_open
+  import mw_pkg::*;
+#(
+  localparam int unsigned KWidth = DieIdWidth
+) (
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
+  // Reads the enable, page count, GC reserve and metadata range
+  // verilator lint_off UNUSEDSIGNAL
+  input  cfg_t                      cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Open requests and results
+  input  logic [NumStreams-1:0]     want_i,
+  output logic                      busy_o,
+  output logic [StreamWidth-1:0]    busy_stream_o,
+  output logic                      done_o,
+  output logic [StreamWidth-1:0]    done_stream_o,
+  output logic [SbWidth-1:0]        done_sb_o,
+  output logic [MaxMembers-1:0]     done_mask_o,
+  output logic [JrnlSeqWidth-1:0]   done_seq_o,
+  output logic [ValidCountWidth-1:0] done_capacity_o,
+  output logic [KWidth-1:0]         done_first_o,
+  output logic [KWidth-1:0]         done_last_o,
+
+  // Close and retire events
+  input  sb_set_t                   close_i,
+  input  logic                      close_journal_i,
+  input  logic                      close_valid_i,
+  output logic                      close_ready_o,
+
+  // Free lists
+  output logic                      free_req_valid_o,
+  output logic                      free_req_part_o,
+  input  logic                      free_req_ready_i,
+  input  logic                      free_rsp_valid_i,
+  input  logic [SbWidth-1:0]        free_rsp_sb_i,
+  input  logic                      free_rsp_empty_i,
+  input  logic [1:0][SbWidth:0]     free_count_i,
+
+  // Member masks
+  output logic                      mask_req_valid_o,
+  output logic [SbWidth-1:0]        mask_req_sb_o,
+  input  logic                      mask_req_ready_i,
+  input  logic                      mask_rsp_valid_i,
+  input  logic [MaxMembers-1:0]     mask_rsp_i,
+
+  // Superblock table and journal
+  output sb_set_t                   set_o,
+  output logic                      set_valid_o,
+  input  logic                      set_ready_i,
+  output jrec_t                     jrec_o,
+  output logic                      jrec_valid_o,
+  input  logic                      jrec_ready_i,
+  input  logic [JrnlSeqWidth-1:0]   jrnl_head_i
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned CloseDepth = 4;
+  localparam int unsigned ClosePtrWidth = $clog2(CloseDepth);
+  localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
+  localparam int unsigned CountWidth = MemberWidth + 1;
+
+  typedef enum logic [3:0] {
+    OpenIdle,
+    OpenPopReq,
+    OpenPopRsp,
+    OpenMaskReq,
+    OpenMaskRsp,
+    OpenCapacity,
+    OpenSet,
+    OpenJrec,
+    OpenDone,
+    CloseSet,
+    CloseJrec
+  } open_state_e;
+
+  open_state_e                 state_q;
+  logic [StreamWidth-1:0]      stream_q;
+  logic                        part_q;
+  logic [SbWidth-1:0]          sb_q;
+  logic [MaxMembers-1:0]       mask_q;
+  logic [CountWidth-1:0]       members_q;
+  logic [ValidCountWidth-1:0]  capacity;
+  logic [JrnlSeqWidth-1:0]     seq_q;
+  logic [SbWidth-1:0]          meta_next_q;
+  logic                        meta_started_q;
+
+  // ---------------------------------------------------------------------------
+  // Close event queue
+  // ---------------------------------------------------------------------------
+
+  sb_set_t [CloseDepth-1:0]     close_mem_q;
+  logic [CloseDepth-1:0]        close_journal_q;
+  logic [ClosePtrWidth-1:0]     close_wr_q;
+  logic [ClosePtrWidth-1:0]     close_rd_q;
+  logic [ClosePtrWidth:0]       close_count_q;
+  logic                         close_push;
+  logic                         close_pop;
+  sb_set_t                      close_head;
+
+  assign close_ready_o = (close_count_q != (ClosePtrWidth + 1)'(CloseDepth));
+  assign close_push = close_valid_i && close_ready_o;
+  assign close_head = close_mem_q[close_rd_q];
+
+  always_ff @(posedge clk_i) begin
+    if (close_push) begin
+      close_mem_q[close_wr_q]     <= close_i;
+      close_journal_q[close_wr_q] <= close_journal_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stream selection
+  // ---------------------------------------------------------------------------
+
+  logic [NumStreams-1:0]  eligible;
+  logic                   pick_valid;
+  logic [StreamWidth-1:0] pick;
+
+  // Host streams pop only above the GC reserve; the metadata range is always open
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      if (StreamWidth'(s) == MetaStream) begin
+        eligible[s] = want_i[s];
+      end else begin
+        eligible[s] = want_i[s] &&
+                      (free_count_i[s / 3] > {1'b0, cfg_i.gc_reserve});
+      end
+    end
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (eligible[s]) begin
+        pick_valid = 1'b1;
+        pick = StreamWidth'(s);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stripe extent of the mask
+  // ---------------------------------------------------------------------------
+
+  logic [MaxDies-1:0]  die_good;
+  logic [KWidth-1:0]   first_k;
+  logic [KWidth-1:0]   last_k;
+  logic [CountWidth-1:0] members;
+
+  // Die program k = {die, ch}; member index = {ch, die, plane}
+  always_comb begin
+    members = '0;
+    for (int m = 0; m < MaxMembers; m++) begin
+      members = members + CountWidth'(mask_q[m]);
+    end
+    for (int k = 0; k < MaxDies; k++) begin
+      die_good[k] = mask_q[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b0}] ||
+                    mask_q[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}];
+    end
+    first_k = '0;
+    last_k = '0;
+    for (int k = MaxDies - 1; k >= 0; k--) begin
+      if (die_good[k]) begin
+        first_k = KWidth'(k);
+      end
+    end
+    for (int k = 0; k < MaxDies; k++) begin
+      if (die_good[k]) begin
+        last_k = KWidth'(k);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+
+  logic [SbWidth-1:0] meta_sb;
+  assign meta_sb = meta_started_q ? meta_next_q : cfg_i.meta_sb_first;
+
+  assign close_pop = (state_q == CloseSet && set_ready_i && !close_journal_q[close_rd_q]) ||
+                     (state_q == CloseJrec && jrec_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= OpenIdle;
+      stream_q       <= '0;
+      part_q         <= 1'b0;
+      sb_q           <= '0;
+      mask_q         <= '0;
+      members_q      <= '0;
+      seq_q          <= '0;
+      meta_next_q    <= '0;
+      meta_started_q <= 1'b0;
+      close_wr_q     <= '0;
+      close_rd_q     <= '0;
+      close_count_q  <= '0;
+    end else begin
+      if (close_push) begin
+        close_wr_q <= close_wr_q + 1'b1;
+      end
+      if (close_pop) begin
+        close_rd_q <= close_rd_q + 1'b1;
+      end
+      close_count_q <= close_count_q + (ClosePtrWidth + 1)'(close_push) -
+                       (ClosePtrWidth + 1)'(close_pop);
+
+      unique case (state_q)
+        OpenIdle: begin
+          if (close_count_q != '0) begin
+            state_q <= CloseSet;
+          end else if (pick_valid && cfg_i.enable) begin
+            stream_q <= pick;
+            part_q   <= (pick >= StreamWidth'(3)) && (pick != MetaStream);
+            if (pick == MetaStream) begin
+              sb_q  <= meta_sb;
+              state_q <= OpenMaskReq;
+            end else begin
+              state_q <= OpenPopReq;
+            end
+          end
+        end
+        OpenPopReq: begin
+          if (free_req_ready_i) begin
+            state_q <= OpenPopRsp;
+          end
+        end
+        OpenPopRsp: begin
+          if (free_rsp_valid_i) begin
+            sb_q    <= free_rsp_sb_i;
+            state_q <= free_rsp_empty_i ? OpenIdle : OpenMaskReq;
+          end
+        end
+        OpenMaskReq: begin
+          if (mask_req_ready_i) begin
+            state_q <= OpenMaskRsp;
+          end
+        end
+        OpenMaskRsp: begin
+          if (mask_rsp_valid_i) begin
+            mask_q  <= mask_rsp_i;
+            state_q <= OpenCapacity;
+          end
+        end
+        OpenCapacity: begin
+          members_q <= members;
+          state_q   <= OpenSet;
+          if (stream_q == MetaStream) begin
+            meta_started_q <= 1'b1;
+            meta_next_q    <= (sb_q == cfg_i.meta_sb_last) ? cfg_i.meta_sb_first : sb_q + 1'b1;
+          end
+        end
+        OpenSet: begin
+          // The metadata range stays out of the table and the journal
+          if (stream_q == MetaStream) begin
+            state_q <= OpenDone;
+          end else if (set_ready_i) begin
+            state_q <= OpenJrec;
+          end
+        end
+        OpenJrec: begin
+          if (jrec_ready_i) begin
+            seq_q   <= jrnl_head_i;
+            state_q <= OpenDone;
+          end
+        end
+        OpenDone: begin
+          state_q <= OpenIdle;
+        end
+        CloseSet: begin
+          if (set_ready_i) begin
+            state_q <= close_journal_q[close_rd_q] ? CloseJrec : OpenIdle;
+          end
+        end
+        CloseJrec: begin
+          if (jrec_ready_i) begin
+            state_q <= OpenIdle;
+          end
+        end
+        default: state_q <= OpenIdle;
+      endcase
+    end
+  end
+
+  // Capacity in data units: one member of every row carries parity
+  always_comb begin
+    capacity = ValidCountWidth'(members_q - 1'b1) * ValidCountWidth'(cfg_i.pages) *
+                 ValidCountWidth'(UnitsPerPlanePage);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign busy_o = (state_q != OpenIdle) && (state_q != CloseSet) && (state_q != CloseJrec);
+  assign busy_stream_o = stream_q;
+
+  assign free_req_valid_o = (state_q == OpenPopReq);
+  assign free_req_part_o = part_q;
+  assign mask_req_valid_o = (state_q == OpenMaskReq);
+  assign mask_req_sb_o = sb_q;
+
+  always_comb begin
+    set_o = '0;
+    jrec_o = '0;
+    set_valid_o = 1'b0;
+    jrec_valid_o = 1'b0;
+    if (state_q == OpenSet && stream_q != MetaStream) begin
+      set_valid_o     = 1'b1;
+      set_o.sb        = sb_q;
+      set_o.state     = SbOpen;
+      set_o.part      = part_q;
+      set_o.owner     = stream_q;
+      set_o.capacity  = capacity;
+    end else if (state_q == CloseSet) begin
+      set_valid_o = 1'b1;
+      set_o       = close_head;
+    end
+    // Superblock events carry {part, stream, sb} in the low map index bits
+    if (state_q == OpenJrec) begin
+      jrec_valid_o   = 1'b1;
+      jrec_o.typ     = JrSbOpen;
+      jrec_o.map_idx = MapIdxWidth'({part_q, stream_q, sb_q});
+    end else if (state_q == CloseJrec) begin
+      jrec_valid_o   = 1'b1;
+      jrec_o.typ     = JrSbClose;
+      jrec_o.map_idx = MapIdxWidth'({close_head.part, close_head.owner, close_head.sb});
+    end
+  end
+
+  assign done_o = (state_q == OpenDone);
+  assign done_stream_o = stream_q;
+  assign done_sb_o = sb_q;
+  assign done_mask_o = mask_q;
+  assign done_seq_o = seq_q;
+  assign done_capacity_o = capacity;
+  assign done_first_o = first_k;
+  assign done_last_o = last_k;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT_HANDSHAKE(a_free_req_hs, free_req_valid_o, free_req_ready_i, free_req_part_o)
+  `MW_ASSERT_HANDSHAKE(a_mask_req_hs, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
+  `MW_ASSERT_HANDSHAKE(a_set_hs, set_valid_o, set_ready_i, set_o)
+  `MW_ASSERT_HANDSHAKE(a_jrec_hs, jrec_valid_o, jrec_ready_i, jrec_o)
+  `MW_ASSERT(a_free_rsp_expected, free_rsp_valid_i |-> (state_q == OpenPopRsp))
+  `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (state_q == OpenMaskRsp))
+  `MW_ASSERT(a_two_members, (state_q == OpenSet) |-> (members_q >= CountWidth'(2)))
+
+endmodule

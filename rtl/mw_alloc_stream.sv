@@ -1,0 +1,385 @@
+// Allocator stream contexts
+
+module mw_alloc_stream
+  import mw_pkg::*;
+#(
+  localparam int unsigned KWidth = DieIdWidth
+) (
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
+  input  logic [15:0]                                 pad_timeout_i,
+  input  logic [JrnlSeqWidth-1:0]                     jrnl_durable_i,
+
+  // Intake action on one stream
+  input  logic                                        in_valid_i,
+  input  logic [StreamWidth-1:0]                      in_stream_i,
+  input  logic [StreamWidth-1:0]                      act_stream_i,
+  input  logic [ProgSlotWidth-1:0]                    act_slot_i,
+  input  logic [ProgUnitCountWidth-1:0]               act_j_i,
+  input  logic                                        act_is_last_i,
+  input  logic [KWidth-1:0]                           act_next_k_i,
+  input  logic [MaxPlanes-1:0]                        act_next_planes_i,
+  input  logic                                        unit_write_i,
+  input  logic                                        prog_push_i,
+  input  logic                                        sb_end_i,
+  input  logic                                        abandon_i,
+  input  logic                                        abandon_current_i,
+
+  // Opened superblock
+  input  logic                                        open_done_i,
+  input  logic [StreamWidth-1:0]                      open_stream_i,
+  input  logic [SbWidth-1:0]                          open_sb_i,
+  input  logic [MaxMembers-1:0]                       open_mask_i,
+  input  logic [JrnlSeqWidth-1:0]                     open_seq_i,
+  input  logic [ValidCountWidth-1:0]                  open_capacity_i,
+  input  logic [KWidth-1:0]                           open_first_i,
+  input  logic [KWidth-1:0]                           open_last_i,
+
+  // Failed program and drained accumulator
+  input  logic                                        retire_i,
+  input  logic [StreamWidth-1:0]                      retire_stream_i,
+  input  logic [SbWidth-1:0]                          retire_sb_i,
+  input  logic                                        close_done_valid_i,
+  input  logic [AccWidth-1:0]                         close_done_acc_i,
+
+  // Stream state
+  output logic [NumStreams-1:0]                       used_o,
+  output logic [NumStreams-1:0]                       cur_valid_o,
+  output logic [NumStreams-1:0][SbWidth-1:0]          cur_sb_o,
+  output logic [NumStreams-1:0][MaxMembers-1:0]       cur_mask_o,
+  output logic [NumStreams-1:0][PageWidth-1:0]        cur_page_o,
+  output logic [NumStreams-1:0][KWidth-1:0]           cur_k_o,
+  output logic [NumStreams-1:0][KWidth-1:0]           cur_last_o,
+  output logic [NumStreams-1:0][ValidCountWidth-1:0]  cur_capacity_o,
+  output logic [NumStreams-1:0]                       next_valid_o,
+  output logic [NumStreams-1:0]                       prog_open_o,
+  output logic [NumStreams-1:0][ProgSlotWidth-1:0]    prog_slot_o,
+  output logic [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_o,
+  output logic [NumStreams-1:0]                       acc_valid_o,
+  output logic [NumStreams-1:0][AccWidth-1:0]         acc_o,
+  output logic [NumStreams-1:0]                       empty_push_o,
+  output logic [NumStreams-1:0]                       abandon_o,
+  output logic [NumStreams-1:0][SbWidth-1:0]          abandon_sb_o,
+  output logic [NumStreams-1:0]                       gate_ok_o,
+  output logic [NumStreams-1:0]                       pad_want_o
+);
+
+  `include "mw_assert.svh"
+
+  localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
+
+  // ---------------------------------------------------------------------------
+  // Stream registers
+  // ---------------------------------------------------------------------------
+
+  logic [NumStreams-1:0]                       used_q, used_d;
+  logic [NumStreams-1:0]                       cur_valid_q, cur_valid_d;
+  logic [NumStreams-1:0][SbWidth-1:0]          cur_sb_q, cur_sb_d;
+  logic [NumStreams-1:0][MaxMembers-1:0]       cur_mask_q, cur_mask_d;
+  logic [NumStreams-1:0][PageWidth-1:0]        cur_page_q, cur_page_d;
+  logic [NumStreams-1:0][KWidth-1:0]           cur_k_q, cur_k_d;
+  logic [NumStreams-1:0][KWidth-1:0]           cur_first_q, cur_first_d;
+  logic [NumStreams-1:0][KWidth-1:0]           cur_last_q, cur_last_d;
+  logic [NumStreams-1:0][JrnlSeqWidth-1:0]     cur_seq_q, cur_seq_d;
+  logic [NumStreams-1:0][ValidCountWidth-1:0]  cur_capacity_q, cur_capacity_d;
+  logic [NumStreams-1:0]                       next_valid_q, next_valid_d;
+  logic [NumStreams-1:0][SbWidth-1:0]          next_sb_q, next_sb_d;
+  logic [NumStreams-1:0][MaxMembers-1:0]       next_mask_q, next_mask_d;
+  logic [NumStreams-1:0][KWidth-1:0]           next_first_q, next_first_d;
+  logic [NumStreams-1:0][KWidth-1:0]           next_last_q, next_last_d;
+  logic [NumStreams-1:0][JrnlSeqWidth-1:0]     next_seq_q, next_seq_d;
+  logic [NumStreams-1:0][ValidCountWidth-1:0]  next_capacity_q, next_capacity_d;
+  logic [NumStreams-1:0]                       prog_open_q, prog_open_d;
+  logic [NumStreams-1:0][ProgSlotWidth-1:0]    prog_slot_q, prog_slot_d;
+  logic [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_q, prog_count_d;
+  logic [NumStreams-1:0][15:0]                 prog_age_q, prog_age_d;
+  logic [NumStreams-1:0]                       acc_valid_q, acc_valid_d;
+  logic [NumStreams-1:0][AccWidth-1:0]         acc_q, acc_d;
+  logic [NumStreams-1:0]                       empty_push_q, empty_push_d;
+  logic [NumStreams-1:0]                       abandon_q, abandon_d;
+  logic [NumStreams-1:0][SbWidth-1:0]          abandon_sb_q, abandon_sb_d;
+  logic [NumAccumulators-1:0]                  acc_busy_q, acc_busy_d;
+
+  // Journal gate of each stream's open superblock
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      gate_ok_o[s] = (StreamWidth'(s) == MetaStream) ||
+                     seq_reached(jrnl_durable_i, cur_seq_q[s] + 1'b1);
+      pad_want_o[s] = prog_open_q[s] && (prog_age_q[s] >= pad_timeout_i);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stream state update
+  // ---------------------------------------------------------------------------
+
+  logic                    acc_grant;
+  logic [StreamWidth-1:0]  acc_grant_stream;
+  logic [AccWidth-1:0]     acc_grant_acc;
+
+  always_comb begin
+    used_d = used_q;
+    cur_valid_d = cur_valid_q;
+    cur_sb_d = cur_sb_q;
+    cur_mask_d = cur_mask_q;
+    cur_page_d = cur_page_q;
+    cur_k_d = cur_k_q;
+    cur_first_d = cur_first_q;
+    cur_last_d = cur_last_q;
+    cur_seq_d = cur_seq_q;
+    cur_capacity_d = cur_capacity_q;
+    next_valid_d = next_valid_q;
+    next_sb_d = next_sb_q;
+    next_mask_d = next_mask_q;
+    next_first_d = next_first_q;
+    next_last_d = next_last_q;
+    next_seq_d = next_seq_q;
+    next_capacity_d = next_capacity_q;
+    prog_open_d = prog_open_q;
+    prog_slot_d = prog_slot_q;
+    prog_count_d = prog_count_q;
+    prog_age_d = prog_age_q;
+    acc_valid_d = acc_valid_q;
+    acc_d = acc_q;
+    empty_push_d = empty_push_q;
+    abandon_d = abandon_q;
+    abandon_sb_d = abandon_sb_q;
+    acc_busy_d = acc_busy_q;
+
+    // Age of the program being assembled
+    for (int s = 0; s < NumStreams; s++) begin
+      if (prog_open_q[s] && (prog_age_q[s] != '1)) begin
+        prog_age_d[s] = prog_age_q[s] + 1'b1;
+      end
+    end
+
+    if (in_valid_i) begin
+      used_d[in_stream_i] = 1'b1;
+    end
+
+    // Unit or pad at the cursor
+    if (unit_write_i) begin
+      prog_open_d[act_stream_i] = 1'b1;
+      prog_slot_d[act_stream_i] = act_slot_i;
+      prog_count_d[act_stream_i] = act_j_i + 1'b1;
+      if (!prog_open_q[act_stream_i]) begin
+        prog_age_d[act_stream_i] = '0;
+      end
+    end
+
+    // Advance the cursor past a finished die program
+    if (prog_push_i) begin
+      prog_open_d[act_stream_i] = 1'b0;
+      prog_count_d[act_stream_i] = '0;
+      empty_push_d[act_stream_i] = 1'b0;
+      if (act_is_last_i) begin
+        acc_valid_d[act_stream_i] = 1'b0;
+        cur_k_d[act_stream_i] = cur_first_q[act_stream_i];
+        cur_page_d[act_stream_i] = cur_page_q[act_stream_i] + 1'b1;
+        if (sb_end_i) begin
+          cur_valid_d[act_stream_i] = next_valid_q[act_stream_i];
+        end
+      end else begin
+        cur_k_d[act_stream_i] = act_next_k_i;
+        if ((act_next_k_i == cur_last_q[act_stream_i]) && (act_next_planes_i != 2'b11)) begin
+          empty_push_d[act_stream_i] = 1'b1;
+        end
+      end
+    end
+
+    // Abandon the superblock of a failed program
+    if (abandon_i) begin
+      abandon_d[act_stream_i] = 1'b0;
+      if (abandon_current_i) begin
+        prog_open_d[act_stream_i] = 1'b0;
+        prog_count_d[act_stream_i] = '0;
+        empty_push_d[act_stream_i] = 1'b0;
+        acc_valid_d[act_stream_i] = 1'b0;
+        cur_valid_d[act_stream_i] = next_valid_q[act_stream_i];
+      end
+    end
+
+    // Move to the superblock opened ahead
+    if ((sb_end_i || (abandon_i && abandon_current_i)) && next_valid_q[act_stream_i]) begin
+      next_valid_d[act_stream_i] = 1'b0;
+      cur_sb_d[act_stream_i] = next_sb_q[act_stream_i];
+      cur_mask_d[act_stream_i] = next_mask_q[act_stream_i];
+      cur_first_d[act_stream_i] = next_first_q[act_stream_i];
+      cur_last_d[act_stream_i] = next_last_q[act_stream_i];
+      cur_k_d[act_stream_i] = next_first_q[act_stream_i];
+      cur_page_d[act_stream_i] = '0;
+      cur_seq_d[act_stream_i] = next_seq_q[act_stream_i];
+      cur_capacity_d[act_stream_i] = next_capacity_q[act_stream_i];
+    end
+
+    // Install a newly opened superblock
+    if (open_done_i) begin
+      if (!cur_valid_d[open_stream_i]) begin
+        cur_valid_d[open_stream_i] = 1'b1;
+        cur_sb_d[open_stream_i] = open_sb_i;
+        cur_mask_d[open_stream_i] = open_mask_i;
+        cur_first_d[open_stream_i] = open_first_i;
+        cur_last_d[open_stream_i] = open_last_i;
+        cur_k_d[open_stream_i] = open_first_i;
+        cur_page_d[open_stream_i] = '0;
+        cur_seq_d[open_stream_i] = open_seq_i;
+        cur_capacity_d[open_stream_i] = open_capacity_i;
+      end else begin
+        next_valid_d[open_stream_i] = 1'b1;
+        next_sb_d[open_stream_i] = open_sb_i;
+        next_mask_d[open_stream_i] = open_mask_i;
+        next_first_d[open_stream_i] = open_first_i;
+        next_last_d[open_stream_i] = open_last_i;
+        next_seq_d[open_stream_i] = open_seq_i;
+        next_capacity_d[open_stream_i] = open_capacity_i;
+      end
+    end
+
+    // Retire request from a failed program
+    if (retire_i) begin
+      abandon_d[retire_stream_i] = 1'b1;
+      abandon_sb_d[retire_stream_i] = retire_sb_i;
+    end
+
+    // Accumulator turnover
+    if (close_done_valid_i) begin
+      acc_busy_d[close_done_acc_i] = 1'b0;
+    end
+    if (acc_grant) begin
+      acc_valid_d[acc_grant_stream] = 1'b1;
+      acc_d[acc_grant_stream] = acc_grant_acc;
+      acc_busy_d[acc_grant_acc] = 1'b1;
+    end
+  end
+
+  // Grant a free accumulator to one stream a cycle
+  always_comb begin
+    acc_grant = 1'b0;
+    acc_grant_stream = '0;
+    acc_grant_acc = '0;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (used_q[s] && !acc_valid_q[s]) begin
+        acc_grant = 1'b1;
+        acc_grant_stream = StreamWidth'(s);
+      end
+    end
+    for (int a = NumAccumulators - 1; a >= 0; a--) begin
+      if (!acc_busy_q[a]) begin
+        acc_grant_acc = AccWidth'(a);
+      end
+    end
+    acc_grant = acc_grant && !(&acc_busy_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q          <= '0;
+      cur_valid_q     <= '0;
+      cur_sb_q        <= '0;
+      cur_mask_q      <= '0;
+      cur_page_q      <= '0;
+      cur_k_q         <= '0;
+      cur_first_q     <= '0;
+      cur_last_q      <= '0;
+      cur_seq_q       <= '0;
+      cur_capacity_q  <= '0;
+      next_valid_q    <= '0;
+      next_sb_q       <= '0;
+      next_mask_q     <= '0;
+      next_first_q    <= '0;
+      next_last_q     <= '0;
+      next_seq_q      <= '0;
+      next_capacity_q <= '0;
+      prog_open_q     <= '0;
+      prog_slot_q     <= '0;
+      prog_count_q    <= '0;
+      prog_age_q      <= '0;
+      acc_valid_q     <= '0;
+      acc_q           <= '0;
+      empty_push_q    <= '0;
+      abandon_q       <= '0;
+      abandon_sb_q    <= '0;
+      acc_busy_q      <= '0;
+    end else begin
+      used_q          <= used_d;
+      cur_valid_q     <= cur_valid_d;
+      cur_sb_q        <= cur_sb_d;
+      cur_mask_q      <= cur_mask_d;
+      cur_page_q      <= cur_page_d;
+      cur_k_q         <= cur_k_d;
+      cur_first_q     <= cur_first_d;
+      cur_last_q      <= cur_last_d;
+      cur_seq_q       <= cur_seq_d;
+      cur_capacity_q  <= cur_capacity_d;
+      next_valid_q    <= next_valid_d;
+      next_sb_q       <= next_sb_d;
+      next_mask_q     <= next_mask_d;
+      next_first_q    <= next_first_d;
+      next_last_q     <= next_last_d;
+      next_seq_q      <= next_seq_d;
+      next_capacity_q <= next_capacity_d;
+      prog_open_q     <= prog_open_d;
+      prog_slot_q     <= prog_slot_d;
+      prog_count_q    <= prog_count_d;
+      prog_age_q      <= prog_age_d;
+      acc_valid_q     <= acc_valid_d;
+      acc_q           <= acc_d;
+      empty_push_q    <= empty_push_d;
+      abandon_q       <= abandon_d;
+      abandon_sb_q    <= abandon_sb_d;
+      acc_busy_q      <= acc_busy_d;
+    end
+  end
+
+
+  assign used_o = used_q;
+  assign cur_valid_o = cur_valid_q;
+  assign cur_sb_o = cur_sb_q;
+  assign cur_mask_o = cur_mask_q;
+  assign cur_page_o = cur_page_q;
+  assign cur_k_o = cur_k_q;
+  assign cur_last_o = cur_last_q;
+  assign cur_capacity_o = cur_capacity_q;
+  assign next_valid_o = next_valid_q;
+  assign prog_open_o = prog_open_q;
+  assign prog_slot_o = prog_slot_q;
+  assign prog_count_o = prog_count_q;
+  assign acc_valid_o = acc_valid_q;
+  assign acc_o = acc_q;
+  assign empty_push_o = empty_push_q;
+  assign abandon_o = abandon_q;
+  assign abandon_sb_o = abandon_sb_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  logic acc_shared;
+  always_comb begin
+    acc_shared = 1'b0;
+    for (int s = 0; s < NumStreams; s++) begin
+      for (int t = s + 1; t < NumStreams; t++) begin
+        if (acc_valid_q[s] && acc_valid_q[t] && (acc_q[s] == acc_q[t])) begin
+          acc_shared = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic close_owned;
+  always_comb begin
+    close_owned = 1'b0;
+    for (int s = 0; s < NumStreams; s++) begin
+      if (acc_valid_q[s] && (acc_q[s] == close_done_acc_i)) begin
+        close_owned = 1'b1;
+      end
+    end
+  end
+
+  `MW_ASSERT(a_acc_exclusive, !acc_shared)
+  `MW_ASSERT(a_acc_grant_free, acc_grant |-> !acc_busy_q[acc_grant_acc])
+  `MW_ASSERT(a_acc_held, (acc_valid_q & used_q) == acc_valid_q)
+  `MW_ASSERT(a_close_done_drained, close_done_valid_i |->
+                                   (acc_busy_q[close_done_acc_i] && !close_owned))
+
+endmodule

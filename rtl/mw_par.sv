@@ -1,0 +1,479 @@
+// Row parity accumulators
+
+module mw_par
+  import mw_pkg::*;
+(
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  // Only the enable and the scratch base are read here
+  // verilator lint_off UNUSEDSIGNAL
+  input  cfg_t                     cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  input  par_src_t                 src_i,
+  input  logic                     src_valid_i,
+  output logic                     src_ready_o,
+  output logic                     src_done_valid_o,
+  output logic [ProgSlotWidth-1:0] src_done_slot_o,
+
+  input  par_close_t               close_i,
+  input  logic                     close_valid_i,
+  output logic                     close_ready_o,
+  output par_close_done_t          close_done_o,
+  output logic                     close_done_valid_o,
+
+  output par_req_t                 axi_req_o,
+  // Response IDs are not checked, because reads and writes use one ID each
+  // verilator lint_off UNUSEDSIGNAL
+  input  par_rsp_t                 axi_rsp_i
+  // verilator lint_on UNUSEDSIGNAL
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned BeatBytes = ParDataWidth / 8;
+  localparam int unsigned BeatsPerUnit = UnitBytes / BeatBytes;
+  localparam int unsigned BeatWidth = $clog2(BeatsPerUnit);
+  localparam int unsigned PageOffsetWidth = $clog2(UnitBytes);
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned AccDepth = NumAccumulators * UnitsPerPlanePage * BeatsPerUnit;
+  localparam int unsigned AccAddrWidth = $clog2(AccDepth);
+  localparam int unsigned NumPositions = NumAccumulators * UnitsPerPlanePage;
+  localparam int unsigned SrcDepth = 8;
+  localparam int unsigned SrcPtrWidth = $clog2(SrcDepth);
+  localparam int unsigned SrcCountWidth = SrcPtrWidth + 1;
+  localparam int unsigned WFifoDepth = 4;
+  localparam int unsigned WCountWidth = $clog2(WFifoDepth) + 1;
+  localparam int unsigned ReadoutBeats = UnitsPerPlanePage * BeatsPerUnit;
+  localparam int unsigned ReadoutWidth = $clog2(ReadoutBeats) + 1;
+  localparam int unsigned SlotShift = $clog2(UnitsPerPlanePage * UnitBytes);
+  localparam logic [ParIdWidth-1:0] ReadId = '0;
+  localparam logic [ParIdWidth-1:0] WriteId = ParIdWidth'(1);
+  localparam logic [2:0] BeatSize = 3'(BeatShift);
+
+  typedef enum logic [1:0] {
+    CloseIdle,
+    CloseWait,
+    CloseReadout,
+    CloseResp
+  } close_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Source queue with separate read-issue and data pointers
+  // ---------------------------------------------------------------------------
+
+  par_src_t                 src_mem_q [SrcDepth];
+  logic [SrcPtrWidth-1:0]   src_wr_q;
+  logic [SrcPtrWidth-1:0]   src_ar_q;
+  logic [SrcPtrWidth-1:0]   src_rd_q;
+  logic [SrcCountWidth-1:0] src_count_q;
+  logic [SrcCountWidth-1:0] src_unissued_q;
+  logic                     ar_second_q;
+
+  logic src_push;
+  logic src_pop;
+  logic ar_unit_done;
+
+  assign src_ready_o = cfg_i.enable && (src_count_q != SrcCountWidth'(SrcDepth));
+  assign src_push = src_valid_i && src_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (src_push) begin
+      src_mem_q[src_wr_q] <= src_i;
+    end
+  end
+
+  // Read address: one burst, or two when the unit crosses a 4 KiB page
+  logic [AddrWidth-1:0]     ar_src_addr;
+  logic [BeatWidth-1:0]     ar_offset;
+  logic [AddrWidth-1:0]     ar_addr;
+  logic [7:0]               ar_len;
+  logic                     ar_split;
+
+  assign ar_src_addr = src_mem_q[src_ar_q].addr;
+  assign ar_offset = ar_src_addr[PageOffsetWidth-1:BeatShift];
+  assign ar_split = (ar_offset != '0);
+
+  always_comb begin
+    if (ar_second_q) begin
+      ar_addr = {ar_src_addr[AddrWidth-1:PageOffsetWidth] + 1'b1, {PageOffsetWidth{1'b0}}};
+      ar_len = 8'(ar_offset) - 8'd1;
+    end else begin
+      ar_addr = ar_src_addr;
+      ar_len = ar_split ? 8'(BeatsPerUnit - 1) - 8'(ar_offset) : 8'(BeatsPerUnit - 1);
+    end
+  end
+
+  assign axi_req_o.ar.id = ReadId;
+  assign axi_req_o.ar.addr = ar_addr;
+  assign axi_req_o.ar.len = ar_len;
+  assign axi_req_o.ar.size = BeatSize;
+  assign axi_req_o.ar.burst = AxiBurstIncr;
+  assign axi_req_o.ar_valid = (src_unissued_q != '0);
+
+  logic ar_fire;
+  assign ar_fire = axi_req_o.ar_valid && axi_rsp_i.ar_ready;
+  assign ar_unit_done = ar_fire && (ar_second_q || !ar_split);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      src_wr_q       <= '0;
+      src_ar_q       <= '0;
+      src_rd_q       <= '0;
+      src_count_q    <= '0;
+      src_unissued_q <= '0;
+      ar_second_q    <= 1'b0;
+    end else begin
+      if (src_push) begin
+        src_wr_q <= src_wr_q + 1'b1;
+      end
+      if (src_pop) begin
+        src_rd_q <= src_rd_q + 1'b1;
+      end
+      src_count_q <= src_count_q + SrcCountWidth'(src_push) - SrcCountWidth'(src_pop);
+      src_unissued_q <= src_unissued_q + SrcCountWidth'(src_push) -
+                        SrcCountWidth'(ar_unit_done);
+      if (ar_fire) begin
+        ar_second_q <= ar_split && !ar_second_q;
+      end
+      if (ar_unit_done) begin
+        src_ar_q <= src_ar_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulator RAM, one read-modify-write beat a cycle
+  // ---------------------------------------------------------------------------
+
+  logic                          ram_re;
+  logic [AccAddrWidth-1:0]       ram_raddr;
+  logic [ParDataWidth-1:0]       ram_rdata;
+  logic                          ram_we;
+  logic [AccAddrWidth-1:0]       ram_waddr;
+  logic [ParDataWidth-1:0]       ram_wdata;
+
+  mw_ram_1r1w #(
+    .Depth (AccDepth),
+    .Width (ParDataWidth)
+  ) u_acc_ram (
+    .clk_i   (clk_i),
+    .we_i    (ram_we),
+    .waddr_i (ram_waddr),
+    .wdata_i (ram_wdata),
+    .re_i    (ram_re),
+    .raddr_i (ram_raddr),
+    .rdata_o (ram_rdata)
+  );
+
+  logic [NumPositions-1:0]  empty_q;
+  oob_t [NumPositions-1:0]  oob_q;
+  logic [NumAccumulators-1:0][SrcCountWidth-1:0] pending_q;
+
+  logic                 readout_read;
+  logic                 r_fire;
+  par_src_t             rd_src;
+  logic [BeatWidth-1:0] rd_beat_q;
+  logic                 rd_overwrite_q;
+  logic                 rd_overwrite;
+  logic [$clog2(NumPositions)-1:0] rd_position;
+
+  assign rd_src = src_mem_q[src_rd_q];
+
+  // Beat offset of the unit at the data pointer, for the burst-end check
+  logic [BeatWidth-1:0] ar_offset_rd;
+  assign ar_offset_rd = rd_src.addr[PageOffsetWidth-1:BeatShift];
+  assign rd_position = {rd_src.acc, rd_src.position};
+  assign axi_req_o.r_ready = !readout_read;
+  assign r_fire = axi_rsp_i.r_valid && axi_req_o.r_ready;
+  assign src_pop = r_fire && (rd_beat_q == BeatWidth'(BeatsPerUnit - 1));
+  assign rd_overwrite = (rd_beat_q == '0) ? empty_q[rd_position] : rd_overwrite_q;
+
+  // Merge stage registers
+  logic                     merge_valid_q;
+  logic                     merge_end_q;
+  logic [AccWidth-1:0]      merge_acc_q;
+  logic [AccAddrWidth-1:0]  merge_addr_q;
+  logic [ParDataWidth-1:0]  merge_data_q;
+  logic                     merge_overwrite_q;
+  logic [AccAddrWidth-1:0]  r_addr;
+
+  assign r_addr = {rd_src.acc, rd_src.position, rd_beat_q};
+
+  // Merge the beat into the accumulator. The beat read in one cycle never has the
+  // address written in that cycle, because a unit walks its 128 beats in order, so
+  // the read-write collision of the RAM needs no forwarding.
+  assign ram_we = merge_valid_q;
+  assign ram_waddr = merge_addr_q;
+  assign ram_wdata = merge_overwrite_q ? merge_data_q : (ram_rdata ^ merge_data_q);
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      merge_acc_q          <= rd_src.acc;
+      merge_addr_q         <= r_addr;
+      merge_data_q         <= axi_rsp_i.r.data;
+      merge_overwrite_q    <= rd_overwrite;
+    end
+  end
+
+  // Source completion
+  logic src_done_q;
+  logic [ProgSlotWidth-1:0] src_done_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_beat_q       <= '0;
+      rd_overwrite_q  <= 1'b0;
+      merge_valid_q   <= 1'b0;
+      merge_end_q     <= 1'b0;
+      src_done_q      <= 1'b0;
+      src_done_slot_q <= '0;
+    end else begin
+      merge_valid_q <= r_fire;
+      merge_end_q   <= src_pop;
+      src_done_q    <= src_pop && rd_src.last;
+      if (src_pop) begin
+        src_done_slot_q <= rd_src.slot;
+      end
+      if (r_fire) begin
+        rd_beat_q      <= rd_beat_q + 1'b1;
+        rd_overwrite_q <= rd_overwrite;
+      end
+    end
+  end
+
+  assign src_done_valid_o = src_done_q;
+  assign src_done_slot_o = src_done_slot_q;
+
+  // ---------------------------------------------------------------------------
+  // Close engine
+  // ---------------------------------------------------------------------------
+
+  close_state_e close_state_q;
+  logic         close_pending_q;
+  par_close_t   close_next_q;
+  par_close_t   close_active_q;
+  logic [2:0]   aw_count_q;
+  logic [2:0]   b_count_q;
+  logic [ReadoutWidth-1:0] read_count_q;
+  logic [ReadoutWidth-1:0] w_count_q;
+  logic         close_start;
+  logic         close_finish;
+
+  assign close_ready_o = cfg_i.enable && !close_pending_q;
+
+  always_ff @(posedge clk_i) begin
+    if (close_valid_i && close_ready_o) begin
+      close_next_q <= close_i;
+    end
+  end
+
+  assign close_start = (close_state_q == CloseIdle) && close_pending_q;
+  assign close_finish = (close_state_q == CloseResp) &&
+                        (b_count_q == 3'(UnitsPerPlanePage));
+
+  // Write addresses, one 4 KiB burst per position
+  logic [AddrWidth-1:0] scratch_addr;
+  assign scratch_addr = cfg_i.scratch_base + ScratchParityOffset +
+                        (AddrWidth'(close_active_q.slot) << SlotShift) +
+                        (AddrWidth'(aw_count_q[1:0]) << PageOffsetWidth);
+
+  assign axi_req_o.aw.id = WriteId;
+  assign axi_req_o.aw.addr = scratch_addr;
+  assign axi_req_o.aw.len = 8'(BeatsPerUnit - 1);
+  assign axi_req_o.aw.size = BeatSize;
+  assign axi_req_o.aw.burst = AxiBurstIncr;
+  assign axi_req_o.aw_valid = (close_state_q == CloseReadout) &&
+                              (aw_count_q != 3'(UnitsPerPlanePage));
+
+  // Readout into the write-data queue
+  par_w_t [WFifoDepth-1:0] w_mem_q;
+  logic [$clog2(WFifoDepth)-1:0] w_wr_q;
+  logic [$clog2(WFifoDepth)-1:0] w_rd_q;
+  logic [WCountWidth-1:0] w_level_q;
+  logic                   w_inflight_q;
+  logic                   w_inflight_empty_q;
+  logic                   w_inflight_last_q;
+  logic                   w_push;
+  logic                   w_pop;
+  logic [UnitWidth-1:0]   read_position;
+  logic [UnitWidth-1:0]   w_position;
+
+  assign read_position = read_count_q[BeatWidth+:UnitWidth];
+  assign w_position = w_count_q[BeatWidth+:UnitWidth];
+  assign readout_read = (close_state_q == CloseReadout) &&
+                        (read_count_q != ReadoutWidth'(ReadoutBeats)) &&
+                        ((w_level_q + WCountWidth'(w_inflight_q)) <
+                         WCountWidth'(WFifoDepth));
+
+  assign ram_re = readout_read || r_fire;
+  assign ram_raddr = readout_read ?
+                     {close_active_q.acc, read_count_q[BeatWidth+UnitWidth-1:0]} : r_addr;
+
+  assign w_push = w_inflight_q;
+  assign axi_req_o.w = w_mem_q[w_rd_q];
+  assign axi_req_o.w_valid = (w_level_q != '0) && (aw_count_q > 3'(w_position));
+  assign w_pop = axi_req_o.w_valid && axi_rsp_i.w_ready;
+  assign axi_req_o.b_ready = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (w_push) begin
+      w_mem_q[w_wr_q].data <= w_inflight_empty_q ? '0 : ram_rdata;
+      w_mem_q[w_wr_q].strb <= '1;
+      w_mem_q[w_wr_q].last <= w_inflight_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_state_q      <= CloseIdle;
+      close_pending_q    <= 1'b0;
+      close_active_q     <= '0;
+      aw_count_q         <= '0;
+      b_count_q          <= '0;
+      read_count_q       <= '0;
+      w_count_q          <= '0;
+      w_wr_q             <= '0;
+      w_rd_q             <= '0;
+      w_level_q          <= '0;
+      w_inflight_q       <= 1'b0;
+      w_inflight_empty_q <= 1'b0;
+      w_inflight_last_q  <= 1'b0;
+    end else begin
+      if (close_valid_i && close_ready_o) begin
+        close_pending_q <= 1'b1;
+      end else if (close_start) begin
+        close_pending_q <= 1'b0;
+      end
+
+      w_inflight_q <= readout_read;
+      if (readout_read) begin
+        w_inflight_empty_q <= empty_q[{close_active_q.acc, read_position}];
+        w_inflight_last_q  <= (read_count_q[BeatWidth-1:0] == BeatWidth'(BeatsPerUnit - 1));
+        read_count_q       <= read_count_q + 1'b1;
+      end
+      if (w_push) begin
+        w_wr_q <= w_wr_q + 1'b1;
+      end
+      if (w_pop) begin
+        w_rd_q    <= w_rd_q + 1'b1;
+        w_count_q <= w_count_q + 1'b1;
+      end
+      w_level_q <= w_level_q + WCountWidth'(w_push) - WCountWidth'(w_pop);
+      if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
+        aw_count_q <= aw_count_q + 1'b1;
+      end
+      if (axi_rsp_i.b_valid) begin
+        b_count_q <= b_count_q + 1'b1;
+      end
+
+      unique case (close_state_q)
+        CloseIdle: begin
+          if (close_pending_q) begin
+            close_active_q <= close_next_q;
+            close_state_q  <= CloseWait;
+          end
+        end
+        CloseWait: begin
+          if (pending_q[close_active_q.acc] == '0) begin
+            aw_count_q    <= '0;
+            b_count_q     <= '0;
+            read_count_q  <= '0;
+            w_count_q     <= '0;
+            close_state_q <= CloseReadout;
+          end
+        end
+        CloseReadout: begin
+          if (w_count_q == ReadoutWidth'(ReadoutBeats)) begin
+            close_state_q <= CloseResp;
+          end
+        end
+        CloseResp: begin
+          if (close_finish) begin
+            close_state_q <= CloseIdle;
+          end
+        end
+        default: close_state_q <= CloseIdle;
+      endcase
+    end
+  end
+
+  // Report the parity OOB of each position, zero where nothing was added
+  always_comb begin
+    close_done_o.acc = close_active_q.acc;
+    close_done_o.slot = close_active_q.slot;
+    for (int u = 0; u < UnitsPerPlanePage; u++) begin
+      if (empty_q[{close_active_q.acc, UnitWidth'(u)}]) begin
+        close_done_o.oob[u] = '0;
+      end else begin
+        close_done_o.oob[u] = oob_q[{close_active_q.acc, UnitWidth'(u)}];
+      end
+      close_done_o.oob[u].kind = OobParity;
+    end
+  end
+  assign close_done_valid_o = close_finish;
+
+  // ---------------------------------------------------------------------------
+  // Position state: empty flags, OOB sums, sources in flight per accumulator
+  // ---------------------------------------------------------------------------
+
+  logic src_first_beat;
+  assign src_first_beat = r_fire && (rd_beat_q == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (src_first_beat) begin
+      oob_q[rd_position] <= rd_overwrite ? rd_src.oob : (oob_q[rd_position] ^ rd_src.oob);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      empty_q   <= '1;
+      pending_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPositions; p++) begin
+        if (close_finish && (AccWidth'(p >> UnitWidth) == close_active_q.acc)) begin
+          empty_q[p] <= 1'b1;
+        end else if (src_first_beat && (rd_position == $clog2(NumPositions)'(p))) begin
+          empty_q[p] <= 1'b0;
+        end
+      end
+      for (int a = 0; a < NumAccumulators; a++) begin
+        pending_q[a] <= pending_q[a] +
+                        SrcCountWidth'(src_push && (src_i.acc == AccWidth'(a))) -
+                        SrcCountWidth'(merge_end_q && (merge_acc_q == AccWidth'(a)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  logic closing_acc_src;
+  assign closing_acc_src = src_push &&
+                           ((close_pending_q && (close_next_q.acc == src_i.acc)) ||
+                            ((close_state_q != CloseIdle) && (close_active_q.acc == src_i.acc)));
+
+  `MW_ASSERT_HANDSHAKE(a_src_hs, src_valid_i, src_ready_o, src_i)
+  `MW_ASSERT_HANDSHAKE(a_close_hs, close_valid_i, close_ready_o, close_i)
+  `MW_ASSERT_HANDSHAKE(a_ar_hs, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
+  `MW_ASSERT_HANDSHAKE(a_aw_hs, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
+  `MW_ASSERT_HANDSHAKE(a_w_hs, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
+  `MW_ASSERT(a_src_aligned, src_push |-> (src_i.addr[BeatShift-1:0] == '0))
+  `MW_ASSERT(a_src_closing_acc, !closing_acc_src)
+  `MW_ASSERT(a_close_closing_acc, !(close_valid_i && close_ready_o &&
+                                    (close_state_q != CloseIdle) &&
+                                    (close_active_q.acc == close_i.acc)))
+  `MW_ASSERT(a_r_expected, axi_rsp_i.r_valid |-> (src_count_q != src_unissued_q))
+  `MW_ASSERT(a_r_last, (r_fire && axi_rsp_i.r.last) |->
+                       ((rd_beat_q == BeatWidth'(BeatsPerUnit - 1)) ||
+                        (rd_beat_q == BeatWidth'(BeatsPerUnit - 1) - ar_offset_rd)))
+  `MW_ASSERT(a_b_expected, axi_rsp_i.b_valid |-> (close_state_q inside {CloseReadout, CloseResp}))
+  `MW_ASSERT(a_no_collision, !(ram_we && ram_re && (ram_waddr == ram_raddr)))
+  `MW_ASSERT(a_readout_drained, (close_state_q == CloseReadout) |->
+                                (pending_q[close_active_q.acc] == '0))
+  `MW_ASSERT_KNOWN(a_src_done_known, src_done_valid_o)
+  `MW_ASSERT_KNOWN(a_close_done_known, close_done_valid_o)
+
+endmodule
