@@ -1,0 +1,974 @@
+// Die scheduler testbench
+
+module tb_die;
+  import mw_pkg::*;
+
+  localparam int Channels = MaxChannels;
+  localparam int Dies = MaxDiesPerCh;
+  localparam int RetryMax = 3;
+  localparam int Never = 99;
+  localparam int ReadTags = 256;
+  localparam int EraseTags = 256;
+  localparam int LatencyTarget = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  cfg_t cfg;
+  logic pwr_fail;
+
+  rd_req_t rd_req;
+  logic rd_req_valid;
+  logic rd_req_ready;
+  rd_done_t rd_done;
+  logic rd_done_valid;
+  prog_req_t prog;
+  logic prog_valid;
+  logic prog_ready;
+  prog_done_t prog_done;
+  logic prog_done_valid;
+  slot_rd_t slot_rd;
+  logic slot_rd_valid;
+  die_unit_t slot_rd_data;
+  erase_req_t erase;
+  logic erase_valid;
+  logic erase_ready;
+  erase_done_t erase_done;
+  logic erase_done_valid;
+
+  die_req_t [Channels-1:0] die_req;
+  logic [Channels-1:0] die_req_valid;
+  logic [Channels-1:0] die_req_ready;
+  die_unit_t [Channels-1:0] die_unit;
+  logic [Channels-1:0] die_unit_valid;
+  logic [Channels-1:0] die_unit_ready;
+  die_rsp_t [Channels-1:0] die_rsp;
+  logic [Channels-1:0] die_rsp_valid;
+  logic [Channels-1:0] die_rsp_ready;
+  die_runit_t [Channels-1:0] die_runit;
+  logic [Channels-1:0] die_runit_valid;
+  logic [Channels-1:0] die_runit_ready;
+
+  mw_die dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .cfg_i              (cfg),
+    .pwr_fail_i         (pwr_fail),
+    .rd_req_i           (rd_req),
+    .rd_req_valid_i     (rd_req_valid),
+    .rd_req_ready_o     (rd_req_ready),
+    .rd_done_o          (rd_done),
+    .rd_done_valid_o    (rd_done_valid),
+    .prog_i             (prog),
+    .prog_valid_i       (prog_valid),
+    .prog_ready_o       (prog_ready),
+    .prog_done_o        (prog_done),
+    .prog_done_valid_o  (prog_done_valid),
+    .slot_rd_o          (slot_rd),
+    .slot_rd_valid_o    (slot_rd_valid),
+    .slot_rd_data_i     (slot_rd_data),
+    .erase_i            (erase),
+    .erase_valid_i      (erase_valid),
+    .erase_ready_o      (erase_ready),
+    .erase_done_o       (erase_done),
+    .erase_done_valid_o (erase_done_valid),
+    .die_req_o          (die_req),
+    .die_req_valid_o    (die_req_valid),
+    .die_req_ready_i    (die_req_ready),
+    .die_unit_o         (die_unit),
+    .die_unit_valid_o   (die_unit_valid),
+    .die_unit_ready_i   (die_unit_ready),
+    .die_rsp_i          (die_rsp),
+    .die_rsp_valid_i    (die_rsp_valid),
+    .die_rsp_ready_o    (die_rsp_ready),
+    .die_runit_i        (die_runit),
+    .die_runit_valid_i  (die_runit_valid),
+    .die_runit_ready_o  (die_runit_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference data
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned mix(input int unsigned value);
+    int unsigned h;
+    h = value * 32'h9e37_79b1;
+    h = h ^ (h >> 15);
+    h = h * 32'h85eb_ca6b;
+    h = h ^ (h >> 13);
+    return h;
+  endfunction
+
+  // Retry level at which a unit reads back clean
+  function automatic int clear_level(input ppa_t ppa);
+    int unsigned pick;
+    pick = mix(32'(ppa) ^ 32'h5a5a_1234) % 20;
+    if (pick < 13) return 0;
+    if (pick < 15) return 1;
+    if (pick < 16) return 2;
+    if (pick < 17) return 3;
+    return Never;
+  endfunction
+
+  function automatic oob_t unit_oob(input ppa_t ppa);
+    oob_t oob;
+    oob.kind  = OobHost;
+    oob.epoch = 8'(mix(32'(ppa)));
+    oob.index = 20'(ppa);
+    oob.seq   = {16'(mix(32'(ppa) + 1)), 32'(ppa)};
+    oob.aux   = 16'(mix(32'(ppa) + 2));
+    oob.word  = mix(32'(ppa) + 3);
+    return oob;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Testbench state
+  // ---------------------------------------------------------------------------
+
+  class Op;
+    die_req_t hdr;
+    int ch;
+    int die;
+    int got;
+    int slot;
+    die_unit_t units[$];
+    int finish = -1;
+  endclass
+
+  class Resp;
+    bit is_unit;
+    die_rsp_t rsp;
+    die_runit_t runit;
+    bit read;
+    int die;
+    logic [UnitsPerPlanePage-1:0] retry_mask;
+    int retry_level;
+    die_req_t hdr;
+  endclass
+
+  class Rd;
+    rd_req_t req;
+    int accepted;
+    bit measure;
+  endclass
+
+  class Pe;
+    bit is_erase;
+    prog_req_t p;
+    erase_req_t e;
+  endclass
+
+  typedef struct {
+    bit valid;
+    logic [UnitsPerPlanePage-1:0] mask;
+    int level;
+    die_req_t hdr;
+  } retry_exp_t;
+
+  int cycle = 0;
+  int phase = 0;
+  bit gen_reads;
+  bit gen_progs;
+  bit gen_erases;
+  bit single_read;
+  bit header_ready_always;
+  int unit_ready_pct;
+  int rsp_valid_pct;
+
+  Op die_ops[Channels][Dies][$];
+  Op unit_wait[Channels][$];
+  Resp out_q[Channels][$];
+  bit out_presenting[Channels];
+  Rd pending[Channels][Dies][$];
+  Rd rd_out[int];
+  Pe pe_order[Channels][Dies][$];
+  bit rd_busy[Channels][Dies];
+  bit pe_busy[Channels][Dies];
+  bit tag_busy[Channels][16];
+  retry_exp_t retry_exp[Channels][Dies];
+
+  int prog_expect[int];
+  int erase_status[int];
+  int erase_mask[int];
+  die_unit_t slot_mem[NumProgSlots][UnitsPerProgram];
+  int slot_count[NumProgSlots];
+  bit slot_busy[NumProgSlots];
+  bit slot_sent[NumProgSlots];
+  bit rd_tag_busy[ReadTags];
+  bit erase_tag_busy[EraseTags];
+  int page_next[Channels][Dies];
+  int measure_start[logic [AddrWidth-1:0]];
+
+  logic [Dies-1:0] elig_q[Channels];
+  logic [Dies-1:0] elig_qq[Channels];
+  bit prev_valid[Channels];
+  bit prev_fire[Channels];
+  die_req_t prev_hdr[Channels];
+  bit pwr_fail_prev;
+
+  // statistics
+  int reads_done;
+  int reads_err;
+  int retries;
+  int merged_reads;
+  int progs_done;
+  int prog_fails;
+  int erases_done;
+  int erase_fails;
+  int cancelled;
+  int latency_max;
+  int latency_count;
+  int latency_max_random;
+  int rsp_stall_cycles;
+  logic [AddrWidth-1:0] addr_next;
+  ppa_t recent_ppa[8];
+
+  task automatic clear_models();
+    for (int c = 0; c < Channels; c++) begin
+      unit_wait[c].delete();
+      out_q[c].delete();
+      out_presenting[c] = 1'b0;
+      elig_q[c] = '0;
+      elig_qq[c] = '0;
+      prev_valid[c] = 1'b0;
+      prev_fire[c] = 1'b0;
+      for (int t = 0; t < 16; t++) tag_busy[c][t] = 1'b0;
+      for (int d = 0; d < Dies; d++) begin
+        die_ops[c][d].delete();
+        pending[c][d].delete();
+        pe_order[c][d].delete();
+        rd_busy[c][d] = 1'b0;
+        pe_busy[c][d] = 1'b0;
+        retry_exp[c][d].valid = 1'b0;
+        page_next[c][d] = 0;
+      end
+    end
+    rd_out.delete();
+    prog_expect.delete();
+    erase_status.delete();
+    erase_mask.delete();
+    measure_start.delete();
+    for (int s = 0; s < NumProgSlots; s++) begin
+      slot_busy[s] = 1'b0;
+      slot_sent[s] = 1'b0;
+    end
+    for (int t = 0; t < ReadTags; t++) rd_tag_busy[t] = 1'b0;
+    for (int t = 0; t < EraseTags; t++) erase_tag_busy[t] = 1'b0;
+  endtask
+
+  function automatic int free_read_tag();
+    int start;
+    start = $urandom_range(0, ReadTags - 1);
+    for (int i = 0; i < ReadTags; i++) begin
+      if (!rd_tag_busy[(start + i) % ReadTags]) return (start + i) % ReadTags;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_slot();
+    int start;
+    start = $urandom_range(0, NumProgSlots - 1);
+    for (int i = 0; i < NumProgSlots; i++) begin
+      if (!slot_busy[(start + i) % NumProgSlots]) return (start + i) % NumProgSlots;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_erase_tag();
+    int start;
+    start = $urandom_range(0, EraseTags - 1);
+    for (int i = 0; i < EraseTags; i++) begin
+      if (!erase_tag_busy[(start + i) % EraseTags]) return (start + i) % EraseTags;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit die_read_idle(input int c, input int d);
+    return !rd_busy[c][d] && !retry_exp[c][d].valid && (pending[c][d].size() == 0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Controller model: accept a header
+  // ---------------------------------------------------------------------------
+
+  task automatic accept_header(input int c, input die_req_t hdr);
+    Op op;
+    int d;
+    d = int'(hdr.die);
+    if (tag_busy[c][hdr.tag]) $fatal(1, "ch%0d: tag %0d reused while outstanding", c, hdr.tag);
+    tag_busy[c][hdr.tag] = 1'b1;
+    op = new();
+    op.hdr = hdr;
+    op.ch = c;
+    op.die = d;
+    op.got = 1;
+    op.units.push_back(hdr.first);
+    case (hdr.op)
+      DieRead: begin
+        if (rd_busy[c][d]) $fatal(1, "ch%0d die%0d: second read at the controller", c, d);
+        rd_busy[c][d] = 1'b1;
+        if (hdr.count < 1 || hdr.count > 4) $fatal(1, "READ count %0d", hdr.count);
+        if (hdr.plane_mask != (2'b01 << hdr.first.plane)) $fatal(1, "READ plane mask");
+        if (retry_exp[c][d].valid) begin
+          if (int'(hdr.retry) != retry_exp[c][d].level) begin
+            $fatal(1, "ch%0d die%0d: retry level %0d, expected %0d", c, d, hdr.retry,
+                   retry_exp[c][d].level);
+          end
+          if (hdr.block != retry_exp[c][d].hdr.block || hdr.page != retry_exp[c][d].hdr.page ||
+              hdr.first.plane != retry_exp[c][d].hdr.first.plane) begin
+            $fatal(1, "ch%0d die%0d: retry of another page", c, d);
+          end
+          if (int'(hdr.count) != $countones(retry_exp[c][d].mask)) $fatal(1, "retry unit count");
+          retries++;
+        end else if (hdr.retry != 0) begin
+          $fatal(1, "ch%0d die%0d: unexpected retry level %0d", c, d, hdr.retry);
+        end
+        if (hdr.count > 1) merged_reads++;
+        check_read_unit(c, d, hdr, hdr.first);
+      end
+      DieProgram, DieErase: begin
+        Pe expect_pe;
+        if (pe_busy[c][d]) $fatal(1, "ch%0d die%0d: second program or erase", c, d);
+        pe_busy[c][d] = 1'b1;
+        // Programs cancelled by power fail never reach the port
+        while (pwr_fail_prev && hdr.op == DieErase && pe_order[c][d].size() != 0 &&
+               !pe_order[c][d][0].is_erase) begin
+          void'(pe_order[c][d].pop_front());
+        end
+        if (pe_order[c][d].size() == 0) $fatal(1, "ch%0d die%0d: operation never queued", c, d);
+        expect_pe = pe_order[c][d].pop_front();
+        if (expect_pe.is_erase != (hdr.op == DieErase)) $fatal(1, "ch%0d die%0d: order", c, d);
+        if (hdr.op == DieErase) begin
+          if (hdr.block != expect_pe.e.block || hdr.plane_mask != expect_pe.e.plane_mask ||
+              hdr.count != 0) begin
+            $fatal(1, "ch%0d die%0d: erase out of order or wrong", c, d);
+          end
+        end else begin
+          int s;
+          s = int'(expect_pe.p.slot);
+          if (hdr.block != expect_pe.p.block || hdr.page != expect_pe.p.page ||
+              hdr.plane_mask != expect_pe.p.plane_mask || hdr.count != expect_pe.p.count ||
+              hdr.cell_mode != expect_pe.p.cell_mode) begin
+            $fatal(1, "ch%0d die%0d: program out of order or wrong (page %0d, expected %0d)",
+                   c, d, hdr.page, expect_pe.p.page);
+          end
+          if (hdr.first != slot_mem[s][0]) $fatal(1, "program first unit differs from slot");
+          op.slot = s;
+          slot_sent[s] = 1'b1;
+        end
+      end
+      default: $fatal(1, "unexpected opcode %0d", hdr.op);
+    endcase
+    if (hdr.op != DieErase && hdr.count > 1) unit_wait[c].push_back(op);
+    die_ops[c][d].push_back(op);
+  endtask
+
+  // A first-round READ unit must match a waiting request of this die
+  task automatic check_read_unit(input int c, input int d, input die_req_t hdr,
+                                 input die_unit_t unit);
+    ppa_t ppa;
+    ppa = '{block: hdr.block, page: hdr.page, ch: ChWidth'(c), die: DieWidth'(d),
+            plane: unit.plane, unit: unit.unit};
+    if (unit.plane != hdr.first.plane) $fatal(1, "READ unit of another plane");
+    if (hdr.retry != 0) begin
+      if (!retry_exp[c][d].mask[unit.unit]) $fatal(1, "retry of a unit that did not fail");
+      retry_exp[c][d].mask[unit.unit] = 1'b0;
+      if (retry_exp[c][d].mask == '0) retry_exp[c][d].valid = 1'b0;
+      return;
+    end
+    for (int i = 0; i < pending[c][d].size(); i++) begin
+      Rd r;
+      r = pending[c][d][i];
+      if (r.req.ppa == ppa && r.req.addr == unit.addr && r.req.oob_only == hdr.oob_only) begin
+        pending[c][d].delete(i);
+        return;
+      end
+    end
+    $fatal(1, "ch%0d die%0d: READ unit %p matches no waiting request", c, d, unit);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Controller model: unit beat, execution, responses
+  // ---------------------------------------------------------------------------
+
+  task automatic accept_unit(input int c, input die_unit_t unit);
+    Op op;
+    if (unit_wait[c].size() == 0) $fatal(1, "ch%0d: unit beat without a header", c);
+    op = unit_wait[c][0];
+    if (op.hdr.op == DieProgram) begin
+      int s;
+      s = op.slot;
+      if (unit != slot_mem[s][op.got]) $fatal(1, "ch%0d: program unit %0d differs from slot", c, op.got);
+    end else begin
+      check_read_unit(c, op.die, op.hdr, unit);
+    end
+    op.units.push_back(unit);
+    op.got++;
+    if (op.got == int'(op.hdr.count)) void'(unit_wait[c].pop_front());
+  endtask
+
+  task automatic complete_op(input Op op);
+    Resp rsp;
+    int c;
+    int d;
+    c = op.ch;
+    d = op.die;
+    rsp = new();
+    rsp.is_unit = 1'b0;
+    rsp.rsp.tag = op.hdr.tag;
+    rsp.die = d;
+    rsp.hdr = op.hdr;
+    case (op.hdr.op)
+      DieRead: begin
+        Resp beats[$];
+        logic [UnitsPerPlanePage-1:0] failed;
+        failed = '0;
+        foreach (op.units[i]) begin
+          Resp beat;
+          ppa_t ppa;
+          bit ok;
+          ppa = '{block: op.hdr.block, page: op.hdr.page, ch: ChWidth'(c), die: DieWidth'(d),
+                  plane: op.units[i].plane, unit: op.units[i].unit};
+          ok = int'(op.hdr.retry) >= clear_level(ppa);
+          beat = new();
+          beat.is_unit = 1'b1;
+          beat.runit.tag = op.hdr.tag;
+          beat.runit.plane = op.units[i].plane;
+          beat.runit.unit = op.units[i].unit;
+          beat.runit.status = ok ? DieOk : DieUncorr;
+          beat.runit.oob = ok ? unit_oob(ppa) : oob_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+          if (!ok) failed[op.units[i].unit] = 1'b1;
+          beats.insert($urandom_range(0, beats.size()), beat);
+        end
+        foreach (beats[i]) out_q[c].push_back(beats[i]);
+        rsp.read = 1'b1;
+        rsp.rsp.status = (failed != '0) ? DieUncorr : DieOk;
+        rsp.retry_mask = (int'(op.hdr.retry) < RetryMax) ? failed : '0;
+        rsp.retry_level = int'(op.hdr.retry) + 1;
+      end
+      DieProgram: begin
+        int s;
+        s = op.slot;
+        rsp.rsp.status = ($urandom_range(0, 19) == 0) ? DieProgFail : DieOk;
+        prog_expect[s] = int'(rsp.rsp.status);
+      end
+      default: begin
+        int t;
+        t = int'(erase_tag_of(op));
+        rsp.rsp.status = ($urandom_range(0, 9) == 0) ? DieEraseFail : DieOk;
+        erase_status[t] = int'(rsp.rsp.status);
+        erase_mask[t] = (rsp.rsp.status == DieOk) ? 0 : int'(op.hdr.plane_mask);
+      end
+    endcase
+    out_q[c].push_back(rsp);
+  endtask
+
+  // Erase tags are not on the port, so the queue remembers them by block
+  int erase_tag_by_key[string];
+
+  function automatic string erase_key(input int c, input int d, input int block, input int mask);
+    return $sformatf("%0d.%0d.%0d.%0d", c, d, block, mask);
+  endfunction
+
+  function automatic int erase_tag_of(input Op op);
+    string key;
+    int tag;
+    key = erase_key(op.ch, op.die, int'(op.hdr.block), int'(op.hdr.plane_mask));
+    if (!erase_tag_by_key.exists(key)) $fatal(1, "erase with no tag");
+    tag = erase_tag_by_key[key];
+    erase_tag_by_key.delete(key);
+    return tag;
+  endfunction
+
+  task automatic retire_response(input int c, input Resp item);
+    if (item.is_unit) return;
+    tag_busy[c][item.rsp.tag] = 1'b0;
+    if (item.read) begin
+      rd_busy[c][item.die] = 1'b0;
+      if (item.retry_mask != '0) begin
+        retry_exp[c][item.die].valid = 1'b1;
+        retry_exp[c][item.die].mask = item.retry_mask;
+        retry_exp[c][item.die].level = item.retry_level;
+        retry_exp[c][item.die].hdr = item.hdr;
+      end
+    end else begin
+      pe_busy[c][item.die] = 1'b0;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Completions from the scheduler
+  // ---------------------------------------------------------------------------
+
+  task automatic check_rd_done(input rd_done_t done);
+    Rd r;
+    bit expect_err;
+    int t;
+    t = int'(done.tag);
+    if (!rd_out.exists(t)) $fatal(1, "rd_done for tag %0d not outstanding", t);
+    r = rd_out[t];
+    if (done.ppa != r.req.ppa || done.src != r.req.src) $fatal(1, "rd_done tag %0d: wrong unit", t);
+    expect_err = clear_level(r.req.ppa) > RetryMax;
+    if (done.err != expect_err) $fatal(1, "rd_done tag %0d: err %0d, expected %0d", t, done.err, expect_err);
+    if (!done.err && done.oob != unit_oob(r.req.ppa)) $fatal(1, "rd_done tag %0d: OOB differs", t);
+    rd_out.delete(t);
+    rd_tag_busy[t] = 1'b0;
+    reads_done++;
+    if (done.err) reads_err++;
+  endtask
+
+  task automatic check_prog_done(input prog_done_t done);
+    int s;
+    s = int'(done.slot);
+    if (!prog_expect.exists(s)) $fatal(1, "prog_done for slot %0d not executed", s);
+    if (int'(done.status) != prog_expect[s]) $fatal(1, "prog_done slot %0d status", s);
+    prog_expect.delete(s);
+    slot_busy[s] = 1'b0;
+    slot_sent[s] = 1'b0;
+    progs_done++;
+    if (done.status != DieOk) prog_fails++;
+  endtask
+
+  task automatic check_erase_done(input erase_done_t done);
+    int t;
+    t = int'(done.tag);
+    if (!erase_status.exists(t)) $fatal(1, "erase_done for tag %0d not executed", t);
+    if (int'(done.status) != erase_status[t] || int'(done.fail_mask) != erase_mask[t]) begin
+      $fatal(1, "erase_done tag %0d: status or mask", t);
+    end
+    erase_status.delete(t);
+    erase_mask.delete(t);
+    erase_tag_busy[t] = 1'b0;
+    erases_done++;
+    if (done.status != DieOk) erase_fails++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  function automatic rd_req_t new_read(input int tag);
+    rd_req_t req;
+    ppa_t ppa;
+    if ($urandom_range(0, 1) == 0) begin
+      ppa = recent_ppa[$urandom_range(0, 7)];
+      ppa.unit = UnitWidth'($urandom_range(0, 3));
+    end else begin
+      ppa.block = BlockWidth'($urandom_range(0, 63));
+      ppa.page  = PageWidth'($urandom_range(0, 63));
+      ppa.ch    = ChWidth'($urandom_range(0, Channels - 1));
+      ppa.die   = DieWidth'($urandom_range(0, Dies - 1));
+      ppa.plane = PlaneWidth'($urandom_range(0, 1));
+      ppa.unit  = UnitWidth'($urandom_range(0, 3));
+      recent_ppa[$urandom_range(0, 7)] = ppa;
+    end
+    req.src = rd_src_e'($urandom_range(0, 3));
+    req.tag = OpTagWidth'(tag);
+    req.ppa = ppa;
+    req.addr = addr_next;
+    req.oob_only = ($urandom_range(0, 15) == 0);
+    addr_next = addr_next + 40'h1000;
+    return req;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle model
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      rd_req_valid <= 1'b0;
+      prog_valid <= 1'b0;
+      erase_valid <= 1'b0;
+      die_rsp_valid <= '0;
+      die_runit_valid <= '0;
+      die_req_ready <= '0;
+      die_unit_ready <= '0;
+    end else begin
+      bit rd_fire;
+      bit prog_fire;
+      bit erase_fire;
+
+      // Sample handshakes of this cycle
+      rd_fire = rd_req_valid && rd_req_ready;
+      prog_fire = prog_valid && prog_ready;
+      erase_fire = erase_valid && erase_ready;
+
+      if (rd_fire) begin
+        Rd r;
+        int c;
+        int d;
+        c = int'(rd_req.ppa.ch);
+        d = int'(rd_req.ppa.die);
+        r = new();
+        r.req = rd_req;
+        r.accepted = cycle;
+        r.measure = die_read_idle(c, d);
+        if (r.measure) measure_start[rd_req.addr] = cycle;
+        pending[c][d].push_back(r);
+        rd_out[int'(rd_req.tag)] = r;
+      end
+      if (prog_fire) begin
+        Pe p;
+        p = new();
+        p.is_erase = 1'b0;
+        p.p = prog;
+        pe_order[prog.ch][prog.die].push_back(p);
+      end
+      if (erase_fire) begin
+        Pe p;
+        p = new();
+        p.is_erase = 1'b1;
+        p.e = erase;
+        pe_order[erase.ch][erase.die].push_back(p);
+        erase_tag_by_key[erase_key(int'(erase.ch), int'(erase.die), int'(erase.block),
+                                   int'(erase.plane_mask))] = int'(erase.tag);
+      end
+
+      // Slot RAM: data one cycle after the request
+      if (slot_rd_valid) begin
+        int s;
+        s = int'(slot_rd.slot);
+        if (!slot_busy[s] || int'(slot_rd.index) >= slot_count[s]) $fatal(1, "slot read of a free slot or past its count");
+        slot_rd_data <= slot_mem[s][slot_rd.index];
+      end else begin
+        slot_rd_data <= die_unit_t'($bits(die_unit_t)'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()}));
+      end
+
+      for (int c = 0; c < Channels; c++) begin
+        bit fresh;
+        fresh = die_req_valid[c] && (!prev_valid[c] || prev_fire[c]);
+
+        // READ-first arbitration and power-fail cancel, seen on fresh headers
+        if (fresh && die_req[c].op != DieRead) begin
+          logic [Dies-1:0] waiting;
+          waiting = elig_qq[c];
+          if (prev_valid[c] && prev_hdr[c].op == DieRead) waiting[prev_hdr[c].die] = 1'b0;
+          if (waiting != '0) $fatal(1, "ch%0d: program or erase header went ahead of a waiting READ (dies %b)", c, waiting);
+          if (die_req[c].op == DieProgram && pwr_fail_prev) $fatal(1, "ch%0d: program presented after power fail", c);
+        end
+
+        // Read latency from the request handshake
+        if (fresh && die_req[c].op == DieRead && die_req[c].retry == 0 &&
+            measure_start.exists(die_req[c].first.addr)) begin
+          int latency;
+          latency = cycle - measure_start[die_req[c].first.addr];
+          measure_start.delete(die_req[c].first.addr);
+          if (header_ready_always) begin
+            latency_count++;
+            if (latency > latency_max) latency_max = latency;
+            if (latency > LatencyTarget) $fatal(1, "ch%0d: READ header %0d cycles after its request", c, latency);
+          end else if (latency > latency_max_random) begin
+            latency_max_random = latency;
+          end
+        end
+
+        prev_valid[c] = die_req_valid[c];
+        prev_fire[c] = die_req_valid[c] && die_req_ready[c];
+        prev_hdr[c] = die_req[c];
+
+        if (die_req_valid[c] && die_req_ready[c]) accept_header(c, die_req[c]);
+        if (die_unit_valid[c] && die_unit_ready[c]) accept_unit(c, die_unit[c]);
+
+        if (out_presenting[c]) begin
+          Resp head;
+          head = out_q[c][0];
+          if ((head.is_unit && die_runit_ready[c]) || (!head.is_unit && die_rsp_ready[c])) begin
+            void'(out_q[c].pop_front());
+            out_presenting[c] = 1'b0;
+            retire_response(c, head);
+          end else begin
+            rsp_stall_cycles++;
+          end
+        end
+      end
+
+      if (rd_done_valid) check_rd_done(rd_done);
+      if (prog_done_valid) check_prog_done(prog_done);
+      if (erase_done_valid) check_erase_done(erase_done);
+
+      // Execute each die's operations in acceptance order
+      for (int c = 0; c < Channels; c++) begin
+        for (int d = 0; d < Dies; d++) begin
+          if (die_ops[c][d].size() != 0) begin
+            Op op;
+            op = die_ops[c][d][0];
+            if (op.finish < 0 && (op.hdr.op == DieErase || op.got == int'(op.hdr.count))) begin
+              op.finish = cycle + ((op.hdr.op == DieRead) ? $urandom_range(4, 40) : $urandom_range(20, 120));
+            end
+            if (op.finish == cycle) begin
+              complete_op(op);
+              void'(die_ops[c][d].pop_front());
+            end
+          end
+        end
+      end
+
+      // Waiting READs of dies with a free read slot
+      for (int c = 0; c < Channels; c++) begin
+        elig_qq[c] = elig_q[c];
+        for (int d = 0; d < Dies; d++) begin
+          elig_q[c][d] = !rd_busy[c][d] && (pending[c][d].size() != 0 || retry_exp[c][d].valid);
+        end
+      end
+      pwr_fail_prev = pwr_fail;
+
+      // Drive the controller side
+      for (int c = 0; c < Channels; c++) begin
+        die_req_ready[c] <= header_ready_always ? 1'b1 : ($urandom_range(0, 3) != 0);
+        die_unit_ready[c] <= ($urandom_range(0, 99) < unit_ready_pct);
+        if (!out_presenting[c] && out_q[c].size() != 0 && $urandom_range(0, 99) < rsp_valid_pct) begin
+          out_presenting[c] = 1'b1;
+        end
+        if (out_presenting[c]) begin
+          die_rsp_valid[c] <= !out_q[c][0].is_unit;
+          die_runit_valid[c] <= out_q[c][0].is_unit;
+          die_rsp[c] <= out_q[c][0].rsp;
+          die_runit[c] <= out_q[c][0].runit;
+        end else begin
+          die_rsp_valid[c] <= 1'b0;
+          die_runit_valid[c] <= 1'b0;
+        end
+      end
+
+      // Drive the request side
+      if (!(rd_req_valid && !rd_fire)) begin
+        rd_req_valid <= 1'b0;
+        if (gen_reads && $urandom_range(0, 3) == 0 && rd_out.size() < 96) begin
+          int t;
+          t = free_read_tag();
+          if (t >= 0) begin
+            rd_req_t req;
+            req = new_read(t);
+            if (single_read) begin
+              int c;
+              int d;
+              c = $urandom_range(0, Channels - 1);
+              d = $urandom_range(0, Dies - 1);
+              req.ppa.ch = ChWidth'(c);
+              req.ppa.die = DieWidth'(d);
+              if (rd_out.size() != 0 || !die_read_idle(c, d)) t = -1;
+            end
+            if (t >= 0) begin
+              rd_tag_busy[t] = 1'b1;
+              rd_req <= req;
+              rd_req_valid <= 1'b1;
+            end
+          end
+        end
+      end
+      if (!(prog_valid && !prog_fire)) begin
+        prog_valid <= 1'b0;
+        if (gen_progs && $urandom_range(0, single_read ? 0 : 5) == 0) begin
+          int s;
+          s = free_slot();
+          if (s >= 0) begin
+            prog_req_t p;
+            int c;
+            int d;
+            c = $urandom_range(0, Channels - 1);
+            d = $urandom_range(0, Dies - 1);
+            p.slot = ProgSlotWidth'(s);
+            p.ch = ChWidth'(c);
+            p.die = DieWidth'(d);
+            p.count = single_read ? 4'd8 : ProgUnitCountWidth'($urandom_range(1, 8));
+            p.plane_mask = (p.count > 4) ? 2'b11 : 2'($urandom_range(1, 2));
+            p.block = BlockWidth'(c * 4 + d);
+            p.page = PageWidth'(page_next[c][d]);
+            p.cell_mode = cell_mode_e'($urandom_range(0, 1));
+            page_next[c][d]++;
+            slot_busy[s] = 1'b1;
+            slot_sent[s] = 1'b0;
+            slot_count[s] = int'(p.count);
+            for (int u = 0; u < UnitsPerProgram; u++) begin
+              slot_mem[s][u].plane = PlaneWidth'(u / 4);
+              slot_mem[s][u].unit = UnitWidth'(u % 4);
+              slot_mem[s][u].addr = {8'(s), 8'(u), 24'($urandom())};
+              slot_mem[s][u].oob = oob_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+            end
+            prog <= p;
+            prog_valid <= 1'b1;
+          end
+        end
+      end
+      if (!(erase_valid && !erase_fire)) begin
+        erase_valid <= 1'b0;
+        if (gen_erases && $urandom_range(0, 15) == 0) begin
+          int t;
+          t = free_erase_tag();
+          if (t >= 0) begin
+            erase_req_t e;
+            e.tag = OpTagWidth'(t);
+            e.ch = ChWidth'($urandom_range(0, Channels - 1));
+            e.die = DieWidth'($urandom_range(0, Dies - 1));
+            e.plane_mask = 2'($urandom_range(1, 3));
+            e.block = BlockWidth'($urandom_range(0, 2047));
+            if (!erase_tag_by_key.exists(erase_key(int'(e.ch), int'(e.die), int'(e.block),
+                                                   int'(e.plane_mask)))) begin
+              erase_tag_busy[t] = 1'b1;
+              erase <= e;
+              erase_valid <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  task automatic do_reset();
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    clear_models();
+    #1 rst_n = 1'b1;
+  endtask
+
+  task automatic set_traffic(input bit reads, input bit progs, input bit erases);
+    gen_reads = reads;
+    gen_progs = progs;
+    gen_erases = erases;
+  endtask
+
+  task automatic drain(input string name);
+    int waited;
+    set_traffic(0, 0, 0);
+    waited = 0;
+    while (rd_out.size() != 0 || prog_expect.size() != 0 || erase_status.size() != 0 ||
+           busy_slots() != 0 || busy_erase_tags() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) begin
+        $fatal(1, "%s: drain stuck with %0d reads, %0d programs, %0d erases", name,
+               rd_out.size(), busy_slots(), busy_erase_tags());
+      end
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  function automatic int busy_slots();
+    int n;
+    n = 0;
+    for (int s = 0; s < NumProgSlots; s++) n += int'(slot_busy[s]);
+    return n;
+  endfunction
+
+  function automatic int busy_erase_tags();
+    int n;
+    n = 0;
+    for (int t = 0; t < EraseTags; t++) n += int'(erase_tag_busy[t]);
+    return n;
+  endfunction
+
+  task automatic report(input string name);
+    $display("[%0d] %s: reads %0d (err %0d, retries %0d, merged %0d), programs %0d (fail %0d), erases %0d (fail %0d)",
+             cycle, name, reads_done, reads_err, retries, merged_reads, progs_done, prog_fails,
+             erases_done, erase_fails);
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.channels = 4'd8;
+    cfg.dies_per_ch = 3'd4;
+    cfg.planes = 2'd2;
+    cfg.retry_max = RetryMax[RetryWidth-1:0];
+    cfg.cell_mode = CellTlc;
+    pwr_fail = 1'b0;
+    pwr_fail_prev = 1'b0;
+    rd_req_valid = 1'b0;
+    prog_valid = 1'b0;
+    erase_valid = 1'b0;
+    die_rsp_valid = '0;
+    die_runit_valid = '0;
+    die_req_ready = '0;
+    die_unit_ready = '0;
+    addr_next = 40'h10_0000_0000;
+    header_ready_always = 1'b0;
+    single_read = 1'b0;
+    unit_ready_pct = 60;
+    rsp_valid_pct = 70;
+    for (int i = 0; i < 8; i++) recent_ppa[i] = ppa_t'($urandom());
+    set_traffic(0, 0, 0);
+    clear_models();
+
+    do_reset();
+
+    // Random traffic, then a reset in the middle of it
+    phase = 1;
+    set_traffic(1, 1, 1);
+    repeat (6000) @(posedge clk);
+    report("traffic before reset");
+    do_reset();
+    $display("[%0d] reset under traffic done", cycle);
+
+    // Random traffic with drain
+    phase = 2;
+    set_traffic(1, 1, 1);
+    repeat (20000) @(posedge clk);
+    drain("random traffic");
+    report("random traffic");
+    if (merged_reads == 0 || retries == 0 || reads_err == 0 || prog_fails == 0 || erase_fails == 0) begin
+      $fatal(1, "random traffic missed a case: merged %0d retries %0d err %0d", merged_reads, retries, reads_err);
+    end
+    $display("[%0d] read latency with random header backpressure: max %0d cycles", cycle, latency_max_random);
+
+    // Read latency under program streams on the same channels
+    phase = 3;
+    header_ready_always = 1'b1;
+    single_read = 1'b1;
+    unit_ready_pct = 30;
+    set_traffic(1, 1, 0);
+    repeat (8000) @(posedge clk);
+    drain("read latency");
+    if (latency_count < 50) $fatal(1, "only %0d latency samples", latency_count);
+    $display("[%0d] READ header latency under program traffic: %0d samples, max %0d cycles (target %0d)",
+             cycle, latency_count, latency_max, LatencyTarget);
+    header_ready_always = 1'b0;
+    single_read = 1'b0;
+    unit_ready_pct = 60;
+
+    // Power fail with programs queued
+    phase = 4;
+    set_traffic(1, 1, 1);
+    repeat (3000) @(posedge clk);
+    gen_progs = 1'b0;
+    #1 pwr_fail = 1'b1;
+    repeat (1000) @(posedge clk);
+    set_traffic(0, 0, 0);
+    begin
+      int waited;
+      waited = 0;
+      while (rd_out.size() != 0 || busy_erase_tags() != 0 || prog_expect.size() != 0 ||
+             sent_programs() != 0) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 20000) $fatal(1, "power fail: drain stuck");
+      end
+      repeat (500) @(posedge clk);
+      cancelled = busy_slots();
+      if (prog_expect.size() != 0 || sent_programs() != 0) $fatal(1, "power fail: program still running");
+    end
+    report("power fail");
+    $display("[%0d] power fail cancelled %0d queued programs", cycle, cancelled);
+    if (cancelled == 0) $fatal(1, "power fail cancelled nothing");
+    pwr_fail = 1'b0;
+    do_reset();
+    repeat (20) @(posedge clk);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  function automatic int sent_programs();
+    int n;
+    n = 0;
+    for (int s = 0; s < NumProgSlots; s++) n += int'(slot_busy[s] && slot_sent[s]);
+    return n;
+  endfunction
+
+endmodule

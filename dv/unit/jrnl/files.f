@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/mw_pkg.sv
+rtl/mw_jrnl_fmt.sv
+rtl/mw_jrnl.sv
+dv/unit/jrnl/tb_jrnl.sv

@@ -1,0 +1,765 @@
+// Journal and format testbench
+
+module tb_jrnl;
+  import mw_pkg::*;
+
+  localparam int RecordsPerUnit = 256;
+  localparam int RingUnits = 4;
+  localparam int MaxOffFlash = 3 * RecordsPerUnit;
+  localparam int FlushDeadline = 2500;
+  localparam logic [AddrWidth-1:0] ScratchBase = 40'h02_0000_0000;
+  localparam logic [AddrWidth-1:0] RingBase = ScratchBase + ScratchJournalOffset;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  cfg_t cfg;
+  logic pwr_fail;
+  logic format_start;
+  logic mount_start;
+  logic format_done;
+  logic mount_done;
+  logic mount_error;
+  logic state_ready;
+  jrec_t [NumJrnlSources-1:0] jrec;
+  logic [NumJrnlSources-1:0] jrec_valid;
+  logic [NumJrnlSources-1:0] jrec_ready;
+  logic [JrnlSeqWidth-1:0] head;
+  logic [JrnlSeqWidth-1:0] durable;
+  logic flush;
+  meta_wr_t meta_wr;
+  logic meta_wr_valid;
+  logic meta_wr_ready;
+  meta_done_t meta_done;
+  logic meta_done_valid;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  logic mapc_invalidate;
+  mapc_req_t mapc_req;
+  logic mapc_valid;
+  sb_set_t set;
+  logic set_valid;
+  logic set_ready;
+  logic mask_req_valid;
+  logic [SbWidth-1:0] mask_req_sb;
+  logic mask_req_ready;
+  logic mask_rsp_valid;
+  logic [MaxMembers-1:0] mask_rsp;
+  erase_req_t erase;
+  logic erase_valid;
+  logic erase_ready;
+  erase_done_t erase_done;
+  logic erase_done_valid;
+
+  mw_jrnl dut (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .cfg_i              (cfg),
+    .pwr_fail_i         (pwr_fail),
+    .format_start_i     (format_start),
+    .mount_start_i      (mount_start),
+    .format_done_o      (format_done),
+    .mount_done_o       (mount_done),
+    .mount_error_o      (mount_error),
+    .state_ready_o      (state_ready),
+    .jrec_i             (jrec),
+    .jrec_valid_i       (jrec_valid),
+    .jrec_ready_o       (jrec_ready),
+    .head_o             (head),
+    .durable_o          (durable),
+    .flush_i            (flush),
+    .meta_wr_o          (meta_wr),
+    .meta_wr_valid_o    (meta_wr_valid),
+    .meta_wr_ready_i    (meta_wr_ready),
+    .meta_done_i        (meta_done),
+    .meta_done_valid_i  (meta_done_valid),
+    .axi_req_o          (axi_req),
+    .axi_rsp_i          (axi_rsp),
+    .mapc_invalidate_o  (mapc_invalidate),
+    .mapc_req_o         (mapc_req),
+    .mapc_valid_o       (mapc_valid),
+    .mapc_ready_i       (1'b1),
+    .mapc_rsp_i         ('0),
+    .mapc_rsp_valid_i   (1'b0),
+    .set_o              (set),
+    .set_valid_o        (set_valid),
+    .set_ready_i        (set_ready),
+    .mask_req_valid_o   (mask_req_valid),
+    .mask_req_sb_o      (mask_req_sb),
+    .mask_req_ready_i   (mask_req_ready),
+    .mask_rsp_valid_i   (mask_rsp_valid),
+    .mask_rsp_i         (mask_rsp),
+    .erase_o            (erase),
+    .erase_valid_o      (erase_valid),
+    .erase_ready_i      (erase_ready),
+    .erase_done_i       (erase_done),
+    .erase_done_valid_i (erase_done_valid)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DRAM model: byte strobes, random ready, B after a random delay
+  // ---------------------------------------------------------------------------
+
+  class Burst;
+    axi_ax_t aw;
+    int beats;
+  endclass
+
+  class Pending;
+    int due;
+    axi_b_t b;
+    logic [AddrWidth-1:0] addr;
+  endclass
+
+  logic [127:0] memory [logic [AddrWidth-5:0]];
+  Burst aw_q[$];
+  Pending b_q[$];
+  int writes_open[logic [AddrWidth-13:0]];
+
+  function automatic logic [127:0] background(input logic [AddrWidth-5:0] beat);
+    return {4{32'h8080_8080 | (32'hdead_0000 ^ 32'(beat))}};
+  endfunction
+
+  function automatic logic [127:0] read_beat(input logic [AddrWidth-1:0] addr);
+    logic [AddrWidth-5:0] beat;
+    beat = addr[AddrWidth-1:4];
+    return memory.exists(beat) ? memory[beat] : background(beat);
+  endfunction
+
+  function automatic logic [7:0] read_byte(input logic [AddrWidth-1:0] addr);
+    logic [127:0] data;
+    data = read_beat(addr);
+    return data[8*addr[3:0]+:8];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Testbench state
+  // ---------------------------------------------------------------------------
+
+  class MetaOp;
+    meta_wr_t wr;
+    int due;
+  endclass
+
+  class EraseOp;
+    erase_req_t req;
+    int due;
+  endclass
+
+  int cycle = 0;
+  bit gen_records;
+  int record_pct;
+  bit meta_stall;
+  int meta_fail_pct;
+  jrec_t records[int];
+  int model_head;
+  bit covered[int];
+  int covered_prefix;
+  int last_durable;
+  int flush_target[$];
+  int flush_due[$];
+  MetaOp meta_q[$];
+  EraseOp erase_q[$];
+  int mask_rsp_due[$];
+  logic [SbWidth-1:0] mask_rsp_sb[$];
+  int units_ok;
+  int units_failed;
+  int units_padded;
+  int flushes;
+  int ready_low_cycles;
+  int max_off_flash;
+  int invalidates;
+  int formats_done;
+
+  // format expectations
+  int erases_seen[string];
+  bit sb_erase_fail[int];
+  int sets_seen[int];
+  sb_state_e set_state[int];
+
+  function automatic logic [MaxMembers-1:0] wear_mask(input int sb);
+    logic [MaxMembers-1:0] mask;
+    mask = '0;
+    for (int ch = 0; ch < int'(cfg.channels); ch++) begin
+      for (int die = 0; die < int'(cfg.dies_per_ch); die++) begin
+        for (int plane = 0; plane < int'(cfg.planes); plane++) begin
+          int member;
+          member = ch * 8 + die * 2 + plane;
+          // Superblock 5 keeps few good members, the rest lose one now and then
+          if (sb == 5) begin
+            mask[member] = (member < 2);
+          end else begin
+            mask[member] = ((sb * 7 + member * 3) % 11) != 0;
+          end
+        end
+      end
+    end
+    return mask;
+  endfunction
+
+  task automatic clear_models();
+    aw_q.delete();
+    b_q.delete();
+    writes_open.delete();
+    records.delete();
+    covered.delete();
+    flush_target.delete();
+    flush_due.delete();
+    meta_q.delete();
+    erase_q.delete();
+    mask_rsp_due.delete();
+    mask_rsp_sb.delete();
+    erases_seen.delete();
+    sb_erase_fail.delete();
+    sets_seen.delete();
+    set_state.delete();
+    model_head = 0;
+    covered_prefix = 0;
+    last_durable = 0;
+  endtask
+
+  // Check one ring unit at the metadata write: records in sequence, then pads
+  task automatic check_unit(input meta_wr_t wr);
+    int unit;
+    int first;
+    int count;
+    unit = int'((wr.addr - RingBase) >> 12);
+    if (wr.addr < RingBase || unit >= RingUnits || wr.addr[11:0] != 0) $fatal(1, "meta_wr address %h", wr.addr);
+    if (wr.oob.kind != OobJournal || int'(wr.oob.index) != unit) $fatal(1, "meta_wr OOB kind or index");
+    if (int'(wr.tag[1:0]) != unit) $fatal(1, "meta_wr tag");
+    if (writes_open.exists(wr.addr[AddrWidth-1:12]) && writes_open[wr.addr[AddrWidth-1:12]] != 0) begin
+      $fatal(1, "meta_wr for unit %0d before its ring writes were answered", unit);
+    end
+    first = int'(wr.oob.word);
+    count = 0;
+    for (int r = 0; r < RecordsPerUnit; r++) begin
+      jrec_t rec;
+      rec = jrec_t'(read_beat(wr.addr + 40'(16 * r)));
+      if (rec == '0) begin
+        for (int p = r; p < RecordsPerUnit; p++) begin
+          if (read_beat(wr.addr + 40'(16 * p)) != '0) $fatal(1, "unit %0d: record after a pad", unit);
+        end
+        break;
+      end
+      if (int'(rec.seq) != first + r) $fatal(1, "unit %0d record %0d: seq %0d, expected %0d", unit, r, rec.seq, first + r);
+      if (!records.exists(first + r) || records[first + r] != rec) $fatal(1, "unit %0d record %0d differs from the append", unit, r);
+      count++;
+    end
+    if (count == 0) $fatal(1, "unit %0d has no record", unit);
+  endtask
+
+  // Record that a unit is on flash
+  task automatic unit_on_flash(input meta_wr_t wr);
+    int first;
+    first = int'(wr.oob.word);
+    for (int r = 0; r < RecordsPerUnit; r++) begin
+      jrec_t rec;
+      rec = jrec_t'(read_beat(wr.addr + 40'(16 * r)));
+      if (rec == '0) begin
+        units_padded++;
+        break;
+      end
+      covered[first + r] = 1'b1;
+    end
+    while (covered.exists(covered_prefix)) covered_prefix++;
+  endtask
+
+  function automatic jrec_t random_record();
+    jrec_t rec;
+    rec = jrec_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    rec.typ = jr_type_e'($urandom_range(1, 9));
+    return rec;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Per-cycle model
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      jrec_valid <= '0;
+      meta_done_valid <= 1'b0;
+      erase_done_valid <= 1'b0;
+      mask_rsp_valid <= 1'b0;
+      axi_rsp <= '0;
+      flush <= 1'b0;
+    end else begin
+      // Invariants of the ports
+      if (state_ready !== 1'b1 && jrec_ready != '0) $fatal(1, "append accepted while not ready");
+      if (int'(durable) < last_durable) $fatal(1, "durable pointer moved back");
+      if (int'(durable) > model_head || int'(head) != model_head) $fatal(1, "head %0d or durable %0d wrong (model head %0d)", head, durable, model_head);
+      if (int'(durable) > covered_prefix) $fatal(1, "durable %0d passes a unit not on flash (prefix %0d)", durable, covered_prefix);
+      last_durable = int'(durable);
+      if (model_head - int'(durable) > max_off_flash) max_off_flash = model_head - int'(durable);
+      if (model_head - int'(durable) > MaxOffFlash + 1) $fatal(1, "ring holds more than three units");
+      if (mapc_valid) $fatal(1, "map cache request");
+      if (mapc_invalidate) invalidates++;
+
+      // Flush covers the records below the head of its cycle
+      while (flush_target.size() != 0 && int'(durable) >= flush_target[0]) begin
+        void'(flush_target.pop_front());
+        void'(flush_due.pop_front());
+      end
+      if (flush_due.size() != 0 && cycle > flush_due[0]) $fatal(1, "flush to %0d not durable in time", flush_target[0]);
+      if (flush) begin
+        flush_target.push_back(model_head);
+        flush_due.push_back(cycle + FlushDeadline);
+        flushes++;
+      end
+
+      // Appends
+      for (int s = 0; s < NumJrnlSources; s++) begin
+        if (jrec_valid[s] && jrec_ready[s]) begin
+          jrec_t rec;
+          rec = jrec[s];
+          rec.seq = JrnlSeqWidth'(model_head);
+          records[model_head] = rec;
+          model_head++;
+        end
+      end
+      if (state_ready && jrec_valid != '0 && jrec_ready == '0) ready_low_cycles++;
+
+      // DRAM
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        Burst burst;
+        axi_ax_t aw;
+        aw = axi_req.aw;
+        if (aw.size != 3'd4 || aw.burst != AxiBurstIncr) $fatal(1, "AW size or burst type");
+        if (int'(aw.addr[11:4]) + int'(aw.len) > 255) $fatal(1, "burst crosses 4 KiB at %h", aw.addr);
+        if (aw.addr[3:0] != 0) $fatal(1, "unaligned AW");
+        burst = new();
+        burst.aw = aw;
+        burst.beats = 0;
+        aw_q.push_back(burst);
+        if (!writes_open.exists(aw.addr[AddrWidth-1:12])) writes_open[aw.addr[AddrWidth-1:12]] = 0;
+        writes_open[aw.addr[AddrWidth-1:12]]++;
+      end
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        Burst burst;
+        logic [AddrWidth-1:0] addr;
+        logic [127:0] data;
+        if (aw_q.size() == 0) $fatal(1, "W beat before AW");
+        burst = aw_q[0];
+        addr = burst.aw.addr + 40'(16 * burst.beats);
+        data = read_beat(addr);
+        for (int b = 0; b < 16; b++) begin
+          if (axi_req.w.strb[b]) data[8*b+:8] = axi_req.w.data[8*b+:8];
+        end
+        memory[addr[AddrWidth-1:4]] = data;
+        if (axi_req.w.last != (burst.beats == int'(burst.aw.len))) $fatal(1, "W last flag");
+        burst.beats++;
+        if (axi_req.w.last) begin
+          Pending p;
+          p = new();
+          p.due = cycle + $urandom_range(4, 60);
+          p.b.id = burst.aw.id;
+          p.b.resp = AxiRespOkay;
+          p.addr = burst.aw.addr;
+          b_q.push_back(p);
+          void'(aw_q.pop_front());
+        end
+      end
+      if (axi_rsp.b_valid) begin
+        Pending p;
+        p = b_q.pop_front();
+        writes_open[p.addr[AddrWidth-1:12]]--;
+      end
+      axi_rsp.aw_ready <= ($urandom_range(0, 3) != 0);
+      axi_rsp.w_ready <= ($urandom_range(0, 4) != 0);
+      axi_rsp.ar_ready <= 1'b0;
+      axi_rsp.r_valid <= 1'b0;
+      if (b_q.size() != 0 && b_q[0].due <= cycle && !axi_rsp.b_valid) begin
+        axi_rsp.b_valid <= 1'b1;
+        axi_rsp.b <= b_q[0].b;
+      end else begin
+        axi_rsp.b_valid <= 1'b0;
+      end
+
+      // Metadata stream: accept, then complete out of order
+      if (meta_wr_valid && meta_wr_ready) begin
+        MetaOp op;
+        check_unit(meta_wr);
+        op = new();
+        op.wr = meta_wr;
+        op.due = cycle + $urandom_range(10, 400);
+        meta_q.push_back(op);
+      end
+      meta_wr_ready <= ($urandom_range(0, 2) != 0);
+      meta_done_valid <= 1'b0;
+      if (!meta_stall) begin
+        foreach (meta_q[i]) begin
+          if (meta_q[i].due <= cycle) begin
+            bit ok;
+            ok = ($urandom_range(0, 99) >= meta_fail_pct);
+            meta_done_valid <= 1'b1;
+            meta_done.tag <= meta_q[i].wr.tag;
+            meta_done.ppa <= ppa_t'($urandom());
+            meta_done.ok <= ok;
+            if (ok) begin
+              unit_on_flash(meta_q[i].wr);
+              units_ok++;
+            end else begin
+              units_failed++;
+            end
+            meta_q.delete(i);
+            break;
+          end
+        end
+      end
+
+      // Wear masks, in order a few cycles later
+      if (mask_req_valid && mask_req_ready) begin
+        int due;
+        due = cycle + $urandom_range(1, 4);
+        if (mask_rsp_due.size() != 0 && due <= mask_rsp_due[$]) due = mask_rsp_due[$] + 1;
+        mask_rsp_due.push_back(due);
+        mask_rsp_sb.push_back(mask_req_sb);
+      end
+      mask_req_ready <= ($urandom_range(0, 1) != 0);
+      mask_rsp_valid <= 1'b0;
+      if (mask_rsp_due.size() != 0 && mask_rsp_due[0] <= cycle) begin
+        mask_rsp_valid <= 1'b1;
+        mask_rsp <= wear_mask(int'(mask_rsp_sb[0]));
+        void'(mask_rsp_due.pop_front());
+        void'(mask_rsp_sb.pop_front());
+      end
+
+      // Erases: one per die with good members, answered out of order
+      if (erase_valid && erase_ready) begin
+        EraseOp op;
+        string key;
+        logic [MaxMembers-1:0] mask;
+        logic [1:0] planes;
+        key = $sformatf("%0d.%0d.%0d", erase.block, erase.ch, erase.die);
+        if (erases_seen.exists(key)) $fatal(1, "second erase of %s", key);
+        erases_seen[key] = 1;
+        mask = wear_mask(int'(erase.block));
+        planes = mask[int'(erase.ch) * 8 + int'(erase.die) * 2 +: 2];
+        if (erase.plane_mask != planes || planes == 0) $fatal(1, "erase %s plane mask %b, expected %b", key, erase.plane_mask, planes);
+        op = new();
+        op.req = erase;
+        op.due = cycle + $urandom_range(5, 80);
+        erase_q.push_back(op);
+      end
+      erase_ready <= ($urandom_range(0, 3) != 0);
+      erase_done_valid <= 1'b0;
+      foreach (erase_q[i]) begin
+        if (erase_q[i].due <= cycle) begin
+          bit fail;
+          fail = ($urandom_range(0, 39) == 0);
+          erase_done_valid <= 1'b1;
+          erase_done.tag <= erase_q[i].req.tag;
+          erase_done.status <= fail ? DieEraseFail : DieOk;
+          erase_done.fail_mask <= fail ? erase_q[i].req.plane_mask : '0;
+          if (fail) sb_erase_fail[int'(erase_q[i].req.block)] = 1'b1;
+          erase_q.delete(i);
+          break;
+        end
+      end
+
+      // Superblock sets
+      if (set_valid && set_ready) begin
+        int sb;
+        sb = int'(set.sb);
+        if (sets_seen.exists(sb)) $fatal(1, "second set of superblock %0d", sb);
+        sets_seen[sb] = 1;
+        set_state[sb] = set.state;
+        if (!set.bump_erase) $fatal(1, "set without erase count");
+        if (sb_in_part(sb) != int'(set.part)) $fatal(1, "set of superblock %0d with partition %0d", sb, set.part);
+      end
+      set_ready <= ($urandom_range(0, 2) != 0);
+
+      // Sources
+      for (int s = 0; s < NumJrnlSources; s++) begin
+        if (!(jrec_valid[s] && !jrec_ready[s])) begin
+          if (gen_records && $urandom_range(0, 99) < record_pct) begin
+            jrec[s] <= random_record();
+            jrec_valid[s] <= 1'b1;
+          end else begin
+            jrec_valid[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic int sb_in_part(input int sb);
+    for (int p = 0; p < 2; p++) begin
+      if (cfg.part[p].enable && sb >= int'(cfg.part[p].sb_first) && sb <= int'(cfg.part[p].sb_last)) return p;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Format checks
+  // ---------------------------------------------------------------------------
+
+  task automatic check_zero(input logic [AddrWidth-1:0] start, input int bytes, input string name);
+    for (int b = 0; b < bytes; b++) begin
+      if (read_byte(start + 40'(b)) != 8'h00) $fatal(1, "%s: byte %0d not zero", name, b);
+    end
+    // Bytes just outside the region keep their contents
+    for (int b = 1; b <= 16; b++) begin
+      logic [AddrWidth-1:0] lower;
+      logic [AddrWidth-1:0] upper;
+      lower = start - 40'(b);
+      upper = start + 40'(bytes) + 40'(b - 1);
+      if (!in_any_region(lower) && read_byte(lower) == 8'h00) $fatal(1, "%s: byte before the region cleared", name);
+      if (!in_any_region(upper) && read_byte(upper) == 8'h00) $fatal(1, "%s: byte after the region cleared", name);
+    end
+  endtask
+
+  function automatic bit in_any_region(input logic [AddrWidth-1:0] addr);
+    for (int p = 0; p < 2; p++) begin
+      logic [AddrWidth-1:0] start;
+      if (!cfg.part[p].enable) continue;
+      start = cfg.map_base + 40'(4 * cfg.part[p].map_base);
+      if (addr >= start && addr < start + 40'(4 * cfg.part[p].capacity)) return 1'b1;
+      for (int sb = int'(cfg.part[p].sb_first); sb <= int'(cfg.part[p].sb_last); sb++) begin
+        logic [AddrWidth-1:0] bstart;
+        bstart = cfg.bitmap_base + 40'(sb * 65536);
+        if (addr >= bstart && addr < bstart + 40'(32 * cfg.pages)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic run_format();
+    int waited;
+    int invalidates_start;
+    invalidates_start = invalidates;
+    erases_seen.delete();
+    sb_erase_fail.delete();
+    sets_seen.delete();
+    set_state.delete();
+    @(posedge clk);
+    #1 format_start = 1'b1;
+    @(posedge clk);
+    #1 format_start = 1'b0;
+    waited = 0;
+    while (!format_done) begin
+      @(negedge clk);
+      waited++;
+      if (waited % 1000 == 0) $display("[%0d] format running: %0d erases, %0d sets", cycle, erases_seen.size(), sets_seen.size());
+      if (waited > 200000) $fatal(1, "format did not finish");
+      if (state_ready && !format_done) $fatal(1, "ready during format");
+    end
+    @(negedge clk);
+    if (!state_ready) $fatal(1, "not ready after format");
+    if (invalidates != invalidates_start + 1) $fatal(1, "map cache invalidated %0d times", invalidates - invalidates_start);
+    if (head != 0 || durable != 0) $fatal(1, "sequences not reset by format");
+    formats_done++;
+
+    // Zeroed regions
+    for (int p = 0; p < 2; p++) begin
+      if (!cfg.part[p].enable) continue;
+      check_zero(cfg.map_base + 40'(4 * cfg.part[p].map_base), 4 * int'(cfg.part[p].capacity),
+                 $sformatf("map of partition %0d", p));
+      for (int sb = int'(cfg.part[p].sb_first); sb <= int'(cfg.part[p].sb_last); sb++) begin
+        check_zero(cfg.bitmap_base + 40'(sb * 65536), 32 * int'(cfg.pages), $sformatf("bitmap of superblock %0d", sb));
+      end
+    end
+
+    // One erase per good die of every superblock, one set per data superblock
+    for (int sb = 0; sb < 64; sb++) begin
+      bit data;
+      bit meta;
+      logic [MaxMembers-1:0] mask;
+      int good;
+      data = sb_in_part(sb) >= 0;
+      meta = sb >= int'(cfg.meta_sb_first) && sb <= int'(cfg.meta_sb_last);
+      mask = wear_mask(sb);
+      good = $countones(mask);
+      for (int ch = 0; ch < MaxChannels; ch++) begin
+        for (int die = 0; die < MaxDiesPerCh; die++) begin
+          bit expect_erase;
+          string key;
+          key = $sformatf("%0d.%0d.%0d", sb, ch, die);
+          expect_erase = (data || meta) && (mask[ch * 8 + die * 2 +: 2] != 0);
+          if (expect_erase != erases_seen.exists(key)) $fatal(1, "erase %s: expected %0d", key, expect_erase);
+        end
+      end
+      if (data) begin
+        sb_state_e expect_state;
+        expect_state = (sb_erase_fail.exists(sb) || good < int'(cfg.min_members)) ? SbBad : SbFree;
+        if (!sets_seen.exists(sb)) $fatal(1, "superblock %0d never set", sb);
+        if (set_state[sb] != expect_state) $fatal(1, "superblock %0d set to %0d, expected %0d", sb, set_state[sb], expect_state);
+      end else if (sets_seen.exists(sb)) begin
+        $fatal(1, "superblock %0d outside the partitions was set", sb);
+      end
+    end
+    $display("[%0d] format done in %0d cycles: %0d erases, %0d sets, %0d bad", cycle, waited,
+             erases_seen.size(), sets_seen.size(), count_bad());
+  endtask
+
+  function automatic int count_bad();
+    int n;
+    n = 0;
+    foreach (set_state[sb]) n += int'(set_state[sb] == SbBad);
+    return n;
+  endfunction
+
+  // Fill DRAM with a pattern so that zeroing shows
+  task automatic dirty_regions();
+    for (int p = 0; p < 2; p++) begin
+      logic [AddrWidth-1:0] start;
+      start = cfg.map_base + 40'(4 * cfg.part[p].map_base);
+      for (int b = -32; b < 4 * int'(cfg.part[p].capacity) + 32; b += 16) begin
+        memory[36'((start + 40'(b)) >> 4)] = {4{$urandom() | 32'h0101_0101}};
+      end
+    end
+  endtask
+
+  task automatic do_reset();
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    clear_models();
+    #1 rst_n = 1'b1;
+  endtask
+
+  task automatic flush_and_wait(input string name);
+    int waited;
+    @(posedge clk);
+    #1 flush = 1'b1;
+    @(posedge clk);
+    #1 flush = 1'b0;
+    waited = 0;
+    while (flush_target.size() != 0) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("[%0d] %s: flush durable after %0d cycles, head %0d", cycle, name, waited, head);
+  endtask
+
+  task automatic report(input string name);
+    $display("[%0d] %s: head %0d durable %0d, units ok %0d failed %0d padded %0d, flushes %0d, full cycles %0d, most off flash %0d",
+             cycle, name, head, durable, units_ok, units_failed, units_padded, flushes, ready_low_cycles, max_off_flash);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Phases
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.channels = 4'd2;
+    cfg.dies_per_ch = 3'd2;
+    cfg.planes = 2'd2;
+    cfg.blocks = 12'd64;
+    cfg.pages_tlc = 12'd64;
+    cfg.pages_pslc = 12'd21;
+    cfg.pages = 12'd64;
+    cfg.map_base = 40'h01_0000_0000;
+    cfg.bitmap_base = 40'h01_8000_0000;
+    cfg.scratch_base = ScratchBase;
+    cfg.part[0].enable = 1'b1;
+    cfg.part[0].sb_first = 11'd2;
+    cfg.part[0].sb_last = 11'd9;
+    cfg.part[0].map_base = 30'd3;
+    cfg.part[0].capacity = 31'd1001;
+    cfg.part[1].enable = 1'b1;
+    cfg.part[1].sb_first = 11'd10;
+    cfg.part[1].sb_last = 11'd15;
+    cfg.part[1].map_base = 30'd2000;
+    cfg.part[1].capacity = 31'd1517;
+    cfg.meta_sb_first = 11'd0;
+    cfg.meta_sb_last = 11'd1;
+    cfg.min_members = 7'd4;
+    cfg.pad_timeout = 16'd3000;
+    pwr_fail = 1'b0;
+    format_start = 1'b0;
+    mount_start = 1'b0;
+    flush = 1'b0;
+    jrec_valid = '0;
+    meta_done_valid = 1'b0;
+    erase_done_valid = 1'b0;
+    mask_rsp_valid = 1'b0;
+    meta_wr_ready = 1'b0;
+    set_ready = 1'b0;
+    mask_req_ready = 1'b0;
+    erase_ready = 1'b0;
+    axi_rsp = '0;
+    gen_records = 1'b0;
+    record_pct = 30;
+    meta_stall = 1'b0;
+    meta_fail_pct = 15;
+    clear_models();
+
+    do_reset();
+    repeat (5) @(posedge clk);
+    if (state_ready) $fatal(1, "ready after reset without format");
+
+    // Mount is answered with an error
+    #1 mount_start = 1'b1;
+    @(posedge clk);
+    #1 mount_start = 1'b0;
+    @(negedge clk);
+    if (!mount_done || !mount_error) $fatal(1, "mount not answered with an error");
+    repeat (3) @(posedge clk);
+    if (state_ready) $fatal(1, "ready after mount");
+    $display("[%0d] mount answered with an error", cycle);
+
+    // Format
+    dirty_regions();
+    run_format();
+
+    // Journal traffic with random flushes
+    gen_records = 1'b1;
+    for (int i = 0; i < 12; i++) begin
+      repeat ($urandom_range(200, 1500)) @(posedge clk);
+      if (i % 3 == 0) flush_and_wait("traffic");
+    end
+    report("traffic");
+
+    // Hold every journal program so the ring fills and appends stop
+    record_pct = 90;
+    meta_stall = 1'b1;
+    repeat (4000) @(posedge clk);
+    if (ready_low_cycles == 0 || max_off_flash < MaxOffFlash - 16) $fatal(1, "ring never filled (most off flash %0d)", max_off_flash);
+    meta_stall = 1'b0;
+    report("ring full");
+
+    // Sparse appends so the pad timeout closes units
+    begin
+      int padded_start;
+      padded_start = units_padded;
+      record_pct = 1;
+      repeat (12000) @(posedge clk);
+      record_pct = 30;
+      report("sparse");
+      if (units_padded == padded_start) $fatal(1, "pad timeout never closed a unit");
+    end
+
+    // Reset in traffic, then format again and carry on
+    do_reset();
+    if (state_ready) $fatal(1, "ready right after reset");
+    $display("[%0d] reset under traffic done", cycle);
+    gen_records = 1'b0;
+    dirty_regions();
+    run_format();
+    gen_records = 1'b1;
+    repeat (6000) @(posedge clk);
+    gen_records = 1'b0;
+    flush_and_wait("final");
+    begin
+      int waited;
+      waited = 0;
+      while (durable != head) begin
+        @(posedge clk);
+        waited++;
+        if (waited > FlushDeadline) $fatal(1, "durable never reached head");
+      end
+    end
+    for (int s = 0; s < model_head; s++) begin
+      if (!covered.exists(s)) $fatal(1, "record %0d never reached flash", s);
+    end
+    report("end");
+    if (units_failed == 0 || units_padded == 0 || formats_done != 2) $fatal(1, "a case was not reached");
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

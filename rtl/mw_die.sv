@@ -1,0 +1,276 @@
+// Die scheduler
+
+module mw_die
+  import mw_pkg::*;
+(
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  cfg_t                         cfg_i,
+  input  logic                         pwr_fail_i,
+
+  // Reads
+  input  rd_req_t                      rd_req_i,
+  input  logic                         rd_req_valid_i,
+  output logic                         rd_req_ready_o,
+  output rd_done_t                     rd_done_o,
+  output logic                         rd_done_valid_o,
+
+  // Programs
+  input  prog_req_t                    prog_i,
+  input  logic                         prog_valid_i,
+  output logic                         prog_ready_o,
+  output prog_done_t                   prog_done_o,
+  output logic                         prog_done_valid_o,
+  output slot_rd_t                     slot_rd_o,
+  output logic                         slot_rd_valid_o,
+  input  die_unit_t                    slot_rd_data_i,
+
+  // Erases
+  input  erase_req_t                   erase_i,
+  input  logic                         erase_valid_i,
+  output logic                         erase_ready_o,
+  output erase_done_t                  erase_done_o,
+  output logic                         erase_done_valid_o,
+
+  // Die-operation ports
+  output die_req_t   [MaxChannels-1:0] die_req_o,
+  output logic       [MaxChannels-1:0] die_req_valid_o,
+  input  logic       [MaxChannels-1:0] die_req_ready_i,
+  output die_unit_t  [MaxChannels-1:0] die_unit_o,
+  output logic       [MaxChannels-1:0] die_unit_valid_o,
+  input  logic       [MaxChannels-1:0] die_unit_ready_i,
+  input  die_rsp_t   [MaxChannels-1:0] die_rsp_i,
+  input  logic       [MaxChannels-1:0] die_rsp_valid_i,
+  output logic       [MaxChannels-1:0] die_rsp_ready_o,
+  input  die_runit_t [MaxChannels-1:0] die_runit_i,
+  input  logic       [MaxChannels-1:0] die_runit_valid_i,
+  output logic       [MaxChannels-1:0] die_runit_ready_o
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned Channels = MaxChannels;
+
+  function automatic logic [ChWidth-1:0] rr_pick(input logic [Channels-1:0] request,
+                                                 input logic [ChWidth-1:0] last);
+    logic [ChWidth-1:0] pick;
+    logic found;
+    pick = '0;
+    found = 1'b0;
+    for (int step = 1; step <= Channels; step++) begin
+      logic [ChWidth-1:0] candidate;
+      candidate = last + ChWidth'(step);
+      if (!found && request[candidate]) begin
+        pick = candidate;
+        found = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Enqueue
+  // ---------------------------------------------------------------------------
+
+  logic [Channels-1:0][MaxDiesPerCh-1:0] rd_full;
+  logic [Channels-1:0][MaxDiesPerCh-1:0] pe_full;
+  logic rd_fire;
+  logic prog_fire;
+  logic erase_fire;
+  logic same_die;
+  logic erase_first_q;
+
+  assign rd_req_ready_o = cfg_i.enable && !rd_full[rd_req_i.ppa.ch][rd_req_i.ppa.die];
+  assign rd_fire = rd_req_valid_i && rd_req_ready_o;
+
+  // A program and an erase for one die in the same cycle take turns
+  assign same_die = prog_valid_i && erase_valid_i &&
+                    (prog_i.ch == erase_i.ch) && (prog_i.die == erase_i.die);
+  assign prog_ready_o = cfg_i.enable && !pe_full[prog_i.ch][prog_i.die] &&
+                        !(same_die && erase_first_q);
+  assign erase_ready_o = cfg_i.enable && !pe_full[erase_i.ch][erase_i.die] &&
+                         !(same_die && !erase_first_q);
+  assign prog_fire = prog_valid_i && prog_ready_o;
+  assign erase_fire = erase_valid_i && erase_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erase_first_q <= 1'b0;
+    end else if (same_die) begin
+      erase_first_q <= !erase_first_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot RAM port, shared round-robin by the channels
+  // ---------------------------------------------------------------------------
+
+  logic [Channels-1:0] slot_request;
+  slot_rd_t [Channels-1:0] slot_request_rd;
+  logic [Channels-1:0] slot_gnt;
+  logic [ChWidth-1:0] slot_pick;
+  logic [ChWidth-1:0] slot_last_q;
+  logic slot_data_valid_q;
+  logic [ChWidth-1:0] slot_data_ch_q;
+
+  assign slot_pick = rr_pick(slot_request, slot_last_q);
+  assign slot_rd_valid_o = (slot_request != '0);
+  assign slot_rd_o = slot_request_rd[slot_pick];
+
+  always_comb begin
+    slot_gnt = '0;
+    if (slot_rd_valid_o) begin
+      slot_gnt[slot_pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_last_q       <= '0;
+      slot_data_valid_q <= 1'b0;
+      slot_data_ch_q    <= '0;
+    end else begin
+      slot_data_valid_q <= slot_rd_valid_o;
+      if (slot_rd_valid_o) begin
+        slot_last_q    <= slot_pick;
+        slot_data_ch_q <= slot_pick;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Channels
+  // ---------------------------------------------------------------------------
+
+  logic [Channels-1:0] rd_done_valid;
+  rd_done_t [Channels-1:0] rd_done;
+  logic [Channels-1:0] rd_done_pop;
+  logic [Channels-1:0] prog_done_valid;
+  prog_done_t [Channels-1:0] prog_done;
+  logic [Channels-1:0] prog_done_pop;
+  logic [Channels-1:0] erase_done_valid;
+  erase_done_t [Channels-1:0] erase_done;
+  logic [Channels-1:0] erase_done_pop;
+
+  for (genvar c = 0; c < Channels; c++) begin : g_chan
+    mw_die_chan u_chan (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ch_i               (ChWidth'(c)),
+      .retry_max_i        (cfg_i.retry_max),
+      .cell_mode_i        (cfg_i.cell_mode),
+      .pwr_fail_i         (pwr_fail_i),
+      .rd_push_i          (rd_fire && (rd_req_i.ppa.ch == ChWidth'(c))),
+      .rd_push_req_i      (rd_req_i),
+      .rd_full_o          (rd_full[c]),
+      .prog_push_i        (prog_fire && (prog_i.ch == ChWidth'(c))),
+      .prog_push_req_i    (prog_i),
+      .erase_push_i       (erase_fire && (erase_i.ch == ChWidth'(c))),
+      .erase_push_req_i   (erase_i),
+      .pe_full_o          (pe_full[c]),
+      .slot_req_valid_o   (slot_request[c]),
+      .slot_req_o         (slot_request_rd[c]),
+      .slot_gnt_i         (slot_gnt[c]),
+      .slot_data_valid_i  (slot_data_valid_q && (slot_data_ch_q == ChWidth'(c))),
+      .slot_data_i        (slot_rd_data_i),
+      .die_req_o          (die_req_o[c]),
+      .die_req_valid_o    (die_req_valid_o[c]),
+      .die_req_ready_i    (die_req_ready_i[c]),
+      .die_unit_o         (die_unit_o[c]),
+      .die_unit_valid_o   (die_unit_valid_o[c]),
+      .die_unit_ready_i   (die_unit_ready_i[c]),
+      .die_rsp_i          (die_rsp_i[c]),
+      .die_rsp_valid_i    (die_rsp_valid_i[c]),
+      .die_rsp_ready_o    (die_rsp_ready_o[c]),
+      .die_runit_i        (die_runit_i[c]),
+      .die_runit_valid_i  (die_runit_valid_i[c]),
+      .die_runit_ready_o  (die_runit_ready_o[c]),
+      .rd_done_valid_o    (rd_done_valid[c]),
+      .rd_done_o          (rd_done[c]),
+      .rd_done_pop_i      (rd_done_pop[c]),
+      .prog_done_valid_o  (prog_done_valid[c]),
+      .prog_done_o        (prog_done[c]),
+      .prog_done_pop_i    (prog_done_pop[c]),
+      .erase_done_valid_o (erase_done_valid[c]),
+      .erase_done_o       (erase_done[c]),
+      .erase_done_pop_i   (erase_done_pop[c])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completions, one per cycle and port, round-robin over channels
+  // ---------------------------------------------------------------------------
+
+  logic [ChWidth-1:0] rd_done_pick;
+  logic [ChWidth-1:0] prog_done_pick;
+  logic [ChWidth-1:0] erase_done_pick;
+  logic [ChWidth-1:0] rd_done_last_q;
+  logic [ChWidth-1:0] prog_done_last_q;
+  logic [ChWidth-1:0] erase_done_last_q;
+  logic rd_done_any;
+  logic prog_done_any;
+  logic erase_done_any;
+
+  assign rd_done_pick = rr_pick(rd_done_valid, rd_done_last_q);
+  assign prog_done_pick = rr_pick(prog_done_valid, prog_done_last_q);
+  assign erase_done_pick = rr_pick(erase_done_valid, erase_done_last_q);
+  assign rd_done_any = (rd_done_valid != '0);
+  assign prog_done_any = (prog_done_valid != '0);
+  assign erase_done_any = (erase_done_valid != '0);
+
+  always_comb begin
+    rd_done_pop = '0;
+    prog_done_pop = '0;
+    erase_done_pop = '0;
+    rd_done_pop[rd_done_pick] = rd_done_any;
+    prog_done_pop[prog_done_pick] = prog_done_any;
+    erase_done_pop[erase_done_pick] = erase_done_any;
+  end
+
+  always_ff @(posedge clk_i) begin
+    rd_done_o    <= rd_done[rd_done_pick];
+    prog_done_o  <= prog_done[prog_done_pick];
+    erase_done_o <= erase_done[erase_done_pick];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_done_valid_o    <= 1'b0;
+      prog_done_valid_o  <= 1'b0;
+      erase_done_valid_o <= 1'b0;
+      rd_done_last_q     <= '0;
+      prog_done_last_q   <= '0;
+      erase_done_last_q  <= '0;
+    end else begin
+      rd_done_valid_o    <= rd_done_any;
+      prog_done_valid_o  <= prog_done_any;
+      erase_done_valid_o <= erase_done_any;
+      if (rd_done_any) begin
+        rd_done_last_q <= rd_done_pick;
+      end
+      if (prog_done_any) begin
+        prog_done_last_q <= prog_done_pick;
+      end
+      if (erase_done_any) begin
+        erase_done_last_q <= erase_done_pick;
+      end
+    end
+  end
+
+  logic unused_cfg;
+  assign unused_cfg = ^cfg_i;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT_HANDSHAKE(a_rd_req_handshake, rd_req_valid_i, rd_req_ready_o, rd_req_i)
+  `MW_ASSERT_HANDSHAKE(a_prog_handshake, prog_valid_i, prog_ready_o, prog_i)
+  `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_i, erase_ready_o, erase_i)
+  `MW_ASSERT(a_prog_count, !(prog_fire && ((prog_i.count == '0) ||
+                                           (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
+  `MW_ASSERT(a_slot_one_grant, $onehot0(slot_gnt))
+  `MW_ASSERT_KNOWN(a_rd_done_known, rd_done_valid_o)
+  `MW_ASSERT_KNOWN(a_die_req_valid_known, die_req_valid_o)
+
+endmodule

@@ -1,0 +1,722 @@
+// Die scheduling of one channel
+
+module mw_die_chan
+  import mw_pkg::*;
+#(
+  parameter int unsigned ReadGroups = 4,
+  parameter int unsigned ProgDepth = 4,
+  parameter int unsigned DoneDepth = 4
+) (
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  logic [ChWidth-1:0]      ch_i,
+  input  logic [RetryWidth-1:0]   retry_max_i,
+  input  cell_mode_e              cell_mode_i,
+  input  logic                    pwr_fail_i,
+
+  // Enqueue, already routed to this channel
+  input  logic                    rd_push_i,
+  input  rd_req_t                 rd_push_req_i,
+  output logic [MaxDiesPerCh-1:0] rd_full_o,
+  input  logic                    prog_push_i,
+  input  prog_req_t               prog_push_req_i,
+  input  logic                    erase_push_i,
+  input  erase_req_t              erase_push_req_i,
+  output logic [MaxDiesPerCh-1:0] pe_full_o,
+
+  // Slot RAM share
+  output logic                    slot_req_valid_o,
+  output slot_rd_t                slot_req_o,
+  input  logic                    slot_gnt_i,
+  input  logic                    slot_data_valid_i,
+  input  die_unit_t               slot_data_i,
+
+  // Die-operation port
+  output die_req_t                die_req_o,
+  output logic                    die_req_valid_o,
+  input  logic                    die_req_ready_i,
+  output die_unit_t               die_unit_o,
+  output logic                    die_unit_valid_o,
+  input  logic                    die_unit_ready_i,
+  input  die_rsp_t                die_rsp_i,
+  input  logic                    die_rsp_valid_i,
+  output logic                    die_rsp_ready_o,
+  input  die_runit_t              die_runit_i,
+  input  logic                    die_runit_valid_i,
+  output logic                    die_runit_ready_o,
+
+  // Completions towards the shared ports
+  output logic                    rd_done_valid_o,
+  output rd_done_t                rd_done_o,
+  input  logic                    rd_done_pop_i,
+  output logic                    prog_done_valid_o,
+  output prog_done_t              prog_done_o,
+  input  logic                    prog_done_pop_i,
+  output logic                    erase_done_valid_o,
+  output erase_done_t             erase_done_o,
+  input  logic                    erase_done_pop_i
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned Dies = MaxDiesPerCh;
+  localparam int unsigned JobDepth = 2 * Dies;
+  localparam int unsigned UnitFifoDepth = 4;
+  localparam int unsigned BeatCountWidth = $clog2(UnitFifoDepth + 1);
+
+  // Tag = {kind, die}, so a tag is busy exactly while its die holds that kind
+  localparam logic [1:0] KindRead = 2'd0;
+  localparam logic [1:0] KindProg = 2'd1;
+
+  typedef struct packed {
+    logic                          erase;
+    logic [OpTagWidth-1:0]         id;  // program slot or erase tag
+    logic [MaxPlanes-1:0]          plane_mask;
+    logic [BlockWidth-1:0]         block;
+    logic [PageWidth-1:0]          page;
+    cell_mode_e                    cell_mode;
+    logic [ProgUnitCountWidth-1:0] count;
+  } pe_entry_t;
+
+  typedef struct packed {
+    logic                          read;
+    logic [DieWidth-1:0]           die;
+    logic [UnitsPerPlanePage-1:0]  mask;
+    logic [ProgSlotWidth-1:0]      slot;
+    logic [ProgUnitCountWidth-1:0] count;
+  } job_t;
+
+  typedef struct packed {
+    logic      last;
+    logic      parity;
+    die_unit_t unit;
+  } beat_t;
+
+  typedef struct packed {
+    logic                  erase;
+    logic [OpTagWidth-1:0] id;
+    logic [MaxPlanes-1:0]  plane_mask;
+  } pe_route_t;
+
+  function automatic logic [DieWidth-1:0] rr_pick(input logic [Dies-1:0] request,
+                                                  input logic [DieWidth-1:0] last);
+    logic [DieWidth-1:0] pick;
+    logic found;
+    pick = '0;
+    found = 1'b0;
+    for (int step = 1; step <= Dies; step++) begin
+      logic [DieWidth-1:0] candidate;
+      candidate = last + DieWidth'(step);
+      if (!found && request[candidate]) begin
+        pick = candidate;
+        found = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Read queues
+  // ---------------------------------------------------------------------------
+
+  logic [Dies-1:0] rd_issue_valid;
+  logic [Dies-1:0] rd_issue;
+  logic [Dies-1:0][BlockWidth-1:0] rd_block;
+  logic [Dies-1:0][PageWidth-1:0] rd_page;
+  logic [Dies-1:0][PlaneWidth-1:0] rd_plane;
+  logic [Dies-1:0][RetryWidth-1:0] rd_retry;
+  logic [Dies-1:0] rd_oob_only;
+  logic [Dies-1:0][UnitWidth-1:0] rd_first;
+  logic [Dies-1:0][UnitsPerPlanePage-1:0] rd_rest;
+  logic [Dies-1:0][AddrWidth-1:0] rd_addr;
+  logic [Dies-1:0] rd_busy;
+  die_unit_t [Dies-1:0] rd_unit;
+  logic [Dies-1:0] rd_runit_valid;
+  logic [Dies-1:0] rd_rsp_valid;
+  logic [Dies-1:0] rd_done_valid;
+  rd_done_t [Dies-1:0] rd_done;
+  logic [UnitWidth-1:0] stream_unit_sel;
+
+  for (genvar d = 0; d < Dies; d++) begin : g_rdq
+    mw_die_rdq #(
+      .Groups (ReadGroups)
+    ) u_rdq (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ch_i             (ch_i),
+      .die_i            (DieWidth'(d)),
+      .retry_max_i      (retry_max_i),
+      .push_i           (rd_push_i && (rd_push_req_i.ppa.die == DieWidth'(d))),
+      .push_req_i       (rd_push_req_i),
+      .full_o           (rd_full_o[d]),
+      .issue_valid_o    (rd_issue_valid[d]),
+      .issue_block_o    (rd_block[d]),
+      .issue_page_o     (rd_page[d]),
+      .issue_plane_o    (rd_plane[d]),
+      .issue_retry_o    (rd_retry[d]),
+      .issue_oob_only_o (rd_oob_only[d]),
+      .issue_first_o    (rd_first[d]),
+      .issue_rest_o     (rd_rest[d]),
+      .issue_addr_o     (rd_addr[d]),
+      .issue_i          (rd_issue[d]),
+      .unit_sel_i       (stream_unit_sel),
+      .unit_o           (rd_unit[d]),
+      .runit_valid_i    (rd_runit_valid[d]),
+      .runit_i          (die_runit_i),
+      .rsp_valid_i      (rd_rsp_valid[d]),
+      .done_valid_o     (rd_done_valid[d]),
+      .done_o           (rd_done[d]),
+      .busy_o           (rd_busy[d])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Program and erase queues
+  // ---------------------------------------------------------------------------
+
+  pe_entry_t prog_entry;
+  pe_entry_t erase_entry;
+  logic [Dies-1:0] pe_push;
+  logic [Dies-1:0] pe_pop;
+  logic [Dies-1:0] pe_valid;
+  pe_entry_t [Dies-1:0] pe_head;
+  logic [Dies-1:0] pe_busy_q;
+
+  // Channel bits were used for routing
+  logic unused_route;
+  assign unused_route = ^{prog_push_req_i.ch, erase_push_req_i.ch};
+
+  always_comb begin
+    prog_entry            = '0;
+    prog_entry.erase      = 1'b0;
+    prog_entry.id         = OpTagWidth'(prog_push_req_i.slot);
+    prog_entry.plane_mask = prog_push_req_i.plane_mask;
+    prog_entry.block      = prog_push_req_i.block;
+    prog_entry.page       = prog_push_req_i.page;
+    prog_entry.cell_mode  = prog_push_req_i.cell_mode;
+    prog_entry.count      = prog_push_req_i.count;
+    erase_entry            = '0;
+    erase_entry.erase      = 1'b1;
+    erase_entry.id         = erase_push_req_i.tag;
+    erase_entry.plane_mask = erase_push_req_i.plane_mask;
+    erase_entry.block      = erase_push_req_i.block;
+    erase_entry.cell_mode  = cell_mode_i;
+  end
+
+  for (genvar d = 0; d < Dies; d++) begin : g_peq
+    logic prog_here;
+    logic erase_here;
+    logic [$clog2(ProgDepth + 1)-1:0] unused_count;
+
+    assign prog_here  = prog_push_i && (prog_push_req_i.die == DieWidth'(d));
+    assign erase_here = erase_push_i && (erase_push_req_i.die == DieWidth'(d));
+    assign pe_push[d] = prog_here || erase_here;
+
+    mw_die_fifo #(
+      .Width ($bits(pe_entry_t)),
+      .Depth (ProgDepth)
+    ) u_fifo (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .push_i  (pe_push[d]),
+      .data_i  (prog_here ? prog_entry : erase_entry),
+      .pop_i   (pe_pop[d]),
+      .data_o  (pe_head[d]),
+      .valid_o (pe_valid[d]),
+      .full_o  (pe_full_o[d]),
+      .count_o (unused_count)
+    );
+
+    `MW_ASSERT(a_one_push, !(prog_here && erase_here))
+  end
+
+  // ---------------------------------------------------------------------------
+  // Program staging: pop a die's next operation and fetch its first unit
+  // ---------------------------------------------------------------------------
+
+  logic stage_valid_q;
+  logic stage_ready_q;
+  logic stage_fetch_q;
+  logic [DieWidth-1:0] stage_die_q;
+  pe_entry_t stage_entry_q;
+  die_unit_t stage_first_q;
+  logic [DieWidth-1:0] stage_last_q;
+  logic [Dies-1:0] stage_request;
+  logic [DieWidth-1:0] stage_pick;
+  logic stage_take;
+  logic stage_slot_req;
+  logic stage_load;
+  logic stage_cancel;
+  logic slot_for_stage_q;
+  logic stream_slot_req;
+
+  assign stage_request = pe_valid & ~pe_busy_q;
+  assign stage_pick = rr_pick(stage_request, stage_last_q);
+  assign stage_take = !stage_valid_q && (stage_request != '0);
+
+  // Programs that have not reached the port are dropped after power fail
+  assign stage_cancel = stage_valid_q && pwr_fail_i && !stage_entry_q.erase;
+
+  always_comb begin
+    pe_pop = '0;
+    if (stage_take) begin
+      pe_pop[stage_pick] = 1'b1;
+    end
+  end
+
+  assign stage_slot_req = stage_valid_q && !stage_ready_q && !stage_fetch_q && !stage_cancel;
+
+  always_ff @(posedge clk_i) begin
+    if (stage_take) begin
+      stage_die_q   <= stage_pick;
+      stage_entry_q <= pe_head[stage_pick];
+    end
+    if (slot_data_valid_i && slot_for_stage_q) begin
+      stage_first_q <= slot_data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+      stage_ready_q <= 1'b0;
+      stage_fetch_q <= 1'b0;
+      stage_last_q  <= '0;
+    end else begin
+      if (stage_take) begin
+        stage_last_q  <= stage_pick;
+        stage_valid_q <= 1'b1;
+        stage_ready_q <= pe_head[stage_pick].erase;
+        stage_fetch_q <= 1'b0;
+      end else if (stage_load || stage_cancel) begin
+        stage_valid_q <= 1'b0;
+        stage_ready_q <= 1'b0;
+        stage_fetch_q <= 1'b0;
+      end else begin
+        if (stage_slot_req && slot_gnt_i && !stream_slot_req) begin
+          stage_fetch_q <= 1'b1;
+        end
+        if (stage_valid_q && slot_data_valid_i && slot_for_stage_q) begin
+          stage_ready_q <= 1'b1;
+          stage_fetch_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request channel: READ headers first, then the staged program or erase
+  // ---------------------------------------------------------------------------
+
+  logic hdr_valid_q;
+  die_req_t hdr_q;
+  job_t hdr_job_q;
+  logic hdr_job_valid_q;
+  logic hdr_free;
+  logic hdr_fire;
+  logic [DieWidth-1:0] read_last_q;
+  logic [DieWidth-1:0] read_pick;
+  logic read_load;
+  die_req_t read_hdr;
+  die_req_t pe_hdr;
+  job_t read_job;
+  job_t pe_job;
+  pe_route_t pe_route_q [Dies];
+
+  assign hdr_free  = !hdr_valid_q || die_req_ready_i;
+  assign hdr_fire  = hdr_valid_q && die_req_ready_i;
+  assign read_pick = rr_pick(rd_issue_valid, read_last_q);
+  assign read_load = hdr_free && (rd_issue_valid != '0);
+  assign stage_load = hdr_free && !read_load && stage_valid_q && stage_ready_q && !stage_cancel;
+
+  always_comb begin
+    rd_issue = '0;
+    if (read_load) begin
+      rd_issue[read_pick] = 1'b1;
+    end
+  end
+
+  // Build the READ header from the picked die's queue
+  always_comb begin
+    read_hdr            = '0;
+    read_hdr.op         = DieRead;
+    read_hdr.die        = read_pick;
+    read_hdr.plane_mask = MaxPlanes'(1) << rd_plane[read_pick];
+    read_hdr.block      = rd_block[read_pick];
+    read_hdr.page       = rd_page[read_pick];
+    read_hdr.retry      = rd_retry[read_pick];
+    read_hdr.cell_mode  = cell_mode_i;
+    read_hdr.oob_only   = rd_oob_only[read_pick];
+    read_hdr.tag        = {KindRead, read_pick};
+    read_hdr.count      = ProgUnitCountWidth'($countones(rd_rest[read_pick])) + 1'b1;
+    read_hdr.first.plane = rd_plane[read_pick];
+    read_hdr.first.unit  = rd_first[read_pick];
+    read_hdr.first.addr  = rd_addr[read_pick];
+    read_job       = '0;
+    read_job.read  = 1'b1;
+    read_job.die   = read_pick;
+    read_job.mask  = rd_rest[read_pick];
+  end
+
+  // Build the program or erase header from the staging register
+  always_comb begin
+    pe_hdr            = '0;
+    pe_hdr.op         = stage_entry_q.erase ? DieErase : DieProgram;
+    pe_hdr.die        = stage_die_q;
+    pe_hdr.plane_mask = stage_entry_q.plane_mask;
+    pe_hdr.block      = stage_entry_q.block;
+    pe_hdr.page       = stage_entry_q.page;
+    pe_hdr.cell_mode  = stage_entry_q.cell_mode;
+    pe_hdr.tag        = {KindProg, stage_die_q};
+    pe_hdr.count      = stage_entry_q.erase ? '0 : stage_entry_q.count;
+    pe_hdr.first      = stage_entry_q.erase ? '0 : stage_first_q;
+    pe_job       = '0;
+    pe_job.read  = 1'b0;
+    pe_job.die   = stage_die_q;
+    pe_job.slot  = ProgSlotWidth'(stage_entry_q.id);
+    pe_job.count = stage_entry_q.count;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_load) begin
+      hdr_q     <= read_hdr;
+      hdr_job_q <= read_job;
+    end else if (stage_load) begin
+      hdr_q     <= pe_hdr;
+      hdr_job_q <= pe_job;
+    end
+    if (stage_load) begin
+      pe_route_q[stage_die_q] <= '{erase: stage_entry_q.erase,
+                                   id: stage_entry_q.id,
+                                   plane_mask: stage_entry_q.plane_mask};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_valid_q     <= 1'b0;
+      hdr_job_valid_q <= 1'b0;
+      read_last_q     <= '0;
+    end else begin
+      if (hdr_free) begin
+        hdr_valid_q <= read_load || stage_load;
+      end
+      if (read_load) begin
+        read_last_q     <= read_pick;
+        hdr_job_valid_q <= (rd_rest[read_pick] != '0);
+      end else if (stage_load) begin
+        hdr_job_valid_q <= !stage_entry_q.erase && (stage_entry_q.count > 1);
+      end
+    end
+  end
+
+  assign die_req_o = hdr_q;
+  assign die_req_valid_o = hdr_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Unit channel: jobs in header order, one at a time
+  // ---------------------------------------------------------------------------
+
+  job_t job_head;
+  logic job_valid;
+  logic job_full;
+  logic job_pop;
+  logic [$clog2(JobDepth + 1)-1:0] unused_job_count;
+
+  mw_die_fifo #(
+    .Width ($bits(job_t)),
+    .Depth (JobDepth)
+  ) u_jobs (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .push_i  (hdr_fire && hdr_job_valid_q),
+    .data_i  (hdr_job_q),
+    .pop_i   (job_pop),
+    .data_o  (job_head),
+    .valid_o (job_valid),
+    .full_o  (job_full),
+    .count_o (unused_job_count)
+  );
+
+  logic cur_valid_q;
+  job_t cur_q;
+  logic [ProgUnitIdxWidth:0] cur_index_q;
+  logic beat_parity_q;
+  logic fetch_pending_q;
+  logic fetch_last_q;
+  logic [BeatCountWidth-1:0] unit_count;
+  logic unit_room;
+  logic stream_read_beat;
+  logic stream_slot_fire;
+  logic stream_last;
+  logic [UnitsPerPlanePage-1:0] cur_mask_next;
+  logic unit_push;
+  beat_t unit_push_beat;
+  beat_t unit_head;
+  logic unit_valid;
+  logic unit_full;
+  logic unit_pop;
+
+  // One slot is kept for the fetch in flight
+  assign unit_room = (unit_count + BeatCountWidth'(fetch_pending_q)) < BeatCountWidth'(UnitFifoDepth);
+  assign job_pop = !cur_valid_q && job_valid;
+  assign stream_unit_sel = cur_q.mask == '0 ? '0 : lowest_unit(cur_q.mask);
+  assign cur_mask_next = cur_q.mask & ~(UnitsPerPlanePage'(1) << stream_unit_sel);
+  assign stream_read_beat = cur_valid_q && cur_q.read && unit_room;
+  assign stream_slot_req = cur_valid_q && !cur_q.read && unit_room;
+  assign stream_slot_fire = stream_slot_req && slot_gnt_i;
+  assign stream_last = cur_q.read ? (cur_mask_next == '0) :
+                                    (cur_index_q + 1'b1 == (ProgUnitIdxWidth + 1)'(cur_q.count));
+
+  function automatic logic [UnitWidth-1:0] lowest_unit(input logic [UnitsPerPlanePage-1:0] mask);
+    logic [UnitWidth-1:0] index;
+    index = '0;
+    for (int u = UnitsPerPlanePage - 1; u >= 0; u--) begin
+      if (mask[u]) begin
+        index = UnitWidth'(u);
+      end
+    end
+    return index;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (job_pop) begin
+      cur_q <= job_head;
+    end else if (stream_read_beat) begin
+      cur_q.mask <= cur_mask_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q     <= 1'b0;
+      cur_index_q     <= '0;
+      beat_parity_q   <= 1'b0;
+      fetch_pending_q <= 1'b0;
+      fetch_last_q    <= 1'b0;
+    end else begin
+      fetch_pending_q <= stream_slot_fire;
+      fetch_last_q    <= stream_slot_fire && stream_last;
+      if (job_pop) begin
+        cur_valid_q <= 1'b1;
+        cur_index_q <= (ProgUnitIdxWidth + 1)'(1);
+      end else if (stream_read_beat || stream_slot_fire) begin
+        cur_index_q <= cur_index_q + 1'b1;
+        if (stream_last) begin
+          cur_valid_q <= 1'b0;
+        end
+      end
+      if (unit_push && unit_push_beat.last) begin
+        beat_parity_q <= !beat_parity_q;
+      end
+    end
+  end
+
+  // Beats enter the FIFO straight from the read slot or one cycle after a fetch
+  always_comb begin
+    unit_push = stream_read_beat || (slot_data_valid_i && !slot_for_stage_q);
+    unit_push_beat.parity = beat_parity_q;
+    if (stream_read_beat) begin
+      unit_push_beat.unit = rd_unit[cur_q.die];
+      unit_push_beat.last = stream_last;
+    end else begin
+      unit_push_beat.unit = slot_data_i;
+      unit_push_beat.last = fetch_last_q;
+    end
+  end
+
+  mw_die_fifo #(
+    .Width ($bits(beat_t)),
+    .Depth (UnitFifoDepth)
+  ) u_units (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .push_i  (unit_push),
+    .data_i  (unit_push_beat),
+    .pop_i   (unit_pop),
+    .data_o  (unit_head),
+    .valid_o (unit_valid),
+    .full_o  (unit_full),
+    .count_o (unit_count)
+  );
+
+  assign unit_pop = unit_valid && die_unit_ready_i;
+  assign die_unit_o = unit_head.unit;
+  assign die_unit_valid_o = unit_valid;
+
+  // Slot RAM request: the unit stream goes before the staging fetch
+  assign slot_req_valid_o = stream_slot_req || stage_slot_req;
+  always_comb begin
+    slot_req_o = '0;
+    if (stream_slot_req) begin
+      slot_req_o.slot  = cur_q.slot;
+      slot_req_o.index = ProgUnitIdxWidth'(cur_index_q);
+    end else begin
+      slot_req_o.slot  = ProgSlotWidth'(stage_entry_q.id);
+      slot_req_o.index = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_for_stage_q <= 1'b0;
+    end else begin
+      slot_for_stage_q <= slot_gnt_i && !stream_slot_req;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Responses routed by tag
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] rsp_kind;
+  logic [DieWidth-1:0] rsp_die;
+  logic [1:0] runit_kind;
+  logic [DieWidth-1:0] runit_die;
+  logic rsp_fire;
+  logic runit_fire;
+  logic rd_done_full;
+  logic prog_done_full;
+  logic erase_done_full;
+  logic prog_done_push;
+  logic erase_done_push;
+  prog_done_t prog_done_entry;
+  erase_done_t erase_done_entry;
+  pe_route_t rsp_route;
+
+  assign {rsp_kind, rsp_die} = die_rsp_i.tag;
+  assign {runit_kind, runit_die} = die_runit_i.tag;
+  assign die_rsp_ready_o = !prog_done_full && !erase_done_full;
+  assign die_runit_ready_o = !rd_done_full;
+  assign rsp_fire = die_rsp_valid_i && die_rsp_ready_o;
+  assign runit_fire = die_runit_valid_i && die_runit_ready_o;
+  assign rsp_route = pe_route_q[rsp_die];
+
+  for (genvar d = 0; d < Dies; d++) begin : g_route
+    assign rd_runit_valid[d] = runit_fire && (runit_die == DieWidth'(d));
+    assign rd_rsp_valid[d] = rsp_fire && (rsp_kind == KindRead) && (rsp_die == DieWidth'(d));
+  end
+
+  // Free the die's program slot on its response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pe_busy_q <= '0;
+    end else begin
+      for (int d = 0; d < Dies; d++) begin
+        if (stage_load && (stage_die_q == DieWidth'(d))) begin
+          pe_busy_q[d] <= 1'b1;
+        end else if (rsp_fire && (rsp_kind == KindProg) && (rsp_die == DieWidth'(d))) begin
+          pe_busy_q[d] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign prog_done_push = rsp_fire && (rsp_kind == KindProg) && !rsp_route.erase;
+  assign erase_done_push = rsp_fire && (rsp_kind == KindProg) && rsp_route.erase;
+  assign prog_done_entry = '{slot: ProgSlotWidth'(rsp_route.id), status: die_rsp_i.status};
+
+  // The response has no per-plane result, so a failed erase marks every plane
+  assign erase_done_entry = '{tag: rsp_route.id,
+                              status: die_rsp_i.status,
+                              fail_mask: (die_rsp_i.status == DieOk) ? '0 : rsp_route.plane_mask};
+
+  logic [$clog2(DoneDepth + 1)-1:0] unused_rd_count;
+  logic [$clog2(2 + 1)-1:0] unused_prog_count;
+  logic [$clog2(2 + 1)-1:0] unused_erase_count;
+
+  mw_die_fifo #(
+    .Width ($bits(rd_done_t)),
+    .Depth (DoneDepth)
+  ) u_rd_done (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .push_i  (rd_done_valid[runit_die] && runit_fire),
+    .data_i  (rd_done[runit_die]),
+    .pop_i   (rd_done_pop_i),
+    .data_o  (rd_done_o),
+    .valid_o (rd_done_valid_o),
+    .full_o  (rd_done_full),
+    .count_o (unused_rd_count)
+  );
+
+  mw_die_fifo #(
+    .Width ($bits(prog_done_t)),
+    .Depth (2)
+  ) u_prog_done (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .push_i  (prog_done_push),
+    .data_i  (prog_done_entry),
+    .pop_i   (prog_done_pop_i),
+    .data_o  (prog_done_o),
+    .valid_o (prog_done_valid_o),
+    .full_o  (prog_done_full),
+    .count_o (unused_prog_count)
+  );
+
+  mw_die_fifo #(
+    .Width ($bits(erase_done_t)),
+    .Depth (2)
+  ) u_erase_done (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .push_i  (erase_done_push),
+    .data_i  (erase_done_entry),
+    .pop_i   (erase_done_pop_i),
+    .data_o  (erase_done_o),
+    .valid_o (erase_done_valid_o),
+    .full_o  (erase_done_full),
+    .count_o (unused_erase_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  logic [2*Dies-1:0] tag_busy_q;
+  logic [7:0] beats_owed_q;
+  logic last_beat_q;
+  logic last_parity_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_busy_q    <= '0;
+      beats_owed_q  <= '0;
+      last_beat_q   <= 1'b1;
+      last_parity_q <= 1'b0;
+    end else begin
+      if (hdr_fire) begin
+        tag_busy_q[hdr_q.tag[DieWidth:0]] <= 1'b1;
+      end
+      if (rsp_fire) begin
+        tag_busy_q[die_rsp_i.tag[DieWidth:0]] <= 1'b0;
+      end
+      beats_owed_q <= beats_owed_q +
+                      ((hdr_fire && hdr_q.count > 1) ? 8'(hdr_q.count - 1'b1) : 8'd0) -
+                      8'(unit_pop);
+      if (unit_pop) begin
+        last_beat_q   <= unit_head.last;
+        last_parity_q <= unit_head.parity;
+      end
+    end
+  end
+
+  `MW_ASSERT_HANDSHAKE(a_req_handshake, die_req_valid_o, die_req_ready_i, die_req_o)
+  `MW_ASSERT_HANDSHAKE(a_unit_handshake, die_unit_valid_o, die_unit_ready_i, die_unit_o)
+  `MW_ASSERT_HANDSHAKE(a_rsp_handshake, die_rsp_valid_i, die_rsp_ready_o, die_rsp_i)
+  `MW_ASSERT_HANDSHAKE(a_runit_handshake, die_runit_valid_i, die_runit_ready_o, die_runit_i)
+  `MW_ASSERT(a_tag_no_reuse, !(hdr_fire && tag_busy_q[hdr_q.tag[DieWidth:0]]))
+  `MW_ASSERT(a_rsp_tag_busy, !(rsp_fire && !tag_busy_q[die_rsp_i.tag[DieWidth:0]]))
+  `MW_ASSERT(a_runit_tag_read, !(runit_fire && ((runit_kind != KindRead) ||
+                                               !tag_busy_q[die_runit_i.tag[DieWidth:0]])))
+  `MW_ASSERT(a_one_read_per_die, !(read_load && rd_busy[read_pick]))
+  `MW_ASSERT(a_one_prog_per_die, !(stage_load && pe_busy_q[stage_die_q]))
+  `MW_ASSERT(a_units_owed, !(unit_pop && (beats_owed_q == '0)))
+  `MW_ASSERT(a_units_contiguous, !(unit_pop && !last_beat_q && (unit_head.parity != last_parity_q)))
+  `MW_ASSERT(a_job_room, !(hdr_fire && hdr_job_valid_q && job_full && !job_pop))
+  `MW_ASSERT(a_unit_room, !(unit_push && unit_full))
+  `MW_ASSERT(a_rd_done_room, !(runit_fire && rd_done_full))
+  `MW_ASSERT(a_slot_data_expected, !(slot_data_valid_i && !slot_for_stage_q && !fetch_pending_q))
+
+endmodule
