@@ -1,0 +1,215 @@
+// Submission ring fetch
+
+module mw_cmd_fetch
+  import mw_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  cfg_t                                        cfg_i,
+    input  logic                                        state_ready_i,
+    input  logic                                        pwr_fail_i,
+    input  doorbell_t                                   doorbell_i,
+    input  logic      [             1:0][AddrWidth-1:0] lookup_base_i,
+    output logic      [RingIdxWidth-1:0]                sq_head_o,
+
+    // Descriptor reads
+    output axi_ax_t ar_o,
+    output logic    ar_valid_o,
+    input  logic    ar_ready_i,
+    input  axi_r_t  r_i,
+    input  logic    r_valid_i,
+
+    // Tags back from the completion ring
+    input logic                tag_free_i,
+    input logic [TagWidth-1:0] tag_free_tag_i,
+
+    // Descriptor RAM write
+    output logic                     ram_we_o,
+    output logic      [TagWidth-1:0] ram_waddr_o,
+    output sq_entry_t                ram_wdata_o,
+
+    // Decode stage
+    output logic                      ds_valid_o,
+    output logic      [ TagWidth-1:0] ds_tag_o,
+    output sq_entry_t                 ds_desc_o,
+    output logic      [         32:0] ds_end_o,
+    output logic      [AddrWidth-1:0] ds_lookup_addr_o
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned BurstWidth = RingIdxWidth + 2;
+  localparam int unsigned TagCountWidth = TagWidth + 1;
+  localparam logic [2:0] AxiSizeFull = 3'd4;
+
+  logic [RingIdxWidth-1:0] sq_tail_q;
+  logic [RingIdxWidth-1:0] sq_head_q;
+  logic [TagCountWidth-1:0] inflight_q;
+  logic ar_valid_q;
+  axi_ax_t ar_q;
+  logic beat_q;
+  logic [AxiDataWidth-1:0] beat0_q;
+
+  logic ds_valid_q;
+  logic [TagWidth-1:0] ds_tag_q;
+  sq_entry_t ds_desc_q;
+  logic [32:0] ds_end_q;
+  logic [AddrWidth-1:0] ds_lookup_addr_q;
+
+  logic tag_pop;
+  logic [TagWidth-1:0] tag_head;
+  logic tag_empty;
+  logic tag_full;
+  logic [TagCountWidth-1:0] tag_count;
+
+  // Free tag list
+  mw_cmd_fifo #(
+      .Depth      (NumTags),
+      .Width      (TagWidth),
+      .FillAtReset(1'b1)
+  ) u_tag_list (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (tag_free_i),
+      .data_i (tag_free_tag_i),
+      .pop_i  (tag_pop),
+      .data_o (tag_head),
+      .empty_o(tag_empty),
+      .full_o (tag_full),
+      .count_o(tag_count)
+  );
+
+  // Burst size: ring entries, ring end, 4 KiB page and tags not yet promised
+  logic [RingIdxWidth-1:0] ring_pending;
+  logic [BurstWidth-1:0] to_end;
+  logic [11:0] ring_low;
+  logic [BurstWidth-1:0] to_page;
+  logic [BurstWidth-1:0] tags_avail;
+  logic [BurstWidth-1:0] burst;
+  logic fetch_go;
+
+  assign ring_pending = sq_tail_q - sq_head_q;
+  assign to_end       = BurstWidth'(RingEntries) - BurstWidth'(sq_head_q);
+  assign ring_low     = cfg_i.sq_base[11:0] + {1'b0, sq_head_q, 5'b0};
+  assign to_page      = BurstWidth'(UnitBytes / SqEntryBytes) - BurstWidth'(ring_low[11:5]);
+  assign tags_avail   = BurstWidth'(tag_count) - BurstWidth'(inflight_q);
+
+  always_comb begin
+    burst = BurstWidth'(ring_pending);
+    if (to_end < burst) begin
+      burst = to_end;
+    end
+    if (to_page < burst) begin
+      burst = to_page;
+    end
+    if (tags_avail < burst) begin
+      burst = tags_avail;
+    end
+  end
+
+  assign fetch_go = cfg_i.enable && state_ready_i && !pwr_fail_i && !ar_valid_q && (burst != '0);
+
+  // Ring pointers and read address
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_tail_q  <= '0;
+      sq_head_q  <= '0;
+      ar_valid_q <= 1'b0;
+      ar_q       <= '0;
+    end else begin
+      if (!cfg_i.enable) begin
+        sq_tail_q <= '0;
+        sq_head_q <= '0;
+      end else begin
+        if (doorbell_i.sq_tail_set) begin
+          sq_tail_q <= doorbell_i.sq_tail;
+        end
+        if (fetch_go) begin
+          sq_head_q <= sq_head_q + RingIdxWidth'(burst);
+        end
+      end
+      if (fetch_go) begin
+        ar_valid_q <= 1'b1;
+        ar_q.id    <= AxiIdWidth'(0);
+        ar_q.addr  <= cfg_i.sq_base + AddrWidth'({sq_head_q, 5'b0});
+        ar_q.len   <= 8'({burst, 1'b0} - 1'b1);
+        ar_q.size  <= AxiSizeFull;
+        ar_q.burst <= AxiBurstIncr;
+      end else if (ar_ready_i) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Beat pairing and tag count promised to open bursts
+  logic beat1;
+
+  assign beat1   = r_valid_i && beat_q;
+  assign tag_pop = beat1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q     <= 1'b0;
+      inflight_q <= '0;
+    end else begin
+      if (r_valid_i) begin
+        beat_q <= !beat_q;
+      end
+      inflight_q <= inflight_q + (fetch_go ? TagCountWidth'(burst) : '0) - TagCountWidth'(beat1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i && !beat_q) begin
+      beat0_q <= r_i.data;
+    end
+  end
+
+  // Range end and first lookup address, from the first beat
+  sq_entry_t head_image;
+
+  assign head_image = sq_entry_t'({{AxiDataWidth{1'b0}}, beat0_q});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ds_valid_q <= 1'b0;
+    end else begin
+      ds_valid_q <= beat1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat1) begin
+      ds_tag_q <= tag_head;
+      ds_desc_q <= sq_entry_t'({r_i.data, beat0_q});
+      ds_end_q <= {1'b0, head_image.lba} + {1'b0, head_image.units};
+      ds_lookup_addr_q <= lookup_base_i[head_image.part] + AddrWidth'({head_image.lba[LbaWidth-1:0], 2'b0});
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs    = ^{cfg_i, doorbell_i, r_i.resp, head_image};
+
+  assign ram_we_o         = beat1;
+  assign ram_waddr_o      = tag_head;
+  assign ram_wdata_o      = sq_entry_t'({r_i.data, beat0_q});
+
+  assign sq_head_o        = sq_head_q;
+  assign ar_o             = ar_q;
+  assign ar_valid_o       = ar_valid_q;
+  assign ds_valid_o       = ds_valid_q;
+  assign ds_tag_o         = ds_tag_q;
+  assign ds_desc_o        = ds_desc_q;
+  assign ds_end_o         = ds_end_q;
+  assign ds_lookup_addr_o = ds_lookup_addr_q;
+
+  `MW_ASSERT_HANDSHAKE(ArHandshake, ar_valid_o, ar_ready_i, ar_o)
+  `MW_ASSERT(TagForEveryDescriptor, beat1 |-> !tag_empty)
+  `MW_ASSERT(NoTagOverReturn, tag_free_i |-> !tag_full)
+  `MW_ASSERT(PromisedTagsExist, inflight_q <= tag_count)
+  `MW_ASSERT(DescriptorReadId, r_valid_i |-> (r_i.id[AxiClientIdWidth-1:0] == '0))
+  `MW_ASSERT(DescriptorLastBeat, r_valid_i |-> (!r_i.last || beat_q))
+  `MW_ASSERT(BurstInPage, fetch_go |-> ({1'b0, ring_low} + {burst, 5'b0} <= 13'h1000))
+  `MW_ASSERT_KNOWN(ArValidKnown, ar_valid_o)
+
+endmodule

@@ -1,0 +1,363 @@
+// Host read dispatch
+
+module mw_cmd_read
+  import mw_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic [1:0][AddrWidth-1:0] lookup_base_i,
+
+    // Decoded READ
+    input logic                      dec_read_i,
+    input logic [      TagWidth-1:0] dec_tag_i,
+    input logic [UnitCountWidth-1:0] dec_units_i,
+    input logic [UnitCountWidth-1:0] dec_lookups_i,
+    input logic [     AddrWidth-1:0] dec_lookup_addr_i,
+    input logic [    AddrWidth-13:0] dec_buf_unit_i,
+
+    // Descriptor RAM read
+    output logic                     ram_req_o,
+    output logic      [TagWidth-1:0] ram_tag_o,
+    input  logic                     ram_gnt_i,
+    input  sq_entry_t                ram_rdata_i,
+
+    // Map lookups
+    output mapc_req_t lookup_req_o,
+    output logic      lookup_valid_o,
+    input  logic      lookup_ready_i,
+    input  mapc_rsp_t lookup_rsp_i,
+    input  logic      lookup_rsp_valid_i,
+
+    // Die reads
+    output rd_req_t rd_req_o,
+    output logic    rd_req_valid_o,
+    input  logic    rd_req_ready_i,
+
+    // Zero fill
+    output logic                  zero_valid_o,
+    output logic [  TagWidth-1:0] zero_tag_o,
+    output logic [AddrWidth-13:0] zero_unit_o,
+    input  logic                  zero_pop_i,
+
+    // Lost units
+    output logic                lost_o,
+    output logic [TagWidth-1:0] lost_tag_o
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned NumSlots = 64;
+  localparam int unsigned SlotWidth = 6;
+  localparam int unsigned UnitAddrWidth = AddrWidth - 12;
+  localparam int unsigned QueueWidth = TagWidth + UnitCountWidth;
+
+  // Waiting READs
+  logic rq_push;
+  logic rq_pop;
+  logic rq_empty;
+  logic rq_full;
+  logic [QueueWidth-1:0] rq_head;
+  logic [TagWidth:0] rq_count;
+
+  mw_cmd_fifo #(
+      .Depth(NumTags),
+      .Width(QueueWidth)
+  ) u_read_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rq_push),
+      .data_i ({dec_tag_i, dec_lookups_i}),
+      .pop_i  (rq_pop),
+      .data_o (rq_head),
+      .empty_o(rq_empty),
+      .full_o (rq_full),
+      .count_o(rq_count)
+  );
+
+  // Engine state
+  logic active_q;
+  logic [TagWidth-1:0] tag_q;
+  logic [AddrWidth-1:0] addr_q;
+  logic [UnitAddrWidth-1:0] unit_q;
+  logic [UnitCountWidth-1:0] left_q;
+  logic [UnitCountWidth-1:0] look_q;
+  logic load_q;
+  logic [TagWidth-1:0] load_tag_q;
+  logic [UnitCountWidth-1:0] load_look_q;
+
+  logic fast;
+
+  assign fast      = dec_read_i && rq_empty && !load_q && !active_q;
+  assign rq_push   = dec_read_i && !fast;
+  assign ram_req_o = !rq_empty && !load_q && !active_q;
+  assign ram_tag_o = rq_head[QueueWidth-1-:TagWidth];
+  assign rq_pop    = ram_req_o && ram_gnt_i;
+
+  // Slots
+  logic [NumSlots-1:0] slot_free_q;
+  logic [TagWidth-1:0] slot_tag_q[NumSlots];
+  logic [UnitAddrWidth-1:0] slot_unit_q[NumSlots];
+  ppa_t slot_ppa_q[NumSlots];
+  logic [SlotWidth-1:0] slot_q;
+  logic slot_valid_q;
+
+  // Lookup responses
+  map_entry_t entry;
+  logic [SlotWidth-1:0] rsp_slot;
+  logic rsp_hit;
+  logic rsp_zero;
+  logic rsp_lost;
+
+  assign entry    = map_entry_t'(lookup_rsp_i.rdata);
+  assign rsp_slot = lookup_rsp_i.id[SlotWidth-1:0];
+  assign rsp_lost = lookup_rsp_valid_i && entry.lost;
+  assign rsp_hit  = lookup_rsp_valid_i && !entry.lost && entry.valid;
+  assign rsp_zero = lookup_rsp_valid_i && !entry.lost && !entry.valid;
+
+  // Unit issue, one per cycle
+  logic look_now;
+  logic zero_go;
+  logic advance;
+
+  assign look_now       = (look_q != '0);
+  assign lookup_valid_o = active_q && look_now && slot_valid_q;
+  assign zero_go        = active_q && !look_now && slot_valid_q && !rsp_zero;
+  assign advance        = (lookup_valid_o && lookup_ready_i) || zero_go;
+
+  always_comb begin
+    lookup_req_o      = '0;
+    lookup_req_o.op   = MapcRead;
+    lookup_req_o.id   = MapcIdWidth'(slot_q);
+    lookup_req_o.addr = addr_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      load_q   <= 1'b0;
+    end else begin
+      load_q <= rq_pop;
+      if (fast || load_q) begin
+        active_q <= 1'b1;
+      end else if (advance && (left_q == UnitCountWidth'(1))) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rq_pop) begin
+      load_tag_q  <= rq_head[QueueWidth-1-:TagWidth];
+      load_look_q <= rq_head[UnitCountWidth-1:0];
+    end
+    if (fast) begin
+      tag_q  <= dec_tag_i;
+      addr_q <= dec_lookup_addr_i;
+      unit_q <= dec_buf_unit_i;
+      left_q <= dec_units_i;
+      look_q <= dec_lookups_i;
+    end else if (load_q) begin
+      tag_q <= load_tag_q;
+      addr_q <= lookup_base_i[ram_rdata_i.part] + AddrWidth'({ram_rdata_i.lba[LbaWidth-1:0], 2'b0});
+      unit_q <= ram_rdata_i.buf_addr[AddrWidth-1:12];
+      left_q <= ram_rdata_i.units[UnitCountWidth-1:0];
+      look_q <= load_look_q;
+    end else if (advance) begin
+      addr_q <= addr_q + AddrWidth'(4);
+      unit_q <= unit_q + 1'b1;
+      left_q <= left_q - 1'b1;
+      look_q <= look_q - UnitCountWidth'(look_now);
+    end
+  end
+
+  // Hits wait here while the die port is busy
+  logic out_free;
+  logic rdq_pop;
+  logic rdq_push;
+  logic direct;
+  logic rdq_empty;
+  logic rdq_full;
+  logic [SlotWidth-1:0] rdq_head;
+  logic [SlotWidth:0] rdq_count;
+  logic rd_valid_q;
+  rd_req_t rd_q;
+
+  assign out_free = !rd_valid_q || rd_req_ready_i;
+  assign direct   = rsp_hit && rdq_empty && out_free;
+  assign rdq_pop  = !rdq_empty && out_free;
+  assign rdq_push = rsp_hit && !direct;
+
+  mw_cmd_fifo #(
+      .Depth(NumSlots),
+      .Width(SlotWidth)
+  ) u_hit_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rdq_push),
+      .data_i (rsp_slot),
+      .pop_i  (rdq_pop),
+      .data_o (rdq_head),
+      .empty_o(rdq_empty),
+      .full_o (rdq_full),
+      .count_o(rdq_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_valid_q <= 1'b0;
+    end else if (direct || rdq_pop) begin
+      rd_valid_q <= 1'b1;
+    end else if (rd_req_ready_i) begin
+      rd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (direct) begin
+      rd_q.src      <= RdSrcHost;
+      rd_q.tag      <= OpTagWidth'(slot_tag_q[rsp_slot]);
+      rd_q.ppa      <= entry.ppa;
+      rd_q.addr     <= {slot_unit_q[rsp_slot], 12'h000};
+      rd_q.oob_only <= 1'b0;
+    end else if (rdq_pop) begin
+      rd_q.src      <= RdSrcHost;
+      rd_q.tag      <= OpTagWidth'(slot_tag_q[rdq_head]);
+      rd_q.ppa      <= slot_ppa_q[rdq_head];
+      rd_q.addr     <= {slot_unit_q[rdq_head], 12'h000};
+      rd_q.oob_only <= 1'b0;
+    end
+  end
+
+  assign rd_req_o       = rd_q;
+  assign rd_req_valid_o = rd_valid_q;
+
+  // Unmapped units and units past the write pointer
+  logic zq_push;
+  logic zq_empty;
+  logic zq_full;
+  logic [SlotWidth-1:0] zq_head;
+  logic [SlotWidth:0] zq_count;
+
+  assign zq_push = rsp_zero || zero_go;
+
+  mw_cmd_fifo #(
+      .Depth(NumSlots),
+      .Width(SlotWidth)
+  ) u_zero_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (zq_push),
+      .data_i (rsp_zero ? rsp_slot : slot_q),
+      .pop_i  (zero_pop_i),
+      .data_o (zq_head),
+      .empty_o(zq_empty),
+      .full_o (zq_full),
+      .count_o(zq_count)
+  );
+
+  assign zero_valid_o = !zq_empty;
+  assign zero_tag_o   = slot_tag_q[zq_head];
+  assign zero_unit_o  = slot_unit_q[zq_head];
+
+  // Slot bookkeeping
+  logic [NumSlots-1:0] slot_alloc;
+  logic [NumSlots-1:0] slot_release;
+  logic [NumSlots-1:0] slot_avail;
+  logic hold;
+
+  always_comb begin
+    slot_alloc   = '0;
+    slot_release = '0;
+    if (advance) begin
+      slot_alloc[slot_q] = 1'b1;
+    end
+    if (direct || rsp_lost) begin
+      slot_release[rsp_slot] = 1'b1;
+    end
+    if (rdq_pop) begin
+      slot_release[rdq_head] = 1'b1;
+    end
+    if (zero_pop_i) begin
+      slot_release[zq_head] = 1'b1;
+    end
+  end
+
+  assign slot_avail = slot_free_q & ~slot_alloc;
+  assign hold       = lookup_valid_o && !lookup_ready_i;
+
+  logic slot_next_valid;
+  logic [SlotWidth-1:0] slot_next;
+
+  mw_cmd_pick #(
+      .Width(NumSlots)
+  ) u_slot_pick (
+      .req_i  (slot_avail),
+      .valid_o(slot_next_valid),
+      .index_o(slot_next)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q  <= '1;
+      slot_q       <= '0;
+      slot_valid_q <= 1'b1;
+    end else begin
+      slot_free_q <= slot_avail | slot_release;
+      if (!hold) begin
+        slot_valid_q <= slot_next_valid;
+        slot_q       <= slot_next;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      slot_tag_q[slot_q]  <= tag_q;
+      slot_unit_q[slot_q] <= unit_q;
+    end
+    if (rdq_push) begin
+      slot_ppa_q[rsp_slot] <= entry.ppa;
+    end
+  end
+
+  // Lost units count as media errors
+  logic lost_q;
+  logic [TagWidth-1:0] lost_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= 1'b0;
+    end else begin
+      lost_q <= rsp_lost;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lost_tag_q <= slot_tag_q[rsp_slot];
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{ram_rdata_i, lookup_rsp_i.ok, rq_count};
+
+  assign lost_o        = lost_q;
+  assign lost_tag_o    = lost_tag_q;
+
+  `MW_ASSERT_HANDSHAKE(LookupHandshake, lookup_valid_o, lookup_ready_i, lookup_req_o)
+  `MW_ASSERT_HANDSHAKE(ReadHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `MW_ASSERT(ReadQueueRoom, rq_push |-> !rq_full)
+  `MW_ASSERT(HitQueueRoom, rdq_push |-> !rdq_full)
+  `MW_ASSERT(ZeroQueueRoom, zq_push |-> !zq_full)
+  `MW_ASSERT(ZeroPopValid, zero_pop_i |-> !zq_empty)
+  `MW_ASSERT(SlotAllocFree, advance |-> slot_free_q[slot_q])
+  `MW_ASSERT(
+      ResponseForBusySlot,
+      lookup_rsp_valid_i |-> (!slot_free_q[rsp_slot] && (lookup_rsp_i.id[MapcIdWidth-1:SlotWidth] == '0)))
+  `MW_ASSERT(ReleaseBusySlots, (slot_release & slot_free_q) == '0)
+  `MW_ASSERT(ReleaseDistinct, $countones(slot_release)
+             == (32'(direct || rsp_lost) + 32'(rdq_pop) + 32'(zero_pop_i)))
+  `MW_ASSERT(NoLoadWhileActive, (fast || load_q) |-> !active_q)
+  `MW_ASSERT(SlotCount, 32'(rdq_count) + 32'(zq_count) <= 32'(NumSlots) - $countones(slot_free_q))
+  `MW_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
+  `MW_ASSERT_KNOWN(ReadValidKnown, rd_req_valid_o)
+
+endmodule

@@ -1,0 +1,256 @@
+// Command tag table
+
+module mw_cmd_tags
+  import mw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Decoded command
+    input logic                         dec_valid_i,
+    input logic    [      TagWidth-1:0] dec_tag_i,
+    input status_e                      dec_status_i,
+    input logic    [              15:0] dec_cid_i,
+    input logic                         dec_counted_i,
+    input logic    [UnitCountWidth-1:0] dec_count_i,
+
+    // Unit events
+    input rd_done_t                  rd_done_i,
+    input logic                      rd_done_valid_i,
+    input unit_done_t                alloc_done_i,
+    input logic                      alloc_done_valid_i,
+    input upd_done_t                 upd_done_i,
+    input logic                      upd_done_valid_i,
+    input logic                      zero_done_i,
+    input logic       [TagWidth-1:0] zero_done_tag_i,
+    input logic                      lost_i,
+    input logic       [TagWidth-1:0] lost_tag_i,
+
+    // FLUSH finished
+    input logic                flush_done_i,
+    input logic [TagWidth-1:0] flush_done_tag_i,
+
+    // Commands that finished this cycle
+    output logic [NumTags-1:0] finish_o,
+
+    // Completion queue
+    output logic                   comp_valid_o,
+    output logic    [TagWidth-1:0] comp_tag_o,
+    output logic    [        15:0] comp_cid_o,
+    output status_e                comp_status_o,
+    input  logic                   comp_pop_i,
+
+    // Tag returned after its completion was written
+    input logic                tag_free_i,
+    input logic [TagWidth-1:0] tag_free_tag_i
+);
+
+  `include "mw_assert.svh"
+
+  // Register the unit events
+  logic ev_rd_q;
+  logic [TagWidth-1:0] ev_rd_tag_q;
+  logic ev_rd_err_q;
+  logic ev_alloc_q;
+  logic [TagWidth-1:0] ev_alloc_tag_q;
+  logic ev_alloc_full_q;
+  logic ev_upd_q;
+  logic [TagWidth-1:0] ev_upd_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ev_rd_q    <= 1'b0;
+      ev_alloc_q <= 1'b0;
+      ev_upd_q   <= 1'b0;
+    end else begin
+      ev_rd_q    <= rd_done_valid_i && (rd_done_i.src == RdSrcHost);
+      ev_alloc_q <= alloc_done_valid_i;
+      ev_upd_q   <= upd_done_valid_i && ((upd_done_i.op == UpdHost) || (upd_done_i.op == UpdTrim));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ev_rd_tag_q     <= rd_done_i.tag[TagWidth-1:0];
+    ev_rd_err_q     <= rd_done_i.err;
+    ev_alloc_tag_q  <= alloc_done_i.tag;
+    ev_alloc_full_q <= (alloc_done_i.status == StNoSpace);
+    ev_upd_tag_q    <= upd_done_i.tag[TagWidth-1:0];
+  end
+
+  // Per-tag state
+  logic [NumTags-1:0] busy_q;
+  logic [NumTags-1:0] counted_q;
+  logic [NumTags-1:0] finished_q;
+  logic [NumTags-1:0] queued_q;
+  logic [UnitCountWidth-1:0] pending_q[NumTags];
+  status_e status_q[NumTags];
+  logic [15:0] cid_q[NumTags];
+
+  logic [NumTags-1:0] finish;
+  logic [NumTags-1:0] event_hit;
+  logic [2:0] amount[NumTags];
+  logic [NumTags-1:0] pick_onehot;
+  logic pick_valid;
+  logic [TagWidth-1:0] pick;
+
+  // Count units down and finish at zero
+  always_comb begin
+    finish    = '0;
+    event_hit = '0;
+    for (int t = 0; t < NumTags; t++) begin
+      amount[t] = 3'(ev_rd_q && (ev_rd_tag_q == TagWidth'(t))) +
+               3'(ev_alloc_q && (ev_alloc_tag_q == TagWidth'(t))) +
+               3'(ev_upd_q && (ev_upd_tag_q == TagWidth'(t))) +
+               3'(zero_done_i && (zero_done_tag_i == TagWidth'(t))) +
+               3'(lost_i && (lost_tag_i == TagWidth'(t)));
+      event_hit[t] = (amount[t] != '0);
+      if (counted_q[t] && event_hit[t] && (pending_q[t] == UnitCountWidth'(amount[t]))) begin
+        finish[t] = 1'b1;
+      end
+    end
+    if (dec_valid_i && !dec_counted_i && (dec_status_i != StSuccess)) begin
+      finish[dec_tag_i] = 1'b1;
+    end
+    if (flush_done_i) begin
+      finish[flush_done_tag_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q     <= '0;
+      counted_q  <= '0;
+      finished_q <= '0;
+      queued_q   <= '0;
+    end else begin
+      for (int t = 0; t < NumTags; t++) begin
+        if (finish[t]) begin
+          counted_q[t]  <= 1'b0;
+          finished_q[t] <= 1'b1;
+        end else if (pick_valid && pick_onehot[t]) begin
+          finished_q[t] <= 1'b0;
+        end
+      end
+      if (pick_valid) begin
+        queued_q[pick] <= 1'b1;
+      end
+      if (dec_valid_i) begin
+        busy_q[dec_tag_i]    <= 1'b1;
+        counted_q[dec_tag_i] <= dec_counted_i;
+      end
+      if (tag_free_i) begin
+        busy_q[tag_free_tag_i]   <= 1'b0;
+        queued_q[tag_free_tag_i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < NumTags; t++) begin
+      if (event_hit[t]) begin
+        pending_q[t] <= pending_q[t] - UnitCountWidth'(amount[t]);
+      end
+    end
+    if (dec_valid_i) begin
+      pending_q[dec_tag_i] <= dec_count_i;
+      cid_q[dec_tag_i]     <= dec_cid_i;
+    end
+  end
+
+  // Record unit errors
+  always_ff @(posedge clk_i) begin
+    if (dec_valid_i) begin
+      status_q[dec_tag_i] <= dec_status_i;
+    end
+    if (ev_rd_q && ev_rd_err_q) begin
+      status_q[ev_rd_tag_q] <= StMediaError;
+    end
+    if (lost_i) begin
+      status_q[lost_tag_i] <= StMediaError;
+    end
+    if (ev_alloc_q && ev_alloc_full_q) begin
+      status_q[ev_alloc_tag_q] <= StNoSpace;
+    end
+  end
+
+  // Move finished commands into the completion queue, round robin
+  logic [TagWidth-1:0] rr_q;
+  logic [ NumTags-1:0] upper;
+  logic [ NumTags-1:0] upper_ready;
+
+  assign upper       = ~((NumTags'(1) << rr_q) - NumTags'(1));
+  assign upper_ready = finished_q & upper;
+
+  logic upper_valid;
+  logic [TagWidth-1:0] upper_pick;
+  logic [TagWidth-1:0] any_pick;
+
+  mw_cmd_pick #(
+      .Width(NumTags)
+  ) u_pick_upper (
+      .req_i  (upper_ready),
+      .valid_o(upper_valid),
+      .index_o(upper_pick)
+  );
+
+  mw_cmd_pick #(
+      .Width(NumTags)
+  ) u_pick_any (
+      .req_i  (finished_q),
+      .valid_o(pick_valid),
+      .index_o(any_pick)
+  );
+
+  assign pick        = upper_valid ? upper_pick : any_pick;
+  assign pick_onehot = pick_valid ? (NumTags'(1) << pick) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q <= '0;
+    end else if (pick_valid) begin
+      rr_q <= pick + 1'b1;
+    end
+  end
+
+  logic comp_empty;
+  logic comp_full;
+  logic [TagWidth:0] comp_count;
+
+  mw_cmd_fifo #(
+      .Depth(NumTags),
+      .Width(TagWidth)
+  ) u_comp_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (pick_valid),
+      .data_i (pick),
+      .pop_i  (comp_pop_i),
+      .data_o (comp_tag_o),
+      .empty_o(comp_empty),
+      .full_o (comp_full),
+      .count_o(comp_count)
+  );
+
+  logic unused_inputs;
+  assign unused_inputs = ^{rd_done_i, upd_done_i.ok};
+
+  assign comp_valid_o  = !comp_empty;
+  assign comp_cid_o    = cid_q[comp_tag_o];
+  assign comp_status_o = status_q[comp_tag_o];
+  assign finish_o      = finish;
+
+  `MW_ASSERT(TagAllocatedFree, dec_valid_i |-> !busy_q[dec_tag_i])
+  `MW_ASSERT(TagFreedOnce, tag_free_i |-> (busy_q[tag_free_tag_i] && queued_q[tag_free_tag_i]))
+  `MW_ASSERT(TagFreedAfterCompletion, tag_free_i |-> !finished_q[tag_free_tag_i])
+  `MW_ASSERT(EventsForCountedTags, (event_hit & ~counted_q) == '0)
+  `MW_ASSERT(FinishOnlyBusy,
+             ((finish & ~busy_q) & ~(dec_valid_i ? (NumTags'(1) << dec_tag_i) : '0)) == '0)
+  `MW_ASSERT(FinishOnce, (finish & (finished_q | queued_q)) == '0)
+  for (genvar t = 0; t < NumTags; t++) begin : g_tag_checks
+    `MW_ASSERT(NoUnitUnderflow, event_hit[t] |-> (UnitCountWidth'(amount[t]) <= pending_q[t]))
+  end
+  `MW_ASSERT(FlushNotCounted, flush_done_i |-> !counted_q[flush_done_tag_i])
+  `MW_ASSERT(CompletionQueueRoom, pick_valid |-> !comp_full)
+  `MW_ASSERT(CompletionCount, 32'(comp_count) <= $countones(queued_q))
+
+endmodule
