@@ -1,0 +1,204 @@
+=============
+Design review
+=============
+
+The plan of Mealworm-FTL was reviewed before any design work by reviewers who
+had no part in it and read only the requirements and the plan. They worked
+concrete cases through it (operations that meet on the same state, full queues,
+errors and resets in mid-operation) and recomputed its budgets. Every fault that
+they could show is listed below with the fix that the plan adopted. The rules
+that result are stated in the Mealworm-FTL interface document.
+
+Tests are named by their directory under ``dv/tests``. A test marked "not built
+yet" depends on a unit that does not exist in this release (GC, wear leveling,
+checkpoint, power-fail flush, mount or reconstruction), so it cannot run, and it
+stands in the known-issues list until it does.
+
+First round
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - FLUSH and the erase gate trusted a single journal program. Journal unit k
+       waits behind a program on one die while unit k+1, which holds the
+       FLUSH's records, finishes on an idle die. FLUSH completes, power is cut
+       before unit k lands, and a write that the FLUSH covered is lost.
+     - critical
+     - The journal keeps a durable pointer over a contiguous run of programmed
+       journal units. FLUSH, the erase gate and the checkpoint wait on that
+       pointer. Mount replays up to the first gap, and the mount epoch in the
+       metadata OOB voids units stranded beyond it at later mounts.
+     - ``flush_r1_delayed_journal`` (not built yet: needs mount)
+   * - R2
+     - A checkpoint item could hold an update whose journal record was never
+       durable. A map segment labelled J is written back after a later write,
+       the cut comes before that write's record lands, and the mounted counts
+       disagree with the map, so a superblock with live data reaches zero and is
+       erased. The live DRAM copy also changed under the metadata row's parity.
+     - critical
+     - Every item is copied to scratch first, and the program and its parity
+       read use the copy. No item is programmed before the durable pointer has
+       passed the sequence at the end of its copy. Superblock table segments
+       and the partition state are copied exactly at J with the update pipeline
+       held.
+     - ``ckpt_cut_r2`` (not built yet: needs checkpoint and mount)
+   * - R3
+     - A single TRIM range record could not be replayed into valid counts,
+       because it held no old PPAs and checkpoint items are taken at different
+       J. A 65,536-unit TRIM also blocked the power-fail bound.
+     - critical
+     - TRIM writes one record per mapped unit with its old PPA. On a power
+       fail the expansion stops at a unit boundary and the TRIM stays
+       uncompleted.
+     - ``trim_r3_records`` (records part exists, the replay and power-fail parts
+       are not built yet)
+   * - R4
+     - Four parity accumulators were shared by thirteen streams. Three host rows
+       held the data accumulators, GC could not start a row, pacing held the
+       host units, the host rows never filled, and only a row pad broke the
+       loop, far past 2,000 cycles.
+     - critical
+     - Two partitions. Every stream owns an accumulator (seven) and an eighth is
+       the turnover spare. Rows are never padded, only die programs that stay
+       partly assembled for PAD_TIMEOUT cycles.
+     - ``streams_r4_wait`` (not built yet: needs GC)
+   * - R5
+     - A relocation could match a reused PPA. A GC copy of unit i waits in an
+       assembling program, the host overwrites i, the victim reaches zero, is
+       erased and reopened, and i is written to the same PPA again. The late
+       relocation then matches and installs stale data.
+     - critical
+     - The erase gate also waits until every relocation issued from the victim
+       has committed or failed its compare-and-swap (a count per victim).
+     - ``gc_r5_aba`` (not built yet: needs GC)
+   * - R6
+     - Strict read priority starved programs and erases. A playback READ stream
+       keeps every die's read queue full, so no program or erase reaches a die.
+     - critical
+     - The die scheduler sends at most one read and one program or erase per
+       die to the controller, which executes them in arrival order. A program
+       waits behind at most one read.
+     - ``read_starve_r6``
+   * - R7
+     - The read latency target assumed an idle die, and a READ header could wait
+       behind another operation's unit beats on the die port.
+     - critical
+     - Separate request and unit channels on the die port, READ headers first at
+       the channel arbiter, and a read slot per die at the controller. The
+       target is measured on a map hit with the die's read slot free, whatever
+       the die is doing.
+     - ``read_latency_r7``
+   * - R8
+     - The pacing debt used live counts. Late in a victim each copy admitted ten
+       host units, the free pool fell to the reserve, and host units then waited
+       millions of cycles.
+     - critical
+     - V and I are latched at victim selection, and the debt limit grows with
+       the free count above GC_RESERVE.
+     - ``pacing_r8_wait`` (not built yet: needs GC)
+   * - R9
+     - The power-fail flush waited for the update pipeline to drain, which
+       needed journal ring space that only the flush could free.
+     - critical
+     - The update pipeline stops at the next unit boundary and drops updates not
+       yet appended (none of them acknowledged). The whole ring then goes out
+       through the power-fail slots.
+     - ``pf_r9_full_ring`` (not built yet: needs the power-fail flush)
+   * - R10
+     - A SEQ_APPEND write pointer did not survive a reset. Mount came back with
+       the pointer at its reset value, so flushed data read as zeros and could be
+       overwritten.
+     - critical
+     - Write pointers are part of the partition-state item, exact at J, and a
+       replayed host record moves the pointer past its map index.
+     - ``seqappend_r10_mount`` (not built yet: needs checkpoint and mount)
+   * - R11
+     - A 4 KiB write holds its tag for a whole program time, so 64 tags keep only
+       8 of 32 dies busy with single-unit writes.
+     - minor
+     - Accepted and stated: full program bandwidth needs writes of 8 units or
+       more on average. Under GC at 7% OP the host needs about 14% of the
+       bandwidth, which 64 tags cover.
+     - ``throughput_r11``, 32-unit writes at full geometry reported beside the
+       4 KiB figure
+   * - R12
+     - Mount time at full geometry is not bounded. Replay of one checkpoint
+       round can take tens of seconds at a low CKPT_RATE.
+     - minor
+     - No target binds it. The specification will state mount time as a
+       function of CKPT_RATE and capacity.
+     - ``mount_r12_time`` (not built yet: needs mount)
+
+The reviewers checked and found sound: relocation by compare-and-swap against
+host overwrites and TRIM through per-line order in the map cache, the WRITE and
+TRIM overlap rule, the read-tag snapshot in the erase gate, the 16-MSHR budget
+(about 7 busy), the 164-cycle program rate, ``m_axi_par`` at about 80% of its
+read bandwidth, the 512-cycle cost-benefit scan, and the PPA and bitmap sizing.
+
+Second round
+============
+
+The fixes of the first round were reviewed again in the same way. Six cases
+changed the rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 40 20
+
+   * - #
+     - Failing case
+     - Rule adopted
+     - Covered by
+   * - 1
+     - An erase with programs into the superblock still in flight. The victim's
+       count reaches zero while a program into it (a late pad or a requeued
+       unit) has not returned, and the erase tears it.
+     - A superblock becomes a victim only when no program into it is
+       outstanding.
+     - not built yet (GC)
+   * - 2
+     - A checkpoint label taken after CLEAN. A record below J has not finished
+       its map or bitmap operation when the segment is cleaned, so the copy
+       misses it and replay from J skips it.
+     - The label J is latched before CLEAN, at a point where every record up to
+       J has finished its map and bitmap operations.
+     - not built yet (checkpoint)
+   * - 3
+     - A partly programmed superblock is reopened after a cut. Its SB_OPEN record
+       was never durable, so mount treats it as FREE and erases data that later
+       durable records point to.
+     - A data superblock's first program waits until the durable pointer has
+       passed its SB_OPEN record.
+     - built in the allocator, test not built yet (needs mount)
+   * - 4
+     - A checkpoint holds a map change whose record is lost. An update issued its
+       map operation before the end of the copy, but its record was still
+       outside the durable run when the item was programmed.
+     - A checkpoint item is programmed only after the records of every update
+       that had issued its map operation by the end of the copy are durable.
+     - not built yet (checkpoint)
+   * - 5
+     - Unrebuildable GC source units block GC. A second uncorrectable unit in a
+       parity group leaves a valid unit that can be neither copied nor dropped,
+       so the victim never reaches zero.
+     - The unit is committed as LOST: the map entry gets its lost bit by
+       compare-and-swap, with the count, bitmap and journal updates of a
+       relocation. Reads of it return MEDIA_ERROR until it is overwritten or
+       trimmed.
+     - not built yet (GC, reconstruction)
+   * - 6
+     - Flushed data in an unfinished row has no parity. A FLUSH covers units in a
+       row whose parity page was never written, and one of them is
+       uncorrectable after the cut.
+     - An unfinished row's valid units are relocated during mount before host
+       commands are accepted. While a row is open, a reconstruction in it uses
+       the row's accumulator.
+     - not built yet (mount, reconstruction)

@@ -1,0 +1,1609 @@
+======================
+Mealworm-FTL interface
+======================
+
+Mealworm-FTL (``mw_top``) is the control plane of a NAND mass-memory controller.
+Host data never passes through it. You give it descriptors in a DRAM ring, and it
+decides where each 4 KiB unit lives, drives one die-operation port per channel,
+keeps the logical-to-physical map in DRAM and writes a completion for every
+command. The channel controllers move the data between DRAM and flash by their
+own DMA, at the buffer addresses that the block puts into each die operation.
+
+This document specifies what you see at the ports and registers of ``mw_top``.
+It is written so that you can build a reference model and a testbench from it
+without reading the RTL. Everything runs on one 64 MHz clock.
+
+.. contents::
+   :local:
+   :depth: 1
+
+
+Clock, reset and power
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 64
+
+   * - Port
+     - Width
+     - Direction
+     - Use
+   * - ``clk_i``
+     - 1
+     - in
+     - Single clock for the whole block (64 MHz)
+   * - ``rst_ni``
+     - 1
+     - in
+     - Active-low reset, asserted asynchronously and released synchronously to
+       ``clk_i`` outside the block
+   * - ``pwr_fail_i``
+     - 1
+     - in
+     - Early power-fail warning, asynchronous. It passes a two-flop
+       synchronizer, so the block sees it two to three cycles after the edge.
+   * - ``irq_o``
+     - 1
+     - out
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+There is one clock domain, so a reset of ``mw_top`` is a reset of the whole
+block. A reset loses every volatile state, exactly like a power cut without
+warning. See `Reset`_ for what you must do with the channel controllers and the
+DRAM slave at the same time.
+
+
+AXI4-Lite register port
+=======================
+
+The register port is an AXI4-Lite subordinate with a 12-bit address and 32-bit
+data, carried in the ``axil_req_t`` and ``axil_rsp_t`` structs of ``mw_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Signal
+     - Width
+     - Notes
+   * - ``s_axil_req_i.aw_addr``, ``aw_prot``, ``aw_valid``
+     - 12, 3, 1
+     - Write address. ``aw_prot`` is ignored.
+   * - ``s_axil_req_i.w_data``, ``w_strb``, ``w_valid``
+     - 32, 4, 1
+     - Write data. ``w_strb`` must be ``4'hF``.
+   * - ``s_axil_rsp_o.b_resp``, ``b_valid``, ``s_axil_req_i.b_ready``
+     - 2, 1, 1
+     - Write response, OKAY or SLVERR
+   * - ``s_axil_req_i.ar_addr``, ``ar_prot``, ``ar_valid``
+     - 12, 3, 1
+     - Read address. ``ar_prot`` is ignored.
+   * - ``s_axil_rsp_o.r_data``, ``r_resp``, ``r_valid``, ``s_axil_req_i.r_ready``
+     - 32, 2, 1, 1
+     - Read data and response
+   * - ``s_axil_rsp_o.aw_ready``, ``w_ready``, ``ar_ready``
+     - 1 each
+     - Ready outputs, low during reset
+
+The port handles one read and one write at a time, and a read and a write can be
+in progress together. It accepts the write address and the write data
+independently, in either order or in the same cycle. Once it holds both, it
+performs the write and raises ``b_valid``. It accepts no new address or data
+until the B beat has been taken. A read returns ``r_valid`` one cycle after the
+AR handshake and accepts no new AR until the R beat has been taken. The low two
+address bits are ignored.
+
+Most writes and reads finish in one cycle. Three writes take longer, and their B
+response waits until the effect is visible to a following read: a write of CTRL
+that sets ENABLE (capacity computation and configuration check, at most 200
+cycles), a write of SB_INFO_SEL (the superblock lookup) and a write of
+BBT_ENTRY (until the bad-block table accepts it).
+
+A write gets SLVERR and changes nothing in these cases:
+
+* The address is not in the register map, or the register is read-only.
+* ``w_strb`` is not ``4'hF``.
+* The register is marked protected and the block is enabled (STATUS.ENABLED is 1).
+* A doorbell is written while the block is disabled.
+* CTRL requests FORMAT or MOUNT while ENABLE would be 0, requests both at once, or
+  requests either while a format or mount is running.
+
+A write of CTRL that sets ENABLE also gets SLVERR when the configuration check
+fails. STATUS.CONFIG_ERROR is then set and the block stays disabled. A read of an
+address that is not in the map returns zero with SLVERR.
+
+``b_resp`` and ``r_resp`` are either OKAY (``2'b00``) or SLVERR (``2'b10``).
+
+
+Register map
+============
+
+Offsets are byte addresses on the register port. Access types are RO (read
+only), RW, W1C (write one to clear), WO-S (write one starts an action, reads as
+zero) and RW-D (doorbell, read back as written). A register marked P in the last
+column is protected: it can be written only while the block is disabled. Fields
+not listed read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 10 50 8
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+     - Prot.
+   * - 0x000
+     - ID
+     - RO
+     - Block identifier ``0x4D57_0100``
+     -
+   * - 0x004
+     - CTRL
+     - RW, WO-S
+     - Enable, format and mount
+     -
+   * - 0x008
+     - STATUS
+     - RO
+     - Block state
+     -
+   * - 0x00C
+     - IRQ_STATUS
+     - W1C
+     - Interrupt causes
+     -
+   * - 0x010
+     - IRQ_ENABLE
+     - RW
+     - Interrupt enables
+     -
+   * - 0x020
+     - GEOMETRY
+     - RW
+     - Channels, dies, planes, cell mode
+     - P
+   * - 0x024
+     - BLOCKS
+     - RW
+     - Blocks per plane
+     - P
+   * - 0x028
+     - PAGES
+     - RW
+     - Pages per block for TLC and PSLC
+     - P
+   * - 0x040
+     - SQ_BASE_LO
+     - RW
+     - Submission ring base, bits [31:11]
+     - P
+   * - 0x044
+     - SQ_BASE_HI
+     - RW
+     - Submission ring base, bits [39:32]
+     - P
+   * - 0x048
+     - CQ_BASE_LO
+     - RW
+     - Completion ring base, bits [31:10]
+     - P
+   * - 0x04C
+     - CQ_BASE_HI
+     - RW
+     - Completion ring base, bits [39:32]
+     - P
+   * - 0x050
+     - SQ_TAIL
+     - RW-D
+     - Submission doorbell
+     -
+   * - 0x054
+     - CQ_HEAD
+     - RW-D
+     - Completion doorbell
+     -
+   * - 0x058
+     - SQ_HEAD
+     - RO
+     - Next descriptor the block will fetch
+     -
+   * - 0x05C
+     - CQ_TAIL
+     - RO
+     - Next completion entry the block will write
+     -
+   * - 0x060
+     - MAP_BASE_LO
+     - RW
+     - Map base, bits [31:12]
+     - P
+   * - 0x064
+     - MAP_BASE_HI
+     - RW
+     - Map base, bits [39:32]
+     - P
+   * - 0x068
+     - BITMAP_BASE_LO
+     - RW
+     - Valid bitmap base, bits [31:12]
+     - P
+   * - 0x06C
+     - BITMAP_BASE_HI
+     - RW
+     - Valid bitmap base, bits [39:32]
+     - P
+   * - 0x070
+     - SCRATCH_BASE_LO
+     - RW
+     - Scratch region base, bits [31:12]
+     - P
+   * - 0x074
+     - SCRATCH_BASE_HI
+     - RW
+     - Scratch region base, bits [39:32]
+     - P
+   * - 0x080
+     - META_SB
+     - RW
+     - Metadata superblock range
+     - P
+   * - 0x084
+     - GC_START
+     - RW
+     - Free count at which GC starts
+     - P
+   * - 0x088
+     - GC_RESERVE
+     - RW
+     - Free superblocks kept for GC
+     - P
+   * - 0x08C
+     - BUCKET_SHIFT
+     - RW
+     - Greedy bucket shift
+     - P
+   * - 0x090
+     - PACE_LIMIT
+     - RW
+     - Pacing limit per free superblock
+     - P
+   * - 0x094
+     - PAD_TIMEOUT
+     - RW
+     - Cycles before a partly assembled die program is padded
+     - P
+   * - 0x098
+     - RETRY_MAX
+     - RW
+     - Highest read-retry level
+     - P
+   * - 0x09C
+     - CKPT_RATE
+     - RW
+     - Checkpoint units per journal unit
+     - P
+   * - 0x0A0
+     - WL_THRESHOLD
+     - RW
+     - Erase-count spread that starts wear leveling
+     - P
+   * - 0x0A4
+     - MIN_MEMBERS
+     - RW
+     - Fewest good members of a usable superblock
+     - P
+   * - 0x0C0
+     - JRNL_HEAD
+     - RO
+     - Sequence of the next journal record
+     -
+   * - 0x0C4
+     - JRNL_DURABLE
+     - RO
+     - Durable journal pointer
+     -
+   * - 0x100 + 0x20·p
+     - PART_CFG[p]
+     - RW
+     - Partition enable, mode, GC policy, OP_PCT
+     - P
+   * - 0x104 + 0x20·p
+     - PART_SB[p]
+     - RW
+     - Partition superblock range
+     - P
+   * - 0x108 + 0x20·p
+     - PART_MAP_BASE[p]
+     - RW
+     - Map index of the partition's LBA 0
+     - P
+   * - 0x10C + 0x20·p
+     - PART_CAPACITY[p]
+     - RO
+     - Capacity in units, computed at enable
+     -
+   * - 0x110 + 0x20·p
+     - PART_WPTR[p]
+     - RO
+     - SEQ_APPEND write pointer
+     -
+   * - 0x114 + 0x20·p
+     - PART_FREE[p]
+     - RO
+     - Free superblocks of the partition
+     -
+   * - 0x180
+     - SB_INFO_SEL
+     - RW
+     - Superblock window select, a write launches the lookup
+     -
+   * - 0x184
+     - SB_INFO_COUNT
+     - RO
+     - Valid count of the selected superblock
+     -
+   * - 0x188
+     - SB_INFO_CAPACITY
+     - RO
+     - Capacity in data units of the selected superblock
+     -
+   * - 0x18C
+     - SB_INFO_STATE
+     - RO
+     - State, partition and owner of the selected superblock
+     -
+   * - 0x190
+     - SB_INFO_ERASE
+     - RO
+     - Erase count of the selected superblock
+     -
+   * - 0x194
+     - SB_INFO_MASK_LO
+     - RO
+     - Good-member mask bits [31:0]
+     -
+   * - 0x198
+     - SB_INFO_MASK_HI
+     - RO
+     - Good-member mask bits [63:32]
+     -
+   * - 0x1A0
+     - BBT_ENTRY
+     - RW
+     - Factory bad-block load window
+     - P
+
+The partition index p is 0 or 1.
+
+Register fields
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 18 10 44
+
+   * - Register
+     - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - CTRL
+     - 0
+     - ENABLE
+     - 0
+     - Writing 1 checks the configuration, computes the capacities and then
+       enables the block. Writing 0 disables it at once.
+   * - CTRL
+     - 1
+     - FORMAT
+     - 0
+     - Write 1 to start a format (reads as 0)
+   * - CTRL
+     - 2
+     - MOUNT
+     - 0
+     - Write 1 to start a mount (reads as 0)
+   * - STATUS
+     - 0
+     - ENABLED
+     - 0
+     - Configuration in use, units may run
+   * - STATUS
+     - 1
+     - READY
+     - 0
+     - Format or mount has finished and host commands are accepted
+   * - STATUS
+     - 2
+     - FORMAT_BUSY
+     - 0
+     - A format is running
+   * - STATUS
+     - 3
+     - MOUNT_BUSY
+     - 0
+     - A mount is running
+   * - STATUS
+     - 4
+     - MOUNT_ERROR
+     - 0
+     - The last mount ended with an error. Cleared when a mount starts.
+   * - STATUS
+     - 5
+     - POWER_FAIL
+     - 0
+     - Synchronized ``pwr_fail_i``
+   * - STATUS
+     - 6
+     - CONFIG_ERROR
+     - 0
+     - The last attempt to enable failed the configuration check. Cleared by
+       the next write that sets ENABLE.
+   * - STATUS
+     - 7
+     - BBT_READY
+     - 0
+     - The bad-block table has finished clearing and accepts loads
+   * - IRQ_STATUS, IRQ_ENABLE
+     - 0
+     - COMPLETION
+     - 0
+     - A completion entry has been written
+   * - IRQ_STATUS, IRQ_ENABLE
+     - 1
+     - FORMAT_DONE
+     - 0
+     - A format has finished
+   * - IRQ_STATUS, IRQ_ENABLE
+     - 2
+     - MOUNT_DONE
+     - 0
+     - A mount has finished, with or without error
+   * - IRQ_STATUS, IRQ_ENABLE
+     - 3
+     - ERROR
+     - 0
+     - A mount has finished with an error
+   * - IRQ_STATUS, IRQ_ENABLE
+     - 4
+     - POWER_FAIL
+     - 0
+     - ``pwr_fail_i`` has risen (after synchronization)
+   * - IRQ_STATUS, IRQ_ENABLE
+     - 5
+     - NO_SPACE
+     - 0
+     - A write unit was refused for lack of free space
+   * - GEOMETRY
+     - 3:0
+     - CHANNELS
+     - 8
+     - Channels in use, 1 to 8
+   * - GEOMETRY
+     - 6:4
+     - DIES_PER_CH
+     - 4
+     - Dies per channel, 1 to 4
+   * - GEOMETRY
+     - 9:8
+     - PLANES
+     - 2
+     - Planes per die, 1 or 2
+   * - GEOMETRY
+     - 12
+     - CELL_MODE
+     - 0
+     - 0 TLC, 1 PSLC
+   * - BLOCKS
+     - 11:0
+     - BLOCKS
+     - 2048
+     - Blocks per plane, 1 to 2,048
+   * - PAGES
+     - 11:0
+     - PAGES_TLC
+     - 2048
+     - Pages per block in TLC mode, 1 to 2,048
+   * - PAGES
+     - 27:16
+     - PAGES_PSLC
+     - 2048
+     - Pages per block in PSLC mode, 1 to 2,048
+   * - SQ_BASE_LO
+     - 31:11
+     - ADDR
+     - 0
+     - Ring base bits [31:11]. The ring is 2 KiB aligned.
+   * - CQ_BASE_LO
+     - 31:10
+     - ADDR
+     - 0
+     - Ring base bits [31:10]. The ring is 1 KiB aligned.
+   * - MAP_BASE_LO, BITMAP_BASE_LO, SCRATCH_BASE_LO
+     - 31:12
+     - ADDR
+     - 0
+     - Region base bits [31:12]. Regions are 4 KiB aligned.
+   * - ``*_BASE_HI``
+     - 7:0
+     - ADDR
+     - 0
+     - Base bits [39:32]
+   * - SQ_TAIL
+     - 5:0
+     - TAIL
+     - 0
+     - Index of the entry after the last descriptor you have written
+   * - CQ_HEAD
+     - 5:0
+     - HEAD
+     - 0
+     - Index of the entry after the last completion you have consumed
+   * - SQ_HEAD
+     - 5:0
+     - HEAD
+     - 0
+     - Index of the next descriptor the block will fetch
+   * - CQ_TAIL
+     - 5:0
+     - TAIL
+     - 0
+     - Index of the next completion entry the block will write
+   * - META_SB
+     - 10:0
+     - FIRST
+     - 0
+     - First metadata superblock
+   * - META_SB
+     - 26:16
+     - LAST
+     - 0
+     - Last metadata superblock
+   * - GC_START
+     - 10:0
+     - COUNT
+     - 4
+     - GC of a partition runs while its free count is at or below this value
+   * - GC_RESERVE
+     - 10:0
+     - COUNT
+     - 2
+     - A host stream opens a superblock only while the free count is above
+       this value
+   * - BUCKET_SHIFT
+     - 4:0
+     - SHIFT
+     - 14
+     - Greedy bucket of a superblock is ``min(31, count >> SHIFT)``
+   * - PACE_LIMIT
+     - 15:0
+     - LIMIT
+     - 4096
+     - Pacing debt allowed per free superblock above GC_RESERVE
+   * - PAD_TIMEOUT
+     - 15:0
+     - CYCLES
+     - 4096
+     - Cycles a die program may wait partly assembled before it is padded
+   * - RETRY_MAX
+     - 2:0
+     - LEVEL
+     - 3
+     - Read retries at levels 1 to LEVEL follow an uncorrectable read
+   * - CKPT_RATE
+     - 3:0
+     - RATE
+     - 1
+     - Checkpoint units written after each journal unit
+   * - WL_THRESHOLD
+     - 15:0
+     - SPREAD
+     - 256
+     - Erase-count spread that makes wear leveling nominate a superblock
+   * - MIN_MEMBERS
+     - 6:0
+     - COUNT
+     - 2
+     - A superblock with fewer good members becomes BAD
+   * - JRNL_HEAD
+     - 31:0
+     - SEQ
+     - 0
+     - Sequence number the next journal record will get
+   * - JRNL_DURABLE
+     - 31:0
+     - SEQ
+     - 0
+     - Every record with a lower sequence is durable on flash
+   * - PART_CFG[p]
+     - 0
+     - ENABLE
+     - 0
+     - Partition accepts commands
+   * - PART_CFG[p]
+     - 1
+     - MODE
+     - 0
+     - 0 RANDOM, 1 SEQ_APPEND
+   * - PART_CFG[p]
+     - 2
+     - GC_POLICY
+     - 0
+     - 0 GREEDY, 1 COST_BENEFIT
+   * - PART_CFG[p]
+     - 14:8
+     - OP_PCT
+     - 7
+     - Over-provisioning in percent, 0 to 99
+   * - PART_SB[p]
+     - 10:0
+     - FIRST
+     - 0
+     - First superblock of the partition
+   * - PART_SB[p]
+     - 26:16
+     - LAST
+     - 0
+     - Last superblock of the partition
+   * - PART_MAP_BASE[p]
+     - 29:0
+     - INDEX
+     - 0
+     - Map index of LBA 0
+   * - PART_CAPACITY[p]
+     - 30:0
+     - UNITS
+     - 0
+     - Capacity in units. Zero for a partition that is not enabled.
+   * - PART_WPTR[p]
+     - 30:0
+     - LBA
+     - 0
+     - Next LBA a SEQ_APPEND partition accepts
+   * - PART_FREE[p]
+     - 11:0
+     - COUNT
+     - 0
+     - FREE superblocks in the partition's pool
+   * - SB_INFO_SEL
+     - 10:0
+     - SB
+     - 0
+     - Superblock shown by the window
+   * - SB_INFO_COUNT
+     - 19:0
+     - COUNT
+     - 0
+     - Valid units
+   * - SB_INFO_CAPACITY
+     - 19:0
+     - UNITS
+     - 0
+     - Data units while OPEN or later
+   * - SB_INFO_STATE
+     - 2:0
+     - STATE
+     - 0
+     - 0 FREE, 1 OPEN, 2 CLOSED, 3 VICTIM, 4 RETIRING, 5 BAD
+   * - SB_INFO_STATE
+     - 4
+     - PART
+     - 0
+     - Owning partition
+   * - SB_INFO_STATE
+     - 10:8
+     - OWNER
+     - 0
+     - Owning stream (see `Streams`_)
+   * - SB_INFO_ERASE
+     - 15:0
+     - COUNT
+     - 0
+     - Erase count
+   * - SB_INFO_MASK_LO, SB_INFO_MASK_HI
+     - 31:0
+     - MASK
+     - 0
+     - Good members within the geometry, bit = member index {ch, die, plane}
+   * - BBT_ENTRY
+     - 10:0
+     - BLOCK
+     - 0
+     - Block index
+   * - BBT_ENTRY
+     - 21:16
+     - MEMBER
+     - 0
+     - Member index {ch, die, plane}
+   * - BBT_ENTRY
+     - 31
+     - BAD
+     - 0
+     - 1 marks the block bad, 0 marks it good
+
+Enabling the block
+------------------
+
+You set the geometry, bases, partitions and policy registers while the block is
+disabled and then write CTRL with ENABLE set. The block checks the
+configuration, computes each enabled partition's capacity and only then sets
+STATUS.ENABLED, after which it returns the B response. The configuration is
+accepted when every one of these holds:
+
+* 1 ≤ CHANNELS ≤ 8, 1 ≤ DIES_PER_CH ≤ 4, 1 ≤ PLANES ≤ 2, 1 ≤ BLOCKS ≤ 2048,
+  1 ≤ PAGES_TLC ≤ 2048 and 1 ≤ PAGES_PSLC ≤ 2048.
+* 2 ≤ MIN_MEMBERS ≤ CHANNELS × DIES_PER_CH × PLANES.
+* META_SB.FIRST ≤ META_SB.LAST < BLOCKS.
+* For each enabled partition, FIRST ≤ LAST < BLOCKS, OP_PCT ≤ 99, and its range
+  meets neither the metadata range nor the other enabled partition's range.
+* For each enabled partition, PART_MAP_BASE + PART_CAPACITY ≤ 2^30, and the map
+  index ranges of two enabled partitions do not meet.
+
+When a check fails, the write gets SLVERR, STATUS.CONFIG_ERROR is set and the
+block stays disabled. PART_CAPACITY then reads zero for both partitions when one
+of the first four checks failed, and the computed values when only the map index
+check failed.
+
+The capacity of an enabled partition is computed with multiplies only:
+
+.. code-block:: text
+
+   members  = CHANNELS * DIES_PER_CH * PLANES
+   pages    = PAGES_PSLC if CELL_MODE = PSLC, else PAGES_TLC
+   nominal  = (LAST - FIRST + 1) * (members - 1) * pages * 4
+   capacity = (nominal * (100 - OP_PCT) * 41943) >> 22
+
+The factor 41943 / 2^22 is slightly below 1/100, so the result is never above
+the exact percentage. For example 2 channels, 2 dies, 2 planes, 64 TLC pages,
+superblocks 0 to 31 and OP_PCT 7 give nominal 57,344 and capacity 53,329.
+Bad members are not subtracted, which is what OP_PCT is for.
+
+Writing CTRL with ENABLE clear disables the block in the next cycle. You
+should disable only while no command is outstanding (SQ_HEAD equals SQ_TAIL and
+every completion has been written), because work in flight is abandoned and
+only a reset returns the units to a known state. Disabling also clears
+FORMAT_BUSY and MOUNT_BUSY. Enabling resets both rings to index 0 with the
+completion phase at 1, and it resets SQ_TAIL and CQ_HEAD to 0.
+
+Format and mount
+----------------
+
+After the block is enabled you start a format or a mount through CTRL. You may
+set ENABLE and FORMAT (or MOUNT) in one write, and the start then follows the
+successful enable. STATUS.READY rises when the format or mount has finished and
+the block then fetches descriptors. A format zeroes the map entries of every
+enabled partition (``PART_MAP_BASE`` up to the capacity) and the bitmap words of
+the partitions' superblocks, erases every good member block of the partitions
+and of the metadata range, sets each data superblock FREE (BAD when fewer than
+MIN_MEMBERS members are good) and restarts the journal and write sequences at
+zero. Its end sets IRQ_STATUS.FORMAT_DONE.
+
+Mount is not built yet. A MOUNT request finishes shortly after it starts with
+STATUS.MOUNT_ERROR set, IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set, and
+STATUS.READY low. After a reset you must therefore format before you can use the
+block. `Recovery rules`_ describes what mount will do.
+
+Superblock window
+-----------------
+
+You write a superblock index to SB_INFO_SEL. The block looks the entry up in the
+superblock table and the member mask in the bad-block table, and returns the B
+response only after both answers are latched, so a read that follows the B
+response sees them. The SB_INFO registers keep their values until the next write
+of SB_INFO_SEL. The window can be used at any time, enabled or not. The mask
+shows only members that exist in the current geometry.
+
+Bad-block load window
+---------------------
+
+After reset the bad-block table clears itself, and STATUS.BBT_READY rises when
+it has finished. You load factory bad blocks while the block is disabled, one
+write of BBT_ENTRY per block and member. A write issued while the table is still
+clearing waits, and its B response follows the table's acceptance. Load the
+table before you format, because format reads the member masks from it.
+
+
+Submission and completion rings
+===============================
+
+Both rings have 64 entries. You own the submission ring tail and the completion
+ring head, and the block owns the other two indexes. A ring is full when
+advancing its producer index would make it equal to its consumer index, so each
+ring holds at most 63 entries.
+
+To submit, you write descriptors at ``SQ_BASE + 32 × i`` and then write the new
+tail to SQ_TAIL. The block fetches the descriptors in ring order, advances
+SQ_HEAD as it fetches them and may hold up to 64 commands in flight. You may
+reuse a slot once SQ_HEAD has passed it. SQ_HEAD advances only when the
+descriptor has arrived from DRAM, never at the issue of its read.
+
+The block writes each completion at ``CQ_BASE + 16 × CQ_TAIL`` and advances
+CQ_TAIL when the entry's write response has returned. It then sets
+IRQ_STATUS.COMPLETION. It never writes an entry while the ring is full, so you
+must write CQ_HEAD after consuming entries. The phase bit of the entries is 1 on
+the first pass after enable and toggles on every wrap, so you detect new entries
+by their phase.
+
+Submission descriptor
+---------------------
+
+Descriptors are 32 bytes, little endian, as ``sq_entry_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 18 58
+
+   * - Dword
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 7:0
+     - OPCODE
+     - 0x01 WRITE, 0x02 READ, 0x03 TRIM, 0x04 FLUSH
+   * - 0
+     - 8
+     - PART
+     - Partition 0 or 1
+   * - 0
+     - 13:12
+     - HINT
+     - Stream hint: 0 default, 1 HOT, 2 COLD, 3 invalid
+   * - 0
+     - 31:16
+     - CID
+     - Command identifier, returned in the completion
+   * - 1
+     - 31:0
+     - LBA
+     - First unit, relative to the partition
+   * - 2
+     - 31:0
+     - UNITS
+     - Unit count, 1 to 65,536
+   * - 3
+     - 31:0
+     - reserved
+     - Must be zero
+   * - 4, 5
+     - 63:0
+     - BUF
+     - Host buffer address, 4 KiB aligned, below 2^40
+   * - 6, 7
+     - 63:0
+     - reserved
+     - Must be zero
+
+Dword 0 bits 11:9 and 15:14 are reserved and must be zero too. A FLUSH must
+have PART, LBA and UNITS zero and ignores BUF. A TRIM ignores BUF, and a READ
+and a TRIM ignore a HINT of 0 to 2. Unit i of a READ or
+WRITE is at host address ``BUF + 4096 × i``. The default hint sends WRITE units
+of a RANDOM partition to the hot stream. A SEQ_APPEND partition sends every
+WRITE to its cold stream, whatever the hint.
+
+Completion entry
+----------------
+
+Completions are 16 bytes, little endian, as ``cq_entry_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 18 58
+
+   * - Dword
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 15:0
+     - CID
+     - CID of the descriptor
+   * - 0
+     - 23:16
+     - STATUS
+     - Status code
+   * - 1
+     - 5:0
+     - SQ_HEAD
+     - SQ_HEAD when the entry was written
+   * - 3
+     - 0
+     - PHASE
+     - Phase bit
+
+Every other bit is written as zero.
+
+Status codes
+------------
+
+The block decodes a descriptor in a fixed order and returns the first failure.
+Only a command that passes every decode check executes. The 3rd to 5th checks do
+not apply to FLUSH.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Code
+     - Name
+     - Returned when
+   * - 0x00
+     - SUCCESS
+     - The command has finished without error
+   * - 0x01
+     - INVALID_OP
+     - 1st check: OPCODE is not 0x01 to 0x04
+   * - 0x02
+     - INVALID_FIELD
+     - 2nd check: a reserved field is not zero or HINT is 3. For WRITE, READ
+       and TRIM also UNITS is 0 or above 65,536. For WRITE and READ also BUF
+       bits 11:0 or 63:40 are not zero. For FLUSH also PART, LBA or UNITS is
+       not zero.
+   * - 0x07
+     - PART_DISABLED
+     - 3rd check (WRITE, READ, TRIM): PART_CFG[PART].ENABLE is 0
+   * - 0x03
+     - LBA_RANGE
+     - 4th check (WRITE, READ, TRIM): LBA + UNITS, computed without overflow, is
+       above PART_CAPACITY[PART]
+   * - 0x04
+     - SEQ_ERROR
+     - 5th check, WRITE to a SEQ_APPEND partition only: LBA is not PART_WPTR
+   * - 0x05
+     - NO_SPACE
+     - Execution, WRITE only: at least one unit could not get free space. The
+       other units of the command were written normally.
+   * - 0x06
+     - MEDIA_ERROR
+     - Execution, READ only: at least one unit stayed uncorrectable after every
+       retry level, or its map entry is marked lost. The other units were
+       delivered.
+
+A command that fails a decode check has no effect
+at all. A WRITE that passes the SEQ_APPEND check advances PART_WPTR by UNITS at
+decode, so you can submit appends back to back. If one of its units then fails
+with NO_SPACE, the pointer stays advanced and that unit reads as zeros.
+
+
+Data path of a command
+======================
+
+A READ splits into units and looks each one up in the map. A mapped unit becomes
+a die READ whose DMA address is the unit's host address. An unmapped or trimmed
+unit is zero filled by the block with a 4 KiB write over ``m_axi``. The READ
+completes when every unit has landed.
+
+A WRITE splits into units that are placed in the next locations of the
+partition's stream. The channel controller reads each unit's data from its host
+address when it executes the program. The block acknowledges a WRITE only after
+every unit has been programmed and its map update has been appended to the
+journal, so the host buffer must stay unchanged until the completion. A TRIM
+unmaps every unit of its range and completes when the whole range is done. A
+FLUSH completes when every WRITE and TRIM fetched before it has completed and
+every journal record appended by then is durable.
+
+Streams
+-------
+
+Each partition has a hot, a cold and a GC stream, and there is one metadata
+stream. Each stream has its own open superblock. Streams are numbered as below,
+and the number appears as the OWNER of a superblock and in the OOB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Partition
+     - Hot
+     - Cold
+     - GC
+     - Metadata
+   * - 0
+     - 0
+     - 1
+     - 2
+     - 6 (shared)
+   * - 1
+     - 3
+     - 4
+     - 5
+     - 6 (shared)
+
+A die program that stays partly assembled for PAD_TIMEOUT cycles is filled with
+pad units and issued, so a lone write is acknowledged in bounded time. Rows are
+never padded.
+
+
+DRAM master (m_axi)
+===================
+
+``m_axi`` is an AXI4 manager with 128-bit data, 40-bit addresses and 4-bit IDs,
+carried in ``axi_req_t`` and ``axi_rsp_t``. It carries descriptors, completions,
+zero fill, map and bitmap lines, journal records and scratch tables. ID bits
+[3:2] name the client inside the block and bits [1:0] are the client's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - ID[3:2]
+     - Client
+     - Traffic
+   * - 0
+     - command front end
+     - Descriptor reads, completion writes, zero fill
+   * - 1
+     - map cache
+     - 32-byte line fills and write-backs of map and bitmap
+   * - 2
+     - journal
+     - Journal ring records, format zeroing, checkpoint copies
+   * - 3
+     - GC
+     - GC buffer and table traffic (not built yet, ID never used)
+
+Every burst is INCR with AxSIZE 4 (16-byte beats), AxLEN up to 255, and never
+crosses a 4 KiB boundary. Addresses are 16-byte aligned. WSTRB can be partial,
+and the slave must honor it. Each client has at most 16 reads and 16 writes
+outstanding. W beats follow the order of their AW handshakes, and the manager
+presents the W beats of a burst only after its AW handshake, so the slave must
+accept AW without waiting for W.
+
+The slave may return bursts of different IDs in any order but must not
+interleave the beats of two read bursts. Responses of one ID return in request
+order. ``r_ready`` and ``b_ready`` can be low, and the slave must hold its beat.
+The block never uses a response other than OKAY, and an error response is a
+test failure.
+
+Parity master (m_axi_par)
+=========================
+
+``m_axi_par`` is an AXI4 manager with 256-bit data, 40-bit addresses and 4-bit
+IDs (``par_req_t``, ``par_rsp_t``). It reads the source units of each program,
+writes parity plane pages to scratch and, once reconstruction is built, reads
+and writes rebuild buffers. Every burst is INCR with AxSIZE 5 (32-byte beats),
+AxLEN up to 127 and never crosses a 4 KiB boundary. The IDs are the parity
+unit's own. The ordering rules are those of ``m_axi``.
+
+
+Die-operation ports
+===================
+
+There is one die-operation port per channel, eight in all. Ports of channels at
+or above CHANNELS stay idle. Each port has four valid/ready channels. A payload
+stays stable while its valid is high and ready is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 10 50
+
+   * - Signal
+     - Type
+     - Dir.
+     - Use
+   * - ``die_req_o[c]``, ``die_req_valid_o[c]``, ``die_req_ready_i[c]``
+     - ``die_req_t``
+     - out
+     - Request: one header beat per operation, carrying the first unit
+   * - ``die_unit_o[c]``, ``die_unit_valid_o[c]``, ``die_unit_ready_i[c]``
+     - ``die_unit_t``
+     - out
+     - Unit: the remaining units of multi-unit operations
+   * - ``die_rsp_i[c]``, ``die_rsp_valid_i[c]``, ``die_rsp_ready_o[c]``
+     - ``die_rsp_t``
+     - in
+     - Response: one beat per operation
+   * - ``die_runit_i[c]``, ``die_runit_valid_i[c]``, ``die_runit_ready_o[c]``
+     - ``die_runit_t``
+     - in
+     - Read unit: one beat per unit of a READ
+
+Request header (``die_req_t``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``op``
+     - 2
+     - 0 READ, 1 PROGRAM, 2 ERASE, 3 STATUS
+   * - ``die``
+     - 2
+     - Die within the channel
+   * - ``plane_mask``
+     - 2
+     - Planes of a multi-plane PROGRAM or ERASE. A READ has the bit of its one
+       plane.
+   * - ``block``, ``page``
+     - 11, 11
+     - Block and page. ``page`` is zero for ERASE.
+   * - ``retry``
+     - 3
+     - Read-retry level, 0 for a first read
+   * - ``cell_mode``
+     - 1
+     - 0 TLC, 1 PSLC
+   * - ``oob_only``
+     - 1
+     - READ returns the OOB of each unit and moves no data
+   * - ``pf``
+     - 1
+     - Power-fail PROGRAM, which uses its own slot
+   * - ``tag``
+     - 4
+     - Operation tag, returned in the response and read units
+   * - ``count``
+     - 4
+     - Units in the operation: 1 to 4 for READ, 4 × planes in the mask for
+       PROGRAM, 0 for ERASE and STATUS
+   * - ``first``
+     - ``die_unit_t``
+     - First unit (unused when ``count`` is 0)
+
+A unit (``die_unit_t``) carries ``plane``, ``unit`` (position 0 to 3 within the
+plane page), ``addr`` (the DRAM address of its 4 KiB) and, for PROGRAM, the
+16-byte ``oob``. The units of a PROGRAM come in order plane 0 units 0 to 3, then
+plane 1 units 0 to 3. The units of a READ are distinct units of one plane page in
+increasing unit order.
+
+An operation of ``count`` N sends its first unit in the header and the other N−1
+on the unit channel. The unit beats of one operation are contiguous, and
+operations send their unit beats in the order of their headers. You must accept
+a header without waiting for the unit beats of an earlier operation, so a READ
+header is never stuck behind a program's units.
+
+The response (``die_rsp_t``) carries the tag and a status: 0 OK, 1
+UNCORRECTABLE, 2 PROGRAM_FAIL, 3 ERASE_FAIL. A READ returns one read-unit beat
+(``die_runit_t``: tag, plane, unit, status OK or UNCORRECTABLE, and the unit's
+OOB) per unit, in the order of its units, before its response beat. The READ
+response is UNCORRECTABLE when any of its units is. A PROGRAM returns OK or
+PROGRAM_FAIL, an ERASE OK or ERASE_FAIL, and ERASE_FAIL means every block in the
+plane mask has failed. STATUS returns OK. The block does not issue STATUS in
+this release.
+
+Tags are per channel. A tag is in use from its header handshake until its
+response handshake, and the block never reuses a tag that is in use. With four
+dies and three slots each, at most 12 tags of a channel are in use.
+``die_rsp_ready_o`` and ``die_runit_ready_o`` can be low, and you must hold the
+beat.
+
+Channel controller contract
+---------------------------
+
+The channel controllers are outside the block (testbench models). The block
+relies on this behavior, and your controller model must provide it.
+
+* Each die has three slots: one PROGRAM, ERASE or STATUS, one READ, and one
+  power-fail PROGRAM (``pf`` = 1). A slot is occupied from the header handshake
+  until the response handshake. The block never sends an operation of a kind
+  whose slot is occupied, and it sends ``pf`` programs only after
+  ``pwr_fail_i``.
+* ``die_req_ready_i`` may be low at any time.
+* A die executes its operations one at a time, in the order it accepted them,
+  except that a waiting power-fail program goes next, after the operation in
+  progress.
+* A PROGRAM moves each unit's 4 KiB from its DRAM address to flash and stores
+  the unit's OOB. The block programs the pages of a block in increasing page
+  order, and a program out of that order is a test failure.
+* A READ moves each unit's 4 KiB from flash to its DRAM address, unless
+  ``oob_only`` is set, and returns the OOB. An erased page reads as OK with an
+  all-zero OOB (kind BLANK) and all-ones data.
+* The controller can be told to fail a program or erase and to make a unit
+  uncorrectable up to a given retry level.
+* A cut (a power cut or a reset of the block) tears the operation in progress.
+  A torn program leaves its page uncorrectable at every retry level, data and
+  OOB. A torn erase leaves the block uncorrectable and unprogrammable until it is
+  erased again. Operations that had not started are dropped and leave the flash
+  unchanged.
+
+
+Physical addresses and the map
+==============================
+
+A PPA is 30 bits with the fields of ``ppa_t``. The superblock of a PPA is its
+block index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 29:19
+     - block
+     - Block within the plane, also the superblock index
+   * - 18:8
+     - page
+     - Page within the block
+   * - 7:5
+     - ch
+     - Channel
+   * - 4:3
+     - die
+     - Die within the channel
+   * - 2
+     - plane
+     - Plane
+   * - 1:0
+     - unit
+     - 4 KiB unit within the 16 KiB plane page
+
+A map entry is 32 bits (``map_entry_t``). Bit 31 is valid, bit 30 is lost and
+bits 29:0 are the PPA. Zero means unmapped. A lost entry (valid and lost set)
+marks a unit whose data could not be rebuilt, and a READ of it returns
+MEDIA_ERROR.
+
+The member index of a PPA is {ch, die, plane}, 6 bits. A member exists when its
+channel, die and plane are below CHANNELS, DIES_PER_CH and PLANES. Stripe order
+within a row walks die programs channel first (ch0 die0, ch1 die0, and so on up
+to the last channel, then die1), and within a die program plane 0 before plane
+1. The parity member of a row is the last good member in stripe order. A row
+of a superblock with M good members holds 4 × (M − 1) data units.
+
+DRAM layout
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Region
+     - Address
+     - Content
+   * - Map
+     - ``MAP_BASE + 4 × i``
+     - Entry of map index i. LBA x of partition p has map index
+       ``PART_MAP_BASE[p] + x``.
+   * - Valid bitmap
+     - ``BITMAP_BASE + 4 × (v >> 5)``, bit ``v[4:0]``
+     - Bit of PPA value v, set while the unit holds valid data. A superblock's
+       bits are contiguous and a row is eight 32-bit words at full geometry.
+   * - Scratch + 0x00_0000
+     - 64 × 16 KiB
+     - Parity plane page of each program slot. Pad units read from here.
+   * - Scratch + 0x10_0000
+     - 4 × 4 KiB
+     - Journal ring of four journal units, used in turn, with records in
+       sequence order from the start of each unit
+   * - Scratch + 0x11_0000
+     - 4 × 4 KiB
+     - Checkpoint copies
+   * - Scratch + 0x20_0000
+     - 64 × 16 KiB
+     - GC unit buffers
+   * - Scratch + 0x30_0000
+     - 8 × 4 KiB
+     - Reconstruction buffers
+   * - Scratch + 0x40_0000
+     - up to 0x80_0000
+     - Recovery directory
+
+The scratch region is 8 MiB. The map region needs 4 bytes per map index that a
+partition uses, and the bitmap region 64 KiB per superblock at full geometry
+(``2^19`` bits). The block assumes nothing about DRAM contents after a reset.
+
+Out-of-band field
+-----------------
+
+Every programmed unit carries a 16-byte OOB (``oob_t``), bits 127:0 of the
+little-endian image.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:124
+     - kind
+     - 0 BLANK, 1 HOST, 2 GC, 3 PARITY, 4 PAD, 5 JOURNAL, 6 CKPT_MAP,
+       7 CKPT_BITMAP, 8 CKPT_SBT, 9 CKPT_PART, 10 CKPT_BBT
+   * - 123:116
+     - epoch
+     - Mount epoch of a metadata unit, 0 for data units
+   * - 115:96
+     - index
+     - Item index of a checkpoint unit, 0 otherwise
+   * - 95:48
+     - seq
+     - 48-bit write sequence, strictly increasing in program order over data,
+       pad and metadata units
+   * - 47:32
+     - aux
+     - Data units: bit 3 partition, bits 2:0 stream
+   * - 31:0
+     - word
+     - Data units: map index. Journal units: sequence of the first record.
+       Checkpoint units: the item's journal sequence J.
+
+A parity unit's OOB is the XOR of the OOBs of its data units at the same unit
+position, with kind forced to PARITY. A relocated unit keeps its original map
+index and gets kind GC.
+
+Metadata units are written by the metadata stream into the metadata superblock
+range as a circular log. Each is one 4 KiB unit whose OOB kind gives its type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Kind
+     - Content of the 4 KiB unit
+   * - JOURNAL
+     - 256 journal records in sequence order, padded with PAD records
+   * - CKPT_MAP
+     - Map segment ``index``: 1,024 map entries from map index 1,024 × index
+   * - CKPT_BITMAP
+     - Bitmap segment ``index``: 1,024 bitmap words
+   * - CKPT_SBT
+     - Superblock table segment ``index``
+   * - CKPT_PART
+     - Partition state, including the SEQ_APPEND write pointers
+   * - CKPT_BBT
+     - Bad-block table segment ``index``
+
+Only JOURNAL units are written in this release. The checkpoint item layouts
+inside the unit are fixed when the checkpoint is built.
+
+Journal record
+--------------
+
+Journal records are 16 bytes (``jrec_t``), 256 to a 4 KiB journal unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 127:124
+     - typ
+     - 0 PAD, 1 HOST, 2 RELOC, 3 TRIM, 4 LOST, 5 SB_OPEN, 6 SB_CLOSE, 7 SB_ERASE,
+       8 SB_BAD, 9 EPOCH
+   * - 123:92
+     - seq
+     - Journal sequence, one per record
+   * - 91:62
+     - map_idx
+     - Map index, or superblock event data
+   * - 61:31
+     - old_loc
+     - Bit 61 valid, bits 60:31 old PPA
+   * - 30:0
+     - new_loc
+     - Bit 30 valid, bits 29:0 new PPA
+
+A HOST record holds the map index, the entry it replaced (invalid when the unit
+was unmapped) and the new PPA. A TRIM record is written for each unit that was
+mapped, with the old PPA and an invalid new location, and an unmapped unit gets
+no record. RELOC records the relocation's old and new PPA and LOST records a
+unit marked lost. For SB_OPEN and SB_CLOSE, map_idx bits 10:0 are the
+superblock, bits 13:11 the stream and bit 14 the partition. For SB_ERASE,
+new_loc bits 15:0 carry the new erase count, and for SB_BAD, new_loc holds a PPA
+of the bad block. A journal unit that is closed early (by a FLUSH or after
+PAD_TIMEOUT cycles) is filled with PAD records, which are all zero and take no
+sequence number.
+
+
+Ordering rules
+==============
+
+This section states the outcome wherever two requests meet on one address or
+resource. Where the outcome depends on timing, the set of allowed outcomes is
+given. The rules for map updates, relocation and the journal are justified by
+the model-checked protocols described in the Protocol models document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Requests that meet
+     - Outcome
+   * - WRITE or TRIM against an earlier WRITE or TRIM of the same partition with
+       an intersecting range
+     - The later command waits until the earlier one has completed, so its
+       updates land after every update of the earlier one. Ranges of different
+       partitions never meet.
+   * - READ against an in-flight WRITE of an intersecting range
+     - Each unit independently returns the old or the new data.
+   * - READ against an in-flight TRIM
+     - Each unit independently returns the old data or zeros.
+   * - READ or WRITE fetched after a WRITE's or TRIM's completion was written
+     - Sees the completed command's data.
+   * - Commands that do not meet
+     - The order of execution is free, and completions are written in the
+       order the commands finish.
+   * - FLUSH against earlier WRITE and TRIM
+     - The FLUSH waits for all of them to complete, then for the durable pointer
+       to pass the journal head sampled at that moment.
+   * - FLUSH against later commands
+     - Later commands are not held back and may complete before the FLUSH.
+   * - GC relocation against a host WRITE or TRIM of the same unit
+     - The relocation commits by compare-and-swap against the map entry it read.
+       A host update that lands first makes the CAS fail, so the host always
+       wins and the relocated copy stays invalid.
+   * - Journal records
+     - Records get consecutive sequences in the order of their map operations
+       on any one map entry. JRNL_DURABLE advances only over a run of journal
+       units that have all been programmed, even when later units finish
+       earlier on other dies.
+   * - Erase of a superblock
+     - A superblock is erased only when its count is zero, every host read in
+       flight when it reached zero has finished, every relocation issued from
+       it has committed or failed, no program into it is outstanding, and the
+       durable pointer has passed the sequence at which it reached zero.
+   * - Die tags
+     - A tag is reused only after the response handshake of its operation.
+   * - Command tags
+     - An internal command slot is reused only after its completion entry has
+       been written. CIDs are yours and are not checked for uniqueness.
+
+The first rule uses the partition and the range [LBA, LBA + UNITS). A READ never
+waits for an overlapping WRITE, and a READ never holds back a WRITE.
+
+
+Reset
+=====
+
+A reset is equal to a power cut: every register returns to its reset value, all
+commands in flight are lost without completion, and DRAM contents are not
+trusted. While ``rst_ni`` is low no port accepts a transfer: every ready and
+valid output of ``mw_top`` is low. The ready outputs rise one clock edge after
+the reset is released, so an access presented in the first cycle after reset is
+accepted at the second clock edge and completes normally.
+
+Because every pending response would arrive for a tag or ID that the block no
+longer holds, you must reset the channel controllers (as a cut) and the DRAM
+slave's outstanding transactions together with ``mw_top``. A response that
+arrives after a reset for a request issued before it is a protocol error.
+
+Power fail
+----------
+
+When the synchronized ``pwr_fail_i`` rises, the block sets IRQ_STATUS.POWER_FAIL,
+stops fetching descriptors, stops dispatching queued work to the die ports and
+stops the map update pipeline at the next unit boundary. Commands in flight are
+not completed. The flush of the journal ring through the power-fail slots is not
+built yet, so only records that were durable before the warning survive, and
+the block waits for the reset that follows the cut.
+
+
+Garbage collection and wear
+===========================
+
+This section fixes the rules so that a reference model can predict every
+victim. GC and wear leveling are not built yet. Superblock states and counts
+are visible through the superblock window.
+
+Victim selection
+----------------
+
+GC of a partition runs while its free count (PART_FREE) is at or below
+GC_START. A victim, once chosen, is collected completely. A RETIRING superblock
+of the partition is always chosen first, the lowest index among them. Otherwise
+the partition's GC_POLICY applies, over CLOSED superblocks of the partition
+only. A superblock becomes a victim only when no program into it is
+outstanding.
+
+**Greedy.** Each CLOSED superblock sits in bucket ``min(31, count >>
+BUCKET_SHIFT)`` of its partition. It is inserted at the tail of its bucket when
+it becomes CLOSED and whenever a count change moves it to a different bucket. A
+count change that keeps the bucket does not move it. The victim is the head of
+the lowest non-empty bucket.
+
+**Cost-benefit.** A scan pass reads the table four entries a cycle from index
+0 upward and latches the 48-bit write sequence W at the start of the pass. For
+each CLOSED superblock of the partition, with count c and capacity C:
+
+.. code-block:: text
+
+   u8    = min(255, floor(256 * c / C))
+   age   = min(2^24 - 1, W - close_seq)
+   T[0]  = 65535
+   T[u]  = floor(128 * (256 - u) / u)          for u = 1 .. 255
+   score = age * T[u8]
+
+T is a 256-entry constant table of (1 − u)/2u scaled by 256. The highest score
+wins and ties go to the lowest index. A model predicts the victim exactly when
+counts do not change during the pass.
+
+Wear leveling
+-------------
+
+When the difference between the highest and the lowest erase count of a
+partition's non-BAD superblocks exceeds WL_THRESHOLD, wear leveling nominates
+the CLOSED superblock with the lowest erase count (lowest index on ties). A
+nominated superblock is collected after any RETIRING one and before the
+policy's choice.
+
+Pacing
+------
+
+When a victim is selected, its valid count V and invalid count
+I = capacity − V are latched. The partition keeps a debt D, zero when GC
+starts. Each host unit placed adds V, and each GC copy subtracts I, with D
+clamped at zero. With F the free count, host units wait while
+
+.. code-block:: text
+
+   D > PACE_LIMIT * (F - GC_RESERVE)      (limit 0 when F <= GC_RESERVE)
+
+Pacing is not built yet, so host units never wait for debt in this release.
+
+When no progress is possible at all (no free superblock and no reclaimable
+victim), write units complete with NO_SPACE and reads carry on.
+
+
+Recovery rules
+==============
+
+Checkpoint, power-fail flush, mount and reconstruction are not built yet. The
+rules below were adopted after the second plan review and bind those parts when
+they are built.
+
+1. A superblock becomes a victim only when no program into it is outstanding.
+2. The checkpoint label J is latched before the CLEAN of a map or bitmap
+   segment, at a point where every record up to J has finished its map and
+   bitmap operations.
+3. A data superblock's first program waits until the durable pointer has
+   passed its SB_OPEN record. This part is built.
+4. A checkpoint item is programmed only after the records of every update that
+   had issued its map operation by the end of the copy are durable.
+5. A GC source unit that cannot be rebuilt is committed as LOST: the map entry
+   gets the lost bit by CAS, with the count, bitmap and journal updates of a
+   relocation. A READ of the unit returns MEDIA_ERROR until the unit is
+   overwritten or trimmed.
+6. The valid units of an unfinished row are relocated during mount before host
+   commands are accepted. While a row is open, a reconstruction in it uses the
+   row's accumulator.
+
+Mount will read the metadata units' OOB to find the newest intact copy of each
+checkpoint item, replay the journal from the oldest item's J up to the first
+gap, move each SEQ_APPEND write pointer past the map index of every replayed
+host record, scan the OOB of every open superblock and close it. A replayed
+record applies to an item only when its sequence is above that item's J.
+
+
+Targets and how they are measured
+=================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 20 52
+
+   * - Target
+     - Figure
+     - Measurement
+   * - Update pipeline
+     - one unit per 16 cycles
+     - Cycles between successive map-update completions over a run of at least
+       1,000 host units at a map-cache hit rate of 90% or more, with the die
+       model fast enough not to limit it.
+   * - Host read latency
+     - 10 cycles
+     - From the cycle in which the last beat of the READ's descriptor is
+       accepted on ``m_axi`` to the cycle in which its first READ header is
+       valid on the die port, for a unit whose map entry is cached and whose
+       die's read slot is free.
+   * - Free-space wait
+     - 2,000 cycles
+     - At 7% OP under uniform random 4 KiB writes with GC running, the longest
+       time a host unit waits at the allocator for pacing debt or a free
+       superblock.
+   * - Power fail
+     - 64,000 cycles
+     - From the rising edge of ``pwr_fail_i`` with a full journal ring to the
+       handshake of the last unit of the last power-fail program on the die
+       ports.
+   * - Recovery
+     - every flushed write
+     - After a cut at any cycle and a mount, every WRITE covered by a
+       completed FLUSH reads back its data.

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/mw_pkg.sv
+rtl/mw_csr_cap.sv
+rtl/mw_csr.sv
+dv/unit/csr/tb_csr.sv
