@@ -79,10 +79,7 @@ module mw_alloc
   `include "mw_assert.svh"
 
   localparam int unsigned KWidth = DieIdWidth;
-  localparam int unsigned SlotUnitWidth = ProgSlotWidth + ProgUnitIdxWidth;
-  localparam int unsigned SlotUnits = NumProgSlots * UnitsPerProgram;
   localparam int unsigned RequeueDepth = 8;
-  localparam int unsigned RequeuePtrWidth = $clog2(RequeueDepth);
   localparam int unsigned SlotShift = $clog2(UnitsPerPlanePage * UnitBytes);
   localparam int unsigned UnitShift = $clog2(UnitBytes);
   localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
@@ -93,11 +90,6 @@ module mw_alloc
     logic [AddrWidth-1:0]   addr;
     oob_t                   oob;
   } unit_src_t;
-
-  typedef struct packed {
-    die_unit_t              unit;
-    logic [OpTagWidth-1:0]  tag;
-  } slot_entry_t;
 
   function automatic logic stream_part(input logic [StreamWidth-1:0] stream);
     return (stream >= StreamWidth'(3)) && (stream != MetaStream);
@@ -212,112 +204,31 @@ module mw_alloc
   );
 
   // ---------------------------------------------------------------------------
-  // Program slots: table, free set, unit RAMs
-  // ---------------------------------------------------------------------------
-
-  logic [NumProgSlots-1:0]                        slot_free_q;
-  logic [NumProgSlots-1:0][StreamWidth-1:0]       st_stream_q;
-  logic [NumProgSlots-1:0][AccWidth-1:0]          st_acc_q;
-  logic [NumProgSlots-1:0]                        st_parity_q;
-  logic [NumProgSlots-1:0]                        st_discard_q;
-  logic [NumProgSlots-1:0][ProgUnitCountWidth-1:0] st_ndata_q;
-  logic [NumProgSlots-1:0][KWidth-1:0]            st_k_q;
-  logic [NumProgSlots-1:0][MaxPlanes-1:0]         st_planes_q;
-  logic [NumProgSlots-1:0][BlockWidth-1:0]        st_block_q;
-  logic [NumProgSlots-1:0][PageWidth-1:0]         st_page_q;
-  logic [NumProgSlots-1:0]                        st_done_q;
-  logic [NumProgSlots-1:0]                        st_fail_q;
-  logic [NumProgSlots-1:0]                        st_retire_q;
-  logic [NumProgSlots-1:0]                        st_src_done_q;
-  logic [NumProgSlots-1:0]                        st_busy_q;
-
-  logic                     slot_avail;
-  logic [ProgSlotWidth-1:0] alloc_slot;
-
-  always_comb begin
-    slot_avail = |slot_free_q;
-    alloc_slot = '0;
-    for (int i = NumProgSlots - 1; i >= 0; i--) begin
-      if (slot_free_q[i]) begin
-        alloc_slot = ProgSlotWidth'(i);
-      end
-    end
-  end
-
-  logic                     ram_we;
-  logic [SlotUnitWidth-1:0] ram_waddr;
-  slot_entry_t              ram_wdata;
-  logic                     ram_re;
-  logic [SlotUnitWidth-1:0] ram_raddr;
-  slot_entry_t              ram_rdata;
-  die_unit_t                die_rdata;
-
-  // The die scheduler owns the read port of one copy, the engines share the other
-  mw_ram_1r1w #(
-    .Depth (SlotUnits),
-    .Width ($bits(die_unit_t))
-  ) u_die_ram (
-    .clk_i   (clk_i),
-    .we_i    (ram_we),
-    .waddr_i (ram_waddr),
-    .wdata_i (ram_wdata.unit),
-    .re_i    (slot_rd_valid_i),
-    .raddr_i ({slot_rd_i.slot, slot_rd_i.index}),
-    .rdata_o (die_rdata)
-  );
-
-  mw_ram_1r1w #(
-    .Depth (SlotUnits),
-    .Width ($bits(slot_entry_t))
-  ) u_unit_ram (
-    .clk_i   (clk_i),
-    .we_i    (ram_we),
-    .waddr_i (ram_waddr),
-    .wdata_i (ram_wdata),
-    .re_i    (ram_re),
-    .raddr_i (ram_raddr),
-    .rdata_o (ram_rdata)
-  );
-
-  assign slot_rd_data_o = die_rdata;
-
-  // ---------------------------------------------------------------------------
   // Requeue queue for units of failed programs
   // ---------------------------------------------------------------------------
 
-  unit_src_t                  rq_mem_q [RequeueDepth];
-  logic [RequeuePtrWidth-1:0] rq_wr_q;
-  logic [RequeuePtrWidth-1:0] rq_rd_q;
-  logic [RequeuePtrWidth:0]   rq_count_q;
-  logic                       rq_push;
-  logic                       rq_pop;
-  unit_src_t                  rq_push_unit;
-  logic                       rq_full;
+  unit_src_t                           rq_head;
+  logic                                rq_empty;
+  logic                                rq_push;
+  logic                                rq_pop;
+  unit_src_t                           rq_push_unit;
+  logic                                rq_full;
+  logic [$clog2(RequeueDepth + 1)-1:0] unused_rq_count;
 
-  assign rq_full = (rq_count_q == (RequeuePtrWidth + 1)'(RequeueDepth));
-
-  always_ff @(posedge clk_i) begin
-    if (rq_push) begin
-      rq_mem_q[rq_wr_q] <= rq_push_unit;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rq_wr_q    <= '0;
-      rq_rd_q    <= '0;
-      rq_count_q <= '0;
-    end else begin
-      if (rq_push) begin
-        rq_wr_q <= rq_wr_q + 1'b1;
-      end
-      if (rq_pop) begin
-        rq_rd_q <= rq_rd_q + 1'b1;
-      end
-      rq_count_q <= rq_count_q + (RequeuePtrWidth + 1)'(rq_push) -
-                    (RequeuePtrWidth + 1)'(rq_pop);
-    end
-  end
+  mw_fifo #(
+    .T    (unit_src_t),
+    .Depth(RequeueDepth)
+  ) u_requeue (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (rq_push),
+    .data_i (rq_push_unit),
+    .pop_i  (rq_pop),
+    .data_o (rq_head),
+    .empty_o(rq_empty),
+    .full_o (rq_full),
+    .count_o(unused_rq_count)
+  );
 
   // ---------------------------------------------------------------------------
   // Intake: choose one action a cycle
@@ -338,10 +249,10 @@ module mw_alloc
     in_valid = 1'b0;
     in_source = SrcHost;
     in_unit = '0;
-    if (rq_count_q != '0) begin
+    if (!rq_empty) begin
       in_valid = 1'b1;
       in_source = SrcRequeue;
-      in_unit = rq_mem_q[rq_rd_q];
+      in_unit = rq_head;
     end else if (meta_wr_valid_i && cfg_i.enable) begin
       in_valid = 1'b1;
       in_source = SrcMeta;
@@ -368,6 +279,8 @@ module mw_alloc
   logic                  special_empty;
   logic                  special_abandon;
   logic                  fill_write;
+  logic                  slot_avail;
+  logic [ProgSlotWidth-1:0] alloc_slot;
 
   always_comb begin
     special_valid = 1'b0;
@@ -479,7 +392,7 @@ module mw_alloc
   assign rq_pop = in_consume && (in_source == SrcRequeue);
 
   // Unit written at the cursor
-  slot_entry_t intake_entry;
+  alloc_slot_entry_t intake_entry;
   logic [UnitWidth-1:0]  intake_unit;
   logic [PlaneWidth-1:0] intake_plane;
 
@@ -642,218 +555,84 @@ module mw_alloc
   assign done_valid_o = done_valid_q;
 
   // ---------------------------------------------------------------------------
-  // Program issue and parity fill
+  // Program slots, issue and completion
   // ---------------------------------------------------------------------------
 
-  logic                     issue_push;
-  logic [ProgSlotWidth-1:0] push_slot;
-  logic                     issue_read;
-  logic [SlotUnitWidth-1:0] issue_read_addr;
-  logic                     issue_grant;
-  logic                     nosrc;
-  logic [ProgSlotWidth-1:0] nosrc_slot;
-  logic                     fill_discard;
-  logic [ProgSlotWidth-1:0] fill_discard_slot;
-  logic [SlotUnitWidth-1:0] fill_addr;
-  die_unit_t                fill_unit;
+  logic                     slot_claim;
+  logic                     slot_push;
+  logic [ProgSlotWidth-1:0] slot_index;
 
   // A dummy close for an abandoned row takes a fresh slot
-  assign issue_push = prog_push || dummy_close;
-  assign push_slot = dummy_close ? alloc_slot : act_slot;
+  assign slot_claim = (unit_write && !prog_open_q[act_stream]) || empty_push || dummy_close;
+  assign slot_push = prog_push || dummy_close;
+  assign slot_index = dummy_close ? alloc_slot : act_slot;
 
-  mw_alloc_issue u_issue (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .scratch_base_i     (cfg_i.scratch_base),
-    .cell_mode_i        (cfg_i.cell_mode),
-    .push_i             (issue_push),
-    .push_slot_i        (push_slot),
-    .ndata_i            (st_ndata_q),
-    .parity_i           (st_parity_q),
-    .discard_i          (st_discard_q),
-    .acc_i              (st_acc_q),
-    .k_i                (st_k_q),
-    .planes_i           (st_planes_q),
-    .block_i            (st_block_q),
-    .page_i             (st_page_q),
-    .nosrc_o            (nosrc),
-    .nosrc_slot_o       (nosrc_slot),
-    .discard_o          (fill_discard),
-    .discard_slot_o     (fill_discard_slot),
-    .read_o             (issue_read),
-    .read_addr_o        (issue_read_addr),
-    .read_grant_i       (issue_grant),
-    .read_unit_i        (ram_rdata.unit),
-    .fill_write_o       (fill_write),
-    .fill_addr_o        (fill_addr),
-    .fill_unit_o        (fill_unit),
-    .par_src_o          (par_src_o),
-    .par_src_valid_o    (par_src_valid_o),
-    .par_src_ready_i    (par_src_ready_i),
-    .par_close_o        (par_close_o),
-    .par_close_valid_o  (par_close_valid_o),
-    .par_close_ready_i  (par_close_ready_i),
-    .close_done_i       (par_close_done_i),
-    .close_done_valid_i (par_close_done_valid_i),
-    .prog_o             (prog_o),
-    .prog_valid_o       (prog_valid_o),
-    .prog_ready_i       (prog_ready_i)
+  mw_alloc_slots u_slots (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .scratch_base_i         (cfg_i.scratch_base),
+    .cell_mode_i            (cfg_i.cell_mode),
+    .avail_o                (slot_avail),
+    .free_slot_o            (alloc_slot),
+    .claim_i                (slot_claim),
+    .push_i                 (slot_push),
+    .slot_i                 (slot_index),
+    .claim_stream_i         (act_stream),
+    .claim_acc_i            (acc_q[act_stream]),
+    .claim_parity_i         (act_is_last || dummy_close),
+    .claim_discard_i        (dummy_close),
+    .claim_k_i              (act_k),
+    .claim_planes_i         (act_planes),
+    .claim_block_i          (cur_sb_q[act_stream]),
+    .claim_page_i           (cur_page_q[act_stream]),
+    .place_i                (place),
+    .place_slot_i           (act_slot),
+    .place_count_i          (act_j + 1'b1),
+    .unit_write_i           (unit_write),
+    .unit_addr_i            ({act_slot, act_j[ProgUnitIdxWidth-1:0]}),
+    .unit_entry_i           (intake_entry),
+    .fill_write_o           (fill_write),
+    .fail_i                 (abandon && abandon_current && prog_open_q[act_stream]),
+    .fail_slot_i            (prog_slot_q[act_stream]),
+    .prog_o                 (prog_o),
+    .prog_valid_o           (prog_valid_o),
+    .prog_ready_i           (prog_ready_i),
+    .prog_done_i            (prog_done_i),
+    .prog_done_valid_i      (prog_done_valid_i),
+    .slot_rd_i              (slot_rd_i),
+    .slot_rd_valid_i        (slot_rd_valid_i),
+    .slot_rd_data_o         (slot_rd_data_o),
+    .par_src_o              (par_src_o),
+    .par_src_valid_o        (par_src_valid_o),
+    .par_src_ready_i        (par_src_ready_i),
+    .par_src_done_valid_i   (par_src_done_valid_i),
+    .par_src_done_slot_i    (par_src_done_slot_i),
+    .par_close_o            (par_close_o),
+    .par_close_valid_o      (par_close_valid_o),
+    .par_close_ready_i      (par_close_ready_i),
+    .par_close_done_i       (par_close_done_i),
+    .par_close_done_valid_i (par_close_done_valid_i),
+    .abandon_i              (abandon_q),
+    .retire_o               (drain_retire_go),
+    .retire_stream_o        (drain_stream),
+    .retire_sb_o            (drain_retire_sb),
+    .rq_push_o              (rq_push),
+    .rq_stream_o            (rq_push_unit.stream),
+    .rq_tag_o               (rq_push_unit.tag),
+    .rq_addr_o              (rq_push_unit.addr),
+    .rq_oob_o               (rq_push_unit.oob),
+    .rq_full_i              (rq_full),
+    .upd_req_o              (upd_req_o),
+    .upd_req_valid_o        (upd_req_valid_o),
+    .upd_req_ready_i        (upd_req_ready_i),
+    .meta_done_o            (meta_done_o),
+    .meta_done_valid_o      (meta_done_valid_o)
   );
-
-  // Unit RAM write port: parity fill first, then the intake
-  always_comb begin
-    ram_we = fill_write || unit_write;
-    if (fill_write) begin
-      ram_waddr = fill_addr;
-      ram_wdata.unit = fill_unit;
-      ram_wdata.tag = '0;
-    end else begin
-      ram_waddr = {act_slot, act_j[ProgUnitIdxWidth-1:0]};
-      ram_wdata = intake_entry;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Completion: map updates, metadata completions, requeue after a failure
-  // ---------------------------------------------------------------------------
-
-  logic                     drain_read;
-  logic [SlotUnitWidth-1:0] drain_read_addr;
-  logic                     drain_pick;
-  logic [ProgSlotWidth-1:0] drain_pick_slot;
-  logic                     drain_free;
-  logic [ProgSlotWidth-1:0] drain_free_slot;
-
-  mw_alloc_drain u_drain (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .free_i            (slot_free_q),
-    .done_i            (st_done_q),
-    .src_done_i        (st_src_done_q),
-    .busy_i            (st_busy_q),
-    .fail_i            (st_fail_q),
-    .retire_i          (st_retire_q),
-    .ndata_i           (st_ndata_q),
-    .stream_i          (st_stream_q),
-    .block_i           (st_block_q),
-    .page_i            (st_page_q),
-    .k_i               (st_k_q),
-    .pick_o            (drain_pick),
-    .pick_slot_o       (drain_pick_slot),
-    .free_o            (drain_free),
-    .free_slot_o       (drain_free_slot),
-    .abandon_i         (abandon_q),
-    .retire_o          (drain_retire_go),
-    .retire_stream_o   (drain_stream),
-    .retire_sb_o       (drain_retire_sb),
-    .read_o            (drain_read),
-    .read_addr_o       (drain_read_addr),
-    .read_unit_i       (ram_rdata.unit),
-    .read_tag_i        (ram_rdata.tag),
-    .rq_push_o         (rq_push),
-    .rq_stream_o       (rq_push_unit.stream),
-    .rq_tag_o          (rq_push_unit.tag),
-    .rq_addr_o         (rq_push_unit.addr),
-    .rq_oob_o          (rq_push_unit.oob),
-    .rq_full_i         (rq_full),
-    .upd_req_o         (upd_req_o),
-    .upd_req_valid_o   (upd_req_valid_o),
-    .upd_req_ready_i   (upd_req_ready_i),
-    .meta_done_o       (meta_done_o),
-    .meta_done_valid_o (meta_done_valid_o)
-  );
-
-  // Unit RAM read port: completion first
-  assign issue_grant = !drain_read;
-  assign ram_re = drain_read || issue_read;
-  assign ram_raddr = drain_read ? drain_read_addr : issue_read_addr;
-
-  // ---------------------------------------------------------------------------
-  // Slot table
-  // ---------------------------------------------------------------------------
-
-  logic slot_open;
-  assign slot_open = (unit_write && !prog_open_q[act_stream]) || empty_push || dummy_close;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_free_q   <= '1;
-      st_stream_q   <= '0;
-      st_acc_q      <= '0;
-      st_parity_q   <= '0;
-      st_discard_q  <= '0;
-      st_ndata_q    <= '0;
-      st_k_q        <= '0;
-      st_planes_q   <= '0;
-      st_block_q    <= '0;
-      st_page_q     <= '0;
-      st_done_q     <= '0;
-      st_fail_q     <= '0;
-      st_retire_q   <= '0;
-      st_src_done_q <= '0;
-      st_busy_q     <= '0;
-    end else begin
-      // Open a program, a parity-only program or a dummy close
-      if (slot_open) begin
-        slot_free_q[push_slot]   <= 1'b0;
-        st_stream_q[push_slot]   <= act_stream;
-        st_acc_q[push_slot]      <= acc_q[act_stream];
-        st_parity_q[push_slot]   <= act_is_last || dummy_close;
-        st_discard_q[push_slot]  <= dummy_close;
-        st_ndata_q[push_slot]    <= '0;
-        st_k_q[push_slot]        <= act_k;
-        st_planes_q[push_slot]   <= act_planes;
-        st_block_q[push_slot]    <= cur_sb_q[act_stream];
-        st_page_q[push_slot]     <= cur_page_q[act_stream];
-        st_done_q[push_slot]     <= 1'b0;
-        st_fail_q[push_slot]     <= 1'b0;
-        st_retire_q[push_slot]   <= 1'b0;
-        st_src_done_q[push_slot] <= 1'b0;
-        st_busy_q[push_slot]     <= 1'b0;
-      end
-      if (place) begin
-        st_ndata_q[act_slot] <= act_j + 1'b1;
-      end
-
-      // Units of a program still assembling go back to the stream
-      if (abandon && abandon_current && prog_open_q[act_stream]) begin
-        st_done_q[prog_slot_q[act_stream]]     <= 1'b1;
-        st_fail_q[prog_slot_q[act_stream]]     <= 1'b1;
-        st_src_done_q[prog_slot_q[act_stream]] <= 1'b1;
-      end
-
-      // Programs without sources complete their parity step at once
-      if (nosrc) begin
-        st_src_done_q[nosrc_slot] <= 1'b1;
-      end
-      if (par_src_done_valid_i) begin
-        st_src_done_q[par_src_done_slot_i] <= 1'b1;
-      end
-      if (prog_done_valid_i) begin
-        st_done_q[prog_done_i.slot]   <= 1'b1;
-        st_fail_q[prog_done_i.slot]   <= (prog_done_i.status != DieOk);
-        st_retire_q[prog_done_i.slot] <= (prog_done_i.status != DieOk);
-      end
-
-      if (drain_pick) begin
-        st_busy_q[drain_pick_slot] <= 1'b1;
-      end
-      if (drain_free) begin
-        slot_free_q[drain_free_slot] <= 1'b1;
-      end
-      if (fill_discard) begin
-        slot_free_q[fill_discard_slot] <= 1'b1;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `MW_ASSERT(a_slot_alloc_free, slot_open |-> slot_free_q[push_slot])
-  `MW_ASSERT(a_prog_done_busy, prog_done_valid_i |-> !slot_free_q[prog_done_i.slot])
-  `MW_ASSERT(a_src_done_busy, par_src_done_valid_i |-> !slot_free_q[par_src_done_slot_i])
   `MW_ASSERT(a_place_in_geometry, unit_write |-> (act_planes != '0) && (act_j < act_cap))
   `MW_ASSERT(a_one_open, !(dummy_close && (prog_push || unit_write)))
   `MW_COVER(c_pad, pad)

@@ -78,26 +78,6 @@ module mw_blk
     logic [WriteSeqWidth-1:0]   close_seq;
   } cold_t;
 
-  // Which list an entry sits in
-  typedef struct packed {
-    logic                   bucket_list;  // 0: free list
-    logic                   part;
-    logic [BucketWidth-1:0] bucket;
-  } list_t;
-
-  typedef struct packed {
-    list_t              list;
-    logic [SbWidth-1:0] sb;
-  } prev_t;
-
-  typedef struct packed {
-    logic               remove;
-    logic               insert;
-    list_t              target;
-    logic               from_bucket;  // expected kind of the list left
-    logic [SbWidth-1:0] sb;
-  } list_op_t;
-
   // Scan copy of the hot word
   typedef struct packed {
     logic [ValidCountWidth-1:0] count;
@@ -108,7 +88,6 @@ module mw_blk
   localparam int unsigned HotWidth = $bits(hot_t);
   localparam int unsigned ScanCopyWidth = $bits(scan_t);
   localparam int unsigned ColdWidth = $bits(cold_t);
-  localparam int unsigned PrevWidth = $bits(prev_t);
 
   function automatic logic [BucketWidth-1:0] bucket_of(input logic [ValidCountWidth-1:0] count,
                                                        input logic [4:0] shift);
@@ -200,61 +179,6 @@ module mw_blk
     );
   end
 
-  // Links, one list per entry at most
-  logic                prev_we;
-  logic  [SbWidth-1:0] prev_waddr;
-  prev_t               prev_wdata;
-  logic                next_we;
-  logic  [SbWidth-1:0] next_waddr;
-  logic  [SbWidth-1:0] next_wdata;
-  logic                link_re;
-  logic  [SbWidth-1:0] link_raddr;
-  prev_t               prev_rdata;
-  logic  [SbWidth-1:0] next_rdata;
-
-  mw_ram_1r1w #(
-    .Depth(MaxSuperblocks),
-    .Width(PrevWidth)
-  ) u_prev (
-    .clk_i  (clk_i),
-    .we_i   (prev_we),
-    .waddr_i(prev_waddr),
-    .wdata_i(prev_wdata),
-    .re_i   (link_re),
-    .raddr_i(link_raddr),
-    .rdata_o(prev_rdata)
-  );
-
-  mw_ram_1r1w #(
-    .Depth(MaxSuperblocks),
-    .Width(SbWidth)
-  ) u_next (
-    .clk_i  (clk_i),
-    .we_i   (next_we),
-    .waddr_i(next_waddr),
-    .wdata_i(next_wdata),
-    .re_i   (link_re),
-    .raddr_i(link_raddr),
-    .rdata_o(next_rdata)
-  );
-
-  // ---------------------------------------------------------------------------
-  // List heads, tails and masks
-  // ---------------------------------------------------------------------------
-
-  logic [1:0][NumBuckets-1:0][SbWidth-1:0] bucket_head_q;
-  logic [1:0][NumBuckets-1:0][SbWidth-1:0] bucket_tail_q;
-  logic [1:0][NumBuckets-1:0]              bucket_mask_q;
-  logic [1:0][   SbWidth-1:0]              free_head_q;
-  logic [1:0][   SbWidth-1:0]              free_tail_q;
-  logic [1:0][     SbWidth:0]              free_count_q;
-
-  function automatic logic [SbWidth-1:0] head_of(
-      input list_t list, input logic [1:0][NumBuckets-1:0][SbWidth-1:0] bucket_head,
-      input logic [1:0][SbWidth-1:0] free_head);
-    return list.bucket_list ? bucket_head[list.part][list.bucket] : free_head[list.part];
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Serialized operations: set, free pop, victim query
   // ---------------------------------------------------------------------------
@@ -321,7 +245,7 @@ module mw_blk
 
   logic     [ ListCountWidth-1:0] list_count;
   logic                           list_push;
-  list_op_t                       list_push_op;
+  blk_list_op_t                   list_push_op;
   logic                           list_busy;
 
   assign cnt_ready_o = !sweep_q && (op_state_q == OpIdle) && !pend_q &&
@@ -383,7 +307,7 @@ module mw_blk
   cold_t set_new_cold;
   logic set_remove;
   logic set_insert;
-  list_t set_target;
+  blk_list_t set_target;
 
   always_comb begin
     logic in_meta;
@@ -443,7 +367,8 @@ module mw_blk
   logic                   pop_empty;
   logic                   victim_part;
   logic                   victim_empty;
-  logic [BucketWidth-1:0] victim_bucket;
+  logic [SbWidth-1:0]     pop_head;
+  logic [SbWidth-1:0]     victim_head;
 
   assign drained      = !c1_valid_q && !c2_valid_q && (list_count == '0) && !list_busy;
   assign op_apply     = (op_state_q == OpApply);
@@ -451,19 +376,7 @@ module mw_blk
   assign pop_apply    = op_apply && (op_sel_q == SerialWidth'(SerialPop));
   assign victim_apply = op_apply && (op_sel_q == SerialWidth'(SerialVictim));
   assign pop_part     = free_req_part_i;
-  assign pop_empty    = (free_count_q[pop_part] == '0);
   assign victim_part  = victim_req_part_i;
-  assign victim_empty = (bucket_mask_q[victim_part] == '0);
-
-  // Find the lowest non-empty bucket
-  always_comb begin
-    victim_bucket = '0;
-    for (int k = NumBuckets - 1; k >= 0; k--) begin
-      if (bucket_mask_q[victim_part][k]) begin
-        victim_bucket = BucketWidth'(k);
-      end
-    end
-  end
 
   for (genvar s = 0; s < NumSetSources; s++) begin : g_set_ready
     assign set_ready_o[s] = set_apply && (op_sel_q == SerialWidth'(s));
@@ -509,13 +422,13 @@ module mw_blk
 
       free_rsp_valid_o <= pop_apply;
       if (pop_apply) begin
-        free_rsp_sb_o    <= free_head_q[pop_part];
+        free_rsp_sb_o    <= pop_head;
         free_rsp_empty_o <= pop_empty;
       end
 
       victim_rsp_valid_o <= victim_apply;
       if (victim_apply) begin
-        victim_rsp_sb_o    <= bucket_head_q[victim_part][victim_bucket];
+        victim_rsp_sb_o    <= victim_head;
         victim_rsp_empty_o <= victim_empty;
       end
     end
@@ -544,8 +457,8 @@ module mw_blk
       hot_waddr = op_set.sb[SbWidth-1:BankWidth];
       hot_wdata = set_new_hot;
     end else if (pop_write) begin
-      hot_we[free_head_q[pop_part][BankWidth-1:0]] = 1'b1;
-      hot_waddr = free_head_q[pop_part][SbWidth-1:BankWidth];
+      hot_we[pop_head[BankWidth-1:0]] = 1'b1;
+      hot_waddr = pop_head[SbWidth-1:BankWidth];
       hot_wdata = '{count: '0, state: SbFree, part: pop_part, listed: 1'b0};
     end
   end
@@ -580,21 +493,8 @@ module mw_blk
   end
 
   // ---------------------------------------------------------------------------
-  // List engine
+  // List operations
   // ---------------------------------------------------------------------------
-
-  typedef enum logic [1:0] {
-    ListIdle,
-    ListUnlink,
-    ListInsert
-  } list_state_e;
-
-  list_state_e list_state_q;
-  list_op_t    list_op_q;
-  list_op_t    list_head;
-  logic        list_empty;
-  logic        list_full;
-  logic        list_pop;
 
   assign list_push = c2_move || (set_apply && (set_remove || set_insert)) || pop_write;
 
@@ -616,153 +516,27 @@ module mw_blk
       list_push_op.sb          = op_set.sb;
     end else begin
       list_push_op.remove = 1'b1;
-      list_push_op.sb     = free_head_q[pop_part];
+      list_push_op.sb     = pop_head;
     end
   end
 
-  mw_upd_fifo #(
-    .T    (list_op_t),
+  mw_blk_lists #(
     .Depth(ListDepth)
-  ) u_list_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (list_push),
-    .data_i (list_push_op),
-    .pop_i  (list_pop),
-    .head_o (list_head),
-    .empty_o(list_empty),
-    .full_o (list_full),
-    .count_o(list_count)
+  ) u_lists (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .op_valid_i    (list_push),
+    .op_i          (list_push_op),
+    .count_o       (list_count),
+    .busy_o        (list_busy),
+    .free_part_i   (pop_part),
+    .free_head_o   (pop_head),
+    .free_empty_o  (pop_empty),
+    .free_count_o  (free_count_o),
+    .victim_part_i (victim_part),
+    .victim_head_o (victim_head),
+    .victim_empty_o(victim_empty)
   );
-
-  assign list_pop  = (list_state_q == ListIdle) && !list_empty;
-  assign list_busy = (list_state_q != ListIdle);
-
-  // Decode the operation in flight
-  list_t               insert_target;
-  logic  [SbWidth-1:0] insert_sb;
-  list_t               unlink_list;
-  logic                unlink_is_head;
-  logic                unlink_is_tail;
-  logic                do_insert;
-  logic                do_unlink;
-  logic  [SbWidth-1:0] insert_tail;
-  logic                insert_empty;
-
-  assign do_unlink = (list_state_q == ListUnlink);
-  assign do_insert = (list_state_q == ListInsert) ||
-                     (list_pop && !list_head.remove && list_head.insert);
-  assign insert_target = (list_state_q == ListInsert) ? list_op_q.target : list_head.target;
-  assign insert_sb = (list_state_q == ListInsert) ? list_op_q.sb : list_head.sb;
-
-  always_comb begin
-    unlink_list = prev_rdata.list;
-    unlink_is_head = (head_of(unlink_list, bucket_head_q, free_head_q) == list_op_q.sb);
-    unlink_is_tail = (unlink_list.bucket_list ?
-                      bucket_tail_q[unlink_list.part][unlink_list.bucket] :
-                      free_tail_q[unlink_list.part]) == list_op_q.sb;
-    insert_tail    = insert_target.bucket_list ?
-                     bucket_tail_q[insert_target.part][insert_target.bucket] :
-                     free_tail_q[insert_target.part];
-    insert_empty   = insert_target.bucket_list ?
-                     !bucket_mask_q[insert_target.part][insert_target.bucket] :
-                     (free_count_q[insert_target.part] == '0);
-  end
-
-  // Drive link reads and writes
-  always_comb begin
-    link_re    = list_pop && list_head.remove;
-    link_raddr = list_head.sb;
-    prev_we    = 1'b0;
-    prev_waddr = next_rdata;
-    prev_wdata = '{list: unlink_list, sb: prev_rdata.sb};
-    next_we    = 1'b0;
-    next_waddr = prev_rdata.sb;
-    next_wdata = next_rdata;
-    if (do_unlink) begin
-      prev_we = !unlink_is_tail;
-      next_we = !unlink_is_head;
-    end else if (do_insert) begin
-      prev_we    = 1'b1;
-      prev_waddr = insert_sb;
-      prev_wdata = '{list: insert_target, sb: insert_tail};
-      next_we    = !insert_empty;
-      next_waddr = insert_tail;
-      next_wdata = insert_sb;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_state_q  <= ListIdle;
-      list_op_q     <= '0;
-      bucket_head_q <= '0;
-      bucket_tail_q <= '0;
-      bucket_mask_q <= '0;
-      free_head_q   <= '0;
-      free_tail_q   <= '0;
-      free_count_q  <= '0;
-    end else begin
-      unique case (list_state_q)
-        ListIdle: begin
-          if (list_pop) begin
-            list_op_q <= list_head;
-            if (list_head.remove) begin
-              list_state_q <= ListUnlink;
-            end
-          end
-        end
-        ListUnlink: begin
-          list_state_q <= list_op_q.insert ? ListInsert : ListIdle;
-        end
-        default: begin
-          list_state_q <= ListIdle;
-        end
-      endcase
-
-      // Unlink from the list recorded with the entry
-      if (do_unlink) begin
-        if (unlink_list.bucket_list) begin
-          if (unlink_is_head) begin
-            bucket_head_q[unlink_list.part][unlink_list.bucket] <= next_rdata;
-          end
-          if (unlink_is_tail) begin
-            bucket_tail_q[unlink_list.part][unlink_list.bucket] <= prev_rdata.sb;
-          end
-          if (unlink_is_head && unlink_is_tail) begin
-            bucket_mask_q[unlink_list.part][unlink_list.bucket] <= 1'b0;
-          end
-        end else begin
-          if (unlink_is_head) begin
-            free_head_q[unlink_list.part] <= next_rdata;
-          end
-          if (unlink_is_tail) begin
-            free_tail_q[unlink_list.part] <= prev_rdata.sb;
-          end
-          free_count_q[unlink_list.part] <= free_count_q[unlink_list.part] - 1'b1;
-        end
-      end
-
-      // Insert at the tail
-      if (do_insert) begin
-        if (insert_target.bucket_list) begin
-          if (insert_empty) begin
-            bucket_head_q[insert_target.part][insert_target.bucket] <= insert_sb;
-          end
-          bucket_tail_q[insert_target.part][insert_target.bucket] <= insert_sb;
-          bucket_mask_q[insert_target.part][insert_target.bucket] <= 1'b1;
-        end else begin
-          if (insert_empty) begin
-            free_head_q[insert_target.part] <= insert_sb;
-          end
-          free_tail_q[insert_target.part]  <= insert_sb;
-          free_count_q[insert_target.part] <= free_count_q[insert_target.part] + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign free_count_o = free_count_q;
 
   // ---------------------------------------------------------------------------
   // Scan and info reads
@@ -915,17 +689,6 @@ module mw_blk
   `MW_ASSERT(a_count_no_overflow, c1_valid_q && c1_q.inc |-> (c1_old.count != '1))
   `MW_ASSERT(a_count_live_state, c1_valid_q |-> (c1_old.state != SbFree) && (c1_old.state != SbBad))
   `MW_ASSERT(a_one_hot_writer, $onehot0({c1_valid_q, set_apply, pop_write}))
-  `MW_ASSERT(a_list_fifo_room, list_push |-> !list_full)
-  `MW_ASSERT(
-      a_unlink_listed,
-      do_unlink |-> (unlink_list.bucket_list ? bucket_mask_q[unlink_list.part][unlink_list.bucket] : (free_count_q[unlink_list.part] != '0)))
-  `MW_ASSERT(a_unlink_kind,
-             do_unlink |-> list_op_q.remove && (unlink_list.bucket_list == list_op_q.from_bucket))
-  `MW_ASSERT(a_unlink_single,
-             do_unlink && unlink_is_head && !unlink_is_tail |-> (next_rdata != list_op_q.sb))
-  `MW_ASSERT(a_free_one_entry, (free_count_q[0] == 1) |-> (free_head_q[0] == free_tail_q[0]))
-  `MW_ASSERT(a_free_one_entry_1, (free_count_q[1] == 1) |-> (free_head_q[1] == free_tail_q[1]))
-  `MW_ASSERT(a_free_bound, (free_count_q[0] + free_count_q[1]) <= (SbWidth + 1)'(MaxSuperblocks))
   `MW_ASSERT(a_info_single, info_req_valid_i |-> !info_pend_q || info_go)
   `MW_ASSERT(a_serial_stable, (op_state_q != OpIdle) |-> serial_valid[op_sel_q])
   `MW_ASSERT_KNOWN(a_cnt_ready_known, cnt_ready_o)

@@ -60,9 +60,6 @@ module mw_die_chan
   `include "mw_assert.svh"
 
   localparam int unsigned Dies = MaxDiesPerCh;
-  localparam int unsigned JobDepth = 2 * Dies;
-  localparam int unsigned UnitFifoDepth = 4;
-  localparam int unsigned BeatCountWidth = $clog2(UnitFifoDepth + 1);
 
   // Tag = {kind, die}, so a tag is busy exactly while its die holds that kind
   localparam logic [1:0] KindRead = 2'd0;
@@ -77,20 +74,6 @@ module mw_die_chan
     cell_mode_e                    cell_mode;
     logic [ProgUnitCountWidth-1:0] count;
   } pe_entry_t;
-
-  typedef struct packed {
-    logic                          read;
-    logic [DieWidth-1:0]           die;
-    logic [UnitsPerPlanePage-1:0]  mask;
-    logic [ProgSlotWidth-1:0]      slot;
-    logic [ProgUnitCountWidth-1:0] count;
-  } job_t;
-
-  typedef struct packed {
-    logic      last;
-    logic      parity;
-    die_unit_t unit;
-  } beat_t;
 
   typedef struct packed {
     logic                  erase;
@@ -179,6 +162,7 @@ module mw_die_chan
   logic [Dies-1:0] pe_push;
   logic [Dies-1:0] pe_pop;
   logic [Dies-1:0] pe_valid;
+  logic [Dies-1:0] pe_empty;
   pe_entry_t [Dies-1:0] pe_head;
   logic [Dies-1:0] pe_busy_q;
 
@@ -212,8 +196,8 @@ module mw_die_chan
     assign erase_here = erase_push_i && (erase_push_req_i.die == DieWidth'(d));
     assign pe_push[d] = prog_here || erase_here;
 
-    mw_die_fifo #(
-      .Width ($bits(pe_entry_t)),
+    mw_fifo #(
+      .T     (pe_entry_t),
       .Depth (ProgDepth)
     ) u_fifo (
       .clk_i   (clk_i),
@@ -222,13 +206,15 @@ module mw_die_chan
       .data_i  (prog_here ? prog_entry : erase_entry),
       .pop_i   (pe_pop[d]),
       .data_o  (pe_head[d]),
-      .valid_o (pe_valid[d]),
+      .empty_o (pe_empty[d]),
       .full_o  (pe_full_o[d]),
       .count_o (unused_count)
     );
 
     `MW_ASSERT(a_one_push, !(prog_here && erase_here))
   end
+
+  assign pe_valid = ~pe_empty;
 
   // ---------------------------------------------------------------------------
   // Program staging: pop a die's next operation and fetch its first unit
@@ -310,7 +296,7 @@ module mw_die_chan
 
   logic hdr_valid_q;
   die_req_t hdr_q;
-  job_t hdr_job_q;
+  die_job_t hdr_job_q;
   logic hdr_job_valid_q;
   logic hdr_free;
   logic hdr_fire;
@@ -319,8 +305,8 @@ module mw_die_chan
   logic read_load;
   die_req_t read_hdr;
   die_req_t pe_hdr;
-  job_t read_job;
-  job_t pe_job;
+  die_job_t read_job;
+  die_job_t pe_job;
   pe_route_t pe_route_q [Dies];
 
   assign hdr_free  = !hdr_valid_q || die_req_ready_i;
@@ -417,140 +403,35 @@ module mw_die_chan
   // Unit channel: jobs in header order, one at a time
   // ---------------------------------------------------------------------------
 
-  job_t job_head;
-  logic job_valid;
-  logic job_full;
-  logic job_pop;
-  logic [$clog2(JobDepth + 1)-1:0] unused_job_count;
+  logic [ProgSlotWidth-1:0] stream_slot;
+  logic [ProgUnitIdxWidth-1:0] stream_index;
 
-  mw_die_fifo #(
-    .Width ($bits(job_t)),
-    .Depth (JobDepth)
-  ) u_jobs (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .push_i  (hdr_fire && hdr_job_valid_q),
-    .data_i  (hdr_job_q),
-    .pop_i   (job_pop),
-    .data_o  (job_head),
-    .valid_o (job_valid),
-    .full_o  (job_full),
-    .count_o (unused_job_count)
+  mw_die_beats u_beats (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .job_push_i        (hdr_fire && hdr_job_valid_q),
+    .job_i             (hdr_job_q),
+    .unit_sel_o        (stream_unit_sel),
+    .read_unit_i       (rd_unit),
+    .slot_req_o        (stream_slot_req),
+    .slot_req_slot_o   (stream_slot),
+    .slot_req_index_o  (stream_index),
+    .slot_gnt_i        (slot_gnt_i),
+    .slot_data_valid_i (slot_data_valid_i),
+    .slot_for_stage_i  (slot_for_stage_q),
+    .slot_data_i       (slot_data_i),
+    .die_unit_o        (die_unit_o),
+    .die_unit_valid_o  (die_unit_valid_o),
+    .die_unit_ready_i  (die_unit_ready_i)
   );
-
-  logic cur_valid_q;
-  job_t cur_q;
-  logic [ProgUnitIdxWidth:0] cur_index_q;
-  logic beat_parity_q;
-  logic fetch_pending_q;
-  logic fetch_last_q;
-  logic [BeatCountWidth-1:0] unit_count;
-  logic unit_room;
-  logic stream_read_beat;
-  logic stream_slot_fire;
-  logic stream_last;
-  logic [UnitsPerPlanePage-1:0] cur_mask_next;
-  logic unit_push;
-  beat_t unit_push_beat;
-  beat_t unit_head;
-  logic unit_valid;
-  logic unit_full;
-  logic unit_pop;
-
-  // One slot is kept for the fetch in flight
-  assign unit_room = (unit_count + BeatCountWidth'(fetch_pending_q)) < BeatCountWidth'(UnitFifoDepth);
-  assign job_pop = !cur_valid_q && job_valid;
-  assign stream_unit_sel = cur_q.mask == '0 ? '0 : lowest_unit(cur_q.mask);
-  assign cur_mask_next = cur_q.mask & ~(UnitsPerPlanePage'(1) << stream_unit_sel);
-  assign stream_read_beat = cur_valid_q && cur_q.read && unit_room;
-  assign stream_slot_req = cur_valid_q && !cur_q.read && unit_room;
-  assign stream_slot_fire = stream_slot_req && slot_gnt_i;
-  assign stream_last = cur_q.read ? (cur_mask_next == '0) :
-                                    (cur_index_q + 1'b1 == (ProgUnitIdxWidth + 1)'(cur_q.count));
-
-  function automatic logic [UnitWidth-1:0] lowest_unit(input logic [UnitsPerPlanePage-1:0] mask);
-    logic [UnitWidth-1:0] index;
-    index = '0;
-    for (int u = UnitsPerPlanePage - 1; u >= 0; u--) begin
-      if (mask[u]) begin
-        index = UnitWidth'(u);
-      end
-    end
-    return index;
-  endfunction
-
-  always_ff @(posedge clk_i) begin
-    if (job_pop) begin
-      cur_q <= job_head;
-    end else if (stream_read_beat) begin
-      cur_q.mask <= cur_mask_next;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_valid_q     <= 1'b0;
-      cur_index_q     <= '0;
-      beat_parity_q   <= 1'b0;
-      fetch_pending_q <= 1'b0;
-      fetch_last_q    <= 1'b0;
-    end else begin
-      fetch_pending_q <= stream_slot_fire;
-      fetch_last_q    <= stream_slot_fire && stream_last;
-      if (job_pop) begin
-        cur_valid_q <= 1'b1;
-        cur_index_q <= (ProgUnitIdxWidth + 1)'(1);
-      end else if (stream_read_beat || stream_slot_fire) begin
-        cur_index_q <= cur_index_q + 1'b1;
-        if (stream_last) begin
-          cur_valid_q <= 1'b0;
-        end
-      end
-      if (unit_push && unit_push_beat.last) begin
-        beat_parity_q <= !beat_parity_q;
-      end
-    end
-  end
-
-  // Beats enter the FIFO straight from the read slot or one cycle after a fetch
-  always_comb begin
-    unit_push = stream_read_beat || (slot_data_valid_i && !slot_for_stage_q);
-    unit_push_beat.parity = beat_parity_q;
-    if (stream_read_beat) begin
-      unit_push_beat.unit = rd_unit[cur_q.die];
-      unit_push_beat.last = stream_last;
-    end else begin
-      unit_push_beat.unit = slot_data_i;
-      unit_push_beat.last = fetch_last_q;
-    end
-  end
-
-  mw_die_fifo #(
-    .Width ($bits(beat_t)),
-    .Depth (UnitFifoDepth)
-  ) u_units (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .push_i  (unit_push),
-    .data_i  (unit_push_beat),
-    .pop_i   (unit_pop),
-    .data_o  (unit_head),
-    .valid_o (unit_valid),
-    .full_o  (unit_full),
-    .count_o (unit_count)
-  );
-
-  assign unit_pop = unit_valid && die_unit_ready_i;
-  assign die_unit_o = unit_head.unit;
-  assign die_unit_valid_o = unit_valid;
 
   // Slot RAM request: the unit stream goes before the staging fetch
   assign slot_req_valid_o = stream_slot_req || stage_slot_req;
   always_comb begin
     slot_req_o = '0;
     if (stream_slot_req) begin
-      slot_req_o.slot  = cur_q.slot;
-      slot_req_o.index = ProgUnitIdxWidth'(cur_index_q);
+      slot_req_o.slot  = stream_slot;
+      slot_req_o.index = stream_index;
     end else begin
       slot_req_o.slot  = ProgSlotWidth'(stage_entry_q.id);
       slot_req_o.index = '0;
@@ -624,9 +505,12 @@ module mw_die_chan
   logic [$clog2(DoneDepth + 1)-1:0] unused_rd_count;
   logic [$clog2(2 + 1)-1:0] unused_prog_count;
   logic [$clog2(2 + 1)-1:0] unused_erase_count;
+  logic rd_done_empty;
+  logic prog_done_empty;
+  logic erase_done_empty;
 
-  mw_die_fifo #(
-    .Width ($bits(rd_done_t)),
+  mw_fifo #(
+    .T     (rd_done_t),
     .Depth (DoneDepth)
   ) u_rd_done (
     .clk_i   (clk_i),
@@ -635,13 +519,13 @@ module mw_die_chan
     .data_i  (rd_done[runit_die]),
     .pop_i   (rd_done_pop_i),
     .data_o  (rd_done_o),
-    .valid_o (rd_done_valid_o),
+    .empty_o (rd_done_empty),
     .full_o  (rd_done_full),
     .count_o (unused_rd_count)
   );
 
-  mw_die_fifo #(
-    .Width ($bits(prog_done_t)),
+  mw_fifo #(
+    .T     (prog_done_t),
     .Depth (2)
   ) u_prog_done (
     .clk_i   (clk_i),
@@ -650,13 +534,13 @@ module mw_die_chan
     .data_i  (prog_done_entry),
     .pop_i   (prog_done_pop_i),
     .data_o  (prog_done_o),
-    .valid_o (prog_done_valid_o),
+    .empty_o (prog_done_empty),
     .full_o  (prog_done_full),
     .count_o (unused_prog_count)
   );
 
-  mw_die_fifo #(
-    .Width ($bits(erase_done_t)),
+  mw_fifo #(
+    .T     (erase_done_t),
     .Depth (2)
   ) u_erase_done (
     .clk_i   (clk_i),
@@ -665,10 +549,14 @@ module mw_die_chan
     .data_i  (erase_done_entry),
     .pop_i   (erase_done_pop_i),
     .data_o  (erase_done_o),
-    .valid_o (erase_done_valid_o),
+    .empty_o (erase_done_empty),
     .full_o  (erase_done_full),
     .count_o (unused_erase_count)
   );
+
+  assign rd_done_valid_o    = !rd_done_empty;
+  assign prog_done_valid_o  = !prog_done_empty;
+  assign erase_done_valid_o = !erase_done_empty;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -676,15 +564,14 @@ module mw_die_chan
 
   logic [2*Dies-1:0] tag_busy_q;
   logic [7:0] beats_owed_q;
-  logic last_beat_q;
-  logic last_parity_q;
+  logic unit_pop;
+
+  assign unit_pop = die_unit_valid_o && die_unit_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_busy_q    <= '0;
       beats_owed_q  <= '0;
-      last_beat_q   <= 1'b1;
-      last_parity_q <= 1'b0;
     end else begin
       if (hdr_fire) begin
         tag_busy_q[hdr_q.tag[DieWidth:0]] <= 1'b1;
@@ -695,10 +582,6 @@ module mw_die_chan
       beats_owed_q <= beats_owed_q +
                       ((hdr_fire && hdr_q.count > 1) ? 8'(hdr_q.count - 1'b1) : 8'd0) -
                       8'(unit_pop);
-      if (unit_pop) begin
-        last_beat_q   <= unit_head.last;
-        last_parity_q <= unit_head.parity;
-      end
     end
   end
 
@@ -713,10 +596,6 @@ module mw_die_chan
   `MW_ASSERT(a_one_read_per_die, !(read_load && rd_busy[read_pick]))
   `MW_ASSERT(a_one_prog_per_die, !(stage_load && pe_busy_q[stage_die_q]))
   `MW_ASSERT(a_units_owed, !(unit_pop && (beats_owed_q == '0)))
-  `MW_ASSERT(a_units_contiguous, !(unit_pop && !last_beat_q && (unit_head.parity != last_parity_q)))
-  `MW_ASSERT(a_job_room, !(hdr_fire && hdr_job_valid_q && job_full && !job_pop))
-  `MW_ASSERT(a_unit_room, !(unit_push && unit_full))
   `MW_ASSERT(a_rd_done_room, !(runit_fire && rd_done_full))
-  `MW_ASSERT(a_slot_data_expected, !(slot_data_valid_i && !slot_for_stage_q && !fetch_pending_q))
 
 endmodule

@@ -519,6 +519,33 @@ package mw_pkg;
     logic                   ok;
   } mapc_rsp_t;
 
+  // Map cache geometry and internal request entry
+  localparam int unsigned MapcSets = 512;
+  localparam int unsigned MapcWays = 4;
+  localparam int unsigned MapcSetWidth = 9;
+  localparam int unsigned MapcWayWidth = 2;
+  localparam int unsigned MapcWordWidth = 3;
+  localparam int unsigned MapcOffsetWidth = 5;
+  localparam int unsigned MapcLineWidth = AddrWidth - MapcOffsetWidth;
+  localparam int unsigned MapcTagWidth = MapcLineWidth - MapcSetWidth;
+  localparam int unsigned MapcLineBits = 256;
+  localparam int unsigned MapcMshrs = 16;
+  localparam int unsigned MapcMshrWidth = 4;
+  localparam int unsigned MapcEntries = 32;
+  localparam int unsigned MapcEntryWidth = 5;
+  localparam int unsigned MapcWbEntries = 16;
+  localparam int unsigned MapcWbWidth = 4;
+  localparam int unsigned MapcClientWidth = 2;
+
+  typedef struct packed {
+    mapc_op_e                   op;
+    logic [MapcIdWidth-1:0]     id;
+    logic [MapcClientWidth-1:0] client;
+    logic [MapcWordWidth-1:0]   word;
+    logic [31:0]                wdata;
+    logic [31:0]                expected;
+  } mapc_entry_t;
+
   // Host read unit to the die scheduler
   typedef enum logic [1:0] {
     RdSrcHost  = 2'd0,
@@ -746,5 +773,39 @@ package mw_pkg;
     diff = a - b;
     return ~diff[JrnlSeqWidth-1];
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Interfaces between submodules of one unit
+  // ---------------------------------------------------------------------------
+
+  // Superblock list: a bucket list or a free list of one partition
+  typedef struct packed {
+    logic                   bucket_list;  // 0: free list
+    logic                   part;
+    logic [BucketWidth-1:0] bucket;
+  } blk_list_t;
+
+  typedef struct packed {
+    logic               remove;
+    logic               insert;
+    blk_list_t          target;
+    logic               from_bucket;  // expected kind of the list left
+    logic [SbWidth-1:0] sb;
+  } blk_list_op_t;
+
+  // Unit transfer owed after a die-operation header
+  typedef struct packed {
+    logic                          read;
+    logic [DieWidth-1:0]           die;
+    logic [UnitsPerPlanePage-1:0]  mask;
+    logic [ProgSlotWidth-1:0]      slot;
+    logic [ProgUnitCountWidth-1:0] count;
+  } die_job_t;
+
+  // Program slot unit RAM word
+  typedef struct packed {
+    die_unit_t              unit;
+    logic [OpTagWidth-1:0]  tag;
+  } alloc_slot_entry_t;
 
 endpackage

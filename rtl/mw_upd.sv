@@ -396,7 +396,7 @@ module mw_upd
   logic                               cnt_is_inc;
   logic                               cnt_pop;
 
-  mw_upd_fifo #(
+  mw_fifo #(
     .T    (cnt_effect_t),
     .Depth(EffectDepth)
   ) u_cnt_fifo (
@@ -405,7 +405,7 @@ module mw_upd
     .push_i (cnt_push),
     .data_i (cnt_effect),
     .pop_i  (cnt_pop),
-    .head_o (cnt_head),
+    .data_o (cnt_head),
     .empty_o(cnt_empty),
     .full_o (cnt_full),
     .count_o(cnt_count)
@@ -429,7 +429,7 @@ module mw_upd
   // Bitmap updates, set before clear
   // ---------------------------------------------------------------------------
 
-  mw_upd_fifo #(
+  mw_fifo #(
     .T    (bit_effect_t),
     .Depth(EffectDepth)
   ) u_bit_fifo (
@@ -438,7 +438,7 @@ module mw_upd
     .push_i (bit_push),
     .data_i (bit_effect),
     .pop_i  (bit_pop),
-    .head_o (bit_head),
+    .data_o (bit_head),
     .empty_o(bit_empty),
     .full_o (bit_full),
     .count_o(bit_count)
@@ -456,7 +456,7 @@ module mw_upd
   upd_done_t                      done_q;
   logic                           done_valid_q;
 
-  mw_upd_fifo #(
+  mw_fifo #(
     .T    (log_entry_t),
     .Depth(LogDepth)
   ) u_log_fifo (
@@ -465,7 +465,7 @@ module mw_upd
     .push_i (log_push),
     .data_i (log_effect),
     .pop_i  (log_pop),
-    .head_o (log_head),
+    .data_o (log_head),
     .empty_o(log_empty),
     .full_o (log_full),
     .count_o(log_count)
@@ -538,7 +538,7 @@ module mw_upd
     total = 0;
     for (int unsigned i = 0; i < LogDepth; i++) begin
       if ((i < int'(log_count)) &&
-          u_log_fifo.mem_q[(int'(u_log_fifo.rptr_q) + i) % LogDepth].has_record) begin
+          u_log_fifo.mem_q[(int'(u_log_fifo.read_ptr_q) + i) % LogDepth].has_record) begin
         total++;
       end
     end

@@ -5,5 +5,7 @@ rtl/mw_alloc_open.sv
 rtl/mw_alloc_issue.sv
 rtl/mw_alloc_drain.sv
 rtl/mw_alloc_stream.sv
+rtl/mw_fifo.sv
+rtl/mw_alloc_slots.sv
 rtl/mw_alloc.sv
 dv/unit/alloc/tb_alloc.sv

@@ -1,7 +1,8 @@
 +incdir+rtl
 rtl/mw_pkg.sv
-rtl/mw_die_fifo.sv
+rtl/mw_fifo.sv
 rtl/mw_die_rdq.sv
+rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv
 rtl/mw_die.sv
 dv/unit/die/tb_die.sv

@@ -1,37 +1,51 @@
-// Small flop FIFO of the die scheduler
+// Synchronous flop FIFO
 
-module mw_die_fifo #(
+module mw_fifo #(
   parameter int unsigned Width = 8,
+  parameter type T = logic [Width-1:0],
   parameter int unsigned Depth = 4,
+  parameter bit FillAtReset = 1'b0,
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1,
   localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
   input  logic                  clk_i,
   input  logic                  rst_ni,
   input  logic                  push_i,
-  input  logic [Width-1:0]      data_i,
+  input  T                      data_i,
   input  logic                  pop_i,
-  output logic [Width-1:0]      data_o,
-  output logic                  valid_o,
+  output T                      data_o,
+  output logic                  empty_o,
   output logic                  full_o,
   output logic [CountWidth-1:0] count_o
 );
 
   `include "mw_assert.svh"
 
-  logic [Width-1:0] mem_q [Depth];
-  logic [PtrWidth-1:0] read_ptr_q;
-  logic [PtrWidth-1:0] write_ptr_q;
+  T                      mem_q [Depth];
+  logic [PtrWidth-1:0]   read_ptr_q;
+  logic [PtrWidth-1:0]   write_ptr_q;
   logic [CountWidth-1:0] count_q;
 
   function automatic logic [PtrWidth-1:0] next_ptr(input logic [PtrWidth-1:0] ptr);
     return (ptr == PtrWidth'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Store entries
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      mem_q[write_ptr_q] <= data_i;
+  // Store entries, optionally preloaded with their own indexes
+  if (FillAtReset) begin : g_fill
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int i = 0; i < Depth; i++) begin
+          mem_q[i] <= T'($bits(T)'(i));
+        end
+      end else if (push_i) begin
+        mem_q[write_ptr_q] <= data_i;
+      end
+    end
+  end else begin : g_plain
+    always_ff @(posedge clk_i) begin
+      if (push_i) begin
+        mem_q[write_ptr_q] <= data_i;
+      end
     end
   end
 
@@ -40,7 +54,7 @@ module mw_die_fifo #(
     if (!rst_ni) begin
       read_ptr_q  <= '0;
       write_ptr_q <= '0;
-      count_q     <= '0;
+      count_q     <= FillAtReset ? CountWidth'(Depth) : '0;
     end else begin
       if (push_i) begin
         write_ptr_q <= next_ptr(write_ptr_q);
@@ -53,12 +67,13 @@ module mw_die_fifo #(
   end
 
   assign data_o  = mem_q[read_ptr_q];
-  assign valid_o = (count_q != '0);
+  assign empty_o = (count_q == '0);
   assign full_o  = (count_q == CountWidth'(Depth));
   assign count_o = count_q;
 
-  `MW_ASSERT(a_no_overflow, !(push_i && full_o && !pop_i))
-  `MW_ASSERT(a_no_underflow, !(pop_i && !valid_o))
+  // A push into a full FIFO is legal only together with a pop
+  `MW_ASSERT(a_no_overflow, push_i |-> (!full_o || pop_i))
+  `MW_ASSERT(a_no_underflow, pop_i |-> !empty_o)
   `MW_ASSERT(a_count_bound, count_q <= CountWidth'(Depth))
 
 endmodule

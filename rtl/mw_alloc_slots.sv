@@ -1,0 +1,365 @@
+// Program slots of the write allocator
+
+module mw_alloc_slots
+  import mw_pkg::*;
+#(
+  localparam int unsigned KWidth = DieIdWidth,
+  localparam int unsigned SlotUnitWidth = ProgSlotWidth + ProgUnitIdxWidth
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic [AddrWidth-1:0]          scratch_base_i,
+  input  cell_mode_e                    cell_mode_i,
+
+  // Free slot
+  output logic                          avail_o,
+  output logic [ProgSlotWidth-1:0]      free_slot_o,
+
+  // Claim a slot for a program or push it to issue
+  input  logic                          claim_i,
+  input  logic                          push_i,
+  input  logic [ProgSlotWidth-1:0]      slot_i,
+  input  logic [StreamWidth-1:0]        claim_stream_i,
+  input  logic [AccWidth-1:0]           claim_acc_i,
+  input  logic                          claim_parity_i,
+  input  logic                          claim_discard_i,
+  input  logic [KWidth-1:0]             claim_k_i,
+  input  logic [MaxPlanes-1:0]          claim_planes_i,
+  input  logic [BlockWidth-1:0]         claim_block_i,
+  input  logic [PageWidth-1:0]          claim_page_i,
+
+  // Units placed by the intake
+  input  logic                          place_i,
+  input  logic [ProgSlotWidth-1:0]      place_slot_i,
+  input  logic [ProgUnitCountWidth-1:0] place_count_i,
+  input  logic                          unit_write_i,
+  input  logic [SlotUnitWidth-1:0]      unit_addr_i,
+  input  alloc_slot_entry_t             unit_entry_i,
+  output logic                          fill_write_o,
+
+  // Program still assembling when its superblock is abandoned
+  input  logic                          fail_i,
+  input  logic [ProgSlotWidth-1:0]      fail_slot_i,
+
+  // Die scheduler
+  output prog_req_t                     prog_o,
+  output logic                          prog_valid_o,
+  input  logic                          prog_ready_i,
+  input  prog_done_t                    prog_done_i,
+  input  logic                          prog_done_valid_i,
+  input  slot_rd_t                      slot_rd_i,
+  input  logic                          slot_rd_valid_i,
+  output die_unit_t                     slot_rd_data_o,
+
+  // Parity unit
+  output par_src_t                      par_src_o,
+  output logic                          par_src_valid_o,
+  input  logic                          par_src_ready_i,
+  input  logic                          par_src_done_valid_i,
+  input  logic [ProgSlotWidth-1:0]      par_src_done_slot_i,
+  output par_close_t                    par_close_o,
+  output logic                          par_close_valid_o,
+  input  logic                          par_close_ready_i,
+  input  par_close_done_t               par_close_done_i,
+  input  logic                          par_close_done_valid_i,
+
+  // Superblock retirement through the stream
+  input  logic [NumStreams-1:0]         abandon_i,
+  output logic                          retire_o,
+  output logic [StreamWidth-1:0]        retire_stream_o,
+  output logic [SbWidth-1:0]            retire_sb_o,
+
+  // Requeue of the units of a failed program
+  output logic                          rq_push_o,
+  output logic [StreamWidth-1:0]        rq_stream_o,
+  output logic [OpTagWidth-1:0]         rq_tag_o,
+  output logic [AddrWidth-1:0]          rq_addr_o,
+  output oob_t                          rq_oob_o,
+  input  logic                          rq_full_i,
+
+  // Completions
+  output upd_req_t                      upd_req_o,
+  output logic                          upd_req_valid_o,
+  input  logic                          upd_req_ready_i,
+  output meta_done_t                    meta_done_o,
+  output logic                          meta_done_valid_o
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned SlotUnits = NumProgSlots * UnitsPerProgram;
+
+  // ---------------------------------------------------------------------------
+  // Slot table and free set
+  // ---------------------------------------------------------------------------
+
+  logic [NumProgSlots-1:0]                        slot_free_q;
+  logic [NumProgSlots-1:0][StreamWidth-1:0]       st_stream_q;
+  logic [NumProgSlots-1:0][AccWidth-1:0]          st_acc_q;
+  logic [NumProgSlots-1:0]                        st_parity_q;
+  logic [NumProgSlots-1:0]                        st_discard_q;
+  logic [NumProgSlots-1:0][ProgUnitCountWidth-1:0] st_ndata_q;
+  logic [NumProgSlots-1:0][KWidth-1:0]            st_k_q;
+  logic [NumProgSlots-1:0][MaxPlanes-1:0]         st_planes_q;
+  logic [NumProgSlots-1:0][BlockWidth-1:0]        st_block_q;
+  logic [NumProgSlots-1:0][PageWidth-1:0]         st_page_q;
+  logic [NumProgSlots-1:0]                        st_done_q;
+  logic [NumProgSlots-1:0]                        st_fail_q;
+  logic [NumProgSlots-1:0]                        st_retire_q;
+  logic [NumProgSlots-1:0]                        st_src_done_q;
+  logic [NumProgSlots-1:0]                        st_busy_q;
+
+  always_comb begin
+    avail_o = |slot_free_q;
+    free_slot_o = '0;
+    for (int i = NumProgSlots - 1; i >= 0; i--) begin
+      if (slot_free_q[i]) begin
+        free_slot_o = ProgSlotWidth'(i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Unit RAMs
+  // ---------------------------------------------------------------------------
+
+  logic                     ram_we;
+  logic [SlotUnitWidth-1:0] ram_waddr;
+  alloc_slot_entry_t        ram_wdata;
+  logic                     ram_re;
+  logic [SlotUnitWidth-1:0] ram_raddr;
+  alloc_slot_entry_t        ram_rdata;
+
+  // The die scheduler owns the read port of one copy, the engines share the other
+  mw_ram_1r1w #(
+    .Depth (SlotUnits),
+    .Width ($bits(die_unit_t))
+  ) u_die_ram (
+    .clk_i   (clk_i),
+    .we_i    (ram_we),
+    .waddr_i (ram_waddr),
+    .wdata_i (ram_wdata.unit),
+    .re_i    (slot_rd_valid_i),
+    .raddr_i ({slot_rd_i.slot, slot_rd_i.index}),
+    .rdata_o (slot_rd_data_o)
+  );
+
+  mw_ram_1r1w #(
+    .Depth (SlotUnits),
+    .Width ($bits(alloc_slot_entry_t))
+  ) u_unit_ram (
+    .clk_i   (clk_i),
+    .we_i    (ram_we),
+    .waddr_i (ram_waddr),
+    .wdata_i (ram_wdata),
+    .re_i    (ram_re),
+    .raddr_i (ram_raddr),
+    .rdata_o (ram_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Program issue and parity fill
+  // ---------------------------------------------------------------------------
+
+  logic                     issue_read;
+  logic [SlotUnitWidth-1:0] issue_read_addr;
+  logic                     issue_grant;
+  logic                     nosrc;
+  logic [ProgSlotWidth-1:0] nosrc_slot;
+  logic                     fill_discard;
+  logic [ProgSlotWidth-1:0] fill_discard_slot;
+  logic [SlotUnitWidth-1:0] fill_addr;
+  die_unit_t                fill_unit;
+
+  mw_alloc_issue u_issue (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .scratch_base_i     (scratch_base_i),
+    .cell_mode_i        (cell_mode_i),
+    .push_i             (push_i),
+    .push_slot_i        (slot_i),
+    .ndata_i            (st_ndata_q),
+    .parity_i           (st_parity_q),
+    .discard_i          (st_discard_q),
+    .acc_i              (st_acc_q),
+    .k_i                (st_k_q),
+    .planes_i           (st_planes_q),
+    .block_i            (st_block_q),
+    .page_i             (st_page_q),
+    .nosrc_o            (nosrc),
+    .nosrc_slot_o       (nosrc_slot),
+    .discard_o          (fill_discard),
+    .discard_slot_o     (fill_discard_slot),
+    .read_o             (issue_read),
+    .read_addr_o        (issue_read_addr),
+    .read_grant_i       (issue_grant),
+    .read_unit_i        (ram_rdata.unit),
+    .fill_write_o       (fill_write_o),
+    .fill_addr_o        (fill_addr),
+    .fill_unit_o        (fill_unit),
+    .par_src_o          (par_src_o),
+    .par_src_valid_o    (par_src_valid_o),
+    .par_src_ready_i    (par_src_ready_i),
+    .par_close_o        (par_close_o),
+    .par_close_valid_o  (par_close_valid_o),
+    .par_close_ready_i  (par_close_ready_i),
+    .close_done_i       (par_close_done_i),
+    .close_done_valid_i (par_close_done_valid_i),
+    .prog_o             (prog_o),
+    .prog_valid_o       (prog_valid_o),
+    .prog_ready_i       (prog_ready_i)
+  );
+
+  // Unit RAM write port: parity fill first, then the intake
+  always_comb begin
+    ram_we = fill_write_o || unit_write_i;
+    if (fill_write_o) begin
+      ram_waddr = fill_addr;
+      ram_wdata.unit = fill_unit;
+      ram_wdata.tag = '0;
+    end else begin
+      ram_waddr = unit_addr_i;
+      ram_wdata = unit_entry_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion: map updates, metadata completions, requeue after a failure
+  // ---------------------------------------------------------------------------
+
+  logic                     drain_read;
+  logic [SlotUnitWidth-1:0] drain_read_addr;
+  logic                     drain_pick;
+  logic [ProgSlotWidth-1:0] drain_pick_slot;
+  logic                     drain_free;
+  logic [ProgSlotWidth-1:0] drain_free_slot;
+
+  mw_alloc_drain u_drain (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .free_i            (slot_free_q),
+    .done_i            (st_done_q),
+    .src_done_i        (st_src_done_q),
+    .busy_i            (st_busy_q),
+    .fail_i            (st_fail_q),
+    .retire_i          (st_retire_q),
+    .ndata_i           (st_ndata_q),
+    .stream_i          (st_stream_q),
+    .block_i           (st_block_q),
+    .page_i            (st_page_q),
+    .k_i               (st_k_q),
+    .pick_o            (drain_pick),
+    .pick_slot_o       (drain_pick_slot),
+    .free_o            (drain_free),
+    .free_slot_o       (drain_free_slot),
+    .abandon_i         (abandon_i),
+    .retire_o          (retire_o),
+    .retire_stream_o   (retire_stream_o),
+    .retire_sb_o       (retire_sb_o),
+    .read_o            (drain_read),
+    .read_addr_o       (drain_read_addr),
+    .read_unit_i       (ram_rdata.unit),
+    .read_tag_i        (ram_rdata.tag),
+    .rq_push_o         (rq_push_o),
+    .rq_stream_o       (rq_stream_o),
+    .rq_tag_o          (rq_tag_o),
+    .rq_addr_o         (rq_addr_o),
+    .rq_oob_o          (rq_oob_o),
+    .rq_full_i         (rq_full_i),
+    .upd_req_o         (upd_req_o),
+    .upd_req_valid_o   (upd_req_valid_o),
+    .upd_req_ready_i   (upd_req_ready_i),
+    .meta_done_o       (meta_done_o),
+    .meta_done_valid_o (meta_done_valid_o)
+  );
+
+  // Unit RAM read port: completion first
+  assign issue_grant = !drain_read;
+  assign ram_re = drain_read || issue_read;
+  assign ram_raddr = drain_read ? drain_read_addr : issue_read_addr;
+
+  // ---------------------------------------------------------------------------
+  // Slot table updates
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_free_q   <= '1;
+      st_stream_q   <= '0;
+      st_acc_q      <= '0;
+      st_parity_q   <= '0;
+      st_discard_q  <= '0;
+      st_ndata_q    <= '0;
+      st_k_q        <= '0;
+      st_planes_q   <= '0;
+      st_block_q    <= '0;
+      st_page_q     <= '0;
+      st_done_q     <= '0;
+      st_fail_q     <= '0;
+      st_retire_q   <= '0;
+      st_src_done_q <= '0;
+      st_busy_q     <= '0;
+    end else begin
+      // Open a program, a parity-only program or a dummy close
+      if (claim_i) begin
+        slot_free_q[slot_i]   <= 1'b0;
+        st_stream_q[slot_i]   <= claim_stream_i;
+        st_acc_q[slot_i]      <= claim_acc_i;
+        st_parity_q[slot_i]   <= claim_parity_i;
+        st_discard_q[slot_i]  <= claim_discard_i;
+        st_ndata_q[slot_i]    <= '0;
+        st_k_q[slot_i]        <= claim_k_i;
+        st_planes_q[slot_i]   <= claim_planes_i;
+        st_block_q[slot_i]    <= claim_block_i;
+        st_page_q[slot_i]     <= claim_page_i;
+        st_done_q[slot_i]     <= 1'b0;
+        st_fail_q[slot_i]     <= 1'b0;
+        st_retire_q[slot_i]   <= 1'b0;
+        st_src_done_q[slot_i] <= 1'b0;
+        st_busy_q[slot_i]     <= 1'b0;
+      end
+      if (place_i) begin
+        st_ndata_q[place_slot_i] <= place_count_i;
+      end
+
+      // Units of a program still assembling go back to the stream
+      if (fail_i) begin
+        st_done_q[fail_slot_i]     <= 1'b1;
+        st_fail_q[fail_slot_i]     <= 1'b1;
+        st_src_done_q[fail_slot_i] <= 1'b1;
+      end
+
+      // Programs without sources complete their parity step at once
+      if (nosrc) begin
+        st_src_done_q[nosrc_slot] <= 1'b1;
+      end
+      if (par_src_done_valid_i) begin
+        st_src_done_q[par_src_done_slot_i] <= 1'b1;
+      end
+      if (prog_done_valid_i) begin
+        st_done_q[prog_done_i.slot]   <= 1'b1;
+        st_fail_q[prog_done_i.slot]   <= (prog_done_i.status != DieOk);
+        st_retire_q[prog_done_i.slot] <= (prog_done_i.status != DieOk);
+      end
+
+      if (drain_pick) begin
+        st_busy_q[drain_pick_slot] <= 1'b1;
+      end
+      if (drain_free) begin
+        slot_free_q[drain_free_slot] <= 1'b1;
+      end
+      if (fill_discard) begin
+        slot_free_q[fill_discard_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT(a_slot_alloc_free, claim_i |-> slot_free_q[slot_i])
+  `MW_ASSERT(a_prog_done_busy, prog_done_valid_i |-> !slot_free_q[prog_done_i.slot])
+  `MW_ASSERT(a_src_done_busy, par_src_done_valid_i |-> !slot_free_q[par_src_done_slot_i])
+
+endmodule
