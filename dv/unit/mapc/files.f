@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/mw_pkg.sv
+rtl/mw_ram_1p.sv
+rtl/mw_ram_1r1w.sv
+rtl/mw_mapc_fifo.sv
+rtl/mw_mapc_wb.sv
+rtl/mw_mapc_mshr.sv
+rtl/mw_mapc.sv
+dv/unit/mapc/tb_mapc.sv
