@@ -154,11 +154,14 @@ module mw_alloc
   logic                       event_valid;
   logic                       event_ready;
 
-  // Open the next superblock once the current one reaches its last row
+  // Open the next superblock once the current one reaches its last row. The
+  // metadata stream opens its next one at once, because a host open waiting for
+  // the journal can hold the sequencer until metadata units are written.
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       open_want[s] = used_q[s] && !next_valid_q[s] &&
-                     (!cur_valid_q[s] || (cur_page_q[s] == PageWidth'(cfg_i.pages - 1'b1))) &&
+                     (!cur_valid_q[s] || (StreamWidth'(s) == MetaStream) ||
+                      (cur_page_q[s] == PageWidth'(cfg_i.pages - 1'b1))) &&
                      !(open_busy && (open_busy_stream == StreamWidth'(s)));
     end
   end
@@ -280,6 +283,7 @@ module mw_alloc
   logic                  special_abandon;
   logic                  fill_write;
   logic                  slot_avail;
+  logic                  slot_avail_host;
   logic [ProgSlotWidth-1:0] alloc_slot;
 
   always_comb begin
@@ -327,6 +331,7 @@ module mw_alloc
   logic [KWidth-1:0]             act_next_k;
   logic [MaxPlanes-1:0]          act_next_planes;
   logic                          act_part;
+  logic                          act_slot_ok;
 
   assign act_stream = special_valid ? special_stream : in_unit.stream;
   assign act_mask = cur_mask_q[act_stream];
@@ -340,6 +345,7 @@ module mw_alloc
   assign act_slot = prog_open_q[act_stream] ? prog_slot_q[act_stream] : alloc_slot;
   assign act_dies_above = dies_of(act_mask) & ({MaxDies{1'b1}} << (act_k + 1'b1));
   assign act_part = stream_part(act_stream);
+  assign act_slot_ok = (act_stream == MetaStream) ? slot_avail : slot_avail_host;
 
   always_comb begin
     act_next_k = act_k;
@@ -370,7 +376,7 @@ module mw_alloc
     in_can_place = cur_valid_q[in_unit.stream] && gate_ok[in_unit.stream] &&
                    acc_valid_q[in_unit.stream] && !empty_push_q[in_unit.stream] &&
                    !abandon_q[in_unit.stream] &&
-                   (prog_open_q[in_unit.stream] || slot_avail);
+                   (prog_open_q[in_unit.stream] || (in_host ? slot_avail_host : slot_avail));
     in_no_space = in_host && !cur_valid_q[in_unit.stream] && !next_valid_q[in_unit.stream] &&
                   (free_count_i[stream_part(in_unit.stream)] == '0) &&
                   !(open_busy && (open_busy_stream == in_unit.stream));
@@ -379,11 +385,11 @@ module mw_alloc
   assign place = in_valid && !special_valid && in_can_place && !fill_write && event_ready;
   assign in_consume = place || (in_valid && !special_valid && !in_can_place && in_no_space);
   assign pad = special_pad && !fill_write && event_ready;
-  assign empty_push = special_empty && slot_avail && event_ready;
+  assign empty_push = special_empty && act_slot_ok && event_ready;
   assign abandon_current = cur_valid_q[special_stream] &&
                            (cur_sb_q[special_stream] == abandon_sb_q[special_stream]);
   assign abandon = special_abandon && event_ready &&
-                   (slot_avail || !abandon_current || !acc_valid_q[special_stream]);
+                   (act_slot_ok || !abandon_current || !acc_valid_q[special_stream]);
   assign unit_write = place || pad;
   assign prog_push = (unit_write && (act_j + 1'b1 == act_cap)) || empty_push;
 
@@ -521,8 +527,8 @@ module mw_alloc
     .pad_want_o         (pad_want)
   );
 
-  // Write sequence, one per data or metadata unit placed
-  assign seq_d = seq_q + WriteSeqWidth'(place);
+  // Write sequence, one per data, metadata or pad unit placed
+  assign seq_d = seq_q + WriteSeqWidth'(unit_write);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -573,6 +579,7 @@ module mw_alloc
     .scratch_base_i         (cfg_i.scratch_base),
     .cell_mode_i            (cfg_i.cell_mode),
     .avail_o                (slot_avail),
+    .avail_host_o           (slot_avail_host),
     .free_slot_o            (alloc_slot),
     .claim_i                (slot_claim),
     .push_i                 (slot_push),

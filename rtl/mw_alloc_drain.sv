@@ -10,6 +10,7 @@ module mw_alloc_drain
   input  logic                                        rst_ni,
 
   // Slot table
+  input  logic [NumProgSlots-1:0]                     own_i,
   input  logic [NumProgSlots-1:0]                     free_i,
   input  logic [NumProgSlots-1:0]                     done_i,
   input  logic [NumProgSlots-1:0]                     src_done_i,
@@ -28,17 +29,20 @@ module mw_alloc_drain
 
   // Superblock retirement through the stream
   input  logic [NumStreams-1:0]                       abandon_i,
+  input  logic                                        retire_grant_i,
   output logic                                        retire_o,
   output logic [StreamWidth-1:0]                      retire_stream_o,
   output logic [SbWidth-1:0]                          retire_sb_o,
 
   // Unit RAM read
   output logic                                        read_o,
+  input  logic                                        read_grant_i,
   output logic [SlotUnitWidth-1:0]                    read_addr_o,
   input  die_unit_t                                   read_unit_i,
   input  logic [OpTagWidth-1:0]                       read_tag_i,
 
   // Requeue of the units of a failed program
+  input  logic                                        rq_grant_i,
   output logic                                        rq_push_o,
   output logic [StreamWidth-1:0]                      rq_stream_o,
   output logic [OpTagWidth-1:0]                       rq_tag_o,
@@ -78,9 +82,9 @@ module mw_alloc_drain
   meta_done_t                    meta_done_q;
   logic                          meta_done_valid_q;
 
-  // Pick a slot whose program and parity reads have both finished
+  // Pick an own slot whose program and parity reads have both finished
   always_comb begin
-    ready = done_i & src_done_i & ~busy_i & ~free_i;
+    ready = own_i & done_i & src_done_i & ~busy_i & ~free_i;
     pick_o = (state_q == DrainIdle) && (|ready);
     pick_slot_o = '0;
     for (int i = NumProgSlots - 1; i >= 0; i--) begin
@@ -92,7 +96,7 @@ module mw_alloc_drain
 
   assign retire_stream_o = stream_i[slot_q];
   assign retire_sb_o = block_i[slot_q];
-  assign retire_o = (state_q == DrainRetire) && !abandon_i[retire_stream_o];
+  assign retire_o = (state_q == DrainRetire) && !abandon_i[retire_stream_o] && retire_grant_i;
 
   assign read_o = (state_q == DrainRun) && (j_q != ndata_i[slot_q]) && !inflight_q && !out_valid_q;
   assign read_addr_o = {slot_q, j_q[ProgUnitIdxWidth-1:0]};
@@ -102,9 +106,10 @@ module mw_alloc_drain
   // Output stage of one unit
   assign out_host = (out_unit_q.oob.kind == OobHost) || (out_unit_q.oob.kind == OobGc);
   assign out_done = out_valid_q &&
-                    (out_fail_q ? !rq_full_i : (!out_host || !upd_valid_q || upd_req_ready_i));
+                    (out_fail_q ? (!rq_full_i && rq_grant_i) :
+                                  (!out_host || !upd_valid_q || upd_req_ready_i));
 
-  assign rq_push_o = out_valid_q && out_fail_q && !rq_full_i;
+  assign rq_push_o = out_valid_q && out_fail_q && !rq_full_i && rq_grant_i;
   assign rq_stream_o = stream_i[slot_q];
   assign rq_tag_o = out_tag_q;
   assign rq_addr_o = out_unit_q.addr;
@@ -135,8 +140,8 @@ module mw_alloc_drain
       meta_done_valid_q <= 1'b0;
       meta_done_q       <= '0;
     end else begin
-      inflight_q <= read_o;
-      if (read_o) begin
+      inflight_q <= read_o && read_grant_i;
+      if (read_o && read_grant_i) begin
         j_q <= j_q + 1'b1;
       end
       if (inflight_q) begin

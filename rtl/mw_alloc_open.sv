@@ -88,6 +88,7 @@ module mw_alloc_open
   logic [JrnlSeqWidth-1:0]     seq_q;
   logic [SbWidth-1:0]          meta_next_q;
   logic                        meta_started_q;
+  logic                        meta_spent_q;
 
   // ---------------------------------------------------------------------------
   // Close event queue
@@ -121,11 +122,11 @@ module mw_alloc_open
   logic                   pick_valid;
   logic [StreamWidth-1:0] pick;
 
-  // Host streams pop only above the GC reserve; the metadata range is always open
+  // Host streams pop only above the GC reserve
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       if (StreamWidth'(s) == MetaStream) begin
-        eligible[s] = want_i[s];
+        eligible[s] = want_i[s] && !meta_spent_q;
       end else begin
         eligible[s] = want_i[s] &&
                       (free_count_i[s / 3] > {1'b0, cfg_i.gc_reserve});
@@ -178,8 +179,15 @@ module mw_alloc_open
   // Sequencer
   // ---------------------------------------------------------------------------
 
-  logic [SbWidth-1:0] meta_sb;
+  logic [SbWidth-1:0]    meta_sb;
+  logic [CountWidth-1:0] meta_min;
+  logic                  meta_skip;
+
   assign meta_sb = meta_started_q ? meta_next_q : cfg_i.meta_sb_first;
+
+  // A metadata superblock needs a parity member and at least one data member
+  assign meta_min = (cfg_i.min_members > CountWidth'(2)) ? cfg_i.min_members : CountWidth'(2);
+  assign meta_skip = (members < meta_min);
 
   assign close_pop = (state_q == CloseSet && set_ready_i && !close_journal_q[close_rd_q]) ||
                      (state_q == CloseJrec && jrec_ready_i);
@@ -195,6 +203,7 @@ module mw_alloc_open
       seq_q          <= '0;
       meta_next_q    <= '0;
       meta_started_q <= 1'b0;
+      meta_spent_q   <= 1'b0;
       close_wr_q     <= '0;
       close_rd_q     <= '0;
       close_count_q  <= '0;
@@ -210,17 +219,18 @@ module mw_alloc_open
 
       unique case (state_q)
         OpenIdle: begin
-          if (close_count_q != '0) begin
+          // The metadata stream goes first: it needs no table update and no record
+          if (eligible[MetaStream] && cfg_i.enable) begin
+            stream_q <= MetaStream;
+            part_q   <= 1'b0;
+            sb_q     <= meta_sb;
+            state_q  <= OpenMaskReq;
+          end else if (close_count_q != '0) begin
             state_q <= CloseSet;
           end else if (pick_valid && cfg_i.enable) begin
             stream_q <= pick;
-            part_q   <= (pick >= StreamWidth'(3)) && (pick != MetaStream);
-            if (pick == MetaStream) begin
-              sb_q  <= meta_sb;
-              state_q <= OpenMaskReq;
-            end else begin
-              state_q <= OpenPopReq;
-            end
+            part_q   <= (pick >= StreamWidth'(3));
+            state_q  <= OpenPopReq;
           end
         end
         OpenPopReq: begin
@@ -248,9 +258,16 @@ module mw_alloc_open
         OpenCapacity: begin
           members_q <= members;
           state_q   <= OpenSet;
+          // Stop at the end of the metadata range instead of wrapping. Its pages are
+          // not erased outside format, so metadata units are refused from then on.
           if (stream_q == MetaStream) begin
             meta_started_q <= 1'b1;
-            meta_next_q    <= (sb_q == cfg_i.meta_sb_last) ? cfg_i.meta_sb_first : sb_q + 1'b1;
+            meta_next_q    <= sb_q + 1'b1;
+            meta_spent_q   <= (sb_q == cfg_i.meta_sb_last);
+            if (meta_skip) begin
+              sb_q    <= sb_q + 1'b1;
+              state_q <= (sb_q == cfg_i.meta_sb_last) ? OpenIdle : OpenMaskReq;
+            end
           end
         end
         OpenSet: begin
@@ -351,5 +368,7 @@ module mw_alloc_open
   `MW_ASSERT(a_free_rsp_expected, free_rsp_valid_i |-> (state_q == OpenPopRsp))
   `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (state_q == OpenMaskRsp))
   `MW_ASSERT(a_two_members, (state_q == OpenSet) |-> (members_q >= CountWidth'(2)))
+  `MW_ASSERT(a_meta_in_range, ((state_q == OpenMaskReq) && (stream_q == MetaStream)) |->
+                              ((sb_q >= cfg_i.meta_sb_first) && (sb_q <= cfg_i.meta_sb_last)))
 
 endmodule

@@ -13,6 +13,7 @@ module mw_alloc_slots
 
   // Free slot
   output logic                          avail_o,
+  output logic                          avail_host_o,
   output logic [ProgSlotWidth-1:0]      free_slot_o,
 
   // Claim a slot for a program or push it to issue
@@ -88,6 +89,9 @@ module mw_alloc_slots
   `include "mw_assert.svh"
 
   localparam int unsigned SlotUnits = NumProgSlots * UnitsPerProgram;
+  localparam int unsigned FreeCountWidth = ProgSlotWidth + 1;
+  localparam int unsigned MetaReserve = 2;
+  localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
 
   // ---------------------------------------------------------------------------
   // Slot table and free set
@@ -108,9 +112,14 @@ module mw_alloc_slots
   logic [NumProgSlots-1:0]                        st_retire_q;
   logic [NumProgSlots-1:0]                        st_src_done_q;
   logic [NumProgSlots-1:0]                        st_busy_q;
+  logic [FreeCountWidth-1:0]                      free_count_q;
+  logic [NumProgSlots-1:0]                        meta_own;
 
+  // Host streams leave the last two free slots to the metadata stream, whose
+  // completions must never wait for host map updates
   always_comb begin
     avail_o = |slot_free_q;
+    avail_host_o = (free_count_q > FreeCountWidth'(MetaReserve));
     free_slot_o = '0;
     for (int i = NumProgSlots - 1; i >= 0; i--) begin
       if (slot_free_q[i]) begin
@@ -227,16 +236,57 @@ module mw_alloc_slots
   // Completion: map updates, metadata completions, requeue after a failure
   // ---------------------------------------------------------------------------
 
-  logic                     drain_read;
-  logic [SlotUnitWidth-1:0] drain_read_addr;
-  logic                     drain_pick;
-  logic [ProgSlotWidth-1:0] drain_pick_slot;
-  logic                     drain_free;
-  logic [ProgSlotWidth-1:0] drain_free_slot;
+  // One engine drains metadata programs, the other host programs. The metadata
+  // engine wins the read port, the requeue and the retire path, so a map update
+  // held back by the host side never delays a metadata completion.
+  logic                     meta_read;
+  logic [SlotUnitWidth-1:0] meta_read_addr;
+  logic                     meta_pick;
+  logic [ProgSlotWidth-1:0] meta_pick_slot;
+  logic                     meta_free;
+  logic [ProgSlotWidth-1:0] meta_free_slot;
+  logic                     meta_retire;
+  logic [StreamWidth-1:0]   meta_retire_stream;
+  logic [SbWidth-1:0]       meta_retire_sb;
+  logic                     meta_rq_push;
+  logic [StreamWidth-1:0]   meta_rq_stream;
+  logic [OpTagWidth-1:0]    meta_rq_tag;
+  logic [AddrWidth-1:0]     meta_rq_addr;
+  oob_t                     meta_rq_oob;
+  upd_req_t                 meta_upd;
+  logic                     meta_upd_valid;
+  meta_done_t               meta_meta_done;
+  logic                     meta_meta_done_valid;
 
-  mw_alloc_drain u_drain (
+  logic                     host_read;
+  logic [SlotUnitWidth-1:0] host_read_addr;
+  logic                     host_pick;
+  logic [ProgSlotWidth-1:0] host_pick_slot;
+  logic                     host_free;
+  logic [ProgSlotWidth-1:0] host_free_slot;
+  logic                     host_retire;
+  logic [StreamWidth-1:0]   host_retire_stream;
+  logic [SbWidth-1:0]       host_retire_sb;
+  logic                     host_rq_push;
+  logic [StreamWidth-1:0]   host_rq_stream;
+  logic [OpTagWidth-1:0]    host_rq_tag;
+  logic [AddrWidth-1:0]     host_rq_addr;
+  oob_t                     host_rq_oob;
+  upd_req_t                 host_upd;
+  logic                     host_upd_valid;
+  meta_done_t               host_meta_done;
+  logic                     host_meta_done_valid;
+
+  always_comb begin
+    for (int i = 0; i < NumProgSlots; i++) begin
+      meta_own[i] = (st_stream_q[i] == MetaStream);
+    end
+  end
+
+  mw_alloc_drain u_meta_drain (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .own_i             (meta_own),
     .free_i            (slot_free_q),
     .done_i            (st_done_q),
     .src_done_i        (st_src_done_q),
@@ -248,35 +298,95 @@ module mw_alloc_slots
     .block_i           (st_block_q),
     .page_i            (st_page_q),
     .k_i               (st_k_q),
-    .pick_o            (drain_pick),
-    .pick_slot_o       (drain_pick_slot),
-    .free_o            (drain_free),
-    .free_slot_o       (drain_free_slot),
+    .pick_o            (meta_pick),
+    .pick_slot_o       (meta_pick_slot),
+    .free_o            (meta_free),
+    .free_slot_o       (meta_free_slot),
     .abandon_i         (abandon_i),
-    .retire_o          (retire_o),
-    .retire_stream_o   (retire_stream_o),
-    .retire_sb_o       (retire_sb_o),
-    .read_o            (drain_read),
-    .read_addr_o       (drain_read_addr),
+    .retire_grant_i    (1'b1),
+    .retire_o          (meta_retire),
+    .retire_stream_o   (meta_retire_stream),
+    .retire_sb_o       (meta_retire_sb),
+    .read_o            (meta_read),
+    .read_grant_i      (1'b1),
+    .read_addr_o       (meta_read_addr),
     .read_unit_i       (ram_rdata.unit),
     .read_tag_i        (ram_rdata.tag),
-    .rq_push_o         (rq_push_o),
-    .rq_stream_o       (rq_stream_o),
-    .rq_tag_o          (rq_tag_o),
-    .rq_addr_o         (rq_addr_o),
-    .rq_oob_o          (rq_oob_o),
+    .rq_grant_i        (1'b1),
+    .rq_push_o         (meta_rq_push),
+    .rq_stream_o       (meta_rq_stream),
+    .rq_tag_o          (meta_rq_tag),
+    .rq_addr_o         (meta_rq_addr),
+    .rq_oob_o          (meta_rq_oob),
     .rq_full_i         (rq_full_i),
-    .upd_req_o         (upd_req_o),
-    .upd_req_valid_o   (upd_req_valid_o),
+    .upd_req_o         (meta_upd),
+    .upd_req_valid_o   (meta_upd_valid),
     .upd_req_ready_i   (upd_req_ready_i),
-    .meta_done_o       (meta_done_o),
-    .meta_done_valid_o (meta_done_valid_o)
+    .meta_done_o       (meta_meta_done),
+    .meta_done_valid_o (meta_meta_done_valid)
   );
 
-  // Unit RAM read port: completion first
-  assign issue_grant = !drain_read;
-  assign ram_re = drain_read || issue_read;
-  assign ram_raddr = drain_read ? drain_read_addr : issue_read_addr;
+  mw_alloc_drain u_host_drain (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .own_i             (~meta_own),
+    .free_i            (slot_free_q),
+    .done_i            (st_done_q),
+    .src_done_i        (st_src_done_q),
+    .busy_i            (st_busy_q),
+    .fail_i            (st_fail_q),
+    .retire_i          (st_retire_q),
+    .ndata_i           (st_ndata_q),
+    .stream_i          (st_stream_q),
+    .block_i           (st_block_q),
+    .page_i            (st_page_q),
+    .k_i               (st_k_q),
+    .pick_o            (host_pick),
+    .pick_slot_o       (host_pick_slot),
+    .free_o            (host_free),
+    .free_slot_o       (host_free_slot),
+    .abandon_i         (abandon_i),
+    .retire_grant_i    (!meta_retire),
+    .retire_o          (host_retire),
+    .retire_stream_o   (host_retire_stream),
+    .retire_sb_o       (host_retire_sb),
+    .read_o            (host_read),
+    .read_grant_i      (!meta_read),
+    .read_addr_o       (host_read_addr),
+    .read_unit_i       (ram_rdata.unit),
+    .read_tag_i        (ram_rdata.tag),
+    .rq_grant_i        (!meta_rq_push),
+    .rq_push_o         (host_rq_push),
+    .rq_stream_o       (host_rq_stream),
+    .rq_tag_o          (host_rq_tag),
+    .rq_addr_o         (host_rq_addr),
+    .rq_oob_o          (host_rq_oob),
+    .rq_full_i         (rq_full_i),
+    .upd_req_o         (host_upd),
+    .upd_req_valid_o   (host_upd_valid),
+    .upd_req_ready_i   (upd_req_ready_i),
+    .meta_done_o       (host_meta_done),
+    .meta_done_valid_o (host_meta_done_valid)
+  );
+
+  // Merge the engines: each slot holds units of one kind only
+  assign retire_o = meta_retire || host_retire;
+  assign retire_stream_o = meta_retire ? meta_retire_stream : host_retire_stream;
+  assign retire_sb_o = meta_retire ? meta_retire_sb : host_retire_sb;
+  assign rq_push_o = meta_rq_push || host_rq_push;
+  assign rq_stream_o = meta_rq_push ? meta_rq_stream : host_rq_stream;
+  assign rq_tag_o = meta_rq_push ? meta_rq_tag : host_rq_tag;
+  assign rq_addr_o = meta_rq_push ? meta_rq_addr : host_rq_addr;
+  assign rq_oob_o = meta_rq_push ? meta_rq_oob : host_rq_oob;
+  assign upd_req_valid_o = host_upd_valid || meta_upd_valid;
+  assign upd_req_o = meta_upd_valid ? meta_upd : host_upd;
+  assign meta_done_valid_o = meta_meta_done_valid || host_meta_done_valid;
+  assign meta_done_o = host_meta_done_valid ? host_meta_done : meta_meta_done;
+
+  // Unit RAM read port: metadata completion, host completion, then issue
+  assign issue_grant = !meta_read && !host_read;
+  assign ram_re = meta_read || host_read || issue_read;
+  assign ram_raddr = meta_read ? meta_read_addr : host_read ? host_read_addr : issue_read_addr;
 
   // ---------------------------------------------------------------------------
   // Slot table updates
@@ -285,6 +395,7 @@ module mw_alloc_slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_free_q   <= '1;
+      free_count_q  <= FreeCountWidth'(NumProgSlots);
       st_stream_q   <= '0;
       st_acc_q      <= '0;
       st_parity_q   <= '0;
@@ -300,6 +411,9 @@ module mw_alloc_slots
       st_src_done_q <= '0;
       st_busy_q     <= '0;
     end else begin
+      free_count_q <= free_count_q - FreeCountWidth'(claim_i) + FreeCountWidth'(meta_free) +
+                      FreeCountWidth'(host_free) + FreeCountWidth'(fill_discard);
+
       // Open a program, a parity-only program or a dummy close
       if (claim_i) begin
         slot_free_q[slot_i]   <= 1'b0;
@@ -342,11 +456,17 @@ module mw_alloc_slots
         st_retire_q[prog_done_i.slot] <= (prog_done_i.status != DieOk);
       end
 
-      if (drain_pick) begin
-        st_busy_q[drain_pick_slot] <= 1'b1;
+      if (meta_pick) begin
+        st_busy_q[meta_pick_slot] <= 1'b1;
       end
-      if (drain_free) begin
-        slot_free_q[drain_free_slot] <= 1'b1;
+      if (host_pick) begin
+        st_busy_q[host_pick_slot] <= 1'b1;
+      end
+      if (meta_free) begin
+        slot_free_q[meta_free_slot] <= 1'b1;
+      end
+      if (host_free) begin
+        slot_free_q[host_free_slot] <= 1'b1;
       end
       if (fill_discard) begin
         slot_free_q[fill_discard_slot] <= 1'b1;
@@ -359,6 +479,12 @@ module mw_alloc_slots
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT(a_slot_alloc_free, claim_i |-> slot_free_q[slot_i])
+  `MW_ASSERT(a_free_count, free_count_q == FreeCountWidth'($countones(slot_free_q)))
+  `MW_ASSERT(a_meta_reserve, (claim_i && (claim_stream_i != MetaStream)) |->
+                             (free_count_q > FreeCountWidth'(MetaReserve)))
+  `MW_ASSERT(a_meta_no_update, !meta_upd_valid)
+  `MW_ASSERT(a_host_no_meta_done, !host_meta_done_valid)
+  `MW_ASSERT(a_free_distinct, !(meta_free && host_free && (meta_free_slot == host_free_slot)))
   `MW_ASSERT(a_prog_done_busy, prog_done_valid_i |-> !slot_free_q[prog_done_i.slot])
   `MW_ASSERT(a_src_done_busy, par_src_done_valid_i |-> !slot_free_q[par_src_done_slot_i])
 

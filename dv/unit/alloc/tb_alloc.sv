@@ -16,6 +16,9 @@ module tb_alloc;
   localparam int unsigned Part1Last = 53;
   localparam int unsigned MetaFirst = 56;
   localparam int unsigned MetaLast = 63;
+  localparam int MetaMinMembers = 4;
+  localparam int MetaThinSb = 57;
+  localparam int MetaShortSb = 59;
   localparam logic [AddrWidth-1:0] ScratchBase = 40'h10_0000_0000;
   localparam logic [AddrWidth-1:0] HostBase = 40'h01_0000_0000;
   localparam logic [AddrWidth-1:0] MetaBase = 40'h02_0000_0000;
@@ -174,8 +177,10 @@ module tb_alloc;
   bit          meta_pending [int unsigned];
   int unsigned programmed [int unsigned];
   int          last_page [int unsigned];
+  int          meta_progs [int];
   oob_t        parity_oob [NumProgSlots][UnitsPerPlanePage];
   longint      seq_seen [longint unsigned];
+  longint      prog_seq_prev;
 
   typedef struct {
     longint unsigned pos;
@@ -317,6 +322,7 @@ module tb_alloc;
   // Journal stub: records become durable after a delay
   // ---------------------------------------------------------------------------
 
+  bit jrec_hold;
   longint durable_due [$];
   logic [JrnlSeqWidth-1:0] durable_value [$];
 
@@ -340,7 +346,7 @@ module tb_alloc;
   end
 
   always @(negedge clk) begin
-    jrec_ready = ($urandom_range(0, 3) != 0);
+    jrec_ready = !jrec_hold && ($urandom_range(0, 3) != 0);
     if (durable_due.size() != 0 && longint'(cycle) >= durable_due[0]) begin
       void'(durable_due.pop_front());
       jrnl_durable = durable_value.pop_front();
@@ -379,6 +385,13 @@ module tb_alloc;
         end
         if (int'(prog.count) != 4 * count_ones(64'(planes))) begin
           $fatal(1, "program unit count %0d wrong", prog.count);
+        end
+        if (sb >= int'(MetaFirst) && count_ones(sb_mask[sb]) < MetaMinMembers) begin
+          $fatal(1, "program into metadata superblock %0d with %0d members", sb,
+                 count_ones(sb_mask[sb]));
+        end
+        if (sb >= int'(MetaFirst)) begin
+          meta_progs[sb]++;
         end
         key = sb * 4096 + int'(prog.ch) * 16 + int'(prog.die);
         if (!last_page.exists(key)) begin
@@ -434,6 +447,18 @@ module tb_alloc;
       end
       return;
     end
+    if (j == 0) begin
+      prog_seq_prev = -1;
+    end
+    if (longint'(u.oob.seq) <= prog_seq_prev) begin
+      $fatal(1, "slot %0d unit %0d: sequence %0h not above %0h of the unit before", req.slot, j,
+             u.oob.seq, prog_seq_prev);
+    end
+    prog_seq_prev = longint'(u.oob.seq);
+    if (seq_seen.exists(u.oob.seq)) begin
+      $fatal(1, "write sequence %0h used twice (kind %0d)", u.oob.seq, u.oob.kind);
+    end
+    seq_seen[u.oob.seq] = longint'(u.addr);
     case (u.oob.kind)
       OobPad: begin
         if (u.addr < ScratchBase + AddrWidth'(req.slot) * 16384 ||
@@ -448,6 +473,9 @@ module tb_alloc;
           $fatal(1, "unit with unknown source %h", u.addr);
         end
         src = units_by_addr[u.addr];
+        if (src.meta ? !meta_pending.exists(src.tag) : !host_pending.exists(src.map_idx)) begin
+          $fatal(1, "unit %h programmed but not outstanding", u.addr);
+        end
         if (src.meta) begin
           if (u.oob.kind != src.oob.kind || u.oob.word != src.oob.word ||
               u.oob.index != src.oob.index || sb < int'(MetaFirst)) begin
@@ -464,10 +492,6 @@ module tb_alloc;
                    sb_owner[sb]);
           end
         end
-        if (seq_seen.exists(u.oob.seq) && seq_seen[u.oob.seq] != longint'(u.addr)) begin
-          $fatal(1, "write sequence %0d used twice", u.oob.seq);
-        end
-        seq_seen[u.oob.seq] = longint'(u.addr);
         pos = longint'(req.page) * 1024 + longint'(req.die) * 256 + longint'(req.ch) * 16 +
               longint'(j);
         block_order[sb].push_back('{pos, u.oob.seq});
@@ -658,8 +682,9 @@ module tb_alloc;
     end
   end
 
+  bit upd_hold;
   always @(negedge clk) begin
-    upd_req_ready = ($urandom_range(0, 2) != 0);
+    upd_req_ready = !upd_hold && ($urandom_range(0, 2) != 0);
   end
 
   // ---------------------------------------------------------------------------
@@ -798,6 +823,20 @@ module tb_alloc;
     mask_due.delete();
     mask_sb_q.delete();
     free_rsp_due = -1;
+    // The metadata range starts over after reset, as after format
+    foreach (programmed[key]) begin
+      if (int'(key >> ($bits(ppa_t) - BlockWidth)) >= int'(MetaFirst)) begin
+        programmed.delete(key);
+      end
+    end
+    foreach (last_page[key]) begin
+      if (key / 4096 >= int'(MetaFirst)) begin
+        last_page.delete(key);
+      end
+    end
+    for (int sb = MetaFirst; sb <= MetaLast; sb++) begin
+      block_order.delete(sb);
+    end
   endtask
 
   task automatic random_host(input int count);
@@ -808,6 +847,54 @@ module tb_alloc;
       if ($urandom_range(0, 2) == 0) begin
         repeat ($urandom_range(1, 6)) @(negedge clk);
       end
+    end
+  endtask
+
+  // Send metadata units in the background and wait for all of them to complete
+  task automatic meta_must_complete(input int count, input int limit, input string why);
+    int target;
+    longint start;
+    target = meta_completed + count;
+    start = longint'(cycle);
+    fork
+      for (int n = 0; n < count; n++) begin
+        send_meta();
+      end
+    join_none
+    while (meta_completed < target) begin
+      @(negedge clk);
+      if (longint'(cycle) > start + longint'(limit)) begin
+        $fatal(1, "%0d of %0d metadata units completed %s", meta_completed + count - target,
+               count, why);
+      end
+    end
+  endtask
+
+  // Erase closed superblocks of a partition and return them to its free list
+  task automatic recycle_closed(input int part, input int count);
+    int done_count;
+    done_count = 0;
+    for (int sb = 0; sb < int'(MetaFirst) && done_count < count; sb++) begin
+      if ((sb >= int'(Part1First)) == (part == 1) && sb_state[sb] == SbClosed && !sb_failed[sb]) begin
+        foreach (programmed[key]) begin
+          if (int'(key >> ($bits(ppa_t) - BlockWidth)) == sb) begin
+            programmed.delete(key);
+          end
+        end
+        foreach (last_page[key]) begin
+          if (key / 4096 == sb) begin
+            last_page.delete(key);
+          end
+        end
+        block_order.delete(sb);
+        sb_state[sb] = SbFree;
+        sb_owner[sb] = -1;
+        free_list[part].push_back(sb);
+        done_count++;
+      end
+    end
+    if (done_count != count) begin
+      $fatal(1, "only %0d closed superblocks to recycle", done_count);
     end
   endtask
 
@@ -835,6 +922,9 @@ module tb_alloc;
     cfg.meta_sb_first = SbWidth'(MetaFirst);
     cfg.meta_sb_last = SbWidth'(MetaLast);
     cfg.gc_reserve = '0;
+    cfg.min_members = (MemberWidth + 1)'(MetaMinMembers);
+    upd_hold = 1'b0;
+    jrec_hold = 1'b0;
     cfg.pad_timeout = 16'(PadTimeout);
     pwr_fail = 1'b0;
     wr_unit = '0;
@@ -871,6 +961,13 @@ module tb_alloc;
       sb_failed[sb] = 1'b0;
       sb_retired[sb] = 1'b0;
     end
+    // Metadata superblocks below the member minimum
+    sb_mask[MetaThinSb] = '0;
+    sb_mask[MetaThinSb][member(1, 1, 0)] = 1'b1;
+    sb_mask[MetaShortSb] = '0;
+    sb_mask[MetaShortSb][member(0, 0, 0)] = 1'b1;
+    sb_mask[MetaShortSb][member(0, 1, 1)] = 1'b1;
+    sb_mask[MetaShortSb][member(1, 0, 0)] = 1'b1;
     for (int sb = Part0First; sb <= Part0Last; sb++) free_list[0].push_back(sb);
     for (int sb = Part1First; sb <= Part1Last; sb++) free_list[1].push_back(sb);
 
@@ -957,6 +1054,122 @@ module tb_alloc;
     $display("tb_alloc: traffic after reset");
     random_host(600);
     drain_all();
+
+    // Metadata completions while the map update port is held: a few host programs
+    // keep the host completion engine waiting
+    $display("tb_alloc: metadata units behind held map updates");
+    cfg.pad_timeout = '0;
+    upd_hold = 1'b1;
+    fork
+      random_host(6);
+    join_none
+    repeat (2000) @(negedge clk);
+    if (host_pending.size() == 0) begin
+      $fatal(1, "no host update held back");
+    end
+    meta_must_complete(8, 20000, "while map updates were held");
+    upd_hold = 1'b0;
+    wait fork;
+    drain_all();
+
+    // Host programs take every slot they can while map updates are held
+    $display("tb_alloc: host units fill the program slots");
+    upd_hold = 1'b1;
+    fork
+      random_host(100);
+    join_none
+    repeat (6000) @(negedge clk);
+    if (u_dut.u_slots.slot_free_q != '0 && $countones(u_dut.u_slots.slot_free_q) > 2) begin
+      $fatal(1, "host intake stopped with %0d free slots", $countones(u_dut.u_slots.slot_free_q));
+    end
+    $display("tb_alloc: %0d free slots with host intake stalled",
+             $countones(u_dut.u_slots.slot_free_q));
+    meta_must_complete(8, 20000, "with the host holding the program slots");
+    upd_hold = 1'b0;
+    wait fork;
+    drain_all();
+
+    // A host open waits for the journal while the metadata stream crosses into its
+    // next superblock
+    $display("tb_alloc: metadata superblock change while the journal is held");
+    recycle_closed(0, 4);
+    jrec_hold = 1'b1;
+    begin
+      longint start;
+      logic [SbWidth-1:0] meta_sb_held;
+      fork
+        for (int n = 0; n < 40; n++) begin
+          send_host(0, 0);
+        end
+      join_none
+      start = longint'(cycle);
+      while (u_dut.u_open.state_q != u_dut.u_open.OpenJrec) begin
+        @(negedge clk);
+        if (longint'(cycle) > start + 40000) begin
+          $fatal(1, "no host open reached the journal");
+        end
+      end
+      meta_sb_held = u_dut.u_stream.cur_sb_q[6];
+      fork
+        for (int n = 0; n < 24; n++) begin
+          send_meta();
+        end
+      join_none
+      start = longint'(cycle);
+      while (u_dut.u_stream.cur_sb_q[6] == meta_sb_held) begin
+        @(negedge clk);
+        if (u_dut.u_open.state_q != u_dut.u_open.OpenJrec) begin
+          $fatal(1, "superblock sequencer left the journal wait");
+        end
+        if (longint'(cycle) > start + 40000) begin
+          $fatal(1, "metadata stream stuck in superblock %0d behind a held host open",
+                 meta_sb_held);
+        end
+      end
+      $display("tb_alloc: metadata stream moved from superblock %0d to %0d", meta_sb_held,
+               u_dut.u_stream.cur_sb_q[6]);
+    end
+    jrec_hold = 1'b0;
+    wait fork;
+    drain_all();
+
+    // Use up the metadata range: units are then refused, nothing is reprogrammed
+    $display("tb_alloc: metadata range used up");
+    begin
+      longint last_accept;
+      int accepted;
+      accepted = 0;
+      fork
+        forever begin
+          send_meta();
+          accepted++;
+        end
+      join_none
+      last_accept = longint'(cycle);
+      while (longint'(cycle) < last_accept + 20000) begin
+        @(negedge clk);
+        if (meta_taken) begin
+          last_accept = longint'(cycle);
+        end
+        if (accepted > 400) begin
+          $fatal(1, "metadata range never ran out");
+        end
+      end
+      // Units of a failed program wait in the requeue queue for a superblock
+      if (meta_pending.size() != 1 + int'(u_dut.u_requeue.count_q) || meta_wr_ready) begin
+        $fatal(1, "%0d metadata units outstanding after the range ran out, %0d requeued",
+               meta_pending.size(), u_dut.u_requeue.count_q);
+      end
+      for (int sb = MetaFirst; sb <= MetaLast; sb++) begin
+        if ((count_ones(sb_mask[sb]) < MetaMinMembers) == meta_progs.exists(sb)) begin
+          $fatal(1, "metadata superblock %0d used %0d times", sb,
+                 meta_progs.exists(sb) ? meta_progs[sb] : 0);
+        end
+      end
+      $display("tb_alloc: %0d metadata units took the rest of the range", accepted);
+      disable fork;
+      meta_wr_valid = 1'b0;
+    end
 
     // Stripe order: data of a superblock takes write sequences in position order
     foreach (block_order[sb]) begin
