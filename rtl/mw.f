@@ -3,15 +3,38 @@ rtl/mw_pkg.sv
 rtl/mw_ram_1p.sv
 rtl/mw_ram_1r1w.sv
 rtl/mw_sync.sv
+rtl/mw_fifo.sv
+rtl/mw_axi_mux_arb.sv
 rtl/mw_axi_mux.sv
+rtl/mw_csr_cap.sv
 rtl/mw_csr.sv
+rtl/mw_cmd_fetch.sv
+rtl/mw_cmd_tags.sv
+rtl/mw_cmd_decode.sv
+rtl/mw_cmd_pick.sv
+rtl/mw_cmd_read.sv
+rtl/mw_cmd_write.sv
+rtl/mw_cmd_flush.sv
+rtl/mw_cmd_cq.sv
 rtl/mw_cmd.sv
+rtl/mw_mapc_mshr.sv
+rtl/mw_mapc_wb.sv
 rtl/mw_mapc.sv
 rtl/mw_upd.sv
+rtl/mw_blk_lists.sv
 rtl/mw_blk.sv
 rtl/mw_wear.sv
+rtl/mw_alloc_open.sv
+rtl/mw_alloc_stream.sv
+rtl/mw_alloc_issue.sv
+rtl/mw_alloc_drain.sv
+rtl/mw_alloc_slots.sv
 rtl/mw_alloc.sv
 rtl/mw_par.sv
+rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl.sv
+rtl/mw_die_rdq.sv
+rtl/mw_die_beats.sv
+rtl/mw_die_chan.sv
 rtl/mw_die.sv
 rtl/mw_top.sv

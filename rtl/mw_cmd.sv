@@ -200,7 +200,6 @@ module mw_cmd
   logic [TagWidth-1:0] lost_tag;
   logic flush_done;
   logic [TagWidth-1:0] flush_done_tag;
-  logic [NumTags-1:0] finish;
   logic comp_valid;
   logic [TagWidth-1:0] comp_tag;
   logic [15:0] comp_cid;
@@ -233,7 +232,6 @@ module mw_cmd
       .lost_tag_i        (lost_tag),
       .flush_done_i      (flush_done),
       .flush_done_tag_i  (flush_done_tag),
-      .finish_o          (finish),
       .comp_valid_o      (comp_valid),
       .comp_tag_o        (comp_tag),
       .comp_cid_o        (comp_cid),
@@ -291,7 +289,8 @@ module mw_cmd
       .dec_part_i      (dec_part),
       .dec_start_i     (dec_start),
       .dec_end_i       (dec_end),
-      .finish_i        (finish),
+      .tag_free_i      (tag_free),
+      .tag_free_tag_i  (tag_free_tag),
       .ram_req_o       (wt_ram_req),
       .ram_tag_o       (wt_ram_tag),
       .ram_gnt_i       (wt_ram_gnt),
@@ -311,7 +310,8 @@ module mw_cmd
       .dec_wt_i      (dec_write || dec_trim),
       .dec_flush_i   (dec_flush),
       .dec_tag_i     (dec_tag),
-      .finish_i      (finish),
+      .tag_free_i    (tag_free),
+      .tag_free_tag_i(tag_free_tag),
       .flush_req_o   (flush_req_o),
       .jrnl_head_i   (jrnl_head_i),
       .jrnl_durable_i(jrnl_durable_i),

@@ -45,7 +45,8 @@ module mw_cmd_cq
 
   localparam logic [AxiClientIdWidth-1:0] IdCompletion = 2'd1;
   localparam logic [AxiClientIdWidth-1:0] IdZeroFill = 2'd2;
-  localparam int unsigned RespDepth = 8;
+  localparam int unsigned MaxWrites = 16;
+  localparam int unsigned RespDepth = MaxWrites / 2;
   localparam int unsigned RespCountWidth = $clog2(RespDepth + 1);
   localparam logic [7:0] ZeroFillLen = 8'(UnitBytes / AxiStrbWidth - 1);
   localparam logic [2:0] AxiSizeFull = 3'd4;
@@ -62,7 +63,8 @@ module mw_cmd_cq
   logic [RingIdxWidth-1:0] cq_head_q;
   logic phase_q;
 
-  // Outstanding write responses, one queue per ID
+  // Outstanding write responses, one queue per ID. A write enters its queue
+  // before the AW handshake, so the two queues cap the client at 16 writes.
   logic cb_push;
   logic cb_pop;
   logic cb_empty;
@@ -76,7 +78,7 @@ module mw_cmd_cq
   logic [TagWidth-1:0] zb_head;
   logic [RespCountWidth-1:0] zb_count;
 
-  mw_cmd_fifo #(
+  mw_fifo #(
       .Depth(RespDepth),
       .Width(TagWidth)
   ) u_completion_resp (
@@ -91,7 +93,7 @@ module mw_cmd_cq
       .count_o(cb_count)
   );
 
-  mw_cmd_fifo #(
+  mw_fifo #(
       .Depth(RespDepth),
       .Width(TagWidth)
   ) u_zero_resp (
@@ -256,6 +258,7 @@ module mw_cmd_cq
   `MW_ASSERT(CompletionResponseExpected, cb_pop |-> !cb_empty)
   `MW_ASSERT(ZeroResponseExpected, zb_pop |-> !zb_empty)
   `MW_ASSERT(KnownResponseId, b_valid_i |-> ((b_id == IdCompletion) || (b_id == IdZeroFill)))
+  `MW_ASSERT(WritesBounded, (32'(cb_count) + 32'(zb_count)) <= MaxWrites)
   `MW_ASSERT(RingNeverOverrun, take_cq |-> cq_room)
   `MW_ASSERT_KNOWN(AwValidKnown, aw_valid_o)
   `MW_ASSERT_KNOWN(WValidKnown, w_valid_o)

@@ -41,10 +41,14 @@ module mw_cmd_fetch
   localparam int unsigned BurstWidth = RingIdxWidth + 2;
   localparam int unsigned TagCountWidth = TagWidth + 1;
   localparam logic [2:0] AxiSizeFull = 3'd4;
+  localparam int unsigned MaxReads = 16;
+  localparam int unsigned ReadCountWidth = $clog2(MaxReads + 1);
 
   logic [RingIdxWidth-1:0] sq_tail_q;
   logic [RingIdxWidth-1:0] sq_head_q;
+  logic [RingIdxWidth-1:0] sq_arrived_q;
   logic [TagCountWidth-1:0] inflight_q;
+  logic [ReadCountWidth-1:0] reads_q;
   logic ar_valid_q;
   axi_ax_t ar_q;
   logic beat_q;
@@ -63,7 +67,7 @@ module mw_cmd_fetch
   logic [TagCountWidth-1:0] tag_count;
 
   // Free tag list
-  mw_cmd_fifo #(
+  mw_fifo #(
       .Depth      (NumTags),
       .Width      (TagWidth),
       .FillAtReset(1'b1)
@@ -107,7 +111,21 @@ module mw_cmd_fetch
     end
   end
 
-  assign fetch_go = cfg_i.enable && state_ready_i && !pwr_fail_i && !ar_valid_q && (burst != '0);
+  assign fetch_go = cfg_i.enable && state_ready_i && !pwr_fail_i && !ar_valid_q && (burst != '0) &&
+                    (reads_q != ReadCountWidth'(MaxReads));
+
+  // Count bursts from issue to their last R beat
+  logic read_last;
+
+  assign read_last = r_valid_i && r_i.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reads_q <= '0;
+    end else begin
+      reads_q <= reads_q + ReadCountWidth'(fetch_go) - ReadCountWidth'(read_last);
+    end
+  end
 
   // Ring pointers and read address
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,6 +164,17 @@ module mw_cmd_fetch
 
   assign beat1   = r_valid_i && beat_q;
   assign tag_pop = beat1;
+
+  // Report the head only past descriptors that have arrived, so firmware can reuse their slots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_arrived_q <= '0;
+    end else if (!cfg_i.enable) begin
+      sq_arrived_q <= '0;
+    end else if (beat1) begin
+      sq_arrived_q <= sq_arrived_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,7 +223,7 @@ module mw_cmd_fetch
   assign ram_waddr_o      = tag_head;
   assign ram_wdata_o      = sq_entry_t'({r_i.data, beat0_q});
 
-  assign sq_head_o        = sq_head_q;
+  assign sq_head_o        = sq_arrived_q;
   assign ar_o             = ar_q;
   assign ar_valid_o       = ar_valid_q;
   assign ds_valid_o       = ds_valid_q;
@@ -211,5 +240,8 @@ module mw_cmd_fetch
   `MW_ASSERT(DescriptorLastBeat, r_valid_i |-> (!r_i.last || beat_q))
   `MW_ASSERT(BurstInPage, fetch_go |-> ({1'b0, ring_low} + {burst, 5'b0} <= 13'h1000))
   `MW_ASSERT_KNOWN(ArValidKnown, ar_valid_o)
+  `MW_ASSERT(ReadsBounded, reads_q <= ReadCountWidth'(MaxReads))
+  `MW_ASSERT(LastBeatOfOpenRead, read_last |-> (reads_q != '0))
+  `MW_ASSERT(ArrivedBehindFetch, (sq_head_q - sq_arrived_q) <= RingIdxWidth'(inflight_q))
 
 endmodule

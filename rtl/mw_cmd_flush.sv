@@ -11,8 +11,9 @@ module mw_cmd_flush
     input logic                dec_flush_i,
     input logic [TagWidth-1:0] dec_tag_i,
 
-    // Commands that finished this cycle
-    input logic [NumTags-1:0] finish_i,
+    // Tag returned after its completion was written
+    input logic                tag_free_i,
+    input logic [TagWidth-1:0] tag_free_tag_i,
 
     // Journal
     output logic                    flush_req_o,
@@ -38,6 +39,12 @@ module mw_cmd_flush
   logic [NumTags-1:0] open_q;
   logic [EpochWidth-1:0] tag_epoch_q[NumTags];
 
+  // A WRITE or TRIM stays open until its completion entry is written, so
+  // the FLUSH entry never lands ahead of an earlier command's entry.
+  logic [NumTags-1:0] retire;
+
+  assign retire = tag_free_i ? (NumTags'(1) << tag_free_tag_i) : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q <= '0;
@@ -46,7 +53,7 @@ module mw_cmd_flush
       if (dec_flush_i) begin
         epoch_q <= epoch_q + 1'b1;
       end
-      open_q <= (open_q & ~finish_i) | (dec_wt_i ? (NumTags'(1) << dec_tag_i) : '0);
+      open_q <= (open_q & ~retire) | (dec_wt_i ? (NumTags'(1) << dec_tag_i) : '0);
     end
   end
 
@@ -64,7 +71,7 @@ module mw_cmd_flush
   logic [TagWidth:0] fq_count;
   logic [EpochWidth-1:0] head_epoch;
 
-  mw_cmd_fifo #(
+  mw_fifo #(
       .Depth(NumTags),
       .Width(QueueWidth)
   ) u_flush_queue (
@@ -126,7 +133,7 @@ module mw_cmd_flush
     end
   end
 
-  mw_cmd_fifo #(
+  mw_fifo #(
       .Depth(DurableDepth),
       .Width(DurableWidth)
   ) u_durable_queue (

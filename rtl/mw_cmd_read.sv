@@ -59,7 +59,7 @@ module mw_cmd_read
   logic [QueueWidth-1:0] rq_head;
   logic [TagWidth:0] rq_count;
 
-  mw_cmd_fifo #(
+  mw_fifo #(
       .Depth(NumTags),
       .Width(QueueWidth)
   ) u_read_queue (
@@ -187,7 +187,7 @@ module mw_cmd_read
   assign rdq_pop  = !rdq_empty && out_free;
   assign rdq_push = rsp_hit && !direct;
 
-  mw_cmd_fifo #(
+  mw_fifo #(
       .Depth(NumSlots),
       .Width(SlotWidth)
   ) u_hit_queue (
@@ -240,7 +240,7 @@ module mw_cmd_read
 
   assign zq_push = rsp_zero || zero_go;
 
-  mw_cmd_fifo #(
+  mw_fifo #(
       .Depth(NumSlots),
       .Width(SlotWidth)
   ) u_zero_queue (

@@ -30,9 +30,6 @@ module mw_cmd_tags
     input logic                flush_done_i,
     input logic [TagWidth-1:0] flush_done_tag_i,
 
-    // Commands that finished this cycle
-    output logic [NumTags-1:0] finish_o,
-
     // Completion queue
     output logic                   comp_valid_o,
     output logic    [TagWidth-1:0] comp_tag_o,
@@ -216,7 +213,7 @@ module mw_cmd_tags
   logic comp_full;
   logic [TagWidth:0] comp_count;
 
-  mw_cmd_fifo #(
+  mw_fifo #(
       .Depth(NumTags),
       .Width(TagWidth)
   ) u_comp_fifo (
@@ -237,7 +234,6 @@ module mw_cmd_tags
   assign comp_valid_o  = !comp_empty;
   assign comp_cid_o    = cid_q[comp_tag_o];
   assign comp_status_o = status_q[comp_tag_o];
-  assign finish_o      = finish;
 
   `MW_ASSERT(TagAllocatedFree, dec_valid_i |-> !busy_q[dec_tag_i])
   `MW_ASSERT(TagFreedOnce, tag_free_i |-> (busy_q[tag_free_tag_i] && queued_q[tag_free_tag_i]))

@@ -16,8 +16,9 @@ module mw_cmd_write
     input logic [  LbaWidth:0] dec_start_i,
     input logic [  LbaWidth:0] dec_end_i,
 
-    // Commands that finished this cycle
-    input logic [NumTags-1:0] finish_i,
+    // Tag returned after its completion was written
+    input logic                tag_free_i,
+    input logic [TagWidth-1:0] tag_free_tag_i,
 
     // Descriptor RAM read
     output logic                     ram_req_o,
@@ -72,7 +73,7 @@ module mw_cmd_write
   logic [TagWidth-1:0] head_tag;
   logic head_trim;
 
-  mw_cmd_fifo #(
+  mw_fifo #(
       .Depth(NumTags),
       .Width(QueueWidth)
   ) u_write_queue (
@@ -193,12 +194,18 @@ module mw_cmd_write
   assign dispatch    = ram_req_o && ram_gnt_i;
   assign wq_pop      = dispatch;
 
+  // Keep a command blocking until its completion entry is written. Clearing
+  // it at its last unit would let an overlapping later command complete first.
+  logic [NumTags-1:0] retire;
+
+  assign retire = tag_free_i ? (NumTags'(1) << tag_free_tag_i) : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
       load_q   <= 1'b0;
     end else begin
-      active_q <= (active_q & ~finish_i) | (dispatch ? (NumTags'(1) << head_tag) : '0);
+      active_q <= (active_q & ~retire) | (dispatch ? (NumTags'(1) << head_tag) : '0);
       load_q   <= dispatch;
     end
   end
@@ -288,6 +295,7 @@ module mw_cmd_write
   `MW_ASSERT_HANDSHAKE(TrimHandshake, trim_req_valid_o, trim_req_ready_i, trim_req_o)
   `MW_ASSERT(WriteQueueRoom, (dec_write_i || dec_trim_i) |-> !wq_full)
   `MW_ASSERT(DispatchInactive, dispatch |-> !active_q[head_tag])
+  `MW_ASSERT(NoRetireOnDispatch, (dispatch && tag_free_i) |-> (tag_free_tag_i != head_tag))
   `MW_ASSERT(WriteLoadIdle, wr_load |-> !wr_busy_q)
   `MW_ASSERT(NoNewUnitsOnPowerFail, (wr_unit_valid_o && !$past(wr_unit_valid_o)) |-> !$past
                                     (pwr_fail_i))

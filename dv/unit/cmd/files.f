@@ -1,7 +1,7 @@
 +incdir+rtl
 rtl/mw_pkg.sv
 rtl/mw_ram_1r1w.sv
-rtl/mw_cmd_fifo.sv
+rtl/mw_fifo.sv
 rtl/mw_cmd_pick.sv
 rtl/mw_cmd_fetch.sv
 rtl/mw_cmd_decode.sv

@@ -49,6 +49,7 @@ module tb_cmd;
     int next_unit;
     longint flush_head;
     bit flush_pulsed;
+    bit acked;
     unit_kind_e kind[];
     bit unit_seen[];
     bit zero_done[];
@@ -86,7 +87,7 @@ module tb_cmd;
   // ---------------------------------------------------------------------------
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #5 clk = ~clk;
 
   cfg_t cfg;
@@ -242,6 +243,12 @@ module tb_cmd;
   int wraps_seen = 0;
   int noise_events = 0;
   int resets_done = 0;
+  int reads_open = 0;
+  int writes_open = 0;
+  int max_reads_open = 0;
+  int max_writes_open = 0;
+  bit doorbell_each = 1'b0;
+  localparam int MaxOpen = 16;
 
   // ---------------------------------------------------------------------------
   // Reference functions
@@ -359,6 +366,62 @@ module tb_cmd;
     return $urandom_range(17, 48);
   endfunction
 
+  // Reference outcome of a descriptor
+  function automatic void setup_cmd(input Cmd c, input sq_entry_t d);
+    c.d = d;
+    c.op = int'(d.opcode);
+    c.part = int'(d.part);
+    c.lba = longint'(d.lba);
+    c.units = int'(d.units);
+    c.tag = -1;
+    c.finish_cycle = -1;
+    c.dec_status = ref_status(d);
+    status_seen[c.dec_status]++;
+    if (c.dec_status == StSuccess) begin
+      c.lookups = c.units;
+      if ((c.op == OpcRead) && (cfg.part[c.part].mode == ModeSeqAppend)) begin
+        longint below;
+        below = longint'(wptr_model[c.part]) - c.lba;
+        c.lookups = (below <= 0) ? 0 : ((below < c.units) ? int'(below) : c.units);
+      end
+      if ((c.op == OpcWrite) && (cfg.part[c.part].mode == ModeSeqAppend)) begin
+        wptr_model[c.part] = wptr_model[c.part] + (LbaWidth + 1)'(c.units);
+      end
+      if (c.op == OpcRead) begin
+        c.kind = new[c.units];
+        c.unit_seen = new[c.units];
+        c.zero_done = new[c.units];
+        c.events_left = 0;
+        for (int i = 0; i < c.units; i++) begin
+          map_entry_t e;
+          e = map_word(part_map_base(c.part) + c.lba + i);
+          if (i >= c.lookups) begin
+            c.kind[i] = UnitZero;
+          end else if (e.lost) begin
+            c.kind[i] = UnitLost;
+          end else if (e.valid) begin
+            c.kind[i] = UnitMapped;
+          end else begin
+            c.kind[i] = UnitZero;
+          end
+          if (c.kind[i] == UnitLost) begin
+            c.media_err = 1'b1;
+            c.order_exempt = 1'b1;
+          end else begin
+            c.events_left++;
+          end
+        end
+      end else if (c.op == OpcWrite) begin
+        c.unit_seen = new[c.units];
+        c.events_left = c.units;
+      end else if (c.op == OpcTrim) begin
+        c.events_left = 1;
+      end else begin
+        flush_order.push_back(c.cid);
+      end
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Host: build descriptors
   // ---------------------------------------------------------------------------
@@ -457,67 +520,39 @@ module tb_cmd;
       d.lba = 0;
       d.units = 0;
     end
-    c.d = d;
-    c.op = int'(d.opcode);
-    c.part = int'(d.part);
-    c.lba = longint'(d.lba);
-    c.units = int'(d.units);
-    c.tag = -1;
-    c.finish_cycle = -1;
-    c.dec_status = ref_status(d);
-    status_seen[c.dec_status]++;
-    if (c.dec_status == StSuccess) begin
-      c.lookups = c.units;
-      if ((c.op == OpcRead) && (cfg.part[c.part].mode == ModeSeqAppend)) begin
-        longint below;
-        below = longint'(wptr_model[c.part]) - c.lba;
-        c.lookups = (below <= 0) ? 0 : ((below < c.units) ? int'(below) : c.units);
-      end
-      if ((c.op == OpcWrite) && (cfg.part[c.part].mode == ModeSeqAppend)) begin
-        wptr_model[c.part] = wptr_model[c.part] + (LbaWidth + 1)'(c.units);
-      end
-      if (c.op == OpcRead) begin
-        c.kind = new[c.units];
-        c.unit_seen = new[c.units];
-        c.zero_done = new[c.units];
-        c.events_left = 0;
-        for (int i = 0; i < c.units; i++) begin
-          map_entry_t e;
-          e = map_word(part_map_base(c.part) + c.lba + i);
-          if (i >= c.lookups) begin
-            c.kind[i] = UnitZero;
-          end else if (e.lost) begin
-            c.kind[i] = UnitLost;
-          end else if (e.valid) begin
-            c.kind[i] = UnitMapped;
-          end else begin
-            c.kind[i] = UnitZero;
-          end
-          if (c.kind[i] == UnitLost) begin
-            c.media_err = 1'b1;
-            c.order_exempt = 1'b1;
-          end else begin
-            c.events_left++;
-          end
-        end
-      end else if (c.op == OpcWrite) begin
-        c.unit_seen = new[c.units];
-        c.events_left = c.units;
-      end else if (c.op == OpcTrim) begin
-        c.events_left = 1;
-      end else begin
-        flush_order.push_back(c.cid);
-      end
-    end
+    setup_cmd(c, d);
     return c;
   endfunction
 
   // Write a descriptor into the ring
   task automatic submit_one();
+    submit_cmd(make_cmd());
+  endtask
+
+  // A chosen descriptor, for the directed cases
+  function automatic Cmd directed_cmd(input logic [7:0] op, input int part, input logic [31:0] lba,
+                                      input logic [31:0] units);
     Cmd c;
+    sq_entry_t d;
+    c = new();
+    c.cid = next_cid;
+    next_cid++;
+    d = '0;
+    d.opcode = op;
+    d.cid = 16'(c.cid);
+    d.part = part[0];
+    d.lba = lba;
+    d.units = units;
+    if ((op == OpcRead) || (op == OpcWrite)) begin
+      d.buf_addr = 64'(BufBase) + 64'(longint'(c.cid) * BufStride);
+    end
+    setup_cmd(c, d);
+    return c;
+  endfunction
+
+  task automatic submit_cmd(input Cmd c);
     logic [AddrWidth-1:0] addr;
     logic [255:0] image;
-    c = make_cmd();
     c.sq_idx = sq_tail_h;
     c.sq_abs = sq_tail_abs;
     sq_tail_abs++;
@@ -592,6 +627,18 @@ module tb_cmd;
       end
     end
 
+    // Overlapping WRITE and TRIM complete in submission order, FLUSH after every earlier one
+    if (is_wt(c) || ((c.op == OpcFlush) && (c.dec_status == StSuccess))) begin
+      foreach (sq_order[k]) begin
+        Cmd a;
+        if (sq_order[k] == c.cid) break;
+        if (!cmds.exists(sq_order[k])) continue;
+        a = cmds[sq_order[k]];
+        if (is_wt(a) && !a.written && ((c.op == OpcFlush) || overlaps(a, c)))
+          $fatal(1, "cid %0d completed ahead of earlier cid %0d", c.cid, a.cid);
+      end
+    end
+
     // A READ may pass an overlapping WRITE
     if ((c.op == OpcRead) && (c.dec_status == StSuccess)) begin
       foreach (sq_order[k]) begin
@@ -635,6 +682,16 @@ module tb_cmd;
   task automatic dram_step();
     axi_rsp_t rsp;
     rsp = '0;
+
+    // Bursts open from the address handshake to the last R beat or the B beat
+    if (axi_rsp.r_valid && axi_req.r_ready && axi_rsp.r.last) reads_open--;
+    if (axi_rsp.b_valid && axi_req.b_ready) writes_open--;
+    if (axi_req.ar_valid && axi_rsp.ar_ready) reads_open++;
+    if (axi_req.aw_valid && axi_rsp.aw_ready) writes_open++;
+    if (reads_open > MaxOpen) $fatal(1, "%0d read bursts outstanding", reads_open);
+    if (writes_open > MaxOpen) $fatal(1, "%0d write bursts outstanding", writes_open);
+    if (reads_open > max_reads_open) max_reads_open = reads_open;
+    if (writes_open > max_writes_open) max_writes_open = writes_open;
 
     // Read address
     if (axi_req.ar_valid && axi_rsp.ar_ready) begin
@@ -765,6 +822,7 @@ module tb_cmd;
         rsp.b = bp.b;
         if (id == 1) begin
           tag_busy[bp.tag] = 1'b0;
+          if (cmds.exists(bp.cid)) cmds[bp.cid].acked = 1'b1;
           cq_events_due.push_back(cycle + 2);
         end else begin
           Cmd c;
@@ -896,8 +954,8 @@ module tb_cmd;
       if (sq_order[k] == b.cid) break;
       if (!cmds.exists(sq_order[k])) continue;
       a = cmds[sq_order[k]];
-      if (is_wt(a) && overlaps(a, b) && (a.events_left != 0))
-        $fatal(1, "cid %0d sent while overlapping cid %0d is in flight", b.cid, a.cid);
+      if (is_wt(a) && overlaps(a, b) && !a.acked)
+        $fatal(1, "cid %0d sent before overlapping cid %0d completed", b.cid, a.cid);
       if (is_wt(a) && overlaps(a, b) && (a.finish_cycle > b.fetch_cycle)) held = 1'b1;
     end
     if (held) overlap_holds++;
@@ -1025,8 +1083,8 @@ module tb_cmd;
         if (sq_order[k] == f.cid) break;
         if (!cmds.exists(sq_order[k])) continue;
         a = cmds[sq_order[k]];
-        if (is_wt(a) && (a.events_left != 0))
-          $fatal(1, "FLUSH cid %0d requested before cid %0d finished", f.cid, a.cid);
+        if (is_wt(a) && !a.acked)
+          $fatal(1, "FLUSH cid %0d requested before cid %0d completed", f.cid, a.cid);
       end
       f.flush_pulsed = 1'b1;
       f.flush_head = longint'(jrnl_head);
@@ -1056,7 +1114,7 @@ module tb_cmd;
       submit_one();
       gen_left--;
     end
-    if ((doorbell_pending > 0) && ($urandom_range(0, 2) == 0 || doorbell_pending >= 4)) begin
+    if ((doorbell_pending > 0) && (doorbell_each || $urandom_range(0, 2) == 0 || doorbell_pending >= 4)) begin
       db.sq_tail_set = 1'b1;
       db.sq_tail = RingIdxWidth'(sq_tail_h);
       doorbell_pending = 0;
@@ -1167,6 +1225,26 @@ module tb_cmd;
     end
   end
 
+  // No port accepts or offers a transfer while reset is asserted
+  task automatic check_reset_outputs();
+    if (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid || axi_req.r_ready || axi_req.b_ready ||
+        lookup_valid || rd_req_valid || wr_unit_valid || trim_req_valid || flush_req || cq_event)
+      $fatal(1, "output high during reset: ar %0b aw %0b w %0b r %0b b %0b lookup %0b rd %0b wr %0b trim %0b flush %0b cq %0b",
+             axi_req.ar_valid, axi_req.aw_valid, axi_req.w_valid, axi_req.r_ready, axi_req.b_ready, lookup_valid,
+             rd_req_valid, wr_unit_valid, trim_req_valid, flush_req, cq_event);
+  endtask
+
+  always @(clk) begin
+    #1;
+    if (!rst_n) check_reset_outputs();
+  end
+
+  task automatic check_ready_after_reset();
+    @(posedge clk);
+    #1;
+    if (!axi_req.r_ready || !axi_req.b_ready) $fatal(1, "r_ready or b_ready low one edge after reset");
+  endtask
+
   // Clear every model, as a power cut would
   task automatic clear_models();
     cmds.delete();
@@ -1212,6 +1290,8 @@ module tb_cmd;
     doorbell_pending = 0;
     gen_left = 0;
     live = 0;
+    reads_open = 0;
+    writes_open = 0;
   endtask
 
   task automatic drain(input string what);
@@ -1232,6 +1312,7 @@ module tb_cmd;
 
   initial begin
     int i0;
+    #1 rst_n = 1'b0;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.sq_base = SqBase;
@@ -1268,7 +1349,10 @@ module tb_cmd;
     clear_models();
 
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    check_reset_outputs();
+    @(negedge clk);
+    rst_n = 1'b1;
+    check_ready_after_reset();
     repeat (3) @(posedge clk);
     state_ready <= 1'b1;
 
@@ -1405,13 +1489,15 @@ module tb_cmd;
     wptr_model[1] = '0;
     state_ready = 1'b0;
     for (int k = 0; k < 3; k++) submit_one();
+    check_reset_outputs();
     @(negedge clk);
     rst_n = 1'b1;
     doorbell.sq_tail_set = 1'b1;
     doorbell.sq_tail = RingIdxWidth'(sq_tail_h);
     doorbell_pending = 0;
     resets_done++;
-    repeat (50) @(posedge clk);
+    check_ready_after_reset();
+    repeat (49) @(posedge clk);
     foreach (cmds[k]) begin
       if (cmds[k].fetched) $fatal(1, "cid %0d fetched before state_ready", k);
     end
@@ -1425,6 +1511,73 @@ module tb_cmd;
     $display("[%0d] %0d power-fail pulses under traffic", cycle, pwr_pulses);
     report("after reset");
 
+    // Back-to-back submissions, one doorbell each, slow DRAM: 16 reads at most
+    $display("[%0d] outstanding burst limit", cycle);
+    max_reads_open = 0;
+    max_writes_open = 0;
+    dram_lat_min = 40;
+    dram_lat_max = 100;
+    p_submit = 100;
+    p_error = 0;
+    doorbell_each = 1'b1;
+    gen_left = 64;
+    drain("outstanding burst limit");
+    $display("[%0d] most reads outstanding %0d, most writes %0d", cycle, max_reads_open, max_writes_open);
+    if (max_reads_open != MaxOpen) $fatal(1, "read limit never reached (%0d)", max_reads_open);
+    dram_lat_min = 10;
+    dram_lat_max = 60;
+    p_submit = 60;
+    p_error = 16;
+    doorbell_each = 1'b0;
+
+    // An overlapping TRIM and a FLUSH wait for the WRITE's completion entry, not its last unit
+    $display("[%0d] overlap held until completion", cycle);
+    begin
+      Cmd w;
+      Cmd f;
+      Cmd t;
+      longint start;
+      p_aw_ready = 0;
+      w = directed_cmd(OpcWrite, 0, 32'd300, 32'd6);
+      f = directed_cmd(OpcFlush, 0, 32'd0, 32'd0);
+      t = directed_cmd(OpcTrim, 0, 32'd301, 32'd4);
+      submit_cmd(w);
+      submit_cmd(f);
+      submit_cmd(t);
+      start = cycle;
+      while ((w.events_left != 0) || !t.fetched) begin
+        @(posedge clk);
+        if (cycle - start > 20_000) $fatal(1, "directed WRITE never finished its units");
+      end
+      repeat (400) @(posedge clk);
+      if (t.trim_sent) $fatal(1, "TRIM cid %0d sent before WRITE cid %0d completed", t.cid, w.cid);
+      if (f.flush_pulsed) $fatal(1, "FLUSH cid %0d started before WRITE cid %0d completed", f.cid, w.cid);
+      p_aw_ready = 70;
+      while (!t.written) begin
+        @(posedge clk);
+        if (cycle - start > 40_000) $fatal(1, "directed TRIM never completed");
+      end
+      if (!w.written || !f.flush_pulsed) $fatal(1, "directed order broken");
+      $display("[%0d] TRIM cid %0d held until WRITE cid %0d completed", cycle, t.cid, w.cid);
+    end
+    drain("overlap held");
+
+    // Decode of LBAs at and above 2^30: the range check answers
+    $display("[%0d] LBA above the map", cycle);
+    begin
+      Cmd c[$];
+      c.push_back(directed_cmd(OpcTrim, 0, 32'h4000_0000, 32'd1));
+      c.push_back(directed_cmd(OpcRead, 0, 32'hffff_fffe, 32'd4));
+      c.push_back(directed_cmd(OpcWrite, 1, 32'hc000_0000, 32'd2));
+      c.push_back(directed_cmd(OpcRead, 0, 32'h4000_0000, 32'd0));
+      foreach (c[i]) begin
+        if (c[i].dec_status != ((i == 3) ? StInvalidField : StLbaRange))
+          $fatal(1, "reference status %0d for directed cid %0d", c[i].dec_status, c[i].cid);
+        submit_cmd(c[i]);
+      end
+      drain("LBA above the map");
+    end
+
     // Partition 1 disabled
     $display("[%0d] partition disabled", cycle);
     cfg.enable = 1'b0;
@@ -1436,6 +1589,13 @@ module tb_cmd;
     p_error = 60;
     gen_left = 150;
     drain("partition disabled");
+    begin
+      Cmd c;
+      c = directed_cmd(OpcTrim, 1, 32'h4000_0000, 32'd1);
+      if (c.dec_status != StPartDisabled) $fatal(1, "reference status %0d for a disabled partition", c.dec_status);
+      submit_cmd(c);
+      drain("disabled partition above the map");
+    end
     report("partition disabled");
 
     // Coverage of every decode outcome

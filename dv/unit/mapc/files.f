@@ -2,7 +2,7 @@
 rtl/mw_pkg.sv
 rtl/mw_ram_1p.sv
 rtl/mw_ram_1r1w.sv
-rtl/mw_mapc_fifo.sv
+rtl/mw_fifo.sv
 rtl/mw_mapc_wb.sv
 rtl/mw_mapc_mshr.sv
 rtl/mw_mapc.sv
