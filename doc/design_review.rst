@@ -177,7 +177,10 @@ changed the rules.
        durable records point to.
      - A data superblock's first program waits until the durable pointer has
        passed its SB_OPEN record.
-     - built in the allocator, test not built yet (needs mount)
+     - Built in the allocator, which holds every unit of a new data superblock
+       until the durable pointer has passed the record. ``dv/unit/alloc``
+       fails if a program reaches a superblock earlier. The cut and mount test
+       ``reopen_case3_mount`` is not built yet (needs mount).
    * - 4
      - A checkpoint holds a map change whose record is lost. An update issued its
        map operation before the end of the copy, but its record was still
@@ -193,7 +196,9 @@ changed the rules.
        compare-and-swap, with the count, bitmap and journal updates of a
        relocation. Reads of it return MEDIA_ERROR until it is overwritten or
        trimmed.
-     - not built yet (GC, reconstruction)
+     - The read side is built: ``dv/unit/cmd`` checks that a READ of an entry
+       with the lost bit completes with MEDIA_ERROR. Committing the mark is
+       not built yet (GC, reconstruction), nor is ``gc_lost_case5``.
    * - 6
      - Flushed data in an unfinished row has no parity. A FLUSH covers units in a
        row whose parity page was never written, and one of them is

@@ -106,7 +106,8 @@ A write gets SLVERR and changes nothing in these cases:
 * ``w_strb`` is not ``4'hF``.
 * The register is marked protected and the block is enabled (STATUS.ENABLED is 1).
 * A doorbell is written while the block is disabled.
-* CTRL requests FORMAT or MOUNT while ENABLE would be 0, requests both at once, or
+* CTRL requests FORMAT or MOUNT while ENABLE would be 0, requests both at once,
+  requests FORMAT while the block is already enabled (STATUS.ENABLED is 1), or
   requests either while a format or mount is running.
 
 A write of CTRL that sets ENABLE also gets SLVERR when the configuration check
@@ -272,7 +273,8 @@ not listed read as zero and ignore writes.
    * - 0x094
      - PAD_TIMEOUT
      - RW
-     - Cycles before a partly assembled die program is padded
+     - Cycles before a partly assembled die program or journal unit is padded
+       (0 pads at once)
      - P
    * - 0x098
      - RETRY_MAX
@@ -399,7 +401,8 @@ Register fields
      - 1
      - FORMAT
      - 0
-     - Write 1 to start a format (reads as 0)
+     - Write 1 together with ENABLE while the block is disabled to start a
+       format (reads as 0)
    * - CTRL
      - 2
      - MOUNT
@@ -586,7 +589,8 @@ Register fields
      - 15:0
      - CYCLES
      - 4096
-     - Cycles a die program may wait partly assembled before it is padded
+     - Cycles a partly assembled die program or journal unit waits before it
+       is padded. A value of 0 pads it at once.
    * - RETRY_MAX
      - 2:0
      - LEVEL
@@ -770,9 +774,10 @@ completion phase at 1, and it resets SQ_TAIL and CQ_HEAD to 0.
 Format and mount
 ----------------
 
-After the block is enabled you start a format or a mount through CTRL. You may
-set ENABLE and FORMAT (or MOUNT) in one write, and the start then follows the
-successful enable. STATUS.READY rises when the format or mount has finished and
+You start a format with the write of CTRL that enables the block, setting ENABLE
+and FORMAT together while the block is disabled, so a format always begins on a
+quiet block. The format then follows the successful enable. A mount can be
+started in the same way or after the block is enabled. STATUS.READY rises when the format or mount has finished and
 the block then fetches descriptors. A format zeroes the map entries of every
 enabled partition (``PART_MAP_BASE`` up to the capacity) and the bitmap words of
 the partitions' superblocks, erases every good member block of the partitions

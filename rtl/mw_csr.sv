@@ -321,7 +321,8 @@ module mw_csr
     end
   end
 
-  // CTRL requests that are refused whole
+  // CTRL requests that are refused whole. A format is accepted only with the
+  // write that enables the block, because the units must be quiet when it starts.
   logic ctrl_format;
   logic ctrl_mount;
   logic ctrl_enable;
@@ -334,6 +335,7 @@ module mw_csr
   assign wr_ctrl_bad   = (waddr == RegCtrl)
                          && ((ctrl_format || ctrl_mount)
                              && (!ctrl_enable || (ctrl_format && ctrl_mount)
+                                 || (ctrl_format && enable_q)
                                  || format_busy_q || mount_busy_q));
 
   assign wr_error = !wr_known || wr_readonly || (w_strb_q != 4'hF)
@@ -544,16 +546,10 @@ module mw_csr
             end else if (ctrl_enabling) begin
               pend_format_q <= ctrl_format;
               pend_mount_q  <= ctrl_mount;
-            end else begin
-              format_start_o <= ctrl_format;
-              mount_start_o  <= ctrl_mount;
-              if (ctrl_format) begin
-                format_busy_q <= 1'b1;
-              end
-              if (ctrl_mount) begin
-                mount_busy_q  <= 1'b1;
-                mount_error_q <= 1'b0;
-              end
+            end else if (ctrl_mount) begin
+              mount_start_o <= 1'b1;
+              mount_busy_q  <= 1'b1;
+              mount_error_q <= 1'b0;
             end
           end
           RegIrqEnable: irq_enable_q <= wdata[NumIrq-1:0];
@@ -857,6 +853,9 @@ module mw_csr
   `MW_ASSERT(a_bbt_only_ready, bbt_wr_valid_o |-> bbt_ready_i)
   `MW_ASSERT(a_info_pulse, info_req_q |=> !info_req_q)
   `MW_ASSERT(a_cap_one_start, cap_start |-> !cap_busy)
+
+  // A format starts only with the enable that precedes it
+  `MW_ASSERT(a_format_on_enable, format_start_o |-> (enable_q && !$past(enable_q)))
 
   // Configuration only changes while disabled
   `MW_ASSERT(a_cfg_stable, (enable_q && $past(enable_q)) |-> $stable(cfg))

@@ -467,8 +467,19 @@ module mw_die_chan
 
   assign {rsp_kind, rsp_die} = die_rsp_i.tag;
   assign {runit_kind, runit_die} = die_runit_i.tag;
-  assign die_rsp_ready_o = !prog_done_full && !erase_done_full;
-  assign die_runit_ready_o = !rd_done_full;
+  logic alive_q;
+
+  // Hold the response ports closed while in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full;
+  assign die_runit_ready_o = alive_q && !rd_done_full;
   assign rsp_fire = die_rsp_valid_i && die_rsp_ready_o;
   assign runit_fire = die_runit_valid_i && die_runit_ready_o;
   assign rsp_route = pe_route_q[rsp_die];

@@ -222,8 +222,7 @@ module mw_jrnl
   // Open a unit only while at most two sealed units are off flash
   assign open_now = ready_q && !fmt_busy && !open_valid_q && (used_units < 3'(MaxUnitsOpen));
   assign flush_pad = flush_i && open_valid_q && (fill_q != '0);
-  assign timeout_pad = open_valid_q && (fill_q != '0) && (cfg_i.pad_timeout != '0) &&
-                       (timer_q >= cfg_i.pad_timeout);
+  assign timeout_pad = open_valid_q && (fill_q != '0) && (timer_q >= cfg_i.pad_timeout);
   assign retire = (unit_state_q[tail_q] == UnitDone);
 
   // Write engine signals used by the unit bookkeeping
@@ -400,6 +399,16 @@ module mw_jrnl
   logic [BurstCountWidth-1:0] zero_bursts_q;
   logic w_last;
   logic [AxiStrbWidth-1:0] w_strb;
+  logic alive_q;
+
+  // Hold the response channels closed while in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
 
   assign engine_free = !aw_valid_q && !w_active_q;
   assign beats_to_unit_end = FillWidth'(RecordsPerUnit) - FillWidth'(write_pos_q[FillWidth-2:0]);
@@ -422,7 +431,7 @@ module mw_jrnl
   assign w_strb = (w_first_q ? w_first_strb_q : '1) & (w_last ? w_last_strb_q : '1);
   assign w_fire = w_active_q && axi_rsp_i.w_ready;
   assign fifo_pop = w_fire && w_journal_q;
-  assign b_fire = axi_rsp_i.b_valid;
+  assign b_fire = axi_rsp_i.b_valid && alive_q;
   assign b_unit = axi_rsp_i.b.id[RingUnitWidth-1:0];
   assign zero_idle = engine_free && (zero_bursts_q == '0);
 
@@ -498,8 +507,8 @@ module mw_jrnl
     axi_req_o.w.strb   = w_strb;
     axi_req_o.w.last   = w_last;
     axi_req_o.w_valid  = w_active_q;
-    axi_req_o.b_ready  = 1'b1;
-    axi_req_o.r_ready  = 1'b1;
+    axi_req_o.b_ready  = alive_q;
+    axi_req_o.r_ready  = alive_q;
   end
 
   // ---------------------------------------------------------------------------

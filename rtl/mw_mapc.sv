@@ -195,7 +195,13 @@ module mw_mapc
   logic clean_issue;
   logic clean_finish;
 
-  mw_mapc_fifo #(
+  logic beat_empty;
+  // Occupancy is not needed beyond empty and full
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] beat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mw_fifo #(
       .Width($bits(beat_t)),
       .Depth(2)
   ) u_beats (
@@ -205,9 +211,12 @@ module mw_mapc
       .data_i (beat_in),
       .pop_i  (take_fill),
       .data_o (beat),
-      .valid_o(beat_valid),
-      .full_o (beat_full)
+      .empty_o(beat_empty),
+      .full_o (beat_full),
+      .count_o(beat_count)
   );
+
+  assign beat_valid = !beat_empty;
 
   // A modifying operation writes the data RAM in stage 2, so nothing may enter behind it
   assign can_enter = !s1_modify_q && !sweep_q;

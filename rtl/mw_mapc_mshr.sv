@@ -210,12 +210,17 @@ module mw_mapc_mshr
   logic [FillIds-1:0] id_valid;
   logic [FillIds-1:0] id_full;
   logic [MapcMshrWidth-1:0] id_slot[FillIds];
+  logic [FillIds-1:0] id_empty;
+  // Occupancy is not needed beyond empty and full
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(MapcMshrs + 1)-1:0] id_count[FillIds];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar i = 0; i < FillIds; i++) begin : g_id
     assign id_push[i] = ar_load && (next_id_q == FillIdWidth'(i));
     assign id_pop[i]  = beat_last_take_i && (beat_id_i == FillIdWidth'(i));
 
-    mw_mapc_fifo #(
+    mw_fifo #(
         .Width(MapcMshrWidth),
         .Depth(MapcMshrs)
     ) u_order (
@@ -225,9 +230,12 @@ module mw_mapc_mshr
         .data_i (fetch_index),
         .pop_i  (id_pop[i]),
         .data_o (id_slot[i]),
-        .valid_o(id_valid[i]),
-        .full_o (id_full[i])
+        .empty_o(id_empty[i]),
+        .full_o (id_full[i]),
+        .count_o(id_count[i])
     );
+
+    assign id_valid[i] = !id_empty[i];
   end
 
   assign beat_index_o = id_slot[beat_id_i];

@@ -503,6 +503,7 @@ module tb_csr;
     if (addr inside {ASqTail, ACqHead} && !m_enable) err = 1;
     if (addr == ACtrl && (data[1] || data[2])
         && (!data[0] || (data[1] && data[2]) || m_fbusy || m_mbusy)) err = 1;
+    if (addr == ACtrl && data[1] && m_enable) err = 1;
     enabling = !err && addr == ACtrl && data[0] && !m_enable;
     cfg_ok = 1;
     if (enabling) cfg_ok = ref_config_ok(cfg_checks, cap);
@@ -546,12 +547,9 @@ module tb_csr;
               m_mbusy = data[2];
               if (data[2]) m_merr = 0;
             end
-          end else begin
-            if (data[1]) m_fbusy = 1;
-            if (data[2]) begin
-              m_mbusy = 1;
-              m_merr = 0;
-            end
+          end else if (data[2]) begin
+            m_mbusy = 1;
+            m_merr = 0;
           end
         end
         AIrqStatus: m_irq_status = m_irq_status & ~data[5:0];
@@ -600,6 +598,22 @@ module tb_csr;
     end else if (doorbells_seen.size() != doorbells_before) begin
       $fatal(1, "unexpected doorbell");
     end
+  endtask
+
+  // Request a format on a running block: SLVERR, no start, still enabled and not busy
+  task automatic refuse_format_while_enabled();
+    logic [1:0] resp;
+    logic [31:0] status;
+    int unsigned format_before;
+    if (!m_enable) $fatal(1, "format refusal check needs an enabled block");
+    format_before = format_pulses;
+    axil_write(ACtrl, 32'h3, 4'hF, resp);
+    if (resp !== AxiRespSlvErr) $fatal(1, "format while enabled: resp %0d, expected SLVERR", resp);
+    repeat (4) @(posedge clk);
+    if (format_pulses != format_before) $fatal(1, "format while enabled started a format");
+    axil_read(AStatus, status, resp);
+    if (status[0] !== 1'b1 || status[2] !== 1'b0) $fatal(1, "format while enabled: STATUS %08h", status);
+    checks++;
   endtask
 
   // Compare cfg_o with the model registers
@@ -993,6 +1007,8 @@ module tb_csr;
 
     // Format and mount control
     $display("[tb_csr] format and mount");
+    refuse_format_while_enabled();
+    model_write(ACtrl, 32'h0);
     model_write(ACtrl, 32'h3);
     check_read(AStatus);
     model_write(ACtrl, 32'h5);
@@ -1002,6 +1018,7 @@ module tb_csr;
     format_done <= 1'b0;
     m_fbusy = 0;
     check_read(AStatus);
+    refuse_format_while_enabled();
     model_write(ACtrl, 32'h7);
     model_write(ACtrl, 32'h2);
     model_write(ACtrl, 32'h5);

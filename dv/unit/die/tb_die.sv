@@ -818,6 +818,37 @@ module tb_die;
   end
 
   // ---------------------------------------------------------------------------
+  // Reset: die-port ready and valid low, response ports open one edge after release
+  // ---------------------------------------------------------------------------
+
+  int reset_checks = 0;
+  bit released = 1'b0;
+  bit release_checked = 1'b0;
+
+  always @(posedge clk) begin
+    released = rst_n;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      if (die_rsp_ready != '0 || die_runit_ready != '0 || die_req_valid != '0 || die_unit_valid != '0) begin
+        $fatal(1, "die port ready or valid high in reset: rsp %h runit %h req %h unit %h",
+               die_rsp_ready, die_runit_ready, die_req_valid, die_unit_valid);
+      end
+      if (rd_done_valid || prog_done_valid || erase_done_valid || slot_rd_valid) begin
+        $fatal(1, "completion or slot valid high in reset");
+      end
+      reset_checks++;
+      release_checked = 1'b0;
+    end else if (released && !release_checked) begin
+      release_checked = 1'b1;
+      if (die_rsp_ready != '1 || die_runit_ready != '1) begin
+        $fatal(1, "response ports closed after reset: rsp %h runit %h", die_rsp_ready, die_runit_ready);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Phases
   // ---------------------------------------------------------------------------
 
@@ -959,6 +990,8 @@ module tb_die;
     pwr_fail = 1'b0;
     do_reset();
     repeat (20) @(posedge clk);
+    $display("[%0d] reset checks: %0d cycles with the die ports closed", cycle, reset_checks);
+    if (reset_checks < 8) $fatal(1, "reset check ran only %0d times", reset_checks);
 
     $display("TEST PASSED");
     $finish;

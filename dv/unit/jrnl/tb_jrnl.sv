@@ -7,6 +7,7 @@ module tb_jrnl;
   localparam int RingUnits = 4;
   localparam int MaxOffFlash = 3 * RecordsPerUnit;
   localparam int FlushDeadline = 2500;
+  localparam int PadAtOnceDeadline = 4000;
   localparam logic [AddrWidth-1:0] ScratchBase = 40'h02_0000_0000;
   localparam logic [AddrWidth-1:0] RingBase = ScratchBase + ScratchJournalOffset;
 
@@ -171,6 +172,11 @@ module tb_jrnl;
   int max_off_flash;
   int invalidates;
   int formats_done;
+  int append_cycle[int];
+  bit pad_at_once;
+  int reset_cycles;
+  bit released;
+  bit checked_release;
 
   // format expectations
   int erases_seen[string];
@@ -203,6 +209,7 @@ module tb_jrnl;
     b_q.delete();
     writes_open.delete();
     records.delete();
+    append_cycle.delete();
     covered.delete();
     flush_target.delete();
     flush_due.delete();
@@ -295,6 +302,12 @@ module tb_jrnl;
       if (model_head - int'(durable) > max_off_flash) max_off_flash = model_head - int'(durable);
       if (model_head - int'(durable) > MaxOffFlash + 1) $fatal(1, "ring holds more than three units");
       if (mapc_valid) $fatal(1, "map cache request");
+
+      // With PAD_TIMEOUT 0 every record is padded out and durable without a flush
+      if (pad_at_once && int'(durable) < model_head && append_cycle.exists(int'(durable)) &&
+          cycle - append_cycle[int'(durable)] > PadAtOnceDeadline) begin
+        $fatal(1, "PAD_TIMEOUT 0: record %0d not durable %0d cycles after its append", durable, PadAtOnceDeadline);
+      end
       if (mapc_invalidate) invalidates++;
 
       // Flush covers the records below the head of its cycle
@@ -316,6 +329,7 @@ module tb_jrnl;
           rec = jrec[s];
           rec.seq = JrnlSeqWidth'(model_head);
           records[model_head] = rec;
+          append_cycle[model_head] = cycle;
           model_head++;
         end
       end
@@ -474,7 +488,7 @@ module tb_jrnl;
       // Sources
       for (int s = 0; s < NumJrnlSources; s++) begin
         if (!(jrec_valid[s] && !jrec_ready[s])) begin
-          if (gen_records && $urandom_range(0, 99) < record_pct) begin
+          if (gen_records && $urandom_range(0, 99) < record_pct && (!pad_at_once || $urandom_range(0, 19) == 0)) begin
             jrec[s] <= random_record();
             jrec_valid[s] <= 1'b1;
           end else begin
@@ -491,6 +505,31 @@ module tb_jrnl;
     end
     return -1;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reset: every ready and valid output low, ready outputs up one edge after release
+  // ---------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      if (axi_req.b_ready || axi_req.r_ready || axi_req.aw_valid || axi_req.w_valid || axi_req.ar_valid) begin
+        $fatal(1, "DRAM ready or valid high in reset");
+      end
+      if (jrec_ready != '0 || meta_wr_valid || mask_req_valid || erase_valid || set_valid || mapc_valid) begin
+        $fatal(1, "ready or valid high in reset");
+      end
+      reset_cycles++;
+      released = 1'b0;
+      checked_release = 1'b0;
+    end else if (released && !checked_release) begin
+      checked_release = 1'b1;
+      if (!axi_req.b_ready || !axi_req.r_ready) $fatal(1, "DRAM ready low after reset");
+    end
+  end
+
+  always @(posedge clk) begin
+    released = rst_n;
+  end
 
   // ---------------------------------------------------------------------------
   // Format checks
@@ -685,6 +724,9 @@ module tb_jrnl;
     gen_records = 1'b0;
     record_pct = 30;
     meta_stall = 1'b0;
+    pad_at_once = 1'b0;
+    reset_cycles = 0;
+    released = 1'b0;
     meta_fail_pct = 15;
     clear_models();
 
@@ -733,6 +775,25 @@ module tb_jrnl;
       if (units_padded == padded_start) $fatal(1, "pad timeout never closed a unit");
     end
 
+    // PAD_TIMEOUT 0 pads a unit as soon as it holds a record
+    begin
+      int padded_start;
+      padded_start = units_padded;
+      cfg.pad_timeout = 16'd0;
+      pad_at_once = 1'b1;
+      record_pct = 1;
+      repeat (12000) @(posedge clk);
+      gen_records = 1'b0;
+      repeat (PadAtOnceDeadline + 100) @(posedge clk);
+      if (durable != head) $fatal(1, "PAD_TIMEOUT 0: durable %0d short of head %0d", durable, head);
+      if (units_padded - padded_start < 4) $fatal(1, "PAD_TIMEOUT 0 padded only %0d units", units_padded - padded_start);
+      report("pad at once");
+      pad_at_once = 1'b0;
+      cfg.pad_timeout = 16'd3000;
+      record_pct = 30;
+      gen_records = 1'b1;
+    end
+
     // Reset in traffic, then format again and carry on
     do_reset();
     if (state_ready) $fatal(1, "ready right after reset");
@@ -757,7 +818,7 @@ module tb_jrnl;
       if (!covered.exists(s)) $fatal(1, "record %0d never reached flash", s);
     end
     report("end");
-    if (units_failed == 0 || units_padded == 0 || formats_done != 2) $fatal(1, "a case was not reached");
+    if (units_failed == 0 || units_padded == 0 || formats_done != 2 || reset_cycles < 4) $fatal(1, "a case was not reached");
     $display("TEST PASSED");
     $finish;
   end

@@ -663,6 +663,32 @@ module tb_mapc;
              what, accepted - start, hits, misses, appends, reads_issued, writes_done);
   endtask
 
+  // Reset: every ready and valid low, DRAM response channels open one edge after release
+  int reset_checks = 0;
+  bit released = 1'b0;
+  bit release_checked = 1'b0;
+
+  always @(posedge clk) begin
+    released = rst_n;
+  end
+
+  // Sample a step after the edge, because do_reset lowers rst_n on the falling edge
+  always @(negedge clk) begin
+    #1;
+    if (!rst_n) begin
+      if (axi_req.r_ready || axi_req.b_ready || axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid) begin
+        $fatal(1, "DRAM ready or valid high in reset: r %b b %b ar %b aw %b w %b", axi_req.r_ready, axi_req.b_ready,
+               axi_req.ar_valid, axi_req.aw_valid, axi_req.w_valid);
+      end
+      if (req_ready != '0 || rsp_valid != '0) $fatal(1, "client ready or valid high in reset");
+      reset_checks++;
+      release_checked = 1'b0;
+    end else if (released && !release_checked) begin
+      release_checked = 1'b1;
+      if (!axi_req.r_ready || !axi_req.b_ready) $fatal(1, "DRAM response channels closed after reset");
+    end
+  end
+
   task automatic do_reset(input int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -956,6 +982,7 @@ module tb_mapc;
         || (clean_retries == 0) || (appends == 0)) begin
       $fatal(1, "traffic missed an internal case the test is meant to reach");
     end
+    if (reset_checks < 8) $fatal(1, "reset check ran only %0d times", reset_checks);
     $display("TEST PASSED");
     $finish;
   end
