@@ -13,9 +13,12 @@ VFLAGS     := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-
 
 UNITS      := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint test elab mutants model unit clean
+.PHONY: all ci lint test elab mutants model unit clean
 
 all: lint test elab
+
+# What CI runs
+ci: lint test elab mutants
 
 # Verilator -Wall and slang on the shipped build
 lint:
@@ -36,10 +39,11 @@ unit:
 	@test -n "$(U)" || (echo "set U=<unit>"; exit 1)
 	mkdir -p $(BUILD)/unit/$(U)
 	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(U) -f dv/unit/$(U)/files.f --top-module tb_$(U) -o sim > $(BUILD)/unit/$(U)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(U)/build.log; exit 1)
-	$(BUILD)/unit/$(U)/sim +verilator+seed+1 $(PLUSARGS)
+	$(BUILD)/unit/$(U)/sim +verilator+seed+1 +verilator+rand+reset+2 $(PLUSARGS)
 
+# Planted one-line faults of the units whose own tests pass
 mutants:
-	scripts/mutants.py run
+	scripts/mutants.py run --jobs 4
 
 model:
 	$(MAKE) -C model

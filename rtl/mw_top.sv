@@ -112,19 +112,22 @@ module mw_top
 
   logic               victim_req_valid;
   logic               victim_req_part;
+  logic               scan_req_valid;
+  logic [SbWidth-1:0] scan_req_start;
+
+  // Victim, scan and zero-count outputs feed mw_gc, which is not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic               victim_req_ready;
   logic               victim_rsp_valid;
   logic [SbWidth-1:0] victim_rsp_sb;
   logic               victim_rsp_empty;
-
-  logic               scan_req_valid;
-  logic [SbWidth-1:0] scan_req_start;
   logic               scan_req_ready;
   sb_scan_t           scan;
   logic               scan_valid;
-
   logic               zero_valid;
   logic [SbWidth-1:0] zero_sb;
+  logic [WriteSeqWidth-1:0] write_seq;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic               info_req_valid;
   logic [SbWidth-1:0] info_req_sb;
@@ -181,8 +184,6 @@ module mw_top
   logic                       meta_wr_ready;
   meta_done_t                 meta_done;
   logic                       meta_done_valid;
-
-  logic [WriteSeqWidth-1:0]   write_seq;
 
   // ---------------------------------------------------------------------------
   // Power-fail synchronizer
