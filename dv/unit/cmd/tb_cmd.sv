@@ -248,6 +248,10 @@ module tb_cmd;
   int max_reads_open = 0;
   int max_writes_open = 0;
   bit doorbell_each = 1'b0;
+  bit reuse_on_head = 1'b0;
+  int sq_head_seen = 0;
+  int head_steps = 0;
+  int slots_reused_early = 0;
   localparam int MaxOpen = 16;
 
   // ---------------------------------------------------------------------------
@@ -553,6 +557,7 @@ module tb_cmd;
   task automatic submit_cmd(input Cmd c);
     logic [AddrWidth-1:0] addr;
     logic [255:0] image;
+    if (sq_slot_state[sq_tail_h] != 0) slots_reused_early++;
     c.sq_idx = sq_tail_h;
     c.sq_abs = sq_tail_abs;
     sq_tail_abs++;
@@ -1110,7 +1115,7 @@ module tb_cmd;
 
     // Submit while the ring has room
     if ((gen_left > 0) && ($urandom_range(0, 99) < p_submit) &&
-        (((sq_tail_h + 1) % RingEntries) != int'(sq_head)) && (sq_slot_state[sq_tail_h] == 0)) begin
+        (((sq_tail_h + 1) % RingEntries) != int'(sq_head)) && (reuse_on_head || (sq_slot_state[sq_tail_h] == 0))) begin
       submit_one();
       gen_left--;
     end
@@ -1197,6 +1202,18 @@ module tb_cmd;
       if (!cfg.enable || !enable_prev) cq_tail_expect = 0;
       else if (int'(cq_tail) != cq_tail_expect) $fatal(1, "cq_tail %0d, expected %0d", cq_tail, cq_tail_expect);
 
+      // Check that SQ_HEAD passes a slot only after its descriptor has arrived
+      if (!cfg.enable || !enable_prev) begin
+        sq_head_seen = 0;
+      end else begin
+        while (sq_head_seen != int'(sq_head)) begin
+          if (sq_slot_state[sq_head_seen] != 0)
+            $fatal(1, "SQ_HEAD %0d passed slot %0d before its descriptor arrived", sq_head, sq_head_seen);
+          sq_head_seen = (sq_head_seen + 1) % RingEntries;
+          head_steps++;
+        end
+      end
+
       if ((axi_rsp.r_valid && !axi_req.r_ready) || (axi_rsp.b_valid && !axi_req.b_ready))
         $fatal(1, "response beat not taken");
       if (axi_req.ar_valid && !ar_valid_prev && pwr_fail_prev) $fatal(1, "descriptor fetch started under pwr_fail");
@@ -1222,6 +1239,8 @@ module tb_cmd;
         if (dut.u_read.active_q && (lat_decode_cycle < 0)) lat_decode_cycle = cycle;
         if (rd_req_valid && (lat_read_cycle < 0)) lat_read_cycle = cycle;
       end
+    end else begin
+      sq_head_seen = 0;
     end
   end
 
@@ -1524,6 +1543,18 @@ module tb_cmd;
     drain("outstanding burst limit");
     $display("[%0d] most reads outstanding %0d, most writes %0d", cycle, max_reads_open, max_writes_open);
     if (max_reads_open != MaxOpen) $fatal(1, "read limit never reached (%0d)", max_reads_open);
+
+    // Host reuses a slot as soon as SQ_HEAD has passed it, over several ring wraps
+    $display("[%0d] slot reuse on SQ_HEAD", cycle);
+    reuse_on_head = 1'b1;
+    head_steps = 0;
+    gen_left = 200;
+    drain("slot reuse on SQ_HEAD");
+    reuse_on_head = 1'b0;
+    $display("[%0d] SQ_HEAD advanced over %0d slots, %0d slots rewritten while still being fetched", cycle,
+             head_steps, slots_reused_early);
+    if (head_steps < 200) $fatal(1, "SQ_HEAD advanced over only %0d slots", head_steps);
+    if (slots_reused_early != 0) $fatal(1, "%0d slots rewritten before their descriptor arrived", slots_reused_early);
     dram_lat_min = 10;
     dram_lat_max = 60;
     p_submit = 60;
