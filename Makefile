@@ -50,3 +50,6 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# Measured targets of the top-level tests: make measure
+include dv/tests/measure.mk

@@ -1,0 +1,405 @@
+// Mealworm-FTL reference model
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mw_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define SB_COUNT 2048
+#define CMD_SLOTS 1024
+#define PPA_SB_SHIFT 19
+
+enum { OP_WRITE = 1, OP_TRIM = 2 };
+enum { END_OK = 0, END_REJECTED = 1, END_UNKNOWN = 2 };
+
+// One WRITE or TRIM that covers a unit and has not completed
+typedef struct pend {
+  int cmd;
+  int kind;
+  uint32_t gen;
+  int programmed;
+  uint32_t ppa;
+  int counted_sb;  // superblock holding a pending decrement for this op, or -1
+} pend_t;
+
+typedef struct entry {
+  uint32_t map_idx;
+  int used;
+  uint32_t gen;  // committed contents, 0 reads as zeros
+  uint32_t alt_gen;
+  int ambiguous;
+  int mapped;
+  uint32_t ppa;
+  pend_t *pend;
+  int npend;
+  int cpend;
+} entry_t;
+
+typedef struct gen_set {
+  uint32_t *gen;
+  int n;
+  int cap;
+} gen_set_t;
+
+typedef struct command {
+  int cmd;
+  int live;
+  int kind;  // OP_WRITE, OP_TRIM or 3 for READ
+  uint32_t map_idx;
+  uint32_t units;
+  uint32_t gen;
+  gen_set_t *allowed;  // per unit for READ
+} command_t;
+
+static entry_t *table;
+static uint32_t table_cap;
+static uint32_t table_used;
+
+static command_t commands[CMD_SLOTS];
+static int reads_live[CMD_SLOTS];
+static int nreads_live;
+
+static int32_t sb_count[SB_COUNT];
+static int32_t sb_pending_dec[SB_COUNT];
+static int sb_unknown[SB_COUNT];
+
+static long errors;
+static long programs_host, programs_other;
+static int verbose_limit = 40;
+
+static void model_error(const char *what, uint32_t map_idx, long a, long b) {
+  errors++;
+  if (errors <= verbose_limit)
+    printf("[model] ERROR %s: map_idx=0x%08x a=0x%lx b=0x%lx\n", what, map_idx, (unsigned long)a, (unsigned long)b);
+}
+
+// Map index table, open addressing
+static void table_init(uint32_t cap) {
+  free(table);
+  table = (entry_t *)calloc(cap, sizeof(entry_t));
+  table_cap = cap;
+  table_used = 0;
+}
+
+static entry_t *entry_get(uint32_t map_idx);
+
+static void table_grow(void) {
+  entry_t *old = table;
+  uint32_t old_cap = table_cap;
+  table = (entry_t *)calloc(old_cap * 2, sizeof(entry_t));
+  table_cap = old_cap * 2;
+  table_used = 0;
+  for (uint32_t i = 0; i < old_cap; i++) {
+    if (!old[i].used) continue;
+    entry_t *e = entry_get(old[i].map_idx);
+    *e = old[i];
+  }
+  free(old);
+}
+
+static entry_t *entry_get(uint32_t map_idx) {
+  if (2 * (table_used + 1) > table_cap) table_grow();
+  uint32_t h = (uint32_t)mw_mix64(map_idx) & (table_cap - 1);
+  while (table[h].used && table[h].map_idx != map_idx) h = (h + 1) & (table_cap - 1);
+  if (!table[h].used) {
+    memset(&table[h], 0, sizeof(entry_t));
+    table[h].used = 1;
+    table[h].map_idx = map_idx;
+    table_used++;
+  }
+  return &table[h];
+}
+
+static entry_t *entry_find(uint32_t map_idx) {
+  uint32_t h = (uint32_t)mw_mix64(map_idx) & (table_cap - 1);
+  while (table[h].used) {
+    if (table[h].map_idx == map_idx) return &table[h];
+    h = (h + 1) & (table_cap - 1);
+  }
+  return NULL;
+}
+
+static void gen_add(gen_set_t *s, uint32_t g) {
+  for (int i = 0; i < s->n; i++)
+    if (s->gen[i] == g) return;
+  if (s->n == s->cap) {
+    s->cap = s->cap ? 2 * s->cap : 4;
+    s->gen = (uint32_t *)realloc(s->gen, s->cap * sizeof(uint32_t));
+  }
+  s->gen[s->n++] = g;
+}
+
+static void pend_push(entry_t *e, pend_t p) {
+  if (e->npend == e->cpend) {
+    e->cpend = e->cpend ? 2 * e->cpend : 2;
+    e->pend = (pend_t *)realloc(e->pend, e->cpend * sizeof(pend_t));
+  }
+  e->pend[e->npend++] = p;
+}
+
+static int pend_find(entry_t *e, int cmd) {
+  for (int i = 0; i < e->npend; i++)
+    if (e->pend[i].cmd == cmd) return i;
+  return -1;
+}
+
+static void pend_remove(entry_t *e, int i) {
+  memmove(&e->pend[i], &e->pend[i + 1], (e->npend - i - 1) * sizeof(pend_t));
+  e->npend--;
+}
+
+static command_t *command_new(int cmd) {
+  command_t *c = &commands[cmd & (CMD_SLOTS - 1)];
+  if (c->live) model_error("command slot reused while live", 0, cmd, c->cmd);
+  memset(c, 0, sizeof(*c));
+  c->cmd = cmd;
+  c->live = 1;
+  return c;
+}
+
+static command_t *command_get(int cmd) {
+  command_t *c = &commands[cmd & (CMD_SLOTS - 1)];
+  if (!c->live || c->cmd != cmd) {
+    model_error("unknown command", 0, cmd, 0);
+    return NULL;
+  }
+  return c;
+}
+
+static int sb_of(uint32_t ppa) { return (int)((ppa >> PPA_SB_SHIFT) & (SB_COUNT - 1)); }
+
+// Reset and format
+
+void mdl_reset(void) {
+  for (uint32_t i = 0; table && i < table_cap; i++) free(table[i].pend);
+  table_init(1u << 16);
+  for (int i = 0; i < CMD_SLOTS; i++) {
+    if (commands[i].allowed) {
+      for (uint32_t u = 0; u < commands[i].units; u++) free(commands[i].allowed[u].gen);
+      free(commands[i].allowed);
+    }
+    memset(&commands[i], 0, sizeof(command_t));
+  }
+  nreads_live = 0;
+  memset(sb_count, 0, sizeof(sb_count));
+  memset(sb_pending_dec, 0, sizeof(sb_pending_dec));
+  memset(sb_unknown, 0, sizeof(sb_unknown));
+  errors = 0;
+  programs_host = programs_other = 0;
+}
+
+// Format: every unit reads zeros and every count is zero. Commands in flight are lost.
+void mdl_format(void) { mdl_reset(); }
+
+// Data signature of a unit: one 64-bit word repeated, zero for generation 0
+long long mdl_sig(int map_idx, int gen) {
+  if (gen == 0) return 0;
+  uint64_t s = mw_mix64(((uint64_t)(uint32_t)map_idx << 32) ^ (uint64_t)(uint32_t)gen ^ 0x6d77667463ULL);
+  if (s == 0 || s == ~0ULL) s = 0x1234567890abcdefULL;
+  return (long long)s;
+}
+
+// Host commands
+
+static void reads_note_gen(uint32_t map_idx, uint32_t units, uint32_t gen) {
+  for (int r = 0; r < nreads_live; r++) {
+    command_t *c = &commands[reads_live[r]];
+    uint32_t lo = c->map_idx > map_idx ? c->map_idx : map_idx;
+    uint32_t hi_a = c->map_idx + c->units, hi_b = map_idx + units;
+    uint32_t hi = hi_a < hi_b ? hi_a : hi_b;
+    for (uint32_t m = lo; m < hi; m++) gen_add(&c->allowed[m - c->map_idx], gen);
+  }
+}
+
+void mdl_write_begin(int cmd, int map_idx, int units, int gen) {
+  command_t *c = command_new(cmd);
+  c->kind = OP_WRITE;
+  c->map_idx = (uint32_t)map_idx;
+  c->units = (uint32_t)units;
+  c->gen = (uint32_t)gen;
+  for (uint32_t u = 0; u < (uint32_t)units; u++) {
+    entry_t *e = entry_get((uint32_t)map_idx + u);
+    pend_t p = {cmd, OP_WRITE, (uint32_t)gen, 0, 0, -1};
+    pend_push(e, p);
+  }
+  reads_note_gen((uint32_t)map_idx, (uint32_t)units, (uint32_t)gen);
+}
+
+void mdl_trim_begin(int cmd, int map_idx, int units) {
+  command_t *c = command_new(cmd);
+  c->kind = OP_TRIM;
+  c->map_idx = (uint32_t)map_idx;
+  c->units = (uint32_t)units;
+  for (uint32_t u = 0; u < (uint32_t)units; u++) {
+    entry_t *e = entry_find((uint32_t)map_idx + u);
+    if (!e && nreads_live == 0) continue;
+    e = entry_get((uint32_t)map_idx + u);
+    pend_t p = {cmd, OP_TRIM, 0, 0, 0, -1};
+    if (e->mapped) {
+      p.counted_sb = sb_of(e->ppa);
+      sb_pending_dec[p.counted_sb]++;
+    }
+    pend_push(e, p);
+  }
+  reads_note_gen((uint32_t)map_idx, (uint32_t)units, 0);
+}
+
+static void unit_commit(entry_t *e, int i, int end) {
+  pend_t *p = &e->pend[i];
+  if (i != 0 && end == END_OK) model_error("overlapping command completed before an earlier one", e->map_idx, p->cmd, e->pend[0].cmd);
+  if (p->counted_sb >= 0) sb_pending_dec[p->counted_sb]--;
+  if (end == END_REJECTED) {
+    pend_remove(e, i);
+    return;
+  }
+  if (end == END_UNKNOWN) {
+    if (e->mapped) sb_unknown[sb_of(e->ppa)] = 1;
+    if (p->programmed) sb_unknown[sb_of(p->ppa)] = 1;
+    e->alt_gen = e->ambiguous ? e->alt_gen : e->gen;
+    e->ambiguous = 1;
+    e->gen = p->gen;
+    pend_remove(e, i);
+    return;
+  }
+  if (p->kind == OP_WRITE && !p->programmed) model_error("write completed but the unit was never programmed", e->map_idx, p->cmd, 0);
+  if (e->mapped) sb_count[sb_of(e->ppa)]--;
+  e->gen = p->gen;
+  e->ambiguous = 0;
+  e->mapped = p->kind == OP_WRITE && p->programmed;
+  e->ppa = p->ppa;
+  if (e->mapped) sb_count[sb_of(e->ppa)]++;
+  pend_remove(e, i);
+}
+
+static void command_end(int cmd, int end) {
+  command_t *c = command_get(cmd);
+  if (!c) return;
+  for (uint32_t u = 0; u < c->units; u++) {
+    entry_t *e = entry_find(c->map_idx + u);
+    if (!e) continue;
+    int i = pend_find(e, cmd);
+    if (i < 0) continue;
+    unit_commit(e, i, end);
+  }
+  c->live = 0;
+}
+
+void mdl_write_end(int cmd, int end) { command_end(cmd, end); }
+void mdl_trim_end(int cmd, int end) { command_end(cmd, end); }
+
+void mdl_read_begin(int cmd, int map_idx, int units) {
+  command_t *c = command_new(cmd);
+  c->kind = 3;
+  c->map_idx = (uint32_t)map_idx;
+  c->units = (uint32_t)units;
+  c->allowed = (gen_set_t *)calloc((size_t)units, sizeof(gen_set_t));
+  for (uint32_t u = 0; u < (uint32_t)units; u++) {
+    entry_t *e = entry_find((uint32_t)map_idx + u);
+    gen_set_t *s = &c->allowed[u];
+    if (!e) {
+      gen_add(s, 0);
+      continue;
+    }
+    gen_add(s, e->gen);
+    if (e->ambiguous) gen_add(s, e->alt_gen);
+    for (int i = 0; i < e->npend; i++) gen_add(s, e->pend[i].gen);
+  }
+  reads_live[nreads_live++] = cmd & (CMD_SLOTS - 1);
+}
+
+// Check the landed buffer unit by unit; return the number of bad units
+int mdl_read_end(int cmd, long long buf, int check) {
+  command_t *c = command_get(cmd);
+  int bad = 0;
+  if (!c) return 1;
+  for (uint32_t u = 0; check && u < c->units; u++) {
+    long long word;
+    int uniform = tb_dram_uniform(buf + (long long)u * MW_UNIT_BYTES, MW_UNIT_BYTES, &word);
+    gen_set_t *s = &c->allowed[u];
+    int match = 0;
+    for (int i = 0; uniform && i < s->n && !match; i++) match = mdl_sig((int)(c->map_idx + u), (int)s->gen[i]) == word;
+    if (!match) {
+      bad++;
+      model_error(uniform ? "read returned a signature that is neither the last acknowledged data nor zeros"
+                          : "read returned a unit that is not one signature",
+                  c->map_idx + u, word, s->n ? s->gen[0] : 0);
+    }
+  }
+  for (int r = 0; r < nreads_live; r++)
+    if (reads_live[r] == (cmd & (CMD_SLOTS - 1))) {
+      reads_live[r] = reads_live[--nreads_live];
+      break;
+    }
+  for (uint32_t u = 0; u < c->units; u++) free(c->allowed[u].gen);
+  free(c->allowed);
+  c->allowed = NULL;
+  c->live = 0;
+  return bad;
+}
+
+// Die-port observations
+
+// A host program finished OK: its unit belongs to the oldest WRITE in flight for the index
+int mdl_program(int kind, int map_idx, int ppa, int uniform, long long word) {
+  long before = errors;
+  if (kind != 1) {
+    programs_other++;
+    return 0;
+  }
+  programs_host++;
+  entry_t *e = entry_find((uint32_t)map_idx);
+  if (!e || e->npend == 0) {
+    model_error("host program of a unit with no WRITE in flight", (uint32_t)map_idx, ppa, 0);
+    return (int)(errors - before);
+  }
+  // the data tells which WRITE in flight the unit belongs to
+  pend_t *p = NULL;
+  for (int i = 0; i < e->npend && !p; i++)
+    if (e->pend[i].kind == OP_WRITE && uniform && word == mdl_sig(map_idx, (int)e->pend[i].gen)) p = &e->pend[i];
+  if (!p) {
+    model_error("programmed data does not carry the signature of a WRITE in flight", (uint32_t)map_idx, word, e->pend[0].gen);
+    return (int)(errors - before);
+  }
+  p->programmed = 1;
+  p->ppa = (uint32_t)ppa;
+  if (p->counted_sb < 0 && e->mapped) {
+    p->counted_sb = sb_of(e->ppa);
+    sb_pending_dec[p->counted_sb]++;
+  }
+  return (int)(errors - before);
+}
+
+// An erase of a superblock's block: its live count must be zero
+int mdl_erase(int block) {
+  int sb = block & (SB_COUNT - 1);
+  if (sb_unknown[sb]) return 0;
+  if (sb_count[sb] - sb_pending_dec[sb] > 0) {
+    model_error("erase of a superblock that holds live units", (uint32_t)sb, sb_count[sb], sb_pending_dec[sb]);
+    return 1;
+  }
+  return 0;
+}
+
+int mdl_sb_count(int sb) { return sb_count[sb & (SB_COUNT - 1)]; }
+int mdl_sb_known(int sb) { return !sb_unknown[sb & (SB_COUNT - 1)]; }
+
+// Committed map entry: {valid, lost, ppa}, zero when unmapped
+int mdl_map_entry(int map_idx) {
+  entry_t *e = entry_find((uint32_t)map_idx);
+  if (!e || !e->mapped) return 0;
+  return (int)(0x80000000u | e->ppa);
+}
+
+int mdl_errors(void) { return (int)errors; }
+int mdl_programs_host(void) { return (int)programs_host; }
+int mdl_programs_other(void) { return (int)programs_other; }
+
+#ifdef __cplusplus
+}
+#endif

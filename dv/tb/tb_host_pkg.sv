@@ -1,0 +1,413 @@
+// Host driver, completion monitor and scoreboard
+
+package mw_tb_host_pkg;
+
+  import mw_pkg::*;
+  import mw_tb_pkg::*;
+
+  // Register port driver. Everything is driven and sampled at the falling edge,
+  // where the flop outputs of the block are stable for the next rising edge.
+  class axil_master;
+    virtual tb_host_if vif;
+    bit busy;
+
+    function new(virtual tb_host_if vif);
+      this.vif = vif;
+    endfunction
+
+    task automatic lock();
+      while (busy) @(negedge vif.clk);
+      busy = 1;
+    endtask
+
+    function automatic void idle();
+      vif.axil_req = '0;
+    endfunction
+
+    task automatic write(logic [11:0] addr, logic [31:0] data, output logic [1:0] resp, input bit locked = 0);
+      bit aw_pending = 1;
+      bit w_pending = 1;
+      if (!locked) begin
+        lock();
+        @(negedge vif.clk);
+      end
+      vif.axil_req.aw_addr = addr;
+      vif.axil_req.aw_prot = '0;
+      vif.axil_req.aw_valid = 1'b1;
+      vif.axil_req.w_data = data;
+      vif.axil_req.w_strb = 4'hf;
+      vif.axil_req.w_valid = 1'b1;
+      vif.axil_req.b_ready = 1'b1;
+      forever begin
+        bit aw_done = aw_pending && vif.axil_rsp.aw_ready;
+        bit w_done = w_pending && vif.axil_rsp.w_ready;
+        bit b_done = vif.axil_rsp.b_valid;
+        resp = vif.axil_rsp.b_resp;
+        @(negedge vif.clk);
+        if (!vif.rst_n) begin
+          idle();
+          resp = 2'b11;
+          break;
+        end
+        if (aw_done) begin
+          aw_pending = 0;
+          vif.axil_req.aw_valid = 1'b0;
+        end
+        if (w_done) begin
+          w_pending = 0;
+          vif.axil_req.w_valid = 1'b0;
+        end
+        if (b_done) begin
+          if (aw_pending || w_pending) tb_error($sformatf("AXI-Lite B before the write of %h was accepted", addr));
+          vif.axil_req.b_ready = 1'b0;
+          break;
+        end
+      end
+      busy = 0;
+    endtask
+
+    task automatic read(logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp,
+                        input bit locked = 0);
+      bit ar_pending = 1;
+      if (!locked) begin
+        lock();
+        @(negedge vif.clk);
+      end
+      vif.axil_req.ar_addr = addr;
+      vif.axil_req.ar_prot = '0;
+      vif.axil_req.ar_valid = 1'b1;
+      vif.axil_req.r_ready = 1'b1;
+      forever begin
+        bit ar_done = ar_pending && vif.axil_rsp.ar_ready;
+        bit r_done = vif.axil_rsp.r_valid;
+        data = vif.axil_rsp.r_data;
+        resp = vif.axil_rsp.r_resp;
+        @(negedge vif.clk);
+        if (!vif.rst_n) begin
+          idle();
+          resp = 2'b11;
+          data = '0;
+          break;
+        end
+        if (ar_done) begin
+          ar_pending = 0;
+          vif.axil_req.ar_valid = 1'b0;
+        end
+        if (r_done) begin
+          if (ar_pending) tb_error($sformatf("AXI-Lite R before the read of %h was accepted", addr));
+          vif.axil_req.r_ready = 1'b0;
+          break;
+        end
+      end
+      busy = 0;
+    endtask
+
+    // Register access that must succeed
+    task automatic wr(logic [11:0] addr, logic [31:0] data);
+      logic [1:0] resp;
+      write(addr, data, resp);
+      if (resp != 2'b00 && vif.rst_n) tb_error($sformatf("register write %h <= %h got response %0d", addr, data, resp));
+    endtask
+
+    task automatic rd(logic [11:0] addr, output logic [31:0] data);
+      logic [1:0] resp;
+      read(addr, data, resp);
+      if (resp != 2'b00 && vif.rst_n) tb_error($sformatf("register read %h got response %0d", addr, resp));
+    endtask
+  endclass
+
+  // One host command and its outcome
+  class host_cmd;
+    int unsigned     id;
+    opcode_e         opcode;
+    logic [7:0]      raw_opcode;
+    int unsigned     part;
+    int unsigned     lba;
+    int unsigned     units;
+    longint unsigned buffer;
+    int unsigned     hint;
+    int unsigned     gen;
+    int              expect_status = -1;
+    int unsigned     map_idx;
+    int unsigned     sq_slot;
+    longint unsigned submit_cycle;
+    longint unsigned done_cycle;
+    int unsigned     status;
+    bit              done;
+    bit              model_tracked;
+    longint          journal_keys[$];
+  endclass
+
+  // Ring driver and scoreboard
+  class host;
+    axil_master regs;
+    virtual tb_host_if vif;
+
+    int unsigned sq_tail;
+    int unsigned sq_head;
+    int unsigned cq_head;
+    bit          phase;
+    bit          consume = 1;
+    bit          running;
+    int unsigned next_id = 1;
+    int unsigned next_gen = 1;
+    int unsigned in_flight;
+    int unsigned max_in_flight;
+    host_cmd     by_cid[int unsigned];
+    host_cmd     pending[$];  // in submission order
+    host_cmd     finished[$];
+    int unsigned completions;
+    int unsigned status_seen[int unsigned];
+
+    // partition facts the tests need
+    int unsigned part_map_base[2];
+    int unsigned part_capacity[2];
+    bit          part_enabled[2];
+    bit          part_seq[2];
+    int unsigned part_wptr[2];
+
+    function new(axil_master regs, virtual tb_host_if vif);
+      this.regs = regs;
+      this.vif = vif;
+    endfunction
+
+    // Forget everything after a reset of the block
+    function automatic void reset_state();
+      sq_tail = 0;
+      sq_head = 0;
+      cq_head = 0;
+      phase = 1;
+      in_flight = 0;
+      by_cid.delete();
+      pending.delete();
+    endfunction
+
+    function automatic longint unsigned buffer_of(int unsigned id);
+      return BufferBase + longint'(id % 512) * 64'h10_0000;
+    endfunction
+
+    function automatic bit ring_full();
+      return ((sq_tail + 1) % RingEntries) == sq_head;
+    endfunction
+
+    // Build and queue a descriptor; waits while the ring is full
+    task automatic submit(host_cmd c);
+      sq_entry_t d;
+      logic [255:0] image;
+      while (ring_full() || (max_in_flight != 0 && in_flight >= max_in_flight)) begin
+        logic [31:0] head;
+        repeat (32) @(negedge vif.clk);
+        regs.rd(RegSqHead, head);
+        if (vif.rst_n) sq_head = head % RingEntries;
+      end
+      c.id = next_id++;
+      if (c.buffer == 0) c.buffer = buffer_of(c.id);
+      c.map_idx = part_map_base[c.part] + c.lba;
+      c.sq_slot = sq_tail;
+      c.submit_cycle = cycle;
+      d = '0;
+      d.opcode = c.raw_opcode != 0 ? c.raw_opcode : 8'(c.opcode);
+      d.part = c.part[0];
+      d.hint = c.hint[1:0];
+      d.cid = 16'(c.id);
+      d.lba = c.lba;
+      d.units = c.units;
+      d.buf_addr = c.buffer;
+
+      // prepare data and tell the model, only for commands that pass decode
+      c.model_tracked = c.expect_status <= 0 && c.raw_opcode == 0;
+      if (c.model_tracked) begin
+        case (c.opcode)
+          OpcWrite: begin
+            c.gen = next_gen++;
+            for (int unsigned u = 0; u < c.units; u++)
+              tb_dram_fill64(c.buffer + 4096 * u, 4096, mdl_sig(int'(c.map_idx + u), int'(c.gen)));
+            mdl_write_begin(int'(c.id), int'(c.map_idx), int'(c.units), int'(c.gen));
+          end
+          OpcRead: begin
+            for (int unsigned u = 0; u < c.units; u++)
+              tb_dram_fill64(c.buffer + 4096 * u, 4096, 64'hdead_0bad_0000_0000 | longint'(c.id));
+            mdl_read_begin(int'(c.id), int'(c.map_idx), int'(c.units));
+          end
+          OpcTrim: mdl_trim_begin(int'(c.id), int'(c.map_idx), int'(c.units));
+          default: ;
+        endcase
+      end
+
+      image = 256'(d);
+      for (int w = 0; w < 8; w++) tb_dram_wr32(SqBase + SqEntryBytes * sq_tail + 4 * w, image[32*w+:32]);
+      by_cid[c.id & 16'hffff] = c;
+      if (host_trace)
+        tb_note($sformatf("submit %0d %s part %0d lba %0d units %0d slot %0d", c.id, c.opcode.name(), c.part, c.lba,
+                          c.units, sq_tail));
+      pending.push_back(c);
+      in_flight++;
+      sq_tail = (sq_tail + 1) % RingEntries;
+      regs.wr(RegSqTail, sq_tail);
+    endtask
+
+    // Convenience builders
+    task automatic write(int unsigned part, int unsigned lba, int unsigned units, int unsigned hint = 0,
+                         int expect_status = -1);
+      host_cmd c = new();
+      c.opcode = OpcWrite;
+      c.part = part;
+      c.lba = lba;
+      c.units = units;
+      c.hint = hint;
+      c.expect_status = expect_status;
+      submit(c);
+    endtask
+
+    task automatic read(int unsigned part, int unsigned lba, int unsigned units, int expect_status = -1);
+      host_cmd c = new();
+      c.opcode = OpcRead;
+      c.part = part;
+      c.lba = lba;
+      c.units = units;
+      c.expect_status = expect_status;
+      submit(c);
+    endtask
+
+    task automatic trim(int unsigned part, int unsigned lba, int unsigned units, int expect_status = -1);
+      host_cmd c = new();
+      c.opcode = OpcTrim;
+      c.part = part;
+      c.lba = lba;
+      c.units = units;
+      c.expect_status = expect_status;
+      submit(c);
+    endtask
+
+    task automatic flush(int expect_status = 0);
+      host_cmd c = new();
+      c.opcode = OpcFlush;
+      c.expect_status = expect_status;
+      submit(c);
+    endtask
+
+    // Check a finished command against the model
+    task automatic retire(host_cmd c);
+      int result;
+      if (c.expect_status >= 0 && c.status != c.expect_status)
+        tb_error($sformatf("command %0d %s part %0d lba %0d units %0d: status %0h, expected %0h", c.id,
+                           c.opcode.name(), c.part, c.lba, c.units, c.status, c.expect_status));
+      result = c.status == StSuccess ? 0 : (c.status == StNoSpace ? 2 : 1);
+      if (c.model_tracked) begin
+        case (c.opcode)
+          OpcWrite: begin
+            mdl_write_end(int'(c.id), result);
+            if (c.status == StSuccess)
+              for (int unsigned u = 0; u < c.units; u++) begin
+                int entry = mdl_map_entry(int'(c.map_idx + u));
+                c.journal_keys.push_back(jrnl_key(JrHost, int'(c.map_idx + u), entry));
+              end
+          end
+          OpcTrim: mdl_trim_end(int'(c.id), result);
+          OpcRead: begin
+            int bad = mdl_read_end(int'(c.id), longint'(c.buffer), c.status == StSuccess ? 1 : 0);
+            if (bad != 0)
+              tb_error($sformatf("command %0d READ part %0d lba %0d units %0d: %0d units wrong", c.id, c.part,
+                                 c.lba, c.units, bad));
+          end
+          default: ;
+        endcase
+      end
+
+      // a FLUSH completes after every earlier WRITE and TRIM, with their records durable
+      if (c.opcode == OpcFlush && c.status == StSuccess) begin
+        logic [31:0] durable;
+        regs.rd(RegJrnlDurable, durable);
+        foreach (finished[i]) begin
+          host_cmd w = finished[i];
+          if (w.id > c.id || w.opcode != OpcWrite) continue;
+          foreach (w.journal_keys[k]) begin
+            if (!jrnl_seq_of.exists(w.journal_keys[k]))
+              tb_error($sformatf("FLUSH %0d: no journal record for command %0d map index %0h", c.id, w.id,
+                                 int'(w.journal_keys[k] >> 30)));
+            else if (!seq_reached(durable, jrnl_seq_of[w.journal_keys[k]] + 1))
+              tb_error($sformatf("FLUSH %0d: record %0d of command %0d not below the durable pointer %0d", c.id,
+                                 jrnl_seq_of[w.journal_keys[k]], w.id, durable));
+          end
+        end
+        finished = finished.find(x) with (x.id > c.id);
+      end
+    endtask
+
+    // Poll the completion ring
+    task automatic run_completions();
+      running = 1;
+      forever begin
+        int unsigned taken = 0;
+        @(negedge vif.clk);
+        if (!vif.rst_n || !running) continue;
+        while (consume) begin
+          longint unsigned at = CqBase + CqEntryBytes * cq_head;
+          logic [127:0] image;
+          cq_entry_t e;
+          host_cmd c;
+          for (int w = 0; w < 4; w++) image[32*w+:32] = tb_dram_rd32(at + 4 * w);
+          e = cq_entry_t'(image);
+          if (e.phase != phase) break;
+          if (e.reserved_0 != 0 || e.reserved_1 != 0 || e.reserved_2 != 0 || e.reserved_3 != 0)
+            tb_error($sformatf("completion at %0d has nonzero reserved bits", cq_head));
+          cq_head = (cq_head + 1) % RingEntries;
+          if (cq_head == 0) phase = !phase;
+          taken++;
+          sq_head = e.sq_head;
+          if (!by_cid.exists(e.cid)) begin
+            tb_error($sformatf("completion for unknown CID %0d", e.cid));
+            continue;
+          end
+          c = by_cid[e.cid];
+          by_cid.delete(e.cid);
+          if (host_trace) tb_note($sformatf("complete %0d status %0h sq_head %0d", e.cid, e.status, e.sq_head));
+          c.status = e.status;
+          c.done = 1;
+          c.done_cycle = cycle;
+          completions++;
+          in_flight--;
+          if (status_seen.exists(c.status)) status_seen[c.status]++;
+          else status_seen[c.status] = 1;
+          foreach (pending[i])
+            if (pending[i] == c) begin
+              pending.delete(i);
+              break;
+            end
+          // an earlier overlapping WRITE or TRIM must have completed already
+          if (c.opcode == OpcWrite || c.opcode == OpcTrim)
+            foreach (pending[i]) begin
+              host_cmd o = pending[i];
+              if (o.id < c.id && (o.opcode == OpcWrite || o.opcode == OpcTrim) && o.part == c.part &&
+                  o.model_tracked && c.model_tracked && o.lba < c.lba + c.units && c.lba < o.lba + o.units)
+                tb_error($sformatf("command %0d completed before the earlier overlapping command %0d", c.id, o.id));
+            end
+          if (c.opcode == OpcFlush)
+            foreach (pending[i])
+              if (pending[i].id < c.id && (pending[i].opcode == OpcWrite || pending[i].opcode == OpcTrim))
+                tb_error($sformatf("FLUSH %0d completed before the earlier command %0d", c.id, pending[i].id));
+          if (c.opcode == OpcWrite) finished.push_back(c);
+          retire(c);
+        end
+        if (taken != 0) regs.wr(RegCqHead, cq_head);
+      end
+    endtask
+
+    // Wait until every submitted command has completed
+    task automatic drain(longint unsigned limit = 2_000_000);
+      longint unsigned start = cycle;
+      while (in_flight != 0) begin
+        @(negedge vif.clk);
+        if (cycle - start > limit) begin
+          tb_error($sformatf("%0d commands still in flight after %0d cycles", in_flight, limit));
+          foreach (pending[i])
+            if (i < 8)
+              tb_note($sformatf("  pending %0d %s part %0d lba %0d units %0d", pending[i].id, pending[i].opcode.name(),
+                                pending[i].part, pending[i].lba, pending[i].units));
+          break;
+        end
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,270 @@
+// Mealworm-FTL top testbench package
+
+package mw_tb_pkg;
+
+  import mw_pkg::*;
+
+  // Sparse DRAM and flash stores
+  import "DPI-C" function void tb_dram_reset(input int seed);
+  import "DPI-C" function void tb_dram_rd128(input longint addr, output bit [127:0] data);
+  import "DPI-C" function void tb_dram_wr128(input longint addr, input bit [127:0] data, input int strb);
+  import "DPI-C" function int unsigned tb_dram_rd32(input longint addr);
+  import "DPI-C" function void tb_dram_wr32(input longint addr, input int unsigned data);
+  import "DPI-C" function void tb_dram_fill64(input longint addr, input int bytes, input longint pattern);
+  import "DPI-C" function int tb_dram_uniform(input longint addr, input int bytes, output longint word);
+  import "DPI-C" function void tb_nand_reset();
+  import "DPI-C" function void tb_nand_stage(input int slot, input int idx, input longint addr);
+  import "DPI-C" function void tb_nand_commit(input int slot, input int idx, input int key, input int page,
+                                              input int unit);
+  import "DPI-C" function int tb_stage_uniform(input int slot, input int idx, output longint word);
+  import "DPI-C" function void tb_nand_read(input int key, input int page, input int unit, input longint addr,
+                                            input int mode);
+  import "DPI-C" function void tb_nand_erase(input int key, input int pages);
+
+  // Reference model
+  import "DPI-C" function void mdl_reset();
+  import "DPI-C" function void mdl_format();
+  import "DPI-C" function longint mdl_sig(input int map_idx, input int gen);
+  import "DPI-C" function void mdl_write_begin(input int cmd, input int map_idx, input int units, input int gen);
+  import "DPI-C" function void mdl_write_end(input int cmd, input int result);
+  import "DPI-C" function void mdl_trim_begin(input int cmd, input int map_idx, input int units);
+  import "DPI-C" function void mdl_trim_end(input int cmd, input int result);
+  import "DPI-C" function void mdl_read_begin(input int cmd, input int map_idx, input int units);
+  import "DPI-C" function int mdl_read_end(input int cmd, input longint buffer, input int check);
+  import "DPI-C" function int mdl_program(input int kind, input int map_idx, input int ppa, input int uniform,
+                                          input longint word);
+  import "DPI-C" function int mdl_erase(input int block);
+  import "DPI-C" function int mdl_sb_count(input int sb);
+  import "DPI-C" function int mdl_sb_known(input int sb);
+  import "DPI-C" function int mdl_map_entry(input int map_idx);
+  import "DPI-C" function int mdl_errors();
+  import "DPI-C" function int mdl_programs_host();
+
+  // Register offsets
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegCtrl = 12'h004;
+  localparam logic [11:0] RegStatus = 12'h008;
+  localparam logic [11:0] RegIrqStatus = 12'h00C;
+  localparam logic [11:0] RegIrqEnable = 12'h010;
+  localparam logic [11:0] RegGeometry = 12'h020;
+  localparam logic [11:0] RegBlocks = 12'h024;
+  localparam logic [11:0] RegPages = 12'h028;
+  localparam logic [11:0] RegSqBaseLo = 12'h040;
+  localparam logic [11:0] RegSqBaseHi = 12'h044;
+  localparam logic [11:0] RegCqBaseLo = 12'h048;
+  localparam logic [11:0] RegCqBaseHi = 12'h04C;
+  localparam logic [11:0] RegSqTail = 12'h050;
+  localparam logic [11:0] RegCqHead = 12'h054;
+  localparam logic [11:0] RegSqHead = 12'h058;
+  localparam logic [11:0] RegCqTail = 12'h05C;
+  localparam logic [11:0] RegMapBaseLo = 12'h060;
+  localparam logic [11:0] RegMapBaseHi = 12'h064;
+  localparam logic [11:0] RegBitmapBaseLo = 12'h068;
+  localparam logic [11:0] RegBitmapBaseHi = 12'h06C;
+  localparam logic [11:0] RegScratchBaseLo = 12'h070;
+  localparam logic [11:0] RegScratchBaseHi = 12'h074;
+  localparam logic [11:0] RegMetaSb = 12'h080;
+  localparam logic [11:0] RegGcStart = 12'h084;
+  localparam logic [11:0] RegGcReserve = 12'h088;
+  localparam logic [11:0] RegBucketShift = 12'h08C;
+  localparam logic [11:0] RegPaceLimit = 12'h090;
+  localparam logic [11:0] RegPadTimeout = 12'h094;
+  localparam logic [11:0] RegRetryMax = 12'h098;
+  localparam logic [11:0] RegCkptRate = 12'h09C;
+  localparam logic [11:0] RegWlThreshold = 12'h0A0;
+  localparam logic [11:0] RegMinMembers = 12'h0A4;
+  localparam logic [11:0] RegJrnlHead = 12'h0C0;
+  localparam logic [11:0] RegJrnlDurable = 12'h0C4;
+  localparam logic [11:0] RegPartCfg = 12'h100;
+  localparam logic [11:0] RegPartSb = 12'h104;
+  localparam logic [11:0] RegPartMapBase = 12'h108;
+  localparam logic [11:0] RegPartCapacity = 12'h10C;
+  localparam logic [11:0] RegPartWptr = 12'h110;
+  localparam logic [11:0] RegPartFree = 12'h114;
+  localparam logic [11:0] RegSbInfoSel = 12'h180;
+  localparam logic [11:0] RegSbInfoCount = 12'h184;
+  localparam logic [11:0] RegSbInfoCapacity = 12'h188;
+  localparam logic [11:0] RegSbInfoState = 12'h18C;
+  localparam logic [11:0] RegSbInfoErase = 12'h190;
+  localparam logic [11:0] RegSbInfoMaskLo = 12'h194;
+  localparam logic [11:0] RegSbInfoMaskHi = 12'h198;
+  localparam logic [11:0] RegBbtEntry = 12'h1A0;
+  localparam int unsigned PartStride = 'h20;
+
+  localparam int unsigned CtrlEnable = 0;
+  localparam int unsigned CtrlFormat = 1;
+  localparam int unsigned CtrlMount = 2;
+  localparam int unsigned StatusEnabled = 0;
+  localparam int unsigned StatusReady = 1;
+  localparam int unsigned StatusFormatBusy = 2;
+  localparam int unsigned StatusConfigError = 6;
+  localparam int unsigned StatusBbtReady = 7;
+
+  localparam int unsigned IdValue = 32'h4D57_0100;
+
+  // DRAM placement used by every test
+  localparam longint unsigned SqBase = 64'h00_1000_0000;
+  localparam longint unsigned CqBase = 64'h00_1000_1000;
+  localparam longint unsigned MapBase = 64'h01_0000_0000;
+  localparam longint unsigned BitmapBase = 64'h02_0000_0000;
+  localparam longint unsigned ScratchBase = 64'h03_0000_0000;
+  localparam longint unsigned BufferBase = 64'h10_0000_0000;
+  localparam longint unsigned JournalRing = ScratchBase + 64'h10_0000;
+
+  // Simulation time and failures
+  longint unsigned cycle;
+  int unsigned errors;
+  int unsigned error_limit = 30;
+
+  function automatic void tb_error(string what);
+    errors++;
+    if (errors <= error_limit) $display("[%0d] ERROR %s", cycle, what);
+  endfunction
+
+  // Specification rules that are checked strictly only in their own tests,
+  // so that one known violation does not hide the data checks of every test
+  bit          strict_all;
+  bit          strict_rule[string];
+  int unsigned rule_warnings[string];
+
+  function automatic void tb_rule(string rule, string what);
+    if (strict_all || strict_rule.exists(rule)) begin
+      tb_error($sformatf("%s: %s", rule, what));
+    end else begin
+      if (!rule_warnings.exists(rule)) begin
+        rule_warnings[rule] = 0;
+        $display("[%0d] WARNING %s: %s (checked strictly in its own test)", cycle, rule, what);
+      end
+      rule_warnings[rule]++;
+    end
+  endfunction
+
+  function automatic void tb_note(string what);
+    $display("[%0d] %s", cycle, what);
+    $fflush();
+  endfunction
+
+  // DRAM knobs
+  int unsigned dram_lat_min = 40;
+  int unsigned dram_lat_max = 100;
+  int unsigned dram_ready_pct = 70;
+  int unsigned dram_valid_pct = 80;
+  bit          dram_trace;
+  bit          host_trace;
+  bit          die_trace;
+
+  // Die-port and flash knobs
+  int unsigned die_ready_pct = 80;
+  int unsigned die_valid_pct = 80;
+  int unsigned t_read = 300;
+  int unsigned t_prog = 1500;
+  int unsigned t_erase = 2000;
+  int unsigned t_status = 20;
+  int unsigned ecc_retry_permille;
+  int unsigned ecc_never_permille;
+  int unsigned ecc_level_max = 3;
+  int unsigned prog_fail_permille;
+  int unsigned erase_fail_permille;
+
+  // Flash geometry seen by the channel models (1-based counts)
+  int unsigned geo_channels = 2;
+  int unsigned geo_dies = 2;
+  int unsigned geo_planes = 2;
+  int unsigned geo_blocks = 64;
+  int unsigned geo_pages = 64;
+
+  // Factory bad blocks and forced ECC outcomes, keyed by flash block key
+  bit          factory_bad[int];
+  bit          grown_bad[int];  // erase failures seen
+  int unsigned forced_ecc[longint];  // page key -> retry level that reads it, 8 = never
+
+  // Die-port statistics
+  longint unsigned stat_programs, stat_reads, stat_erases, stat_read_units;
+  longint unsigned stat_program_units_host, stat_bad_touched, stat_prog_fails, stat_erase_fails;
+  int unsigned pwr_fail_seen;
+  int unsigned flash_epoch;  // bump to erase the flash models
+
+  // m_axi observations: descriptor fetches, completions, journal records
+  longint unsigned desc_last_beat[RingEntries];
+  longint unsigned cq_write_cycles[$];
+  int unsigned     cq_write_slot[$];
+  longint unsigned jrnl_records;
+  int unsigned     jrnl_seq_of[longint];  // {typ, map_idx, loc} -> journal sequence
+  int unsigned     jrnl_bad_slot;
+
+  // First cycle of each READ header on the die ports
+  longint unsigned read_hdr_cycle[$];
+  int unsigned     read_hdr_ppa[$];
+
+  // Placement rules checked at the die ports
+  int          part_sb_first[2];
+  int          part_sb_last[2];
+  int          meta_sb_first;
+  int          meta_sb_last;
+  bit          seq_seen[longint unsigned];
+
+  function automatic longint jrnl_key(int typ, int map_idx, int loc);
+    return (longint'(typ) << 60) | (longint'(map_idx) << 30) | longint'(loc & 32'h3fff_ffff);
+  endfunction
+
+  // DRAM write beats on m_axi, one 16-byte word at a time
+  function automatic void mon_m_axi_write(longint unsigned addr, logic [127:0] data, logic [15:0] strb);
+    if (addr >= JournalRing && addr < JournalRing + 16384 && strb == 16'hffff) begin
+      jrec_t rec = jrec_t'(data);
+      int slot = int'((addr - JournalRing) >> 4);
+      jrnl_records++;
+      if (rec.typ != JrPad && int'(rec.seq % 1024) != slot) begin
+        jrnl_bad_slot++;
+        tb_rule("journal_slot", $sformatf("journal record seq %0d written at slot %0d", rec.seq, slot));
+      end
+      if (rec.typ == JrHost && rec.new_loc.valid)
+        jrnl_seq_of[jrnl_key(JrHost, int'(rec.map_idx), int'(rec.new_loc.ppa))] = rec.seq;
+      else if (rec.typ == JrTrim)
+        jrnl_seq_of[jrnl_key(JrTrim, int'(rec.map_idx), int'(rec.old_loc.ppa))] = rec.seq;
+    end
+    if (addr >= CqBase && addr < CqBase + 16 * RingEntries) begin
+      cq_write_cycles.push_back(cycle);
+      cq_write_slot.push_back(int'((addr - CqBase) >> 4));
+    end
+  endfunction
+
+  // Read beat accepted on m_axi: the second half of a descriptor ends its fetch
+  function automatic void mon_m_axi_read(longint unsigned addr);
+    if (addr >= SqBase && addr < SqBase + SqEntryBytes * RingEntries && addr % SqEntryBytes == 16)
+      desc_last_beat[(addr - SqBase) / SqEntryBytes] = cycle;
+  endfunction
+
+  function automatic int block_key(int ch, int die, int plane, int block);
+    return ((ch * 4 + die) * 2 + plane) * 2048 + block;
+  endfunction
+
+  function automatic longint page_key(int ch, int die, int plane, int block, int page);
+    return longint'(block_key(ch, die, plane, block)) * 2048 + page;
+  endfunction
+
+  function automatic int unsigned make_ppa(int block, int page, int ch, int die, int plane, int unit);
+    return (block << 19) | (page << 8) | (ch << 5) | (die << 3) | (plane << 2) | unit;
+  endfunction
+
+  // Reset every knob and store before a test
+  function automatic void knobs_default();
+    dram_lat_min = 40;
+    dram_lat_max = 100;
+    dram_ready_pct = 70;
+    dram_valid_pct = 80;
+    die_ready_pct = 80;
+    die_valid_pct = 80;
+    t_read = 300;
+    t_prog = 1500;
+    t_erase = 2000;
+    ecc_retry_permille = 0;
+    ecc_never_permille = 0;
+    prog_fail_permille = 0;
+    erase_fail_permille = 0;
+    strict_all = 0;
+    strict_rule.delete();
+    factory_bad.delete();
+    forced_ecc.delete();
+  endfunction
+
+endpackage

@@ -1,0 +1,254 @@
+// Mealworm-FTL top testbench
+
+`timescale 1ps / 1ps
+
+module tb_top;
+  import mw_pkg::*;
+  import mw_tb_pkg::*;
+  import mw_tb_host_pkg::*;
+
+  // 64 MHz
+  logic clk = 1'b0;
+  always #7812 clk = ~clk;
+
+  tb_host_if hif (.clk(clk));
+
+  axi_req_t m_axi_req;
+  axi_rsp_t m_axi_rsp;
+  par_req_t m_axi_par_req;
+  par_rsp_t m_axi_par_rsp;
+  die_req_t [MaxChannels-1:0] die_req;
+  logic [MaxChannels-1:0] die_req_valid;
+  logic [MaxChannels-1:0] die_req_ready;
+  die_unit_t [MaxChannels-1:0] die_unit;
+  logic [MaxChannels-1:0] die_unit_valid;
+  logic [MaxChannels-1:0] die_unit_ready;
+  die_rsp_t [MaxChannels-1:0] die_rsp;
+  logic [MaxChannels-1:0] die_rsp_valid;
+  logic [MaxChannels-1:0] die_rsp_ready;
+  die_runit_t [MaxChannels-1:0] die_runit;
+  logic [MaxChannels-1:0] die_runit_valid;
+  logic [MaxChannels-1:0] die_runit_ready;
+
+  mw_top u_dut (
+    .clk_i            (clk),
+    .rst_ni           (hif.rst_n),
+    .s_axil_req_i     (hif.axil_req),
+    .s_axil_rsp_o     (hif.axil_rsp),
+    .m_axi_req_o      (m_axi_req),
+    .m_axi_rsp_i      (m_axi_rsp),
+    .m_axi_par_req_o  (m_axi_par_req),
+    .m_axi_par_rsp_i  (m_axi_par_rsp),
+    .die_req_o        (die_req),
+    .die_req_valid_o  (die_req_valid),
+    .die_req_ready_i  (die_req_ready),
+    .die_unit_o       (die_unit),
+    .die_unit_valid_o (die_unit_valid),
+    .die_unit_ready_i (die_unit_ready),
+    .die_rsp_i        (die_rsp),
+    .die_rsp_valid_i  (die_rsp_valid),
+    .die_rsp_ready_o  (die_rsp_ready),
+    .die_runit_i      (die_runit),
+    .die_runit_valid_i(die_runit_valid),
+    .die_runit_ready_o(die_runit_ready),
+    .pwr_fail_i       (hif.pwr_fail),
+    .irq_o            (hif.irq)
+  );
+
+  // DRAM
+  tb_axi_mem #(
+    .DataWidth(AxiDataWidth),
+    .IdWidth  (AxiIdWidth),
+    .Name     ("m_axi")
+  ) u_dram (
+    .clk_i     (clk),
+    .rst_ni    (hif.rst_n),
+    .aw_id_i   (m_axi_req.aw.id),
+    .aw_addr_i (m_axi_req.aw.addr),
+    .aw_len_i  (m_axi_req.aw.len),
+    .aw_size_i (m_axi_req.aw.size),
+    .aw_burst_i(m_axi_req.aw.burst),
+    .aw_valid_i(m_axi_req.aw_valid),
+    .aw_ready_o(m_axi_rsp.aw_ready),
+    .w_data_i  (m_axi_req.w.data),
+    .w_strb_i  (m_axi_req.w.strb),
+    .w_last_i  (m_axi_req.w.last),
+    .w_valid_i (m_axi_req.w_valid),
+    .w_ready_o (m_axi_rsp.w_ready),
+    .b_id_o    (m_axi_rsp.b.id),
+    .b_resp_o  (m_axi_rsp.b.resp),
+    .b_valid_o (m_axi_rsp.b_valid),
+    .b_ready_i (m_axi_req.b_ready),
+    .ar_id_i   (m_axi_req.ar.id),
+    .ar_addr_i (m_axi_req.ar.addr),
+    .ar_len_i  (m_axi_req.ar.len),
+    .ar_size_i (m_axi_req.ar.size),
+    .ar_burst_i(m_axi_req.ar.burst),
+    .ar_valid_i(m_axi_req.ar_valid),
+    .ar_ready_o(m_axi_rsp.ar_ready),
+    .r_id_o    (m_axi_rsp.r.id),
+    .r_data_o  (m_axi_rsp.r.data),
+    .r_resp_o  (m_axi_rsp.r.resp),
+    .r_last_o  (m_axi_rsp.r.last),
+    .r_valid_o (m_axi_rsp.r_valid),
+    .r_ready_i (m_axi_req.r_ready)
+  );
+
+  tb_axi_mem #(
+    .DataWidth   (ParDataWidth),
+    .IdWidth     (ParIdWidth),
+    .Name        ("m_axi_par"),
+    .CheckClients(1'b0)
+  ) u_dram_par (
+    .clk_i     (clk),
+    .rst_ni    (hif.rst_n),
+    .aw_id_i   (m_axi_par_req.aw.id),
+    .aw_addr_i (m_axi_par_req.aw.addr),
+    .aw_len_i  (m_axi_par_req.aw.len),
+    .aw_size_i (m_axi_par_req.aw.size),
+    .aw_burst_i(m_axi_par_req.aw.burst),
+    .aw_valid_i(m_axi_par_req.aw_valid),
+    .aw_ready_o(m_axi_par_rsp.aw_ready),
+    .w_data_i  (m_axi_par_req.w.data),
+    .w_strb_i  (m_axi_par_req.w.strb),
+    .w_last_i  (m_axi_par_req.w.last),
+    .w_valid_i (m_axi_par_req.w_valid),
+    .w_ready_o (m_axi_par_rsp.w_ready),
+    .b_id_o    (m_axi_par_rsp.b.id),
+    .b_resp_o  (m_axi_par_rsp.b.resp),
+    .b_valid_o (m_axi_par_rsp.b_valid),
+    .b_ready_i (m_axi_par_req.b_ready),
+    .ar_id_i   (m_axi_par_req.ar.id),
+    .ar_addr_i (m_axi_par_req.ar.addr),
+    .ar_len_i  (m_axi_par_req.ar.len),
+    .ar_size_i (m_axi_par_req.ar.size),
+    .ar_burst_i(m_axi_par_req.ar.burst),
+    .ar_valid_i(m_axi_par_req.ar_valid),
+    .ar_ready_o(m_axi_par_rsp.ar_ready),
+    .r_id_o    (m_axi_par_rsp.r.id),
+    .r_data_o  (m_axi_par_rsp.r.data),
+    .r_resp_o  (m_axi_par_rsp.r.resp),
+    .r_last_o  (m_axi_par_rsp.r.last),
+    .r_valid_o (m_axi_par_rsp.r_valid),
+    .r_ready_i (m_axi_par_req.r_ready)
+  );
+
+  // Channel controllers and flash
+  for (genvar c = 0; c < MaxChannels; c++) begin : g_channel
+    tb_channel #(
+      .Ch(c)
+    ) u_channel (
+      .clk_i        (clk),
+      .rst_ni       (hif.rst_n),
+      .req_i        (die_req[c]),
+      .req_valid_i  (die_req_valid[c]),
+      .req_ready_o  (die_req_ready[c]),
+      .unit_i       (die_unit[c]),
+      .unit_valid_i (die_unit_valid[c]),
+      .unit_ready_o (die_unit_ready[c]),
+      .rsp_o        (die_rsp[c]),
+      .rsp_valid_o  (die_rsp_valid[c]),
+      .rsp_ready_i  (die_rsp_ready[c]),
+      .runit_o      (die_runit[c]),
+      .runit_valid_o(die_runit_valid[c]),
+      .runit_ready_i(die_runit_ready[c])
+    );
+
+    // Port rules on the block's outputs
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (!hif.rst_n)
+      die_req_valid[c] && !die_req_ready[c] |=> die_req_valid[c] && $stable(die_req[c]))
+    else tb_error($sformatf("ch%0d: die request changed before its handshake", c));
+
+    a_unit_stable :
+    assert property (@(posedge clk) disable iff (!hif.rst_n)
+      die_unit_valid[c] && !die_unit_ready[c] |=> die_unit_valid[c] && $stable(die_unit[c]))
+    else tb_error($sformatf("ch%0d: die unit changed before its handshake", c));
+
+    a_valid_known :
+    assert property (@(posedge clk) disable iff (!hif.rst_n)
+      !$isunknown({die_req_valid[c], die_unit_valid[c], die_rsp_ready[c], die_runit_ready[c]}))
+    else tb_error($sformatf("ch%0d: unknown handshake signal", c));
+  end
+
+  a_axil_b_stable :
+  assert property (@(posedge clk) disable iff (!hif.rst_n)
+    hif.axil_rsp.b_valid && !hif.axil_req.b_ready |=> hif.axil_rsp.b_valid && $stable(hif.axil_rsp.b_resp))
+  else tb_error("AXI-Lite B changed before its handshake");
+
+  a_axil_r_stable :
+  assert property (@(posedge clk) disable iff (!hif.rst_n)
+    hif.axil_rsp.r_valid && !hif.axil_req.r_ready |=> hif.axil_rsp.r_valid && $stable(hif.axil_rsp.r_data))
+  else tb_error("AXI-Lite R changed before its handshake");
+
+  // Count cycles at the falling edge so that every rising-edge process sees one value
+  always @(negedge clk) cycle++;
+
+  // Nothing is accepted or offered while the block is in reset
+  bit reset_seen;
+  always @(negedge clk) begin
+    if (hif.rst_n) reset_seen = 1'b0;
+    else if (!reset_seen) reset_seen = 1'b1;
+    else begin
+      if (|{die_req_valid, die_unit_valid, die_rsp_ready, die_runit_ready})
+        tb_rule("reset_outputs", $sformatf("die port handshake output high during reset: req_valid %b unit_valid %b rsp_ready %b runit_ready %b",
+                           die_req_valid, die_unit_valid, die_rsp_ready, die_runit_ready));
+      if (m_axi_req.aw_valid || m_axi_req.w_valid || m_axi_req.ar_valid || m_axi_req.b_ready || m_axi_req.r_ready)
+        tb_rule("reset_outputs", $sformatf("m_axi handshake output high during reset: aw %b w %b ar %b b_ready %b r_ready %b",
+                           m_axi_req.aw_valid, m_axi_req.w_valid, m_axi_req.ar_valid, m_axi_req.b_ready,
+                           m_axi_req.r_ready));
+      if (m_axi_par_req.aw_valid || m_axi_par_req.w_valid || m_axi_par_req.ar_valid)
+        tb_rule("reset_outputs", "m_axi_par handshake output high during reset");
+      if (hif.axil_rsp.aw_ready || hif.axil_rsp.w_ready || hif.axil_rsp.ar_ready || hif.axil_rsp.b_valid ||
+          hif.axil_rsp.r_valid)
+        tb_rule("reset_outputs", "register port handshake output high during reset");
+    end
+    if (hif.pwr_fail) pwr_fail_seen = 1;
+  end
+
+  // First cycle of each READ header, for the latency measurement
+  logic [MaxChannels-1:0] req_waiting_q;
+  always @(posedge clk) begin
+    for (int c = 0; c < MaxChannels; c++)
+      if (hif.rst_n && die_req_valid[c] && !req_waiting_q[c] && die_req[c].op == DieRead && die_req[c].retry == 0) begin
+        read_hdr_cycle.push_back(cycle);
+        read_hdr_ppa.push_back(make_ppa(int'(die_req[c].block), int'(die_req[c].page), c, int'(die_req[c].die),
+                                        int'(die_req[c].first.plane), int'(die_req[c].first.unit)));
+      end
+    req_waiting_q <= hif.rst_n ? (die_req_valid & ~die_req_ready) : '0;
+  end
+
+  // Test library and tests
+  axil_master regs;
+  host        hst;
+  int unsigned seed;
+  string       test_name;
+  longint unsigned timeout_cycles;
+
+  `include "top_lib.svh"
+  `include "top_tests.svh"
+
+  initial begin
+    hif.rst_n = 1'b0;
+    hif.pwr_fail = 1'b0;
+    hif.axil_req = '0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TIMEOUT=%d", timeout_cycles)) timeout_cycles = 1_500_000;
+    dram_trace = $test$plusargs("DRAM_TRACE");
+    host_trace = $test$plusargs("HOST_TRACE");
+    die_trace = $test$plusargs("DIE_TRACE");
+    void'($urandom(seed));
+    regs = new(hif);
+    hst = new(regs, hif);
+    $display("[0] test %s seed %0d", test_name, seed);
+    fork
+      watchdog();
+      progress();
+      hst.run_completions();
+    join_none
+    run_test(test_name);
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,288 @@
+// Top testbench library: bring-up, checks and stimulus
+
+typedef struct {
+  int channels;
+  int dies;
+  int planes;
+  int blocks;
+  int pages;
+  int meta_first;
+  int meta_last;
+  bit part_enable[2];
+  bit part_seq[2];
+  int part_first[2];
+  int part_last[2];
+  int part_op[2];
+  int part_map_base[2];
+  int gc_start;
+  int gc_reserve;
+  int pad_timeout;
+  int retry_max;
+  int min_members;
+} tb_cfg_t;
+
+tb_cfg_t cfg;
+int unsigned formats;
+bit stop_progress;
+
+// Small geometry: 2 channels, 2 dies, 2 planes, 64 blocks of 64 pages
+function automatic tb_cfg_t small_cfg();
+  tb_cfg_t c;
+  c.channels = 2;
+  c.dies = 2;
+  c.planes = 2;
+  c.blocks = 64;
+  c.pages = 64;
+  c.meta_first = 60;
+  c.meta_last = 63;
+  c.part_enable = '{1, 1};
+  c.part_seq = '{0, 0};
+  c.part_first = '{0, 30};
+  c.part_last = '{29, 59};
+  c.part_op = '{7, 7};
+  c.part_map_base = '{0, 32'h0010_0000};
+  c.gc_start = 1;
+  c.gc_reserve = 1;
+  c.pad_timeout = 512;
+  c.retry_max = 3;
+  c.min_members = 2;
+  return c;
+endfunction
+
+// Full die count: 8 channels x 4 dies x 2 planes, few blocks and pages
+function automatic tb_cfg_t wide_cfg();
+  tb_cfg_t c = small_cfg();
+  c.channels = 8;
+  c.dies = 4;
+  c.blocks = 16;
+  c.pages = 16;
+  c.meta_first = 14;
+  c.meta_last = 15;
+  c.part_first = '{0, 7};
+  c.part_last = '{6, 13};
+  return c;
+endfunction
+
+function automatic int unsigned capacity_of(tb_cfg_t c, int p);
+  longint unsigned members = c.channels * c.dies * c.planes;
+  longint unsigned nominal = longint'(c.part_last[p] - c.part_first[p] + 1) * (members - 1) * c.pages * 4;
+  if (!c.part_enable[p]) return 0;
+  return int'((nominal * (100 - c.part_op[p]) * 41943) >> 22);
+endfunction
+
+task automatic wait_cycles(int n);
+  repeat (n) @(negedge clk);
+endtask
+
+// Reset the block, the DRAM slaves and the channel models together
+task automatic reset_dut(int hold = 10);
+  @(negedge clk);
+  hif.rst_n = 1'b0;
+  hif.axil_req = '0;
+  regs.busy = 0;
+  repeat (hold) @(negedge clk);
+  hif.rst_n = 1'b1;
+endtask
+
+task automatic poll_status(int bit_index, bit value, int limit, string what);
+  logic [31:0] status;
+  int n = 0;
+  do begin
+    regs.rd(RegStatus, status);
+    if (status[bit_index] == value) return;
+    wait_cycles(20);
+    n += 20;
+  end while (n < limit);
+  tb_error($sformatf("%s: STATUS=%h after %0d cycles", what, status, n));
+endtask
+
+// Configure, enable and format; fresh starts a new flash and DRAM
+task automatic bring_up(tb_cfg_t c, bit fresh = 1);
+  logic [31:0] value;
+  logic [1:0] resp;
+  longint unsigned start;
+  cfg = c;
+  geo_channels = c.channels;
+  geo_dies = c.dies;
+  geo_planes = c.planes;
+  geo_blocks = c.blocks;
+  geo_pages = c.pages;
+  for (int p = 0; p < 2; p++) begin
+    part_sb_first[p] = c.part_first[p];
+    part_sb_last[p] = c.part_last[p];
+  end
+  meta_sb_first = c.meta_first;
+  meta_sb_last = c.meta_last;
+  if (fresh) begin
+    tb_dram_reset(int'(seed));
+    tb_nand_reset();
+    flash_epoch++;
+  end
+  reset_dut();
+  hst.running = 0;
+  poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
+
+  // factory bad blocks: key = member * 2048 + block
+  foreach (factory_bad[key])
+    if (key % 2048 < c.blocks) regs.wr(RegBbtEntry, 32'h8000_0000 | ((key / 2048) << 16) | (key % 2048));
+
+  regs.wr(RegGeometry, c.channels | (c.dies << 4) | (c.planes << 8));
+  regs.wr(RegBlocks, c.blocks);
+  regs.wr(RegPages, c.pages | (c.pages << 16));
+  regs.wr(RegSqBaseLo, SqBase[31:0]);
+  regs.wr(RegSqBaseHi, SqBase[39:32]);
+  regs.wr(RegCqBaseLo, CqBase[31:0]);
+  regs.wr(RegCqBaseHi, CqBase[39:32]);
+  regs.wr(RegMapBaseLo, MapBase[31:0]);
+  regs.wr(RegMapBaseHi, MapBase[39:32]);
+  regs.wr(RegBitmapBaseLo, BitmapBase[31:0]);
+  regs.wr(RegBitmapBaseHi, BitmapBase[39:32]);
+  regs.wr(RegScratchBaseLo, ScratchBase[31:0]);
+  regs.wr(RegScratchBaseHi, ScratchBase[39:32]);
+  regs.wr(RegMetaSb, c.meta_first | (c.meta_last << 16));
+  regs.wr(RegGcStart, c.gc_start);
+  regs.wr(RegGcReserve, c.gc_reserve);
+  regs.wr(RegPadTimeout, c.pad_timeout);
+  regs.wr(RegRetryMax, c.retry_max);
+  regs.wr(RegMinMembers, c.min_members);
+  for (int p = 0; p < 2; p++) begin
+    regs.wr(RegPartCfg + PartStride * p, c.part_enable[p] | (c.part_seq[p] << 1) | (c.part_op[p] << 8));
+    regs.wr(RegPartSb + PartStride * p, c.part_first[p] | (c.part_last[p] << 16));
+    regs.wr(RegPartMapBase + PartStride * p, c.part_map_base[p]);
+  end
+
+  // the completion ring must not hold stale phase bits
+  tb_dram_fill64(CqBase, CqEntryBytes * RingEntries, 0);
+  mdl_format();
+  seq_seen.delete();
+  jrnl_seq_of.delete();
+  grown_bad.delete();
+  regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
+  if (resp != 2'b00) tb_error("enable with format refused");
+  regs.rd(RegStatus, value);
+  if (!value[StatusEnabled]) tb_error($sformatf("STATUS=%h after enable", value));
+  start = cycle;
+  poll_status(StatusReady, 1, 2_000_000, "format");
+  formats++;
+  tb_note($sformatf("format finished in %0d cycles", cycle - start));
+  regs.rd(RegIrqStatus, value);
+  if (!value[IrqFormatDone]) tb_error($sformatf("IRQ_STATUS=%h after format", value));
+  regs.wr(RegIrqStatus, 32'hffff_ffff);
+
+  hst.reset_state();
+  for (int p = 0; p < 2; p++) begin
+    hst.part_map_base[p] = c.part_map_base[p];
+    hst.part_enabled[p] = c.part_enable[p];
+    hst.part_seq[p] = c.part_seq[p];
+    hst.part_wptr[p] = 0;
+    regs.rd(RegPartCapacity + PartStride * p, value);
+    hst.part_capacity[p] = value;
+    if (value != capacity_of(c, p))
+      tb_error($sformatf("PART_CAPACITY[%0d]=%0d, expected %0d", p, value, capacity_of(c, p)));
+  end
+  hst.running = 1;
+  check_superblocks(1);
+endtask
+
+// Mask of the members of a superblock that exist and are not factory bad
+function automatic logic [63:0] expected_mask(int sb);
+  logic [63:0] mask = '0;
+  for (int ch = 0; ch < cfg.channels; ch++)
+    for (int d = 0; d < cfg.dies; d++)
+      for (int p = 0; p < cfg.planes; p++)
+        if (!factory_bad.exists(block_key(ch, d, p, sb)) && !grown_bad.exists(block_key(ch, d, p, sb)))
+          mask[ch * 8 + d * 2 + p] = 1'b1;
+  return mask;
+endfunction
+
+// Superblock window against the model: counts, states, masks, free counts
+task automatic check_superblocks(bit after_format = 0);
+  int mismatches = 0;
+  for (int p = 0; p < 2; p++) begin
+    int free = 0;
+    logic [31:0] reported;
+    if (!cfg.part_enable[p]) continue;
+    for (int sb = cfg.part_first[p]; sb <= cfg.part_last[p]; sb++) begin
+      logic [31:0] count, state, mask_lo, mask_hi;
+      logic [63:0] mask;
+      int good;
+      regs.wr(RegSbInfoSel, sb);
+      regs.rd(RegSbInfoCount, count);
+      regs.rd(RegSbInfoState, state);
+      regs.rd(RegSbInfoMaskLo, mask_lo);
+      regs.rd(RegSbInfoMaskHi, mask_hi);
+      mask = expected_mask(sb);
+      good = $countones(mask);
+      if (state[2:0] == SbFree) free++;
+      if ({mask_hi, mask_lo} != mask && state[2:0] != SbBad)
+        tb_error($sformatf("superblock %0d: mask %h, expected %h", sb, {mask_hi, mask_lo}, mask));
+      if (good < cfg.min_members && state[2:0] != SbBad)
+        tb_error($sformatf("superblock %0d: %0d good members but state %0d", sb, good, state[2:0]));
+      if (after_format && good >= cfg.min_members && state[2:0] != SbFree)
+        tb_error($sformatf("superblock %0d: state %0d after format", sb, state[2:0]));
+      if (mdl_sb_known(sb) && count[19:0] != mdl_sb_count(sb)) begin
+        mismatches++;
+        tb_error($sformatf("superblock %0d: valid count %0d, model %0d", sb, count[19:0], mdl_sb_count(sb)));
+      end
+      if (mdl_sb_count(sb) > 0 && !(state[2:0] inside {SbOpen, SbClosed}))
+        tb_error($sformatf("superblock %0d: holds %0d live units in state %0d", sb, mdl_sb_count(sb), state[2:0]));
+      if (mdl_sb_count(sb) > 0 && state[4] != p[0])
+        tb_error($sformatf("superblock %0d: partition bit %0d", sb, state[4]));
+    end
+    regs.rd(RegPartFree + PartStride * p, reported);
+    if (reported != free) tb_error($sformatf("PART_FREE[%0d]=%0d, window shows %0d FREE", p, reported, free));
+  end
+  tb_note($sformatf("superblock window checked, %0d count mismatches", mismatches));
+endtask
+
+// Random commands over a window of LBAs in the enabled partitions
+task automatic random_traffic(int n, int window, int max_units, int pct_write, int pct_read, int pct_trim,
+                              int pct_flush = 0);
+  for (int i = 0; i < n; i++) begin
+    int r = $urandom % 100;
+    int p = cfg.part_enable[0] && cfg.part_enable[1] ? ($urandom % 2) : (cfg.part_enable[0] ? 0 : 1);
+    int units = 1 + $urandom % max_units;
+    int lba = $urandom % (window - units + 1);
+    if (cfg.part_seq[p]) p = 1 - p;
+    if (r < pct_write) hst.write(p, lba, units, $urandom % 3);
+    else if (r < pct_write + pct_read) hst.read(p, lba, units);
+    else if (r < pct_write + pct_read + pct_trim) hst.trim(p, lba, units);
+    else if (r < pct_write + pct_read + pct_trim + pct_flush) hst.flush();
+    else hst.read(p, lba, units);
+  end
+endtask
+
+task automatic watchdog();
+  wait (cycle > timeout_cycles);
+  tb_error($sformatf("timeout after %0d cycles", timeout_cycles));
+  finish_test();
+endtask
+
+task automatic progress();
+  forever begin
+    wait_cycles(50_000);
+    if (!stop_progress)
+      $display("[%0d] progress: %0d completions, %0d in flight, %0d programs, %0d reads, %0d erases, %0d errors",
+               cycle, hst.completions, hst.in_flight, stat_programs, stat_reads, stat_erases, errors + mdl_errors());
+    $fflush();
+  end
+endtask
+
+function automatic void finish_test();
+  int model_errors = mdl_errors();
+  $display("[%0d] DRAM m_axi: %0d AW waiting for data, %0d W beats early, %0d B and %0d R bursts pending", cycle,
+           u_dram.aw_pending.size(), u_dram.w_fifo.size(), u_dram.b_pending.size(), u_dram.r_pending.size());
+  $display("[%0d] DRAM m_axi_par: %0d AW waiting for data, %0d W beats early, %0d B and %0d R bursts pending", cycle,
+           u_dram_par.aw_pending.size(), u_dram_par.w_fifo.size(), u_dram_par.b_pending.size(),
+           u_dram_par.r_pending.size());
+  $display("[%0d] m_axi_par now: r_valid %0d r_ready %0d w_valid %0d w_ready %0d aw_valid %0d ar_valid %0d", cycle,
+           m_axi_par_rsp.r_valid, m_axi_par_req.r_ready, m_axi_par_req.w_valid, m_axi_par_rsp.w_ready,
+           m_axi_par_req.aw_valid, m_axi_par_req.ar_valid);
+  $display("[%0d] statistics: %0d completions, %0d programs (%0d host units), %0d reads, %0d erases, %0d journal records",
+           cycle, hst.completions, stat_programs, stat_program_units_host, stat_reads, stat_erases, jrnl_records);
+  foreach (hst.status_seen[s]) $display("[%0d]   status %02h: %0d", cycle, s, hst.status_seen[s]);
+  foreach (rule_warnings[r]) $display("[%0d]   WARNING rule %s broken %0d times", cycle, r, rule_warnings[r]);
+  if (errors == 0 && model_errors == 0) $display("PASS %s seed %0d cycles %0d", test_name, seed, cycle);
+  else $display("FAIL %s seed %0d: %0d testbench errors, %0d model errors", test_name, seed, errors, model_errors);
+  $finish;
+endfunction
