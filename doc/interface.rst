@@ -1570,6 +1570,30 @@ they are built.
    commands are accepted. While a row is open, a reconstruction in it uses the
    row's accumulator.
 
+The protocol models (see the Protocol models document, Rules for the
+specification) added the rules below. They bind the units named in them.
+
+7. The records of one map index are appended in the order of their map
+   operations. Records of different indexes may be appended in any order. The
+   update pipeline commits in arrival order, so it meets this rule.
+8. The update pipeline issues a map operation only while it holds journal space
+   for the record that follows. The built pipeline does not reserve this space
+   yet. It needs it once the checkpoint exists, because a checkpoint waits for
+   those records and only a checkpoint frees journal space.
+9. A superblock counts as having a program outstanding until every unit
+   programmed into it has had its update appended.
+10. The erase record is appended after the erase has returned OK. A cut during
+    the erase leaves the superblock a victim with a count of zero, and it is
+    erased again.
+11. FLUSH completes when the durable pointer has passed the head sampled after
+    every earlier WRITE and TRIM completed, never on its own journal unit.
+12. In the map cache, a tag compare sees every tag write made after its tag
+    read, a write in the data stage is seen by the next operation on that way
+    and by the victim data captured for write-back, a way with an operation in
+    the data stage is never chosen as a victim, replays of a filled MSHR go
+    ahead of a request stalled in the tag stage, and a line's MSHR stays
+    allocated until its queue has drained.
+
 Mount will read the metadata units' OOB to find the newest intact copy of each
 checkpoint item, replay the journal from the oldest item's J up to the first
 gap, move each SEQ_APPEND write pointer past the map index of every replayed
