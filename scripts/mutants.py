@@ -28,6 +28,7 @@ draw  appends one-line RTL faults to dv/mutants/table.tsv, on lines drawn with
       shuf from a seeded random stream, half in control logic and half in data,
       shared among the units in proportion to their candidate lines. Reset
       branches, declarations, port lists, assertions and lint sinks are left out.
+prove checks with eqy that a surviving fault is equivalent to the product.
 run   plants each fault of the CI units (dv/mutants/ci_units.txt) in its own
       copy of rtl/, dv/ and the Makefile under build/mutants/<id>/ and runs the
       unit test of its row there, next to one unplanted baseline per unit.
@@ -523,6 +524,46 @@ def run(args):
     return 0
 
 
+def prove(args):
+    """Check with eqy that the mutant of each row is equivalent to the product."""
+    rows = {r["id"]: r for r in read_table()}
+    build = Path(args.build) if Path(args.build).is_absolute() else ROOT / args.build
+    failed = []
+    for ident in args.ids.split(","):
+        row = rows[ident]
+        folder = build / f"eqy_{ident}"
+        if not prepare(folder, row):
+            log(f"prove: {ident} LINE GONE")
+            failed.append(ident)
+            continue
+        listed = [ln.strip() for ln in (ROOT / f"dv/unit/{row['unit']}/files.f").read_text().splitlines()]
+        sources = [p for p in listed if p.startswith("rtl/") and p.endswith(".sv")]
+        top = re.search(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), re.M).group(1)
+        others = [Path(p).stem + "$*" for p in sources if p != "rtl/mw_pkg.sv"]
+
+        # Keep the submodules as black boxes, because both sides share them
+        sections = []
+        for side, base in (("gold", ROOT), ("gate", folder)):
+            files = " ".join(str(base / p) for p in sources)
+            sections.append(f"[{side}]\nread_slang --keep-hierarchy -I {base / 'rtl'} {files} --top {top}\n"
+                            + (f"blackbox {' '.join(others)}\n" if others else "")
+                            + f"prep -top {top}\nmemory_map\n")
+        config = folder / f"{ident}.eqy"
+        config.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
+        log(f"prove: {ident} {row['file']}:{row['line']} on {top}")
+        env = dict(os.environ, TMPDIR="/tmp")
+        proc = subprocess.run(["eqy", "-f", config.name], cwd=folder, env=env, capture_output=True, text=True)
+        (folder / "eqy.log").write_text(proc.stdout + proc.stderr)
+        verdict = "EQUIVALENT" if proc.returncode == 0 else "NOT PROVED"
+        for line in proc.stdout.splitlines():
+            if "Failed to prove" in line and "partition" in line:
+                log("  " + line.split("] ", 1)[-1])
+        log(f"prove: {ident} {verdict} (log {folder / 'eqy.log'})")
+        if proc.returncode:
+            failed.append(ident)
+    return 1 if failed else 0
+
+
 def main():
     global TABLE
     parser = argparse.ArgumentParser(description=DESCRIPTION, formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -541,11 +582,14 @@ def main():
     p_run.add_argument("--build", default="build/mutants", help="folder for the mutant copies")
     p_run.add_argument("--no-baseline", action="store_true", help="skip the unplanted runs")
     p_run.add_argument("--keep", action="store_true", help="keep the Verilator output")
-    for sub_parser in (p_draw, p_run):
+    p_prove = sub.add_parser("prove", help="prove surviving mutants equivalent with eqy")
+    p_prove.add_argument("--ids", required=True, help="comma-separated row ids")
+    p_prove.add_argument("--build", default="build/mutants", help="folder for the mutant copies")
+    for sub_parser in (p_draw, p_run, p_prove):
         sub_parser.add_argument("--table", default=str(TABLE), help="table file (default %(default)s)")
     args = parser.parse_args()
     TABLE = Path(args.table).resolve()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":
