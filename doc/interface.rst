@@ -912,7 +912,9 @@ Completions are 16 bytes, little endian, as ``cq_entry_t``.
    * - 1
      - 5:0
      - SQ_HEAD
-     - SQ_HEAD when the entry was written
+     - SQ_HEAD when the entry was queued for writing. It can lag the SQ_HEAD
+       register by several slots, so never move your copy of the head back
+       to an older value.
    * - 3
      - 0
      - PHASE

@@ -252,6 +252,8 @@ module tb_cmd;
   int sq_head_seen = 0;
   int head_steps = 0;
   int slots_reused_early = 0;
+  longint entry_head_abs = -1;
+  int entry_heads_behind = 0;
   localparam int MaxOpen = 16;
 
   // ---------------------------------------------------------------------------
@@ -582,6 +584,7 @@ module tb_cmd;
     cq_entry_t e;
     Cmd c;
     longint head_abs;
+    longint now_abs;
     e = cq_entry_t'(data);
     if (slot != cq_wr_expect) $fatal(1, "CQ write to slot %0d, expected %0d", slot, cq_wr_expect);
     if (cq_slot_pending[slot]) $fatal(1, "CQ slot %0d overwritten before the host consumed it", slot);
@@ -598,6 +601,15 @@ module tb_cmd;
     head_abs = sq_tail_abs - ((sq_tail_abs - longint'(e.sq_head)) % RingEntries);
     if (head_abs <= c.sq_abs)
       $fatal(1, "cid %0d at SQ %0d reports sq_head %0d (tail %0d)", c.cid, c.sq_idx, e.sq_head, sq_tail_h);
+
+    // Check entry heads never move back, and count those behind SQ_HEAD
+    now_abs = sq_tail_abs - ((sq_tail_abs - longint'(sq_head)) % RingEntries);
+    head_abs = now_abs - ((now_abs - longint'(e.sq_head)) % RingEntries);
+    if (head_abs < entry_head_abs)
+      $fatal(1, "cid %0d reports sq_head %0d, behind the %0d of an earlier entry", c.cid, e.sq_head,
+             entry_head_abs % RingEntries);
+    if (head_abs < now_abs) entry_heads_behind++;
+    entry_head_abs = head_abs;
 
     // Every unit accounted for
     if (c.dec_status == StSuccess) begin
@@ -1300,6 +1312,7 @@ module tb_cmd;
     w_beat = 0;
     sq_tail_h = 0;
     sq_tail_abs = 0;
+    entry_head_abs = -1;
     cq_head_h = 0;
     cq_phase_h = 1'b1;
     cq_wr_expect = 0;
@@ -1646,6 +1659,10 @@ module tb_cmd;
     if (overlap_holds == 0) $fatal(1, "no WRITE or TRIM was ever held by an overlap");
     if (reads_past_writes == 0) $fatal(1, "no READ ever passed an overlapping WRITE");
     $display("overlap holds %0d, reads past in-flight writes %0d", overlap_holds, reads_past_writes);
+
+    // A host that takes SQ_HEAD from both entries and the register must never move it back
+    if (entry_heads_behind == 0) $fatal(1, "no completion entry reported an SQ_HEAD behind the register");
+    $display("completion entries with SQ_HEAD behind the register %0d", entry_heads_behind);
     $display("cycles %0d, completions %0d, ring wraps %0d, foreign events ignored %0d", cycle, completions,
              wraps_seen, noise_events);
     $display("TEST PASSED");
