@@ -1577,7 +1577,9 @@ specification) added the rules below. They bind the units named in them.
 
 7. The records of one map index are appended in the order of their map
    operations. Records of different indexes may be appended in any order. The
-   update pipeline commits in arrival order, so it meets this rule.
+   update pipeline appends in the order of its map operations, so it meets this
+   rule. Requests from different sources can reach their map operations in
+   another order than their handshakes.
 8. The update pipeline issues a map operation only while it holds journal space
    for the record that follows. The built pipeline does not reserve this space
    yet. It needs it once the checkpoint exists, because a checkpoint waits for

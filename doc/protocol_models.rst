@@ -313,3 +313,106 @@ minutes on the shared machine, so both models were cut down:
   requests come from one port, so arbitration between clients and CLEAN are not
   modelled.
 * mw_blk's count read-modify-write with forwarding is not modelled.
+
+Counterexamples and their tests
+-------------------------------
+
+Every counterexample that the built units can express is replayed as a
+directed case in the unit testbench of the unit that must prevent it, and is
+checked there against the testbench's own reference model. You run them with
+``make unit U=<unit>``, and each case prints one line starting with
+``directed:`` when it passes. A case also fails when its stimulus did not reach
+the collision it was written for, for example when the victim was not the
+expected line or when no request met the replay.
+
+The map cache blocks the next request for one cycle after every modifying
+operation instead of forwarding the data stage write. Note that the map cache
+cases therefore see their second request two cycles after the first. The tag
+forwarding case also runs with a READ as the evicting miss, because a READ
+leaves no bubble and the next lookup then reads its tags in the cycle of the
+eviction.
+
+The cases that need GC, the erase gate, the checkpoint, mount or replay wait
+for those units. A case marked "partly" has its built part covered and its
+remaining part listed with the unit it needs.
+
+.. list-table:: Counterexamples and the tests that cover them
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Case file
+     - What it shows
+     - Test
+   * - ``model_mapc_tag_forward.txt``
+     - A lookup right behind the miss that evicts its line must miss, and
+       its fill must wait for the write-back.
+     - ``tb_mapc``, ``case_tag_forward``.
+   * - ``model_mapc_data_forward.txt``
+     - A CAS right behind a modify of the same word sees the modified word.
+     - ``tb_mapc``, ``case_data_forward``. The case also checks that each
+       request behind a modify is accepted exactly two cycles later.
+   * - ``model_mapc_fill_after_writeback.txt``
+     - The refill of an evicted dirty line waits for its write response.
+     - ``tb_mapc``, ``case_fill_after_writeback``. The write response of the
+       line is held for 100 cycles, and a read burst of the line before it is
+       an error.
+   * - ``model_mapc_victim_in_use.txt``
+     - A miss never evicts the way of a filled line whose replays are
+       pending or in the data stage.
+     - ``tb_mapc``, ``case_victim_in_use``, and a check on every cycle of the
+       whole test that no evicted way has a replay entering or a data stage
+       write.
+   * - ``model_mapc_replay_priority.txt``
+     - Replays of a filled line go ahead of a request held back by a full
+       merge queue.
+     - ``tb_mapc``, ``case_replay_priority``. All 32 merge entries are filled
+       on one line, and the answers of the line are checked in arrival order.
+   * - ``model_journal_order_per_index.txt``
+     - The records of one map index follow the order of its map operations.
+     - Partly. ``tb_upd``, ``case_order_per_index`` covers two updates of one
+       index back to back with the first a slow miss, and a chain check of
+       old and new locations per index. The mount after the cut needs mount
+       and replay in mw_jrnl.
+   * - ``model_journal_credit.txt``
+     - A map operation must not wait for journal space after it has been
+       performed.
+     - Partly. ``tb_upd``, ``case_journal_hold`` holds the journal sink for
+       600 cycles with updates in flight and checks that everything completes
+       in order. The reservation of journal space freed by a checkpoint needs
+       the checkpoint.
+   * - ``model_flush_durable_pointer.txt``
+     - The durable pointer waits for an earlier journal unit that finishes
+       after a later one, and FLUSH waits for the durable pointer.
+     - Partly. ``tb_jrnl``, ``case_unit_out_of_order`` covers the durable
+       pointer. ``tb_cmd`` checks at every FLUSH completion that the durable
+       pointer has reached the head of the FLUSH. The cut and mount need mount
+       and replay in mw_jrnl.
+   * - ``model_open_record_durable.txt``
+     - No program into a superblock is issued before its open record is
+       durable.
+     - Partly. ``tb_alloc`` checks every program request against the durable
+       pointer of its journal stub, which lags each record by 30 to 400
+       cycles ("program to superblock before its open record is durable").
+       The cut and mount need mount and replay in mw_jrnl.
+   * - ``model_erase_waits_durable.txt``
+     - The erase gate waits for the durable pointer past the zero record.
+     - Not built yet. Needs the erase gate in mw_gc, and mount for the cut.
+   * - ``model_erase_waits_reads.txt``
+     - The erase gate waits for host reads in flight at zero.
+     - Not built yet. Needs the erase gate in mw_gc.
+   * - ``model_erase_waits_relocation.txt``
+     - The erase gate waits for relocations issued from the victim.
+     - Not built yet. Needs the erase gate and the copy path in mw_gc.
+   * - ``model_victim_no_open_program.txt``
+     - A superblock becomes a victim only with no program outstanding.
+     - Not built yet. Needs victim selection in mw_gc.
+   * - ``model_map_label_before_clean.txt``
+     - A map segment is labelled with the head sampled before its CLEAN.
+     - Not built yet. Needs the checkpoint.
+   * - ``model_map_item_waits_pipeline.txt``
+     - A map segment waits for the records of updates that performed their
+       map operation during the copy.
+     - Not built yet. Needs the checkpoint.
+   * - ``model_replay_stops_at_gap.txt``
+     - Mount replay stops at the first missing journal unit.
+     - Not built yet. Needs mount and replay in mw_jrnl.

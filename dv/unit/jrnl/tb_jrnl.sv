@@ -177,6 +177,8 @@ module tb_jrnl;
   int reset_cycles;
   bit released;
   bit checked_release;
+  int meta_hold_first = -1;
+  jrec_t directed_rec[$];
 
   // format expectations
   int erases_seen[string];
@@ -404,7 +406,7 @@ module tb_jrnl;
       meta_done_valid <= 1'b0;
       if (!meta_stall) begin
         foreach (meta_q[i]) begin
-          if (meta_q[i].due <= cycle) begin
+          if (meta_q[i].due <= cycle && int'(meta_q[i].wr.oob.word) != meta_hold_first) begin
             bit ok;
             ok = ($urandom_range(0, 99) >= meta_fail_pct);
             meta_done_valid <= 1'b1;
@@ -488,7 +490,10 @@ module tb_jrnl;
       // Sources
       for (int s = 0; s < NumJrnlSources; s++) begin
         if (!(jrec_valid[s] && !jrec_ready[s])) begin
-          if (gen_records && $urandom_range(0, 99) < record_pct && (!pad_at_once || $urandom_range(0, 19) == 0)) begin
+          if (s == 0 && directed_rec.size() != 0) begin
+            jrec[s] <= directed_rec.pop_front();
+            jrec_valid[s] <= 1'b1;
+          end else if (gen_records && $urandom_range(0, 99) < record_pct && (!pad_at_once || $urandom_range(0, 19) == 0)) begin
             jrec[s] <= random_record();
             jrec_valid[s] <= 1'b1;
           end else begin
@@ -672,6 +677,79 @@ module tb_jrnl;
     $display("[%0d] %s: flush durable after %0d cycles, head %0d", cycle, name, waited, head);
   endtask
 
+  task automatic pulse_flush();
+    @(posedge clk);
+    #1 flush = 1'b1;
+    @(posedge clk);
+    #1 flush = 1'b0;
+  endtask
+
+  task automatic append_directed(input int count);
+    int target;
+    target = model_head + count;
+    for (int k = 0; k < count; k++) directed_rec.push_back(random_record());
+    while (model_head < target) @(posedge clk);
+  endtask
+
+  // Unit k finishes after unit k+1, and the durable pointer must wait for k
+  task automatic case_unit_out_of_order();
+    int first_k;
+    int first_next;
+    int fail_pct;
+    int waited;
+    fail_pct = meta_fail_pct;
+    meta_fail_pct = 0;
+    gen_records = 1'b0;
+    repeat (5) @(posedge clk);
+    flush_and_wait("before the directed case");
+    waited = 0;
+    while (durable != head || meta_q.size() != 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > FlushDeadline) $fatal(1, "ring never went idle before the directed case");
+    end
+
+    // Unit k with a few records, closed by a flush and held at the die
+    first_k = model_head;
+    meta_hold_first = first_k;
+    append_directed(3);
+    pulse_flush();
+
+    // Unit k+1 behind it, closed by a second flush
+    first_next = model_head;
+    append_directed(2);
+    pulse_flush();
+    waited = 0;
+    while (!covered.exists(first_next)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 1000) $fatal(1, "unit k+1 never reached flash");
+      if (int'(durable) > first_k) $fatal(1, "durable %0d passed record %0d of the held unit", durable, first_k);
+    end
+    if (covered.exists(first_k)) $fatal(1, "unit k was not held");
+    $display("[%0d] directed: unit k+1 (records %0d..) on flash, unit k (records %0d..) held, durable %0d",
+             cycle, first_next, first_k, durable);
+
+    // Hold on with unit k+1 done
+    repeat (600) begin
+      @(posedge clk);
+      if (int'(durable) > first_k) $fatal(1, "durable %0d passed record %0d of the held unit", durable, first_k);
+    end
+
+    // Release unit k, then every record below the head is durable
+    meta_hold_first = -1;
+    waited = 0;
+    while (int'(durable) != model_head) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 1000) $fatal(1, "durable stuck at %0d after unit k finished", durable);
+    end
+    $display("[%0d] directed: unit k finished after unit k+1, durable reached %0d %0d cycles later",
+             cycle, durable, waited);
+    meta_fail_pct = fail_pct;
+    gen_records = 1'b1;
+  endtask
+
   task automatic report(input string name);
     $display("[%0d] %s: head %0d durable %0d, units ok %0d failed %0d padded %0d, flushes %0d, full cycles %0d, most off flash %0d",
              cycle, name, head, durable, units_ok, units_failed, units_padded, flushes, ready_low_cycles, max_off_flash);
@@ -755,6 +833,9 @@ module tb_jrnl;
       if (i % 3 == 0) flush_and_wait("traffic");
     end
     report("traffic");
+
+    // Journal units finishing out of order
+    case_unit_out_of_order();
 
     // Hold every journal program so the ring fills and appends stop
     record_pct = 90;

@@ -95,6 +95,19 @@ module tb_mapc;
   longint read_latency_count = 0;
   int writes_done = 0;
 
+  // Directed holds on the DRAM model
+  logic r_hold = 1'b0;
+  logic b_hold_on = 1'b0;
+  line_t b_hold_line;
+  longint b_hold_until = 0;
+  logic wb_watch_on = 1'b0;
+  line_t wb_watch_line;
+  logic wb_watch_evicted = 1'b0;
+  logic wb_watch_landed = 1'b0;
+  longint wb_evict_cycle = 0;
+  longint wb_land_cycle = 0;
+  longint wb_fill_cycle = 0;
+
   function automatic longint due_time();
     return cycle + longint'($urandom_range(LatencyMax, LatencyMin));
   endfunction
@@ -136,6 +149,12 @@ module tb_mapc;
       end
       t.id   = axi_req.ar.id;
       t.line = axi_req.ar.addr[AddrWidth-1:5];
+      if (wb_watch_on && wb_watch_evicted && (t.line == wb_watch_line)) begin
+        if (!wb_watch_landed) begin
+          $fatal(1, "fill of line %h issued before its write-back response", t.line);
+        end
+        wb_fill_cycle = cycle;
+      end
       for (int k = 0; k < 8; k++) begin
         t.data[k*32+:32] = dram_read({t.line, 3'(k)});
       end
@@ -158,7 +177,7 @@ module tb_mapc;
     if (!(axi_rsp.r_valid && !axi_req.r_ready)) begin
       next.r_valid = 1'b0;
       for (int i = 0; i < 16; i++) begin
-        if ((read_queue[i].size() != 0) && (read_queue[i][0].due <= cycle)) begin
+        if (!r_hold && (read_queue[i].size() != 0) && (read_queue[i][0].due <= cycle)) begin
           candidates.push_back(i);
         end
       end
@@ -215,13 +234,18 @@ module tb_mapc;
       for (int k = 0; k < 8; k++) begin
         dram[{t.line, 3'(k)}] = t.data[k*32+:32];
       end
+      if (wb_watch_on && wb_watch_evicted && (t.line == wb_watch_line)) begin
+        wb_watch_landed = 1'b1;
+        wb_land_cycle = cycle;
+      end
       writes_done++;
     end
     if (!(axi_rsp.b_valid && !axi_req.b_ready)) begin
       candidates.delete();
       next.b_valid = 1'b0;
       for (int i = 0; i < 16; i++) begin
-        if ((write_queue[i].size() != 0) && (write_queue[i][0].due <= cycle)) begin
+        if ((write_queue[i].size() != 0) && (write_queue[i][0].due <= cycle)
+            && !(b_hold_on && (write_queue[i][0].line == b_hold_line) && (cycle < b_hold_until))) begin
           candidates.push_back(i);
         end
       end
@@ -255,6 +279,14 @@ module tb_mapc;
   logic expect_clean[Clients][Ids];
   longint issue_cycle[Clients][Ids];
   int outstanding_count[Clients];
+  line_t issue_line[Clients][Ids];
+  longint issue_order[Clients][Ids];
+  logic order_on = 1'b0;
+  line_t order_line;
+  longint order_last = -1;
+  int order_checked = 0;
+  longint accept_log[$];
+  logic accept_log_on = 1'b0;
 
   // One CLEAN at a time, with every value each word of its range may hold
   logic clean_active = 1'b0;
@@ -284,6 +316,11 @@ module tb_mapc;
     outstanding[c][r.id] = 1'b1;
     outstanding_count[c]++;
     issue_cycle[c][r.id] = cycle;
+    issue_line[c][r.id] = r.addr[AddrWidth-1:5];
+    issue_order[c][r.id] = accepted;
+    if (accept_log_on) begin
+      accept_log.push_back(cycle);
+    end
     accepted++;
 
     if (r.op == MapcClean) begin
@@ -378,6 +415,13 @@ module tb_mapc;
         hit_latency_max = (latency > hit_latency_max) ? latency : hit_latency_max;
         hit_latency_count++;
       end
+    end
+    if (order_on && !expect_clean[c][id] && (issue_line[c][id] == order_line)) begin
+      if (issue_order[c][id] <= order_last) begin
+        $fatal(1, "client %0d id %0d: line %h answered out of arrival order", c, id, order_line);
+      end
+      order_last = issue_order[c][id];
+      order_checked++;
     end
     latency_max = (latency > latency_max) ? latency : latency_max;
     latency_min = (latency < latency_min) ? latency : latency_min;
@@ -542,6 +586,82 @@ module tb_mapc;
   longint clean_retries = 0;
   longint mshr_busy_sum = 0;
 
+  // Collisions of the directed cases, seen inside the cache
+  line_t watch_line;
+  logic watch_on = 1'b0;
+  int tag_forward_hits = 0;
+  int miss_behind_writeback = 0;
+  int victim_collisions = 0;
+  int replay_waits = 0;
+  int entry_stalls = 0;
+  logic trigger_armed = 1'b0;
+  logic trigger_fired = 1'b0;
+  int trigger_delay = 0;
+  int trigger_count = 0;
+  mapc_req_t trigger_req;
+
+  task automatic collision_tick();
+    line_t s0_line;
+    s0_line = u_dut.grant_req.addr[AddrWidth-1:MapcOffsetWidth];
+
+    // Check that no victim way has a replay entering or a write in stage 2
+    if (u_dut.evict && u_dut.take_replay
+        && (u_dut.replay_line[MapcSetWidth-1:0] == u_dut.set1)
+        && (u_dut.replay_way == u_dut.victim_way)) begin
+      $fatal(1, "set %0d: way %0d evicted while its replay enters", u_dut.set1, u_dut.victim_way);
+    end
+    if (u_dut.evict && u_dut.s2_write && (u_dut.s2_q.set == u_dut.set1)
+        && (u_dut.s2_q.way == u_dut.victim_way)) begin
+      $fatal(1, "set %0d: way %0d evicted under a stage 2 write", u_dut.set1, u_dut.victim_way);
+    end
+
+    if (watch_on) begin
+      if (u_dut.evict && (u_dut.victim_line == watch_line) && u_dut.grant_any
+          && !u_dut.grant_clean && (s0_line == watch_line)) begin
+        tag_forward_hits++;
+      end
+      if (u_dut.client_miss && (u_dut.s1_q.line == watch_line)
+          && ((u_dut.wb_match & ~u_dut.wb_done) != '0)) begin
+        miss_behind_writeback++;
+      end
+      if (u_dut.client_miss && (u_dut.set1 == watch_line[MapcSetWidth-1:0]) && u_dut.replay_valid
+          && (u_dut.replay_line == watch_line)) begin
+        victim_collisions++;
+      end
+      if (u_dut.take_replay && (u_dut.replay_line == watch_line) && ((req_valid & ~req_ready) != '0)) begin
+        replay_waits++;
+      end
+      if ((req_valid != '0) && (req_ready == '0) && (u_dut.entry_free_count == '0)) begin
+        entry_stalls++;
+      end
+    end
+
+    // Arm the write-back watch and hold the response of the evicted line
+    if (wb_watch_on && !wb_watch_evicted && u_dut.evict_dirty && (u_dut.victim_line == wb_watch_line)) begin
+      wb_watch_evicted = 1'b1;
+      wb_watch_landed = 1'b0;
+      wb_evict_cycle = cycle;
+      b_hold_on = 1'b1;
+      b_hold_line = wb_watch_line;
+      b_hold_until = cycle + 100;
+    end
+
+    // Offer a request a set number of cycles after the last fill beat of the watched line
+    if (trigger_armed && !trigger_fired && u_dut.take_fill && u_dut.beat.last
+        && (u_dut.beat_line == watch_line)) begin
+      trigger_fired = 1'b1;
+      trigger_count = trigger_delay;
+    end
+    if (trigger_armed && trigger_fired) begin
+      if (trigger_count == 0) begin
+        directed[2].push_back(trigger_req);
+        trigger_armed = 1'b0;
+      end else begin
+        trigger_count--;
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
@@ -556,6 +676,7 @@ module tb_mapc;
       if (u_dut.mshr_victim) victim_retries++;
       if (u_dut.clean_retry) clean_retries++;
       mshr_busy_sum += longint'(MapcMshrs) - longint'(u_dut.mshr_free_count);
+      collision_tick();
       clients_tick();
       dram_tick();
     end
@@ -797,6 +918,255 @@ module tb_mapc;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Counterexamples of the pipeline model
+  // ---------------------------------------------------------------------------
+
+  function automatic line_t set_line(input int tag, input int set);
+    return {MapcTagWidth'(tag), MapcSetWidth'(set)};
+  endfunction
+
+  // Fill a cold set: the first line dirty in way 0, three clean lines behind it
+  task automatic fill_set(input int tag, input int set);
+    push(1, MapcWrite, set_line(tag, set), 1, 32'hA000_0000 + 32'(set), 0);
+    quiesce("set fill");
+    for (int k = 1; k < int'(MapcWays); k++) begin
+      push(1, MapcRead, set_line(tag + k, set), 0, 0, 0);
+      quiesce("set fill");
+    end
+  endtask
+
+  task automatic wait_accepted(input longint count, input string what);
+    int waited;
+    waited = 0;
+    while (accepted < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) $fatal(1, "%s: requests never accepted", what);
+    end
+  endtask
+
+  // A request to the evicted line right behind the evicting miss
+  task automatic case_tag_forward();
+    line_t line_a;
+    line_t line_c;
+    int tag;
+    int set;
+    for (int variant = 0; variant < 2; variant++) begin
+      tag = 'h3400 + variant * 16;
+      set = 450 + variant;
+      line_a = set_line(tag, set);
+      line_c = set_line(tag + 8, set);
+      fill_set(tag, set);
+      watch_line = line_a;
+      watch_on = 1'b1;
+      tag_forward_hits = 0;
+      miss_behind_writeback = 0;
+      wb_watch_line = line_a;
+      wb_watch_evicted = 1'b0;
+      wb_watch_on = 1'b1;
+      if (variant == 0) begin
+        push(1, MapcRead, line_c, 0, 0, 0);
+      end else begin
+        push(1, MapcCas, line_c, 0, 32'h5C00_0001, model_read({line_c, 3'd0}));
+      end
+      push(1, MapcCas, line_a, 1, 32'h5A00_0001 + 32'(variant), model_read({line_a, 3'd1}));
+      quiesce("tag forward");
+      push(1, MapcRead, line_a, 1, 0, 0);
+      push(1, MapcRead, line_c, 0, 0, 0);
+      quiesce("tag forward read back");
+      watch_on = 1'b0;
+      wb_watch_on = 1'b0;
+      b_hold_on = 1'b0;
+      if (!wb_watch_evicted) $fatal(1, "tag forward: line A was not the victim");
+      if (miss_behind_writeback == 0) begin
+        $fatal(1, "tag forward: the request to A did not miss behind its write-back");
+      end
+      if ((variant == 0) && (tag_forward_hits == 0)) begin
+        $fatal(1, "tag forward: A never read its tags in the cycle of the eviction");
+      end
+      if (model_read({line_a, 3'd1}) != 32'h5A00_0001 + 32'(variant)) begin
+        $fatal(1, "tag forward: the CAS on A did not take effect in the reference");
+      end
+      if (variant == 0) begin
+        $display("[%0d] directed: tag forward after a READ eviction passed (%0d same-cycle lookups)",
+                 cycle, tag_forward_hits);
+      end else begin
+        $display("[%0d] directed: tag forward after a CAS eviction passed", cycle);
+      end
+    end
+  endtask
+
+  // Back-to-back modify and CAS on one word of a present line
+  task automatic case_data_forward();
+    line_t line;
+    logic [31:0] start;
+    line = set_line('h3440, 452);
+    push(1, MapcWrite, line, 3, 32'h1234_0000, 0);
+    quiesce("data forward setup");
+    $display("[%0d] data forward setup done", cycle);
+    start = model_read({line, 3'd3});
+
+    // SETBIT then CAS on the new value, a CAS on the old value, and a read
+    accept_log.delete();
+    accept_log_on = 1'b1;
+    push(1, MapcSetBit, line, 3, 32'd3, 0);
+    push(1, MapcCas, line, 3, 32'h5555_0001, start | 32'h8);
+    push(1, MapcCas, line, 3, 32'h6666_0002, start | 32'h8);
+    push(1, MapcRead, line, 3, 0, 0);
+
+    // WRITE then CAS, and the same pair from two clients in one cycle
+    push(1, MapcWrite, line, 3, 32'h7777_0000, 0);
+    push(1, MapcCas, line, 3, 32'h8888_0000, 32'h7777_0000);
+    quiesce("data forward");
+    accept_log_on = 1'b0;
+    // Only the READ at position 3 lets the next request in without a bubble
+    for (int k = 1; k < accept_log.size(); k++) begin
+      if ((k != 4) && (accept_log[k] - accept_log[k-1] != 2)) begin
+        $fatal(1, "data forward: request %0d accepted %0d cycles after the one before", k,
+               accept_log[k] - accept_log[k-1]);
+      end
+    end
+    push(1, MapcClrBit, line, 3, 32'd31, 0);
+    push(2, MapcCas, line, 3, 32'h9999_0000, 32'h0888_0000);
+    quiesce("data forward across clients");
+    push(1, MapcRead, line, 3, 0, 0);
+    quiesce("data forward read back");
+    if (model_read({line, 3'd3}) != 32'h9999_0000) begin
+      $fatal(1, "data forward: reference ended at %h", model_read({line, 3'd3}));
+    end
+    $display("[%0d] directed: CAS right behind a modify of the same word passed", cycle);
+  endtask
+
+  // Dirty victim whose write-back response is held while the line is requested again
+  task automatic case_fill_after_writeback();
+    line_t line_a;
+    line_t line_c;
+    line_a = set_line('h3460, 454);
+    line_c = set_line('h3468, 454);
+    fill_set('h3460, 454);
+    wb_watch_line = line_a;
+    wb_watch_evicted = 1'b0;
+    wb_watch_on = 1'b1;
+    wb_fill_cycle = 0;
+    push(1, MapcCas, line_c, 2, 32'hFC00_0001, model_read({line_c, 3'd2}));
+    push(1, MapcCas, line_a, 1, 32'hFA00_0001, model_read({line_a, 3'd1}));
+    quiesce("fill after write-back");
+    push(1, MapcRead, line_a, 1, 0, 0);
+    quiesce("fill after write-back read back");
+    wb_watch_on = 1'b0;
+    b_hold_on = 1'b0;
+    if (!wb_watch_evicted || !wb_watch_landed || (wb_fill_cycle == 0)) begin
+      $fatal(1, "fill after write-back: A was not evicted and refilled");
+    end
+    if (wb_fill_cycle - wb_evict_cycle < 100) begin
+      $fatal(1, "fill after write-back: fill %0d cycles after the eviction",
+             wb_fill_cycle - wb_evict_cycle);
+    end
+    $display("[%0d] directed: refill of A issued %0d cycles after its write-back landed", cycle,
+             wb_fill_cycle - wb_land_cycle);
+  endtask
+
+  // A miss in the set while the replay of a filled line enters
+  task automatic case_victim_in_use();
+    line_t line_a;
+    line_t line_b;
+    line_t line_c;
+    int set;
+    int tag;
+    int total;
+    total = 0;
+    for (int round = 0; round < 12; round++) begin
+      set = 460 + round;
+      tag = 'h3500 + round * 16;
+      line_a = set_line(tag + 8, set);
+      line_b = set_line(tag + 9, set);
+      line_c = set_line(tag + 10, set);
+      for (int k = 0; k < int'(MapcWays) - 1; k++) begin
+        push(1, MapcRead, set_line(tag + k, set), 0, 0, 0);
+      end
+      quiesce("victim setup");
+
+      // Miss on A with a merged SETBIT, and a miss on B, all fills held
+      r_hold = 1'b1;
+      push(1, MapcCas, line_a, 0, 32'hCA00_0000 + 32'(round), model_read({line_a, 3'd0}));
+      push(1, MapcSetBit, line_a, 0, 32'd2, 0);
+      push(1, MapcWrite, line_b, 4, 32'hB000_0000 + 32'(round), 0);
+      wait_accepted(accepted + 3, "victim in use");
+      wait_cycles(20);
+
+      // Offer C after A's last fill beat, a little later each round
+      watch_line = line_a;
+      watch_on = 1'b1;
+      victim_collisions = 0;
+      trigger_req = '0;
+      trigger_req.op = MapcRead;
+      trigger_req.addr = {line_c, 3'd5, 2'b00};
+      trigger_delay = round % 4;
+      trigger_fired = 1'b0;
+      trigger_armed = 1'b1;
+      r_hold = 1'b0;
+      quiesce("victim in use");
+      if (trigger_armed) $fatal(1, "victim in use: the fill of A never came");
+      push(1, MapcRead, line_a, 0, 0, 0);
+      push(1, MapcRead, line_c, 5, 0, 0);
+      quiesce("victim in use read back");
+      watch_on = 1'b0;
+      total += victim_collisions;
+    end
+    if (total == 0) begin
+      $fatal(1, "victim in use: no miss of C met the first replay of A");
+    end
+    $display("[%0d] directed: miss in the set of a replaying line passed (%0d collisions)", cycle,
+             total);
+  endtask
+
+  // A full merge queue stalls a client while the filled line replays
+  task automatic case_replay_priority();
+    line_t line;
+    longint start;
+    int count;
+    line = set_line('h3600, 480);
+    count = int'(MapcEntries) + 4;
+    r_hold = 1'b1;
+    watch_line = line;
+    watch_on = 1'b1;
+    replay_waits = 0;
+    entry_stalls = 0;
+    order_line = line;
+    order_last = -1;
+    order_checked = 0;
+    order_on = 1'b1;
+    start = accepted;
+    for (int k = 0; k < count; k++) begin
+      case (k % 4)
+        0: push(1, MapcSetBit, line, k % 8, 32'(k), 0);
+        1: push(1, MapcClrBit, line, (k + 3) % 8, 32'(k * 7), 0);
+        2: push(1, MapcWrite, line, k % 8, 32'hE000_0000 + 32'(k), 0);
+        default: push(1, MapcRead, line, (k + 1) % 8, 0, 0);
+      endcase
+    end
+    while (entry_stalls < 20) begin
+      @(posedge clk);
+      if (cycle > 2_000_000) $fatal(1, "replay priority: the merge queue never filled");
+    end
+    if (accepted - start >= longint'(count)) begin
+      $fatal(1, "replay priority: every request was accepted before the fill");
+    end
+    r_hold = 1'b0;
+    quiesce("replay priority");
+    order_on = 1'b0;
+    watch_on = 1'b0;
+    if (order_checked != count) begin
+      $fatal(1, "replay priority: %0d of %0d answers on the line", order_checked, count);
+    end
+    if (replay_waits == 0) begin
+      $fatal(1, "replay priority: no replay went ahead of a waiting request");
+    end
+    $display("[%0d] directed: %0d requests on one line with a full merge queue passed (%0d replays ahead of a waiting request)",
+             cycle, count, replay_waits);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Measurements
   // ---------------------------------------------------------------------------
 
@@ -923,6 +1293,11 @@ module tb_mapc;
     case_miss_then_hits();
     case_evict_then_request();
     case_clean_race();
+    case_tag_forward();
+    case_data_forward();
+    case_fill_after_writeback();
+    case_victim_in_use();
+    case_replay_priority();
 
     // Random traffic on a few sets
     addr_mode = AddrFewSets;
@@ -995,3 +1370,4 @@ module tb_mapc;
   end
 
 endmodule
+

@@ -269,6 +269,7 @@ module tb_upd;
   // Request drivers
   // ---------------------------------------------------------------------------
 
+  upd_req_t    directed_q [NumUpdSources][$];
   bit          drive_on = 1'b0;
   longint      first_accept = -1;
   int unsigned accepted = 0;
@@ -284,7 +285,10 @@ module tb_upd;
           if (first_accept < 0) first_accept = cycle;
         end
         req_valid[s] <= 1'b0;
-        if (budget[s] > 0 && $urandom_range(0, 99) < gen_pct[s]) begin
+        if (directed_q[s].size() != 0) begin
+          req[s] <= directed_q[s].pop_front();
+          req_valid[s] <= 1'b1;
+        end else if (budget[s] > 0 && $urandom_range(0, 99) < gen_pct[s]) begin
           if (make_req(s, r)) begin
             req[s] <= r;
             req_valid[s] <= 1'b1;
@@ -314,6 +318,9 @@ module tb_upd;
   int unsigned map_ops = 0;
   int unsigned bit_ops = 0;
   bit     mapc_prev_wait = 1'b0;
+  int unsigned map_latency_q [$];
+  logic [39:0] cas_watch_addr = '1;
+  bit     cas_watch_seen = 1'b0;
 
   function automatic logic [31:0] dram_rd(logic [39:0] addr);
     return dram.exists(addr) ? dram[addr] : 32'h0;
@@ -340,6 +347,7 @@ module tb_upd;
       if (mapc_valid && mapc_ready) begin
         longint due;
         logic [34:0] line;
+        if (mapc_req.op == MapcCas && mapc_req.addr == cas_watch_addr) cas_watch_seen = 1'b1;
         if (mapc_req.addr[1:0] != 2'b00) $fatal(1, "unaligned map cache address");
         if (!mapc_req.id[MapcIdWidth-1]) begin
           logic [39:0] offset;
@@ -353,7 +361,11 @@ module tb_upd;
           bit_ops++;
         end
         line = mapc_req.addr[39:5];
-        due = cycle + longint'(pick_latency()) - 1;
+        if (!mapc_req.id[MapcIdWidth-1] && map_latency_q.size() != 0) begin
+          due = cycle + longint'(map_latency_q.pop_front()) - 1;
+        end else begin
+          due = cycle + longint'(pick_latency()) - 1;
+        end
         if (line_due.exists(line) && line_due[line] > due) due = line_due[line];
         line_due[line] = due;
         pend.push_back('{due: due, seq: req_seq, req: mapc_req});
@@ -418,6 +430,10 @@ module tb_upd;
   // ---------------------------------------------------------------------------
 
   longint last_done = 0;
+  bit     jrec_hold = 1'b0;
+  bit     chain_on = 1'b0;
+  map_entry_t chain_map [NumIndexes];
+  int unsigned chain_checked = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -447,7 +463,7 @@ module tb_upd;
         if (jrec.seq != '0) $fatal(1, "record sequence not left to the journal");
         if (expected_rec[s].size() == 0) $fatal(1, "unexpected record %p", jrec);
         exp_rec = expected_rec[s].pop_front();
-        if (jrec != exp_rec) $fatal(1, "record mismatch\n got %p\n exp %p", jrec, exp_rec);
+        if (jrec != exp_rec) $fatal(1, "record mismatch\n got typ %0d idx %0d old %h new %h\n exp typ %0d idx %0d old %h new %h", jrec.typ, jrec.map_idx - IndexBase, jrec.old_loc, jrec.new_loc, exp_rec.typ, exp_rec.map_idx - IndexBase, exp_rec.old_loc, exp_rec.new_loc);
         owned = 1'b0;
         foreach (pending_ops[s][k]) begin
           if (!owned && pending_ops[s][k].seen < pending_ops[s][k].nrec) begin
@@ -456,6 +472,17 @@ module tb_upd;
           end
         end
         if (!owned) $fatal(1, "record without an operation");
+        if (chain_on) begin
+          int unsigned idx;
+          jr_loc_t had;
+          idx = jrec.map_idx - IndexBase;
+          had = '{valid: chain_map[idx].valid, ppa: chain_map[idx].ppa};
+          if (jrec.old_loc != had) begin
+            $fatal(1, "index %0d: record %p does not follow the record before it", idx, jrec);
+          end
+          chain_map[idx] = jrec.new_loc.valid ? '{valid: 1'b1, lost: 1'b0, ppa: jrec.new_loc.ppa} : '0;
+          chain_checked++;
+        end
         observed_rec.push_back(jrec);
         records_seen++;
       end
@@ -484,7 +511,7 @@ module tb_upd;
       end
 
       cnt_ready <= ($urandom_range(0, 99) < cnt_ready_pct);
-      jrec_ready <= ($urandom_range(0, 99) < jrec_ready_pct);
+      jrec_ready <= !jrec_hold && ($urandom_range(0, 99) < jrec_ready_pct);
     end
   end
 
@@ -591,6 +618,172 @@ module tb_upd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed updates with the model kept in step
+  // ---------------------------------------------------------------------------
+
+  function automatic void directed_push(int unsigned s, upd_req_t r, op_t op);
+    r.tag = next_tag[s];
+    op.tag = next_tag[s];
+    claim(s, op.first, op.count);
+    pending_ops[s].push_back(op);
+    next_tag[s] = next_tag[s] + 1;
+    directed_q[s].push_back(r);
+  endfunction
+
+  function automatic map_entry_t directed_host(int unsigned idx);
+    upd_req_t r;
+    op_t op;
+    map_entry_t entry;
+    r = '0;
+    entry = '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
+    r.op = UpdHost;
+    r.map_idx = MapIdxWidth'(IndexBase + idx);
+    r.new_ppa = entry.ppa;
+    op = '{op: UpdHost, tag: 0, ok: 1'b1, nrec: 1, seen: 0, first: idx, count: 1};
+    expected_rec[UpdSrcAlloc].push_back(make_rec(JrHost, idx, model_map[idx], entry));
+    model_apply(idx, entry);
+    directed_push(UpdSrcAlloc, r, op);
+    return entry;
+  endfunction
+
+  function automatic map_entry_t directed_reloc(int unsigned idx, map_entry_t expected);
+    upd_req_t r;
+    op_t op;
+    map_entry_t entry;
+    r = '0;
+    entry = '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
+    r.op = UpdReloc;
+    r.map_idx = MapIdxWidth'(IndexBase + idx);
+    r.new_ppa = entry.ppa;
+    r.expected = expected;
+    op = '{op: UpdReloc, tag: 0, ok: (expected == model_map[idx]), nrec: 0, seen: 0, first: idx,
+           count: 1};
+    if (op.ok) begin
+      expected_rec[UpdSrcAlloc].push_back(make_rec(JrReloc, idx, model_map[idx], entry));
+      op.nrec = 1;
+      model_apply(idx, entry);
+    end
+    directed_push(UpdSrcAlloc, r, op);
+    return entry;
+  endfunction
+
+  function automatic void directed_trim(int unsigned first, int unsigned count);
+    upd_req_t r;
+    op_t op;
+    r = '0;
+    r.op = UpdTrim;
+    r.map_idx = MapIdxWidth'(IndexBase + first);
+    r.count = UnitCountWidth'(count);
+    op = '{op: UpdTrim, tag: 0, ok: 1'b1, nrec: 0, seen: 0, first: first, count: count};
+    for (int unsigned i = first; i < first + count; i++) begin
+      if (model_map[i] != '0) begin
+        expected_rec[UpdSrcCmd].push_back(make_rec(JrTrim, i, model_map[i], '0));
+        op.nrec++;
+      end
+      model_apply(i, '0);
+    end
+    directed_push(UpdSrcCmd, r, op);
+  endfunction
+
+  // The TRIM must reach the cache behind the CAS, because the sources are not ordered
+  task automatic wait_cas_issued();
+    longint start;
+    start = cycle;
+    while (!cas_watch_seen) begin
+      @(posedge clk);
+      if (cycle - start > 5000) $fatal(1, "CAS of the directed RELOC never issued");
+    end
+  endtask
+
+  task automatic start_chain();
+    for (int unsigned i = 0; i < NumIndexes; i++) chain_map[i] = dram_entry(i);
+    chain_checked = 0;
+    chain_on = 1'b1;
+  endtask
+
+  // Two updates of one index back to back, the first one a slow miss in the cache
+  task automatic case_order_per_index();
+    int unsigned idx;
+    map_entry_t entry;
+    int unsigned records;
+    start_chain();
+    records = records_seen;
+    for (int round = 0; round < 24; round++) begin
+      idx = 7 + 19 * round;
+      if (model_map[idx] == '0) void'(directed_host(idx));
+      wait_sources_done(20000);
+      map_latency_q = '{90 - round, 3};
+      jrec_hold = (round % 3 == 1);
+      unique case (round % 4)
+        // RELOC whose CAS succeeds, then a TRIM from the command source
+        0, 1: begin
+          cas_watch_addr = map_addr(idx);
+          cas_watch_seen = 1'b0;
+          void'(directed_reloc(idx, model_map[idx]));
+          wait_cas_issued();
+          directed_trim(idx - (round % 2), 2);
+        end
+        // HOST, then a RELOC expecting the HOST's entry
+        2: begin
+          entry = directed_host(idx);
+          void'(directed_reloc(idx, entry));
+        end
+        // RELOC, then a WRITE of the same index
+        default: begin
+          void'(directed_reloc(idx, model_map[idx]));
+          void'(directed_host(idx));
+        end
+      endcase
+      repeat (60) @(posedge clk);
+      jrec_hold = 1'b0;
+      wait_sources_done(20000);
+    end
+    map_latency_q.delete();
+    wait_idle();
+    chain_on = 1'b0;
+    check_against(model_map, "order per index");
+    $display("[%0t] directed: %0d records of back-to-back updates followed the map order per index",
+             $time, records_seen - records);
+  endtask
+
+  // Journal sink not ready while updates are in flight
+  task automatic case_journal_hold();
+    int unsigned ahead;
+    int unsigned ahead_max;
+    int unsigned map_start;
+    int unsigned rec_start;
+    longint held_since;
+    start_chain();
+    ahead_max = 0;
+    for (int round = 0; round < 3; round++) begin
+      map_start = map_ops;
+      rec_start = records_seen;
+      jrec_hold = 1'b1;
+      held_since = cycle;
+      for (int k = 0; k < 40; k++) begin
+        void'(directed_host(3 + (k * 5 + round) % 64));
+      end
+      directed_trim(100 + 16 * round, 12);
+      for (int k = 0; k < 8; k++) begin
+        void'(directed_reloc(3 + (k * 5 + round) % 64, model_map[3 + (k * 5 + round) % 64]));
+      end
+      while (cycle - held_since < 600) begin
+        @(posedge clk);
+        if (records_seen != rec_start) $fatal(1, "record appended while the sink was not ready");
+        ahead = map_ops - map_start;
+        if (ahead > ahead_max) ahead_max = ahead;
+      end
+      jrec_hold = 1'b0;
+      wait_sources_done(20000);
+    end
+    wait_idle();
+    chain_on = 1'b0;
+    check_against(model_map, "journal hold");
+    $display("[%0t] directed: journal sink held for 600 cycles three times, no deadlock, %0d map operations issued while held at most",
+             $time, ahead_max);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -640,6 +833,12 @@ module tb_upd;
     wait_sources_done(400000);
     wait_idle();
     check_against(model_map, "phase 2");
+
+    // Directed cases of the protocol model
+    $display("[%0t] directed: updates of one index back to back", $time);
+    case_order_per_index();
+    $display("[%0t] directed: journal sink held with updates in flight", $time);
+    case_journal_hold();
 
     // Phase 3: stop in traffic, then check the journal against the map
     $display("[%0t] phase 3: stop at a unit boundary", $time);
@@ -726,3 +925,5 @@ module tb_upd;
   end
 
 endmodule
+
+
