@@ -11,6 +11,7 @@ module tb_blk;
   localparam int unsigned MetaFirst = 80;
   localparam int unsigned MetaLast = 89;
   localparam int unsigned BucketShift = 2;
+  localparam int unsigned WatchdogCycles = 100000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -523,6 +524,7 @@ module tb_blk;
   endtask
 
   initial begin
+    $display("[%0t] watchdog at %0d cycles", $time, WatchdogCycles);
     void'($urandom(32'h5eed_0002));
     cfg = '0;
     cfg.enable = 1'b1;
@@ -611,6 +613,7 @@ module tb_blk;
     if (moves_seen < 50 || zeros_seen < 20 || victims_applied < 50) $fatal(1, "too few list events");
     $display("[%0t] %0d counts, %0d sets, %0d pops, %0d victims, %0d moves, %0d zeros", $time,
              counts_applied, sets_applied, pops_applied, victims_applied, moves_seen, zeros_seen);
+    $display("[%0t] %0d cycles", $time, cycles);
     $display("TEST PASSED");
     $finish;
   end
@@ -618,6 +621,14 @@ module tb_blk;
   initial begin
     #20ms;
     $fatal(1, "timeout");
+  end
+
+  // Stop a stuck run after about twice the cycles of a passing one
+  int unsigned cycles = 0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
   end
 
 endmodule

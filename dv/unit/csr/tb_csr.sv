@@ -109,10 +109,6 @@ module tb_csr;
   localparam logic [11:0] ASbState = 12'h18C, ASbErase = 12'h190;
   localparam logic [11:0] ASbMaskLo = 12'h194, ASbMaskHi = 12'h198, ABbt = 12'h1A0;
 
-  function automatic logic [11:0] part_addr(int p, int offset);
-    return 12'(12'h100 + 32 * p + offset);
-  endfunction
-
   task automatic add_rw(logic [11:0] addr, logic [31:0] mask, logic [31:0] reset_value, bit prot);
     rw_regs.push_back('{addr: addr, mask: mask, reset: reset_value, prot: prot});
     mmask[addr] = mask;
@@ -145,9 +141,9 @@ module tb_csr;
     add_rw(12'h0A0, 32'h0000_FFFF, 32'd256, 1'b1);
     add_rw(AMinMembers, 32'h0000_007F, 32'd2, 1'b1);
     for (int p = 0; p < 2; p++) begin
-      add_rw(part_addr(p, 0), 32'h0000_7F07, 32'h0000_0700, 1'b1);
-      add_rw(part_addr(p, 4), 32'h07FF_07FF, 32'h0, 1'b1);
-      add_rw(part_addr(p, 8), 32'h3FFF_FFFF, 32'h0, 1'b1);
+      add_rw(Host::part_addr(p, 0), 32'h0000_7F07, 32'h0000_0700, 1'b1);
+      add_rw(Host::part_addr(p, 4), 32'h07FF_07FF, 32'h0, 1'b1);
+      add_rw(Host::part_addr(p, 8), 32'h3FFF_FFFF, 32'h0, 1'b1);
     end
     add_rw(ASbSel, 32'h0000_07FF, 32'h0, 1'b0);
     add_rw(ABbt, 32'h803F_07FF, 32'h0, 1'b1);
@@ -172,108 +168,6 @@ module tb_csr;
   logic [30:0] m_capacity[2];
   sb_entry_t   m_info;
   logic [63:0] m_mask;
-
-  task automatic model_reset();
-    foreach (rw_regs[i]) mreg[rw_regs[i].addr] = rw_regs[i].reset;
-    m_enable = 0;
-    m_fbusy = 0;
-    m_mbusy = 0;
-    m_merr = 0;
-    m_cfg_err = 0;
-    m_irq_status = '0;
-    m_sq_tail = '0;
-    m_cq_head = '0;
-    m_capacity[0] = '0;
-    m_capacity[1] = '0;
-    m_info = '0;
-    m_mask = '0;
-  endtask
-
-  // Stub contents of the superblock table and the mask table
-  function automatic sb_entry_t stub_info(logic [10:0] sb);
-    sb_entry_t e;
-    e.count       = 20'(sb * 37 + 5);
-    e.capacity    = 20'(sb * 91 + 1000);
-    e.erase_count = 16'(sb * 7 + 3);
-    e.state       = sb_state_e'(sb % 6);
-    e.part        = sb[3];
-    e.owner       = 3'(sb % 7);
-    e.close_seq   = 48'(sb) << 20;
-    return e;
-  endfunction
-
-  function automatic logic [63:0] stub_mask(logic [10:0] sb);
-    return {32'(sb) * 32'h9E37_79B9, 32'(sb) ^ 32'h5A5A_0F0F};
-  endfunction
-
-  // Capacity as the specification states it
-  function automatic longint unsigned ref_capacity(logic [31:0] geometry, logic [31:0] pages_reg,
-                                                   logic [31:0] part_cfg, logic [31:0] part_sb);
-    longint unsigned members;
-    longint unsigned pages;
-    longint unsigned nominal;
-    longint unsigned first;
-    longint unsigned last;
-    longint unsigned op;
-    members = longint'(geometry[3:0]) * longint'(geometry[6:4]) * longint'(geometry[9:8]);
-    pages   = geometry[12] ? longint'(pages_reg[27:16]) : longint'(pages_reg[11:0]);
-    first   = longint'(part_sb[10:0]);
-    last    = longint'(part_sb[26:16]);
-    op      = longint'(part_cfg[14:8]);
-    nominal = (last - first + 1) * (members - 1) * pages * 4;
-    return (nominal * (100 - op) * 41943) >> 22;
-  endfunction
-
-  function automatic bit ranges_meet(longint unsigned a_first, longint unsigned a_last,
-                                     longint unsigned b_first, longint unsigned b_last);
-    return (a_first <= b_last) && (b_first <= a_last);
-  endfunction
-
-  // Configuration check, returns whether the range checks passed in checks_ok
-  function automatic bit ref_config_ok(output bit checks_ok, output longint unsigned cap[2]);
-    logic [31:0] g;
-    longint unsigned members;
-    longint unsigned blocks;
-    longint unsigned meta_first;
-    longint unsigned meta_last;
-    longint unsigned f[2];
-    longint unsigned l[2];
-    longint unsigned base[2];
-    bit en[2];
-    bit ok;
-    g = mreg[AGeometry];
-    members = longint'(g[3:0]) * longint'(g[6:4]) * longint'(g[9:8]);
-    blocks = longint'(mreg[ABlocks][11:0]);
-    ok = (g[3:0] >= 1) && (g[3:0] <= 8) && (g[6:4] >= 1) && (g[6:4] <= 4)
-         && (g[9:8] >= 1) && (g[9:8] <= 2) && (blocks >= 1) && (blocks <= 2048)
-         && (mreg[APages][11:0] >= 1) && (mreg[APages][11:0] <= 2048)
-         && (mreg[APages][27:16] >= 1) && (mreg[APages][27:16] <= 2048)
-         && (mreg[AMinMembers] >= 2) && (longint'(mreg[AMinMembers]) <= members);
-    meta_first = longint'(mreg[AMetaSb][10:0]);
-    meta_last = longint'(mreg[AMetaSb][26:16]);
-    ok = ok && (meta_first <= meta_last) && (meta_last < blocks);
-    for (int p = 0; p < 2; p++) begin
-      en[p] = mreg[part_addr(p, 0)][0];
-      f[p] = longint'(mreg[part_addr(p, 4)][10:0]);
-      l[p] = longint'(mreg[part_addr(p, 4)][26:16]);
-      base[p] = longint'(mreg[part_addr(p, 8)]);
-      if (en[p]) begin
-        ok = ok && (f[p] <= l[p]) && (l[p] < blocks) && (mreg[part_addr(p, 0)][14:8] <= 99)
-             && !ranges_meet(f[p], l[p], meta_first, meta_last);
-      end
-    end
-    if (en[0] && en[1]) ok = ok && !ranges_meet(f[0], l[0], f[1], l[1]);
-    checks_ok = ok;
-    for (int p = 0; p < 2; p++) begin
-      cap[p] = (ok && en[p]) ? ref_capacity(g, mreg[APages], mreg[part_addr(p, 0)],
-                                            mreg[part_addr(p, 4)]) : 0;
-      if (en[p]) ok = ok && (base[p] + cap[p] <= 64'h4000_0000);
-    end
-    if (en[0] && en[1] && cap[0] != 0 && cap[1] != 0) begin
-      ok = ok && !((base[0] < base[1] + cap[1]) && (base[1] < base[0] + cap[0]));
-    end
-    return ok;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Stub responders
@@ -305,7 +199,7 @@ module tb_csr;
         sb = info_req_sb;
         wait_cycles = $urandom_range(0, info_delay_max);
         repeat (wait_cycles) @(posedge clk);
-        info_rsp <= stub_info(sb);
+        info_rsp <= Host::stub_info(sb);
         info_rsp_valid <= 1'b1;
         info_rsp_cycle = cycle;
       end
@@ -326,7 +220,7 @@ module tb_csr;
         mask_req_ready <= 1'b0;
         wait_cycles = $urandom_range(1, info_delay_max + 1);
         repeat (wait_cycles - 1) @(posedge clk);
-        mask_rsp <= stub_mask(sb);
+        mask_rsp <= Host::stub_mask(sb);
         mask_rsp_valid <= 1'b1;
         mask_rsp_cycle = cycle;
       end else begin
@@ -346,341 +240,11 @@ module tb_csr;
     if (rst_n && (doorbell.sq_tail_set || doorbell.cq_head_set)) doorbells_seen.push_back(doorbell);
   end
 
-  // ---------------------------------------------------------------------------
-  // Register port driver with random ordering and backpressure
-  // ---------------------------------------------------------------------------
-
+  // Register port state
   bit abort_traffic = 0;
   int b_valid_cycle = -1;
   logic ar_bbt_ready;
-
-  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
-                            input logic [3:0] strb, output logic [1:0] resp);
-    int unsigned watchdog;
-    fork
-      begin
-        repeat ($urandom_range(0, 3)) @(posedge clk);
-        axil_req.aw_valid <= 1'b1;
-        axil_req.aw_addr  <= addr;
-        axil_req.aw_prot  <= 3'($urandom);
-        do @(posedge clk); while (!axil_rsp.aw_ready && !abort_traffic);
-        axil_req.aw_valid <= 1'b0;
-        axil_req.aw_addr  <= 12'($urandom);
-      end
-      begin
-        repeat ($urandom_range(0, 3)) @(posedge clk);
-        axil_req.w_valid <= 1'b1;
-        axil_req.w_data  <= data;
-        axil_req.w_strb  <= strb;
-        do @(posedge clk); while (!axil_rsp.w_ready && !abort_traffic);
-        axil_req.w_valid <= 1'b0;
-        axil_req.w_data  <= $urandom;
-      end
-    join
-    resp = 2'bxx;
-    watchdog = 0;
-    axil_req.b_ready <= ($urandom_range(0, 2) != 0);
-    forever begin
-      @(posedge clk);
-      if (abort_traffic) break;
-      if (axil_rsp.b_valid && b_valid_cycle < 0) b_valid_cycle = cycle;
-      if (axil_rsp.b_valid && axil_req.b_ready) begin
-        resp = axil_rsp.b_resp;
-        break;
-      end
-      axil_req.b_ready <= ($urandom_range(0, 2) != 0);
-      if (++watchdog > WatchdogCycles) $fatal(1, "write to %03h got no response", addr);
-    end
-    axil_req.b_ready <= 1'b0;
-  endtask
-
-  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
-                           output logic [1:0] resp);
-    int unsigned watchdog;
-    repeat ($urandom_range(0, 2)) @(posedge clk);
-    axil_req.ar_valid <= 1'b1;
-    axil_req.ar_addr  <= addr | 12'($urandom_range(0, 3));
-    do @(posedge clk); while (!axil_rsp.ar_ready && !abort_traffic);
-    ar_bbt_ready = bbt_ready;
-    axil_req.ar_valid <= 1'b0;
-    data = 'x;
-    resp = 2'bxx;
-    watchdog = 0;
-    axil_req.r_ready <= ($urandom_range(0, 2) != 0);
-    forever begin
-      @(posedge clk);
-      if (abort_traffic) break;
-      if (axil_rsp.r_valid && axil_req.r_ready) begin
-        data = axil_rsp.r_data;
-        resp = axil_rsp.r_resp;
-        break;
-      end
-      axil_req.r_ready <= ($urandom_range(0, 2) != 0);
-      if (++watchdog > WatchdogCycles) $fatal(1, "read of %03h got no response", addr);
-    end
-    axil_req.r_ready <= 1'b0;
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // Model-checked accesses
-  // ---------------------------------------------------------------------------
-
   int unsigned checks = 0;
-
-  function automatic logic [31:0] expected_read(logic [11:0] addr, output logic [1:0] resp);
-    logic [31:0] value;
-    resp = AxiRespOkay;
-    value = '0;
-    if (mmask.exists(addr)) begin
-      value = mreg[addr];
-    end else begin
-      case (addr)
-        AId: value = 32'h4D57_0100;
-        ACtrl: value = {31'b0, m_enable};
-        AStatus: value = {24'b0, ar_bbt_ready, m_cfg_err, pwr_fail, m_merr, m_mbusy, m_fbusy,
-                          state_ready, m_enable};
-        AIrqStatus: value = {26'b0, m_irq_status};
-        ASqTail: value = {26'b0, m_sq_tail};
-        ACqHead: value = {26'b0, m_cq_head};
-        ASqHead: value = {26'b0, sq_head};
-        ACqTail: value = {26'b0, cq_tail};
-        AJrnlHead: value = jrnl_head;
-        AJrnlDurable: value = jrnl_durable;
-        ASbCount: value = 32'(m_info.count);
-        ASbCap: value = 32'(m_info.capacity);
-        ASbState: value = {21'b0, m_info.owner, 3'b0, m_info.part, 1'b0, m_info.state};
-        ASbErase: value = 32'(m_info.erase_count);
-        ASbMaskLo: value = m_mask[31:0];
-        ASbMaskHi: value = m_mask[63:32];
-        default: begin
-          if (addr == part_addr(0, 12) || addr == part_addr(1, 12)) begin
-            value = 32'(m_capacity[addr[5]]);
-          end else if (addr == part_addr(0, 16) || addr == part_addr(1, 16)) begin
-            value = 32'(part_wptr[addr[5]]);
-          end else if (addr == part_addr(0, 20) || addr == part_addr(1, 20)) begin
-            value = 32'(free_count[addr[5]]);
-          end else begin
-            resp = AxiRespSlvErr;
-          end
-        end
-      endcase
-    end
-    return value;
-  endfunction
-
-  task automatic check_read(logic [11:0] addr);
-    logic [31:0] data;
-    logic [31:0] expected;
-    logic [1:0] resp;
-    logic [1:0] expected_resp;
-    axil_read(addr, data, resp);
-    expected = expected_read(addr, expected_resp);
-    if (data !== expected || resp !== expected_resp) begin
-      $fatal(1, "read %03h: got %08h/%0d, expected %08h/%0d", addr, data, resp, expected,
-             expected_resp);
-    end
-    checks++;
-  endtask
-
-  // Predict the response and the effect of a write, then perform it
-  task automatic model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
-    logic [1:0] resp;
-    logic [1:0] expected_resp;
-    bit err;
-    bit known;
-    bit cfg_checks;
-    bit cfg_ok;
-    longint unsigned cap[2];
-    int unsigned format_before;
-    int unsigned mount_before;
-    int unsigned bbt_before;
-    int unsigned doorbells_before;
-    bit enabling;
-
-    known = mmask.exists(addr) || addr inside {ACtrl, AIrqStatus, ASqTail, ACqHead};
-    err = !known || (strb != 4'hF);
-    if (known && mprot.exists(addr) && mprot[addr] && m_enable) err = 1;
-    if (addr inside {ASqTail, ACqHead} && !m_enable) err = 1;
-    if (addr == ACtrl && (data[1] || data[2])
-        && (!data[0] || (data[1] && data[2]) || m_fbusy || m_mbusy)) err = 1;
-    if (addr == ACtrl && data[1] && m_enable) err = 1;
-    enabling = !err && addr == ACtrl && data[0] && !m_enable;
-    cfg_ok = 1;
-    if (enabling) cfg_ok = ref_config_ok(cfg_checks, cap);
-    expected_resp = (err || !cfg_ok) ? AxiRespSlvErr : AxiRespOkay;
-
-    format_before = format_pulses;
-    mount_before = mount_pulses;
-    bbt_before = bbt_seen.size();
-    doorbells_before = doorbells_seen.size();
-    info_rsp_cycle = -1;
-    mask_rsp_cycle = -1;
-    bbt_accept_cycle = -1;
-    b_valid_cycle = -1;
-
-    axil_write(addr, data, strb, resp);
-    if (abort_traffic) return;
-    if (resp !== expected_resp) begin
-      $fatal(1, "write %03h=%08h strb %h: resp %0d, expected %0d", addr, data, strb, resp,
-             expected_resp);
-    end
-    checks++;
-
-    // Apply the effect to the model
-    if (!err) begin
-      if (mmask.exists(addr)) mreg[addr] = data & mmask[addr];
-      case (addr)
-        ACtrl: begin
-          if (!data[0]) begin
-            m_enable = 0;
-            m_fbusy = 0;
-            m_mbusy = 0;
-          end else if (enabling) begin
-            m_cfg_err = !cfg_ok;
-            m_capacity[0] = 31'(cap[0]);
-            m_capacity[1] = 31'(cap[1]);
-            if (cfg_ok) begin
-              m_enable = 1;
-              m_sq_tail = '0;
-              m_cq_head = '0;
-              m_fbusy = data[1];
-              m_mbusy = data[2];
-              if (data[2]) m_merr = 0;
-            end
-          end else if (data[2]) begin
-            m_mbusy = 1;
-            m_merr = 0;
-          end
-        end
-        AIrqStatus: m_irq_status = m_irq_status & ~data[5:0];
-        ASqTail: m_sq_tail = data[5:0];
-        ACqHead: m_cq_head = data[5:0];
-        ASbSel: begin
-          m_info = stub_info(data[10:0]);
-          m_mask = stub_mask(data[10:0]);
-          if (info_rsp_cycle < 0 || mask_rsp_cycle < 0) $fatal(1, "window B before lookups");
-          if (b_valid_cycle <= info_rsp_cycle || b_valid_cycle <= mask_rsp_cycle) begin
-            $fatal(1, "window B at %0d, answers at %0d and %0d", b_valid_cycle, info_rsp_cycle,
-                   mask_rsp_cycle);
-          end
-        end
-        default: ;
-      endcase
-    end
-
-    // Side outputs
-    repeat (2) @(posedge clk);
-    if (!err && cfg_ok && addr == ACtrl && data[0] && data[1]) begin
-      if (format_pulses != format_before + 1) $fatal(1, "format start pulses %0d", format_pulses - format_before);
-    end else if (format_pulses != format_before) begin
-      $fatal(1, "unexpected format start");
-    end
-    if (!err && cfg_ok && addr == ACtrl && data[0] && data[2]) begin
-      if (mount_pulses != mount_before + 1) $fatal(1, "mount start missing");
-    end else if (mount_pulses != mount_before) begin
-      $fatal(1, "unexpected mount start");
-    end
-    if (!err && addr == ABbt) begin
-      if (bbt_seen.size() != bbt_before + 1) $fatal(1, "bad-block write missing");
-      if (bbt_seen[$] !== bbt_wr_t'{block: data[10:0], member: data[21:16], bad: data[31]}) begin
-        $fatal(1, "bad-block payload %p for %08h", bbt_seen[$], data);
-      end
-      if (b_valid_cycle <= bbt_accept_cycle) $fatal(1, "BBT B before acceptance");
-    end else if (bbt_seen.size() != bbt_before) begin
-      $fatal(1, "unexpected bad-block write");
-    end
-    if (!err && addr inside {ASqTail, ACqHead}) begin
-      if (doorbells_seen.size() != doorbells_before + 1) $fatal(1, "doorbell pulse missing");
-      if (addr == ASqTail && !(doorbells_seen[$].sq_tail_set && doorbells_seen[$].sq_tail == data[5:0]
-                               && !doorbells_seen[$].cq_head_set)) $fatal(1, "SQ doorbell wrong");
-      if (addr == ACqHead && !(doorbells_seen[$].cq_head_set && doorbells_seen[$].cq_head == data[5:0]
-                               && !doorbells_seen[$].sq_tail_set)) $fatal(1, "CQ doorbell wrong");
-    end else if (doorbells_seen.size() != doorbells_before) begin
-      $fatal(1, "unexpected doorbell");
-    end
-  endtask
-
-  // Request a format on a running block: SLVERR, no start, still enabled and not busy
-  task automatic refuse_format_while_enabled();
-    logic [1:0] resp;
-    logic [31:0] status;
-    int unsigned format_before;
-    if (!m_enable) $fatal(1, "format refusal check needs an enabled block");
-    format_before = format_pulses;
-    axil_write(ACtrl, 32'h3, 4'hF, resp);
-    if (resp !== AxiRespSlvErr) $fatal(1, "format while enabled: resp %0d, expected SLVERR", resp);
-    repeat (4) @(posedge clk);
-    if (format_pulses != format_before) $fatal(1, "format while enabled started a format");
-    axil_read(AStatus, status, resp);
-    if (status[0] !== 1'b1 || status[2] !== 1'b0) $fatal(1, "format while enabled: STATUS %08h", status);
-    checks++;
-  endtask
-
-  // Compare cfg_o with the model registers
-  task automatic check_cfg();
-    logic [31:0] g;
-    g = mreg[AGeometry];
-    if (cfg.enable !== m_enable || cfg.channels !== g[3:0] || cfg.dies_per_ch !== g[6:4]
-        || cfg.planes !== g[9:8] || cfg.cell_mode !== cell_mode_e'(g[12])
-        || cfg.blocks !== mreg[ABlocks][11:0] || cfg.pages_tlc !== mreg[APages][11:0]
-        || cfg.pages_pslc !== mreg[APages][27:16]
-        || cfg.pages !== (g[12] ? mreg[APages][27:16] : mreg[APages][11:0])) begin
-      $fatal(1, "cfg geometry mismatch");
-    end
-    if (cfg.sq_base !== {mreg[12'h044][7:0], mreg[12'h040]}
-        || cfg.cq_base !== {mreg[12'h04C][7:0], mreg[12'h048]}
-        || cfg.map_base !== {mreg[12'h064][7:0], mreg[12'h060]}
-        || cfg.bitmap_base !== {mreg[12'h06C][7:0], mreg[12'h068]}
-        || cfg.scratch_base !== {mreg[12'h074][7:0], mreg[12'h070]}) begin
-      $fatal(1, "cfg base mismatch");
-    end
-    if (cfg.meta_sb_first !== mreg[AMetaSb][10:0] || cfg.meta_sb_last !== mreg[AMetaSb][26:16]
-        || cfg.gc_start !== mreg[12'h084][10:0] || cfg.gc_reserve !== mreg[12'h088][10:0]
-        || cfg.bucket_shift !== mreg[12'h08C][4:0] || cfg.pace_limit !== mreg[12'h090][15:0]
-        || cfg.pad_timeout !== mreg[12'h094][15:0] || cfg.retry_max !== mreg[12'h098][2:0]
-        || cfg.ckpt_rate !== mreg[12'h09C][3:0] || cfg.wl_threshold !== mreg[12'h0A0][15:0]
-        || cfg.min_members !== mreg[AMinMembers][6:0]) begin
-      $fatal(1, "cfg policy mismatch");
-    end
-    for (int p = 0; p < 2; p++) begin
-      if (cfg.part[p].enable !== mreg[part_addr(p, 0)][0]
-          || cfg.part[p].mode !== part_mode_e'(mreg[part_addr(p, 0)][1])
-          || cfg.part[p].policy !== gc_policy_e'(mreg[part_addr(p, 0)][2])
-          || cfg.part[p].op_pct !== mreg[part_addr(p, 0)][14:8]
-          || cfg.part[p].sb_first !== mreg[part_addr(p, 4)][10:0]
-          || cfg.part[p].sb_last !== mreg[part_addr(p, 4)][26:16]
-          || cfg.part[p].map_base !== mreg[part_addr(p, 8)][29:0]
-          || cfg.part[p].capacity !== m_capacity[p]) begin
-        $fatal(1, "cfg partition %0d mismatch", p);
-      end
-    end
-    checks++;
-  endtask
-
-  task automatic check_all_registers();
-    foreach (rw_regs[i]) check_read(rw_regs[i].addr);
-    check_read(AId);
-    check_read(ACtrl);
-    check_read(AStatus);
-    check_read(AIrqStatus);
-    check_read(ASqTail);
-    check_read(ACqHead);
-    check_read(ASqHead);
-    check_read(ACqTail);
-    check_read(AJrnlHead);
-    check_read(AJrnlDurable);
-    for (int p = 0; p < 2; p++) begin
-      check_read(part_addr(p, 12));
-      check_read(part_addr(p, 16));
-      check_read(part_addr(p, 20));
-    end
-    check_read(ASbCount);
-    check_read(ASbCap);
-    check_read(ASbState);
-    check_read(ASbErase);
-    check_read(ASbMaskLo);
-    check_read(ASbMaskHi);
-  endtask
 
   // ---------------------------------------------------------------------------
   // Interrupt model
@@ -702,72 +266,7 @@ module tb_csr;
     checks++;
   endtask
 
-  // ---------------------------------------------------------------------------
-  // Configuration generator
-  // ---------------------------------------------------------------------------
-
-  task automatic random_config(bit make_valid);
-    int unsigned channels;
-    int unsigned dies;
-    int unsigned planes;
-    int unsigned blocks;
-    int unsigned cut;
-    int unsigned meta_len;
-    logic [31:0] value;
-    if ($urandom_range(0, 3) == 0) begin
-      channels = 8;
-      dies = 4;
-      planes = 2;
-      blocks = 2048;
-    end else begin
-      channels = $urandom_range(1, 8);
-      dies = $urandom_range(1, 4);
-      planes = (channels * dies == 1) ? 2 : $urandom_range(1, 2);
-      blocks = $urandom_range(8, 2048);
-    end
-    model_write(AGeometry, 32'(channels) | (32'(dies) << 4) | (32'(planes) << 8)
-                | (32'($urandom_range(0, 1)) << 12));
-    model_write(ABlocks, 32'(blocks));
-    model_write(APages, ($urandom_range(0, 1) ? 32'd2048 : 32'($urandom_range(1, 2048)))
-                | (32'($urandom_range(1, 2048)) << 16));
-    model_write(AMinMembers, 32'($urandom_range(2, channels * dies * planes)));
-
-    // Metadata first, then partition 0, then partition 1
-    meta_len = $urandom_range(1, 3);
-    model_write(AMetaSb, 32'(meta_len - 1) << 16);
-    cut = $urandom_range(meta_len, blocks - 2);
-    model_write(part_addr(0, 4), 32'(meta_len) | (32'(cut) << 16));
-    model_write(part_addr(1, 4), 32'(cut + 1) | (32'(blocks - 1) << 16));
-    for (int p = 0; p < 2; p++) begin
-      value = 32'($urandom_range(0, 1) ? 1 : ($urandom_range(0, 3) != 0));
-      value |= 32'($urandom_range(0, 3)) << 1;
-      value |= 32'($urandom_range(0, 99)) << 8;
-      model_write(part_addr(p, 0), value);
-    end
-    model_write(part_addr(0, 8), 32'($urandom_range(0, 1000)));
-    model_write(part_addr(1, 8), 32'h2000_0000 + 32'($urandom_range(0, 1000)));
-
-    // Break one rule
-    if (!make_valid) begin
-      case ($urandom_range(0, 9))
-        0: model_write(AGeometry, 32'h0000_0248 & ~32'hF);
-        1: model_write(AGeometry, 32'h0000_0249);
-        2: model_write(ABlocks, 32'd0);
-        3: model_write(APages, 32'h0800_0000);
-        4: model_write(AMinMembers, 32'd1);
-        5: model_write(AMetaSb, 32'h0000_0001);
-        6: model_write(part_addr(0, 4), 32'd0 | (32'(cut) << 16));
-        7: model_write(part_addr(1, 4), 32'(cut) | (32'(blocks - 1) << 16));
-        8: model_write(part_addr(0, 0), 32'h0000_6401);
-        default: model_write(part_addr(1, 8), 32'h3FFF_FFF0);
-      endcase
-    end
-  endtask
-
-  // ---------------------------------------------------------------------------
-  // Reset control
-  // ---------------------------------------------------------------------------
-
+  // Idle every input port
   task automatic idle_inputs();
     axil_req <= '0;
     irq_event <= '0;
@@ -776,69 +275,564 @@ module tb_csr;
     mount_error <= 1'b0;
   endtask
 
-  // Check that nothing is accepted or offered while reset is low
-  task automatic hold_reset(int unsigned cycles);
-    rst_n <= 1'b0;
-    repeat (cycles) begin
-      @(posedge clk);
-      #1;
-      if (axil_rsp.aw_ready || axil_rsp.w_ready || axil_rsp.ar_ready || axil_rsp.b_valid
-          || axil_rsp.r_valid || info_req_valid || mask_req_valid || bbt_wr_valid
-          || format_start || mount_start || doorbell.sq_tail_set || doorbell.cq_head_set
-          || irq || cfg.enable) begin
-        $fatal(1, "port active during reset");
-      end
-    end
-  endtask
+  // ---------------------------------------------------------------------------
+  // Register host
+  // ---------------------------------------------------------------------------
 
-  // Access in the first cycle after reset: AW, W and AR all valid at once
-  task automatic first_cycle_access();
-    logic [31:0] enable_value;
-    int unsigned waited;
-    enable_value = 32'($urandom_range(1, 63));
-    @(negedge clk);
-    rst_n = 1'b1;
-    axil_req.aw_valid = 1'b1;
-    axil_req.aw_addr = AIrqEnable;
-    axil_req.w_valid = 1'b1;
-    axil_req.w_data = enable_value;
-    axil_req.w_strb = 4'hF;
-    axil_req.ar_valid = 1'b1;
-    axil_req.ar_addr = AId;
-    axil_req.b_ready = 1'b1;
-    axil_req.r_ready = 1'b1;
-    waited = 0;
-    fork
-      begin
-        do @(posedge clk); while (!axil_rsp.aw_ready);
-        axil_req.aw_valid <= 1'b0;
-      end
-      begin
-        do @(posedge clk); while (!axil_rsp.w_ready);
-        axil_req.w_valid <= 1'b0;
-      end
-      begin
-        do begin
-          @(posedge clk);
-          waited++;
-        end while (!axil_rsp.ar_ready);
-        axil_req.ar_valid <= 1'b0;
-        do @(posedge clk); while (!axil_rsp.r_valid);
-        if (axil_rsp.r_data !== 32'h4D57_0100 || axil_rsp.r_resp !== AxiRespOkay) begin
-          $fatal(1, "first-cycle read %08h", axil_rsp.r_data);
+  // Keep the port driver, the model and the checks in class methods. Verilator compiles a
+  // method once, where it would inline a module task at each of its hundred call sites.
+  class Host;
+
+    static function automatic logic [11:0] part_addr(int p, int offset);
+      return 12'(12'h100 + 32 * p + offset);
+    endfunction
+
+    static task automatic model_reset();
+      foreach (rw_regs[i]) mreg[rw_regs[i].addr] = rw_regs[i].reset;
+      m_enable = 0;
+      m_fbusy = 0;
+      m_mbusy = 0;
+      m_merr = 0;
+      m_cfg_err = 0;
+      m_irq_status = '0;
+      m_sq_tail = '0;
+      m_cq_head = '0;
+      m_capacity[0] = '0;
+      m_capacity[1] = '0;
+      m_info = '0;
+      m_mask = '0;
+    endtask
+
+    // Stub contents of the superblock table and the mask table
+    static function automatic sb_entry_t stub_info(logic [10:0] sb);
+      sb_entry_t e;
+      e.count       = 20'(sb * 37 + 5);
+      e.capacity    = 20'(sb * 91 + 1000);
+      e.erase_count = 16'(sb * 7 + 3);
+      e.state       = sb_state_e'(sb % 6);
+      e.part        = sb[3];
+      e.owner       = 3'(sb % 7);
+      e.close_seq   = 48'(sb) << 20;
+      return e;
+    endfunction
+
+    static function automatic logic [63:0] stub_mask(logic [10:0] sb);
+      return {32'(sb) * 32'h9E37_79B9, 32'(sb) ^ 32'h5A5A_0F0F};
+    endfunction
+
+    // Capacity as the specification states it
+    static function automatic longint unsigned ref_capacity(logic [31:0] geometry, logic [31:0] pages_reg,
+                                                     logic [31:0] part_cfg, logic [31:0] part_sb);
+      longint unsigned members;
+      longint unsigned pages;
+      longint unsigned nominal;
+      longint unsigned first;
+      longint unsigned last;
+      longint unsigned op;
+      members = longint'(geometry[3:0]) * longint'(geometry[6:4]) * longint'(geometry[9:8]);
+      pages   = geometry[12] ? longint'(pages_reg[27:16]) : longint'(pages_reg[11:0]);
+      first   = longint'(part_sb[10:0]);
+      last    = longint'(part_sb[26:16]);
+      op      = longint'(part_cfg[14:8]);
+      nominal = (last - first + 1) * (members - 1) * pages * 4;
+      return (nominal * (100 - op) * 41943) >> 22;
+    endfunction
+
+    static function automatic bit ranges_meet(longint unsigned a_first, longint unsigned a_last,
+                                       longint unsigned b_first, longint unsigned b_last);
+      return (a_first <= b_last) && (b_first <= a_last);
+    endfunction
+
+    // Configuration check, returns whether the range checks passed in checks_ok
+    static function automatic bit ref_config_ok(output bit checks_ok, output longint unsigned cap[2]);
+      logic [31:0] g;
+      longint unsigned members;
+      longint unsigned blocks;
+      longint unsigned meta_first;
+      longint unsigned meta_last;
+      longint unsigned f[2];
+      longint unsigned l[2];
+      longint unsigned base[2];
+      bit en[2];
+      bit ok;
+      g = mreg[AGeometry];
+      members = longint'(g[3:0]) * longint'(g[6:4]) * longint'(g[9:8]);
+      blocks = longint'(mreg[ABlocks][11:0]);
+      ok = (g[3:0] >= 1) && (g[3:0] <= 8) && (g[6:4] >= 1) && (g[6:4] <= 4)
+           && (g[9:8] >= 1) && (g[9:8] <= 2) && (blocks >= 1) && (blocks <= 2048)
+           && (mreg[APages][11:0] >= 1) && (mreg[APages][11:0] <= 2048)
+           && (mreg[APages][27:16] >= 1) && (mreg[APages][27:16] <= 2048)
+           && (mreg[AMinMembers] >= 2) && (longint'(mreg[AMinMembers]) <= members);
+      meta_first = longint'(mreg[AMetaSb][10:0]);
+      meta_last = longint'(mreg[AMetaSb][26:16]);
+      ok = ok && (meta_first <= meta_last) && (meta_last < blocks);
+      for (int p = 0; p < 2; p++) begin
+        en[p] = mreg[part_addr(p, 0)][0];
+        f[p] = longint'(mreg[part_addr(p, 4)][10:0]);
+        l[p] = longint'(mreg[part_addr(p, 4)][26:16]);
+        base[p] = longint'(mreg[part_addr(p, 8)]);
+        if (en[p]) begin
+          ok = ok && (f[p] <= l[p]) && (l[p] < blocks) && (mreg[part_addr(p, 0)][14:8] <= 99)
+               && !ranges_meet(f[p], l[p], meta_first, meta_last);
         end
       end
-      begin
-        do @(posedge clk); while (!axil_rsp.b_valid);
-        if (axil_rsp.b_resp !== AxiRespOkay) $fatal(1, "first-cycle write refused");
+      if (en[0] && en[1]) ok = ok && !ranges_meet(f[0], l[0], f[1], l[1]);
+      checks_ok = ok;
+      for (int p = 0; p < 2; p++) begin
+        cap[p] = (ok && en[p]) ? ref_capacity(g, mreg[APages], mreg[part_addr(p, 0)],
+                                              mreg[part_addr(p, 4)]) : 0;
+        if (en[p]) ok = ok && (base[p] + cap[p] <= 64'h4000_0000);
       end
-    join
-    if (waited > 2) $fatal(1, "first access accepted after %0d cycles", waited);
-    axil_req.b_ready <= 1'b0;
-    axil_req.r_ready <= 1'b0;
-    mreg[AIrqEnable] = enable_value;
-    check_read(AIrqEnable);
-  endtask
+      if (en[0] && en[1] && cap[0] != 0 && cap[1] != 0) begin
+        ok = ok && !((base[0] < base[1] + cap[1]) && (base[1] < base[0] + cap[0]));
+      end
+      return ok;
+    endfunction
+
+    static task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, output logic [1:0] resp);
+      int unsigned watchdog;
+      fork
+        begin
+          repeat ($urandom_range(0, 3)) @(posedge clk);
+          axil_req.aw_valid <= 1'b1;
+          axil_req.aw_addr  <= addr;
+          axil_req.aw_prot  <= 3'($urandom);
+          do @(posedge clk); while (!axil_rsp.aw_ready && !abort_traffic);
+          axil_req.aw_valid <= 1'b0;
+          axil_req.aw_addr  <= 12'($urandom);
+        end
+        begin
+          repeat ($urandom_range(0, 3)) @(posedge clk);
+          axil_req.w_valid <= 1'b1;
+          axil_req.w_data  <= data;
+          axil_req.w_strb  <= strb;
+          do @(posedge clk); while (!axil_rsp.w_ready && !abort_traffic);
+          axil_req.w_valid <= 1'b0;
+          axil_req.w_data  <= $urandom;
+        end
+      join
+      resp = 2'bxx;
+      watchdog = 0;
+      axil_req.b_ready <= ($urandom_range(0, 2) != 0);
+      forever begin
+        @(posedge clk);
+        if (abort_traffic) break;
+        if (axil_rsp.b_valid && b_valid_cycle < 0) b_valid_cycle = cycle;
+        if (axil_rsp.b_valid && axil_req.b_ready) begin
+          resp = axil_rsp.b_resp;
+          break;
+        end
+        axil_req.b_ready <= ($urandom_range(0, 2) != 0);
+        if (++watchdog > WatchdogCycles) $fatal(1, "write to %03h got no response", addr);
+      end
+      axil_req.b_ready <= 1'b0;
+    endtask
+
+    static task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
+                             output logic [1:0] resp);
+      int unsigned watchdog;
+      repeat ($urandom_range(0, 2)) @(posedge clk);
+      axil_req.ar_valid <= 1'b1;
+      axil_req.ar_addr  <= addr | 12'($urandom_range(0, 3));
+      do @(posedge clk); while (!axil_rsp.ar_ready && !abort_traffic);
+      ar_bbt_ready = bbt_ready;
+      axil_req.ar_valid <= 1'b0;
+      data = 'x;
+      resp = 2'bxx;
+      watchdog = 0;
+      axil_req.r_ready <= ($urandom_range(0, 2) != 0);
+      forever begin
+        @(posedge clk);
+        if (abort_traffic) break;
+        if (axil_rsp.r_valid && axil_req.r_ready) begin
+          data = axil_rsp.r_data;
+          resp = axil_rsp.r_resp;
+          break;
+        end
+        axil_req.r_ready <= ($urandom_range(0, 2) != 0);
+        if (++watchdog > WatchdogCycles) $fatal(1, "read of %03h got no response", addr);
+      end
+      axil_req.r_ready <= 1'b0;
+    endtask
+
+    static function automatic logic [31:0] expected_read(logic [11:0] addr, output logic [1:0] resp);
+      logic [31:0] value;
+      resp = AxiRespOkay;
+      value = '0;
+      if (mmask.exists(addr)) begin
+        value = mreg[addr];
+      end else begin
+        case (addr)
+          AId: value = 32'h4D57_0100;
+          ACtrl: value = {31'b0, m_enable};
+          AStatus: value = {24'b0, ar_bbt_ready, m_cfg_err, pwr_fail, m_merr, m_mbusy, m_fbusy,
+                            state_ready, m_enable};
+          AIrqStatus: value = {26'b0, m_irq_status};
+          ASqTail: value = {26'b0, m_sq_tail};
+          ACqHead: value = {26'b0, m_cq_head};
+          ASqHead: value = {26'b0, sq_head};
+          ACqTail: value = {26'b0, cq_tail};
+          AJrnlHead: value = jrnl_head;
+          AJrnlDurable: value = jrnl_durable;
+          ASbCount: value = 32'(m_info.count);
+          ASbCap: value = 32'(m_info.capacity);
+          ASbState: value = {21'b0, m_info.owner, 3'b0, m_info.part, 1'b0, m_info.state};
+          ASbErase: value = 32'(m_info.erase_count);
+          ASbMaskLo: value = m_mask[31:0];
+          ASbMaskHi: value = m_mask[63:32];
+          default: begin
+            if (addr == part_addr(0, 12) || addr == part_addr(1, 12)) begin
+              value = 32'(m_capacity[addr[5]]);
+            end else if (addr == part_addr(0, 16) || addr == part_addr(1, 16)) begin
+              value = 32'(part_wptr[addr[5]]);
+            end else if (addr == part_addr(0, 20) || addr == part_addr(1, 20)) begin
+              value = 32'(free_count[addr[5]]);
+            end else begin
+              resp = AxiRespSlvErr;
+            end
+          end
+        endcase
+      end
+      return value;
+    endfunction
+
+    static task automatic check_read(logic [11:0] addr);
+      logic [31:0] data;
+      logic [31:0] expected;
+      logic [1:0] resp;
+      logic [1:0] expected_resp;
+      axil_read(addr, data, resp);
+      expected = expected_read(addr, expected_resp);
+      if (data !== expected || resp !== expected_resp) begin
+        $fatal(1, "read %03h: got %08h/%0d, expected %08h/%0d", addr, data, resp, expected,
+               expected_resp);
+      end
+      checks++;
+    endtask
+
+    // Predict the response and the effect of a write, then perform it
+    static task automatic model_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+      logic [1:0] resp;
+      logic [1:0] expected_resp;
+      bit err;
+      bit known;
+      bit cfg_checks;
+      bit cfg_ok;
+      longint unsigned cap[2];
+      int unsigned format_before;
+      int unsigned mount_before;
+      int unsigned bbt_before;
+      int unsigned doorbells_before;
+      bit enabling;
+
+      known = mmask.exists(addr) || addr inside {ACtrl, AIrqStatus, ASqTail, ACqHead};
+      err = !known || (strb != 4'hF);
+      if (known && mprot.exists(addr) && mprot[addr] && m_enable) err = 1;
+      if (addr inside {ASqTail, ACqHead} && !m_enable) err = 1;
+      if (addr == ACtrl && (data[1] || data[2])
+          && (!data[0] || (data[1] && data[2]) || m_fbusy || m_mbusy)) err = 1;
+      if (addr == ACtrl && data[1] && m_enable) err = 1;
+      enabling = !err && addr == ACtrl && data[0] && !m_enable;
+      cfg_ok = 1;
+      if (enabling) cfg_ok = ref_config_ok(cfg_checks, cap);
+      expected_resp = (err || !cfg_ok) ? AxiRespSlvErr : AxiRespOkay;
+
+      format_before = format_pulses;
+      mount_before = mount_pulses;
+      bbt_before = bbt_seen.size();
+      doorbells_before = doorbells_seen.size();
+      info_rsp_cycle = -1;
+      mask_rsp_cycle = -1;
+      bbt_accept_cycle = -1;
+      b_valid_cycle = -1;
+
+      axil_write(addr, data, strb, resp);
+      if (abort_traffic) return;
+      if (resp !== expected_resp) begin
+        $fatal(1, "write %03h=%08h strb %h: resp %0d, expected %0d", addr, data, strb, resp,
+               expected_resp);
+      end
+      checks++;
+
+      // Apply the effect to the model
+      if (!err) begin
+        if (mmask.exists(addr)) mreg[addr] = data & mmask[addr];
+        case (addr)
+          ACtrl: begin
+            if (!data[0]) begin
+              m_enable = 0;
+              m_fbusy = 0;
+              m_mbusy = 0;
+            end else if (enabling) begin
+              m_cfg_err = !cfg_ok;
+              m_capacity[0] = 31'(cap[0]);
+              m_capacity[1] = 31'(cap[1]);
+              if (cfg_ok) begin
+                m_enable = 1;
+                m_sq_tail = '0;
+                m_cq_head = '0;
+                m_fbusy = data[1];
+                m_mbusy = data[2];
+                if (data[2]) m_merr = 0;
+              end
+            end else if (data[2]) begin
+              m_mbusy = 1;
+              m_merr = 0;
+            end
+          end
+          AIrqStatus: m_irq_status = m_irq_status & ~data[5:0];
+          ASqTail: m_sq_tail = data[5:0];
+          ACqHead: m_cq_head = data[5:0];
+          ASbSel: begin
+            m_info = stub_info(data[10:0]);
+            m_mask = stub_mask(data[10:0]);
+            if (info_rsp_cycle < 0 || mask_rsp_cycle < 0) $fatal(1, "window B before lookups");
+            if (b_valid_cycle <= info_rsp_cycle || b_valid_cycle <= mask_rsp_cycle) begin
+              $fatal(1, "window B at %0d, answers at %0d and %0d", b_valid_cycle, info_rsp_cycle,
+                     mask_rsp_cycle);
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // Side outputs
+      repeat (2) @(posedge clk);
+      if (!err && cfg_ok && addr == ACtrl && data[0] && data[1]) begin
+        if (format_pulses != format_before + 1) $fatal(1, "format start pulses %0d", format_pulses - format_before);
+      end else if (format_pulses != format_before) begin
+        $fatal(1, "unexpected format start");
+      end
+      if (!err && cfg_ok && addr == ACtrl && data[0] && data[2]) begin
+        if (mount_pulses != mount_before + 1) $fatal(1, "mount start missing");
+      end else if (mount_pulses != mount_before) begin
+        $fatal(1, "unexpected mount start");
+      end
+      if (!err && addr == ABbt) begin
+        if (bbt_seen.size() != bbt_before + 1) $fatal(1, "bad-block write missing");
+        if (bbt_seen[$] !== bbt_wr_t'{block: data[10:0], member: data[21:16], bad: data[31]}) begin
+          $fatal(1, "bad-block payload %p for %08h", bbt_seen[$], data);
+        end
+        if (b_valid_cycle <= bbt_accept_cycle) $fatal(1, "BBT B before acceptance");
+      end else if (bbt_seen.size() != bbt_before) begin
+        $fatal(1, "unexpected bad-block write");
+      end
+      if (!err && addr inside {ASqTail, ACqHead}) begin
+        if (doorbells_seen.size() != doorbells_before + 1) $fatal(1, "doorbell pulse missing");
+        if (addr == ASqTail && !(doorbells_seen[$].sq_tail_set && doorbells_seen[$].sq_tail == data[5:0]
+                                 && !doorbells_seen[$].cq_head_set)) $fatal(1, "SQ doorbell wrong");
+        if (addr == ACqHead && !(doorbells_seen[$].cq_head_set && doorbells_seen[$].cq_head == data[5:0]
+                                 && !doorbells_seen[$].sq_tail_set)) $fatal(1, "CQ doorbell wrong");
+      end else if (doorbells_seen.size() != doorbells_before) begin
+        $fatal(1, "unexpected doorbell");
+      end
+    endtask
+
+    // Request a format on a running block: SLVERR, no start, still enabled and not busy
+    static task automatic refuse_format_while_enabled();
+      logic [1:0] resp;
+      logic [31:0] status;
+      int unsigned format_before;
+      if (!m_enable) $fatal(1, "format refusal check needs an enabled block");
+      format_before = format_pulses;
+      axil_write(ACtrl, 32'h3, 4'hF, resp);
+      if (resp !== AxiRespSlvErr) $fatal(1, "format while enabled: resp %0d, expected SLVERR", resp);
+      repeat (4) @(posedge clk);
+      if (format_pulses != format_before) $fatal(1, "format while enabled started a format");
+      axil_read(AStatus, status, resp);
+      if (status[0] !== 1'b1 || status[2] !== 1'b0) $fatal(1, "format while enabled: STATUS %08h", status);
+      checks++;
+    endtask
+
+    // Compare cfg_o with the model registers
+    static task automatic check_cfg();
+      logic [31:0] g;
+      g = mreg[AGeometry];
+      if (cfg.enable !== m_enable || cfg.channels !== g[3:0] || cfg.dies_per_ch !== g[6:4]
+          || cfg.planes !== g[9:8] || cfg.cell_mode !== cell_mode_e'(g[12])
+          || cfg.blocks !== mreg[ABlocks][11:0] || cfg.pages_tlc !== mreg[APages][11:0]
+          || cfg.pages_pslc !== mreg[APages][27:16]
+          || cfg.pages !== (g[12] ? mreg[APages][27:16] : mreg[APages][11:0])) begin
+        $fatal(1, "cfg geometry mismatch");
+      end
+      if (cfg.sq_base !== {mreg[12'h044][7:0], mreg[12'h040]}
+          || cfg.cq_base !== {mreg[12'h04C][7:0], mreg[12'h048]}
+          || cfg.map_base !== {mreg[12'h064][7:0], mreg[12'h060]}
+          || cfg.bitmap_base !== {mreg[12'h06C][7:0], mreg[12'h068]}
+          || cfg.scratch_base !== {mreg[12'h074][7:0], mreg[12'h070]}) begin
+        $fatal(1, "cfg base mismatch");
+      end
+      if (cfg.meta_sb_first !== mreg[AMetaSb][10:0] || cfg.meta_sb_last !== mreg[AMetaSb][26:16]
+          || cfg.gc_start !== mreg[12'h084][10:0] || cfg.gc_reserve !== mreg[12'h088][10:0]
+          || cfg.bucket_shift !== mreg[12'h08C][4:0] || cfg.pace_limit !== mreg[12'h090][15:0]
+          || cfg.pad_timeout !== mreg[12'h094][15:0] || cfg.retry_max !== mreg[12'h098][2:0]
+          || cfg.ckpt_rate !== mreg[12'h09C][3:0] || cfg.wl_threshold !== mreg[12'h0A0][15:0]
+          || cfg.min_members !== mreg[AMinMembers][6:0]) begin
+        $fatal(1, "cfg policy mismatch");
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (cfg.part[p].enable !== mreg[part_addr(p, 0)][0]
+            || cfg.part[p].mode !== part_mode_e'(mreg[part_addr(p, 0)][1])
+            || cfg.part[p].policy !== gc_policy_e'(mreg[part_addr(p, 0)][2])
+            || cfg.part[p].op_pct !== mreg[part_addr(p, 0)][14:8]
+            || cfg.part[p].sb_first !== mreg[part_addr(p, 4)][10:0]
+            || cfg.part[p].sb_last !== mreg[part_addr(p, 4)][26:16]
+            || cfg.part[p].map_base !== mreg[part_addr(p, 8)][29:0]
+            || cfg.part[p].capacity !== m_capacity[p]) begin
+          $fatal(1, "cfg partition %0d mismatch", p);
+        end
+      end
+      checks++;
+    endtask
+
+    static task automatic check_all_registers();
+      foreach (rw_regs[i]) check_read(rw_regs[i].addr);
+      check_read(AId);
+      check_read(ACtrl);
+      check_read(AStatus);
+      check_read(AIrqStatus);
+      check_read(ASqTail);
+      check_read(ACqHead);
+      check_read(ASqHead);
+      check_read(ACqTail);
+      check_read(AJrnlHead);
+      check_read(AJrnlDurable);
+      for (int p = 0; p < 2; p++) begin
+        check_read(part_addr(p, 12));
+        check_read(part_addr(p, 16));
+        check_read(part_addr(p, 20));
+      end
+      check_read(ASbCount);
+      check_read(ASbCap);
+      check_read(ASbState);
+      check_read(ASbErase);
+      check_read(ASbMaskLo);
+      check_read(ASbMaskHi);
+    endtask
+
+    static task automatic random_config(bit make_valid);
+      int unsigned channels;
+      int unsigned dies;
+      int unsigned planes;
+      int unsigned blocks;
+      int unsigned cut;
+      int unsigned meta_len;
+      logic [31:0] value;
+      if ($urandom_range(0, 3) == 0) begin
+        channels = 8;
+        dies = 4;
+        planes = 2;
+        blocks = 2048;
+      end else begin
+        channels = $urandom_range(1, 8);
+        dies = $urandom_range(1, 4);
+        planes = (channels * dies == 1) ? 2 : $urandom_range(1, 2);
+        blocks = $urandom_range(8, 2048);
+      end
+      model_write(AGeometry, 32'(channels) | (32'(dies) << 4) | (32'(planes) << 8)
+                  | (32'($urandom_range(0, 1)) << 12));
+      model_write(ABlocks, 32'(blocks));
+      model_write(APages, ($urandom_range(0, 1) ? 32'd2048 : 32'($urandom_range(1, 2048)))
+                  | (32'($urandom_range(1, 2048)) << 16));
+      model_write(AMinMembers, 32'($urandom_range(2, channels * dies * planes)));
+
+      // Metadata first, then partition 0, then partition 1
+      meta_len = $urandom_range(1, 3);
+      model_write(AMetaSb, 32'(meta_len - 1) << 16);
+      cut = $urandom_range(meta_len, blocks - 2);
+      model_write(part_addr(0, 4), 32'(meta_len) | (32'(cut) << 16));
+      model_write(part_addr(1, 4), 32'(cut + 1) | (32'(blocks - 1) << 16));
+      for (int p = 0; p < 2; p++) begin
+        value = 32'($urandom_range(0, 1) ? 1 : ($urandom_range(0, 3) != 0));
+        value |= 32'($urandom_range(0, 3)) << 1;
+        value |= 32'($urandom_range(0, 99)) << 8;
+        model_write(part_addr(p, 0), value);
+      end
+      model_write(part_addr(0, 8), 32'($urandom_range(0, 1000)));
+      model_write(part_addr(1, 8), 32'h2000_0000 + 32'($urandom_range(0, 1000)));
+
+      // Break one rule
+      if (!make_valid) begin
+        case ($urandom_range(0, 9))
+          0: model_write(AGeometry, 32'h0000_0248 & ~32'hF);
+          1: model_write(AGeometry, 32'h0000_0249);
+          2: model_write(ABlocks, 32'd0);
+          3: model_write(APages, 32'h0800_0000);
+          4: model_write(AMinMembers, 32'd1);
+          5: model_write(AMetaSb, 32'h0000_0001);
+          6: model_write(part_addr(0, 4), 32'd0 | (32'(cut) << 16));
+          7: model_write(part_addr(1, 4), 32'(cut) | (32'(blocks - 1) << 16));
+          8: model_write(part_addr(0, 0), 32'h0000_6401);
+          default: model_write(part_addr(1, 8), 32'h3FFF_FFF0);
+        endcase
+      end
+    endtask
+
+    // Check that nothing is accepted or offered while reset is low
+    static task automatic hold_reset(int unsigned cycles);
+      rst_n <= 1'b0;
+      repeat (cycles) begin
+        @(posedge clk);
+        #1;
+        if (axil_rsp.aw_ready || axil_rsp.w_ready || axil_rsp.ar_ready || axil_rsp.b_valid
+            || axil_rsp.r_valid || info_req_valid || mask_req_valid || bbt_wr_valid
+            || format_start || mount_start || doorbell.sq_tail_set || doorbell.cq_head_set
+            || irq || cfg.enable) begin
+          $fatal(1, "port active during reset");
+        end
+      end
+    endtask
+
+    // Access in the first cycle after reset: AW, W and AR all valid at once
+    static task automatic first_cycle_access();
+      logic [31:0] enable_value;
+      int unsigned waited;
+      enable_value = 32'($urandom_range(1, 63));
+      @(negedge clk);
+      rst_n = 1'b1;
+      axil_req.aw_valid = 1'b1;
+      axil_req.aw_addr = AIrqEnable;
+      axil_req.w_valid = 1'b1;
+      axil_req.w_data = enable_value;
+      axil_req.w_strb = 4'hF;
+      axil_req.ar_valid = 1'b1;
+      axil_req.ar_addr = AId;
+      axil_req.b_ready = 1'b1;
+      axil_req.r_ready = 1'b1;
+      waited = 0;
+      fork
+        begin
+          do @(posedge clk); while (!axil_rsp.aw_ready);
+          axil_req.aw_valid <= 1'b0;
+        end
+        begin
+          do @(posedge clk); while (!axil_rsp.w_ready);
+          axil_req.w_valid <= 1'b0;
+        end
+        begin
+          do begin
+            @(posedge clk);
+            waited++;
+          end while (!axil_rsp.ar_ready);
+          axil_req.ar_valid <= 1'b0;
+          do @(posedge clk); while (!axil_rsp.r_valid);
+          if (axil_rsp.r_data !== 32'h4D57_0100 || axil_rsp.r_resp !== AxiRespOkay) begin
+            $fatal(1, "first-cycle read %08h", axil_rsp.r_data);
+          end
+        end
+        begin
+          do @(posedge clk); while (!axil_rsp.b_valid);
+          if (axil_rsp.b_resp !== AxiRespOkay) $fatal(1, "first-cycle write refused");
+        end
+      join
+      if (waited > 2) $fatal(1, "first access accepted after %0d cycles", waited);
+      axil_req.b_ready <= 1'b0;
+      axil_req.r_ready <= 1'b0;
+      mreg[AIrqEnable] = enable_value;
+      check_read(AIrqEnable);
+    endtask
+  endclass
 
   // ---------------------------------------------------------------------------
   // Test sequence
@@ -868,64 +862,64 @@ module tb_csr;
     free_count[0] = 12'd123;
     free_count[1] = 12'd2048;
     bbt_ready = 1'b0;
-    model_reset();
+    Host::model_reset();
 
     // Reset, then an access in the first cycle after it
     $display("[tb_csr] reset and first-cycle access");
-    hold_reset(5);
-    first_cycle_access();
+    Host::hold_reset(5);
+    Host::first_cycle_access();
 
     // Reset values
     $display("[tb_csr] reset values");
-    hold_reset(3);
-    model_reset();
+    Host::hold_reset(3);
+    Host::model_reset();
     @(negedge clk);
     rst_n = 1'b1;
-    check_all_registers();
-    check_cfg();
+    Host::check_all_registers();
+    Host::check_cfg();
 
     // Access types while disabled
     $display("[tb_csr] access types");
     foreach (rw_regs[i]) begin
       if (rw_regs[i].addr == ABbt) continue;
-      model_write(rw_regs[i].addr, $urandom);
-      check_read(rw_regs[i].addr);
-      model_write(rw_regs[i].addr, 32'hFFFF_FFFF);
-      check_read(rw_regs[i].addr);
-      model_write(rw_regs[i].addr, 32'h0);
-      check_read(rw_regs[i].addr);
-      model_write(rw_regs[i].addr, $urandom, 4'($urandom_range(0, 14)));
-      check_read(rw_regs[i].addr);
+      Host::model_write(rw_regs[i].addr, $urandom);
+      Host::check_read(rw_regs[i].addr);
+      Host::model_write(rw_regs[i].addr, 32'hFFFF_FFFF);
+      Host::check_read(rw_regs[i].addr);
+      Host::model_write(rw_regs[i].addr, 32'h0);
+      Host::check_read(rw_regs[i].addr);
+      Host::model_write(rw_regs[i].addr, $urandom, 4'($urandom_range(0, 14)));
+      Host::check_read(rw_regs[i].addr);
     end
     foreach (addr_list_ro[i]) begin
-      model_write(addr_list_ro[i], $urandom);
-      check_read(addr_list_ro[i]);
+      Host::model_write(addr_list_ro[i], $urandom);
+      Host::check_read(addr_list_ro[i]);
     end
     for (int i = 0; i < 40; i++) begin
       addr = 12'($urandom_range(2, 1023) * 4);
-      model_write(addr, $urandom);
-      check_read(addr);
+      Host::model_write(addr, $urandom);
+      Host::check_read(addr);
     end
-    model_write(ASqTail, 32'd5);
-    model_write(ACqHead, 32'd9);
-    check_cfg();
+    Host::model_write(ASqTail, 32'd5);
+    Host::model_write(ACqHead, 32'd9);
+    Host::check_cfg();
 
     // Bad-block window with a slow table
     $display("[tb_csr] bad-block window");
     bbt_hold_low = 1;
     fork
-      model_write(ABbt, 32'h8025_0123);
+      Host::model_write(ABbt, 32'h8025_0123);
       begin
         repeat (30) @(posedge clk);
         if (bbt_seen.size() != 0) $fatal(1, "bad-block write passed a busy table");
         bbt_hold_low = 0;
       end
     join
-    check_read(ABbt);
+    Host::check_read(ABbt);
     for (int i = 0; i < 30; i++) begin
       bbt_busy_percent = $urandom_range(0, 90);
-      model_write(ABbt, $urandom);
-      check_read(AStatus);
+      Host::model_write(ABbt, $urandom);
+      Host::check_read(AStatus);
     end
     bbt_busy_percent = 30;
 
@@ -933,14 +927,14 @@ module tb_csr;
     $display("[tb_csr] superblock window");
     for (int i = 0; i < 40; i++) begin
       info_delay_max = $urandom_range(0, 12);
-      model_write(ASbSel, $urandom);
-      check_read(ASbSel);
-      check_read(ASbCount);
-      check_read(ASbCap);
-      check_read(ASbState);
-      check_read(ASbErase);
-      check_read(ASbMaskLo);
-      check_read(ASbMaskHi);
+      Host::model_write(ASbSel, $urandom);
+      Host::check_read(ASbSel);
+      Host::check_read(ASbCount);
+      Host::check_read(ASbCap);
+      Host::check_read(ASbState);
+      Host::check_read(ASbErase);
+      Host::check_read(ASbMaskLo);
+      Host::check_read(ASbMaskHi);
     end
 
     // Capacity, configuration check, protection and doorbells
@@ -949,27 +943,27 @@ module tb_csr;
     enables_refused = 0;
     for (int n = 0; n < NumConfigs; n++) begin
       valid_config = ($urandom_range(0, 3) != 0);
-      random_config(valid_config);
-      model_write(ACtrl, 32'h1 | ($urandom_range(0, 3) == 0 ? 32'h2 : 32'h0));
+      Host::random_config(valid_config);
+      Host::model_write(ACtrl, 32'h1 | ($urandom_range(0, 3) == 0 ? 32'h2 : 32'h0));
       if (m_enable) enables_ok++;
       else enables_refused++;
-      check_read(AStatus);
-      check_read(part_addr(0, 12));
-      check_read(part_addr(1, 12));
-      check_cfg();
+      Host::check_read(AStatus);
+      Host::check_read(Host::part_addr(0, 12));
+      Host::check_read(Host::part_addr(1, 12));
+      Host::check_cfg();
       if (m_enable) begin
         // Protected registers refuse, doorbells pass
         for (int i = 0; i < 6; i++) begin
           int unsigned pick;
           pick = $urandom_range(0, rw_regs.size() - 1);
-          model_write(rw_regs[pick].addr, $urandom);
-          check_read(rw_regs[pick].addr);
+          Host::model_write(rw_regs[pick].addr, $urandom);
+          Host::check_read(rw_regs[pick].addr);
         end
-        model_write(ASqTail, $urandom);
-        model_write(ACqHead, $urandom);
-        check_read(ASqTail);
-        check_read(ACqHead);
-        check_cfg();
+        Host::model_write(ASqTail, $urandom);
+        Host::model_write(ACqHead, $urandom);
+        Host::check_read(ASqTail);
+        Host::check_read(ACqHead);
+        Host::check_cfg();
         if (m_fbusy) begin
           format_done <= 1'b1;
           @(posedge clk);
@@ -979,11 +973,11 @@ module tb_csr;
           irq_event <= 6'b000010;
           @(posedge clk);
           irq_event <= '0;
-          check_read(AStatus);
+          Host::check_read(AStatus);
         end
       end
-      model_write(ACtrl, 32'h0);
-      check_read(AStatus);
+      Host::model_write(ACtrl, 32'h0);
+      Host::check_read(AStatus);
     end
     $display("[tb_csr] %0d enables accepted, %0d refused", enables_ok, enables_refused);
     if (enables_ok < NumConfigs / 3 || enables_refused < NumConfigs / 10) begin
@@ -991,38 +985,38 @@ module tb_csr;
     end
 
     // Directed capacity: the worked example of the specification
-    model_write(AGeometry, 32'h0000_0222);
-    model_write(ABlocks, 32'd64);
-    model_write(APages, 32'h0020_0040);
-    model_write(AMinMembers, 32'd2);
-    model_write(AMetaSb, 32'h0003_0000);
-    model_write(part_addr(0, 4), 32'h0023_0004);
-    model_write(part_addr(0, 0), 32'h0000_0701);
-    model_write(part_addr(0, 8), 32'd0);
-    model_write(part_addr(1, 0), 32'h0000_0000);
-    model_write(ACtrl, 32'h1);
-    check_read(part_addr(0, 12));
-    axil_read(part_addr(0, 12), data, resp);
+    Host::model_write(AGeometry, 32'h0000_0222);
+    Host::model_write(ABlocks, 32'd64);
+    Host::model_write(APages, 32'h0020_0040);
+    Host::model_write(AMinMembers, 32'd2);
+    Host::model_write(AMetaSb, 32'h0003_0000);
+    Host::model_write(Host::part_addr(0, 4), 32'h0023_0004);
+    Host::model_write(Host::part_addr(0, 0), 32'h0000_0701);
+    Host::model_write(Host::part_addr(0, 8), 32'd0);
+    Host::model_write(Host::part_addr(1, 0), 32'h0000_0000);
+    Host::model_write(ACtrl, 32'h1);
+    Host::check_read(Host::part_addr(0, 12));
+    Host::axil_read(Host::part_addr(0, 12), data, resp);
     if (data != 32'd53329) $fatal(1, "worked example capacity %0d", data);
 
     // Format and mount control
     $display("[tb_csr] format and mount");
-    refuse_format_while_enabled();
-    model_write(ACtrl, 32'h0);
-    model_write(ACtrl, 32'h3);
-    check_read(AStatus);
-    model_write(ACtrl, 32'h5);
-    model_write(ACtrl, 32'h3);
+    Host::refuse_format_while_enabled();
+    Host::model_write(ACtrl, 32'h0);
+    Host::model_write(ACtrl, 32'h3);
+    Host::check_read(AStatus);
+    Host::model_write(ACtrl, 32'h5);
+    Host::model_write(ACtrl, 32'h3);
     format_done <= 1'b1;
     @(posedge clk);
     format_done <= 1'b0;
     m_fbusy = 0;
-    check_read(AStatus);
-    refuse_format_while_enabled();
-    model_write(ACtrl, 32'h7);
-    model_write(ACtrl, 32'h2);
-    model_write(ACtrl, 32'h5);
-    check_read(AStatus);
+    Host::check_read(AStatus);
+    Host::refuse_format_while_enabled();
+    Host::model_write(ACtrl, 32'h7);
+    Host::model_write(ACtrl, 32'h2);
+    Host::model_write(ACtrl, 32'h5);
+    Host::check_read(AStatus);
     mount_done <= 1'b1;
     mount_error <= 1'b1;
     @(posedge clk);
@@ -1030,31 +1024,31 @@ module tb_csr;
     mount_error <= 1'b0;
     m_mbusy = 0;
     m_merr = 1;
-    check_read(AStatus);
+    Host::check_read(AStatus);
     state_ready = 1'b1;
-    check_read(AStatus);
-    model_write(ACtrl, 32'h5);
-    check_read(AStatus);
-    model_write(ACtrl, 32'h0);
-    check_read(AStatus);
+    Host::check_read(AStatus);
+    Host::model_write(ACtrl, 32'h5);
+    Host::check_read(AStatus);
+    Host::model_write(ACtrl, 32'h0);
+    Host::check_read(AStatus);
 
     // Interrupts
     $display("[tb_csr] interrupts");
     for (int i = 0; i < 60; i++) begin
-      model_write(AIrqEnable, $urandom);
+      Host::model_write(AIrqEnable, $urandom);
       pulse_events(6'($urandom));
       check_irq();
-      check_read(AIrqStatus);
-      model_write(AIrqStatus, $urandom);
+      Host::check_read(AIrqStatus);
+      Host::model_write(AIrqStatus, $urandom);
       check_irq();
-      check_read(AIrqStatus);
+      Host::check_read(AIrqStatus);
     end
 
     // A new event in the cycle of the clear wins
-    model_write(AIrqEnable, 32'h3F);
+    Host::model_write(AIrqEnable, 32'h3F);
     pulse_events(6'h3F);
     fork
-      model_write(AIrqStatus, 32'h3F);
+      Host::model_write(AIrqStatus, 32'h3F);
       begin
         while (!(dut.wr_apply && dut.waddr == AIrqStatus)) begin
           @(posedge clk);
@@ -1066,17 +1060,17 @@ module tb_csr;
       end
     join
     m_irq_status = 6'b000101;
-    check_read(AIrqStatus);
+    Host::check_read(AIrqStatus);
     check_irq();
 
     // Power-fail edge
     pwr_fail = 1'b1;
     m_irq_status[IrqPowerFail] = 1'b1;
     repeat (2) @(posedge clk);
-    check_read(AIrqStatus);
-    check_read(AStatus);
-    model_write(AIrqStatus, 32'h3F);
-    check_read(AIrqStatus);
+    Host::check_read(AIrqStatus);
+    Host::check_read(AStatus);
+    Host::model_write(AIrqStatus, 32'h3F);
+    Host::check_read(AIrqStatus);
     pwr_fail = 1'b0;
     check_irq();
 
@@ -1087,25 +1081,25 @@ module tb_csr;
       pick = $urandom_range(0, rw_regs.size() - 1);
       if (rw_regs[pick].addr == ABbt) continue;
       fork
-        model_write(rw_regs[pick].addr, $urandom);
+        Host::model_write(rw_regs[pick].addr, $urandom);
         begin
           logic [31:0] d;
           logic [1:0] r;
           repeat ($urandom_range(0, 2)) @(posedge clk);
-          axil_read(AId, d, r);
+          Host::axil_read(AId, d, r);
           if (d !== 32'h4D57_0100 || r !== AxiRespOkay) $fatal(1, "ID read during write");
         end
       join
-      if ($urandom_range(0, 3) == 0) check_read(rw_regs[pick].addr);
+      if ($urandom_range(0, 3) == 0) Host::check_read(rw_regs[pick].addr);
     end
-    check_all_registers();
+    Host::check_all_registers();
 
     // Reset in the middle of traffic
     $display("[tb_csr] reset under traffic");
     for (int i = 0; i < 10; i++) begin
       fork
         begin
-          model_write(part_addr(0, 0), $urandom);
+          Host::model_write(Host::part_addr(0, 0), $urandom);
         end
         begin
           repeat ($urandom_range(0, 4)) @(posedge clk);
@@ -1115,10 +1109,10 @@ module tb_csr;
       wait fork;
       abort_traffic = 0;
       idle_inputs();
-      hold_reset(3);
-      model_reset();
-      first_cycle_access();
-      check_all_registers();
+      Host::hold_reset(3);
+      Host::model_reset();
+      Host::first_cycle_access();
+      Host::check_all_registers();
     end
 
     $display("[tb_csr] %0d checks", checks);

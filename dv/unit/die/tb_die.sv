@@ -10,6 +10,8 @@ module tb_die;
   localparam int ReadTags = 256;
   localparam int EraseTags = 256;
   localparam int LatencyTarget = 3;
+  localparam int WatchdogCycles = 80000;
+  localparam int FullPageWait = 2000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -100,9 +102,13 @@ module tb_die;
     return h;
   endfunction
 
+  // Clear levels set by a directed phase win over the hashed ones
+  int level_override[logic [$bits(ppa_t)-1:0]];
+
   // Retry level at which a unit reads back clean
   function automatic int clear_level(input ppa_t ppa);
     int unsigned pick;
+    if (level_override.exists(ppa)) return level_override[ppa];
     pick = mix(32'(ppa) ^ 32'h5a5a_1234) % 20;
     if (pick < 13) return 0;
     if (pick < 15) return 1;
@@ -223,6 +229,9 @@ module tb_die;
   int rsp_stall_cycles;
   logic [AddrWidth-1:0] addr_next;
   ppa_t recent_ppa[8];
+  rd_req_t directed_reads[$];
+  int held_channel;
+  int full_page_reads[int];
 
   task automatic clear_models();
     for (int c = 0; c < Channels; c++) begin
@@ -325,6 +334,7 @@ module tb_die;
           $fatal(1, "ch%0d die%0d: unexpected retry level %0d", c, d, hdr.retry);
         end
         if (hdr.count > 1) merged_reads++;
+        if (hdr.count == UnitsPerPlanePage) full_page_reads[int'(hdr.retry)]++;
         check_read_unit(c, d, hdr, hdr.first);
       end
       DieProgram, DieErase: begin
@@ -717,7 +727,8 @@ module tb_die;
 
       // Drive the controller side
       for (int c = 0; c < Channels; c++) begin
-        die_req_ready[c] <= header_ready_always ? 1'b1 : ($urandom_range(0, 3) != 0);
+        die_req_ready[c] <= (header_ready_always ? 1'b1 : ($urandom_range(0, 3) != 0)) &&
+                            (c != held_channel);
         die_unit_ready[c] <= ($urandom_range(0, 99) < unit_ready_pct);
         if (!out_presenting[c] && out_q[c].size() != 0 && $urandom_range(0, 99) < rsp_valid_pct) begin
           out_presenting[c] = 1'b1;
@@ -736,7 +747,18 @@ module tb_die;
       // Drive the request side
       if (!(rd_req_valid && !rd_fire)) begin
         rd_req_valid <= 1'b0;
-        if (gen_reads && $urandom_range(0, 3) == 0 && rd_out.size() < 96) begin
+        if (directed_reads.size() != 0) begin
+          int t;
+          t = free_read_tag();
+          if (t >= 0) begin
+            rd_req_t req;
+            req = directed_reads.pop_front();
+            req.tag = OpTagWidth'(t);
+            rd_tag_busy[t] = 1'b1;
+            rd_req <= req;
+            rd_req_valid <= 1'b1;
+          end
+        end else if (gen_reads && $urandom_range(0, 3) == 0 && rd_out.size() < 96) begin
           int t;
           t = free_read_tag();
           if (t >= 0) begin
@@ -901,7 +923,92 @@ module tb_die;
              erases_done, erase_fails);
   endtask
 
+  rd_req_t directed_req;
+
+  // Queue one directed read with the level at which it reads clean
+  task automatic queue_read(input ppa_t ppa, input int level);
+    level_override[ppa] = level;
+    directed_req.src = rd_src_e'($urandom_range(0, 3));
+    directed_req.tag = '0;
+    directed_req.ppa = ppa;
+    directed_req.addr = addr_next;
+    directed_req.oob_only = 1'b0;
+    addr_next = addr_next + 40'h1000;
+    directed_reads.push_back(directed_req);
+  endtask
+
+  // Read every unit of one plane page as one merged READ. Every unit fails at level 0
+  // and reads clean at level 1, so the retry carries the whole page.
+  task automatic full_page_retry();
+    ppa_t ppa;
+    ppa_t blocker;
+    int done_before;
+    int err_before;
+    int retries_before;
+    int merged_before;
+    int first_before;
+    int retry_before;
+    int waited;
+    ppa.block = BlockWidth'($urandom_range(0, 2047));
+    ppa.page  = PageWidth'($urandom_range(0, 255));
+    ppa.ch    = ChWidth'($urandom_range(0, Channels - 1));
+    ppa.die   = DieWidth'($urandom_range(0, Dies - 1));
+    ppa.plane = PlaneWidth'($urandom_range(0, 1));
+    done_before = reads_done;
+    err_before = reads_err;
+    retries_before = retries;
+    merged_before = merged_reads;
+    first_before = full_page_reads.exists(0) ? full_page_reads[0] : 0;
+    retry_before = full_page_reads.exists(1) ? full_page_reads[1] : 0;
+
+    // Occupy the read slot of the die with a clean read of another page, held at a closed
+    // header port. The four units then wait as one group and merge.
+    held_channel = int'(ppa.ch);
+    blocker = ppa;
+    blocker.page = ppa.page + 1'b1;
+    blocker.unit = '0;
+    queue_read(blocker, 0);
+    for (int u = 0; u < UnitsPerPlanePage; u++) begin
+      ppa.unit = UnitWidth'(u);
+      queue_read(ppa, 1);
+    end
+    while (directed_reads.size() != 0 || rd_req_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    held_channel = -1;
+
+    // Wait for the blocker and the four completions
+    waited = 0;
+    while (reads_done - done_before < UnitsPerPlanePage + 1) begin
+      @(posedge clk);
+      waited++;
+      if (waited > FullPageWait) begin
+        $fatal(1, "ch%0d die%0d: %0d of %0d directed reads done after %0d cycles", ppa.ch,
+               ppa.die, reads_done - done_before, UnitsPerPlanePage + 1, FullPageWait);
+      end
+    end
+    repeat (20) @(posedge clk);
+
+    // Check one merged READ, one merged retry and no error
+    if (reads_done - done_before != UnitsPerPlanePage + 1) $fatal(1, "full page: extra completions");
+    if (reads_err != err_before) $fatal(1, "full page: %0d reads ended in error", reads_err - err_before);
+    if (full_page_reads[0] - first_before != 1 || full_page_reads[1] - retry_before != 1) begin
+      $fatal(1, "full page: %0d merged READs and %0d merged retries, expected one each",
+             full_page_reads[0] - first_before, full_page_reads[1] - retry_before);
+    end
+    if (retries - retries_before != 1) $fatal(1, "full page: %0d retries", retries - retries_before);
+    if (merged_reads - merged_before != 2) $fatal(1, "full page: %0d merged headers", merged_reads - merged_before);
+    $display("[%0d] full-page retry on ch%0d die%0d block %0d page %0d plane %0d: 4 reads clean at level 1",
+             cycle, ppa.ch, ppa.die, ppa.block, ppa.page, ppa.plane);
+  endtask
+
+  // Stop a stuck run after about twice the cycles of a passing one
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
+  end
+
   initial begin
+    $display("[0] watchdog at %0d cycles", WatchdogCycles);
+    held_channel = -1;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.channels = 4'd8;
@@ -947,6 +1054,9 @@ module tb_die;
       $fatal(1, "random traffic missed a case: merged %0d retries %0d err %0d", merged_reads, retries, reads_err);
     end
     $display("[%0d] read latency with random header backpressure: max %0d cycles", cycle, latency_max_random);
+
+    // Whole plane page failing together
+    for (int n = 0; n < 4; n++) full_page_retry();
 
     // Read latency under program streams on the same channels
     phase = 3;

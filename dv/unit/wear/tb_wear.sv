@@ -4,6 +4,9 @@ module tb_wear;
   import mw_pkg::*;
 
   localparam int unsigned NumBlocks = 64;
+  localparam int unsigned WatchdogCycles = 50000;
+  localparam int unsigned MaxWaitServes = NumMaskPorts - 1;
+  localparam int unsigned HeldServes = 24;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -86,6 +89,40 @@ module tb_wear;
     end
   end
 
+  // Count the serves of other ports while a request waits. The pointer moves past every
+  // served port, so a held request is served after at most NumMaskPorts - 1 others.
+  int unsigned waited_serves [NumMaskPorts];
+  int unsigned serves [NumMaskPorts];
+  int unsigned longest_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (waited_serves[p]) waited_serves[p] = 0;
+    end else begin
+      for (int p = 0; p < NumMaskPorts; p++) begin
+        if (mask_req_ready[p]) serves[p]++;
+        if (!mask_req_valid[p] || mask_req_ready[p]) begin
+          waited_serves[p] = 0;
+        end else if (|mask_req_ready) begin
+          waited_serves[p]++;
+          if (waited_serves[p] > longest_wait) longest_wait = waited_serves[p];
+          if (waited_serves[p] > MaxWaitServes) begin
+            $fatal(1, "port %0d: request waited %0d serves, bound %0d", p, waited_serves[p],
+                   MaxWaitServes);
+          end
+        end
+      end
+    end
+  end
+
+  // Stop a stuck run after about twice the cycles of a passing one
+  int unsigned cycles = 0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
+  end
+
   // ---------------------------------------------------------------------------
   // Drivers
   // ---------------------------------------------------------------------------
@@ -101,12 +138,14 @@ module tb_wear;
     end
   end
 
+  logic [NumMaskPorts-1:0] held_ports;
+
   for (genvar p = 0; p < NumMaskPorts; p++) begin : g_port
     always @(posedge clk) begin
       if (!rst_n) begin
         mask_req_valid[p] <= 1'b0;
       end else if (!mask_req_valid[p] || mask_req_ready[p]) begin
-        mask_req_valid[p] <= traffic && ($urandom_range(0, 99) < 40);
+        mask_req_valid[p] <= held_ports[p] || (traffic && ($urandom_range(0, 99) < 40));
         mask_req_sb[p] <= SbWidth'($urandom_range(0, block_span - 1));
       end
     end
@@ -157,9 +196,39 @@ module tb_wear;
     repeat (4) @(posedge clk);
   endtask
 
+  // Hold requests on the given ports until HeldServes lookups are served
+  task automatic hold_ports(logic [NumMaskPorts-1:0] held);
+    int unsigned served_before [NumMaskPorts];
+    int unsigned total;
+    int unsigned share;
+    served_before = serves;
+    held_ports = held;
+    total = 0;
+    while (total < HeldServes) begin
+      @(posedge clk);
+      if (|mask_req_ready) total++;
+    end
+    held_ports = '0;
+    while (|mask_req_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+
+    // Check an even share for every held port
+    share = HeldServes / $countones(held);
+    for (int p = 0; p < NumMaskPorts; p++) begin
+      if (held[p] && serves[p] - served_before[p] < share - 1) begin
+        $fatal(1, "port %0d: %0d of %0d serves while ports %b were held", p,
+               serves[p] - served_before[p], HeldServes, held);
+      end
+    end
+    $display("[%0t] ports %b held for %0d serves, longest wait %0d serves", $time, held,
+             HeldServes, longest_wait);
+  endtask
+
   initial begin
+    $display("[%0t] watchdog at %0d cycles", $time, WatchdogCycles);
     void'($urandom(32'h5eed_0003));
     cfg = '0;
+    held_ports = '0;
     cfg.enable = 1'b1;
     bbt_wr = '0;
     foreach (bad[b]) bad[b] = '0;
@@ -174,6 +243,12 @@ module tb_wear;
     read_all();
     block_span = NumBlocks;
     $display("[%0t] every block reads all good (%0d answers)", $time, answered);
+
+    // Round-robin order under held requests
+    hold_ports(4'b0101);
+    hold_ports(4'b1010);
+    hold_ports(4'b1101);
+    hold_ports(4'b1111);
 
     // Random writes and lookups under each geometry
     for (int g = 0; g < 4; g++) begin
@@ -208,6 +283,7 @@ module tb_wear;
     read_all();
     if (answered < 5000 || writes < 1000) $fatal(1, "too little traffic");
     $display("[%0t] %0d writes, %0d answers checked", $time, writes, answered);
+    $display("[%0t] %0d cycles, longest wait %0d serves", $time, cycles, longest_wait);
     $display("TEST PASSED");
     $finish;
   end
