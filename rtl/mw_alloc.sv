@@ -217,6 +217,16 @@ module mw_alloc
   unit_src_t                           rq_push_unit;
   logic                                rq_full;
   logic [$clog2(RequeueDepth + 1)-1:0] unused_rq_count;
+  logic                                rq_push_meta;
+  unit_src_t                           rq_meta_head;
+  logic                                rq_meta_empty;
+  logic                                rq_meta_pop;
+  logic                                rq_meta_full;
+  logic [$clog2(RequeueDepth + 1)-1:0] unused_rq_meta_count;
+
+  // Keep requeued metadata units in their own queue. Behind a host unit that
+  // waits for the journal they would hold back the journal itself.
+  assign rq_push_meta = (rq_push_unit.stream == MetaStream);
 
   mw_fifo #(
     .T    (unit_src_t),
@@ -224,7 +234,7 @@ module mw_alloc
   ) u_requeue (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .push_i (rq_push),
+    .push_i (rq_push && !rq_push_meta),
     .data_i (rq_push_unit),
     .pop_i  (rq_pop),
     .data_o (rq_head),
@@ -233,11 +243,27 @@ module mw_alloc
     .count_o(unused_rq_count)
   );
 
+  mw_fifo #(
+    .T    (unit_src_t),
+    .Depth(RequeueDepth)
+  ) u_requeue_meta (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (rq_push && rq_push_meta),
+    .data_i (rq_push_unit),
+    .pop_i  (rq_meta_pop),
+    .data_o (rq_meta_head),
+    .empty_o(rq_meta_empty),
+    .full_o (rq_meta_full),
+    .count_o(unused_rq_meta_count)
+  );
+
   // ---------------------------------------------------------------------------
   // Intake: choose one action a cycle
   // ---------------------------------------------------------------------------
 
   typedef enum logic [1:0] {
+    SrcRequeueMeta,
     SrcRequeue,
     SrcMeta,
     SrcHost
@@ -248,14 +274,17 @@ module mw_alloc
   unit_src_t  in_unit;
   logic       in_host;
 
+  // Take metadata units ahead of requeued host units. A requeued host unit can
+  // wait for the open record of its new superblock to become durable, and only
+  // metadata programs make the journal durable.
   always_comb begin
     in_valid = 1'b0;
     in_source = SrcHost;
     in_unit = '0;
-    if (!rq_empty) begin
+    if (!rq_meta_empty) begin
       in_valid = 1'b1;
-      in_source = SrcRequeue;
-      in_unit = rq_head;
+      in_source = SrcRequeueMeta;
+      in_unit = rq_meta_head;
     end else if (meta_wr_valid_i && cfg_i.enable) begin
       in_valid = 1'b1;
       in_source = SrcMeta;
@@ -263,6 +292,10 @@ module mw_alloc
       in_unit.tag = meta_wr_i.tag;
       in_unit.addr = meta_wr_i.addr;
       in_unit.oob = meta_wr_i.oob;
+    end else if (!rq_empty) begin
+      in_valid = 1'b1;
+      in_source = SrcRequeue;
+      in_unit = rq_head;
     end else if (wr_unit_valid_i && cfg_i.enable && !pwr_fail_i) begin
       in_valid = 1'b1;
       in_source = SrcHost;
@@ -286,6 +319,22 @@ module mw_alloc
   logic                  slot_avail_host;
   logic [ProgSlotWidth-1:0] alloc_slot;
 
+  logic [NumStreams-1:0] stream_slot_ok;
+  logic [NumStreams-1:0] abandon_go;
+  logic [NumStreams-1:0] empty_go;
+
+  // Skip a special action that waits for a slot, so a host stream held at the
+  // metadata reserve never stops metadata units
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      stream_slot_ok[s] = (StreamWidth'(s) == MetaStream) ? slot_avail : slot_avail_host;
+      abandon_go[s] = abandon_q[s] &&
+                      (stream_slot_ok[s] || !acc_valid_q[s] || !cur_valid_q[s] ||
+                       (cur_sb_q[s] != abandon_sb_q[s]));
+      empty_go[s] = empty_push_q[s] && stream_slot_ok[s];
+    end
+  end
+
   always_comb begin
     special_valid = 1'b0;
     special_stream = '0;
@@ -293,13 +342,13 @@ module mw_alloc
     special_empty = 1'b0;
     special_abandon = 1'b0;
     for (int s = NumStreams - 1; s >= 0; s--) begin
-      if (abandon_q[s]) begin
+      if (abandon_go[s]) begin
         special_valid = 1'b1;
         special_stream = StreamWidth'(s);
       end
     end
     for (int s = NumStreams - 1; s >= 0; s--) begin
-      if (empty_push_q[s]) begin
+      if (empty_go[s]) begin
         special_valid = 1'b1;
         special_stream = StreamWidth'(s);
       end
@@ -312,7 +361,7 @@ module mw_alloc
     end
     if (special_valid) begin
       special_pad = pad_want[special_stream];
-      special_empty = !special_pad && empty_push_q[special_stream];
+      special_empty = !special_pad && empty_go[special_stream];
       special_abandon = !special_pad && !special_empty;
     end
   end
@@ -396,6 +445,7 @@ module mw_alloc
   assign wr_unit_ready_o = in_consume && (in_source == SrcHost);
   assign meta_wr_ready_o = in_consume && (in_source == SrcMeta);
   assign rq_pop = in_consume && (in_source == SrcRequeue);
+  assign rq_meta_pop = in_consume && (in_source == SrcRequeueMeta);
 
   // Unit written at the cursor
   alloc_slot_entry_t intake_entry;
@@ -629,6 +679,7 @@ module mw_alloc
     .rq_addr_o              (rq_push_unit.addr),
     .rq_oob_o               (rq_push_unit.oob),
     .rq_full_i              (rq_full),
+    .rq_meta_full_i         (rq_meta_full),
     .upd_req_o              (upd_req_o),
     .upd_req_valid_o        (upd_req_valid_o),
     .upd_req_ready_i        (upd_req_ready_i),

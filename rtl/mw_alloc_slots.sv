@@ -77,6 +77,7 @@ module mw_alloc_slots
   output logic [AddrWidth-1:0]          rq_addr_o,
   output oob_t                          rq_oob_o,
   input  logic                          rq_full_i,
+  input  logic                          rq_meta_full_i,
 
   // Completions
   output upd_req_t                      upd_req_o,
@@ -318,7 +319,7 @@ module mw_alloc_slots
     .rq_tag_o          (meta_rq_tag),
     .rq_addr_o         (meta_rq_addr),
     .rq_oob_o          (meta_rq_oob),
-    .rq_full_i         (rq_full_i),
+    .rq_full_i         (rq_meta_full_i),
     .upd_req_o         (meta_upd),
     .upd_req_valid_o   (meta_upd_valid),
     .upd_req_ready_i   (upd_req_ready_i),

@@ -323,6 +323,7 @@ module tb_alloc;
   // ---------------------------------------------------------------------------
 
   bit jrec_hold;
+  bit durable_hold;
   longint durable_due [$];
   logic [JrnlSeqWidth-1:0] durable_value [$];
 
@@ -347,7 +348,7 @@ module tb_alloc;
 
   always @(negedge clk) begin
     jrec_ready = !jrec_hold && ($urandom_range(0, 3) != 0);
-    if (durable_due.size() != 0 && longint'(cycle) >= durable_due[0]) begin
+    if (!durable_hold && durable_due.size() != 0 && longint'(cycle) >= durable_due[0]) begin
       void'(durable_due.pop_front());
       jrnl_durable = durable_value.pop_front();
     end
@@ -363,6 +364,8 @@ module tb_alloc;
     bit        fail;
   } prog_entry_t;
 
+  int          fail_stream;
+  bit          fail_meta;
   prog_entry_t prog_read_q [$];
   prog_entry_t prog_wait_q [$];
   die_unit_t   prog_units [NumProgSlots][UnitsPerProgram];
@@ -412,6 +415,14 @@ module tb_alloc;
         e.req = prog;
         e.due = 0;
         e.fail = ($urandom_range(0, 99) < 3);
+        if (fail_stream >= 0 && sb < int'(MetaFirst) && sb_owner[sb] == fail_stream) begin
+          e.fail = 1'b1;
+          fail_stream = -1;
+        end
+        if (fail_meta && sb >= int'(MetaFirst)) begin
+          e.fail = 1'b1;
+          fail_meta = 1'b0;
+        end
         prog_read_q.push_back(e);
       end
       if (slot_rd_valid) begin
@@ -640,6 +651,8 @@ module tb_alloc;
   // Update, completion and metadata checks
   // ---------------------------------------------------------------------------
 
+  bit no_space_guess [int unsigned];
+
   always @(posedge clk) begin
     if (rst_n && upd_req_valid && upd_req_ready) begin
       int unsigned idx;
@@ -647,6 +660,27 @@ module tb_alloc;
       idx = unsigned'(int'(upd_req.map_idx));
       if (upd_req.op != UpdHost || upd_req.expected != '0) begin
         $fatal(1, "update op %0d", upd_req.op);
+      end
+      if (!host_pending.exists(idx) && no_space_guess.exists(idx)) begin
+        // A NO_SPACE completion carries only the tag, so it went to the wrong unit of
+        // that tag: move it to another outstanding unit of the tag
+        int unsigned other;
+        bit found;
+        found = 1'b0;
+        foreach (host_pending[i]) begin
+          if (!found && (i % NumTags) == (idx % NumTags) &&
+              free_list[units_by_addr[HostBase + AddrWidth'(i) * 4096].part].size() == 0) begin
+            other = i;
+            found = 1'b1;
+          end
+        end
+        if (!found) begin
+          $fatal(1, "update for map index %0d after NO_SPACE of every unit of its tag", idx);
+        end
+        no_space_guess.delete(idx);
+        no_space_guess[other] = 1'b1;
+        host_pending.delete(other);
+        host_pending[idx] = 1'b1;
       end
       if (!host_pending.exists(idx)) begin
         $fatal(1, "update for map index %0d that is not outstanding", idx);
@@ -737,6 +771,7 @@ module tb_alloc;
         $fatal(1, "NO_SPACE for tag %0d while its partition still has space", done.tag);
       end
       host_pending.delete(hit);
+      no_space_guess[hit] = 1'b1;
     end
   end
 
@@ -802,6 +837,7 @@ module tb_alloc;
   task automatic clear_in_flight();
     host_pending.delete();
     meta_pending.delete();
+    no_space_guess.delete();
     seq_seen.delete();
     prog_read_q.delete();
     prog_wait_q.delete();
@@ -925,6 +961,9 @@ module tb_alloc;
     cfg.min_members = (MemberWidth + 1)'(MetaMinMembers);
     upd_hold = 1'b0;
     jrec_hold = 1'b0;
+    durable_hold = 1'b0;
+    fail_stream = -1;
+    fail_meta = 1'b0;
     cfg.pad_timeout = 16'(PadTimeout);
     pwr_fail = 1'b0;
     wr_unit = '0;
@@ -1133,6 +1172,49 @@ module tb_alloc;
     wait fork;
     drain_all();
 
+    // Requeued units wait for the open record of their new superblock, which only
+    // metadata programs make durable
+    $display("tb_alloc: requeued units behind a journal gate");
+    if (free_list[0].size() < 2) begin
+      recycle_closed(0, 2);
+    end
+    send_host(0, 0);
+    drain_all();
+    durable_hold = 1'b1;
+    fail_stream = 0;
+    fork
+      for (int n = 0; n < 6; n++) begin
+        send_host(0, 0);
+      end
+    join_none
+    begin
+      longint start;
+      start = longint'(cycle);
+      while (u_dut.u_requeue.count_q == 0 || u_dut.gate_ok[0]) begin
+        @(negedge clk);
+        if (longint'(cycle) > start + 40000) begin
+          $fatal(1, "no requeued unit waited for the journal (%0d requeued, gate %0d)",
+                 u_dut.u_requeue.count_q, u_dut.gate_ok[0]);
+        end
+      end
+      $display("tb_alloc: %0d units requeued to superblock %0d, open record not durable",
+               u_dut.u_requeue.count_q, u_dut.u_stream.cur_sb_q[0]);
+    end
+    meta_must_complete(8, 20000, "while requeued units waited for the journal");
+
+    // Requeued journal units must pass the waiting host units too
+    fail_meta = 1'b1;
+    meta_must_complete(8, 20000, "after a metadata program failed behind requeued host units");
+    if (fail_meta) begin
+      $fatal(1, "no metadata program failed behind the requeued host units");
+    end
+    if (u_dut.u_requeue.count_q == 0 || u_dut.gate_ok[0]) begin
+      $fatal(1, "journal gate opened with the durable pointer held");
+    end
+    durable_hold = 1'b0;
+    wait fork;
+    drain_all();
+
     // Use up the metadata range: units are then refused, nothing is reprogrammed
     $display("tb_alloc: metadata range used up");
     begin
@@ -1156,9 +1238,9 @@ module tb_alloc;
         end
       end
       // Units of a failed program wait in the requeue queue for a superblock
-      if (meta_pending.size() != 1 + int'(u_dut.u_requeue.count_q) || meta_wr_ready) begin
+      if (meta_pending.size() != 1 + int'(u_dut.u_requeue_meta.count_q) || meta_wr_ready) begin
         $fatal(1, "%0d metadata units outstanding after the range ran out, %0d requeued",
-               meta_pending.size(), u_dut.u_requeue.count_q);
+               meta_pending.size(), u_dut.u_requeue_meta.count_q);
       end
       for (int sb = MetaFirst; sb <= MetaLast; sb++) begin
         if ((count_ones(sb_mask[sb]) < MetaMinMembers) == meta_progs.exists(sb)) begin
