@@ -782,8 +782,14 @@ the block then fetches descriptors. A format zeroes the map entries of every
 enabled partition (``PART_MAP_BASE`` up to the capacity) and the bitmap words of
 the partitions' superblocks, erases every good member block of the partitions
 and of the metadata range, sets each data superblock FREE (BAD when fewer than
-MIN_MEMBERS members are good) and restarts the journal and write sequences at
+MIN_MEMBERS members are good, or when the erase of any of its members fails) and restarts the journal and write sequences at
 zero. Its end sets IRQ_STATUS.FORMAT_DONE.
+
+A format never retires a single block. A data superblock with a failed erase is
+set BAD as a whole, because the bad-block table is written only through its load
+window. A metadata superblock with a failed erase must be skipped by the
+metadata stream in the same way. This part is not met yet (see the known
+issues in the README).
 
 Mount is not built yet. A MOUNT request finishes shortly after it starts with
 STATUS.MOUNT_ERROR set, IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set, and

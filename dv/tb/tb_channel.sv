@@ -217,9 +217,15 @@ module tb_channel
         stat_programs++;
         for (int p = 0; p < MaxPlanes; p++) begin
           if (!h.plane_mask[p]) continue;
-          if (factory_bad.exists(block_key(Ch, d, p, h.block)) || grown_bad.exists(block_key(Ch, d, p, h.block))) begin
-            tb_error($sformatf("%s plane %0d: program of a bad block", where, p));
+          if (factory_bad.exists(block_key(Ch, d, p, h.block))) begin
+            tb_error($sformatf("%s plane %0d: program of a factory bad block", where, p));
             stat_bad_touched++;
+            fail = 1;
+          end
+
+          // A block whose format erase failed must not be programmed
+          if (grown_bad.exists(block_key(Ch, d, p, h.block))) begin
+            tb_rule("erase_failed_program", $sformatf("%s plane %0d: program of a block whose erase failed", where, p));
             fail = 1;
           end
           if (block_torn[d][p][h.block]) fail = 1;

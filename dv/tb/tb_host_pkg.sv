@@ -354,7 +354,7 @@ package mw_tb_host_pkg;
           cq_head = (cq_head + 1) % RingEntries;
           if (cq_head == 0) phase = !phase;
           taken++;
-          sq_head = e.sq_head;
+          // Take the head from the register only, because an entry's SQ_HEAD can lag it
           if (!by_cid.exists(e.cid)) begin
             tb_error($sformatf("completion for unknown CID %0d", e.cid));
             continue;

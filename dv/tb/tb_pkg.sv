@@ -192,6 +192,12 @@ package mw_tb_pkg;
   int unsigned     jrnl_seq_of[longint];  // {typ, map_idx, loc} -> journal sequence
   int unsigned     jrnl_bad_slot;
 
+  // Journal ring placement: unit in use, sequence at its slot 0, first PAD slot
+  int              jrnl_unit;
+  longint          jrnl_unit_base;
+  int              jrnl_pad_from;
+  longint          jrnl_last_seq;
+
   // First cycle of each READ header on the die ports
   longint unsigned read_hdr_cycle[$];
   int unsigned     read_hdr_ppa[$];
@@ -207,16 +213,65 @@ package mw_tb_pkg;
     return (longint'(typ) << 60) | (longint'(map_idx) << 30) | longint'(loc & 32'h3fff_ffff);
   endfunction
 
+  function automatic void jrnl_ring_reset();
+    jrnl_unit = -1;
+    jrnl_unit_base = 0;
+    jrnl_pad_from = 256;
+    jrnl_last_seq = -1;
+  endfunction
+
+  // Check one record write against the ring layout. The four 4 KiB units are
+  // used in turn, each holds consecutive sequences from its slot 0, and PAD
+  // records are all zero and take no sequence, so a unit opened after a
+  // padded one starts with the sequence that follows the last record.
+  function automatic void jrnl_check_slot(jrec_t rec, int slot);
+    int unit = slot / 256;
+    int index = slot % 256;
+    longint seq = longint'(rec.seq);
+    if (rec.typ == JrPad) begin
+      if (rec != '0) begin
+        jrnl_bad_slot++;
+        tb_rule("journal_slot", $sformatf("PAD record at slot %0d is not all zero: %h", slot, rec));
+      end
+      if (unit == jrnl_unit && index < jrnl_pad_from) jrnl_pad_from = index;
+      return;
+    end
+
+    // open the next unit of the ring
+    if (unit != jrnl_unit) begin
+      if (jrnl_unit >= 0 && unit != (jrnl_unit + 1) % 4) begin
+        jrnl_bad_slot++;
+        tb_rule("journal_slot", $sformatf("journal record seq %0d opens ring unit %0d after unit %0d", seq, unit,
+                                          jrnl_unit));
+      end
+      if (jrnl_last_seq >= 0 && seq - index != jrnl_last_seq + 1) begin
+        jrnl_bad_slot++;
+        tb_rule("journal_slot", $sformatf("journal record seq %0d at slot %0d of ring unit %0d, unit should start at seq %0d",
+                                          seq, index, unit, jrnl_last_seq + 1));
+      end
+      jrnl_unit = unit;
+      jrnl_unit_base = seq - index;
+      jrnl_pad_from = 256;
+    end else if (seq != jrnl_unit_base + index) begin
+      jrnl_bad_slot++;
+      tb_rule("journal_slot", $sformatf("journal record seq %0d at slot %0d of ring unit %0d, expected seq %0d", seq,
+                                        index, unit, jrnl_unit_base + index));
+    end
+    if (index >= jrnl_pad_from) begin
+      jrnl_bad_slot++;
+      tb_rule("journal_slot", $sformatf("journal record seq %0d at slot %0d of ring unit %0d follows a PAD at slot %0d",
+                                        seq, index, unit, jrnl_pad_from));
+    end
+    if (seq > jrnl_last_seq) jrnl_last_seq = seq;
+  endfunction
+
   // DRAM write beats on m_axi, one 16-byte word at a time
   function automatic void mon_m_axi_write(longint unsigned addr, logic [127:0] data, logic [15:0] strb);
     if (addr >= JournalRing && addr < JournalRing + 16384 && strb == 16'hffff) begin
       jrec_t rec = jrec_t'(data);
       int slot = int'((addr - JournalRing) >> 4);
       jrnl_records++;
-      if (rec.typ != JrPad && int'(rec.seq % 1024) != slot) begin
-        jrnl_bad_slot++;
-        tb_rule("journal_slot", $sformatf("journal record seq %0d written at slot %0d", rec.seq, slot));
-      end
+      jrnl_check_slot(rec, slot);
       if (rec.typ == JrHost && rec.new_loc.valid)
         jrnl_seq_of[jrnl_key(JrHost, int'(rec.map_idx), int'(rec.new_loc.ppa))] = rec.seq;
       else if (rec.typ == JrTrim)

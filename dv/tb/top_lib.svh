@@ -156,6 +156,7 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   mdl_format();
   seq_seen.delete();
   jrnl_seq_of.delete();
+  jrnl_ring_reset();
   grown_bad.delete();
   regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
   if (resp != 2'b00) tb_error("enable with format refused");
@@ -184,16 +185,46 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   check_superblocks(1);
 endtask
 
-// Mask of the members of a superblock that exist and are not factory bad
-function automatic logic [63:0] expected_mask(int sb);
+// Mask of the members of a superblock that exist and are not factory bad,
+// and with with_grown also without the members whose erase failed
+function automatic logic [63:0] expected_mask(int sb, bit with_grown = 1);
   logic [63:0] mask = '0;
   for (int ch = 0; ch < cfg.channels; ch++)
     for (int d = 0; d < cfg.dies; d++)
       for (int p = 0; p < cfg.planes; p++)
-        if (!factory_bad.exists(block_key(ch, d, p, sb)) && !grown_bad.exists(block_key(ch, d, p, sb)))
+        if (!factory_bad.exists(block_key(ch, d, p, sb)) && !(with_grown && grown_bad.exists(block_key(ch, d, p, sb))))
           mask[ch * 8 + d * 2 + p] = 1'b1;
   return mask;
 endfunction
+
+// Superblock state after format: BAD below MIN_MEMBERS or after any failed erase
+function automatic string format_state(int sb);
+  int factory_good = $countones(expected_mask(sb, 0));
+  int good = $countones(expected_mask(sb, 1));
+  if (factory_good < cfg.min_members || good != factory_good) return "BAD";
+  return "FREE";
+endfunction
+
+// Print the expected state of every superblock with a bad member
+task automatic show_format_states();
+  for (int p = 0; p < 2; p++) begin
+    if (!cfg.part_enable[p]) continue;
+    for (int sb = cfg.part_first[p]; sb <= cfg.part_last[p]; sb++) begin
+      int factory_good = $countones(expected_mask(sb, 0));
+      int good = $countones(expected_mask(sb, 1));
+      int members = cfg.channels * cfg.dies * cfg.planes;
+      if (factory_good != members || good != members)
+        tb_note($sformatf("superblock %0d: %0d members, %0d factory bad, %0d erase failed, expected %s", sb, members,
+                          members - factory_good, factory_good - good, format_state(sb)));
+    end
+  end
+  for (int sb = cfg.meta_first; sb <= cfg.meta_last; sb++)
+    for (int ch = 0; ch < cfg.channels; ch++)
+      for (int d = 0; d < cfg.dies; d++)
+        for (int p = 0; p < cfg.planes; p++)
+          if (grown_bad.exists(block_key(ch, d, p, sb)))
+            tb_note($sformatf("metadata superblock %0d: ch%0d die%0d plane %0d erase failed", sb, ch, d, p));
+endtask
 
 // Superblock window against the model: counts, states, masks, free counts
 task automatic check_superblocks(bit after_format = 0);
@@ -214,12 +245,18 @@ task automatic check_superblocks(bit after_format = 0);
       mask = expected_mask(sb);
       good = $countones(mask);
       if (state[2:0] == SbFree) free++;
-      if ({mask_hi, mask_lo} != mask && state[2:0] != SbBad)
+
+      // accept the mask with or without the members whose erase failed
+      if ({mask_hi, mask_lo} != mask && {mask_hi, mask_lo} != expected_mask(sb, 0) && state[2:0] != SbBad)
         tb_error($sformatf("superblock %0d: mask %h, expected %h", sb, {mask_hi, mask_lo}, mask));
-      if (good < cfg.min_members && state[2:0] != SbBad)
-        tb_error($sformatf("superblock %0d: %0d good members but state %0d", sb, good, state[2:0]));
-      if (after_format && good >= cfg.min_members && state[2:0] != SbFree)
-        tb_error($sformatf("superblock %0d: state %0d after format", sb, state[2:0]));
+      if ($countones(expected_mask(sb, 0)) < cfg.min_members && state[2:0] != SbBad)
+        tb_error($sformatf("superblock %0d: %0d good members but state %0d", sb, $countones(expected_mask(sb, 0)),
+                           state[2:0]));
+      if (after_format && format_state(sb) == "FREE" && state[2:0] != SbFree)
+        tb_error($sformatf("superblock %0d: state %0d after format, expected FREE with %0d of %0d members good", sb,
+                           state[2:0], good, cfg.channels * cfg.dies * cfg.planes));
+      if (after_format && format_state(sb) == "BAD" && state[2:0] != SbBad)
+        tb_error($sformatf("superblock %0d: state %0d after format, expected BAD", sb, state[2:0]));
       if (mdl_sb_known(sb) && count[19:0] != mdl_sb_count(sb)) begin
         mismatches++;
         tb_error($sformatf("superblock %0d: valid count %0d, model %0d", sb, count[19:0], mdl_sb_count(sb)));

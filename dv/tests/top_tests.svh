@@ -122,7 +122,6 @@ task automatic test_cmd_status();
   hst.submit(cmd);
   hst.write(0, 0, 0, 0, StInvalidField);
   hst.read(0, 0, 65537, StInvalidField);
-  hst.trim(0, 32'h4000_0000, 1, StInvalidField);
   hst.write(0, 0, 1, 3, StInvalidField);
   cmd = new();
   cmd.opcode = OpcWrite;
@@ -142,6 +141,9 @@ task automatic test_cmd_status();
   hst.write(0, hst.part_capacity[0], 1, 0, StLbaRange);
   hst.read(0, hst.part_capacity[0] - 1, 2, StLbaRange);
   hst.trim(0, hst.part_capacity[0] - 10, 11, StLbaRange);
+  // the LBA is a full 32-bit field, so high LBAs fail the range check
+  hst.trim(0, 32'h4000_0000, 1, StLbaRange);
+  hst.read(0, 32'hffff_fffe, 4, StLbaRange);
   hst.read(0, hst.part_capacity[0] - 1, 1, StSuccess);
   // a TRIM ignores BUF
   cmd = new();
@@ -345,12 +347,14 @@ endtask
 task automatic test_bad_blocks();
   tb_cfg_t c = small_cfg();
   c.min_members = 6;
+  strict_rule["erase_failed_program"] = 1;
   for (int i = 0; i < 40; i++) factory_bad[block_key($urandom % 2, $urandom % 2, $urandom % 2, $urandom % 60)] = 1;
   for (int m = 0; m < 3; m++) factory_bad[block_key(m / 2, m % 2, 0, 7)] = 1;
   erase_fail_permille = 10;
   bring_up(c);
   erase_fail_permille = 0;
   tb_note($sformatf("%0d erase failures during format", stat_erase_fails));
+  show_format_states();
   random_traffic(200, 4096, 32, 70, 30, 0);
   hst.drain();
   if (stat_bad_touched != 0) tb_error($sformatf("%0d operations on factory bad blocks", stat_bad_touched));
@@ -527,6 +531,7 @@ task automatic throughput_run(int units_per_cmd, int total, output real rate);
   end
   hst.drain(8_000_000);
   rate = real'(total) * 64.0e6 / real'(cycle - start);
+  tb_note($sformatf("%0d-unit writes: %0d units in %0d cycles, %0.0f units/s", units_per_cmd, total, cycle - start, rate));
 endtask
 
 task automatic test_throughput_r11();
