@@ -785,11 +785,11 @@ and of the metadata range, sets each data superblock FREE (BAD when fewer than
 MIN_MEMBERS members are good, or when the erase of any of its members fails) and restarts the journal and write sequences at
 zero. Its end sets IRQ_STATUS.FORMAT_DONE.
 
-A format never retires a single block. A data superblock with a failed erase is
-set BAD as a whole, because the bad-block table is written only through its load
-window. A metadata superblock with a failed erase must be skipped by the
-metadata stream in the same way. This part is not met yet (see the known
-issues in the README).
+A format retires no single block of a data superblock: a data superblock with a
+failed erase is set BAD as a whole. In a metadata superblock, the format marks
+each member whose erase failed as bad in the bad-block table, and the metadata
+stream skips a metadata superblock with fewer than two good members or fewer
+than MIN_MEMBERS.
 
 Mount is not built yet. A MOUNT request finishes shortly after it starts with
 STATUS.MOUNT_ERROR set, IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set, and

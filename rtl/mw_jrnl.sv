@@ -58,7 +58,12 @@ module mw_jrnl
   output logic                                  erase_valid_o,
   input  logic                                  erase_ready_i,
   input  erase_done_t                           erase_done_i,
-  input  logic                                  erase_done_valid_i
+  input  logic                                  erase_done_valid_i,
+
+  // Bad-block table
+  output bbt_wr_t                               bbt_wr_o,
+  output logic                                  bbt_wr_valid_o,
+  input  logic                                  bbt_ready_i
 );
 
   `include "mw_assert.svh"
@@ -594,7 +599,10 @@ module mw_jrnl
     .erase_done_valid_i (erase_done_valid_i),
     .set_o              (set_o),
     .set_valid_o        (set_valid_o),
-    .set_ready_i        (set_ready_i)
+    .set_ready_i        (set_ready_i),
+    .bbt_wr_o           (bbt_wr_o),
+    .bbt_wr_valid_o     (bbt_wr_valid_o),
+    .bbt_ready_i        (bbt_ready_i)
   );
 
   // Map cache requests come with mount and checkpoint

@@ -36,7 +36,12 @@ module mw_jrnl_fmt
   // Superblock states
   output sb_set_t                 set_o,
   output logic                    set_valid_o,
-  input  logic                    set_ready_i
+  input  logic                    set_ready_i,
+
+  // Bad-block table
+  output bbt_wr_t                 bbt_wr_o,
+  output logic                    bbt_wr_valid_o,
+  input  logic                    bbt_ready_i
 );
 
   `include "mw_assert.svh"
@@ -180,6 +185,7 @@ module mw_jrnl_fmt
   logic [Window-1:0] win_part_q;
   logic [Window-1:0] win_few_q;
   logic [SbWidth-1:0] win_sb_q [Window];
+  logic [MaxMembers-1:0] win_bad_q [Window];
   logic [5:0] win_out_q [Window];
 
   logic [SbWidth-1:0] range_last;
@@ -298,13 +304,43 @@ module mw_jrnl_fmt
   logic [WindowWidth-1:0] set_slot_q;
   logic set_fire;
   logic [Window-1:0] win_complete;
+  logic drain_q;
+  logic [WindowWidth-1:0] drain_slot_q;
+  logic [MaxMembers-1:0] drain_mask;
+  logic [MemberWidth-1:0] drain_member;
+  logic drain_last;
+  logic bbt_fire;
 
   assign done_slot = erase_done_i.tag[DieIdWidth+:WindowWidth];
   assign set_fire = set_valid_q && set_ready_i;
 
   for (genvar w = 0; w < Window; w++) begin : g_complete
     assign win_complete[w] = win_valid_q[w] && win_issued_q[w] && (win_out_q[w] == '0) &&
-                             !(set_valid_q && (set_slot_q == WindowWidth'(w)));
+                             !(set_valid_q && (set_slot_q == WindowWidth'(w))) &&
+                             !(drain_q && (drain_slot_q == WindowWidth'(w)));
+  end
+
+  // Pick the lowest failed member of the metadata entry being drained
+  assign drain_mask = win_bad_q[drain_slot_q];
+
+  always_comb begin
+    drain_member = '0;
+    for (int m = MaxMembers - 1; m >= 0; m--) begin
+      if (drain_mask[m]) begin
+        drain_member = MemberWidth'(m);
+      end
+    end
+  end
+
+  assign drain_last = ((drain_mask & (drain_mask - 1'b1)) == '0);
+  assign bbt_wr_valid_o = drain_q;
+  assign bbt_fire = bbt_wr_valid_o && bbt_ready_i;
+
+  always_comb begin
+    bbt_wr_o        = '0;
+    bbt_wr_o.block  = BlockWidth'(win_sb_q[drain_slot_q]);
+    bbt_wr_o.member = drain_member;
+    bbt_wr_o.bad    = 1'b1;
   end
 
   always_comb begin
@@ -328,9 +364,12 @@ module mw_jrnl_fmt
       win_few_q    <= '0;
       set_valid_q  <= 1'b0;
       set_slot_q   <= '0;
+      drain_q      <= 1'b0;
+      drain_slot_q <= '0;
       for (int w = 0; w < Window; w++) begin
         win_sb_q[w]  <= '0;
         win_out_q[w] <= '0;
+        win_bad_q[w] <= '0;
       end
     end else begin
       // Open an entry with the mask response
@@ -342,6 +381,7 @@ module mw_jrnl_fmt
         win_part_q[slot_q]   <= (range_q == RangePart1);
         win_few_q[slot_q]    <= (good_members < cfg_i.min_members);
         win_sb_q[slot_q]     <= erase_sb_q[SbWidth-1:0];
+        win_bad_q[slot_q]    <= '0;
       end
       if (active_q && (step_q == EraseIssue) && (erase_fire || (die_planes == '0)) &&
           (die_index_q == (DieIdWidth + 1)'(DieCount - 1))) begin
@@ -358,6 +398,22 @@ module mw_jrnl_fmt
         win_fail_q[done_slot] <= 1'b1;
       end
 
+      // Collect failed planes of metadata superblocks
+      if (erase_done_valid_i && (erase_done_i.status != DieOk) && !win_data_q[done_slot]) begin
+        win_bad_q[done_slot][{erase_done_i.tag[DieIdWidth-1:0], 1'b0} +: MaxPlanes] <=
+            win_bad_q[done_slot][{erase_done_i.tag[DieIdWidth-1:0], 1'b0} +: MaxPlanes] |
+            erase_done_i.fail_mask;
+      end
+
+      // Write each failed member to the bad-block table, then release the entry
+      if (bbt_fire) begin
+        win_bad_q[drain_slot_q][drain_member] <= 1'b0;
+        if (drain_last) begin
+          drain_q <= 1'b0;
+          win_valid_q[drain_slot_q] <= 1'b0;
+        end
+      end
+
       // Set each data superblock once its erases are back
       if (set_fire) begin
         set_valid_q <= 1'b0;
@@ -366,8 +422,11 @@ module mw_jrnl_fmt
         if (win_data_q[set_pick]) begin
           set_valid_q <= 1'b1;
           set_slot_q  <= set_pick;
-        end else begin
+        end else if (win_bad_q[set_pick] == '0) begin
           win_valid_q[set_pick] <= 1'b0;
+        end else if (!drain_q) begin
+          drain_q      <= 1'b1;
+          drain_slot_q <= set_pick;
         end
       end
     end
@@ -407,15 +466,17 @@ module mw_jrnl_fmt
 
   assign busy_o = active_q;
 
-  // Fields of other units and the per-plane result, which a failed erase does not need
+  // Fields of other units
   logic unused_inputs;
-  assign unused_inputs = ^{cfg_i, erase_done_i.fail_mask};
+  assign unused_inputs = ^cfg_i;
 
   `MW_ASSERT_HANDSHAKE(a_zero_handshake, zero_valid_o, zero_ready_i,
                        {zero_addr_o, zero_beats_o, zero_first_strb_o, zero_last_strb_o})
   `MW_ASSERT_HANDSHAKE(a_mask_handshake, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
   `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_o, erase_ready_i, erase_o)
   `MW_ASSERT_HANDSHAKE(a_set_handshake, set_valid_o, set_ready_i, set_o)
+  `MW_ASSERT_HANDSHAKE(a_bbt_handshake, bbt_wr_valid_o, bbt_ready_i, bbt_wr_o)
+  `MW_ASSERT(a_drain_nonempty, !drain_q || (drain_mask != '0))
   `MW_ASSERT(a_zero_burst_len, !zero_valid_o || ((zero_beats_o != '0) && (zero_beats_o <= 9'(MaxBurst))))
   `MW_ASSERT(a_zero_in_page, !zero_valid_o ||
              ({1'b0, zero_addr_o[11:4]} + zero_beats_o <= 9'(MaxBurst)))

@@ -143,6 +143,11 @@ module mw_top
   bbt_wr_t                                   bbt_wr;
   logic                                      bbt_wr_valid;
   logic                                      bbt_ready;
+  bbt_wr_t                                   csr_bbt_wr;
+  logic                                      csr_bbt_wr_valid;
+  logic                                      csr_bbt_ready;
+  bbt_wr_t                                   jrnl_bbt_wr;
+  logic                                      jrnl_bbt_wr_valid;
 
   // programs and erases
   prog_req_t  prog;
@@ -230,9 +235,9 @@ module mw_top
     .mask_req_ready_i (mask_req_ready[MaskPortCsr]),
     .mask_rsp_valid_i (mask_rsp_valid[MaskPortCsr]),
     .mask_rsp_i       (mask_rsp[MaskPortCsr]),
-    .bbt_wr_o         (bbt_wr),
-    .bbt_wr_valid_o   (bbt_wr_valid),
-    .bbt_ready_i      (bbt_ready),
+    .bbt_wr_o         (csr_bbt_wr),
+    .bbt_wr_valid_o   (csr_bbt_wr_valid),
+    .bbt_ready_i      (csr_bbt_ready),
     .irq_o            (irq_o)
   );
 
@@ -520,8 +525,16 @@ module mw_top
     .erase_valid_o     (erase_valid),
     .erase_ready_i     (erase_ready),
     .erase_done_i      (erase_done),
-    .erase_done_valid_i (erase_done_valid)
+    .erase_done_valid_i (erase_done_valid),
+    .bbt_wr_o          (jrnl_bbt_wr),
+    .bbt_wr_valid_o    (jrnl_bbt_wr_valid),
+    .bbt_ready_i       (bbt_ready)
   );
+
+  // Bad-block writes: format's grown bad blocks ahead of the load window
+  assign bbt_wr        = jrnl_bbt_wr_valid ? jrnl_bbt_wr : csr_bbt_wr;
+  assign bbt_wr_valid  = jrnl_bbt_wr_valid || csr_bbt_wr_valid;
+  assign csr_bbt_ready = bbt_ready && !jrnl_bbt_wr_valid;
 
   // Replay requests come with mount
   assign upd_req[UpdSrcJrnl]       = '0;

@@ -52,6 +52,9 @@ module tb_jrnl;
   logic erase_ready;
   erase_done_t erase_done;
   logic erase_done_valid;
+  bbt_wr_t bbt_wr;
+  logic bbt_wr_valid;
+  logic bbt_ready;
 
   mw_jrnl dut (
     .clk_i              (clk),
@@ -95,7 +98,10 @@ module tb_jrnl;
     .erase_valid_o      (erase_valid),
     .erase_ready_i      (erase_ready),
     .erase_done_i       (erase_done),
-    .erase_done_valid_i (erase_done_valid)
+    .erase_done_valid_i (erase_done_valid),
+    .bbt_wr_o           (bbt_wr),
+    .bbt_wr_valid_o     (bbt_wr_valid),
+    .bbt_ready_i        (bbt_ready)
   );
 
   // ---------------------------------------------------------------------------
@@ -185,6 +191,8 @@ module tb_jrnl;
   bit sb_erase_fail[int];
   int sets_seen[int];
   sb_state_e set_state[int];
+  bit bbt_expect[string];
+  int bbt_writes;
 
   function automatic logic [MaxMembers-1:0] wear_mask(input int sb);
     logic [MaxMembers-1:0] mask;
@@ -470,6 +478,15 @@ module tb_jrnl;
           erase_done.status <= fail ? DieEraseFail : DieOk;
           erase_done.fail_mask <= fail ? erase_q[i].req.plane_mask : '0;
           if (fail) sb_erase_fail[int'(erase_q[i].req.block)] = 1'b1;
+          // Expect a bad mark for every failed plane of a metadata superblock
+          if (fail && sb_in_part(int'(erase_q[i].req.block)) < 0) begin
+            for (int plane = 0; plane < MaxPlanes; plane++) begin
+              if (erase_q[i].req.plane_mask[plane]) begin
+                bbt_expect[$sformatf("%0d.%0d", erase_q[i].req.block,
+                                     {erase_q[i].req.ch, erase_q[i].req.die, 1'(plane)})] = 1'b1;
+              end
+            end
+          end
           erase_q.delete(i);
           break;
         end
@@ -486,6 +503,17 @@ module tb_jrnl;
         if (sb_in_part(sb) != int'(set.part)) $fatal(1, "set of superblock %0d with partition %0d", sb, set.part);
       end
       set_ready <= ($urandom_range(0, 2) != 0);
+
+      // Bad-block table writes
+      if (bbt_wr_valid && bbt_ready) begin
+        string key;
+        key = $sformatf("%0d.%0d", bbt_wr.block, bbt_wr.member);
+        if (!bbt_wr.bad) $fatal(1, "bad-block write %s clears a block", key);
+        if (!bbt_expect.exists(key)) $fatal(1, "bad-block write %s without a failed metadata erase", key);
+        bbt_expect.delete(key);
+        bbt_writes++;
+      end
+      bbt_ready <= ($urandom_range(0, 1) != 0);
 
       // Sources
       for (int s = 0; s < NumJrnlSources; s++) begin
@@ -578,6 +606,8 @@ module tb_jrnl;
     sb_erase_fail.delete();
     sets_seen.delete();
     set_state.delete();
+    bbt_expect.delete();
+    bbt_writes = 0;
     @(posedge clk);
     #1 format_start = 1'b1;
     @(posedge clk);
@@ -634,8 +664,10 @@ module tb_jrnl;
         $fatal(1, "superblock %0d outside the partitions was set", sb);
       end
     end
-    $display("[%0d] format done in %0d cycles: %0d erases, %0d sets, %0d bad", cycle, waited,
-             erases_seen.size(), sets_seen.size(), count_bad());
+    // Every failed metadata plane marked bad
+    foreach (bbt_expect[key]) $fatal(1, "failed metadata erase %s not marked bad", key);
+    $display("[%0d] format done in %0d cycles: %0d erases, %0d sets, %0d bad, %0d bad-block writes", cycle, waited,
+             erases_seen.size(), sets_seen.size(), count_bad(), bbt_writes);
   endtask
 
   function automatic int count_bad();
@@ -798,6 +830,7 @@ module tb_jrnl;
     set_ready = 1'b0;
     mask_req_ready = 1'b0;
     erase_ready = 1'b0;
+    bbt_ready = 1'b0;
     axi_rsp = '0;
     gen_records = 1'b0;
     record_pct = 30;
