@@ -732,7 +732,8 @@ module tb_jrnl;
     fail_pct = meta_fail_pct;
     meta_fail_pct = 0;
     gen_records = 1'b0;
-    repeat (5) @(posedge clk);
+    // Let a source that already holds a record finish its handshake first
+    while (jrec_valid != '0) @(posedge clk);
     flush_and_wait("before the directed case");
     waited = 0;
     while (durable != head || meta_q.size() != 0) begin
@@ -918,6 +919,8 @@ module tb_jrnl;
     gen_records = 1'b1;
     repeat (6000) @(posedge clk);
     gen_records = 1'b0;
+    // A record held at this point is above the flushed head, so let it in first
+    while (jrec_valid != '0) @(posedge clk);
     flush_and_wait("final");
     begin
       int waited;
