@@ -13,7 +13,7 @@ VFLAGS     := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-
 
 UNITS      := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint test elab mutants model unit clean
+.PHONY: all ci lint test elab mutants model unit synth pnr clean
 
 all: lint test elab
 
@@ -47,6 +47,15 @@ mutants:
 
 model:
 	$(MAKE) -C model
+
+# Synthesis timed at the slow corner: make synth, or make synth UNIT=mw_blk
+synth:
+	syn/synth.sh synth $(UNIT)
+
+# Place and route of one unit, timed at both corners: make pnr UNIT=mw_upd
+pnr:
+	@test -n "$(UNIT)" || (echo "set UNIT=<module>"; exit 1)
+	syn/synth.sh pnr $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -78,6 +78,8 @@ module mw_jrnl
   localparam int unsigned FifoPtrWidth = $clog2(FifoDepth);
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned JournalBurst = 16;
+  localparam int unsigned MaxWrites = 16;
+  localparam int unsigned WritesOpenWidth = $clog2(MaxWrites + 1);
   localparam int unsigned BurstCountWidth = 9;
 
   typedef enum logic [2:0] {
@@ -405,6 +407,7 @@ module mw_jrnl
   logic w_last;
   logic [AxiStrbWidth-1:0] w_strb;
   logic alive_q;
+  logic [WritesOpenWidth-1:0] writes_open_q;
 
   // Hold the response channels closed while in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -415,7 +418,8 @@ module mw_jrnl
     end
   end
 
-  assign engine_free = !aw_valid_q && !w_active_q;
+  // Keep at most MaxWrites bursts open on m_axi, as the interface allows a client
+  assign engine_free = !aw_valid_q && !w_active_q && (writes_open_q < WritesOpenWidth'(MaxWrites));
   assign beats_to_unit_end = FillWidth'(RecordsPerUnit) - FillWidth'(write_pos_q[FillWidth-2:0]);
 
   always_comb begin
@@ -462,6 +466,15 @@ module mw_jrnl
       w_unit_q       <= aw_unit;
       w_first_strb_q <= aw_first_strb_q;
       w_last_strb_q  <= aw_last_strb_q;
+    end
+  end
+
+  // Count open write bursts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_open_q <= '0;
+    end else begin
+      writes_open_q <= writes_open_q + WritesOpenWidth'(aw_fire) - WritesOpenWidth'(b_fire);
     end
   end
 
@@ -624,6 +637,8 @@ module mw_jrnl
 
   `MW_ASSERT_HANDSHAKE(a_meta_handshake, meta_wr_valid_o, meta_wr_ready_i, meta_wr_o)
   `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
+  `MW_ASSERT(a_writes_open_bound, writes_open_q <= WritesOpenWidth'(MaxWrites))
+  `MW_ASSERT(a_no_stray_b, !(b_fire && writes_open_q == '0))
   `MW_ASSERT_HANDSHAKE(a_w_handshake, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
   `MW_ASSERT(a_durable_le_head, seq_reached(head_q, durable_q))
   `MW_ASSERT(a_ring_occupancy, used_units <= 3'(MaxUnitsOpen))

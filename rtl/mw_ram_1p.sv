@@ -36,15 +36,16 @@ module mw_ram_1p #(
 
     assign wdata_pad = PaddedWidth'(wdata_i);
     assign wmask_pad = PaddedWidth'(wmask_i);
-    assign macro_addr = addr_i[MacroAddrWidth-1:0];
+    assign macro_addr = MacroAddrWidth'(addr_i);
     if (Banks > 1) begin : g_sel
       assign bank_sel = BankWidth'(addr_i >> MacroAddrWidth);
     end else begin : g_nosel
       assign bank_sel = '0;
     end
 
+    // Track the bank of the last read only, so a write elsewhere leaves the output alone
     always_ff @(posedge clk_i) begin
-      if (req_i) begin
+      if (req_i && !we_i) begin
         bank_sel_q <= bank_sel;
       end
     end

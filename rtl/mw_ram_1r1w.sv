@@ -55,10 +55,10 @@ module mw_ram_1r1w #(
         ) u_macro (
           .clk_i   (clk_i),
           .we_i    (we_i && (wbank == BankWidth'(b))),
-          .waddr_i (waddr_i[MacroAddrWidth-1:0]),
+          .waddr_i (MacroAddrWidth'(waddr_i)),
           .wdata_i (wdata_pad[s*32+:32]),
           .re_i    (re_i && (rbank == BankWidth'(b))),
-          .raddr_i (raddr_i[MacroAddrWidth-1:0]),
+          .raddr_i (MacroAddrWidth'(raddr_i)),
           .rdata_o (bank_rdata[b][s*32+:32])
         );
       end
