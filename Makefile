@@ -43,7 +43,7 @@ unit:
 
 # Planted one-line faults of the units whose own tests pass
 mutants:
-	scripts/mutants.py run --jobs 4
+	scripts/mutants.py run --jobs 8 --no-baseline --unit-results $(BUILD)/logs/unit_results.txt
 
 model:
 	$(MAKE) -C model

@@ -18,6 +18,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/table.tsv"
 CI_UNITS = ROOT / "dv/mutants/ci_units.txt"
 WAIVED = ROOT / "dv/mutants/waived.txt"
+EQUIVALENT = ROOT / "dv/mutants/equivalent.txt"
 UNITS = ["axi_mux", "csr", "cmd", "mapc", "upd", "blk", "wear", "alloc", "par", "jrnl", "die"]
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
 MAX_WAIVED = 2
@@ -28,17 +29,25 @@ draw  appends one-line RTL faults to dv/mutants/table.tsv, on lines drawn with
       shuf from a seeded random stream, half in control logic and half in data,
       shared among the units in proportion to their candidate lines. Reset
       branches, declarations, port lists, assertions and lint sinks are left out.
-prove checks with eqy that a surviving fault is equivalent to the product.
+prove checks with eqy that a surviving fault is equivalent to the product, with
+      the submodules of the unit as shared black boxes. A fault whose effect
+      only a submodule hides is not proved this way.
 run   plants each fault of the CI units (dv/mutants/ci_units.txt) in its own
       copy of rtl/, dv/ and the Makefile under build/mutants/<id>/ and runs the
       unit test of its row there, next to one unplanted baseline per unit.
 
 A row is KILLED when the mutant builds and its test then fails by its own check
-(nonzero exit, $fatal, an assertion or the testbench watchdog). A SURVIVED row
-fails the step unless waived in dv/mutants/waived.txt (at most two lines of
-"<id> <reason>"). TIMEOUT, BUILD ERROR, LINE GONE and a failing baseline are
-neither kill nor survivor, and they fail the step too, because a check that
-cannot run fails.
+(nonzero exit, $fatal, an assertion or the testbench watchdog). A row listed in
+dv/mutants/equivalent.txt ("<id> <reason>") is proved again in every run instead
+of simulated, and it passes as EQUIVALENT only when that proof succeeds. A
+SURVIVED row fails the step unless waived in dv/mutants/waived.txt (at most two
+lines of "<id> <reason>"). TIMEOUT, BUILD ERROR, LINE GONE, NOT PROVED and a
+failing baseline are neither kill nor survivor, and they fail the step too,
+because a check that cannot run fails.
+
+With --no-baseline the unplanted runs are left to the unit tests of the same CI
+run, and the step fails unless their results file (--unit-results) lists a
+PASS for every unit it runs.
 """
 
 HEADER = """\
@@ -439,15 +448,26 @@ def run_one(name, unit, row, build, timeout, threads, keep):
     return name, "SURVIVED" if passed else "KILLED", elapsed
 
 
-def read_waivers():
-    waivers = {}
-    if WAIVED.exists():
-        for raw in WAIVED.read_text().splitlines():
+def read_reasons(path):
+    """Lines of "<id> <reason>", with comments after #."""
+    reasons = {}
+    if path.exists():
+        for raw in path.read_text().splitlines():
             raw = raw.split("#", 1)[0].strip()
             if raw:
                 parts = raw.split(None, 1)
-                waivers[parts[0]] = parts[1] if len(parts) > 1 else ""
-    return waivers
+                reasons[parts[0]] = parts[1] if len(parts) > 1 else ""
+    return reasons
+
+
+def read_unit_results(path):
+    """Verdicts of the unit tests from scripts/run_tests.sh, as {unit: verdict}."""
+    results = {}
+    for raw in path.read_text().splitlines():
+        fields = raw.split()
+        if len(fields) == 2 and fields[1].startswith("unit_"):
+            results[fields[1][5:]] = fields[0]
+    return results
 
 
 def run(args):
@@ -465,7 +485,6 @@ def run(args):
     selected = [r for r in rows if r["unit"] in units]
     if args.ids:
         selected = [r for r in selected if r["id"] in args.ids.split(",")]
-    build = Path(args.build) if Path(args.build).is_absolute() else ROOT / args.build
     threads = args.threads or max(1, (os.cpu_count() or 4) // args.jobs)
     log(f"run: {len(selected)} of {len(rows)} rows, units {', '.join(units) or 'none'}, "
         f"{args.jobs} at a time, {threads} threads each, timeout {args.timeout} s")
@@ -473,16 +492,40 @@ def run(args):
         log("run: nothing to run")
         return 0
 
-    # Run the unplanted baselines with the mutants, so a failing test cannot count as a kill
+    # Take the unplanted results from the unit tests of this CI run, or run baselines
+    build = Path(args.build) if Path(args.build).is_absolute() else ROOT / args.build
+    if args.no_baseline:
+        results_file = Path(args.unit_results)
+        if not results_file.is_absolute():
+            results_file = ROOT / results_file
+        if not results_file.exists():
+            log(f"run: FAILED, {results_file} is missing, so the unit tests did not run first")
+            return 1
+        unit_results = read_unit_results(results_file)
+        missing = sorted({r["unit"] for r in selected if unit_results.get(r["unit"]) != "PASS"})
+        if missing:
+            log(f"run: FAILED, {results_file} has no PASS for {', '.join(missing)}")
+            return 1
+        log(f"run: unit tests passed for every unit, as {results_file} reports")
+
+    # Prove listed rows again instead of simulating them
+    equivalent = read_reasons(EQUIVALENT)
     jobs = []
     if not args.no_baseline:
         jobs += [(f"base_{u}", u, None) for u in sorted({r["unit"] for r in selected})]
     jobs += [(r["id"], r["unit"], r) for r in selected]
+
+    # Start the proofs first, because each takes longer than a unit test
+    jobs.sort(key=lambda job: job[0] not in equivalent)
     results = {}
     started = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, name, unit, row, build, args.timeout, threads, args.keep)
-                   for name, unit, row in jobs]
+        futures = []
+        for name, unit, row in jobs:
+            if row is not None and name in equivalent:
+                futures.append(pool.submit(prove_job, row, build))
+            else:
+                futures.append(pool.submit(run_one, name, unit, row, build, args.timeout, threads, args.keep))
         units_of = {name: unit for name, unit, _ in jobs}
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
             name, verdict, elapsed = future.result()
@@ -490,8 +533,8 @@ def run(args):
             log(f"[{done:2d}/{len(jobs)}] {name:12s} {units_of[name]:8s} {verdict:11s} {elapsed:6.0f} s")
     wall = time.time() - started
 
-    # Judge every row against its baseline and the waivers
-    waivers = read_waivers()
+    # Judge every row against its baseline, the proofs and the waivers
+    waivers = read_reasons(WAIVED)
     verdicts = {}
     log("\nid   unit     class    operator       file:line                      result")
     for row in selected:
@@ -511,55 +554,88 @@ def run(args):
         tally[verdict] = tally.get(verdict, 0) + 1
     log("\nsummary: " + ", ".join(f"{v} {n}" for v, n in sorted(tally.items()))
         + f" of {len(selected)} rows, wall time {wall:.0f} s with {args.jobs} jobs")
-    failing = [name for name, verdict in verdicts.items() if verdict not in ("KILLED", "WAIVED")]
-    if len([w for w in waivers if waivers[w]]) > MAX_WAIVED or any(not r for r in waivers.values()):
+    failing = [name for name, verdict in verdicts.items() if verdict not in ("KILLED", "WAIVED", "EQUIVALENT")]
+    if len(waivers) > MAX_WAIVED or any(not r for r in waivers.values()):
         log(f"run: FAILED, {WAIVED.relative_to(ROOT)} must list at most {MAX_WAIVED} ids, each with a reason")
+        return 1
+    if any(not r for r in equivalent.values()):
+        log(f"run: FAILED, every id in {EQUIVALENT.relative_to(ROOT)} needs a reason")
         return 1
     if failing:
         log(f"run: FAILED on {', '.join(failing)}. A survivor needs a stronger test or an equivalence "
-            "proof, and a timeout, build error, missing line or failing baseline fails the step too, "
-            "because a check that cannot run fails.")
+            "proof, and a timeout, build error, missing line, failed proof or failing baseline fails "
+            "the step too, because a check that cannot run fails.")
         return 1
-    log("run: every mutant killed")
+    log("run: every mutant killed or proved equivalent")
     return 0
 
 
+# ---------------------------------------------------------------------------
+# Prove
+# ---------------------------------------------------------------------------
+
+def unit_sources(row):
+    listed = [ln.strip() for ln in (ROOT / f"dv/unit/{row['unit']}/files.f").read_text().splitlines()]
+    return [p for p in listed if p.startswith("rtl/") and p.endswith(".sv")]
+
+
+def prove_boxed(row, folder, gold, top, sources):
+    """eqy with the submodules as black boxes, because both sides share them."""
+    others = [Path(p).stem + "$*" for p in sources if p != "rtl/mw_pkg.sv"]
+    sections = []
+    for side, base in (("gold", gold), ("gate", folder)):
+        files = " ".join(str(base / p) for p in sources)
+        sections.append(f"[{side}]\nread_slang --keep-hierarchy -I {base / 'rtl'} {files} --top {top}\n"
+                        + (f"blackbox {' '.join(others)}\n" if others else "")
+                        + f"prep -top {top}\nmemory_map\n")
+    config = folder / "boxed.eqy"
+    config.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
+    env = dict(os.environ, TMPDIR="/tmp")
+    proc = subprocess.run(["eqy", "-f", config.name], cwd=folder, env=env, capture_output=True, text=True)
+    (folder / "eqy.log").write_text(proc.stdout + proc.stderr)
+    failed = [line.split("] ", 1)[-1] for line in proc.stdout.splitlines()
+              if "Failed to prove" in line and "partition" in line]
+    return proc.returncode == 0, failed
+
+
+def prove_one(row, build):
+    """Prove one row equivalent to the product."""
+    folder = build / f"eqy_{row['id']}"
+    if not prepare(folder, row):
+        return "LINE GONE"
+
+    # Take the product from the mutant's own copy, so both sides come from one moment
+    gold = folder / "gold"
+    shutil.copytree(folder / "rtl", gold / "rtl")
+    target = gold / row["file"]
+    lines = target.read_text().split("\n")
+    planted = [i for i, line in enumerate(lines) if line.strip() == row["new"]]
+    lines[planted[0]] = lines[planted[0]].replace(row["new"], row["old"])
+    target.write_text("\n".join(lines))
+    sources = unit_sources(row)
+    top = re.search(r"^module\s+(\w+)", (gold / row["file"]).read_text(), re.M).group(1)
+    log(f"prove: {row['id']} {row['file']}:{row['line']} on {top}, submodules as black boxes")
+    proved, failed = prove_boxed(row, folder, gold, top, sources)
+    for line in failed:
+        log(f"  {row['id']}: {line}")
+    return "EQUIVALENT" if proved else "NOT PROVED"
+
+
+def prove_job(row, build):
+    start = time.time()
+    verdict = prove_one(row, build)
+    return row["id"], verdict, time.time() - start
+
+
 def prove(args):
-    """Check with eqy that the mutant of each row is equivalent to the product."""
+    """Check that the mutant of each row is equivalent to the product."""
     rows = {r["id"]: r for r in read_table()}
     build = Path(args.build) if Path(args.build).is_absolute() else ROOT / args.build
     failed = []
     for ident in args.ids.split(","):
-        row = rows[ident]
-        folder = build / f"eqy_{ident}"
-        if not prepare(folder, row):
-            log(f"prove: {ident} LINE GONE")
-            failed.append(ident)
-            continue
-        listed = [ln.strip() for ln in (ROOT / f"dv/unit/{row['unit']}/files.f").read_text().splitlines()]
-        sources = [p for p in listed if p.startswith("rtl/") and p.endswith(".sv")]
-        top = re.search(r"^module\s+(\w+)", (ROOT / row["file"]).read_text(), re.M).group(1)
-        others = [Path(p).stem + "$*" for p in sources if p != "rtl/mw_pkg.sv"]
-
-        # Keep the submodules as black boxes, because both sides share them
-        sections = []
-        for side, base in (("gold", ROOT), ("gate", folder)):
-            files = " ".join(str(base / p) for p in sources)
-            sections.append(f"[{side}]\nread_slang --keep-hierarchy -I {base / 'rtl'} {files} --top {top}\n"
-                            + (f"blackbox {' '.join(others)}\n" if others else "")
-                            + f"prep -top {top}\nmemory_map\n")
-        config = folder / f"{ident}.eqy"
-        config.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
-        log(f"prove: {ident} {row['file']}:{row['line']} on {top}")
-        env = dict(os.environ, TMPDIR="/tmp")
-        proc = subprocess.run(["eqy", "-f", config.name], cwd=folder, env=env, capture_output=True, text=True)
-        (folder / "eqy.log").write_text(proc.stdout + proc.stderr)
-        verdict = "EQUIVALENT" if proc.returncode == 0 else "NOT PROVED"
-        for line in proc.stdout.splitlines():
-            if "Failed to prove" in line and "partition" in line:
-                log("  " + line.split("] ", 1)[-1])
-        log(f"prove: {ident} {verdict} (log {folder / 'eqy.log'})")
-        if proc.returncode:
+        verdict = prove_one(rows[ident], build)
+        log(f"prove: {ident} {verdict} (logs in {build / ('eqy_' + ident)})")
+        if verdict != "EQUIVALENT":
             failed.append(ident)
     return 1 if failed else 0
 
@@ -580,7 +656,10 @@ def main():
     p_run.add_argument("--timeout", type=int, default=120,
                        help="wall-clock seconds of simulation per mutant, after its build")
     p_run.add_argument("--build", default="build/mutants", help="folder for the mutant copies")
-    p_run.add_argument("--no-baseline", action="store_true", help="skip the unplanted runs")
+    p_run.add_argument("--no-baseline", action="store_true",
+                       help="take the unplanted results from --unit-results instead of running them")
+    p_run.add_argument("--unit-results", default="build/logs/unit_results.txt",
+                       help="unit test verdicts written by scripts/run_tests.sh (default %(default)s)")
     p_run.add_argument("--keep", action="store_true", help="keep the Verilator output")
     p_prove = sub.add_parser("prove", help="prove surviving mutants equivalent with eqy")
     p_prove.add_argument("--ids", required=True, help="comma-separated row ids")

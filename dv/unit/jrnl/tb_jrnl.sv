@@ -8,6 +8,8 @@ module tb_jrnl;
   localparam int MaxOffFlash = 3 * RecordsPerUnit;
   localparam int FlushDeadline = 2500;
   localparam int PadAtOnceDeadline = 4000;
+  localparam int EraseHoldCycles = 2000;
+  localparam int EraseWindow = 4;
   localparam logic [AddrWidth-1:0] ScratchBase = 40'h02_0000_0000;
   localparam logic [AddrWidth-1:0] RingBase = ScratchBase + ScratchJournalOffset;
 
@@ -184,6 +186,9 @@ module tb_jrnl;
   bit released;
   bit checked_release;
   int meta_hold_first = -1;
+  bit erase_hold;
+  int erase_hold_end;
+  bit held_sbs[int];
   jrec_t directed_rec[$];
 
   // format expectations
@@ -466,10 +471,13 @@ module tb_jrnl;
         op.req = erase;
         op.due = cycle + $urandom_range(5, 80);
         erase_q.push_back(op);
+        if (erase_hold && erase_hold_end == 0) erase_hold_end = cycle + EraseHoldCycles;
+        if (erase_hold && cycle < erase_hold_end) held_sbs[int'(erase.block)] = 1'b1;
       end
       erase_ready <= ($urandom_range(0, 3) != 0);
       erase_done_valid <= 1'b0;
       foreach (erase_q[i]) begin
+        if (erase_hold && (erase_hold_end == 0 || cycle < erase_hold_end)) break;
         if (erase_q[i].due <= cycle) begin
           bit fail;
           fail = ($urandom_range(0, 39) == 0);
@@ -915,7 +923,17 @@ module tb_jrnl;
     $display("[%0d] reset under traffic done", cycle);
     gen_records = 1'b0;
     dirty_regions();
+
+    // Hold erase completions so that the erase window of the format fills
+    held_sbs.delete();
+    erase_hold = 1'b1;
+    erase_hold_end = 0;
     run_format();
+    erase_hold = 1'b0;
+    if (held_sbs.size() != EraseWindow) begin
+      $fatal(1, "%0d superblocks erased while completions were held, expected %0d", held_sbs.size(), EraseWindow);
+    end
+    $display("[%0d] format with held erases: %0d superblocks in the window", cycle, held_sbs.size());
     gen_records = 1'b1;
     repeat (6000) @(posedge clk);
     gen_records = 1'b0;
