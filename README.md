@@ -70,7 +70,7 @@ make ci
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests in `dv/tests/`, fixed seeds, assertions on |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | the planted one-line faults of `dv/mutants/table.tsv` for the units listed in `dv/mutants/ci_units.txt` |
-| `make ci` | lint, test, elab and mutants |
+| `make ci` | lint, test, elab and mutants (9 min 11 s on 8 cores from a clean clone) |
 | `make unit U=<unit>` | one unit testbench |
 | `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
 
@@ -97,11 +97,11 @@ that needs a unit which is not built yet is listed as not measured.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | 8 cycles, idle die and under program traffic on the same channel | `make measure` (read_latency_r7) |
-| update pipeline at a 90% map-cache hit rate | 1 unit per 16 cycles | 4.26 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
-| update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing median 5, mean 168.6 cycles, bounded by program time, so only an upper bound | `make measure` (update_rate) |
+| update pipeline at a 90% map-cache hit rate | 1 unit per 16 cycles | 4.22 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
+| update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing median 5, mean 168.7 cycles, bounded by program time, so only an upper bound | `make measure` (update_rate) |
 | map-cache hit latency | 3 cycles (plan budget) | 3 cycles | `make test` (unit_mapc) |
-| map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.08 cycles | `make test` (unit_mapc) |
-| writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,442 cycles per write under reads, 4,741 alone | `make measure` (read_starve_r6) |
+| map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.20 cycles from an empty cache, 5.90 with dirty victims | `make test` (unit_mapc) |
+| writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,449 cycles per write under reads, 4,741 alone | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not measured, GC is not built | |
 | last journal page after pwr_fail_i with a full ring | 64,000 cycles | not measured, the power-fail flush is not built | |
@@ -160,9 +160,8 @@ Weaknesses found by review, probes or the models:
 - The update pipeline issues a map operation without holding journal space for its record (rule 8 of Recovery rules in the specification). It is needed once the checkpoint exists.
 - Clearing CTRL.ENABLE while descriptor reads are outstanding does not discard the late descriptors.
 - A superblock window lookup has no time-out, so the register write would hang if the table never answered.
-- The map cache sustains one miss per 6.08 cycles against the plan's budget of 6 with 16 MSHRs.
+- The map cache sustains one miss per 6.20 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs.
 - mw_alloc misses setup by 0.31 ns at the slow corner on a combinational path from `cfg_i` to `set_o`. The configuration only changes while the block is disabled, but neither a register on `set_o` nor a written timing exception exists yet. Units not listed under synthesis were not timed.
 - The two-port SRAM macros do not define a read and a write of one address in the same cycle, where the behavioural model of `mw_ram_1r1w` returns the old word. No unit has been checked against this yet.
 - The protocol models are checked to a bounded depth only (30 steps and 8 cycles), and their progress property is not checked.
 - Verible formatting has not been applied uniformly.
-- CI takes longer than its ten-minute aim (CI_TIME).
