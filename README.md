@@ -72,7 +72,10 @@ make ci
 | `make mutants` | the planted one-line faults of `dv/mutants/table.tsv` for the units listed in `dv/mutants/ci_units.txt` |
 | `make ci` | lint, test, elab and mutants (9 min 11 s on 8 cores from a clean clone) |
 | `make unit U=<unit>` | one unit testbench |
-| `make model` | the Murphi protocol models (outside CI, needs the `rumur` package) |
+| `make measure` | the top-level tests that measure targets, including `throughput_r11` from `dv/tests/long.txt` (outside CI) |
+| `make model` | the Murphi protocol models, about 5 minutes (outside CI, needs `apt-get install rumur`) |
+| `make synth [UNIT=<module>]` | OpenROAD flow synthesis timed at the slow corner (outside CI, needs `$FLOW_HOME` and `$PDK_ROOT`) |
+| `make pnr UNIT=<module>` | place and route of one unit, timed at the slow and fast corners (outside CI) |
 
 ## Mutation tests
 
