@@ -159,6 +159,7 @@ Failing tests, listed in `dv/tests/known_failing.txt` so that they do not fail C
 
 Weaknesses found by review, probes or the models:
 
+- The top-level tests start the RTL and the testbench from Verilator's zero initial state. A probe run of the CI list with `--x-initial unique` and `+verilator+rand+reset+2` failed 9 of 20 tests, most with every command completing as INVALID_OP. It has not been found yet whether the RTL or the top-level testbench relies on an initial value. The unit tests do start from random initial state and pass.
 - The metadata stream does not wrap. Metadata superblocks are reclaimed by the checkpoint, which is not built, so a long run (or one with failed metadata programs, as in prog_fail) uses up the metadata range and the journal stops.
 - The update pipeline issues a map operation without holding journal space for its record (rule 8 of Recovery rules in the specification). It is needed once the checkpoint exists.
 - Clearing CTRL.ENABLE while descriptor reads are outstanding does not discard the late descriptors.
