@@ -69,43 +69,33 @@ module mw_axi_mux
   // Write data order
   // ---------------------------------------------------------------------------
 
-  logic [WOrderDepth-1:0][ClientWidth-1:0] order_q;
-  logic [OrderPtrWidth-1:0] order_wr_q;
-  logic [OrderPtrWidth-1:0] order_rd_q;
-  logic [OrderPtrWidth:0] order_count_q;
   logic order_empty;
   logic [ClientWidth-1:0] w_client;
   logic w_fire;
   logic w_done;
-
-  assign order_full = (order_count_q == (OrderPtrWidth + 1)'(WOrderDepth));
-  assign order_empty = (order_count_q == '0);
-  assign w_client = order_q[order_rd_q];
-  assign w_fire = !order_empty && client_req_i[w_client].w_valid && axi_rsp_i.w_ready;
-  assign w_done = w_fire && client_req_i[w_client].w.last;
+  // Occupancy is not needed beyond empty and full
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [OrderPtrWidth:0] order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue each accepted AW so its W beats follow in the same order
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      order_wr_q <= '0;
-      order_rd_q <= '0;
-      order_count_q <= '0;
-    end else begin
-      if (aw_fire) begin
-        order_wr_q <= order_wr_q + 1'b1;
-      end
-      if (w_done) begin
-        order_rd_q <= order_rd_q + 1'b1;
-      end
-      order_count_q <= order_count_q + (OrderPtrWidth + 1)'(aw_fire) - (OrderPtrWidth + 1)'(w_done);
-    end
-  end
+  mw_fifo #(
+    .Width (ClientWidth),
+    .Depth (WOrderDepth)
+  ) u_w_order (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .push_i  (aw_fire),
+    .data_i  (aw_grant),
+    .pop_i   (w_done),
+    .data_o  (w_client),
+    .empty_o (order_empty),
+    .full_o  (order_full),
+    .count_o (order_count)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (aw_fire) begin
-      order_q[order_wr_q] <= aw_grant;
-    end
-  end
+  assign w_fire = !order_empty && client_req_i[w_client].w_valid && axi_rsp_i.w_ready;
+  assign w_done = w_fire && client_req_i[w_client].w.last;
 
   // ---------------------------------------------------------------------------
   // Response routing by ID[3:2]
@@ -150,7 +140,5 @@ module mw_axi_mux
   `MW_ASSERT_HANDSHAKE(a_ar_stable, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
   `MW_ASSERT_HANDSHAKE(a_aw_stable, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
   `MW_ASSERT_HANDSHAKE(a_w_stable, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
-  `MW_ASSERT(a_order_bounds, order_count_q <= (OrderPtrWidth + 1)'(WOrderDepth))
-  `MW_ASSERT(a_order_no_underflow, !(w_done && order_empty))
 
 endmodule

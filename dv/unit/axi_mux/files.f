@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/mw_pkg.sv
+rtl/mw_fifo.sv
 rtl/mw_axi_mux_arb.sv
 rtl/mw_axi_mux.sv
 dv/unit/axi_mux/tb_axi_mux.sv
