@@ -759,6 +759,54 @@ package mw_pkg;
   localparam int unsigned NumIrq = 6;
 
   // ---------------------------------------------------------------------------
+  // Garbage collection
+  // ---------------------------------------------------------------------------
+
+  // Erase tags: the top bit tells a GC erase from a metadata erase
+  localparam int unsigned EraseTagGcBit = OpTagWidth - 1;
+
+  // Relocation unit to the partition's GC stream. The data sits at addr in
+  // scratch. expected is the map entry that GC checked against the source,
+  // and the unit commits by RELOC against it.
+  typedef struct packed {
+    logic [OpTagWidth-1:0]  tag;
+    logic                   part;
+    logic [MapIdxWidth-1:0] map_idx;
+    logic [AddrWidth-1:0]   addr;
+    map_entry_t             expected;
+  } gc_unit_t;
+
+  // End of one relocation. committed is clear when the CAS failed or the unit
+  // could not be placed, and the map then stays as the host left it.
+  typedef struct packed {
+    logic [OpTagWidth-1:0] tag;
+    logic                  committed;
+  } gc_unit_done_t;
+
+  // Per-partition pacing events from the allocator, one cycle each
+  typedef struct packed {
+    logic [1:0] host_placed;   // a host unit got a location
+    logic [1:0] gc_placed;     // a GC unit got a location
+    logic [1:0] host_waiting;  // a host unit waits for debt or a superblock
+  } pace_evt_t;
+
+
+  // ---------------------------------------------------------------------------
+  // Statistics
+  // ---------------------------------------------------------------------------
+
+
+  // ---------------------------------------------------------------------------
+  // Checkpoint, power fail and mount
+  // ---------------------------------------------------------------------------
+
+
+  // ---------------------------------------------------------------------------
+  // Reconstruction and failure policy
+  // ---------------------------------------------------------------------------
+
+
+  // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
 

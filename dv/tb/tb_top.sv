@@ -226,6 +226,9 @@ module tb_top;
   longint unsigned timeout_cycles;
 
   `include "top_lib.svh"
+  `include "gc_tests.svh"
+  `include "recovery_tests.svh"
+  `include "fault_tests.svh"
   `include "top_tests.svh"
 
   initial begin

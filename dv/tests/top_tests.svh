@@ -625,6 +625,12 @@ task automatic run_test(string name);
     "throughput_r11": test_throughput_r11();
     "trim_r3_records": test_trim_r3_records();
     "update_rate": test_update_rate();
-    default: tb_error($sformatf("unknown test %s", name));
+    default: begin
+      bit found = 0;
+      run_gc_test(name, found);
+      if (!found) run_recovery_test(name, found);
+      if (!found) run_fault_test(name, found);
+      if (!found) tb_error($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

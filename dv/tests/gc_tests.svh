@@ -1,0 +1,8 @@
+// Garbage collection tests
+
+task automatic run_gc_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask
