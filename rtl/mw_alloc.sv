@@ -3,77 +3,77 @@
 module mw_alloc
   import mw_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  cfg_t                          cfg_i,
-  input  logic                          pwr_fail_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input logic pwr_fail_i,
 
-  // Host and metadata units
-  input  wr_unit_t                      wr_unit_i,
-  input  logic                          wr_unit_valid_i,
-  output logic                          wr_unit_ready_o,
-  output unit_done_t                    done_o,
-  output logic                          done_valid_o,
-  input  meta_wr_t                      meta_wr_i,
-  input  logic                          meta_wr_valid_i,
-  output logic                          meta_wr_ready_o,
-  output meta_done_t                    meta_done_o,
-  output logic                          meta_done_valid_o,
+    // Host and metadata units
+    input  wr_unit_t   wr_unit_i,
+    input  logic       wr_unit_valid_i,
+    output logic       wr_unit_ready_o,
+    output unit_done_t done_o,
+    output logic       done_valid_o,
+    input  meta_wr_t   meta_wr_i,
+    input  logic       meta_wr_valid_i,
+    output logic       meta_wr_ready_o,
+    output meta_done_t meta_done_o,
+    output logic       meta_done_valid_o,
 
-  // Superblock table, masks, journal
-  output logic                          free_req_valid_o,
-  output logic                          free_req_part_o,
-  input  logic                          free_req_ready_i,
-  input  logic                          free_rsp_valid_i,
-  input  logic [SbWidth-1:0]            free_rsp_sb_i,
-  input  logic                          free_rsp_empty_i,
-  input  logic [1:0][SbWidth:0]         free_count_i,
-  output sb_set_t                       set_o,
-  output logic                          set_valid_o,
-  input  logic                          set_ready_i,
-  output logic                          mask_req_valid_o,
-  output logic [SbWidth-1:0]            mask_req_sb_o,
-  input  logic                          mask_req_ready_i,
-  input  logic                          mask_rsp_valid_i,
-  input  logic [MaxMembers-1:0]         mask_rsp_i,
-  output jrec_t                         jrec_o,
-  output logic                          jrec_valid_o,
-  input  logic                          jrec_ready_i,
-  input  logic [JrnlSeqWidth-1:0]       jrnl_head_i,
-  input  logic [JrnlSeqWidth-1:0]       jrnl_durable_i,
+    // Superblock table, masks, journal
+    output logic                                  free_req_valid_o,
+    output logic                                  free_req_part_o,
+    input  logic                                  free_req_ready_i,
+    input  logic                                  free_rsp_valid_i,
+    input  logic    [     SbWidth-1:0]            free_rsp_sb_i,
+    input  logic                                  free_rsp_empty_i,
+    input  logic    [             1:0][SbWidth:0] free_count_i,
+    output sb_set_t                               set_o,
+    output logic                                  set_valid_o,
+    input  logic                                  set_ready_i,
+    output logic                                  mask_req_valid_o,
+    output logic    [     SbWidth-1:0]            mask_req_sb_o,
+    input  logic                                  mask_req_ready_i,
+    input  logic                                  mask_rsp_valid_i,
+    input  logic    [  MaxMembers-1:0]            mask_rsp_i,
+    output jrec_t                                 jrec_o,
+    output logic                                  jrec_valid_o,
+    input  logic                                  jrec_ready_i,
+    input  logic    [JrnlSeqWidth-1:0]            jrnl_head_i,
+    input  logic    [JrnlSeqWidth-1:0]            jrnl_durable_i,
 
-  // Programs
-  output prog_req_t                     prog_o,
-  output logic                          prog_valid_o,
-  input  logic                          prog_ready_i,
-  input  prog_done_t                    prog_done_i,
-  input  logic                          prog_done_valid_i,
-  input  slot_rd_t                      slot_rd_i,
-  input  logic                          slot_rd_valid_i,
-  output die_unit_t                     slot_rd_data_o,
+    // Programs
+    output prog_req_t  prog_o,
+    output logic       prog_valid_o,
+    input  logic       prog_ready_i,
+    input  prog_done_t prog_done_i,
+    input  logic       prog_done_valid_i,
+    input  slot_rd_t   slot_rd_i,
+    input  logic       slot_rd_valid_i,
+    output die_unit_t  slot_rd_data_o,
 
-  // Parity
-  output par_src_t                      par_src_o,
-  output logic                          par_src_valid_o,
-  input  logic                          par_src_ready_i,
-  input  logic                          par_src_done_valid_i,
-  input  logic [ProgSlotWidth-1:0]      par_src_done_slot_i,
-  output par_close_t                    par_close_o,
-  output logic                          par_close_valid_o,
-  input  logic                          par_close_ready_i,
-  input  par_close_done_t               par_close_done_i,
-  input  logic                          par_close_done_valid_i,
+    // Parity
+    output par_src_t                            par_src_o,
+    output logic                                par_src_valid_o,
+    input  logic                                par_src_ready_i,
+    input  logic                                par_src_done_valid_i,
+    input  logic            [ProgSlotWidth-1:0] par_src_done_slot_i,
+    output par_close_t                          par_close_o,
+    output logic                                par_close_valid_o,
+    input  logic                                par_close_ready_i,
+    input  par_close_done_t                     par_close_done_i,
+    input  logic                                par_close_done_valid_i,
 
-  // Map updates
-  output upd_req_t                      upd_req_o,
-  output logic                          upd_req_valid_o,
-  input  logic                          upd_req_ready_i,
-  // Relocation results are consumed with the GC streams
-  // verilator lint_off UNUSEDSIGNAL
-  input  upd_done_t                     upd_done_i,
-  input  logic                          upd_done_valid_i,
-  // verilator lint_on UNUSEDSIGNAL
-  output logic [WriteSeqWidth-1:0]      write_seq_o
+    // Map updates
+    output upd_req_t                      upd_req_o,
+    output logic                          upd_req_valid_o,
+    input  logic                          upd_req_ready_i,
+    // Relocation results are consumed with the GC streams
+    // verilator lint_off UNUSEDSIGNAL
+    input  upd_done_t                     upd_done_i,
+    input  logic                          upd_done_valid_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic      [WriteSeqWidth-1:0] write_seq_o
 );
 
   `include "mw_assert.svh"
@@ -97,8 +97,10 @@ module mw_alloc
 
   function automatic logic [MaxPlanes-1:0] planes_at(input logic [MaxMembers-1:0] mask,
                                                      input logic [KWidth-1:0] k);
-    return {mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}],
-            mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b0}]};
+    return {
+      mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}],
+      mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b0}]
+    };
   endfunction
 
   function automatic logic [MaxDies-1:0] dies_of(input logic [MaxMembers-1:0] mask);
@@ -113,46 +115,46 @@ module mw_alloc
   // Stream contexts
   // ---------------------------------------------------------------------------
 
-  logic [NumStreams-1:0]                         used_q;
-  logic [NumStreams-1:0]                         cur_valid_q;
-  logic [NumStreams-1:0][SbWidth-1:0]            cur_sb_q;
-  logic [NumStreams-1:0][MaxMembers-1:0]         cur_mask_q;
-  logic [NumStreams-1:0][PageWidth-1:0]          cur_page_q;
-  logic [NumStreams-1:0][KWidth-1:0]             cur_k_q;
-  logic [NumStreams-1:0][KWidth-1:0]             cur_last_q;
-  logic [NumStreams-1:0][ValidCountWidth-1:0]    cur_capacity_q;
-  logic [NumStreams-1:0]                         next_valid_q;
-  logic [NumStreams-1:0]                         prog_open_q;
-  logic [NumStreams-1:0][ProgSlotWidth-1:0]      prog_slot_q;
-  logic [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_q;
-  logic [NumStreams-1:0]                         acc_valid_q;
-  logic [NumStreams-1:0][AccWidth-1:0]           acc_q;
-  logic [NumStreams-1:0]                         empty_push_q;
-  logic [NumStreams-1:0]                         abandon_q;
-  logic [NumStreams-1:0][SbWidth-1:0]            abandon_sb_q;
-  logic [NumStreams-1:0]                         gate_ok;
-  logic [NumStreams-1:0]                         pad_want;
-  logic [WriteSeqWidth-1:0]                      seq_q;
-  logic [WriteSeqWidth-1:0]                      seq_d;
+  logic    [     NumStreams-1:0]                         used_q;
+  logic    [     NumStreams-1:0]                         cur_valid_q;
+  logic    [     NumStreams-1:0][           SbWidth-1:0] cur_sb_q;
+  logic    [     NumStreams-1:0][        MaxMembers-1:0] cur_mask_q;
+  logic    [     NumStreams-1:0][         PageWidth-1:0] cur_page_q;
+  logic    [     NumStreams-1:0][            KWidth-1:0] cur_k_q;
+  logic    [     NumStreams-1:0][            KWidth-1:0] cur_last_q;
+  logic    [     NumStreams-1:0][   ValidCountWidth-1:0] cur_capacity_q;
+  logic    [     NumStreams-1:0]                         next_valid_q;
+  logic    [     NumStreams-1:0]                         prog_open_q;
+  logic    [     NumStreams-1:0][     ProgSlotWidth-1:0] prog_slot_q;
+  logic    [     NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_q;
+  logic    [     NumStreams-1:0]                         acc_valid_q;
+  logic    [     NumStreams-1:0][          AccWidth-1:0] acc_q;
+  logic    [     NumStreams-1:0]                         empty_push_q;
+  logic    [     NumStreams-1:0]                         abandon_q;
+  logic    [     NumStreams-1:0][           SbWidth-1:0] abandon_sb_q;
+  logic    [     NumStreams-1:0]                         gate_ok;
+  logic    [     NumStreams-1:0]                         pad_want;
+  logic    [  WriteSeqWidth-1:0]                         seq_q;
+  logic    [  WriteSeqWidth-1:0]                         seq_d;
   // ---------------------------------------------------------------------------
   // Superblock sequencer
   // ---------------------------------------------------------------------------
 
-  logic [NumStreams-1:0]      open_want;
-  logic                       open_busy;
-  logic [StreamWidth-1:0]     open_busy_stream;
-  logic                       open_done;
-  logic [StreamWidth-1:0]     open_stream;
-  logic [SbWidth-1:0]         open_sb;
-  logic [MaxMembers-1:0]      open_mask;
-  logic [JrnlSeqWidth-1:0]    open_seq;
-  logic [ValidCountWidth-1:0] open_capacity;
-  logic [KWidth-1:0]          open_first;
-  logic [KWidth-1:0]          open_last;
-  sb_set_t                    event_set;
-  logic                       event_journal;
-  logic                       event_valid;
-  logic                       event_ready;
+  logic    [     NumStreams-1:0]                         open_want;
+  logic                                                  open_busy;
+  logic    [    StreamWidth-1:0]                         open_busy_stream;
+  logic                                                  open_done;
+  logic    [    StreamWidth-1:0]                         open_stream;
+  logic    [        SbWidth-1:0]                         open_sb;
+  logic    [     MaxMembers-1:0]                         open_mask;
+  logic    [   JrnlSeqWidth-1:0]                         open_seq;
+  logic    [ValidCountWidth-1:0]                         open_capacity;
+  logic    [         KWidth-1:0]                         open_first;
+  logic    [         KWidth-1:0]                         open_last;
+  sb_set_t                                               event_set;
+  logic                                                  event_journal;
+  logic                                                  event_valid;
+  logic                                                  event_ready;
 
   // Open the next superblock once the current one reaches its last row. The
   // metadata stream opens its next one at once, because a host open waiting for
@@ -167,95 +169,95 @@ module mw_alloc
   end
 
   mw_alloc_open u_open (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .cfg_i            (cfg_i),
-    .want_i           (open_want),
-    .busy_o           (open_busy),
-    .busy_stream_o    (open_busy_stream),
-    .done_o           (open_done),
-    .done_stream_o    (open_stream),
-    .done_sb_o        (open_sb),
-    .done_mask_o      (open_mask),
-    .done_seq_o       (open_seq),
-    .done_capacity_o  (open_capacity),
-    .done_first_o     (open_first),
-    .done_last_o      (open_last),
-    .close_i          (event_set),
-    .close_journal_i  (event_journal),
-    .close_valid_i    (event_valid),
-    .close_ready_o    (event_ready),
-    .free_req_valid_o (free_req_valid_o),
-    .free_req_part_o  (free_req_part_o),
-    .free_req_ready_i (free_req_ready_i),
-    .free_rsp_valid_i (free_rsp_valid_i),
-    .free_rsp_sb_i    (free_rsp_sb_i),
-    .free_rsp_empty_i (free_rsp_empty_i),
-    .free_count_i     (free_count_i),
-    .mask_req_valid_o (mask_req_valid_o),
-    .mask_req_sb_o    (mask_req_sb_o),
-    .mask_req_ready_i (mask_req_ready_i),
-    .mask_rsp_valid_i (mask_rsp_valid_i),
-    .mask_rsp_i       (mask_rsp_i),
-    .set_o            (set_o),
-    .set_valid_o      (set_valid_o),
-    .set_ready_i      (set_ready_i),
-    .jrec_o           (jrec_o),
-    .jrec_valid_o     (jrec_valid_o),
-    .jrec_ready_i     (jrec_ready_i),
-    .jrnl_head_i      (jrnl_head_i)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .want_i          (open_want),
+      .busy_o          (open_busy),
+      .busy_stream_o   (open_busy_stream),
+      .done_o          (open_done),
+      .done_stream_o   (open_stream),
+      .done_sb_o       (open_sb),
+      .done_mask_o     (open_mask),
+      .done_seq_o      (open_seq),
+      .done_capacity_o (open_capacity),
+      .done_first_o    (open_first),
+      .done_last_o     (open_last),
+      .close_i         (event_set),
+      .close_journal_i (event_journal),
+      .close_valid_i   (event_valid),
+      .close_ready_o   (event_ready),
+      .free_req_valid_o(free_req_valid_o),
+      .free_req_part_o (free_req_part_o),
+      .free_req_ready_i(free_req_ready_i),
+      .free_rsp_valid_i(free_rsp_valid_i),
+      .free_rsp_sb_i   (free_rsp_sb_i),
+      .free_rsp_empty_i(free_rsp_empty_i),
+      .free_count_i    (free_count_i),
+      .mask_req_valid_o(mask_req_valid_o),
+      .mask_req_sb_o   (mask_req_sb_o),
+      .mask_req_ready_i(mask_req_ready_i),
+      .mask_rsp_valid_i(mask_rsp_valid_i),
+      .mask_rsp_i      (mask_rsp_i),
+      .set_o           (set_o),
+      .set_valid_o     (set_valid_o),
+      .set_ready_i     (set_ready_i),
+      .jrec_o          (jrec_o),
+      .jrec_valid_o    (jrec_valid_o),
+      .jrec_ready_i    (jrec_ready_i),
+      .jrnl_head_i     (jrnl_head_i)
   );
 
   // ---------------------------------------------------------------------------
   // Requeue queue for units of failed programs
   // ---------------------------------------------------------------------------
 
-  unit_src_t                           rq_head;
-  logic                                rq_empty;
-  logic                                rq_push;
-  logic                                rq_pop;
-  unit_src_t                           rq_push_unit;
-  logic                                rq_full;
-  logic [$clog2(RequeueDepth + 1)-1:0] unused_rq_count;
-  logic                                rq_push_meta;
-  unit_src_t                           rq_meta_head;
-  logic                                rq_meta_empty;
-  logic                                rq_meta_pop;
-  logic                                rq_meta_full;
-  logic [$clog2(RequeueDepth + 1)-1:0] unused_rq_meta_count;
+  unit_src_t                                rq_head;
+  logic                                     rq_empty;
+  logic                                     rq_push;
+  logic                                     rq_pop;
+  unit_src_t                                rq_push_unit;
+  logic                                     rq_full;
+  logic      [$clog2(RequeueDepth + 1)-1:0] unused_rq_count;
+  logic                                     rq_push_meta;
+  unit_src_t                                rq_meta_head;
+  logic                                     rq_meta_empty;
+  logic                                     rq_meta_pop;
+  logic                                     rq_meta_full;
+  logic      [$clog2(RequeueDepth + 1)-1:0] unused_rq_meta_count;
 
   // Keep requeued metadata units in their own queue. Behind a host unit that
   // waits for the journal they would hold back the journal itself.
   assign rq_push_meta = (rq_push_unit.stream == MetaStream);
 
   mw_fifo #(
-    .T    (unit_src_t),
-    .Depth(RequeueDepth)
+      .T    (unit_src_t),
+      .Depth(RequeueDepth)
   ) u_requeue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (rq_push && !rq_push_meta),
-    .data_i (rq_push_unit),
-    .pop_i  (rq_pop),
-    .data_o (rq_head),
-    .empty_o(rq_empty),
-    .full_o (rq_full),
-    .count_o(unused_rq_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rq_push && !rq_push_meta),
+      .data_i (rq_push_unit),
+      .pop_i  (rq_pop),
+      .data_o (rq_head),
+      .empty_o(rq_empty),
+      .full_o (rq_full),
+      .count_o(unused_rq_count)
   );
 
   mw_fifo #(
-    .T    (unit_src_t),
-    .Depth(RequeueDepth)
+      .T    (unit_src_t),
+      .Depth(RequeueDepth)
   ) u_requeue_meta (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (rq_push && rq_push_meta),
-    .data_i (rq_push_unit),
-    .pop_i  (rq_meta_pop),
-    .data_o (rq_meta_head),
-    .empty_o(rq_meta_empty),
-    .full_o (rq_meta_full),
-    .count_o(unused_rq_meta_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rq_push && rq_push_meta),
+      .data_i (rq_push_unit),
+      .pop_i  (rq_meta_pop),
+      .data_o (rq_meta_head),
+      .empty_o(rq_meta_empty),
+      .full_o (rq_meta_full),
+      .count_o(unused_rq_meta_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -278,13 +280,13 @@ module mw_alloc
   // wait for the open record of its new superblock to become durable, and only
   // metadata programs make the journal durable.
   always_comb begin
-    in_valid = 1'b0;
+    in_valid  = 1'b0;
     in_source = SrcHost;
-    in_unit = '0;
+    in_unit   = '0;
     if (!rq_meta_empty) begin
-      in_valid = 1'b1;
+      in_valid  = 1'b1;
       in_source = SrcRequeueMeta;
-      in_unit = rq_meta_head;
+      in_unit   = rq_meta_head;
     end else if (meta_wr_valid_i && cfg_i.enable) begin
       in_valid = 1'b1;
       in_source = SrcMeta;
@@ -293,9 +295,9 @@ module mw_alloc
       in_unit.addr = meta_wr_i.addr;
       in_unit.oob = meta_wr_i.oob;
     end else if (!rq_empty) begin
-      in_valid = 1'b1;
+      in_valid  = 1'b1;
       in_source = SrcRequeue;
-      in_unit = rq_head;
+      in_unit   = rq_head;
     end else if (wr_unit_valid_i && cfg_i.enable && !pwr_fail_i) begin
       in_valid = 1'b1;
       in_source = SrcHost;
@@ -309,19 +311,19 @@ module mw_alloc
   end
 
   // Special actions of a stream take the intake ahead of units
-  logic                  special_valid;
-  logic [StreamWidth-1:0] special_stream;
-  logic                  special_pad;
-  logic                  special_empty;
-  logic                  special_abandon;
-  logic                  fill_write;
-  logic                  slot_avail;
-  logic                  slot_avail_host;
+  logic                     special_valid;
+  logic [  StreamWidth-1:0] special_stream;
+  logic                     special_pad;
+  logic                     special_empty;
+  logic                     special_abandon;
+  logic                     fill_write;
+  logic                     slot_avail;
+  logic                     slot_avail_host;
   logic [ProgSlotWidth-1:0] alloc_slot;
 
-  logic [NumStreams-1:0] stream_slot_ok;
-  logic [NumStreams-1:0] abandon_go;
-  logic [NumStreams-1:0] empty_go;
+  logic [   NumStreams-1:0] stream_slot_ok;
+  logic [   NumStreams-1:0] abandon_go;
+  logic [   NumStreams-1:0] empty_go;
 
   // Skip a special action that waits for a slot, so a host stream held at the
   // metadata reserve never stops metadata units
@@ -343,19 +345,19 @@ module mw_alloc
     special_abandon = 1'b0;
     for (int s = NumStreams - 1; s >= 0; s--) begin
       if (abandon_go[s]) begin
-        special_valid = 1'b1;
+        special_valid  = 1'b1;
         special_stream = StreamWidth'(s);
       end
     end
     for (int s = NumStreams - 1; s >= 0; s--) begin
       if (empty_go[s]) begin
-        special_valid = 1'b1;
+        special_valid  = 1'b1;
         special_stream = StreamWidth'(s);
       end
     end
     for (int s = NumStreams - 1; s >= 0; s--) begin
       if (pad_want[s]) begin
-        special_valid = 1'b1;
+        special_valid  = 1'b1;
         special_stream = StreamWidth'(s);
       end
     end
@@ -367,18 +369,18 @@ module mw_alloc
   end
 
   // Selected stream and its stripe position
-  logic [StreamWidth-1:0]        act_stream;
-  logic [MaxMembers-1:0]         act_mask;
-  logic [KWidth-1:0]             act_k;
-  logic [MaxPlanes-1:0]          act_planes;
+  logic [       StreamWidth-1:0] act_stream;
+  logic [        MaxMembers-1:0] act_mask;
+  logic [            KWidth-1:0] act_k;
+  logic [         MaxPlanes-1:0] act_planes;
   logic                          act_is_last;
   logic [ProgUnitCountWidth-1:0] act_total;
   logic [ProgUnitCountWidth-1:0] act_cap;
   logic [ProgUnitCountWidth-1:0] act_j;
-  logic [ProgSlotWidth-1:0]      act_slot;
-  logic [MaxDies-1:0]            act_dies_above;
-  logic [KWidth-1:0]             act_next_k;
-  logic [MaxPlanes-1:0]          act_next_planes;
+  logic [     ProgSlotWidth-1:0] act_slot;
+  logic [           MaxDies-1:0] act_dies_above;
+  logic [            KWidth-1:0] act_next_k;
+  logic [         MaxPlanes-1:0] act_next_planes;
   logic                          act_part;
   logic                          act_slot_ok;
 
@@ -428,7 +430,7 @@ module mw_alloc
                    (prog_open_q[in_unit.stream] || (in_host ? slot_avail_host : slot_avail));
     in_no_space = in_host && !cur_valid_q[in_unit.stream] && !next_valid_q[in_unit.stream] &&
                   (free_count_i[stream_part(in_unit.stream)] == '0) &&
-                  !(open_busy && (open_busy_stream == in_unit.stream));
+        !(open_busy && (open_busy_stream == in_unit.stream));
   end
 
   assign place = in_valid && !special_valid && in_can_place && !fill_write && event_ready;
@@ -449,10 +451,10 @@ module mw_alloc
 
   // Unit written at the cursor
   alloc_slot_entry_t intake_entry;
-  logic [UnitWidth-1:0]  intake_unit;
+  logic [UnitWidth-1:0] intake_unit;
   logic [PlaneWidth-1:0] intake_plane;
 
-  assign intake_unit = act_j[UnitWidth-1:0];
+  assign intake_unit  = act_j[UnitWidth-1:0];
   assign intake_plane = (act_planes == 2'b11) ? act_j[UnitWidth] : act_planes[1];
 
   always_comb begin
@@ -475,7 +477,7 @@ module mw_alloc
       if (in_host) begin
         intake_entry.unit.oob.epoch = '0;
         intake_entry.unit.oob.index = '0;
-        intake_entry.unit.oob.aux = 16'({act_part, act_stream});
+        intake_entry.unit.oob.aux   = 16'({act_part, act_stream});
       end
     end
   end
@@ -488,7 +490,7 @@ module mw_alloc
   logic    sb_end;
 
   assign row_end = prog_push && act_is_last;
-  assign sb_end = row_end && (cur_page_q[act_stream] == PageWidth'(cfg_i.pages - 1'b1));
+  assign sb_end  = row_end && (cur_page_q[act_stream] == PageWidth'(cfg_i.pages - 1'b1));
 
   always_comb begin
     intake_event = '0;
@@ -514,67 +516,67 @@ module mw_alloc
   assign event_journal = intake_event_journal;
   assign event_valid = intake_event_valid;
 
-  logic                     drain_retire_go;
-  logic [StreamWidth-1:0]   drain_stream;
-  logic [SbWidth-1:0]       drain_retire_sb;
+  logic                   drain_retire_go;
+  logic [StreamWidth-1:0] drain_stream;
+  logic [    SbWidth-1:0] drain_retire_sb;
 
   // ---------------------------------------------------------------------------
   // Stream state update
   // ---------------------------------------------------------------------------
 
-  logic dummy_close;
+  logic                   dummy_close;
   assign dummy_close = abandon && abandon_current && acc_valid_q[act_stream];
 
   mw_alloc_stream u_stream (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .pad_timeout_i      (cfg_i.pad_timeout),
-    .jrnl_durable_i     (jrnl_durable_i),
-    .in_valid_i         (in_valid),
-    .in_stream_i        (in_unit.stream),
-    .act_stream_i       (act_stream),
-    .act_slot_i         (act_slot),
-    .act_j_i            (act_j),
-    .act_is_last_i      (act_is_last),
-    .act_next_k_i       (act_next_k),
-    .act_next_planes_i  (act_next_planes),
-    .unit_write_i       (unit_write),
-    .prog_push_i        (prog_push),
-    .sb_end_i           (sb_end),
-    .abandon_i          (abandon),
-    .abandon_current_i  (abandon_current),
-    .open_done_i        (open_done),
-    .open_stream_i      (open_stream),
-    .open_sb_i          (open_sb),
-    .open_mask_i        (open_mask),
-    .open_seq_i         (open_seq),
-    .open_capacity_i    (open_capacity),
-    .open_first_i       (open_first),
-    .open_last_i        (open_last),
-    .retire_i           (drain_retire_go),
-    .retire_stream_i    (drain_stream),
-    .retire_sb_i        (drain_retire_sb),
-    .close_done_valid_i (par_close_done_valid_i),
-    .close_done_acc_i   (par_close_done_i.acc),
-    .used_o             (used_q),
-    .cur_valid_o        (cur_valid_q),
-    .cur_sb_o           (cur_sb_q),
-    .cur_mask_o         (cur_mask_q),
-    .cur_page_o         (cur_page_q),
-    .cur_k_o            (cur_k_q),
-    .cur_last_o         (cur_last_q),
-    .cur_capacity_o     (cur_capacity_q),
-    .next_valid_o       (next_valid_q),
-    .prog_open_o        (prog_open_q),
-    .prog_slot_o        (prog_slot_q),
-    .prog_count_o       (prog_count_q),
-    .acc_valid_o        (acc_valid_q),
-    .acc_o              (acc_q),
-    .empty_push_o       (empty_push_q),
-    .abandon_o          (abandon_q),
-    .abandon_sb_o       (abandon_sb_q),
-    .gate_ok_o          (gate_ok),
-    .pad_want_o         (pad_want)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pad_timeout_i     (cfg_i.pad_timeout),
+      .jrnl_durable_i    (jrnl_durable_i),
+      .in_valid_i        (in_valid),
+      .in_stream_i       (in_unit.stream),
+      .act_stream_i      (act_stream),
+      .act_slot_i        (act_slot),
+      .act_j_i           (act_j),
+      .act_is_last_i     (act_is_last),
+      .act_next_k_i      (act_next_k),
+      .act_next_planes_i (act_next_planes),
+      .unit_write_i      (unit_write),
+      .prog_push_i       (prog_push),
+      .sb_end_i          (sb_end),
+      .abandon_i         (abandon),
+      .abandon_current_i (abandon_current),
+      .open_done_i       (open_done),
+      .open_stream_i     (open_stream),
+      .open_sb_i         (open_sb),
+      .open_mask_i       (open_mask),
+      .open_seq_i        (open_seq),
+      .open_capacity_i   (open_capacity),
+      .open_first_i      (open_first),
+      .open_last_i       (open_last),
+      .retire_i          (drain_retire_go),
+      .retire_stream_i   (drain_stream),
+      .retire_sb_i       (drain_retire_sb),
+      .close_done_valid_i(par_close_done_valid_i),
+      .close_done_acc_i  (par_close_done_i.acc),
+      .used_o            (used_q),
+      .cur_valid_o       (cur_valid_q),
+      .cur_sb_o          (cur_sb_q),
+      .cur_mask_o        (cur_mask_q),
+      .cur_page_o        (cur_page_q),
+      .cur_k_o           (cur_k_q),
+      .cur_last_o        (cur_last_q),
+      .cur_capacity_o    (cur_capacity_q),
+      .next_valid_o      (next_valid_q),
+      .prog_open_o       (prog_open_q),
+      .prog_slot_o       (prog_slot_q),
+      .prog_count_o      (prog_count_q),
+      .acc_valid_o       (acc_valid_q),
+      .acc_o             (acc_q),
+      .empty_push_o      (empty_push_q),
+      .abandon_o         (abandon_q),
+      .abandon_sb_o      (abandon_sb_q),
+      .gate_ok_o         (gate_ok),
+      .pad_want_o        (pad_want)
   );
 
   // Write sequence, one per data, metadata or pad unit placed
@@ -620,71 +622,71 @@ module mw_alloc
 
   // A dummy close for an abandoned row takes a fresh slot
   assign slot_claim = (unit_write && !prog_open_q[act_stream]) || empty_push || dummy_close;
-  assign slot_push = prog_push || dummy_close;
+  assign slot_push  = prog_push || dummy_close;
   assign slot_index = dummy_close ? alloc_slot : act_slot;
 
   mw_alloc_slots u_slots (
-    .clk_i                  (clk_i),
-    .rst_ni                 (rst_ni),
-    .scratch_base_i         (cfg_i.scratch_base),
-    .cell_mode_i            (cfg_i.cell_mode),
-    .avail_o                (slot_avail),
-    .avail_host_o           (slot_avail_host),
-    .free_slot_o            (alloc_slot),
-    .claim_i                (slot_claim),
-    .push_i                 (slot_push),
-    .slot_i                 (slot_index),
-    .claim_stream_i         (act_stream),
-    .claim_acc_i            (acc_q[act_stream]),
-    .claim_parity_i         (act_is_last || dummy_close),
-    .claim_discard_i        (dummy_close),
-    .claim_k_i              (act_k),
-    .claim_planes_i         (act_planes),
-    .claim_block_i          (cur_sb_q[act_stream]),
-    .claim_page_i           (cur_page_q[act_stream]),
-    .place_i                (place),
-    .place_slot_i           (act_slot),
-    .place_count_i          (act_j + 1'b1),
-    .unit_write_i           (unit_write),
-    .unit_addr_i            ({act_slot, act_j[ProgUnitIdxWidth-1:0]}),
-    .unit_entry_i           (intake_entry),
-    .fill_write_o           (fill_write),
-    .fail_i                 (abandon && abandon_current && prog_open_q[act_stream]),
-    .fail_slot_i            (prog_slot_q[act_stream]),
-    .prog_o                 (prog_o),
-    .prog_valid_o           (prog_valid_o),
-    .prog_ready_i           (prog_ready_i),
-    .prog_done_i            (prog_done_i),
-    .prog_done_valid_i      (prog_done_valid_i),
-    .slot_rd_i              (slot_rd_i),
-    .slot_rd_valid_i        (slot_rd_valid_i),
-    .slot_rd_data_o         (slot_rd_data_o),
-    .par_src_o              (par_src_o),
-    .par_src_valid_o        (par_src_valid_o),
-    .par_src_ready_i        (par_src_ready_i),
-    .par_src_done_valid_i   (par_src_done_valid_i),
-    .par_src_done_slot_i    (par_src_done_slot_i),
-    .par_close_o            (par_close_o),
-    .par_close_valid_o      (par_close_valid_o),
-    .par_close_ready_i      (par_close_ready_i),
-    .par_close_done_i       (par_close_done_i),
-    .par_close_done_valid_i (par_close_done_valid_i),
-    .abandon_i              (abandon_q),
-    .retire_o               (drain_retire_go),
-    .retire_stream_o        (drain_stream),
-    .retire_sb_o            (drain_retire_sb),
-    .rq_push_o              (rq_push),
-    .rq_stream_o            (rq_push_unit.stream),
-    .rq_tag_o               (rq_push_unit.tag),
-    .rq_addr_o              (rq_push_unit.addr),
-    .rq_oob_o               (rq_push_unit.oob),
-    .rq_full_i              (rq_full),
-    .rq_meta_full_i         (rq_meta_full),
-    .upd_req_o              (upd_req_o),
-    .upd_req_valid_o        (upd_req_valid_o),
-    .upd_req_ready_i        (upd_req_ready_i),
-    .meta_done_o            (meta_done_o),
-    .meta_done_valid_o      (meta_done_valid_o)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .scratch_base_i        (cfg_i.scratch_base),
+      .cell_mode_i           (cfg_i.cell_mode),
+      .avail_o               (slot_avail),
+      .avail_host_o          (slot_avail_host),
+      .free_slot_o           (alloc_slot),
+      .claim_i               (slot_claim),
+      .push_i                (slot_push),
+      .slot_i                (slot_index),
+      .claim_stream_i        (act_stream),
+      .claim_acc_i           (acc_q[act_stream]),
+      .claim_parity_i        (act_is_last || dummy_close),
+      .claim_discard_i       (dummy_close),
+      .claim_k_i             (act_k),
+      .claim_planes_i        (act_planes),
+      .claim_block_i         (cur_sb_q[act_stream]),
+      .claim_page_i          (cur_page_q[act_stream]),
+      .place_i               (place),
+      .place_slot_i          (act_slot),
+      .place_count_i         (act_j + 1'b1),
+      .unit_write_i          (unit_write),
+      .unit_addr_i           ({act_slot, act_j[ProgUnitIdxWidth-1:0]}),
+      .unit_entry_i          (intake_entry),
+      .fill_write_o          (fill_write),
+      .fail_i                (abandon && abandon_current && prog_open_q[act_stream]),
+      .fail_slot_i           (prog_slot_q[act_stream]),
+      .prog_o                (prog_o),
+      .prog_valid_o          (prog_valid_o),
+      .prog_ready_i          (prog_ready_i),
+      .prog_done_i           (prog_done_i),
+      .prog_done_valid_i     (prog_done_valid_i),
+      .slot_rd_i             (slot_rd_i),
+      .slot_rd_valid_i       (slot_rd_valid_i),
+      .slot_rd_data_o        (slot_rd_data_o),
+      .par_src_o             (par_src_o),
+      .par_src_valid_o       (par_src_valid_o),
+      .par_src_ready_i       (par_src_ready_i),
+      .par_src_done_valid_i  (par_src_done_valid_i),
+      .par_src_done_slot_i   (par_src_done_slot_i),
+      .par_close_o           (par_close_o),
+      .par_close_valid_o     (par_close_valid_o),
+      .par_close_ready_i     (par_close_ready_i),
+      .par_close_done_i      (par_close_done_i),
+      .par_close_done_valid_i(par_close_done_valid_i),
+      .abandon_i             (abandon_q),
+      .retire_o              (drain_retire_go),
+      .retire_stream_o       (drain_stream),
+      .retire_sb_o           (drain_retire_sb),
+      .rq_push_o             (rq_push),
+      .rq_stream_o           (rq_push_unit.stream),
+      .rq_tag_o              (rq_push_unit.tag),
+      .rq_addr_o             (rq_push_unit.addr),
+      .rq_oob_o              (rq_push_unit.oob),
+      .rq_full_i             (rq_full),
+      .rq_meta_full_i        (rq_meta_full),
+      .upd_req_o             (upd_req_o),
+      .upd_req_valid_o       (upd_req_valid_o),
+      .upd_req_ready_i       (upd_req_ready_i),
+      .meta_done_o           (meta_done_o),
+      .meta_done_valid_o     (meta_done_valid_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -699,9 +701,9 @@ module mw_alloc
   `MW_COVER(c_no_space, in_consume && !place)
 
   // Stripe order: a stream's programs in one superblock advance in (page, die program) order
-  logic [NumStreams-1:0][SbWidth-1:0]              last_push_sb_q;
-  logic [NumStreams-1:0][PageWidth+KWidth-1:0]     last_push_pos_q;
-  logic [NumStreams-1:0]                           last_push_valid_q;
+  logic [NumStreams-1:0][         SbWidth-1:0] last_push_sb_q;
+  logic [NumStreams-1:0][PageWidth+KWidth-1:0] last_push_pos_q;
+  logic [NumStreams-1:0]                       last_push_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -715,8 +717,8 @@ module mw_alloc
     end
   end
 
-  `MW_ASSERT(a_stripe_order, (prog_push && last_push_valid_q[act_stream] &&
-                              (last_push_sb_q[act_stream] == cur_sb_q[act_stream])) |->
-                             ({cur_page_q[act_stream], act_k} > last_push_pos_q[act_stream]))
+  `MW_ASSERT(
+      a_stripe_order,
+      (prog_push && last_push_valid_q[act_stream] && (last_push_sb_q[act_stream] == cur_sb_q[act_stream])) |-> ({cur_page_q[act_stream], act_k} > last_push_pos_q[act_stream]))
 
 endmodule

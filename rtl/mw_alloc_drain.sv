@@ -3,59 +3,59 @@
 module mw_alloc_drain
   import mw_pkg::*;
 #(
-  localparam int unsigned KWidth = DieIdWidth,
-  localparam int unsigned SlotUnitWidth = ProgSlotWidth + ProgUnitIdxWidth
+    localparam int unsigned KWidth = DieIdWidth,
+    localparam int unsigned SlotUnitWidth = ProgSlotWidth + ProgUnitIdxWidth
 ) (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Slot table
-  input  logic [NumProgSlots-1:0]                     own_i,
-  input  logic [NumProgSlots-1:0]                     free_i,
-  input  logic [NumProgSlots-1:0]                     done_i,
-  input  logic [NumProgSlots-1:0]                     src_done_i,
-  input  logic [NumProgSlots-1:0]                     busy_i,
-  input  logic [NumProgSlots-1:0]                     fail_i,
-  input  logic [NumProgSlots-1:0]                     retire_i,
-  input  logic [NumProgSlots-1:0][ProgUnitCountWidth-1:0] ndata_i,
-  input  logic [NumProgSlots-1:0][StreamWidth-1:0]    stream_i,
-  input  logic [NumProgSlots-1:0][BlockWidth-1:0]     block_i,
-  input  logic [NumProgSlots-1:0][PageWidth-1:0]      page_i,
-  input  logic [NumProgSlots-1:0][KWidth-1:0]         k_i,
-  output logic                                        pick_o,
-  output logic [ProgSlotWidth-1:0]                    pick_slot_o,
-  output logic                                        free_o,
-  output logic [ProgSlotWidth-1:0]                    free_slot_o,
+    // Slot table
+    input  logic [ NumProgSlots-1:0]                         own_i,
+    input  logic [ NumProgSlots-1:0]                         free_i,
+    input  logic [ NumProgSlots-1:0]                         done_i,
+    input  logic [ NumProgSlots-1:0]                         src_done_i,
+    input  logic [ NumProgSlots-1:0]                         busy_i,
+    input  logic [ NumProgSlots-1:0]                         fail_i,
+    input  logic [ NumProgSlots-1:0]                         retire_i,
+    input  logic [ NumProgSlots-1:0][ProgUnitCountWidth-1:0] ndata_i,
+    input  logic [ NumProgSlots-1:0][       StreamWidth-1:0] stream_i,
+    input  logic [ NumProgSlots-1:0][        BlockWidth-1:0] block_i,
+    input  logic [ NumProgSlots-1:0][         PageWidth-1:0] page_i,
+    input  logic [ NumProgSlots-1:0][            KWidth-1:0] k_i,
+    output logic                                             pick_o,
+    output logic [ProgSlotWidth-1:0]                         pick_slot_o,
+    output logic                                             free_o,
+    output logic [ProgSlotWidth-1:0]                         free_slot_o,
 
-  // Superblock retirement through the stream
-  input  logic [NumStreams-1:0]                       abandon_i,
-  input  logic                                        retire_grant_i,
-  output logic                                        retire_o,
-  output logic [StreamWidth-1:0]                      retire_stream_o,
-  output logic [SbWidth-1:0]                          retire_sb_o,
+    // Superblock retirement through the stream
+    input  logic [ NumStreams-1:0] abandon_i,
+    input  logic                   retire_grant_i,
+    output logic                   retire_o,
+    output logic [StreamWidth-1:0] retire_stream_o,
+    output logic [    SbWidth-1:0] retire_sb_o,
 
-  // Unit RAM read
-  output logic                                        read_o,
-  input  logic                                        read_grant_i,
-  output logic [SlotUnitWidth-1:0]                    read_addr_o,
-  input  die_unit_t                                   read_unit_i,
-  input  logic [OpTagWidth-1:0]                       read_tag_i,
+    // Unit RAM read
+    output logic                          read_o,
+    input  logic                          read_grant_i,
+    output logic      [SlotUnitWidth-1:0] read_addr_o,
+    input  die_unit_t                     read_unit_i,
+    input  logic      [   OpTagWidth-1:0] read_tag_i,
 
-  // Requeue of the units of a failed program
-  input  logic                                        rq_grant_i,
-  output logic                                        rq_push_o,
-  output logic [StreamWidth-1:0]                      rq_stream_o,
-  output logic [OpTagWidth-1:0]                       rq_tag_o,
-  output logic [AddrWidth-1:0]                        rq_addr_o,
-  output oob_t                                        rq_oob_o,
-  input  logic                                        rq_full_i,
+    // Requeue of the units of a failed program
+    input  logic                   rq_grant_i,
+    output logic                   rq_push_o,
+    output logic [StreamWidth-1:0] rq_stream_o,
+    output logic [ OpTagWidth-1:0] rq_tag_o,
+    output logic [  AddrWidth-1:0] rq_addr_o,
+    output oob_t                   rq_oob_o,
+    input  logic                   rq_full_i,
 
-  // Completions
-  output upd_req_t                                    upd_req_o,
-  output logic                                        upd_req_valid_o,
-  input  logic                                        upd_req_ready_i,
-  output meta_done_t                                  meta_done_o,
-  output logic                                        meta_done_valid_o
+    // Completions
+    output upd_req_t   upd_req_o,
+    output logic       upd_req_valid_o,
+    input  logic       upd_req_ready_i,
+    output meta_done_t meta_done_o,
+    output logic       meta_done_valid_o
 );
 
   `include "mw_assert.svh"
@@ -66,21 +66,21 @@ module mw_alloc_drain
     DrainRun
   } drain_state_e;
 
-  drain_state_e                  state_q;
-  logic [ProgSlotWidth-1:0]      slot_q;
-  logic [ProgUnitCountWidth-1:0] j_q;
-  logic                          inflight_q;
-  logic [NumProgSlots-1:0]       ready;
-  logic                          out_valid_q;
-  die_unit_t                     out_unit_q;
-  logic [OpTagWidth-1:0]         out_tag_q;
-  logic                          out_fail_q;
-  logic                          out_done;
-  logic                          out_host;
-  upd_req_t                      upd_q;
-  logic                          upd_valid_q;
-  meta_done_t                    meta_done_q;
-  logic                          meta_done_valid_q;
+  drain_state_e                          state_q;
+  logic         [     ProgSlotWidth-1:0] slot_q;
+  logic         [ProgUnitCountWidth-1:0] j_q;
+  logic                                  inflight_q;
+  logic         [      NumProgSlots-1:0] ready;
+  logic                                  out_valid_q;
+  die_unit_t                             out_unit_q;
+  logic         [        OpTagWidth-1:0] out_tag_q;
+  logic                                  out_fail_q;
+  logic                                  out_done;
+  logic                                  out_host;
+  upd_req_t                              upd_q;
+  logic                                  upd_valid_q;
+  meta_done_t                            meta_done_q;
+  logic                                  meta_done_valid_q;
 
   // Pick an own slot whose program and parity reads have both finished
   always_comb begin
@@ -210,8 +210,8 @@ module mw_alloc_drain
   `MW_ASSERT_HANDSHAKE(a_upd_hs, upd_req_valid_o, upd_req_ready_i, upd_req_o)
   `MW_ASSERT(a_free_allocated, free_o |-> !free_i[slot_q])
   `MW_ASSERT(a_run_owned, (state_q != DrainIdle) |-> busy_i[slot_q])
-  `MW_ASSERT(a_upd_kept, (upd_req_valid_o && !upd_req_ready_i) |-> !(out_done && out_host &&
-                                                                     !out_fail_q))
+  `MW_ASSERT(a_upd_kept,
+             (upd_req_valid_o && !upd_req_ready_i) |-> !(out_done && out_host && !out_fail_q))
   `MW_ASSERT_KNOWN(a_upd_valid_known, upd_req_valid_o)
 
 endmodule

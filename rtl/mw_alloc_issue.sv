@@ -3,58 +3,58 @@
 module mw_alloc_issue
   import mw_pkg::*;
 #(
-  localparam int unsigned KWidth = DieIdWidth,
-  localparam int unsigned SlotUnitWidth = ProgSlotWidth + ProgUnitIdxWidth
+    localparam int unsigned KWidth = DieIdWidth,
+    localparam int unsigned SlotUnitWidth = ProgSlotWidth + ProgUnitIdxWidth
 ) (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
-  input  logic [AddrWidth-1:0]                        scratch_base_i,
-  input  cell_mode_e                                  cell_mode_i,
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic       [AddrWidth-1:0] scratch_base_i,
+    input cell_mode_e                 cell_mode_i,
 
-  // Assembled programs in stripe order
-  input  logic                                        push_i,
-  input  logic [ProgSlotWidth-1:0]                    push_slot_i,
+    // Assembled programs in stripe order
+    input logic                     push_i,
+    input logic [ProgSlotWidth-1:0] push_slot_i,
 
-  // Slot table
-  input  logic [NumProgSlots-1:0][ProgUnitCountWidth-1:0] ndata_i,
-  input  logic [NumProgSlots-1:0]                     parity_i,
-  input  logic [NumProgSlots-1:0]                     discard_i,
-  input  logic [NumProgSlots-1:0][AccWidth-1:0]       acc_i,
-  input  logic [NumProgSlots-1:0][KWidth-1:0]         k_i,
-  input  logic [NumProgSlots-1:0][MaxPlanes-1:0]      planes_i,
-  input  logic [NumProgSlots-1:0][BlockWidth-1:0]     block_i,
-  input  logic [NumProgSlots-1:0][PageWidth-1:0]      page_i,
-  output logic                                        nosrc_o,
-  output logic [ProgSlotWidth-1:0]                    nosrc_slot_o,
-  output logic                                        discard_o,
-  output logic [ProgSlotWidth-1:0]                    discard_slot_o,
+    // Slot table
+    input  logic [ NumProgSlots-1:0][ProgUnitCountWidth-1:0] ndata_i,
+    input  logic [ NumProgSlots-1:0]                         parity_i,
+    input  logic [ NumProgSlots-1:0]                         discard_i,
+    input  logic [ NumProgSlots-1:0][          AccWidth-1:0] acc_i,
+    input  logic [ NumProgSlots-1:0][            KWidth-1:0] k_i,
+    input  logic [ NumProgSlots-1:0][         MaxPlanes-1:0] planes_i,
+    input  logic [ NumProgSlots-1:0][        BlockWidth-1:0] block_i,
+    input  logic [ NumProgSlots-1:0][         PageWidth-1:0] page_i,
+    output logic                                             nosrc_o,
+    output logic [ProgSlotWidth-1:0]                         nosrc_slot_o,
+    output logic                                             discard_o,
+    output logic [ProgSlotWidth-1:0]                         discard_slot_o,
 
-  // Unit RAM read and parity writes
-  output logic                                        read_o,
-  output logic [SlotUnitWidth-1:0]                    read_addr_o,
-  input  logic                                        read_grant_i,
-  // The parity position is the unit index, so the plane of a source is not needed
-  // verilator lint_off UNUSEDSIGNAL
-  input  die_unit_t                                   read_unit_i,
-  // verilator lint_on UNUSEDSIGNAL
-  output logic                                        fill_write_o,
-  output logic [SlotUnitWidth-1:0]                    fill_addr_o,
-  output die_unit_t                                   fill_unit_o,
+    // Unit RAM read and parity writes
+    output logic                          read_o,
+    output logic      [SlotUnitWidth-1:0] read_addr_o,
+    input  logic                          read_grant_i,
+    // The parity position is the unit index, so the plane of a source is not needed
+    // verilator lint_off UNUSEDSIGNAL
+    input  die_unit_t                     read_unit_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                          fill_write_o,
+    output logic      [SlotUnitWidth-1:0] fill_addr_o,
+    output die_unit_t                     fill_unit_o,
 
-  // Parity unit
-  output par_src_t                                    par_src_o,
-  output logic                                        par_src_valid_o,
-  input  logic                                        par_src_ready_i,
-  output par_close_t                                  par_close_o,
-  output logic                                        par_close_valid_o,
-  input  logic                                        par_close_ready_i,
-  input  par_close_done_t                             close_done_i,
-  input  logic                                        close_done_valid_i,
+    // Parity unit
+    output par_src_t        par_src_o,
+    output logic            par_src_valid_o,
+    input  logic            par_src_ready_i,
+    output par_close_t      par_close_o,
+    output logic            par_close_valid_o,
+    input  logic            par_close_ready_i,
+    input  par_close_done_t close_done_i,
+    input  logic            close_done_valid_i,
 
-  // Die scheduler
-  output prog_req_t                                   prog_o,
-  output logic                                        prog_valid_o,
-  input  logic                                        prog_ready_i
+    // Die scheduler
+    output prog_req_t prog_o,
+    output logic      prog_valid_o,
+    input  logic      prog_ready_i
 );
 
   `include "mw_assert.svh"
@@ -73,19 +73,19 @@ module mw_alloc_issue
   // Program queues: assembled programs, then programs ready for the die scheduler
   // ---------------------------------------------------------------------------
 
-  logic [NumProgSlots-1:0][ProgSlotWidth-1:0] issue_mem_q;
-  logic [ProgSlotWidth-1:0] issue_wr_q;
-  logic [ProgSlotWidth-1:0] issue_rd_q;
-  logic [CountWidth-1:0]    issue_count_q;
-  logic                     issue_pop;
+  logic [ NumProgSlots-1:0][ProgSlotWidth-1:0] issue_mem_q;
+  logic [ProgSlotWidth-1:0]                    issue_wr_q;
+  logic [ProgSlotWidth-1:0]                    issue_rd_q;
+  logic [   CountWidth-1:0]                    issue_count_q;
+  logic                                        issue_pop;
 
-  logic [NumProgSlots-1:0][ProgSlotWidth-1:0] ready_mem_q;
-  logic [ProgSlotWidth-1:0] ready_wr_q;
-  logic [ProgSlotWidth-1:0] ready_rd_q;
-  logic [CountWidth-1:0]    ready_count_q;
-  logic                     ready_push;
-  logic [ProgSlotWidth-1:0] ready_push_slot;
-  logic                     ready_pop;
+  logic [ NumProgSlots-1:0][ProgSlotWidth-1:0] ready_mem_q;
+  logic [ProgSlotWidth-1:0]                    ready_wr_q;
+  logic [ProgSlotWidth-1:0]                    ready_rd_q;
+  logic [   CountWidth-1:0]                    ready_count_q;
+  logic                                        ready_push;
+  logic [ProgSlotWidth-1:0]                    ready_push_slot;
+  logic                                        ready_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,12 +118,12 @@ module mw_alloc_issue
   end
 
   // Program request register
-  prog_req_t                prog_q;
-  logic                     prog_valid_q;
-  logic [ProgSlotWidth-1:0] ready_head;
+  prog_req_t                     prog_q;
+  logic                          prog_valid_q;
+  logic      [ProgSlotWidth-1:0] ready_head;
 
   assign ready_head = ready_mem_q[ready_rd_q];
-  assign ready_pop = (ready_count_q != '0) && (!prog_valid_q || prog_ready_i);
+  assign ready_pop  = (ready_count_q != '0) && (!prog_valid_q || prog_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,14 +131,14 @@ module mw_alloc_issue
       prog_q       <= '0;
     end else begin
       if (ready_pop) begin
-        prog_valid_q      <= 1'b1;
-        prog_q.slot       <= ready_head;
-        prog_q.ch         <= k_i[ready_head][ChWidth-1:0];
-        prog_q.die        <= k_i[ready_head][KWidth-1:ChWidth];
+        prog_valid_q <= 1'b1;
+        prog_q.slot <= ready_head;
+        prog_q.ch <= k_i[ready_head][ChWidth-1:0];
+        prog_q.die <= k_i[ready_head][KWidth-1:ChWidth];
         prog_q.plane_mask <= planes_i[ready_head];
-        prog_q.block      <= block_i[ready_head];
-        prog_q.page       <= page_i[ready_head];
-        prog_q.cell_mode  <= cell_mode_i;
+        prog_q.block <= block_i[ready_head];
+        prog_q.page <= page_i[ready_head];
+        prog_q.cell_mode <= cell_mode_i;
         prog_q.count      <= (planes_i[ready_head] == 2'b11) ?
                              ProgUnitCountWidth'(UnitsPerProgram) :
                              ProgUnitCountWidth'(UnitsPerPlanePage);
@@ -155,16 +155,16 @@ module mw_alloc_issue
   // Issue engine: parity sources, row close, program queue
   // ---------------------------------------------------------------------------
 
-  issue_state_e                  issue_state_q;
-  logic [ProgSlotWidth-1:0]      issue_slot_q;
-  logic [ProgUnitCountWidth-1:0] issue_j_q;
-  logic                          issue_inflight_q;
-  logic                          issue_last_q;
-  logic                          issue_ready_push;
-  par_src_t                      par_src_q;
-  logic                          par_src_valid_q;
-  logic                          fill_push;
-  logic                          sources_sent;
+  issue_state_e                          issue_state_q;
+  logic         [     ProgSlotWidth-1:0] issue_slot_q;
+  logic         [ProgUnitCountWidth-1:0] issue_j_q;
+  logic                                  issue_inflight_q;
+  logic                                  issue_last_q;
+  logic                                  issue_ready_push;
+  par_src_t                              par_src_q;
+  logic                                  par_src_valid_q;
+  logic                                  fill_push;
+  logic                                  sources_sent;
 
   assign issue_pop = (issue_state_q == IssueIdle) && (issue_count_q != '0);
   assign read_o = (issue_state_q == IssueSrc) && (issue_j_q != ndata_i[issue_slot_q]) &&
@@ -239,10 +239,10 @@ module mw_alloc_issue
   // ---------------------------------------------------------------------------
 
   logic                         fill_valid_q;
-  logic [ProgSlotWidth-1:0]     fill_slot_q;
+  logic [    ProgSlotWidth-1:0] fill_slot_q;
   oob_t [UnitsPerPlanePage-1:0] fill_oob_q;
-  logic [UnitWidth:0]           fill_u_q;
-  logic [MaxPlanes-1:0]         fill_planes;
+  logic [          UnitWidth:0] fill_u_q;
+  logic [        MaxPlanes-1:0] fill_planes;
 
   assign discard_o = close_done_valid_i && discard_i[close_done_i.slot];
   assign discard_slot_o = close_done_i.slot;
@@ -296,7 +296,8 @@ module mw_alloc_issue
   `MW_ASSERT(a_issue_room, push_i |-> (issue_count_q != CountWidth'(NumProgSlots)))
   `MW_ASSERT(a_ready_room, ready_push |-> (ready_count_q != CountWidth'(NumProgSlots)))
   `MW_ASSERT(a_fill_single, close_done_valid_i |-> !fill_valid_q)
-  `MW_ASSERT(a_close_done_acc, close_done_valid_i |-> (close_done_i.acc == acc_i[close_done_i.slot]))
+  `MW_ASSERT(a_close_done_acc,
+             close_done_valid_i |-> (close_done_i.acc == acc_i[close_done_i.slot]))
   `MW_ASSERT(a_src_in_row, par_src_valid_o |-> !discard_i[par_src_o.slot])
 
 endmodule

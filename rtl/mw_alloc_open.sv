@@ -3,58 +3,58 @@
 module mw_alloc_open
   import mw_pkg::*;
 #(
-  localparam int unsigned KWidth = DieIdWidth
+    localparam int unsigned KWidth = DieIdWidth
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  // Reads the enable, page count, GC reserve and metadata range
-  // verilator lint_off UNUSEDSIGNAL
-  input  cfg_t                      cfg_i,
-  // verilator lint_on UNUSEDSIGNAL
+    input logic clk_i,
+    input logic rst_ni,
+    // Reads the enable, page count, GC reserve and metadata range
+    // verilator lint_off UNUSEDSIGNAL
+    input cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Open requests and results
-  input  logic [NumStreams-1:0]     want_i,
-  output logic                      busy_o,
-  output logic [StreamWidth-1:0]    busy_stream_o,
-  output logic                      done_o,
-  output logic [StreamWidth-1:0]    done_stream_o,
-  output logic [SbWidth-1:0]        done_sb_o,
-  output logic [MaxMembers-1:0]     done_mask_o,
-  output logic [JrnlSeqWidth-1:0]   done_seq_o,
-  output logic [ValidCountWidth-1:0] done_capacity_o,
-  output logic [KWidth-1:0]         done_first_o,
-  output logic [KWidth-1:0]         done_last_o,
+    // Open requests and results
+    input  logic [     NumStreams-1:0] want_i,
+    output logic                       busy_o,
+    output logic [    StreamWidth-1:0] busy_stream_o,
+    output logic                       done_o,
+    output logic [    StreamWidth-1:0] done_stream_o,
+    output logic [        SbWidth-1:0] done_sb_o,
+    output logic [     MaxMembers-1:0] done_mask_o,
+    output logic [   JrnlSeqWidth-1:0] done_seq_o,
+    output logic [ValidCountWidth-1:0] done_capacity_o,
+    output logic [         KWidth-1:0] done_first_o,
+    output logic [         KWidth-1:0] done_last_o,
 
-  // Close and retire events
-  input  sb_set_t                   close_i,
-  input  logic                      close_journal_i,
-  input  logic                      close_valid_i,
-  output logic                      close_ready_o,
+    // Close and retire events
+    input  sb_set_t close_i,
+    input  logic    close_journal_i,
+    input  logic    close_valid_i,
+    output logic    close_ready_o,
 
-  // Free lists
-  output logic                      free_req_valid_o,
-  output logic                      free_req_part_o,
-  input  logic                      free_req_ready_i,
-  input  logic                      free_rsp_valid_i,
-  input  logic [SbWidth-1:0]        free_rsp_sb_i,
-  input  logic                      free_rsp_empty_i,
-  input  logic [1:0][SbWidth:0]     free_count_i,
+    // Free lists
+    output logic                          free_req_valid_o,
+    output logic                          free_req_part_o,
+    input  logic                          free_req_ready_i,
+    input  logic                          free_rsp_valid_i,
+    input  logic [SbWidth-1:0]            free_rsp_sb_i,
+    input  logic                          free_rsp_empty_i,
+    input  logic [        1:0][SbWidth:0] free_count_i,
 
-  // Member masks
-  output logic                      mask_req_valid_o,
-  output logic [SbWidth-1:0]        mask_req_sb_o,
-  input  logic                      mask_req_ready_i,
-  input  logic                      mask_rsp_valid_i,
-  input  logic [MaxMembers-1:0]     mask_rsp_i,
+    // Member masks
+    output logic                  mask_req_valid_o,
+    output logic [   SbWidth-1:0] mask_req_sb_o,
+    input  logic                  mask_req_ready_i,
+    input  logic                  mask_rsp_valid_i,
+    input  logic [MaxMembers-1:0] mask_rsp_i,
 
-  // Superblock table and journal
-  output sb_set_t                   set_o,
-  output logic                      set_valid_o,
-  input  logic                      set_ready_i,
-  output jrec_t                     jrec_o,
-  output logic                      jrec_valid_o,
-  input  logic                      jrec_ready_i,
-  input  logic [JrnlSeqWidth-1:0]   jrnl_head_i
+    // Superblock table and journal
+    output sb_set_t                    set_o,
+    output logic                       set_valid_o,
+    input  logic                       set_ready_i,
+    output jrec_t                      jrec_o,
+    output logic                       jrec_valid_o,
+    input  logic                       jrec_ready_i,
+    input  logic    [JrnlSeqWidth-1:0] jrnl_head_i
 );
 
   `include "mw_assert.svh"
@@ -78,30 +78,30 @@ module mw_alloc_open
     CloseJrec
   } open_state_e;
 
-  open_state_e                 state_q;
-  logic [StreamWidth-1:0]      stream_q;
-  logic                        part_q;
-  logic [SbWidth-1:0]          sb_q;
-  logic [MaxMembers-1:0]       mask_q;
-  logic [CountWidth-1:0]       members_q;
-  logic [ValidCountWidth-1:0]  capacity;
-  logic [JrnlSeqWidth-1:0]     seq_q;
-  logic [SbWidth-1:0]          meta_next_q;
-  logic                        meta_started_q;
-  logic                        meta_spent_q;
+  open_state_e                       state_q;
+  logic        [    StreamWidth-1:0] stream_q;
+  logic                              part_q;
+  logic        [        SbWidth-1:0] sb_q;
+  logic        [     MaxMembers-1:0] mask_q;
+  logic        [     CountWidth-1:0] members_q;
+  logic        [ValidCountWidth-1:0] capacity;
+  logic        [   JrnlSeqWidth-1:0] seq_q;
+  logic        [        SbWidth-1:0] meta_next_q;
+  logic                              meta_started_q;
+  logic                              meta_spent_q;
 
   // ---------------------------------------------------------------------------
   // Close event queue
   // ---------------------------------------------------------------------------
 
-  sb_set_t [CloseDepth-1:0]     close_mem_q;
-  logic [CloseDepth-1:0]        close_journal_q;
-  logic [ClosePtrWidth-1:0]     close_wr_q;
-  logic [ClosePtrWidth-1:0]     close_rd_q;
-  logic [ClosePtrWidth:0]       close_count_q;
-  logic                         close_push;
-  logic                         close_pop;
-  sb_set_t                      close_head;
+  sb_set_t     [     CloseDepth-1:0] close_mem_q;
+  logic        [     CloseDepth-1:0] close_journal_q;
+  logic        [  ClosePtrWidth-1:0] close_wr_q;
+  logic        [  ClosePtrWidth-1:0] close_rd_q;
+  logic        [    ClosePtrWidth:0] close_count_q;
+  logic                              close_push;
+  logic                              close_pop;
+  sb_set_t                           close_head;
 
   assign close_ready_o = (close_count_q != (ClosePtrWidth + 1)'(CloseDepth));
   assign close_push = close_valid_i && close_ready_o;
@@ -118,7 +118,7 @@ module mw_alloc_open
   // Stream selection
   // ---------------------------------------------------------------------------
 
-  logic [NumStreams-1:0]  eligible;
+  logic [ NumStreams-1:0] eligible;
   logic                   pick_valid;
   logic [StreamWidth-1:0] pick;
 
@@ -128,8 +128,7 @@ module mw_alloc_open
       if (StreamWidth'(s) == MetaStream) begin
         eligible[s] = want_i[s] && !meta_spent_q;
       end else begin
-        eligible[s] = want_i[s] &&
-                      (free_count_i[s / 3] > {1'b0, cfg_i.gc_reserve});
+        eligible[s] = want_i[s] && (free_count_i[s/3] > {1'b0, cfg_i.gc_reserve});
       end
     end
     pick_valid = 1'b0;
@@ -146,9 +145,9 @@ module mw_alloc_open
   // Stripe extent of the mask
   // ---------------------------------------------------------------------------
 
-  logic [MaxDies-1:0]  die_good;
-  logic [KWidth-1:0]   first_k;
-  logic [KWidth-1:0]   last_k;
+  logic [MaxDies-1:0] die_good;
+  logic [KWidth-1:0] first_k;
+  logic [KWidth-1:0] last_k;
   logic [CountWidth-1:0] members;
 
   // Die program k = {die, ch}; member index = {ch, die, plane}
@@ -162,7 +161,7 @@ module mw_alloc_open
                     mask_q[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}];
     end
     first_k = '0;
-    last_k = '0;
+    last_k  = '0;
     for (int k = MaxDies - 1; k >= 0; k--) begin
       if (die_good[k]) begin
         first_k = KWidth'(k);
@@ -179,7 +178,7 @@ module mw_alloc_open
   // Sequencer
   // ---------------------------------------------------------------------------
 
-  logic [SbWidth-1:0]    meta_sb;
+  logic [   SbWidth-1:0] meta_sb;
   logic [CountWidth-1:0] meta_min;
   logic                  meta_skip;
 
@@ -326,12 +325,12 @@ module mw_alloc_open
     set_valid_o = 1'b0;
     jrec_valid_o = 1'b0;
     if (state_q == OpenSet && stream_q != MetaStream) begin
-      set_valid_o     = 1'b1;
-      set_o.sb        = sb_q;
-      set_o.state     = SbOpen;
-      set_o.part      = part_q;
-      set_o.owner     = stream_q;
-      set_o.capacity  = capacity;
+      set_valid_o    = 1'b1;
+      set_o.sb       = sb_q;
+      set_o.state    = SbOpen;
+      set_o.part     = part_q;
+      set_o.owner    = stream_q;
+      set_o.capacity = capacity;
     end else if (state_q == CloseSet) begin
       set_valid_o = 1'b1;
       set_o       = close_head;
@@ -368,7 +367,8 @@ module mw_alloc_open
   `MW_ASSERT(a_free_rsp_expected, free_rsp_valid_i |-> (state_q == OpenPopRsp))
   `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (state_q == OpenMaskRsp))
   `MW_ASSERT(a_two_members, (state_q == OpenSet) |-> (members_q >= CountWidth'(2)))
-  `MW_ASSERT(a_meta_in_range, ((state_q == OpenMaskReq) && (stream_q == MetaStream)) |->
-                              ((sb_q >= cfg_i.meta_sb_first) && (sb_q <= cfg_i.meta_sb_last)))
+  `MW_ASSERT(
+      a_meta_in_range,
+      ((state_q == OpenMaskReq) && (stream_q == MetaStream)) |-> ((sb_q >= cfg_i.meta_sb_first) && (sb_q <= cfg_i.meta_sb_last)))
 
 endmodule

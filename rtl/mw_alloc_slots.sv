@@ -3,88 +3,88 @@
 module mw_alloc_slots
   import mw_pkg::*;
 #(
-  localparam int unsigned KWidth = DieIdWidth,
-  localparam int unsigned SlotUnitWidth = ProgSlotWidth + ProgUnitIdxWidth
+    localparam int unsigned KWidth = DieIdWidth,
+    localparam int unsigned SlotUnitWidth = ProgSlotWidth + ProgUnitIdxWidth
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic [AddrWidth-1:0]          scratch_base_i,
-  input  cell_mode_e                    cell_mode_i,
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic       [AddrWidth-1:0] scratch_base_i,
+    input cell_mode_e                 cell_mode_i,
 
-  // Free slot
-  output logic                          avail_o,
-  output logic                          avail_host_o,
-  output logic [ProgSlotWidth-1:0]      free_slot_o,
+    // Free slot
+    output logic                     avail_o,
+    output logic                     avail_host_o,
+    output logic [ProgSlotWidth-1:0] free_slot_o,
 
-  // Claim a slot for a program or push it to issue
-  input  logic                          claim_i,
-  input  logic                          push_i,
-  input  logic [ProgSlotWidth-1:0]      slot_i,
-  input  logic [StreamWidth-1:0]        claim_stream_i,
-  input  logic [AccWidth-1:0]           claim_acc_i,
-  input  logic                          claim_parity_i,
-  input  logic                          claim_discard_i,
-  input  logic [KWidth-1:0]             claim_k_i,
-  input  logic [MaxPlanes-1:0]          claim_planes_i,
-  input  logic [BlockWidth-1:0]         claim_block_i,
-  input  logic [PageWidth-1:0]          claim_page_i,
+    // Claim a slot for a program or push it to issue
+    input logic                     claim_i,
+    input logic                     push_i,
+    input logic [ProgSlotWidth-1:0] slot_i,
+    input logic [  StreamWidth-1:0] claim_stream_i,
+    input logic [     AccWidth-1:0] claim_acc_i,
+    input logic                     claim_parity_i,
+    input logic                     claim_discard_i,
+    input logic [       KWidth-1:0] claim_k_i,
+    input logic [    MaxPlanes-1:0] claim_planes_i,
+    input logic [   BlockWidth-1:0] claim_block_i,
+    input logic [    PageWidth-1:0] claim_page_i,
 
-  // Units placed by the intake
-  input  logic                          place_i,
-  input  logic [ProgSlotWidth-1:0]      place_slot_i,
-  input  logic [ProgUnitCountWidth-1:0] place_count_i,
-  input  logic                          unit_write_i,
-  input  logic [SlotUnitWidth-1:0]      unit_addr_i,
-  input  alloc_slot_entry_t             unit_entry_i,
-  output logic                          fill_write_o,
+    // Units placed by the intake
+    input  logic                                       place_i,
+    input  logic              [     ProgSlotWidth-1:0] place_slot_i,
+    input  logic              [ProgUnitCountWidth-1:0] place_count_i,
+    input  logic                                       unit_write_i,
+    input  logic              [     SlotUnitWidth-1:0] unit_addr_i,
+    input  alloc_slot_entry_t                          unit_entry_i,
+    output logic                                       fill_write_o,
 
-  // Program still assembling when its superblock is abandoned
-  input  logic                          fail_i,
-  input  logic [ProgSlotWidth-1:0]      fail_slot_i,
+    // Program still assembling when its superblock is abandoned
+    input logic                     fail_i,
+    input logic [ProgSlotWidth-1:0] fail_slot_i,
 
-  // Die scheduler
-  output prog_req_t                     prog_o,
-  output logic                          prog_valid_o,
-  input  logic                          prog_ready_i,
-  input  prog_done_t                    prog_done_i,
-  input  logic                          prog_done_valid_i,
-  input  slot_rd_t                      slot_rd_i,
-  input  logic                          slot_rd_valid_i,
-  output die_unit_t                     slot_rd_data_o,
+    // Die scheduler
+    output prog_req_t  prog_o,
+    output logic       prog_valid_o,
+    input  logic       prog_ready_i,
+    input  prog_done_t prog_done_i,
+    input  logic       prog_done_valid_i,
+    input  slot_rd_t   slot_rd_i,
+    input  logic       slot_rd_valid_i,
+    output die_unit_t  slot_rd_data_o,
 
-  // Parity unit
-  output par_src_t                      par_src_o,
-  output logic                          par_src_valid_o,
-  input  logic                          par_src_ready_i,
-  input  logic                          par_src_done_valid_i,
-  input  logic [ProgSlotWidth-1:0]      par_src_done_slot_i,
-  output par_close_t                    par_close_o,
-  output logic                          par_close_valid_o,
-  input  logic                          par_close_ready_i,
-  input  par_close_done_t               par_close_done_i,
-  input  logic                          par_close_done_valid_i,
+    // Parity unit
+    output par_src_t                            par_src_o,
+    output logic                                par_src_valid_o,
+    input  logic                                par_src_ready_i,
+    input  logic                                par_src_done_valid_i,
+    input  logic            [ProgSlotWidth-1:0] par_src_done_slot_i,
+    output par_close_t                          par_close_o,
+    output logic                                par_close_valid_o,
+    input  logic                                par_close_ready_i,
+    input  par_close_done_t                     par_close_done_i,
+    input  logic                                par_close_done_valid_i,
 
-  // Superblock retirement through the stream
-  input  logic [NumStreams-1:0]         abandon_i,
-  output logic                          retire_o,
-  output logic [StreamWidth-1:0]        retire_stream_o,
-  output logic [SbWidth-1:0]            retire_sb_o,
+    // Superblock retirement through the stream
+    input  logic [ NumStreams-1:0] abandon_i,
+    output logic                   retire_o,
+    output logic [StreamWidth-1:0] retire_stream_o,
+    output logic [    SbWidth-1:0] retire_sb_o,
 
-  // Requeue of the units of a failed program
-  output logic                          rq_push_o,
-  output logic [StreamWidth-1:0]        rq_stream_o,
-  output logic [OpTagWidth-1:0]         rq_tag_o,
-  output logic [AddrWidth-1:0]          rq_addr_o,
-  output oob_t                          rq_oob_o,
-  input  logic                          rq_full_i,
-  input  logic                          rq_meta_full_i,
+    // Requeue of the units of a failed program
+    output logic                   rq_push_o,
+    output logic [StreamWidth-1:0] rq_stream_o,
+    output logic [ OpTagWidth-1:0] rq_tag_o,
+    output logic [  AddrWidth-1:0] rq_addr_o,
+    output oob_t                   rq_oob_o,
+    input  logic                   rq_full_i,
+    input  logic                   rq_meta_full_i,
 
-  // Completions
-  output upd_req_t                      upd_req_o,
-  output logic                          upd_req_valid_o,
-  input  logic                          upd_req_ready_i,
-  output meta_done_t                    meta_done_o,
-  output logic                          meta_done_valid_o
+    // Completions
+    output upd_req_t   upd_req_o,
+    output logic       upd_req_valid_o,
+    input  logic       upd_req_ready_i,
+    output meta_done_t meta_done_o,
+    output logic       meta_done_valid_o
 );
 
   `include "mw_assert.svh"
@@ -98,23 +98,23 @@ module mw_alloc_slots
   // Slot table and free set
   // ---------------------------------------------------------------------------
 
-  logic [NumProgSlots-1:0]                        slot_free_q;
-  logic [NumProgSlots-1:0][StreamWidth-1:0]       st_stream_q;
-  logic [NumProgSlots-1:0][AccWidth-1:0]          st_acc_q;
-  logic [NumProgSlots-1:0]                        st_parity_q;
-  logic [NumProgSlots-1:0]                        st_discard_q;
-  logic [NumProgSlots-1:0][ProgUnitCountWidth-1:0] st_ndata_q;
-  logic [NumProgSlots-1:0][KWidth-1:0]            st_k_q;
-  logic [NumProgSlots-1:0][MaxPlanes-1:0]         st_planes_q;
-  logic [NumProgSlots-1:0][BlockWidth-1:0]        st_block_q;
-  logic [NumProgSlots-1:0][PageWidth-1:0]         st_page_q;
-  logic [NumProgSlots-1:0]                        st_done_q;
-  logic [NumProgSlots-1:0]                        st_fail_q;
-  logic [NumProgSlots-1:0]                        st_retire_q;
-  logic [NumProgSlots-1:0]                        st_src_done_q;
-  logic [NumProgSlots-1:0]                        st_busy_q;
-  logic [FreeCountWidth-1:0]                      free_count_q;
-  logic [NumProgSlots-1:0]                        meta_own;
+  logic [  NumProgSlots-1:0]                         slot_free_q;
+  logic [  NumProgSlots-1:0][       StreamWidth-1:0] st_stream_q;
+  logic [  NumProgSlots-1:0][          AccWidth-1:0] st_acc_q;
+  logic [  NumProgSlots-1:0]                         st_parity_q;
+  logic [  NumProgSlots-1:0]                         st_discard_q;
+  logic [  NumProgSlots-1:0][ProgUnitCountWidth-1:0] st_ndata_q;
+  logic [  NumProgSlots-1:0][            KWidth-1:0] st_k_q;
+  logic [  NumProgSlots-1:0][         MaxPlanes-1:0] st_planes_q;
+  logic [  NumProgSlots-1:0][        BlockWidth-1:0] st_block_q;
+  logic [  NumProgSlots-1:0][         PageWidth-1:0] st_page_q;
+  logic [  NumProgSlots-1:0]                         st_done_q;
+  logic [  NumProgSlots-1:0]                         st_fail_q;
+  logic [  NumProgSlots-1:0]                         st_retire_q;
+  logic [  NumProgSlots-1:0]                         st_src_done_q;
+  logic [  NumProgSlots-1:0]                         st_busy_q;
+  logic [FreeCountWidth-1:0]                         free_count_q;
+  logic [  NumProgSlots-1:0]                         meta_own;
 
   // Host streams leave the last two free slots to the metadata stream, whose
   // completions must never wait for host map updates
@@ -133,91 +133,91 @@ module mw_alloc_slots
   // Unit RAMs
   // ---------------------------------------------------------------------------
 
-  logic                     ram_we;
-  logic [SlotUnitWidth-1:0] ram_waddr;
-  alloc_slot_entry_t        ram_wdata;
-  logic                     ram_re;
-  logic [SlotUnitWidth-1:0] ram_raddr;
-  alloc_slot_entry_t        ram_rdata;
+  logic                                  ram_we;
+  logic              [SlotUnitWidth-1:0] ram_waddr;
+  alloc_slot_entry_t                     ram_wdata;
+  logic                                  ram_re;
+  logic              [SlotUnitWidth-1:0] ram_raddr;
+  alloc_slot_entry_t                     ram_rdata;
 
   // The die scheduler owns the read port of one copy, the engines share the other
   mw_ram_1r1w #(
-    .Depth (SlotUnits),
-    .Width ($bits(die_unit_t))
+      .Depth(SlotUnits),
+      .Width($bits(die_unit_t))
   ) u_die_ram (
-    .clk_i   (clk_i),
-    .we_i    (ram_we),
-    .waddr_i (ram_waddr),
-    .wdata_i (ram_wdata.unit),
-    .re_i    (slot_rd_valid_i),
-    .raddr_i ({slot_rd_i.slot, slot_rd_i.index}),
-    .rdata_o (slot_rd_data_o)
+      .clk_i  (clk_i),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata.unit),
+      .re_i   (slot_rd_valid_i),
+      .raddr_i({slot_rd_i.slot, slot_rd_i.index}),
+      .rdata_o(slot_rd_data_o)
   );
 
   mw_ram_1r1w #(
-    .Depth (SlotUnits),
-    .Width ($bits(alloc_slot_entry_t))
+      .Depth(SlotUnits),
+      .Width($bits(alloc_slot_entry_t))
   ) u_unit_ram (
-    .clk_i   (clk_i),
-    .we_i    (ram_we),
-    .waddr_i (ram_waddr),
-    .wdata_i (ram_wdata),
-    .re_i    (ram_re),
-    .raddr_i (ram_raddr),
-    .rdata_o (ram_rdata)
+      .clk_i  (clk_i),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
   );
 
   // ---------------------------------------------------------------------------
   // Program issue and parity fill
   // ---------------------------------------------------------------------------
 
-  logic                     issue_read;
-  logic [SlotUnitWidth-1:0] issue_read_addr;
-  logic                     issue_grant;
-  logic                     nosrc;
-  logic [ProgSlotWidth-1:0] nosrc_slot;
-  logic                     fill_discard;
-  logic [ProgSlotWidth-1:0] fill_discard_slot;
-  logic [SlotUnitWidth-1:0] fill_addr;
-  die_unit_t                fill_unit;
+  logic                          issue_read;
+  logic      [SlotUnitWidth-1:0] issue_read_addr;
+  logic                          issue_grant;
+  logic                          nosrc;
+  logic      [ProgSlotWidth-1:0] nosrc_slot;
+  logic                          fill_discard;
+  logic      [ProgSlotWidth-1:0] fill_discard_slot;
+  logic      [SlotUnitWidth-1:0] fill_addr;
+  die_unit_t                     fill_unit;
 
   mw_alloc_issue u_issue (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .scratch_base_i     (scratch_base_i),
-    .cell_mode_i        (cell_mode_i),
-    .push_i             (push_i),
-    .push_slot_i        (slot_i),
-    .ndata_i            (st_ndata_q),
-    .parity_i           (st_parity_q),
-    .discard_i          (st_discard_q),
-    .acc_i              (st_acc_q),
-    .k_i                (st_k_q),
-    .planes_i           (st_planes_q),
-    .block_i            (st_block_q),
-    .page_i             (st_page_q),
-    .nosrc_o            (nosrc),
-    .nosrc_slot_o       (nosrc_slot),
-    .discard_o          (fill_discard),
-    .discard_slot_o     (fill_discard_slot),
-    .read_o             (issue_read),
-    .read_addr_o        (issue_read_addr),
-    .read_grant_i       (issue_grant),
-    .read_unit_i        (ram_rdata.unit),
-    .fill_write_o       (fill_write_o),
-    .fill_addr_o        (fill_addr),
-    .fill_unit_o        (fill_unit),
-    .par_src_o          (par_src_o),
-    .par_src_valid_o    (par_src_valid_o),
-    .par_src_ready_i    (par_src_ready_i),
-    .par_close_o        (par_close_o),
-    .par_close_valid_o  (par_close_valid_o),
-    .par_close_ready_i  (par_close_ready_i),
-    .close_done_i       (par_close_done_i),
-    .close_done_valid_i (par_close_done_valid_i),
-    .prog_o             (prog_o),
-    .prog_valid_o       (prog_valid_o),
-    .prog_ready_i       (prog_ready_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .scratch_base_i    (scratch_base_i),
+      .cell_mode_i       (cell_mode_i),
+      .push_i            (push_i),
+      .push_slot_i       (slot_i),
+      .ndata_i           (st_ndata_q),
+      .parity_i          (st_parity_q),
+      .discard_i         (st_discard_q),
+      .acc_i             (st_acc_q),
+      .k_i               (st_k_q),
+      .planes_i          (st_planes_q),
+      .block_i           (st_block_q),
+      .page_i            (st_page_q),
+      .nosrc_o           (nosrc),
+      .nosrc_slot_o      (nosrc_slot),
+      .discard_o         (fill_discard),
+      .discard_slot_o    (fill_discard_slot),
+      .read_o            (issue_read),
+      .read_addr_o       (issue_read_addr),
+      .read_grant_i      (issue_grant),
+      .read_unit_i       (ram_rdata.unit),
+      .fill_write_o      (fill_write_o),
+      .fill_addr_o       (fill_addr),
+      .fill_unit_o       (fill_unit),
+      .par_src_o         (par_src_o),
+      .par_src_valid_o   (par_src_valid_o),
+      .par_src_ready_i   (par_src_ready_i),
+      .par_close_o       (par_close_o),
+      .par_close_valid_o (par_close_valid_o),
+      .par_close_ready_i (par_close_ready_i),
+      .close_done_i      (par_close_done_i),
+      .close_done_valid_i(par_close_done_valid_i),
+      .prog_o            (prog_o),
+      .prog_valid_o      (prog_valid_o),
+      .prog_ready_i      (prog_ready_i)
   );
 
   // Unit RAM write port: parity fill first, then the intake
@@ -240,43 +240,43 @@ module mw_alloc_slots
   // One engine drains metadata programs, the other host programs. The metadata
   // engine wins the read port, the requeue and the retire path, so a map update
   // held back by the host side never delays a metadata completion.
-  logic                     meta_read;
-  logic [SlotUnitWidth-1:0] meta_read_addr;
-  logic                     meta_pick;
-  logic [ProgSlotWidth-1:0] meta_pick_slot;
-  logic                     meta_free;
-  logic [ProgSlotWidth-1:0] meta_free_slot;
-  logic                     meta_retire;
-  logic [StreamWidth-1:0]   meta_retire_stream;
-  logic [SbWidth-1:0]       meta_retire_sb;
-  logic                     meta_rq_push;
-  logic [StreamWidth-1:0]   meta_rq_stream;
-  logic [OpTagWidth-1:0]    meta_rq_tag;
-  logic [AddrWidth-1:0]     meta_rq_addr;
-  oob_t                     meta_rq_oob;
-  upd_req_t                 meta_upd;
-  logic                     meta_upd_valid;
-  meta_done_t               meta_meta_done;
-  logic                     meta_meta_done_valid;
+  logic                           meta_read;
+  logic       [SlotUnitWidth-1:0] meta_read_addr;
+  logic                           meta_pick;
+  logic       [ProgSlotWidth-1:0] meta_pick_slot;
+  logic                           meta_free;
+  logic       [ProgSlotWidth-1:0] meta_free_slot;
+  logic                           meta_retire;
+  logic       [  StreamWidth-1:0] meta_retire_stream;
+  logic       [      SbWidth-1:0] meta_retire_sb;
+  logic                           meta_rq_push;
+  logic       [  StreamWidth-1:0] meta_rq_stream;
+  logic       [   OpTagWidth-1:0] meta_rq_tag;
+  logic       [    AddrWidth-1:0] meta_rq_addr;
+  oob_t                           meta_rq_oob;
+  upd_req_t                       meta_upd;
+  logic                           meta_upd_valid;
+  meta_done_t                     meta_meta_done;
+  logic                           meta_meta_done_valid;
 
-  logic                     host_read;
-  logic [SlotUnitWidth-1:0] host_read_addr;
-  logic                     host_pick;
-  logic [ProgSlotWidth-1:0] host_pick_slot;
-  logic                     host_free;
-  logic [ProgSlotWidth-1:0] host_free_slot;
-  logic                     host_retire;
-  logic [StreamWidth-1:0]   host_retire_stream;
-  logic [SbWidth-1:0]       host_retire_sb;
-  logic                     host_rq_push;
-  logic [StreamWidth-1:0]   host_rq_stream;
-  logic [OpTagWidth-1:0]    host_rq_tag;
-  logic [AddrWidth-1:0]     host_rq_addr;
-  oob_t                     host_rq_oob;
-  upd_req_t                 host_upd;
-  logic                     host_upd_valid;
-  meta_done_t               host_meta_done;
-  logic                     host_meta_done_valid;
+  logic                           host_read;
+  logic       [SlotUnitWidth-1:0] host_read_addr;
+  logic                           host_pick;
+  logic       [ProgSlotWidth-1:0] host_pick_slot;
+  logic                           host_free;
+  logic       [ProgSlotWidth-1:0] host_free_slot;
+  logic                           host_retire;
+  logic       [  StreamWidth-1:0] host_retire_stream;
+  logic       [      SbWidth-1:0] host_retire_sb;
+  logic                           host_rq_push;
+  logic       [  StreamWidth-1:0] host_rq_stream;
+  logic       [   OpTagWidth-1:0] host_rq_tag;
+  logic       [    AddrWidth-1:0] host_rq_addr;
+  oob_t                           host_rq_oob;
+  upd_req_t                       host_upd;
+  logic                           host_upd_valid;
+  meta_done_t                     host_meta_done;
+  logic                           host_meta_done_valid;
 
   always_comb begin
     for (int i = 0; i < NumProgSlots; i++) begin
@@ -285,89 +285,89 @@ module mw_alloc_slots
   end
 
   mw_alloc_drain u_meta_drain (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .own_i             (meta_own),
-    .free_i            (slot_free_q),
-    .done_i            (st_done_q),
-    .src_done_i        (st_src_done_q),
-    .busy_i            (st_busy_q),
-    .fail_i            (st_fail_q),
-    .retire_i          (st_retire_q),
-    .ndata_i           (st_ndata_q),
-    .stream_i          (st_stream_q),
-    .block_i           (st_block_q),
-    .page_i            (st_page_q),
-    .k_i               (st_k_q),
-    .pick_o            (meta_pick),
-    .pick_slot_o       (meta_pick_slot),
-    .free_o            (meta_free),
-    .free_slot_o       (meta_free_slot),
-    .abandon_i         (abandon_i),
-    .retire_grant_i    (1'b1),
-    .retire_o          (meta_retire),
-    .retire_stream_o   (meta_retire_stream),
-    .retire_sb_o       (meta_retire_sb),
-    .read_o            (meta_read),
-    .read_grant_i      (1'b1),
-    .read_addr_o       (meta_read_addr),
-    .read_unit_i       (ram_rdata.unit),
-    .read_tag_i        (ram_rdata.tag),
-    .rq_grant_i        (1'b1),
-    .rq_push_o         (meta_rq_push),
-    .rq_stream_o       (meta_rq_stream),
-    .rq_tag_o          (meta_rq_tag),
-    .rq_addr_o         (meta_rq_addr),
-    .rq_oob_o          (meta_rq_oob),
-    .rq_full_i         (rq_meta_full_i),
-    .upd_req_o         (meta_upd),
-    .upd_req_valid_o   (meta_upd_valid),
-    .upd_req_ready_i   (upd_req_ready_i),
-    .meta_done_o       (meta_meta_done),
-    .meta_done_valid_o (meta_meta_done_valid)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .own_i            (meta_own),
+      .free_i           (slot_free_q),
+      .done_i           (st_done_q),
+      .src_done_i       (st_src_done_q),
+      .busy_i           (st_busy_q),
+      .fail_i           (st_fail_q),
+      .retire_i         (st_retire_q),
+      .ndata_i          (st_ndata_q),
+      .stream_i         (st_stream_q),
+      .block_i          (st_block_q),
+      .page_i           (st_page_q),
+      .k_i              (st_k_q),
+      .pick_o           (meta_pick),
+      .pick_slot_o      (meta_pick_slot),
+      .free_o           (meta_free),
+      .free_slot_o      (meta_free_slot),
+      .abandon_i        (abandon_i),
+      .retire_grant_i   (1'b1),
+      .retire_o         (meta_retire),
+      .retire_stream_o  (meta_retire_stream),
+      .retire_sb_o      (meta_retire_sb),
+      .read_o           (meta_read),
+      .read_grant_i     (1'b1),
+      .read_addr_o      (meta_read_addr),
+      .read_unit_i      (ram_rdata.unit),
+      .read_tag_i       (ram_rdata.tag),
+      .rq_grant_i       (1'b1),
+      .rq_push_o        (meta_rq_push),
+      .rq_stream_o      (meta_rq_stream),
+      .rq_tag_o         (meta_rq_tag),
+      .rq_addr_o        (meta_rq_addr),
+      .rq_oob_o         (meta_rq_oob),
+      .rq_full_i        (rq_meta_full_i),
+      .upd_req_o        (meta_upd),
+      .upd_req_valid_o  (meta_upd_valid),
+      .upd_req_ready_i  (upd_req_ready_i),
+      .meta_done_o      (meta_meta_done),
+      .meta_done_valid_o(meta_meta_done_valid)
   );
 
   mw_alloc_drain u_host_drain (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .own_i             (~meta_own),
-    .free_i            (slot_free_q),
-    .done_i            (st_done_q),
-    .src_done_i        (st_src_done_q),
-    .busy_i            (st_busy_q),
-    .fail_i            (st_fail_q),
-    .retire_i          (st_retire_q),
-    .ndata_i           (st_ndata_q),
-    .stream_i          (st_stream_q),
-    .block_i           (st_block_q),
-    .page_i            (st_page_q),
-    .k_i               (st_k_q),
-    .pick_o            (host_pick),
-    .pick_slot_o       (host_pick_slot),
-    .free_o            (host_free),
-    .free_slot_o       (host_free_slot),
-    .abandon_i         (abandon_i),
-    .retire_grant_i    (!meta_retire),
-    .retire_o          (host_retire),
-    .retire_stream_o   (host_retire_stream),
-    .retire_sb_o       (host_retire_sb),
-    .read_o            (host_read),
-    .read_grant_i      (!meta_read),
-    .read_addr_o       (host_read_addr),
-    .read_unit_i       (ram_rdata.unit),
-    .read_tag_i        (ram_rdata.tag),
-    .rq_grant_i        (!meta_rq_push),
-    .rq_push_o         (host_rq_push),
-    .rq_stream_o       (host_rq_stream),
-    .rq_tag_o          (host_rq_tag),
-    .rq_addr_o         (host_rq_addr),
-    .rq_oob_o          (host_rq_oob),
-    .rq_full_i         (rq_full_i),
-    .upd_req_o         (host_upd),
-    .upd_req_valid_o   (host_upd_valid),
-    .upd_req_ready_i   (upd_req_ready_i),
-    .meta_done_o       (host_meta_done),
-    .meta_done_valid_o (host_meta_done_valid)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .own_i            (~meta_own),
+      .free_i           (slot_free_q),
+      .done_i           (st_done_q),
+      .src_done_i       (st_src_done_q),
+      .busy_i           (st_busy_q),
+      .fail_i           (st_fail_q),
+      .retire_i         (st_retire_q),
+      .ndata_i          (st_ndata_q),
+      .stream_i         (st_stream_q),
+      .block_i          (st_block_q),
+      .page_i           (st_page_q),
+      .k_i              (st_k_q),
+      .pick_o           (host_pick),
+      .pick_slot_o      (host_pick_slot),
+      .free_o           (host_free),
+      .free_slot_o      (host_free_slot),
+      .abandon_i        (abandon_i),
+      .retire_grant_i   (!meta_retire),
+      .retire_o         (host_retire),
+      .retire_stream_o  (host_retire_stream),
+      .retire_sb_o      (host_retire_sb),
+      .read_o           (host_read),
+      .read_grant_i     (!meta_read),
+      .read_addr_o      (host_read_addr),
+      .read_unit_i      (ram_rdata.unit),
+      .read_tag_i       (ram_rdata.tag),
+      .rq_grant_i       (!meta_rq_push),
+      .rq_push_o        (host_rq_push),
+      .rq_stream_o      (host_rq_stream),
+      .rq_tag_o         (host_rq_tag),
+      .rq_addr_o        (host_rq_addr),
+      .rq_oob_o         (host_rq_oob),
+      .rq_full_i        (rq_full_i),
+      .upd_req_o        (host_upd),
+      .upd_req_valid_o  (host_upd_valid),
+      .upd_req_ready_i  (upd_req_ready_i),
+      .meta_done_o      (host_meta_done),
+      .meta_done_valid_o(host_meta_done_valid)
   );
 
   // Merge the engines: each slot holds units of one kind only
@@ -481,8 +481,9 @@ module mw_alloc_slots
 
   `MW_ASSERT(a_slot_alloc_free, claim_i |-> slot_free_q[slot_i])
   `MW_ASSERT(a_free_count, free_count_q == FreeCountWidth'($countones(slot_free_q)))
-  `MW_ASSERT(a_meta_reserve, (claim_i && (claim_stream_i != MetaStream)) |->
-                             (free_count_q > FreeCountWidth'(MetaReserve)))
+  `MW_ASSERT(
+      a_meta_reserve,
+      (claim_i && (claim_stream_i != MetaStream)) |-> (free_count_q > FreeCountWidth'(MetaReserve)))
   `MW_ASSERT(a_meta_no_update, !meta_upd_valid)
   `MW_ASSERT(a_host_no_meta_done, !host_meta_done_valid)
   `MW_ASSERT(a_free_distinct, !(meta_free && host_free && (meta_free_slot == host_free_slot)))

@@ -3,65 +3,65 @@
 module mw_alloc_stream
   import mw_pkg::*;
 #(
-  localparam int unsigned KWidth = DieIdWidth
+    localparam int unsigned KWidth = DieIdWidth
 ) (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
-  input  logic [15:0]                                 pad_timeout_i,
-  input  logic [JrnlSeqWidth-1:0]                     jrnl_durable_i,
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic [            15:0] pad_timeout_i,
+    input logic [JrnlSeqWidth-1:0] jrnl_durable_i,
 
-  // Intake action on one stream
-  input  logic                                        in_valid_i,
-  input  logic [StreamWidth-1:0]                      in_stream_i,
-  input  logic [StreamWidth-1:0]                      act_stream_i,
-  input  logic [ProgSlotWidth-1:0]                    act_slot_i,
-  input  logic [ProgUnitCountWidth-1:0]               act_j_i,
-  input  logic                                        act_is_last_i,
-  input  logic [KWidth-1:0]                           act_next_k_i,
-  input  logic [MaxPlanes-1:0]                        act_next_planes_i,
-  input  logic                                        unit_write_i,
-  input  logic                                        prog_push_i,
-  input  logic                                        sb_end_i,
-  input  logic                                        abandon_i,
-  input  logic                                        abandon_current_i,
+    // Intake action on one stream
+    input logic                          in_valid_i,
+    input logic [       StreamWidth-1:0] in_stream_i,
+    input logic [       StreamWidth-1:0] act_stream_i,
+    input logic [     ProgSlotWidth-1:0] act_slot_i,
+    input logic [ProgUnitCountWidth-1:0] act_j_i,
+    input logic                          act_is_last_i,
+    input logic [            KWidth-1:0] act_next_k_i,
+    input logic [         MaxPlanes-1:0] act_next_planes_i,
+    input logic                          unit_write_i,
+    input logic                          prog_push_i,
+    input logic                          sb_end_i,
+    input logic                          abandon_i,
+    input logic                          abandon_current_i,
 
-  // Opened superblock
-  input  logic                                        open_done_i,
-  input  logic [StreamWidth-1:0]                      open_stream_i,
-  input  logic [SbWidth-1:0]                          open_sb_i,
-  input  logic [MaxMembers-1:0]                       open_mask_i,
-  input  logic [JrnlSeqWidth-1:0]                     open_seq_i,
-  input  logic [ValidCountWidth-1:0]                  open_capacity_i,
-  input  logic [KWidth-1:0]                           open_first_i,
-  input  logic [KWidth-1:0]                           open_last_i,
+    // Opened superblock
+    input logic                       open_done_i,
+    input logic [    StreamWidth-1:0] open_stream_i,
+    input logic [        SbWidth-1:0] open_sb_i,
+    input logic [     MaxMembers-1:0] open_mask_i,
+    input logic [   JrnlSeqWidth-1:0] open_seq_i,
+    input logic [ValidCountWidth-1:0] open_capacity_i,
+    input logic [         KWidth-1:0] open_first_i,
+    input logic [         KWidth-1:0] open_last_i,
 
-  // Failed program and drained accumulator
-  input  logic                                        retire_i,
-  input  logic [StreamWidth-1:0]                      retire_stream_i,
-  input  logic [SbWidth-1:0]                          retire_sb_i,
-  input  logic                                        close_done_valid_i,
-  input  logic [AccWidth-1:0]                         close_done_acc_i,
+    // Failed program and drained accumulator
+    input logic                   retire_i,
+    input logic [StreamWidth-1:0] retire_stream_i,
+    input logic [    SbWidth-1:0] retire_sb_i,
+    input logic                   close_done_valid_i,
+    input logic [   AccWidth-1:0] close_done_acc_i,
 
-  // Stream state
-  output logic [NumStreams-1:0]                       used_o,
-  output logic [NumStreams-1:0]                       cur_valid_o,
-  output logic [NumStreams-1:0][SbWidth-1:0]          cur_sb_o,
-  output logic [NumStreams-1:0][MaxMembers-1:0]       cur_mask_o,
-  output logic [NumStreams-1:0][PageWidth-1:0]        cur_page_o,
-  output logic [NumStreams-1:0][KWidth-1:0]           cur_k_o,
-  output logic [NumStreams-1:0][KWidth-1:0]           cur_last_o,
-  output logic [NumStreams-1:0][ValidCountWidth-1:0]  cur_capacity_o,
-  output logic [NumStreams-1:0]                       next_valid_o,
-  output logic [NumStreams-1:0]                       prog_open_o,
-  output logic [NumStreams-1:0][ProgSlotWidth-1:0]    prog_slot_o,
-  output logic [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_o,
-  output logic [NumStreams-1:0]                       acc_valid_o,
-  output logic [NumStreams-1:0][AccWidth-1:0]         acc_o,
-  output logic [NumStreams-1:0]                       empty_push_o,
-  output logic [NumStreams-1:0]                       abandon_o,
-  output logic [NumStreams-1:0][SbWidth-1:0]          abandon_sb_o,
-  output logic [NumStreams-1:0]                       gate_ok_o,
-  output logic [NumStreams-1:0]                       pad_want_o
+    // Stream state
+    output logic [NumStreams-1:0]                         used_o,
+    output logic [NumStreams-1:0]                         cur_valid_o,
+    output logic [NumStreams-1:0][           SbWidth-1:0] cur_sb_o,
+    output logic [NumStreams-1:0][        MaxMembers-1:0] cur_mask_o,
+    output logic [NumStreams-1:0][         PageWidth-1:0] cur_page_o,
+    output logic [NumStreams-1:0][            KWidth-1:0] cur_k_o,
+    output logic [NumStreams-1:0][            KWidth-1:0] cur_last_o,
+    output logic [NumStreams-1:0][   ValidCountWidth-1:0] cur_capacity_o,
+    output logic [NumStreams-1:0]                         next_valid_o,
+    output logic [NumStreams-1:0]                         prog_open_o,
+    output logic [NumStreams-1:0][     ProgSlotWidth-1:0] prog_slot_o,
+    output logic [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_o,
+    output logic [NumStreams-1:0]                         acc_valid_o,
+    output logic [NumStreams-1:0][          AccWidth-1:0] acc_o,
+    output logic [NumStreams-1:0]                         empty_push_o,
+    output logic [NumStreams-1:0]                         abandon_o,
+    output logic [NumStreams-1:0][           SbWidth-1:0] abandon_sb_o,
+    output logic [NumStreams-1:0]                         gate_ok_o,
+    output logic [NumStreams-1:0]                         pad_want_o
 );
 
   `include "mw_assert.svh"
@@ -72,39 +72,39 @@ module mw_alloc_stream
   // Stream registers
   // ---------------------------------------------------------------------------
 
-  logic [NumStreams-1:0]                       used_q, used_d;
-  logic [NumStreams-1:0]                       cur_valid_q, cur_valid_d;
-  logic [NumStreams-1:0][SbWidth-1:0]          cur_sb_q, cur_sb_d;
-  logic [NumStreams-1:0][MaxMembers-1:0]       cur_mask_q, cur_mask_d;
-  logic [NumStreams-1:0][PageWidth-1:0]        cur_page_q, cur_page_d;
-  logic [NumStreams-1:0][KWidth-1:0]           cur_k_q, cur_k_d;
-  logic [NumStreams-1:0][KWidth-1:0]           cur_first_q, cur_first_d;
-  logic [NumStreams-1:0][KWidth-1:0]           cur_last_q, cur_last_d;
-  logic [NumStreams-1:0][JrnlSeqWidth-1:0]     cur_seq_q, cur_seq_d;
-  logic [NumStreams-1:0][ValidCountWidth-1:0]  cur_capacity_q, cur_capacity_d;
-  logic [NumStreams-1:0]                       next_valid_q, next_valid_d;
-  logic [NumStreams-1:0][SbWidth-1:0]          next_sb_q, next_sb_d;
-  logic [NumStreams-1:0][MaxMembers-1:0]       next_mask_q, next_mask_d;
-  logic [NumStreams-1:0][KWidth-1:0]           next_first_q, next_first_d;
-  logic [NumStreams-1:0][KWidth-1:0]           next_last_q, next_last_d;
-  logic [NumStreams-1:0][JrnlSeqWidth-1:0]     next_seq_q, next_seq_d;
-  logic [NumStreams-1:0][ValidCountWidth-1:0]  next_capacity_q, next_capacity_d;
-  logic [NumStreams-1:0]                       prog_open_q, prog_open_d;
-  logic [NumStreams-1:0][ProgSlotWidth-1:0]    prog_slot_q, prog_slot_d;
+  logic [NumStreams-1:0] used_q, used_d;
+  logic [NumStreams-1:0] cur_valid_q, cur_valid_d;
+  logic [NumStreams-1:0][SbWidth-1:0] cur_sb_q, cur_sb_d;
+  logic [NumStreams-1:0][MaxMembers-1:0] cur_mask_q, cur_mask_d;
+  logic [NumStreams-1:0][PageWidth-1:0] cur_page_q, cur_page_d;
+  logic [NumStreams-1:0][KWidth-1:0] cur_k_q, cur_k_d;
+  logic [NumStreams-1:0][KWidth-1:0] cur_first_q, cur_first_d;
+  logic [NumStreams-1:0][KWidth-1:0] cur_last_q, cur_last_d;
+  logic [NumStreams-1:0][JrnlSeqWidth-1:0] cur_seq_q, cur_seq_d;
+  logic [NumStreams-1:0][ValidCountWidth-1:0] cur_capacity_q, cur_capacity_d;
+  logic [NumStreams-1:0] next_valid_q, next_valid_d;
+  logic [NumStreams-1:0][SbWidth-1:0] next_sb_q, next_sb_d;
+  logic [NumStreams-1:0][MaxMembers-1:0] next_mask_q, next_mask_d;
+  logic [NumStreams-1:0][KWidth-1:0] next_first_q, next_first_d;
+  logic [NumStreams-1:0][KWidth-1:0] next_last_q, next_last_d;
+  logic [NumStreams-1:0][JrnlSeqWidth-1:0] next_seq_q, next_seq_d;
+  logic [NumStreams-1:0][ValidCountWidth-1:0] next_capacity_q, next_capacity_d;
+  logic [NumStreams-1:0] prog_open_q, prog_open_d;
+  logic [NumStreams-1:0][ProgSlotWidth-1:0] prog_slot_q, prog_slot_d;
   logic [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_q, prog_count_d;
-  logic [NumStreams-1:0][15:0]                 prog_age_q, prog_age_d;
-  logic [NumStreams-1:0]                       acc_valid_q, acc_valid_d;
-  logic [NumStreams-1:0][AccWidth-1:0]         acc_q, acc_d;
-  logic [NumStreams-1:0]                       empty_push_q, empty_push_d;
-  logic [NumStreams-1:0]                       abandon_q, abandon_d;
-  logic [NumStreams-1:0][SbWidth-1:0]          abandon_sb_q, abandon_sb_d;
-  logic [NumAccumulators-1:0]                  acc_busy_q, acc_busy_d;
+  logic [NumStreams-1:0][15:0] prog_age_q, prog_age_d;
+  logic [NumStreams-1:0] acc_valid_q, acc_valid_d;
+  logic [NumStreams-1:0][AccWidth-1:0] acc_q, acc_d;
+  logic [NumStreams-1:0] empty_push_q, empty_push_d;
+  logic [NumStreams-1:0] abandon_q, abandon_d;
+  logic [NumStreams-1:0][SbWidth-1:0] abandon_sb_q, abandon_sb_d;
+  logic [NumAccumulators-1:0] acc_busy_q, acc_busy_d;
 
   // Journal gate of each stream's open superblock
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       gate_ok_o[s] = (StreamWidth'(s) == MetaStream) ||
-                     seq_reached(jrnl_durable_i, cur_seq_q[s] + 1'b1);
+          seq_reached(jrnl_durable_i, cur_seq_q[s] + 1'b1);
       pad_want_o[s] = prog_open_q[s] && (prog_age_q[s] >= pad_timeout_i);
     end
   end
@@ -113,9 +113,9 @@ module mw_alloc_stream
   // Stream state update
   // ---------------------------------------------------------------------------
 
-  logic                    acc_grant;
-  logic [StreamWidth-1:0]  acc_grant_stream;
-  logic [AccWidth-1:0]     acc_grant_acc;
+  logic                   acc_grant;
+  logic [StreamWidth-1:0] acc_grant_stream;
+  logic [   AccWidth-1:0] acc_grant_acc;
 
   always_comb begin
     used_d = used_q;
@@ -159,8 +159,8 @@ module mw_alloc_stream
 
     // Unit or pad at the cursor
     if (unit_write_i) begin
-      prog_open_d[act_stream_i] = 1'b1;
-      prog_slot_d[act_stream_i] = act_slot_i;
+      prog_open_d[act_stream_i]  = 1'b1;
+      prog_slot_d[act_stream_i]  = act_slot_i;
       prog_count_d[act_stream_i] = act_j_i + 1'b1;
       if (!prog_open_q[act_stream_i]) begin
         prog_age_d[act_stream_i] = '0;
@@ -169,7 +169,7 @@ module mw_alloc_stream
 
     // Advance the cursor past a finished die program
     if (prog_push_i) begin
-      prog_open_d[act_stream_i] = 1'b0;
+      prog_open_d[act_stream_i]  = 1'b0;
       prog_count_d[act_stream_i] = '0;
       empty_push_d[act_stream_i] = 1'b0;
       if (act_is_last_i) begin
@@ -191,11 +191,11 @@ module mw_alloc_stream
     if (abandon_i) begin
       abandon_d[act_stream_i] = 1'b0;
       if (abandon_current_i) begin
-        prog_open_d[act_stream_i] = 1'b0;
+        prog_open_d[act_stream_i]  = 1'b0;
         prog_count_d[act_stream_i] = '0;
         empty_push_d[act_stream_i] = 1'b0;
-        acc_valid_d[act_stream_i] = 1'b0;
-        cur_valid_d[act_stream_i] = next_valid_q[act_stream_i];
+        acc_valid_d[act_stream_i]  = 1'b0;
+        cur_valid_d[act_stream_i]  = next_valid_q[act_stream_i];
       end
     end
 
@@ -379,7 +379,7 @@ module mw_alloc_stream
   `MW_ASSERT(a_acc_exclusive, !acc_shared)
   `MW_ASSERT(a_acc_grant_free, acc_grant |-> !acc_busy_q[acc_grant_acc])
   `MW_ASSERT(a_acc_held, (acc_valid_q & used_q) == acc_valid_q)
-  `MW_ASSERT(a_close_done_drained, close_done_valid_i |->
-                                   (acc_busy_q[close_done_acc_i] && !close_owned))
+  `MW_ASSERT(a_close_done_drained,
+             close_done_valid_i |-> (acc_busy_q[close_done_acc_i] && !close_owned))
 
 endmodule

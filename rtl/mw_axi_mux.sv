@@ -3,16 +3,16 @@
 module mw_axi_mux
   import mw_pkg::*;
 #(
-  parameter int unsigned NumClients = 4,
-  parameter int unsigned WOrderDepth = 8,
-  localparam int unsigned ClientWidth = $clog2(NumClients)
+    parameter  int unsigned NumClients  = 4,
+    parameter  int unsigned WOrderDepth = 8,
+    localparam int unsigned ClientWidth = $clog2(NumClients)
 ) (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
-  input  axi_req_t [NumClients-1:0] client_req_i,
-  output axi_rsp_t [NumClients-1:0] client_rsp_o,
-  output axi_req_t                  axi_req_o,
-  input  axi_rsp_t                  axi_rsp_i
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  axi_req_t [NumClients-1:0] client_req_i,
+    output axi_rsp_t [NumClients-1:0] client_rsp_o,
+    output axi_req_t                  axi_req_o,
+    input  axi_rsp_t                  axi_rsp_i
 );
 
   `include "mw_assert.svh"
@@ -39,27 +39,27 @@ module mw_axi_mux
   end
 
   mw_axi_mux_arb #(
-    .NumClients (NumClients)
+      .NumClients(NumClients)
   ) u_ar_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .request_i     (ar_request),
-    .enable_i      (1'b1),
-    .fire_i        (ar_fire),
-    .grant_o       (ar_grant),
-    .grant_valid_o (ar_grant_valid)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (ar_request),
+      .enable_i     (1'b1),
+      .fire_i       (ar_fire),
+      .grant_o      (ar_grant),
+      .grant_valid_o(ar_grant_valid)
   );
 
   mw_axi_mux_arb #(
-    .NumClients (NumClients)
+      .NumClients(NumClients)
   ) u_aw_arb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .request_i     (aw_request),
-    .enable_i      (!order_full),
-    .fire_i        (aw_fire),
-    .grant_o       (aw_grant),
-    .grant_valid_o (aw_grant_valid)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (aw_request),
+      .enable_i     (!order_full),
+      .fire_i       (aw_fire),
+      .grant_o      (aw_grant),
+      .grant_valid_o(aw_grant_valid)
   );
 
   assign ar_fire = ar_grant_valid && axi_rsp_i.ar_ready;
@@ -80,18 +80,18 @@ module mw_axi_mux
 
   // Queue each accepted AW so its W beats follow in the same order
   mw_fifo #(
-    .Width (ClientWidth),
-    .Depth (WOrderDepth)
+      .Width(ClientWidth),
+      .Depth(WOrderDepth)
   ) u_w_order (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .push_i  (aw_fire),
-    .data_i  (aw_grant),
-    .pop_i   (w_done),
-    .data_o  (w_client),
-    .empty_o (order_empty),
-    .full_o  (order_full),
-    .count_o (order_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (aw_fire),
+      .data_i (aw_grant),
+      .pop_i  (w_done),
+      .data_o (w_client),
+      .empty_o(order_empty),
+      .full_o (order_full),
+      .count_o(order_count)
   );
 
   assign w_fire = !order_empty && client_req_i[w_client].w_valid && axi_rsp_i.w_ready;

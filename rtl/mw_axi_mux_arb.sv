@@ -1,16 +1,16 @@
 // Round-robin arbiter with grant hold
 
 module mw_axi_mux_arb #(
-  parameter int unsigned NumClients = 4,
-  localparam int unsigned ClientWidth = $clog2(NumClients)
+    parameter  int unsigned NumClients  = 4,
+    localparam int unsigned ClientWidth = $clog2(NumClients)
 ) (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic [NumClients-1:0]  request_i,
-  input  logic                   enable_i,
-  input  logic                   fire_i,
-  output logic [ClientWidth-1:0] grant_o,
-  output logic                   grant_valid_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic [ NumClients-1:0] request_i,
+    input  logic                   enable_i,
+    input  logic                   fire_i,
+    output logic [ClientWidth-1:0] grant_o,
+    output logic                   grant_valid_o
 );
 
   `include "mw_assert.svh"

@@ -3,49 +3,49 @@
 module mw_blk
   import mw_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  // Only the partition ranges, table size and bucket shift are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input cfg_t cfg_i,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the partition ranges, table size and bucket shift are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  input  cnt_upd_t cnt_i,
-  input  logic     cnt_valid_i,
-  output logic     cnt_ready_o,
+    input  cnt_upd_t cnt_i,
+    input  logic     cnt_valid_i,
+    output logic     cnt_ready_o,
 
-  input  sb_set_t [NumSetSources-1:0] set_i,
-  input  logic    [NumSetSources-1:0] set_valid_i,
-  output logic    [NumSetSources-1:0] set_ready_o,
+    input  sb_set_t [NumSetSources-1:0] set_i,
+    input  logic    [NumSetSources-1:0] set_valid_i,
+    output logic    [NumSetSources-1:0] set_ready_o,
 
-  input  logic                          free_req_valid_i,
-  input  logic                          free_req_part_i,
-  output logic                          free_req_ready_o,
-  output logic                          free_rsp_valid_o,
-  output logic [SbWidth-1:0]            free_rsp_sb_o,
-  output logic                          free_rsp_empty_o,
-  output logic [        1:0][SbWidth:0] free_count_o,
+    input  logic                          free_req_valid_i,
+    input  logic                          free_req_part_i,
+    output logic                          free_req_ready_o,
+    output logic                          free_rsp_valid_o,
+    output logic [SbWidth-1:0]            free_rsp_sb_o,
+    output logic                          free_rsp_empty_o,
+    output logic [        1:0][SbWidth:0] free_count_o,
 
-  input  logic               victim_req_valid_i,
-  input  logic               victim_req_part_i,
-  output logic               victim_req_ready_o,
-  output logic               victim_rsp_valid_o,
-  output logic [SbWidth-1:0] victim_rsp_sb_o,
-  output logic               victim_rsp_empty_o,
+    input  logic               victim_req_valid_i,
+    input  logic               victim_req_part_i,
+    output logic               victim_req_ready_o,
+    output logic               victim_rsp_valid_o,
+    output logic [SbWidth-1:0] victim_rsp_sb_o,
+    output logic               victim_rsp_empty_o,
 
-  input  logic                   scan_req_valid_i,
-  input  logic     [SbWidth-1:0] scan_req_start_i,
-  output logic                   scan_req_ready_o,
-  output sb_scan_t               scan_o,
-  output logic                   scan_valid_o,
+    input  logic                   scan_req_valid_i,
+    input  logic     [SbWidth-1:0] scan_req_start_i,
+    output logic                   scan_req_ready_o,
+    output sb_scan_t               scan_o,
+    output logic                   scan_valid_o,
 
-  output logic               zero_valid_o,
-  output logic [SbWidth-1:0] zero_sb_o,
+    output logic               zero_valid_o,
+    output logic [SbWidth-1:0] zero_sb_o,
 
-  input  logic                    info_req_valid_i,
-  input  logic      [SbWidth-1:0] info_req_sb_i,
-  output logic                    info_rsp_valid_o,
-  output sb_entry_t               info_rsp_o
+    input  logic                    info_req_valid_i,
+    input  logic      [SbWidth-1:0] info_req_sb_i,
+    output logic                    info_rsp_valid_o,
+    output sb_entry_t               info_rsp_o
 );
 
   `include "mw_assert.svh"
@@ -140,42 +140,42 @@ module mw_blk
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     mw_ram_1r1w #(
-      .Depth(Rows),
-      .Width(HotWidth)
+        .Depth(Rows),
+        .Width(HotWidth)
     ) u_hot_r (
-      .clk_i  (clk_i),
-      .we_i   (hot_we[b]),
-      .waddr_i(hot_waddr),
-      .wdata_i(hot_wdata),
-      .re_i   (hot_r_re[b]),
-      .raddr_i(hot_r_raddr),
-      .rdata_o(hot_r_rdata[b])
+        .clk_i  (clk_i),
+        .we_i   (hot_we[b]),
+        .waddr_i(hot_waddr),
+        .wdata_i(hot_wdata),
+        .re_i   (hot_r_re[b]),
+        .raddr_i(hot_r_raddr),
+        .rdata_o(hot_r_rdata[b])
     );
 
     mw_ram_1r1w #(
-      .Depth(Rows),
-      .Width(ScanCopyWidth)
+        .Depth(Rows),
+        .Width(ScanCopyWidth)
     ) u_hot_s (
-      .clk_i  (clk_i),
-      .we_i   (hot_we[b]),
-      .waddr_i(hot_waddr),
-      .wdata_i(hot_wdata[HotWidth-1:1]),
-      .re_i   (hot_s_re[b]),
-      .raddr_i(hot_s_raddr[b]),
-      .rdata_o(hot_s_rdata[b])
+        .clk_i  (clk_i),
+        .we_i   (hot_we[b]),
+        .waddr_i(hot_waddr),
+        .wdata_i(hot_wdata[HotWidth-1:1]),
+        .re_i   (hot_s_re[b]),
+        .raddr_i(hot_s_raddr[b]),
+        .rdata_o(hot_s_rdata[b])
     );
 
     mw_ram_1p #(
-      .Depth(Rows),
-      .Width(ColdWidth)
+        .Depth(Rows),
+        .Width(ColdWidth)
     ) u_cold (
-      .clk_i  (clk_i),
-      .req_i  (cold_req[b]),
-      .we_i   (cold_we),
-      .addr_i (cold_addr[b]),
-      .wdata_i(cold_wdata),
-      .wmask_i({ColdWidth{1'b1}}),
-      .rdata_o(cold_rdata[b])
+        .clk_i  (clk_i),
+        .req_i  (cold_req[b]),
+        .we_i   (cold_we),
+        .addr_i (cold_addr[b]),
+        .wdata_i(cold_wdata),
+        .wmask_i({ColdWidth{1'b1}}),
+        .rdata_o(cold_rdata[b])
     );
   end
 
@@ -228,25 +228,25 @@ module mw_blk
   // Count pipeline
   // ---------------------------------------------------------------------------
 
-  logic                           c1_valid_q;
-  cnt_upd_t                       c1_q;
-  logic                           c2_valid_q;
-  logic     [        SbWidth-1:0] c2_sb_q;
-  hot_t                           c2_old_q;
-  logic     [ValidCountWidth-1:0] c2_count_q;
-  logic                           c2_zero_q;
-  logic                           last_valid_q;
-  logic     [        SbWidth-1:0] last_sb_q;
-  hot_t                           last_word_q;
-  logic                           cnt_accept;
-  hot_t                           c1_old;
-  hot_t                           c1_new;
-  logic                           c2_move;
+  logic                               c1_valid_q;
+  cnt_upd_t                           c1_q;
+  logic                               c2_valid_q;
+  logic         [        SbWidth-1:0] c2_sb_q;
+  hot_t                               c2_old_q;
+  logic         [ValidCountWidth-1:0] c2_count_q;
+  logic                               c2_zero_q;
+  logic                               last_valid_q;
+  logic         [        SbWidth-1:0] last_sb_q;
+  hot_t                               last_word_q;
+  logic                               cnt_accept;
+  hot_t                               c1_old;
+  hot_t                               c1_new;
+  logic                               c2_move;
 
-  logic     [ ListCountWidth-1:0] list_count;
-  logic                           list_push;
-  blk_list_op_t                   list_push_op;
-  logic                           list_busy;
+  logic         [ ListCountWidth-1:0] list_count;
+  logic                               list_push;
+  blk_list_op_t                       list_push_op;
+  logic                               list_busy;
 
   assign cnt_ready_o = !sweep_q && (op_state_q == OpIdle) && !pend_q &&
                        ({1'b0, list_count} + (ListCountWidth + 1)'(c1_valid_q) +
@@ -359,16 +359,16 @@ module mw_blk
   // Serialized operation sequencer
   // ---------------------------------------------------------------------------
 
-  logic                   op_apply;
-  logic                   pop_apply;
-  logic                   victim_apply;
-  logic                   set_apply;
-  logic                   pop_part;
-  logic                   pop_empty;
-  logic                   victim_part;
-  logic                   victim_empty;
-  logic [SbWidth-1:0]     pop_head;
-  logic [SbWidth-1:0]     victim_head;
+  logic               op_apply;
+  logic               pop_apply;
+  logic               victim_apply;
+  logic               set_apply;
+  logic               pop_part;
+  logic               pop_empty;
+  logic               victim_part;
+  logic               victim_empty;
+  logic [SbWidth-1:0] pop_head;
+  logic [SbWidth-1:0] victim_head;
 
   assign drained      = !c1_valid_q && !c2_valid_q && (list_count == '0) && !list_busy;
   assign op_apply     = (op_state_q == OpApply);
@@ -521,21 +521,21 @@ module mw_blk
   end
 
   mw_blk_lists #(
-    .Depth(ListDepth)
+      .Depth(ListDepth)
   ) u_lists (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .op_valid_i    (list_push),
-    .op_i          (list_push_op),
-    .count_o       (list_count),
-    .busy_o        (list_busy),
-    .free_part_i   (pop_part),
-    .free_head_o   (pop_head),
-    .free_empty_o  (pop_empty),
-    .free_count_o  (free_count_o),
-    .victim_part_i (victim_part),
-    .victim_head_o (victim_head),
-    .victim_empty_o(victim_empty)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .op_valid_i    (list_push),
+      .op_i          (list_push_op),
+      .count_o       (list_count),
+      .busy_o        (list_busy),
+      .free_part_i   (pop_part),
+      .free_head_o   (pop_head),
+      .free_empty_o  (pop_empty),
+      .free_count_o  (free_count_o),
+      .victim_part_i (victim_part),
+      .victim_head_o (victim_head),
+      .victim_empty_o(victim_empty)
   );
 
   // ---------------------------------------------------------------------------

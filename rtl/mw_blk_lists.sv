@@ -3,28 +3,28 @@
 module mw_blk_lists
   import mw_pkg::*;
 #(
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountWidth = $clog2(Depth + 1)
+    parameter int unsigned Depth = 4,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // List operations
-  input  logic                          op_valid_i,
-  input  blk_list_op_t                  op_i,
-  output logic [CountWidth-1:0]         count_o,
-  output logic                          busy_o,
+    // List operations
+    input  logic                          op_valid_i,
+    input  blk_list_op_t                  op_i,
+    output logic         [CountWidth-1:0] count_o,
+    output logic                          busy_o,
 
-  // Free list head
-  input  logic                          free_part_i,
-  output logic [SbWidth-1:0]            free_head_o,
-  output logic                          free_empty_o,
-  output logic [1:0][SbWidth:0]         free_count_o,
+    // Free list head
+    input  logic                          free_part_i,
+    output logic [SbWidth-1:0]            free_head_o,
+    output logic                          free_empty_o,
+    output logic [        1:0][SbWidth:0] free_count_o,
 
-  // Lowest non-empty bucket
-  input  logic                          victim_part_i,
-  output logic [SbWidth-1:0]            victim_head_o,
-  output logic                          victim_empty_o
+    // Lowest non-empty bucket
+    input  logic               victim_part_i,
+    output logic [SbWidth-1:0] victim_head_o,
+    output logic               victim_empty_o
 );
 
   `include "mw_assert.svh"
@@ -53,42 +53,42 @@ module mw_blk_lists
   logic  [SbWidth-1:0] next_rdata;
 
   mw_ram_1r1w #(
-    .Depth(MaxSuperblocks),
-    .Width(PrevWidth)
+      .Depth(MaxSuperblocks),
+      .Width(PrevWidth)
   ) u_prev (
-    .clk_i  (clk_i),
-    .we_i   (prev_we),
-    .waddr_i(prev_waddr),
-    .wdata_i(prev_wdata),
-    .re_i   (link_re),
-    .raddr_i(link_raddr),
-    .rdata_o(prev_rdata)
+      .clk_i  (clk_i),
+      .we_i   (prev_we),
+      .waddr_i(prev_waddr),
+      .wdata_i(prev_wdata),
+      .re_i   (link_re),
+      .raddr_i(link_raddr),
+      .rdata_o(prev_rdata)
   );
 
   mw_ram_1r1w #(
-    .Depth(MaxSuperblocks),
-    .Width(SbWidth)
+      .Depth(MaxSuperblocks),
+      .Width(SbWidth)
   ) u_next (
-    .clk_i  (clk_i),
-    .we_i   (next_we),
-    .waddr_i(next_waddr),
-    .wdata_i(next_wdata),
-    .re_i   (link_re),
-    .raddr_i(link_raddr),
-    .rdata_o(next_rdata)
+      .clk_i  (clk_i),
+      .we_i   (next_we),
+      .waddr_i(next_waddr),
+      .wdata_i(next_wdata),
+      .re_i   (link_re),
+      .raddr_i(link_raddr),
+      .rdata_o(next_rdata)
   );
 
   // ---------------------------------------------------------------------------
   // List heads, tails and masks
   // ---------------------------------------------------------------------------
 
-  logic [1:0][NumBuckets-1:0][SbWidth-1:0] bucket_head_q;
-  logic [1:0][NumBuckets-1:0][SbWidth-1:0] bucket_tail_q;
-  logic [1:0][NumBuckets-1:0]              bucket_mask_q;
-  logic [1:0][   SbWidth-1:0]              free_head_q;
-  logic [1:0][   SbWidth-1:0]              free_tail_q;
-  logic [1:0][     SbWidth:0]              free_count_q;
-  logic      [BucketWidth-1:0]             victim_bucket;
+  logic [            1:0][NumBuckets-1:0][SbWidth-1:0] bucket_head_q;
+  logic [            1:0][NumBuckets-1:0][SbWidth-1:0] bucket_tail_q;
+  logic [            1:0][NumBuckets-1:0]              bucket_mask_q;
+  logic [            1:0][   SbWidth-1:0]              free_head_q;
+  logic [            1:0][   SbWidth-1:0]              free_tail_q;
+  logic [            1:0][     SbWidth:0]              free_count_q;
+  logic [BucketWidth-1:0]                              victim_bucket;
 
   function automatic logic [SbWidth-1:0] head_of(
       input blk_list_t list, input logic [1:0][NumBuckets-1:0][SbWidth-1:0] bucket_head,
@@ -130,33 +130,33 @@ module mw_blk_lists
   logic         list_pop;
 
   mw_fifo #(
-    .T    (blk_list_op_t),
-    .Depth(Depth)
+      .T    (blk_list_op_t),
+      .Depth(Depth)
   ) u_list_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (op_valid_i),
-    .data_i (op_i),
-    .pop_i  (list_pop),
-    .data_o (list_head),
-    .empty_o(list_empty),
-    .full_o (list_full),
-    .count_o(count_o)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (op_valid_i),
+      .data_i (op_i),
+      .pop_i  (list_pop),
+      .data_o (list_head),
+      .empty_o(list_empty),
+      .full_o (list_full),
+      .count_o(count_o)
   );
 
   assign list_pop = (list_state_q == ListIdle) && !list_empty;
   assign busy_o   = (list_state_q != ListIdle);
 
   // Decode the operation in flight
-  blk_list_t           insert_target;
-  logic  [SbWidth-1:0] insert_sb;
-  blk_list_t           unlink_list;
-  logic                unlink_is_head;
-  logic                unlink_is_tail;
-  logic                do_insert;
-  logic                do_unlink;
-  logic  [SbWidth-1:0] insert_tail;
-  logic                insert_empty;
+  blk_list_t               insert_target;
+  logic      [SbWidth-1:0] insert_sb;
+  blk_list_t               unlink_list;
+  logic                    unlink_is_head;
+  logic                    unlink_is_tail;
+  logic                    do_insert;
+  logic                    do_unlink;
+  logic      [SbWidth-1:0] insert_tail;
+  logic                    insert_empty;
 
   assign do_unlink = (list_state_q == ListUnlink);
   assign do_insert = (list_state_q == ListInsert) ||

@@ -3,126 +3,126 @@
 module mw_csr
   import mw_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  axil_req_t                   s_axil_req_i,
-  output axil_rsp_t                   s_axil_rsp_o,
+    input  axil_req_t s_axil_req_i,
+    output axil_rsp_t s_axil_rsp_o,
 
-  output cfg_t                        cfg_o,
-  output doorbell_t                   doorbell_o,
-  output logic                        format_start_o,
-  output logic                        mount_start_o,
-  input  logic                        format_done_i,
-  input  logic                        mount_done_i,
-  input  logic                        mount_error_i,
-  input  logic                        state_ready_i,
-  input  logic                        pwr_fail_i,
+    output cfg_t      cfg_o,
+    output doorbell_t doorbell_o,
+    output logic      format_start_o,
+    output logic      mount_start_o,
+    input  logic      format_done_i,
+    input  logic      mount_done_i,
+    input  logic      mount_error_i,
+    input  logic      state_ready_i,
+    input  logic      pwr_fail_i,
 
-  input  logic [RingIdxWidth-1:0]     sq_head_i,
-  input  logic [RingIdxWidth-1:0]     cq_tail_i,
-  input  logic [JrnlSeqWidth-1:0]     jrnl_head_i,
-  input  logic [JrnlSeqWidth-1:0]     jrnl_durable_i,
-  input  logic [1:0][LbaWidth:0]      part_wptr_i,
-  input  logic [1:0][SbWidth:0]       free_count_i,
-  input  logic [NumIrq-1:0]           irq_event_i,
+    input logic [RingIdxWidth-1:0]             sq_head_i,
+    input logic [RingIdxWidth-1:0]             cq_tail_i,
+    input logic [JrnlSeqWidth-1:0]             jrnl_head_i,
+    input logic [JrnlSeqWidth-1:0]             jrnl_durable_i,
+    input logic [             1:0][LbaWidth:0] part_wptr_i,
+    input logic [             1:0][ SbWidth:0] free_count_i,
+    input logic [      NumIrq-1:0]             irq_event_i,
 
-  output logic                        info_req_valid_o,
-  output logic [SbWidth-1:0]          info_req_sb_o,
-  input  logic                        info_rsp_valid_i,
-  input  sb_entry_t                   info_rsp_i,
+    output logic                    info_req_valid_o,
+    output logic      [SbWidth-1:0] info_req_sb_o,
+    input  logic                    info_rsp_valid_i,
+    input  sb_entry_t               info_rsp_i,
 
-  output logic                        mask_req_valid_o,
-  output logic [SbWidth-1:0]          mask_req_sb_o,
-  input  logic                        mask_req_ready_i,
-  input  logic                        mask_rsp_valid_i,
-  input  logic [MaxMembers-1:0]       mask_rsp_i,
+    output logic                  mask_req_valid_o,
+    output logic [   SbWidth-1:0] mask_req_sb_o,
+    input  logic                  mask_req_ready_i,
+    input  logic                  mask_rsp_valid_i,
+    input  logic [MaxMembers-1:0] mask_rsp_i,
 
-  output bbt_wr_t                     bbt_wr_o,
-  output logic                        bbt_wr_valid_o,
-  input  logic                        bbt_ready_i,
+    output bbt_wr_t bbt_wr_o,
+    output logic    bbt_wr_valid_o,
+    input  logic    bbt_ready_i,
 
-  output logic                        irq_o
+    output logic irq_o
 );
 
   `include "mw_assert.svh"
 
   // Register offsets
-  localparam logic [AxilAddrWidth-1:0] RegId           = 12'h000;
-  localparam logic [AxilAddrWidth-1:0] RegCtrl         = 12'h004;
-  localparam logic [AxilAddrWidth-1:0] RegStatus       = 12'h008;
-  localparam logic [AxilAddrWidth-1:0] RegIrqStatus    = 12'h00C;
-  localparam logic [AxilAddrWidth-1:0] RegIrqEnable    = 12'h010;
-  localparam logic [AxilAddrWidth-1:0] RegGeometry     = 12'h020;
-  localparam logic [AxilAddrWidth-1:0] RegBlocks       = 12'h024;
-  localparam logic [AxilAddrWidth-1:0] RegPages        = 12'h028;
-  localparam logic [AxilAddrWidth-1:0] RegSqBaseLo     = 12'h040;
-  localparam logic [AxilAddrWidth-1:0] RegSqBaseHi     = 12'h044;
-  localparam logic [AxilAddrWidth-1:0] RegCqBaseLo     = 12'h048;
-  localparam logic [AxilAddrWidth-1:0] RegCqBaseHi     = 12'h04C;
-  localparam logic [AxilAddrWidth-1:0] RegSqTail       = 12'h050;
-  localparam logic [AxilAddrWidth-1:0] RegCqHead       = 12'h054;
-  localparam logic [AxilAddrWidth-1:0] RegSqHead       = 12'h058;
-  localparam logic [AxilAddrWidth-1:0] RegCqTail       = 12'h05C;
-  localparam logic [AxilAddrWidth-1:0] RegMapBaseLo    = 12'h060;
-  localparam logic [AxilAddrWidth-1:0] RegMapBaseHi    = 12'h064;
+  localparam logic [AxilAddrWidth-1:0] RegId = 12'h000;
+  localparam logic [AxilAddrWidth-1:0] RegCtrl = 12'h004;
+  localparam logic [AxilAddrWidth-1:0] RegStatus = 12'h008;
+  localparam logic [AxilAddrWidth-1:0] RegIrqStatus = 12'h00C;
+  localparam logic [AxilAddrWidth-1:0] RegIrqEnable = 12'h010;
+  localparam logic [AxilAddrWidth-1:0] RegGeometry = 12'h020;
+  localparam logic [AxilAddrWidth-1:0] RegBlocks = 12'h024;
+  localparam logic [AxilAddrWidth-1:0] RegPages = 12'h028;
+  localparam logic [AxilAddrWidth-1:0] RegSqBaseLo = 12'h040;
+  localparam logic [AxilAddrWidth-1:0] RegSqBaseHi = 12'h044;
+  localparam logic [AxilAddrWidth-1:0] RegCqBaseLo = 12'h048;
+  localparam logic [AxilAddrWidth-1:0] RegCqBaseHi = 12'h04C;
+  localparam logic [AxilAddrWidth-1:0] RegSqTail = 12'h050;
+  localparam logic [AxilAddrWidth-1:0] RegCqHead = 12'h054;
+  localparam logic [AxilAddrWidth-1:0] RegSqHead = 12'h058;
+  localparam logic [AxilAddrWidth-1:0] RegCqTail = 12'h05C;
+  localparam logic [AxilAddrWidth-1:0] RegMapBaseLo = 12'h060;
+  localparam logic [AxilAddrWidth-1:0] RegMapBaseHi = 12'h064;
   localparam logic [AxilAddrWidth-1:0] RegBitmapBaseLo = 12'h068;
   localparam logic [AxilAddrWidth-1:0] RegBitmapBaseHi = 12'h06C;
-  localparam logic [AxilAddrWidth-1:0] RegScratchLo    = 12'h070;
-  localparam logic [AxilAddrWidth-1:0] RegScratchHi    = 12'h074;
-  localparam logic [AxilAddrWidth-1:0] RegMetaSb       = 12'h080;
-  localparam logic [AxilAddrWidth-1:0] RegGcStart      = 12'h084;
-  localparam logic [AxilAddrWidth-1:0] RegGcReserve    = 12'h088;
-  localparam logic [AxilAddrWidth-1:0] RegBucketShift  = 12'h08C;
-  localparam logic [AxilAddrWidth-1:0] RegPaceLimit    = 12'h090;
-  localparam logic [AxilAddrWidth-1:0] RegPadTimeout   = 12'h094;
-  localparam logic [AxilAddrWidth-1:0] RegRetryMax     = 12'h098;
-  localparam logic [AxilAddrWidth-1:0] RegCkptRate     = 12'h09C;
-  localparam logic [AxilAddrWidth-1:0] RegWlThreshold  = 12'h0A0;
-  localparam logic [AxilAddrWidth-1:0] RegMinMembers   = 12'h0A4;
-  localparam logic [AxilAddrWidth-1:0] RegJrnlHead     = 12'h0C0;
-  localparam logic [AxilAddrWidth-1:0] RegJrnlDurable  = 12'h0C4;
-  localparam logic [AxilAddrWidth-1:0] RegSbInfoSel    = 12'h180;
-  localparam logic [AxilAddrWidth-1:0] RegSbInfoCount  = 12'h184;
-  localparam logic [AxilAddrWidth-1:0] RegSbInfoCap    = 12'h188;
-  localparam logic [AxilAddrWidth-1:0] RegSbInfoState  = 12'h18C;
-  localparam logic [AxilAddrWidth-1:0] RegSbInfoErase  = 12'h190;
+  localparam logic [AxilAddrWidth-1:0] RegScratchLo = 12'h070;
+  localparam logic [AxilAddrWidth-1:0] RegScratchHi = 12'h074;
+  localparam logic [AxilAddrWidth-1:0] RegMetaSb = 12'h080;
+  localparam logic [AxilAddrWidth-1:0] RegGcStart = 12'h084;
+  localparam logic [AxilAddrWidth-1:0] RegGcReserve = 12'h088;
+  localparam logic [AxilAddrWidth-1:0] RegBucketShift = 12'h08C;
+  localparam logic [AxilAddrWidth-1:0] RegPaceLimit = 12'h090;
+  localparam logic [AxilAddrWidth-1:0] RegPadTimeout = 12'h094;
+  localparam logic [AxilAddrWidth-1:0] RegRetryMax = 12'h098;
+  localparam logic [AxilAddrWidth-1:0] RegCkptRate = 12'h09C;
+  localparam logic [AxilAddrWidth-1:0] RegWlThreshold = 12'h0A0;
+  localparam logic [AxilAddrWidth-1:0] RegMinMembers = 12'h0A4;
+  localparam logic [AxilAddrWidth-1:0] RegJrnlHead = 12'h0C0;
+  localparam logic [AxilAddrWidth-1:0] RegJrnlDurable = 12'h0C4;
+  localparam logic [AxilAddrWidth-1:0] RegSbInfoSel = 12'h180;
+  localparam logic [AxilAddrWidth-1:0] RegSbInfoCount = 12'h184;
+  localparam logic [AxilAddrWidth-1:0] RegSbInfoCap = 12'h188;
+  localparam logic [AxilAddrWidth-1:0] RegSbInfoState = 12'h18C;
+  localparam logic [AxilAddrWidth-1:0] RegSbInfoErase = 12'h190;
   localparam logic [AxilAddrWidth-1:0] RegSbInfoMaskLo = 12'h194;
   localparam logic [AxilAddrWidth-1:0] RegSbInfoMaskHi = 12'h198;
-  localparam logic [AxilAddrWidth-1:0] RegBbtEntry     = 12'h1A0;
+  localparam logic [AxilAddrWidth-1:0] RegBbtEntry = 12'h1A0;
 
   // Partition blocks at 0x100 and 0x120, registers by offset within
-  localparam logic [AxilAddrWidth-1:0] RegPartBase   = 12'h100;
-  localparam logic [4:0]               PartCfg       = 5'h00;
-  localparam logic [4:0]               PartSb        = 5'h04;
-  localparam logic [4:0]               PartMapBase   = 5'h08;
-  localparam logic [4:0]               PartCapacity  = 5'h0C;
-  localparam logic [4:0]               PartWptr      = 5'h10;
-  localparam logic [4:0]               PartFree      = 5'h14;
+  localparam logic [AxilAddrWidth-1:0] RegPartBase = 12'h100;
+  localparam logic [4:0] PartCfg = 5'h00;
+  localparam logic [4:0] PartSb = 5'h04;
+  localparam logic [4:0] PartMapBase = 5'h08;
+  localparam logic [4:0] PartCapacity = 5'h0C;
+  localparam logic [4:0] PartWptr = 5'h10;
+  localparam logic [4:0] PartFree = 5'h14;
 
   localparam logic [31:0] IdValue = 32'h4D57_0100;
 
   // Reset values
-  localparam logic [3:0]  ResetChannels    = 4'd8;
-  localparam logic [2:0]  ResetDiesPerCh   = 3'd4;
-  localparam logic [1:0]  ResetPlanes      = 2'd2;
-  localparam logic [11:0] ResetBlocks      = 12'd2048;
-  localparam logic [11:0] ResetPages       = 12'd2048;
-  localparam logic [SbWidth-1:0] ResetGcStart   = 11'd4;
+  localparam logic [3:0] ResetChannels = 4'd8;
+  localparam logic [2:0] ResetDiesPerCh = 3'd4;
+  localparam logic [1:0] ResetPlanes = 2'd2;
+  localparam logic [11:0] ResetBlocks = 12'd2048;
+  localparam logic [11:0] ResetPages = 12'd2048;
+  localparam logic [SbWidth-1:0] ResetGcStart = 11'd4;
   localparam logic [SbWidth-1:0] ResetGcReserve = 11'd2;
-  localparam logic [4:0]  ResetBucketShift = 5'd14;
-  localparam logic [15:0] ResetPaceLimit   = 16'd4096;
-  localparam logic [15:0] ResetPadTimeout  = 16'd4096;
+  localparam logic [4:0] ResetBucketShift = 5'd14;
+  localparam logic [15:0] ResetPaceLimit = 16'd4096;
+  localparam logic [15:0] ResetPadTimeout = 16'd4096;
   localparam logic [RetryWidth-1:0] ResetRetryMax = 3'd3;
-  localparam logic [3:0]  ResetCkptRate    = 4'd1;
+  localparam logic [3:0] ResetCkptRate = 4'd1;
   localparam logic [EraseCountWidth-1:0] ResetWlThreshold = 16'd256;
   localparam logic [MemberWidth:0] ResetMinMembers = 7'd2;
-  localparam logic [6:0]  ResetOpPct       = 7'd7;
+  localparam logic [6:0] ResetOpPct = 7'd7;
 
   // Field positions
   localparam int unsigned CtrlEnable = 0;
   localparam int unsigned CtrlFormat = 1;
-  localparam int unsigned CtrlMount  = 2;
+  localparam int unsigned CtrlMount = 2;
   localparam int unsigned SqAlign = 11;
   localparam int unsigned CqAlign = 10;
   localparam int unsigned RegionAlign = 12;
@@ -144,56 +144,56 @@ module mw_csr
   // Register state
   // ---------------------------------------------------------------------------
 
-  logic                      live_q;
-  logic                      enable_q;
-  logic                      format_busy_q;
-  logic                      mount_busy_q;
-  logic                      mount_error_q;
-  logic                      config_error_q;
-  logic                      pwr_fail_q;
-  logic [NumIrq-1:0]         irq_status_q;
-  logic [NumIrq-1:0]         irq_enable_q;
+  logic                                 live_q;
+  logic                                 enable_q;
+  logic                                 format_busy_q;
+  logic                                 mount_busy_q;
+  logic                                 mount_error_q;
+  logic                                 config_error_q;
+  logic                                 pwr_fail_q;
+  logic       [             NumIrq-1:0] irq_status_q;
+  logic       [             NumIrq-1:0] irq_enable_q;
 
-  logic [3:0]                channels_q;
-  logic [2:0]                dies_per_ch_q;
-  logic [1:0]                planes_q;
-  cell_mode_e                cell_mode_q;
-  logic [BlockWidth:0]       blocks_q;
-  logic [PageWidth:0]        pages_tlc_q;
-  logic [PageWidth:0]        pages_pslc_q;
+  logic       [                    3:0] channels_q;
+  logic       [                    2:0] dies_per_ch_q;
+  logic       [                    1:0] planes_q;
+  cell_mode_e                           cell_mode_q;
+  logic       [           BlockWidth:0] blocks_q;
+  logic       [            PageWidth:0] pages_tlc_q;
+  logic       [            PageWidth:0] pages_pslc_q;
 
-  logic [AddrWidth-1:SqAlign]     sq_base_q;
-  logic [AddrWidth-1:CqAlign]     cq_base_q;
-  logic [AddrWidth-1:RegionAlign] map_base_q;
-  logic [AddrWidth-1:RegionAlign] bitmap_base_q;
-  logic [AddrWidth-1:RegionAlign] scratch_base_q;
-  logic [RingIdxWidth-1:0]        sq_tail_q;
-  logic [RingIdxWidth-1:0]        cq_head_q;
+  logic       [    AddrWidth-1:SqAlign] sq_base_q;
+  logic       [    AddrWidth-1:CqAlign] cq_base_q;
+  logic       [AddrWidth-1:RegionAlign] map_base_q;
+  logic       [AddrWidth-1:RegionAlign] bitmap_base_q;
+  logic       [AddrWidth-1:RegionAlign] scratch_base_q;
+  logic       [       RingIdxWidth-1:0] sq_tail_q;
+  logic       [       RingIdxWidth-1:0] cq_head_q;
 
-  logic [SbWidth-1:0]        meta_first_q;
-  logic [SbWidth-1:0]        meta_last_q;
-  logic [SbWidth-1:0]        gc_start_q;
-  logic [SbWidth-1:0]        gc_reserve_q;
-  logic [4:0]                bucket_shift_q;
-  logic [15:0]               pace_limit_q;
-  logic [15:0]               pad_timeout_q;
-  logic [RetryWidth-1:0]     retry_max_q;
-  logic [3:0]                ckpt_rate_q;
-  logic [EraseCountWidth-1:0] wl_threshold_q;
-  logic [MemberWidth:0]      min_members_q;
+  logic       [            SbWidth-1:0] meta_first_q;
+  logic       [            SbWidth-1:0] meta_last_q;
+  logic       [            SbWidth-1:0] gc_start_q;
+  logic       [            SbWidth-1:0] gc_reserve_q;
+  logic       [                    4:0] bucket_shift_q;
+  logic       [                   15:0] pace_limit_q;
+  logic       [                   15:0] pad_timeout_q;
+  logic       [         RetryWidth-1:0] retry_max_q;
+  logic       [                    3:0] ckpt_rate_q;
+  logic       [    EraseCountWidth-1:0] wl_threshold_q;
+  logic       [          MemberWidth:0] min_members_q;
 
-  part_cfg_t [1:0]           part_q;
+  part_cfg_t  [                    1:0] part_q;
 
-  logic [SbWidth-1:0]        info_sel_q;
-  sb_entry_t                 info_q;
-  logic [MaxMembers-1:0]     mask_q;
-  bbt_wr_t                   bbt_q;
+  logic       [            SbWidth-1:0] info_sel_q;
+  sb_entry_t                            info_q;
+  logic       [         MaxMembers-1:0] mask_q;
+  bbt_wr_t                              bbt_q;
 
   // ---------------------------------------------------------------------------
   // Configuration out
   // ---------------------------------------------------------------------------
 
-  cfg_t cfg;
+  cfg_t                                 cfg;
 
   always_comb begin
     cfg               = '0;
@@ -238,35 +238,35 @@ module mw_csr
   logic [1:0][LbaWidth:0] cap_value;
 
   mw_csr_cap u_cap (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .start_i    (cap_start),
-    .cfg_i      (cfg),
-    .busy_o     (cap_busy),
-    .done_o     (cap_done),
-    .ok_o       (cap_ok),
-    .capacity_o (cap_value)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (cap_start),
+      .cfg_i     (cfg),
+      .busy_o    (cap_busy),
+      .done_o    (cap_done),
+      .ok_o      (cap_ok),
+      .capacity_o(cap_value)
   );
 
   // ---------------------------------------------------------------------------
   // Write channel
   // ---------------------------------------------------------------------------
 
-  logic                     aw_full_q;
-  logic                     w_full_q;
-  logic [AxilAddrWidth-1:0] aw_addr_q;
-  logic [AxilDataWidth-1:0] w_data_q;
-  logic [3:0]               w_strb_q;
-  wr_state_e                wr_state_q;
-  wait_kind_e               wait_kind_q;
-  logic                     b_valid_q;
-  logic [1:0]               b_resp_q;
+  logic                           aw_full_q;
+  logic                           w_full_q;
+  logic       [AxilAddrWidth-1:0] aw_addr_q;
+  logic       [AxilDataWidth-1:0] w_data_q;
+  logic       [              3:0] w_strb_q;
+  wr_state_e                      wr_state_q;
+  wait_kind_e                     wait_kind_q;
+  logic                           b_valid_q;
+  logic       [              1:0] b_resp_q;
 
-  logic aw_ready;
-  logic w_ready;
-  logic aw_fire;
-  logic w_fire;
-  logic b_fire;
+  logic                           aw_ready;
+  logic                           w_ready;
+  logic                           aw_fire;
+  logic                           w_fire;
+  logic                           b_fire;
 
   assign aw_ready = live_q && !aw_full_q;
   assign w_ready  = live_q && !w_full_q;
@@ -276,7 +276,7 @@ module mw_csr
 
   // Decode the held write
   logic [AxilAddrWidth-1:0] waddr;
-  logic [31:0]              wdata;
+  logic [             31:0] wdata;
   logic                     wr_start;
   logic                     wr_known;
   logic                     wr_protected;
@@ -284,16 +284,16 @@ module mw_csr
   logic                     wr_doorbell;
   logic                     wr_is_part;
   logic                     wr_part;
-  logic [4:0]               wr_part_reg;
+  logic [              4:0] wr_part_reg;
   logic                     wr_ctrl_bad;
   logic                     wr_error;
 
-  assign waddr       = {aw_addr_q[AxilAddrWidth-1:2], 2'b00};
-  assign wdata       = w_data_q;
-  assign wr_start    = (wr_state_q == WrIdle) && aw_full_q && w_full_q;
+  assign waddr = {aw_addr_q[AxilAddrWidth-1:2], 2'b00};
+  assign wdata = w_data_q;
+  assign wr_start = (wr_state_q == WrIdle) && aw_full_q && w_full_q;
   assign wr_is_part  = (waddr[AxilAddrWidth-1:6] == RegPartBase[AxilAddrWidth-1:6])
                        && (waddr[4:0] <= PartFree);
-  assign wr_part     = waddr[5];
+  assign wr_part = waddr[5];
   assign wr_part_reg = waddr[4:0];
 
   always_comb begin
@@ -309,13 +309,15 @@ module mw_csr
         RegCtrl, RegIrqStatus, RegIrqEnable, RegSbInfoSel: ;
         RegId, RegStatus, RegSqHead, RegCqTail, RegJrnlHead, RegJrnlDurable,
         RegSbInfoCount, RegSbInfoCap, RegSbInfoState, RegSbInfoErase,
-        RegSbInfoMaskLo, RegSbInfoMaskHi: wr_readonly = 1'b1;
+        RegSbInfoMaskLo, RegSbInfoMaskHi:
+        wr_readonly = 1'b1;
         RegSqTail, RegCqHead: wr_doorbell = 1'b1;
         RegGeometry, RegBlocks, RegPages, RegSqBaseLo, RegSqBaseHi, RegCqBaseLo,
         RegCqBaseHi, RegMapBaseLo, RegMapBaseHi, RegBitmapBaseLo, RegBitmapBaseHi,
         RegScratchLo, RegScratchHi, RegMetaSb, RegGcStart, RegGcReserve,
         RegBucketShift, RegPaceLimit, RegPadTimeout, RegRetryMax, RegCkptRate,
-        RegWlThreshold, RegMinMembers, RegBbtEntry: wr_protected = 1'b1;
+        RegWlThreshold, RegMinMembers, RegBbtEntry:
+        wr_protected = 1'b1;
         default: wr_known = 1'b0;
       endcase
     end
@@ -328,9 +330,9 @@ module mw_csr
   logic ctrl_enable;
   logic ctrl_enabling;
 
-  assign ctrl_enable   = wdata[CtrlEnable];
-  assign ctrl_format   = wdata[CtrlFormat];
-  assign ctrl_mount    = wdata[CtrlMount];
+  assign ctrl_enable = wdata[CtrlEnable];
+  assign ctrl_format = wdata[CtrlFormat];
+  assign ctrl_mount = wdata[CtrlMount];
   assign ctrl_enabling = ctrl_enable && !enable_q;
   assign wr_ctrl_bad   = (waddr == RegCtrl)
                          && ((ctrl_format || ctrl_mount)
@@ -496,14 +498,14 @@ module mw_csr
         part_q[p].op_pct <= ResetOpPct;
       end
     end else begin
-      pwr_fail_q     <= pwr_fail_i;
-      format_start_o <= 1'b0;
-      mount_start_o  <= 1'b0;
+      pwr_fail_q             <= pwr_fail_i;
+      format_start_o         <= 1'b0;
+      mount_start_o          <= 1'b0;
       doorbell_o.sq_tail_set <= 1'b0;
       doorbell_o.cq_head_set <= 1'b0;
 
       // Interrupt causes, a new event wins over a clear
-      irq_status_q <= (irq_status_q & ~(irq_w1c ? wdata[NumIrq-1:0] : '0)) | irq_set;
+      irq_status_q           <= (irq_status_q & ~(irq_w1c ? wdata[NumIrq-1:0] : '0)) | irq_set;
 
       // Format and mount progress
       if (format_done_i) begin
@@ -552,28 +554,28 @@ module mw_csr
               mount_error_q <= 1'b0;
             end
           end
-          RegIrqEnable: irq_enable_q <= wdata[NumIrq-1:0];
+          RegIrqEnable:    irq_enable_q <= wdata[NumIrq-1:0];
           RegGeometry: begin
             channels_q    <= wdata[3:0];
             dies_per_ch_q <= wdata[6:4];
             planes_q      <= wdata[9:8];
             cell_mode_q   <= cell_mode_e'(wdata[12]);
           end
-          RegBlocks: blocks_q <= wdata[BlockWidth:0];
+          RegBlocks:       blocks_q <= wdata[BlockWidth:0];
           RegPages: begin
             pages_tlc_q  <= wdata[PageWidth:0];
             pages_pslc_q <= wdata[16+:PageWidth+1];
           end
-          RegSqBaseLo: sq_base_q[31:SqAlign] <= wdata[31:SqAlign];
-          RegSqBaseHi: sq_base_q[AddrWidth-1:32] <= wdata[HiBits-1:0];
-          RegCqBaseLo: cq_base_q[31:CqAlign] <= wdata[31:CqAlign];
-          RegCqBaseHi: cq_base_q[AddrWidth-1:32] <= wdata[HiBits-1:0];
-          RegMapBaseLo: map_base_q[31:RegionAlign] <= wdata[31:RegionAlign];
-          RegMapBaseHi: map_base_q[AddrWidth-1:32] <= wdata[HiBits-1:0];
+          RegSqBaseLo:     sq_base_q[31:SqAlign] <= wdata[31:SqAlign];
+          RegSqBaseHi:     sq_base_q[AddrWidth-1:32] <= wdata[HiBits-1:0];
+          RegCqBaseLo:     cq_base_q[31:CqAlign] <= wdata[31:CqAlign];
+          RegCqBaseHi:     cq_base_q[AddrWidth-1:32] <= wdata[HiBits-1:0];
+          RegMapBaseLo:    map_base_q[31:RegionAlign] <= wdata[31:RegionAlign];
+          RegMapBaseHi:    map_base_q[AddrWidth-1:32] <= wdata[HiBits-1:0];
           RegBitmapBaseLo: bitmap_base_q[31:RegionAlign] <= wdata[31:RegionAlign];
           RegBitmapBaseHi: bitmap_base_q[AddrWidth-1:32] <= wdata[HiBits-1:0];
-          RegScratchLo: scratch_base_q[31:RegionAlign] <= wdata[31:RegionAlign];
-          RegScratchHi: scratch_base_q[AddrWidth-1:32] <= wdata[HiBits-1:0];
+          RegScratchLo:    scratch_base_q[31:RegionAlign] <= wdata[31:RegionAlign];
+          RegScratchHi:    scratch_base_q[AddrWidth-1:32] <= wdata[HiBits-1:0];
           RegSqTail: begin
             sq_tail_q              <= wdata[RingIdxWidth-1:0];
             doorbell_o.sq_tail     <= wdata[RingIdxWidth-1:0];
@@ -588,16 +590,16 @@ module mw_csr
             meta_first_q <= wdata[SbWidth-1:0];
             meta_last_q  <= wdata[16+:SbWidth];
           end
-          RegGcStart: gc_start_q <= wdata[SbWidth-1:0];
-          RegGcReserve: gc_reserve_q <= wdata[SbWidth-1:0];
-          RegBucketShift: bucket_shift_q <= wdata[4:0];
-          RegPaceLimit: pace_limit_q <= wdata[15:0];
-          RegPadTimeout: pad_timeout_q <= wdata[15:0];
-          RegRetryMax: retry_max_q <= wdata[RetryWidth-1:0];
-          RegCkptRate: ckpt_rate_q <= wdata[3:0];
-          RegWlThreshold: wl_threshold_q <= wdata[EraseCountWidth-1:0];
-          RegMinMembers: min_members_q <= wdata[MemberWidth:0];
-          default: ;
+          RegGcStart:      gc_start_q <= wdata[SbWidth-1:0];
+          RegGcReserve:    gc_reserve_q <= wdata[SbWidth-1:0];
+          RegBucketShift:  bucket_shift_q <= wdata[4:0];
+          RegPaceLimit:    pace_limit_q <= wdata[15:0];
+          RegPadTimeout:   pad_timeout_q <= wdata[15:0];
+          RegRetryMax:     retry_max_q <= wdata[RetryWidth-1:0];
+          RegCkptRate:     ckpt_rate_q <= wdata[3:0];
+          RegWlThreshold:  wl_threshold_q <= wdata[EraseCountWidth-1:0];
+          RegMinMembers:   min_members_q <= wdata[MemberWidth:0];
+          default:         ;
         endcase
 
         if (wr_is_part) begin
@@ -692,21 +694,21 @@ module mw_csr
 
   logic                     r_valid_q;
   logic [AxilDataWidth-1:0] r_data_q;
-  logic [1:0]               r_resp_q;
+  logic [              1:0] r_resp_q;
   logic                     ar_ready;
   logic                     ar_fire;
   logic [AxilAddrWidth-1:0] raddr;
-  logic [31:0]              rdata;
+  logic [             31:0] rdata;
   logic                     rknown;
   logic                     rd_is_part;
   logic                     rd_part;
 
-  assign ar_ready   = live_q && !r_valid_q;
-  assign ar_fire    = s_axil_req_i.ar_valid && ar_ready;
-  assign raddr      = {s_axil_req_i.ar_addr[AxilAddrWidth-1:2], 2'b00};
+  assign ar_ready = live_q && !r_valid_q;
+  assign ar_fire = s_axil_req_i.ar_valid && ar_ready;
+  assign raddr = {s_axil_req_i.ar_addr[AxilAddrWidth-1:2], 2'b00};
   assign rd_is_part = (raddr[AxilAddrWidth-1:6] == RegPartBase[AxilAddrWidth-1:6])
                       && (raddr[4:0] <= PartFree);
-  assign rd_part    = raddr[5];
+  assign rd_part = raddr[5];
 
   always_comb begin
     rdata  = '0;
@@ -720,8 +722,8 @@ module mw_csr
           rdata[14:8] = part_q[rd_part].op_pct;
         end
         PartSb: begin
-          rdata[SbWidth-1:0]  = part_q[rd_part].sb_first;
-          rdata[16+:SbWidth]  = part_q[rd_part].sb_last;
+          rdata[SbWidth-1:0] = part_q[rd_part].sb_first;
+          rdata[16+:SbWidth] = part_q[rd_part].sb_last;
         end
         PartMapBase:  rdata[MapIdxWidth-1:0] = part_q[rd_part].map_base;
         PartCapacity: rdata[LbaWidth:0] = part_q[rd_part].capacity;
@@ -733,8 +735,17 @@ module mw_csr
       unique case (raddr)
         RegId: rdata = IdValue;
         RegCtrl: rdata[CtrlEnable] = enable_q;
-        RegStatus: rdata[7:0] = {bbt_ready_i, config_error_q, pwr_fail_i, mount_error_q,
-                                 mount_busy_q, format_busy_q, state_ready_i, enable_q};
+        RegStatus:
+        rdata[7:0] = {
+          bbt_ready_i,
+          config_error_q,
+          pwr_fail_i,
+          mount_error_q,
+          mount_busy_q,
+          format_busy_q,
+          state_ready_i,
+          enable_q
+        };
         RegIrqStatus: rdata[NumIrq-1:0] = irq_status_q;
         RegIrqEnable: rdata[NumIrq-1:0] = irq_enable_q;
         RegGeometry: begin
@@ -789,9 +800,9 @@ module mw_csr
         RegSbInfoMaskLo: rdata = mask_q[31:0];
         RegSbInfoMaskHi: rdata = mask_q[63:32];
         RegBbtEntry: begin
-          rdata[BlockWidth-1:0]   = bbt_q.block;
-          rdata[16+:MemberWidth]  = bbt_q.member;
-          rdata[31]               = bbt_q.bad;
+          rdata[BlockWidth-1:0]  = bbt_q.block;
+          rdata[16+:MemberWidth] = bbt_q.member;
+          rdata[31]              = bbt_q.bad;
         end
         default: rknown = 1'b0;
       endcase
@@ -837,7 +848,8 @@ module mw_csr
 
   // Manager side of the register port
   `MW_ASSERT_HANDSHAKE(a_aw_hold, s_axil_req_i.aw_valid, aw_ready, s_axil_req_i.aw_addr)
-  `MW_ASSERT_HANDSHAKE(a_w_hold, s_axil_req_i.w_valid, w_ready, {s_axil_req_i.w_data, s_axil_req_i.w_strb})
+  `MW_ASSERT_HANDSHAKE(a_w_hold, s_axil_req_i.w_valid, w_ready, {s_axil_req_i.w_data,
+                                                                 s_axil_req_i.w_strb})
   `MW_ASSERT_HANDSHAKE(a_ar_hold, s_axil_req_i.ar_valid, ar_ready, s_axil_req_i.ar_addr)
 
   // Subordinate side

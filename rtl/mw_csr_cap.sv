@@ -3,14 +3,14 @@
 module mw_csr_cap
   import mw_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic                   start_i,
-  input  cfg_t                   cfg_i,
-  output logic                   busy_o,
-  output logic                   done_o,
-  output logic                   ok_o,
-  output logic [1:0][LbaWidth:0] capacity_o
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   start_i,
+    input  cfg_t                   cfg_i,
+    output logic                   busy_o,
+    output logic                   done_o,
+    output logic                   ok_o,
+    output logic [1:0][LbaWidth:0] capacity_o
 );
 
   `include "mw_assert.svh"
@@ -31,30 +31,30 @@ module mw_csr_cap
     CapFinal
   } cap_state_e;
 
-  cap_state_e state_q;
-  logic       part_q;
-  logic [1:0] stage_q;
-  logic [ProductWidth-1:0]  acc_q;
-  logic [ProductWidth-1:0]  mcand_q;
-  logic [MultWidth-1:0] mult_q;
-  logic                 geo_ok_q;
-  logic                 done_q;
-  logic                 ok_q;
-  logic [1:0][LbaWidth:0] capacity_q;
+  cap_state_e                                state_q;
+  logic                                      part_q;
+  logic       [             1:0]             stage_q;
+  logic       [ProductWidth-1:0]             acc_q;
+  logic       [ProductWidth-1:0]             mcand_q;
+  logic       [   MultWidth-1:0]             mult_q;
+  logic                                      geo_ok_q;
+  logic                                      done_q;
+  logic                                      ok_q;
+  logic       [             1:0][LbaWidth:0] capacity_q;
 
   // Geometry terms
-  logic [6:0]  members;
-  logic [6:0]  members_m1;
-  logic [PageWidth:0] pages;
-  logic [SbWidth:0]   sb_count;
-  logic [6:0]  keep_pct;
+  logic       [             6:0]             members;
+  logic       [             6:0]             members_m1;
+  logic       [     PageWidth:0]             pages;
+  logic       [       SbWidth:0]             sb_count;
+  logic       [             6:0]             keep_pct;
 
-  assign members    = 7'(cfg_i.channels) * 7'(cfg_i.dies_per_ch) * 7'(cfg_i.planes);
+  assign members = 7'(cfg_i.channels) * 7'(cfg_i.dies_per_ch) * 7'(cfg_i.planes);
   assign members_m1 = members - 7'd1;
-  assign pages      = (cfg_i.cell_mode == CellPslc) ? cfg_i.pages_pslc : cfg_i.pages_tlc;
+  assign pages = (cfg_i.cell_mode == CellPslc) ? cfg_i.pages_pslc : cfg_i.pages_tlc;
   assign sb_count   = {1'b0, cfg_i.part[part_q].sb_last} - {1'b0, cfg_i.part[part_q].sb_first}
                       + (SbWidth + 1)'(1);
-  assign keep_pct   = 7'd100 - cfg_i.part[part_q].op_pct;
+  assign keep_pct = 7'd100 - cfg_i.part[part_q].op_pct;
 
   // Range checks
   logic geo_ok;

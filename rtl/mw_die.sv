@@ -3,48 +3,48 @@
 module mw_die
   import mw_pkg::*;
 (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  cfg_t                         cfg_i,
-  input  logic                         pwr_fail_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input logic pwr_fail_i,
 
-  // Reads
-  input  rd_req_t                      rd_req_i,
-  input  logic                         rd_req_valid_i,
-  output logic                         rd_req_ready_o,
-  output rd_done_t                     rd_done_o,
-  output logic                         rd_done_valid_o,
+    // Reads
+    input  rd_req_t  rd_req_i,
+    input  logic     rd_req_valid_i,
+    output logic     rd_req_ready_o,
+    output rd_done_t rd_done_o,
+    output logic     rd_done_valid_o,
 
-  // Programs
-  input  prog_req_t                    prog_i,
-  input  logic                         prog_valid_i,
-  output logic                         prog_ready_o,
-  output prog_done_t                   prog_done_o,
-  output logic                         prog_done_valid_o,
-  output slot_rd_t                     slot_rd_o,
-  output logic                         slot_rd_valid_o,
-  input  die_unit_t                    slot_rd_data_i,
+    // Programs
+    input  prog_req_t  prog_i,
+    input  logic       prog_valid_i,
+    output logic       prog_ready_o,
+    output prog_done_t prog_done_o,
+    output logic       prog_done_valid_o,
+    output slot_rd_t   slot_rd_o,
+    output logic       slot_rd_valid_o,
+    input  die_unit_t  slot_rd_data_i,
 
-  // Erases
-  input  erase_req_t                   erase_i,
-  input  logic                         erase_valid_i,
-  output logic                         erase_ready_o,
-  output erase_done_t                  erase_done_o,
-  output logic                         erase_done_valid_o,
+    // Erases
+    input  erase_req_t  erase_i,
+    input  logic        erase_valid_i,
+    output logic        erase_ready_o,
+    output erase_done_t erase_done_o,
+    output logic        erase_done_valid_o,
 
-  // Die-operation ports
-  output die_req_t   [MaxChannels-1:0] die_req_o,
-  output logic       [MaxChannels-1:0] die_req_valid_o,
-  input  logic       [MaxChannels-1:0] die_req_ready_i,
-  output die_unit_t  [MaxChannels-1:0] die_unit_o,
-  output logic       [MaxChannels-1:0] die_unit_valid_o,
-  input  logic       [MaxChannels-1:0] die_unit_ready_i,
-  input  die_rsp_t   [MaxChannels-1:0] die_rsp_i,
-  input  logic       [MaxChannels-1:0] die_rsp_valid_i,
-  output logic       [MaxChannels-1:0] die_rsp_ready_o,
-  input  die_runit_t [MaxChannels-1:0] die_runit_i,
-  input  logic       [MaxChannels-1:0] die_runit_valid_i,
-  output logic       [MaxChannels-1:0] die_runit_ready_o
+    // Die-operation ports
+    output die_req_t   [MaxChannels-1:0] die_req_o,
+    output logic       [MaxChannels-1:0] die_req_valid_o,
+    input  logic       [MaxChannels-1:0] die_req_ready_i,
+    output die_unit_t  [MaxChannels-1:0] die_unit_o,
+    output logic       [MaxChannels-1:0] die_unit_valid_o,
+    input  logic       [MaxChannels-1:0] die_unit_ready_i,
+    input  die_rsp_t   [MaxChannels-1:0] die_rsp_i,
+    input  logic       [MaxChannels-1:0] die_rsp_valid_i,
+    output logic       [MaxChannels-1:0] die_rsp_ready_o,
+    input  die_runit_t [MaxChannels-1:0] die_runit_i,
+    input  logic       [MaxChannels-1:0] die_runit_valid_i,
+    output logic       [MaxChannels-1:0] die_runit_ready_o
 );
 
   `include "mw_assert.svh"
@@ -55,13 +55,13 @@ module mw_die
                                                  input logic [ChWidth-1:0] last);
     logic [ChWidth-1:0] pick;
     logic found;
-    pick = '0;
+    pick  = '0;
     found = 1'b0;
     for (int step = 1; step <= Channels; step++) begin
       logic [ChWidth-1:0] candidate;
       candidate = last + ChWidth'(step);
       if (!found && request[candidate]) begin
-        pick = candidate;
+        pick  = candidate;
         found = 1'b1;
       end
     end
@@ -154,46 +154,46 @@ module mw_die
 
   for (genvar c = 0; c < Channels; c++) begin : g_chan
     mw_die_chan u_chan (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .ch_i               (ChWidth'(c)),
-      .retry_max_i        (cfg_i.retry_max),
-      .cell_mode_i        (cfg_i.cell_mode),
-      .pwr_fail_i         (pwr_fail_i),
-      .rd_push_i          (rd_fire && (rd_req_i.ppa.ch == ChWidth'(c))),
-      .rd_push_req_i      (rd_req_i),
-      .rd_full_o          (rd_full[c]),
-      .prog_push_i        (prog_fire && (prog_i.ch == ChWidth'(c))),
-      .prog_push_req_i    (prog_i),
-      .erase_push_i       (erase_fire && (erase_i.ch == ChWidth'(c))),
-      .erase_push_req_i   (erase_i),
-      .pe_full_o          (pe_full[c]),
-      .slot_req_valid_o   (slot_request[c]),
-      .slot_req_o         (slot_request_rd[c]),
-      .slot_gnt_i         (slot_gnt[c]),
-      .slot_data_valid_i  (slot_data_valid_q && (slot_data_ch_q == ChWidth'(c))),
-      .slot_data_i        (slot_rd_data_i),
-      .die_req_o          (die_req_o[c]),
-      .die_req_valid_o    (die_req_valid_o[c]),
-      .die_req_ready_i    (die_req_ready_i[c]),
-      .die_unit_o         (die_unit_o[c]),
-      .die_unit_valid_o   (die_unit_valid_o[c]),
-      .die_unit_ready_i   (die_unit_ready_i[c]),
-      .die_rsp_i          (die_rsp_i[c]),
-      .die_rsp_valid_i    (die_rsp_valid_i[c]),
-      .die_rsp_ready_o    (die_rsp_ready_o[c]),
-      .die_runit_i        (die_runit_i[c]),
-      .die_runit_valid_i  (die_runit_valid_i[c]),
-      .die_runit_ready_o  (die_runit_ready_o[c]),
-      .rd_done_valid_o    (rd_done_valid[c]),
-      .rd_done_o          (rd_done[c]),
-      .rd_done_pop_i      (rd_done_pop[c]),
-      .prog_done_valid_o  (prog_done_valid[c]),
-      .prog_done_o        (prog_done[c]),
-      .prog_done_pop_i    (prog_done_pop[c]),
-      .erase_done_valid_o (erase_done_valid[c]),
-      .erase_done_o       (erase_done[c]),
-      .erase_done_pop_i   (erase_done_pop[c])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .ch_i              (ChWidth'(c)),
+        .retry_max_i       (cfg_i.retry_max),
+        .cell_mode_i       (cfg_i.cell_mode),
+        .pwr_fail_i        (pwr_fail_i),
+        .rd_push_i         (rd_fire && (rd_req_i.ppa.ch == ChWidth'(c))),
+        .rd_push_req_i     (rd_req_i),
+        .rd_full_o         (rd_full[c]),
+        .prog_push_i       (prog_fire && (prog_i.ch == ChWidth'(c))),
+        .prog_push_req_i   (prog_i),
+        .erase_push_i      (erase_fire && (erase_i.ch == ChWidth'(c))),
+        .erase_push_req_i  (erase_i),
+        .pe_full_o         (pe_full[c]),
+        .slot_req_valid_o  (slot_request[c]),
+        .slot_req_o        (slot_request_rd[c]),
+        .slot_gnt_i        (slot_gnt[c]),
+        .slot_data_valid_i (slot_data_valid_q && (slot_data_ch_q == ChWidth'(c))),
+        .slot_data_i       (slot_rd_data_i),
+        .die_req_o         (die_req_o[c]),
+        .die_req_valid_o   (die_req_valid_o[c]),
+        .die_req_ready_i   (die_req_ready_i[c]),
+        .die_unit_o        (die_unit_o[c]),
+        .die_unit_valid_o  (die_unit_valid_o[c]),
+        .die_unit_ready_i  (die_unit_ready_i[c]),
+        .die_rsp_i         (die_rsp_i[c]),
+        .die_rsp_valid_i   (die_rsp_valid_i[c]),
+        .die_rsp_ready_o   (die_rsp_ready_o[c]),
+        .die_runit_i       (die_runit_i[c]),
+        .die_runit_valid_i (die_runit_valid_i[c]),
+        .die_runit_ready_o (die_runit_ready_o[c]),
+        .rd_done_valid_o   (rd_done_valid[c]),
+        .rd_done_o         (rd_done[c]),
+        .rd_done_pop_i     (rd_done_pop[c]),
+        .prog_done_valid_o (prog_done_valid[c]),
+        .prog_done_o       (prog_done[c]),
+        .prog_done_pop_i   (prog_done_pop[c]),
+        .erase_done_valid_o(erase_done_valid[c]),
+        .erase_done_o      (erase_done[c]),
+        .erase_done_pop_i  (erase_done_pop[c])
     );
   end
 
@@ -267,8 +267,9 @@ module mw_die
   `MW_ASSERT_HANDSHAKE(a_rd_req_handshake, rd_req_valid_i, rd_req_ready_o, rd_req_i)
   `MW_ASSERT_HANDSHAKE(a_prog_handshake, prog_valid_i, prog_ready_o, prog_i)
   `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_i, erase_ready_o, erase_i)
-  `MW_ASSERT(a_prog_count, !(prog_fire && ((prog_i.count == '0) ||
-                                           (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
+  `MW_ASSERT(
+      a_prog_count,
+      !(prog_fire && ((prog_i.count == '0) || (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
   `MW_ASSERT(a_slot_one_grant, $onehot0(slot_gnt))
   `MW_ASSERT_KNOWN(a_rd_done_known, rd_done_valid_o)
   `MW_ASSERT_KNOWN(a_die_req_valid_known, die_req_valid_o)

@@ -3,30 +3,30 @@
 module mw_die_beats
   import mw_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Jobs in header order
-  input  logic                          job_push_i,
-  input  die_job_t                      job_i,
+    // Jobs in header order
+    input logic     job_push_i,
+    input die_job_t job_i,
 
-  // Read units of the die being streamed
-  output logic [UnitWidth-1:0]          unit_sel_o,
-  input  die_unit_t [MaxDiesPerCh-1:0]  read_unit_i,
+    // Read units of the die being streamed
+    output logic      [   UnitWidth-1:0] unit_sel_o,
+    input  die_unit_t [MaxDiesPerCh-1:0] read_unit_i,
 
-  // Slot RAM share
-  output logic                          slot_req_o,
-  output logic [ProgSlotWidth-1:0]      slot_req_slot_o,
-  output logic [ProgUnitIdxWidth-1:0]   slot_req_index_o,
-  input  logic                          slot_gnt_i,
-  input  logic                          slot_data_valid_i,
-  input  logic                          slot_for_stage_i,
-  input  die_unit_t                     slot_data_i,
+    // Slot RAM share
+    output logic                             slot_req_o,
+    output logic      [   ProgSlotWidth-1:0] slot_req_slot_o,
+    output logic      [ProgUnitIdxWidth-1:0] slot_req_index_o,
+    input  logic                             slot_gnt_i,
+    input  logic                             slot_data_valid_i,
+    input  logic                             slot_for_stage_i,
+    input  die_unit_t                        slot_data_i,
 
-  // Unit channel of the die-operation port
-  output die_unit_t                     die_unit_o,
-  output logic                          die_unit_valid_o,
-  input  logic                          die_unit_ready_i
+    // Unit channel of the die-operation port
+    output die_unit_t die_unit_o,
+    output logic      die_unit_valid_o,
+    input  logic      die_unit_ready_i
 );
 
   `include "mw_assert.svh"
@@ -64,18 +64,18 @@ module mw_die_beats
   logic [$clog2(JobDepth + 1)-1:0] unused_job_count;
 
   mw_fifo #(
-    .T     (die_job_t),
-    .Depth (JobDepth)
+      .T    (die_job_t),
+      .Depth(JobDepth)
   ) u_jobs (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .push_i  (job_push_i),
-    .data_i  (job_i),
-    .pop_i   (job_pop),
-    .data_o  (job_head),
-    .empty_o (job_empty),
-    .full_o  (job_full),
-    .count_o (unused_job_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (job_push_i),
+      .data_i (job_i),
+      .pop_i  (job_pop),
+      .data_o (job_head),
+      .empty_o(job_empty),
+      .full_o (job_full),
+      .count_o(unused_job_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -165,18 +165,18 @@ module mw_die_beats
   end
 
   mw_fifo #(
-    .T     (beat_t),
-    .Depth (UnitFifoDepth)
+      .T    (beat_t),
+      .Depth(UnitFifoDepth)
   ) u_units (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .push_i  (unit_push),
-    .data_i  (unit_push_beat),
-    .pop_i   (unit_pop),
-    .data_o  (unit_head),
-    .empty_o (unit_empty),
-    .full_o  (unit_full),
-    .count_o (unit_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (unit_push),
+      .data_i (unit_push_beat),
+      .pop_i  (unit_pop),
+      .data_o (unit_head),
+      .empty_o(unit_empty),
+      .full_o (unit_full),
+      .count_o(unit_count)
   );
 
   assign unit_pop = !unit_empty && die_unit_ready_i;

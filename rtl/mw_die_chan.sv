@@ -3,58 +3,58 @@
 module mw_die_chan
   import mw_pkg::*;
 #(
-  parameter int unsigned ReadGroups = 4,
-  parameter int unsigned ProgDepth = 4,
-  parameter int unsigned DoneDepth = 4
+    parameter int unsigned ReadGroups = 4,
+    parameter int unsigned ProgDepth  = 4,
+    parameter int unsigned DoneDepth  = 4
 ) (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  logic [ChWidth-1:0]      ch_i,
-  input  logic [RetryWidth-1:0]   retry_max_i,
-  input  cell_mode_e              cell_mode_i,
-  input  logic                    pwr_fail_i,
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic       [   ChWidth-1:0] ch_i,
+    input logic       [RetryWidth-1:0] retry_max_i,
+    input cell_mode_e                  cell_mode_i,
+    input logic                        pwr_fail_i,
 
-  // Enqueue, already routed to this channel
-  input  logic                    rd_push_i,
-  input  rd_req_t                 rd_push_req_i,
-  output logic [MaxDiesPerCh-1:0] rd_full_o,
-  input  logic                    prog_push_i,
-  input  prog_req_t               prog_push_req_i,
-  input  logic                    erase_push_i,
-  input  erase_req_t              erase_push_req_i,
-  output logic [MaxDiesPerCh-1:0] pe_full_o,
+    // Enqueue, already routed to this channel
+    input  logic                          rd_push_i,
+    input  rd_req_t                       rd_push_req_i,
+    output logic       [MaxDiesPerCh-1:0] rd_full_o,
+    input  logic                          prog_push_i,
+    input  prog_req_t                     prog_push_req_i,
+    input  logic                          erase_push_i,
+    input  erase_req_t                    erase_push_req_i,
+    output logic       [MaxDiesPerCh-1:0] pe_full_o,
 
-  // Slot RAM share
-  output logic                    slot_req_valid_o,
-  output slot_rd_t                slot_req_o,
-  input  logic                    slot_gnt_i,
-  input  logic                    slot_data_valid_i,
-  input  die_unit_t               slot_data_i,
+    // Slot RAM share
+    output logic      slot_req_valid_o,
+    output slot_rd_t  slot_req_o,
+    input  logic      slot_gnt_i,
+    input  logic      slot_data_valid_i,
+    input  die_unit_t slot_data_i,
 
-  // Die-operation port
-  output die_req_t                die_req_o,
-  output logic                    die_req_valid_o,
-  input  logic                    die_req_ready_i,
-  output die_unit_t               die_unit_o,
-  output logic                    die_unit_valid_o,
-  input  logic                    die_unit_ready_i,
-  input  die_rsp_t                die_rsp_i,
-  input  logic                    die_rsp_valid_i,
-  output logic                    die_rsp_ready_o,
-  input  die_runit_t              die_runit_i,
-  input  logic                    die_runit_valid_i,
-  output logic                    die_runit_ready_o,
+    // Die-operation port
+    output die_req_t   die_req_o,
+    output logic       die_req_valid_o,
+    input  logic       die_req_ready_i,
+    output die_unit_t  die_unit_o,
+    output logic       die_unit_valid_o,
+    input  logic       die_unit_ready_i,
+    input  die_rsp_t   die_rsp_i,
+    input  logic       die_rsp_valid_i,
+    output logic       die_rsp_ready_o,
+    input  die_runit_t die_runit_i,
+    input  logic       die_runit_valid_i,
+    output logic       die_runit_ready_o,
 
-  // Completions towards the shared ports
-  output logic                    rd_done_valid_o,
-  output rd_done_t                rd_done_o,
-  input  logic                    rd_done_pop_i,
-  output logic                    prog_done_valid_o,
-  output prog_done_t              prog_done_o,
-  input  logic                    prog_done_pop_i,
-  output logic                    erase_done_valid_o,
-  output erase_done_t             erase_done_o,
-  input  logic                    erase_done_pop_i
+    // Completions towards the shared ports
+    output logic        rd_done_valid_o,
+    output rd_done_t    rd_done_o,
+    input  logic        rd_done_pop_i,
+    output logic        prog_done_valid_o,
+    output prog_done_t  prog_done_o,
+    input  logic        prog_done_pop_i,
+    output logic        erase_done_valid_o,
+    output erase_done_t erase_done_o,
+    input  logic        erase_done_pop_i
 );
 
   `include "mw_assert.svh"
@@ -67,7 +67,7 @@ module mw_die_chan
 
   typedef struct packed {
     logic                          erase;
-    logic [OpTagWidth-1:0]         id;  // program slot or erase tag
+    logic [OpTagWidth-1:0]         id;          // program slot or erase tag
     logic [MaxPlanes-1:0]          plane_mask;
     logic [BlockWidth-1:0]         block;
     logic [PageWidth-1:0]          page;
@@ -85,13 +85,13 @@ module mw_die_chan
                                                   input logic [DieWidth-1:0] last);
     logic [DieWidth-1:0] pick;
     logic found;
-    pick = '0;
+    pick  = '0;
     found = 1'b0;
     for (int step = 1; step <= Dies; step++) begin
       logic [DieWidth-1:0] candidate;
       candidate = last + DieWidth'(step);
       if (!found && request[candidate]) begin
-        pick = candidate;
+        pick  = candidate;
         found = 1'b1;
       end
     end
@@ -122,34 +122,34 @@ module mw_die_chan
 
   for (genvar d = 0; d < Dies; d++) begin : g_rdq
     mw_die_rdq #(
-      .Groups (ReadGroups)
+        .Groups(ReadGroups)
     ) u_rdq (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .ch_i             (ch_i),
-      .die_i            (DieWidth'(d)),
-      .retry_max_i      (retry_max_i),
-      .push_i           (rd_push_i && (rd_push_req_i.ppa.die == DieWidth'(d))),
-      .push_req_i       (rd_push_req_i),
-      .full_o           (rd_full_o[d]),
-      .issue_valid_o    (rd_issue_valid[d]),
-      .issue_block_o    (rd_block[d]),
-      .issue_page_o     (rd_page[d]),
-      .issue_plane_o    (rd_plane[d]),
-      .issue_retry_o    (rd_retry[d]),
-      .issue_oob_only_o (rd_oob_only[d]),
-      .issue_first_o    (rd_first[d]),
-      .issue_rest_o     (rd_rest[d]),
-      .issue_addr_o     (rd_addr[d]),
-      .issue_i          (rd_issue[d]),
-      .unit_sel_i       (stream_unit_sel),
-      .unit_o           (rd_unit[d]),
-      .runit_valid_i    (rd_runit_valid[d]),
-      .runit_i          (die_runit_i),
-      .rsp_valid_i      (rd_rsp_valid[d]),
-      .done_valid_o     (rd_done_valid[d]),
-      .done_o           (rd_done[d]),
-      .busy_o           (rd_busy[d])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .ch_i            (ch_i),
+        .die_i           (DieWidth'(d)),
+        .retry_max_i     (retry_max_i),
+        .push_i          (rd_push_i && (rd_push_req_i.ppa.die == DieWidth'(d))),
+        .push_req_i      (rd_push_req_i),
+        .full_o          (rd_full_o[d]),
+        .issue_valid_o   (rd_issue_valid[d]),
+        .issue_block_o   (rd_block[d]),
+        .issue_page_o    (rd_page[d]),
+        .issue_plane_o   (rd_plane[d]),
+        .issue_retry_o   (rd_retry[d]),
+        .issue_oob_only_o(rd_oob_only[d]),
+        .issue_first_o   (rd_first[d]),
+        .issue_rest_o    (rd_rest[d]),
+        .issue_addr_o    (rd_addr[d]),
+        .issue_i         (rd_issue[d]),
+        .unit_sel_i      (stream_unit_sel),
+        .unit_o          (rd_unit[d]),
+        .runit_valid_i   (rd_runit_valid[d]),
+        .runit_i         (die_runit_i),
+        .rsp_valid_i     (rd_rsp_valid[d]),
+        .done_valid_o    (rd_done_valid[d]),
+        .done_o          (rd_done[d]),
+        .busy_o          (rd_busy[d])
     );
   end
 
@@ -171,14 +171,14 @@ module mw_die_chan
   assign unused_route = ^{prog_push_req_i.ch, erase_push_req_i.ch};
 
   always_comb begin
-    prog_entry            = '0;
-    prog_entry.erase      = 1'b0;
-    prog_entry.id         = OpTagWidth'(prog_push_req_i.slot);
-    prog_entry.plane_mask = prog_push_req_i.plane_mask;
-    prog_entry.block      = prog_push_req_i.block;
-    prog_entry.page       = prog_push_req_i.page;
-    prog_entry.cell_mode  = prog_push_req_i.cell_mode;
-    prog_entry.count      = prog_push_req_i.count;
+    prog_entry             = '0;
+    prog_entry.erase       = 1'b0;
+    prog_entry.id          = OpTagWidth'(prog_push_req_i.slot);
+    prog_entry.plane_mask  = prog_push_req_i.plane_mask;
+    prog_entry.block       = prog_push_req_i.block;
+    prog_entry.page        = prog_push_req_i.page;
+    prog_entry.cell_mode   = prog_push_req_i.cell_mode;
+    prog_entry.count       = prog_push_req_i.count;
     erase_entry            = '0;
     erase_entry.erase      = 1'b1;
     erase_entry.id         = erase_push_req_i.tag;
@@ -197,18 +197,18 @@ module mw_die_chan
     assign pe_push[d] = prog_here || erase_here;
 
     mw_fifo #(
-      .T     (pe_entry_t),
-      .Depth (ProgDepth)
+        .T    (pe_entry_t),
+        .Depth(ProgDepth)
     ) u_fifo (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .push_i  (pe_push[d]),
-      .data_i  (prog_here ? prog_entry : erase_entry),
-      .pop_i   (pe_pop[d]),
-      .data_o  (pe_head[d]),
-      .empty_o (pe_empty[d]),
-      .full_o  (pe_full_o[d]),
-      .count_o (unused_count)
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (pe_push[d]),
+        .data_i (prog_here ? prog_entry : erase_entry),
+        .pop_i  (pe_pop[d]),
+        .data_o (pe_head[d]),
+        .empty_o(pe_empty[d]),
+        .full_o (pe_full_o[d]),
+        .count_o(unused_count)
     );
 
     `MW_ASSERT(a_one_push, !(prog_here && erase_here))
@@ -307,12 +307,12 @@ module mw_die_chan
   die_req_t pe_hdr;
   die_job_t read_job;
   die_job_t pe_job;
-  pe_route_t pe_route_q [Dies];
+  pe_route_t pe_route_q[Dies];
 
-  assign hdr_free  = !hdr_valid_q || die_req_ready_i;
-  assign hdr_fire  = hdr_valid_q && die_req_ready_i;
-  assign read_pick = rr_pick(rd_issue_valid, read_last_q);
-  assign read_load = hdr_free && (rd_issue_valid != '0);
+  assign hdr_free   = !hdr_valid_q || die_req_ready_i;
+  assign hdr_fire   = hdr_valid_q && die_req_ready_i;
+  assign read_pick  = rr_pick(rd_issue_valid, read_last_q);
+  assign read_load  = hdr_free && (rd_issue_valid != '0);
   assign stage_load = hdr_free && !read_load && stage_valid_q && stage_ready_q && !stage_cancel;
 
   always_comb begin
@@ -324,24 +324,24 @@ module mw_die_chan
 
   // Build the READ header from the picked die's queue
   always_comb begin
-    read_hdr            = '0;
-    read_hdr.op         = DieRead;
-    read_hdr.die        = read_pick;
-    read_hdr.plane_mask = MaxPlanes'(1) << rd_plane[read_pick];
-    read_hdr.block      = rd_block[read_pick];
-    read_hdr.page       = rd_page[read_pick];
-    read_hdr.retry      = rd_retry[read_pick];
-    read_hdr.cell_mode  = cell_mode_i;
-    read_hdr.oob_only   = rd_oob_only[read_pick];
-    read_hdr.tag        = {KindRead, read_pick};
-    read_hdr.count      = ProgUnitCountWidth'($countones(rd_rest[read_pick])) + 1'b1;
+    read_hdr             = '0;
+    read_hdr.op          = DieRead;
+    read_hdr.die         = read_pick;
+    read_hdr.plane_mask  = MaxPlanes'(1) << rd_plane[read_pick];
+    read_hdr.block       = rd_block[read_pick];
+    read_hdr.page        = rd_page[read_pick];
+    read_hdr.retry       = rd_retry[read_pick];
+    read_hdr.cell_mode   = cell_mode_i;
+    read_hdr.oob_only    = rd_oob_only[read_pick];
+    read_hdr.tag         = {KindRead, read_pick};
+    read_hdr.count       = ProgUnitCountWidth'($countones(rd_rest[read_pick])) + 1'b1;
     read_hdr.first.plane = rd_plane[read_pick];
     read_hdr.first.unit  = rd_first[read_pick];
     read_hdr.first.addr  = rd_addr[read_pick];
-    read_job       = '0;
-    read_job.read  = 1'b1;
-    read_job.die   = read_pick;
-    read_job.mask  = rd_rest[read_pick];
+    read_job             = '0;
+    read_job.read        = 1'b1;
+    read_job.die         = read_pick;
+    read_job.mask        = rd_rest[read_pick];
   end
 
   // Build the program or erase header from the staging register
@@ -356,11 +356,11 @@ module mw_die_chan
     pe_hdr.tag        = {KindProg, stage_die_q};
     pe_hdr.count      = stage_entry_q.erase ? '0 : stage_entry_q.count;
     pe_hdr.first      = stage_entry_q.erase ? '0 : stage_first_q;
-    pe_job       = '0;
-    pe_job.read  = 1'b0;
-    pe_job.die   = stage_die_q;
-    pe_job.slot  = ProgSlotWidth'(stage_entry_q.id);
-    pe_job.count = stage_entry_q.count;
+    pe_job            = '0;
+    pe_job.read       = 1'b0;
+    pe_job.die        = stage_die_q;
+    pe_job.slot       = ProgSlotWidth'(stage_entry_q.id);
+    pe_job.count      = stage_entry_q.count;
   end
 
   always_ff @(posedge clk_i) begin
@@ -372,9 +372,11 @@ module mw_die_chan
       hdr_job_q <= pe_job;
     end
     if (stage_load) begin
-      pe_route_q[stage_die_q] <= '{erase: stage_entry_q.erase,
-                                   id: stage_entry_q.id,
-                                   plane_mask: stage_entry_q.plane_mask};
+      pe_route_q[stage_die_q] <= '{
+          erase: stage_entry_q.erase,
+          id: stage_entry_q.id,
+          plane_mask: stage_entry_q.plane_mask
+      };
     end
   end
 
@@ -407,22 +409,22 @@ module mw_die_chan
   logic [ProgUnitIdxWidth-1:0] stream_index;
 
   mw_die_beats u_beats (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .job_push_i        (hdr_fire && hdr_job_valid_q),
-    .job_i             (hdr_job_q),
-    .unit_sel_o        (stream_unit_sel),
-    .read_unit_i       (rd_unit),
-    .slot_req_o        (stream_slot_req),
-    .slot_req_slot_o   (stream_slot),
-    .slot_req_index_o  (stream_index),
-    .slot_gnt_i        (slot_gnt_i),
-    .slot_data_valid_i (slot_data_valid_i),
-    .slot_for_stage_i  (slot_for_stage_q),
-    .slot_data_i       (slot_data_i),
-    .die_unit_o        (die_unit_o),
-    .die_unit_valid_o  (die_unit_valid_o),
-    .die_unit_ready_i  (die_unit_ready_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .job_push_i       (hdr_fire && hdr_job_valid_q),
+      .job_i            (hdr_job_q),
+      .unit_sel_o       (stream_unit_sel),
+      .read_unit_i      (rd_unit),
+      .slot_req_o       (stream_slot_req),
+      .slot_req_slot_o  (stream_slot),
+      .slot_req_index_o (stream_index),
+      .slot_gnt_i       (slot_gnt_i),
+      .slot_data_valid_i(slot_data_valid_i),
+      .slot_for_stage_i (slot_for_stage_q),
+      .slot_data_i      (slot_data_i),
+      .die_unit_o       (die_unit_o),
+      .die_unit_valid_o (die_unit_valid_o),
+      .die_unit_ready_i (die_unit_ready_i)
   );
 
   // Slot RAM request: the unit stream goes before the staging fetch
@@ -486,7 +488,7 @@ module mw_die_chan
 
   for (genvar d = 0; d < Dies; d++) begin : g_route
     assign rd_runit_valid[d] = runit_fire && (runit_die == DieWidth'(d));
-    assign rd_rsp_valid[d] = rsp_fire && (rsp_kind == KindRead) && (rsp_die == DieWidth'(d));
+    assign rd_rsp_valid[d]   = rsp_fire && (rsp_kind == KindRead) && (rsp_die == DieWidth'(d));
   end
 
   // Free the die's program slot on its response
@@ -509,9 +511,11 @@ module mw_die_chan
   assign prog_done_entry = '{slot: ProgSlotWidth'(rsp_route.id), status: die_rsp_i.status};
 
   // The response has no per-plane result, so a failed erase marks every plane
-  assign erase_done_entry = '{tag: rsp_route.id,
-                              status: die_rsp_i.status,
-                              fail_mask: (die_rsp_i.status == DieOk) ? '0 : rsp_route.plane_mask};
+  assign erase_done_entry = '{
+          tag: rsp_route.id,
+          status: die_rsp_i.status,
+          fail_mask: (die_rsp_i.status == DieOk) ? '0 : rsp_route.plane_mask
+      };
 
   logic [$clog2(DoneDepth + 1)-1:0] unused_rd_count;
   logic [$clog2(2 + 1)-1:0] unused_prog_count;
@@ -521,48 +525,48 @@ module mw_die_chan
   logic erase_done_empty;
 
   mw_fifo #(
-    .T     (rd_done_t),
-    .Depth (DoneDepth)
+      .T    (rd_done_t),
+      .Depth(DoneDepth)
   ) u_rd_done (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .push_i  (rd_done_valid[runit_die] && runit_fire),
-    .data_i  (rd_done[runit_die]),
-    .pop_i   (rd_done_pop_i),
-    .data_o  (rd_done_o),
-    .empty_o (rd_done_empty),
-    .full_o  (rd_done_full),
-    .count_o (unused_rd_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rd_done_valid[runit_die] && runit_fire),
+      .data_i (rd_done[runit_die]),
+      .pop_i  (rd_done_pop_i),
+      .data_o (rd_done_o),
+      .empty_o(rd_done_empty),
+      .full_o (rd_done_full),
+      .count_o(unused_rd_count)
   );
 
   mw_fifo #(
-    .T     (prog_done_t),
-    .Depth (2)
+      .T    (prog_done_t),
+      .Depth(2)
   ) u_prog_done (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .push_i  (prog_done_push),
-    .data_i  (prog_done_entry),
-    .pop_i   (prog_done_pop_i),
-    .data_o  (prog_done_o),
-    .empty_o (prog_done_empty),
-    .full_o  (prog_done_full),
-    .count_o (unused_prog_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (prog_done_push),
+      .data_i (prog_done_entry),
+      .pop_i  (prog_done_pop_i),
+      .data_o (prog_done_o),
+      .empty_o(prog_done_empty),
+      .full_o (prog_done_full),
+      .count_o(unused_prog_count)
   );
 
   mw_fifo #(
-    .T     (erase_done_t),
-    .Depth (2)
+      .T    (erase_done_t),
+      .Depth(2)
   ) u_erase_done (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .push_i  (erase_done_push),
-    .data_i  (erase_done_entry),
-    .pop_i   (erase_done_pop_i),
-    .data_o  (erase_done_o),
-    .empty_o (erase_done_empty),
-    .full_o  (erase_done_full),
-    .count_o (unused_erase_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (erase_done_push),
+      .data_i (erase_done_entry),
+      .pop_i  (erase_done_pop_i),
+      .data_o (erase_done_o),
+      .empty_o(erase_done_empty),
+      .full_o (erase_done_full),
+      .count_o(unused_erase_count)
   );
 
   assign rd_done_valid_o    = !rd_done_empty;
@@ -581,8 +585,8 @@ module mw_die_chan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_busy_q    <= '0;
-      beats_owed_q  <= '0;
+      tag_busy_q   <= '0;
+      beats_owed_q <= '0;
     end else begin
       if (hdr_fire) begin
         tag_busy_q[hdr_q.tag[DieWidth:0]] <= 1'b1;
@@ -602,8 +606,9 @@ module mw_die_chan
   `MW_ASSERT_HANDSHAKE(a_runit_handshake, die_runit_valid_i, die_runit_ready_o, die_runit_i)
   `MW_ASSERT(a_tag_no_reuse, !(hdr_fire && tag_busy_q[hdr_q.tag[DieWidth:0]]))
   `MW_ASSERT(a_rsp_tag_busy, !(rsp_fire && !tag_busy_q[die_rsp_i.tag[DieWidth:0]]))
-  `MW_ASSERT(a_runit_tag_read, !(runit_fire && ((runit_kind != KindRead) ||
-                                               !tag_busy_q[die_runit_i.tag[DieWidth:0]])))
+  `MW_ASSERT(
+      a_runit_tag_read,
+      !(runit_fire && ((runit_kind != KindRead) || !tag_busy_q[die_runit_i.tag[DieWidth:0]])))
   `MW_ASSERT(a_one_read_per_die, !(read_load && rd_busy[read_pick]))
   `MW_ASSERT(a_one_prog_per_die, !(stage_load && pe_busy_q[stage_die_q]))
   `MW_ASSERT(a_units_owed, !(unit_pop && (beats_owed_q == '0)))

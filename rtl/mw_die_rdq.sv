@@ -3,42 +3,42 @@
 module mw_die_rdq
   import mw_pkg::*;
 #(
-  parameter int unsigned Groups = 4
+    parameter int unsigned Groups = 4
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic [ChWidth-1:0]         ch_i,
-  input  logic [DieWidth-1:0]        die_i,
-  input  logic [RetryWidth-1:0]      retry_max_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic [   ChWidth-1:0] ch_i,
+    input logic [  DieWidth-1:0] die_i,
+    input logic [RetryWidth-1:0] retry_max_i,
 
-  // Enqueue
-  input  logic                       push_i,
-  input  rd_req_t                    push_req_i,
-  output logic                       full_o,
+    // Enqueue
+    input  logic    push_i,
+    input  rd_req_t push_req_i,
+    output logic    full_o,
 
-  // Next READ of this die
-  output logic                       issue_valid_o,
-  output logic [BlockWidth-1:0]      issue_block_o,
-  output logic [PageWidth-1:0]       issue_page_o,
-  output logic [PlaneWidth-1:0]      issue_plane_o,
-  output logic [RetryWidth-1:0]      issue_retry_o,
-  output logic                       issue_oob_only_o,
-  output logic [UnitWidth-1:0]       issue_first_o,
-  output logic [UnitsPerPlanePage-1:0] issue_rest_o,
-  output logic [AddrWidth-1:0]       issue_addr_o,
-  input  logic                       issue_i,
+    // Next READ of this die
+    output logic                         issue_valid_o,
+    output logic [       BlockWidth-1:0] issue_block_o,
+    output logic [        PageWidth-1:0] issue_page_o,
+    output logic [       PlaneWidth-1:0] issue_plane_o,
+    output logic [       RetryWidth-1:0] issue_retry_o,
+    output logic                         issue_oob_only_o,
+    output logic [        UnitWidth-1:0] issue_first_o,
+    output logic [UnitsPerPlanePage-1:0] issue_rest_o,
+    output logic [        AddrWidth-1:0] issue_addr_o,
+    input  logic                         issue_i,
 
-  // Unit beats of the READ at the controller
-  input  logic [UnitWidth-1:0]       unit_sel_i,
-  output die_unit_t                  unit_o,
+    // Unit beats of the READ at the controller
+    input  logic      [UnitWidth-1:0] unit_sel_i,
+    output die_unit_t                 unit_o,
 
-  // Controller responses
-  input  logic                       runit_valid_i,
-  input  die_runit_t                 runit_i,
-  input  logic                       rsp_valid_i,
-  output logic                       done_valid_o,
-  output rd_done_t                   done_o,
-  output logic                       busy_o
+    // Controller responses
+    input  logic       runit_valid_i,
+    input  die_runit_t runit_i,
+    input  logic       rsp_valid_i,
+    output logic       done_valid_o,
+    output rd_done_t   done_o,
+    output logic       busy_o
 );
 
   `include "mw_assert.svh"
@@ -74,9 +74,9 @@ module mw_die_rdq
   // Waiting groups, one plane page each
   // ---------------------------------------------------------------------------
 
-  page_key_t group_key_q [Groups];
-  logic [UnitsPerPlanePage-1:0] group_mask_q [Groups];
-  unit_entry_t group_unit_q [Groups][UnitsPerPlanePage];
+  page_key_t group_key_q[Groups];
+  logic [UnitsPerPlanePage-1:0] group_mask_q[Groups];
+  unit_entry_t group_unit_q[Groups][UnitsPerPlanePage];
   logic [GroupWidth-1:0] head_q;
   logic [GroupWidth-1:0] tail_q;
   logic [GroupCountWidth-1:0] count_q;
@@ -95,10 +95,12 @@ module mw_die_rdq
     return (index == GroupWidth'(Groups - 1)) ? '0 : index + 1'b1;
   endfunction
 
-  assign push_key = '{block: push_req_i.ppa.block,
-                      page: push_req_i.ppa.page,
-                      plane: push_req_i.ppa.plane,
-                      oob_only: push_req_i.oob_only};
+  assign push_key = '{
+          block: push_req_i.ppa.block,
+          page: push_req_i.ppa.page,
+          plane: push_req_i.ppa.plane,
+          oob_only: push_req_i.oob_only
+      };
   assign push_unit = push_req_i.ppa.unit;
   assign push_entry = '{src: push_req_i.src, tag: push_req_i.tag, addr: push_req_i.addr};
 
@@ -117,14 +119,14 @@ module mw_die_rdq
   // Find a waiting group of the same plane page without this unit. The head
   // group leaving in this cycle takes no new unit.
   always_comb begin
-    merge_any = 1'b0;
+    merge_any   = 1'b0;
     merge_index = '0;
     for (int g = Groups - 1; g >= 0; g--) begin
       merge_hit[g] = group_live[g] && (group_key_q[g] == push_key) &&
                      !group_mask_q[g][push_unit] &&
                      !(group_pop && (GroupWidth'(g) == head_q));
       if (merge_hit[g]) begin
-        merge_any = 1'b1;
+        merge_any   = 1'b1;
         merge_index = GroupWidth'(g);
       end
     end
@@ -174,7 +176,7 @@ module mw_die_rdq
   logic ctx_valid_q;
   logic ctx_out_q;
   page_key_t ctx_key_q;
-  unit_entry_t ctx_unit_q [UnitsPerPlanePage];
+  unit_entry_t ctx_unit_q[UnitsPerPlanePage];
   logic [RetryWidth-1:0] ctx_level_q;
   logic [UnitsPerPlanePage-1:0] ctx_retry_q;
   logic [UnitsPerPlanePage-1:0] retry_next;
@@ -194,21 +196,21 @@ module mw_die_rdq
     page_key_t key;
     mask = retry_pending ? ctx_retry_q : group_mask_q[head_q];
     key = retry_pending ? ctx_key_q : group_key_q[head_q];
-    issue_valid_o    = retry_pending || take_group;
-    issue_block_o    = key.block;
-    issue_page_o     = key.page;
-    issue_plane_o    = key.plane;
+    issue_valid_o = retry_pending || take_group;
+    issue_block_o = key.block;
+    issue_page_o = key.page;
+    issue_plane_o = key.plane;
     issue_oob_only_o = key.oob_only;
-    issue_retry_o    = retry_pending ? ctx_level_q : '0;
-    issue_first_o    = lowest(mask);
-    issue_rest_o     = mask & ~(UnitsPerPlanePage'(1) << issue_first_o);
+    issue_retry_o = retry_pending ? ctx_level_q : '0;
+    issue_first_o = lowest(mask);
+    issue_rest_o = mask & ~(UnitsPerPlanePage'(1) << issue_first_o);
     issue_addr_o     = retry_pending ? ctx_unit_q[issue_first_o].addr :
                                        group_unit_q[head_q][issue_first_o].addr;
   end
 
   // Judge each read unit. A failed unit goes to the next retry level while
   // levels remain, otherwise it completes with an error.
-  assign runit_fail = runit_valid_i && (runit_i.status != DieOk);
+  assign runit_fail  = runit_valid_i && (runit_i.status != DieOk);
   assign runit_final = runit_valid_i && (!runit_fail || (ctx_level_q >= retry_max_i));
 
   always_comb begin

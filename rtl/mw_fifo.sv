@@ -1,29 +1,29 @@
 // Synchronous flop FIFO
 
 module mw_fifo #(
-  parameter int unsigned Width = 8,
-  parameter type T = logic [Width-1:0],
-  parameter int unsigned Depth = 4,
-  parameter bit FillAtReset = 1'b0,
-  localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1,
-  localparam int unsigned CountWidth = $clog2(Depth + 1)
+    parameter int unsigned Width = 8,
+    parameter type T = logic [Width-1:0],
+    parameter int unsigned Depth = 4,
+    parameter bit FillAtReset = 1'b0,
+    localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  push_i,
-  input  T                      data_i,
-  input  logic                  pop_i,
-  output T                      data_o,
-  output logic                  empty_o,
-  output logic                  full_o,
-  output logic [CountWidth-1:0] count_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  push_i,
+    input  T                      data_i,
+    input  logic                  pop_i,
+    output T                      data_o,
+    output logic                  empty_o,
+    output logic                  full_o,
+    output logic [CountWidth-1:0] count_o
 );
 
   `include "mw_assert.svh"
 
-  T                      mem_q [Depth];
-  logic [PtrWidth-1:0]   read_ptr_q;
-  logic [PtrWidth-1:0]   write_ptr_q;
+  T                      mem_q       [Depth];
+  logic [  PtrWidth-1:0] read_ptr_q;
+  logic [  PtrWidth-1:0] write_ptr_q;
   logic [CountWidth-1:0] count_q;
 
   function automatic logic [PtrWidth-1:0] next_ptr(input logic [PtrWidth-1:0] ptr);

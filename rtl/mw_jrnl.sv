@@ -3,67 +3,67 @@
 module mw_jrnl
   import mw_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
-  input  cfg_t                                  cfg_i,
-  input  logic                                  pwr_fail_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input logic pwr_fail_i,
 
-  // Format and mount
-  input  logic                                  format_start_i,
-  input  logic                                  mount_start_i,
-  output logic                                  format_done_o,
-  output logic                                  mount_done_o,
-  output logic                                  mount_error_o,
-  output logic                                  state_ready_o,
+    // Format and mount
+    input  logic format_start_i,
+    input  logic mount_start_i,
+    output logic format_done_o,
+    output logic mount_done_o,
+    output logic mount_error_o,
+    output logic state_ready_o,
 
-  // Appends
-  input  jrec_t       [NumJrnlSources-1:0]      jrec_i,
-  input  logic        [NumJrnlSources-1:0]      jrec_valid_i,
-  output logic        [NumJrnlSources-1:0]      jrec_ready_o,
-  output logic        [JrnlSeqWidth-1:0]        head_o,
-  output logic        [JrnlSeqWidth-1:0]        durable_o,
-  input  logic                                  flush_i,
+    // Appends
+    input  jrec_t [NumJrnlSources-1:0] jrec_i,
+    input  logic  [NumJrnlSources-1:0] jrec_valid_i,
+    output logic  [NumJrnlSources-1:0] jrec_ready_o,
+    output logic  [  JrnlSeqWidth-1:0] head_o,
+    output logic  [  JrnlSeqWidth-1:0] durable_o,
+    input  logic                       flush_i,
 
-  // Metadata stream
-  output meta_wr_t                              meta_wr_o,
-  output logic                                  meta_wr_valid_o,
-  input  logic                                  meta_wr_ready_i,
-  input  meta_done_t                            meta_done_i,
-  input  logic                                  meta_done_valid_i,
+    // Metadata stream
+    output meta_wr_t   meta_wr_o,
+    output logic       meta_wr_valid_o,
+    input  logic       meta_wr_ready_i,
+    input  meta_done_t meta_done_i,
+    input  logic       meta_done_valid_i,
 
-  // DRAM
-  output axi_req_t                              axi_req_o,
-  input  axi_rsp_t                              axi_rsp_i,
+    // DRAM
+    output axi_req_t axi_req_o,
+    input  axi_rsp_t axi_rsp_i,
 
-  // Map cache
-  output logic                                  mapc_invalidate_o,
-  output mapc_req_t                             mapc_req_o,
-  output logic                                  mapc_valid_o,
-  input  logic                                  mapc_ready_i,
-  input  mapc_rsp_t                             mapc_rsp_i,
-  input  logic                                  mapc_rsp_valid_i,
+    // Map cache
+    output logic      mapc_invalidate_o,
+    output mapc_req_t mapc_req_o,
+    output logic      mapc_valid_o,
+    input  logic      mapc_ready_i,
+    input  mapc_rsp_t mapc_rsp_i,
+    input  logic      mapc_rsp_valid_i,
 
-  // Superblock table and member masks
-  output sb_set_t                               set_o,
-  output logic                                  set_valid_o,
-  input  logic                                  set_ready_i,
-  output logic                                  mask_req_valid_o,
-  output logic        [SbWidth-1:0]             mask_req_sb_o,
-  input  logic                                  mask_req_ready_i,
-  input  logic                                  mask_rsp_valid_i,
-  input  logic        [MaxMembers-1:0]          mask_rsp_i,
+    // Superblock table and member masks
+    output sb_set_t                  set_o,
+    output logic                     set_valid_o,
+    input  logic                     set_ready_i,
+    output logic                     mask_req_valid_o,
+    output logic    [   SbWidth-1:0] mask_req_sb_o,
+    input  logic                     mask_req_ready_i,
+    input  logic                     mask_rsp_valid_i,
+    input  logic    [MaxMembers-1:0] mask_rsp_i,
 
-  // Erases
-  output erase_req_t                            erase_o,
-  output logic                                  erase_valid_o,
-  input  logic                                  erase_ready_i,
-  input  erase_done_t                           erase_done_i,
-  input  logic                                  erase_done_valid_i,
+    // Erases
+    output erase_req_t  erase_o,
+    output logic        erase_valid_o,
+    input  logic        erase_ready_i,
+    input  erase_done_t erase_done_i,
+    input  logic        erase_done_valid_i,
 
-  // Bad-block table
-  output bbt_wr_t                               bbt_wr_o,
-  output logic                                  bbt_wr_valid_o,
-  input  logic                                  bbt_ready_i
+    // Bad-block table
+    output bbt_wr_t bbt_wr_o,
+    output logic    bbt_wr_valid_o,
+    input  logic    bbt_ready_i
 );
 
   `include "mw_assert.svh"
@@ -164,7 +164,7 @@ module mw_jrnl
   logic seal;
   jrec_t record;
 
-  assign fifo_room = (fifo_count_q < FifoCountWidth'(FifoDepth));
+  assign fifo_room  = (fifo_count_q < FifoCountWidth'(FifoDepth));
   assign can_append = ready_q && !fmt_busy && open_valid_q && !padding_q && fifo_room;
 
   always_comb begin
@@ -205,11 +205,11 @@ module mw_jrnl
   // Ring units
   // ---------------------------------------------------------------------------
 
-  unit_state_e unit_state_q [RingUnits];
-  logic [JrnlSeqWidth-1:0] unit_first_q [RingUnits];
-  logic [JrnlSeqWidth-1:0] unit_end_q [RingUnits];
-  logic [FillWidth-1:0] unit_written_q [RingUnits];
-  logic [BurstCountWidth-1:0] unit_bursts_q [RingUnits];
+  unit_state_e unit_state_q[RingUnits];
+  logic [JrnlSeqWidth-1:0] unit_first_q[RingUnits];
+  logic [JrnlSeqWidth-1:0] unit_end_q[RingUnits];
+  logic [FillWidth-1:0] unit_written_q[RingUnits];
+  logic [BurstCountWidth-1:0] unit_bursts_q[RingUnits];
   logic [RingUnitWidth-1:0] tail_q;
   logic [RingUnitWidth-1:0] next_unit_q;
   logic [2:0] used_units;
@@ -305,11 +305,11 @@ module mw_jrnl
         unit_state_q[open_unit_q] <= UnitSealed;
         unit_end_q[open_unit_q]   <= head_q + JrnlSeqWidth'(append);
       end else if (open_now) begin
-        open_valid_q <= 1'b1;
-        open_unit_q  <= next_unit_q;
-        next_unit_q  <= next_unit_q + 1'b1;
-        fill_q       <= '0;
-        timer_q      <= '0;
+        open_valid_q                <= 1'b1;
+        open_unit_q                 <= next_unit_q;
+        next_unit_q                 <= next_unit_q + 1'b1;
+        fill_q                      <= '0;
+        timer_q                     <= '0;
         unit_state_q[next_unit_q]   <= UnitFill;
         unit_first_q[next_unit_q]   <= head_q;
         unit_written_q[next_unit_q] <= '0;
@@ -350,7 +350,7 @@ module mw_jrnl
   // Record FIFO towards the ring writes
   // ---------------------------------------------------------------------------
 
-  logic [AxiDataWidth-1:0] fifo_q [FifoDepth];
+  logic [AxiDataWidth-1:0] fifo_q[FifoDepth];
   logic [FifoPtrWidth-1:0] fifo_read_q;
   logic [FifoPtrWidth-1:0] fifo_write_q;
   logic fifo_pop;
@@ -538,13 +538,13 @@ module mw_jrnl
   logic meta_any;
 
   always_comb begin
-    meta_any = 1'b0;
+    meta_any  = 1'b0;
     meta_pick = tail_q;
     for (int step = RingUnits - 1; step >= 0; step--) begin
       logic [RingUnitWidth-1:0] candidate;
       candidate = tail_q + RingUnitWidth'(step);
       if (unit_ready[candidate]) begin
-        meta_any = 1'b1;
+        meta_any  = 1'b1;
         meta_pick = candidate;
       end
     end
@@ -556,12 +556,12 @@ module mw_jrnl
 
   always_ff @(posedge clk_i) begin
     if (meta_load) begin
-      meta_q            <= '0;
-      meta_q.tag        <= OpTagWidth'(meta_pick);
-      meta_q.addr       <= ring_base + (AddrWidth'(meta_pick) << 12);
-      meta_q.oob.kind   <= OobJournal;
-      meta_q.oob.index  <= 20'(meta_pick);
-      meta_q.oob.word   <= unit_first_q[meta_pick];
+      meta_q           <= '0;
+      meta_q.tag       <= OpTagWidth'(meta_pick);
+      meta_q.addr      <= ring_base + (AddrWidth'(meta_pick) << 12);
+      meta_q.oob.kind  <= OobJournal;
+      meta_q.oob.index <= 20'(meta_pick);
+      meta_q.oob.word  <= unit_first_q[meta_pick];
     end
   end
 
@@ -587,39 +587,39 @@ module mw_jrnl
                         (used_units == '0 || (used_units == 3'd1 && open_valid_q && fill_q == '0));
 
   mw_jrnl_fmt u_fmt (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cfg_i              (cfg_i),
-    .start_i            (fmt_start),
-    .busy_o             (fmt_busy),
-    .done_o             (fmt_done),
-    .zero_valid_o       (zero_valid),
-    .zero_addr_o        (zero_addr),
-    .zero_beats_o       (zero_beats),
-    .zero_first_strb_o  (zero_first_strb),
-    .zero_last_strb_o   (zero_last_strb),
-    .zero_ready_i       (zero_take),
-    .zero_idle_i        (zero_idle),
-    .mask_req_valid_o   (mask_req_valid_o),
-    .mask_req_sb_o      (mask_req_sb_o),
-    .mask_req_ready_i   (mask_req_ready_i),
-    .mask_rsp_valid_i   (mask_rsp_valid_i),
-    .mask_rsp_i         (mask_rsp_i),
-    .erase_o            (erase_o),
-    .erase_valid_o      (erase_valid_o),
-    .erase_ready_i      (erase_ready_i),
-    .erase_done_i       (erase_done_i),
-    .erase_done_valid_i (erase_done_valid_i),
-    .set_o              (set_o),
-    .set_valid_o        (set_valid_o),
-    .set_ready_i        (set_ready_i),
-    .bbt_wr_o           (bbt_wr_o),
-    .bbt_wr_valid_o     (bbt_wr_valid_o),
-    .bbt_ready_i        (bbt_ready_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .start_i           (fmt_start),
+      .busy_o            (fmt_busy),
+      .done_o            (fmt_done),
+      .zero_valid_o      (zero_valid),
+      .zero_addr_o       (zero_addr),
+      .zero_beats_o      (zero_beats),
+      .zero_first_strb_o (zero_first_strb),
+      .zero_last_strb_o  (zero_last_strb),
+      .zero_ready_i      (zero_take),
+      .zero_idle_i       (zero_idle),
+      .mask_req_valid_o  (mask_req_valid_o),
+      .mask_req_sb_o     (mask_req_sb_o),
+      .mask_req_ready_i  (mask_req_ready_i),
+      .mask_rsp_valid_i  (mask_rsp_valid_i),
+      .mask_rsp_i        (mask_rsp_i),
+      .erase_o           (erase_o),
+      .erase_valid_o     (erase_valid_o),
+      .erase_ready_i     (erase_ready_i),
+      .erase_done_i      (erase_done_i),
+      .erase_done_valid_i(erase_done_valid_i),
+      .set_o             (set_o),
+      .set_valid_o       (set_valid_o),
+      .set_ready_i       (set_ready_i),
+      .bbt_wr_o          (bbt_wr_o),
+      .bbt_wr_valid_o    (bbt_wr_valid_o),
+      .bbt_ready_i       (bbt_ready_i)
   );
 
   // Map cache requests come with mount and checkpoint
-  assign mapc_req_o = '0;
+  assign mapc_req_o   = '0;
   assign mapc_valid_o = 1'b0;
 
   logic unused_inputs;
@@ -647,8 +647,9 @@ module mw_jrnl
   `MW_ASSERT(a_fifo_not_empty_on_pop, !(fifo_pop && (fifo_count_q == '0)))
   `MW_ASSERT(a_done_sent, !(meta_done_valid_i && (unit_state_q[done_unit] != UnitSent)))
   `MW_ASSERT(a_one_grant, $onehot0(jrec_ready_o))
-  `MW_ASSERT(a_burst_in_page, !axi_req_o.aw_valid ||
-             ({1'b0, axi_req_o.aw.addr[11:4]} + {1'b0, axi_req_o.aw.len} < 9'd256))
+  `MW_ASSERT(
+      a_burst_in_page,
+      !axi_req_o.aw_valid || ({1'b0, axi_req_o.aw.addr[11:4]} + {1'b0, axi_req_o.aw.len} < 9'd256))
   `MW_ASSERT(a_b_expected, !(b_fire && fmt_busy && (zero_bursts_q == '0)))
 
 endmodule

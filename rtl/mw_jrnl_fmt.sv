@@ -3,45 +3,45 @@
 module mw_jrnl_fmt
   import mw_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic                    rst_ni,
-  input  cfg_t                    cfg_i,
-  input  logic                    start_i,
-  output logic                    busy_o,
-  output logic                    done_o,
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  cfg_t cfg_i,
+    input  logic start_i,
+    output logic busy_o,
+    output logic done_o,
 
-  // Zero bursts to the write engine
-  output logic                    zero_valid_o,
-  output logic [AddrWidth-1:0]    zero_addr_o,
-  output logic [8:0]              zero_beats_o,
-  output logic [AxiStrbWidth-1:0] zero_first_strb_o,
-  output logic [AxiStrbWidth-1:0] zero_last_strb_o,
-  input  logic                    zero_ready_i,
-  input  logic                    zero_idle_i,
+    // Zero bursts to the write engine
+    output logic                    zero_valid_o,
+    output logic [   AddrWidth-1:0] zero_addr_o,
+    output logic [             8:0] zero_beats_o,
+    output logic [AxiStrbWidth-1:0] zero_first_strb_o,
+    output logic [AxiStrbWidth-1:0] zero_last_strb_o,
+    input  logic                    zero_ready_i,
+    input  logic                    zero_idle_i,
 
-  // Member masks
-  output logic                    mask_req_valid_o,
-  output logic [SbWidth-1:0]      mask_req_sb_o,
-  input  logic                    mask_req_ready_i,
-  input  logic                    mask_rsp_valid_i,
-  input  logic [MaxMembers-1:0]   mask_rsp_i,
+    // Member masks
+    output logic                  mask_req_valid_o,
+    output logic [   SbWidth-1:0] mask_req_sb_o,
+    input  logic                  mask_req_ready_i,
+    input  logic                  mask_rsp_valid_i,
+    input  logic [MaxMembers-1:0] mask_rsp_i,
 
-  // Erases
-  output erase_req_t              erase_o,
-  output logic                    erase_valid_o,
-  input  logic                    erase_ready_i,
-  input  erase_done_t             erase_done_i,
-  input  logic                    erase_done_valid_i,
+    // Erases
+    output erase_req_t  erase_o,
+    output logic        erase_valid_o,
+    input  logic        erase_ready_i,
+    input  erase_done_t erase_done_i,
+    input  logic        erase_done_valid_i,
 
-  // Superblock states
-  output sb_set_t                 set_o,
-  output logic                    set_valid_o,
-  input  logic                    set_ready_i,
+    // Superblock states
+    output sb_set_t set_o,
+    output logic    set_valid_o,
+    input  logic    set_ready_i,
 
-  // Bad-block table
-  output bbt_wr_t                 bbt_wr_o,
-  output logic                    bbt_wr_valid_o,
-  input  logic                    bbt_ready_i
+    // Bad-block table
+    output bbt_wr_t bbt_wr_o,
+    output logic    bbt_wr_valid_o,
+    input  logic    bbt_ready_i
 );
 
   `include "mw_assert.svh"
@@ -140,11 +140,12 @@ module mw_jrnl_fmt
         ZeroMap0, ZeroMap1: begin
           logic part;
           part = (zero_phase_q == ZeroMap1);
-          cursor_q       <= map_start(cfg_i.part[part].map_base, cfg_i.map_base);
-          region_end_q   <= map_start(cfg_i.part[part].map_base, cfg_i.map_base) +
-                            (AddrWidth'(cfg_i.part[part].capacity) << 2);
+          cursor_q <= map_start(cfg_i.part[part].map_base, cfg_i.map_base);
+          region_end_q <= map_start(
+              cfg_i.part[part].map_base, cfg_i.map_base
+          ) + (AddrWidth'(cfg_i.part[part].capacity) << 2);
           region_valid_q <= cfg_i.part[part].enable && (cfg_i.part[part].capacity != '0);
-          zero_phase_q   <= part ? ZeroBitmap0 : ZeroMap1;
+          zero_phase_q <= part ? ZeroBitmap0 : ZeroMap1;
         end
         ZeroBitmap0, ZeroBitmap1: begin
           logic part;
@@ -154,11 +155,11 @@ module mw_jrnl_fmt
             zero_phase_q <= part ? ZeroDone : ZeroBitmap1;
             zero_sb_q    <= {1'b0, cfg_i.part[1].sb_first};
           end else begin
-            cursor_q       <= cfg_i.bitmap_base + (AddrWidth'(zero_sb_q[SbWidth-1:0]) << 16);
+            cursor_q <= cfg_i.bitmap_base + (AddrWidth'(zero_sb_q[SbWidth-1:0]) << 16);
             region_end_q   <= cfg_i.bitmap_base + (AddrWidth'(zero_sb_q[SbWidth-1:0]) << 16) +
                               (AddrWidth'(cfg_i.pages) << 5);
             region_valid_q <= 1'b1;
-            zero_sb_q      <= zero_sb_q + 1'b1;
+            zero_sb_q <= zero_sb_q + 1'b1;
           end
         end
         default: begin
@@ -184,9 +185,9 @@ module mw_jrnl_fmt
   logic [Window-1:0] win_data_q;
   logic [Window-1:0] win_part_q;
   logic [Window-1:0] win_few_q;
-  logic [SbWidth-1:0] win_sb_q [Window];
-  logic [MaxMembers-1:0] win_bad_q [Window];
-  logic [5:0] win_out_q [Window];
+  logic [SbWidth-1:0] win_sb_q[Window];
+  logic [MaxMembers-1:0] win_bad_q[Window];
+  logic [5:0] win_out_q[Window];
 
   logic [SbWidth-1:0] range_last;
   logic range_enable;
@@ -198,26 +199,26 @@ module mw_jrnl_fmt
   logic [MemberWidth:0] good_members;
 
   always_comb begin
-    range_last = cfg_i.meta_sb_last;
+    range_last   = cfg_i.meta_sb_last;
     range_enable = 1'b1;
     if (range_q == RangePart0 || range_q == RangePart1) begin
-      range_last = cfg_i.part[range_q == RangePart1].sb_last;
-      range_enable = cfg_i.part[range_q == RangePart1].enable;
+      range_last   = cfg_i.part[range_q==RangePart1].sb_last;
+      range_enable = cfg_i.part[range_q==RangePart1].enable;
     end
   end
 
   always_comb begin
-    free_any = 1'b0;
+    free_any  = 1'b0;
     free_slot = '0;
     for (int w = Window - 1; w >= 0; w--) begin
       if (!win_valid_q[w]) begin
-        free_any = 1'b1;
+        free_any  = 1'b1;
         free_slot = WindowWidth'(w);
       end
     end
   end
 
-  assign die_planes = mask_q[{die_index_q[DieIdWidth-1:0], 1'b0} +: MaxPlanes];
+  assign die_planes = mask_q[{die_index_q[DieIdWidth-1:0], 1'b0}+:MaxPlanes];
   assign erase_valid_o = active_q && (step_q == EraseIssue) && (die_planes != '0);
   assign erase_fire = erase_valid_o && erase_ready_i;
   assign erase_walk_done = (range_q == RangeDone);
@@ -312,7 +313,7 @@ module mw_jrnl_fmt
   logic bbt_fire;
 
   assign done_slot = erase_done_i.tag[DieIdWidth+:WindowWidth];
-  assign set_fire = set_valid_q && set_ready_i;
+  assign set_fire  = set_valid_q && set_ready_i;
 
   for (genvar w = 0; w < Window; w++) begin : g_complete
     assign win_complete[w] = win_valid_q[w] && win_issued_q[w] && (win_out_q[w] == '0) &&
@@ -400,8 +401,9 @@ module mw_jrnl_fmt
 
       // Collect failed planes of metadata superblocks
       if (erase_done_valid_i && (erase_done_i.status != DieOk) && !win_data_q[done_slot]) begin
-        win_bad_q[done_slot][{erase_done_i.tag[DieIdWidth-1:0], 1'b0} +: MaxPlanes] <=
-            win_bad_q[done_slot][{erase_done_i.tag[DieIdWidth-1:0], 1'b0} +: MaxPlanes] |
+        win_bad_q[done_slot][{
+          erase_done_i.tag[DieIdWidth-1:0], 1'b0
+        }+:MaxPlanes] <= win_bad_q[done_slot][{erase_done_i.tag[DieIdWidth-1:0], 1'b0}+:MaxPlanes] |
             erase_done_i.fail_mask;
       end
 
@@ -470,16 +472,17 @@ module mw_jrnl_fmt
   logic unused_inputs;
   assign unused_inputs = ^cfg_i;
 
-  `MW_ASSERT_HANDSHAKE(a_zero_handshake, zero_valid_o, zero_ready_i,
-                       {zero_addr_o, zero_beats_o, zero_first_strb_o, zero_last_strb_o})
+  `MW_ASSERT_HANDSHAKE(a_zero_handshake, zero_valid_o, zero_ready_i, {
+                       zero_addr_o, zero_beats_o, zero_first_strb_o, zero_last_strb_o})
   `MW_ASSERT_HANDSHAKE(a_mask_handshake, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
   `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_o, erase_ready_i, erase_o)
   `MW_ASSERT_HANDSHAKE(a_set_handshake, set_valid_o, set_ready_i, set_o)
   `MW_ASSERT_HANDSHAKE(a_bbt_handshake, bbt_wr_valid_o, bbt_ready_i, bbt_wr_o)
   `MW_ASSERT(a_drain_nonempty, !drain_q || (drain_mask != '0))
-  `MW_ASSERT(a_zero_burst_len, !zero_valid_o || ((zero_beats_o != '0) && (zero_beats_o <= 9'(MaxBurst))))
-  `MW_ASSERT(a_zero_in_page, !zero_valid_o ||
-             ({1'b0, zero_addr_o[11:4]} + zero_beats_o <= 9'(MaxBurst)))
+  `MW_ASSERT(a_zero_burst_len,
+             !zero_valid_o || ((zero_beats_o != '0) && (zero_beats_o <= 9'(MaxBurst))))
+  `MW_ASSERT(a_zero_in_page,
+             !zero_valid_o || ({1'b0, zero_addr_o[11:4]} + zero_beats_o <= 9'(MaxBurst)))
   `MW_ASSERT(a_erase_done_known, !(erase_done_valid_i && !win_valid_q[done_slot]))
   `MW_ASSERT(a_mask_rsp_expected, !(mask_rsp_valid_i && !(active_q && step_q == EraseWait)))
 

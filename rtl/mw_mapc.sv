@@ -3,16 +3,16 @@
 module mw_mapc
   import mw_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
-  input  logic                           invalidate_i,
-  input  mapc_req_t [NumMapcClients-1:0] req_i,
-  input  logic      [NumMapcClients-1:0] req_valid_i,
-  output logic      [NumMapcClients-1:0] req_ready_o,
-  output mapc_rsp_t [NumMapcClients-1:0] rsp_o,
-  output logic      [NumMapcClients-1:0] rsp_valid_o,
-  output axi_req_t                       axi_req_o,
-  input  axi_rsp_t                       axi_rsp_i
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           invalidate_i,
+    input  mapc_req_t [NumMapcClients-1:0] req_i,
+    input  logic      [NumMapcClients-1:0] req_valid_i,
+    output logic      [NumMapcClients-1:0] req_ready_o,
+    output mapc_rsp_t [NumMapcClients-1:0] rsp_o,
+    output logic      [NumMapcClients-1:0] rsp_valid_o,
+    output axi_req_t                       axi_req_o,
+    input  axi_rsp_t                       axi_rsp_i
 );
 
   `include "mw_assert.svh"

@@ -3,69 +3,69 @@
 module mw_mapc_mshr
   import mw_pkg::*;
 #(
-  localparam int unsigned FillIdWidth = AxiIdWidth - AxiClientIdWidth,
-  localparam int unsigned FillIds = 1 << FillIdWidth,
-  localparam int unsigned CountWidth = MapcEntryWidth + 1
+    localparam int unsigned FillIdWidth = AxiIdWidth - AxiClientIdWidth,
+    localparam int unsigned FillIds = 1 << FillIdWidth,
+    localparam int unsigned CountWidth = MapcEntryWidth + 1
 ) (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Stage 1 lookup
-  input  logic [MapcLineWidth-1:0] lookup_line_i,
-  output logic [    MapcMshrs-1:0] lookup_match_o,
-  output logic [     MapcWays-1:0] lookup_lock_o,
+    // Stage 1 lookup
+    input  logic [MapcLineWidth-1:0] lookup_line_i,
+    output logic [    MapcMshrs-1:0] lookup_match_o,
+    output logic [     MapcWays-1:0] lookup_lock_o,
 
-  // Free space
-  output logic [ MapcMshrWidth:0] free_count_o,
-  output logic [MapcEntryWidth:0] entry_free_count_o,
-  output logic                    idle_o,
+    // Free space
+    output logic [ MapcMshrWidth:0] free_count_o,
+    output logic [MapcEntryWidth:0] entry_free_count_o,
+    output logic                    idle_o,
 
-  // New miss on the lookup line
-  input logic                     alloc_i,
-  input logic                     alloc_has_way_i,
-  input logic [ MapcWayWidth-1:0] alloc_way_i,
-  input logic [MapcWbEntries-1:0] alloc_wait_i,
+    // New miss on the lookup line
+    input logic                     alloc_i,
+    input logic                     alloc_has_way_i,
+    input logic [ MapcWayWidth-1:0] alloc_way_i,
+    input logic [MapcWbEntries-1:0] alloc_wait_i,
 
-  // Request queued behind a miss
-  input logic                            append_i,
-  input logic        [MapcMshrWidth-1:0] append_index_i,
-  input mapc_entry_t                     entry_i,
+    // Request queued behind a miss
+    input logic                            append_i,
+    input logic        [MapcMshrWidth-1:0] append_index_i,
+    input mapc_entry_t                     entry_i,
 
-  // Way found on a victim retry
-  input logic                     victim_i,
-  input logic [MapcMshrWidth-1:0] victim_index_i,
-  input logic [ MapcWayWidth-1:0] victim_way_i,
+    // Way found on a victim retry
+    input logic                     victim_i,
+    input logic [MapcMshrWidth-1:0] victim_index_i,
+    input logic [ MapcWayWidth-1:0] victim_way_i,
 
-  // Victim retry
-  output logic                     retry_valid_o,
-  output logic [MapcMshrWidth-1:0] retry_index_o,
-  output logic [MapcLineWidth-1:0] retry_line_o,
-  input  logic                     retry_take_i,
+    // Victim retry
+    output logic                     retry_valid_o,
+    output logic [MapcMshrWidth-1:0] retry_index_o,
+    output logic [MapcLineWidth-1:0] retry_line_o,
+    input  logic                     retry_take_i,
 
-  // Replay after the fill
-  output logic                            replay_valid_o,
-  output logic        [MapcMshrWidth-1:0] replay_index_o,
-  output logic        [MapcLineWidth-1:0] replay_line_o,
-  output logic        [ MapcWayWidth-1:0] replay_way_o,
-  output mapc_entry_t                     replay_entry_o,
-  input  logic                            replay_pop_i,
+    // Replay after the fill
+    output logic                            replay_valid_o,
+    output logic        [MapcMshrWidth-1:0] replay_index_o,
+    output logic        [MapcLineWidth-1:0] replay_line_o,
+    output logic        [ MapcWayWidth-1:0] replay_way_o,
+    output mapc_entry_t                     replay_entry_o,
+    input  logic                            replay_pop_i,
 
-  // Fill beats
-  input  logic [  FillIdWidth-1:0] beat_id_i,
-  output logic [MapcMshrWidth-1:0] beat_index_o,
-  output logic [MapcLineWidth-1:0] beat_line_o,
-  output logic [ MapcWayWidth-1:0] beat_way_o,
-  input  logic                     beat_last_take_i,
-  input  logic                     fill_done_i,
-  input  logic [MapcMshrWidth-1:0] fill_index_i,
+    // Fill beats
+    input  logic [  FillIdWidth-1:0] beat_id_i,
+    output logic [MapcMshrWidth-1:0] beat_index_o,
+    output logic [MapcLineWidth-1:0] beat_line_o,
+    output logic [ MapcWayWidth-1:0] beat_way_o,
+    input  logic                     beat_last_take_i,
+    input  logic                     fill_done_i,
+    input  logic [MapcMshrWidth-1:0] fill_index_i,
 
-  // Write-back responses
-  input logic [MapcWbEntries-1:0] wb_done_i,
+    // Write-back responses
+    input logic [MapcWbEntries-1:0] wb_done_i,
 
-  // AXI read address
-  output axi_ax_t ar_o,
-  output logic    ar_valid_o,
-  input  logic    ar_ready_i
+    // AXI read address
+    output axi_ax_t ar_o,
+    output logic    ar_valid_o,
+    input  logic    ar_ready_i
 );
 
   `include "mw_assert.svh"

@@ -3,37 +3,37 @@
 module mw_mapc_wb
   import mw_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Lookup
-  input  logic [MapcLineWidth-1:0] lookup_line_i,
-  output logic [MapcWbEntries-1:0] lookup_match_o,
-  output logic                     full_o,
+    // Lookup
+    input  logic [MapcLineWidth-1:0] lookup_line_i,
+    output logic [MapcWbEntries-1:0] lookup_match_o,
+    output logic                     full_o,
 
-  // Allocation
-  input  logic                     alloc_i,
-  input  logic [MapcLineWidth-1:0] alloc_line_i,
-  output logic [  MapcWbWidth-1:0] alloc_index_o,
+    // Allocation
+    input  logic                     alloc_i,
+    input  logic [MapcLineWidth-1:0] alloc_line_i,
+    output logic [  MapcWbWidth-1:0] alloc_index_o,
 
-  // Line data, one cycle after allocation
-  input logic                    capture_i,
-  input logic [ MapcWbWidth-1:0] capture_index_i,
-  input logic [MapcLineBits-1:0] capture_data_i,
+    // Line data, one cycle after allocation
+    input logic                    capture_i,
+    input logic [ MapcWbWidth-1:0] capture_index_i,
+    input logic [MapcLineBits-1:0] capture_data_i,
 
-  // Write responses
-  output logic [MapcWbEntries-1:0] done_o,
+    // Write responses
+    output logic [MapcWbEntries-1:0] done_o,
 
-  // AXI write channels
-  output axi_ax_t aw_o,
-  output logic    aw_valid_o,
-  input  logic    aw_ready_i,
-  output axi_w_t  w_o,
-  output logic    w_valid_o,
-  input  logic    w_ready_i,
-  input  axi_b_t  b_i,
-  input  logic    b_valid_i,
-  output logic    b_ready_o
+    // AXI write channels
+    output axi_ax_t aw_o,
+    output logic    aw_valid_o,
+    input  logic    aw_ready_i,
+    output axi_w_t  w_o,
+    output logic    w_valid_o,
+    input  logic    w_ready_i,
+    input  axi_b_t  b_i,
+    input  logic    b_valid_i,
+    output logic    b_ready_o
 );
 
   `include "mw_assert.svh"

@@ -3,30 +3,30 @@
 module mw_par
   import mw_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  // Only the enable and the scratch base are read here
-  // verilator lint_off UNUSEDSIGNAL
-  input  cfg_t                     cfg_i,
-  // verilator lint_on UNUSEDSIGNAL
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the enable and the scratch base are read here
+    // verilator lint_off UNUSEDSIGNAL
+    input cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  input  par_src_t                 src_i,
-  input  logic                     src_valid_i,
-  output logic                     src_ready_o,
-  output logic                     src_done_valid_o,
-  output logic [ProgSlotWidth-1:0] src_done_slot_o,
+    input  par_src_t                     src_i,
+    input  logic                         src_valid_i,
+    output logic                         src_ready_o,
+    output logic                         src_done_valid_o,
+    output logic     [ProgSlotWidth-1:0] src_done_slot_o,
 
-  input  par_close_t               close_i,
-  input  logic                     close_valid_i,
-  output logic                     close_ready_o,
-  output par_close_done_t          close_done_o,
-  output logic                     close_done_valid_o,
+    input  par_close_t      close_i,
+    input  logic            close_valid_i,
+    output logic            close_ready_o,
+    output par_close_done_t close_done_o,
+    output logic            close_done_valid_o,
 
-  output par_req_t                 axi_req_o,
-  // Response IDs are not checked, because reads and writes use one ID each
-  // verilator lint_off UNUSEDSIGNAL
-  input  par_rsp_t                 axi_rsp_i
-  // verilator lint_on UNUSEDSIGNAL
+    output par_req_t axi_req_o,
+    // Response IDs are not checked, because reads and writes use one ID each
+    // verilator lint_off UNUSEDSIGNAL
+    input  par_rsp_t axi_rsp_i
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   `include "mw_assert.svh"
@@ -62,17 +62,17 @@ module mw_par
   // Source queue with separate read-issue and data pointers
   // ---------------------------------------------------------------------------
 
-  par_src_t                 src_mem_q [SrcDepth];
-  logic [SrcPtrWidth-1:0]   src_wr_q;
-  logic [SrcPtrWidth-1:0]   src_ar_q;
-  logic [SrcPtrWidth-1:0]   src_rd_q;
-  logic [SrcCountWidth-1:0] src_count_q;
-  logic [SrcCountWidth-1:0] src_unissued_q;
-  logic                     ar_second_q;
+  par_src_t                     src_mem_q      [SrcDepth];
+  logic     [  SrcPtrWidth-1:0] src_wr_q;
+  logic     [  SrcPtrWidth-1:0] src_ar_q;
+  logic     [  SrcPtrWidth-1:0] src_rd_q;
+  logic     [SrcCountWidth-1:0] src_count_q;
+  logic     [SrcCountWidth-1:0] src_unissued_q;
+  logic                         ar_second_q;
 
-  logic src_push;
-  logic src_pop;
-  logic ar_unit_done;
+  logic                         src_push;
+  logic                         src_pop;
+  logic                         ar_unit_done;
 
   assign src_ready_o = cfg_i.enable && (src_count_q != SrcCountWidth'(SrcDepth));
   assign src_push = src_valid_i && src_ready_o;
@@ -84,11 +84,11 @@ module mw_par
   end
 
   // Read address: one burst, or two when the unit crosses a 4 KiB page
-  logic [AddrWidth-1:0]     ar_src_addr;
-  logic [BeatWidth-1:0]     ar_offset;
-  logic [AddrWidth-1:0]     ar_addr;
-  logic [7:0]               ar_len;
-  logic                     ar_split;
+  logic [AddrWidth-1:0] ar_src_addr;
+  logic [BeatWidth-1:0] ar_offset;
+  logic [AddrWidth-1:0] ar_addr;
+  logic [          7:0] ar_len;
+  logic                 ar_split;
 
   assign ar_src_addr = src_mem_q[src_ar_q].addr;
   assign ar_offset = ar_src_addr[PageOffsetWidth-1:BeatShift];
@@ -97,10 +97,10 @@ module mw_par
   always_comb begin
     if (ar_second_q) begin
       ar_addr = {ar_src_addr[AddrWidth-1:PageOffsetWidth] + 1'b1, {PageOffsetWidth{1'b0}}};
-      ar_len = 8'(ar_offset) - 8'd1;
+      ar_len  = 8'(ar_offset) - 8'd1;
     end else begin
       ar_addr = ar_src_addr;
-      ar_len = ar_split ? 8'(BeatsPerUnit - 1) - 8'(ar_offset) : 8'(BeatsPerUnit - 1);
+      ar_len  = ar_split ? 8'(BeatsPerUnit - 1) - 8'(ar_offset) : 8'(BeatsPerUnit - 1);
     end
   end
 
@@ -131,8 +131,7 @@ module mw_par
         src_rd_q <= src_rd_q + 1'b1;
       end
       src_count_q <= src_count_q + SrcCountWidth'(src_push) - SrcCountWidth'(src_pop);
-      src_unissued_q <= src_unissued_q + SrcCountWidth'(src_push) -
-                        SrcCountWidth'(ar_unit_done);
+      src_unissued_q <= src_unissued_q + SrcCountWidth'(src_push) - SrcCountWidth'(ar_unit_done);
       if (ar_fire) begin
         ar_second_q <= ar_split && !ar_second_q;
       end
@@ -146,37 +145,37 @@ module mw_par
   // Accumulator RAM, one read-modify-write beat a cycle
   // ---------------------------------------------------------------------------
 
-  logic                          ram_re;
-  logic [AccAddrWidth-1:0]       ram_raddr;
-  logic [ParDataWidth-1:0]       ram_rdata;
-  logic                          ram_we;
-  logic [AccAddrWidth-1:0]       ram_waddr;
-  logic [ParDataWidth-1:0]       ram_wdata;
+  logic                    ram_re;
+  logic [AccAddrWidth-1:0] ram_raddr;
+  logic [ParDataWidth-1:0] ram_rdata;
+  logic                    ram_we;
+  logic [AccAddrWidth-1:0] ram_waddr;
+  logic [ParDataWidth-1:0] ram_wdata;
 
   mw_ram_1r1w #(
-    .Depth (AccDepth),
-    .Width (ParDataWidth)
+      .Depth(AccDepth),
+      .Width(ParDataWidth)
   ) u_acc_ram (
-    .clk_i   (clk_i),
-    .we_i    (ram_we),
-    .waddr_i (ram_waddr),
-    .wdata_i (ram_wdata),
-    .re_i    (ram_re),
-    .raddr_i (ram_raddr),
-    .rdata_o (ram_rdata)
+      .clk_i  (clk_i),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
   );
 
-  logic [NumPositions-1:0]  empty_q;
-  oob_t [NumPositions-1:0]  oob_q;
-  logic [NumAccumulators-1:0][SrcCountWidth-1:0] pending_q;
+  logic     [        NumPositions-1:0]                    empty_q;
+  oob_t     [        NumPositions-1:0]                    oob_q;
+  logic     [     NumAccumulators-1:0][SrcCountWidth-1:0] pending_q;
 
-  logic                 readout_read;
-  logic                 r_fire;
-  par_src_t             rd_src;
-  logic [BeatWidth-1:0] rd_beat_q;
-  logic                 rd_overwrite_q;
-  logic                 rd_overwrite;
-  logic [$clog2(NumPositions)-1:0] rd_position;
+  logic                                                   readout_read;
+  logic                                                   r_fire;
+  par_src_t                                               rd_src;
+  logic     [           BeatWidth-1:0]                    rd_beat_q;
+  logic                                                   rd_overwrite_q;
+  logic                                                   rd_overwrite;
+  logic     [$clog2(NumPositions)-1:0]                    rd_position;
 
   assign rd_src = src_mem_q[src_rd_q];
 
@@ -190,13 +189,13 @@ module mw_par
   assign rd_overwrite = (rd_beat_q == '0) ? empty_q[rd_position] : rd_overwrite_q;
 
   // Merge stage registers
-  logic                     merge_valid_q;
-  logic                     merge_end_q;
-  logic [AccWidth-1:0]      merge_acc_q;
-  logic [AccAddrWidth-1:0]  merge_addr_q;
-  logic [ParDataWidth-1:0]  merge_data_q;
-  logic                     merge_overwrite_q;
-  logic [AccAddrWidth-1:0]  r_addr;
+  logic                    merge_valid_q;
+  logic                    merge_end_q;
+  logic [    AccWidth-1:0] merge_acc_q;
+  logic [AccAddrWidth-1:0] merge_addr_q;
+  logic [ParDataWidth-1:0] merge_data_q;
+  logic                    merge_overwrite_q;
+  logic [AccAddrWidth-1:0] r_addr;
 
   assign r_addr = {rd_src.acc, rd_src.position, rd_beat_q};
 
@@ -209,10 +208,10 @@ module mw_par
 
   always_ff @(posedge clk_i) begin
     if (r_fire) begin
-      merge_acc_q          <= rd_src.acc;
-      merge_addr_q         <= r_addr;
-      merge_data_q         <= axi_rsp_i.r.data;
-      merge_overwrite_q    <= rd_overwrite;
+      merge_acc_q       <= rd_src.acc;
+      merge_addr_q      <= r_addr;
+      merge_data_q      <= axi_rsp_i.r.data;
+      merge_overwrite_q <= rd_overwrite;
     end
   end
 
@@ -243,22 +242,22 @@ module mw_par
   end
 
   assign src_done_valid_o = src_done_q;
-  assign src_done_slot_o = src_done_slot_q;
+  assign src_done_slot_o  = src_done_slot_q;
 
   // ---------------------------------------------------------------------------
   // Close engine
   // ---------------------------------------------------------------------------
 
-  close_state_e close_state_q;
-  logic         close_pending_q;
-  par_close_t   close_next_q;
-  par_close_t   close_active_q;
-  logic [2:0]   aw_count_q;
-  logic [2:0]   b_count_q;
-  logic [ReadoutWidth-1:0] read_count_q;
-  logic [ReadoutWidth-1:0] w_count_q;
-  logic         close_start;
-  logic         close_finish;
+  close_state_e                    close_state_q;
+  logic                            close_pending_q;
+  par_close_t                      close_next_q;
+  par_close_t                      close_active_q;
+  logic         [             2:0] aw_count_q;
+  logic         [             2:0] b_count_q;
+  logic         [ReadoutWidth-1:0] read_count_q;
+  logic         [ReadoutWidth-1:0] w_count_q;
+  logic                            close_start;
+  logic                            close_finish;
 
   assign close_ready_o = cfg_i.enable && !close_pending_q;
 
@@ -268,9 +267,8 @@ module mw_par
     end
   end
 
-  assign close_start = (close_state_q == CloseIdle) && close_pending_q;
-  assign close_finish = (close_state_q == CloseResp) &&
-                        (b_count_q == 3'(UnitsPerPlanePage));
+  assign close_start  = (close_state_q == CloseIdle) && close_pending_q;
+  assign close_finish = (close_state_q == CloseResp) && (b_count_q == 3'(UnitsPerPlanePage));
 
   // Write addresses, one 4 KiB burst per position
   logic [AddrWidth-1:0] scratch_addr;
@@ -287,17 +285,17 @@ module mw_par
                               (aw_count_q != 3'(UnitsPerPlanePage));
 
   // Readout into the write-data queue
-  par_w_t [WFifoDepth-1:0] w_mem_q;
-  logic [$clog2(WFifoDepth)-1:0] w_wr_q;
-  logic [$clog2(WFifoDepth)-1:0] w_rd_q;
-  logic [WCountWidth-1:0] w_level_q;
-  logic                   w_inflight_q;
-  logic                   w_inflight_empty_q;
-  logic                   w_inflight_last_q;
-  logic                   w_push;
-  logic                   w_pop;
-  logic [UnitWidth-1:0]   read_position;
-  logic [UnitWidth-1:0]   w_position;
+  par_w_t [        WFifoDepth-1:0] w_mem_q;
+  logic   [$clog2(WFifoDepth)-1:0] w_wr_q;
+  logic   [$clog2(WFifoDepth)-1:0] w_rd_q;
+  logic   [       WCountWidth-1:0] w_level_q;
+  logic                            w_inflight_q;
+  logic                            w_inflight_empty_q;
+  logic                            w_inflight_last_q;
+  logic                            w_push;
+  logic                            w_pop;
+  logic   [         UnitWidth-1:0] read_position;
+  logic   [         UnitWidth-1:0] w_position;
 
   assign read_position = read_count_q[BeatWidth+:UnitWidth];
   assign w_position = w_count_q[BeatWidth+:UnitWidth];
@@ -400,7 +398,7 @@ module mw_par
 
   // Report the parity OOB of each position, zero where nothing was added
   always_comb begin
-    close_done_o.acc = close_active_q.acc;
+    close_done_o.acc  = close_active_q.acc;
     close_done_o.slot = close_active_q.slot;
     for (int u = 0; u < UnitsPerPlanePage; u++) begin
       if (empty_q[{close_active_q.acc, UnitWidth'(u)}]) begin
@@ -462,17 +460,17 @@ module mw_par
   `MW_ASSERT_HANDSHAKE(a_w_hs, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
   `MW_ASSERT(a_src_aligned, src_push |-> (src_i.addr[BeatShift-1:0] == '0))
   `MW_ASSERT(a_src_closing_acc, !closing_acc_src)
-  `MW_ASSERT(a_close_closing_acc, !(close_valid_i && close_ready_o &&
-                                    (close_state_q != CloseIdle) &&
-                                    (close_active_q.acc == close_i.acc)))
+  `MW_ASSERT(
+      a_close_closing_acc,
+      !(close_valid_i && close_ready_o && (close_state_q != CloseIdle) && (close_active_q.acc == close_i.acc)))
   `MW_ASSERT(a_r_expected, axi_rsp_i.r_valid |-> (src_count_q != src_unissued_q))
-  `MW_ASSERT(a_r_last, (r_fire && axi_rsp_i.r.last) |->
-                       ((rd_beat_q == BeatWidth'(BeatsPerUnit - 1)) ||
-                        (rd_beat_q == BeatWidth'(BeatsPerUnit - 1) - ar_offset_rd)))
+  `MW_ASSERT(
+      a_r_last,
+      (r_fire && axi_rsp_i.r.last) |-> ((rd_beat_q == BeatWidth'(BeatsPerUnit - 1)) || (rd_beat_q == BeatWidth'(BeatsPerUnit - 1) - ar_offset_rd)))
   `MW_ASSERT(a_b_expected, axi_rsp_i.b_valid |-> (close_state_q inside {CloseReadout, CloseResp}))
   `MW_ASSERT(a_no_collision, !(ram_we && ram_re && (ram_waddr == ram_raddr)))
-  `MW_ASSERT(a_readout_drained, (close_state_q == CloseReadout) |->
-                                (pending_q[close_active_q.acc] == '0))
+  `MW_ASSERT(a_readout_drained,
+             (close_state_q == CloseReadout) |-> (pending_q[close_active_q.acc] == '0))
   `MW_ASSERT_KNOWN(a_src_done_known, src_done_valid_o)
   `MW_ASSERT_KNOWN(a_close_done_known, close_done_valid_o)
 

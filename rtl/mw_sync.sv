@@ -1,12 +1,12 @@
 // Two-flop synchronizer
 
 module mw_sync #(
-  parameter logic ResetValue = 1'b0
+    parameter logic ResetValue = 1'b0
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic d_i,
-  output logic q_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic d_i,
+    output logic q_o
 );
 
   logic meta_q;

@@ -3,202 +3,202 @@
 module mw_top
   import mw_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Registers
-  input  axil_req_t                             s_axil_req_i,
-  output axil_rsp_t                             s_axil_rsp_o,
+    // Registers
+    input  axil_req_t s_axil_req_i,
+    output axil_rsp_t s_axil_rsp_o,
 
-  // DRAM, 128-bit
-  output axi_req_t                              m_axi_req_o,
-  input  axi_rsp_t                              m_axi_rsp_i,
+    // DRAM, 128-bit
+    output axi_req_t m_axi_req_o,
+    input  axi_rsp_t m_axi_rsp_i,
 
-  // DRAM, 256-bit parity master
-  output par_req_t                              m_axi_par_req_o,
-  input  par_rsp_t                              m_axi_par_rsp_i,
+    // DRAM, 256-bit parity master
+    output par_req_t m_axi_par_req_o,
+    input  par_rsp_t m_axi_par_rsp_i,
 
-  // Die-operation ports, one per channel
-  output die_req_t   [MaxChannels-1:0]          die_req_o,
-  output logic       [MaxChannels-1:0]          die_req_valid_o,
-  input  logic       [MaxChannels-1:0]          die_req_ready_i,
-  output die_unit_t  [MaxChannels-1:0]          die_unit_o,
-  output logic       [MaxChannels-1:0]          die_unit_valid_o,
-  input  logic       [MaxChannels-1:0]          die_unit_ready_i,
-  input  die_rsp_t   [MaxChannels-1:0]          die_rsp_i,
-  input  logic       [MaxChannels-1:0]          die_rsp_valid_i,
-  output logic       [MaxChannels-1:0]          die_rsp_ready_o,
-  input  die_runit_t [MaxChannels-1:0]          die_runit_i,
-  input  logic       [MaxChannels-1:0]          die_runit_valid_i,
-  output logic       [MaxChannels-1:0]          die_runit_ready_o,
+    // Die-operation ports, one per channel
+    output die_req_t   [MaxChannels-1:0] die_req_o,
+    output logic       [MaxChannels-1:0] die_req_valid_o,
+    input  logic       [MaxChannels-1:0] die_req_ready_i,
+    output die_unit_t  [MaxChannels-1:0] die_unit_o,
+    output logic       [MaxChannels-1:0] die_unit_valid_o,
+    input  logic       [MaxChannels-1:0] die_unit_ready_i,
+    input  die_rsp_t   [MaxChannels-1:0] die_rsp_i,
+    input  logic       [MaxChannels-1:0] die_rsp_valid_i,
+    output logic       [MaxChannels-1:0] die_rsp_ready_o,
+    input  die_runit_t [MaxChannels-1:0] die_runit_i,
+    input  logic       [MaxChannels-1:0] die_runit_valid_i,
+    output logic       [MaxChannels-1:0] die_runit_ready_o,
 
-  // Power and interrupt
-  input  logic                                  pwr_fail_i,
-  output logic                                  irq_o
+    // Power and interrupt
+    input  logic pwr_fail_i,
+    output logic irq_o
 );
 
   // ---------------------------------------------------------------------------
   // Shared nets
   // ---------------------------------------------------------------------------
 
-  cfg_t      cfg;
-  doorbell_t doorbell;
-  logic      pwr_fail;
+  cfg_t                                                 cfg;
+  doorbell_t                                            doorbell;
+  logic                                                 pwr_fail;
 
-  logic format_start;
-  logic mount_start;
-  logic format_done;
-  logic mount_done;
-  logic mount_error;
-  logic state_ready;
+  logic                                                 format_start;
+  logic                                                 mount_start;
+  logic                                                 format_done;
+  logic                                                 mount_done;
+  logic                                                 mount_error;
+  logic                                                 state_ready;
 
-  logic [RingIdxWidth-1:0] sq_head;
-  logic [RingIdxWidth-1:0] cq_tail;
-  logic                    cq_event;
-  logic [1:0][LbaWidth:0]  part_wptr;
-  logic [1:0][SbWidth:0]   free_count;
-  logic [NumIrq-1:0]       irq_event;
+  logic            [  RingIdxWidth-1:0]                 sq_head;
+  logic            [  RingIdxWidth-1:0]                 cq_tail;
+  logic                                                 cq_event;
+  logic            [               1:0][    LbaWidth:0] part_wptr;
+  logic            [               1:0][     SbWidth:0] free_count;
+  logic            [        NumIrq-1:0]                 irq_event;
 
   // m_axi clients
-  axi_req_t [NumAxiClients-1:0] axi_client_req;
-  axi_rsp_t [NumAxiClients-1:0] axi_client_rsp;
+  axi_req_t        [ NumAxiClients-1:0]                 axi_client_req;
+  axi_rsp_t        [ NumAxiClients-1:0]                 axi_client_rsp;
 
   // map cache clients
-  mapc_req_t [NumMapcClients-1:0] mapc_req;
-  logic      [NumMapcClients-1:0] mapc_req_valid;
-  logic      [NumMapcClients-1:0] mapc_req_ready;
-  mapc_rsp_t [NumMapcClients-1:0] mapc_rsp;
-  logic      [NumMapcClients-1:0] mapc_rsp_valid;
-  logic                           mapc_invalidate;
+  mapc_req_t       [NumMapcClients-1:0]                 mapc_req;
+  logic            [NumMapcClients-1:0]                 mapc_req_valid;
+  logic            [NumMapcClients-1:0]                 mapc_req_ready;
+  mapc_rsp_t       [NumMapcClients-1:0]                 mapc_rsp;
+  logic            [NumMapcClients-1:0]                 mapc_rsp_valid;
+  logic                                                 mapc_invalidate;
 
   // host reads
-  rd_req_t  host_rd;
-  logic     host_rd_valid;
-  logic     host_rd_ready;
-  rd_done_t rd_done;
-  logic     rd_done_valid;
+  rd_req_t                                              host_rd;
+  logic                                                 host_rd_valid;
+  logic                                                 host_rd_ready;
+  rd_done_t                                             rd_done;
+  logic                                                 rd_done_valid;
 
   // host writes
-  wr_unit_t   wr_unit;
-  logic       wr_unit_valid;
-  logic       wr_unit_ready;
-  unit_done_t alloc_done;
-  logic       alloc_done_valid;
+  wr_unit_t                                             wr_unit;
+  logic                                                 wr_unit_valid;
+  logic                                                 wr_unit_ready;
+  unit_done_t                                           alloc_done;
+  logic                                                 alloc_done_valid;
 
   // map updates
-  upd_req_t  [NumUpdSources-1:0] upd_req;
-  logic      [NumUpdSources-1:0] upd_req_valid;
-  logic      [NumUpdSources-1:0] upd_req_ready;
-  upd_done_t                     upd_done;
-  logic                          upd_done_valid;
-  logic                          upd_stop;
+  upd_req_t        [ NumUpdSources-1:0]                 upd_req;
+  logic            [ NumUpdSources-1:0]                 upd_req_valid;
+  logic            [ NumUpdSources-1:0]                 upd_req_ready;
+  upd_done_t                                            upd_done;
+  logic                                                 upd_done_valid;
+  logic                                                 upd_stop;
 
   // valid counts
-  cnt_upd_t cnt_upd;
-  logic     cnt_upd_valid;
-  logic     cnt_upd_ready;
+  cnt_upd_t                                             cnt_upd;
+  logic                                                 cnt_upd_valid;
+  logic                                                 cnt_upd_ready;
 
   // superblock state changes
-  sb_set_t [NumSetSources-1:0] sb_set;
-  logic    [NumSetSources-1:0] sb_set_valid;
-  logic    [NumSetSources-1:0] sb_set_ready;
+  sb_set_t         [ NumSetSources-1:0]                 sb_set;
+  logic            [ NumSetSources-1:0]                 sb_set_valid;
+  logic            [ NumSetSources-1:0]                 sb_set_ready;
 
-  logic               free_req_valid;
-  logic               free_req_part;
-  logic               free_req_ready;
-  logic               free_rsp_valid;
-  logic [SbWidth-1:0] free_rsp_sb;
-  logic               free_rsp_empty;
+  logic                                                 free_req_valid;
+  logic                                                 free_req_part;
+  logic                                                 free_req_ready;
+  logic                                                 free_rsp_valid;
+  logic            [       SbWidth-1:0]                 free_rsp_sb;
+  logic                                                 free_rsp_empty;
 
-  logic               victim_req_valid;
-  logic               victim_req_part;
-  logic               scan_req_valid;
-  logic [SbWidth-1:0] scan_req_start;
+  logic                                                 victim_req_valid;
+  logic                                                 victim_req_part;
+  logic                                                 scan_req_valid;
+  logic            [       SbWidth-1:0]                 scan_req_start;
 
   // Victim, scan and zero-count outputs feed mw_gc, which is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic               victim_req_ready;
-  logic               victim_rsp_valid;
-  logic [SbWidth-1:0] victim_rsp_sb;
-  logic               victim_rsp_empty;
-  logic               scan_req_ready;
-  sb_scan_t           scan;
-  logic               scan_valid;
-  logic               zero_valid;
-  logic [SbWidth-1:0] zero_sb;
-  logic [WriteSeqWidth-1:0] write_seq;
+  logic                                                 victim_req_ready;
+  logic                                                 victim_rsp_valid;
+  logic            [       SbWidth-1:0]                 victim_rsp_sb;
+  logic                                                 victim_rsp_empty;
+  logic                                                 scan_req_ready;
+  sb_scan_t                                             scan;
+  logic                                                 scan_valid;
+  logic                                                 zero_valid;
+  logic            [       SbWidth-1:0]                 zero_sb;
+  logic            [ WriteSeqWidth-1:0]                 write_seq;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic               info_req_valid;
-  logic [SbWidth-1:0] info_req_sb;
-  logic               info_rsp_valid;
-  sb_entry_t          info_rsp;
+  logic                                                 info_req_valid;
+  logic            [       SbWidth-1:0]                 info_req_sb;
+  logic                                                 info_rsp_valid;
+  sb_entry_t                                            info_rsp;
 
   // member masks
-  logic [NumMaskPorts-1:0]                   mask_req_valid;
-  logic [NumMaskPorts-1:0][SbWidth-1:0]      mask_req_sb;
-  logic [NumMaskPorts-1:0]                   mask_req_ready;
-  logic [NumMaskPorts-1:0]                   mask_rsp_valid;
-  logic [NumMaskPorts-1:0][MaxMembers-1:0]   mask_rsp;
-  bbt_wr_t                                   bbt_wr;
-  logic                                      bbt_wr_valid;
-  logic                                      bbt_ready;
-  bbt_wr_t                                   csr_bbt_wr;
-  logic                                      csr_bbt_wr_valid;
-  logic                                      csr_bbt_ready;
-  bbt_wr_t                                   jrnl_bbt_wr;
-  logic                                      jrnl_bbt_wr_valid;
+  logic            [  NumMaskPorts-1:0]                 mask_req_valid;
+  logic            [  NumMaskPorts-1:0][   SbWidth-1:0] mask_req_sb;
+  logic            [  NumMaskPorts-1:0]                 mask_req_ready;
+  logic            [  NumMaskPorts-1:0]                 mask_rsp_valid;
+  logic            [  NumMaskPorts-1:0][MaxMembers-1:0] mask_rsp;
+  bbt_wr_t                                              bbt_wr;
+  logic                                                 bbt_wr_valid;
+  logic                                                 bbt_ready;
+  bbt_wr_t                                              csr_bbt_wr;
+  logic                                                 csr_bbt_wr_valid;
+  logic                                                 csr_bbt_ready;
+  bbt_wr_t                                              jrnl_bbt_wr;
+  logic                                                 jrnl_bbt_wr_valid;
 
   // programs and erases
-  prog_req_t  prog;
-  logic       prog_valid;
-  logic       prog_ready;
-  prog_done_t prog_done;
-  logic       prog_done_valid;
-  slot_rd_t   slot_rd;
-  logic       slot_rd_valid;
-  die_unit_t  slot_rd_data;
+  prog_req_t                                            prog;
+  logic                                                 prog_valid;
+  logic                                                 prog_ready;
+  prog_done_t                                           prog_done;
+  logic                                                 prog_done_valid;
+  slot_rd_t                                             slot_rd;
+  logic                                                 slot_rd_valid;
+  die_unit_t                                            slot_rd_data;
 
-  erase_req_t  erase_req;
-  logic        erase_valid;
-  logic        erase_ready;
-  erase_done_t erase_done;
-  logic        erase_done_valid;
+  erase_req_t                                           erase_req;
+  logic                                                 erase_valid;
+  logic                                                 erase_ready;
+  erase_done_t                                          erase_done;
+  logic                                                 erase_done_valid;
 
   // parity
-  par_src_t        par_src;
-  logic            par_src_valid;
-  logic            par_src_ready;
-  logic            par_src_done_valid;
-  logic [ProgSlotWidth-1:0] par_src_done_slot;
-  par_close_t      par_close;
-  logic            par_close_valid;
-  logic            par_close_ready;
-  par_close_done_t par_close_done;
-  logic            par_close_done_valid;
+  par_src_t                                             par_src;
+  logic                                                 par_src_valid;
+  logic                                                 par_src_ready;
+  logic                                                 par_src_done_valid;
+  logic            [ ProgSlotWidth-1:0]                 par_src_done_slot;
+  par_close_t                                           par_close;
+  logic                                                 par_close_valid;
+  logic                                                 par_close_ready;
+  par_close_done_t                                      par_close_done;
+  logic                                                 par_close_done_valid;
 
   // journal
-  jrec_t [NumJrnlSources-1:0] jrec;
-  logic  [NumJrnlSources-1:0] jrec_valid;
-  logic  [NumJrnlSources-1:0] jrec_ready;
-  logic [JrnlSeqWidth-1:0]    jrnl_head;
-  logic [JrnlSeqWidth-1:0]    jrnl_durable;
-  logic                       flush_req;
-  meta_wr_t                   meta_wr;
-  logic                       meta_wr_valid;
-  logic                       meta_wr_ready;
-  meta_done_t                 meta_done;
-  logic                       meta_done_valid;
+  jrec_t           [NumJrnlSources-1:0]                 jrec;
+  logic            [NumJrnlSources-1:0]                 jrec_valid;
+  logic            [NumJrnlSources-1:0]                 jrec_ready;
+  logic            [  JrnlSeqWidth-1:0]                 jrnl_head;
+  logic            [  JrnlSeqWidth-1:0]                 jrnl_durable;
+  logic                                                 flush_req;
+  meta_wr_t                                             meta_wr;
+  logic                                                 meta_wr_valid;
+  logic                                                 meta_wr_ready;
+  meta_done_t                                           meta_done;
+  logic                                                 meta_done_valid;
 
   // ---------------------------------------------------------------------------
   // Power-fail synchronizer
   // ---------------------------------------------------------------------------
 
   mw_sync u_pwr_fail_sync (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .d_i    (pwr_fail_i),
-    .q_o    (pwr_fail)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (pwr_fail_i),
+      .q_o   (pwr_fail)
   );
 
   // ---------------------------------------------------------------------------
@@ -206,39 +206,39 @@ module mw_top
   // ---------------------------------------------------------------------------
 
   mw_csr u_csr (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .s_axil_req_i     (s_axil_req_i),
-    .s_axil_rsp_o     (s_axil_rsp_o),
-    .cfg_o            (cfg),
-    .doorbell_o       (doorbell),
-    .format_start_o   (format_start),
-    .mount_start_o    (mount_start),
-    .format_done_i    (format_done),
-    .mount_done_i     (mount_done),
-    .mount_error_i    (mount_error),
-    .state_ready_i    (state_ready),
-    .pwr_fail_i       (pwr_fail),
-    .sq_head_i        (sq_head),
-    .cq_tail_i        (cq_tail),
-    .jrnl_head_i      (jrnl_head),
-    .jrnl_durable_i   (jrnl_durable),
-    .part_wptr_i      (part_wptr),
-    .free_count_i     (free_count),
-    .irq_event_i      (irq_event),
-    .info_req_valid_o (info_req_valid),
-    .info_req_sb_o    (info_req_sb),
-    .info_rsp_valid_i (info_rsp_valid),
-    .info_rsp_i       (info_rsp),
-    .mask_req_valid_o (mask_req_valid[MaskPortCsr]),
-    .mask_req_sb_o    (mask_req_sb[MaskPortCsr]),
-    .mask_req_ready_i (mask_req_ready[MaskPortCsr]),
-    .mask_rsp_valid_i (mask_rsp_valid[MaskPortCsr]),
-    .mask_rsp_i       (mask_rsp[MaskPortCsr]),
-    .bbt_wr_o         (csr_bbt_wr),
-    .bbt_wr_valid_o   (csr_bbt_wr_valid),
-    .bbt_ready_i      (csr_bbt_ready),
-    .irq_o            (irq_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_req_i    (s_axil_req_i),
+      .s_axil_rsp_o    (s_axil_rsp_o),
+      .cfg_o           (cfg),
+      .doorbell_o      (doorbell),
+      .format_start_o  (format_start),
+      .mount_start_o   (mount_start),
+      .format_done_i   (format_done),
+      .mount_done_i    (mount_done),
+      .mount_error_i   (mount_error),
+      .state_ready_i   (state_ready),
+      .pwr_fail_i      (pwr_fail),
+      .sq_head_i       (sq_head),
+      .cq_tail_i       (cq_tail),
+      .jrnl_head_i     (jrnl_head),
+      .jrnl_durable_i  (jrnl_durable),
+      .part_wptr_i     (part_wptr),
+      .free_count_i    (free_count),
+      .irq_event_i     (irq_event),
+      .info_req_valid_o(info_req_valid),
+      .info_req_sb_o   (info_req_sb),
+      .info_rsp_valid_i(info_rsp_valid),
+      .info_rsp_i      (info_rsp),
+      .mask_req_valid_o(mask_req_valid[MaskPortCsr]),
+      .mask_req_sb_o   (mask_req_sb[MaskPortCsr]),
+      .mask_req_ready_i(mask_req_ready[MaskPortCsr]),
+      .mask_rsp_valid_i(mask_rsp_valid[MaskPortCsr]),
+      .mask_rsp_i      (mask_rsp[MaskPortCsr]),
+      .bbt_wr_o        (csr_bbt_wr),
+      .bbt_wr_valid_o  (csr_bbt_wr_valid),
+      .bbt_ready_i     (csr_bbt_ready),
+      .irq_o           (irq_o)
   );
 
   assign irq_event[IrqCompletion] = cq_event;
@@ -253,41 +253,41 @@ module mw_top
   // ---------------------------------------------------------------------------
 
   mw_cmd u_cmd (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .cfg_i            (cfg),
-    .state_ready_i    (state_ready),
-    .pwr_fail_i       (pwr_fail),
-    .doorbell_i       (doorbell),
-    .sq_head_o        (sq_head),
-    .cq_tail_o        (cq_tail),
-    .cq_event_o       (cq_event),
-    .part_wptr_o      (part_wptr),
-    .axi_req_o        (axi_client_req[AxiClientCmd]),
-    .axi_rsp_i        (axi_client_rsp[AxiClientCmd]),
-    .lookup_req_o     (mapc_req[MapcClientLookup]),
-    .lookup_valid_o   (mapc_req_valid[MapcClientLookup]),
-    .lookup_ready_i   (mapc_req_ready[MapcClientLookup]),
-    .lookup_rsp_i     (mapc_rsp[MapcClientLookup]),
-    .lookup_rsp_valid_i (mapc_rsp_valid[MapcClientLookup]),
-    .rd_req_o         (host_rd),
-    .rd_req_valid_o   (host_rd_valid),
-    .rd_req_ready_i   (host_rd_ready),
-    .rd_done_i        (rd_done),
-    .rd_done_valid_i  (rd_done_valid),
-    .wr_unit_o        (wr_unit),
-    .wr_unit_valid_o  (wr_unit_valid),
-    .wr_unit_ready_i  (wr_unit_ready),
-    .alloc_done_i     (alloc_done),
-    .alloc_done_valid_i (alloc_done_valid),
-    .trim_req_o       (upd_req[UpdSrcCmd]),
-    .trim_req_valid_o (upd_req_valid[UpdSrcCmd]),
-    .trim_req_ready_i (upd_req_ready[UpdSrcCmd]),
-    .upd_done_i       (upd_done),
-    .upd_done_valid_i (upd_done_valid),
-    .flush_req_o      (flush_req),
-    .jrnl_head_i      (jrnl_head),
-    .jrnl_durable_i   (jrnl_durable)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg),
+      .state_ready_i     (state_ready),
+      .pwr_fail_i        (pwr_fail),
+      .doorbell_i        (doorbell),
+      .sq_head_o         (sq_head),
+      .cq_tail_o         (cq_tail),
+      .cq_event_o        (cq_event),
+      .part_wptr_o       (part_wptr),
+      .axi_req_o         (axi_client_req[AxiClientCmd]),
+      .axi_rsp_i         (axi_client_rsp[AxiClientCmd]),
+      .lookup_req_o      (mapc_req[MapcClientLookup]),
+      .lookup_valid_o    (mapc_req_valid[MapcClientLookup]),
+      .lookup_ready_i    (mapc_req_ready[MapcClientLookup]),
+      .lookup_rsp_i      (mapc_rsp[MapcClientLookup]),
+      .lookup_rsp_valid_i(mapc_rsp_valid[MapcClientLookup]),
+      .rd_req_o          (host_rd),
+      .rd_req_valid_o    (host_rd_valid),
+      .rd_req_ready_i    (host_rd_ready),
+      .rd_done_i         (rd_done),
+      .rd_done_valid_i   (rd_done_valid),
+      .wr_unit_o         (wr_unit),
+      .wr_unit_valid_o   (wr_unit_valid),
+      .wr_unit_ready_i   (wr_unit_ready),
+      .alloc_done_i      (alloc_done),
+      .alloc_done_valid_i(alloc_done_valid),
+      .trim_req_o        (upd_req[UpdSrcCmd]),
+      .trim_req_valid_o  (upd_req_valid[UpdSrcCmd]),
+      .trim_req_ready_i  (upd_req_ready[UpdSrcCmd]),
+      .upd_done_i        (upd_done),
+      .upd_done_valid_i  (upd_done_valid),
+      .flush_req_o       (flush_req),
+      .jrnl_head_i       (jrnl_head),
+      .jrnl_durable_i    (jrnl_durable)
   );
 
   // ---------------------------------------------------------------------------
@@ -295,39 +295,39 @@ module mw_top
   // ---------------------------------------------------------------------------
 
   mw_mapc u_mapc (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .invalidate_i (mapc_invalidate),
-    .req_i        (mapc_req),
-    .req_valid_i  (mapc_req_valid),
-    .req_ready_o  (mapc_req_ready),
-    .rsp_o        (mapc_rsp),
-    .rsp_valid_o  (mapc_rsp_valid),
-    .axi_req_o    (axi_client_req[AxiClientMapc]),
-    .axi_rsp_i    (axi_client_rsp[AxiClientMapc])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .invalidate_i(mapc_invalidate),
+      .req_i       (mapc_req),
+      .req_valid_i (mapc_req_valid),
+      .req_ready_o (mapc_req_ready),
+      .rsp_o       (mapc_rsp),
+      .rsp_valid_o (mapc_rsp_valid),
+      .axi_req_o   (axi_client_req[AxiClientMapc]),
+      .axi_rsp_i   (axi_client_rsp[AxiClientMapc])
   );
 
   mw_upd u_upd (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .cfg_i          (cfg),
-    .stop_i         (upd_stop),
-    .req_i          (upd_req),
-    .req_valid_i    (upd_req_valid),
-    .req_ready_o    (upd_req_ready),
-    .done_o         (upd_done),
-    .done_valid_o   (upd_done_valid),
-    .mapc_req_o     (mapc_req[MapcClientUpd]),
-    .mapc_valid_o   (mapc_req_valid[MapcClientUpd]),
-    .mapc_ready_i   (mapc_req_ready[MapcClientUpd]),
-    .mapc_rsp_i     (mapc_rsp[MapcClientUpd]),
-    .mapc_rsp_valid_i (mapc_rsp_valid[MapcClientUpd]),
-    .cnt_o          (cnt_upd),
-    .cnt_valid_o    (cnt_upd_valid),
-    .cnt_ready_i    (cnt_upd_ready),
-    .jrec_o         (jrec[JrnlSrcUpd]),
-    .jrec_valid_o   (jrec_valid[JrnlSrcUpd]),
-    .jrec_ready_i   (jrec_ready[JrnlSrcUpd])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .stop_i          (upd_stop),
+      .req_i           (upd_req),
+      .req_valid_i     (upd_req_valid),
+      .req_ready_o     (upd_req_ready),
+      .done_o          (upd_done),
+      .done_valid_o    (upd_done_valid),
+      .mapc_req_o      (mapc_req[MapcClientUpd]),
+      .mapc_valid_o    (mapc_req_valid[MapcClientUpd]),
+      .mapc_ready_i    (mapc_req_ready[MapcClientUpd]),
+      .mapc_rsp_i      (mapc_rsp[MapcClientUpd]),
+      .mapc_rsp_valid_i(mapc_rsp_valid[MapcClientUpd]),
+      .cnt_o           (cnt_upd),
+      .cnt_valid_o     (cnt_upd_valid),
+      .cnt_ready_i     (cnt_upd_ready),
+      .jrec_o          (jrec[JrnlSrcUpd]),
+      .jrec_valid_o    (jrec_valid[JrnlSrcUpd]),
+      .jrec_ready_i    (jrec_ready[JrnlSrcUpd])
   );
 
   assign upd_stop = pwr_fail;
@@ -337,62 +337,62 @@ module mw_top
   // ---------------------------------------------------------------------------
 
   mw_blk u_blk (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cfg_i              (cfg),
-    .cnt_i              (cnt_upd),
-    .cnt_valid_i        (cnt_upd_valid),
-    .cnt_ready_o        (cnt_upd_ready),
-    .set_i              (sb_set),
-    .set_valid_i        (sb_set_valid),
-    .set_ready_o        (sb_set_ready),
-    .free_req_valid_i   (free_req_valid),
-    .free_req_part_i    (free_req_part),
-    .free_req_ready_o   (free_req_ready),
-    .free_rsp_valid_o   (free_rsp_valid),
-    .free_rsp_sb_o      (free_rsp_sb),
-    .free_rsp_empty_o   (free_rsp_empty),
-    .free_count_o       (free_count),
-    .victim_req_valid_i (victim_req_valid),
-    .victim_req_part_i  (victim_req_part),
-    .victim_req_ready_o (victim_req_ready),
-    .victim_rsp_valid_o (victim_rsp_valid),
-    .victim_rsp_sb_o    (victim_rsp_sb),
-    .victim_rsp_empty_o (victim_rsp_empty),
-    .scan_req_valid_i   (scan_req_valid),
-    .scan_req_start_i   (scan_req_start),
-    .scan_req_ready_o   (scan_req_ready),
-    .scan_o             (scan),
-    .scan_valid_o       (scan_valid),
-    .zero_valid_o       (zero_valid),
-    .zero_sb_o          (zero_sb),
-    .info_req_valid_i   (info_req_valid),
-    .info_req_sb_i      (info_req_sb),
-    .info_rsp_valid_o   (info_rsp_valid),
-    .info_rsp_o         (info_rsp)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg),
+      .cnt_i             (cnt_upd),
+      .cnt_valid_i       (cnt_upd_valid),
+      .cnt_ready_o       (cnt_upd_ready),
+      .set_i             (sb_set),
+      .set_valid_i       (sb_set_valid),
+      .set_ready_o       (sb_set_ready),
+      .free_req_valid_i  (free_req_valid),
+      .free_req_part_i   (free_req_part),
+      .free_req_ready_o  (free_req_ready),
+      .free_rsp_valid_o  (free_rsp_valid),
+      .free_rsp_sb_o     (free_rsp_sb),
+      .free_rsp_empty_o  (free_rsp_empty),
+      .free_count_o      (free_count),
+      .victim_req_valid_i(victim_req_valid),
+      .victim_req_part_i (victim_req_part),
+      .victim_req_ready_o(victim_req_ready),
+      .victim_rsp_valid_o(victim_rsp_valid),
+      .victim_rsp_sb_o   (victim_rsp_sb),
+      .victim_rsp_empty_o(victim_rsp_empty),
+      .scan_req_valid_i  (scan_req_valid),
+      .scan_req_start_i  (scan_req_start),
+      .scan_req_ready_o  (scan_req_ready),
+      .scan_o            (scan),
+      .scan_valid_o      (scan_valid),
+      .zero_valid_o      (zero_valid),
+      .zero_sb_o         (zero_sb),
+      .info_req_valid_i  (info_req_valid),
+      .info_req_sb_i     (info_req_sb),
+      .info_rsp_valid_o  (info_rsp_valid),
+      .info_rsp_o        (info_rsp)
   );
 
   mw_wear u_wear (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .cfg_i            (cfg),
-    .bbt_wr_i         (bbt_wr),
-    .bbt_wr_valid_i   (bbt_wr_valid),
-    .ready_o          (bbt_ready),
-    .mask_req_valid_i (mask_req_valid),
-    .mask_req_sb_i    (mask_req_sb),
-    .mask_req_ready_o (mask_req_ready),
-    .mask_rsp_valid_o (mask_rsp_valid),
-    .mask_rsp_o       (mask_rsp)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .bbt_wr_i        (bbt_wr),
+      .bbt_wr_valid_i  (bbt_wr_valid),
+      .ready_o         (bbt_ready),
+      .mask_req_valid_i(mask_req_valid),
+      .mask_req_sb_i   (mask_req_sb),
+      .mask_req_ready_o(mask_req_ready),
+      .mask_rsp_valid_o(mask_rsp_valid),
+      .mask_rsp_o      (mask_rsp)
   );
 
   // GC is not instantiated yet: its table requests stay idle
-  assign victim_req_valid = 1'b0;
-  assign victim_req_part  = 1'b0;
-  assign scan_req_valid   = 1'b0;
-  assign scan_req_start   = '0;
-  assign sb_set[SetSrcGc]       = '0;
-  assign sb_set_valid[SetSrcGc] = 1'b0;
+  assign victim_req_valid           = 1'b0;
+  assign victim_req_part            = 1'b0;
+  assign scan_req_valid             = 1'b0;
+  assign scan_req_start             = '0;
+  assign sb_set[SetSrcGc]           = '0;
+  assign sb_set_valid[SetSrcGc]     = 1'b0;
   assign mask_req_valid[MaskPortGc] = 1'b0;
   assign mask_req_sb[MaskPortGc]    = '0;
 
@@ -401,82 +401,82 @@ module mw_top
   // ---------------------------------------------------------------------------
 
   mw_alloc u_alloc (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
-    .cfg_i               (cfg),
-    .pwr_fail_i          (pwr_fail),
-    .wr_unit_i           (wr_unit),
-    .wr_unit_valid_i     (wr_unit_valid),
-    .wr_unit_ready_o     (wr_unit_ready),
-    .done_o              (alloc_done),
-    .done_valid_o        (alloc_done_valid),
-    .meta_wr_i           (meta_wr),
-    .meta_wr_valid_i     (meta_wr_valid),
-    .meta_wr_ready_o     (meta_wr_ready),
-    .meta_done_o         (meta_done),
-    .meta_done_valid_o   (meta_done_valid),
-    .free_req_valid_o    (free_req_valid),
-    .free_req_part_o     (free_req_part),
-    .free_req_ready_i    (free_req_ready),
-    .free_rsp_valid_i    (free_rsp_valid),
-    .free_rsp_sb_i       (free_rsp_sb),
-    .free_rsp_empty_i    (free_rsp_empty),
-    .free_count_i        (free_count),
-    .set_o               (sb_set[SetSrcAlloc]),
-    .set_valid_o         (sb_set_valid[SetSrcAlloc]),
-    .set_ready_i         (sb_set_ready[SetSrcAlloc]),
-    .mask_req_valid_o    (mask_req_valid[MaskPortAlloc]),
-    .mask_req_sb_o       (mask_req_sb[MaskPortAlloc]),
-    .mask_req_ready_i    (mask_req_ready[MaskPortAlloc]),
-    .mask_rsp_valid_i    (mask_rsp_valid[MaskPortAlloc]),
-    .mask_rsp_i          (mask_rsp[MaskPortAlloc]),
-    .jrec_o              (jrec[JrnlSrcAlloc]),
-    .jrec_valid_o        (jrec_valid[JrnlSrcAlloc]),
-    .jrec_ready_i        (jrec_ready[JrnlSrcAlloc]),
-    .jrnl_head_i         (jrnl_head),
-    .jrnl_durable_i      (jrnl_durable),
-    .prog_o              (prog),
-    .prog_valid_o        (prog_valid),
-    .prog_ready_i        (prog_ready),
-    .prog_done_i         (prog_done),
-    .prog_done_valid_i   (prog_done_valid),
-    .slot_rd_i           (slot_rd),
-    .slot_rd_valid_i     (slot_rd_valid),
-    .slot_rd_data_o      (slot_rd_data),
-    .par_src_o           (par_src),
-    .par_src_valid_o     (par_src_valid),
-    .par_src_ready_i     (par_src_ready),
-    .par_src_done_valid_i (par_src_done_valid),
-    .par_src_done_slot_i (par_src_done_slot),
-    .par_close_o         (par_close),
-    .par_close_valid_o   (par_close_valid),
-    .par_close_ready_i   (par_close_ready),
-    .par_close_done_i    (par_close_done),
-    .par_close_done_valid_i (par_close_done_valid),
-    .upd_req_o           (upd_req[UpdSrcAlloc]),
-    .upd_req_valid_o     (upd_req_valid[UpdSrcAlloc]),
-    .upd_req_ready_i     (upd_req_ready[UpdSrcAlloc]),
-    .upd_done_i          (upd_done),
-    .upd_done_valid_i    (upd_done_valid),
-    .write_seq_o         (write_seq)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg),
+      .pwr_fail_i            (pwr_fail),
+      .wr_unit_i             (wr_unit),
+      .wr_unit_valid_i       (wr_unit_valid),
+      .wr_unit_ready_o       (wr_unit_ready),
+      .done_o                (alloc_done),
+      .done_valid_o          (alloc_done_valid),
+      .meta_wr_i             (meta_wr),
+      .meta_wr_valid_i       (meta_wr_valid),
+      .meta_wr_ready_o       (meta_wr_ready),
+      .meta_done_o           (meta_done),
+      .meta_done_valid_o     (meta_done_valid),
+      .free_req_valid_o      (free_req_valid),
+      .free_req_part_o       (free_req_part),
+      .free_req_ready_i      (free_req_ready),
+      .free_rsp_valid_i      (free_rsp_valid),
+      .free_rsp_sb_i         (free_rsp_sb),
+      .free_rsp_empty_i      (free_rsp_empty),
+      .free_count_i          (free_count),
+      .set_o                 (sb_set[SetSrcAlloc]),
+      .set_valid_o           (sb_set_valid[SetSrcAlloc]),
+      .set_ready_i           (sb_set_ready[SetSrcAlloc]),
+      .mask_req_valid_o      (mask_req_valid[MaskPortAlloc]),
+      .mask_req_sb_o         (mask_req_sb[MaskPortAlloc]),
+      .mask_req_ready_i      (mask_req_ready[MaskPortAlloc]),
+      .mask_rsp_valid_i      (mask_rsp_valid[MaskPortAlloc]),
+      .mask_rsp_i            (mask_rsp[MaskPortAlloc]),
+      .jrec_o                (jrec[JrnlSrcAlloc]),
+      .jrec_valid_o          (jrec_valid[JrnlSrcAlloc]),
+      .jrec_ready_i          (jrec_ready[JrnlSrcAlloc]),
+      .jrnl_head_i           (jrnl_head),
+      .jrnl_durable_i        (jrnl_durable),
+      .prog_o                (prog),
+      .prog_valid_o          (prog_valid),
+      .prog_ready_i          (prog_ready),
+      .prog_done_i           (prog_done),
+      .prog_done_valid_i     (prog_done_valid),
+      .slot_rd_i             (slot_rd),
+      .slot_rd_valid_i       (slot_rd_valid),
+      .slot_rd_data_o        (slot_rd_data),
+      .par_src_o             (par_src),
+      .par_src_valid_o       (par_src_valid),
+      .par_src_ready_i       (par_src_ready),
+      .par_src_done_valid_i  (par_src_done_valid),
+      .par_src_done_slot_i   (par_src_done_slot),
+      .par_close_o           (par_close),
+      .par_close_valid_o     (par_close_valid),
+      .par_close_ready_i     (par_close_ready),
+      .par_close_done_i      (par_close_done),
+      .par_close_done_valid_i(par_close_done_valid),
+      .upd_req_o             (upd_req[UpdSrcAlloc]),
+      .upd_req_valid_o       (upd_req_valid[UpdSrcAlloc]),
+      .upd_req_ready_i       (upd_req_ready[UpdSrcAlloc]),
+      .upd_done_i            (upd_done),
+      .upd_done_valid_i      (upd_done_valid),
+      .write_seq_o           (write_seq)
   );
 
   mw_par u_par (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cfg_i              (cfg),
-    .src_i              (par_src),
-    .src_valid_i        (par_src_valid),
-    .src_ready_o        (par_src_ready),
-    .src_done_valid_o   (par_src_done_valid),
-    .src_done_slot_o    (par_src_done_slot),
-    .close_i            (par_close),
-    .close_valid_i      (par_close_valid),
-    .close_ready_o      (par_close_ready),
-    .close_done_o       (par_close_done),
-    .close_done_valid_o (par_close_done_valid),
-    .axi_req_o          (m_axi_par_req_o),
-    .axi_rsp_i          (m_axi_par_rsp_i)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg),
+      .src_i             (par_src),
+      .src_valid_i       (par_src_valid),
+      .src_ready_o       (par_src_ready),
+      .src_done_valid_o  (par_src_done_valid),
+      .src_done_slot_o   (par_src_done_slot),
+      .close_i           (par_close),
+      .close_valid_i     (par_close_valid),
+      .close_ready_o     (par_close_ready),
+      .close_done_o      (par_close_done),
+      .close_done_valid_o(par_close_done_valid),
+      .axi_req_o         (m_axi_par_req_o),
+      .axi_rsp_i         (m_axi_par_rsp_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -484,61 +484,61 @@ module mw_top
   // ---------------------------------------------------------------------------
 
   mw_jrnl u_jrnl (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .cfg_i             (cfg),
-    .pwr_fail_i        (pwr_fail),
-    .format_start_i    (format_start),
-    .mount_start_i     (mount_start),
-    .format_done_o     (format_done),
-    .mount_done_o      (mount_done),
-    .mount_error_o     (mount_error),
-    .state_ready_o     (state_ready),
-    .jrec_i            (jrec),
-    .jrec_valid_i      (jrec_valid),
-    .jrec_ready_o      (jrec_ready),
-    .head_o            (jrnl_head),
-    .durable_o         (jrnl_durable),
-    .flush_i           (flush_req),
-    .meta_wr_o         (meta_wr),
-    .meta_wr_valid_o   (meta_wr_valid),
-    .meta_wr_ready_i   (meta_wr_ready),
-    .meta_done_i       (meta_done),
-    .meta_done_valid_i (meta_done_valid),
-    .axi_req_o         (axi_client_req[AxiClientJrnl]),
-    .axi_rsp_i         (axi_client_rsp[AxiClientJrnl]),
-    .mapc_invalidate_o (mapc_invalidate),
-    .mapc_req_o        (mapc_req[MapcClientJrnl]),
-    .mapc_valid_o      (mapc_req_valid[MapcClientJrnl]),
-    .mapc_ready_i      (mapc_req_ready[MapcClientJrnl]),
-    .mapc_rsp_i        (mapc_rsp[MapcClientJrnl]),
-    .mapc_rsp_valid_i  (mapc_rsp_valid[MapcClientJrnl]),
-    .set_o             (sb_set[SetSrcJrnl]),
-    .set_valid_o       (sb_set_valid[SetSrcJrnl]),
-    .set_ready_i       (sb_set_ready[SetSrcJrnl]),
-    .mask_req_valid_o  (mask_req_valid[MaskPortJrnl]),
-    .mask_req_sb_o     (mask_req_sb[MaskPortJrnl]),
-    .mask_req_ready_i  (mask_req_ready[MaskPortJrnl]),
-    .mask_rsp_valid_i  (mask_rsp_valid[MaskPortJrnl]),
-    .mask_rsp_i        (mask_rsp[MaskPortJrnl]),
-    .erase_o           (erase_req),
-    .erase_valid_o     (erase_valid),
-    .erase_ready_i     (erase_ready),
-    .erase_done_i      (erase_done),
-    .erase_done_valid_i (erase_done_valid),
-    .bbt_wr_o          (jrnl_bbt_wr),
-    .bbt_wr_valid_o    (jrnl_bbt_wr_valid),
-    .bbt_ready_i       (bbt_ready)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg),
+      .pwr_fail_i        (pwr_fail),
+      .format_start_i    (format_start),
+      .mount_start_i     (mount_start),
+      .format_done_o     (format_done),
+      .mount_done_o      (mount_done),
+      .mount_error_o     (mount_error),
+      .state_ready_o     (state_ready),
+      .jrec_i            (jrec),
+      .jrec_valid_i      (jrec_valid),
+      .jrec_ready_o      (jrec_ready),
+      .head_o            (jrnl_head),
+      .durable_o         (jrnl_durable),
+      .flush_i           (flush_req),
+      .meta_wr_o         (meta_wr),
+      .meta_wr_valid_o   (meta_wr_valid),
+      .meta_wr_ready_i   (meta_wr_ready),
+      .meta_done_i       (meta_done),
+      .meta_done_valid_i (meta_done_valid),
+      .axi_req_o         (axi_client_req[AxiClientJrnl]),
+      .axi_rsp_i         (axi_client_rsp[AxiClientJrnl]),
+      .mapc_invalidate_o (mapc_invalidate),
+      .mapc_req_o        (mapc_req[MapcClientJrnl]),
+      .mapc_valid_o      (mapc_req_valid[MapcClientJrnl]),
+      .mapc_ready_i      (mapc_req_ready[MapcClientJrnl]),
+      .mapc_rsp_i        (mapc_rsp[MapcClientJrnl]),
+      .mapc_rsp_valid_i  (mapc_rsp_valid[MapcClientJrnl]),
+      .set_o             (sb_set[SetSrcJrnl]),
+      .set_valid_o       (sb_set_valid[SetSrcJrnl]),
+      .set_ready_i       (sb_set_ready[SetSrcJrnl]),
+      .mask_req_valid_o  (mask_req_valid[MaskPortJrnl]),
+      .mask_req_sb_o     (mask_req_sb[MaskPortJrnl]),
+      .mask_req_ready_i  (mask_req_ready[MaskPortJrnl]),
+      .mask_rsp_valid_i  (mask_rsp_valid[MaskPortJrnl]),
+      .mask_rsp_i        (mask_rsp[MaskPortJrnl]),
+      .erase_o           (erase_req),
+      .erase_valid_o     (erase_valid),
+      .erase_ready_i     (erase_ready),
+      .erase_done_i      (erase_done),
+      .erase_done_valid_i(erase_done_valid),
+      .bbt_wr_o          (jrnl_bbt_wr),
+      .bbt_wr_valid_o    (jrnl_bbt_wr_valid),
+      .bbt_ready_i       (bbt_ready)
   );
 
   // Bad-block writes: format's grown bad blocks ahead of the load window
-  assign bbt_wr        = jrnl_bbt_wr_valid ? jrnl_bbt_wr : csr_bbt_wr;
-  assign bbt_wr_valid  = jrnl_bbt_wr_valid || csr_bbt_wr_valid;
-  assign csr_bbt_ready = bbt_ready && !jrnl_bbt_wr_valid;
+  assign bbt_wr                       = jrnl_bbt_wr_valid ? jrnl_bbt_wr : csr_bbt_wr;
+  assign bbt_wr_valid                 = jrnl_bbt_wr_valid || csr_bbt_wr_valid;
+  assign csr_bbt_ready                = bbt_ready && !jrnl_bbt_wr_valid;
 
   // Replay requests come with mount
-  assign upd_req[UpdSrcJrnl]       = '0;
-  assign upd_req_valid[UpdSrcJrnl] = 1'b0;
+  assign upd_req[UpdSrcJrnl]          = '0;
+  assign upd_req_valid[UpdSrcJrnl]    = 1'b0;
 
   // GC map requests and m_axi traffic come with mw_gc
   assign mapc_req[MapcClientGc]       = '0;
@@ -552,40 +552,40 @@ module mw_top
   // ---------------------------------------------------------------------------
 
   mw_die u_die (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .cfg_i              (cfg),
-    .pwr_fail_i         (pwr_fail),
-    .rd_req_i           (host_rd),
-    .rd_req_valid_i     (host_rd_valid),
-    .rd_req_ready_o     (host_rd_ready),
-    .rd_done_o          (rd_done),
-    .rd_done_valid_o    (rd_done_valid),
-    .prog_i             (prog),
-    .prog_valid_i       (prog_valid),
-    .prog_ready_o       (prog_ready),
-    .prog_done_o        (prog_done),
-    .prog_done_valid_o  (prog_done_valid),
-    .slot_rd_o          (slot_rd),
-    .slot_rd_valid_o    (slot_rd_valid),
-    .slot_rd_data_i     (slot_rd_data),
-    .erase_i            (erase_req),
-    .erase_valid_i      (erase_valid),
-    .erase_ready_o      (erase_ready),
-    .erase_done_o       (erase_done),
-    .erase_done_valid_o (erase_done_valid),
-    .die_req_o          (die_req_o),
-    .die_req_valid_o    (die_req_valid_o),
-    .die_req_ready_i    (die_req_ready_i),
-    .die_unit_o         (die_unit_o),
-    .die_unit_valid_o   (die_unit_valid_o),
-    .die_unit_ready_i   (die_unit_ready_i),
-    .die_rsp_i          (die_rsp_i),
-    .die_rsp_valid_i    (die_rsp_valid_i),
-    .die_rsp_ready_o    (die_rsp_ready_o),
-    .die_runit_i        (die_runit_i),
-    .die_runit_valid_i  (die_runit_valid_i),
-    .die_runit_ready_o  (die_runit_ready_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg),
+      .pwr_fail_i        (pwr_fail),
+      .rd_req_i          (host_rd),
+      .rd_req_valid_i    (host_rd_valid),
+      .rd_req_ready_o    (host_rd_ready),
+      .rd_done_o         (rd_done),
+      .rd_done_valid_o   (rd_done_valid),
+      .prog_i            (prog),
+      .prog_valid_i      (prog_valid),
+      .prog_ready_o      (prog_ready),
+      .prog_done_o       (prog_done),
+      .prog_done_valid_o (prog_done_valid),
+      .slot_rd_o         (slot_rd),
+      .slot_rd_valid_o   (slot_rd_valid),
+      .slot_rd_data_i    (slot_rd_data),
+      .erase_i           (erase_req),
+      .erase_valid_i     (erase_valid),
+      .erase_ready_o     (erase_ready),
+      .erase_done_o      (erase_done),
+      .erase_done_valid_o(erase_done_valid),
+      .die_req_o         (die_req_o),
+      .die_req_valid_o   (die_req_valid_o),
+      .die_req_ready_i   (die_req_ready_i),
+      .die_unit_o        (die_unit_o),
+      .die_unit_valid_o  (die_unit_valid_o),
+      .die_unit_ready_i  (die_unit_ready_i),
+      .die_rsp_i         (die_rsp_i),
+      .die_rsp_valid_i   (die_rsp_valid_i),
+      .die_rsp_ready_o   (die_rsp_ready_o),
+      .die_runit_i       (die_runit_i),
+      .die_runit_valid_i (die_runit_valid_i),
+      .die_runit_ready_o (die_runit_ready_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -593,14 +593,14 @@ module mw_top
   // ---------------------------------------------------------------------------
 
   mw_axi_mux #(
-    .NumClients (NumAxiClients)
+      .NumClients(NumAxiClients)
   ) u_axi_mux (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .client_req_i (axi_client_req),
-    .client_rsp_o (axi_client_rsp),
-    .axi_req_o    (m_axi_req_o),
-    .axi_rsp_i    (m_axi_rsp_i)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .client_req_i(axi_client_req),
+      .client_rsp_o(axi_client_rsp),
+      .axi_req_o   (m_axi_req_o),
+      .axi_rsp_i   (m_axi_rsp_i)
   );
 
 endmodule

@@ -3,33 +3,33 @@
 module mw_upd
   import mw_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  // Only the map and bitmap bases of the configuration are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input cfg_t cfg_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic stop_i,
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the map and bitmap bases of the configuration are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic stop_i,
 
-  input  upd_req_t  [NumUpdSources-1:0] req_i,
-  input  logic      [NumUpdSources-1:0] req_valid_i,
-  output logic      [NumUpdSources-1:0] req_ready_o,
-  output upd_done_t                     done_o,
-  output logic                          done_valid_o,
+    input  upd_req_t  [NumUpdSources-1:0] req_i,
+    input  logic      [NumUpdSources-1:0] req_valid_i,
+    output logic      [NumUpdSources-1:0] req_ready_o,
+    output upd_done_t                     done_o,
+    output logic                          done_valid_o,
 
-  output mapc_req_t mapc_req_o,
-  output logic      mapc_valid_o,
-  input  logic      mapc_ready_i,
-  input  mapc_rsp_t mapc_rsp_i,
-  input  logic      mapc_rsp_valid_i,
+    output mapc_req_t mapc_req_o,
+    output logic      mapc_valid_o,
+    input  logic      mapc_ready_i,
+    input  mapc_rsp_t mapc_rsp_i,
+    input  logic      mapc_rsp_valid_i,
 
-  output cnt_upd_t cnt_o,
-  output logic     cnt_valid_o,
-  input  logic     cnt_ready_i,
+    output cnt_upd_t cnt_o,
+    output logic     cnt_valid_o,
+    input  logic     cnt_ready_i,
 
-  output jrec_t jrec_o,
-  output logic  jrec_valid_o,
-  input  logic  jrec_ready_i
+    output jrec_t jrec_o,
+    output logic  jrec_valid_o,
+    input  logic  jrec_ready_i
 );
 
   `include "mw_assert.svh"
@@ -397,18 +397,18 @@ module mw_upd
   logic                               cnt_pop;
 
   mw_fifo #(
-    .T    (cnt_effect_t),
-    .Depth(EffectDepth)
+      .T    (cnt_effect_t),
+      .Depth(EffectDepth)
   ) u_cnt_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (cnt_push),
-    .data_i (cnt_effect),
-    .pop_i  (cnt_pop),
-    .data_o (cnt_head),
-    .empty_o(cnt_empty),
-    .full_o (cnt_full),
-    .count_o(cnt_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (cnt_push),
+      .data_i (cnt_effect),
+      .pop_i  (cnt_pop),
+      .data_o (cnt_head),
+      .empty_o(cnt_empty),
+      .full_o (cnt_full),
+      .count_o(cnt_count)
   );
 
   assign cnt_is_inc  = cnt_head.inc && !cnt_phase_q;
@@ -430,18 +430,18 @@ module mw_upd
   // ---------------------------------------------------------------------------
 
   mw_fifo #(
-    .T    (bit_effect_t),
-    .Depth(EffectDepth)
+      .T    (bit_effect_t),
+      .Depth(EffectDepth)
   ) u_bit_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (bit_push),
-    .data_i (bit_effect),
-    .pop_i  (bit_pop),
-    .data_o (bit_head),
-    .empty_o(bit_empty),
-    .full_o (bit_full),
-    .count_o(bit_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (bit_push),
+      .data_i (bit_effect),
+      .pop_i  (bit_pop),
+      .data_o (bit_head),
+      .empty_o(bit_empty),
+      .full_o (bit_full),
+      .count_o(bit_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -457,18 +457,18 @@ module mw_upd
   logic                           done_valid_q;
 
   mw_fifo #(
-    .T    (log_entry_t),
-    .Depth(LogDepth)
+      .T    (log_entry_t),
+      .Depth(LogDepth)
   ) u_log_fifo (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (log_push),
-    .data_i (log_effect),
-    .pop_i  (log_pop),
-    .data_o (log_head),
-    .empty_o(log_empty),
-    .full_o (log_full),
-    .count_o(log_count)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (log_push),
+      .data_i (log_effect),
+      .pop_i  (log_pop),
+      .data_o (log_head),
+      .empty_o(log_empty),
+      .full_o (log_full),
+      .count_o(log_count)
   );
 
   assign jrec_o       = log_head.record;

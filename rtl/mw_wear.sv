@@ -3,22 +3,22 @@
 module mw_wear
   import mw_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  // Only the array geometry of the configuration is read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input cfg_t cfg_i,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the array geometry of the configuration is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  input  bbt_wr_t bbt_wr_i,
-  input  logic    bbt_wr_valid_i,
-  output logic    ready_o,
+    input  bbt_wr_t bbt_wr_i,
+    input  logic    bbt_wr_valid_i,
+    output logic    ready_o,
 
-  input  logic [NumMaskPorts-1:0]                 mask_req_valid_i,
-  input  logic [NumMaskPorts-1:0][   SbWidth-1:0] mask_req_sb_i,
-  output logic [NumMaskPorts-1:0]                 mask_req_ready_o,
-  output logic [NumMaskPorts-1:0]                 mask_rsp_valid_o,
-  output logic [NumMaskPorts-1:0][MaxMembers-1:0] mask_rsp_o
+    input  logic [NumMaskPorts-1:0]                 mask_req_valid_i,
+    input  logic [NumMaskPorts-1:0][   SbWidth-1:0] mask_req_sb_i,
+    output logic [NumMaskPorts-1:0]                 mask_req_ready_o,
+    output logic [NumMaskPorts-1:0]                 mask_rsp_valid_o,
+    output logic [NumMaskPorts-1:0][MaxMembers-1:0] mask_rsp_o
 );
 
   `include "mw_assert.svh"
@@ -113,16 +113,16 @@ module mw_wear
   end
 
   mw_ram_1p #(
-    .Depth(MaxSuperblocks),
-    .Width(MaxMembers)
+      .Depth(MaxSuperblocks),
+      .Width(MaxMembers)
   ) u_table (
-    .clk_i  (clk_i),
-    .req_i  (ram_req),
-    .we_i   (ram_we),
-    .addr_i (ram_addr),
-    .wdata_i(ram_wdata),
-    .wmask_i(ram_wmask),
-    .rdata_o(ram_rdata)
+      .clk_i  (clk_i),
+      .req_i  (ram_req),
+      .we_i   (ram_we),
+      .addr_i (ram_addr),
+      .wdata_i(ram_wdata),
+      .wmask_i(ram_wmask),
+      .rdata_o(ram_rdata)
   );
 
   // ---------------------------------------------------------------------------
