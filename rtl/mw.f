@@ -37,4 +37,10 @@ rtl/mw_die_rdq.sv
 rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv
 rtl/mw_die.sv
+rtl/mw_gc_select.sv
+rtl/mw_gc_copy.sv
+rtl/mw_gc_lost.sv
+rtl/mw_gc_erase.sv
+rtl/mw_gc_pace.sv
+rtl/mw_gc.sv
 rtl/mw_top.sv

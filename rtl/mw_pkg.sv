@@ -658,13 +658,16 @@ package mw_pkg;
     UpdReplay = 2'd3
   } upd_op_e;
 
-  localparam int unsigned NumUpdSources = 3;
+  localparam int unsigned NumUpdSources = 4;
+  localparam int unsigned UpdSrcWidth = 2;
   localparam int unsigned UpdSrcAlloc = 0;
   localparam int unsigned UpdSrcCmd = 1;
   localparam int unsigned UpdSrcJrnl = 2;
+  localparam int unsigned UpdSrcGc = 3;
 
   // HOST and RELOC: map_idx gets new_ppa. RELOC also gives the expected old
   // entry. TRIM covers count units from map_idx. REPLAY carries a journal record.
+  // A RELOC with lost set installs the lost entry instead of new_ppa.
   typedef struct packed {
     upd_op_e                op;
     logic [OpTagWidth-1:0]  tag;
@@ -672,13 +675,16 @@ package mw_pkg;
     ppa_t                   new_ppa;
     map_entry_t             expected;
     logic [UnitCountWidth-1:0] count;
+    logic                   lost;
     jrec_t                  record;
   } upd_req_t;
 
+  // src is the UpdSrc* index of the request
   typedef struct packed {
-    upd_op_e               op;
-    logic [OpTagWidth-1:0] tag;
-    logic                  ok;  // RELOC: CAS matched
+    upd_op_e                op;
+    logic [UpdSrcWidth-1:0] src;
+    logic [OpTagWidth-1:0]  tag;
+    logic                   ok;  // RELOC: CAS matched
   } upd_done_t;
 
   // Superblock table
@@ -789,6 +795,40 @@ package mw_pkg;
     logic [1:0] gc_placed;     // a GC unit got a location
     logic [1:0] host_waiting;  // a host unit waits for debt or a superblock
   } pace_evt_t;
+
+  // Victims in collection at once, and scratch unit buffers
+  localparam int unsigned NumGcVictims = 4;
+  localparam int unsigned GcVictimWidth = 2;
+  localparam int unsigned NumGcBuffers = 256;
+  localparam int unsigned GcBufWidth = 8;
+  localparam int unsigned GcBufCountWidth = GcBufWidth + 1;
+
+  // Statistics pulses, one cycle each
+  typedef struct packed {
+    logic victim;        // a superblock became a victim
+    logic relocated;     // a relocation committed
+    logic cas_failed;    // a relocation ended uncommitted
+    logic erased;        // a victim was erased and set FREE
+    logic erase_failed;  // an erase returned ERASE_FAIL
+    logic lost;          // a unit was committed as LOST
+  } gc_stat_t;
+
+  // Source unit that stayed uncorrectable, or whose OOB names no unit of the partition
+  typedef struct packed {
+    logic [GcBufWidth-1:0]    buf_id;
+    logic [GcVictimWidth-1:0] ctx;
+    logic                     part;
+    ppa_t                     ppa;
+  } gc_lost_t;
+
+  // Victim handed from the context table to the erase
+  typedef struct packed {
+    logic [GcVictimWidth-1:0]   ctx;
+    logic [SbWidth-1:0]         sb;
+    logic                       part;
+    logic [EraseCountWidth-1:0] erase_count;
+    logic [MaxMembers-1:0]      mask;
+  } gc_victim_t;
 
 
   // ---------------------------------------------------------------------------

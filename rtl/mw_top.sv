@@ -115,8 +115,6 @@ module mw_top
   logic                                                 scan_req_valid;
   logic            [       SbWidth-1:0]                 scan_req_start;
 
-  // Victim, scan and zero-count outputs feed mw_gc, which is not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                 victim_req_ready;
   logic                                                 victim_rsp_valid;
   logic            [       SbWidth-1:0]                 victim_rsp_sb;
@@ -127,12 +125,39 @@ module mw_top
   logic                                                 zero_valid;
   logic            [       SbWidth-1:0]                 zero_sb;
   logic            [ WriteSeqWidth-1:0]                 write_seq;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                 info_req_valid;
   logic            [       SbWidth-1:0]                 info_req_sb;
   logic                                                 info_rsp_valid;
   sb_entry_t                                            info_rsp;
+  logic                                                 csr_info_req_valid;
+  logic            [       SbWidth-1:0]                 csr_info_req_sb;
+  logic                                                 csr_info_rsp_valid;
+  logic                                                 gc_info_req_valid;
+  logic            [       SbWidth-1:0]                 gc_info_req_sb;
+  logic                                                 gc_info_req_ready;
+  logic                                                 gc_info_rsp_valid;
+
+  // garbage collection
+  rd_req_t                                              gc_rd;
+  logic                                                 gc_rd_valid;
+  logic                                                 gc_rd_ready;
+  logic            [       NumTags-1:0]                 rd_busy;
+  erase_req_t                                           gc_erase;
+  logic                                                 gc_erase_valid;
+  logic                                                 gc_erase_ready;
+  logic                                                 gc_erase_done_valid;
+  bbt_wr_t                                              gc_bbt_wr;
+  logic                                                 gc_bbt_wr_valid;
+  logic                                                 gc_bbt_ready;
+  gc_unit_t                                             gc_unit;
+  logic                                                 gc_unit_valid;
+  logic                                                 gc_unit_ready;
+  gc_unit_done_t                                        gc_done;
+  logic                                                 gc_done_valid;
+  pace_evt_t                                            pace_evt;
+  logic            [               1:0]                 pace_hold;
+  gc_stat_t                                             gc_stat;
 
   // member masks
   logic            [  NumMaskPorts-1:0]                 mask_req_valid;
@@ -226,9 +251,9 @@ module mw_top
       .part_wptr_i     (part_wptr),
       .free_count_i    (free_count),
       .irq_event_i     (irq_event),
-      .info_req_valid_o(info_req_valid),
-      .info_req_sb_o   (info_req_sb),
-      .info_rsp_valid_i(info_rsp_valid),
+      .info_req_valid_o(csr_info_req_valid),
+      .info_req_sb_o   (csr_info_req_sb),
+      .info_rsp_valid_i(csr_info_rsp_valid),
       .info_rsp_i      (info_rsp),
       .mask_req_valid_o(mask_req_valid[MaskPortCsr]),
       .mask_req_sb_o   (mask_req_sb[MaskPortCsr]),
@@ -386,15 +411,120 @@ module mw_top
       .mask_rsp_o      (mask_rsp)
   );
 
-  // GC is not instantiated yet: its table requests stay idle
-  assign victim_req_valid           = 1'b0;
-  assign victim_req_part            = 1'b0;
-  assign scan_req_valid             = 1'b0;
-  assign scan_req_start             = '0;
-  assign sb_set[SetSrcGc]           = '0;
-  assign sb_set_valid[SetSrcGc]     = 1'b0;
-  assign mask_req_valid[MaskPortGc] = 1'b0;
-  assign mask_req_sb[MaskPortGc]    = '0;
+  // ---------------------------------------------------------------------------
+  // Garbage collection
+  // ---------------------------------------------------------------------------
+
+  mw_gc u_gc (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg),
+      .state_ready_i     (state_ready),
+      .pwr_fail_i        (pwr_fail),
+      .free_count_i      (free_count),
+      .write_seq_i       (write_seq),
+      .victim_req_valid_o(victim_req_valid),
+      .victim_req_part_o (victim_req_part),
+      .victim_req_ready_i(victim_req_ready),
+      .victim_rsp_valid_i(victim_rsp_valid),
+      .victim_rsp_sb_i   (victim_rsp_sb),
+      .victim_rsp_empty_i(victim_rsp_empty),
+      .scan_req_valid_o  (scan_req_valid),
+      .scan_req_start_o  (scan_req_start),
+      .scan_req_ready_i  (scan_req_ready),
+      .scan_i            (scan),
+      .scan_valid_i      (scan_valid),
+      .zero_valid_i      (zero_valid),
+      .zero_sb_i         (zero_sb),
+      .info_req_valid_o  (gc_info_req_valid),
+      .info_req_sb_o     (gc_info_req_sb),
+      .info_req_ready_i  (gc_info_req_ready),
+      .info_rsp_valid_i  (gc_info_rsp_valid),
+      .info_rsp_i        (info_rsp),
+      .set_o             (sb_set[SetSrcGc]),
+      .set_valid_o       (sb_set_valid[SetSrcGc]),
+      .set_ready_i       (sb_set_ready[SetSrcGc]),
+      .mask_req_valid_o  (mask_req_valid[MaskPortGc]),
+      .mask_req_sb_o     (mask_req_sb[MaskPortGc]),
+      .mask_req_ready_i  (mask_req_ready[MaskPortGc]),
+      .mask_rsp_valid_i  (mask_rsp_valid[MaskPortGc]),
+      .mask_rsp_i        (mask_rsp[MaskPortGc]),
+      .bbt_wr_o          (gc_bbt_wr),
+      .bbt_wr_valid_o    (gc_bbt_wr_valid),
+      .bbt_ready_i       (gc_bbt_ready),
+      .mapc_req_o        (mapc_req[MapcClientGc]),
+      .mapc_valid_o      (mapc_req_valid[MapcClientGc]),
+      .mapc_ready_i      (mapc_req_ready[MapcClientGc]),
+      .mapc_rsp_i        (mapc_rsp[MapcClientGc]),
+      .mapc_rsp_valid_i  (mapc_rsp_valid[MapcClientGc]),
+      .rd_req_o          (gc_rd),
+      .rd_req_valid_o    (gc_rd_valid),
+      .rd_req_ready_i    (gc_rd_ready),
+      .rd_done_i         (rd_done),
+      .rd_done_valid_i   (rd_done_valid),
+      .rd_busy_i         (rd_busy),
+      .erase_o           (gc_erase),
+      .erase_valid_o     (gc_erase_valid),
+      .erase_ready_i     (gc_erase_ready),
+      .erase_done_i      (erase_done),
+      .erase_done_valid_i(gc_erase_done_valid),
+      .jrec_o            (jrec[JrnlSrcGc]),
+      .jrec_valid_o      (jrec_valid[JrnlSrcGc]),
+      .jrec_ready_i      (jrec_ready[JrnlSrcGc]),
+      .jrnl_head_i       (jrnl_head),
+      .jrnl_durable_i    (jrnl_durable),
+      .upd_req_o         (upd_req[UpdSrcGc]),
+      .upd_req_valid_o   (upd_req_valid[UpdSrcGc]),
+      .upd_req_ready_i   (upd_req_ready[UpdSrcGc]),
+      .upd_done_i        (upd_done),
+      .upd_done_valid_i  (upd_done_valid),
+      .gc_unit_o         (gc_unit),
+      .gc_unit_valid_o   (gc_unit_valid),
+      .gc_unit_ready_i   (gc_unit_ready),
+      .gc_done_i         (gc_done),
+      .gc_done_valid_i   (gc_done_valid),
+      .pace_evt_i        (pace_evt),
+      .pace_hold_o       (pace_hold),
+      .stat_o            (gc_stat)
+  );
+
+  // Share the superblock window between the register block and GC. The
+  // register block's request is a pulse, so it is kept until the table is free.
+  logic               info_busy_q;
+  logic               info_gc_q;
+  logic               csr_info_pend_q;
+  logic [SbWidth-1:0] csr_info_sb_q;
+  logic               csr_info_go;
+
+  assign csr_info_go = !info_busy_q && (csr_info_pend_q || csr_info_req_valid);
+  assign gc_info_req_ready = !info_busy_q && !csr_info_pend_q && !csr_info_req_valid;
+  assign info_req_valid = csr_info_go || (gc_info_req_valid && gc_info_req_ready);
+  assign info_req_sb        = !csr_info_go ? gc_info_req_sb :
+                              csr_info_pend_q ? csr_info_sb_q : csr_info_req_sb;
+  assign csr_info_rsp_valid = info_rsp_valid && !info_gc_q;
+  assign gc_info_rsp_valid = info_rsp_valid && info_gc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      info_busy_q     <= 1'b0;
+      info_gc_q       <= 1'b0;
+      csr_info_pend_q <= 1'b0;
+      csr_info_sb_q   <= '0;
+    end else begin
+      if (info_req_valid) begin
+        info_busy_q <= 1'b1;
+        info_gc_q   <= !csr_info_go;
+      end else if (info_rsp_valid) begin
+        info_busy_q <= 1'b0;
+      end
+      if (csr_info_req_valid && !csr_info_go) begin
+        csr_info_pend_q <= 1'b1;
+        csr_info_sb_q   <= csr_info_req_sb;
+      end else if (csr_info_go) begin
+        csr_info_pend_q <= 1'b0;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Allocation and parity
@@ -532,20 +662,27 @@ module mw_top
   );
 
   // Bad-block writes: format's grown bad blocks ahead of the load window
-  assign bbt_wr                       = jrnl_bbt_wr_valid ? jrnl_bbt_wr : csr_bbt_wr;
-  assign bbt_wr_valid                 = jrnl_bbt_wr_valid || csr_bbt_wr_valid;
-  assign csr_bbt_ready                = bbt_ready && !jrnl_bbt_wr_valid;
+  assign bbt_wr                      = jrnl_bbt_wr_valid ? jrnl_bbt_wr : csr_bbt_wr;
+  assign bbt_wr_valid                = jrnl_bbt_wr_valid || csr_bbt_wr_valid;
+  assign csr_bbt_ready               = bbt_ready && !jrnl_bbt_wr_valid;
 
   // Replay requests come with mount
-  assign upd_req[UpdSrcJrnl]          = '0;
-  assign upd_req_valid[UpdSrcJrnl]    = 1'b0;
+  assign upd_req[UpdSrcJrnl]         = '0;
+  assign upd_req_valid[UpdSrcJrnl]   = 1'b0;
 
-  // GC map requests and m_axi traffic come with mw_gc
-  assign mapc_req[MapcClientGc]       = '0;
-  assign mapc_req_valid[MapcClientGc] = 1'b0;
-  assign axi_client_req[AxiClientGc]  = '0;
-  assign jrec[JrnlSrcGc]              = '0;
-  assign jrec_valid[JrnlSrcGc]        = 1'b0;
+  // GC moves its data through the die ports and the map cache, never m_axi
+  assign axi_client_req[AxiClientGc] = '0;
+
+  // GC ports of the neighbouring units are not in this build yet
+  assign gc_rd_ready                 = 1'b0;
+  assign rd_busy                     = '0;
+  assign gc_erase_ready              = 1'b0;
+  assign gc_erase_done_valid         = 1'b0;
+  assign gc_bbt_ready                = 1'b0;
+  assign gc_unit_ready               = 1'b0;
+  assign gc_done                     = '0;
+  assign gc_done_valid               = 1'b0;
+  assign pace_evt                    = '0;
 
   // ---------------------------------------------------------------------------
   // Die scheduling

@@ -1,0 +1,693 @@
+// Garbage collection
+
+module mw_gc
+  import mw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input logic state_ready_i,
+    input logic pwr_fail_i,
+
+    input logic [              1:0][SbWidth:0] free_count_i,
+    input logic [WriteSeqWidth-1:0]            write_seq_i,
+
+    // Superblock table
+    output logic                    victim_req_valid_o,
+    output logic                    victim_req_part_o,
+    input  logic                    victim_req_ready_i,
+    input  logic                    victim_rsp_valid_i,
+    input  logic      [SbWidth-1:0] victim_rsp_sb_i,
+    input  logic                    victim_rsp_empty_i,
+    output logic                    scan_req_valid_o,
+    output logic      [SbWidth-1:0] scan_req_start_o,
+    input  logic                    scan_req_ready_i,
+    input  sb_scan_t                scan_i,
+    input  logic                    scan_valid_i,
+    input  logic                    zero_valid_i,
+    input  logic      [SbWidth-1:0] zero_sb_i,
+    output logic                    info_req_valid_o,
+    output logic      [SbWidth-1:0] info_req_sb_o,
+    input  logic                    info_req_ready_i,
+    input  logic                    info_rsp_valid_i,
+    input  sb_entry_t               info_rsp_i,
+    output sb_set_t                 set_o,
+    output logic                    set_valid_o,
+    input  logic                    set_ready_i,
+
+    // Member masks and bad blocks
+    output logic                     mask_req_valid_o,
+    output logic    [   SbWidth-1:0] mask_req_sb_o,
+    input  logic                     mask_req_ready_i,
+    input  logic                     mask_rsp_valid_i,
+    input  logic    [MaxMembers-1:0] mask_rsp_i,
+    output bbt_wr_t                  bbt_wr_o,
+    output logic                     bbt_wr_valid_o,
+    input  logic                     bbt_ready_i,
+
+    // Map cache client
+    output mapc_req_t mapc_req_o,
+    output logic      mapc_valid_o,
+    input  logic      mapc_ready_i,
+    input  mapc_rsp_t mapc_rsp_i,
+    input  logic      mapc_rsp_valid_i,
+
+    // Die reads and erases
+    output rd_req_t                   rd_req_o,
+    output logic                      rd_req_valid_o,
+    input  logic                      rd_req_ready_i,
+    input  rd_done_t                  rd_done_i,
+    input  logic                      rd_done_valid_i,
+    input  logic        [NumTags-1:0] rd_busy_i,
+    output erase_req_t                erase_o,
+    output logic                      erase_valid_o,
+    input  logic                      erase_ready_i,
+    input  erase_done_t               erase_done_i,
+    input  logic                      erase_done_valid_i,
+
+    // Journal
+    output jrec_t                    jrec_o,
+    output logic                     jrec_valid_o,
+    input  logic                     jrec_ready_i,
+    input  logic  [JrnlSeqWidth-1:0] jrnl_head_i,
+    input  logic  [JrnlSeqWidth-1:0] jrnl_durable_i,
+
+    // LOST commits
+    output upd_req_t  upd_req_o,
+    output logic      upd_req_valid_o,
+    input  logic      upd_req_ready_i,
+    input  upd_done_t upd_done_i,
+    input  logic      upd_done_valid_i,
+
+    // Relocation through the allocator and pacing
+    output gc_unit_t            gc_unit_o,
+    output logic                gc_unit_valid_o,
+    input  logic                gc_unit_ready_i,
+    input  gc_unit_done_t       gc_done_i,
+    input  logic                gc_done_valid_i,
+    // host_waiting is for the statistics and the testbench
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pace_evt_t           pace_evt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          [1:0] pace_hold_o,
+
+    output gc_stat_t stat_o
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned BackoffWidth = 12;
+  localparam int unsigned RetryDelayWidth = 10;
+
+  typedef enum logic [2:0] {
+    CtxFree,
+    CtxPass,
+    CtxDrain,
+    CtxCheck,
+    CtxBackoff,
+    CtxGate,
+    CtxErase
+  } ctx_state_e;
+
+  typedef enum logic [2:0] {
+    SqIdle,
+    SqSelect,
+    SqInfo,
+    SqInfoWait,
+    SqSet,
+    SqMask,
+    SqMaskWait
+  } seq_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Victim contexts
+  // ---------------------------------------------------------------------------
+
+  ctx_state_e [ NumGcVictims-1:0]                      ctx_state_q;
+  logic       [ NumGcVictims-1:0][        SbWidth-1:0] ctx_sb_q;
+  logic       [ NumGcVictims-1:0]                      ctx_part_q;
+  logic       [ NumGcVictims-1:0][ValidCountWidth-1:0] ctx_count_q;
+  logic       [ NumGcVictims-1:0][EraseCountWidth-1:0] ctx_erase_q;
+  logic       [ NumGcVictims-1:0][     MaxMembers-1:0] ctx_mask_q;
+  logic       [ NumGcVictims-1:0]                      ctx_started_q;
+  logic       [ NumGcVictims-1:0][        NumTags-1:0] ctx_snap_q;
+  logic       [ NumGcVictims-1:0][   JrnlSeqWidth-1:0] ctx_head_q;
+  logic       [ NumGcVictims-1:0][   BackoffWidth-1:0] ctx_wait_q;
+  logic       [ NumGcVictims-1:0][GcBufCountWidth-1:0] outstanding;
+
+  logic       [              1:0]                      running;
+  logic       [              1:0]                      passing;
+  logic       [              1:0]                      collecting;
+  logic                                                ctx_free_any;
+  logic       [GcVictimWidth-1:0]                      ctx_free_pick;
+  logic                                                check_any;
+  logic       [GcVictimWidth-1:0]                      check_pick;
+  logic                                                pass_any;
+  logic       [GcVictimWidth-1:0]                      pass_pick;
+  logic                                                erase_any;
+  logic       [GcVictimWidth-1:0]                      erase_pick;
+
+  always_comb begin
+    passing       = '0;
+    collecting    = '0;
+    ctx_free_any  = 1'b0;
+    ctx_free_pick = '0;
+    check_any     = 1'b0;
+    check_pick    = '0;
+    pass_any      = 1'b0;
+    pass_pick     = '0;
+    erase_any     = 1'b0;
+    erase_pick    = '0;
+    for (int c = NumGcVictims - 1; c >= 0; c--) begin
+      unique case (ctx_state_q[c])
+        CtxFree: begin
+          ctx_free_any  = 1'b1;
+          ctx_free_pick = GcVictimWidth'(c);
+        end
+        CtxPass: begin
+          passing[ctx_part_q[c]] = 1'b1;
+          if (!ctx_started_q[c]) begin
+            pass_any  = 1'b1;
+            pass_pick = GcVictimWidth'(c);
+          end
+        end
+        CtxCheck: begin
+          check_any  = 1'b1;
+          check_pick = GcVictimWidth'(c);
+        end
+        CtxErase: begin
+          if (!ctx_started_q[c]) begin
+            erase_any  = 1'b1;
+            erase_pick = GcVictimWidth'(c);
+          end
+        end
+        default: ;
+      endcase
+      if ((ctx_state_q[c] == CtxPass) || (ctx_state_q[c] == CtxDrain) ||
+          (ctx_state_q[c] == CtxCheck) || (ctx_state_q[c] == CtxBackoff)) begin
+        collecting[ctx_part_q[c]] = 1'b1;
+      end
+    end
+  end
+
+  // GC of a partition runs while its free count is at or below GC_START
+  for (genvar p = 0; p < 2; p++) begin : g_running
+    assign running[p] = cfg_i.enable && state_ready_i && cfg_i.part[p].enable &&
+                        (free_count_i[p] <= {1'b0, cfg_i.gc_start});
+  end
+
+  // ---------------------------------------------------------------------------
+  // Selection, table and mask sequencer
+  // ---------------------------------------------------------------------------
+
+  seq_state_e                                          seq_state_q;
+  logic                                                seq_check_q;
+  logic       [GcVictimWidth-1:0]                      seq_ctx_q;
+  logic       [      SbWidth-1:0]                      seq_sb_q;
+  logic                                                seq_part_q;
+  // State and partition are checked on the response itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  sb_entry_t                                           seq_entry_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                seq_rr_q;
+  logic       [              1:0]                      want;
+  logic       [              1:0][RetryDelayWidth-1:0] retry_q;
+  logic                                                want_part;
+  logic                                                sel_ready;
+  logic                                                sel_done;
+  logic                                                sel_found;
+  logic       [      SbWidth-1:0]                      sel_sb;
+  logic                                                seq_set_valid;
+  logic                                                seq_set_ready;
+  sb_set_t                                             seq_set;
+  logic                                                eligible;
+  logic                                                victim_taken;
+
+  for (genvar p = 0; p < 2; p++) begin : g_want
+    assign want[p] = running[p] && !pwr_fail_i && !passing[p] && (retry_q[p] == '0);
+  end
+
+  assign want_part = (want == 2'b11) ? seq_rr_q : want[1];
+  assign info_req_valid_o = (seq_state_q == SqInfo);
+  assign info_req_sb_o = seq_sb_q;
+  assign mask_req_valid_o = (seq_state_q == SqMask);
+  assign mask_req_sb_o = seq_sb_q;
+  assign eligible = ((info_rsp_i.state == SbClosed) || (info_rsp_i.state == SbRetiring)) &&
+                    (info_rsp_i.part == seq_part_q);
+
+  always_comb begin
+    seq_set           = '0;
+    seq_set.sb        = seq_sb_q;
+    seq_set.state     = SbVictim;
+    seq_set.part      = seq_part_q;
+    seq_set.owner     = seq_entry_q.owner;
+    seq_set.capacity  = seq_entry_q.capacity;
+    seq_set.close_seq = seq_entry_q.close_seq;
+  end
+  assign seq_set_valid = (seq_state_q == SqSet);
+  assign victim_taken  = (seq_state_q == SqMaskWait) && mask_rsp_valid_i;
+
+  logic sel_started_q;
+
+  mw_gc_select u_select (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .write_seq_i       (write_seq_i),
+      .req_valid_i       ((seq_state_q == SqSelect) && !sel_started_q),
+      .req_part_i        (seq_part_q),
+      .req_ready_o       (sel_ready),
+      .done_valid_o      (sel_done),
+      .done_found_o      (sel_found),
+      .done_sb_o         (sel_sb),
+      .victim_req_valid_o(victim_req_valid_o),
+      .victim_req_part_o (victim_req_part_o),
+      .victim_req_ready_i(victim_req_ready_i),
+      .victim_rsp_valid_i(victim_rsp_valid_i),
+      .victim_rsp_sb_i   (victim_rsp_sb_i),
+      .victim_rsp_empty_i(victim_rsp_empty_i),
+      .scan_req_valid_o  (scan_req_valid_o),
+      .scan_req_start_o  (scan_req_start_o),
+      .scan_req_ready_i  (scan_req_ready_i),
+      .scan_i            (scan_i),
+      .scan_valid_i      (scan_valid_i)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_state_q   <= SqIdle;
+      seq_check_q   <= 1'b0;
+      seq_ctx_q     <= '0;
+      seq_sb_q      <= '0;
+      seq_part_q    <= 1'b0;
+      seq_entry_q   <= '0;
+      seq_rr_q      <= 1'b0;
+      retry_q       <= '0;
+      sel_started_q <= 1'b0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        if (retry_q[p] != '0) begin
+          retry_q[p] <= retry_q[p] - 1'b1;
+        end
+      end
+
+      unique case (seq_state_q)
+        SqIdle: begin
+          if (check_any) begin
+            seq_state_q <= SqInfo;
+            seq_check_q <= 1'b1;
+            seq_ctx_q   <= check_pick;
+            seq_sb_q    <= ctx_sb_q[check_pick];
+            seq_part_q  <= ctx_part_q[check_pick];
+          end else if ((want != '0) && ctx_free_any) begin
+            seq_state_q   <= SqSelect;
+            seq_check_q   <= 1'b0;
+            seq_ctx_q     <= ctx_free_pick;
+            seq_part_q    <= want_part;
+            seq_rr_q      <= !want_part;
+            sel_started_q <= 1'b0;
+          end
+        end
+        SqSelect: begin
+          if (sel_ready) begin
+            sel_started_q <= 1'b1;
+          end
+          if (sel_done) begin
+            if (sel_found) begin
+              seq_state_q <= SqInfo;
+              seq_sb_q    <= sel_sb;
+            end else begin
+              seq_state_q         <= SqIdle;
+              retry_q[seq_part_q] <= '1;
+            end
+          end
+        end
+        SqInfo: begin
+          if (info_req_ready_i) begin
+            seq_state_q <= SqInfoWait;
+          end
+        end
+        SqInfoWait: begin
+          if (info_rsp_valid_i) begin
+            seq_entry_q <= info_rsp_i;
+            if (seq_check_q) begin
+              seq_state_q <= SqIdle;
+            end else if (eligible) begin
+              seq_state_q <= SqSet;
+            end else begin
+              seq_state_q         <= SqIdle;
+              retry_q[seq_part_q] <= '1;
+            end
+          end
+        end
+        SqSet: begin
+          if (seq_set_ready) begin
+            seq_state_q <= SqMask;
+          end
+        end
+        SqMask: begin
+          if (mask_req_ready_i) begin
+            seq_state_q <= SqMaskWait;
+          end
+        end
+        default: begin
+          if (mask_rsp_valid_i) begin
+            seq_state_q <= SqIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy pipeline and lost units
+  // ---------------------------------------------------------------------------
+
+  logic                         pass_ready;
+  logic                         pass_done;
+  logic     [GcVictimWidth-1:0] pass_done_ctx;
+  gc_lost_t                     lost;
+  logic                         lost_valid;
+  logic                         lost_ready;
+  logic                         lost_done;
+  logic     [   GcBufWidth-1:0] lost_done_buf;
+  logic                         lost_committed;
+  logic                         rebuild_valid;
+  logic                         rebuild_err;
+  oob_t                         rebuild_oob;
+  rd_req_t                      copy_rd;
+  logic                         copy_rd_valid;
+  logic                         copy_rd_ready;
+  rd_req_t                      lost_rd;
+  logic                         lost_rd_valid;
+  logic                         lost_rd_ready;
+  logic                         relocated;
+  logic                         cas_failed;
+
+  mw_gc_copy u_copy (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .pass_ctx_i       (pass_pick),
+      .pass_sb_i        (ctx_sb_q[pass_pick]),
+      .pass_valid_i     (pass_any),
+      .pass_ready_o     (pass_ready),
+      .pass_done_o      (pass_done),
+      .pass_done_ctx_o  (pass_done_ctx),
+      .ctx_part_i       (ctx_part_q),
+      .outstanding_o    (outstanding),
+      .mapc_req_o       (mapc_req_o),
+      .mapc_valid_o     (mapc_valid_o),
+      .mapc_ready_i     (mapc_ready_i),
+      .mapc_rsp_i       (mapc_rsp_i),
+      .mapc_rsp_valid_i (mapc_rsp_valid_i),
+      .rd_req_o         (copy_rd),
+      .rd_req_valid_o   (copy_rd_valid),
+      .rd_req_ready_i   (copy_rd_ready),
+      .rd_done_i        (rd_done_i),
+      .rd_done_valid_i  (rd_done_valid_i),
+      .lost_o           (lost),
+      .lost_valid_o     (lost_valid),
+      .lost_ready_i     (lost_ready),
+      .lost_done_valid_i(lost_done),
+      .lost_done_buf_i  (lost_done_buf),
+      .rebuild_valid_o  (rebuild_valid),
+      .rebuild_err_o    (rebuild_err),
+      .rebuild_oob_o    (rebuild_oob),
+      .gc_unit_o        (gc_unit_o),
+      .gc_unit_valid_o  (gc_unit_valid_o),
+      .gc_unit_ready_i  (gc_unit_ready_i),
+      .gc_done_i        (gc_done_i),
+      .gc_done_valid_i  (gc_done_valid_i),
+      .relocated_o      (relocated),
+      .cas_failed_o     (cas_failed)
+  );
+
+  mw_gc_lost u_lost (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .lost_i          (lost),
+      .lost_valid_i    (lost_valid),
+      .lost_ready_o    (lost_ready),
+      .ctx_mask_i      (ctx_mask_q),
+      .rd_req_o        (lost_rd),
+      .rd_req_valid_o  (lost_rd_valid),
+      .rd_req_ready_i  (lost_rd_ready),
+      .rebuild_valid_i (rebuild_valid),
+      .rebuild_err_i   (rebuild_err),
+      .rebuild_oob_i   (rebuild_oob),
+      .upd_req_o       (upd_req_o),
+      .upd_req_valid_o (upd_req_valid_o),
+      .upd_req_ready_i (upd_req_ready_i),
+      .upd_done_i      (upd_done_i),
+      .upd_done_valid_i(upd_done_valid_i),
+      .done_valid_o    (lost_done),
+      .done_buf_o      (lost_done_buf),
+      .committed_o     (lost_committed)
+  );
+
+  // Share the read port, holding a grant until its handshake
+  logic rd_lock_q;
+  logic rd_lost_q;
+  logic rd_lost;
+
+  assign rd_lost = rd_lock_q ? rd_lost_q : lost_rd_valid;
+  assign rd_req_o = rd_lost ? lost_rd : copy_rd;
+  assign rd_req_valid_o = rd_lost ? lost_rd_valid : copy_rd_valid;
+  assign lost_rd_ready = rd_lost && rd_req_ready_i;
+  assign copy_rd_ready = !rd_lost && rd_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_lock_q <= 1'b0;
+      rd_lost_q <= 1'b0;
+    end else begin
+      rd_lock_q <= rd_req_valid_o && !rd_req_ready_i;
+      rd_lost_q <= rd_lost;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Erase
+  // ---------------------------------------------------------------------------
+
+  gc_victim_t                     erase_start;
+  logic                           erase_start_ready;
+  logic                           erase_done;
+  logic       [GcVictimWidth-1:0] erase_done_ctx;
+  sb_set_t                        erase_set;
+  logic                           erase_set_valid;
+  logic                           erase_set_ready;
+  logic                           erased;
+  logic                           erase_failed;
+
+  assign erase_start.ctx = erase_pick;
+  assign erase_start.sb = ctx_sb_q[erase_pick];
+  assign erase_start.part = ctx_part_q[erase_pick];
+  assign erase_start.erase_count = ctx_erase_q[erase_pick];
+  assign erase_start.mask = ctx_mask_q[erase_pick];
+
+  mw_gc_erase u_erase (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .start_i           (erase_start),
+      .start_valid_i     (erase_any && erase_start_ready),
+      .start_ready_o     (erase_start_ready),
+      .done_valid_o      (erase_done),
+      .done_ctx_o        (erase_done_ctx),
+      .erase_o           (erase_o),
+      .erase_valid_o     (erase_valid_o),
+      .erase_ready_i     (erase_ready_i),
+      .erase_done_i      (erase_done_i),
+      .erase_done_valid_i(erase_done_valid_i),
+      .bbt_wr_o          (bbt_wr_o),
+      .bbt_wr_valid_o    (bbt_wr_valid_o),
+      .bbt_ready_i       (bbt_ready_i),
+      .jrec_o            (jrec_o),
+      .jrec_valid_o      (jrec_valid_o),
+      .jrec_ready_i      (jrec_ready_i),
+      .set_o             (erase_set),
+      .set_valid_o       (erase_set_valid),
+      .set_ready_i       (erase_set_ready),
+      .erased_o          (erased),
+      .erase_failed_o    (erase_failed)
+  );
+
+  // Share the set port, holding a grant until its handshake
+  logic set_lock_q;
+  logic set_erase_q;
+  logic set_erase;
+
+  assign set_erase = set_lock_q ? set_erase_q : erase_set_valid;
+  assign set_o = set_erase ? erase_set : seq_set;
+  assign set_valid_o = set_erase ? erase_set_valid : seq_set_valid;
+  assign erase_set_ready = set_erase && set_ready_i;
+  assign seq_set_ready = !set_erase && set_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_lock_q  <= 1'b0;
+      set_erase_q <= 1'b0;
+    end else begin
+      set_lock_q  <= set_valid_o && !set_ready_i;
+      set_erase_q <= set_erase;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context updates
+  // ---------------------------------------------------------------------------
+
+  logic check_done;
+
+  assign check_done = (seq_state_q == SqInfoWait) && seq_check_q && info_rsp_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NumGcVictims; c++) begin
+        ctx_state_q[c] <= CtxFree;
+      end
+      ctx_sb_q      <= '0;
+      ctx_part_q    <= '0;
+      ctx_count_q   <= '0;
+      ctx_erase_q   <= '0;
+      ctx_mask_q    <= '0;
+      ctx_started_q <= '0;
+      ctx_snap_q    <= '0;
+      ctx_head_q    <= '0;
+      ctx_wait_q    <= '0;
+    end else begin
+      for (int c = 0; c < NumGcVictims; c++) begin
+        logic [GcVictimWidth-1:0] index;
+        index = GcVictimWidth'(c);
+        unique case (ctx_state_q[c])
+          CtxFree: begin
+            if (victim_taken && (seq_ctx_q == index)) begin
+              ctx_state_q[c]   <= CtxPass;
+              ctx_started_q[c] <= 1'b0;
+              ctx_sb_q[c]      <= seq_sb_q;
+              ctx_part_q[c]    <= seq_part_q;
+              ctx_count_q[c]   <= seq_entry_q.count;
+              ctx_erase_q[c]   <= seq_entry_q.erase_count;
+              ctx_mask_q[c]    <= mask_rsp_i;
+            end
+          end
+          CtxPass: begin
+            if (pass_any && pass_ready && (pass_pick == index)) begin
+              ctx_started_q[c] <= 1'b1;
+            end
+            if (pass_done && (pass_done_ctx == index)) begin
+              ctx_state_q[c] <= CtxDrain;
+            end
+          end
+          CtxDrain: begin
+            if (outstanding[c] == '0) begin
+              ctx_state_q[c] <= CtxCheck;
+            end
+          end
+          CtxCheck: begin
+            // Sample the read tags and the journal head once the count is zero
+            if (check_done && (seq_ctx_q == index)) begin
+              ctx_erase_q[c] <= info_rsp_i.erase_count;
+              if (info_rsp_i.count == '0) begin
+                ctx_state_q[c] <= CtxGate;
+                ctx_snap_q[c]  <= rd_busy_i;
+                ctx_head_q[c]  <= jrnl_head_i;
+              end else if (info_rsp_i.count < ctx_count_q[c]) begin
+                ctx_state_q[c]   <= CtxPass;
+                ctx_started_q[c] <= 1'b0;
+                ctx_count_q[c]   <= info_rsp_i.count;
+              end else begin
+                ctx_state_q[c] <= CtxBackoff;
+                ctx_wait_q[c]  <= '1;
+              end
+            end
+          end
+          CtxBackoff: begin
+            ctx_wait_q[c] <= ctx_wait_q[c] - 1'b1;
+            if (zero_valid_i && (zero_sb_i == ctx_sb_q[c])) begin
+              ctx_state_q[c] <= CtxCheck;
+            end else if (ctx_wait_q[c] == '0) begin
+              ctx_state_q[c]   <= CtxPass;
+              ctx_started_q[c] <= 1'b0;
+            end
+          end
+          CtxGate: begin
+            ctx_snap_q[c] <= ctx_snap_q[c] & rd_busy_i;
+            if (((ctx_snap_q[c] & rd_busy_i) == '0) && seq_reached(
+                    jrnl_durable_i, ctx_head_q[c]
+                )) begin
+              ctx_state_q[c]   <= CtxErase;
+              ctx_started_q[c] <= 1'b0;
+            end
+          end
+          CtxErase: begin
+            if (erase_any && erase_start_ready && (erase_pick == index)) begin
+              ctx_started_q[c] <= 1'b1;
+            end
+            if (erase_done && (erase_done_ctx == index)) begin
+              ctx_state_q[c] <= CtxFree;
+            end
+          end
+          default: begin
+            ctx_state_q[c] <= CtxFree;
+          end
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pacing and statistics
+  // ---------------------------------------------------------------------------
+
+  mw_gc_pace u_pace (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .cfg_i                (cfg_i),
+      .free_count_i         (free_count_i),
+      .running_i            (running),
+      .collecting_i         (collecting),
+      .latch_valid_i        (victim_taken),
+      .latch_part_i         (seq_part_q),
+      .latch_valid_count_i  (seq_entry_q.count),
+      .latch_invalid_count_i(seq_entry_q.capacity - seq_entry_q.count),
+      .pace_evt_i           (pace_evt_i),
+      .pace_hold_o          (pace_hold_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_o <= '0;
+    end else begin
+      stat_o.victim       <= victim_taken;
+      stat_o.relocated    <= relocated;
+      stat_o.cas_failed   <= cas_failed;
+      stat_o.erased       <= erased;
+      stat_o.erase_failed <= erase_failed;
+      stat_o.lost         <= lost_done && lost_committed;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT_HANDSHAKE(a_rd_req_hs, rd_req_valid_o, rd_req_ready_i, rd_req_o)
+  `MW_ASSERT_HANDSHAKE(a_set_hs, set_valid_o, set_ready_i, set_o)
+  `MW_ASSERT_HANDSHAKE(a_info_hs, info_req_valid_o, info_req_ready_i, info_req_sb_o)
+  `MW_ASSERT_HANDSHAKE(a_mask_hs, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
+  `MW_ASSERT(a_info_rsp_expected, info_rsp_valid_i |-> (seq_state_q == SqInfoWait))
+  `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (seq_state_q == SqMaskWait))
+  `MW_ASSERT(a_erase_needs_empty,
+             erase_any && erase_start_ready |-> (outstanding[erase_pick] == '0))
+  `MW_ASSERT(a_victim_once, victim_taken |-> (ctx_state_q[seq_ctx_q] == CtxFree))
+  `MW_ASSERT_KNOWN(a_hold_known, pace_hold_o)
+  `MW_ASSERT_KNOWN(a_stat_known, stat_o)
+  `MW_COVER(c_two_victims, (ctx_state_q[0] != CtxFree) && (ctx_state_q[1] != CtxFree))
+  `MW_COVER(c_second_pass, check_done && (info_rsp_i.count != '0))
+  `MW_COVER(c_gate_waits_reads, (ctx_state_q[0] == CtxGate) && (ctx_snap_q[0] != '0))
+
+endmodule

@@ -1,0 +1,97 @@
+// GC pacing of host units
+
+module mw_gc_pace
+  import mw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // Only GC_RESERVE and PACE_LIMIT are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic [1:0][SbWidth:0] free_count_i,
+    input logic [1:0]            running_i,
+    input logic [1:0]            collecting_i,
+
+    // Victim counts latched at selection
+    input logic                       latch_valid_i,
+    input logic                       latch_part_i,
+    input logic [ValidCountWidth-1:0] latch_valid_count_i,
+    input logic [ValidCountWidth-1:0] latch_invalid_count_i,
+
+    // host_waiting is for the statistics and the testbench
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  pace_evt_t       pace_evt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [1:0] pace_hold_o
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned DebtWidth = 40;
+  localparam int unsigned LimitWidth = 16 + SbWidth + 1;
+
+  logic [1:0][ValidCountWidth-1:0] valid_q;
+  logic [1:0][ValidCountWidth-1:0] invalid_q;
+  logic [1:0][      DebtWidth-1:0] debt_q;
+  logic [1:0][     LimitWidth-1:0] limit_q;
+  logic [1:0]                      running_q;
+
+  for (genvar p = 0; p < 2; p++) begin : g_part
+    logic [DebtWidth:0] raised;
+    logic [DebtWidth:0] lowered;
+    logic [  SbWidth:0] spare;
+
+    // Add V for a host unit and take I for a GC copy, clamped at zero
+    always_comb begin
+      raised = {1'b0, debt_q[p]};
+      if (pace_evt_i.host_placed[p]) begin
+        raised = raised + (DebtWidth + 1)'(valid_q[p]);
+      end
+      lowered = raised;
+      if (pace_evt_i.gc_placed[p]) begin
+        lowered = (raised > (DebtWidth + 1)'(invalid_q[p])) ?
+                  raised - (DebtWidth + 1)'(invalid_q[p]) : '0;
+      end
+    end
+
+    assign spare = (free_count_i[p] > {1'b0, cfg_i.gc_reserve}) ?
+                   free_count_i[p] - {1'b0, cfg_i.gc_reserve} : '0;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[p]   <= '0;
+        invalid_q[p] <= '0;
+        debt_q[p]    <= '0;
+        limit_q[p]   <= '0;
+        running_q[p] <= 1'b0;
+      end else begin
+        running_q[p] <= running_i[p];
+        limit_q[p]   <= LimitWidth'(cfg_i.pace_limit) * LimitWidth'(spare);
+
+        // Start every GC run of the partition from zero debt
+        if (running_i[p] && !running_q[p]) begin
+          debt_q[p]    <= '0;
+          valid_q[p]   <= '0;
+          invalid_q[p] <= '0;
+        end else begin
+          debt_q[p] <= lowered[DebtWidth] ? '1 : lowered[DebtWidth-1:0];
+          if (latch_valid_i && (latch_part_i == 1'(p))) begin
+            valid_q[p]   <= latch_valid_count_i;
+            invalid_q[p] <= latch_invalid_count_i;
+          end
+        end
+      end
+    end
+
+    // Hold host units only while a victim is being collected, so that a
+    // partition without a victim reaches NO_SPACE instead of waiting for ever
+    assign pace_hold_o[p] = running_q[p] && collecting_i[p] && (debt_q[p] > DebtWidth'(limit_q[p]));
+  end
+
+  `MW_ASSERT_KNOWN(a_hold_known, pace_hold_o)
+  `MW_COVER(c_hold, |pace_hold_o)
+  `MW_COVER(c_debt_clamped, pace_evt_i.gc_placed[0] && (debt_q[0] < DebtWidth'(invalid_q[0])))
+
+endmodule

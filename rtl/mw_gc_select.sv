@@ -1,0 +1,399 @@
+// GC victim selection
+
+module mw_gc_select
+  import mw_pkg::*;
+(
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    // Only the partition ranges, policies and table size are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t                     cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [WriteSeqWidth-1:0] write_seq_i,
+
+    // Selection request from the context table
+    input  logic               req_valid_i,
+    input  logic               req_part_i,
+    output logic               req_ready_o,
+    output logic               done_valid_o,
+    output logic               done_found_o,
+    output logic [SbWidth-1:0] done_sb_o,
+
+    // Greedy bucket head
+    output logic               victim_req_valid_o,
+    output logic               victim_req_part_o,
+    input  logic               victim_req_ready_i,
+    input  logic               victim_rsp_valid_i,
+    input  logic [SbWidth-1:0] victim_rsp_sb_i,
+    input  logic               victim_rsp_empty_i,
+
+    // Table scan
+    output logic                   scan_req_valid_o,
+    output logic     [SbWidth-1:0] scan_req_start_o,
+    input  logic                   scan_req_ready_i,
+    // Erase counts and owners of the scanned entries are not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sb_scan_t               scan_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   scan_valid_i
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned Lanes = ScanWidth;
+  localparam int unsigned AgeWidth = 24;
+  localparam int unsigned UtilWidth = 8;
+  localparam int unsigned TableWidth = 16;
+  localparam int unsigned ScoreWidth = AgeWidth + TableWidth;
+  localparam int unsigned NumerWidth = ValidCountWidth + UtilWidth;
+  localparam int unsigned BitsPerStage = 2;
+  localparam int unsigned DivStages = UtilWidth / BitsPerStage;
+
+  // Benefit table T, (1 - u) / 2u scaled by 256, evaluated at elaboration
+  typedef logic [(1<<UtilWidth)-1:0][TableWidth-1:0] cb_table_t;
+
+  function automatic cb_table_t cb_table();
+    cb_table_t table_value;
+    table_value[0] = '1;
+    for (int u = 1; u < (1 << UtilWidth); u++) begin
+      table_value[u] = TableWidth'((128 * (256 - u)) / u);
+    end
+    return table_value;
+  endfunction
+
+  localparam cb_table_t CbTable = cb_table();
+
+  // ---------------------------------------------------------------------------
+  // Pass control
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    SelIdle,
+    SelStart,
+    SelScan,
+    SelDrain
+  } sel_state_e;
+
+  sel_state_e                     state_q;
+  logic                           part_q;
+  gc_policy_e                     policy_q;
+  logic                           scan_sent_q;
+  logic                           victim_sent_q;
+  logic                           victim_back_q;
+  logic                           victim_empty_q;
+  logic       [      SbWidth-1:0] victim_sb_q;
+  logic       [WriteSeqWidth-1:0] pass_seq_q;
+  logic       [      SbWidth-1:0] first_sb;
+  logic       [      SbWidth-1:0] last_sb;
+  logic       [        SbWidth:0] scan_end;
+  logic                           last_beat;
+  logic                           pipe_busy;
+
+  assign first_sb = cfg_i.part[part_q].sb_first;
+  assign last_sb = cfg_i.part[part_q].sb_last;
+  assign scan_end = (cfg_i.blocks == '0) ? (SbWidth + 1)'(MaxSuperblocks) : cfg_i.blocks;
+  assign last_beat = scan_valid_i && ({1'b0, scan_i.base} + (SbWidth + 1)'(Lanes) >= scan_end);
+
+  assign req_ready_o = (state_q == SelIdle);
+  assign scan_req_valid_o = (state_q == SelStart) && !scan_sent_q;
+  assign scan_req_start_o = first_sb;
+  assign victim_req_valid_o = (state_q == SelStart) && (policy_q == GcGreedy) && !victim_sent_q;
+  assign victim_req_part_o = part_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= SelIdle;
+      part_q         <= 1'b0;
+      policy_q       <= GcGreedy;
+      scan_sent_q    <= 1'b0;
+      victim_sent_q  <= 1'b0;
+      victim_back_q  <= 1'b0;
+      victim_empty_q <= 1'b1;
+      victim_sb_q    <= '0;
+      pass_seq_q     <= '0;
+    end else begin
+      unique case (state_q)
+        SelIdle: begin
+          if (req_valid_i) begin
+            state_q        <= SelStart;
+            part_q         <= req_part_i;
+            policy_q       <= cfg_i.part[req_part_i].policy;
+            scan_sent_q    <= 1'b0;
+            victim_sent_q  <= 1'b0;
+            victim_back_q  <= (cfg_i.part[req_part_i].policy != GcGreedy);
+            victim_empty_q <= 1'b1;
+          end
+        end
+        SelStart: begin
+          if (scan_req_valid_o && scan_req_ready_i) begin
+            scan_sent_q <= 1'b1;
+            pass_seq_q  <= write_seq_i;
+          end
+          if (victim_req_valid_o && victim_req_ready_i) begin
+            victim_sent_q <= 1'b1;
+          end
+          if ((scan_sent_q || scan_req_ready_i) &&
+              (victim_sent_q || victim_req_ready_i || (policy_q != GcGreedy))) begin
+            state_q <= SelScan;
+          end
+        end
+        SelScan: begin
+          if (last_beat) begin
+            state_q <= SelDrain;
+          end
+        end
+        default: begin
+          if (!pipe_busy && victim_back_q) begin
+            state_q <= SelIdle;
+          end
+        end
+      endcase
+
+      if (victim_rsp_valid_i && (state_q != SelIdle)) begin
+        victim_back_q  <= 1'b1;
+        victim_empty_q <= victim_rsp_empty_i;
+        victim_sb_q    <= victim_rsp_sb_i;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoring pipeline, four entries a cycle
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                       live;
+    logic [UtilWidth-1:0]       util;
+    logic [NumerWidth-1:0]      remainder;
+    logic [ValidCountWidth-1:0] capacity;
+    logic [AgeWidth-1:0]        age;
+  } lane_t;
+
+  // Stage 0: eligibility, age and the utilization numerator
+  logic                s0_valid_q;
+  logic  [SbWidth-1:0] s0_base_q;
+  lane_t [  Lanes-1:0] s0_lane_q;
+  logic                retire_found_q;
+  logic  [SbWidth-1:0] retire_sb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_valid_q     <= 1'b0;
+      s0_base_q      <= '0;
+      s0_lane_q      <= '0;
+      retire_found_q <= 1'b0;
+      retire_sb_q    <= '0;
+    end else begin
+      s0_valid_q <= scan_valid_i && (state_q == SelScan);
+      if (state_q == SelStart) begin
+        retire_found_q <= 1'b0;
+      end
+      if (scan_valid_i && (state_q == SelScan)) begin
+        s0_base_q <= scan_i.base;
+        for (int j = Lanes - 1; j >= 0; j--) begin
+          logic [SbWidth:0] index;
+          logic in_range;
+          logic [WriteSeqWidth-1:0] age_full;
+          index = {1'b0, scan_i.base} + (SbWidth + 1)'(j);
+          in_range = (index >= {1'b0, first_sb}) && (index <= {1'b0, last_sb}) &&
+                     (scan_i.entry[j].part == part_q);
+          age_full = pass_seq_q - scan_i.entry[j].close_seq;
+
+          // Keep the lowest RETIRING index of the pass
+          if (in_range && (scan_i.entry[j].state == SbRetiring) && !retire_found_q) begin
+            retire_found_q <= 1'b1;
+            retire_sb_q    <= index[SbWidth-1:0];
+          end
+
+          s0_lane_q[j].live <= in_range && (scan_i.entry[j].state == SbClosed);
+          s0_lane_q[j].util <= '0;
+          s0_lane_q[j].remainder <= {scan_i.entry[j].count, UtilWidth'(0)};
+          s0_lane_q[j].capacity <= scan_i.entry[j].capacity;
+          if (scan_i.entry[j].close_seq >= pass_seq_q) begin
+            s0_lane_q[j].age <= '0;
+          end else if (|age_full[WriteSeqWidth-1:AgeWidth]) begin
+            s0_lane_q[j].age <= '1;
+          end else begin
+            s0_lane_q[j].age <= age_full[AgeWidth-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  // Stages 1 to 4: u8 = floor(256 c / C) by restoring division, two bits a stage
+  logic  [DivStages:0]              div_valid_q;
+  logic  [DivStages:0][SbWidth-1:0] div_base_q;
+  lane_t [DivStages:0][  Lanes-1:0] div_lane_q;
+
+  always_comb begin
+    div_valid_q[0] = s0_valid_q;
+    div_base_q[0]  = s0_base_q;
+    div_lane_q[0]  = s0_lane_q;
+  end
+
+  for (genvar st = 0; st < DivStages; st++) begin : g_div
+    lane_t [Lanes-1:0] next_lane;
+
+    always_comb begin
+      next_lane = div_lane_q[st];
+      for (int j = 0; j < Lanes; j++) begin
+        for (int b = 0; b < BitsPerStage; b++) begin
+          int shift;
+          logic [NumerWidth-1:0] trial;
+          shift = UtilWidth - 1 - st * BitsPerStage - b;
+          trial = NumerWidth'(next_lane[j].capacity) << shift;
+          if (trial <= next_lane[j].remainder) begin
+            next_lane[j].remainder   = next_lane[j].remainder - trial;
+            next_lane[j].util[shift] = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        div_valid_q[st+1] <= 1'b0;
+        div_base_q[st+1]  <= '0;
+        div_lane_q[st+1]  <= '0;
+      end else begin
+        div_valid_q[st+1] <= div_valid_q[st];
+        if (div_valid_q[st]) begin
+          div_base_q[st+1] <= div_base_q[st];
+          div_lane_q[st+1] <= next_lane;
+        end
+      end
+    end
+  end
+
+  // Stage 5: table lookup
+  logic                               t_valid_q;
+  logic [SbWidth-1:0]                 t_base_q;
+  logic [  Lanes-1:0]                 t_live_q;
+  logic [  Lanes-1:0][  AgeWidth-1:0] t_age_q;
+  logic [  Lanes-1:0][TableWidth-1:0] t_benefit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t_valid_q   <= 1'b0;
+      t_base_q    <= '0;
+      t_live_q    <= '0;
+      t_age_q     <= '0;
+      t_benefit_q <= '0;
+    end else begin
+      t_valid_q <= div_valid_q[DivStages];
+      if (div_valid_q[DivStages]) begin
+        t_base_q <= div_base_q[DivStages];
+        for (int j = 0; j < Lanes; j++) begin
+          t_live_q[j]    <= div_lane_q[DivStages][j].live;
+          t_age_q[j]     <= div_lane_q[DivStages][j].age;
+          t_benefit_q[j] <= CbTable[div_lane_q[DivStages][j].util];
+        end
+      end
+    end
+  end
+
+  // Stage 6: score = age * T[u8]
+  logic                               m_valid_q;
+  logic [SbWidth-1:0]                 m_base_q;
+  logic [  Lanes-1:0]                 m_live_q;
+  logic [  Lanes-1:0][ScoreWidth-1:0] m_score_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_valid_q <= 1'b0;
+      m_base_q  <= '0;
+      m_live_q  <= '0;
+      m_score_q <= '0;
+    end else begin
+      m_valid_q <= t_valid_q;
+      if (t_valid_q) begin
+        m_base_q <= t_base_q;
+        m_live_q <= t_live_q;
+        for (int j = 0; j < Lanes; j++) begin
+          m_score_q[j] <= ScoreWidth'(t_age_q[j]) * ScoreWidth'(t_benefit_q[j]);
+        end
+      end
+    end
+  end
+
+  // Stage 7: keep the best score, ties to the lowest index
+  logic                  best_found_q;
+  logic [ScoreWidth-1:0] best_score_q;
+  logic [   SbWidth-1:0] best_sb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_found_q <= 1'b0;
+      best_score_q <= '0;
+      best_sb_q    <= '0;
+    end else if (state_q == SelStart) begin
+      best_found_q <= 1'b0;
+      best_score_q <= '0;
+    end else if (m_valid_q) begin
+      logic                  found;
+      logic [ScoreWidth-1:0] score;
+      logic [   SbWidth-1:0] sb;
+      found = best_found_q;
+      score = best_score_q;
+      sb    = best_sb_q;
+      for (int j = 0; j < Lanes; j++) begin
+        if (m_live_q[j] && (!found || (m_score_q[j] > score))) begin
+          found = 1'b1;
+          score = m_score_q[j];
+          sb    = m_base_q + SbWidth'(j);
+        end
+      end
+      best_found_q <= found;
+      best_score_q <= score;
+      best_sb_q    <= sb;
+    end
+  end
+
+  assign pipe_busy = s0_valid_q || (|div_valid_q) || t_valid_q || m_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Result
+  // ---------------------------------------------------------------------------
+
+  logic finish;
+
+  assign finish = (state_q == SelDrain) && !pipe_busy && victim_back_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_o <= 1'b0;
+      done_found_o <= 1'b0;
+      done_sb_o    <= '0;
+    end else begin
+      done_valid_o <= finish;
+      if (finish) begin
+        if (retire_found_q) begin
+          done_found_o <= 1'b1;
+          done_sb_o    <= retire_sb_q;
+        end else if (policy_q == GcGreedy) begin
+          done_found_o <= !victim_empty_q;
+          done_sb_o    <= victim_sb_q;
+        end else begin
+          done_found_o <= best_found_q;
+          done_sb_o    <= best_sb_q;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT(a_req_when_idle, req_valid_i |-> req_ready_o)
+  `MW_ASSERT(a_scan_in_pass, scan_valid_i |-> (state_q == SelScan))
+  `MW_ASSERT(a_victim_rsp_expected,
+             victim_rsp_valid_i |-> (state_q != SelIdle) && (policy_q == GcGreedy))
+  `MW_ASSERT_HANDSHAKE(a_victim_req_hs, victim_req_valid_o, victim_req_ready_i, victim_req_part_o)
+  `MW_ASSERT_HANDSHAKE(a_scan_req_hs, scan_req_valid_o, scan_req_ready_i, scan_req_start_o)
+  `MW_ASSERT_KNOWN(a_done_known, done_valid_o)
+  `MW_COVER(c_retiring_first, finish && retire_found_q)
+  `MW_COVER(c_cost_benefit_pick, finish && (policy_q == GcCostBenefit) && best_found_q)
+
+endmodule
