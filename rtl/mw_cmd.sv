@@ -51,7 +51,10 @@ module mw_cmd
     // Journal
     output logic                    flush_req_o,
     input  logic [JrnlSeqWidth-1:0] jrnl_head_i,
-    input  logic [JrnlSeqWidth-1:0] jrnl_durable_i
+    input  logic [JrnlSeqWidth-1:0] jrnl_durable_i,
+
+    // READ tags that GC must wait for before an erase
+    output logic [NumTags-1:0] rd_busy_o
 );
 
   `include "mw_assert.svh"
@@ -219,6 +222,7 @@ module mw_cmd
       .dec_status_i      (dec_status),
       .dec_cid_i         (dec_cid),
       .dec_counted_i     (dec_counted),
+      .dec_read_i        (dec_read),
       .dec_count_i       (dec_count),
       .rd_done_i         (rd_done_i),
       .rd_done_valid_i   (rd_done_valid_i),
@@ -238,7 +242,8 @@ module mw_cmd
       .comp_status_o     (comp_status),
       .comp_pop_i        (comp_pop),
       .tag_free_i        (tag_free),
-      .tag_free_tag_i    (tag_free_tag)
+      .tag_free_tag_i    (tag_free_tag),
+      .rd_busy_o         (rd_busy_o)
   );
 
   // Reads

@@ -12,6 +12,7 @@ module mw_cmd_tags
     input status_e                      dec_status_i,
     input logic    [              15:0] dec_cid_i,
     input logic                         dec_counted_i,
+    input logic                         dec_read_i,
     input logic    [UnitCountWidth-1:0] dec_count_i,
 
     // Unit events
@@ -39,7 +40,10 @@ module mw_cmd_tags
 
     // Tag returned after its completion was written
     input logic                tag_free_i,
-    input logic [TagWidth-1:0] tag_free_tag_i
+    input logic [TagWidth-1:0] tag_free_tag_i,
+
+    // READs with units still to read
+    output logic [NumTags-1:0] rd_busy_o
 );
 
   `include "mw_assert.svh"
@@ -60,9 +64,11 @@ module mw_cmd_tags
       ev_alloc_q <= 1'b0;
       ev_upd_q   <= 1'b0;
     end else begin
-      ev_rd_q    <= rd_done_valid_i && (rd_done_i.src == RdSrcHost);
+      ev_rd_q <= rd_done_valid_i && (rd_done_i.src == RdSrcHost);
       ev_alloc_q <= alloc_done_valid_i;
-      ev_upd_q   <= upd_done_valid_i && ((upd_done_i.op == UpdHost) || (upd_done_i.op == UpdTrim));
+      ev_upd_q   <= upd_done_valid_i &&
+                    (((upd_done_i.src == UpdSrcWidth'(UpdSrcAlloc)) && (upd_done_i.op == UpdHost)) ||
+                     ((upd_done_i.src == UpdSrcWidth'(UpdSrcCmd)) && (upd_done_i.op == UpdTrim)));
     end
   end
 
@@ -79,6 +85,7 @@ module mw_cmd_tags
   logic [NumTags-1:0] counted_q;
   logic [NumTags-1:0] finished_q;
   logic [NumTags-1:0] queued_q;
+  logic [NumTags-1:0] read_q;
   logic [UnitCountWidth-1:0] pending_q[NumTags];
   status_e status_q[NumTags];
   logic [15:0] cid_q[NumTags];
@@ -119,6 +126,7 @@ module mw_cmd_tags
       counted_q  <= '0;
       finished_q <= '0;
       queued_q   <= '0;
+      read_q     <= '0;
     end else begin
       for (int t = 0; t < NumTags; t++) begin
         if (finish[t]) begin
@@ -134,6 +142,7 @@ module mw_cmd_tags
       if (dec_valid_i) begin
         busy_q[dec_tag_i]    <= 1'b1;
         counted_q[dec_tag_i] <= dec_counted_i;
+        read_q[dec_tag_i]    <= dec_read_i;
       end
       if (tag_free_i) begin
         busy_q[tag_free_tag_i]   <= 1'b0;
@@ -230,6 +239,9 @@ module mw_cmd_tags
 
   logic unused_inputs;
   assign unused_inputs = ^{rd_done_i, upd_done_i.ok};
+
+  // A counted READ finishes only after its last die read has returned
+  assign rd_busy_o     = read_q & counted_q;
 
   assign comp_valid_o  = !comp_empty;
   assign comp_cid_o    = cid_q[comp_tag_o];

@@ -658,13 +658,16 @@ package mw_pkg;
     UpdReplay = 2'd3
   } upd_op_e;
 
-  localparam int unsigned NumUpdSources = 3;
+  localparam int unsigned NumUpdSources = 4;
+  localparam int unsigned UpdSrcWidth = 2;
   localparam int unsigned UpdSrcAlloc = 0;
   localparam int unsigned UpdSrcCmd = 1;
   localparam int unsigned UpdSrcJrnl = 2;
+  localparam int unsigned UpdSrcGc = 3;
 
   // HOST and RELOC: map_idx gets new_ppa. RELOC also gives the expected old
   // entry. TRIM covers count units from map_idx. REPLAY carries a journal record.
+  // A RELOC with lost set installs the lost entry instead of new_ppa.
   typedef struct packed {
     upd_op_e                op;
     logic [OpTagWidth-1:0]  tag;
@@ -672,13 +675,16 @@ package mw_pkg;
     ppa_t                   new_ppa;
     map_entry_t             expected;
     logic [UnitCountWidth-1:0] count;
+    logic                   lost;
     jrec_t                  record;
   } upd_req_t;
 
+  // src is the UpdSrc* index of the request
   typedef struct packed {
-    upd_op_e               op;
-    logic [OpTagWidth-1:0] tag;
-    logic                  ok;  // RELOC: CAS matched
+    upd_op_e                op;
+    logic [UpdSrcWidth-1:0] src;
+    logic [OpTagWidth-1:0]  tag;
+    logic                   ok;  // RELOC: CAS matched
   } upd_done_t;
 
   // Superblock table

@@ -127,6 +127,7 @@ module mw_top
   logic                                                 zero_valid;
   logic            [       SbWidth-1:0]                 zero_sb;
   logic            [ WriteSeqWidth-1:0]                 write_seq;
+  logic            [       NumTags-1:0]                 rd_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                 info_req_valid;
@@ -287,7 +288,8 @@ module mw_top
       .upd_done_valid_i  (upd_done_valid),
       .flush_req_o       (flush_req),
       .jrnl_head_i       (jrnl_head),
-      .jrnl_durable_i    (jrnl_durable)
+      .jrnl_durable_i    (jrnl_durable),
+      .rd_busy_o         (rd_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -539,6 +541,10 @@ module mw_top
   // Replay requests come with mount
   assign upd_req[UpdSrcJrnl]          = '0;
   assign upd_req_valid[UpdSrcJrnl]    = 1'b0;
+
+  // GC commits LOST units here once mw_gc is in
+  assign upd_req[UpdSrcGc]            = '0;
+  assign upd_req_valid[UpdSrcGc]      = 1'b0;
 
   // GC map requests and m_axi traffic come with mw_gc
   assign mapc_req[MapcClientGc]       = '0;

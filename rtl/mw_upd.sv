@@ -42,12 +42,14 @@ module mw_upd
   localparam int unsigned LogCountWidth = $clog2(LogDepth + 1);
   localparam int unsigned UnloggedMax = RobDepth + LogDepth;
   localparam int unsigned UnloggedWidth = $clog2(UnloggedMax + 1);
-  localparam int unsigned SrcIdxWidth = $clog2(NumUpdSources);
+  localparam int unsigned SrcIdxWidth = UpdSrcWidth;
   localparam int unsigned BitmapIdBit = MapcIdWidth - 1;
+  localparam map_entry_t LostEntry = '{valid: 1'b0, lost: 1'b1, ppa: '0};
 
   // Unit held in the reorder buffer
   typedef struct packed {
     upd_op_e                op;
+    logic [SrcIdxWidth-1:0] src;
     logic [OpTagWidth-1:0]  tag;
     logic [MapIdxWidth-1:0] map_idx;
     map_entry_t             new_entry;
@@ -108,14 +110,22 @@ module mw_upd
     for (int s = 0; s < NumUpdSources; s++) begin
       front_unit[s]           = '0;
       front_unit[s].op        = front_q[s].op;
+      front_unit[s].src       = SrcIdxWidth'(s);
       front_unit[s].tag       = front_q[s].tag;
       front_unit[s].map_idx   = front_q[s].map_idx;
       front_unit[s].supported = 1'b1;
       front_unit[s].last      = 1'b1;
       front_nop[s]            = 1'b0;
       unique case (front_q[s].op)
-        UpdHost, UpdReloc: begin
+        UpdHost: begin
           front_unit[s].new_entry = '{valid: 1'b1, lost: 1'b0, ppa: front_q[s].new_ppa};
+        end
+        UpdReloc: begin
+          if (front_q[s].lost) begin
+            front_unit[s].new_entry = LostEntry;
+          end else begin
+            front_unit[s].new_entry = '{valid: 1'b1, lost: 1'b0, ppa: front_q[s].new_ppa};
+          end
         end
         UpdTrim: begin
           front_unit[s].last = (front_q[s].count <= UnitCountWidth'(1));
@@ -129,9 +139,11 @@ module mw_upd
                 lost: 1'b0,
                 ppa: front_q[s].record.new_loc.ppa
             };
+          end else if (front_q[s].record.typ == JrLost) begin
+            front_unit[s].new_entry = LostEntry;
           end
           front_unit[s].supported = (front_q[s].record.typ == JrHost) || (front_q[s].record.typ == JrReloc) ||
-                                    (front_q[s].record.typ == JrTrim);
+                                    (front_q[s].record.typ == JrTrim) || (front_q[s].record.typ == JrLost);
           front_nop[s] = !front_unit[s].supported;
         end
       endcase
@@ -363,7 +375,7 @@ module mw_upd
     log_effect.has_record = has_record;
     log_effect.record = '0;
     unique case (head_unit.op)
-      UpdReloc: log_effect.record.typ = JrReloc;
+      UpdReloc: log_effect.record.typ = head_unit.new_entry.lost ? JrLost : JrReloc;
       UpdTrim:  log_effect.record.typ = JrTrim;
       default:  log_effect.record.typ = JrHost;
     endcase
@@ -374,6 +386,7 @@ module mw_upd
     log_effect.record.new_loc.ppa   = head_unit.new_entry.ppa;
     log_effect.has_done             = head_unit.last;
     log_effect.done.op              = head_unit.op;
+    log_effect.done.src             = head_unit.src;
     log_effect.done.tag             = head_unit.tag;
     log_effect.done.ok              = (head_unit.op == UpdReloc) ? head_ok : head_unit.supported;
   end
@@ -562,7 +575,10 @@ module mw_upd
   `MW_ASSERT(a_unlogged_exact, int'(unlogged_q) == unlogged_recount())
   `MW_ASSERT(a_done_after_append,
              (log_pop && log_head.has_done && log_head.has_record) |-> appended)
+  `MW_ASSERT(a_lost_from_reloc, (issue && front_q[pick].lost) |-> (front_q[pick].op == UpdReloc))
   `MW_COVER(c_reloc_mismatch, commit && head_unit.op == UpdReloc && !head_ok)
+  `MW_COVER(c_lost_commit,
+            commit && applied && head_unit.new_entry.lost && (head_unit.op == UpdReloc))
   `MW_COVER(c_trim_unmapped, commit && head_unit.op == UpdTrim && old_entry == '0)
   `MW_COVER(c_rob_full, rob_full && pick_valid)
   `MW_COVER(c_cnt_queue_full, cnt_count == EffectCountWidth'(EffectDepth))

@@ -123,6 +123,7 @@ module tb_cmd;
   logic flush_req;
   logic [JrnlSeqWidth-1:0] jrnl_head;
   logic [JrnlSeqWidth-1:0] jrnl_durable;
+  logic [NumTags-1:0] rd_busy;
 
   mw_cmd dut (
     .clk_i              (clk),
@@ -159,7 +160,8 @@ module tb_cmd;
     .upd_done_valid_i   (upd_done_valid),
     .flush_req_o        (flush_req),
     .jrnl_head_i        (jrnl_head),
-    .jrnl_durable_i     (jrnl_durable)
+    .jrnl_durable_i     (jrnl_durable),
+    .rd_busy_o          (rd_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -979,6 +981,40 @@ module tb_cmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // READ tags that GC waits for
+  // ---------------------------------------------------------------------------
+
+  int rd_busy_checks = 0;
+  int rd_busy_cycles = 0;
+
+  task automatic rd_busy_step();
+    // Set while a die read of the tag is outstanding or being issued
+    foreach (rd_sched[due]) begin
+      if (cmds.exists(rd_sched[due].cid) && !rd_busy[cmds[rd_sched[due].cid].tag]) begin
+        $fatal(1, "rd_busy clear for tag %0d with a die read outstanding", cmds[rd_sched[due].cid].tag);
+      end
+      rd_busy_checks++;
+    end
+    if (rd_req_valid && rd_req_ready && !rd_busy[rd_req.tag[TagWidth-1:0]]) begin
+      $fatal(1, "rd_busy clear for tag %0d issuing a die read", rd_req.tag);
+    end
+
+    // Clear for every other tag within three cycles of the last unit
+    for (int t = 0; t < NumTags; t++) begin
+      if (rd_busy[t]) begin
+        Cmd c;
+        if (!tag_busy[t] || !cmds.exists(tag_cid[t])) $fatal(1, "rd_busy set for idle tag %0d", t);
+        c = cmds[tag_cid[t]];
+        if ((c.op != OpcRead) || (c.dec_status != StSuccess)) $fatal(1, "rd_busy set for tag %0d of cid %0d, not a READ", t, c.cid);
+        if ((c.events_left == 0) && (c.finish_cycle >= 0) && (cycle > c.finish_cycle + 3)) begin
+          $fatal(1, "rd_busy still set for tag %0d, %0d cycles after cid %0d finished", t, cycle - c.finish_cycle, c.cid);
+        end
+      end
+    end
+    if (rd_busy != '0) rd_busy_cycles++;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Allocator and update stubs
   // ---------------------------------------------------------------------------
 
@@ -1011,6 +1047,7 @@ module tb_cmd;
         upd_event_t ev;
         ev.d = '0;
         ev.d.op = UpdHost;
+        ev.d.src = UpdSrcWidth'(UpdSrcAlloc);
         ev.d.tag = OpTagWidth'(wr_unit.tag);
         ev.d.ok = 1'b1;
         ev.cid = cid;
@@ -1041,6 +1078,7 @@ module tb_cmd;
       c.trim_sent = 1'b1;
       ev.d = '0;
       ev.d.op = UpdTrim;
+      ev.d.src = UpdSrcWidth'(UpdSrcCmd);
       ev.d.tag = trim_req.tag;
       ev.d.ok = 1'b1;
       ev.cid = c.cid;
@@ -1072,8 +1110,21 @@ module tb_cmd;
       jrnl_head <= jrnl_head + 1'b1;
     end else if ($urandom_range(0, 99) < 2) begin
       upd_done_valid <= 1'b1;
+      // Foreign completions, including HOST and TRIM ops of a source that does not own them
       upd_done <= '0;
-      upd_done.op <= ($urandom_range(0, 1) == 0) ? UpdReloc : UpdReplay;
+      unique case ($urandom_range(0, 3))
+        0: upd_done.op <= UpdReloc;
+        1: upd_done.op <= UpdReplay;
+        2: begin
+          upd_done.op  <= UpdHost;
+          upd_done.src <= UpdSrcWidth'($urandom_range(UpdSrcCmd, UpdSrcGc));
+        end
+        default: begin
+          upd_done.op  <= UpdTrim;
+          upd_done.src <= ($urandom_range(0, 1) == 0) ? UpdSrcWidth'(UpdSrcAlloc) :
+                                                        UpdSrcWidth'($urandom_range(UpdSrcJrnl, UpdSrcGc));
+        end
+      endcase
       upd_done.tag <= OpTagWidth'($urandom);
       noise_events++;
     end else begin
@@ -1198,6 +1249,7 @@ module tb_cmd;
       dram_step();
       mapc_step();
       die_step();
+      rd_busy_step();
       alloc_step();
       journal_step();
       host_step();
@@ -1651,6 +1703,8 @@ module tb_cmd;
     if (order_checks < 500) $fatal(1, "only %0d order checks", order_checks);
     if ((zero_units == 0) || (mapped_units == 0)) $fatal(1, "read paths not covered");
     if (noise_events == 0) $fatal(1, "no foreign done events");
+    if ((rd_busy_checks == 0) || (rd_busy_cycles == 0)) $fatal(1, "rd_busy never checked");
+    $display("rd_busy: %0d outstanding-read checks, set in %0d cycles", rd_busy_checks, rd_busy_cycles);
     if ((final_seen[StNoSpace] == 0) || (final_seen[StMediaError] == 0)) $fatal(1, "NO_SPACE or MEDIA_ERROR never completed");
     for (int i = 0; i < 4; i++) begin
       $display("descriptors failing checks %0d and %0d at once: %0d", i, i + 1, rank_pairs[i]);

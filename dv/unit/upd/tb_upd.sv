@@ -64,8 +64,8 @@ module tb_upd;
   int unsigned mapc_ready_pct = 70;
   int unsigned cnt_ready_pct = 70;
   int unsigned jrec_ready_pct = 60;
-  int unsigned gen_pct [NumUpdSources] = '{60, 10, 10};
-  int unsigned budget [NumUpdSources] = '{0, 0, 0};
+  int unsigned gen_pct [NumUpdSources] = '{60, 10, 10, 10};
+  int unsigned budget [NumUpdSources] = '{0, 0, 0, 0};
   int unsigned reloc_pct = 30;
   int unsigned trim_max = 32;
   longint      cycle = 0;
@@ -107,6 +107,9 @@ module tb_upd;
   int unsigned records_seen = 0;
   int unsigned mismatches_seen = 0;
   int unsigned empty_trims_seen = 0;
+  int unsigned lost_seen = 0;
+  int unsigned lost_failed_seen = 0;
+  localparam map_entry_t LostEntry = '{valid: 1'b0, lost: 1'b1, ppa: '0};
 
   function automatic ppa_t fresh_ppa();
     int unsigned k;
@@ -228,13 +231,37 @@ module tb_upd;
         end
         model_apply(i, '0);
       end
+    end else if (s == UpdSrcGc) begin
+      map_entry_t old;
+      int unsigned pick;
+      if (!found) return 1'b0;
+      old = model_map[idx];
+      op.op = UpdReloc;
+      r.op = UpdReloc;
+      r.lost = 1'b1;
+      r.map_idx = MapIdxWidth'(IndexBase + idx);
+      r.new_ppa = ppa_t'($urandom);
+      op.first = idx;
+      op.count = 1;
+      pick = $urandom_range(0, 3);
+      if (pick < 3) r.expected = old;
+      else r.expected = '{valid: 1'b1, lost: 1'b0, ppa: ppa_t'($urandom)};
+      op.ok = (r.expected == old);
+      if (op.ok) begin
+        expected_rec[s].push_back(make_rec(JrLost, idx, old, LostEntry));
+        op.nrec = 1;
+        model_apply(idx, LostEntry);
+        lost_seen++;
+      end else begin
+        lost_failed_seen++;
+      end
     end else begin
       int unsigned pick;
       map_entry_t entry;
       op.op = UpdReplay;
       r.op = UpdReplay;
       if (!found) return 1'b0;
-      pick = $urandom_range(0, 9);
+      pick = $urandom_range(0, 10);
       r.record.map_idx = MapIdxWidth'(IndexBase + idx);
       r.record.old_loc = '{valid: 1'b1, ppa: ppa_t'($urandom)};
       entry = '0;
@@ -247,11 +274,14 @@ module tb_upd;
         entry = '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
       end else if (pick < 8) begin
         r.record.typ = JrTrim;
+      end else if (pick == 10) begin
+        r.record.typ = JrLost;
+        entry = LostEntry;
       end else begin
         r.record.typ = (pick == 8) ? JrSbOpen : JrPad;
       end
       r.record.new_loc = '{valid: entry.valid, ppa: entry.ppa};
-      if (pick < 8) begin
+      if (pick < 8 || pick == 10) begin
         op.first = idx;
         op.count = 1;
         model_apply(idx, entry);
@@ -456,8 +486,8 @@ module tb_upd;
         int unsigned s;
         jrec_t exp_rec;
         bit owned;
-        s = (jrec.typ == JrTrim) ? UpdSrcCmd : UpdSrcAlloc;
-        if (jrec.typ != JrTrim && jrec.typ != JrHost && jrec.typ != JrReloc) begin
+        s = (jrec.typ == JrTrim) ? UpdSrcCmd : (jrec.typ == JrLost) ? UpdSrcGc : UpdSrcAlloc;
+        if (jrec.typ != JrTrim && jrec.typ != JrHost && jrec.typ != JrReloc && jrec.typ != JrLost) begin
           $fatal(1, "unexpected record type %0d", jrec.typ);
         end
         if (jrec.seq != '0) $fatal(1, "record sequence not left to the journal");
@@ -480,7 +510,8 @@ module tb_upd;
           if (jrec.old_loc != had) begin
             $fatal(1, "index %0d: record %p does not follow the record before it", idx, jrec);
           end
-          chain_map[idx] = jrec.new_loc.valid ? '{valid: 1'b1, lost: 1'b0, ppa: jrec.new_loc.ppa} : '0;
+          chain_map[idx] = jrec.new_loc.valid ? '{valid: 1'b1, lost: 1'b0, ppa: jrec.new_loc.ppa} :
+                           (jrec.typ == JrLost) ? LostEntry : '0;
           chain_checked++;
         end
         observed_rec.push_back(jrec);
@@ -491,11 +522,7 @@ module tb_upd;
       if (done_valid) begin
         int unsigned s;
         op_t op;
-        unique case (done.op)
-          UpdHost, UpdReloc: s = UpdSrcAlloc;
-          UpdTrim: s = UpdSrcCmd;
-          default: s = UpdSrcJrnl;
-        endcase
+        s = done.src;
         if (pending_ops[s].size() == 0) $fatal(1, "unexpected done %p", done);
         op = pending_ops[s].pop_front();
         if (done.op != op.op || done.tag != op.tag || done.ok != op.ok) begin
@@ -573,12 +600,13 @@ module tb_upd;
   task automatic wait_sources_done(input longint limit);
     longint start;
     start = cycle;
-    while (budget[0] + budget[1] + budget[2] != 0 || pending_ops[0].size() != 0 ||
-           pending_ops[1].size() != 0 || pending_ops[2].size() != 0) begin
+    while (budget[0] + budget[1] + budget[2] + budget[3] != 0 || pending_ops[0].size() != 0 ||
+           pending_ops[1].size() != 0 || pending_ops[2].size() != 0 ||
+           pending_ops[3].size() != 0) begin
       @(posedge clk);
       if (cycle - start > limit) begin
-        $fatal(1, "stalled: %0d %0d %0d operations open", pending_ops[0].size(),
-               pending_ops[1].size(), pending_ops[2].size());
+        $fatal(1, "stalled: %0d %0d %0d %0d operations open", pending_ops[0].size(),
+               pending_ops[1].size(), pending_ops[2].size(), pending_ops[3].size());
       end
     end
   endtask
@@ -819,17 +847,21 @@ module tb_upd;
 
     // Phase 1: every source at random, random latency and backpressure
     $display("[%0t] phase 1: HOST, RELOC, TRIM and REPLAY at random", $time);
-    budget = '{3000, 150, 200};
+    budget = '{3000, 150, 200, 150};
     wait_sources_done(400000);
     wait_idle();
     check_against(model_map, "phase 1");
-    if (mismatches_seen == 0 || empty_trims_seen == 0) $fatal(1, "phase 1 missed a case");
+    if (mismatches_seen == 0 || empty_trims_seen == 0 || lost_seen == 0 || lost_failed_seen == 0) begin
+      $fatal(1, "phase 1 missed a case");
+    end
+    $display("[%0t] phase 1: %0d LOST commits, %0d LOST CAS failures", $time, lost_seen,
+             lost_failed_seen);
 
     // Phase 2: a long TRIM interleaved with HOST traffic
     $display("[%0t] phase 2: long TRIM under HOST traffic", $time);
     trim_max = 400;
-    gen_pct = '{70, 100, 0};
-    budget = '{1500, 3, 0};
+    gen_pct = '{70, 100, 0, 0};
+    budget = '{1500, 3, 0, 0};
     wait_sources_done(400000);
     wait_idle();
     check_against(model_map, "phase 2");
@@ -845,14 +877,14 @@ module tb_upd;
     observed_rec.delete();
     snapshot_map = model_map;
     trim_max = 64;
-    gen_pct = '{60, 30, 0};
-    budget = '{100000, 100000, 0};
+    gen_pct = '{60, 30, 0, 10};
+    budget = '{100000, 100000, 0, 100000};
     stop_at = cycle + $urandom_range(800, 1600);
     while (cycle < stop_at) @(posedge clk);
     stop <= 1'b1;
     stop_cycle = cycle;
     drive_on = 1'b0;
-    budget = '{0, 0, 0};
+    budget = '{0, 0, 0, 0};
     wait_idle();
     begin
       map_entry_t journal_map [NumIndexes];
@@ -864,7 +896,8 @@ module tb_upd;
         had = '{valid: journal_map[idx].valid, ppa: journal_map[idx].ppa};
         if (observed_rec[k].old_loc != had) $fatal(1, "record %0d old location breaks the chain", k);
         journal_map[idx] = observed_rec[k].new_loc.valid ?
-                           '{valid: 1'b1, lost: 1'b0, ppa: observed_rec[k].new_loc.ppa} : '0;
+                           '{valid: 1'b1, lost: 1'b0, ppa: observed_rec[k].new_loc.ppa} :
+                           (observed_rec[k].typ == JrLost) ? LostEntry : '0;
       end
       check_against(journal_map, "phase 3 journal replay");
     end
@@ -879,15 +912,15 @@ module tb_upd;
 
     // Phase 4: reset in the middle of traffic
     $display("[%0t] phase 4: reset under traffic", $time);
-    gen_pct = '{60, 10, 10};
-    budget = '{100000, 100000, 100000};
+    gen_pct = '{60, 10, 10, 10};
+    budget = '{100000, 100000, 100000, 100000};
     repeat ($urandom_range(500, 900)) @(posedge clk);
     drive_on = 1'b0;
-    budget = '{0, 0, 0};
+    budget = '{0, 0, 0, 0};
     reset_dut();
     resync();
     drive_on = 1'b1;
-    budget = '{1500, 60, 60};
+    budget = '{1500, 60, 60, 60};
     wait_sources_done(400000);
     wait_idle();
     check_against(model_map, "phase 4");
@@ -899,10 +932,10 @@ module tb_upd;
     cnt_ready_pct = 100;
     jrec_ready_pct = 100;
     reloc_pct = 0;
-    gen_pct = '{100, 0, 0};
+    gen_pct = '{100, 0, 0, 0};
     first_accept = -1;
     accepted = 0;
-    budget = '{3000, 0, 0};
+    budget = '{3000, 0, 0, 0};
     wait_sources_done(400000);
     begin
       real per_unit;
