@@ -138,7 +138,10 @@ module mw_top
   logic                                                 gc_info_req_ready;
   logic                                                 gc_info_rsp_valid;
 
-  // garbage collection
+  // garbage collection. The read, erase, bad-block and allocator ports of the
+  // neighbouring units come in a later build, and the statistics counters
+  // take gc_stat when they exist.
+  /* verilator lint_off UNUSEDSIGNAL */
   rd_req_t                                              gc_rd;
   logic                                                 gc_rd_valid;
   logic                                                 gc_rd_ready;
@@ -158,6 +161,7 @@ module mw_top
   pace_evt_t                                            pace_evt;
   logic            [               1:0]                 pace_hold;
   gc_stat_t                                             gc_stat;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // member masks
   logic            [  NumMaskPorts-1:0]                 mask_req_valid;
@@ -312,7 +316,8 @@ module mw_top
       .upd_done_valid_i  (upd_done_valid),
       .flush_req_o       (flush_req),
       .jrnl_head_i       (jrnl_head),
-      .jrnl_durable_i    (jrnl_durable)
+      .jrnl_durable_i    (jrnl_durable),
+      .rd_busy_o         (rd_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -675,7 +680,6 @@ module mw_top
 
   // GC ports of the neighbouring units are not in this build yet
   assign gc_rd_ready                 = 1'b0;
-  assign rd_busy                     = '0;
   assign gc_erase_ready              = 1'b0;
   assign gc_erase_done_valid         = 1'b0;
   assign gc_bbt_ready                = 1'b0;
