@@ -1055,7 +1055,8 @@ zero fill, map and bitmap lines, journal records and scratch tables. ID bits
      - Journal ring records, format zeroing, checkpoint copies
    * - 3
      - GC
-     - GC buffer and table traffic (not built yet, ID never used)
+     - Reserved. GC moves its data through the die ports and the map cache, so
+       this ID is never used.
 
 Every burst is INCR with AxSIZE 4 (16-byte beats), AxLEN up to 255, and never
 crosses a 4 KiB boundary. Addresses are 16-byte aligned. WSTRB can be partial,
@@ -1248,9 +1249,12 @@ block index.
      - 4 KiB unit within the 16 KiB plane page
 
 A map entry is 32 bits (``map_entry_t``). Bit 31 is valid, bit 30 is lost and
-bits 29:0 are the PPA. Zero means unmapped. A lost entry (valid and lost set)
-marks a unit whose data could not be rebuilt, and a READ of it returns
-MEDIA_ERROR.
+bits 29:0 are the PPA. Zero means unmapped. A lost entry (``{valid 0, lost 1,
+PPA 0}``) marks a unit whose data could not be rebuilt. It points into no
+superblock and carries no count, so the map entries that point into a
+superblock are its valid entries only. A READ of a lost unit completes with
+MEDIA_ERROR. A WRITE replaces the entry normally, and a TRIM unmaps it with a
+TRIM record whose old location is invalid.
 
 The member index of a PPA is {ch, die, plane}, 6 bits. A member exists when its
 channel, die and plane are below CHANNELS, DIES_PER_CH and PLANES. Stripe order
@@ -1450,9 +1454,10 @@ the model-checked protocols described in the Protocol models document.
        earlier on other dies.
    * - Erase of a superblock
      - A superblock is erased only when its count is zero, every host read in
-       flight when it reached zero has finished, every relocation issued from
-       it has committed or failed, no program into it is outstanding, and the
-       durable pointer has passed the sequence at which it reached zero.
+       flight when it reached zero has finished, every relocation and LOST
+       commit issued from it has ended, no program into it is outstanding, and
+       the durable pointer has passed the sequence at which it reached zero. See
+       `Erase gate and erase`_.
    * - Die tags
      - A tag is reused only after the response handshake of its operation.
    * - Command tags
@@ -1492,67 +1497,193 @@ the block waits for the reset that follows the cut.
 Garbage collection and wear
 ===========================
 
-This section fixes the rules so that a reference model can predict every
-victim. GC and wear leveling are not built yet. Superblock states and counts
-are visible through the superblock window.
+GC reclaims the superblocks of a partition whose data has mostly been
+overwritten. It chooses a victim, copies the victim's valid units into the
+partition's GC stream, erases the victim once nothing can still reach it and
+returns it to the partition's free pool. GC moves data only through the die
+ports and the map cache, so it never uses ``m_axi`` itself. You see its work in
+PART_FREE and in the superblock window, where a superblock under collection
+reads as VICTIM with its capacity, owner and close sequence unchanged.
+
+GC of a partition runs while the block is enabled, STATUS.READY is set and the
+partition's free count (PART_FREE) is at or below GC_START. A victim, once
+chosen, is collected completely, even when the free count rises above GC_START
+meanwhile. Up to four victims, shared by both partitions, are in collection at
+once. Only one victim of a partition is in its bitmap pass at a time, and the
+partition chooses its next victim as soon as that pass has finished, so one
+partition can hold all four victims while earlier ones wait at the erase gate.
+When a selection finds no candidate, the partition tries again 1,024 cycles
+later. GC chooses no new victim after ``pwr_fail_i``.
+
+GC chooses no victim while the block is disabled. Work on victims already in
+collection waits while the block is disabled and carries on when it is enabled
+again without a format or mount, because the map, the superblock table and the
+journal are kept. A policy written meanwhile applies from the next selection.
 
 Victim selection
 ----------------
 
-GC of a partition runs while its free count (PART_FREE) is at or below
-GC_START. A victim, once chosen, is collected completely. A RETIRING superblock
-of the partition is always chosen first, the lowest index among them. Otherwise
-the partition's GC_POLICY applies, over CLOSED superblocks of the partition
-only. A superblock becomes a victim only when no program into it is
-outstanding.
+A RETIRING superblock of the partition is always chosen first, the lowest index
+among them. Otherwise the partition's GC_POLICY applies, over CLOSED
+superblocks of the partition only. A superblock stays OPEN until every unit
+programmed into it has had its map update appended, so a victim never has a
+program outstanding. GC reads GC_POLICY at the start of each selection, so you
+can change it at run time.
 
 **Greedy.** Each CLOSED superblock sits in bucket ``min(31, count >>
 BUCKET_SHIFT)`` of its partition. It is inserted at the tail of its bucket when
 it becomes CLOSED and whenever a count change moves it to a different bucket. A
 count change that keeps the bucket does not move it. The victim is the head of
-the lowest non-empty bucket.
+the lowest non-empty bucket at the time of the selection.
 
-**Cost-benefit.** A scan pass reads the table four entries a cycle from index
-0 upward and latches the 48-bit write sequence W at the start of the pass. For
-each CLOSED superblock of the partition, with count c and capacity C:
+**Cost-benefit.** A scan pass reads the table four entries a cycle, from the
+partition's first superblock to the end of the table. At the start of the pass
+it latches W, the allocator's 48-bit write sequence (the sequence that the next
+placed unit would carry). A superblock's close_seq is the same counter sampled
+in the cycle in which the superblock was set CLOSED. For each CLOSED superblock
+of the partition, with count c and capacity C:
 
 .. code-block:: text
 
    u8    = min(255, floor(256 * c / C))
-   age   = min(2^24 - 1, W - close_seq)
+   age   = min(2^24 - 1, W - close_seq)      (0 when close_seq >= W)
    T[0]  = 65535
    T[u]  = floor(128 * (256 - u) / u)          for u = 1 .. 255
    score = age * T[u8]
 
 T is a 256-entry constant table of (1 − u)/2u scaled by 256. The highest score
-wins and ties go to the lowest index. A model predicts the victim exactly when
-counts do not change during the pass.
+wins and ties go to the lowest index. Every selection runs a scan pass, also
+under the greedy policy, because the scan finds the RETIRING superblocks. A
+model predicts the victim exactly when counts and states do not change during
+the pass.
 
-Wear leveling
--------------
+Copying valid units
+-------------------
 
-When the difference between the highest and the lowest erase count of a
-partition's non-BAD superblocks exceeds WL_THRESHOLD, wear leveling nominates
-the CLOSED superblock with the lowest erase count (lowest index on ties). A
-nominated superblock is collected after any RETIRING one and before the
-policy's choice.
+GC reads the victim's valid bitmap through the map cache, one 32-bit word per
+channel of each row, and reads every valid unit with a GC read of the die
+scheduler into one of 256 GC unit buffers. Buffer b is at ``Scratch +
+0x20_0000 + 4096 × b``. The units of one plane page are requested one after the
+other, so the die scheduler can merge them into one READ.
+
+A unit is relocated only when its OOB is that of a data unit (kind HOST or GC)
+with a map index inside the partition, and its map entry, read through the map
+cache after the die read, is still valid, not lost and points at the source
+PPA. The unit then goes to the partition's GC stream with kind GC and its
+original map index, and it commits by compare-and-swap against the entry that
+GC read. A unit whose entry has changed is dropped without any effect.
+
+When the pass and every relocation issued by it have ended, GC reads the
+victim's count. A count of zero opens the erase gate. A count that has fallen
+since the previous pass starts another pass. A count that has not fallen starts
+another pass after 4,096 cycles, or as soon as the count reaches zero. Units
+that the allocator could not place (NO_SPACE) are therefore tried again.
+
+Lost units
+----------
+
+A source unit that stays uncorrectable after every retry level, or whose OOB
+is not that of a data unit of the partition, has its OOB rebuilt. GC reads the
+OOB alone (``oob_only``) of the same unit position in every other good member
+of the row, the parity member included, and XORs them. When every one of these
+reads is correctable and the rebuilt map index lies in the partition, GC
+commits the unit as LOST. The map entry becomes ``{valid 0, lost 1, PPA 0}`` by
+compare-and-swap against the source PPA, with the count decrement, bitmap clear
+and LOST journal record of a relocation. A READ of the unit then completes with
+MEDIA_ERROR until the unit is overwritten or trimmed.
+
+A unit whose OOB cannot be rebuilt (a second uncorrectable unit in its parity
+group, or a row that was not fully programmed) keeps its count, so its victim
+is never erased and stays VICTIM. Rebuilding the data from parity is not built
+yet, so the data of every uncorrectable GC source is lost.
+
+Erase gate and erase
+--------------------
+
+A victim is erased only when all of these hold:
+
+* its count is zero,
+* every host READ that held a tag with a die read outstanding or not yet issued
+  when GC saw the count at zero has released that tag,
+* every relocation and LOST commit issued from it has ended,
+* JRNL_DURABLE has passed the JRNL_HEAD sampled when GC saw the count at zero,
+* no program into it is outstanding, which holds because it is no longer OPEN.
+
+GC then erases every good member block (one ERASE per die, with the plane mask
+of its good members). When every erase has returned OK, GC appends an SB_ERASE
+record with the new erase count in new_loc bits 15:0, adds one to the erase
+count and sets the superblock FREE, which puts it back on its partition's free
+list. Both records carry the superblock in map_idx bits 10:0 and the partition
+in bit 14. Format appends no SB_ERASE record.
+
+When an erase returns ERASE_FAIL, GC marks each failed member block bad in the
+bad-block table and appends an SB_BAD record for it, with the PPA of the block
+(page 0, unit 0) in new_loc. The superblock then
+becomes FREE with the smaller member mask, with an SB_ERASE record as above,
+or BAD without one when fewer than MIN_MEMBERS good members remain.
 
 Pacing
 ------
 
 When a victim is selected, its valid count V and invalid count
-I = capacity − V are latched. The partition keeps a debt D, zero when GC
-starts. Each host unit placed adds V, and each GC copy subtracts I, with D
-clamped at zero. With F the free count, host units wait while
+I = capacity − V are latched. The partition keeps a debt D, which is set to
+zero when its free count falls to GC_START. Each host unit placed adds V, and
+each GC unit placed subtracts I, with D clamped at zero. With F the free count,
+host units wait at the allocator while a victim of the partition is being
+copied and
 
 .. code-block:: text
 
    D > PACE_LIMIT * (F - GC_RESERVE)      (limit 0 when F <= GC_RESERVE)
 
-Pacing is not built yet, so host units never wait for debt in this release.
+A host stream opens a superblock only while F is above GC_RESERVE, and the GC
+stream may open one down to F = 0, so GC never waits for space that only GC can
+free. When no progress is possible at all (no free superblock and no
+reclaimable victim), write units complete with NO_SPACE and reads carry on.
+Host units are not held while no victim of the partition is being copied, so
+they reach that outcome instead of waiting for ever.
 
-When no progress is possible at all (no free superblock and no reclaimable
-victim), write units complete with NO_SPACE and reads carry on.
+Wear leveling
+-------------
+
+Wear leveling is not built yet. When it is built, it nominates the CLOSED
+superblock with the lowest erase count (lowest index on ties) when the
+difference between the highest and the lowest erase count of a partition's
+non-BAD superblocks exceeds WL_THRESHOLD. A nominated superblock will be
+collected after any RETIRING one and before the policy's choice.
+
+GC meeting the host
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Host WRITE or TRIM of a unit between the GC read and the map check
+     - The map check sees the new entry and drops the unit.
+   * - Host WRITE or TRIM of a unit between the map check and the relocation's
+       compare-and-swap
+     - The compare-and-swap fails, the map, counts and bitmaps stay as the host
+       left them, and the relocated copy stays invalid.
+   * - Host READ of a unit under relocation
+     - The READ returns the data of whichever location the map held at its
+       lookup. Both copies hold the same data until the victim is erased, and
+       the erase waits for the READ.
+   * - Host WRITE of a unit that was committed as LOST
+     - The WRITE maps the unit normally. A lost entry carries no count.
+   * - Erase failure of the last free superblock
+     - The superblock leaves the pool as BAD, or returns with fewer members.
+       When no progress is possible, write units complete with NO_SPACE.
+
+Statistics
+----------
+
+GC reports one-cycle events to the statistics counters: a victim chosen, a
+relocation committed, a relocation ended uncommitted (compare-and-swap failed
+or not placed), a victim erased and set FREE, an erase that returned
+ERASE_FAIL, and a unit committed as LOST.
 
 
 Recovery rules

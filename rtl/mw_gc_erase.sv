@@ -126,7 +126,7 @@ module mw_gc_erase
   // Records: SB_BAD for each failed member, then SB_ERASE with the new count
   always_comb begin
     jrec_o = '0;
-    jrec_o.map_idx = MapIdxWidth'(victim_q.sb);
+    jrec_o.map_idx = MapIdxWidth'({victim_q.part, StreamWidth'(0), victim_q.sb});
     if (state_q == ErBad) begin
       jrec_o.typ = JrSbBad;
       jrec_o.new_loc.valid = 1'b1;
