@@ -13,6 +13,10 @@ VFLAGS     := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-
 
 UNITS      := $(notdir $(wildcard dv/unit/*))
 
+# Verible's parser stops on the package's field named units and on the RAM
+# wrappers' macro selection, so those three files keep a hand layout
+VERIBLE_SRC := $(filter-out rtl/mw_pkg.sv rtl/mw_ram_1p.sv rtl/mw_ram_1r1w.sv,$(wildcard rtl/*.sv))
+
 .PHONY: all ci lint test elab mutants model unit synth pnr clean
 
 all: lint test elab
@@ -24,6 +28,8 @@ ci: lint test elab mutants
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint/verilator.vlt -f $(RTL_F) --top-module mw_top
 	$(SLANG) -q -f $(RTL_F) --top mw_top -Werror
+	for f in $(VERIBLE_SRC); do verible-verilog-format --flagfile=rtl/lint/verible.flags --verify $$f \
+	  || { echo "lint: $$f is not formatted with Verible"; exit 1; }; done
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
 elab:
@@ -43,7 +49,7 @@ unit:
 
 # Planted one-line faults of the units whose own tests pass
 mutants:
-	scripts/mutants.py run --jobs 8 --no-baseline --unit-results $(BUILD)/logs/unit_results.txt
+	scripts/mutants.py run --jobs 8 --build $(BUILD)/mutants --unit-results $(BUILD)/logs/unit_results.txt
 
 model:
 	$(MAKE) -C model
