@@ -21,6 +21,7 @@ mkdir -p "$logs"
 echo "top: building testbench in $sim_dir"
 start=$(date +%s)
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique \
     -CFLAGS -O1 -j "$jobs" --output-split 4000 --output-split-cfuncs 4000 -Mdir "$sim_dir/obj" -y rtl \
     -f rtl/mw.f -f dv/tb/tb.f --top-module tb_top -o ../sim > "$sim_dir/build.log" 2>&1; then
   tail -40 "$sim_dir/build.log"
@@ -41,7 +42,11 @@ run_one() {
   local name="$1" seed="$2" extra="$3"
   local log="$logs/$name.log"
   local t0=$(date +%s)
-  "$sim_dir/sim" +TEST="$name" +SEED="$seed" $extra > "$log" 2>&1
+  # Start from random initial state on the test's own seed. Verilator takes seed 0
+  # as a request for a fresh random seed, so 0 is replaced by a fixed value.
+  local reset_seed=$(( seed == 0 ? 1 : seed ))
+  "$sim_dir/sim" +verilator+rand+reset+2 +verilator+seed+"$reset_seed" +TEST="$name" +SEED="$seed" $extra \
+    > "$log" 2>&1
   local verdict="FAIL"
   grep -q "^PASS $name " "$log" && verdict="PASS"
   echo "$verdict $name $seed $(( $(date +%s) - t0 ))s"

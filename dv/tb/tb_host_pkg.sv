@@ -120,7 +120,7 @@ package mw_tb_host_pkg;
   class host_cmd;
     int unsigned     id;
     opcode_e         opcode;
-    logic [7:0]      raw_opcode;
+    logic [7:0]      raw_opcode = 8'h00;
     int unsigned     part;
     int unsigned     lba;
     int unsigned     units;
