@@ -33,6 +33,7 @@ rtl/mw_alloc.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl.sv
+rtl/mw_die_rdgrp.sv
 rtl/mw_die_rdq.sv
 rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv

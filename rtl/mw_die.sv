@@ -15,6 +15,11 @@ module mw_die
     output rd_done_t rd_done_o,
     output logic     rd_done_valid_o,
 
+    // GC reads, served behind host reads
+    input  rd_req_t gc_rd_req_i,
+    input  logic    gc_rd_req_valid_i,
+    output logic    gc_rd_req_ready_o,
+
     // Programs
     input  prog_req_t  prog_i,
     input  logic       prog_valid_i,
@@ -73,6 +78,8 @@ module mw_die
   // ---------------------------------------------------------------------------
 
   logic [Channels-1:0][MaxDiesPerCh-1:0] rd_full;
+  logic [Channels-1:0][MaxDiesPerCh-1:0] gc_rd_full;
+  logic gc_rd_fire;
   logic [Channels-1:0][MaxDiesPerCh-1:0] pe_full;
   logic rd_fire;
   logic prog_fire;
@@ -82,6 +89,8 @@ module mw_die
 
   assign rd_req_ready_o = cfg_i.enable && !rd_full[rd_req_i.ppa.ch][rd_req_i.ppa.die];
   assign rd_fire = rd_req_valid_i && rd_req_ready_o;
+  assign gc_rd_req_ready_o = cfg_i.enable && !gc_rd_full[gc_rd_req_i.ppa.ch][gc_rd_req_i.ppa.die];
+  assign gc_rd_fire = gc_rd_req_valid_i && gc_rd_req_ready_o;
 
   // A program and an erase for one die in the same cycle take turns
   assign same_die = prog_valid_i && erase_valid_i &&
@@ -163,6 +172,9 @@ module mw_die
         .rd_push_i         (rd_fire && (rd_req_i.ppa.ch == ChWidth'(c))),
         .rd_push_req_i     (rd_req_i),
         .rd_full_o         (rd_full[c]),
+        .gc_rd_push_i      (gc_rd_fire && (gc_rd_req_i.ppa.ch == ChWidth'(c))),
+        .gc_rd_push_req_i  (gc_rd_req_i),
+        .gc_rd_full_o      (gc_rd_full[c]),
         .prog_push_i       (prog_fire && (prog_i.ch == ChWidth'(c))),
         .prog_push_req_i   (prog_i),
         .erase_push_i      (erase_fire && (erase_i.ch == ChWidth'(c))),
@@ -265,6 +277,9 @@ module mw_die
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT_HANDSHAKE(a_rd_req_handshake, rd_req_valid_i, rd_req_ready_o, rd_req_i)
+  `MW_ASSERT_HANDSHAKE(a_gc_rd_req_handshake, gc_rd_req_valid_i, gc_rd_req_ready_o, gc_rd_req_i)
+  `MW_ASSERT(a_gc_rd_source, gc_rd_req_valid_i |-> (gc_rd_req_i.src == RdSrcGc))
+  `MW_ASSERT(a_host_rd_source, rd_req_valid_i |-> (rd_req_i.src != RdSrcGc))
   `MW_ASSERT_HANDSHAKE(a_prog_handshake, prog_valid_i, prog_ready_o, prog_i)
   `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_i, erase_ready_o, erase_i)
   `MW_ASSERT(

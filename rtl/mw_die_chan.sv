@@ -4,8 +4,9 @@ module mw_die_chan
   import mw_pkg::*;
 #(
     parameter int unsigned ReadGroups = 4,
-    parameter int unsigned ProgDepth  = 4,
-    parameter int unsigned DoneDepth  = 4
+    parameter int unsigned GcReadGroups = 2,
+    parameter int unsigned ProgDepth = 4,
+    parameter int unsigned DoneDepth = 4
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -18,6 +19,9 @@ module mw_die_chan
     input  logic                          rd_push_i,
     input  rd_req_t                       rd_push_req_i,
     output logic       [MaxDiesPerCh-1:0] rd_full_o,
+    input  logic                          gc_rd_push_i,
+    input  rd_req_t                       gc_rd_push_req_i,
+    output logic       [MaxDiesPerCh-1:0] gc_rd_full_o,
     input  logic                          prog_push_i,
     input  prog_req_t                     prog_push_req_i,
     input  logic                          erase_push_i,
@@ -103,6 +107,7 @@ module mw_die_chan
   // ---------------------------------------------------------------------------
 
   logic [Dies-1:0] rd_issue_valid;
+  logic [Dies-1:0] rd_issue_gc;
   logic [Dies-1:0] rd_issue;
   logic [Dies-1:0][BlockWidth-1:0] rd_block;
   logic [Dies-1:0][PageWidth-1:0] rd_page;
@@ -122,7 +127,8 @@ module mw_die_chan
 
   for (genvar d = 0; d < Dies; d++) begin : g_rdq
     mw_die_rdq #(
-        .Groups(ReadGroups)
+        .Groups  (ReadGroups),
+        .GcGroups(GcReadGroups)
     ) u_rdq (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
@@ -132,7 +138,11 @@ module mw_die_chan
         .push_i          (rd_push_i && (rd_push_req_i.ppa.die == DieWidth'(d))),
         .push_req_i      (rd_push_req_i),
         .full_o          (rd_full_o[d]),
+        .gc_push_i       (gc_rd_push_i && (gc_rd_push_req_i.ppa.die == DieWidth'(d))),
+        .gc_push_req_i   (gc_rd_push_req_i),
+        .gc_full_o       (gc_rd_full_o[d]),
         .issue_valid_o   (rd_issue_valid[d]),
+        .issue_gc_o      (rd_issue_gc[d]),
         .issue_block_o   (rd_block[d]),
         .issue_page_o    (rd_page[d]),
         .issue_plane_o   (rd_plane[d]),
@@ -168,7 +178,8 @@ module mw_die_chan
 
   // Channel bits were used for routing
   logic unused_route;
-  assign unused_route = ^{prog_push_req_i.ch, erase_push_req_i.ch};
+  assign unused_route = ^{prog_push_req_i.ch, erase_push_req_i.ch, rd_push_req_i.ppa.ch,
+                         gc_rd_push_req_i.ppa.ch};
 
   always_comb begin
     prog_entry             = '0;
@@ -309,10 +320,16 @@ module mw_die_chan
   die_job_t pe_job;
   pe_route_t pe_route_q[Dies];
 
-  assign hdr_free   = !hdr_valid_q || die_req_ready_i;
-  assign hdr_fire   = hdr_valid_q && die_req_ready_i;
-  assign read_pick  = rr_pick(rd_issue_valid, read_last_q);
-  assign read_load  = hdr_free && (rd_issue_valid != '0);
+  assign hdr_free = !hdr_valid_q || die_req_ready_i;
+  assign hdr_fire = hdr_valid_q && die_req_ready_i;
+  logic [Dies-1:0] read_host;
+  logic [Dies-1:0] read_candidates;
+
+  // Host READs of any die go before GC READs
+  assign read_host = rd_issue_valid & ~rd_issue_gc;
+  assign read_candidates = (read_host != '0) ? read_host : rd_issue_valid;
+  assign read_pick = rr_pick(read_candidates, read_last_q);
+  assign read_load = hdr_free && (rd_issue_valid != '0);
   assign stage_load = hdr_free && !read_load && stage_valid_q && stage_ready_q && !stage_cancel;
 
   always_comb begin

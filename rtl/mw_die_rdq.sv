@@ -3,7 +3,8 @@
 module mw_die_rdq
   import mw_pkg::*;
 #(
-    parameter int unsigned Groups = 4
+    parameter int unsigned Groups   = 4,
+    parameter int unsigned GcGroups = 2
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
@@ -11,13 +12,17 @@ module mw_die_rdq
     input logic [  DieWidth-1:0] die_i,
     input logic [RetryWidth-1:0] retry_max_i,
 
-    // Enqueue
+    // Enqueue, host and GC apart
     input  logic    push_i,
     input  rd_req_t push_req_i,
     output logic    full_o,
+    input  logic    gc_push_i,
+    input  rd_req_t gc_push_req_i,
+    output logic    gc_full_o,
 
     // Next READ of this die
     output logic                         issue_valid_o,
+    output logic                         issue_gc_o,
     output logic [       BlockWidth-1:0] issue_block_o,
     output logic [        PageWidth-1:0] issue_page_o,
     output logic [       PlaneWidth-1:0] issue_plane_o,
@@ -43,22 +48,6 @@ module mw_die_rdq
 
   `include "mw_assert.svh"
 
-  localparam int unsigned GroupWidth = (Groups > 1) ? $clog2(Groups) : 1;
-  localparam int unsigned GroupCountWidth = $clog2(Groups + 1);
-
-  typedef struct packed {
-    logic [BlockWidth-1:0] block;
-    logic [PageWidth-1:0]  page;
-    logic [PlaneWidth-1:0] plane;
-    logic                  oob_only;
-  } page_key_t;
-
-  typedef struct packed {
-    rd_src_e               src;
-    logic [OpTagWidth-1:0] tag;
-    logic [AddrWidth-1:0]  addr;
-  } unit_entry_t;
-
   function automatic logic [UnitWidth-1:0] lowest(input logic [UnitsPerPlanePage-1:0] mask);
     logic [UnitWidth-1:0] index;
     index = '0;
@@ -74,100 +63,57 @@ module mw_die_rdq
   // Waiting groups, one plane page each
   // ---------------------------------------------------------------------------
 
-  page_key_t group_key_q[Groups];
-  logic [UnitsPerPlanePage-1:0] group_mask_q[Groups];
-  unit_entry_t group_unit_q[Groups][UnitsPerPlanePage];
-  logic [GroupWidth-1:0] head_q;
-  logic [GroupWidth-1:0] tail_q;
-  logic [GroupCountWidth-1:0] count_q;
-  logic [Groups-1:0] group_live;
+  logic                                 host_valid;
+  die_rd_key_t                          host_key;
+  logic         [UnitsPerPlanePage-1:0] host_mask;
+  die_rd_unit_t [UnitsPerPlanePage-1:0] host_unit;
+  logic                                 host_pop;
+  logic                                 gc_valid;
+  die_rd_key_t                          gc_key;
+  logic         [UnitsPerPlanePage-1:0] gc_mask;
+  die_rd_unit_t [UnitsPerPlanePage-1:0] gc_unit;
+  logic                                 gc_pop;
 
-  page_key_t push_key;
-  unit_entry_t push_entry;
-  logic [UnitWidth-1:0] push_unit;
-  logic [Groups-1:0] merge_hit;
-  logic merge_any;
-  logic [GroupWidth-1:0] merge_index;
-  logic [GroupWidth-1:0] write_index;
-  logic group_pop;
+  mw_die_rdgrp #(
+      .Groups(Groups)
+  ) u_host (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (push_i),
+      .push_req_i  (push_req_i),
+      .full_o      (full_o),
+      .head_valid_o(host_valid),
+      .head_key_o  (host_key),
+      .head_mask_o (host_mask),
+      .head_unit_o (host_unit),
+      .pop_i       (host_pop)
+  );
 
-  function automatic logic [GroupWidth-1:0] next_group(input logic [GroupWidth-1:0] index);
-    return (index == GroupWidth'(Groups - 1)) ? '0 : index + 1'b1;
-  endfunction
+  mw_die_rdgrp #(
+      .Groups(GcGroups)
+  ) u_gc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (gc_push_i),
+      .push_req_i  (gc_push_req_i),
+      .full_o      (gc_full_o),
+      .head_valid_o(gc_valid),
+      .head_key_o  (gc_key),
+      .head_mask_o (gc_mask),
+      .head_unit_o (gc_unit),
+      .pop_i       (gc_pop)
+  );
 
-  assign push_key = '{
-          block: push_req_i.ppa.block,
-          page: push_req_i.ppa.page,
-          plane: push_req_i.ppa.plane,
-          oob_only: push_req_i.oob_only
-      };
-  assign push_unit = push_req_i.ppa.unit;
-  assign push_entry = '{src: push_req_i.src, tag: push_req_i.tag, addr: push_req_i.addr};
+  // Host groups go first whenever the read slot frees
+  die_rd_key_t                          next_key;
+  logic         [UnitsPerPlanePage-1:0] next_mask;
+  die_rd_unit_t [UnitsPerPlanePage-1:0] next_unit;
+  logic                                 next_gc;
 
-  // Mark the occupied group slots
-  always_comb begin
-    for (int g = 0; g < Groups; g++) begin
-      logic [GroupWidth:0] offset;
-      offset = (GroupWidth + 1)'(g) - (GroupWidth + 1)'(head_q);
-      if (offset[GroupWidth]) begin
-        offset = offset + (GroupWidth + 1)'(Groups);
-      end
-      group_live[g] = (offset < (GroupWidth + 1)'(count_q));
-    end
-  end
-
-  // Find a waiting group of the same plane page without this unit. The head
-  // group leaving in this cycle takes no new unit.
-  always_comb begin
-    merge_any   = 1'b0;
-    merge_index = '0;
-    for (int g = Groups - 1; g >= 0; g--) begin
-      merge_hit[g] = group_live[g] && (group_key_q[g] == push_key) &&
-                     !group_mask_q[g][push_unit] &&
-                     !(group_pop && (GroupWidth'(g) == head_q));
-      if (merge_hit[g]) begin
-        merge_any   = 1'b1;
-        merge_index = GroupWidth'(g);
-      end
-    end
-  end
-
-  assign write_index = merge_any ? merge_index : tail_q;
-
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      group_unit_q[write_index][push_unit] <= push_entry;
-      if (!merge_any) begin
-        group_key_q[write_index] <= push_key;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int g = 0; g < Groups; g++) begin
-        group_mask_q[g] <= '0;
-      end
-      head_q  <= '0;
-      tail_q  <= '0;
-      count_q <= '0;
-    end else begin
-      if (push_i) begin
-        if (merge_any) begin
-          group_mask_q[write_index][push_unit] <= 1'b1;
-        end else begin
-          group_mask_q[write_index] <= UnitsPerPlanePage'(1) << push_unit;
-          tail_q <= next_group(tail_q);
-        end
-      end
-      if (group_pop) begin
-        head_q <= next_group(head_q);
-      end
-      count_q <= count_q + GroupCountWidth'(push_i && !merge_any) - GroupCountWidth'(group_pop);
-    end
-  end
-
-  assign full_o = (count_q == GroupCountWidth'(Groups));
+  assign next_gc   = !host_valid;
+  assign next_key  = host_valid ? host_key : gc_key;
+  assign next_mask = host_valid ? host_mask : gc_mask;
+  assign next_unit = host_valid ? host_unit : gc_unit;
 
   // ---------------------------------------------------------------------------
   // Read slot: the READ at the controller and its retries
@@ -175,8 +121,9 @@ module mw_die_rdq
 
   logic ctx_valid_q;
   logic ctx_out_q;
-  page_key_t ctx_key_q;
-  unit_entry_t ctx_unit_q[UnitsPerPlanePage];
+  logic ctx_gc_q;
+  die_rd_key_t ctx_key_q;
+  die_rd_unit_t ctx_unit_q[UnitsPerPlanePage];
   logic [RetryWidth-1:0] ctx_level_q;
   logic [UnitsPerPlanePage-1:0] ctx_retry_q;
   logic [UnitsPerPlanePage-1:0] retry_next;
@@ -186,17 +133,22 @@ module mw_die_rdq
   logic runit_final;
 
   assign retry_pending = ctx_valid_q && !ctx_out_q && (ctx_retry_q != '0);
-  assign take_group = !ctx_valid_q && (count_q != '0);
+  logic group_pop;
+
+  assign take_group = !ctx_valid_q && (host_valid || gc_valid);
   assign group_pop = issue_i && !retry_pending;
+  assign host_pop = group_pop && host_valid;
+  assign gc_pop = group_pop && !host_valid;
   assign busy_o = ctx_out_q;
 
   // Present a retry ahead of the waiting groups
   always_comb begin
     logic [UnitsPerPlanePage-1:0] mask;
-    page_key_t key;
-    mask = retry_pending ? ctx_retry_q : group_mask_q[head_q];
-    key = retry_pending ? ctx_key_q : group_key_q[head_q];
+    die_rd_key_t key;
+    mask = retry_pending ? ctx_retry_q : next_mask;
+    key = retry_pending ? ctx_key_q : next_key;
     issue_valid_o = retry_pending || take_group;
+    issue_gc_o = retry_pending ? ctx_gc_q : next_gc;
     issue_block_o = key.block;
     issue_page_o = key.page;
     issue_plane_o = key.plane;
@@ -204,8 +156,7 @@ module mw_die_rdq
     issue_retry_o = retry_pending ? ctx_level_q : '0;
     issue_first_o = lowest(mask);
     issue_rest_o = mask & ~(UnitsPerPlanePage'(1) << issue_first_o);
-    issue_addr_o     = retry_pending ? ctx_unit_q[issue_first_o].addr :
-                                       group_unit_q[head_q][issue_first_o].addr;
+    issue_addr_o = retry_pending ? ctx_unit_q[issue_first_o].addr : next_unit[issue_first_o].addr;
   end
 
   // Judge each read unit. A failed unit goes to the next retry level while
@@ -225,9 +176,10 @@ module mw_die_rdq
 
   always_ff @(posedge clk_i) begin
     if (issue_i && !retry_pending) begin
-      ctx_key_q <= group_key_q[head_q];
+      ctx_key_q <= next_key;
+      ctx_gc_q  <= next_gc;
       for (int u = 0; u < UnitsPerPlanePage; u++) begin
-        ctx_unit_q[u] <= group_unit_q[head_q][u];
+        ctx_unit_q[u] <= next_unit[u];
       end
     end
   end
@@ -282,16 +234,17 @@ module mw_die_rdq
     done_o.oob       = runit_i.oob;
   end
 
-  // Channel and die were used for routing
+  // The tag was used for routing
   logic unused_route;
-  assign unused_route = ^{push_req_i.ppa.ch, push_req_i.ppa.die, runit_i.tag};
+  assign unused_route = ^runit_i.tag;
 
-  `MW_ASSERT(a_push_room, !(push_i && full_o && !merge_any))
   `MW_ASSERT(a_issue_valid, !(issue_i && !issue_valid_o))
   `MW_ASSERT(a_runit_outstanding, !(runit_valid_i && !ctx_out_q))
   `MW_ASSERT(a_rsp_outstanding, !(rsp_valid_i && !ctx_out_q))
   `MW_ASSERT(a_runit_plane, !(runit_valid_i && (runit_i.plane != ctx_key_q.plane)))
   `MW_ASSERT(a_level_bound, !(ctx_valid_q && (ctx_level_q > retry_max_i)))
-  `MW_ASSERT(a_count_bound, count_q <= GroupCountWidth'(Groups))
+  `MW_ASSERT(a_gc_push_source, gc_push_i |-> (gc_push_req_i.src == RdSrcGc))
+  `MW_ASSERT(a_host_first, (group_pop && host_valid) |-> !issue_gc_o)
+  `MW_COVER(c_gc_behind_host, issue_i && !retry_pending && host_valid && gc_valid)
 
 endmodule

@@ -856,6 +856,20 @@ package mw_pkg;
     logic [ProgUnitCountWidth-1:0] count;
   } die_job_t;
 
+  // Read group of one plane page waiting for its die
+  typedef struct packed {
+    logic [BlockWidth-1:0] block;
+    logic [PageWidth-1:0]  page;
+    logic [PlaneWidth-1:0] plane;
+    logic                  oob_only;
+  } die_rd_key_t;
+
+  typedef struct packed {
+    rd_src_e               src;
+    logic [OpTagWidth-1:0] tag;
+    logic [AddrWidth-1:0]  addr;
+  } die_rd_unit_t;
+
   // Program slot unit RAM word
   typedef struct packed {
     die_unit_t              unit;

@@ -77,6 +77,8 @@ module mw_top
   logic                                                 host_rd_ready;
   rd_done_t                                             rd_done;
   logic                                                 rd_done_valid;
+  rd_req_t                                              gc_rd;
+  logic                                                 gc_rd_valid;
 
   // host writes
   wr_unit_t                                             wr_unit;
@@ -128,6 +130,7 @@ module mw_top
   logic            [       SbWidth-1:0]                 zero_sb;
   logic            [ WriteSeqWidth-1:0]                 write_seq;
   logic            [       NumTags-1:0]                 rd_busy;
+  logic                                                 gc_rd_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                 info_req_valid;
@@ -552,6 +555,8 @@ module mw_top
   assign axi_client_req[AxiClientGc]  = '0;
   assign jrec[JrnlSrcGc]              = '0;
   assign jrec_valid[JrnlSrcGc]        = 1'b0;
+  assign gc_rd                        = '0;
+  assign gc_rd_valid                  = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Die scheduling
@@ -567,6 +572,9 @@ module mw_top
       .rd_req_ready_o    (host_rd_ready),
       .rd_done_o         (rd_done),
       .rd_done_valid_o   (rd_done_valid),
+      .gc_rd_req_i       (gc_rd),
+      .gc_rd_req_valid_i (gc_rd_valid),
+      .gc_rd_req_ready_o (gc_rd_ready),
       .prog_i            (prog),
       .prog_valid_i      (prog_valid),
       .prog_ready_o      (prog_ready),

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/mw_pkg.sv
 rtl/mw_fifo.sv
+rtl/mw_die_rdgrp.sv
 rtl/mw_die_rdq.sv
 rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv

@@ -25,6 +25,9 @@ module tb_die;
   logic rd_req_ready;
   rd_done_t rd_done;
   logic rd_done_valid;
+  rd_req_t gc_rd_req;
+  logic gc_rd_req_valid;
+  logic gc_rd_req_ready;
   prog_req_t prog;
   logic prog_valid;
   logic prog_ready;
@@ -62,6 +65,9 @@ module tb_die;
     .rd_req_ready_o     (rd_req_ready),
     .rd_done_o          (rd_done),
     .rd_done_valid_o    (rd_done_valid),
+    .gc_rd_req_i        (gc_rd_req),
+    .gc_rd_req_valid_i  (gc_rd_req_valid),
+    .gc_rd_req_ready_o  (gc_rd_req_ready),
     .prog_i             (prog),
     .prog_valid_i       (prog_valid),
     .prog_ready_o       (prog_ready),
@@ -177,6 +183,7 @@ module tb_die;
   bit gen_reads;
   bit gen_progs;
   bit gen_erases;
+  bit gen_gc_reads;
   bit single_read;
   bit header_ready_always;
   int unit_ready_pct;
@@ -208,6 +215,8 @@ module tb_die;
 
   logic [Dies-1:0] elig_q[Channels];
   logic [Dies-1:0] elig_qq[Channels];
+  logic [Dies-1:0] host_elig_q[Channels];
+  logic [Dies-1:0] host_elig_qq[Channels];
   bit prev_valid[Channels];
   bit prev_fire[Channels];
   die_req_t prev_hdr[Channels];
@@ -227,6 +236,10 @@ module tb_die;
   int latency_count;
   int latency_max_random;
   int rsp_stall_cycles;
+  int host_out;
+  int gc_reads_done;
+  int gc_headers;
+  int gc_passed_over;
   logic [AddrWidth-1:0] addr_next;
   ppa_t recent_ppa[8];
   rd_req_t directed_reads[$];
@@ -240,6 +253,8 @@ module tb_die;
       out_presenting[c] = 1'b0;
       elig_q[c] = '0;
       elig_qq[c] = '0;
+      host_elig_q[c] = '0;
+      host_elig_qq[c] = '0;
       prev_valid[c] = 1'b0;
       prev_fire[c] = 1'b0;
       for (int t = 0; t < 16; t++) tag_busy[c][t] = 1'b0;
@@ -254,6 +269,7 @@ module tb_die;
       end
     end
     rd_out.delete();
+    host_out = 0;
     prog_expect.delete();
     erase_status.delete();
     erase_mask.delete();
@@ -291,6 +307,34 @@ module tb_die;
       if (!erase_tag_busy[(start + i) % EraseTags]) return (start + i) % EraseTags;
     end
     return -1;
+  endfunction
+
+  function automatic bit host_waiting(input int c, input int d);
+    foreach (pending[c][d][i]) begin
+      if (pending[c][d][i].req.src != RdSrcGc) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit gc_waiting(input int c, input int d);
+    foreach (pending[c][d][i]) begin
+      if (pending[c][d][i].req.src == RdSrcGc) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Source of the waiting request that a READ unit belongs to
+  function automatic bit unit_is_gc(input int c, input int d, input die_req_t hdr,
+                                    input die_unit_t unit);
+    ppa_t ppa;
+    ppa = '{block: hdr.block, page: hdr.page, ch: ChWidth'(c), die: DieWidth'(d),
+            plane: unit.plane, unit: unit.unit};
+    foreach (pending[c][d][i]) begin
+      if (pending[c][d][i].req.ppa == ppa && pending[c][d][i].req.addr == unit.addr) begin
+        return pending[c][d][i].req.src == RdSrcGc;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit die_read_idle(input int c, input int d);
@@ -522,6 +566,8 @@ module tb_die;
     expect_err = clear_level(r.req.ppa) > RetryMax;
     if (done.err != expect_err) $fatal(1, "rd_done tag %0d: err %0d, expected %0d", t, done.err, expect_err);
     if (!done.err && done.oob != unit_oob(r.req.ppa)) $fatal(1, "rd_done tag %0d: OOB differs", t);
+    if (r.req.src == RdSrcGc) gc_reads_done++;
+    else host_out--;
     rd_out.delete(t);
     rd_tag_busy[t] = 1'b0;
     reads_done++;
@@ -558,6 +604,13 @@ module tb_die;
   // Stimulus
   // ---------------------------------------------------------------------------
 
+  // Every source but GC uses the host read port
+  function automatic rd_src_e pick_host_src();
+    int unsigned pick;
+    pick = $urandom_range(0, 2);
+    return (pick == 0) ? RdSrcHost : (pick == 1) ? RdSrcPar : RdSrcMount;
+  endfunction
+
   function automatic rd_req_t new_read(input int tag);
     rd_req_t req;
     ppa_t ppa;
@@ -573,7 +626,7 @@ module tb_die;
       ppa.unit  = UnitWidth'($urandom_range(0, 3));
       recent_ppa[$urandom_range(0, 7)] = ppa;
     end
-    req.src = rd_src_e'($urandom_range(0, 3));
+    req.src = pick_host_src();
     req.tag = OpTagWidth'(tag);
     req.ppa = ppa;
     req.addr = addr_next;
@@ -590,6 +643,7 @@ module tb_die;
     cycle++;
     if (!rst_n) begin
       rd_req_valid <= 1'b0;
+      gc_rd_req_valid <= 1'b0;
       prog_valid <= 1'b0;
       erase_valid <= 1'b0;
       die_rsp_valid <= '0;
@@ -598,11 +652,13 @@ module tb_die;
       die_unit_ready <= '0;
     end else begin
       bit rd_fire;
+      bit gc_rd_fire;
       bit prog_fire;
       bit erase_fire;
 
       // Sample handshakes of this cycle
       rd_fire = rd_req_valid && rd_req_ready;
+      gc_rd_fire = gc_rd_req_valid && gc_rd_req_ready;
       prog_fire = prog_valid && prog_ready;
       erase_fire = erase_valid && erase_ready;
 
@@ -619,6 +675,15 @@ module tb_die;
         if (r.measure) measure_start[rd_req.addr] = cycle;
         pending[c][d].push_back(r);
         rd_out[int'(rd_req.tag)] = r;
+      end
+      if (gc_rd_fire) begin
+        Rd r;
+        r = new();
+        r.req = gc_rd_req;
+        r.accepted = cycle;
+        r.measure = 1'b0;
+        pending[int'(gc_rd_req.ppa.ch)][int'(gc_rd_req.ppa.die)].push_back(r);
+        rd_out[int'(gc_rd_req.tag)] = r;
       end
       if (prog_fire) begin
         Pe p;
@@ -658,6 +723,21 @@ module tb_die;
           if (prev_valid[c] && prev_hdr[c].op == DieRead) waiting[prev_hdr[c].die] = 1'b0;
           if (waiting != '0) $fatal(1, "ch%0d: program or erase header went ahead of a waiting READ (dies %b)", c, waiting);
           if (die_req[c].op == DieProgram && pwr_fail_prev) $fatal(1, "ch%0d: program presented after power fail", c);
+        end
+
+        // A GC READ goes out only when no host READ of the channel could
+        if (fresh && die_req[c].op == DieRead && die_req[c].retry == 0 &&
+            unit_is_gc(c, int'(die_req[c].die), die_req[c], die_req[c].first)) begin
+          logic [Dies-1:0] waiting;
+          waiting = host_elig_qq[c];
+          if (prev_valid[c] && prev_hdr[c].op == DieRead) waiting[prev_hdr[c].die] = 1'b0;
+          if (waiting != '0) $fatal(1, "ch%0d: GC READ header went ahead of a waiting host READ (dies %b)", c, waiting);
+          gc_headers++;
+        end
+        if (fresh && die_req[c].op == DieRead && die_req[c].retry == 0 &&
+            !unit_is_gc(c, int'(die_req[c].die), die_req[c], die_req[c].first) &&
+            gc_waiting(c, int'(die_req[c].die))) begin
+          gc_passed_over++;
         end
 
         // Read latency from the request handshake
@@ -719,8 +799,10 @@ module tb_die;
       // Waiting READs of dies with a free read slot
       for (int c = 0; c < Channels; c++) begin
         elig_qq[c] = elig_q[c];
+        host_elig_qq[c] = host_elig_q[c];
         for (int d = 0; d < Dies; d++) begin
           elig_q[c][d] = !rd_busy[c][d] && (pending[c][d].size() != 0 || retry_exp[c][d].valid);
+          host_elig_q[c][d] = !rd_busy[c][d] && !retry_exp[c][d].valid && host_waiting(c, d);
         end
       end
       pwr_fail_prev = pwr_fail;
@@ -755,6 +837,7 @@ module tb_die;
             req = directed_reads.pop_front();
             req.tag = OpTagWidth'(t);
             rd_tag_busy[t] = 1'b1;
+            host_out++;
             rd_req <= req;
             rd_req_valid <= 1'b1;
           end
@@ -771,13 +854,29 @@ module tb_die;
               d = $urandom_range(0, Dies - 1);
               req.ppa.ch = ChWidth'(c);
               req.ppa.die = DieWidth'(d);
-              if (rd_out.size() != 0 || !die_read_idle(c, d)) t = -1;
+              if (host_out != 0 || !die_read_idle(c, d)) t = -1;
             end
             if (t >= 0) begin
               rd_tag_busy[t] = 1'b1;
+              host_out++;
               rd_req <= req;
               rd_req_valid <= 1'b1;
             end
+          end
+        end
+      end
+      if (!(gc_rd_req_valid && !gc_rd_fire)) begin
+        gc_rd_req_valid <= 1'b0;
+        if (gen_gc_reads && $urandom_range(0, 2) == 0 && rd_out.size() < 160) begin
+          int t;
+          t = free_read_tag();
+          if (t >= 0) begin
+            rd_req_t req;
+            req = new_read(t);
+            req.src = RdSrcGc;
+            rd_tag_busy[t] = 1'b1;
+            gc_rd_req <= req;
+            gc_rd_req_valid <= 1'b1;
           end
         end
       end
@@ -883,6 +982,7 @@ module tb_die;
 
   task automatic set_traffic(input bit reads, input bit progs, input bit erases);
     gen_reads = reads;
+    gen_gc_reads = reads;
     gen_progs = progs;
     gen_erases = erases;
   endtask
@@ -928,7 +1028,7 @@ module tb_die;
   // Queue one directed read with the level at which it reads clean
   task automatic queue_read(input ppa_t ppa, input int level);
     level_override[ppa] = level;
-    directed_req.src = rd_src_e'($urandom_range(0, 3));
+    directed_req.src = pick_host_src();
     directed_req.tag = '0;
     directed_req.ppa = ppa;
     directed_req.addr = addr_next;
@@ -1019,6 +1119,8 @@ module tb_die;
     pwr_fail = 1'b0;
     pwr_fail_prev = 1'b0;
     rd_req_valid = 1'b0;
+    gc_rd_req_valid = 1'b0;
+    gen_gc_reads = 1'b0;
     prog_valid = 1'b0;
     erase_valid = 1'b0;
     die_rsp_valid = '0;
@@ -1054,6 +1156,9 @@ module tb_die;
       $fatal(1, "random traffic missed a case: merged %0d retries %0d err %0d", merged_reads, retries, reads_err);
     end
     $display("[%0d] read latency with random header backpressure: max %0d cycles", cycle, latency_max_random);
+    $display("[%0d] GC reads: %0d done, %0d GC headers checked behind host reads, %0d host headers passed a waiting GC read",
+             cycle, gc_reads_done, gc_headers, gc_passed_over);
+    if (gc_reads_done == 0 || gc_headers == 0 || gc_passed_over == 0) $fatal(1, "GC read cases not covered");
 
     // Whole plane page failing together
     for (int n = 0; n < 4; n++) full_page_retry();
