@@ -131,6 +131,10 @@ module mw_top
   logic            [ WriteSeqWidth-1:0]                 write_seq;
   logic            [       NumTags-1:0]                 rd_busy;
   logic                                                 gc_rd_ready;
+  logic                                                 gc_erase_ready;
+  erase_done_t                                          gc_erase_done;
+  logic                                                 gc_erase_done_valid;
+  logic                                                 gc_bbt_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                 info_req_valid;
@@ -152,6 +156,8 @@ module mw_top
   logic                                                 csr_bbt_ready;
   bbt_wr_t                                              jrnl_bbt_wr;
   logic                                                 jrnl_bbt_wr_valid;
+  bbt_wr_t                                              gc_bbt_wr;
+  logic                                                 gc_bbt_wr_valid;
 
   // programs and erases
   prog_req_t                                            prog;
@@ -168,6 +174,13 @@ module mw_top
   logic                                                 erase_ready;
   erase_done_t                                          erase_done;
   logic                                                 erase_done_valid;
+  erase_req_t                                           meta_erase;
+  logic                                                 meta_erase_valid;
+  logic                                                 meta_erase_ready;
+  erase_done_t                                          meta_erase_done;
+  logic                                                 meta_erase_done_valid;
+  erase_req_t                                           gc_erase;
+  logic                                                 gc_erase_valid;
 
   // parity
   par_src_t                                             par_src;
@@ -526,20 +539,30 @@ module mw_top
       .mask_req_ready_i  (mask_req_ready[MaskPortJrnl]),
       .mask_rsp_valid_i  (mask_rsp_valid[MaskPortJrnl]),
       .mask_rsp_i        (mask_rsp[MaskPortJrnl]),
-      .erase_o           (erase_req),
-      .erase_valid_o     (erase_valid),
-      .erase_ready_i     (erase_ready),
-      .erase_done_i      (erase_done),
-      .erase_done_valid_i(erase_done_valid),
+      .erase_o           (meta_erase),
+      .erase_valid_o     (meta_erase_valid),
+      .erase_ready_i     (meta_erase_ready),
+      .erase_done_i      (meta_erase_done),
+      .erase_done_valid_i(meta_erase_done_valid),
       .bbt_wr_o          (jrnl_bbt_wr),
       .bbt_wr_valid_o    (jrnl_bbt_wr_valid),
       .bbt_ready_i       (bbt_ready)
   );
 
-  // Bad-block writes: format's grown bad blocks ahead of the load window
-  assign bbt_wr                       = jrnl_bbt_wr_valid ? jrnl_bbt_wr : csr_bbt_wr;
-  assign bbt_wr_valid                 = jrnl_bbt_wr_valid || csr_bbt_wr_valid;
-  assign csr_bbt_ready                = bbt_ready && !jrnl_bbt_wr_valid;
+  // Bad-block writes: format's grown bad blocks, then GC erase failures, then the load window
+  always_comb begin
+    if (jrnl_bbt_wr_valid) begin
+      bbt_wr = jrnl_bbt_wr;
+    end else if (gc_bbt_wr_valid) begin
+      bbt_wr = gc_bbt_wr;
+    end else begin
+      bbt_wr = csr_bbt_wr;
+    end
+  end
+
+  assign bbt_wr_valid                 = jrnl_bbt_wr_valid || gc_bbt_wr_valid || csr_bbt_wr_valid;
+  assign gc_bbt_ready                 = bbt_ready && !jrnl_bbt_wr_valid;
+  assign csr_bbt_ready                = bbt_ready && !jrnl_bbt_wr_valid && !gc_bbt_wr_valid;
 
   // Replay requests come with mount
   assign upd_req[UpdSrcJrnl]          = '0;
@@ -555,12 +578,38 @@ module mw_top
   assign axi_client_req[AxiClientGc]  = '0;
   assign jrec[JrnlSrcGc]              = '0;
   assign jrec_valid[JrnlSrcGc]        = 1'b0;
+
+  // GC ports of the other units stay idle until mw_gc is in
   assign gc_rd                        = '0;
   assign gc_rd_valid                  = 1'b0;
+  assign gc_erase                     = '0;
+  assign gc_erase_valid               = 1'b0;
+  assign gc_bbt_wr                    = '0;
+  assign gc_bbt_wr_valid              = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Die scheduling
   // ---------------------------------------------------------------------------
+
+  mw_die_erase u_erase_arb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .meta_i            (meta_erase),
+      .meta_valid_i      (meta_erase_valid),
+      .meta_ready_o      (meta_erase_ready),
+      .meta_done_o       (meta_erase_done),
+      .meta_done_valid_o (meta_erase_done_valid),
+      .gc_i              (gc_erase),
+      .gc_valid_i        (gc_erase_valid),
+      .gc_ready_o        (gc_erase_ready),
+      .gc_done_o         (gc_erase_done),
+      .gc_done_valid_o   (gc_erase_done_valid),
+      .erase_o           (erase_req),
+      .erase_valid_o     (erase_valid),
+      .erase_ready_i     (erase_ready),
+      .erase_done_i      (erase_done),
+      .erase_done_valid_i(erase_done_valid)
+  );
 
   mw_die u_die (
       .clk_i             (clk_i),

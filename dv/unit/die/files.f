@@ -5,5 +5,6 @@ rtl/mw_die_rdgrp.sv
 rtl/mw_die_rdq.sv
 rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv
+rtl/mw_die_erase.sv
 rtl/mw_die.sv
 dv/unit/die/tb_die.sv

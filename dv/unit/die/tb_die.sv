@@ -42,6 +42,13 @@ module tb_die;
   erase_done_t erase_done;
   logic erase_done_valid;
 
+  // Metadata and GC erases meet in the erase arbiter ahead of the scheduler
+  erase_req_t erase_in[2];
+  logic erase_in_valid[2];
+  logic erase_in_ready[2];
+  erase_done_t erase_out_done[2];
+  logic erase_out_done_valid[2];
+
   die_req_t [Channels-1:0] die_req;
   logic [Channels-1:0] die_req_valid;
   logic [Channels-1:0] die_req_ready;
@@ -93,6 +100,26 @@ module tb_die;
     .die_runit_i        (die_runit),
     .die_runit_valid_i  (die_runit_valid),
     .die_runit_ready_o  (die_runit_ready)
+  );
+
+  mw_die_erase arb (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .meta_i             (erase_in[0]),
+    .meta_valid_i       (erase_in_valid[0]),
+    .meta_ready_o       (erase_in_ready[0]),
+    .meta_done_o        (erase_out_done[0]),
+    .meta_done_valid_o  (erase_out_done_valid[0]),
+    .gc_i               (erase_in[1]),
+    .gc_valid_i         (erase_in_valid[1]),
+    .gc_ready_o         (erase_in_ready[1]),
+    .gc_done_o          (erase_out_done[1]),
+    .gc_done_valid_o    (erase_out_done_valid[1]),
+    .erase_o            (erase),
+    .erase_valid_o      (erase_valid),
+    .erase_ready_i      (erase_ready),
+    .erase_done_i       (erase_done),
+    .erase_done_valid_i (erase_done_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -240,6 +267,9 @@ module tb_die;
   int gc_reads_done;
   int gc_headers;
   int gc_passed_over;
+  int gc_erases_done;
+  int erase_contention;
+  bit erase_in_fire[2];
   logic [AddrWidth-1:0] addr_next;
   ppa_t recent_ppa[8];
   rd_req_t directed_reads[$];
@@ -273,6 +303,7 @@ module tb_die;
     prog_expect.delete();
     erase_status.delete();
     erase_mask.delete();
+    erase_tag_by_key.delete();
     measure_start.delete();
     for (int s = 0; s < NumProgSlots; s++) begin
       slot_busy[s] = 1'b0;
@@ -300,11 +331,16 @@ module tb_die;
     return -1;
   endfunction
 
-  function automatic int free_erase_tag();
+  // Metadata erase tags have the GC bit clear, GC erase tags have it set
+  function automatic int free_erase_tag(input int port);
+    int half;
     int start;
-    start = $urandom_range(0, EraseTags - 1);
-    for (int i = 0; i < EraseTags; i++) begin
-      if (!erase_tag_busy[(start + i) % EraseTags]) return (start + i) % EraseTags;
+    half = EraseTags / 2;
+    start = $urandom_range(0, half - 1);
+    for (int i = 0; i < half; i++) begin
+      int t;
+      t = port * half + (start + i) % half;
+      if (!erase_tag_busy[t]) return t;
     end
     return -1;
   endfunction
@@ -597,6 +633,7 @@ module tb_die;
     erase_mask.delete(t);
     erase_tag_busy[t] = 1'b0;
     erases_done++;
+    if (done.tag[EraseTagGcBit]) gc_erases_done++;
     if (done.status != DieOk) erase_fails++;
   endtask
 
@@ -645,7 +682,8 @@ module tb_die;
       rd_req_valid <= 1'b0;
       gc_rd_req_valid <= 1'b0;
       prog_valid <= 1'b0;
-      erase_valid <= 1'b0;
+      erase_in_valid[0] <= 1'b0;
+      erase_in_valid[1] <= 1'b0;
       die_rsp_valid <= '0;
       die_runit_valid <= '0;
       die_req_ready <= '0;
@@ -661,6 +699,21 @@ module tb_die;
       gc_rd_fire = gc_rd_req_valid && gc_rd_req_ready;
       prog_fire = prog_valid && prog_ready;
       erase_fire = erase_valid && erase_ready;
+      for (int k = 0; k < 2; k++) erase_in_fire[k] = erase_in_valid[k] && erase_in_ready[k];
+      if (erase_in_valid[0] && erase_in_valid[1]) erase_contention++;
+      if (erase_fire != (erase_in_fire[0] || erase_in_fire[1]) || (erase_in_fire[0] && erase_in_fire[1])) begin
+        $fatal(1, "erase arbiter: handshakes do not match");
+      end
+      if (erase_fire && (erase != erase_in[erase_in_fire[1]])) $fatal(1, "erase arbiter: wrong payload");
+
+      // Each erase completion goes back to the port that issued the erase
+      for (int k = 0; k < 2; k++) begin
+        bit want;
+        want = erase_done_valid && (erase_done.tag[EraseTagGcBit] == k[0]);
+        if (erase_out_done_valid[k] != want || (want && erase_out_done[k] != erase_done)) begin
+          $fatal(1, "erase completion tag %0d routed wrongly", erase_done.tag);
+        end
+      end
 
       if (rd_fire) begin
         Rd r;
@@ -698,8 +751,6 @@ module tb_die;
         p.is_erase = 1'b1;
         p.e = erase;
         pe_order[erase.ch][erase.die].push_back(p);
-        erase_tag_by_key[erase_key(int'(erase.ch), int'(erase.die), int'(erase.block),
-                                   int'(erase.plane_mask))] = int'(erase.tag);
       end
 
       // Slot RAM: data one cycle after the request
@@ -914,23 +965,27 @@ module tb_die;
           end
         end
       end
-      if (!(erase_valid && !erase_fire)) begin
-        erase_valid <= 1'b0;
-        if (gen_erases && $urandom_range(0, 15) == 0) begin
-          int t;
-          t = free_erase_tag();
-          if (t >= 0) begin
-            erase_req_t e;
-            e.tag = OpTagWidth'(t);
-            e.ch = ChWidth'($urandom_range(0, Channels - 1));
-            e.die = DieWidth'($urandom_range(0, Dies - 1));
-            e.plane_mask = 2'($urandom_range(1, 3));
-            e.block = BlockWidth'($urandom_range(0, 2047));
-            if (!erase_tag_by_key.exists(erase_key(int'(e.ch), int'(e.die), int'(e.block),
-                                                   int'(e.plane_mask)))) begin
-              erase_tag_busy[t] = 1'b1;
-              erase <= e;
-              erase_valid <= 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        if (!(erase_in_valid[k] && !erase_in_fire[k])) begin
+          erase_in_valid[k] <= 1'b0;
+          if (gen_erases && $urandom_range(0, 31) == 0) begin
+            int t;
+            t = free_erase_tag(k);
+            if (t >= 0) begin
+              erase_req_t e;
+              string key;
+              e.tag = OpTagWidth'(t);
+              e.ch = ChWidth'($urandom_range(0, Channels - 1));
+              e.die = DieWidth'($urandom_range(0, Dies - 1));
+              e.plane_mask = 2'($urandom_range(1, 3));
+              e.block = BlockWidth'($urandom_range(0, 2047));
+              key = erase_key(int'(e.ch), int'(e.die), int'(e.block), int'(e.plane_mask));
+              if (!erase_tag_by_key.exists(key)) begin
+                erase_tag_busy[t] = 1'b1;
+                erase_tag_by_key[key] = t;
+                erase_in[k] <= e;
+                erase_in_valid[k] <= 1'b1;
+              end
             end
           end
         end
@@ -1122,7 +1177,8 @@ module tb_die;
     gc_rd_req_valid = 1'b0;
     gen_gc_reads = 1'b0;
     prog_valid = 1'b0;
-    erase_valid = 1'b0;
+    erase_in_valid[0] = 1'b0;
+    erase_in_valid[1] = 1'b0;
     die_rsp_valid = '0;
     die_runit_valid = '0;
     die_req_ready = '0;
@@ -1159,6 +1215,9 @@ module tb_die;
     $display("[%0d] GC reads: %0d done, %0d GC headers checked behind host reads, %0d host headers passed a waiting GC read",
              cycle, gc_reads_done, gc_headers, gc_passed_over);
     if (gc_reads_done == 0 || gc_headers == 0 || gc_passed_over == 0) $fatal(1, "GC read cases not covered");
+    $display("[%0d] erases: %0d GC erases done, %0d cycles with both erase ports valid", cycle,
+             gc_erases_done, erase_contention);
+    if (gc_erases_done == 0 || erase_contention == 0) $fatal(1, "erase arbiter cases not covered");
 
     // Whole plane page failing together
     for (int n = 0; n < 4; n++) full_page_retry();
