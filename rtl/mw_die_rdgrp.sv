@@ -3,7 +3,8 @@
 module mw_die_rdgrp
   import mw_pkg::*;
 #(
-    parameter int unsigned Groups = 4
+    parameter int unsigned Groups = 4,
+    parameter bit HoldFresh = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -118,9 +119,24 @@ module mw_die_rdgrp
   end
 
   assign full_o = (count_q == GroupCountWidth'(Groups));
-  assign head_valid_o = (count_q != '0);
-  assign head_key_o = group_key_q[head_q];
-  assign head_mask_o = group_mask_q[head_q];
+  // With HoldFresh a group that took a unit in the last cycle waits one more
+  // cycle, so units of one plane page sent back to back leave as one READ.
+  logic pushed_q;
+  logic [GroupWidth-1:0] pushed_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q       <= 1'b0;
+      pushed_index_q <= '0;
+    end else begin
+      pushed_q       <= push_i;
+      pushed_index_q <= write_index;
+    end
+  end
+
+  assign head_valid_o = (count_q != '0) && !(HoldFresh && pushed_q && (pushed_index_q == head_q));
+  assign head_key_o   = group_key_q[head_q];
+  assign head_mask_o  = group_mask_q[head_q];
 
   always_comb begin
     for (int u = 0; u < UnitsPerPlanePage; u++) begin

@@ -90,7 +90,8 @@ module mw_die_rdq
   );
 
   mw_die_rdgrp #(
-      .Groups(GcGroups)
+      .Groups   (GcGroups),
+      .HoldFresh(1'b1)
   ) u_gc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

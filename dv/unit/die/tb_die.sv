@@ -273,6 +273,7 @@ module tb_die;
   logic [AddrWidth-1:0] addr_next;
   ppa_t recent_ppa[8];
   rd_req_t directed_reads[$];
+  rd_req_t directed_gc_reads[$];
   int held_channel;
   int full_page_reads[int];
 
@@ -348,6 +349,14 @@ module tb_die;
   function automatic bit host_waiting(input int c, input int d);
     foreach (pending[c][d][i]) begin
       if (pending[c][d][i].req.src != RdSrcGc) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A GC unit may wait one cycle for the next unit of its plane page
+  function automatic bit read_waiting(input int c, input int d);
+    foreach (pending[c][d][i]) begin
+      if (pending[c][d][i].req.src != RdSrcGc || pending[c][d][i].accepted < cycle - 3) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -852,7 +861,7 @@ module tb_die;
         elig_qq[c] = elig_q[c];
         host_elig_qq[c] = host_elig_q[c];
         for (int d = 0; d < Dies; d++) begin
-          elig_q[c][d] = !rd_busy[c][d] && (pending[c][d].size() != 0 || retry_exp[c][d].valid);
+          elig_q[c][d] = !rd_busy[c][d] && (read_waiting(c, d) || retry_exp[c][d].valid);
           host_elig_q[c][d] = !rd_busy[c][d] && !retry_exp[c][d].valid && host_waiting(c, d);
         end
       end
@@ -918,7 +927,18 @@ module tb_die;
       end
       if (!(gc_rd_req_valid && !gc_rd_fire)) begin
         gc_rd_req_valid <= 1'b0;
-        if (gen_gc_reads && $urandom_range(0, 2) == 0 && rd_out.size() < 160) begin
+        if (directed_gc_reads.size() != 0) begin
+          int t;
+          t = free_read_tag();
+          if (t >= 0) begin
+            rd_req_t req;
+            req = directed_gc_reads.pop_front();
+            req.tag = OpTagWidth'(t);
+            rd_tag_busy[t] = 1'b1;
+            gc_rd_req <= req;
+            gc_rd_req_valid <= 1'b1;
+          end
+        end else if (gen_gc_reads && $urandom_range(0, 2) == 0 && rd_out.size() < 160) begin
           int t;
           t = free_read_tag();
           if (t >= 0) begin
@@ -1156,6 +1176,44 @@ module tb_die;
              cycle, ppa.ch, ppa.die, ppa.block, ppa.page, ppa.plane);
   endtask
 
+  // The units of one plane page sent back to back on the GC port leave as one
+  // READ, including an OOB-only page
+  task automatic gc_page_merge(input bit oob_only);
+    ppa_t ppa;
+    int done_before;
+    int first_before;
+    int waited;
+    ppa.block = BlockWidth'($urandom_range(0, 2047));
+    ppa.page  = PageWidth'($urandom_range(0, 255));
+    ppa.ch    = ChWidth'($urandom_range(0, Channels - 1));
+    ppa.die   = DieWidth'($urandom_range(0, Dies - 1));
+    ppa.plane = PlaneWidth'($urandom_range(0, 1));
+    done_before = gc_reads_done;
+    first_before = full_page_reads.exists(0) ? full_page_reads[0] : 0;
+    for (int u = 0; u < UnitsPerPlanePage; u++) begin
+      ppa.unit = UnitWidth'(u);
+      level_override[ppa] = 0;
+      directed_req.src = RdSrcGc;
+      directed_req.tag = '0;
+      directed_req.ppa = ppa;
+      directed_req.addr = addr_next;
+      directed_req.oob_only = oob_only;
+      addr_next = addr_next + 40'h1000;
+      directed_gc_reads.push_back(directed_req);
+    end
+    waited = 0;
+    while (gc_reads_done - done_before < UnitsPerPlanePage) begin
+      @(posedge clk);
+      waited++;
+      if (waited > FullPageWait) $fatal(1, "GC page: %0d of 4 reads done", gc_reads_done - done_before);
+    end
+    if (full_page_reads[0] - first_before != 1) begin
+      $fatal(1, "GC page: the four units did not leave as one READ");
+    end
+    $display("[%0d] GC page on ch%0d die%0d (OOB only %0d): four back-to-back GC units read as one READ",
+             cycle, ppa.ch, ppa.die, oob_only);
+  endtask
+
   // Stop a stuck run after about twice the cycles of a passing one
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
@@ -1221,6 +1279,8 @@ module tb_die;
 
     // Whole plane page failing together
     for (int n = 0; n < 4; n++) full_page_retry();
+    gc_page_merge(1'b0);
+    gc_page_merge(1'b1);
 
     // Read latency under program streams on the same channels
     phase = 3;
