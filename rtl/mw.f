@@ -33,9 +33,11 @@ rtl/mw_alloc.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl.sv
+rtl/mw_die_rdgrp.sv
 rtl/mw_die_rdq.sv
 rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv
+rtl/mw_die_erase.sv
 rtl/mw_die.sv
 rtl/mw_gc_select.sv
 rtl/mw_gc_copy.sv

@@ -138,10 +138,7 @@ module mw_top
   logic                                                 gc_info_req_ready;
   logic                                                 gc_info_rsp_valid;
 
-  // garbage collection. The read, erase, bad-block and allocator ports of the
-  // neighbouring units come in a later build, and the statistics counters
-  // take gc_stat when they exist.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // garbage collection
   rd_req_t                                              gc_rd;
   logic                                                 gc_rd_valid;
   logic                                                 gc_rd_ready;
@@ -149,10 +146,14 @@ module mw_top
   erase_req_t                                           gc_erase;
   logic                                                 gc_erase_valid;
   logic                                                 gc_erase_ready;
+  erase_done_t                                          gc_erase_done;
   logic                                                 gc_erase_done_valid;
   bbt_wr_t                                              gc_bbt_wr;
   logic                                                 gc_bbt_wr_valid;
   logic                                                 gc_bbt_ready;
+  // The allocator ports come in a later build, and the statistics counters
+  // take gc_stat when they exist
+  /* verilator lint_off UNUSEDSIGNAL */
   gc_unit_t                                             gc_unit;
   logic                                                 gc_unit_valid;
   logic                                                 gc_unit_ready;
@@ -193,6 +194,11 @@ module mw_top
   logic                                                 erase_ready;
   erase_done_t                                          erase_done;
   logic                                                 erase_done_valid;
+  erase_req_t                                           meta_erase;
+  logic                                                 meta_erase_valid;
+  logic                                                 meta_erase_ready;
+  erase_done_t                                          meta_erase_done;
+  logic                                                 meta_erase_done_valid;
 
   // parity
   par_src_t                                             par_src;
@@ -471,7 +477,7 @@ module mw_top
       .erase_o           (gc_erase),
       .erase_valid_o     (gc_erase_valid),
       .erase_ready_i     (gc_erase_ready),
-      .erase_done_i      (erase_done),
+      .erase_done_i      (gc_erase_done),
       .erase_done_valid_i(gc_erase_done_valid),
       .jrec_o            (jrec[JrnlSrcGc]),
       .jrec_valid_o      (jrec_valid[JrnlSrcGc]),
@@ -656,20 +662,30 @@ module mw_top
       .mask_req_ready_i  (mask_req_ready[MaskPortJrnl]),
       .mask_rsp_valid_i  (mask_rsp_valid[MaskPortJrnl]),
       .mask_rsp_i        (mask_rsp[MaskPortJrnl]),
-      .erase_o           (erase_req),
-      .erase_valid_o     (erase_valid),
-      .erase_ready_i     (erase_ready),
-      .erase_done_i      (erase_done),
-      .erase_done_valid_i(erase_done_valid),
+      .erase_o           (meta_erase),
+      .erase_valid_o     (meta_erase_valid),
+      .erase_ready_i     (meta_erase_ready),
+      .erase_done_i      (meta_erase_done),
+      .erase_done_valid_i(meta_erase_done_valid),
       .bbt_wr_o          (jrnl_bbt_wr),
       .bbt_wr_valid_o    (jrnl_bbt_wr_valid),
       .bbt_ready_i       (bbt_ready)
   );
 
-  // Bad-block writes: format's grown bad blocks ahead of the load window
-  assign bbt_wr                      = jrnl_bbt_wr_valid ? jrnl_bbt_wr : csr_bbt_wr;
-  assign bbt_wr_valid                = jrnl_bbt_wr_valid || csr_bbt_wr_valid;
-  assign csr_bbt_ready               = bbt_ready && !jrnl_bbt_wr_valid;
+  // Bad-block writes: format's grown bad blocks, then GC erase failures, then the load window
+  always_comb begin
+    if (jrnl_bbt_wr_valid) begin
+      bbt_wr = jrnl_bbt_wr;
+    end else if (gc_bbt_wr_valid) begin
+      bbt_wr = gc_bbt_wr;
+    end else begin
+      bbt_wr = csr_bbt_wr;
+    end
+  end
+
+  assign bbt_wr_valid                = jrnl_bbt_wr_valid || gc_bbt_wr_valid || csr_bbt_wr_valid;
+  assign gc_bbt_ready                = bbt_ready && !jrnl_bbt_wr_valid;
+  assign csr_bbt_ready               = bbt_ready && !jrnl_bbt_wr_valid && !gc_bbt_wr_valid;
 
   // Replay requests come with mount
   assign upd_req[UpdSrcJrnl]         = '0;
@@ -678,11 +694,7 @@ module mw_top
   // GC moves its data through the die ports and the map cache, never m_axi
   assign axi_client_req[AxiClientGc] = '0;
 
-  // GC ports of the neighbouring units are not in this build yet
-  assign gc_rd_ready                 = 1'b0;
-  assign gc_erase_ready              = 1'b0;
-  assign gc_erase_done_valid         = 1'b0;
-  assign gc_bbt_ready                = 1'b0;
+  // The allocator's GC ports are not in this build yet
   assign gc_unit_ready               = 1'b0;
   assign gc_done                     = '0;
   assign gc_done_valid               = 1'b0;
@@ -691,6 +703,26 @@ module mw_top
   // ---------------------------------------------------------------------------
   // Die scheduling
   // ---------------------------------------------------------------------------
+
+  mw_die_erase u_erase_arb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .meta_i            (meta_erase),
+      .meta_valid_i      (meta_erase_valid),
+      .meta_ready_o      (meta_erase_ready),
+      .meta_done_o       (meta_erase_done),
+      .meta_done_valid_o (meta_erase_done_valid),
+      .gc_i              (gc_erase),
+      .gc_valid_i        (gc_erase_valid),
+      .gc_ready_o        (gc_erase_ready),
+      .gc_done_o         (gc_erase_done),
+      .gc_done_valid_o   (gc_erase_done_valid),
+      .erase_o           (erase_req),
+      .erase_valid_o     (erase_valid),
+      .erase_ready_i     (erase_ready),
+      .erase_done_i      (erase_done),
+      .erase_done_valid_i(erase_done_valid)
+  );
 
   mw_die u_die (
       .clk_i             (clk_i),
@@ -702,6 +734,9 @@ module mw_top
       .rd_req_ready_o    (host_rd_ready),
       .rd_done_o         (rd_done),
       .rd_done_valid_o   (rd_done_valid),
+      .gc_rd_req_i       (gc_rd),
+      .gc_rd_req_valid_i (gc_rd_valid),
+      .gc_rd_req_ready_o (gc_rd_ready),
       .prog_i            (prog),
       .prog_valid_i      (prog_valid),
       .prog_ready_o      (prog_ready),

@@ -25,6 +25,9 @@ module tb_die;
   logic rd_req_ready;
   rd_done_t rd_done;
   logic rd_done_valid;
+  rd_req_t gc_rd_req;
+  logic gc_rd_req_valid;
+  logic gc_rd_req_ready;
   prog_req_t prog;
   logic prog_valid;
   logic prog_ready;
@@ -38,6 +41,13 @@ module tb_die;
   logic erase_ready;
   erase_done_t erase_done;
   logic erase_done_valid;
+
+  // Metadata and GC erases meet in the erase arbiter ahead of the scheduler
+  erase_req_t erase_in[2];
+  logic erase_in_valid[2];
+  logic erase_in_ready[2];
+  erase_done_t erase_out_done[2];
+  logic erase_out_done_valid[2];
 
   die_req_t [Channels-1:0] die_req;
   logic [Channels-1:0] die_req_valid;
@@ -62,6 +72,9 @@ module tb_die;
     .rd_req_ready_o     (rd_req_ready),
     .rd_done_o          (rd_done),
     .rd_done_valid_o    (rd_done_valid),
+    .gc_rd_req_i        (gc_rd_req),
+    .gc_rd_req_valid_i  (gc_rd_req_valid),
+    .gc_rd_req_ready_o  (gc_rd_req_ready),
     .prog_i             (prog),
     .prog_valid_i       (prog_valid),
     .prog_ready_o       (prog_ready),
@@ -87,6 +100,26 @@ module tb_die;
     .die_runit_i        (die_runit),
     .die_runit_valid_i  (die_runit_valid),
     .die_runit_ready_o  (die_runit_ready)
+  );
+
+  mw_die_erase arb (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .meta_i             (erase_in[0]),
+    .meta_valid_i       (erase_in_valid[0]),
+    .meta_ready_o       (erase_in_ready[0]),
+    .meta_done_o        (erase_out_done[0]),
+    .meta_done_valid_o  (erase_out_done_valid[0]),
+    .gc_i               (erase_in[1]),
+    .gc_valid_i         (erase_in_valid[1]),
+    .gc_ready_o         (erase_in_ready[1]),
+    .gc_done_o          (erase_out_done[1]),
+    .gc_done_valid_o    (erase_out_done_valid[1]),
+    .erase_o            (erase),
+    .erase_valid_o      (erase_valid),
+    .erase_ready_i      (erase_ready),
+    .erase_done_i       (erase_done),
+    .erase_done_valid_i (erase_done_valid)
   );
 
   // ---------------------------------------------------------------------------
@@ -177,6 +210,7 @@ module tb_die;
   bit gen_reads;
   bit gen_progs;
   bit gen_erases;
+  bit gen_gc_reads;
   bit single_read;
   bit header_ready_always;
   int unit_ready_pct;
@@ -208,6 +242,8 @@ module tb_die;
 
   logic [Dies-1:0] elig_q[Channels];
   logic [Dies-1:0] elig_qq[Channels];
+  logic [Dies-1:0] host_elig_q[Channels];
+  logic [Dies-1:0] host_elig_qq[Channels];
   bit prev_valid[Channels];
   bit prev_fire[Channels];
   die_req_t prev_hdr[Channels];
@@ -227,9 +263,17 @@ module tb_die;
   int latency_count;
   int latency_max_random;
   int rsp_stall_cycles;
+  int host_out;
+  int gc_reads_done;
+  int gc_headers;
+  int gc_passed_over;
+  int gc_erases_done;
+  int erase_contention;
+  bit erase_in_fire[2];
   logic [AddrWidth-1:0] addr_next;
   ppa_t recent_ppa[8];
   rd_req_t directed_reads[$];
+  rd_req_t directed_gc_reads[$];
   int held_channel;
   int full_page_reads[int];
 
@@ -240,6 +284,8 @@ module tb_die;
       out_presenting[c] = 1'b0;
       elig_q[c] = '0;
       elig_qq[c] = '0;
+      host_elig_q[c] = '0;
+      host_elig_qq[c] = '0;
       prev_valid[c] = 1'b0;
       prev_fire[c] = 1'b0;
       for (int t = 0; t < 16; t++) tag_busy[c][t] = 1'b0;
@@ -254,9 +300,11 @@ module tb_die;
       end
     end
     rd_out.delete();
+    host_out = 0;
     prog_expect.delete();
     erase_status.delete();
     erase_mask.delete();
+    erase_tag_by_key.delete();
     measure_start.delete();
     for (int s = 0; s < NumProgSlots; s++) begin
       slot_busy[s] = 1'b0;
@@ -284,13 +332,54 @@ module tb_die;
     return -1;
   endfunction
 
-  function automatic int free_erase_tag();
+  // Metadata erase tags have the GC bit clear, GC erase tags have it set
+  function automatic int free_erase_tag(input int port);
+    int half;
     int start;
-    start = $urandom_range(0, EraseTags - 1);
-    for (int i = 0; i < EraseTags; i++) begin
-      if (!erase_tag_busy[(start + i) % EraseTags]) return (start + i) % EraseTags;
+    half = EraseTags / 2;
+    start = $urandom_range(0, half - 1);
+    for (int i = 0; i < half; i++) begin
+      int t;
+      t = port * half + (start + i) % half;
+      if (!erase_tag_busy[t]) return t;
     end
     return -1;
+  endfunction
+
+  function automatic bit host_waiting(input int c, input int d);
+    foreach (pending[c][d][i]) begin
+      if (pending[c][d][i].req.src != RdSrcGc) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A GC unit may wait one cycle for the next unit of its plane page
+  function automatic bit read_waiting(input int c, input int d);
+    foreach (pending[c][d][i]) begin
+      if (pending[c][d][i].req.src != RdSrcGc || pending[c][d][i].accepted < cycle - 3) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit gc_waiting(input int c, input int d);
+    foreach (pending[c][d][i]) begin
+      if (pending[c][d][i].req.src == RdSrcGc) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Source of the waiting request that a READ unit belongs to
+  function automatic bit unit_is_gc(input int c, input int d, input die_req_t hdr,
+                                    input die_unit_t unit);
+    ppa_t ppa;
+    ppa = '{block: hdr.block, page: hdr.page, ch: ChWidth'(c), die: DieWidth'(d),
+            plane: unit.plane, unit: unit.unit};
+    foreach (pending[c][d][i]) begin
+      if (pending[c][d][i].req.ppa == ppa && pending[c][d][i].req.addr == unit.addr) begin
+        return pending[c][d][i].req.src == RdSrcGc;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit die_read_idle(input int c, input int d);
@@ -522,6 +611,8 @@ module tb_die;
     expect_err = clear_level(r.req.ppa) > RetryMax;
     if (done.err != expect_err) $fatal(1, "rd_done tag %0d: err %0d, expected %0d", t, done.err, expect_err);
     if (!done.err && done.oob != unit_oob(r.req.ppa)) $fatal(1, "rd_done tag %0d: OOB differs", t);
+    if (r.req.src == RdSrcGc) gc_reads_done++;
+    else host_out--;
     rd_out.delete(t);
     rd_tag_busy[t] = 1'b0;
     reads_done++;
@@ -551,12 +642,20 @@ module tb_die;
     erase_mask.delete(t);
     erase_tag_busy[t] = 1'b0;
     erases_done++;
+    if (done.tag[EraseTagGcBit]) gc_erases_done++;
     if (done.status != DieOk) erase_fails++;
   endtask
 
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
+
+  // Every source but GC uses the host read port
+  function automatic rd_src_e pick_host_src();
+    int unsigned pick;
+    pick = $urandom_range(0, 2);
+    return (pick == 0) ? RdSrcHost : (pick == 1) ? RdSrcPar : RdSrcMount;
+  endfunction
 
   function automatic rd_req_t new_read(input int tag);
     rd_req_t req;
@@ -573,7 +672,7 @@ module tb_die;
       ppa.unit  = UnitWidth'($urandom_range(0, 3));
       recent_ppa[$urandom_range(0, 7)] = ppa;
     end
-    req.src = rd_src_e'($urandom_range(0, 3));
+    req.src = pick_host_src();
     req.tag = OpTagWidth'(tag);
     req.ppa = ppa;
     req.addr = addr_next;
@@ -590,21 +689,40 @@ module tb_die;
     cycle++;
     if (!rst_n) begin
       rd_req_valid <= 1'b0;
+      gc_rd_req_valid <= 1'b0;
       prog_valid <= 1'b0;
-      erase_valid <= 1'b0;
+      erase_in_valid[0] <= 1'b0;
+      erase_in_valid[1] <= 1'b0;
       die_rsp_valid <= '0;
       die_runit_valid <= '0;
       die_req_ready <= '0;
       die_unit_ready <= '0;
     end else begin
       bit rd_fire;
+      bit gc_rd_fire;
       bit prog_fire;
       bit erase_fire;
 
       // Sample handshakes of this cycle
       rd_fire = rd_req_valid && rd_req_ready;
+      gc_rd_fire = gc_rd_req_valid && gc_rd_req_ready;
       prog_fire = prog_valid && prog_ready;
       erase_fire = erase_valid && erase_ready;
+      for (int k = 0; k < 2; k++) erase_in_fire[k] = erase_in_valid[k] && erase_in_ready[k];
+      if (erase_in_valid[0] && erase_in_valid[1]) erase_contention++;
+      if (erase_fire != (erase_in_fire[0] || erase_in_fire[1]) || (erase_in_fire[0] && erase_in_fire[1])) begin
+        $fatal(1, "erase arbiter: handshakes do not match");
+      end
+      if (erase_fire && (erase != erase_in[erase_in_fire[1]])) $fatal(1, "erase arbiter: wrong payload");
+
+      // Each erase completion goes back to the port that issued the erase
+      for (int k = 0; k < 2; k++) begin
+        bit want;
+        want = erase_done_valid && (erase_done.tag[EraseTagGcBit] == k[0]);
+        if (erase_out_done_valid[k] != want || (want && erase_out_done[k] != erase_done)) begin
+          $fatal(1, "erase completion tag %0d routed wrongly", erase_done.tag);
+        end
+      end
 
       if (rd_fire) begin
         Rd r;
@@ -620,6 +738,15 @@ module tb_die;
         pending[c][d].push_back(r);
         rd_out[int'(rd_req.tag)] = r;
       end
+      if (gc_rd_fire) begin
+        Rd r;
+        r = new();
+        r.req = gc_rd_req;
+        r.accepted = cycle;
+        r.measure = 1'b0;
+        pending[int'(gc_rd_req.ppa.ch)][int'(gc_rd_req.ppa.die)].push_back(r);
+        rd_out[int'(gc_rd_req.tag)] = r;
+      end
       if (prog_fire) begin
         Pe p;
         p = new();
@@ -633,8 +760,6 @@ module tb_die;
         p.is_erase = 1'b1;
         p.e = erase;
         pe_order[erase.ch][erase.die].push_back(p);
-        erase_tag_by_key[erase_key(int'(erase.ch), int'(erase.die), int'(erase.block),
-                                   int'(erase.plane_mask))] = int'(erase.tag);
       end
 
       // Slot RAM: data one cycle after the request
@@ -658,6 +783,21 @@ module tb_die;
           if (prev_valid[c] && prev_hdr[c].op == DieRead) waiting[prev_hdr[c].die] = 1'b0;
           if (waiting != '0) $fatal(1, "ch%0d: program or erase header went ahead of a waiting READ (dies %b)", c, waiting);
           if (die_req[c].op == DieProgram && pwr_fail_prev) $fatal(1, "ch%0d: program presented after power fail", c);
+        end
+
+        // A GC READ goes out only when no host READ of the channel could
+        if (fresh && die_req[c].op == DieRead && die_req[c].retry == 0 &&
+            unit_is_gc(c, int'(die_req[c].die), die_req[c], die_req[c].first)) begin
+          logic [Dies-1:0] waiting;
+          waiting = host_elig_qq[c];
+          if (prev_valid[c] && prev_hdr[c].op == DieRead) waiting[prev_hdr[c].die] = 1'b0;
+          if (waiting != '0) $fatal(1, "ch%0d: GC READ header went ahead of a waiting host READ (dies %b)", c, waiting);
+          gc_headers++;
+        end
+        if (fresh && die_req[c].op == DieRead && die_req[c].retry == 0 &&
+            !unit_is_gc(c, int'(die_req[c].die), die_req[c], die_req[c].first) &&
+            gc_waiting(c, int'(die_req[c].die))) begin
+          gc_passed_over++;
         end
 
         // Read latency from the request handshake
@@ -719,8 +859,10 @@ module tb_die;
       // Waiting READs of dies with a free read slot
       for (int c = 0; c < Channels; c++) begin
         elig_qq[c] = elig_q[c];
+        host_elig_qq[c] = host_elig_q[c];
         for (int d = 0; d < Dies; d++) begin
-          elig_q[c][d] = !rd_busy[c][d] && (pending[c][d].size() != 0 || retry_exp[c][d].valid);
+          elig_q[c][d] = !rd_busy[c][d] && (read_waiting(c, d) || retry_exp[c][d].valid);
+          host_elig_q[c][d] = !rd_busy[c][d] && !retry_exp[c][d].valid && host_waiting(c, d);
         end
       end
       pwr_fail_prev = pwr_fail;
@@ -755,6 +897,7 @@ module tb_die;
             req = directed_reads.pop_front();
             req.tag = OpTagWidth'(t);
             rd_tag_busy[t] = 1'b1;
+            host_out++;
             rd_req <= req;
             rd_req_valid <= 1'b1;
           end
@@ -771,13 +914,40 @@ module tb_die;
               d = $urandom_range(0, Dies - 1);
               req.ppa.ch = ChWidth'(c);
               req.ppa.die = DieWidth'(d);
-              if (rd_out.size() != 0 || !die_read_idle(c, d)) t = -1;
+              if (host_out != 0 || !die_read_idle(c, d)) t = -1;
             end
             if (t >= 0) begin
               rd_tag_busy[t] = 1'b1;
+              host_out++;
               rd_req <= req;
               rd_req_valid <= 1'b1;
             end
+          end
+        end
+      end
+      if (!(gc_rd_req_valid && !gc_rd_fire)) begin
+        gc_rd_req_valid <= 1'b0;
+        if (directed_gc_reads.size() != 0) begin
+          int t;
+          t = free_read_tag();
+          if (t >= 0) begin
+            rd_req_t req;
+            req = directed_gc_reads.pop_front();
+            req.tag = OpTagWidth'(t);
+            rd_tag_busy[t] = 1'b1;
+            gc_rd_req <= req;
+            gc_rd_req_valid <= 1'b1;
+          end
+        end else if (gen_gc_reads && $urandom_range(0, 2) == 0 && rd_out.size() < 160) begin
+          int t;
+          t = free_read_tag();
+          if (t >= 0) begin
+            rd_req_t req;
+            req = new_read(t);
+            req.src = RdSrcGc;
+            rd_tag_busy[t] = 1'b1;
+            gc_rd_req <= req;
+            gc_rd_req_valid <= 1'b1;
           end
         end
       end
@@ -815,23 +985,27 @@ module tb_die;
           end
         end
       end
-      if (!(erase_valid && !erase_fire)) begin
-        erase_valid <= 1'b0;
-        if (gen_erases && $urandom_range(0, 15) == 0) begin
-          int t;
-          t = free_erase_tag();
-          if (t >= 0) begin
-            erase_req_t e;
-            e.tag = OpTagWidth'(t);
-            e.ch = ChWidth'($urandom_range(0, Channels - 1));
-            e.die = DieWidth'($urandom_range(0, Dies - 1));
-            e.plane_mask = 2'($urandom_range(1, 3));
-            e.block = BlockWidth'($urandom_range(0, 2047));
-            if (!erase_tag_by_key.exists(erase_key(int'(e.ch), int'(e.die), int'(e.block),
-                                                   int'(e.plane_mask)))) begin
-              erase_tag_busy[t] = 1'b1;
-              erase <= e;
-              erase_valid <= 1'b1;
+      for (int k = 0; k < 2; k++) begin
+        if (!(erase_in_valid[k] && !erase_in_fire[k])) begin
+          erase_in_valid[k] <= 1'b0;
+          if (gen_erases && $urandom_range(0, 31) == 0) begin
+            int t;
+            t = free_erase_tag(k);
+            if (t >= 0) begin
+              erase_req_t e;
+              string key;
+              e.tag = OpTagWidth'(t);
+              e.ch = ChWidth'($urandom_range(0, Channels - 1));
+              e.die = DieWidth'($urandom_range(0, Dies - 1));
+              e.plane_mask = 2'($urandom_range(1, 3));
+              e.block = BlockWidth'($urandom_range(0, 2047));
+              key = erase_key(int'(e.ch), int'(e.die), int'(e.block), int'(e.plane_mask));
+              if (!erase_tag_by_key.exists(key)) begin
+                erase_tag_busy[t] = 1'b1;
+                erase_tag_by_key[key] = t;
+                erase_in[k] <= e;
+                erase_in_valid[k] <= 1'b1;
+              end
             end
           end
         end
@@ -883,6 +1057,7 @@ module tb_die;
 
   task automatic set_traffic(input bit reads, input bit progs, input bit erases);
     gen_reads = reads;
+    gen_gc_reads = reads;
     gen_progs = progs;
     gen_erases = erases;
   endtask
@@ -928,7 +1103,7 @@ module tb_die;
   // Queue one directed read with the level at which it reads clean
   task automatic queue_read(input ppa_t ppa, input int level);
     level_override[ppa] = level;
-    directed_req.src = rd_src_e'($urandom_range(0, 3));
+    directed_req.src = pick_host_src();
     directed_req.tag = '0;
     directed_req.ppa = ppa;
     directed_req.addr = addr_next;
@@ -1001,6 +1176,44 @@ module tb_die;
              cycle, ppa.ch, ppa.die, ppa.block, ppa.page, ppa.plane);
   endtask
 
+  // The units of one plane page sent back to back on the GC port leave as one
+  // READ, including an OOB-only page
+  task automatic gc_page_merge(input bit oob_only);
+    ppa_t ppa;
+    int done_before;
+    int first_before;
+    int waited;
+    ppa.block = BlockWidth'($urandom_range(0, 2047));
+    ppa.page  = PageWidth'($urandom_range(0, 255));
+    ppa.ch    = ChWidth'($urandom_range(0, Channels - 1));
+    ppa.die   = DieWidth'($urandom_range(0, Dies - 1));
+    ppa.plane = PlaneWidth'($urandom_range(0, 1));
+    done_before = gc_reads_done;
+    first_before = full_page_reads.exists(0) ? full_page_reads[0] : 0;
+    for (int u = 0; u < UnitsPerPlanePage; u++) begin
+      ppa.unit = UnitWidth'(u);
+      level_override[ppa] = 0;
+      directed_req.src = RdSrcGc;
+      directed_req.tag = '0;
+      directed_req.ppa = ppa;
+      directed_req.addr = addr_next;
+      directed_req.oob_only = oob_only;
+      addr_next = addr_next + 40'h1000;
+      directed_gc_reads.push_back(directed_req);
+    end
+    waited = 0;
+    while (gc_reads_done - done_before < UnitsPerPlanePage) begin
+      @(posedge clk);
+      waited++;
+      if (waited > FullPageWait) $fatal(1, "GC page: %0d of 4 reads done", gc_reads_done - done_before);
+    end
+    if (full_page_reads[0] - first_before != 1) begin
+      $fatal(1, "GC page: the four units did not leave as one READ");
+    end
+    $display("[%0d] GC page on ch%0d die%0d (OOB only %0d): four back-to-back GC units read as one READ",
+             cycle, ppa.ch, ppa.die, oob_only);
+  endtask
+
   // Stop a stuck run after about twice the cycles of a passing one
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
@@ -1019,8 +1232,11 @@ module tb_die;
     pwr_fail = 1'b0;
     pwr_fail_prev = 1'b0;
     rd_req_valid = 1'b0;
+    gc_rd_req_valid = 1'b0;
+    gen_gc_reads = 1'b0;
     prog_valid = 1'b0;
-    erase_valid = 1'b0;
+    erase_in_valid[0] = 1'b0;
+    erase_in_valid[1] = 1'b0;
     die_rsp_valid = '0;
     die_runit_valid = '0;
     die_req_ready = '0;
@@ -1054,9 +1270,17 @@ module tb_die;
       $fatal(1, "random traffic missed a case: merged %0d retries %0d err %0d", merged_reads, retries, reads_err);
     end
     $display("[%0d] read latency with random header backpressure: max %0d cycles", cycle, latency_max_random);
+    $display("[%0d] GC reads: %0d done, %0d GC headers checked behind host reads, %0d host headers passed a waiting GC read",
+             cycle, gc_reads_done, gc_headers, gc_passed_over);
+    if (gc_reads_done == 0 || gc_headers == 0 || gc_passed_over == 0) $fatal(1, "GC read cases not covered");
+    $display("[%0d] erases: %0d GC erases done, %0d cycles with both erase ports valid", cycle,
+             gc_erases_done, erase_contention);
+    if (gc_erases_done == 0 || erase_contention == 0) $fatal(1, "erase arbiter cases not covered");
 
     // Whole plane page failing together
     for (int n = 0; n < 4; n++) full_page_retry();
+    gc_page_merge(1'b0);
+    gc_page_merge(1'b1);
 
     // Read latency under program streams on the same channels
     phase = 3;
