@@ -77,7 +77,6 @@ module mw_gc_select
   sel_state_e                     state_q;
   logic                           part_q;
   gc_policy_e                     policy_q;
-  logic                           scan_sent_q;
   logic                           victim_sent_q;
   logic                           victim_back_q;
   logic                           victim_empty_q;
@@ -95,9 +94,9 @@ module mw_gc_select
   assign last_beat = scan_valid_i && ({1'b0, scan_i.base} + (SbWidth + 1)'(Lanes) >= scan_end);
 
   assign req_ready_o = (state_q == SelIdle);
-  assign scan_req_valid_o = (state_q == SelStart) && !scan_sent_q;
+  assign scan_req_valid_o = (state_q == SelStart);
   assign scan_req_start_o = first_sb;
-  assign victim_req_valid_o = (state_q == SelStart) && (policy_q == GcGreedy) && !victim_sent_q;
+  assign victim_req_valid_o = (state_q != SelIdle) && (policy_q == GcGreedy) && !victim_sent_q;
   assign victim_req_part_o = part_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -105,7 +104,6 @@ module mw_gc_select
       state_q        <= SelIdle;
       part_q         <= 1'b0;
       policy_q       <= GcGreedy;
-      scan_sent_q    <= 1'b0;
       victim_sent_q  <= 1'b0;
       victim_back_q  <= 1'b0;
       victim_empty_q <= 1'b1;
@@ -118,23 +116,15 @@ module mw_gc_select
             state_q        <= SelStart;
             part_q         <= req_part_i;
             policy_q       <= cfg_i.part[req_part_i].policy;
-            scan_sent_q    <= 1'b0;
             victim_sent_q  <= 1'b0;
             victim_back_q  <= (cfg_i.part[req_part_i].policy != GcGreedy);
             victim_empty_q <= 1'b1;
           end
         end
         SelStart: begin
-          if (scan_req_valid_o && scan_req_ready_i) begin
-            scan_sent_q <= 1'b1;
-            pass_seq_q  <= write_seq_i;
-          end
-          if (victim_req_valid_o && victim_req_ready_i) begin
-            victim_sent_q <= 1'b1;
-          end
-          if ((scan_sent_q || scan_req_ready_i) &&
-              (victim_sent_q || victim_req_ready_i || (policy_q != GcGreedy))) begin
-            state_q <= SelScan;
+          if (scan_req_ready_i) begin
+            state_q    <= SelScan;
+            pass_seq_q <= write_seq_i;
           end
         end
         SelScan: begin
@@ -149,6 +139,9 @@ module mw_gc_select
         end
       endcase
 
+      if (victim_req_valid_o && victim_req_ready_i) begin
+        victim_sent_q <= 1'b1;
+      end
       if (victim_rsp_valid_i && (state_q != SelIdle)) begin
         victim_back_q  <= 1'b1;
         victim_empty_q <= victim_rsp_empty_i;
