@@ -20,6 +20,15 @@ module mw_alloc
     output meta_done_t meta_done_o,
     output logic       meta_done_valid_o,
 
+    // GC relocation units and pacing
+    input  gc_unit_t            gc_unit_i,
+    input  logic                gc_unit_valid_i,
+    output logic                gc_unit_ready_o,
+    output gc_unit_done_t       gc_done_o,
+    output logic                gc_done_valid_o,
+    output pace_evt_t           pace_evt_o,
+    input  logic          [1:0] pace_hold_i,
+
     // Superblock table, masks, journal
     output logic                                  free_req_valid_o,
     output logic                                  free_req_part_o,
@@ -68,11 +77,8 @@ module mw_alloc
     output upd_req_t                      upd_req_o,
     output logic                          upd_req_valid_o,
     input  logic                          upd_req_ready_i,
-    // Relocation results are consumed with the GC streams
-    // verilator lint_off UNUSEDSIGNAL
     input  upd_done_t                     upd_done_i,
     input  logic                          upd_done_valid_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic      [WriteSeqWidth-1:0] write_seq_o
 );
 
@@ -84,15 +90,22 @@ module mw_alloc
   localparam int unsigned UnitShift = $clog2(UnitBytes);
   localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
 
+  localparam int unsigned UpdCountWidth = 8;
+
   typedef struct packed {
     logic [StreamWidth-1:0] stream;
     logic [OpTagWidth-1:0]  tag;
     logic [AddrWidth-1:0]   addr;
     oob_t                   oob;
+    map_entry_t             expected;
   } unit_src_t;
 
   function automatic logic stream_part(input logic [StreamWidth-1:0] stream);
     return (stream >= StreamWidth'(3)) && (stream != MetaStream);
+  endfunction
+
+  function automatic logic stream_gc(input logic [StreamWidth-1:0] stream);
+    return (stream == StreamWidth'(TempGc)) || (stream == StreamWidth'(3 + TempGc));
   endfunction
 
   function automatic logic [MaxPlanes-1:0] planes_at(input logic [MaxMembers-1:0] mask,
@@ -155,6 +168,11 @@ module mw_alloc
   logic                                                  event_journal;
   logic                                                  event_valid;
   logic                                                  event_ready;
+  logic    [     BlockWidth-1:0]                         close_sb;
+  logic                                                  close_slot_busy;
+  logic    [  UpdCountWidth-1:0]                         upd_sent;
+  logic    [  UpdCountWidth-1:0]                         upd_sent_q;
+  logic    [  UpdCountWidth-1:0]                         upd_acked_q;
 
   // Open the next superblock once the current one reaches its last row. The
   // metadata stream opens its next one at once, because a host open waiting for
@@ -169,43 +187,47 @@ module mw_alloc
   end
 
   mw_alloc_open u_open (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
-      .want_i          (open_want),
-      .busy_o          (open_busy),
-      .busy_stream_o   (open_busy_stream),
-      .done_o          (open_done),
-      .done_stream_o   (open_stream),
-      .done_sb_o       (open_sb),
-      .done_mask_o     (open_mask),
-      .done_seq_o      (open_seq),
-      .done_capacity_o (open_capacity),
-      .done_first_o    (open_first),
-      .done_last_o     (open_last),
-      .close_i         (event_set),
-      .close_journal_i (event_journal),
-      .close_valid_i   (event_valid),
-      .close_ready_o   (event_ready),
-      .free_req_valid_o(free_req_valid_o),
-      .free_req_part_o (free_req_part_o),
-      .free_req_ready_i(free_req_ready_i),
-      .free_rsp_valid_i(free_rsp_valid_i),
-      .free_rsp_sb_i   (free_rsp_sb_i),
-      .free_rsp_empty_i(free_rsp_empty_i),
-      .free_count_i    (free_count_i),
-      .mask_req_valid_o(mask_req_valid_o),
-      .mask_req_sb_o   (mask_req_sb_o),
-      .mask_req_ready_i(mask_req_ready_i),
-      .mask_rsp_valid_i(mask_rsp_valid_i),
-      .mask_rsp_i      (mask_rsp_i),
-      .set_o           (set_o),
-      .set_valid_o     (set_valid_o),
-      .set_ready_i     (set_ready_i),
-      .jrec_o          (jrec_o),
-      .jrec_valid_o    (jrec_valid_o),
-      .jrec_ready_i    (jrec_ready_i),
-      .jrnl_head_i     (jrnl_head_i)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .want_i           (open_want),
+      .busy_o           (open_busy),
+      .busy_stream_o    (open_busy_stream),
+      .done_o           (open_done),
+      .done_stream_o    (open_stream),
+      .done_sb_o        (open_sb),
+      .done_mask_o      (open_mask),
+      .done_seq_o       (open_seq),
+      .done_capacity_o  (open_capacity),
+      .done_first_o     (open_first),
+      .done_last_o      (open_last),
+      .close_i          (event_set),
+      .close_journal_i  (event_journal),
+      .close_valid_i    (event_valid),
+      .close_ready_o    (event_ready),
+      .close_sb_o       (close_sb),
+      .close_slot_busy_i(close_slot_busy),
+      .upd_sent_i       (upd_sent),
+      .upd_acked_i      (upd_acked_q),
+      .free_req_valid_o (free_req_valid_o),
+      .free_req_part_o  (free_req_part_o),
+      .free_req_ready_i (free_req_ready_i),
+      .free_rsp_valid_i (free_rsp_valid_i),
+      .free_rsp_sb_i    (free_rsp_sb_i),
+      .free_rsp_empty_i (free_rsp_empty_i),
+      .free_count_i     (free_count_i),
+      .mask_req_valid_o (mask_req_valid_o),
+      .mask_req_sb_o    (mask_req_sb_o),
+      .mask_req_ready_i (mask_req_ready_i),
+      .mask_rsp_valid_i (mask_rsp_valid_i),
+      .mask_rsp_i       (mask_rsp_i),
+      .set_o            (set_o),
+      .set_valid_o      (set_valid_o),
+      .set_ready_i      (set_ready_i),
+      .jrec_o           (jrec_o),
+      .jrec_valid_o     (jrec_valid_o),
+      .jrec_ready_i     (jrec_ready_i),
+      .jrnl_head_i      (jrnl_head_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -264,17 +286,37 @@ module mw_alloc
   // Intake: choose one action a cycle
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SrcRequeueMeta,
     SrcRequeue,
     SrcMeta,
-    SrcHost
+    SrcHost,
+    SrcGc
   } in_source_e;
 
   logic       in_valid;
   in_source_e in_source;
   unit_src_t  in_unit;
   logic       in_host;
+  logic       in_gc;
+  logic       host_offer;
+  logic       gc_offer;
+  logic       gc_turn_q;
+  logic       take_gc;
+
+  // Host units of a partition under pace hold wait here. GC units are never held,
+  // and they alternate with host units when both are offered.
+  assign host_offer = wr_unit_valid_i && cfg_i.enable && !pwr_fail_i && !pace_hold_i[wr_unit_i.part];
+  assign gc_offer = gc_unit_valid_i && cfg_i.enable && !pwr_fail_i;
+  assign take_gc = gc_offer && (!host_offer || gc_turn_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gc_turn_q <= 1'b0;
+    end else if (host_offer && gc_offer) begin
+      gc_turn_q <= !gc_turn_q;
+    end
+  end
 
   // Take metadata units ahead of requeued host units. A requeued host unit can
   // wait for the open record of its new superblock to become durable, and only
@@ -298,7 +340,16 @@ module mw_alloc
       in_valid  = 1'b1;
       in_source = SrcRequeue;
       in_unit   = rq_head;
-    end else if (wr_unit_valid_i && cfg_i.enable && !pwr_fail_i) begin
+    end else if (take_gc) begin
+      in_valid = 1'b1;
+      in_source = SrcGc;
+      in_unit.stream = StreamWidth'(gc_unit_i.part) * StreamWidth'(3) + StreamWidth'(TempGc);
+      in_unit.tag = gc_unit_i.tag;
+      in_unit.addr = gc_unit_i.addr;
+      in_unit.oob.kind = OobGc;
+      in_unit.oob.word = 32'(gc_unit_i.map_idx);
+      in_unit.expected = gc_unit_i.expected;
+    end else if (host_offer) begin
       in_valid = 1'b1;
       in_source = SrcHost;
       in_unit.stream = StreamWidth'(wr_unit_i.part) * StreamWidth'(3) + StreamWidth'(wr_unit_i.temp);
@@ -308,6 +359,7 @@ module mw_alloc
       in_unit.oob.word = 32'(wr_unit_i.map_idx);
     end
     in_host = (in_unit.stream != MetaStream);
+    in_gc   = stream_gc(in_unit.stream);
   end
 
   // Special actions of a stream take the intake ahead of units
@@ -433,8 +485,14 @@ module mw_alloc
         !(open_busy && (open_busy_stream == in_unit.stream));
   end
 
+  // A GC unit without space ends on gc_done, which a RELOC result can take in this cycle
+  logic reloc_done;
+
+  assign reloc_done = upd_done_valid_i && (upd_done_i.src == UpdSrcWidth'(UpdSrcAlloc)) &&
+                      (upd_done_i.op == UpdReloc);
   assign place = in_valid && !special_valid && in_can_place && !fill_write && event_ready;
-  assign in_consume = place || (in_valid && !special_valid && !in_can_place && in_no_space);
+  assign in_consume = place || (in_valid && !special_valid && !in_can_place && in_no_space &&
+                                !(in_gc && reloc_done));
   assign pad = special_pad && !fill_write && event_ready;
   assign empty_push = special_empty && act_slot_ok && event_ready;
   assign abandon_current = cur_valid_q[special_stream] &&
@@ -445,6 +503,7 @@ module mw_alloc
   assign prog_push = (unit_write && (act_j + 1'b1 == act_cap)) || empty_push;
 
   assign wr_unit_ready_o = in_consume && (in_source == SrcHost);
+  assign gc_unit_ready_o = in_consume && (in_source == SrcGc);
   assign meta_wr_ready_o = in_consume && (in_source == SrcMeta);
   assign rq_pop = in_consume && (in_source == SrcRequeue);
   assign rq_meta_pop = in_consume && (in_source == SrcRequeueMeta);
@@ -474,6 +533,7 @@ module mw_alloc
       intake_entry.unit.oob = in_unit.oob;
       intake_entry.unit.oob.seq = seq_q;
       intake_entry.tag = in_unit.tag;
+      intake_entry.expected = in_unit.expected;
       if (in_host) begin
         intake_entry.unit.oob.epoch = '0;
         intake_entry.unit.oob.index = '0;
@@ -601,7 +661,7 @@ module mw_alloc
       done_valid_q <= 1'b0;
       done_q       <= '0;
     end else begin
-      done_valid_q <= in_consume && !place;
+      done_valid_q <= in_consume && !place && !in_gc;
       if (in_consume && !place) begin
         done_q.tag    <= in_unit.tag[TagWidth-1:0];
         done_q.status <= StNoSpace;
@@ -611,6 +671,66 @@ module mw_alloc
 
   assign done_o = done_q;
   assign done_valid_o = done_valid_q;
+
+  // GC completions: the RELOC result, or no space at all
+  gc_unit_done_t gc_done_q;
+  logic          gc_done_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gc_done_valid_q <= 1'b0;
+      gc_done_q       <= '0;
+    end else begin
+      gc_done_valid_q <= reloc_done || (in_consume && !place && in_gc);
+      if (reloc_done) begin
+        gc_done_q.tag       <= upd_done_i.tag;
+        gc_done_q.committed <= upd_done_i.ok;
+      end else begin
+        gc_done_q.tag       <= in_unit.tag;
+        gc_done_q.committed <= 1'b0;
+      end
+    end
+  end
+
+  assign gc_done_o = gc_done_q;
+  assign gc_done_valid_o = gc_done_valid_q;
+
+  // Pacing events, one cycle each. A host unit counts as waiting while pace hold
+  // or the lack of an open superblock keeps it here.
+  pace_evt_t pace_evt_q;
+  logic [StreamWidth-1:0] wait_stream;
+
+  assign wait_stream = StreamWidth'(wr_unit_i.part) * StreamWidth'(3) + StreamWidth'(wr_unit_i.temp);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pace_evt_q <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        pace_evt_q.host_placed[p] <= place && (in_source == SrcHost) && (act_part == 1'(p));
+        pace_evt_q.gc_placed[p] <= place && (in_source == SrcGc) && (act_part == 1'(p));
+        pace_evt_q.host_waiting[p] <= wr_unit_valid_i && cfg_i.enable && !pwr_fail_i &&
+                                      (wr_unit_i.part == 1'(p)) && !wr_unit_ready_o &&
+                                      (pace_hold_i[p] || !cur_valid_q[wait_stream]);
+      end
+    end
+  end
+
+  assign pace_evt_o = pace_evt_q;
+
+  // Updates sent and answered, for the deferred close
+  assign upd_sent   = upd_sent_q + UpdCountWidth'(upd_req_valid_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_sent_q  <= '0;
+      upd_acked_q <= '0;
+    end else begin
+      upd_sent_q <= upd_sent_q + UpdCountWidth'(upd_req_valid_o && upd_req_ready_i);
+      upd_acked_q <= upd_acked_q +
+                     UpdCountWidth'(upd_done_valid_i && (upd_done_i.src == UpdSrcWidth'(UpdSrcAlloc)));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Program slots, issue and completion
@@ -651,6 +771,8 @@ module mw_alloc
       .unit_addr_i           ({act_slot, act_j[ProgUnitIdxWidth-1:0]}),
       .unit_entry_i          (intake_entry),
       .fill_write_o          (fill_write),
+      .probe_block_i         (close_sb),
+      .probe_busy_o          (close_slot_busy),
       .fail_i                (abandon && abandon_current && prog_open_q[act_stream]),
       .fail_slot_i           (prog_slot_q[act_stream]),
       .prog_o                (prog_o),
@@ -680,6 +802,7 @@ module mw_alloc
       .rq_tag_o              (rq_push_unit.tag),
       .rq_addr_o             (rq_push_unit.addr),
       .rq_oob_o              (rq_push_unit.oob),
+      .rq_expected_o         (rq_push_unit.expected),
       .rq_full_i             (rq_full),
       .rq_meta_full_i        (rq_meta_full),
       .upd_req_o             (upd_req_o),
@@ -699,6 +822,12 @@ module mw_alloc
   `MW_COVER(c_empty_push, empty_push)
   `MW_COVER(c_abandon, abandon && abandon_current)
   `MW_COVER(c_no_space, in_consume && !place)
+  `MW_ASSERT_HANDSHAKE(a_gc_unit_handshake, gc_unit_valid_i, gc_unit_ready_o, gc_unit_i)
+  `MW_ASSERT(a_hold_host, (wr_unit_valid_i && pace_hold_i[wr_unit_i.part]) |-> !wr_unit_ready_o)
+  `MW_ASSERT(a_gc_done_single, !(reloc_done && in_consume && !place && in_gc))
+  `MW_COVER(c_gc_place, place && (in_source == SrcGc))
+  `MW_COVER(c_gc_no_space, in_consume && !place && in_gc)
+  `MW_COVER(c_close_deferred, event_valid && event_ready)
 
   // Stripe order: a stream's programs in one superblock advance in (page, die program) order
   logic [NumStreams-1:0][         SbWidth-1:0] last_push_sb_q;

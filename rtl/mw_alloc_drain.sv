@@ -35,20 +35,22 @@ module mw_alloc_drain
     output logic [    SbWidth-1:0] retire_sb_o,
 
     // Unit RAM read
-    output logic                          read_o,
-    input  logic                          read_grant_i,
-    output logic      [SlotUnitWidth-1:0] read_addr_o,
-    input  die_unit_t                     read_unit_i,
-    input  logic      [   OpTagWidth-1:0] read_tag_i,
+    output logic                           read_o,
+    input  logic                           read_grant_i,
+    output logic       [SlotUnitWidth-1:0] read_addr_o,
+    input  die_unit_t                      read_unit_i,
+    input  logic       [   OpTagWidth-1:0] read_tag_i,
+    input  map_entry_t                     read_expected_i,
 
     // Requeue of the units of a failed program
-    input  logic                   rq_grant_i,
-    output logic                   rq_push_o,
-    output logic [StreamWidth-1:0] rq_stream_o,
-    output logic [ OpTagWidth-1:0] rq_tag_o,
-    output logic [  AddrWidth-1:0] rq_addr_o,
-    output oob_t                   rq_oob_o,
-    input  logic                   rq_full_i,
+    input  logic                         rq_grant_i,
+    output logic                         rq_push_o,
+    output logic       [StreamWidth-1:0] rq_stream_o,
+    output logic       [ OpTagWidth-1:0] rq_tag_o,
+    output logic       [  AddrWidth-1:0] rq_addr_o,
+    output oob_t                         rq_oob_o,
+    output map_entry_t                   rq_expected_o,
+    input  logic                         rq_full_i,
 
     // Completions
     output upd_req_t   upd_req_o,
@@ -74,6 +76,7 @@ module mw_alloc_drain
   logic                                  out_valid_q;
   die_unit_t                             out_unit_q;
   logic         [        OpTagWidth-1:0] out_tag_q;
+  map_entry_t                            out_expected_q;
   logic                                  out_fail_q;
   logic                                  out_done;
   logic                                  out_host;
@@ -114,6 +117,7 @@ module mw_alloc_drain
   assign rq_tag_o = out_tag_q;
   assign rq_addr_o = out_unit_q.addr;
   assign rq_oob_o = out_unit_q.oob;
+  assign rq_expected_o = out_expected_q;
 
   ppa_t ppa;
   always_comb begin
@@ -134,6 +138,7 @@ module mw_alloc_drain
       out_valid_q       <= 1'b0;
       out_unit_q        <= '0;
       out_tag_q         <= '0;
+      out_expected_q    <= '0;
       out_fail_q        <= 1'b0;
       upd_valid_q       <= 1'b0;
       upd_q             <= '0;
@@ -146,27 +151,30 @@ module mw_alloc_drain
       end
       if (inflight_q) begin
         out_valid_q <= 1'b1;
-        out_unit_q  <= read_unit_i;
-        out_tag_q   <= read_tag_i;
-        out_fail_q  <= fail_i[slot_q];
+        out_unit_q <= read_unit_i;
+        out_tag_q <= read_tag_i;
+        out_expected_q <= read_expected_i;
+        out_fail_q <= fail_i[slot_q];
       end else if (out_done) begin
         out_valid_q <= 1'b0;
       end
 
-      // Host units update the map, metadata units complete to the journal
+      // Host units update the map, GC units commit by RELOC, metadata units
+      // complete to the journal
       if (upd_req_ready_i) begin
         upd_valid_q <= 1'b0;
       end
       meta_done_valid_q <= 1'b0;
       if (out_done && !out_fail_q) begin
         if (out_host) begin
-          upd_valid_q   <= 1'b1;
-          upd_q         <= '0;
-          upd_q.op      <= UpdHost;
-          upd_q.tag     <= out_tag_q;
-          upd_q.map_idx <= out_unit_q.oob.word[MapIdxWidth-1:0];
-          upd_q.new_ppa <= ppa;
-          upd_q.count   <= UnitCountWidth'(1);
+          upd_valid_q    <= 1'b1;
+          upd_q          <= '0;
+          upd_q.op       <= (out_unit_q.oob.kind == OobGc) ? UpdReloc : UpdHost;
+          upd_q.expected <= (out_unit_q.oob.kind == OobGc) ? out_expected_q : '0;
+          upd_q.tag      <= out_tag_q;
+          upd_q.map_idx  <= out_unit_q.oob.word[MapIdxWidth-1:0];
+          upd_q.new_ppa  <= ppa;
+          upd_q.count    <= UnitCountWidth'(1);
         end else begin
           meta_done_valid_q <= 1'b1;
           meta_done_q.tag   <= out_tag_q;

@@ -3,7 +3,8 @@
 module mw_alloc_open
   import mw_pkg::*;
 #(
-    localparam int unsigned KWidth = DieIdWidth
+    localparam int unsigned KWidth = DieIdWidth,
+    localparam int unsigned UpdCountWidth = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,6 +31,12 @@ module mw_alloc_open
     input  logic    close_journal_i,
     input  logic    close_valid_i,
     output logic    close_ready_o,
+
+    // Updates of the superblock at the head of the close queue
+    output logic [   BlockWidth-1:0] close_sb_o,
+    input  logic                     close_slot_busy_i,
+    input  logic [UpdCountWidth-1:0] upd_sent_i,
+    input  logic [UpdCountWidth-1:0] upd_acked_i,
 
     // Free lists
     output logic                          free_req_valid_o,
@@ -59,7 +66,7 @@ module mw_alloc_open
 
   `include "mw_assert.svh"
 
-  localparam int unsigned CloseDepth = 4;
+  localparam int unsigned CloseDepth = 8;
   localparam int unsigned ClosePtrWidth = $clog2(CloseDepth);
   localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
   localparam int unsigned CountWidth = MemberWidth + 1;
@@ -114,6 +121,32 @@ module mw_alloc_open
     end
   end
 
+  // Hold the head until every unit programmed into its superblock has had its
+  // update appended. Once no slot holds a program of it, the updates still owed
+  // are at most the ones sent so far, and mw_upd answers each source in order.
+  logic                     close_armed_q;
+  logic [UpdCountWidth-1:0] close_target_q;
+  logic [UpdCountWidth-1:0] close_owed;
+  logic                     close_arm;
+  logic                     close_go;
+
+  assign close_sb_o = close_head.sb;
+  assign close_arm  = (close_count_q != '0) && !close_armed_q && !close_slot_busy_i;
+  assign close_owed = close_target_q - upd_acked_i;
+  assign close_go   = close_armed_q && ((close_owed == '0) || close_owed[UpdCountWidth-1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_armed_q  <= 1'b0;
+      close_target_q <= '0;
+    end else if (close_pop) begin
+      close_armed_q <= 1'b0;
+    end else if (close_arm) begin
+      close_armed_q  <= 1'b1;
+      close_target_q <= upd_sent_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stream selection
   // ---------------------------------------------------------------------------
@@ -122,13 +155,14 @@ module mw_alloc_open
   logic                   pick_valid;
   logic [StreamWidth-1:0] pick;
 
-  // Host streams pop only above the GC reserve
+  // Host streams pop only above the GC reserve, GC streams while any is free
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       if (StreamWidth'(s) == MetaStream) begin
         eligible[s] = want_i[s] && !meta_spent_q;
       end else begin
-        eligible[s] = want_i[s] && (free_count_i[s/3] > {1'b0, cfg_i.gc_reserve});
+        eligible[s] = want_i[s] && ((s % 3 == 2) ? (free_count_i[s/3] != '0) :
+                                    (free_count_i[s/3] > {1'b0, cfg_i.gc_reserve}));
       end
     end
     pick_valid = 1'b0;
@@ -224,7 +258,7 @@ module mw_alloc_open
             part_q   <= 1'b0;
             sb_q     <= meta_sb;
             state_q  <= OpenMaskReq;
-          end else if (close_count_q != '0) begin
+          end else if (close_go) begin
             state_q <= CloseSet;
           end else if (pick_valid && cfg_i.enable) begin
             stream_q <= pick;
@@ -364,6 +398,7 @@ module mw_alloc_open
   `MW_ASSERT_HANDSHAKE(a_mask_req_hs, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
   `MW_ASSERT_HANDSHAKE(a_set_hs, set_valid_o, set_ready_i, set_o)
   `MW_ASSERT_HANDSHAKE(a_jrec_hs, jrec_valid_o, jrec_ready_i, jrec_o)
+  `MW_ASSERT(a_close_after_updates, (state_q == CloseSet) |-> (close_armed_q && !close_slot_busy_i))
   `MW_ASSERT(a_free_rsp_expected, free_rsp_valid_i |-> (state_q == OpenPopRsp))
   `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (state_q == OpenMaskRsp))
   `MW_ASSERT(a_two_members, (state_q == OpenSet) |-> (members_q >= CountWidth'(2)))

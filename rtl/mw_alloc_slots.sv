@@ -38,6 +38,10 @@ module mw_alloc_slots
     input  alloc_slot_entry_t                          unit_entry_i,
     output logic                                       fill_write_o,
 
+    // Data superblock that still has a program in a slot
+    input  logic [BlockWidth-1:0] probe_block_i,
+    output logic                  probe_busy_o,
+
     // Program still assembling when its superblock is abandoned
     input logic                     fail_i,
     input logic [ProgSlotWidth-1:0] fail_slot_i,
@@ -71,13 +75,14 @@ module mw_alloc_slots
     output logic [    SbWidth-1:0] retire_sb_o,
 
     // Requeue of the units of a failed program
-    output logic                   rq_push_o,
-    output logic [StreamWidth-1:0] rq_stream_o,
-    output logic [ OpTagWidth-1:0] rq_tag_o,
-    output logic [  AddrWidth-1:0] rq_addr_o,
-    output oob_t                   rq_oob_o,
-    input  logic                   rq_full_i,
-    input  logic                   rq_meta_full_i,
+    output logic                         rq_push_o,
+    output logic       [StreamWidth-1:0] rq_stream_o,
+    output logic       [ OpTagWidth-1:0] rq_tag_o,
+    output logic       [  AddrWidth-1:0] rq_addr_o,
+    output oob_t                         rq_oob_o,
+    output map_entry_t                   rq_expected_o,
+    input  logic                         rq_full_i,
+    input  logic                         rq_meta_full_i,
 
     // Completions
     output upd_req_t   upd_req_o,
@@ -125,6 +130,16 @@ module mw_alloc_slots
     for (int i = NumProgSlots - 1; i >= 0; i--) begin
       if (slot_free_q[i]) begin
         free_slot_o = ProgSlotWidth'(i);
+      end
+    end
+  end
+
+  // A superblock closes only once the last slot holding one of its programs is free
+  always_comb begin
+    probe_busy_o = 1'b0;
+    for (int i = 0; i < NumProgSlots; i++) begin
+      if (!slot_free_q[i] && !meta_own[i] && (st_block_q[i] == probe_block_i)) begin
+        probe_busy_o = 1'b1;
       end
     end
   end
@@ -227,6 +242,7 @@ module mw_alloc_slots
       ram_waddr = fill_addr;
       ram_wdata.unit = fill_unit;
       ram_wdata.tag = '0;
+      ram_wdata.expected = '0;
     end else begin
       ram_waddr = unit_addr_i;
       ram_wdata = unit_entry_i;
@@ -254,6 +270,7 @@ module mw_alloc_slots
   logic       [   OpTagWidth-1:0] meta_rq_tag;
   logic       [    AddrWidth-1:0] meta_rq_addr;
   oob_t                           meta_rq_oob;
+  map_entry_t                     meta_rq_expected;
   upd_req_t                       meta_upd;
   logic                           meta_upd_valid;
   meta_done_t                     meta_meta_done;
@@ -273,6 +290,7 @@ module mw_alloc_slots
   logic       [   OpTagWidth-1:0] host_rq_tag;
   logic       [    AddrWidth-1:0] host_rq_addr;
   oob_t                           host_rq_oob;
+  map_entry_t                     host_rq_expected;
   upd_req_t                       host_upd;
   logic                           host_upd_valid;
   meta_done_t                     host_meta_done;
@@ -313,12 +331,14 @@ module mw_alloc_slots
       .read_addr_o      (meta_read_addr),
       .read_unit_i      (ram_rdata.unit),
       .read_tag_i       (ram_rdata.tag),
+      .read_expected_i  (ram_rdata.expected),
       .rq_grant_i       (1'b1),
       .rq_push_o        (meta_rq_push),
       .rq_stream_o      (meta_rq_stream),
       .rq_tag_o         (meta_rq_tag),
       .rq_addr_o        (meta_rq_addr),
       .rq_oob_o         (meta_rq_oob),
+      .rq_expected_o    (meta_rq_expected),
       .rq_full_i        (rq_meta_full_i),
       .upd_req_o        (meta_upd),
       .upd_req_valid_o  (meta_upd_valid),
@@ -356,12 +376,14 @@ module mw_alloc_slots
       .read_addr_o      (host_read_addr),
       .read_unit_i      (ram_rdata.unit),
       .read_tag_i       (ram_rdata.tag),
+      .read_expected_i  (ram_rdata.expected),
       .rq_grant_i       (!meta_rq_push),
       .rq_push_o        (host_rq_push),
       .rq_stream_o      (host_rq_stream),
       .rq_tag_o         (host_rq_tag),
       .rq_addr_o        (host_rq_addr),
       .rq_oob_o         (host_rq_oob),
+      .rq_expected_o    (host_rq_expected),
       .rq_full_i        (rq_full_i),
       .upd_req_o        (host_upd),
       .upd_req_valid_o  (host_upd_valid),
@@ -379,6 +401,7 @@ module mw_alloc_slots
   assign rq_tag_o = meta_rq_push ? meta_rq_tag : host_rq_tag;
   assign rq_addr_o = meta_rq_push ? meta_rq_addr : host_rq_addr;
   assign rq_oob_o = meta_rq_push ? meta_rq_oob : host_rq_oob;
+  assign rq_expected_o = meta_rq_push ? meta_rq_expected : host_rq_expected;
   assign upd_req_valid_o = host_upd_valid || meta_upd_valid;
   assign upd_req_o = meta_upd_valid ? meta_upd : host_upd;
   assign meta_done_valid_o = meta_meta_done_valid || host_meta_done_valid;

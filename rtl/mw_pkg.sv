@@ -870,10 +870,11 @@ package mw_pkg;
     logic [AddrWidth-1:0]  addr;
   } die_rd_unit_t;
 
-  // Program slot unit RAM word
+  // Program slot unit RAM word. expected is the RELOC compare value of a GC unit.
   typedef struct packed {
     die_unit_t              unit;
     logic [OpTagWidth-1:0]  tag;
+    map_entry_t             expected;
   } alloc_slot_entry_t;
 
 endpackage

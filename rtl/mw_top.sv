@@ -135,6 +135,10 @@ module mw_top
   erase_done_t                                          gc_erase_done;
   logic                                                 gc_erase_done_valid;
   logic                                                 gc_bbt_ready;
+  logic                                                 gc_unit_ready;
+  gc_unit_done_t                                        gc_done;
+  logic                                                 gc_done_valid;
+  pace_evt_t                                            pace_evt;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                 info_req_valid;
@@ -158,6 +162,11 @@ module mw_top
   logic                                                 jrnl_bbt_wr_valid;
   bbt_wr_t                                              gc_bbt_wr;
   logic                                                 gc_bbt_wr_valid;
+
+  // GC relocation and pacing
+  gc_unit_t                                             gc_unit;
+  logic                                                 gc_unit_valid;
+  logic            [               1:0]                 pace_hold;
 
   // programs and erases
   prog_req_t                                            prog;
@@ -433,6 +442,13 @@ module mw_top
       .meta_wr_ready_o       (meta_wr_ready),
       .meta_done_o           (meta_done),
       .meta_done_valid_o     (meta_done_valid),
+      .gc_unit_i             (gc_unit),
+      .gc_unit_valid_i       (gc_unit_valid),
+      .gc_unit_ready_o       (gc_unit_ready),
+      .gc_done_o             (gc_done),
+      .gc_done_valid_o       (gc_done_valid),
+      .pace_evt_o            (pace_evt),
+      .pace_hold_i           (pace_hold),
       .free_req_valid_o      (free_req_valid),
       .free_req_part_o       (free_req_part),
       .free_req_ready_i      (free_req_ready),
@@ -586,6 +602,9 @@ module mw_top
   assign gc_erase_valid               = 1'b0;
   assign gc_bbt_wr                    = '0;
   assign gc_bbt_wr_valid              = 1'b0;
+  assign gc_unit                      = '0;
+  assign gc_unit_valid                = 1'b0;
+  assign pace_hold                    = '0;
 
   // ---------------------------------------------------------------------------
   // Die scheduling

@@ -10,6 +10,7 @@ module tb_alloc;
   localparam int unsigned PadTimeout = 300;
   localparam int unsigned HostUnits = 2500;
   localparam int unsigned MetaUnits = 40;
+  localparam int unsigned GcUnits = 400;
   localparam int unsigned Part0First = 0;
   localparam int unsigned Part0Last = 47;
   localparam int unsigned Part1First = 48;
@@ -22,6 +23,8 @@ module tb_alloc;
   localparam logic [AddrWidth-1:0] ScratchBase = 40'h10_0000_0000;
   localparam logic [AddrWidth-1:0] HostBase = 40'h01_0000_0000;
   localparam logic [AddrWidth-1:0] MetaBase = 40'h02_0000_0000;
+  localparam logic [AddrWidth-1:0] GcBase = 40'h03_0000_0000;
+  localparam int unsigned GcTags = 256;
 
   logic clk;
   logic rst_n;
@@ -82,6 +85,13 @@ module tb_alloc;
   upd_done_t       upd_done;
   logic            upd_done_valid;
   logic [WriteSeqWidth-1:0] write_seq;
+  gc_unit_t        gc_unit;
+  logic            gc_unit_valid;
+  logic            gc_unit_ready;
+  gc_unit_done_t   gc_done;
+  logic            gc_done_valid;
+  pace_evt_t       pace_evt;
+  logic [1:0]      pace_hold;
 
   mw_alloc u_dut (
     .clk_i                  (clk),
@@ -98,6 +108,13 @@ module tb_alloc;
     .meta_wr_ready_o        (meta_wr_ready),
     .meta_done_o            (meta_done),
     .meta_done_valid_o      (meta_done_valid),
+    .gc_unit_i              (gc_unit),
+    .gc_unit_valid_i        (gc_unit_valid),
+    .gc_unit_ready_o        (gc_unit_ready),
+    .gc_done_o              (gc_done),
+    .gc_done_valid_o        (gc_done_valid),
+    .pace_evt_o             (pace_evt),
+    .pace_hold_i            (pace_hold),
     .free_req_valid_o       (free_req_valid),
     .free_req_part_o        (free_req_part),
     .free_req_ready_i       (free_req_ready),
@@ -161,6 +178,8 @@ module tb_alloc;
     int unsigned     part;
     int unsigned     stream;
     bit              meta;
+    bit              gc;
+    map_entry_t      expected;
     oob_t            oob;
   } unit_t;
 
@@ -175,6 +194,12 @@ module tb_alloc;
   unit_t       units_by_addr [logic [AddrWidth-1:0]];
   bit          host_pending [int unsigned];
   bit          meta_pending [int unsigned];
+  bit          gc_pending [int unsigned];
+  bit          gc_updated [int unsigned];
+  int unsigned gc_unit_idx [int unsigned];
+  map_entry_t  map_model [int unsigned];
+  int          data_programmed [int];
+  int          data_updated [int];
   int unsigned programmed [int unsigned];
   int          last_page [int unsigned];
   int          meta_progs [int];
@@ -198,6 +223,20 @@ module tb_alloc;
   int pad_units;
   int parity_only_progs;
   int retired_sets;
+  int gc_sent;
+  int gc_committed;
+  int gc_cas_failed;
+  int gc_no_space;
+  int closes_checked;
+  int host_taken [2];
+  int host_full [2];
+  int gc_taken [2];
+  int gc_full [2];
+  int host_placed_evts [2];
+  int gc_placed_evts [2];
+  int held_waits;
+  int foreign_dones;
+  int gc_failed_units;
 
   function automatic int unsigned member(input int ch, input int die, input int plane);
     return unsigned'(ch * 8 + die * 2 + plane);
@@ -238,6 +277,26 @@ module tb_alloc;
   // Superblock table and mask stubs
   // ---------------------------------------------------------------------------
 
+  // A superblock leaves OPEN only after every unit programmed into it has had its
+  // update answered and no program of it is still at the die
+  function automatic void check_close(input int sb, input string state);
+    int programmed_units;
+    int updated_units;
+    programmed_units = data_programmed.exists(sb) ? data_programmed[sb] : 0;
+    updated_units = data_updated.exists(sb) ? data_updated[sb] : 0;
+    if (programmed_units != updated_units) begin
+      $fatal(1, "superblock %0d set %s with %0d of %0d programmed units updated", sb, state,
+             updated_units, programmed_units);
+    end
+    foreach (prog_read_q[i]) begin
+      if (int'(prog_read_q[i].req.block) == sb) $fatal(1, "superblock %0d set %s with a program at the die", sb, state);
+    end
+    foreach (prog_wait_q[i]) begin
+      if (int'(prog_wait_q[i].req.block) == sb) $fatal(1, "superblock %0d set %s with a program at the die", sb, state);
+    end
+    closes_checked++;
+  endfunction
+
   int free_rsp_due;
   int free_rsp_part_q;
   int mask_due [$];
@@ -271,6 +330,7 @@ module tb_alloc;
             sb_owner[sb] = int'(set.owner);
           end
           SbClosed: begin
+            check_close(sb, "CLOSED");
             if (sb_state[sb] != SbOpen || sb_owner[sb] != int'(set.owner)) begin
               $fatal(1, "CLOSE of superblock %0d in state %0d", sb, sb_state[sb]);
             end
@@ -280,6 +340,7 @@ module tb_alloc;
             sb_state[sb] = SbClosed;
           end
           SbRetiring: begin
+            check_close(sb, "RETIRING");
             if (!sb_failed[sb]) begin
               $fatal(1, "superblock %0d retired without a failed program", sb);
             end
@@ -477,17 +538,28 @@ module tb_alloc;
           $fatal(1, "pad unit outside the slot's parity buffer");
         end
       end
-      OobHost, OobJournal: begin
+      OobHost, OobJournal, OobGc: begin
         unit_t src;
         longint unsigned pos;
         if (!units_by_addr.exists(u.addr)) begin
           $fatal(1, "unit with unknown source %h", u.addr);
         end
         src = units_by_addr[u.addr];
-        if (src.meta ? !meta_pending.exists(src.tag) : !host_pending.exists(src.map_idx)) begin
+        if (src.meta ? !meta_pending.exists(src.tag) :
+            src.gc ? !gc_pending.exists(src.tag) : !host_pending.exists(src.map_idx)) begin
           $fatal(1, "unit %h programmed but not outstanding", u.addr);
         end
-        if (src.meta) begin
+        if (src.gc) begin
+          if (u.oob.kind != OobGc || u.oob.word != 32'(src.map_idx) ||
+              u.oob.aux != 16'({src.part[0], 3'(src.stream)}) || u.oob.index != '0 ||
+              u.oob.epoch != '0) begin
+            $fatal(1, "GC unit OOB wrong for map index %0d", src.map_idx);
+          end
+          if (sb_owner[sb] != int'(src.stream)) begin
+            $fatal(1, "GC unit of map index %0d placed in superblock %0d of stream %0d",
+                   src.map_idx, sb, sb_owner[sb]);
+          end
+        end else if (src.meta) begin
           if (u.oob.kind != src.oob.kind || u.oob.word != src.oob.word ||
               u.oob.index != src.oob.index || sb < int'(MetaFirst)) begin
             $fatal(1, "metadata unit OOB or placement wrong");
@@ -550,6 +622,9 @@ module tb_alloc;
         if (e.fail) begin
           progs_failed++;
           sb_failed[e.req.block] = 1'b1;
+          for (int j = 0; j < int'(e.req.count); j++) begin
+            if (prog_units[e.req.slot][j].oob.kind == OobGc) gc_failed_units++;
+          end
         end else begin
           for (int j = 0; j < int'(e.req.count); j++) begin
             die_unit_t u;
@@ -564,7 +639,11 @@ module tb_alloc;
             if (programmed.exists(ppa_key(ppa))) begin
               $fatal(1, "PPA %h programmed twice", ppa);
             end
-            if (u.oob.kind == OobHost || u.oob.kind == OobJournal) begin
+            if (u.oob.kind == OobHost || u.oob.kind == OobGc) begin
+              data_programmed[int'(e.req.block)] = (data_programmed.exists(int'(e.req.block)) ?
+                                                    data_programmed[int'(e.req.block)] : 0) + 1;
+            end
+            if (u.oob.kind == OobHost || u.oob.kind == OobJournal || u.oob.kind == OobGc) begin
               programmed[ppa_key(ppa)] = unsigned'(32'(u.addr >> 12));
             end else begin
               programmed[ppa_key(ppa)] = 0;
@@ -653,8 +732,37 @@ module tb_alloc;
 
   bit no_space_guess [int unsigned];
 
+  typedef struct {
+    upd_req_t req;
+    longint   due;
+  } upd_entry_t;
+
+  upd_entry_t upd_model_q [$];
+  bit         gc_expect_valid [int unsigned];
+  bit         gc_expect_ok [int unsigned];
+
   always @(posedge clk) begin
     if (rst_n && upd_req_valid && upd_req_ready) begin
+      upd_model_q.push_back('{req: upd_req, due: longint'(cycle) + longint'($urandom_range(2, 60))});
+    end
+    if (rst_n && upd_req_valid && upd_req_ready && upd_req.op == UpdReloc) begin
+      int unsigned tag;
+      unit_t src;
+      tag = unsigned'(int'(upd_req.tag));
+      if (!gc_pending.exists(tag) || gc_updated.exists(tag)) begin
+        $fatal(1, "RELOC for GC tag %0d that is not outstanding", tag);
+      end
+      src = units_by_addr[GcBase + AddrWidth'(gc_unit_idx[tag]) * 4096];
+      if (unsigned'(int'(upd_req.map_idx)) != src.map_idx || upd_req.expected != src.expected ||
+          upd_req.lost) begin
+        $fatal(1, "RELOC of GC tag %0d carries the wrong index or expected entry", tag);
+      end
+      if (!programmed.exists(ppa_key(upd_req.new_ppa)) ||
+          programmed[ppa_key(upd_req.new_ppa)] != unsigned'(32'(src.addr >> 12))) begin
+        $fatal(1, "RELOC of GC tag %0d points at PPA %h holding other data", tag, upd_req.new_ppa);
+      end
+      gc_updated[tag] = 1'b1;
+    end else if (rst_n && upd_req_valid && upd_req_ready) begin
       int unsigned idx;
       logic [AddrWidth-1:0] addr;
       idx = unsigned'(int'(upd_req.map_idx));
@@ -721,6 +829,128 @@ module tb_alloc;
     upd_req_ready = !upd_hold && ($urandom_range(0, 2) != 0);
   end
 
+  // Update pipeline stub: answers each request in order, RELOC by compare-and-swap
+  // against the model map, with completions of other sources in between
+  always @(negedge clk) begin
+    upd_done_valid = 1'b0;
+    upd_done = '0;
+    if (rst_n && upd_model_q.size() != 0 && upd_model_q[0].due <= longint'(cycle)) begin
+      upd_entry_t e;
+      int unsigned idx;
+      map_entry_t fresh;
+      e = upd_model_q.pop_front();
+      idx = unsigned'(int'(e.req.map_idx));
+      fresh = '{valid: 1'b1, lost: 1'b0, ppa: e.req.new_ppa};
+      upd_done_valid = 1'b1;
+      upd_done.op = e.req.op;
+      upd_done.src = UpdSrcWidth'(UpdSrcAlloc);
+      upd_done.tag = e.req.tag;
+      upd_done.ok = 1'b1;
+      if (e.req.op == UpdReloc) begin
+        int unsigned tag;
+        tag = unsigned'(int'(e.req.tag));
+        upd_done.ok = map_model.exists(idx) && (map_model[idx] == e.req.expected);
+        gc_expect_valid[tag] = 1'b1;
+        gc_expect_ok[tag] = upd_done.ok;
+      end
+      if (upd_done.ok) map_model[idx] = fresh;
+      data_updated[int'(e.req.new_ppa.block)] = (data_updated.exists(int'(e.req.new_ppa.block)) ?
+                                                 data_updated[int'(e.req.new_ppa.block)] : 0) + 1;
+    end else if (rst_n && $urandom_range(0, 29) == 0) begin
+      upd_done_valid = 1'b1;
+      upd_done.op = upd_op_e'($urandom_range(0, 3));
+      upd_done.src = UpdSrcWidth'($urandom_range(UpdSrcCmd, UpdSrcGc));
+      upd_done.tag = OpTagWidth'($urandom);
+      upd_done.ok = 1'($urandom);
+      foreign_dones++;
+    end
+  end
+
+  // GC completions: one per accepted unit, the CAS outcome or NO_SPACE
+  always @(posedge clk) begin
+    if (rst_n && gc_done_valid) begin
+      int unsigned tag;
+      unit_t src;
+      tag = unsigned'(int'(gc_done.tag));
+      if (!gc_pending.exists(tag)) $fatal(1, "gc_done for GC tag %0d that is not outstanding", tag);
+      src = units_by_addr[GcBase + AddrWidth'(gc_unit_idx[tag]) * 4096];
+      if (gc_expect_valid.exists(tag)) begin
+        if (gc_done.committed != gc_expect_ok[tag]) begin
+          $fatal(1, "gc_done for GC tag %0d committed %0d, CAS gave %0d", tag, gc_done.committed,
+                 gc_expect_ok[tag]);
+        end
+        if (gc_done.committed) gc_committed++;
+        else gc_cas_failed++;
+        gc_expect_valid.delete(tag);
+      end else begin
+        if (gc_updated.exists(tag) || gc_done.committed ||
+            free_list[src.part].size() != 0) begin
+          $fatal(1, "gc_done for GC tag %0d before its RELOC result", tag);
+        end
+        gc_no_space++;
+        gc_full[src.part]++;
+      end
+      gc_pending.delete(tag);
+      gc_updated.delete(tag);
+    end
+  end
+
+  // Pacing events. A unit taken in one cycle is placed, or refused with NO_SPACE on
+  // its done port, in the next.
+  logic [1:0] hold_wait_prev;
+  logic [1:0] host_offered_prev;
+  bit         host_take_prev;
+  bit         host_take_part;
+  bit         gc_take_prev;
+  bit         gc_take_part;
+  logic [OpTagWidth-1:0] gc_take_tag;
+  int         pace_checks;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        bit host_expect;
+        bit gc_expect;
+        host_expect = host_take_prev && (host_take_part == 1'(p)) && !done_valid;
+        gc_expect = gc_take_prev && (gc_take_part == 1'(p)) &&
+                    !(gc_done_valid && gc_done.tag == gc_take_tag);
+        if (pace_evt.host_placed[p] != host_expect || pace_evt.gc_placed[p] != gc_expect) begin
+          $fatal(1, "partition %0d: placed events host %0d GC %0d, expected %0d and %0d", p,
+                 pace_evt.host_placed[p], pace_evt.gc_placed[p], host_expect, gc_expect);
+        end
+        pace_checks++;
+        if (pace_evt.host_placed[p]) host_placed_evts[p]++;
+        if (pace_evt.gc_placed[p]) gc_placed_evts[p]++;
+        if (hold_wait_prev[p] && !pace_evt.host_waiting[p]) begin
+          $fatal(1, "partition %0d: host unit held by pace_hold but host_waiting low", p);
+        end
+        if (pace_evt.host_waiting[p] && !host_offered_prev[p]) begin
+          $fatal(1, "partition %0d: host_waiting without a waiting host unit", p);
+        end
+        if (hold_wait_prev[p]) held_waits++;
+        hold_wait_prev[p] = wr_unit_valid && !wr_unit_ready && (wr_unit.part == 1'(p)) &&
+                            pace_hold[p];
+        host_offered_prev[p] = wr_unit_valid && !wr_unit_ready && (wr_unit.part == 1'(p));
+      end
+      if (wr_unit_valid && wr_unit_ready) begin
+        if (pace_hold[wr_unit.part]) $fatal(1, "host unit of partition %0d taken under pace hold", wr_unit.part);
+        host_taken[wr_unit.part]++;
+      end
+      if (gc_unit_valid && gc_unit_ready) gc_taken[gc_unit.part]++;
+      host_take_prev = wr_unit_valid && wr_unit_ready;
+      host_take_part = wr_unit.part;
+      gc_take_prev = gc_unit_valid && gc_unit_ready;
+      gc_take_part = gc_unit.part;
+      gc_take_tag = gc_unit.tag;
+    end else begin
+      hold_wait_prev = '0;
+      host_offered_prev = '0;
+      host_take_prev = 1'b0;
+      gc_take_prev = 1'b0;
+    end
+  end
+
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -772,6 +1002,7 @@ module tb_alloc;
       end
       host_pending.delete(hit);
       no_space_guess[hit] = 1'b1;
+      host_full[units_by_addr[HostBase + AddrWidth'(hit) * 4096].part]++;
     end
   end
 
@@ -783,6 +1014,8 @@ module tb_alloc;
     u.part = unsigned'(part);
     u.stream = unsigned'(part * 3 + temp);
     u.meta = 1'b0;
+    u.gc = 1'b0;
+    u.expected = '0;
     u.oob = '0;
     next_idx++;
     units_by_addr[u.addr] = u;
@@ -808,6 +1041,8 @@ module tb_alloc;
     u.part = 0;
     u.stream = 6;
     u.meta = 1'b1;
+    u.gc = 1'b0;
+    u.expected = '0;
     u.oob = '0;
     u.oob.kind = OobJournal;
     u.oob.index = 20'($urandom());
@@ -825,6 +1060,56 @@ module tb_alloc;
     meta_wr_valid = 1'b0;
   endtask
 
+  logic gc_taken_q;
+  always @(posedge clk) gc_taken_q <= gc_unit_valid && gc_unit_ready;
+
+  // Relocate one updated host unit into the partition's GC stream. A stale expected
+  // entry makes its RELOC fail.
+  task automatic send_gc(input int part, input bit stale);
+    unit_t u;
+    int unsigned keys [$];
+    int unsigned tag;
+    int start;
+    foreach (map_model[i]) keys.push_back(i);
+    if (keys.size() == 0) return;
+    start = $urandom_range(0, GcTags - 1);
+    tag = GcTags;
+    for (int i = 0; i < int'(GcTags) && tag == GcTags; i++) begin
+      if (!gc_pending.exists(unsigned'((start + i) % GcTags))) tag = unsigned'((start + i) % GcTags);
+    end
+    if (tag == GcTags) return;
+    u.map_idx = keys[$urandom_range(0, keys.size() - 1)];
+    u.addr = GcBase + AddrWidth'(gc_sent) * 4096;
+    u.tag = tag;
+    u.part = unsigned'(part);
+    u.stream = unsigned'(part * 3 + 2);
+    u.meta = 1'b0;
+    u.gc = 1'b1;
+    u.expected = stale ? '{valid: 1'b1, lost: 1'b0, ppa: ppa_t'($urandom)} : map_model[u.map_idx];
+    u.oob = '0;
+    units_by_addr[u.addr] = u;
+    gc_unit_idx[tag] = unsigned'(gc_sent);
+    gc_pending[tag] = 1'b1;
+    gc_unit.tag = OpTagWidth'(tag);
+    gc_unit.part = 1'(part);
+    gc_unit.map_idx = MapIdxWidth'(u.map_idx);
+    gc_unit.addr = u.addr;
+    gc_unit.expected = u.expected;
+    gc_unit_valid = 1'b1;
+    gc_sent++;
+    do begin
+      @(negedge clk);
+    end while (!gc_taken_q);
+    gc_unit_valid = 1'b0;
+  endtask
+
+  task automatic random_gc(input int count);
+    for (int n = 0; n < count; n++) begin
+      send_gc(($urandom_range(0, 3) == 0) ? 1 : 0, ($urandom_range(0, 3) == 0));
+      repeat ($urandom_range(1, 20)) @(negedge clk);
+    end
+  endtask
+
   // Watch the lone unit of the pad test reach the die scheduler
   longint lone_prog_cycle;
   always @(posedge clk) begin
@@ -837,6 +1122,12 @@ module tb_alloc;
   task automatic clear_in_flight();
     host_pending.delete();
     meta_pending.delete();
+    gc_pending.delete();
+    gc_updated.delete();
+    gc_expect_valid.delete();
+    upd_model_q.delete();
+    data_programmed.delete();
+    data_updated.delete();
     no_space_guess.delete();
     seq_seen.delete();
     prog_read_q.delete();
@@ -937,12 +1228,22 @@ module tb_alloc;
   task automatic drain_all();
     longint start;
     start = longint'(cycle);
-    while (host_pending.size() != 0 || meta_pending.size() != 0) begin
+    while (host_pending.size() != 0 || meta_pending.size() != 0 || gc_pending.size() != 0) begin
       @(negedge clk);
       if (longint'(cycle) > start + 200000) begin
-        $fatal(1, "%0d host and %0d metadata units never completed", host_pending.size(),
-               meta_pending.size());
+        foreach (host_pending[i]) begin
+          $display("stuck host unit %0d part %0d stream %0d", i,
+                   units_by_addr[HostBase + AddrWidth'(i) * 4096].part,
+                   units_by_addr[HostBase + AddrWidth'(i) * 4096].stream);
+        end
+        $fatal(1, "%0d host, %0d GC and %0d metadata units never completed", host_pending.size(),
+               gc_pending.size(), meta_pending.size());
       end
+    end
+    // Superblocks close once their updates are answered
+    while (u_dut.u_open.close_count_q != 0) begin
+      @(negedge clk);
+      if (longint'(cycle) > start + 200000) $fatal(1, "superblock close never went out");
     end
   endtask
 
@@ -970,8 +1271,9 @@ module tb_alloc;
     wr_unit_valid = 1'b0;
     meta_wr = '0;
     meta_wr_valid = 1'b0;
-    upd_done = '0;
-    upd_done_valid = 1'b0;
+    gc_unit = '0;
+    gc_unit_valid = 1'b0;
+    pace_hold = '0;
     jrnl_head = '0;
     jrnl_durable = '0;
     free_rsp_due = -1;
@@ -1055,11 +1357,52 @@ module tb_alloc;
           send_meta();
         end
       end
+      begin
+        repeat (2000) @(negedge clk);
+        random_gc(GcUnits);
+      end
     join
 
     // Drain: pad timeouts flush the partial programs
     $display("tb_alloc: draining");
     drain_all();
+    $display("tb_alloc: GC units: %0d committed, %0d failed their CAS, %0d without space",
+             gc_committed, gc_cas_failed, gc_no_space);
+
+    // Pace hold: host units of partition 0 wait while GC units and partition 1 go on
+    $display("tb_alloc: pace hold on partition 0");
+    if (free_list[0].size() < 4) recycle_closed(0, 4);
+    begin
+      int placed_before;
+      int gc_before;
+      pace_hold = 2'b01;
+      placed_before = host_placed_evts[0];
+      gc_before = gc_placed_evts[0];
+      fork
+        for (int n = 0; n < 8; n++) send_host(0, $urandom_range(0, 1));
+      join_none
+      for (int n = 0; n < 12; n++) send_gc(0, 1'b0);
+      repeat (500) @(negedge clk);
+      if (host_placed_evts[0] != placed_before || gc_placed_evts[0] - gc_before != 12) begin
+        $fatal(1, "pace hold: %0d host units of partition 0 placed, %0d GC units placed",
+               host_placed_evts[0] - placed_before, gc_placed_evts[0] - gc_before);
+      end
+      pace_hold = 2'b00;
+      wait fork;
+
+      // A hold of the other partition leaves partition 0 alone
+      pace_hold = 2'b10;
+      repeat (5) @(negedge clk);
+      placed_before = host_placed_evts[0];
+      for (int n = 0; n < 4; n++) send_host(0, 0);
+      repeat (20) @(negedge clk);
+      if (host_placed_evts[0] - placed_before != 4) $fatal(1, "pace hold of partition 1 held partition 0");
+      pace_hold = 2'b00;
+      $display("tb_alloc: held host units waited %0d cycles while 12 GC units were placed",
+               held_waits);
+    end
+    drain_all();
+
 
     // Back-to-back units into open superblocks
     begin
@@ -1113,6 +1456,7 @@ module tb_alloc;
 
     // Host programs take every slot they can while map updates are held
     $display("tb_alloc: host units fill the program slots");
+    if (free_list[0].size() < 6) recycle_closed(0, 6 - free_list[0].size());
     upd_hold = 1'b1;
     fork
       random_host(100);
@@ -1270,6 +1614,13 @@ module tb_alloc;
         $fatal(1, "superblock %0d had a failed program but was not retired", sb);
       end
     end
+    if (gc_committed == 0 || gc_cas_failed == 0 || gc_no_space == 0 || closes_checked == 0 ||
+        held_waits == 0 || foreign_dones == 0 || gc_failed_units == 0) begin
+      $fatal(1, "GC coverage hole: %0d committed, %0d CAS failed, %0d NO_SPACE, %0d closes, %0d held cycles",
+             gc_committed, gc_cas_failed, gc_no_space, closes_checked, held_waits);
+    end
+    $display("tb_alloc: GC units %0d committed, %0d CAS failed, %0d NO_SPACE, %0d in failed programs; %0d superblock closes checked against their updates",
+             gc_committed, gc_cas_failed, gc_no_space, gc_failed_units, closes_checked);
     if (progs_failed == 0 || host_no_space == 0 || pad_units == 0 || retired_sets == 0 ||
         parity_only_progs == 0) begin
       $fatal(1, "coverage hole: %0d failures, %0d NO_SPACE, %0d pads, %0d retired, %0d parity only",
