@@ -151,9 +151,6 @@ module mw_top
   bbt_wr_t                                              gc_bbt_wr;
   logic                                                 gc_bbt_wr_valid;
   logic                                                 gc_bbt_ready;
-  // The allocator ports come in a later build, and the statistics counters
-  // take gc_stat when they exist
-  /* verilator lint_off UNUSEDSIGNAL */
   gc_unit_t                                             gc_unit;
   logic                                                 gc_unit_valid;
   logic                                                 gc_unit_ready;
@@ -161,6 +158,8 @@ module mw_top
   logic                                                 gc_done_valid;
   pace_evt_t                                            pace_evt;
   logic            [               1:0]                 pace_hold;
+  // The statistics counters take gc_stat when they exist
+  /* verilator lint_off UNUSEDSIGNAL */
   gc_stat_t                                             gc_stat;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -178,6 +177,7 @@ module mw_top
   logic                                                 csr_bbt_ready;
   bbt_wr_t                                              jrnl_bbt_wr;
   logic                                                 jrnl_bbt_wr_valid;
+
 
   // programs and erases
   prog_req_t                                            prog;
@@ -556,6 +556,13 @@ module mw_top
       .meta_wr_ready_o       (meta_wr_ready),
       .meta_done_o           (meta_done),
       .meta_done_valid_o     (meta_done_valid),
+      .gc_unit_i             (gc_unit),
+      .gc_unit_valid_i       (gc_unit_valid),
+      .gc_unit_ready_o       (gc_unit_ready),
+      .gc_done_o             (gc_done),
+      .gc_done_valid_o       (gc_done_valid),
+      .pace_evt_o            (pace_evt),
+      .pace_hold_i           (pace_hold),
       .free_req_valid_o      (free_req_valid),
       .free_req_part_o       (free_req_part),
       .free_req_ready_i      (free_req_ready),
@@ -694,11 +701,6 @@ module mw_top
   // GC moves its data through the die ports and the map cache, never m_axi
   assign axi_client_req[AxiClientGc] = '0;
 
-  // The allocator's GC ports are not in this build yet
-  assign gc_unit_ready               = 1'b0;
-  assign gc_done                     = '0;
-  assign gc_done_valid               = 1'b0;
-  assign pace_evt                    = '0;
 
   // ---------------------------------------------------------------------------
   // Die scheduling
