@@ -1640,8 +1640,9 @@ A host stream opens a superblock only while F is above GC_RESERVE, and the GC
 stream may open one down to F = 0, so GC never waits for space that only GC can
 free. When no progress is possible at all (no free superblock and no
 reclaimable victim), write units complete with NO_SPACE and reads carry on.
-Host units are not held while no victim of the partition is being copied, so
-they reach that outcome instead of waiting for ever.
+Host units are not held while no victim of the partition is being copied, or
+while the only victims being copied made no progress in their last pass (their
+count did not fall), so they reach that outcome instead of waiting for ever.
 
 Wear leveling
 -------------

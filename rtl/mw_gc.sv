@@ -130,6 +130,7 @@ module mw_gc
   logic       [ NumGcVictims-1:0][EraseCountWidth-1:0] ctx_erase_q;
   logic       [ NumGcVictims-1:0][     MaxMembers-1:0] ctx_mask_q;
   logic       [ NumGcVictims-1:0]                      ctx_started_q;
+  logic       [ NumGcVictims-1:0]                      ctx_stalled_q;
   logic       [ NumGcVictims-1:0][        NumTags-1:0] ctx_snap_q;
   logic       [ NumGcVictims-1:0][   JrnlSeqWidth-1:0] ctx_head_q;
   logic       [ NumGcVictims-1:0][   BackoffWidth-1:0] ctx_wait_q;
@@ -183,8 +184,8 @@ module mw_gc
         end
         default: ;
       endcase
-      if ((ctx_state_q[c] == CtxPass) || (ctx_state_q[c] == CtxDrain) ||
-          (ctx_state_q[c] == CtxCheck) || (ctx_state_q[c] == CtxBackoff)) begin
+      if (((ctx_state_q[c] == CtxPass) || (ctx_state_q[c] == CtxDrain) ||
+           (ctx_state_q[c] == CtxCheck) || (ctx_state_q[c] == CtxBackoff)) && !ctx_stalled_q[c]) begin
         collecting[ctx_part_q[c]] = 1'b1;
       end
     end
@@ -555,6 +556,7 @@ module mw_gc
       ctx_erase_q   <= '0;
       ctx_mask_q    <= '0;
       ctx_started_q <= '0;
+      ctx_stalled_q <= '0;
       ctx_snap_q    <= '0;
       ctx_head_q    <= '0;
       ctx_wait_q    <= '0;
@@ -567,6 +569,7 @@ module mw_gc
             if (victim_taken && (seq_ctx_q == index)) begin
               ctx_state_q[c]   <= CtxPass;
               ctx_started_q[c] <= 1'b0;
+              ctx_stalled_q[c] <= 1'b0;
               ctx_sb_q[c]      <= seq_sb_q;
               ctx_part_q[c]    <= seq_part_q;
               ctx_count_q[c]   <= seq_entry_q.count;
@@ -598,10 +601,14 @@ module mw_gc
               end else if (info_rsp_i.count < ctx_count_q[c]) begin
                 ctx_state_q[c]   <= CtxPass;
                 ctx_started_q[c] <= 1'b0;
+                ctx_stalled_q[c] <= 1'b0;
                 ctx_count_q[c]   <= info_rsp_i.count;
               end else begin
-                ctx_state_q[c] <= CtxBackoff;
-                ctx_wait_q[c]  <= '1;
+                // Stop pacing the host against a victim that makes no
+                // progress, so that its writes can reach NO_SPACE
+                ctx_state_q[c]   <= CtxBackoff;
+                ctx_stalled_q[c] <= 1'b1;
+                ctx_wait_q[c]    <= '1;
               end
             end
           end

@@ -645,9 +645,10 @@ module mw_gc_copy
   `MW_ASSERT(a_lost_room, r1_lost |-> !lfifo_full)
   `MW_ASSERT(a_unit_room, ufifo_push |-> (ufifo_count < SlotCountWidth'(UnitFifoDepth)))
   `MW_ASSERT(a_word_room, wfifo_push |-> (wfifo_count < SlotCountWidth'(WordSlots)))
-  `MW_ASSERT(
-      a_one_release, $onehot0({drop_check, done_take, lost_done_valid_i})
-      || ((drop_check_buf != done_buf) && (done_buf != lost_done_buf_i) && (drop_check_buf != lost_done_buf_i)))
+  `MW_ASSERT(a_release_check_done, drop_check && done_take |-> (drop_check_buf != done_buf))
+  `MW_ASSERT(a_release_check_lost,
+             drop_check && lost_done_valid_i |-> (drop_check_buf != lost_done_buf_i))
+  `MW_ASSERT(a_release_done_lost, done_take && lost_done_valid_i |-> (done_buf != lost_done_buf_i))
   `MW_ASSERT_KNOWN(a_rd_req_valid_known, rd_req_valid_o)
   `MW_ASSERT_KNOWN(a_gc_unit_valid_known, gc_unit_valid_o)
   `MW_COVER(c_map_check_stale, drop_check)
