@@ -1524,7 +1524,8 @@ Victim selection
 ----------------
 
 A RETIRING superblock of the partition is always chosen first, the lowest index
-among them. Otherwise the partition's GC_POLICY applies, over CLOSED
+among them, then a superblock nominated by wear leveling (see `Wear
+leveling`_). Otherwise the partition's GC_POLICY applies, over CLOSED
 superblocks of the partition only. A superblock stays OPEN until every unit
 programmed into it has had its map update appended, so a victim never has a
 program outstanding. GC reads GC_POLICY at the start of each selection, so you
@@ -1553,9 +1554,9 @@ of the partition, with count c and capacity C:
 
 T is a 256-entry constant table of (1 − u)/2u scaled by 256. The highest score
 wins and ties go to the lowest index. Every selection runs a scan pass, also
-under the greedy policy, because the scan finds the RETIRING superblocks. A
-model predicts the victim exactly when counts and states do not change during
-the pass.
+under the greedy policy, because the scan finds the RETIRING superblocks and
+the wear spread. A model predicts the victim exactly when counts, states and
+erase counts do not change during the pass.
 
 Copying valid units
 -------------------
@@ -1647,11 +1648,11 @@ count did not fall), so they reach that outcome instead of waiting for ever.
 Wear leveling
 -------------
 
-Wear leveling is not built yet. When it is built, it nominates the CLOSED
-superblock with the lowest erase count (lowest index on ties) when the
-difference between the highest and the lowest erase count of a partition's
-non-BAD superblocks exceeds WL_THRESHOLD. A nominated superblock will be
-collected after any RETIRING one and before the policy's choice.
+The scan pass of every selection also finds the highest and the lowest erase
+count among the partition's superblocks that are not BAD. When their
+difference exceeds WL_THRESHOLD, the CLOSED superblock of the partition with
+the lowest erase count (lowest index on ties) is nominated. A nominated
+superblock is chosen after any RETIRING one and before the policy's choice.
 
 GC meeting the host
 -------------------

@@ -5,7 +5,7 @@ module mw_gc_select
 (
     input logic                     clk_i,
     input logic                     rst_ni,
-    // Only the partition ranges, policies and table size are read here
+    // Only the partition ranges, policies, table size and wear threshold are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t                     cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -31,7 +31,7 @@ module mw_gc_select
     output logic                   scan_req_valid_o,
     output logic     [SbWidth-1:0] scan_req_start_o,
     input  logic                   scan_req_ready_i,
-    // Erase counts and owners of the scanned entries are not needed
+    // Owners of the scanned entries are not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  sb_scan_t               scan_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -161,6 +161,67 @@ module mw_gc_select
     logic [ValidCountWidth-1:0] capacity;
     logic [AgeWidth-1:0]        age;
   } lane_t;
+
+  // Wear spread of the partition and its coldest CLOSED superblock
+  logic                       wear_any_q;
+  logic [EraseCountWidth-1:0] wear_max_q;
+  logic [EraseCountWidth-1:0] wear_min_q;
+  logic                       cold_found_q;
+  logic [EraseCountWidth-1:0] cold_count_q;
+  logic [        SbWidth-1:0] cold_sb_q;
+  logic                       wear_nominate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wear_any_q   <= 1'b0;
+      wear_max_q   <= '0;
+      wear_min_q   <= '0;
+      cold_found_q <= 1'b0;
+      cold_count_q <= '0;
+      cold_sb_q    <= '0;
+    end else if (state_q == SelStart) begin
+      wear_any_q   <= 1'b0;
+      cold_found_q <= 1'b0;
+    end else if (scan_valid_i && (state_q == SelScan)) begin
+      logic                       any;
+      logic [EraseCountWidth-1:0] high;
+      logic [EraseCountWidth-1:0] low;
+      logic                       cold;
+      logic [EraseCountWidth-1:0] cold_count;
+      logic [        SbWidth-1:0] cold_sb;
+      any        = wear_any_q;
+      high       = wear_max_q;
+      low        = wear_min_q;
+      cold       = cold_found_q;
+      cold_count = cold_count_q;
+      cold_sb    = cold_sb_q;
+      for (int j = 0; j < Lanes; j++) begin
+        logic [SbWidth:0] index;
+        logic [EraseCountWidth-1:0] count;
+        index = {1'b0, scan_i.base} + (SbWidth + 1)'(j);
+        count = scan_i.entry[j].erase_count;
+        if ((index >= {1'b0, first_sb}) && (index <= {1'b0, last_sb}) &&
+            (scan_i.entry[j].part == part_q) && (scan_i.entry[j].state != SbBad)) begin
+          high = (!any || (count > high)) ? count : high;
+          low  = (!any || (count < low)) ? count : low;
+          any  = 1'b1;
+          if ((scan_i.entry[j].state == SbClosed) && (!cold || (count < cold_count))) begin
+            cold       = 1'b1;
+            cold_count = count;
+            cold_sb    = index[SbWidth-1:0];
+          end
+        end
+      end
+      wear_any_q   <= any;
+      wear_max_q   <= high;
+      wear_min_q   <= low;
+      cold_found_q <= cold;
+      cold_count_q <= cold_count;
+      cold_sb_q    <= cold_sb;
+    end
+  end
+
+  assign wear_nominate = cold_found_q && (wear_max_q - wear_min_q > cfg_i.wl_threshold);
 
   // Stage 0: eligibility, age and the utilization numerator
   logic                s0_valid_q;
@@ -364,6 +425,9 @@ module mw_gc_select
         if (retire_found_q) begin
           done_found_o <= 1'b1;
           done_sb_o    <= retire_sb_q;
+        end else if (wear_nominate) begin
+          done_found_o <= 1'b1;
+          done_sb_o    <= cold_sb_q;
         end else if (policy_q == GcGreedy) begin
           done_found_o <= !victim_empty_q;
           done_sb_o    <= victim_sb_q;
@@ -387,6 +451,7 @@ module mw_gc_select
   `MW_ASSERT_HANDSHAKE(a_scan_req_hs, scan_req_valid_o, scan_req_ready_i, scan_req_start_o)
   `MW_ASSERT_KNOWN(a_done_known, done_valid_o)
   `MW_COVER(c_retiring_first, finish && retire_found_q)
+  `MW_COVER(c_wear_nominated, finish && !retire_found_q && wear_nominate)
   `MW_COVER(c_cost_benefit_pick, finish && (policy_q == GcCostBenefit) && best_found_q)
 
 endmodule

@@ -524,6 +524,7 @@ module tb_gc;
   int expected_victim [2];  // -1: not checked
   int unsigned victims_seen = 0;
   int unsigned victims_checked = 0;
+  int unsigned wear_nominations = 0;
   int unsigned erased_seen = 0;
   int unsigned bad_seen = 0;
   int unsigned latched_valid [2];
@@ -561,6 +562,8 @@ module tb_gc;
             fail($sformatf("victim %0d set loses its capacity, owner or close sequence", sb));
           if (expected_victim[set.part] >= 0) begin
             victims_checked++;
+            if ((sbt[sb].state == SbClosed) && (cfg.wl_threshold < 256) && wear_spread(set.part))
+              wear_nominations++;
             if (sb != expected_victim[set.part])
               fail($sformatf("partition %0d victim %0d, expected %0d", set.part, sb,
                              expected_victim[set.part]));
@@ -1173,6 +1176,25 @@ module tb_gc;
           (sbt[sb].state == SbRetiring))
         return sb;
     end
+    begin
+      int cold;
+      int unsigned high;
+      int unsigned low;
+      bit any;
+      cold = -1;
+      any = 1'b0;
+      high = 0;
+      low = 0;
+      for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
+        if ((sbt[sb].part != part) || (sbt[sb].state == SbBad)) continue;
+        if (!any || (sbt[sb].erase_count > high)) high = sbt[sb].erase_count;
+        if (!any || (sbt[sb].erase_count < low)) low = sbt[sb].erase_count;
+        any = 1'b1;
+        if ((sbt[sb].state == SbClosed) && ((cold < 0) || (sbt[sb].erase_count < sbt[cold].erase_count)))
+          cold = sb;
+      end
+      if ((cold >= 0) && (high - low > cfg.wl_threshold)) return cold;
+    end
     if (cfg.part[part].policy == GcGreedy) return greedy_head(part);
     best = -1;
     best_score = 0;
@@ -1192,6 +1214,19 @@ module tb_gc;
       end
     end
     return best;
+  endfunction
+
+  function automatic bit wear_spread(int unsigned part);
+    int unsigned high;
+    int unsigned low;
+    high = 0;
+    low = 32'hffff_ffff;
+    for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
+      if ((sbt[sb].part != part) || (sbt[sb].state == SbBad)) continue;
+      if (sbt[sb].erase_count > high) high = sbt[sb].erase_count;
+      if (sbt[sb].erase_count < low) low = sbt[sb].erase_count;
+    end
+    return (high - low > cfg.wl_threshold);
   endfunction
 
   bit predict = 1'b0;
@@ -1387,6 +1422,7 @@ module tb_gc;
     cfg.bucket_shift = 5'(BucketShift);
     cfg.pace_limit = 16'(PaceLimit);
     cfg.min_members = 7'd2;
+    cfg.wl_threshold = 16'd256;
     state_ready = 1'b0;
     pwr_fail = 1'b0;
     write_seq = '0;
@@ -1401,7 +1437,8 @@ module tb_gc;
       policy = (round % 2 == 0) ? GcCostBenefit : GcGreedy;
       $display("[%0t] round %0d: %s victims against the reference choice", $time, round, policy.name());
       set_policy(policy);
-      format_and_fill((round >= 2) ? 3 : 0);
+      cfg.wl_threshold = (round >= 2) ? 16'd12 : 16'd256;
+      format_and_fill((round == 3) ? 3 : 0);
       write_seq = WriteSeqWidth'(seq_next + 100);
       predict = 1'b1;
       state_ready = 1'b1;
@@ -1409,11 +1446,14 @@ module tb_gc;
       state_ready = 1'b0;
       predict = 1'b0;
       audit();
-      $display("[%0t] round %0d: %0d victims, %0d checked, %0d erased, %0d relocated, %0d CAS failed",
-               $time, round, victims_seen, victims_checked, erased_seen, relocated, cas_failed);
+      $display("[%0t] round %0d: %0d victims, %0d checked, %0d under a wear spread, %0d erased, %0d relocated, %0d CAS failed",
+               $time, round, victims_seen, victims_checked, wear_nominations, erased_seen, relocated,
+               cas_failed);
       do_reset();
     end
+    cfg.wl_threshold = 16'd256;
     if (victims_checked < 20) fail($sformatf("only %0d victims checked", victims_checked));
+    if (wear_nominations < 5) fail($sformatf("only %0d victims under a wear spread", wear_nominations));
 
     // Scan pass length at 2,048 superblocks, beats every cycle
     $display("[%0t] cost-benefit scan pass at %0d superblocks", $time, MaxSuperblocks);
