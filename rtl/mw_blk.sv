@@ -542,17 +542,18 @@ module mw_blk
   // Scan and info reads
   // ---------------------------------------------------------------------------
 
-  logic               scan_active_q;
-  logic [  SbWidth:0] scan_base_q;
-  logic [  SbWidth:0] scan_end;
-  logic               scan_go;
-  logic               info_pend_q;
-  logic [SbWidth-1:0] info_sb_q;
-  logic               info_go;
-  logic               set_cold;
-  logic               read_scan_q;
-  logic               read_info_q;
-  logic [SbWidth-1:0] read_base_q;
+  logic                             scan_active_q;
+  logic [  SbWidth:0]               scan_base_q;
+  logic [  SbWidth:0]               scan_end;
+  logic                             scan_go;
+  logic                             info_pend_q;
+  logic [SbWidth-1:0]               info_sb_q;
+  logic                             info_go;
+  logic                             set_cold;
+  logic                             read_scan_q;
+  logic                             read_info_q;
+  logic [SbWidth-1:0]               read_base_q;
+  logic [  Banks-1:0][RowWidth-1:0] read_row_q;
 
   assign scan_end         = (cfg_i.blocks == '0) ? (SbWidth + 1)'(MaxSuperblocks) : cfg_i.blocks;
 
@@ -609,6 +610,7 @@ module mw_blk
       read_scan_q   <= 1'b0;
       read_info_q   <= 1'b0;
       read_base_q   <= '0;
+      read_row_q    <= '0;
     end else begin
       if (scan_req_valid_i && scan_req_ready_o) begin
         scan_base_q   <= {1'b0, scan_req_start_i};
@@ -629,6 +631,7 @@ module mw_blk
 
       read_scan_q <= scan_go;
       read_info_q <= info_go;
+      read_row_q  <= hot_s_raddr;
       if (scan_go) begin
         read_base_q <= scan_base_q[SbWidth-1:0];
       end else if (info_go) begin
@@ -650,6 +653,19 @@ module mw_blk
     return entry;
   endfunction
 
+  // A count or set may write the word in the cycle the scan or info read it, and
+  // the RAM leaves that read undefined. Take the word from the forwarding register.
+  scan_t [Banks-1:0] hot_s_word;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      hot_s_word[b] = hot_s_rdata[b];
+      if (last_valid_q && (last_sb_q == {read_row_q[b], BankWidth'(b)})) begin
+        hot_s_word[b] = last_word_q[HotWidth-1:1];
+      end
+    end
+  end
+
   // Rotate the banks so entry j is base + j
   sb_scan_t scan_next;
 
@@ -658,7 +674,7 @@ module mw_blk
     for (int j = 0; j < Banks; j++) begin
       logic [BankWidth-1:0] bank;
       bank = read_base_q[BankWidth-1:0] + BankWidth'(j);
-      scan_next.entry[j] = entry_of(hot_s_rdata[bank], cold_rdata[bank]);
+      scan_next.entry[j] = entry_of(hot_s_word[bank], cold_rdata[bank]);
     end
   end
 
@@ -675,7 +691,7 @@ module mw_blk
         scan_o <= scan_next;
       end
       if (read_info_q) begin
-        info_rsp_o <= entry_of(hot_s_rdata[read_base_q[BankWidth-1:0]],
+        info_rsp_o <= entry_of(hot_s_word[read_base_q[BankWidth-1:0]],
                                cold_rdata[read_base_q[BankWidth-1:0]]);
       end
     end

@@ -70,15 +70,37 @@ module mw_ram_1r1w #(
 
     logic [Width-1:0] mem [Depth];
 
-    // Read returns the old word when both ports hit one address
+    // The two-port macros leave a read of the word being written undefined.
+    // Return X there, so that a unit which uses such a word fails in simulation.
     always_ff @(posedge clk_i) begin
       if (we_i) begin
         mem[waddr_i] <= wdata_i;
       end
       if (re_i) begin
         rdata_o <= mem[raddr_i];
+`ifndef SYNTHESIS
+        if (we_i && (raddr_i == waddr_i)) begin
+          rdata_o <= 'x;
+        end
+`endif
       end
     end
+
+`ifndef SYNTHESIS
+    // Report the first few collisions of each instance
+    int unsigned collisions;
+
+    initial collisions = 0;
+
+    always @(posedge clk_i) begin
+      if (re_i && we_i && (raddr_i == waddr_i)) begin
+        collisions <= collisions + 1;
+        if (collisions < 4) begin
+          $warning("read and write of word %0d in one cycle, read data undefined", raddr_i);
+        end
+      end
+    end
+`endif
 
 `ifdef MW_SRAM_MACROS
   end

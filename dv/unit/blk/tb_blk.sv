@@ -517,6 +517,86 @@ module tb_blk;
     victim_pct = 2;
   endtask
 
+  // Info and scan reads of a superblock whose count is written in the same cycle.
+  // Each answer must show one of the counts the model held while the read was open.
+  int unsigned count_history[$];
+  bit          recording = 1'b0;
+
+  always @(negedge clk) begin
+    if (recording) count_history.push_back(model[focus_sb].entry.count);
+  end
+
+  function automatic void check_seen(string what, int unsigned first, sb_entry_t got);
+    sb_entry_t want;
+    bit seen;
+    want = model[focus_sb].entry;
+    seen = 1'b0;
+    for (int k = first; k < count_history.size(); k++) begin
+      if (got.count == ValidCountWidth'(count_history[k])) seen = 1'b1;
+    end
+    if (!seen || got.state != want.state || got.part != want.part) begin
+      $fatal(1, "%s of %0d under count writes: got %p\n expected count from %p, state %s", what,
+             focus_sb, got, count_history[first:$], want.state.name());
+    end
+  endfunction
+
+  task automatic check_reads_under_counts(int unsigned sb, int unsigned reads);
+    sb_set_t s;
+    s = random_set(sb);
+    s.state = SbOpen;
+    do_set(0, s);
+    repeat (10) @(posedge clk);
+    cnt_pct = 100;
+    set_pct = 0;
+    pop_pct = 0;
+    victim_pct = 0;
+    focus_sb = sb;
+    count_history.delete();
+    recording = 1'b1;
+    traffic = 1'b1;
+    repeat (20) @(posedge clk);
+
+    for (int r = 0; r < reads; r++) begin
+      int unsigned first;
+      @(negedge clk);
+      first = count_history.size() - 1;
+      info_req_valid = 1'b1;
+      info_req_sb = SbWidth'(sb);
+      @(posedge clk);
+      #1 info_req_valid = 1'b0;
+      while (!info_rsp_valid) @(posedge clk);
+      check_seen("info", first, info_rsp);
+    end
+
+    for (int r = 0; r < reads / 4; r++) begin
+      int unsigned first;
+      int unsigned start;
+      start = $urandom_range(0, 7);
+      @(negedge clk);
+      first = count_history.size() - 1;
+      scan_req_valid = 1'b1;
+      scan_req_start = SbWidth'(start);
+      do @(posedge clk); while (!scan_req_ready);
+      #1 scan_req_valid = 1'b0;
+      forever begin
+        @(posedge clk);
+        if (scan_valid && (int'(scan.base) <= int'(sb)) && (int'(sb) < int'(scan.base) + ScanWidth)) begin
+          check_seen("scan", first, scan.entry[sb-scan.base]);
+          break;
+        end
+      end
+      repeat (30) @(posedge clk);
+    end
+
+    quiesce();
+    recording = 1'b0;
+    focus_sb = -1;
+    cnt_pct = 80;
+    set_pct = 3;
+    pop_pct = 3;
+    victim_pct = 2;
+  endtask
+
   task automatic run_traffic(int unsigned cycles);
     traffic = 1'b1;
     repeat (cycles) @(posedge clk);
@@ -581,6 +661,10 @@ module tb_blk;
         $display("[%0t] count updates per cycle on one superblock: %.3f open, %.3f closed (shift %0d)",
                  $time, open_rate, closed_rate, BucketShift);
         if (open_rate < 0.99) $fatal(1, "count pipeline does not sustain one update per cycle");
+        check_info(0, NumBlocks - 1);
+
+        check_reads_under_counts(9, 64);
+        $display("[%0t] info and scan reads agree with count writes in the same cycle", $time);
         check_info(0, NumBlocks - 1);
       end
 
