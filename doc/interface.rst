@@ -771,6 +771,15 @@ only a reset returns the units to a known state. Disabling also clears
 FORMAT_BUSY and MOUNT_BUSY. Enabling resets both rings to index 0 with the
 completion phase at 1, and it resets SQ_TAIL and CQ_HEAD to 0.
 
+When you disable the block while descriptor reads are still outstanding (SQ_HEAD
+behind SQ_TAIL), the block discards every descriptor that has not arrived from
+DRAM by the first cycle in which ENABLE is clear. A discarded descriptor is not
+decoded, takes no tag and gets no completion entry, and SQ_HEAD does not count
+it. This also holds when you enable the block again before those reads have
+returned, because the block drops the read data of every burst it issued before
+the disable. A descriptor that arrived earlier is work in flight and is
+abandoned as described above.
+
 Format and mount
 ----------------
 
@@ -828,7 +837,9 @@ To submit, you write descriptors at ``SQ_BASE + 32 × i`` and then write the new
 tail to SQ_TAIL. The block fetches the descriptors in ring order, advances
 SQ_HEAD as it fetches them and may hold up to 64 commands in flight. You may
 reuse a slot once SQ_HEAD has passed it. SQ_HEAD advances only when the
-descriptor has arrived from DRAM, never at the issue of its read.
+descriptor has arrived from DRAM, never at the issue of its read. Clearing
+CTRL.ENABLE stops the fetch, and the descriptors still being read are then
+discarded (see `Enabling the block`_).
 
 The block writes each completion at ``CQ_BASE + 16 × CQ_TAIL`` and advances
 CQ_TAIL when the entry's write response has returned. It then sets

@@ -49,6 +49,7 @@ module mw_cmd_fetch
   logic [RingIdxWidth-1:0] sq_arrived_q;
   logic [TagCountWidth-1:0] inflight_q;
   logic [ReadCountWidth-1:0] reads_q;
+  logic [ReadCountWidth-1:0] stale_q;
   logic ar_valid_q;
   axi_ax_t ar_q;
   logic beat_q;
@@ -159,10 +160,26 @@ module mw_cmd_fetch
     end
   end
 
+  // Drop the beats of every burst issued before the block was disabled. Descriptor
+  // reads return in order, so those bursts are the first ones to end after it.
+  logic discard;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else if (!cfg_i.enable) begin
+      stale_q <= reads_q - ReadCountWidth'(read_last);
+    end else if (read_last && (stale_q != '0)) begin
+      stale_q <= stale_q - 1'b1;
+    end
+  end
+
+  assign discard = !cfg_i.enable || (stale_q != '0);
+
   // Beat pairing and tag count promised to open bursts
   logic beat1;
 
-  assign beat1   = r_valid_i && beat_q;
+  assign beat1   = r_valid_i && beat_q && !discard;
   assign tag_pop = beat1;
 
   // Report the head only past descriptors that have arrived, so firmware can reuse their slots
@@ -184,7 +201,11 @@ module mw_cmd_fetch
       if (r_valid_i) begin
         beat_q <= !beat_q;
       end
-      inflight_q <= inflight_q + (fetch_go ? TagCountWidth'(burst) : '0) - TagCountWidth'(beat1);
+      if (!cfg_i.enable) begin
+        inflight_q <= '0;
+      end else begin
+        inflight_q <= inflight_q + (fetch_go ? TagCountWidth'(burst) : '0) - TagCountWidth'(beat1);
+      end
     end
   end
 
@@ -242,6 +263,8 @@ module mw_cmd_fetch
   `MW_ASSERT_KNOWN(ArValidKnown, ar_valid_o)
   `MW_ASSERT(ReadsBounded, reads_q <= ReadCountWidth'(MaxReads))
   `MW_ASSERT(LastBeatOfOpenRead, read_last |-> (reads_q != '0))
+  `MW_ASSERT(StaleBurstsOpen, stale_q <= reads_q)
+  `MW_ASSERT(NoDescriptorWhileDisabled, ram_we_o |-> cfg_i.enable)
   `MW_ASSERT(ArrivedBehindFetch, (sq_head_q - sq_arrived_q) <= RingIdxWidth'(inflight_q))
 
 endmodule

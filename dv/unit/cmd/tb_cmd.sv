@@ -73,6 +73,7 @@ module tb_cmd;
   typedef struct {
     axi_ax_t ax;
     longint ready_at;
+    bit stale;
   } axi_pending_t;
 
   typedef struct {
@@ -255,6 +256,8 @@ module tb_cmd;
   longint entry_head_abs = -1;
   int entry_heads_behind = 0;
   localparam int MaxOpen = 16;
+  int stale_ars = 0;
+  int stale_beats_enabled = 0;
 
   // ---------------------------------------------------------------------------
   // Reference functions
@@ -721,7 +724,9 @@ module tb_cmd;
       if (ar.id != 0) $fatal(1, "AR id %0d", ar.id);
       if (((ar.addr - SqBase) % 32) != 0 || (ar.len[0] != 1'b1)) $fatal(1, "AR not whole descriptors");
       first = longint'(ar.addr - SqBase) / 32;
-      for (int k = 0; k < (int'(ar.len) + 1) / 2; k++) begin
+      pend.stale = (stale_ars > 0);
+      if (pend.stale) stale_ars--;
+      for (int k = 0; k < (pend.stale ? 0 : (int'(ar.len) + 1) / 2); k++) begin
         int slot;
         slot = int'(first) + k;
         if ((slot >= RingEntries) || (sq_slot_state[slot] != 1))
@@ -742,7 +747,9 @@ module tb_cmd;
       rsp.r.data = memory.exists(addr[39:4]) ? memory[addr[39:4]] : '0;
       rsp.r.resp = AxiRespOkay;
       rsp.r.last = (ar_beat == int'(ar_queue[0].ax.len));
-      if (((addr - SqBase) % 32) == 16) begin
+      if (ar_queue[0].stale) begin
+        if (cfg.enable) stale_beats_enabled++;
+      end else if (((addr - SqBase) % 32) == 16) begin
         int slot;
         Cmd c;
         slot = int'((addr - SqBase) / 32);
@@ -1326,6 +1333,31 @@ module tb_cmd;
     writes_open = 0;
   endtask
 
+  // Forget the rings as an enable does, keeping the DRAM reads in flight
+  task automatic disable_models();
+    cmds.delete();
+    sq_order.delete();
+    fetched_q.delete();
+    foreach (sq_slot_state[i]) sq_slot_state[i] = 0;
+    foreach (cq_slot_pending[i]) cq_slot_pending[i] = 1'b0;
+    for (int i = 0; i < RingEntries; i++) begin
+      logic [AddrWidth-1:0] addr;
+      addr = CqBase + AddrWidth'(16 * i);
+      memory.delete(addr[39:4]);
+    end
+    sq_tail_h = 0;
+    sq_tail_abs = 0;
+    entry_head_abs = -1;
+    cq_head_h = 0;
+    cq_phase_h = 1'b1;
+    cq_wr_expect = 0;
+    cq_tail_expect = 0;
+    cq_wr_phase = 1'b1;
+    doorbell_pending = 0;
+    gen_left = 0;
+    live = 0;
+  endtask
+
   task automatic drain(input string what);
     longint start;
     start = cycle;
@@ -1621,6 +1653,45 @@ module tb_cmd;
       end
       drain("LBA above the map");
     end
+
+    // Disable with descriptor reads outstanding, enable again before they return.
+    // The late descriptors must be dropped: no tag, no decode, no completion.
+    $display("[%0d] disable with descriptor reads outstanding", cycle);
+    dram_lat_min = 150;
+    dram_lat_max = 200;
+    for (int round = 0; round < 4; round++) begin
+      longint start;
+      start = cycle;
+      for (int k = 0; k < 6; k++) submit_cmd(directed_cmd(OpcRead, 0, 32'(100 * k + round), 32'd2));
+      while (reads_open == 0) begin
+        @(posedge clk);
+        if (cycle - start > 1000) $fatal(1, "no descriptor read issued");
+      end
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+      @(negedge clk);
+      cfg.enable = 1'b0;
+      foreach (ar_queue[k]) ar_queue[k].stale = 1'b1;
+      stale_ars = axi_req.ar_valid ? 1 : 0;
+      foreach (cmds[k]) begin
+        if (cmds[k].fetched) $fatal(1, "cid %0d arrived before the disable", k);
+      end
+      repeat ($urandom_range(2, 10)) @(posedge clk);
+      @(negedge clk);
+      disable_models();
+      cfg.enable = 1'b1;
+      dram_lat_min = 10;
+      dram_lat_max = 60;
+      gen_left = 40;
+      drain("disable with reads outstanding");
+      dram_lat_min = 150;
+      dram_lat_max = 200;
+    end
+    dram_lat_min = 10;
+    dram_lat_max = 60;
+    $display("[%0d] %0d beats of reads issued before a disable arrived after the enable", cycle,
+             stale_beats_enabled);
+    if (stale_beats_enabled == 0) $fatal(1, "no late descriptor arrived after the enable");
+    report("disable with reads outstanding");
 
     // Partition 1 disabled
     $display("[%0d] partition disabled", cycle);
