@@ -19,6 +19,9 @@ rtl/mw_cmd_cq.sv
 rtl/mw_cmd.sv
 rtl/mw_mapc_mshr.sv
 rtl/mw_mapc_wb.sv
+rtl/mw_mapc_front.sv
+rtl/mw_mapc_set.sv
+rtl/mw_mapc_word.sv
 rtl/mw_mapc.sv
 rtl/mw_upd.sv
 rtl/mw_blk_lists.sv

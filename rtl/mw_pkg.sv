@@ -546,6 +546,34 @@ package mw_pkg;
     logic [31:0]                expected;
   } mapc_entry_t;
 
+  // Map cache operation kinds in the lookup stages
+  typedef enum logic [2:0] {
+    MapcKindFill     = 3'd0,
+    MapcKindClient   = 3'd1,
+    MapcKindReplay   = 3'd2,
+    MapcKindVictim   = 3'd3,
+    MapcKindClean    = 3'd4,
+    MapcKindCleanRsp = 3'd5
+  } mapc_kind_e;
+
+  typedef struct packed {
+    mapc_kind_e               kind;
+    logic [MapcLineWidth-1:0] line;
+    mapc_entry_t              entry;
+    logic [MapcMshrWidth-1:0] mshr;
+    logic [MapcWayWidth-1:0]  way;
+    logic [AxiDataWidth-1:0]  beat;
+    logic                     half;
+    logic                     last;
+  } mapc_lookup_t;
+
+  // Valid, dirty and pseudo-LRU bits of one map cache set
+  typedef struct packed {
+    logic [MapcWays-1:0] valid;
+    logic [MapcWays-1:0] dirty;
+    logic [2:0]          plru;
+  } mapc_set_state_t;
+
   // Host read unit to the die scheduler
   typedef enum logic [1:0] {
     RdSrcHost  = 2'd0,

@@ -602,10 +602,10 @@ module tb_mapc;
 
   task automatic collision_tick();
     line_t s0_line;
-    s0_line = u_dut.grant_req.addr[AddrWidth-1:MapcOffsetWidth];
+    s0_line = u_dut.u_front.grant_req.addr[AddrWidth-1:MapcOffsetWidth];
 
     // Check that no victim way has a replay entering or a write in stage 2
-    if (u_dut.evict && u_dut.take_replay
+    if (u_dut.evict && u_dut.replay_take
         && (u_dut.replay_line[MapcSetWidth-1:0] == u_dut.set1)
         && (u_dut.replay_way == u_dut.victim_way)) begin
       $fatal(1, "set %0d: way %0d evicted while its replay enters", u_dut.set1, u_dut.victim_way);
@@ -616,8 +616,8 @@ module tb_mapc;
     end
 
     if (watch_on) begin
-      if (u_dut.evict && (u_dut.victim_line == watch_line) && u_dut.grant_any
-          && !u_dut.grant_clean && (s0_line == watch_line)) begin
+      if (u_dut.evict && (u_dut.victim_line == watch_line) && u_dut.u_front.grant_any
+          && !u_dut.u_front.grant_clean && (s0_line == watch_line)) begin
         tag_forward_hits++;
       end
       if (u_dut.client_miss && (u_dut.s1_q.line == watch_line)
@@ -628,7 +628,7 @@ module tb_mapc;
           && (u_dut.replay_line == watch_line)) begin
         victim_collisions++;
       end
-      if (u_dut.take_replay && (u_dut.replay_line == watch_line) && ((req_valid & ~req_ready) != '0)) begin
+      if (u_dut.replay_take && (u_dut.replay_line == watch_line) && ((req_valid & ~req_ready) != '0)) begin
         replay_waits++;
       end
       if ((req_valid != '0) && (req_ready == '0) && (u_dut.entry_free_count == '0)) begin
@@ -647,7 +647,7 @@ module tb_mapc;
     end
 
     // Offer a request a set number of cycles after the last fill beat of the watched line
-    if (trigger_armed && !trigger_fired && u_dut.take_fill && u_dut.beat.last
+    if (trigger_armed && !trigger_fired && u_dut.beat_last_take
         && (u_dut.beat_line == watch_line)) begin
       trigger_fired = 1'b1;
       trigger_count = trigger_delay;
