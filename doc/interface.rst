@@ -813,7 +813,18 @@ superblock table and the member mask in the bad-block table, and returns the B
 response only after both answers are latched, so a read that follows the B
 response sees them. The SB_INFO registers keep their values until the next write
 of SB_INFO_SEL. The window can be used at any time, enabled or not. The mask
-shows only members that exist in the current geometry.
+shows only members that exist in the current geometry. The count and state are
+those of one cycle between the write and its B response, because count updates
+go on while the lookup runs.
+
+Both lookups always answer. The superblock table serves the lookup within four
+cycles, because a lookup goes ahead of the GC scan and an update of a table
+entry holds the read port for two cycles at most. The bad-block table serves
+its four lookup ports in turn. The lookup waits longer only while the tables
+clear themselves after reset (until STATUS.BBT_READY rises) and, during a
+format, for the bad-block entries that the format writes for failed metadata
+erases, one cycle each. Once STATUS.BBT_READY is set and no format runs, the B
+response follows the address handshake of the write within 16 cycles.
 
 Bad-block load window
 ---------------------

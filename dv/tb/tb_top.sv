@@ -218,6 +218,30 @@ module tb_top;
     req_waiting_q <= hif.rst_n ? (die_req_valid & ~die_req_ready) : '0;
   end
 
+  // The superblock window answers within 16 cycles of its write while
+  // check_superblocks runs, which is never during a format
+  bit              window_check;
+  bit              window_open;
+  longint unsigned window_start;
+  longint unsigned window_worst;
+
+  always @(posedge clk) begin
+    if (!hif.rst_n) begin
+      window_open = 1'b0;
+    end else begin
+      if (hif.axil_req.aw_valid && hif.axil_rsp.aw_ready && hif.axil_req.aw_addr == RegSbInfoSel) begin
+        window_open = 1'b1;
+        window_start = cycle;
+      end
+      if (window_open && hif.axil_rsp.b_valid) begin
+        window_open = 1'b0;
+        if (window_check && cycle - window_start > window_worst) window_worst = cycle - window_start;
+        if (window_check && cycle - window_start > 16)
+          tb_error($sformatf("SB_INFO_SEL answered %0d cycles after its write", cycle - window_start));
+      end
+    end
+  end
+
   // Test library and tests
   axil_master regs;
   host        hst;

@@ -229,6 +229,8 @@ endtask
 // Superblock window against the model: counts, states, masks, free counts
 task automatic check_superblocks(bit after_format = 0);
   int mismatches = 0;
+  window_check = 1'b1;
+  window_worst = 0;
   for (int p = 0; p < 2; p++) begin
     int free = 0;
     logic [31:0] reported;
@@ -269,7 +271,9 @@ task automatic check_superblocks(bit after_format = 0);
     regs.rd(RegPartFree + PartStride * p, reported);
     if (reported != free) tb_error($sformatf("PART_FREE[%0d]=%0d, window shows %0d FREE", p, reported, free));
   end
-  tb_note($sformatf("superblock window checked, %0d count mismatches", mismatches));
+  window_check = 1'b0;
+  tb_note($sformatf("superblock window checked, %0d count mismatches, longest lookup %0d cycles", mismatches,
+                    window_worst));
 endtask
 
 // Random commands over a window of LBAs in the enabled partitions

@@ -597,6 +597,31 @@ module tb_blk;
     victim_pct = 2;
   endtask
 
+  // Info reads under set, pop and victim traffic answer within four cycles
+  task automatic check_info_latency(int unsigned reads);
+    int unsigned worst;
+    worst = 0;
+    traffic = 1'b1;
+    for (int r = 0; r < reads; r++) begin
+      int unsigned waited;
+      @(negedge clk);
+      info_req_valid = 1'b1;
+      info_req_sb = SbWidth'($urandom_range(0, NumBlocks - 1));
+      @(posedge clk);
+      #1 info_req_valid = 1'b0;
+      waited = 0;
+      while (!info_rsp_valid) begin
+        @(posedge clk);
+        #1 waited++;
+        if (waited > 4) $fatal(1, "info read of %0d not answered within 4 cycles", info_req_sb);
+      end
+      if (waited > worst) worst = waited;
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+    end
+    quiesce();
+    $display("[%0t] %0d info reads under traffic, longest wait %0d cycles", $time, reads, worst);
+  endtask
+
   task automatic run_traffic(int unsigned cycles);
     traffic = 1'b1;
     repeat (cycles) @(posedge clk);
@@ -663,6 +688,9 @@ module tb_blk;
         if (open_rate < 0.99) $fatal(1, "count pipeline does not sustain one update per cycle");
         check_info(0, NumBlocks - 1);
 
+        set_pct = 30;
+        check_info_latency(400);
+        set_pct = 3;
         check_reads_under_counts(9, 64);
         $display("[%0t] info and scan reads agree with count writes in the same cycle", $time);
         check_info(0, NumBlocks - 1);
