@@ -489,5 +489,9 @@ module mw_alloc_slots
   `MW_ASSERT(a_free_distinct, !(meta_free && host_free && (meta_free_slot == host_free_slot)))
   `MW_ASSERT(a_prog_done_busy, prog_done_valid_i |-> !slot_free_q[prog_done_i.slot])
   `MW_ASSERT(a_src_done_busy, par_src_done_valid_i |-> !slot_free_q[par_src_done_slot_i])
+  // The unit RAMs leave a read of the word being written undefined
+  `MW_ASSERT(a_unit_read_not_written, !(ram_we && ram_re && (ram_waddr == ram_raddr)))
+  `MW_ASSERT(a_die_read_not_written,
+             !(ram_we && slot_rd_valid_i && (ram_waddr == {slot_rd_i.slot, slot_rd_i.index})))
 
 endmodule

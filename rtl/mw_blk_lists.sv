@@ -276,6 +276,7 @@ module mw_blk_lists
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT(a_list_fifo_room, op_valid_i |-> !list_full)
+  `MW_ASSERT(a_links_not_written_when_read, !(link_re && (prev_we || next_we)))
   `MW_ASSERT(
       a_unlink_listed,
       do_unlink |-> (unlink_list.bucket_list ? bucket_mask_q[unlink_list.part][unlink_list.bucket] : (free_count_q[unlink_list.part] != '0)))
