@@ -170,22 +170,27 @@ module mw_cmd_read
     end
   end
 
-  // Hits wait here while the die port is busy
+  // Hits wait here while the die port is busy. The head of the queue sits in a
+  // register, so the slot arrays are never indexed through the FIFO read mux.
   logic out_free;
   logic rdq_pop;
   logic rdq_push;
   logic direct;
   logic rdq_empty;
   logic rdq_full;
-  logic [SlotWidth-1:0] rdq_head;
+  logic rdq_load;
+  logic [SlotWidth-1:0] rdq_next;
   logic [SlotWidth:0] rdq_count;
+  logic rdq_head_valid_q;
+  logic [SlotWidth-1:0] rdq_head_q;
   logic rd_valid_q;
   rd_req_t rd_q;
 
   assign out_free = !rd_valid_q || rd_req_ready_i;
-  assign direct   = rsp_hit && rdq_empty && out_free;
-  assign rdq_pop  = !rdq_empty && out_free;
+  assign direct   = rsp_hit && rdq_empty && !rdq_head_valid_q && out_free;
+  assign rdq_pop  = rdq_head_valid_q && out_free;
   assign rdq_push = rsp_hit && !direct;
+  assign rdq_load = !rdq_empty && (!rdq_head_valid_q || rdq_pop);
 
   mw_fifo #(
       .Depth(NumSlots),
@@ -195,12 +200,24 @@ module mw_cmd_read
       .rst_ni (rst_ni),
       .push_i (rdq_push),
       .data_i (rsp_slot),
-      .pop_i  (rdq_pop),
-      .data_o (rdq_head),
+      .pop_i  (rdq_load),
+      .data_o (rdq_next),
       .empty_o(rdq_empty),
       .full_o (rdq_full),
       .count_o(rdq_count)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdq_head_valid_q <= 1'b0;
+      rdq_head_q       <= '0;
+    end else if (rdq_load) begin
+      rdq_head_valid_q <= 1'b1;
+      rdq_head_q       <= rdq_next;
+    end else if (rdq_pop) begin
+      rdq_head_valid_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,9 +238,9 @@ module mw_cmd_read
       rd_q.oob_only <= 1'b0;
     end else if (rdq_pop) begin
       rd_q.src      <= RdSrcHost;
-      rd_q.tag      <= OpTagWidth'(slot_tag_q[rdq_head]);
-      rd_q.ppa      <= slot_ppa_q[rdq_head];
-      rd_q.addr     <= {slot_unit_q[rdq_head], 12'h000};
+      rd_q.tag      <= OpTagWidth'(slot_tag_q[rdq_head_q]);
+      rd_q.ppa      <= slot_ppa_q[rdq_head_q];
+      rd_q.addr     <= {slot_unit_q[rdq_head_q], 12'h000};
       rd_q.oob_only <= 1'b0;
     end
   end
@@ -231,14 +248,18 @@ module mw_cmd_read
   assign rd_req_o       = rd_q;
   assign rd_req_valid_o = rd_valid_q;
 
-  // Unmapped units and units past the write pointer
+  // Unmapped units and units past the write pointer, with the head in a register
   logic zq_push;
   logic zq_empty;
   logic zq_full;
-  logic [SlotWidth-1:0] zq_head;
+  logic zq_load;
+  logic [SlotWidth-1:0] zq_next;
   logic [SlotWidth:0] zq_count;
+  logic zq_head_valid_q;
+  logic [SlotWidth-1:0] zq_head_q;
 
   assign zq_push = rsp_zero || zero_go;
+  assign zq_load = !zq_empty && (!zq_head_valid_q || zero_pop_i);
 
   mw_fifo #(
       .Depth(NumSlots),
@@ -248,16 +269,28 @@ module mw_cmd_read
       .rst_ni (rst_ni),
       .push_i (zq_push),
       .data_i (rsp_zero ? rsp_slot : slot_q),
-      .pop_i  (zero_pop_i),
-      .data_o (zq_head),
+      .pop_i  (zq_load),
+      .data_o (zq_next),
       .empty_o(zq_empty),
       .full_o (zq_full),
       .count_o(zq_count)
   );
 
-  assign zero_valid_o = !zq_empty;
-  assign zero_tag_o   = slot_tag_q[zq_head];
-  assign zero_unit_o  = slot_unit_q[zq_head];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zq_head_valid_q <= 1'b0;
+      zq_head_q       <= '0;
+    end else if (zq_load) begin
+      zq_head_valid_q <= 1'b1;
+      zq_head_q       <= zq_next;
+    end else if (zero_pop_i) begin
+      zq_head_valid_q <= 1'b0;
+    end
+  end
+
+  assign zero_valid_o = zq_head_valid_q;
+  assign zero_tag_o   = slot_tag_q[zq_head_q];
+  assign zero_unit_o  = slot_unit_q[zq_head_q];
 
   // Slot bookkeeping
   logic [NumSlots-1:0] slot_alloc;
@@ -275,10 +308,10 @@ module mw_cmd_read
       slot_release[rsp_slot] = 1'b1;
     end
     if (rdq_pop) begin
-      slot_release[rdq_head] = 1'b1;
+      slot_release[rdq_head_q] = 1'b1;
     end
     if (zero_pop_i) begin
-      slot_release[zq_head] = 1'b1;
+      slot_release[zq_head_q] = 1'b1;
     end
   end
 
@@ -347,7 +380,7 @@ module mw_cmd_read
   `MW_ASSERT(ReadQueueRoom, rq_push |-> !rq_full)
   `MW_ASSERT(HitQueueRoom, rdq_push |-> !rdq_full)
   `MW_ASSERT(ZeroQueueRoom, zq_push |-> !zq_full)
-  `MW_ASSERT(ZeroPopValid, zero_pop_i |-> !zq_empty)
+  `MW_ASSERT(ZeroPopValid, zero_pop_i |-> zq_head_valid_q)
   `MW_ASSERT(SlotAllocFree, advance |-> slot_free_q[slot_q])
   `MW_ASSERT(
       ResponseForBusySlot,
@@ -356,7 +389,10 @@ module mw_cmd_read
   `MW_ASSERT(ReleaseDistinct, $countones(slot_release)
              == (32'(direct || rsp_lost) + 32'(rdq_pop) + 32'(zero_pop_i)))
   `MW_ASSERT(NoLoadWhileActive, (fast || load_q) |-> !active_q)
-  `MW_ASSERT(SlotCount, 32'(rdq_count) + 32'(zq_count) <= 32'(NumSlots) - $countones(slot_free_q))
+  `MW_ASSERT(
+      SlotCount,
+      32'(rdq_count) + 32'(rdq_head_valid_q) + 32'(zq_count) + 32'(zq_head_valid_q) <= 32'(NumSlots) - $countones
+      (slot_free_q))
   `MW_ASSERT_KNOWN(LookupValidKnown, lookup_valid_o)
   `MW_ASSERT_KNOWN(ReadValidKnown, rd_req_valid_o)
 
