@@ -83,7 +83,6 @@ module mw_gc_copy
     logic                   part;
     ppa_t                   ppa;
     logic [MapIdxWidth-1:0] map_idx;
-    logic [AddrWidth-1:0]   map_addr;
   } check_t;
 
   function automatic logic [AddrWidth-1:0] buf_addr(input logic [AddrWidth-1:0] scratch_base,
@@ -225,7 +224,7 @@ module mw_gc_copy
       if (load_check) begin
         mapc_req_o.op       <= MapcRead;
         mapc_req_o.id       <= {1'b1, (MapcIdWidth - 1 - CheckSlotWidth)'(0), check_pick};
-        mapc_req_o.addr     <= cfifo_head.map_addr;
+        mapc_req_o.addr     <= cfg_i.map_base + AddrWidth'({cfifo_head.map_idx, 2'b00});
         mapc_req_o.wdata    <= '0;
         mapc_req_o.expected <= '0;
       end else if (load_word) begin
@@ -470,9 +469,6 @@ module mw_gc_copy
   assign cfifo_in.ppa = r1_ppa;
   assign cfifo_in.map_idx = r1_oob_q.word[MapIdxWidth-1:0];
 
-  // Form the map address here, so that the request register sees no adder
-  assign cfifo_in.map_addr = cfg_i.map_base + AddrWidth'({r1_oob_q.word[MapIdxWidth-1:0], 2'b00});
-
   mw_fifo #(
       .T    (check_t),
       .Depth(MaxOpenReads)
@@ -533,10 +529,7 @@ module mw_gc_copy
   logic       ufifo_push;
   logic       ufifo_empty;
   map_entry_t check_expected;
-  // A slot keeps the whole entry, and its map address is not needed after the request
-  /* verilator lint_off UNUSEDSIGNAL */
   check_t     rsp_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign rsp_entry = check_q[rsp_check_slot];
   assign check_expected = '{valid: 1'b1, lost: 1'b0, ppa: rsp_entry.ppa};
