@@ -122,7 +122,8 @@ Register map
 
 Offsets are byte addresses on the register port. Access types are RO (read
 only), RW, W1C (write one to clear), WO-S (write one starts an action, reads as
-zero) and RW-D (doorbell, read back as written). A register marked P in the last
+zero), RW-D (doorbell, read back as written) and RC (read only, a read clears
+it). A register marked P in the last
 column is protected: it can be written only while the block is disabled. Fields
 not listed read as zero and ignore writes.
 
@@ -376,8 +377,108 @@ not listed read as zero and ignore writes.
      - RW
      - Factory bad-block load window
      - P
+   * - 0x200
+     - STAT_HOST_READ
+     - RC
+     - Host units read from flash
+     -
+   * - 0x204
+     - STAT_HOST_WRITE
+     - RC
+     - Host units written
+     -
+   * - 0x208
+     - STAT_HOST_TRIM
+     - RC
+     - Host units trimmed
+     -
+   * - 0x20C
+     - STAT_MAPC_HIT
+     - RC
+     - Map-cache hits
+     -
+   * - 0x210
+     - STAT_MAPC_MISS
+     - RC
+     - Map-cache misses
+     -
+   * - 0x214
+     - STAT_JRNL_PROG
+     - RC
+     - Journal units written
+     -
+   * - 0x218
+     - STAT_CKPT_PROG
+     - RC
+     - Checkpoint units written
+     -
+   * - 0x21C
+     - STAT_GC_VICTIM
+     - RC
+     - GC victims chosen
+     -
+   * - 0x220
+     - STAT_GC_RELOC
+     - RC
+     - Units relocated by GC
+     -
+   * - 0x224
+     - STAT_GC_CAS_FAIL
+     - RC
+     - GC units that were not relocated
+     -
+   * - 0x228
+     - STAT_ERASE
+     - RC
+     - Erase operations
+     -
+   * - 0x240 + 4·(n − 1)
+     - STAT_RETRY[n]
+     - RC
+     - Retry reads at level n
+     -
+   * - 0x260 + 4·p
+     - STAT_WAIT_MAX[p]
+     - RC
+     - Longest free-space wait of partition p
+     -
+   * - 0x280
+     - STAT_PROG_FAIL
+     - RO
+     - Program failures
+     -
+   * - 0x284
+     - STAT_ERASE_FAIL
+     - RO
+     - Erase failures
+     -
+   * - 0x288
+     - STAT_LOST
+     - RO
+     - Units committed as lost
+     -
+   * - 0x28C
+     - STAT_RECON
+     - RO
+     - Pages rebuilt from parity
+     -
+   * - 0x2A0
+     - STAT_PROG_FAIL_LIMIT
+     - RW
+     - Interrupt limit of STAT_PROG_FAIL
+     -
+   * - 0x2A4
+     - STAT_ERASE_FAIL_LIMIT
+     - RW
+     - Interrupt limit of STAT_ERASE_FAIL
+     -
+   * - 0x2A8
+     - STAT_LOST_LIMIT
+     - RW
+     - Interrupt limit of STAT_LOST
+     -
 
-The partition index p is 0 or 1.
+The partition index p is 0 or 1, and the retry level n runs from 1 to 7.
 
 Register fields
 ---------------
@@ -479,6 +580,11 @@ Register fields
      - NO_SPACE
      - 0
      - A write unit was refused for lack of free space
+   * - IRQ_STATUS, IRQ_ENABLE
+     - 6
+     - STAT_LIMIT
+     - 0
+     - A statistics total has reached its limit (see `Statistics`_)
    * - GEOMETRY
      - 3:0
      - CHANNELS
@@ -726,6 +832,106 @@ Register fields
      - BAD
      - 0
      - 1 marks the block bad, 0 marks it good
+   * - STAT_HOST_READ
+     - 31:0
+     - COUNT
+     - 0
+     - Units of host READ commands returned by a die read, counted once each
+       after any retries, uncorrectable or not. Units that read as zeros
+       without a die read are not counted.
+   * - STAT_HOST_WRITE
+     - 31:0
+     - COUNT
+     - 0
+     - Host write units whose map update has completed
+   * - STAT_HOST_TRIM
+     - 31:0
+     - COUNT
+     - 0
+     - Units of TRIM commands, counted whole when the map update pipeline
+       accepts the TRIM
+   * - STAT_MAPC_HIT
+     - 31:0
+     - COUNT
+     - 0
+     - Map-cache requests of any client that found their line in the cache.
+       CLEAN requests are not counted.
+   * - STAT_MAPC_MISS
+     - 31:0
+     - COUNT
+     - 0
+     - Map-cache requests that did not find their line, including those that
+       joined a miss already pending for the line
+   * - STAT_JRNL_PROG
+     - 31:0
+     - COUNT
+     - 0
+     - Journal units handed to the metadata stream for programming
+   * - STAT_CKPT_PROG
+     - 31:0
+     - COUNT
+     - 0
+     - Checkpoint units (map, bitmap, superblock table, partition and
+       bad-block items) handed to the metadata stream
+   * - STAT_GC_VICTIM
+     - 31:0
+     - COUNT
+     - 0
+     - Victims chosen by GC
+   * - STAT_GC_RELOC
+     - 31:0
+     - COUNT
+     - 0
+     - GC units whose relocation committed
+   * - STAT_GC_CAS_FAIL
+     - 31:0
+     - COUNT
+     - 0
+     - GC units that ended without a commit, because the compare failed or
+       the unit could not be placed
+   * - STAT_ERASE
+     - 31:0
+     - COUNT
+     - 0
+     - Erase operations completed on the die ports, from format and GC, with
+       or without failure. One operation covers the planes of one die.
+   * - STAT_RETRY[n]
+     - 31:0
+     - COUNT
+     - 0
+     - READ operations issued on the die ports at retry level n. One retry
+       read covers the failed units of one plane page.
+   * - STAT_WAIT_MAX[p]
+     - 15:0
+     - CYCLES
+     - 0
+     - Longest run of consecutive cycles in which a host unit of partition p
+       waited at the allocator for pacing debt or a free superblock
+   * - STAT_PROG_FAIL
+     - 15:0
+     - COUNT
+     - 0
+     - Programs of data or metadata that returned a failure status
+   * - STAT_ERASE_FAIL
+     - 15:0
+     - COUNT
+     - 0
+     - Erase operations that returned a failure status
+   * - STAT_LOST
+     - 15:0
+     - COUNT
+     - 0
+     - Units that GC committed as LOST
+   * - STAT_RECON
+     - 15:0
+     - COUNT
+     - 0
+     - Uncorrectable pages rebuilt from the rest of their stripe
+   * - STAT_PROG_FAIL_LIMIT, STAT_ERASE_FAIL_LIMIT, STAT_LOST_LIMIT
+     - 15:0
+     - LIMIT
+     - 0
+     - Value of the total that sets IRQ_STATUS.STAT_LIMIT. 0 disables it.
 
 Enabling the block
 ------------------
@@ -814,6 +1020,36 @@ it has finished. You load factory bad blocks while the block is disabled, one
 write of BBT_ENTRY per block and member. A write issued while the table is still
 clearing waits, and its B response follows the table's acceptance. Load the
 table before you format, because format reads the member masks from it.
+
+Statistics
+----------
+
+The statistics registers count events for a recorder's firmware. Only a reset
+clears them all, and enable, format and mount leave them alone. Events are
+counted whether the block is enabled or not.
+
+The counters at 0x200 to 0x268 are clear-on-read (RC). A read returns every
+event up to two cycles before the cycle of its AR handshake and restarts the
+count in that cycle, so the events of the last cycle before the handshake and
+later are returned by the next read. No event is lost or counted twice, and you
+get a running total by adding up your reads. A counter sticks at all ones
+(``0xFFFF_FFFF``) instead of wrapping, so a saturated value tells you that
+you read too rarely.
+
+STAT_WAIT_MAX[p] holds the longest wait since its last read, in cycles, and
+sticks at 65,535. A wait still running when you read it is reported again, at
+its full length, by a later read.
+
+The totals at 0x280 to 0x28C count rare failures from reset. They are read
+only, a read does not clear them, and they stick at 65,535. Each of the first
+three has a limit register. The event that brings a total up to a nonzero
+limit sets IRQ_STATUS.STAT_LIMIT, which reads as set from the third cycle after
+the event. A total that is already at or above its limit raises nothing, so
+to be told of the next failure you write a limit above the current total.
+
+In this release GC, pacing and reconstruction are not built. STAT_GC_VICTIM,
+STAT_GC_RELOC, STAT_GC_CAS_FAIL, STAT_WAIT_MAX, STAT_LOST and STAT_RECON
+therefore stay at zero.
 
 
 Submission and completion rings

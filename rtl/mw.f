@@ -7,6 +7,10 @@ rtl/mw_fifo.sv
 rtl/mw_axi_mux_arb.sv
 rtl/mw_axi_mux.sv
 rtl/mw_csr_cap.sv
+rtl/mw_csr_axil.sv
+rtl/mw_csr_regs.sv
+rtl/mw_csr_window.sv
+rtl/mw_csr_stats.sv
 rtl/mw_csr.sv
 rtl/mw_cmd_fetch.sv
 rtl/mw_cmd_tags.sv

@@ -3,16 +3,17 @@
 module mw_mapc
   import mw_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           invalidate_i,
-    input  mapc_req_t [NumMapcClients-1:0] req_i,
-    input  logic      [NumMapcClients-1:0] req_valid_i,
-    output logic      [NumMapcClients-1:0] req_ready_o,
-    output mapc_rsp_t [NumMapcClients-1:0] rsp_o,
-    output logic      [NumMapcClients-1:0] rsp_valid_o,
-    output axi_req_t                       axi_req_o,
-    input  axi_rsp_t                       axi_rsp_i
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            invalidate_i,
+    input  mapc_req_t  [NumMapcClients-1:0] req_i,
+    input  logic       [NumMapcClients-1:0] req_valid_i,
+    output logic       [NumMapcClients-1:0] req_ready_o,
+    output mapc_rsp_t  [NumMapcClients-1:0] rsp_o,
+    output logic       [NumMapcClients-1:0] rsp_valid_o,
+    output axi_req_t                        axi_req_o,
+    input  axi_rsp_t                        axi_rsp_i,
+    output mapc_stat_t                      stat_o
 );
 
   `include "mw_assert.svh"
@@ -516,6 +517,8 @@ module mw_mapc
   assign clean_done = is_clean && !clean_retry;
 
   assign mshr_alloc = client_miss;
+  assign stat_o.hit = client_hit;
+  assign stat_o.miss = client_miss || client_append;
   assign mshr_append = client_append;
   assign mshr_victim = is_victim && victim_ok;
   assign fill_done = is_fill && s1_q.last;

@@ -756,7 +756,8 @@ package mw_pkg;
   localparam int unsigned IrqError = 3;
   localparam int unsigned IrqPowerFail = 4;
   localparam int unsigned IrqNoSpace = 5;
-  localparam int unsigned NumIrq = 6;
+  localparam int unsigned IrqStatLimit = 6;
+  localparam int unsigned NumIrq = 7;
 
   // ---------------------------------------------------------------------------
   // Garbage collection
@@ -795,6 +796,39 @@ package mw_pkg;
   // Statistics
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned RetryLevels = (1 << RetryWidth) - 1;
+  localparam int unsigned StatWideWidth = 32;
+  localparam int unsigned StatNarrowWidth = 16;
+  localparam int unsigned StatWaitWidth = 16;
+
+  // Map-cache lookup outcome of one client request, one cycle each
+  typedef struct packed {
+    logic hit;
+    logic miss;  // also a request merged into a pending miss
+  } mapc_stat_t;
+
+  // Events counted by the register block, one cycle each. host_trim carries
+  // the unit count of a TRIM request, and retry_level the level of the retry
+  // read issued on each channel.
+  typedef struct packed {
+    logic                                   host_read;
+    logic                                   host_write;
+    logic [UnitCountWidth-1:0]              host_trim;
+    mapc_stat_t                             mapc;
+    logic                                   jrnl_prog;
+    logic                                   ckpt_prog;
+    logic [1:0]                             host_waiting;
+    logic                                   gc_victim;
+    logic                                   gc_relocated;
+    logic                                   gc_cas_failed;
+    logic                                   erase;
+    logic                                   erase_failed;
+    logic                                   prog_failed;
+    logic [MaxChannels-1:0]                 retry;
+    logic [MaxChannels-1:0][RetryWidth-1:0] retry_level;
+    logic                                   lost;
+    logic                                   recon;
+  } stat_evt_t;
 
   // ---------------------------------------------------------------------------
   // Checkpoint, power fail and mount

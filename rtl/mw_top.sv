@@ -58,6 +58,8 @@ module mw_top
   logic            [               1:0][    LbaWidth:0] part_wptr;
   logic            [               1:0][     SbWidth:0] free_count;
   logic            [        NumIrq-1:0]                 irq_event;
+  stat_evt_t                                            stat_evt;
+  mapc_stat_t                                           mapc_stat;
 
   // m_axi clients
   axi_req_t        [ NumAxiClients-1:0]                 axi_client_req;
@@ -226,6 +228,7 @@ module mw_top
       .part_wptr_i     (part_wptr),
       .free_count_i    (free_count),
       .irq_event_i     (irq_event),
+      .stat_evt_i      (stat_evt),
       .info_req_valid_o(info_req_valid),
       .info_req_sb_o   (info_req_sb),
       .info_rsp_valid_i(info_rsp_valid),
@@ -247,6 +250,7 @@ module mw_top
   assign irq_event[IrqError]      = mount_done & mount_error;
   assign irq_event[IrqPowerFail]  = 1'b0;
   assign irq_event[IrqNoSpace]    = alloc_done_valid & (alloc_done.status == StNoSpace);
+  assign irq_event[IrqStatLimit]  = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Command front end
@@ -304,7 +308,8 @@ module mw_top
       .rsp_o       (mapc_rsp),
       .rsp_valid_o (mapc_rsp_valid),
       .axi_req_o   (axi_client_req[AxiClientMapc]),
-      .axi_rsp_i   (axi_client_rsp[AxiClientMapc])
+      .axi_rsp_i   (axi_client_rsp[AxiClientMapc]),
+      .stat_o      (mapc_stat)
   );
 
   mw_upd u_upd (
@@ -587,6 +592,41 @@ module mw_top
       .die_runit_valid_i (die_runit_valid_i),
       .die_runit_ready_o (die_runit_ready_o)
   );
+
+  // ---------------------------------------------------------------------------
+  // Statistics events
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    stat_evt            = '0;
+    stat_evt.host_read  = rd_done_valid && (rd_done.src == RdSrcHost);
+    stat_evt.host_write = upd_done_valid && (upd_done.op == UpdHost);
+    if (upd_req_valid[UpdSrcCmd] && upd_req_ready[UpdSrcCmd]
+        && (upd_req[UpdSrcCmd].op == UpdTrim)) begin
+      stat_evt.host_trim = upd_req[UpdSrcCmd].count;
+    end
+    stat_evt.mapc = mapc_stat;
+    stat_evt.jrnl_prog = meta_wr_valid && meta_wr_ready && (meta_wr.oob.kind == OobJournal);
+    stat_evt.ckpt_prog = meta_wr_valid && meta_wr_ready && (meta_wr.oob.kind >= OobCkptMap)
+                         && (meta_wr.oob.kind <= OobCkptBbt);
+    stat_evt.erase = erase_done_valid;
+    stat_evt.erase_failed = erase_done_valid && (erase_done.status != DieOk);
+    stat_evt.prog_failed = prog_done_valid && (prog_done.status != DieOk);
+    for (int c = 0; c < MaxChannels; c++) begin
+      stat_evt.retry[c] = die_req_valid_o[c] && die_req_ready_i[c] && (die_req_o[c].op == DieRead)
+                          && (die_req_o[c].retry != '0);
+      stat_evt.retry_level[c] = die_req_o[c].retry;
+    end
+
+    // Pacing waits come from the allocator's pacing events, GC counts from
+    // mw_gc and reconstructions from mw_par. None of them is built yet.
+    stat_evt.host_waiting = '0;
+    stat_evt.gc_victim = 1'b0;
+    stat_evt.gc_relocated = 1'b0;
+    stat_evt.gc_cas_failed = 1'b0;
+    stat_evt.lost = 1'b0;
+    stat_evt.recon = 1'b0;
+  end
 
   // ---------------------------------------------------------------------------
   // m_axi arbitration

@@ -49,6 +49,28 @@
 #define MW_REG_SB_INFO_MASK_HI  0x198u
 #define MW_REG_BBT_ENTRY        0x1A0u
 
+/* Statistics: clear-on-read counters, then totals and their limits */
+#define MW_REG_STAT_HOST_READ         0x200u
+#define MW_REG_STAT_HOST_WRITE        0x204u
+#define MW_REG_STAT_HOST_TRIM         0x208u
+#define MW_REG_STAT_MAPC_HIT          0x20Cu
+#define MW_REG_STAT_MAPC_MISS         0x210u
+#define MW_REG_STAT_JRNL_PROG         0x214u
+#define MW_REG_STAT_CKPT_PROG         0x218u
+#define MW_REG_STAT_GC_VICTIM         0x21Cu
+#define MW_REG_STAT_GC_RELOC          0x220u
+#define MW_REG_STAT_GC_CAS_FAIL       0x224u
+#define MW_REG_STAT_ERASE             0x228u
+#define MW_REG_STAT_RETRY(n)          (0x240u + 4u * ((n) - 1u))  /* n = 1 to 7 */
+#define MW_REG_STAT_WAIT_MAX(p)       (0x260u + 4u * (p))
+#define MW_REG_STAT_PROG_FAIL         0x280u
+#define MW_REG_STAT_ERASE_FAIL        0x284u
+#define MW_REG_STAT_LOST              0x288u
+#define MW_REG_STAT_RECON             0x28Cu
+#define MW_REG_STAT_PROG_FAIL_LIMIT   0x2A0u
+#define MW_REG_STAT_ERASE_FAIL_LIMIT  0x2A4u
+#define MW_REG_STAT_LOST_LIMIT        0x2A8u
+
 /* Partition registers, p = 0 or 1 */
 #define MW_REG_PART_CFG(p)      (0x100u + 0x20u * (p))
 #define MW_REG_PART_SB(p)       (0x104u + 0x20u * (p))
@@ -81,7 +103,8 @@
 #define MW_IRQ_ERROR            (1u << 3)
 #define MW_IRQ_POWER_FAIL       (1u << 4)
 #define MW_IRQ_NO_SPACE         (1u << 5)
-#define MW_IRQ_ALL              0x3Fu
+#define MW_IRQ_STAT_LIMIT       (1u << 6)
+#define MW_IRQ_ALL              0x7Fu
 
 /* GEOMETRY */
 #define MW_GEOMETRY_CHANNELS_SHIFT    0
@@ -147,6 +170,13 @@
 #define MW_SB_INFO_OWNER_SHIFT        8
 #define MW_SB_INFO_OWNER_MASK         0x00000700u
 #define MW_SB_INFO_ERASE_MASK         0x0000FFFFu
+
+/* Statistics */
+#define MW_STAT_RETRY_LEVELS          7u
+#define MW_STAT_COUNT_MAX             0xFFFFFFFFu
+#define MW_STAT_WAIT_MASK             0x0000FFFFu
+#define MW_STAT_TOTAL_MASK            0x0000FFFFu
+#define MW_STAT_LIMIT_MASK            0x0000FFFFu
 
 enum mw_sb_state {
   MW_SB_FREE     = 0,

@@ -33,6 +33,7 @@ module tb_csr;
   logic [1:0][LbaWidth:0]  part_wptr;
   logic [1:0][SbWidth:0]   free_count;
   logic [NumIrq-1:0]       irq_event;
+  stat_evt_t               stat_evt;
   logic                    info_req_valid;
   logic [SbWidth-1:0]      info_req_sb;
   logic                    info_rsp_valid;
@@ -68,6 +69,7 @@ module tb_csr;
     .part_wptr_i      (part_wptr),
     .free_count_i     (free_count),
     .irq_event_i      (irq_event),
+    .stat_evt_i       (stat_evt),
     .info_req_valid_o (info_req_valid),
     .info_req_sb_o    (info_req_sb),
     .info_rsp_valid_i (info_rsp_valid),
@@ -108,6 +110,11 @@ module tb_csr;
   localparam logic [11:0] ASbSel = 12'h180, ASbCount = 12'h184, ASbCap = 12'h188;
   localparam logic [11:0] ASbState = 12'h18C, ASbErase = 12'h190;
   localparam logic [11:0] ASbMaskLo = 12'h194, ASbMaskHi = 12'h198, ABbt = 12'h1A0;
+  localparam logic [11:0] AStatCount = 12'h200, AStatRetry = 12'h240, AStatWait = 12'h260;
+  localparam logic [11:0] AStatTotal = 12'h280, AStatLimit = 12'h2A0;
+  localparam int unsigned NumStatCounts = 11;
+  localparam int unsigned NumStatTotals = 4;
+  localparam int unsigned NumStatLimits = 3;
 
   task automatic add_rw(logic [11:0] addr, logic [31:0] mask, logic [31:0] reset_value, bit prot);
     rw_regs.push_back('{addr: addr, mask: mask, reset: reset_value, prot: prot});
@@ -116,7 +123,7 @@ module tb_csr;
   endtask
 
   initial begin
-    add_rw(AIrqEnable, 32'h0000_003F, 32'h0, 1'b0);
+    add_rw(AIrqEnable, 32'h0000_007F, 32'h0, 1'b0);
     add_rw(AGeometry, 32'h0000_137F, 32'h0000_0248, 1'b1);
     add_rw(ABlocks, 32'h0000_0FFF, 32'h0000_0800, 1'b1);
     add_rw(APages, 32'h0FFF_0FFF, 32'h0800_0800, 1'b1);
@@ -146,6 +153,7 @@ module tb_csr;
       add_rw(Host::part_addr(p, 8), 32'h3FFF_FFFF, 32'h0, 1'b1);
     end
     add_rw(ASbSel, 32'h0000_07FF, 32'h0, 1'b0);
+    for (int i = 0; i < NumStatLimits; i++) add_rw(AStatLimit + 12'(4 * i), 32'h0000_FFFF, 32'h0, 1'b0);
     add_rw(ABbt, 32'h803F_07FF, 32'h0, 1'b1);
   end
 
@@ -162,12 +170,184 @@ module tb_csr;
   bit          m_mbusy;
   bit          m_merr;
   bit          m_cfg_err;
-  logic [5:0]  m_irq_status;
+  logic [6:0]  m_irq_status;
   logic [5:0]  m_sq_tail;
   logic [5:0]  m_cq_head;
   logic [30:0] m_capacity[2];
   sb_entry_t   m_info;
   logic [63:0] m_mask;
+
+  // ---------------------------------------------------------------------------
+  // Statistics as the specification gives them
+  // ---------------------------------------------------------------------------
+
+  localparam longint unsigned CountMax = 64'hFFFF_FFFF;
+  localparam int unsigned TotalMax = 65535;
+  localparam int unsigned WaitLimit = 65535;
+
+  typedef enum int {
+    StatNone,
+    StatCount,
+    StatRetry,
+    StatWait,
+    StatTotal
+  } stat_reg_e;
+
+  function automatic stat_reg_e stat_reg(logic [11:0] addr, output int index);
+    index = 0;
+    if (addr >= AStatCount && addr < AStatCount + 12'(4 * NumStatCounts)) begin
+      index = int'(addr - AStatCount) / 4;
+      return StatCount;
+    end
+    if (addr >= AStatRetry && addr < AStatRetry + 12'(4 * RetryLevels)) begin
+      index = int'(addr - AStatRetry) / 4;
+      return StatRetry;
+    end
+    if (addr == AStatWait || addr == AStatWait + 12'h4) begin
+      index = int'(addr - AStatWait) / 4;
+      return StatWait;
+    end
+    if (addr >= AStatTotal && addr < AStatTotal + 12'(4 * NumStatTotals)) begin
+      index = int'(addr - AStatTotal) / 4;
+      return StatTotal;
+    end
+    return StatNone;
+  endfunction
+
+  longint unsigned m_count[NumStatCounts];
+  longint unsigned m_retry[RetryLevels];
+  int unsigned     m_run[2];
+  int unsigned     m_wait[2];
+  bit              m_wait_clear[2];
+  int unsigned     m_total[NumStatTotals];
+  bit              m_limit_irq;
+  bit              m_limit_irq_next;
+  int unsigned     m_limit_hits;
+  stat_evt_t       stat_seen;
+  logic [31:0]     stat_expect;
+
+  function automatic longint unsigned sat_count(longint unsigned value, longint unsigned add);
+    return (value + add > CountMax) ? CountMax : value + add;
+  endfunction
+
+  function automatic void stat_model_clear();
+    foreach (m_count[i]) m_count[i] = 0;
+    foreach (m_retry[i]) m_retry[i] = 0;
+    foreach (m_total[i]) m_total[i] = 0;
+    for (int p = 0; p < 2; p++) begin
+      m_run[p] = 0;
+      m_wait[p] = 0;
+      m_wait_clear[p] = 0;
+    end
+    m_limit_irq_next = 0;
+    stat_seen = '0;
+  endfunction
+
+  // A read takes the count of every event up to two cycles before its AR handshake
+  function automatic void stat_capture(logic [11:0] addr);
+    int index;
+    case (stat_reg(addr, index))
+      StatCount: begin
+        stat_expect = 32'(m_count[index]);
+        m_count[index] = 0;
+      end
+      StatRetry: begin
+        stat_expect = 32'(m_retry[index]);
+        m_retry[index] = 0;
+      end
+      StatWait: begin
+        stat_expect = m_wait[index];
+        m_wait_clear[index] = 1;
+      end
+      StatTotal: stat_expect = m_total[index];
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void stat_apply(stat_evt_t e);
+    bit add[NumStatTotals];
+    if (m_limit_irq_next) m_irq_status[IrqStatLimit] = 1'b1;
+    m_limit_irq_next = 0;
+    m_count[0] = sat_count(m_count[0], longint'(e.host_read));
+    m_count[1] = sat_count(m_count[1], longint'(e.host_write));
+    m_count[2] = sat_count(m_count[2], longint'(e.host_trim));
+    m_count[3] = sat_count(m_count[3], longint'(e.mapc.hit));
+    m_count[4] = sat_count(m_count[4], longint'(e.mapc.miss));
+    m_count[5] = sat_count(m_count[5], longint'(e.jrnl_prog));
+    m_count[6] = sat_count(m_count[6], longint'(e.ckpt_prog));
+    m_count[7] = sat_count(m_count[7], longint'(e.gc_victim));
+    m_count[8] = sat_count(m_count[8], longint'(e.gc_relocated));
+    m_count[9] = sat_count(m_count[9], longint'(e.gc_cas_failed));
+    m_count[10] = sat_count(m_count[10], longint'(e.erase));
+    for (int c = 0; c < MaxChannels; c++) begin
+      if (e.retry[c]) m_retry[e.retry_level[c] - 1] = sat_count(m_retry[e.retry_level[c] - 1], 1);
+    end
+    for (int p = 0; p < 2; p++) begin
+      m_run[p] = !e.host_waiting[p] ? 0 : (m_run[p] == WaitLimit) ? WaitLimit : m_run[p] + 1;
+      if (m_wait_clear[p]) m_wait[p] = 0;
+      m_wait_clear[p] = 0;
+      if (m_run[p] > m_wait[p]) m_wait[p] = m_run[p];
+    end
+    add = '{e.prog_failed, e.erase_failed, e.lost, e.recon};
+    for (int i = 0; i < NumStatTotals; i++) begin
+      if (!add[i] || m_total[i] == TotalMax) continue;
+      m_total[i]++;
+      if (i < NumStatLimits && mreg[AStatLimit + 12'(4 * i)] != 0
+          && m_total[i] == mreg[AStatLimit + 12'(4 * i)]) begin
+        m_limit_irq_next = 1;
+        m_limit_hits++;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_model_clear();
+    end else begin
+      if (axil_req.ar_valid && axil_rsp.ar_ready) stat_capture({axil_req.ar_addr[11:2], 2'b00});
+      stat_apply(stat_seen);
+      stat_seen = stat_evt;
+    end
+  end
+
+  // Random events, each field with the given chance in percent
+  task automatic drive_stat_events(int unsigned cycles, int unsigned percent);
+    stat_evt_t e;
+    repeat (cycles) begin
+      e = '0;
+      e.host_read = ($urandom_range(0, 99) < percent);
+      e.host_write = ($urandom_range(0, 99) < percent);
+      if ($urandom_range(0, 99) < percent) begin
+        e.host_trim = ($urandom_range(0, 3) == 0) ? UnitCountWidth'($urandom)
+                                                  : UnitCountWidth'($urandom_range(1, 64));
+      end
+      e.mapc.hit = ($urandom_range(0, 99) < percent);
+      e.mapc.miss = ($urandom_range(0, 99) < percent);
+      e.jrnl_prog = ($urandom_range(0, 99) < percent);
+      e.ckpt_prog = ($urandom_range(0, 99) < percent);
+      e.gc_victim = ($urandom_range(0, 99) < percent);
+      e.gc_relocated = ($urandom_range(0, 99) < percent);
+      e.gc_cas_failed = ($urandom_range(0, 99) < percent);
+      e.erase = ($urandom_range(0, 99) < percent);
+      e.erase_failed = ($urandom_range(0, 99) < percent);
+      e.prog_failed = ($urandom_range(0, 99) < percent);
+      e.lost = ($urandom_range(0, 99) < percent);
+      e.recon = ($urandom_range(0, 99) < percent);
+      for (int c = 0; c < MaxChannels; c++) begin
+        e.retry_level[c] = RetryWidth'($urandom);
+        e.retry[c] = ($urandom_range(0, 99) < percent) && (e.retry_level[c] != 0);
+      end
+      // Waits come in runs
+      for (int p = 0; p < 2; p++) begin
+        e.host_waiting[p] = ($urandom_range(0, 99) < 90) ? stat_evt.host_waiting[p]
+                                                         : ($urandom_range(0, 99) < percent);
+      end
+      stat_evt <= e;
+      @(posedge clk);
+    end
+    stat_evt <= '0;
+    @(posedge clk);
+  endtask
 
   // ---------------------------------------------------------------------------
   // Stub responders
@@ -250,9 +430,7 @@ module tb_csr;
   // Interrupt model
   // ---------------------------------------------------------------------------
 
-  logic [5:0] pending_events;
-
-  task automatic pulse_events(logic [5:0] events);
+  task automatic pulse_events(logic [6:0] events);
     irq_event <= events;
     @(posedge clk);
     irq_event <= '0;
@@ -261,8 +439,8 @@ module tb_csr;
 
   task automatic check_irq();
     @(posedge clk);
-    if (irq !== |(m_irq_status & mreg[AIrqEnable][5:0])) $fatal(1, "irq_o %b, expected %b", irq,
-                                                                |(m_irq_status & mreg[AIrqEnable][5:0]));
+    if (irq !== |(m_irq_status & mreg[AIrqEnable][6:0])) $fatal(1, "irq_o %b, expected %b", irq,
+                                                                |(m_irq_status & mreg[AIrqEnable][6:0]));
     checks++;
   endtask
 
@@ -458,9 +636,12 @@ module tb_csr;
 
     static function automatic logic [31:0] expected_read(logic [11:0] addr, output logic [1:0] resp);
       logic [31:0] value;
+      int index;
       resp = AxiRespOkay;
       value = '0;
-      if (mmask.exists(addr)) begin
+      if (stat_reg(addr, index) != StatNone) begin
+        value = stat_expect;
+      end else if (mmask.exists(addr)) begin
         value = mreg[addr];
       end else begin
         case (addr)
@@ -468,7 +649,7 @@ module tb_csr;
           ACtrl: value = {31'b0, m_enable};
           AStatus: value = {24'b0, ar_bbt_ready, m_cfg_err, pwr_fail, m_merr, m_mbusy, m_fbusy,
                             state_ready, m_enable};
-          AIrqStatus: value = {26'b0, m_irq_status};
+          AIrqStatus: value = {25'b0, m_irq_status};
           ASqTail: value = {26'b0, m_sq_tail};
           ACqHead: value = {26'b0, m_cq_head};
           ASqHead: value = {26'b0, sq_head};
@@ -581,7 +762,7 @@ module tb_csr;
               m_merr = 0;
             end
           end
-          AIrqStatus: m_irq_status = m_irq_status & ~data[5:0];
+          AIrqStatus: m_irq_status = m_irq_status & ~data[6:0];
           ASqTail: m_sq_tail = data[5:0];
           ACqHead: m_cq_head = data[5:0];
           ASbSel: begin
@@ -709,6 +890,59 @@ module tb_csr;
       check_read(ASbErase);
       check_read(ASbMaskLo);
       check_read(ASbMaskHi);
+      check_stat_registers();
+    endtask
+
+    static task automatic check_stat_registers();
+      for (int i = 0; i < NumStatCounts; i++) check_read(AStatCount + 12'(4 * i));
+      for (int i = 0; i < RetryLevels; i++) check_read(AStatRetry + 12'(4 * i));
+      for (int p = 0; p < 2; p++) check_read(AStatWait + 12'(4 * p));
+      for (int i = 0; i < NumStatTotals; i++) check_read(AStatTotal + 12'(4 * i));
+    endtask
+
+    static function automatic logic [11:0] random_stat_addr();
+      case ($urandom_range(0, 3))
+        0: return AStatCount + 12'(4 * $urandom_range(0, NumStatCounts - 1));
+        1: return AStatRetry + 12'(4 * $urandom_range(0, RetryLevels - 1));
+        2: return AStatWait + 12'(4 * $urandom_range(0, 1));
+        default: return AStatTotal + 12'(4 * $urandom_range(0, NumStatTotals - 1));
+      endcase
+    endfunction
+
+    // Read a statistics register and compare it with a fixed value as well as the model
+    static task automatic expect_stat(logic [11:0] addr, logic [31:0] value, string what);
+      logic [31:0] data;
+      logic [1:0] resp;
+      axil_read(addr, data, resp);
+      if (data !== value || data !== stat_expect || resp !== AxiRespOkay) begin
+        $fatal(1, "%s at %03h: read %08h, expected %08h, model %08h", what, addr, data, value,
+               stat_expect);
+      end
+      checks++;
+    endtask
+
+    // Pulse one total's event n times and check the limit interrupt after the last one
+    static task automatic pulse_total(int index, int n, bit expect_irq);
+      stat_evt_t e;
+      repeat (n) begin
+        e = '0;
+        case (index)
+          0: e.prog_failed = 1'b1;
+          1: e.erase_failed = 1'b1;
+          2: e.lost = 1'b1;
+          default: e.recon = 1'b1;
+        endcase
+        stat_evt <= e;
+        @(posedge clk);
+        stat_evt <= '0;
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+      end
+      repeat (5) @(posedge clk);
+      if (irq !== expect_irq) $fatal(1, "total %0d: irq_o %b after %0d events", index, irq, n);
+      check_read(AIrqStatus);
+      check_read(AStatTotal + 12'(4 * index));
+      if (expect_irq) model_write(AIrqStatus, 32'h40);
+      check_irq();
     endtask
 
     static task automatic random_config(bit make_valid);
@@ -845,9 +1079,11 @@ module tb_csr;
     bit valid_config;
     int unsigned enables_ok;
     int unsigned enables_refused;
+    int unsigned bbt_before_hold;
 
     axil_req = '0;
     irq_event = '0;
+    stat_evt = '0;
     format_done = 1'b0;
     mount_done = 1'b0;
     mount_error = 1'b0;
@@ -907,11 +1143,12 @@ module tb_csr;
     // Bad-block window with a slow table
     $display("[tb_csr] bad-block window");
     bbt_hold_low = 1;
+    bbt_before_hold = bbt_seen.size();
     fork
       Host::model_write(ABbt, 32'h8025_0123);
       begin
         repeat (30) @(posedge clk);
-        if (bbt_seen.size() != 0) $fatal(1, "bad-block write passed a busy table");
+        if (bbt_seen.size() != bbt_before_hold) $fatal(1, "bad-block write passed a busy table");
         bbt_hold_low = 0;
       end
     join
@@ -1036,7 +1273,7 @@ module tb_csr;
     $display("[tb_csr] interrupts");
     for (int i = 0; i < 60; i++) begin
       Host::model_write(AIrqEnable, $urandom);
-      pulse_events(6'($urandom));
+      pulse_events(7'($urandom));
       check_irq();
       Host::check_read(AIrqStatus);
       Host::model_write(AIrqStatus, $urandom);
@@ -1045,12 +1282,12 @@ module tb_csr;
     end
 
     // A new event in the cycle of the clear wins
-    Host::model_write(AIrqEnable, 32'h3F);
-    pulse_events(6'h3F);
+    Host::model_write(AIrqEnable, 32'h7F);
+    pulse_events(7'h7F);
     fork
-      Host::model_write(AIrqStatus, 32'h3F);
+      Host::model_write(AIrqStatus, 32'h7F);
       begin
-        while (!(dut.wr_apply && dut.waddr == AIrqStatus)) begin
+        while (!(dut.wr_apply && dut.wr_addr == AIrqStatus)) begin
           @(posedge clk);
           #1;
         end
@@ -1059,7 +1296,7 @@ module tb_csr;
         irq_event <= '0;
       end
     join
-    m_irq_status = 6'b000101;
+    m_irq_status = 7'b0000101;
     Host::check_read(AIrqStatus);
     check_irq();
 
@@ -1069,10 +1306,88 @@ module tb_csr;
     repeat (2) @(posedge clk);
     Host::check_read(AIrqStatus);
     Host::check_read(AStatus);
-    Host::model_write(AIrqStatus, 32'h3F);
+    Host::model_write(AIrqStatus, 32'h7F);
     Host::check_read(AIrqStatus);
     pwr_fail = 1'b0;
     check_irq();
+
+    // Statistics against the model, with reads in the middle of the events
+    $display("[tb_csr] statistics under random events");
+    Host::model_write(AIrqStatus, 32'h7F);
+    Host::model_write(AIrqEnable, 32'h40);
+    m_limit_hits = 0;
+    for (int round = 0; round < 60; round++) begin
+      for (int i = 0; i < NumStatLimits; i++) begin
+        Host::model_write(AStatLimit + 12'(4 * i),
+                          ($urandom_range(0, 3) == 0) ? 32'h0 : 32'(m_total[i] + $urandom_range(1, 6)));
+      end
+      fork
+        drive_stat_events($urandom_range(20, 300), $urandom_range(3, 100));
+        repeat ($urandom_range(3, 16)) Host::check_read(Host::random_stat_addr());
+      join
+      repeat (6) @(posedge clk);
+      check_irq();
+      Host::check_read(AIrqStatus);
+      if (m_irq_status[IrqStatLimit]) Host::model_write(AIrqStatus, 32'h40);
+    end
+    Host::check_stat_registers();
+    $display("[tb_csr] %0d limit interrupts", m_limit_hits);
+    if (m_limit_hits < 5) $fatal(1, "too few limit interrupts");
+
+    // Widths and saturation: every counter past 16 bits, TRIM and the totals to their ceilings
+    $display("[tb_csr] statistics widths and saturation");
+    for (int i = 0; i < NumStatLimits; i++) Host::model_write(AStatLimit + 12'(4 * i), 32'h0);
+    Host::model_write(AStatLimit + 12'h8, 32'hFFFF);
+    Host::check_stat_registers();
+    for (int n = 0; n < 70000; n++) begin
+      stat_evt_t e;
+      e = '1;
+      for (int c = 0; c < MaxChannels; c++) e.retry_level[c] = RetryWidth'(1 + (n % RetryLevels));
+      stat_evt <= e;
+      @(posedge clk);
+    end
+    stat_evt <= '0;
+    repeat (3) @(posedge clk);
+    for (int i = 0; i < NumStatCounts; i++) begin
+      Host::expect_stat(AStatCount + 12'(4 * i), (i == 2) ? 32'hFFFF_FFFF : 32'd70000, "count");
+    end
+    for (int i = 0; i < RetryLevels; i++) begin
+      Host::expect_stat(AStatRetry + 12'(4 * i), 32'((70000 / RetryLevels) * MaxChannels), "retry");
+    end
+    for (int p = 0; p < 2; p++) Host::expect_stat(AStatWait + 12'(4 * p), 32'd65535, "wait");
+    for (int i = 0; i < NumStatTotals; i++) Host::expect_stat(AStatTotal + 12'(4 * i), 32'd65535, "total");
+    for (int i = 0; i < NumStatCounts; i++) Host::expect_stat(AStatCount + 12'(4 * i), 32'd0, "cleared count");
+    for (int i = 0; i < RetryLevels; i++) Host::expect_stat(AStatRetry + 12'(4 * i), 32'd0, "cleared retry");
+    for (int p = 0; p < 2; p++) Host::expect_stat(AStatWait + 12'(4 * p), 32'd0, "cleared wait");
+    for (int i = 0; i < NumStatTotals; i++) Host::expect_stat(AStatTotal + 12'(4 * i), 32'd65535, "kept total");
+    if (!m_irq_status[IrqStatLimit]) $fatal(1, "limit at the ceiling gave no interrupt");
+    check_irq();
+    Host::model_write(AIrqStatus, 32'h40);
+    Host::pulse_total(2, 3, 0);
+
+    // Limits: the interrupt comes once, on the event that reaches the limit
+    $display("[tb_csr] statistics limits");
+    Host::hold_reset(3);
+    Host::model_reset();
+    @(negedge clk);
+    rst_n = 1'b1;
+    Host::check_stat_registers();
+    Host::model_write(AIrqEnable, 32'h40);
+    Host::model_write(AStatLimit, 32'd3);
+    Host::model_write(AStatLimit + 12'h4, 32'd0);
+    Host::model_write(AStatLimit + 12'h8, 32'd1);
+    Host::pulse_total(0, 2, 0);
+    Host::pulse_total(0, 1, 1);
+    Host::pulse_total(0, 1, 0);
+    Host::pulse_total(1, 5, 0);
+    Host::pulse_total(2, 1, 1);
+    Host::pulse_total(2, 3, 0);
+    Host::pulse_total(3, 4, 0);
+    Host::model_write(AStatLimit, 32'd2);
+    Host::pulse_total(0, 2, 0);
+    Host::model_write(AStatLimit, 32'd7);
+    Host::pulse_total(0, 1, 1);
+    Host::check_stat_registers();
 
     // Random mixed traffic with reads and writes in flight together
     $display("[tb_csr] random traffic");
