@@ -977,6 +977,12 @@ only a reset returns the units to a known state. Disabling also clears
 FORMAT_BUSY and MOUNT_BUSY. Enabling resets both rings to index 0 with the
 completion phase at 1, and it resets SQ_TAIL and CQ_HEAD to 0.
 
+A disable on a quiet block followed by an enable without FORMAT or MOUNT keeps
+the map, the superblock table, the journal and STATUS.READY. You can use it to
+change protected registers in service. The enable computes each partition's
+capacity again from the new OP_PCT, and a new GC_POLICY applies from the
+partition's next victim selection.
+
 Format and mount
 ----------------
 

@@ -69,6 +69,30 @@ static int32_t sb_count[SB_COUNT];
 static int32_t sb_pending_dec[SB_COUNT];
 static int sb_unknown[SB_COUNT];
 
+// Statistics counts, in the order of mdl_stat's argument
+enum {
+  ST_HOST_READ,
+  ST_READ_UNSURE,
+  ST_HOST_WRITE,
+  ST_WRITE_UNSURE,
+  ST_HOST_TRIM,
+  ST_TRIM_UNSURE,
+  ST_JRNL_PROG,
+  ST_CKPT_PROG,
+  ST_MAPC_REQUEST,
+  ST_MAPC_FILL,
+  ST_PROG_FAIL,
+  ST_ERASE,
+  ST_ERASE_FAIL,
+  ST_RETRY,
+  ST_COUNT = ST_RETRY + 7
+};
+
+// Events seen by the testbench monitors, the argument of mdl_stat_event
+enum { EV_MAPC_REQUEST = 0, EV_MAPC_FILL = 1, EV_PROG_FAIL = 2, EV_ERASE = 3, EV_RETRY = 4 };
+
+static long long stats[ST_COUNT];
+
 static long errors;
 static long programs_host, programs_other;
 static int verbose_limit = 40;
@@ -192,6 +216,7 @@ void mdl_reset(void) {
   memset(sb_unknown, 0, sizeof(sb_unknown));
   errors = 0;
   programs_host = programs_other = 0;
+  memset(stats, 0, sizeof(stats));
 }
 
 // Format: every unit reads zeros and every count is zero. Commands in flight are lost.
@@ -214,6 +239,8 @@ static void reads_note_gen(uint32_t map_idx, uint32_t units, uint32_t gen) {
     uint32_t hi_a = c->map_idx + c->units, hi_b = map_idx + units;
     uint32_t hi = hi_a < hi_b ? hi_a : hi_b;
     for (uint32_t m = lo; m < hi; m++) gen_add(&c->allowed[m - c->map_idx], gen);
+    // the read may or may not see this command's units on flash
+    if (hi > lo) stats[ST_READ_UNSURE] += hi - lo;
   }
 }
 
@@ -280,6 +307,8 @@ static void unit_commit(entry_t *e, int i, int end) {
 static void command_end(int cmd, int end) {
   command_t *c = command_get(cmd);
   if (!c) return;
+  if (c->kind == OP_WRITE) stats[end == END_OK ? ST_HOST_WRITE : ST_WRITE_UNSURE] += c->units;
+  if (c->kind == OP_TRIM) stats[end == END_OK ? ST_HOST_TRIM : ST_TRIM_UNSURE] += c->units;
   for (uint32_t u = 0; u < c->units; u++) {
     entry_t *e = entry_find(c->map_idx + u);
     if (!e) continue;
@@ -302,6 +331,10 @@ void mdl_read_begin(int cmd, int map_idx, int units) {
   for (uint32_t u = 0; u < (uint32_t)units; u++) {
     entry_t *e = entry_find((uint32_t)map_idx + u);
     gen_set_t *s = &c->allowed[u];
+
+    // a unit comes from flash exactly when it is mapped, and nothing in flight can change that
+    if (e && (e->npend != 0 || e->ambiguous)) stats[ST_READ_UNSURE]++;
+    else if (e && e->mapped) stats[ST_HOST_READ]++;
     if (!e) {
       gen_add(s, 0);
       continue;
@@ -348,6 +381,8 @@ int mdl_read_end(int cmd, long long buf, int check) {
 // A host program finished OK: its unit belongs to the oldest WRITE in flight for the index
 int mdl_program(int kind, int map_idx, int ppa, int uniform, long long word) {
   long before = errors;
+  if (kind == 5) stats[ST_JRNL_PROG]++;
+  if (kind >= 6 && kind <= 10) stats[ST_CKPT_PROG]++;
   if (kind != 1) {
     programs_other++;
     return 0;
@@ -395,6 +430,27 @@ int mdl_map_entry(int map_idx) {
   if (!e || !e->mapped) return 0;
   return (int)(0x80000000u | e->ppa);
 }
+
+// Statistics
+
+void mdl_stat_event(int event, int arg) {
+  switch (event) {
+    case EV_MAPC_REQUEST: stats[ST_MAPC_REQUEST]++; break;
+    case EV_MAPC_FILL: stats[ST_MAPC_FILL]++; break;
+    case EV_PROG_FAIL: stats[ST_PROG_FAIL]++; break;
+    case EV_ERASE:
+      stats[ST_ERASE]++;
+      if (arg) stats[ST_ERASE_FAIL]++;
+      break;
+    case EV_RETRY:
+      if (arg >= 1 && arg <= 7) stats[ST_RETRY + arg - 1]++;
+      else model_error("retry read at level 0", 0, arg, 0);
+      break;
+    default: model_error("unknown statistics event", 0, event, arg);
+  }
+}
+
+long long mdl_stat(int which) { return which >= 0 && which < ST_COUNT ? stats[which] : -1; }
 
 int mdl_errors(void) { return (int)errors; }
 int mdl_programs_host(void) { return (int)programs_host; }

@@ -235,7 +235,8 @@ module tb_channel
           else if (int'(h.page) > next_page[d][p][h.block])
             tb_error($sformatf("%s plane %0d: page out of order (next %0d)", where, p, next_page[d][p][h.block]));
         end
-        if (prog_fail_permille != 0 && ($urandom % 1000) < prog_fail_permille) fail = 1;
+        if (prog_fail_permille != 0 && (prog_fail_kind == 0 || int'(op.units[0].oob.kind) == int'(prog_fail_kind))
+            && ($urandom % 1000) < prog_fail_permille) fail = 1;
         for (int p = 0; p < MaxPlanes; p++)
           if (h.plane_mask[p]) next_page[d][p][h.block] = int'(h.page) + 1;
         if (fail) begin

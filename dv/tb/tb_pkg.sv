@@ -164,6 +164,7 @@ package mw_tb_pkg;
   int unsigned ecc_never_permille;
   int unsigned ecc_level_max = 3;
   int unsigned prog_fail_permille;
+  int unsigned prog_fail_kind;  // fail only programs whose first unit has this OOB kind, 0 any
   int unsigned erase_fail_permille;
 
   // Flash geometry seen by the channel models (1-based counts)
@@ -315,6 +316,7 @@ package mw_tb_pkg;
     ecc_retry_permille = 0;
     ecc_never_permille = 0;
     prog_fail_permille = 0;
+    prog_fail_kind = 0;
     erase_fail_permille = 0;
     strict_all = 0;
     strict_rule.delete();

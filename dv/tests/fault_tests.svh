@@ -1,8 +1,195 @@
 // Failure, reconstruction, wear and statistics tests
 
+import "DPI-C" function void mdl_stat_event(input int kind, input int arg);
+import "DPI-C" function longint mdl_stat(input int which);
+
+// Statistics registers
+localparam logic [11:0] StatRegHostRead = 12'h200;
+localparam logic [11:0] StatRegHostWrite = 12'h204;
+localparam logic [11:0] StatRegHostTrim = 12'h208;
+localparam logic [11:0] StatRegMapcHit = 12'h20C;
+localparam logic [11:0] StatRegMapcMiss = 12'h210;
+localparam logic [11:0] StatRegJrnlProg = 12'h214;
+localparam logic [11:0] StatRegCkptProg = 12'h218;
+localparam logic [11:0] StatRegGcVictim = 12'h21C;
+localparam logic [11:0] StatRegGcReloc = 12'h220;
+localparam logic [11:0] StatRegGcCasFail = 12'h224;
+localparam logic [11:0] StatRegErase = 12'h228;
+localparam logic [11:0] StatRegRetry = 12'h240;
+localparam logic [11:0] StatRegWaitMax = 12'h260;
+localparam logic [11:0] StatRegProgFail = 12'h280;
+localparam logic [11:0] StatRegEraseFail = 12'h284;
+localparam logic [11:0] StatRegLost = 12'h288;
+localparam logic [11:0] StatRegRecon = 12'h28C;
+localparam logic [11:0] StatRegProgFailLimit = 12'h2A0;
+localparam int unsigned StatLimitIrq = 6;
+
+// Model count numbers (mdl_stat) and monitor events (mdl_stat_event)
+localparam int MdlHostRead = 0;
+localparam int MdlReadUnsure = 1;
+localparam int MdlHostWrite = 2;
+localparam int MdlWriteUnsure = 3;
+localparam int MdlHostTrim = 4;
+localparam int MdlTrimUnsure = 5;
+localparam int MdlJrnlProg = 6;
+localparam int MdlCkptProg = 7;
+localparam int MdlMapcRequest = 8;
+localparam int MdlMapcFill = 9;
+localparam int MdlProgFail = 10;
+localparam int MdlErase = 11;
+localparam int MdlEraseFail = 12;
+localparam int MdlRetry = 13;
+
+localparam int MdlEvMapcRequest = 0;
+localparam int MdlEvMapcFill = 1;
+localparam int MdlEvProgFail = 2;
+localparam int MdlEvErase = 3;
+localparam int MdlEvRetry = 4;
+
+// ---------------------------------------------------------------------------
+// Statistics monitors: die ports, map-cache requests and line fills
+// ---------------------------------------------------------------------------
+
+die_op_e stat_tag_op[MaxChannels][1 << DieTagWidth];
+
+always @(posedge clk) begin
+  if (hif.rst_n) begin
+    for (int c = 0; c < MaxChannels; c++) begin
+      if (die_req_valid[c] && die_req_ready[c]) begin
+        stat_tag_op[c][die_req[c].tag] = die_req[c].op;
+        if (die_req[c].op == DieRead && die_req[c].retry != 0) mdl_stat_event(MdlEvRetry, int'(die_req[c].retry));
+      end
+      if (die_rsp_valid[c] && die_rsp_ready[c]) begin
+        if (stat_tag_op[c][die_rsp[c].tag] == DieProgram && die_rsp[c].status != DieOk)
+          mdl_stat_event(MdlEvProgFail, 0);
+        if (stat_tag_op[c][die_rsp[c].tag] == DieErase) mdl_stat_event(MdlEvErase, int'(die_rsp[c].status != DieOk));
+      end
+    end
+
+    // Requests on the map-cache client ports, CLEAN left out, and the cache's line fills on m_axi
+    for (int i = 0; i < NumMapcClients; i++)
+      if (u_dut.mapc_req_valid[i] && u_dut.mapc_req_ready[i] && u_dut.mapc_req[i].op != MapcClean)
+        mdl_stat_event(MdlEvMapcRequest, i);
+    if (m_axi_req.ar_valid && m_axi_rsp.ar_ready
+        && m_axi_req.ar.id[AxiIdWidth-1-:AxiClientIdWidth] == AxiClientIdWidth'(AxiClientMapc))
+      mdl_stat_event(MdlEvMapcFill, 0);
+  end
+end
+
+// ---------------------------------------------------------------------------
+// Statistics against the model
+// ---------------------------------------------------------------------------
+
+function automatic void stat_expect(string name, longint unsigned got, longint unsigned expected,
+                                    longint unsigned slack = 0);
+  bit ok = (got + slack >= expected) && (got <= expected + slack);
+  $display("[%0d] stats: %-16s read %0d, model %0d%s", cycle, name, got, expected,
+           slack != 0 ? $sformatf(" +/- %0d", slack) : "");
+  if (!ok) tb_error($sformatf("%s: register %0d, model %0d (slack %0d)", name, got, expected, slack));
+endfunction
+
+// Read every statistics register once and compare with the model's counts
+task automatic stat_check_all(output longint unsigned hits, output longint unsigned misses);
+  logic [31:0] value;
+  regs.rd(StatRegHostRead, value);
+  stat_expect("host read", value, mdl_stat(MdlHostRead), mdl_stat(MdlReadUnsure));
+  regs.rd(StatRegHostWrite, value);
+  stat_expect("host write", value, mdl_stat(MdlHostWrite), mdl_stat(MdlWriteUnsure));
+  regs.rd(StatRegHostTrim, value);
+  stat_expect("host trim", value, mdl_stat(MdlHostTrim), mdl_stat(MdlTrimUnsure));
+  regs.rd(StatRegJrnlProg, value);
+  stat_expect("journal units", value, mdl_stat(MdlJrnlProg));
+  regs.rd(StatRegCkptProg, value);
+  stat_expect("checkpoint units", value, mdl_stat(MdlCkptProg));
+  regs.rd(StatRegErase, value);
+  stat_expect("erases", value, mdl_stat(MdlErase));
+  regs.rd(StatRegProgFail, value);
+  stat_expect("program failures", value, mdl_stat(MdlProgFail));
+  regs.rd(StatRegEraseFail, value);
+  stat_expect("erase failures", value, mdl_stat(MdlEraseFail));
+  for (int n = 1; n <= RetryLevels; n++) begin
+    regs.rd(StatRegRetry + 12'(4 * (n - 1)), value);
+    stat_expect($sformatf("retry level %0d", n), value, mdl_stat(MdlRetry + n - 1));
+  end
+
+  // Hits and misses together are the requests, and every line fill comes from a miss
+  regs.rd(StatRegMapcHit, value);
+  hits = value;
+  regs.rd(StatRegMapcMiss, value);
+  misses = value;
+  stat_expect("map-cache hit+miss", hits + misses, mdl_stat(MdlMapcRequest));
+  $display("[%0d] stats: map cache %0d hits, %0d misses, %0d line fills", cycle, hits, misses,
+           mdl_stat(MdlMapcFill));
+  if (misses < mdl_stat(MdlMapcFill))
+    tb_error($sformatf("%0d map-cache misses for %0d line fills", misses, mdl_stat(MdlMapcFill)));
+endtask
+
+// A mixed run with read retries and failed data programs, then every counter against the model
+task automatic test_stats_counts();
+  logic [31:0] value;
+  logic [11:0] unbuilt[] = '{StatRegGcVictim, StatRegGcReloc, StatRegGcCasFail, StatRegWaitMax,
+                             StatRegWaitMax + 12'h4, StatRegLost, StatRegRecon};
+  logic [11:0] cleared[] = '{StatRegHostRead, StatRegHostWrite, StatRegHostTrim, StatRegMapcHit,
+                             StatRegMapcMiss, StatRegJrnlProg, StatRegCkptProg, StatRegErase};
+  longint unsigned hits;
+  longint unsigned misses;
+  longint unsigned retries;
+
+  ecc_retry_permille = 300;
+  ecc_level_max = 3;
+  bring_up(small_cfg());
+  regs.wr(StatRegProgFailLimit, 1);
+
+  // Writes and trims, then reads alone, so that every read unit is known mapped or not
+  prog_fail_kind = int'(OobHost);
+  for (int round = 0; round < 3; round++) begin
+    $display("[%0d] stats: round %0d", cycle, round);
+    prog_fail_permille = 30;
+    random_traffic(100, 2048, 16, 75, 0, 25);
+    hst.flush();
+    hst.drain();
+    prog_fail_permille = 0;
+    random_traffic(60, 2048, 16, 0, 100, 0);
+    hst.drain();
+  end
+  hst.flush();
+  hst.drain();
+
+  // Let padded journal units and their programs finish
+  wait_cycles(4 * cfg.pad_timeout + 20_000);
+  stat_check_all(hits, misses);
+
+  // The run must have moved what it checks
+  retries = 0;
+  for (int n = 0; n < RetryLevels; n++) retries += mdl_stat(MdlRetry + n);
+  if (mdl_stat(MdlReadUnsure) != 0 || mdl_stat(MdlWriteUnsure) != 0 || mdl_stat(MdlTrimUnsure) != 0)
+    tb_error("the model could not tell every read, write or trim unit");
+  if (mdl_stat(MdlHostRead) == 0 || mdl_stat(MdlHostWrite) == 0 || mdl_stat(MdlHostTrim) == 0
+      || mdl_stat(MdlJrnlProg) == 0 || mdl_stat(MdlProgFail) == 0 || retries == 0 || hits == 0 || misses == 0)
+    tb_error("the run left a checked counter at zero");
+
+  foreach (unbuilt[i]) begin
+    regs.rd(unbuilt[i], value);
+    if (value != 0) tb_error($sformatf("statistics register %03h of a part not built reads %0d", unbuilt[i], value));
+  end
+
+  // A second read of a quiet block finds the counters cleared and the totals kept
+  foreach (cleared[i]) begin
+    regs.rd(cleared[i], value);
+    if (value != 0) tb_error($sformatf("statistics register %03h reads %0d after it was read", cleared[i], value));
+  end
+  regs.rd(StatRegProgFail, value);
+  stat_expect("program failures kept", value, mdl_stat(MdlProgFail));
+
+  // The first program failure reached the limit of 1
+  regs.rd(RegIrqStatus, value);
+  if (!value[StatLimitIrq]) tb_error($sformatf("IRQ_STATUS=%h without STAT_LIMIT after program failures", value));
+endtask
+
 task automatic run_fault_test(string name, output bit found);
   found = 1;
   case (name)
+    "stats_counts": test_stats_counts();
     default: found = 0;
   endcase
 endtask
