@@ -124,7 +124,8 @@ task automatic stat_check_all(output longint unsigned hits, output longint unsig
     tb_error($sformatf("%0d map-cache misses for %0d line fills", misses, mdl_stat(MdlMapcFill)));
 endtask
 
-// A mixed run with read retries and failed data programs, then every counter against the model
+// Erase failures in the format, then a mixed run with read retries and failed data programs, and
+// every counter against the model
 task automatic test_stats_counts();
   logic [31:0] value;
   logic [11:0] unbuilt[] = '{StatRegGcVictim, StatRegGcReloc, StatRegGcCasFail, StatRegWaitMax,
@@ -137,7 +138,9 @@ task automatic test_stats_counts();
 
   ecc_retry_permille = 300;
   ecc_level_max = 3;
+  erase_fail_permille = 15;
   bring_up(small_cfg());
+  erase_fail_permille = 0;
   regs.wr(StatRegProgFailLimit, 1);
 
   // Writes and trims, then reads alone, so that every read unit is known mapped or not
@@ -165,7 +168,8 @@ task automatic test_stats_counts();
   if (mdl_stat(MdlReadUnsure) != 0 || mdl_stat(MdlWriteUnsure) != 0 || mdl_stat(MdlTrimUnsure) != 0)
     tb_error("the model could not tell every read, write or trim unit");
   if (mdl_stat(MdlHostRead) == 0 || mdl_stat(MdlHostWrite) == 0 || mdl_stat(MdlHostTrim) == 0
-      || mdl_stat(MdlJrnlProg) == 0 || mdl_stat(MdlProgFail) == 0 || retries == 0 || hits == 0 || misses == 0)
+      || mdl_stat(MdlJrnlProg) == 0 || mdl_stat(MdlProgFail) == 0 || mdl_stat(MdlEraseFail) == 0 || retries == 0
+      || hits == 0 || misses == 0)
     tb_error("the run left a checked counter at zero");
 
   foreach (unbuilt[i]) begin
