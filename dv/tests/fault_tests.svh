@@ -135,6 +135,7 @@ task automatic test_stats_counts();
   longint unsigned hits;
   longint unsigned misses;
   longint unsigned retries;
+  longint unsigned requests;
 
   ecc_retry_permille = 300;
   ecc_level_max = 3;
@@ -184,6 +185,21 @@ task automatic test_stats_counts();
   end
   regs.rd(StatRegProgFail, value);
   stat_expect("program failures kept", value, mdl_stat(MdlProgFail));
+
+  // Three reads of one unit on a quiet block: the second and third lookups find the line
+  requests = mdl_stat(MdlMapcRequest);
+  for (int i = 0; i < 3; i++) begin
+    hst.read(0, 5, 1);
+    hst.drain();
+  end
+  regs.rd(StatRegMapcHit, value);
+  hits = value;
+  regs.rd(StatRegMapcMiss, value);
+  misses = value;
+  $display("[%0d] stats: three reads of one unit, %0d hits, %0d misses", cycle, hits, misses);
+  if (mdl_stat(MdlMapcRequest) - requests != 3)
+    tb_error($sformatf("%0d map-cache requests for three reads", mdl_stat(MdlMapcRequest) - requests));
+  if (hits + misses != 3 || hits < 2) tb_error("repeated lookups of one line did not hit");
 
   // The first program failure reached the limit of 1
   regs.rd(RegIrqStatus, value);
