@@ -1131,6 +1131,10 @@ module tb_csr;
       Host::model_write(addr_list_ro[i], $urandom);
       Host::check_read(addr_list_ro[i]);
     end
+    for (logic [11:0] a = AStatCount; a < AStatLimit + 12'h10; a += 12'h4) begin
+      Host::model_write(a, $urandom);
+      Host::check_read(a);
+    end
     for (int i = 0; i < 40; i++) begin
       addr = 12'($urandom_range(2, 1023) * 4);
       Host::model_write(addr, $urandom);
