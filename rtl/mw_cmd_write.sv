@@ -91,9 +91,12 @@ module mw_cmd_write
   assign head_tag  = wq_head[QueueWidth-1:1];
   assign head_trim = wq_head[0];
 
-  // Overlap scan, one group of eight entries a cycle
+  // Overlap scan, one group of eight entries a cycle. Each lane has its own group
+  // counter, started at its lane number, so every lane visits every group in one
+  // pass and no select net has to reach all eight lanes.
   scan_state_e state_q;
-  logic [GroupWidth-1:0] group_q;
+  logic [GroupWidth-1:0] step_q;
+  logic [GroupSize-1:0][GroupWidth-1:0] lane_group_q;
   logic issue_q;
   logic issue_last_q;
   logic hit_q;
@@ -123,7 +126,8 @@ module mw_cmd_write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= ScanIdle;
-      group_q      <= '0;
+      step_q       <= '0;
+      lane_group_q <= '0;
       issue_q      <= 1'b0;
       issue_last_q <= 1'b0;
       hit_q        <= 1'b0;
@@ -134,15 +138,21 @@ module mw_cmd_write
         ScanIdle: begin
           if (!wq_empty) begin
             state_q <= ScanRun;
-            group_q <= '0;
+            step_q  <= '0;
             hit_q   <= 1'b0;
+            for (int j = 0; j < GroupSize; j++) begin
+              lane_group_q[j] <= GroupWidth'(j % Groups);
+            end
           end
         end
         ScanRun: begin
           if (!issue_last_q) begin
             issue_q      <= 1'b1;
-            issue_last_q <= (group_q == GroupWidth'(Groups - 1));
-            group_q      <= group_q + 1'b1;
+            issue_last_q <= (step_q == GroupWidth'(Groups - 1));
+            step_q       <= step_q + 1'b1;
+            for (int j = 0; j < GroupSize; j++) begin
+              lane_group_q[j] <= lane_group_q[j] + 1'b1;
+            end
           end
           if (issue_q) begin
             hit_q <= hit_q || grp_hit;
@@ -161,6 +171,15 @@ module mw_cmd_write
     end
   end
 
+  // Entry read by each lane in this step
+  logic [TagWidth-1:0] lane_entry[GroupSize];
+
+  always_comb begin
+    for (int j = 0; j < GroupSize; j++) begin
+      lane_entry[j] = TagWidth'(lane_group_q[j] * GroupSize + j);
+    end
+  end
+
   // Issue a group only while the run is open
   always_ff @(posedge clk_i) begin
     if (state_q == ScanIdle) begin
@@ -169,11 +188,10 @@ module mw_cmd_write
       head_end_q   <= end_q[head_tag];
     end
     for (int j = 0; j < GroupSize; j++) begin
-      grp_active_q[j] <= active_q[group_q * GroupSize + j] && (state_q == ScanRun) &&
-                         !issue_last_q;
-      grp_part_q[j]   <= part_q[group_q * GroupSize + j];
-      grp_start_q[j]  <= start_q[group_q * GroupSize + j];
-      grp_end_q[j]    <= end_q[group_q * GroupSize + j];
+      grp_active_q[j] <= active_q[lane_entry[j]] && (state_q == ScanRun) && !issue_last_q;
+      grp_part_q[j]   <= part_q[lane_entry[j]];
+      grp_start_q[j]  <= start_q[lane_entry[j]];
+      grp_end_q[j]    <= end_q[lane_entry[j]];
     end
   end
 
@@ -295,6 +313,10 @@ module mw_cmd_write
   `MW_ASSERT_HANDSHAKE(TrimHandshake, trim_req_valid_o, trim_req_ready_i, trim_req_o)
   `MW_ASSERT(WriteQueueRoom, (dec_write_i || dec_trim_i) |-> !wq_full)
   `MW_ASSERT(DispatchInactive, dispatch |-> !active_q[head_tag])
+  for (genvar j = 1; j < GroupSize; j++) begin : g_lane_check
+    `MW_ASSERT(LanesStaggered,
+               (state_q == ScanRun) |-> (lane_group_q[j] == lane_group_q[0] + GroupWidth'(j)))
+  end
   `MW_ASSERT(NoRetireOnDispatch, (dispatch && tag_free_i) |-> (tag_free_tag_i != head_tag))
   `MW_ASSERT(WriteLoadIdle, wr_load |-> !wr_busy_q)
   `MW_ASSERT(NoNewUnitsOnPowerFail, (wr_unit_valid_o && !$past(wr_unit_valid_o)) |-> !$past
