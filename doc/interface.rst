@@ -1185,6 +1185,35 @@ dies and three slots each, at most 12 tags of a channel are in use.
 ``die_rsp_ready_o`` and ``die_runit_ready_o`` can be low, and you must hold the
 beat.
 
+Host and GC operations on a die
+-------------------------------
+
+Garbage collection uses the same operations as the host and metadata traffic,
+so on the port you can tell them apart only by their DMA addresses. A GC read
+moves a source unit into a GC buffer of the scratch region, or returns only
+its OOB (``oob_only`` = 1) when a lost unit's OOB is rebuilt. GC programs
+come from the partition's GC stream and look like host programs. GC erases and
+metadata erases share the die's program and erase order.
+
+Each die keeps host reads and GC reads apart until its read slot frees. The
+block then picks in this order:
+
+1. the retry of the read that holds the slot, whatever its source;
+2. the oldest waiting host read;
+3. the oldest waiting GC read.
+
+On a channel, READ headers of host reads go before READ headers of GC reads,
+and both go before PROGRAM and ERASE headers. A GC read that already holds a
+die's read slot is not preempted, so a host read of that die waits for it and
+its retries. The host read latency target therefore assumes a free read slot.
+A GC unit waits one cycle after it arrives so that the units of one plane
+page, sent back to back, leave as one READ. At most two GC plane pages wait
+per die.
+
+Metadata erases and GC erases are taken one at a time and alternate when both
+are waiting. On a die they execute in the order they were taken, together
+with its programs.
+
 Channel controller contract
 ---------------------------
 
@@ -1248,9 +1277,10 @@ block index.
      - 4 KiB unit within the 16 KiB plane page
 
 A map entry is 32 bits (``map_entry_t``). Bit 31 is valid, bit 30 is lost and
-bits 29:0 are the PPA. Zero means unmapped. A lost entry (valid and lost set)
-marks a unit whose data could not be rebuilt, and a READ of it returns
-MEDIA_ERROR.
+bits 29:0 are the PPA. Zero means unmapped. A lost entry has only the lost bit
+set (0x4000_0000). It marks a unit whose data could not be rebuilt, counts in
+no superblock, and a READ of it returns MEDIA_ERROR. A WRITE or TRIM of the
+unit replaces it like any other entry, and a TRIM writes a TRIM record for it.
 
 The member index of a PPA is {ch, die, plane}, 6 bits. A member exists when its
 channel, die and plane are below CHANNELS, DIES_PER_CH and PLANES. Stripe order
@@ -1397,8 +1427,8 @@ Journal records are 16 bytes (``jrec_t``), 256 to a 4 KiB journal unit.
 A HOST record holds the map index, the entry it replaced (invalid when the unit
 was unmapped) and the new PPA. A TRIM record is written for each unit that was
 mapped, with the old PPA and an invalid new location, and an unmapped unit gets
-no record. RELOC records the relocation's old and new PPA and LOST records a
-unit marked lost. For SB_OPEN and SB_CLOSE, map_idx bits 10:0 are the
+no record. RELOC records the relocation's old and new PPA. LOST records the
+entry that was replaced in old_loc and an invalid new location. For SB_OPEN and SB_CLOSE, map_idx bits 10:0 are the
 superblock, bits 13:11 the stream and bit 14 the partition. For SB_ERASE,
 new_loc bits 15:0 carry the new erase count, and for SB_BAD, new_loc holds a PPA
 of the bad block. A journal unit that is closed early (by a FLUSH or after
@@ -1442,7 +1472,17 @@ the model-checked protocols described in the Protocol models document.
    * - GC relocation against a host WRITE or TRIM of the same unit
      - The relocation commits by compare-and-swap against the map entry it read.
        A host update that lands first makes the CAS fail, so the host always
-       wins and the relocated copy stays invalid.
+       wins and the relocated copy stays invalid. The same holds for the LOST
+       mark of a unit that could not be rebuilt.
+   * - Host READ against a GC read of the same die
+     - The host read goes first unless the GC read already holds the die's read
+       slot. See Host and GC operations on a die.
+   * - Metadata erase against a GC erase
+     - They alternate. Each completion is reported only to its requester.
+   * - Superblock close against outstanding map updates
+     - A full superblock stays OPEN until every unit programmed into it has had
+       its map update appended. It then becomes CLOSED, or RETIRING after a
+       program failure, and only then can GC select it.
    * - Journal records
      - Records get consecutive sequences in the order of their map operations
        on any one map entry. JRNL_DURABLE advances only over a run of journal
@@ -1571,8 +1611,8 @@ they are built.
 4. A checkpoint item is programmed only after the records of every update that
    had issued its map operation by the end of the copy are durable.
 5. A GC source unit that cannot be rebuilt is committed as LOST: the map entry
-   gets the lost bit by CAS, with the count, bitmap and journal updates of a
-   relocation. A READ of the unit returns MEDIA_ERROR until the unit is
+   is replaced by the lost entry by CAS, with the count, bitmap and journal
+   updates of a relocation. The update pipeline part is built. A READ of the unit returns MEDIA_ERROR until the unit is
    overwritten or trimmed.
 6. The valid units of an unfinished row are relocated during mount before host
    commands are accepted. While a row is open, a reconstruction in it uses the
@@ -1591,7 +1631,9 @@ specification) added the rules below. They bind the units named in them.
    yet. It needs it once the checkpoint exists, because a checkpoint waits for
    those records and only a checkpoint frees journal space.
 9. A superblock counts as having a program outstanding until every unit
-   programmed into it has had its update appended.
+   programmed into it has had its update appended. This part is built: the
+   allocator sets a superblock CLOSED or RETIRING only after that point, so
+   with rule 1 GC never selects a superblock with a program outstanding.
 10. The erase record is appended after the erase has returned OK. A cut during
     the erase leaves the superblock a victim with a count of zero, and it is
     erased again.

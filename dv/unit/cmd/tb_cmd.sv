@@ -285,6 +285,9 @@ module tb_cmd;
       e.ppa   = ppa_t'(h2[PpaWidth-1:0] | 30'h1);
     end else if ((h % 100) < 97) begin
       e = '0;
+    end else if (h[21]) begin
+      // As the update pipeline writes a LOST commit
+      e.lost = 1'b1;
     end else begin
       e.valid = h[20];
       e.lost  = 1'b1;
