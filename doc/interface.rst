@@ -1188,12 +1188,13 @@ beat.
 Host and GC operations on a die
 -------------------------------
 
-Garbage collection uses the same operations as the host and metadata traffic,
-so on the port you can tell them apart only by their DMA addresses. A GC read
-moves a source unit into a GC buffer of the scratch region, or returns only
-its OOB (``oob_only`` = 1) when a lost unit's OOB is rebuilt. GC programs
-come from the partition's GC stream and look like host programs. GC erases and
-metadata erases share the die's program and erase order.
+Garbage collection uses the same operations as the host and metadata traffic.
+On the port you can tell a GC read only by its DMA address, which points into
+the GC buffers of the scratch region. A GC read with ``oob_only`` = 1 returns
+just the OOB, which GC needs when it rebuilds the OOB of a lost unit. GC
+programs come from the partition's GC stream, and their data units carry OOB
+kind GC. GC erases and metadata erases share the die's program and erase
+order.
 
 Each die keeps host reads and GC reads apart until its read slot frees. The
 block then picks in this order:
@@ -1428,8 +1429,9 @@ A HOST record holds the map index, the entry it replaced (invalid when the unit
 was unmapped) and the new PPA. A TRIM record is written for each unit that was
 mapped, with the old PPA and an invalid new location, and an unmapped unit gets
 no record. RELOC records the relocation's old and new PPA. LOST records the
-entry that was replaced in old_loc and an invalid new location. For SB_OPEN and SB_CLOSE, map_idx bits 10:0 are the
-superblock, bits 13:11 the stream and bit 14 the partition. For SB_ERASE,
+entry that was replaced in old_loc and an invalid new location. For SB_OPEN
+and SB_CLOSE, map_idx bits 10:0 are the superblock, bits 13:11 the stream and
+bit 14 the partition. For SB_ERASE,
 new_loc bits 15:0 carry the new erase count, and for SB_BAD, new_loc holds a PPA
 of the bad block. A journal unit that is closed early (by a FLUSH or after
 PAD_TIMEOUT cycles) is filled with PAD records, which are all zero and take no
@@ -1612,8 +1614,9 @@ they are built.
    had issued its map operation by the end of the copy are durable.
 5. A GC source unit that cannot be rebuilt is committed as LOST: the map entry
    is replaced by the lost entry by CAS, with the count, bitmap and journal
-   updates of a relocation. The update pipeline part is built. A READ of the unit returns MEDIA_ERROR until the unit is
-   overwritten or trimmed.
+   updates of a relocation. A READ of the unit returns MEDIA_ERROR until the
+   unit is overwritten or trimmed. The update pipeline and READ parts are
+   built.
 6. The valid units of an unfinished row are relocated during mount before host
    commands are accepted. While a row is open, a reconstruction in it uses the
    row's accumulator.
