@@ -490,11 +490,20 @@ module mw_alloc
 
   assign reloc_done = upd_done_valid_i && (upd_done_i.src == UpdSrcWidth'(UpdSrcAlloc)) &&
                       (upd_done_i.op == UpdReloc);
-  assign place = in_valid && !special_valid && in_can_place && !fill_write && event_ready;
+  // Only the step that ends a data superblock needs room for its close event, so
+  // closes that wait for their updates never stop the other streams
+  logic last_of_sb;
+  logic event_room;
+
+  assign last_of_sb = act_is_last && (act_stream != MetaStream) &&
+                      (cur_page_q[act_stream] == PageWidth'(cfg_i.pages - 1'b1));
+  assign event_room = event_ready || !last_of_sb;
+
+  assign place = in_valid && !special_valid && in_can_place && !fill_write && event_room;
   assign in_consume = place || (in_valid && !special_valid && !in_can_place && in_no_space &&
                                 !(in_gc && reloc_done));
-  assign pad = special_pad && !fill_write && event_ready;
-  assign empty_push = special_empty && act_slot_ok && event_ready;
+  assign pad = special_pad && !fill_write && event_room;
+  assign empty_push = special_empty && act_slot_ok && event_room;
   assign abandon_current = cur_valid_q[special_stream] &&
                            (cur_sb_q[special_stream] == abandon_sb_q[special_stream]);
   assign abandon = special_abandon && event_ready &&
@@ -827,7 +836,8 @@ module mw_alloc
   `MW_ASSERT(a_gc_done_single, !(reloc_done && in_consume && !place && in_gc))
   `MW_COVER(c_gc_place, place && (in_source == SrcGc))
   `MW_COVER(c_gc_no_space, in_consume && !place && in_gc)
-  `MW_COVER(c_close_deferred, event_valid && event_ready)
+  `MW_ASSERT(a_event_room, event_valid |-> event_ready)
+  `MW_COVER(c_close_queue_full, !event_ready && (place || pad))
 
   // Stripe order: a stream's programs in one superblock advance in (page, die program) order
   logic [NumStreams-1:0][         SbWidth-1:0] last_push_sb_q;

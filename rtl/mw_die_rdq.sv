@@ -130,12 +130,11 @@ module mw_die_rdq
   logic [UnitsPerPlanePage-1:0] retry_next;
   logic retry_pending;
   logic take_group;
+  logic group_pop;
   logic runit_fail;
   logic runit_final;
 
   assign retry_pending = ctx_valid_q && !ctx_out_q && (ctx_retry_q != '0);
-  logic group_pop;
-
   assign take_group = !ctx_valid_q && (host_valid || gc_valid);
   assign group_pop = issue_i && !retry_pending;
   assign host_pop = group_pop && host_valid;
