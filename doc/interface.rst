@@ -1278,10 +1278,12 @@ block index.
      - 4 KiB unit within the 16 KiB plane page
 
 A map entry is 32 bits (``map_entry_t``). Bit 31 is valid, bit 30 is lost and
-bits 29:0 are the PPA. Zero means unmapped. A lost entry has only the lost bit
-set (0x4000_0000). It marks a unit whose data could not be rebuilt, counts in
-no superblock, and a READ of it returns MEDIA_ERROR. A WRITE or TRIM of the
-unit replaces it like any other entry, and a TRIM writes a TRIM record for it.
+bits 29:0 are the PPA. Zero means unmapped. A lost entry (``{valid 0, lost 1,
+PPA 0}``) marks a unit whose data could not be rebuilt. It points into no
+superblock and carries no count, so the map entries that point into a
+superblock are its valid entries only. A READ of a lost unit completes with
+MEDIA_ERROR. A WRITE replaces the entry normally, and a TRIM unmaps it with a
+TRIM record whose old location is invalid.
 
 The member index of a PPA is {ch, die, plane}, 6 bits. A member exists when its
 channel, die and plane are below CHANNELS, DIES_PER_CH and PLANES. Stripe order
