@@ -170,9 +170,9 @@ module mw_alloc
   logic                                                  event_ready;
   logic    [     BlockWidth-1:0]                         close_sb;
   logic                                                  close_slot_busy;
-  logic    [  UpdCountWidth-1:0]                         upd_sent;
-  logic    [  UpdCountWidth-1:0]                         upd_sent_q;
-  logic    [  UpdCountWidth-1:0]                         upd_acked_q;
+  logic    [  UpdCountWidth-1:0]                         upd_owed;
+  logic    [  UpdCountWidth-1:0]                         upd_owed_q;
+  logic                                                  upd_ack;
 
   // Open the next superblock once the current one reaches its last row. The
   // metadata stream opens its next one at once, because a host open waiting for
@@ -207,8 +207,8 @@ module mw_alloc
       .close_ready_o    (event_ready),
       .close_sb_o       (close_sb),
       .close_slot_busy_i(close_slot_busy),
-      .upd_sent_i       (upd_sent),
-      .upd_acked_i      (upd_acked_q),
+      .upd_owed_i       (upd_owed),
+      .upd_ack_i        (upd_ack),
       .free_req_valid_o (free_req_valid_o),
       .free_req_part_o  (free_req_part_o),
       .free_req_ready_i (free_req_ready_i),
@@ -727,17 +727,17 @@ module mw_alloc
 
   assign pace_evt_o = pace_evt_q;
 
-  // Updates sent and answered, for the deferred close
-  assign upd_sent   = upd_sent_q + UpdCountWidth'(upd_req_valid_o);
+  // Map updates not yet answered, counting the one waiting at the port, for the
+  // deferred close
+  assign upd_ack = upd_done_valid_i && (upd_done_i.src == UpdSrcWidth'(UpdSrcAlloc));
+  assign upd_owed = upd_owed_q + UpdCountWidth'(upd_req_valid_o);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      upd_sent_q  <= '0;
-      upd_acked_q <= '0;
+      upd_owed_q <= '0;
     end else begin
-      upd_sent_q <= upd_sent_q + UpdCountWidth'(upd_req_valid_o && upd_req_ready_i);
-      upd_acked_q <= upd_acked_q +
-                     UpdCountWidth'(upd_done_valid_i && (upd_done_i.src == UpdSrcWidth'(UpdSrcAlloc)));
+      upd_owed_q <= upd_owed_q + UpdCountWidth'(upd_req_valid_o && upd_req_ready_i) -
+                    UpdCountWidth'(upd_ack);
     end
   end
 
@@ -837,6 +837,7 @@ module mw_alloc
   `MW_COVER(c_gc_place, place && (in_source == SrcGc))
   `MW_COVER(c_gc_no_space, in_consume && !place && in_gc)
   `MW_ASSERT(a_event_room, event_valid |-> event_ready)
+  `MW_ASSERT(a_upd_ack_owed, upd_ack |-> (upd_owed_q != '0))
   `MW_COVER(c_close_queue_full, !event_ready && (place || pad))
 
   // Stripe order: a stream's programs in one superblock advance in (page, die program) order

@@ -35,8 +35,8 @@ module mw_alloc_open
     // Updates of the superblock at the head of the close queue
     output logic [   BlockWidth-1:0] close_sb_o,
     input  logic                     close_slot_busy_i,
-    input  logic [UpdCountWidth-1:0] upd_sent_i,
-    input  logic [UpdCountWidth-1:0] upd_acked_i,
+    input  logic [UpdCountWidth-1:0] upd_owed_i,
+    input  logic                     upd_ack_i,
 
     // Free lists
     output logic                          free_req_valid_o,
@@ -122,28 +122,30 @@ module mw_alloc_open
   end
 
   // Hold the head until every unit programmed into its superblock has had its
-  // update appended. Once no slot holds a program of it, the updates still owed
-  // are at most the ones sent so far, and mw_upd answers each source in order.
+  // update appended. Once no slot holds a program of it, its updates are among
+  // those owed at that moment, and mw_upd answers each source in order, so the
+  // head waits for exactly that many answers. A count, not a sequence compare,
+  // because the sequencer can stay busy for any number of later updates.
   logic                     close_armed_q;
-  logic [UpdCountWidth-1:0] close_target_q;
-  logic [UpdCountWidth-1:0] close_owed;
+  logic [UpdCountWidth-1:0] close_wait_q;
   logic                     close_arm;
   logic                     close_go;
 
   assign close_sb_o = close_head.sb;
   assign close_arm  = (close_count_q != '0) && !close_armed_q && !close_slot_busy_i;
-  assign close_owed = close_target_q - upd_acked_i;
-  assign close_go   = close_armed_q && ((close_owed == '0) || close_owed[UpdCountWidth-1]);
+  assign close_go   = close_armed_q && (close_wait_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_armed_q  <= 1'b0;
-      close_target_q <= '0;
+      close_armed_q <= 1'b0;
+      close_wait_q  <= '0;
     end else if (close_pop) begin
       close_armed_q <= 1'b0;
     end else if (close_arm) begin
-      close_armed_q  <= 1'b1;
-      close_target_q <= upd_sent_i;
+      close_armed_q <= 1'b1;
+      close_wait_q  <= upd_owed_i - UpdCountWidth'(upd_ack_i);
+    end else if (upd_ack_i && (close_wait_q != '0)) begin
+      close_wait_q <= close_wait_q - 1'b1;
     end
   end
 
