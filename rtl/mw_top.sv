@@ -700,9 +700,8 @@ module mw_top
       stat_evt.retry_level[c] = die_req_o[c].retry;
     end
 
-    // Pacing waits come from the allocator's pacing events, GC counts from
-    // mw_gc and reconstructions from mw_par. None of them is built yet.
-    stat_evt.host_waiting = '0;
+    // GC counts come from mw_gc and reconstructions from mw_par, neither built yet
+    stat_evt.host_waiting = pace_evt.host_waiting;
     stat_evt.gc_victim = 1'b0;
     stat_evt.gc_relocated = 1'b0;
     stat_evt.gc_cas_failed = 1'b0;
