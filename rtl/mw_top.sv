@@ -796,9 +796,8 @@ module mw_top
       stat_evt.retry_level[c] = die_req_o[c].retry;
     end
 
-    // Pacing waits come from the allocator's pacing events and reconstructions
-    // from mw_par, neither of which is built yet
-    stat_evt.host_waiting = '0;
+    // GC counts come from mw_gc, and reconstructions from mw_par are not built yet
+    stat_evt.host_waiting = pace_evt.host_waiting;
     stat_evt.gc_victim = gc_stat.victim;
     stat_evt.gc_relocated = gc_stat.relocated;
     stat_evt.gc_cas_failed = gc_stat.cas_failed;
