@@ -182,6 +182,8 @@ module mw_gc_copy
   check_t                      cfifo_head;
   logic                        cfifo_empty;
   logic                        cfifo_pop;
+  logic                        chead_valid_q;
+  check_t                      chead_q;
   logic   [    CheckSlots-1:0] check_busy_q;
   check_t [    CheckSlots-1:0] check_q;
   logic   [CheckSlotWidth-1:0] check_pick;
@@ -206,14 +208,28 @@ module mw_gc_copy
   end
 
   assign mapc_load = !mapc_valid_o || mapc_ready_i;
-  assign load_check = mapc_load && !cfifo_empty && check_slot_any &&
+  assign load_check = mapc_load && chead_valid_q && check_slot_any &&
                       ({1'b0, checks_open} + {1'b0, ufifo_count} <
                        (SlotCountWidth + 1)'(UnitFifoDepth));
   assign load_word = mapc_load && !load_check && pass_active_q && !issue_done_q &&
                      word_slot_any &&
                      ({1'b0, words_open} + {1'b0, wfifo_count} <
                       (SlotCountWidth + 1)'(WordSlots));
-  assign cfifo_pop = load_check;
+  // Keep the head of the check FIFO in a register, so that the wide FIFO read
+  // mux does not sit in front of the slot and request registers
+  assign cfifo_pop = !cfifo_empty && (!chead_valid_q || load_check);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chead_valid_q <= 1'b0;
+      chead_q       <= '0;
+    end else if (cfifo_pop) begin
+      chead_valid_q <= 1'b1;
+      chead_q       <= cfifo_head;
+    end else if (load_check) begin
+      chead_valid_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,7 +240,7 @@ module mw_gc_copy
       if (load_check) begin
         mapc_req_o.op       <= MapcRead;
         mapc_req_o.id       <= {1'b1, (MapcIdWidth - 1 - CheckSlotWidth)'(0), check_pick};
-        mapc_req_o.addr     <= cfg_i.map_base + AddrWidth'({cfifo_head.map_idx, 2'b00});
+        mapc_req_o.addr     <= cfg_i.map_base + AddrWidth'({chead_q.map_idx, 2'b00});
         mapc_req_o.wdata    <= '0;
         mapc_req_o.expected <= '0;
       end else if (load_word) begin
@@ -510,8 +526,8 @@ module mw_gc_copy
 
   assign lost_valid_o = !lfifo_empty;
 
-  // Reads stay open from the request until the unit leaves both FIFOs
-  assign read_leave   = cfifo_pop || (lost_valid_o && lost_ready_i);
+  // Reads stay open from the request until the map check or the lost engine takes them
+  assign read_leave   = load_check || (lost_valid_o && lost_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -568,7 +584,7 @@ module mw_gc_copy
       for (int s = 0; s < CheckSlots; s++) begin
         if (load_check && (check_pick == CheckSlotWidth'(s))) begin
           check_busy_q[s] <= 1'b1;
-          check_q[s]      <= cfifo_head;
+          check_q[s]      <= chead_q;
         end else if (rsp_check && (rsp_check_slot == CheckSlotWidth'(s))) begin
           check_busy_q[s] <= 1'b0;
         end
