@@ -82,20 +82,20 @@ module mw_gc_select
   logic                           victim_empty_q;
   logic       [      SbWidth-1:0] victim_sb_q;
   logic       [WriteSeqWidth-1:0] pass_seq_q;
-  logic       [      SbWidth-1:0] first_sb;
-  logic       [      SbWidth-1:0] last_sb;
+  // The partition range is latched with the request, which keeps the
+  // configuration inputs off the scan paths
+  logic       [      SbWidth-1:0] first_sb_q;
+  logic       [      SbWidth-1:0] last_sb_q;
   logic       [        SbWidth:0] scan_end;
   logic                           last_beat;
   logic                           pipe_busy;
 
-  assign first_sb = cfg_i.part[part_q].sb_first;
-  assign last_sb = cfg_i.part[part_q].sb_last;
   assign scan_end = (cfg_i.blocks == '0) ? (SbWidth + 1)'(MaxSuperblocks) : cfg_i.blocks;
   assign last_beat = scan_valid_i && ({1'b0, scan_i.base} + (SbWidth + 1)'(Lanes) >= scan_end);
 
   assign req_ready_o = (state_q == SelIdle);
   assign scan_req_valid_o = (state_q == SelStart);
-  assign scan_req_start_o = first_sb;
+  assign scan_req_start_o = first_sb_q;
   assign victim_req_valid_o = (state_q != SelIdle) && (policy_q == GcGreedy) && !victim_sent_q;
   assign victim_req_part_o = part_q;
 
@@ -103,6 +103,8 @@ module mw_gc_select
     if (!rst_ni) begin
       state_q        <= SelIdle;
       part_q         <= 1'b0;
+      first_sb_q     <= '0;
+      last_sb_q      <= '0;
       policy_q       <= GcGreedy;
       victim_sent_q  <= 1'b0;
       victim_back_q  <= 1'b0;
@@ -115,6 +117,8 @@ module mw_gc_select
           if (req_valid_i) begin
             state_q        <= SelStart;
             part_q         <= req_part_i;
+            first_sb_q     <= cfg_i.part[req_part_i].sb_first;
+            last_sb_q      <= cfg_i.part[req_part_i].sb_last;
             policy_q       <= cfg_i.part[req_part_i].policy;
             victim_sent_q  <= 1'b0;
             victim_back_q  <= (cfg_i.part[req_part_i].policy != GcGreedy);
@@ -200,7 +204,7 @@ module mw_gc_select
         logic [EraseCountWidth-1:0] count;
         index = {1'b0, scan_i.base} + (SbWidth + 1)'(j);
         count = scan_i.entry[j].erase_count;
-        if ((index >= {1'b0, first_sb}) && (index <= {1'b0, last_sb}) &&
+        if ((index >= {1'b0, first_sb_q}) && (index <= {1'b0, last_sb_q}) &&
             (scan_i.entry[j].part == part_q) && (scan_i.entry[j].state != SbBad)) begin
           high = (!any || (count > high)) ? count : high;
           low  = (!any || (count < low)) ? count : low;
@@ -249,7 +253,7 @@ module mw_gc_select
           logic in_range;
           logic [WriteSeqWidth-1:0] age_full;
           index = {1'b0, scan_i.base} + (SbWidth + 1)'(j);
-          in_range = (index >= {1'b0, first_sb}) && (index <= {1'b0, last_sb}) &&
+          in_range = (index >= {1'b0, first_sb_q}) && (index <= {1'b0, last_sb_q}) &&
                      (scan_i.entry[j].part == part_q);
           age_full = pass_seq_q - scan_i.entry[j].close_seq;
 
