@@ -74,6 +74,11 @@ module mw_die
 
   logic [Channels-1:0][MaxDiesPerCh-1:0] rd_full;
   logic [Channels-1:0][MaxDiesPerCh-1:0] pe_full;
+  logic [Channels-1:0][MaxDiesPerCh-1:0] meta_full;
+  logic prog_meta;
+  logic erase_meta;
+  logic prog_full;
+  logic erase_full;
   logic rd_fire;
   logic prog_fire;
   logic erase_fire;
@@ -86,10 +91,16 @@ module mw_die
   // A program and an erase for one die in the same cycle take turns
   assign same_die = prog_valid_i && erase_valid_i &&
                     (prog_i.ch == erase_i.ch) && (prog_i.die == erase_i.die);
-  assign prog_ready_o = cfg_i.enable && !pe_full[prog_i.ch][prog_i.die] &&
-                        !(same_die && erase_first_q);
-  assign erase_ready_o = cfg_i.enable && !pe_full[erase_i.ch][erase_i.die] &&
-                         !(same_die && !erase_first_q);
+  // Route operations on the metadata superblocks to their own queues
+  assign prog_meta = (prog_i.block >= cfg_i.meta_sb_first) && (prog_i.block <= cfg_i.meta_sb_last);
+  assign erase_meta = (erase_i.block >= cfg_i.meta_sb_first) &&
+                      (erase_i.block <= cfg_i.meta_sb_last);
+  assign prog_full = prog_meta ? meta_full[prog_i.ch][prog_i.die] : pe_full[prog_i.ch][prog_i.die];
+  assign erase_full = erase_meta ? meta_full[erase_i.ch][erase_i.die] :
+                                   pe_full[erase_i.ch][erase_i.die];
+
+  assign prog_ready_o = cfg_i.enable && !prog_full && !(same_die && erase_first_q);
+  assign erase_ready_o = cfg_i.enable && !erase_full && !(same_die && !erase_first_q);
   assign prog_fire = prog_valid_i && prog_ready_o;
   assign erase_fire = erase_valid_i && erase_ready_o;
 
@@ -168,6 +179,9 @@ module mw_die
         .erase_push_i      (erase_fire && (erase_i.ch == ChWidth'(c))),
         .erase_push_req_i  (erase_i),
         .pe_full_o         (pe_full[c]),
+        .prog_meta_i       (prog_meta),
+        .erase_meta_i      (erase_meta),
+        .meta_full_o       (meta_full[c]),
         .slot_req_valid_o  (slot_request[c]),
         .slot_req_o        (slot_request_rd[c]),
         .slot_gnt_i        (slot_gnt[c]),

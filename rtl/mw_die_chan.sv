@@ -5,6 +5,7 @@ module mw_die_chan
 #(
     parameter int unsigned ReadGroups = 4,
     parameter int unsigned ProgDepth  = 4,
+    parameter int unsigned MetaDepth  = 2,
     parameter int unsigned DoneDepth  = 4
 ) (
     input logic                        clk_i,
@@ -23,6 +24,9 @@ module mw_die_chan
     input  logic                          erase_push_i,
     input  erase_req_t                    erase_push_req_i,
     output logic       [MaxDiesPerCh-1:0] pe_full_o,
+    input  logic                          prog_meta_i,
+    input  logic                          erase_meta_i,
+    output logic       [MaxDiesPerCh-1:0] meta_full_o,
 
     // Slot RAM share
     output logic      slot_req_valid_o,
@@ -164,6 +168,11 @@ module mw_die_chan
   logic [Dies-1:0] pe_valid;
   logic [Dies-1:0] pe_empty;
   pe_entry_t [Dies-1:0] pe_head;
+  logic [Dies-1:0] meta_push;
+  logic [Dies-1:0] meta_pop;
+  logic [Dies-1:0] meta_empty;
+  pe_entry_t [Dies-1:0] meta_head;
+  pe_entry_t [Dies-1:0] die_head;
   logic [Dies-1:0] pe_busy_q;
 
   // Channel bits were used for routing
@@ -187,14 +196,22 @@ module mw_die_chan
     erase_entry.cell_mode  = cell_mode_i;
   end
 
+  // Operations on the metadata superblocks wait in a queue of their own and go
+  // ahead of data programs. A journal program stuck behind a data program would
+  // hold every map update for a whole program time. Each queue keeps its order,
+  // and the two never share a block.
   for (genvar d = 0; d < Dies; d++) begin : g_peq
     logic prog_here;
     logic erase_here;
+    logic meta_here;
     logic [$clog2(ProgDepth + 1)-1:0] unused_count;
+    logic [$clog2(MetaDepth + 1)-1:0] unused_meta_count;
 
-    assign prog_here  = prog_push_i && (prog_push_req_i.die == DieWidth'(d));
+    assign prog_here = prog_push_i && (prog_push_req_i.die == DieWidth'(d));
     assign erase_here = erase_push_i && (erase_push_req_i.die == DieWidth'(d));
-    assign pe_push[d] = prog_here || erase_here;
+    assign meta_here = prog_here ? prog_meta_i : erase_meta_i;
+    assign pe_push[d] = (prog_here || erase_here) && !meta_here;
+    assign meta_push[d] = (prog_here || erase_here) && meta_here;
 
     mw_fifo #(
         .T    (pe_entry_t),
@@ -211,10 +228,27 @@ module mw_die_chan
         .count_o(unused_count)
     );
 
+    mw_fifo #(
+        .T    (pe_entry_t),
+        .Depth(MetaDepth)
+    ) u_meta_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (meta_push[d]),
+        .data_i (prog_here ? prog_entry : erase_entry),
+        .pop_i  (meta_pop[d]),
+        .data_o (meta_head[d]),
+        .empty_o(meta_empty[d]),
+        .full_o (meta_full_o[d]),
+        .count_o(unused_meta_count)
+    );
+
+    assign die_head[d] = meta_empty[d] ? pe_head[d] : meta_head[d];
+
     `MW_ASSERT(a_one_push, !(prog_here && erase_here))
   end
 
-  assign pe_valid = ~pe_empty;
+  assign pe_valid = ~(pe_empty & meta_empty);
 
   // ---------------------------------------------------------------------------
   // Program staging: pop a die's next operation and fetch its first unit
@@ -244,9 +278,11 @@ module mw_die_chan
   assign stage_cancel = stage_valid_q && pwr_fail_i && !stage_entry_q.erase;
 
   always_comb begin
-    pe_pop = '0;
+    pe_pop   = '0;
+    meta_pop = '0;
     if (stage_take) begin
-      pe_pop[stage_pick] = 1'b1;
+      meta_pop[stage_pick] = !meta_empty[stage_pick];
+      pe_pop[stage_pick]   = meta_empty[stage_pick];
     end
   end
 
@@ -255,7 +291,7 @@ module mw_die_chan
   always_ff @(posedge clk_i) begin
     if (stage_take) begin
       stage_die_q   <= stage_pick;
-      stage_entry_q <= pe_head[stage_pick];
+      stage_entry_q <= die_head[stage_pick];
     end
     if (slot_data_valid_i && slot_for_stage_q) begin
       stage_first_q <= slot_data_i;
@@ -272,7 +308,7 @@ module mw_die_chan
       if (stage_take) begin
         stage_last_q  <= stage_pick;
         stage_valid_q <= 1'b1;
-        stage_ready_q <= pe_head[stage_pick].erase;
+        stage_ready_q <= die_head[stage_pick].erase;
         stage_fetch_q <= 1'b0;
       end else if (stage_load || stage_cancel) begin
         stage_valid_q <= 1'b0;

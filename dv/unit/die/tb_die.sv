@@ -12,6 +12,8 @@ module tb_die;
   localparam int LatencyTarget = 3;
   localparam int WatchdogCycles = 80000;
   localparam int FullPageWait = 2000;
+  localparam int MetaFirst = 2000;
+  localparam int MetaLast = 2047;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -159,8 +161,13 @@ module tb_die;
     bit measure;
   endclass
 
+  function automatic bit is_meta(input logic [BlockWidth-1:0] block);
+    return int'(block) >= MetaFirst && int'(block) <= MetaLast;
+  endfunction
+
   class Pe;
     bit is_erase;
+    longint accepted;
     prog_req_t p;
     erase_req_t e;
   endclass
@@ -189,6 +196,9 @@ module tb_die;
   Rd pending[Channels][Dies][$];
   Rd rd_out[int];
   Pe pe_order[Channels][Dies][$];
+  Pe meta_order[Channels][Dies][$];
+  longint pe_free_cycle[Channels][Dies];
+  int meta_overtakes;
   bit rd_busy[Channels][Dies];
   bit pe_busy[Channels][Dies];
   bit tag_busy[Channels][16];
@@ -204,6 +214,7 @@ module tb_die;
   bit rd_tag_busy[ReadTags];
   bit erase_tag_busy[EraseTags];
   int page_next[Channels][Dies];
+  int meta_page_next[Channels][Dies];
   int measure_start[logic [AddrWidth-1:0]];
 
   logic [Dies-1:0] elig_q[Channels];
@@ -247,10 +258,13 @@ module tb_die;
         die_ops[c][d].delete();
         pending[c][d].delete();
         pe_order[c][d].delete();
+        meta_order[c][d].delete();
+        pe_free_cycle[c][d] = 0;
         rd_busy[c][d] = 1'b0;
         pe_busy[c][d] = 1'b0;
         retry_exp[c][d].valid = 1'b0;
         page_next[c][d] = 0;
+        meta_page_next[c][d] = 0;
       end
     end
     rd_out.delete();
@@ -341,13 +355,30 @@ module tb_die;
         Pe expect_pe;
         if (pe_busy[c][d]) $fatal(1, "ch%0d die%0d: second program or erase", c, d);
         pe_busy[c][d] = 1'b1;
-        // Programs cancelled by power fail never reach the port
-        while (pwr_fail_prev && hdr.op == DieErase && pe_order[c][d].size() != 0 &&
-               !pe_order[c][d][0].is_erase) begin
-          void'(pe_order[c][d].pop_front());
+        // Metadata-range operations keep their own order and go first
+        if (is_meta(hdr.block)) begin
+          // Programs cancelled by power fail never reach the port
+          while (pwr_fail_prev && hdr.op == DieErase && meta_order[c][d].size() != 0 &&
+                 !meta_order[c][d][0].is_erase) begin
+            void'(meta_order[c][d].pop_front());
+          end
+          if (meta_order[c][d].size() == 0) $fatal(1, "ch%0d die%0d: metadata operation never queued", c, d);
+          expect_pe = meta_order[c][d].pop_front();
+          if (pe_order[c][d].size() != 0 && pe_order[c][d][0].accepted < expect_pe.accepted) meta_overtakes++;
+        end else begin
+          while (pwr_fail_prev && hdr.op == DieErase && pe_order[c][d].size() != 0 &&
+                 !pe_order[c][d][0].is_erase) begin
+            void'(pe_order[c][d].pop_front());
+          end
+          if (pe_order[c][d].size() == 0) $fatal(1, "ch%0d die%0d: operation never queued", c, d);
+          expect_pe = pe_order[c][d].pop_front();
+
+          // A metadata operation queued before the die went idle must have gone first
+          if (!pwr_fail_prev && meta_order[c][d].size() != 0 &&
+              meta_order[c][d][0].accepted < pe_free_cycle[c][d]) begin
+            $fatal(1, "ch%0d die%0d: data operation sent ahead of a waiting metadata operation", c, d);
+          end
         end
-        if (pe_order[c][d].size() == 0) $fatal(1, "ch%0d die%0d: operation never queued", c, d);
-        expect_pe = pe_order[c][d].pop_front();
         if (expect_pe.is_erase != (hdr.op == DieErase)) $fatal(1, "ch%0d die%0d: order", c, d);
         if (hdr.op == DieErase) begin
           if (hdr.block != expect_pe.e.block || hdr.plane_mask != expect_pe.e.plane_mask ||
@@ -504,6 +535,7 @@ module tb_die;
       end
     end else begin
       pe_busy[c][item.die] = 1'b0;
+      pe_free_cycle[c][item.die] = cycle;
     end
   endtask
 
@@ -624,15 +656,19 @@ module tb_die;
         Pe p;
         p = new();
         p.is_erase = 1'b0;
+        p.accepted = cycle;
         p.p = prog;
-        pe_order[prog.ch][prog.die].push_back(p);
+        if (is_meta(prog.block)) meta_order[prog.ch][prog.die].push_back(p);
+        else pe_order[prog.ch][prog.die].push_back(p);
       end
       if (erase_fire) begin
         Pe p;
         p = new();
         p.is_erase = 1'b1;
+        p.accepted = cycle;
         p.e = erase;
-        pe_order[erase.ch][erase.die].push_back(p);
+        if (is_meta(erase.block)) meta_order[erase.ch][erase.die].push_back(p);
+        else pe_order[erase.ch][erase.die].push_back(p);
         erase_tag_by_key[erase_key(int'(erase.ch), int'(erase.die), int'(erase.block),
                                    int'(erase.plane_mask))] = int'(erase.tag);
       end
@@ -797,10 +833,18 @@ module tb_die;
             p.die = DieWidth'(d);
             p.count = single_read ? 4'd8 : ProgUnitCountWidth'($urandom_range(1, 8));
             p.plane_mask = (p.count > 4) ? 2'b11 : 2'($urandom_range(1, 2));
-            p.block = BlockWidth'(c * 4 + d);
-            p.page = PageWidth'(page_next[c][d]);
             p.cell_mode = cell_mode_e'($urandom_range(0, 1));
-            page_next[c][d]++;
+
+            // One program in four goes to a metadata superblock
+            if ($urandom_range(0, 3) == 0) begin
+              p.block = BlockWidth'(MetaFirst + c * 4 + d);
+              p.page = PageWidth'(meta_page_next[c][d]);
+              meta_page_next[c][d]++;
+            end else begin
+              p.block = BlockWidth'(c * 4 + d);
+              p.page = PageWidth'(page_next[c][d]);
+              page_next[c][d]++;
+            end
             slot_busy[s] = 1'b1;
             slot_sent[s] = 1'b0;
             slot_count[s] = int'(p.count);
@@ -826,7 +870,8 @@ module tb_die;
             e.ch = ChWidth'($urandom_range(0, Channels - 1));
             e.die = DieWidth'($urandom_range(0, Dies - 1));
             e.plane_mask = 2'($urandom_range(1, 3));
-            e.block = BlockWidth'($urandom_range(0, 2047));
+            e.block = ($urandom_range(0, 3) == 0) ? BlockWidth'($urandom_range(MetaFirst, MetaLast)) :
+                                                    BlockWidth'($urandom_range(0, MetaFirst - 1));
             if (!erase_tag_by_key.exists(erase_key(int'(e.ch), int'(e.die), int'(e.block),
                                                    int'(e.plane_mask)))) begin
               erase_tag_busy[t] = 1'b1;
@@ -1016,6 +1061,8 @@ module tb_die;
     cfg.planes = 2'd2;
     cfg.retry_max = RetryMax[RetryWidth-1:0];
     cfg.cell_mode = CellTlc;
+    cfg.meta_sb_first = BlockWidth'(MetaFirst);
+    cfg.meta_sb_last = BlockWidth'(MetaLast);
     pwr_fail = 1'b0;
     pwr_fail_prev = 1'b0;
     rd_req_valid = 1'b0;
@@ -1050,7 +1097,9 @@ module tb_die;
     repeat (20000) @(posedge clk);
     drain("random traffic");
     report("random traffic");
-    if (merged_reads == 0 || retries == 0 || reads_err == 0 || prog_fails == 0 || erase_fails == 0) begin
+    $display("[%0d] metadata operations sent ahead of older data operations: %0d", cycle, meta_overtakes);
+    if (merged_reads == 0 || retries == 0 || reads_err == 0 || prog_fails == 0 || erase_fails == 0 ||
+        meta_overtakes == 0) begin
       $fatal(1, "random traffic missed a case: merged %0d retries %0d err %0d", merged_reads, retries, reads_err);
     end
     $display("[%0d] read latency with random header backpressure: max %0d cycles", cycle, latency_max_random);
