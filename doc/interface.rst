@@ -590,7 +590,9 @@ Register fields
      - CYCLES
      - 4096
      - Cycles a partly assembled die program or journal unit waits before it
-       is padded. A value of 0 pads it at once.
+       is padded. A value of 0 pads it at once. A journal unit is not padded
+       on this timeout while an earlier journal unit is still being
+       programmed. It is padded as soon as none is.
    * - RETRY_MAX
      - 2:0
      - LEVEL
@@ -1453,6 +1455,11 @@ the model-checked protocols described in the Protocol models document.
        flight when it reached zero has finished, every relocation issued from
        it has committed or failed, no program into it is outstanding, and the
        durable pointer has passed the sequence at which it reached zero.
+   * - Programs and erases queued for one die
+     - Operations on one block reach the die port in the order they were
+       issued. Operations on the metadata superblocks go ahead of queued
+       operations on data superblocks of the same die, and READ headers go
+       ahead of both.
    * - Die tags
      - A tag is reused only after the response handshake of its operation.
    * - Command tags

@@ -229,7 +229,8 @@ module mw_jrnl
   // Open a unit only while at most two sealed units are off flash
   assign open_now = ready_q && !fmt_busy && !open_valid_q && (used_units < 3'(MaxUnitsOpen));
   assign flush_pad = flush_i && open_valid_q && (fill_q != '0);
-  assign timeout_pad = open_valid_q && (fill_q != '0) && (timer_q >= cfg_i.pad_timeout);
+  assign timeout_pad = open_valid_q && (fill_q != '0) && (timer_q >= cfg_i.pad_timeout) &&
+                       (used_units == 3'd1);
   assign retire = (unit_state_q[tail_q] == UnitDone);
 
   // Write engine signals used by the unit bookkeeping

@@ -439,6 +439,7 @@ module tb_channel
             busy_end[d] = cycle + t;
           end
         end
+        if (busy[d]) stat_die_busy[Ch * Dies + d]++;
       end
 
       // read-unit and response beats of the oldest finished operation

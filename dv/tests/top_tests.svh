@@ -521,30 +521,49 @@ task automatic test_read_starve_r6();
 endtask
 
 // Write throughput at the 32-die geometry, 32-unit writes beside 4 KiB writes
-task automatic throughput_run(int units_per_cmd, int total, output real rate);
+task automatic throughput_run(int units_per_cmd, int total, output real rate, output real util_min,
+                              output real util_mean);
   longint unsigned start;
+  longint unsigned busy_start[MaxDies];
   int base = 0;
+  int dies = cfg.channels * cfg.dies;
   start = cycle;
+  busy_start = stat_die_busy;
   for (int done = 0; done < total; done += units_per_cmd) begin
     hst.write(0, base, units_per_cmd);
     base += units_per_cmd;
   end
   hst.drain(8_000_000);
   rate = real'(total) * 64.0e6 / real'(cycle - start);
-  tb_note($sformatf("%0d-unit writes: %0d units in %0d cycles, %0.0f units/s", units_per_cmd, total, cycle - start, rate));
+
+  // Die utilization: busy cycles of each die over the run, seen at the die ports
+  util_min = 1.0;
+  util_mean = 0.0;
+  for (int c = 0; c < cfg.channels; c++) begin
+    for (int d = 0; d < cfg.dies; d++) begin
+      automatic int i = c * MaxDiesPerCh + d;
+      automatic real util = real'(stat_die_busy[i] - busy_start[i]) / real'(cycle - start);
+      util_mean += util / real'(dies);
+      if (util < util_min) util_min = util;
+    end
+  end
+  tb_note($sformatf("%0d-unit writes: %0d units in %0d cycles, %0.0f units/s, die utilization min %0.1f%% mean %0.1f%%",
+                    units_per_cmd, total, cycle - start, rate, 100.0 * util_min, 100.0 * util_mean));
 endtask
 
 task automatic test_throughput_r11();
   real rate_big, rate_small;
+  real util_big_min, util_big_mean, util_small_min, util_small_mean;
   tb_cfg_t c = wide_cfg();
   t_prog = 41943;
   t_read = 3200;
   t_erase = 3000;
   bring_up(c);
-  throughput_run(32, 2048, rate_big);
-  throughput_run(1, 768, rate_small);
-  $display("MEASURE throughput_r11: %0.0f units/s with 32-unit writes, %0.0f units/s with 4 KiB writes (full program bandwidth 390,000)",
-           rate_big, rate_small);
+  throughput_run(32, 2048, rate_big, util_big_min, util_big_mean);
+  throughput_run(1, 768, rate_small, util_small_min, util_small_mean);
+  $display("MEASURE throughput_r11: %0.0f units/s with 32-unit writes (die utilization min %0.1f%%, mean %0.1f%%), %0.0f units/s with 4 KiB writes (min %0.1f%%, mean %0.1f%%) (full program bandwidth 390,000)",
+           rate_big, 100.0 * util_big_min, 100.0 * util_big_mean, rate_small, 100.0 * util_small_min,
+           100.0 * util_small_mean);
   if (rate_big < 0.5 * 390000.0) tb_error($sformatf("32-unit write throughput %0.0f units/s below half of 390,000", rate_big));
 endtask
 
