@@ -85,6 +85,7 @@ module mw_alloc_open
   logic        [     MaxMembers-1:0] mask_q;
   logic        [     CountWidth-1:0] members_q;
   logic        [ValidCountWidth-1:0] capacity;
+  logic        [ValidCountWidth-1:0] member_units_q;
   logic        [   JrnlSeqWidth-1:0] seq_q;
   logic        [        SbWidth-1:0] meta_next_q;
   logic                              meta_started_q;
@@ -301,10 +302,19 @@ module mw_alloc_open
     end
   end
 
+  // Keep the units per member in a register, so the page count from cfg_i does not
+  // reach set_o in the same cycle. PAGES changes only while the block is disabled.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_units_q <= '0;
+    end else begin
+      member_units_q <= ValidCountWidth'(cfg_i.pages) * ValidCountWidth'(UnitsPerPlanePage);
+    end
+  end
+
   // Capacity in data units: one member of every row carries parity
   always_comb begin
-    capacity = ValidCountWidth'(members_q - 1'b1) * ValidCountWidth'(cfg_i.pages) *
-                 ValidCountWidth'(UnitsPerPlanePage);
+    capacity = ValidCountWidth'(members_q - 1'b1) * member_units_q;
   end
 
   // ---------------------------------------------------------------------------
