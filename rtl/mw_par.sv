@@ -38,6 +38,8 @@ module mw_par
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned AccDepth = NumAccumulators * UnitsPerPlanePage * BeatsPerUnit;
   localparam int unsigned AccAddrWidth = $clog2(AccDepth);
+  localparam int unsigned AccBanks = 2;
+  localparam int unsigned AccBankAddrWidth = AccAddrWidth - 1;
   localparam int unsigned NumPositions = NumAccumulators * UnitsPerPlanePage;
   localparam int unsigned SrcDepth = 8;
   localparam int unsigned SrcPtrWidth = $clog2(SrcDepth);
@@ -145,28 +147,52 @@ module mw_par
   // Accumulator RAM, one read-modify-write beat a cycle
   // ---------------------------------------------------------------------------
 
-  logic                    ram_re;
-  logic [AccAddrWidth-1:0] ram_raddr;
-  logic [ParDataWidth-1:0] ram_rdata;
-  logic                    ram_we;
-  logic [AccAddrWidth-1:0] ram_waddr;
-  logic [ParDataWidth-1:0] ram_wdata;
+  logic                                          ram_re;
+  logic [AccAddrWidth-1:0]                       ram_raddr;
+  logic [ParDataWidth-1:0]                       ram_rdata;
+  logic                                          ram_we;
+  logic [AccAddrWidth-1:0]                       ram_waddr;
+  logic [ParDataWidth-1:0]                       ram_wdata;
+  logic [    AccBanks-1:0]                       bank_req;
+  logic [    AccBanks-1:0]                       bank_we;
+  logic [    AccBanks-1:0][AccBankAddrWidth-1:0] bank_addr;
+  logic [    AccBanks-1:0][    ParDataWidth-1:0] bank_rdata;
+  logic                                          read_bank_q;
 
-  mw_ram_1r1w #(
-      .Depth(AccDepth),
-      .Width(ParDataWidth)
-  ) u_acc_ram (
-      .clk_i  (clk_i),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_rdata)
-  );
+  // Split the beats over two single-port banks by the low address bit. A unit
+  // walks its beats in order, so the write of one beat and the read of the next
+  // always fall in different banks. The readout waits for a cycle in which the
+  // merge write leaves its bank free.
+  for (genvar b = 0; b < AccBanks; b++) begin : g_acc_bank
+    assign bank_we[b]   = ram_we && (ram_waddr[0] == 1'(b));
+    assign bank_req[b]  = bank_we[b] || (ram_re && (ram_raddr[0] == 1'(b)));
+    assign bank_addr[b] = bank_we[b] ? ram_waddr[AccAddrWidth-1:1] : ram_raddr[AccAddrWidth-1:1];
+
+    mw_ram_1p #(
+        .Depth(AccDepth / AccBanks),
+        .Width(ParDataWidth)
+    ) u_acc_ram (
+        .clk_i  (clk_i),
+        .req_i  (bank_req[b]),
+        .we_i   (bank_we[b]),
+        .addr_i (bank_addr[b]),
+        .wdata_i(ram_wdata),
+        .wmask_i({ParDataWidth{1'b1}}),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_bank_q <= 1'b0;
+    end else if (ram_re) begin
+      read_bank_q <= ram_raddr[0];
+    end
+  end
+
+  assign ram_rdata = bank_rdata[read_bank_q];
 
   logic     [        NumPositions-1:0]                    empty_q;
-  oob_t     [        NumPositions-1:0]                    oob_q;
   logic     [     NumAccumulators-1:0][SrcCountWidth-1:0] pending_q;
 
   logic                                                   readout_read;
@@ -248,16 +274,18 @@ module mw_par
   // Close engine
   // ---------------------------------------------------------------------------
 
-  close_state_e                    close_state_q;
-  logic                            close_pending_q;
-  par_close_t                      close_next_q;
-  par_close_t                      close_active_q;
-  logic         [             2:0] aw_count_q;
-  logic         [             2:0] b_count_q;
-  logic         [ReadoutWidth-1:0] read_count_q;
-  logic         [ReadoutWidth-1:0] w_count_q;
-  logic                            close_start;
-  logic                            close_finish;
+  close_state_e                         close_state_q;
+  logic                                 close_pending_q;
+  par_close_t                           close_next_q;
+  par_close_t                           close_active_q;
+  logic         [                  2:0] aw_count_q;
+  logic         [                  2:0] b_count_q;
+  logic         [     ReadoutWidth-1:0] read_count_q;
+  logic         [     ReadoutWidth-1:0] w_count_q;
+  logic                                 close_start;
+  logic                                 close_finish;
+  logic                                 oob_read_done;
+  oob_t         [UnitsPerPlanePage-1:0] oob_close_q;
 
   assign close_ready_o = cfg_i.enable && !close_pending_q;
 
@@ -302,7 +330,8 @@ module mw_par
   assign readout_read = (close_state_q == CloseReadout) &&
                         (read_count_q != ReadoutWidth'(ReadoutBeats)) &&
                         ((w_level_q + WCountWidth'(w_inflight_q)) <
-                         WCountWidth'(WFifoDepth));
+                         WCountWidth'(WFifoDepth)) &&
+                        !(merge_valid_q && (merge_addr_q[0] == read_count_q[0]));
 
   assign ram_re = readout_read || r_fire;
   assign ram_raddr = readout_read ?
@@ -382,7 +411,7 @@ module mw_par
           end
         end
         CloseReadout: begin
-          if (w_count_q == ReadoutWidth'(ReadoutBeats)) begin
+          if ((w_count_q == ReadoutWidth'(ReadoutBeats)) && oob_read_done) begin
             close_state_q <= CloseResp;
           end
         end
@@ -404,7 +433,7 @@ module mw_par
       if (empty_q[{close_active_q.acc, UnitWidth'(u)}]) begin
         close_done_o.oob[u] = '0;
       end else begin
-        close_done_o.oob[u] = oob_q[{close_active_q.acc, UnitWidth'(u)}];
+        close_done_o.oob[u] = oob_close_q[u];
       end
       close_done_o.oob[u].kind = OobParity;
     end
@@ -418,9 +447,73 @@ module mw_par
   logic src_first_beat;
   assign src_first_beat = r_fire && (rd_beat_q == '0);
 
+  // OOB sums, read-modify-written one cycle after the first beat of each source.
+  // The RAM has 64 words for 32 positions, because 64 is the depth of the
+  // smallest two-port macro and a 4,096-bit table would otherwise stay in flops.
+  logic                            oob_re;
+  logic [$clog2(NumPositions)-1:0] oob_raddr;
+  oob_t                            oob_rdata;
+  logic                            oob_wr_valid_q;
+  logic [$clog2(NumPositions)-1:0] oob_wr_position_q;
+  logic                            oob_wr_overwrite_q;
+  oob_t                            oob_wr_src_q;
+  oob_t                            oob_wdata;
+  logic                            oob_close_read;
+  logic                            oob_close_inflight_q;
+  logic [             UnitWidth:0] oob_read_count_q;
+  logic [           UnitWidth-1:0] oob_inflight_unit_q;
+
+  // Gather the closing row's four sums in cycles without a first beat
+  assign oob_close_read = (close_state_q == CloseReadout) &&
+                          (oob_read_count_q != (UnitWidth + 1)'(UnitsPerPlanePage)) &&
+                          !src_first_beat;
+  assign oob_read_done = (oob_read_count_q == (UnitWidth + 1)'(UnitsPerPlanePage)) &&
+                         !oob_close_inflight_q;
+  assign oob_re = src_first_beat || oob_close_read;
+  assign oob_raddr = src_first_beat ? rd_position :
+                                      {close_active_q.acc, oob_read_count_q[UnitWidth-1:0]};
+  assign oob_wdata = oob_wr_overwrite_q ? oob_wr_src_q : (oob_rdata ^ oob_wr_src_q);
+
+  mw_ram_1r1w #(
+      .Depth(2 * NumPositions),
+      .Width($bits(oob_t))
+  ) u_oob_ram (
+      .clk_i  (clk_i),
+      .we_i   (oob_wr_valid_q),
+      .waddr_i({1'b0, oob_wr_position_q}),
+      .wdata_i(oob_wdata),
+      .re_i   (oob_re),
+      .raddr_i({1'b0, oob_raddr}),
+      .rdata_o(oob_rdata)
+  );
+
   always_ff @(posedge clk_i) begin
     if (src_first_beat) begin
-      oob_q[rd_position] <= rd_overwrite ? rd_src.oob : (oob_q[rd_position] ^ rd_src.oob);
+      oob_wr_position_q  <= rd_position;
+      oob_wr_overwrite_q <= rd_overwrite;
+      oob_wr_src_q       <= rd_src.oob;
+    end
+    if (oob_close_read) begin
+      oob_inflight_unit_q <= oob_read_count_q[UnitWidth-1:0];
+    end
+    if (oob_close_inflight_q) begin
+      oob_close_q[oob_inflight_unit_q] <= oob_rdata;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oob_wr_valid_q       <= 1'b0;
+      oob_close_inflight_q <= 1'b0;
+      oob_read_count_q     <= '0;
+    end else begin
+      oob_wr_valid_q       <= src_first_beat;
+      oob_close_inflight_q <= oob_close_read;
+      if (close_start) begin
+        oob_read_count_q <= '0;
+      end else if (oob_close_read) begin
+        oob_read_count_q <= oob_read_count_q + 1'b1;
+      end
     end
   end
 
@@ -468,7 +561,7 @@ module mw_par
       a_r_last,
       (r_fire && axi_rsp_i.r.last) |-> ((rd_beat_q == BeatWidth'(BeatsPerUnit - 1)) || (rd_beat_q == BeatWidth'(BeatsPerUnit - 1) - ar_offset_rd)))
   `MW_ASSERT(a_b_expected, axi_rsp_i.b_valid |-> (close_state_q inside {CloseReadout, CloseResp}))
-  `MW_ASSERT(a_no_collision, !(ram_we && ram_re && (ram_waddr == ram_raddr)))
+  `MW_ASSERT(a_no_collision, !(ram_we && ram_re && (ram_waddr[0] == ram_raddr[0])))
   `MW_ASSERT(a_readout_drained,
              (close_state_q == CloseReadout) |-> (pending_q[close_active_q.acc] == '0))
   `MW_ASSERT_KNOWN(a_src_done_known, src_done_valid_o)
