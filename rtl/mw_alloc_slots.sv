@@ -140,20 +140,6 @@ module mw_alloc_slots
   logic              [SlotUnitWidth-1:0] ram_raddr;
   alloc_slot_entry_t                     ram_rdata;
 
-  // The die scheduler owns the read port of one copy, the engines share the other
-  mw_ram_1r1w #(
-      .Depth(SlotUnits),
-      .Width($bits(die_unit_t))
-  ) u_die_ram (
-      .clk_i  (clk_i),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata.unit),
-      .re_i   (slot_rd_valid_i),
-      .raddr_i({slot_rd_i.slot, slot_rd_i.index}),
-      .rdata_o(slot_rd_data_o)
-  );
-
   mw_ram_1r1w #(
       .Depth(SlotUnits),
       .Width($bits(alloc_slot_entry_t))
@@ -309,7 +295,7 @@ module mw_alloc_slots
       .retire_stream_o  (meta_retire_stream),
       .retire_sb_o      (meta_retire_sb),
       .read_o           (meta_read),
-      .read_grant_i     (1'b1),
+      .read_grant_i     (!slot_rd_valid_i),
       .read_addr_o      (meta_read_addr),
       .read_unit_i      (ram_rdata.unit),
       .read_tag_i       (ram_rdata.tag),
@@ -352,7 +338,7 @@ module mw_alloc_slots
       .retire_stream_o  (host_retire_stream),
       .retire_sb_o      (host_retire_sb),
       .read_o           (host_read),
-      .read_grant_i     (!meta_read),
+      .read_grant_i     (!slot_rd_valid_i && !meta_read),
       .read_addr_o      (host_read_addr),
       .read_unit_i      (ram_rdata.unit),
       .read_tag_i       (ram_rdata.tag),
@@ -384,10 +370,22 @@ module mw_alloc_slots
   assign meta_done_valid_o = meta_meta_done_valid || host_meta_done_valid;
   assign meta_done_o = host_meta_done_valid ? host_meta_done : meta_meta_done;
 
-  // Unit RAM read port: metadata completion, host completion, then issue
-  assign issue_grant = !meta_read && !host_read;
-  assign ram_re = meta_read || host_read || issue_read;
-  assign ram_raddr = meta_read ? meta_read_addr : host_read ? host_read_addr : issue_read_addr;
+  // Unit RAM read port: die scheduler, metadata completion, host completion, then issue.
+  // The die scheduler expects its data in the next cycle, so it is never refused.
+  assign issue_grant = !slot_rd_valid_i && !meta_read && !host_read;
+  assign ram_re = slot_rd_valid_i || meta_read || host_read || issue_read;
+  always_comb begin
+    if (slot_rd_valid_i) begin
+      ram_raddr = {slot_rd_i.slot, slot_rd_i.index};
+    end else if (meta_read) begin
+      ram_raddr = meta_read_addr;
+    end else if (host_read) begin
+      ram_raddr = host_read_addr;
+    end else begin
+      ram_raddr = issue_read_addr;
+    end
+  end
+  assign slot_rd_data_o = ram_rdata.unit;
 
   // ---------------------------------------------------------------------------
   // Slot table updates
