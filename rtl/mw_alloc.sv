@@ -369,44 +369,60 @@ module mw_alloc
   end
 
   // Selected stream and its stripe position
-  logic [       StreamWidth-1:0] act_stream;
-  logic [        MaxMembers-1:0] act_mask;
-  logic [            KWidth-1:0] act_k;
-  logic [         MaxPlanes-1:0] act_planes;
-  logic                          act_is_last;
-  logic [ProgUnitCountWidth-1:0] act_total;
-  logic [ProgUnitCountWidth-1:0] act_cap;
-  logic [ProgUnitCountWidth-1:0] act_j;
-  logic [     ProgSlotWidth-1:0] act_slot;
-  logic [           MaxDies-1:0] act_dies_above;
-  logic [            KWidth-1:0] act_next_k;
-  logic [         MaxPlanes-1:0] act_next_planes;
-  logic                          act_part;
-  logic                          act_slot_ok;
+  logic [       StreamWidth-1:0]                         act_stream;
+  logic [            KWidth-1:0]                         act_k;
+  logic [         MaxPlanes-1:0]                         act_planes;
+  logic                                                  act_is_last;
+  logic [ProgUnitCountWidth-1:0]                         act_cap;
+  logic [ProgUnitCountWidth-1:0]                         act_j;
+  logic [     ProgSlotWidth-1:0]                         act_slot;
+  logic [            KWidth-1:0]                         act_next_k;
+  logic [         MaxPlanes-1:0]                         act_next_planes;
+  logic                                                  act_part;
+  logic                                                  act_slot_ok;
 
-  assign act_stream = special_valid ? special_stream : in_unit.stream;
-  assign act_mask = cur_mask_q[act_stream];
-  assign act_k = cur_k_q[act_stream];
-  assign act_planes = planes_at(act_mask, act_k);
-  assign act_is_last = (act_k == cur_last_q[act_stream]);
-  assign act_total = (act_planes == 2'b11) ? ProgUnitCountWidth'(UnitsPerProgram) :
-                                             ProgUnitCountWidth'(UnitsPerPlanePage);
-  assign act_cap = act_is_last ? act_total - ProgUnitCountWidth'(UnitsPerPlanePage) : act_total;
-  assign act_j = prog_count_q[act_stream];
-  assign act_slot = prog_open_q[act_stream] ? prog_slot_q[act_stream] : alloc_slot;
-  assign act_dies_above = dies_of(act_mask) & ({MaxDies{1'b1}} << (act_k + 1'b1));
-  assign act_part = stream_part(act_stream);
-  assign act_slot_ok = (act_stream == MetaStream) ? slot_avail : slot_avail_host;
+  // Stripe position of every stream, worked out from its own registers ahead of the
+  // stream select. The select then picks finished values, which keeps the intake
+  // decision within one cycle.
+  logic [        NumStreams-1:0][         MaxPlanes-1:0] stream_planes;
+  logic [        NumStreams-1:0]                         stream_is_last;
+  logic [        NumStreams-1:0][ProgUnitCountWidth-1:0] stream_cap;
+  logic [        NumStreams-1:0][            KWidth-1:0] stream_next_k;
+  logic [        NumStreams-1:0][         MaxPlanes-1:0] stream_next_planes;
 
   always_comb begin
-    act_next_k = act_k;
-    for (int k = MaxDies - 1; k >= 0; k--) begin
-      if (act_dies_above[k]) begin
-        act_next_k = KWidth'(k);
+    for (int s = 0; s < NumStreams; s++) begin
+      logic [ProgUnitCountWidth-1:0] total;
+      logic [MaxDies-1:0] dies_above;
+      stream_planes[s] = planes_at(cur_mask_q[s], cur_k_q[s]);
+      stream_is_last[s] = (cur_k_q[s] == cur_last_q[s]);
+      total = (stream_planes[s] == 2'b11) ? ProgUnitCountWidth'(UnitsPerProgram) :
+                                            ProgUnitCountWidth'(UnitsPerPlanePage);
+      stream_cap[s] = stream_is_last[s] ? total - ProgUnitCountWidth'(UnitsPerPlanePage) : total;
+
+      // Next die program of the stripe
+      dies_above = dies_of(cur_mask_q[s]) & ({MaxDies{1'b1}} << (cur_k_q[s] + 1'b1));
+      stream_next_k[s] = cur_k_q[s];
+      for (int k = MaxDies - 1; k >= 0; k--) begin
+        if (dies_above[k]) begin
+          stream_next_k[s] = KWidth'(k);
+        end
       end
+      stream_next_planes[s] = planes_at(cur_mask_q[s], stream_next_k[s]);
     end
   end
-  assign act_next_planes = planes_at(act_mask, act_next_k);
+
+  assign act_stream = special_valid ? special_stream : in_unit.stream;
+  assign act_k = cur_k_q[act_stream];
+  assign act_planes = stream_planes[act_stream];
+  assign act_is_last = stream_is_last[act_stream];
+  assign act_cap = stream_cap[act_stream];
+  assign act_j = prog_count_q[act_stream];
+  assign act_slot = prog_open_q[act_stream] ? prog_slot_q[act_stream] : alloc_slot;
+  assign act_part = stream_part(act_stream);
+  assign act_slot_ok = (act_stream == MetaStream) ? slot_avail : slot_avail_host;
+  assign act_next_k = stream_next_k[act_stream];
+  assign act_next_planes = stream_next_planes[act_stream];
 
   // Unit placement conditions
   logic in_can_place;
