@@ -564,6 +564,12 @@ module mw_par
   `MW_ASSERT(a_no_collision, !(ram_we && ram_re && (ram_waddr[0] == ram_raddr[0])))
   `MW_ASSERT(a_readout_drained,
              (close_state_q == CloseReadout) |-> (pending_q[close_active_q.acc] == '0))
+  `MW_COVER(
+      c_readout_bank_wait,
+      (close_state_q == CloseReadout) && merge_valid_q && (merge_addr_q[0] == read_count_q[0]))
+  `MW_COVER(
+      c_oob_read_waits,
+      (close_state_q == CloseReadout) && src_first_beat && (oob_read_count_q != (UnitWidth + 1)'(UnitsPerPlanePage)))
   `MW_ASSERT_KNOWN(a_src_done_known, src_done_valid_o)
   `MW_ASSERT_KNOWN(a_close_done_known, close_done_valid_o)
 
