@@ -376,6 +376,8 @@ module tb_channel
         for (int i = 0; i < UnitsPerProgram; i++) op.unit_status[i] = DieOk;
         tag_busy[req_i.tag] = 1;
         if (req_i.op == DieProgram) tb_nand_stage(stage_slot(req_i.die, req_i.pf), 0, longint'(req_i.first.addr));
+        if (req_i.op == DieProgram && req_i.first.oob.kind == OobHost && first_host_prog_cycle == 0)
+          first_host_prog_cycle = cycle;
         if (req_i.op == DieErase) void'(mdl_erase(int'(req_i.block)));
         if (op.state == StReady) check_units(op);
         slots[req_i.die][s] = op;

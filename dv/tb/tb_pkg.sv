@@ -182,6 +182,7 @@ package mw_tb_pkg;
   longint unsigned stat_programs, stat_reads, stat_erases, stat_read_units;
   longint unsigned stat_program_units_host, stat_bad_touched, stat_prog_fails, stat_erase_fails;
   longint unsigned stat_die_busy[MaxDies];  // cycles each die spends executing, index ch * 4 + die
+  longint unsigned first_host_prog_cycle;  // header of the first program carrying host data, 0 before
   int unsigned pwr_fail_seen;
   int unsigned flash_epoch;  // bump to erase the flash models
 

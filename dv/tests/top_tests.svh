@@ -522,13 +522,32 @@ endtask
 
 // Write throughput at the 32-die geometry, 32-unit writes beside 4 KiB writes
 task automatic throughput_run(int units_per_cmd, int total, output real rate, output real util_min,
-                              output real util_mean);
+                              output real util_mean, output real util_steady);
   longint unsigned start;
   longint unsigned busy_start[MaxDies];
   int base = 0;
   int dies = cfg.channels * cfg.dies;
+  bit steady_done = 0;
+  real steady = 0.0;
   start = cycle;
   busy_start = stat_die_busy;
+  first_host_prog_cycle = 0;
+
+  // Measure the dies over eight program times from the first host program
+  fork
+    begin
+      longint unsigned busy_from[MaxDies];
+      wait (first_host_prog_cycle != 0);
+      busy_from = stat_die_busy;
+      repeat (8 * t_prog) @(negedge clk);
+      for (int c = 0; c < cfg.channels; c++)
+        for (int d = 0; d < cfg.dies; d++)
+          steady += real'(stat_die_busy[c * MaxDiesPerCh + d] - busy_from[c * MaxDiesPerCh + d]) /
+                         (8.0 * real'(t_prog) * real'(dies));
+      steady_done = 1;
+    end
+  join_none
+
   for (int done = 0; done < total; done += units_per_cmd) begin
     hst.write(0, base, units_per_cmd);
     base += units_per_cmd;
@@ -547,23 +566,26 @@ task automatic throughput_run(int units_per_cmd, int total, output real rate, ou
       if (util < util_min) util_min = util;
     end
   end
-  tb_note($sformatf("%0d-unit writes: %0d units in %0d cycles, %0.0f units/s, die utilization min %0.1f%% mean %0.1f%%",
-                    units_per_cmd, total, cycle - start, rate, 100.0 * util_min, 100.0 * util_mean));
+  wait (steady_done);
+  util_steady = steady;
+  tb_note($sformatf("%0d-unit writes: %0d units in %0d cycles, %0.0f units/s, die utilization min %0.1f%% mean %0.1f%%, %0.1f%% over 8 program times from the first host program",
+                    units_per_cmd, total, cycle - start, rate, 100.0 * util_min, 100.0 * util_mean,
+                    100.0 * util_steady));
 endtask
 
 task automatic test_throughput_r11();
   real rate_big, rate_small;
-  real util_big_min, util_big_mean, util_small_min, util_small_mean;
+  real util_big_min, util_big_mean, util_big_steady, util_small_min, util_small_mean, util_small_steady;
   tb_cfg_t c = wide_cfg();
   t_prog = 41943;
   t_read = 3200;
   t_erase = 3000;
   bring_up(c);
-  throughput_run(32, 2048, rate_big, util_big_min, util_big_mean);
-  throughput_run(1, 768, rate_small, util_small_min, util_small_mean);
-  $display("MEASURE throughput_r11: %0.0f units/s with 32-unit writes (die utilization min %0.1f%%, mean %0.1f%%), %0.0f units/s with 4 KiB writes (min %0.1f%%, mean %0.1f%%) (full program bandwidth 390,000)",
-           rate_big, 100.0 * util_big_min, 100.0 * util_big_mean, rate_small, 100.0 * util_small_min,
-           100.0 * util_small_mean);
+  throughput_run(32, 2048, rate_big, util_big_min, util_big_mean, util_big_steady);
+  throughput_run(1, 768, rate_small, util_small_min, util_small_mean, util_small_steady);
+  $display("MEASURE throughput_r11: %0.0f units/s with 32-unit writes (die utilization min %0.1f%%, mean %0.1f%%, %0.1f%% over 8 program times from the first host program), %0.0f units/s with 4 KiB writes (min %0.1f%%, mean %0.1f%%, %0.1f%%) (full program bandwidth 390,000)",
+           rate_big, 100.0 * util_big_min, 100.0 * util_big_mean, 100.0 * util_big_steady, rate_small,
+           100.0 * util_small_min, 100.0 * util_small_mean, 100.0 * util_small_steady);
   if (rate_big < 0.5 * 390000.0) tb_error($sformatf("32-unit write throughput %0.0f units/s below half of 390,000", rate_big));
 endtask
 
