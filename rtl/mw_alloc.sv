@@ -73,7 +73,12 @@ module mw_alloc
     input  upd_done_t                     upd_done_i,
     input  logic                          upd_done_valid_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic      [WriteSeqWidth-1:0] write_seq_o
+    output logic      [WriteSeqWidth-1:0] write_seq_o,
+
+    // Spare metadata superblock for the power-fail flush
+    output logic                  spare_valid_o,
+    output logic [   SbWidth-1:0] spare_sb_o,
+    output logic [MaxMembers-1:0] spare_mask_o
 );
 
   `include "mw_assert.svh"
@@ -124,6 +129,9 @@ module mw_alloc
   logic    [     NumStreams-1:0][            KWidth-1:0] cur_last_q;
   logic    [     NumStreams-1:0][   ValidCountWidth-1:0] cur_capacity_q;
   logic    [     NumStreams-1:0]                         next_valid_q;
+  logic    [     NumStreams-1:0][           SbWidth-1:0] next_sb_q;
+  logic    [     NumStreams-1:0][        MaxMembers-1:0] next_mask_q;
+  logic    [     NumStreams-1:0][            KWidth-1:0] cur_first_q;
   logic    [     NumStreams-1:0]                         prog_open_q;
   logic    [     NumStreams-1:0][     ProgSlotWidth-1:0] prog_slot_q;
   logic    [     NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_q;
@@ -161,7 +169,8 @@ module mw_alloc
   // the journal can hold the sequencer until metadata units are written.
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
-      open_want[s] = used_q[s] && !next_valid_q[s] &&
+      open_want[s] = (used_q[s] || ((StreamWidth'(s) == MetaStream) && pwr_fail_i)) &&
+                     !next_valid_q[s] &&
                      (!cur_valid_q[s] || (StreamWidth'(s) == MetaStream) ||
                       (cur_page_q[s] == PageWidth'(cfg_i.pages - 1'b1))) &&
                      !(open_busy && (open_busy_stream == StreamWidth'(s)));
@@ -171,6 +180,7 @@ module mw_alloc
   mw_alloc_open u_open (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .pwr_fail_i      (pwr_fail_i),
       .cfg_i           (cfg_i),
       .want_i          (open_want),
       .busy_o          (open_busy),
@@ -433,13 +443,16 @@ module mw_alloc
         !(open_busy && (open_busy_stream == in_unit.stream));
   end
 
-  assign place = in_valid && !special_valid && in_can_place && !fill_write && event_ready;
-  assign in_consume = place || (in_valid && !special_valid && !in_can_place && in_no_space);
-  assign pad = special_pad && !fill_write && event_ready;
-  assign empty_push = special_empty && act_slot_ok && event_ready;
+  // Place nothing after a power fail, so the write sequence stays where the flush starts
+  assign place = in_valid && !special_valid && in_can_place && !fill_write && event_ready &&
+                 !pwr_fail_i;
+  assign in_consume = place ||
+                      (in_valid && !special_valid && !in_can_place && in_no_space && !pwr_fail_i);
+  assign pad = special_pad && !fill_write && event_ready && !pwr_fail_i;
+  assign empty_push = special_empty && act_slot_ok && event_ready && !pwr_fail_i;
   assign abandon_current = cur_valid_q[special_stream] &&
                            (cur_sb_q[special_stream] == abandon_sb_q[special_stream]);
-  assign abandon = special_abandon && event_ready &&
+  assign abandon = special_abandon && event_ready && !pwr_fail_i &&
                    (act_slot_ok || !abandon_current || !acc_valid_q[special_stream]);
   assign unit_write = place || pad;
   assign prog_push = (unit_write && (act_j + 1'b1 == act_cap)) || empty_push;
@@ -567,6 +580,9 @@ module mw_alloc
       .cur_last_o        (cur_last_q),
       .cur_capacity_o    (cur_capacity_q),
       .next_valid_o      (next_valid_q),
+      .next_sb_o         (next_sb_q),
+      .next_mask_o       (next_mask_q),
+      .cur_first_o       (cur_first_q),
       .prog_open_o       (prog_open_q),
       .prog_slot_o       (prog_slot_q),
       .prog_count_o      (prog_count_q),
@@ -591,6 +607,16 @@ module mw_alloc
   end
 
   assign write_seq_o = seq_q;
+
+  // Spare metadata superblock: the current one while its cursor has not moved, else the next
+  logic meta_fresh;
+
+  assign meta_fresh = cur_valid_q[MetaStream] && (cur_page_q[MetaStream] == '0) &&
+                      (cur_k_q[MetaStream] == cur_first_q[MetaStream]) &&
+                      !prog_open_q[MetaStream] && !empty_push_q[MetaStream];
+  assign spare_valid_o = meta_fresh || next_valid_q[MetaStream];
+  assign spare_sb_o = meta_fresh ? cur_sb_q[MetaStream] : next_sb_q[MetaStream];
+  assign spare_mask_o = meta_fresh ? cur_mask_q[MetaStream] : next_mask_q[MetaStream];
 
   // NO_SPACE completions
   logic       done_valid_q;

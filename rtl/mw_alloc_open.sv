@@ -7,6 +7,7 @@ module mw_alloc_open
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic pwr_fail_i,
     // Reads the enable, page count, GC reserve and metadata range
     // verilator lint_off UNUSEDSIGNAL
     input cfg_t cfg_i,
@@ -188,8 +189,9 @@ module mw_alloc_open
   assign meta_min = (cfg_i.min_members > CountWidth'(2)) ? cfg_i.min_members : CountWidth'(2);
   assign meta_skip = (members < meta_min);
 
+  // After a power fail the journal takes no record, so a pending event record is dropped
   assign close_pop = (state_q == CloseSet && set_ready_i && !close_journal_q[close_rd_q]) ||
-                     (state_q == CloseJrec && jrec_ready_i);
+                     (state_q == CloseJrec && (jrec_ready_i || pwr_fail_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,7 +280,7 @@ module mw_alloc_open
           end
         end
         OpenJrec: begin
-          if (jrec_ready_i) begin
+          if (jrec_ready_i || pwr_fail_i) begin
             seq_q   <= jrnl_head_i;
             state_q <= OpenDone;
           end
@@ -292,7 +294,7 @@ module mw_alloc_open
           end
         end
         CloseJrec: begin
-          if (jrec_ready_i) begin
+          if (jrec_ready_i || pwr_fail_i) begin
             state_q <= OpenIdle;
           end
         end
@@ -337,11 +339,11 @@ module mw_alloc_open
     end
     // Superblock events carry {part, stream, sb} in the low map index bits
     if (state_q == OpenJrec) begin
-      jrec_valid_o   = 1'b1;
+      jrec_valid_o   = !pwr_fail_i;
       jrec_o.typ     = JrSbOpen;
       jrec_o.map_idx = MapIdxWidth'({part_q, stream_q, sb_q});
     end else if (state_q == CloseJrec) begin
-      jrec_valid_o   = 1'b1;
+      jrec_valid_o   = !pwr_fail_i;
       jrec_o.typ     = JrSbClose;
       jrec_o.map_idx = MapIdxWidth'({close_head.part, close_head.owner, close_head.sb});
     end
@@ -363,7 +365,8 @@ module mw_alloc_open
   `MW_ASSERT_HANDSHAKE(a_free_req_hs, free_req_valid_o, free_req_ready_i, free_req_part_o)
   `MW_ASSERT_HANDSHAKE(a_mask_req_hs, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
   `MW_ASSERT_HANDSHAKE(a_set_hs, set_valid_o, set_ready_i, set_o)
-  `MW_ASSERT_HANDSHAKE(a_jrec_hs, jrec_valid_o, jrec_ready_i, jrec_o)
+  `MW_ASSERT(a_jrec_hs,
+             (jrec_valid_o && !jrec_ready_i && !pwr_fail_i) |=> (jrec_valid_o || pwr_fail_i))
   `MW_ASSERT(a_free_rsp_expected, free_rsp_valid_i |-> (state_q == OpenPopRsp))
   `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (state_q == OpenMaskRsp))
   `MW_ASSERT(a_two_members, (state_q == OpenSet) |-> (members_q >= CountWidth'(2)))

@@ -52,6 +52,9 @@ module mw_alloc_stream
     output logic [NumStreams-1:0][            KWidth-1:0] cur_last_o,
     output logic [NumStreams-1:0][   ValidCountWidth-1:0] cur_capacity_o,
     output logic [NumStreams-1:0]                         next_valid_o,
+    output logic [NumStreams-1:0][           SbWidth-1:0] next_sb_o,
+    output logic [NumStreams-1:0][        MaxMembers-1:0] next_mask_o,
+    output logic [NumStreams-1:0][            KWidth-1:0] cur_first_o,
     output logic [NumStreams-1:0]                         prog_open_o,
     output logic [NumStreams-1:0][     ProgSlotWidth-1:0] prog_slot_o,
     output logic [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_o,
@@ -341,6 +344,9 @@ module mw_alloc_stream
   assign cur_last_o = cur_last_q;
   assign cur_capacity_o = cur_capacity_q;
   assign next_valid_o = next_valid_q;
+  assign next_sb_o = next_sb_q;
+  assign next_mask_o = next_mask_q;
+  assign cur_first_o = cur_first_q;
   assign prog_open_o = prog_open_q;
   assign prog_slot_o = prog_slot_q;
   assign prog_count_o = prog_count_q;

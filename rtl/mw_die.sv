@@ -32,6 +32,14 @@ module mw_die
     output erase_done_t erase_done_o,
     output logic        erase_done_valid_o,
 
+    // Power-fail program
+    input  die_req_t                         pf_req_i,
+    input  logic      [         ChWidth-1:0] pf_ch_i,
+    input  logic                             pf_valid_i,
+    output logic                             pf_ready_o,
+    output logic      [ProgUnitIdxWidth-1:0] pf_index_o,
+    input  die_unit_t                        pf_unit_i,
+
     // Die-operation ports
     output die_req_t   [MaxChannels-1:0] die_req_o,
     output logic       [MaxChannels-1:0] die_req_valid_o,
@@ -151,6 +159,8 @@ module mw_die
   logic [Channels-1:0] erase_done_valid;
   erase_done_t [Channels-1:0] erase_done;
   logic [Channels-1:0] erase_done_pop;
+  logic [Channels-1:0] pf_ready;
+  logic [Channels-1:0][ProgUnitIdxWidth-1:0] pf_index;
 
   for (genvar c = 0; c < Channels; c++) begin : g_chan
     mw_die_chan u_chan (
@@ -173,6 +183,11 @@ module mw_die
         .slot_gnt_i        (slot_gnt[c]),
         .slot_data_valid_i (slot_data_valid_q && (slot_data_ch_q == ChWidth'(c))),
         .slot_data_i       (slot_rd_data_i),
+        .pf_valid_i        (pf_valid_i && (pf_ch_i == ChWidth'(c))),
+        .pf_req_i          (pf_req_i),
+        .pf_ready_o        (pf_ready[c]),
+        .pf_index_o        (pf_index[c]),
+        .pf_unit_i         (pf_unit_i),
         .die_req_o         (die_req_o[c]),
         .die_req_valid_o   (die_req_valid_o[c]),
         .die_req_ready_i   (die_req_ready_i[c]),
@@ -196,6 +211,16 @@ module mw_die
         .erase_done_pop_i  (erase_done_pop[c])
     );
   end
+
+  // Only the channel streaming the power-fail program drives its index
+  always_comb begin
+    pf_index_o = '0;
+    for (int c = 0; c < Channels; c++) begin
+      pf_index_o = pf_index_o | pf_index[c];
+    end
+  end
+
+  assign pf_ready_o = |pf_ready;
 
   // ---------------------------------------------------------------------------
   // Completions, one per cycle and port, round-robin over channels
@@ -271,6 +296,7 @@ module mw_die
       a_prog_count,
       !(prog_fire && ((prog_i.count == '0) || (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
   `MW_ASSERT(a_slot_one_grant, $onehot0(slot_gnt))
+  `MW_ASSERT_HANDSHAKE(a_pf_handshake, pf_valid_i, pf_ready_o, pf_req_i)
   `MW_ASSERT_KNOWN(a_rd_done_known, rd_done_valid_o)
   `MW_ASSERT_KNOWN(a_die_req_valid_known, die_req_valid_o)
 

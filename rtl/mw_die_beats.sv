@@ -23,6 +23,10 @@ module mw_die_beats
     input  logic                             slot_for_stage_i,
     input  die_unit_t                        slot_data_i,
 
+    // Power-fail program units
+    output logic      [ProgUnitIdxWidth-1:0] pf_index_o,
+    input  die_unit_t                        pf_unit_i,
+
     // Unit channel of the die-operation port
     output die_unit_t die_unit_o,
     output logic      die_unit_valid_o,
@@ -91,6 +95,7 @@ module mw_die_beats
   logic [BeatCountWidth-1:0] unit_count;
   logic unit_room;
   logic stream_read_beat;
+  logic stream_pf_beat;
   logic stream_slot_fire;
   logic stream_last;
   logic [UnitsPerPlanePage-1:0] cur_mask_next;
@@ -107,7 +112,9 @@ module mw_die_beats
   assign unit_sel_o = cur_q.mask == '0 ? '0 : lowest_unit(cur_q.mask);
   assign cur_mask_next = cur_q.mask & ~(UnitsPerPlanePage'(1) << unit_sel_o);
   assign stream_read_beat = cur_valid_q && cur_q.read && unit_room;
-  assign slot_req_o = cur_valid_q && !cur_q.read && unit_room;
+  assign stream_pf_beat = cur_valid_q && cur_q.pf && unit_room;
+  assign slot_req_o = cur_valid_q && !cur_q.read && !cur_q.pf && unit_room;
+  assign pf_index_o = (cur_valid_q && cur_q.pf) ? ProgUnitIdxWidth'(cur_index_q) : '0;
   assign stream_slot_fire = slot_req_o && slot_gnt_i;
   assign stream_last = cur_q.read ? (cur_mask_next == '0) :
                                     (cur_index_q + 1'b1 == (ProgUnitIdxWidth + 1)'(cur_q.count));
@@ -135,7 +142,7 @@ module mw_die_beats
       if (job_pop) begin
         cur_valid_q <= 1'b1;
         cur_index_q <= (ProgUnitIdxWidth + 1)'(1);
-      end else if (stream_read_beat || stream_slot_fire) begin
+      end else if (stream_read_beat || stream_pf_beat || stream_slot_fire) begin
         cur_index_q <= cur_index_q + 1'b1;
         if (stream_last) begin
           cur_valid_q <= 1'b0;
@@ -153,10 +160,13 @@ module mw_die_beats
 
   // Beats enter the FIFO straight from the read slot or one cycle after a fetch
   always_comb begin
-    unit_push = stream_read_beat || (slot_data_valid_i && !slot_for_stage_i);
+    unit_push = stream_read_beat || stream_pf_beat || (slot_data_valid_i && !slot_for_stage_i);
     unit_push_beat.parity = beat_parity_q;
     if (stream_read_beat) begin
       unit_push_beat.unit = read_unit_i[cur_q.die];
+      unit_push_beat.last = stream_last;
+    end else if (stream_pf_beat) begin
+      unit_push_beat.unit = pf_unit_i;
       unit_push_beat.last = stream_last;
     end else begin
       unit_push_beat.unit = slot_data_i;
@@ -203,6 +213,7 @@ module mw_die_beats
   `MW_ASSERT(a_units_contiguous, !(unit_pop && !last_beat_q && (unit_head.parity != last_parity_q)))
   `MW_ASSERT(a_job_room, !(job_push_i && job_full && !job_pop))
   `MW_ASSERT(a_unit_room, !(unit_push && unit_full))
+  `MW_ASSERT(a_pf_not_read, !(cur_valid_q && cur_q.pf && cur_q.read))
   `MW_ASSERT(a_slot_data_expected, !(slot_data_valid_i && !slot_for_stage_i && !fetch_pending_q))
 
 endmodule

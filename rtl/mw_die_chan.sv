@@ -31,6 +31,13 @@ module mw_die_chan
     input  logic      slot_data_valid_i,
     input  die_unit_t slot_data_i,
 
+    // Power-fail program from the journal
+    input  logic                             pf_valid_i,
+    input  die_req_t                         pf_req_i,
+    output logic                             pf_ready_o,
+    output logic      [ProgUnitIdxWidth-1:0] pf_index_o,
+    input  die_unit_t                        pf_unit_i,
+
     // Die-operation port
     output die_req_t   die_req_o,
     output logic       die_req_valid_o,
@@ -64,6 +71,7 @@ module mw_die_chan
   // Tag = {kind, die}, so a tag is busy exactly while its die holds that kind
   localparam logic [1:0] KindRead = 2'd0;
   localparam logic [1:0] KindProg = 2'd1;
+  localparam logic [1:0] KindPf = 2'd2;
 
   typedef struct packed {
     logic                          erase;
@@ -303,17 +311,34 @@ module mw_die_chan
   logic [DieWidth-1:0] read_last_q;
   logic [DieWidth-1:0] read_pick;
   logic read_load;
+  logic pf_load;
   die_req_t read_hdr;
+  die_req_t pf_hdr;
+  die_job_t pf_job;
   die_req_t pe_hdr;
   die_job_t read_job;
   die_job_t pe_job;
   pe_route_t pe_route_q[Dies];
 
-  assign hdr_free   = !hdr_valid_q || die_req_ready_i;
-  assign hdr_fire   = hdr_valid_q && die_req_ready_i;
-  assign read_pick  = rr_pick(rd_issue_valid, read_last_q);
-  assign read_load  = hdr_free && (rd_issue_valid != '0);
-  assign stage_load = hdr_free && !read_load && stage_valid_q && stage_ready_q && !stage_cancel;
+  assign hdr_free = !hdr_valid_q || die_req_ready_i;
+  assign hdr_fire = hdr_valid_q && die_req_ready_i;
+  assign read_pick = rr_pick(rd_issue_valid, read_last_q);
+
+  // The power-fail program goes ahead of everything queued here
+  assign pf_load = hdr_free && pf_valid_i;
+  assign pf_ready_o = pf_load;
+  assign read_load = hdr_free && !pf_valid_i && (rd_issue_valid != '0);
+  assign stage_load = hdr_free && !pf_valid_i && !read_load && stage_valid_q && stage_ready_q &&
+                      !stage_cancel;
+
+  always_comb begin
+    pf_hdr       = pf_req_i;
+    pf_hdr.tag   = {KindPf, pf_req_i.die};
+    pf_job       = '0;
+    pf_job.pf    = 1'b1;
+    pf_job.die   = pf_req_i.die;
+    pf_job.count = pf_req_i.count;
+  end
 
   always_comb begin
     rd_issue = '0;
@@ -364,7 +389,10 @@ module mw_die_chan
   end
 
   always_ff @(posedge clk_i) begin
-    if (read_load) begin
+    if (pf_load) begin
+      hdr_q     <= pf_hdr;
+      hdr_job_q <= pf_job;
+    end else if (read_load) begin
       hdr_q     <= read_hdr;
       hdr_job_q <= read_job;
     end else if (stage_load) begin
@@ -387,9 +415,11 @@ module mw_die_chan
       read_last_q     <= '0;
     end else begin
       if (hdr_free) begin
-        hdr_valid_q <= read_load || stage_load;
+        hdr_valid_q <= pf_load || read_load || stage_load;
       end
-      if (read_load) begin
+      if (pf_load) begin
+        hdr_job_valid_q <= (pf_req_i.count > 1);
+      end else if (read_load) begin
         read_last_q     <= read_pick;
         hdr_job_valid_q <= (rd_rest[read_pick] != '0);
       end else if (stage_load) begin
@@ -422,6 +452,8 @@ module mw_die_chan
       .slot_data_valid_i(slot_data_valid_i),
       .slot_for_stage_i (slot_for_stage_q),
       .slot_data_i      (slot_data_i),
+      .pf_index_o       (pf_index_o),
+      .pf_unit_i        (pf_unit_i),
       .die_unit_o       (die_unit_o),
       .die_unit_valid_o (die_unit_valid_o),
       .die_unit_ready_i (die_unit_ready_i)
@@ -577,7 +609,7 @@ module mw_die_chan
   // Assertions
   // ---------------------------------------------------------------------------
 
-  logic [2*Dies-1:0] tag_busy_q;
+  logic [2**DieTagWidth-1:0] tag_busy_q;
   logic [7:0] beats_owed_q;
   logic unit_pop;
 
@@ -589,10 +621,10 @@ module mw_die_chan
       beats_owed_q <= '0;
     end else begin
       if (hdr_fire) begin
-        tag_busy_q[hdr_q.tag[DieWidth:0]] <= 1'b1;
+        tag_busy_q[hdr_q.tag] <= 1'b1;
       end
       if (rsp_fire) begin
-        tag_busy_q[die_rsp_i.tag[DieWidth:0]] <= 1'b0;
+        tag_busy_q[die_rsp_i.tag] <= 1'b0;
       end
       beats_owed_q <= beats_owed_q +
                       ((hdr_fire && hdr_q.count > 1) ? 8'(hdr_q.count - 1'b1) : 8'd0) -
@@ -604,11 +636,11 @@ module mw_die_chan
   `MW_ASSERT_HANDSHAKE(a_unit_handshake, die_unit_valid_o, die_unit_ready_i, die_unit_o)
   `MW_ASSERT_HANDSHAKE(a_rsp_handshake, die_rsp_valid_i, die_rsp_ready_o, die_rsp_i)
   `MW_ASSERT_HANDSHAKE(a_runit_handshake, die_runit_valid_i, die_runit_ready_o, die_runit_i)
-  `MW_ASSERT(a_tag_no_reuse, !(hdr_fire && tag_busy_q[hdr_q.tag[DieWidth:0]]))
-  `MW_ASSERT(a_rsp_tag_busy, !(rsp_fire && !tag_busy_q[die_rsp_i.tag[DieWidth:0]]))
-  `MW_ASSERT(
-      a_runit_tag_read,
-      !(runit_fire && ((runit_kind != KindRead) || !tag_busy_q[die_runit_i.tag[DieWidth:0]])))
+  `MW_ASSERT(a_tag_no_reuse, !(hdr_fire && tag_busy_q[hdr_q.tag]))
+  `MW_ASSERT(a_rsp_tag_busy, !(rsp_fire && !tag_busy_q[die_rsp_i.tag]))
+  `MW_ASSERT(a_pf_after_power_fail, !(pf_load && !pwr_fail_i))
+  `MW_ASSERT(a_runit_tag_read,
+             !(runit_fire && ((runit_kind != KindRead) || !tag_busy_q[die_runit_i.tag])))
   `MW_ASSERT(a_one_read_per_die, !(read_load && rd_busy[read_pick]))
   `MW_ASSERT(a_one_prog_per_die, !(stage_load && pe_busy_q[stage_die_q]))
   `MW_ASSERT(a_units_owed, !(unit_pop && (beats_owed_q == '0)))

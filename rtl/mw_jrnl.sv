@@ -23,6 +23,7 @@ module mw_jrnl
     output logic  [  JrnlSeqWidth-1:0] head_o,
     output logic  [  JrnlSeqWidth-1:0] durable_o,
     input  logic                       flush_i,
+    output logic                       space_grant_o,
 
     // Metadata stream
     output meta_wr_t   meta_wr_o,
@@ -63,7 +64,20 @@ module mw_jrnl
     // Bad-block table
     output bbt_wr_t bbt_wr_o,
     output logic    bbt_wr_valid_o,
-    input  logic    bbt_ready_i
+    input  logic    bbt_ready_i,
+
+    // Power-fail flush
+    input  logic                             spare_valid_i,
+    input  logic      [         SbWidth-1:0] spare_sb_i,
+    input  logic      [      MaxMembers-1:0] spare_mask_i,
+    input  logic      [   WriteSeqWidth-1:0] write_seq_i,
+    output logic                             pf_active_o,
+    output die_req_t                         pf_req_o,
+    output logic      [         ChWidth-1:0] pf_req_ch_o,
+    output logic                             pf_req_valid_o,
+    input  logic                             pf_req_ready_i,
+    input  logic      [ProgUnitIdxWidth-1:0] pf_unit_index_i,
+    output die_unit_t                        pf_unit_o
 );
 
   `include "mw_assert.svh"
@@ -163,9 +177,23 @@ module mw_jrnl
   logic [AxiDataWidth-1:0] fifo_push_data;
   logic seal;
   jrec_t record;
+  logic pf_active;
+  logic space_other_ok;
+  logic space_pad_ok;
+  logic [NumJrnlSources-1:0] source_valid;
 
-  assign fifo_room  = (fifo_count_q < FifoCountWidth'(FifoDepth));
-  assign can_append = ready_q && !fmt_busy && open_valid_q && !padding_q && fifo_room;
+  assign fifo_room = (fifo_count_q < FifoCountWidth'(FifoDepth));
+  assign can_append = ready_q && !fmt_busy && open_valid_q && !padding_q && fifo_room && !pf_active;
+
+  // Other sources must leave the update pipeline's reserved records free
+  always_comb begin
+    source_valid = jrec_valid_i;
+    for (int s = 0; s < NumJrnlSources; s++) begin
+      if (s != JrnlSrcUpd) begin
+        source_valid[s] = jrec_valid_i[s] && space_other_ok;
+      end
+    end
+  end
 
   always_comb begin
     grant = grant_last_q;
@@ -176,7 +204,7 @@ module mw_jrnl
       if (candidate >= 3'(NumJrnlSources)) begin
         candidate = candidate - 3'(NumJrnlSources);
       end
-      if (jrec_valid_i[candidate[1:0]]) begin
+      if (source_valid[candidate[1:0]]) begin
         grant = candidate[1:0];
         grant_any = 1'b1;
       end
@@ -218,6 +246,7 @@ module mw_jrnl
   logic timeout_pad;
   logic retire;
   logic [RingUnits-1:0] unit_ready;
+  logic flush_wait_q;
 
   always_comb begin
     used_units = '0;
@@ -227,9 +256,14 @@ module mw_jrnl
   end
 
   // Open a unit only while at most two sealed units are off flash
-  assign open_now = ready_q && !fmt_busy && !open_valid_q && (used_units < 3'(MaxUnitsOpen));
-  assign flush_pad = flush_i && open_valid_q && (fill_q != '0);
-  assign timeout_pad = open_valid_q && (fill_q != '0) && (timer_q >= cfg_i.pad_timeout);
+  assign open_now = ready_q && !fmt_busy && !open_valid_q && (used_units < 3'(MaxUnitsOpen)) &&
+                    !pf_active;
+
+  // Pad early only when the reserved records still fit in the units behind. A power
+  // fail pads at once because the update pipeline has stopped.
+  assign flush_pad = (flush_i || flush_wait_q) && open_valid_q && (fill_q != '0) && space_pad_ok;
+  assign timeout_pad = open_valid_q && (fill_q != '0) &&
+                       (((timer_q >= cfg_i.pad_timeout) && space_pad_ok) || pf_active);
   assign retire = (unit_state_q[tail_q] == UnitDone);
 
   // Write engine signals used by the unit bookkeeping
@@ -260,6 +294,7 @@ module mw_jrnl
       open_unit_q  <= '0;
       fill_q       <= '0;
       padding_q    <= 1'b0;
+      flush_wait_q <= 1'b0;
       timer_q      <= '0;
       tail_q       <= '0;
       next_unit_q  <= '0;
@@ -277,6 +312,7 @@ module mw_jrnl
       open_valid_q <= 1'b0;
       fill_q       <= '0;
       padding_q    <= 1'b0;
+      flush_wait_q <= 1'b0;
       timer_q      <= '0;
       tail_q       <= '0;
       next_unit_q  <= '0;
@@ -295,6 +331,13 @@ module mw_jrnl
       end
       if (flush_pad || timeout_pad) begin
         padding_q <= 1'b1;
+      end
+
+      // Hold a flush that could not pad yet
+      if (flush_pad || seal || !open_valid_q || (fill_q == '0)) begin
+        flush_wait_q <= 1'b0;
+      end else if (flush_i) begin
+        flush_wait_q <= 1'b1;
       end
       if (open_valid_q && (fill_q != '0) && !padding_q) begin
         timer_q <= timer_q + 1'b1;
@@ -550,7 +593,7 @@ module mw_jrnl
     end
   end
 
-  assign meta_load = (!meta_valid_q || meta_wr_ready_i) && meta_any && !fmt_busy;
+  assign meta_load = (!meta_valid_q || meta_wr_ready_i) && meta_any && !fmt_busy && !pf_active;
   assign done_fire = meta_done_valid_i;
   assign done_unit = meta_done_i.tag[RingUnitWidth-1:0];
 
@@ -618,12 +661,70 @@ module mw_jrnl
       .bbt_ready_i       (bbt_ready_i)
   );
 
+  // ---------------------------------------------------------------------------
+  // Journal space and power-fail flush
+  // ---------------------------------------------------------------------------
+
+  mw_jrnl_space #(
+      .RecordsPerUnit(RecordsPerUnit),
+      .MaxUnitsOpen  (MaxUnitsOpen)
+  ) u_space (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .accept_i    (ready_q && !fmt_busy && !pf_active),
+      .open_valid_i(open_valid_q),
+      .padding_i   (padding_q),
+      .fill_i      (fill_q),
+      .used_units_i(used_units),
+      .upd_append_i(append && (grant == 2'(JrnlSrcUpd))),
+      .other_ok_o  (space_other_ok),
+      .pad_ok_o    (space_pad_ok),
+      .grant_o     (space_grant_o)
+  );
+
+  logic ring_idle;
+  logic [2:0] ring_units;
+  logic unused_pf_done;
+
+  // The ring is idle when every appended record has its write response
+  assign ring_idle = (fifo_count_q == '0) && !aw_valid_q && !w_active_q && (writes_open_q == '0) &&
+                     !padding_q && !(open_valid_q && (fill_q != '0));
+  assign ring_units = used_units - 3'(open_valid_q);
+
+  mw_jrnl_pf #(
+      .RingUnits(RingUnits)
+  ) u_pf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .pwr_fail_i   (pwr_fail_i),
+      .active_o     (pf_active),
+      .done_o       (unused_pf_done),
+      .ring_base_i  (ring_base),
+      .ring_idle_i  (ring_idle),
+      .ring_tail_i  (tail_q),
+      .ring_units_i (ring_units),
+      .unit_first_i (unit_first_q),
+      .spare_valid_i(spare_valid_i),
+      .spare_sb_i   (spare_sb_i),
+      .spare_mask_i (spare_mask_i),
+      .write_seq_i  (write_seq_i),
+      .req_o        (pf_req_o),
+      .req_ch_o     (pf_req_ch_o),
+      .req_valid_o  (pf_req_valid_o),
+      .req_ready_i  (pf_req_ready_i),
+      .unit_index_i (pf_unit_index_i),
+      .unit_o       (pf_unit_o)
+  );
+
+  assign pf_active_o  = pf_active;
+
   // Map cache requests come with mount and checkpoint
   assign mapc_req_o   = '0;
   assign mapc_valid_o = 1'b0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{pwr_fail_i, cfg_i, mapc_ready_i, mapc_rsp_i, mapc_rsp_valid_i, meta_done_i.ppa,
+  assign unused_inputs = ^{unused_pf_done, cfg_i, mapc_ready_i, mapc_rsp_i, mapc_rsp_valid_i, meta_done_i.ppa,
                            axi_rsp_i.ar_ready, axi_rsp_i.r, axi_rsp_i.r_valid, axi_rsp_i.b.resp,
                            axi_rsp_i.b.id[AxiIdWidth-1:RingUnitWidth], meta_done_i.tag[OpTagWidth-1:RingUnitWidth]};
 

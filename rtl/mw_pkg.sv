@@ -90,6 +90,8 @@ package mw_pkg;
   localparam int unsigned JrnlSrcUpd = 0;
   localparam int unsigned JrnlSrcAlloc = 1;
   localparam int unsigned JrnlSrcGc = 2;
+  // Journal records the update pipeline may hold reserved at once
+  localparam int unsigned JrnlCreditMax = 32;
 
   // Scratch region layout, byte offsets from SCRATCH_BASE
   localparam logic [AddrWidth-1:0] ScratchParityOffset = 40'h00_0000_0000;  // 64 x 16 KiB
@@ -844,6 +846,7 @@ package mw_pkg;
   // Unit transfer owed after a die-operation header
   typedef struct packed {
     logic                          read;
+    logic                          pf;    // units come from the journal's power-fail flush
     logic [DieWidth-1:0]           die;
     logic [UnitsPerPlanePage-1:0]  mask;
     logic [ProgSlotWidth-1:0]      slot;

@@ -201,6 +201,19 @@ module mw_top
       .q_o   (pwr_fail)
   );
 
+  // Power-fail flush
+  logic                             pf_active;
+  logic                             space_grant;
+  logic                             spare_valid;
+  logic      [         SbWidth-1:0] spare_sb;
+  logic      [      MaxMembers-1:0] spare_mask;
+  die_req_t                         pf_req;
+  logic      [         ChWidth-1:0] pf_req_ch;
+  logic                             pf_req_valid;
+  logic                             pf_req_ready;
+  logic      [ProgUnitIdxWidth-1:0] pf_unit_index;
+  die_unit_t                        pf_unit;
+
   // ---------------------------------------------------------------------------
   // Registers
   // ---------------------------------------------------------------------------
@@ -257,7 +270,7 @@ module mw_top
       .rst_ni            (rst_ni),
       .cfg_i             (cfg),
       .state_ready_i     (state_ready),
-      .pwr_fail_i        (pwr_fail),
+      .pwr_fail_i        (pf_active),
       .doorbell_i        (doorbell),
       .sq_head_o         (sq_head),
       .cq_tail_o         (cq_tail),
@@ -327,10 +340,11 @@ module mw_top
       .cnt_ready_i     (cnt_upd_ready),
       .jrec_o          (jrec[JrnlSrcUpd]),
       .jrec_valid_o    (jrec_valid[JrnlSrcUpd]),
-      .jrec_ready_i    (jrec_ready[JrnlSrcUpd])
+      .jrec_ready_i    (jrec_ready[JrnlSrcUpd]),
+      .space_grant_i   (space_grant)
   );
 
-  assign upd_stop = pwr_fail;
+  assign upd_stop = pf_active;
 
   // ---------------------------------------------------------------------------
   // Superblock table and bad-block table
@@ -404,7 +418,7 @@ module mw_top
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .cfg_i                 (cfg),
-      .pwr_fail_i            (pwr_fail),
+      .pwr_fail_i            (pf_active),
       .wr_unit_i             (wr_unit),
       .wr_unit_valid_i       (wr_unit_valid),
       .wr_unit_ready_o       (wr_unit_ready),
@@ -458,7 +472,10 @@ module mw_top
       .upd_req_ready_i       (upd_req_ready[UpdSrcAlloc]),
       .upd_done_i            (upd_done),
       .upd_done_valid_i      (upd_done_valid),
-      .write_seq_o           (write_seq)
+      .write_seq_o           (write_seq),
+      .spare_valid_o         (spare_valid),
+      .spare_sb_o            (spare_sb),
+      .spare_mask_o          (spare_mask)
   );
 
   mw_par u_par (
@@ -500,6 +517,7 @@ module mw_top
       .head_o            (jrnl_head),
       .durable_o         (jrnl_durable),
       .flush_i           (flush_req),
+      .space_grant_o     (space_grant),
       .meta_wr_o         (meta_wr),
       .meta_wr_valid_o   (meta_wr_valid),
       .meta_wr_ready_i   (meta_wr_ready),
@@ -528,7 +546,18 @@ module mw_top
       .erase_done_valid_i(erase_done_valid),
       .bbt_wr_o          (jrnl_bbt_wr),
       .bbt_wr_valid_o    (jrnl_bbt_wr_valid),
-      .bbt_ready_i       (bbt_ready)
+      .bbt_ready_i       (bbt_ready),
+      .spare_valid_i     (spare_valid),
+      .spare_sb_i        (spare_sb),
+      .spare_mask_i      (spare_mask),
+      .write_seq_i       (write_seq),
+      .pf_active_o       (pf_active),
+      .pf_req_o          (pf_req),
+      .pf_req_ch_o       (pf_req_ch),
+      .pf_req_valid_o    (pf_req_valid),
+      .pf_req_ready_i    (pf_req_ready),
+      .pf_unit_index_i   (pf_unit_index),
+      .pf_unit_o         (pf_unit)
   );
 
   // Bad-block writes: format's grown bad blocks ahead of the load window
@@ -555,7 +584,7 @@ module mw_top
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg),
-      .pwr_fail_i        (pwr_fail),
+      .pwr_fail_i        (pf_active),
       .rd_req_i          (host_rd),
       .rd_req_valid_i    (host_rd_valid),
       .rd_req_ready_o    (host_rd_ready),
@@ -574,6 +603,12 @@ module mw_top
       .erase_ready_o     (erase_ready),
       .erase_done_o      (erase_done),
       .erase_done_valid_o(erase_done_valid),
+      .pf_req_i          (pf_req),
+      .pf_ch_i           (pf_req_ch),
+      .pf_valid_i        (pf_req_valid),
+      .pf_ready_o        (pf_req_ready),
+      .pf_index_o        (pf_unit_index),
+      .pf_unit_i         (pf_unit),
       .die_req_o         (die_req_o),
       .die_req_valid_o   (die_req_valid_o),
       .die_req_ready_i   (die_req_ready_i),

@@ -29,7 +29,8 @@ module mw_upd
 
     output jrec_t jrec_o,
     output logic  jrec_valid_o,
-    input  logic  jrec_ready_i
+    input  logic  jrec_ready_i,
+    input  logic  space_grant_i
 );
 
   `include "mw_assert.svh"
@@ -44,6 +45,7 @@ module mw_upd
   localparam int unsigned UnloggedWidth = $clog2(UnloggedMax + 1);
   localparam int unsigned SrcIdxWidth = $clog2(NumUpdSources);
   localparam int unsigned BitmapIdBit = MapcIdWidth - 1;
+  localparam int unsigned CreditWidth = $clog2(JrnlCreditMax + 1);
 
   // Unit held in the reorder buffer
   typedef struct packed {
@@ -95,6 +97,9 @@ module mw_upd
   logic                         pick_valid;
   logic                         issue;
   logic                         issue_map;
+  logic                         needs_space;
+  logic     [  CreditWidth-1:0] credit_q;
+  logic                         credit_back;
 
   // Stop for good at the next unit boundary
   assign halt = stopped_q || stop_i;
@@ -196,14 +201,18 @@ module mw_upd
   assign out_free = !out_valid_q || mapc_ready_i;
 
   // Share the port between map and bitmap operations, alternating under contention
+  // A unit that can leave a record waits for a journal credit before its map operation
+  assign needs_space = !front_nop[pick] && (front_unit[pick].op != UpdReplay);
+
   always_comb begin
     logic unit_wants;
     logic unit_ok;
     unit_wants = pick_valid && !halt && !rob_full;
-    unit_ok    = unit_wants && (front_nop[pick] || (out_free && (bit_empty || !prefer_bitmap_q)));
-    issue      = unit_ok;
-    issue_map  = unit_ok && !front_nop[pick];
-    bit_issue  = !bit_empty && out_free && !issue_map;
+    unit_ok    = unit_wants && (front_nop[pick] || (out_free && (bit_empty || !prefer_bitmap_q) &&
+                                                    (!needs_space || (credit_q != '0))));
+    issue = unit_ok;
+    issue_map = unit_ok && !front_nop[pick];
+    bit_issue = !bit_empty && out_free && !issue_map;
   end
 
   // Walk the set then the clear of a bitmap effect
@@ -385,6 +394,18 @@ module mw_upd
   assign bit_push = commit && (bit_effect.set || bit_effect.clr);
   assign log_push = commit && (log_effect.has_record || log_effect.has_done);
 
+  // A unit that left no record hands its credit back
+  assign credit_back = commit && head_unit.mapped && (head_unit.op != UpdReplay) && !has_record;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= credit_q + CreditWidth'(space_grant_i) + CreditWidth'(credit_back) -
+                  CreditWidth'(issue_map && needs_space);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Count updates, increment before decrement
   // ---------------------------------------------------------------------------
@@ -558,6 +579,8 @@ module mw_upd
       a_rsp_allocated,
       (mapc_rsp_valid_i && !mapc_rsp_i.id[BitmapIdBit]) |-> (!arrived_q[mapc_rsp_i.id[RobIdxWidth-1:0]] && ({1'b0, rsp_offset} < rob_used)))
   `MW_ASSERT(a_nothing_after_stop, stopped_q |-> !issue)
+  `MW_ASSERT(a_credit_bound, credit_q <= CreditWidth'(JrnlCreditMax))
+  `MW_ASSERT(a_record_reserved, (issue_map && needs_space) |-> (credit_q != '0))
   `MW_ASSERT(a_unlogged_bound, unlogged_q <= UnloggedWidth'(UnloggedMax))
   `MW_ASSERT(a_unlogged_exact, int'(unlogged_q) == unlogged_recount())
   `MW_ASSERT(a_done_after_append,

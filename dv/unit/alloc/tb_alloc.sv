@@ -141,7 +141,10 @@ module tb_alloc;
     .upd_req_ready_i        (upd_req_ready),
     .upd_done_i             (upd_done),
     .upd_done_valid_i       (upd_done_valid),
-    .write_seq_o            (write_seq)
+    .write_seq_o            (write_seq),
+    .spare_valid_o          (),
+    .spare_sb_o             (),
+    .spare_mask_o           ()
   );
 
   initial clk = 1'b0;

@@ -57,6 +57,16 @@ module tb_jrnl;
   bbt_wr_t bbt_wr;
   logic bbt_wr_valid;
   logic bbt_ready;
+  logic space_grant;
+  logic pf_active;
+  die_req_t pf_req;
+  logic [ChWidth-1:0] pf_req_ch;
+  logic pf_req_valid;
+  logic pf_spare_valid;
+  logic [ProgUnitIdxWidth-1:0] pf_index;
+  die_unit_t pf_unit;
+  localparam logic [WriteSeqWidth-1:0] PfWriteSeq = 48'h0000_1234_5678;
+  localparam logic [SbWidth-1:0] PfSpareSb = 11'd1;
 
   mw_jrnl dut (
     .clk_i              (clk),
@@ -103,7 +113,19 @@ module tb_jrnl;
     .erase_done_valid_i (erase_done_valid),
     .bbt_wr_o           (bbt_wr),
     .bbt_wr_valid_o     (bbt_wr_valid),
-    .bbt_ready_i        (bbt_ready)
+    .bbt_ready_i        (bbt_ready),
+    .space_grant_o      (space_grant),
+    .spare_valid_i      (pf_spare_valid),
+    .spare_sb_i         (PfSpareSb),
+    .spare_mask_i       ('1),
+    .write_seq_i        (PfWriteSeq),
+    .pf_active_o        (pf_active),
+    .pf_req_o           (pf_req),
+    .pf_req_ch_o        (pf_req_ch),
+    .pf_req_valid_o     (pf_req_valid),
+    .pf_req_ready_i     (1'b1),
+    .pf_unit_index_i    (pf_index),
+    .pf_unit_o          (pf_unit)
   );
 
   // ---------------------------------------------------------------------------
@@ -190,6 +212,13 @@ module tb_jrnl;
   int erase_hold_end;
   bit held_sbs[int];
   jrec_t directed_rec[$];
+
+  // Update pipeline credits: it offers a record only while it holds one
+  localparam int ReservedWaitLimit = 2000;
+  int upd_credits;
+  int upd_reserved;
+  int upd_wait;
+  int upd_wait_max;
 
   // format expectations
   int erases_seen[string];
@@ -302,6 +331,9 @@ module tb_jrnl;
     cycle++;
     if (!rst_n) begin
       jrec_valid <= '0;
+      upd_credits = 0;
+      upd_reserved = 0;
+      upd_wait = 0;
       meta_done_valid <= 1'b0;
       erase_done_valid <= 1'b0;
       mask_rsp_valid <= 1'b0;
@@ -335,6 +367,25 @@ module tb_jrnl;
         flush_target.push_back(model_head);
         flush_due.push_back(cycle + FlushDeadline);
         flushes++;
+      end
+
+      // Reserved records never exceed the ring, and a reserved record is never held long
+      if (space_grant) begin
+        upd_credits++;
+        upd_reserved++;
+      end
+      if (jrec_valid[JrnlSrcUpd] && jrec_ready[JrnlSrcUpd]) upd_reserved--;
+      if (upd_reserved < 0) $fatal(1, "update record appended without a credit");
+      if (upd_reserved + (model_head - int'(durable)) > MaxOffFlash) begin
+        $fatal(1, "%0d records reserved with %0d off flash, more than the ring holds", upd_reserved,
+               model_head - int'(durable));
+      end
+      if (jrec_valid[JrnlSrcUpd] && !jrec_ready[JrnlSrcUpd] && state_ready && !pf_active) begin
+        upd_wait++;
+        if (upd_wait > upd_wait_max) upd_wait_max = upd_wait;
+        if (upd_wait > ReservedWaitLimit) $fatal(1, "a reserved update record waited %0d cycles", upd_wait);
+      end else begin
+        upd_wait = 0;
       end
 
       // Appends
@@ -526,12 +577,16 @@ module tb_jrnl;
       // Sources
       for (int s = 0; s < NumJrnlSources; s++) begin
         if (!(jrec_valid[s] && !jrec_ready[s])) begin
-          if (s == 0 && directed_rec.size() != 0) begin
+          if (s == JrnlSrcUpd && upd_credits == 0) begin
+            jrec_valid[s] <= 1'b0;
+          end else if (s == JrnlSrcUpd && directed_rec.size() != 0) begin
             jrec[s] <= directed_rec.pop_front();
             jrec_valid[s] <= 1'b1;
+            upd_credits--;
           end else if (gen_records && $urandom_range(0, 99) < record_pct && (!pad_at_once || $urandom_range(0, 19) == 0)) begin
             jrec[s] <= random_record();
             jrec_valid[s] <= 1'b1;
+            if (s == JrnlSrcUpd) upd_credits--;
           end else begin
             jrec_valid[s] <= 1'b0;
           end
@@ -791,9 +846,100 @@ module tb_jrnl;
     gen_records = 1'b1;
   endtask
 
+  // Power fail with the ring full: appends stop, the open unit is padded and every unit
+  // not yet on flash goes out in one power-fail program once the spare superblock is known
+  bit pf_on;
+  bit meta_valid_before;
+
+  always @(posedge clk) begin
+    if (rst_n && pf_on) begin
+      if (jrec_ready != '0) $fatal(1, "append accepted after the power fail");
+      if (meta_wr_valid && !meta_valid_before) $fatal(1, "metadata write offered after the power fail");
+    end
+    meta_valid_before = meta_wr_valid;
+  end
+
+  task automatic case_power_fail();
+    int waited;
+    int pf_cycle;
+    int journal_units;
+    int covered_to;
+    bit pads;
+    record_pct = 90;
+    gen_records = 1'b1;
+    meta_stall = 1'b1;
+    pf_spare_valid = 1'b0;
+    repeat (4000) @(posedge clk);
+    #1 pwr_fail = 1'b1;
+    pf_cycle = cycle;
+    @(posedge clk);
+    #1 pf_on = 1'b1;
+    gen_records = 1'b0;
+
+    // No program while the spare superblock is unknown
+    repeat (600) begin
+      @(posedge clk);
+      if (pf_req_valid) $fatal(1, "power-fail program without a spare superblock");
+    end
+    pf_spare_valid = 1'b1;
+    waited = 0;
+    while (!pf_req_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 100) $fatal(1, "no power-fail program after the spare superblock came");
+    end
+    if (b_q.size() != 0 || aw_q.size() != 0) $fatal(1, "power-fail program before the ring writes finished");
+    if (pf_req.op != DieProgram || !pf_req.pf || pf_req.block != PfSpareSb || pf_req.page != 0 ||
+        pf_req.die != 0 || pf_req_ch != 0 || pf_req.plane_mask != 2'b11 || pf_req.count != 8) begin
+      $fatal(1, "power-fail header %p on channel %0d", pf_req, pf_req_ch);
+    end
+
+    // Journal units in sequence order from the oldest record not on flash, then pads
+    journal_units = 0;
+    covered_to = covered_prefix;
+    pads = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      jrec_t rec;
+      pf_index = ProgUnitIdxWidth'(i);
+      #1;
+      if (i == 0 && pf_unit != pf_req.first) $fatal(1, "first unit differs from the header");
+      if (pf_unit.plane != 1'(i / 4) || pf_unit.unit != 2'(i % 4)) $fatal(1, "unit %0d placed at %0d.%0d", i, pf_unit.plane, pf_unit.unit);
+      if (pf_unit.oob.seq != PfWriteSeq + 48'(i)) $fatal(1, "unit %0d write sequence %0d", i, pf_unit.oob.seq);
+      if (pf_unit.oob.kind == OobJournal) begin
+        if (pads) $fatal(1, "journal unit after a pad");
+        rec = jrec_t'(read_beat(pf_unit.addr));
+        if (int'(pf_unit.oob.word) != covered_to && !(journal_units == 0 && int'(pf_unit.oob.word) < covered_to)) begin
+          $fatal(1, "journal unit %0d starts at record %0d, expected %0d", i, pf_unit.oob.word, covered_to);
+        end
+        if (rec.seq != pf_unit.oob.word || rec != records[int'(rec.seq)]) $fatal(1, "unit %0d first record differs", i);
+        for (int r = 0; r < RecordsPerUnit; r++) begin
+          rec = jrec_t'(read_beat(pf_unit.addr + 40'(16 * r)));
+          if (rec == '0) break;
+          if (rec != records[int'(pf_unit.oob.word) + r]) $fatal(1, "unit %0d record %0d differs in the ring", i, r);
+          covered_to = int'(pf_unit.oob.word) + r + 1;
+        end
+        journal_units++;
+      end else if (pf_unit.oob.kind == OobPad) begin
+        pads = 1'b1;
+      end else begin
+        $fatal(1, "unit %0d of kind %0d", i, pf_unit.oob.kind);
+      end
+    end
+    if (covered_to != model_head) $fatal(1, "power-fail units cover records up to %0d, head %0d", covered_to, model_head);
+    @(posedge clk);
+    if (pf_req_valid) $fatal(1, "power-fail program offered twice");
+    $display("[%0d] power fail: %0d journal units up to record %0d in one program, %0d cycles after the warning",
+             cycle, journal_units, covered_to, cycle - pf_cycle);
+    meta_stall = 1'b0;
+    pf_on = 1'b0;
+    #1 pwr_fail = 1'b0;
+    do_reset();
+  endtask
+
   task automatic report(input string name);
-    $display("[%0d] %s: head %0d durable %0d, units ok %0d failed %0d padded %0d, flushes %0d, full cycles %0d, most off flash %0d",
-             cycle, name, head, durable, units_ok, units_failed, units_padded, flushes, ready_low_cycles, max_off_flash);
+    $display("[%0d] %s: head %0d durable %0d, units ok %0d failed %0d padded %0d, flushes %0d, full cycles %0d, most off flash %0d, longest reserved wait %0d",
+             cycle, name, head, durable, units_ok, units_failed, units_padded, flushes, ready_low_cycles, max_off_flash,
+             upd_wait_max);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -828,6 +974,9 @@ module tb_jrnl;
     cfg.min_members = 7'd4;
     cfg.pad_timeout = 16'd3000;
     pwr_fail = 1'b0;
+    pf_on = 1'b0;
+    pf_spare_valid = 1'b1;
+    pf_index = '0;
     format_start = 1'b0;
     mount_start = 1'b0;
     flush = 1'b0;
@@ -953,6 +1102,7 @@ module tb_jrnl;
       if (!covered.exists(s)) $fatal(1, "record %0d never reached flash", s);
     end
     report("end");
+    case_power_fail();
     if (units_failed == 0 || units_padded == 0 || formats_done != 2 || reset_cycles < 4) $fatal(1, "a case was not reached");
     $display("TEST PASSED");
     $finish;

@@ -32,6 +32,7 @@ module tb_upd;
   jrec_t                         jrec;
   logic                          jrec_valid;
   logic                          jrec_ready;
+  logic                          space_grant;
 
   mw_upd dut (
     .clk_i            (clk),
@@ -53,7 +54,8 @@ module tb_upd;
     .cnt_ready_i      (cnt_ready),
     .jrec_o           (jrec),
     .jrec_valid_o     (jrec_valid),
-    .jrec_ready_i     (jrec_ready)
+    .jrec_ready_i     (jrec_ready),
+    .space_grant_i    (space_grant)
   );
 
   // ---------------------------------------------------------------------------
@@ -64,6 +66,8 @@ module tb_upd;
   int unsigned mapc_ready_pct = 70;
   int unsigned cnt_ready_pct = 70;
   int unsigned jrec_ready_pct = 60;
+  int unsigned grant_pct = 50;
+  bit          grant_hold = 1'b0;
   int unsigned gen_pct [NumUpdSources] = '{60, 10, 10};
   int unsigned budget [NumUpdSources] = '{0, 0, 0};
   int unsigned reloc_pct = 30;
@@ -435,11 +439,28 @@ module tb_upd;
   map_entry_t chain_map [NumIndexes];
   int unsigned chain_checked = 0;
 
+  // Journal space: credits granted and not yet used by a record
+  int unsigned granted = 0;
+  int unsigned appended = 0;
+  int unsigned grant_limit = JrnlCreditMax;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cnt_ready <= 1'b0;
       jrec_ready <= 1'b0;
+      space_grant <= 1'b0;
+      granted = 0;
+      appended = 0;
     end else begin
+      // Every record must have been paid for by a credit
+      if (space_grant) granted++;
+      if (jrec_valid && jrec_ready) begin
+        appended++;
+        if (appended > granted) $fatal(1, "record %0d appended with only %0d credits granted", appended, granted);
+      end
+      space_grant <= !grant_hold && (granted - appended + 32'(space_grant) < grant_limit) &&
+                     ($urandom_range(0, 99) < grant_pct);
+
       // Apply count updates
       if (cnt_valid && cnt_ready) begin
         if (!sink_cnt.exists(cnt.sb)) $fatal(1, "count update for unknown superblock %0d", cnt.sb);
@@ -783,6 +804,51 @@ module tb_upd;
              $time, ahead_max);
   endtask
 
+  // Journal space used up: map operations stop at the credits held, records still flow
+  task automatic case_space_hold();
+    int unsigned credits;
+    int unsigned map_start;
+    int unsigned rec_start;
+    wait_idle();
+    grant_hold = 1'b1;
+    repeat (4) @(posedge clk);
+    credits = granted - appended;
+    map_start = map_ops;
+    rec_start = records_seen;
+    for (int k = 0; k < credits + 12; k++) void'(directed_host(200 + k));
+    repeat (1500) @(posedge clk);
+    if (map_ops - map_start != credits) begin
+      $fatal(1, "%0d map operations issued with %0d credits held", map_ops - map_start, credits);
+    end
+    if (records_seen - rec_start != credits) begin
+      $fatal(1, "%0d records appended with %0d credits held", records_seen - rec_start, credits);
+    end
+    $display("[%0t] directed: %0d credits held, %0d map operations and records, the rest waits",
+             $time, credits, map_ops - map_start);
+
+    // A TRIM of unmapped units leaves no record and gives its credits back
+    grant_hold = 1'b0;
+    directed_trim(400, 96);
+    wait_sources_done(20000);
+    wait_idle();
+    grant_hold = 1'b1;
+    repeat (4) @(posedge clk);
+    credits = granted - appended;
+    if (credits == 0) $fatal(1, "no credit left for the unmapped TRIM");
+    rec_start = records_seen;
+    directed_trim(400, 96);
+    wait_sources_done(20000);
+    wait_idle();
+    if (granted - appended != credits) begin
+      $fatal(1, "credits %0d after an unmapped TRIM, %0d before", granted - appended, credits);
+    end
+    grant_hold = 1'b0;
+    check_against(model_map, "space hold");
+    if (records_seen != rec_start) $fatal(1, "records for a TRIM of unmapped units");
+    $display("[%0t] directed: a TRIM of 96 unmapped units ran on %0d credits and kept them", $time,
+             credits);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -839,6 +905,8 @@ module tb_upd;
     case_order_per_index();
     $display("[%0t] directed: journal sink held with updates in flight", $time);
     case_journal_hold();
+    $display("[%0t] directed: journal space used up", $time);
+    case_space_hold();
 
     // Phase 3: stop in traffic, then check the journal against the map
     $display("[%0t] phase 3: stop at a unit boundary", $time);
@@ -898,6 +966,7 @@ module tb_upd;
     mapc_ready_pct = 100;
     cnt_ready_pct = 100;
     jrec_ready_pct = 100;
+    grant_pct = 100;
     reloc_pct = 0;
     gen_pct = '{100, 0, 0};
     first_accept = -1;
