@@ -11,7 +11,7 @@ that result are stated in the Mealworm-FTL interface document.
 
 Tests are named by their directory under ``dv/tests``. A test marked "not built
 yet" depends on a unit that does not exist in this release (GC, wear leveling,
-checkpoint, power-fail flush, mount or reconstruction), so it cannot run, and it
+checkpoint, mount or reconstruction), so it cannot run, and it
 stands in the known-issues list until it does.
 
 First round
@@ -58,8 +58,10 @@ First round
      - TRIM writes one record per mapped unit with its old PPA. On a power
        fail the expansion stops at a unit boundary and the TRIM stays
        uncompleted.
-     - ``trim_r3_records`` (records part exists, the replay and power-fail parts
-       are not built yet)
+     - ``trim_r3_records`` (one record per mapped unit) and ``pf_r3_trim``
+       (power fail in the middle of a 65,536-unit TRIM, measured against the
+       64,000-cycle bound, the TRIM left uncompleted). The replay part is not
+       built yet (needs mount).
    * - R4
      - Four parity accumulators were shared by thirteen streams. Three host rows
        held the data accumulators, GC could not start a row, pacing held the
@@ -111,7 +113,10 @@ First round
      - The update pipeline stops at the next unit boundary and drops updates not
        yet appended (none of them acknowledged). The whole ring then goes out
        through the power-fail slots.
-     - ``pf_r9_full_ring`` (not built yet: needs the power-fail flush)
+     - ``pf_r9_full_ring`` (small geometry) and ``pf_r9_full_ring_wide`` (32
+       dies) measure the bound with three journal units off flash and the update
+       pipeline waiting for space. The journal space credit of Recovery rule 8
+       is checked in ``dv/unit/upd`` and ``dv/unit/jrnl``.
    * - R10
      - A SEQ_APPEND write pointer did not survive a reset. Mount came back with
        the pointer at its reset value, so flushed data read as zeros and could be

@@ -1471,7 +1471,10 @@ commands in flight are lost without completion, and DRAM contents are not
 trusted. While ``rst_ni`` is low no port accepts a transfer: every ready and
 valid output of ``mw_top`` is low. The ready outputs rise one clock edge after
 the reset is released, so an access presented in the first cycle after reset is
-accepted at the second clock edge and completes normally.
+accepted at the second clock edge and completes normally. The block comes out of
+reset disabled, so a doorbell written then gets SLVERR, and it starts nothing on
+``m_axi`` or the die ports until you enable it. A reset also ends the power-fail
+state described below.
 
 Because every pending response would arrive for a tag or ID that the block no
 longer holds, you must reset the channel controllers (as a cut) and the DRAM
@@ -1481,12 +1484,90 @@ arrives after a reset for a request issued before it is a protocol error.
 Power fail
 ----------
 
-When the synchronized ``pwr_fail_i`` rises, the block sets IRQ_STATUS.POWER_FAIL,
-stops fetching descriptors, stops dispatching queued work to the die ports and
-stops the map update pipeline at the next unit boundary. Commands in flight are
-not completed. The flush of the journal ring through the power-fail slots is not
-built yet, so only records that were durable before the warning survive, and
-the block waits for the reset that follows the cut.
+When the synchronized ``pwr_fail_i`` rises, the block sets STATUS.POWER_FAIL
+and IRQ_STATUS.POWER_FAIL and enters a power-fail state that lasts until the
+next reset, even if ``pwr_fail_i`` falls again. In this state the units behave
+as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Behavior after the warning
+   * - Command front end
+     - No descriptor is fetched, so SQ_HEAD stops. No new write unit is handed to
+       the allocator.
+   * - Allocator
+     - No unit is placed (host, metadata or pad), so the write sequence of the
+       OOB stops at the value it had.
+   * - Map update pipeline
+     - It stops at the next unit boundary and issues no further map operation.
+       An update whose record was not appended is dropped. None of them was
+       acknowledged. A TRIM in progress keeps the units already done and is never
+       completed.
+   * - Journal
+     - No record is appended, so JRNL_HEAD stops. Records already appended are
+       written to the DRAM ring, and the open journal unit is filled with PAD
+       records. No journal unit is handed to the metadata stream any more.
+   * - Die scheduler
+     - A program that has not been presented on ``die_req_o`` is dropped. A
+       header already presented stays until its handshake. Queued reads and
+       erases are still sent.
+
+Completion entries can still be written after the warning for commands whose
+last step had finished, for example a READ whose units have landed or a FLUSH
+whose journal units finish programming. A WRITE or TRIM completes only when all
+of its records were appended before the warning.
+
+Once every appended record has its DRAM write response and the open unit is
+padded, the block sends exactly one power-fail PROGRAM (``pf`` = 1). It holds
+every journal unit of the ring that has not yet retired, at most three, in
+sequence order from the oldest, followed by PAD units up to the size of the
+program (4 units per plane). It is placed as follows.
+
+* The superblock is the metadata stream's spare superblock: its current one
+  while nothing has been placed in it, otherwise the next one, which the stream
+  opens ahead of need.
+* The die is the first die of that superblock in stripe order with a good
+  member, the plane mask holds its good planes, and the page is 0.
+* The header is sent ahead of every other header of its channel. Programs
+  already at the controllers are not waited for, and the controller executes
+  the power-fail program after the operation in progress.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Field
+     - Journal unit
+     - Pad unit
+   * - ``addr``
+     - Scratch + 0x10_0000 + 4096 × ring unit
+     - Scratch + 0x10_0000
+   * - ``oob.kind``
+     - JOURNAL
+     - PAD
+   * - ``oob.index``
+     - Ring unit, 0 to 3
+     - 0
+   * - ``oob.word``
+     - Sequence of the unit's first record
+     - 0
+   * - ``oob.aux``
+     - 0
+     - 6 (metadata stream)
+   * - ``oob.seq``
+     - The write sequence after the last placed unit, plus the unit's position
+       in the program
+     - As for a journal unit
+
+When no journal unit is outstanding, no power-fail program is sent. A journal
+unit that was already in a normal program can reach flash twice, and both
+copies hold the same records. The flush waits as long as the metadata stream has
+no spare superblock (at most the few cycles of a superblock open, or for good
+once the metadata range is used up). The block then waits for the reset that
+follows the cut.
 
 
 Garbage collection and wear
@@ -1558,9 +1639,8 @@ victim), write units complete with NO_SPACE and reads carry on.
 Recovery rules
 ==============
 
-Checkpoint, power-fail flush, mount and reconstruction are not built yet. The
-rules below were adopted after the second plan review and bind those parts when
-they are built.
+Checkpoint, mount and reconstruction are not built yet. The rules below were
+adopted after the second plan review and bind those parts when they are built.
 
 1. A superblock becomes a victim only when no program into it is outstanding.
 2. The checkpoint label J is latched before the CLEAN of a map or bitmap
@@ -1587,9 +1667,14 @@ specification) added the rules below. They bind the units named in them.
    rule. Requests from different sources can reach their map operations in
    another order than their handshakes.
 8. The update pipeline issues a map operation only while it holds journal space
-   for the record that follows. The built pipeline does not reserve this space
-   yet. It needs it once the checkpoint exists, because a checkpoint waits for
-   those records and only a checkpoint frees journal space.
+   for the record that follows. The journal grants one credit for each record
+   that fits in the ring without a unit retiring, and the pipeline holds at
+   most 32. A unit that leaves no record (a TRIM of an unmapped unit or a failed
+   RELOC) hands its credit back. The other journal sources and early pads (FLUSH
+   and PAD_TIMEOUT) never take reserved space, so a full ring stalls an update
+   before its map operation and never its record. This matters once the
+   checkpoint exists, because a checkpoint waits for those records and only a
+   checkpoint frees journal space.
 9. A superblock counts as having a program outstanding until every unit
    programmed into it has had its update appended.
 10. The erase record is appended after the erase has returned OK. A cut during
@@ -1608,7 +1693,10 @@ Mount will read the metadata units' OOB to find the newest intact copy of each
 checkpoint item, replay the journal from the oldest item's J up to the first
 gap, move each SEQ_APPEND write pointer past the map index of every replayed
 host record, scan the OOB of every open superblock and close it. A replayed
-record applies to an item only when its sequence is above that item's J.
+record applies to an item only when its sequence is above that item's J. Mount
+must also read page 0 of the metadata superblock after the last one in use,
+where a power-fail program may sit, and accept a journal unit that it finds
+twice.
 
 
 Targets and how they are measured
@@ -1639,9 +1727,10 @@ Targets and how they are measured
        superblock.
    * - Power fail
      - 64,000 cycles
-     - From the rising edge of ``pwr_fail_i`` with a full journal ring to the
-       handshake of the last unit of the last power-fail program on the die
-       ports.
+     - From the rising edge of ``pwr_fail_i`` with a full journal ring (three
+       units, 768 records, off flash and the update pipeline waiting for space)
+       to the handshake of the last unit of the last power-fail program on the
+       die ports.
    * - Recovery
      - every flushed write
      - After a cut at any cycle and a mount, every WRITE covered by a
