@@ -259,11 +259,13 @@ module mw_jrnl
   assign open_now = ready_q && !fmt_busy && !open_valid_q && (used_units < 3'(MaxUnitsOpen)) &&
                     !pf_active;
 
-  // Pad early only when the reserved records still fit in the units behind. A power
-  // fail pads at once because the update pipeline has stopped.
+  // Pad early only when the reserved records still fit in the units behind. The timeout
+  // waits until no sealed unit is off flash, so units fill under load. A power fail pads
+  // at once because the update pipeline has stopped.
   assign flush_pad = (flush_i || flush_wait_q) && open_valid_q && (fill_q != '0) && space_pad_ok;
   assign timeout_pad = open_valid_q && (fill_q != '0) &&
-                       (((timer_q >= cfg_i.pad_timeout) && space_pad_ok) || pf_active);
+                       (((timer_q >= cfg_i.pad_timeout) && (used_units == 3'd1) && space_pad_ok) ||
+                        pf_active);
   assign retire = (unit_state_q[tail_q] == UnitDone);
 
   // Write engine signals used by the unit bookkeeping

@@ -1,8 +1,403 @@
 // Power-fail and recovery tests
 
+localparam int unsigned StatusPowerFail = 5;
+localparam int unsigned PowerFailBound = 64_000;
+
+// ---------------------------------------------------------------------------
+// Power-fail programs seen on the die ports
+// ---------------------------------------------------------------------------
+
+longint unsigned pf_edge_cycle;
+bit              pf_raised;
+int unsigned     pf_programs;
+longint unsigned pf_last_unit_cycle;
+int unsigned     pf_late_programs;
+die_req_t        pf_headers[$];
+int unsigned     pf_header_ch[$];
+die_unit_t       pf_units[$];
+
+// Unit beats owed per channel, in header order: count and whether the program is a power-fail one
+int unsigned     pf_owed_beats[MaxChannels][$];
+bit              pf_owed_pf[MaxChannels][$];
+logic [MaxChannels-1:0] pf_req_wait_q;
+
+function automatic void pf_monitor_clear();
+  pf_raised = 0;
+  pf_programs = 0;
+  pf_last_unit_cycle = 0;
+  pf_late_programs = 0;
+  pf_headers.delete();
+  pf_header_ch.delete();
+  pf_units.delete();
+  for (int c = 0; c < MaxChannels; c++) begin
+    pf_owed_beats[c].delete();
+    pf_owed_pf[c].delete();
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (!hif.rst_n) begin
+    for (int c = 0; c < MaxChannels; c++) begin
+      pf_owed_beats[c].delete();
+      pf_owed_pf[c].delete();
+    end
+    pf_req_wait_q <= '0;
+  end else begin
+    for (int c = 0; c < MaxChannels; c++) begin
+      // A program header first offered after the synchronizer delay must be a power-fail one
+      if (pf_raised && die_req_valid[c] && !pf_req_wait_q[c] && die_req[c].op == DieProgram && !die_req[c].pf &&
+          cycle > pf_edge_cycle + 3) begin
+        pf_late_programs++;
+        tb_error($sformatf("ch%0d: program to block %0d page %0d offered %0d cycles after pwr_fail_i", c,
+                           die_req[c].block, die_req[c].page, cycle - pf_edge_cycle));
+      end
+      if (die_req_valid[c] && die_req_ready[c]) begin
+        if (die_req[c].pf) begin
+          pf_programs++;
+          pf_headers.push_back(die_req[c]);
+          pf_header_ch.push_back(c);
+          pf_units.push_back(die_req[c].first);
+          if (die_req[c].count <= 1) pf_last_unit_cycle = cycle;
+        end
+        if (die_req[c].count > 1) begin
+          pf_owed_beats[c].push_back(die_req[c].count - 1);
+          pf_owed_pf[c].push_back(die_req[c].pf);
+        end
+      end
+      if (die_unit_valid[c] && die_unit_ready[c] && pf_owed_beats[c].size() != 0) begin
+        if (pf_owed_pf[c][0]) begin
+          pf_units.push_back(die_unit[c]);
+          if (pf_owed_beats[c][0] == 1) pf_last_unit_cycle = cycle;
+        end
+        pf_owed_beats[c][0]--;
+        if (pf_owed_beats[c][0] == 0) begin
+          void'(pf_owed_beats[c].pop_front());
+          void'(pf_owed_pf[c].pop_front());
+        end
+      end
+    end
+    pf_req_wait_q <= die_req_valid & ~die_req_ready;
+  end
+end
+
+// ---------------------------------------------------------------------------
+// Helpers
+// ---------------------------------------------------------------------------
+
+// Small geometry with a partition large enough for a 65,536-unit TRIM
+function automatic tb_cfg_t trim_cfg();
+  tb_cfg_t c = small_cfg();
+  c.part_last = '{39, 59};
+  c.part_first = '{0, 40};
+  return c;
+endfunction
+
+task automatic raise_power_fail();
+  @(negedge clk);
+  hif.pwr_fail = 1'b1;
+  pf_edge_cycle = cycle;
+  pf_raised = 1;
+  tb_note("pwr_fail_i raised");
+endtask
+
+// Wait until the journal head stops while at least min_off records are off flash
+task automatic wait_ring_full(int min_off, int limit);
+  logic [31:0] head;
+  logic [31:0] durable;
+  logic [31:0] last_head = 0;
+  int still = 0;
+  int waited = 0;
+  while (still < 4) begin
+    wait_cycles(500);
+    waited += 500;
+    regs.rd(RegJrnlHead, head);
+    regs.rd(RegJrnlDurable, durable);
+    if (head == last_head && int'(head - durable) >= min_off) still++;
+    else still = 0;
+    last_head = head;
+    if (waited > limit) begin
+      tb_error($sformatf("journal never filled: head %0d durable %0d after %0d cycles", head, durable, waited));
+      return;
+    end
+  end
+  tb_note($sformatf("journal full: head %0d durable %0d, %0d records off flash", head, durable, head - durable));
+endtask
+
+// Wait for the power-fail program, then check its timing and contents
+task automatic check_power_fail_flush(string label);
+  logic [31:0] value;
+  logic [31:0] head;
+  longint unsigned first_seen[$];
+  int journal_units = 0;
+  longint unsigned covered_to;
+  bit journal_done = 0;
+
+  longint ring_last;
+
+  while (pf_last_unit_cycle == 0 && cycle < pf_edge_cycle + 2 * PowerFailBound) wait_cycles(50);
+  if (pf_last_unit_cycle == 0) begin
+    tb_error($sformatf("%s: no power-fail program within %0d cycles", label, 2 * PowerFailBound));
+    return;
+  end
+  $display("MEASURE %s: last journal unit on the die port %0d cycles after pwr_fail_i (target %0d)", label,
+           pf_last_unit_cycle - pf_edge_cycle, PowerFailBound);
+  if (pf_last_unit_cycle - pf_edge_cycle > PowerFailBound)
+    tb_error($sformatf("%s: power-fail flush took %0d cycles", label, pf_last_unit_cycle - pf_edge_cycle));
+  if (pf_programs != 1) tb_error($sformatf("%s: %0d power-fail programs, expected one", label, pf_programs));
+
+  // Journal units first, in sequence order, then pads
+  foreach (pf_units[i]) begin
+    oob_t oob = pf_units[i].oob;
+    if (oob.kind == OobJournal) begin
+      logic [127:0] word;
+      jrec_t rec;
+      if (journal_done) tb_error($sformatf("%s: journal unit after a pad in the power-fail program", label));
+      if (pf_units[i].addr < JournalRing || pf_units[i].addr >= JournalRing + 16384 || pf_units[i].addr[11:0] != 0)
+        tb_error($sformatf("%s: journal unit at %h, outside the ring", label, pf_units[i].addr));
+      tb_dram_rd128(longint'(pf_units[i].addr), word);
+      rec = jrec_t'(word);
+      if (rec.seq != oob.word)
+        tb_error($sformatf("%s: journal unit at %h starts with record %0d, OOB says %0d", label, pf_units[i].addr,
+                           rec.seq, oob.word));
+      if (journal_units != 0 && longint'(oob.word) <= longint'(first_seen[$]))
+        tb_error($sformatf("%s: journal units out of sequence order", label));
+      first_seen.push_back(oob.word);
+      journal_units++;
+    end else if (oob.kind == OobPad) begin
+      journal_done = 1;
+    end else begin
+      tb_error($sformatf("%s: unit of kind %s in the power-fail program", label, oob.kind.name()));
+    end
+  end
+
+  // The units cover every record written to the ring that was not yet on flash
+  ring_last = jrnl_last_seq;
+  regs.rd(RegJrnlHead, head);
+  if (longint'(head) != ring_last + 1)
+    tb_error($sformatf("%s: JRNL_HEAD %0d, the ring holds records up to %0d", label, head, ring_last));
+  if (journal_units == 0) begin
+    tb_error($sformatf("%s: no journal unit in the power-fail program", label));
+  end else begin
+    covered_to = first_seen[0];
+    foreach (first_seen[i]) begin
+      if (first_seen[i] > covered_to) tb_error($sformatf("%s: gap before journal unit %0d", label, first_seen[i]));
+      covered_to = first_seen[i] + 256;
+    end
+    if (covered_to < longint'(head))
+      tb_error($sformatf("%s: power-fail units end at record %0d, head is %0d", label, covered_to, head));
+  end
+  $display("MEASURE %s: %0d journal units (records from %0d) and %0d pads in the power-fail program to block %0d",
+           label, journal_units, journal_units != 0 ? first_seen[0] : 0, pf_units.size() - journal_units,
+           pf_headers.size() != 0 ? pf_headers[0].block : 0);
+  if (pf_headers.size() != 0 && (pf_headers[0].page != 0 || pf_headers[0].block < cfg.meta_first ||
+                                 pf_headers[0].block > cfg.meta_last))
+    tb_error($sformatf("%s: power-fail program to block %0d page %0d", label, pf_headers[0].block,
+                       pf_headers[0].page));
+
+  // The warning is visible in the registers
+  regs.rd(RegStatus, value);
+  if (!value[StatusPowerFail]) tb_error($sformatf("%s: STATUS=%h without POWER_FAIL", label, value));
+  regs.rd(RegIrqStatus, value);
+  if (!value[IrqPowerFail]) tb_error($sformatf("%s: IRQ_STATUS=%h without POWER_FAIL", label, value));
+endtask
+
+// Cut power after the flush and forget the commands in flight
+task automatic cut_power();
+  wait_cycles(200);
+  hst.running = 0;
+  reset_dut();
+  hif.pwr_fail = 1'b0;
+  hst.reset_state();
+  pf_raised = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+// Tests
+// ---------------------------------------------------------------------------
+
+// Power fail with the journal ring full and the update pipeline stalled on it
+task automatic test_pf_r9_full_ring(tb_cfg_t c, string label);
+  int unsigned done_before;
+  strict_rule["journal_slot"] = 1;
+  strict_rule["write_seq"] = 1;
+  pf_monitor_clear();
+
+  // No timeout pads, so the three units of the ring fill completely
+  c.pad_timeout = 60_000;
+  bring_up(c);
+
+  // Map 1,024 units, then hold every program that starts from now on
+  for (int i = 0; i < 1024; i += 32) hst.write(0, i, 32);
+  hst.flush();
+  hst.drain();
+  t_prog = 50_000_000;
+  tb_note("programs now hold their die");
+
+  // TRIM records fill the ring, and the update pipeline waits for space
+  hst.trim(0, 0, 1024);
+  wait_ring_full(768, 200_000);
+  done_before = hst.completions;
+  raise_power_fail();
+  check_power_fail_flush(label);
+  wait_cycles(2000);
+  if (hst.completions != done_before)
+    tb_error($sformatf("%s: %0d commands completed after pwr_fail_i", label, hst.completions - done_before));
+  cut_power();
+endtask
+
+// Power fail in the middle of a 65,536-unit TRIM
+task automatic test_pf_r3_trim();
+  logic [31:0] head_early;
+  logic [31:0] head_late;
+  logic [31:0] sq_head;
+  int unsigned done_before;
+  tb_cfg_t c = trim_cfg();
+  strict_rule["journal_slot"] = 1;
+  strict_rule["write_seq"] = 1;
+  c.pad_timeout = 60_000;
+  pf_monitor_clear();
+  bring_up(c);
+
+  // Mapped units spread over the range
+  for (int i = 0; i < 64; i++) hst.write(0, i * 1000, 8);
+  hst.flush();
+  hst.drain();
+
+  // Cut the TRIM part way, then check that nothing more is fetched or recorded
+  hst.trim(0, 0, 65536);
+  wait_cycles(30_000 + $urandom % 20_000);
+  done_before = hst.completions;
+  raise_power_fail();
+  hst.read(0, 0, 4);
+  check_power_fail_flush("pf_r3_trim");
+  regs.rd(RegJrnlHead, head_early);
+  regs.rd(RegSqHead, sq_head);
+  wait_cycles(5000);
+  regs.rd(RegJrnlHead, head_late);
+  if (head_late != head_early) tb_error($sformatf("journal head moved from %0d to %0d after the flush", head_early, head_late));
+  if (hst.completions != done_before) tb_error("a command completed after pwr_fail_i");
+  if (sq_head == hst.sq_tail) tb_error("a descriptor was fetched after pwr_fail_i");
+  $display("MEASURE pf_r3_trim: TRIM cut after %0d records, uncompleted", head_early);
+  cut_power();
+endtask
+
+// Reset in traffic, then a register read and a doorbell in the first cycle after it
+task automatic test_reset_first_access();
+  logic [31:0] value;
+  bit ar_seen = 0;
+  bit aw_seen = 0;
+  bit w_seen = 0;
+  bit r_seen = 0;
+  bit b_seen = 0;
+  int edges = 0;
+  strict_rule["reset_outputs"] = 1;
+  bring_up(small_cfg());
+  fork
+    begin
+      fork
+        random_traffic(400, 1024, 8, 50, 40, 10);
+      join_none
+      wait_cycles(20_000 + $urandom % 20_000);
+      disable fork;
+    end
+  join
+  tb_note($sformatf("reset with %0d commands in flight", hst.in_flight));
+  hst.running = 0;
+
+  // Hold reset, release it at a falling edge with both accesses already presented
+  @(negedge clk);
+  hif.rst_n = 1'b0;
+  regs.busy = 1;
+  hif.axil_req = '0;
+  wait_cycles(10);
+  hif.axil_req.ar_addr = RegId;
+  hif.axil_req.ar_valid = 1'b1;
+  hif.axil_req.r_ready = 1'b1;
+  hif.axil_req.aw_addr = RegSqTail;
+  hif.axil_req.aw_valid = 1'b1;
+  hif.axil_req.w_data = 32'd5;
+  hif.axil_req.w_strb = 4'hf;
+  hif.axil_req.w_valid = 1'b1;
+  hif.axil_req.b_ready = 1'b1;
+  hif.rst_n = 1'b1;
+
+  // Sample at falling edges: a handshake seen here happens at the next rising edge
+  while (!(r_seen && b_seen) && edges < 20) begin
+    bit ar_now = hif.axil_req.ar_valid && hif.axil_rsp.ar_ready;
+    bit aw_now = hif.axil_req.aw_valid && hif.axil_rsp.aw_ready;
+    bit w_now = hif.axil_req.w_valid && hif.axil_rsp.w_ready;
+    bit r_now = hif.axil_req.r_ready && hif.axil_rsp.r_valid;
+    bit b_now = hif.axil_req.b_ready && hif.axil_rsp.b_valid;
+    if (edges == 0 && (hif.axil_rsp.ar_ready || hif.axil_rsp.aw_ready || hif.axil_rsp.w_ready))
+      tb_error("register port ready before the first edge after reset");
+    if (r_now && (hif.axil_rsp.r_data != IdValue || hif.axil_rsp.r_resp != 2'b00))
+      tb_error($sformatf("ID read after reset: %h response %0d", hif.axil_rsp.r_data, hif.axil_rsp.r_resp));
+    if (b_now && !(aw_seen && w_seen)) tb_error("B before the doorbell write was accepted");
+    if (b_now && hif.axil_rsp.b_resp != 2'b10)
+      tb_error($sformatf("doorbell after reset answered %0d, a disabled block refuses it", hif.axil_rsp.b_resp));
+    @(negedge clk);
+    edges++;
+    if (ar_now) begin
+      ar_seen = 1;
+      hif.axil_req.ar_valid = 1'b0;
+      if (edges != 2) tb_error($sformatf("AR accepted at edge %0d after reset, expected the second", edges));
+    end
+    if (aw_now) begin
+      aw_seen = 1;
+      hif.axil_req.aw_valid = 1'b0;
+      if (edges != 2) tb_error($sformatf("AW accepted at edge %0d after reset, expected the second", edges));
+    end
+    if (w_now) begin
+      w_seen = 1;
+      hif.axil_req.w_valid = 1'b0;
+    end
+    if (r_now) begin
+      r_seen = 1;
+      hif.axil_req.r_ready = 1'b0;
+    end
+    if (b_now) begin
+      b_seen = 1;
+      hif.axil_req.b_ready = 1'b0;
+    end
+  end
+  if (!(r_seen && b_seen)) tb_error("register accesses after reset never finished");
+  $display("MEASURE reset_first_access: read and doorbell presented at release, both answered within %0d edges", edges);
+  hif.axil_req = '0;
+  regs.busy = 0;
+  hst.reset_state();
+
+  // The block comes up idle and disabled
+  for (int i = 0; i < 3000; i++) begin
+    @(negedge clk);
+    if (|{die_req_valid, die_unit_valid} || m_axi_req.aw_valid || m_axi_req.ar_valid || m_axi_req.w_valid ||
+        m_axi_par_req.aw_valid || m_axi_par_req.ar_valid || hif.irq)
+      tb_error("activity on a port of the block after reset");
+  end
+  regs.rd(RegStatus, value);
+  if ((value & ~(32'd1 << StatusBbtReady)) != 0) tb_error($sformatf("STATUS=%h after reset", value));
+  regs.rd(RegSqHead, value);
+  if (value != 0) tb_error($sformatf("SQ_HEAD=%0d after reset", value));
+  regs.rd(RegSqTail, value);
+  if (value != 0) tb_error($sformatf("SQ_TAIL=%0d after reset, the refused doorbell must not set it", value));
+  regs.rd(RegJrnlHead, value);
+  if (value != 0) tb_error($sformatf("JRNL_HEAD=%0d after reset", value));
+  regs.rd(RegIrqStatus, value);
+  if (value != 0) tb_error($sformatf("IRQ_STATUS=%h after reset", value));
+
+  // Format again and carry on
+  bring_up(small_cfg(), 0);
+  random_traffic(100, 1024, 8, 50, 40, 10);
+  hst.drain();
+  check_superblocks();
+endtask
+
 task automatic run_recovery_test(string name, output bit found);
   found = 1;
   case (name)
+    "pf_r9_full_ring": test_pf_r9_full_ring(small_cfg(), "pf_r9_full_ring");
+    "pf_r9_full_ring_wide": test_pf_r9_full_ring(wide_cfg(), "pf_r9_full_ring_wide");
+    "pf_r3_trim": test_pf_r3_trim();
+    "reset_first_access": test_reset_first_access();
     default: found = 0;
   endcase
 endtask
