@@ -19,6 +19,12 @@ module tb_die;
 
   cfg_t cfg;
   logic pwr_fail;
+  die_req_t pf_req;
+  logic [ChWidth-1:0] pf_ch;
+  logic pf_valid;
+  logic pf_ready;
+  logic [ProgUnitIdxWidth-1:0] pf_index;
+  die_unit_t pf_unit;
 
   rd_req_t rd_req;
   logic rd_req_valid;
@@ -75,12 +81,12 @@ module tb_die;
     .erase_ready_o      (erase_ready),
     .erase_done_o       (erase_done),
     .erase_done_valid_o (erase_done_valid),
-    .pf_req_i           ('0),
-    .pf_ch_i            ('0),
-    .pf_valid_i         (1'b0),
-    .pf_ready_o         (),
-    .pf_index_o         (),
-    .pf_unit_i          ('0),
+    .pf_req_i           (pf_req),
+    .pf_ch_i            (pf_ch),
+    .pf_valid_i         (pf_valid),
+    .pf_ready_o         (pf_ready),
+    .pf_index_o         (pf_index),
+    .pf_unit_i          (pf_unit),
     .die_req_o          (die_req),
     .die_req_valid_o    (die_req_valid),
     .die_req_ready_i    (die_req_ready),
@@ -198,6 +204,24 @@ module tb_die;
   bit rd_busy[Channels][Dies];
   bit pe_busy[Channels][Dies];
   bit tag_busy[Channels][16];
+  bit pf_busy[Channels][Dies];
+  int pf_units_seen;
+  bit pf_retired;
+
+  // Power-fail program units as the journal would give them, by position
+  function automatic die_unit_t pf_unit_at(input int index);
+    die_unit_t unit;
+    unit = '0;
+    unit.plane = 1'(index / UnitsPerPlanePage);
+    unit.unit = 2'(index % UnitsPerPlanePage);
+    unit.addr = 40'h07_0000_0000 + 40'(index << 12);
+    unit.oob.kind = (index < 3) ? OobJournal : OobPad;
+    unit.oob.seq = 48'(1000 + index);
+    unit.oob.word = 32'(256 * index);
+    return unit;
+  endfunction
+
+  always_comb pf_unit = pf_unit_at(int'(pf_index));
   retry_exp_t retry_exp[Channels][Dies];
 
   int prog_expect[int];
@@ -255,6 +279,7 @@ module tb_die;
         pe_order[c][d].delete();
         rd_busy[c][d] = 1'b0;
         pe_busy[c][d] = 1'b0;
+        pf_busy[c][d] = 1'b0;
         retry_exp[c][d].valid = 1'b0;
         page_next[c][d] = 0;
       end
@@ -319,6 +344,20 @@ module tb_die;
     op.die = d;
     op.got = 1;
     op.units.push_back(hdr.first);
+    if (hdr.pf) begin
+      die_req_t expect_hdr;
+      expect_hdr = pf_req;
+      expect_hdr.tag = {2'd2, pf_req.die};
+      if (!pwr_fail_prev) $fatal(1, "ch%0d: power-fail program before the power fail", c);
+      if (c != int'(pf_ch) || hdr != expect_hdr) $fatal(1, "ch%0d: power-fail header %p, expected %p", c, hdr, expect_hdr);
+      if (pf_busy[c][d]) $fatal(1, "ch%0d die%0d: second power-fail program", c, d);
+      pf_busy[c][d] = 1'b1;
+      op.slot = -1;
+      pf_units_seen = 1;
+      unit_wait[c].push_back(op);
+      die_ops[c][d].push_back(op);
+      return;
+    end
     case (hdr.op)
       DieRead: begin
         if (rd_busy[c][d]) $fatal(1, "ch%0d die%0d: second read at the controller", c, d);
@@ -412,7 +451,10 @@ module tb_die;
     Op op;
     if (unit_wait[c].size() == 0) $fatal(1, "ch%0d: unit beat without a header", c);
     op = unit_wait[c][0];
-    if (op.hdr.op == DieProgram) begin
+    if (op.hdr.pf) begin
+      if (unit != pf_unit_at(op.got)) $fatal(1, "ch%0d: power-fail unit %0d differs", c, op.got);
+      pf_units_seen++;
+    end else if (op.hdr.op == DieProgram) begin
       int s;
       s = op.slot;
       if (unit != slot_mem[s][op.got]) $fatal(1, "ch%0d: program unit %0d differs from slot", c, op.got);
@@ -467,7 +509,7 @@ module tb_die;
         int s;
         s = op.slot;
         rsp.rsp.status = ($urandom_range(0, 19) == 0) ? DieProgFail : DieOk;
-        prog_expect[s] = int'(rsp.rsp.status);
+        if (!op.hdr.pf) prog_expect[s] = int'(rsp.rsp.status);
       end
       default: begin
         int t;
@@ -508,6 +550,9 @@ module tb_die;
         retry_exp[c][item.die].level = item.retry_level;
         retry_exp[c][item.die].hdr = item.hdr;
       end
+    end else if (item.hdr.pf) begin
+      pf_busy[c][item.die] = 1'b0;
+      pf_retired = 1'b1;
     end else begin
       pe_busy[c][item.die] = 1'b0;
     end
@@ -658,7 +703,7 @@ module tb_die;
         fresh = die_req_valid[c] && (!prev_valid[c] || prev_fire[c]);
 
         // READ-first arbitration and power-fail cancel, seen on fresh headers
-        if (fresh && die_req[c].op != DieRead) begin
+        if (fresh && die_req[c].op != DieRead && !die_req[c].pf) begin
           logic [Dies-1:0] waiting;
           waiting = elig_qq[c];
           if (prev_valid[c] && prev_hdr[c].op == DieRead) waiting[prev_hdr[c].die] = 1'b0;
@@ -1024,6 +1069,10 @@ module tb_die;
     cfg.cell_mode = CellTlc;
     pwr_fail = 1'b0;
     pwr_fail_prev = 1'b0;
+    pf_valid = 1'b0;
+    pf_req = '0;
+    pf_ch = '0;
+    pf_retired = 1'b0;
     rd_req_valid = 1'b0;
     prog_valid = 1'b0;
     erase_valid = 1'b0;
@@ -1085,7 +1134,52 @@ module tb_die;
     repeat (3000) @(posedge clk);
     gen_progs = 1'b0;
     #1 pwr_fail = 1'b1;
-    repeat (1000) @(posedge clk);
+    repeat (200) @(posedge clk);
+
+    // A power-fail program to a die with a program at the controller, ahead of queued reads
+    begin
+      int c;
+      int d;
+      int waited;
+      c = 0;
+      d = 0;
+      for (int cc = 0; cc < Channels; cc++) begin
+        for (int dd = 0; dd < Dies; dd++) begin
+          if (pe_busy[cc][dd]) begin
+            c = cc;
+            d = dd;
+          end
+        end
+      end
+      pf_req = '0;
+      pf_req.op = DieProgram;
+      pf_req.die = DieWidth'(d);
+      pf_req.plane_mask = 2'b11;
+      pf_req.block = 11'd77;
+      pf_req.pf = 1'b1;
+      pf_req.count = 4'd8;
+      pf_req.first = pf_unit_at(0);
+      pf_ch = ChWidth'(c);
+      $display("[%0d] power-fail program to ch%0d die%0d, program at the controller %0d, reads waiting %0d", cycle, c,
+               d, pe_busy[c][d], pending[c][0].size() + pending[c][1].size() + pending[c][2].size() + pending[c][3].size());
+      #1 pf_valid = 1'b1;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+        if (waited > 40) $fatal(1, "power-fail header not taken in 40 cycles");
+      end while (!pf_ready);
+      #1 pf_valid = 1'b0;
+      waited = 0;
+      while (!pf_retired) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 2000) $fatal(1, "power-fail program never finished");
+      end
+      if (pf_units_seen != 8) $fatal(1, "power-fail program with %0d units", pf_units_seen);
+      $display("[%0d] power-fail program: header and 8 units on the port, response retired", cycle);
+    end
+    repeat (800) @(posedge clk);
     set_traffic(0, 0, 0);
     begin
       int waited;
