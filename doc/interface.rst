@@ -1496,8 +1496,9 @@ as follows.
    * - Unit
      - Behavior after the warning
    * - Command front end
-     - No descriptor is fetched, so SQ_HEAD stops. No new write unit is handed to
-       the allocator.
+     - No new descriptor read is issued. SQ_HEAD still advances over the
+       descriptors whose read was issued before the warning. No new write unit is
+       handed to the allocator.
    * - Allocator
      - No unit is placed (host, metadata or pad), so the write sequence of the
        OOB stops at the value it had.
@@ -1515,13 +1516,12 @@ as follows.
        header already presented stays until its handshake. Queued reads and
        erases are still sent.
 
-Completion entries can still be written after the warning for commands whose
-last step had finished, for example a READ whose units have landed or a FLUSH
-whose journal units finish programming. A WRITE or TRIM completes only when all
-of its records were appended before the warning.
+Commands that need no further map update can still complete after the warning,
+such as a READ or a FLUSH whose journal units finish programming. A WRITE or
+TRIM completes only when all of its records were appended before the warning.
 
 Once every appended record has its DRAM write response and the open unit is
-padded, the block sends exactly one power-fail PROGRAM (``pf`` = 1). It holds
+padded, the block sends one power-fail PROGRAM (``pf`` = 1). It holds
 every journal unit of the ring that has not yet retired, at most three, in
 sequence order from the oldest, followed by PAD units up to the size of the
 program (4 units per plane). It is placed as follows.
@@ -1565,8 +1565,8 @@ program (4 units per plane). It is placed as follows.
 When no journal unit is outstanding, no power-fail program is sent. A journal
 unit that was already in a normal program can reach flash twice, and both
 copies hold the same records. The flush waits as long as the metadata stream has
-no spare superblock (at most the few cycles of a superblock open, or for good
-once the metadata range is used up). The block then waits for the reset that
+no spare superblock (the few cycles of a superblock open, or for good when the
+metadata log has no free superblock ahead). The block then waits for the reset that
 follows the cut.
 
 
