@@ -1496,9 +1496,8 @@ as follows.
    * - Unit
      - Behavior after the warning
    * - Command front end
-     - No new descriptor read is issued. SQ_HEAD still advances over the
-       descriptors whose read was issued before the warning. No new write unit is
-       handed to the allocator.
+     - No descriptor read is issued after the warning, and no further write
+       unit is handed to the allocator.
    * - Allocator
      - No unit is placed (host, metadata or pad), so the write sequence of the
        OOB stops at the value it had.
