@@ -281,6 +281,26 @@ task automatic test_pf_r3_trim();
   cut_power();
 endtask
 
+// Power fail before the metadata stream has written anything, so the flush opens its first superblock
+task automatic test_pf_fresh_meta();
+  tb_cfg_t c = small_cfg();
+  strict_rule["journal_slot"] = 1;
+  strict_rule["write_seq"] = 1;
+  pf_monitor_clear();
+  c.pad_timeout = 60_000;
+  bring_up(c);
+
+  // The write's superblock open record is appended, and its units wait for it to become durable
+  hst.write(0, 100, 8);
+  wait_cycles(3000);
+  raise_power_fail();
+  check_power_fail_flush("pf_fresh_meta");
+  if (pf_headers.size() != 0 && pf_headers[0].block != cfg.meta_first)
+    tb_error($sformatf("power-fail program to block %0d, the first metadata superblock is %0d", pf_headers[0].block,
+                       cfg.meta_first));
+  cut_power();
+endtask
+
 // Reset in traffic, then a register read and a doorbell in the first cycle after it
 task automatic test_reset_first_access();
   logic [31:0] value;
@@ -397,6 +417,7 @@ task automatic run_recovery_test(string name, output bit found);
     "pf_r9_full_ring": test_pf_r9_full_ring(small_cfg(), "pf_r9_full_ring");
     "pf_r9_full_ring_wide": test_pf_r9_full_ring(wide_cfg(), "pf_r9_full_ring_wide");
     "pf_r3_trim": test_pf_r3_trim();
+    "pf_fresh_meta": test_pf_fresh_meta();
     "reset_first_access": test_reset_first_access();
     default: found = 0;
   endcase
