@@ -267,6 +267,12 @@ task automatic test_pf_r3_trim();
   hst.trim(0, 0, 65536);
   wait_cycles(30_000 + $urandom % 20_000);
   done_before = hst.completions;
+
+  // Flush against the slowest DRAM and die ports the models allow
+  dram_lat_min = 100;
+  dram_lat_max = 100;
+  dram_ready_pct = 30;
+  die_ready_pct = 30;
   raise_power_fail();
   hst.read(0, 0, 4);
   check_power_fail_flush("pf_r3_trim");
