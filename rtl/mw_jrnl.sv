@@ -178,22 +178,11 @@ module mw_jrnl
   logic seal;
   jrec_t record;
   logic pf_active;
-  logic space_other_ok;
   logic space_pad_ok;
   logic [NumJrnlSources-1:0] source_valid;
 
   assign fifo_room = (fifo_count_q < FifoCountWidth'(FifoDepth));
   assign can_append = ready_q && !fmt_busy && open_valid_q && !padding_q && fifo_room && !pf_active;
-
-  // Other sources must leave the update pipeline's reserved records free
-  always_comb begin
-    source_valid = jrec_valid_i;
-    for (int s = 0; s < NumJrnlSources; s++) begin
-      if (s != JrnlSrcUpd) begin
-        source_valid[s] = jrec_valid_i[s] && space_other_ok;
-      end
-    end
-  end
 
   always_comb begin
     grant = grant_last_q;
@@ -678,8 +667,9 @@ module mw_jrnl
       .padding_i   (padding_q),
       .fill_i      (fill_q),
       .used_units_i(used_units),
+      .valid_i     (jrec_valid_i),
+      .valid_o     (source_valid),
       .upd_append_i(append && (grant == 2'(JrnlSrcUpd))),
-      .other_ok_o  (space_other_ok),
       .pad_ok_o    (space_pad_ok),
       .grant_o     (space_grant_o)
   );

@@ -18,9 +18,10 @@ module mw_jrnl_space
     input logic [          2:0] used_units_i,
 
     // Appends
-    input  logic upd_append_i,
-    output logic other_ok_o,
-    output logic pad_ok_o,
+    input  logic [NumJrnlSources-1:0] valid_i,
+    output logic [NumJrnlSources-1:0] valid_o,
+    input  logic                      upd_append_i,
+    output logic                      pad_ok_o,
 
     // Credits to the update pipeline
     output logic grant_o
@@ -35,6 +36,7 @@ module mw_jrnl_space
   logic [   SpaceWidth-1:0] closed_space;
   logic [ReservedWidth-1:0] reserved_q;
   logic [   SpaceWidth-1:0] reserved;
+  logic                     other_ok;
 
   // Count the records that fit without a unit retiring
   assign closed_space = SpaceWidth'(RecordsPerUnit) * SpaceWidth'(3'(MaxUnitsOpen) - used_units_i);
@@ -44,8 +46,18 @@ module mw_jrnl_space
 
   // Keep one record for a grant in the same cycle
   assign grant_o = accept_i && (space > reserved) && (reserved_q < ReservedWidth'(JrnlCreditMax));
-  assign other_ok_o = (space > reserved + 1'b1);
+  assign other_ok = (space > reserved + 1'b1);
   assign pad_ok_o = (closed_space > reserved);
+
+  // Offer the other sources only above the reserved records
+  always_comb begin
+    valid_o = valid_i;
+    for (int s = 0; s < NumJrnlSources; s++) begin
+      if (s != JrnlSrcUpd) begin
+        valid_o[s] = valid_i[s] && other_ok;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
