@@ -39,6 +39,8 @@ rtl/mw_alloc_slots.sv
 rtl/mw_alloc.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
+rtl/mw_jrnl_space.sv
+rtl/mw_jrnl_pf.sv
 rtl/mw_jrnl.sv
 rtl/mw_die_rdgrp.sv
 rtl/mw_die_rdq.sv
