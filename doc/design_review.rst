@@ -36,7 +36,8 @@ First round
        journal units. FLUSH, the erase gate and the checkpoint wait on that
        pointer. Mount replays up to the first gap, and the mount epoch in the
        metadata OOB voids units stranded beyond it at later mounts.
-     - ``flush_r1_delayed_journal`` (not built yet: needs mount)
+     - ``flush_r1_delayed_journal`` (not built yet: needs mount). The
+       checkpoint's wait on the pointer is checked by ``dv/unit/jrnl``.
    * - R2
      - A checkpoint item could hold an update whose journal record was never
        durable. A map segment labelled J is written back after a later write,
@@ -49,7 +50,10 @@ First round
        passed the sequence at the end of its copy. Superblock table segments
        and the partition state are copied exactly at J with the update pipeline
        held.
-     - ``ckpt_cut_r2`` (not built yet: needs checkpoint and mount)
+     - ``ckpt_cut_r2`` (not built yet: needs mount). The checkpoint is built:
+       ``dv/unit/jrnl`` checks that every copy equals its source and is sent
+       only after the durable pointer has passed the head at the end of its
+       copy, and ``ckpt_log_wrap`` runs it at the top level.
    * - R3
      - A single TRIM range record could not be replayed into valid counts,
        because it held no old PPAs and checkpoint items are taken at different
@@ -119,7 +123,8 @@ First round
      - critical
      - Write pointers are part of the partition-state item, exact at J, and a
        replayed host record moves the pointer past its map index.
-     - ``seqappend_r10_mount`` (not built yet: needs checkpoint and mount)
+     - ``seqappend_r10_mount`` (not built yet: needs mount). The write pointers
+       are in the partition-state item, which ``dv/unit/jrnl`` checks.
    * - R11
      - A 4 KiB write holds its tag for a whole program time, so 64 tags keep only
        8 of 32 dies busy with single-unit writes.
@@ -133,8 +138,9 @@ First round
      - Mount time at full geometry is not bounded. Replay of one checkpoint
        round can take tens of seconds at a low CKPT_RATE.
      - minor
-     - No target binds it. The specification will state mount time as a
-       function of CKPT_RATE and capacity.
+     - No target binds it. The specification states the checkpoint round and
+       the journal span that mount must replay as functions of CKPT_RATE and
+       capacity.
      - ``mount_r12_time`` (not built yet: needs mount)
 
 The reviewers checked and found sound: relocation by compare-and-swap against
@@ -170,7 +176,11 @@ changed the rules.
        misses it and replay from J skips it.
      - The label J is latched before CLEAN, at a point where every record up to
        J has finished its map and bitmap operations.
-     - not built yet (checkpoint)
+     - Built in the checkpoint, which latches J with the update pipeline held
+       and drained. ``dv/unit/jrnl`` checks that segment reads stay inside the
+       range cleaned after the hold and that table lookups run only while the
+       pipeline is held and idle. ``model_map_label_before_clean`` is not built
+       yet (needs mount).
    * - 3
      - A partly programmed superblock is reopened after a cut. Its SB_OPEN record
        was never durable, so mount treats it as FREE and erases data that later
@@ -187,7 +197,10 @@ changed the rules.
        outside the durable run when the item was programmed.
      - A checkpoint item is programmed only after the records of every update
        that had issued its map operation by the end of the copy are durable.
-     - not built yet (checkpoint)
+     - Built in the checkpoint. ``dv/unit/jrnl`` fails if a segment is sent
+       before the durable pointer has reached the journal head at the last beat
+       of its copy. ``model_map_item_waits_pipeline`` is not built yet (needs
+       mount).
    * - 5
      - Unrebuildable GC source units block GC. A second uncorrectable unit in a
        parity group leaves a valid unit that can be neither copied nor dropped,
@@ -206,4 +219,5 @@ changed the rules.
      - An unfinished row's valid units are relocated during mount before host
        commands are accepted. While a row is open, a reconstruction in it uses
        the row's accumulator.
-     - not built yet (mount, reconstruction)
+     - not built yet (mount, reconstruction), nor is its test
+       ``unfinished_row_case6``

@@ -783,7 +783,10 @@ enabled partition (``PART_MAP_BASE`` up to the capacity) and the bitmap words of
 the partitions' superblocks, erases every good member block of the partitions
 and of the metadata range, sets each data superblock FREE (BAD when fewer than
 MIN_MEMBERS members are good, or when the erase of any of its members fails) and restarts the journal and write sequences at
-zero. Its end sets IRQ_STATUS.FORMAT_DONE.
+zero. It also restarts the checkpoint at the first item of a round and empties
+the metadata log, so the metadata stream starts again at META_SB.FIRST. Format
+writes no checkpoint of its own. The first round is taken as journal units are
+written (see `Checkpoint`_). Its end sets IRQ_STATUS.FORMAT_DONE.
 
 A format retires no single block of a data superblock: a data superblock with a
 failed erase is set BAD as a whole. In a metadata superblock, the format marks
@@ -1286,7 +1289,9 @@ DRAM layout
        sequence order from the start of each unit
    * - Scratch + 0x11_0000
      - 4 × 4 KiB
-     - Checkpoint copies
+     - Checkpoint copies. Copy i holds one item from the start of its copy
+       until the program of that item has returned, and is programmed from
+       here.
    * - Scratch + 0x20_0000
      - 64 × 16 KiB
      - GC unit buffers
@@ -1352,18 +1357,27 @@ range as a circular log. Each is one 4 KiB unit whose OOB kind gives its type.
    * - JOURNAL
      - 256 journal records in sequence order, padded with PAD records
    * - CKPT_MAP
-     - Map segment ``index``: 1,024 map entries from map index 1,024 × index
+     - Map segment ``index``: the 1,024 map entries from map index
+       1,024 × ``index``, as they are in DRAM
    * - CKPT_BITMAP
-     - Bitmap segment ``index``: 1,024 bitmap words
+     - Bitmap segment ``index`` = 16 × superblock + k: the bitmap words from
+       ``BITMAP_BASE + 64 KiB × superblock + 4 KiB × k``, at most 1,024 of them
+       and no more than the superblock has (8 × PAGES words in all)
    * - CKPT_SBT
-     - Superblock table segment ``index``
+     - Superblock table segment ``index``: the entries of superblocks
+       256 × ``index`` onward, 16 bytes each (see below)
    * - CKPT_PART
-     - Partition state, including the SEQ_APPEND write pointers
+     - Partition state: bits 30:0 PART_WPTR[0], bits 61:31 PART_WPTR[1]
    * - CKPT_BBT
-     - Bad-block table segment ``index``
+     - Bad-block table segment ``index``: the member masks of blocks
+       512 × ``index`` onward, 8 bytes each, bit m set when member m is good
 
-Only JOURNAL units are written in this release. The checkpoint item layouts
-inside the unit are fixed when the checkpoint is built.
+The ``word`` of a checkpoint unit is its label J, and the unit holds every
+update whose record is below J. Bytes past the item's size are not defined. A
+superblock table entry holds, from bit 110 down: count (20 bits), capacity
+(20), erase count (16), state (3), partition (1), owner stream (3) and close
+sequence (48). The layouts above and the record layout below are what mount
+will read.
 
 Journal record
 --------------
@@ -1558,18 +1572,111 @@ victim), write units complete with NO_SPACE and reads carry on.
 Recovery rules
 ==============
 
-Checkpoint, power-fail flush, mount and reconstruction are not built yet. The
-rules below were adopted after the second plan review and bind those parts when
-they are built.
+Checkpoint
+----------
+
+The checkpoint writes every metadata item in turn as one 4 KiB metadata unit,
+so that mount needs only the journal since the oldest copy. A round takes the
+items in this order: the map segments of partition 0 and then of partition 1,
+the bitmap segments of the superblocks of partition 0 and then of partition 1,
+the superblock table segments, the partition state and the bad-block table
+segments. Segments of a disabled partition are left out. A round therefore has
+
+.. code-block:: text
+
+   N = sum over enabled partitions of (last map segment - first map segment + 1)
+     + sum over enabled partitions of (superblocks * ceil(PAGES / 128))
+     + ceil(BLOCKS / 256) + 1 + ceil(BLOCKS / 512)
+
+items. The small test geometry (two partitions of 30 superblocks with capacity
+53,329 each, 64 pages, 64 blocks) has N = 169.
+
+An item is taken in these steps:
+
+1. The update pipeline is held at its next unit boundary and the block waits
+   until every map, bitmap, count and journal effect of the updates in it has
+   finished. The journal head is then latched as the label J (Recovery rule 2).
+2. For a map or bitmap segment the pipeline is released, the segment's lines are
+   cleaned in the map cache, and the segment is copied from DRAM into a
+   checkpoint copy while updates go on. At the end of the copy the pipeline is
+   held and drained again and the journal head is latched as the end E.
+3. For a superblock table segment and the partition state the pipeline stays
+   held through the copy, so the copy is exact at J and E equals J. The
+   bad-block table is copied without a hold.
+4. The copy is programmed only after JRNL_DURABLE has reached E (Recovery rule
+   4). Copies go to the metadata stream after the journal units that are ready
+   at the same time, oldest first, and a copy whose program fails is sent again.
+
+Four copies can wait for their programs at once. When all four are taken and
+one of them still waits for JRNL_DURABLE, the open journal unit is padded and
+closed as on a FLUSH, so a copy never waits for a journal unit to fill. A new
+item starts only when a copy is free and a credit is left. Each journal unit handed to the metadata
+stream adds CKPT_RATE credits (saturating at 255) and each item uses one. With
+CKPT_RATE at 0 the checkpoint runs only when the metadata log is short of space.
+A round therefore spans about N / CKPT_RATE journal units. A mount will read
+the OOB of every unit of the metadata range, load N items and replay at most
+the journal units of two rounds, 256 records each, so its time grows with the
+metadata range, with N (which grows with capacity) and with N / CKPT_RATE.
+Mount itself is not built.
+
+While an item is taken, its hold stops the update pipeline for the drain
+before J and E and, for the superblock table, for 256 table lookups. Host
+writes see this as extra completion time, never as an error.
+
+Metadata log
+------------
+
+The metadata stream writes journal and checkpoint units into the metadata range
+as a circular log. It fills one metadata superblock after another in index
+order, wraps from META_SB.LAST to META_SB.FIRST and skips a superblock with
+fewer good members than it needs. It opens a superblock only after the log has
+erased it, and it waits while the next superblock is the oldest one still in
+use.
+
+A metadata superblock is sealed when every unit sent before the first unit of
+the next superblock has returned. It is erased and reused once N checkpoint
+items started after its seal are on flash. By then every item has a newer copy
+elsewhere, and every journal unit in it holds records below the label of every
+newest copy, so no mount can need it. The log erases the good members of the
+oldest sealed superblock through the die port and then hands it back to the
+metadata stream. An erase failure marks the failed member bad in the bad-block
+table, and the superblock comes back with a smaller mask or is skipped, as at
+format. A metadata program failure is requeued by the allocator like a data
+unit.
+
+With R superblocks in the metadata range, the checkpoint starts items without
+credit once at most R / 2 (rounded down, at least the hold limit below) erased
+superblocks are left ahead of the one being written, so rounds follow each
+other as fast as the copies allow. When at most one is left (none, for a range
+of two), it also holds the update pipeline, so the space left goes to the
+round that lets the log reclaim. Host commands then wait for their updates and
+complete once the log has erased a superblock.
+
+You must choose the metadata range so that this works out. One of its
+superblocks must hold a whole round (N units) plus the journal and pad units
+written during it, and a program failure costs the rest of the superblock it
+hits, because the metadata stream moves on like a data stream. At the small
+test geometry an eight-member metadata superblock holds 1,792 units and a
+two-member one 256. At full geometry with a 2^30-unit map N is about 1.08
+million, more than one metadata superblock holds, so such a configuration can
+stall the metadata stream. The block does not check the range against N.
+
+Rules from the plan review
+--------------------------
+
+Power-fail flush, mount and reconstruction are not built yet. The rules below
+were adopted after the second plan review and bind those parts when they are
+built.
 
 1. A superblock becomes a victim only when no program into it is outstanding.
 2. The checkpoint label J is latched before the CLEAN of a map or bitmap
    segment, at a point where every record up to J has finished its map and
-   bitmap operations.
+   bitmap operations. This part is built.
 3. A data superblock's first program waits until the durable pointer has
    passed its SB_OPEN record. This part is built.
 4. A checkpoint item is programmed only after the records of every update that
-   had issued its map operation by the end of the copy are durable.
+   had issued its map operation by the end of the copy are durable. This part
+   is built.
 5. A GC source unit that cannot be rebuilt is committed as LOST: the map entry
    gets the lost bit by CAS, with the count, bitmap and journal updates of a
    relocation. A READ of the unit returns MEDIA_ERROR until the unit is

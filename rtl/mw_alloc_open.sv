@@ -54,7 +54,11 @@ module mw_alloc_open
     output jrec_t                      jrec_o,
     output logic                       jrec_valid_o,
     input  logic                       jrec_ready_i,
-    input  logic    [JrnlSeqWidth-1:0] jrnl_head_i
+    input  logic    [JrnlSeqWidth-1:0] jrnl_head_i,
+
+    // Oldest metadata superblock the log has not reclaimed
+    input logic               meta_block_valid_i,
+    input logic [SbWidth-1:0] meta_block_i
 );
 
   `include "mw_assert.svh"
@@ -88,7 +92,6 @@ module mw_alloc_open
   logic        [   JrnlSeqWidth-1:0] seq_q;
   logic        [        SbWidth-1:0] meta_next_q;
   logic                              meta_started_q;
-  logic                              meta_spent_q;
 
   // ---------------------------------------------------------------------------
   // Close event queue
@@ -118,6 +121,14 @@ module mw_alloc_open
   // Stream selection
   // ---------------------------------------------------------------------------
 
+  // The metadata range is a circular log, and the stream waits while its next
+  // superblock has not been reclaimed
+  logic [SbWidth-1:0] meta_sb;
+  logic [SbWidth-1:0] meta_after;
+
+  assign meta_sb = meta_started_q ? meta_next_q : cfg_i.meta_sb_first;
+  assign meta_after = (sb_q == cfg_i.meta_sb_last) ? cfg_i.meta_sb_first : sb_q + 1'b1;
+
   logic [ NumStreams-1:0] eligible;
   logic                   pick_valid;
   logic [StreamWidth-1:0] pick;
@@ -126,7 +137,7 @@ module mw_alloc_open
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       if (StreamWidth'(s) == MetaStream) begin
-        eligible[s] = want_i[s] && !meta_spent_q;
+        eligible[s] = want_i[s] && !(meta_block_valid_i && (meta_sb == meta_block_i));
       end else begin
         eligible[s] = want_i[s] && (free_count_i[s/3] > {1'b0, cfg_i.gc_reserve});
       end
@@ -178,11 +189,8 @@ module mw_alloc_open
   // Sequencer
   // ---------------------------------------------------------------------------
 
-  logic [   SbWidth-1:0] meta_sb;
   logic [CountWidth-1:0] meta_min;
   logic                  meta_skip;
-
-  assign meta_sb = meta_started_q ? meta_next_q : cfg_i.meta_sb_first;
 
   // A metadata superblock needs a parity member and at least one data member
   assign meta_min = (cfg_i.min_members > CountWidth'(2)) ? cfg_i.min_members : CountWidth'(2);
@@ -202,7 +210,6 @@ module mw_alloc_open
       seq_q          <= '0;
       meta_next_q    <= '0;
       meta_started_q <= 1'b0;
-      meta_spent_q   <= 1'b0;
       close_wr_q     <= '0;
       close_rd_q     <= '0;
       close_count_q  <= '0;
@@ -257,15 +264,13 @@ module mw_alloc_open
         OpenCapacity: begin
           members_q <= members;
           state_q   <= OpenSet;
-          // Stop at the end of the metadata range instead of wrapping. Its pages are
-          // not erased outside format, so metadata units are refused from then on.
+          // Go back through the idle state after a skipped superblock so the
+          // next one is checked against the log again
           if (stream_q == MetaStream) begin
             meta_started_q <= 1'b1;
-            meta_next_q    <= sb_q + 1'b1;
-            meta_spent_q   <= (sb_q == cfg_i.meta_sb_last);
+            meta_next_q    <= meta_after;
             if (meta_skip) begin
-              sb_q    <= sb_q + 1'b1;
-              state_q <= (sb_q == cfg_i.meta_sb_last) ? OpenIdle : OpenMaskReq;
+              state_q <= OpenIdle;
             end
           end
         end

@@ -24,12 +24,26 @@ module mw_jrnl
     output logic  [  JrnlSeqWidth-1:0] durable_o,
     input  logic                       flush_i,
 
+    // Update pipeline hold for checkpoint labels
+    output logic upd_hold_o,
+    input  logic upd_idle_i,
+
+    // Superblock table entries and write pointers for the checkpoint
+    output logic                                info_req_valid_o,
+    output logic      [SbWidth-1:0]             info_req_sb_o,
+    input  logic                                info_req_ready_i,
+    input  logic                                info_rsp_valid_i,
+    input  sb_entry_t                           info_rsp_i,
+    input  logic      [        1:0][LbaWidth:0] part_wptr_i,
+
     // Metadata stream
-    output meta_wr_t   meta_wr_o,
-    output logic       meta_wr_valid_o,
-    input  logic       meta_wr_ready_i,
-    input  meta_done_t meta_done_i,
-    input  logic       meta_done_valid_i,
+    output logic                     meta_block_valid_o,
+    output logic       [SbWidth-1:0] meta_block_o,
+    output meta_wr_t                 meta_wr_o,
+    output logic                     meta_wr_valid_o,
+    input  logic                     meta_wr_ready_i,
+    input  meta_done_t               meta_done_i,
+    input  logic                     meta_done_valid_i,
 
     // DRAM
     output axi_req_t axi_req_o,
@@ -93,19 +107,29 @@ module mw_jrnl
   logic [AddrWidth-1:0] ring_base;
   assign ring_base = cfg_i.scratch_base + ScratchJournalOffset;
 
+  axi_req_t ring_axi_req;
+  axi_rsp_t ring_axi_rsp;
+  meta_wr_t ring_meta;
+  logic     ring_meta_valid;
+  logic     ring_meta_ready;
+  logic     ring_done_valid;
+  logic     ckpt_quiet;
+  logic     ckpt_pad;
+  logic     log_quiet;
+
   // ---------------------------------------------------------------------------
   // Format, mount and ready state
   // ---------------------------------------------------------------------------
 
-  logic fmt_busy;
-  logic fmt_done;
-  logic fmt_start;
-  logic fmt_pending_q;
-  logic ready_q;
-  logic journal_idle;
-  logic zero_idle;
+  logic     fmt_busy;
+  logic     fmt_done;
+  logic     fmt_start;
+  logic     fmt_pending_q;
+  logic     ready_q;
+  logic     journal_idle;
+  logic     zero_idle;
 
-  assign fmt_start = fmt_pending_q && journal_idle && !fmt_busy;
+  assign fmt_start = fmt_pending_q && journal_idle && ckpt_quiet && log_quiet && !fmt_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,7 +252,7 @@ module mw_jrnl
 
   // Open a unit only while at most two sealed units are off flash
   assign open_now = ready_q && !fmt_busy && !open_valid_q && (used_units < 3'(MaxUnitsOpen));
-  assign flush_pad = flush_i && open_valid_q && (fill_q != '0);
+  assign flush_pad = (flush_i || ckpt_pad) && open_valid_q && (fill_q != '0);
   assign timeout_pad = open_valid_q && (fill_q != '0) && (timer_q >= cfg_i.pad_timeout);
   assign retire = (unit_state_q[tail_q] == UnitDone);
 
@@ -434,14 +458,14 @@ module mw_jrnl
 
   assign zero_take = engine_free && fmt_busy && zero_valid;
   assign journal_take = engine_free && !fmt_busy && (fifo_count_q != '0);
-  assign aw_fire = aw_valid_q && axi_rsp_i.aw_ready;
+  assign aw_fire = aw_valid_q && ring_axi_rsp.aw_ready;
   assign aw_unit = aw_q.id[RingUnitWidth-1:0];
   assign w_last = (w_left_q == 9'd1);
   assign w_strb = (w_first_q ? w_first_strb_q : '1) & (w_last ? w_last_strb_q : '1);
-  assign w_fire = w_active_q && axi_rsp_i.w_ready;
+  assign w_fire = w_active_q && ring_axi_rsp.w_ready;
   assign fifo_pop = w_fire && w_journal_q;
-  assign b_fire = axi_rsp_i.b_valid && alive_q;
-  assign b_unit = axi_rsp_i.b.id[RingUnitWidth-1:0];
+  assign b_fire = ring_axi_rsp.b_valid && alive_q;
+  assign b_unit = ring_axi_rsp.b.id[RingUnitWidth-1:0];
   assign zero_idle = engine_free && (zero_bursts_q == '0);
 
   always_ff @(posedge clk_i) begin
@@ -518,15 +542,15 @@ module mw_jrnl
   end
 
   always_comb begin
-    axi_req_o          = '0;
-    axi_req_o.aw       = aw_q;
-    axi_req_o.aw_valid = aw_valid_q;
-    axi_req_o.w.data   = w_journal_q ? fifo_q[fifo_read_q] : '0;
-    axi_req_o.w.strb   = w_strb;
-    axi_req_o.w.last   = w_last;
-    axi_req_o.w_valid  = w_active_q;
-    axi_req_o.b_ready  = alive_q;
-    axi_req_o.r_ready  = alive_q;
+    ring_axi_req          = '0;
+    ring_axi_req.aw       = aw_q;
+    ring_axi_req.aw_valid = aw_valid_q;
+    ring_axi_req.w.data   = w_journal_q ? fifo_q[fifo_read_q] : '0;
+    ring_axi_req.w.strb   = w_strb;
+    ring_axi_req.w.last   = w_last;
+    ring_axi_req.w_valid  = w_active_q;
+    ring_axi_req.b_ready  = alive_q;
+    ring_axi_req.r_ready  = alive_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -550,8 +574,8 @@ module mw_jrnl
     end
   end
 
-  assign meta_load = (!meta_valid_q || meta_wr_ready_i) && meta_any && !fmt_busy;
-  assign done_fire = meta_done_valid_i;
+  assign meta_load = (!meta_valid_q || ring_meta_ready) && meta_any && !fmt_busy;
+  assign done_fire = ring_done_valid;
   assign done_unit = meta_done_i.tag[RingUnitWidth-1:0];
 
   always_ff @(posedge clk_i) begin
@@ -570,13 +594,13 @@ module mw_jrnl
       meta_valid_q <= 1'b0;
     end else if (meta_load) begin
       meta_valid_q <= 1'b1;
-    end else if (meta_wr_ready_i) begin
+    end else if (ring_meta_ready) begin
       meta_valid_q <= 1'b0;
     end
   end
 
-  assign meta_wr_o = meta_q;
-  assign meta_wr_valid_o = meta_valid_q;
+  assign ring_meta = meta_q;
+  assign ring_meta_valid = meta_valid_q;
 
   // ---------------------------------------------------------------------------
   // Format
@@ -585,6 +609,22 @@ module mw_jrnl
   // The journal is idle when no record waits in the ring or on its way to DRAM
   assign journal_idle = engine_free && (fifo_count_q == '0) && !meta_valid_q &&
                         (used_units == '0 || (used_units == 3'd1 && open_valid_q && fill_q == '0));
+
+  erase_req_t               fmt_erase;
+  logic                     fmt_erase_valid;
+  logic                     fmt_erase_ready;
+  logic                     fmt_erase_done_valid;
+  logic                     fmt_mask_req_valid;
+  logic       [SbWidth-1:0] fmt_mask_req_sb;
+  logic                     fmt_mask_req_ready;
+  logic                     fmt_mask_rsp_valid;
+  bbt_wr_t                  fmt_bbt;
+  logic                     fmt_bbt_valid;
+  logic                     fmt_bbt_ready;
+  logic                     ckpt_mask_req_valid;
+  logic       [SbWidth-1:0] ckpt_mask_req_sb;
+  logic                     ckpt_mask_req_ready;
+  logic                     ckpt_mask_rsp_valid;
 
   mw_jrnl_fmt u_fmt (
       .clk_i             (clk_i),
@@ -600,32 +640,135 @@ module mw_jrnl
       .zero_last_strb_o  (zero_last_strb),
       .zero_ready_i      (zero_take),
       .zero_idle_i       (zero_idle),
-      .mask_req_valid_o  (mask_req_valid_o),
-      .mask_req_sb_o     (mask_req_sb_o),
-      .mask_req_ready_i  (mask_req_ready_i),
-      .mask_rsp_valid_i  (mask_rsp_valid_i),
+      .mask_req_valid_o  (fmt_mask_req_valid),
+      .mask_req_sb_o     (fmt_mask_req_sb),
+      .mask_req_ready_i  (fmt_mask_req_ready),
+      .mask_rsp_valid_i  (fmt_mask_rsp_valid),
       .mask_rsp_i        (mask_rsp_i),
-      .erase_o           (erase_o),
-      .erase_valid_o     (erase_valid_o),
-      .erase_ready_i     (erase_ready_i),
+      .erase_o           (fmt_erase),
+      .erase_valid_o     (fmt_erase_valid),
+      .erase_ready_i     (fmt_erase_ready),
       .erase_done_i      (erase_done_i),
-      .erase_done_valid_i(erase_done_valid_i),
+      .erase_done_valid_i(fmt_erase_done_valid),
       .set_o             (set_o),
       .set_valid_o       (set_valid_o),
       .set_ready_i       (set_ready_i),
-      .bbt_wr_o          (bbt_wr_o),
-      .bbt_wr_valid_o    (bbt_wr_valid_o),
-      .bbt_ready_i       (bbt_ready_i)
+      .bbt_wr_o          (fmt_bbt),
+      .bbt_wr_valid_o    (fmt_bbt_valid),
+      .bbt_ready_i       (fmt_bbt_ready)
   );
 
-  // Map cache requests come with mount and checkpoint
-  assign mapc_req_o   = '0;
-  assign mapc_valid_o = 1'b0;
+  // ---------------------------------------------------------------------------
+  // Checkpoint and metadata log
+  // ---------------------------------------------------------------------------
+
+  logic [23:0] items_started;
+  logic [23:0] items_done;
+  logic [23:0] round_items;
+  logic        log_eager;
+  logic        log_short;
+
+  mw_jrnl_ckpt u_ckpt (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .enable_i         (ready_q && !fmt_busy && !fmt_pending_q && !pwr_fail_i),
+      .restart_i        (fmt_start),
+      .unit_sent_i      (meta_load),
+      .eager_i          (log_eager),
+      .short_i          (log_short),
+      .head_i           (head_q),
+      .durable_i        (durable_q),
+      .quiet_o          (ckpt_quiet),
+      .pad_o            (ckpt_pad),
+      .items_started_o  (items_started),
+      .items_done_o     (items_done),
+      .round_items_o    (round_items),
+      .upd_hold_o       (upd_hold_o),
+      .upd_idle_i       (upd_idle_i),
+      .mapc_req_o       (mapc_req_o),
+      .mapc_valid_o     (mapc_valid_o),
+      .mapc_ready_i     (mapc_ready_i),
+      .mapc_rsp_i       (mapc_rsp_i),
+      .mapc_rsp_valid_i (mapc_rsp_valid_i),
+      .info_req_valid_o (info_req_valid_o),
+      .info_req_sb_o    (info_req_sb_o),
+      .info_req_ready_i (info_req_ready_i),
+      .info_rsp_valid_i (info_rsp_valid_i),
+      .info_rsp_i       (info_rsp_i),
+      .part_wptr_i      (part_wptr_i),
+      .mask_req_valid_o (ckpt_mask_req_valid),
+      .mask_req_sb_o    (ckpt_mask_req_sb),
+      .mask_req_ready_i (ckpt_mask_req_ready),
+      .mask_rsp_valid_i (ckpt_mask_rsp_valid),
+      .mask_rsp_i       (mask_rsp_i),
+      .ring_axi_req_i   (ring_axi_req),
+      .ring_axi_rsp_o   (ring_axi_rsp),
+      .axi_req_o        (axi_req_o),
+      .axi_rsp_i        (axi_rsp_i),
+      .ring_meta_i      (ring_meta),
+      .ring_meta_valid_i(ring_meta_valid),
+      .ring_meta_ready_o(ring_meta_ready),
+      .ring_done_valid_o(ring_done_valid),
+      .meta_wr_o        (meta_wr_o),
+      .meta_wr_valid_o  (meta_wr_valid_o),
+      .meta_wr_ready_i  (meta_wr_ready_i),
+      .meta_done_i      (meta_done_i),
+      .meta_done_valid_i(meta_done_valid_i)
+  );
+
+  mw_jrnl_log u_log (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg_i),
+      .restart_i             (fmt_start),
+      .fmt_busy_i            (fmt_busy),
+      .meta_fire_i           (meta_wr_valid_o && meta_wr_ready_i),
+      .meta_tag_i            (meta_wr_o.tag),
+      .meta_done_i           (meta_done_i),
+      .meta_done_valid_i     (meta_done_valid_i),
+      .items_started_i       (items_started),
+      .items_done_i          (items_done),
+      .round_items_i         (round_items),
+      .eager_o               (log_eager),
+      .short_o               (log_short),
+      .quiet_o               (log_quiet),
+      .meta_block_valid_o    (meta_block_valid_o),
+      .meta_block_o          (meta_block_o),
+      .fmt_erase_i           (fmt_erase),
+      .fmt_erase_valid_i     (fmt_erase_valid),
+      .fmt_erase_ready_o     (fmt_erase_ready),
+      .fmt_erase_done_valid_o(fmt_erase_done_valid),
+      .fmt_mask_req_valid_i  (fmt_mask_req_valid),
+      .fmt_mask_req_sb_i     (fmt_mask_req_sb),
+      .fmt_mask_req_ready_o  (fmt_mask_req_ready),
+      .fmt_mask_rsp_valid_o  (fmt_mask_rsp_valid),
+      .fmt_bbt_i             (fmt_bbt),
+      .fmt_bbt_valid_i       (fmt_bbt_valid),
+      .fmt_bbt_ready_o       (fmt_bbt_ready),
+      .ckpt_mask_req_valid_i (ckpt_mask_req_valid),
+      .ckpt_mask_req_sb_i    (ckpt_mask_req_sb),
+      .ckpt_mask_req_ready_o (ckpt_mask_req_ready),
+      .ckpt_mask_rsp_valid_o (ckpt_mask_rsp_valid),
+      .mask_req_valid_o      (mask_req_valid_o),
+      .mask_req_sb_o         (mask_req_sb_o),
+      .mask_req_ready_i      (mask_req_ready_i),
+      .mask_rsp_valid_i      (mask_rsp_valid_i),
+      .mask_rsp_i            (mask_rsp_i),
+      .erase_o               (erase_o),
+      .erase_valid_o         (erase_valid_o),
+      .erase_ready_i         (erase_ready_i),
+      .erase_done_i          (erase_done_i),
+      .erase_done_valid_i    (erase_done_valid_i),
+      .bbt_wr_o              (bbt_wr_o),
+      .bbt_wr_valid_o        (bbt_wr_valid_o),
+      .bbt_ready_i           (bbt_ready_i)
+  );
 
   logic unused_inputs;
-  assign unused_inputs = ^{pwr_fail_i, cfg_i, mapc_ready_i, mapc_rsp_i, mapc_rsp_valid_i, meta_done_i.ppa,
-                           axi_rsp_i.ar_ready, axi_rsp_i.r, axi_rsp_i.r_valid, axi_rsp_i.b.resp,
-                           axi_rsp_i.b.id[AxiIdWidth-1:RingUnitWidth], meta_done_i.tag[OpTagWidth-1:RingUnitWidth]};
+  assign unused_inputs = ^{cfg_i, meta_done_i.ppa, ring_axi_rsp.ar_ready, ring_axi_rsp.r, ring_axi_rsp.r_valid,
+                           ring_axi_rsp.b.resp, ring_axi_rsp.b.id[AxiIdWidth-1:RingUnitWidth],
+                           meta_done_i.tag[OpTagWidth-1:RingUnitWidth]};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -635,21 +778,22 @@ module mw_jrnl
     `MW_ASSERT_HANDSHAKE(a_jrec_handshake, jrec_valid_i[s], jrec_ready_o[s], jrec_i[s])
   end
 
-  `MW_ASSERT_HANDSHAKE(a_meta_handshake, meta_wr_valid_o, meta_wr_ready_i, meta_wr_o)
-  `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
+  `MW_ASSERT_HANDSHAKE(a_meta_handshake, ring_meta_valid, ring_meta_ready, ring_meta)
+  `MW_ASSERT_HANDSHAKE(a_aw_handshake, ring_axi_req.aw_valid, ring_axi_rsp.aw_ready,
+                       ring_axi_req.aw)
   `MW_ASSERT(a_writes_open_bound, writes_open_q <= WritesOpenWidth'(MaxWrites))
   `MW_ASSERT(a_no_stray_b, !(b_fire && writes_open_q == '0))
-  `MW_ASSERT_HANDSHAKE(a_w_handshake, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
+  `MW_ASSERT_HANDSHAKE(a_w_handshake, ring_axi_req.w_valid, ring_axi_rsp.w_ready, ring_axi_req.w)
   `MW_ASSERT(a_durable_le_head, seq_reached(head_q, durable_q))
   `MW_ASSERT(a_ring_occupancy, used_units <= 3'(MaxUnitsOpen))
   `MW_ASSERT(a_open_unit_state, !open_valid_q || (unit_state_q[open_unit_q] == UnitFill))
   `MW_ASSERT(a_fifo_bound, fifo_count_q <= FifoCountWidth'(FifoDepth))
   `MW_ASSERT(a_fifo_not_empty_on_pop, !(fifo_pop && (fifo_count_q == '0)))
-  `MW_ASSERT(a_done_sent, !(meta_done_valid_i && (unit_state_q[done_unit] != UnitSent)))
+  `MW_ASSERT(a_done_sent, !(done_fire && (unit_state_q[done_unit] != UnitSent)))
   `MW_ASSERT(a_one_grant, $onehot0(jrec_ready_o))
   `MW_ASSERT(
       a_burst_in_page,
-      !axi_req_o.aw_valid || ({1'b0, axi_req_o.aw.addr[11:4]} + {1'b0, axi_req_o.aw.len} < 9'd256))
+      !ring_axi_req.aw_valid || ({1'b0, ring_axi_req.aw.addr[11:4]} + {1'b0, ring_axi_req.aw.len} < 9'd256))
   `MW_ASSERT(a_b_expected, !(b_fire && fmt_busy && (zero_bursts_q == '0)))
 
 endmodule

@@ -133,6 +133,17 @@ module mw_top
   logic            [       SbWidth-1:0]                 info_req_sb;
   logic                                                 info_rsp_valid;
   sb_entry_t                                            info_rsp;
+  logic                                                 csr_info_req_valid;
+  logic            [       SbWidth-1:0]                 csr_info_req_sb;
+  logic                                                 csr_info_rsp_valid;
+  logic                                                 jrnl_info_req_valid;
+  logic            [       SbWidth-1:0]                 jrnl_info_req_sb;
+  logic                                                 jrnl_info_req_ready;
+  logic                                                 jrnl_info_rsp_valid;
+  logic                                                 upd_hold;
+  logic                                                 upd_idle;
+  logic                                                 meta_block_valid;
+  logic            [       SbWidth-1:0]                 meta_block;
 
   // member masks
   logic            [  NumMaskPorts-1:0]                 mask_req_valid;
@@ -226,9 +237,9 @@ module mw_top
       .part_wptr_i     (part_wptr),
       .free_count_i    (free_count),
       .irq_event_i     (irq_event),
-      .info_req_valid_o(info_req_valid),
-      .info_req_sb_o   (info_req_sb),
-      .info_rsp_valid_i(info_rsp_valid),
+      .info_req_valid_o(csr_info_req_valid),
+      .info_req_sb_o   (csr_info_req_sb),
+      .info_rsp_valid_i(csr_info_rsp_valid),
       .info_rsp_i      (info_rsp),
       .mask_req_valid_o(mask_req_valid[MaskPortCsr]),
       .mask_req_sb_o   (mask_req_sb[MaskPortCsr]),
@@ -312,6 +323,8 @@ module mw_top
       .rst_ni          (rst_ni),
       .cfg_i           (cfg),
       .stop_i          (upd_stop),
+      .hold_i          (upd_hold),
+      .idle_o          (upd_idle),
       .req_i           (upd_req),
       .req_valid_i     (upd_req_valid),
       .req_ready_o     (upd_req_ready),
@@ -435,6 +448,8 @@ module mw_top
       .jrec_ready_i          (jrec_ready[JrnlSrcAlloc]),
       .jrnl_head_i           (jrnl_head),
       .jrnl_durable_i        (jrnl_durable),
+      .meta_block_valid_i    (meta_block_valid),
+      .meta_block_i          (meta_block),
       .prog_o                (prog),
       .prog_valid_o          (prog_valid),
       .prog_ready_i          (prog_ready),
@@ -500,6 +515,16 @@ module mw_top
       .head_o            (jrnl_head),
       .durable_o         (jrnl_durable),
       .flush_i           (flush_req),
+      .upd_hold_o        (upd_hold),
+      .upd_idle_i        (upd_idle),
+      .info_req_valid_o  (jrnl_info_req_valid),
+      .info_req_sb_o     (jrnl_info_req_sb),
+      .info_req_ready_i  (jrnl_info_req_ready),
+      .info_rsp_valid_i  (jrnl_info_rsp_valid),
+      .info_rsp_i        (info_rsp),
+      .part_wptr_i       (part_wptr),
+      .meta_block_valid_o(meta_block_valid),
+      .meta_block_o      (meta_block),
       .meta_wr_o         (meta_wr),
       .meta_wr_valid_o   (meta_wr_valid),
       .meta_wr_ready_i   (meta_wr_ready),
@@ -532,9 +557,48 @@ module mw_top
   );
 
   // Bad-block writes: format's grown bad blocks ahead of the load window
-  assign bbt_wr                       = jrnl_bbt_wr_valid ? jrnl_bbt_wr : csr_bbt_wr;
-  assign bbt_wr_valid                 = jrnl_bbt_wr_valid || csr_bbt_wr_valid;
-  assign csr_bbt_ready                = bbt_ready && !jrnl_bbt_wr_valid;
+  assign bbt_wr        = jrnl_bbt_wr_valid ? jrnl_bbt_wr : csr_bbt_wr;
+  assign bbt_wr_valid  = jrnl_bbt_wr_valid || csr_bbt_wr_valid;
+  assign csr_bbt_ready = bbt_ready && !jrnl_bbt_wr_valid;
+
+  // Superblock window lookups: a register write is held while the checkpoint
+  // owns the lookup, because the table port has no ready of its own
+  logic               csr_info_pend_q;
+  logic [SbWidth-1:0] csr_info_sb_q;
+  logic               info_busy_q;
+  logic               info_jrnl_q;
+  logic               info_take_jrnl;
+  logic               info_take_csr;
+
+  assign info_take_jrnl      = !info_busy_q && jrnl_info_req_valid;
+  assign info_take_csr       = !info_busy_q && !jrnl_info_req_valid && csr_info_pend_q;
+  assign info_req_valid      = info_take_jrnl || info_take_csr;
+  assign info_req_sb         = info_take_jrnl ? jrnl_info_req_sb : csr_info_sb_q;
+  assign jrnl_info_req_ready = info_take_jrnl;
+  assign jrnl_info_rsp_valid = info_rsp_valid && info_jrnl_q;
+  assign csr_info_rsp_valid  = info_rsp_valid && !info_jrnl_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_info_pend_q <= 1'b0;
+      csr_info_sb_q   <= '0;
+      info_busy_q     <= 1'b0;
+      info_jrnl_q     <= 1'b0;
+    end else begin
+      if (csr_info_req_valid) begin
+        csr_info_pend_q <= 1'b1;
+        csr_info_sb_q   <= csr_info_req_sb;
+      end else if (info_take_csr) begin
+        csr_info_pend_q <= 1'b0;
+      end
+      if (info_req_valid) begin
+        info_busy_q <= 1'b1;
+        info_jrnl_q <= info_take_jrnl;
+      end else if (info_rsp_valid) begin
+        info_busy_q <= 1'b0;
+      end
+    end
+  end
 
   // Replay requests come with mount
   assign upd_req[UpdSrcJrnl]          = '0;

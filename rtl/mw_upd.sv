@@ -3,13 +3,15 @@
 module mw_upd
   import mw_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic clk_i,
+    input  logic rst_ni,
     // Only the map and bitmap bases of the configuration are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t cfg_i,
+    input  cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic stop_i,
+    input  logic stop_i,
+    input  logic hold_i,
+    output logic idle_o,
 
     input  upd_req_t  [NumUpdSources-1:0] req_i,
     input  logic      [NumUpdSources-1:0] req_valid_i,
@@ -199,7 +201,7 @@ module mw_upd
   always_comb begin
     logic unit_wants;
     logic unit_ok;
-    unit_wants = pick_valid && !halt && !rob_full;
+    unit_wants = pick_valid && !halt && !hold_i && !rob_full;
     unit_ok    = unit_wants && (front_nop[pick] || (out_free && (bit_empty || !prefer_bitmap_q)));
     issue      = unit_ok;
     issue_map  = unit_ok && !front_nop[pick];
@@ -508,6 +510,9 @@ module mw_upd
                     - UnloggedWidth'(appended);
     end
   end
+
+  // Nothing issued is still waiting for an answer or an effect
+  assign idle_o = rob_empty && !out_valid_q && cnt_empty && bit_empty && log_empty;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -260,6 +260,7 @@ module tb_channel
             end
             uniform = tb_stage_uniform(stage_slot(d, h.pf), i, word);
             check_oob(d, h, u.oob, first_unit);
+            ckpt_check_unit(u.oob, longint'(u.addr));
             if (u.oob.kind == OobHost) stat_program_units_host++;
             void'(mdl_program(int'(u.oob.kind), int'(u.oob.word),
                               int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit)), uniform, word));

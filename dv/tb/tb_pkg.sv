@@ -213,7 +213,19 @@ package mw_tb_pkg;
     return (longint'(typ) << 60) | (longint'(map_idx) << 30) | longint'(loc & 32'h3fff_ffff);
   endfunction
 
+  // Journal history of every map index, from the ring writes, and the durable
+  // pointer sampled by the top testbench, for the checkpoint check
+  typedef struct {
+    int unsigned seq;
+    int unsigned value;
+  } jrnl_hist_t;
+  jrnl_hist_t  jrnl_hist[int][$];
+  int unsigned tb_jrnl_durable;
+  int unsigned ckpt_map_checked;
+  int unsigned ckpt_entries_checked;
+
   function automatic void jrnl_ring_reset();
+    jrnl_hist.delete();
     jrnl_unit = -1;
     jrnl_unit_base = 0;
     jrnl_pad_from = 256;
@@ -276,11 +288,40 @@ package mw_tb_pkg;
         jrnl_seq_of[jrnl_key(JrHost, int'(rec.map_idx), int'(rec.new_loc.ppa))] = rec.seq;
       else if (rec.typ == JrTrim)
         jrnl_seq_of[jrnl_key(JrTrim, int'(rec.map_idx), int'(rec.old_loc.ppa))] = rec.seq;
+      if (rec.typ inside {JrHost, JrReloc, JrTrim})
+        jrnl_hist[int'(rec.map_idx)].push_back('{rec.seq, rec.new_loc.valid ? (32'h8000_0000 | 32'(rec.new_loc.ppa)) : 0});
     end
     if (addr >= CqBase && addr < CqBase + 16 * RingEntries) begin
       cq_write_cycles.push_back(cycle);
       cq_write_slot.push_back(int'((addr - CqBase) >> 4));
     end
+  endfunction
+
+  // A programmed map segment with label J holds, for every entry, its value
+  // after all records below J, or the value of a later record that is durable
+  function automatic void ckpt_check_unit(oob_t oob, longint unsigned addr);
+    int unsigned label;
+    if (oob.kind != OobCkptMap) return;
+    label = oob.word;
+    for (int i = 0; i < 1024; i++) begin
+      int idx = int'(oob.index) * 1024 + i;
+      int unsigned value;
+      int unsigned expected;
+      bit ok;
+      if (!jrnl_hist.exists(idx)) continue;
+      value = tb_dram_rd32(addr + 4 * i);
+      expected = 0;
+      foreach (jrnl_hist[idx][k]) if (jrnl_hist[idx][k].seq < label) expected = jrnl_hist[idx][k].value;
+      ok = (value == expected);
+      foreach (jrnl_hist[idx][k])
+        if (jrnl_hist[idx][k].seq >= label && jrnl_hist[idx][k].value == value && jrnl_hist[idx][k].seq < tb_jrnl_durable)
+          ok = 1;
+      ckpt_entries_checked++;
+      if (!ok)
+        tb_error($sformatf("map segment %0d label %0d: entry %0d is %h, expected %h or a durable later value (durable %0d)",
+                           oob.index, label, idx, value, expected, tb_jrnl_durable));
+    end
+    ckpt_map_checked++;
   endfunction
 
   // Read beat accepted on m_axi: the second half of a descriptor ends its fetch

@@ -55,6 +55,9 @@ module tb_top;
     .irq_o            (hif.irq)
   );
 
+  // Durable journal pointer for the checkpoint check
+  always @(posedge clk) tb_jrnl_durable = u_dut.jrnl_durable;
+
   // DRAM
   tb_axi_mem #(
     .DataWidth(AxiDataWidth),

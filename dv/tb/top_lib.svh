@@ -19,6 +19,7 @@ typedef struct {
   int pad_timeout;
   int retry_max;
   int min_members;
+  int ckpt_rate;
 } tb_cfg_t;
 
 tb_cfg_t cfg;
@@ -46,6 +47,7 @@ function automatic tb_cfg_t small_cfg();
   c.pad_timeout = 512;
   c.retry_max = 3;
   c.min_members = 2;
+  c.ckpt_rate = 1;
   return c;
 endfunction
 
@@ -145,6 +147,7 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   regs.wr(RegPadTimeout, c.pad_timeout);
   regs.wr(RegRetryMax, c.retry_max);
   regs.wr(RegMinMembers, c.min_members);
+  regs.wr(RegCkptRate, c.ckpt_rate);
   for (int p = 0; p < 2; p++) begin
     regs.wr(RegPartCfg + PartStride * p, c.part_enable[p] | (c.part_seq[p] << 1) | (c.part_op[p] << 8));
     regs.wr(RegPartSb + PartStride * p, c.part_first[p] | (c.part_last[p] << 16));
@@ -261,7 +264,8 @@ task automatic check_superblocks(bit after_format = 0);
         mismatches++;
         tb_error($sformatf("superblock %0d: valid count %0d, model %0d", sb, count[19:0], mdl_sb_count(sb)));
       end
-      if (mdl_sb_count(sb) > 0 && !(state[2:0] inside {SbOpen, SbClosed}))
+      // A RETIRING superblock keeps its units until GC collects it
+      if (mdl_sb_count(sb) > 0 && !(state[2:0] inside {SbOpen, SbClosed, SbRetiring}))
         tb_error($sformatf("superblock %0d: holds %0d live units in state %0d", sb, mdl_sb_count(sb), state[2:0]));
       if (mdl_sb_count(sb) > 0 && state[4] != p[0])
         tb_error($sformatf("superblock %0d: partition bit %0d", sb, state[4]));

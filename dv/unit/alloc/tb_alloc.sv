@@ -58,6 +58,9 @@ module tb_alloc;
   logic            jrec_ready;
   logic [JrnlSeqWidth-1:0] jrnl_head;
   logic [JrnlSeqWidth-1:0] jrnl_durable;
+  // Metadata log model: the first superblock written is never reclaimed
+  logic meta_block_valid = 1'b0;
+  logic [SbWidth-1:0] meta_block = '0;
   prog_req_t       prog;
   logic            prog_valid;
   logic            prog_ready;
@@ -118,6 +121,8 @@ module tb_alloc;
     .jrec_ready_i           (jrec_ready),
     .jrnl_head_i            (jrnl_head),
     .jrnl_durable_i         (jrnl_durable),
+    .meta_block_valid_i     (meta_block_valid),
+    .meta_block_i           (meta_block),
     .prog_o                 (prog),
     .prog_valid_o           (prog_valid),
     .prog_ready_i           (prog_ready),
@@ -395,6 +400,10 @@ module tb_alloc;
         end
         if (sb >= int'(MetaFirst)) begin
           meta_progs[sb]++;
+          if (!meta_block_valid) begin
+            meta_block_valid = 1'b1;
+            meta_block = SbWidth'(sb);
+          end
         end
         key = sb * 4096 + int'(prog.ch) * 16 + int'(prog.die);
         if (!last_page.exists(key)) begin
@@ -860,6 +869,7 @@ module tb_alloc;
     mask_sb_q.delete();
     free_rsp_due = -1;
     // The metadata range starts over after reset, as after format
+    meta_block_valid = 1'b0;
     foreach (programmed[key]) begin
       if (int'(key >> ($bits(ppa_t) - BlockWidth)) >= int'(MetaFirst)) begin
         programmed.delete(key);
@@ -1215,7 +1225,8 @@ module tb_alloc;
     wait fork;
     drain_all();
 
-    // Use up the metadata range: units are then refused, nothing is reprogrammed
+    // Use up the metadata range: the stream wraps to the unreclaimed first
+    // superblock and waits there, so nothing is reprogrammed
     $display("tb_alloc: metadata range used up");
     begin
       longint last_accept;

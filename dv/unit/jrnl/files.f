@@ -1,5 +1,8 @@
 +incdir+rtl
 rtl/mw_pkg.sv
+rtl/mw_fifo.sv
 rtl/mw_jrnl_fmt.sv
+rtl/mw_jrnl_ckpt.sv
+rtl/mw_jrnl_log.sv
 rtl/mw_jrnl.sv
 dv/unit/jrnl/tb_jrnl.sv

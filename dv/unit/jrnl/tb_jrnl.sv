@@ -57,6 +57,19 @@ module tb_jrnl;
   bbt_wr_t bbt_wr;
   logic bbt_wr_valid;
   logic bbt_ready;
+  logic upd_hold;
+  logic upd_idle;
+  logic info_req_valid;
+  logic [SbWidth-1:0] info_req_sb;
+  logic info_req_ready;
+  logic info_rsp_valid;
+  sb_entry_t info_rsp;
+  logic [1:0][LbaWidth:0] part_wptr;
+  logic meta_block_valid;
+  logic [SbWidth-1:0] meta_block;
+  logic mapc_ready;
+  mapc_rsp_t mapc_rsp;
+  logic mapc_rsp_valid;
 
   mw_jrnl dut (
     .clk_i              (clk),
@@ -75,6 +88,16 @@ module tb_jrnl;
     .head_o             (head),
     .durable_o          (durable),
     .flush_i            (flush),
+    .upd_hold_o         (upd_hold),
+    .upd_idle_i         (upd_idle),
+    .info_req_valid_o   (info_req_valid),
+    .info_req_sb_o      (info_req_sb),
+    .info_req_ready_i   (info_req_ready),
+    .info_rsp_valid_i   (info_rsp_valid),
+    .info_rsp_i         (info_rsp),
+    .part_wptr_i        (part_wptr),
+    .meta_block_valid_o (meta_block_valid),
+    .meta_block_o       (meta_block),
     .meta_wr_o          (meta_wr),
     .meta_wr_valid_o    (meta_wr_valid),
     .meta_wr_ready_i    (meta_wr_ready),
@@ -85,9 +108,9 @@ module tb_jrnl;
     .mapc_invalidate_o  (mapc_invalidate),
     .mapc_req_o         (mapc_req),
     .mapc_valid_o       (mapc_valid),
-    .mapc_ready_i       (1'b1),
-    .mapc_rsp_i         ('0),
-    .mapc_rsp_valid_i   (1'b0),
+    .mapc_ready_i       (mapc_ready),
+    .mapc_rsp_i         (mapc_rsp),
+    .mapc_rsp_valid_i   (mapc_rsp_valid),
     .set_o              (set),
     .set_valid_o        (set_valid),
     .set_ready_i        (set_ready),
@@ -149,6 +172,9 @@ module tb_jrnl;
   class MetaOp;
     meta_wr_t wr;
     int due;
+    int block;
+    int order;
+    int last_record;
   endclass
 
   class EraseOp;
@@ -190,6 +216,160 @@ module tb_jrnl;
   int erase_hold_end;
   bit held_sbs[int];
   jrec_t directed_rec[$];
+
+  // checkpoint and log models
+  class ReadBurst;
+    logic [AddrWidth-1:0] addr;
+    logic [AxiIdWidth-1:0] id;
+    int beats;
+    int sent;
+    int due;
+  endclass
+
+  class Placed;
+    bit ckpt;
+    string key;
+    int order;
+    int last_record;
+  endclass
+
+  localparam int UnitsPerMetaSb = 32;
+  ReadBurst rd_q[$];
+  int clean_due[$];
+  mapc_req_t clean_req[$];
+  logic [AddrWidth-1:0] clean_lo;
+  logic [AddrWidth-1:0] clean_hi;
+  int info_due[$];
+  logic [SbWidth-1:0] info_sb[$];
+  int upd_busy;
+  bit formatting;
+  int place_block;
+  int place_fill;
+  int place_order;
+  Placed placed_in[int][$];
+  int newest_order[string];
+  int newest_label[string];
+  int ckpt_units;
+  int ckpt_items_seen[string];
+  int log_erases;
+  int last_log_block;
+  int head_after_read[logic [AddrWidth-13:0]];
+
+  function automatic sb_entry_t sbt_entry(input int sb);
+    sb_entry_t e;
+    e = '0;
+    e.count = ValidCountWidth'(sb * 37 + 5);
+    e.capacity = ValidCountWidth'(1000 + sb);
+    e.erase_count = EraseCountWidth'(sb * 3);
+    e.state = sb_state_e'(sb % 5);
+    e.part = 1'(sb);
+    e.owner = StreamWidth'(sb % 7);
+    e.close_seq = WriteSeqWidth'(sb * 1001);
+    return e;
+  endfunction
+
+  function automatic int ring_next_meta(input int sb);
+    return (sb == int'(cfg.meta_sb_last)) ? int'(cfg.meta_sb_first) : sb + 1;
+  endfunction
+
+  // Every checkpoint item of the configuration, named kind.index
+  function automatic void all_items(ref bit items[string]);
+    items.delete();
+    for (int p = 0; p < 2; p++) begin
+      if (!cfg.part[p].enable || cfg.part[p].capacity == 0) continue;
+      for (int seg = int'(cfg.part[p].map_base) / 1024;
+           seg <= (int'(cfg.part[p].map_base) + int'(cfg.part[p].capacity) - 1) / 1024; seg++)
+        items[$sformatf("%0d.%0d", OobCkptMap, seg)] = 1;
+    end
+    for (int p = 0; p < 2; p++) begin
+      if (!cfg.part[p].enable) continue;
+      for (int sb = int'(cfg.part[p].sb_first); sb <= int'(cfg.part[p].sb_last); sb++)
+        for (int sub = 0; sub < (int'(cfg.pages) + 127) / 128; sub++)
+          items[$sformatf("%0d.%0d", OobCkptBitmap, sb * 16 + sub)] = 1;
+    end
+    for (int seg = 0; seg <= (int'(cfg.blocks) - 1) / 256; seg++) items[$sformatf("%0d.%0d", OobCkptSbt, seg)] = 1;
+    items[$sformatf("%0d.0", OobCkptPart)] = 1;
+    for (int seg = 0; seg <= (int'(cfg.blocks) - 1) / 512; seg++) items[$sformatf("%0d.%0d", OobCkptBbt, seg)] = 1;
+  endfunction
+
+  // A checkpoint copy holds its source as it stood when it was taken
+  task automatic check_ckpt_unit(input meta_wr_t wr);
+    int slot;
+    int beats;
+    int index;
+    logic [AddrWidth-1:0] src;
+    slot = int'((wr.addr - ScratchBase - ScratchCkptOffset) >> 12);
+    index = int'(wr.oob.index);
+    if (wr.addr < ScratchBase + ScratchCkptOffset || slot >= 4 || wr.addr[11:0] != 0) $fatal(1, "checkpoint address %h", wr.addr);
+    if (int'(wr.tag) != 4 + slot) $fatal(1, "checkpoint tag %0d for copy %0d", wr.tag, slot);
+    if (int'(wr.oob.word) > model_head) $fatal(1, "checkpoint label %0d above the head %0d", wr.oob.word, model_head);
+    if (int'(durable) < int'(wr.oob.word)) $fatal(1, "checkpoint with label %0d sent before durable %0d", wr.oob.word, durable);
+    if (writes_open.exists(wr.addr[AddrWidth-1:12]) && writes_open[wr.addr[AddrWidth-1:12]] != 0)
+      $fatal(1, "checkpoint copy %0d sent before its writes were answered", slot);
+    // Every update issued before the copy ended is durable (Recovery rule 4)
+    if (wr.oob.kind inside {OobCkptMap, OobCkptBitmap}) begin
+      src = (wr.oob.kind == OobCkptMap) ? cfg.map_base + 40'(index) * 4096 :
+            cfg.bitmap_base + 40'(index / 16) * 65536 + 40'(index % 16) * 4096;
+      if (!head_after_read.exists(src[AddrWidth-1:12])) $fatal(1, "checkpoint of %h sent without a copy read", src);
+      if (int'(durable) < head_after_read[src[AddrWidth-1:12]])
+        $fatal(1, "segment %h sent with durable %0d below the head %0d at the end of its copy", src, durable,
+               head_after_read[src[AddrWidth-1:12]]);
+    end
+    case (wr.oob.kind)
+      OobCkptMap: begin
+        src = cfg.map_base + 40'(index) * 4096;
+        for (int b = 0; b < 256; b++)
+          if (read_beat(wr.addr + 40'(16 * b)) != read_beat(src + 40'(16 * b))) $fatal(1, "map segment %0d copy differs at beat %0d", index, b);
+      end
+      OobCkptBitmap: begin
+        src = cfg.bitmap_base + 40'(index / 16) * 65536 + 40'(index % 16) * 4096;
+        beats = 2 * int'(cfg.pages) - 256 * (index % 16);
+        if (beats > 256) beats = 256;
+        for (int b = 0; b < beats; b++)
+          if (read_beat(wr.addr + 40'(16 * b)) != read_beat(src + 40'(16 * b))) $fatal(1, "bitmap segment %0d copy differs at beat %0d", index, b);
+      end
+      OobCkptSbt: begin
+        for (int e = 0; e < 256 && index * 256 + e < int'(cfg.blocks); e++)
+          if (read_beat(wr.addr + 40'(16 * e)) != 128'(sbt_entry(index * 256 + e))) $fatal(1, "table segment %0d entry %0d differs", index, e);
+      end
+      OobCkptPart: begin
+        if (read_beat(wr.addr) != 128'({part_wptr[1], part_wptr[0]})) $fatal(1, "partition state copy differs");
+      end
+      OobCkptBbt: begin
+        for (int blk = index * 512; blk < index * 512 + 512 && blk < int'(cfg.blocks); blk++) begin
+          logic [127:0] beat;
+          beat = read_beat(wr.addr + 40'(16 * ((blk - index * 512) / 2)));
+          if (beat[64 * (blk % 2)+:64] != wear_mask(blk)) $fatal(1, "bad-block segment %0d block %0d differs", index, blk);
+        end
+      end
+      default: $fatal(1, "checkpoint kind %0d", wr.oob.kind);
+    endcase
+    ckpt_units++;
+  endtask
+
+  // The log erases a superblock only when each unit in it is superseded
+  task automatic check_log_erase(input int sb);
+    bit items[string];
+    int oldest_label;
+    if (sb < int'(cfg.meta_sb_first) || sb > int'(cfg.meta_sb_last)) $fatal(1, "log erase of superblock %0d", sb);
+    if (sb == place_block) $fatal(1, "log erase of the superblock being written");
+    all_items(items);
+    oldest_label = model_head;
+    foreach (items[key]) begin
+      if (!newest_label.exists(key)) $fatal(1, "superblock %0d erased before item %s was ever on flash", sb, key);
+      if (newest_label[key] < oldest_label) oldest_label = newest_label[key];
+    end
+    if (placed_in.exists(sb)) begin
+      foreach (placed_in[sb][i]) begin
+        Placed u;
+        u = placed_in[sb][i];
+        if (u.ckpt && newest_order[u.key] <= u.order) $fatal(1, "superblock %0d erased with the newest copy of %s", sb, u.key);
+        if (!u.ckpt && u.last_record >= oldest_label)
+          $fatal(1, "superblock %0d erased with record %0d, replay starts at %0d", sb, u.last_record, oldest_label);
+      end
+      placed_in.delete(sb);
+    end
+  endtask
 
   // format expectations
   int erases_seen[string];
@@ -238,6 +418,17 @@ module tb_jrnl;
     set_state.delete();
     model_head = 0;
     covered_prefix = 0;
+    rd_q.delete();
+    clean_due.delete();
+    clean_req.delete();
+    info_due.delete();
+    info_sb.delete();
+    placed_in.delete();
+    newest_order.delete();
+    newest_label.delete();
+    place_block = -1;
+    place_fill = 0;
+    last_log_block = -1;
     last_durable = 0;
   endtask
 
@@ -316,7 +507,6 @@ module tb_jrnl;
       last_durable = int'(durable);
       if (model_head - int'(durable) > max_off_flash) max_off_flash = model_head - int'(durable);
       if (model_head - int'(durable) > MaxOffFlash + 1) $fatal(1, "ring holds more than three units");
-      if (mapc_valid) $fatal(1, "map cache request");
 
       // With PAD_TIMEOUT 0 every record is padded out and durable without a flush
       if (pad_at_once && int'(durable) < model_head && append_cycle.exists(int'(durable)) &&
@@ -397,8 +587,81 @@ module tb_jrnl;
       end
       axi_rsp.aw_ready <= ($urandom_range(0, 3) != 0);
       axi_rsp.w_ready <= ($urandom_range(0, 4) != 0);
-      axi_rsp.ar_ready <= 1'b0;
-      axi_rsp.r_valid <= 1'b0;
+      // Reads: only checkpoint copies of cleaned lines
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        ReadBurst rb;
+        if (axi_req.ar.addr < clean_lo || axi_req.ar.addr + 40'(16 * (int'(axi_req.ar.len) + 1)) > clean_hi)
+          $fatal(1, "read of %h outside the last cleaned range %h..%h", axi_req.ar.addr, clean_lo, clean_hi);
+        if (int'(axi_req.ar.addr[11:4]) + int'(axi_req.ar.len) > 255) $fatal(1, "read burst crosses 4 KiB");
+        rb = new();
+        rb.addr = axi_req.ar.addr;
+        rb.id = axi_req.ar.id;
+        rb.beats = int'(axi_req.ar.len) + 1;
+        rb.sent = 0;
+        rb.due = cycle + $urandom_range(20, 90);
+        rd_q.push_back(rb);
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready) begin
+        head_after_read[rd_q[0].addr[AddrWidth-1:12]] = model_head;
+        rd_q[0].sent++;
+        if (rd_q[0].sent == rd_q[0].beats) void'(rd_q.pop_front());
+      end
+      axi_rsp.ar_ready <= ($urandom_range(0, 2) != 0);
+      if (axi_rsp.r_valid && !axi_req.r_ready) begin
+        // hold the beat
+      end else if (rd_q.size() != 0 && rd_q[0].due <= cycle && $urandom_range(0, 3) != 0) begin
+        axi_rsp.r_valid <= 1'b1;
+        axi_rsp.r.id <= rd_q[0].id;
+        axi_rsp.r.data <= read_beat(rd_q[0].addr + 40'(16 * rd_q[0].sent));
+        axi_rsp.r.resp <= AxiRespOkay;
+        axi_rsp.r.last <= (rd_q[0].sent == rd_q[0].beats - 1);
+      end else begin
+        axi_rsp.r_valid <= 1'b0;
+      end
+
+      // Map cache: CLEAN only, answered after a delay
+      if (mapc_valid && mapc_ready) begin
+        if (mapc_req.op != MapcClean) $fatal(1, "map cache operation %0d", mapc_req.op);
+        clean_req.push_back(mapc_req);
+        clean_due.push_back(cycle + $urandom_range(3, 60));
+      end
+      mapc_ready <= ($urandom_range(0, 2) != 0);
+      mapc_rsp_valid <= 1'b0;
+      if (clean_due.size() != 0 && clean_due[0] <= cycle) begin
+        mapc_rsp_valid <= 1'b1;
+        mapc_rsp.id <= clean_req[0].id;
+        mapc_rsp.rdata <= '0;
+        mapc_rsp.ok <= 1'b1;
+        clean_lo = clean_req[0].addr;
+        clean_hi = clean_req[0].addr + 40'(32 * int'(clean_req[0].wdata));
+        void'(clean_due.pop_front());
+        void'(clean_req.pop_front());
+      end
+
+      // Superblock table lookups only while the update pipeline is held and idle
+      if (info_req_valid && info_req_ready) begin
+        if (!upd_hold || !upd_idle) $fatal(1, "table read while the update pipeline runs");
+        info_due.push_back(cycle + $urandom_range(2, 5));
+        info_sb.push_back(info_req_sb);
+      end
+      info_req_ready <= ($urandom_range(0, 1) != 0);
+      info_rsp_valid <= 1'b0;
+      if (info_due.size() != 0 && info_due[0] <= cycle) begin
+        info_rsp_valid <= 1'b1;
+        info_rsp <= sbt_entry(int'(info_sb[0]));
+        void'(info_due.pop_front());
+        void'(info_sb.pop_front());
+      end
+
+      // Update pipeline: busy spells, and it drains within a few cycles of a hold
+      if (upd_hold) begin
+        if (upd_busy > 0) upd_busy--;
+      end else if (upd_busy == 0 && $urandom_range(0, 19) == 0) begin
+        upd_busy = $urandom_range(1, 30);
+      end else if (upd_busy > 0) begin
+        upd_busy--;
+      end
+      upd_idle <= (upd_busy == 0);
       if (b_q.size() != 0 && b_q[0].due <= cycle && !axi_rsp.b_valid) begin
         axi_rsp.b_valid <= 1'b1;
         axi_rsp.b <= b_q[0].b;
@@ -409,25 +672,61 @@ module tb_jrnl;
       // Metadata stream: accept, then complete out of order
       if (meta_wr_valid && meta_wr_ready) begin
         MetaOp op;
-        check_unit(meta_wr);
+        if (meta_wr.tag < 4) check_unit(meta_wr);
+        else check_ckpt_unit(meta_wr);
         op = new();
         op.wr = meta_wr;
         op.due = cycle + $urandom_range(10, 400);
+        // Place units in issue order, a few to a superblock, and wait at the log's oldest
+        if (place_block < 0) begin
+          place_block = int'(cfg.meta_sb_first);
+          place_fill = 0;
+        end else if (place_fill == UnitsPerMetaSb) begin
+          place_block = ring_next_meta(place_block);
+          place_fill = 0;
+          if (meta_block_valid && int'(meta_block) == place_block) $fatal(1, "metadata unit placed in unreclaimed superblock %0d", place_block);
+        end
+        place_fill++;
+        op.block = place_block;
+        op.order = place_order++;
+        op.last_record = int'(meta_wr.oob.word) - 1;
+        if (meta_wr.tag < 4) begin
+          for (int r = 0; r < RecordsPerUnit; r++) begin
+            if (read_beat(meta_wr.addr + 40'(16 * r)) == '0) break;
+            op.last_record = int'(meta_wr.oob.word) + r;
+          end
+        end
         meta_q.push_back(op);
       end
-      meta_wr_ready <= ($urandom_range(0, 2) != 0);
+      meta_wr_ready <= ($urandom_range(0, 2) != 0) &&
+                       !(place_fill == UnitsPerMetaSb && meta_block_valid && int'(meta_block) == ring_next_meta(place_block));
       meta_done_valid <= 1'b0;
       if (!meta_stall) begin
         foreach (meta_q[i]) begin
-          if (meta_q[i].due <= cycle && int'(meta_q[i].wr.oob.word) != meta_hold_first) begin
+          if (meta_q[i].due <= cycle && !(meta_q[i].wr.oob.kind == OobJournal && int'(meta_q[i].wr.oob.word) == meta_hold_first)) begin
             bit ok;
             ok = ($urandom_range(0, 99) >= meta_fail_pct);
             meta_done_valid <= 1'b1;
             meta_done.tag <= meta_q[i].wr.tag;
-            meta_done.ppa <= ppa_t'($urandom());
+            meta_done.ppa <= '{block: BlockWidth'(meta_q[i].block), default: '0};
             meta_done.ok <= ok;
             if (ok) begin
-              unit_on_flash(meta_q[i].wr);
+              Placed u;
+              u = new();
+              u.ckpt = (meta_q[i].wr.tag >= 4);
+              u.key = $sformatf("%0d.%0d", meta_q[i].wr.oob.kind, meta_q[i].wr.oob.index);
+              u.order = meta_q[i].order;
+              u.last_record = meta_q[i].last_record;
+              placed_in[meta_q[i].block].push_back(u);
+              if (u.ckpt) begin
+                if (!newest_order.exists(u.key) || newest_order[u.key] < u.order) begin
+                  newest_order[u.key] = u.order;
+                  newest_label[u.key] = int'(meta_q[i].wr.oob.word);
+                end
+                ckpt_items_seen[u.key] = 1;
+              end else begin
+                unit_on_flash(meta_q[i].wr);
+              end
               units_ok++;
             end else begin
               units_failed++;
@@ -462,8 +761,16 @@ module tb_jrnl;
         logic [MaxMembers-1:0] mask;
         logic [1:0] planes;
         key = $sformatf("%0d.%0d.%0d", erase.block, erase.ch, erase.die);
-        if (erases_seen.exists(key)) $fatal(1, "second erase of %s", key);
-        erases_seen[key] = 1;
+        if (!formatting) begin
+          if (int'(erase.block) != last_log_block) begin
+            check_log_erase(int'(erase.block));
+            last_log_block = int'(erase.block);
+            log_erases++;
+          end
+        end else begin
+          if (erases_seen.exists(key)) $fatal(1, "second erase of %s", key);
+          erases_seen[key] = 1;
+        end
         mask = wear_mask(int'(erase.block));
         planes = mask[int'(erase.ch) * 8 + int'(erase.die) * 2 +: 2];
         if (erase.plane_mask != planes || planes == 0) $fatal(1, "erase %s plane mask %b, expected %b", key, erase.plane_mask, planes);
@@ -529,7 +836,7 @@ module tb_jrnl;
           if (s == 0 && directed_rec.size() != 0) begin
             jrec[s] <= directed_rec.pop_front();
             jrec_valid[s] <= 1'b1;
-          end else if (gen_records && $urandom_range(0, 99) < record_pct && (!pad_at_once || $urandom_range(0, 19) == 0)) begin
+          end else if (gen_records && !upd_hold && $urandom_range(0, 99) < record_pct && (!pad_at_once || $urandom_range(0, 19) == 0)) begin
             jrec[s] <= random_record();
             jrec_valid[s] <= 1'b1;
           end else begin
@@ -616,6 +923,7 @@ module tb_jrnl;
     set_state.delete();
     bbt_expect.delete();
     bbt_writes = 0;
+    formatting = 1'b1;
     @(posedge clk);
     #1 format_start = 1'b1;
     @(posedge clk);
@@ -629,6 +937,7 @@ module tb_jrnl;
       if (state_ready && !format_done) $fatal(1, "ready during format");
     end
     @(negedge clk);
+    formatting = 1'b0;
     if (!state_ready) $fatal(1, "not ready after format");
     if (invalidates != invalidates_start + 1) $fatal(1, "map cache invalidated %0d times", invalidates - invalidates_start);
     if (head != 0 || durable != 0) $fatal(1, "sequences not reset by format");
@@ -674,6 +983,16 @@ module tb_jrnl;
     end
     // Every failed metadata plane marked bad
     foreach (bbt_expect[key]) $fatal(1, "failed metadata erase %s not marked bad", key);
+
+    // Give the map and bitmap regions contents for the checkpoint copies, and
+    // start the metadata placement over, because format erased the range
+    fill_tables();
+    placed_in.delete();
+    newest_order.delete();
+    newest_label.delete();
+    place_block = -1;
+    place_fill = 0;
+    last_log_block = -1;
     $display("[%0d] format done in %0d cycles: %0d erases, %0d sets, %0d bad, %0d bad-block writes", cycle, waited,
              erases_seen.size(), sets_seen.size(), count_bad(), bbt_writes);
   endtask
@@ -684,6 +1003,19 @@ module tb_jrnl;
     foreach (set_state[sb]) n += int'(set_state[sb] == SbBad);
     return n;
   endfunction
+
+  // Random map entries and bitmap words, written behind the block's back
+  task automatic fill_tables();
+    for (int p = 0; p < 2; p++) begin
+      logic [AddrWidth-1:0] start;
+      start = cfg.map_base + 40'(4096 * (int'(cfg.part[p].map_base) / 1024));
+      for (int b = 0; b < 256 * ((int'(cfg.part[p].map_base) % 1024 + int'(cfg.part[p].capacity)) / 1024 + 1); b++)
+        memory[36'((start + 40'(16 * b)) >> 4)] = {$urandom(), $urandom(), $urandom(), $urandom()};
+      for (int sb = int'(cfg.part[p].sb_first); sb <= int'(cfg.part[p].sb_last); sb++)
+        for (int b = 0; b < 2 * int'(cfg.pages); b++)
+          memory[36'((cfg.bitmap_base + 40'(sb * 65536 + 16 * b)) >> 4)] = {$urandom(), $urandom(), $urandom(), $urandom()};
+    end
+  endtask
 
   // Fill DRAM with a pattern so that zeroing shows
   task automatic dirty_regions();
@@ -823,8 +1155,8 @@ module tb_jrnl;
     cfg.part[1].sb_last = 11'd15;
     cfg.part[1].map_base = 30'd2000;
     cfg.part[1].capacity = 31'd1517;
-    cfg.meta_sb_first = 11'd0;
-    cfg.meta_sb_last = 11'd1;
+    cfg.meta_sb_first = 11'd16;
+    cfg.meta_sb_last = 11'd19;
     cfg.min_members = 7'd4;
     cfg.pad_timeout = 16'd3000;
     pwr_fail = 1'b0;
@@ -848,6 +1180,23 @@ module tb_jrnl;
     reset_cycles = 0;
     released = 1'b0;
     meta_fail_pct = 15;
+    cfg.ckpt_rate = 4'd2;
+    part_wptr[0] = 31'd12345;
+    part_wptr[1] = 31'd777;
+    upd_idle = 1'b1;
+    upd_busy = 0;
+    info_req_ready = 1'b0;
+    info_rsp_valid = 1'b0;
+    mapc_ready = 1'b0;
+    mapc_rsp_valid = 1'b0;
+    mapc_rsp = '0;
+    info_rsp = '0;
+    clean_lo = '0;
+    clean_hi = '0;
+    formatting = 1'b0;
+    place_order = 0;
+    ckpt_units = 0;
+    log_erases = 0;
     clear_models();
 
     do_reset();
@@ -879,12 +1228,16 @@ module tb_jrnl;
     // Journal units finishing out of order
     case_unit_out_of_order();
 
-    // Hold every journal program so the ring fills and appends stop
+    // Hold every journal program so the ring fills and appends stop. The
+    // checkpoint is paused first, because its copies would pad the open unit.
+    cfg.ckpt_rate = 4'd0;
+    repeat (3000) @(posedge clk);
     record_pct = 90;
     meta_stall = 1'b1;
     repeat (4000) @(posedge clk);
     if (ready_low_cycles == 0 || max_off_flash < MaxOffFlash - 16) $fatal(1, "ring never filled (most off flash %0d)", max_off_flash);
     meta_stall = 1'b0;
+    cfg.ckpt_rate = 4'd2;
     report("ring full");
 
     // Sparse appends so the pad timeout closes units
@@ -915,6 +1268,21 @@ module tb_jrnl;
       cfg.pad_timeout = 16'd3000;
       record_pct = 30;
       gen_records = 1'b1;
+    end
+
+    // Keep the checkpoint going until the log has wrapped the metadata range
+    begin
+      int waited;
+      cfg.ckpt_rate = 4'd6;
+      waited = 0;
+      while (log_erases < 6) begin
+        @(posedge clk);
+        waited++;
+        if (waited % 20000 == 0) $display("[%0d] log wrap: %0d checkpoint units, %0d log erases", cycle, ckpt_units, log_erases);
+        if (waited > 400000) $fatal(1, "metadata log erased only %0d superblocks", log_erases);
+      end
+      cfg.ckpt_rate = 4'd2;
+      report("log wrap");
     end
 
     // Reset in traffic, then format again and carry on
@@ -953,6 +1321,15 @@ module tb_jrnl;
       if (!covered.exists(s)) $fatal(1, "record %0d never reached flash", s);
     end
     report("end");
+    begin
+      bit items[string];
+      all_items(items);
+      $display("[%0d] checkpoint: %0d units, %0d of %0d items seen, %0d log erases", cycle, ckpt_units,
+               ckpt_items_seen.size(), items.size(), log_erases);
+      foreach (items[key]) if (!ckpt_items_seen.exists(key)) $fatal(1, "item %s never checkpointed", key);
+      foreach (ckpt_items_seen[key]) if (!items.exists(key)) $fatal(1, "unexpected item %s", key);
+      if (ckpt_units < 2 * items.size() || log_erases < 6) $fatal(1, "checkpoint rounds or log erases too few");
+    end
     if (units_failed == 0 || units_padded == 0 || formats_done != 2 || reset_cycles < 4) $fatal(1, "a case was not reached");
     $display("TEST PASSED");
     $finish;

@@ -38,6 +38,8 @@ module tb_upd;
     .rst_ni           (rst_n),
     .cfg_i            (cfg),
     .stop_i           (stop),
+    .hold_i           (1'b0),
+    .idle_o           (),
     .req_i            (req),
     .req_valid_i      (req_valid),
     .req_ready_o      (req_ready),

@@ -1,0 +1,937 @@
+// Checkpoint round-robin
+
+module mw_jrnl_ckpt
+  import mw_pkg::*;
+#(
+    localparam int unsigned ItemCountWidth = 24
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Reads the geometry, bases, partitions and CKPT_RATE only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Control from the journal
+    input  logic                      enable_i,
+    input  logic                      restart_i,
+    input  logic                      unit_sent_i,
+    input  logic                      eager_i,
+    input  logic                      short_i,
+    input  logic [  JrnlSeqWidth-1:0] head_i,
+    input  logic [  JrnlSeqWidth-1:0] durable_i,
+    output logic                      quiet_o,
+    output logic                      pad_o,
+    output logic [ItemCountWidth-1:0] items_started_o,
+    output logic [ItemCountWidth-1:0] items_done_o,
+    output logic [ItemCountWidth-1:0] round_items_o,
+
+    // Update pipeline hold
+    output logic upd_hold_o,
+    input  logic upd_idle_i,
+
+    // Map cache CLEAN
+    output mapc_req_t mapc_req_o,
+    output logic      mapc_valid_o,
+    input  logic      mapc_ready_i,
+    input  mapc_rsp_t mapc_rsp_i,
+    input  logic      mapc_rsp_valid_i,
+
+    // Superblock table, write pointers and member masks
+    output logic                                   info_req_valid_o,
+    output logic      [   SbWidth-1:0]             info_req_sb_o,
+    input  logic                                   info_req_ready_i,
+    input  logic                                   info_rsp_valid_i,
+    input  sb_entry_t                              info_rsp_i,
+    input  logic      [           1:0][LbaWidth:0] part_wptr_i,
+    output logic                                   mask_req_valid_o,
+    output logic      [   SbWidth-1:0]             mask_req_sb_o,
+    input  logic                                   mask_req_ready_i,
+    input  logic                                   mask_rsp_valid_i,
+    input  logic      [MaxMembers-1:0]             mask_rsp_i,
+
+    // DRAM: the ring writes pass through here
+    input  axi_req_t ring_axi_req_i,
+    output axi_rsp_t ring_axi_rsp_o,
+    output axi_req_t axi_req_o,
+    input  axi_rsp_t axi_rsp_i,
+
+    // Metadata stream: ring units go first
+    input  meta_wr_t   ring_meta_i,
+    input  logic       ring_meta_valid_i,
+    output logic       ring_meta_ready_o,
+    output logic       ring_done_valid_o,
+    output meta_wr_t   meta_wr_o,
+    output logic       meta_wr_valid_o,
+    input  logic       meta_wr_ready_i,
+    input  meta_done_t meta_done_i,
+    input  logic       meta_done_valid_i
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned Buffers = 4;
+  localparam int unsigned BufWidth = 2;
+  localparam int unsigned SegWidth = 20;
+  localparam int unsigned SubWidth = 4;
+  localparam int unsigned BeatWidth = 9;
+  localparam int unsigned Burst = 8;
+  localparam int unsigned StageDepth = 16;
+  localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
+  // Cycles of idle before a label, because the superblock table writes a count
+  // a few cycles after it accepts it
+  localparam int unsigned Settle = 8;
+  localparam int unsigned CreditWidth = 8;
+  localparam logic [OpTagWidth-1:0] CkptTagBase = OpTagWidth'(4);
+
+  typedef enum logic [2:0] {
+    ItemMap,
+    ItemBitmap,
+    ItemSbt,
+    ItemPart,
+    ItemBbt
+  } item_e;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StQuiet,
+    StClean,
+    StCleanWait,
+    StCopy,
+    StQueue
+  } step_e;
+
+  typedef enum logic [1:0] {
+    BufFree,
+    BufWait,
+    BufSent
+  } buf_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Round walker
+  // ---------------------------------------------------------------------------
+
+  item_e                kind_q;
+  logic                 part_q;
+  logic  [SegWidth-1:0] seg_q;
+  logic  [SubWidth-1:0] sub_q;
+  logic                 walk_q;
+
+  logic  [SegWidth-1:0] map_first   [2];
+  logic  [SegWidth-1:0] map_last    [2];
+  logic  [         1:0] map_on;
+  logic  [SubWidth-1:0] bitmap_subs;
+  logic  [SegWidth-1:0] sbt_last;
+  logic  [SegWidth-1:0] bbt_last;
+  logic                 pos_valid;
+  logic                 advance;
+
+  // Segment ranges of the current configuration
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic [MapIdxWidth:0] end_index;
+      end_index = {1'b0, cfg_i.part[p].map_base} + (MapIdxWidth + 1)'(cfg_i.part[p].capacity) - 1'b1;
+      map_first[p] = SegWidth'(cfg_i.part[p].map_base >> 10);
+      map_last[p] = SegWidth'(end_index >> 10);
+      map_on[p] = cfg_i.part[p].enable && (cfg_i.part[p].capacity != '0);
+    end
+    bitmap_subs = SubWidth'((cfg_i.pages + 12'd127) >> 7);
+    sbt_last = SegWidth'((SegWidth'(cfg_i.blocks) - 1'b1) >> 8);
+    bbt_last = SegWidth'((SegWidth'(cfg_i.blocks) - 1'b1) >> 9);
+  end
+
+  always_comb begin
+    unique case (kind_q)
+      ItemMap:
+      pos_valid = map_on[part_q] && (seg_q >= map_first[part_q]) && (seg_q <= map_last[part_q]);
+      ItemBitmap:
+      pos_valid = cfg_i.part[part_q].enable && (seg_q >= SegWidth'(cfg_i.part[part_q].sb_first)) &&
+          (seg_q <= SegWidth'(cfg_i.part[part_q].sb_last)) && (sub_q < bitmap_subs);
+      ItemSbt: pos_valid = (seg_q <= sbt_last);
+      ItemBbt: pos_valid = (seg_q <= bbt_last);
+      default: pos_valid = 1'b1;
+    endcase
+  end
+
+  // Items in one round
+  logic [ItemCountWidth-1:0] round_items;
+
+  always_comb begin
+    round_items = ItemCountWidth'(sbt_last) + ItemCountWidth'(bbt_last) + ItemCountWidth'(3);
+    for (int p = 0; p < 2; p++) begin
+      if (map_on[p]) begin
+        round_items = round_items + ItemCountWidth'(map_last[p] - map_first[p]) + 1'b1;
+      end
+      if (cfg_i.part[p].enable && (cfg_i.part[p].sb_last >= cfg_i.part[p].sb_first)) begin
+        round_items = round_items +
+            (ItemCountWidth'(cfg_i.part[p].sb_last) - ItemCountWidth'(cfg_i.part[p].sb_first) + 1'b1) *
+            ItemCountWidth'(bitmap_subs);
+      end
+    end
+  end
+
+  assign round_items_o = round_items;
+
+  // Step to the next position, then on until it names an item
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_q <= ItemMap;
+      part_q <= 1'b0;
+      seg_q  <= '0;
+      sub_q  <= '0;
+      walk_q <= 1'b1;
+    end else if (restart_i) begin
+      kind_q <= ItemMap;
+      part_q <= 1'b0;
+      seg_q  <= map_first[0];
+      sub_q  <= '0;
+      walk_q <= 1'b1;
+    end else if (advance || (walk_q && !pos_valid)) begin
+      walk_q <= 1'b1;
+      unique case (kind_q)
+        ItemMap: begin
+          if (map_on[part_q] && (seg_q < map_first[part_q])) begin
+            seg_q <= map_first[part_q];
+          end else if (map_on[part_q] && (seg_q < map_last[part_q])) begin
+            seg_q <= seg_q + 1'b1;
+          end else if (!part_q) begin
+            part_q <= 1'b1;
+            seg_q  <= map_first[1];
+          end else begin
+            kind_q <= ItemBitmap;
+            part_q <= 1'b0;
+            seg_q  <= SegWidth'(cfg_i.part[0].sb_first);
+            sub_q  <= '0;
+          end
+        end
+        ItemBitmap: begin
+          if (cfg_i.part[part_q].enable && (sub_q + 1'b1 < bitmap_subs)) begin
+            sub_q <= sub_q + 1'b1;
+          end else if (cfg_i.part[part_q].enable && (seg_q < SegWidth'(cfg_i.part[part_q].sb_last))) begin
+            seg_q <= seg_q + 1'b1;
+            sub_q <= '0;
+          end else if (!part_q) begin
+            part_q <= 1'b1;
+            seg_q  <= SegWidth'(cfg_i.part[1].sb_first);
+            sub_q  <= '0;
+          end else begin
+            kind_q <= ItemSbt;
+            seg_q  <= '0;
+          end
+        end
+        ItemSbt: begin
+          if (seg_q < sbt_last) begin
+            seg_q <= seg_q + 1'b1;
+          end else begin
+            kind_q <= ItemPart;
+            seg_q  <= '0;
+          end
+        end
+        ItemPart: begin
+          kind_q <= ItemBbt;
+          seg_q  <= '0;
+        end
+        default: begin
+          if (seg_q < bbt_last) begin
+            seg_q <= seg_q + 1'b1;
+          end else begin
+            kind_q <= ItemMap;
+            part_q <= 1'b0;
+            seg_q  <= map_first[0];
+          end
+        end
+      endcase
+    end else begin
+      walk_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Item sequencer
+  // ---------------------------------------------------------------------------
+
+  step_e                           step_q;
+  item_e                           item_kind_q;
+  logic       [      SegWidth-1:0] item_seg_q;
+  logic       [      SubWidth-1:0] item_sub_q;
+  logic       [ItemCountWidth-1:0] item_count_q;
+  logic       [     AddrWidth-1:0] item_src_q;
+  logic       [     BeatWidth-1:0] item_beats_q;
+  logic       [  JrnlSeqWidth-1:0] label_q;
+  logic                            second_quiet_q;
+  logic       [               3:0] settle_q;
+  logic       [   CreditWidth-1:0] credit_q;
+  logic       [      BufWidth-1:0] alloc_ptr_q;
+  logic       [      BufWidth-1:0] lock_buf_q;
+  logic                            copy_done;
+  logic                            start;
+  logic                            quiet_reached;
+
+  buf_state_e                      buf_state_q    [Buffers];
+  item_e                           buf_kind_q     [Buffers];
+  logic       [      SegWidth-1:0] buf_index_q    [Buffers];
+  logic       [  JrnlSeqWidth-1:0] buf_label_q    [Buffers];
+  logic       [  JrnlSeqWidth-1:0] buf_end_q      [Buffers];
+  logic       [ItemCountWidth-1:0] buf_item_q     [Buffers];
+
+  logic       [     AddrWidth-1:0] pos_src;
+  logic       [     BeatWidth-1:0] pos_beats;
+  logic       [      SegWidth-1:0] pos_index;
+
+  logic       [     PageWidth+1:0] bitmap_left;
+  logic       [      BlockWidth:0] table_left;
+
+  // Source and size of the item at the walker
+  always_comb begin
+    bitmap_left = {cfg_i.pages, 1'b0} - ((PageWidth + 2)'(sub_q) << 8);
+    table_left  = cfg_i.blocks - ((kind_q == ItemSbt) ? ((BlockWidth + 1)'(seg_q) << 8) :
+                                                       ((BlockWidth + 1)'(seg_q) << 9));
+    pos_src = '0;
+    pos_beats = BeatWidth'(1);
+    pos_index = seg_q;
+    unique case (kind_q)
+      ItemMap: begin
+        pos_src   = cfg_i.map_base + (AddrWidth'(seg_q) << 12);
+        pos_beats = BeatWidth'(256);
+      end
+      ItemBitmap: begin
+        pos_src = cfg_i.bitmap_base + (AddrWidth'(seg_q) << 16) + (AddrWidth'(sub_q) << 12);
+        pos_beats = (bitmap_left > (PageWidth + 2)'(256)) ? BeatWidth'(256) : BeatWidth'(bitmap_left);
+        pos_index = SegWidth'({seg_q[SbWidth-1:0], sub_q});
+      end
+      ItemSbt: begin
+        pos_beats = (table_left > (BlockWidth + 1)'(256)) ? BeatWidth'(256) : BeatWidth'(table_left);
+      end
+      ItemBbt: begin
+        pos_beats = (table_left > (BlockWidth + 1)'(512)) ? BeatWidth'(256) :
+                    BeatWidth'((table_left + 1'b1) >> 1);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  logic [  CreditWidth:0] credit_sum;
+  logic [CreditWidth-1:0] credit_next;
+
+  // Saturate the credit, and let an item start without any while the log is short
+  always_comb begin
+    credit_sum = {1'b0, credit_q} + (unit_sent_i ? (CreditWidth + 1)'(cfg_i.ckpt_rate) : '0) -
+                 (CreditWidth + 1)'(start && (credit_q != '0));
+    credit_next = credit_sum[CreditWidth] ? '1 : credit_sum[CreditWidth-1:0];
+  end
+
+  assign start = enable_i && (step_q == StIdle) && !walk_q && pos_valid &&
+                 (buf_state_q[alloc_ptr_q] == BufFree) && ((credit_q != '0) || eager_i);
+  assign advance = (step_q == StQueue);
+  assign quiet_reached = (step_q == StQuiet) && upd_idle_i && (settle_q == 4'(Settle));
+
+  // Hold the pipeline for the label and, for the tables, through the copy.
+  // While the log is short of space the pipeline stays held, so the space
+  // left goes to the round that lets the log reclaim.
+  assign upd_hold_o = (step_q == StQuiet) ||
+                      ((step_q == StCopy) && ((item_kind_q == ItemSbt) || (item_kind_q == ItemPart))) ||
+                      (short_i && enable_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q         <= StIdle;
+      item_kind_q    <= ItemMap;
+      item_seg_q     <= '0;
+      item_sub_q     <= '0;
+      item_count_q   <= '0;
+      item_src_q     <= '0;
+      item_beats_q   <= '0;
+      label_q        <= '0;
+      second_quiet_q <= 1'b0;
+      settle_q       <= '0;
+      credit_q       <= '0;
+    end else if (restart_i) begin
+      step_q       <= StIdle;
+      credit_q     <= '0;
+      item_count_q <= '0;
+    end else begin
+      // Earn CKPT_RATE items per journal unit
+      credit_q <= credit_next;
+
+      if (step_q == StQuiet && upd_idle_i) begin
+        settle_q <= (settle_q == 4'(Settle)) ? settle_q : settle_q + 1'b1;
+      end else begin
+        settle_q <= '0;
+      end
+
+      unique case (step_q)
+        StIdle: begin
+          if (start) begin
+            item_kind_q    <= kind_q;
+            item_seg_q     <= pos_index;
+            item_sub_q     <= sub_q;
+            item_count_q   <= item_count_q + 1'b1;
+            item_src_q     <= pos_src;
+            item_beats_q   <= pos_beats;
+            second_quiet_q <= 1'b0;
+            step_q         <= StQuiet;
+          end
+        end
+        StQuiet: begin
+          if (quiet_reached) begin
+            if (second_quiet_q) begin
+              step_q <= StQueue;
+            end else begin
+              label_q <= head_i;
+              if ((item_kind_q == ItemMap) || (item_kind_q == ItemBitmap)) begin
+                step_q <= StClean;
+              end else begin
+                step_q <= StCopy;
+              end
+            end
+          end
+        end
+        StClean: begin
+          if (mapc_ready_i) begin
+            step_q <= StCleanWait;
+          end
+        end
+        StCleanWait: begin
+          if (mapc_rsp_valid_i) begin
+            step_q <= StCopy;
+          end
+        end
+        StCopy: begin
+          if (copy_done) begin
+            if ((item_kind_q == ItemMap) || (item_kind_q == ItemBitmap)) begin
+              second_quiet_q <= 1'b1;
+              step_q         <= StQuiet;
+            end else begin
+              step_q <= StQueue;
+            end
+          end
+        end
+        default: begin
+          step_q <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  assign items_started_o = item_count_q;
+
+  // CLEAN of the item's lines, 32 bytes each
+  always_comb begin
+    mapc_req_o          = '0;
+    mapc_req_o.op       = MapcClean;
+    mapc_req_o.id       = '0;
+    mapc_req_o.addr     = item_src_q;
+    mapc_req_o.wdata    = 32'(item_beats_q >> 1);
+    mapc_req_o.expected = '0;
+  end
+  assign mapc_valid_o = (step_q == StClean);
+
+  // ---------------------------------------------------------------------------
+  // Copy engine: DRAM or table entries into the staging FIFO, then to scratch
+  // ---------------------------------------------------------------------------
+
+  logic                          copy_active;
+  logic                          from_dram;
+  logic    [      BeatWidth-1:0] read_left_q;
+  logic    [      BeatWidth-1:0] fill_left_q;
+  logic    [      BeatWidth-1:0] write_left_q;
+  logic    [      BeatWidth-1:0] write_pos_q;
+  logic    [StageCountWidth-1:0] read_open_q;
+  logic    [                4:0] bursts_open_q;
+  logic                          ar_valid_q;
+  axi_ax_t                       ar_q;
+  logic                          aw_valid_q;
+  axi_ax_t                       aw_q;
+  logic                          w_active_q;
+  logic    [                4:0] w_left_q;
+  logic    [   AxiDataWidth-1:0] stage_in;
+  logic                          stage_push;
+  logic                          stage_pop;
+  logic    [   AxiDataWidth-1:0] stage_head;
+  logic                          stage_empty;
+  logic                          stage_full;
+  logic    [StageCountWidth-1:0] stage_count;
+  logic    [      BeatWidth-1:0] burst_beats;
+  logic    [      BeatWidth-1:0] read_beats;
+  logic                          ar_take;
+  logic                          aw_take;
+  logic                          ar_fire;
+  logic                          r_fire;
+  logic                          copy_aw_fire;
+  logic                          copy_w_fire;
+  logic                          copy_b_fire;
+  logic    [      AddrWidth-1:0] copy_base;
+
+  assign copy_active = (step_q == StCopy);
+  assign from_dram = (item_kind_q == ItemMap) || (item_kind_q == ItemBitmap);
+  assign copy_base = cfg_i.scratch_base + ScratchCkptOffset + (AddrWidth'(alloc_ptr_q) << 12);
+
+  assign read_beats = (read_left_q > BeatWidth'(Burst)) ? BeatWidth'(Burst) : read_left_q;
+  assign burst_beats = (write_left_q > BeatWidth'(Burst)) ? BeatWidth'(Burst) : write_left_q;
+
+  // Reserve staging room for every beat asked for
+  assign ar_take = copy_active && from_dram && !ar_valid_q && (read_left_q != '0) &&
+                   ((StageCountWidth + 1)'(stage_count) + (StageCountWidth + 1)'(read_open_q) +
+                    (StageCountWidth + 1)'(read_beats) <= (StageCountWidth + 1)'(StageDepth));
+
+  // Start a write burst only when all its beats are staged, so it never holds W
+  assign aw_take = copy_active && !aw_valid_q && !w_active_q && (write_left_q != '0) &&
+                   (BeatWidth'(stage_count) >= burst_beats) && (bursts_open_q < 5'd2);
+
+  assign ar_fire = ar_valid_q && axi_rsp_i.ar_ready;
+  assign r_fire = axi_rsp_i.r_valid;
+  assign stage_pop = copy_w_fire;
+
+  assign copy_done = copy_active && (write_left_q == '0) && (bursts_open_q == '0) && !aw_valid_q &&
+                     !w_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_left_q   <= '0;
+      write_left_q  <= '0;
+      write_pos_q   <= '0;
+      read_open_q   <= '0;
+      bursts_open_q <= '0;
+      ar_valid_q    <= 1'b0;
+      aw_valid_q    <= 1'b0;
+      w_active_q    <= 1'b0;
+      w_left_q      <= '0;
+      ar_q          <= '0;
+      aw_q          <= '0;
+    end else begin
+      if (step_q == StIdle && start) begin
+        read_left_q  <= (kind_q == ItemMap || kind_q == ItemBitmap) ? pos_beats : '0;
+        write_left_q <= pos_beats;
+        write_pos_q  <= '0;
+      end
+
+      // Read bursts of the DRAM copy
+      if (ar_take) begin
+        ar_valid_q  <= 1'b1;
+        ar_q.id     <= '0;
+        ar_q.addr   <= item_src_q + (AddrWidth'(item_beats_q - read_left_q) << 4);
+        ar_q.len    <= 8'(read_beats - 1'b1);
+        ar_q.size   <= 3'd4;
+        ar_q.burst  <= AxiBurstIncr;
+        read_left_q <= read_left_q - read_beats;
+      end else if (ar_fire) begin
+        ar_valid_q <= 1'b0;
+      end
+      read_open_q <= read_open_q + (ar_take ? StageCountWidth'(read_beats) : '0) -
+                     StageCountWidth'(r_fire);
+
+      // Write bursts into the copy buffer
+      if (aw_take) begin
+        aw_valid_q   <= 1'b1;
+        aw_q.id      <= '0;
+        aw_q.addr    <= copy_base + (AddrWidth'(write_pos_q) << 4);
+        aw_q.len     <= 8'(burst_beats - 1'b1);
+        aw_q.size    <= 3'd4;
+        aw_q.burst   <= AxiBurstIncr;
+        write_left_q <= write_left_q - burst_beats;
+        write_pos_q  <= write_pos_q + burst_beats;
+        w_left_q     <= 5'(burst_beats);
+      end else if (copy_aw_fire) begin
+        aw_valid_q <= 1'b0;
+        w_active_q <= 1'b1;
+      end
+      if (copy_w_fire) begin
+        w_left_q <= w_left_q - 1'b1;
+        if (w_left_q == 5'd1) begin
+          w_active_q <= 1'b0;
+        end
+      end
+      bursts_open_q <= bursts_open_q + 5'(copy_aw_fire) - 5'(copy_b_fire);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table entry reader for the superblock table, write pointers and masks
+  // ---------------------------------------------------------------------------
+
+  logic                      gen_wait_q;
+  logic                      gen_half_q;
+  logic [       SbWidth-1:0] gen_block_q;
+  logic [AxiDataWidth/2-1:0] gen_low_q;
+  logic                      gen_go;
+  logic                      mask_pend_q;
+  logic                      info_pend_q;
+
+  assign gen_go = copy_active && !from_dram && !gen_wait_q && (fill_left_q != '0) && !stage_full &&
+                  (item_kind_q != ItemPart);
+
+  assign info_req_valid_o = info_pend_q;
+  assign info_req_sb_o = gen_block_q;
+  assign mask_req_valid_o = copy_active && (item_kind_q == ItemBbt) && mask_pend_q;
+  assign mask_req_sb_o = gen_block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_wait_q  <= 1'b0;
+      gen_half_q  <= 1'b0;
+      gen_block_q <= '0;
+      gen_low_q   <= '0;
+      fill_left_q <= '0;
+      mask_pend_q <= 1'b0;
+      info_pend_q <= 1'b0;
+    end else begin
+      if (step_q == StIdle && start) begin
+        fill_left_q <= pos_beats;
+        gen_half_q  <= 1'b0;
+        gen_wait_q  <= 1'b0;
+        gen_block_q <= (kind_q == ItemSbt) ? SbWidth'(seg_q << 8) : SbWidth'(seg_q << 9);
+      end else begin
+        if (gen_go) begin
+          gen_wait_q  <= 1'b1;
+          mask_pend_q <= (item_kind_q == ItemBbt);
+          info_pend_q <= (item_kind_q == ItemSbt);
+        end
+        if (info_req_valid_o && info_req_ready_i) begin
+          info_pend_q <= 1'b0;
+        end
+        if (mask_req_valid_o && mask_req_ready_i) begin
+          mask_pend_q <= 1'b0;
+        end
+        if (info_rsp_valid_i && gen_wait_q && (item_kind_q == ItemSbt)) begin
+          gen_wait_q  <= 1'b0;
+          gen_block_q <= gen_block_q + 1'b1;
+        end
+        if (mask_rsp_valid_i && gen_wait_q && (item_kind_q == ItemBbt)) begin
+          gen_wait_q  <= 1'b0;
+          gen_block_q <= gen_block_q + 1'b1;
+          gen_half_q  <= !gen_half_q;
+          gen_low_q   <= mask_rsp_i;
+        end
+        if (stage_push) begin
+          fill_left_q <= fill_left_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Pair masks into beats, low block in the low half. The last odd block of a
+  // segment goes out alone.
+  logic bbt_last_block;
+  assign bbt_last_block = ({1'b0, gen_block_q} + 1'b1 == (SbWidth + 1)'(cfg_i.blocks)) ||
+                          (gen_block_q[8:0] == 9'h1ff);
+
+  always_comb begin
+    stage_push = 1'b0;
+    stage_in   = '0;
+    if (copy_active && from_dram) begin
+      stage_push = r_fire;
+      stage_in   = axi_rsp_i.r.data;
+    end else if (copy_active && (item_kind_q == ItemSbt)) begin
+      stage_push = info_rsp_valid_i && gen_wait_q;
+      stage_in   = AxiDataWidth'(info_rsp_i);
+    end else if (copy_active && (item_kind_q == ItemBbt)) begin
+      stage_push = mask_rsp_valid_i && gen_wait_q && (gen_half_q || bbt_last_block);
+      stage_in   = gen_half_q ? {mask_rsp_i, gen_low_q} : AxiDataWidth'(mask_rsp_i);
+    end else if (copy_active && (item_kind_q == ItemPart)) begin
+      stage_push = (fill_left_q != '0) && !stage_full;
+      stage_in   = AxiDataWidth'({part_wptr_i[1], part_wptr_i[0]});
+    end
+  end
+
+  mw_fifo #(
+      .Width(AxiDataWidth),
+      .Depth(StageDepth)
+  ) u_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (stage_push),
+      .data_i (stage_in),
+      .pop_i  (stage_pop),
+      .data_o (stage_head),
+      .empty_o(stage_empty),
+      .full_o (stage_full),
+      .count_o(stage_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write channel sharing with the ring
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    OwnNone,
+    OwnRing,
+    OwnCopy
+  } owner_e;
+
+  owner_e owner_q;
+  logic ring_w_last;
+  logic copy_w_last;
+  logic aw_fire;
+  logic aw_id_zero;
+  logic b_id_zero;
+  logic b_to_copy;
+  logic order_empty;
+  logic order_full;
+  logic order_head;
+  logic [5:0] unused_order_count;
+
+  // A burst owns AW and W from its address to its last beat, the way both
+  // engines already issue them
+  assign ring_w_last = (owner_q == OwnRing) && ring_axi_req_i.w_valid && axi_rsp_i.w_ready &&
+                       ring_axi_req_i.w.last;
+  assign copy_w_last = copy_w_fire && (w_left_q == 5'd1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= OwnNone;
+    end else begin
+      unique case (owner_q)
+        OwnNone: begin
+          if (ring_axi_req_i.aw_valid) begin
+            owner_q <= OwnRing;
+          end else if (aw_valid_q) begin
+            owner_q <= OwnCopy;
+          end
+        end
+        OwnRing: begin
+          if (ring_w_last) begin
+            owner_q <= OwnNone;
+          end
+        end
+        default: begin
+          if (copy_w_last) begin
+            owner_q <= OwnNone;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign copy_aw_fire = (owner_q == OwnCopy) && aw_valid_q && axi_rsp_i.aw_ready;
+  assign copy_w_fire  = (owner_q == OwnCopy) && w_active_q && axi_rsp_i.w_ready;
+  assign aw_fire      = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
+  assign aw_id_zero   = (axi_req_o.aw.id[AxiClientIdWidth-1:0] == '0);
+  assign b_id_zero    = (axi_rsp_i.b.id[AxiClientIdWidth-1:0] == '0);
+
+  // Both engines use ID 0, so remember which one issued each ID 0 burst. B
+  // responses of one ID come back in issue order.
+  mw_fifo #(
+      .Width(1),
+      .Depth(32)
+  ) u_order (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (aw_fire && aw_id_zero),
+      .data_i (owner_q == OwnCopy),
+      .pop_i  (axi_rsp_i.b_valid && axi_req_o.b_ready && b_id_zero),
+      .data_o (order_head),
+      .empty_o(order_empty),
+      .full_o (order_full),
+      .count_o(unused_order_count)
+  );
+
+  assign b_to_copy   = axi_rsp_i.b_valid && b_id_zero && order_head;
+  assign copy_b_fire = b_to_copy;
+
+  always_comb begin
+    axi_req_o = ring_axi_req_i;
+    if (owner_q == OwnCopy) begin
+      axi_req_o.aw       = aw_q;
+      axi_req_o.aw_valid = aw_valid_q;
+      axi_req_o.w.data   = stage_head;
+      axi_req_o.w.strb   = '1;
+      axi_req_o.w.last   = (w_left_q == 5'd1);
+      axi_req_o.w_valid  = w_active_q;
+    end else if (owner_q == OwnNone) begin
+      axi_req_o.aw_valid = 1'b0;
+      axi_req_o.w_valid  = 1'b0;
+    end
+    axi_req_o.ar            = ar_q;
+    axi_req_o.ar_valid      = ar_valid_q;
+
+    ring_axi_rsp_o          = axi_rsp_i;
+    ring_axi_rsp_o.aw_ready = axi_rsp_i.aw_ready && (owner_q == OwnRing);
+    ring_axi_rsp_o.w_ready  = axi_rsp_i.w_ready && (owner_q == OwnRing);
+    ring_axi_rsp_o.b_valid  = axi_rsp_i.b_valid && !b_to_copy;
+    ring_axi_rsp_o.r_valid  = 1'b0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Copy buffers and programs
+  // ---------------------------------------------------------------------------
+
+  logic                          sel_ckpt;
+  logic                          lock_q;
+  logic                          lock_ckpt_q;
+  logic                          ckpt_ready;
+  logic                          ckpt_done;
+  logic                          ring_done;
+  logic     [      BufWidth-1:0] done_buf;
+  meta_wr_t                      ckpt_meta;
+  logic     [ItemCountWidth-1:0] done_prefix;
+
+  // Offer the oldest waiting copy, which is a retry after a failed program
+  // or else the next in copy order
+  logic     [      BufWidth-1:0] pick_buf;
+  logic                          pick_any;
+  logic     [      BufWidth-1:0] offer_buf;
+
+  always_comb begin
+    logic [ItemCountWidth-1:0] diff;
+    pick_any = 1'b0;
+    pick_buf = '0;
+    for (int b = 0; b < Buffers; b++) begin
+      diff = buf_item_q[b] - buf_item_q[pick_buf];
+      if ((buf_state_q[b] == BufWait) && (!pick_any || diff[ItemCountWidth-1])) begin
+        pick_any = 1'b1;
+        pick_buf = BufWidth'(b);
+      end
+    end
+  end
+
+  assign offer_buf = lock_q ? lock_buf_q : pick_buf;
+  assign ckpt_ready = (buf_state_q[offer_buf] == BufWait) && seq_reached(
+      durable_i, buf_end_q[offer_buf]
+  );
+  assign sel_ckpt = lock_q ? lock_ckpt_q : (!ring_meta_valid_i && ckpt_ready);
+
+  always_comb begin
+    ckpt_meta           = '0;
+    ckpt_meta.tag       = CkptTagBase + OpTagWidth'(offer_buf);
+    ckpt_meta.addr      = cfg_i.scratch_base + ScratchCkptOffset + (AddrWidth'(offer_buf) << 12);
+    ckpt_meta.oob.index = buf_index_q[offer_buf];
+    ckpt_meta.oob.word  = buf_label_q[offer_buf];
+    unique case (buf_kind_q[offer_buf])
+      ItemMap:    ckpt_meta.oob.kind = OobCkptMap;
+      ItemBitmap: ckpt_meta.oob.kind = OobCkptBitmap;
+      ItemSbt:    ckpt_meta.oob.kind = OobCkptSbt;
+      ItemPart:   ckpt_meta.oob.kind = OobCkptPart;
+      default:    ckpt_meta.oob.kind = OobCkptBbt;
+    endcase
+  end
+
+  assign meta_wr_o = sel_ckpt ? ckpt_meta : ring_meta_i;
+  assign meta_wr_valid_o = sel_ckpt ? ckpt_ready : ring_meta_valid_i;
+  assign ring_meta_ready_o = !sel_ckpt && meta_wr_ready_i;
+
+  assign ckpt_done = meta_done_valid_i &&
+                     (meta_done_i.tag[OpTagWidth-1:BufWidth] == (OpTagWidth - BufWidth)'(1));
+  assign ring_done = meta_done_valid_i && !ckpt_done;
+  assign done_buf = meta_done_i.tag[BufWidth-1:0];
+  assign ring_done_valid_o = ring_done;
+
+  // Oldest item not yet on flash. Items finish out of order, but every item
+  // older than the oldest busy one is done.
+  always_comb begin
+    logic [ItemCountWidth-1:0] diff;
+    done_prefix = item_count_q;
+    if (step_q != StIdle) begin
+      done_prefix = item_count_q - 1'b1;
+    end
+    for (int b = 0; b < Buffers; b++) begin
+      diff = buf_item_q[b] - done_prefix;
+      if ((buf_state_q[b] != BufFree) && diff[ItemCountWidth-1]) begin
+        done_prefix = buf_item_q[b];
+      end
+    end
+  end
+
+  assign items_done_o = done_prefix;
+
+  // Ask for the open journal unit to be padded once every copy waits, because
+  // the oldest one may wait for records that no full unit will carry soon
+  logic all_busy;
+  logic any_blocked;
+
+  always_comb begin
+    all_busy    = 1'b1;
+    any_blocked = 1'b0;
+    for (int b = 0; b < Buffers; b++) begin
+      if (buf_state_q[b] == BufFree) begin
+        all_busy = 1'b0;
+      end
+      if ((buf_state_q[b] == BufWait) && !seq_reached(durable_i, buf_end_q[b])) begin
+        any_blocked = 1'b1;
+      end
+    end
+  end
+
+  assign pad_o = all_busy && any_blocked;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q      <= 1'b0;
+      lock_ckpt_q <= 1'b0;
+      alloc_ptr_q <= '0;
+      lock_buf_q  <= '0;
+      for (int b = 0; b < Buffers; b++) begin
+        buf_state_q[b] <= BufFree;
+        buf_kind_q[b]  <= ItemMap;
+        buf_index_q[b] <= '0;
+        buf_label_q[b] <= '0;
+        buf_end_q[b]   <= '0;
+        buf_item_q[b]  <= '0;
+      end
+    end else if (restart_i) begin
+      lock_q      <= 1'b0;
+      alloc_ptr_q <= '0;
+      for (int b = 0; b < Buffers; b++) begin
+        buf_state_q[b] <= BufFree;
+      end
+    end else begin
+      lock_q      <= meta_wr_valid_o && !meta_wr_ready_i;
+      lock_ckpt_q <= sel_ckpt;
+      lock_buf_q  <= offer_buf;
+
+      // Queue the finished copy
+      if (step_q == StQueue) begin
+        buf_state_q[alloc_ptr_q] <= BufWait;
+        buf_kind_q[alloc_ptr_q] <= item_kind_q;
+        buf_index_q[alloc_ptr_q] <= item_seg_q;
+        buf_label_q[alloc_ptr_q] <= label_q;
+        buf_end_q[alloc_ptr_q]   <= ((item_kind_q == ItemMap) || (item_kind_q == ItemBitmap)) ? head_i :
+                                    label_q;
+        buf_item_q[alloc_ptr_q] <= item_count_q - 1'b1;
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+
+      // Send in copy order once the durable pointer has passed the copy
+      if (sel_ckpt && meta_wr_valid_o && meta_wr_ready_i) begin
+        buf_state_q[offer_buf] <= BufSent;
+      end
+
+      if (ckpt_done) begin
+        buf_state_q[done_buf] <= meta_done_i.ok ? BufFree : BufWait;
+      end
+    end
+  end
+
+  assign quiet_o = (step_q == StIdle) && (bursts_open_q == '0) && (read_open_q == '0) && !ar_valid_q &&
+                   !aw_valid_q && !w_active_q;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{mapc_rsp_i, item_sub_q, ring_axi_req_i.ar, meta_done_i.ppa,
+                           unused_order_count};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT_HANDSHAKE(a_meta_handshake, meta_wr_valid_o, meta_wr_ready_i, meta_wr_o)
+  `MW_ASSERT_HANDSHAKE(a_mapc_handshake, mapc_valid_o, mapc_ready_i, mapc_req_o)
+  `MW_ASSERT_HANDSHAKE(a_info_handshake, info_req_valid_o, info_req_ready_i, info_req_sb_o)
+  `MW_ASSERT_HANDSHAKE(a_mask_handshake, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
+  `MW_ASSERT_HANDSHAKE(a_ar_handshake, ar_valid_q, axi_rsp_i.ar_ready, ar_q)
+  `MW_ASSERT(a_no_stray_r, !(r_fire && (read_open_q == '0)))
+  `MW_ASSERT(a_no_stray_b, !(copy_b_fire && (bursts_open_q == '0)))
+  `MW_ASSERT(a_order_room, !(aw_fire && aw_id_zero && order_full))
+  `MW_ASSERT(a_order_known, !(axi_rsp_i.b_valid && b_id_zero && order_empty))
+  `MW_ASSERT(a_copy_ar_only, !(ring_axi_req_i.ar_valid))
+  `MW_ASSERT(a_stage_no_overflow, !(stage_push && stage_full))
+  `MW_ASSERT(a_stage_no_underflow, !(stage_pop && stage_empty))
+  `MW_ASSERT(a_done_sent, ckpt_done |-> (buf_state_q[done_buf] == BufSent))
+  `MW_ASSERT(a_sent_durable, (sel_ckpt && meta_wr_valid_o) |-> seq_reached(durable_i,
+                                                                           buf_end_q[offer_buf]))
+  `MW_ASSERT(a_label_before_end, (buf_state_q[offer_buf] == BufWait) |-> seq_reached(
+                                 buf_end_q[offer_buf], buf_label_q[offer_buf]))
+  `MW_ASSERT(a_hold_quiet,
+             (copy_active && (item_kind_q == ItemSbt || item_kind_q == ItemPart)) |-> upd_idle_i)
+  `MW_COVER(c_eager_item, start && (credit_q == '0))
+
+endmodule
