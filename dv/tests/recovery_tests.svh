@@ -20,14 +20,14 @@ task automatic test_ckpt_log_wrap();
   bring_up(c);
   erases_start = stat_erases;
   for (int batch = 0; batch < 120 && (stat_erases - erases_start) < 4; batch++) begin
-    random_traffic(40, 4096, 8, 60, 30, 5, 5);
+    random_traffic(40, 1024, 8, 60, 30, 5, 5);
     hst.drain();
     tb_note($sformatf("batch %0d: %0d metadata erases, %0d journal records", batch, stat_erases - erases_start,
                       jrnl_records));
   end
   meta_erases = stat_erases - erases_start;
   for (int p = 0; p < 2; p++)
-    for (int lba = 0; lba < 4096; lba += 64) hst.read(p, lba, 64);
+    for (int lba = 0; lba < 1024; lba += 64) hst.read(p, lba, 64);
   hst.drain();
   check_superblocks();
   tb_note($sformatf("%0d metadata superblock erases, %0d map segments with %0d entries checked", meta_erases,

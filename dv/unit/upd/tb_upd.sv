@@ -23,6 +23,8 @@ module tb_upd;
   logic                          done_valid;
   mapc_req_t                     mapc_req;
   logic                          mapc_valid;
+  logic                          hold = 1'b0;
+  logic                          idle;
   logic                          mapc_ready;
   mapc_rsp_t                     mapc_rsp;
   logic                          mapc_rsp_valid;
@@ -38,8 +40,8 @@ module tb_upd;
     .rst_ni           (rst_n),
     .cfg_i            (cfg),
     .stop_i           (stop),
-    .hold_i           (1'b0),
-    .idle_o           (),
+    .hold_i           (hold),
+    .idle_o           (idle),
     .req_i            (req),
     .req_valid_i      (req_valid),
     .req_ready_o      (req_ready),
@@ -841,6 +843,33 @@ module tb_upd;
     case_order_per_index();
     $display("[%0t] directed: journal sink held with updates in flight", $time);
     case_journal_hold();
+
+    // Hold under traffic: the pipeline drains, reports idle, issues nothing,
+    // and carries on after the release
+    $display("[%0t] directed: hold under traffic", $time);
+    gen_pct = '{60, 30, 0};
+    budget = '{400, 100, 0};
+    repeat ($urandom_range(200, 400)) @(posedge clk);
+    hold <= 1'b1;
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (!idle) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 2000) $fatal(1, "pipeline not idle %0d cycles into a hold", waited);
+      end
+      repeat (300) begin
+        @(posedge clk);
+        if (!idle || mapc_valid || cnt_valid || jrec_valid) $fatal(1, "work issued during a hold");
+      end
+      if (req_valid == '0) $fatal(1, "no request waited during the hold");
+      $display("[%0t] idle %0d cycles into the hold, quiet for 300", $time, waited);
+    end
+    hold <= 1'b0;
+    wait_sources_done(400000);
+    wait_idle();
+    check_against(model_map, "hold");
 
     // Phase 3: stop in traffic, then check the journal against the map
     $display("[%0t] phase 3: stop at a unit boundary", $time);
