@@ -1609,11 +1609,13 @@ An item is taken in these steps:
 
 Four copies can wait for their programs at once. When all four are taken and
 one of them still waits for JRNL_DURABLE, the open journal unit is padded and
-closed as on a FLUSH, so a copy never waits for a journal unit to fill. A new
-item starts only when a copy is free and a credit is left. Each journal unit handed to the metadata
-stream adds CKPT_RATE credits (saturating at 255) and each item uses one. With
-CKPT_RATE at 0 the checkpoint runs only when the metadata log is short of space.
-A round therefore spans about N / CKPT_RATE journal units. A mount will read
+closed as on a FLUSH, so a copy never waits for a journal unit to fill.
+
+A new item starts only when a copy is free and a credit is left. Each journal
+unit handed to the metadata stream adds CKPT_RATE credits (saturating at 255)
+and each item uses one. With CKPT_RATE at 0 the checkpoint runs only when the
+metadata log is short of space. A round therefore spans about N / CKPT_RATE
+journal units. A mount will read
 the OOB of every unit of the metadata range, load N items and replay at most
 the journal units of two rounds, 256 records each, so its time grows with the
 metadata range, with N (which grows with capacity) and with N / CKPT_RATE.
