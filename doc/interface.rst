@@ -1663,6 +1663,35 @@ two-member one 256. At full geometry with a 2^30-unit map N is about 1.08
 million, more than one metadata superblock holds, so such a configuration can
 stall the metadata stream. The block does not check the range against N.
 
+Cuts during a checkpoint
+------------------------
+
+A cut at any step of an item leaves the newest copy of that item on flash
+untouched, because a copy is written only to an erased location and the log
+erases nothing that a mount could need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cut during
+     - What a mount will find
+   * - The hold, the CLEAN or the copy (steps 1 to 3)
+     - Nothing of the new copy. The previous copy of the item and the journal
+       since its label are intact.
+   * - The wait for JRNL_DURABLE or the program (step 4)
+     - Either no new copy or a torn unit, which reads as uncorrectable at every
+       retry level and is ignored. The previous copy is used.
+   * - An erase of the metadata log
+     - A torn superblock that holds no unit any mount needs. It is still the
+       oldest in use, so the log erases it again after the mount.
+
+Mount will finish with STATUS.MOUNT_ERROR, IRQ_STATUS.MOUNT_DONE and
+IRQ_STATUS.ERROR set and STATUS.READY low when an item of the current
+configuration has no copy in the metadata range that reads back without an
+uncorrectable error. A gap in the journal is not an error, because replay
+stops at the first gap. After a MOUNT_ERROR you must format.
+
 Rules from the plan review
 --------------------------
 
