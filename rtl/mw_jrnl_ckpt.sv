@@ -153,24 +153,33 @@ module mw_jrnl_ckpt
     endcase
   end
 
-  // Items in one round
+  // Items in one round, registered because it only follows the configuration
   logic [ItemCountWidth-1:0] round_items;
+  logic [ItemCountWidth-1:0] round_items_q;
+  logic [         SbWidth:0] part_sbs      [2];
 
   always_comb begin
     round_items = ItemCountWidth'(sbt_last) + ItemCountWidth'(bbt_last) + ItemCountWidth'(3);
     for (int p = 0; p < 2; p++) begin
+      part_sbs[p] = {1'b0, cfg_i.part[p].sb_last} - {1'b0, cfg_i.part[p].sb_first} + 1'b1;
       if (map_on[p]) begin
         round_items = round_items + ItemCountWidth'(map_last[p] - map_first[p]) + 1'b1;
       end
       if (cfg_i.part[p].enable && (cfg_i.part[p].sb_last >= cfg_i.part[p].sb_first)) begin
-        round_items = round_items +
-            (ItemCountWidth'(cfg_i.part[p].sb_last) - ItemCountWidth'(cfg_i.part[p].sb_first) + 1'b1) *
-            ItemCountWidth'(bitmap_subs);
+        round_items = round_items + ItemCountWidth'(16'(part_sbs[p]) * 16'(bitmap_subs));
       end
     end
   end
 
-  assign round_items_o = round_items;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_items_q <= '1;
+    end else begin
+      round_items_q <= round_items;
+    end
+  end
+
+  assign round_items_o = round_items_q;
 
   // Step to the next position, then on until it names an item
   always_ff @(posedge clk_i or negedge rst_ni) begin
