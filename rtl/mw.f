@@ -32,6 +32,7 @@ rtl/mw_alloc_slots.sv
 rtl/mw_alloc.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
+rtl/mw_jrnl_ckpt_copy.sv
 rtl/mw_jrnl_ckpt.sv
 rtl/mw_jrnl_log.sv
 rtl/mw_jrnl.sv

@@ -75,9 +75,6 @@ module mw_jrnl_ckpt
   localparam int unsigned SegWidth = 20;
   localparam int unsigned SubWidth = 4;
   localparam int unsigned BeatWidth = 9;
-  localparam int unsigned Burst = 8;
-  localparam int unsigned StageDepth = 16;
-  localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
   // Cycles of idle before a label, because the superblock table writes a count
   // a few cycles after it accepts it
   localparam int unsigned Settle = 8;
@@ -437,329 +434,52 @@ module mw_jrnl_ckpt
   assign mapc_valid_o = (step_q == StClean);
 
   // ---------------------------------------------------------------------------
-  // Copy engine: DRAM or table entries into the staging FIFO, then to scratch
+  // Copy engine
   // ---------------------------------------------------------------------------
 
-  logic                          copy_active;
-  logic                          from_dram;
-  logic    [      BeatWidth-1:0] read_left_q;
-  logic    [      BeatWidth-1:0] fill_left_q;
-  logic    [      BeatWidth-1:0] write_left_q;
-  logic    [      BeatWidth-1:0] write_pos_q;
-  logic    [StageCountWidth-1:0] read_open_q;
-  logic    [                4:0] bursts_open_q;
-  logic                          ar_valid_q;
-  axi_ax_t                       ar_q;
-  logic                          aw_valid_q;
-  axi_ax_t                       aw_q;
-  logic                          w_active_q;
-  logic    [                4:0] w_left_q;
-  logic    [   AxiDataWidth-1:0] stage_in;
-  logic                          stage_push;
-  logic                          stage_pop;
-  logic    [   AxiDataWidth-1:0] stage_head;
-  logic                          stage_empty;
-  logic                          stage_full;
-  logic    [StageCountWidth-1:0] stage_count;
-  logic    [      BeatWidth-1:0] burst_beats;
-  logic    [      BeatWidth-1:0] read_beats;
-  logic                          ar_take;
-  logic                          aw_take;
-  logic                          ar_fire;
-  logic                          r_fire;
-  logic                          copy_aw_fire;
-  logic                          copy_w_fire;
-  logic                          copy_b_fire;
-  logic    [      AddrWidth-1:0] copy_base;
-
-  assign copy_active = (step_q == StCopy);
-  assign from_dram = (item_kind_q == ItemMap) || (item_kind_q == ItemBitmap);
-  assign copy_base = cfg_i.scratch_base + ScratchCkptOffset + (AddrWidth'(alloc_ptr_q) << 12);
-
-  assign read_beats = (read_left_q > BeatWidth'(Burst)) ? BeatWidth'(Burst) : read_left_q;
-  assign burst_beats = (write_left_q > BeatWidth'(Burst)) ? BeatWidth'(Burst) : write_left_q;
-
-  // Reserve staging room for every beat asked for
-  assign ar_take = copy_active && from_dram && !ar_valid_q && (read_left_q != '0) &&
-                   ((StageCountWidth + 1)'(stage_count) + (StageCountWidth + 1)'(read_open_q) +
-                    (StageCountWidth + 1)'(read_beats) <= (StageCountWidth + 1)'(StageDepth));
-
-  // Start a write burst only when all its beats are staged, so it never holds W
-  assign aw_take = copy_active && !aw_valid_q && !w_active_q && (write_left_q != '0) &&
-                   (BeatWidth'(stage_count) >= burst_beats) && (bursts_open_q < 5'd2);
-
-  assign ar_fire = ar_valid_q && axi_rsp_i.ar_ready;
-  assign r_fire = axi_rsp_i.r_valid;
-  assign stage_pop = copy_w_fire;
-
-  assign copy_done = copy_active && (write_left_q == '0) && (bursts_open_q == '0) && !aw_valid_q &&
-                     !w_active_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_left_q   <= '0;
-      write_left_q  <= '0;
-      write_pos_q   <= '0;
-      read_open_q   <= '0;
-      bursts_open_q <= '0;
-      ar_valid_q    <= 1'b0;
-      aw_valid_q    <= 1'b0;
-      w_active_q    <= 1'b0;
-      w_left_q      <= '0;
-      ar_q          <= '0;
-      aw_q          <= '0;
-    end else begin
-      if (step_q == StIdle && start) begin
-        read_left_q  <= (kind_q == ItemMap || kind_q == ItemBitmap) ? pos_beats : '0;
-        write_left_q <= pos_beats;
-        write_pos_q  <= '0;
-      end
-
-      // Read bursts of the DRAM copy
-      if (ar_take) begin
-        ar_valid_q  <= 1'b1;
-        ar_q.id     <= '0;
-        ar_q.addr   <= item_src_q + (AddrWidth'(item_beats_q - read_left_q) << 4);
-        ar_q.len    <= 8'(read_beats - 1'b1);
-        ar_q.size   <= 3'd4;
-        ar_q.burst  <= AxiBurstIncr;
-        read_left_q <= read_left_q - read_beats;
-      end else if (ar_fire) begin
-        ar_valid_q <= 1'b0;
-      end
-      read_open_q <= read_open_q + (ar_take ? StageCountWidth'(read_beats) : '0) -
-                     StageCountWidth'(r_fire);
-
-      // Write bursts into the copy buffer
-      if (aw_take) begin
-        aw_valid_q   <= 1'b1;
-        aw_q.id      <= '0;
-        aw_q.addr    <= copy_base + (AddrWidth'(write_pos_q) << 4);
-        aw_q.len     <= 8'(burst_beats - 1'b1);
-        aw_q.size    <= 3'd4;
-        aw_q.burst   <= AxiBurstIncr;
-        write_left_q <= write_left_q - burst_beats;
-        write_pos_q  <= write_pos_q + burst_beats;
-        w_left_q     <= 5'(burst_beats);
-      end else if (copy_aw_fire) begin
-        aw_valid_q <= 1'b0;
-        w_active_q <= 1'b1;
-      end
-      if (copy_w_fire) begin
-        w_left_q <= w_left_q - 1'b1;
-        if (w_left_q == 5'd1) begin
-          w_active_q <= 1'b0;
-        end
-      end
-      bursts_open_q <= bursts_open_q + 5'(copy_aw_fire) - 5'(copy_b_fire);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Table entry reader for the superblock table, write pointers and masks
-  // ---------------------------------------------------------------------------
-
-  logic                      gen_wait_q;
-  logic                      gen_half_q;
-  logic [       SbWidth-1:0] gen_block_q;
-  logic [AxiDataWidth/2-1:0] gen_low_q;
-  logic                      gen_go;
-  logic                      mask_pend_q;
-  logic                      info_pend_q;
-
-  assign gen_go = copy_active && !from_dram && !gen_wait_q && (fill_left_q != '0) && !stage_full &&
-                  (item_kind_q != ItemPart);
-
-  assign info_req_valid_o = info_pend_q;
-  assign info_req_sb_o = gen_block_q;
-  assign mask_req_valid_o = copy_active && (item_kind_q == ItemBbt) && mask_pend_q;
-  assign mask_req_sb_o = gen_block_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_wait_q  <= 1'b0;
-      gen_half_q  <= 1'b0;
-      gen_block_q <= '0;
-      gen_low_q   <= '0;
-      fill_left_q <= '0;
-      mask_pend_q <= 1'b0;
-      info_pend_q <= 1'b0;
-    end else begin
-      if (step_q == StIdle && start) begin
-        fill_left_q <= pos_beats;
-        gen_half_q  <= 1'b0;
-        gen_wait_q  <= 1'b0;
-        gen_block_q <= (kind_q == ItemSbt) ? SbWidth'(seg_q << 8) : SbWidth'(seg_q << 9);
-      end else begin
-        if (gen_go) begin
-          gen_wait_q  <= 1'b1;
-          mask_pend_q <= (item_kind_q == ItemBbt);
-          info_pend_q <= (item_kind_q == ItemSbt);
-        end
-        if (info_req_valid_o && info_req_ready_i) begin
-          info_pend_q <= 1'b0;
-        end
-        if (mask_req_valid_o && mask_req_ready_i) begin
-          mask_pend_q <= 1'b0;
-        end
-        if (info_rsp_valid_i && gen_wait_q && (item_kind_q == ItemSbt)) begin
-          gen_wait_q  <= 1'b0;
-          gen_block_q <= gen_block_q + 1'b1;
-        end
-        if (mask_rsp_valid_i && gen_wait_q && (item_kind_q == ItemBbt)) begin
-          gen_wait_q  <= 1'b0;
-          gen_block_q <= gen_block_q + 1'b1;
-          gen_half_q  <= !gen_half_q;
-          gen_low_q   <= mask_rsp_i;
-        end
-        if (stage_push) begin
-          fill_left_q <= fill_left_q - 1'b1;
-        end
-      end
-    end
-  end
-
-  // Pair masks into beats, low block in the low half. The last odd block of a
-  // segment goes out alone.
-  logic bbt_last_block;
-  assign bbt_last_block = ({1'b0, gen_block_q} + 1'b1 == (SbWidth + 1)'(cfg_i.blocks)) ||
-                          (gen_block_q[8:0] == 9'h1ff);
+  logic [1:0] copy_source;
+  logic       copy_idle;
 
   always_comb begin
-    stage_push = 1'b0;
-    stage_in   = '0;
-    if (copy_active && from_dram) begin
-      stage_push = r_fire;
-      stage_in   = axi_rsp_i.r.data;
-    end else if (copy_active && (item_kind_q == ItemSbt)) begin
-      stage_push = info_rsp_valid_i && gen_wait_q;
-      stage_in   = AxiDataWidth'(info_rsp_i);
-    end else if (copy_active && (item_kind_q == ItemBbt)) begin
-      stage_push = mask_rsp_valid_i && gen_wait_q && (gen_half_q || bbt_last_block);
-      stage_in   = gen_half_q ? {mask_rsp_i, gen_low_q} : AxiDataWidth'(mask_rsp_i);
-    end else if (copy_active && (item_kind_q == ItemPart)) begin
-      stage_push = (fill_left_q != '0) && !stage_full;
-      stage_in   = AxiDataWidth'({part_wptr_i[1], part_wptr_i[0]});
-    end
+    unique case (item_kind_q)
+      ItemSbt:  copy_source = 2'd1;
+      ItemPart: copy_source = 2'd2;
+      ItemBbt:  copy_source = 2'd3;
+      default:  copy_source = 2'd0;
+    endcase
   end
 
-  mw_fifo #(
-      .Width(AxiDataWidth),
-      .Depth(StageDepth)
-  ) u_stage (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (stage_push),
-      .data_i (stage_in),
-      .pop_i  (stage_pop),
-      .data_o (stage_head),
-      .empty_o(stage_empty),
-      .full_o (stage_full),
-      .count_o(stage_count)
+  mw_jrnl_ckpt_copy u_copy (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .load_i          ((step_q == StIdle) && start),
+      .load_dram_i     ((kind_q == ItemMap) || (kind_q == ItemBitmap)),
+      .load_beats_i    (pos_beats),
+      .load_block_i    ((kind_q == ItemSbt) ? SbWidth'(seg_q << 8) : SbWidth'(seg_q << 9)),
+      .active_i        (step_q == StCopy),
+      .source_i        (copy_source),
+      .src_addr_i      (item_src_q),
+      .beats_i         (item_beats_q),
+      .buffer_i        (alloc_ptr_q),
+      .done_o          (copy_done),
+      .idle_o          (copy_idle),
+      .info_req_valid_o(info_req_valid_o),
+      .info_req_sb_o   (info_req_sb_o),
+      .info_req_ready_i(info_req_ready_i),
+      .info_rsp_valid_i(info_rsp_valid_i),
+      .info_rsp_i      (info_rsp_i),
+      .part_wptr_i     (part_wptr_i),
+      .mask_req_valid_o(mask_req_valid_o),
+      .mask_req_sb_o   (mask_req_sb_o),
+      .mask_req_ready_i(mask_req_ready_i),
+      .mask_rsp_valid_i(mask_rsp_valid_i),
+      .mask_rsp_i      (mask_rsp_i),
+      .ring_axi_req_i  (ring_axi_req_i),
+      .ring_axi_rsp_o  (ring_axi_rsp_o),
+      .axi_req_o       (axi_req_o),
+      .axi_rsp_i       (axi_rsp_i)
   );
-
-  // ---------------------------------------------------------------------------
-  // Write channel sharing with the ring
-  // ---------------------------------------------------------------------------
-
-  typedef enum logic [1:0] {
-    OwnNone,
-    OwnRing,
-    OwnCopy
-  } owner_e;
-
-  owner_e owner_q;
-  logic ring_w_last;
-  logic copy_w_last;
-  logic aw_fire;
-  logic aw_id_zero;
-  logic b_id_zero;
-  logic b_to_copy;
-  logic order_empty;
-  logic order_full;
-  logic order_head;
-  logic [5:0] unused_order_count;
-
-  // A burst owns AW and W from its address to its last beat, the way both
-  // engines already issue them
-  assign ring_w_last = (owner_q == OwnRing) && ring_axi_req_i.w_valid && axi_rsp_i.w_ready &&
-                       ring_axi_req_i.w.last;
-  assign copy_w_last = copy_w_fire && (w_left_q == 5'd1);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_q <= OwnNone;
-    end else begin
-      unique case (owner_q)
-        OwnNone: begin
-          if (ring_axi_req_i.aw_valid) begin
-            owner_q <= OwnRing;
-          end else if (aw_valid_q) begin
-            owner_q <= OwnCopy;
-          end
-        end
-        OwnRing: begin
-          if (ring_w_last) begin
-            owner_q <= OwnNone;
-          end
-        end
-        default: begin
-          if (copy_w_last) begin
-            owner_q <= OwnNone;
-          end
-        end
-      endcase
-    end
-  end
-
-  assign copy_aw_fire = (owner_q == OwnCopy) && aw_valid_q && axi_rsp_i.aw_ready;
-  assign copy_w_fire  = (owner_q == OwnCopy) && w_active_q && axi_rsp_i.w_ready;
-  assign aw_fire      = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
-  assign aw_id_zero   = (axi_req_o.aw.id[AxiClientIdWidth-1:0] == '0);
-  assign b_id_zero    = (axi_rsp_i.b.id[AxiClientIdWidth-1:0] == '0);
-
-  // Both engines use ID 0, so remember which one issued each ID 0 burst. B
-  // responses of one ID come back in issue order.
-  mw_fifo #(
-      .Width(1),
-      .Depth(32)
-  ) u_order (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (aw_fire && aw_id_zero),
-      .data_i (owner_q == OwnCopy),
-      .pop_i  (axi_rsp_i.b_valid && axi_req_o.b_ready && b_id_zero),
-      .data_o (order_head),
-      .empty_o(order_empty),
-      .full_o (order_full),
-      .count_o(unused_order_count)
-  );
-
-  assign b_to_copy   = axi_rsp_i.b_valid && b_id_zero && order_head;
-  assign copy_b_fire = b_to_copy;
-
-  always_comb begin
-    axi_req_o = ring_axi_req_i;
-    if (owner_q == OwnCopy) begin
-      axi_req_o.aw       = aw_q;
-      axi_req_o.aw_valid = aw_valid_q;
-      axi_req_o.w.data   = stage_head;
-      axi_req_o.w.strb   = '1;
-      axi_req_o.w.last   = (w_left_q == 5'd1);
-      axi_req_o.w_valid  = w_active_q;
-    end else if (owner_q == OwnNone) begin
-      axi_req_o.aw_valid = 1'b0;
-      axi_req_o.w_valid  = 1'b0;
-    end
-    axi_req_o.ar            = ar_q;
-    axi_req_o.ar_valid      = ar_valid_q;
-
-    ring_axi_rsp_o          = axi_rsp_i;
-    ring_axi_rsp_o.aw_ready = axi_rsp_i.aw_ready && (owner_q == OwnRing);
-    ring_axi_rsp_o.w_ready  = axi_rsp_i.w_ready && (owner_q == OwnRing);
-    ring_axi_rsp_o.b_valid  = axi_rsp_i.b_valid && !b_to_copy;
-    ring_axi_rsp_o.r_valid  = 1'b0;
-  end
 
   // ---------------------------------------------------------------------------
   // Copy buffers and programs
@@ -911,12 +631,10 @@ module mw_jrnl_ckpt
     end
   end
 
-  assign quiet_o = (step_q == StIdle) && (bursts_open_q == '0) && (read_open_q == '0) && !ar_valid_q &&
-                   !aw_valid_q && !w_active_q;
+  assign quiet_o = (step_q == StIdle) && copy_idle;
 
   logic unused_inputs;
-  assign unused_inputs = ^{mapc_rsp_i, item_sub_q, ring_axi_req_i.ar, meta_done_i.ppa,
-                           unused_order_count};
+  assign unused_inputs = ^{mapc_rsp_i, item_sub_q, meta_done_i.ppa};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -924,23 +642,14 @@ module mw_jrnl_ckpt
 
   `MW_ASSERT_HANDSHAKE(a_meta_handshake, meta_wr_valid_o, meta_wr_ready_i, meta_wr_o)
   `MW_ASSERT_HANDSHAKE(a_mapc_handshake, mapc_valid_o, mapc_ready_i, mapc_req_o)
-  `MW_ASSERT_HANDSHAKE(a_info_handshake, info_req_valid_o, info_req_ready_i, info_req_sb_o)
-  `MW_ASSERT_HANDSHAKE(a_mask_handshake, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
-  `MW_ASSERT_HANDSHAKE(a_ar_handshake, ar_valid_q, axi_rsp_i.ar_ready, ar_q)
-  `MW_ASSERT(a_no_stray_r, !(r_fire && (read_open_q == '0)))
-  `MW_ASSERT(a_no_stray_b, !(copy_b_fire && (bursts_open_q == '0)))
-  `MW_ASSERT(a_order_room, !(aw_fire && aw_id_zero && order_full))
-  `MW_ASSERT(a_order_known, !(axi_rsp_i.b_valid && b_id_zero && order_empty))
-  `MW_ASSERT(a_copy_ar_only, !(ring_axi_req_i.ar_valid))
-  `MW_ASSERT(a_stage_no_overflow, !(stage_push && stage_full))
-  `MW_ASSERT(a_stage_no_underflow, !(stage_pop && stage_empty))
   `MW_ASSERT(a_done_sent, ckpt_done |-> (buf_state_q[done_buf] == BufSent))
   `MW_ASSERT(a_sent_durable, (sel_ckpt && meta_wr_valid_o) |-> seq_reached(durable_i,
                                                                            buf_end_q[offer_buf]))
   `MW_ASSERT(a_label_before_end, (buf_state_q[offer_buf] == BufWait) |-> seq_reached(
                                  buf_end_q[offer_buf], buf_label_q[offer_buf]))
-  `MW_ASSERT(a_hold_quiet,
-             (copy_active && (item_kind_q == ItemSbt || item_kind_q == ItemPart)) |-> upd_idle_i)
+  `MW_ASSERT(
+      a_hold_quiet,
+      ((step_q == StCopy) && (item_kind_q == ItemSbt || item_kind_q == ItemPart)) |-> upd_idle_i)
   `MW_COVER(c_eager_item, start && (credit_q == '0))
 
 endmodule

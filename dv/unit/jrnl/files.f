@@ -2,6 +2,7 @@
 rtl/mw_pkg.sv
 rtl/mw_fifo.sv
 rtl/mw_jrnl_fmt.sv
+rtl/mw_jrnl_ckpt_copy.sv
 rtl/mw_jrnl_ckpt.sv
 rtl/mw_jrnl_log.sv
 rtl/mw_jrnl.sv
