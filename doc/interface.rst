@@ -1629,12 +1629,20 @@ An item is taken in these steps:
    4). Copies go to the metadata stream after the journal units that are ready
    at the same time, oldest first, and a copy whose program fails is sent again.
 
-Four copies can wait for their programs at once. When all four are taken and
-one of them still waits for JRNL_DURABLE, the open journal unit is padded and
-closed as on a FLUSH, so a copy never waits for a journal unit to fill.
+Four copies can wait for their programs at once, and they are used in turn.
+When an item is due, the next copy is still taken and a copy waits for
+JRNL_DURABLE, the open journal unit is padded and closed as on a FLUSH, so the
+round never waits for a journal unit to fill.
+
+Copies are offered in batches. A batch opens when the next copy in turn is
+still taken, when no credit is left (and the log is not short of space) or when the
+checkpoint is stopped, and it stays open until no copy waits. Back-to-back
+copies share die programs of the metadata stream instead of each being padded
+into a program of its own, which matters while the checkpoint runs without
+credit.
 
 A new item starts only when a copy is free and a credit is left. Each journal
-unit handed to the metadata stream adds CKPT_RATE credits (saturating at 255)
+unit handed to the metadata stream adds CKPT_RATE credits (saturating at 15)
 and each item uses one. With CKPT_RATE at 0 the checkpoint runs only when the
 metadata log is short of space. A round therefore spans about N / CKPT_RATE
 journal units. A mount will read

@@ -78,7 +78,7 @@ module mw_jrnl_ckpt
   // Cycles of idle before a label, because the superblock table writes a count
   // a few cycles after it accepts it
   localparam int unsigned Settle = 8;
-  localparam int unsigned CreditWidth = 8;
+  localparam int unsigned CreditWidth = 4;
   localparam logic [OpTagWidth-1:0] CkptTagBase = OpTagWidth'(4);
 
   typedef enum logic [2:0] {
@@ -492,6 +492,7 @@ module mw_jrnl_ckpt
   logic                          ckpt_done;
   logic                          ring_done;
   logic     [      BufWidth-1:0] done_buf;
+  logic                          batch_q;
   meta_wr_t                      ckpt_meta;
   logic     [ItemCountWidth-1:0] done_prefix;
 
@@ -518,7 +519,9 @@ module mw_jrnl_ckpt
   assign ckpt_ready = (buf_state_q[offer_buf] == BufWait) && seq_reached(
       durable_i, buf_end_q[offer_buf]
   );
-  assign sel_ckpt = lock_q ? lock_ckpt_q : (!ring_meta_valid_i && ckpt_ready);
+  // Offer nothing new once the block is disabled, formatting or warned of a
+  // power failure. A unit already offered stays until it is taken.
+  assign sel_ckpt = lock_q ? lock_ckpt_q : (!ring_meta_valid_i && ckpt_ready && enable_i && batch_q);
 
   always_comb begin
     ckpt_meta           = '0;
@@ -563,25 +566,50 @@ module mw_jrnl_ckpt
 
   assign items_done_o = done_prefix;
 
-  // Ask for the open journal unit to be padded once every copy waits, because
-  // the oldest one may wait for records that no full unit will carry soon
-  logic all_busy;
+  // Ask for the open journal unit to be padded when an item is due but the
+  // next copy in turn is taken, because a copy may wait for records that no
+  // full unit will carry soon
+  logic next_busy;
   logic any_blocked;
 
   always_comb begin
-    all_busy    = 1'b1;
     any_blocked = 1'b0;
     for (int b = 0; b < Buffers; b++) begin
-      if (buf_state_q[b] == BufFree) begin
-        all_busy = 1'b0;
-      end
       if ((buf_state_q[b] == BufWait) && !seq_reached(durable_i, buf_end_q[b])) begin
         any_blocked = 1'b1;
       end
     end
   end
 
-  assign pad_o = all_busy && any_blocked;
+  assign next_busy = (buf_state_q[alloc_ptr_q] != BufFree);
+  assign pad_o     = next_busy && any_blocked && enable_i && ((credit_q != '0) || eager_i);
+
+  // Offer copies in batches, so that they share die programs instead of each
+  // being padded into one of its own. A batch opens once no new item can
+  // start, and closes when no copy is left to offer.
+  logic batch_open;
+  logic any_waiting;
+
+  always_comb begin
+    any_waiting = 1'b0;
+    for (int b = 0; b < Buffers; b++) begin
+      if (buf_state_q[b] == BufWait) begin
+        any_waiting = 1'b1;
+      end
+    end
+  end
+
+  assign batch_open = next_busy || !enable_i || ((credit_q == '0) && !eager_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      batch_q <= 1'b0;
+    end else if (restart_i || !any_waiting) begin
+      batch_q <= 1'b0;
+    end else if (batch_open) begin
+      batch_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -836,7 +836,7 @@ module tb_jrnl;
           if (s == 0 && directed_rec.size() != 0) begin
             jrec[s] <= directed_rec.pop_front();
             jrec_valid[s] <= 1'b1;
-          end else if (gen_records && !upd_hold && $urandom_range(0, 99) < record_pct && (!pad_at_once || $urandom_range(0, 19) == 0)) begin
+          end else if (gen_records && !(s == 0 && upd_hold) && $urandom_range(0, 99) < record_pct && (!pad_at_once || $urandom_range(0, 19) == 0)) begin
             jrec[s] <= random_record();
             jrec_valid[s] <= 1'b1;
           end else begin
@@ -1231,7 +1231,15 @@ module tb_jrnl;
     // Hold every journal program so the ring fills and appends stop. The
     // checkpoint is paused first, because its copies would pad the open unit.
     cfg.ckpt_rate = 4'd0;
-    repeat (3000) @(posedge clk);
+    begin
+      int waited;
+      waited = 0;
+      while (dut.u_ckpt.credit_q != '0 || !dut.u_ckpt.quiet_o) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 100000) $fatal(1, "checkpoint never paused");
+      end
+    end
     record_pct = 90;
     meta_stall = 1'b1;
     repeat (4000) @(posedge clk);
