@@ -41,6 +41,9 @@ rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv
 rtl/mw_jrnl_pf.sv
+rtl/mw_jrnl_ckpt_copy.sv
+rtl/mw_jrnl_ckpt.sv
+rtl/mw_jrnl_log.sv
 rtl/mw_jrnl.sv
 rtl/mw_die_rdgrp.sv
 rtl/mw_die_rdq.sv

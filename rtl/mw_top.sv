@@ -164,6 +164,14 @@ module mw_top
   /* verilator lint_off UNUSEDSIGNAL */
   gc_stat_t                                             gc_stat;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                 jrnl_info_req_valid;
+  logic            [       SbWidth-1:0]                 jrnl_info_req_sb;
+  logic                                                 jrnl_info_req_ready;
+  logic                                                 jrnl_info_rsp_valid;
+  logic                                                 upd_hold;
+  logic                                                 upd_idle;
+  logic                                                 meta_block_valid;
+  logic            [       SbWidth-1:0]                 meta_block;
 
   // member masks
   logic            [  NumMaskPorts-1:0]                 mask_req_valid;
@@ -366,6 +374,8 @@ module mw_top
       .rst_ni          (rst_ni),
       .cfg_i           (cfg),
       .stop_i          (upd_stop),
+      .hold_i          (upd_hold),
+      .idle_o          (upd_idle),
       .req_i           (upd_req),
       .req_valid_i     (upd_req_valid),
       .req_ready_o     (upd_req_ready),
@@ -518,32 +528,40 @@ module mw_top
       .stat_o            (gc_stat)
   );
 
-  // Share the superblock window between the register block and GC. The
-  // register block's request is a pulse, so it is kept until the table is free.
+  // Share the superblock window between the register block, the checkpoint and GC, in
+  // that order. The register block's request is a pulse, so it is kept until the table is free.
+  localparam logic [1:0] InfoCsr = 2'd0;
+  localparam logic [1:0] InfoJrnl = 2'd1;
+  localparam logic [1:0] InfoGc = 2'd2;
+
   logic               info_busy_q;
-  logic               info_gc_q;
+  logic [        1:0] info_owner_q;
   logic               csr_info_pend_q;
   logic [SbWidth-1:0] csr_info_sb_q;
   logic               csr_info_go;
+  logic               jrnl_info_go;
 
   assign csr_info_go = !info_busy_q && (csr_info_pend_q || csr_info_req_valid);
-  assign gc_info_req_ready = !info_busy_q && !csr_info_pend_q && !csr_info_req_valid;
-  assign info_req_valid = csr_info_go || (gc_info_req_valid && gc_info_req_ready);
-  assign info_req_sb        = !csr_info_go ? gc_info_req_sb :
-                              csr_info_pend_q ? csr_info_sb_q : csr_info_req_sb;
-  assign csr_info_rsp_valid = info_rsp_valid && !info_gc_q;
-  assign gc_info_rsp_valid = info_rsp_valid && info_gc_q;
+  assign jrnl_info_req_ready = !info_busy_q && !csr_info_go;
+  assign jrnl_info_go = jrnl_info_req_valid && jrnl_info_req_ready;
+  assign gc_info_req_ready = !info_busy_q && !csr_info_go && !jrnl_info_req_valid;
+  assign info_req_valid = csr_info_go || jrnl_info_go || (gc_info_req_valid && gc_info_req_ready);
+  assign info_req_sb = csr_info_go ? (csr_info_pend_q ? csr_info_sb_q : csr_info_req_sb) :
+                       jrnl_info_go ? jrnl_info_req_sb : gc_info_req_sb;
+  assign csr_info_rsp_valid = info_rsp_valid && (info_owner_q == InfoCsr);
+  assign jrnl_info_rsp_valid = info_rsp_valid && (info_owner_q == InfoJrnl);
+  assign gc_info_rsp_valid = info_rsp_valid && (info_owner_q == InfoGc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       info_busy_q     <= 1'b0;
-      info_gc_q       <= 1'b0;
+      info_owner_q    <= InfoCsr;
       csr_info_pend_q <= 1'b0;
       csr_info_sb_q   <= '0;
     end else begin
       if (info_req_valid) begin
-        info_busy_q <= 1'b1;
-        info_gc_q   <= !csr_info_go;
+        info_busy_q  <= 1'b1;
+        info_owner_q <= csr_info_go ? InfoCsr : (jrnl_info_go ? InfoJrnl : InfoGc);
       end else if (info_rsp_valid) begin
         info_busy_q <= 1'b0;
       end
@@ -602,6 +620,8 @@ module mw_top
       .jrec_ready_i          (jrec_ready[JrnlSrcAlloc]),
       .jrnl_head_i           (jrnl_head),
       .jrnl_durable_i        (jrnl_durable),
+      .meta_block_valid_i    (meta_block_valid),
+      .meta_block_i          (meta_block),
       .prog_o                (prog),
       .prog_valid_o          (prog_valid),
       .prog_ready_i          (prog_ready),
@@ -671,6 +691,16 @@ module mw_top
       .durable_o         (jrnl_durable),
       .flush_i           (flush_req),
       .space_grant_o     (space_grant),
+      .upd_hold_o        (upd_hold),
+      .upd_idle_i        (upd_idle),
+      .info_req_valid_o  (jrnl_info_req_valid),
+      .info_req_sb_o     (jrnl_info_req_sb),
+      .info_req_ready_i  (jrnl_info_req_ready),
+      .info_rsp_valid_i  (jrnl_info_rsp_valid),
+      .info_rsp_i        (info_rsp),
+      .part_wptr_i       (part_wptr),
+      .meta_block_valid_o(meta_block_valid),
+      .meta_block_o      (meta_block),
       .meta_wr_o         (meta_wr),
       .meta_wr_valid_o   (meta_wr_valid),
       .meta_wr_ready_i   (meta_wr_ready),

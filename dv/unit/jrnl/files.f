@@ -1,7 +1,11 @@
 +incdir+rtl
 rtl/mw_pkg.sv
+rtl/mw_fifo.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv
 rtl/mw_jrnl_pf.sv
+rtl/mw_jrnl_ckpt_copy.sv
+rtl/mw_jrnl_ckpt.sv
+rtl/mw_jrnl_log.sv
 rtl/mw_jrnl.sv
 dv/unit/jrnl/tb_jrnl.sv

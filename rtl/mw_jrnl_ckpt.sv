@@ -1,0 +1,683 @@
+// Checkpoint round-robin
+
+module mw_jrnl_ckpt
+  import mw_pkg::*;
+#(
+    localparam int unsigned ItemCountWidth = 24
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Reads the geometry, bases, partitions and CKPT_RATE only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Control from the journal
+    input  logic                      enable_i,
+    input  logic                      restart_i,
+    input  logic                      unit_sent_i,
+    input  logic                      eager_i,
+    input  logic                      short_i,
+    input  logic [  JrnlSeqWidth-1:0] head_i,
+    input  logic [  JrnlSeqWidth-1:0] durable_i,
+    output logic                      quiet_o,
+    output logic                      pad_o,
+    output logic [ItemCountWidth-1:0] items_started_o,
+    output logic [ItemCountWidth-1:0] items_done_o,
+    output logic [ItemCountWidth-1:0] round_items_o,
+
+    // Update pipeline hold
+    output logic upd_hold_o,
+    input  logic upd_idle_i,
+
+    // Map cache CLEAN
+    output mapc_req_t mapc_req_o,
+    output logic      mapc_valid_o,
+    input  logic      mapc_ready_i,
+    input  mapc_rsp_t mapc_rsp_i,
+    input  logic      mapc_rsp_valid_i,
+
+    // Superblock table, write pointers and member masks
+    output logic                                   info_req_valid_o,
+    output logic      [   SbWidth-1:0]             info_req_sb_o,
+    input  logic                                   info_req_ready_i,
+    input  logic                                   info_rsp_valid_i,
+    input  sb_entry_t                              info_rsp_i,
+    input  logic      [           1:0][LbaWidth:0] part_wptr_i,
+    output logic                                   mask_req_valid_o,
+    output logic      [   SbWidth-1:0]             mask_req_sb_o,
+    input  logic                                   mask_req_ready_i,
+    input  logic                                   mask_rsp_valid_i,
+    input  logic      [MaxMembers-1:0]             mask_rsp_i,
+
+    // DRAM: the ring writes pass through here
+    input  axi_req_t ring_axi_req_i,
+    output axi_rsp_t ring_axi_rsp_o,
+    output axi_req_t axi_req_o,
+    input  axi_rsp_t axi_rsp_i,
+
+    // Metadata stream: ring units go first
+    input  meta_wr_t   ring_meta_i,
+    input  logic       ring_meta_valid_i,
+    output logic       ring_meta_ready_o,
+    output logic       ring_done_valid_o,
+    output meta_wr_t   meta_wr_o,
+    output logic       meta_wr_valid_o,
+    input  logic       meta_wr_ready_i,
+    input  meta_done_t meta_done_i,
+    input  logic       meta_done_valid_i
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned Buffers = 4;
+  localparam int unsigned BufWidth = 2;
+  localparam int unsigned SegWidth = 20;
+  localparam int unsigned SubWidth = 4;
+  localparam int unsigned BeatWidth = 9;
+  // Cycles of idle before a label, because the superblock table writes a count
+  // a few cycles after it accepts it
+  localparam int unsigned Settle = 8;
+  localparam int unsigned CreditWidth = 4;
+  localparam logic [OpTagWidth-1:0] CkptTagBase = OpTagWidth'(4);
+
+  typedef enum logic [2:0] {
+    ItemMap,
+    ItemBitmap,
+    ItemSbt,
+    ItemPart,
+    ItemBbt
+  } item_e;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StQuiet,
+    StClean,
+    StCleanWait,
+    StCopy,
+    StQueue
+  } step_e;
+
+  typedef enum logic [1:0] {
+    BufFree,
+    BufWait,
+    BufSent
+  } buf_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Round walker
+  // ---------------------------------------------------------------------------
+
+  item_e                kind_q;
+  logic                 part_q;
+  logic  [SegWidth-1:0] seg_q;
+  logic  [SubWidth-1:0] sub_q;
+  logic                 walk_q;
+
+  logic  [SegWidth-1:0] map_first   [2];
+  logic  [SegWidth-1:0] map_last    [2];
+  logic  [         1:0] map_on;
+  logic  [SubWidth-1:0] bitmap_subs;
+  logic  [SegWidth-1:0] sbt_last;
+  logic  [SegWidth-1:0] bbt_last;
+  logic                 pos_valid;
+  logic                 advance;
+
+  // Segment ranges of the current configuration
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic [MapIdxWidth:0] end_index;
+      end_index = {1'b0, cfg_i.part[p].map_base} + (MapIdxWidth + 1)'(cfg_i.part[p].capacity) - 1'b1;
+      map_first[p] = SegWidth'(cfg_i.part[p].map_base >> 10);
+      map_last[p] = SegWidth'(end_index >> 10);
+      map_on[p] = cfg_i.part[p].enable && (cfg_i.part[p].capacity != '0);
+    end
+    bitmap_subs = SubWidth'((cfg_i.pages + 12'd127) >> 7);
+    sbt_last = SegWidth'((SegWidth'(cfg_i.blocks) - 1'b1) >> 8);
+    bbt_last = SegWidth'((SegWidth'(cfg_i.blocks) - 1'b1) >> 9);
+  end
+
+  always_comb begin
+    unique case (kind_q)
+      ItemMap:
+      pos_valid = map_on[part_q] && (seg_q >= map_first[part_q]) && (seg_q <= map_last[part_q]);
+      ItemBitmap:
+      pos_valid = cfg_i.part[part_q].enable && (seg_q >= SegWidth'(cfg_i.part[part_q].sb_first)) &&
+          (seg_q <= SegWidth'(cfg_i.part[part_q].sb_last)) && (sub_q < bitmap_subs);
+      ItemSbt: pos_valid = (seg_q <= sbt_last);
+      ItemBbt: pos_valid = (seg_q <= bbt_last);
+      default: pos_valid = 1'b1;
+    endcase
+  end
+
+  // Items in one round, registered because it only follows the configuration
+  logic [ItemCountWidth-1:0] round_items;
+  logic [ItemCountWidth-1:0] round_items_q;
+  logic [         SbWidth:0] part_sbs      [2];
+
+  always_comb begin
+    round_items = ItemCountWidth'(sbt_last) + ItemCountWidth'(bbt_last) + ItemCountWidth'(3);
+    for (int p = 0; p < 2; p++) begin
+      part_sbs[p] = {1'b0, cfg_i.part[p].sb_last} - {1'b0, cfg_i.part[p].sb_first} + 1'b1;
+      if (map_on[p]) begin
+        round_items = round_items + ItemCountWidth'(map_last[p] - map_first[p]) + 1'b1;
+      end
+      if (cfg_i.part[p].enable && (cfg_i.part[p].sb_last >= cfg_i.part[p].sb_first)) begin
+        round_items = round_items + ItemCountWidth'(16'(part_sbs[p]) * 16'(bitmap_subs));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_items_q <= '1;
+    end else begin
+      round_items_q <= round_items;
+    end
+  end
+
+  assign round_items_o = round_items_q;
+
+  // Step to the next position, then on until it names an item
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kind_q <= ItemMap;
+      part_q <= 1'b0;
+      seg_q  <= '0;
+      sub_q  <= '0;
+      walk_q <= 1'b1;
+    end else if (restart_i) begin
+      kind_q <= ItemMap;
+      part_q <= 1'b0;
+      seg_q  <= map_first[0];
+      sub_q  <= '0;
+      walk_q <= 1'b1;
+    end else if (advance || (walk_q && !pos_valid)) begin
+      walk_q <= 1'b1;
+      unique case (kind_q)
+        ItemMap: begin
+          if (map_on[part_q] && (seg_q < map_first[part_q])) begin
+            seg_q <= map_first[part_q];
+          end else if (map_on[part_q] && (seg_q < map_last[part_q])) begin
+            seg_q <= seg_q + 1'b1;
+          end else if (!part_q) begin
+            part_q <= 1'b1;
+            seg_q  <= map_first[1];
+          end else begin
+            kind_q <= ItemBitmap;
+            part_q <= 1'b0;
+            seg_q  <= SegWidth'(cfg_i.part[0].sb_first);
+            sub_q  <= '0;
+          end
+        end
+        ItemBitmap: begin
+          if (cfg_i.part[part_q].enable && (sub_q + 1'b1 < bitmap_subs)) begin
+            sub_q <= sub_q + 1'b1;
+          end else if (cfg_i.part[part_q].enable && (seg_q < SegWidth'(cfg_i.part[part_q].sb_last))) begin
+            seg_q <= seg_q + 1'b1;
+            sub_q <= '0;
+          end else if (!part_q) begin
+            part_q <= 1'b1;
+            seg_q  <= SegWidth'(cfg_i.part[1].sb_first);
+            sub_q  <= '0;
+          end else begin
+            kind_q <= ItemSbt;
+            seg_q  <= '0;
+          end
+        end
+        ItemSbt: begin
+          if (seg_q < sbt_last) begin
+            seg_q <= seg_q + 1'b1;
+          end else begin
+            kind_q <= ItemPart;
+            seg_q  <= '0;
+          end
+        end
+        ItemPart: begin
+          kind_q <= ItemBbt;
+          seg_q  <= '0;
+        end
+        default: begin
+          if (seg_q < bbt_last) begin
+            seg_q <= seg_q + 1'b1;
+          end else begin
+            kind_q <= ItemMap;
+            part_q <= 1'b0;
+            seg_q  <= map_first[0];
+          end
+        end
+      endcase
+    end else begin
+      walk_q <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Item sequencer
+  // ---------------------------------------------------------------------------
+
+  step_e                           step_q;
+  item_e                           item_kind_q;
+  logic       [      SegWidth-1:0] item_seg_q;
+  logic       [      SubWidth-1:0] item_sub_q;
+  logic       [ItemCountWidth-1:0] item_count_q;
+  logic       [     AddrWidth-1:0] item_src_q;
+  logic       [     BeatWidth-1:0] item_beats_q;
+  logic       [  JrnlSeqWidth-1:0] label_q;
+  logic                            second_quiet_q;
+  logic       [               3:0] settle_q;
+  logic       [   CreditWidth-1:0] credit_q;
+  logic       [      BufWidth-1:0] alloc_ptr_q;
+  logic       [      BufWidth-1:0] lock_buf_q;
+  logic                            copy_done;
+  logic                            start;
+  logic                            quiet_reached;
+
+  buf_state_e                      buf_state_q    [Buffers];
+  item_e                           buf_kind_q     [Buffers];
+  logic       [      SegWidth-1:0] buf_index_q    [Buffers];
+  logic       [  JrnlSeqWidth-1:0] buf_label_q    [Buffers];
+  logic       [  JrnlSeqWidth-1:0] buf_end_q      [Buffers];
+  logic       [ItemCountWidth-1:0] buf_item_q     [Buffers];
+
+  logic       [     AddrWidth-1:0] pos_src;
+  logic       [     BeatWidth-1:0] pos_beats;
+  logic       [      SegWidth-1:0] pos_index;
+
+  logic       [     PageWidth+1:0] bitmap_left;
+  logic       [      BlockWidth:0] table_left;
+
+  // Source and size of the item at the walker
+  always_comb begin
+    bitmap_left = {cfg_i.pages, 1'b0} - ((PageWidth + 2)'(sub_q) << 8);
+    table_left  = cfg_i.blocks - ((kind_q == ItemSbt) ? ((BlockWidth + 1)'(seg_q) << 8) :
+                                                       ((BlockWidth + 1)'(seg_q) << 9));
+    pos_src = '0;
+    pos_beats = BeatWidth'(1);
+    pos_index = seg_q;
+    unique case (kind_q)
+      ItemMap: begin
+        pos_src   = cfg_i.map_base + (AddrWidth'(seg_q) << 12);
+        pos_beats = BeatWidth'(256);
+      end
+      ItemBitmap: begin
+        pos_src = cfg_i.bitmap_base + (AddrWidth'(seg_q) << 16) + (AddrWidth'(sub_q) << 12);
+        pos_beats = (bitmap_left > (PageWidth + 2)'(256)) ? BeatWidth'(256) : BeatWidth'(bitmap_left);
+        pos_index = SegWidth'({seg_q[SbWidth-1:0], sub_q});
+      end
+      ItemSbt: begin
+        pos_beats = (table_left > (BlockWidth + 1)'(256)) ? BeatWidth'(256) : BeatWidth'(table_left);
+      end
+      ItemBbt: begin
+        pos_beats = (table_left > (BlockWidth + 1)'(512)) ? BeatWidth'(256) :
+                    BeatWidth'((table_left + 1'b1) >> 1);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  logic [  CreditWidth:0] credit_sum;
+  logic [CreditWidth-1:0] credit_next;
+
+  // Saturate the credit, and let an item start without any while the log is short
+  always_comb begin
+    credit_sum = {1'b0, credit_q} + (unit_sent_i ? (CreditWidth + 1)'(cfg_i.ckpt_rate) : '0) -
+                 (CreditWidth + 1)'(start && (credit_q != '0));
+    credit_next = credit_sum[CreditWidth] ? '1 : credit_sum[CreditWidth-1:0];
+  end
+
+  assign start = enable_i && (step_q == StIdle) && !walk_q && pos_valid &&
+                 (buf_state_q[alloc_ptr_q] == BufFree) && ((credit_q != '0) || eager_i);
+  assign advance = (step_q == StQueue);
+  assign quiet_reached = (step_q == StQuiet) && upd_idle_i && (settle_q == 4'(Settle));
+
+  // Hold the pipeline for the label and, for the tables, through the copy.
+  // While the log is short of space the pipeline stays held, so the space
+  // left goes to the round that lets the log reclaim.
+  assign upd_hold_o = (step_q == StQuiet) ||
+                      ((step_q == StCopy) && ((item_kind_q == ItemSbt) || (item_kind_q == ItemPart))) ||
+                      (short_i && enable_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q         <= StIdle;
+      item_kind_q    <= ItemMap;
+      item_seg_q     <= '0;
+      item_sub_q     <= '0;
+      item_count_q   <= '0;
+      item_src_q     <= '0;
+      item_beats_q   <= '0;
+      label_q        <= '0;
+      second_quiet_q <= 1'b0;
+      settle_q       <= '0;
+      credit_q       <= '0;
+    end else if (restart_i) begin
+      step_q       <= StIdle;
+      credit_q     <= '0;
+      item_count_q <= '0;
+    end else begin
+      // Earn CKPT_RATE items per journal unit
+      credit_q <= credit_next;
+
+      if (step_q == StQuiet && upd_idle_i) begin
+        settle_q <= (settle_q == 4'(Settle)) ? settle_q : settle_q + 1'b1;
+      end else begin
+        settle_q <= '0;
+      end
+
+      unique case (step_q)
+        StIdle: begin
+          if (start) begin
+            item_kind_q    <= kind_q;
+            item_seg_q     <= pos_index;
+            item_sub_q     <= sub_q;
+            item_count_q   <= item_count_q + 1'b1;
+            item_src_q     <= pos_src;
+            item_beats_q   <= pos_beats;
+            second_quiet_q <= 1'b0;
+            step_q         <= StQuiet;
+          end
+        end
+        StQuiet: begin
+          if (quiet_reached) begin
+            if (second_quiet_q) begin
+              step_q <= StQueue;
+            end else begin
+              label_q <= head_i;
+              if ((item_kind_q == ItemMap) || (item_kind_q == ItemBitmap)) begin
+                step_q <= StClean;
+              end else begin
+                step_q <= StCopy;
+              end
+            end
+          end
+        end
+        StClean: begin
+          if (mapc_ready_i) begin
+            step_q <= StCleanWait;
+          end
+        end
+        StCleanWait: begin
+          if (mapc_rsp_valid_i) begin
+            step_q <= StCopy;
+          end
+        end
+        StCopy: begin
+          if (copy_done) begin
+            if ((item_kind_q == ItemMap) || (item_kind_q == ItemBitmap)) begin
+              second_quiet_q <= 1'b1;
+              step_q         <= StQuiet;
+            end else begin
+              step_q <= StQueue;
+            end
+          end
+        end
+        default: begin
+          step_q <= StIdle;
+        end
+      endcase
+    end
+  end
+
+  assign items_started_o = item_count_q;
+
+  // CLEAN of the item's lines, 32 bytes each
+  always_comb begin
+    mapc_req_o          = '0;
+    mapc_req_o.op       = MapcClean;
+    mapc_req_o.id       = '0;
+    mapc_req_o.addr     = item_src_q;
+    mapc_req_o.wdata    = 32'(item_beats_q >> 1);
+    mapc_req_o.expected = '0;
+  end
+  assign mapc_valid_o = (step_q == StClean);
+
+  // ---------------------------------------------------------------------------
+  // Copy engine
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] copy_source;
+  logic       copy_idle;
+
+  always_comb begin
+    unique case (item_kind_q)
+      ItemSbt:  copy_source = 2'd1;
+      ItemPart: copy_source = 2'd2;
+      ItemBbt:  copy_source = 2'd3;
+      default:  copy_source = 2'd0;
+    endcase
+  end
+
+  mw_jrnl_ckpt_copy u_copy (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .load_i          ((step_q == StIdle) && start),
+      .load_dram_i     ((kind_q == ItemMap) || (kind_q == ItemBitmap)),
+      .load_beats_i    (pos_beats),
+      .load_block_i    ((kind_q == ItemSbt) ? SbWidth'(seg_q << 8) : SbWidth'(seg_q << 9)),
+      .active_i        (step_q == StCopy),
+      .source_i        (copy_source),
+      .src_addr_i      (item_src_q),
+      .beats_i         (item_beats_q),
+      .buffer_i        (alloc_ptr_q),
+      .done_o          (copy_done),
+      .idle_o          (copy_idle),
+      .info_req_valid_o(info_req_valid_o),
+      .info_req_sb_o   (info_req_sb_o),
+      .info_req_ready_i(info_req_ready_i),
+      .info_rsp_valid_i(info_rsp_valid_i),
+      .info_rsp_i      (info_rsp_i),
+      .part_wptr_i     (part_wptr_i),
+      .mask_req_valid_o(mask_req_valid_o),
+      .mask_req_sb_o   (mask_req_sb_o),
+      .mask_req_ready_i(mask_req_ready_i),
+      .mask_rsp_valid_i(mask_rsp_valid_i),
+      .mask_rsp_i      (mask_rsp_i),
+      .ring_axi_req_i  (ring_axi_req_i),
+      .ring_axi_rsp_o  (ring_axi_rsp_o),
+      .axi_req_o       (axi_req_o),
+      .axi_rsp_i       (axi_rsp_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Copy buffers and programs
+  // ---------------------------------------------------------------------------
+
+  logic                          sel_ckpt;
+  logic                          lock_q;
+  logic                          lock_ckpt_q;
+  logic                          ckpt_ready;
+  logic                          ckpt_done;
+  logic                          ring_done;
+  logic     [      BufWidth-1:0] done_buf;
+  logic                          batch_q;
+  meta_wr_t                      ckpt_meta;
+  logic     [ItemCountWidth-1:0] done_prefix;
+
+  // Offer the oldest waiting copy, which is a retry after a failed program
+  // or else the next in copy order
+  logic     [      BufWidth-1:0] pick_buf;
+  logic                          pick_any;
+  logic     [      BufWidth-1:0] offer_buf;
+
+  always_comb begin
+    logic [ItemCountWidth-1:0] diff;
+    pick_any = 1'b0;
+    pick_buf = '0;
+    for (int b = 0; b < Buffers; b++) begin
+      diff = buf_item_q[b] - buf_item_q[pick_buf];
+      if ((buf_state_q[b] == BufWait) && (!pick_any || diff[ItemCountWidth-1])) begin
+        pick_any = 1'b1;
+        pick_buf = BufWidth'(b);
+      end
+    end
+  end
+
+  assign offer_buf = lock_q ? lock_buf_q : pick_buf;
+  assign ckpt_ready = (buf_state_q[offer_buf] == BufWait) && seq_reached(
+      durable_i, buf_end_q[offer_buf]
+  );
+  // Offer nothing new once the block is disabled, formatting or warned of a
+  // power failure. A unit already offered stays until it is taken.
+  assign sel_ckpt = lock_q ? lock_ckpt_q : (!ring_meta_valid_i && ckpt_ready && enable_i && batch_q);
+
+  always_comb begin
+    ckpt_meta           = '0;
+    ckpt_meta.tag       = CkptTagBase + OpTagWidth'(offer_buf);
+    ckpt_meta.addr      = cfg_i.scratch_base + ScratchCkptOffset + (AddrWidth'(offer_buf) << 12);
+    ckpt_meta.oob.index = buf_index_q[offer_buf];
+    ckpt_meta.oob.word  = buf_label_q[offer_buf];
+    unique case (buf_kind_q[offer_buf])
+      ItemMap:    ckpt_meta.oob.kind = OobCkptMap;
+      ItemBitmap: ckpt_meta.oob.kind = OobCkptBitmap;
+      ItemSbt:    ckpt_meta.oob.kind = OobCkptSbt;
+      ItemPart:   ckpt_meta.oob.kind = OobCkptPart;
+      default:    ckpt_meta.oob.kind = OobCkptBbt;
+    endcase
+  end
+
+  assign meta_wr_o = sel_ckpt ? ckpt_meta : ring_meta_i;
+  assign meta_wr_valid_o = sel_ckpt ? ckpt_ready : ring_meta_valid_i;
+  assign ring_meta_ready_o = !sel_ckpt && meta_wr_ready_i;
+
+  assign ckpt_done = meta_done_valid_i &&
+                     (meta_done_i.tag[OpTagWidth-1:BufWidth] == (OpTagWidth - BufWidth)'(1));
+  assign ring_done = meta_done_valid_i && !ckpt_done;
+  assign done_buf = meta_done_i.tag[BufWidth-1:0];
+  assign ring_done_valid_o = ring_done;
+
+  // Oldest item not yet on flash. Items finish out of order, but every item
+  // older than the oldest busy one is done.
+  always_comb begin
+    logic [ItemCountWidth-1:0] diff;
+    done_prefix = item_count_q;
+    if (step_q != StIdle) begin
+      done_prefix = item_count_q - 1'b1;
+    end
+    for (int b = 0; b < Buffers; b++) begin
+      diff = buf_item_q[b] - done_prefix;
+      if ((buf_state_q[b] != BufFree) && diff[ItemCountWidth-1]) begin
+        done_prefix = buf_item_q[b];
+      end
+    end
+  end
+
+  assign items_done_o = done_prefix;
+
+  // Ask for the open journal unit to be padded when an item is due but the
+  // next copy in turn is taken, because a copy may wait for records that no
+  // full unit will carry soon
+  logic next_busy;
+  logic any_blocked;
+
+  always_comb begin
+    any_blocked = 1'b0;
+    for (int b = 0; b < Buffers; b++) begin
+      if ((buf_state_q[b] == BufWait) && !seq_reached(durable_i, buf_end_q[b])) begin
+        any_blocked = 1'b1;
+      end
+    end
+  end
+
+  assign next_busy = (buf_state_q[alloc_ptr_q] != BufFree);
+  assign pad_o     = next_busy && any_blocked && enable_i && ((credit_q != '0) || eager_i);
+
+  // Offer copies in batches, so that they share die programs instead of each
+  // being padded into one of its own. A batch opens once no new item can
+  // start, and closes when no copy is left to offer.
+  logic batch_open;
+  logic any_waiting;
+
+  always_comb begin
+    any_waiting = 1'b0;
+    for (int b = 0; b < Buffers; b++) begin
+      if (buf_state_q[b] == BufWait) begin
+        any_waiting = 1'b1;
+      end
+    end
+  end
+
+  assign batch_open = next_busy || !enable_i || ((credit_q == '0) && !eager_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      batch_q <= 1'b0;
+    end else if (restart_i || !any_waiting) begin
+      batch_q <= 1'b0;
+    end else if (batch_open) begin
+      batch_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q      <= 1'b0;
+      lock_ckpt_q <= 1'b0;
+      alloc_ptr_q <= '0;
+      lock_buf_q  <= '0;
+      for (int b = 0; b < Buffers; b++) begin
+        buf_state_q[b] <= BufFree;
+        buf_kind_q[b]  <= ItemMap;
+        buf_index_q[b] <= '0;
+        buf_label_q[b] <= '0;
+        buf_end_q[b]   <= '0;
+        buf_item_q[b]  <= '0;
+      end
+    end else if (restart_i) begin
+      lock_q      <= 1'b0;
+      alloc_ptr_q <= '0;
+      for (int b = 0; b < Buffers; b++) begin
+        buf_state_q[b] <= BufFree;
+      end
+    end else begin
+      lock_q      <= meta_wr_valid_o && !meta_wr_ready_i;
+      lock_ckpt_q <= sel_ckpt;
+      lock_buf_q  <= offer_buf;
+
+      // Queue the finished copy
+      if (step_q == StQueue) begin
+        buf_state_q[alloc_ptr_q] <= BufWait;
+        buf_kind_q[alloc_ptr_q] <= item_kind_q;
+        buf_index_q[alloc_ptr_q] <= item_seg_q;
+        buf_label_q[alloc_ptr_q] <= label_q;
+        buf_end_q[alloc_ptr_q]   <= ((item_kind_q == ItemMap) || (item_kind_q == ItemBitmap)) ? head_i :
+                                    label_q;
+        buf_item_q[alloc_ptr_q] <= item_count_q - 1'b1;
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
+      end
+
+      // Send in copy order once the durable pointer has passed the copy
+      if (sel_ckpt && meta_wr_valid_o && meta_wr_ready_i) begin
+        buf_state_q[offer_buf] <= BufSent;
+      end
+
+      if (ckpt_done) begin
+        buf_state_q[done_buf] <= meta_done_i.ok ? BufFree : BufWait;
+      end
+    end
+  end
+
+  assign quiet_o = (step_q == StIdle) && copy_idle;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{mapc_rsp_i, item_sub_q, meta_done_i.ppa};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT_HANDSHAKE(a_meta_handshake, meta_wr_valid_o, meta_wr_ready_i, meta_wr_o)
+  `MW_ASSERT_HANDSHAKE(a_mapc_handshake, mapc_valid_o, mapc_ready_i, mapc_req_o)
+  `MW_ASSERT(a_done_sent, ckpt_done |-> (buf_state_q[done_buf] == BufSent))
+  `MW_ASSERT(a_sent_durable, (sel_ckpt && meta_wr_valid_o) |-> seq_reached(durable_i,
+                                                                           buf_end_q[offer_buf]))
+  `MW_ASSERT(a_label_before_end, (buf_state_q[offer_buf] == BufWait) |-> seq_reached(
+                                 buf_end_q[offer_buf], buf_label_q[offer_buf]))
+  `MW_ASSERT(
+      a_hold_quiet,
+      ((step_q == StCopy) && (item_kind_q == ItemSbt || item_kind_q == ItemPart)) |-> upd_idle_i)
+  `MW_COVER(c_eager_item, start && (credit_q == '0))
+
+endmodule
