@@ -35,6 +35,7 @@ typedef struct entry {
   uint32_t alt_gen;
   int ambiguous;
   int mapped;
+  int lost;
   uint32_t ppa;
   pend_t *pend;
   int npend;
@@ -55,6 +56,7 @@ typedef struct command {
   uint32_t units;
   uint32_t gen;
   gen_set_t *allowed;  // per unit for READ
+  int lost_sure;       // READ units that were lost at issue with nothing in flight
 } command_t;
 
 static entry_t *table;
@@ -69,8 +71,23 @@ static int32_t sb_count[SB_COUNT];
 static int32_t sb_pending_dec[SB_COUNT];
 static int sb_unknown[SB_COUNT];
 
+// Physical units: what each programmed PPA holds, and every (PPA, map index)
+// pair that ever existed, so that a stale map line in DRAM can be told from a
+// wrong one
+#define PHYS_BUCKETS (1u << 16)
+
+typedef struct phys {
+  uint64_t key;
+  uint32_t map_idx;
+  uint32_t gen;
+  struct phys *next;
+} phys_t;
+
+static phys_t *phys_now[PHYS_BUCKETS];
+static phys_t *phys_ever[PHYS_BUCKETS];
+
 static long errors;
-static long programs_host, programs_other;
+static long programs_host, programs_other, programs_gc;
 static int verbose_limit = 40;
 
 static void model_error(const char *what, uint32_t map_idx, long a, long b) {
@@ -174,6 +191,38 @@ static command_t *command_get(int cmd) {
 
 static int sb_of(uint32_t ppa) { return (int)((ppa >> PPA_SB_SHIFT) & (SB_COUNT - 1)); }
 
+static phys_t **phys_find(phys_t **table, uint64_t key) {
+  phys_t **pp = &table[mw_mix64(key) & (PHYS_BUCKETS - 1)];
+  while (*pp && (*pp)->key != key) pp = &(*pp)->next;
+  return pp;
+}
+
+static void phys_clear(phys_t **table) {
+  for (uint32_t b = 0; b < PHYS_BUCKETS; b++)
+    while (table[b]) {
+      phys_t *n = table[b]->next;
+      free(table[b]);
+      table[b] = n;
+    }
+}
+
+static void phys_put(uint32_t ppa, uint32_t map_idx, uint32_t gen) {
+  phys_t **pp = phys_find(phys_now, ppa);
+  if (!*pp) *pp = (phys_t *)calloc(1, sizeof(phys_t));
+  (*pp)->key = ppa;
+  (*pp)->map_idx = map_idx;
+  (*pp)->gen = gen;
+  uint64_t pair = ((uint64_t)ppa << 32) | map_idx;
+  pp = phys_find(phys_ever, pair);
+  if (!*pp) {
+    *pp = (phys_t *)calloc(1, sizeof(phys_t));
+    (*pp)->key = pair;
+    (*pp)->map_idx = map_idx;
+  }
+}
+
+static phys_t *phys_get(uint32_t ppa) { return *phys_find(phys_now, ppa); }
+
 // Reset and format
 
 void mdl_reset(void) {
@@ -191,7 +240,9 @@ void mdl_reset(void) {
   memset(sb_pending_dec, 0, sizeof(sb_pending_dec));
   memset(sb_unknown, 0, sizeof(sb_unknown));
   errors = 0;
-  programs_host = programs_other = 0;
+  programs_host = programs_other = programs_gc = 0;
+  phys_clear(phys_now);
+  phys_clear(phys_ever);
 }
 
 // Format: every unit reads zeros and every count is zero. Commands in flight are lost.
@@ -269,6 +320,7 @@ static void unit_commit(entry_t *e, int i, int end) {
   }
   if (p->kind == OP_WRITE && !p->programmed) model_error("write completed but the unit was never programmed", e->map_idx, p->cmd, 0);
   if (e->mapped) sb_count[sb_of(e->ppa)]--;
+  e->lost = 0;
   e->gen = p->gen;
   e->ambiguous = 0;
   e->mapped = p->kind == OP_WRITE && p->programmed;
@@ -309,6 +361,7 @@ void mdl_read_begin(int cmd, int map_idx, int units) {
     gen_add(s, e->gen);
     if (e->ambiguous) gen_add(s, e->alt_gen);
     for (int i = 0; i < e->npend; i++) gen_add(s, e->pend[i].gen);
+    if (e->lost && e->npend == 0) c->lost_sure++;
   }
   reads_live[nreads_live++] = cmd & (CMD_SLOTS - 1);
 }
@@ -368,6 +421,7 @@ int mdl_program(int kind, int map_idx, int ppa, int uniform, long long word) {
   }
   p->programmed = 1;
   p->ppa = (uint32_t)ppa;
+  phys_put((uint32_t)ppa, (uint32_t)map_idx, p->gen);
   if (p->counted_sb < 0 && e->mapped) {
     p->counted_sb = sb_of(e->ppa);
     sb_pending_dec[p->counted_sb]++;
@@ -386,12 +440,98 @@ int mdl_erase(int block) {
   return 0;
 }
 
+// A GC program finished OK: its data must be what the source PPA held
+int mdl_gc_program(int map_idx, int ppa, int src_ppa, int uniform, long long word) {
+  long before = errors;
+  programs_gc++;
+  if (src_ppa < 0) {
+    model_error("GC program of a unit that no GC read brought in (map index, ppa)", (uint32_t)map_idx, ppa, 0);
+    return 1;
+  }
+  phys_t *src = phys_get((uint32_t)src_ppa);
+  if (!src) {
+    model_error("GC program from a source PPA that holds no data unit (map index, ppa, source)", (uint32_t)map_idx, ppa,
+                src_ppa);
+    return 1;
+  }
+  if (src->map_idx != (uint32_t)map_idx)
+    model_error("GC program carries another map index than its source (map index, source index)", (uint32_t)map_idx,
+                src->map_idx, src_ppa);
+  else if (!uniform || word != mdl_sig(map_idx, (int)src->gen))
+    model_error("GC program data differs from its source unit (map index, word, source gen)", (uint32_t)map_idx, word,
+                src->gen);
+  phys_put((uint32_t)ppa, src->map_idx, src->gen);
+  return (int)(errors - before);
+}
+
+// Journaled relocation: the entry follows its data when it still points at the source
+void mdl_reloc_commit(int map_idx, int old_ppa, int new_ppa) {
+  entry_t *e = entry_find((uint32_t)map_idx);
+  if (!e || !e->mapped || e->ppa != (uint32_t)old_ppa) return;
+  phys_t *dst = phys_get((uint32_t)new_ppa);
+  if (!dst || dst->map_idx != (uint32_t)map_idx)
+    model_error("relocation commits to a PPA that no GC program of this index wrote (map index, new ppa)",
+                (uint32_t)map_idx, new_ppa, 0);
+  else if (!e->ambiguous && dst->gen != e->gen)
+    model_error("relocation commits older data over the current entry (map index, relocated gen, current gen)",
+                (uint32_t)map_idx, dst->gen, e->gen);
+  int from = sb_of((uint32_t)old_ppa), to = sb_of((uint32_t)new_ppa);
+  sb_count[from]--;
+  sb_count[to]++;
+  if (sb_unknown[from]) sb_unknown[to] = 1;
+  for (int i = 0; i < e->npend; i++)
+    if (e->pend[i].counted_sb == from) {
+      sb_pending_dec[from]--;
+      sb_pending_dec[to]++;
+      e->pend[i].counted_sb = to;
+    }
+  e->ppa = (uint32_t)new_ppa;
+}
+
+// Journaled LOST mark: the unit carries no count and reads fail until rewritten
+void mdl_lost_commit(int map_idx, int old_ppa) {
+  entry_t *e = entry_find((uint32_t)map_idx);
+  if (!e || !e->mapped || e->ppa != (uint32_t)old_ppa) return;
+  int from = sb_of((uint32_t)old_ppa);
+  sb_count[from]--;
+  for (int i = 0; i < e->npend; i++)
+    if (e->pend[i].counted_sb == from) {
+      sb_pending_dec[from]--;
+      e->pend[i].counted_sb = -1;
+    }
+  e->mapped = 0;
+  e->lost = 1;
+}
+
+int mdl_is_lost(int map_idx) {
+  entry_t *e = entry_find((uint32_t)map_idx);
+  return e && e->lost;
+}
+
+// READ units that were lost when the command was issued
+int mdl_read_lost(int cmd) {
+  command_t *c = &commands[cmd & (CMD_SLOTS - 1)];
+  return c->live && c->cmd == cmd ? c->lost_sure : 0;
+}
+
+// 1 when a map word read from DRAM is the current entry or one the index held before
+int mdl_map_word_ok(int map_idx, int word) {
+  uint32_t w = (uint32_t)word;
+  entry_t *e = entry_find((uint32_t)map_idx);
+  if (w == 0) return 1;
+  if (w & 0x40000000u) return e && e->lost ? 2 : 0;
+  if (!(w & 0x80000000u)) return 0;
+  uint64_t pair = ((uint64_t)(w & 0x3fffffffu) << 32) | (uint32_t)map_idx;
+  return *phys_find(phys_ever, pair) != NULL;
+}
+
 int mdl_sb_count(int sb) { return sb_count[sb & (SB_COUNT - 1)]; }
 int mdl_sb_known(int sb) { return !sb_unknown[sb & (SB_COUNT - 1)]; }
 
 // Committed map entry: {valid, lost, ppa}, zero when unmapped
 int mdl_map_entry(int map_idx) {
   entry_t *e = entry_find((uint32_t)map_idx);
+  if (e && e->lost) return (int)0x40000000u;
   if (!e || !e->mapped) return 0;
   return (int)(0x80000000u | e->ppa);
 }
@@ -399,6 +539,15 @@ int mdl_map_entry(int map_idx) {
 int mdl_errors(void) { return (int)errors; }
 int mdl_programs_host(void) { return (int)programs_host; }
 int mdl_programs_other(void) { return (int)programs_other; }
+int mdl_programs_gc(void) { return (int)programs_gc; }
+
+// Map indexes the model knows, for the DRAM map check
+int mdl_entry_count(void) { return (int)table_cap; }
+int mdl_entry_at(int slot, int *map_idx) {
+  if (slot < 0 || (uint32_t)slot >= table_cap || !table[slot].used) return 0;
+  *map_idx = (int)table[slot].map_idx;
+  return 1;
+}
 
 #ifdef __cplusplus
 }

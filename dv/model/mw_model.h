@@ -18,6 +18,10 @@ void mw_dram_copy_in(uint64_t addr, const uint8_t *src, uint32_t bytes);
 uint64_t mw_mix64(uint64_t x);
 int tb_dram_uniform(long long addr, int bytes, long long *word);
 
+// Reference model hooks used by the superblock table
+void mdl_reloc_commit(int map_idx, int old_ppa, int new_ppa);
+void mdl_lost_commit(int map_idx, int old_ppa);
+
 // Flash unit contents
 int mw_nand_unit_word(int key, int page, int unit, uint64_t *word);
 

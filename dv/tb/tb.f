@@ -8,3 +8,4 @@ dv/tb/tb_channel.sv
 dv/tb/tb_top.sv
 dv/model/mw_mem.c
 dv/model/mw_model.c
+dv/model/mw_sbt.c

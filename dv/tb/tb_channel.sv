@@ -40,6 +40,7 @@ module tb_channel
     int          state;
     die_status_e unit_status[UnitsPerProgram];
     die_status_e status;
+    bit          held;
   } op_t;
 
   op_t slots[Dies][3];
@@ -204,6 +205,42 @@ module tb_channel
     end
   endfunction
 
+  function automatic bit holds_gc_unit(op_t op);
+    if (op.hdr.op != DieProgram) return 0;
+    for (int i = 0; i < op.received; i++) if (op.units[i].oob.kind == OobGc) return 1;
+    return 0;
+  endfunction
+
+  // GC reads, GC erases and the write sequence as they reach the die port
+  function automatic void observe_header(die_req_t h);
+    automatic int block = int'(h.block);
+    case (h.op)
+      DieProgram: begin
+        programs_in_flight[block] = programs_in_flight.exists(block) ? programs_in_flight[block] + 1 : 1;
+        if (h.first.oob.kind != OobParity) mdl_sbt_seq(longint'(h.first.oob.seq));
+        if (h.first.oob.kind == OobGc) gc_programs++;
+        if (record_host_programs && h.first.oob.kind == OobHost) host_prog_cycle[h.first.oob.word].push_back(cycle);
+      end
+      DieRead: begin
+        if (gc_watch && !is_host_buffer(longint'(h.first.addr)) && is_data_block(block)) begin
+          gc_reads++;
+          gc_touch(block);
+        end
+      end
+      DieErase: begin
+        if (gc_watch && is_data_block(block)) begin
+          gc_erases++;
+          gc_touch(block);
+          void'(mdl_sbt_erase(block));
+          if (programs_in_flight.exists(block) && programs_in_flight[block] > 0)
+            tb_error($sformatf("ch%0d die%0d: erase of superblock %0d while %0d programs into it are outstanding", Ch,
+                               h.die, block, programs_in_flight[block]));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
   // Apply a finished operation to the flash
   function automatic void complete(int d, int s);
     automatic op_t op = slots[d][s];
@@ -261,8 +298,15 @@ module tb_channel
             uniform = tb_stage_uniform(stage_slot(d, h.pf), i, word);
             check_oob(d, h, u.oob, first_unit);
             if (u.oob.kind == OobHost) stat_program_units_host++;
-            void'(mdl_program(int'(u.oob.kind), int'(u.oob.word),
-                              int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit)), uniform, word));
+            if (u.oob.kind == OobGc) begin
+              automatic longint unsigned addr = longint'(u.addr);
+              gc_program_units++;
+              void'(mdl_gc_program(int'(u.oob.word), int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit)),
+                                   gc_src_of_addr.exists(addr) ? int'(gc_src_of_addr[addr]) : -1, uniform, word));
+            end else begin
+              void'(mdl_program(int'(u.oob.kind), int'(u.oob.word),
+                                int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit)), uniform, word));
+            end
           end
         end
       end
@@ -332,6 +376,11 @@ module tb_channel
     if (int'(op.hdr.page) < next_page[d][u.plane][op.hdr.block] && unit_oob.exists(pk * 4 + u.unit))
       r.oob = unit_oob[pk * 4 + u.unit];
     if (r.status == DieUncorr) r.oob = oob_t'({$urandom, $urandom, $urandom, $urandom});
+    if (!is_host_buffer(longint'(u.addr)) && !op.hdr.oob_only) begin
+      gc_src_of_addr[longint'(u.addr)] = make_ppa(op.hdr.block, op.hdr.page, Ch, d, u.plane, u.unit);
+      gc_read_units++;
+      if (r.status == DieUncorr) gc_uncorrectable_units++;
+    end
     if (!op.hdr.oob_only)
       tb_nand_read(block_key(Ch, d, u.plane, op.hdr.block), int'(op.hdr.page), int'(u.unit), longint'(u.addr),
                    r.status == DieUncorr ? 1 : 0);
@@ -371,12 +420,14 @@ module tb_channel
         op.units[0] = req_i.first;
         op.received = req_i.count == 0 ? 0 : 1;
         op.seq = ++accept_seq;
+        op.held = 0;
         op.state = (req_i.count > 1) ? StWaitUnits : StReady;
         op.status = DieOk;
         for (int i = 0; i < UnitsPerProgram; i++) op.unit_status[i] = DieOk;
         tag_busy[req_i.tag] = 1;
         if (req_i.op == DieProgram) tb_nand_stage(stage_slot(req_i.die, req_i.pf), 0, longint'(req_i.first.addr));
         if (req_i.op == DieErase) void'(mdl_erase(int'(req_i.block)));
+        observe_header(req_i);
         if (op.state == StReady) check_units(op);
         slots[req_i.die][s] = op;
         if (req_i.count > 1) begin
@@ -397,7 +448,11 @@ module tb_channel
           if (die_trace)
             tb_note($sformatf("ch%0d die%0d unit %0d plane %0d unit %0d addr %h oob %h", Ch, d, i, unit_i.plane, unit_i.unit,
                               unit_i.addr, unit_i.oob));
-          if (slots[d][s].hdr.op == DieProgram) tb_nand_stage(stage_slot(d, slots[d][s].hdr.pf), i, longint'(unit_i.addr));
+          if (slots[d][s].hdr.op == DieProgram) begin
+            tb_nand_stage(stage_slot(d, slots[d][s].hdr.pf), i, longint'(unit_i.addr));
+            if (unit_i.oob.kind != OobParity) mdl_sbt_seq(longint'(unit_i.oob.seq));
+            if (record_host_programs && unit_i.oob.kind == OobHost) host_prog_cycle[unit_i.oob.word].push_back(cycle);
+          end
           slots[d][s].received = i + 1;
           if (i + 1 == int'(slots[d][s].hdr.count)) begin
             slots[d][s].state = StReady;
@@ -424,6 +479,11 @@ module tb_channel
             for (int s = 0; s < 2; s++)
               if (slots[d][s].valid && slots[d][s].state <= StReady && (pick < 0 || slots[d][s].seq < slots[d][pick].seq))
                 pick = s;
+          end
+          if (pick >= 0 && slots[d][pick].state == StReady && hold_gc_programs && holds_gc_unit(slots[d][pick])) begin
+            if (!slots[d][pick].held) gc_programs_held++;
+            slots[d][pick].held = 1;
+            pick = -1;
           end
           if (pick >= 0 && slots[d][pick].state == StReady) begin
             int unsigned t;
@@ -452,6 +512,7 @@ module tb_channel
         rsp_valid_o <= 1'b0;
         if (die_trace) tb_note($sformatf("ch%0d die%0d response tag %0d %s", Ch, d, rsp_o.tag, rsp_o.status.name()));
         tag_busy[slots[d][s].hdr.tag] = 0;
+        if (slots[d][s].hdr.op == DieProgram) programs_in_flight[int'(slots[d][s].hdr.block)]--;
         slots[d][s].valid = 0;
         out_beat = 0;
       end else if (out_die.size() > 0 && !rsp_valid_o && !runit_valid_o && ($urandom % 100) < die_valid_pct) begin

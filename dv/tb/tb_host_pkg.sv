@@ -136,6 +136,7 @@ package mw_tb_host_pkg;
     bit              done;
     bit              model_tracked;
     longint          journal_keys[$];
+    int unsigned     fetch_index;
   endclass
 
   // Ring driver and scoreboard
@@ -305,7 +306,12 @@ package mw_tb_host_pkg;
           end
           OpcTrim: mdl_trim_end(int'(c.id), result);
           OpcRead: begin
-            int bad = mdl_read_end(int'(c.id), longint'(c.buffer), c.status == StSuccess ? 1 : 0);
+            int lost = mdl_read_lost(int'(c.id));
+            int bad;
+            if (lost != 0 && c.status != StMediaError)
+              tb_error($sformatf("command %0d READ part %0d lba %0d units %0d: %0d lost units but status %0h", c.id,
+                                 c.part, c.lba, c.units, lost, c.status));
+            bad = mdl_read_end(int'(c.id), longint'(c.buffer), c.status == StSuccess ? 1 : 0);
             if (bad != 0)
               tb_error($sformatf("command %0d READ part %0d lba %0d units %0d: %0d units wrong", c.id, c.part,
                                  c.lba, c.units, bad));

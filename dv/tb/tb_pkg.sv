@@ -39,6 +39,42 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_map_entry(input int map_idx);
   import "DPI-C" function int mdl_errors();
   import "DPI-C" function int mdl_programs_host();
+  import "DPI-C" function int mdl_programs_gc();
+  import "DPI-C" function int mdl_gc_program(input int map_idx, input int ppa, input int src_ppa, input int uniform,
+                                             input longint word);
+  import "DPI-C" function int mdl_is_lost(input int map_idx);
+  import "DPI-C" function int mdl_read_lost(input int cmd);
+  import "DPI-C" function int mdl_map_word_ok(input int map_idx, input int word);
+  import "DPI-C" function int mdl_entry_count();
+  import "DPI-C" function int mdl_entry_at(input int slot, output int map_idx);
+
+  // Superblock table and victim model
+  import "DPI-C" function void mdl_sbt_format(input int shift, input int wl);
+  import "DPI-C" function void mdl_sbt_formatting(input int on);
+  import "DPI-C" function void mdl_sbt_part(input int p, input int enabled, input int first, input int last,
+                                            input int policy, input int reenabled);
+  import "DPI-C" function void mdl_sbt_init(input int sb, input int capacity, input int bad);
+  import "DPI-C" function void mdl_sbt_sync(input int sb, input int state, input int capacity, input int erase_count);
+  import "DPI-C" function int mdl_sbt_unsynced(input int sb);
+  import "DPI-C" function void mdl_sbt_set_retiring(input int sb);
+  import "DPI-C" function void mdl_sbt_seq(input longint seq);
+  import "DPI-C" function int mdl_sbt_victim(input int sb, input int strict);
+  import "DPI-C" function int mdl_sbt_erase(input int sb);
+  import "DPI-C" function int mdl_jrec(input int typ, input int seq, input int map_idx, input int old_word,
+                                       input int new_word);
+  import "DPI-C" function int mdl_sbt_count(input int sb);
+  import "DPI-C" function int mdl_sbt_state(input int sb);
+  import "DPI-C" function int mdl_sbt_capacity(input int sb);
+  import "DPI-C" function int mdl_sbt_erase_count(input int sb);
+  import "DPI-C" function int mdl_jmap(input int map_idx);
+  import "DPI-C" function int mdl_sbt_errors();
+  import "DPI-C" function int mdl_sbt_pending_records();
+  import "DPI-C" function int mdl_sbt_next_record();
+  import "DPI-C" function int mdl_sbt_predict(input int p);
+  import "DPI-C" function int mdl_sbt_stat(input int p, input int which);
+  import "DPI-C" function longint mdl_sbt_write_seq();
+  import "DPI-C" function int mdl_sbt_relocs();
+  import "DPI-C" function int mdl_sbt_losts();
 
   // Register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -178,6 +214,42 @@ package mw_tb_pkg;
   bit          grown_bad[int];  // erase failures seen
   int unsigned forced_ecc[longint];  // page key -> retry level that reads it, 8 = never
 
+  // GC observation at the die ports. GC reads land in the GC unit buffers, so
+  // a READ outside the host buffers is a GC read.
+  localparam longint unsigned GcBufferBase = ScratchBase + 64'h20_0000;
+  localparam longint unsigned GcBufferEnd = ScratchBase + 64'h30_0000;
+  bit          gc_watch;  // set once format has finished
+  bit          victim_strict;  // the test keeps the table quiet around each victim
+  bit          hold_gc_programs;  // die models keep GC programs waiting
+  int unsigned gc_programs_held;
+  int unsigned gc_src_of_addr[longint unsigned];  // GC buffer -> source PPA
+  int unsigned programs_in_flight[int];  // block -> PROGRAM operations accepted, not answered
+  longint unsigned gc_reads, gc_read_units, gc_programs, gc_program_units, gc_erases;
+  int unsigned victim_log[$];  // superblocks in the order GC first touched them
+  longint unsigned victim_cycle[$];
+  int unsigned gc_uncorrectable_units;
+  bit          record_host_programs;
+  longint unsigned host_prog_cycle[int unsigned][$];  // map index -> HOST program headers
+  longint unsigned desc_fetches[RingEntries][$];  // ring slot -> cycles its descriptors arrived
+
+  function automatic bit is_host_buffer(longint unsigned addr);
+    return addr >= BufferBase && addr < BufferBase + 64'h2000_0000;
+  endfunction
+
+  function automatic bit is_data_block(int block);
+    return (block >= part_sb_first[0] && block <= part_sb_last[0]) ||
+           (block >= part_sb_first[1] && block <= part_sb_last[1]);
+  endfunction
+
+  // First GC read or erase of a superblock that the model has not seen as a victim
+  function automatic void gc_touch(int block);
+    if (!gc_watch || !is_data_block(block)) return;
+    if (mdl_sbt_state(block) == int'(SbVictim)) return;
+    victim_log.push_back(block);
+    victim_cycle.push_back(cycle);
+    void'(mdl_sbt_victim(block, int'(victim_strict)));
+  endfunction
+
   // Die-port statistics
   longint unsigned stat_programs, stat_reads, stat_erases, stat_read_units;
   longint unsigned stat_program_units_host, stat_bad_touched, stat_prog_fails, stat_erase_fails;
@@ -203,8 +275,8 @@ package mw_tb_pkg;
   int unsigned     read_hdr_ppa[$];
 
   // Placement rules checked at the die ports
-  int          part_sb_first[2];
-  int          part_sb_last[2];
+  int          part_sb_first[2] = '{-1, -1};
+  int          part_sb_last[2] = '{-2, -2};
   int          meta_sb_first;
   int          meta_sb_last;
   bit          seq_seen[longint unsigned];
@@ -272,6 +344,10 @@ package mw_tb_pkg;
       int slot = int'((addr - JournalRing) >> 4);
       jrnl_records++;
       jrnl_check_slot(rec, slot);
+      if (rec.typ != JrPad)
+        void'(mdl_jrec(int'(rec.typ), int'(rec.seq), int'(rec.map_idx),
+                       int'({rec.old_loc.valid, 1'b0, rec.old_loc.ppa}),
+                       int'({rec.new_loc.valid, 1'b0, rec.new_loc.ppa})));
       if (rec.typ == JrHost && rec.new_loc.valid)
         jrnl_seq_of[jrnl_key(JrHost, int'(rec.map_idx), int'(rec.new_loc.ppa))] = rec.seq;
       else if (rec.typ == JrTrim)
@@ -285,8 +361,10 @@ package mw_tb_pkg;
 
   // Read beat accepted on m_axi: the second half of a descriptor ends its fetch
   function automatic void mon_m_axi_read(longint unsigned addr);
-    if (addr >= SqBase && addr < SqBase + SqEntryBytes * RingEntries && addr % SqEntryBytes == 16)
+    if (addr >= SqBase && addr < SqBase + SqEntryBytes * RingEntries && addr % SqEntryBytes == 16) begin
       desc_last_beat[(addr - SqBase) / SqEntryBytes] = cycle;
+      desc_fetches[(addr - SqBase) / SqEntryBytes].push_back(cycle);
+    end
   endfunction
 
   function automatic int block_key(int ch, int die, int plane, int block);
@@ -317,6 +395,8 @@ package mw_tb_pkg;
     prog_fail_permille = 0;
     erase_fail_permille = 0;
     strict_all = 0;
+    victim_strict = 0;
+    hold_gc_programs = 0;
     strict_rule.delete();
     factory_bad.delete();
     forced_ecc.delete();

@@ -19,6 +19,10 @@ typedef struct {
   int pad_timeout;
   int retry_max;
   int min_members;
+  bit part_policy[2];
+  int bucket_shift;
+  int pace_limit;
+  int wl_threshold;
 } tb_cfg_t;
 
 tb_cfg_t cfg;
@@ -46,6 +50,10 @@ function automatic tb_cfg_t small_cfg();
   c.pad_timeout = 512;
   c.retry_max = 3;
   c.min_members = 2;
+  c.part_policy = '{0, 0};
+  c.bucket_shift = 14;
+  c.pace_limit = 4096;
+  c.wl_threshold = 256;
   return c;
 endfunction
 
@@ -80,6 +88,8 @@ task automatic reset_dut(int hold = 10);
   hif.rst_n = 1'b0;
   hif.axil_req = '0;
   regs.busy = 0;
+  programs_in_flight.delete();
+  gc_src_of_addr.delete();
   repeat (hold) @(negedge clk);
   hif.rst_n = 1'b1;
 endtask
@@ -113,6 +123,9 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   end
   meta_sb_first = c.meta_first;
   meta_sb_last = c.meta_last;
+  gc_watch = 0;
+  foreach (desc_fetches[i]) desc_fetches[i].delete();
+  host_prog_cycle.delete();
   if (fresh) begin
     tb_dram_reset(int'(seed));
     tb_nand_reset();
@@ -145,8 +158,11 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   regs.wr(RegPadTimeout, c.pad_timeout);
   regs.wr(RegRetryMax, c.retry_max);
   regs.wr(RegMinMembers, c.min_members);
+  regs.wr(RegBucketShift, c.bucket_shift);
+  regs.wr(RegPaceLimit, c.pace_limit);
+  regs.wr(RegWlThreshold, c.wl_threshold);
   for (int p = 0; p < 2; p++) begin
-    regs.wr(RegPartCfg + PartStride * p, c.part_enable[p] | (c.part_seq[p] << 1) | (c.part_op[p] << 8));
+    regs.wr(RegPartCfg + PartStride * p, part_cfg_word(c, p));
     regs.wr(RegPartSb + PartStride * p, c.part_first[p] | (c.part_last[p] << 16));
     regs.wr(RegPartMapBase + PartStride * p, c.part_map_base[p]);
   end
@@ -154,6 +170,7 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   // the completion ring must not hold stale phase bits
   tb_dram_fill64(CqBase, CqEntryBytes * RingEntries, 0);
   mdl_format();
+  sbt_format(c);
   seq_seen.delete();
   jrnl_seq_of.delete();
   jrnl_ring_reset();
@@ -165,6 +182,7 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   start = cycle;
   poll_status(StatusReady, 1, 2_000_000, "format");
   formats++;
+  mdl_sbt_formatting(0);
   tb_note($sformatf("format finished in %0d cycles", cycle - start));
   regs.rd(RegIrqStatus, value);
   if (!value[IrqFormatDone]) tb_error($sformatf("IRQ_STATUS=%h after format", value));
@@ -183,7 +201,37 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   end
   hst.running = 1;
   check_superblocks(1);
+  gc_watch = 1;
 endtask
+
+function automatic logic [31:0] part_cfg_word(tb_cfg_t c, int p);
+  return c.part_enable[p] | (c.part_seq[p] << 1) | (c.part_policy[p] << 2) | (c.part_op[p] << 8);
+endfunction
+
+// Data units of a superblock: four per plane page of every good member but one
+function automatic int sb_capacity(int sb);
+  return cfg.pages * 4 * ($countones(expected_mask(sb, 0)) - 1);
+endfunction
+
+// Start the superblock model from the format's result
+function automatic void sbt_format(tb_cfg_t c);
+  mdl_sbt_format(c.bucket_shift, c.wl_threshold);
+  mdl_sbt_formatting(1);
+  victim_log.delete();
+  victim_cycle.delete();
+  gc_reads = 0;
+  gc_read_units = 0;
+  gc_programs = 0;
+  gc_program_units = 0;
+  gc_erases = 0;
+  gc_uncorrectable_units = 0;
+  for (int p = 0; p < 2; p++) begin
+    mdl_sbt_part(p, int'(c.part_enable[p]), c.part_first[p], c.part_last[p], int'(c.part_policy[p]), 0);
+    if (!c.part_enable[p]) continue;
+    for (int sb = c.part_first[p]; sb <= c.part_last[p]; sb++)
+      mdl_sbt_init(sb, c.pages * 4 * ($countones(expected_mask(sb, 0)) - 1), int'(format_state(sb) == "BAD"));
+  end
+endfunction
 
 // Mask of the members of a superblock that exist and are not factory bad,
 // and with with_grown also without the members whose erase failed
@@ -227,8 +275,11 @@ task automatic show_format_states();
 endtask
 
 // Superblock window against the model: counts, states, masks, free counts
-task automatic check_superblocks(bit after_format = 0);
+task automatic check_superblocks(bit after_format = 0, bit check_states = 0);
   int mismatches = 0;
+  if (mdl_sbt_pending_records() != 0)
+    tb_error($sformatf("%0d journal records wait behind a gap at sequence %0d", mdl_sbt_pending_records(),
+                       mdl_sbt_next_record()));
   for (int p = 0; p < 2; p++) begin
     int free = 0;
     logic [31:0] reported;
@@ -261,7 +312,24 @@ task automatic check_superblocks(bit after_format = 0);
         mismatches++;
         tb_error($sformatf("superblock %0d: valid count %0d, model %0d", sb, count[19:0], mdl_sb_count(sb)));
       end
-      if (mdl_sb_count(sb) > 0 && !(state[2:0] inside {SbOpen, SbClosed}))
+      begin
+        logic [31:0] capacity, erase;
+        regs.rd(RegSbInfoCapacity, capacity);
+        regs.rd(RegSbInfoErase, erase);
+        if (after_format || mdl_sbt_unsynced(sb))
+          mdl_sbt_sync(sb, int'(state[2:0]), state[2:0] == SbBad ? 0 : sb_capacity_now(mask_hi, mask_lo),
+                       int'(erase[15:0]));
+        if (count[19:0] != mdl_sbt_count(sb))
+          tb_error($sformatf("superblock %0d: valid count %0d, journal replay gives %0d", sb, count[19:0],
+                             mdl_sbt_count(sb)));
+        if (state[2:0] inside {SbOpen, SbClosed, SbVictim} && capacity[19:0] != mdl_sbt_capacity(sb))
+          tb_error($sformatf("superblock %0d: capacity %0d, model %0d", sb, capacity[19:0], mdl_sbt_capacity(sb)));
+        if (erase[15:0] != mdl_sbt_erase_count(sb))
+          tb_error($sformatf("superblock %0d: erase count %0d, model %0d", sb, erase[15:0], mdl_sbt_erase_count(sb)));
+        if (check_states && state[2:0] != mdl_sbt_state(sb))
+          tb_error($sformatf("superblock %0d: state %0d, model %0d", sb, state[2:0], mdl_sbt_state(sb)));
+      end
+      if (mdl_sb_count(sb) > 0 && !(state[2:0] inside {SbOpen, SbClosed, SbVictim, SbRetiring}))
         tb_error($sformatf("superblock %0d: holds %0d live units in state %0d", sb, mdl_sb_count(sb), state[2:0]));
       if (mdl_sb_count(sb) > 0 && state[4] != p[0])
         tb_error($sformatf("superblock %0d: partition bit %0d", sb, state[4]));
@@ -270,6 +338,35 @@ task automatic check_superblocks(bit after_format = 0);
     if (reported != free) tb_error($sformatf("PART_FREE[%0d]=%0d, window shows %0d FREE", p, reported, free));
   end
   tb_note($sformatf("superblock window checked, %0d count mismatches", mismatches));
+endtask
+
+// Capacity from a member mask read in the window
+function automatic int sb_capacity_now(logic [31:0] mask_hi, logic [31:0] mask_lo);
+  return cfg.pages * 4 * ($countones({mask_hi, mask_lo}) - 1);
+endfunction
+
+// Map entries in DRAM: each is zero, the model's entry or one the index held
+// before (a line the map cache has not written back yet)
+task automatic check_map_dram();
+  int checked = 0;
+  int stale = 0;
+  for (int slot = 0; slot < mdl_entry_count(); slot++) begin
+    int map_idx;
+    int unsigned word;
+    int verdict;
+    if (!mdl_entry_at(slot, map_idx)) continue;
+    word = tb_dram_rd32(MapBase + 4 * longint'(unsigned'(map_idx)));
+    verdict = mdl_map_word_ok(map_idx, int'(word));
+    checked++;
+    if (verdict == 0)
+      tb_error($sformatf("map index %h: DRAM entry %h is neither the model's %h nor an earlier location", map_idx, word,
+                         mdl_map_entry(map_idx)));
+    else if (verdict == 2 && !word[31])
+      tb_rule("lost_encoding", $sformatf("map index %h: lost entry %h has valid clear", map_idx, word));
+    if (word != mdl_map_entry(map_idx)) stale++;
+  end
+  tb_note($sformatf("DRAM map checked: %0d entries, %0d differ from the model as lines not yet written back", checked,
+                    stale));
 endtask
 
 // Random commands over a window of LBAs in the enabled partitions
@@ -300,13 +397,14 @@ task automatic progress();
     wait_cycles(50_000);
     if (!stop_progress)
       $display("[%0d] progress: %0d completions, %0d in flight, %0d programs, %0d reads, %0d erases, %0d errors",
-               cycle, hst.completions, hst.in_flight, stat_programs, stat_reads, stat_erases, errors + mdl_errors());
+               cycle, hst.completions, hst.in_flight, stat_programs, stat_reads, stat_erases,
+               errors + mdl_errors() + mdl_sbt_errors());
     $fflush();
   end
 endtask
 
 function automatic void finish_test();
-  int model_errors = mdl_errors();
+  int model_errors = mdl_errors() + mdl_sbt_errors();
   $display("[%0d] DRAM m_axi: %0d AW waiting for data, %0d W beats early, %0d B and %0d R bursts pending", cycle,
            u_dram.aw_pending.size(), u_dram.w_fifo.size(), u_dram.b_pending.size(), u_dram.r_pending.size());
   $display("[%0d] DRAM m_axi_par: %0d AW waiting for data, %0d W beats early, %0d B and %0d R bursts pending", cycle,

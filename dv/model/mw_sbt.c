@@ -1,0 +1,562 @@
+// Superblock table and GC victim model
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mw_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define SB_MAX 2048
+#define BUCKETS 32
+#define REC_WINDOW 8192
+#define JMAP_BUCKETS (1u << 16)
+#define SEQ_SLACK 512
+
+enum { ST_FREE = 0, ST_OPEN = 1, ST_CLOSED = 2, ST_VICTIM = 3, ST_RETIRING = 4, ST_BAD = 5 };
+enum { JR_PAD = 0, JR_HOST, JR_RELOC, JR_TRIM, JR_LOST, JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE, JR_SB_BAD, JR_EPOCH };
+enum { POLICY_GREEDY = 0, POLICY_COST_BENEFIT = 1 };
+
+typedef struct sb {
+  int state;
+  int part;
+  int owner;
+  int capacity;
+  int erase_count;
+  long count;
+  uint64_t close_seq;
+  uint64_t order;  // insertion stamp within its bucket
+  int bucket;
+  int owed;      // a zero-count superblock passed over by a later victim
+  int unsynced;  // state, capacity and erase count wait for a window read
+} sb_t;
+
+typedef struct part {
+  int enabled;
+  int first;
+  int last;
+  int policy;
+  int order_unknown;  // greedy order inside a bucket is not known after a re-enable
+  uint8_t window[SB_MAX];  // superblocks predicted since the last victim
+  int window_size;
+  int victims;
+  int ambiguous;
+  int mismatches;
+} part_t;
+
+// Journal-derived map: map index -> entry {valid, lost, ppa}
+typedef struct jentry {
+  uint32_t map_idx;
+  uint32_t word;
+  struct jentry *next;
+} jentry_t;
+
+typedef struct jrec {
+  int present;
+  int typ;
+  uint32_t seq;
+  uint32_t map_idx;
+  uint32_t old_word;
+  uint32_t new_word;
+} jrec_t;
+
+static sb_t sbt[SB_MAX];
+static part_t parts[2];
+static int bucket_shift = 14;
+static int wl_threshold = 256;
+static uint64_t order_stamp;
+static uint64_t write_seq;  // one above the highest OOB sequence seen
+static jentry_t *jmap[JMAP_BUCKETS];
+static jrec_t recs[REC_WINDOW];
+static uint32_t next_rec;
+static long rec_applied, rec_waiting;
+static long sbt_errors;
+static long reloc_seen, lost_seen, cas_bad;
+static int formatting;
+
+static const int verbose_limit = 40;
+
+static void sbt_error(const char *what, long a, long b, long c) {
+  sbt_errors++;
+  if (sbt_errors <= verbose_limit) printf("[model] ERROR %s: %ld %ld %ld\n", what, a, b, c);
+}
+
+// T[u] = (1 - u) / 2u scaled by 256
+static uint32_t cb_table(int u8) { return u8 == 0 ? 65535u : (uint32_t)(128 * (256 - u8) / u8); }
+
+static int bucket_of(long count) {
+  long b = count >> bucket_shift;
+  return b > BUCKETS - 1 ? BUCKETS - 1 : (int)b;
+}
+
+static int u8_of(long count, int capacity) {
+  if (capacity <= 0) return 255;
+  long u = (256 * count) / capacity;
+  return u > 255 ? 255 : (int)u;
+}
+
+// Journal map
+
+static jentry_t **jmap_find(uint32_t map_idx) {
+  jentry_t **pp = &jmap[mw_mix64(map_idx) & (JMAP_BUCKETS - 1)];
+  while (*pp && (*pp)->map_idx != map_idx) pp = &(*pp)->next;
+  return pp;
+}
+
+static uint32_t jmap_get(uint32_t map_idx) {
+  jentry_t **pp = jmap_find(map_idx);
+  return *pp ? (*pp)->word : 0;
+}
+
+static void jmap_set(uint32_t map_idx, uint32_t word) {
+  jentry_t **pp = jmap_find(map_idx);
+  if (!*pp) {
+    *pp = (jentry_t *)calloc(1, sizeof(jentry_t));
+    (*pp)->map_idx = map_idx;
+  }
+  (*pp)->word = word;
+}
+
+static void jmap_clear(void) {
+  for (uint32_t b = 0; b < JMAP_BUCKETS; b++)
+    while (jmap[b]) {
+      jentry_t *n = jmap[b]->next;
+      free(jmap[b]);
+      jmap[b] = n;
+    }
+}
+
+static int word_valid(uint32_t w) { return (w >> 31) & 1; }
+static int word_sb(uint32_t w) { return (int)((w >> 19) & (SB_MAX - 1)); }
+
+// Count changes keep the greedy buckets in step
+static void count_add(int sb, long delta) {
+  sb_t *s = &sbt[sb];
+  s->count += delta;
+  if (s->count < 0) sbt_error("superblock count below zero in the journal", sb, s->count, delta);
+  if (s->state == ST_CLOSED) {
+    int b = bucket_of(s->count);
+    if (b != s->bucket) {
+      s->bucket = b;
+      s->order = ++order_stamp;
+    }
+  }
+}
+
+// Victim prediction
+
+static int in_part(int p, int sb) {
+  return parts[p].enabled && sb >= parts[p].first && sb <= parts[p].last && sbt[sb].part == p;
+}
+
+static int wear_nominee(int p) {
+  int lo = -1, hi = -1, pick = -1;
+  for (int sb = parts[p].first; sb <= parts[p].last; sb++) {
+    if (sbt[sb].state == ST_BAD) continue;
+    if (lo < 0 || sbt[sb].erase_count < lo) lo = sbt[sb].erase_count;
+    if (sbt[sb].erase_count > hi) hi = sbt[sb].erase_count;
+  }
+  if (lo < 0 || hi - lo <= wl_threshold) return -1;
+  for (int sb = parts[p].first; sb <= parts[p].last; sb++)
+    if (in_part(p, sb) && sbt[sb].state == ST_CLOSED && (pick < 0 || sbt[sb].erase_count < sbt[pick].erase_count))
+      pick = sb;
+  return pick;
+}
+
+static void cb_score(int sb, uint64_t *lo, uint64_t *hi) {
+  sb_t *s = &sbt[sb];
+  uint64_t t = cb_table(u8_of(s->count, s->capacity));
+  uint64_t age = write_seq > s->close_seq ? write_seq - s->close_seq : 0;
+  uint64_t age_lo = age > SEQ_SLACK ? age - SEQ_SLACK : 0;
+  uint64_t age_hi = age + SEQ_SLACK;
+  const uint64_t cap = (1ull << 24) - 1;
+  if (age_lo > cap) age_lo = cap;
+  if (age_hi > cap) age_hi = cap;
+  *lo = age_lo * t;
+  *hi = age_hi * t;
+}
+
+// Rank of a candidate: lower goes first. Greedy ranks by bucket then order,
+// cost-benefit by score then index. Returns 0 for a superblock that is not one.
+static int candidate(int p, int sb) { return in_part(p, sb) && sbt[sb].state == ST_CLOSED; }
+
+static int greedy_before(int a, int b) {
+  if (sbt[a].bucket != sbt[b].bucket) return sbt[a].bucket < sbt[b].bucket;
+  if (sbt[a].order != sbt[b].order) return sbt[a].order < sbt[b].order;
+  return a < b;
+}
+
+static int cb_before(int a, int b) {
+  uint64_t alo, ahi, blo, bhi;
+  cb_score(a, &alo, &ahi);
+  cb_score(b, &blo, &bhi);
+  uint64_t as = (alo + ahi) / 2, bs = (blo + bhi) / 2;
+  if (as != bs) return as > bs;
+  return a < b;
+}
+
+// Superblocks that may be the next victim of partition p right now
+static int possible_victims(int p, int *out, int max) {
+  int n = 0;
+  int retiring = -1;
+  for (int sb = parts[p].first; sb <= parts[p].last && retiring < 0; sb++)
+    if (in_part(p, sb) && sbt[sb].state == ST_RETIRING) retiring = sb;
+  if (retiring >= 0) {
+    out[0] = retiring;
+    return 1;
+  }
+  int nominee = wear_nominee(p);
+  if (nominee >= 0) {
+    out[0] = nominee;
+    return 1;
+  }
+  if (parts[p].policy == POLICY_GREEDY) {
+    int best = -1;
+    for (int sb = parts[p].first; sb <= parts[p].last; sb++)
+      if (candidate(p, sb) && (best < 0 || greedy_before(sb, best))) best = sb;
+    if (best < 0) return 0;
+    if (!parts[p].order_unknown) {
+      out[0] = best;
+      return 1;
+    }
+    for (int sb = parts[p].first; sb <= parts[p].last && n < max; sb++)
+      if (candidate(p, sb) && sbt[sb].bucket == sbt[best].bucket) out[n++] = sb;
+    return n;
+  }
+
+  // cost-benefit: every candidate whose best case reaches the others' worst case
+  uint64_t floor_score = 0;
+  for (int sb = parts[p].first; sb <= parts[p].last; sb++) {
+    uint64_t lo, hi;
+    if (!candidate(p, sb)) continue;
+    cb_score(sb, &lo, &hi);
+    if (lo > floor_score) floor_score = lo;
+  }
+  for (int sb = parts[p].first; sb <= parts[p].last && n < max; sb++) {
+    uint64_t lo, hi;
+    if (!candidate(p, sb)) continue;
+    cb_score(sb, &lo, &hi);
+    if (hi >= floor_score) out[n++] = sb;
+  }
+  return n;
+}
+
+static void note_predictions(void) {
+  int list[SB_MAX];
+  for (int p = 0; p < 2; p++) {
+    if (!parts[p].enabled) continue;
+    int n = possible_victims(p, list, SB_MAX);
+    for (int i = 0; i < n; i++)
+      if (!parts[p].window[list[i]]) {
+        parts[p].window[list[i]] = 1;
+        parts[p].window_size++;
+      }
+  }
+}
+
+static void window_reset(int p) {
+  memset(parts[p].window, 0, sizeof(parts[p].window));
+  parts[p].window_size = 0;
+}
+
+// Configuration
+
+void mdl_sbt_format(int shift, int wl) {
+  memset(sbt, 0, sizeof(sbt));
+  memset(parts, 0, sizeof(parts));
+  bucket_shift = shift;
+  wl_threshold = wl;
+  order_stamp = 0;
+  write_seq = 0;
+  jmap_clear();
+  memset(recs, 0, sizeof(recs));
+  next_rec = 0;
+  rec_applied = rec_waiting = 0;
+  sbt_errors = 0;
+  reloc_seen = lost_seen = cas_bad = 0;
+  for (int sb = 0; sb < SB_MAX; sb++) sbt[sb].part = -1;
+}
+
+// Partition settings; a change of policy or a re-enable keeps the table
+void mdl_sbt_part(int p, int enabled, int first, int last, int policy, int reenabled) {
+  parts[p].enabled = enabled;
+  parts[p].first = first;
+  parts[p].last = last;
+  parts[p].policy = policy;
+  if (reenabled && policy == POLICY_GREEDY) parts[p].order_unknown = 1;
+  for (int sb = first; enabled && sb <= last; sb++) sbt[sb].part = p;
+  window_reset(p);
+  note_predictions();
+}
+
+void mdl_sbt_set_shift(int shift) { bucket_shift = shift; }
+
+// Format result of a data superblock: capacity from its good members, BAD or FREE
+void mdl_sbt_init(int sb, int capacity, int bad) {
+  sbt[sb].capacity = capacity;
+  sbt[sb].state = bad ? ST_BAD : ST_FREE;
+}
+
+void mdl_sbt_formatting(int on) { formatting = on; }
+
+// Take state, capacity and erase count from the window after an erase failure
+// or a format, which the journal does not describe completely
+void mdl_sbt_sync(int sb, int state, int capacity, int erase_count) {
+  sbt[sb].state = state;
+  sbt[sb].capacity = capacity;
+  sbt[sb].erase_count = erase_count;
+  sbt[sb].unsynced = 0;
+}
+
+int mdl_sbt_unsynced(int sb) { return sbt[sb & (SB_MAX - 1)].unsynced; }
+
+// A state the testbench read from the window (RETIRING is not journaled)
+void mdl_sbt_set_retiring(int sb) {
+  if (sbt[sb].state == ST_OPEN || sbt[sb].state == ST_CLOSED) sbt[sb].state = ST_RETIRING;
+  note_predictions();
+}
+
+// Die-port observations
+
+void mdl_sbt_seq(long long seq) {
+  if ((uint64_t)seq + 1 > write_seq) write_seq = (uint64_t)seq + 1;
+}
+
+// First GC read or erase of a superblock that is not an active victim
+int mdl_sbt_victim(int sb, int strict) {
+  int p = sbt[sb].part;
+  long before = sbt_errors;
+  if (p < 0 || !parts[p].enabled) {
+    sbt_error("GC touched a superblock outside the enabled partitions", sb, p, 0);
+    return 1;
+  }
+  part_t *pp = &parts[p];
+  sb_t *s = &sbt[sb];
+  if (s->state == ST_VICTIM) {
+    // a zero-count victim passed over earlier, now seen by its erase
+    if (s->owed) printf("[model] partition %d victim %d seen (zero count, passed over earlier)\n", p, sb);
+    s->owed = 0;
+    return 0;
+  }
+  pp->victims++;
+  if (s->state != ST_CLOSED && s->state != ST_RETIRING) {
+    sbt_error("victim is not CLOSED or RETIRING in the model (superblock, state, partition)", sb, s->state, p);
+    s->state = ST_VICTIM;
+    return 1;
+  }
+  note_predictions();
+  if (pp->window_size > 1) pp->ambiguous++;
+  if (!pp->window[sb]) {
+    // allow zero-count superblocks ranked ahead: their erase may wait while this one is read
+    int list[SB_MAX], n = 0, ok = 1;
+    for (int x = pp->first; x <= pp->last; x++)
+      if (candidate(p, x) || (in_part(p, x) && sbt[x].state == ST_RETIRING)) list[n++] = x;
+    for (int i = 0; i < n; i++) {
+      int x = list[i];
+      if (x == sb) continue;
+      int ahead = sbt[x].state == ST_RETIRING ||
+                  (pp->policy == POLICY_GREEDY ? greedy_before(x, sb) : cb_before(x, sb));
+      if (ahead && sbt[x].count != 0) ok = 0;
+    }
+    if (!ok || s->state == ST_RETIRING) {
+      pp->mismatches++;
+      int expect[8];
+      int k = possible_victims(p, expect, 8);
+      sbt_error("victim differs from the model (victim, partition, predicted)", sb, p, k ? expect[0] : -1);
+      printf("[model]   victim %d count %ld bucket %d capacity %d close_seq %llu, W %llu\n", sb, s->count, s->bucket,
+             s->capacity, (unsigned long long)s->close_seq, (unsigned long long)write_seq);
+      for (int i = 0; i < k; i++)
+        printf("[model]   predicted %d count %ld bucket %d close_seq %llu\n", expect[i], sbt[expect[i]].count,
+               sbt[expect[i]].bucket, (unsigned long long)sbt[expect[i]].close_seq);
+    } else {
+      for (int i = 0; i < n; i++) {
+        int x = list[i];
+        if (x != sb && (pp->policy == POLICY_GREEDY ? greedy_before(x, sb) : cb_before(x, sb))) {
+          sbt[x].owed = 1;
+          sbt[x].state = ST_VICTIM;
+        }
+      }
+    }
+  } else if (strict && pp->window_size > 1) {
+    sbt_error("victim prediction was not unique in a quiet phase (victim, partition, candidates)", sb, p,
+              pp->window_size);
+  }
+  printf("[model] partition %d victim %d count %ld capacity %d (%d candidates since the last victim)\n", p, sb,
+         s->count, s->capacity, pp->window_size);
+  s->state = ST_VICTIM;
+  window_reset(p);
+  note_predictions();
+  return (int)(sbt_errors - before);
+}
+
+// Erase header of one member block of a data superblock
+int mdl_sbt_erase(int sb) {
+  sb_t *s = &sbt[sb];
+  long before = sbt_errors;
+  if (s->state == ST_OPEN || s->state == ST_CLOSED)
+    sbt_error("erase of a superblock that was never chosen as a victim (superblock, state)", sb, s->state, 0);
+  if (s->count != 0) sbt_error("erase of a superblock whose journaled count is not zero", sb, s->count, 0);
+  return (int)(sbt_errors - before);
+}
+
+// Journal records, applied in sequence order
+
+static void apply_record(const jrec_t *r) {
+  uint32_t cur = jmap_get(r->map_idx);
+  int sb = (int)(r->map_idx & (SB_MAX - 1));
+  switch (r->typ) {
+    case JR_HOST:
+    case JR_TRIM:
+    case JR_RELOC:
+    case JR_LOST: {
+      uint32_t old_word = r->old_word;
+      if (r->typ == JR_RELOC || r->typ == JR_LOST) {
+        // CAS: the journaled old location must be the current entry
+        if (!word_valid(cur) || (cur & 0x3fffffffu) != (old_word & 0x3fffffffu) || !word_valid(old_word)) {
+          cas_bad++;
+          sbt_error(r->typ == JR_RELOC ? "RELOC record does not match the current map entry (map index, entry, old)"
+                                       : "LOST record does not match the current map entry (map index, entry, old)",
+                    r->map_idx, cur, old_word);
+        }
+      } else if ((word_valid(cur) != word_valid(old_word)) ||
+                 (word_valid(cur) && (cur & 0x3fffffffu) != (old_word & 0x3fffffffu))) {
+        sbt_error("host record's old location differs from the current map entry (map index, entry, old)", r->map_idx,
+                  cur, old_word);
+      }
+      if (word_valid(cur)) count_add(word_sb(cur), -1);
+      if (r->typ == JR_LOST) {
+        lost_seen++;
+        jmap_set(r->map_idx, 0x40000000u);
+        mdl_lost_commit((int)r->map_idx, (int)(old_word & 0x3fffffffu));
+      } else if (word_valid(r->new_word)) {
+        jmap_set(r->map_idx, r->new_word);
+        count_add(word_sb(r->new_word), 1);
+        if (sbt[word_sb(r->new_word)].state != ST_OPEN)
+          sbt_error("map update into a superblock that is not OPEN (superblock, state, record type)",
+                    word_sb(r->new_word), sbt[word_sb(r->new_word)].state, r->typ);
+        if (r->typ == JR_RELOC) {
+          reloc_seen++;
+          mdl_reloc_commit((int)r->map_idx, (int)(old_word & 0x3fffffffu), (int)(r->new_word & 0x3fffffffu));
+        }
+      } else {
+        jmap_set(r->map_idx, 0);
+      }
+      break;
+    }
+    case JR_SB_OPEN: {
+      int stream = (int)((r->map_idx >> 11) & 7);
+      int p = (int)((r->map_idx >> 14) & 1);
+      if (stream == 6) break;
+      if (sbt[sb].state != ST_FREE) sbt_error("SB_OPEN of a superblock that is not FREE (superblock, state)", sb, sbt[sb].state, 0);
+      if (sbt[sb].part != p) sbt_error("SB_OPEN names the wrong partition (superblock, record, model)", sb, p, sbt[sb].part);
+      if (sbt[sb].count != 0) sbt_error("SB_OPEN of a superblock with a nonzero count", sb, sbt[sb].count, 0);
+      sbt[sb].state = ST_OPEN;
+      sbt[sb].owner = stream;
+      break;
+    }
+    case JR_SB_CLOSE: {
+      int stream = (int)((r->map_idx >> 11) & 7);
+      if (stream == 6) break;
+      if (sbt[sb].state != ST_OPEN) sbt_error("SB_CLOSE of a superblock that is not OPEN (superblock, state)", sb, sbt[sb].state, 0);
+      sbt[sb].state = ST_CLOSED;
+      sbt[sb].close_seq = write_seq;
+      sbt[sb].bucket = bucket_of(sbt[sb].count);
+      sbt[sb].order = ++order_stamp;
+      break;
+    }
+    case JR_SB_ERASE: {
+      int count = (int)(r->new_word & 0xffff);
+      if (sbt[sb].part < 0) break;
+      if (formatting || sbt[sb].unsynced) {
+        sbt[sb].erase_count = count;
+        break;
+      }
+      if (sbt[sb].state != ST_VICTIM && sbt[sb].state != ST_RETIRING)
+        sbt_error("SB_ERASE of a superblock that is not a victim (superblock, state)", sb, sbt[sb].state, 0);
+      if (count != sbt[sb].erase_count + 1)
+        sbt_error("SB_ERASE erase count is not one above the last (superblock, record, model)", sb, count,
+                  sbt[sb].erase_count);
+      if (sbt[sb].count != 0) sbt_error("SB_ERASE of a superblock with a nonzero count", sb, sbt[sb].count, 0);
+      sbt[sb].erase_count = count;
+      sbt[sb].state = ST_FREE;
+      sbt[sb].owed = 0;
+      break;
+    }
+    case JR_SB_BAD:
+      // FREE with a smaller mask or BAD: the window tells which
+      sb = word_sb(r->new_word);
+      if (sbt[sb].part >= 0 && !formatting) {
+        sbt[sb].state = ST_FREE;
+        sbt[sb].unsynced = 1;
+        sbt[sb].owed = 0;
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+// One record seen in the DRAM ring; returns 1 when it could not be placed
+int mdl_jrec(int typ, int seq, int map_idx, int old_word, int new_word) {
+  uint32_t s = (uint32_t)seq;
+  if (typ == JR_PAD) return 0;
+  if ((int32_t)(s - next_rec) < 0) return 0;  // written again after it was applied
+  if (s - next_rec >= REC_WINDOW) {
+    sbt_error("journal record too far ahead of the next expected sequence", s, next_rec, 0);
+    return 1;
+  }
+  jrec_t *r = &recs[s % REC_WINDOW];
+  if (!r->present) rec_waiting++;
+  r->present = 1;
+  r->typ = typ;
+  r->seq = s;
+  r->map_idx = (uint32_t)map_idx;
+  r->old_word = (uint32_t)old_word;
+  r->new_word = (uint32_t)new_word;
+  while (recs[next_rec % REC_WINDOW].present && recs[next_rec % REC_WINDOW].seq == next_rec) {
+    jrec_t *a = &recs[next_rec % REC_WINDOW];
+    apply_record(a);
+    a->present = 0;
+    rec_waiting--;
+    rec_applied++;
+    next_rec++;
+  }
+  note_predictions();
+  return 0;
+}
+
+// Queries
+
+int mdl_sbt_count(int sb) { return (int)sbt[sb & (SB_MAX - 1)].count; }
+int mdl_sbt_state(int sb) { return sbt[sb & (SB_MAX - 1)].state; }
+int mdl_sbt_capacity(int sb) { return sbt[sb & (SB_MAX - 1)].capacity; }
+int mdl_sbt_erase_count(int sb) { return sbt[sb & (SB_MAX - 1)].erase_count; }
+int mdl_sbt_owner(int sb) { return sbt[sb & (SB_MAX - 1)].owner; }
+int mdl_jmap(int map_idx) { return (int)jmap_get((uint32_t)map_idx); }
+int mdl_sbt_errors(void) { return (int)sbt_errors; }
+int mdl_sbt_pending_records(void) { return (int)rec_waiting; }
+int mdl_sbt_next_record(void) { return (int)next_rec; }
+
+// Next victim of a partition as the model sees it now, -1 when none
+int mdl_sbt_predict(int p) {
+  int list[SB_MAX];
+  int n = possible_victims(p, list, SB_MAX);
+  return n == 1 ? list[0] : (n == 0 ? -1 : -2);
+}
+
+// 0 victims, 1 ambiguous, 2 mismatches of a partition
+int mdl_sbt_stat(int p, int which) {
+  return which == 0 ? parts[p].victims : (which == 1 ? parts[p].ambiguous : parts[p].mismatches);
+}
+
+long long mdl_sbt_write_seq(void) { return (long long)write_seq; }
+int mdl_sbt_relocs(void) { return (int)reloc_seen; }
+int mdl_sbt_losts(void) { return (int)lost_seen; }
+
+#ifdef __cplusplus
+}
+#endif
