@@ -36,6 +36,7 @@ typedef struct entry {
   int ambiguous;
   int mapped;
   int lost;
+  int was_lost;
   uint32_t ppa;
   pend_t *pend;
   int npend;
@@ -501,6 +502,7 @@ void mdl_lost_commit(int map_idx, int old_ppa) {
     }
   e->mapped = 0;
   e->lost = 1;
+  e->was_lost = 1;
 }
 
 int mdl_is_lost(int map_idx) {
@@ -519,7 +521,7 @@ int mdl_map_word_ok(int map_idx, int word) {
   uint32_t w = (uint32_t)word;
   entry_t *e = entry_find((uint32_t)map_idx);
   if (w == 0) return 1;
-  if (w & 0x40000000u) return e && e->lost ? 2 : 0;
+  if (w == 0x40000000u) return e && e->was_lost;
   if (!(w & 0x80000000u)) return 0;
   uint64_t pair = ((uint64_t)(w & 0x3fffffffu) << 32) | (uint32_t)map_idx;
   return *phys_find(phys_ever, pair) != NULL;

@@ -40,7 +40,6 @@ typedef struct part {
   int first;
   int last;
   int policy;
-  int order_unknown;  // greedy order inside a bucket is not known after a re-enable
   uint8_t window[SB_MAX];  // superblocks predicted since the last victim
   int window_size;
   int victims;
@@ -134,6 +133,8 @@ static int word_valid(uint32_t w) { return (w >> 31) & 1; }
 static int word_sb(uint32_t w) { return (int)((w >> 19) & (SB_MAX - 1)); }
 
 // Count changes keep the greedy buckets in step
+// SB_CLOSE is journaled before the updates of the last units, so increments of a
+// CLOSED superblock finish its close and keep its place in the bucket
 static void count_add(int sb, long delta) {
   sb_t *s = &sbt[sb];
   s->count += delta;
@@ -142,7 +143,7 @@ static void count_add(int sb, long delta) {
     int b = bucket_of(s->count);
     if (b != s->bucket) {
       s->bucket = b;
-      s->order = ++order_stamp;
+      if (delta < 0) s->order = ++order_stamp;
     }
   }
 }
@@ -219,13 +220,8 @@ static int possible_victims(int p, int *out, int max) {
     for (int sb = parts[p].first; sb <= parts[p].last; sb++)
       if (candidate(p, sb) && (best < 0 || greedy_before(sb, best))) best = sb;
     if (best < 0) return 0;
-    if (!parts[p].order_unknown) {
-      out[0] = best;
-      return 1;
-    }
-    for (int sb = parts[p].first; sb <= parts[p].last && n < max; sb++)
-      if (candidate(p, sb) && sbt[sb].bucket == sbt[best].bucket) out[n++] = sb;
-    return n;
+    out[0] = best;
+    return 1;
   }
 
   // cost-benefit: every candidate whose best case reaches the others' worst case
@@ -281,13 +277,12 @@ void mdl_sbt_format(int shift, int wl) {
   for (int sb = 0; sb < SB_MAX; sb++) sbt[sb].part = -1;
 }
 
-// Partition settings; a change of policy or a re-enable keeps the table
-void mdl_sbt_part(int p, int enabled, int first, int last, int policy, int reenabled) {
+// Partition settings; a change of policy across a re-enable keeps the table and bucket order
+void mdl_sbt_part(int p, int enabled, int first, int last, int policy) {
   parts[p].enabled = enabled;
   parts[p].first = first;
   parts[p].last = last;
   parts[p].policy = policy;
-  if (reenabled && policy == POLICY_GREEDY) parts[p].order_unknown = 1;
   for (int sb = first; enabled && sb <= last; sb++) sbt[sb].part = p;
   window_reset(p);
   note_predictions();
@@ -435,8 +430,8 @@ static void apply_record(const jrec_t *r) {
       } else if (word_valid(r->new_word)) {
         jmap_set(r->map_idx, r->new_word);
         count_add(word_sb(r->new_word), 1);
-        if (sbt[word_sb(r->new_word)].state != ST_OPEN)
-          sbt_error("map update into a superblock that is not OPEN (superblock, state, record type)",
+        if (sbt[word_sb(r->new_word)].state != ST_OPEN && sbt[word_sb(r->new_word)].state != ST_CLOSED)
+          sbt_error("map update into a superblock that is neither OPEN nor CLOSED (superblock, state, record type)",
                     word_sb(r->new_word), sbt[word_sb(r->new_word)].state, r->typ);
         if (r->typ == JR_RELOC) {
           reloc_seen++;
@@ -488,7 +483,6 @@ static void apply_record(const jrec_t *r) {
     }
     case JR_SB_BAD:
       // FREE with a smaller mask or BAD: the window tells which
-      sb = word_sb(r->new_word);
       if (sbt[sb].part >= 0 && !formatting) {
         sbt[sb].state = ST_FREE;
         sbt[sb].unsynced = 1;

@@ -52,7 +52,7 @@ package mw_tb_pkg;
   import "DPI-C" function void mdl_sbt_format(input int shift, input int wl);
   import "DPI-C" function void mdl_sbt_formatting(input int on);
   import "DPI-C" function void mdl_sbt_part(input int p, input int enabled, input int first, input int last,
-                                            input int policy, input int reenabled);
+                                            input int policy);
   import "DPI-C" function void mdl_sbt_init(input int sb, input int capacity, input int bad);
   import "DPI-C" function void mdl_sbt_sync(input int sb, input int state, input int capacity, input int erase_count);
   import "DPI-C" function int mdl_sbt_unsynced(input int sb);

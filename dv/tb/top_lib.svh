@@ -226,7 +226,7 @@ function automatic void sbt_format(tb_cfg_t c);
   gc_erases = 0;
   gc_uncorrectable_units = 0;
   for (int p = 0; p < 2; p++) begin
-    mdl_sbt_part(p, int'(c.part_enable[p]), c.part_first[p], c.part_last[p], int'(c.part_policy[p]), 0);
+    mdl_sbt_part(p, int'(c.part_enable[p]), c.part_first[p], c.part_last[p], int'(c.part_policy[p]));
     if (!c.part_enable[p]) continue;
     for (int sb = c.part_first[p]; sb <= c.part_last[p]; sb++)
       mdl_sbt_init(sb, c.pages * 4 * ($countones(expected_mask(sb, 0)) - 1), int'(format_state(sb) == "BAD"));
@@ -361,8 +361,6 @@ task automatic check_map_dram();
     if (verdict == 0)
       tb_error($sformatf("map index %h: DRAM entry %h is neither the model's %h nor an earlier location", map_idx, word,
                          mdl_map_entry(map_idx)));
-    else if (verdict == 2 && !word[31])
-      tb_rule("lost_encoding", $sformatf("map index %h: lost entry %h has valid clear", map_idx, word));
     if (word != mdl_map_entry(map_idx)) stale++;
   end
   tb_note($sformatf("DRAM map checked: %0d entries, %0d differ from the model as lines not yet written back", checked,

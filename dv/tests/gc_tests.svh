@@ -455,8 +455,8 @@ endtask
 
 task automatic free_space_wait(string name, int parts_used, bit mix_hints, int victims_needed);
   tb_cfg_t c = gc_cfg(12);
-  longint unsigned baseline_worst;
   int round = 0;
+  int victims_before;
   c.part_enable = '{1, parts_used == 2};
   c.part_policy = '{0, 1};
   gc_fast_flash();
@@ -477,7 +477,8 @@ task automatic free_space_wait(string name, int parts_used, bit mix_hints, int v
   wait_count = 0;
   wait_over = 0;
   record_host_programs = 1;
-  while (victim_log.size() < victims_needed && round < 200 && errors == 0) begin
+  victims_before = victim_log.size();
+  while (victim_log.size() - victims_before < victims_needed && round < 200 && errors == 0) begin
     random_4k_writes(parts_used, 64, mix_hints);
     round++;
     if (round % 10 == 0)
@@ -486,15 +487,16 @@ task automatic free_space_wait(string name, int parts_used, bit mix_hints, int v
   end
   hst.drain(8_000_000);
   collect_waits();
+  wait_gc_idle();
   record_host_programs = 0;
-  gc_summary(name, victims_needed);
+  gc_summary(name, victims_before + victims_needed);
   $display("MEASURE %s: longest descriptor-to-program time of a 4 KiB write under GC %0d cycles, mean %0.0f, %0d of %0d above 2,000 (target 2,000 cycles of free-space wait)",
            name, wait_worst, wait_count ? real'(wait_sum) / wait_count : 0.0, wait_over, wait_count);
   $display("MEASURE %s: the figure includes decode, program assembly and die time, so it bounds the free-space wait from above",
            name);
   if (wait_count == 0) tb_error("no write was measured");
   if (wait_worst > 2000) tb_error($sformatf("a 4 KiB write waited %0d cycles, above the 2,000-cycle target", wait_worst));
-  check_superblocks(0, 0);
+  check_superblocks(0, 1);
 endtask
 
 task automatic test_pacing_r8_wait();
@@ -530,7 +532,7 @@ task automatic gc_mode_change(tb_cfg_t c);
     hst.part_capacity[p] = value;
     if (value != capacity_of(c, p))
       tb_error($sformatf("PART_CAPACITY[%0d]=%0d after the mode change, expected %0d", p, value, capacity_of(c, p)));
-    mdl_sbt_part(p, int'(c.part_enable[p]), c.part_first[p], c.part_last[p], int'(c.part_policy[p]), 1);
+    mdl_sbt_part(p, int'(c.part_enable[p]), c.part_first[p], c.part_last[p], int'(c.part_policy[p]));
   end
   tb_note($sformatf("mode change: partition 0 %s OP %0d, partition 1 %s OP %0d",
                     c.part_policy[0] ? "COST_BENEFIT" : "GREEDY", c.part_op[0],
@@ -549,8 +551,9 @@ task automatic gc_random_run(string name, tb_cfg_t c, int rounds, int modes);
       random_traffic(200, window, 16, 70, 20, 10);
       if (r % 5 == 4) begin
         hst.drain(4_000_000);
+        wait_gc_idle();
         tb_note($sformatf("%s: mode %0d round %0d, %0d victims", name, m, r, victim_log.size()));
-        check_superblocks(0, 0);
+        check_superblocks(0, 1);
       end
     end
     hst.drain(4_000_000);
