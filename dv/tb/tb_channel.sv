@@ -273,6 +273,10 @@ module tb_channel
             tb_error($sformatf("%s plane %0d: page out of order (next %0d)", where, p, next_page[d][p][h.block]));
         end
         if (prog_fail_permille != 0 && ($urandom % 1000) < prog_fail_permille) fail = 1;
+        if (fail_program_block == int'(h.block)) begin
+          fail = 1;
+          fail_program_block = -1;
+        end
         for (int p = 0; p < MaxPlanes; p++)
           if (h.plane_mask[p]) next_page[d][p][h.block] = int'(h.page) + 1;
         if (fail) begin

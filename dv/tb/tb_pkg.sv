@@ -229,6 +229,7 @@ package mw_tb_pkg;
   longint unsigned victim_cycle[$];
   int unsigned gc_uncorrectable_units;
   bit          record_host_programs;
+  int          fail_program_block = -1;  // the next PROGRAM into this block fails
   longint unsigned host_prog_cycle[int unsigned][$];  // map index -> HOST program headers
   longint unsigned desc_fetches[RingEntries][$];  // ring slot -> cycles its descriptors arrived
 
@@ -397,6 +398,7 @@ package mw_tb_pkg;
     strict_all = 0;
     victim_strict = 0;
     hold_gc_programs = 0;
+    fail_program_block = -1;
     strict_rule.delete();
     factory_bad.delete();
     forced_ecc.delete();

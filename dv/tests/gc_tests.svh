@@ -26,6 +26,28 @@ task automatic fill_range(int part, int first, int units, int hint = HintDefault
     hst.write(part, lba, (first + units - lba) < 32 ? (first + units - lba) : 32, hint);
 endtask
 
+// Window of every superblock of a partition, for a hang
+task automatic dump_superblocks(int part);
+  logic [31:0] count, state, free;
+  regs.rd(RegPartFree + PartStride * part, free);
+  tb_note($sformatf("partition %0d: PART_FREE %0d", part, free));
+  for (int sb = cfg.part_first[part]; sb <= cfg.part_last[part]; sb++) begin
+    regs.wr(RegSbInfoSel, sb);
+    regs.rd(RegSbInfoCount, count);
+    regs.rd(RegSbInfoState, state);
+    tb_note($sformatf("  superblock %0d: state %0d owner %0d count %0d, model state %0d count %0d", sb, state[2:0],
+                      state[10:8], count[19:0], mdl_sbt_state(sb), mdl_sbt_count(sb)));
+  end
+endtask
+
+// Drain with a bound that leaves time to show the superblocks when it is missed
+task automatic gc_drain(longint unsigned limit = 1_500_000);
+  int before = errors;
+  hst.drain(limit);
+  if (errors != before)
+    for (int p = 0; p < 2; p++) if (cfg.part_enable[p]) dump_superblocks(p);
+endtask
+
 // LBAs of a range whose units the model places in a superblock
 function automatic void lbas_in_sb(int part, int sb, int first, int units, ref int unsigned lbas[$]);
   lbas.delete();
@@ -55,7 +77,7 @@ task automatic shape_count(int part, int sb, int first, int units, int target);
     return;
   end
   trim_lbas(part, lbas, lbas.size() - target);
-  hst.drain();
+  gc_drain();
 endtask
 
 // CLOSED superblocks of a partition in the order the model saw them close
@@ -101,14 +123,14 @@ endfunction
 
 // Everything at a quiet point: window against the model, DRAM map, read-back
 task automatic gc_quiet_check(int part, int units);
-  hst.drain();
+  gc_drain();
   hst.flush();
-  hst.drain();
+  gc_drain();
   wait_gc_idle();
   check_superblocks(0, 1);
   check_map_dram();
   for (int lba = 0; lba < units; lba += 256) hst.read(part, lba, (units - lba) < 256 ? (units - lba) : 256);
-  hst.drain();
+  gc_drain();
 endtask
 
 // Greedy: buckets by count, insertion order inside a bucket, zero count first
@@ -126,9 +148,9 @@ task automatic test_gc_greedy_order();
   // fill six superblocks and part of a seventh
   filled = 6 * sb_capacity(0) + 200;
   fill_range(0, 0, filled);
-  hst.drain();
+  gc_drain();
   hst.flush();
-  hst.drain();
+  gc_drain();
   closed_sbs(0, sbs);
   tb_note($sformatf("%0d superblocks CLOSED after the fill", sbs.size()));
   if (sbs.size() < 6) begin
@@ -151,9 +173,9 @@ task automatic test_gc_greedy_order();
   while (fresh + 32 <= int'(hst.part_capacity[0]) && victim_log.size() < 4) begin
     hst.write(0, fresh, 32);
     fresh += 32;
-    if (fresh % 512 == 0) hst.drain();
+    if (fresh % 512 == 0) gc_drain();
   end
-  hst.drain();
+  gc_drain();
   wait_gc_idle();
   gc_summary("gc_greedy_order", 3);
   foreach (victim_log[i]) tb_note($sformatf("victim %0d: superblock %0d at cycle %0d", i, victim_log[i], victim_cycle[i]));
@@ -180,7 +202,7 @@ task automatic test_gc_cost_benefit();
   bring_up(c);
   filled = 6 * sb_capacity(0) + 200;
   fill_range(0, 0, filled);
-  hst.drain();
+  gc_drain();
   closed_sbs(0, sbs);
   if (sbs.size() < 6) begin
     tb_error("fewer than six CLOSED superblocks after the fill");
@@ -195,9 +217,9 @@ task automatic test_gc_cost_benefit();
   while (fresh + 32 <= int'(hst.part_capacity[0]) && victim_log.size() < 4) begin
     hst.write(0, fresh, 32);
     fresh += 32;
-    if (fresh % 512 == 0) hst.drain();
+    if (fresh % 512 == 0) gc_drain();
   end
-  hst.drain();
+  gc_drain();
   wait_gc_idle();
   gc_summary("gc_cost_benefit", 3);
   foreach (victim_log[i]) tb_note($sformatf("victim %0d: superblock %0d at cycle %0d", i, victim_log[i], victim_cycle[i]));
@@ -211,7 +233,7 @@ task automatic gc_hold_setup(int live, output int victim, output int filled, ref
   longint unsigned start;
   filled = 6 * sb_capacity(0) + 200;
   fill_range(0, 0, filled);
-  hst.drain();
+  gc_drain();
   closed_sbs(0, sbs);
   victim = -1;
   if (sbs.size() < 6) begin
@@ -255,7 +277,7 @@ task automatic test_gc_host_overwrite();
   for (int i = 0; i < lbas.size(); i += 2) hst.write(0, lbas[i], 1);
   wait_cycles(30000);
   hold_gc_programs = 0;
-  hst.drain();
+  gc_drain();
   wait_gc_idle();
   gc_summary("gc_host_overwrite", 1);
   if (gc_program_units <= mdl_sbt_relocs())
@@ -280,7 +302,7 @@ task automatic test_gc_trim_reloc();
   hst.trim(0, lbas[0] > 4 ? lbas[0] - 4 : 0, lbas[lbas.size() / 2] - lbas[0] + 8);
   wait_cycles(30000);
   hold_gc_programs = 0;
-  hst.drain();
+  gc_drain();
   wait_gc_idle();
   gc_summary("gc_trim_reloc", 1);
   for (int i = 0; i < lbas.size(); i++) hst.read(0, lbas[i], 1);
@@ -308,7 +330,7 @@ task automatic test_gc_r5_aba();
     tb_error($sformatf("superblock %0d left VICTIM (state %0d) while a relocation from it was held", victim,
                        mdl_sbt_state(victim)));
   hold_gc_programs = 0;
-  hst.drain();
+  gc_drain();
   wait_gc_idle();
 
   // reuse the victim: new data until it is reopened, then the same LBAs again
@@ -316,11 +338,11 @@ task automatic test_gc_r5_aba();
   while (mdl_sbt_state(victim) != int'(SbOpen) && fresh + 32 <= int'(hst.part_capacity[0])) begin
     hst.write(0, fresh, 32);
     fresh += 32;
-    if (fresh % 256 == 0) hst.drain();
+    if (fresh % 256 == 0) gc_drain();
   end
   if (mdl_sbt_state(victim) != int'(SbOpen)) tb_error($sformatf("superblock %0d was not reopened", victim));
   foreach (lbas[i]) hst.write(0, lbas[i], 1);
-  hst.drain();
+  gc_drain();
   gc_summary("gc_r5_aba", 1);
   foreach (lbas[i]) hst.read(0, lbas[i], 1);
   gc_quiet_check(0, fresh);
@@ -340,7 +362,7 @@ task automatic test_gc_lost_case5();
   bring_up(c);
   filled = 6 * sb_capacity(0) + 200;
   fill_range(0, 0, filled);
-  hst.drain();
+  gc_drain();
   closed_sbs(0, sbs);
   if (sbs.size() < 6) begin
     tb_error("fewer than six CLOSED superblocks after the fill");
@@ -368,9 +390,9 @@ task automatic test_gc_lost_case5();
   while (mdl_sbt_state(victim) != int'(SbFree) && fresh + 32 <= int'(hst.part_capacity[0])) begin
     hst.write(0, fresh, 32);
     fresh += 32;
-    if (fresh % 256 == 0) hst.drain();
+    if (fresh % 256 == 0) gc_drain();
   end
-  hst.drain();
+  gc_drain();
   wait_gc_idle();
   gc_summary("gc_lost_case5", 1);
   if (mdl_sbt_state(victim) != int'(SbFree)) tb_error($sformatf("victim %0d was not erased", victim));
@@ -382,18 +404,73 @@ task automatic test_gc_lost_case5();
       tb_error($sformatf("lba %0d was on an uncorrectable GC source page but is not marked lost", lost_lbas[i]));
     hst.read(0, lost_lbas[i], 1, StMediaError);
   end
-  hst.drain();
+  gc_drain();
   if (lost_lbas.size() >= 2) begin
     hst.write(0, lost_lbas[0], 1);
     hst.trim(0, lost_lbas[1], 1);
-    hst.drain();
+    gc_drain();
     hst.read(0, lost_lbas[0], 1, StSuccess);
     hst.read(0, lost_lbas[1], 1, StSuccess);
     for (int i = 2; i < lost_lbas.size(); i++) hst.read(0, lost_lbas[i], 1, StMediaError);
-    hst.drain();
+    gc_drain();
   end
   check_superblocks(0, 1);
   check_map_dram();
+endtask
+
+// A superblock abandoned after a program failure is collected before any policy choice
+task automatic test_gc_retiring_first();
+  tb_cfg_t c = gc_cfg();
+  int unsigned sbs[$];
+  int filled;
+  int fresh;
+  int open_sb = -1;
+  logic [31:0] state;
+  gc_fast_flash();
+  victim_strict = 1;
+  bring_up(c);
+  filled = 5 * sb_capacity(0) + 100;
+  fill_range(0, 0, filled);
+  gc_drain();
+  closed_sbs(0, sbs);
+  for (int i = 0; i < sbs.size(); i++) shape_count(0, int'(sbs[i]), 0, filled, 20 + 10 * i);
+
+  // fail a program into the open hot superblock
+  for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++)
+    if (mdl_sbt_state(sb) == int'(SbOpen)) open_sb = sb;
+  if (open_sb < 0) begin
+    tb_error("no OPEN superblock to fail a program in");
+    return;
+  end
+  fail_program_block = open_sb;
+  fresh = filled;
+  while (fail_program_block >= 0 && fresh + 8 <= int'(hst.part_capacity[0])) begin
+    hst.write(0, fresh, 8);
+    fresh += 8;
+    wait_cycles(500);
+  end
+  gc_drain();
+  regs.wr(RegSbInfoSel, open_sb);
+  regs.rd(RegSbInfoState, state);
+  tb_note($sformatf("superblock %0d after its program failure: state %0d", open_sb, state[2:0]));
+  if (state[2:0] != SbRetiring) begin
+    tb_error($sformatf("superblock %0d is in state %0d after a program failure, expected RETIRING", open_sb, state[2:0]));
+    return;
+  end
+  mdl_sbt_set_retiring(open_sb);
+
+  // trigger GC: the RETIRING superblock goes first although others hold fewer units
+  while (victim_log.size() == 0 && fresh + 32 <= int'(hst.part_capacity[0])) begin
+    hst.write(0, fresh, 32);
+    fresh += 32;
+    if (fresh % 256 == 0) gc_drain();
+  end
+  gc_drain();
+  wait_gc_idle();
+  gc_summary("gc_retiring_first", 1);
+  if (victim_log.size() != 0 && victim_log[0] != open_sb)
+    tb_error($sformatf("first victim %0d, expected the RETIRING superblock %0d", victim_log[0], open_sb));
+  gc_quiet_check(0, fresh);
 endtask
 
 // Free-space wait: descriptor fetch to the die program that carries each 4 KiB write
@@ -511,9 +588,9 @@ endtask
 task automatic gc_mode_change(tb_cfg_t c);
   logic [1:0] resp;
   logic [31:0] status;
-  hst.drain();
+  gc_drain();
   hst.flush();
-  hst.drain();
+  gc_drain();
   wait_gc_idle();
   regs.write(RegCtrl, 0, resp);
   for (int p = 0; p < 2; p++) begin
@@ -587,6 +664,7 @@ task automatic run_gc_test(string name, output bit found);
     "gc_trim_reloc": test_gc_trim_reloc();
     "gc_r5_aba": test_gc_r5_aba();
     "gc_lost_case5": test_gc_lost_case5();
+    "gc_retiring_first": test_gc_retiring_first();
     "pacing_r8_wait": test_pacing_r8_wait();
     "streams_r4_wait": test_streams_r4_wait();
     "gc_random": test_gc_random();
