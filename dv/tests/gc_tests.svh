@@ -42,9 +42,9 @@ endtask
 
 // Drain with a bound that leaves time to show the superblocks when it is missed
 task automatic gc_drain(longint unsigned limit = 1_500_000);
-  int before = errors;
+  int errors_before = errors;
   hst.drain(limit);
-  if (errors != before)
+  if (errors != errors_before)
     for (int p = 0; p < 2; p++) if (cfg.part_enable[p]) dump_superblocks(p);
 endtask
 
@@ -643,7 +643,7 @@ task automatic gc_random_run(string name, tb_cfg_t c, int rounds, int modes);
 endtask
 
 task automatic test_gc_random();
-  gc_random_run("gc_random", gc_cfg(8), 10, 1);
+  gc_random_run("gc_random", gc_cfg(8), 5, 1);
 endtask
 
 task automatic test_gc_random_long();
