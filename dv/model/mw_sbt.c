@@ -288,7 +288,11 @@ void mdl_sbt_part(int p, int enabled, int first, int last, int policy) {
   note_predictions();
 }
 
-void mdl_sbt_set_shift(int shift) { bucket_shift = shift; }
+// Start a quiet phase: forget the predictions made while the table was changing
+void mdl_sbt_mark(void) {
+  for (int p = 0; p < 2; p++) window_reset(p);
+  note_predictions();
+}
 
 // Format result of a data superblock: capacity from its good members, BAD or FREE
 void mdl_sbt_init(int sb, int capacity, int bad) {

@@ -57,6 +57,7 @@ package mw_tb_pkg;
   import "DPI-C" function void mdl_sbt_sync(input int sb, input int state, input int capacity, input int erase_count);
   import "DPI-C" function int mdl_sbt_unsynced(input int sb);
   import "DPI-C" function void mdl_sbt_set_retiring(input int sb);
+  import "DPI-C" function void mdl_sbt_mark();
   import "DPI-C" function void mdl_sbt_seq(input longint seq);
   import "DPI-C" function int mdl_sbt_victim(input int sb, input int strict);
   import "DPI-C" function int mdl_sbt_erase(input int sb);

@@ -1,9 +1,11 @@
 // Garbage collection tests
 
-// Small superblocks so that partitions fill and collect in seconds
-function automatic tb_cfg_t gc_cfg(int sbs = 10, int pages = 16);
+// Small superblocks so that partitions fill and collect in seconds. Greedy
+// buckets of 32 units let a test order victims by count.
+function automatic tb_cfg_t gc_cfg(int sbs = 12, int pages = 16);
   tb_cfg_t c = small_cfg();
   c.pages = pages;
+  c.bucket_shift = 5;
   c.part_first = '{0, sbs};
   c.part_last = '{sbs - 1, 2 * sbs - 1};
   c.part_enable = '{1, 0};
@@ -140,7 +142,6 @@ task automatic test_gc_greedy_order();
   int targets[6] = '{200, 60, 300, 60, 0, 120};
   int filled;
   int fresh;
-  c.bucket_shift = 5;
   gc_fast_flash();
   victim_strict = 1;
   bring_up(c);
@@ -167,6 +168,8 @@ task automatic test_gc_greedy_order();
   if (mdl_sbt_predict(0) != int'(sbs[4]))
     tb_error($sformatf("model predicts %0d, the zero-count superblock %0d should go first", mdl_sbt_predict(0), sbs[4]));
   tb_note($sformatf("expected order: %0d %0d %0d %0d %0d %0d", sbs[4], sbs[1], sbs[3], sbs[5], sbs[0], sbs[2]));
+  if (victim_log.size() != 0) tb_error("GC started before the counts were shaped");
+  mdl_sbt_mark();
 
   // new LBAs only, so that no CLOSED count changes while GC picks
   fresh = filled;
@@ -357,6 +360,7 @@ task automatic test_gc_lost_case5();
   int filled;
   int fresh;
   int victim;
+  int erases;
   ppa_t bad;
   gc_fast_flash();
   bring_up(c);
@@ -386,8 +390,9 @@ task automatic test_gc_lost_case5();
   tb_note($sformatf("victim %0d: %0d live units, %0d on the uncorrectable page", victim, lbas.size(), lost_lbas.size()));
 
   // collect the victim
+  erases = mdl_sbt_erase_count(victim);
   fresh = filled;
-  while (mdl_sbt_state(victim) != int'(SbFree) && fresh + 32 <= int'(hst.part_capacity[0])) begin
+  while (mdl_sbt_erase_count(victim) == erases && fresh + 32 <= int'(hst.part_capacity[0])) begin
     hst.write(0, fresh, 32);
     fresh += 32;
     if (fresh % 256 == 0) gc_drain();
@@ -395,7 +400,7 @@ task automatic test_gc_lost_case5();
   gc_drain();
   wait_gc_idle();
   gc_summary("gc_lost_case5", 1);
-  if (mdl_sbt_state(victim) != int'(SbFree)) tb_error($sformatf("victim %0d was not erased", victim));
+  if (mdl_sbt_erase_count(victim) == erases) tb_error($sformatf("victim %0d was not erased", victim));
   forced_ecc.delete();
 
   // the lost units read MEDIA_ERROR until written or trimmed
@@ -460,6 +465,7 @@ task automatic test_gc_retiring_first();
   mdl_sbt_set_retiring(open_sb);
 
   // trigger GC: the RETIRING superblock goes first although others hold fewer units
+  mdl_sbt_mark();
   while (victim_log.size() == 0 && fresh + 32 <= int'(hst.part_capacity[0])) begin
     hst.write(0, fresh, 32);
     fresh += 32;
