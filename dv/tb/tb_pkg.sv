@@ -247,9 +247,18 @@ package mw_tb_pkg;
   function automatic void gc_touch(int block);
     if (!gc_watch || !is_data_block(block)) return;
     if (mdl_sbt_state(block) == int'(SbVictim)) return;
+    void'(mdl_sbt_victim(block, int'(victim_strict)));
+
+    // zero-count superblocks passed over here were chosen before this one
+    for (int p = 0; p < 2; p++)
+      if (block >= part_sb_first[p] && block <= part_sb_last[p])
+        for (int sb = part_sb_first[p]; sb <= part_sb_last[p]; sb++)
+          if (sb != block && mdl_sbt_state(sb) == int'(SbVictim) && !(sb inside {victim_log})) begin
+            victim_log.push_back(sb);
+            victim_cycle.push_back(cycle);
+          end
     victim_log.push_back(block);
     victim_cycle.push_back(cycle);
-    void'(mdl_sbt_victim(block, int'(victim_strict)));
   endfunction
 
   // Die-port statistics

@@ -82,12 +82,30 @@ task automatic shape_count(int part, int sb, int first, int units, int target);
   gc_drain();
 endtask
 
-// CLOSED superblocks of a partition in the order the model saw them close
+// CLOSED superblocks of a partition in index order
 function automatic void closed_sbs(int part, ref int unsigned sbs[$]);
   sbs.delete();
   for (int sb = cfg.part_first[part]; sb <= cfg.part_last[part]; sb++)
     if (mdl_sbt_state(sb) == int'(SbClosed)) sbs.push_back(sb);
 endfunction
+
+// Fill a range and wait until enough superblocks have closed. A full
+// superblock closes only once its last updates are in the journal.
+task automatic fill_and_close(int part, int units, int need, ref int unsigned sbs[$]);
+  longint unsigned start;
+  fill_range(part, 0, units);
+  gc_drain();
+  hst.flush();
+  gc_drain();
+  start = cycle;
+  closed_sbs(part, sbs);
+  while (sbs.size() < need && cycle - start < 200_000) begin
+    wait_cycles(1000);
+    closed_sbs(part, sbs);
+  end
+  tb_note($sformatf("%0d superblocks CLOSED after the fill", sbs.size()));
+  if (sbs.size() < need) tb_error($sformatf("%0d CLOSED superblocks after the fill, the test needs %0d", sbs.size(), need));
+endtask
 
 // Wait until the die ports have seen no GC operation for a while
 task automatic wait_gc_idle(int quiet = 20000, longint unsigned limit = 3_000_000);
@@ -148,16 +166,8 @@ task automatic test_gc_greedy_order();
 
   // fill six superblocks and part of a seventh
   filled = 6 * sb_capacity(0) + 200;
-  fill_range(0, 0, filled);
-  gc_drain();
-  hst.flush();
-  gc_drain();
-  closed_sbs(0, sbs);
-  tb_note($sformatf("%0d superblocks CLOSED after the fill", sbs.size()));
-  if (sbs.size() < 6) begin
-    tb_error("fewer than six CLOSED superblocks after the fill");
-    return;
-  end
+  fill_and_close(0, filled, 6, sbs);
+  if (sbs.size() < 6) return;
 
   // shape the counts one superblock at a time so that the bucket order is known
   for (int i = 0; i < 6; i++) shape_count(0, int'(sbs[i]), 0, filled, targets[i]);
@@ -204,13 +214,8 @@ task automatic test_gc_cost_benefit();
   gc_fast_flash();
   bring_up(c);
   filled = 6 * sb_capacity(0) + 200;
-  fill_range(0, 0, filled);
-  gc_drain();
-  closed_sbs(0, sbs);
-  if (sbs.size() < 6) begin
-    tb_error("fewer than six CLOSED superblocks after the fill");
-    return;
-  end
+  fill_and_close(0, filled, 6, sbs);
+  if (sbs.size() < 6) return;
   for (int i = 0; i < 6; i++) shape_count(0, int'(sbs[i]), 0, filled, targets[i]);
   wait_cycles(2000);
   tb_note($sformatf("model's first cost-benefit victim: %0d (write sequence %0d)", mdl_sbt_predict(0),
@@ -235,14 +240,9 @@ task automatic gc_hold_setup(int live, output int victim, output int filled, ref
   int fresh;
   longint unsigned start;
   filled = 6 * sb_capacity(0) + 200;
-  fill_range(0, 0, filled);
-  gc_drain();
-  closed_sbs(0, sbs);
   victim = -1;
-  if (sbs.size() < 6) begin
-    tb_error("fewer than six CLOSED superblocks after the fill");
-    return;
-  end
+  fill_and_close(0, filled, 6, sbs);
+  if (sbs.size() < 6) return;
 
   // one nearly empty superblock, the others well above it
   for (int i = 0; i < 6; i++) shape_count(0, int'(sbs[i]), 0, filled, i == 2 ? live : 300);
@@ -365,13 +365,8 @@ task automatic test_gc_lost_case5();
   gc_fast_flash();
   bring_up(c);
   filled = 6 * sb_capacity(0) + 200;
-  fill_range(0, 0, filled);
-  gc_drain();
-  closed_sbs(0, sbs);
-  if (sbs.size() < 6) begin
-    tb_error("fewer than six CLOSED superblocks after the fill");
-    return;
-  end
+  fill_and_close(0, filled, 6, sbs);
+  if (sbs.size() < 6) return;
   for (int i = 0; i < 6; i++) shape_count(0, int'(sbs[i]), 0, filled, i == 1 ? 40 : 300);
   victim = int'(sbs[1]);
 
@@ -435,9 +430,7 @@ task automatic test_gc_retiring_first();
   victim_strict = 1;
   bring_up(c);
   filled = 5 * sb_capacity(0) + 100;
-  fill_range(0, 0, filled);
-  gc_drain();
-  closed_sbs(0, sbs);
+  fill_and_close(0, filled, 5, sbs);
   for (int i = 0; i < sbs.size(); i++) shape_count(0, int'(sbs[i]), 0, filled, 20 + 10 * i);
 
   // fail a program into the open hot superblock
