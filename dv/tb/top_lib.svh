@@ -280,6 +280,8 @@ task automatic check_superblocks(bit after_format = 0, bit check_states = 0);
   if (mdl_sbt_pending_records() != 0)
     tb_error($sformatf("%0d journal records wait behind a gap at sequence %0d", mdl_sbt_pending_records(),
                        mdl_sbt_next_record()));
+  window_check = 1'b1;
+  window_worst = 0;
   for (int p = 0; p < 2; p++) begin
     int free = 0;
     logic [31:0] reported;
@@ -337,7 +339,9 @@ task automatic check_superblocks(bit after_format = 0, bit check_states = 0);
     regs.rd(RegPartFree + PartStride * p, reported);
     if (reported != free) tb_error($sformatf("PART_FREE[%0d]=%0d, window shows %0d FREE", p, reported, free));
   end
-  tb_note($sformatf("superblock window checked, %0d count mismatches", mismatches));
+  window_check = 1'b0;
+  tb_note($sformatf("superblock window checked, %0d count mismatches, longest lookup %0d cycles", mismatches,
+                    window_worst));
 endtask
 
 // Capacity from a member mask read in the window
