@@ -11,7 +11,11 @@ function automatic tb_cfg_t gc_cfg(int sbs = 12, int pages = 16);
   c.part_enable = '{1, 0};
   c.gc_start = 2;
   c.gc_reserve = 1;
-  c.pad_timeout = 128;
+
+  // Superblocks of 16 pages hold few journal units, and the journal does not
+  // reclaim them before the checkpoint exists, so give metadata a wide range.
+  c.meta_first = 32;
+  c.meta_last = 63;
   return c;
 endfunction
 
@@ -544,7 +548,7 @@ task automatic free_space_wait(string name, int parts_used, bit mix_hints, int v
     fill_range(p, int'(hst.part_capacity[p]) / 2, int'(hst.part_capacity[p]) - int'(hst.part_capacity[p]) / 2,
                mix_hints ? HintCold : HintDefault);
   end
-  hst.drain(8_000_000);
+  gc_drain(4_000_000);
   tb_note($sformatf("%s: array full, %0d victims so far", name, victim_log.size()));
 
   // measure under random 4 KiB writes until enough victims have been collected
@@ -561,7 +565,7 @@ task automatic free_space_wait(string name, int parts_used, bit mix_hints, int v
       tb_note($sformatf("%s: round %0d, %0d victims, %0d writes measured, longest wait %0d cycles", name, round,
                         victim_log.size(), wait_count, wait_worst));
   end
-  hst.drain(8_000_000);
+  gc_drain(4_000_000);
   collect_waits();
   wait_gc_idle();
   record_host_programs = 0;
@@ -626,13 +630,13 @@ task automatic gc_random_run(string name, tb_cfg_t c, int rounds, int modes);
     for (int r = 0; r < rounds; r++) begin
       random_traffic(200, window, 16, 70, 20, 10);
       if (r % 5 == 4) begin
-        hst.drain(4_000_000);
+        gc_drain(2_000_000);
         wait_gc_idle();
         tb_note($sformatf("%s: mode %0d round %0d, %0d victims", name, m, r, victim_log.size()));
         check_superblocks(0, 1);
       end
     end
-    hst.drain(4_000_000);
+    gc_drain(2_000_000);
     gc_summary(name);
     check_map_dram();
     if (m < modes) gc_mode_change(cfg);
@@ -651,6 +655,8 @@ task automatic test_gc_random_long();
   c.gc_reserve = 1;
   c.part_first = '{0, 12};
   c.part_last = '{11, 23};
+  c.meta_first = 32;
+  c.meta_last = 63;
   gc_random_run("gc_random_long", c, 60, 3);
 endtask
 
