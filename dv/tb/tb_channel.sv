@@ -272,7 +272,8 @@ module tb_channel
           else if (int'(h.page) > next_page[d][p][h.block])
             tb_error($sformatf("%s plane %0d: page out of order (next %0d)", where, p, next_page[d][p][h.block]));
         end
-        if (prog_fail_permille != 0 && ($urandom % 1000) < prog_fail_permille) fail = 1;
+        if (prog_fail_permille != 0 && (prog_fail_kind == 0 || int'(op.units[0].oob.kind) == int'(prog_fail_kind))
+            && ($urandom % 1000) < prog_fail_permille) fail = 1;
         if (fail_program_block == int'(h.block)) begin
           fail = 1;
           fail_program_block = -1;
@@ -430,6 +431,8 @@ module tb_channel
         for (int i = 0; i < UnitsPerProgram; i++) op.unit_status[i] = DieOk;
         tag_busy[req_i.tag] = 1;
         if (req_i.op == DieProgram) tb_nand_stage(stage_slot(req_i.die, req_i.pf), 0, longint'(req_i.first.addr));
+        if (req_i.op == DieProgram && req_i.first.oob.kind == OobHost && first_host_prog_cycle == 0)
+          first_host_prog_cycle = cycle;
         if (req_i.op == DieErase) void'(mdl_erase(int'(req_i.block)));
         observe_header(req_i);
         if (op.state == StReady) check_units(op);
@@ -503,6 +506,7 @@ module tb_channel
             busy_end[d] = cycle + t;
           end
         end
+        if (busy[d]) stat_die_busy[Ch * Dies + d]++;
       end
 
       // read-unit and response beats of the oldest finished operation

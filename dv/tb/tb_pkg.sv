@@ -201,6 +201,7 @@ package mw_tb_pkg;
   int unsigned ecc_never_permille;
   int unsigned ecc_level_max = 3;
   int unsigned prog_fail_permille;
+  int unsigned prog_fail_kind;  // fail only programs whose first unit has this OOB kind, 0 any
   int unsigned erase_fail_permille;
 
   // Flash geometry seen by the channel models (1-based counts)
@@ -264,6 +265,8 @@ package mw_tb_pkg;
   // Die-port statistics
   longint unsigned stat_programs, stat_reads, stat_erases, stat_read_units;
   longint unsigned stat_program_units_host, stat_bad_touched, stat_prog_fails, stat_erase_fails;
+  longint unsigned stat_die_busy[MaxDies];  // cycles each die spends executing, index ch * 4 + die
+  longint unsigned first_host_prog_cycle;  // header of the first program carrying host data, 0 before
   int unsigned pwr_fail_seen;
   int unsigned flash_epoch;  // bump to erase the flash models
 
@@ -404,6 +407,7 @@ package mw_tb_pkg;
     ecc_retry_permille = 0;
     ecc_never_permille = 0;
     prog_fail_permille = 0;
+    prog_fail_kind = 0;
     erase_fail_permille = 0;
     strict_all = 0;
     victim_strict = 0;
