@@ -995,8 +995,8 @@ not apply to FLUSH.
    * - 0x06
      - MEDIA_ERROR
      - Execution, READ only: at least one unit stayed uncorrectable after every
-       retry level, or its map entry is marked lost. The other units were
-       delivered.
+       retry level and could not be rebuilt from its row (see Reconstruction),
+       or its map entry is marked lost. The other units were delivered.
 
 A command that fails a decode check has no effect
 at all. A WRITE that passes the SEQ_APPEND check advances PART_WPTR by UNITS at
@@ -1099,10 +1099,30 @@ Parity master (m_axi_par)
 
 ``m_axi_par`` is an AXI4 manager with 256-bit data, 40-bit addresses and 4-bit
 IDs (``par_req_t``, ``par_rsp_t``). It reads the source units of each program,
-writes parity plane pages to scratch and, once reconstruction is built, reads
-and writes rebuild buffers. Every burst is INCR with AxSIZE 5 (32-byte beats),
+writes parity plane pages to scratch, reads the staged members of a
+reconstruction and writes rebuilt units to the requester's address. Every burst is INCR with AxSIZE 5 (32-byte beats),
 AxLEN up to 127 and never crosses a 4 KiB boundary. The IDs are the parity
 unit's own. The ordering rules are those of ``m_axi``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - ID
+     - Use
+   * - 0
+     - Reads of program source units
+   * - 1
+     - Writes of parity plane pages to scratch
+   * - 2
+     - Reads of staged reconstruction members
+   * - 3
+     - Writes of rebuilt units
+
+The parity unit holds a read address until it is accepted, so the two read
+streams interleave only at burst boundaries. The write channels belong to one
+writer at a time. A rebuilt unit is written only while no row is being closed,
+and a row close waits for a rebuilt unit's write responses.
 
 
 Die-operation ports
@@ -1237,6 +1257,104 @@ relies on this behavior, and your controller model must provide it.
   OOB. A torn erase leaves the block uncorrectable and unprogrammable until it is
   erased again. Operations that had not started are dropped and leave the flash
   unchanged.
+
+
+Reconstruction
+==============
+
+A unit that stays uncorrectable after the read at level RETRY_MAX is rebuilt
+from the rest of its row. The row is the page of the unit's superblock on every
+good member, and the rebuilt data is the XOR of the units at the same unit
+position on every other good member, parity member included. The OOB is rebuilt
+the same way. Host READs (and GC source reads) do not see the failed read. The
+parity unit reads the other members, rebuilds the unit, writes it to the DRAM
+address of the original read and then completes the read.
+
+Sequence
+--------
+
+A rebuild goes through these steps.
+
+1. The parity unit fetches the member mask of the unit's superblock from the
+   bad-block table. Members outside the CHANNELS, DIES_PER_CH and PLANES
+   geometry are dropped from the mask.
+2. It issues one die READ (``src`` RdSrcPar) for each good member other than the
+   failed one, in member order, at the failed unit's block, page and unit
+   position. Each READ moves its unit into one of the eight 4 KiB
+   reconstruction buffers in scratch, so at most eight member reads are in
+   flight.
+3. Each member that lands is read over ``m_axi_par`` (ID 2, one 128-beat burst)
+   and XORed into a 4 KiB buffer inside the block, and its reconstruction
+   buffer is then free for the next member.
+4. When every member has been merged, the buffer is written over ``m_axi_par``
+   (ID 3) to the original DMA address, in one burst or in two when the address
+   is not 4 KiB aligned.
+5. The original read completes after the write responses, with OK status and
+   the rebuilt OOB.
+
+The member reads appear on the die-operation ports as ordinary single-unit
+READs at retry level 0, and they retry like any READ. The rebuilt OOB has the
+data unit's fields. Its kind is GC when the stream in ``aux`` is a GC stream
+and HOST otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Seen at the ports, per rebuild
+     - Count
+   * - Die READs with ``count`` 1, one per member
+     - good members − 1
+   * - ``m_axi_par`` read bursts of 128 beats (ID 2)
+     - good members − 1
+   * - ``m_axi_par`` write bursts (ID 3)
+     - 1, or 2 for an address that is not 4 KiB aligned. None for a rebuild
+       that fails.
+
+Concurrency
+-----------
+
+One rebuild runs at a time. Up to four failed units wait in arrival order
+behind it, and each starts when the one ahead has completed. A failed unit that
+arrives while four are waiting is not rebuilt and completes with MEDIA_ERROR,
+because holding it would stall the read completions that the running rebuild
+waits for. Member reads go to the die scheduler ahead of host reads, which
+wait while a member read is offered.
+
+A rebuilt unit's write and a row close never overlap on ``m_axi_par``. Rows
+that close while a rebuild runs keep accumulating. The rebuild reads flash
+only, so a program into the same superblock can run at the same time, and
+the order between them is free.
+
+Rebuilds that fail
+------------------
+
+The read completes with its error flag set, so a host READ ends in
+MEDIA_ERROR, when any of the following holds.
+
+* Another member's unit at the same position is uncorrectable after every
+  retry level.
+* A member unit reads as erased (OOB kind BLANK). This is the case for a row
+  that is still open, whose parity page has not been programmed.
+* The unit read from the parity member (the last good member in stripe order)
+  is not a PARITY unit, or a unit read from another member is. This is the
+  case when the member mask changed after the row was written.
+* The failed unit's own member is not in the mask, or the row has fewer than
+  two good members.
+
+Reads of the staged members still complete, so a failed rebuild takes as long
+as one that succeeds. The write to the DMA address is skipped.
+
+Rebuild from an open row's accumulator (Recovery rule 6) is not built. A
+reconstruction in an open row ends in MEDIA_ERROR. A superblock in the
+RETIRING state is not checked either. A rebuild in a row whose program failed
+ends in MEDIA_ERROR only when one of the checks above catches it.
+
+Reset
+-----
+
+A reset drops the running rebuild and every waiting failed unit without a
+completion. Their commands are dropped with the rest of the block's state.
 
 
 Physical addresses and the map
@@ -1587,9 +1705,8 @@ victim), write units complete with NO_SPACE and reads carry on.
 Recovery rules
 ==============
 
-Checkpoint, power-fail flush, mount and reconstruction are not built yet. The
-rules below were adopted after the second plan review and bind those parts when
-they are built.
+Checkpoint, power-fail flush and mount are not built yet. The rules below were
+adopted after the second plan review and bind those parts when they are built.
 
 1. A superblock becomes a victim only when no program into it is outstanding.
 2. The checkpoint label J is latched before the CLEAN of a map or bitmap
@@ -1605,7 +1722,8 @@ they are built.
    overwritten or trimmed.
 6. The valid units of an unfinished row are relocated during mount before host
    commands are accepted. While a row is open, a reconstruction in it uses the
-   row's accumulator.
+   row's accumulator. This part is not built, and such a reconstruction ends in
+   MEDIA_ERROR.
 
 The protocol models (see the Protocol models document, Rules for the
 specification) added the rules below. They bind the units named in them.

@@ -33,6 +33,7 @@ rtl/mw_alloc_issue.sv
 rtl/mw_alloc_drain.sv
 rtl/mw_alloc_slots.sv
 rtl/mw_alloc.sv
+rtl/mw_par_recon.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl.sv

@@ -15,6 +15,17 @@ module mw_die
     output rd_done_t rd_done_o,
     output logic     rd_done_valid_o,
 
+    // Reconstruction: member reads, failed units and rebuilt units. The
+    // completions share the rd_done_o payload.
+    input  rd_req_t  par_rd_req_i,
+    input  logic     par_rd_req_valid_i,
+    output logic     par_rd_req_ready_o,
+    output logic     par_done_valid_o,
+    output logic     fail_valid_o,
+    input  logic     fail_ready_i,
+    input  rd_done_t rebuilt_i,
+    input  logic     rebuilt_valid_i,
+
     // Programs
     input  prog_req_t  prog_i,
     input  logic       prog_valid_i,
@@ -85,8 +96,14 @@ module mw_die
   logic same_die;
   logic erase_first_q;
 
-  assign rd_req_ready_o = cfg_i.enable && !rd_full[rd_req_i.ppa.ch][rd_req_i.ppa.die];
-  assign rd_fire = rd_req_valid_i && rd_req_ready_o;
+  rd_req_t rd_push_req;
+
+  // Give member reads of a rebuild the read port ahead of the host
+  assign rd_req_ready_o = cfg_i.enable && !par_rd_req_valid_i &&
+                          !rd_full[rd_req_i.ppa.ch][rd_req_i.ppa.die];
+  assign par_rd_req_ready_o = cfg_i.enable && !rd_full[par_rd_req_i.ppa.ch][par_rd_req_i.ppa.die];
+  assign rd_push_req = par_rd_req_valid_i ? par_rd_req_i : rd_req_i;
+  assign rd_fire = (rd_req_valid_i && rd_req_ready_o) || (par_rd_req_valid_i && par_rd_req_ready_o);
 
   // A program and an erase for one die in the same cycle take turns
   assign same_die = prog_valid_i && erase_valid_i &&
@@ -171,8 +188,8 @@ module mw_die
         .retry_max_i       (cfg_i.retry_max),
         .cell_mode_i       (cfg_i.cell_mode),
         .pwr_fail_i        (pwr_fail_i),
-        .rd_push_i         (rd_fire && (rd_req_i.ppa.ch == ChWidth'(c))),
-        .rd_push_req_i     (rd_req_i),
+        .rd_push_i         (rd_fire && (rd_push_req.ppa.ch == ChWidth'(c))),
+        .rd_push_req_i     (rd_push_req),
         .rd_full_o         (rd_full[c]),
         .prog_push_i       (prog_fire && (prog_i.ch == ChWidth'(c))),
         .prog_push_req_i   (prog_i),
@@ -222,13 +239,18 @@ module mw_die
   logic [ChWidth-1:0] prog_done_last_q;
   logic [ChWidth-1:0] erase_done_last_q;
   logic rd_done_any;
+  logic rd_done_stage_q;
+  logic rd_done_rebuilt_q;
+  logic rd_done_member;
+  logic rd_done_failed;
   logic prog_done_any;
   logic erase_done_any;
 
   assign rd_done_pick = rr_pick(rd_done_valid, rd_done_last_q);
   assign prog_done_pick = rr_pick(prog_done_valid, prog_done_last_q);
   assign erase_done_pick = rr_pick(erase_done_valid, erase_done_last_q);
-  assign rd_done_any = (rd_done_valid != '0);
+  // A rebuilt unit takes the output stage, and the channels wait that cycle
+  assign rd_done_any = (rd_done_valid != '0) && !rebuilt_valid_i;
   assign prog_done_any = (prog_done_valid != '0);
   assign erase_done_any = (erase_done_valid != '0);
 
@@ -242,21 +264,23 @@ module mw_die
   end
 
   always_ff @(posedge clk_i) begin
-    rd_done_o    <= rd_done[rd_done_pick];
+    rd_done_o    <= rebuilt_valid_i ? rebuilt_i : rd_done[rd_done_pick];
     prog_done_o  <= prog_done[prog_done_pick];
     erase_done_o <= erase_done[erase_done_pick];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_done_valid_o    <= 1'b0;
+      rd_done_stage_q    <= 1'b0;
+      rd_done_rebuilt_q  <= 1'b0;
       prog_done_valid_o  <= 1'b0;
       erase_done_valid_o <= 1'b0;
       rd_done_last_q     <= '0;
       prog_done_last_q   <= '0;
       erase_done_last_q  <= '0;
     end else begin
-      rd_done_valid_o    <= rd_done_any;
+      rd_done_stage_q    <= rd_done_any || rebuilt_valid_i;
+      rd_done_rebuilt_q  <= rebuilt_valid_i;
       prog_done_valid_o  <= prog_done_any;
       erase_done_valid_o <= erase_done_any;
       if (rd_done_any) begin
@@ -271,6 +295,15 @@ module mw_die
     end
   end
 
+  // Route the output stage: member reads to parity, failed host and GC units to
+  // reconstruction while it has room, everything else to the requester
+  assign rd_done_member = !rd_done_rebuilt_q && (rd_done_o.src == RdSrcPar);
+  assign rd_done_failed = !rd_done_rebuilt_q && rd_done_o.err &&
+                          (rd_done_o.src inside {RdSrcHost, RdSrcGc});
+  assign par_done_valid_o = rd_done_stage_q && rd_done_member;
+  assign fail_valid_o = rd_done_stage_q && rd_done_failed && fail_ready_i;
+  assign rd_done_valid_o = rd_done_stage_q && !rd_done_member && !fail_valid_o;
+
   logic unused_cfg;
   assign unused_cfg = ^cfg_i;
 
@@ -279,6 +312,9 @@ module mw_die
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT_HANDSHAKE(a_rd_req_handshake, rd_req_valid_i, rd_req_ready_o, rd_req_i)
+  `MW_ASSERT_HANDSHAKE(a_par_rd_req_handshake, par_rd_req_valid_i, par_rd_req_ready_o, par_rd_req_i)
+  `MW_ASSERT(a_par_rd_src, par_rd_req_valid_i |-> (par_rd_req_i.src == RdSrcPar))
+  `MW_ASSERT(a_host_rd_src, rd_req_valid_i |-> (rd_req_i.src != RdSrcPar))
   `MW_ASSERT_HANDSHAKE(a_prog_handshake, prog_valid_i, prog_ready_o, prog_i)
   `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_i, erase_ready_o, erase_i)
   `MW_ASSERT(

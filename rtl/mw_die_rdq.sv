@@ -280,6 +280,7 @@ module mw_die_rdq
     done_o.ppa.unit  = runit_i.unit;
     done_o.err       = runit_fail;
     done_o.oob       = runit_i.oob;
+    done_o.addr      = ctx_unit_q[runit_i.unit].addr;
   end
 
   // Channel and die were used for routing

@@ -22,6 +22,25 @@ module mw_par
     output par_close_done_t close_done_o,
     output logic            close_done_valid_o,
 
+    input  rd_done_t fail_i,
+    input  logic     fail_valid_i,
+    output logic     fail_ready_o,
+
+    output logic                  mask_req_valid_o,
+    output logic [   SbWidth-1:0] mask_req_sb_o,
+    input  logic                  mask_req_ready_i,
+    input  logic                  mask_rsp_valid_i,
+    input  logic [MaxMembers-1:0] mask_rsp_i,
+
+    output rd_req_t  rd_req_o,
+    output logic     rd_req_valid_o,
+    input  logic     rd_req_ready_i,
+    input  rd_done_t member_done_i,
+    input  logic     member_done_valid_i,
+
+    output rd_done_t rebuilt_o,
+    output logic     rebuilt_valid_o,
+
     output par_req_t axi_req_o,
     // Response IDs are not checked, because reads and writes use one ID each
     // verilator lint_off UNUSEDSIGNAL
@@ -51,6 +70,8 @@ module mw_par
   localparam int unsigned SlotShift = $clog2(UnitsPerPlanePage * UnitBytes);
   localparam logic [ParIdWidth-1:0] ReadId = '0;
   localparam logic [ParIdWidth-1:0] WriteId = ParIdWidth'(1);
+  localparam logic [ParIdWidth-1:0] RebuildReadId = ParIdWidth'(2);
+  localparam logic [ParIdWidth-1:0] RebuildWriteId = ParIdWidth'(3);
   localparam logic [2:0] BeatSize = 3'(BeatShift);
 
   typedef enum logic [1:0] {
@@ -59,6 +80,97 @@ module mw_par
     CloseReadout,
     CloseResp
   } close_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Reconstruction and master sharing
+  // ---------------------------------------------------------------------------
+
+  par_req_t rebuild_req;
+  par_rsp_t rebuild_rsp;
+  par_req_t acc_req;
+  // The accumulator engine ignores response IDs, which are routed here
+  // verilator lint_off UNUSEDSIGNAL
+  par_rsp_t acc_rsp;
+  // verilator lint_on UNUSEDSIGNAL
+  logic     rebuild_write_request;
+  logic     rebuild_grant_q;
+  logic     ar_hold_q;
+  logic     ar_owner_q;
+  logic     ar_rebuild;
+  logic     r_rebuild;
+  logic     b_rebuild;
+
+  mw_par_recon #(
+      .ReadId (RebuildReadId),
+      .WriteId(RebuildWriteId)
+  ) u_recon (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i),
+      .fail_i             (fail_i),
+      .fail_valid_i       (fail_valid_i),
+      .fail_ready_o       (fail_ready_o),
+      .mask_req_valid_o   (mask_req_valid_o),
+      .mask_req_sb_o      (mask_req_sb_o),
+      .mask_req_ready_i   (mask_req_ready_i),
+      .mask_rsp_valid_i   (mask_rsp_valid_i),
+      .mask_rsp_i         (mask_rsp_i),
+      .rd_req_o           (rd_req_o),
+      .rd_req_valid_o     (rd_req_valid_o),
+      .rd_req_ready_i     (rd_req_ready_i),
+      .member_done_i      (member_done_i),
+      .member_done_valid_i(member_done_valid_i),
+      .done_o             (rebuilt_o),
+      .done_valid_o       (rebuilt_valid_o),
+      .write_request_o    (rebuild_write_request),
+      .write_grant_i      (rebuild_grant_q),
+      .axi_req_o          (rebuild_req),
+      .axi_rsp_i          (rebuild_rsp)
+  );
+
+  // Hold the read-address owner until its burst is accepted
+  assign ar_rebuild = ar_hold_q ? ar_owner_q : rebuild_req.ar_valid;
+  assign r_rebuild  = (axi_rsp_i.r.id == RebuildReadId);
+  assign b_rebuild  = (axi_rsp_i.b.id == RebuildWriteId);
+
+  always_comb begin
+    axi_req_o          = acc_req;
+    axi_req_o.ar       = ar_rebuild ? rebuild_req.ar : acc_req.ar;
+    axi_req_o.ar_valid = ar_rebuild ? rebuild_req.ar_valid : acc_req.ar_valid;
+    axi_req_o.r_ready  = r_rebuild ? rebuild_req.r_ready : acc_req.r_ready;
+    if (rebuild_grant_q) begin
+      axi_req_o.aw       = rebuild_req.aw;
+      axi_req_o.aw_valid = rebuild_req.aw_valid;
+      axi_req_o.w        = rebuild_req.w;
+      axi_req_o.w_valid  = rebuild_req.w_valid;
+      axi_req_o.b_ready  = rebuild_req.b_ready;
+    end
+  end
+
+  always_comb begin
+    acc_rsp              = axi_rsp_i;
+    acc_rsp.ar_ready     = axi_rsp_i.ar_ready && !ar_rebuild;
+    acc_rsp.r_valid      = axi_rsp_i.r_valid && !r_rebuild;
+    acc_rsp.aw_ready     = axi_rsp_i.aw_ready && !rebuild_grant_q;
+    acc_rsp.w_ready      = axi_rsp_i.w_ready && !rebuild_grant_q;
+    acc_rsp.b_valid      = axi_rsp_i.b_valid && !b_rebuild;
+    rebuild_rsp          = axi_rsp_i;
+    rebuild_rsp.ar_ready = axi_rsp_i.ar_ready && ar_rebuild;
+    rebuild_rsp.r_valid  = axi_rsp_i.r_valid && r_rebuild;
+    rebuild_rsp.aw_ready = axi_rsp_i.aw_ready && rebuild_grant_q;
+    rebuild_rsp.w_ready  = axi_rsp_i.w_ready && rebuild_grant_q;
+    rebuild_rsp.b_valid  = axi_rsp_i.b_valid && b_rebuild;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_hold_q  <= 1'b0;
+      ar_owner_q <= 1'b0;
+    end else begin
+      ar_hold_q  <= axi_req_o.ar_valid && !axi_rsp_i.ar_ready;
+      ar_owner_q <= ar_rebuild;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Source queue with separate read-issue and data pointers
@@ -106,15 +218,15 @@ module mw_par
     end
   end
 
-  assign axi_req_o.ar.id = ReadId;
-  assign axi_req_o.ar.addr = ar_addr;
-  assign axi_req_o.ar.len = ar_len;
-  assign axi_req_o.ar.size = BeatSize;
-  assign axi_req_o.ar.burst = AxiBurstIncr;
-  assign axi_req_o.ar_valid = (src_unissued_q != '0);
+  assign acc_req.ar.id = ReadId;
+  assign acc_req.ar.addr = ar_addr;
+  assign acc_req.ar.len = ar_len;
+  assign acc_req.ar.size = BeatSize;
+  assign acc_req.ar.burst = AxiBurstIncr;
+  assign acc_req.ar_valid = (src_unissued_q != '0);
 
   logic ar_fire;
-  assign ar_fire = axi_req_o.ar_valid && axi_rsp_i.ar_ready;
+  assign ar_fire = acc_req.ar_valid && acc_rsp.ar_ready;
   assign ar_unit_done = ar_fire && (ar_second_q || !ar_split);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -209,8 +321,8 @@ module mw_par
   logic [BeatWidth-1:0] ar_offset_rd;
   assign ar_offset_rd = rd_src.addr[PageOffsetWidth-1:BeatShift];
   assign rd_position = {rd_src.acc, rd_src.position};
-  assign axi_req_o.r_ready = !readout_read;
-  assign r_fire = axi_rsp_i.r_valid && axi_req_o.r_ready;
+  assign acc_req.r_ready = !readout_read;
+  assign r_fire = acc_rsp.r_valid && acc_req.r_ready;
   assign src_pop = r_fire && (rd_beat_q == BeatWidth'(BeatsPerUnit - 1));
   assign rd_overwrite = (rd_beat_q == '0) ? empty_q[rd_position] : rd_overwrite_q;
 
@@ -236,7 +348,7 @@ module mw_par
     if (r_fire) begin
       merge_acc_q       <= rd_src.acc;
       merge_addr_q      <= r_addr;
-      merge_data_q      <= axi_rsp_i.r.data;
+      merge_data_q      <= acc_rsp.r.data;
       merge_overwrite_q <= rd_overwrite;
     end
   end
@@ -295,7 +407,7 @@ module mw_par
     end
   end
 
-  assign close_start  = (close_state_q == CloseIdle) && close_pending_q;
+  assign close_start  = (close_state_q == CloseIdle) && close_pending_q && !rebuild_grant_q;
   assign close_finish = (close_state_q == CloseResp) && (b_count_q == 3'(UnitsPerPlanePage));
 
   // Write addresses, one 4 KiB burst per position
@@ -304,12 +416,12 @@ module mw_par
                         (AddrWidth'(close_active_q.slot) << SlotShift) +
                         (AddrWidth'(aw_count_q[1:0]) << PageOffsetWidth);
 
-  assign axi_req_o.aw.id = WriteId;
-  assign axi_req_o.aw.addr = scratch_addr;
-  assign axi_req_o.aw.len = 8'(BeatsPerUnit - 1);
-  assign axi_req_o.aw.size = BeatSize;
-  assign axi_req_o.aw.burst = AxiBurstIncr;
-  assign axi_req_o.aw_valid = (close_state_q == CloseReadout) &&
+  assign acc_req.aw.id = WriteId;
+  assign acc_req.aw.addr = scratch_addr;
+  assign acc_req.aw.len = 8'(BeatsPerUnit - 1);
+  assign acc_req.aw.size = BeatSize;
+  assign acc_req.aw.burst = AxiBurstIncr;
+  assign acc_req.aw_valid = (close_state_q == CloseReadout) &&
                               (aw_count_q != 3'(UnitsPerPlanePage));
 
   // Readout into the write-data queue
@@ -338,10 +450,10 @@ module mw_par
                      {close_active_q.acc, read_count_q[BeatWidth+UnitWidth-1:0]} : r_addr;
 
   assign w_push = w_inflight_q;
-  assign axi_req_o.w = w_mem_q[w_rd_q];
-  assign axi_req_o.w_valid = (w_level_q != '0) && (aw_count_q > 3'(w_position));
-  assign w_pop = axi_req_o.w_valid && axi_rsp_i.w_ready;
-  assign axi_req_o.b_ready = 1'b1;
+  assign acc_req.w = w_mem_q[w_rd_q];
+  assign acc_req.w_valid = (w_level_q != '0) && (aw_count_q > 3'(w_position));
+  assign w_pop = acc_req.w_valid && acc_rsp.w_ready;
+  assign acc_req.b_ready = 1'b1;
 
   always_ff @(posedge clk_i) begin
     if (w_push) begin
@@ -387,16 +499,16 @@ module mw_par
         w_count_q <= w_count_q + 1'b1;
       end
       w_level_q <= w_level_q + WCountWidth'(w_push) - WCountWidth'(w_pop);
-      if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
+      if (acc_req.aw_valid && acc_rsp.aw_ready) begin
         aw_count_q <= aw_count_q + 1'b1;
       end
-      if (axi_rsp_i.b_valid) begin
+      if (acc_rsp.b_valid) begin
         b_count_q <= b_count_q + 1'b1;
       end
 
       unique case (close_state_q)
         CloseIdle: begin
-          if (close_pending_q) begin
+          if (close_start) begin
             close_active_q <= close_next_q;
             close_state_q  <= CloseWait;
           end
@@ -439,6 +551,18 @@ module mw_par
     end
   end
   assign close_done_valid_o = close_finish;
+
+  // Give the write channels to a rebuild only between row closes, so that the
+  // W beats of the two writers never interleave
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_grant_q <= 1'b0;
+    end else if (!rebuild_write_request) begin
+      rebuild_grant_q <= 1'b0;
+    end else if ((close_state_q == CloseIdle) && !close_pending_q) begin
+      rebuild_grant_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Position state: empty flags, OOB sums, sources in flight per accumulator
@@ -548,19 +672,20 @@ module mw_par
 
   `MW_ASSERT_HANDSHAKE(a_src_hs, src_valid_i, src_ready_o, src_i)
   `MW_ASSERT_HANDSHAKE(a_close_hs, close_valid_i, close_ready_o, close_i)
-  `MW_ASSERT_HANDSHAKE(a_ar_hs, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
-  `MW_ASSERT_HANDSHAKE(a_aw_hs, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
-  `MW_ASSERT_HANDSHAKE(a_w_hs, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
+  `MW_ASSERT_HANDSHAKE(a_ar_hs, acc_req.ar_valid, acc_rsp.ar_ready, acc_req.ar)
+  `MW_ASSERT_HANDSHAKE(a_aw_hs, acc_req.aw_valid, acc_rsp.aw_ready, acc_req.aw)
+  `MW_ASSERT_HANDSHAKE(a_w_hs, acc_req.w_valid, acc_rsp.w_ready, acc_req.w)
   `MW_ASSERT(a_src_aligned, src_push |-> (src_i.addr[BeatShift-1:0] == '0))
   `MW_ASSERT(a_src_closing_acc, !closing_acc_src)
   `MW_ASSERT(
       a_close_closing_acc,
       !(close_valid_i && close_ready_o && (close_state_q != CloseIdle) && (close_active_q.acc == close_i.acc)))
-  `MW_ASSERT(a_r_expected, axi_rsp_i.r_valid |-> (src_count_q != src_unissued_q))
+  // The first burst of a split unit can return before the second is issued
+  `MW_ASSERT(a_r_expected, acc_rsp.r_valid |-> ((src_count_q != src_unissued_q) || ar_second_q))
   `MW_ASSERT(
       a_r_last,
-      (r_fire && axi_rsp_i.r.last) |-> ((rd_beat_q == BeatWidth'(BeatsPerUnit - 1)) || (rd_beat_q == BeatWidth'(BeatsPerUnit - 1) - ar_offset_rd)))
-  `MW_ASSERT(a_b_expected, axi_rsp_i.b_valid |-> (close_state_q inside {CloseReadout, CloseResp}))
+      (r_fire && acc_rsp.r.last) |-> ((rd_beat_q == BeatWidth'(BeatsPerUnit - 1)) || (rd_beat_q == BeatWidth'(BeatsPerUnit - 1) - ar_offset_rd)))
+  `MW_ASSERT(a_b_expected, acc_rsp.b_valid |-> (close_state_q inside {CloseReadout, CloseResp}))
   `MW_ASSERT(a_no_collision, !(ram_we && ram_re && (ram_waddr[0] == ram_raddr[0])))
   `MW_ASSERT(a_readout_drained,
              (close_state_q == CloseReadout) |-> (pending_q[close_active_q.acc] == '0))
@@ -570,6 +695,8 @@ module mw_par
   `MW_COVER(
       c_oob_read_waits,
       (close_state_q == CloseReadout) && src_first_beat && (oob_read_count_q != (UnitWidth + 1)'(UnitsPerPlanePage)))
+  `MW_ASSERT_HANDSHAKE(a_axi_ar_hs, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
+  `MW_ASSERT(a_write_exclusive, !(rebuild_grant_q && (close_state_q != CloseIdle)))
   `MW_ASSERT_KNOWN(a_src_done_known, src_done_valid_o)
   `MW_ASSERT_KNOWN(a_close_done_known, close_done_valid_o)
 

@@ -80,11 +80,12 @@ package mw_pkg;
   localparam int unsigned SetSrcJrnl = 1;
   localparam int unsigned SetSrcGc = 2;
 
-  localparam int unsigned NumMaskPorts = 4;
+  localparam int unsigned NumMaskPorts = 5;
   localparam int unsigned MaskPortAlloc = 0;
   localparam int unsigned MaskPortJrnl = 1;
   localparam int unsigned MaskPortCsr = 2;
   localparam int unsigned MaskPortGc = 3;
+  localparam int unsigned MaskPortPar = 4;
 
   localparam int unsigned NumJrnlSources = 3;
   localparam int unsigned JrnlSrcUpd = 0;
@@ -596,6 +597,7 @@ package mw_pkg;
     ppa_t                  ppa;
     logic                  err;  // unrecoverable after every retry level
     oob_t                  oob;
+    logic [AddrWidth-1:0]  addr;
   } rd_done_t;
 
   // Host write unit to the allocator

@@ -175,6 +175,14 @@ module mw_top
   logic                                                 par_close_valid;
   logic                                                 par_close_ready;
   par_close_done_t                                      par_close_done;
+  rd_req_t                                              rebuild_rd;
+  logic                                                 rebuild_rd_valid;
+  logic                                                 rebuild_rd_ready;
+  logic                                                 rebuild_member_valid;
+  logic                                                 rebuild_fail_valid;
+  logic                                                 rebuild_fail_ready;
+  rd_done_t                                             rebuilt;
+  logic                                                 rebuilt_valid;
   logic                                                 par_close_done_valid;
 
   // journal
@@ -462,21 +470,36 @@ module mw_top
   );
 
   mw_par u_par (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg),
-      .src_i             (par_src),
-      .src_valid_i       (par_src_valid),
-      .src_ready_o       (par_src_ready),
-      .src_done_valid_o  (par_src_done_valid),
-      .src_done_slot_o   (par_src_done_slot),
-      .close_i           (par_close),
-      .close_valid_i     (par_close_valid),
-      .close_ready_o     (par_close_ready),
-      .close_done_o      (par_close_done),
-      .close_done_valid_o(par_close_done_valid),
-      .axi_req_o         (m_axi_par_req_o),
-      .axi_rsp_i         (m_axi_par_rsp_i)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg),
+      .src_i              (par_src),
+      .src_valid_i        (par_src_valid),
+      .src_ready_o        (par_src_ready),
+      .src_done_valid_o   (par_src_done_valid),
+      .src_done_slot_o    (par_src_done_slot),
+      .close_i            (par_close),
+      .close_valid_i      (par_close_valid),
+      .close_ready_o      (par_close_ready),
+      .close_done_o       (par_close_done),
+      .close_done_valid_o (par_close_done_valid),
+      .fail_i             (rd_done),
+      .fail_valid_i       (rebuild_fail_valid),
+      .fail_ready_o       (rebuild_fail_ready),
+      .mask_req_valid_o   (mask_req_valid[MaskPortPar]),
+      .mask_req_sb_o      (mask_req_sb[MaskPortPar]),
+      .mask_req_ready_i   (mask_req_ready[MaskPortPar]),
+      .mask_rsp_valid_i   (mask_rsp_valid[MaskPortPar]),
+      .mask_rsp_i         (mask_rsp[MaskPortPar]),
+      .rd_req_o           (rebuild_rd),
+      .rd_req_valid_o     (rebuild_rd_valid),
+      .rd_req_ready_i     (rebuild_rd_ready),
+      .member_done_i      (rd_done),
+      .member_done_valid_i(rebuild_member_valid),
+      .rebuilt_o          (rebuilt),
+      .rebuilt_valid_o    (rebuilt_valid),
+      .axi_req_o          (m_axi_par_req_o),
+      .axi_rsp_i          (m_axi_par_rsp_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -561,6 +584,14 @@ module mw_top
       .rd_req_ready_o    (host_rd_ready),
       .rd_done_o         (rd_done),
       .rd_done_valid_o   (rd_done_valid),
+      .par_rd_req_i      (rebuild_rd),
+      .par_rd_req_valid_i(rebuild_rd_valid),
+      .par_rd_req_ready_o(rebuild_rd_ready),
+      .par_done_valid_o  (rebuild_member_valid),
+      .fail_valid_o      (rebuild_fail_valid),
+      .fail_ready_i      (rebuild_fail_ready),
+      .rebuilt_i         (rebuilt),
+      .rebuilt_valid_i   (rebuilt_valid),
       .prog_i            (prog),
       .prog_valid_i      (prog_valid),
       .prog_ready_o      (prog_ready),

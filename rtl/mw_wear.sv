@@ -61,10 +61,13 @@ module mw_wear
     grant_port  = rr_q;
     grant_valid = 1'b0;
     for (int k = NumMaskPorts - 1; k >= 0; k--) begin
-      logic [PortWidth-1:0] port;
-      port = rr_q + PortWidth'(k);
-      if (mask_req_valid_i[port]) begin
-        grant_port  = port;
+      logic [PortWidth:0] port;
+      port = {1'b0, rr_q} + (PortWidth + 1)'(k);
+      if (port >= (PortWidth + 1)'(NumMaskPorts)) begin
+        port = port - (PortWidth + 1)'(NumMaskPorts);
+      end
+      if (mask_req_valid_i[port[PortWidth-1:0]]) begin
+        grant_port  = port[PortWidth-1:0];
         grant_valid = 1'b1;
       end
     end
@@ -82,7 +85,7 @@ module mw_wear
     if (!rst_ni) begin
       rr_q <= '0;
     end else if (serve) begin
-      rr_q <= grant_port + 1'b1;
+      rr_q <= (grant_port == PortWidth'(NumMaskPorts - 1)) ? '0 : grant_port + 1'b1;
     end
   end
 

@@ -157,13 +157,15 @@ task automatic test_cmd_status();
   hst.read(0, 0, 40, StSuccess);
   hst.drain();
 
-  // MEDIA_ERROR: one unit uncorrectable at every level, one recovered at level 2
+  // MEDIA_ERROR: two members of one row uncorrectable at every level, so the
+  // unit cannot be rebuilt, and one unit recovered at level 2
   begin
     int e0 = mdl_map_entry(int'(hst.part_map_base[0]) + 20);
     int e1 = mdl_map_entry(int'(hst.part_map_base[0]) + 30);
     ppa_t p0 = ppa_t'(e0[29:0]);
     ppa_t p1 = ppa_t'(e1[29:0]);
     forced_ecc[page_key(p0.ch, p0.die, p0.plane, p0.block, p0.page)] = 8;
+    forced_ecc[page_key(p0.ch, p0.die, p0.plane ^ 1'b1, p0.block, p0.page)] = 8;
     forced_ecc[page_key(p1.ch, p1.die, p1.plane, p1.block, p1.page)] = 2;
     cmd = new();
     cmd.opcode = OpcRead;

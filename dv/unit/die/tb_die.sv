@@ -27,6 +27,18 @@ module tb_die;
   logic rd_req_ready;
   rd_done_t rd_done;
   logic rd_done_valid;
+  logic host_rd_valid;
+  logic host_rd_ready;
+  logic par_rd_valid;
+  logic par_rd_ready;
+  logic par_done_valid;
+  logic fail_valid;
+  logic fail_ready;
+
+  // Parity member reads take the reconstruction port, the rest the host port
+  assign host_rd_valid = rd_req_valid && (rd_req.src != RdSrcPar);
+  assign par_rd_valid  = rd_req_valid && (rd_req.src == RdSrcPar);
+  assign rd_req_ready  = (rd_req.src == RdSrcPar) ? par_rd_ready : host_rd_ready;
   prog_req_t prog;
   logic prog_valid;
   logic prog_ready;
@@ -60,10 +72,18 @@ module tb_die;
     .cfg_i              (cfg),
     .pwr_fail_i         (pwr_fail),
     .rd_req_i           (rd_req),
-    .rd_req_valid_i     (rd_req_valid),
-    .rd_req_ready_o     (rd_req_ready),
+    .rd_req_valid_i     (host_rd_valid),
+    .rd_req_ready_o     (host_rd_ready),
     .rd_done_o          (rd_done),
     .rd_done_valid_o    (rd_done_valid),
+    .par_rd_req_i       (rd_req),
+    .par_rd_req_valid_i (par_rd_valid),
+    .par_rd_req_ready_o (par_rd_ready),
+    .par_done_valid_o   (par_done_valid),
+    .fail_valid_o       (fail_valid),
+    .fail_ready_i       (fail_ready),
+    .rebuilt_i          ('0),
+    .rebuilt_valid_i    (1'b0),
     .prog_i             (prog),
     .prog_valid_i       (prog_valid),
     .prog_ready_o       (prog_ready),
@@ -731,7 +751,22 @@ module tb_die;
         end
       end
 
-      if (rd_done_valid) check_rd_done(rd_done);
+      if (rd_done_valid || par_done_valid || fail_valid) begin
+        if (int'(rd_done_valid) + int'(par_done_valid) + int'(fail_valid) != 1) begin
+          $fatal(1, "read completion offered on more than one output");
+        end
+        if (par_done_valid != (rd_done.src == RdSrcPar)) begin
+          $fatal(1, "member read completion on the wrong output");
+        end
+        if (fail_valid && !(rd_done.err && rd_done.src inside {RdSrcHost, RdSrcGc})) begin
+          $fatal(1, "unit offered for reconstruction without a host or GC failure");
+        end
+        if (rd_done_valid && rd_done.err && rd_done.src inside {RdSrcHost, RdSrcGc} &&
+            fail_ready) begin
+          $fatal(1, "failed unit not offered for reconstruction while it had room");
+        end
+        check_rd_done(rd_done);
+      end
       if (prog_done_valid) check_prog_done(prog_done);
       if (erase_done_valid) check_erase_done(erase_done);
 
@@ -894,6 +929,11 @@ module tb_die;
 
   always @(posedge clk) begin
     released = rst_n;
+  end
+
+  // Reconstruction has room most of the time
+  always @(negedge clk) begin
+    fail_ready = ($urandom_range(0, 3) != 0);
   end
 
   always @(negedge clk) begin

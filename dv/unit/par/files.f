@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/mw_pkg.sv
 rtl/mw_ram_1r1w.sv
+rtl/mw_par_recon.sv
 rtl/mw_par.sv
 dv/unit/par/tb_par.sv

@@ -6,6 +6,7 @@ module tb_par;
   localparam int unsigned Beats = UnitBytes / (ParDataWidth / 8);
   localparam int unsigned Rounds = 90;
   localparam int unsigned ResetRound = 40;
+  localparam int unsigned RebuildCount = 60;
   localparam logic [AddrWidth-1:0] ScratchBase = 40'h10_0000_0000;
 
   logic clk;
@@ -24,6 +25,21 @@ module tb_par;
   logic                     close_done_valid;
   par_req_t                 axi_req;
   par_rsp_t                 axi_rsp;
+  rd_done_t                 fail;
+  logic                     fail_valid;
+  logic                     fail_ready;
+  logic                     mask_req_valid;
+  logic [SbWidth-1:0]       mask_req_sb;
+  logic                     mask_req_ready;
+  logic                     mask_rsp_valid;
+  logic [MaxMembers-1:0]    mask_rsp;
+  rd_req_t                  member_rd;
+  logic                     member_rd_valid;
+  logic                     member_rd_ready;
+  rd_done_t                 member_done;
+  logic                     member_done_valid;
+  rd_done_t                 rebuilt;
+  logic                     rebuilt_valid;
 
   mw_par u_dut (
     .clk_i              (clk),
@@ -39,6 +55,21 @@ module tb_par;
     .close_ready_o      (close_ready),
     .close_done_o       (close_done),
     .close_done_valid_o (close_done_valid),
+    .fail_i             (fail),
+    .fail_valid_i       (fail_valid),
+    .fail_ready_o       (fail_ready),
+    .mask_req_valid_o   (mask_req_valid),
+    .mask_req_sb_o      (mask_req_sb),
+    .mask_req_ready_i   (mask_req_ready),
+    .mask_rsp_valid_i   (mask_rsp_valid),
+    .mask_rsp_i         (mask_rsp),
+    .rd_req_o           (member_rd),
+    .rd_req_valid_o     (member_rd_valid),
+    .rd_req_ready_i     (member_rd_ready),
+    .member_done_i      (member_done),
+    .member_done_valid_i(member_done_valid),
+    .rebuilt_o          (rebuilt),
+    .rebuilt_valid_o    (rebuilt_valid),
     .axi_req_o          (axi_req),
     .axi_rsp_i          (axi_rsp)
   );
@@ -64,16 +95,18 @@ module tb_par;
   // ---------------------------------------------------------------------------
 
   typedef struct {
-    longint unsigned addr;
-    int              len;
-    longint unsigned due;
+    longint unsigned         addr;
+    int                      len;
+    longint unsigned         due;
+    logic [ParIdWidth-1:0]   id;
   } burst_t;
 
   logic [ParDataWidth-1:0] mem [longint unsigned];
   burst_t ar_queue [$];
   burst_t aw_queue [$];
-  longint unsigned b_due [$];
+  burst_t b_due [$];
   int r_beat;
+  bit r_taken;
   int w_beat;
   int reads_outstanding_max;
 
@@ -106,11 +139,13 @@ module tb_par;
         b.addr = longint'(axi_req.ar.addr);
         b.len = int'(axi_req.ar.len);
         b.due = cycle + 5 + longint'($urandom_range(0, 40));
+        b.id = axi_req.ar.id;
         ar_queue.push_back(b);
         if (ar_queue.size() > reads_outstanding_max) begin
           reads_outstanding_max = ar_queue.size();
         end
       end
+      r_taken = axi_rsp.r_valid && axi_req.r_ready;
       if (axi_rsp.r_valid && axi_req.r_ready) begin
         if (r_beat == ar_queue[0].len) begin
           void'(ar_queue.pop_front());
@@ -127,6 +162,7 @@ module tb_par;
         b.addr = longint'(axi_req.aw.addr);
         b.len = int'(axi_req.aw.len);
         b.due = 0;
+        b.id = axi_req.aw.id;
         aw_queue.push_back(b);
       end
       if (axi_req.w_valid && axi_rsp.w_ready) begin
@@ -141,8 +177,10 @@ module tb_par;
           $fatal(1, "write last flag wrong at beat %0d", w_beat);
         end
         if (w_beat == aw_queue[0].len) begin
-          void'(aw_queue.pop_front());
-          b_due.push_back(cycle + 3 + longint'($urandom_range(0, 30)));
+          burst_t done_burst;
+          done_burst = aw_queue.pop_front();
+          done_burst.due = cycle + 3 + longint'($urandom_range(0, 30));
+          b_due.push_back(done_burst);
           w_beat = 0;
         end else begin
           w_beat++;
@@ -160,18 +198,19 @@ module tb_par;
     axi_rsp.aw_ready = ($urandom_range(0, 3) != 0);
     axi_rsp.w_ready = ($urandom_range(0, 4) != 0);
     axi_rsp.ar_ready = axi_rsp.ar_ready && rst_n;
-    if (!(axi_rsp.r_valid && !axi_req.r_ready)) begin
+    // Hold a beat that was not taken at the last edge
+    if (!(axi_rsp.r_valid && !r_taken)) begin
       axi_rsp.r_valid = rst_n && (ar_queue.size() != 0) && (ar_queue[0].due <= cycle) &&
                         ($urandom_range(0, 7) != 0);
     end
     if (ar_queue.size() != 0) begin
-      axi_rsp.r.id = '0;
+      axi_rsp.r.id = ar_queue[0].id;
       axi_rsp.r.data = mem_read((ar_queue[0].addr >> 5) + longint'(r_beat));
       axi_rsp.r.resp = AxiRespOkay;
       axi_rsp.r.last = (r_beat == ar_queue[0].len);
     end
-    axi_rsp.b_valid = rst_n && (b_due.size() != 0) && (b_due[0] <= cycle);
-    axi_rsp.b.id = ParIdWidth'(1);
+    axi_rsp.b_valid = rst_n && (b_due.size() != 0) && (b_due[0].due <= cycle);
+    axi_rsp.b.id = (b_due.size() != 0) ? b_due[0].id : '0;
     axi_rsp.b.resp = AxiRespOkay;
   end
 
@@ -254,6 +293,400 @@ module tb_par;
       closes_done++;
     end
   end
+
+
+  // ---------------------------------------------------------------------------
+  // Reconstruction: flash rows, die reads and the member mask
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned Channels = 2;
+  localparam int unsigned DiesPerCh = 2;
+  localparam int unsigned Planes = 2;
+  localparam logic [AddrWidth-1:0] HostBase = 40'h20_0000_0000;
+
+  // Superblocks 0 to 3 have every member, 4 to 7 lose member {ch1, die0, plane1}
+  // and 8 to 11 lose the last die program, so their parity moves. Superblocks 12
+  // to 15 were written with every member and have since lost their parity member.
+  function automatic logic [MaxMembers-1:0] sb_mask(input int sb);
+    logic [MaxMembers-1:0] mask;
+    mask = written_mask(sb);
+    if (sb >= 12) begin
+      mask[{3'd1, 2'd1, 1'b1}] = 1'b0;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [MaxMembers-1:0] written_mask(input int sb);
+    logic [MaxMembers-1:0] mask;
+    mask = '0;
+    for (int m = 0; m < MaxMembers; m++) begin
+      int ch;
+      int die;
+      int plane;
+      ch = m >> 3;
+      die = (m >> 1) & 3;
+      plane = m & 1;
+      if (ch < Channels && die < DiesPerCh && plane < Planes) begin
+        mask[m] = 1'b1;
+      end
+    end
+    if (sb >= 4 && sb < 8) begin
+      mask[{3'd1, 2'd0, 1'b1}] = 1'b0;
+    end
+    if (sb >= 8 && sb < 12) begin
+      mask[{3'd1, 2'd1, 1'b0}] = 1'b0;
+      mask[{3'd1, 2'd1, 1'b1}] = 1'b0;
+    end
+    // Members outside the geometry read as good to check that the unit drops them
+    mask[{3'd4, 2'd0, 1'b0}] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic bit in_geometry(input int member);
+    return (member >> 3) < Channels && ((member >> 1) & 3) < DiesPerCh && (member & 1) < Planes;
+  endfunction
+
+  function automatic bit member_good(input int sb, input int member);
+    return sb_mask(sb)[member] && in_geometry(member);
+  endfunction
+
+  function automatic bit member_written(input int sb, input int member);
+    return written_mask(sb)[member] && in_geometry(member);
+  endfunction
+
+  // Parity member: last written member in stripe order (die, then channel, then plane)
+  function automatic int parity_of(input int sb);
+    int parity;
+    parity = -1;
+    for (int die = 0; die < DiesPerCh; die++) begin
+      for (int ch = 0; ch < Channels; ch++) begin
+        for (int plane = 0; plane < Planes; plane++) begin
+          if (member_written(sb, (ch << 3) | (die << 1) | plane)) begin
+            parity = (ch << 3) | (die << 1) | plane;
+          end
+        end
+      end
+    end
+    return parity;
+  endfunction
+
+  function automatic longint unsigned unit_key(input int sb, input int page, input int member,
+                                               input int unit);
+    return (longint'(sb) << 24) | (longint'(page) << 10) | (longint'(member) << 2) |
+           longint'(unit);
+  endfunction
+
+  function automatic logic [ParDataWidth-1:0] data_beat(input longint unsigned key, input int beat);
+    return source_beat((key << 8) ^ longint'(beat) ^ 64'h5A5A_0000_0000);
+  endfunction
+
+  function automatic oob_t data_oob(input longint unsigned key);
+    oob_t oob;
+    oob = {$bits(oob_t){1'b0}};
+    oob.kind = OobHost;
+    oob.seq = WriteSeqWidth'(key * 64'h0123_4567);
+    oob.aux = 16'((key >> 3) & 16'h000b);
+    oob.word = 32'(key * 32'h9E37_79B9);
+    return oob;
+  endfunction
+
+  // Flash contents of a unit as stored, parity included
+  function automatic logic [ParDataWidth-1:0] flash_beat(input int sb, input int page,
+                                                         input int member, input int unit,
+                                                         input int beat);
+    logic [ParDataWidth-1:0] value;
+    if (member != parity_of(sb)) begin
+      return data_beat(unit_key(sb, page, member, unit), beat);
+    end
+    value = '0;
+    for (int m = 0; m < MaxMembers; m++) begin
+      if (member_written(sb, m) && m != member) begin
+        value ^= data_beat(unit_key(sb, page, m, unit), beat);
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic oob_t flash_oob(input int sb, input int page, input int member,
+                                     input int unit);
+    oob_t value;
+    if (member != parity_of(sb)) begin
+      return data_oob(unit_key(sb, page, member, unit));
+    end
+    value = '0;
+    for (int m = 0; m < MaxMembers; m++) begin
+      if (member_written(sb, m) && m != member) begin
+        value ^= data_oob(unit_key(sb, page, m, unit));
+      end
+    end
+    value.kind = OobParity;
+    return value;
+  endfunction
+
+  // Failure injection: uncorrectable members and rows whose parity is unwritten
+  bit uncorr_unit [longint unsigned];
+  bit blank_row [longint unsigned];
+
+  typedef struct {
+    rd_req_t         req;
+    longint unsigned due;
+  } die_read_t;
+
+  die_read_t die_reads [$];
+  int member_reads;
+  int mask_pending;
+  int mask_delay;
+  logic [SbWidth-1:0] mask_sb_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      die_reads.delete();
+      mask_pending = 0;
+    end else begin
+      if (member_rd_valid && member_rd_ready) begin
+        die_read_t r;
+        int member;
+        member = int'({member_rd.ppa.ch, member_rd.ppa.die, member_rd.ppa.plane});
+        if (member_rd.src != RdSrcPar || member_rd.oob_only) begin
+          $fatal(1, "member read with the wrong source or OOB only");
+        end
+        if (!member_good(int'(member_rd.ppa.block), member)) begin
+          $fatal(1, "member read of a bad or absent member %0d", member);
+        end
+        r.req = member_rd;
+        r.due = cycle + 4 + longint'($urandom_range(0, 60));
+        die_reads.push_back(r);
+        member_reads++;
+      end
+      if (mask_req_valid && mask_req_ready) begin
+        mask_pending = 1;
+        mask_sb_q <= mask_req_sb;
+        mask_delay = $urandom_range(1, 4);
+      end else if (mask_pending != 0 && mask_delay > 0) begin
+        mask_delay--;
+      end
+    end
+  end
+
+  // Complete one due die read a cycle, in any order, after landing its data
+  always @(negedge clk) begin
+    member_done_valid = 1'b0;
+    member_done = '0;
+    member_rd_ready = rst_n && ($urandom_range(0, 3) != 0);
+    mask_req_ready = rst_n && (mask_pending == 0) && ($urandom_range(0, 2) != 0);
+    mask_rsp_valid = 1'b0;
+    mask_rsp = sb_mask(int'(mask_sb_q));
+    if (rst_n && mask_pending != 0 && mask_delay == 0) begin
+      mask_rsp_valid = 1'b1;
+      mask_pending = 0;
+    end
+    if (rst_n && die_reads.size() != 0) begin
+      int pick;
+      pick = $urandom_range(0, die_reads.size() - 1);
+      if (die_reads[pick].due <= cycle) begin
+        rd_req_t req;
+        int sb;
+        int page;
+        int member;
+        int unit;
+        longint unsigned key;
+        req = die_reads[pick].req;
+        die_reads.delete(pick);
+        sb = int'(req.ppa.block);
+        page = int'(req.ppa.page);
+        member = int'({req.ppa.ch, req.ppa.die, req.ppa.plane});
+        unit = int'(req.ppa.unit);
+        key = unit_key(sb, page, member, unit);
+        member_done_valid = 1'b1;
+        member_done.src = RdSrcPar;
+        member_done.tag = req.tag;
+        member_done.ppa = req.ppa;
+        member_done.addr = req.addr;
+        if (uncorr_unit.exists(key)) begin
+          member_done.err = 1'b1;
+          member_done.oob = {$urandom(), $urandom(), $urandom(), $urandom()};
+        end else if (member == parity_of(sb) && blank_row.exists(unit_key(sb, page, 0, 0))) begin
+          member_done.oob = '0;
+          for (int b = 0; b < Beats; b++) begin
+            mem[(longint'(req.addr) >> 5) + longint'(b)] = '1;
+          end
+        end else begin
+          member_done.oob = flash_oob(sb, page, member, unit);
+          for (int b = 0; b < Beats; b++) begin
+            mem[(longint'(req.addr) >> 5) + longint'(b)] = flash_beat(sb, page, member, unit, b);
+          end
+        end
+      end
+    end
+  end
+
+  // Expected outcomes of the failed units in flight, by tag
+  typedef struct {
+    rd_done_t        fail;
+    bit              expect_err;
+    int              member;
+  } rebuild_t;
+
+  rebuild_t rebuild_pending [int];
+  int rebuilds_sent;
+  int rebuilds_ok;
+  int rebuilds_err;
+  int rebuild_tag;
+
+  always @(posedge clk) begin
+    if (rst_n && rebuilt_valid) begin
+      rebuild_t e;
+      int sb;
+      int page;
+      int unit;
+      longint unsigned key;
+      if (!rebuild_pending.exists(int'(rebuilt.tag))) begin
+        $fatal(1, "rebuilt unit with unknown tag %0d", rebuilt.tag);
+      end
+      e = rebuild_pending[int'(rebuilt.tag)];
+      rebuild_pending.delete(int'(rebuilt.tag));
+      if (rebuilt.src != e.fail.src || rebuilt.ppa != e.fail.ppa || rebuilt.addr != e.fail.addr) begin
+        $fatal(1, "rebuilt unit tag %0d carries the wrong request fields", rebuilt.tag);
+      end
+      if (rebuilt.err != e.expect_err) begin
+        $fatal(1, "rebuild of tag %0d member %0d: err %0b, expected %0b", rebuilt.tag, e.member,
+               rebuilt.err, e.expect_err);
+      end
+      sb = int'(e.fail.ppa.block);
+      page = int'(e.fail.ppa.page);
+      unit = int'(e.fail.ppa.unit);
+      key = unit_key(sb, page, e.member, unit);
+      if (!e.expect_err) begin
+        if (rebuilt.oob != data_oob(key)) begin
+          $fatal(1, "rebuilt OOB %h, expected %h", rebuilt.oob, data_oob(key));
+        end
+        for (int b = 0; b < Beats; b++) begin
+          longint unsigned beat_addr;
+          beat_addr = (longint'(e.fail.addr) >> 5) + longint'(b);
+          if (!mem.exists(beat_addr) || mem[beat_addr] != data_beat(key, b)) begin
+            $fatal(1, "rebuilt tag %0d beat %0d differs", rebuilt.tag, b);
+          end
+        end
+        rebuilds_ok++;
+      end else begin
+        rebuilds_err++;
+      end
+    end
+  end
+
+  typedef enum int {
+    CaseClean,
+    CaseSecondFailure,
+    CaseParityMissing,
+    CaseBadMember,
+    CaseParityLost
+  } rebuild_case_e;
+
+  // Offer one failed unit and record what its rebuild must return
+  task automatic send_failure(input rebuild_case_e kind);
+    rebuild_t e;
+    int sb;
+    int page;
+    int member;
+    int unit;
+    int other;
+    e.fail = '0;
+    e.expect_err = 1'b0;
+    // Keep injected failures off the rows of clean rebuilds
+    sb = $urandom_range(0, 11);
+    page = (kind inside {CaseSecondFailure, CaseParityMissing}) ? $urandom_range(32, 63) :
+                                                                  $urandom_range(0, 31);
+    if (kind == CaseParityLost) begin
+      sb = $urandom_range(12, 15);
+    end
+    unit = $urandom_range(0, 3);
+    do begin
+      member = $urandom_range(0, MaxMembers - 1);
+    end while (!member_good(sb, member) || member == parity_of(sb));
+    if (kind == CaseParityLost) begin
+      e.expect_err = 1'b1;
+    end
+    unique case (kind)
+      CaseSecondFailure: begin
+        do begin
+          other = $urandom_range(0, MaxMembers - 1);
+        end while (!member_good(sb, other) || other == member);
+        uncorr_unit[unit_key(sb, page, other, unit)] = 1'b1;
+        e.expect_err = 1'b1;
+      end
+      CaseParityMissing: begin
+        blank_row[unit_key(sb, page, 0, 0)] = 1'b1;
+        e.expect_err = 1'b1;
+      end
+      CaseBadMember: begin
+        sb = $urandom_range(4, 11);
+        member = (sb < 8) ? int'({3'd1, 2'd0, 1'b1}) : int'({3'd1, 2'd1, 1'b0});
+        e.expect_err = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+    e.member = member;
+    e.fail.src = ($urandom_range(0, 1) == 0) ? RdSrcHost : RdSrcGc;
+    e.fail.tag = OpTagWidth'(rebuild_tag);
+    e.fail.ppa.block = SbWidth'(sb);
+    e.fail.ppa.page = PageWidth'(page);
+    e.fail.ppa.ch = ChWidth'(member >> 3);
+    e.fail.ppa.die = DieWidth'((member >> 1) & 3);
+    e.fail.ppa.plane = PlaneWidth'(member & 1);
+    e.fail.ppa.unit = UnitWidth'(unit);
+    e.fail.err = 1'b1;
+    e.fail.oob = {$urandom(), $urandom(), $urandom(), $urandom()};
+    e.fail.addr = HostBase + AddrWidth'(rebuild_tag) * 40'h2000;
+    if ($urandom_range(0, 1) == 0) begin
+      e.fail.addr[11:5] = 7'($urandom_range(1, 127));
+    end
+    rebuild_pending[rebuild_tag] = e;
+    rebuild_tag = (rebuild_tag + 1) % 256;
+    @(negedge clk);
+    fail = e.fail;
+    fail_valid = 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!fail_ready);
+    @(negedge clk);
+    fail_valid = 1'b0;
+    rebuilds_sent++;
+  endtask
+
+  task automatic run_rebuilds(input int count);
+    for (int i = 0; i < count; i++) begin
+      int pick;
+      pick = $urandom_range(0, 11);
+      if (pick < 6) begin
+        send_failure(CaseClean);
+      end else if (pick < 8) begin
+        send_failure(CaseSecondFailure);
+      end else if (pick < 9) begin
+        send_failure(CaseParityMissing);
+      end else if (pick < 10) begin
+        send_failure(CaseBadMember);
+      end else begin
+        send_failure(CaseParityLost);
+      end
+      // Offer bursts of failures so that several wait
+      if ($urandom_range(0, 3) == 0) begin
+        repeat ($urandom_range(0, 3000)) @(posedge clk);
+      end
+    end
+  endtask
+
+  task automatic wait_rebuilds();
+    int guard;
+    guard = 0;
+    while (rebuild_pending.size() != 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 400_000) begin
+        $fatal(1, "%0d rebuilds never completed", rebuild_pending.size());
+      end
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Stimulus
@@ -362,6 +795,18 @@ module tb_par;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.scratch_base = ScratchBase;
+    cfg.channels = 4'(Channels);
+    cfg.dies_per_ch = 3'(DiesPerCh);
+    cfg.planes = 2'(Planes);
+    fail = '0;
+    fail_valid = 1'b0;
+    rebuilds_sent = 0;
+    rebuilds_ok = 0;
+    rebuilds_err = 0;
+    rebuild_tag = 0;
+    member_reads = 0;
+    mask_pending = 0;
+    mask_sb_q = '0;
     src = '0;
     src_valid = 1'b0;
     close = '0;
@@ -393,12 +838,19 @@ module tb_par;
     end
     fork
       run_traffic(1_000_000);
-      repeat (400) @(posedge clk);
+      run_rebuilds(1_000_000);
+      repeat (1500) @(posedge clk);
     join_any
     disable fork;
     @(negedge clk);
+    $display("tb_par: reset with %0d rebuilds in flight", rebuild_pending.size());
     rst_n = 1'b0;
     src_valid = 1'b0;
+    fail_valid = 1'b0;
+    rebuild_pending.delete();
+    rebuilds_sent = 0;
+    rebuilds_ok = 0;
+    rebuilds_err = 0;
     close_valid = 1'b0;
     close_after = -1;
     repeat (3) @(negedge clk);
@@ -409,10 +861,20 @@ module tb_par;
     end
     rst_n = 1'b1;
 
-    $display("tb_par: second phase, %0d rows", Rounds - ResetRound);
+    $display("tb_par: second phase, %0d rows and %0d rebuilds alongside", Rounds - ResetRound,
+             RebuildCount);
     rounds_started = 0;
     closes_done = 0;
-    run_traffic(Rounds - ResetRound);
+    fork
+      run_traffic(Rounds - ResetRound);
+      run_rebuilds(RebuildCount);
+    join
+    wait_rebuilds();
+    $display("tb_par: %0d rebuilds checked, %0d rebuilt, %0d media errors, %0d member reads",
+             rebuilds_sent, rebuilds_ok, rebuilds_err, member_reads);
+    if (rebuilds_ok == 0 || rebuilds_err == 0) begin
+      $fatal(1, "rebuild outcomes not both seen");
+    end
     repeat (20) @(posedge clk);
     for (int s = 0; s < NumProgSlots; s++) begin
       if (slot_expect[s] != 0) begin
