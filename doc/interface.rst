@@ -1556,9 +1556,10 @@ and HOST otherwise.
 Concurrency
 -----------
 
-One rebuild runs at a time. Up to four failed units wait in arrival order
-behind it, and each starts when the one ahead has completed. A failed unit that
-arrives while four are waiting is not rebuilt and completes with MEDIA_ERROR,
+One rebuild runs at a time. Up to 64 failed units wait in arrival order behind
+it, and each starts when the one ahead has completed. The command unit has 64
+read slots, so every host read unit in flight fits. A failed unit that arrives
+while 64 are waiting is not rebuilt and completes with its error flag set,
 because holding it would stall the read completions that the running rebuild
 waits for. Member reads go to the die scheduler ahead of host reads, which
 wait while a member read is offered.
@@ -1584,13 +1585,19 @@ MEDIA_ERROR, when any of the following holds.
 * The failed unit's own member is not in the mask, or the row has fewer than
   two good members.
 
-Reads of the staged members still complete, so a failed rebuild takes as long
-as one that succeeds. The write to the DMA address is skipped.
+Member reads that were issued all complete before the failed rebuild does, and
+the write to the DMA address is skipped. A GC source read that ends with the
+error flag is committed as LOST (Recovery rule 5).
 
-Rebuild from an open row's accumulator (Recovery rule 6) is not built. A
-reconstruction in an open row ends in MEDIA_ERROR. A superblock in the
-RETIRING state is not checked either. A rebuild in a row whose program failed
-ends in MEDIA_ERROR only when one of the checks above catches it.
+A reconstruction in the row of a failed program ends in MEDIA_ERROR for as long
+as the RETIRING superblock stays uncollected. The failed program leaves its page
+uncorrectable at every retry level, and the row's parity page is then either
+torn or never programmed, so one of the first two checks above applies.
+
+Rebuild from an open row's accumulator (Recovery rule 6) is not built, so a
+reconstruction in an open row ends in MEDIA_ERROR. The member mask is read
+when the rebuild starts. A member that is marked bad after its row was written
+is caught only when it held the parity page.
 
 Reset
 -----

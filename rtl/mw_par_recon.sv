@@ -14,7 +14,10 @@ module mw_par_recon
     // verilator lint_on UNUSEDSIGNAL
 
     // Failed units from the die scheduler
+    // The status and OOB of a failed unit are not kept
+    // verilator lint_off UNUSEDSIGNAL
     input  rd_done_t fail_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic     fail_valid_i,
     output logic     fail_ready_o,
 
@@ -57,7 +60,7 @@ module mw_par_recon
   localparam int unsigned BeatWidth = $clog2(BeatsPerUnit);
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned PageOffsetWidth = $clog2(UnitBytes);
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 64;
   localparam int unsigned QueuePtrWidth = $clog2(QueueDepth);
   localparam int unsigned StageSlots = 8;
   localparam int unsigned StageWidth = $clog2(StageSlots);
@@ -65,8 +68,16 @@ module mw_par_recon
   localparam int unsigned WLevelWidth = $clog2(WFifoDepth) + 1;
   localparam logic [2:0] BeatSize = 3'(BeatShift);
 
-  typedef enum logic [2:0] {
+  typedef struct packed {
+    rd_src_e               src;
+    logic [OpTagWidth-1:0] tag;
+    ppa_t                  ppa;
+    logic [AddrWidth-1:0]  addr;
+  } failed_t;
+
+  typedef enum logic [3:0] {
     RecoIdle,
+    RecoLoad,
     RecoMask,
     RecoMaskWait,
     RecoPlan,
@@ -80,7 +91,7 @@ module mw_par_recon
   // Failed unit queue
   // ---------------------------------------------------------------------------
 
-  rd_done_t                        queue_mem_q   [QueueDepth];
+  failed_t                         queue_head;
   logic        [QueuePtrWidth-1:0] queue_wr_q;
   logic        [QueuePtrWidth-1:0] queue_rd_q;
   logic        [  QueuePtrWidth:0] queue_count_q;
@@ -93,11 +104,20 @@ module mw_par_recon
   assign queue_push = fail_valid_i && fail_ready_o;
   assign queue_pop = (state_q == RecoIdle) && (queue_count_q != '0);
 
-  always_ff @(posedge clk_i) begin
-    if (queue_push) begin
-      queue_mem_q[queue_wr_q] <= fail_i;
-    end
-  end
+  // The read and write pointers differ whenever the head is read, because the
+  // queue is not empty then and a full queue takes no write
+  mw_ram_1r1w #(
+      .Depth(QueueDepth),
+      .Width($bits(failed_t))
+  ) u_queue_ram (
+      .clk_i  (clk_i),
+      .we_i   (queue_push),
+      .waddr_i(queue_wr_q),
+      .wdata_i({fail_i.src, fail_i.tag, fail_i.ppa, fail_i.addr}),
+      .re_i   (queue_pop),
+      .raddr_i(queue_rd_q),
+      .rdata_o(queue_head)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -120,25 +140,25 @@ module mw_par_recon
   // Row plan
   // ---------------------------------------------------------------------------
 
-  rd_done_t                   active_q;
-  logic     [ MaxMembers-1:0] good_q;
-  logic     [MemberWidth-1:0] failed_member;
-  logic     [MemberWidth-1:0] parity_member_q;
-  logic     [MemberWidth-1:0] parity_member;
-  logic     [MemberWidth-1:0] scan_q;
-  logic                       scan_target;
-  logic     [ StageSlots-1:0] slot_busy_q;
-  logic     [ StageSlots-1:0] slot_parity_q;
-  logic     [ StageSlots-1:0] slot_free;
-  logic     [ StageWidth-1:0] free_slot;
-  logic     [ StageWidth-1:0] issue_slot;
-  logic     [ StageWidth-1:0] issue_slot_q;
-  logic                       issue_hold_q;
-  logic                       issue_fire;
-  logic                       plan_error_q;
-  logic                       row_error_q;
-  oob_t                       oob_sum_q;
-  logic     [  MemberWidth:0] good_count;
+  failed_t                   active_q;
+  logic    [ MaxMembers-1:0] good_q;
+  logic    [MemberWidth-1:0] failed_member;
+  logic    [MemberWidth-1:0] parity_member_q;
+  logic    [MemberWidth-1:0] parity_member;
+  logic    [MemberWidth-1:0] scan_q;
+  logic                      scan_target;
+  logic    [ StageSlots-1:0] slot_busy_q;
+  logic    [ StageSlots-1:0] slot_parity_q;
+  logic    [ StageSlots-1:0] slot_free;
+  logic    [ StageWidth-1:0] free_slot;
+  logic    [ StageWidth-1:0] issue_slot;
+  logic    [ StageWidth-1:0] issue_slot_q;
+  logic                      issue_hold_q;
+  logic                      issue_fire;
+  logic                      plan_error_q;
+  logic                      row_error_q;
+  oob_t                      oob_sum_q;
+  logic    [  MemberWidth:0] good_count;
 
   assign failed_member = {active_q.ppa.ch, active_q.ppa.die, active_q.ppa.plane};
 
@@ -370,8 +390,8 @@ module mw_par_recon
   assign out_last_first = (BeatWidth + 1)'(BeatsPerUnit - 1) - (BeatWidth + 1)'(out_offset);
 
   always_ff @(posedge clk_i) begin
-    if (queue_pop) begin
-      active_q <= queue_mem_q[queue_rd_q];
+    if (state_q == RecoLoad) begin
+      active_q <= queue_head;
     end
     if (mask_rsp_valid_i && (state_q == RecoMaskWait)) begin
       good_q <= mask_rsp_i & geometry_mask;
@@ -473,8 +493,11 @@ module mw_par_recon
             row_error_q    <= 1'b0;
             oob_sum_q      <= '0;
             buffer_empty_q <= 1'b1;
-            state_q        <= RecoMask;
+            state_q        <= RecoLoad;
           end
+        end
+        RecoLoad: begin
+          state_q <= RecoMask;
         end
         RecoMask: begin
           if (mask_req_ready_i) begin
@@ -537,7 +560,11 @@ module mw_par_recon
                       (oob_sum_q.aux[StreamWidth-1:0] == StreamWidth'(5));
 
   always_comb begin
-    done_o          = active_q;
+    done_o          = '0;
+    done_o.src      = active_q.src;
+    done_o.tag      = active_q.tag;
+    done_o.ppa      = active_q.ppa;
+    done_o.addr     = active_q.addr;
     done_o.err      = plan_error_q || row_error_q;
     done_o.oob      = oob_sum_q;
     done_o.oob.kind = rebuilt_gc ? OobGc : OobHost;
