@@ -555,9 +555,13 @@ module mw_par_recon
   // Completion
   // ---------------------------------------------------------------------------
 
+  localparam logic [StreamWidth-1:0] GcStream0 = StreamWidth'(2);
+  localparam logic [StreamWidth-1:0] GcStream1 = StreamWidth'(5);
+
+  // Restore the kind from the stream, because the parity OOB carries PARITY there
   logic rebuilt_gc;
-  assign rebuilt_gc = (oob_sum_q.aux[StreamWidth-1:0] == StreamWidth'(2)) ||
-                      (oob_sum_q.aux[StreamWidth-1:0] == StreamWidth'(5));
+  assign rebuilt_gc = (oob_sum_q.aux[StreamWidth-1:0] == GcStream0) ||
+                      (oob_sum_q.aux[StreamWidth-1:0] == GcStream1);
 
   always_comb begin
     done_o          = '0;

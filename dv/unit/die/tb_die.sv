@@ -34,6 +34,13 @@ module tb_die;
   logic par_done_valid;
   logic fail_valid;
   logic fail_ready;
+  rd_done_t rebuilt;
+  logic rebuilt_valid;
+
+  // Failed units offered for reconstruction keep their tag until they come back
+  rd_done_t rebuild_wait[$];
+  rd_done_t rebuild_sent[int];
+  int rebuilds_back;
 
   // Parity member reads take the reconstruction port, the rest the host port
   assign host_rd_valid = rd_req_valid && (rd_req.src != RdSrcPar);
@@ -82,8 +89,8 @@ module tb_die;
     .par_done_valid_o   (par_done_valid),
     .fail_valid_o       (fail_valid),
     .fail_ready_i       (fail_ready),
-    .rebuilt_i          ('0),
-    .rebuilt_valid_i    (1'b0),
+    .rebuilt_i          (rebuilt),
+    .rebuilt_valid_i    (rebuilt_valid),
     .prog_i             (prog),
     .prog_valid_i       (prog_valid),
     .prog_ready_o       (prog_ready),
@@ -288,10 +295,14 @@ module tb_die;
       end
     end
     rd_out.delete();
+    rebuild_wait.delete();
+    rebuild_sent.delete();
     prog_expect.delete();
     erase_status.delete();
     erase_mask.delete();
     measure_start.delete();
+    rebuilt = '0;
+    rebuilt_valid = 1'b0;
     for (int s = 0; s < NumProgSlots; s++) begin
       slot_busy[s] = 1'b0;
       slot_sent[s] = 1'b0;
@@ -751,7 +762,14 @@ module tb_die;
         end
       end
 
-      if (rd_done_valid || par_done_valid || fail_valid) begin
+      if (rd_done_valid && rebuild_sent.exists(int'(rd_done.tag))) begin
+        if (rd_done != rebuild_sent[int'(rd_done.tag)]) begin
+          $fatal(1, "rebuilt unit tag %0d changed on its way to the requester", rd_done.tag);
+        end
+        rebuild_sent.delete(int'(rd_done.tag));
+        rd_tag_busy[int'(rd_done.tag)] = 1'b0;
+        rebuilds_back++;
+      end else if (rd_done_valid || par_done_valid || fail_valid) begin
         if (int'(rd_done_valid) + int'(par_done_valid) + int'(fail_valid) != 1) begin
           $fatal(1, "read completion offered on more than one output");
         end
@@ -766,6 +784,10 @@ module tb_die;
           $fatal(1, "failed unit not offered for reconstruction while it had room");
         end
         check_rd_done(rd_done);
+        if (fail_valid) begin
+          rd_tag_busy[int'(rd_done.tag)] = 1'b1;
+          rebuild_wait.push_back(rd_done);
+        end
       end
       if (prog_done_valid) check_prog_done(prog_done);
       if (erase_done_valid) check_erase_done(erase_done);
@@ -931,9 +953,17 @@ module tb_die;
     released = rst_n;
   end
 
-  // Reconstruction has room most of the time
+  // Reconstruction has room most of the time and returns units after a while
   always @(negedge clk) begin
     fail_ready = ($urandom_range(0, 3) != 0);
+    rebuilt_valid = 1'b0;
+    if (rst_n && rebuild_wait.size() != 0 && $urandom_range(0, 7) == 0) begin
+      rebuilt = rebuild_wait.pop_front();
+      rebuilt.err = 1'b0;
+      rebuilt.oob = {$urandom(), $urandom(), $urandom(), $urandom()};
+      rebuilt_valid = 1'b1;
+      rebuild_sent[int'(rebuilt.tag)] = rebuilt;
+    end
   end
 
   always @(negedge clk) begin
@@ -1192,6 +1222,8 @@ module tb_die;
     $display("[%0d] reset checks: %0d cycles with the die ports closed", cycle, reset_checks);
     if (reset_checks < 8) $fatal(1, "reset check ran only %0d times", reset_checks);
 
+    $display("[%0d] %0d failed units returned through the rebuilt port", cycle, rebuilds_back);
+    if (rebuilds_back == 0) $fatal(1, "no failed unit came back through the rebuilt port");
     $display("TEST PASSED");
     $finish;
   end
