@@ -36,7 +36,10 @@ module mw_gc_copy
     output rd_req_t  rd_req_o,
     output logic     rd_req_valid_o,
     input  logic     rd_req_ready_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // The completion's DMA address is for the rebuild path; the buffer comes from the tag
     input  rd_done_t rd_done_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic     rd_done_valid_i,
 
     // Uncorrectable source units, held until the LOST commit ends
