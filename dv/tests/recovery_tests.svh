@@ -415,6 +415,8 @@ task automatic test_reset_first_access();
   random_traffic(100, 1024, 8, 50, 40, 10);
   hst.drain();
   check_superblocks();
+endtask
+
 // Metadata log under traffic. Three metadata superblocks with two good members
 // each hold 256 units apiece, so the log must erase and reuse them. Small
 // partitions keep a checkpoint round at 57 items.

@@ -757,7 +757,7 @@ module tb_gc;
         // Host and parity reads share the completion port
         rd_done_valid <= 1'b1;
         rd_done <= '{src: RdSrcHost, tag: 8'($urandom), ppa: PpaWidth'($urandom), err: 1'b0,
-                     oob: '0};
+                     addr: '0, oob: '0};
         host_done_noise++;
       end
     end

@@ -947,8 +947,8 @@ module tb_upd;
     // Hold under traffic: the pipeline drains, reports idle, issues nothing,
     // and carries on after the release
     $display("[%0t] directed: hold under traffic", $time);
-    gen_pct = '{60, 30, 0};
-    budget = '{400, 100, 0};
+    gen_pct = '{60, 30, 0, 0};
+    budget = '{400, 100, 0, 0};
     repeat ($urandom_range(200, 400)) @(posedge clk);
     hold <= 1'b1;
     begin
