@@ -1453,14 +1453,41 @@ module tb_alloc;
     // Metadata completions while the map update port is held: a few host programs
     // keep the host completion engine waiting
     $display("tb_alloc: metadata units behind held map updates");
+
+    // Return closed superblocks first, because the earlier phases leave partition 0
+    // without free space and its units would then complete at once with NO_SPACE
+    if (free_list[0].size() < 4) recycle_closed(0, 4 - free_list[0].size());
     cfg.pad_timeout = '0;
     upd_hold = 1'b1;
-    fork
-      random_host(6);
-    join_none
-    repeat (2000) @(negedge clk);
-    if (host_pending.size() == 0) begin
-      $fatal(1, "no host update held back");
+    begin
+      int no_space_before;
+      int held;
+      no_space_before = host_no_space;
+      fork
+        for (int n = 0; n < 6; n++) begin
+          send_host(0, $urandom_range(0, 1));
+        end
+      join_none
+      repeat (2000) @(negedge clk);
+      if (host_no_space != no_space_before) begin
+        $fatal(1, "%0d host units got NO_SPACE with free superblocks",
+               host_no_space - no_space_before);
+      end
+
+      // Count the outstanding host units that are already on flash
+      held = 0;
+      foreach (programmed[key]) begin
+        foreach (host_pending[idx]) begin
+          if (programmed[key] == unsigned'(32'((HostBase + AddrWidth'(idx) * 4096) >> 12))) begin
+            held++;
+          end
+        end
+      end
+      if (held == 0) begin
+        $fatal(1, "no programmed host unit is waiting for its update (%0d outstanding)",
+               host_pending.size());
+      end
+      $display("tb_alloc: %0d programmed host units wait for their updates", held);
     end
     meta_must_complete(8, 20000, "while map updates were held");
     upd_hold = 1'b0;
