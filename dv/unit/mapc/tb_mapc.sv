@@ -594,6 +594,8 @@ module tb_mapc;
   int victim_collisions = 0;
   int replay_waits = 0;
   int entry_stalls = 0;
+  logic stale_read = 1'b0;
+  int stale_idle_cycles = 0;
   logic trigger_armed = 1'b0;
   logic trigger_fired = 1'b0;
   int trigger_delay = 0;
@@ -603,6 +605,12 @@ module tb_mapc;
   task automatic collision_tick();
     line_t s0_line;
     s0_line = u_dut.u_front.grant_req.addr[AddrWidth-1:MapcOffsetWidth];
+
+    // Check that stage 1 reports no hit while it holds no operation. Its RAM read
+    // registers then keep an old read, undefined if that read met a write.
+    if (!u_dut.s1_valid_q && (u_dut.tag_hit != '0)) begin
+      $fatal(1, "set %0d: hit on ways %b with stage 1 empty", u_dut.set1, u_dut.tag_hit);
+    end
 
     // Check that no victim way has a replay entering or a write in stage 2
     if (u_dut.evict && u_dut.replay_take
@@ -633,6 +641,16 @@ module tb_mapc;
       end
       if ((req_valid != '0) && (req_ready == '0) && (u_dut.entry_free_count == '0)) begin
         entry_stalls++;
+      end
+
+      // Count empty stage 1 cycles after a state read of the watched set that met a write
+      if (u_dut.u_set.read_i) begin
+        stale_read = (u_dut.u_set.read_set_i == watch_line[MapcSetWidth-1:0]) && u_dut.u_set.state_we
+                     && (u_dut.u_set.state_waddr == u_dut.u_set.read_set_i);
+      end
+      if (stale_read && !u_dut.s1_valid_q && !(u_dut.u_set.forward_valid_q
+                                               && (u_dut.u_set.forward_set_q == u_dut.set1))) begin
+        stale_idle_cycles++;
       end
     end
 
@@ -1166,6 +1184,48 @@ module tb_mapc;
              cycle, count, replay_waits);
   endtask
 
+  // Stale copies of a line's tag in every way, then an idle stage 1 after a state
+  // read that met a stage 2 write of the same set
+  task automatic case_stale_tags();
+    line_t line;
+    int set;
+    set = 490;
+    line = set_line('h3700, set);
+
+    // Load the line into way 3, 2, 1 and 0 in turn, dropping the cache in between
+    for (int way = int'(MapcWays) - 1; way >= 0; way--) begin
+      for (int k = 0; k < way; k++) begin
+        push(1, MapcRead, set_line('h3701 + k, set), 0, 0, 0);
+        quiesce("stale tags setup");
+      end
+      push(1, MapcRead, line, 0, 0, 0);
+      quiesce("stale tags setup");
+      if (way > 0) invalidate_cache();
+    end
+    if ({u_dut.g_tag[0].u_tag.mem[set], u_dut.g_tag[1].u_tag.mem[set], u_dut.g_tag[2].u_tag.mem[set],
+         u_dut.g_tag[3].u_tag.mem[set]} != {MapcWays{line[MapcLineWidth-1:MapcSetWidth]}}) begin
+      $fatal(1, "stale tags: the ways of set %0d do not all hold the line's tag", set);
+    end
+
+    // A READ right behind a WRITE reads the set state while the WRITE marks it dirty
+    watch_line = line;
+    watch_on = 1'b1;
+    stale_read = 1'b0;
+    stale_idle_cycles = 0;
+    push(1, MapcWrite, line, 2, 32'h5EED_0002, 0);
+    push(1, MapcRead, line, 2, 0, 0);
+    quiesce("stale tags");
+    watch_on = 1'b0;
+    if (stale_idle_cycles == 0) begin
+      $fatal(1, "stale tags: stage 1 never idled after a state read that met a write");
+    end
+    if (model_read({line, 3'd2}) != 32'h5EED_0002) begin
+      $fatal(1, "stale tags: the WRITE did not take effect in the reference");
+    end
+    $display("[%0d] directed: idle lookup over four copies of one tag passed (%0d idle cycles)",
+             cycle, stale_idle_cycles);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Measurements
   // ---------------------------------------------------------------------------
@@ -1298,6 +1358,7 @@ module tb_mapc;
     case_fill_after_writeback();
     case_victim_in_use();
     case_replay_priority();
+    case_stale_tags();
 
     // Random traffic on a few sets
     addr_mode = AddrFewSets;
