@@ -211,10 +211,13 @@ module mw_mapc
   assign set_plru = state1.plru;
   assign mshr_hit = (mshr_match != '0);
 
+  // Compare only with an operation in stage 1. The tag and state read registers
+  // hold their last read, which is undefined after a read that met a write and is
+  // covered by the forwarding register for one cycle only.
   always_comb begin
     hit_way = '0;
     for (int w = 0; w < MapcWays; w++) begin
-      tag_hit[w] = set_valid[w] && (tag_rdata[w] == tag1);
+      tag_hit[w] = s1_valid_q && set_valid[w] && (tag_rdata[w] == tag1);
       if (tag_hit[w]) begin
         hit_way = MapcWayWidth'(w);
       end
