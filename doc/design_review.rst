@@ -9,10 +9,11 @@ errors and resets in mid-operation) and recomputed its budgets. Every fault that
 they could show is listed below with the fix that the plan adopted. The rules
 that result are stated in the Mealworm-FTL interface document.
 
-Tests are named by their directory under ``dv/tests``. A test marked "not built
-yet" depends on a unit that does not exist in this release (GC, wear leveling,
-checkpoint, mount or reconstruction), so it cannot run, and it
-stands in the known-issues list until it does.
+Tests are named as in ``dv/tests/top_tests.txt`` and the unit testbenches as
+``dv/unit/<unit>``. A test marked "not built yet" depends on a part that does
+not exist in this release (mount, or reconstruction in an open row), so it
+cannot run, and it stands in the known-issues list until it does. A test marked
+"failing" exists and is listed in ``dv/tests/known_failing.txt`` with its reason.
 
 First round
 ===========
@@ -75,7 +76,7 @@ First round
      - Two partitions. Every stream owns an accumulator (seven) and an eighth is
        the turnover spare. Rows are never padded, only die programs that stay
        partly assembled for PAD_TIMEOUT cycles.
-     - ``streams_r4_wait`` (not built yet: needs GC)
+     - ``streams_r4_wait`` (failing: has not finished a run)
    * - R5
      - A relocation could match a reused PPA. A GC copy of unit i waits in an
        assembling program, the host overwrites i, the victim reaches zero, is
@@ -84,7 +85,8 @@ First round
      - critical
      - The erase gate also waits until every relocation issued from the victim
        has committed or failed its compare-and-swap (a count per victim).
-     - ``gc_r5_aba`` (not built yet: needs GC)
+     - ``gc_r5_aba`` (failing: the victim was not reused within the run). The
+       erase gate's relocation count is checked alone by ``dv/unit/gc``.
    * - R6
      - Strict read priority starved programs and erases. A playback READ stream
        keeps every die's read queue full, so no program or erase reaches a die.
@@ -109,7 +111,8 @@ First round
      - critical
      - V and I are latched at victim selection, and the debt limit grows with
        the free count above GC_RESERVE.
-     - ``pacing_r8_wait`` (not built yet: needs GC)
+     - ``pacing_r8_wait`` (failing: has not finished a run). The pacing hold is
+       checked by ``dv/unit/gc`` and ``dv/unit/alloc``.
    * - R9
      - The power-fail flush waited for the update pipeline to drain, which
        needed journal ring space that only the flush could free.
@@ -174,7 +177,10 @@ changed the rules.
        unit) has not returned, and the erase tears it.
      - A superblock becomes a victim only when no program into it is
        outstanding.
-     - not built yet (GC)
+     - ``dv/unit/gc`` checks each erase-gate condition alone, the allocator
+       sets a superblock CLOSED only after its last update (``dv/unit/alloc``),
+       and the GC tests check at every ERASE on the die ports that the count is
+       zero and no program into the superblock is outstanding.
    * - 2
      - A checkpoint label taken after CLEAN. A record below J has not finished
        its map or bitmap operation when the segment is cleaned, so the copy
@@ -215,8 +221,10 @@ changed the rules.
        relocation. Reads of it return MEDIA_ERROR until it is overwritten or
        trimmed.
      - The read side is built: ``dv/unit/cmd`` checks that a READ of an entry
-       with the lost bit completes with MEDIA_ERROR. Committing the mark is
-       not built yet (GC, reconstruction), nor is ``gc_lost_case5``.
+       with the lost bit completes with MEDIA_ERROR. ``dv/unit/gc``
+       commits LOST marks (14 in its run) and ``dv/unit/upd`` checks the entry,
+       counts and record. ``gc_lost_case5`` is failing (host commands stay in
+       flight).
    * - 6
      - Flushed data in an unfinished row has no parity. A FLUSH covers units in a
        row whose parity page was never written, and one of them is
@@ -224,5 +232,6 @@ changed the rules.
      - An unfinished row's valid units are relocated during mount before host
        commands are accepted. While a row is open, a reconstruction in it uses
        the row's accumulator.
-     - not built yet (mount, reconstruction), nor is its test
-       ``unfinished_row_case6``
+     - Reconstruction of closed rows is built (``recon_read``, ``recon_double``,
+       ``dv/unit/par``). Reconstruction in an open row and the relocation during
+       mount are not built yet, nor is ``unfinished_row_case6``.

@@ -1078,9 +1078,8 @@ limit sets IRQ_STATUS.STAT_LIMIT, which reads as set from the third cycle after
 the event. A total that is already at or above its limit raises nothing, so
 to be told of the next failure you write a limit above the current total.
 
-In this release GC, pacing and reconstruction are not built. STAT_GC_VICTIM,
-STAT_GC_RELOC, STAT_GC_CAS_FAIL, STAT_WAIT_MAX, STAT_LOST and STAT_RECON
-therefore stay at zero.
+STAT_RECON counts units rebuilt from parity. GC erases are counted in
+STAT_ERASE with every other erase.
 
 
 Submission and completion rings
@@ -2126,8 +2125,9 @@ MEDIA_ERROR until the unit is overwritten or trimmed.
 
 A unit whose OOB cannot be rebuilt (a second uncorrectable unit in its parity
 group, or a row that was not fully programmed) keeps its count, so its victim
-is never erased and stays VICTIM. Rebuilding the data from parity is not built
-yet, so the data of every uncorrectable GC source is lost.
+is never erased and stays VICTIM. The die scheduler first offers every
+uncorrectable GC source to the reconstruction (see Reconstruction), so a GC
+source is committed LOST only when its row cannot rebuild it.
 
 Erase gate and erase
 --------------------
