@@ -283,6 +283,23 @@ module tb_jrnl;
   int last_log_block;
   int head_after_read[logic [AddrWidth-13:0]];
 
+  // Checkpoint credit model
+  localparam int CreditMax = 15;
+  localparam int CkptCopies = 4;
+  localparam int CkptIdleLimit = 100;
+  int ckpt_credit;
+  int ckpt_credit_slack;
+  int ckpt_started_seen;
+  int ckpt_next_copy;
+  bit ckpt_copy_busy[CkptCopies];
+  int ckpt_idle_cycles;
+  int ckpt_idle_max;
+  int ckpt_starts_checked;
+  int ckpt_prompt_starts;
+  int journal_units_sent;
+  bit meta_range_usable;
+  bit log_left_first;
+
   function automatic sb_entry_t sbt_entry(input int sb);
     sb_entry_t e;
     e = '0;
@@ -909,6 +926,91 @@ module tb_jrnl;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Checkpoint credit: CKPT_RATE per journal unit handed to the metadata
+  // stream, at most 15, one per item started
+  // ---------------------------------------------------------------------------
+
+  task automatic clear_credit_model();
+    ckpt_credit = 0;
+    ckpt_credit_slack = 0;
+    ckpt_next_copy = 0;
+    ckpt_idle_cycles = 0;
+    for (int c = 0; c < CkptCopies; c++) ckpt_copy_busy[c] = 1'b0;
+  endtask
+
+  // The log has space while it writes the first superblock after a format
+  // and more are erased ahead of it than the eager limit (half the range, at
+  // least the hold limit)
+  function automatic bit log_has_space();
+    int range;
+    int hold_limit;
+    int eager_limit;
+    range = int'(cfg.meta_sb_last) - int'(cfg.meta_sb_first) + 1;
+    hold_limit = (range > 2) ? 1 : 0;
+    eager_limit = (range / 2 > hold_limit) ? range / 2 : hold_limit;
+    return meta_range_usable && !log_left_first && (range - 1 > eager_limit);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      clear_credit_model();
+      ckpt_started_seen = 0;
+      meta_range_usable = 1'b0;
+    end else begin
+      int started;
+      int new_items;
+      bit enabled;
+
+      if (place_block >= 0 && place_block != int'(cfg.meta_sb_first)) log_left_first = 1'b1;
+
+      // The block credits a journal unit when it loads its output register, one
+      // unit ahead of the handshake seen here. Allow for that unit, and for any
+      // CKPT_RATE change while it waited, with a slack of the largest rate used.
+      if (int'(cfg.ckpt_rate) > ckpt_credit_slack) ckpt_credit_slack = int'(cfg.ckpt_rate);
+
+      // Earn credit per journal unit
+      if (meta_wr_valid && meta_wr_ready && meta_wr.tag < 4) begin
+        journal_units_sent++;
+        ckpt_credit += int'(cfg.ckpt_rate);
+        if (ckpt_credit > CreditMax) ckpt_credit = CreditMax;
+      end
+
+      // Free a copy when its program completes
+      if (meta_done_valid && meta_done.ok && meta_done.tag >= 4) ckpt_copy_busy[int'(meta_done.tag) - 4] = 1'b0;
+
+      // Take a credit and the next copy per item started
+      started = int'(dut.u_ckpt.items_started_o);
+      new_items = (started >= ckpt_started_seen) ? started - ckpt_started_seen : 0;
+      ckpt_started_seen = started;
+      for (int i = 0; i < new_items; i++) begin
+        if (ckpt_copy_busy[ckpt_next_copy]) $fatal(1, "checkpoint item started while copy %0d was in use", ckpt_next_copy);
+        ckpt_copy_busy[ckpt_next_copy] = 1'b1;
+        ckpt_next_copy = (ckpt_next_copy + 1) % CkptCopies;
+        if (log_has_space()) begin
+          ckpt_credit--;
+          ckpt_starts_checked++;
+          if (ckpt_credit < -ckpt_credit_slack) $fatal(1, "checkpoint item started without credit (model credit %0d)", ckpt_credit + 1);
+        end else if (ckpt_credit > 0) begin
+          ckpt_credit--;
+        end
+        if (ckpt_idle_cycles > 0) ckpt_prompt_starts++;
+      end
+
+      // An idle checkpoint with credit and a free copy starts its next item soon
+      enabled = state_ready && !formatting && !pwr_fail && !pf_active;
+      if (enabled && new_items == 0 && ckpt_credit > ckpt_credit_slack && !ckpt_copy_busy[ckpt_next_copy] &&
+          dut.u_ckpt.quiet_o) begin
+        ckpt_idle_cycles++;
+        if (ckpt_idle_cycles > ckpt_idle_max) ckpt_idle_max = ckpt_idle_cycles;
+        if (ckpt_idle_cycles > CkptIdleLimit) $fatal(1, "checkpoint idle for %0d cycles with model credit %0d and copy %0d free",
+                                                     ckpt_idle_cycles, ckpt_credit, ckpt_next_copy);
+      end else begin
+        ckpt_idle_cycles = 0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Reset: every ready and valid output low, ready outputs up one edge after release
   // ---------------------------------------------------------------------------
 
@@ -1047,6 +1149,15 @@ module tb_jrnl;
     place_block = -1;
     place_fill = 0;
     last_log_block = -1;
+
+    // Start the credit model over, as format does, and note whether the log
+    // begins with every metadata superblock erased and usable
+    clear_credit_model();
+    log_left_first = 1'b0;
+    meta_range_usable = 1'b1;
+    for (int sb = int'(cfg.meta_sb_first); sb <= int'(cfg.meta_sb_last); sb++) begin
+      if (sb_erase_fail.exists(sb) || $countones(wear_mask(sb)) < int'(cfg.min_members)) meta_range_usable = 1'b0;
+    end
     $display("[%0d] format done in %0d cycles: %0d erases, %0d sets, %0d bad, %0d bad-block writes", cycle, waited,
              erases_seen.size(), sets_seen.size(), count_bad(), bbt_writes);
   endtask
@@ -1458,7 +1569,25 @@ module tb_jrnl;
       $fatal(1, "%0d superblocks erased while completions were held, expected %0d", held_sbs.size(), EraseWindow);
     end
     $display("[%0d] format with held erases: %0d superblocks in the window", cycle, held_sbs.size());
-    gen_records = 1'b1;
+
+    // Run with CKPT_RATE 0 while the log has space, so no item may start
+    begin
+      int units_before;
+      int items_before;
+      cfg.ckpt_rate = 4'd0;
+      units_before = journal_units_sent;
+      items_before = int'(dut.u_ckpt.items_started_o);
+      gen_records = 1'b1;
+      repeat (3000) begin
+        @(posedge clk);
+        if (int'(dut.u_ckpt.items_started_o) != items_before) $fatal(1, "checkpoint item started with CKPT_RATE 0 and log space left");
+      end
+      if (journal_units_sent - units_before < 3 || !log_has_space()) $fatal(1, "CKPT_RATE 0 phase did not run as intended");
+      $display("[%0d] CKPT_RATE 0: %0d journal units sent and no checkpoint item started", cycle,
+               journal_units_sent - units_before);
+      cfg.ckpt_rate = 4'd2;
+    end
+
     repeat (6000) @(posedge clk);
     gen_records = 1'b0;
     // A record held at this point is above the flushed head, so let it in first
@@ -1485,6 +1614,9 @@ module tb_jrnl;
       foreach (items[key]) if (!ckpt_items_seen.exists(key)) $fatal(1, "item %s never checkpointed", key);
       foreach (ckpt_items_seen[key]) if (!items.exists(key)) $fatal(1, "unexpected item %s", key);
       if (ckpt_units < 2 * items.size() || log_erases < 6) $fatal(1, "checkpoint rounds or log erases too few");
+      $display("[%0d] checkpoint credit: %0d starts checked while the log had space, %0d started promptly, longest idle with credit %0d cycles",
+               cycle, ckpt_starts_checked, ckpt_prompt_starts, ckpt_idle_max);
+      if (ckpt_starts_checked < CkptCopies || ckpt_prompt_starts < CkptCopies) $fatal(1, "checkpoint credit checks reached too rarely");
     end
     case_power_fail();
     if (units_failed == 0 || units_padded == 0 || formats_done != 2 || reset_cycles < 4) $fatal(1, "a case was not reached");
