@@ -204,6 +204,7 @@ Weaknesses found by review, probes or the helpers' runs:
 - A data member marked bad after its row was written is skipped by a reconstruction, which then returns wrong data without an error. Only one reconstruction runs at a time, and a failed unit that arrives while 64 wait gets MEDIA_ERROR (or LOST for GC).
 - The power-fail flush needs an erased spare metadata superblock, otherwise it sends nothing. The whole ring goes in one program on one die, and erases already queued are still sent after the warning. In the full-ring tests every record is already in DRAM, so the 16 and 17 cycle figures are the trivial case.
 - With a full 2^30-unit map a checkpoint round is about 1.08 million items, more than one metadata superblock holds. The block does not check the metadata range against the round.
+- The specification says the checkpoint starts items without credit once at most R / 2 erased metadata superblocks, rounded down, are left, and mw_jrnl_log rounds up. They agree for the even ranges the tests use.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice.
 - The map cache sustains one miss per 6.20 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs.
 - Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle.
