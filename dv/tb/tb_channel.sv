@@ -222,7 +222,7 @@ module tb_channel
         if (record_host_programs && h.first.oob.kind == OobHost) host_prog_cycle[h.first.oob.word].push_back(cycle);
       end
       DieRead: begin
-        if (gc_watch && !is_host_buffer(longint'(h.first.addr)) && is_data_block(block)) begin
+        if (gc_watch && is_gc_buffer(longint'(h.first.addr)) && is_data_block(block)) begin
           gc_reads++;
           gc_touch(block);
         end
@@ -382,7 +382,7 @@ module tb_channel
     if (int'(op.hdr.page) < next_page[d][u.plane][op.hdr.block] && unit_oob.exists(pk * 4 + u.unit))
       r.oob = unit_oob[pk * 4 + u.unit];
     if (r.status == DieUncorr) r.oob = oob_t'({$urandom, $urandom, $urandom, $urandom});
-    if (!is_host_buffer(longint'(u.addr)) && !op.hdr.oob_only) begin
+    if (is_gc_buffer(longint'(u.addr)) && !op.hdr.oob_only) begin
       gc_src_of_addr[longint'(u.addr)] = make_ppa(op.hdr.block, op.hdr.page, Ch, d, u.plane, u.unit);
       gc_read_units++;
       if (r.status == DieUncorr) gc_uncorrectable_units++;

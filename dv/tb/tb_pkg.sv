@@ -216,8 +216,8 @@ package mw_tb_pkg;
   bit          grown_bad[int];  // erase failures seen
   int unsigned forced_ecc[longint];  // page key -> retry level that reads it, 8 = never
 
-  // GC observation at the die ports. GC reads land in the GC unit buffers, so
-  // a READ outside the host buffers is a GC read.
+  // GC observation at the die ports. GC reads land in the GC unit buffers, and the
+  // member reads of a reconstruction land in the rebuild buffers after them.
   localparam longint unsigned GcBufferBase = ScratchBase + 64'h20_0000;
   localparam longint unsigned GcBufferEnd = ScratchBase + 64'h30_0000;
   bit          gc_watch;  // set once format has finished
@@ -237,6 +237,10 @@ package mw_tb_pkg;
 
   function automatic bit is_host_buffer(longint unsigned addr);
     return addr >= BufferBase && addr < BufferBase + 64'h2000_0000;
+  endfunction
+
+  function automatic bit is_gc_buffer(longint unsigned addr);
+    return addr >= GcBufferBase && addr < GcBufferEnd;
   endfunction
 
   function automatic bit is_data_block(int block);
