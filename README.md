@@ -167,13 +167,15 @@ SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, before the la
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
 | mw_wear (earlier release) | 955 | 1 | +5.20 ns | request valid to ready, 7 levels | `make synth UNIT=mw_wear` |
 
-The whole mw_top was synthesized on the host path before GC, recovery and the timing fixes of
-mw_cmd, mw_alloc and mw_par:
+The whole mw_top was synthesized three times: twice on the host path before GC, recovery and
+the timing fixes of mw_cmd, mw_alloc and mw_par, and once with GC added (before the recovery
+parts, the reconstruction and the last GC timing fixes):
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
-| flat | 772,526 | 79 | 28.93 mm² | -18.19 ns, 8,096 failing endpoints, worst in mw_cmd's read hit queue through a net of fanout 581 that the pre-placement timing leaves unbuffered | `make synth` |
-| hierarchical | 466,630 | 82 | 28.30 mm² | +3.69 ns, none failing | `SYNTH_HIERARCHICAL=1 make synth` |
+| host path, flat | 772,526 | 79 | 28.93 mm² | -18.19 ns, 8,096 failing endpoints, worst in mw_cmd's read hit queue through a net of fanout 581 that the pre-placement timing leaves unbuffered | `make synth` |
+| host path, hierarchical | 466,630 | 82 | 28.30 mm² | +3.69 ns, none failing | `SYNTH_HIERARCHICAL=1 make synth` |
+| with GC, flat | 1,089,393 | 81 | 33.30 mm² | -18.42 ns, 29,453 failing endpoints, worst from mw_gc's relocation FIFO through the allocator's intake to a stream register, 57 levels | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_mapc and mw_axi_mux were not timed alone.
@@ -199,7 +201,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 Weaknesses found by review, probes or the helpers' runs:
 
 - The top-level testbench takes several minutes to build, because the test tasks inline into one coroutine of 228,000 lines. The testbench module is compiled without optimization (`scripts/run_top_tests.sh`), so CI takes well over its aim of ten minutes.
-- mw_gc misses setup by 2.05 ns at the slow corner on 62 paths from `scan_i` through the four-lane wear fold.
+- mw_gc misses setup by 2.05 ns at the slow corner on 62 paths from `scan_i` through the four-lane wear fold. The flat synthesis of mw_top with GC fails setup by 18.42 ns on 29,453 endpoints: the GC unit port reaches the allocator's stream registers in one cycle, and the flat run leaves high-fanout nets unbuffered. These paths need register stages at the unit boundaries, and the top was not synthesized again after the last merges.
 - A victim with two uncorrectable units in one parity group is never erased and holds one of the four victim slots, so four such victims stop GC. A victim that makes no progress is retried with a full bitmap pass every 4,096 cycles.
 - A data member marked bad after its row was written is skipped by a reconstruction, which then returns wrong data without an error. Only one reconstruction runs at a time, and a failed unit that arrives while 64 wait gets MEDIA_ERROR (or LOST for GC).
 - The power-fail flush needs an erased spare metadata superblock, otherwise it sends nothing. The whole ring goes in one program on one die, and erases already queued are still sent after the warning. In the full-ring tests every record is already in DRAM, so the 16 and 17 cycle figures are the trivial case.
