@@ -195,7 +195,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 
 - prog_fail: with 4% program failures each failed metadata program abandons its superblock, so the four-superblock metadata range can run out before a checkpoint round lets the log reclaim one (it passes or hangs depending on timing).
 - stats_counts: its list of counters of parts not yet built still holds the GC counters and STAT_WAIT_MAX, which are built now and move in this run, so the test needs model counts for them.
-- recon_read: the GC reference model reports a victim that it still holds OPEN while the reconstruction runs. Not yet traced to the RTL or the model.
+- recon_read and cmd_status: the GC reference model reported a victim that it held OPEN, because the testbench took the member reads of a reconstruction for GC reads. The testbench now tells them apart by buffer region, and this was not rerun before landing.
 - The GC tests gc_host_overwrite, gc_trim_reloc, gc_r5_aba, gc_lost_case5, gc_retiring_first, pacing_r8_wait, streams_r4_wait and gc_random: on the merges where they ran, the host-overwrite race was never hit, the victim was never reused, 20 to 22 host commands stayed in flight from about 1.2 M cycles on, or the fill stalled before the metadata log existed. They were not rerun on this landing, and each line in the list says what was seen.
 
 Weaknesses found by review, probes or the helpers' runs:
