@@ -116,7 +116,7 @@ measured.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | 8 cycles, idle die and under program traffic on the same channel | `make measure` (read_latency_r7) |
+| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | idle die 8 to 9 cycles; under program traffic on the same channel 8 to 20 cycles, so the target is missed | `make measure` (read_latency_r7) |
 | update pipeline at a 90% map-cache hit rate, with the journal-space credit | 1 unit per 16 cycles | 4.17 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
 | update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing bounded by program time, so only an upper bound | `make measure` (update_rate) |
 | map-cache hit latency | 3 cycles (plan budget) | 3 cycles | `make test` (unit_mapc) |
@@ -195,6 +195,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 
 - prog_fail: with 4% program failures each failed metadata program abandons its superblock, so the four-superblock metadata range can run out before a checkpoint round lets the log reclaim one (it passes or hangs depending on timing).
 - stats_counts: its list of counters of parts not yet built still holds the GC counters and STAT_WAIT_MAX, which are built now and move in this run, so the test needs model counts for them.
+- read_latency_r7: under program traffic on the same channel one READ header took 20 cycles from decode, against the target of 10 (8 to 9 cycles on an idle die). Each branch measured 8 cycles alone, so the miss comes from the merge of the GC, reconstruction and power-fail paths into mw_die and mw_cmd, and it is not yet traced.
 - recon_read and cmd_status: the GC reference model reported a victim that it held OPEN, because the testbench took the member reads of a reconstruction for GC reads. The testbench now tells them apart by buffer region, and this was not rerun before landing.
 - The GC tests gc_host_overwrite, gc_trim_reloc, gc_r5_aba, gc_lost_case5, gc_retiring_first, pacing_r8_wait, streams_r4_wait and gc_random: on the merges where they ran, the host-overwrite race was never hit, the victim was never reused, 20 to 22 host commands stayed in flight from about 1.2 M cycles on, or the fill stalled before the metadata log existed. They were not rerun on this landing, and each line in the list says what was seen.
 
