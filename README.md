@@ -124,8 +124,8 @@ measured.
 | writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,449 cycles per write under reads, 4,741 alone | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
 | last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 17 cycles | `make measure` (pf_r9_full_ring) |
-| the same at 32 dies | 64,000 cycles | 16 cycles | `make measure` (pf_r9_full_ring_wide) |
-| power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 958 cycles, TRIM cut after 561 records and left uncompleted | `make measure` (pf_r3_trim) |
+| the same at 32 dies | 64,000 cycles | not measured, the ring never filled on the merged block (the run gives 16 cycles from a ring that was not full) | `make measure` (pf_r9_full_ring_wide) |
+| power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 912 cycles, TRIM cut after 561 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail before any metadata write | 64,000 cycles | 558 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not measured, pacing_r8_wait and streams_r4_wait did not finish | |
 | every flushed write restored after a cut | all | not measured, mount is not built | |
@@ -196,6 +196,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 - prog_fail: with 4% program failures each failed metadata program abandons its superblock, so the four-superblock metadata range can run out before a checkpoint round lets the log reclaim one (it passes or hangs depending on timing).
 - stats_counts: its list of counters of parts not yet built still holds the GC counters and STAT_WAIT_MAX, which are built now and move in this run, so the test needs model counts for them.
 - read_latency_r7: under program traffic on the same channel one READ header took 20 cycles from decode, against the target of 10 (8 to 9 cycles on an idle die). Each branch measured 8 cycles alone, so the miss comes from the merge of the GC, reconstruction and power-fail paths into mw_die and mw_cmd, and it is not yet traced.
+- pf_r9_full_ring_wide: at 32 dies the journal ring never filled on the merged block, so the measurement's precondition is not met. Not yet traced.
 - recon_read and cmd_status: the GC reference model reported a victim that it held OPEN, because the testbench took the member reads of a reconstruction for GC reads. The testbench now tells them apart by buffer region, and this was not rerun before landing.
 - The GC tests gc_host_overwrite, gc_trim_reloc, gc_r5_aba, gc_lost_case5, gc_retiring_first, pacing_r8_wait, streams_r4_wait and gc_random: on the merges where they ran, the host-overwrite race was never hit, the victim was never reused, 20 to 22 host commands stayed in flight from about 1.2 M cycles on, or the fill stalled before the metadata log existed. They were not rerun on this landing, and each line in the list says what was seen.
 
