@@ -197,7 +197,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 - stats_counts: its list of counters of parts not yet built still holds the GC counters and STAT_WAIT_MAX, which are built now and move in this run, so the test needs model counts for them.
 - read_latency_r7: under program traffic on the same channel one READ header took 20 cycles from decode, against the target of 10 (8 to 9 cycles on an idle die). Each branch measured 8 cycles alone, so the miss comes from the merge of the GC, reconstruction and power-fail paths into mw_die and mw_cmd, and it is not yet traced.
 - pf_r9_full_ring_wide: at 32 dies the journal ring never filled on the merged block, so the measurement's precondition is not met. Not yet traced.
-- recon_read and cmd_status: the GC reference model reported a victim that it held OPEN, because the testbench took the member reads of a reconstruction for GC reads. The testbench now tells them apart by buffer region, and this was not rerun before landing.
+- recon_read: the GC reference model reported a victim that it held OPEN, because the testbench took the member reads of a reconstruction for GC reads. The testbench now tells them apart by buffer region, which made cmd_status pass again, and recon_read was not rerun before landing.
 - The GC tests gc_host_overwrite, gc_trim_reloc, gc_r5_aba, gc_lost_case5, gc_retiring_first, pacing_r8_wait, streams_r4_wait and gc_random: on the merges where they ran, the host-overwrite race was never hit, the victim was never reused, 20 to 22 host commands stayed in flight from about 1.2 M cycles on, or the fill stalled before the metadata log existed. They were not rerun on this landing, and each line in the list says what was seen.
 
 Weaknesses found by review, probes or the helpers' runs:
