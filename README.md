@@ -202,7 +202,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 
 Weaknesses found by review, probes or the helpers' runs:
 
-- The top-level testbench takes several minutes to build, because the test tasks inline into one coroutine of 228,000 lines. The testbench module is compiled without optimization (`scripts/run_top_tests.sh`), so CI takes well over its aim of ten minutes.
+- The top-level testbench took 470 s to build in a `.ci/run` of this landing, because the test tasks inline into one coroutine of 228,000 lines, which is compiled without optimization (`scripts/run_top_tests.sh`). With the top-level tests at one to several minutes each, CI takes well over its aim of ten minutes, and a whole `make ci` had not finished when this landing was made.
 - mw_gc misses setup by 2.05 ns at the slow corner on 62 paths from `scan_i` through the four-lane wear fold. The flat synthesis of mw_top with GC fails setup by 18.42 ns on 29,453 endpoints: the GC unit port reaches the allocator's stream registers in one cycle, and the flat run leaves high-fanout nets unbuffered. These paths need register stages at the unit boundaries, and the top was not synthesized again after the last merges.
 - A victim with two uncorrectable units in one parity group is never erased and holds one of the four victim slots, so four such victims stop GC. A victim that makes no progress is retried with a full bitmap pass every 4,096 cycles.
 - A data member marked bad after its row was written is skipped by a reconstruction, which then returns wrong data without an error. Only one reconstruction runs at a time, and a failed unit that arrives while 64 wait gets MEDIA_ERROR (or LOST for GC).
