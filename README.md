@@ -186,14 +186,13 @@ Features not built yet:
 
 - Mount. CTRL.MOUNT completes with STATUS.MOUNT_ERROR, so a formatted array cannot be reopened after a reset, and the power-fail program, the checkpoint copies and the SEQ_APPEND write pointers in the partition state are written but never read back.
 - Reconstruction of a unit in a row that is still open (second plan-review case 6). Such a rebuild ends in MEDIA_ERROR, and so does one whose row is missing a member or its parity.
-- Program-failure retirement of the failed block into the grown bad-block table. A program failure requeues the units and makes the superblock RETIRING, and GC collects it first, but the failed block is not marked bad, and a failed metadata program costs the rest of its metadata superblock, which the log erases and reuses.
+- Program-failure retirement of the failed block into the grown bad-block table (prog_fail passes on its seed, but with 4% program failures the four-superblock metadata range can run out before a checkpoint round lets the log reclaim one). A program failure requeues the units and makes the superblock RETIRING, and GC collects it first, but the failed block is not marked bad, and a failed metadata program costs the rest of its metadata superblock, which the log erases and reuses.
 - The formal and coverage stages, and a routed `make pnr` result.
 
 Targets not measured: the free-space wait at 7% OP (2,000 cycles), because pacing_r8_wait and streams_r4_wait have not finished a run, and the recovery of every flushed write after a cut, because mount is not built. The plan-review tests flush_r1_delayed_journal, ckpt_cut_r2, seqappend_r10_mount, mount_r12_time, reopen_case3_mount and unfinished_row_case6, the model counterexamples that need mount (doc/protocol_models.rst) and the random power cut with read-back do not exist yet, because they need mount.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
 
-- prog_fail: with 4% program failures each failed metadata program abandons its superblock, so the four-superblock metadata range can run out before a checkpoint round lets the log reclaim one (it passes or hangs depending on timing).
 - stats_counts: its list of counters of parts not yet built still holds the GC counters and STAT_WAIT_MAX, which are built now and move in this run, so the test needs model counts for them.
 - read_latency_r7: under program traffic on the same channel one READ header took 20 cycles from decode, against the target of 10 (8 to 9 cycles on an idle die). Each branch measured 8 cycles alone, so the miss comes from the merge of the GC, reconstruction and power-fail paths into mw_die and mw_cmd, and it is not yet traced.
 - pf_r9_full_ring_wide: at 32 dies the journal ring never filled on the merged block, so the measurement's precondition is not met. Not yet traced.
