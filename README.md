@@ -199,7 +199,9 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 - recon_read: the GC reference model reported a victim that it held OPEN, because the testbench took the member reads of a reconstruction for GC reads. The testbench now tells them apart by buffer region, which made cmd_status pass again, and recon_read was not rerun before landing.
 - The GC tests gc_host_overwrite, gc_trim_reloc, gc_r5_aba, gc_lost_case5, gc_retiring_first, pacing_r8_wait, streams_r4_wait and gc_random: on the merges where they ran, the host-overwrite race was never hit, the victim was never reused, 20 to 22 host commands stayed in flight from about 1.2 M cycles on, or the fill stalled before the metadata log existed. They were not rerun on this landing, and each line in the list says what was seen.
 
-Weaknesses found by review, probes or the helpers' runs:
+- ckpt_log_wrap, gc_greedy_order, gc_cost_benefit and recon_double passed on their own branches or an earlier merge, but had not finished a run on the merged block when it landed, so they are listed until they do.
+
+Weaknesses found by review, probes or runs:
 
 - The top-level testbench took 470 s to build in a `.ci/run` of this landing, because the test tasks inline into one coroutine of 228,000 lines, which is compiled without optimization (`scripts/run_top_tests.sh`). With the top-level tests at one to several minutes each, CI takes well over its aim of ten minutes, and a whole `make ci` had not finished when this landing was made.
 - mw_gc misses setup by 2.05 ns at the slow corner on 62 paths from `scan_i` through the four-lane wear fold. The flat synthesis of mw_top with GC fails setup by 18.42 ns on 29,453 endpoints: the GC unit port reaches the allocator's stream registers in one cycle, and the flat run leaves high-fanout nets unbuffered. These paths need register stages at the unit boundaries, and the top was not synthesized again after the last merges.
