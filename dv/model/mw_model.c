@@ -562,6 +562,22 @@ int mdl_map_word_ok(int map_idx, int word) {
   return *phys_find(phys_ever, pair) != NULL;
 }
 
+// State found after a mount: the index holds generation gen at ppa, or
+// nothing when ppa is negative
+void mdl_restore(int map_idx, int gen, int ppa) {
+  entry_t *e = entry_get((uint32_t)map_idx);
+  e->npend = 0;
+  e->ambiguous = 0;
+  e->lost = 0;
+  e->gen = (uint32_t)gen;
+  e->mapped = ppa >= 0;
+  e->ppa = ppa >= 0 ? (uint32_t)ppa : 0;
+  if (e->mapped) {
+    sb_count[sb_of(e->ppa)]++;
+    phys_put(e->ppa, (uint32_t)map_idx, (uint32_t)gen);
+  }
+}
+
 int mdl_sb_count(int sb) { return sb_count[sb & (SB_COUNT - 1)]; }
 int mdl_sb_known(int sb) { return !sb_unknown[sb & (SB_COUNT - 1)]; }
 

@@ -311,6 +311,31 @@ void mdl_sbt_sync(int sb, int state, int capacity, int erase_count) {
   sbt[sb].unsynced = 0;
 }
 
+// Table entry and map entry read back after a mount
+void mdl_sbt_restore(int sb, int state, int count, int capacity, int erase_count, int owner) {
+  sb_t *s = &sbt[sb & (SB_MAX - 1)];
+  s->state = state;
+  s->count = count;
+  s->capacity = capacity;
+  s->erase_count = erase_count;
+  s->owner = owner;
+  s->unsynced = 0;
+  s->owed = 0;
+  s->close_seq = write_seq;
+  s->bucket = bucket_of(count);
+  s->order = ++order_stamp;
+}
+
+void mdl_sbt_restore_map(int map_idx, int word) { jmap_set((uint32_t)map_idx, (uint32_t)word); }
+
+// Records below next_seq were written before the mount and are not applied
+void mdl_sbt_resume(int next_seq) {
+  memset(recs, 0, sizeof(recs));
+  next_rec = (uint32_t)next_seq;
+  rec_waiting = 0;
+  note_predictions();
+}
+
 int mdl_sbt_unsynced(int sb) { return sbt[sb & (SB_MAX - 1)].unsynced; }
 
 // A state the testbench read from the window (RETIRING is not journaled)

@@ -41,6 +41,7 @@ module tb_channel
     die_status_e unit_status[UnitsPerProgram];
     die_status_e status;
     bit          held;
+    bit          marked;
   } op_t;
 
   op_t slots[Dies][3];
@@ -87,8 +88,15 @@ module tb_channel
     unit_oob.delete();
   endfunction
 
+  // Keep the testbench's count of executing operations by kind
+  function automatic void note_busy(op_t op, int delta);
+    if (op.hdr.op == DieProgram) busy_kind[op.units[0].oob.kind] += delta;
+    if (op.hdr.op == DieErase) busy_erases += delta;
+  endfunction
+
   function automatic void drop_operations();
     for (int d = 0; d < Dies; d++) begin
+      if (busy[d]) note_busy(slots[d][busy_slot[d]], -1);
       for (int s = 0; s < 3; s++) slots[d][s].valid = 0;
       busy[d] = 0;
     end
@@ -115,9 +123,11 @@ module tb_channel
             block_torn[d][p][op.hdr.block] = 1;
           end
         end
+        if (op.hdr.op == DieProgram) torn_programs++;
+        if (op.hdr.op == DieErase) torn_erases++;
         if (op.hdr.op != DieRead)
-          tb_note($sformatf("ch%0d die%0d: cut tears a %s of block %0d page %0d", Ch, d, op.hdr.op.name(),
-                            op.hdr.block, op.hdr.page));
+          tb_note($sformatf("ch%0d die%0d: cut tears a %s of block %0d page %0d (%s)", Ch, d, op.hdr.op.name(),
+                            op.hdr.block, op.hdr.page, op.units[0].oob.kind.name()));
       end
     end
     drop_operations();
@@ -203,6 +213,19 @@ module tb_channel
                                        oob.seq, last_seq[d], oob.kind.name()));
       last_seq[d] = oob.seq;
     end
+  endfunction
+
+  // Keep a program that carries a unit of kind hold_kind waiting at its die
+  function automatic void mark_hold(int d, int s);
+    bit match = 0;
+    if (slots[d][s].hdr.op != DieProgram || hold_kind == 0 || hold_count == 0) return;
+    for (int i = 0; i < slots[d][s].received; i++) if (int'(slots[d][s].units[i].oob.kind) == int'(hold_kind)) match = 1;
+    if (!match) return;
+    slots[d][s].marked = 1;
+    held_programs++;
+    if (hold_count > 0) hold_count--;
+    tb_note($sformatf("ch%0d die%0d: program to block %0d page %0d held at the die", Ch, d, slots[d][s].hdr.block,
+                      slots[d][s].hdr.page));
   endfunction
 
   function automatic bit holds_gc_unit(op_t op);
@@ -304,6 +327,9 @@ module tb_channel
             check_oob(d, h, u.oob, first_unit);
             ckpt_check_unit(u.oob, longint'(u.addr));
             if (u.oob.kind == OobHost) stat_program_units_host++;
+            if (u.oob.kind == OobCkptMap) ckpt_map_done[u.oob.index] = cycle;
+            if (u.oob.kind == OobGc) gc_unit_cycle[u.oob.word] = cycle;
+            if (u.oob.kind == OobJournal) journal_units_done++;
             if (u.oob.kind == OobGc) begin
               automatic longint unsigned addr = longint'(u.addr);
               gc_program_units++;
@@ -387,6 +413,8 @@ module tb_channel
       gc_read_units++;
       if (r.status == DieUncorr) gc_uncorrectable_units++;
     end
+    if (record_read_ppa && is_host_buffer(longint'(u.addr)) && !op.hdr.oob_only)
+      host_read_ppa[longint'(u.addr)] = make_ppa(op.hdr.block, op.hdr.page, Ch, d, u.plane, u.unit);
     if (!op.hdr.oob_only)
       tb_nand_read(block_key(Ch, d, u.plane, op.hdr.block), int'(op.hdr.page), int'(u.unit), longint'(u.addr),
                    r.status == DieUncorr ? 1 : 0);
@@ -427,6 +455,7 @@ module tb_channel
         op.received = req_i.count == 0 ? 0 : 1;
         op.seq = ++accept_seq;
         op.held = 0;
+        op.marked = 0;
         op.state = (req_i.count > 1) ? StWaitUnits : StReady;
         op.status = DieOk;
         for (int i = 0; i < UnitsPerProgram; i++) op.unit_status[i] = DieOk;
@@ -434,7 +463,8 @@ module tb_channel
         if (req_i.op == DieProgram) tb_nand_stage(stage_slot(req_i.die, req_i.pf), 0, longint'(req_i.first.addr));
         if (req_i.op == DieProgram && req_i.first.oob.kind == OobHost && first_host_prog_cycle == 0)
           first_host_prog_cycle = cycle;
-        if (req_i.op == DieErase) void'(mdl_erase(int'(req_i.block)));
+        if (req_i.op == DieErase && model_stale) stale_erases.push_back(int'(req_i.block));
+        else if (req_i.op == DieErase) void'(mdl_erase(int'(req_i.block)));
         observe_header(req_i);
         if (op.state == StReady) check_units(op);
         slots[req_i.die][s] = op;
@@ -465,6 +495,7 @@ module tb_channel
           if (i + 1 == int'(slots[d][s].hdr.count)) begin
             slots[d][s].state = StReady;
             check_units(slots[d][s]);
+            mark_hold(d, s);
             void'(unit_wait_die.pop_front());
             void'(unit_wait_slot.pop_front());
           end
@@ -474,6 +505,7 @@ module tb_channel
       // die engines: finish, then start the next operation in acceptance order
       for (int d = 0; d < Dies; d++) begin
         if (busy[d] && cycle >= busy_end[d]) begin
+          note_busy(slots[d][busy_slot[d]], -1);
           complete(d, busy_slot[d]);
           out_die.push_back(d);
           out_slot.push_back(busy_slot[d]);
@@ -493,6 +525,7 @@ module tb_channel
             slots[d][pick].held = 1;
             pick = -1;
           end
+          if (pick >= 0 && slots[d][pick].marked && !hold_release) pick = -1;
           if (pick >= 0 && slots[d][pick].state == StReady) begin
             int unsigned t;
             case (slots[d][pick].hdr.op)
@@ -505,6 +538,7 @@ module tb_channel
             busy[d] = 1;
             busy_slot[d] = pick;
             busy_end[d] = cycle + t;
+            note_busy(slots[d][pick], 1);
           end
         end
         if (busy[d]) stat_die_busy[Ch * Dies + d]++;

@@ -135,9 +135,16 @@ package mw_tb_host_pkg;
     int unsigned     status;
     bit              done;
     bit              model_tracked;
+    bit              untracked;  // checked by the test itself, never by the model
     longint          journal_keys[$];
     int unsigned     fetch_index;
   endclass
+
+  // One WRITE or TRIM of a map index, kept for the checks after a cut
+  typedef struct {
+    host_cmd     cmd;
+    int unsigned gen;
+  } shadow_op_t;
 
   // Ring driver and scoreboard
   class host;
@@ -167,6 +174,12 @@ package mw_tb_host_pkg;
     bit          part_seq[2];
     int unsigned part_wptr[2];
 
+    // Every WRITE and TRIM per map index in command order, and the first
+    // command id that no completed FLUSH covers
+    shadow_op_t  shadow[int unsigned][$];
+    int unsigned flushed_below;
+    host_cmd     recovered;
+
     function new(axil_master regs, virtual tb_host_if vif);
       this.regs = regs;
       this.vif = vif;
@@ -181,6 +194,7 @@ package mw_tb_host_pkg;
       in_flight = 0;
       by_cid.delete();
       pending.delete();
+      finished.delete();
     endfunction
 
     function automatic longint unsigned buffer_of(int unsigned id);
@@ -216,7 +230,7 @@ package mw_tb_host_pkg;
       d.buf_addr = c.buffer;
 
       // prepare data and tell the model, only for commands that pass decode
-      c.model_tracked = c.expect_status <= 0 && c.raw_opcode == 0;
+      c.model_tracked = c.expect_status <= 0 && c.raw_opcode == 0 && !c.untracked;
       if (c.model_tracked) begin
         case (c.opcode)
           OpcWrite: begin
@@ -233,6 +247,7 @@ package mw_tb_host_pkg;
           OpcTrim: mdl_trim_begin(int'(c.id), int'(c.map_idx), int'(c.units));
           default: ;
         endcase
+        shadow_note(c);
       end
 
       image = 256'(d);
@@ -321,6 +336,7 @@ package mw_tb_host_pkg;
       end
 
       // a FLUSH completes after every earlier WRITE and TRIM, with their records durable
+      if (c.opcode == OpcFlush && c.status == StSuccess && c.id > flushed_below) flushed_below = c.id;
       if (c.opcode == OpcFlush && c.status == StSuccess) begin
         logic [31:0] durable;
         regs.rd(RegJrnlDurable, durable);
@@ -339,6 +355,51 @@ package mw_tb_host_pkg;
         finished = finished.find(x) with (x.id > c.id);
       end
     endtask
+
+    // Record a WRITE or TRIM in the shadow. A TRIM of an index that was never
+    // written changes nothing that a read can see.
+    function automatic void shadow_note(host_cmd c);
+      if (c.opcode != OpcWrite && c.opcode != OpcTrim) return;
+      for (int unsigned u = 0; u < c.units; u++) begin
+        int unsigned idx = c.map_idx + u;
+        if (c.opcode == OpcTrim && !shadow.exists(idx)) continue;
+        shadow[idx].push_back('{c, c.opcode == OpcWrite ? c.gen : 0});
+      end
+    endfunction
+
+    // Generations a unit may hold after a cut: the one of its last WRITE or
+    // TRIM that a completed FLUSH covers, and of every later one, acknowledged
+    // or not. Zero stands for an unmapped unit.
+    function automatic void shadow_allowed(int unsigned idx, ref int unsigned gens[$], output int floor_gen);
+      int floor = -1;
+      gens.delete();
+      floor_gen = -1;
+      if (!shadow.exists(idx)) begin
+        gens.push_back(0);
+        floor_gen = 0;
+        return;
+      end
+      foreach (shadow[idx][i]) begin
+        host_cmd w = shadow[idx][i].cmd;
+        if (w.id < flushed_below && w.done && w.status == StSuccess) floor = i;
+      end
+      if (floor < 0) gens.push_back(0);
+      else floor_gen = int'(shadow[idx][floor].gen);
+      for (int i = floor < 0 ? 0 : floor; i < shadow[idx].size(); i++) gens.push_back(shadow[idx][i].gen);
+    endfunction
+
+    // After a mount has been read back, what it returned is the new floor
+    function automatic void shadow_settle(int unsigned idx, int unsigned gen);
+      if (recovered == null) begin
+        recovered = new();
+        recovered.id = 0;
+        recovered.done = 1;
+        recovered.status = StSuccess;
+      end
+      shadow[idx].delete();
+      shadow[idx].push_back('{recovered, gen});
+      if (flushed_below == 0) flushed_below = 1;
+    endfunction
 
     // Poll the completion ring
     task automatic run_completions();

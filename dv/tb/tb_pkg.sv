@@ -47,6 +47,7 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_map_word_ok(input int map_idx, input int word);
   import "DPI-C" function int mdl_entry_count();
   import "DPI-C" function int mdl_entry_at(input int slot, output int map_idx);
+  import "DPI-C" function void mdl_restore(input int map_idx, input int gen, input int ppa);
 
   // Superblock table and victim model
   import "DPI-C" function void mdl_sbt_format(input int shift, input int wl);
@@ -76,6 +77,10 @@ package mw_tb_pkg;
   import "DPI-C" function longint mdl_sbt_write_seq();
   import "DPI-C" function int mdl_sbt_relocs();
   import "DPI-C" function int mdl_sbt_losts();
+  import "DPI-C" function void mdl_sbt_restore(input int sb, input int state, input int count, input int capacity,
+                                               input int erase_count, input int owner);
+  import "DPI-C" function void mdl_sbt_restore_map(input int map_idx, input int word);
+  import "DPI-C" function void mdl_sbt_resume(input int next_seq);
 
   // Register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -274,6 +279,28 @@ package mw_tb_pkg;
   int unsigned pwr_fail_seen;
   int unsigned flash_epoch;  // bump to erase the flash models
 
+  // Power cuts: operations torn so far, and programs the die models keep waiting
+  int unsigned torn_programs;
+  int unsigned torn_erases;
+  int unsigned busy_erases;  // erases executing on a die now
+  int unsigned busy_kind[16];  // programs executing now, by OOB kind of their first unit
+  int unsigned hold_kind;  // programs whose first unit has this OOB kind wait, 0 for none
+  int          hold_count;  // how many more programs hold_kind marks, negative for all
+  bit          hold_release;  // let marked programs start
+  int unsigned held_programs;
+  longint unsigned ckpt_map_done[int unsigned];  // map segment -> cycle its copy reached flash
+
+  // From a cut until the model is restored after the mount, the model is not
+  // a reference: ring records and erases are logged instead of checked
+  bit          model_stale;
+  int unsigned stale_erases[$];
+  longint unsigned gc_unit_cycle[int unsigned];  // map index -> cycle its last GC copy reached flash
+  int unsigned journal_units_done;
+
+  // Host reads: the PPA that each host buffer unit was read from
+  bit          record_read_ppa;
+  int unsigned host_read_ppa[longint unsigned];
+
   // m_axi observations: descriptor fetches, completions, journal records
   longint unsigned desc_last_beat[RingEntries];
   longint unsigned cq_write_cycles[$];
@@ -369,7 +396,7 @@ package mw_tb_pkg;
 
   // DRAM write beats on m_axi, one 16-byte word at a time
   function automatic void mon_m_axi_write(longint unsigned addr, logic [127:0] data, logic [15:0] strb);
-    if (addr >= JournalRing && addr < JournalRing + 16384 && strb == 16'hffff) begin
+    if (addr >= JournalRing && addr < JournalRing + 16384 && strb == 16'hffff && !model_stale) begin
       jrec_t rec = jrec_t'(data);
       int slot = int'((addr - JournalRing) >> 4);
       jrnl_records++;
@@ -457,6 +484,9 @@ package mw_tb_pkg;
     strict_all = 0;
     victim_strict = 0;
     hold_gc_programs = 0;
+    hold_kind = 0;
+    hold_count = 0;
+    hold_release = 0;
     fail_program_block = -1;
     strict_rule.delete();
     factory_bad.delete();

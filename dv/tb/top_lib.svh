@@ -108,6 +108,38 @@ task automatic poll_status(int bit_index, bit value, int limit, string what);
   tb_error($sformatf("%s: STATUS=%h after %0d cycles", what, status, n));
 endtask
 
+// Geometry, bases, policy and partitions, written while the block is disabled
+task automatic write_config(tb_cfg_t c);
+  regs.wr(RegGeometry, c.channels | (c.dies << 4) | (c.planes << 8));
+  regs.wr(RegBlocks, c.blocks);
+  regs.wr(RegPages, c.pages | (c.pages << 16));
+  regs.wr(RegSqBaseLo, SqBase[31:0]);
+  regs.wr(RegSqBaseHi, SqBase[39:32]);
+  regs.wr(RegCqBaseLo, CqBase[31:0]);
+  regs.wr(RegCqBaseHi, CqBase[39:32]);
+  regs.wr(RegMapBaseLo, MapBase[31:0]);
+  regs.wr(RegMapBaseHi, MapBase[39:32]);
+  regs.wr(RegBitmapBaseLo, BitmapBase[31:0]);
+  regs.wr(RegBitmapBaseHi, BitmapBase[39:32]);
+  regs.wr(RegScratchBaseLo, ScratchBase[31:0]);
+  regs.wr(RegScratchBaseHi, ScratchBase[39:32]);
+  regs.wr(RegMetaSb, c.meta_first | (c.meta_last << 16));
+  regs.wr(RegGcStart, c.gc_start);
+  regs.wr(RegGcReserve, c.gc_reserve);
+  regs.wr(RegPadTimeout, c.pad_timeout);
+  regs.wr(RegRetryMax, c.retry_max);
+  regs.wr(RegMinMembers, c.min_members);
+  regs.wr(RegCkptRate, c.ckpt_rate);
+  regs.wr(RegBucketShift, c.bucket_shift);
+  regs.wr(RegPaceLimit, c.pace_limit);
+  regs.wr(RegWlThreshold, c.wl_threshold);
+  for (int p = 0; p < 2; p++) begin
+    regs.wr(RegPartCfg + PartStride * p, part_cfg_word(c, p));
+    regs.wr(RegPartSb + PartStride * p, c.part_first[p] | (c.part_last[p] << 16));
+    regs.wr(RegPartMapBase + PartStride * p, c.part_map_base[p]);
+  end
+endtask
+
 // Configure, enable and format; fresh starts a new flash and DRAM
 task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   logic [31:0] value;
@@ -141,34 +173,7 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   foreach (factory_bad[key])
     if (key % 2048 < c.blocks) regs.wr(RegBbtEntry, 32'h8000_0000 | ((key / 2048) << 16) | (key % 2048));
 
-  regs.wr(RegGeometry, c.channels | (c.dies << 4) | (c.planes << 8));
-  regs.wr(RegBlocks, c.blocks);
-  regs.wr(RegPages, c.pages | (c.pages << 16));
-  regs.wr(RegSqBaseLo, SqBase[31:0]);
-  regs.wr(RegSqBaseHi, SqBase[39:32]);
-  regs.wr(RegCqBaseLo, CqBase[31:0]);
-  regs.wr(RegCqBaseHi, CqBase[39:32]);
-  regs.wr(RegMapBaseLo, MapBase[31:0]);
-  regs.wr(RegMapBaseHi, MapBase[39:32]);
-  regs.wr(RegBitmapBaseLo, BitmapBase[31:0]);
-  regs.wr(RegBitmapBaseHi, BitmapBase[39:32]);
-  regs.wr(RegScratchBaseLo, ScratchBase[31:0]);
-  regs.wr(RegScratchBaseHi, ScratchBase[39:32]);
-  regs.wr(RegMetaSb, c.meta_first | (c.meta_last << 16));
-  regs.wr(RegGcStart, c.gc_start);
-  regs.wr(RegGcReserve, c.gc_reserve);
-  regs.wr(RegPadTimeout, c.pad_timeout);
-  regs.wr(RegRetryMax, c.retry_max);
-  regs.wr(RegMinMembers, c.min_members);
-  regs.wr(RegCkptRate, c.ckpt_rate);
-  regs.wr(RegBucketShift, c.bucket_shift);
-  regs.wr(RegPaceLimit, c.pace_limit);
-  regs.wr(RegWlThreshold, c.wl_threshold);
-  for (int p = 0; p < 2; p++) begin
-    regs.wr(RegPartCfg + PartStride * p, part_cfg_word(c, p));
-    regs.wr(RegPartSb + PartStride * p, c.part_first[p] | (c.part_last[p] << 16));
-    regs.wr(RegPartMapBase + PartStride * p, c.part_map_base[p]);
-  end
+  write_config(c);
 
   // the completion ring must not hold stale phase bits
   tb_dram_fill64(CqBase, CqEntryBytes * RingEntries, 0);
@@ -192,6 +197,10 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   regs.wr(RegIrqStatus, 32'hffff_ffff);
 
   hst.reset_state();
+  hst.shadow.delete();
+  hst.flushed_below = 0;
+  model_stale = 0;
+  ckpt_map_done.delete();
   for (int p = 0; p < 2; p++) begin
     hst.part_map_base[p] = c.part_map_base[p];
     hst.part_enabled[p] = c.part_enable[p];

@@ -307,32 +307,15 @@ task automatic test_pf_fresh_meta();
   cut_power();
 endtask
 
-// Reset in traffic, then a register read and a doorbell in the first cycle after it
-task automatic test_reset_first_access();
-  logic [31:0] value;
+// Release a reset that is already asserted with a read of ID and a doorbell
+// presented, and check that both are taken at the second edge after it
+task automatic release_with_access(output int edges);
   bit ar_seen = 0;
   bit aw_seen = 0;
   bit w_seen = 0;
   bit r_seen = 0;
   bit b_seen = 0;
-  int edges = 0;
-  strict_rule["reset_outputs"] = 1;
-  bring_up(small_cfg());
-  fork
-    begin
-      fork
-        random_traffic(400, 1024, 8, 50, 40, 10);
-      join_none
-      wait_cycles(20_000 + $urandom % 20_000);
-      disable fork;
-    end
-  join
-  tb_note($sformatf("reset with %0d commands in flight", hst.in_flight));
-  hst.running = 0;
-
-  // Hold reset, release it at a falling edge with both accesses already presented
-  @(negedge clk);
-  hif.rst_n = 1'b0;
+  edges = 0;
   regs.busy = 1;
   hif.axil_req = '0;
   wait_cycles(10);
@@ -387,9 +370,33 @@ task automatic test_reset_first_access();
     end
   end
   if (!(r_seen && b_seen)) tb_error("register accesses after reset never finished");
-  $display("MEASURE reset_first_access: read and doorbell presented at release, both answered within %0d edges", edges);
   hif.axil_req = '0;
   regs.busy = 0;
+endtask
+
+// Reset in traffic, then a register read and a doorbell in the first cycle after it
+task automatic test_reset_first_access();
+  logic [31:0] value;
+  int edges;
+  strict_rule["reset_outputs"] = 1;
+  bring_up(small_cfg());
+  fork
+    begin
+      fork
+        random_traffic(400, 1024, 8, 50, 40, 10);
+      join_none
+      wait_cycles(20_000 + $urandom % 20_000);
+      disable fork;
+    end
+  join
+  tb_note($sformatf("reset with %0d commands in flight", hst.in_flight));
+  hst.running = 0;
+
+  // Hold reset, release it at a falling edge with both accesses already presented
+  @(negedge clk);
+  hif.rst_n = 1'b0;
+  release_with_access(edges);
+  $display("MEASURE reset_first_access: read and doorbell presented at release, both answered within %0d edges", edges);
   hst.reset_state();
 
   // The block comes up idle and disabled
@@ -465,3 +472,5 @@ task automatic run_recovery_test(string name, output bit found);
     default: found = 0;
   endcase
 endtask
+
+`include "mount_tests.svh"

@@ -1,0 +1,781 @@
+// Power cuts, mount and recovery tests
+
+localparam int unsigned StatusMountBusy = 3;
+localparam int unsigned StatusMountError = 4;
+localparam int unsigned ReadBackUnits = 64;
+localparam int unsigned MountLimit = 3_000_000;
+
+int unsigned     cuts;
+longint unsigned mount_start_cycle;
+longint unsigned mount_ready_cycle;
+longint unsigned mount_cycles;
+
+// Outcome of the last read-back: generation and PPA of every unit read
+int unsigned     back_gen[int unsigned];
+int unsigned     back_ppa[int unsigned];
+
+// ---------------------------------------------------------------------------
+// Cut and mount
+// ---------------------------------------------------------------------------
+
+// Cut power, after a warning of warn_cycles when it is not negative. The flash
+// keeps its contents, the operations in progress are torn and DRAM comes back
+// with random contents.
+task automatic power_cut(int warn_cycles = -1, string why = "");
+  int unsigned torn_before = torn_programs + torn_erases;
+  if (warn_cycles >= 0) begin
+    raise_power_fail();
+    wait_cycles(warn_cycles);
+  end
+  tb_note($sformatf("power cut %0d%s: %0d commands in flight, busy: %0d erases, %0d journal, %0d checkpoint, %0d host programs",
+                    cuts + 1, why == "" ? "" : {" (", why, ")"}, hst.in_flight, busy_erases, busy_kind[OobJournal],
+                    busy_kind[OobCkptMap] + busy_kind[OobCkptBitmap] + busy_kind[OobCkptSbt] + busy_kind[OobCkptPart]
+                    + busy_kind[OobCkptBbt], busy_kind[OobHost] + busy_kind[OobGc]));
+  hst.running = 0;
+  @(negedge clk);
+  hif.rst_n = 1'b0;
+  hif.axil_req = '0;
+  regs.busy = 0;
+  cuts++;
+
+  // Scramble DRAM and forget what the block had in flight
+  tb_dram_reset(int'(seed) * 7919 + int'(cuts));
+  programs_in_flight.delete();
+  gc_src_of_addr.delete();
+  model_stale = 1;
+  stale_erases.delete();
+  jrnl_ring_reset();
+  jrnl_seq_of.delete();
+  hst.reset_state();
+  hif.pwr_fail = 1'b0;
+  pwr_fail_seen = 0;
+  pf_raised = 0;
+  hold_kind = 0;
+  hold_release = 0;
+  gc_watch = 0;
+  repeat (10) @(negedge clk);
+  hif.rst_n = 1'b1;
+  tb_note($sformatf("power back, %0d operations torn", torn_programs + torn_erases - torn_before));
+endtask
+
+// Start a mount on a block that has just come out of reset
+task automatic mount_start();
+  logic [1:0] resp;
+  poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
+  write_config(cfg);
+  tb_dram_fill64(CqBase, CqEntryBytes * RingEntries, 0);
+  mount_start_cycle = cycle;
+  regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlMount), resp);
+  if (resp != 2'b00) tb_error($sformatf("enable with mount answered %0d", resp));
+endtask
+
+// Wait for the mount to end and take up the host state it leaves
+task automatic mount_finish(output bit ok);
+  logic [31:0] status;
+  logic [31:0] irq;
+  ok = 0;
+  do begin
+    wait_cycles(50);
+    regs.rd(RegStatus, status);
+  end while (status[StatusMountBusy] && cycle - mount_start_cycle < MountLimit);
+  mount_ready_cycle = cycle;
+  mount_cycles = cycle - mount_start_cycle;
+  regs.rd(RegIrqStatus, irq);
+  tb_note($sformatf("mount ended after %0d cycles: STATUS=%h IRQ_STATUS=%h", mount_cycles, status, irq));
+  if (status[StatusMountBusy]) begin
+    tb_error($sformatf("mount still busy after %0d cycles", MountLimit));
+    return;
+  end
+  if (!irq[IrqMountDone]) tb_error($sformatf("IRQ_STATUS=%h after the mount, MOUNT_DONE clear", irq));
+  if (irq[IrqError] != status[StatusMountError])
+    tb_error($sformatf("IRQ_STATUS.ERROR %0d but STATUS.MOUNT_ERROR %0d", irq[IrqError], status[StatusMountError]));
+  if (status[StatusMountError] || !status[StatusReady] || !status[StatusEnabled]) begin
+    tb_error($sformatf("mount failed: STATUS=%h", status));
+    return;
+  end
+  regs.wr(RegIrqStatus, 32'hffff_ffff);
+
+  hst.reset_state();
+  for (int p = 0; p < 2; p++) begin
+    logic [31:0] value;
+    hst.part_map_base[p] = cfg.part_map_base[p];
+    hst.part_enabled[p] = cfg.part_enable[p];
+    hst.part_seq[p] = cfg.part_seq[p];
+    regs.rd(RegPartCapacity + PartStride * p, value);
+    hst.part_capacity[p] = value;
+    if (value != capacity_of(cfg, p))
+      tb_error($sformatf("PART_CAPACITY[%0d]=%0d after the mount, expected %0d", p, value, capacity_of(cfg, p)));
+    regs.rd(RegPartWptr + PartStride * p, value);
+    hst.part_wptr[p] = value;
+  end
+  hst.running = 1;
+  ok = 1;
+endtask
+
+task automatic mount_block(output bit ok);
+  mount_start();
+  mount_finish(ok);
+endtask
+
+// Wait until the journal head has not moved for three polls, so that GC and
+// the checkpoint have settled after a mount
+task automatic wait_journal_quiet(int limit = 600_000);
+  logic [31:0] head;
+  logic [31:0] last = 32'hffff_ffff;
+  int still = 0;
+  int waited = 0;
+  while (still < 3 && waited < limit) begin
+    regs.rd(RegJrnlHead, head);
+    if (head == last) still++;
+    else still = 0;
+    last = head;
+    wait_cycles(5000);
+    waited += 5000;
+  end
+  if (still < 3) tb_note($sformatf("journal head still moving after %0d cycles", limit));
+endtask
+
+// ---------------------------------------------------------------------------
+// Read-back and invariants
+// ---------------------------------------------------------------------------
+
+// Read every unit below window in each enabled partition, without the model.
+// Each unit must hold a generation that the shadow allows, or with exact set
+// the one that the last completed FLUSH covers. Each superblock's valid count
+// in the window must equal the units read from it, and a superblock with
+// valid units must be OPEN, CLOSED, VICTIM or RETIRING.
+task automatic read_back(int unsigned window, string label, bit exact = 0);
+  host_cmd reads[$];
+  int unsigned per_sb[int];
+  int bad = 0;
+  int flushed = 0;
+  int newer = 0;
+  int older = 0;
+  int mapped = 0;
+  back_gen.delete();
+  back_ppa.delete();
+  host_read_ppa.delete();
+  record_read_ppa = 1;
+  for (int p = 0; p < 2; p++) begin
+    if (!cfg.part_enable[p]) continue;
+    for (int unsigned lba = 0; lba < window; lba += ReadBackUnits) begin
+      host_cmd c = new();
+      c.opcode = OpcRead;
+      c.part = p;
+      c.lba = lba;
+      c.units = window - lba < ReadBackUnits ? window - lba : ReadBackUnits;
+      c.untracked = 1;
+      hst.submit(c);
+      reads.push_back(c);
+    end
+  end
+  hst.drain();
+  record_read_ppa = 0;
+
+  // Data against the shadow
+  foreach (reads[i]) begin
+    host_cmd c = reads[i];
+    if (!c.done) continue;
+    if (c.status != StSuccess)
+      tb_error($sformatf("%s: read-back of part %0d lba %0d ended with status %0h", label, c.part, c.lba, c.status));
+    for (int unsigned u = 0; u < c.units; u++) begin
+      int unsigned idx = c.map_idx + u;
+      longint unsigned addr = c.buffer + 4096 * u;
+      int unsigned gens[$];
+      int floor_gen;
+      longint word;
+      int uniform = tb_dram_uniform(addr, 4096, word);
+      int found = -1;
+      hst.shadow_allowed(idx, gens, floor_gen);
+      foreach (gens[g]) if (uniform && mdl_sig(int'(idx), int'(gens[g])) == word) found = int'(gens[g]);
+      if (found >= 0 && exact && floor_gen >= 0 && found != floor_gen) found = -1;
+      if (found < 0) begin
+        bad++;
+        if (bad <= 20)
+          tb_error($sformatf("%s: map index %h reads %s%h, the last flushed generation is %0d and %0d are allowed", label,
+                             idx, uniform ? "" : "mixed data from ", word, floor_gen, gens.size()));
+        continue;
+      end
+      back_gen[idx] = found;
+      if (found == floor_gen) flushed++;
+      else if (floor_gen < 0 || found > floor_gen) newer++;
+      else older++;
+      if (host_read_ppa.exists(addr)) begin
+        int sb = int'(host_read_ppa[addr] >> 19);
+        if (found == 0) tb_error($sformatf("%s: map index %h reads zeros from flash", label, idx));
+        back_ppa[idx] = host_read_ppa[addr];
+        per_sb[sb] = per_sb.exists(sb) ? per_sb[sb] + 1 : 1;
+        mapped++;
+        if (sb < cfg.part_first[c.part] || sb > cfg.part_last[c.part])
+          tb_error($sformatf("%s: map index %h of partition %0d points into superblock %0d", label, idx, c.part, sb));
+        foreach (stale_erases[e])
+          if (stale_erases[e] == sb)
+            tb_error($sformatf("%s: map index %h points into superblock %0d, which was erased during the mount", label,
+                               idx, sb));
+      end else if (found != 0) begin
+        tb_error($sformatf("%s: map index %h returned data without a die read", label, idx));
+      end
+    end
+  end
+  tb_note($sformatf("%s: read back %0d units, %0d mapped, %0d at the flushed generation, %0d newer, %0d older, %0d wrong",
+                    label, back_gen.size(), mapped, flushed, newer, older, bad));
+
+  // Counts and states in the superblock window
+  for (int p = 0; p < 2; p++) begin
+    if (!cfg.part_enable[p]) continue;
+    for (int sb = cfg.part_first[p]; sb <= cfg.part_last[p]; sb++) begin
+      logic [31:0] count;
+      logic [31:0] state;
+      int expected = per_sb.exists(sb) ? int'(per_sb[sb]) : 0;
+      regs.wr(RegSbInfoSel, sb);
+      regs.rd(RegSbInfoCount, count);
+      regs.rd(RegSbInfoState, state);
+      if (int'(count[19:0]) != expected)
+        tb_error($sformatf("%s: superblock %0d has valid count %0d, %0d map entries point into it", label, sb,
+                           count[19:0], expected));
+      if (expected > 0 && !(state[2:0] inside {SbOpen, SbClosed, SbVictim, SbRetiring}))
+        tb_error($sformatf("%s: superblock %0d holds %0d valid units in state %0d", label, sb, expected, state[2:0]));
+    end
+  end
+endtask
+
+// Restart the reference models from the read-back state, so that traffic
+// after a mount is checked as before the cut
+task automatic restore_models(string label);
+  logic [31:0] head;
+  int carried = mdl_errors() + mdl_sbt_errors();
+  if (carried != 0) begin
+    errors += carried;
+    tb_note($sformatf("%s: %0d model errors from before the mount carried over", label, carried));
+  end
+  mdl_format();
+  sbt_format(cfg);
+  mdl_sbt_formatting(0);
+  foreach (back_gen[idx]) begin
+    mdl_restore(int'(idx), int'(back_gen[idx]), back_ppa.exists(idx) ? int'(back_ppa[idx]) : -1);
+    if (back_ppa.exists(idx)) mdl_sbt_restore_map(int'(idx), int'(32'h8000_0000 | back_ppa[idx]));
+    hst.shadow_settle(idx, back_gen[idx]);
+  end
+  for (int p = 0; p < 2; p++) begin
+    if (!cfg.part_enable[p]) continue;
+    for (int sb = cfg.part_first[p]; sb <= cfg.part_last[p]; sb++) begin
+      logic [31:0] count, state, capacity, erase;
+      regs.wr(RegSbInfoSel, sb);
+      regs.rd(RegSbInfoCount, count);
+      regs.rd(RegSbInfoState, state);
+      regs.rd(RegSbInfoCapacity, capacity);
+      regs.rd(RegSbInfoErase, erase);
+      mdl_sbt_restore(sb, int'(state[2:0]), int'(count[19:0]), int'(capacity[19:0]), int'(erase[15:0]),
+                      int'(state[10:8]));
+    end
+  end
+  regs.rd(RegJrnlHead, head);
+  mdl_sbt_resume(int'(head));
+  jrnl_ring_reset();
+  model_stale = 0;
+endtask
+
+// Mount, let it settle, read everything back and restart the models
+task automatic mount_and_check(int unsigned window, string label, output bit ok, input bit exact = 0);
+  mount_block(ok);
+  if (!ok) return;
+  wait_journal_quiet();
+  read_back(window, label, exact);
+  restore_models(label);
+endtask
+
+// ---------------------------------------------------------------------------
+// Stimulus
+// ---------------------------------------------------------------------------
+
+// Two partitions of eight small superblocks, so that GC, the checkpoint and
+// erases all run within a short test
+function automatic tb_cfg_t cut_cfg();
+  tb_cfg_t c = gc_cfg(8);
+  c.part_enable = '{1, 1};
+  c.part_policy = '{0, 1};
+  c.ckpt_rate = 4;
+  return c;
+endfunction
+
+function automatic int unsigned cut_window();
+  return hst.part_capacity[0] < hst.part_capacity[1] ? hst.part_capacity[0] : hst.part_capacity[1];
+endfunction
+
+// Write the whole window once and flush it, so that GC starts soon after
+task automatic fill_window(int unsigned window);
+  for (int p = 0; p < 2; p++)
+    for (int unsigned lba = 0; lba < window; lba += 32) hst.write(p, lba, window - lba < 32 ? window - lba : 32);
+  hst.flush();
+  hst.drain();
+endtask
+
+// Mixed traffic until cut_after cycles have passed, then stop submitting
+task automatic traffic_for(int cut_after, int unsigned window);
+  fork
+    begin
+      fork
+        forever random_traffic(20, int'(window), 16, 55, 20, 15, 10);
+      join_none
+      wait_cycles(cut_after);
+      disable fork;
+    end
+  join
+endtask
+
+// Wait until cond_kind is busy at a die: an OOB kind for programs, 0 for an erase
+task automatic wait_busy(int kind, int limit, output bit seen);
+  int waited = 0;
+  seen = 0;
+  while (waited < limit) begin
+    if (kind == 0 ? busy_erases != 0 : busy_kind[kind] != 0) begin
+      seen = 1;
+      return;
+    end
+    @(negedge clk);
+    waited++;
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Tests
+// ---------------------------------------------------------------------------
+
+// Cuts at random cycles of mixed traffic with GC, checkpoint and erases,
+// each followed by a mount and a full read-back
+task automatic test_recovery_cut(int rounds);
+  int unsigned window;
+  bit ok;
+  tb_cfg_t c = cut_cfg();
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  bring_up(c);
+  window = cut_window();
+  fill_window(window);
+  for (int r = 0; r < rounds; r++) begin
+    int warn = ($urandom % 2) ? -1 : int'($urandom % 4000);
+    traffic_for(20_000 + $urandom % 120_000, window);
+    power_cut(warn, $sformatf("round %0d, %s", r, warn < 0 ? "no warning" : "after a warning"));
+    mount_and_check(window, $sformatf("round %0d", r), ok);
+    if (!ok) return;
+    $display("MEASURE recovery_cut: round %0d mount took %0d cycles", r, mount_cycles);
+  end
+
+  // The block carries on normally after the last mount
+  random_traffic(200, int'(window), 16, 60, 25, 10, 5);
+  hst.flush();
+  hst.drain();
+  read_back(window, "after traffic");
+endtask
+
+// Cut while a checkpoint unit is being programmed
+task automatic test_cut_ckpt();
+  int unsigned window;
+  bit ok;
+  bit seen = 0;
+  tb_cfg_t c = cut_cfg();
+  c.ckpt_rate = 15;
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  bring_up(c);
+  window = cut_window();
+  fill_window(window);
+  fork
+    begin
+      fork
+        forever random_traffic(20, int'(window), 16, 60, 20, 10, 10);
+      join_none
+      while (!seen && cycle < timeout_cycles - 200_000) begin
+        wait_cycles(1);
+        seen = (busy_kind[OobCkptMap] + busy_kind[OobCkptBitmap] + busy_kind[OobCkptSbt] + busy_kind[OobCkptPart] +
+                busy_kind[OobCkptBbt]) != 0;
+      end
+      wait_cycles($urandom % 200);
+      disable fork;
+    end
+  join
+  if (!seen) tb_error("no checkpoint program was seen at a die");
+  power_cut(-1, "checkpoint program at a die");
+  mount_and_check(window, "cut_ckpt", ok);
+endtask
+
+// Cut while an erase runs at a die, data or metadata superblock
+task automatic test_cut_erase();
+  int unsigned window;
+  bit ok;
+  bit seen;
+  tb_cfg_t c = cut_cfg();
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  bring_up(c);
+  window = cut_window();
+  fill_window(window);
+  fork
+    begin
+      fork
+        forever random_traffic(20, int'(window), 16, 70, 10, 10, 10);
+      join_none
+      wait_busy(0, int'(timeout_cycles) - 300_000, seen);
+      wait_cycles($urandom % (t_erase / 2));
+      disable fork;
+    end
+  join
+  if (!seen) tb_error("no erase was seen at a die");
+  power_cut(-1, "erase at a die");
+  mount_and_check(window, "cut_erase", ok);
+endtask
+
+// A second cut while the mount of the first one runs
+task automatic test_cut_mount();
+  int unsigned window;
+  bit ok;
+  longint unsigned first_mount;
+  tb_cfg_t c = cut_cfg();
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  bring_up(c);
+  window = cut_window();
+  fill_window(window);
+  traffic_for(30_000 + $urandom % 40_000, window);
+  power_cut(-1, "before the first mount");
+  mount_and_check(window, "first mount", ok);
+  if (!ok) return;
+  first_mount = mount_cycles;
+
+  // Cut the next mount part way
+  traffic_for(30_000 + $urandom % 40_000, window);
+  power_cut(-1, "before the interrupted mount");
+  mount_start();
+  wait_cycles(int'(first_mount / 10 + $urandom % (first_mount * 8 / 10 + 1)));
+  power_cut(-1, "during the mount");
+  mount_and_check(window, "mount after the cut mount", ok);
+endtask
+
+// Reset alone in mid-traffic, an access in the first cycle after it, then mount
+task automatic test_reset_mount();
+  int unsigned window;
+  bit ok;
+  int edges;
+  tb_cfg_t c = cut_cfg();
+  strict_rule["write_seq"] = 1;
+  strict_rule["reset_outputs"] = 1;
+  gc_fast_flash();
+  bring_up(c);
+  window = cut_window();
+  fill_window(window);
+  traffic_for(20_000 + $urandom % 40_000, window);
+  tb_note($sformatf("reset with %0d commands in flight", hst.in_flight));
+  hst.running = 0;
+  @(negedge clk);
+  hif.rst_n = 1'b0;
+  hif.axil_req = '0;
+  tb_dram_reset(int'(seed) * 7919 + 1);
+  programs_in_flight.delete();
+  gc_src_of_addr.delete();
+  model_stale = 1;
+  stale_erases.delete();
+  jrnl_ring_reset();
+  jrnl_seq_of.delete();
+  hst.reset_state();
+  gc_watch = 0;
+  release_with_access(edges);
+  mount_and_check(window, "reset_mount", ok);
+  if (!ok) return;
+  random_traffic(100, int'(window), 16, 60, 30, 10);
+  hst.drain();
+endtask
+
+// R1: a FLUSH whose records sit in a journal unit that finished before an
+// earlier unit must not complete, and after a cut the flushed data is back
+task automatic test_flush_r1_delayed_journal();
+  int unsigned window = 256;
+  bit ok;
+  int unsigned done_before;
+  int unsigned flush_id;
+  tb_cfg_t c = small_cfg();
+  c.pad_timeout = 64;
+  strict_rule["write_seq"] = 1;
+  bring_up(c);
+  hst.write(0, 0, 32);
+  hst.flush();
+  hst.drain();
+
+  // Unit k holds the records of B, and unit k+1 those of C and the FLUSH
+  hold_kind = OobJournal;
+  hold_count = 1;
+  hst.write(0, 32, 8);
+  hst.drain();
+  while (held_programs == 0 && cycle < timeout_cycles - 100_000) wait_cycles(100);
+  done_before = journal_units_done;
+  hst.write(0, 64, 8);
+  flush_id = hst.next_id;
+  hst.flush();
+  while (journal_units_done == done_before && cycle < timeout_cycles - 100_000) wait_cycles(100);
+  if (journal_units_done == done_before) tb_error("no journal unit finished after the held one");
+  wait_cycles(20_000);
+  if (hst.flushed_below >= flush_id) tb_error("FLUSH completed while an earlier journal unit was held");
+  tb_note($sformatf("FLUSH still waiting with %0d commands in flight", hst.in_flight));
+  power_cut(-1, "journal unit k held, unit k+1 on flash");
+  mount_and_check(window, "flush_r1_delayed_journal", ok, 1);
+endtask
+
+// R2: map segments copied while later records are never made durable
+task automatic test_ckpt_cut_r2();
+  int unsigned window = 1024;
+  bit ok;
+  tb_cfg_t c = small_cfg();
+  c.ckpt_rate = 15;
+  strict_rule["write_seq"] = 1;
+  bring_up(c);
+  for (int lba = 0; lba < int'(window); lba += 32) hst.write(0, lba, 32);
+  hst.flush();
+  hst.drain();
+
+  // Overwrite with the journal held, so that no later record becomes durable
+  hold_kind = OobJournal;
+  hold_count = -1;
+  for (int lba = 0; lba < int'(window); lba += 16) hst.write(0, lba, 8);
+  wait_cycles(60_000);
+  tb_note($sformatf("%0d journal programs held, %0d commands in flight", held_programs, hst.in_flight));
+  power_cut(-1, "journal held after overwrites");
+  mount_and_check(window, "ckpt_cut_r2", ok, 1);
+endtask
+
+// R10: a SEQ_APPEND write pointer comes back past every flushed append
+task automatic test_seqappend_r10_mount();
+  int unsigned window = 512;
+  int unsigned flushed_end = 320;
+  int unsigned highest = 0;
+  int unsigned wptr;
+  bit ok;
+  tb_cfg_t c = small_cfg();
+  c.part_seq = '{0, 1};
+  strict_rule["write_seq"] = 1;
+  bring_up(c);
+  for (int unsigned lba = 0; lba < flushed_end; lba += 32) hst.write(1, lba, 32);
+  hst.flush();
+  hst.drain();
+  for (int unsigned lba = flushed_end; lba < flushed_end + 96; lba += 32) hst.write(1, lba, 32);
+  wait_cycles($urandom % 4000);
+  power_cut(-1, "appends in flight");
+  mount_and_check(window, "seqappend_r10_mount", ok);
+  if (!ok) return;
+  wptr = hst.part_wptr[1];
+  foreach (back_gen[idx])
+    if (back_gen[idx] != 0 && idx >= cfg.part_map_base[1] && idx - cfg.part_map_base[1] + 1 > highest)
+      highest = idx - cfg.part_map_base[1] + 1;
+  $display("MEASURE seqappend_r10_mount: PART_WPTR[1] %0d after the mount, flushed up to %0d, highest unit %0d", wptr,
+           flushed_end, highest);
+  if (wptr < flushed_end || wptr < highest || wptr > flushed_end + 96)
+    tb_error($sformatf("PART_WPTR[1]=%0d after the mount, expected %0d to %0d and not below %0d", wptr, flushed_end,
+                       flushed_end + 96, highest));
+
+  // Appends go on from the pointer, and one below it is refused
+  if (wptr > 0) hst.write(1, wptr - 1, 1, 0, StSeqError);
+  hst.write(1, wptr, 16, 0, StSuccess);
+  hst.flush();
+  hst.drain();
+  hst.read(1, 0, 64);
+  hst.read(1, wptr, 16);
+  hst.drain();
+endtask
+
+// R12: mount time of the small geometry after a flushed fill
+task automatic test_mount_r12_time();
+  int unsigned window = 4096;
+  bit ok;
+  logic [31:0] head;
+  tb_cfg_t c = small_cfg();
+  strict_rule["write_seq"] = 1;
+  bring_up(c);
+  for (int p = 0; p < 2; p++)
+    for (int unsigned lba = 0; lba < window; lba += 32) hst.write(p, lba, 32);
+  hst.flush();
+  hst.drain();
+  regs.rd(RegJrnlHead, head);
+  power_cut(2000, "after a flushed fill");
+  mount_and_check(window, "mount_r12_time", ok, 1);
+  if (!ok) return;
+  $display("MEASURE mount_r12_time: mount took %0d cycles with %0d journal records written, metadata superblocks %0d to %0d",
+           mount_cycles, head, cfg.meta_first, cfg.meta_last);
+endtask
+
+// Second review case 3: a superblock opened before the cut is not reused
+// without an erase after the mount
+task automatic test_reopen_case3_mount();
+  int unsigned window = 2048;
+  bit ok;
+  tb_cfg_t c = small_cfg();
+  strict_rule["write_seq"] = 1;
+  bring_up(c);
+  hst.write(0, 0, 40);
+  hst.flush();
+  hst.drain();
+  hst.write(0, 40, 24);
+  wait_cycles(500 + $urandom % 3000);
+  power_cut(-1, "host superblock part written");
+  mount_and_check(window, "reopen_case3_mount", ok);
+  if (!ok) return;
+
+  // Fill past the superblocks open at the cut, so that any reuse shows as a
+  // page programmed twice at the die model
+  for (int unsigned lba = 0; lba < window; lba += 32) hst.write(0, lba, 32);
+  hst.flush();
+  hst.drain();
+  read_back(window, "after the refill");
+endtask
+
+// Second review case 6: flushed units of an unfinished row are relocated
+// during the mount, and one of them is later read back through a rebuild
+task automatic test_unfinished_row_case6();
+  int unsigned window = 64;
+  int unsigned old_ppa[int unsigned];
+  bit ok;
+  int moved = 0;
+  tb_cfg_t c = small_cfg();
+  strict_rule["write_seq"] = 1;
+  bring_up(c);
+  hst.write(0, 0, 6);
+  hst.flush();
+  hst.drain();
+  read_back(window, "before the cut");
+  old_ppa = back_ppa;
+  gc_unit_cycle.delete();
+  power_cut(-1, "unfinished row flushed");
+  mount_and_check(window, "unfinished_row_case6", ok, 1);
+  if (!ok) return;
+  foreach (old_ppa[idx]) begin
+    if (!back_ppa.exists(idx)) continue;
+    if (back_ppa[idx] == old_ppa[idx])
+      tb_error($sformatf("map index %h still at %h in the unfinished row after the mount", idx, old_ppa[idx]));
+    else moved++;
+    if (!gc_unit_cycle.exists(idx) || gc_unit_cycle[idx] > mount_ready_cycle)
+      tb_error($sformatf("map index %h was not relocated before the mount ended", idx));
+  end
+  tb_note($sformatf("%0d of %0d units of the unfinished row relocated", moved, old_ppa.size()));
+
+  // The relocated copy is protected: make its page uncorrectable and read it
+  foreach (back_ppa[idx]) begin
+    int unsigned ppa = back_ppa[idx];
+    forced_ecc[page_key(int'(ppa[7:5]), int'(ppa[4:3]), int'(ppa[2]), int'(ppa[29:19]), int'(ppa[18:8]))] = 8;
+    tb_note($sformatf("page of map index %h at %h made uncorrectable", idx, ppa));
+    hst.read(0, idx, 1, StSuccess);
+    break;
+  end
+  hst.drain();
+endtask
+
+// Model counterexample: a segment labelled before its CLEAN, programmed after
+// a TRIM and rewrite of the same unit
+task automatic model_ckpt_cut(string label, bit end_with_trim);
+  int unsigned window = 64;
+  int unsigned segment = 0;
+  longint unsigned programmed;
+  bit ok;
+  tb_cfg_t c = small_cfg();
+  c.ckpt_rate = 15;
+  c.pad_timeout = 64;
+  strict_rule["write_seq"] = 1;
+  bring_up(c);
+  hst.write(0, 5, 1);
+  hst.flush();
+  hst.drain();
+  programmed = ckpt_map_done.exists(segment) ? ckpt_map_done[segment] : 0;
+
+  // Keep changing unit 5 until a copy of its segment reaches flash
+  for (int i = 0; i < 400; i++) begin
+    hst.trim(0, 5, 1);
+    if (!end_with_trim) hst.write(0, 5, 1);
+    hst.write(0, 100 + i % 32, 4);
+    hst.drain();
+    if (ckpt_map_done.exists(segment) && ckpt_map_done[segment] != programmed) break;
+  end
+  if (!ckpt_map_done.exists(segment) || ckpt_map_done[segment] == programmed)
+    tb_error($sformatf("%s: no copy of map segment %0d was programmed", label, segment));
+  power_cut(-1, "map segment just programmed");
+  mount_and_check(window + 128, label, ok);
+endtask
+
+// Model counterexample: replay stops at the first gap in the journal
+task automatic test_model_replay_stops_at_gap();
+  int unsigned window = 64;
+  int unsigned done_before;
+  int unsigned flushed_gen;
+  bit ok;
+  tb_cfg_t c = small_cfg();
+  c.pad_timeout = 64;
+  strict_rule["write_seq"] = 1;
+  bring_up(c);
+  hst.write(0, 7, 1);
+  hst.flush();
+  hst.drain();
+  flushed_gen = hst.shadow[hst.part_map_base[0] + 7][$].gen;
+
+  // The first rewrite's journal unit is held, the second one's reaches flash
+  hold_kind = OobJournal;
+  hold_count = 1;
+  hst.write(0, 7, 1);
+  hst.drain();
+  while (held_programs == 0 && cycle < timeout_cycles - 100_000) wait_cycles(100);
+  done_before = journal_units_done;
+  hst.write(0, 7, 1);
+  hst.drain();
+  while (journal_units_done == done_before && cycle < timeout_cycles - 100_000) wait_cycles(100);
+  if (journal_units_done == done_before) tb_error("the journal unit after the held one never finished");
+  power_cut(-1, "gap in the journal");
+  mount_and_check(window, "model_replay_stops_at_gap", ok);
+  if (!ok) return;
+  if (back_gen[hst.part_map_base[0] + 7] != flushed_gen)
+    tb_error($sformatf("unit 7 reads generation %0d after the mount, replay past the gap (flushed %0d)",
+                       back_gen[hst.part_map_base[0] + 7], flushed_gen));
+endtask
+
+// Model counterexample: the first program into a superblock waits for its
+// open record, and the superblock is still erased after a cut
+task automatic test_model_open_record_durable();
+  int unsigned window = 256;
+  bit ok;
+  tb_cfg_t c = small_cfg();
+  c.pad_timeout = 64;
+  strict_rule["write_seq"] = 1;
+  bring_up(c);
+  hold_kind = OobJournal;
+  hold_count = -1;
+  record_host_programs = 1;
+  hst.write(0, 0, 8);
+  wait_cycles(30_000);
+  if (host_prog_cycle.size() != 0)
+    tb_error("a host program was issued before the open record of its superblock was durable");
+  power_cut(-1, "open record held");
+  mount_and_check(window, "model_open_record_durable", ok);
+  if (!ok) return;
+
+  // Reopen the same superblocks: a page programmed twice fails at the die model
+  for (int unsigned lba = 0; lba < window; lba += 32) hst.write(0, lba, 32);
+  hst.flush();
+  hst.drain();
+  read_back(window, "after the reopen");
+endtask
+
+task automatic run_mount_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "recovery_cut": test_recovery_cut(3);
+    "recovery_cut_long": test_recovery_cut(40);
+    "cut_ckpt": test_cut_ckpt();
+    "cut_erase": test_cut_erase();
+    "cut_mount": test_cut_mount();
+    "reset_mount": test_reset_mount();
+    "flush_r1_delayed_journal": test_flush_r1_delayed_journal();
+    "ckpt_cut_r2": test_ckpt_cut_r2();
+    "seqappend_r10_mount": test_seqappend_r10_mount();
+    "mount_r12_time": test_mount_r12_time();
+    "reopen_case3_mount": test_reopen_case3_mount();
+    "unfinished_row_case6": test_unfinished_row_case6();
+    "model_map_label_before_clean": model_ckpt_cut("model_map_label_before_clean", 0);
+    "model_map_item_waits_pipeline": model_ckpt_cut("model_map_item_waits_pipeline", 1);
+    "model_replay_stops_at_gap": test_model_replay_stops_at_gap();
+    "model_open_record_durable": test_model_open_record_durable();
+    default: found = 0;
+  endcase
+endtask
