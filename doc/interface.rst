@@ -1017,10 +1017,10 @@ each member whose erase failed as bad in the bad-block table, and the metadata
 stream skips a metadata superblock with fewer than two good members or fewer
 than MIN_MEMBERS.
 
-Mount is not built yet. A MOUNT request finishes shortly after it starts with
-STATUS.MOUNT_ERROR set, IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set, and
-STATUS.READY low. After a reset you must therefore format before you can use the
-block. `Recovery rules`_ describes what mount will do.
+A mount rebuilds the state from what is on flash, as `Mount`_ describes. Its
+end sets IRQ_STATUS.MOUNT_DONE, and a mount that fails also sets
+IRQ_STATUS.ERROR and STATUS.MOUNT_ERROR and leaves STATUS.READY low. After a
+reset you format a new array and mount a used one.
 
 Superblock window
 -----------------
@@ -1723,8 +1723,8 @@ DRAM layout
      - 8 × 4 KiB
      - Reconstruction buffers
    * - Scratch + 0x40_0000
-     - up to 0x80_0000
-     - Recovery directory
+     - 4 MiB
+     - Recovery directory and mount buffers (see `Mount`_)
 
 The scratch region is 8 MiB. The map region needs 4 bytes per map index that a
 partition uses, and the bitmap region 64 KiB per superblock at full geometry
@@ -2341,8 +2341,9 @@ erases nothing that a mount could need.
      - Either no new copy or a torn unit, which reads as uncorrectable at every
        retry level and is ignored. The previous copy is used.
    * - An erase of the metadata log
-     - A torn superblock that holds no unit any mount needs. It is still the
-       oldest in use, so the log erases it again after the mount.
+     - A torn superblock that holds no unit any mount needs. The mount erases
+       it again when it reads as uncorrectable throughout, and otherwise keeps
+       it as the oldest superblock in use, so the log erases it again later.
 
 Mount will finish with STATUS.MOUNT_ERROR, IRQ_STATUS.MOUNT_DONE and
 IRQ_STATUS.ERROR set and STATUS.READY low when an item of the current
@@ -2417,6 +2418,312 @@ record applies to an item only when its sequence is above that item's J. Mount
 must also read page 0 of the metadata superblock after the last one in use,
 where a power-fail program may sit, and accept a journal unit that it finds
 twice.
+
+
+Mount
+=====
+
+A mount reads the metadata range, picks the newest intact copy of every
+checkpoint item, loads the items into DRAM and the on-chip tables, replays the
+journal from the oldest label, and restarts the journal in a new mount epoch.
+It writes nothing to flash before the journal restarts, apart from erasing
+metadata superblocks that hold no intact unit.
+
+Starting a mount
+----------------
+
+You start a mount by writing CTRL with MOUNT set, together with ENABLE while
+the block is disabled or alone while it is enabled. STATUS.MOUNT_BUSY is set
+until the mount ends. A mount is refused while STATUS.READY is 1 (after a format
+or an earlier mount since reset): it ends within a few cycles with
+STATUS.MOUNT_ERROR, IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set and changes
+nothing else, so READY stays 1. The block fetches no descriptor until READY
+rises, and a doorbell written during the mount is kept and served then.
+
+The configuration registers must hold the values that were in use when the
+array was formatted (geometry, META_SB, the partition ranges, modes and map
+bases). OP_PCT may differ, because the capacity is computed again at enable, but
+every map segment of the new capacity must have a copy on flash. The factory
+bad blocks need not be loaded again, because the bad-block table is one of the
+items.
+
+Steps
+-----
+
+1. **Wait.** The mount empties the map cache and waits until the bad-block
+   table and the superblock table have finished clearing after reset.
+2. **Clear.** The recovery directory below is zeroed over m_axi.
+3. **Scan.** The block reads the OOB of every unit of every member that exists
+   in the geometry, for every page of every superblock from META_SB.FIRST to
+   META_SB.LAST, with ``oob_only`` READs at retry level 0 and retries as for
+   any read. A unit is intact when it reads without an uncorrectable error and
+   its kind is JOURNAL or a checkpoint kind. Every other unit (BLANK, PAD,
+   PARITY, torn or uncorrectable) is ignored. Each intact unit is entered in
+   the directory as described below.
+4. **Load.** The items of the current configuration are taken in round order
+   (see `Checkpoint`_). An item with no directory entry ends the mount with an
+   error. Each item is read from its newest copy with a READ of the whole unit
+   at its DRAM place (see the load table), and a READ that stays uncorrectable,
+   or whose OOB no longer matches the entry, ends the mount with an error.
+5. **Erase.** Every metadata superblock outside the part of the log still in
+   use is erased (see `Metadata log after a mount`_).
+6. **Find the start.** The oldest label Jo is the lowest J over all loaded
+   items. The journal unit that holds Jo is the one with the highest first
+   sequence F in the range Jo − 255 to Jo (not below 0) that has a directory
+   entry. When there is none, nothing is replayed and G is Jo.
+7. **Replay.** The replay walks the journal from that unit and applies each
+   record to the items whose label it is at or past (sequence ≥ J). It stops at
+   the first gap. It then reports the end sequence G, the first sequence it did
+   not replay.
+8. **Restart.** JRNL_HEAD and JRNL_DURABLE are set to G, the write sequence is
+   set above every write sequence found on flash, the checkpoint restarts at
+   the first item of a round and the metadata stream restarts as described
+   below. The first record appended is an EPOCH record. The replay then closes
+   the open superblocks and relocates the valid units of unfinished rows, with
+   their records appended as in normal operation.
+9. **Ready.** STATUS.READY rises and IRQ_STATUS.MOUNT_DONE is set.
+
+An error in steps 1 to 7 ends the mount at once with STATUS.MOUNT_ERROR,
+IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set and READY low. After it you must
+format. The mount also ends with an error when the enabled partitions need more
+than 131,072 map segments together.
+
+Loads
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Item
+     - Where the copy goes
+   * - CKPT_MAP
+     - DRAM at ``MAP_BASE + 4 KiB × index``
+   * - CKPT_BITMAP
+     - DRAM at ``BITMAP_BASE + 64 KiB × superblock + 4 KiB × k``. Bytes past
+       the superblock's 8 × PAGES words land on bitmap words of pages that do
+       not exist.
+   * - CKPT_SBT
+     - Each 16-byte entry of a superblock below BLOCKS is written into the
+       superblock table, count and erase count included. A superblock stored
+       as VICTIM is loaded as CLOSED, so GC selects it again.
+   * - CKPT_PART
+     - PART_WPTR[0] and PART_WPTR[1]
+   * - CKPT_BBT
+     - Each member that exists in the geometry and has its bit clear is marked
+       bad in the bad-block table
+
+A map segment that belongs to both partitions (their map index ranges meet
+inside one segment) is one item of each partition in the round, and both
+directory slots get every copy of it.
+
+Recovery directory
+------------------
+
+The directory and the mount buffers are placed in the scratch region. Byte
+offsets are from SCRATCH_BASE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Offset
+     - Size
+     - Content
+   * - 0x40_0000
+     - 8 × 4 KiB
+     - Load buffers for superblock table, partition and bad-block items
+   * - 0x40_8000
+     - 8 × 4 KiB
+     - Journal unit buffers of the replay
+   * - 0x41_0000
+     - 16 × 16 B
+     - Item slots of the superblock table segments (slot 0 to 7), the partition
+       state (slot 8) and the bad-block table segments (slot 9 to 12)
+   * - 0x48_0000
+     - 32,768 × 16 B
+     - Item slots of the bitmap segments, slot = segment index
+   * - 0x50_0000
+     - 131,072 × 8 B
+     - Journal slots, slot = first sequence bits 16:0
+   * - 0x60_0000
+     - 131,072 × 16 B
+     - Item slots of the map segments. A segment s of partition p has slot
+       ``s − first(p) + base(p)``, where first(p) is the segment of
+       PART_MAP_BASE[p], base(0) is 0 and base(1) is the number of segments of
+       partition 0 (0 when it is disabled).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Slot
+     - Bits
+     - Field
+   * - Item
+     - 31
+     - Valid
+   * - Item
+     - 29:0
+     - PPA of the copy
+   * - Item
+     - 63:32
+     - Label J
+   * - Item
+     - 111:64
+     - Write sequence of the copy
+   * - Item
+     - 119:112
+     - Epoch of the copy
+   * - Journal
+     - 63
+     - Valid
+   * - Journal
+     - 61:32
+     - PPA of the unit
+   * - Journal
+     - 31:24
+     - Epoch of the unit
+   * - Journal
+     - 14:0
+     - First sequence bits 31:17
+
+A copy replaces the one in its item slot when its label is later (serial
+arithmetic on 32 bits) or, with an equal label, when its write sequence is
+higher. A journal unit replaces the one in its slot when its first sequence is
+later, or when the two first sequences are equal and its epoch is newer. A
+journal unit found twice with the same epoch keeps the first one entered, and
+both hold the same records. Journal units whose first sequences are 131,072 or
+more apart share a slot, so the journal since the oldest label must span fewer
+than 131,072 records. At the small test geometry a round spans at most N = 169
+journal units.
+
+Mount epochs
+------------
+
+The epoch of a mount is one more (modulo 256) than the epoch of the newest
+metadata unit found, the one with the highest write sequence. Every metadata
+unit programmed after the restart carries it in ``oob.epoch``, and format
+starts at epoch 0. Epoch b is newer than epoch a when ``(b − a) mod 256`` is
+between 1 and 127.
+
+The EPOCH record is the first record of an epoch. Its sequence is G, map_idx
+bits 7:0 hold the new epoch and bits 15:8 the epoch before it, and both
+locations are invalid. It changes no state when it is replayed.
+
+In the walk, a journal unit whose epoch is older than the epoch of the unit
+before it is a gap. Units that an earlier mount left beyond its gap (a unit
+written after a missing one) therefore never join a later walk, because the
+journal of the new epoch starts at that gap and overwrites their sequences
+with newer units.
+
+Metadata log after a mount
+--------------------------
+
+The newest superblock Sn is the one that holds the intact metadata unit with
+the highest write sequence, and the oldest superblock So the one that holds
+the intact unit with the lowest. The superblocks from So to Sn in ring order
+are in use. The mount erases the good members of every other metadata
+superblock, marks a member whose erase fails as bad, and restarts the
+metadata stream at the superblock after Sn, with So as the oldest superblock
+in use. The checkpoint round restarts at its first item, so the log reclaims So
+once a round started after the seal of the first new superblock is on flash.
+A mount ends with an error when the superblock after Sn is So, because the log
+then has no room to restart.
+
+Cuts during a mount
+-------------------
+
+Up to the restart, a mount changes flash only by erasing superblocks that hold
+no intact unit, so a cut leaves flash as a new mount needs it. After the
+restart, the units of the new epoch continue the journal at G, and a mount that
+follows a cut walks into them. The copies that the first mount loaded are still
+the newest ones, so a second mount loads the same items and replays the same
+records and then those of the new epoch.
+
+Sequencer and replay
+--------------------
+
+Mount is built from a sequencer (``mw_jrnl_mount``) and a replay unit. The
+sequencer owns steps 1 to 6, 8 and 9. The replay owns step 7 and the open
+superblock close and row relocation of step 8. The signals below connect them
+inside ``mw_jrnl``. The types are in ``mw_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 62
+
+   * - Signal
+     - Dir.
+     - Use
+   * - ``replay_start_o``
+     - out
+     - One-cycle pulse that starts the replay. ``replay_ctx_o`` is stable from
+       this pulse until ``replay_done_i``.
+   * - ``replay_ctx_o`` (``mount_ctx_t``)
+     - out
+     - Oldest label Jo, the start unit (found, PPA, first sequence, epoch), the
+       epoch of the newest metadata unit and the write sequence after the
+       highest one of the metadata range
+   * - ``replay_end_valid_i``, ``replay_end_i`` (``mount_end_t``)
+     - in
+     - One-cycle pulse when the walk has stopped, with G and the next write
+       sequence. The write sequence must be above every write sequence on
+       flash, data units included. Nothing may be appended or programmed
+       before this pulse.
+   * - ``replay_live_o``
+     - out
+     - Set once the journal has restarted at G with the EPOCH record queued.
+       The replay may then append records and program units.
+   * - ``replay_done_i``, ``replay_error_i``
+     - in
+     - One-cycle pulse when the replay has finished. With the error bit the
+       mount ends with MOUNT_ERROR.
+   * - ``dir_req_i`` (``dir_req_t``), ``dir_req_valid_i``, ``dir_req_ready_o``
+     - in, out
+     - Directory lookup. The key is a map index (CKPT_MAP), a PPA value
+       (CKPT_BITMAP, the bitmap bit of that unit), a superblock (CKPT_SBT), a
+       block (CKPT_BBT), nothing (CKPT_PART) or a first sequence (JOURNAL).
+   * - ``dir_rsp_o`` (``dir_rsp_t``), ``dir_rsp_valid_o``
+     - out
+     - Answers in request order: found, label (J, or the first sequence of a
+       journal unit), PPA and epoch. A map index outside every partition and
+       a journal slot that holds another sequence answer not found. The
+       replay must take an answer in the cycle it is valid.
+   * - ``replay_rd_i`` (``rd_req_t``), ``replay_rd_valid_i``, ``replay_rd_ready_o``
+     - in, out
+     - Die READs of the replay, with ``src`` RdSrcMount and tag bit 7 set. They
+       share the GC read port of the die scheduler with the scan.
+   * - ``rd_done_i``, ``rd_done_valid_i``
+     - in
+     - Read completions. The replay takes those with ``src`` RdSrcMount and
+       tag bit 7 set.
+   * - ``replay_ar_i``, ``replay_ar_valid_i``, ``replay_ar_ready_o``
+     - in, out
+     - Read address channel of m_axi for the replay. The sequencer sets ID
+       bits 1:0 to 2.
+   * - ``replay_r_o``, ``replay_r_valid_o``, ``replay_r_ready_i``
+     - out, in
+     - Read data for the replay
+   * - ``replay_set_*``, ``replay_bbt_*``, ``replay_mask_*``
+     - in, out
+     - The superblock table set port, the bad-block write port and the member
+       mask port of the journal, lent to the replay from ``replay_start_o`` to
+       ``replay_done_i``
+
+During the walk the journal accepts no record and the update pipeline gets no
+journal credit, so the REPLAY operations of the update pipeline must append
+nothing. The records of the relocations in step 8 are appended normally.
+
+Mount time
+----------
+
+The scan reads every unit of the metadata range, R × members × PAGES × 4 units
+in groups of one plane page per READ, and each die takes one READ at a time. The
+loads read N units, and the replay reads the journal units since the oldest
+label, at most those of two rounds (about 2 × N / CKPT_RATE units). Zeroing the
+directory writes 1 MiB plus 16 bytes for each item slot in use. The figure at
+the small test geometry is measured by the top-level mount tests.
 
 
 Targets and how they are measured

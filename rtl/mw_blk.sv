@@ -336,12 +336,12 @@ module mw_blk
     set_new_hot.state = op_set.state;
     set_new_hot.part = list_part;
     set_new_hot.count  = ((op_set.state == SbFree) || (op_set.state == SbBad)) ? '0 :
-                         set_old_hot.count;
+                         op_set.load ? op_set.count : set_old_hot.count;
     wants_list = eligible && ((op_set.state == SbFree) || (op_set.state == SbClosed));
     set_new_hot.listed = wants_list;
 
     keeps_place = set_old_hot.listed && wants_list && (set_old_hot.state == op_set.state) &&
-                  (set_old_hot.part == list_part);
+                  (set_old_hot.part == list_part) && !op_set.load;
     set_remove = set_old_hot.listed && !keeps_place;
     set_insert = wants_list && !keeps_place;
 
@@ -350,7 +350,8 @@ module mw_blk
     set_target.bucket = bucket_of(set_new_hot.count, cfg_i.bucket_shift);
 
     set_new_cold.capacity = op_set.capacity;
-    set_new_cold.erase_count = set_old_erase + EraseCountWidth'(op_set.bump_erase);
+    set_new_cold.erase_count = op_set.load ? op_set.erase_count :
+                               set_old_erase + EraseCountWidth'(op_set.bump_erase);
     set_new_cold.owner = op_set.owner;
     set_new_cold.close_seq = op_set.close_seq;
   end

@@ -427,7 +427,7 @@ package mw_pkg;
   localparam int unsigned AxiClientCmd = 0;
   localparam int unsigned AxiClientMapc = 1;
   localparam int unsigned AxiClientJrnl = 2;
-  localparam int unsigned AxiClientGc = 3;
+  localparam int unsigned AxiClientMount = 3;
 
   // ---------------------------------------------------------------------------
   // Die-operation port (one per channel)
@@ -742,6 +742,9 @@ package mw_pkg;
     logic [ValidCountWidth-1:0] capacity;
     logic [WriteSeqWidth-1:0]   close_seq;
     logic                       bump_erase;  // add one to the erase count
+    logic                       load;  // mount: take count and erase_count as given
+    logic [ValidCountWidth-1:0] count;
+    logic [EraseCountWidth-1:0] erase_count;
   } sb_set_t;
 
   typedef struct packed {
@@ -796,6 +799,88 @@ package mw_pkg;
   localparam int unsigned IrqNoSpace = 5;
   localparam int unsigned IrqStatLimit = 6;
   localparam int unsigned NumIrq = 7;
+
+  // ---------------------------------------------------------------------------
+  // Mount
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned MountEpochWidth = 8;
+  localparam int unsigned JrnlSlotWidth = 17;
+  localparam int unsigned MapSlotWidth = 17;
+  // Read tags of the mount: bit 7 marks the replay's reads
+  localparam int unsigned MountTagReplayBit = OpTagWidth - 1;
+  // m_axi ID bits 1:0 inside the mount client
+  localparam logic [1:0] MountIdSeq = 2'd0;
+  localparam logic [1:0] MountIdDir = 2'd1;
+  localparam logic [1:0] MountIdReplay = 2'd2;
+
+  // Recovery directory, byte offsets from SCRATCH_BASE
+  localparam logic [AddrWidth-1:0] DirLoadOffset = 40'h00_0040_0000;  // 8 x 4 KiB
+  localparam logic [AddrWidth-1:0] DirReplayOffset = 40'h00_0040_8000;  // 8 x 4 KiB
+  localparam logic [AddrWidth-1:0] DirSmallOffset = 40'h00_0041_0000;  // 16 x 16 B
+  localparam logic [AddrWidth-1:0] DirBitmapOffset = 40'h00_0048_0000;  // 32768 x 16 B
+  localparam logic [AddrWidth-1:0] DirJournalOffset = 40'h00_0050_0000;  // 131072 x 8 B
+  localparam logic [AddrWidth-1:0] DirMapOffset = 40'h00_0060_0000;  // 131072 x 16 B
+  localparam int unsigned DirSlotPart = 8;
+  localparam int unsigned DirSlotBbt = 9;
+
+  // Item slot, 16 bytes
+  typedef struct packed {
+    logic [7:0]               reserved_1;
+    logic [MountEpochWidth-1:0]    epoch;
+    logic [WriteSeqWidth-1:0] seq;
+    logic [JrnlSeqWidth-1:0]  label;
+    logic                     valid;
+    logic                     reserved_0;
+    ppa_t                     ppa;
+  } dir_item_t;
+
+  // Journal slot, 8 bytes. The slot index holds first sequence bits 16:0.
+  typedef struct packed {
+    logic                                 valid;
+    logic                                 reserved_1;
+    ppa_t                                 ppa;
+    logic [MountEpochWidth-1:0]                epoch;
+    logic [8:0]                           reserved_0;
+    logic [JrnlSeqWidth-JrnlSlotWidth-1:0] seq_high;
+  } dir_jrnl_t;
+
+  // Directory lookup of the replay. kind is a checkpoint kind or OobJournal.
+  typedef struct packed {
+    oob_kind_e               kind;
+    logic [JrnlSeqWidth-1:0] key;
+  } dir_req_t;
+
+  typedef struct packed {
+    logic                    found;
+    logic [JrnlSeqWidth-1:0] label;  // J, or the first sequence of a journal unit
+    ppa_t                    ppa;
+    logic [MountEpochWidth-1:0]   epoch;
+  } dir_rsp_t;
+
+  // What the sequencer hands the replay at its start
+  typedef struct packed {
+    logic [JrnlSeqWidth-1:0]  oldest_label;
+    logic                     start_found;
+    ppa_t                     start_ppa;
+    logic [JrnlSeqWidth-1:0]  start_seq;
+    logic [MountEpochWidth-1:0]    start_epoch;
+    logic [MountEpochWidth-1:0]    newest_epoch;
+    logic [WriteSeqWidth-1:0] write_seq;  // after the highest metadata write sequence
+  } mount_ctx_t;
+
+  // End of the walk
+  typedef struct packed {
+    logic [JrnlSeqWidth-1:0]  end_seq;
+    logic [WriteSeqWidth-1:0] write_seq;
+  } mount_end_t;
+
+  function automatic logic epoch_newer(input logic [MountEpochWidth-1:0] b,
+                                       input logic [MountEpochWidth-1:0] a);
+    logic [MountEpochWidth-1:0] diff;
+    diff = b - a;
+    return (diff != '0) && !diff[MountEpochWidth-1];
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Garbage collection

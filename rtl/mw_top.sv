@@ -777,16 +777,16 @@ module mw_top
     end
   end
 
-  assign bbt_wr_valid                = jrnl_bbt_wr_valid || gc_bbt_wr_valid || csr_bbt_wr_valid;
-  assign gc_bbt_ready                = bbt_ready && !jrnl_bbt_wr_valid;
-  assign csr_bbt_ready               = bbt_ready && !jrnl_bbt_wr_valid && !gc_bbt_wr_valid;
+  assign bbt_wr_valid                   = jrnl_bbt_wr_valid || gc_bbt_wr_valid || csr_bbt_wr_valid;
+  assign gc_bbt_ready                   = bbt_ready && !jrnl_bbt_wr_valid;
+  assign csr_bbt_ready                  = bbt_ready && !jrnl_bbt_wr_valid && !gc_bbt_wr_valid;
 
   // Replay requests come with mount
-  assign upd_req[UpdSrcJrnl]         = '0;
-  assign upd_req_valid[UpdSrcJrnl]   = 1'b0;
+  assign upd_req[UpdSrcJrnl]            = '0;
+  assign upd_req_valid[UpdSrcJrnl]      = 1'b0;
 
   // GC moves its data through the die ports and the map cache, never m_axi
-  assign axi_client_req[AxiClientGc] = '0;
+  assign axi_client_req[AxiClientMount] = '0;
 
 
   // ---------------------------------------------------------------------------
