@@ -697,8 +697,18 @@ package mw_pkg;
   localparam int unsigned UpdSrcJrnl = 2;
   localparam int unsigned UpdSrcGc = 3;
 
+  // Effects of a replayed record whose item J lies below the record
+  typedef struct packed {
+    logic map;      // map segment of map_idx
+    logic old_cnt;  // table segment of the old superblock
+    logic new_cnt;  // table segment of the new superblock
+    logic old_bit;  // bitmap segment of the old PPA
+    logic new_bit;  // bitmap segment of the new PPA
+  } replay_apply_t;
+
   // HOST and RELOC: map_idx gets new_ppa. RELOC also gives the expected old
-  // entry. TRIM covers count units from map_idx. REPLAY carries a journal record.
+  // entry. TRIM covers count units from map_idx. REPLAY carries a journal record
+  // and the effects that apply.
   // A RELOC with lost set installs the lost entry instead of new_ppa.
   typedef struct packed {
     upd_op_e                op;
@@ -709,6 +719,7 @@ package mw_pkg;
     logic [UnitCountWidth-1:0] count;
     logic                   lost;
     jrec_t                  record;
+    replay_apply_t          apply;
   } upd_req_t;
 
   // src is the UpdSrc* index of the request

@@ -60,6 +60,8 @@ module mw_upd
     logic                   mapped;     // map operation issued
     logic                   last;       // answers done
     logic                   supported;  // replayed record type is applied
+    replay_apply_t          apply;
+    jr_loc_t                old_loc;    // replayed record's old location
   } unit_t;
 
   typedef struct packed {
@@ -151,7 +153,9 @@ module mw_upd
           end
           front_unit[s].supported = (front_q[s].record.typ == JrHost) || (front_q[s].record.typ == JrReloc) ||
                                     (front_q[s].record.typ == JrTrim) || (front_q[s].record.typ == JrLost);
-          front_nop[s] = !front_unit[s].supported;
+          front_unit[s].apply = front_unit[s].supported ? front_q[s].apply : '0;
+          front_unit[s].old_loc = front_q[s].record.old_loc;
+          front_nop[s] = !front_unit[s].apply.map;
         end
       endcase
       front_unit[s].mapped = !front_nop[s];
@@ -383,6 +387,17 @@ module mw_upd
     bit_effect.clr = cnt_effect.dec;
     bit_effect.clr_ppa = old_entry.ppa;
 
+    // A replayed record takes its effects from its own locations, each filtered by its item's
+    // J, because the map segment may have been taken at another J than the count or bitmap.
+    if (head_unit.op == UpdReplay) begin
+      cnt_effect.inc = head_unit.apply.new_cnt && head_unit.new_entry.valid;
+      cnt_effect.dec = head_unit.apply.old_cnt && head_unit.old_loc.valid;
+      cnt_effect.dec_sb = head_unit.old_loc.ppa.block;
+      bit_effect.set = head_unit.apply.new_bit && head_unit.new_entry.valid;
+      bit_effect.clr = head_unit.apply.old_bit && head_unit.old_loc.valid;
+      bit_effect.clr_ppa = head_unit.old_loc.ppa;
+    end
+
     log_effect.has_record = has_record;
     log_effect.record = '0;
     unique case (head_unit.op)
@@ -604,10 +619,16 @@ module mw_upd
   `MW_ASSERT(a_done_after_append,
              (log_pop && log_head.has_done && log_head.has_record) |-> appended)
   `MW_ASSERT(a_lost_from_reloc, (issue && front_q[pick].lost) |-> (front_q[pick].op == UpdReloc))
+  `MW_ASSERT(a_replay_from_jrnl,
+             (issue && (front_q[pick].op == UpdReplay)) |-> (pick == SrcIdxWidth'(UpdSrcJrnl)))
+  `MW_ASSERT(a_replay_no_record, (commit && (head_unit.op == UpdReplay)) |-> !has_record)
   `MW_COVER(c_reloc_mismatch, commit && head_unit.op == UpdReloc && !head_ok)
   `MW_COVER(c_lost_commit,
             commit && applied && head_unit.new_entry.lost && (head_unit.op == UpdReloc))
   `MW_COVER(c_trim_unmapped, commit && head_unit.op == UpdTrim && old_entry == '0)
+  `MW_COVER(
+      c_replay_split,
+      commit && (head_unit.op == UpdReplay) && !head_unit.mapped && (cnt_effect.inc || cnt_effect.dec))
   `MW_COVER(c_rob_full, rob_full && pick_valid)
   `MW_COVER(c_cnt_queue_full, cnt_count == EffectCountWidth'(EffectDepth))
   `MW_COVER(c_bit_queue_full, bit_count == EffectCountWidth'(EffectDepth))

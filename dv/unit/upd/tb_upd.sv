@@ -271,12 +271,12 @@ module tb_upd;
       if (!found) return 1'b0;
       pick = $urandom_range(0, 10);
       r.record.map_idx = MapIdxWidth'(IndexBase + idx);
-      r.record.old_loc = '{valid: 1'b1, ppa: ppa_t'($urandom)};
+      r.record.old_loc = '{valid: model_map[idx].valid, ppa: model_map[idx].ppa};
+      r.apply = '1;
       entry = '0;
       if (pick < 4) begin
         r.record.typ = JrHost;
-        entry = (pick == 0) ? model_map[idx] : '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
-        if (!entry.valid) entry = '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
+        entry = '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
       end else if (pick < 5) begin
         r.record.typ = JrReloc;
         entry = '{valid: 1'b1, lost: 1'b0, ppa: fresh_ppa()};
@@ -359,6 +359,7 @@ module tb_upd;
   int unsigned map_latency_q [$];
   logic [39:0] cas_watch_addr = '1;
   bit     cas_watch_seen = 1'b0;
+  bit     bit_strict = 1'b1;
 
   function automatic logic [31:0] dram_rd(logic [39:0] addr);
     return dram.exists(addr) ? dram[addr] : 32'h0;
@@ -444,11 +445,11 @@ module tb_upd;
           end
           // A fresh location is never set twice and a live one is never cleared twice
           MapcSetBit: begin
-            if (old[r.wdata[4:0]]) $fatal(1, "bitmap bit %h.%0d set twice", r.addr, r.wdata[4:0]);
+            if (bit_strict && old[r.wdata[4:0]]) $fatal(1, "bitmap bit %h.%0d set twice", r.addr, r.wdata[4:0]);
             dram[r.addr] = old | (32'h1 << r.wdata[4:0]);
           end
           MapcClrBit: begin
-            if (!old[r.wdata[4:0]]) $fatal(1, "bitmap bit %h.%0d cleared twice", r.addr, r.wdata[4:0]);
+            if (bit_strict && !old[r.wdata[4:0]]) $fatal(1, "bitmap bit %h.%0d cleared twice", r.addr, r.wdata[4:0]);
             dram[r.addr] = old & ~(32'h1 << r.wdata[4:0]);
           end
           default: $fatal(1, "unexpected map cache operation");
@@ -881,6 +882,191 @@ module tb_upd;
              credits);
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Replay against items taken at different J
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned ReplayRecords = 600;
+
+  typedef map_entry_t map_image_t [NumIndexes];
+
+  int unsigned map_item_j [int unsigned];
+  int unsigned map_item_end [int unsigned];
+  int unsigned sbt_item_j [int unsigned];
+  int unsigned bitmap_item_j [int unsigned];
+  int unsigned bitmap_item_end [int unsigned];
+
+  function automatic int unsigned map_item(int unsigned idx);
+    return (IndexBase + idx) >> 10;
+  endfunction
+
+  function automatic int unsigned bitmap_item(ppa_t ppa);
+    return 16 * int'(ppa.block) + int'(ppa.page >> 7);
+  endfunction
+
+  function automatic int unsigned sbt_item(logic [SbWidth-1:0] sb);
+    return int'(sb) >> 8;
+  endfunction
+
+  // Spread fresh locations over every bitmap segment of a superblock
+  function automatic ppa_t spread_ppa();
+    ppa_t ppa;
+    do begin
+      ppa = ppa_t'($urandom);
+      ppa.block = sb_list[$urandom_range(0, NumSbs - 1)];
+    end while (ppa_seen.exists(ppa));
+    ppa_seen[ppa] = 1'b1;
+    return ppa;
+  endfunction
+
+  // Pick a J for an item the first time it is seen, and for map and bitmap
+  // segments an end E up to 24 records later, because those are copied while
+  // updates go on
+  function automatic void pick_j(ref int unsigned item_j[int unsigned],
+                                 ref int unsigned item_end[int unsigned], input int unsigned item,
+                                 input bit copied_live);
+    int unsigned j;
+    if (item_j.exists(item)) return;
+    j = $urandom_range(0, ReplayRecords - 40);
+    if ($urandom_range(0, 7) == 0) j = ReplayRecords;
+    item_j[item] = j;
+    item_end[item] = copied_live ? ((j + 24 > ReplayRecords) ? ReplayRecords : j + $urandom_range(0, 24)) : j;
+  endfunction
+
+  function automatic int unsigned count_in(const ref map_image_t image, input logic [SbWidth-1:0] sb);
+    int unsigned total;
+    total = 0;
+    foreach (image[i]) if (image[i].valid && image[i].ppa.block == sb) total++;
+    return total;
+  endfunction
+
+  function automatic bit maps_ppa(const ref map_image_t image, input ppa_t ppa);
+    foreach (image[i]) if (image[i].valid && image[i].ppa == ppa) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic case_replay_items();
+    map_image_t  history [$];
+    map_image_t  image;
+    jrec_t       journal [$];
+    int unsigned oldest;
+    int unsigned unused_end [int unsigned];
+    int unsigned applied_map;
+    int unsigned skipped;
+    wait_idle();
+    map_item_j.delete();
+    map_item_end.delete();
+    sbt_item_j.delete();
+    bitmap_item_j.delete();
+    bitmap_item_end.delete();
+
+    // Run a journal forward from the present map, keeping the map after every record
+    image = model_map;
+    history.push_back(image);
+    for (int unsigned k = 1; k <= ReplayRecords; k++) begin
+      jrec_t rec;
+      int unsigned idx;
+      int unsigned pick;
+      map_entry_t entry;
+      idx = $urandom_range(0, NumIndexes - 1);
+      pick = $urandom_range(0, 19);
+      rec = '0;
+      rec.seq = JrnlSeqWidth'(k);
+      rec.map_idx = MapIdxWidth'(IndexBase + idx);
+      rec.old_loc = '{valid: image[idx].valid, ppa: image[idx].ppa};
+      entry = '{valid: 1'b1, lost: 1'b0, ppa: '0};
+      if (pick == 19) begin
+        rec.typ = JrSbOpen;
+        rec.map_idx = MapIdxWidth'(sb_list[$urandom_range(0, NumSbs - 1)]);
+        rec.old_loc = '0;
+      end else if (pick >= 16 && image[idx].valid) begin
+        rec.typ = (pick == 16) ? JrLost : JrTrim;
+        entry = (pick == 16) ? LostEntry : '0;
+      end else if (pick >= 12 && image[idx].valid) begin
+        rec.typ = JrReloc;
+        entry.ppa = spread_ppa();
+      end else begin
+        rec.typ = JrHost;
+        entry.ppa = spread_ppa();
+      end
+      if (rec.typ != JrSbOpen) begin
+        rec.new_loc = '{valid: entry.valid, ppa: entry.ppa};
+        image[idx] = entry;
+      end
+      journal.push_back(rec);
+      history.push_back(image);
+    end
+
+    // Choose the items' J, then build the checkpoint image of every item
+    for (int unsigned i = 0; i < NumIndexes; i++) pick_j(map_item_j, map_item_end, map_item(i), 1'b1);
+    foreach (sb_list[k]) pick_j(sbt_item_j, unused_end, sbt_item(sb_list[k]), 1'b0);
+    foreach (ppa_seen[p]) pick_j(bitmap_item_j, bitmap_item_end, bitmap_item(p), 1'b1);
+    oldest = ReplayRecords;
+    foreach (map_item_j[i]) if (map_item_j[i] < oldest) oldest = map_item_j[i];
+    foreach (sbt_item_j[i]) if (sbt_item_j[i] < oldest) oldest = sbt_item_j[i];
+    foreach (bitmap_item_j[i]) if (bitmap_item_j[i] < oldest) oldest = bitmap_item_j[i];
+
+    for (int unsigned i = 0; i < NumIndexes; i++) begin
+      dram[map_addr(i)] = history[map_item_end[map_item(i)]][i];
+    end
+    foreach (sb_list[k]) begin
+      image = history[sbt_item_j[sbt_item(sb_list[k])]];
+      sink_cnt[sb_list[k]] = count_in(image, sb_list[k]);
+    end
+    foreach (ppa_seen[p]) dram[bit_addr(p)] = '0;
+    foreach (ppa_seen[p]) begin
+      logic [31:0] word;
+      image = history[bitmap_item_end[bitmap_item(p)]];
+      word = dram_rd(bit_addr(p));
+      word[p[4:0]] = maps_ppa(image, p);
+      dram[bit_addr(p)] = word;
+    end
+    $display("[%0t] replay: %0d records, %0d map, %0d table and %0d bitmap items, oldest J %0d",
+             $time, ReplayRecords, map_item_j.num(), sbt_item_j.num(), bitmap_item_j.num(), oldest);
+
+    // Replay every record above the oldest J, each effect filtered by its own item
+    bit_strict = 1'b0;
+    applied_map = 0;
+    skipped = 0;
+    foreach (journal[k]) begin
+      jrec_t rec;
+      upd_req_t r;
+      op_t op;
+      int unsigned idx;
+      int unsigned seq;
+      rec = journal[k];
+      seq = int'(rec.seq);
+      if (seq <= oldest) continue;
+      idx = rec.map_idx - IndexBase;
+      r = '0;
+      r.op = UpdReplay;
+      r.record = rec;
+      if (rec.typ != JrSbOpen) begin
+        r.apply.map = seq > map_item_j[map_item(idx)];
+        r.apply.old_cnt = rec.old_loc.valid && (seq > sbt_item_j[sbt_item(rec.old_loc.ppa.block)]);
+        r.apply.new_cnt = rec.new_loc.valid && (seq > sbt_item_j[sbt_item(rec.new_loc.ppa.block)]);
+        r.apply.old_bit = rec.old_loc.valid && (seq > bitmap_item_j[bitmap_item(rec.old_loc.ppa)]);
+        r.apply.new_bit = rec.new_loc.valid && (seq > bitmap_item_j[bitmap_item(rec.new_loc.ppa)]);
+        if (r.apply.map) applied_map++;
+        else skipped++;
+        op = '{op: UpdReplay, tag: 0, ok: 1'b1, nrec: 0, seen: 0, first: idx, count: 1};
+      end else begin
+        r.apply = '1;
+        op = '{op: UpdReplay, tag: 0, ok: 1'b0, nrec: 0, seen: 0, first: 0, count: 0};
+      end
+      directed_push(UpdSrcJrnl, r, op);
+    end
+    wait_sources_done(400000);
+    wait_idle();
+    bit_strict = 1'b1;
+    model_map = history[ReplayRecords];
+    check_against(model_map, "replay");
+    $display("[%0t] replay: %0d map writes, %0d records held back by their map item", $time,
+             applied_map, skipped);
+    resync();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -1023,6 +1209,12 @@ module tb_upd;
     wait_sources_done(400000);
     wait_idle();
     check_against(model_map, "phase 4");
+
+    // Replay over items taken at different J, three times with fresh J
+    for (int round = 0; round < 3; round++) begin
+      $display("[%0t] replay round %0d: records filtered by the J of every item", $time, round);
+      case_replay_items();
+    end
 
     // Phase 5: throughput at a 90% hit rate
     $display("[%0t] phase 5: HOST throughput, 10%% of answers 40..100 cycles late", $time);
