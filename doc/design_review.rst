@@ -37,7 +37,9 @@ First round
        journal units. FLUSH, the erase gate and the checkpoint wait on that
        pointer. Mount replays up to the first gap, and the mount epoch in the
        metadata OOB voids units stranded beyond it at later mounts.
-     - ``flush_r1_delayed_journal`` (not built yet: needs mount). The
+     - ``flush_r1_delayed_journal`` holds journal unit k at the die model,
+       checks that a FLUSH whose records are in unit k+1 does not complete,
+       then cuts power and mounts (failing until mount is built). The
        checkpoint's wait on the pointer is checked by ``dv/unit/jrnl``.
    * - R2
      - A checkpoint item could hold an update whose journal record was never
@@ -51,7 +53,10 @@ First round
        passed the sequence at the end of its copy. Superblock table segments
        and the partition state are copied exactly at J with the update pipeline
        held.
-     - ``ckpt_cut_r2`` (not built yet: needs mount). The checkpoint is built:
+     - ``ckpt_cut_r2`` overwrites flushed units while every journal program
+       is held at the die model and the checkpoint runs, cuts power, mounts
+       and requires the flushed data and matching counts (failing until mount
+       is built). The checkpoint is built:
        ``dv/unit/jrnl`` checks that every copy equals its source and is sent
        only after the durable pointer has passed the head at the end of its
        copy, and ``ckpt_log_wrap`` runs it at the top level.
@@ -65,8 +70,9 @@ First round
        uncompleted.
      - ``trim_r3_records`` (one record per mapped unit) and ``pf_r3_trim``
        (power fail in the middle of a 65,536-unit TRIM, measured against the
-       64,000-cycle bound, the TRIM left uncompleted). The replay part is not
-       built yet (needs mount).
+       64,000-cycle bound, the TRIM left uncompleted). Replay of TRIM records
+       is covered by the random cuts of ``recovery_cut_1`` to
+       ``recovery_cut_3`` (failing until mount is built).
    * - R4
      - Four parity accumulators were shared by thirteen streams. Three host rows
        held the data accumulators, GC could not start a row, pacing held the
@@ -131,8 +137,10 @@ First round
      - critical
      - Write pointers are part of the partition-state item, exact at J, and a
        replayed host record moves the pointer past its map index.
-     - ``seqappend_r10_mount`` (not built yet: needs mount). The write pointers
-       are in the partition-state item, which ``dv/unit/jrnl`` checks.
+     - ``seqappend_r10_mount`` cuts power with appends in flight and checks
+       PART_WPTR, the flushed data and the next append after the mount
+       (failing until mount is built). The write pointers are in the
+       partition-state item, which ``dv/unit/jrnl`` checks.
    * - R11
      - A 4 KiB write holds its tag for a whole program time, so 64 tags keep only
        8 of 32 dies busy with single-unit writes.
@@ -149,7 +157,8 @@ First round
      - No target binds it. The specification states the checkpoint round and
        the journal span that mount must replay as functions of CKPT_RATE and
        capacity.
-     - ``mount_r12_time`` (not built yet: needs mount)
+     - ``mount_r12_time`` reports the mount time of the small geometry after a
+       flushed fill (failing until mount is built)
 
 The reviewers checked and found sound: relocation by compare-and-swap against
 host overwrites and TRIM through per-line order in the map cache, the WRITE and
@@ -190,8 +199,9 @@ changed the rules.
      - Built in the checkpoint, which latches J with the update pipeline held
        and drained. ``dv/unit/jrnl`` checks that segment reads stay inside the
        range cleaned after the hold and that table lookups run only while the
-       pipeline is held and idle. ``model_map_label_before_clean`` is not built
-       yet (needs mount).
+       pipeline is held and idle. ``model_map_label_before_clean`` cuts power
+       as soon as a copy of the segment reaches flash while the unit is
+       trimmed and rewritten (failing until mount is built).
    * - 3
      - A partly programmed superblock is reopened after a cut. Its SB_OPEN record
        was never durable, so mount treats it as FREE and erases data that later
@@ -200,8 +210,11 @@ changed the rules.
        passed its SB_OPEN record.
      - Built in the allocator, which holds every unit of a new data superblock
        until the durable pointer has passed the record. ``dv/unit/alloc``
-       fails if a program reaches a superblock earlier. The cut and mount test
-       ``reopen_case3_mount`` is not built yet (needs mount).
+       fails if a program reaches a superblock earlier, and
+       ``model_open_record_durable`` checks it at the top level with the
+       journal held. ``reopen_case3_mount`` cuts power in a part-written
+       superblock and refills after the mount, so that a reused page fails at
+       the die model (both failing until mount is built).
    * - 4
      - A checkpoint holds a map change whose record is lost. An update issued its
        map operation before the end of the copy, but its record was still
@@ -210,8 +223,11 @@ changed the rules.
        that had issued its map operation by the end of the copy are durable.
      - Built in the checkpoint. ``dv/unit/jrnl`` fails if a segment is sent
        before the durable pointer has reached the journal head at the last beat
-       of its copy. ``model_map_item_waits_pipeline`` is not built yet (needs
-       mount).
+       of its copy. ``model_map_item_waits_pipeline`` cuts power as soon as a
+       copy of the segment reaches flash after a TRIM of the unit (failing
+       until mount is built). The stall of the record append between map
+       operation and journal cannot be forced from the ports, so the test
+       relies on the timing of the traffic.
    * - 5
      - Unrebuildable GC source units block GC. A second uncorrectable unit in a
        parity group leaves a valid unit that can be neither copied nor dropped,
@@ -233,5 +249,7 @@ changed the rules.
        commands are accepted. While a row is open, a reconstruction in it uses
        the row's accumulator.
      - Reconstruction of closed rows is built (``recon_read``, ``recon_double``,
-       ``dv/unit/par``). Reconstruction in an open row and the relocation during
-       mount are not built yet, nor is ``unfinished_row_case6``.
+       ``dv/unit/par``). ``unfinished_row_case6`` flushes six units into an
+       unfinished row, cuts power, checks that the mount relocates them before
+       READY and then reads one of them from an uncorrectable page (failing:
+       mount and reconstruction in an open row are not built).

@@ -385,15 +385,18 @@ remaining part listed with the unit it needs.
        after a later one, and FLUSH waits for the durable pointer.
      - Partly. ``tb_jrnl``, ``case_unit_out_of_order`` covers the durable
        pointer. ``tb_cmd`` checks at every FLUSH completion that the durable
-       pointer has reached the head of the FLUSH. The cut and mount need mount
-       and replay in mw_jrnl.
+       pointer has reached the head of the FLUSH. The top-level test
+       ``flush_r1_delayed_journal`` holds the earlier unit at the die model,
+       then cuts power and mounts (failing until mount is built).
    * - ``model_open_record_durable.txt``
      - No program into a superblock is issued before its open record is
        durable.
      - Partly. ``tb_alloc`` checks every program request against the durable
        pointer of its journal stub, which lags each record by 30 to 400
        cycles ("program to superblock before its open record is durable").
-       The cut and mount need mount and replay in mw_jrnl.
+       The top-level test ``model_open_record_durable`` holds every journal
+       program, checks that no host program is issued, cuts power, mounts
+       and refills (failing until mount is built).
    * - ``model_erase_waits_durable.txt``
      - The erase gate waits for the durable pointer past the zero record.
      - Not built yet. Needs the erase gate in mw_gc, and mount for the cut.
@@ -408,11 +411,21 @@ remaining part listed with the unit it needs.
      - Not built yet. Needs victim selection in mw_gc.
    * - ``model_map_label_before_clean.txt``
      - A map segment is labelled with the head sampled before its CLEAN.
-     - Not built yet. Needs the checkpoint.
+     - Partly. The top-level test ``model_map_label_before_clean`` trims and
+       rewrites the unit until a copy of its segment reaches flash, then cuts
+       power and mounts (failing until mount is built). The ports cannot
+       place the TRIM between the CLEAN and the copy, so that depends on the
+       traffic.
    * - ``model_map_item_waits_pipeline.txt``
      - A map segment waits for the records of updates that performed their
        map operation during the copy.
-     - Not built yet. Needs the checkpoint.
+     - Partly. The top-level test ``model_map_item_waits_pipeline`` ends each
+       step with a TRIM of the unit and cuts power as soon as a copy of its
+       segment reaches flash (failing until mount is built). The append
+       cannot be stalled from the ports.
    * - ``model_replay_stops_at_gap.txt``
      - Mount replay stops at the first missing journal unit.
-     - Not built yet. Needs mount and replay in mw_jrnl.
+     - The top-level test ``model_replay_stops_at_gap`` holds the journal
+       unit of the first rewrite at the die model, lets the next one finish,
+       cuts power and requires the flushed data after the mount (failing
+       until mount is built).

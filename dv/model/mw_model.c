@@ -578,6 +578,12 @@ void mdl_restore(int map_idx, int gen, int ppa) {
   }
 }
 
+// Generation of the data programmed at ppa, -1 when the model knows none
+int mdl_phys_gen(int ppa) {
+  phys_t *p = phys_get((uint32_t)ppa & 0x3fffffffu);
+  return p ? (int)p->gen : -1;
+}
+
 int mdl_sb_count(int sb) { return sb_count[sb & (SB_COUNT - 1)]; }
 int mdl_sb_known(int sb) { return !sb_unknown[sb & (SB_COUNT - 1)]; }
 

@@ -328,12 +328,14 @@ module tb_channel
             ckpt_check_unit(u.oob, longint'(u.addr));
             if (u.oob.kind == OobHost) stat_program_units_host++;
             if (u.oob.kind == OobCkptMap) ckpt_map_done[u.oob.index] = cycle;
+            if (u.oob.kind inside {[OobCkptMap : OobCkptBbt]})
+              ckpt_on_flash[(longint'(u.oob.kind) << 32) | longint'(u.oob.index)] = 1;
             if (u.oob.kind == OobGc) gc_unit_cycle[u.oob.word] = cycle;
             if (u.oob.kind == OobJournal) journal_units_done++;
             if (u.oob.kind == OobGc) begin
               automatic longint unsigned addr = longint'(u.addr);
               gc_program_units++;
-              void'(mdl_gc_program(int'(u.oob.word), int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit)),
+              if (!model_stale) void'(mdl_gc_program(int'(u.oob.word), int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit)),
                                    gc_src_of_addr.exists(addr) ? int'(gc_src_of_addr[addr]) : -1, uniform, word));
             end else begin
               void'(mdl_program(int'(u.oob.kind), int'(u.oob.word),

@@ -231,6 +231,9 @@ package mw_tb_host_pkg;
 
       // prepare data and tell the model, only for commands that pass decode
       c.model_tracked = c.expect_status <= 0 && c.raw_opcode == 0 && !c.untracked;
+      if (c.untracked && c.opcode == OpcRead)
+        for (int unsigned u = 0; u < c.units; u++)
+          tb_dram_fill64(c.buffer + 4096 * u, 4096, 64'hdead_0bad_0000_0000 | longint'(c.id));
       if (c.model_tracked) begin
         case (c.opcode)
           OpcWrite: begin

@@ -48,6 +48,7 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_entry_count();
   import "DPI-C" function int mdl_entry_at(input int slot, output int map_idx);
   import "DPI-C" function void mdl_restore(input int map_idx, input int gen, input int ppa);
+  import "DPI-C" function int mdl_phys_gen(input int ppa);
 
   // Superblock table and victim model
   import "DPI-C" function void mdl_sbt_format(input int shift, input int wl);
@@ -289,6 +290,7 @@ package mw_tb_pkg;
   bit          hold_release;  // let marked programs start
   int unsigned held_programs;
   longint unsigned ckpt_map_done[int unsigned];  // map segment -> cycle its copy reached flash
+  bit          ckpt_on_flash[longint];  // {kind, index} of every item with a copy on flash since format
 
   // From a cut until the model is restored after the mount, the model is not
   // a reference: ring records and erases are logged instead of checked
@@ -296,6 +298,14 @@ package mw_tb_pkg;
   int unsigned stale_erases[$];
   longint unsigned gc_unit_cycle[int unsigned];  // map index -> cycle its last GC copy reached flash
   int unsigned journal_units_done;
+
+  // Generation that each map record installed, per map index in sequence
+  // order, for the replay check after a cut (-1 for a LOST record)
+  typedef struct {
+    int unsigned seq;
+    int          gen;
+  } rec_gen_t;
+  rec_gen_t    rec_gens[int unsigned][$];
 
   // Host reads: the PPA that each host buffer unit was read from
   bit          record_read_ppa;
@@ -409,6 +419,9 @@ package mw_tb_pkg;
         jrnl_seq_of[jrnl_key(JrHost, int'(rec.map_idx), int'(rec.new_loc.ppa))] = rec.seq;
       else if (rec.typ == JrTrim)
         jrnl_seq_of[jrnl_key(JrTrim, int'(rec.map_idx), int'(rec.old_loc.ppa))] = rec.seq;
+      if (rec.typ inside {JrHost, JrReloc, JrTrim, JrLost})
+        rec_gens[int'(rec.map_idx)].push_back('{rec.seq, rec.typ == JrLost ? -1 :
+                                                (rec.new_loc.valid ? mdl_phys_gen(int'(rec.new_loc.ppa)) : 0)});
       if (rec.typ inside {JrHost, JrReloc, JrTrim})
         jrnl_hist[int'(rec.map_idx)].push_back('{rec.seq, rec.new_loc.valid ? (32'h8000_0000 | 32'(rec.new_loc.ppa)) : 0});
     end

@@ -201,6 +201,8 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   hst.flushed_below = 0;
   model_stale = 0;
   ckpt_map_done.delete();
+  ckpt_on_flash.delete();
+  rec_gens.delete();
   for (int p = 0; p < 2; p++) begin
     hst.part_map_base[p] = c.part_map_base[p];
     hst.part_enabled[p] = c.part_enable[p];

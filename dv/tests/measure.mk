@@ -1,7 +1,8 @@
 # Measured targets at the top level: make measure
 
 MEASURE_TESTS := read_latency_r7 read_starve_r6 trim_r3_records update_rate throughput_r11 \
-                 pf_r9_full_ring pf_r9_full_ring_wide pf_r3_trim
+                 pf_r9_full_ring pf_r9_full_ring_wide pf_r3_trim \
+                 mount_r12_time recovery_cut_long
 
 .PHONY: measure
 

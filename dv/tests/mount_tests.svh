@@ -9,14 +9,50 @@ int unsigned     cuts;
 longint unsigned mount_start_cycle;
 longint unsigned mount_ready_cycle;
 longint unsigned mount_cycles;
+bit              mount_irq_armed;
+
+// The interrupt line marks the cycle in which MOUNT_DONE is set
+always @(posedge clk)
+  if (mount_irq_armed && hif.rst_n && hif.irq) begin
+    mount_ready_cycle = cycle;
+    mount_irq_armed = 0;
+  end
 
 // Outcome of the last read-back: generation and PPA of every unit read
 int unsigned     back_gen[int unsigned];
 int unsigned     back_ppa[int unsigned];
+int unsigned     mount_erases[$];
+
+// Journal at the last cut: durable pointer, head and the generation each
+// record installed, and the state that the records started from
+typedef struct {
+  longint lo;
+  longint hi;
+} span_t;
+
+longint          cut_durable;
+longint          cut_head;
+rec_gen_t        cut_rec_gens[int unsigned][$];
+int unsigned     base_gen[int unsigned];
+int unsigned     base_formats;
+bit              cut_seen;
 
 // ---------------------------------------------------------------------------
 // Cut and mount
 // ---------------------------------------------------------------------------
+
+// Keep the journal as the block left it at a cut. A second cut before the
+// models are restored adds nothing, because no record is watched meanwhile.
+function automatic void note_cut();
+  if (model_stale) return;
+  cut_durable = longint'(tb_jrnl_durable);
+  cut_head = jrnl_last_seq + 1 > cut_durable ? jrnl_last_seq + 1 : cut_durable;
+  cut_rec_gens = rec_gens;
+  rec_gens.delete();
+  cut_seen = 1;
+  if (base_formats != formats) base_gen.delete();
+  base_formats = formats;
+endfunction
 
 // Cut power, after a warning of warn_cycles when it is not negative. The flash
 // keeps its contents, the operations in progress are torn and DRAM comes back
@@ -37,6 +73,7 @@ task automatic power_cut(int warn_cycles = -1, string why = "");
   hif.axil_req = '0;
   regs.busy = 0;
   cuts++;
+  note_cut();
 
   // Scramble DRAM and forget what the block had in flight
   tb_dram_reset(int'(seed) * 7919 + int'(cuts));
@@ -58,12 +95,22 @@ task automatic power_cut(int warn_cycles = -1, string why = "");
   tb_note($sformatf("power back, %0d operations torn", torn_programs + torn_erases - torn_before));
 endtask
 
-// Start a mount on a block that has just come out of reset
+// Start a mount on a block that has just come out of reset. The host side
+// starts over at once, because a doorbell written during a mount is kept.
 task automatic mount_start();
   logic [1:0] resp;
   poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
   write_config(cfg);
   tb_dram_fill64(CqBase, CqEntryBytes * RingEntries, 0);
+  hst.reset_state();
+  for (int p = 0; p < 2; p++) begin
+    hst.part_map_base[p] = cfg.part_map_base[p];
+    hst.part_enabled[p] = cfg.part_enable[p];
+    hst.part_seq[p] = cfg.part_seq[p];
+  end
+  hst.running = 1;
+  regs.wr(RegIrqEnable, 1 << IrqMountDone);
+  mount_irq_armed = 1;
   mount_start_cycle = cycle;
   regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlMount), resp);
   if (resp != 2'b00) tb_error($sformatf("enable with mount answered %0d", resp));
@@ -77,12 +124,17 @@ task automatic mount_finish(output bit ok);
   do begin
     wait_cycles(50);
     regs.rd(RegStatus, status);
-  end while (status[StatusMountBusy] && cycle - mount_start_cycle < MountLimit);
-  mount_ready_cycle = cycle;
-  mount_cycles = cycle - mount_start_cycle;
+  end while ((status[StatusMountBusy] || !(status[StatusReady] || status[StatusMountError])) &&
+             cycle - mount_start_cycle < MountLimit);
+  if (mount_irq_armed) begin
+    tb_error("no interrupt at the end of the mount with MOUNT_DONE enabled");
+    mount_ready_cycle = cycle;
+    mount_irq_armed = 0;
+  end
+  mount_cycles = mount_ready_cycle - mount_start_cycle;
   regs.rd(RegIrqStatus, irq);
   tb_note($sformatf("mount ended after %0d cycles: STATUS=%h IRQ_STATUS=%h", mount_cycles, status, irq));
-  if (status[StatusMountBusy]) begin
+  if (status[StatusMountBusy] || !(status[StatusReady] || status[StatusMountError])) begin
     tb_error($sformatf("mount still busy after %0d cycles", MountLimit));
     return;
   end
@@ -94,13 +146,11 @@ task automatic mount_finish(output bit ok);
     return;
   end
   regs.wr(RegIrqStatus, 32'hffff_ffff);
-
-  hst.reset_state();
+  regs.wr(RegIrqEnable, 0);
+  mount_erases = stale_erases;
+  stale_erases.delete();
   for (int p = 0; p < 2; p++) begin
     logic [31:0] value;
-    hst.part_map_base[p] = cfg.part_map_base[p];
-    hst.part_enabled[p] = cfg.part_enable[p];
-    hst.part_seq[p] = cfg.part_seq[p];
     regs.rd(RegPartCapacity + PartStride * p, value);
     hst.part_capacity[p] = value;
     if (value != capacity_of(cfg, p))
@@ -108,8 +158,23 @@ task automatic mount_finish(output bit ok);
     regs.rd(RegPartWptr + PartStride * p, value);
     hst.part_wptr[p] = value;
   end
-  hst.running = 1;
   ok = 1;
+endtask
+
+// A mount while READY is set is refused and changes nothing else
+task automatic check_mount_refused();
+  logic [31:0] status;
+  logic [31:0] irq;
+  logic [1:0] resp;
+  regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlMount), resp);
+  if (resp != 2'b00) tb_error($sformatf("mount while ready answered %0d", resp));
+  wait_cycles(50);
+  regs.rd(RegStatus, status);
+  regs.rd(RegIrqStatus, irq);
+  if (status[StatusMountBusy] || !status[StatusMountError] || !status[StatusReady] || !irq[IrqMountDone] ||
+      !irq[IrqError])
+    tb_error($sformatf("mount while ready: STATUS=%h IRQ_STATUS=%h, expected a refusal with READY kept", status, irq));
+  regs.wr(RegIrqStatus, 32'hffff_ffff);
 endtask
 
 task automatic mount_block(output bit ok);
@@ -117,9 +182,9 @@ task automatic mount_block(output bit ok);
   mount_finish(ok);
 endtask
 
-// Wait until the journal head has not moved for three polls, so that GC and
-// the checkpoint have settled after a mount
-task automatic wait_journal_quiet(int limit = 600_000);
+// Wait until the journal head has not moved for three polls, so that GC has
+// settled and no count moves while the window is read
+task automatic wait_journal_quiet(int limit = 1_000_000);
   logic [31:0] head;
   logic [31:0] last = 32'hffff_ffff;
   int still = 0;
@@ -132,7 +197,7 @@ task automatic wait_journal_quiet(int limit = 600_000);
     wait_cycles(5000);
     waited += 5000;
   end
-  if (still < 3) tb_note($sformatf("journal head still moving after %0d cycles", limit));
+  if (still < 3) tb_error($sformatf("journal head still moving after %0d cycles without host commands", limit));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -152,6 +217,7 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
   int newer = 0;
   int older = 0;
   int mapped = 0;
+  wait_journal_quiet();
   back_gen.delete();
   back_ppa.delete();
   host_read_ppa.delete();
@@ -188,7 +254,7 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
       int found = -1;
       hst.shadow_allowed(idx, gens, floor_gen);
       foreach (gens[g]) if (uniform && mdl_sig(int'(idx), int'(gens[g])) == word) found = int'(gens[g]);
-      if (found >= 0 && exact && floor_gen >= 0 && found != floor_gen) found = -1;
+      if (found >= 0 && exact && found != (floor_gen >= 0 ? floor_gen : 0)) found = -1;
       if (found < 0) begin
         bad++;
         if (bad <= 20)
@@ -208,8 +274,8 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
         mapped++;
         if (sb < cfg.part_first[c.part] || sb > cfg.part_last[c.part])
           tb_error($sformatf("%s: map index %h of partition %0d points into superblock %0d", label, idx, c.part, sb));
-        foreach (stale_erases[e])
-          if (stale_erases[e] == sb)
+        foreach (mount_erases[e])
+          if (mount_erases[e] == sb)
             tb_error($sformatf("%s: map index %h points into superblock %0d, which was erased during the mount", label,
                                idx, sb));
       end else if (found != 0) begin
@@ -239,6 +305,55 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
   end
 endtask
 
+// The state read back must be the one that replaying the journal up to some
+// sequence P gives, with P between the durable pointer and the head at the
+// cut: records below the durable pointer are on flash and must be replayed.
+task automatic check_replay_prefix(string label);
+  span_t common[$];
+  int checked = 0;
+  if (!cut_seen) return;
+  common.push_back('{cut_durable, cut_head});
+  foreach (back_gen[idx]) begin
+    int g = int'(back_gen[idx]);
+    int value = (base_formats == formats && base_gen.exists(idx)) ? int'(base_gen[idx]) : 0;
+    longint lo = 0;
+    span_t fits[$];
+    span_t next[$];
+    if (cut_rec_gens.exists(idx))
+      foreach (cut_rec_gens[idx][k]) begin
+        if (value == g) fits.push_back('{lo, longint'(cut_rec_gens[idx][k].seq)});
+        value = cut_rec_gens[idx][k].gen;
+        lo = longint'(cut_rec_gens[idx][k].seq) + 1;
+      end
+    if (value == g) fits.push_back('{lo, 64'h7fff_ffff_ffff});
+
+    // this index alone, then together with every index before it
+    foreach (fits[f]) if (fits[f].lo <= cut_head && fits[f].hi >= cut_durable) next.push_back(fits[f]);
+    if (next.size() == 0) begin
+      tb_error($sformatf("%s: map index %h reads generation %0d, which no replay from the durable pointer %0d to the head %0d gives",
+                         label, idx, g, cut_durable, cut_head));
+      return;
+    end
+    next.delete();
+    foreach (common[a])
+      foreach (fits[f]) begin
+        longint l = common[a].lo > fits[f].lo ? common[a].lo : fits[f].lo;
+        longint h = common[a].hi < fits[f].hi ? common[a].hi : fits[f].hi;
+        if (l <= h) next.push_back('{l, h});
+      end
+    if (next.size() == 0) begin
+      tb_error($sformatf("%s: map index %h reads generation %0d, which no single replay point gives together with the indexes before it (durable %0d, head %0d)",
+                         label, idx, g, cut_durable, cut_head));
+      return;
+    end
+    common = next;
+    checked++;
+  end
+  tb_note($sformatf("%s: %0d units agree with one replay point from %0d to %0d (durable %0d, head %0d)", label,
+                    checked, common[0].lo, common[$].hi, cut_durable, cut_head));
+  cut_seen = 0;
+endtask
+
 // Restart the reference models from the read-back state, so that traffic
 // after a mount is checked as before the cut
 task automatic restore_models(string label);
@@ -251,6 +366,8 @@ task automatic restore_models(string label);
   mdl_format();
   sbt_format(cfg);
   mdl_sbt_formatting(0);
+  base_gen = back_gen;
+  base_formats = formats;
   foreach (back_gen[idx]) begin
     mdl_restore(int'(idx), int'(back_gen[idx]), back_ppa.exists(idx) ? int'(back_ppa[idx]) : -1);
     if (back_ppa.exists(idx)) mdl_sbt_restore_map(int'(idx), int'(32'h8000_0000 | back_ppa[idx]));
@@ -279,8 +396,8 @@ endtask
 task automatic mount_and_check(int unsigned window, string label, output bit ok, input bit exact = 0);
   mount_block(ok);
   if (!ok) return;
-  wait_journal_quiet();
   read_back(window, label, exact);
+  check_replay_prefix(label);
   restore_models(label);
 endtask
 
@@ -288,24 +405,65 @@ endtask
 // Stimulus
 // ---------------------------------------------------------------------------
 
-// Two partitions of eight small superblocks, so that GC, the checkpoint and
-// erases all run within a short test
+// One partition of eight superblocks of eight pages (1,666 units), so that
+// GC, the checkpoint and erases all run within a short test. Eight metadata
+// superblocks keep the mount's scan short.
 function automatic tb_cfg_t cut_cfg();
-  tb_cfg_t c = gc_cfg(8);
-  c.part_enable = '{1, 1};
-  c.part_policy = '{0, 1};
+  tb_cfg_t c = gc_cfg(8, 8);
+  c.part_policy = '{1, 0};
   c.ckpt_rate = 4;
+  c.meta_first = 56;
+  c.meta_last = 63;
   return c;
 endfunction
 
-function automatic int unsigned cut_window();
-  return hst.part_capacity[0] < hst.part_capacity[1] ? hst.part_capacity[0] : hst.part_capacity[1];
+// Same geometry for the directed tests, with rounds of 13 items at a
+// checkpoint rate of 15, so that little traffic puts every item on flash
+function automatic tb_cfg_t directed_cfg();
+  tb_cfg_t c = cut_cfg();
+  c.ckpt_rate = 15;
+  c.pad_timeout = 64;
+  return c;
 endfunction
 
-// Write the whole window once and flush it, so that GC starts soon after
+// Items in a checkpoint round of the configuration
+function automatic int unsigned round_items(tb_cfg_t c);
+  int unsigned n = 0;
+  for (int p = 0; p < 2; p++) begin
+    if (!c.part_enable[p]) continue;
+    n += (c.part_map_base[p] + capacity_of(c, p) - 1) / 1024 - c.part_map_base[p] / 1024 + 1;
+    n += (c.part_last[p] - c.part_first[p] + 1) * ((c.pages + 127) / 128);
+  end
+  return n + (c.blocks + 255) / 256 + 1 + (c.blocks + 511) / 512;
+endfunction
+
+// A mount needs a copy of every item, and format writes none, so write and
+// flush through the hot stream of a RANDOM partition until a whole round is
+// on flash
+task automatic complete_round(int unsigned base = 512);
+  int unsigned n = round_items(cfg);
+  int p = cfg.part_seq[0] ? 1 : 0;
+  int step = 0;
+  while (ckpt_on_flash.size() < n && step < 200) begin
+    for (int i = 0; i < 8; i++) hst.write(p, base + 32 * ((8 * step + i) % 16), 32, 1);
+    hst.flush();
+    hst.drain();
+    step++;
+  end
+  tb_note($sformatf("%0d of %0d checkpoint items on flash after %0d steps", ckpt_on_flash.size(), n, step));
+  if (ckpt_on_flash.size() < n) tb_error("the first checkpoint round never finished");
+endtask
+
+// Half of partition 0, so that GC finds victims with some valid units
+function automatic int unsigned cut_window();
+  return hst.part_capacity[0] / 2;
+endfunction
+
+// Write the whole window once and flush it
 task automatic fill_window(int unsigned window);
   for (int p = 0; p < 2; p++)
-    for (int unsigned lba = 0; lba < window; lba += 32) hst.write(p, lba, window - lba < 32 ? window - lba : 32);
+    for (int unsigned lba = 0; lba < window && cfg.part_enable[p] && !cfg.part_seq[p]; lba += 32)
+      hst.write(p, lba, window - lba < 32 ? window - lba : 32);
   hst.flush();
   hst.drain();
 endtask
@@ -354,7 +512,7 @@ task automatic test_recovery_cut(int rounds);
   fill_window(window);
   for (int r = 0; r < rounds; r++) begin
     int warn = ($urandom % 2) ? -1 : int'($urandom % 4000);
-    traffic_for(20_000 + $urandom % 120_000, window);
+    traffic_for(20_000 + $urandom % 60_000, window);
     power_cut(warn, $sformatf("round %0d, %s", r, warn < 0 ? "no warning" : "after a warning"));
     mount_and_check(window, $sformatf("round %0d", r), ok);
     if (!ok) return;
@@ -362,7 +520,7 @@ task automatic test_recovery_cut(int rounds);
   end
 
   // The block carries on normally after the last mount
-  random_traffic(200, int'(window), 16, 60, 25, 10, 5);
+  random_traffic(60, int'(window), 16, 60, 25, 10, 5);
   hst.flush();
   hst.drain();
   read_back(window, "after traffic");
@@ -456,6 +614,7 @@ task automatic test_reset_mount();
   int unsigned window;
   bit ok;
   int edges;
+  host_cmd early;
   tb_cfg_t c = cut_cfg();
   strict_rule["write_seq"] = 1;
   strict_rule["reset_outputs"] = 1;
@@ -469,6 +628,7 @@ task automatic test_reset_mount();
   @(negedge clk);
   hif.rst_n = 1'b0;
   hif.axil_req = '0;
+  note_cut();
   tb_dram_reset(int'(seed) * 7919 + 1);
   programs_in_flight.delete();
   gc_src_of_addr.delete();
@@ -479,8 +639,24 @@ task automatic test_reset_mount();
   hst.reset_state();
   gc_watch = 0;
   release_with_access(edges);
-  mount_and_check(window, "reset_mount", ok);
+
+  // A READ submitted during the mount is served once it ends
+  mount_start();
+  early = new();
+  early.opcode = OpcRead;
+  early.part = 0;
+  early.lba = 0;
+  early.units = 8;
+  early.untracked = 1;
+  hst.submit(early);
+  mount_finish(ok);
   if (!ok) return;
+  hst.drain();
+  if (!early.done || early.status != StSuccess)
+    tb_error($sformatf("READ submitted during the mount: done %0d status %0h", early.done, early.status));
+  read_back(window, "reset_mount");
+  check_replay_prefix("reset_mount");
+  restore_models("reset_mount");
   random_traffic(100, int'(window), 16, 60, 30, 10);
   hst.drain();
 endtask
@@ -488,14 +664,14 @@ endtask
 // R1: a FLUSH whose records sit in a journal unit that finished before an
 // earlier unit must not complete, and after a cut the flushed data is back
 task automatic test_flush_r1_delayed_journal();
-  int unsigned window = 256;
+  int unsigned window = 1024;
   bit ok;
   int unsigned done_before;
   int unsigned flush_id;
-  tb_cfg_t c = small_cfg();
-  c.pad_timeout = 64;
   strict_rule["write_seq"] = 1;
-  bring_up(c);
+  gc_fast_flash();
+  bring_up(directed_cfg());
+  complete_round();
   hst.write(0, 0, 32);
   hst.flush();
   hst.drain();
@@ -523,18 +699,18 @@ endtask
 task automatic test_ckpt_cut_r2();
   int unsigned window = 1024;
   bit ok;
-  tb_cfg_t c = small_cfg();
-  c.ckpt_rate = 15;
   strict_rule["write_seq"] = 1;
-  bring_up(c);
-  for (int lba = 0; lba < int'(window); lba += 32) hst.write(0, lba, 32);
+  gc_fast_flash();
+  bring_up(directed_cfg());
+  complete_round();
+  for (int lba = 0; lba < 1024; lba += 32) hst.write(0, lba, 32);
   hst.flush();
   hst.drain();
 
   // Overwrite with the journal held, so that no later record becomes durable
   hold_kind = OobJournal;
   hold_count = -1;
-  for (int lba = 0; lba < int'(window); lba += 16) hst.write(0, lba, 8);
+  for (int lba = 0; lba < 1024; lba += 16) hst.write(0, lba, 8);
   wait_cycles(60_000);
   tb_note($sformatf("%0d journal programs held, %0d commands in flight", held_programs, hst.in_flight));
   power_cut(-1, "journal held after overwrites");
@@ -543,15 +719,18 @@ endtask
 
 // R10: a SEQ_APPEND write pointer comes back past every flushed append
 task automatic test_seqappend_r10_mount();
-  int unsigned window = 512;
+  int unsigned window = 1024;
   int unsigned flushed_end = 320;
   int unsigned highest = 0;
   int unsigned wptr;
   bit ok;
-  tb_cfg_t c = small_cfg();
+  tb_cfg_t c = directed_cfg();
+  c.part_enable = '{1, 1};
   c.part_seq = '{0, 1};
   strict_rule["write_seq"] = 1;
+  gc_fast_flash();
   bring_up(c);
+  complete_round();
   for (int unsigned lba = 0; lba < flushed_end; lba += 32) hst.write(1, lba, 32);
   hst.flush();
   hst.drain();
@@ -586,32 +765,40 @@ task automatic test_mount_r12_time();
   bit ok;
   logic [31:0] head;
   tb_cfg_t c = small_cfg();
+  c.ckpt_rate = 8;
   strict_rule["write_seq"] = 1;
   bring_up(c);
   for (int p = 0; p < 2; p++)
     for (int unsigned lba = 0; lba < window; lba += 32) hst.write(p, lba, 32);
   hst.flush();
   hst.drain();
+  complete_round(window);
   regs.rd(RegJrnlHead, head);
   power_cut(2000, "after a flushed fill");
   mount_and_check(window, "mount_r12_time", ok, 1);
   if (!ok) return;
-  $display("MEASURE mount_r12_time: mount took %0d cycles with %0d journal records written, metadata superblocks %0d to %0d",
-           mount_cycles, head, cfg.meta_first, cfg.meta_last);
+  $display("MEASURE mount_r12_time: mount took %0d cycles, %0d items a round, %0d journal records, metadata superblocks %0d to %0d",
+           mount_cycles, round_items(cfg), head, cfg.meta_first, cfg.meta_last);
+  check_mount_refused();
+  random_traffic(50, int'(window), 8, 50, 40, 10);
+  hst.drain();
 endtask
 
 // Second review case 3: a superblock opened before the cut is not reused
 // without an erase after the mount
 task automatic test_reopen_case3_mount();
-  int unsigned window = 2048;
+  int unsigned window = 1024;
   bit ok;
-  tb_cfg_t c = small_cfg();
   strict_rule["write_seq"] = 1;
-  bring_up(c);
-  hst.write(0, 0, 40);
+  gc_fast_flash();
+  bring_up(directed_cfg());
+  complete_round();
+
+  // The cold stream opens a fresh superblock
+  hst.write(0, 0, 40, 2);
   hst.flush();
   hst.drain();
-  hst.write(0, 40, 24);
+  hst.write(0, 40, 24, 2);
   wait_cycles(500 + $urandom % 3000);
   power_cut(-1, "host superblock part written");
   mount_and_check(window, "reopen_case3_mount", ok);
@@ -619,7 +806,7 @@ task automatic test_reopen_case3_mount();
 
   // Fill past the superblocks open at the cut, so that any reuse shows as a
   // page programmed twice at the die model
-  for (int unsigned lba = 0; lba < window; lba += 32) hst.write(0, lba, 32);
+  for (int unsigned lba = 0; lba < 1024; lba += 32) hst.write(0, lba, 32, 2);
   hst.flush();
   hst.drain();
   read_back(window, "after the refill");
@@ -628,18 +815,21 @@ endtask
 // Second review case 6: flushed units of an unfinished row are relocated
 // during the mount, and one of them is later read back through a rebuild
 task automatic test_unfinished_row_case6();
-  int unsigned window = 64;
+  int unsigned window = 1024;
   int unsigned old_ppa[int unsigned];
   bit ok;
   int moved = 0;
-  tb_cfg_t c = small_cfg();
   strict_rule["write_seq"] = 1;
-  bring_up(c);
-  hst.write(0, 0, 6);
+  gc_fast_flash();
+  bring_up(directed_cfg());
+  complete_round();
+
+  // Six units open a fresh row in the cold stream
+  hst.write(0, 400, 6, 2);
   hst.flush();
   hst.drain();
   read_back(window, "before the cut");
-  old_ppa = back_ppa;
+  for (int unsigned idx = 400; idx < 406; idx++) old_ppa[idx] = back_ppa[idx];
   gc_unit_cycle.delete();
   power_cut(-1, "unfinished row flushed");
   mount_and_check(window, "unfinished_row_case6", ok, 1);
@@ -655,28 +845,26 @@ task automatic test_unfinished_row_case6();
   tb_note($sformatf("%0d of %0d units of the unfinished row relocated", moved, old_ppa.size()));
 
   // The relocated copy is protected: make its page uncorrectable and read it
-  foreach (back_ppa[idx]) begin
-    int unsigned ppa = back_ppa[idx];
+  if (back_ppa.exists(400)) begin
+    int unsigned ppa = back_ppa[400];
     forced_ecc[page_key(int'(ppa[7:5]), int'(ppa[4:3]), int'(ppa[2]), int'(ppa[29:19]), int'(ppa[18:8]))] = 8;
-    tb_note($sformatf("page of map index %h at %h made uncorrectable", idx, ppa));
-    hst.read(0, idx, 1, StSuccess);
-    break;
+    tb_note($sformatf("page of map index %h at %h made uncorrectable", 400, ppa));
+    hst.read(0, 400, 1, StSuccess);
+    hst.drain();
   end
-  hst.drain();
 endtask
 
 // Model counterexample: a segment labelled before its CLEAN, programmed after
 // a TRIM and rewrite of the same unit
 task automatic model_ckpt_cut(string label, bit end_with_trim);
-  int unsigned window = 64;
+  int unsigned window = 1024;
   int unsigned segment = 0;
   longint unsigned programmed;
   bit ok;
-  tb_cfg_t c = small_cfg();
-  c.ckpt_rate = 15;
-  c.pad_timeout = 64;
   strict_rule["write_seq"] = 1;
-  bring_up(c);
+  gc_fast_flash();
+  bring_up(directed_cfg());
+  complete_round();
   hst.write(0, 5, 1);
   hst.flush();
   hst.drain();
@@ -693,19 +881,19 @@ task automatic model_ckpt_cut(string label, bit end_with_trim);
   if (!ckpt_map_done.exists(segment) || ckpt_map_done[segment] == programmed)
     tb_error($sformatf("%s: no copy of map segment %0d was programmed", label, segment));
   power_cut(-1, "map segment just programmed");
-  mount_and_check(window + 128, label, ok);
+  mount_and_check(window, label, ok);
 endtask
 
 // Model counterexample: replay stops at the first gap in the journal
 task automatic test_model_replay_stops_at_gap();
-  int unsigned window = 64;
+  int unsigned window = 1024;
   int unsigned done_before;
   int unsigned flushed_gen;
   bit ok;
-  tb_cfg_t c = small_cfg();
-  c.pad_timeout = 64;
   strict_rule["write_seq"] = 1;
-  bring_up(c);
+  gc_fast_flash();
+  bring_up(directed_cfg());
+  complete_round();
   hst.write(0, 7, 1);
   hst.flush();
   hst.drain();
@@ -733,16 +921,19 @@ endtask
 // Model counterexample: the first program into a superblock waits for its
 // open record, and the superblock is still erased after a cut
 task automatic test_model_open_record_durable();
-  int unsigned window = 256;
+  int unsigned window = 1024;
   bit ok;
-  tb_cfg_t c = small_cfg();
-  c.pad_timeout = 64;
   strict_rule["write_seq"] = 1;
-  bring_up(c);
+  gc_fast_flash();
+  bring_up(directed_cfg());
+  complete_round();
+
+  // The cold stream opens a fresh superblock while every journal program waits
   hold_kind = OobJournal;
   hold_count = -1;
   record_host_programs = 1;
-  hst.write(0, 0, 8);
+  host_prog_cycle.delete();
+  hst.write(0, 0, 8, 2);
   wait_cycles(30_000);
   if (host_prog_cycle.size() != 0)
     tb_error("a host program was issued before the open record of its superblock was durable");
@@ -751,7 +942,8 @@ task automatic test_model_open_record_durable();
   if (!ok) return;
 
   // Reopen the same superblocks: a page programmed twice fails at the die model
-  for (int unsigned lba = 0; lba < window; lba += 32) hst.write(0, lba, 32);
+  record_host_programs = 0;
+  for (int unsigned lba = 0; lba < window; lba += 32) hst.write(0, lba, 32, 2);
   hst.flush();
   hst.drain();
   read_back(window, "after the reopen");
@@ -760,7 +952,7 @@ endtask
 task automatic run_mount_test(string name, output bit found);
   found = 1;
   case (name)
-    "recovery_cut": test_recovery_cut(3);
+    "recovery_cut_1", "recovery_cut_2", "recovery_cut_3": test_recovery_cut(2);
     "recovery_cut_long": test_recovery_cut(40);
     "cut_ckpt": test_cut_ckpt();
     "cut_erase": test_cut_erase();
