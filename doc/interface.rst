@@ -2375,7 +2375,8 @@ are not built yet.
 6. The valid units of an unfinished row are relocated during mount before host
    commands are accepted. While a row is open, a reconstruction in it uses the
    row's accumulator. This part is not built, and such a reconstruction ends in
-   MEDIA_ERROR.
+   MEDIA_ERROR. Mount closes a superblock with an unfinished row as RETIRING
+   (see `Close of open superblocks`_).
 
 The protocol models (see the Protocol models document, Rules for the
 specification) added the rules below. They bind the units named in them.
@@ -2640,6 +2641,122 @@ restart, the units of the new epoch continue the journal at G, and a mount that
 follows a cut walks into them. The copies that the first mount loaded are still
 the newest ones, so a second mount loads the same items and replays the same
 records and then those of the new epoch.
+
+Replay
+------
+
+The replay starts at the journal unit that holds Jo. It reads each unit with a
+die READ into one of the eight replay buffers, reads the buffer back over
+``m_axi`` in one 256-beat burst and takes the records in order. The first PAD
+record ends the records of a unit. The next unit is the one whose first
+sequence follows the last record of this one, and it is looked up in the
+directory. Records below Jo are skipped.
+
+The walk stops at G, the first sequence it does not replay, when one of these
+holds:
+
+* the directory has no journal unit with the next first sequence;
+* that unit has an older epoch than the unit before it;
+* the unit reads as uncorrectable, or its OOB is not a JOURNAL unit with the
+  expected first sequence;
+* a record inside a unit does not carry the next sequence.
+
+Each record takes effect on an item only when its sequence is at or past that
+item's label J. The effects are judged one by one, because the items were
+taken at different labels.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 46 32
+
+   * - Record
+     - Effect
+     - Label it is compared with
+   * - HOST, RELOC, TRIM, LOST
+     - The map entry of map_idx gets the new location (zero for TRIM, the lost
+       entry for LOST)
+     - The map segment of map_idx
+   * -
+     - The count of the old location's superblock falls by one and that of
+       the new location's superblock rises by one
+     - The superblock table segment of each superblock
+   * -
+     - The bitmap bit of the old location is cleared and that of the new
+       location is set
+     - The bitmap segment of each location
+   * - HOST in a SEQ_APPEND partition
+     - PART_WPTR is raised to at least LBA + 1
+     - The partition state
+   * - SB_OPEN
+     - The superblock becomes OPEN with the stream and partition of the
+       record and the capacity of its present member mask
+     - The superblock table segment of the superblock
+   * - SB_CLOSE
+     - The superblock becomes CLOSED with the same capacity. Its close
+       sequence is the write sequence after the metadata range found by the
+       mount, because the record does not carry it.
+     - The superblock table segment of the superblock
+   * - SB_ERASE
+     - The superblock becomes FREE with the erase count of the record
+     - The superblock table segment of the superblock
+   * - SB_BAD
+     - The member is marked bad in the bad-block table
+     - The bad-block table segment of the block
+   * - EPOCH
+     - None
+     -
+
+The count and bitmap effects are taken from the record's own old and new
+locations, never from the map entry in DRAM, because the map segment can hold
+a later state than the table segment. A superblock event for a superblock in
+the metadata range is ignored. A superblock closed as RETIRING before the cut
+comes back CLOSED when its SB_CLOSE record is replayed, because the record does
+not tell the two apart.
+
+Records take effect in sequence order. The map and bitmap operations of one
+map index reach the map cache in record order, a superblock event waits until
+the count effects of every earlier record have reached the table, and no later
+record starts before the event is applied. The replay appends no record and
+takes no journal credit.
+
+The walk reads each journal unit once and looks up up to three labels per data
+record (map, old bitmap and new bitmap segment), several of them in flight. In
+the replay unit testbench (``make unit U=replay``) it takes about 5.4 cycles
+per record with every port ready 70% of the time.
+
+Close of open superblocks
+-------------------------
+
+After the walk, and before the end is reported, the replay finds every OPEN
+superblock outside the metadata range with a scan of the superblock table (at
+most 16 of them). For each one it reads the OOB of every unit of every good
+member, page by page from page 0, and stops at the first page where every unit
+reads as erased. A row is unfinished when one of its units is programmed or
+uncorrectable but the four units of its parity member are not all PARITY units.
+The end write sequence is one above the highest sequence of a HOST, GC or PAD
+unit found, or the sequencer's value when that is higher.
+
+Once the journal is live again, each of these superblocks is set CLOSED, or
+RETIRING when it has an unfinished row, with its capacity, partition and stream
+kept and the restart write sequence as its close sequence, and an SB_CLOSE
+record is appended for it. A superblock that was open at the cut is therefore
+never taken as FREE without an erase. A RETIRING superblock is the first victim
+of its partition once GC runs. The relocation of an unfinished row's valid units
+before STATUS.READY rises (Recovery rule 6) is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cut during
+     - What the next mount will find
+   * - The walk or the scan of the open superblocks
+     - Flash as before the mount, because both only read. The next mount
+       repeats the same walk.
+   * - The close
+     - The EPOCH record of the new epoch and the SB_CLOSE records that became
+       durable. Those superblocks come back CLOSED. The others come back OPEN
+       and are scanned and closed again.
 
 Sequencer and replay
 --------------------
