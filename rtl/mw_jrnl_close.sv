@@ -48,7 +48,12 @@ module mw_jrnl_close
     input  logic    set_ready_i,
     output jrec_t   jrec_o,
     output logic    jrec_valid_o,
-    input  logic    jrec_ready_i
+    input  logic    jrec_ready_i,
+
+    // Relocation of unfinished rows through GC
+    output logic [        1:0] collect_o,
+    input  logic               zero_valid_i,
+    input  logic [SbWidth-1:0] zero_sb_i
 );
 
   `include "mw_assert.svh"
@@ -64,6 +69,7 @@ module mw_jrnl_close
     logic [StreamWidth-1:0]     owner;
     logic [ValidCountWidth-1:0] capacity;
     logic                       unfinished;  // a row without its parity page
+    logic                       live;        // holds valid units
   } open_sb_t;
 
   typedef enum logic [3:0] {
@@ -78,7 +84,8 @@ module mw_jrnl_close
     CScanned,
     CWaitGo,
     CSet,
-    CJrec
+    CJrec,
+    CCollect
   } state_e;
 
   state_e                        state_q;
@@ -99,6 +106,7 @@ module mw_jrnl_close
   logic                          seq_seen_q;
   logic     [         SbWidth:0] scan_end;
   open_sb_t                      current;
+  logic     [               1:0] collecting;
   logic     [   MemberWidth-1:0] member;
   logic                          rd_fire;
 
@@ -236,7 +244,8 @@ module mw_jrnl_close
                       part: scan_i.entry[j].part,
                       owner: scan_i.entry[j].owner,
                       capacity: scan_i.entry[j].capacity,
-                      unfinished: 1'b0
+                      unfinished: 1'b0,
+                      live: (scan_i.entry[j].count != '0)
                   };
                 end else begin
                   overflow_q <= 1'b1;
@@ -324,19 +333,35 @@ module mw_jrnl_close
 
         CSet: begin
           if (index_q == count_q) begin
-            state_q <= CIdle;
+            state_q <= CCollect;
           end else if (set_ready_i) begin
             state_q <= CJrec;
           end
         end
 
-        default: begin
+        CJrec: begin
           if (jrec_ready_i) begin
             index_q <= index_q + 1'b1;
             state_q <= CSet;
           end
         end
+
+        // Wait until GC has moved every valid unit out of the RETIRING superblocks
+        default: begin
+          if (collecting == '0) begin
+            state_q <= CIdle;
+          end
+        end
       endcase
+
+      // A count that reaches zero ends the relocation of that superblock
+      if (zero_valid_i) begin
+        for (int i = 0; i < ListMax; i++) begin
+          if (list_q[i].sb == zero_sb_i) begin
+            list_q[i].live <= 1'b0;
+          end
+        end
+      end
     end
   end
 
@@ -390,7 +415,19 @@ module mw_jrnl_close
 
   assign scanned_o    = (state_q == CScanned);
   assign write_seq_o  = seq_seen_q ? max_seq_q + 1'b1 : '0;
-  assign done_o       = (state_q == CSet) && (index_q == count_q);
+  assign done_o       = (state_q == CCollect) && (collecting == '0);
+
+  // Partitions with a RETIRING superblock that still holds valid units
+  always_comb begin
+    collecting = '0;
+    for (int i = 0; i < ListMax; i++) begin
+      if ((ListCountWidth'(i) < count_q) && list_q[i].unfinished && list_q[i].live) begin
+        collecting[list_q[i].part] = 1'b1;
+      end
+    end
+  end
+
+  assign collect_o = (state_q == CCollect) ? collecting : '0;
 
   // ---------------------------------------------------------------------------
   // Assertions

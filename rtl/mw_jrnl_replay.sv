@@ -80,7 +80,12 @@ module mw_jrnl_replay
     input  logic                   scan_valid_i,
     output jrec_t                  jrec_o,
     output logic                   jrec_valid_o,
-    input  logic                   jrec_ready_i
+    input  logic                   jrec_ready_i,
+
+    // Relocation of unfinished rows: GC runs on the partitions in collect_o
+    output logic [        1:0] collect_o,
+    input  logic               zero_valid_i,
+    input  logic [SbWidth-1:0] zero_sb_i
 );
 
   `include "mw_assert.svh"
@@ -904,7 +909,10 @@ module mw_jrnl_replay
       .set_ready_i     (set_ready_i),
       .jrec_o          (jrec_o),
       .jrec_valid_o    (jrec_valid_o),
-      .jrec_ready_i    (jrec_ready_i)
+      .jrec_ready_i    (jrec_ready_i),
+      .collect_o       (collect_o),
+      .zero_valid_i    (zero_valid_i),
+      .zero_sb_i       (zero_sb_i)
   );
 
   // The walk and the close never use the shared ports at the same time

@@ -71,6 +71,9 @@ module tb_replay;
   jrec_t                    jrec;
   logic                     jrec_valid;
   logic                     jrec_ready;
+  logic     [          1:0] collect;
+  logic                     zero_valid;
+  logic     [  SbWidth-1:0] zero_sb;
 
   mw_jrnl_replay dut (
       .clk_i           (clk),
@@ -126,7 +129,10 @@ module tb_replay;
       .scan_valid_i    (scan_valid),
       .jrec_o          (jrec),
       .jrec_valid_o    (jrec_valid),
-      .jrec_ready_i    (jrec_ready)
+      .jrec_ready_i    (jrec_ready),
+      .collect_o       (collect),
+      .zero_valid_i    (zero_valid),
+      .zero_sb_i       (zero_sb)
   );
 
   // ---------------------------------------------------------------------------
@@ -220,6 +226,7 @@ module tb_replay;
     int unsigned            full_rows;
     int unsigned            partial;  // data members programmed in the row after the full ones
     bit                     torn;     // one unit of that row is torn
+    int unsigned            count;
   } open_sb_t;
 
   open_sb_t    open_sbs[$];
@@ -580,6 +587,40 @@ module tb_replay;
   end
 
   // ---------------------------------------------------------------------------
+  // GC model: a superblock's count reaches zero some time after its partition is collected
+  // ---------------------------------------------------------------------------
+
+  logic [SbWidth-1:0] retiring[$];
+  logic [SbWidth-1:0] emptied[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      zero_valid <= 1'b0;
+      retiring.delete();
+    end else begin
+      zero_valid <= 1'b0;
+      if (retiring.size() != 0 && collect[open_part(retiring[0])] && $urandom_range(0, 199) == 0) begin
+        zero_valid <= 1'b1;
+        zero_sb <= retiring[0];
+        emptied.push_back(retiring[0]);
+        void'(retiring.pop_front());
+      end else if ($urandom_range(0, 49) == 0) begin
+        // Counts of other superblocks reach zero too
+        logic [SbWidth-1:0] other;
+        other = SbWidth'($urandom_range(0, 59));
+        zero_valid <= 1'b1;
+        zero_sb <= other;
+        foreach (retiring[i]) if (retiring[i] == other) zero_valid <= 1'b0;
+      end
+    end
+  end
+
+  function automatic logic open_part(logic [SbWidth-1:0] sb);
+    foreach (open_sbs[i]) if (open_sbs[i].sb == sb) return open_sbs[i].part;
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Scenario building
   // ---------------------------------------------------------------------------
 
@@ -675,11 +716,13 @@ module tb_replay;
                                    int unsigned full_rows, int unsigned partial, bit torn);
     open_sb_t o;
     o = '{sb: sb, part: part, owner: owner, capacity: 4 * (good_members(sb) - 1) * Pages,
-          full_rows: full_rows, partial: partial, torn: torn};
+          full_rows: full_rows, partial: partial, torn: torn,
+          count: ($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 500)};
     table_image[sb].state = SbOpen;
     table_image[sb].part = part;
     table_image[sb].owner = owner;
     table_image[sb].capacity = ValidCountWidth'(o.capacity);
+    table_image[sb].count = ValidCountWidth'(o.count);
     program_open(o);
     if (sb < 60) open_sbs.push_back(o);
   endfunction
@@ -845,11 +888,24 @@ module tb_replay;
 
     // Close after the journal restarts
     repeat ($urandom_range(1, 40)) @(posedge clk);
+    emptied.delete();
+    foreach (open_sbs[i]) begin
+      if ((open_sbs[i].partial != 0 || open_sbs[i].torn) && open_sbs[i].count != 0) begin
+        retiring.push_back(open_sbs[i].sb);
+      end
+    end
     live <= 1'b1;
     while (!done) begin
+      logic [1:0] want;
       @(posedge clk);
+      want = '0;
+      #1;
+      foreach (retiring[i]) want[open_part(retiring[i])] = 1'b1;
+      if (zero_valid && emptied.size() != 0 && zero_sb == emptied[$]) want[open_part(zero_sb)] = 1'b1;
+      if (collect & ~want) $fatal(1, "%s: GC runs on partitions %b, only %b hold RETIRING units", name, collect, want);
       if (cycle - started > 800000) $fatal(1, "%s: close did not finish", name);
     end
+    if (retiring.size() != 0) $fatal(1, "%s: done with %0d superblocks still to relocate", name, retiring.size());
     live <= 1'b0;
     if (error) $fatal(1, "%s: replay error", name);
     if (observed.size() != open_sbs.size() || closes.size() != open_sbs.size()) begin
@@ -874,8 +930,9 @@ module tb_replay;
       rec.map_idx = MapIdxWidth'({open_sbs[i].part, open_sbs[i].owner, open_sbs[i].sb});
       if (closes[i] != rec) $fatal(1, "%s: close record %p", name, closes[i]);
     end
-    $display("[%0t] %s: %0d open superblocks closed, %0d with an unfinished row", $time, name,
-             open_sbs.size(), open_sbs.size() - open_sbs.find with (item.partial == 0 && !item.torn).size());
+    $display("[%0t] %s: %0d open superblocks closed, %0d with an unfinished row, %0d relocated by GC", $time, name,
+             open_sbs.size(), open_sbs.size() - open_sbs.find with (item.partial == 0 && !item.torn).size(),
+             emptied.size());
     observed.delete();
     closes.delete();
   endtask
