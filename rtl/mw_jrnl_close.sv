@@ -105,7 +105,10 @@ module mw_jrnl_close
   logic     [ WriteSeqWidth-1:0] max_seq_q;
   logic                          seq_seen_q;
   logic     [         SbWidth:0] scan_end;
+  // The live bit is read from the list itself while GC collects
+  /* verilator lint_off UNUSEDSIGNAL */
   open_sb_t                      current;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     [               1:0] collecting;
   logic     [   MemberWidth-1:0] member;
   logic                          rd_fire;
