@@ -2376,7 +2376,7 @@ are not built yet.
    commands are accepted. While a row is open, a reconstruction in it uses the
    row's accumulator. This part is not built, and such a reconstruction ends in
    MEDIA_ERROR. Mount closes a superblock with an unfinished row as RETIRING
-   (see `Close of open superblocks`_).
+   and collects it before READY (see `Close of open superblocks`_).
 
 The protocol models (see the Protocol models document, Rules for the
 specification) added the rules below. They bind the units named in them.
@@ -2692,9 +2692,10 @@ taken at different labels.
        record and the capacity of its present member mask
      - The superblock table segment of the superblock
    * - SB_CLOSE
-     - The superblock becomes CLOSED with the same capacity. Its close
-       sequence is the write sequence after the metadata range found by the
-       mount, because the record does not carry it.
+     - The superblock becomes CLOSED with the same capacity, or RETIRING when
+       a program failure of it was replayed (see below). Its close sequence is
+       the write sequence after the metadata range found by the mount, because
+       the record does not carry it.
      - The superblock table segment of the superblock
    * - SB_ERASE
      - The superblock becomes FREE with the erase count of the record
@@ -2709,9 +2710,11 @@ taken at different labels.
 The count and bitmap effects are taken from the record's own old and new
 locations, never from the map entry in DRAM, because the map segment can hold
 a later state than the table segment. A superblock event for a superblock in
-the metadata range is ignored. A superblock closed as RETIRING before the cut
-comes back CLOSED when its SB_CLOSE record is replayed, because the record does
-not tell the two apart.
+the metadata range is ignored. The replay remembers the superblocks of the last
+four SB_BAD records of program failures (map_idx bit 15 set), whatever their
+labels, and forgets one when its SB_OPEN or SB_ERASE takes effect. An SB_CLOSE
+of a remembered superblock sets it RETIRING. A superblock whose program failure
+record lies below Jo comes back CLOSED.
 
 Records take effect in sequence order. The map and bitmap operations of one
 map index reach the map cache in record order, a superblock event waits until
@@ -2740,9 +2743,12 @@ Once the journal is live again, each of these superblocks is set CLOSED, or
 RETIRING when it has an unfinished row, with its capacity, partition and stream
 kept and the restart write sequence as its close sequence, and an SB_CLOSE
 record is appended for it. A superblock that was open at the cut is therefore
-never taken as FREE without an erase. A RETIRING superblock is the first victim
-of its partition once GC runs. The relocation of an unfinished row's valid units
-before STATUS.READY rises (Recovery rule 6) is not built.
+never taken as FREE without an erase. The mount then lets GC run on the partition of
+every RETIRING superblock it closed that still holds valid units, whatever the
+free count, and ends only when the counts of all of them have fallen to zero. A
+RETIRING superblock is the first victim of its partition, so the valid units of
+an unfinished row are relocated before STATUS.READY rises (Recovery rule 6).
+The whole superblock is collected, not only the unfinished row.
 
 .. list-table::
    :header-rows: 1

@@ -103,6 +103,8 @@ module mw_jrnl_replay
   localparam int unsigned AnsCountWidth = $clog2(AnsDepth + 1);
   localparam int unsigned OutstandingWidth = 6;
   localparam int unsigned MaxOutstanding = 32;
+  // An SB_BAD record with this map index bit set comes from a program failure
+  localparam int unsigned ProgFailBit = 15;
 
   typedef enum logic [1:0] {
     OwnSetup,
@@ -828,6 +830,52 @@ module mw_jrnl_replay
   assign wptr_part_o  = disp_q.wptr_part;
   assign wptr_o       = disp_q.wptr_value;
 
+  // Superblocks with a replayed program failure close as RETIRING
+  localparam int unsigned FailedMax = 4;
+
+  logic [        FailedMax-1:0]              failed_valid_q;
+  logic [        FailedMax-1:0][SbWidth-1:0] failed_sb_q;
+  logic [$clog2(FailedMax)-1:0]              failed_next_q;
+  logic                                      failed_hit;
+  logic                                      failed_note;
+  logic                                      failed_forget;
+  logic [          SbWidth-1:0]              decided_sb;
+
+  assign decided_sb = decided.record.map_idx[SbWidth-1:0];
+  assign failed_note   = join_pop && (decided.record.typ == JrSbBad) &&
+                         decided.record.map_idx[ProgFailBit];
+  assign failed_forget = join_pop && ((decided.action == DoOpen) || (decided.action == DoErase));
+
+  always_comb begin
+    failed_hit = 1'b0;
+    for (int i = 0; i < FailedMax; i++) begin
+      if (failed_valid_q[i] && (failed_sb_q[i] == walk_set.sb)) begin
+        failed_hit = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_valid_q <= '0;
+      failed_sb_q    <= '0;
+      failed_next_q  <= '0;
+    end else if (start_i) begin
+      failed_valid_q <= '0;
+    end else begin
+      for (int i = 0; i < FailedMax; i++) begin
+        if (failed_forget && (failed_sb_q[i] == decided_sb)) begin
+          failed_valid_q[i] <= 1'b0;
+        end
+      end
+      if (failed_note) begin
+        failed_valid_q[failed_next_q] <= 1'b1;
+        failed_sb_q[failed_next_q]    <= decided_sb;
+        failed_next_q                 <= failed_next_q + 1'b1;
+      end
+    end
+  end
+
   // Superblock events: {part, stream, sb} in the low map index bits
   always_comb begin
     walk_set       = '0;
@@ -840,7 +888,7 @@ module mw_jrnl_replay
         walk_set.capacity = capacity_q;
       end
       DoClose: begin
-        walk_set.state     = SbClosed;
+        walk_set.state     = failed_hit ? SbRetiring : SbClosed;
         walk_set.capacity  = capacity_q;
         walk_set.close_seq = ctx_i.write_seq;
       end

@@ -663,8 +663,12 @@ module tb_replay;
       rec.map_idx = MapIdxWidth'({1'($urandom), 3'($urandom_range(0, 5)), sb});
       if (rec.typ == JrSbErase) rec.new_loc.ppa = PpaWidth'($urandom_range(1, 60000));
       if (rec.typ == JrSbBad) begin
+        bit program_fail;
+        program_fail = ($urandom_range(0, 2) == 0);
+        rec.map_idx[15] = program_fail;
         rec.new_loc.valid = 1'b1;
-        rec.new_loc.ppa = member_ppa(sb, 0, $urandom_range(0, 11) & 11, 0);
+        rec.new_loc.ppa = member_ppa(sb, program_fail ? $urandom_range(0, 63) : 0,
+                                     $urandom_range(0, 11) & 11, 0);
       end
     end else begin
       rec.typ = JrEpoch;
@@ -731,7 +735,13 @@ module tb_replay;
   // Expectation from the journal, the labels and the table
   // ---------------------------------------------------------------------------
 
+  // Up to four program failures are remembered, the oldest replaced first
   function automatic void expect_walk(ref effect_t expected[$]);
+    logic [SbWidth-1:0] failed_sb[4];
+    bit failed_valid[4];
+    int unsigned failed_next;
+    failed_valid = '{0, 0, 0, 0};
+    failed_next = 0;
     expected.delete();
     foreach (units[i]) begin
       foreach (units[i].records[k]) begin
@@ -774,6 +784,9 @@ module tb_replay;
               e.set.sb = sb;
               e.set.part = rec.map_idx[14];
               e.set.owner = rec.map_idx[13:11];
+              if (rec.typ != JrSbClose) begin
+                foreach (failed_sb[f]) if (failed_valid[f] && failed_sb[f] == sb) failed_valid[f] = 0;
+              end
               if (rec.typ == JrSbErase) begin
                 e.set.state = SbFree;
                 e.set.owner = '0;
@@ -781,6 +794,9 @@ module tb_replay;
                 e.set.erase_count = rec.new_loc.ppa[15:0];
               end else begin
                 e.set.state = (rec.typ == JrSbOpen) ? SbOpen : SbClosed;
+                foreach (failed_sb[f]) begin
+                  if (rec.typ == JrSbClose && failed_valid[f] && failed_sb[f] == sb) e.set.state = SbRetiring;
+                end
                 e.set.capacity = ValidCountWidth'(4 * (good_members(sb) - 1) * Pages);
                 if (rec.typ == JrSbClose) e.set.close_seq = meta_write_seq;
               end
@@ -788,6 +804,11 @@ module tb_replay;
             end
           end
           JrSbBad: begin
+            if (rec.map_idx[15]) begin
+              failed_sb[failed_next] = sb;
+              failed_valid[failed_next] = 1;
+              failed_next = (failed_next + 1) % 4;
+            end
             if (reached(rec.seq, label_of(bbt_j, rec.new_loc.ppa.block >> 9))) begin
               e.kind = EvBad;
               e.record = '0;
