@@ -2724,7 +2724,7 @@ takes no journal credit.
 
 The walk reads each journal unit once and looks up up to three labels per data
 record (map, old bitmap and new bitmap segment), several of them in flight. In
-the replay unit testbench (``make unit U=replay``) it takes about 5.4 cycles
+the replay unit testbench (``make unit U=jrnl_replay``) it takes about 5.4 cycles
 per record with every port ready 70% of the time.
 
 Close of open superblocks

@@ -927,7 +927,7 @@ module mw_jrnl_replay
   assign close_rd_done = mine_done && ((state_q == StClose) || (state_q == StLive) ||
                                        (state_q == StFinish));
 
-  mw_jrnl_close u_close (
+  mw_jrnl_replay_close u_close (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),

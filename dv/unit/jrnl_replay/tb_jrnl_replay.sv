@@ -1,6 +1,6 @@
 // Journal replay testbench
 
-module tb_replay;
+module tb_jrnl_replay;
   import mw_pkg::*;
 
   localparam logic [39:0] ScratchBase = 40'h08_0000_0000;
@@ -1008,7 +1008,9 @@ module tb_replay;
     label_span = seq_next - oldest + 20;
     part_j = new_label();
     add_open(11'd5, 1'b0, 3'd0, 3, 0, 0);
+    add_open(11'd7, 1'b0, 3'd2, 1, 0, 0);
     add_open(11'd33, 1'b1, 3'd4, 2, 3, 0);
+    add_open(11'd43, 1'b1, 3'd5, 4, 0, 0);
     add_open(11'd61, 1'b0, 3'd1, 1, 0, 0);
     run_replay("case 1", 1'b1, 8'd4);
 

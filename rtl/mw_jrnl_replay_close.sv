@@ -1,6 +1,6 @@
 // Open superblock close of a mount
 
-module mw_jrnl_close
+module mw_jrnl_replay_close
   import mw_pkg::*;
 (
     input logic clk_i,
