@@ -225,7 +225,15 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
   for (int p = 0; p < 2; p++) begin
     if (!cfg.part_enable[p]) continue;
     for (int unsigned lba = 0; lba < window; lba += ReadBackUnits) begin
-      host_cmd c = new();
+      host_cmd c;
+      bit written = 0;
+
+      // Skip chunks that were never written, because their zero fill is slow
+      // and a stray mapping there still shows in the superblock counts
+      for (int unsigned u = 0; u < ReadBackUnits && lba + u < window; u++)
+        if (hst.shadow.exists(cfg.part_map_base[p] + lba + u)) written = 1;
+      if (!written) continue;
+      c = new();
       c.opcode = OpcRead;
       c.part = p;
       c.lba = lba;
