@@ -20,18 +20,13 @@ mkdir -p "$logs"
 # Build
 echo "top: building testbench in $sim_dir"
 start=$(date +%s)
-# The test tasks inline into one coroutine of the testbench module that GCC needs many
-# minutes to optimize, so the testbench module is compiled without optimization and the
-# RTL with -O1. The precompiled header is left out, because it must match each file's flags.
 obj="$sim_dir/obj"
 build_top() {
   verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
     --output-split 4000 --output-split-cfuncs 4000 -Mdir "$obj" -y rtl \
     -f rtl/mw.f -f dv/tb/tb.f --top-module tb_top -o ../sim || return 1
-  make -C "$obj" -f Vtb_top.mk -j "$jobs" VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST=-O0 OPT_SLOW=-O0 \
-    $(cd "$obj" && ls Vtb_top_tb_top__*.cpp | sed 's/cpp$/o/') || return 1
-  make -C "$obj" -f Vtb_top.mk -j "$jobs" VK_PCH_I_FAST= VK_PCH_I_SLOW= OPT_FAST=-O1 OPT_SLOW=-O1
+  make -C "$obj" -f Vtb_top.mk -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 }
 if ! build_top > "$sim_dir/build.log" 2>&1; then
   tail -40 "$sim_dir/build.log"

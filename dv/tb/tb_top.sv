@@ -252,11 +252,21 @@ module tb_top;
   string       test_name;
   longint unsigned timeout_cycles;
 
-  `include "top_lib.svh"
-  `include "gc_tests.svh"
-  `include "recovery_tests.svh"
-  `include "fault_tests.svh"
-  `include "top_tests.svh"
+  `include "top_monitors.svh"
+
+  // Keep the library and the tests in a class. Verilator inlines every call of a
+  // module task, which turned the tests into one coroutine too large to compile,
+  // while class methods stay separate functions and still see the module's
+  // signals. Blocks and DPI imports that a class cannot hold go in top_monitors.svh.
+  class top_tests;
+    `include "top_lib.svh"
+    `include "gc_tests.svh"
+    `include "recovery_tests.svh"
+    `include "fault_tests.svh"
+    `include "top_tests.svh"
+  endclass
+
+  top_tests tests;
 
   initial begin
     hif.rst_n = 1'b0;
@@ -271,14 +281,15 @@ module tb_top;
     void'($urandom(seed));
     regs = new(hif);
     hst = new(regs, hif);
+    tests = new();
     $display("[0] test %s seed %0d", test_name, seed);
     fork
-      watchdog();
-      progress();
+      tests.watchdog();
+      tests.progress();
       hst.run_completions();
     join_none
-    run_test(test_name);
-    finish_test();
+    tests.run_test(test_name);
+    tests.finish_test();
   end
 
 endmodule

@@ -1,8 +1,5 @@
 // Failure, reconstruction, wear and statistics tests
 
-import "DPI-C" function void mdl_stat_event(input int kind, input int arg);
-import "DPI-C" function longint mdl_stat(input int which);
-
 // Statistics registers
 localparam logic [11:0] StatRegHostRead = 12'h200;
 localparam logic [11:0] StatRegHostWrite = 12'h204;
@@ -23,58 +20,6 @@ localparam logic [11:0] StatRegLost = 12'h288;
 localparam logic [11:0] StatRegRecon = 12'h28C;
 localparam logic [11:0] StatRegProgFailLimit = 12'h2A0;
 localparam int unsigned StatLimitIrq = 6;
-
-// Model count numbers (mdl_stat) and monitor events (mdl_stat_event)
-localparam int MdlHostRead = 0;
-localparam int MdlReadUnsure = 1;
-localparam int MdlHostWrite = 2;
-localparam int MdlWriteUnsure = 3;
-localparam int MdlHostTrim = 4;
-localparam int MdlTrimUnsure = 5;
-localparam int MdlJrnlProg = 6;
-localparam int MdlCkptProg = 7;
-localparam int MdlMapcRequest = 8;
-localparam int MdlMapcFill = 9;
-localparam int MdlProgFail = 10;
-localparam int MdlErase = 11;
-localparam int MdlEraseFail = 12;
-localparam int MdlRetry = 13;
-
-localparam int MdlEvMapcRequest = 0;
-localparam int MdlEvMapcFill = 1;
-localparam int MdlEvProgFail = 2;
-localparam int MdlEvErase = 3;
-localparam int MdlEvRetry = 4;
-
-// ---------------------------------------------------------------------------
-// Statistics monitors: die ports, map-cache requests and line fills
-// ---------------------------------------------------------------------------
-
-die_op_e stat_tag_op[MaxChannels][1 << DieTagWidth];
-
-always @(posedge clk) begin
-  if (hif.rst_n) begin
-    for (int c = 0; c < MaxChannels; c++) begin
-      if (die_req_valid[c] && die_req_ready[c]) begin
-        stat_tag_op[c][die_req[c].tag] = die_req[c].op;
-        if (die_req[c].op == DieRead && die_req[c].retry != 0) mdl_stat_event(MdlEvRetry, int'(die_req[c].retry));
-      end
-      if (die_rsp_valid[c] && die_rsp_ready[c]) begin
-        if (stat_tag_op[c][die_rsp[c].tag] == DieProgram && die_rsp[c].status != DieOk)
-          mdl_stat_event(MdlEvProgFail, 0);
-        if (stat_tag_op[c][die_rsp[c].tag] == DieErase) mdl_stat_event(MdlEvErase, int'(die_rsp[c].status != DieOk));
-      end
-    end
-
-    // Requests on the map-cache client ports, CLEAN left out, and the cache's line fills on m_axi
-    for (int i = 0; i < NumMapcClients; i++)
-      if (u_dut.mapc_req_valid[i] && u_dut.mapc_req_ready[i] && u_dut.mapc_req[i].op != MapcClean)
-        mdl_stat_event(MdlEvMapcRequest, i);
-    if (m_axi_req.ar_valid && m_axi_rsp.ar_ready
-        && m_axi_req.ar.id[AxiIdWidth-1-:AxiClientIdWidth] == AxiClientIdWidth'(AxiClientMapc))
-      mdl_stat_event(MdlEvMapcFill, 0);
-  end
-end
 
 // ---------------------------------------------------------------------------
 // Statistics against the model
@@ -205,19 +150,6 @@ task automatic test_stats_counts();
   regs.rd(RegIrqStatus, value);
   if (!value[StatLimitIrq]) tb_error($sformatf("IRQ_STATUS=%h without STAT_LIMIT after program failures", value));
 endtask
-
-// Rebuild outcomes and member reads, counted at the parity unit's ports
-int recon_rebuilt;
-int recon_failed;
-int recon_member_reads;
-
-always @(posedge clk) begin
-  if (u_dut.rebuilt_valid) begin
-    if (u_dut.rebuilt.err) recon_failed++;
-    else recon_rebuilt++;
-  end
-  if (u_dut.rebuild_rd_valid && u_dut.rebuild_rd_ready) recon_member_reads++;
-end
 
 function automatic ppa_t ppa_of_lba(int part, int lba);
   int entry = mdl_map_entry(int'(hst.part_map_base[part]) + lba);

@@ -3,24 +3,6 @@
 localparam int unsigned StatusPowerFail = 5;
 localparam int unsigned PowerFailBound = 64_000;
 
-// ---------------------------------------------------------------------------
-// Power-fail programs seen on the die ports
-// ---------------------------------------------------------------------------
-
-longint unsigned pf_edge_cycle;
-bit              pf_raised;
-int unsigned     pf_programs;
-longint unsigned pf_last_unit_cycle;
-int unsigned     pf_late_programs;
-die_req_t        pf_headers[$];
-int unsigned     pf_header_ch[$];
-die_unit_t       pf_units[$];
-
-// Unit beats owed per channel, in header order: count and whether the program is a power-fail one
-int unsigned     pf_owed_beats[MaxChannels][$];
-bit              pf_owed_pf[MaxChannels][$];
-logic [MaxChannels-1:0] pf_req_wait_q;
-
 function automatic void pf_monitor_clear();
   pf_raised = 0;
   pf_programs = 0;
@@ -34,51 +16,6 @@ function automatic void pf_monitor_clear();
     pf_owed_pf[c].delete();
   end
 endfunction
-
-always @(posedge clk) begin
-  if (!hif.rst_n) begin
-    for (int c = 0; c < MaxChannels; c++) begin
-      pf_owed_beats[c].delete();
-      pf_owed_pf[c].delete();
-    end
-    pf_req_wait_q <= '0;
-  end else begin
-    for (int c = 0; c < MaxChannels; c++) begin
-      // A program header first offered after the synchronizer delay must be a power-fail one
-      if (pf_raised && die_req_valid[c] && !pf_req_wait_q[c] && die_req[c].op == DieProgram && !die_req[c].pf &&
-          cycle > pf_edge_cycle + 3) begin
-        pf_late_programs++;
-        tb_error($sformatf("ch%0d: program to block %0d page %0d offered %0d cycles after pwr_fail_i", c,
-                           die_req[c].block, die_req[c].page, cycle - pf_edge_cycle));
-      end
-      if (die_req_valid[c] && die_req_ready[c]) begin
-        if (die_req[c].pf) begin
-          pf_programs++;
-          pf_headers.push_back(die_req[c]);
-          pf_header_ch.push_back(c);
-          pf_units.push_back(die_req[c].first);
-          if (die_req[c].count <= 1) pf_last_unit_cycle = cycle;
-        end
-        if (die_req[c].count > 1) begin
-          pf_owed_beats[c].push_back(die_req[c].count - 1);
-          pf_owed_pf[c].push_back(die_req[c].pf);
-        end
-      end
-      if (die_unit_valid[c] && die_unit_ready[c] && pf_owed_beats[c].size() != 0) begin
-        if (pf_owed_pf[c][0]) begin
-          pf_units.push_back(die_unit[c]);
-          if (pf_owed_beats[c][0] == 1) pf_last_unit_cycle = cycle;
-        end
-        pf_owed_beats[c][0]--;
-        if (pf_owed_beats[c][0] == 0) begin
-          void'(pf_owed_beats[c].pop_front());
-          void'(pf_owed_pf[c].pop_front());
-        end
-      end
-    end
-    pf_req_wait_q <= die_req_valid & ~die_req_ready;
-  end
-end
 
 // ---------------------------------------------------------------------------
 // Helpers
