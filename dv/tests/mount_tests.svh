@@ -7,16 +7,7 @@ localparam int unsigned MountLimit = 3_000_000;
 
 int unsigned     cuts;
 longint unsigned mount_start_cycle;
-longint unsigned mount_ready_cycle;
 longint unsigned mount_cycles;
-bit              mount_irq_armed;
-
-// The interrupt line marks the cycle in which MOUNT_DONE is set
-always @(posedge clk)
-  if (mount_irq_armed && hif.rst_n && hif.irq) begin
-    mount_ready_cycle = cycle;
-    mount_irq_armed = 0;
-  end
 
 // Outcome of the last read-back: generation and PPA of every unit read
 int unsigned     back_gen[int unsigned];
@@ -684,14 +675,15 @@ task automatic test_flush_r1_delayed_journal();
   hst.flush();
   hst.drain();
 
-  // Unit k holds the records of B, and unit k+1 those of C and the FLUSH
+  // Unit k holds the records of WRITE B and unit k+1 those of TRIM C. C needs
+  // no die program, so nothing of it can queue behind the held unit's die.
   hold_kind = OobJournal;
   hold_count = 1;
   hst.write(0, 32, 8);
   hst.drain();
   while (held_programs == 0 && cycle < timeout_cycles - 100_000) wait_cycles(100);
   done_before = journal_units_done;
-  hst.write(0, 64, 8);
+  hst.trim(0, 0, 8);
   flush_id = hst.next_id;
   hst.flush();
   while (journal_units_done == done_before && cycle < timeout_cycles - 100_000) wait_cycles(100);
@@ -907,19 +899,20 @@ task automatic test_model_replay_stops_at_gap();
   hst.drain();
   flushed_gen = hst.shadow[hst.part_map_base[0] + 7][$].gen;
 
-  // The first rewrite's journal unit is held, the second one's reaches flash
+  // The rewrite's journal unit is held and the next one, with a TRIM of the
+  // unit closed by a FLUSH, reaches flash
   hold_kind = OobJournal;
   hold_count = 1;
   hst.write(0, 7, 1);
   hst.drain();
   while (held_programs == 0 && cycle < timeout_cycles - 100_000) wait_cycles(100);
   done_before = journal_units_done;
-  hst.write(0, 7, 1);
-  hst.drain();
+  hst.trim(0, 7, 1);
+  hst.flush();
   while (journal_units_done == done_before && cycle < timeout_cycles - 100_000) wait_cycles(100);
   if (journal_units_done == done_before) tb_error("the journal unit after the held one never finished");
   power_cut(-1, "gap in the journal");
-  mount_and_check(window, "model_replay_stops_at_gap", ok);
+  mount_and_check(window, "model_replay_stops_at_gap", ok, 1);
   if (!ok) return;
   if (back_gen[hst.part_map_base[0] + 7] != flushed_gen)
     tb_error($sformatf("unit 7 reads generation %0d after the mount, replay past the gap (flushed %0d)",

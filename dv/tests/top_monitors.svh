@@ -125,3 +125,13 @@ always @(posedge clk) begin
     pf_req_wait_q <= die_req_valid & ~die_req_ready;
   end
 end
+
+// End of a mount: the interrupt line marks the cycle in which MOUNT_DONE is set
+bit              mount_irq_armed;
+longint unsigned mount_ready_cycle;
+
+always @(posedge clk)
+  if (mount_irq_armed && hif.rst_n && hif.irq) begin
+    mount_ready_cycle = cycle;
+    mount_irq_armed = 0;
+  end
