@@ -2061,6 +2061,13 @@ programmed into it has had its map update appended, so a victim never has a
 program outstanding. GC reads GC_POLICY at the start of each selection, so you
 can change it at run time.
 
+The policy never chooses a superblock whose count equals its capacity, because
+collecting it would free nothing while its latched invalid count of zero holds
+the host units for as long as it is copied (see Pacing_). Cost-benefit leaves
+such a superblock out of the scan. Under greedy, a selection whose bucket head
+is full finds no candidate. A RETIRING or nominated superblock is chosen
+whatever its count.
+
 **Greedy.** Each CLOSED superblock sits in bucket ``min(31, count >>
 BUCKET_SHIFT)`` of its partition. It is inserted at the tail of its bucket when
 it becomes CLOSED and whenever a count change moves it to a different bucket. A

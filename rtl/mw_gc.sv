@@ -217,6 +217,8 @@ module mw_gc
   logic                                                sel_ready;
   logic                                                sel_done;
   logic                                                sel_found;
+  logic                                                sel_policy;
+  logic                                                seq_policy_q;
   logic       [      SbWidth-1:0]                      sel_sb;
   logic                                                seq_set_valid;
   logic                                                seq_set_ready;
@@ -233,8 +235,11 @@ module mw_gc
   assign info_req_sb_o = seq_sb_q;
   assign mask_req_valid_o = (seq_state_q == SqMask);
   assign mask_req_sb_o = seq_sb_q;
+  // A policy choice that is full would free nothing, and its latched invalid
+  // count of zero would hold the host for ever, so it is dropped
   assign eligible = ((info_rsp_i.state == SbClosed) || (info_rsp_i.state == SbRetiring)) &&
-                    (info_rsp_i.part == seq_part_q);
+                    (info_rsp_i.part == seq_part_q) &&
+                    !(seq_policy_q && (info_rsp_i.count == info_rsp_i.capacity));
 
   always_comb begin
     seq_set           = '0;
@@ -260,6 +265,7 @@ module mw_gc
       .req_ready_o       (sel_ready),
       .done_valid_o      (sel_done),
       .done_found_o      (sel_found),
+      .done_policy_o     (sel_policy),
       .done_sb_o         (sel_sb),
       .victim_req_valid_o(victim_req_valid_o),
       .victim_req_part_o (victim_req_part_o),
@@ -282,6 +288,7 @@ module mw_gc
       seq_sb_q      <= '0;
       seq_part_q    <= 1'b0;
       seq_entry_q   <= '0;
+      seq_policy_q  <= 1'b0;
       seq_rr_q      <= 1'b0;
       retry_q       <= '0;
       sel_started_q <= 1'b0;
@@ -295,8 +302,9 @@ module mw_gc
       unique case (seq_state_q)
         SqIdle: begin
           if (check_any) begin
-            seq_state_q <= SqInfo;
-            seq_check_q <= 1'b1;
+            seq_state_q  <= SqInfo;
+            seq_check_q  <= 1'b1;
+            seq_policy_q <= 1'b0;
             seq_ctx_q   <= check_pick;
             seq_sb_q    <= ctx_sb_q[check_pick];
             seq_part_q  <= ctx_part_q[check_pick];
@@ -315,8 +323,9 @@ module mw_gc
           end
           if (sel_done) begin
             if (sel_found) begin
-              seq_state_q <= SqInfo;
-              seq_sb_q    <= sel_sb;
+              seq_state_q  <= SqInfo;
+              seq_sb_q     <= sel_sb;
+              seq_policy_q <= sel_policy;
             end else begin
               seq_state_q         <= SqIdle;
               retry_q[seq_part_q] <= '1;

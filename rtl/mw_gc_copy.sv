@@ -409,42 +409,99 @@ module mw_gc_copy
   // Read completions
   // ---------------------------------------------------------------------------
 
-  logic                       gc_read;
-  logic                       r1_valid_q;
-  logic   [   GcBufWidth-1:0] r1_buf_q;
-  logic                       r1_err_q;
-  oob_t                       r1_oob_q;
-  ppa_t                       r1_read_ppa_q;
-  logic                       r1_source;
-  ppa_t                       r1_ppa;
-  logic   [GcVictimWidth-1:0] r1_ctx;
-  logic                       r1_part;
-  logic   [  MapIdxWidth-1:0] r1_base;
-  logic   [    MapIdxWidth:0] r1_end;
-  logic                       r1_data_kind;
-  logic                       r1_in_range;
-  logic                       r1_check;
-  logic                       r1_lost;
-  check_t                     cfifo_in;
-  logic   [OpenReadWidth-1:0] unused_check_count;
-  logic   [OpenReadWidth-1:0] unused_lost_count;
-  logic                       unused_unit_full;
-  logic                       cfifo_full;
-  logic                       lfifo_full;
+  typedef struct packed {
+    logic [GcVictimWidth-1:0] ctx;
+    logic                     part;
+    ppa_t                     ppa;
+  } source_t;
 
+  logic                                         gc_read;
+  logic                                         r0_valid_q;
+  logic    [   GcBufWidth-1:0]                  r0_buf_q;
+  logic                                         r0_err_q;
+  oob_t                                         r0_oob_q;
+  ppa_t                                         r0_read_ppa_q;
+  source_t                                      emit_source;
+  source_t                                      r1_source_entry;
+  logic                                         r1_valid_q;
+  logic    [   GcBufWidth-1:0]                  r1_buf_q;
+  logic                                         r1_err_q;
+  oob_t                                         r1_oob_q;
+  ppa_t                                         r1_read_ppa_q;
+  logic    [  MapIdxWidth-1:0]                  r1_base;
+  logic    [    MapIdxWidth:0]                  r1_end;
+  logic                                         r1_in_range;
+  logic                                         r2_valid_q;
+  logic                                         r2_source_q;
+  logic                                         r2_in_range_q;
+  logic    [   GcBufWidth-1:0]                  r2_buf_q;
+  logic                                         r2_err_q;
+  oob_t                                         r2_oob_q;
+  source_t                                      r2_entry_q;
+  logic                                         r2_data_kind;
+  logic                                         r2_check;
+  logic                                         r2_lost;
+  check_t                                       cfifo_in;
+  logic    [OpenReadWidth-1:0]                  unused_check_count;
+  logic    [OpenReadWidth-1:0]                  unused_lost_count;
+  logic                                         unused_unit_full;
+  logic                                         cfifo_full;
+  logic                                         lfifo_full;
+
+  // Partition map ranges, registered to keep the configuration off the check path
+  logic    [              1:0][MapIdxWidth-1:0] range_base_q;
+  logic    [              1:0][  MapIdxWidth:0] range_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      range_base_q <= '0;
+      range_end_q  <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        range_base_q[p] <= cfg_i.part[p].map_base;
+        range_end_q[p]  <= {1'b0, cfg_i.part[p].map_base} +
+                           (MapIdxWidth + 1)'(cfg_i.part[p].capacity);
+      end
+    end
+  end
+
+  // Register the completion ahead of the source RAM
   assign gc_read = rd_done_valid_i && (rd_done_i.src == RdSrcGc);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r0_valid_q    <= 1'b0;
+      r0_buf_q      <= '0;
+      r0_err_q      <= 1'b0;
+      r0_oob_q      <= '0;
+      r0_read_ppa_q <= '0;
+    end else begin
+      r0_valid_q <= gc_read;
+      if (gc_read) begin
+        r0_buf_q      <= rd_done_i.tag[GcBufWidth-1:0];
+        r0_err_q      <= rd_done_i.err;
+        r0_oob_q      <= rd_done_i.oob;
+        r0_read_ppa_q <= rd_done_i.ppa;
+      end
+    end
+  end
+
+  // Keep the source PPA, victim and partition of every buffer
+  assign emit_source.ctx  = pass_ctx_q;
+  assign emit_source.part = ctx_part_i[pass_ctx_q];
+  assign emit_source.ppa  = emit_ppa;
 
   mw_ram_1r1w #(
       .Depth(NumGcBuffers),
-      .Width(PpaWidth)
+      .Width($bits(source_t))
   ) u_source (
       .clk_i  (clk_i),
       .we_i   (emit),
       .waddr_i(buf_pick),
-      .wdata_i(emit_ppa),
-      .re_i   (gc_read),
-      .raddr_i(rd_done_i.tag[GcBufWidth-1:0]),
-      .rdata_o(r1_ppa)
+      .wdata_i(emit_source),
+      .re_i   (r0_valid_q),
+      .raddr_i(r0_buf_q),
+      .rdata_o(r1_source_entry)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -455,38 +512,58 @@ module mw_gc_copy
       r1_oob_q      <= '0;
       r1_read_ppa_q <= '0;
     end else begin
-      r1_valid_q <= gc_read;
-      if (gc_read) begin
-        r1_buf_q      <= rd_done_i.tag[GcBufWidth-1:0];
-        r1_err_q      <= rd_done_i.err;
-        r1_oob_q      <= rd_done_i.oob;
-        r1_read_ppa_q <= rd_done_i.ppa;
+      r1_valid_q <= r0_valid_q;
+      if (r0_valid_q) begin
+        r1_buf_q      <= r0_buf_q;
+        r1_err_q      <= r0_err_q;
+        r1_oob_q      <= r0_oob_q;
+        r1_read_ppa_q <= r0_read_ppa_q;
+      end
+    end
+  end
+
+  // Trust the OOB only for a data unit whose map index lies in the partition
+  assign r1_base = range_base_q[r1_source_entry.part];
+  assign r1_end = range_end_q[r1_source_entry.part];
+  assign r1_in_range = ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} >= {1'b0, r1_base}) &&
+                       ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} < r1_end) &&
+                       (r1_oob_q.word[31:MapIdxWidth] == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r2_valid_q    <= 1'b0;
+      r2_source_q   <= 1'b0;
+      r2_in_range_q <= 1'b0;
+      r2_buf_q      <= '0;
+      r2_err_q      <= 1'b0;
+      r2_oob_q      <= '0;
+      r2_entry_q    <= '0;
+    end else begin
+      r2_valid_q <= r1_valid_q;
+      if (r1_valid_q) begin
+        r2_source_q   <= (r1_read_ppa_q == r1_source_entry.ppa);
+        r2_in_range_q <= r1_in_range;
+        r2_buf_q      <= r1_buf_q;
+        r2_err_q      <= r1_err_q;
+        r2_oob_q      <= r1_oob_q;
+        r2_entry_q    <= r1_source_entry;
       end
     end
   end
 
   // A read of another member under the same tag belongs to an OOB rebuild
-  assign r1_source = r1_valid_q && (r1_read_ppa_q == r1_ppa);
-  assign rebuild_valid_o = r1_valid_q && !r1_source;
-  assign rebuild_err_o = r1_err_q;
-  assign rebuild_oob_o = r1_oob_q;
+  assign rebuild_valid_o = r2_valid_q && !r2_source_q;
+  assign rebuild_err_o = r2_err_q;
+  assign rebuild_oob_o = r2_oob_q;
 
-  // Trust the OOB only for a data unit whose map index lies in the partition
-  assign r1_ctx = buf_ctx_q[r1_buf_q];
-  assign r1_part = ctx_part_i[r1_ctx];
-  assign r1_base = cfg_i.part[r1_part].map_base;
-  assign r1_end = {1'b0, r1_base} + (MapIdxWidth + 1)'(cfg_i.part[r1_part].capacity);
-  assign r1_data_kind = (r1_oob_q.kind == OobHost) || (r1_oob_q.kind == OobGc);
-  assign r1_in_range = ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} >= {1'b0, r1_base}) &&
-                       ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} < r1_end) &&
-                       (r1_oob_q.word[31:MapIdxWidth] == '0);
-  assign r1_check = r1_source && !r1_err_q && r1_data_kind && r1_in_range;
-  assign r1_lost = r1_source && !r1_check;
+  assign r2_data_kind = (r2_oob_q.kind == OobHost) || (r2_oob_q.kind == OobGc);
+  assign r2_check = r2_valid_q && r2_source_q && !r2_err_q && r2_data_kind && r2_in_range_q;
+  assign r2_lost = r2_valid_q && r2_source_q && !r2_check;
 
-  assign cfifo_in.buf_id = r1_buf_q;
-  assign cfifo_in.part = r1_part;
-  assign cfifo_in.ppa = r1_ppa;
-  assign cfifo_in.map_idx = r1_oob_q.word[MapIdxWidth-1:0];
+  assign cfifo_in.buf_id = r2_buf_q;
+  assign cfifo_in.part = r2_entry_q.part;
+  assign cfifo_in.ppa = r2_entry_q.ppa;
+  assign cfifo_in.map_idx = r2_oob_q.word[MapIdxWidth-1:0];
 
   mw_fifo #(
       .T    (check_t),
@@ -494,7 +571,7 @@ module mw_gc_copy
   ) u_check_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (r1_check),
+      .push_i (r2_check),
       .data_i (cfifo_in),
       .pop_i  (cfifo_pop),
       .data_o (cfifo_head),
@@ -507,10 +584,10 @@ module mw_gc_copy
   gc_lost_t lfifo_in;
   logic     lfifo_empty;
 
-  assign lfifo_in.buf_id = r1_buf_q;
-  assign lfifo_in.ctx = r1_ctx;
-  assign lfifo_in.part = r1_part;
-  assign lfifo_in.ppa = r1_ppa;
+  assign lfifo_in.buf_id = r2_buf_q;
+  assign lfifo_in.ctx = r2_entry_q.ctx;
+  assign lfifo_in.part = r2_entry_q.part;
+  assign lfifo_in.ppa = r2_entry_q.ppa;
 
   mw_fifo #(
       .T    (gc_lost_t),
@@ -518,7 +595,7 @@ module mw_gc_copy
   ) u_lost_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (r1_lost),
+      .push_i (r2_lost),
       .data_i (lfifo_in),
       .pop_i  (lost_valid_o && lost_ready_i),
       .data_o (lost_o),
@@ -545,7 +622,9 @@ module mw_gc_copy
   // ---------------------------------------------------------------------------
 
   gc_unit_t   ufifo_in;
+  gc_unit_t   ufifo_head;
   logic       ufifo_push;
+  logic       ufifo_pop;
   logic       ufifo_empty;
   map_entry_t check_expected;
   check_t     rsp_entry;
@@ -570,14 +649,28 @@ module mw_gc_copy
       .rst_ni (rst_ni),
       .push_i (ufifo_push),
       .data_i (ufifo_in),
-      .pop_i  (gc_unit_valid_o && gc_unit_ready_i),
-      .data_o (gc_unit_o),
+      .pop_i  (ufifo_pop),
+      .data_o (ufifo_head),
       .empty_o(ufifo_empty),
       .full_o (unused_unit_full),
       .count_o(ufifo_count)
   );
 
-  assign gc_unit_valid_o = !ufifo_empty;
+  // Register the hand-off to the allocator, whose intake decision is too deep to
+  // follow the FIFO read mux in the same cycle
+  assign ufifo_pop = !ufifo_empty && (!gc_unit_valid_o || gc_unit_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gc_unit_valid_o <= 1'b0;
+      gc_unit_o       <= '0;
+    end else if (ufifo_pop) begin
+      gc_unit_valid_o <= 1'b1;
+      gc_unit_o       <= ufifo_head;
+    end else if (gc_unit_ready_i) begin
+      gc_unit_valid_o <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -660,8 +753,8 @@ module mw_gc_copy
   `MW_ASSERT(a_read_owned, gc_read |-> !buf_free_q[rd_done_i.tag[GcBufWidth-1:0]])
   `MW_ASSERT(a_done_owned, gc_done_valid_i |-> !buf_free_q[done_buf])
   `MW_ASSERT(a_lost_done_owned, lost_done_valid_i |-> !buf_free_q[lost_done_buf_i])
-  `MW_ASSERT(a_check_room, r1_check |-> !cfifo_full)
-  `MW_ASSERT(a_lost_room, r1_lost |-> !lfifo_full)
+  `MW_ASSERT(a_check_room, r2_check |-> !cfifo_full)
+  `MW_ASSERT(a_lost_room, r2_lost |-> !lfifo_full)
   `MW_ASSERT(a_unit_room, ufifo_push |-> (ufifo_count < SlotCountWidth'(UnitFifoDepth)))
   `MW_ASSERT(a_word_room, wfifo_push |-> (wfifo_count < SlotCountWidth'(WordSlots)))
   `MW_ASSERT(a_release_check_done, drop_check && done_take |-> (drop_check_buf != done_buf))

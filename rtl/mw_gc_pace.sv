@@ -30,18 +30,28 @@ module mw_gc_pace
   `include "mw_assert.svh"
 
   localparam int unsigned DebtWidth = 40;
-  localparam int unsigned LimitWidth = 16 + SbWidth + 1;
+  localparam int unsigned PaceLimitWidth = 16;
+  localparam int unsigned LimitWidth = PaceLimitWidth + SbWidth + 1;
 
-  logic [1:0][ValidCountWidth-1:0] valid_q;
-  logic [1:0][ValidCountWidth-1:0] invalid_q;
-  logic [1:0][      DebtWidth-1:0] debt_q;
-  logic [1:0][     LimitWidth-1:0] limit_q;
-  logic [1:0]                      running_q;
+  logic [ 1:0][ValidCountWidth-1:0] valid_q;
+  logic [ 1:0][ValidCountWidth-1:0] invalid_q;
+  logic [ 1:0][      DebtWidth-1:0] debt_q;
+  logic [ 1:0][     LimitWidth-1:0] limit_q;
+  logic [ 1:0]                      running_q;
+  logic [ 1:0][          SbWidth:0] spare_q;
+  logic [15:0]                      pace_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pace_limit_q <= '0;
+    end else begin
+      pace_limit_q <= cfg_i.pace_limit;
+    end
+  end
 
   for (genvar p = 0; p < 2; p++) begin : g_part
     logic [DebtWidth:0] raised;
     logic [DebtWidth:0] lowered;
-    logic [  SbWidth:0] spare;
 
     // Add V for a host unit and take I for a GC copy, clamped at zero
     always_comb begin
@@ -56,8 +66,15 @@ module mw_gc_pace
       end
     end
 
-    assign spare = (free_count_i[p] > {1'b0, cfg_i.gc_reserve}) ?
-                   free_count_i[p] - {1'b0, cfg_i.gc_reserve} : '0;
+    // Register the factors, so that the multiply starts from flops
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        spare_q[p] <= '0;
+      end else begin
+        spare_q[p] <= (free_count_i[p] > {1'b0, cfg_i.gc_reserve}) ?
+                      free_count_i[p] - {1'b0, cfg_i.gc_reserve} : '0;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -68,7 +85,7 @@ module mw_gc_pace
         running_q[p] <= 1'b0;
       end else begin
         running_q[p] <= running_i[p];
-        limit_q[p]   <= LimitWidth'(cfg_i.pace_limit) * LimitWidth'(spare);
+        limit_q[p]   <= LimitWidth'(pace_limit_q) * LimitWidth'(spare_q[p]);
 
         // Start every GC run of the partition from zero debt
         if (running_i[p] && !running_q[p]) begin

@@ -17,6 +17,7 @@ module mw_gc_select
     output logic               req_ready_o,
     output logic               done_valid_o,
     output logic               done_found_o,
+    output logic               done_policy_o,
     output logic [SbWidth-1:0] done_sb_o,
 
     // Greedy bucket head
@@ -166,66 +167,112 @@ module mw_gc_select
     logic [AgeWidth-1:0]        age;
   } lane_t;
 
-  // Wear spread of the partition and its coldest CLOSED superblock
-  logic                       wear_any_q;
-  logic [EraseCountWidth-1:0] wear_max_q;
-  logic [EraseCountWidth-1:0] wear_min_q;
-  logic                       cold_found_q;
-  logic [EraseCountWidth-1:0] cold_count_q;
-  logic [        SbWidth-1:0] cold_sb_q;
-  logic                       wear_nominate;
+  // Input register, which keeps the table read path off the scoring logic
+  logic     scan_valid_q;
+  sb_scan_t scan_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wear_any_q   <= 1'b0;
-      wear_max_q   <= '0;
-      wear_min_q   <= '0;
-      cold_found_q <= 1'b0;
-      cold_count_q <= '0;
-      cold_sb_q    <= '0;
-    end else if (state_q == SelStart) begin
-      wear_any_q   <= 1'b0;
-      cold_found_q <= 1'b0;
-    end else if (scan_valid_i && (state_q == SelScan)) begin
-      logic                       any;
-      logic [EraseCountWidth-1:0] high;
-      logic [EraseCountWidth-1:0] low;
-      logic                       cold;
-      logic [EraseCountWidth-1:0] cold_count;
-      logic [        SbWidth-1:0] cold_sb;
-      any        = wear_any_q;
-      high       = wear_max_q;
-      low        = wear_min_q;
-      cold       = cold_found_q;
-      cold_count = cold_count_q;
-      cold_sb    = cold_sb_q;
-      for (int j = 0; j < Lanes; j++) begin
-        logic [SbWidth:0] index;
-        logic [EraseCountWidth-1:0] count;
-        index = {1'b0, scan_i.base} + (SbWidth + 1)'(j);
-        count = scan_i.entry[j].erase_count;
-        if ((index >= {1'b0, first_sb_q}) && (index <= {1'b0, last_sb_q}) &&
-            (scan_i.entry[j].part == part_q) && (scan_i.entry[j].state != SbBad)) begin
-          high = (!any || (count > high)) ? count : high;
-          low  = (!any || (count < low)) ? count : low;
-          any  = 1'b1;
-          if ((scan_i.entry[j].state == SbClosed) && (!cold || (count < cold_count))) begin
-            cold       = 1'b1;
-            cold_count = count;
-            cold_sb    = index[SbWidth-1:0];
-          end
-        end
+      scan_valid_q <= 1'b0;
+      scan_q       <= '0;
+    end else begin
+      scan_valid_q <= scan_valid_i && (state_q == SelScan);
+      if (scan_valid_i && (state_q == SelScan)) begin
+        scan_q <= scan_i;
       end
-      wear_any_q   <= any;
-      wear_max_q   <= high;
-      wear_min_q   <= low;
-      cold_found_q <= cold;
-      cold_count_q <= cold_count;
-      cold_sb_q    <= cold_sb;
     end
   end
 
-  assign wear_nominate = cold_found_q && (wear_max_q - wear_min_q > cfg_i.wl_threshold);
+  // Qualify the lanes of a beat
+  logic [Lanes-1:0] lane_member;
+  logic [Lanes-1:0] lane_closed;
+
+  for (genvar j = 0; j < Lanes; j++) begin : g_lane
+    logic [SbWidth:0] index;
+
+    assign index = {1'b0, scan_q.base} + (SbWidth + 1)'(j);
+    assign lane_member[j] = (index >= {1'b0, first_sb_q}) && (index <= {1'b0, last_sb_q}) &&
+                            (scan_q.entry[j].part == part_q);
+    assign lane_closed[j] = lane_member[j] && (scan_q.entry[j].state == SbClosed);
+  end
+
+  // Wear spread and coldest CLOSED superblock of a beat, as a two-level tree
+  if (Lanes != 4) begin : g_four_lanes
+    $error("mw_gc_select: the wear tree is written for four lanes");
+  end
+
+  typedef struct packed {
+    logic                       any;
+    logic [EraseCountWidth-1:0] high;
+    logic [EraseCountWidth-1:0] low;
+    logic                       cold;
+    logic [EraseCountWidth-1:0] cold_count;
+    logic [SbWidth-1:0]         cold_sb;
+  } wear_t;
+
+  // Merge two wear summaries, the left one holding the lower indices
+  function automatic wear_t wear_merge(input wear_t left, input wear_t right);
+    wear_t merged;
+    merged.any  = left.any || right.any;
+    merged.high = (!left.any || (right.any && (right.high > left.high))) ? right.high : left.high;
+    merged.low  = (!left.any || (right.any && (right.low < left.low))) ? right.low : left.low;
+    merged.cold = left.cold || right.cold;
+    if (!left.cold || (right.cold && (right.cold_count < left.cold_count))) begin
+      merged.cold_count = right.cold_count;
+      merged.cold_sb    = right.cold_sb;
+    end else begin
+      merged.cold_count = left.cold_count;
+      merged.cold_sb    = left.cold_sb;
+    end
+    return merged;
+  endfunction
+
+  wear_t [Lanes-1:0] lane_wear;
+  wear_t             beat_wear;
+
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      lane_wear[j].any        = lane_member[j] && (scan_q.entry[j].state != SbBad);
+      lane_wear[j].high       = scan_q.entry[j].erase_count;
+      lane_wear[j].low        = scan_q.entry[j].erase_count;
+      lane_wear[j].cold       = lane_closed[j];
+      lane_wear[j].cold_count = scan_q.entry[j].erase_count;
+      lane_wear[j].cold_sb    = scan_q.base + SbWidth'(j);
+    end
+    beat_wear =
+        wear_merge(wear_merge(lane_wear[0], lane_wear[1]), wear_merge(lane_wear[2], lane_wear[3]));
+  end
+
+  logic  wear_beat_valid_q;
+  wear_t wear_beat_q;
+  wear_t wear_q;
+  logic  wear_nominate;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wear_beat_valid_q <= 1'b0;
+      wear_beat_q       <= '0;
+    end else begin
+      wear_beat_valid_q <= scan_valid_q;
+      if (scan_valid_q) begin
+        wear_beat_q <= beat_wear;
+      end
+    end
+  end
+
+  // Fold each beat into the pass, earlier beats holding the lower indices
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wear_q <= '0;
+    end else if (state_q == SelStart) begin
+      wear_q.any  <= 1'b0;
+      wear_q.cold <= 1'b0;
+    end else if (wear_beat_valid_q) begin
+      wear_q <= wear_merge(wear_q, wear_beat_q);
+    end
+  end
+
+  assign wear_nominate = wear_q.cold && (wear_q.high - wear_q.low > cfg_i.wl_threshold);
 
   // Stage 0: eligibility, age and the utilization numerator
   logic                s0_valid_q;
@@ -242,32 +289,29 @@ module mw_gc_select
       retire_found_q <= 1'b0;
       retire_sb_q    <= '0;
     end else begin
-      s0_valid_q <= scan_valid_i && (state_q == SelScan);
+      s0_valid_q <= scan_valid_q;
       if (state_q == SelStart) begin
         retire_found_q <= 1'b0;
       end
-      if (scan_valid_i && (state_q == SelScan)) begin
-        s0_base_q <= scan_i.base;
+      if (scan_valid_q) begin
+        s0_base_q <= scan_q.base;
         for (int j = Lanes - 1; j >= 0; j--) begin
-          logic [SbWidth:0] index;
-          logic in_range;
           logic [WriteSeqWidth-1:0] age_full;
-          index = {1'b0, scan_i.base} + (SbWidth + 1)'(j);
-          in_range = (index >= {1'b0, first_sb_q}) && (index <= {1'b0, last_sb_q}) &&
-                     (scan_i.entry[j].part == part_q);
-          age_full = pass_seq_q - scan_i.entry[j].close_seq;
+          age_full = pass_seq_q - scan_q.entry[j].close_seq;
 
           // Keep the lowest RETIRING index of the pass
-          if (in_range && (scan_i.entry[j].state == SbRetiring) && !retire_found_q) begin
+          if (lane_member[j] && (scan_q.entry[j].state == SbRetiring) && !retire_found_q) begin
             retire_found_q <= 1'b1;
-            retire_sb_q    <= index[SbWidth-1:0];
+            retire_sb_q    <= scan_q.base + SbWidth'(j);
           end
 
-          s0_lane_q[j].live <= in_range && (scan_i.entry[j].state == SbClosed);
+          // A full superblock holds nothing to reclaim, so it is never scored
+          s0_lane_q[j].live <= lane_closed[j] &&
+                               (scan_q.entry[j].count != scan_q.entry[j].capacity);
           s0_lane_q[j].util <= '0;
-          s0_lane_q[j].remainder <= {scan_i.entry[j].count, UtilWidth'(0)};
-          s0_lane_q[j].capacity <= scan_i.entry[j].capacity;
-          if (scan_i.entry[j].close_seq >= pass_seq_q) begin
+          s0_lane_q[j].remainder <= {scan_q.entry[j].count, UtilWidth'(0)};
+          s0_lane_q[j].capacity <= scan_q.entry[j].capacity;
+          if (scan_q.entry[j].close_seq >= pass_seq_q) begin
             s0_lane_q[j].age <= '0;
           end else if (|age_full[WriteSeqWidth-1:AgeWidth]) begin
             s0_lane_q[j].age <= '1;
@@ -408,7 +452,7 @@ module mw_gc_select
     end
   end
 
-  assign pipe_busy = s0_valid_q || (|div_valid_q) || t_valid_q || m_valid_q;
+  assign pipe_busy = scan_valid_q || wear_beat_valid_q || s0_valid_q || (|div_valid_q) || t_valid_q || m_valid_q;
 
   // ---------------------------------------------------------------------------
   // Result
@@ -420,18 +464,20 @@ module mw_gc_select
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_valid_o <= 1'b0;
-      done_found_o <= 1'b0;
-      done_sb_o    <= '0;
+      done_valid_o  <= 1'b0;
+      done_found_o  <= 1'b0;
+      done_policy_o <= 1'b0;
+      done_sb_o     <= '0;
     end else begin
       done_valid_o <= finish;
       if (finish) begin
+        done_policy_o <= !retire_found_q && !wear_nominate;
         if (retire_found_q) begin
           done_found_o <= 1'b1;
           done_sb_o    <= retire_sb_q;
         end else if (wear_nominate) begin
           done_found_o <= 1'b1;
-          done_sb_o    <= cold_sb_q;
+          done_sb_o    <= wear_q.cold_sb;
         end else if (policy_q == GcGreedy) begin
           done_found_o <= !victim_empty_q;
           done_sb_o    <= victim_sb_q;

@@ -560,6 +560,9 @@ module tb_gc;
           if ((set.capacity != sbt[sb].capacity) || (set.owner != sbt[sb].owner) ||
               (set.close_seq != sbt[sb].close_seq))
             fail($sformatf("victim %0d set loses its capacity, owner or close sequence", sb));
+          if ((sbt[sb].state == SbClosed) && (sbt[sb].count == sbt[sb].capacity) &&
+              !((cfg.wl_threshold < 256) && wear_spread(set.part)))
+            fail($sformatf("victim %0d is full and was not nominated by wear leveling", sb));
           if (expected_victim[set.part] >= 0) begin
             victims_checked++;
             if ((sbt[sb].state == SbClosed) && (cfg.wl_threshold < 256) && wear_spread(set.part))
@@ -1074,6 +1077,7 @@ module tb_gc;
   longint unsigned debt [2];
   bit running_q [2];
   longint unsigned limit_q [2];
+  longint unsigned spare_q [2];
   int unsigned holds_seen = 0;
 
   always @(posedge clk) begin
@@ -1112,6 +1116,7 @@ module tb_gc;
         debt[p] = 0;
         running_q[p] = 1'b0;
         limit_q[p] = 0;
+        spare_q[p] = 0;
       end
     end else begin
       for (int p = 0; p < parts_total; p++) begin
@@ -1136,7 +1141,9 @@ module tb_gc;
         end
         debt[p] = next;
         running_q[p] = running;
-        limit_q[p] = (free_count[p] > GcReserve) ? PaceLimit * (free_count[p] - GcReserve) : 0;
+        // the limit follows the free count two cycles later, its factors being registered
+        limit_q[p] = PaceLimit * spare_q[p];
+        spare_q[p] = (free_count[p] > GcReserve) ? free_count[p] - GcReserve : 0;
       end
       if (mask_rsp_valid) latch_pending = 1'b0;
     end
@@ -1195,7 +1202,13 @@ module tb_gc;
       end
       if ((cold >= 0) && (high - low > cfg.wl_threshold)) return cold;
     end
-    if (cfg.part[part].policy == GcGreedy) return greedy_head(part);
+    // A full superblock frees nothing and is never the policy's choice
+    if (cfg.part[part].policy == GcGreedy) begin
+      int head;
+      head = greedy_head(part);
+      if ((head >= 0) && (sbt[head].count == sbt[head].capacity)) return -1;
+      return head;
+    end
     best = -1;
     best_score = 0;
     for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
@@ -1203,6 +1216,7 @@ module tb_gc;
       longint unsigned age;
       longint unsigned score;
       if ((sbt[sb].state != SbClosed) || (sbt[sb].part != part)) continue;
+      if (sbt[sb].count == sbt[sb].capacity) continue;
       u = (256 * longint'(sbt[sb].count)) / sbt[sb].capacity;
       if (u > 255) u = 255;
       age = (sbt[sb].close_seq >= w) ? 0 : w - sbt[sb].close_seq;
