@@ -409,9 +409,9 @@ module mw_gc_copy
   // Read completions
   // ---------------------------------------------------------------------------
 
+  // Source of each buffer, 32 bits to fit one macro slice
   typedef struct packed {
     logic [GcVictimWidth-1:0] ctx;
-    logic                     part;
     ppa_t                     ppa;
   } source_t;
 
@@ -431,6 +431,7 @@ module mw_gc_copy
   logic    [  MapIdxWidth-1:0]                  r1_base;
   logic    [    MapIdxWidth:0]                  r1_end;
   logic                                         r1_in_range;
+  logic                                         r1_part;
   logic                                         r2_valid_q;
   logic                                         r2_source_q;
   logic                                         r2_in_range_q;
@@ -438,6 +439,7 @@ module mw_gc_copy
   logic                                         r2_err_q;
   oob_t                                         r2_oob_q;
   source_t                                      r2_entry_q;
+  logic                                         r2_part_q;
   logic                                         r2_data_kind;
   logic                                         r2_check;
   logic                                         r2_lost;
@@ -487,9 +489,8 @@ module mw_gc_copy
   end
 
   // Keep the source PPA, victim and partition of every buffer
-  assign emit_source.ctx  = pass_ctx_q;
-  assign emit_source.part = ctx_part_i[pass_ctx_q];
-  assign emit_source.ppa  = emit_ppa;
+  assign emit_source.ctx = pass_ctx_q;
+  assign emit_source.ppa = emit_ppa;
 
   mw_ram_1r1w #(
       .Depth(NumGcBuffers),
@@ -523,8 +524,9 @@ module mw_gc_copy
   end
 
   // Trust the OOB only for a data unit whose map index lies in the partition
-  assign r1_base = range_base_q[r1_source_entry.part];
-  assign r1_end = range_end_q[r1_source_entry.part];
+  assign r1_part = ctx_part_i[r1_source_entry.ctx];
+  assign r1_base = range_base_q[r1_part];
+  assign r1_end = range_end_q[r1_part];
   assign r1_in_range = ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} >= {1'b0, r1_base}) &&
                        ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} < r1_end) &&
                        (r1_oob_q.word[31:MapIdxWidth] == '0);
@@ -538,6 +540,7 @@ module mw_gc_copy
       r2_err_q      <= 1'b0;
       r2_oob_q      <= '0;
       r2_entry_q    <= '0;
+      r2_part_q     <= 1'b0;
     end else begin
       r2_valid_q <= r1_valid_q;
       if (r1_valid_q) begin
@@ -547,6 +550,7 @@ module mw_gc_copy
         r2_err_q      <= r1_err_q;
         r2_oob_q      <= r1_oob_q;
         r2_entry_q    <= r1_source_entry;
+        r2_part_q     <= r1_part;
       end
     end
   end
@@ -561,7 +565,7 @@ module mw_gc_copy
   assign r2_lost = r2_valid_q && r2_source_q && !r2_check;
 
   assign cfifo_in.buf_id = r2_buf_q;
-  assign cfifo_in.part = r2_entry_q.part;
+  assign cfifo_in.part = r2_part_q;
   assign cfifo_in.ppa = r2_entry_q.ppa;
   assign cfifo_in.map_idx = r2_oob_q.word[MapIdxWidth-1:0];
 
@@ -586,7 +590,7 @@ module mw_gc_copy
 
   assign lfifo_in.buf_id = r2_buf_q;
   assign lfifo_in.ctx = r2_entry_q.ctx;
-  assign lfifo_in.part = r2_entry_q.part;
+  assign lfifo_in.part = r2_part_q;
   assign lfifo_in.ppa = r2_entry_q.ppa;
 
   mw_fifo #(
