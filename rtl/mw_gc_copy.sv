@@ -93,6 +93,23 @@ module mw_gc_copy
     return scratch_base + ScratchGcOffset + AddrWidth'({buf_id, 12'h000});
   endfunction
 
+  // Register the DRAM bases, which keeps the configuration off the request paths
+  logic [AddrWidth-1:0] map_base_q;
+  logic [AddrWidth-1:0] bitmap_base_q;
+  logic [AddrWidth-1:0] scratch_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_base_q     <= '0;
+      bitmap_base_q  <= '0;
+      scratch_base_q <= '0;
+    end else begin
+      map_base_q     <= cfg_i.map_base;
+      bitmap_base_q  <= cfg_i.bitmap_base;
+      scratch_base_q <= cfg_i.scratch_base;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Buffers and per-victim counts
   // ---------------------------------------------------------------------------
@@ -243,13 +260,13 @@ module mw_gc_copy
       if (load_check) begin
         mapc_req_o.op       <= MapcRead;
         mapc_req_o.id       <= {1'b1, (MapcIdWidth - 1 - CheckSlotWidth)'(0), check_pick};
-        mapc_req_o.addr     <= cfg_i.map_base + AddrWidth'({chead_q.map_idx, 2'b00});
+        mapc_req_o.addr     <= map_base_q + AddrWidth'({chead_q.map_idx, 2'b00});
         mapc_req_o.wdata    <= '0;
         mapc_req_o.expected <= '0;
       end else if (load_word) begin
         mapc_req_o.op       <= MapcRead;
         mapc_req_o.id       <= {1'b0, (MapcIdWidth - 1 - WordSlotWidth)'(0), word_pick};
-        mapc_req_o.addr     <= cfg_i.bitmap_base + AddrWidth'({pass_sb_q, page_q, ch_q, 2'b00});
+        mapc_req_o.addr     <= bitmap_base_q + AddrWidth'({pass_sb_q, page_q, ch_q, 2'b00});
         mapc_req_o.wdata    <= '0;
         mapc_req_o.expected <= '0;
       end
@@ -344,7 +361,7 @@ module mw_gc_copy
         rd_req_o.src      <= RdSrcGc;
         rd_req_o.tag      <= buf_pick;
         rd_req_o.ppa      <= emit_ppa;
-        rd_req_o.addr     <= buf_addr(cfg_i.scratch_base, buf_pick);
+        rd_req_o.addr     <= buf_addr(scratch_base_q, buf_pick);
         rd_req_o.oob_only <= 1'b0;
       end else if (rd_req_ready_i) begin
         rd_req_valid_o <= 1'b0;
@@ -642,7 +659,7 @@ module mw_gc_copy
   assign ufifo_in.tag = OpTagWidth'(rsp_entry.buf_id);
   assign ufifo_in.part = rsp_entry.part;
   assign ufifo_in.map_idx = rsp_entry.map_idx;
-  assign ufifo_in.addr = buf_addr(cfg_i.scratch_base, rsp_entry.buf_id);
+  assign ufifo_in.addr = buf_addr(scratch_base_q, rsp_entry.buf_id);
   assign ufifo_in.expected = check_expected;
 
   mw_fifo #(

@@ -419,40 +419,60 @@ module mw_gc_select
     end
   end
 
-  // Stage 7: keep the best score, ties to the lowest index
-  logic                  best_found_q;
-  logic [ScoreWidth-1:0] best_score_q;
-  logic [   SbWidth-1:0] best_sb_q;
+  // Stage 7: best score of the beat as a two-level tree, ties to the lower index
+  typedef struct packed {
+    logic                  found;
+    logic [ScoreWidth-1:0] score;
+    logic [SbWidth-1:0]    sb;
+  } best_t;
+
+  // Merge two candidates, the left one holding the lower indices
+  function automatic best_t best_merge(input best_t left, input best_t right);
+    return (!left.found || (right.found && (right.score > left.score))) ? right : left;
+  endfunction
+
+  best_t [Lanes-1:0] lane_best;
+  best_t             beat_best;
+  logic              b_valid_q;
+  best_t             b_best_q;
+
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      lane_best[j].found = m_live_q[j];
+      lane_best[j].score = m_score_q[j];
+      lane_best[j].sb    = m_base_q + SbWidth'(j);
+    end
+    beat_best =
+        best_merge(best_merge(lane_best[0], lane_best[1]), best_merge(lane_best[2], lane_best[3]));
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      best_found_q <= 1'b0;
-      best_score_q <= '0;
-      best_sb_q    <= '0;
-    end else if (state_q == SelStart) begin
-      best_found_q <= 1'b0;
-      best_score_q <= '0;
-    end else if (m_valid_q) begin
-      logic                  found;
-      logic [ScoreWidth-1:0] score;
-      logic [   SbWidth-1:0] sb;
-      found = best_found_q;
-      score = best_score_q;
-      sb    = best_sb_q;
-      for (int j = 0; j < Lanes; j++) begin
-        if (m_live_q[j] && (!found || (m_score_q[j] > score))) begin
-          found = 1'b1;
-          score = m_score_q[j];
-          sb    = m_base_q + SbWidth'(j);
-        end
+      b_valid_q <= 1'b0;
+      b_best_q  <= '0;
+    end else begin
+      b_valid_q <= m_valid_q;
+      if (m_valid_q) begin
+        b_best_q <= beat_best;
       end
-      best_found_q <= found;
-      best_score_q <= score;
-      best_sb_q    <= sb;
     end
   end
 
-  assign pipe_busy = scan_valid_q || wear_beat_valid_q || s0_valid_q || (|div_valid_q) || t_valid_q || m_valid_q;
+  // Stage 8: fold the beat into the pass
+  best_t best_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_q <= '0;
+    end else if (state_q == SelStart) begin
+      best_q.found <= 1'b0;
+      best_q.score <= '0;
+    end else if (b_valid_q) begin
+      best_q <= best_merge(best_q, b_best_q);
+    end
+  end
+
+  assign pipe_busy = scan_valid_q || wear_beat_valid_q || s0_valid_q || (|div_valid_q) || t_valid_q || m_valid_q || b_valid_q;
 
   // ---------------------------------------------------------------------------
   // Result
@@ -482,8 +502,8 @@ module mw_gc_select
           done_found_o <= !victim_empty_q;
           done_sb_o    <= victim_sb_q;
         end else begin
-          done_found_o <= best_found_q;
-          done_sb_o    <= best_sb_q;
+          done_found_o <= best_q.found;
+          done_sb_o    <= best_q.sb;
         end
       end
     end
@@ -502,6 +522,6 @@ module mw_gc_select
   `MW_ASSERT_KNOWN(a_done_known, done_valid_o)
   `MW_COVER(c_retiring_first, finish && retire_found_q)
   `MW_COVER(c_wear_nominated, finish && !retire_found_q && wear_nominate)
-  `MW_COVER(c_cost_benefit_pick, finish && (policy_q == GcCostBenefit) && best_found_q)
+  `MW_COVER(c_cost_benefit_pick, finish && (policy_q == GcCostBenefit) && best_q.found)
 
 endmodule
