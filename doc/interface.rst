@@ -818,7 +818,9 @@ Register fields
      - 31:0
      - MASK
      - 0
-     - Good members within the geometry, bit = member index {ch, die, plane}
+     - Good members within the geometry, bit = member index {ch, die, plane}.
+       A member retired after a failed program is clear (see `Program
+       failures`_)
    * - BBT_ENTRY
      - 10:0
      - BLOCK
@@ -1050,7 +1052,9 @@ After reset the bad-block table clears itself, and STATUS.BBT_READY rises when
 it has finished. You load factory bad blocks while the block is disabled, one
 write of BBT_ENTRY per block and member. A write issued while the table is still
 clearing waits, and its B response follows the table's acceptance. Load the
-table before you format, because format reads the member masks from it.
+table before you format, because format reads the member masks from it. A write
+of BBT_ENTRY sets the member good or bad and also cancels a retirement that a
+failed program left pending on it.
 
 Statistics
 ----------
@@ -1629,14 +1633,91 @@ torn or never programmed, so one of the first two checks above applies.
 
 Rebuild from an open row's accumulator (Recovery rule 6) is not built, so a
 reconstruction in an open row ends in MEDIA_ERROR. The member mask is read
-when the rebuild starts. A member that is marked bad after its row was written
-is caught only when it held the parity page.
+when the rebuild starts. A block retired after a failed program stays in the
+mask until its superblock is erased. A member that is marked bad after its row
+was written, by a BBT_ENTRY write or by a mount after a cut, is caught only when
+it held the parity page.
 
 Reset
 -----
 
 A reset drops the running rebuild and every waiting failed unit without a
 completion. Their commands are dropped with the rest of the block's state.
+
+
+Program failures
+================
+
+A PROGRAM that returns PROGRAM_FAIL fails every block in its plane mask. Each
+such block is retired and never programmed or erased again. The allocator
+handles a failed program in this order.
+
+1. It marks the failed blocks for retirement in the bad-block table, in one
+   write for the die program.
+2. It appends one SB_BAD record per failed block (see `Journal record`_), plane
+   0 first.
+3. The stream abandons the superblock and opens its next one. Once every unit
+   programmed into the abandoned superblock has had its map update appended, a
+   data superblock becomes RETIRING. A metadata superblock stays out of the
+   superblock table, as it always does.
+4. The data units of the failed program are placed again, from their sources,
+   in the stream's next superblock. Their map updates and the completion of
+   their WRITE follow the new program. A failed program with GC units commits
+   them by compare-and-swap from the new location in the same way.
+
+Other failed programs of the same superblock, already issued on other dies,
+are handled one after the other in the same way.
+
+The block rewrites only the units of the failed program. Units of the same row
+on other members are on flash and readable, and the earlier pages of the failed
+block (on TLC, the other pages of its word lines) belong to rows whose parity
+page is on another member. GC chooses a RETIRING superblock ahead of every other
+victim and reads each valid unit of it. A unit that then reads uncorrectable,
+for example a page that the failure disturbed, is rebuilt from its row before it
+is moved (see `Reconstruction`_). The row of the failed program has no parity
+page, so a unit of that row that reads uncorrectable is committed LOST.
+
+Retirement in the bad-block table
+---------------------------------
+
+A block marked for retirement keeps its place in the rows that were written
+with it until its superblock is erased, because a reconstruction in those rows
+needs every member that they were written with. The table therefore answers
+with one of two masks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Reader
+     - Members marked for retirement
+   * - Reconstruction (parity unit)
+     - Included
+   * - Superblock window, GC (erase and lost units), format, metadata log,
+       checkpoint of the bad-block table, allocator
+     - Left out
+
+GC and the metadata log therefore never erase a retired block, and GC sets the
+superblock FREE with the smaller mask, or BAD when fewer than MIN_MEMBERS good
+members are left (see `Erase gate and erase`_). The retirement turns into a bad
+mark when the allocator next opens the superblock. From then on every reader
+sees the member as bad. You see a retirement in the superblock window from the
+failure on, and in STAT_PROG_FAIL.
+
+The checkpoint of the bad-block table shows a member marked for retirement as
+bad. Mount will treat a member that the checkpoint shows bad, or that an SB_BAD
+record names, as bad. After a cut the RETIRING superblock has therefore lost
+the failed member from its reconstruction mask (see `Rebuilds that fail`_).
+
+Metadata program failures
+-------------------------
+
+A failed metadata program is handled in the same way, with part 0 and stream 6
+in its SB_BAD records. Its journal or checkpoint units are placed again in the
+next metadata superblock. The metadata log later erases the superblock without
+the retired block, and the metadata stream skips the superblock when it has too
+few good members left. Note that a failure still costs the rest of the metadata
+superblock that it hits.
 
 
 Physical addresses and the map
@@ -1840,7 +1921,10 @@ entry that was replaced in old_loc and an invalid new location. For SB_OPEN
 and SB_CLOSE, map_idx bits 10:0 are the superblock, bits 13:11 the stream and
 bit 14 the partition. For SB_ERASE,
 new_loc bits 15:0 carry the new erase count, and for SB_BAD, new_loc holds a PPA
-of the bad block. A journal unit that is closed early (by a FLUSH or after
+of the bad block. An SB_BAD record of a failed program has map_idx bit 15 set,
+the superblock, stream and partition in bits 14:0 as for SB_OPEN, and in
+new_loc the PPA of the failed page (unit 0). An SB_BAD record of a failed erase
+has bit 15 clear and page 0. A journal unit that is closed early (by a FLUSH or after
 PAD_TIMEOUT cycles) is filled with PAD records, which are all zero and take no
 sequence number.
 
@@ -2301,8 +2385,8 @@ newest copy, so no mount can need it. The log erases the good members of the
 oldest sealed superblock through the die port and then hands it back to the
 metadata stream. An erase failure marks the failed member bad in the bad-block
 table, and the superblock comes back with a smaller mask or is skipped, as at
-format. A metadata program failure is requeued by the allocator like a data
-unit.
+format. A metadata program failure retires its block (see `Program
+failures`_), and its units are placed again like data units.
 
 With R superblocks in the metadata range, the checkpoint starts items without
 credit once at most R / 2 (rounded down, at least the hold limit below) erased

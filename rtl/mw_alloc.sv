@@ -45,6 +45,10 @@ module mw_alloc
     input  logic                                  mask_req_ready_i,
     input  logic                                  mask_rsp_valid_i,
     input  logic    [  MaxMembers-1:0]            mask_rsp_i,
+    output logic                                  retire_valid_o,
+    output logic    [  BlockWidth-1:0]            retire_block_o,
+    output logic    [  MaxMembers-1:0]            retire_members_o,
+    input  logic                                  retire_ready_i,
     output jrec_t                                 jrec_o,
     output logic                                  jrec_valid_o,
     input  logic                                  jrec_ready_i,
@@ -197,6 +201,10 @@ module mw_alloc
     end
   end
 
+  alloc_bad_t bad;
+  logic       bad_valid;
+  logic       bad_ready;
+
   mw_alloc_open u_open (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -217,6 +225,13 @@ module mw_alloc
       .close_journal_i   (event_journal),
       .close_valid_i     (event_valid),
       .close_ready_o     (event_ready),
+      .bad_i             (bad),
+      .bad_valid_i       (bad_valid),
+      .bad_ready_o       (bad_ready),
+      .retire_valid_o    (retire_valid_o),
+      .retire_block_o    (retire_block_o),
+      .retire_members_o  (retire_members_o),
+      .retire_ready_i    (retire_ready_i),
       .close_sb_o        (close_sb),
       .close_slot_busy_i (close_slot_busy),
       .upd_owed_i        (upd_owed),
@@ -847,6 +862,9 @@ module mw_alloc
       .par_close_ready_i     (par_close_ready_i),
       .par_close_done_i      (par_close_done_i),
       .par_close_done_valid_i(par_close_done_valid_i),
+      .bad_o                 (bad),
+      .bad_valid_o           (bad_valid),
+      .bad_ready_i           (bad_ready),
       .abandon_i             (abandon_q),
       .retire_o              (drain_retire_go),
       .retire_stream_o       (drain_stream),

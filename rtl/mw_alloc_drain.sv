@@ -22,10 +22,16 @@ module mw_alloc_drain
     input  logic [ NumProgSlots-1:0][        BlockWidth-1:0] block_i,
     input  logic [ NumProgSlots-1:0][         PageWidth-1:0] page_i,
     input  logic [ NumProgSlots-1:0][            KWidth-1:0] k_i,
+    input  logic [ NumProgSlots-1:0][         MaxPlanes-1:0] planes_i,
     output logic                                             pick_o,
     output logic [ProgSlotWidth-1:0]                         pick_slot_o,
     output logic                                             free_o,
     output logic [ProgSlotWidth-1:0]                         free_slot_o,
+
+    // Failed blocks, reported ahead of the retirement
+    output alloc_bad_t bad_o,
+    output logic       bad_valid_o,
+    input  logic       bad_ready_i,
 
     // Superblock retirement through the stream
     input  logic [ NumStreams-1:0] abandon_i,
@@ -69,6 +75,7 @@ module mw_alloc_drain
   } drain_state_e;
 
   drain_state_e                          state_q;
+  logic                                  bad_sent_q;
   logic         [     ProgSlotWidth-1:0] slot_q;
   logic         [ProgUnitCountWidth-1:0] j_q;
   logic                                  inflight_q;
@@ -97,9 +104,18 @@ module mw_alloc_drain
     end
   end
 
+  assign bad_valid_o = (state_q == DrainRetire) && !bad_sent_q;
+  assign bad_o.stream = stream_i[slot_q];
+  assign bad_o.block = block_i[slot_q];
+  assign bad_o.page = page_i[slot_q];
+  assign bad_o.k = k_i[slot_q];
+  assign bad_o.planes = planes_i[slot_q];
+
+  // The superblock turns RETIRING only after its failed block is marked
   assign retire_stream_o = stream_i[slot_q];
   assign retire_sb_o = block_i[slot_q];
-  assign retire_o = (state_q == DrainRetire) && !abandon_i[retire_stream_o] && retire_grant_i;
+  assign retire_o = (state_q == DrainRetire) && bad_sent_q && !abandon_i[retire_stream_o] &&
+                    retire_grant_i;
 
   assign read_o = (state_q == DrainRun) && (j_q != ndata_i[slot_q]) && !inflight_q && !out_valid_q;
   assign read_addr_o = {slot_q, j_q[ProgUnitIdxWidth-1:0]};
@@ -132,6 +148,7 @@ module mw_alloc_drain
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q           <= DrainIdle;
+      bad_sent_q        <= 1'b0;
       slot_q            <= '0;
       j_q               <= '0;
       inflight_q        <= 1'b0;
@@ -186,12 +203,16 @@ module mw_alloc_drain
       unique case (state_q)
         DrainIdle: begin
           if (pick_o) begin
-            slot_q  <= pick_slot_o;
-            j_q     <= '0;
-            state_q <= retire_i[pick_slot_o] ? DrainRetire : DrainRun;
+            slot_q     <= pick_slot_o;
+            j_q        <= '0;
+            bad_sent_q <= 1'b0;
+            state_q    <= retire_i[pick_slot_o] ? DrainRetire : DrainRun;
           end
         end
         DrainRetire: begin
+          if (bad_valid_o && bad_ready_i) begin
+            bad_sent_q <= 1'b1;
+          end
           if (retire_o) begin
             state_q <= DrainRun;
           end
@@ -216,6 +237,8 @@ module mw_alloc_drain
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT_HANDSHAKE(a_upd_hs, upd_req_valid_o, upd_req_ready_i, upd_req_o)
+  `MW_ASSERT_HANDSHAKE(a_bad_hs, bad_valid_o, bad_ready_i, bad_o)
+  `MW_ASSERT(a_bad_has_planes, bad_valid_o |-> (bad_o.planes != '0))
   `MW_ASSERT(a_free_allocated, free_o |-> !free_i[slot_q])
   `MW_ASSERT(a_run_owned, (state_q != DrainIdle) |-> busy_i[slot_q])
   `MW_ASSERT(a_upd_kept,

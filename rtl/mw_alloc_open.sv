@@ -33,6 +33,15 @@ module mw_alloc_open
     input  logic    close_valid_i,
     output logic    close_ready_o,
 
+    // Failed program: retire its members and journal them
+    input  alloc_bad_t                  bad_i,
+    input  logic                        bad_valid_i,
+    output logic                        bad_ready_o,
+    output logic                        retire_valid_o,
+    output logic       [BlockWidth-1:0] retire_block_o,
+    output logic       [MaxMembers-1:0] retire_members_o,
+    input  logic                        retire_ready_i,
+
     // Updates of the superblock at the head of the close queue
     output logic [   BlockWidth-1:0] close_sb_o,
     input  logic                     close_slot_busy_i,
@@ -87,7 +96,9 @@ module mw_alloc_open
     OpenJrec,
     OpenDone,
     CloseSet,
-    CloseJrec
+    CloseJrec,
+    BadRetire,
+    BadJrec
   } open_state_e;
 
   open_state_e                       state_q;
@@ -153,6 +164,45 @@ module mw_alloc_open
       close_wait_q <= close_wait_q - 1'b1;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Failed program held for its retire write and records
+  // ---------------------------------------------------------------------------
+
+  alloc_bad_t                  bad_q;
+  logic                        bad_pend_q;
+  logic       [ MaxPlanes-1:0] bad_left_q;
+  logic                        bad_plane;
+  logic                        bad_part;
+  ppa_t                        bad_ppa;
+  logic       [MaxMembers-1:0] bad_members;
+
+  assign bad_ready_o = !bad_pend_q;
+
+  // Member index = {ch, die, plane}, die program k = {die, ch}
+  always_comb begin
+    bad_members = '0;
+    for (int p = 0; p < MaxPlanes; p++) begin
+      bad_members[{bad_q.k[ChWidth-1:0], bad_q.k[KWidth-1:ChWidth], 1'(p)}] = bad_q.planes[p];
+    end
+  end
+
+  // Journal the lower plane first
+  assign bad_plane = !bad_left_q[0];
+  assign bad_part  = (bad_q.stream >= StreamWidth'(3)) && (bad_q.stream != MetaStream);
+
+  always_comb begin
+    bad_ppa       = '0;
+    bad_ppa.block = bad_q.block;
+    bad_ppa.page  = bad_q.page;
+    bad_ppa.ch    = bad_q.k[ChWidth-1:0];
+    bad_ppa.die   = bad_q.k[KWidth-1:ChWidth];
+    bad_ppa.plane = bad_plane;
+  end
+
+  assign retire_valid_o   = (state_q == BadRetire);
+  assign retire_block_o   = bad_q.block;
+  assign retire_members_o = bad_members;
 
   // ---------------------------------------------------------------------------
   // Stream selection
@@ -252,7 +302,14 @@ module mw_alloc_open
       close_wr_q     <= '0;
       close_rd_q     <= '0;
       close_count_q  <= '0;
+      bad_q          <= '0;
+      bad_pend_q     <= 1'b0;
+      bad_left_q     <= '0;
     end else begin
+      if (bad_valid_i && bad_ready_o) begin
+        bad_q      <= bad_i;
+        bad_pend_q <= 1'b1;
+      end
       if (close_push) begin
         close_wr_q <= close_wr_q + 1'b1;
       end
@@ -270,6 +327,10 @@ module mw_alloc_open
             part_q   <= 1'b0;
             sb_q     <= meta_sb;
             state_q  <= OpenMaskReq;
+          end else if (bad_pend_q) begin
+            // Mark the failed block before its superblock can turn RETIRING
+            bad_left_q <= bad_q.planes;
+            state_q    <= BadRetire;
           end else if (close_go) begin
             state_q <= CloseSet;
           end else if (pick_valid && cfg_i.enable) begin
@@ -340,6 +401,20 @@ module mw_alloc_open
             state_q <= OpenIdle;
           end
         end
+        BadRetire: begin
+          if (retire_ready_i) begin
+            state_q <= BadJrec;
+          end
+        end
+        BadJrec: begin
+          if (jrec_ready_i || pwr_fail_i) begin
+            bad_left_q[bad_plane] <= 1'b0;
+            if (bad_left_q == (MaxPlanes'(1) << bad_plane)) begin
+              bad_pend_q <= 1'b0;
+              state_q    <= OpenIdle;
+            end
+          end
+        end
         default: state_q <= OpenIdle;
       endcase
     end
@@ -364,7 +439,8 @@ module mw_alloc_open
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign busy_o = (state_q != OpenIdle) && (state_q != CloseSet) && (state_q != CloseJrec);
+  assign busy_o = (state_q != OpenIdle) && (state_q != CloseSet) && (state_q != CloseJrec) &&
+                  (state_q != BadRetire) && (state_q != BadJrec);
   assign busy_stream_o = stream_q;
 
   assign free_req_valid_o = (state_q == OpenPopReq);
@@ -397,6 +473,13 @@ module mw_alloc_open
       jrec_valid_o   = !pwr_fail_i;
       jrec_o.typ     = JrSbClose;
       jrec_o.map_idx = MapIdxWidth'({close_head.part, close_head.owner, close_head.sb});
+    end else if (state_q == BadJrec) begin
+      // Bit 15 tells a program failure from an erase failure
+      jrec_valid_o         = !pwr_fail_i;
+      jrec_o.typ           = JrSbBad;
+      jrec_o.map_idx       = MapIdxWidth'({1'b1, bad_part, bad_q.stream, bad_q.block});
+      jrec_o.new_loc.valid = 1'b1;
+      jrec_o.new_loc.ppa   = bad_ppa;
     end
   end
 
@@ -421,6 +504,10 @@ module mw_alloc_open
   `MW_ASSERT(a_close_after_updates, (state_q == CloseSet) |-> (close_armed_q && !close_slot_busy_i))
   `MW_ASSERT(a_free_rsp_expected, free_rsp_valid_i |-> (state_q == OpenPopRsp))
   `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (state_q == OpenMaskRsp))
+  `MW_ASSERT_HANDSHAKE(a_retire_hs, retire_valid_o, retire_ready_i, {retire_block_o,
+                                                                     retire_members_o})
+  `MW_ASSERT(a_bad_planes_left, (state_q == BadJrec) |-> (bad_left_q != '0))
+  `MW_ASSERT(a_bad_in_geometry, bad_pend_q |-> (bad_q.planes != '0))
   `MW_ASSERT(a_two_members, (state_q == OpenSet) |-> (members_q >= CountWidth'(2)))
   `MW_ASSERT(
       a_meta_in_range,

@@ -68,6 +68,11 @@ module mw_alloc_slots
     input  par_close_done_t                     par_close_done_i,
     input  logic                                par_close_done_valid_i,
 
+    // Failed blocks, reported ahead of the retirement
+    output alloc_bad_t bad_o,
+    output logic       bad_valid_o,
+    input  logic       bad_ready_i,
+
     // Superblock retirement through the stream
     input  logic [ NumStreams-1:0] abandon_i,
     output logic                   retire_o,
@@ -251,6 +256,8 @@ module mw_alloc_slots
   logic                           meta_retire;
   logic       [  StreamWidth-1:0] meta_retire_stream;
   logic       [      SbWidth-1:0] meta_retire_sb;
+  alloc_bad_t                     meta_bad;
+  logic                           meta_bad_valid;
   logic                           meta_rq_push;
   logic       [  StreamWidth-1:0] meta_rq_stream;
   logic       [   OpTagWidth-1:0] meta_rq_tag;
@@ -271,6 +278,8 @@ module mw_alloc_slots
   logic                           host_retire;
   logic       [  StreamWidth-1:0] host_retire_stream;
   logic       [      SbWidth-1:0] host_retire_sb;
+  alloc_bad_t                     host_bad;
+  logic                           host_bad_valid;
   logic                           host_rq_push;
   logic       [  StreamWidth-1:0] host_rq_stream;
   logic       [   OpTagWidth-1:0] host_rq_tag;
@@ -303,10 +312,14 @@ module mw_alloc_slots
       .block_i          (st_block_q),
       .page_i           (st_page_q),
       .k_i              (st_k_q),
+      .planes_i         (st_planes_q),
       .pick_o           (meta_pick),
       .pick_slot_o      (meta_pick_slot),
       .free_o           (meta_free),
       .free_slot_o      (meta_free_slot),
+      .bad_o            (meta_bad),
+      .bad_valid_o      (meta_bad_valid),
+      .bad_ready_i      (bad_ready_i),
       .abandon_i        (abandon_i),
       .retire_grant_i   (1'b1),
       .retire_o         (meta_retire),
@@ -348,10 +361,14 @@ module mw_alloc_slots
       .block_i          (st_block_q),
       .page_i           (st_page_q),
       .k_i              (st_k_q),
+      .planes_i         (st_planes_q),
       .pick_o           (host_pick),
       .pick_slot_o      (host_pick_slot),
       .free_o           (host_free),
       .free_slot_o      (host_free_slot),
+      .bad_o            (host_bad),
+      .bad_valid_o      (host_bad_valid),
+      .bad_ready_i      (bad_ready_i && !meta_bad_valid),
       .abandon_i        (abandon_i),
       .retire_grant_i   (!meta_retire),
       .retire_o         (host_retire),
@@ -379,6 +396,8 @@ module mw_alloc_slots
   );
 
   // Merge the engines: each slot holds units of one kind only
+  assign bad_valid_o = meta_bad_valid || host_bad_valid;
+  assign bad_o = meta_bad_valid ? meta_bad : host_bad;
   assign retire_o = meta_retire || host_retire;
   assign retire_stream_o = meta_retire ? meta_retire_stream : host_retire_stream;
   assign retire_sb_o = meta_retire ? meta_retire_sb : host_retire_sb;

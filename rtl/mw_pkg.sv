@@ -772,6 +772,15 @@ package mw_pkg;
     logic                  ok;
   } meta_done_t;
 
+  // Failed program reported by the allocator's completion
+  typedef struct packed {
+    logic [StreamWidth-1:0] stream;
+    logic [BlockWidth-1:0]  block;
+    logic [PageWidth-1:0]   page;
+    logic [DieIdWidth-1:0]  k;  // {die, ch}
+    logic [MaxPlanes-1:0]   planes;
+  } alloc_bad_t;
+
   // Bad-block table
   typedef struct packed {
     logic [BlockWidth-1:0]  block;

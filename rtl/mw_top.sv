@@ -180,6 +180,10 @@ module mw_top
   logic            [  NumMaskPorts-1:0]                 mask_rsp_valid;
   logic            [  NumMaskPorts-1:0][MaxMembers-1:0] mask_rsp;
   bbt_wr_t                                              bbt_wr;
+  logic                                                 retire_valid;
+  logic                                                 retire_ready;
+  logic            [    BlockWidth-1:0]                 retire_block;
+  logic            [    MaxMembers-1:0]                 retire_members;
   logic                                                 bbt_wr_valid;
   logic                                                 bbt_ready;
   bbt_wr_t                                              csr_bbt_wr;
@@ -451,6 +455,10 @@ module mw_top
       .cfg_i           (cfg),
       .bbt_wr_i        (bbt_wr),
       .bbt_wr_valid_i  (bbt_wr_valid),
+      .retire_valid_i  (retire_valid),
+      .retire_block_i  (retire_block),
+      .retire_members_i(retire_members),
+      .retire_ready_o  (retire_ready),
       .ready_o         (bbt_ready),
       .mask_req_valid_i(mask_req_valid),
       .mask_req_sb_i   (mask_req_sb),
@@ -618,6 +626,10 @@ module mw_top
       .set_o                 (sb_set[SetSrcAlloc]),
       .set_valid_o           (sb_set_valid[SetSrcAlloc]),
       .set_ready_i           (sb_set_ready[SetSrcAlloc]),
+      .retire_valid_o        (retire_valid),
+      .retire_block_o        (retire_block),
+      .retire_members_o      (retire_members),
+      .retire_ready_i        (retire_ready),
       .mask_req_valid_o      (mask_req_valid[MaskPortAlloc]),
       .mask_req_sb_o         (mask_req_sb[MaskPortAlloc]),
       .mask_req_ready_i      (mask_req_ready[MaskPortAlloc]),

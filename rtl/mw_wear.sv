@@ -14,6 +14,12 @@ module mw_wear
     input  logic    bbt_wr_valid_i,
     output logic    ready_o,
 
+    // Members of a failed program, retired at the next erase of their superblock
+    input  logic                  retire_valid_i,
+    input  logic [BlockWidth-1:0] retire_block_i,
+    input  logic [MaxMembers-1:0] retire_members_i,
+    output logic                  retire_ready_o,
+
     input  logic [NumMaskPorts-1:0]                 mask_req_valid_i,
     input  logic [NumMaskPorts-1:0][   SbWidth-1:0] mask_req_sb_i,
     output logic [NumMaskPorts-1:0]                 mask_req_ready_o,
@@ -44,7 +50,13 @@ module mw_wear
     end
   end
 
-  assign ready_o = !sweep_q;
+  // The cycle after an allocator lookup is kept for the commit of its retired members
+  logic                  commit_slot_q;
+  logic                  commit;
+  logic [BlockWidth-1:0] commit_block_q;
+
+  assign ready_o = !sweep_q && !commit_slot_q;
+  assign retire_ready_o = !sweep_q && !commit_slot_q && !bbt_wr_valid_i;
 
   // ---------------------------------------------------------------------------
   // Mask port arbitration
@@ -73,9 +85,12 @@ module mw_wear
     end
   end
 
-  // A bad-block write takes the RAM for its cycle and holds the lookups
-  assign write = !sweep_q && bbt_wr_valid_i;
-  assign serve = !sweep_q && !bbt_wr_valid_i && grant_valid;
+  logic retire;
+
+  // A bad-block or retire write takes the RAM for its cycle and holds the lookups
+  assign write  = ready_o && bbt_wr_valid_i;
+  assign retire = retire_valid_i && retire_ready_o;
+  assign serve  = ready_o && !bbt_wr_valid_i && !retire_valid_i && grant_valid;
 
   for (genvar p = 0; p < NumMaskPorts; p++) begin : g_ready
     assign mask_req_ready_o[p] = serve && (grant_port == PortWidth'(p));
@@ -90,34 +105,50 @@ module mw_wear
   end
 
   // ---------------------------------------------------------------------------
-  // Table RAM, one bit per member (1: bad)
+  // Table RAM, a bad and a retire bit per member
   // ---------------------------------------------------------------------------
 
-  logic                  ram_req;
-  logic                  ram_we;
-  logic [BlockWidth-1:0] ram_addr;
-  logic [MaxMembers-1:0] ram_wdata;
-  logic [MaxMembers-1:0] ram_wmask;
-  logic [MaxMembers-1:0] ram_rdata;
+  typedef struct packed {
+    logic [MaxMembers-1:0] retire;
+    logic [MaxMembers-1:0] bad;
+  } bbt_word_t;
 
+  logic                       ram_req;
+  logic                       ram_we;
+  logic      [BlockWidth-1:0] ram_addr;
+  bbt_word_t                  ram_wdata;
+  bbt_word_t                  ram_wmask;
+  bbt_word_t                  ram_rdata;
+
+  // Write priority: sweep, commit, bad-block write, retire write
   always_comb begin
-    ram_req   = sweep_q || write || serve;
-    ram_we    = sweep_q || write;
+    ram_req   = sweep_q || commit || write || retire || serve;
+    ram_we    = sweep_q || commit || write || retire;
     ram_addr  = mask_req_sb_i[grant_port];
     ram_wdata = '0;
     ram_wmask = '1;
     if (sweep_q) begin
       ram_addr = sweep_block_q;
+    end else if (commit) begin
+      ram_addr      = commit_block_q;
+      ram_wdata.bad = ram_rdata.bad | ram_rdata.retire;
     end else if (write) begin
-      ram_addr  = bbt_wr_i.block;
-      ram_wdata = MaxMembers'(bbt_wr_i.bad) << bbt_wr_i.member;
-      ram_wmask = MaxMembers'(1) << bbt_wr_i.member;
+      // A load or a marking settles the member, so it also drops a pending retirement
+      ram_addr         = bbt_wr_i.block;
+      ram_wdata.bad    = MaxMembers'(bbt_wr_i.bad) << bbt_wr_i.member;
+      ram_wmask.bad    = MaxMembers'(1) << bbt_wr_i.member;
+      ram_wmask.retire = MaxMembers'(1) << bbt_wr_i.member;
+    end else if (retire) begin
+      ram_addr         = retire_block_i;
+      ram_wdata.retire = retire_members_i;
+      ram_wmask.bad    = '0;
+      ram_wmask.retire = retire_members_i;
     end
   end
 
   mw_ram_1p #(
       .Depth(MaxSuperblocks),
-      .Width(MaxMembers)
+      .Width($bits(bbt_word_t))
   ) u_table (
       .clk_i  (clk_i),
       .req_i  (ram_req),
@@ -158,22 +189,34 @@ module mw_wear
   logic [   PortWidth-1:0] read_port_q;
   logic [NumMaskPorts-1:0] rsp_valid_q;
   logic [  MaxMembers-1:0] rsp_mask_q;
+  logic                    layout;
+
+  // Reconstruction still needs the members that a superblock was written with,
+  // so its port alone keeps a retired member until the commit
+  assign layout = (read_port_q == PortWidth'(MaskPortPar));
+
+  // An allocator lookup opens an erased superblock, so its retired members become bad
+  assign commit = commit_slot_q && (ram_rdata.retire != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_q      <= 1'b0;
-      read_port_q <= '0;
-      rsp_valid_q <= '0;
-      rsp_mask_q  <= '0;
+      read_q         <= 1'b0;
+      read_port_q    <= '0;
+      rsp_valid_q    <= '0;
+      rsp_mask_q     <= '0;
+      commit_slot_q  <= 1'b0;
+      commit_block_q <= '0;
     end else begin
-      read_q <= serve;
+      read_q        <= serve;
+      commit_slot_q <= serve && (grant_port == PortWidth'(MaskPortAlloc));
       if (serve) begin
-        read_port_q <= grant_port;
+        read_port_q    <= grant_port;
+        commit_block_q <= mask_req_sb_i[grant_port];
       end
       rsp_valid_q <= '0;
       if (read_q) begin
         rsp_valid_q[read_port_q] <= 1'b1;
-        rsp_mask_q               <= ~ram_rdata & present_q;
+        rsp_mask_q <= ~ram_rdata.bad & ~(layout ? '0 : ram_rdata.retire) & present_q;
       end
     end
   end
@@ -188,6 +231,12 @@ module mw_wear
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT(a_no_write_in_sweep, sweep_q |-> !bbt_wr_valid_i)
+  `MW_ASSERT(a_commit_after_alloc,
+             commit_slot_q |-> read_q && (read_port_q == PortWidth'(MaskPortAlloc)))
+  `MW_ASSERT(a_commit_alone, commit_slot_q |-> !serve && !write && !retire)
+  `MW_ASSERT(a_retire_members, retire_valid_i |-> (retire_members_i != '0))
+  `MW_ASSERT_HANDSHAKE(a_retire_hs, retire_valid_i, retire_ready_o, {retire_block_i,
+                                                                     retire_members_i})
   `MW_ASSERT(a_grant_onehot, $onehot0(mask_req_ready_o))
   `MW_ASSERT(a_ready_needs_valid, |(mask_req_ready_o & ~mask_req_valid_i) == 1'b0)
   `MW_ASSERT(a_rsp_onehot, $onehot0(mask_rsp_valid_o))
@@ -196,5 +245,7 @@ module mw_wear
   `MW_ASSERT_KNOWN(a_rsp_valid_known, mask_rsp_valid_o)
   `MW_ASSERT_KNOWN(a_rsp_known, mask_rsp_valid_o[0] ? mask_rsp_o[0] : '0)
   `MW_COVER(c_write_holds_lookup, bbt_wr_valid_i && |mask_req_valid_i && !sweep_q)
+  `MW_COVER(c_commit, commit)
+  `MW_COVER(c_retire_waits, retire_valid_i && bbt_wr_valid_i && !sweep_q)
 
 endmodule

@@ -74,7 +74,7 @@ static jrec_t recs[REC_WINDOW];
 static uint32_t next_rec;
 static long rec_applied, rec_waiting;
 static long sbt_errors;
-static long reloc_seen, lost_seen, cas_bad;
+static long reloc_seen, lost_seen, cas_bad, retire_seen;
 static int formatting;
 
 static const int verbose_limit = 40;
@@ -273,7 +273,7 @@ void mdl_sbt_format(int shift, int wl) {
   next_rec = 0;
   rec_applied = rec_waiting = 0;
   sbt_errors = 0;
-  reloc_seen = lost_seen = cas_bad = 0;
+  reloc_seen = lost_seen = cas_bad = retire_seen = 0;
   for (int sb = 0; sb < SB_MAX; sb++) sbt[sb].part = -1;
 }
 
@@ -486,6 +486,12 @@ static void apply_record(const jrec_t *r) {
       break;
     }
     case JR_SB_BAD:
+      // Bit 15 marks a failed program: the block retires at the next erase, and the
+      // superblock's own close record follows
+      if ((r->map_idx >> 15) & 1) {
+        retire_seen++;
+        break;
+      }
       // FREE with a smaller mask or BAD: the window tells which
       if (sbt[sb].part >= 0 && !formatting) {
         sbt[sb].state = ST_FREE;
@@ -554,6 +560,7 @@ int mdl_sbt_stat(int p, int which) {
 long long mdl_sbt_write_seq(void) { return (long long)write_seq; }
 int mdl_sbt_relocs(void) { return (int)reloc_seen; }
 int mdl_sbt_losts(void) { return (int)lost_seen; }
+int mdl_sbt_retires(void) { return (int)retire_seen; }
 
 #ifdef __cplusplus
 }

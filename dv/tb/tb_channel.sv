@@ -265,6 +265,9 @@ module tb_channel
             tb_rule("erase_failed_program", $sformatf("%s plane %0d: program of a block whose erase failed", where, p));
             fail = 1;
           end
+          // A block whose program failed is retired and must never be programmed again
+          if (retired_block.exists(block_key(Ch, d, p, h.block)))
+            tb_rule("retired_block_used", $sformatf("%s plane %0d: program of a block whose program failed", where, p));
           if (block_torn[d][p][h.block]) fail = 1;
           if (int'(h.page) < next_page[d][p][h.block])
             tb_error($sformatf("%s plane %0d: page programmed twice without erase (next %0d)", where, p,
@@ -284,7 +287,10 @@ module tb_channel
           op.status = DieProgFail;
           stat_prog_fails++;
           for (int p = 0; p < MaxPlanes; p++)
-            if (h.plane_mask[p]) page_torn[page_key(Ch, d, p, h.block, h.page)] = 1;
+            if (h.plane_mask[p]) begin
+              page_torn[page_key(Ch, d, p, h.block, h.page)] = 1;
+              if (!h.pf) retired_block[block_key(Ch, d, p, h.block)] = 1;
+            end
         end else begin
           for (int i = 0; i < op.received; i++) begin
             automatic die_unit_t u = op.units[i];
@@ -325,6 +331,9 @@ module tb_channel
             stat_bad_touched++;
             fail = 1;
           end
+        for (int p = 0; p < MaxPlanes; p++)
+          if (h.plane_mask[p] && retired_block.exists(block_key(Ch, d, p, h.block)))
+            tb_rule("retired_block_used", $sformatf("%s plane %0d: erase of a block whose program failed", where, p));
         if (erase_fail_permille != 0 && ($urandom % 1000) < erase_fail_permille) fail = 1;
         if (fail) begin
           op.status = DieEraseFail;

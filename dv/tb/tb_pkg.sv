@@ -76,6 +76,7 @@ package mw_tb_pkg;
   import "DPI-C" function longint mdl_sbt_write_seq();
   import "DPI-C" function int mdl_sbt_relocs();
   import "DPI-C" function int mdl_sbt_losts();
+  import "DPI-C" function int mdl_sbt_retires();
 
   // Register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -214,6 +215,7 @@ package mw_tb_pkg;
   // Factory bad blocks and forced ECC outcomes, keyed by flash block key
   bit          factory_bad[int];
   bit          grown_bad[int];  // erase failures seen
+  bit          retired_block[int];  // program failures seen, never programmed or erased again
   int unsigned forced_ecc[longint];  // page key -> retry level that reads it, 8 = never
 
   // GC observation at the die ports. GC reads land in the GC unit buffers, and the

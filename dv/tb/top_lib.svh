@@ -178,6 +178,7 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   jrnl_seq_of.delete();
   jrnl_ring_reset();
   grown_bad.delete();
+  retired_block.delete();
   regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
   if (resp != 2'b00) tb_error("enable with format refused");
   regs.rd(RegStatus, value);
@@ -243,7 +244,8 @@ function automatic logic [63:0] expected_mask(int sb, bit with_grown = 1);
   for (int ch = 0; ch < cfg.channels; ch++)
     for (int d = 0; d < cfg.dies; d++)
       for (int p = 0; p < cfg.planes; p++)
-        if (!factory_bad.exists(block_key(ch, d, p, sb)) && !(with_grown && grown_bad.exists(block_key(ch, d, p, sb))))
+        if (!factory_bad.exists(block_key(ch, d, p, sb)) &&
+            !(with_grown && (grown_bad.exists(block_key(ch, d, p, sb)) || retired_block.exists(block_key(ch, d, p, sb)))))
           mask[ch * 8 + d * 2 + p] = 1'b1;
   return mask;
 endfunction

@@ -333,6 +333,7 @@ endtask
 // Program failures on the way: units are written again elsewhere
 task automatic test_prog_fail();
   strict_rule["write_seq"] = 1;
+  strict_rule["retired_block_used"] = 1;
   bring_up(small_cfg());
   prog_fail_permille = 40;
   random_traffic(300, 2048, 16, 70, 30, 0);
@@ -341,7 +342,9 @@ task automatic test_prog_fail();
   hst.read(0, 0, 256);
   hst.read(1, 0, 256);
   hst.drain();
-  tb_note($sformatf("%0d program failures injected", stat_prog_fails));
+  tb_note($sformatf("%0d program failures injected, %0d failed blocks journaled", stat_prog_fails,
+                    mdl_sbt_retires()));
+  if (stat_prog_fails != 0 && mdl_sbt_retires() == 0) tb_error("no failed block was journaled");
   check_superblocks();
 endtask
 

@@ -56,6 +56,10 @@ module tb_alloc;
   logic            mask_req_ready;
   logic            mask_rsp_valid;
   logic [MaxMembers-1:0] mask_rsp;
+  logic                  retire_valid;
+  logic [BlockWidth-1:0] retire_block;
+  logic [MaxMembers-1:0] retire_members;
+  logic                  retire_ready;
   jrec_t           jrec;
   logic            jrec_valid;
   logic            jrec_ready;
@@ -133,6 +137,10 @@ module tb_alloc;
     .mask_req_ready_i       (mask_req_ready),
     .mask_rsp_valid_i       (mask_rsp_valid),
     .mask_rsp_i             (mask_rsp),
+    .retire_valid_o         (retire_valid),
+    .retire_block_o         (retire_block),
+    .retire_members_o       (retire_members),
+    .retire_ready_i         (retire_ready),
     .jrec_o                 (jrec),
     .jrec_valid_o           (jrec_valid),
     .jrec_ready_i           (jrec_ready),
@@ -352,6 +360,9 @@ module tb_alloc;
             if (!sb_failed[sb]) begin
               $fatal(1, "superblock %0d retired without a failed program", sb);
             end
+            if (!sb_block_marked[sb]) begin
+              $fatal(1, "superblock %0d turned RETIRING before its failed block was marked", sb);
+            end
             sb_state[sb] = SbRetiring;
             sb_retired[sb] = 1'b1;
             retired_sets++;
@@ -388,6 +399,89 @@ module tb_alloc;
   end
 
   // ---------------------------------------------------------------------------
+  // Failed blocks: one retire write, then one SB_BAD record per plane
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int unsigned block;
+    int unsigned page;
+    int unsigned ch;
+    int unsigned die;
+    logic [MaxPlanes-1:0] planes_left;
+    bit          marked;
+  } failed_prog_t;
+
+  failed_prog_t failed_progs [$];
+  bit           sb_block_marked [64];
+  int unsigned  retire_writes;
+  int unsigned  bad_records;
+
+  function automatic logic [MaxMembers-1:0] failed_members(failed_prog_t f);
+    logic [MaxMembers-1:0] m;
+    m = '0;
+    for (int p = 0; p < MaxPlanes; p++) begin
+      if (f.planes_left[p]) m[member(int'(f.ch), int'(f.die), p)] = 1'b1;
+    end
+    return m;
+  endfunction
+
+  // Stall the retire write one cycle in three, apart from the shared random stream
+  always @(negedge clk) begin
+    retire_ready = (cycle % 3 != 1);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && retire_valid && retire_ready) begin
+      int hit;
+      hit = -1;
+      foreach (failed_progs[i]) begin
+        if (hit < 0 && !failed_progs[i].marked && failed_progs[i].block == int'(retire_block) &&
+            failed_members(failed_progs[i]) == retire_members) begin
+          hit = i;
+        end
+      end
+      if (hit < 0) begin
+        $fatal(1, "retire write of block %0d members %h matches no failed program", retire_block,
+               retire_members);
+      end
+      failed_progs[hit].marked = 1'b1;
+      sb_block_marked[retire_block] = 1'b1;
+      retire_writes++;
+    end
+  end
+
+  task automatic check_bad_record(input jrec_t r);
+    int hit;
+    int sb;
+    int want_stream;
+    ppa_t ppa;
+    ppa = r.new_loc.ppa;
+    sb = int'(r.map_idx[SbWidth-1:0]);
+    if (!r.new_loc.valid || r.old_loc.valid || ppa.unit != '0 || int'(ppa.block) != sb ||
+        !r.map_idx[15]) begin
+      $fatal(1, "SB_BAD record %h malformed", r);
+    end
+    want_stream = (sb >= int'(MetaFirst)) ? NumStreams - 1 : sb_owner[sb];
+    if (int'(r.map_idx[SbWidth+:StreamWidth]) != want_stream ||
+        r.map_idx[SbWidth+StreamWidth] != ((sb >= int'(Part1First)) && (sb < int'(MetaFirst)))) begin
+      $fatal(1, "SB_BAD record of superblock %0d names stream %0d", sb,
+             r.map_idx[SbWidth+:StreamWidth]);
+    end
+    hit = -1;
+    foreach (failed_progs[i]) begin
+      if (hit < 0 && failed_progs[i].marked && failed_progs[i].block == int'(ppa.block) &&
+          failed_progs[i].page == int'(ppa.page) && failed_progs[i].ch == int'(ppa.ch) &&
+          failed_progs[i].die == int'(ppa.die) && failed_progs[i].planes_left[ppa.plane]) begin
+        hit = i;
+      end
+    end
+    if (hit < 0) $fatal(1, "SB_BAD record for PPA %h without a marked failure", ppa);
+    failed_progs[hit].planes_left[ppa.plane] = 1'b0;
+    if (failed_progs[hit].planes_left == '0) failed_progs.delete(hit);
+    bad_records++;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Journal stub: records become durable after a delay
   // ---------------------------------------------------------------------------
 
@@ -406,6 +500,8 @@ module tb_alloc;
           $fatal(1, "open record of superblock %0d does not match the table", sb);
         end
         sb_open_seq[sb] = longint'(jrnl_head);
+      end else if (jrec.typ == JrSbBad) begin
+        check_bad_record(jrec);
       end else if (jrec.typ != JrSbClose) begin
         $fatal(1, "unexpected journal record type %0d", jrec.typ);
       end
@@ -434,6 +530,7 @@ module tb_alloc;
   } prog_entry_t;
 
   int          fail_stream;
+  int unsigned fail_pct = 3;
   bit          fail_meta;
   prog_entry_t prog_read_q [$];
   prog_entry_t prog_wait_q [$];
@@ -487,7 +584,7 @@ module tb_alloc;
         end
         e.req = prog;
         e.due = 0;
-        e.fail = ($urandom_range(0, 99) < 3);
+        e.fail = ($urandom_range(0, 99) < fail_pct);
         if (fail_stream >= 0 && sb < int'(MetaFirst) && sb_owner[sb] == fail_stream) begin
           e.fail = 1'b1;
           fail_stream = -1;
@@ -507,6 +604,30 @@ module tb_alloc;
   end
 
   // Check one unit read back from the slot RAM
+  // A NO_SPACE completion carries only the tag, so a guess can name the wrong unit of
+  // that tag. A unit that is still programmed or updated moves the guess to another
+  // outstanding unit of the tag.
+  task automatic move_no_space_guess(input int unsigned idx);
+    int unsigned other;
+    bit found;
+    if (host_pending.exists(idx) || !no_space_guess.exists(idx)) return;
+    found = 1'b0;
+    foreach (host_pending[i]) begin
+      if (!found && (i % NumTags) == (idx % NumTags) &&
+          free_list[units_by_addr[HostBase + AddrWidth'(i) * 4096].part].size() == 0) begin
+        other = i;
+        found = 1'b1;
+      end
+    end
+    if (!found) begin
+      $fatal(1, "map index %0d still in flight after NO_SPACE of every unit of its tag", idx);
+    end
+    no_space_guess.delete(idx);
+    no_space_guess[other] = 1'b1;
+    host_pending.delete(other);
+    host_pending[idx] = 1'b1;
+  endtask
+
   task automatic check_unit(input prog_req_t req, input int j, input die_unit_t u);
     int sb;
     logic [1:0] planes;
@@ -557,6 +678,7 @@ module tb_alloc;
           $fatal(1, "unit with unknown source %h", u.addr);
         end
         src = units_by_addr[u.addr];
+        if (!src.meta && !src.gc) move_no_space_guess(src.map_idx);
         if (src.meta ? !meta_pending.exists(src.tag) :
             src.gc ? !gc_pending.exists(src.tag) : !host_pending.exists(src.map_idx)) begin
           $fatal(1, "unit %h programmed but not outstanding", u.addr);
@@ -632,8 +754,16 @@ module tb_alloc;
         prog_done.status = e.fail ? DieProgFail : DieOk;
         progs_done++;
         if (e.fail) begin
+          failed_prog_t f;
           progs_failed++;
           sb_failed[e.req.block] = 1'b1;
+          f.block = int'(e.req.block);
+          f.page = int'(e.req.page);
+          f.ch = int'(e.req.ch);
+          f.die = int'(e.req.die);
+          f.planes_left = e.req.plane_mask;
+          f.marked = 1'b0;
+          failed_progs.push_back(f);
           for (int j = 0; j < int'(e.req.count); j++) begin
             if (prog_units[e.req.slot][j].oob.kind == OobGc) gc_failed_units++;
           end
@@ -781,27 +911,7 @@ module tb_alloc;
       if (upd_req.op != UpdHost || upd_req.expected != '0) begin
         $fatal(1, "update op %0d", upd_req.op);
       end
-      if (!host_pending.exists(idx) && no_space_guess.exists(idx)) begin
-        // A NO_SPACE completion carries only the tag, so it went to the wrong unit of
-        // that tag: move it to another outstanding unit of the tag
-        int unsigned other;
-        bit found;
-        found = 1'b0;
-        foreach (host_pending[i]) begin
-          if (!found && (i % NumTags) == (idx % NumTags) &&
-              free_list[units_by_addr[HostBase + AddrWidth'(i) * 4096].part].size() == 0) begin
-            other = i;
-            found = 1'b1;
-          end
-        end
-        if (!found) begin
-          $fatal(1, "update for map index %0d after NO_SPACE of every unit of its tag", idx);
-        end
-        no_space_guess.delete(idx);
-        no_space_guess[other] = 1'b1;
-        host_pending.delete(other);
-        host_pending[idx] = 1'b1;
-      end
+      move_no_space_guess(idx);
       if (!host_pending.exists(idx)) begin
         $fatal(1, "update for map index %0d that is not outstanding", idx);
       end
@@ -1132,6 +1242,7 @@ module tb_alloc;
 
   // Forget everything in flight, as the design does on reset
   task automatic clear_in_flight();
+    failed_progs.delete();
     host_pending.delete();
     meta_pending.delete();
     gc_pending.delete();
@@ -1349,6 +1460,8 @@ module tb_alloc;
 
     // Random traffic in both partitions and the metadata stream
     $display("tb_alloc: random traffic, %0d host units", HostUnits);
+    // Fail one program of partition 0's GC stream, so relocated units are requeued
+    fail_stream = TempGc;
     fork
       begin
         for (int n = 0; n < int'(HostUnits); n++) begin
@@ -1516,23 +1629,35 @@ module tb_alloc;
     // next superblock
     $display("tb_alloc: metadata superblock change while the journal is held");
     recycle_closed(0, 4);
+    // A failed program would journal its block first and keep the open from the journal
+    fail_pct = 0;
+    while (prog_read_q.size() != 0 || prog_wait_q.size() != 0 || u_dut.u_open.bad_pend_q ||
+           u_dut.bad_valid) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
     jrec_hold = 1'b1;
     begin
       longint start;
       logic [SbWidth-1:0] meta_sb_held;
+      int unsigned held_state;
       fork
         for (int n = 0; n < 40; n++) begin
           send_host(0, 0);
         end
       join_none
       start = longint'(cycle);
-      while (u_dut.u_open.state_q != u_dut.u_open.OpenJrec) begin
+      // Any record of the sequencer holds it at the journal, an open's or a close's
+      while (u_dut.u_open.state_q != u_dut.u_open.OpenJrec &&
+             u_dut.u_open.state_q != u_dut.u_open.CloseJrec &&
+             u_dut.u_open.state_q != u_dut.u_open.BadJrec) begin
         @(negedge clk);
         if (longint'(cycle) > start + 40000) begin
-          $fatal(1, "no host open reached the journal");
+          $fatal(1, "no open or close reached the journal");
         end
       end
       meta_sb_held = u_dut.u_stream.cur_sb_q[6];
+      held_state = u_dut.u_open.state_q;
       fork
         for (int n = 0; n < 24; n++) begin
           send_meta();
@@ -1541,7 +1666,7 @@ module tb_alloc;
       start = longint'(cycle);
       while (u_dut.u_stream.cur_sb_q[6] == meta_sb_held) begin
         @(negedge clk);
-        if (u_dut.u_open.state_q != u_dut.u_open.OpenJrec) begin
+        if (u_dut.u_open.state_q != held_state) begin
           $fatal(1, "superblock sequencer left the journal wait");
         end
         if (longint'(cycle) > start + 40000) begin
@@ -1553,6 +1678,7 @@ module tb_alloc;
                u_dut.u_stream.cur_sb_q[6]);
     end
     jrec_hold = 1'b0;
+    fail_pct = 3;
     wait fork;
     drain_all();
 
@@ -1650,6 +1776,11 @@ module tb_alloc;
         end
       end
     end
+    if (failed_progs.size() != 0) begin
+      $fatal(1, "%0d failed programs without their retire write or SB_BAD records",
+             failed_progs.size());
+    end
+    $display("tb_alloc: %0d retire writes, %0d SB_BAD records", retire_writes, bad_records);
     foreach (sb_failed[sb]) begin
       if (sb_failed[sb] && !sb_retired[sb] && sb < int'(MetaFirst)) begin
         $fatal(1, "superblock %0d had a failed program but was not retired", sb);

@@ -16,6 +16,10 @@ module tb_wear;
   bbt_wr_t                                 bbt_wr;
   logic                                    bbt_wr_valid;
   logic                                    ready;
+  logic                                    retire_valid;
+  logic [BlockWidth-1:0]                   retire_block;
+  logic [MaxMembers-1:0]                   retire_members;
+  logic                                    retire_ready;
   logic [NumMaskPorts-1:0]                 mask_req_valid;
   logic [NumMaskPorts-1:0][SbWidth-1:0]    mask_req_sb;
   logic [NumMaskPorts-1:0]                 mask_req_ready;
@@ -29,6 +33,10 @@ module tb_wear;
     .bbt_wr_i         (bbt_wr),
     .bbt_wr_valid_i   (bbt_wr_valid),
     .ready_o          (ready),
+    .retire_valid_i   (retire_valid),
+    .retire_block_i   (retire_block),
+    .retire_members_i (retire_members),
+    .retire_ready_o   (retire_ready),
     .mask_req_valid_i (mask_req_valid),
     .mask_req_sb_i    (mask_req_sb),
     .mask_req_ready_o (mask_req_ready),
@@ -41,6 +49,11 @@ module tb_wear;
   // ---------------------------------------------------------------------------
 
   logic [MaxMembers-1:0] bad [MaxSuperblocks];
+  logic [MaxMembers-1:0] retired [MaxSuperblocks];
+  int unsigned           retire_writes = 0;
+  int unsigned           commits = 0;
+  int unsigned           layout_answers = 0;
+  int unsigned           retire_pct = 0;
   logic [MaxMembers-1:0] expected [NumMaskPorts][$];
   int unsigned           answered = 0;
   int unsigned           writes = 0;
@@ -61,20 +74,42 @@ module tb_wear;
     return mask;
   endfunction
 
-  // Writes apply in their cycle, lookups see the table at their handshake
+  // Writes apply in their cycle, lookups see the table at their handshake. Only
+  // the reconstruction port sees a retired member, and an allocator lookup turns
+  // the retired members of its block bad.
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < NumMaskPorts; p++) expected[p].delete();
     end else begin
-      if (bbt_wr_valid) begin
-        if (!ready) $fatal(1, "testbench wrote during the sweep");
+      if (bbt_wr_valid && ready) begin
         bad[bbt_wr.block][bbt_wr.member] = bbt_wr.bad;
+        retired[bbt_wr.block][bbt_wr.member] = 1'b0;
         writes++;
+      end
+      if (retire_valid && retire_ready) begin
+        if (bbt_wr_valid && ready) $fatal(1, "retire write taken beside a bad-block write");
+        retired[retire_block] |= retire_members;
+        retire_writes++;
       end
       for (int p = 0; p < NumMaskPorts; p++) begin
         if (mask_req_valid[p] && mask_req_ready[p]) begin
+          logic [SbWidth-1:0] sb;
+          sb = mask_req_sb[p];
           if (!ready) $fatal(1, "lookup accepted during the sweep");
-          expected[p].push_back(~bad[mask_req_sb[p]] & geometry_mask());
+          if ((bbt_wr_valid && ready) || (retire_valid && retire_ready)) begin
+            $fatal(1, "lookup accepted beside a write");
+          end
+          if (p == MaskPortPar) begin
+            expected[p].push_back(~bad[sb] & geometry_mask());
+            if ((retired[sb] & ~bad[sb] & geometry_mask()) != '0) layout_answers++;
+          end else begin
+            expected[p].push_back(~bad[sb] & ~retired[sb] & geometry_mask());
+          end
+          if (p == MaskPortAlloc && retired[sb] != '0) begin
+            bad[sb] |= retired[sb];
+            retired[sb] = '0;
+            commits++;
+          end
         end
         if (mask_rsp_valid[p]) begin
           logic [MaxMembers-1:0] want;
@@ -127,14 +162,31 @@ module tb_wear;
   // Drivers
   // ---------------------------------------------------------------------------
 
+  // Writers hold their request until it is taken, like the units at the top level
   always @(posedge clk) begin
-    if (!rst_n || !traffic || !ready) begin
+    if (!rst_n) begin
       bbt_wr_valid <= 1'b0;
-    end else begin
-      bbt_wr_valid <= ($urandom_range(0, 99) < write_pct);
+    end else if (!bbt_wr_valid || ready) begin
+      bbt_wr_valid <= traffic && ready && ($urandom_range(0, 99) < write_pct);
       bbt_wr.block <= BlockWidth'($urandom_range(0, block_span - 1));
       bbt_wr.member <= MemberWidth'($urandom_range(0, MaxMembers - 1));
       bbt_wr.bad <= ($urandom_range(0, 2) != 0);
+    end
+  end
+
+  // Retire writes name one or two planes of one die, as a failed program does
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_valid <= 1'b0;
+      retire_members <= '1;
+    end else if (!retire_valid || retire_ready) begin
+      int unsigned die_member;
+      logic [1:0] planes;
+      die_member = $urandom_range(0, MaxMembers / 2 - 1) * 2;
+      planes = 2'($urandom_range(1, 3));
+      retire_valid <= traffic && ($urandom_range(0, 99) < retire_pct);
+      retire_block <= BlockWidth'($urandom_range(0, block_span - 1));
+      retire_members <= MaxMembers'(planes) << die_member;
     end
   end
 
@@ -232,6 +284,7 @@ module tb_wear;
     cfg.enable = 1'b1;
     bbt_wr = '0;
     foreach (bad[b]) bad[b] = '0;
+    foreach (retired[b]) retired[b] = '0;
     set_geometry(8, 4, 2);
 
     // Sweep after reset
@@ -261,6 +314,26 @@ module tb_wear;
       $display("[%0t] %0d writes, %0d answers checked", $time, writes, answered);
     end
 
+    // Retirement of failed program blocks beside bad-block writes, on a narrow span
+    // so that allocator lookups meet retired members
+    $display("[%0t] retire writes", $time);
+    block_span = 16;
+    retire_pct = 15;
+    for (int w = 0; w < 3; w++) begin
+      write_pct = (w == 0) ? 0 : 10 * w;
+      traffic = 1'b1;
+      repeat (3000) @(posedge clk);
+      drain();
+      read_all();
+      $display("[%0t] %0d retire writes, %0d commits, %0d answers with retired members on the reconstruction port",
+               $time, retire_writes, commits, layout_answers);
+    end
+    if (retire_writes < 500 || commits < 100 || layout_answers < 100) begin
+      $fatal(1, "too little retirement traffic");
+    end
+    block_span = NumBlocks;
+    write_pct = 20;
+
     // Reset under traffic, then the table must read clear again
     $display("[%0t] reset under traffic", $time);
     traffic = 1'b1;
@@ -268,6 +341,7 @@ module tb_wear;
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
     foreach (bad[b]) bad[b] = '0;
+    foreach (retired[b]) retired[b] = '0;
     rst_n <= 1'b1;
     @(posedge clk);
     sweep_check();
