@@ -1549,6 +1549,12 @@ the same way. Host READs (and GC source reads) do not see the failed read. The
 parity unit reads the other members, rebuilds the unit, writes it to the DRAM
 address of the original read and then completes the read.
 
+A row is open while its accumulator holds it, from the first parity source
+merged into it until its close starts. In an open row the accumulator takes the
+place of the parity member: the rebuilt unit is the XOR of the accumulator's
+unit position and the units at that position of every other member whose
+sources were merged into it.
+
 Sequence
 --------
 
@@ -1557,18 +1563,23 @@ A rebuild goes through these steps.
 1. The parity unit fetches the member mask of the unit's superblock from the
    bad-block table. Members outside the CHANNELS, DIES_PER_CH and PLANES
    geometry are dropped from the mask.
-2. It issues one die READ (``src`` RdSrcPar) for each good member other than the
+2. It looks the unit's row up among the accumulators. When the row is open, it
+   copies the accumulator's unit position and its OOB sum into the 4 KiB buffer
+   and takes the members merged so far as the row's members in place of the
+   mask. The copy starts at a source boundary, and no source merges and no row
+   close starts while it runs.
+3. It issues one die READ (``src`` RdSrcPar) for each good member other than the
    failed one, in member order, at the failed unit's block, page and unit
    position. Each READ moves its unit into one of the eight 4 KiB
    reconstruction buffers in scratch, so at most eight member reads are in
    flight.
-3. Each member that lands is read over ``m_axi_par`` (ID 2, one 128-beat burst)
-   and XORed into a 4 KiB buffer inside the block, and its reconstruction
+4. Each member that lands is read over ``m_axi_par`` (ID 2, one 128-beat burst)
+   and XORed into the buffer inside the block, and its reconstruction
    buffer is then free for the next member.
-4. When every member has been merged, the buffer is written over ``m_axi_par``
+5. When every member has been merged, the buffer is written over ``m_axi_par``
    (ID 3) to the original DMA address, in one burst or in two when the address
    is not 4 KiB aligned.
-5. The original read completes after the write responses, with OK status and
+6. The original read completes after the write responses, with OK status and
    the rebuilt OOB.
 
 The member reads appear on the die-operation ports as ordinary single-unit
@@ -1583,9 +1594,9 @@ and HOST otherwise.
    * - Seen at the ports, per rebuild
      - Count
    * - Die READs with ``count`` 1, one per member
-     - good members − 1
+     - good members − 1, or in an open row merged members − 1
    * - ``m_axi_par`` read bursts of 128 beats (ID 2)
-     - good members − 1
+     - the same as die READs
    * - ``m_axi_par`` write bursts (ID 3)
      - 1, or 2 for an address that is not 4 KiB aligned. None for a rebuild
        that fails.
@@ -1602,9 +1613,18 @@ waits for. Member reads go to the die scheduler ahead of host reads, which
 wait while a member read is offered.
 
 A rebuilt unit's write and a row close never overlap on ``m_axi_par``. Rows
-that close while a rebuild runs keep accumulating. The rebuild reads flash
-only, so a program into the same superblock can run at the same time, and
-the order between them is free.
+that close while a rebuild runs keep accumulating. The rebuild of a closed row
+reads flash only, so a program into the same superblock can run at the same
+time, and the order between them is free.
+
+The copy of an open row's accumulator takes 128 cycles, plus the cycles that
+the close readout of another row takes from it, after the parity source in
+flight has finished merging. Meanwhile every parity source waits, so program
+completions are delayed by that much, and a row close that has not started
+waits too. Sources that merge into the open row after the copy are not part of
+the rebuild. A program into the open row can run beside the rebuild. When it
+executes after the member read of its page, that page reads erased and the
+rebuild fails.
 
 Rebuilds that fail
 ------------------
@@ -1621,6 +1641,9 @@ MEDIA_ERROR, when any of the following holds.
   case when the member mask changed after the row was written.
 * The failed unit's own member is not in the mask, or the row has fewer than
   two good members.
+* In an open row, the failed unit's own sources were not merged into the
+  accumulator, or a merged member's page has not been programmed yet (it reads
+  as erased).
 
 Member reads that were issued all complete before the failed rebuild does, and
 the write to the DMA address is skipped. A GC source read that ends with the
@@ -1631,8 +1654,10 @@ as the RETIRING superblock stays uncollected. The failed program leaves its page
 uncorrectable at every retry level, and the row's parity page is then either
 torn or never programmed, so one of the first two checks above applies.
 
-Rebuild from an open row's accumulator (Recovery rule 6) is not built, so a
-reconstruction in an open row ends in MEDIA_ERROR. The member mask is read
+A row is rebuilt from flash as soon as its close starts. Its parity page is
+then on its way to scratch and to the last program of the row, so a rebuild in
+it ends in MEDIA_ERROR until that program has executed. A row abandoned after a
+program failure is closed at once in the same way. The member mask is read
 when the rebuild starts. A block retired after a failed program stays in the
 mask until its superblock is erased. A member that is marked bad after its row
 was written, by a BBT_ENTRY write or by a mount after a cut, is caught only when
@@ -2437,9 +2462,8 @@ stops at the first gap. After a MOUNT_ERROR you must format.
 Rules from the plan review
 --------------------------
 
-The rules below were adopted after the second plan review. Mount and the
-reconstruction of a unit in a row that is still open, which some of them bind,
-are not built yet.
+The rules below were adopted after the second plan review. Mount, which some
+of them bind, is not built yet.
 
 1. A superblock becomes a victim only when no program into it is outstanding.
 2. The checkpoint label J is latched before the CLEAN of a map or bitmap
@@ -2457,8 +2481,7 @@ are not built yet.
    built.
 6. The valid units of an unfinished row are relocated during mount before host
    commands are accepted. While a row is open, a reconstruction in it uses the
-   row's accumulator. This part is not built, and such a reconstruction ends in
-   MEDIA_ERROR.
+   row's accumulator (see `Reconstruction`_). The reconstruction part is built.
 
 The protocol models (see the Protocol models document, Rules for the
 specification) added the rules below. They bind the units named in them.

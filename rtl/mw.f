@@ -38,6 +38,7 @@ rtl/mw_alloc_drain.sv
 rtl/mw_alloc_slots.sv
 rtl/mw_alloc.sv
 rtl/mw_par_recon.sv
+rtl/mw_par_rows.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv

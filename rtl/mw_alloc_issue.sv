@@ -200,13 +200,18 @@ module mw_alloc_issue
         issue_last_q <= (issue_j_q + 1'b1 == ndata_i[issue_slot_q]);
       end
       if (issue_inflight_q) begin
-        par_src_valid_q    <= 1'b1;
-        par_src_q.acc      <= acc_i[issue_slot_q];
-        par_src_q.slot     <= issue_slot_q;
+        par_src_valid_q <= 1'b1;
+        par_src_q.acc <= acc_i[issue_slot_q];
+        par_src_q.slot <= issue_slot_q;
         par_src_q.position <= read_unit_i.unit;
-        par_src_q.last     <= issue_last_q;
-        par_src_q.addr     <= read_unit_i.addr;
-        par_src_q.oob      <= read_unit_i.oob;
+        par_src_q.last <= issue_last_q;
+        par_src_q.addr <= read_unit_i.addr;
+        par_src_q.oob <= read_unit_i.oob;
+        par_src_q.block <= block_i[issue_slot_q];
+        par_src_q.page <= page_i[issue_slot_q];
+        par_src_q.member <= {
+          k_i[issue_slot_q][ChWidth-1:0], k_i[issue_slot_q][KWidth-1:ChWidth], read_unit_i.plane
+        };
       end else if (par_src_ready_i) begin
         par_src_valid_q <= 1'b0;
       end

@@ -85,20 +85,39 @@ module mw_par
   // Reconstruction and master sharing
   // ---------------------------------------------------------------------------
 
-  par_req_t rebuild_req;
-  par_rsp_t rebuild_rsp;
-  par_req_t acc_req;
+  par_req_t                    rebuild_req;
+  par_rsp_t                    rebuild_rsp;
+  par_req_t                    acc_req;
   // The accumulator engine ignores response IDs, which are routed here
   // verilator lint_off UNUSEDSIGNAL
-  par_rsp_t acc_rsp;
+  par_rsp_t                    acc_rsp;
   // verilator lint_on UNUSEDSIGNAL
-  logic     rebuild_write_request;
-  logic     rebuild_grant_q;
-  logic     ar_hold_q;
-  logic     ar_owner_q;
-  logic     ar_rebuild;
-  logic     r_rebuild;
-  logic     b_rebuild;
+  logic                        rebuild_write_request;
+
+  // Snapshot of an open row's accumulator for a rebuild
+  logic                        snap_req;
+  logic     [  BlockWidth-1:0] snap_block;
+  logic     [   PageWidth-1:0] snap_page;
+  logic     [   UnitWidth-1:0] snap_position;
+  logic                        snap_done;
+  logic                        snap_found_q;
+  logic     [  MaxMembers-1:0] snap_members_q;
+  oob_t                        snap_oob_q;
+  logic                        snap_beat_valid_q;
+  logic     [   BeatWidth-1:0] snap_beat_q;
+  logic     [ParDataWidth-1:0] snap_data_q;
+  logic                        snap_hold;
+  logic                        snap_read;
+  logic                        snap_oob_read;
+  logic                        snap_block_close;
+  logic     [    AccWidth-1:0] snap_acc_q;
+  logic     [     BeatWidth:0] snap_count_q;
+  logic                        rebuild_grant_q;
+  logic                        ar_hold_q;
+  logic                        ar_owner_q;
+  logic                        ar_rebuild;
+  logic                        r_rebuild;
+  logic                        b_rebuild;
 
   mw_par_recon #(
       .ReadId (RebuildReadId),
@@ -122,6 +141,17 @@ module mw_par
       .member_done_valid_i(member_done_valid_i),
       .done_o             (rebuilt_o),
       .done_valid_o       (rebuilt_valid_o),
+      .snap_req_o         (snap_req),
+      .snap_block_o       (snap_block),
+      .snap_page_o        (snap_page),
+      .snap_position_o    (snap_position),
+      .snap_done_i        (snap_done),
+      .snap_found_i       (snap_found_q),
+      .snap_members_i     (snap_members_q),
+      .snap_oob_i         (snap_oob_q),
+      .snap_beat_valid_i  (snap_beat_valid_q),
+      .snap_beat_i        (snap_beat_q),
+      .snap_data_i        (snap_data_q),
       .write_request_o    (rebuild_write_request),
       .write_grant_i      (rebuild_grant_q),
       .axi_req_o          (rebuild_req),
@@ -321,7 +351,9 @@ module mw_par
   logic [BeatWidth-1:0] ar_offset_rd;
   assign ar_offset_rd = rd_src.addr[PageOffsetWidth-1:BeatShift];
   assign rd_position = {rd_src.acc, rd_src.position};
-  assign acc_req.r_ready = !readout_read;
+  // A snapshot holds the next source before its first beat, so the accumulator and
+  // its member set stay consistent while they are copied
+  assign acc_req.r_ready = !readout_read && !(snap_hold && (rd_beat_q == '0));
   assign r_fire = acc_rsp.r_valid && acc_req.r_ready;
   assign src_pop = r_fire && (rd_beat_q == BeatWidth'(BeatsPerUnit - 1));
   assign rd_overwrite = (rd_beat_q == '0) ? empty_q[rd_position] : rd_overwrite_q;
@@ -407,7 +439,8 @@ module mw_par
     end
   end
 
-  assign close_start  = (close_state_q == CloseIdle) && close_pending_q && !rebuild_grant_q;
+  assign close_start  = (close_state_q == CloseIdle) && close_pending_q && !rebuild_grant_q &&
+                        !snap_block_close;
   assign close_finish = (close_state_q == CloseResp) && (b_count_q == 3'(UnitsPerPlanePage));
 
   // Write addresses, one 4 KiB burst per position
@@ -445,9 +478,16 @@ module mw_par
                          WCountWidth'(WFifoDepth)) &&
                         !(merge_valid_q && (merge_addr_q[0] == read_count_q[0]));
 
-  assign ram_re = readout_read || r_fire;
-  assign ram_raddr = readout_read ?
-                     {close_active_q.acc, read_count_q[BeatWidth+UnitWidth-1:0]} : r_addr;
+  assign ram_re = readout_read || r_fire || snap_read;
+  always_comb begin
+    if (readout_read) begin
+      ram_raddr = {close_active_q.acc, read_count_q[BeatWidth+UnitWidth-1:0]};
+    end else if (r_fire) begin
+      ram_raddr = r_addr;
+    end else begin
+      ram_raddr = {snap_acc_q, snap_position, snap_count_q[BeatWidth-1:0]};
+    end
+  end
 
   assign w_push = w_inflight_q;
   assign acc_req.w = w_mem_q[w_rd_q];
@@ -593,9 +633,16 @@ module mw_par
                           !src_first_beat;
   assign oob_read_done = (oob_read_count_q == (UnitWidth + 1)'(UnitsPerPlanePage)) &&
                          !oob_close_inflight_q;
-  assign oob_re = src_first_beat || oob_close_read;
-  assign oob_raddr = src_first_beat ? rd_position :
-                                      {close_active_q.acc, oob_read_count_q[UnitWidth-1:0]};
+  assign oob_re = src_first_beat || oob_close_read || snap_oob_read;
+  always_comb begin
+    if (src_first_beat) begin
+      oob_raddr = rd_position;
+    end else if (oob_close_read) begin
+      oob_raddr = {close_active_q.acc, oob_read_count_q[UnitWidth-1:0]};
+    end else begin
+      oob_raddr = {snap_acc_q, snap_position};
+    end
+  end
   assign oob_wdata = oob_wr_overwrite_q ? oob_wr_src_q : (oob_rdata ^ oob_wr_src_q);
 
   mw_ram_1r1w #(
@@ -660,6 +707,143 @@ module mw_par
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Open-row snapshot for the reconstruction
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [2:0] {
+    SnapIdle,
+    SnapFind,
+    SnapDrain,
+    SnapRead,
+    SnapFlush,
+    SnapDone
+  } snap_state_e;
+
+  snap_state_e                  snap_state_q;
+  logic                         rows_found;
+  logic        [  AccWidth-1:0] rows_acc;
+  logic        [MaxMembers-1:0] rows_members;
+  logic                         snap_closing;
+  logic                         snap_oob_done_q;
+  logic                         snap_oob_inflight_q;
+  logic                         snap_empty_q;
+  logic                         snap_inflight_q;
+  logic        [ BeatWidth-1:0] snap_inflight_beat_q;
+
+  mw_par_rows u_rows (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .add_i          (src_first_beat),
+      .add_acc_i      (rd_src.acc),
+      .add_block_i    (rd_src.block),
+      .add_page_i     (rd_src.page),
+      .add_member_i   (rd_src.member),
+      .clear_i        (close_finish),
+      .clear_acc_i    (close_active_q.acc),
+      .find_block_i   (snap_block),
+      .find_page_i    (snap_page),
+      .found_o        (rows_found),
+      .found_acc_o    (rows_acc),
+      .found_members_o(rows_members)
+  );
+
+  // A row whose close has started is read from flash, because its accumulator is
+  // being emptied
+  assign snap_closing = (close_state_q != CloseIdle) && (close_active_q.acc == rows_acc);
+
+  // No close starts from the request until the copy is done, so a found row stays put
+  assign snap_block_close = snap_req || (snap_state_q != SnapIdle);
+  assign snap_hold = (snap_state_q == SnapDrain) || (snap_state_q == SnapRead);
+
+  // Copy the position beat by beat in cycles that the close readout leaves free
+  assign snap_read = (snap_state_q == SnapRead) &&
+                     (snap_count_q != (BeatWidth + 1)'(BeatsPerUnit)) && !readout_read && !r_fire;
+  assign snap_oob_read = (snap_state_q == SnapRead) && !snap_oob_done_q && !src_first_beat &&
+                         !oob_close_read;
+  assign snap_done = (snap_state_q == SnapDone);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_state_q         <= SnapIdle;
+      snap_acc_q           <= '0;
+      snap_count_q         <= '0;
+      snap_found_q         <= 1'b0;
+      snap_members_q       <= '0;
+      snap_oob_q           <= '0;
+      snap_oob_done_q      <= 1'b0;
+      snap_oob_inflight_q  <= 1'b0;
+      snap_empty_q         <= 1'b0;
+      snap_inflight_q      <= 1'b0;
+      snap_inflight_beat_q <= '0;
+      snap_beat_valid_q    <= 1'b0;
+      snap_beat_q          <= '0;
+      snap_data_q          <= '0;
+    end else begin
+      snap_inflight_q     <= snap_read;
+      snap_oob_inflight_q <= snap_oob_read;
+      snap_beat_valid_q   <= snap_inflight_q;
+      if (snap_read) begin
+        snap_inflight_beat_q <= snap_count_q[BeatWidth-1:0];
+        snap_count_q         <= snap_count_q + 1'b1;
+      end
+      if (snap_inflight_q) begin
+        snap_beat_q <= snap_inflight_beat_q;
+        snap_data_q <= snap_empty_q ? '0 : ram_rdata;
+      end
+      if (snap_oob_read) begin
+        snap_oob_done_q <= 1'b1;
+      end
+      if (snap_oob_inflight_q) begin
+        snap_oob_q <= snap_empty_q ? '0 : oob_rdata;
+      end
+
+      unique case (snap_state_q)
+        SnapIdle: begin
+          if (snap_req) begin
+            snap_state_q <= SnapFind;
+          end
+        end
+        SnapFind: begin
+          snap_acc_q   <= rows_acc;
+          snap_found_q <= rows_found && !snap_closing;
+          snap_state_q <= (rows_found && !snap_closing) ? SnapDrain : SnapDone;
+        end
+        SnapDrain: begin
+          // Wait for the source in flight and its merge writes
+          if ((rd_beat_q == '0) && !merge_valid_q && !oob_wr_valid_q) begin
+            snap_members_q  <= rows_members;
+            snap_empty_q    <= empty_q[{snap_acc_q, snap_position}];
+            snap_count_q    <= '0;
+            snap_oob_done_q <= 1'b0;
+            snap_state_q    <= SnapRead;
+          end
+        end
+        SnapRead: begin
+          if ((snap_count_q == (BeatWidth + 1)'(BeatsPerUnit)) && snap_oob_done_q) begin
+            snap_state_q <= SnapFlush;
+          end
+        end
+        SnapFlush: begin
+          // Let the last beat and the OOB land before the answer
+          if (!snap_inflight_q && !snap_beat_valid_q && !snap_oob_inflight_q) begin
+            snap_state_q <= SnapDone;
+          end
+        end
+        default: snap_state_q <= SnapIdle;
+      endcase
+    end
+  end
+
+  `MW_ASSERT(a_snap_no_merge, (snap_state_q == SnapRead) |-> !r_fire && !merge_valid_q)
+  `MW_ASSERT(
+      a_snap_acc_kept,
+      (snap_state_q inside {SnapDrain, SnapRead, SnapFlush}) |-> !((close_state_q != CloseIdle) && (close_active_q.acc == snap_acc_q)))
+  `MW_ASSERT(a_snap_request_held, (snap_state_q != SnapIdle) |-> snap_req)
+  `MW_COVER(c_snap_found, snap_done && snap_found_q)
+  `MW_COVER(c_snap_waits_source, (snap_state_q == SnapDrain) && (rd_beat_q != '0))
+  `MW_COVER(c_snap_beside_readout, (snap_state_q == SnapRead) && readout_read)
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -3,8 +3,9 @@
 module mw_par_recon
   import mw_pkg::*;
 #(
-    parameter logic [ParIdWidth-1:0] ReadId  = ParIdWidth'(2),
-    parameter logic [ParIdWidth-1:0] WriteId = ParIdWidth'(3)
+    parameter logic [ParIdWidth-1:0] ReadId = ParIdWidth'(2),
+    parameter logic [ParIdWidth-1:0] WriteId = ParIdWidth'(3),
+    localparam int unsigned BeatWidth = $clog2(UnitBytes / (ParDataWidth / 8))
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,6 +43,19 @@ module mw_par_recon
     output rd_done_t done_o,
     output logic     done_valid_o,
 
+    // Accumulator copy when the unit's row is still open
+    output logic                    snap_req_o,
+    output logic [  BlockWidth-1:0] snap_block_o,
+    output logic [   PageWidth-1:0] snap_page_o,
+    output logic [   UnitWidth-1:0] snap_position_o,
+    input  logic                    snap_done_i,
+    input  logic                    snap_found_i,
+    input  logic [  MaxMembers-1:0] snap_members_i,
+    input  oob_t                    snap_oob_i,
+    input  logic                    snap_beat_valid_i,
+    input  logic [   BeatWidth-1:0] snap_beat_i,
+    input  logic [ParDataWidth-1:0] snap_data_i,
+
     // Write channels are used only while granted
     output logic write_request_o,
     input  logic write_grant_i,
@@ -57,7 +71,6 @@ module mw_par_recon
 
   localparam int unsigned BeatBytes = ParDataWidth / 8;
   localparam int unsigned BeatsPerUnit = UnitBytes / BeatBytes;
-  localparam int unsigned BeatWidth = $clog2(BeatsPerUnit);
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned PageOffsetWidth = $clog2(UnitBytes);
   localparam int unsigned QueueDepth = 64;
@@ -80,6 +93,7 @@ module mw_par_recon
     RecoLoad,
     RecoMask,
     RecoMaskWait,
+    RecoSnap,
     RecoPlan,
     RecoIssue,
     RecoDrain,
@@ -156,6 +170,7 @@ module mw_par_recon
   logic                      issue_hold_q;
   logic                      issue_fire;
   logic                      plan_error_q;
+  logic                      open_q;
   logic                      row_error_q;
   oob_t                      oob_sum_q;
   logic    [  MemberWidth:0] good_count;
@@ -308,8 +323,13 @@ module mw_par_recon
       .rdata_o(buf_rdata)
   );
 
+  // The accumulator copy fills the buffer before any member read is issued
   always_ff @(posedge clk_i) begin
-    if (r_fire) begin
+    if (snap_beat_valid_i) begin
+      buf_waddr_q     <= snap_beat_i;
+      buf_wbeat_q     <= snap_data_i;
+      buf_overwrite_q <= 1'b1;
+    end else if (r_fire) begin
       buf_waddr_q     <= r_beat_q;
       buf_wbeat_q     <= axi_rsp_i.r.data;
       buf_overwrite_q <= buffer_empty_q;
@@ -396,6 +416,9 @@ module mw_par_recon
     if (mask_rsp_valid_i && (state_q == RecoMaskWait)) begin
       good_q <= mask_rsp_i & geometry_mask;
     end
+    if (snap_done_i && snap_found_i && (state_q == RecoSnap)) begin
+      good_q <= snap_members_i & geometry_mask;
+    end
     if (state_q == RecoPlan) begin
       parity_member_q <= parity_member;
     end
@@ -408,6 +431,7 @@ module mw_par_recon
       slot_busy_q       <= '0;
       slot_parity_q     <= '0;
       plan_error_q      <= 1'b0;
+      open_q            <= 1'b0;
       row_error_q       <= 1'b0;
       oob_sum_q         <= '0;
       merge_wr_q        <= '0;
@@ -428,13 +452,13 @@ module mw_par_recon
       w_inflight_q      <= 1'b0;
       w_inflight_last_q <= 1'b0;
     end else begin
-      buf_we_q <= r_fire;
+      buf_we_q <= r_fire || snap_beat_valid_i;
 
       // Track staging slots
       for (int s = 0; s < StageSlots; s++) begin
         if (issue_fire && (issue_slot == StageWidth'(s))) begin
           slot_busy_q[s]   <= 1'b1;
-          slot_parity_q[s] <= (scan_q == parity_member_q);
+          slot_parity_q[s] <= !open_q && (scan_q == parity_member_q);
         end else if (unit_merged && (beat_mem_q[beat_rd_q] == StageWidth'(s))) begin
           slot_busy_q[s] <= 1'b0;
         end
@@ -506,15 +530,31 @@ module mw_par_recon
         end
         RecoMaskWait: begin
           if (mask_rsp_valid_i) begin
+            state_q <= RecoSnap;
+          end
+        end
+        RecoSnap: begin
+          if (snap_done_i) begin
+            open_q <= snap_found_i;
+            if (snap_found_i) begin
+              oob_sum_q      <= snap_oob_i;
+              buffer_empty_q <= 1'b0;
+            end
             state_q <= RecoPlan;
           end
         end
         RecoPlan: begin
           // A failed unit outside the good members or a row without a data
-          // member besides it cannot be rebuilt
-          plan_error_q <= !good_q[failed_member] || (good_count < (MemberWidth + 1)'(2)) ||
-                          (parity_member == failed_member);
-          scan_q <= '0;
+          // member besides it cannot be rebuilt. In an open row the accumulator
+          // stands in for the parity member, and the failed unit's own sources
+          // must have been merged into it.
+          if (open_q) begin
+            plan_error_q <= !good_q[failed_member];
+          end else begin
+            plan_error_q <= !good_q[failed_member] || (good_count < (MemberWidth + 1)'(2)) ||
+                            (parity_member == failed_member);
+          end
+          scan_q  <= '0;
           state_q <= RecoIssue;
         end
         RecoIssue: begin
@@ -573,10 +613,15 @@ module mw_par_recon
     done_o.oob      = oob_sum_q;
     done_o.oob.kind = rebuilt_gc ? OobGc : OobHost;
   end
-  assign done_valid_o = (state_q == RecoDone);
+  assign done_valid_o     = (state_q == RecoDone);
 
   assign mask_req_valid_o = (state_q == RecoMask);
   assign mask_req_sb_o    = active_q.ppa.block;
+
+  assign snap_req_o       = (state_q == RecoSnap);
+  assign snap_block_o     = active_q.ppa.block;
+  assign snap_page_o      = active_q.ppa.page;
+  assign snap_position_o  = active_q.ppa.unit;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -595,6 +640,10 @@ module mw_par_recon
   `MW_ASSERT(a_out_aligned, (state_q == RecoWrite) |-> (active_q.addr[BeatShift-1:0] == '0))
   `MW_ASSERT(a_merge_room,
              !(member_done_valid_i && (merge_count_q == (StageWidth + 1)'(StageSlots))))
+  `MW_ASSERT(a_snap_expected, (snap_done_i || snap_beat_valid_i) |-> (state_q == RecoSnap))
+  `MW_ASSERT(a_snap_alone, snap_beat_valid_i |-> !r_fire && (slot_busy_q == '0))
+  `MW_COVER(c_open_rebuilt, (state_q == RecoDone) && open_q && !row_error_q && !plan_error_q)
+  `MW_COVER(c_open_error, (state_q == RecoDone) && open_q && (row_error_q || plan_error_q))
   `MW_COVER(c_row_error, (state_q == RecoDone) && row_error_q)
   `MW_COVER(c_rebuilt, (state_q == RecoDone) && !row_error_q && !plan_error_q)
   `MW_COVER(c_queue_full, queue_count_q == (QueuePtrWidth + 1)'(QueueDepth))

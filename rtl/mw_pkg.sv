@@ -669,6 +669,9 @@ package mw_pkg;
     logic                     last;  // last source unit of this program
     logic [AddrWidth-1:0]     addr;
     oob_t                     oob;
+    logic [BlockWidth-1:0]    block;   // row of the unit, for rebuilds in an open row
+    logic [PageWidth-1:0]     page;
+    logic [MemberWidth-1:0]   member;  // {ch, die, plane}
   } par_src_t;
 
   typedef struct packed {

@@ -7,6 +7,7 @@ module tb_par;
   localparam int unsigned Rounds = 90;
   localparam int unsigned ResetRound = 40;
   localparam int unsigned RebuildCount = 60;
+  localparam int unsigned OpenCount = 40;
   localparam logic [AddrWidth-1:0] ScratchBase = 40'h10_0000_0000;
 
   logic clk;
@@ -306,11 +307,12 @@ module tb_par;
 
   // Superblocks 0 to 3 have every member, 4 to 7 lose member {ch1, die0, plane1}
   // and 8 to 11 lose the last die program, so their parity moves. Superblocks 12
-  // to 15 were written with every member and have since lost their parity member.
+  // to 15 were written with every member and have since lost their parity member,
+  // and superblocks 16 to 19 hold the open rows.
   function automatic logic [MaxMembers-1:0] sb_mask(input int sb);
     logic [MaxMembers-1:0] mask;
     mask = written_mask(sb);
-    if (sb >= 12) begin
+    if (sb >= 12 && sb < 16) begin
       mask[{3'd1, 2'd1, 1'b1}] = 1'b0;
     end
     return mask;
@@ -423,6 +425,30 @@ module tb_par;
     return value;
   endfunction
 
+  // Open rows sit in superblocks 16 to 19. Their data comes from the sources that
+  // were sent to an accumulator, and a member page is on flash only once marked.
+  localparam logic [AddrWidth-1:0] OpenBase = 40'h30_0000_0000;
+  bit open_programmed [longint unsigned];
+  bit open_allowed [longint unsigned];
+
+  function automatic logic [AddrWidth-1:0] open_addr(input int sb, input int page, input int member,
+                                                     input int unit);
+    return OpenBase + AddrWidth'((((sb - 16) * 2048 + page) * 64 + member) * 4 + unit) * 40'h1000;
+  endfunction
+
+  function automatic logic [ParDataWidth-1:0] open_beat(input int sb, input int page,
+                                                        input int member, input int unit,
+                                                        input int beat);
+    return source_beat((longint'(open_addr(sb, page, member, unit)) >> 5) + longint'(beat));
+  endfunction
+
+  function automatic oob_t open_oob(input int sb, input int page, input int member, input int unit);
+    oob_t oob;
+    oob = data_oob(unit_key(sb, page, member, unit));
+    oob.aux = '0;
+    return oob;
+  endfunction
+
   // Failure injection: uncorrectable members and rows whose parity is unwritten
   bit uncorr_unit [longint unsigned];
   bit blank_row [longint unsigned];
@@ -452,6 +478,10 @@ module tb_par;
         end
         if (!member_good(int'(member_rd.ppa.block), member)) begin
           $fatal(1, "member read of a bad or absent member %0d", member);
+        end
+        if (member_rd.ppa.block >= 16 &&
+            !open_allowed.exists(unit_key(int'(member_rd.ppa.block), int'(member_rd.ppa.page), member, 0))) begin
+          $fatal(1, "open row: read of member %0d, which has no source in the accumulator", member);
         end
         r.req = member_rd;
         r.due = cycle + 4 + longint'($urandom_range(0, 60));
@@ -505,6 +535,19 @@ module tb_par;
         if (uncorr_unit.exists(key)) begin
           member_done.err = 1'b1;
           member_done.oob = {$urandom(), $urandom(), $urandom(), $urandom()};
+        end else if (sb >= 16) begin
+          // An open row's member page holds its source data once programmed, else reads erased
+          if (open_programmed.exists(unit_key(sb, page, member, 0))) begin
+            member_done.oob = open_oob(sb, page, member, unit);
+            for (int b = 0; b < Beats; b++) begin
+              mem[(longint'(req.addr) >> 5) + longint'(b)] = open_beat(sb, page, member, unit, b);
+            end
+          end else begin
+            member_done.oob = '0;
+            for (int b = 0; b < Beats; b++) begin
+              mem[(longint'(req.addr) >> 5) + longint'(b)] = '1;
+            end
+          end
         end else if (member == parity_of(sb) && blank_row.exists(unit_key(sb, page, 0, 0))) begin
           member_done.oob = '0;
           for (int b = 0; b < Beats; b++) begin
@@ -525,6 +568,7 @@ module tb_par;
     rd_done_t        fail;
     bit              expect_err;
     int              member;
+    bit              open;
   } rebuild_t;
 
   rebuild_t rebuild_pending [int];
@@ -532,6 +576,8 @@ module tb_par;
   int rebuilds_ok;
   int rebuilds_err;
   int rebuild_tag;
+  int open_ok;
+  int open_err;
 
   always @(posedge clk) begin
     if (rst_n && rebuilt_valid) begin
@@ -556,7 +602,21 @@ module tb_par;
       page = int'(e.fail.ppa.page);
       unit = int'(e.fail.ppa.unit);
       key = unit_key(sb, page, e.member, unit);
-      if (!e.expect_err) begin
+      if (!e.expect_err && e.open) begin
+        if (rebuilt.oob != open_oob(sb, page, e.member, unit)) begin
+          $fatal(1, "open row: rebuilt OOB %h, expected %h", rebuilt.oob,
+                 open_oob(sb, page, e.member, unit));
+        end
+        for (int b = 0; b < Beats; b++) begin
+          longint unsigned beat_addr;
+          beat_addr = (longint'(e.fail.addr) >> 5) + longint'(b);
+          if (!mem.exists(beat_addr) || mem[beat_addr] != open_beat(sb, page, e.member, unit, b)) begin
+            $fatal(1, "open row: rebuilt tag %0d beat %0d differs", rebuilt.tag, b);
+          end
+        end
+        rebuilds_ok++;
+        open_ok++;
+      end else if (!e.expect_err) begin
         if (rebuilt.oob != data_oob(key)) begin
           $fatal(1, "rebuilt OOB %h, expected %h", rebuilt.oob, data_oob(key));
         end
@@ -570,6 +630,7 @@ module tb_par;
         rebuilds_ok++;
       end else begin
         rebuilds_err++;
+        if (e.open) open_err++;
       end
     end
   end
@@ -592,6 +653,7 @@ module tb_par;
     int other;
     e.fail = '0;
     e.expect_err = 1'b0;
+    e.open = 1'b0;
     // Keep injected failures off the rows of clean rebuilds
     sb = $urandom_range(0, 11);
     page = (kind inside {CaseSecondFailure, CaseParityMissing}) ? $urandom_range(32, 63) :
@@ -698,7 +760,9 @@ module tb_par;
   // Build one row of sources for an accumulator, grouped into programs
   task automatic plan_row(input int a);
     int programs;
+    int page;
     programs = $urandom_range(1, 4);
+    page = $urandom_range(0, 2047);
     for (int p = 0; p < programs; p++) begin
       int units;
       units = $urandom_range(0, 5);
@@ -713,6 +777,10 @@ module tb_par;
           s.addr[11:0] = '0;
         end
         s.oob = {$urandom(), $urandom(), $urandom(), $urandom()};
+        // Rows of the random traffic sit in superblocks that no rebuild names
+        s.block = BlockWidth'(100 + a);
+        s.page = PageWidth'(page);
+        s.member = MemberWidth'($urandom_range(0, MaxMembers - 1));
         plan[a].push_back(s);
       end
       if (units != 0) begin
@@ -723,6 +791,9 @@ module tb_par;
 
   int rounds_started;
   int close_after = -1;
+  bit reserved [NumAccumulators];
+  bit hold_close [NumAccumulators];
+  int close_request [$];
   logic src_taken;
   logic close_taken;
 
@@ -754,11 +825,15 @@ module tb_par;
       if (close_valid) begin
         continue;
       end
+      if (close_after < 0 && close_request.size() != 0) begin
+        close_after = close_request.pop_front();
+        continue;
+      end
       a = $urandom_range(0, NumAccumulators - 1);
       if (acc_closing[a] || close_after == a) begin
         continue;
       end
-      if (plan[a].size() == 0 && rounds_started < target_rounds) begin
+      if (plan[a].size() == 0 && rounds_started < target_rounds && !reserved[a]) begin
         plan_row(a);
         rounds_started++;
         // Close rows with no source as well
@@ -785,9 +860,165 @@ module tb_par;
       if (src.last) begin
         slot_expect[src.slot]++;
       end
-      if (plan[a].size() == 0) begin
+      if (plan[a].size() == 0 && !hold_close[a]) begin
         close_after = a;
       end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Rebuilds in open rows
+  // ---------------------------------------------------------------------------
+
+  typedef enum int {
+    OpenClean,
+    OpenSecondFailure,
+    OpenUnprogrammed,
+    OpenNotMerged,
+    OpenLateSources
+  } open_case_e;
+
+  int open_next_page;
+  int open_cases;
+
+  // Send the sources of members to a held row and wait until each has merged
+  task automatic open_sources(input int a, input int sb, input int page, input int members[$]);
+    foreach (members[i]) begin
+      for (int u = 0; u < UnitsPerPlanePage; u++) begin
+        par_src_t src_unit;
+        src_unit.acc = AccWidth'(a);
+        src_unit.slot = next_slot;
+        src_unit.position = UnitWidth'(u);
+        src_unit.last = (u == UnitsPerPlanePage - 1);
+        src_unit.addr = open_addr(sb, page, members[i], u);
+        src_unit.oob = open_oob(sb, page, members[i], u);
+        src_unit.block = BlockWidth'(sb);
+        src_unit.page = PageWidth'(page);
+        src_unit.member = MemberWidth'(members[i]);
+        plan[a].push_back(src_unit);
+      end
+      open_allowed[unit_key(sb, page, members[i], 0)] = 1'b1;
+      next_slot = next_slot + 1'b1;
+    end
+  endtask
+
+  task automatic open_row_case(input open_case_e kind);
+    int stripe[$] = '{0, 1, 8, 9, 2, 3, 10, 11};
+    int merged[$];
+    int late[$];
+    int a;
+    int sb;
+    int page;
+    int failed;
+    int unit;
+    int reads_before;
+    int guard;
+    rebuild_t e;
+
+    // Take an idle accumulator away from the random rows
+    do begin
+      @(negedge clk);
+      a = $urandom_range(0, NumAccumulators - 1);
+    end while (reserved[a] || acc_closing[a] || plan[a].size() != 0 || close_after == a);
+    reserved[a] = 1'b1;
+    hold_close[a] = 1'b1;
+
+    // The data members written so far, a prefix of stripe order without the parity member
+    sb = $urandom_range(16, 19);
+    page = open_next_page;
+    open_next_page = (open_next_page + 1) % 2048;
+    merged = stripe[0:$urandom_range(0, (kind inside {OpenUnprogrammed, OpenNotMerged}) ? 5 : 6)];
+    failed = merged[$urandom_range(0, merged.size() - 1)];
+    unit = $urandom_range(0, 3);
+    foreach (merged[i]) open_programmed[unit_key(sb, page, merged[i], 0)] = 1'b1;
+    e.expect_err = 1'b0;
+    unique case (kind)
+      OpenSecondFailure: begin
+        if (merged.size() < 2) merged.push_back(stripe[merged.size()]);
+        open_programmed[unit_key(sb, page, merged[$], 0)] = 1'b1;
+        foreach (merged[i]) begin
+          if (merged[i] != failed) uncorr_unit[unit_key(sb, page, merged[i], unit)] = 1'b1;
+        end
+        e.expect_err = 1'b1;
+      end
+      OpenUnprogrammed: begin
+        // A member whose sources merged but whose program has not executed reads erased
+        merged.push_back(stripe[merged.size()]);
+        e.expect_err = 1'b1;
+      end
+      OpenNotMerged: begin
+        failed = stripe[merged.size()];
+        e.expect_err = 1'b1;
+      end
+      OpenLateSources: begin
+        // Later members are on flash and may merge before or after the copy
+        late = stripe[merged.size():6];
+        foreach (late[i]) open_programmed[unit_key(sb, page, late[i], 0)] = 1'b1;
+      end
+      default: begin
+      end
+    endcase
+    open_sources(a, sb, page, merged);
+    guard = 0;
+    while (plan[a].size() != 0 || src_valid) begin
+      @(negedge clk);
+    end
+    repeat (2 * Beats * (merged.size() * 4 + 8)) @(negedge clk);
+
+    // Offer the failed unit
+    e.open = 1'b1;
+    e.member = failed;
+    e.fail = '0;
+    e.fail.src = RdSrcHost;
+    e.fail.tag = OpTagWidth'(rebuild_tag);
+    e.fail.ppa.block = SbWidth'(sb);
+    e.fail.ppa.page = PageWidth'(page);
+    e.fail.ppa.ch = ChWidth'(failed >> 3);
+    e.fail.ppa.die = DieWidth'((failed >> 1) & 3);
+    e.fail.ppa.plane = PlaneWidth'(failed & 1);
+    e.fail.ppa.unit = UnitWidth'(unit);
+    e.fail.err = 1'b1;
+    e.fail.addr = HostBase + AddrWidth'(rebuild_tag) * 40'h2000;
+    if ($urandom_range(0, 1) == 0) e.fail.addr[11:5] = 7'($urandom_range(1, 127));
+    rebuild_pending[rebuild_tag] = e;
+    reads_before = member_reads;
+    fail = e.fail;
+    fail_valid = 1'b1;
+    do @(posedge clk); while (!fail_ready);
+    @(negedge clk);
+    fail_valid = 1'b0;
+    if (kind == OpenLateSources) open_sources(a, sb, page, late);
+    while (rebuild_pending.exists(rebuild_tag)) begin
+      @(negedge clk);
+      guard++;
+      if (guard > 100_000) $fatal(1, "open row: rebuild never completed");
+    end
+
+    // A clean rebuild reads every merged member but the failed one and nothing else
+    if (kind == OpenClean && member_reads - reads_before != merged.size() - 1) begin
+      $fatal(1, "open row: %0d member reads for %0d merged members", member_reads - reads_before,
+             merged.size());
+    end
+    if (kind == OpenLateSources && (member_reads - reads_before < merged.size() - 1 ||
+                                    member_reads - reads_before > merged.size() + late.size() - 1)) begin
+      $fatal(1, "open row: %0d member reads with late sources", member_reads - reads_before);
+    end
+    rebuild_tag = (rebuild_tag + 1) % 256;
+    rebuilds_sent++;
+    open_cases++;
+
+    // Close the row, whose parity page is checked against the sources
+    while (plan[a].size() != 0) @(negedge clk);
+    hold_close[a] = 1'b0;
+    close_request.push_back(a);
+    while (!acc_closing[a]) @(negedge clk);
+    while (acc_closing[a]) @(negedge clk);
+    reserved[a] = 1'b0;
+  endtask
+
+  task automatic run_open_rows(input int count);
+    for (int i = 0; i < count; i++) begin
+      open_row_case(open_case_e'(i % 5));
     end
   endtask
 
@@ -804,6 +1035,10 @@ module tb_par;
     rebuilds_ok = 0;
     rebuilds_err = 0;
     rebuild_tag = 0;
+    open_ok = 0;
+    open_err = 0;
+    open_cases = 0;
+    open_next_page = 0;
     member_reads = 0;
     mask_pending = 0;
     mask_sb_q = '0;
@@ -875,7 +1110,29 @@ module tb_par;
     if (rebuilds_ok == 0 || rebuilds_err == 0) begin
       $fatal(1, "rebuild outcomes not both seen");
     end
-    repeat (20) @(posedge clk);
+
+    // Rebuilds in open rows beside random rows in the other accumulators
+    $display("tb_par: third phase, %0d rebuilds in open rows", OpenCount);
+    fork
+      run_traffic(1_000_000);
+      run_open_rows(OpenCount);
+    join_any
+    disable fork;
+    // Let a source or a close that is on offer finish its handshake
+    @(negedge clk);
+    while ((src_valid && !src_taken) || (close_valid && !close_taken)) begin
+      @(negedge clk);
+      if (src_taken) src_valid = 1'b0;
+      if (close_taken) close_valid = 1'b0;
+    end
+    src_valid = 1'b0;
+    close_valid = 1'b0;
+    $display("tb_par: %0d open-row rebuilds, %0d rebuilt, %0d media errors", open_cases, open_ok,
+             open_err);
+    if (open_ok < OpenCount * 2 / 5 || open_err < OpenCount * 3 / 5 - 1) begin
+      $fatal(1, "open-row outcomes short of the cases sent");
+    end
+    repeat (5000) @(posedge clk);
     for (int s = 0; s < NumProgSlots; s++) begin
       if (slot_expect[s] != 0) begin
         $fatal(1, "slot %0d missed its src_done", s);
