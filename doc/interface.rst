@@ -2294,6 +2294,20 @@ difference exceeds WL_THRESHOLD, the CLOSED superblock of the partition with
 the lowest erase count (lowest index on ties) is nominated. A nominated
 superblock is chosen after any RETIRING one and before the policy's choice.
 
+Wear leveling is static: it moves the cold data of the nominated superblock
+through the GC path, so the superblock is erased and returns to the free pool,
+where host writes wear it. It runs only inside GC, so a partition moves cold
+data only while its free count is at or below GC_START. A nominated victim is
+collected and paced like any other. Its valid count V and invalid count I are
+latched when it is chosen, and because a cold superblock is mostly valid, each
+of its relocated units lets few host units through the pacing debt. Each
+selection nominates at most one superblock, so a large spread is brought down
+one victim at a time, one selection after another.
+
+You see wear leveling in the superblock window: SB_INFO_ERASE shows every
+superblock's erase count, and a nominated superblock reads as VICTIM once
+chosen. It is counted in STAT_GC_VICTIM like any victim.
+
 GC meeting the host
 -------------------
 

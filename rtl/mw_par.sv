@@ -64,7 +64,6 @@ module mw_par
   localparam int unsigned SrcPtrWidth = $clog2(SrcDepth);
   localparam int unsigned SrcCountWidth = SrcPtrWidth + 1;
   localparam int unsigned WFifoDepth = 4;
-  localparam int unsigned WCountWidth = $clog2(WFifoDepth) + 1;
   localparam int unsigned ReadoutBeats = UnitsPerPlanePage * BeatsPerUnit;
   localparam int unsigned ReadoutWidth = $clog2(ReadoutBeats) + 1;
   localparam int unsigned SlotShift = $clog2(UnitsPerPlanePage * UnitBytes);
@@ -458,25 +457,33 @@ module mw_par
                               (aw_count_q != 3'(UnitsPerPlanePage));
 
   // Readout into the write-data queue
-  par_w_t [        WFifoDepth-1:0] w_mem_q;
-  logic   [$clog2(WFifoDepth)-1:0] w_wr_q;
-  logic   [$clog2(WFifoDepth)-1:0] w_rd_q;
-  logic   [       WCountWidth-1:0] w_level_q;
-  logic                            w_inflight_q;
-  logic                            w_inflight_empty_q;
-  logic                            w_inflight_last_q;
-  logic                            w_push;
-  logic                            w_pop;
-  logic   [         UnitWidth-1:0] read_position;
-  logic   [         UnitWidth-1:0] w_position;
+  logic                 wq_room;
+  logic                 wq_valid;
+  logic                 w_pop;
+  logic [UnitWidth-1:0] read_position;
+  logic [UnitWidth-1:0] w_position;
 
   assign read_position = read_count_q[BeatWidth+:UnitWidth];
   assign w_position = w_count_q[BeatWidth+:UnitWidth];
   assign readout_read = (close_state_q == CloseReadout) &&
-                        (read_count_q != ReadoutWidth'(ReadoutBeats)) &&
-                        ((w_level_q + WCountWidth'(w_inflight_q)) <
-                         WCountWidth'(WFifoDepth)) &&
+                        (read_count_q != ReadoutWidth'(ReadoutBeats)) && wq_room &&
                         !(merge_valid_q && (merge_addr_q[0] == read_count_q[0]));
+
+  // Positions without a source read out as zero
+  mw_par_wq #(
+      .Depth(WFifoDepth)
+  ) u_wq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .read_i     (readout_read),
+      .read_last_i(read_count_q[BeatWidth-1:0] == BeatWidth'(BeatsPerUnit - 1)),
+      .read_zero_i(empty_q[{close_active_q.acc, read_position}]),
+      .rdata_i    (ram_rdata),
+      .room_o     (wq_room),
+      .w_o        (acc_req.w),
+      .w_valid_o  (wq_valid),
+      .w_pop_i    (w_pop)
+  );
 
   assign ram_re = readout_read || r_fire || snap_read;
   always_comb begin
@@ -489,35 +496,19 @@ module mw_par
     end
   end
 
-  assign w_push = w_inflight_q;
-  assign acc_req.w = w_mem_q[w_rd_q];
-  assign acc_req.w_valid = (w_level_q != '0) && (aw_count_q > 3'(w_position));
+  assign acc_req.w_valid = wq_valid && (aw_count_q > 3'(w_position));
   assign w_pop = acc_req.w_valid && acc_rsp.w_ready;
   assign acc_req.b_ready = 1'b1;
 
-  always_ff @(posedge clk_i) begin
-    if (w_push) begin
-      w_mem_q[w_wr_q].data <= w_inflight_empty_q ? '0 : ram_rdata;
-      w_mem_q[w_wr_q].strb <= '1;
-      w_mem_q[w_wr_q].last <= w_inflight_last_q;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_state_q      <= CloseIdle;
-      close_pending_q    <= 1'b0;
-      close_active_q     <= '0;
-      aw_count_q         <= '0;
-      b_count_q          <= '0;
-      read_count_q       <= '0;
-      w_count_q          <= '0;
-      w_wr_q             <= '0;
-      w_rd_q             <= '0;
-      w_level_q          <= '0;
-      w_inflight_q       <= 1'b0;
-      w_inflight_empty_q <= 1'b0;
-      w_inflight_last_q  <= 1'b0;
+      close_state_q   <= CloseIdle;
+      close_pending_q <= 1'b0;
+      close_active_q  <= '0;
+      aw_count_q      <= '0;
+      b_count_q       <= '0;
+      read_count_q    <= '0;
+      w_count_q       <= '0;
     end else begin
       if (close_valid_i && close_ready_o) begin
         close_pending_q <= 1'b1;
@@ -525,20 +516,12 @@ module mw_par
         close_pending_q <= 1'b0;
       end
 
-      w_inflight_q <= readout_read;
       if (readout_read) begin
-        w_inflight_empty_q <= empty_q[{close_active_q.acc, read_position}];
-        w_inflight_last_q  <= (read_count_q[BeatWidth-1:0] == BeatWidth'(BeatsPerUnit - 1));
-        read_count_q       <= read_count_q + 1'b1;
-      end
-      if (w_push) begin
-        w_wr_q <= w_wr_q + 1'b1;
+        read_count_q <= read_count_q + 1'b1;
       end
       if (w_pop) begin
-        w_rd_q    <= w_rd_q + 1'b1;
         w_count_q <= w_count_q + 1'b1;
       end
-      w_level_q <= w_level_q + WCountWidth'(w_push) - WCountWidth'(w_pop);
       if (acc_req.aw_valid && acc_rsp.aw_ready) begin
         aw_count_q <= aw_count_q + 1'b1;
       end

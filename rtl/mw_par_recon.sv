@@ -78,7 +78,6 @@ module mw_par_recon
   localparam int unsigned StageSlots = 8;
   localparam int unsigned StageWidth = $clog2(StageSlots);
   localparam int unsigned WFifoDepth = 4;
-  localparam int unsigned WLevelWidth = $clog2(WFifoDepth) + 1;
   localparam logic [2:0] BeatSize = 3'(BeatShift);
 
   typedef struct packed {
@@ -340,21 +339,18 @@ module mw_par_recon
   // Write of the rebuilt unit, split at a 4 KiB boundary
   // ---------------------------------------------------------------------------
 
-  logic   [         BeatWidth-1:0] out_offset;
-  logic                            out_split;
-  logic   [                   1:0] aw_count_q;
-  logic   [                   1:0] b_count_q;
-  logic   [                   1:0] bursts;
-  logic   [           BeatWidth:0] w_count_q;
-  logic                            w_burst;
-  par_w_t [        WFifoDepth-1:0] w_mem_q;
-  logic   [$clog2(WFifoDepth)-1:0] w_wr_q;
-  logic   [$clog2(WFifoDepth)-1:0] w_rd_q;
-  logic   [       WLevelWidth-1:0] w_level_q;
-  logic                            w_inflight_q;
-  logic                            w_inflight_last_q;
-  logic                            w_pop;
-  logic                            write_done;
+  logic [BeatWidth-1:0] out_offset;
+  logic                 out_split;
+  logic [          1:0] aw_count_q;
+  logic [          1:0] b_count_q;
+  logic [          1:0] bursts;
+  logic [  BeatWidth:0] w_count_q;
+  logic                 w_burst;
+  logic                 wq_room;
+  logic                 wq_valid;
+  logic                 out_last;
+  logic                 w_pop;
+  logic                 write_done;
 
   assign out_offset = active_q.addr[PageOffsetWidth-1:BeatShift];
   assign out_split = (out_offset != '0);
@@ -379,35 +375,46 @@ module mw_par_recon
 
   // Read the buffer into a short write-data queue
   assign out_read = (state_q == RecoWrite) && write_grant_i &&
-                    (out_count_q != (BeatWidth + 1)'(BeatsPerUnit)) &&
-                    ((w_level_q + WLevelWidth'(w_inflight_q)) < WLevelWidth'(WFifoDepth));
+                    (out_count_q != (BeatWidth + 1)'(BeatsPerUnit)) && wq_room;
 
   // The second burst starts at the first beat past the 4 KiB boundary
   assign w_burst = out_split && (w_count_q >= (BeatWidth + 1)'(BeatsPerUnit) -
                                               (BeatWidth + 1)'(out_offset));
-  assign axi_req_o.w = w_mem_q[w_rd_q];
-  assign axi_req_o.w_valid = (w_level_q != '0) && (aw_count_q > {1'b0, w_burst});
+  logic [BeatWidth:0] out_last_first;
+
+  // Beat that closes the first burst when the unit is split
+  assign out_last_first = (BeatWidth + 1)'(BeatsPerUnit - 1) - (BeatWidth + 1)'(out_offset);
+
+  // A beat ends a burst at the end of the unit and before the 4 KiB boundary
+  assign out_last = (out_count_q == (BeatWidth + 1)'(BeatsPerUnit - 1)) ||
+                    (out_split && (out_count_q == out_last_first));
+
+  mw_par_wq #(
+      .Depth(WFifoDepth)
+  ) u_wq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .read_i     (out_read),
+      .read_last_i(out_last),
+      .read_zero_i(1'b0),
+      .rdata_i    (buf_rdata),
+      .room_o     (wq_room),
+      .w_o        (axi_req_o.w),
+      .w_valid_o  (wq_valid),
+      .w_pop_i    (w_pop)
+  );
+
+  assign axi_req_o.w_valid = wq_valid && (aw_count_q > {1'b0, w_burst});
   assign w_pop = axi_req_o.w_valid && axi_rsp_i.w_ready;
   assign axi_req_o.b_ready = 1'b1;
   assign write_done = (b_count_q == bursts) && (w_count_q == (BeatWidth + 1)'(BeatsPerUnit));
   assign write_request_o = (state_q == RecoWrite);
 
-  always_ff @(posedge clk_i) begin
-    if (w_inflight_q) begin
-      w_mem_q[w_wr_q].data <= buf_rdata;
-      w_mem_q[w_wr_q].strb <= '1;
-      w_mem_q[w_wr_q].last <= w_inflight_last_q;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
 
-  logic [BeatWidth:0] out_last_first;
-
-  // Beat that closes the first burst when the unit is split
-  assign out_last_first = (BeatWidth + 1)'(BeatsPerUnit - 1) - (BeatWidth + 1)'(out_offset);
 
   always_ff @(posedge clk_i) begin
     if (state_q == RecoLoad) begin
@@ -426,31 +433,26 @@ module mw_par_recon
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q           <= RecoIdle;
-      scan_q            <= '0;
-      slot_busy_q       <= '0;
-      slot_parity_q     <= '0;
-      plan_error_q      <= 1'b0;
-      open_q            <= 1'b0;
-      row_error_q       <= 1'b0;
-      oob_sum_q         <= '0;
-      merge_wr_q        <= '0;
-      merge_rd_q        <= '0;
-      merge_count_q     <= '0;
-      beat_wr_q         <= '0;
-      beat_rd_q         <= '0;
-      r_beat_q          <= '0;
-      buffer_empty_q    <= 1'b1;
-      buf_we_q          <= 1'b0;
-      out_count_q       <= '0;
-      aw_count_q        <= '0;
-      b_count_q         <= '0;
-      w_count_q         <= '0;
-      w_wr_q            <= '0;
-      w_rd_q            <= '0;
-      w_level_q         <= '0;
-      w_inflight_q      <= 1'b0;
-      w_inflight_last_q <= 1'b0;
+      state_q        <= RecoIdle;
+      scan_q         <= '0;
+      slot_busy_q    <= '0;
+      slot_parity_q  <= '0;
+      plan_error_q   <= 1'b0;
+      open_q         <= 1'b0;
+      row_error_q    <= 1'b0;
+      oob_sum_q      <= '0;
+      merge_wr_q     <= '0;
+      merge_rd_q     <= '0;
+      merge_count_q  <= '0;
+      beat_wr_q      <= '0;
+      beat_rd_q      <= '0;
+      r_beat_q       <= '0;
+      buffer_empty_q <= 1'b1;
+      buf_we_q       <= 1'b0;
+      out_count_q    <= '0;
+      aw_count_q     <= '0;
+      b_count_q      <= '0;
+      w_count_q      <= '0;
     end else begin
       buf_we_q <= r_fire || snap_beat_valid_i;
 
@@ -489,20 +491,12 @@ module mw_par_recon
       end
 
       // Stream the buffer out
-      w_inflight_q <= out_read;
       if (out_read) begin
-        w_inflight_last_q <= (out_count_q == (BeatWidth + 1)'(BeatsPerUnit - 1)) ||
-                             (out_split && (out_count_q == out_last_first));
         out_count_q <= out_count_q + 1'b1;
       end
-      if (w_inflight_q) begin
-        w_wr_q <= w_wr_q + 1'b1;
-      end
       if (w_pop) begin
-        w_rd_q    <= w_rd_q + 1'b1;
         w_count_q <= w_count_q + 1'b1;
       end
-      w_level_q <= w_level_q + WLevelWidth'(w_inflight_q) - WLevelWidth'(w_pop);
       if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
         aw_count_q <= aw_count_q + 1'b1;
       end
