@@ -1242,6 +1242,10 @@ module tb_alloc;
 
   // Forget everything in flight, as the design does on reset
   task automatic clear_in_flight();
+    // A failure that had not retired its superblock yet is lost with the reset
+    foreach (sb_failed[sb]) begin
+      if (!sb_retired[sb]) sb_failed[sb] = 1'b0;
+    end
     failed_progs.delete();
     host_pending.delete();
     meta_pending.delete();
