@@ -11,7 +11,7 @@ that result are stated in the Mealworm-FTL interface document.
 
 Tests are named as in ``dv/tests/top_tests.txt`` and the unit testbenches as
 ``dv/unit/<unit>``. A test marked "not built yet" depends on a part that does
-not exist in this release (mount, or reconstruction in an open row), so it
+not exist in this release (mount), so it
 cannot run, and it stands in the known-issues list until it does. A test marked
 "failing" exists and is listed in ``dv/tests/known_failing.txt`` with its reason.
 
@@ -233,5 +233,7 @@ changed the rules.
        commands are accepted. While a row is open, a reconstruction in it uses
        the row's accumulator.
      - Reconstruction of closed rows is built (``recon_read``, ``recon_double``,
-       ``dv/unit/par``). Reconstruction in an open row and the relocation during
-       mount are not built yet, nor is ``unfinished_row_case6``.
+       ``dv/unit/par``). Reconstruction in an open row is built and checked by
+       ``dv/unit/par`` (clean rebuilds, a second failure, an unprogrammed
+       member, an unmerged unit and sources that merge during the rebuild). The
+       relocation during mount is not built yet, nor is ``unfinished_row_case6``.

@@ -1700,7 +1700,8 @@ page is on another member. GC chooses a RETIRING superblock ahead of every other
 victim and reads each valid unit of it. A unit that then reads uncorrectable,
 for example a page that the failure disturbed, is rebuilt from its row before it
 is moved (see `Reconstruction`_). The row of the failed program has no parity
-page, so a unit of that row that reads uncorrectable is committed LOST.
+page, so a unit of that row that reads uncorrectable cannot be rebuilt and
+keeps its victim from being erased (see `Lost units`_).
 
 Retirement in the bad-block table
 ---------------------------------
