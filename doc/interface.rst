@@ -1549,11 +1549,13 @@ the same way. Host READs (and GC source reads) do not see the failed read. The
 parity unit reads the other members, rebuilds the unit, writes it to the DRAM
 address of the original read and then completes the read.
 
-A row is open while its accumulator holds it, from the first parity source
-merged into it until its close starts. In an open row the accumulator takes the
-place of the parity member: the rebuilt unit is the XOR of the accumulator's
-unit position and the units at that position of every other member whose
-sources were merged into it.
+An accumulator keeps its row from the first parity source merged into it,
+through the row's close, until the first source of another row is merged into
+it. While it keeps the row, the accumulator takes the place of the parity
+member: the rebuilt unit is the XOR of the accumulator's unit position and the
+units at that position of every other member whose sources were merged into
+it. This covers a row that is still open and a closed row whose parity page
+may not be on flash yet.
 
 Sequence
 --------
@@ -1563,10 +1565,10 @@ A rebuild goes through these steps.
 1. The parity unit fetches the member mask of the unit's superblock from the
    bad-block table. Members outside the CHANNELS, DIES_PER_CH and PLANES
    geometry are dropped from the mask.
-2. It looks the unit's row up among the accumulators. When the row is open, it
-   copies the accumulator's unit position and its OOB sum into the 4 KiB buffer
-   and takes the members merged so far as the row's members in place of the
-   mask. The copy starts at a source boundary, and no source merges and no row
+2. It looks the unit's row up among the accumulators. When an accumulator keeps
+   the row, it copies the accumulator's unit position and its OOB sum into the
+   4 KiB buffer and takes the members merged so far as the row's members in
+   place of the mask. The copy starts at a source boundary, and no source merges and no row
    close starts while it runs.
 3. It issues one die READ (``src`` RdSrcPar) for each good member other than the
    failed one, in member order, at the failed unit's block, page and unit
@@ -1594,7 +1596,7 @@ and HOST otherwise.
    * - Seen at the ports, per rebuild
      - Count
    * - Die READs with ``count`` 1, one per member
-     - good members − 1, or in an open row merged members − 1
+     - good members − 1, or merged members − 1 from an accumulator
    * - ``m_axi_par`` read bursts of 128 beats (ID 2)
      - the same as die READs
    * - ``m_axi_par`` write bursts (ID 3)
@@ -1617,12 +1619,11 @@ that close while a rebuild runs keep accumulating. The rebuild of a closed row
 reads flash only, so a program into the same superblock can run at the same
 time, and the order between them is free.
 
-The copy of an open row's accumulator takes 128 cycles, plus the cycles that
-the close readout of another row takes from it, after the parity source in
-flight has finished merging. Meanwhile every parity source waits, so program
+The copy of an accumulator takes 128 cycles, plus the cycles that the close
+readout takes from it, after the parity source in flight has finished merging. Meanwhile every parity source waits, so program
 completions are delayed by that much, and a row close that has not started
 waits too. Sources that merge into the open row after the copy are not part of
-the rebuild. A program into the open row can run beside the rebuild. When it
+the rebuild. A program into the row can run beside the rebuild. When it
 executes after the member read of its page, that page reads erased and the
 rebuild fails.
 
@@ -1641,9 +1642,9 @@ MEDIA_ERROR, when any of the following holds.
   case when the member mask changed after the row was written.
 * The failed unit's own member is not in the mask, or the row has fewer than
   two good members.
-* In an open row, the failed unit's own sources were not merged into the
-  accumulator, or a merged member's page has not been programmed yet (it reads
-  as erased).
+* In a row rebuilt from an accumulator, the failed unit's own sources were not
+  merged into it, or a merged member's page has not been programmed yet (it
+  reads as erased).
 
 Member reads that were issued all complete before the failed rebuild does, and
 the write to the DMA address is skipped. A GC source read that ends with the
@@ -1654,11 +1655,11 @@ as the RETIRING superblock stays uncollected. The failed program leaves its page
 uncorrectable at every retry level, and the row's parity page is then either
 torn or never programmed, so one of the first two checks above applies.
 
-A row is rebuilt from flash as soon as its close starts. Its parity page is
-then on its way to scratch and to the last program of the row, so a rebuild in
-it ends in MEDIA_ERROR until that program has executed. A row abandoned after a
-program failure is closed at once in the same way. The member mask is read
-when the rebuild starts. A block retired after a failed program stays in the
+A row is rebuilt from flash once its accumulator has taken another row. When
+the row's last program, which carries the parity page, has not executed by
+then, the rebuild ends in MEDIA_ERROR. In the row of a failed program the
+failed member's page is uncorrectable, so a rebuild from the accumulator fails
+as well. The member mask is read when the rebuild starts. A block retired after a failed program stays in the
 mask until its superblock is erased. A member that is marked bad after its row
 was written, by a BBT_ENTRY write or by a mount after a cut, is caught only when
 it held the parity page.
@@ -1678,7 +1679,8 @@ such block is retired and never programmed or erased again. The allocator
 handles a failed program in this order.
 
 1. It marks the failed blocks for retirement in the bad-block table, in one
-   write for the die program.
+   write for the die program. From then on they are never erased, and they take
+   no program once their superblock has left the stream (see below).
 2. It appends one SB_BAD record per failed block (see `Journal record`_), plane
    0 first.
 3. The stream abandons the superblock and opens its next one. Once every unit
@@ -1691,7 +1693,10 @@ handles a failed program in this order.
    them by compare-and-swap from the new location in the same way.
 
 Other failed programs of the same superblock, already issued on other dies,
-are handled one after the other in the same way.
+are handled one after the other in the same way. Programs of the superblock
+that the die scheduler already holds when the failure returns still go to the
+die, the failed block included. Their units are mapped when they succeed, and
+GC moves them with the rest of the RETIRING superblock.
 
 The block rewrites only the units of the failed program. Units of the same row
 on other members are on flash and readable, and the earlier pages of the failed

@@ -704,37 +704,35 @@ module mw_par
     SnapDone
   } snap_state_e;
 
-  snap_state_e                  snap_state_q;
-  logic                         rows_found;
-  logic        [  AccWidth-1:0] rows_acc;
-  logic        [MaxMembers-1:0] rows_members;
-  logic                         snap_closing;
-  logic                         snap_oob_done_q;
-  logic                         snap_oob_inflight_q;
-  logic                         snap_empty_q;
-  logic                         snap_inflight_q;
-  logic        [ BeatWidth-1:0] snap_inflight_beat_q;
+  snap_state_e                         snap_state_q;
+  logic                                rows_found;
+  logic        [         AccWidth-1:0] rows_acc;
+  logic        [       MaxMembers-1:0] rows_members;
+  logic        [UnitsPerPlanePage-1:0] rows_positions;
+  logic                                snap_oob_done_q;
+  logic                                snap_oob_inflight_q;
+  logic                                snap_empty_q;
+  logic                                snap_inflight_q;
+  logic        [        BeatWidth-1:0] snap_inflight_beat_q;
 
   mw_par_rows u_rows (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .add_i          (src_first_beat),
-      .add_acc_i      (rd_src.acc),
-      .add_block_i    (rd_src.block),
-      .add_page_i     (rd_src.page),
-      .add_member_i   (rd_src.member),
-      .clear_i        (close_finish),
-      .clear_acc_i    (close_active_q.acc),
-      .find_block_i   (snap_block),
-      .find_page_i    (snap_page),
-      .found_o        (rows_found),
-      .found_acc_o    (rows_acc),
-      .found_members_o(rows_members)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .add_i            (src_first_beat),
+      .add_acc_i        (rd_src.acc),
+      .add_block_i      (rd_src.block),
+      .add_page_i       (rd_src.page),
+      .add_member_i     (rd_src.member),
+      .add_position_i   (rd_src.position),
+      .close_i          (close_finish),
+      .close_acc_i      (close_active_q.acc),
+      .find_block_i     (snap_block),
+      .find_page_i      (snap_page),
+      .found_o          (rows_found),
+      .found_acc_o      (rows_acc),
+      .found_members_o  (rows_members),
+      .found_positions_o(rows_positions)
   );
-
-  // A row whose close has started is read from flash, because its accumulator is
-  // being emptied
-  assign snap_closing = (close_state_q != CloseIdle) && (close_active_q.acc == rows_acc);
 
   // No close starts from the request until the copy is done, so a found row stays put
   assign snap_block_close = snap_req || (snap_state_q != SnapIdle);
@@ -789,18 +787,20 @@ module mw_par
           end
         end
         SnapFind: begin
-          snap_acc_q   <= rows_acc;
-          snap_found_q <= rows_found && !snap_closing;
-          snap_state_q <= (rows_found && !snap_closing) ? SnapDrain : SnapDone;
+          snap_found_q <= rows_found;
+          snap_state_q <= rows_found ? SnapDrain : SnapDone;
         end
         SnapDrain: begin
-          // Wait for the source in flight and its merge writes
+          // Wait for the source in flight and its merge writes, then look again,
+          // because a source that started meanwhile can have begun a new row there
           if ((rd_beat_q == '0) && !merge_valid_q && !oob_wr_valid_q) begin
+            snap_acc_q      <= rows_acc;
+            snap_found_q    <= rows_found;
             snap_members_q  <= rows_members;
-            snap_empty_q    <= empty_q[{snap_acc_q, snap_position}];
+            snap_empty_q    <= !rows_positions[snap_position];
             snap_count_q    <= '0;
             snap_oob_done_q <= 1'b0;
-            snap_state_q    <= SnapRead;
+            snap_state_q    <= rows_found ? SnapRead : SnapDone;
           end
         end
         SnapRead: begin
@@ -820,9 +820,7 @@ module mw_par
   end
 
   `MW_ASSERT(a_snap_no_merge, (snap_state_q == SnapRead) |-> !r_fire && !merge_valid_q)
-  `MW_ASSERT(
-      a_snap_acc_kept,
-      (snap_state_q inside {SnapDrain, SnapRead, SnapFlush}) |-> !((close_state_q != CloseIdle) && (close_active_q.acc == snap_acc_q)))
+  `MW_ASSERT(a_snap_row_kept, (snap_state_q == SnapRead) |-> rows_found && (rows_acc == snap_acc_q))
   `MW_ASSERT(a_snap_request_held, (snap_state_q != SnapIdle) |-> snap_req)
   `MW_COVER(c_snap_found, snap_done && snap_found_q)
   `MW_COVER(c_snap_waits_source, (snap_state_q == SnapDrain) && (rd_beat_q != '0))

@@ -265,8 +265,9 @@ module tb_channel
             tb_rule("erase_failed_program", $sformatf("%s plane %0d: program of a block whose erase failed", where, p));
             fail = 1;
           end
-          // A block whose program failed is retired and must never be programmed again
-          if (retired_block.exists(block_key(Ch, d, p, h.block)))
+          // A block whose program failed takes no program once its superblock has
+          // been erased, because the erase follows the retirement
+          if (retired_block.exists(block_key(Ch, d, p, h.block)) && retired_block[block_key(Ch, d, p, h.block)] == 2)
             tb_rule("retired_block_used", $sformatf("%s plane %0d: program of a block whose program failed", where, p));
           if (block_torn[d][p][h.block]) fail = 1;
           if (int'(h.page) < next_page[d][p][h.block])
@@ -289,7 +290,8 @@ module tb_channel
           for (int p = 0; p < MaxPlanes; p++)
             if (h.plane_mask[p]) begin
               page_torn[page_key(Ch, d, p, h.block, h.page)] = 1;
-              if (!h.pf) retired_block[block_key(Ch, d, p, h.block)] = 1;
+              if (!h.pf && !retired_block.exists(block_key(Ch, d, p, h.block)))
+                retired_block[block_key(Ch, d, p, h.block)] = 1;
             end
         end else begin
           for (int i = 0; i < op.received; i++) begin
@@ -334,6 +336,7 @@ module tb_channel
         for (int p = 0; p < MaxPlanes; p++)
           if (h.plane_mask[p] && retired_block.exists(block_key(Ch, d, p, h.block)))
             tb_rule("retired_block_used", $sformatf("%s plane %0d: erase of a block whose program failed", where, p));
+        seal_retired(int'(h.block));
         if (erase_fail_permille != 0 && ($urandom % 1000) < erase_fail_permille) fail = 1;
         if (fail) begin
           op.status = DieEraseFail;

@@ -215,7 +215,15 @@ package mw_tb_pkg;
   // Factory bad blocks and forced ECC outcomes, keyed by flash block key
   bit          factory_bad[int];
   bit          grown_bad[int];  // erase failures seen
-  bit          retired_block[int];  // program failures seen, never programmed or erased again
+  // Program failures seen: 1 from the failure, 2 once an erase of its superblock has
+  // begun, after which the block takes no program
+  int          retired_block[int];
+
+  // Any erase in a superblock seals the blocks of it that failed a program
+  function automatic void seal_retired(int block);
+    foreach (retired_block[k])
+      if (retired_block[k] == 1 && (k % 2048) == block) retired_block[k] = 2;
+  endfunction
   int unsigned forced_ecc[longint];  // page key -> retry level that reads it, 8 = never
 
   // GC observation at the die ports. GC reads land in the GC unit buffers, and the

@@ -7,7 +7,7 @@ module tb_par;
   localparam int unsigned Rounds = 90;
   localparam int unsigned ResetRound = 40;
   localparam int unsigned RebuildCount = 60;
-  localparam int unsigned OpenCount = 40;
+  localparam int unsigned OpenCount = 48;
   localparam logic [AddrWidth-1:0] ScratchBase = 40'h10_0000_0000;
 
   logic clk;
@@ -875,7 +875,8 @@ module tb_par;
     OpenSecondFailure,
     OpenUnprogrammed,
     OpenNotMerged,
-    OpenLateSources
+    OpenLateSources,
+    OpenClosed
   } open_case_e;
 
   int open_next_page;
@@ -965,6 +966,14 @@ module tb_par;
     end
     repeat (2 * Beats * (merged.size() * 4 + 8)) @(negedge clk);
 
+    // A closed row stays in its accumulator until the accumulator takes a new row
+    if (kind == OpenClosed) begin
+      hold_close[a] = 1'b0;
+      close_request.push_back(a);
+      while (!acc_closing[a]) @(negedge clk);
+      while (acc_closing[a]) @(negedge clk);
+    end
+
     // Offer the failed unit
     e.open = 1'b1;
     e.member = failed;
@@ -995,7 +1004,7 @@ module tb_par;
     end
 
     // A clean rebuild reads every merged member but the failed one and nothing else
-    if (kind == OpenClean && member_reads - reads_before != merged.size() - 1) begin
+    if ((kind inside {OpenClean, OpenClosed}) && member_reads - reads_before != merged.size() - 1) begin
       $fatal(1, "open row: %0d member reads for %0d merged members", member_reads - reads_before,
              merged.size());
     end
@@ -1008,17 +1017,19 @@ module tb_par;
     open_cases++;
 
     // Close the row, whose parity page is checked against the sources
-    while (plan[a].size() != 0) @(negedge clk);
-    hold_close[a] = 1'b0;
-    close_request.push_back(a);
-    while (!acc_closing[a]) @(negedge clk);
-    while (acc_closing[a]) @(negedge clk);
+    if (kind != OpenClosed) begin
+      while (plan[a].size() != 0) @(negedge clk);
+      hold_close[a] = 1'b0;
+      close_request.push_back(a);
+      while (!acc_closing[a]) @(negedge clk);
+      while (acc_closing[a]) @(negedge clk);
+    end
     reserved[a] = 1'b0;
   endtask
 
   task automatic run_open_rows(input int count);
     for (int i = 0; i < count; i++) begin
-      open_row_case(open_case_e'(i % 5));
+      open_row_case(open_case_e'(i % 6));
     end
   endtask
 
@@ -1129,7 +1140,7 @@ module tb_par;
     close_valid = 1'b0;
     $display("tb_par: %0d open-row rebuilds, %0d rebuilt, %0d media errors", open_cases, open_ok,
              open_err);
-    if (open_ok < OpenCount * 2 / 5 || open_err < OpenCount * 3 / 5 - 1) begin
+    if (open_ok != OpenCount / 2 || open_err != OpenCount / 2) begin
       $fatal(1, "open-row outcomes short of the cases sent");
     end
     repeat (5000) @(posedge clk);
