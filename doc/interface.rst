@@ -460,7 +460,7 @@ not listed read as zero and ignore writes.
    * - 0x28C
      - STAT_RECON
      - RO
-     - Pages rebuilt from parity
+     - Units rebuilt from parity
      -
    * - 0x2A0
      - STAT_PROG_FAIL_LIMIT
@@ -930,7 +930,7 @@ Register fields
      - 15:0
      - COUNT
      - 0
-     - Uncorrectable pages rebuilt from the rest of their stripe
+     - Uncorrectable units rebuilt from the rest of their row
    * - STAT_PROG_FAIL_LIMIT, STAT_ERASE_FAIL_LIMIT, STAT_LOST_LIMIT
      - 15:0
      - LIMIT
