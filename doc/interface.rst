@@ -1681,8 +1681,8 @@ handles a failed program in this order.
 1. It marks the failed blocks for retirement in the bad-block table, in one
    write for the die program. From then on they are never erased, and they take
    no program once their superblock has left the stream (see below).
-2. It appends one SB_BAD record per failed block (see `Journal record`_), plane
-   0 first.
+2. For a data superblock, it appends one SB_BAD record per failed block (see
+   `Journal record`_), plane 0 first.
 3. The stream abandons the superblock and opens its next one. Once every unit
    programmed into the abandoned superblock has had its map update appended, a
    data superblock becomes RETIRING. A metadata superblock stays out of the
@@ -1743,12 +1743,14 @@ the failed member from its reconstruction mask (see `Rebuilds that fail`_).
 Metadata program failures
 -------------------------
 
-A failed metadata program is handled in the same way, with part 0 and stream 6
-in its SB_BAD records. Its journal or checkpoint units are placed again in the
-next metadata superblock. The metadata log later erases the superblock without
-the retired block, and the metadata stream skips the superblock when it has too
-few good members left. Note that a failure still costs the rest of the metadata
-superblock that it hits.
+A failed metadata program marks its blocks in the same way but appends no
+SB_BAD record, because the record would wait for journal space that only
+metadata programs free. The retirement becomes durable with the next copy of
+the bad-block table in the checkpoint. Its journal or checkpoint units are
+placed again in the next metadata superblock. The metadata log later erases the
+superblock without the retired block, and the metadata stream skips the
+superblock when it has too few good members left. Note that a failure still
+costs the rest of the metadata superblock that it hits.
 
 
 Physical addresses and the map

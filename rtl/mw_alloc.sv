@@ -201,9 +201,39 @@ module mw_alloc
     end
   end
 
-  alloc_bad_t bad;
-  logic       bad_valid;
-  logic       bad_ready;
+  alloc_bad_t                  host_bad;
+  logic                        host_bad_valid;
+  logic                        host_bad_ready;
+  // The page of a failed metadata program is not journaled
+  // verilator lint_off UNUSEDSIGNAL
+  alloc_bad_t                  meta_bad;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        meta_bad_valid;
+  logic                        meta_bad_ready;
+  logic                        open_retire_valid;
+  logic                        open_retire_ready;
+  logic       [BlockWidth-1:0] open_retire_block;
+  logic       [MaxMembers-1:0] open_retire_members;
+  logic       [MaxMembers-1:0] meta_bad_members;
+
+  // A failed metadata program marks its block at once and journals nothing,
+  // because its record would wait for journal space that only metadata
+  // programs free. Host and GC failures go through the sequencer, which
+  // journals them.
+  always_comb begin
+    meta_bad_members = '0;
+    for (int p = 0; p < MaxPlanes; p++) begin
+      meta_bad_members[{
+        meta_bad.k[ChWidth-1:0], meta_bad.k[KWidth-1:ChWidth], 1'(p)
+      }] = meta_bad.planes[p];
+    end
+  end
+
+  assign retire_valid_o = meta_bad_valid || open_retire_valid;
+  assign retire_block_o = meta_bad_valid ? meta_bad.block : open_retire_block;
+  assign retire_members_o = meta_bad_valid ? meta_bad_members : open_retire_members;
+  assign meta_bad_ready = retire_ready_i;
+  assign open_retire_ready = retire_ready_i && !meta_bad_valid;
 
   mw_alloc_open u_open (
       .clk_i             (clk_i),
@@ -225,13 +255,13 @@ module mw_alloc
       .close_journal_i   (event_journal),
       .close_valid_i     (event_valid),
       .close_ready_o     (event_ready),
-      .bad_i             (bad),
-      .bad_valid_i       (bad_valid),
-      .bad_ready_o       (bad_ready),
-      .retire_valid_o    (retire_valid_o),
-      .retire_block_o    (retire_block_o),
-      .retire_members_o  (retire_members_o),
-      .retire_ready_i    (retire_ready_i),
+      .bad_i             (host_bad),
+      .bad_valid_i       (host_bad_valid),
+      .bad_ready_o       (host_bad_ready),
+      .retire_valid_o    (open_retire_valid),
+      .retire_block_o    (open_retire_block),
+      .retire_members_o  (open_retire_members),
+      .retire_ready_i    (open_retire_ready),
       .close_sb_o        (close_sb),
       .close_slot_busy_i (close_slot_busy),
       .upd_owed_i        (upd_owed),
@@ -862,9 +892,12 @@ module mw_alloc
       .par_close_ready_i     (par_close_ready_i),
       .par_close_done_i      (par_close_done_i),
       .par_close_done_valid_i(par_close_done_valid_i),
-      .bad_o                 (bad),
-      .bad_valid_o           (bad_valid),
-      .bad_ready_i           (bad_ready),
+      .meta_bad_o            (meta_bad),
+      .meta_bad_valid_o      (meta_bad_valid),
+      .meta_bad_ready_i      (meta_bad_ready),
+      .host_bad_o            (host_bad),
+      .host_bad_valid_o      (host_bad_valid),
+      .host_bad_ready_i      (host_bad_ready),
       .abandon_i             (abandon_q),
       .retire_o              (drain_retire_go),
       .retire_stream_o       (drain_stream),
@@ -888,6 +921,8 @@ module mw_alloc
   // Assertions
   // ---------------------------------------------------------------------------
 
+  `MW_ASSERT(a_meta_bad_in_range, meta_bad_valid |-> (meta_bad.stream == MetaStream))
+  `MW_ASSERT(a_host_bad_not_meta, host_bad_valid |-> (host_bad.stream != MetaStream))
   `MW_ASSERT(a_place_in_geometry, unit_write |-> (act_planes != '0) && (act_j < act_cap))
   `MW_ASSERT(a_one_open, !(dummy_close && (prog_push || unit_write)))
   `MW_COVER(c_pad, pad)

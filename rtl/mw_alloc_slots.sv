@@ -69,9 +69,12 @@ module mw_alloc_slots
     input  logic                                par_close_done_valid_i,
 
     // Failed blocks, reported ahead of the retirement
-    output alloc_bad_t bad_o,
-    output logic       bad_valid_o,
-    input  logic       bad_ready_i,
+    output alloc_bad_t meta_bad_o,
+    output logic       meta_bad_valid_o,
+    input  logic       meta_bad_ready_i,
+    output alloc_bad_t host_bad_o,
+    output logic       host_bad_valid_o,
+    input  logic       host_bad_ready_i,
 
     // Superblock retirement through the stream
     input  logic [ NumStreams-1:0] abandon_i,
@@ -319,7 +322,7 @@ module mw_alloc_slots
       .free_slot_o      (meta_free_slot),
       .bad_o            (meta_bad),
       .bad_valid_o      (meta_bad_valid),
-      .bad_ready_i      (bad_ready_i),
+      .bad_ready_i      (meta_bad_ready_i),
       .abandon_i        (abandon_i),
       .retire_grant_i   (1'b1),
       .retire_o         (meta_retire),
@@ -368,7 +371,7 @@ module mw_alloc_slots
       .free_slot_o      (host_free_slot),
       .bad_o            (host_bad),
       .bad_valid_o      (host_bad_valid),
-      .bad_ready_i      (bad_ready_i && !meta_bad_valid),
+      .bad_ready_i      (host_bad_ready_i),
       .abandon_i        (abandon_i),
       .retire_grant_i   (!meta_retire),
       .retire_o         (host_retire),
@@ -396,8 +399,10 @@ module mw_alloc_slots
   );
 
   // Merge the engines: each slot holds units of one kind only
-  assign bad_valid_o = meta_bad_valid || host_bad_valid;
-  assign bad_o = meta_bad_valid ? meta_bad : host_bad;
+  assign meta_bad_valid_o = meta_bad_valid;
+  assign meta_bad_o = meta_bad;
+  assign host_bad_valid_o = host_bad_valid;
+  assign host_bad_o = host_bad;
   assign retire_o = meta_retire || host_retire;
   assign retire_stream_o = meta_retire ? meta_retire_stream : host_retire_stream;
   assign retire_sb_o = meta_retire ? meta_retire_sb : host_retire_sb;

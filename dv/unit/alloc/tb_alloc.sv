@@ -414,6 +414,7 @@ module tb_alloc;
   failed_prog_t failed_progs [$];
   bit           sb_block_marked [64];
   int unsigned  retire_writes;
+  int unsigned  meta_retire_writes;
   int unsigned  bad_records;
 
   function automatic logic [MaxMembers-1:0] failed_members(failed_prog_t f);
@@ -447,6 +448,11 @@ module tb_alloc;
       failed_progs[hit].marked = 1'b1;
       sb_block_marked[retire_block] = 1'b1;
       retire_writes++;
+      // A failed metadata program is marked but not journaled
+      if (retire_block >= MetaFirst) begin
+        failed_progs.delete(hit);
+        meta_retire_writes++;
+      end
     end
   end
 
@@ -1636,7 +1642,7 @@ module tb_alloc;
     // A failed program would journal its block first and keep the open from the journal
     fail_pct = 0;
     while (prog_read_q.size() != 0 || prog_wait_q.size() != 0 || u_dut.u_open.bad_pend_q ||
-           u_dut.bad_valid) begin
+           u_dut.host_bad_valid || u_dut.meta_bad_valid) begin
       @(negedge clk);
     end
     repeat (20) @(negedge clk);
@@ -1784,7 +1790,9 @@ module tb_alloc;
       $fatal(1, "%0d failed programs without their retire write or SB_BAD records",
              failed_progs.size());
     end
-    $display("tb_alloc: %0d retire writes, %0d SB_BAD records", retire_writes, bad_records);
+    $display("tb_alloc: %0d retire writes (%0d metadata), %0d SB_BAD records", retire_writes,
+             meta_retire_writes, bad_records);
+    if (meta_retire_writes == 0 || bad_records == 0) $fatal(1, "retirement coverage hole");
     foreach (sb_failed[sb]) begin
       if (sb_failed[sb] && !sb_retired[sb] && sb < int'(MetaFirst)) begin
         $fatal(1, "superblock %0d had a failed program but was not retired", sb);
