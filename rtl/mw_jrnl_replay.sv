@@ -80,7 +80,12 @@ module mw_jrnl_replay
     input  logic                   scan_valid_i,
     output jrec_t                  jrec_o,
     output logic                   jrec_valid_o,
-    input  logic                   jrec_ready_i
+    input  logic                   jrec_ready_i,
+
+    // Relocation of unfinished rows: GC runs on the partitions in collect_o
+    output logic [        1:0] collect_o,
+    input  logic               zero_valid_i,
+    input  logic [SbWidth-1:0] zero_sb_i
 );
 
   `include "mw_assert.svh"
@@ -98,6 +103,8 @@ module mw_jrnl_replay
   localparam int unsigned AnsCountWidth = $clog2(AnsDepth + 1);
   localparam int unsigned OutstandingWidth = 6;
   localparam int unsigned MaxOutstanding = 32;
+  // An SB_BAD record with this map index bit set comes from a program failure
+  localparam int unsigned ProgFailBit = 15;
 
   typedef enum logic [1:0] {
     OwnSetup,
@@ -823,6 +830,52 @@ module mw_jrnl_replay
   assign wptr_part_o  = disp_q.wptr_part;
   assign wptr_o       = disp_q.wptr_value;
 
+  // Superblocks with a replayed program failure close as RETIRING
+  localparam int unsigned FailedMax = 4;
+
+  logic [        FailedMax-1:0]              failed_valid_q;
+  logic [        FailedMax-1:0][SbWidth-1:0] failed_sb_q;
+  logic [$clog2(FailedMax)-1:0]              failed_next_q;
+  logic                                      failed_hit;
+  logic                                      failed_note;
+  logic                                      failed_forget;
+  logic [          SbWidth-1:0]              decided_sb;
+
+  assign decided_sb = decided.record.map_idx[SbWidth-1:0];
+  assign failed_note   = join_pop && (decided.record.typ == JrSbBad) &&
+                         decided.record.map_idx[ProgFailBit];
+  assign failed_forget = join_pop && ((decided.action == DoOpen) || (decided.action == DoErase));
+
+  always_comb begin
+    failed_hit = 1'b0;
+    for (int i = 0; i < FailedMax; i++) begin
+      if (failed_valid_q[i] && (failed_sb_q[i] == walk_set.sb)) begin
+        failed_hit = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_valid_q <= '0;
+      failed_sb_q    <= '0;
+      failed_next_q  <= '0;
+    end else if (start_i) begin
+      failed_valid_q <= '0;
+    end else begin
+      for (int i = 0; i < FailedMax; i++) begin
+        if (failed_forget && (failed_sb_q[i] == decided_sb)) begin
+          failed_valid_q[i] <= 1'b0;
+        end
+      end
+      if (failed_note) begin
+        failed_valid_q[failed_next_q] <= 1'b1;
+        failed_sb_q[failed_next_q]    <= decided_sb;
+        failed_next_q                 <= failed_next_q + 1'b1;
+      end
+    end
+  end
+
   // Superblock events: {part, stream, sb} in the low map index bits
   always_comb begin
     walk_set       = '0;
@@ -835,7 +888,7 @@ module mw_jrnl_replay
         walk_set.capacity = capacity_q;
       end
       DoClose: begin
-        walk_set.state     = SbClosed;
+        walk_set.state     = failed_hit ? SbRetiring : SbClosed;
         walk_set.capacity  = capacity_q;
         walk_set.close_seq = ctx_i.write_seq;
       end
@@ -874,7 +927,7 @@ module mw_jrnl_replay
   assign close_rd_done = mine_done && ((state_q == StClose) || (state_q == StLive) ||
                                        (state_q == StFinish));
 
-  mw_jrnl_close u_close (
+  mw_jrnl_replay_close u_close (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
@@ -904,7 +957,10 @@ module mw_jrnl_replay
       .set_ready_i     (set_ready_i),
       .jrec_o          (jrec_o),
       .jrec_valid_o    (jrec_valid_o),
-      .jrec_ready_i    (jrec_ready_i)
+      .jrec_ready_i    (jrec_ready_i),
+      .collect_o       (collect_o),
+      .zero_valid_i    (zero_valid_i),
+      .zero_sb_i       (zero_sb_i)
   );
 
   // The walk and the close never use the shared ports at the same time
