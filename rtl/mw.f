@@ -45,6 +45,11 @@ rtl/mw_jrnl_pf.sv
 rtl/mw_jrnl_ckpt_copy.sv
 rtl/mw_jrnl_ckpt.sv
 rtl/mw_jrnl_log.sv
+rtl/mw_jrnl_mount_scan.sv
+rtl/mw_jrnl_mount_load.sv
+rtl/mw_jrnl_mount_erase.sv
+rtl/mw_jrnl_mount_dir.sv
+rtl/mw_jrnl_mount.sv
 rtl/mw_jrnl.sv
 rtl/mw_die_rdgrp.sv
 rtl/mw_die_rdq.sv

@@ -66,7 +66,11 @@ module mw_alloc_open
 
     // Oldest metadata superblock the log has not reclaimed
     input logic               meta_block_valid_i,
-    input logic [SbWidth-1:0] meta_block_i
+    input logic [SbWidth-1:0] meta_block_i,
+
+    // Next metadata superblock after a mount
+    input logic               meta_restart_valid_i,
+    input logic [SbWidth-1:0] meta_restart_sb_i
 );
 
   `include "mw_assert.svh"
@@ -342,6 +346,11 @@ module mw_alloc_open
         end
         default: state_q <= OpenIdle;
       endcase
+
+      if (meta_restart_valid_i) begin
+        meta_started_q <= 1'b1;
+        meta_next_q    <= meta_restart_sb_i;
+      end
     end
   end
 

@@ -14,8 +14,11 @@ module mw_cmd_decode
     input logic      [         32:0] ds_end_i,
     input logic      [AddrWidth-1:0] ds_lookup_addr_i,
 
-    // Write pointers
-    output logic [1:0][LbaWidth:0] part_wptr_o,
+    // Write pointers, raised by a mount
+    output logic [       1:0][LbaWidth:0] part_wptr_o,
+    input  logic                          wptr_raise_i,
+    input  logic                          wptr_raise_part_i,
+    input  logic [LbaWidth:0]             wptr_raise_value_i,
 
     // Decoded command
     output logic                         dec_valid_o,
@@ -127,6 +130,10 @@ module mw_cmd_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wptr_q <= '0;
+    end else if (wptr_raise_i) begin
+      if (wptr_raise_value_i > wptr_q[wptr_raise_part_i]) begin
+        wptr_q[wptr_raise_part_i] <= wptr_raise_value_i;
+      end
     end else if (ok && is_write && seq_part) begin
       wptr_q[desc.part] <= wptr + (LbaWidth + 1)'(desc.units[UnitCountWidth-1:0]);
     end

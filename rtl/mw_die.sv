@@ -349,7 +349,7 @@ module mw_die
 
   `MW_ASSERT_HANDSHAKE(a_rd_req_handshake, rd_req_valid_i, rd_req_ready_o, rd_req_i)
   `MW_ASSERT_HANDSHAKE(a_gc_rd_req_handshake, gc_rd_req_valid_i, gc_rd_req_ready_o, gc_rd_req_i)
-  `MW_ASSERT(a_gc_rd_source, gc_rd_req_valid_i |-> (gc_rd_req_i.src == RdSrcGc))
+  `MW_ASSERT(a_gc_rd_source, gc_rd_req_valid_i |-> (gc_rd_req_i.src inside {RdSrcGc, RdSrcMount}))
   `MW_ASSERT(a_host_rd_source, rd_req_valid_i |-> (rd_req_i.src != RdSrcGc))
   `MW_ASSERT_HANDSHAKE(a_par_rd_req_handshake, par_rd_req_valid_i, par_rd_req_ready_o, par_rd_req_i)
   `MW_ASSERT(a_par_rd_src, par_rd_req_valid_i |-> (par_rd_req_i.src == RdSrcPar))

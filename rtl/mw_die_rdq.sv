@@ -244,7 +244,7 @@ module mw_die_rdq
   `MW_ASSERT(a_rsp_outstanding, !(rsp_valid_i && !ctx_out_q))
   `MW_ASSERT(a_runit_plane, !(runit_valid_i && (runit_i.plane != ctx_key_q.plane)))
   `MW_ASSERT(a_level_bound, !(ctx_valid_q && (ctx_level_q > retry_max_i)))
-  `MW_ASSERT(a_gc_push_source, gc_push_i |-> (gc_push_req_i.src == RdSrcGc))
+  `MW_ASSERT(a_gc_push_source, gc_push_i |-> (gc_push_req_i.src inside {RdSrcGc, RdSrcMount}))
   `MW_ASSERT(a_host_first, (group_pop && host_valid) |-> !issue_gc_o)
   `MW_COVER(c_gc_behind_host, issue_i && !retry_pending && host_valid && gc_valid)
 

@@ -91,7 +91,60 @@ module mw_jrnl
     output logic                             pf_req_valid_o,
     input  logic                             pf_req_ready_i,
     input  logic      [ProgUnitIdxWidth-1:0] pf_unit_index_i,
-    output die_unit_t                        pf_unit_o
+    output die_unit_t                        pf_unit_o,
+
+    // Mount reads, DRAM and table loads
+    input  logic                         tables_ready_i,
+    output rd_req_t                      mount_rd_o,
+    output logic                         mount_rd_valid_o,
+    input  logic                         mount_rd_ready_i,
+    input  rd_done_t                     rd_done_i,
+    input  logic                         rd_done_valid_i,
+    output axi_req_t                     mount_axi_req_o,
+    input  axi_rsp_t                     mount_axi_rsp_i,
+    output logic                         wptr_valid_o,
+    output logic                         wptr_part_o,
+    output logic     [       LbaWidth:0] wptr_o,
+    output logic                         seq_load_valid_o,
+    output logic     [WriteSeqWidth-1:0] seq_load_o,
+    output logic                         meta_restart_valid_o,
+    output logic     [      SbWidth-1:0] meta_restart_sb_o,
+
+    // Replay
+    output logic                     replay_start_o,
+    output mount_ctx_t               replay_ctx_o,
+    input  logic                     replay_end_valid_i,
+    input  mount_end_t               replay_end_i,
+    output logic                     replay_live_o,
+    input  logic                     replay_done_i,
+    input  logic                     replay_error_i,
+    input  dir_req_t                 dir_req_i,
+    input  logic                     dir_req_valid_i,
+    output logic                     dir_req_ready_o,
+    output dir_rsp_t                 dir_rsp_o,
+    output logic                     dir_rsp_valid_o,
+    input  rd_req_t                  replay_rd_i,
+    input  logic                     replay_rd_valid_i,
+    output logic                     replay_rd_ready_o,
+    input  axi_ax_t                  replay_ar_i,
+    input  logic                     replay_ar_valid_i,
+    output logic                     replay_ar_ready_o,
+    output axi_r_t                   replay_r_o,
+    output logic                     replay_r_valid_o,
+    input  logic                     replay_r_ready_i,
+    input  sb_set_t                  replay_set_i,
+    input  logic                     replay_set_valid_i,
+    output logic                     replay_set_ready_o,
+    input  bbt_wr_t                  replay_bbt_i,
+    input  logic                     replay_bbt_valid_i,
+    output logic                     replay_bbt_ready_o,
+    input  logic                     replay_mask_req_valid_i,
+    input  logic       [SbWidth-1:0] replay_mask_req_sb_i,
+    output logic                     replay_mask_req_ready_o,
+    output logic                     replay_mask_rsp_valid_o,
+    input  logic                     replay_wptr_valid_i,
+    input  logic                     replay_wptr_part_i,
+    input  logic       [ LbaWidth:0] replay_wptr_i
 );
 
   `include "mw_assert.svh"
@@ -121,27 +174,46 @@ module mw_jrnl
   logic [AddrWidth-1:0] ring_base;
   assign ring_base = cfg_i.scratch_base + ScratchJournalOffset;
 
-  axi_req_t ring_axi_req;
-  axi_rsp_t ring_axi_rsp;
-  meta_wr_t ring_meta;
-  logic     ring_meta_valid;
-  logic     ring_meta_ready;
-  logic     ring_done_valid;
-  logic     ckpt_quiet;
-  logic     ckpt_pad;
-  logic     log_quiet;
+  axi_req_t                       ring_axi_req;
+  axi_rsp_t                       ring_axi_rsp;
+  meta_wr_t                       ring_meta;
+  logic                           ring_meta_valid;
+  logic                           ring_meta_ready;
+  logic                           ring_done_valid;
+  logic                           ckpt_quiet;
+  logic                           ckpt_pad;
+  logic                           log_quiet;
 
   // ---------------------------------------------------------------------------
   // Format, mount and ready state
   // ---------------------------------------------------------------------------
 
-  logic     fmt_busy;
-  logic     fmt_done;
-  logic     fmt_start;
-  logic     fmt_pending_q;
-  logic     ready_q;
-  logic     journal_idle;
-  logic     zero_idle;
+  logic                           fmt_busy;
+  logic                           fmt_done;
+  logic                           fmt_start;
+  logic                           fmt_pending_q;
+  logic                           ready_q;
+  logic                           journal_idle;
+  logic                           zero_idle;
+  logic                           mount_busy;
+  logic                           mount_done;
+  logic                           mount_error;
+  logic                           mount_invalidate;
+  logic                           mount_restart;
+  logic     [   JrnlSeqWidth-1:0] mount_seq;
+  logic     [MountEpochWidth-1:0] mount_epoch;
+  logic     [        SbWidth-1:0] mount_tail_sb;
+  logic                           live_q;
+  logic                           accepting;
+  logic     [MountEpochWidth-1:0] epoch_q;
+  logic                           epoch_pending_q;
+  logic     [MountEpochWidth-1:0] epoch_prev_q;
+  logic                           epoch_append;
+  logic                           owner_erase_ready;
+  logic                           owner_erase_done_valid;
+  logic                           owner_mask_req_ready;
+  logic                           owner_mask_rsp_valid;
+  logic                           owner_bbt_ready;
 
   assign fmt_start = fmt_pending_q && journal_idle && ckpt_quiet && log_quiet && !fmt_busy;
 
@@ -153,9 +225,10 @@ module mw_jrnl
       mount_done_o      <= 1'b0;
       mount_error_o     <= 1'b0;
       mapc_invalidate_o <= 1'b0;
+      live_q            <= 1'b0;
     end else begin
       format_done_o     <= fmt_done;
-      mapc_invalidate_o <= fmt_start;
+      mapc_invalidate_o <= fmt_start || mount_invalidate;
       if (format_start_i && !fmt_busy) begin
         fmt_pending_q <= 1'b1;
       end else if (fmt_start) begin
@@ -164,19 +237,44 @@ module mw_jrnl
       if (fmt_start) begin
         ready_q       <= 1'b0;
         mount_error_o <= 1'b0;
-      end else if (fmt_done) begin
+      end else if (fmt_done || (mount_done && !mount_error)) begin
         ready_q <= 1'b1;
       end
 
-      // Mount is not built: answer with an error and leave the ready state alone
-      mount_done_o <= mount_start_i;
-      if (mount_start_i) begin
-        mount_error_o <= 1'b1;
+      mount_done_o <= mount_done;
+      if (mount_done) begin
+        mount_error_o <= mount_error;
+      end
+
+      // Take appends from the journal restart of a mount until it ends
+      if (mount_restart) begin
+        live_q <= 1'b1;
+      end else if (mount_done) begin
+        live_q <= 1'b0;
       end
     end
   end
 
   assign state_ready_o = ready_q;
+  assign accepting = ready_q || live_q;
+
+  // Mount epoch of the metadata units, and the EPOCH record that opens it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q         <= '0;
+      epoch_prev_q    <= '0;
+      epoch_pending_q <= 1'b0;
+    end else if (fmt_start) begin
+      epoch_q         <= '0;
+      epoch_pending_q <= 1'b0;
+    end else if (mount_restart) begin
+      epoch_prev_q    <= epoch_q;
+      epoch_q         <= mount_epoch;
+      epoch_pending_q <= 1'b1;
+    end else if (epoch_append) begin
+      epoch_pending_q <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Append arbitration, round-robin over the sources
@@ -206,7 +304,7 @@ module mw_jrnl
   logic [NumJrnlSources-1:0] source_valid;
 
   assign fifo_room = (fifo_count_q < FifoCountWidth'(FifoDepth));
-  assign can_append = ready_q && !fmt_busy && open_valid_q && !padding_q && fifo_room && !pf_active;
+  assign can_append = accepting && !fmt_busy && open_valid_q && !padding_q && fifo_room && !pf_active;
 
   always_comb begin
     grant = grant_last_q;
@@ -226,16 +324,22 @@ module mw_jrnl
 
   always_comb begin
     jrec_ready_o = '0;
-    jrec_ready_o[grant] = can_append && grant_any;
+    jrec_ready_o[grant] = can_append && grant_any && !epoch_pending_q;
   end
 
-  assign append = can_append && grant_any;
+  assign epoch_append = can_append && epoch_pending_q;
+  assign append = can_append && (grant_any || epoch_pending_q);
   assign pad_push = open_valid_q && padding_q && fifo_room;
   assign fifo_push = append || pad_push;
 
   // Stamp the record with the head sequence. Pad records are all zero.
   always_comb begin
     record = jrec_i[grant];
+    if (epoch_pending_q) begin
+      record         = '0;
+      record.typ     = JrEpoch;
+      record.map_idx = MapIdxWidth'({epoch_prev_q, epoch_q});
+    end
     record.seq = head_q;
     fifo_push_data = append ? AxiDataWidth'(record) : '0;
   end
@@ -269,7 +373,7 @@ module mw_jrnl
   end
 
   // Open a unit only while at most two sealed units are off flash
-  assign open_now = ready_q && !fmt_busy && !open_valid_q && (used_units < 3'(MaxUnitsOpen)) &&
+  assign open_now = accepting && !fmt_busy && !open_valid_q && (used_units < 3'(MaxUnitsOpen)) &&
                     !pf_active;
 
   // Pad early only when the reserved records still fit in the units behind. The timeout
@@ -322,9 +426,9 @@ module mw_jrnl
         unit_written_q[u] <= '0;
         unit_bursts_q[u]  <= '0;
       end
-    end else if (fmt_start) begin
-      head_q       <= '0;
-      durable_q    <= '0;
+    end else if (fmt_start || mount_restart) begin
+      head_q       <= fmt_start ? '0 : mount_seq;
+      durable_q    <= fmt_start ? '0 : mount_seq;
       open_valid_q <= 1'b0;
       fill_q       <= '0;
       padding_q    <= 1'b0;
@@ -337,7 +441,9 @@ module mw_jrnl
       end
     end else begin
       if (append) begin
-        head_q       <= head_q + 1'b1;
+        head_q <= head_q + 1'b1;
+      end
+      if (append && !epoch_pending_q) begin
         grant_last_q <= grant;
       end
 
@@ -645,6 +751,19 @@ module mw_jrnl
   assign journal_idle = engine_free && (fifo_count_q == '0) && !meta_valid_q &&
                         (used_units == '0 || (used_units == 3'd1 && open_valid_q && fill_q == '0));
 
+  meta_wr_t                 ckpt_meta_wr;
+  die_req_t                 pf_req;
+  die_unit_t                pf_unit;
+  sb_set_t                  fmt_set;
+  logic                     fmt_set_valid;
+  sb_set_t                  mount_set;
+  logic                     mount_set_valid;
+  erase_req_t               mount_erase;
+  logic                     mount_erase_valid;
+  logic                     mount_mask_req_valid;
+  logic       [SbWidth-1:0] mount_mask_req_sb;
+  bbt_wr_t                  mount_bbt;
+  logic                     mount_bbt_valid;
   erase_req_t               fmt_erase;
   logic                     fmt_erase_valid;
   logic                     fmt_erase_ready;
@@ -685,9 +804,9 @@ module mw_jrnl
       .erase_ready_i     (fmt_erase_ready),
       .erase_done_i      (erase_done_i),
       .erase_done_valid_i(fmt_erase_done_valid),
-      .set_o             (set_o),
-      .set_valid_o       (set_valid_o),
-      .set_ready_i       (set_ready_i),
+      .set_o             (fmt_set),
+      .set_valid_o       (fmt_set_valid),
+      .set_ready_i       (set_ready_i && !mount_busy),
       .bbt_wr_o          (fmt_bbt),
       .bbt_wr_valid_o    (fmt_bbt_valid),
       .bbt_ready_i       (fmt_bbt_ready)
@@ -703,7 +822,7 @@ module mw_jrnl
   ) u_space (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .accept_i    (ready_q && !fmt_busy && !pf_active),
+      .accept_i    (accepting && !fmt_busy && !pf_active),
       .open_valid_i(open_valid_q),
       .padding_i   (padding_q),
       .fill_i      (fill_q),
@@ -742,12 +861,12 @@ module mw_jrnl
       .spare_sb_i   (spare_sb_i),
       .spare_mask_i (spare_mask_i),
       .write_seq_i  (write_seq_i),
-      .req_o        (pf_req_o),
+      .req_o        (pf_req),
       .req_ch_o     (pf_req_ch_o),
       .req_valid_o  (pf_req_valid_o),
       .req_ready_i  (pf_req_ready_i),
       .unit_index_i (pf_unit_index_i),
-      .unit_o       (pf_unit_o)
+      .unit_o       (pf_unit)
   );
 
   assign pf_active_o = pf_active;
@@ -767,7 +886,7 @@ module mw_jrnl
       .rst_ni           (rst_ni),
       .cfg_i            (cfg_i),
       .enable_i         (ready_q && !fmt_busy && !fmt_pending_q && !pf_active),
-      .restart_i        (fmt_start),
+      .restart_i        (fmt_start || mount_restart),
       .unit_sent_i      (meta_load),
       .eager_i          (log_eager),
       .short_i          (log_short),
@@ -804,7 +923,7 @@ module mw_jrnl
       .ring_meta_valid_i(ring_meta_valid),
       .ring_meta_ready_o(ring_meta_ready),
       .ring_done_valid_o(ring_done_valid),
-      .meta_wr_o        (meta_wr_o),
+      .meta_wr_o        (ckpt_meta_wr),
       .meta_wr_valid_o  (meta_wr_valid_o),
       .meta_wr_ready_i  (meta_wr_ready_i),
       .meta_done_i      (meta_done_i),
@@ -815,8 +934,10 @@ module mw_jrnl
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .cfg_i                 (cfg_i),
-      .restart_i             (fmt_start),
-      .fmt_busy_i            (fmt_busy),
+      .restart_i             (fmt_start || mount_restart),
+      .tail_load_i           (mount_restart),
+      .tail_sb_i             (mount_tail_sb),
+      .fmt_busy_i            (fmt_busy || mount_busy),
       .meta_fire_i           (meta_wr_valid_o && meta_wr_ready_i),
       .meta_tag_i            (meta_wr_o.tag),
       .meta_done_i           (meta_done_i),
@@ -829,17 +950,17 @@ module mw_jrnl
       .quiet_o               (log_quiet),
       .meta_block_valid_o    (meta_block_valid_o),
       .meta_block_o          (meta_block_o),
-      .fmt_erase_i           (fmt_erase),
-      .fmt_erase_valid_i     (fmt_erase_valid),
-      .fmt_erase_ready_o     (fmt_erase_ready),
-      .fmt_erase_done_valid_o(fmt_erase_done_valid),
-      .fmt_mask_req_valid_i  (fmt_mask_req_valid),
-      .fmt_mask_req_sb_i     (fmt_mask_req_sb),
-      .fmt_mask_req_ready_o  (fmt_mask_req_ready),
-      .fmt_mask_rsp_valid_o  (fmt_mask_rsp_valid),
-      .fmt_bbt_i             (fmt_bbt),
-      .fmt_bbt_valid_i       (fmt_bbt_valid),
-      .fmt_bbt_ready_o       (fmt_bbt_ready),
+      .fmt_erase_i           (mount_busy ? mount_erase : fmt_erase),
+      .fmt_erase_valid_i     (mount_busy ? mount_erase_valid : fmt_erase_valid),
+      .fmt_erase_ready_o     (owner_erase_ready),
+      .fmt_erase_done_valid_o(owner_erase_done_valid),
+      .fmt_mask_req_valid_i  (mount_busy ? mount_mask_req_valid : fmt_mask_req_valid),
+      .fmt_mask_req_sb_i     (mount_busy ? mount_mask_req_sb : fmt_mask_req_sb),
+      .fmt_mask_req_ready_o  (owner_mask_req_ready),
+      .fmt_mask_rsp_valid_o  (owner_mask_rsp_valid),
+      .fmt_bbt_i             (mount_busy ? mount_bbt : fmt_bbt),
+      .fmt_bbt_valid_i       (mount_busy ? mount_bbt_valid : fmt_bbt_valid),
+      .fmt_bbt_ready_o       (owner_bbt_ready),
       .ckpt_mask_req_valid_i (ckpt_mask_req_valid),
       .ckpt_mask_req_sb_i    (ckpt_mask_req_sb),
       .ckpt_mask_req_ready_o (ckpt_mask_req_ready),
@@ -858,6 +979,112 @@ module mw_jrnl
       .bbt_wr_valid_o        (bbt_wr_valid_o),
       .bbt_ready_i           (bbt_ready_i)
   );
+
+  // Format and mount take turns on the log's erase, mask and bad-block ports
+  assign fmt_erase_ready = owner_erase_ready && !mount_busy;
+  assign fmt_erase_done_valid = owner_erase_done_valid && !mount_busy;
+  assign fmt_mask_req_ready = owner_mask_req_ready && !mount_busy;
+  assign fmt_mask_rsp_valid = owner_mask_rsp_valid && !mount_busy;
+  assign fmt_bbt_ready = owner_bbt_ready && !mount_busy;
+
+  assign set_o = mount_busy ? mount_set : fmt_set;
+  assign set_valid_o = mount_busy ? mount_set_valid : fmt_set_valid;
+
+  // Stamp the epoch on every metadata unit
+  always_comb begin
+    meta_wr_o                = ckpt_meta_wr;
+    meta_wr_o.oob.epoch      = epoch_q;
+    pf_req_o                 = pf_req;
+    pf_req_o.first.oob.epoch = epoch_q;
+    pf_unit_o                = pf_unit;
+    pf_unit_o.oob.epoch      = epoch_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Mount
+  // ---------------------------------------------------------------------------
+
+  mw_jrnl_mount u_mount (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .cfg_i                  (cfg_i),
+      .start_i                (mount_start_i),
+      .ready_i                (ready_q),
+      .tables_ready_i         (tables_ready_i),
+      .busy_o                 (mount_busy),
+      .done_o                 (mount_done),
+      .error_o                (mount_error),
+      .mapc_invalidate_o      (mount_invalidate),
+      .restart_o              (mount_restart),
+      .restart_seq_o          (mount_seq),
+      .restart_epoch_o        (mount_epoch),
+      .restart_write_seq_o    (seq_load_o),
+      .restart_meta_sb_o      (meta_restart_sb_o),
+      .restart_tail_sb_o      (mount_tail_sb),
+      .rd_req_o               (mount_rd_o),
+      .rd_valid_o             (mount_rd_valid_o),
+      .rd_ready_i             (mount_rd_ready_i),
+      .rd_done_i              (rd_done_i),
+      .rd_done_valid_i        (rd_done_valid_i),
+      .axi_req_o              (mount_axi_req_o),
+      .axi_rsp_i              (mount_axi_rsp_i),
+      .set_o                  (mount_set),
+      .set_valid_o            (mount_set_valid),
+      .set_ready_i            (set_ready_i && mount_busy),
+      .bbt_wr_o               (mount_bbt),
+      .bbt_wr_valid_o         (mount_bbt_valid),
+      .bbt_ready_i            (owner_bbt_ready && mount_busy),
+      .mask_req_valid_o       (mount_mask_req_valid),
+      .mask_req_sb_o          (mount_mask_req_sb),
+      .mask_req_ready_i       (owner_mask_req_ready && mount_busy),
+      .mask_rsp_valid_i       (owner_mask_rsp_valid && mount_busy),
+      .mask_rsp_i             (mask_rsp_i),
+      .erase_o                (mount_erase),
+      .erase_valid_o          (mount_erase_valid),
+      .erase_ready_i          (owner_erase_ready && mount_busy),
+      .erase_done_i           (erase_done_i),
+      .erase_done_valid_i     (owner_erase_done_valid && mount_busy),
+      .wptr_valid_o           (wptr_valid_o),
+      .wptr_part_o            (wptr_part_o),
+      .wptr_o                 (wptr_o),
+      .replay_start_o         (replay_start_o),
+      .replay_ctx_o           (replay_ctx_o),
+      .replay_end_valid_i     (replay_end_valid_i),
+      .replay_end_i           (replay_end_i),
+      .replay_live_o          (replay_live_o),
+      .replay_done_i          (replay_done_i),
+      .replay_error_i         (replay_error_i),
+      .dir_req_i              (dir_req_i),
+      .dir_req_valid_i        (dir_req_valid_i),
+      .dir_req_ready_o        (dir_req_ready_o),
+      .dir_rsp_o              (dir_rsp_o),
+      .dir_rsp_valid_o        (dir_rsp_valid_o),
+      .replay_rd_i            (replay_rd_i),
+      .replay_rd_valid_i      (replay_rd_valid_i),
+      .replay_rd_ready_o      (replay_rd_ready_o),
+      .replay_ar_i            (replay_ar_i),
+      .replay_ar_valid_i      (replay_ar_valid_i),
+      .replay_ar_ready_o      (replay_ar_ready_o),
+      .replay_r_o             (replay_r_o),
+      .replay_r_valid_o       (replay_r_valid_o),
+      .replay_r_ready_i       (replay_r_ready_i),
+      .replay_set_i           (replay_set_i),
+      .replay_set_valid_i     (replay_set_valid_i),
+      .replay_set_ready_o     (replay_set_ready_o),
+      .replay_bbt_i           (replay_bbt_i),
+      .replay_bbt_valid_i     (replay_bbt_valid_i),
+      .replay_bbt_ready_o     (replay_bbt_ready_o),
+      .replay_mask_req_valid_i(replay_mask_req_valid_i),
+      .replay_mask_req_sb_i   (replay_mask_req_sb_i),
+      .replay_mask_req_ready_o(replay_mask_req_ready_o),
+      .replay_mask_rsp_valid_o(replay_mask_rsp_valid_o),
+      .replay_wptr_valid_i    (replay_wptr_valid_i),
+      .replay_wptr_part_i     (replay_wptr_part_i),
+      .replay_wptr_i          (replay_wptr_i)
+  );
+
+  assign seq_load_valid_o = mount_restart;
+  assign meta_restart_valid_o = mount_restart;
 
   logic unused_inputs;
   assign unused_inputs = ^{unused_pf_done, cfg_i, meta_done_i.ppa, ring_axi_rsp.ar_ready, ring_axi_rsp.r, ring_axi_rsp.r_valid,

@@ -14,6 +14,10 @@ module mw_jrnl_log
     input logic restart_i,
     input logic fmt_busy_i,
 
+    // Oldest superblock in use after a mount
+    input logic               tail_load_i,
+    input logic [SbWidth-1:0] tail_sb_i,
+
     // Metadata units in flight
     input logic                        meta_fire_i,
     input logic       [OpTagWidth-1:0] meta_tag_i,
@@ -303,7 +307,8 @@ module mw_jrnl_log
       tail_sb_q    <= '0;
     end else if (restart_i) begin
       erase_step_q <= ErIdle;
-      tail_valid_q <= 1'b0;
+      tail_valid_q <= tail_load_i;
+      tail_sb_q    <= tail_load_i ? tail_sb_i : tail_sb_q;
     end else begin
       // The first superblock written is the oldest in use
       if (placed && !tail_valid_q) begin

@@ -845,6 +845,20 @@ package mw_pkg;
     logic [JrnlSeqWidth-JrnlSlotWidth-1:0] seq_high;
   } dir_jrnl_t;
 
+  // Item counts of the configuration, computed once when a mount starts
+  localparam int unsigned MapSegWidth = 20;
+
+  typedef struct packed {
+    logic [1:0]                    map_on;
+    logic [1:0][MapSegWidth-1:0]      seg_first;
+    logic [1:0][MapSegWidth-1:0]      seg_last;
+    logic [MapSegWidth:0]             seg_base1;  // slot of partition 1's first segment
+    logic [MapSegWidth:0]             map_slots;
+    logic [4:0]                    bitmap_segs;  // per superblock
+    logic [3:0]                    sbt_segs;
+    logic [2:0]                    bbt_segs;
+  } mount_cfg_t;
+
   // Directory lookup of the replay. kind is a checkpoint kind or OobJournal.
   typedef struct packed {
     oob_kind_e               kind;

@@ -230,6 +230,52 @@ module mw_top
   logic                                                 rebuilt_valid;
   logic                                                 par_close_done_valid;
 
+  // mount
+  rd_req_t                                              mount_rd;
+  logic                                                 mount_rd_valid;
+  logic                                                 mount_rd_ready;
+  logic                                                 wptr_raise;
+  logic                                                 wptr_raise_part;
+  logic            [        LbaWidth:0]                 wptr_raise_value;
+  logic                                                 seq_load_valid;
+  logic            [ WriteSeqWidth-1:0]                 seq_load;
+  logic                                                 meta_restart_valid;
+  logic            [       SbWidth-1:0]                 meta_restart_sb;
+  logic                                                 replay_start;
+  mount_ctx_t                                           replay_ctx;
+  logic                                                 replay_end_valid;
+  mount_end_t                                           replay_end;
+  logic                                                 replay_live;
+  logic                                                 replay_done;
+  logic                                                 replay_error;
+  dir_req_t                                             dir_req;
+  logic                                                 dir_req_valid;
+  logic                                                 dir_req_ready;
+  dir_rsp_t                                             dir_rsp;
+  logic                                                 dir_rsp_valid;
+  rd_req_t                                              replay_rd;
+  logic                                                 replay_rd_valid;
+  logic                                                 replay_rd_ready;
+  axi_ax_t                                              replay_ar;
+  logic                                                 replay_ar_valid;
+  logic                                                 replay_ar_ready;
+  axi_r_t                                               replay_r;
+  logic                                                 replay_r_valid;
+  logic                                                 replay_r_ready;
+  sb_set_t                                              replay_set;
+  logic                                                 replay_set_valid;
+  logic                                                 replay_set_ready;
+  bbt_wr_t                                              replay_bbt;
+  logic                                                 replay_bbt_valid;
+  logic                                                 replay_bbt_ready;
+  logic                                                 replay_mask_req_valid;
+  logic            [       SbWidth-1:0]                 replay_mask_req_sb;
+  logic                                                 replay_mask_req_ready;
+  logic                                                 replay_mask_rsp_valid;
+  logic                                                 replay_wptr_valid;
+  logic                                                 replay_wptr_part;
+  logic            [        LbaWidth:0]                 replay_wptr;
+
   // journal
   jrec_t           [NumJrnlSources-1:0]                 jrec;
   logic            [NumJrnlSources-1:0]                 jrec_valid;
@@ -331,6 +377,9 @@ module mw_top
       .cq_tail_o         (cq_tail),
       .cq_event_o        (cq_event),
       .part_wptr_o       (part_wptr),
+      .wptr_raise_i      (wptr_raise),
+      .wptr_raise_part_i (wptr_raise_part),
+      .wptr_raise_value_i(wptr_raise_value),
       .axi_req_o         (axi_client_req[AxiClientCmd]),
       .axi_rsp_i         (axi_client_rsp[AxiClientCmd]),
       .lookup_req_o      (mapc_req[MapcClientLookup]),
@@ -630,6 +679,10 @@ module mw_top
       .jrnl_durable_i        (jrnl_durable),
       .meta_block_valid_i    (meta_block_valid),
       .meta_block_i          (meta_block),
+      .meta_restart_valid_i  (meta_restart_valid),
+      .meta_restart_sb_i     (meta_restart_sb),
+      .seq_load_valid_i      (seq_load_valid),
+      .seq_load_i            (seq_load),
       .prog_o                (prog),
       .prog_valid_o          (prog_valid),
       .prog_ready_i          (prog_ready),
@@ -697,74 +750,152 @@ module mw_top
   // ---------------------------------------------------------------------------
 
   mw_jrnl u_jrnl (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg),
-      .pwr_fail_i        (pwr_fail),
-      .format_start_i    (format_start),
-      .mount_start_i     (mount_start),
-      .format_done_o     (format_done),
-      .mount_done_o      (mount_done),
-      .mount_error_o     (mount_error),
-      .state_ready_o     (state_ready),
-      .jrec_i            (jrec),
-      .jrec_valid_i      (jrec_valid),
-      .jrec_ready_o      (jrec_ready),
-      .head_o            (jrnl_head),
-      .durable_o         (jrnl_durable),
-      .flush_i           (flush_req),
-      .space_grant_o     (space_grant),
-      .upd_hold_o        (upd_hold),
-      .upd_idle_i        (upd_idle),
-      .info_req_valid_o  (jrnl_info_req_valid),
-      .info_req_sb_o     (jrnl_info_req_sb),
-      .info_req_ready_i  (jrnl_info_req_ready),
-      .info_rsp_valid_i  (jrnl_info_rsp_valid),
-      .info_rsp_i        (info_rsp),
-      .part_wptr_i       (part_wptr),
-      .meta_block_valid_o(meta_block_valid),
-      .meta_block_o      (meta_block),
-      .meta_wr_o         (meta_wr),
-      .meta_wr_valid_o   (meta_wr_valid),
-      .meta_wr_ready_i   (meta_wr_ready),
-      .meta_done_i       (meta_done),
-      .meta_done_valid_i (meta_done_valid),
-      .axi_req_o         (axi_client_req[AxiClientJrnl]),
-      .axi_rsp_i         (axi_client_rsp[AxiClientJrnl]),
-      .mapc_invalidate_o (mapc_invalidate),
-      .mapc_req_o        (mapc_req[MapcClientJrnl]),
-      .mapc_valid_o      (mapc_req_valid[MapcClientJrnl]),
-      .mapc_ready_i      (mapc_req_ready[MapcClientJrnl]),
-      .mapc_rsp_i        (mapc_rsp[MapcClientJrnl]),
-      .mapc_rsp_valid_i  (mapc_rsp_valid[MapcClientJrnl]),
-      .set_o             (sb_set[SetSrcJrnl]),
-      .set_valid_o       (sb_set_valid[SetSrcJrnl]),
-      .set_ready_i       (sb_set_ready[SetSrcJrnl]),
-      .mask_req_valid_o  (mask_req_valid[MaskPortJrnl]),
-      .mask_req_sb_o     (mask_req_sb[MaskPortJrnl]),
-      .mask_req_ready_i  (mask_req_ready[MaskPortJrnl]),
-      .mask_rsp_valid_i  (mask_rsp_valid[MaskPortJrnl]),
-      .mask_rsp_i        (mask_rsp[MaskPortJrnl]),
-      .erase_o           (meta_erase),
-      .erase_valid_o     (meta_erase_valid),
-      .erase_ready_i     (meta_erase_ready),
-      .erase_done_i      (meta_erase_done),
-      .erase_done_valid_i(meta_erase_done_valid),
-      .bbt_wr_o          (jrnl_bbt_wr),
-      .bbt_wr_valid_o    (jrnl_bbt_wr_valid),
-      .bbt_ready_i       (bbt_ready),
-      .spare_valid_i     (spare_valid),
-      .spare_sb_i        (spare_sb),
-      .spare_mask_i      (spare_mask),
-      .write_seq_i       (write_seq),
-      .pf_active_o       (pf_active),
-      .pf_req_o          (pf_req),
-      .pf_req_ch_o       (pf_req_ch),
-      .pf_req_valid_o    (pf_req_valid),
-      .pf_req_ready_i    (pf_req_ready),
-      .pf_unit_index_i   (pf_unit_index),
-      .pf_unit_o         (pf_unit)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .cfg_i                  (cfg),
+      .pwr_fail_i             (pwr_fail),
+      .format_start_i         (format_start),
+      .mount_start_i          (mount_start),
+      .format_done_o          (format_done),
+      .mount_done_o           (mount_done),
+      .mount_error_o          (mount_error),
+      .state_ready_o          (state_ready),
+      .jrec_i                 (jrec),
+      .jrec_valid_i           (jrec_valid),
+      .jrec_ready_o           (jrec_ready),
+      .head_o                 (jrnl_head),
+      .durable_o              (jrnl_durable),
+      .flush_i                (flush_req),
+      .space_grant_o          (space_grant),
+      .upd_hold_o             (upd_hold),
+      .upd_idle_i             (upd_idle),
+      .info_req_valid_o       (jrnl_info_req_valid),
+      .info_req_sb_o          (jrnl_info_req_sb),
+      .info_req_ready_i       (jrnl_info_req_ready),
+      .info_rsp_valid_i       (jrnl_info_rsp_valid),
+      .info_rsp_i             (info_rsp),
+      .part_wptr_i            (part_wptr),
+      .meta_block_valid_o     (meta_block_valid),
+      .meta_block_o           (meta_block),
+      .meta_wr_o              (meta_wr),
+      .meta_wr_valid_o        (meta_wr_valid),
+      .meta_wr_ready_i        (meta_wr_ready),
+      .meta_done_i            (meta_done),
+      .meta_done_valid_i      (meta_done_valid),
+      .axi_req_o              (axi_client_req[AxiClientJrnl]),
+      .axi_rsp_i              (axi_client_rsp[AxiClientJrnl]),
+      .mapc_invalidate_o      (mapc_invalidate),
+      .mapc_req_o             (mapc_req[MapcClientJrnl]),
+      .mapc_valid_o           (mapc_req_valid[MapcClientJrnl]),
+      .mapc_ready_i           (mapc_req_ready[MapcClientJrnl]),
+      .mapc_rsp_i             (mapc_rsp[MapcClientJrnl]),
+      .mapc_rsp_valid_i       (mapc_rsp_valid[MapcClientJrnl]),
+      .set_o                  (sb_set[SetSrcJrnl]),
+      .set_valid_o            (sb_set_valid[SetSrcJrnl]),
+      .set_ready_i            (sb_set_ready[SetSrcJrnl]),
+      .mask_req_valid_o       (mask_req_valid[MaskPortJrnl]),
+      .mask_req_sb_o          (mask_req_sb[MaskPortJrnl]),
+      .mask_req_ready_i       (mask_req_ready[MaskPortJrnl]),
+      .mask_rsp_valid_i       (mask_rsp_valid[MaskPortJrnl]),
+      .mask_rsp_i             (mask_rsp[MaskPortJrnl]),
+      .erase_o                (meta_erase),
+      .erase_valid_o          (meta_erase_valid),
+      .erase_ready_i          (meta_erase_ready),
+      .erase_done_i           (meta_erase_done),
+      .erase_done_valid_i     (meta_erase_done_valid),
+      .bbt_wr_o               (jrnl_bbt_wr),
+      .bbt_wr_valid_o         (jrnl_bbt_wr_valid),
+      .bbt_ready_i            (bbt_ready),
+      .spare_valid_i          (spare_valid),
+      .spare_sb_i             (spare_sb),
+      .spare_mask_i           (spare_mask),
+      .write_seq_i            (write_seq),
+      .pf_active_o            (pf_active),
+      .pf_req_o               (pf_req),
+      .pf_req_ch_o            (pf_req_ch),
+      .pf_req_valid_o         (pf_req_valid),
+      .pf_req_ready_i         (pf_req_ready),
+      .pf_unit_index_i        (pf_unit_index),
+      .pf_unit_o              (pf_unit),
+      .tables_ready_i         (bbt_ready),
+      .mount_rd_o             (mount_rd),
+      .mount_rd_valid_o       (mount_rd_valid),
+      .mount_rd_ready_i       (mount_rd_ready),
+      .rd_done_i              (rd_done),
+      .rd_done_valid_i        (rd_done_valid),
+      .mount_axi_req_o        (axi_client_req[AxiClientMount]),
+      .mount_axi_rsp_i        (axi_client_rsp[AxiClientMount]),
+      .wptr_valid_o           (wptr_raise),
+      .wptr_part_o            (wptr_raise_part),
+      .wptr_o                 (wptr_raise_value),
+      .seq_load_valid_o       (seq_load_valid),
+      .seq_load_o             (seq_load),
+      .meta_restart_valid_o   (meta_restart_valid),
+      .meta_restart_sb_o      (meta_restart_sb),
+      .replay_start_o         (replay_start),
+      .replay_ctx_o           (replay_ctx),
+      .replay_end_valid_i     (replay_end_valid),
+      .replay_end_i           (replay_end),
+      .replay_live_o          (replay_live),
+      .replay_done_i          (replay_done),
+      .replay_error_i         (replay_error),
+      .dir_req_i              (dir_req),
+      .dir_req_valid_i        (dir_req_valid),
+      .dir_req_ready_o        (dir_req_ready),
+      .dir_rsp_o              (dir_rsp),
+      .dir_rsp_valid_o        (dir_rsp_valid),
+      .replay_rd_i            (replay_rd),
+      .replay_rd_valid_i      (replay_rd_valid),
+      .replay_rd_ready_o      (replay_rd_ready),
+      .replay_ar_i            (replay_ar),
+      .replay_ar_valid_i      (replay_ar_valid),
+      .replay_ar_ready_o      (replay_ar_ready),
+      .replay_r_o             (replay_r),
+      .replay_r_valid_o       (replay_r_valid),
+      .replay_r_ready_i       (replay_r_ready),
+      .replay_set_i           (replay_set),
+      .replay_set_valid_i     (replay_set_valid),
+      .replay_set_ready_o     (replay_set_ready),
+      .replay_bbt_i           (replay_bbt),
+      .replay_bbt_valid_i     (replay_bbt_valid),
+      .replay_bbt_ready_o     (replay_bbt_ready),
+      .replay_mask_req_valid_i(replay_mask_req_valid),
+      .replay_mask_req_sb_i   (replay_mask_req_sb),
+      .replay_mask_req_ready_o(replay_mask_req_ready),
+      .replay_mask_rsp_valid_o(replay_mask_rsp_valid),
+      .replay_wptr_valid_i    (replay_wptr_valid),
+      .replay_wptr_part_i     (replay_wptr_part),
+      .replay_wptr_i          (replay_wptr)
   );
+
+  // The journal replay is not instantiated yet. Until it is, a mount stops at the
+  // replay's start and ends with MOUNT_ERROR.
+  assign replay_end_valid      = 1'b0;
+  assign replay_end            = '0;
+  assign replay_done           = replay_start;
+  assign replay_error          = 1'b1;
+  assign dir_req               = '0;
+  assign dir_req_valid         = 1'b0;
+  assign replay_rd             = '0;
+  assign replay_rd_valid       = 1'b0;
+  assign replay_ar             = '0;
+  assign replay_ar_valid       = 1'b0;
+  assign replay_r_ready        = 1'b1;
+  assign replay_set            = '0;
+  assign replay_set_valid      = 1'b0;
+  assign replay_bbt            = '0;
+  assign replay_bbt_valid      = 1'b0;
+  assign replay_mask_req_valid = 1'b0;
+  assign replay_mask_req_sb    = '0;
+  assign replay_wptr_valid     = 1'b0;
+  assign replay_wptr_part      = 1'b0;
+  assign replay_wptr           = '0;
+
+  logic unused_replay;
+  assign unused_replay = ^{replay_ctx, replay_live, dir_req_ready, dir_rsp, dir_rsp_valid,
+                           replay_rd_ready, replay_ar_ready, replay_r, replay_r_valid,
+                           replay_set_ready, replay_bbt_ready, replay_mask_req_ready,
+                           replay_mask_rsp_valid};
 
   // Bad-block writes: format's grown bad blocks, then GC erase failures, then the load window
   always_comb begin
@@ -777,21 +908,29 @@ module mw_top
     end
   end
 
-  assign bbt_wr_valid                   = jrnl_bbt_wr_valid || gc_bbt_wr_valid || csr_bbt_wr_valid;
-  assign gc_bbt_ready                   = bbt_ready && !jrnl_bbt_wr_valid;
-  assign csr_bbt_ready                  = bbt_ready && !jrnl_bbt_wr_valid && !gc_bbt_wr_valid;
+  assign bbt_wr_valid              = jrnl_bbt_wr_valid || gc_bbt_wr_valid || csr_bbt_wr_valid;
+  assign gc_bbt_ready              = bbt_ready && !jrnl_bbt_wr_valid;
+  assign csr_bbt_ready             = bbt_ready && !jrnl_bbt_wr_valid && !gc_bbt_wr_valid;
 
   // Replay requests come with mount
-  assign upd_req[UpdSrcJrnl]            = '0;
-  assign upd_req_valid[UpdSrcJrnl]      = 1'b0;
+  assign upd_req[UpdSrcJrnl]       = '0;
+  assign upd_req_valid[UpdSrcJrnl] = 1'b0;
 
-  // GC moves its data through the die ports and the map cache, never m_axi
-  assign axi_client_req[AxiClientMount] = '0;
 
 
   // ---------------------------------------------------------------------------
   // Die scheduling
   // ---------------------------------------------------------------------------
+
+  // Mount reads take the GC read port, which GC leaves idle until the block is ready
+  rd_req_t slow_rd;
+  logic    slow_rd_valid;
+  logic    slow_rd_ready;
+
+  assign slow_rd        = mount_rd_valid ? mount_rd : gc_rd;
+  assign slow_rd_valid  = mount_rd_valid || gc_rd_valid;
+  assign gc_rd_ready    = slow_rd_ready && !mount_rd_valid;
+  assign mount_rd_ready = slow_rd_ready;
 
   mw_die_erase u_erase_arb (
       .clk_i             (clk_i),
@@ -823,9 +962,9 @@ module mw_top
       .rd_req_ready_o    (host_rd_ready),
       .rd_done_o         (rd_done),
       .rd_done_valid_o   (rd_done_valid),
-      .gc_rd_req_i       (gc_rd),
-      .gc_rd_req_valid_i (gc_rd_valid),
-      .gc_rd_req_ready_o (gc_rd_ready),
+      .gc_rd_req_i       (slow_rd),
+      .gc_rd_req_valid_i (slow_rd_valid),
+      .gc_rd_req_ready_o (slow_rd_ready),
       .par_rd_req_i      (rebuild_rd),
       .par_rd_req_valid_i(rebuild_rd_valid),
       .par_rd_req_ready_o(rebuild_rd_ready),

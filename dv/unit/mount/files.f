@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/mw_pkg.sv
+rtl/mw_fifo.sv
+rtl/mw_jrnl_mount_scan.sv
+rtl/mw_jrnl_mount_load.sv
+rtl/mw_jrnl_mount_erase.sv
+rtl/mw_jrnl_mount_dir.sv
+rtl/mw_jrnl_mount.sv
+dv/unit/mount/tb_mount.sv

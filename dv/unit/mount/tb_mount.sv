@@ -1,0 +1,1130 @@
+// Mount sequencer testbench
+
+module tb_mount;
+  import mw_pkg::*;
+
+  localparam logic [AddrWidth-1:0] ScratchBase = 40'h01_0000_0000;
+  localparam logic [AddrWidth-1:0] MapBase = 40'h02_0000_0000;
+  localparam logic [AddrWidth-1:0] BitmapBase = 40'h03_0000_0000;
+  localparam int Channels = 2;
+  localparam int Dies = 2;
+  localparam int Planes = 2;
+  localparam int Pages = 8;
+  localparam int Blocks = 64;
+  localparam int MetaFirst = 60;
+  localparam int MetaLast = 63;
+  localparam int MetaCount = MetaLast - MetaFirst + 1;
+  localparam int Members = Channels * Dies * Planes;
+  localparam int Timeout = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  int unsigned seed;
+  int errors = 0;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  cfg_t cfg;
+  logic start;
+  logic ready_in;
+  logic tables_ready;
+  logic busy;
+  logic done;
+  logic error;
+  logic invalidate;
+  logic restart;
+  logic [JrnlSeqWidth-1:0] restart_seq;
+  logic [MountEpochWidth-1:0] restart_epoch;
+  logic [WriteSeqWidth-1:0] restart_write_seq;
+  logic [SbWidth-1:0] restart_meta_sb;
+  logic [SbWidth-1:0] restart_tail_sb;
+  rd_req_t rd_req;
+  logic rd_valid;
+  logic rd_ready;
+  rd_done_t rd_done;
+  logic rd_done_valid;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  sb_set_t set;
+  logic set_valid;
+  logic set_ready;
+  bbt_wr_t bbt_wr;
+  logic bbt_wr_valid;
+  logic bbt_ready;
+  logic mask_req_valid;
+  logic [SbWidth-1:0] mask_req_sb;
+  logic mask_req_ready;
+  logic mask_rsp_valid;
+  logic [MaxMembers-1:0] mask_rsp;
+  erase_req_t erase;
+  logic erase_valid;
+  logic erase_ready;
+  erase_done_t erase_done;
+  logic erase_done_valid;
+  logic wptr_valid;
+  logic wptr_part;
+  logic [LbaWidth:0] wptr;
+  logic replay_start;
+  mount_ctx_t replay_ctx;
+  logic replay_end_valid;
+  mount_end_t replay_end;
+  logic replay_live;
+  logic replay_done;
+  logic replay_error;
+  dir_req_t dir_req;
+  logic dir_req_valid;
+  logic dir_req_ready;
+  dir_rsp_t dir_rsp;
+  logic dir_rsp_valid;
+  rd_req_t replay_rd;
+  logic replay_rd_valid;
+  logic replay_rd_ready;
+  axi_ax_t replay_ar;
+  logic replay_ar_valid;
+  logic replay_ar_ready;
+  axi_r_t replay_r;
+  logic replay_r_valid;
+  logic replay_r_ready;
+  logic replay_set_ready;
+  logic replay_bbt_ready;
+  logic replay_mask_req_ready;
+  logic replay_mask_rsp_valid;
+
+  mw_jrnl_mount dut (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .cfg_i                  (cfg),
+      .start_i                (start),
+      .ready_i                (ready_in),
+      .tables_ready_i         (tables_ready),
+      .busy_o                 (busy),
+      .done_o                 (done),
+      .error_o                (error),
+      .mapc_invalidate_o      (invalidate),
+      .restart_o              (restart),
+      .restart_seq_o          (restart_seq),
+      .restart_epoch_o        (restart_epoch),
+      .restart_write_seq_o    (restart_write_seq),
+      .restart_meta_sb_o      (restart_meta_sb),
+      .restart_tail_sb_o      (restart_tail_sb),
+      .rd_req_o               (rd_req),
+      .rd_valid_o             (rd_valid),
+      .rd_ready_i             (rd_ready),
+      .rd_done_i              (rd_done),
+      .rd_done_valid_i        (rd_done_valid),
+      .axi_req_o              (axi_req),
+      .axi_rsp_i              (axi_rsp),
+      .set_o                  (set),
+      .set_valid_o            (set_valid),
+      .set_ready_i            (set_ready),
+      .bbt_wr_o               (bbt_wr),
+      .bbt_wr_valid_o         (bbt_wr_valid),
+      .bbt_ready_i            (bbt_ready),
+      .mask_req_valid_o       (mask_req_valid),
+      .mask_req_sb_o          (mask_req_sb),
+      .mask_req_ready_i       (mask_req_ready),
+      .mask_rsp_valid_i       (mask_rsp_valid),
+      .mask_rsp_i             (mask_rsp),
+      .erase_o                (erase),
+      .erase_valid_o          (erase_valid),
+      .erase_ready_i          (erase_ready),
+      .erase_done_i           (erase_done),
+      .erase_done_valid_i     (erase_done_valid),
+      .wptr_valid_o           (wptr_valid),
+      .wptr_part_o            (wptr_part),
+      .wptr_o                 (wptr),
+      .replay_start_o         (replay_start),
+      .replay_ctx_o           (replay_ctx),
+      .replay_end_valid_i     (replay_end_valid),
+      .replay_end_i           (replay_end),
+      .replay_live_o          (replay_live),
+      .replay_done_i          (replay_done),
+      .replay_error_i         (replay_error),
+      .dir_req_i              (dir_req),
+      .dir_req_valid_i        (dir_req_valid),
+      .dir_req_ready_o        (dir_req_ready),
+      .dir_rsp_o              (dir_rsp),
+      .dir_rsp_valid_o        (dir_rsp_valid),
+      .replay_rd_i            (replay_rd),
+      .replay_rd_valid_i      (replay_rd_valid),
+      .replay_rd_ready_o      (replay_rd_ready),
+      .replay_ar_i            (replay_ar),
+      .replay_ar_valid_i      (replay_ar_valid),
+      .replay_ar_ready_o      (replay_ar_ready),
+      .replay_r_o             (replay_r),
+      .replay_r_valid_o       (replay_r_valid),
+      .replay_r_ready_i       (replay_r_ready),
+      .replay_set_i           ('0),
+      .replay_set_valid_i     (1'b0),
+      .replay_set_ready_o     (replay_set_ready),
+      .replay_bbt_i           ('0),
+      .replay_bbt_valid_i     (1'b0),
+      .replay_bbt_ready_o     (replay_bbt_ready),
+      .replay_mask_req_valid_i(1'b0),
+      .replay_mask_req_sb_i   ('0),
+      .replay_mask_req_ready_o(replay_mask_req_ready),
+      .replay_mask_rsp_valid_o(replay_mask_rsp_valid),
+      .replay_wptr_valid_i    (1'b0),
+      .replay_wptr_part_i     (1'b0),
+      .replay_wptr_i          ('0)
+  );
+
+  task automatic fail(string what);
+    errors++;
+    $display("ERROR %0t: %s", $time, what);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Flash: the metadata units and the content of each copy
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    oob_t oob;
+    bit   torn;
+    int   sig;
+  } unit_t;
+
+  unit_t flash[int];  // key: PPA value
+  logic [127:0] table_beats[int];  // beats of superblock table, partition and bad-block copies, key sig * 256 + beat
+  bit is_table[int];
+
+  function automatic logic [127:0] table_beat(int sig, int beat);
+    return table_beats[sig * 256 + beat];
+  endfunction
+
+  function automatic int ppa_key(int sb, int page, int ch, int die, int plane, int unit);
+    ppa_t p;
+    p = '{block: SbWidth'(sb), page: PageWidth'(page), ch: ChWidth'(ch), die: DieWidth'(die),
+          plane: PlaneWidth'(plane), unit: UnitWidth'(unit)};
+    return int'(p);
+  endfunction
+
+  function automatic int block_of(int key);
+    return key >> (PpaWidth - SbWidth);
+  endfunction
+
+  function automatic int page_of(int key);
+    return (key >> 8) & ((1 << PageWidth) - 1);
+  endfunction
+
+  function automatic logic [127:0] data_beat(int sig, int beat);
+    logic [127:0] v;
+    v = {32'(sig), 32'(beat), 32'(sig * 31 + beat), 32'hA5A5_0000 ^ 32'(beat)};
+    return v;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DRAM with garbage where nothing was written
+  // ---------------------------------------------------------------------------
+
+  logic [127:0] dram[longint];
+
+  function automatic logic [127:0] dram_read(longint addr);
+    longint k = addr >> 4;
+    if (dram.exists(k)) return dram[k];
+    return {32'(k * 2654435761), 32'(k ^ 32'h5bd1e995), 32'(k * 40503), 32'hDEAD_0000 ^ 32'(k)};
+  endfunction
+
+  function automatic void dram_write(longint addr, logic [127:0] data, logic [15:0] strb);
+    logic [127:0] v = dram_read(addr);
+    for (int b = 0; b < 16; b++) if (strb[b]) v[8*b+:8] = data[8*b+:8];
+    dram[addr >> 4] = v;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // AXI slave: in-order reads and writes with random latency
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    axi_ax_t ax;
+    int      due;
+  } ax_entry_t;
+
+  ax_entry_t ar_q[$];
+  ax_entry_t aw_q[$];
+  int r_beat;
+  int w_beat;
+  logic [AxiIdWidth-1:0] b_pending[$];
+  int b_due[$];
+  int cycle = 0;
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  // Random readies change away from the sampling edge
+  bit ar_rdy, aw_rdy, w_rdy, rd_rdy, set_rdy, bbt_rdy, mask_rdy, erase_rdy;
+
+  always @(negedge clk) begin
+    ar_rdy = ($urandom % 4) != 0;
+    aw_rdy = ($urandom % 4) != 0;
+    w_rdy = (aw_q.size() != 0) && (($urandom % 4) != 0);
+    rd_rdy = (($urandom % 3) != 0) && (reads.size() < 48);
+    set_rdy = ($urandom % 3) == 0;
+    bbt_rdy = ($urandom % 2) == 0;
+    mask_rdy = ($urandom % 2) == 0;
+    erase_rdy = ($urandom % 2) == 0;
+  end
+
+  always_comb begin
+    axi_rsp = '0;
+    axi_rsp.ar_ready = ar_rdy;
+    axi_rsp.aw_ready = aw_rdy;
+    axi_rsp.w_ready = w_rdy;
+    if (ar_q.size() != 0 && ar_q[0].due <= cycle) begin
+      axi_rsp.r_valid = 1'b1;
+      axi_rsp.r.id = ar_q[0].ax.id;
+      axi_rsp.r.data = dram_read(longint'(ar_q[0].ax.addr) + 16 * r_beat);
+      axi_rsp.r.last = (r_beat == int'(ar_q[0].ax.len));
+    end
+    if (b_pending.size() != 0 && b_due[0] <= cycle) begin
+      axi_rsp.b_valid = 1'b1;
+      axi_rsp.b.id = b_pending[0];
+    end
+  end
+
+  // Hold the random readies of one cycle for the clock edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        if (axi_req.ar.addr[3:0] != 0) fail("unaligned AR");
+        if ((axi_req.ar.addr[11:0] + 16 * (axi_req.ar.len + 1)) > 4096) fail("AR crosses 4 KiB");
+        ar_q.push_back('{ax: axi_req.ar, due: cycle + 4 + $urandom % 30});
+      end
+      if (axi_rsp.r_valid && axi_req.r_ready) begin
+        if (axi_rsp.r.last) begin
+          void'(ar_q.pop_front());
+          r_beat = 0;
+        end else begin
+          r_beat++;
+        end
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        aw_q.push_back('{ax: axi_req.aw, due: 0});
+      end
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        dram_write(longint'(aw_q[0].ax.addr) + 16 * w_beat, axi_req.w.data, axi_req.w.strb);
+        if (axi_req.w.last != (w_beat == int'(aw_q[0].ax.len))) fail("W last misplaced");
+        if (axi_req.w.last) begin
+          b_pending.push_back(aw_q[0].ax.id);
+          b_due.push_back(cycle + 2 + $urandom % 20);
+          void'(aw_q.pop_front());
+          w_beat = 0;
+        end else begin
+          w_beat++;
+        end
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        void'(b_pending.pop_front());
+        void'(b_due.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Die reads: out of order, one completion a cycle
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    rd_req_t req;
+    int      due;
+  } read_t;
+
+  read_t reads[$];
+  int unsigned scan_reads;
+
+  assign rd_ready = rst_n && rd_rdy;
+
+  always @(posedge clk) begin
+    rd_done_valid <= 1'b0;
+    if (rst_n) begin
+      if (rd_valid && rd_ready) begin
+        reads.push_back('{req: rd_req, due: cycle + 3 + $urandom % 60});
+        if (rd_req.oob_only) scan_reads++;
+      end
+      // Complete one ready read, not always the oldest
+      for (int i = 0; i < reads.size(); i++) begin
+        if (reads[i].due <= cycle && (($urandom % 2) == 0 || i == reads.size() - 1)) begin
+          rd_done_t d;
+          int key;
+          key = int'(reads[i].req.ppa);
+          d = '0;
+          d.src = reads[i].req.src;
+          d.tag = reads[i].req.tag;
+          d.ppa = reads[i].req.ppa;
+          d.addr = reads[i].req.addr;
+          if (flash.exists(key)) begin
+            d.err = flash[key].torn;
+            d.oob = flash[key].torn ? oob_t'({$urandom, $urandom, $urandom, $urandom}) : flash[key].oob;
+          end
+          if (!reads[i].req.oob_only && !d.err) begin
+            for (int b = 0; b < 256; b++) begin
+              logic [127:0] v;
+              if (!flash.exists(key)) v = '1;
+              else if (is_table.exists(flash[key].sig)) v = table_beat(flash[key].sig, b);
+              else v = data_beat(flash[key].sig, b);
+              dram_write(longint'(reads[i].req.addr) + 16 * b, v, '1);
+            end
+          end
+          rd_done <= d;
+          rd_done_valid <= 1'b1;
+          reads.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Superblock table, bad-block table, masks, erases and write pointers
+  // ---------------------------------------------------------------------------
+
+  sb_set_t sets[int];
+  int set_count;
+  bit bad_written[int];  // block * 64 + member
+  logic [LbaWidth:0] wptr_seen[2];
+  int wptr_count;
+  logic [MaxMembers-1:0] good_mask[int];
+  int erased[$];  // block * 64 + member of each erased member
+  int mask_wait;
+  int fail_member;
+  int fail_block;
+
+  assign set_ready = set_rdy;
+  assign bbt_ready = bbt_rdy;
+  assign mask_req_ready = (mask_wait < 0) && mask_rdy;
+  assign erase_ready = erase_rdy;
+
+  typedef struct {
+    erase_req_t req;
+    int due;
+  } erase_t;
+
+  erase_t erases[$];
+
+  always @(posedge clk) begin
+    mask_rsp_valid <= 1'b0;
+    erase_done_valid <= 1'b0;
+    if (!rst_n) begin
+      mask_wait <= -1;
+    end else begin
+      if (set_valid && set_ready) begin
+        if (sets.exists(int'(set.sb))) fail($sformatf("superblock %0d loaded twice", set.sb));
+        sets[int'(set.sb)] = set;
+        set_count++;
+      end
+      if (bbt_wr_valid && bbt_ready) begin
+        bad_written[int'(bbt_wr.block) * 64 + int'(bbt_wr.member)] = 1;
+        if (good_mask.exists(int'(bbt_wr.block)))
+          good_mask[int'(bbt_wr.block)][bbt_wr.member] = 1'b0;
+      end
+      if (wptr_valid) begin
+        wptr_seen[wptr_part] = wptr;
+        wptr_count++;
+      end
+      if (mask_req_valid && mask_req_ready) mask_wait <= 2;
+      else if (mask_wait > 0) mask_wait <= mask_wait - 1;
+      else if (mask_wait == 0) begin
+        mask_rsp_valid <= 1'b1;
+        mask_rsp <= good_mask.exists(int'(mask_req_sb)) ? good_mask[int'(mask_req_sb)] : '0;
+        mask_wait <= -1;
+      end
+      if (erase_valid && erase_ready) erases.push_back('{req: erase, due: cycle + 5 + $urandom % 40});
+      if (erases.size() != 0 && erases[0].due <= cycle) begin
+        erase_done_t d;
+        erase_req_t e;
+        e = erases[0].req;
+        d = '0;
+        d.tag = e.tag;
+        for (int p = 0; p < Planes; p++) begin
+          if (e.plane_mask[p]) begin
+            int member;
+            member = int'(e.ch) * 8 + int'(e.die) * 2 + p;
+            erased.push_back(int'(e.block) * 64 + member);
+            if (member == fail_member && int'(e.block) == fail_block) begin
+              d.status = DieEraseFail;
+              d.fail_mask[p] = 1'b1;
+            end
+          end
+        end
+        erase_done <= d;
+        erase_done_valid <= 1'b1;
+        void'(erases.pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // The metadata log a test starts from
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    int kind;
+    int index;
+  } item_t;
+
+  item_t items[$];
+  int next_sig;
+  longint write_seq;
+  int journal_head;
+  int epoch;
+
+  // Items of the configuration in round order
+  function automatic void build_items();
+    items.delete();
+    for (int s = 0; s <= 4; s++) items.push_back('{int'(OobCkptMap), s});
+    for (int s = 4; s <= 7; s++) items.push_back('{int'(OobCkptMap), s});
+    for (int sb = 0; sb < 60; sb++) items.push_back('{int'(OobCkptBitmap), 16 * sb});
+    items.push_back('{int'(OobCkptSbt), 0});
+    items.push_back('{int'(OobCkptPart), 0});
+    items.push_back('{int'(OobCkptBbt), 0});
+  endfunction
+
+  // Slot positions of one superblock that carry data, in stripe order
+  int positions[$];
+
+  function automatic void fill_positions(int sb);
+    positions.delete();
+    for (int page = 0; page < Pages; page++)
+      for (int die = 0; die < Dies; die++)
+        for (int ch = 0; ch < Channels; ch++)
+          for (int plane = 0; plane < Planes; plane++)
+            for (int unit = 0; unit < 4; unit++) begin
+              // The last member in stripe order holds parity
+              if (ch == Channels - 1 && die == Dies - 1 && plane == Planes - 1) continue;
+              positions.push_back(ppa_key(sb, page, ch, die, plane, unit));
+            end
+  endfunction
+
+  function automatic void place(int key, oob_t oob, bit torn);
+    unit_t u;
+    u.oob = oob;
+    u.torn = torn;
+    u.sig = next_sig++;
+    flash[key] = u;
+  endfunction
+
+  function automatic void fill_table_image(int sig, int kind);
+    for (int b = 0; b < 256; b++) begin
+      logic [127:0] v = {$urandom, $urandom, $urandom, $urandom};
+      if (kind == OobCkptSbt) begin
+        sb_entry_t e;
+        e = sb_entry_t'(v[110:0]);
+        e.state = sb_state_e'($urandom % 6);
+        v[110:0] = e;
+      end else if (kind == OobCkptBbt) begin
+        // Mostly good blocks, a few members bad
+        for (int h = 0; h < 2; h++) begin
+          v[64*h+:64] = '1;
+          if ($urandom % 4 == 0) v[64*h+$urandom%64] = 1'b0;
+        end
+      end
+      table_beats[sig * 256 + b] = v;
+      is_table[sig] = 1;
+    end
+  endfunction
+
+  // Write units in ring order from the oldest superblock, rounds of items with
+  // journal units between them, some torn and some sent twice
+  int oldest_sb;
+  int used_sbs;
+  int fill_end;
+
+  task automatic build_log(int missing_item, bit pf_page);
+    int pos;
+    int sb_index;
+    int item_index;
+    flash.delete();
+    table_beats.delete();
+    is_table.delete();
+    next_sig = 1;
+    write_seq = 1000 + $urandom % 1000;
+    journal_head = 300 + $urandom % 200;
+    epoch = $urandom % 256;
+    item_index = 0;
+
+    // A torn erase left one unused superblock unreadable
+    for (int sb = MetaFirst; sb <= MetaLast; sb++) begin
+      int d = (sb - oldest_sb + MetaCount) % MetaCount;
+      if (d >= used_sbs && ($urandom % 2) == 0) begin
+        fill_positions(sb);
+        foreach (positions[p]) if (p % 3 == 0) place(positions[p], '0, 1'b1);
+      end
+    end
+
+    for (sb_index = 0; sb_index < used_sbs; sb_index++) begin
+      int sb = MetaFirst + (oldest_sb - MetaFirst + sb_index) % MetaCount;
+      int limit;
+      fill_positions(sb);
+      limit = (sb_index == used_sbs - 1) ? fill_end : positions.size();
+      for (pos = 0; pos < limit; pos++) begin
+        oob_t oob;
+        int pick = $urandom % 10;
+        oob = '0;
+        oob.seq = WriteSeqWidth'(write_seq++);
+        oob.epoch = 8'(epoch);
+        if (pick < 3) begin
+          // Journal unit of a random number of records, sometimes written twice
+          oob.kind = OobJournal;
+          oob.word = 32'(journal_head);
+          place(positions[pos], oob, ($urandom % 20) == 0);
+          if (($urandom % 8) == 0 && pos + 1 < limit) begin
+            pos++;
+            oob.seq = WriteSeqWidth'(write_seq++);
+            place(positions[pos], oob, 1'b0);
+          end
+          journal_head += 1 + $urandom % 256;
+        end else if (pick == 3) begin
+          oob.kind = OobPad;
+          place(positions[pos], oob, 1'b0);
+        end else if (pick == 4) begin
+          // An item of another configuration
+          oob.kind = ($urandom % 2) ? OobCkptMap : OobCkptBitmap;
+          oob.index = ($urandom % 2) ? 20'd200 : 20'(16 * 61);
+          oob.word = 32'(journal_head);
+          place(positions[pos], oob, 1'b0);
+        end else begin
+          item_t it = items[item_index];
+          bit torn = ($urandom % 12) == 0;
+          oob.kind = oob_kind_e'(it.kind);
+          oob.index = 20'(it.index);
+          oob.word = 32'(journal_head);
+          if (item_index == missing_item) torn = 1'b1;
+          place(positions[pos], oob, torn);
+          if (it.kind inside {OobCkptSbt, OobCkptPart, OobCkptBbt})
+            fill_table_image(flash[positions[pos]].sig, it.kind);
+          // A torn copy is sent again with the same label
+          if (!torn || item_index == missing_item) item_index = (item_index + 1) % items.size();
+        end
+      end
+    end
+
+    // A power-fail program on page 0 of the next superblock
+    if (pf_page) begin
+      int sb = MetaFirst + (oldest_sb - MetaFirst + used_sbs) % MetaCount;
+      oob_t oob = '0;
+      oob.kind = OobJournal;
+      oob.seq = WriteSeqWidth'(write_seq++);
+      oob.epoch = 8'(epoch);
+      oob.word = 32'(journal_head);
+      fill_positions(sb);
+      foreach (positions[p]) if (page_of(positions[p]) == 0) flash.delete(positions[p]);
+      place(positions[0], oob, 1'b0);
+      journal_head += 5;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Expected results from the log
+  // ---------------------------------------------------------------------------
+
+  function automatic bit later(int a, int b);
+    return (a != b) && (int'(a - b) > 0);
+  endfunction
+
+  function automatic string item_name(int kind, int index);
+    return $sformatf("item %0d/%0d", kind, index);
+  endfunction
+
+  int best_key[string];
+  bit all_found;
+  int oldest_label;
+  longint newest_seq;
+  int newest_epoch;
+  int newest_sb;
+  int min_sb;
+  int start_first;
+  bit start_found;
+  int start_keys[$];
+
+  function automatic void expect_log();
+    longint min_seq;
+    best_key.delete();
+    all_found = 1;
+    newest_seq = -1;
+    min_seq = -1;
+    foreach (flash[k]) begin
+      unit_t u = flash[k];
+      if (u.torn || !(u.oob.kind inside {OobJournal, OobCkptMap, OobCkptBitmap, OobCkptSbt,
+                                         OobCkptPart, OobCkptBbt})) continue;
+      if (newest_seq < 0 || longint'(u.oob.seq) > newest_seq) begin
+        newest_seq = longint'(u.oob.seq);
+        newest_epoch = int'(u.oob.epoch);
+        newest_sb = block_of(k);
+      end
+      if (min_seq < 0 || longint'(u.oob.seq) < min_seq) begin
+        min_seq = longint'(u.oob.seq);
+        min_sb = block_of(k);
+      end
+      if (u.oob.kind != OobJournal) begin
+        string n = item_name(int'(u.oob.kind), int'(u.oob.index));
+        if (!best_key.exists(n)) best_key[n] = k;
+        else begin
+          oob_t b = flash[best_key[n]].oob;
+          if (later(int'(u.oob.word), int'(b.word)) ||
+              (u.oob.word == b.word && u.oob.seq > b.seq)) best_key[n] = k;
+        end
+      end
+    end
+    oldest_label = 0;
+    foreach (items[i]) begin
+      string n = item_name(items[i].kind, items[i].index);
+      if (!best_key.exists(n)) begin
+        all_found = 0;
+      end else begin
+        int j = int'(flash[best_key[n]].oob.word);
+        if (i == 0 || later(oldest_label, j)) oldest_label = j;
+      end
+    end
+
+    // Journal unit with the highest first sequence from the oldest label minus 255
+    start_found = 0;
+    start_keys.delete();
+    foreach (flash[k]) begin
+      unit_t u = flash[k];
+      int low = (oldest_label >= 255) ? oldest_label - 255 : 0;
+      int f = int'(u.oob.word);
+      if (u.torn || u.oob.kind != OobJournal || f < low || f > oldest_label) continue;
+      if (!start_found || f > start_first) begin
+        start_found = 1;
+        start_first = f;
+        start_keys.delete();
+      end
+      if (f == start_first) start_keys.push_back(k);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Replay stand-in: checks the context and the lookups, then ends the walk
+  // ---------------------------------------------------------------------------
+
+  int end_seq;
+  longint end_write_seq;
+  dir_req_t lookups[$];
+  dir_rsp_t answers[$];
+  bit replay_seen;
+  bit restart_seen;
+
+  assign replay_rd = '0;
+  assign replay_rd_valid = 1'b0;
+  assign replay_ar_valid = 1'b0;
+  assign replay_ar = '0;
+  assign replay_r_ready = 1'b1;
+
+  function automatic dir_rsp_t expected_answer(dir_req_t q);
+    dir_rsp_t a = '0;
+    string n;
+    int seg;
+    if (q.kind == OobJournal) begin
+      foreach (flash[k]) begin
+        unit_t u = flash[k];
+        if (!u.torn && u.oob.kind == OobJournal && u.oob.word == q.key) begin
+          a.found = 1'b1;
+          a.label = q.key;
+          a.ppa = ppa_t'(k);
+          a.epoch = u.oob.epoch;
+        end
+      end
+      return a;
+    end
+    unique case (q.kind)
+      OobCkptMap: begin
+        seg = int'(q.key) >> 10;
+        if ((int'(q.key) < 5000) || (int'(q.key) >= 4500 && int'(q.key) < 7500))
+          n = item_name(int'(OobCkptMap), seg);
+      end
+      OobCkptBitmap: n = item_name(int'(OobCkptBitmap), 16 * block_of(int'(q.key)));
+      OobCkptSbt: n = item_name(int'(OobCkptSbt), int'(q.key) >> 8);
+      OobCkptPart: n = item_name(int'(OobCkptPart), 0);
+      default: n = item_name(int'(OobCkptBbt), int'(q.key) >> 9);
+    endcase
+    if (n.len() != 0 && best_key.exists(n)) begin
+      a.found = 1'b1;
+      a.label = flash[best_key[n]].oob.word;
+      a.ppa = ppa_t'(best_key[n]);
+      a.epoch = flash[best_key[n]].oob.epoch;
+    end
+    return a;
+  endfunction
+
+  task automatic run_replay();
+    int sent;
+    int got;
+    replay_seen = 1;
+
+    // Context of the walk
+    if (replay_ctx.oldest_label != 32'(oldest_label))
+      fail($sformatf("oldest label %0d, expected %0d", replay_ctx.oldest_label, oldest_label));
+    if (replay_ctx.start_found != start_found) fail("start unit found flag");
+    if (start_found) begin
+      bit ok = 0;
+      foreach (start_keys[i]) if (int'(replay_ctx.start_ppa) == start_keys[i]) ok = 1;
+      if (!ok || replay_ctx.start_seq != 32'(start_first)) fail("start unit");
+      if (replay_ctx.start_epoch != 8'(epoch)) fail("start unit epoch");
+    end
+    if (replay_ctx.newest_epoch != 8'(newest_epoch)) fail("newest epoch");
+    if (replay_ctx.write_seq != WriteSeqWidth'(newest_seq + 1)) fail("write sequence after the metadata range");
+
+    // Lookups of every kind, answered in order
+    lookups.delete();
+    for (int i = 0; i < 40; i++) begin
+      dir_req_t q;
+      ppa_t p;
+      int sel;
+      q = '0;
+      sel = $urandom % 6;
+      case (sel)
+        0: begin
+          q.kind = OobCkptMap;
+          q.key = ($urandom % 3 == 0) ? 32'(9000 + $urandom % 100) : 32'($urandom % 7500);
+        end
+        1: begin
+          q.kind = OobCkptBitmap;
+          p = '0;
+          p.block = SbWidth'($urandom % 60);
+          p.page = PageWidth'($urandom % Pages);
+          q.key = 32'(p);
+        end
+        2: begin
+          q.kind = OobCkptSbt;
+          q.key = 32'($urandom % Blocks);
+        end
+        3: q.kind = OobCkptPart;
+        4: begin
+          q.kind = OobCkptBbt;
+          q.key = 32'($urandom % Blocks);
+        end
+        default: begin
+          q.kind = OobJournal;
+          q.key = 32'(oldest_label - 300 + $urandom % 600);
+        end
+      endcase
+      lookups.push_back(q);
+    end
+    sent = 0;
+    got = 0;
+    while (got < lookups.size()) begin
+      // Hold a request until it is taken, and pause between requests now and then
+      if (!dir_req_valid || dir_req_ready) begin
+        dir_req_valid <= (sent < lookups.size()) && ($urandom % 2 == 0);
+        dir_req <= (sent < lookups.size()) ? lookups[sent] : '0;
+      end
+      @(posedge clk);
+      if (dir_req_valid && dir_req_ready) begin
+        sent++;
+        dir_req_valid <= 1'b0;
+      end
+      if (dir_rsp_valid) begin
+        dir_rsp_t e = expected_answer(lookups[got]);
+        if (dir_rsp.found != e.found ||
+            (e.found && (dir_rsp.label != e.label || dir_rsp.epoch != e.epoch ||
+                         (lookups[got].kind != OobJournal && dir_rsp.ppa != e.ppa))))
+          fail($sformatf("lookup kind %0d key %0d: found %0d label %0d, expected %0d %0d",
+                         lookups[got].kind, lookups[got].key, dir_rsp.found, dir_rsp.label,
+                         e.found, e.label));
+        got++;
+      end
+    end
+    dir_req_valid <= 1'b0;
+
+    // End of the walk
+    end_seq = oldest_label + $urandom % 1000;
+    end_write_seq = ($urandom % 2) ? newest_seq + 500 : newest_seq - 5;
+    replay_end <= '{end_seq: 32'(end_seq), write_seq: WriteSeqWidth'(end_write_seq)};
+    replay_end_valid <= 1'b1;
+    @(posedge clk);
+    replay_end_valid <= 1'b0;
+    wait (restart_seen);
+    repeat (5) @(posedge clk);
+    if (!replay_live) fail("replay not live after the restart");
+    replay_done <= 1'b1;
+    @(posedge clk);
+    replay_done <= 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && restart) begin
+      int next_sb;
+      longint ws;
+      next_sb = (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
+      ws = (end_write_seq > newest_seq + 1) ? end_write_seq : newest_seq + 1;
+      restart_seen = 1;
+      if (restart_seq != 32'(end_seq)) fail("restart sequence");
+      if (restart_epoch != 8'(newest_epoch + 1)) fail("restart epoch");
+      if (restart_write_seq != WriteSeqWidth'(ws)) fail("restart write sequence");
+      if (int'(restart_meta_sb) != next_sb) fail("metadata stream restart superblock");
+      if (int'(restart_tail_sb) != min_sb) fail("oldest superblock in use");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks after a mount
+  // ---------------------------------------------------------------------------
+
+  function automatic bit member_exists(int m);
+    return ((m >> 3) < Channels) && (((m >> 1) & 3) < Dies) && ((m & 1) < Planes);
+  endfunction
+
+  task automatic check_loads();
+    // Map and bitmap copies in their DRAM places
+    foreach (items[i]) begin
+      string n = item_name(items[i].kind, items[i].index);
+      longint dest;
+      int sig;
+      if (!(items[i].kind inside {OobCkptMap, OobCkptBitmap})) continue;
+      sig = flash[best_key[n]].sig;
+      dest = (items[i].kind == OobCkptMap) ? longint'(MapBase) + 4096 * items[i].index :
+             longint'(BitmapBase) + 65536 * (items[i].index / 16) + 4096 * (items[i].index % 16);
+      for (int b = 0; b < 256; b += 37)
+        if (dram_read(dest + 16 * b) != data_beat(sig, b)) begin
+          fail($sformatf("%s: DRAM beat %0d is not the newest copy", n, b));
+          break;
+        end
+    end
+
+    // Superblock table entries
+    begin
+      int sig = flash[best_key[item_name(int'(OobCkptSbt), 0)]].sig;
+      if (set_count != Blocks) fail($sformatf("%0d superblock entries loaded", set_count));
+      for (int sb = 0; sb < Blocks; sb++) begin
+        sb_entry_t e = sb_entry_t'(table_beat(sig, sb)[110:0]);
+        sb_state_e st = (e.state == SbVictim) ? SbClosed : e.state;
+        if (!sets.exists(sb)) continue;
+        if (!sets[sb].load || sets[sb].state != st || sets[sb].count != e.count ||
+            sets[sb].capacity != e.capacity || sets[sb].erase_count != e.erase_count ||
+            sets[sb].owner != e.owner || sets[sb].close_seq != e.close_seq)
+          fail($sformatf("superblock %0d loaded with the wrong entry", sb));
+      end
+    end
+
+    // Write pointers
+    begin
+      int sig = flash[best_key[item_name(int'(OobCkptPart), 0)]].sig;
+      logic [127:0] v = table_beat(sig, 0);
+      if (wptr_count != 2 || wptr_seen[0] != v[30:0] || wptr_seen[1] != v[61:31])
+        fail("partition write pointers");
+    end
+
+    // Bad members: exactly the existing members with a clear bit
+    begin
+      int sig = flash[best_key[item_name(int'(OobCkptBbt), 0)]].sig;
+      int expected = 0;
+      for (int blk = 0; blk < Blocks; blk++) begin
+        logic [63:0] mask = table_beat(sig, blk / 2)[64*(blk%2)+:64];
+        for (int m = 0; m < MaxMembers; m++) begin
+          bit bad = member_exists(m) && !mask[m];
+          if (bad) expected++;
+          if (bad != bad_written.exists(blk * 64 + m) && !(blk >= MetaFirst && bad_written.exists(blk * 64 + m)))
+            fail($sformatf("bad-block entry of block %0d member %0d", blk, m));
+        end
+      end
+    end
+  endtask
+
+  // Every unused metadata superblock erased on the good members of the loaded table
+  task automatic check_erases();
+    int sb = (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
+    int bbt_sig = flash[best_key[item_name(int'(OobCkptBbt), 0)]].sig;
+    bit want[int];
+    while (sb != min_sb) begin
+      logic [63:0] mask = table_beat(bbt_sig, sb / 2)[64*(sb%2)+:64];
+      for (int m = 0; m < MaxMembers; m++) if (member_exists(m) && mask[m]) want[sb * 64 + m] = 1;
+      sb = (sb == MetaLast) ? MetaFirst : sb + 1;
+    end
+    foreach (erased[i]) begin
+      if (!want.exists(erased[i])) fail($sformatf("erase of block %0d member %0d", erased[i] / 64, erased[i] % 64));
+      else want.delete(erased[i]);
+    end
+    if (want.size() != 0) fail($sformatf("%0d members not erased", want.size()));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test flow
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    start <= 1'b0;
+    replay_end_valid <= 1'b0;
+    replay_done <= 1'b0;
+    replay_error <= 1'b0;
+    dir_req_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic set_config();
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.channels = 4'(Channels);
+    cfg.dies_per_ch = 3'(Dies);
+    cfg.planes = 2'(Planes);
+    cfg.blocks = 12'(Blocks);
+    cfg.pages_tlc = 12'(Pages);
+    cfg.pages = 12'(Pages);
+    cfg.map_base = MapBase;
+    cfg.bitmap_base = BitmapBase;
+    cfg.scratch_base = ScratchBase;
+    cfg.meta_sb_first = SbWidth'(MetaFirst);
+    cfg.meta_sb_last = SbWidth'(MetaLast);
+    cfg.part[0].enable = 1'b1;
+    cfg.part[0].sb_first = 0;
+    cfg.part[0].sb_last = 29;
+    cfg.part[0].map_base = 0;
+    cfg.part[0].capacity = 5000;
+    cfg.part[1].enable = 1'b1;
+    cfg.part[1].sb_first = 30;
+    cfg.part[1].sb_last = 59;
+    cfg.part[1].map_base = 4500;
+    cfg.part[1].capacity = 3000;
+  endtask
+
+  task automatic mount(output bit ok, output bit ended);
+    int waited = 0;
+    ended = 0;
+    ok = 0;
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    while (waited < Timeout) begin
+      @(posedge clk);
+      waited++;
+      if (replay_start) fork run_replay(); join_none
+      if (done) begin
+        ended = 1;
+        ok = !error;
+        break;
+      end
+    end
+  endtask
+
+  task automatic clear_results();
+    sets.delete();
+    set_count = 0;
+    bad_written.delete();
+    wptr_count = 0;
+    erased.delete();
+    scan_reads = 0;
+    replay_seen = 0;
+    restart_seen = 0;
+    good_mask.delete();
+    for (int b = 0; b < Blocks; b++) begin
+      good_mask[b] = '0;
+      for (int m = 0; m < MaxMembers; m++) good_mask[b][m] = member_exists(m);
+    end
+    fail_member = ($urandom % Channels) * 8 + ($urandom % Dies) * 2 + ($urandom % Planes);
+    fail_block = -1;
+  endtask
+
+  // A clean mount, with and without a power-fail page
+  task automatic test_mount(bit pf_page);
+    bit ok, ended;
+    oldest_sb = MetaFirst + $urandom % MetaCount;
+    used_sbs = 1 + $urandom % (MetaCount - 2);
+    fill_end = 100 + $urandom % 100;
+    build_items();
+    build_log(-1, pf_page);
+    expect_log();
+    if (!all_found) begin
+      $display("log %0d superblocks from %0d holds no full round, rebuilt with more", used_sbs, oldest_sb);
+      used_sbs = MetaCount - 2;
+      build_log(-1, pf_page);
+      expect_log();
+    end
+    clear_results();
+    fail_block = (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
+    $display("mount: %0d superblocks in use from %0d, oldest label %0d, power-fail page %0d",
+             used_sbs, oldest_sb, oldest_label, pf_page);
+    reset_dut();
+    mount(ok, ended);
+    if (!ended) fail("mount did not end");
+    else if (!ok) fail("mount ended with an error");
+    if (!replay_seen) fail("replay never started");
+    if (scan_reads != MetaCount * Pages * Members * 4)
+      fail($sformatf("%0d OOB reads, expected %0d", scan_reads, MetaCount * Pages * Members * 4));
+    check_loads();
+    check_erases();
+    if (fail_block != min_sb && !bad_written.exists(fail_block * 64 + fail_member))
+      fail("failed metadata erase not marked bad");
+  endtask
+
+  // An item without an intact copy ends the mount before the replay
+  task automatic test_missing();
+    bit ok, ended;
+    int missing;
+    oldest_sb = MetaFirst;
+    used_sbs = 2;
+    fill_end = 150;
+    build_items();
+    missing = $urandom % items.size();
+    build_log(missing, 0);
+    expect_log();
+    clear_results();
+    $display("missing item %0d: %s", missing, item_name(items[missing].kind, items[missing].index));
+    reset_dut();
+    mount(ok, ended);
+    if (!ended || ok) fail("mount with a missing item did not end with an error");
+    if (replay_seen) fail("replay started after a missing item");
+  endtask
+
+  // A mount while ready is refused at once
+  task automatic test_refused();
+    bit ok, ended;
+    int reads_before;
+    clear_results();
+    reset_dut();
+    ready_in = 1'b1;
+    reads_before = scan_reads;
+    mount(ok, ended);
+    ready_in = 1'b0;
+    if (!ended || ok) fail("mount while ready was not refused");
+    if (scan_reads != reads_before) fail("refused mount read flash");
+  endtask
+
+  // A log with no erased superblock after the newest cannot restart
+  task automatic test_log_full();
+    bit ok, ended;
+    oldest_sb = MetaFirst + 1;
+    used_sbs = MetaCount;
+    fill_end = 40;
+    build_items();
+    build_log(-1, 0);
+    expect_log();
+    clear_results();
+    reset_dut();
+    mount(ok, ended);
+    if (!ended || ok) fail("mount of a full log did not end with an error");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    set_config();
+    ready_in = 1'b0;
+    tables_ready = 1'b1;
+    replay_end = '0;
+    dir_req = '0;
+    rd_done = '0;
+    erase_done = '0;
+    mask_rsp = '0;
+
+    for (int t = 0; t < 4; t++) begin
+      $display("test mount %0d", t);
+      test_mount(t % 2);
+    end
+    $display("test missing item");
+    test_missing();
+    $display("test refused mount");
+    test_refused();
+    $display("test full log");
+    test_log_full();
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

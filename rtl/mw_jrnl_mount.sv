@@ -1,0 +1,741 @@
+// Mount sequencer
+
+module mw_jrnl_mount
+  import mw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Control
+    input  logic start_i,
+    input  logic ready_i,
+    input  logic tables_ready_i,
+    output logic busy_o,
+    output logic done_o,
+    output logic error_o,
+    output logic mapc_invalidate_o,
+
+    // Journal restart at the end of the walk
+    output logic                       restart_o,
+    output logic [   JrnlSeqWidth-1:0] restart_seq_o,
+    output logic [MountEpochWidth-1:0] restart_epoch_o,
+    output logic [  WriteSeqWidth-1:0] restart_write_seq_o,
+    output logic [        SbWidth-1:0] restart_meta_sb_o,
+    output logic [        SbWidth-1:0] restart_tail_sb_o,
+
+    // Die reads and DRAM
+    output rd_req_t  rd_req_o,
+    output logic     rd_valid_o,
+    input  logic     rd_ready_i,
+    input  rd_done_t rd_done_i,
+    input  logic     rd_done_valid_i,
+    output axi_req_t axi_req_o,
+    input  axi_rsp_t axi_rsp_i,
+
+    // Shared ports of the journal
+    output sb_set_t                      set_o,
+    output logic                         set_valid_o,
+    input  logic                         set_ready_i,
+    output bbt_wr_t                      bbt_wr_o,
+    output logic                         bbt_wr_valid_o,
+    input  logic                         bbt_ready_i,
+    output logic                         mask_req_valid_o,
+    output logic        [   SbWidth-1:0] mask_req_sb_o,
+    input  logic                         mask_req_ready_i,
+    input  logic                         mask_rsp_valid_i,
+    input  logic        [MaxMembers-1:0] mask_rsp_i,
+    output erase_req_t                   erase_o,
+    output logic                         erase_valid_o,
+    input  logic                         erase_ready_i,
+    input  erase_done_t                  erase_done_i,
+    input  logic                         erase_done_valid_i,
+    output logic                         wptr_valid_o,
+    output logic                         wptr_part_o,
+    output logic        [    LbaWidth:0] wptr_o,
+
+    // Replay
+    output logic       replay_start_o,
+    output mount_ctx_t replay_ctx_o,
+    input  logic       replay_end_valid_i,
+    input  mount_end_t replay_end_i,
+    output logic       replay_live_o,
+    input  logic       replay_done_i,
+    input  logic       replay_error_i,
+
+    input  dir_req_t dir_req_i,
+    input  logic     dir_req_valid_i,
+    output logic     dir_req_ready_o,
+    output dir_rsp_t dir_rsp_o,
+    output logic     dir_rsp_valid_o,
+
+    input  rd_req_t replay_rd_i,
+    input  logic    replay_rd_valid_i,
+    output logic    replay_rd_ready_o,
+
+    input  axi_ax_t replay_ar_i,
+    input  logic    replay_ar_valid_i,
+    output logic    replay_ar_ready_o,
+    output axi_r_t  replay_r_o,
+    output logic    replay_r_valid_o,
+    input  logic    replay_r_ready_i,
+
+    input  sb_set_t               replay_set_i,
+    input  logic                  replay_set_valid_i,
+    output logic                  replay_set_ready_o,
+    input  bbt_wr_t               replay_bbt_i,
+    input  logic                  replay_bbt_valid_i,
+    output logic                  replay_bbt_ready_o,
+    input  logic                  replay_mask_req_valid_i,
+    input  logic    [SbWidth-1:0] replay_mask_req_sb_i,
+    output logic                  replay_mask_req_ready_o,
+    output logic                  replay_mask_rsp_valid_o,
+    input  logic                  replay_wptr_valid_i,
+    input  logic                  replay_wptr_part_i,
+    input  logic    [ LbaWidth:0] replay_wptr_i
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned MaxMapSlots = 1 << MapSlotWidth;
+  localparam int unsigned ZeroBurst = 16;
+  localparam int unsigned ZeroOpenMax = 8;
+  localparam int unsigned JournalBeats = (1 << JrnlSlotWidth) / 2;
+
+  typedef enum logic [3:0] {
+    MIdle,
+    MWait,
+    MClear,
+    MScan,
+    MLoad,
+    MErase,
+    MSearch,
+    MReplay,
+    MLive,
+    MFinish
+  } mount_step_e;
+
+  mount_step_e step_q;
+  mount_cfg_t mcfg_q;
+  logic fail_q;
+
+  function automatic logic [SbWidth-1:0] ring_next(input logic [SbWidth-1:0] sb,
+                                                   input logic [SbWidth-1:0] first,
+                                                   input logic [SbWidth-1:0] last);
+    return (sb == last) ? first : sb + 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Item counts of the configuration
+  // ---------------------------------------------------------------------------
+
+  mount_cfg_t mcfg;
+  logic [1:0][MapIdxWidth-1:0] last_index;
+
+  // Last map index of each partition. The configuration check keeps it below 2^30.
+  for (genvar p = 0; p < 2; p++) begin : g_last_index
+    assign last_index[p] = cfg_i.part[p].map_base + cfg_i.part[p].capacity[MapIdxWidth-1:0] - 1'b1;
+  end
+
+  always_comb begin
+    logic [1:0][MapSegWidth:0] segs;
+    mcfg = '0;
+    for (int p = 0; p < 2; p++) begin
+      mcfg.map_on[p] = cfg_i.part[p].enable && (cfg_i.part[p].capacity != '0);
+      mcfg.seg_first[p] = cfg_i.part[p].map_base[MapIdxWidth-1:10];
+      mcfg.seg_last[p] = last_index[p][MapIdxWidth-1:10];
+      segs[p] = mcfg.map_on[p] ? {1'b0, mcfg.seg_last[p] - mcfg.seg_first[p]} + 1'b1 : '0;
+    end
+    mcfg.seg_base1 = segs[0];
+    mcfg.map_slots = segs[0] + segs[1];
+    mcfg.bitmap_segs = 5'((cfg_i.pages + 12'd127) >> 7);
+    mcfg.sbt_segs = 4'((cfg_i.blocks + 12'd255) >> 8);
+    mcfg.bbt_segs = 3'((cfg_i.blocks + 12'd511) >> 9);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Directory clear: small slots, bitmap slots of each partition, journal slots, map slots
+  // ---------------------------------------------------------------------------
+
+  logic                 zero_start;
+  logic                 zeroing_q;
+  logic [          2:0] range_q;
+  logic [AddrWidth-1:0] zero_addr_q;
+  logic [         17:0] zero_left_q;
+  logic [AddrWidth-1:0] range_addr;
+  logic [         17:0] range_beats;
+  logic                 zero_aw_valid_q;
+  logic [          7:0] zero_len_q;
+  logic                 zero_w_active_q;
+  logic [          7:0] zero_w_left_q;
+  logic [          4:0] zero_open_q;
+  logic                 zero_aw_fire;
+  logic                 zero_w_fire;
+  logic                 zero_b_fire;
+  logic                 zero_done;
+
+  always_comb begin
+    range_addr  = cfg_i.scratch_base;
+    range_beats = '0;
+    unique case (range_q)
+      3'd0: begin
+        range_addr  = cfg_i.scratch_base + DirSmallOffset;
+        range_beats = 18'd16;
+      end
+      3'd1, 3'd2: begin
+        if (cfg_i.part[range_q[1]].enable) begin
+          range_addr  = cfg_i.scratch_base + DirBitmapOffset +
+                        (AddrWidth'(cfg_i.part[range_q[1]].sb_first) << 8);
+          range_beats = (18'(cfg_i.part[range_q[1]].sb_last) -
+                         18'(cfg_i.part[range_q[1]].sb_first) + 18'd1) << 4;
+        end
+      end
+      3'd3: begin
+        range_addr  = cfg_i.scratch_base + DirJournalOffset;
+        range_beats = 18'(JournalBeats);
+      end
+      default: begin
+        range_addr  = cfg_i.scratch_base + DirMapOffset;
+        range_beats = 18'(mcfg_q.map_slots);
+      end
+    endcase
+  end
+
+  assign zero_aw_fire = zero_aw_valid_q && axi_rsp_i.aw_ready;
+  assign zero_w_fire = zero_w_active_q && axi_rsp_i.w_ready;
+  assign zero_b_fire = (step_q == MClear) && axi_rsp_i.b_valid;
+  assign zero_done = zeroing_q && (range_q == 3'd5) && (zero_left_q == '0) && !zero_aw_valid_q &&
+                     !zero_w_active_q && (zero_open_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zeroing_q       <= 1'b0;
+      range_q         <= '0;
+      zero_addr_q     <= '0;
+      zero_left_q     <= '0;
+      zero_aw_valid_q <= 1'b0;
+      zero_len_q      <= '0;
+      zero_w_active_q <= 1'b0;
+      zero_w_left_q   <= '0;
+      zero_open_q     <= '0;
+    end else begin
+      zero_open_q <= zero_open_q + 5'(zero_aw_fire) - 5'(zero_b_fire);
+      if (zero_start) begin
+        zeroing_q   <= 1'b1;
+        range_q     <= '0;
+        zero_left_q <= '0;
+      end else if (zero_done) begin
+        zeroing_q <= 1'b0;
+      end else if (zeroing_q && !zero_aw_valid_q && !zero_w_active_q &&
+                   (zero_open_q < 5'(ZeroOpenMax))) begin
+        // Take the next range, or issue the next burst of this one
+        if ((zero_left_q == '0) && (range_q != 3'd5)) begin
+          zero_addr_q <= range_addr;
+          zero_left_q <= range_beats;
+          range_q     <= range_q + 1'b1;
+        end else if (zero_left_q != '0) begin
+          zero_aw_valid_q <= 1'b1;
+          zero_len_q      <= (zero_left_q >= 18'(ZeroBurst)) ? 8'(ZeroBurst - 1) :
+                                                                8'(zero_left_q - 1'b1);
+        end
+      end
+      if (zero_aw_fire) begin
+        zero_aw_valid_q <= 1'b0;
+        zero_w_active_q <= 1'b1;
+        zero_w_left_q   <= zero_len_q;
+        zero_addr_q     <= zero_addr_q + (AddrWidth'(zero_len_q) + 1'b1) * AddrWidth'(16);
+        zero_left_q     <= zero_left_q - 18'(zero_len_q) - 1'b1;
+      end
+      if (zero_w_fire) begin
+        zero_w_left_q <= zero_w_left_q - 1'b1;
+        if (zero_w_left_q == '0) begin
+          zero_w_active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scan, loads, erase and lookups
+  // ---------------------------------------------------------------------------
+
+  logic scan_start;
+  logic scan_done;
+  logic scan_busy;
+  rd_req_t scan_rd;
+  logic scan_rd_valid;
+  axi_req_t scan_axi_req;
+  axi_rsp_t scan_axi_rsp;
+  logic scan_found;
+  logic [WriteSeqWidth-1:0] newest_seq;
+  logic [MountEpochWidth-1:0] newest_epoch;
+  logic [SbWidth-1:0] newest_sb;
+  logic [SbWidth-1:0] oldest_sb;
+  logic mount_done_valid;
+
+  assign mount_done_valid = rd_done_valid_i && (rd_done_i.src == RdSrcMount) &&
+                            !rd_done_i.tag[MountTagReplayBit];
+
+  mw_jrnl_mount_scan u_scan (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .mcfg_i         (mcfg_q),
+      .start_i        (scan_start),
+      .busy_o         (scan_busy),
+      .done_o         (scan_done),
+      .rd_req_o       (scan_rd),
+      .rd_valid_o     (scan_rd_valid),
+      .rd_ready_i     (rd_ready_i && (step_q == MScan)),
+      .rd_done_i      (rd_done_i),
+      .rd_done_valid_i(mount_done_valid && (step_q == MScan)),
+      .axi_req_o      (scan_axi_req),
+      .axi_rsp_i      (scan_axi_rsp),
+      .found_o        (scan_found),
+      .newest_seq_o   (newest_seq),
+      .newest_epoch_o (newest_epoch),
+      .newest_sb_o    (newest_sb),
+      .oldest_sb_o    (oldest_sb)
+  );
+
+  logic load_start;
+  logic load_done;
+  logic load_busy;
+  logic load_error;
+  logic [JrnlSeqWidth-1:0] oldest_label;
+  rd_req_t load_rd;
+  logic load_rd_valid;
+  axi_req_t load_axi_req;
+  axi_rsp_t load_axi_rsp;
+  sb_set_t load_set;
+  logic load_set_valid;
+  bbt_wr_t load_bbt;
+  logic load_bbt_valid;
+  logic load_wptr_valid;
+  logic load_wptr_part;
+  logic [LbaWidth:0] load_wptr;
+
+  mw_jrnl_mount_load u_load (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .mcfg_i         (mcfg_q),
+      .start_i        (load_start),
+      .busy_o         (load_busy),
+      .done_o         (load_done),
+      .error_o        (load_error),
+      .oldest_label_o (oldest_label),
+      .rd_req_o       (load_rd),
+      .rd_valid_o     (load_rd_valid),
+      .rd_ready_i     (rd_ready_i && (step_q == MLoad)),
+      .rd_done_i      (rd_done_i),
+      .rd_done_valid_i(mount_done_valid && (step_q == MLoad)),
+      .axi_req_o      (load_axi_req),
+      .axi_rsp_i      (load_axi_rsp),
+      .set_o          (load_set),
+      .set_valid_o    (load_set_valid),
+      .set_ready_i    (set_ready_i && (step_q == MLoad)),
+      .bbt_wr_o       (load_bbt),
+      .bbt_wr_valid_o (load_bbt_valid),
+      .bbt_ready_i    (bbt_ready_i && (step_q == MLoad)),
+      .wptr_valid_o   (load_wptr_valid),
+      .wptr_part_o    (load_wptr_part),
+      .wptr_o         (load_wptr)
+  );
+
+  logic erase_start;
+  logic erase_done;
+  logic erase_busy;
+  logic [SbWidth-1:0] erase_first;
+  logic [SbWidth-1:0] erase_count;
+  logic erase_mask_valid;
+  logic [SbWidth-1:0] erase_mask_sb;
+  bbt_wr_t erase_bbt;
+  logic erase_bbt_valid;
+
+  // Erase from the superblock after the newest up to the oldest, in ring order
+  assign erase_first = ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
+  assign erase_count = (oldest_sb >= erase_first) ?
+                       oldest_sb - erase_first :
+                       (cfg_i.meta_sb_last - erase_first) + (oldest_sb - cfg_i.meta_sb_first) + 1'b1;
+
+  mw_jrnl_mount_erase u_erase (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_i),
+      .start_i           (erase_start),
+      .first_sb_i        (erase_first),
+      .count_i           (erase_count),
+      .busy_o            (erase_busy),
+      .done_o            (erase_done),
+      .mask_req_valid_o  (erase_mask_valid),
+      .mask_req_sb_o     (erase_mask_sb),
+      .mask_req_ready_i  (mask_req_ready_i && (step_q == MErase)),
+      .mask_rsp_valid_i  (mask_rsp_valid_i && (step_q == MErase)),
+      .mask_rsp_i        (mask_rsp_i),
+      .erase_o           (erase_o),
+      .erase_valid_o     (erase_valid_o),
+      .erase_ready_i     (erase_ready_i),
+      .erase_done_i      (erase_done_i),
+      .erase_done_valid_i(erase_done_valid_i),
+      .bbt_wr_o          (erase_bbt),
+      .bbt_wr_valid_o    (erase_bbt_valid),
+      .bbt_ready_i       (bbt_ready_i && (step_q == MErase))
+  );
+
+  logic search_start;
+  logic search_done;
+  axi_ax_t dir_ar;
+  logic dir_ar_valid;
+  logic dir_ar_ready;
+  logic dir_r_valid;
+  logic dir_r_ready;
+
+  mw_jrnl_mount_dir u_dir (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .mcfg_i         (mcfg_q),
+      .search_start_i (search_start),
+      .oldest_label_i (oldest_label),
+      .search_done_o  (search_done),
+      .start_found_o  (replay_ctx_o.start_found),
+      .start_ppa_o    (replay_ctx_o.start_ppa),
+      .start_seq_o    (replay_ctx_o.start_seq),
+      .start_epoch_o  (replay_ctx_o.start_epoch),
+      .dir_req_i      (dir_req_i),
+      .dir_req_valid_i(dir_req_valid_i && (step_q inside {MReplay, MLive})),
+      .dir_req_ready_o(dir_req_ready_o),
+      .dir_rsp_o      (dir_rsp_o),
+      .dir_rsp_valid_o(dir_rsp_valid_o),
+      .ar_o           (dir_ar),
+      .ar_valid_o     (dir_ar_valid),
+      .ar_ready_i     (dir_ar_ready),
+      .r_i            (axi_rsp_i.r),
+      .r_valid_i      (dir_r_valid),
+      .r_ready_o      (dir_r_ready)
+  );
+
+  assign replay_ctx_o.oldest_label = oldest_label;
+  assign replay_ctx_o.newest_epoch = newest_epoch;
+  assign replay_ctx_o.write_seq = newest_seq + 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Step sequencer
+  // ---------------------------------------------------------------------------
+
+  logic log_full;
+  logic too_many_segments;
+
+  assign log_full = (erase_first == oldest_sb);
+  assign too_many_segments = (mcfg.map_slots > (MapSegWidth + 1)'(MaxMapSlots));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q              <= MIdle;
+      mcfg_q              <= '0;
+      fail_q              <= 1'b0;
+      done_o              <= 1'b0;
+      error_o             <= 1'b0;
+      mapc_invalidate_o   <= 1'b0;
+      replay_start_o      <= 1'b0;
+      restart_o           <= 1'b0;
+      restart_seq_o       <= '0;
+      restart_epoch_o     <= '0;
+      restart_write_seq_o <= '0;
+      restart_meta_sb_o   <= '0;
+      restart_tail_sb_o   <= '0;
+    end else begin
+      done_o            <= 1'b0;
+      mapc_invalidate_o <= 1'b0;
+      replay_start_o    <= 1'b0;
+      restart_o         <= 1'b0;
+
+      unique case (step_q)
+        MIdle: begin
+          if (start_i) begin
+            mcfg_q <= mcfg;
+            if (ready_i || too_many_segments) begin
+              done_o  <= 1'b1;
+              error_o <= 1'b1;
+            end else begin
+              error_o           <= 1'b0;
+              fail_q            <= 1'b0;
+              mapc_invalidate_o <= 1'b1;
+              step_q            <= MWait;
+            end
+          end
+        end
+        MWait: begin
+          if (tables_ready_i) begin
+            step_q <= MClear;
+          end
+        end
+        MClear: begin
+          if (zero_done) begin
+            step_q <= MScan;
+          end
+        end
+        MScan: begin
+          if (scan_done) begin
+            if (!scan_found || log_full) begin
+              fail_q <= 1'b1;
+              step_q <= MFinish;
+            end else begin
+              step_q <= MLoad;
+            end
+          end
+        end
+        MLoad: begin
+          if (load_done) begin
+            if (load_error) begin
+              fail_q <= 1'b1;
+              step_q <= MFinish;
+            end else begin
+              step_q <= MErase;
+            end
+          end
+        end
+        MErase: begin
+          if (erase_done) begin
+            step_q <= MSearch;
+          end
+        end
+        MSearch: begin
+          if (search_done) begin
+            replay_start_o <= 1'b1;
+            step_q         <= MReplay;
+          end
+        end
+        MReplay: begin
+          if (replay_done_i) begin
+            fail_q <= 1'b1;
+            step_q <= MFinish;
+          end else if (replay_end_valid_i) begin
+            restart_o <= 1'b1;
+            restart_seq_o <= replay_end_i.end_seq;
+            restart_epoch_o <= newest_epoch + 1'b1;
+            restart_write_seq_o <= (replay_end_i.write_seq > replay_ctx_o.write_seq) ?
+                                   replay_end_i.write_seq : replay_ctx_o.write_seq;
+            restart_meta_sb_o <= erase_first;
+            restart_tail_sb_o <= oldest_sb;
+            step_q <= MLive;
+          end
+        end
+        MLive: begin
+          if (replay_done_i) begin
+            fail_q <= replay_error_i;
+            step_q <= MFinish;
+          end
+        end
+        default: begin
+          done_o  <= 1'b1;
+          error_o <= fail_q;
+          step_q  <= MIdle;
+        end
+      endcase
+    end
+  end
+
+  assign zero_start = (step_q == MWait) && tables_ready_i;
+  assign scan_start = (step_q == MClear) && zero_done;
+  assign load_start = (step_q == MScan) && scan_done && scan_found && !log_full;
+  assign erase_start = (step_q == MLoad) && load_done && !load_error;
+  assign search_start = (step_q == MErase) && erase_done;
+  assign replay_live_o = (step_q == MLive);
+  assign busy_o = (step_q != MIdle);
+
+  // ---------------------------------------------------------------------------
+  // Die reads: scan, loads, then the replay
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    rd_req_o          = scan_rd;
+    rd_valid_o        = 1'b0;
+    replay_rd_ready_o = 1'b0;
+    unique case (step_q)
+      MScan: begin
+        rd_valid_o = scan_rd_valid;
+      end
+      MLoad: begin
+        rd_req_o   = load_rd;
+        rd_valid_o = load_rd_valid;
+      end
+      MReplay, MLive: begin
+        rd_req_o                        = replay_rd_i;
+        rd_req_o.src                    = RdSrcMount;
+        rd_req_o.tag[MountTagReplayBit] = 1'b1;
+        rd_valid_o                      = replay_rd_valid_i;
+        replay_rd_ready_o               = rd_ready_i;
+      end
+      default: begin
+        rd_valid_o = 1'b0;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // m_axi: one engine per step, and during the replay its reads beside the lookups
+  // ---------------------------------------------------------------------------
+
+  logic replay_phase;
+  logic ar_lock_q;
+  logic ar_dir_q;
+  logic pick_dir;
+
+  assign replay_phase = (step_q inside {MSearch, MReplay, MLive});
+
+  // Keep a granted but unaccepted address until it is taken, then alternate
+  always_comb begin
+    if (ar_lock_q) begin
+      pick_dir = ar_dir_q;
+    end else if (dir_ar_valid && replay_ar_valid_i && (step_q != MSearch)) begin
+      pick_dir = !ar_dir_q;
+    end else begin
+      pick_dir = dir_ar_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_lock_q <= 1'b0;
+      ar_dir_q  <= 1'b0;
+    end else if (replay_phase && axi_req_o.ar_valid) begin
+      ar_lock_q <= !axi_rsp_i.ar_ready;
+      ar_dir_q  <= pick_dir;
+    end
+  end
+
+  // Each engine sees the channels only in its own step
+  always_comb begin
+    scan_axi_rsp = axi_rsp_i;
+    load_axi_rsp = axi_rsp_i;
+    if (step_q != MScan) begin
+      scan_axi_rsp.aw_ready = 1'b0;
+      scan_axi_rsp.w_ready  = 1'b0;
+      scan_axi_rsp.b_valid  = 1'b0;
+      scan_axi_rsp.ar_ready = 1'b0;
+      scan_axi_rsp.r_valid  = 1'b0;
+    end
+    if (step_q != MLoad) begin
+      load_axi_rsp.aw_ready = 1'b0;
+      load_axi_rsp.w_ready  = 1'b0;
+      load_axi_rsp.b_valid  = 1'b0;
+      load_axi_rsp.ar_ready = 1'b0;
+      load_axi_rsp.r_valid  = 1'b0;
+    end
+  end
+  assign dir_r_valid = replay_phase && axi_rsp_i.r_valid && (axi_rsp_i.r.id[1:0] == MountIdDir);
+  assign replay_r_o = axi_rsp_i.r;
+  assign replay_r_valid_o = (step_q inside {MReplay, MLive}) && axi_rsp_i.r_valid &&
+                            (axi_rsp_i.r.id[1:0] == MountIdReplay);
+
+  always_comb begin
+    axi_req_o         = '0;
+    axi_req_o.r_ready = 1'b1;
+    axi_req_o.b_ready = 1'b1;
+    dir_ar_ready      = 1'b0;
+    replay_ar_ready_o = 1'b0;
+    unique case (step_q)
+      MClear: begin
+        axi_req_o.aw.id    = AxiIdWidth'(MountIdSeq);
+        axi_req_o.aw.addr  = zero_addr_q;
+        axi_req_o.aw.len   = zero_len_q;
+        axi_req_o.aw.size  = 3'd4;
+        axi_req_o.aw.burst = AxiBurstIncr;
+        axi_req_o.aw_valid = zero_aw_valid_q;
+        axi_req_o.w.strb   = '1;
+        axi_req_o.w.last   = (zero_w_left_q == '0);
+        axi_req_o.w_valid  = zero_w_active_q;
+      end
+      MScan: begin
+        axi_req_o = scan_axi_req;
+      end
+      MLoad: begin
+        axi_req_o = load_axi_req;
+      end
+      MSearch, MReplay, MLive: begin
+        if (pick_dir) begin
+          axi_req_o.ar       = dir_ar;
+          axi_req_o.ar_valid = dir_ar_valid;
+          dir_ar_ready       = axi_rsp_i.ar_ready;
+        end else begin
+          axi_req_o.ar       = replay_ar_i;
+          axi_req_o.ar.id    = AxiIdWidth'(MountIdReplay);
+          axi_req_o.ar_valid = replay_ar_valid_i && (step_q != MSearch);
+          replay_ar_ready_o  = axi_rsp_i.ar_ready && (step_q != MSearch);
+        end
+        if (axi_rsp_i.r.id[1:0] == MountIdDir) begin
+          axi_req_o.r_ready = dir_r_ready;
+        end else if (axi_rsp_i.r.id[1:0] == MountIdReplay) begin
+          axi_req_o.r_ready = replay_r_ready_i;
+        end
+      end
+      default: begin
+        axi_req_o.r_ready = 1'b1;
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Table, bad-block, mask and write-pointer ports
+  // ---------------------------------------------------------------------------
+
+  logic replay_owns;
+
+  assign replay_owns = (step_q inside {MReplay, MLive});
+
+  always_comb begin
+    set_o                   = load_set;
+    set_valid_o             = (step_q == MLoad) && load_set_valid;
+    replay_set_ready_o      = replay_owns && set_ready_i;
+    bbt_wr_o                = load_bbt;
+    bbt_wr_valid_o          = (step_q == MLoad) && load_bbt_valid;
+    replay_bbt_ready_o      = replay_owns && bbt_ready_i;
+    mask_req_valid_o        = (step_q == MErase) && erase_mask_valid;
+    mask_req_sb_o           = erase_mask_sb;
+    replay_mask_req_ready_o = replay_owns && mask_req_ready_i;
+    replay_mask_rsp_valid_o = replay_owns && mask_rsp_valid_i;
+    wptr_valid_o            = (step_q == MLoad) && load_wptr_valid;
+    wptr_part_o             = load_wptr_part;
+    wptr_o                  = load_wptr;
+    if (step_q == MErase) begin
+      bbt_wr_o       = erase_bbt;
+      bbt_wr_valid_o = erase_bbt_valid;
+    end
+    if (replay_owns) begin
+      set_o            = replay_set_i;
+      set_valid_o      = replay_set_valid_i;
+      bbt_wr_o         = replay_bbt_i;
+      bbt_wr_valid_o   = replay_bbt_valid_i;
+      mask_req_valid_o = replay_mask_req_valid_i;
+      mask_req_sb_o    = replay_mask_req_sb_i;
+      wptr_valid_o     = replay_wptr_valid_i;
+      wptr_part_o      = replay_wptr_part_i;
+      wptr_o           = replay_wptr_i;
+    end
+  end
+
+  // The low map index bits and the capacity's top bit do not pick a segment
+  logic unused_bits;
+  assign unused_bits = ^{last_index[0][9:0], last_index[1][9:0], cfg_i.part[0].capacity[LbaWidth],
+                         cfg_i.part[1].capacity[LbaWidth]};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT_HANDSHAKE(a_rd_handshake, rd_valid_o, rd_ready_i, rd_req_o)
+  `MW_ASSERT_HANDSHAKE(a_ar_handshake, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
+  `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
+  `MW_ASSERT_HANDSHAKE(a_set_handshake, set_valid_o, set_ready_i, set_o)
+  `MW_ASSERT_HANDSHAKE(a_dir_handshake, dir_req_valid_i, dir_req_ready_o, dir_req_i)
+  `MW_ASSERT(a_one_engine, $onehot0({scan_busy, load_busy, erase_busy}))
+  `MW_ASSERT(a_replay_end_once, !(replay_end_valid_i && (step_q != MReplay)))
+  `MW_ASSERT(a_no_replay_read_early, !(replay_rd_valid_i && !replay_owns))
+  `MW_ASSERT(a_zero_b_expected, !(zero_b_fire && (zero_open_q == '0)))
+  `MW_ASSERT(a_start_idle, !(start_i && busy_o))
+  `MW_COVER(c_mount_ok, done_o && !error_o)
+  `MW_COVER(c_mount_error, done_o && error_o)
+
+endmodule

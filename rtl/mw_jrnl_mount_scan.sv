@@ -1,0 +1,517 @@
+// Mount scan of the metadata range
+
+module mw_jrnl_mount_scan
+  import mw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // Geometry, partition ranges, metadata range and the scratch base
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // The slot count is checked by the sequencer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mount_cfg_t mcfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic start_i,
+    output logic busy_o,
+    output logic done_o,
+
+    // OOB reads through the die scheduler
+    output rd_req_t  rd_req_o,
+    output logic     rd_valid_o,
+    input  logic     rd_ready_i,
+    // Only the OOB, the location and the error bit of a completion are used, and
+    // the one ID of the scan needs no routing
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rd_done_t rd_done_i,
+    input  logic     rd_done_valid_i,
+
+    // Directory updates on m_axi
+    output axi_req_t axi_req_o,
+    input  axi_rsp_t axi_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Newest and oldest intact metadata unit
+    output logic                       found_o,
+    output logic [  WriteSeqWidth-1:0] newest_seq_o,
+    output logic [MountEpochWidth-1:0] newest_epoch_o,
+    output logic [        SbWidth-1:0] newest_sb_o,
+    output logic [        SbWidth-1:0] oldest_sb_o
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned FifoDepth = 16;
+  localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
+  localparam int unsigned OpenWidth = 6;
+  localparam int unsigned RingDepth = 8;
+  localparam int unsigned RingPtrWidth = 3;
+
+  typedef struct packed {
+    oob_t oob;
+    ppa_t ppa;
+  } found_unit_t;
+
+  // ---------------------------------------------------------------------------
+  // Read issue: unit, plane, channel, die, page, superblock
+  // ---------------------------------------------------------------------------
+
+  logic                      issuing_q;
+  logic [       SbWidth-1:0] sb_q;
+  logic [     PageWidth-1:0] page_q;
+  logic [      DieWidth-1:0] die_q;
+  logic [       ChWidth-1:0] ch_q;
+  logic [    PlaneWidth-1:0] plane_q;
+  logic [     UnitWidth-1:0] unit_q;
+  logic [     OpenWidth-1:0] open_q;
+  logic [FifoCountWidth-1:0] fifo_count;
+  logic                      room;
+  logic                      issue;
+  logic                      last_unit;
+  logic                      last_plane;
+  logic                      last_ch;
+  logic                      last_die;
+  logic                      last_page;
+  logic                      last_sb;
+
+  assign room = ({1'b0, open_q} + (OpenWidth + 1)'(fifo_count)) < (OpenWidth + 1)'(FifoDepth);
+  assign rd_valid_o = issuing_q && room;
+  assign issue = rd_valid_o && rd_ready_i;
+
+  assign last_unit = (unit_q == UnitWidth'(UnitsPerPlanePage - 1));
+  assign last_plane = ({1'b0, plane_q} == (cfg_i.planes - 1'b1));
+  assign last_ch = ({1'b0, ch_q} == (cfg_i.channels - 1'b1));
+  assign last_die = ({1'b0, die_q} == (cfg_i.dies_per_ch - 1'b1));
+  assign last_page = ({1'b0, page_q} == (cfg_i.pages - 1'b1));
+  assign last_sb = (sb_q == cfg_i.meta_sb_last);
+
+  always_comb begin
+    rd_req_o           = '0;
+    rd_req_o.src       = RdSrcMount;
+    rd_req_o.oob_only  = 1'b1;
+    rd_req_o.ppa.block = sb_q;
+    rd_req_o.ppa.page  = page_q;
+    rd_req_o.ppa.ch    = ch_q;
+    rd_req_o.ppa.die   = die_q;
+    rd_req_o.ppa.plane = plane_q;
+    rd_req_o.ppa.unit  = unit_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issuing_q <= 1'b0;
+      sb_q      <= '0;
+      page_q    <= '0;
+      die_q     <= '0;
+      ch_q      <= '0;
+      plane_q   <= '0;
+      unit_q    <= '0;
+    end else if (start_i) begin
+      issuing_q <= 1'b1;
+      sb_q      <= cfg_i.meta_sb_first;
+      page_q    <= '0;
+      die_q     <= '0;
+      ch_q      <= '0;
+      plane_q   <= '0;
+      unit_q    <= '0;
+    end else if (issue) begin
+      // Step the innermost counter and carry outward
+      unit_q <= unit_q + 1'b1;
+      if (last_unit) begin
+        plane_q <= last_plane ? '0 : plane_q + 1'b1;
+        if (last_plane) begin
+          ch_q <= last_ch ? '0 : ch_q + 1'b1;
+          if (last_ch) begin
+            die_q <= last_die ? '0 : die_q + 1'b1;
+            if (last_die) begin
+              page_q <= last_page ? '0 : page_q + 1'b1;
+              if (last_page) begin
+                sb_q <= sb_q + 1'b1;
+                if (last_sb) begin
+                  issuing_q <= 1'b0;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completions: keep the intact metadata units
+  // ---------------------------------------------------------------------------
+
+  logic        intact;
+  logic        fifo_pop;
+  logic        fifo_empty;
+  logic        fifo_full;
+  found_unit_t fifo_head;
+
+  assign intact = rd_done_valid_i && !rd_done_i.err &&
+                  (rd_done_i.oob.kind inside {OobJournal, OobCkptMap, OobCkptBitmap,
+                                              OobCkptSbt, OobCkptPart, OobCkptBbt});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      open_q <= open_q + OpenWidth'(issue) - OpenWidth'(rd_done_valid_i);
+    end
+  end
+
+  mw_fifo #(
+      .T    (found_unit_t),
+      .Depth(FifoDepth)
+  ) u_found (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (intact),
+      .data_i ('{oob: rd_done_i.oob, ppa: rd_done_i.ppa}),
+      .pop_i  (fifo_pop),
+      .data_o (fifo_head),
+      .empty_o(fifo_empty),
+      .full_o (fifo_full),
+      .count_o(fifo_count)
+  );
+
+  // Track the newest and oldest units by write sequence
+  logic [WriteSeqWidth-1:0] oldest_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      found_o        <= 1'b0;
+      newest_seq_o   <= '0;
+      newest_epoch_o <= '0;
+      newest_sb_o    <= '0;
+      oldest_seq_q   <= '0;
+      oldest_sb_o    <= '0;
+    end else if (start_i) begin
+      found_o <= 1'b0;
+    end else if (intact) begin
+      found_o <= 1'b1;
+      if (!found_o || (rd_done_i.oob.seq > newest_seq_o)) begin
+        newest_seq_o   <= rd_done_i.oob.seq;
+        newest_epoch_o <= rd_done_i.oob.epoch;
+        newest_sb_o    <= rd_done_i.ppa.block;
+      end
+      if (!found_o || (rd_done_i.oob.seq < oldest_seq_q)) begin
+        oldest_seq_q <= rd_done_i.oob.seq;
+        oldest_sb_o  <= rd_done_i.ppa.block;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Directory slots of the oldest found unit
+  // ---------------------------------------------------------------------------
+
+  logic                          second_q;
+  logic                          op_valid;
+  logic                          op_last;
+  logic                          op_journal;
+  logic      [    AddrWidth-1:0] op_addr;
+  logic      [ AxiDataWidth-1:0] op_value;
+  logic      [JrnlSlotWidth-1:0] op_slot;
+
+  oob_t                          oob;
+  dir_item_t                     old_item;
+  dir_item_t                     new_item;
+  dir_jrnl_t                     old_jrnl;
+  dir_jrnl_t                     new_jrnl;
+
+  always_comb begin
+    logic      [MapSegWidth-1:0] index;
+    logic      [    SbWidth-1:0] bitmap_sb;
+    logic      [            3:0] bitmap_k;
+    logic                        in_first;
+    logic                        in_second;
+    logic                        sb_in_part;
+    logic      [  MapSegWidth:0] slot;
+    dir_item_t                   item;
+    dir_jrnl_t                   jrnl;
+
+    oob = fifo_head.oob;
+    index = oob.index;
+    bitmap_sb = index[14:4];
+    bitmap_k = index[3:0];
+    in_first = mcfg_i.map_on[0] && (index >= mcfg_i.seg_first[0]) && (index <= mcfg_i.seg_last[0]);
+    in_second = mcfg_i.map_on[1] && (index >= mcfg_i.seg_first[1]) && (index <= mcfg_i.seg_last[1]);
+    sb_in_part = (cfg_i.part[0].enable && (bitmap_sb >= cfg_i.part[0].sb_first) &&
+                  (bitmap_sb <= cfg_i.part[0].sb_last)) ||
+                 (cfg_i.part[1].enable && (bitmap_sb >= cfg_i.part[1].sb_first) &&
+                  (bitmap_sb <= cfg_i.part[1].sb_last));
+
+    item = '0;
+    item.epoch = oob.epoch;
+    item.seq = oob.seq;
+    item.label = oob.word;
+    item.valid = 1'b1;
+    item.ppa = fifo_head.ppa;
+
+    jrnl = '0;
+    jrnl.valid = 1'b1;
+    jrnl.ppa = fifo_head.ppa;
+    jrnl.epoch = oob.epoch;
+    jrnl.seq_high = oob.word[JrnlSeqWidth-1:JrnlSlotWidth];
+
+    op_valid = 1'b0;
+    op_last = 1'b1;
+    op_journal = 1'b0;
+    op_addr = '0;
+    op_value = AxiDataWidth'(item);
+    op_slot = oob.word[JrnlSlotWidth-1:0];
+    slot = '0;
+
+    unique case (oob.kind)
+      OobJournal: begin
+        op_valid = 1'b1;
+        op_journal = 1'b1;
+        op_addr    = cfg_i.scratch_base + DirJournalOffset +
+                     (AddrWidth'(oob.word[JrnlSlotWidth-1:0]) << 3);
+        op_value = {jrnl, jrnl};
+      end
+      OobCkptMap: begin
+        // A segment shared by both partitions fills a slot of each
+        if (in_first && !second_q) begin
+          op_valid = 1'b1;
+          op_last  = !in_second;
+          slot     = {1'b0, index - mcfg_i.seg_first[0]};
+        end else if (in_second) begin
+          op_valid = 1'b1;
+          slot     = {1'b0, index - mcfg_i.seg_first[1]} + mcfg_i.seg_base1;
+        end
+        op_addr = cfg_i.scratch_base + DirMapOffset + (AddrWidth'(slot) << 4);
+      end
+      OobCkptBitmap: begin
+        op_valid = (index[MapSegWidth-1:15] == '0) && ({1'b0, bitmap_k} < mcfg_i.bitmap_segs) &&
+                   sb_in_part;
+        op_addr = cfg_i.scratch_base + DirBitmapOffset + (AddrWidth'(index[14:0]) << 4);
+      end
+      OobCkptSbt: begin
+        op_valid = (index < MapSegWidth'(mcfg_i.sbt_segs));
+        op_addr  = cfg_i.scratch_base + DirSmallOffset + (AddrWidth'(index[2:0]) << 4);
+      end
+      OobCkptPart: begin
+        op_valid = (index == '0);
+        op_addr  = cfg_i.scratch_base + DirSmallOffset + (AddrWidth'(DirSlotPart) << 4);
+      end
+      default: begin
+        op_valid = (index < MapSegWidth'(mcfg_i.bbt_segs));
+        op_addr  = cfg_i.scratch_base + DirSmallOffset +
+                   (AddrWidth'(DirSlotBbt + 32'(index[1:0])) << 4);
+      end
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read-modify-write ring
+  // ---------------------------------------------------------------------------
+
+  // Entries are allocated with their read, get their merged value from the R
+  // beat, write it back in order and free on the B response. Reads and writes
+  // use one ID, so both come back in issue order.
+  logic [AddrWidth-1:0] ring_addr_q[RingDepth];
+  logic [JrnlSlotWidth-1:0] ring_slot_q[RingDepth];
+  logic ring_journal_q[RingDepth];
+  logic [AxiDataWidth-1:0] ring_data_q[RingDepth];
+  logic [RingDepth-1:0] ring_live_q;
+  logic [RingPtrWidth:0] alloc_ptr_q;
+  logic [RingPtrWidth:0] r_ptr_q;
+  logic [RingPtrWidth:0] w_ptr_q;
+  logic [RingPtrWidth:0] b_ptr_q;
+  logic [RingPtrWidth-1:0] alloc_at;
+  logic [RingPtrWidth-1:0] r_at;
+  logic [RingPtrWidth-1:0] w_at;
+  logic [RingPtrWidth-1:0] b_at;
+  logic hazard;
+  logic alloc;
+  logic ar_valid_q;
+  logic [AddrWidth-1:0] ar_addr_q;
+  logic ar_fire;
+  logic r_fire;
+  logic aw_sent_q;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+
+  always_comb begin
+    hazard = 1'b0;
+    for (int e = 0; e < RingDepth; e++) begin
+      if (ring_live_q[e] && (ring_addr_q[e][AddrWidth-1:4] == op_addr[AddrWidth-1:4])) begin
+        hazard = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_at = alloc_ptr_q[RingPtrWidth-1:0];
+  assign r_at = r_ptr_q[RingPtrWidth-1:0];
+  assign w_at = w_ptr_q[RingPtrWidth-1:0];
+  assign b_at = b_ptr_q[RingPtrWidth-1:0];
+
+  assign alloc = !fifo_empty && op_valid && !hazard && !ring_live_q[alloc_at] &&
+                 (!ar_valid_q || ar_fire);
+  assign fifo_pop = !fifo_empty && (!op_valid || (alloc && op_last));
+  assign ar_fire = ar_valid_q && axi_rsp_i.ar_ready;
+  assign r_fire = axi_rsp_i.r_valid;
+  assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
+  assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
+  assign b_fire = axi_rsp_i.b_valid;
+
+  // Merge the slot read from DRAM with the found unit
+  logic [AxiDataWidth-1:0] merged;
+
+  always_comb begin
+    logic                    upper;
+    logic                    take;
+    logic [JrnlSeqWidth-1:0] old_first;
+    logic [JrnlSeqWidth-1:0] new_first;
+
+    old_item = dir_item_t'(axi_rsp_i.r.data);
+    new_item = dir_item_t'(ring_data_q[r_at]);
+    upper = ring_addr_q[r_at][3];
+    old_jrnl = dir_jrnl_t'(upper ? axi_rsp_i.r.data[127:64] : axi_rsp_i.r.data[63:0]);
+    new_jrnl = dir_jrnl_t'(ring_data_q[r_at][63:0]);
+    old_first = {old_jrnl.seq_high, ring_slot_q[r_at]};
+    new_first = {new_jrnl.seq_high, ring_slot_q[r_at]};
+
+    if (ring_journal_q[r_at]) begin
+      take = !old_jrnl.valid || ((new_first != old_first) && seq_reached(new_first, old_first)) ||
+          ((new_first == old_first) && epoch_newer(new_jrnl.epoch, old_jrnl.epoch));
+      merged = take ? ring_data_q[r_at] : {old_jrnl, old_jrnl};
+    end else begin
+      take = !old_item.valid ||
+          ((new_item.label != old_item.label) && seq_reached(new_item.label, old_item.label)) ||
+          ((new_item.label == old_item.label) && (new_item.seq > old_item.seq));
+      merged = take ? ring_data_q[r_at] : axi_rsp_i.r.data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      ring_addr_q[alloc_at]    <= op_addr;
+      ring_slot_q[alloc_at]    <= op_slot;
+      ring_journal_q[alloc_at] <= op_journal;
+      ring_data_q[alloc_at]    <= op_value;
+      ar_addr_q                <= {op_addr[AddrWidth-1:4], 4'h0};
+    end
+    if (r_fire) begin
+      ring_data_q[r_at] <= merged;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_live_q <= '0;
+      alloc_ptr_q <= '0;
+      r_ptr_q     <= '0;
+      w_ptr_q     <= '0;
+      b_ptr_q     <= '0;
+      ar_valid_q  <= 1'b0;
+      aw_sent_q   <= 1'b0;
+      second_q    <= 1'b0;
+    end else begin
+      if (alloc) begin
+        ring_live_q[alloc_at] <= 1'b1;
+        alloc_ptr_q           <= alloc_ptr_q + 1'b1;
+        ar_valid_q            <= 1'b1;
+      end else if (ar_fire) begin
+        ar_valid_q <= 1'b0;
+      end
+      if (alloc) begin
+        second_q <= !op_last;
+      end
+      if (r_fire) begin
+        r_ptr_q <= r_ptr_q + 1'b1;
+      end
+      if (aw_fire) begin
+        aw_sent_q <= 1'b1;
+      end else if (w_fire) begin
+        aw_sent_q <= 1'b0;
+        w_ptr_q   <= w_ptr_q + 1'b1;
+      end
+      if (b_fire) begin
+        ring_live_q[b_at] <= 1'b0;
+        b_ptr_q           <= b_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    logic [AxiStrbWidth-1:0] strb;
+    strb = '1;
+    if (ring_journal_q[w_at]) begin
+      strb = ring_addr_q[w_at][3] ? {8'hFF, 8'h00} : {8'h00, 8'hFF};
+    end
+
+    axi_req_o          = '0;
+    axi_req_o.ar.id    = AxiIdWidth'(MountIdSeq);
+    axi_req_o.ar.addr  = ar_addr_q;
+    axi_req_o.ar.size  = 3'd4;
+    axi_req_o.ar.burst = AxiBurstIncr;
+    axi_req_o.ar_valid = ar_valid_q;
+    axi_req_o.r_ready  = 1'b1;
+    axi_req_o.aw.id    = AxiIdWidth'(MountIdSeq);
+    axi_req_o.aw.addr  = {ring_addr_q[w_at][AddrWidth-1:4], 4'h0};
+    axi_req_o.aw.size  = 3'd4;
+    axi_req_o.aw.burst = AxiBurstIncr;
+    axi_req_o.aw_valid = (w_ptr_q != r_ptr_q) && !aw_sent_q;
+    axi_req_o.w.data   = ring_data_q[w_at];
+    axi_req_o.w.strb   = strb;
+    axi_req_o.w.last   = 1'b1;
+    axi_req_o.w_valid  = aw_sent_q;
+    axi_req_o.b_ready  = 1'b1;
+  end
+
+  // Reserved and fixed fields of the slots, and the OOB fields a directory does not keep
+  logic unused_fields;
+  assign unused_fields = ^{oob.aux, old_item.reserved_1, old_item.epoch, old_item.reserved_0,
+                           old_item.ppa, new_item.reserved_1, new_item.epoch, new_item.reserved_0,
+                           new_item.ppa, new_item.valid, new_jrnl.valid, new_jrnl.reserved_1,
+                           new_jrnl.ppa, new_jrnl.reserved_0};
+
+  // ---------------------------------------------------------------------------
+  // Progress
+  // ---------------------------------------------------------------------------
+
+  logic busy_q;
+  logic idle;
+
+  assign idle = !issuing_q && (open_q == '0) && fifo_empty && (ring_live_q == '0) && !ar_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      done_o <= 1'b0;
+    end else begin
+      done_o <= busy_q && idle && !start_i;
+      if (start_i) begin
+        busy_q <= 1'b1;
+      end else if (idle) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign busy_o = busy_q;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT_HANDSHAKE(a_rd_handshake, rd_valid_o, rd_ready_i, rd_req_o)
+  `MW_ASSERT_HANDSHAKE(a_ar_handshake, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
+  `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
+  `MW_ASSERT_HANDSHAKE(a_w_handshake, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
+  `MW_ASSERT(a_done_expected, !(rd_done_valid_i && (open_q == '0)))
+  `MW_ASSERT(a_found_room, !(intact && fifo_full))
+  `MW_ASSERT(a_r_expected, !(r_fire && (r_ptr_q == alloc_ptr_q)))
+  `MW_ASSERT(a_b_expected, !(b_fire && (b_ptr_q == w_ptr_q)))
+  `MW_ASSERT(a_ring_bound, (alloc_ptr_q - b_ptr_q) <= (RingPtrWidth + 1)'(RingDepth))
+  `MW_ASSERT(a_r_single, !r_fire || axi_rsp_i.r.last)
+  `MW_ASSERT(a_no_start_busy, !(start_i && busy_q))
+  `MW_COVER(c_hazard, !fifo_empty && op_valid && hazard)
+  `MW_COVER(c_shared_segment, alloc && !op_last)
+
+endmodule
