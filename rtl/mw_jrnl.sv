@@ -153,14 +153,11 @@ module mw_jrnl
   localparam int unsigned RingUnitWidth = 2;
   localparam int unsigned RecordsPerUnit = UnitBytes / 16;
   localparam int unsigned FillWidth = $clog2(RecordsPerUnit + 1);
-  localparam int unsigned PosWidth = RingUnitWidth + FillWidth - 1;
   localparam int unsigned MaxUnitsOpen = 3;
   localparam int unsigned FifoDepth = 16;
-  localparam int unsigned FifoPtrWidth = $clog2(FifoDepth);
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned JournalBurst = 16;
   localparam int unsigned MaxWrites = 16;
-  localparam int unsigned WritesOpenWidth = $clog2(MaxWrites + 1);
   localparam int unsigned BurstCountWidth = 9;
 
   typedef enum logic [2:0] {
@@ -512,39 +509,7 @@ module mw_jrnl
   assign durable_o = durable_q;
 
   // ---------------------------------------------------------------------------
-  // Record FIFO towards the ring writes
-  // ---------------------------------------------------------------------------
-
-  logic [AxiDataWidth-1:0] fifo_q[FifoDepth];
-  logic [FifoPtrWidth-1:0] fifo_read_q;
-  logic [FifoPtrWidth-1:0] fifo_write_q;
-  logic fifo_pop;
-  logic [PosWidth-1:0] write_pos_q;
-
-  always_ff @(posedge clk_i) begin
-    if (fifo_push) begin
-      fifo_q[fifo_write_q] <= fifo_push_data;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fifo_read_q  <= '0;
-      fifo_write_q <= '0;
-      fifo_count_q <= '0;
-    end else begin
-      if (fifo_push) begin
-        fifo_write_q <= fifo_write_q + 1'b1;
-      end
-      if (fifo_pop) begin
-        fifo_read_q <= fifo_read_q + 1'b1;
-      end
-      fifo_count_q <= fifo_count_q + FifoCountWidth'(fifo_push) - FifoCountWidth'(fifo_pop);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Write engine: one burst at a time, W beats after the AW handshake
+  // Ring writes in DRAM
   // ---------------------------------------------------------------------------
 
   logic zero_valid;
@@ -553,146 +518,44 @@ module mw_jrnl
   logic [AxiStrbWidth-1:0] zero_first_strb;
   logic [AxiStrbWidth-1:0] zero_last_strb;
   logic zero_take;
-  logic journal_take;
-  logic [8:0] journal_beats;
-  logic [FillWidth-1:0] beats_to_unit_end;
   logic engine_free;
+  logic writes_idle;
 
-  logic aw_valid_q;
-  axi_ax_t aw_q;
-  logic w_active_q;
-  logic [8:0] w_left_q;
-  logic w_first_q;
-  logic [AxiStrbWidth-1:0] w_first_strb_q;
-  logic [AxiStrbWidth-1:0] w_last_strb_q;
-  logic [8:0] aw_beats_q;
-  logic [AxiStrbWidth-1:0] aw_first_strb_q;
-  logic [AxiStrbWidth-1:0] aw_last_strb_q;
-  logic [BurstCountWidth-1:0] zero_bursts_q;
-  logic w_last;
-  logic [AxiStrbWidth-1:0] w_strb;
-  logic alive_q;
-  logic [WritesOpenWidth-1:0] writes_open_q;
-
-  // Hold the response channels closed while in reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alive_q <= 1'b0;
-    end else begin
-      alive_q <= 1'b1;
-    end
-  end
-
-  // Keep at most MaxWrites bursts open on m_axi, as the interface allows a client
-  assign engine_free = !aw_valid_q && !w_active_q && (writes_open_q < WritesOpenWidth'(MaxWrites));
-  assign beats_to_unit_end = FillWidth'(RecordsPerUnit) - FillWidth'(write_pos_q[FillWidth-2:0]);
-
-  always_comb begin
-    journal_beats = 9'(fifo_count_q);
-    if (journal_beats > 9'(JournalBurst)) begin
-      journal_beats = 9'(JournalBurst);
-    end
-    if (journal_beats > 9'(beats_to_unit_end)) begin
-      journal_beats = 9'(beats_to_unit_end);
-    end
-  end
-
-  assign zero_take = engine_free && fmt_busy && zero_valid;
-  assign journal_take = engine_free && !fmt_busy && (fifo_count_q != '0);
-  assign aw_fire = aw_valid_q && ring_axi_rsp.aw_ready;
-  assign aw_unit = aw_q.id[RingUnitWidth-1:0];
-  assign w_last = (w_left_q == 9'd1);
-  assign w_strb = (w_first_q ? w_first_strb_q : '1) & (w_last ? w_last_strb_q : '1);
-  assign w_fire = w_active_q && ring_axi_rsp.w_ready;
-  assign fifo_pop = w_fire && w_journal_q;
-  assign b_fire = ring_axi_rsp.b_valid && alive_q;
-  assign b_unit = ring_axi_rsp.b.id[RingUnitWidth-1:0];
-  assign zero_idle = engine_free && (zero_bursts_q == '0);
-
-  always_ff @(posedge clk_i) begin
-    if (zero_take) begin
-      aw_q.id         <= '0;
-      aw_q.addr       <= zero_addr;
-      aw_q.len        <= 8'(zero_beats - 1'b1);
-      aw_beats_q      <= zero_beats;
-      aw_first_strb_q <= zero_first_strb;
-      aw_last_strb_q  <= zero_last_strb;
-    end else if (journal_take) begin
-      aw_q.id         <= AxiIdWidth'(write_pos_q[PosWidth-1:FillWidth-1]);
-      aw_q.addr       <= ring_base + (AddrWidth'(write_pos_q) << 4);
-      aw_q.len        <= 8'(journal_beats - 1'b1);
-      aw_beats_q      <= journal_beats;
-      aw_first_strb_q <= '1;
-      aw_last_strb_q  <= '1;
-    end
-    aw_q.size  <= 3'd4;
-    aw_q.burst <= AxiBurstIncr;
-    if (aw_fire) begin
-      w_unit_q       <= aw_unit;
-      w_first_strb_q <= aw_first_strb_q;
-      w_last_strb_q  <= aw_last_strb_q;
-    end
-  end
-
-  // Count open write bursts
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      writes_open_q <= '0;
-    end else begin
-      writes_open_q <= writes_open_q + WritesOpenWidth'(aw_fire) - WritesOpenWidth'(b_fire);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q    <= 1'b0;
-      aw_journal_q  <= 1'b0;
-      w_active_q    <= 1'b0;
-      w_journal_q   <= 1'b0;
-      w_left_q      <= '0;
-      w_first_q     <= 1'b0;
-      write_pos_q   <= '0;
-      zero_bursts_q <= '0;
-    end else begin
-      if (zero_take || journal_take) begin
-        aw_valid_q   <= 1'b1;
-        aw_journal_q <= journal_take;
-      end else if (aw_fire) begin
-        aw_valid_q <= 1'b0;
-      end
-      if (journal_take) begin
-        write_pos_q <= write_pos_q + PosWidth'(journal_beats);
-      end else if (fmt_start) begin
-        write_pos_q <= '0;
-      end
-      if (aw_fire) begin
-        w_active_q  <= 1'b1;
-        w_journal_q <= aw_journal_q;
-        w_left_q    <= aw_beats_q;
-        w_first_q   <= 1'b1;
-      end else if (w_fire) begin
-        w_left_q  <= w_left_q - 1'b1;
-        w_first_q <= 1'b0;
-        if (w_last) begin
-          w_active_q <= 1'b0;
-        end
-      end
-      zero_bursts_q <= zero_bursts_q + BurstCountWidth'(aw_fire && !aw_journal_q) -
-                       BurstCountWidth'(b_fire && fmt_busy);
-    end
-  end
-
-  always_comb begin
-    ring_axi_req          = '0;
-    ring_axi_req.aw       = aw_q;
-    ring_axi_req.aw_valid = aw_valid_q;
-    ring_axi_req.w.data   = w_journal_q ? fifo_q[fifo_read_q] : '0;
-    ring_axi_req.w.strb   = w_strb;
-    ring_axi_req.w.last   = w_last;
-    ring_axi_req.w_valid  = w_active_q;
-    ring_axi_req.b_ready  = alive_q;
-    ring_axi_req.r_ready  = alive_q;
-  end
+  mw_jrnl_ring #(
+      .RecordsPerUnit(RecordsPerUnit),
+      .RingUnitWidth (RingUnitWidth),
+      .FifoDepth     (FifoDepth),
+      .JournalBurst  (JournalBurst),
+      .MaxWrites     (MaxWrites)
+  ) u_ring (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ring_base_i      (ring_base),
+      .fmt_busy_i       (fmt_busy),
+      .restart_i        (fmt_start || mount_restart),
+      .push_i           (fifo_push),
+      .push_data_i      (fifo_push_data),
+      .count_o          (fifo_count_q),
+      .zero_valid_i     (zero_valid),
+      .zero_addr_i      (zero_addr),
+      .zero_beats_i     (zero_beats),
+      .zero_first_strb_i(zero_first_strb),
+      .zero_last_strb_i (zero_last_strb),
+      .zero_take_o      (zero_take),
+      .zero_idle_o      (zero_idle),
+      .engine_free_o    (engine_free),
+      .writes_idle_o    (writes_idle),
+      .aw_fire_o        (aw_fire),
+      .aw_journal_o     (aw_journal_q),
+      .aw_unit_o        (aw_unit),
+      .w_fire_o         (w_fire),
+      .w_journal_o      (w_journal_q),
+      .w_unit_o         (w_unit_q),
+      .b_fire_o         (b_fire),
+      .b_unit_o         (b_unit),
+      .axi_req_o        (ring_axi_req),
+      .axi_rsp_i        (ring_axi_rsp)
+  );
 
   // ---------------------------------------------------------------------------
   // Metadata stream
@@ -839,7 +702,7 @@ module mw_jrnl
   logic unused_pf_done;
 
   // The ring is idle when every appended record has its write response
-  assign ring_idle = (fifo_count_q == '0) && !aw_valid_q && !w_active_q && (writes_open_q == '0) &&
+  assign ring_idle = (fifo_count_q == '0) && writes_idle &&
                      !padding_q && !(open_valid_q && (fill_q != '0));
   assign ring_units = used_units - 3'(open_valid_q);
 
@@ -1100,21 +963,10 @@ module mw_jrnl
   end
 
   `MW_ASSERT_HANDSHAKE(a_meta_handshake, ring_meta_valid, ring_meta_ready, ring_meta)
-  `MW_ASSERT_HANDSHAKE(a_aw_handshake, ring_axi_req.aw_valid, ring_axi_rsp.aw_ready,
-                       ring_axi_req.aw)
-  `MW_ASSERT(a_writes_open_bound, writes_open_q <= WritesOpenWidth'(MaxWrites))
-  `MW_ASSERT(a_no_stray_b, !(b_fire && writes_open_q == '0))
-  `MW_ASSERT_HANDSHAKE(a_w_handshake, ring_axi_req.w_valid, ring_axi_rsp.w_ready, ring_axi_req.w)
   `MW_ASSERT(a_durable_le_head, seq_reached(head_q, durable_q))
   `MW_ASSERT(a_ring_occupancy, used_units <= 3'(MaxUnitsOpen))
   `MW_ASSERT(a_open_unit_state, !open_valid_q || (unit_state_q[open_unit_q] == UnitFill))
-  `MW_ASSERT(a_fifo_bound, fifo_count_q <= FifoCountWidth'(FifoDepth))
-  `MW_ASSERT(a_fifo_not_empty_on_pop, !(fifo_pop && (fifo_count_q == '0)))
   `MW_ASSERT(a_done_sent, !(done_fire && (unit_state_q[done_unit] != UnitSent)))
   `MW_ASSERT(a_one_grant, $onehot0(jrec_ready_o))
-  `MW_ASSERT(
-      a_burst_in_page,
-      !ring_axi_req.aw_valid || ({1'b0, ring_axi_req.aw.addr[11:4]} + {1'b0, ring_axi_req.aw.len} < 9'd256))
-  `MW_ASSERT(a_b_expected, !(b_fire && fmt_busy && (zero_bursts_q == '0)))
 
 endmodule
