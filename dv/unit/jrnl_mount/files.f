@@ -6,4 +6,4 @@ rtl/mw_jrnl_mount_load.sv
 rtl/mw_jrnl_mount_erase.sv
 rtl/mw_jrnl_mount_dir.sv
 rtl/mw_jrnl_mount.sv
-dv/unit/mount/tb_mount.sv
+dv/unit/jrnl_mount/tb_jrnl_mount.sv

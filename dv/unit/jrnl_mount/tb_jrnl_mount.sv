@@ -1,6 +1,6 @@
 // Mount sequencer testbench
 
-module tb_mount;
+module tb_jrnl_mount;
   import mw_pkg::*;
 
   localparam logic [AddrWidth-1:0] ScratchBase = 40'h01_0000_0000;
