@@ -2440,6 +2440,8 @@ or an earlier mount since reset): it ends within a few cycles with
 STATUS.MOUNT_ERROR, IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set and changes
 nothing else, so READY stays 1. The block fetches no descriptor until READY
 rises, and a doorbell written during the mount is kept and served then.
+Disabling the block during a mount stops the mount where it is, and you must
+reset the block before you mount again.
 
 The configuration registers must hold the values that were in use when the
 array was formatted (geometry, META_SB, the partition ranges, modes and map
@@ -2464,8 +2466,8 @@ Steps
 4. **Load.** The items of the current configuration are taken in round order
    (see `Checkpoint`_). An item with no directory entry ends the mount with an
    error. Each item is read from its newest copy with a READ of the whole unit
-   at its DRAM place (see the load table), and a READ that stays uncorrectable,
-   or whose OOB no longer matches the entry, ends the mount with an error.
+   at its DRAM place (see the load table), and a READ that stays uncorrectable
+   ends the mount with an error.
 5. **Erase.** Every metadata superblock outside the part of the log still in
    use is erased (see `Metadata log after a mount`_).
 6. **Find the start.** The oldest label Jo is the lowest J over all loaded
@@ -2845,8 +2847,7 @@ The scan reads every unit of the metadata range, R × members × PAGES × 4 unit
 in groups of one plane page per READ, and each die takes one READ at a time. The
 loads read N units, and the replay reads the journal units since the oldest
 label, at most those of two rounds (about 2 × N / CKPT_RATE units). Zeroing the
-directory writes 1 MiB plus 16 bytes for each item slot in use. The figure at
-the small test geometry is measured by the top-level mount tests.
+directory writes 1 MiB plus 16 bytes for each item slot in use.
 
 
 Targets and how they are measured
