@@ -2771,8 +2771,9 @@ Sequencer and replay
 
 Mount is built from a sequencer (``mw_jrnl_mount``) and a replay unit. The
 sequencer owns steps 1 to 6, 8 and 9. The replay owns step 7 and the open
-superblock close and row relocation of step 8. The signals below connect them
-inside ``mw_jrnl``. The types are in ``mw_pkg``.
+superblock close and row relocation of step 8. The signals below are ports of
+``mw_jrnl``, and ``mw_top`` connects the replay unit to them. The types are in
+``mw_pkg``.
 
 .. list-table::
    :header-rows: 1
