@@ -75,7 +75,11 @@ module mw_alloc_open
 
     // Oldest metadata superblock the log has not reclaimed
     input logic               meta_block_valid_i,
-    input logic [SbWidth-1:0] meta_block_i
+    input logic [SbWidth-1:0] meta_block_i,
+
+    // Next metadata superblock after a mount
+    input logic               meta_restart_valid_i,
+    input logic [SbWidth-1:0] meta_restart_sb_i
 );
 
   `include "mw_assert.svh"
@@ -417,6 +421,11 @@ module mw_alloc_open
         end
         default: state_q <= OpenIdle;
       endcase
+
+      if (meta_restart_valid_i) begin
+        meta_started_q <= 1'b1;
+        meta_next_q    <= meta_restart_sb_i;
+      end
     end
   end
 
