@@ -30,28 +30,36 @@ module mw_alloc
     input  logic          [1:0] pace_hold_i,
 
     // Superblock table, masks, journal
-    output logic                                  free_req_valid_o,
-    output logic                                  free_req_part_o,
-    input  logic                                  free_req_ready_i,
-    input  logic                                  free_rsp_valid_i,
-    input  logic    [     SbWidth-1:0]            free_rsp_sb_i,
-    input  logic                                  free_rsp_empty_i,
-    input  logic    [             1:0][SbWidth:0] free_count_i,
-    output sb_set_t                               set_o,
-    output logic                                  set_valid_o,
-    input  logic                                  set_ready_i,
-    output logic                                  mask_req_valid_o,
-    output logic    [     SbWidth-1:0]            mask_req_sb_o,
-    input  logic                                  mask_req_ready_i,
-    input  logic                                  mask_rsp_valid_i,
-    input  logic    [  MaxMembers-1:0]            mask_rsp_i,
-    output jrec_t                                 jrec_o,
-    output logic                                  jrec_valid_o,
-    input  logic                                  jrec_ready_i,
-    input  logic    [JrnlSeqWidth-1:0]            jrnl_head_i,
-    input  logic    [JrnlSeqWidth-1:0]            jrnl_durable_i,
-    input  logic                                  meta_block_valid_i,
-    input  logic    [     SbWidth-1:0]            meta_block_i,
+    output logic                                   free_req_valid_o,
+    output logic                                   free_req_part_o,
+    input  logic                                   free_req_ready_i,
+    input  logic                                   free_rsp_valid_i,
+    input  logic    [      SbWidth-1:0]            free_rsp_sb_i,
+    input  logic                                   free_rsp_empty_i,
+    input  logic    [              1:0][SbWidth:0] free_count_i,
+    output sb_set_t                                set_o,
+    output logic                                   set_valid_o,
+    input  logic                                   set_ready_i,
+    output logic                                   mask_req_valid_o,
+    output logic    [      SbWidth-1:0]            mask_req_sb_o,
+    input  logic                                   mask_req_ready_i,
+    input  logic                                   mask_rsp_valid_i,
+    input  logic    [   MaxMembers-1:0]            mask_rsp_i,
+    output logic                                   retire_valid_o,
+    output logic    [   BlockWidth-1:0]            retire_block_o,
+    output logic    [   MaxMembers-1:0]            retire_members_o,
+    input  logic                                   retire_ready_i,
+    output jrec_t                                  jrec_o,
+    output logic                                   jrec_valid_o,
+    input  logic                                   jrec_ready_i,
+    input  logic    [ JrnlSeqWidth-1:0]            jrnl_head_i,
+    input  logic    [ JrnlSeqWidth-1:0]            jrnl_durable_i,
+    input  logic                                   meta_block_valid_i,
+    input  logic    [      SbWidth-1:0]            meta_block_i,
+    input  logic                                   meta_restart_valid_i,
+    input  logic    [      SbWidth-1:0]            meta_restart_sb_i,
+    input  logic                                   seq_load_valid_i,
+    input  logic    [WriteSeqWidth-1:0]            seq_load_i,
 
     // Programs
     output prog_req_t  prog_o,
@@ -197,51 +205,94 @@ module mw_alloc
     end
   end
 
+  alloc_bad_t                  host_bad;
+  logic                        host_bad_valid;
+  logic                        host_bad_ready;
+  // The page of a failed metadata program is not journaled
+  // verilator lint_off UNUSEDSIGNAL
+  alloc_bad_t                  meta_bad;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        meta_bad_valid;
+  logic                        meta_bad_ready;
+  logic                        open_retire_valid;
+  logic                        open_retire_ready;
+  logic       [BlockWidth-1:0] open_retire_block;
+  logic       [MaxMembers-1:0] open_retire_members;
+  logic       [MaxMembers-1:0] meta_bad_members;
+
+  // A failed metadata program marks its block at once and journals nothing,
+  // because its record would wait for journal space that only metadata
+  // programs free. Host and GC failures go through the sequencer, which
+  // journals them.
+  always_comb begin
+    meta_bad_members = '0;
+    for (int p = 0; p < MaxPlanes; p++) begin
+      meta_bad_members[{
+        meta_bad.k[ChWidth-1:0], meta_bad.k[KWidth-1:ChWidth], 1'(p)
+      }] = meta_bad.planes[p];
+    end
+  end
+
+  assign retire_valid_o = meta_bad_valid || open_retire_valid;
+  assign retire_block_o = meta_bad_valid ? meta_bad.block : open_retire_block;
+  assign retire_members_o = meta_bad_valid ? meta_bad_members : open_retire_members;
+  assign meta_bad_ready = retire_ready_i;
+  assign open_retire_ready = retire_ready_i && !meta_bad_valid;
+
   mw_alloc_open u_open (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .pwr_fail_i        (pwr_fail_i),
-      .cfg_i             (cfg_i),
-      .want_i            (open_want),
-      .busy_o            (open_busy),
-      .busy_stream_o     (open_busy_stream),
-      .done_o            (open_done),
-      .done_stream_o     (open_stream),
-      .done_sb_o         (open_sb),
-      .done_mask_o       (open_mask),
-      .done_seq_o        (open_seq),
-      .done_capacity_o   (open_capacity),
-      .done_first_o      (open_first),
-      .done_last_o       (open_last),
-      .close_i           (event_set),
-      .close_journal_i   (event_journal),
-      .close_valid_i     (event_valid),
-      .close_ready_o     (event_ready),
-      .close_sb_o        (close_sb),
-      .close_slot_busy_i (close_slot_busy),
-      .upd_owed_i        (upd_owed),
-      .upd_ack_i         (upd_ack),
-      .free_req_valid_o  (free_req_valid_o),
-      .free_req_part_o   (free_req_part_o),
-      .free_req_ready_i  (free_req_ready_i),
-      .free_rsp_valid_i  (free_rsp_valid_i),
-      .free_rsp_sb_i     (free_rsp_sb_i),
-      .free_rsp_empty_i  (free_rsp_empty_i),
-      .free_count_i      (free_count_i),
-      .mask_req_valid_o  (mask_req_valid_o),
-      .mask_req_sb_o     (mask_req_sb_o),
-      .mask_req_ready_i  (mask_req_ready_i),
-      .mask_rsp_valid_i  (mask_rsp_valid_i),
-      .mask_rsp_i        (mask_rsp_i),
-      .set_o             (set_o),
-      .set_valid_o       (set_valid_o),
-      .set_ready_i       (set_ready_i),
-      .jrec_o            (jrec_o),
-      .jrec_valid_o      (jrec_valid_o),
-      .jrec_ready_i      (jrec_ready_i),
-      .jrnl_head_i       (jrnl_head_i),
-      .meta_block_valid_i(meta_block_valid_i),
-      .meta_block_i      (meta_block_i)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pwr_fail_i          (pwr_fail_i),
+      .cfg_i               (cfg_i),
+      .want_i              (open_want),
+      .busy_o              (open_busy),
+      .busy_stream_o       (open_busy_stream),
+      .done_o              (open_done),
+      .done_stream_o       (open_stream),
+      .done_sb_o           (open_sb),
+      .done_mask_o         (open_mask),
+      .done_seq_o          (open_seq),
+      .done_capacity_o     (open_capacity),
+      .done_first_o        (open_first),
+      .done_last_o         (open_last),
+      .close_i             (event_set),
+      .close_journal_i     (event_journal),
+      .close_valid_i       (event_valid),
+      .close_ready_o       (event_ready),
+      .bad_i               (host_bad),
+      .bad_valid_i         (host_bad_valid),
+      .bad_ready_o         (host_bad_ready),
+      .retire_valid_o      (open_retire_valid),
+      .retire_block_o      (open_retire_block),
+      .retire_members_o    (open_retire_members),
+      .retire_ready_i      (open_retire_ready),
+      .close_sb_o          (close_sb),
+      .close_slot_busy_i   (close_slot_busy),
+      .upd_owed_i          (upd_owed),
+      .upd_ack_i           (upd_ack),
+      .free_req_valid_o    (free_req_valid_o),
+      .free_req_part_o     (free_req_part_o),
+      .free_req_ready_i    (free_req_ready_i),
+      .free_rsp_valid_i    (free_rsp_valid_i),
+      .free_rsp_sb_i       (free_rsp_sb_i),
+      .free_rsp_empty_i    (free_rsp_empty_i),
+      .free_count_i        (free_count_i),
+      .mask_req_valid_o    (mask_req_valid_o),
+      .mask_req_sb_o       (mask_req_sb_o),
+      .mask_req_ready_i    (mask_req_ready_i),
+      .mask_rsp_valid_i    (mask_rsp_valid_i),
+      .mask_rsp_i          (mask_rsp_i),
+      .set_o               (set_o),
+      .set_valid_o         (set_valid_o),
+      .set_ready_i         (set_ready_i),
+      .jrec_o              (jrec_o),
+      .jrec_valid_o        (jrec_valid_o),
+      .jrec_ready_i        (jrec_ready_i),
+      .jrnl_head_i         (jrnl_head_i),
+      .meta_block_valid_i  (meta_block_valid_i),
+      .meta_block_i        (meta_block_i),
+      .meta_restart_valid_i(meta_restart_valid_i),
+      .meta_restart_sb_i   (meta_restart_sb_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -689,6 +740,8 @@ module mw_alloc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_q <= '0;
+    end else if (seq_load_valid_i) begin
+      seq_q <= seq_load_i;
     end else begin
       seq_q <= seq_d;
     end
@@ -847,6 +900,12 @@ module mw_alloc
       .par_close_ready_i     (par_close_ready_i),
       .par_close_done_i      (par_close_done_i),
       .par_close_done_valid_i(par_close_done_valid_i),
+      .meta_bad_o            (meta_bad),
+      .meta_bad_valid_o      (meta_bad_valid),
+      .meta_bad_ready_i      (meta_bad_ready),
+      .host_bad_o            (host_bad),
+      .host_bad_valid_o      (host_bad_valid),
+      .host_bad_ready_i      (host_bad_ready),
       .abandon_i             (abandon_q),
       .retire_o              (drain_retire_go),
       .retire_stream_o       (drain_stream),
@@ -870,6 +929,8 @@ module mw_alloc
   // Assertions
   // ---------------------------------------------------------------------------
 
+  `MW_ASSERT(a_meta_bad_in_range, meta_bad_valid |-> (meta_bad.stream == MetaStream))
+  `MW_ASSERT(a_host_bad_not_meta, host_bad_valid |-> (host_bad.stream != MetaStream))
   `MW_ASSERT(a_place_in_geometry, unit_write |-> (act_planes != '0) && (act_j < act_cap))
   `MW_ASSERT(a_one_open, !(dummy_close && (prog_push || unit_write)))
   `MW_COVER(c_pad, pad)
