@@ -353,6 +353,20 @@ task automatic check_replay_prefix(string label);
   cut_seen = 0;
 endtask
 
+// The same check on a running block: with every command finished, the units
+// read back must be what the journal written so far gives
+task automatic check_live_journal(int unsigned window, string label);
+  if (model_stale) return;
+  cut_durable = longint'(tb_jrnl_durable);
+  cut_head = jrnl_last_seq + 1 > cut_durable ? jrnl_last_seq + 1 : cut_durable;
+  cut_rec_gens = rec_gens;
+  cut_seen = 1;
+  if (base_formats != formats) base_gen.delete();
+  base_formats = formats;
+  read_back(window, label);
+  check_replay_prefix(label);
+endtask
+
 // Restart the reference models from the read-back state, so that traffic
 // after a mount is checked as before the cut
 task automatic restore_models(string label);
@@ -509,6 +523,7 @@ task automatic test_recovery_cut(int rounds);
   bring_up(c);
   window = cut_window();
   fill_window(window);
+  check_live_journal(window, "after the fill");
   for (int r = 0; r < rounds; r++) begin
     int warn = ($urandom % 2) ? -1 : int'($urandom % 4000);
     traffic_for(20_000 + $urandom % 60_000, window);
