@@ -33,6 +33,7 @@ typedef struct sb {
   int bucket;
   int owed;      // a zero-count superblock passed over by a later victim
   int unsynced;  // state, capacity and erase count wait for a window read
+  int retiring;  // a failed program's block leaves the mask at the next erase
 } sb_t;
 
 typedef struct part {
@@ -483,6 +484,11 @@ static void apply_record(const jrec_t *r) {
       sbt[sb].erase_count = count;
       sbt[sb].state = ST_FREE;
       sbt[sb].owed = 0;
+      // The erase left the retired block out, so the capacity comes from the window
+      if (sbt[sb].retiring) {
+        sbt[sb].retiring = 0;
+        sbt[sb].unsynced = 1;
+      }
       break;
     }
     case JR_SB_BAD:
@@ -490,6 +496,7 @@ static void apply_record(const jrec_t *r) {
       // superblock's own close record follows
       if ((r->map_idx >> 15) & 1) {
         retire_seen++;
+        sbt[sb].retiring = 1;
         break;
       }
       // FREE with a smaller mask or BAD: the window tells which

@@ -348,6 +348,85 @@ task automatic test_prog_fail();
   check_superblocks();
 endtask
 
+// Static wear leveling: a cold range written once is moved by GC once the
+// erase-count spread of the partition passes WL_THRESHOLD
+task automatic test_wear_level();
+  tb_cfg_t c = gc_cfg(12, 16);
+  int cold;
+  int hot;
+  int passes;
+  int erase_start[int];
+  int cold_sbs[$];
+  int low;
+  int high;
+  logic [31:0] value;
+  c.wl_threshold = 2;
+  gc_fast_flash();
+  bring_up(c);
+
+  // Write the cold range once in the cold stream and note where it lives
+  cold = 3 * sb_capacity(0);
+  hot = sb_capacity(0);
+  fill_range(0, 0, cold, HintCold);
+  gc_drain();
+  hst.flush();
+  gc_drain();
+  for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++) begin
+    regs.wr(RegSbInfoSel, sb);
+    regs.rd(RegSbInfoErase, value);
+    erase_start[sb] = int'(value[15:0]);
+    if (mdl_sbt_count(sb) > sb_capacity(0) / 2) cold_sbs.push_back(sb);
+  end
+  tb_note($sformatf("wear_level: cold range of %0d units in %0d superblocks", cold, cold_sbs.size()));
+  if (cold_sbs.size() < 2) tb_error("the cold range did not fill two superblocks");
+
+  // Rewrite a hot range in the hot stream until every cold superblock has been erased
+  passes = 0;
+  while (passes < 60) begin
+    int moved = 0;
+    fill_range(0, cold, hot, HintHot);
+    gc_drain();
+    passes++;
+    foreach (cold_sbs[i]) begin
+      regs.wr(RegSbInfoSel, cold_sbs[i]);
+      regs.rd(RegSbInfoErase, value);
+      if (int'(value[15:0]) > erase_start[cold_sbs[i]]) moved++;
+    end
+    if (passes % 5 == 0)
+      tb_note($sformatf("wear_level: %0d hot passes, %0d of %0d cold superblocks erased, %0d victims", passes, moved,
+                        cold_sbs.size(), mdl_sbt_stat(0, 0)));
+    if (moved == cold_sbs.size()) break;
+  end
+  hst.flush();
+  gc_drain();
+  wait_gc_idle();
+
+  // Every cold superblock was moved, and the spread ends near the threshold
+  low = -1;
+  high = -1;
+  for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++) begin
+    logic [31:0] state;
+    regs.wr(RegSbInfoSel, sb);
+    regs.rd(RegSbInfoState, state);
+    regs.rd(RegSbInfoErase, value);
+    if (state[2:0] == SbBad) continue;
+    if (low < 0 || int'(value[15:0]) < low) low = int'(value[15:0]);
+    if (high < 0 || int'(value[15:0]) > high) high = int'(value[15:0]);
+  end
+  foreach (cold_sbs[i]) begin
+    regs.wr(RegSbInfoSel, cold_sbs[i]);
+    regs.rd(RegSbInfoErase, value);
+    if (int'(value[15:0]) == erase_start[cold_sbs[i]])
+      tb_error($sformatf("cold superblock %0d was never moved after %0d hot passes", cold_sbs[i], passes));
+  end
+  tb_note($sformatf("wear_level: %0d hot passes, erase counts %0d to %0d, threshold %0d", passes, low, high,
+                    c.wl_threshold));
+  if (high - low > c.wl_threshold + 2)
+    tb_error($sformatf("erase-count spread %0d after wear leveling, threshold %0d", high - low, c.wl_threshold));
+  gc_summary("wear_level", 1);
+  gc_quiet_check(0, cold + hot);
+endtask
+
 // Factory bad blocks and erase failures during format
 task automatic test_bad_blocks();
   tb_cfg_t c = small_cfg();
@@ -663,6 +742,7 @@ task automatic run_test(string name);
     "reset_traffic": test_reset_traffic();
     "ecc": test_ecc();
     "prog_fail": test_prog_fail();
+    "wear_level": test_wear_level();
     "bad_blocks": test_bad_blocks();
     "no_space": test_no_space();
     "seq_append": test_seq_append();
