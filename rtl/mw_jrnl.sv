@@ -155,18 +155,8 @@ module mw_jrnl
   localparam int unsigned FillWidth = $clog2(RecordsPerUnit + 1);
   localparam int unsigned MaxUnitsOpen = 3;
   localparam int unsigned FifoDepth = 16;
-  localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned JournalBurst = 16;
   localparam int unsigned MaxWrites = 16;
-  localparam int unsigned BurstCountWidth = 9;
-
-  typedef enum logic [2:0] {
-    UnitFree,
-    UnitFill,
-    UnitSealed,
-    UnitSent,
-    UnitDone
-  } unit_state_e;
 
   logic [AddrWidth-1:0] ring_base;
   assign ring_base = cfg_i.scratch_base + ScratchJournalOffset;
@@ -274,268 +264,70 @@ module mw_jrnl
   end
 
   // ---------------------------------------------------------------------------
-  // Append arbitration, round-robin over the sources
+  // Appends, ring units and ring writes
   // ---------------------------------------------------------------------------
 
   logic [JrnlSeqWidth-1:0] head_q;
   logic [JrnlSeqWidth-1:0] durable_q;
   logic open_valid_q;
-  logic [RingUnitWidth-1:0] open_unit_q;
   logic [FillWidth-1:0] fill_q;
   logic padding_q;
-  logic [15:0] timer_q;
-  logic [FifoCountWidth-1:0] fifo_count_q;
-  logic fifo_room;
-  logic can_append;
   logic [1:0] grant;
-  logic [1:0] grant_last_q;
-  logic grant_any;
   logic append;
-  logic pad_push;
-  logic fifo_push;
-  logic [AxiDataWidth-1:0] fifo_push_data;
-  logic seal;
-  jrec_t record;
+  logic [2:0] used_units;
+  logic [RingUnitWidth-1:0] tail_q;
+  logic [JrnlSeqWidth-1:0] unit_first_q[RingUnits];
+  logic meta_load;
+  logic ring_idle;
   logic pf_active;
   logic space_pad_ok;
   logic [NumJrnlSources-1:0] source_valid;
-
-  assign fifo_room = (fifo_count_q < FifoCountWidth'(FifoDepth));
-  assign can_append = accepting && !fmt_busy && open_valid_q && !padding_q && fifo_room && !pf_active;
-
-  always_comb begin
-    grant = grant_last_q;
-    grant_any = 1'b0;
-    for (int step = NumJrnlSources; step >= 1; step--) begin
-      logic [2:0] candidate;
-      candidate = {1'b0, grant_last_q} + 3'(step);
-      if (candidate >= 3'(NumJrnlSources)) begin
-        candidate = candidate - 3'(NumJrnlSources);
-      end
-      if (source_valid[candidate[1:0]]) begin
-        grant = candidate[1:0];
-        grant_any = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    jrec_ready_o = '0;
-    jrec_ready_o[grant] = can_append && grant_any && !epoch_pending_q;
-  end
-
-  assign epoch_append = can_append && epoch_pending_q;
-  assign append = can_append && (grant_any || epoch_pending_q);
-  assign pad_push = open_valid_q && padding_q && fifo_room;
-  assign fifo_push = append || pad_push;
-
-  // Stamp the record with the head sequence. Pad records are all zero.
-  always_comb begin
-    record = jrec_i[grant];
-    if (epoch_pending_q) begin
-      record         = '0;
-      record.typ     = JrEpoch;
-      record.map_idx = MapIdxWidth'({epoch_prev_q, epoch_q});
-    end
-    record.seq = head_q;
-    fifo_push_data = append ? AxiDataWidth'(record) : '0;
-  end
-
-  assign seal = fifo_push && (fill_q == FillWidth'(RecordsPerUnit - 1));
-
-  // ---------------------------------------------------------------------------
-  // Ring units
-  // ---------------------------------------------------------------------------
-
-  unit_state_e unit_state_q[RingUnits];
-  logic [JrnlSeqWidth-1:0] unit_first_q[RingUnits];
-  logic [JrnlSeqWidth-1:0] unit_end_q[RingUnits];
-  logic [FillWidth-1:0] unit_written_q[RingUnits];
-  logic [BurstCountWidth-1:0] unit_bursts_q[RingUnits];
-  logic [RingUnitWidth-1:0] tail_q;
-  logic [RingUnitWidth-1:0] next_unit_q;
-  logic [2:0] used_units;
-  logic open_now;
-  logic flush_pad;
-  logic timeout_pad;
-  logic retire;
-  logic [RingUnits-1:0] unit_ready;
-  logic flush_wait_q;
-
-  always_comb begin
-    used_units = '0;
-    for (int u = 0; u < RingUnits; u++) begin
-      used_units = used_units + 3'(unit_state_q[u] != UnitFree);
-    end
-  end
-
-  // Open a unit only while at most two sealed units are off flash
-  assign open_now = accepting && !fmt_busy && !open_valid_q && (used_units < 3'(MaxUnitsOpen)) &&
-                    !pf_active;
-
-  // Pad early only when the reserved records still fit in the units behind. The timeout
-  // waits until no sealed unit is off flash, so units fill under load. A power fail pads
-  // at once because the update pipeline has stopped.
-  assign flush_pad = (flush_i || ckpt_pad || flush_wait_q) && open_valid_q && (fill_q != '0) &&
-                     space_pad_ok;
-  assign timeout_pad = open_valid_q && (fill_q != '0) &&
-                       (((timer_q >= cfg_i.pad_timeout) && (used_units == 3'd1) && space_pad_ok) ||
-                        pf_active);
-  assign retire = (unit_state_q[tail_q] == UnitDone);
-
-  // Write engine signals used by the unit bookkeeping
-  logic aw_fire;
-  logic aw_journal_q;
-  logic [RingUnitWidth-1:0] aw_unit;
-  logic w_fire;
-  logic w_journal_q;
-  logic [RingUnitWidth-1:0] w_unit_q;
-  logic b_fire;
-  logic [RingUnitWidth-1:0] b_unit;
-  logic meta_load;
-  logic [RingUnitWidth-1:0] meta_pick;
-  logic done_fire;
-  logic [RingUnitWidth-1:0] done_unit;
-
-  for (genvar u = 0; u < RingUnits; u++) begin : g_unit_ready
-    assign unit_ready[u] = (unit_state_q[u] == UnitSealed) &&
-                           (unit_written_q[u] == FillWidth'(RecordsPerUnit)) &&
-                           (unit_bursts_q[u] == '0);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q       <= '0;
-      durable_q    <= '0;
-      open_valid_q <= 1'b0;
-      open_unit_q  <= '0;
-      fill_q       <= '0;
-      padding_q    <= 1'b0;
-      flush_wait_q <= 1'b0;
-      timer_q      <= '0;
-      tail_q       <= '0;
-      next_unit_q  <= '0;
-      grant_last_q <= '0;
-      for (int u = 0; u < RingUnits; u++) begin
-        unit_state_q[u]   <= UnitFree;
-        unit_first_q[u]   <= '0;
-        unit_end_q[u]     <= '0;
-        unit_written_q[u] <= '0;
-        unit_bursts_q[u]  <= '0;
-      end
-    end else if (fmt_start || mount_restart) begin
-      head_q       <= fmt_start ? '0 : mount_seq;
-      durable_q    <= fmt_start ? '0 : mount_seq;
-      open_valid_q <= 1'b0;
-      fill_q       <= '0;
-      padding_q    <= 1'b0;
-      flush_wait_q <= 1'b0;
-      timer_q      <= '0;
-      tail_q       <= '0;
-      next_unit_q  <= '0;
-      for (int u = 0; u < RingUnits; u++) begin
-        unit_state_q[u] <= UnitFree;
-      end
-    end else begin
-      if (append) begin
-        head_q <= head_q + 1'b1;
-      end
-      if (append && !epoch_pending_q) begin
-        grant_last_q <= grant;
-      end
-
-      // Fill the open unit and seal it when full
-      if (fifo_push) begin
-        fill_q <= fill_q + 1'b1;
-      end
-      if (flush_pad || timeout_pad) begin
-        padding_q <= 1'b1;
-      end
-
-      // Hold a flush that could not pad yet
-      if (flush_pad || seal || !open_valid_q || (fill_q == '0)) begin
-        flush_wait_q <= 1'b0;
-      end else if (flush_i) begin
-        flush_wait_q <= 1'b1;
-      end
-      if (open_valid_q && (fill_q != '0) && !padding_q) begin
-        timer_q <= timer_q + 1'b1;
-      end
-      if (seal) begin
-        open_valid_q <= 1'b0;
-        padding_q    <= 1'b0;
-        unit_state_q[open_unit_q] <= UnitSealed;
-        unit_end_q[open_unit_q]   <= head_q + JrnlSeqWidth'(append);
-      end else if (open_now) begin
-        open_valid_q                <= 1'b1;
-        open_unit_q                 <= next_unit_q;
-        next_unit_q                 <= next_unit_q + 1'b1;
-        fill_q                      <= '0;
-        timer_q                     <= '0;
-        unit_state_q[next_unit_q]   <= UnitFill;
-        unit_first_q[next_unit_q]   <= head_q;
-        unit_written_q[next_unit_q] <= '0;
-      end
-
-      // Track ring writes per unit
-      for (int u = 0; u < RingUnits; u++) begin
-        if (w_fire && w_journal_q && (w_unit_q == RingUnitWidth'(u)) &&
-            !(open_now && (next_unit_q == RingUnitWidth'(u)))) begin
-          unit_written_q[u] <= unit_written_q[u] + 1'b1;
-        end
-        unit_bursts_q[u] <= unit_bursts_q[u] +
-                            BurstCountWidth'(aw_fire && aw_journal_q && (aw_unit == RingUnitWidth'(u))) -
-                            BurstCountWidth'(b_fire && !fmt_busy && (b_unit == RingUnitWidth'(u)));
-      end
-
-      // Hand units to the metadata stream and collect their results
-      if (meta_load) begin
-        unit_state_q[meta_pick] <= UnitSent;
-      end
-      if (done_fire) begin
-        unit_state_q[done_unit] <= meta_done_i.ok ? UnitDone : UnitSealed;
-      end
-
-      // Retire in ring order so the durable pointer only crosses completed units
-      if (retire) begin
-        durable_q <= unit_end_q[tail_q];
-        unit_state_q[tail_q] <= UnitFree;
-        tail_q <= tail_q + 1'b1;
-      end
-    end
-  end
-
-  assign head_o = head_q;
-  assign durable_o = durable_q;
-
-  // ---------------------------------------------------------------------------
-  // Ring writes in DRAM
-  // ---------------------------------------------------------------------------
-
   logic zero_valid;
   logic [AddrWidth-1:0] zero_addr;
   logic [8:0] zero_beats;
   logic [AxiStrbWidth-1:0] zero_first_strb;
   logic [AxiStrbWidth-1:0] zero_last_strb;
   logic zero_take;
-  logic engine_free;
-  logic writes_idle;
 
-  mw_jrnl_ring #(
-      .RecordsPerUnit(RecordsPerUnit),
+  mw_jrnl_append #(
+      .RingUnits     (RingUnits),
       .RingUnitWidth (RingUnitWidth),
+      .RecordsPerUnit(RecordsPerUnit),
+      .MaxUnitsOpen  (MaxUnitsOpen),
       .FifoDepth     (FifoDepth),
       .JournalBurst  (JournalBurst),
       .MaxWrites     (MaxWrites)
-  ) u_ring (
+  ) u_append (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .pad_timeout_i    (cfg_i.pad_timeout),
       .ring_base_i      (ring_base),
       .fmt_busy_i       (fmt_busy),
       .restart_i        (fmt_start || mount_restart),
-      .push_i           (fifo_push),
-      .push_data_i      (fifo_push_data),
-      .count_o          (fifo_count_q),
+      .restart_seq_i    (fmt_start ? '0 : mount_seq),
+      .accepting_i      (accepting),
+      .pf_active_i      (pf_active),
+      .jrec_i           (jrec_i),
+      .source_valid_i   (source_valid),
+      .jrec_ready_o     (jrec_ready_o),
+      .flush_i          (flush_i),
+      .ckpt_pad_i       (ckpt_pad),
+      .space_pad_ok_i   (space_pad_ok),
+      .epoch_pending_i  (epoch_pending_q),
+      .epoch_map_idx_i  (MapIdxWidth'({epoch_prev_q, epoch_q})),
+      .epoch_append_o   (epoch_append),
+      .head_o           (head_q),
+      .durable_o        (durable_q),
+      .append_o         (append),
+      .grant_o          (grant),
+      .open_valid_o     (open_valid_q),
+      .padding_o        (padding_q),
+      .fill_o           (fill_q),
+      .used_units_o     (used_units),
+      .tail_o           (tail_q),
+      .unit_first_o     (unit_first_q),
+      .journal_idle_o   (journal_idle),
+      .ring_idle_o      (ring_idle),
       .zero_valid_i     (zero_valid),
       .zero_addr_i      (zero_addr),
       .zero_beats_i     (zero_beats),
@@ -543,76 +335,23 @@ module mw_jrnl
       .zero_last_strb_i (zero_last_strb),
       .zero_take_o      (zero_take),
       .zero_idle_o      (zero_idle),
-      .engine_free_o    (engine_free),
-      .writes_idle_o    (writes_idle),
-      .aw_fire_o        (aw_fire),
-      .aw_journal_o     (aw_journal_q),
-      .aw_unit_o        (aw_unit),
-      .w_fire_o         (w_fire),
-      .w_journal_o      (w_journal_q),
-      .w_unit_o         (w_unit_q),
-      .b_fire_o         (b_fire),
-      .b_unit_o         (b_unit),
+      .meta_load_o      (meta_load),
+      .meta_o           (ring_meta),
+      .meta_valid_o     (ring_meta_valid),
+      .meta_ready_i     (ring_meta_ready),
+      .meta_done_valid_i(ring_done_valid),
+      .meta_done_i      (meta_done_i),
       .axi_req_o        (ring_axi_req),
       .axi_rsp_i        (ring_axi_rsp)
   );
 
-  // ---------------------------------------------------------------------------
-  // Metadata stream
-  // ---------------------------------------------------------------------------
-
-  logic meta_valid_q;
-  meta_wr_t meta_q;
-  logic meta_any;
-
-  always_comb begin
-    meta_any  = 1'b0;
-    meta_pick = tail_q;
-    for (int step = RingUnits - 1; step >= 0; step--) begin
-      logic [RingUnitWidth-1:0] candidate;
-      candidate = tail_q + RingUnitWidth'(step);
-      if (unit_ready[candidate]) begin
-        meta_any  = 1'b1;
-        meta_pick = candidate;
-      end
-    end
-  end
-
-  assign meta_load = (!meta_valid_q || ring_meta_ready) && meta_any && !fmt_busy && !pf_active;
-  assign done_fire = ring_done_valid;
-  assign done_unit = meta_done_i.tag[RingUnitWidth-1:0];
-
-  always_ff @(posedge clk_i) begin
-    if (meta_load) begin
-      meta_q           <= '0;
-      meta_q.tag       <= OpTagWidth'(meta_pick);
-      meta_q.addr      <= ring_base + (AddrWidth'(meta_pick) << 12);
-      meta_q.oob.kind  <= OobJournal;
-      meta_q.oob.index <= 20'(meta_pick);
-      meta_q.oob.word  <= unit_first_q[meta_pick];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta_valid_q <= 1'b0;
-    end else if (meta_load) begin
-      meta_valid_q <= 1'b1;
-    end else if (ring_meta_ready) begin
-      meta_valid_q <= 1'b0;
-    end
-  end
-
-  assign ring_meta = meta_q;
-  assign ring_meta_valid = meta_valid_q;
+  assign head_o = head_q;
+  assign durable_o = durable_q;
 
   // ---------------------------------------------------------------------------
   // Format
   // ---------------------------------------------------------------------------
 
-  // The journal is idle when no record waits in the ring or on its way to DRAM
-  assign journal_idle = engine_free && (fifo_count_q == '0) && !meta_valid_q &&
-                        (used_units == '0 || (used_units == 3'd1 && open_valid_q && fill_q == '0));
 
   meta_wr_t                 ckpt_meta_wr;
   die_req_t                 pf_req;
@@ -697,13 +436,9 @@ module mw_jrnl
       .grant_o     (space_grant_o)
   );
 
-  logic ring_idle;
   logic [2:0] ring_units;
   logic unused_pf_done;
 
-  // The ring is idle when every appended record has its write response
-  assign ring_idle = (fifo_count_q == '0) && writes_idle &&
-                     !padding_q && !(open_valid_q && (fill_q != '0));
   assign ring_units = used_units - 3'(open_valid_q);
 
   mw_jrnl_pf #(
@@ -963,10 +698,6 @@ module mw_jrnl
   end
 
   `MW_ASSERT_HANDSHAKE(a_meta_handshake, ring_meta_valid, ring_meta_ready, ring_meta)
-  `MW_ASSERT(a_durable_le_head, seq_reached(head_q, durable_q))
-  `MW_ASSERT(a_ring_occupancy, used_units <= 3'(MaxUnitsOpen))
-  `MW_ASSERT(a_open_unit_state, !open_valid_q || (unit_state_q[open_unit_q] == UnitFill))
-  `MW_ASSERT(a_done_sent, !(done_fire && (unit_state_q[done_unit] != UnitSent)))
   `MW_ASSERT(a_one_grant, $onehot0(jrec_ready_o))
 
 endmodule
