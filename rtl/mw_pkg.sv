@@ -669,6 +669,9 @@ package mw_pkg;
     logic                     last;  // last source unit of this program
     logic [AddrWidth-1:0]     addr;
     oob_t                     oob;
+    logic [BlockWidth-1:0]    block;   // row of the unit, for rebuilds in an open row
+    logic [PageWidth-1:0]     page;
+    logic [MemberWidth-1:0]   member;  // {ch, die, plane}
   } par_src_t;
 
   typedef struct packed {
@@ -785,6 +788,15 @@ package mw_pkg;
     ppa_t                  ppa;
     logic                  ok;
   } meta_done_t;
+
+  // Failed program reported by the allocator's completion
+  typedef struct packed {
+    logic [StreamWidth-1:0] stream;
+    logic [BlockWidth-1:0]  block;
+    logic [PageWidth-1:0]   page;
+    logic [DieIdWidth-1:0]  k;  // {die, ch}
+    logic [MaxPlanes-1:0]   planes;
+  } alloc_bad_t;
 
   // Bad-block table
   typedef struct packed {
