@@ -332,9 +332,13 @@ forwarding case also runs with a READ as the evicting miss, because a READ
 leaves no bubble and the next lookup then reads its tags in the cycle of the
 eviction.
 
-The cases that need GC, the erase gate, the checkpoint, mount or replay wait
-for those units. A case marked "partly" has its built part covered and its
-remaining part listed with the unit it needs.
+The erase-gate and victim cases run at the top level against the die ports.
+Every GC test also checks, at each ERASE header of a data superblock, that no
+GC copy from it waits for its program, no host READ of it is unanswered and the
+durable pointer has passed the record that emptied it, and at each GC read that
+no program into the superblock is outstanding. The cases that need the
+checkpoint, mount or replay wait for those units. A case marked "partly" has
+its built part covered and its remaining part listed with the unit it needs.
 
 .. list-table:: Counterexamples and the tests that cover them
    :header-rows: 1
@@ -396,16 +400,34 @@ remaining part listed with the unit it needs.
        The cut and mount need mount and replay in mw_jrnl.
    * - ``model_erase_waits_durable.txt``
      - The erase gate waits for the durable pointer past the zero record.
-     - Not built yet. Needs the erase gate in mw_gc, and mount for the cut.
+     - Partly. ``model_erase_waits_durable`` trims the last unit of a closed
+       superblock while journal units close only after a PAD_TIMEOUT of 40,000
+       cycles, so GC picks the empty victim before the TRIM record is durable.
+       The test fails when the victim is not seen empty in the window before
+       that record is durable, or when its ERASE header comes before the
+       durable pointer has passed the record. The cut and mount need mount.
    * - ``model_erase_waits_reads.txt``
      - The erase gate waits for host reads in flight at zero.
-     - Not built yet. Needs the erase gate in mw_gc.
+     - ``model_erase_waits_reads``. The die model holds back the answer of the
+       host READ of A while the die goes on with other work. A is trimmed and
+       the TRIM made durable, and the host opens a superblock so that GC picks
+       the empty victim. No ERASE of the victim may reach the die port while
+       the READ is unanswered.
    * - ``model_erase_waits_relocation.txt``
      - The erase gate waits for relocations issued from the victim.
-     - Not built yet. Needs the erase gate and the copy path in mw_gc.
+     - ``model_erase_waits_relocation`` (one unit) and ``gc_r5_aba`` (four).
+       The GC copy waits in a partly assembled GC program while A is trimmed,
+       written again and made durable, so the relocation is the only open
+       condition of the gate. No ERASE of the victim may come before the
+       program that holds the copy is answered, no RELOC may commit, and the
+       host then writes A into the reused victim, at its old PPA when the
+       reopened victim has not passed that place.
    * - ``model_victim_no_open_program.txt``
      - A superblock becomes a victim only with no program outstanding.
-     - Not built yet. Needs victim selection in mw_gc.
+     - ``model_victim_no_open_program``. The die model holds back the answer of
+       the last program of S, whose other units are all trimmed, while the
+       host brings the free count to GC_START. S must read OPEN in the window
+       and get no GC read or ERASE until that answer.
    * - ``model_map_label_before_clean.txt``
      - A map segment is labelled with the head sampled before its CLEAN.
      - Not built yet. Needs the checkpoint.

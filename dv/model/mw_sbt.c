@@ -29,6 +29,7 @@ typedef struct sb {
   int erase_count;
   long count;
   uint64_t close_seq;
+  uint32_t zero_seq;  // journal record that last took the count to zero
   uint64_t order;  // insertion stamp within its bucket
   int bucket;
   int owed;      // a zero-count superblock passed over by a later victim
@@ -51,6 +52,7 @@ typedef struct part {
 typedef struct jentry {
   uint32_t map_idx;
   uint32_t word;
+  uint32_t relocs;
   struct jentry *next;
 } jentry_t;
 
@@ -75,6 +77,7 @@ static uint32_t next_rec;
 static long rec_applied, rec_waiting;
 static long sbt_errors;
 static long reloc_seen, lost_seen, cas_bad;
+static uint32_t record_seq;  // sequence of the record being applied
 static int formatting;
 
 static const int verbose_limit = 40;
@@ -111,14 +114,16 @@ static uint32_t jmap_get(uint32_t map_idx) {
   return *pp ? (*pp)->word : 0;
 }
 
-static void jmap_set(uint32_t map_idx, uint32_t word) {
+static jentry_t *jmap_entry(uint32_t map_idx) {
   jentry_t **pp = jmap_find(map_idx);
   if (!*pp) {
     *pp = (jentry_t *)calloc(1, sizeof(jentry_t));
     (*pp)->map_idx = map_idx;
   }
-  (*pp)->word = word;
+  return *pp;
 }
+
+static void jmap_set(uint32_t map_idx, uint32_t word) { jmap_entry(map_idx)->word = word; }
 
 static void jmap_clear(void) {
   for (uint32_t b = 0; b < JMAP_BUCKETS; b++)
@@ -139,6 +144,7 @@ static void count_add(int sb, long delta) {
   sb_t *s = &sbt[sb];
   s->count += delta;
   if (s->count < 0) sbt_error("superblock count below zero in the journal", sb, s->count, delta);
+  if (s->count == 0 && delta < 0) s->zero_seq = record_seq;
   if (s->state == ST_CLOSED) {
     int b = bucket_of(s->count);
     if (b != s->bucket) {
@@ -407,6 +413,7 @@ int mdl_sbt_erase(int sb) {
 static void apply_record(const jrec_t *r) {
   uint32_t cur = jmap_get(r->map_idx);
   int sb = (int)(r->map_idx & (SB_MAX - 1));
+  record_seq = r->seq;
   switch (r->typ) {
     case JR_HOST:
     case JR_TRIM:
@@ -439,6 +446,7 @@ static void apply_record(const jrec_t *r) {
                     word_sb(r->new_word), sbt[word_sb(r->new_word)].state, r->typ);
         if (r->typ == JR_RELOC) {
           reloc_seen++;
+          jmap_entry(r->map_idx)->relocs++;
           mdl_reloc_commit((int)r->map_idx, (int)(old_word & 0x3fffffffu), (int)(r->new_word & 0x3fffffffu));
         }
       } else {
@@ -553,6 +561,15 @@ int mdl_sbt_stat(int p, int which) {
 
 long long mdl_sbt_write_seq(void) { return (long long)write_seq; }
 int mdl_sbt_relocs(void) { return (int)reloc_seen; }
+
+// RELOC records of one map index since format
+int mdl_sbt_relocs_of(int map_idx) {
+  jentry_t **pp = jmap_find((uint32_t)map_idx);
+  return *pp ? (int)(*pp)->relocs : 0;
+}
+
+// Journal sequence of the record that last brought a superblock's count to zero
+int mdl_sbt_zero_seq(int sb) { return (int)sbt[sb & (SB_MAX - 1)].zero_seq; }
 int mdl_sbt_losts(void) { return (int)lost_seen; }
 
 #ifdef __cplusplus

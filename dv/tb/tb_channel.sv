@@ -41,6 +41,7 @@ module tb_channel
     die_status_e unit_status[UnitsPerProgram];
     die_status_e status;
     bit          held;
+    longint unsigned release_at;
   } op_t;
 
   op_t slots[Dies][3];
@@ -60,6 +61,7 @@ module tb_channel
   int out_die[$];
   int out_slot[$];
   int out_beat;
+  int out_sel = -1;
 
   // flash state, kept across resets of the block
   int next_page[Dies][MaxPlanes][MaxSuperblocks];
@@ -98,6 +100,7 @@ module tb_channel
     out_die.delete();
     out_slot.delete();
     out_beat = 0;
+    out_sel = -1;
   endfunction
 
   // Tear the operation in progress on each die
@@ -353,7 +356,7 @@ module tb_channel
           automatic die_unit_t u = op.units[i];
           automatic longint pk = page_key(Ch, d, u.plane, h.block, h.page);
           automatic int level = page_ecc.exists(pk) ? page_ecc[pk] : 0;
-          if (forced_ecc.exists(pk)) level = int'(forced_ecc[pk]);
+          if (forced_ecc.exists(pk) && !(h.oob_only && forced_data_only.exists(pk))) level = int'(forced_ecc[pk]);
           stat_read_units++;
           if (block_torn[d][u.plane][h.block] || page_torn.exists(pk)) op.unit_status[i] = DieUncorr;
           else if (int'(h.page) >= next_page[d][u.plane][h.block]) op.unit_status[i] = DieOk;
@@ -364,6 +367,9 @@ module tb_channel
       end
       default: ;
     endcase
+    // Hold the answer back while the die goes on with its next operation
+    op.release_at = 0;
+    if (delay_rsp_block == int'(h.block) && delay_rsp_op == h.op) op.release_at = cycle + delay_rsp_cycles;
     op.state = StOutput;
     slots[d][s] = op;
   endfunction
@@ -516,8 +522,11 @@ module tb_channel
         out_beat++;
       end
       if (rsp_valid_o && rsp_ready_i) begin
-        automatic int d = out_die.pop_front();
-        automatic int s = out_slot.pop_front();
+        automatic int d = out_die[out_sel];
+        automatic int s = out_slot[out_sel];
+        out_die.delete(out_sel);
+        out_slot.delete(out_sel);
+        out_sel = -1;
         rsp_valid_o <= 1'b0;
         if (die_trace) tb_note($sformatf("ch%0d die%0d response tag %0d %s", Ch, d, rsp_o.tag, rsp_o.status.name()));
         tag_busy[slots[d][s].hdr.tag] = 0;
@@ -525,16 +534,20 @@ module tb_channel
         slots[d][s].valid = 0;
         out_beat = 0;
       end else if (out_die.size() > 0 && !rsp_valid_o && !runit_valid_o && ($urandom % 100) < die_valid_pct) begin
-        automatic int d = out_die[0];
-        automatic int s = out_slot[0];
-        automatic op_t op = slots[d][s];
-        if (op.hdr.op == DieRead && out_beat < op.received) begin
-          runit_o <= read_unit(d, s, out_beat);
-          runit_valid_o <= 1'b1;
-        end else begin
-          rsp_o.tag <= op.hdr.tag;
-          rsp_o.status <= op.status;
-          rsp_valid_o <= 1'b1;
+        // Answer the oldest finished operation that is not held back
+        if (out_sel < 0)
+          foreach (out_die[i])
+            if (out_sel < 0 && slots[out_die[i]][out_slot[i]].release_at <= cycle) out_sel = i;
+        if (out_sel >= 0) begin
+          automatic op_t op = slots[out_die[out_sel]][out_slot[out_sel]];
+          if (op.hdr.op == DieRead && out_beat < op.received) begin
+            runit_o <= read_unit(out_die[out_sel], out_slot[out_sel], out_beat);
+            runit_valid_o <= 1'b1;
+          end else begin
+            rsp_o.tag <= op.hdr.tag;
+            rsp_o.status <= op.status;
+            rsp_valid_o <= 1'b1;
+          end
         end
       end
 

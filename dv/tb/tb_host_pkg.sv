@@ -159,6 +159,7 @@ package mw_tb_host_pkg;
     host_cmd     finished[$];
     int unsigned completions;
     int unsigned status_seen[int unsigned];
+    longint unsigned write_life_max[2];  // longest WRITE from submission to completion, per partition
 
     // partition facts the tests need
     int unsigned part_map_base[2];
@@ -392,12 +393,25 @@ package mw_tb_host_pkg;
             foreach (pending[i])
               if (pending[i].id < c.id && (pending[i].opcode == OpcWrite || pending[i].opcode == OpcTrim))
                 tb_error($sformatf("FLUSH %0d completed before the earlier command %0d", c.id, pending[i].id));
-          if (c.opcode == OpcWrite) finished.push_back(c);
+          if (c.opcode == OpcWrite) begin
+            finished.push_back(c);
+            if (c.done_cycle - c.submit_cycle > write_life_max[c.part[0]])
+              write_life_max[c.part[0]] = c.done_cycle - c.submit_cycle;
+          end
           retire(c);
         end
         if (taken != 0) regs.wr(RegCqHead, cq_head);
       end
     endtask
+
+    // Longest time a WRITE of the partition has been in flight, finished or not
+    function automatic longint unsigned write_life_bound(int unsigned part);
+      longint unsigned bound = write_life_max[part[0]];
+      foreach (pending[i])
+        if (pending[i].opcode == OpcWrite && pending[i].part == part && cycle - pending[i].submit_cycle > bound)
+          bound = cycle - pending[i].submit_cycle;
+      return bound;
+    endfunction
 
     // Wait until every submitted command has completed
     task automatic drain(longint unsigned limit = 2_000_000);

@@ -67,6 +67,7 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_sbt_state(input int sb);
   import "DPI-C" function int mdl_sbt_capacity(input int sb);
   import "DPI-C" function int mdl_sbt_erase_count(input int sb);
+  import "DPI-C" function int mdl_sbt_owner(input int sb);
   import "DPI-C" function int mdl_jmap(input int map_idx);
   import "DPI-C" function int mdl_sbt_errors();
   import "DPI-C" function int mdl_sbt_pending_records();
@@ -76,6 +77,8 @@ package mw_tb_pkg;
   import "DPI-C" function longint mdl_sbt_write_seq();
   import "DPI-C" function int mdl_sbt_relocs();
   import "DPI-C" function int mdl_sbt_losts();
+  import "DPI-C" function int mdl_sbt_relocs_of(input int map_idx);
+  import "DPI-C" function int mdl_sbt_zero_seq(input int sb);
 
   // Register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -215,6 +218,7 @@ package mw_tb_pkg;
   bit          factory_bad[int];
   bit          grown_bad[int];  // erase failures seen
   int unsigned forced_ecc[longint];  // page key -> retry level that reads it, 8 = never
+  bit          forced_data_only[longint];  // page key -> its OOB alone still reads correctly
 
   // GC observation at the die ports. GC reads land in the GC unit buffers, and the
   // member reads of a reconstruction land in the rebuild buffers after them.
@@ -232,6 +236,9 @@ package mw_tb_pkg;
   int unsigned gc_uncorrectable_units;
   bit          record_host_programs;
   int          fail_program_block = -1;  // the next PROGRAM into this block fails
+  int          delay_rsp_block = -1;  // responses of operations on this block are held back
+  die_op_e     delay_rsp_op = DieRead;
+  int unsigned delay_rsp_cycles;
   longint unsigned host_prog_cycle[int unsigned][$];  // map index -> HOST program headers
   longint unsigned desc_fetches[RingEntries][$];  // ring slot -> cycles its descriptors arrived
 
@@ -458,9 +465,11 @@ package mw_tb_pkg;
     victim_strict = 0;
     hold_gc_programs = 0;
     fail_program_block = -1;
+    delay_rsp_block = -1;
     strict_rule.delete();
     factory_bad.delete();
     forced_ecc.delete();
+    forced_data_only.delete();
   endfunction
 
 endpackage

@@ -128,10 +128,11 @@ endtask
 // every counter against the model
 task automatic test_stats_counts();
   logic [31:0] value;
-  logic [11:0] unbuilt[] = '{StatRegGcVictim, StatRegGcReloc, StatRegGcCasFail, StatRegWaitMax,
-                             StatRegWaitMax + 12'h4, StatRegLost, StatRegRecon};
+  logic [11:0] unbuilt[] = '{StatRegRecon};
   logic [11:0] cleared[] = '{StatRegHostRead, StatRegHostWrite, StatRegHostTrim, StatRegMapcHit,
-                             StatRegMapcMiss, StatRegJrnlProg, StatRegCkptProg, StatRegErase};
+                             StatRegMapcMiss, StatRegJrnlProg, StatRegCkptProg, StatRegErase,
+                             StatRegGcVictim, StatRegGcReloc, StatRegGcCasFail, StatRegWaitMax,
+                             StatRegWaitMax + 12'h4};
   longint unsigned hits;
   longint unsigned misses;
   longint unsigned retries;
@@ -142,6 +143,7 @@ task automatic test_stats_counts();
   erase_fail_permille = 15;
   bring_up(small_cfg());
   erase_fail_permille = 0;
+  gc_stats_clear();
   regs.wr(StatRegProgFailLimit, 1);
 
   // Writes and trims, then reads alone, so that every read unit is known mapped or not
@@ -162,6 +164,7 @@ task automatic test_stats_counts();
   // Let padded journal units and their programs finish
   wait_cycles(4 * cfg.pad_timeout + 20_000);
   stat_check_all(hits, misses);
+  gc_stats_check("stats_counts");
 
   // The run must have moved what it checks
   retries = 0;

@@ -129,6 +129,72 @@ task automatic wait_gc_idle(int quiet = 20000, longint unsigned limit = 3_000_00
   end
 endtask
 
+// GC statistics registers, accumulated over clear-on-read reads since bring-up
+localparam logic [11:0] RegStatGcVictim = 12'h21C;
+localparam logic [11:0] RegStatGcReloc = 12'h220;
+localparam logic [11:0] RegStatGcCasFail = 12'h224;
+localparam logic [11:0] RegStatWaitMax = 12'h260;
+localparam logic [11:0] RegStatLost = 12'h288;
+
+longint unsigned gc_stat_victims, gc_stat_relocs, gc_stat_cas_fails;
+int unsigned gc_stat_wait[2];
+int unsigned gc_stat_wait_read[2];
+
+task automatic gc_stats_clear();
+  gc_stat_victims = 0;
+  gc_stat_relocs = 0;
+  gc_stat_cas_fails = 0;
+  gc_stat_wait = '{0, 0};
+  gc_stat_wait_read = '{0, 0};
+  hst.write_life_max = '{0, 0};
+endtask
+
+// Read the clear-on-read GC counters and each partition's longest wait since the last read
+task automatic gc_stats_read();
+  logic [31:0] value;
+  regs.rd(RegStatGcVictim, value);
+  gc_stat_victims += value;
+  regs.rd(RegStatGcReloc, value);
+  gc_stat_relocs += value;
+  regs.rd(RegStatGcCasFail, value);
+  gc_stat_cas_fails += value;
+  for (int p = 0; p < 2; p++) begin
+    longint unsigned bound = hst.write_life_bound(p);
+    regs.rd(RegStatWaitMax + 12'(4 * p), value);
+    gc_stat_wait_read[p] = value;
+    if (value > gc_stat_wait[p]) gc_stat_wait[p] = value;
+
+    // a unit waits at the allocator only inside the life of its WRITE
+    if (value > bound)
+      tb_error($sformatf("STAT_WAIT_MAX[%0d]=%0d, longer than any WRITE of the partition was in flight (%0d cycles)", p,
+                         value, bound));
+    hst.write_life_max[p] = 0;
+  end
+endtask
+
+// GC counters against the victims, relocations and LOST marks seen at the ports and in the journal
+task automatic gc_stats_check(string name);
+  logic [31:0] lost;
+  longint unsigned relocs = longint'(mdl_sbt_relocs());
+  longint unsigned low = gc_program_units > relocs ? gc_program_units - relocs : 0;
+  longint unsigned high = gc_read_units > relocs + mdl_sbt_losts() ? gc_read_units - relocs - mdl_sbt_losts() : 0;
+  gc_stats_read();
+  regs.rd(RegStatLost, lost);
+  tb_note($sformatf("%s: STAT_GC_VICTIM %0d, STAT_GC_RELOC %0d, STAT_GC_CAS_FAIL %0d, STAT_LOST %0d, STAT_WAIT_MAX %0d and %0d",
+                    name, gc_stat_victims, gc_stat_relocs, gc_stat_cas_fails, lost, gc_stat_wait[0], gc_stat_wait[1]));
+  if (gc_stat_victims != victim_log.size())
+    tb_error($sformatf("STAT_GC_VICTIM total %0d, %0d victims seen at the die ports", gc_stat_victims, victim_log.size()));
+  if (gc_stat_relocs != relocs)
+    tb_error($sformatf("STAT_GC_RELOC total %0d, %0d RELOC records in the journal", gc_stat_relocs, relocs));
+  if (lost[15:0] != 16'(mdl_sbt_losts()))
+    tb_error($sformatf("STAT_LOST %0d, %0d LOST records in the journal", lost[15:0], mdl_sbt_losts()));
+
+  // Placed copies that did not commit, up to every unit GC read that neither committed nor became LOST
+  if (gc_stat_cas_fails < low || gc_stat_cas_fails > high)
+    tb_error($sformatf("STAT_GC_CAS_FAIL total %0d outside %0d (GC units programmed, not committed) to %0d (read, not committed)",
+                       gc_stat_cas_fails, low, high));
+endtask
+
 // Victims seen so far against a minimum, and the model's verdicts
 function automatic void gc_summary(string name, int min_victims = 0);
   int victims = 0;
@@ -145,7 +211,7 @@ function automatic void gc_summary(string name, int min_victims = 0);
   if (victims < min_victims) tb_error($sformatf("%s: %0d victims, the test needs at least %0d", name, victims, min_victims));
 endfunction
 
-// Everything at a quiet point: window against the model, DRAM map, read-back
+// Everything at a quiet point: window against the model, DRAM map, statistics, read-back
 task automatic gc_quiet_check(int part, int units);
   gc_drain();
   hst.flush();
@@ -153,9 +219,149 @@ task automatic gc_quiet_check(int part, int units);
   wait_gc_idle();
   check_superblocks(0, 1);
   check_map_dram();
+  gc_stats_check(test_name);
   for (int lba = 0; lba < units; lba += 256) hst.read(part, lba, (units - lba) < 256 ? (units - lba) : 256);
   gc_drain();
 endtask
+
+// ---------------------------------------------------------------------------
+// Die-port monitor: GC copies, host reads, programs and erases per superblock
+// ---------------------------------------------------------------------------
+
+typedef struct {
+  die_req_t hdr;
+  int left;
+} port_wait_t;
+
+bit              port_check;  // the GC tests enforce the erase and victim rules below
+port_wait_t      port_units[MaxChannels][$];  // operations waiting for their unit beats
+die_op_e         port_tag_op[MaxChannels][1 << DieTagWidth];
+int              port_tag_block[MaxChannels][1 << DieTagWidth];
+bit              port_tag_host[MaxChannels][1 << DieTagWidth];
+int              port_tag_copies[MaxChannels][1 << DieTagWidth][$];  // source superblock of each GC copy
+int              port_copies_out[int];  // source superblock -> GC copies programmed, not answered
+int              port_reads_out[int];  // superblock -> host READs accepted, not answered
+int              port_programs_out[int];  // superblock -> PROGRAMs accepted, not answered
+longint unsigned port_copy_cycle[int];  // map index -> last unit beat of a GC copy
+int unsigned     port_copy_ppa[int];  // map index -> PPA of that copy
+longint unsigned port_gc_read_cycle[int unsigned];  // source PPA -> GC read request
+longint unsigned port_read_rsp_cycle[int];  // superblock -> last host READ answer
+longint unsigned port_copy_rsp_cycle[int];  // source superblock -> last answer of a program with its copies
+longint unsigned port_erase_cycle[int];  // superblock -> first ERASE header since the last clear
+longint unsigned port_program_rsp_cycle[int];  // superblock -> last PROGRAM answer
+int              port_placed[int];  // superblock -> data and pad units programmed into it
+longint unsigned port_durable_at_erase[int];
+
+function automatic void port_clear();
+  foreach (port_units[c]) port_units[c].delete();
+  foreach (port_tag_copies[c, t]) port_tag_copies[c][t].delete();
+  port_copies_out.delete();
+  port_reads_out.delete();
+  port_programs_out.delete();
+  port_copy_cycle.delete();
+  port_copy_ppa.delete();
+  port_gc_read_cycle.delete();
+  port_read_rsp_cycle.delete();
+  port_copy_rsp_cycle.delete();
+  port_erase_cycle.delete();
+  port_program_rsp_cycle.delete();
+  port_placed.delete();
+  port_durable_at_erase.delete();
+endfunction
+
+function automatic int port_count(ref int counts[int], input int key);
+  return counts.exists(key) ? counts[key] : 0;
+endfunction
+
+function automatic void port_unit(int c, die_req_t h, die_unit_t u);
+  int unsigned ppa = make_ppa(int'(h.block), int'(h.page), c, int'(h.die), int'(u.plane), int'(u.unit));
+  longint unsigned addr = longint'(u.addr);
+  if (h.op == DieProgram && u.oob.kind == OobGc) begin
+    int map_idx = int'(u.oob.word);
+    port_placed[int'(h.block)] = port_count(port_placed, int'(h.block)) + 1;
+    port_copy_cycle[map_idx] = cycle;
+    port_copy_ppa[map_idx] = ppa;
+    if (gc_src_of_addr.exists(addr)) begin
+      int src = int'(gc_src_of_addr[addr] >> 19);
+      port_tag_copies[c][h.tag].push_back(src);
+      port_copies_out[src] = port_count(port_copies_out, src) + 1;
+    end
+  end else if (h.op == DieProgram && u.oob.kind != OobParity) begin
+    port_placed[int'(h.block)] = port_count(port_placed, int'(h.block)) + 1;
+  end else if (h.op == DieRead && is_gc_buffer(addr) && !h.oob_only) begin
+    port_gc_read_cycle[ppa] = cycle;
+  end
+endfunction
+
+function automatic void port_header(int c, die_req_t h);
+  int block = int'(h.block);
+  port_tag_op[c][h.tag] = h.op;
+  port_tag_block[c][h.tag] = block;
+  port_tag_host[c][h.tag] = h.op == DieRead && is_host_buffer(longint'(h.first.addr));
+  port_tag_copies[c][h.tag].delete();
+  if (h.count != 0) port_unit(c, h, h.first);
+  if (h.count > 1) port_units[c].push_back('{h, int'(h.count) - 1});
+  if (h.op == DieProgram) port_programs_out[block] = port_count(port_programs_out, block) + 1;
+  if (port_tag_host[c][h.tag]) port_reads_out[block] = port_count(port_reads_out, block) + 1;
+  if (!port_check || !is_data_block(block)) return;
+
+  // A victim has no program outstanding when GC first touches it
+  if (h.op == DieRead && is_gc_buffer(longint'(h.first.addr)) && port_count(port_programs_out, block) != 0)
+    tb_error($sformatf("ch%0d die%0d: GC read of superblock %0d while %0d programs into it are outstanding", c, h.die,
+                       block, port_count(port_programs_out, block)));
+
+  // The erase gate: no relocation from the victim and no host read of it still open
+  if (h.op == DieErase) begin
+    if (!port_erase_cycle.exists(block)) begin
+      port_erase_cycle[block] = cycle;
+      port_durable_at_erase[block] = tb_jrnl_durable;
+    end
+    if (port_count(port_copies_out, block) != 0)
+      tb_error($sformatf("ch%0d die%0d: erase of superblock %0d while %0d GC copies from it wait for their program", c,
+                         h.die, block, port_count(port_copies_out, block)));
+    if (port_count(port_reads_out, block) != 0)
+      tb_error($sformatf("ch%0d die%0d: erase of superblock %0d while %0d host READs of it are outstanding", c, h.die,
+                         block, port_count(port_reads_out, block)));
+    if (mdl_sbt_zero_seq(block) != 0 && tb_jrnl_durable <= int unsigned'(mdl_sbt_zero_seq(block)))
+      tb_error($sformatf("ch%0d die%0d: erase of superblock %0d with the durable pointer at %0d, not past record %0d that emptied it",
+                         c, h.die, block, tb_jrnl_durable, mdl_sbt_zero_seq(block)));
+  end
+endfunction
+
+function automatic void port_response(int c, die_rsp_t r);
+  int block = port_tag_block[c][r.tag];
+  if (port_tag_op[c][r.tag] == DieProgram) begin
+    port_programs_out[block] = port_count(port_programs_out, block) - 1;
+    port_program_rsp_cycle[block] = cycle;
+    foreach (port_tag_copies[c][r.tag][i]) begin
+      int src = port_tag_copies[c][r.tag][i];
+      port_copies_out[src] = port_count(port_copies_out, src) - 1;
+      port_copy_rsp_cycle[src] = cycle;
+    end
+    port_tag_copies[c][r.tag].delete();
+  end
+  if (port_tag_op[c][r.tag] == DieRead && port_tag_host[c][r.tag]) begin
+    port_reads_out[block] = port_count(port_reads_out, block) - 1;
+    port_read_rsp_cycle[block] = cycle;
+  end
+endfunction
+
+// Headers go before answers in one cycle, so an answer never excuses a header of the same edge
+always @(posedge clk) begin
+  if (!hif.rst_n) begin
+    port_clear();
+  end else begin
+    for (int c = 0; c < MaxChannels; c++) begin
+      if (die_req_valid[c] && die_req_ready[c]) port_header(c, die_req[c]);
+      if (die_unit_valid[c] && die_unit_ready[c] && port_units[c].size() != 0) begin
+        port_unit(c, port_units[c][0].hdr, die_unit[c]);
+        port_units[c][0].left--;
+        if (port_units[c][0].left == 0) void'(port_units[c].pop_front());
+      end
+    end
+    for (int c = 0; c < MaxChannels; c++) if (die_rsp_valid[c] && die_rsp_ready[c]) port_response(c, die_rsp[c]);
+  end
+end
 
 // Greedy: buckets by count, insertion order inside a bucket, zero count first
 task automatic test_gc_greedy_order();
@@ -167,6 +373,7 @@ task automatic test_gc_greedy_order();
   gc_fast_flash();
   victim_strict = 1;
   bring_up(c);
+  port_check = 1;
 
   // fill six superblocks and part of a seventh
   filled = 6 * sb_capacity(0) + 200;
@@ -217,6 +424,7 @@ task automatic test_gc_cost_benefit();
   c.part_policy = '{1, 0};
   gc_fast_flash();
   bring_up(c);
+  port_check = 1;
   filled = 6 * sb_capacity(0) + 200;
   fill_and_close(0, filled, 6, sbs);
   if (sbs.size() < 6) return;
@@ -238,121 +446,547 @@ task automatic test_gc_cost_benefit();
   gc_quiet_check(0, fresh);
 endtask
 
-// Prepare one victim with a few live units and start GC on it with GC programs held
-task automatic gc_hold_setup(int live, output int victim, output int filled, ref int unsigned live_lbas[$]);
-  int unsigned sbs[$];
-  int fresh;
-  longint unsigned start;
-  filled = 6 * sb_capacity(0) + 200;
+// Change protected GC registers on a quiet block: disable, write, enable again
+task automatic gc_retune(int gc_start, int gc_reserve, int pad_timeout, int ckpt_rate = -1);
+  logic [1:0] resp;
+  gc_drain();
+  regs.write(RegCtrl, 0, resp);
+  regs.wr(RegGcStart, gc_start);
+  regs.wr(RegGcReserve, gc_reserve);
+  regs.wr(RegPadTimeout, pad_timeout);
+  if (ckpt_rate >= 0) regs.wr(RegCkptRate, ckpt_rate);
+  tb_dram_fill64(CqBase, CqEntryBytes * RingEntries, 0);
+  regs.write(RegCtrl, 1 << CtrlEnable, resp);
+  if (resp != 2'b00) tb_error("enable after the GC register change refused");
+  poll_status(StatusReady, 1, 5000, "enable after the GC register change");
+  cfg.gc_start = gc_start;
+  cfg.gc_reserve = gc_reserve;
+  cfg.pad_timeout = pad_timeout;
+  if (ckpt_rate >= 0) cfg.ckpt_rate = ckpt_rate;
+  hst.reset_state();
+  tb_note($sformatf("GC_START %0d, GC_RESERVE %0d, PAD_TIMEOUT %0d", gc_start, gc_reserve, pad_timeout));
+endtask
+
+function automatic int part_free_model(int part);
+  int free = 0;
+  for (int sb = cfg.part_first[part]; sb <= cfg.part_last[part]; sb++) if (mdl_sbt_state(sb) == int'(SbFree)) free++;
+  return free;
+endfunction
+
+// Partition 0 of six superblocks, GC off (it would need a free count of zero)
+function automatic tb_cfg_t collide_cfg();
+  tb_cfg_t c = gc_cfg(6);
+  c.gc_start = 0;
+  c.gc_reserve = 1;
+  return c;
+endfunction
+
+// Fill one superblock V with LBAs 0 to capacity-1 and the next one with `extra` units,
+// then trim V down to its last `live` LBAs. GC is still off afterwards.
+task automatic collide_setup(int live, int extra, output int victim, ref int unsigned live_lbas[$]);
+  int unsigned lbas[$];
+  int capacity = sb_capacity(0);
   victim = -1;
-  fill_and_close(0, filled, 6, sbs);
-  if (sbs.size() < 6) return;
-
-  // one nearly empty superblock, the others well above it
-  for (int i = 0; i < 6; i++) shape_count(0, int'(sbs[i]), 0, filled, i == 2 ? live : 300);
-  victim = int'(sbs[2]);
-  lbas_in_sb(0, victim, 0, filled, live_lbas);
-  tb_note($sformatf("victim %0d keeps %0d live units", victim, live_lbas.size()));
-
-  // trigger GC with new LBAs and wait until it has read every live unit
-  hold_gc_programs = 1;
-  fresh = filled;
-  start = cycle;
-  while (mdl_sbt_state(victim) != int'(SbVictim) && fresh + 32 <= int'(hst.part_capacity[0])) begin
-    hst.write(0, fresh, 32);
-    fresh += 32;
-    wait_cycles(200);
+  live_lbas.delete();
+  gc_stats_clear();
+  port_check = 1;
+  fill_range(0, 0, capacity + extra);
+  gc_drain();
+  hst.flush();
+  gc_drain();
+  begin
+    int entry = mdl_map_entry(int'(hst.part_map_base[0]));
+    victim = int'(entry[29:19]);
   end
-  while (gc_programs_held == 0 && cycle - start < 400_000) wait_cycles(100);
-  if (mdl_sbt_state(victim) != int'(SbVictim)) tb_error($sformatf("superblock %0d never became a victim", victim));
-  if (gc_programs_held == 0) tb_error("no GC program reached the die ports");
-  tb_note($sformatf("GC holds %0d programs after reading %0d units", gc_programs_held, gc_read_units));
+  lbas_in_sb(0, victim, 0, capacity + extra, lbas);
+  if (lbas.size() != capacity) begin
+    tb_error($sformatf("superblock %0d holds %0d of the first %0d units, expected all of them", victim, lbas.size(),
+                       capacity));
+    victim = -1;
+    return;
+  end
+  for (int i = capacity - live; i < capacity; i++) live_lbas.push_back(lbas[i]);
+  trim_lbas(0, lbas, capacity - live);
+  hst.flush();
+  gc_drain();
+  for (int t = 0; t < 100 && mdl_sbt_state(victim) != int'(SbClosed); t++) wait_cycles(1000);
+  if (mdl_sbt_state(victim) != int'(SbClosed) || mdl_sbt_count(victim) != live) begin
+    tb_error($sformatf("superblock %0d: state %0d count %0d after the trims, expected CLOSED with %0d units", victim,
+                       mdl_sbt_state(victim), mdl_sbt_count(victim), live));
+    victim = -1;
+    return;
+  end
+  tb_note($sformatf("victim candidate %0d keeps LBAs %0d to %0d, %0d free superblocks", victim, live_lbas[0],
+                    live_lbas[live-1], part_free_model(0)));
+endtask
+
+// Start GC, which can only pick V, and wait until the die ports have seen the GC read of every live unit
+task automatic collide_start(int victim, int unsigned live_lbas[$], int pad_timeout, output bit reached);
+  longint unsigned start;
+  int pending;
+  gc_retune(part_free_model(0), 1, pad_timeout);
+  start = cycle;
+  do begin
+    wait_cycles(20);
+    pending = 0;
+    foreach (live_lbas[i]) begin
+      int entry = mdl_map_entry(int'(hst.part_map_base[0]) + int'(live_lbas[i]));
+      if (!port_gc_read_cycle.exists(entry[29:0])) pending++;
+    end
+  end while (pending != 0 && cycle - start < 200_000);
+  reached = pending == 0;
+  if (!reached) tb_error($sformatf("%0d live units of superblock %0d were not read by GC within 200,000 cycles", pending,
+                                   victim));
+  else tb_note($sformatf("GC read the %0d live units of superblock %0d", live_lbas.size(), victim));
+endtask
+
+// Units whose host command ended before the GC copy of the unit reached the die port
+function automatic int collisions(int unsigned lbas[$], longint unsigned done[int unsigned], string what);
+  int hits = 0;
+  foreach (lbas[i]) begin
+    int map_idx = int'(hst.part_map_base[0]) + int'(lbas[i]);
+    if (!done.exists(lbas[i])) continue;
+    if (!port_copy_cycle.exists(map_idx)) begin
+      tb_note($sformatf("lba %0d: no GC copy was programmed (dropped at the map check)", lbas[i]));
+    end else if (done[lbas[i]] < port_copy_cycle[map_idx]) begin
+      hits++;
+      tb_note($sformatf("lba %0d: %s completed at %0d, its GC copy reached the die port at %0d", lbas[i], what,
+                        done[lbas[i]], port_copy_cycle[map_idx]));
+      if (mdl_sbt_relocs_of(map_idx) != 0)
+        tb_error($sformatf("lba %0d: the relocation committed after a %s that had completed", lbas[i], what));
+    end else begin
+      tb_note($sformatf("lba %0d: GC copy at %0d before the %s completed at %0d", lbas[i], port_copy_cycle[map_idx],
+                        what, done[lbas[i]]));
+    end
+  end
+  return hits;
+endfunction
+
+// Wait until the copies of the live units have been programmed or dropped
+task automatic wait_copies(int unsigned lbas[$], int limit);
+  longint unsigned start = cycle;
+  int pending;
+  do begin
+    wait_cycles(100);
+    pending = 0;
+    foreach (lbas[i]) if (!port_copy_cycle.exists(int'(hst.part_map_base[0]) + int'(lbas[i]))) pending++;
+  end while (pending != 0 && cycle - start < limit);
+  tb_note($sformatf("%0d of %0d GC copies programmed after %0d cycles", lbas.size() - pending, lbas.size(),
+                    cycle - start));
+endtask
+
+// Host writes of single units, each completion cycle kept per LBA
+task automatic write_units(int unsigned lbas[$], ref longint unsigned done[int unsigned]);
+  host_cmd cmds[$];
+  foreach (lbas[i]) begin
+    host_cmd w = new();
+    w.opcode = OpcWrite;
+    w.part = 0;
+    w.lba = lbas[i];
+    w.units = 1;
+    hst.submit(w);
+    cmds.push_back(w);
+  end
+
+  // fill the die program so that no host unit waits for PAD_TIMEOUT
+  if (lbas.size() % 8 != 0) fill_range(0, 2000, 8 - lbas.size() % 8);
+  gc_drain();
+  foreach (cmds[i]) if (cmds[i].done) done[cmds[i].lba] = cmds[i].done_cycle;
 endtask
 
 // A host overwrite between the GC read and the GC program wins
 task automatic test_gc_host_overwrite();
-  tb_cfg_t c = gc_cfg();
-  int unsigned lbas[$];
+  tb_cfg_t c = collide_cfg();
+  int unsigned live[$];
+  int unsigned overwrite[$];
+  longint unsigned done[int unsigned];
   int victim;
-  int filled;
+  bit reached;
+  int hits;
   gc_fast_flash();
   bring_up(c);
-  gc_hold_setup(24, victim, filled, lbas);
+  collide_setup(6, 8, victim, live);
   if (victim < 0) return;
 
-  // overwrite half of the live units while their copies wait at the die
-  for (int i = 0; i < lbas.size(); i += 2) hst.write(0, lbas[i], 1);
-  wait_cycles(30000);
-  hold_gc_programs = 0;
+  // the six copies fill no die program, so the GC program waits PAD_TIMEOUT after the reads
+  collide_start(victim, live, 8000, reached);
+  if (!reached) return;
+  for (int i = 0; i < live.size(); i += 2) overwrite.push_back(live[i]);
+  write_units(overwrite, done);
+  wait_copies(live, 40_000);
+  hst.flush();
   gc_drain();
   wait_gc_idle();
+  hits = collisions(overwrite, done, "WRITE");
   gc_summary("gc_host_overwrite", 1);
-  if (gc_program_units <= mdl_sbt_relocs())
-    tb_error($sformatf("%0d GC units programmed and %0d committed: no relocation lost to the host", gc_program_units,
-                       mdl_sbt_relocs()));
-  for (int i = 0; i < lbas.size(); i++) hst.read(0, lbas[i], 1);
-  gc_quiet_check(0, filled);
+  tb_note($sformatf("gc_host_overwrite: %0d of %0d overwrites completed between the GC read and the GC program", hits,
+                    overwrite.size()));
+  if (hits == 0) tb_error("no host overwrite fell between a GC read and its GC program");
+
+  // the units left alone are relocated
+  for (int i = 1; i < live.size(); i += 2)
+    if (mdl_sbt_relocs_of(int'(hst.part_map_base[0]) + int'(live[i])) != 1)
+      tb_error($sformatf("lba %0d: %0d relocations, expected one", live[i],
+                         mdl_sbt_relocs_of(int'(hst.part_map_base[0]) + int'(live[i]))));
+  if (!port_erase_cycle.exists(victim)) tb_error($sformatf("victim %0d was not erased", victim));
+  foreach (live[i]) hst.read(0, live[i], 1);
+  gc_quiet_check(0, 0);
+  if (gc_stat_cas_fails < hits)
+    tb_error($sformatf("STAT_GC_CAS_FAIL total %0d, below the %0d relocations that lost to the host", gc_stat_cas_fails,
+                       hits));
 endtask
 
 // A TRIM across units under relocation leaves them unmapped
 task automatic test_gc_trim_reloc();
-  tb_cfg_t c = gc_cfg();
-  int unsigned lbas[$];
+  tb_cfg_t c = collide_cfg();
+  int unsigned live[$];
+  longint unsigned done[int unsigned];
   int victim;
-  int filled;
+  bit reached;
+  int hits;
+  int first;
+  int units;
+  host_cmd t;
   gc_fast_flash();
   bring_up(c);
-  gc_hold_setup(24, victim, filled, lbas);
+  collide_setup(6, 8, victim, live);
   if (victim < 0) return;
+  collide_start(victim, live, 8000, reached);
+  if (!reached) return;
 
-  // trim a range that spans the first live units and their neighbours
-  hst.trim(0, lbas[0] > 4 ? lbas[0] - 4 : 0, lbas[lbas.size() / 2] - lbas[0] + 8);
-  wait_cycles(30000);
-  hold_gc_programs = 0;
+  // one TRIM from four units before the first live unit to the fourth live unit
+  first = int'(live[0]) - 4;
+  units = int'(live[3]) - first + 1;
+  t = new();
+  t.opcode = OpcTrim;
+  t.part = 0;
+  t.lba = first;
+  t.units = units;
+  hst.submit(t);
+  gc_drain();
+  for (int i = 0; i < 4; i++) done[live[i]] = t.done_cycle;
+  tb_note($sformatf("TRIM of LBAs %0d to %0d completed at %0d", first, first + units - 1, t.done_cycle));
+  wait_copies(live, 40_000);
+  hst.flush();
   gc_drain();
   wait_gc_idle();
+  hits = collisions(live, done, "TRIM");
   gc_summary("gc_trim_reloc", 1);
-  for (int i = 0; i < lbas.size(); i++) hst.read(0, lbas[i], 1);
-  gc_quiet_check(0, filled);
+  if (hits == 0) tb_error("the TRIM did not complete between a GC read and the GC program of a unit in its range");
+  for (int i = 4; i < live.size(); i++)
+    if (mdl_sbt_relocs_of(int'(hst.part_map_base[0]) + int'(live[i])) != 1)
+      tb_error($sformatf("lba %0d outside the TRIM was not relocated once", live[i]));
+
+  // trimmed units read zeros, the others their data
+  hst.read(0, first, units + 4);
+  gc_drain();
+  gc_quiet_check(0, 0);
+  if (gc_stat_cas_fails < hits)
+    tb_error($sformatf("STAT_GC_CAS_FAIL total %0d, below the %0d relocations that lost to the TRIM", gc_stat_cas_fails,
+                       hits));
 endtask
 
-// A relocation held while its source superblock empties, then the superblock is reused
-task automatic test_gc_r5_aba();
-  tb_cfg_t c = gc_cfg();
-  int unsigned lbas[$];
+// Erase gate against a late relocation, then the emptied victim is reused by the host
+// and the same LBAs land in it again, the first of them at its old PPA when the
+// reopened victim has not passed that place yet
+task automatic gc_reuse_victim(string name, int live_count);
+  tb_cfg_t c = collide_cfg();
+  int unsigned live[$];
+  longint unsigned done[int unsigned];
+  int unsigned old_ppa[$];
   int victim;
-  int filled;
-  int fresh;
-  int erases_before;
+  bit reached;
+  int zero_seq;
+  int filler = 1000;
+  int placed;
+  int target;
+  longint unsigned start;
   gc_fast_flash();
   bring_up(c);
-  gc_hold_setup(8, victim, filled, lbas);
+  collide_setup(live_count, 8, victim, live);
   if (victim < 0) return;
+  foreach (live[i]) begin
+    int entry = mdl_map_entry(int'(hst.part_map_base[0]) + int'(live[i]));
+    old_ppa.push_back(entry[29:0]);
+  end
+  collide_start(victim, live, 12000, reached);
+  if (!reached) return;
 
-  // the host overwrites every live unit, so the victim's count reaches zero
-  erases_before = int'(gc_erases);
-  foreach (lbas[i]) hst.write(0, lbas[i], 1);
-  wait_cycles(40000);
-  if (mdl_sbt_state(victim) != int'(SbVictim))
-    tb_error($sformatf("superblock %0d left VICTIM (state %0d) while a relocation from it was held", victim,
-                       mdl_sbt_state(victim)));
-  hold_gc_programs = 0;
+  // TRIM then WRITE every live unit while its copy waits, and make the zero count durable
+  foreach (live[i]) hst.trim(0, live[i], 1);
+  write_units(live, done);
+  hst.flush();
   gc_drain();
+  zero_seq = mdl_sbt_zero_seq(victim);
+  tb_note($sformatf("superblock %0d: count %0d after record %0d, durable pointer %0d, copies programmed %0d", victim,
+                    mdl_sbt_count(victim), zero_seq, tb_jrnl_durable, port_copy_cycle.size()));
+  if (mdl_sbt_count(victim) != 0) tb_error($sformatf("superblock %0d count %0d after the overwrites", victim,
+                                                     mdl_sbt_count(victim)));
+  else if (port_copy_cycle.size() != 0 || tb_jrnl_durable <= zero_seq)
+    tb_error("the copies left before the count of the victim reached zero and became durable, so only the relocation could hold the erase");
+
+  // the erase follows the answer of the program that holds the copies
+  wait_copies(live, 40_000);
+  start = cycle;
+  while (!port_erase_cycle.exists(victim) && cycle - start < 100_000) wait_cycles(100);
+  if (!port_erase_cycle.exists(victim)) begin
+    tb_error($sformatf("superblock %0d not erased within 100,000 cycles of its copies", victim));
+    return;
+  end
+  tb_note($sformatf("superblock %0d: copies answered at %0d, erase at %0d", victim,
+                    port_copy_rsp_cycle.exists(victim) ? port_copy_rsp_cycle[victim] : 0, port_erase_cycle[victim]));
+  foreach (live[i])
+    if (mdl_sbt_relocs_of(int'(hst.part_map_base[0]) + int'(live[i])) != 0)
+      tb_error($sformatf("lba %0d: a relocation committed over the host rewrite", live[i]));
   wait_gc_idle();
 
-  // reuse the victim: new data until it is reopened, then the same LBAs again
-  fresh = filled;
-  while (mdl_sbt_state(victim) != int'(SbOpen) && fresh + 32 <= int'(hst.part_capacity[0])) begin
-    hst.write(0, fresh, 32);
-    fresh += 32;
-    if (fresh % 256 == 0) gc_drain();
+  // turn GC off, let the host take every free superblock, and write until the victim is reopened
+  gc_retune(0, 0, 512);
+  while (mdl_sbt_state(victim) != int'(SbOpen) && filler < 1000 + 6 * sb_capacity(0)) begin
+    fill_range(0, 1000 + (filler - 1000) % 1024, 32);
+    filler += 32;
+    gc_drain();
   end
-  if (mdl_sbt_state(victim) != int'(SbOpen)) tb_error($sformatf("superblock %0d was not reopened", victim));
-  foreach (lbas[i]) hst.write(0, lbas[i], 1);
+  if (mdl_sbt_state(victim) != int'(SbOpen) || mdl_sbt_owner(victim) != 0) begin
+    tb_error($sformatf("superblock %0d was not reopened by the hot stream (state %0d owner %0d)", victim,
+                       mdl_sbt_state(victim), mdl_sbt_owner(victim)));
+    return;
+  end
+  wait_cycles(2 * cfg.pad_timeout);
+
+  // units placed in the reopened victim so far, then fillers up to the old place of the first live unit
+  placed = port_count(port_placed, victim);
+  target = stripe_position(old_ppa[0]);
+  tb_note($sformatf("superblock %0d reopened with %0d units placed, lba %0d was at position %0d", victim, placed, live[0],
+                    target));
+  if (target > placed) hst.write(0, 0, target - placed);
+  foreach (live[i]) hst.write(0, live[i], 1);
+  fill_range(0, 2100, 8);
   gc_drain();
-  gc_summary("gc_r5_aba", 1);
-  foreach (lbas[i]) hst.read(0, lbas[i], 1);
-  gc_quiet_check(0, fresh);
+  begin
+    int entry = mdl_map_entry(int'(hst.part_map_base[0]) + int'(live[0]));
+    if (int'(entry[29:19]) != victim)
+      tb_error($sformatf("lba %0d was written to superblock %0d, not to the reused victim %0d", live[0], entry[29:19],
+                         victim));
+    else if (entry[29:0] == old_ppa[0])
+      tb_note($sformatf("lba %0d written again at its old PPA %h", live[0], old_ppa[0]));
+    else
+      tb_note($sformatf("lba %0d written again into superblock %0d at PPA %h, its old PPA was %h", live[0], victim,
+                        entry[29:0], old_ppa[0]));
+  end
+  gc_summary(name, 1);
+  foreach (live[i]) hst.read(0, live[i], 1);
+  gc_quiet_check(0, 0);
+endtask
+
+// Position of a PPA in the write order of a superblock without bad members
+function automatic int stripe_position(int unsigned ppa);
+  ppa_t p = ppa_t'(ppa);
+  int data_units = 4 * (cfg.channels * cfg.dies * cfg.planes - 1);
+  int die_program = int'(p.die) * cfg.channels + int'(p.ch);
+  return int'(p.page) * data_units + die_program * 4 * cfg.planes + int'(p.plane) * 4 + int'(p.unit);
+endfunction
+
+// ---------------------------------------------------------------------------
+// Counterexamples of the protocol models, replayed at the ports
+// ---------------------------------------------------------------------------
+
+// Poll the window until the erase of a superblock shows, and note whether it was an
+// empty victim while one gate condition still held it: the durable pointer not past
+// zero_seq, or a host READ of it still at the die
+task automatic watch_victim(int victim, int limit, int zero_seq, bit by_read, ref bit seen_held);
+  longint unsigned start = cycle;
+  while (!port_erase_cycle.exists(victim) && cycle - start < limit) begin
+    logic [31:0] state, count;
+    bit held = by_read ? port_count(port_reads_out, victim) != 0 : tb_jrnl_durable <= zero_seq;
+    regs.wr(RegSbInfoSel, victim);
+    regs.rd(RegSbInfoState, state);
+    regs.rd(RegSbInfoCount, count);
+    if (held && state[2:0] == SbVictim && count[19:0] == 0 && !seen_held) begin
+      seen_held = 1;
+      tb_note($sformatf("superblock %0d is a victim with count 0 while the erase gate must still wait", victim));
+    end
+    wait_cycles(200);
+  end
+endtask
+
+// The erase waits for the durable pointer to pass the record that emptied the victim
+task automatic test_model_erase_waits_durable();
+  tb_cfg_t c = collide_cfg();
+  int unsigned live[$];
+  int victim;
+  int zero_seq;
+  bit seen_held = 0;
+  c.ckpt_rate = 0;
+  gc_fast_flash();
+  bring_up(c);
+  collide_setup(1, 8, victim, live);
+  if (victim < 0) return;
+
+  // trim A while journal units close only after a long PAD_TIMEOUT, then start GC
+  gc_retune(0, 1, 40000);
+  hst.trim(0, live[0], 1);
+  gc_drain();
+  wait_cycles(500);
+  zero_seq = mdl_sbt_zero_seq(victim);
+  tb_note($sformatf("superblock %0d emptied by record %0d, durable pointer %0d", victim, zero_seq, tb_jrnl_durable));
+  gc_retune(part_free_model(0), 1, 40000);
+  watch_victim(victim, 300_000, zero_seq, 0, seen_held);
+  if (!seen_held) tb_error("the victim was never seen empty while its TRIM record was not durable");
+  if (!port_erase_cycle.exists(victim)) begin
+    tb_error($sformatf("superblock %0d was not erased", victim));
+    return;
+  end
+  tb_note($sformatf("superblock %0d erased at %0d with the durable pointer at %0d (record %0d emptied it)", victim,
+                    port_erase_cycle[victim], port_durable_at_erase[victim], zero_seq));
+  if (port_durable_at_erase[victim] <= zero_seq) tb_error("the victim was erased before its zero count was durable");
+
+  // the cut and mount of the model's case need mount, so only the TRIM is read back
+  hst.read(0, live[0], 1);
+  gc_summary("model_erase_waits_durable", 1);
+  gc_quiet_check(0, 0);
+endtask
+
+// The erase waits for a host READ that looked the unit up before the count reached zero
+task automatic test_model_erase_waits_reads();
+  tb_cfg_t c = collide_cfg();
+  int unsigned live[$];
+  int victim;
+  bit seen_held = 0;
+  longint unsigned start;
+  host_cmd r;
+  host_cmd t;
+  gc_fast_flash();
+  bring_up(c);
+  collide_setup(1, 8, victim, live);
+  if (victim < 0) return;
+
+  // GC starts once the host opens one more superblock
+  gc_retune(part_free_model(0) - 1, 1, 512);
+
+  // the die answers reads of the victim late, with the die free meanwhile
+  delay_rsp_block = victim;
+  delay_rsp_op = DieRead;
+  delay_rsp_cycles = 200_000;
+  r = new();
+  r.opcode = OpcRead;
+  r.part = 0;
+  r.lba = live[0];
+  r.units = 1;
+  hst.submit(r);
+  start = cycle;
+  while (port_count(port_reads_out, victim) == 0 && cycle - start < 20_000) wait_cycles(10);
+  if (port_count(port_reads_out, victim) == 0) begin
+    tb_error("the READ of A never reached the die port");
+    return;
+  end
+
+  // trim A, make it durable and open a superblock so that GC picks the empty victim
+  t = new();
+  t.opcode = OpcTrim;
+  t.part = 0;
+  t.lba = live[0];
+  t.units = 1;
+  hst.submit(t);
+  hst.flush();
+  fill_range(0, 1000, sb_capacity(0));
+  start = cycle;
+  while (hst.in_flight > 1 && cycle - start < 400_000) wait_cycles(100);
+  tb_note($sformatf("TRIM done %0d, %0d commands in flight, superblock %0d count %0d", t.done, hst.in_flight, victim,
+                    mdl_sbt_count(victim)));
+  watch_victim(victim, 100_000, 0, 1, seen_held);
+  if (!seen_held) tb_error("the victim was never seen empty while the READ of A was held");
+  gc_drain(400_000);
+  delay_rsp_block = -1;
+  start = cycle;
+  while (!port_erase_cycle.exists(victim) && cycle - start < 100_000) wait_cycles(100);
+  if (!port_erase_cycle.exists(victim)) tb_error($sformatf("superblock %0d was not erased after the READ", victim));
+  else tb_note($sformatf("READ answered at %0d, superblock %0d erased at %0d", port_read_rsp_cycle[victim], victim,
+                         port_erase_cycle[victim]));
+  hst.read(0, live[0], 1);
+  gc_summary("model_erase_waits_reads", 1);
+  gc_quiet_check(0, 0);
+endtask
+
+// The erase waits for the late relocation, and the reused victim takes A again
+task automatic test_model_erase_waits_relocation();
+  gc_reuse_victim("model_erase_waits_relocation", 1);
+endtask
+
+// GC does not pick a full superblock whose last program has not been answered
+task automatic test_model_victim_no_open_program();
+  tb_cfg_t c = collide_cfg();
+  int capacity;
+  int victim;
+  bit seen_gc = 0;
+  longint unsigned start;
+  gc_fast_flash();
+  bring_up(c);
+  gc_stats_clear();
+  port_check = 1;
+  capacity = sb_capacity(0);
+
+  // every unit of S but the last die program, all trimmed again
+  fill_range(0, 0, capacity - 4);
+  gc_drain();
+  begin
+    int entry = mdl_map_entry(int'(hst.part_map_base[0]));
+    victim = int'(entry[29:19]);
+  end
+  hst.trim(0, 0, capacity - 4);
+  hst.flush();
+  gc_drain();
+  gc_retune(part_free_model(0) - 1, 1, 512);
+
+  // A takes the last program of S, whose answer the die holds back, and the host writes on
+  // until the free count reaches GC_START
+  delay_rsp_block = victim;
+  delay_rsp_op = DieProgram;
+  delay_rsp_cycles = 200_000;
+  hst.write(0, 1000, 4);
+  start = cycle;
+  for (int lba = 1100; lba < 1100 + 2 * capacity && cycle - start < 180_000; lba += 8) begin
+    logic [31:0] state, free;
+    fill_range(0, lba, 8);
+    regs.wr(RegSbInfoSel, victim);
+    regs.rd(RegSbInfoState, state);
+    regs.rd(RegPartFree, free);
+    if (port_count(port_programs_out, victim) != 0) begin
+      if (free <= cfg.gc_start && !seen_gc) begin
+        seen_gc = 1;
+        tb_note($sformatf("GC runs (PART_FREE %0d) while the last program of superblock %0d is held", free, victim));
+      end
+      if (state[2:0] != SbOpen)
+        tb_error($sformatf("superblock %0d in state %0d while a program into it is outstanding", victim, state[2:0]));
+    end
+    if (seen_gc) break;
+  end
+
+  // GC must leave S alone for as long as the answer is held
+  while (port_count(port_programs_out, victim) != 0 && cycle - start < 200_000) begin
+    logic [31:0] state;
+    regs.wr(RegSbInfoSel, victim);
+    regs.rd(RegSbInfoState, state);
+    if (state[2:0] != SbOpen)
+      tb_error($sformatf("superblock %0d in state %0d while a program into it is outstanding", victim, state[2:0]));
+    wait_cycles(1000);
+  end
+  if (!seen_gc) tb_error("GC never ran while the last program was held");
+  delay_rsp_block = -1;
+  gc_drain();
+  hst.flush();
+  gc_drain();
+  wait_gc_idle();
+  if (!port_erase_cycle.exists(victim)) tb_error($sformatf("superblock %0d was not collected after its program", victim));
+  else if (port_erase_cycle[victim] < port_program_rsp_cycle[victim])
+    tb_error($sformatf("superblock %0d erased before its last program was answered", victim));
+  hst.read(0, 1000, 4);
+  gc_summary("model_victim_no_open_program", 1);
+  gc_quiet_check(0, 0);
+endtask
+
+task automatic test_gc_r5_aba();
+  gc_reuse_victim("gc_r5_aba", 4);
 endtask
 
 // An uncorrectable page in a GC source: its units become LOST
@@ -368,25 +1002,32 @@ task automatic test_gc_lost_case5();
   ppa_t bad;
   gc_fast_flash();
   bring_up(c);
+  port_check = 1;
   filled = 6 * sb_capacity(0) + 200;
   fill_and_close(0, filled, 6, sbs);
   if (sbs.size() < 6) return;
   for (int i = 0; i < 6; i++) shape_count(0, int'(sbs[i]), 0, filled, i == 1 ? 40 : 300);
   victim = int'(sbs[1]);
 
-  // every unit of one plane page of the victim fails at every retry level
+  // The data of one page of the victim fails on two members of its row, so parity cannot
+  // rebuild it, while the OOB alone still reads and GC can rebuild the OOB of each unit
   lbas_in_sb(0, victim, 0, filled, lbas);
   begin
     int entry = mdl_map_entry(int'(hst.part_map_base[0]) + int'(lbas[0]));
     bad = ppa_t'(entry[29:0]);
   end
   forced_ecc[page_key(bad.ch, bad.die, bad.plane, bad.block, bad.page)] = 8;
+  forced_ecc[page_key(bad.ch ^ 1, bad.die, bad.plane, bad.block, bad.page)] = 8;
+  forced_data_only[page_key(bad.ch, bad.die, bad.plane, bad.block, bad.page)] = 1;
+  forced_data_only[page_key(bad.ch ^ 1, bad.die, bad.plane, bad.block, bad.page)] = 1;
   foreach (lbas[i]) begin
     int entry = mdl_map_entry(int'(hst.part_map_base[0]) + int'(lbas[i]));
     ppa_t p = ppa_t'(entry[29:0]);
-    if (p.ch == bad.ch && p.die == bad.die && p.plane == bad.plane && p.page == bad.page) lost_lbas.push_back(lbas[i]);
+    if (p.die == bad.die && p.plane == bad.plane && p.page == bad.page) lost_lbas.push_back(lbas[i]);
   end
-  tb_note($sformatf("victim %0d: %0d live units, %0d on the uncorrectable page", victim, lbas.size(), lost_lbas.size()));
+  tb_note($sformatf("victim %0d: %0d live units, %0d on the two uncorrectable pages of its row", victim, lbas.size(),
+                    lost_lbas.size()));
+  if (lost_lbas.size() == 0) tb_error("no live unit on the uncorrectable pages");
 
   // collect the victim
   erases = mdl_sbt_erase_count(victim);
@@ -420,6 +1061,9 @@ task automatic test_gc_lost_case5();
   end
   check_superblocks(0, 1);
   check_map_dram();
+  gc_stats_check("gc_lost_case5");
+  if (mdl_sbt_losts() < lost_lbas.size())
+    tb_error($sformatf("%0d LOST records for %0d units on the failed pages", mdl_sbt_losts(), lost_lbas.size()));
 endtask
 
 // A superblock abandoned after a program failure is collected before any policy choice
@@ -433,6 +1077,7 @@ task automatic test_gc_retiring_first();
   gc_fast_flash();
   victim_strict = 1;
   bring_up(c);
+  port_check = 1;
   filled = 5 * sb_capacity(0) + 100;
   fill_and_close(0, filled, 5, sbs);
   for (int i = 0; i < sbs.size(); i++) shape_count(0, int'(sbs[i]), 0, filled, 20 + 10 * i);
@@ -512,9 +1157,9 @@ function automatic void collect_waits();
   wait_cmds = left;
 endfunction
 
-task automatic random_4k_writes(int parts_used, int n, bit mix_hints);
+task automatic random_4k_writes(int n, bit mix_hints);
   for (int i = 0; i < n; i++) begin
-    int p = parts_used == 2 ? int'($urandom % 2) : 0;
+    int p = cfg.part_enable[1] ? int'($urandom % 2) : 0;
     int lba = int'($urandom % hst.part_capacity[p]);
     bit busy = 0;
     host_cmd w;
@@ -533,58 +1178,114 @@ task automatic random_4k_writes(int parts_used, int n, bit mix_hints);
   collect_waits();
 endtask
 
-task automatic free_space_wait(string name, int parts_used, bit mix_hints, int victims_needed);
-  tb_cfg_t c = gc_cfg(12);
-  int round = 0;
-  int victims_before;
-  c.part_enable = '{1, parts_used == 2};
+// Geometry for the free-space wait: many small superblocks, so that 7% OP is more
+// than the free pool and the open superblocks take
+function automatic tb_cfg_t wait_cfg(bit two_parts, int blocks);
+  tb_cfg_t c = small_cfg();
+  int data = blocks - blocks / 16;
+  c.blocks = blocks;
+  c.pages = 4;
+  c.part_enable = '{1, two_parts};
+  c.part_first = '{0, two_parts ? data / 2 : data};
+  c.part_last = '{two_parts ? data / 2 - 1 : data - 1, data - 1};
   c.part_policy = '{0, 1};
+  c.meta_first = data;
+  c.meta_last = blocks - 1;
+  c.gc_start = 2;
+  c.gc_reserve = 1;
+  c.pad_timeout = 4096;
+
+  // one journal unit and seven checkpoint items make a whole metadata program
+  c.ckpt_rate = 7;
+  return c;
+endfunction
+
+// At 7% OP under uniform random 4 KiB writes with GC running, no host unit waits more
+// than 2,000 cycles at the allocator. STAT_WAIT_MAX is read after every round.
+task automatic free_space_wait(string name, tb_cfg_t c, bit mix_hints, int warm_victims, int victims_needed);
+  int round = 0;
+  int victims_start;
+  int unsigned worst[2];
+  longint unsigned cycles_start;
   gc_fast_flash();
+  dram_ready_pct = 100;
+  dram_valid_pct = 100;
   bring_up(c);
+  gc_stats_clear();
+  port_check = 1;
 
   // fill the whole capacity of each partition, hot and cold halves
-  for (int p = 0; p < parts_used; p++) begin
-    fill_range(p, 0, int'(hst.part_capacity[p]) / 2, mix_hints ? HintHot : HintDefault);
-    fill_range(p, int'(hst.part_capacity[p]) / 2, int'(hst.part_capacity[p]) - int'(hst.part_capacity[p]) / 2,
-               mix_hints ? HintCold : HintDefault);
+  for (int p = 0; p < 2; p++) begin
+    int half = int'(hst.part_capacity[p]) / 2;
+    if (!c.part_enable[p]) continue;
+    fill_range(p, 0, half, mix_hints ? HintHot : HintDefault);
+    fill_range(p, half, int'(hst.part_capacity[p]) - half, mix_hints ? HintCold : HintDefault);
   end
-  gc_drain(4_000_000);
-  tb_note($sformatf("%s: array full, %0d victims so far", name, victim_log.size()));
+  gc_drain(8_000_000);
+  tb_note($sformatf("%s: capacity %0d and %0d units written, %0d victims so far", name, hst.part_capacity[0],
+                    hst.part_capacity[1], victim_log.size()));
 
-  // measure under random 4 KiB writes until enough victims have been collected
+  // random writes until GC has collected the warm-up victims after the fill
+  while (victim_log.size() < warm_victims && round < 2000 && errors == 0) begin
+    random_4k_writes(64, mix_hints);
+    round++;
+    if (round % 10 == 0)
+      tb_note($sformatf("%s: warm-up round %0d, %0d victims", name, round, victim_log.size()));
+  end
+
+  // measure from a cleared STAT_WAIT_MAX over the next victims
+  gc_stats_read();
   wait_worst = 0;
   wait_sum = 0;
   wait_count = 0;
   wait_over = 0;
+  worst = '{0, 0};
   record_host_programs = 1;
-  victims_before = victim_log.size();
-  while (victim_log.size() - victims_before < victims_needed && round < 200 && errors == 0) begin
-    random_4k_writes(parts_used, 64, mix_hints);
+  victims_start = victim_log.size();
+  cycles_start = cycle;
+  while (victim_log.size() - victims_start < victims_needed && round < 4000 && errors == 0) begin
+    random_4k_writes(64, mix_hints);
+    gc_stats_read();
+    for (int p = 0; p < 2; p++) if (gc_stat_wait_read[p] > worst[p]) worst[p] = gc_stat_wait_read[p];
     round++;
     if (round % 10 == 0)
-      tb_note($sformatf("%s: round %0d, %0d victims, %0d writes measured, longest wait %0d cycles", name, round,
-                        victim_log.size(), wait_count, wait_worst));
+      tb_note($sformatf("%s: round %0d, %0d victims, STAT_WAIT_MAX so far %0d and %0d cycles", name, round,
+                        victim_log.size(), worst[0], worst[1]));
   end
   gc_drain(4_000_000);
   collect_waits();
-  wait_gc_idle();
+  gc_stats_read();
+  for (int p = 0; p < 2; p++) if (gc_stat_wait_read[p] > worst[p]) worst[p] = gc_stat_wait_read[p];
   record_host_programs = 0;
-  gc_summary(name, victims_before + victims_needed);
-  $display("MEASURE %s: longest descriptor-to-program time of a 4 KiB write under GC %0d cycles, mean %0.0f, %0d of %0d above 2,000 (target 2,000 cycles of free-space wait)",
+  gc_summary(name, warm_victims + victims_needed);
+  for (int p = 0; p < 2; p++)
+    if (c.part_enable[p])
+      $display("MEASURE %s: partition %0d longest free-space wait (STAT_WAIT_MAX) %0d cycles over %0d victims and %0d cycles of random 4 KiB writes at %0d%% OP (target 2,000 cycles)",
+               name, p, worst[p], victim_log.size() - victims_start, cycle - cycles_start, c.part_op[p]);
+  $display("MEASURE %s: 4 KiB write from descriptor fetch to its die program, longest %0d cycles, mean %0.0f, %0d of %0d above 2,000 (includes decode, assembly and PAD_TIMEOUT)",
            name, wait_worst, wait_count ? real'(wait_sum) / wait_count : 0.0, wait_over, wait_count);
-  $display("MEASURE %s: the figure includes decode, program assembly and die time, so it bounds the free-space wait from above",
-           name);
-  if (wait_count == 0) tb_error("no write was measured");
-  if (wait_worst > 2000) tb_error($sformatf("a 4 KiB write waited %0d cycles, above the 2,000-cycle target", wait_worst));
+  if (victim_log.size() - victims_start < victims_needed)
+    tb_error($sformatf("%0d victims in the measurement, the test needs %0d", victim_log.size() - victims_start,
+                       victims_needed));
+  for (int p = 0; p < 2; p++)
+    if (worst[p] > 2000)
+      tb_error($sformatf("partition %0d: a host unit waited %0d cycles for free space, above the 2,000-cycle target", p,
+                         worst[p]));
+  wait_gc_idle();
   check_superblocks(0, 1);
+  gc_stats_check(name);
 endtask
 
 task automatic test_pacing_r8_wait();
-  free_space_wait("pacing_r8_wait", 1, 0, 6);
+  free_space_wait("pacing_r8_wait", wait_cfg(0, 64), 0, 4, 6);
 endtask
 
 task automatic test_streams_r4_wait();
-  free_space_wait("streams_r4_wait", 2, 1, 8);
+  free_space_wait("streams_r4_wait", wait_cfg(1, 128), 1, 4, 6);
+endtask
+
+task automatic test_pacing_r8_wait_long();
+  free_space_wait("pacing_r8_wait_long", wait_cfg(0, 256), 0, 40, 60);
 endtask
 
 // Change GC_POLICY and OP_PCT across a disable and enable
@@ -625,6 +1326,7 @@ task automatic gc_random_run(string name, tb_cfg_t c, int rounds, int modes);
   c.part_policy = '{0, 1};
   gc_fast_flash();
   bring_up(c);
+  port_check = 1;
   for (int m = 0; m <= modes; m++) begin
     int window = int'(hst.part_capacity[0] < hst.part_capacity[1] ? hst.part_capacity[0] : hst.part_capacity[1]);
     for (int r = 0; r < rounds; r++) begin
@@ -671,8 +1373,13 @@ task automatic run_gc_test(string name, output bit found);
     "gc_lost_case5": test_gc_lost_case5();
     "gc_retiring_first": test_gc_retiring_first();
     "pacing_r8_wait": test_pacing_r8_wait();
+    "pacing_r8_wait_long": test_pacing_r8_wait_long();
     "streams_r4_wait": test_streams_r4_wait();
     "gc_random": test_gc_random();
+    "model_erase_waits_durable": test_model_erase_waits_durable();
+    "model_erase_waits_reads": test_model_erase_waits_reads();
+    "model_erase_waits_relocation": test_model_erase_waits_relocation();
+    "model_victim_no_open_program": test_model_victim_no_open_program();
     "gc_random_long": test_gc_random_long();
     default: found = 0;
   endcase
