@@ -125,3 +125,140 @@ always @(posedge clk) begin
     pf_req_wait_q <= die_req_valid & ~die_req_ready;
   end
 end
+
+// GC copies, host reads, programs and erases per superblock, for the GC tests
+
+typedef struct {
+  die_req_t hdr;
+  int left;
+} port_wait_t;
+
+bit              port_check;  // the GC tests enforce the erase and victim rules below
+port_wait_t      port_units[MaxChannels][$];  // operations waiting for their unit beats
+die_op_e         port_tag_op[MaxChannels][1 << DieTagWidth];
+int              port_tag_block[MaxChannels][1 << DieTagWidth];
+bit              port_tag_host[MaxChannels][1 << DieTagWidth];
+int              port_tag_copies[MaxChannels][1 << DieTagWidth][$];  // source superblock of each GC copy
+int              port_copies_out[int];  // source superblock -> GC copies programmed, not answered
+int              port_reads_out[int];  // superblock -> host READs accepted, not answered
+int              port_programs_out[int];  // superblock -> PROGRAMs accepted, not answered
+longint unsigned port_copy_cycle[int];  // map index -> last unit beat of a GC copy
+int unsigned     port_copy_ppa[int];  // map index -> PPA of that copy
+longint unsigned port_gc_read_cycle[int unsigned];  // source PPA -> GC read request
+longint unsigned port_read_rsp_cycle[int];  // superblock -> last host READ answer
+longint unsigned port_copy_rsp_cycle[int];  // source superblock -> last answer of a program with its copies
+longint unsigned port_erase_cycle[int];  // superblock -> first ERASE header since the last clear
+longint unsigned port_program_rsp_cycle[int];  // superblock -> last PROGRAM answer
+int              port_placed[int];  // superblock -> data and pad units programmed into it
+longint unsigned port_durable_at_erase[int];
+
+function automatic void port_clear();
+  foreach (port_units[c]) port_units[c].delete();
+  foreach (port_tag_copies[c, t]) port_tag_copies[c][t].delete();
+  port_copies_out.delete();
+  port_reads_out.delete();
+  port_programs_out.delete();
+  port_copy_cycle.delete();
+  port_copy_ppa.delete();
+  port_gc_read_cycle.delete();
+  port_read_rsp_cycle.delete();
+  port_copy_rsp_cycle.delete();
+  port_erase_cycle.delete();
+  port_program_rsp_cycle.delete();
+  port_placed.delete();
+  port_durable_at_erase.delete();
+endfunction
+
+function automatic int port_count(ref int counts[int], input int key);
+  return counts.exists(key) ? counts[key] : 0;
+endfunction
+
+function automatic void port_unit(int c, die_req_t h, die_unit_t u);
+  int unsigned ppa = make_ppa(int'(h.block), int'(h.page), c, int'(h.die), int'(u.plane), int'(u.unit));
+  longint unsigned addr = longint'(u.addr);
+  if (h.op == DieProgram && u.oob.kind == OobGc) begin
+    int map_idx = int'(u.oob.word);
+    port_placed[int'(h.block)] = port_count(port_placed, int'(h.block)) + 1;
+    port_copy_cycle[map_idx] = cycle;
+    port_copy_ppa[map_idx] = ppa;
+    if (gc_src_of_addr.exists(addr)) begin
+      int src = int'(gc_src_of_addr[addr] >> 19);
+      port_tag_copies[c][h.tag].push_back(src);
+      port_copies_out[src] = port_count(port_copies_out, src) + 1;
+    end
+  end else if (h.op == DieProgram && u.oob.kind != OobParity) begin
+    port_placed[int'(h.block)] = port_count(port_placed, int'(h.block)) + 1;
+  end else if (h.op == DieRead && is_gc_buffer(addr) && !h.oob_only) begin
+    port_gc_read_cycle[ppa] = cycle;
+  end
+endfunction
+
+function automatic void port_header(int c, die_req_t h);
+  int block = int'(h.block);
+  port_tag_op[c][h.tag] = h.op;
+  port_tag_block[c][h.tag] = block;
+  port_tag_host[c][h.tag] = h.op == DieRead && is_host_buffer(longint'(h.first.addr));
+  port_tag_copies[c][h.tag].delete();
+  if (h.count != 0) port_unit(c, h, h.first);
+  if (h.count > 1) port_units[c].push_back('{h, int'(h.count) - 1});
+  if (h.op == DieProgram) port_programs_out[block] = port_count(port_programs_out, block) + 1;
+  if (port_tag_host[c][h.tag]) port_reads_out[block] = port_count(port_reads_out, block) + 1;
+  if (!port_check || !is_data_block(block)) return;
+
+  // A victim has no program outstanding when GC first touches it
+  if (h.op == DieRead && is_gc_buffer(longint'(h.first.addr)) && port_count(port_programs_out, block) != 0)
+    tb_error($sformatf("ch%0d die%0d: GC read of superblock %0d while %0d programs into it are outstanding", c, h.die,
+                       block, port_count(port_programs_out, block)));
+
+  // The erase gate: no relocation from the victim and no host read of it still open
+  if (h.op == DieErase) begin
+    if (!port_erase_cycle.exists(block)) begin
+      port_erase_cycle[block] = cycle;
+      port_durable_at_erase[block] = tb_jrnl_durable;
+    end
+    if (port_count(port_copies_out, block) != 0)
+      tb_error($sformatf("ch%0d die%0d: erase of superblock %0d while %0d GC copies from it wait for their program", c,
+                         h.die, block, port_count(port_copies_out, block)));
+    if (port_count(port_reads_out, block) != 0)
+      tb_error($sformatf("ch%0d die%0d: erase of superblock %0d while %0d host READs of it are outstanding", c, h.die,
+                         block, port_count(port_reads_out, block)));
+    if (mdl_sbt_zero_seq(block) != 0 && tb_jrnl_durable <= unsigned'(mdl_sbt_zero_seq(block)))
+      tb_error($sformatf("ch%0d die%0d: erase of superblock %0d with the durable pointer at %0d, not past record %0d that emptied it",
+                         c, h.die, block, tb_jrnl_durable, mdl_sbt_zero_seq(block)));
+  end
+endfunction
+
+function automatic void port_response(int c, die_rsp_t r);
+  int block = port_tag_block[c][r.tag];
+  if (port_tag_op[c][r.tag] == DieProgram) begin
+    port_programs_out[block] = port_count(port_programs_out, block) - 1;
+    port_program_rsp_cycle[block] = cycle;
+    foreach (port_tag_copies[c][r.tag][i]) begin
+      int src = port_tag_copies[c][r.tag][i];
+      port_copies_out[src] = port_count(port_copies_out, src) - 1;
+      port_copy_rsp_cycle[src] = cycle;
+    end
+    port_tag_copies[c][r.tag].delete();
+  end
+  if (port_tag_op[c][r.tag] == DieRead && port_tag_host[c][r.tag]) begin
+    port_reads_out[block] = port_count(port_reads_out, block) - 1;
+    port_read_rsp_cycle[block] = cycle;
+  end
+endfunction
+
+// Headers go before answers in one cycle, so an answer never excuses a header of the same edge
+always @(posedge clk) begin
+  if (!hif.rst_n) begin
+    port_clear();
+  end else begin
+    for (int c = 0; c < MaxChannels; c++) begin
+      if (die_req_valid[c] && die_req_ready[c]) port_header(c, die_req[c]);
+      if (die_unit_valid[c] && die_unit_ready[c] && port_units[c].size() != 0) begin
+        port_unit(c, port_units[c][0].hdr, die_unit[c]);
+        port_units[c][0].left--;
+        if (port_units[c][0].left == 0) void'(port_units[c].pop_front());
+      end
+    end
+    for (int c = 0; c < MaxChannels; c++) if (die_rsp_valid[c] && die_rsp_ready[c]) port_response(c, die_rsp[c]);
+  end
+end
