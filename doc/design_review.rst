@@ -85,8 +85,12 @@ First round
      - critical
      - The erase gate also waits until every relocation issued from the victim
        has committed or failed its compare-and-swap (a count per victim).
-     - ``gc_r5_aba`` (failing: the victim was not reused within the run). The
-       erase gate's relocation count is checked alone by ``dv/unit/gc``.
+     - ``gc_r5_aba`` and ``model_erase_waits_relocation``: the GC copies wait
+       in a partly assembled GC program while the host trims and rewrites
+       every live unit, the erase must follow the answer of that program, no
+       RELOC may commit, and the host then writes the units into the reused
+       victim. The erase gate's relocation count is checked alone by
+       ``dv/unit/gc``.
    * - R6
      - Strict read priority starved programs and erases. A playback READ stream
        keeps every die's read queue full, so no program or erase reaches a die.
@@ -180,7 +184,10 @@ changed the rules.
      - ``dv/unit/gc`` checks each erase-gate condition alone, the allocator
        sets a superblock CLOSED only after its last update (``dv/unit/alloc``),
        and the GC tests check at every ERASE on the die ports that the count is
-       zero and no program into the superblock is outstanding.
+       zero and no program into the superblock is outstanding, and at every GC
+       read that no program into its superblock is outstanding.
+       ``model_victim_no_open_program`` holds back the answer of the last
+       program of a superblock while GC runs.
    * - 2
      - A checkpoint label taken after CLEAN. A record below J has not finished
        its map or bitmap operation when the segment is cleaned, so the copy

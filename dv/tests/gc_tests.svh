@@ -474,7 +474,7 @@ task automatic test_gc_host_overwrite();
   if (!reached) return;
   for (int i = 0; i < live.size(); i += 2) overwrite.push_back(live[i]);
   write_units(overwrite, done);
-  wait_copies(live, 40_000);
+  wait_copies(live, 20_000);
   hst.flush();
   gc_drain();
   wait_gc_idle();
@@ -515,9 +515,10 @@ task automatic test_gc_trim_reloc();
   collide_start(victim, live, 8000, reached);
   if (!reached) return;
 
-  // one TRIM from four units before the first live unit to the fourth live unit
+  // A TRIM right after the GC reads meets the map check, one a few thousand cycles
+  // later meets the copies while they wait to be programmed
   first = int'(live[0]) - 4;
-  units = int'(live[3]) - first + 1;
+  units = int'(live[1]) - first + 1;
   t = new();
   t.opcode = OpcTrim;
   t.part = 0;
@@ -525,9 +526,19 @@ task automatic test_gc_trim_reloc();
   t.units = units;
   hst.submit(t);
   gc_drain();
-  for (int i = 0; i < 4; i++) done[live[i]] = t.done_cycle;
+  for (int i = 0; i < 2; i++) done[live[i]] = t.done_cycle;
   tb_note($sformatf("TRIM of LBAs %0d to %0d completed at %0d", first, first + units - 1, t.done_cycle));
-  wait_copies(live, 40_000);
+  wait_cycles(3000);
+  t = new();
+  t.opcode = OpcTrim;
+  t.part = 0;
+  t.lba = live[2];
+  t.units = 2;
+  hst.submit(t);
+  gc_drain();
+  for (int i = 2; i < 4; i++) done[live[i]] = t.done_cycle;
+  tb_note($sformatf("TRIM of LBAs %0d to %0d completed at %0d", live[2], live[3], t.done_cycle));
+  wait_copies(live, 20_000);
   hst.flush();
   gc_drain();
   wait_gc_idle();
@@ -539,7 +550,7 @@ task automatic test_gc_trim_reloc();
       tb_error($sformatf("lba %0d outside the TRIM was not relocated once", live[i]));
 
   // trimmed units read zeros, the others their data
-  hst.read(0, first, units + 4);
+  hst.read(0, first, int'(live[live.size()-1]) - first + 1);
   gc_drain();
   gc_quiet_check(0, 0);
   if (gc_stat_cas_fails < hits)
@@ -587,7 +598,7 @@ task automatic gc_reuse_victim(string name, int live_count);
     tb_error("the copies left before the count of the victim reached zero and became durable, so only the relocation could hold the erase");
 
   // the erase follows the answer of the program that holds the copies
-  wait_copies(live, 40_000);
+  wait_copies(live, 25_000);
   start = cycle;
   while (!port_erase_cycle.exists(victim) && cycle - start < 100_000) wait_cycles(100);
   if (!port_erase_cycle.exists(victim)) begin
@@ -601,9 +612,9 @@ task automatic gc_reuse_victim(string name, int live_count);
       tb_error($sformatf("lba %0d: a relocation committed over the host rewrite", live[i]));
   wait_gc_idle();
 
-  // turn GC off, let the host take every free superblock, and write until the victim is reopened
+  // turn GC off, let the host take every free superblock, and write until units land in the victim
   gc_retune(0, 0, 512);
-  while (mdl_sbt_state(victim) != int'(SbOpen) && filler < 1000 + 6 * sb_capacity(0)) begin
+  while (port_count(port_placed, victim) == 0 && filler < 1000 + 6 * sb_capacity(0)) begin
     fill_range(0, 1000 + (filler - 1000) % 1024, 32);
     filler += 32;
     gc_drain();
@@ -766,6 +777,9 @@ task automatic test_model_erase_waits_reads();
                          port_erase_cycle[victim]));
   hst.read(0, live[0], 1);
   gc_summary("model_erase_waits_reads", 1);
+
+  // stop GC, which would go on copying full superblocks at this free count
+  gc_retune(0, 1, 512);
   gc_quiet_check(0, 0);
 endtask
 
@@ -797,37 +811,28 @@ task automatic test_model_victim_no_open_program();
   hst.trim(0, 0, capacity - 4);
   hst.flush();
   gc_drain();
-  gc_retune(part_free_model(0) - 1, 1, 512);
 
-  // A takes the last program of S, whose answer the die holds back, and the host writes on
-  // until the free count reaches GC_START
+  // GC runs from now on, with no CLOSED superblock to pick
+  gc_retune(part_free_model(0), 1, 512);
+
+  // A takes the last program of S, whose answer the die holds back
   delay_rsp_block = victim;
   delay_rsp_op = DieProgram;
-  delay_rsp_cycles = 200_000;
+  delay_rsp_cycles = 60_000;
   hst.write(0, 1000, 4);
   start = cycle;
-  for (int lba = 1100; lba < 1100 + 2 * capacity && cycle - start < 180_000; lba += 8) begin
+  while (port_count(port_programs_out, victim) == 0 && cycle - start < 20_000) wait_cycles(10);
+
+  // S must stay OPEN, and untouched by GC, for as long as the answer is held
+  while (port_count(port_programs_out, victim) != 0 && cycle - start < 100_000) begin
     logic [31:0] state, free;
-    fill_range(0, lba, 8);
     regs.wr(RegSbInfoSel, victim);
     regs.rd(RegSbInfoState, state);
     regs.rd(RegPartFree, free);
-    if (port_count(port_programs_out, victim) != 0) begin
-      if (free <= cfg.gc_start && !seen_gc) begin
-        seen_gc = 1;
-        tb_note($sformatf("GC runs (PART_FREE %0d) while the last program of superblock %0d is held", free, victim));
-      end
-      if (state[2:0] != SbOpen)
-        tb_error($sformatf("superblock %0d in state %0d while a program into it is outstanding", victim, state[2:0]));
+    if (free <= cfg.gc_start && !seen_gc) begin
+      seen_gc = 1;
+      tb_note($sformatf("GC runs (PART_FREE %0d) while the last program of superblock %0d is held", free, victim));
     end
-    if (seen_gc) break;
-  end
-
-  // GC must leave S alone for as long as the answer is held
-  while (port_count(port_programs_out, victim) != 0 && cycle - start < 200_000) begin
-    logic [31:0] state;
-    regs.wr(RegSbInfoSel, victim);
-    regs.rd(RegSbInfoState, state);
     if (state[2:0] != SbOpen)
       tb_error($sformatf("superblock %0d in state %0d while a program into it is outstanding", victim, state[2:0]));
     wait_cycles(1000);
@@ -837,12 +842,14 @@ task automatic test_model_victim_no_open_program();
   gc_drain();
   hst.flush();
   gc_drain();
-  wait_gc_idle();
+  start = cycle;
+  while (!port_erase_cycle.exists(victim) && cycle - start < 200_000) wait_cycles(500);
   if (!port_erase_cycle.exists(victim)) tb_error($sformatf("superblock %0d was not collected after its program", victim));
   else if (port_erase_cycle[victim] < port_program_rsp_cycle[victim])
     tb_error($sformatf("superblock %0d erased before its last program was answered", victim));
   hst.read(0, 1000, 4);
   gc_summary("model_victim_no_open_program", 1);
+  gc_retune(0, 1, 512);
   gc_quiet_check(0, 0);
 endtask
 
@@ -1083,8 +1090,8 @@ task automatic free_space_wait(string name, tb_cfg_t c, bit mix_hints, int warm_
     fill_range(p, half, int'(hst.part_capacity[p]) - half, mix_hints ? HintCold : HintDefault);
   end
   gc_drain(8_000_000);
-  tb_note($sformatf("%s: capacity %0d and %0d units written, %0d victims so far", name, hst.part_capacity[0],
-                    hst.part_capacity[1], victim_log.size()));
+  tb_note($sformatf("%s: partitions filled to their capacities of %0d and %0d units, %0d victims so far", name,
+                    hst.part_capacity[0], hst.part_capacity[1], victim_log.size()));
 
   // random writes until GC has collected the warm-up victims after the fill
   while (victim_log.size() < warm_victims && round < 2000 && errors == 0) begin

@@ -212,6 +212,7 @@ function automatic void port_header(int c, die_req_t h);
 
   // The erase gate: no relocation from the victim and no host read of it still open
   if (h.op == DieErase) begin
+    port_placed.delete(block);
     if (!port_erase_cycle.exists(block)) begin
       port_erase_cycle[block] = cycle;
       port_durable_at_erase[block] = tb_jrnl_durable;
