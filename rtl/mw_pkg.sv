@@ -669,6 +669,9 @@ package mw_pkg;
     logic                     last;  // last source unit of this program
     logic [AddrWidth-1:0]     addr;
     oob_t                     oob;
+    logic [BlockWidth-1:0]    block;   // row of the unit, for rebuilds in an open row
+    logic [PageWidth-1:0]     page;
+    logic [MemberWidth-1:0]   member;  // {ch, die, plane}
   } par_src_t;
 
   typedef struct packed {
@@ -786,6 +789,15 @@ package mw_pkg;
     logic                  ok;
   } meta_done_t;
 
+  // Failed program reported by the allocator's completion
+  typedef struct packed {
+    logic [StreamWidth-1:0] stream;
+    logic [BlockWidth-1:0]  block;
+    logic [PageWidth-1:0]   page;
+    logic [DieIdWidth-1:0]  k;  // {die, ch}
+    logic [MaxPlanes-1:0]   planes;
+  } alloc_bad_t;
+
   // Bad-block table
   typedef struct packed {
     logic [BlockWidth-1:0]  block;
@@ -855,6 +867,20 @@ package mw_pkg;
     logic [8:0]                           reserved_0;
     logic [JrnlSeqWidth-JrnlSlotWidth-1:0] seq_high;
   } dir_jrnl_t;
+
+  // Item counts of the configuration, computed once when a mount starts
+  localparam int unsigned MapSegWidth = 20;
+
+  typedef struct packed {
+    logic [1:0]                    map_on;
+    logic [1:0][MapSegWidth-1:0]      seg_first;
+    logic [1:0][MapSegWidth-1:0]      seg_last;
+    logic [MapSegWidth:0]             seg_base1;  // slot of partition 1's first segment
+    logic [MapSegWidth:0]             map_slots;
+    logic [4:0]                    bitmap_segs;  // per superblock
+    logic [3:0]                    sbt_segs;
+    logic [2:0]                    bbt_segs;
+  } mount_cfg_t;
 
   // Directory lookup of the replay. kind is a checkpoint kind or OobJournal.
   typedef struct packed {

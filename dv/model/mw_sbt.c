@@ -76,7 +76,7 @@ static jrec_t recs[REC_WINDOW];
 static uint32_t next_rec;
 static long rec_applied, rec_waiting;
 static long sbt_errors;
-static long reloc_seen, lost_seen, cas_bad;
+static long reloc_seen, lost_seen, cas_bad, retire_seen;
 static uint32_t record_seq;  // sequence of the record being applied
 static int formatting;
 
@@ -279,7 +279,7 @@ void mdl_sbt_format(int shift, int wl) {
   next_rec = 0;
   rec_applied = rec_waiting = 0;
   sbt_errors = 0;
-  reloc_seen = lost_seen = cas_bad = 0;
+  reloc_seen = lost_seen = cas_bad = retire_seen = 0;
   for (int sb = 0; sb < SB_MAX; sb++) sbt[sb].part = -1;
 }
 
@@ -494,6 +494,12 @@ static void apply_record(const jrec_t *r) {
       break;
     }
     case JR_SB_BAD:
+      // Bit 15 marks a failed program: the block retires at the next erase, and the
+      // superblock's own close record follows
+      if ((r->map_idx >> 15) & 1) {
+        retire_seen++;
+        break;
+      }
       // FREE with a smaller mask or BAD: the window tells which
       if (sbt[sb].part >= 0 && !formatting) {
         sbt[sb].state = ST_FREE;
@@ -571,6 +577,7 @@ int mdl_sbt_relocs_of(int map_idx) {
 // Journal sequence of the record that last brought a superblock's count to zero
 int mdl_sbt_zero_seq(int sb) { return (int)sbt[sb & (SB_MAX - 1)].zero_seq; }
 int mdl_sbt_losts(void) { return (int)lost_seen; }
+int mdl_sbt_retires(void) { return (int)retire_seen; }
 
 #ifdef __cplusplus
 }
