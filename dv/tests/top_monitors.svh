@@ -263,3 +263,12 @@ always @(posedge clk) begin
     for (int c = 0; c < MaxChannels; c++) if (die_rsp_valid[c] && die_rsp_ready[c]) port_response(c, die_rsp[c]);
   end
 end
+// End of a mount: the interrupt line marks the cycle in which MOUNT_DONE is set
+bit              mount_irq_armed;
+longint unsigned mount_ready_cycle;
+
+always @(posedge clk)
+  if (mount_irq_armed && hif.rst_n && hif.irq) begin
+    mount_ready_cycle = cycle;
+    mount_irq_armed = 0;
+  end
