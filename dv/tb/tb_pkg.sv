@@ -69,6 +69,7 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_sbt_state(input int sb);
   import "DPI-C" function int mdl_sbt_capacity(input int sb);
   import "DPI-C" function int mdl_sbt_erase_count(input int sb);
+  import "DPI-C" function int mdl_sbt_owner(input int sb);
   import "DPI-C" function int mdl_jmap(input int map_idx);
   import "DPI-C" function int mdl_sbt_errors();
   import "DPI-C" function int mdl_sbt_pending_records();
@@ -83,6 +84,8 @@ package mw_tb_pkg;
   import "DPI-C" function void mdl_sbt_restore_map(input int map_idx, input int word);
   import "DPI-C" function void mdl_sbt_resume(input int next_seq);
   import "DPI-C" function int mdl_sbt_retires();
+  import "DPI-C" function int mdl_sbt_relocs_of(input int map_idx);
+  import "DPI-C" function int mdl_sbt_zero_seq(input int sb);
 
   // Register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -231,6 +234,7 @@ package mw_tb_pkg;
       if (retired_block[k] == 1 && (k % 2048) == block) retired_block[k] = 2;
   endfunction
   int unsigned forced_ecc[longint];  // page key -> retry level that reads it, 8 = never
+  bit          forced_data_only[longint];  // page key -> its OOB alone still reads correctly
 
   // GC observation at the die ports. GC reads land in the GC unit buffers, and the
   // member reads of a reconstruction land in the rebuild buffers after them.
@@ -248,6 +252,9 @@ package mw_tb_pkg;
   int unsigned gc_uncorrectable_units;
   bit          record_host_programs;
   int          fail_program_block = -1;  // the next PROGRAM into this block fails
+  int          delay_rsp_block = -1;  // responses of operations on this block are held back
+  die_op_e     delay_rsp_op = DieRead;
+  int unsigned delay_rsp_cycles;
   longint unsigned host_prog_cycle[int unsigned][$];  // map index -> HOST program headers
   longint unsigned desc_fetches[RingEntries][$];  // ring slot -> cycles its descriptors arrived
 
@@ -434,6 +441,7 @@ package mw_tb_pkg;
                                                 (rec.new_loc.valid ? mdl_phys_gen(int'(rec.new_loc.ppa)) : 0)});
       if (rec.typ inside {JrHost, JrReloc, JrTrim})
         jrnl_hist[int'(rec.map_idx)].push_back('{rec.seq, rec.new_loc.valid ? (32'h8000_0000 | 32'(rec.new_loc.ppa)) : 0});
+      if (rec.typ == JrLost) jrnl_hist[int'(rec.map_idx)].push_back('{rec.seq, 32'h4000_0000});
     end
     if (addr >= CqBase && addr < CqBase + 16 * RingEntries) begin
       cq_write_cycles.push_back(cycle);
@@ -511,9 +519,11 @@ package mw_tb_pkg;
     hold_count = 0;
     hold_release = 0;
     fail_program_block = -1;
+    delay_rsp_block = -1;
     strict_rule.delete();
     factory_bad.delete();
     forced_ecc.delete();
+    forced_data_only.delete();
   endfunction
 
 endpackage
