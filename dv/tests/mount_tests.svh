@@ -533,7 +533,8 @@ task automatic test_recovery_cut(int rounds);
     $display("MEASURE recovery_cut: round %0d mount took %0d cycles", r, mount_cycles);
   end
 
-  // The block carries on normally after the last mount
+  // A second mount is refused, and the block carries on normally
+  check_mount_refused();
   random_traffic(60, int'(window), 16, 60, 25, 10, 5);
   hst.flush();
   hst.drain();
@@ -965,6 +966,67 @@ task automatic test_model_open_record_durable();
   read_back(window, "after the reopen");
 endtask
 
+// A mount before the first checkpoint round is on flash misses items and
+// fails, and a format then brings the block back
+task automatic test_mount_no_round();
+  logic [31:0] status;
+  logic [31:0] irq;
+  tb_cfg_t c = directed_cfg();
+
+  // No checkpoint credit, so no item is copied while the log has room
+  c.ckpt_rate = 0;
+  gc_fast_flash();
+  bring_up(c);
+  hst.write(0, 0, 8);
+  hst.flush();
+  hst.drain();
+  tb_note($sformatf("%0d of %0d checkpoint items on flash", ckpt_on_flash.size(), round_items(cfg)));
+  if (ckpt_on_flash.size() >= round_items(cfg)) tb_error("a whole round reached flash, the test needs fewer writes");
+  power_cut(-1, "before the first round");
+  mount_start();
+  do begin
+    wait_cycles(50);
+    regs.rd(RegStatus, status);
+  end while ((status[StatusMountBusy] || !status[StatusMountError]) && cycle - mount_start_cycle < MountLimit);
+  regs.rd(RegIrqStatus, irq);
+  tb_note($sformatf("mount ended after %0d cycles: STATUS=%h IRQ_STATUS=%h", cycle - mount_start_cycle, status, irq));
+  if (!status[StatusMountError] || status[StatusReady] || status[StatusMountBusy] || !irq[IrqMountDone] ||
+      !irq[IrqError])
+    tb_error($sformatf("mount with items missing: STATUS=%h IRQ_STATUS=%h, expected MOUNT_ERROR", status, irq));
+  mount_irq_armed = 0;
+
+  // Format again; nothing of the old contents is left
+  model_stale = 0;
+  bring_up(c, 0);
+  hst.read(0, 0, 8);
+  hst.drain();
+endtask
+
+// A disable stops a mount, and a reset and a new mount then succeed
+task automatic test_mount_disable();
+  logic [31:0] status;
+  bit ok;
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  bring_up(directed_cfg());
+  complete_round();
+  hst.write(0, 0, 64);
+  hst.flush();
+  hst.drain();
+  power_cut(-1, "before the stopped mount");
+  mount_start();
+  wait_cycles(1000 + $urandom % 50_000);
+  regs.wr(RegCtrl, 0);
+  wait_cycles(10);
+  regs.rd(RegStatus, status);
+  tb_note($sformatf("mount stopped by a disable: STATUS=%h", status));
+  if (status[StatusMountBusy] || status[StatusReady] || status[StatusEnabled])
+    tb_error($sformatf("STATUS=%h after a disable during the mount", status));
+  mount_irq_armed = 0;
+  power_cut(-1, "reset after the stopped mount");
+  mount_and_check(1024, "mount_disable", ok, 1);
+endtask
+
 task automatic run_mount_test(string name, output bit found);
   found = 1;
   case (name)
@@ -984,6 +1046,8 @@ task automatic run_mount_test(string name, output bit found);
     "model_map_item_waits_pipeline": model_ckpt_cut("model_map_item_waits_pipeline", 1);
     "model_replay_stops_at_gap": test_model_replay_stops_at_gap();
     "model_open_record_durable": test_model_open_record_durable();
+    "mount_no_round": test_mount_no_round();
+    "mount_disable": test_mount_disable();
     default: found = 0;
   endcase
 endtask
