@@ -412,7 +412,8 @@ package mw_tb_host_pkg;
         int unsigned taken = 0;
         @(negedge vif.clk);
         if (!vif.rst_n || !running) continue;
-        while (consume) begin
+        // A reset while a FLUSH is retired ends the pass, because DRAM no longer holds the ring
+        while (consume && vif.rst_n && running) begin
           longint unsigned at = CqBase + CqEntryBytes * cq_head;
           logic [127:0] image;
           cq_entry_t e;
