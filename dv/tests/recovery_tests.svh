@@ -390,6 +390,111 @@ task automatic test_ckpt_log_wrap();
   if (meta_erases < 4) tb_error($sformatf("metadata range reclaimed only %0d times", meta_erases));
 endtask
 
+// Mount directory: after flushed traffic and a cut, a mount finds an intact copy
+// of every item and enters it in the recovery directory with a label that was
+// durable before the cut
+task automatic write_config(tb_cfg_t c);
+  regs.wr(RegGeometry, c.channels | (c.dies << 4) | (c.planes << 8));
+  regs.wr(RegBlocks, c.blocks);
+  regs.wr(RegPages, c.pages | (c.pages << 16));
+  regs.wr(RegSqBaseLo, SqBase[31:0]);
+  regs.wr(RegSqBaseHi, SqBase[39:32]);
+  regs.wr(RegCqBaseLo, CqBase[31:0]);
+  regs.wr(RegCqBaseHi, CqBase[39:32]);
+  regs.wr(RegMapBaseLo, MapBase[31:0]);
+  regs.wr(RegMapBaseHi, MapBase[39:32]);
+  regs.wr(RegBitmapBaseLo, BitmapBase[31:0]);
+  regs.wr(RegBitmapBaseHi, BitmapBase[39:32]);
+  regs.wr(RegScratchBaseLo, ScratchBase[31:0]);
+  regs.wr(RegScratchBaseHi, ScratchBase[39:32]);
+  regs.wr(RegMetaSb, c.meta_first | (c.meta_last << 16));
+  regs.wr(RegGcStart, c.gc_start);
+  regs.wr(RegGcReserve, c.gc_reserve);
+  regs.wr(RegPadTimeout, c.pad_timeout);
+  regs.wr(RegRetryMax, c.retry_max);
+  regs.wr(RegMinMembers, c.min_members);
+  regs.wr(RegCkptRate, c.ckpt_rate);
+  regs.wr(RegBucketShift, c.bucket_shift);
+  regs.wr(RegPaceLimit, c.pace_limit);
+  regs.wr(RegWlThreshold, c.wl_threshold);
+  for (int p = 0; p < 2; p++) begin
+    regs.wr(RegPartCfg + PartStride * p, part_cfg_word(c, p));
+    regs.wr(RegPartSb + PartStride * p, c.part_first[p] | (c.part_last[p] << 16));
+    regs.wr(RegPartMapBase + PartStride * p, c.part_map_base[p]);
+  end
+endtask
+
+task automatic check_directory_slot(longint addr, int unsigned durable, string what);
+  bit [127:0] slot;
+  tb_dram_rd128(addr, slot);
+  if (!slot[31]) tb_error($sformatf("%s: no intact copy entered in the directory", what));
+  else if (slot[63:32] > durable)
+    tb_error($sformatf("%s: label %0d past the durable pointer %0d", what, slot[63:32], durable));
+endtask
+
+task automatic test_mount_directory();
+  tb_cfg_t c = small_cfg();
+  logic [31:0] value;
+  logic [31:0] durable;
+  logic [1:0] resp;
+  longint unsigned start;
+  int slot;
+  int ckpt_units;
+  bring_up(c);
+
+  // One journal unit per FLUSH gives the checkpoint a credit, so flush until a
+  // round of 169 items and some more are on flash
+  ckpt_units = 0;
+  for (int i = 0; i < 4000 && ckpt_units < 169 + 20; i++) begin
+    hst.write(i % 2, (i * 37) % 2000, 1 + i % 4);
+    hst.flush();
+    if (i % 20 == 19) begin
+      hst.drain();
+      regs.rd(12'h218, value);
+      ckpt_units += value;
+    end
+    if (i % 100 == 99) tb_note($sformatf("%0d flushes, %0d checkpoint units", i + 1, ckpt_units));
+  end
+  hst.drain();
+  if (ckpt_units < 169 + 20) tb_error($sformatf("only %0d checkpoint units written", ckpt_units));
+  regs.rd(RegJrnlDurable, durable);
+  tb_note($sformatf("durable pointer %0d before the cut", durable));
+  cut_power();
+
+  // Same configuration, then mount
+  poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
+  write_config(c);
+  regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlMount), resp);
+  if (resp != 2'b00) tb_error("enable with mount refused");
+  start = cycle;
+  do begin
+    wait_cycles(500);
+    regs.rd(RegIrqStatus, value);
+  end while (!value[IrqMountDone] && cycle - start < 3_000_000);
+  if (!value[IrqMountDone]) tb_error("mount did not finish");
+  regs.rd(RegStatus, value);
+  tb_note($sformatf("mount finished, STATUS=%h", value));
+  $display("MEASURE mount_directory: mount of %0d metadata superblocks ended after %0d cycles",
+           c.meta_last - c.meta_first + 1, cycle - start);
+
+  // Every item of the round has a slot
+  check_directory_slot(ScratchBase + 64'h41_0000, durable, "superblock table segment 0");
+  check_directory_slot(ScratchBase + 64'h41_0000 + 16 * 8, durable, "partition state");
+  check_directory_slot(ScratchBase + 64'h41_0000 + 16 * 9, durable, "bad-block table segment 0");
+  for (int sb = 0; sb < 60; sb++)
+    check_directory_slot(ScratchBase + 64'h48_0000 + 16 * (16 * sb), durable, $sformatf("bitmap of superblock %0d", sb));
+  slot = 0;
+  for (int p = 0; p < 2; p++) begin
+    int first = c.part_map_base[p] / 1024;
+    int last = (c.part_map_base[p] + capacity_of(c, p) - 1) / 1024;
+    for (int s = first; s <= last; s++) begin
+      check_directory_slot(ScratchBase + 64'h60_0000 + 16 * slot, durable, $sformatf("map segment %0d", s));
+      slot++;
+    end
+  end
+  tb_note($sformatf("%0d map slots checked", slot));
+endtask
+
 task automatic run_recovery_test(string name, output bit found);
   found = 1;
   case (name)
@@ -399,6 +504,7 @@ task automatic run_recovery_test(string name, output bit found);
     "pf_fresh_meta": test_pf_fresh_meta();
     "reset_first_access": test_reset_first_access();
     "ckpt_log_wrap": test_ckpt_log_wrap();
+    "mount_directory": test_mount_directory();
     default: found = 0;
   endcase
 endtask
