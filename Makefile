@@ -8,8 +8,9 @@ BUILD      ?= build
 JOBS       ?= $(shell nproc)
 
 RTL_F      := rtl/mw.f
+COPT       ?= -O1
 VFLAGS     := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-              -CFLAGS -O1 -Irtl -j $(JOBS)
+              -CFLAGS $(COPT) -Irtl -j $(JOBS)
 
 UNITS      := $(notdir $(wildcard dv/unit/*))
 
@@ -17,12 +18,18 @@ UNITS      := $(notdir $(wildcard dv/unit/*))
 # wrappers' macro selection, so those three files keep a hand layout
 VERIBLE_SRC := $(filter-out rtl/mw_pkg.sv rtl/mw_ram_1p.sv rtl/mw_ram_1r1w.sv,$(wildcard rtl/*.sv))
 
-.PHONY: all ci lint test elab mutants model unit synth pnr clean
+.PHONY: all ci ci-mutants lint test test-unit test-top elab mutants model unit synth pnr clean
 
 all: lint test elab
 
-# What CI runs
-ci: lint test elab mutants
+# What CI runs. After lint every stage runs side by side, because the longest
+# top-level tests leave most cores idle. The mutants start from the unit builds,
+# so they wait for the unit tests.
+ci: lint
+	$(MAKE) --no-print-directory -k -j4 --output-sync=line test-unit test-top elab ci-mutants
+
+ci-mutants: test-unit
+	$(MAKE) --no-print-directory mutants
 
 # Verilator -Wall and slang on the shipped build
 lint:
@@ -40,6 +47,12 @@ elab:
 test:
 	scripts/run_tests.sh $(BUILD)
 
+test-unit:
+	scripts/run_tests.sh $(BUILD) unit
+
+test-top:
+	scripts/run_tests.sh $(BUILD) top
+
 # One unit testbench: make unit U=mapc
 unit:
 	@test -n "$(U)" || (echo "set U=<unit>"; exit 1)
@@ -49,7 +62,7 @@ unit:
 
 # Planted one-line faults of the units whose own tests pass
 mutants:
-	scripts/mutants.py run --jobs 8 --build $(BUILD)/mutants --unit-results $(BUILD)/logs/unit_results.txt
+	scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --unit-results $(BUILD)/logs/unit_results.txt
 
 model:
 	$(MAKE) -C model

@@ -190,11 +190,13 @@ def plant(folder, row):
     return path
 
 
-def simulate(row, build, timeout):
+def simulate(row, build, timeout, quick):
     folder = build / row["id"]
     if plant(folder, row) is None:
         return "LINE GONE"
     command = ["make", "--no-print-directory", "unit", f"U={row['unit']}", "BUILD=obj", "JOBS=2"]
+    if row["unit"] in quick:
+        command.append("COPT=-O0")
     proc = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, start_new_session=True)
     try:
@@ -246,10 +248,20 @@ def run(args):
         log(f"mutants: FAILED, at most {MAX_WAIVED} waivers, and every waiver and proof needs a reason")
         return 1
     build = ROOT / args.build
-    log(f"mutants: {len(rows)} rows of {', '.join(units)}, {args.jobs} at a time")
+
+    # Build without optimization where the unit's own test ran in under a
+    # second, because there the C++ compile takes nearly all the time
+    quick = set()
+    for unit in units:
+        unit_log = Path(args.unit_results).parent / f"unit_{unit}.log"
+        cpu = re.findall(r"Verilator: cpu ([0-9.]+) s", unit_log.read_text() if unit_log.exists() else "")
+        if cpu and float(cpu[-1]) < 1.0:
+            quick.add(unit)
+    log(f"mutants: {len(rows)} rows of {', '.join(units)}, {args.jobs} at a time, "
+        f"built without optimization for {', '.join(sorted(quick)) or 'no unit'}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = {r["id"]: pool.submit(prove, r, build) if r["id"] in equivalent
-                else pool.submit(simulate, r, build, args.timeout) for r in rows}
+                else pool.submit(simulate, r, build, args.timeout, quick) for r in rows}
         verdicts = {}
         for row in rows:
             verdict = jobs[row["id"]].result()

@@ -35,13 +35,17 @@ if ! build_top > "$sim_dir/build.log" 2>&1; then
 fi
 echo "top: built in $(( $(date +%s) - start )) s"
 
-# Select tests
+# Select tests, longest time-out first so that the long runs do not start last
 tests=()
 while read -r name seed extra; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   if (( ${#only[@]} )) && [[ ! " ${only[*]} " == *" $name "* ]]; then continue; fi
   tests+=("$name $seed${extra:+ $extra}")
 done < "$list"
+mapfile -t tests < <(for t in "${tests[@]}"; do
+  limit=$(sed -n 's/.*+TIMEOUT=\([0-9]*\).*/\1/p' <<< "$t")
+  echo "${limit:-1500000} $t"
+done | sort -s -k1,1nr | cut -d' ' -f2-)
 
 run_one() {
   local name="$1" seed="$2" extra="$3"

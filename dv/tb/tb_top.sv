@@ -268,6 +268,25 @@ module tb_top;
 
   top_tests tests;
 
+  // End a hung run early rather than at its time-out. The limit is a thousand
+  // times the longest wait for free space that a host write may see.
+  localparam longint unsigned StallCycles = 2_000_000;
+  longint unsigned stall_start;
+  int unsigned     stall_completions;
+
+  always @(negedge clk) begin
+    bit waiting = 1'b0;
+    if (hst != null) waiting = hif.rst_n && hst.running && hst.consume && hst.in_flight != 0 &&
+                               hst.completions == stall_completions;
+    if (!waiting) begin
+      stall_start = cycle;
+      if (hst != null) stall_completions = hst.completions;
+    end else if (cycle - stall_start > StallCycles) begin
+      tb_error($sformatf("no completion for %0d cycles with %0d commands in flight", StallCycles, hst.in_flight));
+      tests.finish_test();
+    end
+  end
+
   initial begin
     hif.rst_n = 1'b0;
     hif.pwr_fail = 1'b0;
