@@ -26,7 +26,7 @@ all: lint test elab
 # top-level tests leave most cores idle. The mutants start from the unit builds,
 # so they wait for the unit tests.
 ci: lint
-	$(MAKE) --no-print-directory -k -j4 --output-sync=line test-unit test-top elab ci-mutants
+	$(MAKE) --no-print-directory -k -j4 test-unit test-top elab ci-mutants
 
 ci-mutants: test-unit
 	$(MAKE) --no-print-directory mutants
