@@ -51,23 +51,43 @@ module mw_gc_lost
     LoDone
   } lo_state_e;
 
-  lo_state_e                        state_q;
+  lo_state_e                                         state_q;
   // The victim context is read from the request, not from the held copy
   /* verilator lint_off UNUSEDSIGNAL */
-  gc_lost_t                         unit_q;
+  gc_lost_t                                          unit_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [      MaxMembers-1:0] todo_q;
-  logic      [MemberCountWidth-1:0] open_q;
-  oob_t                             sum_q;
-  logic                             failed_q;
-  logic                             ok_q;
-  logic      [     MemberWidth-1:0] member;
-  logic      [     MapIdxWidth-1:0] part_base;
-  logic      [       MapIdxWidth:0] part_end;
-  logic      [     MapIdxWidth-1:0] rebuilt_idx;
-  logic                             rebuilt_ok;
-  logic                             issue_fire;
-  logic                             gc_done;
+  logic      [      MaxMembers-1:0]                  todo_q;
+  logic      [MemberCountWidth-1:0]                  open_q;
+  oob_t                                              sum_q;
+  logic                                              failed_q;
+  logic                                              ok_q;
+  logic      [     MemberWidth-1:0]                  member;
+  logic      [     MapIdxWidth-1:0]                  part_base;
+  logic      [       MapIdxWidth:0]                  part_end;
+  logic      [     MapIdxWidth-1:0]                  rebuilt_idx;
+  logic                                              rebuilt_ok;
+  logic                                              issue_fire;
+  logic                                              gc_done;
+
+  // Register the configuration used on the request and check paths
+  logic      [       AddrWidth-1:0]                  buffer_base_q;
+  logic      [                 1:0][MapIdxWidth-1:0] range_base_q;
+  logic      [                 1:0][  MapIdxWidth:0] range_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_base_q <= '0;
+      range_base_q  <= '0;
+      range_end_q   <= '0;
+    end else begin
+      buffer_base_q <= cfg_i.scratch_base + ScratchGcOffset;
+      for (int p = 0; p < 2; p++) begin
+        range_base_q[p] <= cfg_i.part[p].map_base;
+        range_end_q[p]  <= {1'b0, cfg_i.part[p].map_base} +
+                           (MapIdxWidth + 1)'(cfg_i.part[p].capacity);
+      end
+    end
+  end
 
   // Lowest member still to read
   always_comb begin
@@ -89,16 +109,15 @@ module mw_gc_lost
           plane: member[0],
           unit: unit_q.ppa.unit
       };
-  assign rd_req_o.addr = cfg_i.scratch_base + ScratchGcOffset +
-                         AddrWidth'({unit_q.buf_id, 12'h000});
+  assign rd_req_o.addr = buffer_base_q + AddrWidth'({unit_q.buf_id, 12'h000});
   assign rd_req_o.oob_only = 1'b1;
   assign rd_req_valid_o = (state_q == LoIssue) && (todo_q != '0);
   assign issue_fire = rd_req_valid_o && rd_req_ready_i;
 
   // The XOR of every other member's OOB at this unit position, parity included,
   // is the lost unit's OOB apart from the kind
-  assign part_base = cfg_i.part[unit_q.part].map_base;
-  assign part_end = {1'b0, part_base} + (MapIdxWidth + 1)'(cfg_i.part[unit_q.part].capacity);
+  assign part_base = range_base_q[unit_q.part];
+  assign part_end = range_end_q[unit_q.part];
   assign rebuilt_idx = sum_q.word[MapIdxWidth-1:0];
   assign rebuilt_ok = !failed_q && (sum_q.word[31:MapIdxWidth] == '0) &&
                       ({1'b0, rebuilt_idx} >= {1'b0, part_base}) && ({1'b0, rebuilt_idx} < part_end);
