@@ -47,6 +47,8 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_map_word_ok(input int map_idx, input int word);
   import "DPI-C" function int mdl_entry_count();
   import "DPI-C" function int mdl_entry_at(input int slot, output int map_idx);
+  import "DPI-C" function void mdl_restore(input int map_idx, input int gen, input int ppa);
+  import "DPI-C" function int mdl_phys_gen(input int ppa);
 
   // Superblock table and victim model
   import "DPI-C" function void mdl_sbt_format(input int shift, input int wl);
@@ -67,6 +69,7 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_sbt_state(input int sb);
   import "DPI-C" function int mdl_sbt_capacity(input int sb);
   import "DPI-C" function int mdl_sbt_erase_count(input int sb);
+  import "DPI-C" function int mdl_sbt_owner(input int sb);
   import "DPI-C" function int mdl_jmap(input int map_idx);
   import "DPI-C" function int mdl_sbt_errors();
   import "DPI-C" function int mdl_sbt_pending_records();
@@ -76,7 +79,13 @@ package mw_tb_pkg;
   import "DPI-C" function longint mdl_sbt_write_seq();
   import "DPI-C" function int mdl_sbt_relocs();
   import "DPI-C" function int mdl_sbt_losts();
+  import "DPI-C" function void mdl_sbt_restore(input int sb, input int state, input int count, input int capacity,
+                                               input int erase_count, input int owner);
+  import "DPI-C" function void mdl_sbt_restore_map(input int map_idx, input int word);
+  import "DPI-C" function void mdl_sbt_resume(input int next_seq);
   import "DPI-C" function int mdl_sbt_retires();
+  import "DPI-C" function int mdl_sbt_relocs_of(input int map_idx);
+  import "DPI-C" function int mdl_sbt_zero_seq(input int sb);
 
   // Register offsets
   localparam logic [11:0] RegId = 12'h000;
@@ -225,6 +234,7 @@ package mw_tb_pkg;
       if (retired_block[k] == 1 && (k % 2048) == block) retired_block[k] = 2;
   endfunction
   int unsigned forced_ecc[longint];  // page key -> retry level that reads it, 8 = never
+  bit          forced_data_only[longint];  // page key -> its OOB alone still reads correctly
 
   // GC observation at the die ports. GC reads land in the GC unit buffers, and the
   // member reads of a reconstruction land in the rebuild buffers after them.
@@ -242,6 +252,9 @@ package mw_tb_pkg;
   int unsigned gc_uncorrectable_units;
   bit          record_host_programs;
   int          fail_program_block = -1;  // the next PROGRAM into this block fails
+  int          delay_rsp_block = -1;  // responses of operations on this block are held back
+  die_op_e     delay_rsp_op = DieRead;
+  int unsigned delay_rsp_cycles;
   longint unsigned host_prog_cycle[int unsigned][$];  // map index -> HOST program headers
   longint unsigned desc_fetches[RingEntries][$];  // ring slot -> cycles its descriptors arrived
 
@@ -283,6 +296,37 @@ package mw_tb_pkg;
   longint unsigned first_host_prog_cycle;  // header of the first program carrying host data, 0 before
   int unsigned pwr_fail_seen;
   int unsigned flash_epoch;  // bump to erase the flash models
+
+  // Power cuts: operations torn so far, and programs the die models keep waiting
+  int unsigned torn_programs;
+  int unsigned torn_erases;
+  int unsigned busy_erases;  // erases executing on a die now
+  int unsigned busy_kind[16];  // programs executing now, by OOB kind of their first unit
+  int unsigned hold_kind;  // programs whose first unit has this OOB kind wait, 0 for none
+  int          hold_count;  // how many more programs hold_kind marks, negative for all
+  bit          hold_release;  // let marked programs start
+  int unsigned held_programs;
+  longint unsigned ckpt_map_done[int unsigned];  // map segment -> cycle its copy reached flash
+  bit          ckpt_on_flash[longint];  // {kind, index} of every item with a copy on flash since format
+
+  // From a cut until the model is restored after the mount, the model is not
+  // a reference: ring records and erases are logged instead of checked
+  bit          model_stale;
+  int unsigned stale_erases[$];
+  longint unsigned gc_unit_cycle[int unsigned];  // map index -> cycle its last GC copy reached flash
+  int unsigned journal_units_done;
+
+  // Generation that each map record installed, per map index in sequence
+  // order, for the replay check after a cut (-1 for a LOST record)
+  typedef struct {
+    int unsigned seq;
+    int          gen;
+  } rec_gen_t;
+  rec_gen_t    rec_gens[int unsigned][$];
+
+  // Host reads: the PPA that each host buffer unit was read from
+  bit          record_read_ppa;
+  int unsigned host_read_ppa[longint unsigned];
 
   // m_axi observations: descriptor fetches, completions, journal records
   longint unsigned desc_last_beat[RingEntries];
@@ -379,7 +423,7 @@ package mw_tb_pkg;
 
   // DRAM write beats on m_axi, one 16-byte word at a time
   function automatic void mon_m_axi_write(longint unsigned addr, logic [127:0] data, logic [15:0] strb);
-    if (addr >= JournalRing && addr < JournalRing + 16384 && strb == 16'hffff) begin
+    if (addr >= JournalRing && addr < JournalRing + 16384 && strb == 16'hffff && !model_stale) begin
       jrec_t rec = jrec_t'(data);
       int slot = int'((addr - JournalRing) >> 4);
       jrnl_records++;
@@ -392,8 +436,12 @@ package mw_tb_pkg;
         jrnl_seq_of[jrnl_key(JrHost, int'(rec.map_idx), int'(rec.new_loc.ppa))] = rec.seq;
       else if (rec.typ == JrTrim)
         jrnl_seq_of[jrnl_key(JrTrim, int'(rec.map_idx), int'(rec.old_loc.ppa))] = rec.seq;
+      if (rec.typ inside {JrHost, JrReloc, JrTrim, JrLost})
+        rec_gens[int'(rec.map_idx)].push_back('{rec.seq, rec.typ == JrLost ? -1 :
+                                                (rec.new_loc.valid ? mdl_phys_gen(int'(rec.new_loc.ppa)) : 0)});
       if (rec.typ inside {JrHost, JrReloc, JrTrim})
         jrnl_hist[int'(rec.map_idx)].push_back('{rec.seq, rec.new_loc.valid ? (32'h8000_0000 | 32'(rec.new_loc.ppa)) : 0});
+      if (rec.typ == JrLost) jrnl_hist[int'(rec.map_idx)].push_back('{rec.seq, 32'h4000_0000});
     end
     if (addr >= CqBase && addr < CqBase + 16 * RingEntries) begin
       cq_write_cycles.push_back(cycle);
@@ -467,10 +515,15 @@ package mw_tb_pkg;
     strict_all = 0;
     victim_strict = 0;
     hold_gc_programs = 0;
+    hold_kind = 0;
+    hold_count = 0;
+    hold_release = 0;
     fail_program_block = -1;
+    delay_rsp_block = -1;
     strict_rule.delete();
     factory_bad.delete();
     forced_ecc.delete();
+    forced_data_only.delete();
   endfunction
 
 endpackage
