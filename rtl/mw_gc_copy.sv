@@ -470,16 +470,19 @@ module mw_gc_copy
   // Partition map ranges, registered to keep the configuration off the check path
   logic    [              1:0][MapIdxWidth-1:0] range_base_q;
   logic    [              1:0][  MapIdxWidth:0] range_end_q;
+  logic    [              1:0][  MapIdxWidth:0] range_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      range_base_q <= '0;
-      range_end_q  <= '0;
+      range_base_q  <= '0;
+      range_end_q   <= '0;
+      range_count_q <= '0;
     end else begin
       for (int p = 0; p < 2; p++) begin
-        range_base_q[p] <= cfg_i.part[p].map_base;
-        range_end_q[p]  <= {1'b0, cfg_i.part[p].map_base} +
-                           (MapIdxWidth + 1)'(cfg_i.part[p].capacity);
+        range_base_q[p]  <= cfg_i.part[p].map_base;
+        range_count_q[p] <= (MapIdxWidth + 1)'(cfg_i.part[p].capacity);
+        // The end settles two cycles after an enable, long before GC can run
+        range_end_q[p]   <= {1'b0, range_base_q[p]} + range_count_q[p];
       end
     end
   end
