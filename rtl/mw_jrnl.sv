@@ -431,7 +431,7 @@ module mw_jrnl
       .used_units_i(used_units),
       .valid_i     (jrec_valid_i),
       .valid_o     (source_valid),
-      .upd_append_i(append && (grant == 2'(JrnlSrcUpd))),
+      .upd_append_i(append && !epoch_pending_q && (grant == 2'(JrnlSrcUpd))),
       .pad_ok_o    (space_pad_ok),
       .grant_o     (space_grant_o)
   );
@@ -699,5 +699,6 @@ module mw_jrnl
 
   `MW_ASSERT_HANDSHAKE(a_meta_handshake, ring_meta_valid, ring_meta_ready, ring_meta)
   `MW_ASSERT(a_one_grant, $onehot0(jrec_ready_o))
+  `MW_ASSERT(a_epoch_alone, !(epoch_append && (jrec_ready_o != '0)))
 
 endmodule
