@@ -605,12 +605,12 @@ module tb_jrnl_replay;
         emptied.push_back(retiring[0]);
         void'(retiring.pop_front());
       end else if ($urandom_range(0, 49) == 0) begin
-        // Counts of other superblocks reach zero too
+        // Counts of superblocks that were not open reach zero too
         logic [SbWidth-1:0] other;
         other = SbWidth'($urandom_range(0, 59));
         zero_valid <= 1'b1;
         zero_sb <= other;
-        foreach (retiring[i]) if (retiring[i] == other) zero_valid <= 1'b0;
+        foreach (open_sbs[i]) if (open_sbs[i].sb == other) zero_valid <= 1'b0;
       end
     end
   end
