@@ -2722,10 +2722,10 @@ the count effects of every earlier record have reached the table, and no later
 record starts before the event is applied. The replay appends no record and
 takes no journal credit.
 
-The walk reads each journal unit once and looks up up to three labels per data
-record (map, old bitmap and new bitmap segment), several of them in flight. In
-the replay unit testbench (``make unit U=jrnl_replay``) it takes about 5.4 cycles
-per record with every port ready 70% of the time.
+The walk reads each journal unit once and looks up to three labels per data
+record (map, old bitmap and new bitmap segment), with up to 24 lookups in
+flight. With directory answers 40 to 100 cycles late and every other port
+ready, it takes 7.6 cycles per record (``make unit U=jrnl_replay``, case 5).
 
 Close of open superblocks
 -------------------------

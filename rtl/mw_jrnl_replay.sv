@@ -98,8 +98,8 @@ module mw_jrnl_replay
   localparam int unsigned Buffers = 8;
   localparam int unsigned BufferWidth = $clog2(Buffers);
   localparam int unsigned RecDepth = 8;
-  localparam int unsigned JoinDepth = 8;
-  localparam int unsigned AnsDepth = 16;
+  localparam int unsigned JoinDepth = 24;
+  localparam int unsigned AnsDepth = 24;
   localparam int unsigned AnsCountWidth = $clog2(AnsDepth + 1);
   localparam int unsigned OutstandingWidth = 6;
   localparam int unsigned MaxOutstanding = 32;

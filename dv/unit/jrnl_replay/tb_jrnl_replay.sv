@@ -152,6 +152,8 @@ module tb_jrnl_replay;
   logic [31:0] oldest;
   logic [31:0] walk_end;
   int unsigned ready_pct = 70;
+  int unsigned dir_latency_min = 2;
+  int unsigned dir_latency_max = 8;
 
   // Labels are chosen at the first lookup and kept for the expectation
   logic [31:0] map_j[int unsigned];
@@ -339,7 +341,7 @@ module tb_jrnl_replay;
     end else begin
       longint due;
       if (dir_req_valid && dir_req_ready) begin
-        due = cycle + $urandom_range(2, 8);
+        due = cycle + $urandom_range(dir_latency_min, dir_latency_max);
         if (dir_q.size() != 0 && dir_q[$].due > due) due = dir_q[$].due;
         dir_q.push_back('{due: due, rsp: dir_answer(dir_req)});
         dir_lookups++;
@@ -846,6 +848,8 @@ module tb_jrnl_replay;
   // ---------------------------------------------------------------------------
 
   int unsigned total_effects = 0;
+  longint      walk_cycles;
+  int unsigned walk_records;
 
   task automatic run_replay(input string name, input bit start_found, input logic [7:0] epoch);
     effect_t expected[$];
@@ -880,6 +884,8 @@ module tb_jrnl_replay;
       if (cycle - started > 400000) $fatal(1, "%s: no end of the walk (state %0d dispatch %0d reserved %0d expected %h close %0d)", name, dut.state_q, dut.ds_q, dut.reserved_q, dut.expected_q, dut.u_close.state_q);
     end
     write_seq = (data_seq_max + 1 > meta_write_seq) ? data_seq_max + 1 : meta_write_seq;
+    walk_cycles = cycle - started;
+    walk_records = records;
     if (end_info.end_seq != walk_end) begin
       $fatal(1, "%s: walk ended at %h, expected %h", name, end_info.end_seq, walk_end);
     end
@@ -1073,6 +1079,22 @@ module tb_jrnl_replay;
     part_j = oldest;
     add_open(11'd1, 1'b0, 3'd0, 1, 0, 0);
     run_replay("case 4", 1'b0, 8'd1);
+
+    // Throughput with every port ready and directory answers 40 to 100 cycles late, as from DRAM
+    $display("[%0t] case 5: replay rate at DRAM latency", $time);
+    new_scenario();
+    for (int k = 0; k < 4; k++) add_unit(256, 8'd3);
+    oldest = units[0].first;
+    walk_end = seq_next;
+    label_low = oldest;
+    label_span = 1100;
+    part_j = new_label();
+    ready_pct = 100;
+    dir_latency_min = 40;
+    dir_latency_max = 100;
+    run_replay("case 5", 1'b1, 8'd3);
+    $display("[%0t] case 5: %0d records in %0d cycles, %.2f cycles per record", $time, walk_records,
+             walk_cycles, real'(walk_cycles) / real'(walk_records));
 
     $display("[%0t] %0d effects checked, %0d directory lookups, %0d unit reads, %0d OOB reads",
              $time, total_effects, dir_lookups, unit_reads, oob_reads);
