@@ -52,6 +52,8 @@ rtl/mw_jrnl_mount_erase.sv
 rtl/mw_jrnl_mount_dir.sv
 rtl/mw_jrnl_mount.sv
 rtl/mw_jrnl.sv
+rtl/mw_jrnl_replay_close.sv
+rtl/mw_jrnl_replay.sv
 rtl/mw_die_rdgrp.sv
 rtl/mw_die_rdq.sv
 rtl/mw_die_beats.sv

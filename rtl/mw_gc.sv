@@ -8,6 +8,8 @@ module mw_gc
     input cfg_t cfg_i,
     input logic state_ready_i,
     input logic pwr_fail_i,
+    // Mount: collect the partition before the block is ready
+    input logic [1:0] mount_collect_i,
 
     input logic [              1:0][SbWidth:0] free_count_i,
     input logic [WriteSeqWidth-1:0]            write_seq_i,
@@ -191,10 +193,12 @@ module mw_gc
     end
   end
 
-  // GC of a partition runs while its free count is at or below GC_START
+  // GC of a partition runs while its free count is at or below GC_START, and during a
+  // mount while RETIRING superblocks closed by the mount still hold valid units
   for (genvar p = 0; p < 2; p++) begin : g_running
-    assign running[p] = cfg_i.enable && state_ready_i && cfg_i.part[p].enable &&
-                        (free_count_i[p] <= {1'b0, cfg_i.gc_start});
+    assign running[p] = cfg_i.enable && cfg_i.part[p].enable &&
+                        ((state_ready_i && (free_count_i[p] <= {1'b0, cfg_i.gc_start})) ||
+                         mount_collect_i[p]);
   end
 
   // ---------------------------------------------------------------------------

@@ -273,6 +273,22 @@ module mw_top
   logic                                                 replay_mask_req_ready;
   logic                                                 replay_mask_rsp_valid;
   logic                                                 replay_wptr_valid;
+  logic                                                 replay_scan_req_valid;
+  logic            [       SbWidth-1:0]                 replay_scan_req_start;
+  logic                                                 replay_scan_req_ready;
+  logic                                                 replay_scan_valid;
+  logic                                                 gc_scan_req_valid;
+  logic            [       SbWidth-1:0]                 gc_scan_req_start;
+  logic                                                 gc_scan_req_ready;
+  logic                                                 gc_scan_valid;
+  logic                                                 scan_to_replay_q;
+  jrec_t                                                replay_jrec;
+  logic                                                 replay_jrec_valid;
+  logic                                                 replay_jrec_ready;
+  jrec_t                                                alloc_jrec;
+  logic                                                 alloc_jrec_valid;
+  logic                                                 alloc_jrec_ready;
+  logic            [               1:0]                 replay_collect;
   logic                                                 replay_wptr_part;
   logic            [        LbaWidth:0]                 replay_wptr;
 
@@ -518,6 +534,7 @@ module mw_top
       .cfg_i             (cfg),
       .state_ready_i     (state_ready),
       .pwr_fail_i        (pwr_fail),
+      .mount_collect_i   (replay_collect),
       .free_count_i      (free_count),
       .write_seq_i       (write_seq),
       .victim_req_valid_o(victim_req_valid),
@@ -526,11 +543,11 @@ module mw_top
       .victim_rsp_valid_i(victim_rsp_valid),
       .victim_rsp_sb_i   (victim_rsp_sb),
       .victim_rsp_empty_i(victim_rsp_empty),
-      .scan_req_valid_o  (scan_req_valid),
-      .scan_req_start_o  (scan_req_start),
-      .scan_req_ready_i  (scan_req_ready),
+      .scan_req_valid_o  (gc_scan_req_valid),
+      .scan_req_start_o  (gc_scan_req_start),
+      .scan_req_ready_i  (gc_scan_req_ready),
       .scan_i            (scan),
-      .scan_valid_i      (scan_valid),
+      .scan_valid_i      (gc_scan_valid),
       .zero_valid_i      (zero_valid),
       .zero_sb_i         (zero_sb),
       .info_req_valid_o  (gc_info_req_valid),
@@ -672,9 +689,9 @@ module mw_top
       .mask_req_ready_i      (mask_req_ready[MaskPortAlloc]),
       .mask_rsp_valid_i      (mask_rsp_valid[MaskPortAlloc]),
       .mask_rsp_i            (mask_rsp[MaskPortAlloc]),
-      .jrec_o                (jrec[JrnlSrcAlloc]),
-      .jrec_valid_o          (jrec_valid[JrnlSrcAlloc]),
-      .jrec_ready_i          (jrec_ready[JrnlSrcAlloc]),
+      .jrec_o                (alloc_jrec),
+      .jrec_valid_o          (alloc_jrec_valid),
+      .jrec_ready_i          (alloc_jrec_ready),
       .jrnl_head_i           (jrnl_head),
       .jrnl_durable_i        (jrnl_durable),
       .meta_block_valid_i    (meta_block_valid),
@@ -868,34 +885,92 @@ module mw_top
       .replay_wptr_i          (replay_wptr)
   );
 
-  // The journal replay is not instantiated yet. Until it is, a mount stops at the
-  // replay's start and ends with MOUNT_ERROR.
-  assign replay_end_valid      = 1'b0;
-  assign replay_end            = '0;
-  assign replay_done           = replay_start;
-  assign replay_error          = 1'b1;
-  assign dir_req               = '0;
-  assign dir_req_valid         = 1'b0;
-  assign replay_rd             = '0;
-  assign replay_rd_valid       = 1'b0;
-  assign replay_ar             = '0;
-  assign replay_ar_valid       = 1'b0;
-  assign replay_r_ready        = 1'b1;
-  assign replay_set            = '0;
-  assign replay_set_valid      = 1'b0;
-  assign replay_bbt            = '0;
-  assign replay_bbt_valid      = 1'b0;
-  assign replay_mask_req_valid = 1'b0;
-  assign replay_mask_req_sb    = '0;
-  assign replay_wptr_valid     = 1'b0;
-  assign replay_wptr_part      = 1'b0;
-  assign replay_wptr           = '0;
+  // ---------------------------------------------------------------------------
+  // Journal replay of a mount
+  // ---------------------------------------------------------------------------
 
-  logic unused_replay;
-  assign unused_replay = ^{replay_ctx, replay_live, dir_req_ready, dir_rsp, dir_rsp_valid,
-                           replay_rd_ready, replay_ar_ready, replay_r, replay_r_valid,
-                           replay_set_ready, replay_bbt_ready, replay_mask_req_ready,
-                           replay_mask_rsp_valid};
+  mw_jrnl_replay u_replay (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .start_i         (replay_start),
+      .ctx_i           (replay_ctx),
+      .end_valid_o     (replay_end_valid),
+      .end_o           (replay_end),
+      .live_i          (replay_live),
+      .done_o          (replay_done),
+      .error_o         (replay_error),
+      .dir_req_o       (dir_req),
+      .dir_req_valid_o (dir_req_valid),
+      .dir_req_ready_i (dir_req_ready),
+      .dir_rsp_i       (dir_rsp),
+      .dir_rsp_valid_i (dir_rsp_valid),
+      .rd_req_o        (replay_rd),
+      .rd_req_valid_o  (replay_rd_valid),
+      .rd_req_ready_i  (replay_rd_ready),
+      .rd_done_i       (rd_done),
+      .rd_done_valid_i (rd_done_valid),
+      .ar_o            (replay_ar),
+      .ar_valid_o      (replay_ar_valid),
+      .ar_ready_i      (replay_ar_ready),
+      .r_i             (replay_r),
+      .r_valid_i       (replay_r_valid),
+      .r_ready_o       (replay_r_ready),
+      .upd_req_o       (upd_req[UpdSrcJrnl]),
+      .upd_valid_o     (upd_req_valid[UpdSrcJrnl]),
+      .upd_ready_i     (upd_req_ready[UpdSrcJrnl]),
+      .upd_done_i      (upd_done),
+      .upd_done_valid_i(upd_done_valid),
+      .upd_idle_i      (upd_idle),
+      .set_o           (replay_set),
+      .set_valid_o     (replay_set_valid),
+      .set_ready_i     (replay_set_ready),
+      .bbt_wr_o        (replay_bbt),
+      .bbt_wr_valid_o  (replay_bbt_valid),
+      .bbt_ready_i     (replay_bbt_ready),
+      .mask_req_valid_o(replay_mask_req_valid),
+      .mask_req_sb_o   (replay_mask_req_sb),
+      .mask_req_ready_i(replay_mask_req_ready),
+      .mask_rsp_valid_i(replay_mask_rsp_valid),
+      .mask_rsp_i      (mask_rsp[MaskPortJrnl]),
+      .wptr_valid_o    (replay_wptr_valid),
+      .wptr_part_o     (replay_wptr_part),
+      .wptr_o          (replay_wptr),
+      .scan_req_valid_o(replay_scan_req_valid),
+      .scan_req_start_o(replay_scan_req_start),
+      .scan_req_ready_i(replay_scan_req_ready),
+      .scan_i          (scan),
+      .scan_valid_i    (replay_scan_valid),
+      .jrec_o          (replay_jrec),
+      .jrec_valid_o    (replay_jrec_valid),
+      .jrec_ready_i    (replay_jrec_ready),
+      .collect_o       (replay_collect),
+      .zero_valid_i    (zero_valid),
+      .zero_sb_i       (zero_sb)
+  );
+
+  // Table scans: the mount's close scans before GC may run, so the two never overlap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_to_replay_q <= 1'b0;
+    end else if (scan_req_valid && scan_req_ready) begin
+      scan_to_replay_q <= replay_scan_req_valid;
+    end
+  end
+
+  assign scan_req_valid = gc_scan_req_valid || replay_scan_req_valid;
+  assign scan_req_start = replay_scan_req_valid ? replay_scan_req_start : gc_scan_req_start;
+  assign gc_scan_req_ready = scan_req_ready && !replay_scan_req_valid;
+  assign replay_scan_req_ready = scan_req_ready;
+  assign gc_scan_valid = scan_valid && !scan_to_replay_q;
+  assign replay_scan_valid = scan_valid && scan_to_replay_q;
+
+  // Superblock close records of the mount share the allocator's journal source, which is
+  // quiet until the block is ready
+  assign jrec[JrnlSrcAlloc] = alloc_jrec_valid ? alloc_jrec : replay_jrec;
+  assign jrec_valid[JrnlSrcAlloc] = alloc_jrec_valid || replay_jrec_valid;
+  assign alloc_jrec_ready = jrec_ready[JrnlSrcAlloc];
+  assign replay_jrec_ready = jrec_ready[JrnlSrcAlloc] && !alloc_jrec_valid;
 
   // Bad-block writes: format's grown bad blocks, then GC erase failures, then the load window
   always_comb begin
@@ -908,13 +983,10 @@ module mw_top
     end
   end
 
-  assign bbt_wr_valid              = jrnl_bbt_wr_valid || gc_bbt_wr_valid || csr_bbt_wr_valid;
-  assign gc_bbt_ready              = bbt_ready && !jrnl_bbt_wr_valid;
-  assign csr_bbt_ready             = bbt_ready && !jrnl_bbt_wr_valid && !gc_bbt_wr_valid;
+  assign bbt_wr_valid  = jrnl_bbt_wr_valid || gc_bbt_wr_valid || csr_bbt_wr_valid;
+  assign gc_bbt_ready  = bbt_ready && !jrnl_bbt_wr_valid;
+  assign csr_bbt_ready = bbt_ready && !jrnl_bbt_wr_valid && !gc_bbt_wr_valid;
 
-  // Replay requests come with mount
-  assign upd_req[UpdSrcJrnl]       = '0;
-  assign upd_req_valid[UpdSrcJrnl] = 1'b0;
 
 
 

@@ -113,6 +113,7 @@ module tb_gc;
     .rst_ni            (rst_n),
     .cfg_i             (cfg),
     .state_ready_i     (state_ready),
+    .mount_collect_i   (2'b00),
     .pwr_fail_i        (pwr_fail),
     .free_count_i      (free_count),
     .write_seq_i       (write_seq),
