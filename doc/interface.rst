@@ -2725,7 +2725,7 @@ takes no journal credit.
 The walk reads each journal unit once and looks up to three labels per data
 record (map, old bitmap and new bitmap segment), with up to 24 lookups in
 flight. With directory answers 40 to 100 cycles late and every other port
-ready, it takes 7.6 cycles per record (``make unit U=jrnl_replay``, case 5).
+ready, it takes 8.2 cycles per record (``make unit U=jrnl_replay``, case 5).
 
 Close of open superblocks
 -------------------------

@@ -97,7 +97,11 @@ module mw_jrnl_replay
   localparam int unsigned BeatWidth = $clog2(RecordsPerUnit);
   localparam int unsigned Buffers = 8;
   localparam int unsigned BufferWidth = $clog2(Buffers);
-  localparam int unsigned RecDepth = 8;
+  localparam int unsigned RecDepth = 16;
+  localparam int unsigned BurstBeats = 8;
+  localparam int unsigned Bursts = RecordsPerUnit / BurstBeats;
+  localparam int unsigned BurstsWidth = $clog2(Bursts + 1);
+  localparam int unsigned InflightWidth = $clog2(RecDepth + 1) + 1;
   localparam int unsigned JoinDepth = 24;
   localparam int unsigned AnsDepth = 24;
   localparam int unsigned AnsCountWidth = $clog2(AnsDepth + 1);
@@ -134,7 +138,6 @@ module mw_jrnl_replay
     StSetupWait,
     StUnitRead,
     StUnitWait,
-    StUnitBurst,
     StUnitRecords,
     StUnitNext,
     StUnitAnswer,
@@ -304,21 +307,32 @@ module mw_jrnl_replay
     walk_rd.oob_only = 1'b0;
   end
 
+  // Read a unit in short bursts that the record queue can always take. The R channel is
+  // shared with the directory, whose answers the queued records wait for, so a burst must
+  // never be held up halfway.
+  logic [  BurstsWidth-1:0] bursts_q;
+  logic [InflightWidth-1:0] inflight_q;
+  logic                     ar_room;
+  logic                     ar_fire;
+
   always_comb begin
     ar_o       = '0;
-    ar_o.addr  = buffer_addr;
-    ar_o.len   = 8'(RecordsPerUnit - 1);
+    ar_o.addr  = buffer_addr + AddrWidth'({bursts_q, 7'h00});
+    ar_o.len   = 8'(BurstBeats - 1);
     ar_o.size  = 3'd4;
     ar_o.burst = AxiBurstIncr;
   end
 
   logic walk_rd_valid;
 
+  assign ar_room       = ((InflightWidth)'(rec_count) + inflight_q + (InflightWidth)'(BurstBeats)) <=
+                         (InflightWidth)'(RecDepth);
   assign walk_rd_valid = (state_q == StUnitRead);
-  assign ar_valid_o    = (state_q == StUnitBurst);
-  assign r_ready_o     = (state_q == StUnitRecords) && !rec_full;
-  assign beat_fire     = r_valid_i && r_ready_o;
-  assign beat_record   = jrec_t'(r_i.data);
+  assign ar_valid_o = (state_q == StUnitRecords) && (bursts_q != BurstsWidth'(Bursts)) && ar_room;
+  assign ar_fire = ar_valid_o && ar_ready_i;
+  assign r_ready_o = (state_q == StUnitRecords);
+  assign beat_fire = r_valid_i && r_ready_o;
+  assign beat_record = jrec_t'(r_i.data);
 
   // Take each record in sequence order and drop those below the oldest label
   always_comb begin
@@ -345,7 +359,12 @@ module mw_jrnl_replay
       walk_broken_q <= 1'b0;
       end_seq_q     <= '0;
       beat_q        <= '0;
+      bursts_q      <= '0;
+      inflight_q    <= '0;
     end else begin
+      inflight_q <= inflight_q + (ar_fire ? (InflightWidth)'(BurstBeats) : '0) -
+                    (InflightWidth)'(beat_fire);
+
       // Table segment labels, then the partition state label
       if (fsm_answer_pop && (answer_head.owner == OwnSetup)) begin
         setup_got_q <= setup_got_q + 1'b1;
@@ -393,9 +412,12 @@ module mw_jrnl_replay
         end
 
         StUnitWait: begin
+          unit_padded_q <= 1'b0;
+          beat_q        <= '0;
+          bursts_q      <= '0;
           if (mine_done) begin
             if (unit_ok) begin
-              state_q <= StUnitBurst;
+              state_q <= StUnitRecords;
             end else begin
               end_seq_q <= unit_first_q;
               state_q   <= StDrain;
@@ -403,15 +425,10 @@ module mw_jrnl_replay
           end
         end
 
-        StUnitBurst: begin
-          unit_padded_q <= 1'b0;
-          beat_q        <= '0;
-          if (ar_ready_i) begin
-            state_q <= StUnitRecords;
-          end
-        end
-
         StUnitRecords: begin
+          if (ar_fire) begin
+            bursts_q <= bursts_q + 1'b1;
+          end
           if (beat_fire) begin
             beat_q <= beat_q + 1'b1;
             if (!unit_padded_q && !walk_broken_q) begin
@@ -423,7 +440,7 @@ module mw_jrnl_replay
                 walk_broken_q <= 1'b1;
               end
             end
-            if (r_i.last) begin
+            if (beat_q == '1) begin
               buffer_q <= buffer_q + 1'b1;
               state_q  <= StUnitNext;
             end
@@ -989,7 +1006,8 @@ module mw_jrnl_replay
   `MW_ASSERT(a_fifo_bounds, (int'(rec_count) <= RecDepth) && (int'(join_count) <= JoinDepth))
   `MW_ASSERT(a_answers_reserved, reserved_q <= AnsCountWidth'(AnsDepth))
   `MW_ASSERT(a_burst_okay, (r_valid_i && r_ready_o) |-> (r_i.resp == AxiRespOkay))
-  `MW_ASSERT(a_unit_length, (beat_fire && r_i.last) |-> (beat_q == '1))
+  `MW_ASSERT(a_burst_length, beat_fire |-> (r_i.last == (beat_q[$clog2(BurstBeats)-1:0] == '1)))
+  `MW_ASSERT(a_beat_room, beat_fire |-> !rec_full && (inflight_q != '0))
   `MW_ASSERT(
       a_ports_apart,
       !(walk_rd_valid && close_rd_valid) && !(walk_set_valid && close_set_valid) && !(walk_mask_valid && close_mask_valid))

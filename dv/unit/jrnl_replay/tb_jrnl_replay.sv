@@ -437,33 +437,40 @@ module tb_jrnl_replay;
   // DRAM read slave
   // ---------------------------------------------------------------------------
 
-  logic [39:0] burst_addr;
+  // The R channel is shared with the directory's DRAM reads, so the replay must take every
+  // beat of its bursts as it comes
+  logic [39:0] burst_addr[$];
   int          burst_left = 0;
+  int unsigned bursts_seen = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ar_ready <= 1'b0;
       r_valid <= 1'b0;
+      burst_addr.delete();
       burst_left = 0;
     end else begin
       if (ar_valid && ar_ready) begin
-        if (ar.len != 8'd255 || ar.size != 3'd4 || ar.burst != AxiBurstIncr) $fatal(1, "bad burst %p", ar);
-        burst_addr = ar.addr;
-        burst_left = 256;
+        if (ar.len != 8'd7 || ar.size != 3'd4 || ar.burst != AxiBurstIncr) $fatal(1, "bad burst %p", ar);
+        burst_addr.push_back(ar.addr);
+        bursts_seen++;
       end
+      if (r_valid && !r_ready) $fatal(1, "replay held a read burst");
       if (r_valid && r_ready) begin
-        burst_addr = burst_addr + 16;
+        burst_addr[0] = burst_addr[0] + 16;
         burst_left--;
         r_valid <= 1'b0;
+        if (burst_left == 0) void'(burst_addr.pop_front());
       end
-      if ((!r_valid || r_ready) && burst_left > 0 && $urandom_range(0, 99) < 80) begin
+      if (burst_left == 0 && burst_addr.size() != 0) burst_left = 8;
+      if (!r_valid && burst_left > 0 && $urandom_range(0, 99) < 80) begin
         r.id <= '0;
-        r.data <= dram.exists(burst_addr) ? dram[burst_addr] : '0;
+        r.data <= dram.exists(burst_addr[0]) ? dram[burst_addr[0]] : '0;
         r.resp <= AxiRespOkay;
         r.last <= (burst_left == 1);
         r_valid <= 1'b1;
       end
-      ar_ready <= (burst_left == 0) && ($urandom_range(0, 99) < ready_pct);
+      ar_ready <= ($urandom_range(0, 99) < ready_pct);
     end
   end
 
