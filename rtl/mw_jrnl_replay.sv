@@ -310,10 +310,11 @@ module mw_jrnl_replay
   // Read a unit in short bursts that the record queue can always take. The R channel is
   // shared with the directory, whose answers the queued records wait for, so a burst must
   // never be held up halfway.
-  logic [  BurstsWidth-1:0] bursts_q;
-  logic [InflightWidth-1:0] inflight_q;
-  logic                     ar_room;
-  logic                     ar_fire;
+  logic [$clog2(RecDepth+1)-1:0] rec_count;
+  logic [       BurstsWidth-1:0] bursts_q;
+  logic [     InflightWidth-1:0] inflight_q;
+  logic                          ar_room;
+  logic                          ar_fire;
 
   always_comb begin
     ar_o       = '0;
@@ -524,7 +525,6 @@ module mw_jrnl_replay
   // ---------------------------------------------------------------------------
 
   jrec_t                           rec_head;
-  logic  [ $clog2(RecDepth+1)-1:0] rec_count;
   logic  [$clog2(JoinDepth+1)-1:0] join_count;
   logic                            rec_empty;
   logic                            rec_pop;
