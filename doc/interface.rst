@@ -2036,7 +2036,9 @@ PART_FREE and in the superblock window, where a superblock under collection
 reads as VICTIM with its capacity, owner and close sequence unchanged.
 
 GC of a partition runs while the block is enabled, STATUS.READY is set and the
-partition's free count (PART_FREE) is at or below GC_START. A victim, once
+partition's free count (PART_FREE) is at or below GC_START. It also runs during a
+mount, whatever the free count, while a RETIRING superblock that the mount closed
+still holds valid units (see `Close of open superblocks`_). A victim, once
 chosen, is collected completely, even when the free count rises above GC_START
 meanwhile. Up to four victims, shared by both partitions, are in collection at
 once. Only one victim of a partition is in its bitmap pass at a time, and the
@@ -2647,7 +2649,9 @@ Replay
 
 The replay starts at the journal unit that holds Jo. It reads each unit with a
 die READ into one of the eight replay buffers, reads the buffer back over
-``m_axi`` in one 256-beat burst and takes the records in order. The first PAD
+``m_axi`` in 8-beat bursts and takes the records in order. A burst is issued
+only when every beat of it fits in the record queue, so the replay never holds
+the R channel, which it shares with the directory lookups. The first PAD
 record ends the records of a unit. The next unit is the one whose first
 sequence follows the last record of this one, and it is looked up in the
 directory. Records below Jo are skipped.
