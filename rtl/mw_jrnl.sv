@@ -692,7 +692,7 @@ module mw_jrnl
       .used_units_i(used_units),
       .valid_i     (jrec_valid_i),
       .valid_o     (source_valid),
-      .upd_append_i(append && (grant == 2'(JrnlSrcUpd))),
+      .upd_append_i(append && !epoch_pending_q && (grant == 2'(JrnlSrcUpd))),
       .pad_ok_o    (space_pad_ok),
       .grant_o     (space_grant_o)
   );
