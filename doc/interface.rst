@@ -460,7 +460,7 @@ not listed read as zero and ignore writes.
    * - 0x28C
      - STAT_RECON
      - RO
-     - Pages rebuilt from parity
+     - Units rebuilt from parity
      -
    * - 0x2A0
      - STAT_PROG_FAIL_LIMIT
@@ -818,7 +818,9 @@ Register fields
      - 31:0
      - MASK
      - 0
-     - Good members within the geometry, bit = member index {ch, die, plane}
+     - Good members within the geometry, bit = member index {ch, die, plane}.
+       A member retired after a failed program is clear (see `Program
+       failures`_)
    * - BBT_ENTRY
      - 10:0
      - BLOCK
@@ -928,7 +930,7 @@ Register fields
      - 15:0
      - COUNT
      - 0
-     - Uncorrectable pages rebuilt from the rest of their stripe
+     - Uncorrectable units rebuilt from the rest of their row
    * - STAT_PROG_FAIL_LIMIT, STAT_ERASE_FAIL_LIMIT, STAT_LOST_LIMIT
      - 15:0
      - LIMIT
@@ -1050,7 +1052,9 @@ After reset the bad-block table clears itself, and STATUS.BBT_READY rises when
 it has finished. You load factory bad blocks while the block is disabled, one
 write of BBT_ENTRY per block and member. A write issued while the table is still
 clearing waits, and its B response follows the table's acceptance. Load the
-table before you format, because format reads the member masks from it.
+table before you format, because format reads the member masks from it. A write
+of BBT_ENTRY sets the member good or bad and also cancels a retirement that a
+failed program left pending on it.
 
 Statistics
 ----------
@@ -1545,6 +1549,14 @@ the same way. Host READs (and GC source reads) do not see the failed read. The
 parity unit reads the other members, rebuilds the unit, writes it to the DRAM
 address of the original read and then completes the read.
 
+An accumulator keeps its row from the first parity source merged into it,
+through the row's close, until the first source of another row is merged into
+it. While it keeps the row, the accumulator takes the place of the parity
+member: the rebuilt unit is the XOR of the accumulator's unit position and the
+units at that position of every other member whose sources were merged into
+it. This covers a row that is still open and a closed row whose parity page
+may not be on flash yet.
+
 Sequence
 --------
 
@@ -1553,18 +1565,23 @@ A rebuild goes through these steps.
 1. The parity unit fetches the member mask of the unit's superblock from the
    bad-block table. Members outside the CHANNELS, DIES_PER_CH and PLANES
    geometry are dropped from the mask.
-2. It issues one die READ (``src`` RdSrcPar) for each good member other than the
+2. It looks the unit's row up among the accumulators. When an accumulator keeps
+   the row, it copies the accumulator's unit position and its OOB sum into the
+   4 KiB buffer and takes the members merged so far as the row's members in
+   place of the mask. The copy starts at a source boundary, and no source merges and no row
+   close starts while it runs.
+3. It issues one die READ (``src`` RdSrcPar) for each good member other than the
    failed one, in member order, at the failed unit's block, page and unit
    position. Each READ moves its unit into one of the eight 4 KiB
    reconstruction buffers in scratch, so at most eight member reads are in
    flight.
-3. Each member that lands is read over ``m_axi_par`` (ID 2, one 128-beat burst)
-   and XORed into a 4 KiB buffer inside the block, and its reconstruction
+4. Each member that lands is read over ``m_axi_par`` (ID 2, one 128-beat burst)
+   and XORed into the buffer inside the block, and its reconstruction
    buffer is then free for the next member.
-4. When every member has been merged, the buffer is written over ``m_axi_par``
+5. When every member has been merged, the buffer is written over ``m_axi_par``
    (ID 3) to the original DMA address, in one burst or in two when the address
    is not 4 KiB aligned.
-5. The original read completes after the write responses, with OK status and
+6. The original read completes after the write responses, with OK status and
    the rebuilt OOB.
 
 The member reads appear on the die-operation ports as ordinary single-unit
@@ -1579,9 +1596,9 @@ and HOST otherwise.
    * - Seen at the ports, per rebuild
      - Count
    * - Die READs with ``count`` 1, one per member
-     - good members − 1
+     - good members − 1, or merged members − 1 from an accumulator
    * - ``m_axi_par`` read bursts of 128 beats (ID 2)
-     - good members − 1
+     - the same as die READs
    * - ``m_axi_par`` write bursts (ID 3)
      - 1, or 2 for an address that is not 4 KiB aligned. None for a rebuild
        that fails.
@@ -1598,9 +1615,17 @@ waits for. Member reads go to the die scheduler ahead of host reads, which
 wait while a member read is offered.
 
 A rebuilt unit's write and a row close never overlap on ``m_axi_par``. Rows
-that close while a rebuild runs keep accumulating. The rebuild reads flash
-only, so a program into the same superblock can run at the same time, and
-the order between them is free.
+that close while a rebuild runs keep accumulating. The rebuild of a closed row
+reads flash only, so a program into the same superblock can run at the same
+time, and the order between them is free.
+
+The copy of an accumulator takes 128 cycles, plus the cycles that the close
+readout takes from it, after the parity source in flight has finished merging. Meanwhile every parity source waits, so program
+completions are delayed by that much, and a row close that has not started
+waits too. Sources that merge into the open row after the copy are not part of
+the rebuild. A program into the row can run beside the rebuild. When it
+executes after the member read of its page, that page reads erased and the
+rebuild fails.
 
 Rebuilds that fail
 ------------------
@@ -1617,6 +1642,9 @@ MEDIA_ERROR, when any of the following holds.
   case when the member mask changed after the row was written.
 * The failed unit's own member is not in the mask, or the row has fewer than
   two good members.
+* In a row rebuilt from an accumulator, the failed unit's own sources were not
+  merged into it, or a merged member's page has not been programmed yet (it
+  reads as erased).
 
 Member reads that were issued all complete before the failed rebuild does, and
 the write to the DMA address is skipped. A GC source read that ends with the
@@ -1627,16 +1655,102 @@ as the RETIRING superblock stays uncollected. The failed program leaves its page
 uncorrectable at every retry level, and the row's parity page is then either
 torn or never programmed, so one of the first two checks above applies.
 
-Rebuild from an open row's accumulator (Recovery rule 6) is not built, so a
-reconstruction in an open row ends in MEDIA_ERROR. The member mask is read
-when the rebuild starts. A member that is marked bad after its row was written
-is caught only when it held the parity page.
+A row is rebuilt from flash once its accumulator has taken another row. When
+the row's last program, which carries the parity page, has not executed by
+then, the rebuild ends in MEDIA_ERROR. In the row of a failed program the
+failed member's page is uncorrectable, so a rebuild from the accumulator fails
+as well. The member mask is read when the rebuild starts. A block retired after a failed program stays in the
+mask until its superblock is erased. A member that is marked bad after its row
+was written, by a BBT_ENTRY write or by a mount after a cut, is caught only when
+it held the parity page.
 
 Reset
 -----
 
 A reset drops the running rebuild and every waiting failed unit without a
 completion. Their commands are dropped with the rest of the block's state.
+
+
+Program failures
+================
+
+A PROGRAM that returns PROGRAM_FAIL fails every block in its plane mask. Each
+such block is retired and never programmed or erased again. The allocator
+handles a failed program in this order.
+
+1. It marks the failed blocks for retirement in the bad-block table, in one
+   write for the die program. From then on they are never erased, and they take
+   no program once their superblock has left the stream (see below).
+2. For a data superblock, it appends one SB_BAD record per failed block (see
+   `Journal record`_), plane 0 first.
+3. The stream abandons the superblock and opens its next one. Once every unit
+   programmed into the abandoned superblock has had its map update appended, a
+   data superblock becomes RETIRING. A metadata superblock stays out of the
+   superblock table, as it always does.
+4. The data units of the failed program are placed again, from their sources,
+   in the stream's next superblock. Their map updates and the completion of
+   their WRITE follow the new program. A failed program with GC units commits
+   them by compare-and-swap from the new location in the same way.
+
+Other failed programs of the same superblock, already issued on other dies,
+are handled one after the other in the same way. Programs of the superblock
+that the die scheduler already holds when the failure returns still go to the
+die, the failed block included. Their units are mapped when they succeed, and
+GC moves them with the rest of the RETIRING superblock.
+
+The block rewrites only the units of the failed program. Units of the same row
+on other members are on flash and readable, and the earlier pages of the failed
+block (on TLC, the other pages of its word lines) belong to rows whose parity
+page is on another member. GC chooses a RETIRING superblock ahead of every other
+victim and reads each valid unit of it. A unit that then reads uncorrectable,
+for example a page that the failure disturbed, is rebuilt from its row before it
+is moved (see `Reconstruction`_). The row of the failed program has no parity
+page, so a unit of that row that reads uncorrectable cannot be rebuilt and
+keeps its victim from being erased (see `Lost units`_).
+
+Retirement in the bad-block table
+---------------------------------
+
+A block marked for retirement keeps its place in the rows that were written
+with it until its superblock is erased, because a reconstruction in those rows
+needs every member that they were written with. The table therefore answers
+with one of two masks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Reader
+     - Members marked for retirement
+   * - Reconstruction (parity unit)
+     - Included
+   * - Superblock window, GC (erase and lost units), format, metadata log,
+       checkpoint of the bad-block table, allocator
+     - Left out
+
+GC and the metadata log therefore never erase a retired block, and GC sets the
+superblock FREE with the smaller mask, or BAD when fewer than MIN_MEMBERS good
+members are left (see `Erase gate and erase`_). The retirement turns into a bad
+mark when the allocator next opens the superblock. From then on every reader
+sees the member as bad. You see a retirement in the superblock window from the
+failure on, and in STAT_PROG_FAIL.
+
+The checkpoint of the bad-block table shows a member marked for retirement as
+bad. Mount will treat a member that the checkpoint shows bad, or that an SB_BAD
+record names, as bad. After a cut the RETIRING superblock has therefore lost
+the failed member from its reconstruction mask (see `Rebuilds that fail`_).
+
+Metadata program failures
+-------------------------
+
+A failed metadata program marks its blocks in the same way but appends no
+SB_BAD record, because the record would wait for journal space that only
+metadata programs free. The retirement becomes durable with the next copy of
+the bad-block table in the checkpoint. Its journal or checkpoint units are
+placed again in the next metadata superblock. The metadata log later erases the
+superblock without the retired block, and the metadata stream skips the
+superblock when it has too few good members left. Note that a failure still
+costs the rest of the metadata superblock that it hits.
 
 
 Physical addresses and the map
@@ -1840,7 +1954,10 @@ entry that was replaced in old_loc and an invalid new location. For SB_OPEN
 and SB_CLOSE, map_idx bits 10:0 are the superblock, bits 13:11 the stream and
 bit 14 the partition. For SB_ERASE,
 new_loc bits 15:0 carry the new erase count, and for SB_BAD, new_loc holds a PPA
-of the bad block. A journal unit that is closed early (by a FLUSH or after
+of the bad block. An SB_BAD record of a failed program has map_idx bit 15 set,
+the superblock, stream and partition in bits 14:0 as for SB_OPEN, and in
+new_loc the PPA of the failed page (unit 0). An SB_BAD record of a failed erase
+has bit 15 clear and page 0. A journal unit that is closed early (by a FLUSH or after
 PAD_TIMEOUT cycles) is filled with PAD records, which are all zero and take no
 sequence number.
 
@@ -2063,6 +2180,13 @@ programmed into it has had its map update appended, so a victim never has a
 program outstanding. GC reads GC_POLICY at the start of each selection, so you
 can change it at run time.
 
+The policy never chooses a superblock whose count equals its capacity, because
+collecting it would free nothing while its latched invalid count of zero holds
+the host units for as long as it is copied (see Pacing_). Cost-benefit leaves
+such a superblock out of the scan. Under greedy, a selection whose bucket head
+is full finds no candidate. A RETIRING or nominated superblock is chosen
+whatever its count.
+
 **Greedy.** Each CLOSED superblock sits in bucket ``min(31, count >>
 BUCKET_SHIFT)`` of its partition. It is inserted at the tail of its bucket when
 it becomes CLOSED and whenever a count change moves it to a different bucket. A
@@ -2187,6 +2311,20 @@ difference exceeds WL_THRESHOLD, the CLOSED superblock of the partition with
 the lowest erase count (lowest index on ties) is nominated. A nominated
 superblock is chosen after any RETIRING one and before the policy's choice.
 
+Wear leveling is static: it moves the cold data of the nominated superblock
+through the GC path, so the superblock is erased and returns to the free pool,
+where host writes wear it. It runs only inside GC, so a partition moves cold
+data only while its free count is at or below GC_START. A nominated victim is
+collected and paced like any other. Its valid count V and invalid count I are
+latched when it is chosen, and because a cold superblock is mostly valid, each
+of its relocated units lets few host units through the pacing debt. Each
+selection nominates at most one superblock, so a large spread is brought down
+one victim at a time, one selection after another.
+
+You see wear leveling in the superblock window: SB_INFO_ERASE shows every
+superblock's erase count, and a nominated superblock reads as VICTIM once
+chosen. It is counted in STAT_GC_VICTIM like any victim.
+
 GC meeting the host
 -------------------
 
@@ -2303,8 +2441,8 @@ newest copy, so no mount can need it. The log erases the good members of the
 oldest sealed superblock through the die port and then hands it back to the
 metadata stream. An erase failure marks the failed member bad in the bad-block
 table, and the superblock comes back with a smaller mask or is skipped, as at
-format. A metadata program failure is requeued by the allocator like a data
-unit.
+format. A metadata program failure retires its block (see `Program
+failures`_), and its units are placed again like data units.
 
 With R superblocks in the metadata range, the checkpoint starts items without
 credit once at most R / 2 (rounded down, at least the hold limit below) erased
@@ -2356,9 +2494,8 @@ stops at the first gap. After a MOUNT_ERROR you must format.
 Rules from the plan review
 --------------------------
 
-The rules below were adopted after the second plan review. Mount and the
-reconstruction of a unit in a row that is still open, which some of them bind,
-are not built yet.
+The rules below were adopted after the second plan review. Mount, which some
+of them bind, is not built yet.
 
 1. A superblock becomes a victim only when no program into it is outstanding.
 2. The checkpoint label J is latched before the CLEAN of a map or bitmap
@@ -2376,9 +2513,9 @@ are not built yet.
    built.
 6. The valid units of an unfinished row are relocated during mount before host
    commands are accepted. While a row is open, a reconstruction in it uses the
-   row's accumulator. This part is not built, and such a reconstruction ends in
-   MEDIA_ERROR. Mount closes a superblock with an unfinished row as RETIRING
-   and collects it before READY (see `Close of open superblocks`_).
+   row's accumulator (see `Reconstruction`_). The reconstruction part is built.
+   Mount closes a superblock with an unfinished row as RETIRING and collects it
+   before READY (see `Close of open superblocks`_).
 
 The protocol models (see the Protocol models document, Rules for the
 specification) added the rules below. They bind the units named in them.
@@ -2442,6 +2579,8 @@ or an earlier mount since reset): it ends within a few cycles with
 STATUS.MOUNT_ERROR, IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set and changes
 nothing else, so READY stays 1. The block fetches no descriptor until READY
 rises, and a doorbell written during the mount is kept and served then.
+Disabling the block during a mount stops the mount where it is, and you must
+reset the block before you mount again.
 
 The configuration registers must hold the values that were in use when the
 array was formatted (geometry, META_SB, the partition ranges, modes and map
@@ -2466,8 +2605,8 @@ Steps
 4. **Load.** The items of the current configuration are taken in round order
    (see `Checkpoint`_). An item with no directory entry ends the mount with an
    error. Each item is read from its newest copy with a READ of the whole unit
-   at its DRAM place (see the load table), and a READ that stays uncorrectable,
-   or whose OOB no longer matches the entry, ends the mount with an error.
+   at its DRAM place (see the load table), and a READ that stays uncorrectable
+   ends the mount with an error.
 5. **Erase.** Every metadata superblock outside the part of the log still in
    use is erased (see `Metadata log after a mount`_).
 6. **Find the start.** The oldest label Jo is the lowest J over all loaded
@@ -2773,8 +2912,9 @@ Sequencer and replay
 
 Mount is built from a sequencer (``mw_jrnl_mount``) and a replay unit. The
 sequencer owns steps 1 to 6, 8 and 9. The replay owns step 7 and the open
-superblock close and row relocation of step 8. The signals below connect them
-inside ``mw_jrnl``. The types are in ``mw_pkg``.
+superblock close and row relocation of step 8. The signals below are ports of
+``mw_jrnl``, and ``mw_top`` connects the replay unit to them. The types are in
+``mw_pkg``.
 
 .. list-table::
    :header-rows: 1
@@ -2849,8 +2989,7 @@ The scan reads every unit of the metadata range, R × members × PAGES × 4 unit
 in groups of one plane page per READ, and each die takes one READ at a time. The
 loads read N units, and the replay reads the journal units since the oldest
 label, at most those of two rounds (about 2 × N / CKPT_RATE units). Zeroing the
-directory writes 1 MiB plus 16 bytes for each item slot in use. The figure at
-the small test geometry is measured by the top-level mount tests.
+directory writes 1 MiB plus 16 bytes for each item slot in use.
 
 
 Targets and how they are measured

@@ -37,7 +37,9 @@ rtl/mw_alloc_issue.sv
 rtl/mw_alloc_drain.sv
 rtl/mw_alloc_slots.sv
 rtl/mw_alloc.sv
+rtl/mw_par_wq.sv
 rtl/mw_par_recon.sv
+rtl/mw_par_rows.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv
@@ -45,6 +47,7 @@ rtl/mw_jrnl_pf.sv
 rtl/mw_jrnl_ckpt_copy.sv
 rtl/mw_jrnl_ckpt.sv
 rtl/mw_jrnl_ring.sv
+rtl/mw_jrnl_append.sv
 rtl/mw_jrnl_log.sv
 rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv

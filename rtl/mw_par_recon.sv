@@ -3,8 +3,9 @@
 module mw_par_recon
   import mw_pkg::*;
 #(
-    parameter logic [ParIdWidth-1:0] ReadId  = ParIdWidth'(2),
-    parameter logic [ParIdWidth-1:0] WriteId = ParIdWidth'(3)
+    parameter logic [ParIdWidth-1:0] ReadId = ParIdWidth'(2),
+    parameter logic [ParIdWidth-1:0] WriteId = ParIdWidth'(3),
+    localparam int unsigned BeatWidth = $clog2(UnitBytes / (ParDataWidth / 8))
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,6 +43,19 @@ module mw_par_recon
     output rd_done_t done_o,
     output logic     done_valid_o,
 
+    // Accumulator copy when the unit's row is still open
+    output logic                    snap_req_o,
+    output logic [  BlockWidth-1:0] snap_block_o,
+    output logic [   PageWidth-1:0] snap_page_o,
+    output logic [   UnitWidth-1:0] snap_position_o,
+    input  logic                    snap_done_i,
+    input  logic                    snap_found_i,
+    input  logic [  MaxMembers-1:0] snap_members_i,
+    input  oob_t                    snap_oob_i,
+    input  logic                    snap_beat_valid_i,
+    input  logic [   BeatWidth-1:0] snap_beat_i,
+    input  logic [ParDataWidth-1:0] snap_data_i,
+
     // Write channels are used only while granted
     output logic write_request_o,
     input  logic write_grant_i,
@@ -57,7 +71,6 @@ module mw_par_recon
 
   localparam int unsigned BeatBytes = ParDataWidth / 8;
   localparam int unsigned BeatsPerUnit = UnitBytes / BeatBytes;
-  localparam int unsigned BeatWidth = $clog2(BeatsPerUnit);
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned PageOffsetWidth = $clog2(UnitBytes);
   localparam int unsigned QueueDepth = 64;
@@ -65,7 +78,6 @@ module mw_par_recon
   localparam int unsigned StageSlots = 8;
   localparam int unsigned StageWidth = $clog2(StageSlots);
   localparam int unsigned WFifoDepth = 4;
-  localparam int unsigned WLevelWidth = $clog2(WFifoDepth) + 1;
   localparam logic [2:0] BeatSize = 3'(BeatShift);
 
   typedef struct packed {
@@ -80,6 +92,7 @@ module mw_par_recon
     RecoLoad,
     RecoMask,
     RecoMaskWait,
+    RecoSnap,
     RecoPlan,
     RecoIssue,
     RecoDrain,
@@ -156,6 +169,7 @@ module mw_par_recon
   logic                      issue_hold_q;
   logic                      issue_fire;
   logic                      plan_error_q;
+  logic                      open_q;
   logic                      row_error_q;
   oob_t                      oob_sum_q;
   logic    [  MemberWidth:0] good_count;
@@ -308,8 +322,13 @@ module mw_par_recon
       .rdata_o(buf_rdata)
   );
 
+  // The accumulator copy fills the buffer before any member read is issued
   always_ff @(posedge clk_i) begin
-    if (r_fire) begin
+    if (snap_beat_valid_i) begin
+      buf_waddr_q     <= snap_beat_i;
+      buf_wbeat_q     <= snap_data_i;
+      buf_overwrite_q <= 1'b1;
+    end else if (r_fire) begin
       buf_waddr_q     <= r_beat_q;
       buf_wbeat_q     <= axi_rsp_i.r.data;
       buf_overwrite_q <= buffer_empty_q;
@@ -320,21 +339,18 @@ module mw_par_recon
   // Write of the rebuilt unit, split at a 4 KiB boundary
   // ---------------------------------------------------------------------------
 
-  logic   [         BeatWidth-1:0] out_offset;
-  logic                            out_split;
-  logic   [                   1:0] aw_count_q;
-  logic   [                   1:0] b_count_q;
-  logic   [                   1:0] bursts;
-  logic   [           BeatWidth:0] w_count_q;
-  logic                            w_burst;
-  par_w_t [        WFifoDepth-1:0] w_mem_q;
-  logic   [$clog2(WFifoDepth)-1:0] w_wr_q;
-  logic   [$clog2(WFifoDepth)-1:0] w_rd_q;
-  logic   [       WLevelWidth-1:0] w_level_q;
-  logic                            w_inflight_q;
-  logic                            w_inflight_last_q;
-  logic                            w_pop;
-  logic                            write_done;
+  logic [BeatWidth-1:0] out_offset;
+  logic                 out_split;
+  logic [          1:0] aw_count_q;
+  logic [          1:0] b_count_q;
+  logic [          1:0] bursts;
+  logic [  BeatWidth:0] w_count_q;
+  logic                 w_burst;
+  logic                 wq_room;
+  logic                 wq_valid;
+  logic                 out_last;
+  logic                 w_pop;
+  logic                 write_done;
 
   assign out_offset = active_q.addr[PageOffsetWidth-1:BeatShift];
   assign out_split = (out_offset != '0);
@@ -359,35 +375,46 @@ module mw_par_recon
 
   // Read the buffer into a short write-data queue
   assign out_read = (state_q == RecoWrite) && write_grant_i &&
-                    (out_count_q != (BeatWidth + 1)'(BeatsPerUnit)) &&
-                    ((w_level_q + WLevelWidth'(w_inflight_q)) < WLevelWidth'(WFifoDepth));
+                    (out_count_q != (BeatWidth + 1)'(BeatsPerUnit)) && wq_room;
 
   // The second burst starts at the first beat past the 4 KiB boundary
   assign w_burst = out_split && (w_count_q >= (BeatWidth + 1)'(BeatsPerUnit) -
                                               (BeatWidth + 1)'(out_offset));
-  assign axi_req_o.w = w_mem_q[w_rd_q];
-  assign axi_req_o.w_valid = (w_level_q != '0) && (aw_count_q > {1'b0, w_burst});
+  logic [BeatWidth:0] out_last_first;
+
+  // Beat that closes the first burst when the unit is split
+  assign out_last_first = (BeatWidth + 1)'(BeatsPerUnit - 1) - (BeatWidth + 1)'(out_offset);
+
+  // A beat ends a burst at the end of the unit and before the 4 KiB boundary
+  assign out_last = (out_count_q == (BeatWidth + 1)'(BeatsPerUnit - 1)) ||
+                    (out_split && (out_count_q == out_last_first));
+
+  mw_par_wq #(
+      .Depth(WFifoDepth)
+  ) u_wq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .read_i     (out_read),
+      .read_last_i(out_last),
+      .read_zero_i(1'b0),
+      .rdata_i    (buf_rdata),
+      .room_o     (wq_room),
+      .w_o        (axi_req_o.w),
+      .w_valid_o  (wq_valid),
+      .w_pop_i    (w_pop)
+  );
+
+  assign axi_req_o.w_valid = wq_valid && (aw_count_q > {1'b0, w_burst});
   assign w_pop = axi_req_o.w_valid && axi_rsp_i.w_ready;
   assign axi_req_o.b_ready = 1'b1;
   assign write_done = (b_count_q == bursts) && (w_count_q == (BeatWidth + 1)'(BeatsPerUnit));
   assign write_request_o = (state_q == RecoWrite);
 
-  always_ff @(posedge clk_i) begin
-    if (w_inflight_q) begin
-      w_mem_q[w_wr_q].data <= buf_rdata;
-      w_mem_q[w_wr_q].strb <= '1;
-      w_mem_q[w_wr_q].last <= w_inflight_last_q;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Sequencer
   // ---------------------------------------------------------------------------
 
-  logic [BeatWidth:0] out_last_first;
-
-  // Beat that closes the first burst when the unit is split
-  assign out_last_first = (BeatWidth + 1)'(BeatsPerUnit - 1) - (BeatWidth + 1)'(out_offset);
 
   always_ff @(posedge clk_i) begin
     if (state_q == RecoLoad) begin
@@ -396,6 +423,9 @@ module mw_par_recon
     if (mask_rsp_valid_i && (state_q == RecoMaskWait)) begin
       good_q <= mask_rsp_i & geometry_mask;
     end
+    if (snap_done_i && snap_found_i && (state_q == RecoSnap)) begin
+      good_q <= snap_members_i & geometry_mask;
+    end
     if (state_q == RecoPlan) begin
       parity_member_q <= parity_member;
     end
@@ -403,38 +433,34 @@ module mw_par_recon
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q           <= RecoIdle;
-      scan_q            <= '0;
-      slot_busy_q       <= '0;
-      slot_parity_q     <= '0;
-      plan_error_q      <= 1'b0;
-      row_error_q       <= 1'b0;
-      oob_sum_q         <= '0;
-      merge_wr_q        <= '0;
-      merge_rd_q        <= '0;
-      merge_count_q     <= '0;
-      beat_wr_q         <= '0;
-      beat_rd_q         <= '0;
-      r_beat_q          <= '0;
-      buffer_empty_q    <= 1'b1;
-      buf_we_q          <= 1'b0;
-      out_count_q       <= '0;
-      aw_count_q        <= '0;
-      b_count_q         <= '0;
-      w_count_q         <= '0;
-      w_wr_q            <= '0;
-      w_rd_q            <= '0;
-      w_level_q         <= '0;
-      w_inflight_q      <= 1'b0;
-      w_inflight_last_q <= 1'b0;
+      state_q        <= RecoIdle;
+      scan_q         <= '0;
+      slot_busy_q    <= '0;
+      slot_parity_q  <= '0;
+      plan_error_q   <= 1'b0;
+      open_q         <= 1'b0;
+      row_error_q    <= 1'b0;
+      oob_sum_q      <= '0;
+      merge_wr_q     <= '0;
+      merge_rd_q     <= '0;
+      merge_count_q  <= '0;
+      beat_wr_q      <= '0;
+      beat_rd_q      <= '0;
+      r_beat_q       <= '0;
+      buffer_empty_q <= 1'b1;
+      buf_we_q       <= 1'b0;
+      out_count_q    <= '0;
+      aw_count_q     <= '0;
+      b_count_q      <= '0;
+      w_count_q      <= '0;
     end else begin
-      buf_we_q <= r_fire;
+      buf_we_q <= r_fire || snap_beat_valid_i;
 
       // Track staging slots
       for (int s = 0; s < StageSlots; s++) begin
         if (issue_fire && (issue_slot == StageWidth'(s))) begin
           slot_busy_q[s]   <= 1'b1;
-          slot_parity_q[s] <= (scan_q == parity_member_q);
+          slot_parity_q[s] <= !open_q && (scan_q == parity_member_q);
         end else if (unit_merged && (beat_mem_q[beat_rd_q] == StageWidth'(s))) begin
           slot_busy_q[s] <= 1'b0;
         end
@@ -465,20 +491,12 @@ module mw_par_recon
       end
 
       // Stream the buffer out
-      w_inflight_q <= out_read;
       if (out_read) begin
-        w_inflight_last_q <= (out_count_q == (BeatWidth + 1)'(BeatsPerUnit - 1)) ||
-                             (out_split && (out_count_q == out_last_first));
         out_count_q <= out_count_q + 1'b1;
       end
-      if (w_inflight_q) begin
-        w_wr_q <= w_wr_q + 1'b1;
-      end
       if (w_pop) begin
-        w_rd_q    <= w_rd_q + 1'b1;
         w_count_q <= w_count_q + 1'b1;
       end
-      w_level_q <= w_level_q + WLevelWidth'(w_inflight_q) - WLevelWidth'(w_pop);
       if (axi_req_o.aw_valid && axi_rsp_i.aw_ready) begin
         aw_count_q <= aw_count_q + 1'b1;
       end
@@ -506,15 +524,31 @@ module mw_par_recon
         end
         RecoMaskWait: begin
           if (mask_rsp_valid_i) begin
+            state_q <= RecoSnap;
+          end
+        end
+        RecoSnap: begin
+          if (snap_done_i) begin
+            open_q <= snap_found_i;
+            if (snap_found_i) begin
+              oob_sum_q      <= snap_oob_i;
+              buffer_empty_q <= 1'b0;
+            end
             state_q <= RecoPlan;
           end
         end
         RecoPlan: begin
           // A failed unit outside the good members or a row without a data
-          // member besides it cannot be rebuilt
-          plan_error_q <= !good_q[failed_member] || (good_count < (MemberWidth + 1)'(2)) ||
-                          (parity_member == failed_member);
-          scan_q <= '0;
+          // member besides it cannot be rebuilt. In an open row the accumulator
+          // stands in for the parity member, and the failed unit's own sources
+          // must have been merged into it.
+          if (open_q) begin
+            plan_error_q <= !good_q[failed_member];
+          end else begin
+            plan_error_q <= !good_q[failed_member] || (good_count < (MemberWidth + 1)'(2)) ||
+                            (parity_member == failed_member);
+          end
+          scan_q  <= '0;
           state_q <= RecoIssue;
         end
         RecoIssue: begin
@@ -573,10 +607,15 @@ module mw_par_recon
     done_o.oob      = oob_sum_q;
     done_o.oob.kind = rebuilt_gc ? OobGc : OobHost;
   end
-  assign done_valid_o = (state_q == RecoDone);
+  assign done_valid_o     = (state_q == RecoDone);
 
   assign mask_req_valid_o = (state_q == RecoMask);
   assign mask_req_sb_o    = active_q.ppa.block;
+
+  assign snap_req_o       = (state_q == RecoSnap);
+  assign snap_block_o     = active_q.ppa.block;
+  assign snap_page_o      = active_q.ppa.page;
+  assign snap_position_o  = active_q.ppa.unit;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -595,6 +634,10 @@ module mw_par_recon
   `MW_ASSERT(a_out_aligned, (state_q == RecoWrite) |-> (active_q.addr[BeatShift-1:0] == '0))
   `MW_ASSERT(a_merge_room,
              !(member_done_valid_i && (merge_count_q == (StageWidth + 1)'(StageSlots))))
+  `MW_ASSERT(a_snap_expected, (snap_done_i || snap_beat_valid_i) |-> (state_q == RecoSnap))
+  `MW_ASSERT(a_snap_alone, snap_beat_valid_i |-> !r_fire && (slot_busy_q == '0))
+  `MW_COVER(c_open_rebuilt, (state_q == RecoDone) && open_q && !row_error_q && !plan_error_q)
+  `MW_COVER(c_open_error, (state_q == RecoDone) && open_q && (row_error_q || plan_error_q))
   `MW_COVER(c_row_error, (state_q == RecoDone) && row_error_q)
   `MW_COVER(c_rebuilt, (state_q == RecoDone) && !row_error_q && !plan_error_q)
   `MW_COVER(c_queue_full, queue_count_q == (QueuePtrWidth + 1)'(QueueDepth))
