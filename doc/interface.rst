@@ -2153,7 +2153,9 @@ PART_FREE and in the superblock window, where a superblock under collection
 reads as VICTIM with its capacity, owner and close sequence unchanged.
 
 GC of a partition runs while the block is enabled, STATUS.READY is set and the
-partition's free count (PART_FREE) is at or below GC_START. A victim, once
+partition's free count (PART_FREE) is at or below GC_START. It also runs during a
+mount, whatever the free count, while a RETIRING superblock that the mount closed
+still holds valid units (see `Close of open superblocks`_). A victim, once
 chosen, is collected completely, even when the free count rises above GC_START
 meanwhile. Up to four victims, shared by both partitions, are in collection at
 once. Only one victim of a partition is in its bitmap pass at a time, and the
@@ -2786,7 +2788,9 @@ Replay
 
 The replay starts at the journal unit that holds Jo. It reads each unit with a
 die READ into one of the eight replay buffers, reads the buffer back over
-``m_axi`` in one 256-beat burst and takes the records in order. The first PAD
+``m_axi`` in 8-beat bursts and takes the records in order. A burst is issued
+only when every beat of it fits in the record queue, so the replay never holds
+the R channel, which it shares with the directory lookups. The first PAD
 record ends the records of a unit. The next unit is the one whose first
 sequence follows the last record of this one, and it is looked up in the
 directory. Records below Jo are skipped.
@@ -2861,10 +2865,10 @@ the count effects of every earlier record have reached the table, and no later
 record starts before the event is applied. The replay appends no record and
 takes no journal credit.
 
-The walk reads each journal unit once and looks up up to three labels per data
-record (map, old bitmap and new bitmap segment), several of them in flight. In
-the replay unit testbench (``make unit U=jrnl_replay``) it takes about 5.4 cycles
-per record with every port ready 70% of the time.
+The walk reads each journal unit once and looks up to three labels per data
+record (map, old bitmap and new bitmap segment), with up to 24 lookups in
+flight. With directory answers 40 to 100 cycles late and every other port
+ready, it takes 8.2 cycles per record (``make unit U=jrnl_replay``, case 5).
 
 Close of open superblocks
 -------------------------
