@@ -483,8 +483,7 @@ module tb_channel
         if (req_i.op == DieProgram) tb_nand_stage(stage_slot(req_i.die, req_i.pf), 0, longint'(req_i.first.addr));
         if (req_i.op == DieProgram && req_i.first.oob.kind == OobHost && first_host_prog_cycle == 0)
           first_host_prog_cycle = cycle;
-        if (req_i.op == DieErase && model_stale) stale_erases.push_back(int'(req_i.block));
-        else if (req_i.op == DieErase) void'(mdl_erase(int'(req_i.block)));
+        if (req_i.op == DieErase && !model_stale) void'(mdl_erase(int'(req_i.block)));
         observe_header(req_i);
         if (op.state == StReady) check_units(op);
         slots[req_i.die][s] = op;

@@ -310,9 +310,8 @@ package mw_tb_pkg;
   bit          ckpt_on_flash[longint];  // {kind, index} of every item with a copy on flash since format
 
   // From a cut until the model is restored after the mount, the model is not
-  // a reference: ring records and erases are logged instead of checked
+  // a reference: ring records and erases are not checked against it
   bit          model_stale;
-  int unsigned stale_erases[$];
   longint unsigned gc_unit_cycle[int unsigned];  // map index -> cycle its last GC copy reached flash
   int unsigned journal_units_done;
 

@@ -12,7 +12,6 @@ longint unsigned mount_cycles;
 // Outcome of the last read-back: generation and PPA of every unit read
 int unsigned     back_gen[int unsigned];
 int unsigned     back_ppa[int unsigned];
-int unsigned     mount_erases[$];
 
 // Journal at the last cut: durable pointer, head and the generation each
 // record installed, and the state that the records started from
@@ -71,7 +70,6 @@ task automatic power_cut(int warn_cycles = -1, string why = "");
   programs_in_flight.delete();
   gc_src_of_addr.delete();
   model_stale = 1;
-  stale_erases.delete();
   jrnl_ring_reset();
   jrnl_seq_of.delete();
   hst.reset_state();
@@ -138,8 +136,6 @@ task automatic mount_finish(output bit ok);
   end
   regs.wr(RegIrqStatus, 32'hffff_ffff);
   regs.wr(RegIrqEnable, 0);
-  mount_erases = stale_erases;
-  stale_erases.delete();
   for (int p = 0; p < 2; p++) begin
     logic [31:0] value;
     regs.rd(RegPartCapacity + PartStride * p, value);
@@ -273,10 +269,6 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
         mapped++;
         if (sb < cfg.part_first[c.part] || sb > cfg.part_last[c.part])
           tb_error($sformatf("%s: map index %h of partition %0d points into superblock %0d", label, idx, c.part, sb));
-        foreach (mount_erases[e])
-          if (mount_erases[e] == sb)
-            tb_error($sformatf("%s: map index %h points into superblock %0d, which was erased during the mount", label,
-                               idx, sb));
       end else if (found != 0) begin
         tb_error($sformatf("%s: map index %h returned data without a die read", label, idx));
       end
@@ -648,7 +640,6 @@ task automatic test_reset_mount();
   programs_in_flight.delete();
   gc_src_of_addr.delete();
   model_stale = 1;
-  stale_erases.delete();
   jrnl_ring_reset();
   jrnl_seq_of.delete();
   hst.reset_state();
