@@ -545,6 +545,9 @@ task automatic test_cut_ckpt();
   bring_up(c);
   window = cut_window();
   fill_window(window);
+
+  // Tear a later copy, because a mount fails when an item has no copy at all
+  complete_round();
   fork
     begin
       fork
