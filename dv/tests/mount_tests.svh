@@ -547,7 +547,7 @@ task automatic test_cut_ckpt();
   fill_window(window);
 
   // Tear a later copy, because a mount fails when an item has no copy at all
-  complete_round();
+  complete_round(0);
   fork
     begin
       fork
