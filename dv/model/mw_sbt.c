@@ -80,6 +80,7 @@ static long sbt_errors;
 static long reloc_seen, lost_seen, cas_bad, retire_seen;
 static uint32_t record_seq;  // sequence of the record being applied
 static int formatting;
+static int loose_victims;  // after a mount, GC victims are not followed
 
 static const int verbose_limit = 40;
 
@@ -282,7 +283,12 @@ void mdl_sbt_format(int shift, int wl) {
   sbt_errors = 0;
   reloc_seen = lost_seen = cas_bad = retire_seen = 0;
   for (int sb = 0; sb < SB_MAX; sb++) sbt[sb].part = -1;
+  loose_victims = 0;
 }
+
+// Accept the erase of a CLOSED superblock, whose choice as a victim the
+// testbench did not follow
+void mdl_sbt_loose(int on) { loose_victims = on; }
 
 // Partition settings; a change of policy across a re-enable keeps the table and bucket order
 void mdl_sbt_part(int p, int enabled, int first, int last, int policy) {
@@ -508,7 +514,7 @@ static void apply_record(const jrec_t *r) {
         sbt[sb].erase_count = count;
         break;
       }
-      if (sbt[sb].state != ST_VICTIM && sbt[sb].state != ST_RETIRING)
+      if (sbt[sb].state != ST_VICTIM && sbt[sb].state != ST_RETIRING && !(loose_victims && sbt[sb].state == ST_CLOSED))
         sbt_error("SB_ERASE of a superblock that is not a victim (superblock, state)", sb, sbt[sb].state, 0);
       if (count != sbt[sb].erase_count + 1)
         sbt_error("SB_ERASE erase count is not one above the last (superblock, record, model)", sb, count,

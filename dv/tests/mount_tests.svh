@@ -371,6 +371,7 @@ task automatic restore_models(string label);
   mdl_format();
   sbt_format(cfg);
   mdl_sbt_formatting(0);
+  mdl_sbt_loose(1);
   base_gen = back_gen;
   base_formats = formats;
   foreach (back_gen[idx]) begin
