@@ -395,6 +395,9 @@ task automatic restore_models(string label);
   regs.rd(RegJrnlHead, head);
   mdl_sbt_resume(int'(head));
   jrnl_ring_reset();
+
+  // The checkpoint check starts from the mounted map, as if written at sequence 0
+  foreach (back_ppa[idx]) jrnl_hist[int'(idx)].push_back('{0, 32'h8000_0000 | back_ppa[idx]});
   model_stale = 0;
 endtask
 
