@@ -1039,10 +1039,11 @@ go on while the lookup runs.
 Both lookups always answer. The superblock table serves the lookup within four
 cycles, because a lookup goes ahead of the GC scan and an update of a table
 entry holds the read port for two cycles at most. The bad-block table serves
-its four lookup ports in turn. The lookup waits longer only while the tables
-clear themselves after reset (until STATUS.BBT_READY rises) and, during a
-format, for the bad-block entries that the format writes for failed metadata
-erases, one cycle each. Once STATUS.BBT_READY is set and no format runs, the B
+its five lookup ports in turn, and it takes one extra cycle after each
+allocator lookup and for each retire write of a failed program. The lookup
+waits longer only while the tables clear themselves after reset (until
+STATUS.BBT_READY rises) and, during a format, for the bad-block entries that
+the format writes for failed metadata erases, one cycle each. Once STATUS.BBT_READY is set and no format runs, the B
 response follows the address handshake of the write within 16 cycles.
 
 Bad-block load window
