@@ -35,6 +35,7 @@ typedef struct sb {
   int owed;      // a zero-count superblock passed over by a later victim
   int unsynced;  // state, capacity and erase count wait for a window read
   int retiring;  // a failed program's block leaves the mask at the next erase
+  int stale_capacity;  // only the capacity waits for a window read
 } sb_t;
 
 typedef struct part {
@@ -316,6 +317,7 @@ void mdl_sbt_sync(int sb, int state, int capacity, int erase_count) {
   sbt[sb].capacity = capacity;
   sbt[sb].erase_count = erase_count;
   sbt[sb].unsynced = 0;
+  sbt[sb].stale_capacity = 0;
 }
 
 // Table entry and map entry read back after a mount
@@ -327,6 +329,7 @@ void mdl_sbt_restore(int sb, int state, int count, int capacity, int erase_count
   s->erase_count = erase_count;
   s->owner = owner;
   s->unsynced = 0;
+  s->stale_capacity = 0;
   s->owed = 0;
   s->close_seq = write_seq;
   s->bucket = bucket_of(count);
@@ -343,7 +346,9 @@ void mdl_sbt_resume(int next_seq) {
   note_predictions();
 }
 
-int mdl_sbt_unsynced(int sb) { return sbt[sb & (SB_MAX - 1)].unsynced; }
+int mdl_sbt_unsynced(int sb) {
+  return sbt[sb & (SB_MAX - 1)].unsynced || sbt[sb & (SB_MAX - 1)].stale_capacity;
+}
 
 // A state the testbench read from the window (RETIRING is not journaled)
 void mdl_sbt_set_retiring(int sb) {
@@ -517,10 +522,12 @@ static void apply_record(const jrec_t *r) {
       sbt[sb].erase_count = count;
       sbt[sb].state = ST_FREE;
       sbt[sb].owed = 0;
-      // The erase left the retired block out, so the capacity comes from the window
+      // The erase left the retired block out, so the capacity comes from the
+      // window. State and erase count stay known, so the superblock can cycle again
+      // before that read.
       if (sbt[sb].retiring) {
         sbt[sb].retiring = 0;
-        sbt[sb].unsynced = 1;
+        sbt[sb].stale_capacity = 1;
       }
       break;
     }
