@@ -239,10 +239,11 @@ module mw_gc
   assign info_req_sb_o = seq_sb_q;
   assign mask_req_valid_o = (seq_state_q == SqMask);
   assign mask_req_sb_o = seq_sb_q;
-  // A policy choice that is full would free nothing, and its latched invalid
-  // count of zero would hold the host for ever, so it is dropped
-  assign eligible = ((info_rsp_i.state == SbClosed) || (info_rsp_i.state == SbRetiring)) &&
-                    (info_rsp_i.part == seq_part_q) &&
+  // A mount collects RETIRING superblocks only. A policy choice that is full would free
+  // nothing, and its latched invalid count of zero would hold the host for ever, so it is
+  // dropped.
+  assign eligible = (((info_rsp_i.state == SbClosed) && !mount_collect_i[seq_part_q]) ||
+                     (info_rsp_i.state == SbRetiring)) && (info_rsp_i.part == seq_part_q) &&
                     !(seq_policy_q && (info_rsp_i.count == info_rsp_i.capacity));
 
   always_comb begin
