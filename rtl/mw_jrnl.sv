@@ -699,5 +699,6 @@ module mw_jrnl
 
   `MW_ASSERT_HANDSHAKE(a_meta_handshake, ring_meta_valid, ring_meta_ready, ring_meta)
   `MW_ASSERT(a_one_grant, $onehot0(jrec_ready_o))
+  `MW_ASSERT(a_epoch_alone, !(epoch_append && (jrec_ready_o != '0)))
 
 endmodule
