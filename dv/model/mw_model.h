@@ -22,6 +22,9 @@ int tb_dram_uniform(long long addr, int bytes, long long *word);
 void mdl_reloc_commit(int map_idx, int old_ppa, int new_ppa);
 void mdl_lost_commit(int map_idx, int old_ppa);
 
+// Bad-block records seen in the journal
+void mdl_fault_note_bad(int map_idx, int ppa);
+
 // Flash unit contents
 int mw_nand_unit_word(int key, int page, int unit, uint64_t *word);
 

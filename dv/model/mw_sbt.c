@@ -486,6 +486,7 @@ static void apply_record(const jrec_t *r) {
       break;
     }
     case JR_SB_BAD:
+      mdl_fault_note_bad((int)r->map_idx, (int)(r->new_word & 0x3fffffffu));
       // FREE with a smaller mask or BAD: the window tells which
       if (sbt[sb].part >= 0 && !formatting) {
         sbt[sb].state = ST_FREE;

@@ -9,3 +9,4 @@ dv/tb/tb_top.sv
 dv/model/mw_mem.c
 dv/model/mw_model.c
 dv/model/mw_sbt.c
+dv/model/mw_fault.c

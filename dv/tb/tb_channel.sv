@@ -126,6 +126,12 @@ module tb_channel
   function automatic void check_header(die_req_t h);
     automatic int s = kind_slot(h);
     string where = $sformatf("ch%0d die%0d %s tag %0d", Ch, h.die, h.op.name(), h.tag);
+
+    // A block whose program failed is retired and is neither programmed nor erased again
+    if (h.op == DieProgram || h.op == DieErase)
+      for (int p = 0; p < MaxPlanes; p++)
+        if (h.plane_mask[p] && retired_block.exists(block_key(Ch, int'(h.die), p, int'(h.block))))
+          tb_rule("retired_block_used", $sformatf("%s: block %0d plane %0d after its program failed", where, h.block, p));
     if (Ch >= int'(geo_channels)) tb_error($sformatf("%s: operation on a channel outside the geometry", where));
     if (int'(h.die) >= int'(geo_dies)) tb_error($sformatf("%s: die outside the geometry", where));
     if (tag_busy[h.tag]) tb_error($sformatf("%s: tag reused while in use", where));
@@ -275,8 +281,12 @@ module tb_channel
         if (prog_fail_permille != 0 && (prog_fail_kind == 0 || int'(op.units[0].oob.kind) == int'(prog_fail_kind))
             && ($urandom % 1000) < prog_fail_permille) fail = 1;
         if (fail_program_block == int'(h.block)) begin
-          fail = 1;
-          fail_program_block = -1;
+          if (fail_program_skip > 0) begin
+            fail_program_skip--;
+          end else begin
+            fail = 1;
+            fail_program_block = -1;
+          end
         end
         for (int p = 0; p < MaxPlanes; p++)
           if (h.plane_mask[p]) next_page[d][p][h.block] = int'(h.page) + 1;
@@ -284,7 +294,10 @@ module tb_channel
           op.status = DieProgFail;
           stat_prog_fails++;
           for (int p = 0; p < MaxPlanes; p++)
-            if (h.plane_mask[p]) page_torn[page_key(Ch, d, p, h.block, h.page)] = 1;
+            if (h.plane_mask[p]) begin
+              page_torn[page_key(Ch, d, p, h.block, h.page)] = 1;
+              if (!h.pf) retired_block[block_key(Ch, d, p, h.block)] = 1;
+            end
         end else begin
           for (int i = 0; i < op.received; i++) begin
             automatic die_unit_t u = op.units[i];
@@ -302,6 +315,8 @@ module tb_channel
             end
             uniform = tb_stage_uniform(stage_slot(d, h.pf), i, word);
             check_oob(d, h, u.oob, first_unit);
+            mdl_fault_program(int'(h.block), int'(h.page), Ch * 8 + d * 2 + int'(u.plane), int'(u.unit),
+                              int'(u.oob.kind));
             ckpt_check_unit(u.oob, longint'(u.addr));
             if (u.oob.kind == OobHost) stat_program_units_host++;
             if (u.oob.kind == OobGc) begin
@@ -326,6 +341,11 @@ module tb_channel
             fail = 1;
           end
         if (erase_fail_permille != 0 && ($urandom % 1000) < erase_fail_permille) fail = 1;
+        if ((fail_erase_block == int'(h.block) || (fail_erase_block == -2 && is_data_block(int'(h.block))))
+            && fail_erase_left > 0) begin
+          fail = 1;
+          fail_erase_left--;
+        end
         if (fail) begin
           op.status = DieEraseFail;
           stat_erase_fails++;
@@ -341,6 +361,7 @@ module tb_channel
               for (int u = 0; u < 4; u++) if (unit_oob.exists(pk * 4 + u)) unit_oob.delete(pk * 4 + u);
             end
             tb_nand_erase(block_key(Ch, d, p, h.block), int'(geo_pages));
+            mdl_fault_erase(int'(h.block), Ch * 8 + d * 2 + p);
             if (grown_bad.exists(block_key(Ch, d, p, h.block))) grown_bad.delete(block_key(Ch, d, p, h.block));
             next_page[d][p][h.block] = 0;
             block_torn[d][p][h.block] = 0;

@@ -77,6 +77,20 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_sbt_relocs();
   import "DPI-C" function int mdl_sbt_losts();
 
+  // Media fault and reconstruction model
+  import "DPI-C" function void mdl_fault_reset(input int channels, input int dies, input int planes);
+  import "DPI-C" function void mdl_fault_mask(input int block, input longint mask);
+  import "DPI-C" function void mdl_fault_force(input int block, input int page, input int member, input int on);
+  import "DPI-C" function void mdl_fault_program(input int block, input int page, input int member, input int unit,
+                                                 input int kind);
+  import "DPI-C" function void mdl_fault_erase(input int block, input int member);
+  import "DPI-C" function int mdl_fault_rebuild(input int ppa, input int open_rule, output int reads);
+  import "DPI-C" function int mdl_fault_gc_source(input int ppa);
+  import "DPI-C" function int mdl_fault_page_kind(input int block, input int page, input int member, input int unit);
+  import "DPI-C" function int mdl_fault_parity_member(input int block);
+  import "DPI-C" function int mdl_fault_bad_seen(input int block, input int member);
+  import "DPI-C" function int mdl_fault_errors();
+
   // Register offsets
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegCtrl = 12'h004;
@@ -214,6 +228,7 @@ package mw_tb_pkg;
   // Factory bad blocks and forced ECC outcomes, keyed by flash block key
   bit          factory_bad[int];
   bit          grown_bad[int];  // erase failures seen
+  bit          retired_block[int];  // program failures seen, never programmed or erased again
   int unsigned forced_ecc[longint];  // page key -> retry level that reads it, 8 = never
 
   // GC observation at the die ports. GC reads land in the GC unit buffers, and the
@@ -232,6 +247,9 @@ package mw_tb_pkg;
   int unsigned gc_uncorrectable_units;
   bit          record_host_programs;
   int          fail_program_block = -1;  // the next PROGRAM into this block fails
+  int          fail_program_skip;  // programs into fail_program_block that pass before it
+  int          fail_erase_block = -1;  // the next fail_erase_left ERASEs of this block (-2 any data block) fail
+  int          fail_erase_left;
   longint unsigned host_prog_cycle[int unsigned][$];  // map index -> HOST program headers
   longint unsigned desc_fetches[RingEntries][$];  // ring slot -> cycles its descriptors arrived
 
@@ -458,6 +476,10 @@ package mw_tb_pkg;
     victim_strict = 0;
     hold_gc_programs = 0;
     fail_program_block = -1;
+    fail_program_skip = 0;
+    fail_erase_block = -1;
+    fail_erase_left = 0;
+    retired_block.delete();
     strict_rule.delete();
     factory_bad.delete();
     forced_ecc.delete();

@@ -46,6 +46,34 @@ localparam int MdlEvProgFail = 2;
 localparam int MdlEvErase = 3;
 localparam int MdlEvRetry = 4;
 
+// Reconstruction at the ports: member reads into the rebuild buffers and
+// rebuilt-unit writes on m_axi_par
+localparam longint unsigned RebuildBufferBase = ScratchBase + 64'h30_0000;
+localparam longint unsigned RebuildBufferEnd = RebuildBufferBase + 8 * 4096;
+localparam int unsigned ParIdRebuildWrite = 3;
+
+int recon_member_reads;
+int recon_writes;
+int recon_stat_total;
+
+always @(posedge clk) begin
+  if (hif.rst_n) begin
+    for (int c = 0; c < MaxChannels; c++)
+      if (die_req_valid[c] && die_req_ready[c] && die_req[c].op == DieRead && die_req[c].retry == 0
+          && longint'(die_req[c].first.addr) >= RebuildBufferBase && longint'(die_req[c].first.addr) < RebuildBufferEnd) begin
+        recon_member_reads++;
+        if (die_req[c].count != 1) tb_error($sformatf("ch%0d: member read of %0d units", c, die_req[c].count));
+      end
+    if (m_axi_par_req.aw_valid && m_axi_par_rsp.aw_ready && m_axi_par_req.aw.id == ParIdWidth'(ParIdRebuildWrite)) begin
+      automatic longint unsigned addr = longint'(m_axi_par_req.aw.addr);
+      recon_writes++;
+      if (addr[11:0] != 0) tb_error($sformatf("rebuilt unit written at %h, not 4 KiB aligned", addr));
+      if (!is_host_buffer(addr) && !is_gc_buffer(addr))
+        tb_error($sformatf("rebuilt unit written at %h, outside the host and GC buffers", addr));
+    end
+  end
+end
+
 // ---------------------------------------------------------------------------
 // Statistics monitors: die ports, map-cache requests and line fills
 // ---------------------------------------------------------------------------
@@ -128,8 +156,6 @@ endtask
 // every counter against the model
 task automatic test_stats_counts();
   logic [31:0] value;
-  logic [11:0] unbuilt[] = '{StatRegGcVictim, StatRegGcReloc, StatRegGcCasFail, StatRegWaitMax,
-                             StatRegWaitMax + 12'h4, StatRegLost, StatRegRecon};
   logic [11:0] cleared[] = '{StatRegHostRead, StatRegHostWrite, StatRegHostTrim, StatRegMapcHit,
                              StatRegMapcMiss, StatRegJrnlProg, StatRegCkptProg, StatRegErase};
   longint unsigned hits;
@@ -173,10 +199,12 @@ task automatic test_stats_counts();
       || hits == 0 || misses == 0)
     tb_error("the run left a checked counter at zero");
 
-  foreach (unbuilt[i]) begin
-    regs.rd(unbuilt[i], value);
-    if (value != 0) tb_error($sformatf("statistics register %03h of a part not built reads %0d", unbuilt[i], value));
-  end
+  // Nothing in this run is lost or needs a rebuild
+  regs.rd(StatRegLost, value);
+  stat_expect("units lost", value, mdl_sbt_losts());
+  regs.rd(StatRegRecon, value);
+  stat_expect("units rebuilt", value, 0);
+  if (recon_writes != 0) tb_error($sformatf("%0d rebuilt units written in a run with no uncorrectable unit", recon_writes));
 
   // A second read of a quiet block finds the counters cleared and the totals kept
   foreach (cleared[i]) begin
@@ -206,18 +234,41 @@ task automatic test_stats_counts();
   if (!value[StatLimitIrq]) tb_error($sformatf("IRQ_STATUS=%h without STAT_LIMIT after program failures", value));
 endtask
 
-// Rebuild outcomes and member reads, counted at the parity unit's ports
-int recon_rebuilt;
-int recon_failed;
-int recon_member_reads;
+// Media faults known to the model
+ppa_t forced_pages[$];
 
-always @(posedge clk) begin
-  if (u_dut.rebuilt_valid) begin
-    if (u_dut.rebuilt.err) recon_failed++;
-    else recon_rebuilt++;
-  end
-  if (u_dut.rebuild_rd_valid && u_dut.rebuild_rd_ready) recon_member_reads++;
-end
+function automatic int member_of(ppa_t p);
+  return int'(p.ch) * 8 + int'(p.die) * 2 + int'(p.plane);
+endfunction
+
+function automatic bit page_forced(ppa_t p);
+  return forced_ecc.exists(page_key(p.ch, p.die, p.plane, p.block, p.page));
+endfunction
+
+// Make a plane page uncorrectable at every retry level
+function automatic void force_page(ppa_t p);
+  forced_ecc[page_key(p.ch, p.die, p.plane, p.block, p.page)] = 8;
+  mdl_fault_force(int'(p.block), int'(p.page), member_of(p), 1);
+  forced_pages.push_back(p);
+  tb_note($sformatf("plane page blk %0d pg %0d ch%0d die%0d plane %0d is uncorrectable", p.block, p.page, p.ch, p.die,
+                    p.plane));
+endfunction
+
+function automatic void clear_forced();
+  foreach (forced_pages[i])
+    mdl_fault_force(int'(forced_pages[i].block), int'(forced_pages[i].page), member_of(forced_pages[i]), 0);
+  forced_pages.delete();
+  forced_ecc.delete();
+endfunction
+
+// Start the fault model before bring-up and give it the masks after
+task automatic fault_bring_up(tb_cfg_t c);
+  mdl_fault_reset(c.channels, c.dies, c.planes);
+  clear_forced();
+  bring_up(c);
+  for (int sb = 0; sb < c.blocks; sb++) mdl_fault_mask(sb, expected_mask(sb));
+  recon_stat_total = 0;
+endtask
 
 function automatic ppa_t ppa_of_lba(int part, int lba);
   int entry = mdl_map_entry(int'(hst.part_map_base[part]) + lba);
@@ -225,88 +276,613 @@ function automatic ppa_t ppa_of_lba(int part, int lba);
   return ppa_t'(entry[29:0]);
 endfunction
 
-// Count the units of a range whose plane page is forced uncorrectable
-function automatic int forced_units(int part, int lba, int units);
-  int count = 0;
+// Model's outcome of a READ: units rebuilt, member reads, and whether a unit fails
+function automatic void predict_read(int part, int lba, int units, bit open_rule, output int rebuilt, output int reads,
+                                     output bit media_error);
+  rebuilt = 0;
+  reads = 0;
+  media_error = 0;
   for (int i = 0; i < units; i++) begin
-    ppa_t p = ppa_of_lba(part, lba + i);
-    if (forced_ecc.exists(page_key(p.ch, p.die, p.plane, p.block, p.page))) count++;
+    int entry = mdl_map_entry(int'(hst.part_map_base[part]) + lba + i);
+    int n;
+    if (entry[30]) media_error = 1;
+    if (!entry[31] || !page_forced(ppa_t'(entry[29:0]))) continue;
+    if (mdl_fault_rebuild(entry[29:0], int'(open_rule), n) != 0) begin
+      rebuilt++;
+      reads += n;
+    end else begin
+      media_error = 1;
+    end
   end
-  return count;
 endfunction
 
-function automatic int good_members(tb_cfg_t c);
-  return c.channels * c.dies * c.planes;
-endfunction
+// STAT_RECON is a running total, so each check adds the units expected since the last
+task automatic recon_stat_check(int expected_new);
+  logic [31:0] value;
+  recon_stat_total += expected_new;
+  regs.rd(StatRegRecon, value);
+  stat_expect("units rebuilt", value, recon_stat_total);
+endtask
+
+task automatic fault_model_check();
+  if (mdl_fault_errors() != 0) tb_error($sformatf("%0d fault model errors", mdl_fault_errors()));
+endtask
 
 // Units that stay uncorrectable are rebuilt from their closed rows
 task automatic test_recon_read();
   tb_cfg_t c = small_cfg();
-  ppa_t p0;
-  ppa_t p1;
-  int expected;
-  bring_up(c);
+  int rebuilt;
+  int reads;
+  bit media_error;
+  fault_bring_up(c);
   hst.write(0, 0, 256);
   hst.drain();
 
   // Break two plane pages in different rows at every retry level
-  p0 = ppa_of_lba(0, 5);
-  p1 = ppa_of_lba(0, 70);
-  forced_ecc[page_key(p0.ch, p0.die, p0.plane, p0.block, p0.page)] = 8;
-  forced_ecc[page_key(p1.ch, p1.die, p1.plane, p1.block, p1.page)] = 8;
-  expected = forced_units(0, 0, 112);
-  tb_note($sformatf("reading 112 units, %0d of them on uncorrectable plane pages", expected));
-  recon_rebuilt = 0;
-  recon_failed = 0;
+  force_page(ppa_of_lba(0, 5));
+  force_page(ppa_of_lba(0, 70));
+  predict_read(0, 0, 112, 0, rebuilt, reads, media_error);
+  tb_note($sformatf("reading 112 units, the model expects %0d rebuilt with %0d member reads", rebuilt, reads));
+  if (rebuilt < 2 || media_error) tb_error("the forced pages do not give two rebuildable units");
   recon_member_reads = 0;
-  hst.read(0, 0, 112, StSuccess);
+  recon_writes = 0;
+  hst.read(0, 0, 112, media_error ? StMediaError : StSuccess);
   hst.drain();
-  tb_note($sformatf("%0d units rebuilt, %0d failed, %0d member reads", recon_rebuilt, recon_failed,
-                    recon_member_reads));
-  if (expected < 2) tb_error("the forced plane pages hold fewer than two host units");
-  if (recon_rebuilt != expected || recon_failed != 0)
-    tb_error($sformatf("%0d rebuilt and %0d failed, expected %0d rebuilt", recon_rebuilt, recon_failed,
-                       expected));
-  if (recon_member_reads != expected * (good_members(c) - 1))
-    tb_error($sformatf("%0d member reads, expected %0d", recon_member_reads,
-                       expected * (good_members(c) - 1)));
-  forced_ecc.delete();
+  tb_note($sformatf("%0d rebuilt units written, %0d member reads", recon_writes, recon_member_reads));
+  if (recon_writes != rebuilt) tb_error($sformatf("%0d rebuilt units written, model %0d", recon_writes, rebuilt));
+  if (recon_member_reads != reads) tb_error($sformatf("%0d member reads, model %0d", recon_member_reads, reads));
+  recon_stat_check(rebuilt);
 
   // Read the same units again from flash
+  clear_forced();
   hst.read(0, 0, 112, StSuccess);
   hst.drain();
   check_superblocks();
+  fault_model_check();
 endtask
 
 // Two uncorrectable members of one row end in MEDIA_ERROR, other rows rebuild
 task automatic test_recon_double();
   tb_cfg_t c = small_cfg();
   ppa_t p0;
-  ppa_t p1;
-  bring_up(c);
+  int rebuilt[2];
+  int reads[2];
+  bit media_error[2];
+  fault_bring_up(c);
   hst.write(0, 0, 256);
   hst.drain();
 
   p0 = ppa_of_lba(0, 5);
-  p1 = ppa_of_lba(0, 200);
-  forced_ecc[page_key(p0.ch, p0.die, p0.plane, p0.block, p0.page)] = 8;
-  forced_ecc[page_key(p0.ch, p0.die, p0.plane ^ 1'b1, p0.block, p0.page)] = 8;
-  forced_ecc[page_key(p1.ch, p1.die, p1.plane, p1.block, p1.page)] = 8;
-  recon_rebuilt = 0;
-  recon_failed = 0;
+  force_page(p0);
+  p0.plane = p0.plane ^ 1'b1;
+  force_page(p0);
+  force_page(ppa_of_lba(0, 200));
+  predict_read(0, 5, 1, 0, rebuilt[0], reads[0], media_error[0]);
+  predict_read(0, 200, 1, 0, rebuilt[1], reads[1], media_error[1]);
+  if (!media_error[0] || media_error[1] || rebuilt[1] != 1)
+    tb_error("the model does not see one failing and one rebuildable unit");
+  recon_writes = 0;
   tb_note("reading a unit whose row has a second uncorrectable member");
   hst.read(0, 5, 1, StMediaError);
   hst.drain();
   tb_note("reading a unit whose row has no other failure");
   hst.read(0, 200, 1, StSuccess);
   hst.drain();
-  tb_note($sformatf("%0d units rebuilt, %0d failed", recon_rebuilt, recon_failed));
-  if (recon_rebuilt != 1 || recon_failed != 1)
-    tb_error($sformatf("%0d rebuilt and %0d failed, expected one of each", recon_rebuilt, recon_failed));
-  forced_ecc.delete();
+  tb_note($sformatf("%0d rebuilt units written", recon_writes));
+  if (recon_writes != 1) tb_error($sformatf("%0d rebuilt units written, expected one", recon_writes));
+  recon_stat_check(1);
+  clear_forced();
   hst.read(0, 0, 256, StSuccess);
   hst.drain();
   check_superblocks();
+  fault_model_check();
+endtask
+
+// Host reads of uncorrectable units while writes, trims and retries go on
+task automatic test_recon_traffic();
+  tb_cfg_t c = small_cfg();
+  int rebuilt;
+  int reads;
+  bit media_error;
+  logic [31:0] value;
+  ecc_retry_permille = 200;
+  ecc_level_max = 3;
+  fault_bring_up(c);
+  fill_range(0, 0, 1024);
+  hst.drain();
+
+  // One broken plane page in each of eight closed rows
+  for (int k = 0; k < 8; k++) force_page(ppa_of_lba(0, 9 + 113 * k));
+  predict_read(0, 0, 1024, 0, rebuilt, reads, media_error);
+  tb_note($sformatf("the model expects %0d units rebuilt when all 1024 are read", rebuilt));
+  if (media_error || rebuilt < 8) tb_error("the forced pages are not all rebuildable");
+
+  // Reads of partition 0 beside writes to both partitions and trims of partition 1
+  recon_writes = 0;
+  for (int i = 0; i < 240; i++) begin
+    int units = 1 + $urandom % 16;
+    int lba = $urandom % (1024 - units);
+    case ($urandom % 6)
+      0: hst.write(0, lba, units);
+      1: hst.write(1, lba, units);
+      2: hst.trim(1, lba, units);
+      default: hst.read(0, lba, units, StSuccess);
+    endcase
+    if (i % 60 == 59) tb_note($sformatf("traffic: %0d commands, %0d units rebuilt", i + 1, recon_writes));
+  end
+  hst.drain();
+  regs.rd(StatRegRecon, value);
+  tb_note($sformatf("%0d rebuilt units written, STAT_RECON %0d", recon_writes, value));
+  if (recon_writes == 0) tb_error("no read reached a forced page");
+  recon_stat_check(recon_writes);
+  clear_forced();
+  for (int lba = 0; lba < 1024; lba += 128) hst.read(0, lba, 128, StSuccess);
+  hst.drain();
+  check_superblocks();
+  fault_model_check();
+endtask
+
+// Rebuild in a row whose parity page is not programmed yet uses the row's accumulator
+task automatic test_recon_open_row();
+  tb_cfg_t c = small_cfg();
+  ppa_t p;
+  int rebuilt;
+  int reads;
+  bit media_error;
+  int parity;
+  fault_bring_up(c);
+
+  // Two whole rows, then one die program of the third
+  hst.write(0, 0, 56);
+  hst.drain();
+  hst.write(0, 56, 8);
+  hst.drain();
+  p = ppa_of_lba(0, 57);
+  parity = mdl_fault_parity_member(int'(p.block));
+  if (mdl_fault_page_kind(int'(p.block), int'(p.page), parity, 0) != 0)
+    tb_error("the row of lba 57 has its parity page already");
+  force_page(p);
+  predict_read(0, 56, 8, 1, rebuilt, reads, media_error);
+  tb_note($sformatf("open row: the model expects %0d units rebuilt from %0d member reads", rebuilt, reads));
+  if (media_error || rebuilt == 0) tb_error("the model cannot rebuild the open row");
+  recon_writes = 0;
+  hst.read(0, 56, 8, StSuccess);
+  hst.drain();
+  if (recon_writes != rebuilt) tb_error($sformatf("%0d rebuilt units written, model %0d", recon_writes, rebuilt));
+  recon_stat_check(rebuilt);
+
+  // Close the row and read everything back
+  clear_forced();
+  hst.write(0, 64, 64);
+  hst.drain();
+  hst.read(0, 0, 128, StSuccess);
+  hst.drain();
+  check_superblocks();
+  fault_model_check();
+endtask
+
+// Mask of a superblock without the member blocks whose program failed
+function automatic logic [63:0] retired_mask(int sb);
+  logic [63:0] mask = expected_mask(sb);
+  for (int m = 0; m < 64; m++)
+    if (mask[m] && retired_block.exists(block_key(m / 8, (m / 2) % 4, m % 2, sb))) mask[m] = 1'b0;
+  return mask;
+endfunction
+
+// Window fields of one superblock
+task automatic window_read(int sb, output logic [31:0] state, output logic [63:0] mask, output logic [31:0] erase);
+  logic [31:0] lo;
+  logic [31:0] hi;
+  regs.wr(RegSbInfoSel, sb);
+  regs.rd(RegSbInfoState, state);
+  regs.rd(RegSbInfoMaskLo, lo);
+  regs.rd(RegSbInfoMaskHi, hi);
+  regs.rd(RegSbInfoErase, erase);
+  mask = {hi, lo};
+endtask
+
+// Write new LBAs until a superblock has been erased, or the partition is full
+task automatic collect_until_erased(int sb, int erases, inout int fresh);
+  while (mdl_sbt_erase_count(sb) == erases && fresh + 32 <= int'(hst.part_capacity[0])) begin
+    hst.write(0, fresh, 32);
+    fresh += 32;
+    if (fresh % 256 == 0) gc_drain();
+  end
+  gc_drain();
+  wait_gc_idle();
+endtask
+
+// A failed program in the middle of a stripe: acknowledged data stays, the block is retired
+task automatic test_prog_fail_stripe();
+  tb_cfg_t c = gc_cfg(10, 8);
+  int unsigned sbs[$];
+  int filled;
+  int fresh;
+  int open_sb;
+  int erases;
+  logic [31:0] state;
+  logic [31:0] erase;
+  logic [63:0] mask;
+  logic [31:0] value;
+  strict_rule["write_seq"] = 1;
+  strict_rule["retired_block_used"] = 1;
+  gc_fast_flash();
+  fault_bring_up(c);
+  filled = 5 * sb_capacity(0) + 50;
+  fill_and_close(0, filled, 5, sbs);
+  for (int i = 0; i < sbs.size(); i++) shape_count(0, int'(sbs[i]), 0, filled, 40 + 20 * i);
+
+  // Fail the second program into the open hot superblock from here, mid-row
+  open_sb = int'(ppa_of_lba(0, filled - 1).block);
+  if (mdl_sbt_state(open_sb) != int'(SbOpen)) tb_error($sformatf("superblock %0d of the last write is not OPEN", open_sb));
+  fail_program_block = open_sb;
+  fail_program_skip = 1;
+  fresh = filled;
+  while (fail_program_block >= 0 && fresh + 32 <= int'(hst.part_capacity[0])) begin
+    hst.write(0, fresh, 32, HintDefault, StSuccess);
+    fresh += 32;
+  end
+  gc_drain();
+  foreach (retired_block[key])
+    tb_note($sformatf("program failed in superblock %0d member %0d", key % 2048, key / 2048));
+  if (retired_block.size() == 0) tb_error("no program failed");
+
+  // Every acknowledged unit reads back
+  for (int lba = 0; lba < fresh; lba += 256) hst.read(0, lba, (fresh - lba) < 256 ? (fresh - lba) : 256, StSuccess);
+  gc_drain();
+  regs.rd(StatRegProgFail, value);
+  stat_expect("program failures", value, mdl_stat(MdlProgFail));
+
+  // The superblock retires once its updates are in the journal
+  for (int i = 0; i < 200; i++) begin
+    regs.wr(RegSbInfoSel, open_sb);
+    regs.rd(RegSbInfoState, state);
+    if (state[2:0] != SbOpen) break;
+    wait_cycles(500);
+  end
+  tb_note($sformatf("superblock %0d after its program failure: state %0d", open_sb, state[2:0]));
+  if (state[2:0] != SbRetiring) begin
+    tb_error($sformatf("superblock %0d is in state %0d after a program failure, expected RETIRING", open_sb, state[2:0]));
+    return;
+  end
+  mdl_sbt_set_retiring(open_sb);
+
+  // GC takes it first, and its erase leaves the failed block out
+  erases = mdl_sbt_erase_count(open_sb);
+  mdl_sbt_mark();
+  collect_until_erased(open_sb, erases, fresh);
+  gc_summary("prog_fail_stripe", 1);
+  if (victim_log.size() == 0 || victim_log[0] != open_sb)
+    tb_error($sformatf("first victim %0d, expected the RETIRING superblock %0d", victim_log.size() ? victim_log[0] : -1,
+                       open_sb));
+  window_read(open_sb, state, mask, erase);
+  tb_note($sformatf("superblock %0d after collection: state %0d mask %h erase count %0d", open_sb, state[2:0], mask,
+                    erase[15:0]));
+  if (state[2:0] == SbBad) begin
+    if ($countones(retired_mask(open_sb)) >= cfg.min_members)
+      tb_error($sformatf("superblock %0d is BAD with %0d good members left", open_sb, $countones(retired_mask(open_sb))));
+  end else if (mask != retired_mask(open_sb)) begin
+    tb_error($sformatf("superblock %0d: mask %h after collection, expected %h without the failed block", open_sb, mask,
+                       retired_mask(open_sb)));
+  end
+  foreach (retired_block[key])
+    if (!mdl_fault_bad_seen(key % 2048, key / 2048))
+      tb_error($sformatf("no SB_BAD record for superblock %0d member %0d", key % 2048, key / 2048));
+
+  // The data is still all there after GC
+  for (int lba = 0; lba < fresh; lba += 256) hst.read(0, lba, (fresh - lba) < 256 ? (fresh - lba) : 256, StSuccess);
+  gc_quiet_check(0, fresh);
+  fault_model_check();
+endtask
+
+// Victim with one live plane page made uncorrectable
+task automatic gc_fault_setup(output int victim, output int filled, output ppa_t bad, ref int unsigned page_lbas[$]);
+  int unsigned sbs[$];
+  int unsigned lbas[$];
+  victim = -1;
+  filled = 6 * sb_capacity(0) + 100;
+  fill_and_close(0, filled, 6, sbs);
+  if (sbs.size() < 6) return;
+  for (int i = 0; i < 6; i++) shape_count(0, int'(sbs[i]), 0, filled, i == 1 ? 24 : 150);
+  victim = int'(sbs[1]);
+  lbas_in_sb(0, victim, 0, filled, lbas);
+  bad = ppa_of_lba(0, int'(lbas[0]));
+  page_lbas.delete();
+  foreach (lbas[i]) begin
+    ppa_t p = ppa_of_lba(0, int'(lbas[i]));
+    if (p.ch == bad.ch && p.die == bad.die && p.plane == bad.plane && p.page == bad.page) page_lbas.push_back(lbas[i]);
+  end
+  tb_note($sformatf("victim %0d: %0d live units, %0d on the page to break", victim, lbas.size(), page_lbas.size()));
+endtask
+
+// An uncorrectable page in a GC source is rebuilt from parity and relocated
+task automatic test_gc_src_rebuild();
+  tb_cfg_t c = gc_cfg(10, 8);
+  int unsigned page_lbas[$];
+  int victim;
+  int filled;
+  int fresh;
+  int erases;
+  ppa_t bad;
+  gc_fast_flash();
+  fault_bring_up(c);
+  gc_fault_setup(victim, filled, bad, page_lbas);
+  if (victim < 0) return;
+  force_page(bad);
+  foreach (page_lbas[i])
+    if (mdl_fault_gc_source(int'(ppa_of_lba(0, int'(page_lbas[i])))) != 0)
+      tb_error($sformatf("the model cannot rebuild lba %0d", page_lbas[i]));
+
+  recon_writes = 0;
+  erases = mdl_sbt_erase_count(victim);
+  fresh = filled;
+  mdl_sbt_mark();
+  collect_until_erased(victim, erases, fresh);
+  gc_summary("gc_src_rebuild", 1);
+  tb_note($sformatf("%0d rebuilt units written, %0d LOST records", recon_writes, mdl_sbt_losts()));
+  if (mdl_sbt_erase_count(victim) == erases) tb_error($sformatf("victim %0d was not erased", victim));
+  if (mdl_sbt_losts() != 0) tb_error($sformatf("%0d units committed LOST, the model rebuilds them all", mdl_sbt_losts()));
+  if (recon_writes < page_lbas.size())
+    tb_error($sformatf("%0d rebuilt units written for %0d live units on the broken page", recon_writes, page_lbas.size()));
+  recon_stat_check(recon_writes);
+  foreach (page_lbas[i]) hst.read(0, page_lbas[i], 1, StSuccess);
+  clear_forced();
+  gc_quiet_check(0, fresh);
+  fault_model_check();
+endtask
+
+// An uncorrectable GC source whose member was marked bad after its row was
+// written cannot be rebuilt: its units become LOST
+task automatic test_gc_src_lost();
+  tb_cfg_t c = gc_cfg(10, 8);
+  int unsigned page_lbas[$];
+  int victim;
+  int filled;
+  int fresh;
+  int erases;
+  int lost;
+  ppa_t bad;
+  logic [1:0] resp;
+  logic [31:0] value;
+  logic [31:0] state;
+  logic [31:0] erase;
+  logic [63:0] mask;
+  gc_fast_flash();
+  fault_bring_up(c);
+  gc_fault_setup(victim, filled, bad, page_lbas);
+  if (victim < 0) return;
+  if (page_lbas.size() < 3) tb_error($sformatf("only %0d live units on the page, the test needs three", page_lbas.size()));
+
+  // Mark the member block bad in service, on a quiet block
+  gc_drain();
+  hst.flush();
+  gc_drain();
+  wait_gc_idle();
+  regs.write(RegCtrl, 0, resp);
+  regs.write(RegBbtEntry, 32'h8000_0000 | (member_of(bad) << 16) | victim, resp);
+  if (resp != 2'b00) tb_error("BBT_ENTRY refused while disabled");
+  regs.write(RegCtrl, 1 << CtrlEnable, resp);
+  if (resp != 2'b00) tb_error("enable after the bad-block write refused");
+  poll_status(StatusReady, 1, 5000, "enable after the bad-block write");
+  hst.reset_state();
+  factory_bad[block_key(bad.ch, bad.die, bad.plane, victim)] = 1;
+  mdl_fault_mask(victim, expected_mask(victim));
+  force_page(bad);
+
+  // The host read fails, GC commits the units LOST
+  foreach (page_lbas[i])
+    if (mdl_fault_gc_source(int'(ppa_of_lba(0, int'(page_lbas[i])))) != 1)
+      tb_error($sformatf("the model does not expect lba %0d to become LOST", page_lbas[i]));
+  hst.read(0, page_lbas[0], 1, StMediaError);
+  gc_drain();
+  erases = mdl_sbt_erase_count(victim);
+  fresh = filled;
+  mdl_sbt_mark();
+  collect_until_erased(victim, erases, fresh);
+  gc_summary("gc_src_lost", 1);
+  if (mdl_sbt_erase_count(victim) == erases) tb_error($sformatf("victim %0d was not erased", victim));
+  window_read(victim, state, mask, erase);
+  mdl_sbt_sync(victim, int'(state[2:0]), state[2:0] == SbBad ? 0 : cfg.pages * 4 * ($countones(mask) - 1),
+               int'(erase[15:0]));
+  if (mask != expected_mask(victim))
+    tb_error($sformatf("superblock %0d: mask %h, expected %h", victim, mask, expected_mask(victim)));
+  clear_forced();
+
+  // Lost units read MEDIA_ERROR until written or trimmed
+  lost = 0;
+  foreach (page_lbas[i]) begin
+    if (mdl_is_lost(int'(hst.part_map_base[0]) + int'(page_lbas[i]))) lost++;
+    else tb_error($sformatf("lba %0d is not marked LOST", page_lbas[i]));
+    hst.read(0, page_lbas[i], 1, StMediaError);
+  end
+  gc_drain();
+  regs.rd(StatRegLost, value);
+  stat_expect("units lost", value, mdl_sbt_losts());
+  if (mdl_sbt_losts() != lost) tb_error($sformatf("%0d LOST records for %0d lost units", mdl_sbt_losts(), lost));
+  hst.write(0, page_lbas[0], 1, HintDefault, StSuccess);
+  hst.trim(0, page_lbas[1], 1, StSuccess);
+  gc_drain();
+  hst.read(0, page_lbas[0], 1, StSuccess);
+  hst.read(0, page_lbas[1], 1, StSuccess);
+  for (int i = 2; i < page_lbas.size(); i++) hst.read(0, page_lbas[i], 1, StMediaError);
+  gc_drain();
+  check_superblocks(0, 1);
+  check_map_dram();
+  fault_model_check();
+endtask
+
+// Every GC erase fails, so the pool shrinks to nothing: writes end in NO_SPACE,
+// reads carry on, and no acknowledged write is lost
+task automatic test_erase_fail_last_free();
+  tb_cfg_t c = gc_cfg(5, 8);
+  logic [31:0] value;
+  int bad_sbs;
+  int pass;
+  int format_erases[int];
+  c.part_op = '{25, 7};
+  strict_rule["erase_failed_program"] = 1;
+  gc_fast_flash();
+  fault_bring_up(c);
+  for (int sb = c.part_first[0]; sb <= c.part_last[0]; sb++) format_erases[sb] = mdl_sbt_erase_count(sb);
+  fail_erase_block = -2;
+  fail_erase_left = 1000;
+
+  // Overwrite the whole partition until writes stop finding space
+  for (pass = 0; pass < 4 && !hst.status_seen.exists(StNoSpace); pass++) begin
+    fill_range(0, 0, int'(hst.part_capacity[0]));
+    gc_drain(3_000_000);
+    regs.rd(RegPartFree, value);
+    tb_note($sformatf("pass %0d: %0d erase failures, PART_FREE %0d, %0d NO_SPACE completions", pass, stat_erase_fails,
+                      value, hst.status_seen.exists(StNoSpace) ? hst.status_seen[StNoSpace] : 0));
+  end
+  foreach (hst.status_seen[s])
+    if (s != StSuccess && s != StNoSpace) tb_error($sformatf("%0d completions with status %02h", hst.status_seen[s], s));
+  if (stat_erase_fails == 0) tb_error("no GC erase was attempted");
+  if (!hst.status_seen.exists(StNoSpace)) tb_error("writes kept finding space although every GC erase failed");
+  regs.rd(RegIrqStatus, value);
+  if (!value[IrqNoSpace]) tb_error("IRQ_STATUS.NO_SPACE not set");
+
+  // Superblocks whose erases failed left the pool
+  bad_sbs = 0;
+  for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++) begin
+    logic [31:0] state;
+    logic [31:0] erase;
+    logic [63:0] mask;
+    window_read(sb, state, mask, erase);
+    if (state[2:0] == SbBad) bad_sbs++;
+    if (state[2:0] == SbFree && int'(erase[15:0]) != format_erases[sb])
+      tb_error($sformatf("superblock %0d is FREE after an erase although every GC erase fails", sb));
+  end
+  tb_note($sformatf("%0d superblocks BAD after %0d erase failures", bad_sbs, stat_erase_fails));
+  if (bad_sbs == 0) tb_error("no superblock left the pool as BAD");
+  regs.rd(StatRegEraseFail, value);
+  stat_expect("erase failures", value, mdl_stat(MdlEraseFail));
+
+  // Reads carry on and return the last acknowledged data
+  fail_erase_left = 0;
+  for (int lba = 0; lba < int'(hst.part_capacity[0]); lba += 256)
+    hst.read(0, lba, (int'(hst.part_capacity[0]) - lba) < 256 ? (int'(hst.part_capacity[0]) - lba) : 256, StSuccess);
+  gc_drain();
+  check_superblocks();
+  fault_model_check();
+endtask
+
+// Failed journal and checkpoint programs and a failed metadata erase under traffic
+task automatic test_meta_fail();
+  tb_cfg_t c = small_cfg();
+  int erases_start;
+  int meta_erases;
+  logic [31:0] value;
+  c.pages = 16;
+  c.meta_first = 60;
+  c.meta_last = 63;
+  c.part_first = '{0, 10};
+  c.part_last = '{9, 19};
+  c.ckpt_rate = 15;
+  strict_rule["erase_failed_program"] = 1;
+  strict_rule["write_seq"] = 1;
+  for (int sb = 60; sb <= 63; sb++)
+    for (int ch = 0; ch < 2; ch++)
+      for (int d = 0; d < 2; d++)
+        for (int p = 0; p < 2; p++)
+          if (ch != 0 || d != 0) factory_bad[block_key(ch, d, p, sb)] = 1;
+  fault_bring_up(c);
+  fail_erase_block = 61;
+  fail_erase_left = 1;
+  erases_start = stat_erases;
+  for (int batch = 0; batch < 60 && (stat_erases - erases_start) < 5; batch++) begin
+    prog_fail_kind = batch % 2 ? int'(OobCkptMap) : int'(OobJournal);
+    prog_fail_permille = batch < 12 ? 80 : 0;
+    random_traffic(40, 1024, 8, 60, 30, 5, 5);
+    hst.drain();
+    if (batch % 5 == 4)
+      tb_note($sformatf("batch %0d: %0d metadata erases (%0d failed), %0d program failures", batch,
+                        stat_erases - erases_start, stat_erase_fails, stat_prog_fails));
+  end
+  prog_fail_permille = 0;
+  meta_erases = stat_erases - erases_start;
+  tb_note($sformatf("%0d metadata erases, %0d failed, %0d failed programs", meta_erases, stat_erase_fails,
+                    stat_prog_fails));
+  if (stat_erase_fails != 1) tb_error($sformatf("%0d erase failures, the test needs the one of superblock 61", stat_erase_fails));
+  if (stat_prog_fails == 0) tb_error("no metadata program failed");
+  if (meta_erases < 5) tb_error($sformatf("metadata range reclaimed only %0d times", meta_erases));
+  hst.flush();
+  for (int p = 0; p < 2; p++)
+    for (int lba = 0; lba < 1024; lba += 64) hst.read(p, lba, 64, StSuccess);
+  hst.drain();
+  regs.rd(StatRegProgFail, value);
+  stat_expect("program failures", value, mdl_stat(MdlProgFail));
+  regs.rd(StatRegEraseFail, value);
+  stat_expect("erase failures", value, mdl_stat(MdlEraseFail));
+  check_superblocks();
+  if (ckpt_map_checked == 0) tb_error("no map segment checked");
+  fault_model_check();
+endtask
+
+// Static wear leveling: cold data in one superblock while hot data cycles the rest
+task automatic wear_run(string name, int passes, int threshold);
+  tb_cfg_t c = gc_cfg(6, 8);
+  int cold;
+  int capacity;
+  int unsigned cold_sbs[$];
+  int spread;
+  bit moved;
+  c.part_op = '{30, 7};
+  c.wl_threshold = threshold;
+  gc_fast_flash();
+  fault_bring_up(c);
+  capacity = int'(hst.part_capacity[0]);
+  cold = sb_capacity(0);
+  fill_range(0, 0, cold, HintCold);
+  gc_drain();
+  hst.flush();
+  gc_drain();
+  for (int lba = 0; lba < cold; lba++) begin
+    int sb = int'(ppa_of_lba(0, lba).block);
+    if (!(sb inside {cold_sbs})) cold_sbs.push_back(sb);
+  end
+  tb_note($sformatf("%s: %0d cold units in superblocks %p", name, cold, cold_sbs));
+
+  // Hot data over the rest, written again in shuffled 32-unit runs
+  fill_range(0, cold, capacity - cold, HintHot);
+  gc_drain(3_000_000);
+  for (int pass = 0; pass < passes; pass++) begin
+    int runs[$];
+    int lo = 0;
+    int hi = 0;
+    for (int lba = cold; lba < capacity; lba += 32) runs.push_back(lba);
+    runs.shuffle();
+    foreach (runs[i]) hst.write(0, runs[i], (capacity - runs[i]) < 32 ? (capacity - runs[i]) : 32, HintHot, StSuccess);
+    gc_drain(3_000_000);
+    lo = -1;
+    for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++) begin
+      if (mdl_sbt_state(sb) == int'(SbBad)) continue;
+      if (lo < 0 || mdl_sbt_erase_count(sb) < lo) lo = mdl_sbt_erase_count(sb);
+      if (mdl_sbt_erase_count(sb) > hi) hi = mdl_sbt_erase_count(sb);
+    end
+    spread = hi - lo;
+    tb_note($sformatf("%s: pass %0d, %0d victims, erase counts %0d to %0d", name, pass, victim_log.size(), lo, hi));
+  end
+  wait_gc_idle();
+  gc_summary(name, 1);
+
+  // A cold superblock was chosen and its data moved
+  moved = 0;
+  foreach (cold_sbs[i]) if (cold_sbs[i] inside {victim_log}) moved = 1;
+  if (!moved) tb_error($sformatf("no cold superblock of %p was collected", cold_sbs));
+  $display("MEASURE %s: erase-count spread %0d after %0d hot passes with WL_THRESHOLD %0d", name, spread, passes,
+           threshold);
+  for (int lba = 0; lba < capacity; lba += 256) hst.read(0, lba, (capacity - lba) < 256 ? (capacity - lba) : 256, StSuccess);
+  gc_quiet_check(0, capacity);
+  fault_model_check();
+endtask
+
+task automatic test_wear_level();
+  wear_run("wear_level", 5, 1);
+endtask
+
+task automatic test_wear_level_long();
+  wear_run("wear_level_long", 30, 4);
 endtask
 
 task automatic run_fault_test(string name, output bit found);
@@ -315,6 +891,15 @@ task automatic run_fault_test(string name, output bit found);
     "stats_counts": test_stats_counts();
     "recon_read": test_recon_read();
     "recon_double": test_recon_double();
+    "recon_traffic": test_recon_traffic();
+    "recon_open_row": test_recon_open_row();
+    "prog_fail_stripe": test_prog_fail_stripe();
+    "gc_src_rebuild": test_gc_src_rebuild();
+    "gc_src_lost": test_gc_src_lost();
+    "erase_fail_last_free": test_erase_fail_last_free();
+    "meta_fail": test_meta_fail();
+    "wear_level": test_wear_level();
+    "wear_level_long": test_wear_level_long();
     default: found = 0;
   endcase
 endtask
