@@ -32,6 +32,7 @@ typedef struct sb {
   uint64_t order;  // insertion stamp within its bucket
   int bucket;
   int owed;      // a zero-count superblock passed over by a later victim
+  int retiring;  // a program into it failed, so it closes as RETIRING
   int unsynced;  // state, capacity and erase count wait for a window read
 } sb_t;
 
@@ -461,7 +462,8 @@ static void apply_record(const jrec_t *r) {
       int stream = (int)((r->map_idx >> 11) & 7);
       if (stream == 6) break;
       if (sbt[sb].state != ST_OPEN) sbt_error("SB_CLOSE of a superblock that is not OPEN (superblock, state)", sb, sbt[sb].state, 0);
-      sbt[sb].state = ST_CLOSED;
+      sbt[sb].state = sbt[sb].retiring ? ST_RETIRING : ST_CLOSED;
+      sbt[sb].retiring = 0;
       sbt[sb].close_seq = write_seq;
       sbt[sb].bucket = bucket_of(sbt[sb].count);
       sbt[sb].order = ++order_stamp;
@@ -487,6 +489,11 @@ static void apply_record(const jrec_t *r) {
     }
     case JR_SB_BAD:
       mdl_fault_note_bad((int)r->map_idx, (int)(r->new_word & 0x3fffffffu));
+      // Bit 15 marks a failed program, whose superblock closes as RETIRING
+      if ((r->map_idx >> 15) & 1) {
+        if (sbt[sb].state == ST_OPEN) sbt[sb].retiring = 1;
+        break;
+      }
       // FREE with a smaller mask or BAD: the window tells which
       if (sbt[sb].part >= 0 && !formatting) {
         sbt[sb].state = ST_FREE;

@@ -481,14 +481,21 @@ task automatic window_read(int sb, output logic [31:0] state, output logic [63:0
   mask = {hi, lo};
 endtask
 
-// Write new LBAs until a superblock has been erased, or the partition is full
+// Write new LBAs until GC has chosen the superblock, then wait for its erase.
+// Writing on would keep the free count at GC_START and GC busy.
 task automatic collect_until_erased(int sb, int erases, inout int fresh);
-  while (mdl_sbt_erase_count(sb) == erases && fresh + 32 <= int'(hst.part_capacity[0])) begin
+  longint unsigned start;
+  while (mdl_sbt_state(sb) != int'(SbVictim) && mdl_sbt_erase_count(sb) == erases
+         && fresh + 32 <= int'(hst.part_capacity[0])) begin
     hst.write(0, fresh, 32);
     fresh += 32;
     if (fresh % 256 == 0) gc_drain();
   end
   gc_drain();
+  start = cycle;
+  while (mdl_sbt_erase_count(sb) == erases && cycle - start < 600_000) wait_cycles(1000);
+  tb_note($sformatf("superblock %0d: erase count %0d after %0d cycles of waiting", sb, mdl_sbt_erase_count(sb),
+                    cycle - start));
   wait_gc_idle();
 endtask
 
@@ -541,11 +548,12 @@ task automatic test_prog_fail_stripe();
     wait_cycles(500);
   end
   tb_note($sformatf("superblock %0d after its program failure: state %0d", open_sb, state[2:0]));
-  if (state[2:0] != SbRetiring) begin
+  if (state[2:0] != SbRetiring && state[2:0] != SbVictim) begin
     tb_error($sformatf("superblock %0d is in state %0d after a program failure, expected RETIRING", open_sb, state[2:0]));
     return;
   end
-  mdl_sbt_set_retiring(open_sb);
+  if (mdl_sbt_state(open_sb) != int'(SbRetiring) && mdl_sbt_state(open_sb) != int'(SbVictim))
+    tb_error($sformatf("superblock %0d: the journal did not make it RETIRING in the model", open_sb));
 
   // GC takes it first, and its erase leaves the failed block out
   erases = mdl_sbt_erase_count(open_sb);
@@ -583,7 +591,7 @@ task automatic gc_fault_setup(output int victim, output int filled, output ppa_t
   filled = 6 * sb_capacity(0) + 100;
   fill_and_close(0, filled, 6, sbs);
   if (sbs.size() < 6) return;
-  for (int i = 0; i < 6; i++) shape_count(0, int'(sbs[i]), 0, filled, i == 1 ? 24 : 150);
+  for (int i = 0; i < 6; i++) shape_count(0, int'(sbs[i]), 0, filled, i == 1 ? 24 : 60);
   victim = int'(sbs[1]);
   lbas_in_sb(0, victim, 0, filled, lbas);
   bad = ppa_of_lba(0, int'(lbas[0]));
