@@ -11,7 +11,7 @@ that result are stated in the Mealworm-FTL interface document.
 
 Tests are named as in ``dv/tests/top_tests.txt`` and the unit testbenches as
 ``dv/unit/<unit>``. A test marked "not built yet" depends on a part that does
-not exist in this release (mount, or reconstruction in an open row), so it
+not exist in this release (mount), so it
 cannot run, and it stands in the known-issues list until it does. A test marked
 "failing" exists and is listed in ``dv/tests/known_failing.txt`` with its reason.
 
@@ -223,8 +223,11 @@ changed the rules.
      - The read side is built: ``dv/unit/cmd`` checks that a READ of an entry
        with the lost bit completes with MEDIA_ERROR. ``dv/unit/gc``
        commits LOST marks (14 in its run) and ``dv/unit/upd`` checks the entry,
-       counts and record. ``gc_lost_case5`` is failing (host commands stay in
-       flight).
+       counts and record. At the top level ``gc_src_rebuild`` checks that an
+       uncorrectable GC source is rebuilt from parity and relocated, and
+       ``gc_src_lost`` that one whose member was marked bad after its row was
+       written becomes LOST, reads MEDIA_ERROR and is cleared by a WRITE or a
+       TRIM. ``gc_lost_case5`` is failing (host commands stay in flight).
    * - 6
      - Flushed data in an unfinished row has no parity. A FLUSH covers units in a
        row whose parity page was never written, and one of them is
@@ -233,5 +236,38 @@ changed the rules.
        commands are accepted. While a row is open, a reconstruction in it uses
        the row's accumulator.
      - Reconstruction of closed rows is built (``recon_read``, ``recon_double``,
-       ``dv/unit/par``). Reconstruction in an open row and the relocation during
-       mount are not built yet, nor is ``unfinished_row_case6``.
+       ``recon_traffic``, ``dv/unit/par``). Reconstruction in an open row is
+       built and checked by ``dv/unit/par`` (clean rebuilds, a second failure,
+       an unprogrammed member, an unmerged unit and sources that merge during
+       the rebuild) and at the top level by ``recon_open_row``. The relocation
+       during mount is not built yet, nor is ``unfinished_row_case6``.
+
+Corner cases of the requirements
+================================
+
+The requirements name six corner cases. Each is covered at the top level as
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Corner case
+     - Covered by
+   * - A host overwrite between the GC read and the GC program
+     - ``gc_host_overwrite`` (failing)
+   * - A TRIM across units under relocation
+     - ``gc_trim_reloc`` (failing)
+   * - A program failure mid-stripe
+     - ``prog_fail_stripe``: every acknowledged write reads back, the
+       superblock retires, GC collects it first and its erase leaves the failed
+       block out. ``prog_fail`` and ``meta_fail`` inject random data and
+       metadata program failures.
+   * - Power cut during a checkpoint or an erase
+     - ``ckpt_cut_r2`` (not built yet: needs mount)
+   * - An uncorrectable page in a GC source
+     - ``gc_src_rebuild`` (rebuilt from parity) and ``gc_src_lost`` (LOST)
+   * - An erase failure on the last free superblock
+     - ``erase_fail_last_free``: every GC erase fails, the superblocks leave
+       the pool as BAD, writes end in NO_SPACE, reads carry on and every
+       acknowledged write reads back. ``meta_fail`` fails a metadata erase.

@@ -75,7 +75,7 @@ static jrec_t recs[REC_WINDOW];
 static uint32_t next_rec;
 static long rec_applied, rec_waiting;
 static long sbt_errors;
-static long reloc_seen, lost_seen, cas_bad;
+static long reloc_seen, lost_seen, cas_bad, retire_seen;
 static int formatting;
 
 static const int verbose_limit = 40;
@@ -274,7 +274,7 @@ void mdl_sbt_format(int shift, int wl) {
   next_rec = 0;
   rec_applied = rec_waiting = 0;
   sbt_errors = 0;
-  reloc_seen = lost_seen = cas_bad = 0;
+  reloc_seen = lost_seen = cas_bad = retire_seen = 0;
   for (int sb = 0; sb < SB_MAX; sb++) sbt[sb].part = -1;
 }
 
@@ -489,8 +489,10 @@ static void apply_record(const jrec_t *r) {
     }
     case JR_SB_BAD:
       mdl_fault_note_bad((int)r->map_idx, (int)(r->new_word & 0x3fffffffu));
-      // Bit 15 marks a failed program, whose superblock closes as RETIRING
+      // Bit 15 marks a failed program: the superblock closes as RETIRING, and the
+      // block retires at the next erase
       if ((r->map_idx >> 15) & 1) {
+        retire_seen++;
         if (sbt[sb].state == ST_OPEN) sbt[sb].retiring = 1;
         break;
       }
@@ -562,6 +564,7 @@ int mdl_sbt_stat(int p, int which) {
 long long mdl_sbt_write_seq(void) { return (long long)write_seq; }
 int mdl_sbt_relocs(void) { return (int)reloc_seen; }
 int mdl_sbt_losts(void) { return (int)lost_seen; }
+int mdl_sbt_retires(void) { return (int)retire_seen; }
 
 #ifdef __cplusplus
 }

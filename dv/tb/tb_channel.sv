@@ -127,11 +127,6 @@ module tb_channel
     automatic int s = kind_slot(h);
     string where = $sformatf("ch%0d die%0d %s tag %0d", Ch, h.die, h.op.name(), h.tag);
 
-    // A block whose program failed is retired and is neither programmed nor erased again
-    if (h.op == DieProgram || h.op == DieErase)
-      for (int p = 0; p < MaxPlanes; p++)
-        if (h.plane_mask[p] && retired_block.exists(block_key(Ch, int'(h.die), p, int'(h.block))))
-          tb_rule("retired_block_used", $sformatf("%s: block %0d plane %0d after its program failed", where, h.block, p));
     if (Ch >= int'(geo_channels)) tb_error($sformatf("%s: operation on a channel outside the geometry", where));
     if (int'(h.die) >= int'(geo_dies)) tb_error($sformatf("%s: die outside the geometry", where));
     if (tag_busy[h.tag]) tb_error($sformatf("%s: tag reused while in use", where));
@@ -271,6 +266,10 @@ module tb_channel
             tb_rule("erase_failed_program", $sformatf("%s plane %0d: program of a block whose erase failed", where, p));
             fail = 1;
           end
+          // A block whose program failed takes no program once its superblock has
+          // been erased, because the erase follows the retirement
+          if (retired_block.exists(block_key(Ch, d, p, h.block)) && retired_block[block_key(Ch, d, p, h.block)] == 2)
+            tb_rule("retired_block_used", $sformatf("%s plane %0d: program of a block whose program failed", where, p));
           if (block_torn[d][p][h.block]) fail = 1;
           if (int'(h.page) < next_page[d][p][h.block])
             tb_error($sformatf("%s plane %0d: page programmed twice without erase (next %0d)", where, p,
@@ -296,7 +295,8 @@ module tb_channel
           for (int p = 0; p < MaxPlanes; p++)
             if (h.plane_mask[p]) begin
               page_torn[page_key(Ch, d, p, h.block, h.page)] = 1;
-              if (!h.pf) retired_block[block_key(Ch, d, p, h.block)] = 1;
+              if (!h.pf && !retired_block.exists(block_key(Ch, d, p, h.block)))
+                retired_block[block_key(Ch, d, p, h.block)] = 1;
             end
         end else begin
           for (int i = 0; i < op.received; i++) begin
@@ -340,6 +340,10 @@ module tb_channel
             stat_bad_touched++;
             fail = 1;
           end
+        for (int p = 0; p < MaxPlanes; p++)
+          if (h.plane_mask[p] && retired_block.exists(block_key(Ch, d, p, h.block)))
+            tb_rule("retired_block_used", $sformatf("%s plane %0d: erase of a block whose program failed", where, p));
+        seal_retired(int'(h.block));
         if (erase_fail_permille != 0 && ($urandom % 1000) < erase_fail_permille) fail = 1;
         if ((fail_erase_block == int'(h.block) || (fail_erase_block == -2 && is_data_block(int'(h.block))))
             && fail_erase_left > 0) begin

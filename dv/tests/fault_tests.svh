@@ -1,8 +1,5 @@
 // Failure, reconstruction, wear and statistics tests
 
-import "DPI-C" function void mdl_stat_event(input int kind, input int arg);
-import "DPI-C" function longint mdl_stat(input int which);
-
 // Statistics registers
 localparam logic [11:0] StatRegHostRead = 12'h200;
 localparam logic [11:0] StatRegHostWrite = 12'h204;
@@ -23,86 +20,6 @@ localparam logic [11:0] StatRegLost = 12'h288;
 localparam logic [11:0] StatRegRecon = 12'h28C;
 localparam logic [11:0] StatRegProgFailLimit = 12'h2A0;
 localparam int unsigned StatLimitIrq = 6;
-
-// Model count numbers (mdl_stat) and monitor events (mdl_stat_event)
-localparam int MdlHostRead = 0;
-localparam int MdlReadUnsure = 1;
-localparam int MdlHostWrite = 2;
-localparam int MdlWriteUnsure = 3;
-localparam int MdlHostTrim = 4;
-localparam int MdlTrimUnsure = 5;
-localparam int MdlJrnlProg = 6;
-localparam int MdlCkptProg = 7;
-localparam int MdlMapcRequest = 8;
-localparam int MdlMapcFill = 9;
-localparam int MdlProgFail = 10;
-localparam int MdlErase = 11;
-localparam int MdlEraseFail = 12;
-localparam int MdlRetry = 13;
-
-localparam int MdlEvMapcRequest = 0;
-localparam int MdlEvMapcFill = 1;
-localparam int MdlEvProgFail = 2;
-localparam int MdlEvErase = 3;
-localparam int MdlEvRetry = 4;
-
-// Reconstruction at the ports: member reads into the rebuild buffers and
-// rebuilt-unit writes on m_axi_par
-localparam longint unsigned RebuildBufferBase = ScratchBase + 64'h30_0000;
-localparam longint unsigned RebuildBufferEnd = RebuildBufferBase + 8 * 4096;
-localparam int unsigned ParIdRebuildWrite = 3;
-
-int recon_member_reads;
-int recon_writes;
-int recon_stat_total;
-
-always @(posedge clk) begin
-  if (hif.rst_n) begin
-    for (int c = 0; c < MaxChannels; c++)
-      if (die_req_valid[c] && die_req_ready[c] && die_req[c].op == DieRead && die_req[c].retry == 0
-          && longint'(die_req[c].first.addr) >= RebuildBufferBase && longint'(die_req[c].first.addr) < RebuildBufferEnd) begin
-        recon_member_reads++;
-        if (die_req[c].count != 1) tb_error($sformatf("ch%0d: member read of %0d units", c, die_req[c].count));
-      end
-    if (m_axi_par_req.aw_valid && m_axi_par_rsp.aw_ready && m_axi_par_req.aw.id == ParIdWidth'(ParIdRebuildWrite)) begin
-      automatic longint unsigned addr = longint'(m_axi_par_req.aw.addr);
-      recon_writes++;
-      if (addr[11:0] != 0) tb_error($sformatf("rebuilt unit written at %h, not 4 KiB aligned", addr));
-      if (!is_host_buffer(addr) && !is_gc_buffer(addr))
-        tb_error($sformatf("rebuilt unit written at %h, outside the host and GC buffers", addr));
-    end
-  end
-end
-
-// ---------------------------------------------------------------------------
-// Statistics monitors: die ports, map-cache requests and line fills
-// ---------------------------------------------------------------------------
-
-die_op_e stat_tag_op[MaxChannels][1 << DieTagWidth];
-
-always @(posedge clk) begin
-  if (hif.rst_n) begin
-    for (int c = 0; c < MaxChannels; c++) begin
-      if (die_req_valid[c] && die_req_ready[c]) begin
-        stat_tag_op[c][die_req[c].tag] = die_req[c].op;
-        if (die_req[c].op == DieRead && die_req[c].retry != 0) mdl_stat_event(MdlEvRetry, int'(die_req[c].retry));
-      end
-      if (die_rsp_valid[c] && die_rsp_ready[c]) begin
-        if (stat_tag_op[c][die_rsp[c].tag] == DieProgram && die_rsp[c].status != DieOk)
-          mdl_stat_event(MdlEvProgFail, 0);
-        if (stat_tag_op[c][die_rsp[c].tag] == DieErase) mdl_stat_event(MdlEvErase, int'(die_rsp[c].status != DieOk));
-      end
-    end
-
-    // Requests on the map-cache client ports, CLEAN left out, and the cache's line fills on m_axi
-    for (int i = 0; i < NumMapcClients; i++)
-      if (u_dut.mapc_req_valid[i] && u_dut.mapc_req_ready[i] && u_dut.mapc_req[i].op != MapcClean)
-        mdl_stat_event(MdlEvMapcRequest, i);
-    if (m_axi_req.ar_valid && m_axi_rsp.ar_ready
-        && m_axi_req.ar.id[AxiIdWidth-1-:AxiClientIdWidth] == AxiClientIdWidth'(AxiClientMapc))
-      mdl_stat_event(MdlEvMapcFill, 0);
-  end
-end
 
 // ---------------------------------------------------------------------------
 // Statistics against the model
@@ -260,6 +177,8 @@ function automatic void clear_forced();
   forced_pages.delete();
   forced_ecc.delete();
 endfunction
+
+int recon_stat_total;
 
 // Start the fault model before bring-up and give it the masks after
 task automatic fault_bring_up(tb_cfg_t c);
@@ -528,6 +447,7 @@ task automatic test_prog_fail_stripe();
   while (fail_program_block >= 0 && fresh + 32 <= int'(hst.part_capacity[0])) begin
     hst.write(0, fresh, 32, HintDefault, StSuccess);
     fresh += 32;
+    hst.drain();
   end
   gc_drain();
   foreach (retired_block[key])
@@ -669,6 +589,9 @@ task automatic test_gc_src_lost();
   regs.write(RegCtrl, 0, resp);
   regs.write(RegBbtEntry, 32'h8000_0000 | (member_of(bad) << 16) | victim, resp);
   if (resp != 2'b00) tb_error("BBT_ENTRY refused while disabled");
+
+  // The enable restarts the completion ring at phase 1, so clear the old entries
+  tb_dram_fill64(CqBase, CqEntryBytes * RingEntries, 0);
   regs.write(RegCtrl, 1 << CtrlEnable, resp);
   if (resp != 2'b00) tb_error("enable after the bad-block write refused");
   poll_status(StatusReady, 1, 5000, "enable after the bad-block write");
@@ -829,19 +752,19 @@ endtask
 
 // Static wear leveling: cold data in one superblock while hot data cycles the rest
 task automatic wear_run(string name, int passes, int threshold);
-  tb_cfg_t c = gc_cfg(6, 8);
+  tb_cfg_t c = gc_cfg(10, 8);
   int cold;
   int capacity;
   int unsigned cold_sbs[$];
   int spread;
   bit moved;
-  c.part_op = '{30, 7};
+  c.part_op = '{50, 7};
   c.wl_threshold = threshold;
   gc_fast_flash();
   fault_bring_up(c);
   capacity = int'(hst.part_capacity[0]);
   cold = sb_capacity(0);
-  fill_range(0, 0, cold, HintCold);
+  fill_range(0, 0, cold);
   gc_drain();
   hst.flush();
   gc_drain();
