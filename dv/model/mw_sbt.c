@@ -32,8 +32,9 @@ typedef struct sb {
   uint64_t order;  // insertion stamp within its bucket
   int bucket;
   int owed;      // a zero-count superblock passed over by a later victim
-  int retiring;  // a program into it failed, so it closes as RETIRING
+  int close_retiring;  // a program into it failed, so it closes as RETIRING
   int unsynced;  // state, capacity and erase count wait for a window read
+  int retiring;  // a failed program's block leaves the mask at the next erase
 } sb_t;
 
 typedef struct part {
@@ -462,8 +463,8 @@ static void apply_record(const jrec_t *r) {
       int stream = (int)((r->map_idx >> 11) & 7);
       if (stream == 6) break;
       if (sbt[sb].state != ST_OPEN) sbt_error("SB_CLOSE of a superblock that is not OPEN (superblock, state)", sb, sbt[sb].state, 0);
-      sbt[sb].state = sbt[sb].retiring ? ST_RETIRING : ST_CLOSED;
-      sbt[sb].retiring = 0;
+      sbt[sb].state = sbt[sb].close_retiring ? ST_RETIRING : ST_CLOSED;
+      sbt[sb].close_retiring = 0;
       sbt[sb].close_seq = write_seq;
       sbt[sb].bucket = bucket_of(sbt[sb].count);
       sbt[sb].order = ++order_stamp;
@@ -485,6 +486,11 @@ static void apply_record(const jrec_t *r) {
       sbt[sb].erase_count = count;
       sbt[sb].state = ST_FREE;
       sbt[sb].owed = 0;
+      // The erase left the retired block out, so the capacity comes from the window
+      if (sbt[sb].retiring) {
+        sbt[sb].retiring = 0;
+        sbt[sb].unsynced = 1;
+      }
       break;
     }
     case JR_SB_BAD:
@@ -493,7 +499,8 @@ static void apply_record(const jrec_t *r) {
       // block retires at the next erase
       if ((r->map_idx >> 15) & 1) {
         retire_seen++;
-        if (sbt[sb].state == ST_OPEN) sbt[sb].retiring = 1;
+        sbt[sb].retiring = 1;
+        if (sbt[sb].state == ST_OPEN) sbt[sb].close_retiring = 1;
         break;
       }
       // FREE with a smaller mask or BAD: the window tells which

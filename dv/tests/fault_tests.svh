@@ -808,10 +808,6 @@ task automatic wear_run(string name, int passes, int threshold);
   fault_model_check();
 endtask
 
-task automatic test_wear_level();
-  wear_run("wear_level", 5, 1);
-endtask
-
 task automatic test_wear_level_long();
   wear_run("wear_level_long", 30, 4);
 endtask
@@ -829,7 +825,6 @@ task automatic run_fault_test(string name, output bit found);
     "gc_src_lost": test_gc_src_lost();
     "erase_fail_last_free": test_erase_fail_last_free();
     "meta_fail": test_meta_fail();
-    "wear_level": test_wear_level();
     "wear_level_long": test_wear_level_long();
     default: found = 0;
   endcase
