@@ -411,6 +411,8 @@ package mw_tb_pkg;
         jrnl_seq_of[jrnl_key(JrTrim, int'(rec.map_idx), int'(rec.old_loc.ppa))] = rec.seq;
       if (rec.typ inside {JrHost, JrReloc, JrTrim})
         jrnl_hist[int'(rec.map_idx)].push_back('{rec.seq, rec.new_loc.valid ? (32'h8000_0000 | 32'(rec.new_loc.ppa)) : 0});
+      else if (rec.typ == JrLost)
+        jrnl_hist[int'(rec.map_idx)].push_back('{rec.seq, 32'h4000_0000});
     end
     if (addr >= CqBase && addr < CqBase + 16 * RingEntries) begin
       cq_write_cycles.push_back(cycle);

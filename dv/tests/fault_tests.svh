@@ -658,9 +658,10 @@ task automatic test_erase_fail_last_free();
   fail_erase_block = -2;
   fail_erase_left = 1000;
 
-  // Overwrite the whole partition until writes stop finding space
-  for (pass = 0; pass < 4 && !hst.status_seen.exists(StNoSpace); pass++) begin
-    fill_range(0, 0, int'(hst.part_capacity[0]));
+  // Overwrite half of the partition until writes stop finding space. GC then
+  // has victims with invalid units, and each of their erases fails.
+  for (pass = 0; pass < 10 && !hst.status_seen.exists(StNoSpace); pass++) begin
+    fill_range(0, 0, int'(hst.part_capacity[0]) / 2);
     gc_drain(3_000_000);
     regs.rd(RegPartFree, value);
     tb_note($sformatf("pass %0d: %0d erase failures, PART_FREE %0d, %0d NO_SPACE completions", pass, stat_erase_fails,
