@@ -41,6 +41,8 @@ module tb_channel
     die_status_e unit_status[UnitsPerProgram];
     die_status_e status;
     bit          held;
+    longint unsigned release_at;
+    bit          marked;
   } op_t;
 
   op_t slots[Dies][3];
@@ -60,6 +62,7 @@ module tb_channel
   int out_die[$];
   int out_slot[$];
   int out_beat;
+  int out_sel = -1;
 
   // flash state, kept across resets of the block
   int next_page[Dies][MaxPlanes][MaxSuperblocks];
@@ -87,8 +90,15 @@ module tb_channel
     unit_oob.delete();
   endfunction
 
+  // Keep the testbench's count of executing operations by kind
+  function automatic void note_busy(op_t op, int delta);
+    if (op.hdr.op == DieProgram) busy_kind[op.units[0].oob.kind] += delta;
+    if (op.hdr.op == DieErase) busy_erases += delta;
+  endfunction
+
   function automatic void drop_operations();
     for (int d = 0; d < Dies; d++) begin
+      if (busy[d]) note_busy(slots[d][busy_slot[d]], -1);
       for (int s = 0; s < 3; s++) slots[d][s].valid = 0;
       busy[d] = 0;
     end
@@ -98,6 +108,7 @@ module tb_channel
     out_die.delete();
     out_slot.delete();
     out_beat = 0;
+    out_sel = -1;
   endfunction
 
   // Tear the operation in progress on each die
@@ -115,9 +126,11 @@ module tb_channel
             block_torn[d][p][op.hdr.block] = 1;
           end
         end
+        if (op.hdr.op == DieProgram) torn_programs++;
+        if (op.hdr.op == DieErase) torn_erases++;
         if (op.hdr.op != DieRead)
-          tb_note($sformatf("ch%0d die%0d: cut tears a %s of block %0d page %0d", Ch, d, op.hdr.op.name(),
-                            op.hdr.block, op.hdr.page));
+          tb_note($sformatf("ch%0d die%0d: cut tears a %s of block %0d page %0d (%s)", Ch, d, op.hdr.op.name(),
+                            op.hdr.block, op.hdr.page, op.units[0].oob.kind.name()));
       end
     end
     drop_operations();
@@ -204,6 +217,19 @@ module tb_channel
                                        oob.seq, last_seq[d], oob.kind.name()));
       last_seq[d] = oob.seq;
     end
+  endfunction
+
+  // Keep a program that carries a unit of kind hold_kind waiting at its die
+  function automatic void mark_hold(int d, int s);
+    bit match = 0;
+    if (slots[d][s].hdr.op != DieProgram || hold_kind == 0 || hold_count == 0) return;
+    for (int i = 0; i < slots[d][s].received; i++) if (int'(slots[d][s].units[i].oob.kind) == int'(hold_kind)) match = 1;
+    if (!match) return;
+    slots[d][s].marked = 1;
+    held_programs++;
+    if (hold_count > 0) hold_count--;
+    tb_note($sformatf("ch%0d die%0d: program to block %0d page %0d held at the die", Ch, d, slots[d][s].hdr.block,
+                      slots[d][s].hdr.page));
   endfunction
 
   function automatic bit holds_gc_unit(op_t op);
@@ -319,10 +345,15 @@ module tb_channel
                               int'(u.oob.kind));
             ckpt_check_unit(u.oob, longint'(u.addr));
             if (u.oob.kind == OobHost) stat_program_units_host++;
+            if (u.oob.kind == OobCkptMap) ckpt_map_done[u.oob.index] = cycle;
+            if (u.oob.kind inside {[OobCkptMap : OobCkptBbt]})
+              ckpt_on_flash[(longint'(u.oob.kind) << 32) | longint'(u.oob.index)] = 1;
+            if (u.oob.kind == OobGc) gc_unit_cycle[u.oob.word] = cycle;
+            if (u.oob.kind == OobJournal) journal_units_done++;
             if (u.oob.kind == OobGc) begin
               automatic longint unsigned addr = longint'(u.addr);
               gc_program_units++;
-              void'(mdl_gc_program(int'(u.oob.word), int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit)),
+              if (!model_stale) void'(mdl_gc_program(int'(u.oob.word), int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit)),
                                    gc_src_of_addr.exists(addr) ? int'(gc_src_of_addr[addr]) : -1, uniform, word));
             end else begin
               void'(mdl_program(int'(u.oob.kind), int'(u.oob.word),
@@ -378,7 +409,7 @@ module tb_channel
           automatic die_unit_t u = op.units[i];
           automatic longint pk = page_key(Ch, d, u.plane, h.block, h.page);
           automatic int level = page_ecc.exists(pk) ? page_ecc[pk] : 0;
-          if (forced_ecc.exists(pk)) level = int'(forced_ecc[pk]);
+          if (forced_ecc.exists(pk) && !(h.oob_only && forced_data_only.exists(pk))) level = int'(forced_ecc[pk]);
           stat_read_units++;
           if (block_torn[d][u.plane][h.block] || page_torn.exists(pk)) op.unit_status[i] = DieUncorr;
           else if (int'(h.page) >= next_page[d][u.plane][h.block]) op.unit_status[i] = DieOk;
@@ -389,6 +420,9 @@ module tb_channel
       end
       default: ;
     endcase
+    // Hold the answer back while the die goes on with its next operation
+    op.release_at = 0;
+    if (delay_rsp_block == int'(h.block) && delay_rsp_op == h.op) op.release_at = cycle + delay_rsp_cycles;
     op.state = StOutput;
     slots[d][s] = op;
   endfunction
@@ -412,6 +446,8 @@ module tb_channel
       gc_read_units++;
       if (r.status == DieUncorr) gc_uncorrectable_units++;
     end
+    if (record_read_ppa && is_host_buffer(longint'(u.addr)) && !op.hdr.oob_only)
+      host_read_ppa[longint'(u.addr)] = make_ppa(op.hdr.block, op.hdr.page, Ch, d, u.plane, u.unit);
     if (!op.hdr.oob_only)
       tb_nand_read(block_key(Ch, d, u.plane, op.hdr.block), int'(op.hdr.page), int'(u.unit), longint'(u.addr),
                    r.status == DieUncorr ? 1 : 0);
@@ -452,6 +488,7 @@ module tb_channel
         op.received = req_i.count == 0 ? 0 : 1;
         op.seq = ++accept_seq;
         op.held = 0;
+        op.marked = 0;
         op.state = (req_i.count > 1) ? StWaitUnits : StReady;
         op.status = DieOk;
         for (int i = 0; i < UnitsPerProgram; i++) op.unit_status[i] = DieOk;
@@ -459,7 +496,8 @@ module tb_channel
         if (req_i.op == DieProgram) tb_nand_stage(stage_slot(req_i.die, req_i.pf), 0, longint'(req_i.first.addr));
         if (req_i.op == DieProgram && req_i.first.oob.kind == OobHost && first_host_prog_cycle == 0)
           first_host_prog_cycle = cycle;
-        if (req_i.op == DieErase) void'(mdl_erase(int'(req_i.block)));
+        if (req_i.op == DieErase && model_stale) stale_erases.push_back(int'(req_i.block));
+        else if (req_i.op == DieErase) void'(mdl_erase(int'(req_i.block)));
         observe_header(req_i);
         if (op.state == StReady) check_units(op);
         slots[req_i.die][s] = op;
@@ -490,6 +528,7 @@ module tb_channel
           if (i + 1 == int'(slots[d][s].hdr.count)) begin
             slots[d][s].state = StReady;
             check_units(slots[d][s]);
+            mark_hold(d, s);
             void'(unit_wait_die.pop_front());
             void'(unit_wait_slot.pop_front());
           end
@@ -499,6 +538,7 @@ module tb_channel
       // die engines: finish, then start the next operation in acceptance order
       for (int d = 0; d < Dies; d++) begin
         if (busy[d] && cycle >= busy_end[d]) begin
+          note_busy(slots[d][busy_slot[d]], -1);
           complete(d, busy_slot[d]);
           out_die.push_back(d);
           out_slot.push_back(busy_slot[d]);
@@ -518,6 +558,7 @@ module tb_channel
             slots[d][pick].held = 1;
             pick = -1;
           end
+          if (pick >= 0 && slots[d][pick].marked && !hold_release) pick = -1;
           if (pick >= 0 && slots[d][pick].state == StReady) begin
             int unsigned t;
             case (slots[d][pick].hdr.op)
@@ -530,6 +571,7 @@ module tb_channel
             busy[d] = 1;
             busy_slot[d] = pick;
             busy_end[d] = cycle + t;
+            note_busy(slots[d][pick], 1);
           end
         end
         if (busy[d]) stat_die_busy[Ch * Dies + d]++;
@@ -541,8 +583,11 @@ module tb_channel
         out_beat++;
       end
       if (rsp_valid_o && rsp_ready_i) begin
-        automatic int d = out_die.pop_front();
-        automatic int s = out_slot.pop_front();
+        automatic int d = out_die[out_sel];
+        automatic int s = out_slot[out_sel];
+        out_die.delete(out_sel);
+        out_slot.delete(out_sel);
+        out_sel = -1;
         rsp_valid_o <= 1'b0;
         if (die_trace) tb_note($sformatf("ch%0d die%0d response tag %0d %s", Ch, d, rsp_o.tag, rsp_o.status.name()));
         tag_busy[slots[d][s].hdr.tag] = 0;
@@ -550,16 +595,20 @@ module tb_channel
         slots[d][s].valid = 0;
         out_beat = 0;
       end else if (out_die.size() > 0 && !rsp_valid_o && !runit_valid_o && ($urandom % 100) < die_valid_pct) begin
-        automatic int d = out_die[0];
-        automatic int s = out_slot[0];
-        automatic op_t op = slots[d][s];
-        if (op.hdr.op == DieRead && out_beat < op.received) begin
-          runit_o <= read_unit(d, s, out_beat);
-          runit_valid_o <= 1'b1;
-        end else begin
-          rsp_o.tag <= op.hdr.tag;
-          rsp_o.status <= op.status;
-          rsp_valid_o <= 1'b1;
+        // Answer the oldest finished operation that is not held back
+        if (out_sel < 0)
+          foreach (out_die[i])
+            if (out_sel < 0 && slots[out_die[i]][out_slot[i]].release_at <= cycle) out_sel = i;
+        if (out_sel >= 0) begin
+          automatic op_t op = slots[out_die[out_sel]][out_slot[out_sel]];
+          if (op.hdr.op == DieRead && out_beat < op.received) begin
+            runit_o <= read_unit(out_die[out_sel], out_slot[out_sel], out_beat);
+            runit_valid_o <= 1'b1;
+          end else begin
+            rsp_o.tag <= op.hdr.tag;
+            rsp_o.status <= op.status;
+            rsp_valid_o <= 1'b1;
+          end
         end
       end
 

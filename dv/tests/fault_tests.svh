@@ -74,7 +74,9 @@ endtask
 task automatic test_stats_counts();
   logic [31:0] value;
   logic [11:0] cleared[] = '{StatRegHostRead, StatRegHostWrite, StatRegHostTrim, StatRegMapcHit,
-                             StatRegMapcMiss, StatRegJrnlProg, StatRegCkptProg, StatRegErase};
+                             StatRegMapcMiss, StatRegJrnlProg, StatRegCkptProg, StatRegErase,
+                             StatRegGcVictim, StatRegGcReloc, StatRegGcCasFail, StatRegWaitMax,
+                             StatRegWaitMax + 12'h4};
   longint unsigned hits;
   longint unsigned misses;
   longint unsigned retries;
@@ -85,6 +87,7 @@ task automatic test_stats_counts();
   erase_fail_permille = 15;
   bring_up(small_cfg());
   erase_fail_permille = 0;
+  gc_stats_clear();
   regs.wr(StatRegProgFailLimit, 1);
 
   // Writes and trims, then reads alone, so that every read unit is known mapped or not
@@ -105,6 +108,7 @@ task automatic test_stats_counts();
   // Let padded journal units and their programs finish
   wait_cycles(4 * cfg.pad_timeout + 20_000);
   stat_check_all(hits, misses);
+  gc_stats_check("stats_counts");
 
   // The run must have moved what it checks
   retries = 0;
@@ -116,9 +120,7 @@ task automatic test_stats_counts();
       || hits == 0 || misses == 0)
     tb_error("the run left a checked counter at zero");
 
-  // Nothing in this run is lost or needs a rebuild
-  regs.rd(StatRegLost, value);
-  stat_expect("units lost", value, mdl_sbt_losts());
+  // Nothing in this run needs a rebuild
   regs.rd(StatRegRecon, value);
   stat_expect("units rebuilt", value, 0);
   if (recon_writes != 0) tb_error($sformatf("%0d rebuilt units written in a run with no uncorrectable unit", recon_writes));

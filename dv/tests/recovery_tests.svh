@@ -244,32 +244,15 @@ task automatic test_pf_fresh_meta();
   cut_power();
 endtask
 
-// Reset in traffic, then a register read and a doorbell in the first cycle after it
-task automatic test_reset_first_access();
-  logic [31:0] value;
+// Release a reset that is already asserted with a read of ID and a doorbell
+// presented, and check that both are taken at the second edge after it
+task automatic release_with_access(output int edges);
   bit ar_seen = 0;
   bit aw_seen = 0;
   bit w_seen = 0;
   bit r_seen = 0;
   bit b_seen = 0;
-  int edges = 0;
-  strict_rule["reset_outputs"] = 1;
-  bring_up(small_cfg());
-  fork
-    begin
-      fork
-        random_traffic(400, 1024, 8, 50, 40, 10);
-      join_none
-      wait_cycles(20_000 + $urandom % 20_000);
-      disable fork;
-    end
-  join
-  tb_note($sformatf("reset with %0d commands in flight", hst.in_flight));
-  hst.running = 0;
-
-  // Hold reset, release it at a falling edge with both accesses already presented
-  @(negedge clk);
-  hif.rst_n = 1'b0;
+  edges = 0;
   regs.busy = 1;
   hif.axil_req = '0;
   wait_cycles(10);
@@ -324,9 +307,33 @@ task automatic test_reset_first_access();
     end
   end
   if (!(r_seen && b_seen)) tb_error("register accesses after reset never finished");
-  $display("MEASURE reset_first_access: read and doorbell presented at release, both answered within %0d edges", edges);
   hif.axil_req = '0;
   regs.busy = 0;
+endtask
+
+// Reset in traffic, then a register read and a doorbell in the first cycle after it
+task automatic test_reset_first_access();
+  logic [31:0] value;
+  int edges;
+  strict_rule["reset_outputs"] = 1;
+  bring_up(small_cfg());
+  fork
+    begin
+      fork
+        random_traffic(400, 1024, 8, 50, 40, 10);
+      join_none
+      wait_cycles(20_000 + $urandom % 20_000);
+      disable fork;
+    end
+  join
+  tb_note($sformatf("reset with %0d commands in flight", hst.in_flight));
+  hst.running = 0;
+
+  // Hold reset, release it at a falling edge with both accesses already presented
+  @(negedge clk);
+  hif.rst_n = 1'b0;
+  release_with_access(edges);
+  $display("MEASURE reset_first_access: read and doorbell presented at release, both answered within %0d edges", edges);
   hst.reset_state();
 
   // The block comes up idle and disabled
@@ -390,6 +397,79 @@ task automatic test_ckpt_log_wrap();
   if (meta_erases < 4) tb_error($sformatf("metadata range reclaimed only %0d times", meta_erases));
 endtask
 
+// Mount directory: after flushed traffic and a cut, a mount finds an intact copy
+// of every item and enters it in the recovery directory with a label that was
+task automatic check_directory_slot(longint addr, int unsigned durable, string what);
+  bit [127:0] slot;
+  tb_dram_rd128(addr, slot);
+  if (!slot[31]) tb_error($sformatf("%s: no intact copy entered in the directory", what));
+  else if (slot[63:32] > durable)
+    tb_error($sformatf("%s: label %0d past the durable pointer %0d", what, slot[63:32], durable));
+endtask
+
+task automatic test_mount_directory();
+  tb_cfg_t c = small_cfg();
+  logic [31:0] value;
+  logic [31:0] durable;
+  logic [1:0] resp;
+  longint unsigned start;
+  int slot;
+  int ckpt_units;
+  bring_up(c);
+
+  // One journal unit per FLUSH gives the checkpoint a credit, so flush until a
+  // round of 169 items and some more are on flash
+  ckpt_units = 0;
+  for (int i = 0; i < 4000 && ckpt_units < 169 + 20; i++) begin
+    hst.write(i % 2, (i * 37) % 2000, 1 + i % 4);
+    hst.flush();
+    if (i % 20 == 19) begin
+      hst.drain();
+      regs.rd(12'h218, value);
+      ckpt_units += value;
+    end
+    if (i % 100 == 99) tb_note($sformatf("%0d flushes, %0d checkpoint units", i + 1, ckpt_units));
+  end
+  hst.drain();
+  if (ckpt_units < 169 + 20) tb_error($sformatf("only %0d checkpoint units written", ckpt_units));
+  regs.rd(RegJrnlDurable, durable);
+  tb_note($sformatf("durable pointer %0d before the cut", durable));
+  cut_power();
+
+  // Same configuration, then mount
+  poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
+  write_config(c);
+  regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlMount), resp);
+  if (resp != 2'b00) tb_error("enable with mount refused");
+  start = cycle;
+  do begin
+    wait_cycles(500);
+    regs.rd(RegIrqStatus, value);
+  end while (!value[IrqMountDone] && cycle - start < 3_000_000);
+  if (!value[IrqMountDone]) tb_error("mount did not finish");
+  regs.rd(RegStatus, value);
+  tb_note($sformatf("mount finished, STATUS=%h", value));
+  $display("MEASURE mount_directory: mount of %0d metadata superblocks ended after %0d cycles",
+           c.meta_last - c.meta_first + 1, cycle - start);
+
+  // Every item of the round has a slot
+  check_directory_slot(ScratchBase + 64'h41_0000, durable, "superblock table segment 0");
+  check_directory_slot(ScratchBase + 64'h41_0000 + 16 * 8, durable, "partition state");
+  check_directory_slot(ScratchBase + 64'h41_0000 + 16 * 9, durable, "bad-block table segment 0");
+  for (int sb = 0; sb < 60; sb++)
+    check_directory_slot(ScratchBase + 64'h48_0000 + 16 * (16 * sb), durable, $sformatf("bitmap of superblock %0d", sb));
+  slot = 0;
+  for (int p = 0; p < 2; p++) begin
+    int first = c.part_map_base[p] / 1024;
+    int last = (c.part_map_base[p] + capacity_of(c, p) - 1) / 1024;
+    for (int s = first; s <= last; s++) begin
+      check_directory_slot(ScratchBase + 64'h60_0000 + 16 * slot, durable, $sformatf("map segment %0d", s));
+      slot++;
+    end
+  end
+  tb_note($sformatf("%0d map slots checked", slot));
+endtask
+
 task automatic run_recovery_test(string name, output bit found);
   found = 1;
   case (name)
@@ -399,6 +479,9 @@ task automatic run_recovery_test(string name, output bit found);
     "pf_fresh_meta": test_pf_fresh_meta();
     "reset_first_access": test_reset_first_access();
     "ckpt_log_wrap": test_ckpt_log_wrap();
+    "mount_directory": test_mount_directory();
     default: found = 0;
   endcase
 endtask
+
+`include "mount_tests.svh"
