@@ -246,8 +246,11 @@ changed the rules.
      - The read side is built: ``dv/unit/cmd`` checks that a READ of an entry
        with the lost bit completes with MEDIA_ERROR. ``dv/unit/gc``
        commits LOST marks (14 in its run) and ``dv/unit/upd`` checks the entry,
-       counts and record. ``gc_lost_case5`` is failing (host commands stay in
-       flight).
+       counts and record. At the top level ``gc_src_rebuild`` checks that an
+       uncorrectable GC source is rebuilt from parity and relocated, and
+       ``gc_src_lost`` that one whose member was marked bad after its row was
+       written becomes LOST, reads MEDIA_ERROR and is cleared by a WRITE or a
+       TRIM. ``gc_lost_case5`` is failing (host commands stay in flight).
    * - 6
      - Flushed data in an unfinished row has no parity. A FLUSH covers units in a
        row whose parity page was never written, and one of them is
@@ -256,10 +259,42 @@ changed the rules.
        commands are accepted. While a row is open, a reconstruction in it uses
        the row's accumulator.
      - Reconstruction of closed rows is built (``recon_read``, ``recon_double``,
-       ``dv/unit/par``). Reconstruction in an open row is built and checked by
-       ``dv/unit/par`` (clean rebuilds, a second failure, an unprogrammed
-       member, an unmerged unit and sources that merge during the rebuild).
+       ``recon_traffic``, ``dv/unit/par``). Reconstruction in an open row is
+       built and checked by ``dv/unit/par`` (clean rebuilds, a second failure,
+       an unprogrammed member, an unmerged unit and sources that merge during
+       the rebuild) and at the top level by ``recon_open_row``.
        ``unfinished_row_case6`` flushes six units into an unfinished row, cuts
        power, checks that the mount relocates them before READY and then reads
        one of them from an uncorrectable page (failing until the relocation
        during mount is built).
+
+Corner cases of the requirements
+================================
+
+The requirements name six corner cases. Each is covered at the top level as
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Corner case
+     - Covered by
+   * - A host overwrite between the GC read and the GC program
+     - ``gc_host_overwrite`` (failing)
+   * - A TRIM across units under relocation
+     - ``gc_trim_reloc`` (failing)
+   * - A program failure mid-stripe
+     - ``prog_fail_stripe``: every acknowledged write reads back, the
+       superblock retires, GC collects it first and its erase leaves the failed
+       block out. ``prog_fail`` and ``meta_fail`` inject random data and
+       metadata program failures.
+   * - Power cut during a checkpoint or an erase
+     - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2`` (failing until mount is
+       complete)
+   * - An uncorrectable page in a GC source
+     - ``gc_src_rebuild`` (rebuilt from parity) and ``gc_src_lost`` (LOST)
+   * - An erase failure on the last free superblock
+     - ``erase_fail_last_free``: every GC erase fails, the superblocks leave
+       the pool as BAD, writes end in NO_SPACE, reads carry on and every
+       acknowledged write reads back. ``meta_fail`` fails a metadata erase.

@@ -53,17 +53,31 @@ always @(posedge clk) begin
   end
 end
 
-// Rebuild outcomes and member reads, counted at the parity unit's ports
-int recon_rebuilt;
-int recon_failed;
+// Reconstruction at the ports: member reads into the rebuild buffers and
+// rebuilt-unit writes on m_axi_par
+localparam longint unsigned RebuildBufferBase = ScratchBase + 64'h30_0000;
+localparam longint unsigned RebuildBufferEnd = RebuildBufferBase + 8 * 4096;
+localparam int unsigned ParIdRebuildWrite = 3;
+
 int recon_member_reads;
+int recon_writes;
 
 always @(posedge clk) begin
-  if (u_dut.rebuilt_valid) begin
-    if (u_dut.rebuilt.err) recon_failed++;
-    else recon_rebuilt++;
+  if (hif.rst_n) begin
+    for (int c = 0; c < MaxChannels; c++)
+      if (die_req_valid[c] && die_req_ready[c] && die_req[c].op == DieRead && die_req[c].retry == 0
+          && longint'(die_req[c].first.addr) >= RebuildBufferBase && longint'(die_req[c].first.addr) < RebuildBufferEnd) begin
+        recon_member_reads++;
+        if (die_req[c].count != 1) tb_error($sformatf("ch%0d: member read of %0d units", c, die_req[c].count));
+      end
+    if (m_axi_par_req.aw_valid && m_axi_par_rsp.aw_ready && m_axi_par_req.aw.id == ParIdWidth'(ParIdRebuildWrite)) begin
+      automatic longint unsigned addr = longint'(m_axi_par_req.aw.addr);
+      recon_writes++;
+      if (addr[11:0] != 0) tb_error($sformatf("rebuilt unit written at %h, not 4 KiB aligned", addr));
+      if (!is_host_buffer(addr) && !is_gc_buffer(addr))
+        tb_error($sformatf("rebuilt unit written at %h, outside the host and GC buffers", addr));
+    end
   end
-  if (u_dut.rebuild_rd_valid && u_dut.rebuild_rd_ready) recon_member_reads++;
 end
 
 // Power-fail programs seen on the die ports
