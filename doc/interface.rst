@@ -2417,7 +2417,6 @@ journal units. A mount will read
 the OOB of every unit of the metadata range, load N items and replay at most
 the journal units of two rounds, 256 records each, so its time grows with the
 metadata range, with N (which grows with capacity) and with N / CKPT_RATE.
-Mount itself is not built.
 
 While an item is taken, its hold stops the update pipeline for the drain
 before J and E and, for the superblock table, for 256 table lookups. Host
@@ -2494,8 +2493,8 @@ stops at the first gap. After a MOUNT_ERROR you must format.
 Rules from the plan review
 --------------------------
 
-The rules below were adopted after the second plan review. Mount, which some
-of them bind, is not built yet.
+The rules below were adopted after the second plan review. Some of them bind
+the mount (see `Mount`_).
 
 1. A superblock becomes a victim only when no program into it is outstanding.
 2. The checkpoint label J is latched before the CLEAN of a map or bitmap
