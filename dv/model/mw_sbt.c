@@ -33,6 +33,7 @@ typedef struct sb {
   uint64_t order;  // insertion stamp within its bucket
   int bucket;
   int owed;      // a zero-count superblock passed over by a later victim
+  int close_retiring;  // a program into it failed, so it closes as RETIRING
   int unsynced;  // state, capacity and erase count wait for a window read
   int retiring;  // a failed program's block leaves the mask at the next erase
   int stale_capacity;  // only the capacity waits for a window read
@@ -500,7 +501,8 @@ static void apply_record(const jrec_t *r) {
       int stream = (int)((r->map_idx >> 11) & 7);
       if (stream == 6) break;
       if (sbt[sb].state != ST_OPEN) sbt_error("SB_CLOSE of a superblock that is not OPEN (superblock, state)", sb, sbt[sb].state, 0);
-      sbt[sb].state = ST_CLOSED;
+      sbt[sb].state = sbt[sb].close_retiring ? ST_RETIRING : ST_CLOSED;
+      sbt[sb].close_retiring = 0;
       sbt[sb].close_seq = write_seq;
       sbt[sb].bucket = bucket_of(sbt[sb].count);
       sbt[sb].order = ++order_stamp;
@@ -532,11 +534,13 @@ static void apply_record(const jrec_t *r) {
       break;
     }
     case JR_SB_BAD:
-      // Bit 15 marks a failed program: the block retires at the next erase, and the
-      // superblock's own close record follows
+      mdl_fault_note_bad((int)r->map_idx, (int)(r->new_word & 0x3fffffffu));
+      // Bit 15 marks a failed program: the superblock closes as RETIRING, and the
+      // block retires at the next erase
       if ((r->map_idx >> 15) & 1) {
         retire_seen++;
         sbt[sb].retiring = 1;
+        if (sbt[sb].state == ST_OPEN) sbt[sb].close_retiring = 1;
         break;
       }
       // FREE with a smaller mask or BAD: the window tells which
