@@ -1585,8 +1585,10 @@ A rebuild goes through these steps.
 6. The original read completes after the write responses, with OK status and
    the rebuilt OOB.
 
-The member reads appear on the die-operation ports as ordinary single-unit
-READs at retry level 0, and they retry like any READ. The rebuilt OOB has the
+The member reads appear on the die-operation ports as ordinary READs at retry
+level 0, and they retry like any READ. The die scheduler merges member reads of
+one plane page that wait together, as it does for host reads, so the member
+reads of rebuilds queued behind each other can share one READ. The rebuilt OOB has the
 data unit's fields. Its kind is GC when the stream in ``aux`` is a GC stream
 and HOST otherwise.
 
@@ -1596,10 +1598,10 @@ and HOST otherwise.
 
    * - Seen at the ports, per rebuild
      - Count
-   * - Die READs with ``count`` 1, one per member
+   * - Units read by die READs into the reconstruction buffers, one per member
      - good members − 1, or merged members − 1 from an accumulator
    * - ``m_axi_par`` read bursts of 128 beats (ID 2)
-     - the same as die READs
+     - the same as units read
    * - ``m_axi_par`` write bursts (ID 3)
      - 1, or 2 for an address that is not 4 KiB aligned. None for a rebuild
        that fails.
