@@ -1586,9 +1586,9 @@ A rebuild goes through these steps.
    the rebuilt OOB.
 
 The member reads appear on the die-operation ports as ordinary READs at retry
-level 0, and they retry like any READ. The die scheduler merges member reads of
-one plane page that wait together, as it does for host reads, so the member
-reads of rebuilds queued behind each other can share one READ. The rebuilt OOB has the
+level 0, and they retry like any READ. The die scheduler can merge a member
+read with other reads of the same plane page that wait at the same time, as it
+does for host reads, so a member read can be one unit of a multi-unit READ. The rebuilt OOB has the
 data unit's fields. Its kind is GC when the stream in ``aux`` is a GC stream
 and HOST otherwise.
 
