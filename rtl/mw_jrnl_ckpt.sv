@@ -515,10 +515,20 @@ module mw_jrnl_ckpt
     end
   end
 
-  assign offer_buf = lock_q ? lock_buf_q : pick_buf;
-  assign ckpt_ready = (buf_state_q[offer_buf] == BufWait) && seq_reached(
-      durable_i, buf_end_q[offer_buf]
-  );
+  // Register the pick and its durable check, because the offer feeds the
+  // allocator's intake. A pick made before a copy changed state is stale for
+  // one cycle and offers nothing, so the oldest copy still goes first. The
+  // durable pointer only grows, so a registered check is never too early.
+  logic                pick_ready;
+  logic [BufWidth-1:0] pick_buf_q;
+  logic                pick_ready_q;
+  logic                pick_stale_q;
+  logic                buf_change;
+
+  assign pick_ready = pick_any && seq_reached(durable_i, buf_end_q[pick_buf]);
+
+  assign offer_buf = lock_q ? lock_buf_q : pick_buf_q;
+  assign ckpt_ready = lock_q || (pick_ready_q && !pick_stale_q);
   // Offer nothing new once the block is disabled, formatting or warned of a
   // power failure. A unit already offered stays until it is taken.
   assign sel_ckpt = lock_q ? lock_ckpt_q : (!ring_meta_valid_i && ckpt_ready && enable_i && batch_q);
@@ -564,7 +574,16 @@ module mw_jrnl_ckpt
     end
   end
 
-  assign items_done_o = done_prefix;
+  // The log reclaims on this count, so one cycle late is only conservative
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      items_done_o <= '0;
+    end else if (restart_i) begin
+      items_done_o <= '0;
+    end else begin
+      items_done_o <= done_prefix;
+    end
+  end
 
   // Ask for the open journal unit to be padded when an item is due but the
   // next copy in turn is taken, because a copy may wait for records that no
@@ -608,6 +627,21 @@ module mw_jrnl_ckpt
       batch_q <= 1'b0;
     end else if (batch_open) begin
       batch_q <= 1'b1;
+    end
+  end
+
+  assign buf_change = (step_q == StQueue) || (sel_ckpt && meta_wr_valid_o && meta_wr_ready_i) ||
+                      ckpt_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_buf_q   <= '0;
+      pick_ready_q <= 1'b0;
+      pick_stale_q <= 1'b1;
+    end else begin
+      pick_buf_q   <= pick_buf;
+      pick_ready_q <= pick_ready && !restart_i;
+      pick_stale_q <= buf_change || restart_i;
     end
   end
 
@@ -673,6 +707,8 @@ module mw_jrnl_ckpt
   `MW_ASSERT(a_done_sent, ckpt_done |-> (buf_state_q[done_buf] == BufSent))
   `MW_ASSERT(a_sent_durable, (sel_ckpt && meta_wr_valid_o) |-> seq_reached(durable_i,
                                                                            buf_end_q[offer_buf]))
+  `MW_ASSERT(a_offer_waiting, (sel_ckpt && meta_wr_valid_o) |-> (buf_state_q[offer_buf] == BufWait))
+  `MW_ASSERT(a_offer_oldest, (!lock_q && sel_ckpt && meta_wr_valid_o) |-> (offer_buf == pick_buf))
   `MW_ASSERT(a_label_before_end, (buf_state_q[offer_buf] == BufWait) |-> seq_reached(
                                  buf_end_q[offer_buf], buf_label_q[offer_buf]))
   `MW_ASSERT(
