@@ -2616,7 +2616,9 @@ Steps
    the first gap. It then reports the end sequence G, the first sequence it did
    not replay.
 8. **Restart.** JRNL_HEAD and JRNL_DURABLE are set to G, the write sequence is
-   set above every write sequence found on flash, the checkpoint restarts at
+   set to 1,024 above the highest write sequence found on flash (the replay's
+   value or one above the newest metadata unit), because torn programs used
+   sequences that no read returns, and the checkpoint restarts at
    the first item of a round and the metadata stream restarts as described
    below. The first record appended is an EPOCH record. The replay then closes
    the open superblocks and relocates the valid units of unfinished rows, with

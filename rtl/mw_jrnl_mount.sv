@@ -101,6 +101,9 @@ module mw_jrnl_mount
   localparam int unsigned ZeroBurst = 16;
   localparam int unsigned ZeroOpenMax = 8;
   localparam int unsigned JournalBeats = (1 << JrnlSlotWidth) / 2;
+  // Torn programs used write sequences that no read returns, at most one per unit
+  // of every program slot and the power-fail program, so the restart skips them
+  localparam int unsigned WriteSeqGap = 1024;
 
   typedef enum logic [3:0] {
     MIdle,
@@ -515,8 +518,9 @@ module mw_jrnl_mount
             restart_o <= 1'b1;
             restart_seq_o <= replay_end_i.end_seq;
             restart_epoch_o <= newest_epoch + 1'b1;
-            restart_write_seq_o <= (replay_end_i.write_seq > replay_ctx_o.write_seq) ?
-                                   replay_end_i.write_seq : replay_ctx_o.write_seq;
+            restart_write_seq_o <= ((replay_end_i.write_seq > replay_ctx_o.write_seq) ?
+                                    replay_end_i.write_seq : replay_ctx_o.write_seq) +
+                                   WriteSeqWidth'(WriteSeqGap);
             restart_meta_sb_o <= erase_first;
             restart_tail_sb_o <= oldest_sb;
             step_q <= MLive;

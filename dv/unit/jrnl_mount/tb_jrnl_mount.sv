@@ -849,7 +849,7 @@ module tb_jrnl_mount;
       int next_sb;
       longint ws;
       next_sb = (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
-      ws = (end_write_seq > newest_seq + 1) ? end_write_seq : newest_seq + 1;
+      ws = ((end_write_seq > newest_seq + 1) ? end_write_seq : newest_seq + 1) + 1024;
       restart_seen = 1;
       if (restart_seq != 32'(end_seq)) fail("restart sequence");
       if (restart_epoch != 8'(newest_epoch + 1)) fail("restart epoch");
