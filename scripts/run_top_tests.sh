@@ -58,7 +58,8 @@ run_one() {
     > "$log" 2>&1
   local verdict="FAIL"
   grep -q "^PASS $name " "$log" && verdict="PASS"
-  echo "$verdict $name $seed $(( $(date +%s) - t0 ))s"
+  local cpu=$(sed -n 's/.*Verilator: cpu \([0-9.]*\) s.*/\1/p' "$log" | tail -1)
+  echo "$verdict $name $seed $(( $(date +%s) - t0 ))s wall ${cpu:-?}s cpu"
 }
 export -f run_one
 export sim_dir logs
