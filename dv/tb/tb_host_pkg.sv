@@ -135,9 +135,16 @@ package mw_tb_host_pkg;
     int unsigned     status;
     bit              done;
     bit              model_tracked;
+    bit              untracked;  // checked by the test itself, never by the model
     longint          journal_keys[$];
     int unsigned     fetch_index;
   endclass
+
+  // One WRITE or TRIM of a map index, kept for the checks after a cut
+  typedef struct {
+    host_cmd     cmd;
+    int unsigned gen;
+  } shadow_op_t;
 
   // Ring driver and scoreboard
   class host;
@@ -159,6 +166,7 @@ package mw_tb_host_pkg;
     host_cmd     finished[$];
     int unsigned completions;
     int unsigned status_seen[int unsigned];
+    longint unsigned write_life_max[2];  // longest WRITE from submission to completion, per partition
 
     // partition facts the tests need
     int unsigned part_map_base[2];
@@ -166,6 +174,12 @@ package mw_tb_host_pkg;
     bit          part_enabled[2];
     bit          part_seq[2];
     int unsigned part_wptr[2];
+
+    // Every WRITE and TRIM per map index in command order, and the first
+    // command id that no completed FLUSH covers
+    shadow_op_t  shadow[int unsigned][$];
+    int unsigned flushed_below;
+    host_cmd     recovered;
 
     function new(axil_master regs, virtual tb_host_if vif);
       this.regs = regs;
@@ -181,6 +195,7 @@ package mw_tb_host_pkg;
       in_flight = 0;
       by_cid.delete();
       pending.delete();
+      finished.delete();
     endfunction
 
     function automatic longint unsigned buffer_of(int unsigned id);
@@ -216,7 +231,10 @@ package mw_tb_host_pkg;
       d.buf_addr = c.buffer;
 
       // prepare data and tell the model, only for commands that pass decode
-      c.model_tracked = c.expect_status <= 0 && c.raw_opcode == 0;
+      c.model_tracked = c.expect_status <= 0 && c.raw_opcode == 0 && !c.untracked;
+      if (c.untracked && c.opcode == OpcRead)
+        for (int unsigned u = 0; u < c.units; u++)
+          tb_dram_fill64(c.buffer + 4096 * u, 4096, 64'hdead_0bad_0000_0000 | longint'(c.id));
       if (c.model_tracked) begin
         case (c.opcode)
           OpcWrite: begin
@@ -233,6 +251,7 @@ package mw_tb_host_pkg;
           OpcTrim: mdl_trim_begin(int'(c.id), int'(c.map_idx), int'(c.units));
           default: ;
         endcase
+        shadow_note(c);
       end
 
       image = 256'(d);
@@ -321,6 +340,7 @@ package mw_tb_host_pkg;
       end
 
       // a FLUSH completes after every earlier WRITE and TRIM, with their records durable
+      if (c.opcode == OpcFlush && c.status == StSuccess && c.id > flushed_below) flushed_below = c.id;
       if (c.opcode == OpcFlush && c.status == StSuccess) begin
         logic [31:0] durable;
         regs.rd(RegJrnlDurable, durable);
@@ -339,6 +359,51 @@ package mw_tb_host_pkg;
         finished = finished.find(x) with (x.id > c.id);
       end
     endtask
+
+    // Record a WRITE or TRIM in the shadow. A TRIM of an index that was never
+    // written changes nothing that a read can see.
+    function automatic void shadow_note(host_cmd c);
+      if (c.opcode != OpcWrite && c.opcode != OpcTrim) return;
+      for (int unsigned u = 0; u < c.units; u++) begin
+        int unsigned idx = c.map_idx + u;
+        if (c.opcode == OpcTrim && !shadow.exists(idx)) continue;
+        shadow[idx].push_back('{c, c.opcode == OpcWrite ? c.gen : 0});
+      end
+    endfunction
+
+    // Generations a unit may hold after a cut: the one of its last WRITE or
+    // TRIM that a completed FLUSH covers, and of every later one, acknowledged
+    // or not. Zero stands for an unmapped unit.
+    function automatic void shadow_allowed(int unsigned idx, ref int unsigned gens[$], output int floor_gen);
+      int floor = -1;
+      gens.delete();
+      floor_gen = -1;
+      if (!shadow.exists(idx)) begin
+        gens.push_back(0);
+        floor_gen = 0;
+        return;
+      end
+      foreach (shadow[idx][i]) begin
+        host_cmd w = shadow[idx][i].cmd;
+        if (w.id < flushed_below && w.done && w.status == StSuccess) floor = i;
+      end
+      if (floor < 0) gens.push_back(0);
+      else floor_gen = int'(shadow[idx][floor].gen);
+      for (int i = floor < 0 ? 0 : floor; i < shadow[idx].size(); i++) gens.push_back(shadow[idx][i].gen);
+    endfunction
+
+    // After a mount has been read back, what it returned is the new floor
+    function automatic void shadow_settle(int unsigned idx, int unsigned gen);
+      if (recovered == null) begin
+        recovered = new();
+        recovered.id = 0;
+        recovered.done = 1;
+        recovered.status = StSuccess;
+      end
+      shadow[idx].delete();
+      shadow[idx].push_back('{recovered, gen});
+      if (flushed_below == 0) flushed_below = 1;
+    endfunction
 
     // Poll the completion ring
     task automatic run_completions();
@@ -392,12 +457,25 @@ package mw_tb_host_pkg;
             foreach (pending[i])
               if (pending[i].id < c.id && (pending[i].opcode == OpcWrite || pending[i].opcode == OpcTrim))
                 tb_error($sformatf("FLUSH %0d completed before the earlier command %0d", c.id, pending[i].id));
-          if (c.opcode == OpcWrite) finished.push_back(c);
+          if (c.opcode == OpcWrite) begin
+            finished.push_back(c);
+            if (c.done_cycle - c.submit_cycle > write_life_max[c.part[0]])
+              write_life_max[c.part[0]] = c.done_cycle - c.submit_cycle;
+          end
           retire(c);
         end
         if (taken != 0) regs.wr(RegCqHead, cq_head);
       end
     endtask
+
+    // Longest time a WRITE of the partition has been in flight, finished or not
+    function automatic longint unsigned write_life_bound(int unsigned part);
+      longint unsigned bound = write_life_max[part[0]];
+      foreach (pending[i])
+        if (pending[i].opcode == OpcWrite && pending[i].part == part && cycle - pending[i].submit_cycle > bound)
+          bound = cycle - pending[i].submit_cycle;
+      return bound;
+    endfunction
 
     // Wait until every submitted command has completed
     task automatic drain(longint unsigned limit = 2_000_000);
