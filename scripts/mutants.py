@@ -212,7 +212,7 @@ def simulate(row, build, timeout, quick):
     return "SURVIVED" if proc.returncode == 0 and "TEST PASSED" in output else "KILLED"
 
 
-def prove(row, build):
+def prove(row, build, jobs):
     """eqy of the planted unit file against the product, other modules as black boxes."""
     folder = build / f"eqy_{row['id']}"
     path = plant(folder, row)
@@ -228,7 +228,7 @@ def prove(row, build):
         sections.append(f"[{side}]\nread_slang --keep-hierarchy -I {base / 'rtl'} {files} --top {top}\n"
                         + (f"blackbox {boxes}\n" if boxes else "") + f"prep -top {top}\nmemory_map\n")
     (folder / "boxed.eqy").write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
-    proc = subprocess.run(["eqy", "-f", "boxed.eqy"], cwd=folder, capture_output=True, text=True,
+    proc = subprocess.run(["eqy", "-j", str(jobs), "-f", "boxed.eqy"], cwd=folder, capture_output=True, text=True,
                           env=dict(os.environ, TMPDIR="/tmp"))
     (folder / "eqy.log").write_text(proc.stdout + proc.stderr)
     return "EQUIVALENT" if proc.returncode == 0 else "NOT PROVED"
@@ -260,7 +260,7 @@ def run(args):
     log(f"mutants: {len(rows)} rows of {', '.join(units)}, {args.jobs} at a time, "
         f"built without optimization for {', '.join(sorted(quick)) or 'no unit'}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = {r["id"]: pool.submit(prove, r, build) if r["id"] in equivalent
+        jobs = {r["id"]: pool.submit(prove, r, build, args.jobs) if r["id"] in equivalent
                 else pool.submit(simulate, r, build, args.timeout, quick) for r in rows}
         verdicts = {}
         for row in rows:
@@ -291,13 +291,14 @@ def main():
     p_prove = sub.add_parser("prove")
     p_prove.add_argument("--ids", required=True)
     p_prove.add_argument("--build", default="build/mutants")
+    p_prove.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args)
     if args.command == "run":
         return run(args)
     rows = {r["id"]: r for r in read_table()}
-    verdicts = {i: prove(rows[i], ROOT / args.build) for i in args.ids.split(",")}
+    verdicts = {i: prove(rows[i], ROOT / args.build, args.jobs) for i in args.ids.split(",")}
     log("\n".join(f"prove: {i} {v}" for i, v in verdicts.items()))
     return 0 if all(v == "EQUIVALENT" for v in verdicts.values()) else 1
 
