@@ -76,7 +76,9 @@ First round
      - Two partitions. Every stream owns an accumulator (seven) and an eighth is
        the turnover spare. Rows are never padded, only die programs that stay
        partly assembled for PAD_TIMEOUT cycles.
-     - ``streams_r4_wait`` (failing: has not finished a run)
+     - ``streams_r4_wait`` (failing: at two partitions of 60 small
+       superblocks the victims after the fill held every unit, so no space
+       came back and writes ended NO_SPACE)
    * - R5
      - A relocation could match a reused PPA. A GC copy of unit i waits in an
        assembling program, the host overwrites i, the victim reaches zero, is
@@ -115,8 +117,11 @@ First round
      - critical
      - V and I are latched at victim selection, and the debt limit grows with
        the free count above GC_RESERVE.
-     - ``pacing_r8_wait`` (failing: has not finished a run). The pacing hold is
-       checked by ``dv/unit/gc`` and ``dv/unit/alloc``.
+     - ``pacing_r8_wait`` (failing: STAT_WAIT_MAX reached 65,535 at 60
+       superblocks, whose 7% spare the free pool and the open superblocks
+       mostly take) and ``pacing_r8_wait_long`` at 240 superblocks (not run
+       yet). The pacing hold is checked by ``dv/unit/gc`` and
+       ``dv/unit/alloc``.
    * - R9
      - The power-fail flush waited for the update pipeline to drain, which
        needed journal ring space that only the flush could free.
@@ -230,8 +235,11 @@ changed the rules.
      - The read side is built: ``dv/unit/cmd`` checks that a READ of an entry
        with the lost bit completes with MEDIA_ERROR. ``dv/unit/gc``
        commits LOST marks (14 in its run) and ``dv/unit/upd`` checks the entry,
-       counts and record. ``gc_lost_case5`` is failing (host commands stay in
-       flight).
+       counts and record. ``gc_lost_case5`` fails the data of one page of a
+       victim on two members of its row, so parity cannot rebuild it while
+       the OOB alone still reads, and checks that every live unit of the page
+       is committed LOST, reads MEDIA_ERROR until it is written or trimmed,
+       and is counted in STAT_LOST.
    * - 6
      - Flushed data in an unfinished row has no parity. A FLUSH covers units in a
        row whose parity page was never written, and one of them is
