@@ -631,7 +631,9 @@ task automatic gc_reuse_victim(string name, int live_count);
   target = stripe_position(old_ppa[0]);
   tb_note($sformatf("superblock %0d reopened with %0d units placed, lba %0d was at position %0d", victim, placed, live[0],
                     target));
-  if (target > placed) hst.write(0, 0, target - placed);
+  // a host buffer holds 256 units, so the fillers go in commands of 256 at most
+  for (int lba = 0; lba < target - placed; lba += 256)
+    hst.write(0, lba, (target - placed - lba) < 256 ? (target - placed - lba) : 256);
   foreach (live[i]) hst.write(0, live[i], 1);
   fill_range(0, 2100, 8);
   gc_drain();
