@@ -34,6 +34,7 @@ typedef struct sb {
   int bucket;
   int owed;      // a zero-count superblock passed over by a later victim
   int unsynced;  // state, capacity and erase count wait for a window read
+  int retiring;  // a failed program retires members at the next erase
 } sb_t;
 
 typedef struct part {
@@ -491,6 +492,10 @@ static void apply_record(const jrec_t *r) {
       sbt[sb].erase_count = count;
       sbt[sb].state = ST_FREE;
       sbt[sb].owed = 0;
+
+      // the erase leaves the retired members out, so take the new capacity from the window
+      if (sbt[sb].retiring) sbt[sb].unsynced = 1;
+      sbt[sb].retiring = 0;
       break;
     }
     case JR_SB_BAD:
@@ -498,6 +503,7 @@ static void apply_record(const jrec_t *r) {
       // superblock's own close record follows
       if ((r->map_idx >> 15) & 1) {
         retire_seen++;
+        sbt[sb].retiring = 1;
         break;
       }
       // FREE with a smaller mask or BAD: the window tells which
