@@ -34,7 +34,7 @@ typedef struct sb {
   int bucket;
   int owed;      // a zero-count superblock passed over by a later victim
   int unsynced;  // state, capacity and erase count wait for a window read
-  int retiring;  // a failed program retires members at the next erase
+  int retiring;  // a failed program's block leaves the mask at the next erase
 } sb_t;
 
 typedef struct part {
@@ -192,6 +192,9 @@ static void cb_score(int sb, uint64_t *lo, uint64_t *hi) {
 // cost-benefit by score then index. Returns 0 for a superblock that is not one.
 static int candidate(int p, int sb) { return in_part(p, sb) && sbt[sb].state == ST_CLOSED; }
 
+// A policy never takes a superblock whose count equals its capacity
+static int full(int sb) { return sbt[sb].count >= sbt[sb].capacity; }
+
 static int greedy_before(int a, int b) {
   if (sbt[a].bucket != sbt[b].bucket) return sbt[a].bucket < sbt[b].bucket;
   if (sbt[a].order != sbt[b].order) return sbt[a].order < sbt[b].order;
@@ -226,7 +229,7 @@ static int possible_victims(int p, int *out, int max) {
     int best = -1;
     for (int sb = parts[p].first; sb <= parts[p].last; sb++)
       if (candidate(p, sb) && (best < 0 || greedy_before(sb, best))) best = sb;
-    if (best < 0) return 0;
+    if (best < 0 || full(best)) return 0;
     out[0] = best;
     return 1;
   }
@@ -235,13 +238,13 @@ static int possible_victims(int p, int *out, int max) {
   uint64_t floor_score = 0;
   for (int sb = parts[p].first; sb <= parts[p].last; sb++) {
     uint64_t lo, hi;
-    if (!candidate(p, sb)) continue;
+    if (!candidate(p, sb) || full(sb)) continue;
     cb_score(sb, &lo, &hi);
     if (lo > floor_score) floor_score = lo;
   }
   for (int sb = parts[p].first; sb <= parts[p].last && n < max; sb++) {
     uint64_t lo, hi;
-    if (!candidate(p, sb)) continue;
+    if (!candidate(p, sb) || full(sb)) continue;
     cb_score(sb, &lo, &hi);
     if (hi >= floor_score) out[n++] = sb;
   }
@@ -316,6 +319,31 @@ void mdl_sbt_sync(int sb, int state, int capacity, int erase_count) {
   sbt[sb].capacity = capacity;
   sbt[sb].erase_count = erase_count;
   sbt[sb].unsynced = 0;
+}
+
+// Table entry and map entry read back after a mount
+void mdl_sbt_restore(int sb, int state, int count, int capacity, int erase_count, int owner) {
+  sb_t *s = &sbt[sb & (SB_MAX - 1)];
+  s->state = state;
+  s->count = count;
+  s->capacity = capacity;
+  s->erase_count = erase_count;
+  s->owner = owner;
+  s->unsynced = 0;
+  s->owed = 0;
+  s->close_seq = write_seq;
+  s->bucket = bucket_of(count);
+  s->order = ++order_stamp;
+}
+
+void mdl_sbt_restore_map(int map_idx, int word) { jmap_set((uint32_t)map_idx, (uint32_t)word); }
+
+// Records below next_seq were written before the mount and are not applied
+void mdl_sbt_resume(int next_seq) {
+  memset(recs, 0, sizeof(recs));
+  next_rec = (uint32_t)next_seq;
+  rec_waiting = 0;
+  note_predictions();
 }
 
 int mdl_sbt_unsynced(int sb) { return sbt[sb & (SB_MAX - 1)].unsynced; }
@@ -492,10 +520,11 @@ static void apply_record(const jrec_t *r) {
       sbt[sb].erase_count = count;
       sbt[sb].state = ST_FREE;
       sbt[sb].owed = 0;
-
-      // the erase leaves the retired members out, so take the new capacity from the window
-      if (sbt[sb].retiring) sbt[sb].unsynced = 1;
-      sbt[sb].retiring = 0;
+      // The erase left the retired block out, so the capacity comes from the window
+      if (sbt[sb].retiring) {
+        sbt[sb].retiring = 0;
+        sbt[sb].unsynced = 1;
+      }
       break;
     }
     case JR_SB_BAD:

@@ -1172,6 +1172,7 @@ task automatic gc_mode_change(tb_cfg_t c);
     c.part_op[p] = c.part_op[p] == 7 ? 12 : 7;
     regs.wr(RegPartCfg + PartStride * p, part_cfg_word(c, p));
   end
+  tb_dram_fill64(CqBase, CqEntryBytes * RingEntries, 0);
   regs.write(RegCtrl, 1 << CtrlEnable, resp);
   if (resp != 2'b00) tb_error("enable after the mode change refused");
   poll_status(StatusReady, 1, 5000, "enable after mode change");
