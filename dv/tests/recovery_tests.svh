@@ -400,37 +400,6 @@ endtask
 // Mount directory: after flushed traffic and a cut, a mount finds an intact copy
 // of every item and enters it in the recovery directory with a label that was
 // durable before the cut
-task automatic write_config(tb_cfg_t c);
-  regs.wr(RegGeometry, c.channels | (c.dies << 4) | (c.planes << 8));
-  regs.wr(RegBlocks, c.blocks);
-  regs.wr(RegPages, c.pages | (c.pages << 16));
-  regs.wr(RegSqBaseLo, SqBase[31:0]);
-  regs.wr(RegSqBaseHi, SqBase[39:32]);
-  regs.wr(RegCqBaseLo, CqBase[31:0]);
-  regs.wr(RegCqBaseHi, CqBase[39:32]);
-  regs.wr(RegMapBaseLo, MapBase[31:0]);
-  regs.wr(RegMapBaseHi, MapBase[39:32]);
-  regs.wr(RegBitmapBaseLo, BitmapBase[31:0]);
-  regs.wr(RegBitmapBaseHi, BitmapBase[39:32]);
-  regs.wr(RegScratchBaseLo, ScratchBase[31:0]);
-  regs.wr(RegScratchBaseHi, ScratchBase[39:32]);
-  regs.wr(RegMetaSb, c.meta_first | (c.meta_last << 16));
-  regs.wr(RegGcStart, c.gc_start);
-  regs.wr(RegGcReserve, c.gc_reserve);
-  regs.wr(RegPadTimeout, c.pad_timeout);
-  regs.wr(RegRetryMax, c.retry_max);
-  regs.wr(RegMinMembers, c.min_members);
-  regs.wr(RegCkptRate, c.ckpt_rate);
-  regs.wr(RegBucketShift, c.bucket_shift);
-  regs.wr(RegPaceLimit, c.pace_limit);
-  regs.wr(RegWlThreshold, c.wl_threshold);
-  for (int p = 0; p < 2; p++) begin
-    regs.wr(RegPartCfg + PartStride * p, part_cfg_word(c, p));
-    regs.wr(RegPartSb + PartStride * p, c.part_first[p] | (c.part_last[p] << 16));
-    regs.wr(RegPartMapBase + PartStride * p, c.part_map_base[p]);
-  end
-endtask
-
 task automatic check_directory_slot(longint addr, int unsigned durable, string what);
   bit [127:0] slot;
   tb_dram_rd128(addr, slot);
