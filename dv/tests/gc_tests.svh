@@ -650,6 +650,13 @@ task automatic gc_reuse_victim(string name, int live_count);
   end
   gc_summary(name, 1);
   foreach (live[i]) hst.read(0, live[i], 1);
+  gc_drain();
+
+  // The host has taken every free superblock, so GC cannot place a copy. Trim the
+  // fillers so that empty victims come back without copies and GC can finish.
+  hst.trim(0, 0, int'(live[0]));
+  hst.trim(0, 1000, 1200);
+  gc_retune(1, 1, 512);
   gc_quiet_check(0, 0);
 endtask
 
