@@ -311,6 +311,9 @@ endtask
 task automatic gc_retune(int gc_start, int gc_reserve, int pad_timeout, int ckpt_rate = -1);
   logic [1:0] resp;
   gc_drain();
+
+  // Stop polling the completion ring, whose zeroed entries match the phase after an odd number of wraps
+  hst.running = 0;
   regs.write(RegCtrl, 0, resp);
   regs.wr(RegGcStart, gc_start);
   regs.wr(RegGcReserve, gc_reserve);
@@ -325,6 +328,7 @@ task automatic gc_retune(int gc_start, int gc_reserve, int pad_timeout, int ckpt
   cfg.pad_timeout = pad_timeout;
   if (ckpt_rate >= 0) cfg.ckpt_rate = ckpt_rate;
   hst.reset_state();
+  hst.running = 1;
   tb_note($sformatf("GC_START %0d, GC_RESERVE %0d, PAD_TIMEOUT %0d", gc_start, gc_reserve, pad_timeout));
 endtask
 
@@ -1173,6 +1177,7 @@ task automatic gc_mode_change(tb_cfg_t c);
   hst.flush();
   gc_drain();
   wait_gc_idle();
+  hst.running = 0;
   regs.write(RegCtrl, 0, resp);
   for (int p = 0; p < 2; p++) begin
     c.part_policy[p] = !c.part_policy[p];
@@ -1185,6 +1190,7 @@ task automatic gc_mode_change(tb_cfg_t c);
   poll_status(StatusReady, 1, 5000, "enable after mode change");
   cfg = c;
   hst.reset_state();
+  hst.running = 1;
   for (int p = 0; p < 2; p++) begin
     logic [31:0] value;
     regs.rd(RegPartCapacity + PartStride * p, value);
