@@ -82,7 +82,9 @@ First round
      - Two partitions. Every stream owns an accumulator (seven) and an eighth is
        the turnover spare. Rows are never padded, only die programs that stay
        partly assembled for PAD_TIMEOUT cycles.
-     - ``streams_r4_wait`` (failing: has not finished a run)
+     - ``streams_r4_wait`` (failing: at two partitions of 60 small
+       superblocks the victims after the fill held every unit, so no space
+       came back and writes ended NO_SPACE)
    * - R5
      - A relocation could match a reused PPA. A GC copy of unit i waits in an
        assembling program, the host overwrites i, the victim reaches zero, is
@@ -121,8 +123,11 @@ First round
      - critical
      - V and I are latched at victim selection, and the debt limit grows with
        the free count above GC_RESERVE.
-     - ``pacing_r8_wait`` (failing: has not finished a run). The pacing hold is
-       checked by ``dv/unit/gc`` and ``dv/unit/alloc``.
+     - ``pacing_r8_wait`` (failing: STAT_WAIT_MAX reached 65,535 at 60
+       superblocks, whose 7% spare the free pool and the open superblocks
+       mostly take) and ``pacing_r8_wait_long`` at 240 superblocks (not run
+       yet). The pacing hold is checked by ``dv/unit/gc`` and
+       ``dv/unit/alloc``.
    * - R9
      - The power-fail flush waited for the update pipeline to drain, which
        needed journal ring space that only the flush could free.
@@ -250,7 +255,11 @@ changed the rules.
        uncorrectable GC source is rebuilt from parity and relocated, and
        ``gc_src_lost`` that one whose member was marked bad after its row was
        written becomes LOST, reads MEDIA_ERROR and is cleared by a WRITE or a
-       TRIM. ``gc_lost_case5`` is failing (host commands stay in flight).
+       TRIM. ``gc_lost_case5`` fails the data of one page of a victim on two
+       members of its row, so parity cannot rebuild it while the OOB alone
+       still reads, and checks that every live unit of the page is committed
+       LOST, reads MEDIA_ERROR until it is written or trimmed, and is counted
+       in STAT_LOST.
    * - 6
      - Flushed data in an unfinished row has no parity. A FLUSH covers units in a
        row whose parity page was never written, and one of them is

@@ -194,6 +194,9 @@ static void cb_score(int sb, uint64_t *lo, uint64_t *hi) {
 // cost-benefit by score then index. Returns 0 for a superblock that is not one.
 static int candidate(int p, int sb) { return in_part(p, sb) && sbt[sb].state == ST_CLOSED; }
 
+// A policy never takes a superblock whose count equals its capacity
+static int full(int sb) { return sbt[sb].count >= sbt[sb].capacity; }
+
 static int greedy_before(int a, int b) {
   if (sbt[a].bucket != sbt[b].bucket) return sbt[a].bucket < sbt[b].bucket;
   if (sbt[a].order != sbt[b].order) return sbt[a].order < sbt[b].order;
@@ -228,7 +231,7 @@ static int possible_victims(int p, int *out, int max) {
     int best = -1;
     for (int sb = parts[p].first; sb <= parts[p].last; sb++)
       if (candidate(p, sb) && (best < 0 || greedy_before(sb, best))) best = sb;
-    if (best < 0) return 0;
+    if (best < 0 || full(best)) return 0;
     out[0] = best;
     return 1;
   }
@@ -237,13 +240,13 @@ static int possible_victims(int p, int *out, int max) {
   uint64_t floor_score = 0;
   for (int sb = parts[p].first; sb <= parts[p].last; sb++) {
     uint64_t lo, hi;
-    if (!candidate(p, sb)) continue;
+    if (!candidate(p, sb) || full(sb)) continue;
     cb_score(sb, &lo, &hi);
     if (lo > floor_score) floor_score = lo;
   }
   for (int sb = parts[p].first; sb <= parts[p].last && n < max; sb++) {
     uint64_t lo, hi;
-    if (!candidate(p, sb)) continue;
+    if (!candidate(p, sb) || full(sb)) continue;
     cb_score(sb, &lo, &hi);
     if (hi >= floor_score) out[n++] = sb;
   }

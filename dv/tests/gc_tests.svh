@@ -311,6 +311,9 @@ endtask
 task automatic gc_retune(int gc_start, int gc_reserve, int pad_timeout, int ckpt_rate = -1);
   logic [1:0] resp;
   gc_drain();
+
+  // Stop polling the completion ring, whose zeroed entries match the phase after an odd number of wraps
+  hst.running = 0;
   regs.write(RegCtrl, 0, resp);
   regs.wr(RegGcStart, gc_start);
   regs.wr(RegGcReserve, gc_reserve);
@@ -325,6 +328,7 @@ task automatic gc_retune(int gc_start, int gc_reserve, int pad_timeout, int ckpt
   cfg.pad_timeout = pad_timeout;
   if (ckpt_rate >= 0) cfg.ckpt_rate = ckpt_rate;
   hst.reset_state();
+  hst.running = 1;
   tb_note($sformatf("GC_START %0d, GC_RESERVE %0d, PAD_TIMEOUT %0d", gc_start, gc_reserve, pad_timeout));
 endtask
 
@@ -631,7 +635,9 @@ task automatic gc_reuse_victim(string name, int live_count);
   target = stripe_position(old_ppa[0]);
   tb_note($sformatf("superblock %0d reopened with %0d units placed, lba %0d was at position %0d", victim, placed, live[0],
                     target));
-  if (target > placed) hst.write(0, 0, target - placed);
+  // a host buffer holds 256 units, so the fillers go in commands of 256 at most
+  for (int lba = 0; lba < target - placed; lba += 256)
+    hst.write(0, lba, (target - placed - lba) < 256 ? (target - placed - lba) : 256);
   foreach (live[i]) hst.write(0, live[i], 1);
   fill_range(0, 2100, 8);
   gc_drain();
@@ -648,6 +654,13 @@ task automatic gc_reuse_victim(string name, int live_count);
   end
   gc_summary(name, 1);
   foreach (live[i]) hst.read(0, live[i], 1);
+  gc_drain();
+
+  // The host has taken every free superblock, so GC cannot place a copy. Trim the
+  // fillers so that empty victims come back without copies and GC can finish.
+  hst.trim(0, 0, int'(live[0]));
+  hst.trim(0, 1000, 1200);
+  gc_retune(1, 1, 512);
   gc_quiet_check(0, 0);
 endtask
 
@@ -1164,17 +1177,20 @@ task automatic gc_mode_change(tb_cfg_t c);
   hst.flush();
   gc_drain();
   wait_gc_idle();
+  hst.running = 0;
   regs.write(RegCtrl, 0, resp);
   for (int p = 0; p < 2; p++) begin
     c.part_policy[p] = !c.part_policy[p];
     c.part_op[p] = c.part_op[p] == 7 ? 12 : 7;
     regs.wr(RegPartCfg + PartStride * p, part_cfg_word(c, p));
   end
+  tb_dram_fill64(CqBase, CqEntryBytes * RingEntries, 0);
   regs.write(RegCtrl, 1 << CtrlEnable, resp);
   if (resp != 2'b00) tb_error("enable after the mode change refused");
   poll_status(StatusReady, 1, 5000, "enable after mode change");
   cfg = c;
   hst.reset_state();
+  hst.running = 1;
   for (int p = 0; p < 2; p++) begin
     logic [31:0] value;
     regs.rd(RegPartCapacity + PartStride * p, value);
