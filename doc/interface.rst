@@ -1039,10 +1039,11 @@ go on while the lookup runs.
 Both lookups always answer. The superblock table serves the lookup within four
 cycles, because a lookup goes ahead of the GC scan and an update of a table
 entry holds the read port for two cycles at most. The bad-block table serves
-its four lookup ports in turn. The lookup waits longer only while the tables
-clear themselves after reset (until STATUS.BBT_READY rises) and, during a
-format, for the bad-block entries that the format writes for failed metadata
-erases, one cycle each. Once STATUS.BBT_READY is set and no format runs, the B
+its five lookup ports in turn, and it takes one extra cycle after each
+allocator lookup and for each retire write of a failed program. The lookup
+waits longer only while the tables clear themselves after reset (until
+STATUS.BBT_READY rises) and, during a format, for the bad-block entries that
+the format writes for failed metadata erases, one cycle each. Once STATUS.BBT_READY is set and no format runs, the B
 response follows the address handshake of the write within 16 cycles.
 
 Bad-block load window
@@ -1584,8 +1585,10 @@ A rebuild goes through these steps.
 6. The original read completes after the write responses, with OK status and
    the rebuilt OOB.
 
-The member reads appear on the die-operation ports as ordinary single-unit
-READs at retry level 0, and they retry like any READ. The rebuilt OOB has the
+The member reads appear on the die-operation ports as ordinary READs at retry
+level 0, and they retry like any READ. The die scheduler can merge a member
+read with other reads of the same plane page that wait at the same time, as it
+does for host reads, so a member read can be one unit of a multi-unit READ. The rebuilt OOB has the
 data unit's fields. Its kind is GC when the stream in ``aux`` is a GC stream
 and HOST otherwise.
 
@@ -1595,10 +1598,10 @@ and HOST otherwise.
 
    * - Seen at the ports, per rebuild
      - Count
-   * - Die READs with ``count`` 1, one per member
+   * - Units read by die READs into the reconstruction buffers, one per member
      - good members − 1, or merged members − 1 from an accumulator
    * - ``m_axi_par`` read bursts of 128 beats (ID 2)
-     - the same as die READs
+     - the same as units read
    * - ``m_axi_par`` write bursts (ID 3)
      - 1, or 2 for an address that is not 4 KiB aligned. None for a rebuild
        that fails.
@@ -2417,7 +2420,6 @@ journal units. A mount will read
 the OOB of every unit of the metadata range, load N items and replay at most
 the journal units of two rounds, 256 records each, so its time grows with the
 metadata range, with N (which grows with capacity) and with N / CKPT_RATE.
-Mount itself is not built.
 
 While an item is taken, its hold stops the update pipeline for the drain
 before J and E and, for the superblock table, for 256 table lookups. Host
@@ -2494,8 +2496,8 @@ stops at the first gap. After a MOUNT_ERROR you must format.
 Rules from the plan review
 --------------------------
 
-The rules below were adopted after the second plan review. Mount, which some
-of them bind, is not built yet.
+The rules below were adopted after the second plan review. Some of them bind
+the mount (see `Mount`_).
 
 1. A superblock becomes a victim only when no program into it is outstanding.
 2. The checkpoint label J is latched before the CLEAN of a map or bitmap
@@ -2618,7 +2620,9 @@ Steps
    the first gap. It then reports the end sequence G, the first sequence it did
    not replay.
 8. **Restart.** JRNL_HEAD and JRNL_DURABLE are set to G, the write sequence is
-   set above every write sequence found on flash, the checkpoint restarts at
+   set to 1,024 above the highest write sequence found on flash (the replay's
+   value or one above the newest metadata unit), because torn programs used
+   sequences that no read returns, and the checkpoint restarts at
    the first item of a round and the metadata stream restarts as described
    below. The first record appended is an EPOCH record. The replay then closes
    the open superblocks and relocates the valid units of unfinished rows, with

@@ -33,8 +33,10 @@ typedef struct sb {
   uint64_t order;  // insertion stamp within its bucket
   int bucket;
   int owed;      // a zero-count superblock passed over by a later victim
+  int close_retiring;  // a program into it failed, so it closes as RETIRING
   int unsynced;  // state, capacity and erase count wait for a window read
   int retiring;  // a failed program's block leaves the mask at the next erase
+  int stale_capacity;  // only the capacity waits for a window read
 } sb_t;
 
 typedef struct part {
@@ -193,6 +195,9 @@ static void cb_score(int sb, uint64_t *lo, uint64_t *hi) {
 // cost-benefit by score then index. Returns 0 for a superblock that is not one.
 static int candidate(int p, int sb) { return in_part(p, sb) && sbt[sb].state == ST_CLOSED; }
 
+// A policy never takes a superblock whose count equals its capacity
+static int full(int sb) { return sbt[sb].count >= sbt[sb].capacity; }
+
 static int greedy_before(int a, int b) {
   if (sbt[a].bucket != sbt[b].bucket) return sbt[a].bucket < sbt[b].bucket;
   if (sbt[a].order != sbt[b].order) return sbt[a].order < sbt[b].order;
@@ -227,7 +232,7 @@ static int possible_victims(int p, int *out, int max) {
     int best = -1;
     for (int sb = parts[p].first; sb <= parts[p].last; sb++)
       if (candidate(p, sb) && (best < 0 || greedy_before(sb, best))) best = sb;
-    if (best < 0) return 0;
+    if (best < 0 || full(best)) return 0;
     out[0] = best;
     return 1;
   }
@@ -236,13 +241,13 @@ static int possible_victims(int p, int *out, int max) {
   uint64_t floor_score = 0;
   for (int sb = parts[p].first; sb <= parts[p].last; sb++) {
     uint64_t lo, hi;
-    if (!candidate(p, sb)) continue;
+    if (!candidate(p, sb) || full(sb)) continue;
     cb_score(sb, &lo, &hi);
     if (lo > floor_score) floor_score = lo;
   }
   for (int sb = parts[p].first; sb <= parts[p].last && n < max; sb++) {
     uint64_t lo, hi;
-    if (!candidate(p, sb)) continue;
+    if (!candidate(p, sb) || full(sb)) continue;
     cb_score(sb, &lo, &hi);
     if (hi >= floor_score) out[n++] = sb;
   }
@@ -322,6 +327,7 @@ void mdl_sbt_sync(int sb, int state, int capacity, int erase_count) {
   sbt[sb].capacity = capacity;
   sbt[sb].erase_count = erase_count;
   sbt[sb].unsynced = 0;
+  sbt[sb].stale_capacity = 0;
 }
 
 // Table entry and map entry read back after a mount
@@ -333,6 +339,7 @@ void mdl_sbt_restore(int sb, int state, int count, int capacity, int erase_count
   s->erase_count = erase_count;
   s->owner = owner;
   s->unsynced = 0;
+  s->stale_capacity = 0;
   s->owed = 0;
   s->close_seq = write_seq;
   s->bucket = bucket_of(count);
@@ -349,7 +356,9 @@ void mdl_sbt_resume(int next_seq) {
   note_predictions();
 }
 
-int mdl_sbt_unsynced(int sb) { return sbt[sb & (SB_MAX - 1)].unsynced; }
+int mdl_sbt_unsynced(int sb) {
+  return sbt[sb & (SB_MAX - 1)].unsynced || sbt[sb & (SB_MAX - 1)].stale_capacity;
+}
 
 // A state the testbench read from the window (RETIRING is not journaled)
 void mdl_sbt_set_retiring(int sb) {
@@ -501,7 +510,8 @@ static void apply_record(const jrec_t *r) {
       int stream = (int)((r->map_idx >> 11) & 7);
       if (stream == 6) break;
       if (sbt[sb].state != ST_OPEN) sbt_error("SB_CLOSE of a superblock that is not OPEN (superblock, state)", sb, sbt[sb].state, 0);
-      sbt[sb].state = ST_CLOSED;
+      sbt[sb].state = sbt[sb].close_retiring ? ST_RETIRING : ST_CLOSED;
+      sbt[sb].close_retiring = 0;
       sbt[sb].close_seq = write_seq;
       sbt[sb].bucket = bucket_of(sbt[sb].count);
       sbt[sb].order = ++order_stamp;
@@ -523,19 +533,23 @@ static void apply_record(const jrec_t *r) {
       sbt[sb].erase_count = count;
       sbt[sb].state = ST_FREE;
       sbt[sb].owed = 0;
-      // The erase left the retired block out, so the capacity comes from the window
+      // The erase left the retired block out, so the capacity comes from the
+      // window. State and erase count stay known, so the superblock can cycle again
+      // before that read.
       if (sbt[sb].retiring) {
         sbt[sb].retiring = 0;
-        sbt[sb].unsynced = 1;
+        sbt[sb].stale_capacity = 1;
       }
       break;
     }
     case JR_SB_BAD:
-      // Bit 15 marks a failed program: the block retires at the next erase, and the
-      // superblock's own close record follows
+      mdl_fault_note_bad((int)r->map_idx, (int)(r->new_word & 0x3fffffffu));
+      // Bit 15 marks a failed program: the superblock closes as RETIRING, and the
+      // block retires at the next erase
       if ((r->map_idx >> 15) & 1) {
         retire_seen++;
         sbt[sb].retiring = 1;
+        if (sbt[sb].state == ST_OPEN) sbt[sb].close_retiring = 1;
         break;
       }
       // FREE with a smaller mask or BAD: the window tells which
