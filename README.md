@@ -44,8 +44,10 @@ into each die operation.
 | Superblock table in four banks, bucket lists, free lists, four-entries-a-cycle scan port | built |
 | Seven stream contexts, striping channel first, multi-plane programs, 16-byte OOB, PAD_TIMEOUT, close after the last update | built |
 | Row parity in eight accumulators on the 256-bit master | built |
-| Reconstruction of an uncorrectable unit of a closed row from the rest of the row | built |
-| GC: greedy and cost-benefit victims, RETIRING first, wear-leveling nomination, relocation by CAS, LOST commits, erase gate, erase-failure retirement, pacing | built, top-level GC tests partly failing (known issues) |
+| Reconstruction of an uncorrectable unit from the rest of its row, or from the row's accumulator while the row is open | built |
+| GC: greedy and cost-benefit victims (never a full superblock by policy), RETIRING first, relocation by CAS, LOST commits, erase gate, erase-failure retirement, pacing | built; the free-space-wait tests fail (known issues) |
+| Static wear leveling through GC's victim selection when the erase-count spread passes WL_THRESHOLD | built |
+| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten | built |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | Round-robin checkpoint of every metadata item and the metadata range as a circular log | built |
 | Power-fail flush of the journal ring through one power-fail program | built |
@@ -53,8 +55,8 @@ into each die operation.
 | Bad-block table and member masks | built |
 | Registers, interrupts, superblock information window, factory bad-block load window | built |
 | Statistics counters with clear-on-read and saturating totals, limit interrupt | built |
-| Mount (OOB scan, item loads, replay, open-superblock close) | not built |
-| Reconstruction in a row that is still open, program-failure retirement of the failed block | not built |
+| Mount: OOB scan of the metadata range into a recovery directory in DRAM, newest intact copy of every item, item loads, erase of unused metadata superblocks, journal restart in a new mount epoch | built |
+| Mount replay: journal walk by first sequence through the directory, per-item label filter of the map, bitmap, count and superblock effects, SEQ_APPEND write pointers, close of open superblocks and GC collection of their unfinished rows before READY | built; most power-cut tests still fail (known issues) |
 
 The specification is [doc/interface.rst](doc/interface.rst). The plan review and the project's
 tests for each finding are in [doc/design_review.rst](doc/design_review.rst), and the protocol
@@ -76,7 +78,8 @@ make ci
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests of `dv/tests/top_tests.txt`, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | the planted one-line faults of `dv/mutants/table.tsv` for the units listed in `dv/mutants/ci_units.txt` |
-| `make ci` | lint, test, elab and mutants |
+| `make ci` | lint, then the top-level tests, elab and the unit tests followed by the mutants, side by side |
+| `make test-unit`, `make test-top` | the unit tests or the top-level tests alone |
 | `make unit U=<unit>` | one unit testbench |
 | `make measure` | the top-level tests that measure targets, including the runs of `dv/tests/long.txt` (outside CI) |
 | `make model` | the Murphi protocol models, about 5 minutes (outside CI, needs `apt-get install rumur`) |
@@ -100,12 +103,13 @@ planted there.
 
 The first draw gave 30 rows (M01 to M30). M17 left the table because its line in the mask port
 arbiter of mw_wear is gone. A second draw added five rows for the GC unit, the reconstruction
-and the checkpoint (M31 to M35).
+and the checkpoint (M31 to M35), and later draws five for the mount units (M36 to M40). M36 left
+the table when its line went away in the split of the journal replay.
 
 | result | rows |
 |---|---|
 | killed by the unit's own test, in the runs made for this landing | every row not listed below |
-| proved equivalent by eqy in every run (`dv/mutants/equivalent.txt`) | M04, M22 |
+| proved equivalent by eqy in every run (`dv/mutants/equivalent.txt`) | M04, M22, M39 |
 | waived with a reason (`dv/mutants/waived.txt`) | M20, M32 |
 
 ## Measured results
@@ -116,19 +120,20 @@ measured.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | idle die 8 to 9 cycles; under program traffic on the same channel 8 to 20 cycles, so the target is missed | `make measure` (read_latency_r7) |
+| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | idle die 8 cycles, under program traffic on the same channel 8 to 9 cycles | `make test` (read_latency_r7) |
 | update pipeline at a 90% map-cache hit rate, with the journal-space credit | 1 unit per 16 cycles | 4.17 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
 | update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing bounded by program time, so only an upper bound | `make measure` (update_rate) |
 | map-cache hit latency | 3 cycles (plan budget) | 3 cycles | `make test` (unit_mapc) |
 | map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.20 cycles from an empty cache, 5.90 with dirty victims | `make test` (unit_mapc) |
 | writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,449 cycles per write under reads, 4,741 alone | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
-| last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 17 cycles | `make measure` (pf_r9_full_ring) |
+| last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 18 cycles | `make test` (pf_r9_full_ring) |
 | the same at 32 dies | 64,000 cycles | not measured, the ring never filled on the merged block (the run gives 16 cycles from a ring that was not full) | `make measure` (pf_r9_full_ring_wide) |
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 912 cycles, TRIM cut after 561 records and left uncompleted | `make measure` (pf_r3_trim) |
-| power fail before any metadata write | 64,000 cycles | 558 cycles | `make test` (pf_fresh_meta) |
-| free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not measured, pacing_r8_wait and streams_r4_wait did not finish | |
-| every flushed write restored after a cut | all | not measured, mount is not built | |
+| power fail before any metadata write | 64,000 cycles | 506 cycles | `make test` (pf_fresh_meta) |
+| free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | missed: STAT_WAIT_MAX saturates at 65,535 at the small test geometry, where victims hold 106 to 112 of 112 units (known issues) | `make test` (pacing_r8_wait) |
+| every flushed write restored after a cut | all | not met: the mounts end READY, but the random-cut tests fail after the mount (known issues) | `make test` (recovery_cut_1 to recovery_cut_3) |
+| mount time at the small test geometry (plan review R12) | reported | 194,636 cycles after a cut with SEQ_APPEND traffic | `make test` (seqappend_r10_mount) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 523 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
@@ -138,7 +143,10 @@ Other figures:
 | write throughput at 32 dies, 32-unit writes | 280,508 units/s; die utilization 71.8% minimum, 75.7% mean over the run, 94% over eight program times from the first host program | `make measure` (throughput_r11, outside CI) |
 | write throughput at 32 dies, 4 KiB writes | 88,890 units/s, die utilization 22.8% minimum, 28.9% mean | `make measure` (throughput_r11, outside CI) |
 | reconstruction of two uncorrectable plane pages | 8 units rebuilt with the right data, 56 member reads | `make test` (recon_read) |
-| reconstruction sequencing | 60 rebuilds (23 rebuilt, 37 media errors) beside 50 row closes | `make test` (unit_par) |
+| reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
+| GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
+| journal replay walk, directory answers 40 to 100 cycles late | 8.2 cycles per record | `make test` (unit_jrnl_replay) |
+| static wear leveling, WL_THRESHOLD 2 | 3 cold superblocks moved after 20 hot passes, erase counts end at 1 to 4 (the test is listed as failing for its statistics check) | `make test` (wear_level) |
 | GC unit | 52 victims matched an independent prediction under both policies, 62,129 relocations, 2,243 failed compares, 14 LOST commits | `make test` (unit_gc) |
 | checkpoint and metadata log | 21 of 21 items, 106 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
@@ -157,25 +165,27 @@ SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, before the la
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
 | mw_cmd | 149,276 | 8 | +2.68 ns | `cfg_i` to the fetch's in-flight count, 72 levels | `make synth UNIT=mw_cmd` |
-| mw_alloc | 104,619 | 6 | +0.63 ns | requeue pointer to `wr_unit_ready_o`, register to register +1.28 ns | `make synth UNIT=mw_alloc` |
-| mw_par (before reconstruction) | 13,430 | 12 | +4.24 ns | | `make synth UNIT=mw_par` |
-| mw_gc | 150,119 | 1 | -2.05 ns | `scan_i` into the wear fold, 114 levels, register to register +0.05 ns | `make synth UNIT=mw_gc` |
+| mw_alloc | 119,693 | 6 | -3.42 ns | requeue FIFO read pointer to `wr_unit_ready_o`, 42 levels, register to register -0.74 ns | `make synth UNIT=mw_alloc` |
+| mw_par | 35,925 | 23 | +3.47 ns | | `make synth UNIT=mw_par` |
+| mw_gc | 148,664 | 1 | +0.03 ns, none failing | | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (before the checkpoint) | 20,303 | 0 | +1.17 ns | `pf_unit_index_i` to `pf_unit_o`, register to register +9.67 ns | `make synth UNIT=mw_jrnl` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_die | 410,253 | 0 | +0.33 ns after buffering, -1.21 ns unbuffered | `pwr_fail_i` to `slot_rd_o` | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
-| mw_wear (earlier release) | 955 | 1 | +5.20 ns | request valid to ready, 7 levels | `make synth UNIT=mw_wear` |
+| mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
 
-The whole mw_top was synthesized three times: twice on the host path before GC, recovery and
-the timing fixes of mw_cmd, mw_alloc and mw_par, and once with GC added (before the recovery
-parts, the reconstruction and the last GC timing fixes):
+The whole mw_top was synthesized four times: twice on the host path before GC, recovery and
+the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, and once with GC, the
+checkpoint, the power-fail flush and the reconstruction of closed rows (before mount, the
+program-failure retirement, the GC timing fixes and the registered checkpoint pick):
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
 | host path, flat | 772,526 | 79 | 28.93 mm² | -18.19 ns, 8,096 failing endpoints, worst in mw_cmd's read hit queue through a net of fanout 581 that the pre-placement timing leaves unbuffered | `make synth` |
 | host path, hierarchical | 466,630 | 82 | 28.30 mm² | +3.69 ns, none failing | `SYNTH_HIERARCHICAL=1 make synth` |
 | with GC, flat | 1,089,393 | 81 | 33.30 mm² | -18.42 ns, 29,453 failing endpoints, worst from mw_gc's relocation FIFO through the allocator's intake to a stream register, 57 levels | `make synth` |
+| with GC and recovery, flat | 1,214,952 | 66 | 30.09 mm² | -20.68 ns, 53,468 failing endpoints: the checkpoint copy pick of mw_jrnl_ckpt through the allocator's intake (45 levels, about 6,800 endpoints), then paths inside mw_die (-14.17 ns, 32,796 endpoints), mw_cmd's descriptor RAM to its read and write stages (-4.86 ns), mw_gc (-5.69 ns, fixed since), mw_par_recon to mw_die (-3.60 ns) and mw_mapc's word stage (-3.01 ns) | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_mapc and mw_axi_mux were not timed alone.
@@ -184,35 +194,39 @@ mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_mapc and mw_axi_mux were n
 
 Features not built yet:
 
-- Mount. CTRL.MOUNT completes with STATUS.MOUNT_ERROR, so a formatted array cannot be reopened after a reset, and the power-fail program, the checkpoint copies and the SEQ_APPEND write pointers in the partition state are written but never read back.
-- Reconstruction of a unit in a row that is still open (second plan-review case 6). Such a rebuild ends in MEDIA_ERROR, and so does one whose row is missing a member or its parity.
-- Program-failure retirement of the failed block into the grown bad-block table (prog_fail passes on its seed, but with 4% program failures the four-superblock metadata range can run out before a checkpoint round lets the log reclaim one). A program failure requeues the units and makes the superblock RETIRING, and GC collects it first, but the failed block is not marked bad, and a failed metadata program costs the rest of its metadata superblock, which the log erases and reuses.
-- The formal and coverage stages, and a routed `make pnr` result.
+- The formal and coverage stages, and a routed `make pnr` result of the top.
+- Cancelling the programs that the die scheduler already holds for a block whose program has just failed. Those programs still go to the failed block, and GC moves their units later.
 
-Targets not measured: the free-space wait at 7% OP (2,000 cycles), because pacing_r8_wait and streams_r4_wait have not finished a run, and the recovery of every flushed write after a cut, because mount is not built. The plan-review tests flush_r1_delayed_journal, ckpt_cut_r2, seqappend_r10_mount, mount_r12_time, reopen_case3_mount and unfinished_row_case6, the model counterexamples that need mount (doc/protocol_models.rst) and the random power cut with read-back do not exist yet, because they need mount.
+Targets missed or not shown:
+
+- Recovery of every flushed write after a cut. Mount is built and the mounts of the power-cut tests end with STATUS.READY (one after a cut during a checkpoint program ended with MOUNT_ERROR), but the random-cut tests and most plan-review mount tests fail after the mount, each for the reason in `dv/tests/known_failing.txt`. Only seqappend_r10_mount passes.
+- The free-space wait at 7% OP (2,000 cycles). At the small test geometry the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. Whether the tests need wider partitions or the pacing rule needs a change (it also holds host units whose open superblock still has room) is not settled.
+- Timing of the flat mw_top at 64 MHz: -20.68 ns on the RTL before this release's last changes (see Synthesis). The checkpoint pick that started the worst path is registered now and mw_gc meets timing alone, but the top was not synthesized again, mw_die's internal paths (-14.17 ns) are not touched, and mw_alloc alone misses by 3.42 ns.
+- CI time. `make ci` runs its stages side by side, but the top-level tests (67, including the known failures that run to their stall check or time-out) and the mutants take far longer than the ten minutes aimed at.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
 
-- stats_counts: its list of counters of parts not yet built still holds the GC counters and STAT_WAIT_MAX, which are built now and move in this run, so the test needs model counts for them.
-- read_latency_r7: under program traffic on the same channel one READ header took 20 cycles from decode, against the target of 10 (8 to 9 cycles on an idle die). Each branch measured 8 cycles alone, so the miss comes from the merge of the GC, reconstruction and power-fail paths into mw_die and mw_cmd, and it is not yet traced.
-- pf_r9_full_ring_wide: at 32 dies the journal ring never filled on the merged block, so the measurement's precondition is not met. Not yet traced.
-- recon_read: the GC reference model reported a victim that it held OPEN, because the testbench took the member reads of a reconstruction for GC reads. The testbench now tells them apart by buffer region, which made cmd_status pass again, and recon_read was not rerun before landing.
-- The GC tests gc_host_overwrite, gc_trim_reloc, gc_r5_aba, gc_lost_case5, gc_retiring_first, pacing_r8_wait, streams_r4_wait and gc_random: on the merges where they ran, the host-overwrite race was never hit, the victim was never reused, 20 to 22 host commands stayed in flight from about 1.2 M cycles on, or the fill stalled before the metadata log existed. They were not rerun on this landing, and each line in the list says what was seen.
-
-- ckpt_log_wrap, gc_greedy_order, gc_cost_benefit and recon_double passed on their own branches or an earlier merge, but had not finished a run on the merged block when it landed, so they are listed until they do.
+- Mount: recovery_cut_1 to recovery_cut_3, cut_ckpt, cut_erase, cut_mount, reset_mount, flush_r1_delayed_journal, ckpt_cut_r2, mount_r12_time, reopen_case3_mount, unfinished_row_case6 and the model counterexamples model_map_label_before_clean, model_map_item_waits_pipeline, model_replay_stops_at_gap and model_open_record_durable. Causes seen: data superblocks erased during the mount while the map pointed into them, the reference model not yet following the RETIRING close and GC collection that a mount does before READY, and write-sequence reuse after a cut with warning (fixed since, not rerun on every test).
+- GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above, the runs end on the stall check), pacing_r8_wait_long (long run, not run).
+- Faults: prog_fail and meta_fail (commands stay in flight after a program failure or a failed metadata erase on some merges, while prog_fail passed on others; not traced), prog_fail_stripe (the superblock model sees the retired superblock reopened before its erase), erase_fail_last_free (a superblock ends BAD while it still holds live units), recon_traffic (the test expects single-unit member reads, which the specification no longer requires), wear_level (its statistics check misses victims erased at a count of zero; its wear checks pass).
+- pf_r9_full_ring_wide: at 32 dies the journal ring never fills, so the measurement's precondition is not met. Not yet traced.
 
 Weaknesses found by review, probes or runs:
 
-- The top-level testbench took 470 s to build in a `.ci/run` of this landing, because the test tasks inline into one coroutine of 228,000 lines, which is compiled without optimization (`scripts/run_top_tests.sh`). With the top-level tests at one to several minutes each, CI takes well over its aim of ten minutes, and a whole `make ci` had not finished when this landing was made.
-- mw_gc misses setup by 2.05 ns at the slow corner on 62 paths from `scan_i` through the four-lane wear fold. The flat synthesis of mw_top with GC fails setup by 18.42 ns on 29,453 endpoints: the GC unit port reaches the allocator's stream registers in one cycle, and the flat run leaves high-fanout nets unbuffered. These paths need register stages at the unit boundaries, and the top was not synthesized again after the last merges.
+- read_latency_r7 measured 20 cycles under program traffic once on the earlier testbench build (seed 17), and 8 to 9 cycles on every run since the testbench restructure on the same seed. The 20-cycle case was not traced.
+- A retirement is volatile until the next checkpoint copies the bad-block table when a metadata program fails, because its retirement is not journaled. After a cut, a rebuild in a closed row of a RETIRING superblock can return wrong data without an error when the failed member was a data member. A failed metadata program still costs the rest of its metadata superblock.
+- Only one reconstruction runs at a time. A rebuild from an accumulator holds every parity source and row close for about 128 cycles, and a rebuild fails with MEDIA_ERROR once the row's accumulator has taken another row before the row's parity program has run.
+- Mount: the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early when the journal since the oldest label spans 131,072 records or more (possible with CKPT_RATE 0). At most 131,072 map segments (2^27 map indexes) are supported, so a full 2^30 map ends with MOUNT_ERROR. A full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount. The mount collects the whole RETIRING superblock, not only its unfinished row, and waits without a time-out if the GC stream gets no superblock. Disabling the block during a mount stops it until a reset.
+- Mount: an SB_CLOSE record carries no close sequence, so a superblock closed after its table segment's label comes back with the mount's write sequence and a skewed cost-benefit age. A superblock that was RETIRING before the cut comes back CLOSED when its program-failure record lies below the oldest label or beyond the last four remembered. A superblock that an erase failure turned BAD after its table label comes back CLOSED with a count of zero and is erased once more.
+- The 8-bit mount epoch tells a stranded unit apart only while fewer than 128 mounts separate it.
+- The testbench's stall check fails a run with commands outstanding and no completion for 2,000,000 cycles, but it cannot see a hang with nothing in flight.
 - A victim with two uncorrectable units in one parity group is never erased and holds one of the four victim slots, so four such victims stop GC. A victim that makes no progress is retried with a full bitmap pass every 4,096 cycles.
-- A data member marked bad after its row was written is skipped by a reconstruction, which then returns wrong data without an error. Only one reconstruction runs at a time, and a failed unit that arrives while 64 wait gets MEDIA_ERROR (or LOST for GC).
-- The power-fail flush needs an erased spare metadata superblock, otherwise it sends nothing. The whole ring goes in one program on one die, and erases already queued are still sent after the warning. In the full-ring tests every record is already in DRAM, so the 16 and 17 cycle figures are the trivial case.
+- The power-fail flush needs an erased spare metadata superblock, otherwise it sends nothing. The whole ring goes in one program on one die, and erases already queued are still sent after the warning. In the full-ring tests every record is already in DRAM, so the 18-cycle figure is the trivial case.
 - With a full 2^30-unit map a checkpoint round is about 1.08 million items, more than one metadata superblock holds. The block does not check the metadata range against the round.
 - The specification says the checkpoint starts items without credit once at most R / 2 erased metadata superblocks, rounded down, are left, and mw_jrnl_log rounds up. They agree for the even ranges the tests use.
-- STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice.
+- STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own and runs only while free space is at or below GC_START.
 - The map cache sustains one miss per 6.20 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs.
 - Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle.
-- Hold slack is negative before placement (-1.0 ns on an input-port path into the descriptor RAM, -0.78 ns in mw_alloc, -0.56 ns in mw_par). These units were not placed.
-- mw_die holds its 32 read queues in flops (201,332 cells in the hierarchical run) and mw_alloc's remaining tables are each under the 4,096-bit macro threshold. mw_jrnl.sv has about 614 lines of logic, past the split guide.
+- Hold slack is negative before placement (-1.0 ns on an input-port path into the descriptor RAM, -0.71 ns in mw_gc, -0.78 ns in mw_alloc, -0.56 ns in mw_par). These units were not placed.
+- mw_die holds its 32 read queues in flops (201,332 cells in the hierarchical run). mw_jrnl.sv is 704 lines (about 250 of logic), mw_jrnl_replay.sv 667 and mw_jrnl_mount.sv 745, port lists and assertions included.
 - The protocol models are checked to a bounded depth only (30 steps and 8 cycles), and their progress property is not checked.
