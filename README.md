@@ -208,7 +208,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 
 - Mount: recovery_cut_1 to recovery_cut_3, cut_ckpt, cut_erase, cut_mount, reset_mount, flush_r1_delayed_journal, ckpt_cut_r2, mount_r12_time, reopen_case3_mount, unfinished_row_case6 and the model counterexamples model_map_label_before_clean, model_map_item_waits_pipeline, model_replay_stops_at_gap and model_open_record_durable. Causes seen: data superblocks erased during the mount while the map pointed into them, the reference model not yet following the RETIRING close and GC collection that a mount does before READY, and write-sequence reuse after a cut with warning (fixed since, not rerun on every test).
 - GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above, the runs end on the stall check), pacing_r8_wait_long (long run, not run).
-- Faults: prog_fail and meta_fail (commands stay in flight after a program failure or a failed metadata erase on some merges, while prog_fail passed on others; not traced), prog_fail_stripe (the superblock model sees the retired superblock reopened before its erase), erase_fail_last_free (a superblock ends BAD while it still holds live units), recon_traffic (the test expects single-unit member reads, which the specification no longer requires), wear_level (its statistics check misses victims erased at a count of zero; its wear checks pass).
+- Faults: prog_fail and meta_fail (commands stay in flight after a program failure or a failed metadata erase on some merges, while prog_fail passed on others; not traced), erase_fail_last_free (a superblock ends BAD while it still holds live units), recon_traffic (the test still requires single-unit member reads, which the specification now lets the die scheduler merge), wear_level (its statistics check misses victims erased at a count of zero; its wear checks pass).
 - pf_r9_full_ring_wide: at 32 dies the journal ring never fills, so the measurement's precondition is not met. Not yet traced.
 
 Weaknesses found by review, probes or runs:
