@@ -10,10 +10,8 @@ they could show is listed below with the fix that the plan adopted. The rules
 that result are stated in the Mealworm-FTL interface document.
 
 Tests are named as in ``dv/tests/top_tests.txt`` and the unit testbenches as
-``dv/unit/<unit>``. A test marked "not built yet" depends on a part that does
-not exist in this release (mount), so it
-cannot run, and it stands in the known-issues list until it does. A test marked
-"failing" exists and is listed in ``dv/tests/known_failing.txt`` with its reason.
+``dv/unit/<unit>``. A test marked "failing" exists and is listed in
+``dv/tests/known_failing.txt`` with its reason.
 
 First round
 ===========
@@ -39,7 +37,7 @@ First round
        metadata OOB voids units stranded beyond it at later mounts.
      - ``flush_r1_delayed_journal`` holds journal unit k at the die model,
        checks that a FLUSH whose records are in unit k+1 does not complete,
-       then cuts power and mounts (failing until mount is built). The
+       then cuts power and mounts (failing). The
        checkpoint's wait on the pointer is checked by ``dv/unit/jrnl``.
    * - R2
      - A checkpoint item could hold an update whose journal record was never
@@ -55,8 +53,7 @@ First round
        held.
      - ``ckpt_cut_r2`` overwrites flushed units while every journal program
        is held at the die model and the checkpoint runs, cuts power, mounts
-       and requires the flushed data and matching counts (failing until mount
-       is built). The checkpoint is built:
+       and requires the flushed data and matching counts (failing). The checkpoint is built:
        ``dv/unit/jrnl`` checks that every copy equals its source and is sent
        only after the durable pointer has passed the head at the end of its
        copy, and ``ckpt_log_wrap`` runs it at the top level.
@@ -72,7 +69,7 @@ First round
        (power fail in the middle of a 65,536-unit TRIM, measured against the
        64,000-cycle bound, the TRIM left uncompleted). Replay of TRIM records
        is covered by the random cuts of ``recovery_cut_1`` to
-       ``recovery_cut_3`` (failing until mount is built).
+       ``recovery_cut_3`` (failing).
    * - R4
      - Four parity accumulators were shared by thirteen streams. Three host rows
        held the data accumulators, GC could not start a row, pacing held the
@@ -147,8 +144,8 @@ First round
      - Write pointers are part of the partition-state item, exact at J, and a
        replayed host record moves the pointer past its map index.
      - ``seqappend_r10_mount`` cuts power with appends in flight and checks
-       PART_WPTR, the flushed data and the next append after the mount
-       (failing until mount is built). The write pointers are in the
+       PART_WPTR, the flushed data and the next append after the mount. The
+       write pointers are in the
        partition-state item, which ``dv/unit/jrnl`` checks.
    * - R11
      - A 4 KiB write holds its tag for a whole program time, so 64 tags keep only
@@ -167,7 +164,7 @@ First round
        the journal span that mount must replay as functions of CKPT_RATE and
        capacity.
      - ``mount_r12_time`` reports the mount time of the small geometry after a
-       flushed fill (failing until mount is built)
+       flushed fill (failing)
 
 The reviewers checked and found sound: relocation by compare-and-swap against
 host overwrites and TRIM through per-line order in the map cache, the WRITE and
@@ -213,7 +210,7 @@ changed the rules.
        range cleaned after the hold and that table lookups run only while the
        pipeline is held and idle. ``model_map_label_before_clean`` cuts power
        as soon as a copy of the segment reaches flash while the unit is
-       trimmed and rewritten (failing until mount is built).
+       trimmed and rewritten (failing).
    * - 3
      - A partly programmed superblock is reopened after a cut. Its SB_OPEN record
        was never durable, so mount treats it as FREE and erases data that later
@@ -226,7 +223,7 @@ changed the rules.
        ``model_open_record_durable`` checks it at the top level with the
        journal held. ``reopen_case3_mount`` cuts power in a part-written
        superblock and refills after the mount, so that a reused page fails at
-       the die model (both failing until mount is built).
+       the die model (both failing).
    * - 4
      - A checkpoint holds a map change whose record is lost. An update issued its
        map operation before the end of the copy, but its record was still
@@ -236,8 +233,7 @@ changed the rules.
      - Built in the checkpoint. ``dv/unit/jrnl`` fails if a segment is sent
        before the durable pointer has reached the journal head at the last beat
        of its copy. ``model_map_item_waits_pipeline`` cuts power as soon as a
-       copy of the segment reaches flash after a TRIM of the unit (failing
-       until mount is built). The stall of the record append between map
+       copy of the segment reaches flash after a TRIM of the unit (failing). The stall of the record append between map
        operation and journal cannot be forced from the ports, so the test
        relies on the timing of the traffic.
    * - 5
@@ -274,8 +270,7 @@ changed the rules.
        the rebuild) and at the top level by ``recon_open_row``.
        ``unfinished_row_case6`` flushes six units into an unfinished row, cuts
        power, checks that the mount relocates them before READY and then reads
-       one of them from an uncorrectable page (failing until the relocation
-       during mount is built).
+       one of them from an uncorrectable page (failing).
 
 Corner cases of the requirements
 ================================
@@ -290,17 +285,16 @@ below.
    * - Corner case
      - Covered by
    * - A host overwrite between the GC read and the GC program
-     - ``gc_host_overwrite`` (failing)
+     - ``gc_host_overwrite``
    * - A TRIM across units under relocation
-     - ``gc_trim_reloc`` (failing)
+     - ``gc_trim_reloc``
    * - A program failure mid-stripe
      - ``prog_fail_stripe``: every acknowledged write reads back, the
        superblock retires, GC collects it first and its erase leaves the failed
        block out. ``prog_fail`` and ``meta_fail`` inject random data and
        metadata program failures.
    * - Power cut during a checkpoint or an erase
-     - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2`` (failing until mount is
-       complete)
+     - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2`` (failing)
    * - An uncorrectable page in a GC source
      - ``gc_src_rebuild`` (rebuilt from parity) and ``gc_src_lost`` (LOST)
    * - An erase failure on the last free superblock
