@@ -169,7 +169,7 @@ SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, before the la
 | mw_par | 35,925 | 23 | +3.47 ns | | `make synth UNIT=mw_par` |
 | mw_gc | 148,664 | 1 | +0.03 ns, none failing | | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (before the checkpoint) | 20,303 | 0 | +1.17 ns | `pf_unit_index_i` to `pf_unit_o`, register to register +9.67 ns | `make synth UNIT=mw_jrnl` |
+| mw_jrnl (with checkpoint, power-fail flush and mount, before the last mount fixes) | 171,492 | 0 | -14.42 ns, 1,719 failing endpoints | in the mount scan, from its found-unit queue to its address ring, 56 levels | `make synth UNIT=mw_jrnl` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_die | 410,253 | 0 | +0.33 ns after buffering, -1.21 ns unbuffered | `pwr_fail_i` to `slot_rd_o` | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
@@ -201,7 +201,7 @@ Targets missed or not shown:
 
 - Recovery of every flushed write after a cut is shown only in recovery_cut_2, cut_ckpt, cut_erase and seqappend_r10_mount. The other power-cut and plan-review mount tests fail, each for the reason in `dv/tests/known_failing.txt`, and mount_r12_time (outside CI) was not run on the merged block, so the mount time at the specification's small geometry is not measured.
 - The free-space wait at 7% OP (2,000 cycles). At the small test geometry the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. Whether the tests need wider partitions or the pacing rule needs a change (it also holds host units whose open superblock still has room) is not settled.
-- Timing of the flat mw_top at 64 MHz: -20.68 ns on the RTL before this release's last changes (see Synthesis). The checkpoint pick that started the worst path is registered now and mw_gc meets timing alone, but the top was not synthesized again, mw_die's internal paths (-14.17 ns) are not touched, and mw_alloc alone misses by 3.42 ns.
+- Timing at 64 MHz: the flat mw_top missed by 20.68 ns on the RTL before this release's last changes (see Synthesis). The checkpoint pick that started the worst path is registered now and mw_gc meets timing alone, but the top was not synthesized again, mw_die's internal paths (-14.17 ns) are not touched, mw_alloc alone misses by 3.42 ns, and mw_jrnl with the new mount logic misses by 14.42 ns in the mount scan.
 - CI time. `make ci` runs its stages side by side, but the top-level tests (67, including the known failures that run to their stall check or time-out) and the mutants take far longer than the ten minutes aimed at.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
