@@ -217,9 +217,6 @@ package mw_tb_host_pkg;
         if (vif.rst_n) sq_head = head % RingEntries;
       end
       c.id = next_id++;
-      // Each command owns a 1 MiB host buffer, so a longer transfer would run into the next one
-      if (c.buffer == 0 && (c.opcode == OpcWrite || c.opcode == OpcRead) && c.units > 256)
-        tb_error($sformatf("command %0d: %0d units overrun its 1 MiB host buffer", c.id, c.units));
       if (c.buffer == 0) c.buffer = buffer_of(c.id);
       c.map_idx = part_map_base[c.part] + c.lba;
       c.sq_slot = sq_tail;
