@@ -132,8 +132,8 @@ measured.
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 912 cycles, TRIM cut after 561 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail before any metadata write | 64,000 cycles | 506 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | missed: STAT_WAIT_MAX saturates at 65,535 at the small test geometry, where victims hold 106 to 112 of 112 units (known issues) | `make test` (pacing_r8_wait) |
-| every flushed write restored after a cut | all | met in recovery_cut_2 (two cuts, one after a warning), cut_ckpt (torn checkpoint copy) and cut_erase (GC erase torn on four dies): each of 833 units read back right, counts matched; not met in the other power-cut tests (known issues) | `make test` (recovery_cut_2, cut_ckpt, cut_erase) |
-| mount time, 8 pages a block, 8 metadata superblocks (plan review R12) | reported | 156,000 to 253,000 cycles in the power-cut tests, 194,636 after a cut with SEQ_APPEND traffic | `make test` (cut_ckpt, cut_erase, recovery_cut_2, seqappend_r10_mount) |
+| every flushed write restored after a cut | all | met in recovery_cut_1 and recovery_cut_3 (random cuts), cut_ckpt (torn checkpoint copy), cut_mount (a second cut during the mount), flush_r1_delayed_journal, unfinished_row_case6, reopen_case3_mount and seqappend_r10_mount: 0 wrong units of 576 to 1,024 read back, counts matched; not shown in recovery_cut_2, cut_erase, ckpt_cut_r2, reset_mount and model_open_record_durable, which fail (known issues) | `make test` (recovery_cut_1, recovery_cut_3, cut_ckpt, cut_mount) |
+| mount time, 8 pages a block, 8 metadata superblocks (plan review R12) | reported | 154,359 to 224,996 cycles in the passing power-cut tests | `make test` (recovery_cut_1, cut_ckpt, cut_mount, seqappend_r10_mount) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 523 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
@@ -199,16 +199,17 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- Recovery of every flushed write after a cut is shown only in recovery_cut_2, cut_ckpt, cut_erase and seqappend_r10_mount. The other power-cut and plan-review mount tests fail, each for the reason in `dv/tests/known_failing.txt`, and mount_r12_time (outside CI) was not run on the merged block, so the mount time at the specification's small geometry is not measured.
+- Recovery of every flushed write after a cut is not shown in recovery_cut_2, cut_erase, ckpt_cut_r2, reset_mount and model_open_record_durable, which fail, each for the reason in `dv/tests/known_failing.txt`. mount_r12_time (outside CI) was not run on the merged block, so the mount time at the specification's small geometry is not measured.
 - The free-space wait at 7% OP (2,000 cycles). At the small test geometry the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. Whether the tests need wider partitions or the pacing rule needs a change (it also holds host units whose open superblock still has room) is not settled.
 - Timing at 64 MHz: the flat mw_top missed by 20.68 ns on the RTL before this release's last changes (see Synthesis). The checkpoint pick that started the worst path is registered now and mw_gc meets timing alone, but the top was not synthesized again, mw_die's internal paths (-14.17 ns) are not touched, mw_alloc alone misses by 3.42 ns, and mw_jrnl with the new mount logic misses by 14.42 ns in the mount scan.
 - CI time. `make ci` runs its stages side by side, but the top-level tests (67, including the known failures that run to their stall check or time-out) and the mutants take far longer than the ten minutes aimed at.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
 
-- Mount: recovery_cut_1, recovery_cut_3, cut_mount, reset_mount, mount_disable, flush_r1_delayed_journal, ckpt_cut_r2, mount_r12_time, reopen_case3_mount, unfinished_row_case6 and the model counterexamples model_map_label_before_clean, model_map_item_waits_pipeline, model_replay_stops_at_gap and model_open_record_durable. Causes seen: the first metadata program after some mounts reuses write sequences already on flash, the first mount after a plain cut ended with MOUNT_ERROR in cut_mount, data superblocks were erased during a mount while the map pointed into them, and the reference model does not yet follow the RETIRING close and GC collection that a mount does before READY. Several were not rerun after the replay was wired.
+- Mount: recovery_cut_2, ckpt_cut_r2 and model_open_record_durable time out, cut_erase's mount is still busy after 3,000,000 cycles, and in reset_mount the superblock model sees the erase of a superblock that holds live units after the mount. None is traced yet; recovery_cut_2 and cut_erase passed on an earlier merge. mount_r12_time (outside CI) was not run.
 - GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above, the runs end on the stall check), pacing_r8_wait_long (long run, not run).
-- Faults: prog_fail and meta_fail (commands stay in flight after a program failure or a failed metadata erase on some merges, while prog_fail passed on others; not traced), erase_fail_last_free (a superblock ends BAD while it still holds live units), recon_traffic (the test still requires single-unit member reads, which the specification now lets the die scheduler merge), wear_level (its statistics check misses victims erased at a count of zero; its wear checks pass).
+- GC: gc_cost_benefit left one command in flight for 1,500,000 cycles in the pacing crawl on the final merge (it passed before the mount merges).
+- Faults: meta_fail (commands stay in flight after the failed erase of a metadata superblock; the metadata log counts its free space from superblock numbers and still counts the bad one as free, not shown to be the whole cause), erase_fail_last_free (a superblock ends BAD while it still holds live units), recon_traffic (the test still requires single-unit member reads, which the specification now lets the die scheduler merge), wear_level (its statistics check misses victims erased at a count of zero; its wear checks pass).
 - pf_r9_full_ring_wide: at 32 dies the journal ring never fills, so the measurement's precondition is not met. Not yet traced.
 
 Weaknesses found by review, probes or runs:
@@ -219,6 +220,8 @@ Weaknesses found by review, probes or runs:
 - Mount: the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early when the journal since the oldest label spans 131,072 records or more (possible with CKPT_RATE 0). At most 131,072 map segments (2^27 map indexes) are supported, so a full 2^30 map ends with MOUNT_ERROR. A full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount. The mount collects the whole RETIRING superblock, not only its unfinished row, and waits without a time-out if the GC stream gets no superblock. Disabling the block during a mount stops it until a reset.
 - Mount: an SB_CLOSE record carries no close sequence, so a superblock closed after its table segment's label comes back with the mount's write sequence and a skewed cost-benefit age. A superblock that was RETIRING before the cut comes back CLOSED when its program-failure record lies below the oldest label or beyond the last four remembered. A superblock that an erase failure turned BAD after its table label comes back CLOSED with a count of zero and is erased once more.
 - The 8-bit mount epoch tells a stranded unit apart only while fewer than 128 mounts separate it.
+- The testbench host gives command n the 1 MiB buffer n mod 512, so a WRITE longer than 256 units runs into the next command's buffer, and a WRITE held in flight past 512 later commands shares its buffer (seen in pacing_r8_wait at about 1.3 M cycles as data of no WRITE in flight). Tests split their long writes, but the host does not check either case.
+- prog_fail passed on the final merge but hung on an earlier one after a journal program failed in a four-superblock metadata range, where the checkpoint round could not free a superblock before the log ran short. The hang depends on where the injected failures land.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts, and the read-back skips chunks that were never written.
 - The testbench's stall check fails a run with commands outstanding and no completion for 2,000,000 cycles, but it cannot see a hang with nothing in flight.
 - A victim with two uncorrectable units in one parity group is never erased and holds one of the four victim slots, so four such victims stop GC. A victim that makes no progress is retried with a full bitmap pass every 4,096 cycles.
