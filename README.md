@@ -56,7 +56,7 @@ into each die operation.
 | Registers, interrupts, superblock information window, factory bad-block load window | built |
 | Statistics counters with clear-on-read and saturating totals, limit interrupt | built |
 | Mount: OOB scan of the metadata range into a recovery directory in DRAM, newest intact copy of every item, item loads, erase of unused metadata superblocks, journal restart in a new mount epoch | built |
-| Mount replay: journal walk by first sequence through the directory, per-item label filter of the map, bitmap, count and superblock effects, SEQ_APPEND write pointers, close of open superblocks and GC collection of their unfinished rows before READY | built; most power-cut tests still fail (known issues) |
+| Mount replay: journal walk by first sequence through the directory, per-item label filter of the map, bitmap, count and superblock effects, SEQ_APPEND write pointers, close of open superblocks and GC collection of their unfinished rows before READY | built; five power-cut tests still fail (known issues) |
 
 The specification is [doc/interface.rst](doc/interface.rst). The plan review and the project's
 tests for each finding are in [doc/design_review.rst](doc/design_review.rst), and the protocol
