@@ -202,7 +202,7 @@ Targets missed or not shown:
 - Recovery of every flushed write after a cut is not shown in recovery_cut_2, cut_erase, ckpt_cut_r2, reset_mount and model_open_record_durable, which fail, each for the reason in `dv/tests/known_failing.txt`. mount_r12_time (outside CI) was not run on the merged block, so the mount time at the specification's small geometry is not measured.
 - The free-space wait at 7% OP (2,000 cycles). At the small test geometry the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. Whether the tests need wider partitions or the pacing rule needs a change (it also holds host units whose open superblock still has room) is not settled.
 - Timing at 64 MHz: the flat mw_top missed by 20.68 ns on the RTL before this release's last changes (see Synthesis). The checkpoint pick that started the worst path is registered now and mw_gc meets timing alone, but the top was not synthesized again, mw_die's internal paths (-14.17 ns) are not touched, mw_alloc alone misses by 3.42 ns, and mw_jrnl with the new mount logic misses by 14.42 ns in the mount scan.
-- CI time. `make ci` runs its stages side by side, but the top-level tests (67, including the known failures that run to their stall check or time-out) and the mutants take far longer than the ten minutes aimed at.
+- CI time. `make ci` runs its stages side by side, and a `.ci/run` of this release took 1,586 s on the 8-core machine while other builds ran, against the ten minutes aimed at. The top-level tests (69, including the known failures that run to their stall check or time-out, the longest 1,233 s) set the time.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
 
