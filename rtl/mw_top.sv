@@ -1006,15 +1006,27 @@ module mw_top
   // Die scheduling
   // ---------------------------------------------------------------------------
 
-  // Mount reads take the GC read port, which GC leaves idle until the block is ready
+  // Share the GC read port with mount reads. GC runs during a mount to collect
+  // unfinished rows, so a GC read already offered keeps the port until it is taken.
   rd_req_t slow_rd;
   logic    slow_rd_valid;
   logic    slow_rd_ready;
+  logic    mount_pick;
+  logic    gc_held_q;
 
-  assign slow_rd        = mount_rd_valid ? mount_rd : gc_rd;
-  assign slow_rd_valid  = mount_rd_valid || gc_rd_valid;
-  assign gc_rd_ready    = slow_rd_ready && !mount_rd_valid;
-  assign mount_rd_ready = slow_rd_ready;
+  assign mount_pick     = mount_rd_valid && !gc_held_q;
+  assign slow_rd        = mount_pick ? mount_rd : gc_rd;
+  assign slow_rd_valid  = mount_pick || gc_rd_valid;
+  assign gc_rd_ready    = slow_rd_ready && !mount_pick;
+  assign mount_rd_ready = slow_rd_ready && mount_pick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gc_held_q <= 1'b0;
+    end else begin
+      gc_held_q <= gc_rd_valid && !mount_pick && !slow_rd_ready;
+    end
+  end
 
   mw_die_erase u_erase_arb (
       .clk_i             (clk_i),
