@@ -294,7 +294,12 @@ below.
        block out. ``prog_fail`` and ``meta_fail`` inject random data and
        metadata program failures.
    * - Power cut during a checkpoint or an erase
-     - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2`` (failing)
+     - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2`` (failing).
+       ``cut_meta_prog_<n>`` cuts inside a program of a metadata page and
+       ``cut_meta_erase_<n>`` inside an erase of a metadata superblock, by the
+       log or by the mount. The ``cut_sweep_<n>`` seeds cut only once GC, the
+       checkpoint and an erase have all been seen on the die ports within the
+       last 15,000 cycles.
    * - An uncorrectable page in a GC source
      - ``gc_src_rebuild`` (rebuilt from parity) and ``gc_src_lost`` (LOST)
    * - An erase failure on the last free superblock

@@ -263,6 +263,7 @@ module tb_top;
     `include "gc_tests.svh"
     `include "recovery_tests.svh"
     `include "fault_tests.svh"
+    `include "cut_tests.svh"
     `include "top_tests.svh"
   endclass
 

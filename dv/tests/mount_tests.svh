@@ -12,6 +12,7 @@ longint unsigned mount_cycles;
 // Outcome of the last read-back: generation and PPA of every unit read
 int unsigned     back_gen[int unsigned];
 int unsigned     back_ppa[int unsigned];
+bit              read_back_all;  // read unwritten chunks too
 
 // Journal at the last cut: durable pointer, head and the generation each
 // record installed, and the state that the records started from
@@ -219,7 +220,7 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
       // and a stray mapping there still shows in the superblock counts
       for (int unsigned u = 0; u < ReadBackUnits && lba + u < window; u++)
         if (hst.shadow.exists(cfg.part_map_base[p] + lba + u)) written = 1;
-      if (!written) continue;
+      if (!written && !read_back_all) continue;
       c = new();
       c.opcode = OpcRead;
       c.part = p;
