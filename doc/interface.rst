@@ -2382,7 +2382,7 @@ segments. Segments of a disabled partition are left out. A round therefore has
      + ceil(BLOCKS / 256) + 1 + ceil(BLOCKS / 512)
 
 items. The small test geometry (two partitions of 30 superblocks with capacity
-53,329 each, 64 pages, 64 blocks) has N = 169.
+49,996 each at OP_PCT 7, 64 pages, 64 blocks) has N = 161.
 
 An item is taken in these steps:
 
@@ -2741,7 +2741,7 @@ later, or when the two first sequences are equal and its epoch is newer. A
 journal unit found twice with the same epoch keeps the first one entered, and
 both hold the same records. Journal units whose first sequences are 131,072 or
 more apart share a slot, so the journal since the oldest label must span fewer
-than 131,072 records. At the small test geometry a round spans at most N = 169
+than 131,072 records. At the small test geometry a round spans at most N = 161
 journal units.
 
 Mount epochs
