@@ -82,14 +82,6 @@ module mw_jrnl_ckpt
   localparam logic [OpTagWidth-1:0] CkptTagBase = OpTagWidth'(4);
 
   typedef enum logic [2:0] {
-    ItemMap,
-    ItemBitmap,
-    ItemSbt,
-    ItemPart,
-    ItemBbt
-  } item_e;
-
-  typedef enum logic [2:0] {
     StIdle,
     StQuiet,
     StClean,
@@ -108,156 +100,42 @@ module mw_jrnl_ckpt
   // Round walker
   // ---------------------------------------------------------------------------
 
-  item_e                kind_q;
-  logic                 part_q;
-  logic  [SegWidth-1:0] seg_q;
-  logic  [SubWidth-1:0] sub_q;
-  logic                 walk_q;
+  logic                       pos_valid;
+  ckpt_item_e                 kind;
+  logic       [ SegWidth-1:0] seg;
+  logic       [ SubWidth-1:0] sub;
+  logic       [ SegWidth-1:0] pos_index;
+  logic       [AddrWidth-1:0] pos_src;
+  logic       [BeatWidth-1:0] pos_beats;
+  logic                       advance;
 
-  logic  [SegWidth-1:0] map_first   [2];
-  logic  [SegWidth-1:0] map_last    [2];
-  logic  [         1:0] map_on;
-  logic  [SubWidth-1:0] bitmap_subs;
-  logic  [SegWidth-1:0] sbt_last;
-  logic  [SegWidth-1:0] bbt_last;
-  logic                 pos_valid;
-  logic                 advance;
-
-  // Segment ranges of the current configuration
-  always_comb begin
-    for (int p = 0; p < 2; p++) begin
-      logic [MapIdxWidth:0] end_index;
-      end_index = {1'b0, cfg_i.part[p].map_base} + (MapIdxWidth + 1)'(cfg_i.part[p].capacity) - 1'b1;
-      map_first[p] = SegWidth'(cfg_i.part[p].map_base >> 10);
-      map_last[p] = SegWidth'(end_index >> 10);
-      map_on[p] = cfg_i.part[p].enable && (cfg_i.part[p].capacity != '0);
-    end
-    bitmap_subs = SubWidth'((cfg_i.pages + 12'd127) >> 7);
-    sbt_last = SegWidth'((SegWidth'(cfg_i.blocks) - 1'b1) >> 8);
-    bbt_last = SegWidth'((SegWidth'(cfg_i.blocks) - 1'b1) >> 9);
-  end
-
-  always_comb begin
-    unique case (kind_q)
-      ItemMap:
-      pos_valid = map_on[part_q] && (seg_q >= map_first[part_q]) && (seg_q <= map_last[part_q]);
-      ItemBitmap:
-      pos_valid = cfg_i.part[part_q].enable && (seg_q >= SegWidth'(cfg_i.part[part_q].sb_first)) &&
-          (seg_q <= SegWidth'(cfg_i.part[part_q].sb_last)) && (sub_q < bitmap_subs);
-      ItemSbt: pos_valid = (seg_q <= sbt_last);
-      ItemBbt: pos_valid = (seg_q <= bbt_last);
-      default: pos_valid = 1'b1;
-    endcase
-  end
-
-  // Items in one round, registered because it only follows the configuration
-  logic [ItemCountWidth-1:0] round_items;
-  logic [ItemCountWidth-1:0] round_items_q;
-  logic [         SbWidth:0] part_sbs      [2];
-
-  always_comb begin
-    round_items = ItemCountWidth'(sbt_last) + ItemCountWidth'(bbt_last) + ItemCountWidth'(3);
-    for (int p = 0; p < 2; p++) begin
-      part_sbs[p] = {1'b0, cfg_i.part[p].sb_last} - {1'b0, cfg_i.part[p].sb_first} + 1'b1;
-      if (map_on[p]) begin
-        round_items = round_items + ItemCountWidth'(map_last[p] - map_first[p]) + 1'b1;
-      end
-      if (cfg_i.part[p].enable && (cfg_i.part[p].sb_last >= cfg_i.part[p].sb_first)) begin
-        round_items = round_items + ItemCountWidth'(16'(part_sbs[p]) * 16'(bitmap_subs));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      round_items_q <= '1;
-    end else begin
-      round_items_q <= round_items;
-    end
-  end
-
-  assign round_items_o = round_items_q;
-
-  // Step to the next position, then on until it names an item
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kind_q <= ItemMap;
-      part_q <= 1'b0;
-      seg_q  <= '0;
-      sub_q  <= '0;
-      walk_q <= 1'b1;
-    end else if (restart_i) begin
-      kind_q <= ItemMap;
-      part_q <= 1'b0;
-      seg_q  <= map_first[0];
-      sub_q  <= '0;
-      walk_q <= 1'b1;
-    end else if (advance || (walk_q && !pos_valid)) begin
-      walk_q <= 1'b1;
-      unique case (kind_q)
-        ItemMap: begin
-          if (map_on[part_q] && (seg_q < map_first[part_q])) begin
-            seg_q <= map_first[part_q];
-          end else if (map_on[part_q] && (seg_q < map_last[part_q])) begin
-            seg_q <= seg_q + 1'b1;
-          end else if (!part_q) begin
-            part_q <= 1'b1;
-            seg_q  <= map_first[1];
-          end else begin
-            kind_q <= ItemBitmap;
-            part_q <= 1'b0;
-            seg_q  <= SegWidth'(cfg_i.part[0].sb_first);
-            sub_q  <= '0;
-          end
-        end
-        ItemBitmap: begin
-          if (cfg_i.part[part_q].enable && (sub_q + 1'b1 < bitmap_subs)) begin
-            sub_q <= sub_q + 1'b1;
-          end else if (cfg_i.part[part_q].enable && (seg_q < SegWidth'(cfg_i.part[part_q].sb_last))) begin
-            seg_q <= seg_q + 1'b1;
-            sub_q <= '0;
-          end else if (!part_q) begin
-            part_q <= 1'b1;
-            seg_q  <= SegWidth'(cfg_i.part[1].sb_first);
-            sub_q  <= '0;
-          end else begin
-            kind_q <= ItemSbt;
-            seg_q  <= '0;
-          end
-        end
-        ItemSbt: begin
-          if (seg_q < sbt_last) begin
-            seg_q <= seg_q + 1'b1;
-          end else begin
-            kind_q <= ItemPart;
-            seg_q  <= '0;
-          end
-        end
-        ItemPart: begin
-          kind_q <= ItemBbt;
-          seg_q  <= '0;
-        end
-        default: begin
-          if (seg_q < bbt_last) begin
-            seg_q <= seg_q + 1'b1;
-          end else begin
-            kind_q <= ItemMap;
-            part_q <= 1'b0;
-            seg_q  <= map_first[0];
-          end
-        end
-      endcase
-    end else begin
-      walk_q <= 1'b0;
-    end
-  end
+  mw_jrnl_ckpt_walk #(
+      .SegWidth      (SegWidth),
+      .SubWidth      (SubWidth),
+      .BeatWidth     (BeatWidth),
+      .ItemCountWidth(ItemCountWidth)
+  ) u_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .restart_i    (restart_i),
+      .advance_i    (advance),
+      .valid_o      (pos_valid),
+      .kind_o       (kind),
+      .seg_o        (seg),
+      .sub_o        (sub),
+      .index_o      (pos_index),
+      .src_o        (pos_src),
+      .beats_o      (pos_beats),
+      .round_items_o(round_items_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Item sequencer
   // ---------------------------------------------------------------------------
 
   step_e                           step_q;
-  item_e                           item_kind_q;
+  ckpt_item_e                      item_kind_q;
   logic       [      SegWidth-1:0] item_seg_q;
   logic       [      SubWidth-1:0] item_sub_q;
   logic       [ItemCountWidth-1:0] item_count_q;
@@ -274,51 +152,14 @@ module mw_jrnl_ckpt
   logic                            quiet_reached;
 
   buf_state_e                      buf_state_q    [Buffers];
-  item_e                           buf_kind_q     [Buffers];
+  ckpt_item_e                      buf_kind_q     [Buffers];
   logic       [      SegWidth-1:0] buf_index_q    [Buffers];
   logic       [  JrnlSeqWidth-1:0] buf_label_q    [Buffers];
   logic       [  JrnlSeqWidth-1:0] buf_end_q      [Buffers];
   logic       [ItemCountWidth-1:0] buf_item_q     [Buffers];
 
-  logic       [     AddrWidth-1:0] pos_src;
-  logic       [     BeatWidth-1:0] pos_beats;
-  logic       [      SegWidth-1:0] pos_index;
-
-  logic       [     PageWidth+1:0] bitmap_left;
-  logic       [      BlockWidth:0] table_left;
-
-  // Source and size of the item at the walker
-  always_comb begin
-    bitmap_left = {cfg_i.pages, 1'b0} - ((PageWidth + 2)'(sub_q) << 8);
-    table_left  = cfg_i.blocks - ((kind_q == ItemSbt) ? ((BlockWidth + 1)'(seg_q) << 8) :
-                                                       ((BlockWidth + 1)'(seg_q) << 9));
-    pos_src = '0;
-    pos_beats = BeatWidth'(1);
-    pos_index = seg_q;
-    unique case (kind_q)
-      ItemMap: begin
-        pos_src   = cfg_i.map_base + (AddrWidth'(seg_q) << 12);
-        pos_beats = BeatWidth'(256);
-      end
-      ItemBitmap: begin
-        pos_src = cfg_i.bitmap_base + (AddrWidth'(seg_q) << 16) + (AddrWidth'(sub_q) << 12);
-        pos_beats = (bitmap_left > (PageWidth + 2)'(256)) ? BeatWidth'(256) : BeatWidth'(bitmap_left);
-        pos_index = SegWidth'({seg_q[SbWidth-1:0], sub_q});
-      end
-      ItemSbt: begin
-        pos_beats = (table_left > (BlockWidth + 1)'(256)) ? BeatWidth'(256) : BeatWidth'(table_left);
-      end
-      ItemBbt: begin
-        pos_beats = (table_left > (BlockWidth + 1)'(512)) ? BeatWidth'(256) :
-                    BeatWidth'((table_left + 1'b1) >> 1);
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  logic [  CreditWidth:0] credit_sum;
-  logic [CreditWidth-1:0] credit_next;
+  logic       [     CreditWidth:0] credit_sum;
+  logic       [   CreditWidth-1:0] credit_next;
 
   // Saturate the credit, and let an item start without any while the log is short
   always_comb begin
@@ -327,7 +168,7 @@ module mw_jrnl_ckpt
     credit_next = credit_sum[CreditWidth] ? '1 : credit_sum[CreditWidth-1:0];
   end
 
-  assign start = enable_i && (step_q == StIdle) && !walk_q && pos_valid &&
+  assign start = enable_i && (step_q == StIdle) && pos_valid &&
                  (buf_state_q[alloc_ptr_q] == BufFree) && ((credit_q != '0) || eager_i);
   assign advance = (step_q == StQueue);
   assign quiet_reached = (step_q == StQuiet) && upd_idle_i && (settle_q == 4'(Settle));
@@ -336,13 +177,13 @@ module mw_jrnl_ckpt
   // While the log is short of space the pipeline stays held, so the space
   // left goes to the round that lets the log reclaim.
   assign upd_hold_o = (step_q == StQuiet) ||
-                      ((step_q == StCopy) && ((item_kind_q == ItemSbt) || (item_kind_q == ItemPart))) ||
+                      ((step_q == StCopy) && ((item_kind_q == CkptSbt) || (item_kind_q == CkptPart))) ||
                       (short_i && enable_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q         <= StIdle;
-      item_kind_q    <= ItemMap;
+      item_kind_q    <= CkptMap;
       item_seg_q     <= '0;
       item_sub_q     <= '0;
       item_count_q   <= '0;
@@ -369,9 +210,9 @@ module mw_jrnl_ckpt
       unique case (step_q)
         StIdle: begin
           if (start) begin
-            item_kind_q    <= kind_q;
+            item_kind_q    <= kind;
             item_seg_q     <= pos_index;
-            item_sub_q     <= sub_q;
+            item_sub_q     <= sub;
             item_count_q   <= item_count_q + 1'b1;
             item_src_q     <= pos_src;
             item_beats_q   <= pos_beats;
@@ -385,7 +226,7 @@ module mw_jrnl_ckpt
               step_q <= StQueue;
             end else begin
               label_q <= head_i;
-              if ((item_kind_q == ItemMap) || (item_kind_q == ItemBitmap)) begin
+              if ((item_kind_q == CkptMap) || (item_kind_q == CkptBitmap)) begin
                 step_q <= StClean;
               end else begin
                 step_q <= StCopy;
@@ -405,7 +246,7 @@ module mw_jrnl_ckpt
         end
         StCopy: begin
           if (copy_done) begin
-            if ((item_kind_q == ItemMap) || (item_kind_q == ItemBitmap)) begin
+            if ((item_kind_q == CkptMap) || (item_kind_q == CkptBitmap)) begin
               second_quiet_q <= 1'b1;
               step_q         <= StQuiet;
             end else begin
@@ -442,9 +283,9 @@ module mw_jrnl_ckpt
 
   always_comb begin
     unique case (item_kind_q)
-      ItemSbt:  copy_source = 2'd1;
-      ItemPart: copy_source = 2'd2;
-      ItemBbt:  copy_source = 2'd3;
+      CkptSbt:  copy_source = 2'd1;
+      CkptPart: copy_source = 2'd2;
+      CkptBbt:  copy_source = 2'd3;
       default:  copy_source = 2'd0;
     endcase
   end
@@ -454,9 +295,9 @@ module mw_jrnl_ckpt
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
       .load_i          ((step_q == StIdle) && start),
-      .load_dram_i     ((kind_q == ItemMap) || (kind_q == ItemBitmap)),
+      .load_dram_i     ((kind == CkptMap) || (kind == CkptBitmap)),
       .load_beats_i    (pos_beats),
-      .load_block_i    ((kind_q == ItemSbt) ? SbWidth'(seg_q << 8) : SbWidth'(seg_q << 9)),
+      .load_block_i    ((kind == CkptSbt) ? SbWidth'(seg << 8) : SbWidth'(seg << 9)),
       .active_i        (step_q == StCopy),
       .source_i        (copy_source),
       .src_addr_i      (item_src_q),
@@ -540,10 +381,10 @@ module mw_jrnl_ckpt
     ckpt_meta.oob.index = buf_index_q[offer_buf];
     ckpt_meta.oob.word  = buf_label_q[offer_buf];
     unique case (buf_kind_q[offer_buf])
-      ItemMap:    ckpt_meta.oob.kind = OobCkptMap;
-      ItemBitmap: ckpt_meta.oob.kind = OobCkptBitmap;
-      ItemSbt:    ckpt_meta.oob.kind = OobCkptSbt;
-      ItemPart:   ckpt_meta.oob.kind = OobCkptPart;
+      CkptMap:    ckpt_meta.oob.kind = OobCkptMap;
+      CkptBitmap: ckpt_meta.oob.kind = OobCkptBitmap;
+      CkptSbt:    ckpt_meta.oob.kind = OobCkptSbt;
+      CkptPart:   ckpt_meta.oob.kind = OobCkptPart;
       default:    ckpt_meta.oob.kind = OobCkptBbt;
     endcase
   end
@@ -653,7 +494,7 @@ module mw_jrnl_ckpt
       lock_buf_q  <= '0;
       for (int b = 0; b < Buffers; b++) begin
         buf_state_q[b] <= BufFree;
-        buf_kind_q[b]  <= ItemMap;
+        buf_kind_q[b]  <= CkptMap;
         buf_index_q[b] <= '0;
         buf_label_q[b] <= '0;
         buf_end_q[b]   <= '0;
@@ -676,7 +517,7 @@ module mw_jrnl_ckpt
         buf_kind_q[alloc_ptr_q] <= item_kind_q;
         buf_index_q[alloc_ptr_q] <= item_seg_q;
         buf_label_q[alloc_ptr_q] <= label_q;
-        buf_end_q[alloc_ptr_q]   <= ((item_kind_q == ItemMap) || (item_kind_q == ItemBitmap)) ? head_i :
+        buf_end_q[alloc_ptr_q]   <= ((item_kind_q == CkptMap) || (item_kind_q == CkptBitmap)) ? head_i :
                                     label_q;
         buf_item_q[alloc_ptr_q] <= item_count_q - 1'b1;
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
@@ -713,7 +554,7 @@ module mw_jrnl_ckpt
                                  buf_end_q[offer_buf], buf_label_q[offer_buf]))
   `MW_ASSERT(
       a_hold_quiet,
-      ((step_q == StCopy) && (item_kind_q == ItemSbt || item_kind_q == ItemPart)) |-> upd_idle_i)
+      ((step_q == StCopy) && (item_kind_q == CkptSbt || item_kind_q == CkptPart)) |-> upd_idle_i)
   `MW_COVER(c_eager_item, start && (credit_q == '0))
 
 endmodule

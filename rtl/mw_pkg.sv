@@ -146,6 +146,15 @@ package mw_pkg;
     OobCkptBbt    = 4'd10
   } oob_kind_e;
 
+  // Checkpoint items in round order
+  typedef enum logic [2:0] {
+    CkptMap,
+    CkptBitmap,
+    CkptSbt,
+    CkptPart,
+    CkptBbt
+  } ckpt_item_e;
+
   // Data units: index is unused, word is the map index.
   // Metadata units: index is the item index, word is the item's journal sequence J.
   typedef struct packed {

@@ -5,6 +5,7 @@ rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv
 rtl/mw_jrnl_pf.sv
 rtl/mw_jrnl_ckpt_copy.sv
+rtl/mw_jrnl_ckpt_walk.sv
 rtl/mw_jrnl_ckpt.sv
 rtl/mw_jrnl_ring.sv
 rtl/mw_jrnl_append.sv
