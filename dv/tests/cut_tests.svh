@@ -40,7 +40,6 @@ die_req_t        cut_event_hdr;
 int              cut_event_ch;
 
 cut_mix_t        cut_mix;
-int unsigned     cut_rounds_done;
 longint unsigned cut_mount_estimate;
 
 // ---------------------------------------------------------------------------
@@ -182,6 +181,9 @@ function automatic tb_cfg_t cut_sweep_cfg();
   c.pad_timeout = ($urandom % 2) ? 64 : 512;
   c.meta_first = 60 - 2 * ($urandom % 3);
   c.meta_last = 63;
+
+  // Keep one partition at 16 pages, where two fill too slowly for GC to start in time
+  if (c.pages == 16) c.part_enable[1] = 1'b0;
   return c;
 endfunction
 
@@ -347,7 +349,6 @@ task automatic cut_mount_round(int unsigned window, string label, output bit ok,
   read_back(window, label);
   check_replay_prefix(label);
   restore_models(label);
-  cut_rounds_done++;
   cut_mount_estimate = mount_cycles;
   $display("MEASURE %s: %s mount took %0d cycles, %0d units read back", test_name, label, mount_cycles,
            back_gen.size());
