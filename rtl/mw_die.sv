@@ -74,23 +74,6 @@ module mw_die
 
   localparam int unsigned Channels = MaxChannels;
 
-  function automatic logic [ChWidth-1:0] rr_pick(input logic [Channels-1:0] request,
-                                                 input logic [ChWidth-1:0] last);
-    logic [ChWidth-1:0] pick;
-    logic found;
-    pick  = '0;
-    found = 1'b0;
-    for (int step = 1; step <= Channels; step++) begin
-      logic [ChWidth-1:0] candidate;
-      candidate = last + ChWidth'(step);
-      if (!found && request[candidate]) begin
-        pick  = candidate;
-        found = 1'b1;
-      end
-    end
-    return pick;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Enqueue
   // ---------------------------------------------------------------------------
@@ -118,7 +101,11 @@ module mw_die
   assign par_rd_req_ready_o = cfg_i.enable && !rd_full[par_rd_req_i.ppa.ch][par_rd_req_i.ppa.die];
   assign rd_push_req = par_rd_req_valid_i ? par_rd_req_i : rd_req_i;
   assign rd_fire = (rd_req_valid_i && rd_req_ready_o) || (par_rd_req_valid_i && par_rd_req_ready_o);
-  assign gc_rd_req_ready_o = cfg_i.enable && !gc_rd_full[gc_rd_req_i.ppa.ch][gc_rd_req_i.ppa.die];
+  // A GC unit waits while a host or member read is offered to its channel,
+  // because each channel writes one unit a cycle into its payload RAM
+  assign gc_rd_req_ready_o = cfg_i.enable && !gc_rd_full[gc_rd_req_i.ppa.ch][gc_rd_req_i.ppa.die] &&
+                             !((rd_req_valid_i || par_rd_req_valid_i) &&
+                               (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch));
   assign gc_rd_fire = gc_rd_req_valid_i && gc_rd_req_ready_o;
 
   // A program and an erase for one die in the same cycle take turns
@@ -153,30 +140,34 @@ module mw_die
   slot_rd_t [Channels-1:0] slot_request_rd;
   logic [Channels-1:0] slot_gnt;
   logic [ChWidth-1:0] slot_pick;
-  logic [ChWidth-1:0] slot_last_q;
   logic slot_data_valid_q;
   logic [ChWidth-1:0] slot_data_ch_q;
 
-  assign slot_pick = rr_pick(slot_request, slot_last_q);
-  assign slot_rd_valid_o = (slot_request != '0);
+  mw_die_rr #(
+      .Count(Channels)
+  ) u_slot_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(slot_request),
+      .advance_i(slot_rd_valid_o),
+      .any_o    (slot_rd_valid_o),
+      .pick_o   (slot_pick)
+  );
+
   assign slot_rd_o = slot_request_rd[slot_pick];
 
   always_comb begin
     slot_gnt = '0;
-    if (slot_rd_valid_o) begin
-      slot_gnt[slot_pick] = 1'b1;
-    end
+    slot_gnt[slot_pick] = slot_rd_valid_o;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_last_q       <= '0;
       slot_data_valid_q <= 1'b0;
       slot_data_ch_q    <= '0;
     end else begin
       slot_data_valid_q <= slot_rd_valid_o;
       if (slot_rd_valid_o) begin
-        slot_last_q    <= slot_pick;
         slot_data_ch_q <= slot_pick;
       end
     end
@@ -271,9 +262,7 @@ module mw_die
   logic [ChWidth-1:0] rd_done_pick;
   logic [ChWidth-1:0] prog_done_pick;
   logic [ChWidth-1:0] erase_done_pick;
-  logic [ChWidth-1:0] rd_done_last_q;
-  logic [ChWidth-1:0] prog_done_last_q;
-  logic [ChWidth-1:0] erase_done_last_q;
+  logic rd_done_ready;
   logic rd_done_any;
   logic rd_done_stage_q;
   logic rd_done_rebuilt_q;
@@ -282,13 +271,41 @@ module mw_die
   logic prog_done_any;
   logic erase_done_any;
 
-  assign rd_done_pick = rr_pick(rd_done_valid, rd_done_last_q);
-  assign prog_done_pick = rr_pick(prog_done_valid, prog_done_last_q);
-  assign erase_done_pick = rr_pick(erase_done_valid, erase_done_last_q);
   // A rebuilt unit takes the output stage, and the channels wait that cycle
-  assign rd_done_any = (rd_done_valid != '0) && !rebuilt_valid_i;
-  assign prog_done_any = (prog_done_valid != '0);
-  assign erase_done_any = (erase_done_valid != '0);
+  assign rd_done_any = rd_done_ready && !rebuilt_valid_i;
+
+  mw_die_rr #(
+      .Count(Channels)
+  ) u_rd_done_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(rd_done_valid),
+      .advance_i(rd_done_any),
+      .any_o    (rd_done_ready),
+      .pick_o   (rd_done_pick)
+  );
+
+  mw_die_rr #(
+      .Count(Channels)
+  ) u_prog_done_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(prog_done_valid),
+      .advance_i(prog_done_any),
+      .any_o    (prog_done_any),
+      .pick_o   (prog_done_pick)
+  );
+
+  mw_die_rr #(
+      .Count(Channels)
+  ) u_erase_done_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(erase_done_valid),
+      .advance_i(erase_done_any),
+      .any_o    (erase_done_any),
+      .pick_o   (erase_done_pick)
+  );
 
   always_comb begin
     rd_done_pop = '0;
@@ -311,23 +328,11 @@ module mw_die
       rd_done_rebuilt_q  <= 1'b0;
       prog_done_valid_o  <= 1'b0;
       erase_done_valid_o <= 1'b0;
-      rd_done_last_q     <= '0;
-      prog_done_last_q   <= '0;
-      erase_done_last_q  <= '0;
     end else begin
       rd_done_stage_q    <= rd_done_any || rebuilt_valid_i;
       rd_done_rebuilt_q  <= rebuilt_valid_i;
       prog_done_valid_o  <= prog_done_any;
       erase_done_valid_o <= erase_done_any;
-      if (rd_done_any) begin
-        rd_done_last_q <= rd_done_pick;
-      end
-      if (prog_done_any) begin
-        prog_done_last_q <= prog_done_pick;
-      end
-      if (erase_done_any) begin
-        erase_done_last_q <= erase_done_pick;
-      end
     end
   end
 
@@ -360,6 +365,10 @@ module mw_die
       a_prog_count,
       !(prog_fire && ((prog_i.count == '0) || (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
   `MW_ASSERT(a_slot_one_grant, $onehot0(slot_gnt))
+  `MW_ASSERT(a_one_push_per_channel,
+             !(gc_rd_fire && rd_fire && (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch)))
+  `MW_COVER(c_gc_waits_for_host,
+            gc_rd_req_valid_i && rd_fire && (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch))
   `MW_ASSERT_HANDSHAKE(a_pf_handshake, pf_valid_i, pf_ready_o, pf_req_i)
   `MW_ASSERT_KNOWN(a_rd_done_known, rd_done_valid_o)
   `MW_ASSERT_KNOWN(a_die_req_valid_known, die_req_valid_o)

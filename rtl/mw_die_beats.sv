@@ -10,9 +10,13 @@ module mw_die_beats
     input logic     job_push_i,
     input die_job_t job_i,
 
-    // Read units of the die being streamed
-    output logic      [   UnitWidth-1:0] unit_sel_o,
-    input  die_unit_t [MaxDiesPerCh-1:0] read_unit_i,
+    // Read payload RAM share
+    output logic                                    read_req_o,
+    output logic [    DieWidth-1:0]                 read_die_o,
+    output logic [   UnitWidth-1:0]                 read_unit_o,
+    input  logic                                    read_gnt_i,
+    input  logic [MaxDiesPerCh-1:0][PlaneWidth-1:0] read_plane_i,
+    input  logic [   AddrWidth-1:0]                 read_addr_i,
 
     // Slot RAM share
     output logic                             slot_req_o,
@@ -94,8 +98,12 @@ module mw_die_beats
   logic fetch_last_q;
   logic [BeatCountWidth-1:0] unit_count;
   logic unit_room;
-  logic stream_read_beat;
+  logic stream_read_fire;
   logic stream_pf_beat;
+  logic [UnitWidth-1:0] unit_sel;
+  logic read_fetch_q;
+  logic [PlaneWidth-1:0] read_plane_q;
+  logic [UnitWidth-1:0] read_unit_q;
   logic stream_slot_fire;
   logic stream_last;
   logic [UnitsPerPlanePage-1:0] cur_mask_next;
@@ -109,9 +117,12 @@ module mw_die_beats
   // One slot is kept for the fetch in flight
   assign unit_room = (unit_count + BeatCountWidth'(fetch_pending_q)) < BeatCountWidth'(UnitFifoDepth);
   assign job_pop = !cur_valid_q && !job_empty;
-  assign unit_sel_o = cur_q.mask == '0 ? '0 : lowest_unit(cur_q.mask);
-  assign cur_mask_next = cur_q.mask & ~(UnitsPerPlanePage'(1) << unit_sel_o);
-  assign stream_read_beat = cur_valid_q && cur_q.read && unit_room;
+  assign unit_sel = lowest_unit(cur_q.mask);
+  assign cur_mask_next = cur_q.mask & ~(UnitsPerPlanePage'(1) << unit_sel);
+  assign read_req_o = cur_valid_q && cur_q.read && unit_room;
+  assign read_die_o = cur_q.die;
+  assign read_unit_o = unit_sel;
+  assign stream_read_fire = read_req_o && read_gnt_i;
   assign stream_pf_beat = cur_valid_q && cur_q.pf && unit_room;
   assign slot_req_o = cur_valid_q && !cur_q.read && !cur_q.pf && unit_room;
   assign pf_index_o = (cur_valid_q && cur_q.pf) ? ProgUnitIdxWidth'(cur_index_q) : '0;
@@ -124,8 +135,12 @@ module mw_die_beats
   always_ff @(posedge clk_i) begin
     if (job_pop) begin
       cur_q <= job_head;
-    end else if (stream_read_beat) begin
+    end else if (stream_read_fire) begin
       cur_q.mask <= cur_mask_next;
+    end
+    if (stream_read_fire) begin
+      read_plane_q <= read_plane_i[cur_q.die];
+      read_unit_q  <= unit_sel;
     end
   end
 
@@ -136,13 +151,15 @@ module mw_die_beats
       beat_parity_q   <= 1'b0;
       fetch_pending_q <= 1'b0;
       fetch_last_q    <= 1'b0;
+      read_fetch_q    <= 1'b0;
     end else begin
-      fetch_pending_q <= stream_slot_fire;
-      fetch_last_q    <= stream_slot_fire && stream_last;
+      fetch_pending_q <= stream_slot_fire || stream_read_fire;
+      fetch_last_q    <= (stream_slot_fire || stream_read_fire) && stream_last;
+      read_fetch_q    <= stream_read_fire;
       if (job_pop) begin
         cur_valid_q <= 1'b1;
         cur_index_q <= (ProgUnitIdxWidth + 1)'(1);
-      end else if (stream_read_beat || stream_pf_beat || stream_slot_fire) begin
+      end else if (stream_read_fire || stream_pf_beat || stream_slot_fire) begin
         cur_index_q <= cur_index_q + 1'b1;
         if (stream_last) begin
           cur_valid_q <= 1'b0;
@@ -158,16 +175,19 @@ module mw_die_beats
   // Beat FIFO
   // ---------------------------------------------------------------------------
 
-  // Beats enter the FIFO straight from the read slot or one cycle after a fetch
+  // Read and slot beats enter the FIFO one cycle after their fetch
   always_comb begin
-    unit_push = stream_read_beat || stream_pf_beat || (slot_data_valid_i && !slot_for_stage_i);
+    unit_push = stream_pf_beat || read_fetch_q || (slot_data_valid_i && !slot_for_stage_i);
     unit_push_beat.parity = beat_parity_q;
-    if (stream_read_beat) begin
-      unit_push_beat.unit = read_unit_i[cur_q.die];
-      unit_push_beat.last = stream_last;
-    end else if (stream_pf_beat) begin
+    unit_push_beat.unit = '0;
+    if (stream_pf_beat) begin
       unit_push_beat.unit = pf_unit_i;
       unit_push_beat.last = stream_last;
+    end else if (read_fetch_q) begin
+      unit_push_beat.unit.plane = read_plane_q;
+      unit_push_beat.unit.unit  = read_unit_q;
+      unit_push_beat.unit.addr  = read_addr_i;
+      unit_push_beat.last       = fetch_last_q;
     end else begin
       unit_push_beat.unit = slot_data_i;
       unit_push_beat.last = fetch_last_q;
@@ -215,5 +235,7 @@ module mw_die_beats
   `MW_ASSERT(a_unit_room, !(unit_push && unit_full))
   `MW_ASSERT(a_pf_not_read, !(cur_valid_q && cur_q.pf && cur_q.read))
   `MW_ASSERT(a_slot_data_expected, !(slot_data_valid_i && !slot_for_stage_i && !fetch_pending_q))
+  `MW_ASSERT(a_read_fetch_alone, !(read_fetch_q && slot_data_valid_i && !slot_for_stage_i))
+  `MW_ASSERT(a_read_mask_left, !(cur_valid_q && cur_q.read && (cur_q.mask == '0)))
 
 endmodule

@@ -5,6 +5,7 @@ module mw_die_chan
 #(
     parameter int unsigned ReadGroups = 4,
     parameter int unsigned GcReadGroups = 2,
+    parameter int unsigned ReadSlots = 8,
     parameter int unsigned ProgDepth = 4,
     parameter int unsigned MetaDepth = 2,
     parameter int unsigned DoneDepth = 4
@@ -97,83 +98,152 @@ module mw_die_chan
     logic [MaxPlanes-1:0]  plane_mask;
   } pe_route_t;
 
-  function automatic logic [DieWidth-1:0] rr_pick(input logic [Dies-1:0] request,
-                                                  input logic [DieWidth-1:0] last);
-    logic [DieWidth-1:0] pick;
-    logic found;
-    pick  = '0;
-    found = 1'b0;
-    for (int step = 1; step <= Dies; step++) begin
-      logic [DieWidth-1:0] candidate;
-      candidate = last + DieWidth'(step);
-      if (!found && request[candidate]) begin
-        pick  = candidate;
-        found = 1'b1;
+  localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
+  localparam int unsigned PayloadDepth = Dies * ReadSlots * UnitsPerPlanePage;
+  localparam int unsigned PayloadAddrWidth = $clog2(PayloadDepth);
+  localparam int unsigned DoneCountWidth = $clog2(DoneDepth + 1);
+
+  typedef struct packed {
+    logic [DieWidth-1:0]      die;
+    logic [ReadSlotWidth-1:0] slot;
+    logic [UnitWidth-1:0]     unit;
+  } payload_addr_t;
+
+  // Read unit waiting for its payload on the way to the completion FIFO
+  typedef struct packed {
+    logic [DieWidth-1:0]  die;
+    logic [UnitWidth-1:0] unit;
+    logic                 err;
+    oob_t                 oob;
+  } runit_entry_t;
+
+  function automatic logic [UnitWidth-1:0] unit_first(input logic [UnitsPerPlanePage-1:0] mask);
+    logic [UnitWidth-1:0] index;
+    index = '0;
+    for (int u = UnitsPerPlanePage - 1; u >= 0; u--) begin
+      if (mask[u]) begin
+        index = UnitWidth'(u);
       end
     end
-    return pick;
+    return index;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Read queues
   // ---------------------------------------------------------------------------
 
-  logic [Dies-1:0] rd_issue_valid;
-  logic [Dies-1:0] rd_issue_gc;
-  logic [Dies-1:0] rd_issue;
-  logic [Dies-1:0][BlockWidth-1:0] rd_block;
-  logic [Dies-1:0][PageWidth-1:0] rd_page;
-  logic [Dies-1:0][PlaneWidth-1:0] rd_plane;
-  logic [Dies-1:0][RetryWidth-1:0] rd_retry;
-  logic [Dies-1:0] rd_oob_only;
-  logic [Dies-1:0][UnitWidth-1:0] rd_first;
-  logic [Dies-1:0][UnitsPerPlanePage-1:0] rd_rest;
-  logic [Dies-1:0][AddrWidth-1:0] rd_addr;
+  logic payload_we;
+  payload_addr_t payload_waddr;
+  die_rd_unit_t payload_wdata;
+  logic payload_re;
+  payload_addr_t payload_raddr;
+  die_rd_unit_t payload_rdata;
+  logic push;
+  logic push_gc;
+  rd_req_t push_req;
+  die_rd_key_t push_key;
+  logic [Dies-1:0][ReadSlotWidth-1:0] push_slot;
+  logic [Dies-1:0] cand_valid;
+  logic [Dies-1:0] cand_gc;
+  logic [Dies-1:0][ReadSlotWidth-1:0] cand_slot;
+  die_rd_key_t [Dies-1:0] cand_key;
+  logic [Dies-1:0][UnitsPerPlanePage-1:0] cand_mask;
+  logic [Dies-1:0][RetryWidth-1:0] cand_retry;
+  logic [Dies-1:0][UnitWidth-1:0] cand_first;
+  logic [Dies-1:0] cand_ready;
+  die_rd_unit_t [Dies-1:0] cand_payload;
+  logic [Dies-1:0] fill_req;
+  logic [Dies-1:0] fill_gnt;
+  logic [Dies-1:0] fill_valid;
+  logic [Dies-1:0] rd_pick;
+  logic [Dies-1:0][ReadSlotWidth-1:0] ctx_slot;
+  die_rd_key_t [Dies-1:0] ctx_key;
+  logic [Dies-1:0][PlaneWidth-1:0] ctx_plane;
   logic [Dies-1:0] rd_busy;
-  die_unit_t [Dies-1:0] rd_unit;
   logic [Dies-1:0] rd_runit_valid;
+  logic [Dies-1:0] rd_runit_final;
   logic [Dies-1:0] rd_rsp_valid;
-  logic [Dies-1:0] rd_done_valid;
-  rd_done_t [Dies-1:0] rd_done;
-  logic [UnitWidth-1:0] stream_unit_sel;
+
+  // Host and GC units never reach one channel in the same cycle
+  assign push = rd_push_i || gc_rd_push_i;
+  assign push_gc = gc_rd_push_i;
+  assign push_req = gc_rd_push_i ? gc_rd_push_req_i : rd_push_req_i;
+  assign push_key = '{
+          block: push_req.ppa.block,
+          page: push_req.ppa.page,
+          plane: push_req.ppa.plane,
+          oob_only: push_req.oob_only
+      };
 
   for (genvar d = 0; d < Dies; d++) begin : g_rdq
     mw_die_rdq #(
-        .Groups  (ReadGroups),
-        .GcGroups(GcReadGroups)
+        .HostGroups(ReadGroups),
+        .GcGroups  (GcReadGroups),
+        .Slots     (ReadSlots)
     ) u_rdq (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .ch_i            (ch_i),
-        .die_i           (DieWidth'(d)),
-        .retry_max_i     (retry_max_i),
-        .push_i          (rd_push_i && (rd_push_req_i.ppa.die == DieWidth'(d))),
-        .push_req_i      (rd_push_req_i),
-        .full_o          (rd_full_o[d]),
-        .gc_push_i       (gc_rd_push_i && (gc_rd_push_req_i.ppa.die == DieWidth'(d))),
-        .gc_push_req_i   (gc_rd_push_req_i),
-        .gc_full_o       (gc_rd_full_o[d]),
-        .issue_valid_o   (rd_issue_valid[d]),
-        .issue_gc_o      (rd_issue_gc[d]),
-        .issue_block_o   (rd_block[d]),
-        .issue_page_o    (rd_page[d]),
-        .issue_plane_o   (rd_plane[d]),
-        .issue_retry_o   (rd_retry[d]),
-        .issue_oob_only_o(rd_oob_only[d]),
-        .issue_first_o   (rd_first[d]),
-        .issue_rest_o    (rd_rest[d]),
-        .issue_addr_o    (rd_addr[d]),
-        .issue_i         (rd_issue[d]),
-        .unit_sel_i      (stream_unit_sel),
-        .unit_o          (rd_unit[d]),
-        .runit_valid_i   (rd_runit_valid[d]),
-        .runit_i         (die_runit_i),
-        .rsp_valid_i     (rd_rsp_valid[d]),
-        .done_valid_o    (rd_done_valid[d]),
-        .done_o          (rd_done[d]),
-        .busy_o          (rd_busy[d])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .retry_max_i   (retry_max_i),
+        .push_i        (push && (push_req.ppa.die == DieWidth'(d))),
+        .push_gc_i     (push_gc),
+        .push_key_i    (push_key),
+        .push_unit_i   (push_req.ppa.unit),
+        .push_payload_i(payload_wdata),
+        .push_slot_o   (push_slot[d]),
+        .full_o        (rd_full_o[d]),
+        .gc_full_o     (gc_rd_full_o[d]),
+        .cand_valid_o  (cand_valid[d]),
+        .cand_gc_o     (cand_gc[d]),
+        .cand_slot_o   (cand_slot[d]),
+        .cand_key_o    (cand_key[d]),
+        .cand_mask_o   (cand_mask[d]),
+        .cand_retry_o  (cand_retry[d]),
+        .cand_first_o  (cand_first[d]),
+        .cand_ready_o  (cand_ready[d]),
+        .cand_payload_o(cand_payload[d]),
+        .fill_req_o    (fill_req[d]),
+        .fill_gnt_i    (fill_gnt[d]),
+        .fill_valid_i  (fill_valid[d]),
+        .fill_data_i   (payload_rdata),
+        .pick_i        (rd_pick[d]),
+        .ctx_slot_o    (ctx_slot[d]),
+        .ctx_key_o     (ctx_key[d]),
+        .busy_o        (rd_busy[d]),
+        .runit_valid_i (rd_runit_valid[d]),
+        .runit_i       (die_runit_i),
+        .runit_final_o (rd_runit_final[d]),
+        .rsp_valid_i   (rd_rsp_valid[d])
     );
+
+    assign ctx_plane[d] = ctx_key[d].plane;
   end
+
+  // ---------------------------------------------------------------------------
+  // Read payload RAM: source, tag and DMA address of every waiting unit, kept
+  // until its READ completes
+  // ---------------------------------------------------------------------------
+
+
+  assign payload_we = push;
+  assign payload_waddr = '{
+          die: push_req.ppa.die,
+          slot: push_slot[push_req.ppa.die],
+          unit: push_req.ppa.unit
+      };
+  assign payload_wdata = '{src: push_req.src, tag: push_req.tag, addr: push_req.addr};
+
+  mw_ram_1r1w #(
+      .Depth(PayloadDepth),
+      .Width($bits(die_rd_unit_t))
+  ) u_payload (
+      .clk_i  (clk_i),
+      .we_i   (payload_we),
+      .waddr_i(PayloadAddrWidth'(payload_waddr)),
+      .wdata_i(payload_wdata),
+      .re_i   (payload_re),
+      .raddr_i(PayloadAddrWidth'(payload_raddr)),
+      .rdata_o(payload_rdata)
+  );
 
   // ---------------------------------------------------------------------------
   // Program and erase queues
@@ -279,8 +349,8 @@ module mw_die_chan
   logic [DieWidth-1:0] stage_die_q;
   pe_entry_t stage_entry_q;
   die_unit_t stage_first_q;
-  logic [DieWidth-1:0] stage_last_q;
   logic [Dies-1:0] stage_request;
+  logic stage_any;
   logic [DieWidth-1:0] stage_pick;
   logic stage_take;
   logic stage_slot_req;
@@ -290,8 +360,18 @@ module mw_die_chan
   logic stream_slot_req;
 
   assign stage_request = pe_valid & ~pe_busy_q;
-  assign stage_pick = rr_pick(stage_request, stage_last_q);
-  assign stage_take = !stage_valid_q && (stage_request != '0);
+  assign stage_take = !stage_valid_q && stage_any;
+
+  mw_die_rr #(
+      .Count(Dies)
+  ) u_stage_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(stage_request),
+      .advance_i(stage_take),
+      .any_o    (stage_any),
+      .pick_o   (stage_pick)
+  );
 
   // Programs that have not reached the port are dropped after power fail
   assign stage_cancel = stage_valid_q && pwr_fail_i && !stage_entry_q.erase;
@@ -322,10 +402,8 @@ module mw_die_chan
       stage_valid_q <= 1'b0;
       stage_ready_q <= 1'b0;
       stage_fetch_q <= 1'b0;
-      stage_last_q  <= '0;
     end else begin
       if (stage_take) begin
-        stage_last_q  <= stage_pick;
         stage_valid_q <= 1'b1;
         stage_ready_q <= die_head[stage_pick].erase;
         stage_fetch_q <= 1'b0;
@@ -346,7 +424,7 @@ module mw_die_chan
   end
 
   // ---------------------------------------------------------------------------
-  // Request channel: READ headers first, then the staged program or erase
+  // READ pick
   // ---------------------------------------------------------------------------
 
   logic hdr_valid_q;
@@ -355,34 +433,128 @@ module mw_die_chan
   logic hdr_job_valid_q;
   logic hdr_free;
   logic hdr_fire;
-  logic [DieWidth-1:0] read_last_q;
-  logic [DieWidth-1:0] read_pick;
-  logic read_load;
   logic pf_load;
-  die_req_t read_hdr;
-  die_req_t pf_hdr;
-  die_job_t pf_job;
-  die_req_t pe_hdr;
-  die_job_t read_job;
-  die_job_t pe_job;
-  pe_route_t pe_route_q[Dies];
+  logic read_load;
+  logic [Dies-1:0] read_host;
+  logic [Dies-1:0] read_request;
+  logic read_any;
+  logic [DieWidth-1:0] read_pick;
+  logic [UnitsPerPlanePage-1:0] pick_mask;
+  logic [UnitWidth-1:0] pick_first;
 
   assign hdr_free = !hdr_valid_q || die_req_ready_i;
   assign hdr_fire = hdr_valid_q && die_req_ready_i;
-  logic [Dies-1:0] read_host;
-  logic [Dies-1:0] read_candidates;
 
-  // Host READs of any die go before GC READs
-  assign read_host = rd_issue_valid & ~rd_issue_gc;
-  assign read_candidates = (read_host != '0) ? read_host : rd_issue_valid;
-  assign read_pick = rr_pick(read_candidates, read_last_q);
+  // Host READs of any die go before GC READs. GC waits for a host candidate
+  // whose first payload is still being fetched.
+  assign read_host = cand_valid & ~cand_gc;
+  assign read_request = (read_host != '0) ? (cand_ready & ~cand_gc) : cand_ready;
 
-  // The power-fail program goes ahead of everything queued here
+  mw_die_rr #(
+      .Count(Dies)
+  ) u_read_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(read_request),
+      .advance_i(read_load),
+      .any_o    (read_any),
+      .pick_o   (read_pick)
+  );
+
+  assign pick_mask  = cand_mask[read_pick];
+  assign pick_first = cand_first[read_pick];
+
+  always_comb begin
+    rd_pick = '0;
+    rd_pick[read_pick] = read_load;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Payload RAM read port: candidate fills, then completions, then unit beats
+  // ---------------------------------------------------------------------------
+
+  logic fill_any;
+  logic [DieWidth-1:0] fill_pick;
+  logic fill_read;
+  logic fill_data_q;
+  logic [DieWidth-1:0] fill_die_q;
+  logic done_read;
+  logic done_stage_req;
+  logic beat_read_req;
+  logic beat_read_gnt;
+  logic [DieWidth-1:0] beat_read_die;
+  logic [UnitWidth-1:0] beat_read_unit;
+  runit_entry_t done_head;
+
+  mw_die_rr #(
+      .Count(Dies)
+  ) u_fill_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(fill_req),
+      .advance_i(fill_read),
+      .any_o    (fill_any),
+      .pick_o   (fill_pick)
+  );
+
+  assign fill_read = fill_any;
+  assign done_read = done_stage_req && !fill_read;
+  assign beat_read_gnt = beat_read_req && !fill_read && !done_stage_req;
+  assign payload_re = fill_read || done_read || beat_read_gnt;
+
+  always_comb begin
+    fill_gnt = '0;
+    fill_gnt[fill_pick] = fill_read;
+  end
+
+  always_comb begin
+    if (fill_read) begin
+      payload_raddr = '{die: fill_pick, slot: cand_slot[fill_pick], unit: cand_first[fill_pick]};
+    end else if (done_stage_req) begin
+      payload_raddr = '{die: done_head.die, slot: ctx_slot[done_head.die], unit: done_head.unit};
+    end else begin
+      payload_raddr = '{die: beat_read_die, slot: ctx_slot[beat_read_die], unit: beat_read_unit};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_read) begin
+      fill_die_q <= fill_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_data_q <= 1'b0;
+    end else begin
+      fill_data_q <= fill_read;
+    end
+  end
+
+  always_comb begin
+    fill_valid = '0;
+    fill_valid[fill_die_q] = fill_data_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Request channel: READ headers first, then the staged program or erase
+  // ---------------------------------------------------------------------------
+
+  die_req_t  read_hdr;
+  die_req_t  pf_hdr;
+  die_job_t  pf_job;
+  die_req_t  pe_hdr;
+  die_job_t  read_job;
+  die_job_t  pe_job;
+  pe_route_t pe_route_q[Dies];
+
+  // The power-fail program goes ahead of everything queued here. A program
+  // also waits for a READ candidate whose first payload is still on its way.
   assign pf_load = hdr_free && pf_valid_i;
   assign pf_ready_o = pf_load;
-  assign read_load = hdr_free && !pf_valid_i && (rd_issue_valid != '0);
-  assign stage_load = hdr_free && !pf_valid_i && !read_load && stage_valid_q && stage_ready_q &&
-                      !stage_cancel;
+  assign read_load = hdr_free && !pf_valid_i && read_any;
+  assign stage_load = hdr_free && !pf_valid_i && (cand_valid == '0) && stage_valid_q &&
+                      stage_ready_q && !stage_cancel;
 
   always_comb begin
     pf_hdr       = pf_req_i;
@@ -393,33 +565,26 @@ module mw_die_chan
     pf_job.count = pf_req_i.count;
   end
 
-  always_comb begin
-    rd_issue = '0;
-    if (read_load) begin
-      rd_issue[read_pick] = 1'b1;
-    end
-  end
-
-  // Build the READ header from the picked die's queue
+  // Build the READ header from the picked die's candidate
   always_comb begin
     read_hdr             = '0;
     read_hdr.op          = DieRead;
     read_hdr.die         = read_pick;
-    read_hdr.plane_mask  = MaxPlanes'(1) << rd_plane[read_pick];
-    read_hdr.block       = rd_block[read_pick];
-    read_hdr.page        = rd_page[read_pick];
-    read_hdr.retry       = rd_retry[read_pick];
+    read_hdr.plane_mask  = MaxPlanes'(1) << cand_key[read_pick].plane;
+    read_hdr.block       = cand_key[read_pick].block;
+    read_hdr.page        = cand_key[read_pick].page;
+    read_hdr.retry       = cand_retry[read_pick];
     read_hdr.cell_mode   = cell_mode_i;
-    read_hdr.oob_only    = rd_oob_only[read_pick];
+    read_hdr.oob_only    = cand_key[read_pick].oob_only;
     read_hdr.tag         = {KindRead, read_pick};
-    read_hdr.count       = ProgUnitCountWidth'($countones(rd_rest[read_pick])) + 1'b1;
-    read_hdr.first.plane = rd_plane[read_pick];
-    read_hdr.first.unit  = rd_first[read_pick];
-    read_hdr.first.addr  = rd_addr[read_pick];
+    read_hdr.count       = ProgUnitCountWidth'($countones(pick_mask));
+    read_hdr.first.plane = cand_key[read_pick].plane;
+    read_hdr.first.unit  = pick_first;
+    read_hdr.first.addr  = cand_payload[read_pick].addr;
     read_job             = '0;
     read_job.read        = 1'b1;
     read_job.die         = read_pick;
-    read_job.mask        = rd_rest[read_pick];
+    read_job.mask        = pick_mask & ~(UnitsPerPlanePage'(1) << pick_first);
   end
 
   // Build the program or erase header from the staging register
@@ -465,7 +630,6 @@ module mw_die_chan
     if (!rst_ni) begin
       hdr_valid_q     <= 1'b0;
       hdr_job_valid_q <= 1'b0;
-      read_last_q     <= '0;
     end else begin
       if (hdr_free) begin
         hdr_valid_q <= pf_load || read_load || stage_load;
@@ -473,8 +637,7 @@ module mw_die_chan
       if (pf_load) begin
         hdr_job_valid_q <= (pf_req_i.count > 1);
       end else if (read_load) begin
-        read_last_q     <= read_pick;
-        hdr_job_valid_q <= (rd_rest[read_pick] != '0);
+        hdr_job_valid_q <= (read_job.mask != '0);
       end else if (stage_load) begin
         hdr_job_valid_q <= !stage_entry_q.erase && (stage_entry_q.count > 1);
       end
@@ -496,8 +659,12 @@ module mw_die_chan
       .rst_ni           (rst_ni),
       .job_push_i       (hdr_fire && hdr_job_valid_q),
       .job_i            (hdr_job_q),
-      .unit_sel_o       (stream_unit_sel),
-      .read_unit_i      (rd_unit),
+      .read_req_o       (beat_read_req),
+      .read_die_o       (beat_read_die),
+      .read_unit_o      (beat_read_unit),
+      .read_gnt_i       (beat_read_gnt),
+      .read_plane_i     (ctx_plane),
+      .read_addr_i      (payload_rdata.addr),
       .slot_req_o       (stream_slot_req),
       .slot_req_slot_o  (stream_slot),
       .slot_req_index_o (stream_index),
@@ -565,8 +732,15 @@ module mw_die_chan
     end
   end
 
-  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full;
-  assign die_runit_ready_o = alive_q && !rd_done_full;
+  logic done_stage_full;
+  logic done_stage_empty;
+  logic done_pending_q;
+
+  // A response waits for the read units ahead of it to leave the completion
+  // stage, because it can free the group slot whose payload they still read
+  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full && done_stage_empty &&
+                           !done_pending_q && !die_runit_valid_i;
+  assign die_runit_ready_o = alive_q && !done_stage_full;
   assign rsp_fire = die_rsp_valid_i && die_rsp_ready_o;
   assign runit_fire = die_runit_valid_i && die_runit_ready_o;
   assign rsp_route = pe_route_q[rsp_die];
@@ -602,12 +776,85 @@ module mw_die_chan
           fail_mask: (die_rsp_i.status == DieOk) ? '0 : rsp_route.plane_mask
       };
 
-  logic [$clog2(DoneDepth + 1)-1:0] unused_rd_count;
+  // ---------------------------------------------------------------------------
+  // Read completions: a stage for the payload lookup, then the FIFO
+  // ---------------------------------------------------------------------------
+
   logic [$clog2(2 + 1)-1:0] unused_prog_count;
   logic [$clog2(2 + 1)-1:0] unused_erase_count;
+  logic [$clog2(2 + 1)-1:0] unused_stage_count;
+  logic [DoneCountWidth-1:0] rd_done_count;
   logic rd_done_empty;
   logic prog_done_empty;
   logic erase_done_empty;
+  logic rd_done_push;
+  rd_done_t rd_done_entry;
+  runit_entry_t done_entry;
+  runit_entry_t done_pending_entry_q;
+  die_rd_key_t done_key;
+
+  assign done_entry = '{
+          die: runit_die,
+          unit: die_runit_i.unit,
+          err: die_runit_i.status != DieOk,
+          oob: die_runit_i.oob
+      };
+
+  mw_fifo #(
+      .T    (runit_entry_t),
+      .Depth(2)
+  ) u_done_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (runit_fire && rd_runit_final[runit_die]),
+      .data_i (done_entry),
+      .pop_i  (done_read),
+      .data_o (done_head),
+      .empty_o(done_stage_empty),
+      .full_o (done_stage_full),
+      .count_o(unused_stage_count)
+  );
+
+  // Look a unit up only when the FIFO has room for it and the one in flight
+  assign done_stage_req = !done_stage_empty &&
+                          ((rd_done_count + DoneCountWidth'(done_pending_q)) <
+                           DoneCountWidth'(DoneDepth));
+
+  always_ff @(posedge clk_i) begin
+    if (done_read) begin
+      done_pending_entry_q <= done_head;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_pending_q <= 1'b0;
+    end else begin
+      done_pending_q <= done_read;
+    end
+  end
+
+  assign done_key = ctx_key[done_pending_entry_q.die];
+
+  // The READ header already carried oob_only
+  logic unused_done_oob_only;
+  assign unused_done_oob_only = done_key.oob_only;
+  assign rd_done_push = done_pending_q;
+
+  always_comb begin
+    rd_done_entry           = '0;
+    rd_done_entry.src       = payload_rdata.src;
+    rd_done_entry.tag       = payload_rdata.tag;
+    rd_done_entry.ppa.block = done_key.block;
+    rd_done_entry.ppa.page  = done_key.page;
+    rd_done_entry.ppa.ch    = ch_i;
+    rd_done_entry.ppa.die   = done_pending_entry_q.die;
+    rd_done_entry.ppa.plane = done_key.plane;
+    rd_done_entry.ppa.unit  = done_pending_entry_q.unit;
+    rd_done_entry.err       = done_pending_entry_q.err;
+    rd_done_entry.oob       = done_pending_entry_q.oob;
+    rd_done_entry.addr      = payload_rdata.addr;
+  end
 
   mw_fifo #(
       .T    (rd_done_t),
@@ -615,13 +862,13 @@ module mw_die_chan
   ) u_rd_done (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (rd_done_valid[runit_die] && runit_fire),
-      .data_i (rd_done[runit_die]),
+      .push_i (rd_done_push),
+      .data_i (rd_done_entry),
       .pop_i  (rd_done_pop_i),
       .data_o (rd_done_o),
       .empty_o(rd_done_empty),
       .full_o (rd_done_full),
-      .count_o(unused_rd_count)
+      .count_o(rd_done_count)
   );
 
   mw_fifo #(
@@ -665,6 +912,21 @@ module mw_die_chan
   logic [2**DieTagWidth-1:0] tag_busy_q;
   logic [7:0] beats_owed_q;
   logic unit_pop;
+  logic [Dies-1:0][ProgUnitCountWidth-1:0] fetch_owed_q;
+
+  // Count the payload fetches that each die's READ still owes its unit beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_owed_q <= '0;
+    end else begin
+      for (int d = 0; d < Dies; d++) begin
+        fetch_owed_q[d] <= fetch_owed_q[d] +
+            ((hdr_fire && hdr_job_valid_q && hdr_job_q.read && (hdr_job_q.die == DieWidth'(d))) ?
+             ProgUnitCountWidth'($countones(hdr_job_q.mask)) : '0) -
+            ProgUnitCountWidth'(beat_read_gnt && (beat_read_die == DieWidth'(d)));
+      end
+    end
+  end
 
   assign unit_pop = die_unit_valid_o && die_unit_ready_i;
 
@@ -697,6 +959,16 @@ module mw_die_chan
   `MW_ASSERT(a_one_read_per_die, !(read_load && rd_busy[read_pick]))
   `MW_ASSERT(a_one_prog_per_die, !(stage_load && pe_busy_q[stage_die_q]))
   `MW_ASSERT(a_units_owed, !(unit_pop && (beats_owed_q == '0)))
-  `MW_ASSERT(a_rd_done_room, !(runit_fire && rd_done_full))
+  `MW_ASSERT(a_rd_done_room, !(rd_done_push && rd_done_full))
+  `MW_ASSERT(a_payload_collision, !(payload_we && payload_re && (payload_waddr == payload_raddr)))
+  `MW_ASSERT(a_rsp_after_fetches,
+             !(rsp_fire && (rsp_kind == KindRead) && (fetch_owed_q[rsp_die] != '0)))
+  `MW_ASSERT(a_stage_behind_reads, !(stage_load && (cand_valid != '0)))
+  `MW_COVER(c_read_beside_program, read_load && pe_busy_q[read_pick])
+  `MW_COVER(c_merged_read, read_load && (read_hdr.count > 1))
+  `MW_COVER(c_fill_blocks_program,
+            stage_valid_q && stage_ready_q && (cand_valid != '0) && (cand_ready == '0))
+  `MW_COVER(c_done_stage_full, done_stage_full)
+  `MW_COVER(c_beat_yields, beat_read_req && !beat_read_gnt)
 
 endmodule
