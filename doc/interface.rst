@@ -1505,6 +1505,45 @@ A GC unit waits one cycle after it arrives so that the units of one plane
 page, sent back to back, leave as one READ. At most two GC plane pages wait
 per die.
 
+A unit joins a waiting group of its own kind (host and member reads, or GC
+reads) on the same block, page, plane and ``oob_only`` that lacks its unit
+position. It never joins the group that is the die's next READ, because that
+group can leave in the same cycle, so a unit that arrives while its page is
+next in line starts a group of its own. Merging is otherwise free, and you must
+not rely on two units leaving as one READ except for the GC case above.
+
+Each channel writes one waiting unit per cycle. While a host or member read is
+offered for a channel, ``gc_rd_req_ready_o`` is low for a GC read of the same
+channel, whether or not the host read is taken.
+
+The scheduler builds a READ header in the cycle it picks the READ. A host read
+that reaches an idle die is picked in the cycle after its handshake, so its
+header is valid two cycles after the handshake when the request channel is
+free. Any other READ (the next group after a READ completes, a retry, or a GC
+group after its hold) first fetches its first unit's address, which takes two
+more cycles. GC READs of the channel wait during that fetch for a host READ,
+and programs and erases wait for any READ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Queue, per die
+     - Depth
+     - Full when
+   * - Host and member read groups
+     - 4 plane pages
+     - ``rd_req_ready_o`` and ``par_rd_req_ready_o`` are low for the die
+   * - GC read groups
+     - 2 plane pages
+     - ``gc_rd_req_ready_o`` is low for the die
+   * - Data programs and erases
+     - 4 operations
+     - ``prog_ready_o`` or ``erase_ready_o`` is low for the die
+   * - Metadata programs and erases
+     - 2 operations
+     - ``prog_ready_o`` or ``erase_ready_o`` is low for the die
+
 Metadata erases and GC erases are taken one at a time and alternate when both
 are waiting. On a die they execute in the order they were taken, together
 with its programs.
@@ -1521,6 +1560,9 @@ relies on this behavior, and your controller model must provide it.
   whose slot is occupied, and it sends ``pf`` programs only after
   ``pwr_fail_i``.
 * ``die_req_ready_i`` may be low at any time.
+* A READ returns its response only after the controller has taken every unit
+  beat of the READ. The block reads the addresses of those units from a RAM
+  that it reuses once the response is in.
 * A die executes its operations one at a time, in the order it accepted them,
   except that a waiting power-fail program goes next, after the operation in
   progress.

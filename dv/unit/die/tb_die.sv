@@ -329,6 +329,9 @@ module tb_die;
   int cancelled;
   int latency_max;
   int latency_count;
+  int latency_same_die;
+  int member_done;
+  int full_refusals;
   int latency_max_random;
   int rsp_stall_cycles;
   int host_out;
@@ -926,6 +929,7 @@ module tb_die;
           measure_start.delete(die_req[c].first.addr);
           if (header_ready_always) begin
             latency_count++;
+            if (pe_busy[c][int'(die_req[c].die)]) latency_same_die++;
             if (latency > latency_max) latency_max = latency;
             if (latency > LatencyTarget) $fatal(1, "ch%0d: READ header %0d cycles after its request", c, latency);
           end else if (latency > latency_max_random) begin
@@ -964,6 +968,7 @@ module tb_die;
         if (int'(rd_done_valid) + int'(par_done_valid) + int'(fail_valid) != 1) begin
           $fatal(1, "read completion offered on more than one output");
         end
+        if (par_done_valid) member_done++;
         if (par_done_valid != (rd_done.src == RdSrcPar)) begin
           $fatal(1, "member read completion on the wrong output");
         end
@@ -1029,6 +1034,8 @@ module tb_die;
           die_runit_valid[c] <= 1'b0;
         end
       end
+
+      if (rd_req_valid && !rd_req_ready) full_refusals++;
 
       // Drive the request side
       if (!(rd_req_valid && !rd_fire)) begin
@@ -1380,6 +1387,121 @@ module tb_die;
              cycle, ppa.ch, ppa.die, oob_only);
   endtask
 
+  function automatic rd_req_t directed_read(input ppa_t ppa, input rd_src_e src);
+    rd_req_t req;
+    level_override[ppa] = 0;
+    req.src = src;
+    req.tag = '0;
+    req.ppa = ppa;
+    req.addr = addr_next;
+    req.oob_only = 1'b0;
+    addr_next = addr_next + 40'h1000;
+    return req;
+  endfunction
+
+  task automatic wait_reads(input string name, input int count, input int done_before);
+    int waited;
+    waited = 0;
+    while (reads_done - done_before < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > FullPageWait) begin
+        $fatal(1, "%s: %0d of %0d reads done after %0d cycles", name, reads_done - done_before,
+               count, FullPageWait);
+      end
+    end
+    repeat (20) @(posedge clk);
+    if (reads_done - done_before != count) $fatal(1, "%s: extra completions", name);
+  endtask
+
+  // A host read that waits with a member read of its plane page leaves in the
+  // same READ, and each completion goes to its own output
+  task automatic member_merge();
+    ppa_t ppa;
+    ppa_t blocker;
+    int done_before;
+    int merged_before;
+    int member_before;
+    ppa.block = BlockWidth'($urandom_range(0, 2047));
+    ppa.page  = PageWidth'($urandom_range(0, 254));
+    ppa.ch    = ChWidth'($urandom_range(0, Channels - 1));
+    ppa.die   = DieWidth'($urandom_range(0, Dies - 1));
+    ppa.plane = PlaneWidth'($urandom_range(0, 1));
+    done_before = reads_done;
+    merged_before = merged_reads;
+    member_before = member_done;
+
+    // Hold the die's read slot, then queue a member unit and a host unit
+    held_channel = int'(ppa.ch);
+    blocker = ppa;
+    blocker.page = ppa.page + 1'b1;
+    blocker.unit = '0;
+    directed_reads.push_back(directed_read(blocker, RdSrcHost));
+    ppa.unit = 2'd1;
+    directed_reads.push_back(directed_read(ppa, RdSrcPar));
+    ppa.unit = 2'd3;
+    directed_reads.push_back(directed_read(ppa, RdSrcHost));
+    while (directed_reads.size() != 0 || rd_req_valid) @(posedge clk);
+    repeat (4) @(posedge clk);
+    held_channel = -1;
+
+    wait_reads("member merge", 3, done_before);
+    if (merged_reads - merged_before != 1) begin
+      $fatal(1, "member merge: %0d merged READs, expected 1", merged_reads - merged_before);
+    end
+    if (member_done - member_before != 1) begin
+      $fatal(1, "member merge: %0d member completions, expected 1", member_done - member_before);
+    end
+    $display("[%0d] member read and host read of ch%0d die%0d page %0d left as one READ", cycle,
+             ppa.ch, ppa.die, ppa.page);
+  endtask
+
+  // Four waiting plane pages fill a die's host queue. A fifth page, and a unit
+  // of a page that waits, are refused until the die's READ leaves.
+  task automatic host_queue_full();
+    ppa_t ppa;
+    ppa_t blocker;
+    int done_before;
+    int refusals_before;
+    ppa.block = BlockWidth'($urandom_range(0, 2047));
+    ppa.page  = PageWidth'($urandom_range(0, 200));
+    ppa.ch    = ChWidth'($urandom_range(0, Channels - 1));
+    ppa.die   = DieWidth'($urandom_range(0, Dies - 1));
+    ppa.plane = PlaneWidth'($urandom_range(0, 1));
+    ppa.unit  = '0;
+    done_before = reads_done;
+    held_channel = int'(ppa.ch);
+    blocker = ppa;
+    blocker.page = ppa.page + 8'd10;
+    directed_reads.push_back(directed_read(blocker, RdSrcHost));
+    for (int g = 0; g < 4; g++) begin
+      ppa.page = ppa.page + 1'b1;
+      directed_reads.push_back(directed_read(ppa, RdSrcHost));
+    end
+
+    // The blocker and four pages go in without a refusal
+    refusals_before = full_refusals;
+    while (directed_reads.size() != 0 || rd_req_valid) @(posedge clk);
+    if (full_refusals != refusals_before) $fatal(1, "host queue: refused before it was full");
+
+    // A fifth page and a unit of the last page wait at the closed port
+    ppa.page = ppa.page + 1'b1;
+    directed_reads.push_back(directed_read(ppa, RdSrcHost));
+    ppa.page = ppa.page - 1'b1;
+    ppa.unit = 2'd2;
+    directed_reads.push_back(directed_read(ppa, RdSrcHost));
+    repeat (30) @(posedge clk);
+    if (full_refusals - refusals_before < 25) begin
+      $fatal(1, "host queue: only %0d refusals while full", full_refusals - refusals_before);
+    end
+    if (host_rd_ready) $fatal(1, "host queue: ready while four pages wait");
+    held_channel = -1;
+
+    wait_reads("host queue full", 7, done_before);
+    $display("[%0d] host queue of ch%0d die%0d full at four pages: %0d cycles refused", cycle,
+             ppa.ch, ppa.die, full_refusals - refusals_before);
+  endtask
+
   // Stop a stuck run after about twice the cycles of a passing one
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
@@ -1455,6 +1577,8 @@ module tb_die;
     for (int n = 0; n < 4; n++) full_page_retry();
     gc_page_merge(1'b0);
     gc_page_merge(1'b1);
+    for (int n = 0; n < 4; n++) member_merge();
+    for (int n = 0; n < 4; n++) host_queue_full();
 
     // Read latency under program streams on the same channels
     phase = 3;
@@ -1465,6 +1589,9 @@ module tb_die;
     repeat (8000) @(posedge clk);
     drain("read latency");
     if (latency_count < 50) $fatal(1, "only %0d latency samples", latency_count);
+    if (latency_same_die == 0) $fatal(1, "no READ sampled beside a program of its own die");
+    $display("[%0d] READ headers beside a program of the same die: %0d within the target", cycle,
+             latency_same_die);
     $display("[%0d] READ header latency under program traffic: %0d samples, max %0d cycles (target %0d)",
              cycle, latency_count, latency_max, LatencyTarget);
     header_ready_always = 1'b0;
