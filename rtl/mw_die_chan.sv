@@ -117,17 +117,6 @@ module mw_die_chan
     oob_t                 oob;
   } runit_entry_t;
 
-  function automatic logic [UnitWidth-1:0] unit_first(input logic [UnitsPerPlanePage-1:0] mask);
-    logic [UnitWidth-1:0] index;
-    index = '0;
-    for (int u = UnitsPerPlanePage - 1; u >= 0; u--) begin
-      if (mask[u]) begin
-        index = UnitWidth'(u);
-      end
-    end
-    return index;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Read queues
   // ---------------------------------------------------------------------------
@@ -222,7 +211,6 @@ module mw_die_chan
   // Read payload RAM: source, tag and DMA address of every waiting unit, kept
   // until its READ completes
   // ---------------------------------------------------------------------------
-
 
   assign payload_we = push;
   assign payload_waddr = '{
