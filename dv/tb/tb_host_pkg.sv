@@ -148,6 +148,10 @@ package mw_tb_host_pkg;
 
   // Ring driver and scoreboard
   class host;
+    localparam int unsigned BufferGranules = 512;
+    localparam int unsigned BufferGranuleUnits = 256;
+    localparam longint unsigned BufferGranuleBytes = 64'h10_0000;
+
     axil_master regs;
     virtual tb_host_if vif;
 
@@ -159,6 +163,7 @@ package mw_tb_host_pkg;
     bit          running;
     int unsigned next_id = 1;
     int unsigned next_gen = 1;
+    int unsigned next_granule;
     int unsigned in_flight;
     int unsigned max_in_flight;
     host_cmd     by_cid[int unsigned];
@@ -198,8 +203,45 @@ package mw_tb_host_pkg;
       finished.delete();
     endfunction
 
-    function automatic longint unsigned buffer_of(int unsigned id);
-      return BufferBase + longint'(id % 512) * 64'h10_0000;
+    // Command in flight whose buffer meets the given range, null if none. Only
+    // READ and WRITE commands that pass decode touch their buffers.
+    function automatic host_cmd buffer_user(longint unsigned base, int unsigned units);
+      foreach (pending[i]) begin
+        host_cmd o = pending[i];
+        if (!(o.opcode inside {OpcWrite, OpcRead}) || o.expect_status > 0 || o.raw_opcode != 0) continue;
+        if (base < o.buffer + 64'd4096 * o.units && o.buffer < base + 64'd4096 * units) return o;
+      end
+      return null;
+    endfunction
+
+    // Place each buffer after the last one in 1 MiB granules, wrap at the end of
+    // the region and step over buffers still in flight. A command can stay in
+    // flight while hundreds of later ones complete, and a WRITE above 256 units
+    // spans several granules.
+    function automatic longint unsigned place_buffer(int unsigned units);
+      int unsigned granules = (units + BufferGranuleUnits - 1) / BufferGranuleUnits;
+      longint unsigned base;
+      if (granules == 0) granules = 1;
+      if (granules > BufferGranules) granules = BufferGranules;
+      for (int unsigned step = 0; step < BufferGranules; step++) begin
+        if (next_granule + granules > BufferGranules) next_granule = 0;
+        base = BufferBase + longint'(next_granule) * BufferGranuleBytes;
+        next_granule++;
+        if (buffer_user(base, units) == null) break;
+      end
+      next_granule += granules - 1;
+      return base;
+    endfunction
+
+    // Stop on a buffer that meets one still in flight, since the block reads or
+    // writes a buffer until its command completes
+    function automatic void check_buffer(host_cmd c);
+      host_cmd other;
+      if (!(c.opcode inside {OpcWrite, OpcRead}) || c.expect_status > 0 || c.raw_opcode != 0) return;
+      other = buffer_user(c.buffer, c.units);
+      if (other != null)
+        tb_error($sformatf("command %0d buffer %h (%0d units) meets the buffer %h (%0d units) of command %0d in flight",
+                           c.id, c.buffer, c.units, other.buffer, other.units, other.id));
     endfunction
 
     function automatic bit ring_full();
@@ -217,7 +259,8 @@ package mw_tb_host_pkg;
         if (vif.rst_n) sq_head = head % RingEntries;
       end
       c.id = next_id++;
-      if (c.buffer == 0) c.buffer = buffer_of(c.id);
+      if (c.buffer == 0) c.buffer = (c.opcode inside {OpcWrite, OpcRead}) ? place_buffer(c.units) : BufferBase;
+      check_buffer(c);
       c.map_idx = part_map_base[c.part] + c.lba;
       c.sq_slot = sq_tail;
       c.submit_cycle = cycle;
