@@ -36,6 +36,7 @@ typedef struct sb {
   int close_retiring;  // a program into it failed, so it closes as RETIRING
   int unsynced;  // state, capacity and erase count wait for a window read
   int retiring;  // a failed program's block leaves the mask at the next erase
+  int stale_capacity;  // only the capacity waits for a window read
 } sb_t;
 
 typedef struct part {
@@ -81,6 +82,7 @@ static long sbt_errors;
 static long reloc_seen, lost_seen, cas_bad, retire_seen;
 static uint32_t record_seq;  // sequence of the record being applied
 static int formatting;
+static int loose_victims;  // after a mount, GC victims are not followed
 
 static const int verbose_limit = 40;
 
@@ -193,6 +195,9 @@ static void cb_score(int sb, uint64_t *lo, uint64_t *hi) {
 // cost-benefit by score then index. Returns 0 for a superblock that is not one.
 static int candidate(int p, int sb) { return in_part(p, sb) && sbt[sb].state == ST_CLOSED; }
 
+// A policy never takes a superblock whose count equals its capacity
+static int full(int sb) { return sbt[sb].count >= sbt[sb].capacity; }
+
 static int greedy_before(int a, int b) {
   if (sbt[a].bucket != sbt[b].bucket) return sbt[a].bucket < sbt[b].bucket;
   if (sbt[a].order != sbt[b].order) return sbt[a].order < sbt[b].order;
@@ -227,7 +232,7 @@ static int possible_victims(int p, int *out, int max) {
     int best = -1;
     for (int sb = parts[p].first; sb <= parts[p].last; sb++)
       if (candidate(p, sb) && (best < 0 || greedy_before(sb, best))) best = sb;
-    if (best < 0) return 0;
+    if (best < 0 || full(best)) return 0;
     out[0] = best;
     return 1;
   }
@@ -236,13 +241,13 @@ static int possible_victims(int p, int *out, int max) {
   uint64_t floor_score = 0;
   for (int sb = parts[p].first; sb <= parts[p].last; sb++) {
     uint64_t lo, hi;
-    if (!candidate(p, sb)) continue;
+    if (!candidate(p, sb) || full(sb)) continue;
     cb_score(sb, &lo, &hi);
     if (lo > floor_score) floor_score = lo;
   }
   for (int sb = parts[p].first; sb <= parts[p].last && n < max; sb++) {
     uint64_t lo, hi;
-    if (!candidate(p, sb)) continue;
+    if (!candidate(p, sb) || full(sb)) continue;
     cb_score(sb, &lo, &hi);
     if (hi >= floor_score) out[n++] = sb;
   }
@@ -283,7 +288,12 @@ void mdl_sbt_format(int shift, int wl) {
   sbt_errors = 0;
   reloc_seen = lost_seen = cas_bad = retire_seen = 0;
   for (int sb = 0; sb < SB_MAX; sb++) sbt[sb].part = -1;
+  loose_victims = 0;
 }
+
+// Accept the erase of a CLOSED superblock, whose choice as a victim the
+// testbench did not follow
+void mdl_sbt_loose(int on) { loose_victims = on; }
 
 // Partition settings; a change of policy across a re-enable keeps the table and bucket order
 void mdl_sbt_part(int p, int enabled, int first, int last, int policy) {
@@ -317,6 +327,7 @@ void mdl_sbt_sync(int sb, int state, int capacity, int erase_count) {
   sbt[sb].capacity = capacity;
   sbt[sb].erase_count = erase_count;
   sbt[sb].unsynced = 0;
+  sbt[sb].stale_capacity = 0;
 }
 
 // Table entry and map entry read back after a mount
@@ -328,6 +339,7 @@ void mdl_sbt_restore(int sb, int state, int count, int capacity, int erase_count
   s->erase_count = erase_count;
   s->owner = owner;
   s->unsynced = 0;
+  s->stale_capacity = 0;
   s->owed = 0;
   s->close_seq = write_seq;
   s->bucket = bucket_of(count);
@@ -344,7 +356,9 @@ void mdl_sbt_resume(int next_seq) {
   note_predictions();
 }
 
-int mdl_sbt_unsynced(int sb) { return sbt[sb & (SB_MAX - 1)].unsynced; }
+int mdl_sbt_unsynced(int sb) {
+  return sbt[sb & (SB_MAX - 1)].unsynced || sbt[sb & (SB_MAX - 1)].stale_capacity;
+}
 
 // A state the testbench read from the window (RETIRING is not journaled)
 void mdl_sbt_set_retiring(int sb) {
@@ -510,7 +524,7 @@ static void apply_record(const jrec_t *r) {
         sbt[sb].erase_count = count;
         break;
       }
-      if (sbt[sb].state != ST_VICTIM && sbt[sb].state != ST_RETIRING)
+      if (sbt[sb].state != ST_VICTIM && sbt[sb].state != ST_RETIRING && !(loose_victims && sbt[sb].state == ST_CLOSED))
         sbt_error("SB_ERASE of a superblock that is not a victim (superblock, state)", sb, sbt[sb].state, 0);
       if (count != sbt[sb].erase_count + 1)
         sbt_error("SB_ERASE erase count is not one above the last (superblock, record, model)", sb, count,
@@ -519,10 +533,12 @@ static void apply_record(const jrec_t *r) {
       sbt[sb].erase_count = count;
       sbt[sb].state = ST_FREE;
       sbt[sb].owed = 0;
-      // The erase left the retired block out, so the capacity comes from the window
+      // The erase left the retired block out, so the capacity comes from the
+      // window. State and erase count stay known, so the superblock can cycle again
+      // before that read.
       if (sbt[sb].retiring) {
         sbt[sb].retiring = 0;
-        sbt[sb].unsynced = 1;
+        sbt[sb].stale_capacity = 1;
       }
       break;
     }

@@ -83,6 +83,7 @@ package mw_tb_pkg;
                                                input int erase_count, input int owner);
   import "DPI-C" function void mdl_sbt_restore_map(input int map_idx, input int word);
   import "DPI-C" function void mdl_sbt_resume(input int next_seq);
+  import "DPI-C" function void mdl_sbt_loose(input int on);
   import "DPI-C" function int mdl_sbt_retires();
   import "DPI-C" function int mdl_sbt_relocs_of(input int map_idx);
   import "DPI-C" function int mdl_sbt_zero_seq(input int sb);
@@ -327,9 +328,8 @@ package mw_tb_pkg;
   bit          ckpt_on_flash[longint];  // {kind, index} of every item with a copy on flash since format
 
   // From a cut until the model is restored after the mount, the model is not
-  // a reference: ring records and erases are logged instead of checked
+  // a reference: ring records and erases are not checked against it
   bit          model_stale;
-  int unsigned stale_erases[$];
   longint unsigned gc_unit_cycle[int unsigned];  // map index -> cycle its last GC copy reached flash
   int unsigned journal_units_done;
 

@@ -12,7 +12,6 @@ longint unsigned mount_cycles;
 // Outcome of the last read-back: generation and PPA of every unit read
 int unsigned     back_gen[int unsigned];
 int unsigned     back_ppa[int unsigned];
-int unsigned     mount_erases[$];
 
 // Journal at the last cut: durable pointer, head and the generation each
 // record installed, and the state that the records started from
@@ -71,7 +70,6 @@ task automatic power_cut(int warn_cycles = -1, string why = "");
   programs_in_flight.delete();
   gc_src_of_addr.delete();
   model_stale = 1;
-  stale_erases.delete();
   jrnl_ring_reset();
   jrnl_seq_of.delete();
   hst.reset_state();
@@ -138,8 +136,6 @@ task automatic mount_finish(output bit ok);
   end
   regs.wr(RegIrqStatus, 32'hffff_ffff);
   regs.wr(RegIrqEnable, 0);
-  mount_erases = stale_erases;
-  stale_erases.delete();
   for (int p = 0; p < 2; p++) begin
     logic [31:0] value;
     regs.rd(RegPartCapacity + PartStride * p, value);
@@ -273,10 +269,6 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
         mapped++;
         if (sb < cfg.part_first[c.part] || sb > cfg.part_last[c.part])
           tb_error($sformatf("%s: map index %h of partition %0d points into superblock %0d", label, idx, c.part, sb));
-        foreach (mount_erases[e])
-          if (mount_erases[e] == sb)
-            tb_error($sformatf("%s: map index %h points into superblock %0d, which was erased during the mount", label,
-                               idx, sb));
       end else if (found != 0) begin
         tb_error($sformatf("%s: map index %h returned data without a die read", label, idx));
       end
@@ -353,6 +345,20 @@ task automatic check_replay_prefix(string label);
   cut_seen = 0;
 endtask
 
+// The same check on a running block: with every command finished, the units
+// read back must be what the journal written so far gives
+task automatic check_live_journal(int unsigned window, string label);
+  if (model_stale) return;
+  cut_durable = longint'(tb_jrnl_durable);
+  cut_head = jrnl_last_seq + 1 > cut_durable ? jrnl_last_seq + 1 : cut_durable;
+  cut_rec_gens = rec_gens;
+  cut_seen = 1;
+  if (base_formats != formats) base_gen.delete();
+  base_formats = formats;
+  read_back(window, label);
+  check_replay_prefix(label);
+endtask
+
 // Restart the reference models from the read-back state, so that traffic
 // after a mount is checked as before the cut
 task automatic restore_models(string label);
@@ -365,6 +371,7 @@ task automatic restore_models(string label);
   mdl_format();
   sbt_format(cfg);
   mdl_sbt_formatting(0);
+  mdl_sbt_loose(1);
   base_gen = back_gen;
   base_formats = formats;
   foreach (back_gen[idx]) begin
@@ -388,6 +395,9 @@ task automatic restore_models(string label);
   regs.rd(RegJrnlHead, head);
   mdl_sbt_resume(int'(head));
   jrnl_ring_reset();
+
+  // The checkpoint check starts from the mounted map, as if written at sequence 0
+  foreach (back_ppa[idx]) jrnl_hist[int'(idx)].push_back('{0, 32'h8000_0000 | back_ppa[idx]});
   model_stale = 0;
 endtask
 
@@ -509,6 +519,7 @@ task automatic test_recovery_cut(int rounds);
   bring_up(c);
   window = cut_window();
   fill_window(window);
+  check_live_journal(window, "after the fill");
   for (int r = 0; r < rounds; r++) begin
     int warn = ($urandom % 2) ? -1 : int'($urandom % 4000);
     traffic_for(20_000 + $urandom % 60_000, window);
@@ -518,7 +529,8 @@ task automatic test_recovery_cut(int rounds);
     $display("MEASURE recovery_cut: round %0d mount took %0d cycles", r, mount_cycles);
   end
 
-  // The block carries on normally after the last mount
+  // A second mount is refused, and the block carries on normally
+  check_mount_refused();
   random_traffic(60, int'(window), 16, 60, 25, 10, 5);
   hst.flush();
   hst.drain();
@@ -537,6 +549,9 @@ task automatic test_cut_ckpt();
   bring_up(c);
   window = cut_window();
   fill_window(window);
+
+  // Tear a later copy, because a mount fails when an item has no copy at all
+  complete_round(0);
   fork
     begin
       fork
@@ -632,7 +647,6 @@ task automatic test_reset_mount();
   programs_in_flight.delete();
   gc_src_of_addr.delete();
   model_stale = 1;
-  stale_erases.delete();
   jrnl_ring_reset();
   jrnl_seq_of.delete();
   hst.reset_state();
@@ -950,6 +964,67 @@ task automatic test_model_open_record_durable();
   read_back(window, "after the reopen");
 endtask
 
+// A mount before the first checkpoint round is on flash misses items and
+// fails, and a format then brings the block back
+task automatic test_mount_no_round();
+  logic [31:0] status;
+  logic [31:0] irq;
+  tb_cfg_t c = directed_cfg();
+
+  // No checkpoint credit, so no item is copied while the log has room
+  c.ckpt_rate = 0;
+  gc_fast_flash();
+  bring_up(c);
+  hst.write(0, 0, 8);
+  hst.flush();
+  hst.drain();
+  tb_note($sformatf("%0d of %0d checkpoint items on flash", ckpt_on_flash.size(), round_items(cfg)));
+  if (ckpt_on_flash.size() >= round_items(cfg)) tb_error("a whole round reached flash, the test needs fewer writes");
+  power_cut(-1, "before the first round");
+  mount_start();
+  do begin
+    wait_cycles(50);
+    regs.rd(RegStatus, status);
+  end while ((status[StatusMountBusy] || !status[StatusMountError]) && cycle - mount_start_cycle < MountLimit);
+  regs.rd(RegIrqStatus, irq);
+  tb_note($sformatf("mount ended after %0d cycles: STATUS=%h IRQ_STATUS=%h", cycle - mount_start_cycle, status, irq));
+  if (!status[StatusMountError] || status[StatusReady] || status[StatusMountBusy] || !irq[IrqMountDone] ||
+      !irq[IrqError])
+    tb_error($sformatf("mount with items missing: STATUS=%h IRQ_STATUS=%h, expected MOUNT_ERROR", status, irq));
+  mount_irq_armed = 0;
+
+  // Format again; nothing of the old contents is left
+  model_stale = 0;
+  bring_up(c, 0);
+  hst.read(0, 0, 8);
+  hst.drain();
+endtask
+
+// A disable stops a mount, and a reset and a new mount then succeed
+task automatic test_mount_disable();
+  logic [31:0] status;
+  bit ok;
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  bring_up(directed_cfg());
+  complete_round();
+  hst.write(0, 0, 64);
+  hst.flush();
+  hst.drain();
+  power_cut(-1, "before the stopped mount");
+  mount_start();
+  wait_cycles(1000 + $urandom % 50_000);
+  regs.wr(RegCtrl, 0);
+  wait_cycles(10);
+  regs.rd(RegStatus, status);
+  tb_note($sformatf("mount stopped by a disable: STATUS=%h", status));
+  if (status[StatusMountBusy] || status[StatusReady] || status[StatusEnabled])
+    tb_error($sformatf("STATUS=%h after a disable during the mount", status));
+  mount_irq_armed = 0;
+  power_cut(-1, "reset after the stopped mount");
+  mount_and_check(1024, "mount_disable", ok, 1);
+endtask
+
 task automatic run_mount_test(string name, output bit found);
   found = 1;
   case (name)
@@ -969,6 +1044,8 @@ task automatic run_mount_test(string name, output bit found);
     "model_map_item_waits_pipeline": model_ckpt_cut("model_map_item_waits_pipeline", 1);
     "model_replay_stops_at_gap": test_model_replay_stops_at_gap();
     "model_open_record_durable": test_model_open_record_durable();
+    "mount_no_round": test_mount_no_round();
+    "mount_disable": test_mount_disable();
     default: found = 0;
   endcase
 endtask

@@ -399,6 +399,7 @@ endtask
 
 // Mount directory: after flushed traffic and a cut, a mount finds an intact copy
 // of every item and enters it in the recovery directory with a label that was
+// durable before the cut
 task automatic check_directory_slot(longint addr, int unsigned durable, string what);
   bit [127:0] slot;
   tb_dram_rd128(addr, slot);
