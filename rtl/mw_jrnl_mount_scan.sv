@@ -207,13 +207,27 @@ module mw_jrnl_mount_scan
   // Directory slots of the oldest found unit
   // ---------------------------------------------------------------------------
 
+  // The slot address is worked out over two registered steps ahead of the ring.
+  // The first picks the region and the offset inside it, the second adds the
+  // scratch base, so the ring's hazard check starts from a register.
+  typedef enum logic [1:0] {
+    RegionJournal,
+    RegionMap,
+    RegionBitmap,
+    RegionSmall
+  } region_e;
+
+  localparam int unsigned OffsetWidth = MapSegWidth + 5;
+
   logic                          second_q;
-  logic                          op_valid;
-  logic                          op_last;
-  logic                          op_journal;
-  logic      [    AddrWidth-1:0] op_addr;
-  logic      [ AxiDataWidth-1:0] op_value;
-  logic      [JrnlSlotWidth-1:0] op_slot;
+  logic                          slot_valid;
+  logic                          slot_last;
+  logic                          slot_journal;
+  region_e                       slot_region;
+  logic      [  OffsetWidth-1:0] slot_offset;
+  logic      [ AxiDataWidth-1:0] slot_value;
+  logic      [JrnlSlotWidth-1:0] slot_jrnl;
+  logic                          slot_take;
 
   oob_t                          oob;
   dir_item_t                     old_item;
@@ -228,7 +242,7 @@ module mw_jrnl_mount_scan
     logic                        in_first;
     logic                        in_second;
     logic                        sb_in_part;
-    logic      [  MapSegWidth:0] slot;
+    logic      [  MapSegWidth:0] map_slot;
     dir_item_t                   item;
     dir_jrnl_t                   jrnl;
 
@@ -256,53 +270,119 @@ module mw_jrnl_mount_scan
     jrnl.epoch = oob.epoch;
     jrnl.seq_high = oob.word[JrnlSeqWidth-1:JrnlSlotWidth];
 
-    op_valid = 1'b0;
-    op_last = 1'b1;
-    op_journal = 1'b0;
-    op_addr = '0;
-    op_value = AxiDataWidth'(item);
-    op_slot = oob.word[JrnlSlotWidth-1:0];
-    slot = '0;
+    slot_valid = 1'b0;
+    slot_last = 1'b1;
+    slot_journal = 1'b0;
+    slot_region = RegionSmall;
+    slot_offset = '0;
+    slot_value = AxiDataWidth'(item);
+    slot_jrnl = oob.word[JrnlSlotWidth-1:0];
+    map_slot = '0;
 
     unique case (oob.kind)
       OobJournal: begin
-        op_valid = 1'b1;
-        op_journal = 1'b1;
-        op_addr    = cfg_i.scratch_base + DirJournalOffset +
-                     (AddrWidth'(oob.word[JrnlSlotWidth-1:0]) << 3);
-        op_value = {jrnl, jrnl};
+        slot_valid   = 1'b1;
+        slot_journal = 1'b1;
+        slot_region  = RegionJournal;
+        slot_offset  = OffsetWidth'(oob.word[JrnlSlotWidth-1:0]) << 3;
+        slot_value   = {jrnl, jrnl};
       end
       OobCkptMap: begin
         // A segment shared by both partitions fills a slot of each
         if (in_first && !second_q) begin
-          op_valid = 1'b1;
-          op_last  = !in_second;
-          slot     = {1'b0, index - mcfg_i.seg_first[0]};
+          slot_valid = 1'b1;
+          slot_last  = !in_second;
+          map_slot   = {1'b0, index} - {1'b0, mcfg_i.seg_first[0]};
         end else if (in_second) begin
-          op_valid = 1'b1;
-          slot     = {1'b0, index - mcfg_i.seg_first[1]} + mcfg_i.seg_base1;
+          slot_valid = 1'b1;
+          map_slot   = {1'b0, index} + mcfg_i.seg_base1 - {1'b0, mcfg_i.seg_first[1]};
         end
-        op_addr = cfg_i.scratch_base + DirMapOffset + (AddrWidth'(slot) << 4);
+        slot_region = RegionMap;
+        slot_offset = OffsetWidth'(map_slot) << 4;
       end
       OobCkptBitmap: begin
-        op_valid = (index[MapSegWidth-1:15] == '0) && ({1'b0, bitmap_k} < mcfg_i.bitmap_segs) &&
-                   sb_in_part;
-        op_addr = cfg_i.scratch_base + DirBitmapOffset + (AddrWidth'(index[14:0]) << 4);
+        slot_valid = (index[MapSegWidth-1:15] == '0) && ({1'b0, bitmap_k} < mcfg_i.bitmap_segs) &&
+                     sb_in_part;
+        slot_region = RegionBitmap;
+        slot_offset = OffsetWidth'(index[14:0]) << 4;
       end
       OobCkptSbt: begin
-        op_valid = (index < MapSegWidth'(mcfg_i.sbt_segs));
-        op_addr  = cfg_i.scratch_base + DirSmallOffset + (AddrWidth'(index[2:0]) << 4);
+        slot_valid  = (index < MapSegWidth'(mcfg_i.sbt_segs));
+        slot_offset = OffsetWidth'(index[2:0]) << 4;
       end
       OobCkptPart: begin
-        op_valid = (index == '0);
-        op_addr  = cfg_i.scratch_base + DirSmallOffset + (AddrWidth'(DirSlotPart) << 4);
+        slot_valid  = (index == '0);
+        slot_offset = OffsetWidth'(DirSlotPart) << 4;
       end
       default: begin
-        op_valid = (index < MapSegWidth'(mcfg_i.bbt_segs));
-        op_addr  = cfg_i.scratch_base + DirSmallOffset +
-                   (AddrWidth'(DirSlotBbt + 32'(index[1:0])) << 4);
+        slot_valid  = (index < MapSegWidth'(mcfg_i.bbt_segs));
+        slot_offset = OffsetWidth'(DirSlotBbt + 32'(index[1:0])) << 4;
       end
     endcase
+  end
+
+  // Region step
+  logic                        region_valid_q;
+  logic                        region_journal_q;
+  region_e                     region_q;
+  logic    [  OffsetWidth-1:0] region_offset_q;
+  logic    [ AxiDataWidth-1:0] region_value_q;
+  logic    [JrnlSlotWidth-1:0] region_jrnl_q;
+  logic                        region_free;
+
+  // Address step, which the ring takes from
+  logic                        op_valid_q;
+  logic                        op_journal_q;
+  logic    [    AddrWidth-1:0] op_addr_q;
+  logic    [ AxiDataWidth-1:0] op_value_q;
+  logic    [JrnlSlotWidth-1:0] op_jrnl_q;
+  logic                        op_free;
+  logic    [    AddrWidth-1:0] region_base;
+
+  assign region_free = !region_valid_q || op_free;
+  assign slot_take   = !fifo_empty && slot_valid && region_free;
+
+  always_comb begin
+    unique case (region_q)
+      RegionJournal: region_base = DirJournalOffset;
+      RegionMap: region_base = DirMapOffset;
+      RegionBitmap: region_base = DirBitmapOffset;
+      default: region_base = DirSmallOffset;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_take) begin
+      region_journal_q <= slot_journal;
+      region_q         <= slot_region;
+      region_offset_q  <= slot_offset;
+      region_value_q   <= slot_value;
+      region_jrnl_q    <= slot_jrnl;
+    end
+    if (region_valid_q && op_free) begin
+      op_journal_q <= region_journal_q;
+      op_addr_q    <= cfg_i.scratch_base + region_base + AddrWidth'(region_offset_q);
+      op_value_q   <= region_value_q;
+      op_jrnl_q    <= region_jrnl_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q       <= 1'b0;
+      region_valid_q <= 1'b0;
+      op_valid_q     <= 1'b0;
+    end else begin
+      if (slot_take) begin
+        second_q <= !slot_last;
+      end
+      if (region_free) begin
+        region_valid_q <= slot_take;
+      end
+      if (op_free) begin
+        op_valid_q <= region_valid_q;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -339,7 +419,7 @@ module mw_jrnl_mount_scan
   always_comb begin
     hazard = 1'b0;
     for (int e = 0; e < RingDepth; e++) begin
-      if (ring_live_q[e] && (ring_addr_q[e][AddrWidth-1:4] == op_addr[AddrWidth-1:4])) begin
+      if (ring_live_q[e] && (ring_addr_q[e][AddrWidth-1:4] == op_addr_q[AddrWidth-1:4])) begin
         hazard = 1'b1;
       end
     end
@@ -350,9 +430,9 @@ module mw_jrnl_mount_scan
   assign w_at = w_ptr_q[RingPtrWidth-1:0];
   assign b_at = b_ptr_q[RingPtrWidth-1:0];
 
-  assign alloc = !fifo_empty && op_valid && !hazard && !ring_live_q[alloc_at] &&
-                 (!ar_valid_q || ar_fire);
-  assign fifo_pop = !fifo_empty && (!op_valid || (alloc && op_last));
+  assign alloc = op_valid_q && !hazard && !ring_live_q[alloc_at] && (!ar_valid_q || ar_fire);
+  assign op_free = !op_valid_q || alloc;
+  assign fifo_pop = !fifo_empty && (!slot_valid || (slot_take && slot_last));
   assign ar_fire = ar_valid_q && axi_rsp_i.ar_ready;
   assign r_fire = axi_rsp_i.r_valid;
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
@@ -390,11 +470,11 @@ module mw_jrnl_mount_scan
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      ring_addr_q[alloc_at]    <= op_addr;
-      ring_slot_q[alloc_at]    <= op_slot;
-      ring_journal_q[alloc_at] <= op_journal;
-      ring_data_q[alloc_at]    <= op_value;
-      ar_addr_q                <= {op_addr[AddrWidth-1:4], 4'h0};
+      ring_addr_q[alloc_at]    <= op_addr_q;
+      ring_slot_q[alloc_at]    <= op_jrnl_q;
+      ring_journal_q[alloc_at] <= op_journal_q;
+      ring_data_q[alloc_at]    <= op_value_q;
+      ar_addr_q                <= {op_addr_q[AddrWidth-1:4], 4'h0};
     end
     if (r_fire) begin
       ring_data_q[r_at] <= merged;
@@ -410,7 +490,6 @@ module mw_jrnl_mount_scan
       b_ptr_q     <= '0;
       ar_valid_q  <= 1'b0;
       aw_sent_q   <= 1'b0;
-      second_q    <= 1'b0;
     end else begin
       if (alloc) begin
         ring_live_q[alloc_at] <= 1'b1;
@@ -418,9 +497,6 @@ module mw_jrnl_mount_scan
         ar_valid_q            <= 1'b1;
       end else if (ar_fire) begin
         ar_valid_q <= 1'b0;
-      end
-      if (alloc) begin
-        second_q <= !op_last;
       end
       if (r_fire) begin
         r_ptr_q <= r_ptr_q + 1'b1;
@@ -478,7 +554,8 @@ module mw_jrnl_mount_scan
   logic busy_q;
   logic idle;
 
-  assign idle = !issuing_q && (open_q == '0) && fifo_empty && (ring_live_q == '0) && !ar_valid_q;
+  assign idle = !issuing_q && (open_q == '0) && fifo_empty && !region_valid_q && !op_valid_q &&
+                (ring_live_q == '0) && !ar_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,7 +588,9 @@ module mw_jrnl_mount_scan
   `MW_ASSERT(a_ring_bound, (alloc_ptr_q - b_ptr_q) <= (RingPtrWidth + 1)'(RingDepth))
   `MW_ASSERT(a_r_single, !r_fire || axi_rsp_i.r.last)
   `MW_ASSERT(a_no_start_busy, !(start_i && busy_q))
-  `MW_COVER(c_hazard, !fifo_empty && op_valid && hazard)
-  `MW_COVER(c_shared_segment, alloc && !op_last)
+  `MW_ASSERT(a_no_start_staged, !(start_i && (region_valid_q || op_valid_q)))
+  `MW_COVER(c_hazard, op_valid_q && hazard)
+  `MW_COVER(c_shared_segment, slot_take && !slot_last)
+  `MW_COVER(c_stage_stall, region_valid_q && op_valid_q && !alloc)
 
 endmodule
