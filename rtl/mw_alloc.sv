@@ -359,15 +359,21 @@ module mw_alloc
     SrcGc
   } in_source_e;
 
-  logic       in_valid;
-  in_source_e in_source;
-  unit_src_t  in_unit;
-  logic       in_host;
-  logic       in_gc;
-  logic       host_offer;
-  logic       gc_offer;
-  logic       gc_turn_q;
-  logic       take_gc;
+  logic                         in_valid;
+  in_source_e                   in_source;
+  unit_src_t                    in_unit;
+  logic                         in_host;
+  logic                         in_gc;
+  logic                         host_offer;
+  logic                         gc_offer;
+  logic                         gc_turn_q;
+  logic                         take_gc;
+  logic       [StreamWidth-1:0] host_stream;
+  logic       [StreamWidth-1:0] gc_stream;
+
+  assign host_stream = StreamWidth'(wr_unit_i.part) * StreamWidth'(3) +
+                       StreamWidth'(wr_unit_i.temp);
+  assign gc_stream = StreamWidth'(gc_unit_i.part) * StreamWidth'(3) + StreamWidth'(TempGc);
 
   // Host units of a partition under pace hold wait here. GC units are never held,
   // and they alternate with host units when both are offered.
@@ -408,7 +414,7 @@ module mw_alloc
     end else if (take_gc) begin
       in_valid = 1'b1;
       in_source = SrcGc;
-      in_unit.stream = StreamWidth'(gc_unit_i.part) * StreamWidth'(3) + StreamWidth'(TempGc);
+      in_unit.stream = gc_stream;
       in_unit.tag = gc_unit_i.tag;
       in_unit.addr = gc_unit_i.addr;
       in_unit.oob.kind = OobGc;
@@ -417,7 +423,7 @@ module mw_alloc
     end else if (host_offer) begin
       in_valid = 1'b1;
       in_source = SrcHost;
-      in_unit.stream = StreamWidth'(wr_unit_i.part) * StreamWidth'(3) + StreamWidth'(wr_unit_i.temp);
+      in_unit.stream = host_stream;
       in_unit.tag = OpTagWidth'(wr_unit_i.tag);
       in_unit.addr = wr_unit_i.addr;
       in_unit.oob.kind = OobHost;
@@ -542,8 +548,6 @@ module mw_alloc
   assign act_next_planes = stream_next_planes[act_stream];
 
   // Unit placement conditions
-  logic in_can_place;
-  logic in_no_space;
   logic in_consume;
   logic place;
   logic pad;
@@ -553,52 +557,80 @@ module mw_alloc
   logic prog_push;
   logic abandon_current;
 
-  // NO_SPACE: a host unit completes with StNoSpace when its stream has no open or
-  // opening superblock and its partition has no free superblock at all. While the
-  // free count is above zero but at or below the GC reserve the unit waits.
-  always_comb begin
-    in_can_place = cur_valid_q[in_unit.stream] && gate_ok[in_unit.stream] &&
-                   acc_valid_q[in_unit.stream] && !empty_push_q[in_unit.stream] &&
-                   !abandon_q[in_unit.stream] &&
-                   (prog_open_q[in_unit.stream] || (in_host ? slot_avail_host : slot_avail));
-    in_no_space = in_host && !cur_valid_q[in_unit.stream] && !next_valid_q[in_unit.stream] &&
-                  (free_count_i[stream_part(in_unit.stream)] == '0) &&
-        !(open_busy && (open_busy_stream == in_unit.stream));
-  end
-
   // A GC unit without space ends on gc_done, which a RELOC result can take in this cycle
   logic reloc_done;
 
   assign reloc_done = upd_done_valid_i && (upd_done_i.src == UpdSrcWidth'(UpdSrcAlloc)) &&
                       (upd_done_i.op == UpdReloc);
-  // Only the step that ends a data superblock needs room for its close event, so
-  // closes that wait for their updates never stop the other streams
-  logic last_of_sb;
-  logic event_room;
 
-  assign last_of_sb = act_is_last && (act_stream != MetaStream) &&
-                      (cur_page_q[act_stream] == PageWidth'(cfg_i.pages - 1'b1));
-  assign event_room = event_ready || !last_of_sb;
+  // Placement terms of every stream
+  // Each stream's terms come from its own registers, so a unit only has to index
+  // finished bits by its stream. This keeps the intake decision and the ready
+  // outputs short.
+  logic [NumStreams-1:0] stream_end_of_sb;
+  logic [NumStreams-1:0] stream_take;
+  logic [NumStreams-1:0] stream_refuse;
+  logic [NumStreams-1:0] stream_consume;
+  logic [NumStreams-1:0] stream_prog_full;
+
+  // NO_SPACE: a host unit completes with StNoSpace when its stream has no open or
+  // opening superblock and its partition has no free superblock at all. While the
+  // free count is above zero but at or below the GC reserve the unit waits. Only the
+  // step that ends a data superblock needs room for its close event, so closes that
+  // wait for their updates never stop the other streams.
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      logic host;
+      host = (StreamWidth'(s) != MetaStream);
+      stream_end_of_sb[s] = stream_is_last[s] && host &&
+                            (cur_page_q[s] == PageWidth'(cfg_i.pages - 1'b1));
+      stream_take[s] = cur_valid_q[s] && gate_ok[s] && acc_valid_q[s] && !empty_push_q[s] &&
+                       !abandon_q[s] && (prog_open_q[s] || (host ? slot_avail_host : slot_avail)) &&
+                       (event_ready || !stream_end_of_sb[s]) && !fill_write;
+      stream_refuse[s] = host && !cur_valid_q[s] && !next_valid_q[s] &&
+          (free_count_i[stream_part(StreamWidth'(s))] == '0) &&
+          !(open_busy && (open_busy_stream == StreamWidth'(s))) &&
+          !(stream_gc(StreamWidth'(s)) && reloc_done);
+      stream_consume[s] = !special_valid && !pwr_fail_i && (stream_take[s] || stream_refuse[s]);
+      stream_prog_full[s] = (prog_count_q[s] + 1'b1 == stream_cap[s]);
+    end
+  end
+
+  // Source picked by the intake priority
+  logic meta_offer;
+  logic pick_rq_meta;
+  logic pick_meta;
+  logic pick_rq;
+  logic pick_gc;
+  logic pick_host;
+
+  assign meta_offer = meta_wr_valid_i && cfg_i.enable;
+  assign pick_rq_meta = !rq_meta_empty;
+  assign pick_meta = rq_meta_empty && meta_offer;
+  assign pick_rq = rq_meta_empty && !meta_offer && !rq_empty;
+  assign pick_gc = rq_meta_empty && !meta_offer && rq_empty && take_gc;
+  assign pick_host = rq_meta_empty && !meta_offer && rq_empty && !take_gc && host_offer;
 
   // Place nothing after a power fail, so the write sequence stays where the flush starts
-  assign place = in_valid && !special_valid && in_can_place && !fill_write && event_room &&
-                 !pwr_fail_i;
-  assign in_consume = place || (in_valid && !special_valid && !in_can_place && in_no_space &&
-                                !(in_gc && reloc_done) && !pwr_fail_i);
-  assign pad = special_pad && !fill_write && event_room && !pwr_fail_i;
-  assign empty_push = special_empty && act_slot_ok && event_room && !pwr_fail_i;
+  assign place = in_valid && !special_valid && !pwr_fail_i && stream_take[in_unit.stream];
+  assign in_consume = in_valid && stream_consume[in_unit.stream];
+  assign pad = special_pad && !fill_write && (event_ready || !stream_end_of_sb[act_stream]) &&
+               !pwr_fail_i;
+  assign empty_push = special_empty && act_slot_ok &&
+                      (event_ready || !stream_end_of_sb[act_stream]) && !pwr_fail_i;
   assign abandon_current = cur_valid_q[special_stream] &&
                            (cur_sb_q[special_stream] == abandon_sb_q[special_stream]);
   assign abandon = special_abandon && event_ready && !pwr_fail_i &&
                    (act_slot_ok || !abandon_current || !acc_valid_q[special_stream]);
   assign unit_write = place || pad;
-  assign prog_push = (unit_write && (act_j + 1'b1 == act_cap)) || empty_push;
+  assign prog_push = (unit_write && stream_prog_full[act_stream]) || empty_push;
 
-  assign wr_unit_ready_o = in_consume && (in_source == SrcHost);
-  assign gc_unit_ready_o = in_consume && (in_source == SrcGc);
-  assign meta_wr_ready_o = in_consume && (in_source == SrcMeta);
-  assign rq_pop = in_consume && (in_source == SrcRequeue);
-  assign rq_meta_pop = in_consume && (in_source == SrcRequeueMeta);
+  // Take each source from its own stream's terms rather than from the picked unit
+  assign wr_unit_ready_o = pick_host && stream_consume[host_stream];
+  assign gc_unit_ready_o = pick_gc && stream_consume[gc_stream];
+  assign meta_wr_ready_o = pick_meta && stream_consume[MetaStream];
+  assign rq_pop = pick_rq && stream_consume[rq_head.stream];
+  assign rq_meta_pop = pick_rq_meta && stream_consume[rq_meta_head.stream];
 
   // Unit written at the cursor
   alloc_slot_entry_t intake_entry;

@@ -104,10 +104,13 @@ module mw_alloc_stream
   logic [NumAccumulators-1:0] acc_busy_q, acc_busy_d;
 
   // Journal gate of each stream's open superblock
+  // The gate is durable - (seq + 1) >= 0 in sequence order. It is written as
+  // durable + ~seq, which is the same sum with one adder instead of two.
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
-      gate_ok_o[s] = (StreamWidth'(s) == MetaStream) ||
-          seq_reached(jrnl_durable_i, cur_seq_q[s] + 1'b1);
+      logic [JrnlSeqWidth-1:0] distance;
+      distance = jrnl_durable_i + ~cur_seq_q[s];
+      gate_ok_o[s] = (StreamWidth'(s) == MetaStream) || !distance[JrnlSeqWidth-1];
       pad_want_o[s] = prog_open_q[s] && (prog_age_q[s] >= pad_timeout_i);
     end
   end
