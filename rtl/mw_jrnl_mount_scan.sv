@@ -219,21 +219,25 @@ module mw_jrnl_mount_scan
 
   localparam int unsigned OffsetWidth = MapSegWidth + 5;
 
-  logic                          second_q;
-  logic                          slot_valid;
-  logic                          slot_last;
-  logic                          slot_journal;
-  region_e                       slot_region;
-  logic      [  OffsetWidth-1:0] slot_offset;
-  logic      [ AxiDataWidth-1:0] slot_value;
-  logic      [JrnlSlotWidth-1:0] slot_jrnl;
-  logic                          slot_take;
+  logic                            second_q;
+  logic                            slot_valid;
+  logic                            slot_last;
+  logic                            slot_journal;
+  region_e                         slot_region;
+  logic        [  OffsetWidth-1:0] slot_offset;
+  logic        [ AxiDataWidth-1:0] slot_value;
+  logic        [JrnlSlotWidth-1:0] slot_jrnl;
+  logic                            slot_take;
 
-  oob_t                          oob;
-  dir_item_t                     old_item;
-  dir_item_t                     new_item;
-  dir_jrnl_t                     old_jrnl;
-  dir_jrnl_t                     new_jrnl;
+  oob_t                            oob;
+  logic                            head_valid_q;
+  found_unit_t                     head_q;
+  logic                            head_done;
+  logic                            head_load;
+  dir_item_t                       old_item;
+  dir_item_t                       new_item;
+  dir_jrnl_t                       old_jrnl;
+  dir_jrnl_t                       new_jrnl;
 
   always_comb begin
     logic      [MapSegWidth-1:0] index;
@@ -246,7 +250,7 @@ module mw_jrnl_mount_scan
     dir_item_t                   item;
     dir_jrnl_t                   jrnl;
 
-    oob = fifo_head.oob;
+    oob = head_q.oob;
     index = oob.index;
     bitmap_sb = index[14:4];
     bitmap_k = index[3:0];
@@ -262,11 +266,11 @@ module mw_jrnl_mount_scan
     item.seq = oob.seq;
     item.label = oob.word;
     item.valid = 1'b1;
-    item.ppa = fifo_head.ppa;
+    item.ppa = head_q.ppa;
 
     jrnl = '0;
     jrnl.valid = 1'b1;
-    jrnl.ppa = fifo_head.ppa;
+    jrnl.ppa = head_q.ppa;
     jrnl.epoch = oob.epoch;
     jrnl.seq_high = oob.word[JrnlSeqWidth-1:JrnlSlotWidth];
 
@@ -339,8 +343,15 @@ module mw_jrnl_mount_scan
   logic                        op_free;
   logic    [    AddrWidth-1:0] region_base;
 
+  // Register the head of the found queue
+  // One pointer selects a few hundred bits in the queue's read mux, so the slot
+  // decode starts from this copy instead.
+  assign head_done = head_valid_q && (!slot_valid || (slot_take && slot_last));
+  assign head_load = !head_valid_q || head_done;
+  assign fifo_pop = !fifo_empty && head_load;
+
   assign region_free = !region_valid_q || op_free;
-  assign slot_take   = !fifo_empty && slot_valid && region_free;
+  assign slot_take = head_valid_q && slot_valid && region_free;
 
   always_comb begin
     unique case (region_q)
@@ -351,15 +362,20 @@ module mw_jrnl_mount_scan
     endcase
   end
 
+  // Load the data of each step whenever it may move and qualify it by the valid bits,
+  // to keep the slot checks off the enables of a few hundred flops
   always_ff @(posedge clk_i) begin
-    if (slot_take) begin
+    if (head_load) begin
+      head_q <= fifo_head;
+    end
+    if (region_free) begin
       region_journal_q <= slot_journal;
       region_q         <= slot_region;
       region_offset_q  <= slot_offset;
       region_value_q   <= slot_value;
       region_jrnl_q    <= slot_jrnl;
     end
-    if (region_valid_q && op_free) begin
+    if (op_free) begin
       op_journal_q <= region_journal_q;
       op_addr_q    <= cfg_i.scratch_base + region_base + AddrWidth'(region_offset_q);
       op_value_q   <= region_value_q;
@@ -369,10 +385,14 @@ module mw_jrnl_mount_scan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      head_valid_q   <= 1'b0;
       second_q       <= 1'b0;
       region_valid_q <= 1'b0;
       op_valid_q     <= 1'b0;
     end else begin
+      if (head_load) begin
+        head_valid_q <= !fifo_empty;
+      end
       if (slot_take) begin
         second_q <= !slot_last;
       end
@@ -432,7 +452,6 @@ module mw_jrnl_mount_scan
 
   assign alloc = op_valid_q && !hazard && !ring_live_q[alloc_at] && (!ar_valid_q || ar_fire);
   assign op_free = !op_valid_q || alloc;
-  assign fifo_pop = !fifo_empty && (!slot_valid || (slot_take && slot_last));
   assign ar_fire = ar_valid_q && axi_rsp_i.ar_ready;
   assign r_fire = axi_rsp_i.r_valid;
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
@@ -554,7 +573,7 @@ module mw_jrnl_mount_scan
   logic busy_q;
   logic idle;
 
-  assign idle = !issuing_q && (open_q == '0) && fifo_empty && !region_valid_q && !op_valid_q &&
+  assign idle = !issuing_q && (open_q == '0) && fifo_empty && !head_valid_q && !region_valid_q && !op_valid_q &&
                 (ring_live_q == '0) && !ar_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -588,7 +607,7 @@ module mw_jrnl_mount_scan
   `MW_ASSERT(a_ring_bound, (alloc_ptr_q - b_ptr_q) <= (RingPtrWidth + 1)'(RingDepth))
   `MW_ASSERT(a_r_single, !r_fire || axi_rsp_i.r.last)
   `MW_ASSERT(a_no_start_busy, !(start_i && busy_q))
-  `MW_ASSERT(a_no_start_staged, !(start_i && (region_valid_q || op_valid_q)))
+  `MW_ASSERT(a_no_start_staged, !(start_i && (head_valid_q || region_valid_q || op_valid_q)))
   `MW_COVER(c_hazard, op_valid_q && hazard)
   `MW_COVER(c_shared_segment, slot_take && !slot_last)
   `MW_COVER(c_stage_stall, region_valid_q && op_valid_q && !alloc)
