@@ -154,6 +154,18 @@ module mw_jrnl_mount_dir
   info_t                      info_new;
   logic  [InfoCountWidth-1:0] info_count;
 
+  // Register each lookup with its slot address before the read goes out
+  logic                       held_valid_q;
+  info_t                      held_info_q;
+  logic  [     AddrWidth-1:0] held_addr_q;
+  logic                       held_leave;
+  logic                       req_take;
+
+  assign held_leave = held_valid_q && !searching_q && !info_full &&
+                      (!held_info_q.read || ar_ready_i);
+  assign dir_req_ready_o = !searching_q && (!held_valid_q || held_leave);
+  assign req_take = dir_req_valid_i && dir_req_ready_o;
+
   assign info_new = '{
           read: req_read,
           journal: (dir_req_i.kind == OobJournal),
@@ -161,8 +173,24 @@ module mw_jrnl_mount_dir
           key: dir_req_i.key
       };
 
-  assign dir_req_ready_o = !searching_q && !info_full && (!req_read || ar_ready_i);
-  assign info_push = dir_req_valid_i && dir_req_ready_o;
+  always_ff @(posedge clk_i) begin
+    if (req_take) begin
+      held_info_q <= info_new;
+      held_addr_q <= {req_addr[AddrWidth-1:4], 4'h0};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+    end else if (req_take) begin
+      held_valid_q <= 1'b1;
+    end else if (held_leave) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  assign info_push = held_leave;
 
   always_comb begin
     ar_o       = '0;
@@ -175,8 +203,8 @@ module mw_jrnl_mount_dir
       ar_o.len = 8'(ChunkBeats - 1);
       ar_valid_o = search_ar;
     end else begin
-      ar_o.addr  = {req_addr[AddrWidth-1:4], 4'h0};
-      ar_valid_o = dir_req_valid_i && req_read && !info_full;
+      ar_o.addr  = held_addr_q;
+      ar_valid_o = held_valid_q && held_info_q.read && !info_full;
     end
   end
 
@@ -187,7 +215,7 @@ module mw_jrnl_mount_dir
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (info_push),
-      .data_i (info_new),
+      .data_i (held_info_q),
       .pop_i  (info_pop),
       .data_o (info_head),
       .empty_o(info_empty),
@@ -297,7 +325,7 @@ module mw_jrnl_mount_dir
                          search_jrnl[1].reserved_0};
 
   `MW_ASSERT_HANDSHAKE(a_ar_handshake, ar_valid_o, ar_ready_i, ar_o)
-  `MW_ASSERT(a_search_alone, !(search_start_i && (!info_empty || searching_q)))
+  `MW_ASSERT(a_search_alone, !(search_start_i && (!info_empty || held_valid_q || searching_q)))
   `MW_ASSERT(a_r_expected, !(r_valid_i && !searching_q && info_empty))
   `MW_ASSERT(a_bursts_bound, bursts_open_q <= 5'd16)
   `MW_COVER(c_start_found, search_done_o && start_found_o)
