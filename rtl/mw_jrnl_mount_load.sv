@@ -101,6 +101,7 @@ module mw_jrnl_mount_load
   logic [CreditWidth-1:0] unit_count;
   logic credit_ok;
   logic slot_ar_valid;
+  logic item_ar_wait_q;
 
   assign map_seg = (map_slot_q < mcfg_i.seg_base1) ?
                    mcfg_i.seg_first[0] + map_slot_q[MapSegWidth-1:0] :
@@ -114,11 +115,11 @@ module mw_jrnl_mount_load
     item_slot_addr = '0;
     item_dest = '0;
     if (step_q == LdMap) begin
-      item_valid = !error_q;
+      item_valid = !error_q || item_ar_wait_q;
       item_slot_addr = cfg_i.scratch_base + DirMapOffset + (AddrWidth'(map_slot_q) << 4);
       item_dest = cfg_i.map_base + (AddrWidth'(map_seg) << 12);
     end else if (step_q == LdBitmap) begin
-      item_valid = !error_q;
+      item_valid = !error_q || item_ar_wait_q;
       item_slot_addr = cfg_i.scratch_base + DirBitmapOffset +
                        (AddrWidth'({bitmap_sb_q, bitmap_k_q}) << 4);
       item_dest = cfg_i.bitmap_base + (AddrWidth'(bitmap_sb_q) << 16) +
@@ -127,7 +128,18 @@ module mw_jrnl_mount_load
   end
 
   assign credit_ok = (info_count + unit_count) < CreditWidth'(Credits - 1);
-  assign slot_ar_valid = item_valid && credit_ok;
+  assign slot_ar_valid = item_valid && (credit_ok || item_ar_wait_q);
+
+  // Hold an offered slot read until it is taken
+  // An error or a credit taken by a unit read can arrive while the address waits
+  // for ar_ready, and dropping it then would break the AXI handshake.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_ar_wait_q <= 1'b0;
+    end else begin
+      item_ar_wait_q <= slot_ar_valid && !axi_rsp_i.ar_ready;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // m_axi reads: item slots in bulk, or one slot and the load buffer of a table item
@@ -477,7 +489,7 @@ module mw_jrnl_mount_load
           end
         end
         LdMap: begin
-          if (error_q) begin
+          if (error_q && !item_ar_wait_q) begin
             step_q <= LdDrain;
           end else if (item_take) begin
             map_slot_q <= map_slot_q + 1'b1;
@@ -487,7 +499,7 @@ module mw_jrnl_mount_load
           end
         end
         LdBitmap: begin
-          if (error_q) begin
+          if (error_q && !item_ar_wait_q) begin
             step_q <= LdDrain;
           end else if (item_take) begin
             bitmap_k_q <= last_k ? '0 : bitmap_k_q + 1'b1;
