@@ -318,8 +318,9 @@ module mw_alloc
   assign rq_push_meta = (rq_push_unit.stream == MetaStream);
 
   mw_fifo #(
-      .T    (unit_src_t),
-      .Depth(RequeueDepth)
+      .T           (unit_src_t),
+      .Depth       (RequeueDepth),
+      .HeadRegister(1'b1)
   ) u_requeue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -333,8 +334,9 @@ module mw_alloc
   );
 
   mw_fifo #(
-      .T    (unit_src_t),
-      .Depth(RequeueDepth)
+      .T           (unit_src_t),
+      .Depth       (RequeueDepth),
+      .HeadRegister(1'b1)
   ) u_requeue_meta (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -5,6 +5,7 @@ module mw_fifo #(
     parameter type T = logic [Width-1:0],
     parameter int unsigned Depth = 4,
     parameter bit FillAtReset = 1'b0,
+    parameter bit HeadRegister = 1'b0,
     localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
@@ -66,7 +67,49 @@ module mw_fifo #(
     end
   end
 
-  assign data_o  = mem_q[read_ptr_q];
+  // Head output
+  // A registered head copies mem_q[read_ptr_q] one cycle ahead, which moves the
+  // read mux and its wide pointer fanout off the consumer's paths.
+  if (HeadRegister) begin : g_head
+    logic [PtrWidth-1:0] read_next_q;
+    T                    head_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_next_q <= next_ptr('0);
+      end else if (pop_i) begin
+        read_next_q <= next_ptr(read_next_q);
+      end
+    end
+
+    if (FillAtReset) begin : g_fill_head
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          head_q <= T'('0);
+        end else if ((count_q == '0) || (pop_i && (count_q == CountWidth'(1)))) begin
+          head_q <= data_i;
+        end else if (pop_i) begin
+          head_q <= mem_q[read_next_q];
+        end
+      end
+    end else begin : g_plain_head
+      always_ff @(posedge clk_i) begin
+        if ((count_q == '0) || (pop_i && (count_q == CountWidth'(1)))) begin
+          head_q <= data_i;
+        end else if (pop_i) begin
+          head_q <= mem_q[read_next_q];
+        end
+      end
+    end
+
+    assign data_o = head_q;
+
+    `MW_ASSERT(a_head_copy, (count_q != '0) |-> (head_q == mem_q[read_ptr_q]))
+    `MW_ASSERT(a_head_next, read_next_q == next_ptr(read_ptr_q))
+  end else begin : g_mux_head
+    assign data_o = mem_q[read_ptr_q];
+  end
+
   assign empty_o = (count_q == '0);
   assign full_o  = (count_q == CountWidth'(Depth));
   assign count_o = count_q;
