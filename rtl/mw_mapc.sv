@@ -337,6 +337,7 @@ module mw_mapc
   // ---------------------------------------------------------------------------
 
   logic s2_write;
+  logic s2_store;
   logic [31:0] s2_new_word;
   logic ram_req;
   logic ram_we;
@@ -364,7 +365,7 @@ module mw_mapc
     ram_addr = {set1, read_way};
     ram_wdata = {(MapcLineBits / AxiDataWidth) {s1_q.beat}};
     ram_wmask = '0;
-    if (s2_write) begin
+    if (s2_store) begin
       ram_req = 1'b1;
       ram_we = 1'b1;
       ram_addr = {s2_q.set, s2_q.way};
@@ -423,7 +424,13 @@ module mw_mapc
 
   logic s2_exec;
 
-  assign s2_exec = s2_valid_q && (s2_q.kind == TailExec);
+  assign s2_exec  = s2_valid_q && (s2_q.kind == TailExec);
+
+  // Steer the data RAM from stage 2's registers alone
+  // Every modifying operation takes the port in stage 2, and a CAS that fails
+  // writes its old word back. The CAS compare then reaches only the write data,
+  // not the address, mask or enables of the macro.
+  assign s2_store = s2_exec && modifies(s2_q.entry.op);
 
   mw_mapc_word u_word (
       .clk_i      (clk_i),
@@ -576,8 +583,9 @@ module mw_mapc
                tag_collide_q[w] |-> !set_valid[w] && mshr_lock[w] && !(evict && (victim_way == w)))
   end
 
-  `MW_ASSERT(a_ram_port, !(s2_write && s1_ram_use))
-  `MW_ASSERT(a_bubble_after_modify, !(s2_write && s1_valid_q))
+  `MW_ASSERT(a_ram_port, !(s2_store && s1_ram_use))
+  `MW_ASSERT(a_bubble_after_modify, !(s2_store && s1_valid_q))
+  `MW_ASSERT(a_store_covers_write, s2_write |-> s2_store)
   `MW_ASSERT(a_hit_without_miss, !(exec && is_client && mshr_hit))
   `MW_ASSERT(a_single_hit, $onehot0(tag_hit))
   `MW_ASSERT(a_replay_hits, !(is_replay && !set_valid[s1_q.way]))

@@ -41,7 +41,7 @@ module mw_mapc_word
         modify     = 1'b1;
       end
       MapcCas: begin
-        new_word_o = entry_i.wdata;
+        new_word_o = cas_match ? entry_i.wdata : old_word;
         modify     = cas_match;
       end
       MapcSetBit: begin
