@@ -69,7 +69,7 @@ First round
        (power fail in the middle of a 65,536-unit TRIM, measured against the
        64,000-cycle bound, the TRIM left uncompleted). Replay of TRIM records
        is covered by the random cuts of ``recovery_cut_1`` to
-       ``recovery_cut_3`` (failing).
+       ``recovery_cut_3``.
    * - R4
      - Four parity accumulators were shared by thirteen streams. Three host rows
        held the data accumulators, GC could not start a row, pacing held the

@@ -2897,6 +2897,12 @@ RETIRING superblock is the first victim of its partition, so the valid units of
 an unfinished row are relocated before STATUS.READY rises (Recovery rule 6).
 The whole superblock is collected, not only the unfinished row.
 
+The close can leave a partition with no free superblock for the GC stream.
+While the mount collects a partition whose free count is zero, GC therefore
+also takes a CLOSED superblock of it whose count is zero (a victim whose erase
+was cut, for example), because its erase frees a superblock without a copy. It
+takes no other CLOSED superblock before READY.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65

@@ -239,10 +239,14 @@ module mw_gc
   assign info_req_sb_o = seq_sb_q;
   assign mask_req_valid_o = (seq_state_q == SqMask);
   assign mask_req_sb_o = seq_sb_q;
-  // A mount collects RETIRING superblocks only. A policy choice that is full would free
-  // nothing, and its latched invalid count of zero would hold the host for ever, so it is
-  // dropped.
-  assign eligible = (((info_rsp_i.state == SbClosed) && !mount_collect_i[seq_part_q]) ||
+  // A mount collects RETIRING superblocks. The close of the open superblocks can leave no
+  // free superblock for the GC stream, and then a CLOSED one with a count of zero (a victim
+  // whose erase was cut) is taken too, because its erase frees one without a copy. A
+  // policy choice that is full would free nothing, and its latched invalid count of zero
+  // would hold the host for ever, so it is dropped.
+  assign eligible = (((info_rsp_i.state == SbClosed) &&
+                      (!mount_collect_i[seq_part_q] ||
+                       ((info_rsp_i.count == '0) && (free_count_i[seq_part_q] == '0)))) ||
                      (info_rsp_i.state == SbRetiring)) && (info_rsp_i.part == seq_part_q) &&
                     !(seq_policy_q && (info_rsp_i.count == info_rsp_i.capacity));
 
