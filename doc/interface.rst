@@ -1955,7 +1955,11 @@ mapped, with the old PPA and an invalid new location, and an unmapped unit gets
 no record. RELOC records the relocation's old and new PPA. LOST records the
 entry that was replaced in old_loc and an invalid new location. For SB_OPEN
 and SB_CLOSE, map_idx bits 10:0 are the superblock, bits 13:11 the stream and
-bit 14 the partition. For SB_ERASE,
+bit 14 the partition. An SB_CLOSE record has map_idx bit 15 set when the
+superblock was closed RETIRING, and it carries the close sequence of the
+superblock (the 48-bit write sequence) with bits 29:0 in the PPA field of
+new_loc and bits 47:30 in the low bits of the PPA field of old_loc. Both valid
+bits are clear. For SB_ERASE,
 new_loc bits 15:0 carry the new erase count, and for SB_BAD, new_loc holds a PPA
 of the bad block. An SB_BAD record of a failed program has map_idx bit 15 set,
 the superblock, stream and partition in bits 14:0 as for SB_OPEN, and in
@@ -2840,9 +2844,7 @@ taken at different labels.
      - The superblock table segment of the superblock
    * - SB_CLOSE
      - The superblock becomes CLOSED with the same capacity, or RETIRING when
-       a program failure of it was replayed (see below). Its close sequence is
-       the write sequence after the metadata range found by the mount, because
-       the record does not carry it.
+       map_idx bit 15 is set, with the close sequence of the record
      - The superblock table segment of the superblock
    * - SB_ERASE
      - The superblock becomes FREE with the erase count of the record
@@ -2850,6 +2852,10 @@ taken at different labels.
    * - SB_BAD
      - The member is marked bad in the bad-block table
      - The bad-block table segment of the block
+   * - SB_BAD of an erase failure (map_idx bit 15 clear)
+     - After the member is marked, the superblock becomes BAD when fewer than
+       MIN_MEMBERS of its members are good
+     - The superblock table segment of the superblock
    * - EPOCH
      - None
      -
@@ -2857,11 +2863,7 @@ taken at different labels.
 The count and bitmap effects are taken from the record's own old and new
 locations, never from the map entry in DRAM, because the map segment can hold
 a later state than the table segment. A superblock event for a superblock in
-the metadata range is ignored. The replay remembers the superblocks of the last
-four SB_BAD records of program failures (map_idx bit 15 set), whatever their
-labels, and forgets one when its SB_OPEN or SB_ERASE takes effect. An SB_CLOSE
-of a remembered superblock sets it RETIRING. A superblock whose program failure
-record lies below Jo comes back CLOSED.
+the metadata range is ignored.
 
 Records take effect in sequence order. The map and bitmap operations of one
 map index reach the map cache in record order, a superblock event waits until
@@ -2888,7 +2890,7 @@ unit found, or the sequencer's value when that is higher.
 
 Once the journal is live again, each of these superblocks is set CLOSED, or
 RETIRING when it has an unfinished row, with its capacity, partition and stream
-kept and the restart write sequence as its close sequence, and an SB_CLOSE
+kept and the end write sequence above as its close sequence, and an SB_CLOSE
 record is appended for it. A superblock that was open at the cut is therefore
 never taken as FREE without an erase. The mount then lets GC run on the partition of
 every RETIRING superblock it closed that still holds valid units, whatever the

@@ -479,9 +479,12 @@ module mw_alloc_open
       jrec_o.typ     = JrSbOpen;
       jrec_o.map_idx = MapIdxWidth'({part_q, stream_q, sb_q});
     end else if (state_q == CloseJrec) begin
-      jrec_valid_o   = !pwr_fail_i;
-      jrec_o.typ     = JrSbClose;
-      jrec_o.map_idx = MapIdxWidth'({close_head.part, close_head.owner, close_head.sb});
+      jrec_valid_o = !pwr_fail_i;
+      jrec_o.typ = JrSbClose;
+      jrec_o.map_idx = MapIdxWidth'({
+        (close_head.state == SbRetiring), close_head.part, close_head.owner, close_head.sb
+      });
+      {jrec_o.old_loc.ppa, jrec_o.new_loc.ppa} = (2 * PpaWidth)'(close_head.close_seq);
     end else if (state_q == BadJrec) begin
       // Bit 15 tells a program failure from an erase failure
       jrec_valid_o         = !pwr_fail_i;

@@ -534,8 +534,6 @@ module mw_jrnl_replay
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
-      .start_i         (start_i),
-      .close_seq_i     (ctx_i.write_seq),
       .idle_o          (apply_idle),
       .rec_push_i      (rec_push),
       .rec_i           (beat_record),

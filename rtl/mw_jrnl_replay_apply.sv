@@ -7,14 +7,12 @@ module mw_jrnl_replay_apply
     localparam int unsigned SbtSegments = MaxSuperblocks / 256,
     localparam int unsigned CountWidth  = $clog2(RecDepth + 1)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input  logic clk_i,
+    input  logic rst_ni,
     // Only the geometry, the metadata range and the partitions are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t cfg_i,
+    input  cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic start_i,
-    input logic [WriteSeqWidth-1:0] close_seq_i,
     output logic idle_o,
 
     // Records of the walk
@@ -75,7 +73,9 @@ module mw_jrnl_replay_apply
   localparam int unsigned JoinDepth = 24;
   localparam int unsigned OutstandingWidth = 6;
   localparam int unsigned MaxOutstanding = 32;
-  // An SB_BAD record with this map index bit set comes from a program failure
+  // Map index bit 15 sets RETIRING in an SB_CLOSE record and marks a program failure in
+  // an SB_BAD record
+  localparam int unsigned RetiringBit = 15;
   localparam int unsigned ProgFailBit = 15;
 
   // Lookups of one record: 0 map or bad-block item, 1 old bitmap, 2 new bitmap
@@ -237,11 +237,13 @@ module mw_jrnl_replay_apply
     DoOpen,
     DoClose,
     DoErase,
-    DoBad
+    DoBad,
+    DoBadCheck
   } action_e;
 
   typedef struct packed {
     action_e           action;
+    logic              bad_check;
     jrec_t             record;
     replay_apply_t     apply;
     logic              wptr;
@@ -289,7 +291,11 @@ module mw_jrnl_replay_apply
       JrSbOpen:  decided.action = sb_passes ? DoOpen : DoNothing;
       JrSbClose: decided.action = sb_passes ? DoClose : DoNothing;
       JrSbErase: decided.action = sb_passes ? DoErase : DoNothing;
-      JrSbBad:   decided.action = passes(got_j_q[0], record.seq) ? DoBad : DoNothing;
+      JrSbBad: begin
+        decided.bad_check = sb_passes && !record.map_idx[ProgFailBit];
+        decided.action = passes(got_j_q[0], record.seq) ? DoBad :
+            decided.bad_check ? DoBadCheck : DoNothing;
+      end
       default:   decided.action = DoNothing;
     endcase
   end
@@ -357,7 +363,7 @@ module mw_jrnl_replay_apply
             disp_q <= decided;
             unique case (decided.action)
               DoUpdate: ds_q <= DsUpdate;
-              DoOpen, DoClose, DoErase: ds_q <= DsQuiet;
+              DoOpen, DoClose, DoErase, DoBadCheck: ds_q <= DsQuiet;
               DoBad: ds_q <= DsBad;
               default: ds_q <= DsIdle;
             endcase
@@ -378,11 +384,12 @@ module mw_jrnl_replay_apply
             ds_q <= DsMaskWait;
           end
         end
+        // An erase failure that left too few members turns the superblock BAD
         DsMaskWait: begin
           if (mask_rsp_valid_i) begin
             capacity_q <= (good > (MemberWidth + 1)'(1)) ?
                           ValidCountWidth'(good - 1'b1) * member_units_q : '0;
-            ds_q <= DsSet;
+            ds_q <= (!disp_q.bad_check || (good < cfg_i.min_members)) ? DsSet : DsIdle;
           end
         end
         DsSet: begin
@@ -392,7 +399,7 @@ module mw_jrnl_replay_apply
         end
         default: begin
           if (bbt_ready_i) begin
-            ds_q <= DsIdle;
+            ds_q <= disp_q.bad_check ? DsQuiet : DsIdle;
           end
         end
       endcase
@@ -412,52 +419,6 @@ module mw_jrnl_replay_apply
   assign wptr_part_o  = disp_q.wptr_part;
   assign wptr_o       = disp_q.wptr_value;
 
-  // Superblocks with a replayed program failure close as RETIRING
-  localparam int unsigned FailedMax = 4;
-
-  logic [        FailedMax-1:0]              failed_valid_q;
-  logic [        FailedMax-1:0][SbWidth-1:0] failed_sb_q;
-  logic [$clog2(FailedMax)-1:0]              failed_next_q;
-  logic                                      failed_hit;
-  logic                                      failed_note;
-  logic                                      failed_forget;
-  logic [          SbWidth-1:0]              decided_sb;
-
-  assign decided_sb = decided.record.map_idx[SbWidth-1:0];
-  assign failed_note   = join_pop && (decided.record.typ == JrSbBad) &&
-                         decided.record.map_idx[ProgFailBit];
-  assign failed_forget = join_pop && ((decided.action == DoOpen) || (decided.action == DoErase));
-
-  always_comb begin
-    failed_hit = 1'b0;
-    for (int i = 0; i < FailedMax; i++) begin
-      if (failed_valid_q[i] && (failed_sb_q[i] == set_o.sb)) begin
-        failed_hit = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      failed_valid_q <= '0;
-      failed_sb_q    <= '0;
-      failed_next_q  <= '0;
-    end else if (start_i) begin
-      failed_valid_q <= '0;
-    end else begin
-      for (int i = 0; i < FailedMax; i++) begin
-        if (failed_forget && (failed_sb_q[i] == decided_sb)) begin
-          failed_valid_q[i] <= 1'b0;
-        end
-      end
-      if (failed_note) begin
-        failed_valid_q[failed_next_q] <= 1'b1;
-        failed_sb_q[failed_next_q]    <= decided_sb;
-        failed_next_q                 <= failed_next_q + 1'b1;
-      end
-    end
-  end
-
   // Superblock events: {part, stream, sb} in the low map index bits
   always_comb begin
     set_o       = '0;
@@ -470,9 +431,13 @@ module mw_jrnl_replay_apply
         set_o.capacity = capacity_q;
       end
       DoClose: begin
-        set_o.state     = failed_hit ? SbRetiring : SbClosed;
+        set_o.state     = disp_q.record.map_idx[RetiringBit] ? SbRetiring : SbClosed;
         set_o.capacity  = capacity_q;
-        set_o.close_seq = close_seq_i;
+        set_o.close_seq = WriteSeqWidth'({disp_q.record.old_loc.ppa, disp_q.record.new_loc.ppa});
+      end
+      DoBad, DoBadCheck: begin
+        set_o.state = SbBad;
+        set_o.owner = '0;
       end
       default: begin
         set_o.state       = SbFree;
@@ -509,6 +474,7 @@ module mw_jrnl_replay_apply
   `MW_ASSERT(a_no_done_unasked, upd_back |-> (outstanding_q != '0) || upd_fire)
   `MW_ASSERT(a_quiet_before_set, (ds_q == DsSet) |-> (outstanding_q == '0))
   `MW_ASSERT_KNOWN(a_upd_valid_known, upd_valid_o)
+  `MW_COVER(c_bad_after_erase_fail, set_valid_o && set_ready_i && (set_o.state == SbBad))
   `MW_COVER(
       c_split_effects,
       join_pop && (decided.action == DoUpdate) && !decided.apply.map && (decided.apply.new_cnt || decided.apply.old_cnt))

@@ -409,9 +409,10 @@ module mw_jrnl_replay_close
   assign set_valid_o = (state_q == CSet) && (index_q != count_q);
 
   always_comb begin
-    jrec_o         = '0;
-    jrec_o.typ     = JrSbClose;
-    jrec_o.map_idx = MapIdxWidth'({current.part, current.owner, current.sb});
+    jrec_o = '0;
+    jrec_o.typ = JrSbClose;
+    jrec_o.map_idx = MapIdxWidth'({current.unfinished, current.part, current.owner, current.sb});
+    {jrec_o.old_loc.ppa, jrec_o.new_loc.ppa} = (2 * PpaWidth)'(close_seq_i);
   end
 
   assign jrec_valid_o = (state_q == CJrec);

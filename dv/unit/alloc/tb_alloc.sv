@@ -209,6 +209,7 @@ module tb_alloc;
   sb_state_e   sb_state [64];
   longint      sb_open_seq [64];
   bit          sb_failed [64];
+  sb_set_t     sb_close_set [64];
   bit          sb_retired [64];
 
   unit_t       units_by_addr [logic [AddrWidth-1:0]];
@@ -350,6 +351,7 @@ module tb_alloc;
             sb_owner[sb] = int'(set.owner);
           end
           SbClosed: begin
+            sb_close_set[sb] = set;
             check_close(sb, "CLOSED");
             if (sb_state[sb] != SbOpen || sb_owner[sb] != int'(set.owner)) begin
               $fatal(1, "CLOSE of superblock %0d in state %0d", sb, sb_state[sb]);
@@ -360,6 +362,7 @@ module tb_alloc;
             sb_state[sb] = SbClosed;
           end
           SbRetiring: begin
+            sb_close_set[sb] = set;
             check_close(sb, "RETIRING");
             if (!sb_failed[sb]) begin
               $fatal(1, "superblock %0d retired without a failed program", sb);
@@ -512,7 +515,15 @@ module tb_alloc;
         sb_open_seq[sb] = longint'(jrnl_head);
       end else if (jrec.typ == JrSbBad) begin
         check_bad_record(jrec);
-      end else if (jrec.typ != JrSbClose) begin
+      end else if (jrec.typ == JrSbClose) begin
+        sb_set_t closed;
+        closed = sb_close_set[int'(jrec.map_idx[SbWidth-1:0])];
+        if (jrec.map_idx[15] != (closed.state == SbRetiring) ||
+            48'({jrec.old_loc.ppa, jrec.new_loc.ppa}) != closed.close_seq ||
+            jrec.old_loc.valid || jrec.new_loc.valid) begin
+          $fatal(1, "close record %p does not carry the state and close sequence of %p", jrec, closed);
+        end
+      end else begin
         $fatal(1, "unexpected journal record type %0d", jrec.typ);
       end
       durable_due.push_back(longint'(cycle) + longint'($urandom_range(30, 400)));

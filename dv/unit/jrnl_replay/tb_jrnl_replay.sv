@@ -7,6 +7,7 @@ module tb_jrnl_replay;
   localparam int unsigned Part1MapBase = 32'h0001_0000;
   localparam int unsigned Capacity = 53329;
   localparam int unsigned Pages = 64;
+  localparam int unsigned MinMembers = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -671,6 +672,14 @@ module tb_jrnl_replay;
       rec.typ = (pick < 72) ? JrSbOpen : (pick < 79) ? JrSbClose : (pick < 86) ? JrSbErase : JrSbBad;
       rec.map_idx = MapIdxWidth'({1'($urandom), 3'($urandom_range(0, 5)), sb});
       if (rec.typ == JrSbErase) rec.new_loc.ppa = PpaWidth'($urandom_range(1, 60000));
+
+      // Close as RETIRING now and then, with a close sequence of up to 48 bits
+      if (rec.typ == JrSbClose) begin
+        logic [47:0] close_seq;
+        close_seq = {16'($urandom), 32'($urandom)};
+        rec.map_idx[15] = ($urandom_range(0, 3) == 0);
+        {rec.old_loc.ppa, rec.new_loc.ppa} = 60'(close_seq);
+      end
       if (rec.typ == JrSbBad) begin
         bit program_fail;
         program_fail = ($urandom_range(0, 2) == 0);
@@ -744,13 +753,7 @@ module tb_jrnl_replay;
   // Expectation from the journal, the labels and the table
   // ---------------------------------------------------------------------------
 
-  // Up to four program failures are remembered, the oldest replaced first
   function automatic void expect_walk(ref effect_t expected[$]);
-    logic [SbWidth-1:0] failed_sb[4];
-    bit failed_valid[4];
-    int unsigned failed_next;
-    failed_valid = '{0, 0, 0, 0};
-    failed_next = 0;
     expected.delete();
     foreach (units[i]) begin
       foreach (units[i].records[k]) begin
@@ -793,35 +796,37 @@ module tb_jrnl_replay;
               e.set.sb = sb;
               e.set.part = rec.map_idx[14];
               e.set.owner = rec.map_idx[13:11];
-              if (rec.typ != JrSbClose) begin
-                foreach (failed_sb[f]) if (failed_valid[f] && failed_sb[f] == sb) failed_valid[f] = 0;
-              end
               if (rec.typ == JrSbErase) begin
                 e.set.state = SbFree;
                 e.set.owner = '0;
                 e.set.load = 1'b1;
                 e.set.erase_count = rec.new_loc.ppa[15:0];
               end else begin
-                e.set.state = (rec.typ == JrSbOpen) ? SbOpen : SbClosed;
-                foreach (failed_sb[f]) begin
-                  if (rec.typ == JrSbClose && failed_valid[f] && failed_sb[f] == sb) e.set.state = SbRetiring;
-                end
+                e.set.state = (rec.typ == JrSbOpen) ? SbOpen : rec.map_idx[15] ? SbRetiring : SbClosed;
                 e.set.capacity = ValidCountWidth'(4 * (good_members(sb) - 1) * Pages);
-                if (rec.typ == JrSbClose) e.set.close_seq = meta_write_seq;
+                if (rec.typ == JrSbClose) e.set.close_seq = 48'({rec.old_loc.ppa, rec.new_loc.ppa});
               end
               expected.push_back(e);
             end
           end
           JrSbBad: begin
-            if (rec.map_idx[15]) begin
-              failed_sb[failed_next] = sb;
-              failed_valid[failed_next] = 1;
-              failed_next = (failed_next + 1) % 4;
-            end
             if (reached(rec.seq, label_of(bbt_j, rec.new_loc.ppa.block >> 9))) begin
               e.kind = EvBad;
               e.record = '0;
               e.bad = '{block: rec.new_loc.ppa.block, member: member_of(rec.new_loc.ppa), bad: 1'b1};
+              expected.push_back(e);
+            end
+
+            // An erase failure leaves the superblock BAD below MIN_MEMBERS good members
+            if (!rec.map_idx[15] && sb < 60 && reached(rec.seq, label_of(sbt_j, sb >> 8)) &&
+                good_members(sb) < MinMembers) begin
+              e.kind = EvSet;
+              e.record = '0;
+              e.bad = '0;
+              e.set = '0;
+              e.set.sb = sb;
+              e.set.part = rec.map_idx[14];
+              e.set.state = SbBad;
               expected.push_back(e);
             end
           end
@@ -961,7 +966,8 @@ module tb_jrnl_replay;
       end
       rec = '0;
       rec.typ = JrSbClose;
-      rec.map_idx = MapIdxWidth'({open_sbs[i].part, open_sbs[i].owner, open_sbs[i].sb});
+      rec.map_idx = MapIdxWidth'({want.state == SbRetiring, open_sbs[i].part, open_sbs[i].owner, open_sbs[i].sb});
+      {rec.old_loc.ppa, rec.new_loc.ppa} = 60'(write_seq);
       if (closes[i] != rec) $fatal(1, "%s: close record %p", name, closes[i]);
     end
     $display("[%0t] %s: %0d open superblocks closed, %0d with an unfinished row, %0d relocated by GC", $time, name,
@@ -994,6 +1000,7 @@ module tb_jrnl_replay;
     cfg.pages = 12'(Pages);
     cfg.scratch_base = ScratchBase;
     cfg.meta_sb_first = 11'd60;
+    cfg.min_members = 7'(MinMembers);
     cfg.meta_sb_last = 11'd63;
     cfg.part[0] = '{enable: 1'b1, mode: ModeRandom, policy: GcGreedy, op_pct: 7'd7, sb_first: 11'd0,
                     sb_last: 11'd29, map_base: '0, capacity: 31'(Capacity)};
