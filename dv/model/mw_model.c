@@ -500,9 +500,25 @@ int mdl_gc_program(int map_idx, int ppa, int src_ppa, int uniform, long long wor
   return (int)(errors - before);
 }
 
+// A unit of a WRITE that has not completed yet can be relocated once its map update is
+// done, so the WRITE then commits at the relocated PPA
+static void reloc_pending(entry_t *e, int old_ppa, int new_ppa) {
+  for (int i = e->npend - 1; i >= 0; i--) {
+    pend_t *p = &e->pend[i];
+    if (p->kind != OP_WRITE || !p->programmed || p->ppa != (uint32_t)old_ppa) continue;
+    phys_t *dst = phys_get((uint32_t)new_ppa);
+    if (!dst || dst->map_idx != e->map_idx || dst->gen != p->gen)
+      model_error("relocation of an unfinished WRITE's unit commits other data (map index, new ppa, gen)", e->map_idx,
+                  new_ppa, p->gen);
+    p->ppa = (uint32_t)new_ppa;
+    return;
+  }
+}
+
 // Journaled relocation: the entry follows its data when it still points at the source
 void mdl_reloc_commit(int map_idx, int old_ppa, int new_ppa) {
   entry_t *e = entry_find((uint32_t)map_idx);
+  if (e && (!e->mapped || e->ppa != (uint32_t)old_ppa)) reloc_pending(e, old_ppa, new_ppa);
   if (!e || !e->mapped || e->ppa != (uint32_t)old_ppa) return;
   phys_t *dst = phys_get((uint32_t)new_ppa);
   if (!dst || dst->map_idx != (uint32_t)map_idx)
