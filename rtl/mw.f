@@ -45,6 +45,7 @@ rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv
 rtl/mw_jrnl_pf.sv
 rtl/mw_jrnl_ckpt_copy.sv
+rtl/mw_jrnl_ckpt_walk.sv
 rtl/mw_jrnl_ckpt.sv
 rtl/mw_jrnl_ring.sv
 rtl/mw_jrnl_append.sv
@@ -58,7 +59,7 @@ rtl/mw_jrnl.sv
 rtl/mw_jrnl_replay_close.sv
 rtl/mw_jrnl_replay_apply.sv
 rtl/mw_jrnl_replay.sv
-rtl/mw_die_rdgrp.sv
+rtl/mw_die_rr.sv
 rtl/mw_die_rdq.sv
 rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv
