@@ -360,6 +360,16 @@ task automatic cut_mount_round(int unsigned window, string label, output bit ok,
                  cut_mix.pct_flush);
   hst.flush();
   hst.drain();
+  if (hst.in_flight != 0) begin
+    logic [31:0] status;
+    logic [31:0] wait_max;
+    regs.rd(RegStatus, status);
+    regs.rd(RegStatWaitMax, wait_max);
+    tb_note($sformatf("%s: commands stuck after the mount, STATUS=%h STAT_WAIT_MAX[0]=%0d", label, status, wait_max));
+    cut_dump_superblocks();
+    ok = 0;
+    return;
+  end
   read_back(window, {label, ", after traffic"}, 1);
   read_back_all = 0;
 endtask
