@@ -347,9 +347,11 @@ task automatic check_superblocks(bit after_format = 0, bit check_states = 0);
         if (check_states && state[2:0] != mdl_sbt_state(sb))
           tb_error($sformatf("superblock %0d: state %0d, model %0d", sb, state[2:0], mdl_sbt_state(sb)));
       end
-      if (mdl_sb_count(sb) > 0 && !(state[2:0] inside {SbOpen, SbClosed, SbVictim, SbRetiring}))
+      // Skip superblocks whose count the model lost track of, as above. A WRITE
+      // that ends NO_SPACE leaves the model unsure which of its units moved.
+      if (mdl_sb_known(sb) && mdl_sb_count(sb) > 0 && !(state[2:0] inside {SbOpen, SbClosed, SbVictim, SbRetiring}))
         tb_error($sformatf("superblock %0d: holds %0d live units in state %0d", sb, mdl_sb_count(sb), state[2:0]));
-      if (mdl_sb_count(sb) > 0 && state[4] != p[0])
+      if (mdl_sb_known(sb) && mdl_sb_count(sb) > 0 && state[4] != p[0])
         tb_error($sformatf("superblock %0d: partition bit %0d", sb, state[4]));
     end
     regs.rd(RegPartFree + PartStride * p, reported);
