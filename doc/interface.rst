@@ -2452,7 +2452,9 @@ superblocks are left ahead of the one being written, so rounds follow each
 other as fast as the copies allow. When at most one is left (none, for a range
 of two), it also holds the update pipeline, so the space left goes to the
 round that lets the log reclaim. Host commands then wait for their updates and
-complete once the log has erased a superblock.
+complete once the log has erased a superblock. Only superblocks that the
+metadata stream can use count as erased. A superblock that an erase or program
+failure left with fewer good members than the stream needs is never counted.
 
 You must choose the metadata range so that this works out. One of its
 superblocks must hold a whole round (N units) plus the journal and pad units

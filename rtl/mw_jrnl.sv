@@ -196,13 +196,9 @@ module mw_jrnl
   logic                           epoch_pending_q;
   logic     [MountEpochWidth-1:0] epoch_prev_q;
   logic                           epoch_append;
-  logic                           owner_erase_ready;
-  logic                           owner_erase_done_valid;
-  logic                           owner_mask_req_ready;
-  logic                           owner_mask_rsp_valid;
-  logic                           owner_bbt_ready;
+  logic                           engine_idle;
 
-  assign fmt_start = fmt_pending_q && journal_idle && ckpt_quiet && log_quiet && !fmt_busy;
+  assign fmt_start = fmt_pending_q && journal_idle && ckpt_quiet && log_quiet && engine_idle && !fmt_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,65 +349,81 @@ module mw_jrnl
   // ---------------------------------------------------------------------------
 
 
-  meta_wr_t                 ckpt_meta_wr;
-  die_req_t                 pf_req;
-  die_unit_t                pf_unit;
-  sb_set_t                  fmt_set;
-  logic                     fmt_set_valid;
-  sb_set_t                  mount_set;
-  logic                     mount_set_valid;
-  erase_req_t               mount_erase;
-  logic                     mount_erase_valid;
-  logic                     mount_mask_req_valid;
-  logic       [SbWidth-1:0] mount_mask_req_sb;
-  bbt_wr_t                  mount_bbt;
-  logic                     mount_bbt_valid;
-  erase_req_t               fmt_erase;
-  logic                     fmt_erase_valid;
-  logic                     fmt_erase_ready;
-  logic                     fmt_erase_done_valid;
-  logic                     fmt_mask_req_valid;
-  logic       [SbWidth-1:0] fmt_mask_req_sb;
-  logic                     fmt_mask_req_ready;
-  logic                     fmt_mask_rsp_valid;
-  bbt_wr_t                  fmt_bbt;
-  logic                     fmt_bbt_valid;
-  logic                     fmt_bbt_ready;
-  logic                     ckpt_mask_req_valid;
-  logic       [SbWidth-1:0] ckpt_mask_req_sb;
-  logic                     ckpt_mask_req_ready;
-  logic                     ckpt_mask_rsp_valid;
+  meta_wr_t                  ckpt_meta_wr;
+  die_req_t                  pf_req;
+  die_unit_t                 pf_unit;
+  sb_set_t                   fmt_set;
+  logic                      fmt_set_valid;
+  sb_set_t                   mount_set;
+  logic                      mount_set_valid;
+  logic                      mount_mask_req_valid;
+  logic      [  SbWidth-1:0] mount_mask_req_sb;
+  logic                      mount_mask_req_ready;
+  logic                      mount_mask_rsp_valid;
+  bbt_wr_t                   mount_bbt;
+  logic                      mount_bbt_valid;
+  logic                      ckpt_mask_req_valid;
+  logic      [  SbWidth-1:0] ckpt_mask_req_sb;
+  logic                      ckpt_mask_req_ready;
+  logic                      ckpt_mask_rsp_valid;
+  logic      [  SbWidth-1:0] fmt_erase_sb;
+  logic                      fmt_erase_mark;
+  logic      [          1:0] fmt_erase_ctx;
+  logic                      fmt_erase_valid;
+  logic                      fmt_done_ready;
+  logic      [  SbWidth-1:0] mount_erase_sb;
+  logic                      mount_erase_valid;
+  logic      [  SbWidth-1:0] log_erase_sb;
+  logic                      log_erase_valid;
+  logic      [  SbWidth-1:0] engine_sb;
+  logic                      engine_mark;
+  logic      [          1:0] engine_ctx;
+  logic                      engine_valid;
+  logic                      engine_ready;
+  logic      [  SbWidth-1:0] engine_done_sb;
+  logic      [          1:0] engine_done_ctx;
+  logic      [MemberWidth:0] engine_done_members;
+  logic                      engine_done_failed;
+  logic                      engine_done_valid;
+  logic                      engine_done_ready;
+  logic                      engine_done;
+  logic                      ext_mask_req_valid;
+  logic      [  SbWidth-1:0] ext_mask_req_sb;
+  logic                      ext_mask_req_ready;
+  logic                      ext_mask_rsp_valid;
+  bbt_wr_t                   engine_bbt;
+  logic                      engine_bbt_valid;
+  logic                      mount_bbt_owns;
 
   mw_jrnl_fmt u_fmt (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg_i),
-      .start_i           (fmt_start),
-      .busy_o            (fmt_busy),
-      .done_o            (fmt_done),
-      .zero_valid_o      (zero_valid),
-      .zero_addr_o       (zero_addr),
-      .zero_beats_o      (zero_beats),
-      .zero_first_strb_o (zero_first_strb),
-      .zero_last_strb_o  (zero_last_strb),
-      .zero_ready_i      (zero_take),
-      .zero_idle_i       (zero_idle),
-      .mask_req_valid_o  (fmt_mask_req_valid),
-      .mask_req_sb_o     (fmt_mask_req_sb),
-      .mask_req_ready_i  (fmt_mask_req_ready),
-      .mask_rsp_valid_i  (fmt_mask_rsp_valid),
-      .mask_rsp_i        (mask_rsp_i),
-      .erase_o           (fmt_erase),
-      .erase_valid_o     (fmt_erase_valid),
-      .erase_ready_i     (fmt_erase_ready),
-      .erase_done_i      (erase_done_i),
-      .erase_done_valid_i(fmt_erase_done_valid),
-      .set_o             (fmt_set),
-      .set_valid_o       (fmt_set_valid),
-      .set_ready_i       (set_ready_i && !mount_busy),
-      .bbt_wr_o          (fmt_bbt),
-      .bbt_wr_valid_o    (fmt_bbt_valid),
-      .bbt_ready_i       (fmt_bbt_ready)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg_i),
+      .start_i             (fmt_start),
+      .busy_o              (fmt_busy),
+      .done_o              (fmt_done),
+      .zero_valid_o        (zero_valid),
+      .zero_addr_o         (zero_addr),
+      .zero_beats_o        (zero_beats),
+      .zero_first_strb_o   (zero_first_strb),
+      .zero_last_strb_o    (zero_last_strb),
+      .zero_ready_i        (zero_take),
+      .zero_idle_i         (zero_idle),
+      .erase_sb_o          (fmt_erase_sb),
+      .erase_mark_o        (fmt_erase_mark),
+      .erase_ctx_o         (fmt_erase_ctx),
+      .erase_valid_o       (fmt_erase_valid),
+      .erase_ready_i       (engine_ready && fmt_busy),
+      .erase_idle_i        (engine_idle),
+      .erase_done_sb_i     (engine_done_sb),
+      .erase_done_ctx_i    (engine_done_ctx),
+      .erase_done_members_i(engine_done_members),
+      .erase_done_failed_i (engine_done_failed),
+      .erase_done_valid_i  (engine_done_valid && fmt_busy),
+      .erase_done_ready_o  (fmt_done_ready),
+      .set_o               (fmt_set),
+      .set_valid_o         (fmt_set_valid),
+      .set_ready_i         (set_ready_i && !mount_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -529,61 +541,106 @@ module mw_jrnl
   );
 
   mw_jrnl_log u_log (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .cfg_i                 (cfg_i),
-      .restart_i             (fmt_start || mount_restart),
-      .tail_load_i           (mount_restart),
-      .tail_sb_i             (mount_tail_sb),
-      .fmt_busy_i            (fmt_busy || mount_busy),
-      .meta_fire_i           (meta_wr_valid_o && meta_wr_ready_i),
-      .meta_tag_i            (meta_wr_o.tag),
-      .meta_done_i           (meta_done_i),
-      .meta_done_valid_i     (meta_done_valid_i),
-      .items_started_i       (items_started),
-      .items_done_i          (items_done),
-      .round_items_i         (round_items),
-      .eager_o               (log_eager),
-      .short_o               (log_short),
-      .quiet_o               (log_quiet),
-      .meta_block_valid_o    (meta_block_valid_o),
-      .meta_block_o          (meta_block_o),
-      .fmt_erase_i           (mount_busy ? mount_erase : fmt_erase),
-      .fmt_erase_valid_i     (mount_busy ? mount_erase_valid : fmt_erase_valid),
-      .fmt_erase_ready_o     (owner_erase_ready),
-      .fmt_erase_done_valid_o(owner_erase_done_valid),
-      .fmt_mask_req_valid_i  (mount_busy ? mount_mask_req_valid : fmt_mask_req_valid),
-      .fmt_mask_req_sb_i     (mount_busy ? mount_mask_req_sb : fmt_mask_req_sb),
-      .fmt_mask_req_ready_o  (owner_mask_req_ready),
-      .fmt_mask_rsp_valid_o  (owner_mask_rsp_valid),
-      .fmt_bbt_i             (mount_busy ? mount_bbt : fmt_bbt),
-      .fmt_bbt_valid_i       (mount_busy ? mount_bbt_valid : fmt_bbt_valid),
-      .fmt_bbt_ready_o       (owner_bbt_ready),
-      .ckpt_mask_req_valid_i (ckpt_mask_req_valid),
-      .ckpt_mask_req_sb_i    (ckpt_mask_req_sb),
-      .ckpt_mask_req_ready_o (ckpt_mask_req_ready),
-      .ckpt_mask_rsp_valid_o (ckpt_mask_rsp_valid),
-      .mask_req_valid_o      (mask_req_valid_o),
-      .mask_req_sb_o         (mask_req_sb_o),
-      .mask_req_ready_i      (mask_req_ready_i),
-      .mask_rsp_valid_i      (mask_rsp_valid_i),
-      .mask_rsp_i            (mask_rsp_i),
-      .erase_o               (erase_o),
-      .erase_valid_o         (erase_valid_o),
-      .erase_ready_i         (erase_ready_i),
-      .erase_done_i          (erase_done_i),
-      .erase_done_valid_i    (erase_done_valid_i),
-      .bbt_wr_o              (bbt_wr_o),
-      .bbt_wr_valid_o        (bbt_wr_valid_o),
-      .bbt_ready_i           (bbt_ready_i)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg_i),
+      .restart_i           (fmt_start || mount_restart),
+      .clear_i             (fmt_start || (mount_start_i && !ready_q)),
+      .tail_load_i         (mount_restart),
+      .tail_sb_i           (mount_tail_sb),
+      .fmt_busy_i          (fmt_busy || mount_busy),
+      .meta_fire_i         (meta_wr_valid_o && meta_wr_ready_i),
+      .meta_tag_i          (meta_wr_o.tag),
+      .meta_done_i         (meta_done_i),
+      .meta_done_valid_i   (meta_done_valid_i),
+      .items_started_i     (items_started),
+      .items_done_i        (items_done),
+      .round_items_i       (round_items),
+      .eager_o             (log_eager),
+      .short_o             (log_short),
+      .quiet_o             (log_quiet),
+      .meta_block_valid_o  (meta_block_valid_o),
+      .meta_block_o        (meta_block_o),
+      .erase_sb_o          (log_erase_sb),
+      .erase_valid_o       (log_erase_valid),
+      .erase_ready_i       (engine_ready && !fmt_busy && !mount_busy),
+      .erase_done_sb_i     (engine_done_sb),
+      .erase_done_meta_i   (!engine_done_ctx[1]),
+      .erase_done_members_i(engine_done_members),
+      .erase_done_i        (engine_done)
   );
 
-  // Format and mount take turns on the log's erase, mask and bad-block ports
-  assign fmt_erase_ready = owner_erase_ready && !mount_busy;
-  assign fmt_erase_done_valid = owner_erase_done_valid && !mount_busy;
-  assign fmt_mask_req_ready = owner_mask_req_ready && !mount_busy;
-  assign fmt_mask_rsp_valid = owner_mask_rsp_valid && !mount_busy;
-  assign fmt_bbt_ready = owner_bbt_ready && !mount_busy;
+  // ---------------------------------------------------------------------------
+  // Erase engine shared by format, mount and log
+  // ---------------------------------------------------------------------------
+
+  // Format and mount run alone, and the log waits for both. The mask port
+  // serves the mount's replay lookups during a mount and the checkpoint's
+  // otherwise.
+  always_comb begin
+    engine_sb    = log_erase_sb;
+    engine_mark  = 1'b1;
+    engine_ctx   = 2'b00;
+    engine_valid = log_erase_valid && !fmt_busy && !mount_busy;
+    if (fmt_busy) begin
+      engine_sb    = fmt_erase_sb;
+      engine_mark  = fmt_erase_mark;
+      engine_ctx   = fmt_erase_ctx;
+      engine_valid = fmt_erase_valid;
+    end else if (mount_busy) begin
+      engine_sb    = mount_erase_sb;
+      engine_ctx   = 2'b01;
+      engine_valid = mount_erase_valid;
+    end
+  end
+
+  assign engine_done_ready = !fmt_busy || fmt_done_ready;
+  assign engine_done = engine_done_valid && engine_done_ready;
+
+  assign ext_mask_req_valid = mount_busy ? mount_mask_req_valid : ckpt_mask_req_valid;
+  assign ext_mask_req_sb = mount_busy ? mount_mask_req_sb : ckpt_mask_req_sb;
+  assign mount_mask_req_ready = mount_busy && ext_mask_req_ready;
+  assign mount_mask_rsp_valid = mount_busy && ext_mask_rsp_valid;
+  assign ckpt_mask_req_ready = !mount_busy && ext_mask_req_ready;
+  assign ckpt_mask_rsp_valid = !mount_busy && ext_mask_rsp_valid;
+
+  mw_jrnl_erase u_erase (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_sb_i            (engine_sb),
+      .req_mark_i          (engine_mark),
+      .req_ctx_i           (engine_ctx),
+      .req_valid_i         (engine_valid),
+      .req_ready_o         (engine_ready),
+      .done_sb_o           (engine_done_sb),
+      .done_ctx_o          (engine_done_ctx),
+      .done_members_o      (engine_done_members),
+      .done_failed_o       (engine_done_failed),
+      .done_valid_o        (engine_done_valid),
+      .done_ready_i        (engine_done_ready),
+      .idle_o              (engine_idle),
+      .ext_mask_req_valid_i(ext_mask_req_valid),
+      .ext_mask_req_sb_i   (ext_mask_req_sb),
+      .ext_mask_req_ready_o(ext_mask_req_ready),
+      .ext_mask_rsp_valid_o(ext_mask_rsp_valid),
+      .mask_req_valid_o    (mask_req_valid_o),
+      .mask_req_sb_o       (mask_req_sb_o),
+      .mask_req_ready_i    (mask_req_ready_i),
+      .mask_rsp_valid_i    (mask_rsp_valid_i),
+      .mask_rsp_i          (mask_rsp_i),
+      .erase_o             (erase_o),
+      .erase_valid_o       (erase_valid_o),
+      .erase_ready_i       (erase_ready_i),
+      .erase_done_i        (erase_done_i),
+      .erase_done_valid_i  (erase_done_valid_i),
+      .bbt_wr_o            (engine_bbt),
+      .bbt_wr_valid_o      (engine_bbt_valid),
+      .bbt_ready_i         (bbt_ready_i && !mount_bbt_owns)
+  );
+
+  assign mount_bbt_owns = mount_busy && !engine_bbt_valid;
+  assign bbt_wr_o = mount_bbt_owns ? mount_bbt : engine_bbt;
+  assign bbt_wr_valid_o = mount_bbt_owns ? mount_bbt_valid : engine_bbt_valid;
 
   assign set_o = mount_busy ? mount_set : fmt_set;
   assign set_valid_o = mount_busy ? mount_set_valid : fmt_set_valid;
@@ -631,17 +688,15 @@ module mw_jrnl
       .set_ready_i            (set_ready_i && mount_busy),
       .bbt_wr_o               (mount_bbt),
       .bbt_wr_valid_o         (mount_bbt_valid),
-      .bbt_ready_i            (owner_bbt_ready && mount_busy),
+      .bbt_ready_i            (bbt_ready_i && mount_bbt_owns),
       .mask_req_valid_o       (mount_mask_req_valid),
       .mask_req_sb_o          (mount_mask_req_sb),
-      .mask_req_ready_i       (owner_mask_req_ready && mount_busy),
-      .mask_rsp_valid_i       (owner_mask_rsp_valid && mount_busy),
-      .mask_rsp_i             (mask_rsp_i),
-      .erase_o                (mount_erase),
+      .mask_req_ready_i       (mount_mask_req_ready),
+      .mask_rsp_valid_i       (mount_mask_rsp_valid),
+      .erase_sb_o             (mount_erase_sb),
       .erase_valid_o          (mount_erase_valid),
-      .erase_ready_i          (owner_erase_ready && mount_busy),
-      .erase_done_i           (erase_done_i),
-      .erase_done_valid_i     (owner_erase_done_valid && mount_busy),
+      .erase_ready_i          (engine_ready && mount_busy),
+      .erase_done_i           (engine_done && mount_busy && (engine_done_ctx == 2'b01)),
       .wptr_valid_o           (wptr_valid_o),
       .wptr_part_o            (wptr_part_o),
       .wptr_o                 (wptr_o),

@@ -19,36 +19,28 @@ module mw_jrnl_fmt
     input  logic                    zero_ready_i,
     input  logic                    zero_idle_i,
 
-    // Member masks
-    output logic                  mask_req_valid_o,
-    output logic [   SbWidth-1:0] mask_req_sb_o,
-    input  logic                  mask_req_ready_i,
-    input  logic                  mask_rsp_valid_i,
-    input  logic [MaxMembers-1:0] mask_rsp_i,
-
-    // Erases
-    output erase_req_t  erase_o,
-    output logic        erase_valid_o,
-    input  logic        erase_ready_i,
-    input  erase_done_t erase_done_i,
-    input  logic        erase_done_valid_i,
+    // Erases of the shared engine
+    output logic [  SbWidth-1:0] erase_sb_o,
+    output logic                 erase_mark_o,
+    output logic [          1:0] erase_ctx_o,
+    output logic                 erase_valid_o,
+    input  logic                 erase_ready_i,
+    input  logic                 erase_idle_i,
+    input  logic [  SbWidth-1:0] erase_done_sb_i,
+    input  logic [          1:0] erase_done_ctx_i,
+    input  logic [MemberWidth:0] erase_done_members_i,
+    input  logic                 erase_done_failed_i,
+    input  logic                 erase_done_valid_i,
+    output logic                 erase_done_ready_o,
 
     // Superblock states
     output sb_set_t set_o,
     output logic    set_valid_o,
-    input  logic    set_ready_i,
-
-    // Bad-block table
-    output bbt_wr_t bbt_wr_o,
-    output logic    bbt_wr_valid_o,
-    input  logic    bbt_ready_i
+    input  logic    set_ready_i
 );
 
   `include "mw_assert.svh"
 
-  localparam int unsigned Window = 4;
-  localparam int unsigned WindowWidth = 2;
-  localparam int unsigned DieCount = MaxChannels * MaxDiesPerCh;
   localparam int unsigned BeatBytes = AxiStrbWidth;
   localparam int unsigned MaxBurst = 256;
   localparam logic [AxiStrbWidth-1:0] StrbAll = '1;
@@ -67,13 +59,6 @@ module mw_jrnl_fmt
     RangeMeta,
     RangeDone
   } erase_range_e;
-
-  typedef enum logic [1:0] {
-    EraseNext,
-    EraseMask,
-    EraseWait,
-    EraseIssue
-  } erase_step_e;
 
   logic active_q;
 
@@ -169,34 +154,15 @@ module mw_jrnl_fmt
   end
 
   // ---------------------------------------------------------------------------
-  // Erase walk: one mask lookup per superblock, one erase per die with members
+  // Erase walk: one engine request per superblock of each range
   // ---------------------------------------------------------------------------
 
   erase_range_e range_q;
-  erase_step_e step_q;
   logic [SbWidth:0] erase_sb_q;
-  logic [MaxMembers-1:0] mask_q;
-  logic [DieIdWidth:0] die_index_q;
-  logic [WindowWidth-1:0] slot_q;
-
-  logic [Window-1:0] win_valid_q;
-  logic [Window-1:0] win_issued_q;
-  logic [Window-1:0] win_fail_q;
-  logic [Window-1:0] win_data_q;
-  logic [Window-1:0] win_part_q;
-  logic [Window-1:0] win_few_q;
-  logic [SbWidth-1:0] win_sb_q[Window];
-  logic [MaxMembers-1:0] win_bad_q[Window];
-  logic [5:0] win_out_q[Window];
-
   logic [SbWidth-1:0] range_last;
   logic range_enable;
-  logic free_any;
-  logic [WindowWidth-1:0] free_slot;
-  logic [MaxPlanes-1:0] die_planes;
-  logic erase_fire;
+  logic range_end;
   logic erase_walk_done;
-  logic [MemberWidth:0] good_members;
 
   always_comb begin
     range_last   = cfg_i.meta_sb_last;
@@ -207,241 +173,55 @@ module mw_jrnl_fmt
     end
   end
 
-  always_comb begin
-    free_any  = 1'b0;
-    free_slot = '0;
-    for (int w = Window - 1; w >= 0; w--) begin
-      if (!win_valid_q[w]) begin
-        free_any  = 1'b1;
-        free_slot = WindowWidth'(w);
-      end
-    end
-  end
-
-  assign die_planes = mask_q[{die_index_q[DieIdWidth-1:0], 1'b0}+:MaxPlanes];
-  assign erase_valid_o = active_q && (step_q == EraseIssue) && (die_planes != '0);
-  assign erase_fire = erase_valid_o && erase_ready_i;
   assign erase_walk_done = (range_q == RangeDone);
-  assign mask_req_valid_o = active_q && (step_q == EraseMask);
-  assign mask_req_sb_o = erase_sb_q[SbWidth-1:0];
+  assign range_end = !range_enable || (erase_sb_q > {1'b0, range_last});
 
-  always_comb begin
-    erase_o            = '0;
-    erase_o.tag        = {1'b0, slot_q, die_index_q[DieIdWidth-1:0]};
-    erase_o.ch         = die_index_q[DieIdWidth-1:DieWidth];
-    erase_o.die        = die_index_q[DieWidth-1:0];
-    erase_o.plane_mask = die_planes;
-    erase_o.block      = erase_sb_q[SbWidth-1:0];
-  end
+  // Data superblocks carry their partition, metadata members are marked bad
+  assign erase_sb_o = erase_sb_q[SbWidth-1:0];
+  assign erase_mark_o = (range_q == RangeMeta);
+  assign erase_ctx_o = {range_q != RangeMeta, range_q == RangePart1};
+  assign erase_valid_o = active_q && !erase_walk_done && !range_end;
 
-  always_comb begin
-    good_members = '0;
-    for (int m = 0; m < MaxMembers; m++) begin
-      good_members = good_members + (MemberWidth + 1)'(mask_rsp_i[m]);
-    end
-  end
-
-  // Walk the superblock ranges
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      range_q     <= RangeDone;
-      step_q      <= EraseNext;
-      erase_sb_q  <= '0;
-      die_index_q <= '0;
-      slot_q      <= '0;
-      mask_q      <= '0;
+      range_q    <= RangeDone;
+      erase_sb_q <= '0;
     end else if (start_i && !active_q) begin
       range_q    <= RangePart0;
-      step_q     <= EraseNext;
       erase_sb_q <= {1'b0, cfg_i.part[0].sb_first};
     end else if (active_q && !erase_walk_done) begin
-      case (step_q)
-        EraseNext: begin
-          if (!range_enable || (erase_sb_q > {1'b0, range_last})) begin
-            range_q <= erase_range_e'(range_q + 1'b1);
-            if (range_q == RangePart0) begin
-              erase_sb_q <= {1'b0, cfg_i.part[1].sb_first};
-            end else begin
-              erase_sb_q <= {1'b0, cfg_i.meta_sb_first};
-            end
-          end else if (free_any) begin
-            slot_q <= free_slot;
-            step_q <= EraseMask;
-          end
+      if (range_end) begin
+        range_q <= erase_range_e'(range_q + 1'b1);
+        if (range_q == RangePart0) begin
+          erase_sb_q <= {1'b0, cfg_i.part[1].sb_first};
+        end else begin
+          erase_sb_q <= {1'b0, cfg_i.meta_sb_first};
         end
-        EraseMask: begin
-          if (mask_req_ready_i) begin
-            step_q <= EraseWait;
-          end
-        end
-        EraseWait: begin
-          if (mask_rsp_valid_i) begin
-            mask_q      <= mask_rsp_i;
-            die_index_q <= '0;
-            step_q      <= EraseIssue;
-          end
-        end
-        default: begin
-          if (erase_fire || (die_planes == '0)) begin
-            die_index_q <= die_index_q + 1'b1;
-            if (die_index_q == (DieIdWidth + 1)'(DieCount - 1)) begin
-              step_q     <= EraseNext;
-              erase_sb_q <= erase_sb_q + 1'b1;
-            end
-          end
-        end
-      endcase
+      end else if (erase_ready_i) begin
+        erase_sb_q <= erase_sb_q + 1'b1;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Window of superblocks with erases in flight
+  // Superblock state after the erase
   // ---------------------------------------------------------------------------
 
-  logic [WindowWidth-1:0] done_slot;
-  logic set_pick_any;
-  logic [WindowWidth-1:0] set_pick;
-  logic set_valid_q;
-  logic [WindowWidth-1:0] set_slot_q;
-  logic set_fire;
-  logic [Window-1:0] win_complete;
-  logic drain_q;
-  logic [WindowWidth-1:0] drain_slot_q;
-  logic [MaxMembers-1:0] drain_mask;
-  logic [MemberWidth-1:0] drain_member;
-  logic drain_last;
-  logic bbt_fire;
+  // A data superblock is BAD after any failed member or with too few members
+  logic done_data;
 
-  assign done_slot = erase_done_i.tag[DieIdWidth+:WindowWidth];
-  assign set_fire  = set_valid_q && set_ready_i;
-
-  for (genvar w = 0; w < Window; w++) begin : g_complete
-    assign win_complete[w] = win_valid_q[w] && win_issued_q[w] && (win_out_q[w] == '0) &&
-                             !(set_valid_q && (set_slot_q == WindowWidth'(w))) &&
-                             !(drain_q && (drain_slot_q == WindowWidth'(w)));
-  end
-
-  // Pick the lowest failed member of the metadata entry being drained
-  assign drain_mask = win_bad_q[drain_slot_q];
+  assign done_data = erase_done_ctx_i[1];
+  assign set_valid_o = erase_done_valid_i && done_data;
+  assign erase_done_ready_o = !done_data || set_ready_i;
 
   always_comb begin
-    drain_member = '0;
-    for (int m = MaxMembers - 1; m >= 0; m--) begin
-      if (drain_mask[m]) begin
-        drain_member = MemberWidth'(m);
-      end
-    end
-  end
-
-  assign drain_last = ((drain_mask & (drain_mask - 1'b1)) == '0);
-  assign bbt_wr_valid_o = drain_q;
-  assign bbt_fire = bbt_wr_valid_o && bbt_ready_i;
-
-  always_comb begin
-    bbt_wr_o        = '0;
-    bbt_wr_o.block  = BlockWidth'(win_sb_q[drain_slot_q]);
-    bbt_wr_o.member = drain_member;
-    bbt_wr_o.bad    = 1'b1;
-  end
-
-  always_comb begin
-    set_pick_any = 1'b0;
-    set_pick = '0;
-    for (int w = Window - 1; w >= 0; w--) begin
-      if (win_complete[w]) begin
-        set_pick_any = 1'b1;
-        set_pick = WindowWidth'(w);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      win_valid_q  <= '0;
-      win_issued_q <= '0;
-      win_fail_q   <= '0;
-      win_data_q   <= '0;
-      win_part_q   <= '0;
-      win_few_q    <= '0;
-      set_valid_q  <= 1'b0;
-      set_slot_q   <= '0;
-      drain_q      <= 1'b0;
-      drain_slot_q <= '0;
-      for (int w = 0; w < Window; w++) begin
-        win_sb_q[w]  <= '0;
-        win_out_q[w] <= '0;
-        win_bad_q[w] <= '0;
-      end
-    end else begin
-      // Open an entry with the mask response
-      if (active_q && (step_q == EraseWait) && mask_rsp_valid_i) begin
-        win_valid_q[slot_q]  <= 1'b1;
-        win_issued_q[slot_q] <= 1'b0;
-        win_fail_q[slot_q]   <= 1'b0;
-        win_data_q[slot_q]   <= (range_q != RangeMeta);
-        win_part_q[slot_q]   <= (range_q == RangePart1);
-        win_few_q[slot_q]    <= (good_members < cfg_i.min_members);
-        win_sb_q[slot_q]     <= erase_sb_q[SbWidth-1:0];
-        win_bad_q[slot_q]    <= '0;
-      end
-      if (active_q && (step_q == EraseIssue) && (erase_fire || (die_planes == '0)) &&
-          (die_index_q == (DieIdWidth + 1)'(DieCount - 1))) begin
-        win_issued_q[slot_q] <= 1'b1;
-      end
-
-      // Count erases in flight per entry
-      for (int w = 0; w < Window; w++) begin
-        win_out_q[w] <= win_out_q[w] +
-                        6'(erase_fire && (slot_q == WindowWidth'(w))) -
-                        6'(erase_done_valid_i && (done_slot == WindowWidth'(w)));
-      end
-      if (erase_done_valid_i && (erase_done_i.status != DieOk)) begin
-        win_fail_q[done_slot] <= 1'b1;
-      end
-
-      // Collect failed planes of metadata superblocks
-      if (erase_done_valid_i && (erase_done_i.status != DieOk) && !win_data_q[done_slot]) begin
-        win_bad_q[done_slot][{
-          erase_done_i.tag[DieIdWidth-1:0], 1'b0
-        }+:MaxPlanes] <= win_bad_q[done_slot][{erase_done_i.tag[DieIdWidth-1:0], 1'b0}+:MaxPlanes] |
-            erase_done_i.fail_mask;
-      end
-
-      // Write each failed member to the bad-block table, then release the entry
-      if (bbt_fire) begin
-        win_bad_q[drain_slot_q][drain_member] <= 1'b0;
-        if (drain_last) begin
-          drain_q <= 1'b0;
-          win_valid_q[drain_slot_q] <= 1'b0;
-        end
-      end
-
-      // Set each data superblock once its erases are back
-      if (set_fire) begin
-        set_valid_q <= 1'b0;
-        win_valid_q[set_slot_q] <= 1'b0;
-      end else if (!set_valid_q && set_pick_any) begin
-        if (win_data_q[set_pick]) begin
-          set_valid_q <= 1'b1;
-          set_slot_q  <= set_pick;
-        end else if (win_bad_q[set_pick] == '0) begin
-          win_valid_q[set_pick] <= 1'b0;
-        end else if (!drain_q) begin
-          drain_q      <= 1'b1;
-          drain_slot_q <= set_pick;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    set_o            = '0;
-    set_o.sb         = win_sb_q[set_slot_q];
-    set_o.part       = win_part_q[set_slot_q];
-    set_o.state      = (win_fail_q[set_slot_q] || win_few_q[set_slot_q]) ? SbBad : SbFree;
+    set_o = '0;
+    set_o.sb = erase_done_sb_i;
+    set_o.part = erase_done_ctx_i[0];
+    set_o.state      = (erase_done_failed_i || (erase_done_members_i < (MemberWidth + 1)'(cfg_i.min_members))) ?
+                       SbBad : SbFree;
     set_o.bump_erase = 1'b1;
   end
-  assign set_valid_o = set_valid_q;
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -449,8 +229,8 @@ module mw_jrnl_fmt
 
   logic finish;
 
-  assign finish = active_q && zero_walk_done && !region_valid_q && zero_idle_i &&
-                  erase_walk_done && (win_valid_q == '0) && !set_valid_q;
+  assign finish = active_q && zero_walk_done && !region_valid_q && zero_idle_i && erase_walk_done &&
+                  erase_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -474,16 +254,14 @@ module mw_jrnl_fmt
 
   `MW_ASSERT_HANDSHAKE(a_zero_handshake, zero_valid_o, zero_ready_i, {
                        zero_addr_o, zero_beats_o, zero_first_strb_o, zero_last_strb_o})
-  `MW_ASSERT_HANDSHAKE(a_mask_handshake, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
-  `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_o, erase_ready_i, erase_o)
+  `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_o, erase_ready_i, {erase_sb_o, erase_mark_o,
+                                                                         erase_ctx_o})
   `MW_ASSERT_HANDSHAKE(a_set_handshake, set_valid_o, set_ready_i, set_o)
-  `MW_ASSERT_HANDSHAKE(a_bbt_handshake, bbt_wr_valid_o, bbt_ready_i, bbt_wr_o)
-  `MW_ASSERT(a_drain_nonempty, !drain_q || (drain_mask != '0))
   `MW_ASSERT(a_zero_burst_len,
              !zero_valid_o || ((zero_beats_o != '0) && (zero_beats_o <= 9'(MaxBurst))))
   `MW_ASSERT(a_zero_in_page,
              !zero_valid_o || ({1'b0, zero_addr_o[11:4]} + zero_beats_o <= 9'(MaxBurst)))
-  `MW_ASSERT(a_erase_done_known, !(erase_done_valid_i && !win_valid_q[done_slot]))
-  `MW_ASSERT(a_mask_rsp_expected, !(mask_rsp_valid_i && !(active_q && step_q == EraseWait)))
+  `MW_ASSERT(a_erase_in_walk, !(erase_done_valid_i && !active_q))
+  `MW_COVER(c_data_bad, set_valid_o && set_ready_i && (set_o.state == SbBad))
 
 endmodule

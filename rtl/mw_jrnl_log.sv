@@ -12,6 +12,7 @@ module mw_jrnl_log
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic restart_i,
+    input logic clear_i,
     input logic fmt_busy_i,
 
     // Oldest superblock in use after a mount
@@ -36,37 +37,14 @@ module mw_jrnl_log
     output logic               meta_block_valid_o,
     output logic [SbWidth-1:0] meta_block_o,
 
-    // Format and checkpoint share these ports
-    input  erase_req_t               fmt_erase_i,
-    input  logic                     fmt_erase_valid_i,
-    output logic                     fmt_erase_ready_o,
-    output logic                     fmt_erase_done_valid_o,
-    input  logic                     fmt_mask_req_valid_i,
-    input  logic       [SbWidth-1:0] fmt_mask_req_sb_i,
-    output logic                     fmt_mask_req_ready_o,
-    output logic                     fmt_mask_rsp_valid_o,
-    input  bbt_wr_t                  fmt_bbt_i,
-    input  logic                     fmt_bbt_valid_i,
-    output logic                     fmt_bbt_ready_o,
-    input  logic                     ckpt_mask_req_valid_i,
-    input  logic       [SbWidth-1:0] ckpt_mask_req_sb_i,
-    output logic                     ckpt_mask_req_ready_o,
-    output logic                     ckpt_mask_rsp_valid_o,
-
-    // Member masks, erases and the bad-block table
-    output logic                         mask_req_valid_o,
-    output logic        [   SbWidth-1:0] mask_req_sb_o,
-    input  logic                         mask_req_ready_i,
-    input  logic                         mask_rsp_valid_i,
-    input  logic        [MaxMembers-1:0] mask_rsp_i,
-    output erase_req_t                   erase_o,
-    output logic                         erase_valid_o,
-    input  logic                         erase_ready_i,
-    input  erase_done_t                  erase_done_i,
-    input  logic                         erase_done_valid_i,
-    output bbt_wr_t                      bbt_wr_o,
-    output logic                         bbt_wr_valid_o,
-    input  logic                         bbt_ready_i
+    // Erases of the engine shared with format and mount
+    output logic [  SbWidth-1:0] erase_sb_o,
+    output logic                 erase_valid_o,
+    input  logic                 erase_ready_i,
+    input  logic [  SbWidth-1:0] erase_done_sb_i,
+    input  logic                 erase_done_meta_i,
+    input  logic [MemberWidth:0] erase_done_members_i,
+    input  logic                 erase_done_i
 );
 
   `include "mw_assert.svh"
@@ -76,23 +54,10 @@ module mw_jrnl_log
   localparam int unsigned SealPtrWidth = 2;
   localparam int unsigned GroupDepth = 4;
   localparam int unsigned GroupPtrWidth = 2;
-  localparam int unsigned DieCount = MaxChannels * MaxDiesPerCh;
-
-  typedef enum logic [2:0] {
-    MaskIdle,
-    MaskLogReq,
-    MaskLogWait,
-    MaskCkptReq,
-    MaskCkptWait
-  } mask_step_e;
-
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ErIdle,
-    ErMask,
-    ErMaskWait,
-    ErIssue,
-    ErWait,
-    ErBad
+    ErRequest,
+    ErWait
   } erase_step_e;
 
   function automatic logic [SbWidth-1:0] ring_next(input logic [SbWidth-1:0] sb,
@@ -272,37 +237,9 @@ module mw_jrnl_log
   // Erase of the oldest superblock
   // ---------------------------------------------------------------------------
 
-  logic       [ MaxMembers-1:0] erase_mask_q;
-  logic       [ MaxMembers-1:0] failed_q;
-  logic       [   DieIdWidth:0] die_index_q;
-  logic       [            5:0] erase_open_q;
-  logic       [  MaxPlanes-1:0] die_planes;
-  logic                         erase_fire;
-  mask_step_e                   mask_step_q;
-  logic       [MemberWidth-1:0] bad_member;
-  logic                         bbt_fire;
-  logic                         log_erase_done;
-
-  assign die_planes = erase_mask_q[{die_index_q[DieIdWidth-1:0], 1'b0}+:MaxPlanes];
-  assign erase_fire = !fmt_busy_i && (erase_step_q == ErIssue) && (die_planes != '0) && erase_ready_i;
-  assign log_erase_done = erase_done_valid_i && !fmt_busy_i;
-
-  always_comb begin
-    bad_member = '0;
-    for (int m = MaxMembers - 1; m >= 0; m--) begin
-      if (failed_q[m]) begin
-        bad_member = MemberWidth'(m);
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       erase_step_q <= ErIdle;
-      erase_mask_q <= '0;
-      failed_q     <= '0;
-      die_index_q  <= '0;
-      erase_open_q <= '0;
       tail_valid_q <= 1'b0;
       tail_sb_q    <= '0;
     end else if (restart_i) begin
@@ -316,52 +253,19 @@ module mw_jrnl_log
         tail_sb_q    <= meta_done_i.ppa.block;
       end
 
-      erase_open_q <= erase_open_q + 6'(erase_fire) - 6'(log_erase_done);
-      if (log_erase_done && (erase_done_i.status != DieOk)) begin
-        failed_q[{
-          erase_done_i.tag[DieIdWidth-1:0], 1'b0
-        }+:MaxPlanes] <= failed_q[{erase_done_i.tag[DieIdWidth-1:0], 1'b0}+:MaxPlanes] |
-            erase_done_i.fail_mask;
-      end
-
       unique case (erase_step_q)
         ErIdle: begin
           if (reclaim_go) begin
-            erase_step_q <= ErMask;
-            failed_q     <= '0;
+            erase_step_q <= ErRequest;
           end
         end
-        ErMask: begin
-          if (mask_req_ready_i && (mask_step_q == MaskLogReq)) begin
-            erase_step_q <= ErMaskWait;
-          end
-        end
-        ErMaskWait: begin
-          if (mask_rsp_valid_i && (mask_step_q == MaskLogWait)) begin
-            erase_mask_q <= mask_rsp_i;
-            die_index_q  <= '0;
-            erase_step_q <= ErIssue;
-          end
-        end
-        ErIssue: begin
-          if (erase_fire || (die_planes == '0)) begin
-            die_index_q <= die_index_q + 1'b1;
-            if (die_index_q == (DieIdWidth + 1)'(DieCount - 1)) begin
-              erase_step_q <= ErWait;
-            end
-          end
-        end
-        ErWait: begin
-          if ((erase_open_q == '0) && !log_erase_done) begin
-            erase_step_q <= ErBad;
+        ErRequest: begin
+          if (erase_ready_i) begin
+            erase_step_q <= ErWait;
           end
         end
         default: begin
-          // Retire the failed members, then hand the superblock back
-          if (bbt_fire) begin
-            failed_q[bad_member] <= 1'b0;
-          end
-          if (failed_q == '0) begin
+          if (erase_done_i && (erase_done_sb_i == tail_sb_q)) begin
             erase_step_q <= ErIdle;
             tail_sb_q    <= ring_next(tail_sb_q, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
           end
@@ -370,111 +274,40 @@ module mw_jrnl_log
     end
   end
 
-  always_comb begin
-    erase_o            = '0;
-    erase_o.tag        = {1'b0, 2'b00, die_index_q[DieIdWidth-1:0]};
-    erase_o.ch         = die_index_q[DieIdWidth-1:DieWidth];
-    erase_o.die        = die_index_q[DieWidth-1:0];
-    erase_o.plane_mask = die_planes;
-    erase_o.block      = tail_sb_q;
-    if (fmt_busy_i) begin
-      erase_o = fmt_erase_i;
-    end
-  end
-
-  assign erase_valid_o = fmt_busy_i ? fmt_erase_valid_i : ((erase_step_q == ErIssue) && (die_planes != '0));
-  assign fmt_erase_ready_o = fmt_busy_i && erase_ready_i;
-  assign fmt_erase_done_valid_o = erase_done_valid_i && fmt_busy_i;
+  assign erase_valid_o = (erase_step_q == ErRequest);
+  assign erase_sb_o = tail_sb_q;
 
   // ---------------------------------------------------------------------------
-  // Bad-block writes
+  // Erased superblocks ahead of the metadata stream
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    bbt_wr_o        = '0;
-    bbt_wr_o.block  = BlockWidth'(tail_sb_q);
-    bbt_wr_o.member = bad_member;
-    bbt_wr_o.bad    = 1'b1;
-    if (fmt_busy_i) begin
-      bbt_wr_o = fmt_bbt_i;
-    end
-  end
+  // Count every metadata superblock that an erase of format, mount or log left
+  // with enough good members, and take one off whenever the stream starts a
+  // new superblock. Superblocks that the stream skips are never counted.
+  localparam int unsigned MemberCountWidth = MemberWidth + 1;
 
-  assign bbt_wr_valid_o  = fmt_busy_i ? fmt_bbt_valid_i : ((erase_step_q == ErBad) && (failed_q != '0));
-  assign bbt_fire = !fmt_busy_i && bbt_wr_valid_o && bbt_ready_i;
-  assign fmt_bbt_ready_o = fmt_busy_i && bbt_ready_i;
+  logic [MemberCountWidth-1:0] meta_min;
+  logic                        erased_usable;
+  logic                        stream_opened;
+  logic [           SbWidth:0] free_q;
+  logic [           SbWidth:0] free_ahead;
 
-  // ---------------------------------------------------------------------------
-  // Member mask port, one request at a time
-  // ---------------------------------------------------------------------------
+  assign meta_min = (cfg_i.min_members > MemberCountWidth'(2)) ? MemberCountWidth'(cfg_i.min_members) :
+                    MemberCountWidth'(2);
+  assign erased_usable = erase_done_i && erase_done_meta_i && (erase_done_members_i >= meta_min);
+  assign stream_opened = placed && !late_done && (!cur_valid_q || seal_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mask_step_q <= MaskIdle;
+      free_q <= '0;
+    end else if (clear_i) begin
+      free_q <= '0;
     end else begin
-      unique case (mask_step_q)
-        MaskIdle: begin
-          if (!fmt_busy_i && (erase_step_q == ErMask)) begin
-            mask_step_q <= MaskLogReq;
-          end else if (!fmt_busy_i && ckpt_mask_req_valid_i) begin
-            mask_step_q <= MaskCkptReq;
-          end
-        end
-        MaskLogReq: begin
-          if (mask_req_ready_i) begin
-            mask_step_q <= MaskLogWait;
-          end
-        end
-        MaskCkptReq: begin
-          if (mask_req_ready_i) begin
-            mask_step_q <= MaskCkptWait;
-          end
-        end
-        default: begin
-          if (mask_rsp_valid_i) begin
-            mask_step_q <= MaskIdle;
-          end
-        end
-      endcase
+      free_q <= free_q + (SbWidth + 1)'(erased_usable) - (SbWidth + 1)'(stream_opened && (free_q != '0));
     end
   end
 
-  always_comb begin
-    mask_req_valid_o = 1'b0;
-    mask_req_sb_o    = '0;
-    if (fmt_busy_i) begin
-      mask_req_valid_o = fmt_mask_req_valid_i;
-      mask_req_sb_o    = fmt_mask_req_sb_i;
-    end else if (mask_step_q == MaskLogReq) begin
-      mask_req_valid_o = 1'b1;
-      mask_req_sb_o    = tail_sb_q;
-    end else if (mask_step_q == MaskCkptReq) begin
-      mask_req_valid_o = 1'b1;
-      mask_req_sb_o    = ckpt_mask_req_sb_i;
-    end
-  end
-
-  assign fmt_mask_req_ready_o  = fmt_busy_i && mask_req_ready_i;
-  assign fmt_mask_rsp_valid_o  = fmt_busy_i && mask_rsp_valid_i;
-  assign ckpt_mask_req_ready_o = (mask_step_q == MaskCkptReq) && mask_req_ready_i;
-  assign ckpt_mask_rsp_valid_o = (mask_step_q == MaskCkptWait) && mask_rsp_valid_i;
-
-  // ---------------------------------------------------------------------------
-  // Space left ahead of the metadata stream
-  // ---------------------------------------------------------------------------
-
-  logic [SbWidth:0] free_ahead;
-
-  always_comb begin
-    if (!tail_valid_q || !cur_valid_q) begin
-      free_ahead = '1;
-    end else if (tail_sb_q > cur_sb_q) begin
-      free_ahead = {1'b0, tail_sb_q} - {1'b0, cur_sb_q} - 1'b1;
-    end else begin
-      free_ahead = ({1'b0, cfg_i.meta_sb_last} - {1'b0, cur_sb_q}) +
-                   ({1'b0, tail_sb_q} - {1'b0, cfg_i.meta_sb_first});
-    end
-  end
+  assign free_ahead = free_q;
 
   // Run the checkpoint without credit once half the other superblocks are in
   // use, and hold the updates as well when one is left. A two-superblock range
@@ -491,31 +324,27 @@ module mw_jrnl_log
 
   assign meta_block_valid_o = tail_valid_q;
   assign meta_block_o = tail_sb_q;
-  assign quiet_o = (erase_step_q == ErIdle) && (erase_open_q == '0) && (mask_step_q == MaskIdle);
+  assign quiet_o = (erase_step_q == ErIdle);
 
   logic unused_inputs;
-  assign unused_inputs = ^{meta_tag_i[OpTagWidth-1:3], meta_done_i.tag[OpTagWidth-1:3],
-                           erase_done_i.tag[OpTagWidth-1:DieIdWidth], meta_done_i.ppa};
+  assign unused_inputs = ^{meta_tag_i[OpTagWidth-1:3], meta_done_i.tag[OpTagWidth-1:3], meta_done_i.ppa};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_o, erase_ready_i, erase_o)
-  `MW_ASSERT_HANDSHAKE(a_bbt_handshake, bbt_wr_valid_o, bbt_ready_i, bbt_wr_o)
-  `MW_ASSERT_HANDSHAKE(a_mask_handshake, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
+  `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_o, erase_ready_i, erase_sb_o)
   `MW_ASSERT(a_tag_once, !(meta_fire_i && open_q[meta_tag_i[2:0]]))
   `MW_ASSERT(a_done_open, !(meta_done_valid_i && !open_q[meta_done_i.tag[2:0]]))
   `MW_ASSERT(a_seal_room, !(switch_block && seal_full))
   `MW_ASSERT(a_group_room, !(seal_pop && group_full))
-  `MW_ASSERT(a_erase_open_bound, erase_open_q <= 6'(DieCount))
-  `MW_ASSERT(a_never_erase_current,
-             !(erase_valid_o && !fmt_busy_i && cur_valid_q && (erase_o.block == cur_sb_q)))
+  `MW_ASSERT(a_free_counted, !(stream_opened && (free_q == '0) && !clear_i && !restart_i))
+  `MW_ASSERT(a_never_erase_current, !(erase_valid_o && cur_valid_q && (erase_sb_o == cur_sb_q)))
   `MW_ASSERT(
       a_erase_in_range,
-      !(erase_valid_o && !fmt_busy_i && ((erase_o.block < cfg_i.meta_sb_first) || (erase_o.block > cfg_i.meta_sb_last))))
+      !(erase_valid_o && ((erase_sb_o < cfg_i.meta_sb_first) || (erase_sb_o > cfg_i.meta_sb_last))))
   `MW_COVER(c_reclaim, reclaim_go)
   `MW_COVER(c_late_done, late_done)
-  `MW_COVER(c_erase_failed, (erase_step_q == ErBad) && (failed_q != '0))
+  `MW_COVER(c_skip_counted, erase_done_i && erase_done_meta_i && !erased_usable)
 
 endmodule

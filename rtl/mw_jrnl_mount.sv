@@ -34,25 +34,23 @@ module mw_jrnl_mount
     input  axi_rsp_t axi_rsp_i,
 
     // Shared ports of the journal
-    output sb_set_t                      set_o,
-    output logic                         set_valid_o,
-    input  logic                         set_ready_i,
-    output bbt_wr_t                      bbt_wr_o,
-    output logic                         bbt_wr_valid_o,
-    input  logic                         bbt_ready_i,
-    output logic                         mask_req_valid_o,
-    output logic        [   SbWidth-1:0] mask_req_sb_o,
-    input  logic                         mask_req_ready_i,
-    input  logic                         mask_rsp_valid_i,
-    input  logic        [MaxMembers-1:0] mask_rsp_i,
-    output erase_req_t                   erase_o,
-    output logic                         erase_valid_o,
-    input  logic                         erase_ready_i,
-    input  erase_done_t                  erase_done_i,
-    input  logic                         erase_done_valid_i,
-    output logic                         wptr_valid_o,
-    output logic                         wptr_part_o,
-    output logic        [    LbaWidth:0] wptr_o,
+    output sb_set_t               set_o,
+    output logic                  set_valid_o,
+    input  logic                  set_ready_i,
+    output bbt_wr_t               bbt_wr_o,
+    output logic                  bbt_wr_valid_o,
+    input  logic                  bbt_ready_i,
+    output logic                  mask_req_valid_o,
+    output logic    [SbWidth-1:0] mask_req_sb_o,
+    input  logic                  mask_req_ready_i,
+    input  logic                  mask_rsp_valid_i,
+    output logic    [SbWidth-1:0] erase_sb_o,
+    output logic                  erase_valid_o,
+    input  logic                  erase_ready_i,
+    input  logic                  erase_done_i,
+    output logic                  wptr_valid_o,
+    output logic                  wptr_part_o,
+    output logic    [ LbaWidth:0] wptr_o,
 
     // Replay
     output logic       replay_start_o,
@@ -351,10 +349,10 @@ module mw_jrnl_mount
   logic erase_busy;
   logic [SbWidth-1:0] erase_first;
   logic [SbWidth-1:0] erase_count;
-  logic erase_mask_valid;
-  logic [SbWidth-1:0] erase_mask_sb;
-  bbt_wr_t erase_bbt;
-  logic erase_bbt_valid;
+  logic [SbWidth-1:0] erase_sb_q;
+  logic [SbWidth-1:0] erase_left_q;
+  logic [SbWidth-1:0] erase_wait_q;
+  logic erase_fire;
 
   // Erase from the superblock after the newest up to the oldest, in ring order
   assign erase_first = ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
@@ -362,29 +360,32 @@ module mw_jrnl_mount
                        oldest_sb - erase_first :
                        (cfg_i.meta_sb_last - erase_first) + (oldest_sb - cfg_i.meta_sb_first) + 1'b1;
 
-  mw_jrnl_mount_erase u_erase (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .cfg_i             (cfg_i),
-      .start_i           (erase_start),
-      .first_sb_i        (erase_first),
-      .count_i           (erase_count),
-      .busy_o            (erase_busy),
-      .done_o            (erase_done),
-      .mask_req_valid_o  (erase_mask_valid),
-      .mask_req_sb_o     (erase_mask_sb),
-      .mask_req_ready_i  (mask_req_ready_i && (step_q == MErase)),
-      .mask_rsp_valid_i  (mask_rsp_valid_i && (step_q == MErase)),
-      .mask_rsp_i        (mask_rsp_i),
-      .erase_o           (erase_o),
-      .erase_valid_o     (erase_valid_o),
-      .erase_ready_i     (erase_ready_i),
-      .erase_done_i      (erase_done_i),
-      .erase_done_valid_i(erase_done_valid_i),
-      .bbt_wr_o          (erase_bbt),
-      .bbt_wr_valid_o    (erase_bbt_valid),
-      .bbt_ready_i       (bbt_ready_i && (step_q == MErase))
-  );
+  assign erase_sb_o = erase_sb_q;
+  assign erase_valid_o = (step_q == MErase) && (erase_left_q != '0);
+  assign erase_fire = erase_valid_o && erase_ready_i;
+  assign erase_busy = (step_q == MErase);
+  assign erase_done = (step_q == MErase) && (erase_left_q == '0) && (erase_wait_q == '0);
+
+  // Send one request per superblock and count the answers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erase_sb_q   <= '0;
+      erase_left_q <= '0;
+      erase_wait_q <= '0;
+    end else if (erase_start) begin
+      erase_sb_q   <= erase_first;
+      erase_left_q <= erase_count;
+      erase_wait_q <= erase_count;
+    end else begin
+      if (erase_fire) begin
+        erase_sb_q   <= ring_next(erase_sb_q, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
+        erase_left_q <= erase_left_q - 1'b1;
+      end
+      if (erase_done_i) begin
+        erase_wait_q <= erase_wait_q - 1'b1;
+      end
+    end
+  end
 
   logic search_start;
   logic search_done;
@@ -696,17 +697,13 @@ module mw_jrnl_mount
     bbt_wr_o                = load_bbt;
     bbt_wr_valid_o          = (step_q == MLoad) && load_bbt_valid;
     replay_bbt_ready_o      = replay_owns && bbt_ready_i;
-    mask_req_valid_o        = (step_q == MErase) && erase_mask_valid;
-    mask_req_sb_o           = erase_mask_sb;
+    mask_req_valid_o        = 1'b0;
+    mask_req_sb_o           = replay_mask_req_sb_i;
     replay_mask_req_ready_o = replay_owns && mask_req_ready_i;
     replay_mask_rsp_valid_o = replay_owns && mask_rsp_valid_i;
     wptr_valid_o            = (step_q == MLoad) && load_wptr_valid;
     wptr_part_o             = load_wptr_part;
     wptr_o                  = load_wptr;
-    if (step_q == MErase) begin
-      bbt_wr_o       = erase_bbt;
-      bbt_wr_valid_o = erase_bbt_valid;
-    end
     if (replay_owns) begin
       set_o            = replay_set_i;
       set_valid_o      = replay_set_valid_i;
@@ -735,6 +732,7 @@ module mw_jrnl_mount
   `MW_ASSERT_HANDSHAKE(a_set_handshake, set_valid_o, set_ready_i, set_o)
   `MW_ASSERT_HANDSHAKE(a_dir_handshake, dir_req_valid_i, dir_req_ready_o, dir_req_i)
   `MW_ASSERT(a_one_engine, $onehot0({scan_busy, load_busy, erase_busy}))
+  `MW_ASSERT(a_erase_answer_expected, !(erase_done_i && (erase_wait_q == '0)))
   `MW_ASSERT(a_replay_end_once, !(replay_end_valid_i && (step_q != MReplay)))
   `MW_ASSERT(a_no_replay_read_early, !(replay_rd_valid_i && !replay_owns))
   `MW_ASSERT(a_zero_b_expected, !(zero_b_fire && (zero_open_q == '0)))

@@ -724,7 +724,9 @@ task automatic test_meta_fail();
   fail_erase_block = 61;
   fail_erase_left = 1;
   erases_start = stat_erases;
-  for (int batch = 0; batch < 60 && (stat_erases - erases_start) < 5; batch++) begin
+  // Run every batch that injects program failures, even when the range has
+  // already been reclaimed five times
+  for (int batch = 0; batch < 60 && (batch < 12 || (stat_erases - erases_start) < 5); batch++) begin
     prog_fail_kind = batch % 2 ? int'(OobCkptMap) : int'(OobJournal);
     prog_fail_permille = batch < 12 ? 80 : 0;
     random_traffic(40, 1024, 8, 60, 30, 5, 5);

@@ -11,7 +11,7 @@ rtl/mw_jrnl_append.sv
 rtl/mw_jrnl_log.sv
 rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv
-rtl/mw_jrnl_mount_erase.sv
+rtl/mw_jrnl_erase.sv
 rtl/mw_jrnl_mount_dir.sv
 rtl/mw_jrnl_mount.sv
 rtl/mw_jrnl.sv

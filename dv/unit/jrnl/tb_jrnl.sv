@@ -367,6 +367,32 @@ module tb_jrnl;
     return (sb == int'(cfg.meta_sb_last)) ? int'(cfg.meta_sb_first) : sb + 1;
   endfunction
 
+  // The metadata stream skips a superblock with fewer good members than it
+  // needs, and waits at the log's oldest superblock, skipped or not
+  function automatic bit meta_usable(input int sb);
+    int need;
+    need = (int'(cfg.min_members) > 2) ? int'(cfg.min_members) : 2;
+    return $countones(good_mask(sb)) >= need;
+  endfunction
+
+  function automatic int next_place(input int sb);
+    int next;
+    next = ring_next_meta(sb);
+    for (int i = 0; i < 64 && !meta_usable(next); i++) next = ring_next_meta(next);
+    return next;
+  endfunction
+
+  function automatic bit place_blocked(input int sb);
+    int next;
+    next = ring_next_meta(sb);
+    for (int i = 0; i < 64; i++) begin
+      if (meta_block_valid && int'(meta_block) == next) return 1'b1;
+      if (meta_usable(next)) return 1'b0;
+      next = ring_next_meta(next);
+    end
+    return 1'b0;
+  endfunction
+
   // Every checkpoint item of the configuration, named kind.index
   function automatic void all_items(ref bit items[string]);
     items.delete();
@@ -434,7 +460,9 @@ module tb_jrnl;
         for (int blk = index * 512; blk < index * 512 + 512 && blk < int'(cfg.blocks); blk++) begin
           logic [127:0] beat;
           beat = read_beat(wr.addr + 40'(16 * ((blk - index * 512) / 2)));
-          if (beat[64 * (blk % 2)+:64] != wear_mask(blk)) $fatal(1, "bad-block segment %0d block %0d differs", index, blk);
+          // A member marked bad after the copy read its mask may still show good
+          if ((beat[64 * (blk % 2)+:64] & ~wear_mask(blk)) != '0 || (good_mask(blk) & ~beat[64 * (blk % 2)+:64]) != '0)
+            $fatal(1, "bad-block segment %0d block %0d differs", index, blk);
         end
       end
       default: $fatal(1, "checkpoint kind %0d", wr.oob.kind);
@@ -473,6 +501,8 @@ module tb_jrnl;
   sb_state_e set_state[int];
   bit bbt_expect[string];
   int bbt_writes;
+  bit marked_bad[int];  // block * 64 + member
+  logic [MaxMembers-1:0] format_mask[64];
 
   function automatic logic [MaxMembers-1:0] wear_mask(input int sb);
     logic [MaxMembers-1:0] mask;
@@ -491,6 +521,14 @@ module tb_jrnl;
         end
       end
     end
+    return mask;
+  endfunction
+
+  // Members of the table model: the fixed pattern less the marks written
+  function automatic logic [MaxMembers-1:0] good_mask(input int sb);
+    logic [MaxMembers-1:0] mask;
+    mask = wear_mask(sb);
+    for (int m = 0; m < MaxMembers; m++) if (marked_bad.exists(sb * 64 + m)) mask[m] = 1'b0;
     return mask;
   endfunction
 
@@ -796,10 +834,11 @@ module tb_jrnl;
         op.due = cycle + $urandom_range(10, 400);
         // Place units in issue order, a few to a superblock, and wait at the log's oldest
         if (place_block < 0) begin
-          place_block = int'(cfg.meta_sb_first);
+          place_block = meta_usable(int'(cfg.meta_sb_first)) ? int'(cfg.meta_sb_first) :
+                        next_place(int'(cfg.meta_sb_first));
           place_fill = 0;
         end else if (place_fill == UnitsPerMetaSb) begin
-          place_block = ring_next_meta(place_block);
+          place_block = next_place(place_block);
           place_fill = 0;
           if (meta_block_valid && int'(meta_block) == place_block) $fatal(1, "metadata unit placed in unreclaimed superblock %0d", place_block);
         end
@@ -816,7 +855,7 @@ module tb_jrnl;
         meta_q.push_back(op);
       end
       meta_wr_ready <= ($urandom_range(0, 2) != 0) &&
-                       !(place_fill == UnitsPerMetaSb && meta_block_valid && int'(meta_block) == ring_next_meta(place_block));
+                       !(place_fill == UnitsPerMetaSb && place_blocked(place_block));
       meta_done_valid <= 1'b0;
       if (!meta_stall) begin
         foreach (meta_q[i]) begin
@@ -866,7 +905,7 @@ module tb_jrnl;
       mask_rsp_valid <= 1'b0;
       if (mask_rsp_due.size() != 0 && mask_rsp_due[0] <= cycle) begin
         mask_rsp_valid <= 1'b1;
-        mask_rsp <= wear_mask(int'(mask_rsp_sb[0]));
+        mask_rsp <= good_mask(int'(mask_rsp_sb[0]));
         void'(mask_rsp_due.pop_front());
         void'(mask_rsp_sb.pop_front());
       end
@@ -888,7 +927,7 @@ module tb_jrnl;
           if (erases_seen.exists(key)) $fatal(1, "second erase of %s", key);
           erases_seen[key] = 1;
         end
-        mask = wear_mask(int'(erase.block));
+        mask = good_mask(int'(erase.block));
         planes = mask[int'(erase.ch) * 8 + int'(erase.die) * 2 +: 2];
         if (erase.plane_mask != planes || planes == 0) $fatal(1, "erase %s plane mask %b, expected %b", key, erase.plane_mask, planes);
         op = new();
@@ -944,6 +983,7 @@ module tb_jrnl;
         if (!bbt_expect.exists(key)) $fatal(1, "bad-block write %s without a failed metadata erase", key);
         bbt_expect.delete(key);
         bbt_writes++;
+        marked_bad[int'(bbt_wr.block) * 64 + int'(bbt_wr.member)] = 1'b1;
       end
       bbt_ready <= ($urandom_range(0, 1) != 0);
 
@@ -1129,6 +1169,7 @@ module tb_jrnl;
     set_state.delete();
     bbt_expect.delete();
     bbt_writes = 0;
+    for (int sb = 0; sb < 64; sb++) format_mask[sb] = good_mask(sb);
     formatting = 1'b1;
     @(posedge clk);
     #1 format_start = 1'b1;
@@ -1167,7 +1208,7 @@ module tb_jrnl;
       int good;
       data = sb_in_part(sb) >= 0;
       meta = sb >= int'(cfg.meta_sb_first) && sb <= int'(cfg.meta_sb_last);
-      mask = wear_mask(sb);
+      mask = format_mask[sb];
       good = $countones(mask);
       for (int ch = 0; ch < MaxChannels; ch++) begin
         for (int die = 0; die < MaxDiesPerCh; die++) begin
@@ -1206,7 +1247,7 @@ module tb_jrnl;
     log_left_first = 1'b0;
     meta_range_usable = 1'b1;
     for (int sb = int'(cfg.meta_sb_first); sb <= int'(cfg.meta_sb_last); sb++) begin
-      if (sb_erase_fail.exists(sb) || $countones(wear_mask(sb)) < int'(cfg.min_members)) meta_range_usable = 1'b0;
+      if (!meta_usable(sb)) meta_range_usable = 1'b0;
     end
     $display("[%0d] format done in %0d cycles: %0d erases, %0d sets, %0d bad, %0d bad-block writes", cycle, waited,
              erases_seen.size(), sets_seen.size(), count_bad(), bbt_writes);
@@ -1534,8 +1575,27 @@ module tb_jrnl;
     // Journal units finishing out of order
     case_unit_out_of_order();
 
-    // Hold every journal program so the ring fills and appends stop. The
-    // checkpoint is paused first, because its copies would pad the open unit.
+    // Start the ring-fill case from a fresh format, so that the metadata log
+    // has erased superblocks ahead whatever traffic came before
+    gen_records = 1'b0;
+    do_reset();
+    run_format();
+    gen_records = 1'b1;
+
+    // Hold every journal program so the ring fills and appends stop. Wait
+    // until the metadata log has more than one erased superblock ahead,
+    // because a log short of space holds the updates. The checkpoint is then
+    // paused, because its copies would pad the open unit.
+    begin
+      int waited;
+      waited = 0;
+      while (dut.u_log.short_o) begin
+        @(posedge clk);
+        waited++;
+        if (waited > 400000) $fatal(1, "metadata log never had space");
+      end
+      $display("[%0d] metadata log has space after %0d cycles", cycle, waited);
+    end
     cfg.ckpt_rate = 4'd0;
     begin
       int waited;
@@ -1683,7 +1743,7 @@ module tb_jrnl;
     if (!state_ready) $fatal(1, "refused mount dropped ready");
     $display("[%0d] mount on a ready block refused", cycle);
     case_power_fail();
-    if (units_failed == 0 || units_padded == 0 || formats_done != 2 || reset_cycles < 4) $fatal(1, "a case was not reached");
+    if (units_failed == 0 || units_padded == 0 || formats_done != 3 || reset_cycles < 4) $fatal(1, "a case was not reached");
     $display("TEST PASSED");
     $finish;
   end

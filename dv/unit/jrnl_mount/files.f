@@ -3,7 +3,7 @@ rtl/mw_pkg.sv
 rtl/mw_fifo.sv
 rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv
-rtl/mw_jrnl_mount_erase.sv
+rtl/mw_jrnl_erase.sv
 rtl/mw_jrnl_mount_dir.sv
 rtl/mw_jrnl_mount.sv
 dv/unit/jrnl_mount/tb_jrnl_mount.sv

@@ -65,6 +65,24 @@ module tb_jrnl_mount;
   logic erase_ready;
   erase_done_t erase_done;
   logic erase_done_valid;
+  bbt_wr_t mount_bbt;
+  logic mount_bbt_valid;
+  bbt_wr_t engine_bbt;
+  logic engine_bbt_valid;
+  logic mount_mask_valid;
+  logic [SbWidth-1:0] mount_mask_sb;
+  logic mount_mask_ready;
+  logic mount_mask_rsp_valid;
+  logic [SbWidth-1:0] mount_erase_sb;
+  logic mount_erase_valid;
+  logic engine_ready;
+  logic engine_done_valid;
+  logic [SbWidth-1:0] engine_done_sb;
+  logic [1:0] engine_done_ctx;
+  logic [MemberWidth:0] engine_done_members;
+  logic engine_done_failed;
+  logic engine_idle;
+  logic [SbWidth-1:0] mask_sb_taken;
   logic wptr_valid;
   logic wptr_part;
   logic [LbaWidth:0] wptr;
@@ -121,19 +139,17 @@ module tb_jrnl_mount;
       .set_o                  (set),
       .set_valid_o            (set_valid),
       .set_ready_i            (set_ready),
-      .bbt_wr_o               (bbt_wr),
-      .bbt_wr_valid_o         (bbt_wr_valid),
-      .bbt_ready_i            (bbt_ready),
-      .mask_req_valid_o       (mask_req_valid),
-      .mask_req_sb_o          (mask_req_sb),
-      .mask_req_ready_i       (mask_req_ready),
-      .mask_rsp_valid_i       (mask_rsp_valid),
-      .mask_rsp_i             (mask_rsp),
-      .erase_o                (erase),
-      .erase_valid_o          (erase_valid),
-      .erase_ready_i          (erase_ready),
-      .erase_done_i           (erase_done),
-      .erase_done_valid_i     (erase_done_valid),
+      .bbt_wr_o               (mount_bbt),
+      .bbt_wr_valid_o         (mount_bbt_valid),
+      .bbt_ready_i            (bbt_ready && !engine_bbt_valid),
+      .mask_req_valid_o       (mount_mask_valid),
+      .mask_req_sb_o          (mount_mask_sb),
+      .mask_req_ready_i       (mount_mask_ready),
+      .mask_rsp_valid_i       (mount_mask_rsp_valid),
+      .erase_sb_o             (mount_erase_sb),
+      .erase_valid_o          (mount_erase_valid),
+      .erase_ready_i          (engine_ready),
+      .erase_done_i           (engine_done_valid),
       .wptr_valid_o           (wptr_valid),
       .wptr_part_o            (wptr_part),
       .wptr_o                 (wptr),
@@ -377,6 +393,45 @@ module tb_jrnl_mount;
     end
   end
 
+  // Shared erase engine between the mount and the table and die models, wired
+  // as in the journal
+  mw_jrnl_erase u_erase (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .req_sb_i            (mount_erase_sb),
+      .req_mark_i          (1'b1),
+      .req_ctx_i           (2'b01),
+      .req_valid_i         (mount_erase_valid),
+      .req_ready_o         (engine_ready),
+      .done_sb_o           (engine_done_sb),
+      .done_ctx_o          (engine_done_ctx),
+      .done_members_o      (engine_done_members),
+      .done_failed_o       (engine_done_failed),
+      .done_valid_o        (engine_done_valid),
+      .done_ready_i        (1'b1),
+      .idle_o              (engine_idle),
+      .ext_mask_req_valid_i(mount_mask_valid),
+      .ext_mask_req_sb_i   (mount_mask_sb),
+      .ext_mask_req_ready_o(mount_mask_ready),
+      .ext_mask_rsp_valid_o(mount_mask_rsp_valid),
+      .mask_req_valid_o    (mask_req_valid),
+      .mask_req_sb_o       (mask_req_sb),
+      .mask_req_ready_i    (mask_req_ready),
+      .mask_rsp_valid_i    (mask_rsp_valid),
+      .mask_rsp_i          (mask_rsp),
+      .erase_o             (erase),
+      .erase_valid_o       (erase_valid),
+      .erase_ready_i       (erase_ready),
+      .erase_done_i        (erase_done),
+      .erase_done_valid_i  (erase_done_valid),
+      .bbt_wr_o            (engine_bbt),
+      .bbt_wr_valid_o      (engine_bbt_valid),
+      .bbt_ready_i         (bbt_ready)
+  );
+
+  assign bbt_wr = engine_bbt_valid ? engine_bbt : mount_bbt;
+  assign bbt_wr_valid = engine_bbt_valid || mount_bbt_valid;
+
   // ---------------------------------------------------------------------------
   // Superblock table, bad-block table, masks, erases and write pointers
   // ---------------------------------------------------------------------------
@@ -424,11 +479,14 @@ module tb_jrnl_mount;
         wptr_seen[wptr_part] = wptr;
         wptr_count++;
       end
-      if (mask_req_valid && mask_req_ready) mask_wait <= 2;
+      if (mask_req_valid && mask_req_ready) begin
+        mask_wait <= 2;
+        mask_sb_taken <= mask_req_sb;
+      end
       else if (mask_wait > 0) mask_wait <= mask_wait - 1;
       else if (mask_wait == 0) begin
         mask_rsp_valid <= 1'b1;
-        mask_rsp <= good_mask.exists(int'(mask_req_sb)) ? good_mask[int'(mask_req_sb)] : '0;
+        mask_rsp <= good_mask.exists(int'(mask_sb_taken)) ? good_mask[int'(mask_sb_taken)] : '0;
         mask_wait <= -1;
       end
       if (erase_valid && erase_ready) erases.push_back('{req: erase, due: cycle + 5 + $urandom % 40});
@@ -712,6 +770,11 @@ module tb_jrnl_mount;
   assign replay_ar_valid = 1'b0;
   assign replay_ar = '0;
   assign replay_r_ready = 1'b1;
+
+  // The replay's read and DRAM ports take nothing while no mount runs
+  always @(posedge clk) begin
+    if (rst_n && !busy && (replay_ar_ready || replay_rd_ready)) fail("replay port ready while no mount runs");
+  end
 
   function automatic dir_rsp_t expected_answer(dir_req_t q);
     dir_rsp_t a = '0;
