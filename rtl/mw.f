@@ -40,6 +40,8 @@ rtl/mw_alloc.sv
 rtl/mw_par_wq.sv
 rtl/mw_par_recon.sv
 rtl/mw_par_rows.sv
+rtl/mw_par_snap.sv
+rtl/mw_par_axi.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv

@@ -42,10 +42,7 @@ module mw_par
     output logic     rebuilt_valid_o,
 
     output par_req_t axi_req_o,
-    // Response IDs are not checked, because reads and writes use one ID each
-    // verilator lint_off UNUSEDSIGNAL
     input  par_rsp_t axi_rsp_i
-    // verilator lint_on UNUSEDSIGNAL
 );
 
   `include "mw_assert.svh"
@@ -84,39 +81,34 @@ module mw_par
   // Reconstruction and master sharing
   // ---------------------------------------------------------------------------
 
-  par_req_t                    rebuild_req;
-  par_rsp_t                    rebuild_rsp;
-  par_req_t                    acc_req;
+  par_req_t                          rebuild_req;
+  par_rsp_t                          rebuild_rsp;
+  par_req_t                          acc_req;
   // The accumulator engine ignores response IDs, which are routed here
   // verilator lint_off UNUSEDSIGNAL
-  par_rsp_t                    acc_rsp;
+  par_rsp_t                          acc_rsp;
   // verilator lint_on UNUSEDSIGNAL
-  logic                        rebuild_write_request;
+  logic                              rebuild_write_request;
 
   // Snapshot of an open row's accumulator for a rebuild
-  logic                        snap_req;
-  logic     [  BlockWidth-1:0] snap_block;
-  logic     [   PageWidth-1:0] snap_page;
-  logic     [   UnitWidth-1:0] snap_position;
-  logic                        snap_done;
-  logic                        snap_found_q;
-  logic     [  MaxMembers-1:0] snap_members_q;
-  oob_t                        snap_oob_q;
-  logic                        snap_beat_valid_q;
-  logic     [   BeatWidth-1:0] snap_beat_q;
-  logic     [ParDataWidth-1:0] snap_data_q;
-  logic                        snap_hold;
-  logic                        snap_read;
-  logic                        snap_oob_read;
-  logic                        snap_block_close;
-  logic     [    AccWidth-1:0] snap_acc_q;
-  logic     [     BeatWidth:0] snap_count_q;
-  logic                        rebuild_grant_q;
-  logic                        ar_hold_q;
-  logic                        ar_owner_q;
-  logic                        ar_rebuild;
-  logic                        r_rebuild;
-  logic                        b_rebuild;
+  logic                              snap_req;
+  logic     [        BlockWidth-1:0] snap_block;
+  logic     [         PageWidth-1:0] snap_page;
+  logic     [         UnitWidth-1:0] snap_position;
+  logic                              snap_done;
+  logic                              snap_found;
+  logic     [        MaxMembers-1:0] snap_members;
+  oob_t                              snap_oob;
+  logic                              snap_beat_valid;
+  logic     [         BeatWidth-1:0] snap_beat;
+  logic     [      ParDataWidth-1:0] snap_data;
+  logic                              snap_hold;
+  logic                              snap_read;
+  logic     [      AccAddrWidth-1:0] snap_read_addr;
+  logic                              snap_oob_read;
+  logic     [AccWidth+UnitWidth-1:0] snap_oob_addr;
+  logic                              snap_block_close;
+  logic                              rebuild_grant_q;
 
   mw_par_recon #(
       .ReadId (RebuildReadId),
@@ -145,61 +137,32 @@ module mw_par
       .snap_page_o        (snap_page),
       .snap_position_o    (snap_position),
       .snap_done_i        (snap_done),
-      .snap_found_i       (snap_found_q),
-      .snap_members_i     (snap_members_q),
-      .snap_oob_i         (snap_oob_q),
-      .snap_beat_valid_i  (snap_beat_valid_q),
-      .snap_beat_i        (snap_beat_q),
-      .snap_data_i        (snap_data_q),
+      .snap_found_i       (snap_found),
+      .snap_members_i     (snap_members),
+      .snap_oob_i         (snap_oob),
+      .snap_beat_valid_i  (snap_beat_valid),
+      .snap_beat_i        (snap_beat),
+      .snap_data_i        (snap_data),
       .write_request_o    (rebuild_write_request),
       .write_grant_i      (rebuild_grant_q),
       .axi_req_o          (rebuild_req),
       .axi_rsp_i          (rebuild_rsp)
   );
 
-  // Hold the read-address owner until its burst is accepted
-  assign ar_rebuild = ar_hold_q ? ar_owner_q : rebuild_req.ar_valid;
-  assign r_rebuild  = (axi_rsp_i.r.id == RebuildReadId);
-  assign b_rebuild  = (axi_rsp_i.b.id == RebuildWriteId);
-
-  always_comb begin
-    axi_req_o          = acc_req;
-    axi_req_o.ar       = ar_rebuild ? rebuild_req.ar : acc_req.ar;
-    axi_req_o.ar_valid = ar_rebuild ? rebuild_req.ar_valid : acc_req.ar_valid;
-    axi_req_o.r_ready  = r_rebuild ? rebuild_req.r_ready : acc_req.r_ready;
-    if (rebuild_grant_q) begin
-      axi_req_o.aw       = rebuild_req.aw;
-      axi_req_o.aw_valid = rebuild_req.aw_valid;
-      axi_req_o.w        = rebuild_req.w;
-      axi_req_o.w_valid  = rebuild_req.w_valid;
-      axi_req_o.b_ready  = rebuild_req.b_ready;
-    end
-  end
-
-  always_comb begin
-    acc_rsp              = axi_rsp_i;
-    acc_rsp.ar_ready     = axi_rsp_i.ar_ready && !ar_rebuild;
-    acc_rsp.r_valid      = axi_rsp_i.r_valid && !r_rebuild;
-    acc_rsp.aw_ready     = axi_rsp_i.aw_ready && !rebuild_grant_q;
-    acc_rsp.w_ready      = axi_rsp_i.w_ready && !rebuild_grant_q;
-    acc_rsp.b_valid      = axi_rsp_i.b_valid && !b_rebuild;
-    rebuild_rsp          = axi_rsp_i;
-    rebuild_rsp.ar_ready = axi_rsp_i.ar_ready && ar_rebuild;
-    rebuild_rsp.r_valid  = axi_rsp_i.r_valid && r_rebuild;
-    rebuild_rsp.aw_ready = axi_rsp_i.aw_ready && rebuild_grant_q;
-    rebuild_rsp.w_ready  = axi_rsp_i.w_ready && rebuild_grant_q;
-    rebuild_rsp.b_valid  = axi_rsp_i.b_valid && b_rebuild;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_hold_q  <= 1'b0;
-      ar_owner_q <= 1'b0;
-    end else begin
-      ar_hold_q  <= axi_req_o.ar_valid && !axi_rsp_i.ar_ready;
-      ar_owner_q <= ar_rebuild;
-    end
-  end
+  mw_par_axi #(
+      .RebuildReadId (RebuildReadId),
+      .RebuildWriteId(RebuildWriteId)
+  ) u_axi (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .acc_req_i      (acc_req),
+      .acc_rsp_o      (acc_rsp),
+      .rebuild_req_i  (rebuild_req),
+      .rebuild_rsp_o  (rebuild_rsp),
+      .rebuild_write_i(rebuild_grant_q),
+      .axi_req_o      (axi_req_o),
+      .axi_rsp_i      (axi_rsp_i)
+  );
 
   // ---------------------------------------------------------------------------
   // Source queue with separate read-issue and data pointers
@@ -492,7 +455,7 @@ module mw_par
     end else if (r_fire) begin
       ram_raddr = r_addr;
     end else begin
-      ram_raddr = {snap_acc_q, snap_position, snap_count_q[BeatWidth-1:0]};
+      ram_raddr = snap_read_addr;
     end
   end
 
@@ -623,7 +586,7 @@ module mw_par
     end else if (oob_close_read) begin
       oob_raddr = {close_active_q.acc, oob_read_count_q[UnitWidth-1:0]};
     end else begin
-      oob_raddr = {snap_acc_q, snap_position};
+      oob_raddr = snap_oob_addr;
     end
   end
   assign oob_wdata = oob_wr_overwrite_q ? oob_wr_src_q : (oob_rdata ^ oob_wr_src_q);
@@ -695,136 +658,43 @@ module mw_par
   // Open-row snapshot for the reconstruction
   // ---------------------------------------------------------------------------
 
-  typedef enum logic [2:0] {
-    SnapIdle,
-    SnapFind,
-    SnapDrain,
-    SnapRead,
-    SnapFlush,
-    SnapDone
-  } snap_state_e;
-
-  snap_state_e                         snap_state_q;
-  logic                                rows_found;
-  logic        [         AccWidth-1:0] rows_acc;
-  logic        [       MaxMembers-1:0] rows_members;
-  logic        [UnitsPerPlanePage-1:0] rows_positions;
-  logic                                snap_oob_done_q;
-  logic                                snap_oob_inflight_q;
-  logic                                snap_empty_q;
-  logic                                snap_inflight_q;
-  logic        [        BeatWidth-1:0] snap_inflight_beat_q;
-
-  mw_par_rows u_rows (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .add_i            (src_first_beat),
-      .add_acc_i        (rd_src.acc),
-      .add_block_i      (rd_src.block),
-      .add_page_i       (rd_src.page),
-      .add_member_i     (rd_src.member),
-      .add_position_i   (rd_src.position),
-      .close_i          (close_finish),
-      .close_acc_i      (close_active_q.acc),
-      .find_block_i     (snap_block),
-      .find_page_i      (snap_page),
-      .found_o          (rows_found),
-      .found_acc_o      (rows_acc),
-      .found_members_o  (rows_members),
-      .found_positions_o(rows_positions)
+  mw_par_snap u_snap (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .req_i         (snap_req),
+      .block_i       (snap_block),
+      .page_i        (snap_page),
+      .position_i    (snap_position),
+      .done_o        (snap_done),
+      .found_o       (snap_found),
+      .members_o     (snap_members),
+      .oob_o         (snap_oob),
+      .beat_valid_o  (snap_beat_valid),
+      .beat_o        (snap_beat),
+      .data_o        (snap_data),
+      .add_i         (src_first_beat),
+      .add_acc_i     (rd_src.acc),
+      .add_block_i   (rd_src.block),
+      .add_page_i    (rd_src.page),
+      .add_member_i  (rd_src.member),
+      .add_position_i(rd_src.position),
+      .close_i       (close_finish),
+      .close_acc_i   (close_active_q.acc),
+      .source_idle_i (rd_beat_q == '0),
+      .merge_valid_i (merge_valid_q),
+      .oob_write_i   (oob_wr_valid_q),
+      .readout_read_i(readout_read),
+      .source_beat_i (r_fire),
+      .oob_read_i    (src_first_beat || oob_close_read),
+      .hold_o        (snap_hold),
+      .block_close_o (snap_block_close),
+      .read_o        (snap_read),
+      .read_addr_o   (snap_read_addr),
+      .read_data_i   (ram_rdata),
+      .oob_read_o    (snap_oob_read),
+      .oob_addr_o    (snap_oob_addr),
+      .oob_data_i    (oob_rdata)
   );
-
-  // No close starts from the request until the copy is done, so a found row stays put
-  assign snap_block_close = snap_req || (snap_state_q != SnapIdle);
-  assign snap_hold = (snap_state_q == SnapDrain) || (snap_state_q == SnapRead);
-
-  // Copy the position beat by beat in cycles that the close readout leaves free
-  assign snap_read = (snap_state_q == SnapRead) &&
-                     (snap_count_q != (BeatWidth + 1)'(BeatsPerUnit)) && !readout_read && !r_fire;
-  assign snap_oob_read = (snap_state_q == SnapRead) && !snap_oob_done_q && !src_first_beat &&
-                         !oob_close_read;
-  assign snap_done = (snap_state_q == SnapDone);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_state_q         <= SnapIdle;
-      snap_acc_q           <= '0;
-      snap_count_q         <= '0;
-      snap_found_q         <= 1'b0;
-      snap_members_q       <= '0;
-      snap_oob_q           <= '0;
-      snap_oob_done_q      <= 1'b0;
-      snap_oob_inflight_q  <= 1'b0;
-      snap_empty_q         <= 1'b0;
-      snap_inflight_q      <= 1'b0;
-      snap_inflight_beat_q <= '0;
-      snap_beat_valid_q    <= 1'b0;
-      snap_beat_q          <= '0;
-      snap_data_q          <= '0;
-    end else begin
-      snap_inflight_q     <= snap_read;
-      snap_oob_inflight_q <= snap_oob_read;
-      snap_beat_valid_q   <= snap_inflight_q;
-      if (snap_read) begin
-        snap_inflight_beat_q <= snap_count_q[BeatWidth-1:0];
-        snap_count_q         <= snap_count_q + 1'b1;
-      end
-      if (snap_inflight_q) begin
-        snap_beat_q <= snap_inflight_beat_q;
-        snap_data_q <= snap_empty_q ? '0 : ram_rdata;
-      end
-      if (snap_oob_read) begin
-        snap_oob_done_q <= 1'b1;
-      end
-      if (snap_oob_inflight_q) begin
-        snap_oob_q <= snap_empty_q ? '0 : oob_rdata;
-      end
-
-      unique case (snap_state_q)
-        SnapIdle: begin
-          if (snap_req) begin
-            snap_state_q <= SnapFind;
-          end
-        end
-        SnapFind: begin
-          snap_found_q <= rows_found;
-          snap_state_q <= rows_found ? SnapDrain : SnapDone;
-        end
-        SnapDrain: begin
-          // Wait for the source in flight and its merge writes, then look again,
-          // because a source that started meanwhile can have begun a new row there
-          if ((rd_beat_q == '0) && !merge_valid_q && !oob_wr_valid_q) begin
-            snap_acc_q      <= rows_acc;
-            snap_found_q    <= rows_found;
-            snap_members_q  <= rows_members;
-            snap_empty_q    <= !rows_positions[snap_position];
-            snap_count_q    <= '0;
-            snap_oob_done_q <= 1'b0;
-            snap_state_q    <= rows_found ? SnapRead : SnapDone;
-          end
-        end
-        SnapRead: begin
-          if ((snap_count_q == (BeatWidth + 1)'(BeatsPerUnit)) && snap_oob_done_q) begin
-            snap_state_q <= SnapFlush;
-          end
-        end
-        SnapFlush: begin
-          // Let the last beat and the OOB land before the answer
-          if (!snap_inflight_q && !snap_beat_valid_q && !snap_oob_inflight_q) begin
-            snap_state_q <= SnapDone;
-          end
-        end
-        default: snap_state_q <= SnapIdle;
-      endcase
-    end
-  end
-
-  `MW_ASSERT(a_snap_no_merge, (snap_state_q == SnapRead) |-> !r_fire && !merge_valid_q)
-  `MW_ASSERT(a_snap_row_kept, (snap_state_q == SnapRead) |-> rows_found && (rows_acc == snap_acc_q))
-  `MW_ASSERT(a_snap_request_held, (snap_state_q != SnapIdle) |-> snap_req)
-  `MW_COVER(c_snap_found, snap_done && snap_found_q)
-  `MW_COVER(c_snap_waits_source, (snap_state_q == SnapDrain) && (rd_beat_q != '0))
-  `MW_COVER(c_snap_beside_readout, (snap_state_q == SnapRead) && readout_read)
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -860,7 +730,6 @@ module mw_par
   `MW_COVER(
       c_oob_read_waits,
       (close_state_q == CloseReadout) && src_first_beat && (oob_read_count_q != (UnitWidth + 1)'(UnitsPerPlanePage)))
-  `MW_ASSERT_HANDSHAKE(a_axi_ar_hs, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
   `MW_ASSERT(a_write_exclusive, !(rebuild_grant_q && (close_state_q != CloseIdle)))
   `MW_ASSERT_KNOWN(a_src_done_known, src_done_valid_o)
   `MW_ASSERT_KNOWN(a_close_done_known, close_done_valid_o)
