@@ -142,6 +142,7 @@ module mw_die_chan
   logic [Dies-1:0] cand_ready;
   die_rd_unit_t [Dies-1:0] cand_payload;
   logic [Dies-1:0] fill_req;
+  logic [Dies-1:0] fill_live;
   logic [Dies-1:0] fill_gnt;
   logic [Dies-1:0] fill_valid;
   logic [Dies-1:0] rd_pick;
@@ -153,10 +154,33 @@ module mw_die_chan
   logic [Dies-1:0] rd_runit_final;
   logic [Dies-1:0] rd_rsp_valid;
 
-  // Host and GC units never reach one channel in the same cycle
-  assign push = rd_push_i || gc_rd_push_i;
-  assign push_gc = gc_rd_push_i;
-  assign push_req = gc_rd_push_i ? gc_rd_push_req_i : rd_push_req_i;
+  // Stage every unit taken at the ports for one cycle, so that merging starts
+  // from registers. The requests are captured every cycle to keep the port
+  // handshakes off their enables. Host and GC units never reach one channel in
+  // the same cycle.
+  rd_req_t host_req_q;
+  rd_req_t gc_req_q;
+  logic host_push_q;
+  logic gc_push_q;
+
+  always_ff @(posedge clk_i) begin
+    host_req_q <= rd_push_req_i;
+    gc_req_q   <= gc_rd_push_req_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_push_q <= 1'b0;
+      gc_push_q   <= 1'b0;
+    end else begin
+      host_push_q <= rd_push_i;
+      gc_push_q   <= gc_rd_push_i;
+    end
+  end
+
+  assign push = host_push_q || gc_push_q;
+  assign push_gc = gc_push_q;
+  assign push_req = gc_push_q ? gc_req_q : host_req_q;
   assign push_key = '{
           block: push_req.ppa.block,
           page: push_req.ppa.page,
@@ -191,6 +215,7 @@ module mw_die_chan
         .cand_ready_o  (cand_ready[d]),
         .cand_payload_o(cand_payload[d]),
         .fill_req_o    (fill_req[d]),
+        .fill_live_o   (fill_live[d]),
         .fill_gnt_i    (fill_gnt[d]),
         .fill_valid_i  (fill_valid[d]),
         .fill_data_i   (payload_rdata),
@@ -433,10 +458,10 @@ module mw_die_chan
   assign hdr_free = !hdr_valid_q || die_req_ready_i;
   assign hdr_fire = hdr_valid_q && die_req_ready_i;
 
-  // Host READs of any die go before GC READs. GC waits for a host candidate
-  // whose first payload is still being fetched.
+  // Host READs of any die go before GC READs. GC waits for a staged host unit
+  // and for a host candidate whose first payload is still being fetched.
   assign read_host = cand_valid & ~cand_gc;
-  assign read_request = (read_host != '0) ? (cand_ready & ~cand_gc) : cand_ready;
+  assign read_request = ((read_host != '0) || host_push_q) ? (cand_ready & ~cand_gc) : cand_ready;
 
   mw_die_rr #(
       .Count(Dies)
@@ -485,10 +510,11 @@ module mw_die_chan
       .pick_o   (fill_pick)
   );
 
+  // A stale fill request still takes the port for its cycle, but reads nothing
   assign fill_read = fill_any;
   assign done_read = done_stage_req && !fill_read;
   assign beat_read_gnt = beat_read_req && !fill_read && !done_stage_req;
-  assign payload_re = fill_read || done_read || beat_read_gnt;
+  assign payload_re = (fill_read && fill_live[fill_pick]) || done_read || beat_read_gnt;
 
   always_comb begin
     fill_gnt = '0;
@@ -537,11 +563,12 @@ module mw_die_chan
   pe_route_t pe_route_q[Dies];
 
   // The power-fail program goes ahead of everything queued here. A program
-  // also waits for a READ candidate whose first payload is still on its way.
+  // also waits for a staged read unit and for a READ candidate whose first
+  // payload is still on its way.
   assign pf_load = hdr_free && pf_valid_i;
   assign pf_ready_o = pf_load;
   assign read_load = hdr_free && !pf_valid_i && read_any;
-  assign stage_load = hdr_free && !pf_valid_i && (cand_valid == '0) && stage_valid_q &&
+  assign stage_load = hdr_free && !pf_valid_i && !push && (cand_valid == '0) && stage_valid_q &&
                       stage_ready_q && !stage_cancel;
 
   always_comb begin
@@ -951,7 +978,7 @@ module mw_die_chan
   `MW_ASSERT(a_payload_collision, !(payload_we && payload_re && (payload_waddr == payload_raddr)))
   `MW_ASSERT(a_rsp_after_fetches,
              !(rsp_fire && (rsp_kind == KindRead) && (fetch_owed_q[rsp_die] != '0)))
-  `MW_ASSERT(a_stage_behind_reads, !(stage_load && (cand_valid != '0)))
+  `MW_ASSERT(a_stage_behind_reads, !(stage_load && (push || (cand_valid != '0))))
   `MW_COVER(c_read_beside_program, read_load && pe_busy_q[read_pick])
   `MW_COVER(c_merged_read, read_load && (read_hdr.count > 1))
   `MW_COVER(c_fill_blocks_program,

@@ -36,6 +36,7 @@ module mw_die_rdq
 
     // Payload of the candidate's first unit from the RAM
     output logic         fill_req_o,
+    output logic         fill_live_o,
     input  logic         fill_gnt_i,
     input  logic         fill_valid_i,
     input  die_rd_unit_t fill_data_i,
@@ -172,6 +173,8 @@ module mw_die_rdq
   logic gc_pop;
   logic [$clog2(HostGroups + 1)-1:0] host_count;
   logic [$clog2(GcGroups + 1)-1:0] gc_count;
+  logic host_full;
+  logic gc_fifo_full;
 
   mw_fifo #(
       .Width(SlotWidth),
@@ -184,7 +187,7 @@ module mw_die_rdq
       .pop_i  (host_pop),
       .data_o (host_head),
       .empty_o(host_empty),
-      .full_o (full_o),
+      .full_o (host_full),
       .count_o(host_count)
   );
 
@@ -199,7 +202,7 @@ module mw_die_rdq
       .pop_i  (gc_pop),
       .data_o (gc_head),
       .empty_o(gc_empty),
-      .full_o (gc_full_o),
+      .full_o (gc_fifo_full),
       .count_o(gc_count)
   );
 
@@ -219,6 +222,11 @@ module mw_die_rdq
       pushed_slot_q <= push_slot_o;
     end
   end
+
+  // Count a group that the staged unit opens, so that a unit taken at the
+  // port in this cycle still finds room
+  assign full_o = host_full || (host_alloc && (32'(host_count) == HostGroups - 1));
+  assign gc_full_o = gc_fifo_full || (gc_alloc && (32'(gc_count) == GcGroups - 1));
 
   assign host_ready = !host_empty;
   assign gc_ready = !gc_empty && !(pushed_gc_q && (pushed_slot_q == gc_head));
@@ -255,6 +263,7 @@ module mw_die_rdq
   logic [UnitWidth-1:0] fill_unit_q;
   logic push_leads;
   logic push_fill;
+  logic fill_arrive;
 
   // Compare only against a live candidate. The slot index of an idle die
   // still points at a freed group, whose RAM words a push may be rewriting.
@@ -262,15 +271,24 @@ module mw_die_rdq
                          (first_unit_q == cand_first_o);
   assign cand_ready_o = first_current;
   assign cand_payload_o = first_payload_q;
-  assign fill_req_o = cand_valid_o && !first_current && !fill_pending_q;
+  assign fill_live_o = cand_valid_o && !first_current && !fill_pending_q;
 
   // A host unit that opens a group in an idle die without host groups is the
   // next candidate
   assign push_leads = host_alloc && host_empty && !ctx_valid_q;
-  assign push_fill = push_i && (push_leads || (!first_current && !fill_valid_i));
+  assign fill_arrive = fill_valid_i && fill_pending_q;
+  assign push_fill = push_i && (push_leads || (!first_current && !fill_arrive));
+
+  // Request the RAM from a register, so that the port arbitration starts early.
+  // A grant that finds the request stale is dropped.
+  logic fill_req_q;
+  logic fill_take;
+
+  assign fill_req_o = fill_req_q;
+  assign fill_take  = fill_gnt_i && fill_live_o;
 
   always_ff @(posedge clk_i) begin
-    if (fill_gnt_i) begin
+    if (fill_take) begin
       fill_slot_q <= cand_slot_o;
       fill_unit_q <= cand_first_o;
     end
@@ -278,7 +296,7 @@ module mw_die_rdq
       first_slot_q    <= push_slot_o;
       first_unit_q    <= push_unit_i;
       first_payload_q <= push_payload_i;
-    end else if (fill_valid_i) begin
+    end else if (fill_arrive) begin
       first_slot_q    <= fill_slot_q;
       first_unit_q    <= fill_unit_q;
       first_payload_q <= fill_data_i;
@@ -289,9 +307,11 @@ module mw_die_rdq
     if (!rst_ni) begin
       first_valid_q  <= 1'b0;
       fill_pending_q <= 1'b0;
+      fill_req_q     <= 1'b0;
     end else begin
-      fill_pending_q <= fill_gnt_i;
-      if (push_fill || fill_valid_i) begin
+      fill_pending_q <= fill_take;
+      fill_req_q     <= fill_live_o && !fill_take;
+      if (push_fill || fill_arrive) begin
         first_valid_q <= 1'b1;
       end
     end
@@ -365,13 +385,14 @@ module mw_die_rdq
   logic unused_route;
   assign unused_route = ^{runit_i.tag, runit_i.oob};
 
-  `MW_ASSERT(a_push_room, !(push_i && (push_gc_i ? gc_full_o : full_o)))
+  `MW_ASSERT(a_push_room, !(push_i && !merge_any && (push_gc_i ? gc_fifo_full : host_full)))
   `MW_ASSERT(a_alloc_free, !(alloc && (free_q == '0)))
   `MW_ASSERT(a_pick_valid, !(pick_i && !cand_ready_o))
   `MW_ASSERT(a_fill_requested, !(fill_gnt_i && !fill_req_o))
-  `MW_ASSERT(a_fill_returns, fill_valid_i == fill_pending_q)
+  `MW_ASSERT(a_fill_returns, fill_pending_q |-> fill_valid_i)
   `MW_ASSERT(a_first_payload_known, cand_ready_o |-> !$isunknown(first_payload_q))
-  `MW_COVER(c_fill_from_ram, fill_valid_i && !push_fill)
+  `MW_COVER(c_fill_from_ram, fill_arrive && !push_fill)
+  `MW_COVER(c_fill_stale, fill_gnt_i && !fill_live_o)
   `MW_COVER(c_push_leads, push_i && push_leads)
   `MW_ASSERT(a_slot_count, $countones(~free_q)
              == (32'(host_count) + 32'(gc_count) + 32'(ctx_valid_q)))
