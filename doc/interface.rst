@@ -1516,13 +1516,16 @@ Each channel writes one waiting unit per cycle. While a host or member read is
 offered for a channel, ``gc_rd_req_ready_o`` is low for a GC read of the same
 channel, whether or not the host read is taken.
 
-The scheduler builds a READ header in the cycle it picks the READ. A host read
-that reaches an idle die is picked in the cycle after its handshake, so its
-header is valid two cycles after the handshake when the request channel is
-free. Any other READ (the next group after a READ completes, a retry, or a GC
-group after its hold) first fetches its first unit's address, which takes two
-more cycles. GC READs of the channel wait during that fetch for a host READ,
-and programs and erases wait for any READ.
+Every unit taken at a read port is staged for one cycle before it joins or
+opens a group. The scheduler builds a READ header in the cycle it picks the
+READ. A host read that reaches an idle die is picked two cycles after its
+handshake, so its header is valid three cycles after the handshake when the
+request channel is free. Any other READ (the next group after a READ
+completes, a retry, or a GC group after its hold) first fetches its first
+unit's address, which takes three more cycles. GC READs of the channel wait
+while a host unit is staged or a host READ fetches its address. Programs and
+erases wait while any read unit is staged or any die with a free read slot has
+a READ waiting.
 
 .. list-table::
    :header-rows: 1
