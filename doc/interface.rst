@@ -1512,9 +1512,13 @@ group can leave in the same cycle, so a unit that arrives while its page is
 next in line starts a group of its own. Merging is otherwise free, and you must
 not rely on two units leaving as one READ except for the GC case above.
 
-Each channel writes one waiting unit per cycle. While a host or member read is
-offered for a channel, ``gc_rd_req_ready_o`` is low for a GC read of the same
-channel, whether or not the host read is taken.
+Each channel writes one waiting unit per cycle, so ``gc_rd_req_ready_o`` is
+low for a GC read in a cycle in which a host or member read of the same
+channel is taken. A GC read whose die has room therefore waits one cycle for
+every host or member unit that its channel takes meanwhile. That number is
+bounded, because the channel holds at most 64 waiting host units (four dies
+with four plane pages each) and frees room only when a READ is picked, which
+happens at most once per die and READ time.
 
 Every unit taken at a read port is staged for one cycle before it joins or
 opens a group. The scheduler builds a READ header in the cycle it picks the

@@ -101,11 +101,10 @@ module mw_die
   assign par_rd_req_ready_o = cfg_i.enable && !rd_full[par_rd_req_i.ppa.ch][par_rd_req_i.ppa.die];
   assign rd_push_req = par_rd_req_valid_i ? par_rd_req_i : rd_req_i;
   assign rd_fire = (rd_req_valid_i && rd_req_ready_o) || (par_rd_req_valid_i && par_rd_req_ready_o);
-  // A GC unit waits while a host or member read is offered to its channel,
-  // because each channel writes one unit a cycle into its payload RAM
+  // A GC unit waits in a cycle in which a host or member read of its channel
+  // is taken, because each channel writes one unit a cycle into its payload RAM
   assign gc_rd_req_ready_o = cfg_i.enable && !gc_rd_full[gc_rd_req_i.ppa.ch][gc_rd_req_i.ppa.die] &&
-                             !((rd_req_valid_i || par_rd_req_valid_i) &&
-                               (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch));
+                             !(rd_fire && (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch));
   assign gc_rd_fire = gc_rd_req_valid_i && gc_rd_req_ready_o;
 
   // A program and an erase for one die in the same cycle take turns
@@ -369,6 +368,9 @@ module mw_die
              !(gc_rd_fire && rd_fire && (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch)))
   `MW_COVER(c_gc_waits_for_host,
             gc_rd_req_valid_i && rd_fire && (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch))
+  `MW_ASSERT(
+      a_gc_held_by_host_only,
+      (gc_rd_req_valid_i && !gc_rd_req_ready_o && cfg_i.enable && !gc_rd_full[gc_rd_req_i.ppa.ch][gc_rd_req_i.ppa.die]) |-> (rd_fire && (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch)))
   `MW_ASSERT_HANDSHAKE(a_pf_handshake, pf_valid_i, pf_ready_o, pf_req_i)
   `MW_ASSERT_KNOWN(a_rd_done_known, rd_done_valid_o)
   `MW_ASSERT_KNOWN(a_die_req_valid_known, die_req_valid_o)
