@@ -61,6 +61,7 @@ rtl/mw_jrnl_replay_apply.sv
 rtl/mw_jrnl_replay.sv
 rtl/mw_die_rr.sv
 rtl/mw_die_rdq.sv
+rtl/mw_die_reads.sv
 rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv
 rtl/mw_die_erase.sv

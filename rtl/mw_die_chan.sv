@@ -98,164 +98,65 @@ module mw_die_chan
     logic [MaxPlanes-1:0]  plane_mask;
   } pe_route_t;
 
-  localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
-  localparam int unsigned PayloadDepth = Dies * ReadSlots * UnitsPerPlanePage;
-  localparam int unsigned PayloadAddrWidth = $clog2(PayloadDepth);
-  localparam int unsigned DoneCountWidth = $clog2(DoneDepth + 1);
-
-  typedef struct packed {
-    logic [DieWidth-1:0]      die;
-    logic [ReadSlotWidth-1:0] slot;
-    logic [UnitWidth-1:0]     unit;
-  } payload_addr_t;
-
-  // Read unit waiting for its payload on the way to the completion FIFO
-  typedef struct packed {
-    logic [DieWidth-1:0]  die;
-    logic [UnitWidth-1:0] unit;
-    logic                 err;
-    oob_t                 oob;
-  } runit_entry_t;
-
   // ---------------------------------------------------------------------------
-  // Read queues
+  // Read queues, payload RAM and read completions
   // ---------------------------------------------------------------------------
 
-  logic payload_we;
-  payload_addr_t payload_waddr;
-  die_rd_unit_t payload_wdata;
-  logic payload_re;
-  payload_addr_t payload_raddr;
-  die_rd_unit_t payload_rdata;
-  logic push;
-  logic push_gc;
-  rd_req_t push_req;
-  die_rd_key_t push_key;
-  logic [Dies-1:0][ReadSlotWidth-1:0] push_slot;
-  logic [Dies-1:0] cand_valid;
-  logic [Dies-1:0] cand_gc;
-  logic [Dies-1:0][ReadSlotWidth-1:0] cand_slot;
-  die_rd_key_t [Dies-1:0] cand_key;
-  logic [Dies-1:0][UnitsPerPlanePage-1:0] cand_mask;
-  logic [Dies-1:0][RetryWidth-1:0] cand_retry;
-  logic [Dies-1:0][UnitWidth-1:0] cand_first;
-  logic [Dies-1:0] cand_ready;
-  die_rd_unit_t [Dies-1:0] cand_payload;
-  logic [Dies-1:0] fill_req;
-  logic [Dies-1:0] fill_live;
-  logic [Dies-1:0] fill_gnt;
-  logic [Dies-1:0] fill_valid;
-  logic [Dies-1:0] rd_pick;
-  logic [Dies-1:0][ReadSlotWidth-1:0] ctx_slot;
-  die_rd_key_t [Dies-1:0] ctx_key;
-  logic [Dies-1:0][PlaneWidth-1:0] ctx_plane;
-  logic [Dies-1:0] rd_busy;
-  logic [Dies-1:0] rd_runit_valid;
-  logic [Dies-1:0] rd_runit_final;
-  logic [Dies-1:0] rd_rsp_valid;
+  logic read_valid;
+  logic read_waiting;
+  die_req_t read_hdr;
+  die_job_t read_job;
+  logic read_load;
+  logic beat_read_req;
+  logic beat_read_gnt;
+  logic [DieWidth-1:0] beat_read_die;
+  logic [UnitWidth-1:0] beat_read_unit;
+  logic [Dies-1:0][PlaneWidth-1:0] beat_read_plane;
+  logic [AddrWidth-1:0] beat_read_addr;
+  logic runit_fire;
+  logic runit_room;
+  logic rsp_fire;
+  logic rsp_hold;
+  logic [1:0] rsp_kind;
+  logic [DieWidth-1:0] rsp_die;
 
-  // Stage every unit taken at the ports for one cycle, so that merging starts
-  // from registers. The requests are captured every cycle to keep the port
-  // handshakes off their enables. Host and GC units never reach one channel in
-  // the same cycle.
-  rd_req_t host_req_q;
-  rd_req_t gc_req_q;
-  logic host_push_q;
-  logic gc_push_q;
-
-  always_ff @(posedge clk_i) begin
-    host_req_q <= rd_push_req_i;
-    gc_req_q   <= gc_rd_push_req_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      host_push_q <= 1'b0;
-      gc_push_q   <= 1'b0;
-    end else begin
-      host_push_q <= rd_push_i;
-      gc_push_q   <= gc_rd_push_i;
-    end
-  end
-
-  assign push = host_push_q || gc_push_q;
-  assign push_gc = gc_push_q;
-  assign push_req = gc_push_q ? gc_req_q : host_req_q;
-  assign push_key = '{
-          block: push_req.ppa.block,
-          page: push_req.ppa.page,
-          plane: push_req.ppa.plane,
-          oob_only: push_req.oob_only
-      };
-
-  for (genvar d = 0; d < Dies; d++) begin : g_rdq
-    mw_die_rdq #(
-        .HostGroups(ReadGroups),
-        .GcGroups  (GcReadGroups),
-        .Slots     (ReadSlots)
-    ) u_rdq (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .retry_max_i   (retry_max_i),
-        .push_i        (push && (push_req.ppa.die == DieWidth'(d))),
-        .push_gc_i     (push_gc),
-        .push_key_i    (push_key),
-        .push_unit_i   (push_req.ppa.unit),
-        .push_payload_i(payload_wdata),
-        .push_slot_o   (push_slot[d]),
-        .full_o        (rd_full_o[d]),
-        .gc_full_o     (gc_rd_full_o[d]),
-        .cand_valid_o  (cand_valid[d]),
-        .cand_gc_o     (cand_gc[d]),
-        .cand_slot_o   (cand_slot[d]),
-        .cand_key_o    (cand_key[d]),
-        .cand_mask_o   (cand_mask[d]),
-        .cand_retry_o  (cand_retry[d]),
-        .cand_first_o  (cand_first[d]),
-        .cand_ready_o  (cand_ready[d]),
-        .cand_payload_o(cand_payload[d]),
-        .fill_req_o    (fill_req[d]),
-        .fill_live_o   (fill_live[d]),
-        .fill_gnt_i    (fill_gnt[d]),
-        .fill_valid_i  (fill_valid[d]),
-        .fill_data_i   (payload_rdata),
-        .pick_i        (rd_pick[d]),
-        .ctx_slot_o    (ctx_slot[d]),
-        .ctx_key_o     (ctx_key[d]),
-        .busy_o        (rd_busy[d]),
-        .runit_valid_i (rd_runit_valid[d]),
-        .runit_i       (die_runit_i),
-        .runit_final_o (rd_runit_final[d]),
-        .rsp_valid_i   (rd_rsp_valid[d])
-    );
-
-    assign ctx_plane[d] = ctx_key[d].plane;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Read payload RAM: source, tag and DMA address of every waiting unit, kept
-  // until its READ completes
-  // ---------------------------------------------------------------------------
-
-  assign payload_we = push;
-  assign payload_waddr = '{
-          die: push_req.ppa.die,
-          slot: push_slot[push_req.ppa.die],
-          unit: push_req.ppa.unit
-      };
-  assign payload_wdata = '{src: push_req.src, tag: push_req.tag, addr: push_req.addr};
-
-  mw_ram_1r1w #(
-      .Depth(PayloadDepth),
-      .Width($bits(die_rd_unit_t))
-  ) u_payload (
-      .clk_i  (clk_i),
-      .we_i   (payload_we),
-      .waddr_i(PayloadAddrWidth'(payload_waddr)),
-      .wdata_i(payload_wdata),
-      .re_i   (payload_re),
-      .raddr_i(PayloadAddrWidth'(payload_raddr)),
-      .rdata_o(payload_rdata)
+  mw_die_reads #(
+      .ReadGroups  (ReadGroups),
+      .GcReadGroups(GcReadGroups),
+      .ReadSlots   (ReadSlots),
+      .DoneDepth   (DoneDepth)
+  ) u_reads (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ch_i            (ch_i),
+      .retry_max_i     (retry_max_i),
+      .cell_mode_i     (cell_mode_i),
+      .rd_push_i       (rd_push_i),
+      .rd_push_req_i   (rd_push_req_i),
+      .rd_full_o       (rd_full_o),
+      .gc_rd_push_i    (gc_rd_push_i),
+      .gc_rd_push_req_i(gc_rd_push_req_i),
+      .gc_rd_full_o    (gc_rd_full_o),
+      .read_valid_o    (read_valid),
+      .read_waiting_o  (read_waiting),
+      .read_hdr_o      (read_hdr),
+      .read_job_o      (read_job),
+      .read_load_i     (read_load),
+      .beat_req_i      (beat_read_req),
+      .beat_die_i      (beat_read_die),
+      .beat_unit_i     (beat_read_unit),
+      .beat_gnt_o      (beat_read_gnt),
+      .beat_plane_o    (beat_read_plane),
+      .beat_addr_o     (beat_read_addr),
+      .runit_fire_i    (runit_fire),
+      .runit_i         (die_runit_i),
+      .runit_room_o    (runit_room),
+      .rsp_fire_i      (rsp_fire && (rsp_kind == KindRead)),
+      .rsp_die_i       (rsp_die),
+      .rsp_hold_o      (rsp_hold),
+      .rd_done_valid_o (rd_done_valid_o),
+      .rd_done_o       (rd_done_o),
+      .rd_done_pop_i   (rd_done_pop_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -437,7 +338,7 @@ module mw_die_chan
   end
 
   // ---------------------------------------------------------------------------
-  // READ pick
+  // Request channel: READ headers first, then the staged program or erase
   // ---------------------------------------------------------------------------
 
   logic hdr_valid_q;
@@ -447,118 +348,13 @@ module mw_die_chan
   logic hdr_free;
   logic hdr_fire;
   logic pf_load;
-  logic read_load;
-  logic [Dies-1:0] read_host;
-  logic [Dies-1:0] read_request;
-  logic read_any;
-  logic [DieWidth-1:0] read_pick;
-  logic [UnitsPerPlanePage-1:0] pick_mask;
-  logic [UnitWidth-1:0] pick_first;
 
   assign hdr_free = !hdr_valid_q || die_req_ready_i;
   assign hdr_fire = hdr_valid_q && die_req_ready_i;
 
-  // Host READs of any die go before GC READs. GC waits for a staged host unit
-  // and for a host candidate whose first payload is still being fetched.
-  assign read_host = cand_valid & ~cand_gc;
-  assign read_request = ((read_host != '0) || host_push_q) ? (cand_ready & ~cand_gc) : cand_ready;
-
-  mw_die_rr #(
-      .Count(Dies)
-  ) u_read_rr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(read_request),
-      .advance_i(read_load),
-      .any_o    (read_any),
-      .pick_o   (read_pick)
-  );
-
-  assign pick_mask  = cand_mask[read_pick];
-  assign pick_first = cand_first[read_pick];
-
-  always_comb begin
-    rd_pick = '0;
-    rd_pick[read_pick] = read_load;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Payload RAM read port: candidate fills, then completions, then unit beats
-  // ---------------------------------------------------------------------------
-
-  logic fill_any;
-  logic [DieWidth-1:0] fill_pick;
-  logic fill_read;
-  logic fill_data_q;
-  logic [DieWidth-1:0] fill_die_q;
-  logic done_read;
-  logic done_stage_req;
-  logic beat_read_req;
-  logic beat_read_gnt;
-  logic [DieWidth-1:0] beat_read_die;
-  logic [UnitWidth-1:0] beat_read_unit;
-  runit_entry_t done_head;
-
-  mw_die_rr #(
-      .Count(Dies)
-  ) u_fill_rr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(fill_req),
-      .advance_i(fill_read),
-      .any_o    (fill_any),
-      .pick_o   (fill_pick)
-  );
-
-  // A stale fill request still takes the port for its cycle, but reads nothing
-  assign fill_read = fill_any;
-  assign done_read = done_stage_req && !fill_read;
-  assign beat_read_gnt = beat_read_req && !fill_read && !done_stage_req;
-  assign payload_re = (fill_read && fill_live[fill_pick]) || done_read || beat_read_gnt;
-
-  always_comb begin
-    fill_gnt = '0;
-    fill_gnt[fill_pick] = fill_read;
-  end
-
-  always_comb begin
-    if (fill_read) begin
-      payload_raddr = '{die: fill_pick, slot: cand_slot[fill_pick], unit: cand_first[fill_pick]};
-    end else if (done_stage_req) begin
-      payload_raddr = '{die: done_head.die, slot: ctx_slot[done_head.die], unit: done_head.unit};
-    end else begin
-      payload_raddr = '{die: beat_read_die, slot: ctx_slot[beat_read_die], unit: beat_read_unit};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fill_read) begin
-      fill_die_q <= fill_pick;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_data_q <= 1'b0;
-    end else begin
-      fill_data_q <= fill_read;
-    end
-  end
-
-  always_comb begin
-    fill_valid = '0;
-    fill_valid[fill_die_q] = fill_data_q;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Request channel: READ headers first, then the staged program or erase
-  // ---------------------------------------------------------------------------
-
-  die_req_t  read_hdr;
   die_req_t  pf_hdr;
   die_job_t  pf_job;
   die_req_t  pe_hdr;
-  die_job_t  read_job;
   die_job_t  pe_job;
   pe_route_t pe_route_q[Dies];
 
@@ -567,9 +363,9 @@ module mw_die_chan
   // payload is still on its way.
   assign pf_load = hdr_free && pf_valid_i;
   assign pf_ready_o = pf_load;
-  assign read_load = hdr_free && !pf_valid_i && read_any;
-  assign stage_load = hdr_free && !pf_valid_i && !push && (cand_valid == '0) && stage_valid_q &&
-                      stage_ready_q && !stage_cancel;
+  assign read_load = hdr_free && !pf_valid_i && read_valid;
+  assign stage_load = hdr_free && !pf_valid_i && !read_waiting && stage_valid_q && stage_ready_q &&
+                      !stage_cancel;
 
   always_comb begin
     pf_hdr       = pf_req_i;
@@ -578,28 +374,6 @@ module mw_die_chan
     pf_job.pf    = 1'b1;
     pf_job.die   = pf_req_i.die;
     pf_job.count = pf_req_i.count;
-  end
-
-  // Build the READ header from the picked die's candidate
-  always_comb begin
-    read_hdr             = '0;
-    read_hdr.op          = DieRead;
-    read_hdr.die         = read_pick;
-    read_hdr.plane_mask  = MaxPlanes'(1) << cand_key[read_pick].plane;
-    read_hdr.block       = cand_key[read_pick].block;
-    read_hdr.page        = cand_key[read_pick].page;
-    read_hdr.retry       = cand_retry[read_pick];
-    read_hdr.cell_mode   = cell_mode_i;
-    read_hdr.oob_only    = cand_key[read_pick].oob_only;
-    read_hdr.tag         = {KindRead, read_pick};
-    read_hdr.count       = ProgUnitCountWidth'($countones(pick_mask));
-    read_hdr.first.plane = cand_key[read_pick].plane;
-    read_hdr.first.unit  = pick_first;
-    read_hdr.first.addr  = cand_payload[read_pick].addr;
-    read_job             = '0;
-    read_job.read        = 1'b1;
-    read_job.die         = read_pick;
-    read_job.mask        = pick_mask & ~(UnitsPerPlanePage'(1) << pick_first);
   end
 
   // Build the program or erase header from the staging register
@@ -678,8 +452,8 @@ module mw_die_chan
       .read_die_o       (beat_read_die),
       .read_unit_o      (beat_read_unit),
       .read_gnt_i       (beat_read_gnt),
-      .read_plane_i     (ctx_plane),
-      .read_addr_i      (payload_rdata.addr),
+      .read_plane_i     (beat_read_plane),
+      .read_addr_i      (beat_read_addr),
       .slot_req_o       (stream_slot_req),
       .slot_req_slot_o  (stream_slot),
       .slot_req_index_o (stream_index),
@@ -719,13 +493,8 @@ module mw_die_chan
   // Responses routed by tag
   // ---------------------------------------------------------------------------
 
-  logic [1:0] rsp_kind;
-  logic [DieWidth-1:0] rsp_die;
   logic [1:0] runit_kind;
-  logic [DieWidth-1:0] runit_die;
-  logic rsp_fire;
-  logic runit_fire;
-  logic rd_done_full;
+  logic [DieWidth-1:0] unused_runit_die;
   logic prog_done_full;
   logic erase_done_full;
   logic prog_done_push;
@@ -733,10 +502,10 @@ module mw_die_chan
   prog_done_t prog_done_entry;
   erase_done_t erase_done_entry;
   pe_route_t rsp_route;
+  logic alive_q;
 
   assign {rsp_kind, rsp_die} = die_rsp_i.tag;
-  assign {runit_kind, runit_die} = die_runit_i.tag;
-  logic alive_q;
+  assign {runit_kind, unused_runit_die} = die_runit_i.tag;
 
   // Hold the response ports closed while in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -747,23 +516,14 @@ module mw_die_chan
     end
   end
 
-  logic done_stage_full;
-  logic done_stage_empty;
-  logic done_pending_q;
-
-  // A response waits for the read units ahead of it to leave the completion
-  // stage, because it can free the group slot whose payload they still read
-  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full && done_stage_empty &&
-                           !done_pending_q && !die_runit_valid_i;
-  assign die_runit_ready_o = alive_q && !done_stage_full;
+  // A response also waits for a read unit offered beside it, whose payload
+  // lookup must come first
+  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full && !rsp_hold &&
+                           !die_runit_valid_i;
+  assign die_runit_ready_o = alive_q && runit_room;
   assign rsp_fire = die_rsp_valid_i && die_rsp_ready_o;
   assign runit_fire = die_runit_valid_i && die_runit_ready_o;
   assign rsp_route = pe_route_q[rsp_die];
-
-  for (genvar d = 0; d < Dies; d++) begin : g_route
-    assign rd_runit_valid[d] = runit_fire && (runit_die == DieWidth'(d));
-    assign rd_rsp_valid[d]   = rsp_fire && (rsp_kind == KindRead) && (rsp_die == DieWidth'(d));
-  end
 
   // Free the die's program slot on its response
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -791,100 +551,10 @@ module mw_die_chan
           fail_mask: (die_rsp_i.status == DieOk) ? '0 : rsp_route.plane_mask
       };
 
-  // ---------------------------------------------------------------------------
-  // Read completions: a stage for the payload lookup, then the FIFO
-  // ---------------------------------------------------------------------------
-
   logic [$clog2(2 + 1)-1:0] unused_prog_count;
   logic [$clog2(2 + 1)-1:0] unused_erase_count;
-  logic [$clog2(2 + 1)-1:0] unused_stage_count;
-  logic [DoneCountWidth-1:0] rd_done_count;
-  logic rd_done_empty;
   logic prog_done_empty;
   logic erase_done_empty;
-  logic rd_done_push;
-  rd_done_t rd_done_entry;
-  runit_entry_t done_entry;
-  runit_entry_t done_pending_entry_q;
-  die_rd_key_t done_key;
-
-  assign done_entry = '{
-          die: runit_die,
-          unit: die_runit_i.unit,
-          err: die_runit_i.status != DieOk,
-          oob: die_runit_i.oob
-      };
-
-  mw_fifo #(
-      .T    (runit_entry_t),
-      .Depth(2)
-  ) u_done_stage (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (runit_fire && rd_runit_final[runit_die]),
-      .data_i (done_entry),
-      .pop_i  (done_read),
-      .data_o (done_head),
-      .empty_o(done_stage_empty),
-      .full_o (done_stage_full),
-      .count_o(unused_stage_count)
-  );
-
-  // Look a unit up only when the FIFO has room for it and the one in flight
-  assign done_stage_req = !done_stage_empty &&
-                          ((rd_done_count + DoneCountWidth'(done_pending_q)) <
-                           DoneCountWidth'(DoneDepth));
-
-  always_ff @(posedge clk_i) begin
-    if (done_read) begin
-      done_pending_entry_q <= done_head;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_pending_q <= 1'b0;
-    end else begin
-      done_pending_q <= done_read;
-    end
-  end
-
-  assign done_key = ctx_key[done_pending_entry_q.die];
-
-  // The READ header already carried oob_only
-  logic unused_done_oob_only;
-  assign unused_done_oob_only = done_key.oob_only;
-  assign rd_done_push = done_pending_q;
-
-  always_comb begin
-    rd_done_entry           = '0;
-    rd_done_entry.src       = payload_rdata.src;
-    rd_done_entry.tag       = payload_rdata.tag;
-    rd_done_entry.ppa.block = done_key.block;
-    rd_done_entry.ppa.page  = done_key.page;
-    rd_done_entry.ppa.ch    = ch_i;
-    rd_done_entry.ppa.die   = done_pending_entry_q.die;
-    rd_done_entry.ppa.plane = done_key.plane;
-    rd_done_entry.ppa.unit  = done_pending_entry_q.unit;
-    rd_done_entry.err       = done_pending_entry_q.err;
-    rd_done_entry.oob       = done_pending_entry_q.oob;
-    rd_done_entry.addr      = payload_rdata.addr;
-  end
-
-  mw_fifo #(
-      .T    (rd_done_t),
-      .Depth(DoneDepth)
-  ) u_rd_done (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rd_done_push),
-      .data_i (rd_done_entry),
-      .pop_i  (rd_done_pop_i),
-      .data_o (rd_done_o),
-      .empty_o(rd_done_empty),
-      .full_o (rd_done_full),
-      .count_o(rd_done_count)
-  );
 
   mw_fifo #(
       .T    (prog_done_t),
@@ -916,7 +586,6 @@ module mw_die_chan
       .count_o(unused_erase_count)
   );
 
-  assign rd_done_valid_o    = !rd_done_empty;
   assign prog_done_valid_o  = !prog_done_empty;
   assign erase_done_valid_o = !erase_done_empty;
 
@@ -971,19 +640,12 @@ module mw_die_chan
   `MW_ASSERT(a_pf_after_power_fail, !(pf_load && !pwr_fail_i))
   `MW_ASSERT(a_runit_tag_read,
              !(runit_fire && ((runit_kind != KindRead) || !tag_busy_q[die_runit_i.tag])))
-  `MW_ASSERT(a_one_read_per_die, !(read_load && rd_busy[read_pick]))
   `MW_ASSERT(a_one_prog_per_die, !(stage_load && pe_busy_q[stage_die_q]))
   `MW_ASSERT(a_units_owed, !(unit_pop && (beats_owed_q == '0)))
-  `MW_ASSERT(a_rd_done_room, !(rd_done_push && rd_done_full))
-  `MW_ASSERT(a_payload_collision, !(payload_we && payload_re && (payload_waddr == payload_raddr)))
   `MW_ASSERT(a_rsp_after_fetches,
              !(rsp_fire && (rsp_kind == KindRead) && (fetch_owed_q[rsp_die] != '0)))
-  `MW_ASSERT(a_stage_behind_reads, !(stage_load && (push || (cand_valid != '0))))
-  `MW_COVER(c_read_beside_program, read_load && pe_busy_q[read_pick])
-  `MW_COVER(c_merged_read, read_load && (read_hdr.count > 1))
-  `MW_COVER(c_fill_blocks_program,
-            stage_valid_q && stage_ready_q && (cand_valid != '0) && (cand_ready == '0))
-  `MW_COVER(c_done_stage_full, done_stage_full)
-  `MW_COVER(c_beat_yields, beat_read_req && !beat_read_gnt)
+  `MW_ASSERT(a_stage_behind_reads, !(stage_load && read_waiting))
+  `MW_COVER(c_read_beside_program, read_load && pe_busy_q[read_hdr.die])
+  `MW_COVER(c_fill_blocks_program, stage_valid_q && stage_ready_q && read_waiting && !read_valid)
 
 endmodule

@@ -4,6 +4,7 @@ rtl/mw_fifo.sv
 rtl/mw_ram_1r1w.sv
 rtl/mw_die_rr.sv
 rtl/mw_die_rdq.sv
+rtl/mw_die_reads.sv
 rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv
 rtl/mw_die_erase.sv

@@ -1,0 +1,494 @@
+// Read side of one channel
+
+module mw_die_reads
+  import mw_pkg::*;
+#(
+    parameter int unsigned ReadGroups = 4,
+    parameter int unsigned GcReadGroups = 2,
+    parameter int unsigned ReadSlots = 8,
+    parameter int unsigned DoneDepth = 4
+) (
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic       [   ChWidth-1:0] ch_i,
+    input logic       [RetryWidth-1:0] retry_max_i,
+    input cell_mode_e                  cell_mode_i,
+
+    // Enqueue, already routed to this channel
+    input  logic                       rd_push_i,
+    input  rd_req_t                    rd_push_req_i,
+    output logic    [MaxDiesPerCh-1:0] rd_full_o,
+    input  logic                       gc_rd_push_i,
+    input  rd_req_t                    gc_rd_push_req_i,
+    output logic    [MaxDiesPerCh-1:0] gc_rd_full_o,
+
+    // Next READ header
+    output logic     read_valid_o,
+    output logic     read_waiting_o,
+    output die_req_t read_hdr_o,
+    output die_job_t read_job_o,
+    input  logic     read_load_i,
+
+    // Payload fetches of the unit beats
+    input  logic                                    beat_req_i,
+    input  logic [    DieWidth-1:0]                 beat_die_i,
+    input  logic [   UnitWidth-1:0]                 beat_unit_i,
+    output logic                                    beat_gnt_o,
+    output logic [MaxDiesPerCh-1:0][PlaneWidth-1:0] beat_plane_o,
+    output logic [   AddrWidth-1:0]                 beat_addr_o,
+
+    // Controller responses of READs
+    input  logic                      runit_fire_i,
+    input  die_runit_t                runit_i,
+    output logic                      runit_room_o,
+    input  logic                      rsp_fire_i,
+    input  logic       [DieWidth-1:0] rsp_die_i,
+    output logic                      rsp_hold_o,
+
+    // Completions towards the shared port
+    output logic     rd_done_valid_o,
+    output rd_done_t rd_done_o,
+    input  logic     rd_done_pop_i
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned Dies = MaxDiesPerCh;
+  localparam logic [1:0] KindRead = 2'd0;
+
+  localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
+  localparam int unsigned PayloadDepth = Dies * ReadSlots * UnitsPerPlanePage;
+  localparam int unsigned PayloadAddrWidth = $clog2(PayloadDepth);
+  localparam int unsigned DoneCountWidth = $clog2(DoneDepth + 1);
+
+  typedef struct packed {
+    logic [DieWidth-1:0]      die;
+    logic [ReadSlotWidth-1:0] slot;
+    logic [UnitWidth-1:0]     unit;
+  } payload_addr_t;
+
+  // Read unit waiting for its payload on the way to the completion FIFO
+  typedef struct packed {
+    logic [DieWidth-1:0]  die;
+    logic [UnitWidth-1:0] unit;
+    logic                 err;
+    oob_t                 oob;
+  } runit_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Read queues
+  // ---------------------------------------------------------------------------
+
+  logic payload_we;
+  payload_addr_t payload_waddr;
+  die_rd_unit_t payload_wdata;
+  logic payload_re;
+  payload_addr_t payload_raddr;
+  die_rd_unit_t payload_rdata;
+  logic push;
+  logic push_gc;
+  rd_req_t push_req;
+  die_rd_key_t push_key;
+  logic [Dies-1:0][ReadSlotWidth-1:0] push_slot;
+  logic [Dies-1:0] cand_valid;
+  logic [Dies-1:0] cand_gc;
+  logic [Dies-1:0][ReadSlotWidth-1:0] cand_slot;
+  die_rd_key_t [Dies-1:0] cand_key;
+  logic [Dies-1:0][UnitsPerPlanePage-1:0] cand_mask;
+  logic [Dies-1:0][RetryWidth-1:0] cand_retry;
+  logic [Dies-1:0][UnitWidth-1:0] cand_first;
+  logic [Dies-1:0] cand_ready;
+  die_rd_unit_t [Dies-1:0] cand_payload;
+  logic [Dies-1:0] fill_req;
+  logic [Dies-1:0] fill_live;
+  logic [Dies-1:0] fill_gnt;
+  logic [Dies-1:0] fill_valid;
+  logic [Dies-1:0] rd_pick;
+  logic [Dies-1:0][ReadSlotWidth-1:0] ctx_slot;
+  die_rd_key_t [Dies-1:0] ctx_key;
+  logic [Dies-1:0][PlaneWidth-1:0] ctx_plane;
+  logic [Dies-1:0] rd_busy;
+  logic [Dies-1:0] rd_runit_valid;
+  logic [Dies-1:0] rd_runit_final;
+  logic [Dies-1:0] rd_rsp_valid;
+
+  // Stage every unit taken at the ports for one cycle, so that merging starts
+  // from registers. The requests are captured every cycle to keep the port
+  // handshakes off their enables. Host and GC units never reach one channel in
+  // the same cycle.
+  rd_req_t host_req_q;
+  rd_req_t gc_req_q;
+  logic host_push_q;
+  logic gc_push_q;
+
+  always_ff @(posedge clk_i) begin
+    host_req_q <= rd_push_req_i;
+    gc_req_q   <= gc_rd_push_req_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_push_q <= 1'b0;
+      gc_push_q   <= 1'b0;
+    end else begin
+      host_push_q <= rd_push_i;
+      gc_push_q   <= gc_rd_push_i;
+    end
+  end
+
+  assign push = host_push_q || gc_push_q;
+  assign push_gc = gc_push_q;
+  assign push_req = gc_push_q ? gc_req_q : host_req_q;
+  assign push_key = '{
+          block: push_req.ppa.block,
+          page: push_req.ppa.page,
+          plane: push_req.ppa.plane,
+          oob_only: push_req.oob_only
+      };
+
+  for (genvar d = 0; d < Dies; d++) begin : g_rdq
+    mw_die_rdq #(
+        .HostGroups(ReadGroups),
+        .GcGroups  (GcReadGroups),
+        .Slots     (ReadSlots)
+    ) u_rdq (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .retry_max_i   (retry_max_i),
+        .push_i        (push && (push_req.ppa.die == DieWidth'(d))),
+        .push_gc_i     (push_gc),
+        .push_key_i    (push_key),
+        .push_unit_i   (push_req.ppa.unit),
+        .push_payload_i(payload_wdata),
+        .push_slot_o   (push_slot[d]),
+        .full_o        (rd_full_o[d]),
+        .gc_full_o     (gc_rd_full_o[d]),
+        .cand_valid_o  (cand_valid[d]),
+        .cand_gc_o     (cand_gc[d]),
+        .cand_slot_o   (cand_slot[d]),
+        .cand_key_o    (cand_key[d]),
+        .cand_mask_o   (cand_mask[d]),
+        .cand_retry_o  (cand_retry[d]),
+        .cand_first_o  (cand_first[d]),
+        .cand_ready_o  (cand_ready[d]),
+        .cand_payload_o(cand_payload[d]),
+        .fill_req_o    (fill_req[d]),
+        .fill_live_o   (fill_live[d]),
+        .fill_gnt_i    (fill_gnt[d]),
+        .fill_valid_i  (fill_valid[d]),
+        .fill_data_i   (payload_rdata),
+        .pick_i        (rd_pick[d]),
+        .ctx_slot_o    (ctx_slot[d]),
+        .ctx_key_o     (ctx_key[d]),
+        .busy_o        (rd_busy[d]),
+        .runit_valid_i (rd_runit_valid[d]),
+        .runit_i       (runit_i),
+        .runit_final_o (rd_runit_final[d]),
+        .rsp_valid_i   (rd_rsp_valid[d])
+    );
+
+    assign ctx_plane[d] = ctx_key[d].plane;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read payload RAM: source, tag and DMA address of every waiting unit, kept
+  // until its READ completes
+  // ---------------------------------------------------------------------------
+
+  assign payload_we = push;
+  assign payload_waddr = '{
+          die: push_req.ppa.die,
+          slot: push_slot[push_req.ppa.die],
+          unit: push_req.ppa.unit
+      };
+  assign payload_wdata = '{src: push_req.src, tag: push_req.tag, addr: push_req.addr};
+
+  mw_ram_1r1w #(
+      .Depth(PayloadDepth),
+      .Width($bits(die_rd_unit_t))
+  ) u_payload (
+      .clk_i  (clk_i),
+      .we_i   (payload_we),
+      .waddr_i(PayloadAddrWidth'(payload_waddr)),
+      .wdata_i(payload_wdata),
+      .re_i   (payload_re),
+      .raddr_i(PayloadAddrWidth'(payload_raddr)),
+      .rdata_o(payload_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // READ pick
+  // ---------------------------------------------------------------------------
+
+  logic read_load;
+  die_req_t read_hdr;
+  die_job_t read_job;
+  logic [Dies-1:0] read_host;
+  logic [Dies-1:0] read_request;
+  logic read_any;
+  logic [DieWidth-1:0] read_pick;
+  logic [UnitsPerPlanePage-1:0] pick_mask;
+  logic [UnitWidth-1:0] pick_first;
+
+  // Host READs of any die go before GC READs. GC waits for a staged host unit
+  // and for a host candidate whose first payload is still being fetched.
+  assign read_host = cand_valid & ~cand_gc;
+  assign read_request = ((read_host != '0) || host_push_q) ? (cand_ready & ~cand_gc) : cand_ready;
+
+  mw_die_rr #(
+      .Count(Dies)
+  ) u_read_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(read_request),
+      .advance_i(read_load),
+      .any_o    (read_any),
+      .pick_o   (read_pick)
+  );
+
+  assign pick_mask  = cand_mask[read_pick];
+  assign pick_first = cand_first[read_pick];
+
+  always_comb begin
+    rd_pick = '0;
+    rd_pick[read_pick] = read_load;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Payload RAM read port: candidate fills, then completions, then unit beats
+  // ---------------------------------------------------------------------------
+
+  logic fill_any;
+  logic [DieWidth-1:0] fill_pick;
+  logic fill_read;
+  logic fill_data_q;
+  logic [DieWidth-1:0] fill_die_q;
+  logic done_read;
+  logic done_stage_req;
+  logic beat_read_req;
+  logic beat_read_gnt;
+  logic [DieWidth-1:0] beat_read_die;
+  logic [UnitWidth-1:0] beat_read_unit;
+  runit_entry_t done_head;
+
+  assign beat_read_req  = beat_req_i;
+  assign beat_read_die  = beat_die_i;
+  assign beat_read_unit = beat_unit_i;
+  assign beat_gnt_o     = beat_read_gnt;
+  assign beat_addr_o    = payload_rdata.addr;
+  assign beat_plane_o   = ctx_plane;
+
+  mw_die_rr #(
+      .Count(Dies)
+  ) u_fill_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(fill_req),
+      .advance_i(fill_read),
+      .any_o    (fill_any),
+      .pick_o   (fill_pick)
+  );
+
+  // A stale fill request still takes the port for its cycle, but reads nothing
+  assign fill_read = fill_any;
+  assign done_read = done_stage_req && !fill_read;
+  assign beat_read_gnt = beat_read_req && !fill_read && !done_stage_req;
+  assign payload_re = (fill_read && fill_live[fill_pick]) || done_read || beat_read_gnt;
+
+  always_comb begin
+    fill_gnt = '0;
+    fill_gnt[fill_pick] = fill_read;
+  end
+
+  always_comb begin
+    if (fill_read) begin
+      payload_raddr = '{die: fill_pick, slot: cand_slot[fill_pick], unit: cand_first[fill_pick]};
+    end else if (done_stage_req) begin
+      payload_raddr = '{die: done_head.die, slot: ctx_slot[done_head.die], unit: done_head.unit};
+    end else begin
+      payload_raddr = '{die: beat_read_die, slot: ctx_slot[beat_read_die], unit: beat_read_unit};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_read) begin
+      fill_die_q <= fill_pick;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_data_q <= 1'b0;
+    end else begin
+      fill_data_q <= fill_read;
+    end
+  end
+
+  always_comb begin
+    fill_valid = '0;
+    fill_valid[fill_die_q] = fill_data_q;
+  end
+
+  // Build the READ header from the picked die's candidate
+  always_comb begin
+    read_hdr             = '0;
+    read_hdr.op          = DieRead;
+    read_hdr.die         = read_pick;
+    read_hdr.plane_mask  = MaxPlanes'(1) << cand_key[read_pick].plane;
+    read_hdr.block       = cand_key[read_pick].block;
+    read_hdr.page        = cand_key[read_pick].page;
+    read_hdr.retry       = cand_retry[read_pick];
+    read_hdr.cell_mode   = cell_mode_i;
+    read_hdr.oob_only    = cand_key[read_pick].oob_only;
+    read_hdr.tag         = {KindRead, read_pick};
+    read_hdr.count       = ProgUnitCountWidth'($countones(pick_mask));
+    read_hdr.first.plane = cand_key[read_pick].plane;
+    read_hdr.first.unit  = pick_first;
+    read_hdr.first.addr  = cand_payload[read_pick].addr;
+    read_job             = '0;
+    read_job.read        = 1'b1;
+    read_job.die         = read_pick;
+    read_job.mask        = pick_mask & ~(UnitsPerPlanePage'(1) << pick_first);
+  end
+
+  assign read_load = read_load_i;
+  assign read_valid_o = read_any;
+  assign read_waiting_o = push || (cand_valid != '0);
+  assign read_hdr_o = read_hdr;
+  assign read_job_o = read_job;
+
+  // ---------------------------------------------------------------------------
+  // Read units and responses routed by die
+  // ---------------------------------------------------------------------------
+
+  logic [1:0] runit_kind;
+  logic [DieWidth-1:0] runit_die;
+  logic done_stage_full;
+  logic done_stage_empty;
+  logic done_pending_q;
+
+  assign {runit_kind, runit_die} = runit_i.tag;
+
+  // The plane of a read unit is only checked against its die's READ
+  logic unused_runit_plane;
+  assign unused_runit_plane = runit_i.plane;
+
+  for (genvar d = 0; d < Dies; d++) begin : g_route
+    assign rd_runit_valid[d] = runit_fire_i && (runit_die == DieWidth'(d));
+    assign rd_rsp_valid[d]   = rsp_fire_i && (rsp_die_i == DieWidth'(d));
+  end
+
+  // A response waits for the read units ahead of it to leave the completion
+  // stage, because it can free the group slot whose payload they still read
+  assign rsp_hold_o   = !done_stage_empty || done_pending_q;
+  assign runit_room_o = !done_stage_full;
+
+  // ---------------------------------------------------------------------------
+  // Read completions: a stage for the payload lookup, then the FIFO
+  // ---------------------------------------------------------------------------
+
+  logic [$clog2(2 + 1)-1:0] unused_stage_count;
+  logic [DoneCountWidth-1:0] rd_done_count;
+  logic rd_done_empty;
+  logic rd_done_full;
+  logic rd_done_push;
+  rd_done_t rd_done_entry;
+  runit_entry_t done_entry;
+  runit_entry_t done_pending_entry_q;
+  die_rd_key_t done_key;
+
+  assign done_entry = '{
+          die: runit_die,
+          unit: runit_i.unit,
+          err: runit_i.status != DieOk,
+          oob: runit_i.oob
+      };
+
+  mw_fifo #(
+      .T    (runit_entry_t),
+      .Depth(2)
+  ) u_done_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (runit_fire_i && rd_runit_final[runit_die]),
+      .data_i (done_entry),
+      .pop_i  (done_read),
+      .data_o (done_head),
+      .empty_o(done_stage_empty),
+      .full_o (done_stage_full),
+      .count_o(unused_stage_count)
+  );
+
+  // Look a unit up only when the FIFO has room for it and the one in flight
+  assign done_stage_req = !done_stage_empty &&
+                          ((rd_done_count + DoneCountWidth'(done_pending_q)) <
+                           DoneCountWidth'(DoneDepth));
+
+  always_ff @(posedge clk_i) begin
+    if (done_read) begin
+      done_pending_entry_q <= done_head;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_pending_q <= 1'b0;
+    end else begin
+      done_pending_q <= done_read;
+    end
+  end
+
+  assign done_key = ctx_key[done_pending_entry_q.die];
+
+  // The READ header already carried oob_only
+  logic unused_done_oob_only;
+  assign unused_done_oob_only = done_key.oob_only;
+  assign rd_done_push = done_pending_q;
+
+  always_comb begin
+    rd_done_entry           = '0;
+    rd_done_entry.src       = payload_rdata.src;
+    rd_done_entry.tag       = payload_rdata.tag;
+    rd_done_entry.ppa.block = done_key.block;
+    rd_done_entry.ppa.page  = done_key.page;
+    rd_done_entry.ppa.ch    = ch_i;
+    rd_done_entry.ppa.die   = done_pending_entry_q.die;
+    rd_done_entry.ppa.plane = done_key.plane;
+    rd_done_entry.ppa.unit  = done_pending_entry_q.unit;
+    rd_done_entry.err       = done_pending_entry_q.err;
+    rd_done_entry.oob       = done_pending_entry_q.oob;
+    rd_done_entry.addr      = payload_rdata.addr;
+  end
+
+  mw_fifo #(
+      .T    (rd_done_t),
+      .Depth(DoneDepth)
+  ) u_rd_done (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (rd_done_push),
+      .data_i (rd_done_entry),
+      .pop_i  (rd_done_pop_i),
+      .data_o (rd_done_o),
+      .empty_o(rd_done_empty),
+      .full_o (rd_done_full),
+      .count_o(rd_done_count)
+  );
+
+  assign rd_done_valid_o = !rd_done_empty;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT(a_one_read_per_die, !(read_load && rd_busy[read_pick]))
+  `MW_ASSERT(a_read_load_valid, !(read_load && !read_any))
+  `MW_ASSERT(a_runit_read, !(runit_fire_i && (runit_kind != KindRead)))
+  `MW_ASSERT(a_rd_done_room, !(rd_done_push && rd_done_full))
+  `MW_ASSERT(a_payload_collision, !(payload_we && payload_re && (payload_waddr == payload_raddr)))
+  `MW_ASSERT(a_rsp_not_held, !(rsp_fire_i && rsp_hold_o))
+  `MW_COVER(c_merged_read, read_load && (read_hdr.count > 1))
+  `MW_COVER(c_done_stage_full, done_stage_full)
+  `MW_COVER(c_beat_yields, beat_read_req && !beat_read_gnt)
+
+endmodule
