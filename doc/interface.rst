@@ -1512,10 +1512,11 @@ group can leave in the same cycle, so a unit that arrives while its page is
 next in line starts a group of its own. Merging is otherwise free, and you must
 not rely on two units leaving as one READ except for the GC case above.
 
-Each channel writes one waiting unit per cycle, so ``gc_rd_req_ready_o`` is
-low for a GC read in a cycle in which a host or member read of the same
-channel is taken. A GC read whose die has room therefore waits one cycle for
-every host or member unit that its channel takes meanwhile. That number is
+Each channel writes one waiting unit per cycle. When a host or member unit and
+a GC unit of one channel are staged in the same cycle, the GC unit stays in
+its stage for as long as host or member units of that channel are staged, and
+``gc_rd_req_ready_o`` is low for every GC read of that channel meanwhile. A GC read whose die has room therefore waits at most
+one cycle for every host or member unit that its channel takes. That number is
 bounded, because the channel holds at most 64 waiting host units (four dies
 with four plane pages each) and frees room only when a READ is picked, which
 happens at most once per die and READ time.

@@ -80,6 +80,7 @@ module mw_die
 
   logic [Channels-1:0][MaxDiesPerCh-1:0] rd_full;
   logic [Channels-1:0][MaxDiesPerCh-1:0] gc_rd_full;
+  logic [Channels-1:0] gc_rd_hold;
   logic gc_rd_fire;
   logic [Channels-1:0][MaxDiesPerCh-1:0] pe_full;
   logic [Channels-1:0][MaxDiesPerCh-1:0] meta_full;
@@ -101,10 +102,9 @@ module mw_die
   assign par_rd_req_ready_o = cfg_i.enable && !rd_full[par_rd_req_i.ppa.ch][par_rd_req_i.ppa.die];
   assign rd_push_req = par_rd_req_valid_i ? par_rd_req_i : rd_req_i;
   assign rd_fire = (rd_req_valid_i && rd_req_ready_o) || (par_rd_req_valid_i && par_rd_req_ready_o);
-  // A GC unit waits in a cycle in which a host or member read of its channel
-  // is taken, because each channel writes one unit a cycle into its payload RAM
+  // A GC unit waits while its channel holds a GC unit staged beside a host unit
   assign gc_rd_req_ready_o = cfg_i.enable && !gc_rd_full[gc_rd_req_i.ppa.ch][gc_rd_req_i.ppa.die] &&
-                             !(rd_fire && (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch));
+                             !gc_rd_hold[gc_rd_req_i.ppa.ch];
   assign gc_rd_fire = gc_rd_req_valid_i && gc_rd_req_ready_o;
 
   // A program and an erase for one die in the same cycle take turns
@@ -202,6 +202,7 @@ module mw_die
         .gc_rd_push_i      (gc_rd_fire && (gc_rd_req_i.ppa.ch == ChWidth'(c))),
         .gc_rd_push_req_i  (gc_rd_req_i),
         .gc_rd_full_o      (gc_rd_full[c]),
+        .gc_rd_hold_o      (gc_rd_hold[c]),
         .prog_push_i       (prog_fire && (prog_i.ch == ChWidth'(c))),
         .prog_push_req_i   (prog_i),
         .erase_push_i      (erase_fire && (erase_i.ch == ChWidth'(c))),
@@ -364,13 +365,7 @@ module mw_die
       a_prog_count,
       !(prog_fire && ((prog_i.count == '0) || (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
   `MW_ASSERT(a_slot_one_grant, $onehot0(slot_gnt))
-  `MW_ASSERT(a_one_push_per_channel,
-             !(gc_rd_fire && rd_fire && (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch)))
-  `MW_COVER(c_gc_waits_for_host,
-            gc_rd_req_valid_i && rd_fire && (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch))
-  `MW_ASSERT(
-      a_gc_held_by_host_only,
-      (gc_rd_req_valid_i && !gc_rd_req_ready_o && cfg_i.enable && !gc_rd_full[gc_rd_req_i.ppa.ch][gc_rd_req_i.ppa.die]) |-> (rd_fire && (rd_push_req.ppa.ch == gc_rd_req_i.ppa.ch)))
+  `MW_COVER(c_gc_waits_for_host, gc_rd_req_valid_i && gc_rd_hold[gc_rd_req_i.ppa.ch])
   `MW_ASSERT_HANDSHAKE(a_pf_handshake, pf_valid_i, pf_ready_o, pf_req_i)
   `MW_ASSERT_KNOWN(a_rd_done_known, rd_done_valid_o)
   `MW_ASSERT_KNOWN(a_die_req_valid_known, die_req_valid_o)

@@ -21,6 +21,7 @@ module mw_die_reads
     input  logic                       gc_rd_push_i,
     input  rd_req_t                    gc_rd_push_req_i,
     output logic    [MaxDiesPerCh-1:0] gc_rd_full_o,
+    output logic                       gc_hold_o,
 
     // Next READ header
     output logic     read_valid_o,
@@ -113,17 +114,24 @@ module mw_die_reads
   logic [Dies-1:0] rd_rsp_valid;
 
   // Stage every unit taken at the ports for one cycle, so that merging starts
-  // from registers. The requests are captured every cycle to keep the port
-  // handshakes off their enables. Host and GC units never reach one channel in
-  // the same cycle.
+  // from registers. A host unit is captured every cycle to keep the port
+  // handshake off its enable. The channel writes one unit a cycle, so a GC unit
+  // staged beside a host unit waits one cycle in its stage, and the GC port
+  // of this channel stays closed meanwhile.
   rd_req_t host_req_q;
   rd_req_t gc_req_q;
   logic host_push_q;
   logic gc_push_q;
+  logic gc_held;
+
+  assign gc_held   = gc_push_q && host_push_q;
+  assign gc_hold_o = gc_held;
 
   always_ff @(posedge clk_i) begin
     host_req_q <= rd_push_req_i;
-    gc_req_q   <= gc_rd_push_req_i;
+    if (!gc_held) begin
+      gc_req_q <= gc_rd_push_req_i;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -132,13 +140,13 @@ module mw_die_reads
       gc_push_q   <= 1'b0;
     end else begin
       host_push_q <= rd_push_i;
-      gc_push_q   <= gc_rd_push_i;
+      gc_push_q   <= gc_rd_push_i || gc_held;
     end
   end
 
   assign push = host_push_q || gc_push_q;
-  assign push_gc = gc_push_q;
-  assign push_req = gc_push_q ? gc_req_q : host_req_q;
+  assign push_gc = !host_push_q;
+  assign push_req = host_push_q ? host_req_q : gc_req_q;
   assign push_key = '{
           block: push_req.ppa.block,
           page: push_req.ppa.page,
@@ -487,6 +495,8 @@ module mw_die_reads
   `MW_ASSERT(a_rd_done_room, !(rd_done_push && rd_done_full))
   `MW_ASSERT(a_payload_collision, !(payload_we && payload_re && (payload_waddr == payload_raddr)))
   `MW_ASSERT(a_rsp_not_held, !(rsp_fire_i && rsp_hold_o))
+  `MW_ASSERT(a_gc_stage_closed, !(gc_rd_push_i && gc_held))
+  `MW_COVER(c_gc_held, gc_held)
   `MW_COVER(c_merged_read, read_load && (read_hdr.count > 1))
   `MW_COVER(c_done_stage_full, done_stage_full)
   `MW_COVER(c_beat_yields, beat_read_req && !beat_read_gnt)

@@ -333,7 +333,9 @@ module tb_die;
   int member_done;
   int full_refusals;
   int gc_refusals;
-  int gc_refusals_by_host;
+  int burst_channel = -1;
+  int burst_host_units;
+  int gc_waits_seen;
   int latency_max_random;
   int rsp_stall_cycles;
   int host_out;
@@ -1038,10 +1040,8 @@ module tb_die;
       end
 
       if (rd_req_valid && !rd_req_ready) full_refusals++;
-      if (gc_rd_req_valid && !gc_rd_req_ready) begin
-        gc_refusals++;
-        if (rd_fire && rd_req.ppa.ch == gc_rd_req.ppa.ch) gc_refusals_by_host++;
-      end
+      if (gc_rd_req_valid && !gc_rd_req_ready) gc_refusals++;
+      if (rd_fire && int'(rd_req.ppa.ch) == burst_channel) burst_host_units++;
 
       // Drive the request side
       if (!(rd_req_valid && !rd_fire)) begin
@@ -1508,15 +1508,14 @@ module tb_die;
              ppa.ch, ppa.die, full_refusals - refusals_before);
   endtask
 
-  // A GC unit offered beside a burst of host units on its channel waits only
-  // in cycles in which a host unit of that channel is taken
+  // GC units offered beside a burst of host units on their channel wait at
+  // most one cycle for each host unit that the channel takes
   task automatic gc_beside_host_burst();
     ppa_t ppa;
     ppa_t gc_ppa;
     int done_before;
     int gc_done_before;
     int refusals_before;
-    int by_host_before;
     int waited;
     ppa.block = BlockWidth'($urandom_range(0, 2047));
     ppa.ch    = ChWidth'($urandom_range(0, Channels - 1));
@@ -1524,7 +1523,8 @@ module tb_die;
     done_before = reads_done;
     gc_done_before = gc_reads_done;
     refusals_before = gc_refusals;
-    by_host_before = gc_refusals_by_host;
+    burst_channel = int'(ppa.ch);
+    burst_host_units = 0;
     for (int n = 0; n < 12; n++) begin
       ppa.die  = DieWidth'(n % Dies);
       ppa.page = PageWidth'(n);
@@ -1534,26 +1534,31 @@ module tb_die;
       end
     end
     repeat (2) @(posedge clk);
-    gc_ppa = ppa;
-    gc_ppa.page = PageWidth'(100);
-    gc_ppa.unit = '0;
-    level_override[gc_ppa] = 0;
-    directed_gc_reads.push_back('{src: RdSrcGc, tag: '0, ppa: gc_ppa, addr: addr_next, oob_only: 1'b0});
-    addr_next = addr_next + 40'h1000;
+    for (int n = 0; n < Dies; n++) begin
+      gc_ppa = ppa;
+      gc_ppa.die = DieWidth'(n);
+      gc_ppa.page = PageWidth'(100 + n);
+      gc_ppa.unit = '0;
+      level_override[gc_ppa] = 0;
+      directed_gc_reads.push_back('{src: RdSrcGc, tag: '0, ppa: gc_ppa, addr: addr_next,
+                                    oob_only: 1'b0});
+      addr_next = addr_next + 40'h1000;
+    end
 
     waited = 0;
-    while (reads_done - done_before < 48 || gc_reads_done - gc_done_before < 1) begin
+    while (reads_done - done_before < 48 || gc_reads_done - gc_done_before < Dies) begin
       @(posedge clk);
       waited++;
       if (waited > 4 * FullPageWait) $fatal(1, "GC beside host burst: reads not done");
     end
-    if (gc_refusals - refusals_before != gc_refusals_by_host - by_host_before) begin
-      $fatal(1, "GC beside host burst: %0d refusals, only %0d with a host unit taken on the channel",
-             gc_refusals - refusals_before, gc_refusals_by_host - by_host_before);
+    burst_channel = -1;
+    if (gc_refusals - refusals_before > burst_host_units) begin
+      $fatal(1, "GC beside host burst: %0d GC refusals for %0d host units on the channel",
+             gc_refusals - refusals_before, burst_host_units);
     end
-    if (gc_refusals - refusals_before > 48) $fatal(1, "GC beside host burst: waited past the burst");
-    $display("[%0d] GC unit beside a host burst on ch%0d: waited %0d cycles, each for a host unit taken",
-             cycle, ppa.ch, gc_refusals - refusals_before);
+    gc_waits_seen += gc_refusals - refusals_before;
+    $display("[%0d] GC units beside a host burst on ch%0d: %0d cycles refused for %0d host units",
+             cycle, ppa.ch, gc_refusals - refusals_before, burst_host_units);
   endtask
 
   // Stop a stuck run after about twice the cycles of a passing one
@@ -1634,7 +1639,7 @@ module tb_die;
     for (int n = 0; n < 4; n++) member_merge();
     for (int n = 0; n < 4; n++) host_queue_full();
     for (int n = 0; n < 4; n++) gc_beside_host_burst();
-    if (gc_refusals_by_host == 0) $fatal(1, "no GC unit waited for a host unit");
+    if (gc_waits_seen == 0) $fatal(1, "no GC unit waited for a host unit");
 
     // Read latency under program streams on the same channels
     phase = 3;
