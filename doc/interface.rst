@@ -1512,17 +1512,25 @@ group can leave in the same cycle, so a unit that arrives while its page is
 next in line starts a group of its own. Merging is otherwise free, and you must
 not rely on two units leaving as one READ except for the GC case above.
 
-Each channel writes one waiting unit per cycle. While a host or member read is
-offered for a channel, ``gc_rd_req_ready_o`` is low for a GC read of the same
-channel, whether or not the host read is taken.
+Each channel writes one waiting unit per cycle. When a host or member unit and
+a GC unit of one channel are staged in the same cycle, the GC unit stays in
+its stage for as long as host or member units of that channel are staged, and
+``gc_rd_req_ready_o`` is low for every GC read of that channel meanwhile. A GC read whose die has room therefore waits at most
+one cycle for every host or member unit that its channel takes. That number is
+bounded, because the channel holds at most 64 waiting host units (four dies
+with four plane pages each) and frees room only when a READ is picked, which
+happens at most once per die and READ time.
 
-The scheduler builds a READ header in the cycle it picks the READ. A host read
-that reaches an idle die is picked in the cycle after its handshake, so its
-header is valid two cycles after the handshake when the request channel is
-free. Any other READ (the next group after a READ completes, a retry, or a GC
-group after its hold) first fetches its first unit's address, which takes two
-more cycles. GC READs of the channel wait during that fetch for a host READ,
-and programs and erases wait for any READ.
+Every unit taken at a read port is staged for one cycle before it joins or
+opens a group. The scheduler builds a READ header in the cycle it picks the
+READ. A host read that reaches an idle die is picked two cycles after its
+handshake, so its header is valid three cycles after the handshake when the
+request channel is free. Any other READ (the next group after a READ
+completes, a retry, or a GC group after its hold) first fetches its first
+unit's address, which takes three more cycles. GC READs of the channel wait
+while a host unit is staged or a host READ fetches its address. Programs and
+erases wait while any read unit is staged or any die with a free read slot has
+a READ waiting.
 
 .. list-table::
    :header-rows: 1
@@ -2498,7 +2506,9 @@ superblocks are left ahead of the one being written, so rounds follow each
 other as fast as the copies allow. When at most one is left (none, for a range
 of two), it also holds the update pipeline, so the space left goes to the
 round that lets the log reclaim. Host commands then wait for their updates and
-complete once the log has erased a superblock.
+complete once the log has erased a superblock. Only superblocks that the
+metadata stream can use count as erased. A superblock that an erase or program
+failure left with fewer good members than the stream needs is never counted.
 
 You must choose the metadata range so that this works out. One of its
 superblocks must hold a whole round (N units) plus the journal and pad units
