@@ -305,6 +305,7 @@ task automatic test_recon_traffic();
   int rebuilt;
   int reads;
   bit media_error;
+  int member_reads[$];
   logic [31:0] value;
   ecc_retry_permille = 200;
   ecc_level_max = 3;
@@ -318,8 +319,16 @@ task automatic test_recon_traffic();
   tb_note($sformatf("the model expects %0d units rebuilt when all 1024 are read", rebuilt));
   if (media_error || rebuilt < 8) tb_error("the forced pages are not all rebuildable");
 
+  // Every rebuild of a closed row reads each other good member of it once
+  foreach (forced_pages[k]) begin
+    int n;
+    if (mdl_fault_rebuild(int'(forced_pages[k]), 0, n) != 0 && !(n inside {member_reads})) member_reads.push_back(n);
+  end
+
   // Reads of partition 0 beside writes to both partitions and trims of partition 1
   recon_writes = 0;
+  recon_member_reads = 0;
+  recon_reads_per_write.delete();
   for (int i = 0; i < 240; i++) begin
     int units = 1 + $urandom % 16;
     int lba = $urandom % (1024 - units);
@@ -333,8 +342,13 @@ task automatic test_recon_traffic();
   end
   hst.drain();
   regs.rd(StatRegRecon, value);
-  tb_note($sformatf("%0d rebuilt units written, STAT_RECON %0d", recon_writes, value));
+  tb_note($sformatf("%0d rebuilt units written from %0d member units, STAT_RECON %0d", recon_writes,
+                    recon_member_reads, value));
   if (recon_writes == 0) tb_error("no read reached a forced page");
+  foreach (recon_reads_per_write[i])
+    if (!(recon_reads_per_write[i] inside {member_reads}))
+      tb_error($sformatf("rebuild %0d read %0d member units, the model expects %p", i, recon_reads_per_write[i],
+                         member_reads));
   recon_stat_check(recon_writes);
   clear_forced();
   for (int lba = 0; lba < 1024; lba += 128) hst.read(0, lba, 128, StSuccess);

@@ -53,26 +53,66 @@ always @(posedge clk) begin
   end
 end
 
-// Reconstruction at the ports: member reads into the rebuild buffers and
-// rebuilt-unit writes on m_axi_par
+// Reconstruction at the ports: member units read into the rebuild buffers and
+// rebuilt-unit writes on m_axi_par. The die scheduler can merge a member read
+// into a READ of host or GC units of the same plane page, so units are counted.
 localparam longint unsigned RebuildBufferBase = ScratchBase + 64'h30_0000;
 localparam longint unsigned RebuildBufferEnd = RebuildBufferBase + 8 * 4096;
 localparam int unsigned ParIdRebuildWrite = 3;
 
-int recon_member_reads;
-int recon_writes;
+typedef struct {
+  int left;
+  bit first_read;
+  int members;
+} recon_owed_t;
+
+int          recon_member_reads;  // member units read at retry level 0
+int          recon_writes;
+int          recon_reads_since_write;
+int          recon_reads_per_write[$];  // member units read before each rebuilt-unit write
+recon_owed_t recon_owed[MaxChannels][$];  // unit beats still owed, in header order
+
+function automatic bit is_rebuild_buffer(longint unsigned addr);
+  return addr >= RebuildBufferBase && addr < RebuildBufferEnd;
+endfunction
+
+// One rebuild runs at a time and reads each member once, so a READ carries at most one member unit
+function automatic void recon_read_done(int c, recon_owed_t r);
+  if (r.members > 1) tb_error($sformatf("ch%0d: one READ carries %0d member units of a rebuild", c, r.members));
+endfunction
 
 always @(posedge clk) begin
-  if (hif.rst_n) begin
-    for (int c = 0; c < MaxChannels; c++)
-      if (die_req_valid[c] && die_req_ready[c] && die_req[c].op == DieRead && die_req[c].retry == 0
-          && longint'(die_req[c].first.addr) >= RebuildBufferBase && longint'(die_req[c].first.addr) < RebuildBufferEnd) begin
-        recon_member_reads++;
-        if (die_req[c].count != 1) tb_error($sformatf("ch%0d: member read of %0d units", c, die_req[c].count));
+  if (!hif.rst_n) begin
+    foreach (recon_owed[c]) recon_owed[c].delete();
+    recon_reads_since_write = 0;
+  end else begin
+    for (int c = 0; c < MaxChannels; c++) begin
+      if (die_req_valid[c] && die_req_ready[c]) begin
+        automatic recon_owed_t r = '{int'(die_req[c].count) - 1, die_req[c].op == DieRead && die_req[c].retry == 0, 0};
+        if (r.first_read && is_rebuild_buffer(longint'(die_req[c].first.addr))) r.members++;
+        if (r.left > 0) recon_owed[c].push_back(r);
+        else if (r.first_read) recon_read_done(c, r);
+        recon_member_reads += r.members;
+        recon_reads_since_write += r.members;
       end
+      if (die_unit_valid[c] && die_unit_ready[c] && recon_owed[c].size() != 0) begin
+        if (recon_owed[c][0].first_read && is_rebuild_buffer(longint'(die_unit[c].addr))) begin
+          recon_owed[c][0].members++;
+          recon_member_reads++;
+          recon_reads_since_write++;
+        end
+        recon_owed[c][0].left--;
+        if (recon_owed[c][0].left == 0) begin
+          if (recon_owed[c][0].first_read) recon_read_done(c, recon_owed[c][0]);
+          void'(recon_owed[c].pop_front());
+        end
+      end
+    end
     if (m_axi_par_req.aw_valid && m_axi_par_rsp.aw_ready && m_axi_par_req.aw.id == ParIdWidth'(ParIdRebuildWrite)) begin
       automatic longint unsigned addr = longint'(m_axi_par_req.aw.addr);
       recon_writes++;
+      recon_reads_per_write.push_back(recon_reads_since_write);
+      recon_reads_since_write = 0;
       if (addr[11:0] != 0) tb_error($sformatf("rebuilt unit written at %h, not 4 KiB aligned", addr));
       if (!is_host_buffer(addr) && !is_gc_buffer(addr))
         tb_error($sformatf("rebuilt unit written at %h, outside the host and GC buffers", addr));
