@@ -244,6 +244,7 @@ module tb_channel
     case (h.op)
       DieProgram: begin
         programs_in_flight[block] = programs_in_flight.exists(block) ? programs_in_flight[block] + 1 : 1;
+        victim_logged.delete(block);
         if (h.first.oob.kind != OobParity) mdl_sbt_seq(longint'(h.first.oob.seq));
         if (h.first.oob.kind == OobGc) gc_programs++;
         if (record_host_programs && h.first.oob.kind == OobHost) host_prog_cycle[h.first.oob.word].push_back(cycle);

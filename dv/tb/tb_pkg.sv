@@ -159,6 +159,7 @@ package mw_tb_pkg;
   localparam int unsigned StatusEnabled = 0;
   localparam int unsigned StatusReady = 1;
   localparam int unsigned StatusFormatBusy = 2;
+  localparam int unsigned StatusMountBusy = 3;
   localparam int unsigned StatusConfigError = 6;
   localparam int unsigned StatusBbtReady = 7;
 
@@ -262,8 +263,9 @@ package mw_tb_pkg;
   int unsigned gc_src_of_addr[longint unsigned];  // GC buffer -> source PPA
   int unsigned programs_in_flight[int];  // block -> PROGRAM operations accepted, not answered
   longint unsigned gc_reads, gc_read_units, gc_programs, gc_program_units, gc_erases;
-  int unsigned victim_log[$];  // superblocks in the order GC first touched them
+  int unsigned victim_log[$];  // one entry per victim chosen, in the order GC chose them
   longint unsigned victim_cycle[$];
+  bit          victim_logged[int];  // superblock -> logged since it was last programmed
   int unsigned gc_uncorrectable_units;
   bit          record_host_programs;
   int          fail_program_block = -1;  // the next PROGRAM into this block fails
@@ -289,22 +291,24 @@ package mw_tb_pkg;
            (block >= part_sb_first[1] && block <= part_sb_last[1]);
   endfunction
 
-  // First GC read or erase of a superblock that the model has not seen as a victim
+  // Log a victim at its first GC read or erase. A superblock can be chosen again
+  // only after its erase and new programs, and the first program clears its mark.
   function automatic void gc_touch(int block);
-    if (!gc_watch || !is_data_block(block)) return;
-    if (mdl_sbt_state(block) == int'(SbVictim)) return;
-    void'(mdl_sbt_victim(block, int'(victim_strict)));
+    if (!gc_watch || !is_data_block(block) || victim_logged.exists(block)) return;
+    if (mdl_sbt_state(block) != int'(SbVictim)) void'(mdl_sbt_victim(block, int'(victim_strict)));
 
     // zero-count superblocks passed over here were chosen before this one
     for (int p = 0; p < 2; p++)
       if (block >= part_sb_first[p] && block <= part_sb_last[p])
         for (int sb = part_sb_first[p]; sb <= part_sb_last[p]; sb++)
-          if (sb != block && mdl_sbt_state(sb) == int'(SbVictim) && !(sb inside {victim_log})) begin
-            victim_log.push_back(sb);
-            victim_cycle.push_back(cycle);
-          end
+          if (sb != block && mdl_sbt_state(sb) == int'(SbVictim) && !victim_logged.exists(sb)) log_victim(sb);
+    log_victim(block);
+  endfunction
+
+  function automatic void log_victim(int block);
     victim_log.push_back(block);
     victim_cycle.push_back(cycle);
+    victim_logged[block] = 1;
   endfunction
 
   // Die-port statistics

@@ -92,6 +92,7 @@ task automatic reset_dut(int hold = 10);
   regs.busy = 0;
   programs_in_flight.delete();
   gc_src_of_addr.delete();
+  victim_logged.delete();
   repeat (hold) @(negedge clk);
   hif.rst_n = 1'b1;
 endtask
@@ -234,6 +235,7 @@ function automatic void sbt_format(tb_cfg_t c);
   mdl_sbt_formatting(1);
   victim_log.delete();
   victim_cycle.delete();
+  victim_logged.delete();
   gc_reads = 0;
   gc_read_units = 0;
   gc_programs = 0;
