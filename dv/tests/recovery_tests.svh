@@ -29,6 +29,18 @@ function automatic tb_cfg_t trim_cfg();
   return c;
 endfunction
 
+// Full die count with four metadata superblocks and no checkpoint credit. With
+// two, the log is short of space from the start, and the checkpoint copies that
+// wait for JRNL_DURABLE pad the open journal unit, so the ring never holds 768
+// records.
+function automatic tb_cfg_t wide_ring_cfg();
+  tb_cfg_t c = wide_cfg();
+  c.part_last = '{6, 11};
+  c.meta_first = 12;
+  c.ckpt_rate = 0;
+  return c;
+endfunction
+
 task automatic raise_power_fail();
   @(negedge clk);
   hif.pwr_fail = 1'b1;
@@ -173,6 +185,7 @@ task automatic test_pf_r9_full_ring(tb_cfg_t c, string label);
   // TRIM records fill the ring, and the update pipeline waits for space
   hst.trim(0, 0, 1024);
   wait_ring_full(768, 200_000);
+  if (hst.in_flight == 0) tb_error($sformatf("%s: the TRIM completed, so no update waits for journal space", label));
   done_before = hst.completions;
   raise_power_fail();
   check_power_fail_flush(label);
@@ -475,7 +488,7 @@ task automatic run_recovery_test(string name, output bit found);
   found = 1;
   case (name)
     "pf_r9_full_ring": test_pf_r9_full_ring(small_cfg(), "pf_r9_full_ring");
-    "pf_r9_full_ring_wide": test_pf_r9_full_ring(wide_cfg(), "pf_r9_full_ring_wide");
+    "pf_r9_full_ring_wide": test_pf_r9_full_ring(wide_ring_cfg(), "pf_r9_full_ring_wide");
     "pf_r3_trim": test_pf_r3_trim();
     "pf_fresh_meta": test_pf_fresh_meta();
     "reset_first_access": test_reset_first_access();
