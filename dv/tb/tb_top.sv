@@ -287,6 +287,132 @@ module tb_top;
     end
   end
 
+  // Hang watchdog. A register access must answer within 200 cycles, the
+  // longest bound of the register port, except BBT_ENTRY and a lookup that
+  // waits for the bad-block table or a format. Those, a format, a mount and
+  // commands in flight must show a transfer at least every QuietCycles plus
+  // the die times and PAD_TIMEOUT of the test. QuietCycles is four times the
+  // 4,096-cycle GC pass retry, the longest timer of the block. Commands are
+  // left out while the host holds back completions, a die model holds
+  // programs, or after pwr_fail_i, because the block then waits by design.
+  localparam longint unsigned RegAnswerCycles = 200;
+  localparam longint unsigned QuietCycles = 16_384;
+
+  logic [11:0]     hang_wr_addr;
+  logic [31:0]     hang_wr_data;
+  logic [11:0]     hang_rd_addr;
+  bit              hang_aw_held;
+  bit              hang_w_held;
+  bit              hang_ar_held;
+  bit              hang_wr_waiting;
+  bit              hang_wr_timed;
+  longint unsigned hang_wr_start;
+  longint unsigned hang_rd_start;
+  bit              hang_bbt_ready;
+  bit              hang_formatting;
+  bit              hang_mounting;
+  longint unsigned hang_last_transfer;
+
+  function automatic bit any_transfer();
+    if ((m_axi_req.aw_valid && m_axi_rsp.aw_ready) || (m_axi_req.w_valid && m_axi_rsp.w_ready) ||
+        (m_axi_rsp.b_valid && m_axi_req.b_ready) || (m_axi_req.ar_valid && m_axi_rsp.ar_ready) ||
+        (m_axi_rsp.r_valid && m_axi_req.r_ready))
+      return 1;
+    if ((m_axi_par_req.aw_valid && m_axi_par_rsp.aw_ready) || (m_axi_par_req.w_valid && m_axi_par_rsp.w_ready) ||
+        (m_axi_par_rsp.b_valid && m_axi_par_req.b_ready) || (m_axi_par_req.ar_valid && m_axi_par_rsp.ar_ready) ||
+        (m_axi_par_rsp.r_valid && m_axi_par_req.r_ready))
+      return 1;
+    return |{die_req_valid & die_req_ready, die_unit_valid & die_unit_ready, die_rsp_valid & die_rsp_ready,
+             die_runit_valid & die_runit_ready};
+  endfunction
+
+  // Follow the register port and the block's own busy bits as the test reads them
+  always @(posedge clk) begin
+    if (!hif.rst_n) begin
+      hang_aw_held = 0;
+      hang_w_held = 0;
+      hang_ar_held = 0;
+      hang_wr_waiting = 0;
+      hang_bbt_ready = 0;
+      hang_formatting = 0;
+      hang_mounting = 0;
+      hang_last_transfer = cycle;
+    end else begin
+      if (any_transfer()) hang_last_transfer = cycle;
+
+      // Write: the bound starts once the block holds both halves
+      if (hif.axil_req.aw_valid && hif.axil_rsp.aw_ready) begin
+        hang_wr_addr = hif.axil_req.aw_addr;
+        hang_aw_held = 1;
+      end
+      if (hif.axil_req.w_valid && hif.axil_rsp.w_ready) begin
+        hang_wr_data = hif.axil_req.w_data;
+        hang_w_held = 1;
+      end
+      if (hang_aw_held && hang_w_held && !hang_wr_waiting) begin
+        hang_wr_waiting = 1;
+        hang_wr_start = cycle;
+        hang_wr_timed = hang_wr_addr != RegBbtEntry && !(hang_wr_addr == RegSbInfoSel &&
+                                                          (!hang_bbt_ready || hang_formatting));
+      end
+      if (hif.axil_rsp.b_valid && hif.axil_req.b_ready) begin
+        if (hang_wr_addr == RegCtrl && hif.axil_rsp.b_resp == 2'b00) begin
+          if (hang_wr_data[CtrlFormat]) hang_formatting = 1;
+          if (hang_wr_data[CtrlMount]) hang_mounting = 1;
+          if (!hang_wr_data[CtrlEnable]) {hang_formatting, hang_mounting} = '0;
+        end
+        hang_aw_held = 0;
+        hang_w_held = 0;
+        hang_wr_waiting = 0;
+      end
+
+      // Read: STATUS tells when a format or mount has ended
+      if (hif.axil_req.ar_valid && hif.axil_rsp.ar_ready) begin
+        hang_rd_addr = hif.axil_req.ar_addr;
+        hang_rd_start = cycle;
+        hang_ar_held = 1;
+      end
+      if (hif.axil_rsp.r_valid && hif.axil_req.r_ready) begin
+        if (hang_rd_addr == RegStatus) begin
+          hang_bbt_ready = hif.axil_rsp.r_data[StatusBbtReady];
+          if (!hif.axil_rsp.r_data[StatusFormatBusy]) hang_formatting = 0;
+          if (!hif.axil_rsp.r_data[StatusMountBusy]) hang_mounting = 0;
+        end
+        hang_ar_held = 0;
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    longint unsigned quiet_limit;
+    bit owed;
+    bit commands;
+    if (hif.rst_n && tests != null) begin
+      if (hang_wr_waiting && hang_wr_timed && cycle - hang_wr_start > RegAnswerCycles) begin
+        tb_error($sformatf("register write of %h to %h unanswered for %0d cycles", hang_wr_data, hang_wr_addr,
+                           RegAnswerCycles));
+        tests.finish_test();
+      end
+      if (hang_ar_held && cycle - hang_rd_start > RegAnswerCycles) begin
+        tb_error($sformatf("register read of %h unanswered for %0d cycles", hang_rd_addr, RegAnswerCycles));
+        tests.finish_test();
+      end
+
+      commands = hst.running && hst.consume && hst.in_flight != 0 && !hif.pwr_fail && !pwr_fail_seen &&
+                 !hold_gc_programs && hold_kind == 0;
+      owed = hang_formatting || hang_mounting || (hang_wr_waiting && !hang_wr_timed) || commands;
+      quiet_limit = QuietCycles + longint'(tests.cfg.pad_timeout) + longint'(t_read) + longint'(t_prog) +
+                    longint'(t_erase) + longint'(delay_rsp_cycles);
+      if (owed && cycle - hang_last_transfer > quiet_limit) begin
+        tb_error($sformatf("no transfer on m_axi, m_axi_par or a die port for %0d cycles while %s", quiet_limit,
+                           hang_formatting ? "a format runs" : hang_mounting ? "a mount runs" :
+                           commands ? $sformatf("%0d commands are in flight", hst.in_flight) :
+                           $sformatf("the register write to %h waits", hang_wr_addr)));
+        tests.finish_test();
+      end
+    end
+  end
+
   initial begin
     hif.rst_n = 1'b0;
     hif.pwr_fail = 1'b0;
