@@ -18,19 +18,23 @@ UNITS      := $(notdir $(wildcard dv/unit/*))
 # wrappers' macro selection, so those three files keep a hand layout
 VERIBLE_SRC := $(filter-out rtl/mw_pkg.sv rtl/mw_ram_1p.sv rtl/mw_ram_1r1w.sv,$(wildcard rtl/*.sv))
 
-.PHONY: all ci ci-unit-mutants lint test test-unit test-top elab mutants model unit synth pnr clean
+.PHONY: all ci ci-elab ci-unit-mutants lint test test-unit test-top elab mutants model unit synth pnr clean
 
 all: lint test elab
 
 # What CI runs. After lint every stage runs side by side, because the longest
-# top-level tests leave most cores idle. The mutants wait for the unit tests
+# top-level tests leave most cores idle. The top-level tests set the time, so
+# the other stages run at a lower priority. The mutants wait for the unit tests
 # and run even when one of them fails, since they check their own units.
 ci: lint
-	$(MAKE) --no-print-directory -k -j3 test-top elab ci-unit-mutants
+	$(MAKE) --no-print-directory -k -j3 test-top ci-elab ci-unit-mutants
+
+ci-elab:
+	nice -n 10 $(MAKE) --no-print-directory elab
 
 ci-unit-mutants:
-	status=0; scripts/run_tests.sh $(BUILD) unit || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; exit $$status
+	status=0; nice -n 10 scripts/run_tests.sh $(BUILD) unit || status=1; \
+	nice -n 10 $(MAKE) --no-print-directory mutants || status=1; exit $$status
 
 # Verilator -Wall and slang on the shipped build
 lint:

@@ -35,17 +35,21 @@ if ! build_top > "$sim_dir/build.log" 2>&1; then
 fi
 echo "top: built in $(( $(date +%s) - start )) s"
 
-# Select tests, longest time-out first so that the long runs do not start last
+# Select tests and start the longest first, so that no long run starts last.
+# Tests with a time in dv/tests/top_times.txt go longest first after those
+# without one, which may be long and go first, longest time-out first.
 tests=()
 while read -r name seed extra; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   if (( ${#only[@]} )) && [[ ! " ${only[*]} " == *" $name "* ]]; then continue; fi
   tests+=("$name $seed${extra:+ $extra}")
 done < "$list"
+times="dv/tests/top_times.txt"
 mapfile -t tests < <(for t in "${tests[@]}"; do
+  secs=$(awk -v n="${t%% *}" '$1 == n { print $2 }' "$times" 2>/dev/null)
   limit=$(sed -n 's/.*+TIMEOUT=\([0-9]*\).*/\1/p' <<< "$t")
-  echo "${limit:-1500000} $t"
-done | sort -s -k1,1nr | cut -d' ' -f2-)
+  if [[ -n "$secs" ]]; then echo "0 $secs $t"; else echo "1 ${limit:-1500000} $t"; fi
+done | sort -s -k1,1nr -k2,2nr | cut -d' ' -f3-)
 
 run_one() {
   local name="$1" seed="$2" extra="$3"
