@@ -312,6 +312,7 @@ module tb_top;
   bit              hang_formatting;
   bit              hang_mounting;
   longint unsigned hang_last_transfer;
+  bit              hang_owed_q;
 
   function automatic bit any_transfer();
     if ((m_axi_req.aw_valid && m_axi_rsp.aw_ready) || (m_axi_req.w_valid && m_axi_rsp.w_ready) ||
@@ -401,6 +402,10 @@ module tb_top;
       commands = hst.running && hst.consume && hst.in_flight != 0 && !hif.pwr_fail && !pwr_fail_seen &&
                  !hold_gc_programs && hold_kind == 0;
       owed = hang_formatting || hang_mounting || (hang_wr_waiting && !hang_wr_timed) || commands;
+
+      // Count the quiet time from the start of the work, not from an idle spell before it
+      if (owed && !hang_owed_q) hang_last_transfer = cycle;
+      hang_owed_q = owed;
       quiet_limit = QuietCycles + longint'(tests.cfg.pad_timeout) + longint'(t_read) + longint'(t_prog) +
                     longint'(t_erase) + longint'(delay_rsp_cycles);
       if (owed && cycle - hang_last_transfer > quiet_limit) begin
