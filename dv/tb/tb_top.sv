@@ -293,8 +293,9 @@ module tb_top;
   // commands in flight must show a transfer at least every QuietCycles plus
   // the die times and PAD_TIMEOUT of the test. QuietCycles is four times the
   // 4,096-cycle GC pass retry, the longest timer of the block. Commands are
-  // left out while the host holds back completions, a die model holds
-  // programs, or after pwr_fail_i, because the block then waits by design.
+  // left out while the block is disabled, the host holds back completions or
+  // a die model holds programs, and after pwr_fail_i, because the block then
+  // waits by design.
   localparam longint unsigned RegAnswerCycles = 200;
   localparam longint unsigned QuietCycles = 16_384;
 
@@ -311,6 +312,8 @@ module tb_top;
   bit              hang_bbt_ready;
   bit              hang_formatting;
   bit              hang_mounting;
+  bit              hang_enabled;
+  longint unsigned hang_pad_timeout;
   longint unsigned hang_last_transfer;
   bit              hang_owed_q;
 
@@ -337,6 +340,8 @@ module tb_top;
       hang_bbt_ready = 0;
       hang_formatting = 0;
       hang_mounting = 0;
+      hang_enabled = 0;
+      hang_pad_timeout = 0;
       hang_last_transfer = cycle;
     end else begin
       if (any_transfer()) hang_last_transfer = cycle;
@@ -358,10 +363,12 @@ module tb_top;
       end
       if (hif.axil_rsp.b_valid && hif.axil_req.b_ready) begin
         if (hang_wr_addr == RegCtrl && hif.axil_rsp.b_resp == 2'b00) begin
+          hang_enabled = hang_wr_data[CtrlEnable];
           if (hang_wr_data[CtrlFormat]) hang_formatting = 1;
           if (hang_wr_data[CtrlMount]) hang_mounting = 1;
           if (!hang_wr_data[CtrlEnable]) {hang_formatting, hang_mounting} = '0;
         end
+        if (hang_wr_addr == RegPadTimeout && hif.axil_rsp.b_resp == 2'b00) hang_pad_timeout = hang_wr_data;
         hang_aw_held = 0;
         hang_w_held = 0;
         hang_wr_waiting = 0;
@@ -399,14 +406,14 @@ module tb_top;
         tests.finish_test();
       end
 
-      commands = hst.running && hst.consume && hst.in_flight != 0 && !hif.pwr_fail && !pwr_fail_seen &&
-                 !hold_gc_programs && hold_kind == 0;
+      commands = hang_enabled && hst.running && hst.consume && hst.in_flight != 0 && !hif.pwr_fail &&
+                 !pwr_fail_seen && !hold_gc_programs && hold_kind == 0;
       owed = hang_formatting || hang_mounting || (hang_wr_waiting && !hang_wr_timed) || commands;
 
       // Count the quiet time from the start of the work, not from an idle spell before it
       if (owed && !hang_owed_q) hang_last_transfer = cycle;
       hang_owed_q = owed;
-      quiet_limit = QuietCycles + longint'(tests.cfg.pad_timeout) + longint'(t_read) + longint'(t_prog) +
+      quiet_limit = QuietCycles + hang_pad_timeout + longint'(t_read) + longint'(t_prog) +
                     longint'(t_erase) + longint'(delay_rsp_cycles);
       if (owed && cycle - hang_last_transfer > quiet_limit) begin
         tb_error($sformatf("no transfer on m_axi, m_axi_par or a die port for %0d cycles while %s", quiet_limit,
