@@ -37,6 +37,7 @@ typedef struct sb {
   int unsynced;  // state, capacity and erase count wait for a window read
   int retiring;  // a failed program's block leaves the mask at the next erase
   int stale_capacity;  // only the capacity waits for a window read
+  int victim_pending;  // GC read it before its SB_CLOSE reached the ring: 1, or 2 when strict
 } sb_t;
 
 typedef struct part {
@@ -382,6 +383,13 @@ int mdl_sbt_victim(int sb, int strict) {
   }
   part_t *pp = &parts[p];
   sb_t *s = &sbt[sb];
+  // GC may choose a superblock once its SB_CLOSE is appended, before the
+  // record reaches the DRAM ring, so judge the choice when the record arrives
+  if (s->state == ST_OPEN) {
+    s->victim_pending = 1 + (strict != 0);
+    printf("[model] partition %d victim %d read by GC before its SB_CLOSE arrived\n", p, sb);
+    return 0;
+  }
   if (s->state == ST_VICTIM) {
     // a zero-count victim passed over earlier, now seen by its erase
     if (s->owed) printf("[model] partition %d victim %d seen (zero count, passed over earlier)\n", p, sb);
@@ -515,6 +523,11 @@ static void apply_record(const jrec_t *r) {
       sbt[sb].close_seq = write_seq;
       sbt[sb].bucket = bucket_of(sbt[sb].count);
       sbt[sb].order = ++order_stamp;
+      if (sbt[sb].victim_pending) {
+        int strict = sbt[sb].victim_pending == 2;
+        sbt[sb].victim_pending = 0;
+        mdl_sbt_victim(sb, strict);
+      }
       break;
     }
     case JR_SB_ERASE: {
