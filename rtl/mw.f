@@ -40,6 +40,8 @@ rtl/mw_alloc.sv
 rtl/mw_par_wq.sv
 rtl/mw_par_recon.sv
 rtl/mw_par_rows.sv
+rtl/mw_par_snap.sv
+rtl/mw_par_axi.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv
@@ -52,15 +54,16 @@ rtl/mw_jrnl_append.sv
 rtl/mw_jrnl_log.sv
 rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv
-rtl/mw_jrnl_mount_erase.sv
+rtl/mw_jrnl_erase.sv
 rtl/mw_jrnl_mount_dir.sv
 rtl/mw_jrnl_mount.sv
 rtl/mw_jrnl.sv
 rtl/mw_jrnl_replay_close.sv
 rtl/mw_jrnl_replay_apply.sv
 rtl/mw_jrnl_replay.sv
-rtl/mw_die_rdgrp.sv
+rtl/mw_die_rr.sv
 rtl/mw_die_rdq.sv
+rtl/mw_die_reads.sv
 rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv
 rtl/mw_die_erase.sv

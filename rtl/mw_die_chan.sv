@@ -5,6 +5,7 @@ module mw_die_chan
 #(
     parameter int unsigned ReadGroups = 4,
     parameter int unsigned GcReadGroups = 2,
+    parameter int unsigned ReadSlots = 8,
     parameter int unsigned ProgDepth = 4,
     parameter int unsigned MetaDepth = 2,
     parameter int unsigned DoneDepth = 4
@@ -23,6 +24,7 @@ module mw_die_chan
     input  logic                          gc_rd_push_i,
     input  rd_req_t                       gc_rd_push_req_i,
     output logic       [MaxDiesPerCh-1:0] gc_rd_full_o,
+    output logic                          gc_rd_hold_o,
     input  logic                          prog_push_i,
     input  prog_req_t                     prog_push_req_i,
     input  logic                          erase_push_i,
@@ -97,83 +99,67 @@ module mw_die_chan
     logic [MaxPlanes-1:0]  plane_mask;
   } pe_route_t;
 
-  function automatic logic [DieWidth-1:0] rr_pick(input logic [Dies-1:0] request,
-                                                  input logic [DieWidth-1:0] last);
-    logic [DieWidth-1:0] pick;
-    logic found;
-    pick  = '0;
-    found = 1'b0;
-    for (int step = 1; step <= Dies; step++) begin
-      logic [DieWidth-1:0] candidate;
-      candidate = last + DieWidth'(step);
-      if (!found && request[candidate]) begin
-        pick  = candidate;
-        found = 1'b1;
-      end
-    end
-    return pick;
-  endfunction
-
   // ---------------------------------------------------------------------------
-  // Read queues
+  // Read queues, payload RAM and read completions
   // ---------------------------------------------------------------------------
 
-  logic [Dies-1:0] rd_issue_valid;
-  logic [Dies-1:0] rd_issue_gc;
-  logic [Dies-1:0] rd_issue;
-  logic [Dies-1:0][BlockWidth-1:0] rd_block;
-  logic [Dies-1:0][PageWidth-1:0] rd_page;
-  logic [Dies-1:0][PlaneWidth-1:0] rd_plane;
-  logic [Dies-1:0][RetryWidth-1:0] rd_retry;
-  logic [Dies-1:0] rd_oob_only;
-  logic [Dies-1:0][UnitWidth-1:0] rd_first;
-  logic [Dies-1:0][UnitsPerPlanePage-1:0] rd_rest;
-  logic [Dies-1:0][AddrWidth-1:0] rd_addr;
-  logic [Dies-1:0] rd_busy;
-  die_unit_t [Dies-1:0] rd_unit;
-  logic [Dies-1:0] rd_runit_valid;
-  logic [Dies-1:0] rd_rsp_valid;
-  logic [Dies-1:0] rd_done_valid;
-  rd_done_t [Dies-1:0] rd_done;
-  logic [UnitWidth-1:0] stream_unit_sel;
+  logic read_valid;
+  logic read_waiting;
+  die_req_t read_hdr;
+  die_job_t read_job;
+  logic read_load;
+  logic beat_read_req;
+  logic beat_read_gnt;
+  logic [DieWidth-1:0] beat_read_die;
+  logic [UnitWidth-1:0] beat_read_unit;
+  logic [Dies-1:0][PlaneWidth-1:0] beat_read_plane;
+  logic [AddrWidth-1:0] beat_read_addr;
+  logic runit_fire;
+  logic runit_room;
+  logic rsp_fire;
+  logic rsp_hold;
+  logic [1:0] rsp_kind;
+  logic [DieWidth-1:0] rsp_die;
 
-  for (genvar d = 0; d < Dies; d++) begin : g_rdq
-    mw_die_rdq #(
-        .Groups  (ReadGroups),
-        .GcGroups(GcReadGroups)
-    ) u_rdq (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .ch_i            (ch_i),
-        .die_i           (DieWidth'(d)),
-        .retry_max_i     (retry_max_i),
-        .push_i          (rd_push_i && (rd_push_req_i.ppa.die == DieWidth'(d))),
-        .push_req_i      (rd_push_req_i),
-        .full_o          (rd_full_o[d]),
-        .gc_push_i       (gc_rd_push_i && (gc_rd_push_req_i.ppa.die == DieWidth'(d))),
-        .gc_push_req_i   (gc_rd_push_req_i),
-        .gc_full_o       (gc_rd_full_o[d]),
-        .issue_valid_o   (rd_issue_valid[d]),
-        .issue_gc_o      (rd_issue_gc[d]),
-        .issue_block_o   (rd_block[d]),
-        .issue_page_o    (rd_page[d]),
-        .issue_plane_o   (rd_plane[d]),
-        .issue_retry_o   (rd_retry[d]),
-        .issue_oob_only_o(rd_oob_only[d]),
-        .issue_first_o   (rd_first[d]),
-        .issue_rest_o    (rd_rest[d]),
-        .issue_addr_o    (rd_addr[d]),
-        .issue_i         (rd_issue[d]),
-        .unit_sel_i      (stream_unit_sel),
-        .unit_o          (rd_unit[d]),
-        .runit_valid_i   (rd_runit_valid[d]),
-        .runit_i         (die_runit_i),
-        .rsp_valid_i     (rd_rsp_valid[d]),
-        .done_valid_o    (rd_done_valid[d]),
-        .done_o          (rd_done[d]),
-        .busy_o          (rd_busy[d])
-    );
-  end
+  mw_die_reads #(
+      .ReadGroups  (ReadGroups),
+      .GcReadGroups(GcReadGroups),
+      .ReadSlots   (ReadSlots),
+      .DoneDepth   (DoneDepth)
+  ) u_reads (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ch_i            (ch_i),
+      .retry_max_i     (retry_max_i),
+      .cell_mode_i     (cell_mode_i),
+      .rd_push_i       (rd_push_i),
+      .rd_push_req_i   (rd_push_req_i),
+      .rd_full_o       (rd_full_o),
+      .gc_rd_push_i    (gc_rd_push_i),
+      .gc_rd_push_req_i(gc_rd_push_req_i),
+      .gc_rd_full_o    (gc_rd_full_o),
+      .gc_hold_o       (gc_rd_hold_o),
+      .read_valid_o    (read_valid),
+      .read_waiting_o  (read_waiting),
+      .read_hdr_o      (read_hdr),
+      .read_job_o      (read_job),
+      .read_load_i     (read_load),
+      .beat_req_i      (beat_read_req),
+      .beat_die_i      (beat_read_die),
+      .beat_unit_i     (beat_read_unit),
+      .beat_gnt_o      (beat_read_gnt),
+      .beat_plane_o    (beat_read_plane),
+      .beat_addr_o     (beat_read_addr),
+      .runit_fire_i    (runit_fire),
+      .runit_i         (die_runit_i),
+      .runit_room_o    (runit_room),
+      .rsp_fire_i      (rsp_fire && (rsp_kind == KindRead)),
+      .rsp_die_i       (rsp_die),
+      .rsp_hold_o      (rsp_hold),
+      .rd_done_valid_o (rd_done_valid_o),
+      .rd_done_o       (rd_done_o),
+      .rd_done_pop_i   (rd_done_pop_i)
+  );
 
   // ---------------------------------------------------------------------------
   // Program and erase queues
@@ -279,8 +265,8 @@ module mw_die_chan
   logic [DieWidth-1:0] stage_die_q;
   pe_entry_t stage_entry_q;
   die_unit_t stage_first_q;
-  logic [DieWidth-1:0] stage_last_q;
   logic [Dies-1:0] stage_request;
+  logic stage_any;
   logic [DieWidth-1:0] stage_pick;
   logic stage_take;
   logic stage_slot_req;
@@ -290,8 +276,18 @@ module mw_die_chan
   logic stream_slot_req;
 
   assign stage_request = pe_valid & ~pe_busy_q;
-  assign stage_pick = rr_pick(stage_request, stage_last_q);
-  assign stage_take = !stage_valid_q && (stage_request != '0);
+  assign stage_take = !stage_valid_q && stage_any;
+
+  mw_die_rr #(
+      .Count(Dies)
+  ) u_stage_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(stage_request),
+      .advance_i(stage_take),
+      .any_o    (stage_any),
+      .pick_o   (stage_pick)
+  );
 
   // Programs that have not reached the port are dropped after power fail
   assign stage_cancel = stage_valid_q && pwr_fail_i && !stage_entry_q.erase;
@@ -322,10 +318,8 @@ module mw_die_chan
       stage_valid_q <= 1'b0;
       stage_ready_q <= 1'b0;
       stage_fetch_q <= 1'b0;
-      stage_last_q  <= '0;
     end else begin
       if (stage_take) begin
-        stage_last_q  <= stage_pick;
         stage_valid_q <= 1'b1;
         stage_ready_q <= die_head[stage_pick].erase;
         stage_fetch_q <= 1'b0;
@@ -355,33 +349,24 @@ module mw_die_chan
   logic hdr_job_valid_q;
   logic hdr_free;
   logic hdr_fire;
-  logic [DieWidth-1:0] read_last_q;
-  logic [DieWidth-1:0] read_pick;
-  logic read_load;
   logic pf_load;
-  die_req_t read_hdr;
-  die_req_t pf_hdr;
-  die_job_t pf_job;
-  die_req_t pe_hdr;
-  die_job_t read_job;
-  die_job_t pe_job;
-  pe_route_t pe_route_q[Dies];
 
   assign hdr_free = !hdr_valid_q || die_req_ready_i;
   assign hdr_fire = hdr_valid_q && die_req_ready_i;
-  logic [Dies-1:0] read_host;
-  logic [Dies-1:0] read_candidates;
 
-  // Host READs of any die go before GC READs
-  assign read_host = rd_issue_valid & ~rd_issue_gc;
-  assign read_candidates = (read_host != '0) ? read_host : rd_issue_valid;
-  assign read_pick = rr_pick(read_candidates, read_last_q);
+  die_req_t  pf_hdr;
+  die_job_t  pf_job;
+  die_req_t  pe_hdr;
+  die_job_t  pe_job;
+  pe_route_t pe_route_q[Dies];
 
-  // The power-fail program goes ahead of everything queued here
+  // The power-fail program goes ahead of everything queued here. A program
+  // also waits for a staged read unit and for a READ candidate whose first
+  // payload is still on its way.
   assign pf_load = hdr_free && pf_valid_i;
   assign pf_ready_o = pf_load;
-  assign read_load = hdr_free && !pf_valid_i && (rd_issue_valid != '0);
-  assign stage_load = hdr_free && !pf_valid_i && !read_load && stage_valid_q && stage_ready_q &&
+  assign read_load = hdr_free && !pf_valid_i && read_valid;
+  assign stage_load = hdr_free && !pf_valid_i && !read_waiting && stage_valid_q && stage_ready_q &&
                       !stage_cancel;
 
   always_comb begin
@@ -391,35 +376,6 @@ module mw_die_chan
     pf_job.pf    = 1'b1;
     pf_job.die   = pf_req_i.die;
     pf_job.count = pf_req_i.count;
-  end
-
-  always_comb begin
-    rd_issue = '0;
-    if (read_load) begin
-      rd_issue[read_pick] = 1'b1;
-    end
-  end
-
-  // Build the READ header from the picked die's queue
-  always_comb begin
-    read_hdr             = '0;
-    read_hdr.op          = DieRead;
-    read_hdr.die         = read_pick;
-    read_hdr.plane_mask  = MaxPlanes'(1) << rd_plane[read_pick];
-    read_hdr.block       = rd_block[read_pick];
-    read_hdr.page        = rd_page[read_pick];
-    read_hdr.retry       = rd_retry[read_pick];
-    read_hdr.cell_mode   = cell_mode_i;
-    read_hdr.oob_only    = rd_oob_only[read_pick];
-    read_hdr.tag         = {KindRead, read_pick};
-    read_hdr.count       = ProgUnitCountWidth'($countones(rd_rest[read_pick])) + 1'b1;
-    read_hdr.first.plane = rd_plane[read_pick];
-    read_hdr.first.unit  = rd_first[read_pick];
-    read_hdr.first.addr  = rd_addr[read_pick];
-    read_job             = '0;
-    read_job.read        = 1'b1;
-    read_job.die         = read_pick;
-    read_job.mask        = rd_rest[read_pick];
   end
 
   // Build the program or erase header from the staging register
@@ -465,7 +421,6 @@ module mw_die_chan
     if (!rst_ni) begin
       hdr_valid_q     <= 1'b0;
       hdr_job_valid_q <= 1'b0;
-      read_last_q     <= '0;
     end else begin
       if (hdr_free) begin
         hdr_valid_q <= pf_load || read_load || stage_load;
@@ -473,8 +428,7 @@ module mw_die_chan
       if (pf_load) begin
         hdr_job_valid_q <= (pf_req_i.count > 1);
       end else if (read_load) begin
-        read_last_q     <= read_pick;
-        hdr_job_valid_q <= (rd_rest[read_pick] != '0);
+        hdr_job_valid_q <= (read_job.mask != '0);
       end else if (stage_load) begin
         hdr_job_valid_q <= !stage_entry_q.erase && (stage_entry_q.count > 1);
       end
@@ -496,8 +450,12 @@ module mw_die_chan
       .rst_ni           (rst_ni),
       .job_push_i       (hdr_fire && hdr_job_valid_q),
       .job_i            (hdr_job_q),
-      .unit_sel_o       (stream_unit_sel),
-      .read_unit_i      (rd_unit),
+      .read_req_o       (beat_read_req),
+      .read_die_o       (beat_read_die),
+      .read_unit_o      (beat_read_unit),
+      .read_gnt_i       (beat_read_gnt),
+      .read_plane_i     (beat_read_plane),
+      .read_addr_i      (beat_read_addr),
       .slot_req_o       (stream_slot_req),
       .slot_req_slot_o  (stream_slot),
       .slot_req_index_o (stream_index),
@@ -537,13 +495,8 @@ module mw_die_chan
   // Responses routed by tag
   // ---------------------------------------------------------------------------
 
-  logic [1:0] rsp_kind;
-  logic [DieWidth-1:0] rsp_die;
   logic [1:0] runit_kind;
-  logic [DieWidth-1:0] runit_die;
-  logic rsp_fire;
-  logic runit_fire;
-  logic rd_done_full;
+  logic [DieWidth-1:0] unused_runit_die;
   logic prog_done_full;
   logic erase_done_full;
   logic prog_done_push;
@@ -551,10 +504,10 @@ module mw_die_chan
   prog_done_t prog_done_entry;
   erase_done_t erase_done_entry;
   pe_route_t rsp_route;
+  logic alive_q;
 
   assign {rsp_kind, rsp_die} = die_rsp_i.tag;
-  assign {runit_kind, runit_die} = die_runit_i.tag;
-  logic alive_q;
+  assign {runit_kind, unused_runit_die} = die_runit_i.tag;
 
   // Hold the response ports closed while in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -565,16 +518,14 @@ module mw_die_chan
     end
   end
 
-  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full;
-  assign die_runit_ready_o = alive_q && !rd_done_full;
+  // A response also waits for a read unit offered beside it, whose payload
+  // lookup must come first
+  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full && !rsp_hold &&
+                           !die_runit_valid_i;
+  assign die_runit_ready_o = alive_q && runit_room;
   assign rsp_fire = die_rsp_valid_i && die_rsp_ready_o;
   assign runit_fire = die_runit_valid_i && die_runit_ready_o;
   assign rsp_route = pe_route_q[rsp_die];
-
-  for (genvar d = 0; d < Dies; d++) begin : g_route
-    assign rd_runit_valid[d] = runit_fire && (runit_die == DieWidth'(d));
-    assign rd_rsp_valid[d]   = rsp_fire && (rsp_kind == KindRead) && (rsp_die == DieWidth'(d));
-  end
 
   // Free the die's program slot on its response
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -602,27 +553,10 @@ module mw_die_chan
           fail_mask: (die_rsp_i.status == DieOk) ? '0 : rsp_route.plane_mask
       };
 
-  logic [$clog2(DoneDepth + 1)-1:0] unused_rd_count;
   logic [$clog2(2 + 1)-1:0] unused_prog_count;
   logic [$clog2(2 + 1)-1:0] unused_erase_count;
-  logic rd_done_empty;
   logic prog_done_empty;
   logic erase_done_empty;
-
-  mw_fifo #(
-      .T    (rd_done_t),
-      .Depth(DoneDepth)
-  ) u_rd_done (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rd_done_valid[runit_die] && runit_fire),
-      .data_i (rd_done[runit_die]),
-      .pop_i  (rd_done_pop_i),
-      .data_o (rd_done_o),
-      .empty_o(rd_done_empty),
-      .full_o (rd_done_full),
-      .count_o(unused_rd_count)
-  );
 
   mw_fifo #(
       .T    (prog_done_t),
@@ -654,7 +588,6 @@ module mw_die_chan
       .count_o(unused_erase_count)
   );
 
-  assign rd_done_valid_o    = !rd_done_empty;
   assign prog_done_valid_o  = !prog_done_empty;
   assign erase_done_valid_o = !erase_done_empty;
 
@@ -665,6 +598,21 @@ module mw_die_chan
   logic [2**DieTagWidth-1:0] tag_busy_q;
   logic [7:0] beats_owed_q;
   logic unit_pop;
+  logic [Dies-1:0][ProgUnitCountWidth-1:0] fetch_owed_q;
+
+  // Count the payload fetches that each die's READ still owes its unit beats
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_owed_q <= '0;
+    end else begin
+      for (int d = 0; d < Dies; d++) begin
+        fetch_owed_q[d] <= fetch_owed_q[d] +
+            ((hdr_fire && hdr_job_valid_q && hdr_job_q.read && (hdr_job_q.die == DieWidth'(d))) ?
+             ProgUnitCountWidth'($countones(hdr_job_q.mask)) : '0) -
+            ProgUnitCountWidth'(beat_read_gnt && (beat_read_die == DieWidth'(d)));
+      end
+    end
+  end
 
   assign unit_pop = die_unit_valid_o && die_unit_ready_i;
 
@@ -694,9 +642,12 @@ module mw_die_chan
   `MW_ASSERT(a_pf_after_power_fail, !(pf_load && !pwr_fail_i))
   `MW_ASSERT(a_runit_tag_read,
              !(runit_fire && ((runit_kind != KindRead) || !tag_busy_q[die_runit_i.tag])))
-  `MW_ASSERT(a_one_read_per_die, !(read_load && rd_busy[read_pick]))
   `MW_ASSERT(a_one_prog_per_die, !(stage_load && pe_busy_q[stage_die_q]))
   `MW_ASSERT(a_units_owed, !(unit_pop && (beats_owed_q == '0)))
-  `MW_ASSERT(a_rd_done_room, !(runit_fire && rd_done_full))
+  `MW_ASSERT(a_rsp_after_fetches,
+             !(rsp_fire && (rsp_kind == KindRead) && (fetch_owed_q[rsp_die] != '0)))
+  `MW_ASSERT(a_stage_behind_reads, !(stage_load && read_waiting))
+  `MW_COVER(c_read_beside_program, read_load && pe_busy_q[read_hdr.die])
+  `MW_COVER(c_fill_blocks_program, stage_valid_q && stage_ready_q && read_waiting && !read_valid)
 
 endmodule
