@@ -224,8 +224,9 @@ module mw_jrnl_mount_load
   );
 
   mw_fifo #(
-      .T    (rd_req_t),
-      .Depth(Credits)
+      .T           (rd_req_t),
+      .Depth       (Credits),
+      .HeadRegister(1'b1)
   ) u_units (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -305,8 +306,9 @@ module mw_jrnl_mount_load
   end
 
   mw_fifo #(
-      .Width(AxiDataWidth),
-      .Depth(BeatDepth)
+      .Width       (AxiDataWidth),
+      .Depth       (BeatDepth),
+      .HeadRegister(1'b1)
   ) u_beats (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
