@@ -84,10 +84,40 @@ module mw_mapc_wb
   end
 
   // Data beats follow accepted addresses
+  // The beat is registered. Each cycle it is reloaded with the half that W shows
+  // next, picked by one-hot copies of the entry pointer, so neither the wide data
+  // mux nor the pointer's fanout sits on m_axi or on the pointer's own increment.
+  logic [MapcWbEntries-1:0] w_sel_q;
+  logic [MapcWbEntries-1:0] w_sel_next_q;
+  logic [     HalfBits-1:0] w_data_q;
+  logic [     HalfBits-1:0] cur_lower;
+  logic [     HalfBits-1:0] cur_upper;
+  logic [     HalfBits-1:0] next_lower;
+
   assign w_valid_o = (w_ptr_q != aw_ptr_q);
+
+  always_comb begin
+    cur_lower  = '0;
+    cur_upper  = '0;
+    next_lower = '0;
+    for (int e = 0; e < MapcWbEntries; e++) begin
+      cur_lower  = cur_lower | ({HalfBits{w_sel_q[e]}} & data_q[e][HalfBits-1:0]);
+      cur_upper  = cur_upper | ({HalfBits{w_sel_q[e]}} & data_q[e][MapcLineBits-1:HalfBits]);
+      next_lower = next_lower | ({HalfBits{w_sel_next_q[e]}} & data_q[e][HalfBits-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_fire) begin
+      w_data_q <= w_beat_q ? next_lower : cur_upper;
+    end else begin
+      w_data_q <= w_beat_q ? cur_upper : cur_lower;
+    end
+  end
+
   always_comb begin
     w_o = '0;
-    w_o.data = w_beat_q ? data_q[w_index][MapcLineBits-1:HalfBits] : data_q[w_index][HalfBits-1:0];
+    w_o.data = w_data_q;
     w_o.strb = '1;
     w_o.last = w_beat_q;
   end
@@ -120,13 +150,15 @@ module mw_mapc_wb
   // Track entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q  <= '0;
-      ready_q  <= '0;
-      tail_q   <= '0;
-      aw_ptr_q <= '0;
-      w_ptr_q  <= '0;
-      head_q   <= '0;
-      w_beat_q <= 1'b0;
+      valid_q      <= '0;
+      ready_q      <= '0;
+      tail_q       <= '0;
+      aw_ptr_q     <= '0;
+      w_ptr_q      <= '0;
+      head_q       <= '0;
+      w_beat_q     <= 1'b0;
+      w_sel_q      <= MapcWbEntries'(1);
+      w_sel_next_q <= MapcWbEntries'(2);
     end else begin
       if (alloc_i) begin
         valid_q[alloc_index_o] <= 1'b1;
@@ -143,7 +175,9 @@ module mw_mapc_wb
         w_beat_q <= !w_beat_q;
       end
       if (w_last_fire) begin
-        w_ptr_q <= w_ptr_q + 1'b1;
+        w_ptr_q      <= w_ptr_q + 1'b1;
+        w_sel_q      <= w_sel_next_q;
+        w_sel_next_q <= {w_sel_next_q[MapcWbEntries-2:0], w_sel_next_q[MapcWbEntries-1]};
       end
       if (b_fire) begin
         valid_q[head_index] <= 1'b0;
@@ -160,6 +194,10 @@ module mw_mapc_wb
              !(capture_i && (!valid_q[capture_index_i] || ready_q[capture_index_i])))
   `MW_ASSERT(a_b_after_w, !(b_valid_i && (head_q == w_ptr_q)))
   `MW_ASSERT(a_b_id, !(b_valid_i && (b_i.id[AxiIdWidth-AxiClientIdWidth-1:0] != '0)))
+  `MW_ASSERT(a_w_select, w_sel_q == (MapcWbEntries'(1) << w_index))
+  `MW_ASSERT(
+      a_w_beat_data,
+      w_valid_o |-> (w_data_q == (w_beat_q ? data_q[w_index][MapcLineBits-1:HalfBits] : data_q[w_index][HalfBits-1:0])))
   `MW_ASSERT_HANDSHAKE(a_aw_stable, aw_valid_o, aw_ready_i, aw_o)
   `MW_ASSERT_HANDSHAKE(a_w_stable, w_valid_o, w_ready_i, w_o)
   `MW_ASSERT(
