@@ -164,9 +164,7 @@ module mw_par_recon
   logic    [ StageSlots-1:0] slot_parity_q;
   logic    [ StageSlots-1:0] slot_free;
   logic    [ StageWidth-1:0] free_slot;
-  logic    [ StageWidth-1:0] issue_slot;
-  logic    [ StageWidth-1:0] issue_slot_q;
-  logic                      issue_hold_q;
+  logic                      issue_want;
   logic                      issue_fire;
   logic                      plan_error_q;
   logic                      open_q;
@@ -217,35 +215,47 @@ module mw_par_recon
   end
 
   // Member read into a staging slot
+  // The read is registered before the die scheduler, which gates its host reads
+  // with this valid. A member is issued into the register when it is empty or
+  // being taken, and its slot is busy from then on.
+  rd_req_t req_d;
+  rd_req_t req_q;
+  logic    req_valid_q;
+
   always_comb begin
-    rd_req_o = '0;
-    rd_req_o.src = RdSrcPar;
-    rd_req_o.tag = OpTagWidth'(issue_slot);
-    rd_req_o.ppa = active_q.ppa;
-    rd_req_o.ppa.ch = scan_q[MemberWidth-1-:ChWidth];
-    rd_req_o.ppa.die = scan_q[PlaneWidth+:DieWidth];
-    rd_req_o.ppa.plane = scan_q[0+:PlaneWidth];
-    rd_req_o.addr      = cfg_i.scratch_base + ScratchRebuildOffset +
-                         (AddrWidth'(issue_slot) << PageOffsetWidth);
-    rd_req_o.oob_only = 1'b0;
+    req_d = '0;
+    req_d.src = RdSrcPar;
+    req_d.tag = OpTagWidth'(free_slot);
+    req_d.ppa = active_q.ppa;
+    req_d.ppa.ch = scan_q[MemberWidth-1-:ChWidth];
+    req_d.ppa.die = scan_q[PlaneWidth+:DieWidth];
+    req_d.ppa.plane = scan_q[0+:PlaneWidth];
+    req_d.addr = cfg_i.scratch_base + ScratchRebuildOffset +
+                 (AddrWidth'(free_slot) << PageOffsetWidth);
+    req_d.oob_only = 1'b0;
   end
 
-  // Keep the offered slot while the read waits, because a lower slot can free up
-  assign issue_slot = issue_hold_q ? issue_slot_q : free_slot;
+  assign issue_want = (state_q == RecoIssue) && scan_target && !plan_error_q && (slot_free != '0);
+  assign issue_fire = issue_want && (!req_valid_q || rd_req_ready_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_hold_q <= 1'b0;
-      issue_slot_q <= '0;
-    end else begin
-      issue_hold_q <= rd_req_valid_o && !rd_req_ready_i;
-      issue_slot_q <= issue_slot;
+  always_ff @(posedge clk_i) begin
+    if (issue_fire) begin
+      req_q <= req_d;
     end
   end
 
-  assign rd_req_valid_o = (state_q == RecoIssue) && scan_target && !plan_error_q &&
-                          (slot_free != '0);
-  assign issue_fire = rd_req_valid_o && rd_req_ready_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (issue_fire) begin
+      req_valid_q <= 1'b1;
+    end else if (rd_req_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  assign rd_req_o = req_q;
+  assign rd_req_valid_o = req_valid_q;
 
   // ---------------------------------------------------------------------------
   // Member completions
@@ -458,7 +468,7 @@ module mw_par_recon
 
       // Track staging slots
       for (int s = 0; s < StageSlots; s++) begin
-        if (issue_fire && (issue_slot == StageWidth'(s))) begin
+        if (issue_fire && (free_slot == StageWidth'(s))) begin
           slot_busy_q[s]   <= 1'b1;
           slot_parity_q[s] <= !open_q && (scan_q == parity_member_q);
         end else if (unit_merged && (beat_mem_q[beat_rd_q] == StageWidth'(s))) begin
