@@ -108,8 +108,9 @@ module mw_jrnl_replay_apply
   logic                            is_data;
 
   mw_fifo #(
-      .T    (jrec_t),
-      .Depth(RecDepth)
+      .T           (jrec_t),
+      .Depth       (RecDepth),
+      .HeadRegister(1'b1)
   ) u_rec_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -178,8 +179,9 @@ module mw_jrnl_replay_apply
   end
 
   mw_fifo #(
-      .T    (join_t),
-      .Depth(JoinDepth)
+      .T           (join_t),
+      .Depth       (JoinDepth),
+      .HeadRegister(1'b1)
   ) u_join_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
