@@ -602,6 +602,40 @@ module mw_jrnl
   // Mount
   // ---------------------------------------------------------------------------
 
+  // Mount reads to the die scheduler
+  // A two-entry queue with a registered head sits between the mount and the shared
+  // read port, so the port sees the mount's reads and ready from flops and still
+  // takes one read a cycle.
+  rd_req_t mount_rd;
+  rd_req_t mount_rd_head;
+  logic    mount_rd_valid;
+  logic    mount_rd_empty;
+  logic    mount_rd_full;
+  logic    mount_rd_push;
+  logic    mount_rd_pop;
+  logic [1:0] unused_mount_rd_count;
+
+  assign mount_rd_push = mount_rd_valid && !mount_rd_full;
+  assign mount_rd_pop = mount_rd_valid_o && mount_rd_ready_i;
+  assign mount_rd_o = mount_rd_head;
+  assign mount_rd_valid_o = !mount_rd_empty;
+
+  mw_fifo #(
+      .T           (rd_req_t),
+      .Depth       (2),
+      .HeadRegister(1'b1)
+  ) u_mount_rd (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (mount_rd_push),
+      .data_i (mount_rd),
+      .pop_i  (mount_rd_pop),
+      .data_o (mount_rd_head),
+      .empty_o(mount_rd_empty),
+      .full_o (mount_rd_full),
+      .count_o(unused_mount_rd_count)
+  );
+
   mw_jrnl_mount u_mount (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
@@ -619,9 +653,9 @@ module mw_jrnl
       .restart_write_seq_o    (seq_load_o),
       .restart_meta_sb_o      (meta_restart_sb_o),
       .restart_tail_sb_o      (mount_tail_sb),
-      .rd_req_o               (mount_rd_o),
-      .rd_valid_o             (mount_rd_valid_o),
-      .rd_ready_i             (mount_rd_ready_i),
+      .rd_req_o               (mount_rd),
+      .rd_valid_o             (mount_rd_valid),
+      .rd_ready_i             (!mount_rd_full),
       .rd_done_i              (rd_done_i),
       .rd_done_valid_i        (rd_done_valid_i),
       .axi_req_o              (mount_axi_req_o),
