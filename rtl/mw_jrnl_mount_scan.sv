@@ -450,7 +450,10 @@ module mw_jrnl_mount_scan
   assign w_at = w_ptr_q[RingPtrWidth-1:0];
   assign b_at = b_ptr_q[RingPtrWidth-1:0];
 
-  assign alloc = op_valid_q && !hazard && !ring_live_q[alloc_at] && (!ar_valid_q || ar_fire);
+  // Allocate only while the read address register is empty. Waiting for its
+  // handshake here would put ar_ready at the head of the found queue's pop. The ring
+  // holds each entry for two DRAM round trips, so the extra cycle does not limit the scan.
+  assign alloc = op_valid_q && !hazard && !ring_live_q[alloc_at] && !ar_valid_q;
   assign op_free = !op_valid_q || alloc;
   assign ar_fire = ar_valid_q && axi_rsp_i.ar_ready;
   assign r_fire = axi_rsp_i.r_valid;
