@@ -69,7 +69,7 @@ First round
        (power fail in the middle of a 65,536-unit TRIM, measured against the
        64,000-cycle bound, the TRIM left uncompleted). Replay of TRIM records
        is covered by the random cuts of ``recovery_cut_1`` to
-       ``recovery_cut_3`` (failing).
+       ``recovery_cut_3``.
    * - R4
      - Four parity accumulators were shared by thirteen streams. Three host rows
        held the data accumulators, GC could not start a row, pacing held the
@@ -294,7 +294,12 @@ below.
        block out. ``prog_fail`` and ``meta_fail`` inject random data and
        metadata program failures.
    * - Power cut during a checkpoint or an erase
-     - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2`` (failing)
+     - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2`` (failing).
+       ``cut_meta_prog_<n>`` cuts inside a program of a metadata page and
+       ``cut_meta_erase_<n>`` inside an erase of a metadata superblock, by the
+       log or by the mount. The ``cut_sweep_<n>`` seeds cut only once GC, the
+       checkpoint and an erase have all been seen on the die ports within the
+       last 15,000 cycles.
    * - An uncorrectable page in a GC source
      - ``gc_src_rebuild`` (rebuilt from parity) and ``gc_src_lost`` (LOST)
    * - An erase failure on the last free superblock

@@ -40,6 +40,8 @@ rtl/mw_alloc.sv
 rtl/mw_par_wq.sv
 rtl/mw_par_recon.sv
 rtl/mw_par_rows.sv
+rtl/mw_par_snap.sv
+rtl/mw_par_axi.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv
@@ -52,7 +54,7 @@ rtl/mw_jrnl_append.sv
 rtl/mw_jrnl_log.sv
 rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv
-rtl/mw_jrnl_mount_erase.sv
+rtl/mw_jrnl_erase.sv
 rtl/mw_jrnl_mount_dir.sv
 rtl/mw_jrnl_mount.sv
 rtl/mw_jrnl.sv
