@@ -58,6 +58,7 @@ rtl/mw_jrnl_mount.sv
 rtl/mw_jrnl.sv
 rtl/mw_jrnl_replay_close.sv
 rtl/mw_jrnl_replay_apply.sv
+rtl/mw_jrnl_replay_dir.sv
 rtl/mw_jrnl_replay.sv
 rtl/mw_die_rdgrp.sv
 rtl/mw_die_rdq.sv

@@ -103,18 +103,6 @@ module mw_jrnl_replay
   localparam int unsigned BurstsWidth = $clog2(Bursts + 1);
   localparam int unsigned InflightWidth = $clog2(RecDepth + 1) + 1;
   localparam int unsigned AnsDepth = 24;
-  localparam int unsigned AnsCountWidth = $clog2(AnsDepth + 1);
-
-  typedef enum logic [1:0] {
-    OwnSetup,
-    OwnUnit,
-    OwnRecord
-  } owner_e;
-
-  typedef struct packed {
-    owner_e   owner;
-    dir_rsp_t rsp;
-  } answer_t;
 
   typedef struct packed {
     logic                    found;
@@ -136,31 +124,31 @@ module mw_jrnl_replay
     StFinish
   } state_e;
 
-  state_e                        state_q;
-  logic    [     SetupWidth-1:0] setup_sent_q;
-  logic    [     SetupWidth-1:0] setup_got_q;
-  item_j_t [    SbtSegments-1:0] sbt_j_q;
-  item_j_t                       part_j_q;
-  ppa_t                          unit_ppa_q;
-  logic    [   JrnlSeqWidth-1:0] unit_first_q;
-  logic    [MountEpochWidth-1:0] unit_epoch_q;
-  logic    [    BufferWidth-1:0] buffer_q;
-  logic    [   JrnlSeqWidth-1:0] expected_q;
-  logic                          unit_padded_q;
-  logic                          walk_broken_q;
-  logic    [   JrnlSeqWidth-1:0] end_seq_q;
-  logic    [      BeatWidth-1:0] beat_q;
+  state_e                               state_q;
+  logic           [     SetupWidth-1:0] setup_sent_q;
+  logic           [     SetupWidth-1:0] setup_got_q;
+  item_j_t        [    SbtSegments-1:0] sbt_j_q;
+  item_j_t                              part_j_q;
+  ppa_t                                 unit_ppa_q;
+  logic           [   JrnlSeqWidth-1:0] unit_first_q;
+  logic           [MountEpochWidth-1:0] unit_epoch_q;
+  logic           [    BufferWidth-1:0] buffer_q;
+  logic           [   JrnlSeqWidth-1:0] expected_q;
+  logic                                 unit_padded_q;
+  logic                                 walk_broken_q;
+  logic           [   JrnlSeqWidth-1:0] end_seq_q;
+  logic           [      BeatWidth-1:0] beat_q;
 
-  logic                          mine_done;
-  logic                          answer_pop;
-  answer_t                       answer_head;
-  logic                          answer_empty;
-  logic                          pipe_idle;
-  logic                          close_start;
-  logic                          close_scanned;
-  logic    [  WriteSeqWidth-1:0] close_write_seq;
-  logic                          close_go;
-  logic                          close_done;
+  logic                                 mine_done;
+  logic                                 answer_pop;
+  replay_answer_t                       answer_head;
+  logic                                 answer_valid;
+  logic                                 pipe_idle;
+  logic                                 close_start;
+  logic                                 close_scanned;
+  logic           [  WriteSeqWidth-1:0] close_write_seq;
+  logic                                 close_go;
+  logic                                 close_done;
 
   assign mine_done = rd_done_valid_i && (rd_done_i.src == RdSrcMount) &&
                      rd_done_i.tag[MountTagReplayBit];
@@ -169,29 +157,17 @@ module mw_jrnl_replay
   // Directory requests: setup, next unit and record lookups
   // ---------------------------------------------------------------------------
 
-  dir_req_t                     rec_dir_req;
-  logic                         rec_dir_valid;
-  logic                         rec_dir_fire;
-  logic                         fsm_dir_fire;
-  dir_req_t                     fsm_dir_req;
-  logic                         fsm_dir_valid;
-  logic                         dir_fire;
-  owner_e                       dir_owner;
-  logic     [AnsCountWidth-1:0] reserved_q;
-  logic                         dir_room;
+  dir_req_t      rec_dir_req;
+  logic          rec_dir_want;
+  logic          rec_dir_fire;
+  logic          fsm_dir_want;
+  logic          fsm_dir_fire;
+  dir_req_t      fsm_dir_req;
+  replay_owner_e fsm_dir_owner;
+  logic          dir_idle;
 
-  logic                         rec_waiting_q;
-
-  // A record lookup that is already offered keeps the port until it is taken
-  assign dir_room = (reserved_q < AnsCountWidth'(AnsDepth));
-  assign fsm_dir_valid   = ((state_q == StSetup) || ((state_q == StUnitNext) && !walk_broken_q)) &&
-                           !rec_waiting_q;
-  assign dir_req_o = fsm_dir_valid ? fsm_dir_req : rec_dir_req;
-  assign dir_req_valid_o = dir_room && (fsm_dir_valid || rec_dir_valid);
-  assign dir_fire = dir_req_valid_o && dir_req_ready_i;
-  assign rec_dir_fire = dir_fire && !fsm_dir_valid;
-  assign fsm_dir_fire = dir_fire && fsm_dir_valid;
-  assign dir_owner = !fsm_dir_valid ? OwnRecord : (state_q == StSetup) ? OwnSetup : OwnUnit;
+  assign fsm_dir_want  = (state_q == StSetup) || ((state_q == StUnitNext) && !walk_broken_q);
+  assign fsm_dir_owner = (state_q == StSetup) ? ReplayOwnSetup : ReplayOwnUnit;
 
   // Look up every table segment and the partition state first, then journal units
   always_comb begin
@@ -209,53 +185,28 @@ module mw_jrnl_replay
     end
   end
 
-  // Owners of the answers in flight, and the answers themselves
-  owner_e                     owner_head;
-  logic                       owner_empty;
-  logic                       owner_full;
-  logic   [AnsCountWidth-1:0] owner_count;
-  logic                       answer_full;
-  logic   [AnsCountWidth-1:0] answer_count;
-
-  mw_fifo #(
-      .T    (owner_e),
-      .Depth(AnsDepth)
-  ) u_owner_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (dir_fire),
-      .data_i (dir_owner),
-      .pop_i  (dir_rsp_valid_i),
-      .data_o (owner_head),
-      .empty_o(owner_empty),
-      .full_o (owner_full),
-      .count_o(owner_count)
+  mw_jrnl_replay_dir #(
+      .AnsDepth(AnsDepth)
+  ) u_dir (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .walk_want_i    (fsm_dir_want),
+      .walk_owner_i   (fsm_dir_owner),
+      .walk_req_i     (fsm_dir_req),
+      .walk_fire_o    (fsm_dir_fire),
+      .rec_req_i      (rec_dir_req),
+      .rec_want_i     (rec_dir_want),
+      .rec_fire_o     (rec_dir_fire),
+      .dir_req_o      (dir_req_o),
+      .dir_req_valid_o(dir_req_valid_o),
+      .dir_req_ready_i(dir_req_ready_i),
+      .dir_rsp_i      (dir_rsp_i),
+      .dir_rsp_valid_i(dir_rsp_valid_i),
+      .answer_o       (answer_head),
+      .answer_valid_o (answer_valid),
+      .answer_pop_i   (answer_pop),
+      .idle_o         (dir_idle)
   );
-
-  mw_fifo #(
-      .T    (answer_t),
-      .Depth(AnsDepth)
-  ) u_answer_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (dir_rsp_valid_i),
-      .data_i ('{owner: owner_head, rsp: dir_rsp_i}),
-      .pop_i  (answer_pop),
-      .data_o (answer_head),
-      .empty_o(answer_empty),
-      .full_o (answer_full),
-      .count_o(answer_count)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_q    <= '0;
-      rec_waiting_q <= 1'b0;
-    end else begin
-      reserved_q    <= reserved_q + AnsCountWidth'(dir_fire) - AnsCountWidth'(answer_pop);
-      rec_waiting_q <= dir_req_valid_o && !dir_req_ready_i && !fsm_dir_valid;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Unit walk
@@ -272,9 +223,9 @@ module mw_jrnl_replay
 
   assign buffer_addr = cfg_i.scratch_base + DirReplayOffset + AddrWidth'({buffer_q, 12'h000});
 
-  assign fsm_answer_pop = !answer_empty &&
-                          ((answer_head.owner == OwnSetup) ||
-                           ((state_q == StUnitAnswer) && (answer_head.owner == OwnUnit)));
+  assign fsm_answer_pop = answer_valid &&
+                          ((answer_head.owner == ReplayOwnSetup) ||
+                           ((state_q == StUnitAnswer) && (answer_head.owner == ReplayOwnUnit)));
 
   // The unit read back is the one the directory named
   assign unit_ok = !rd_done_i.err && (rd_done_i.oob.kind == OobJournal) &&
@@ -356,7 +307,7 @@ module mw_jrnl_replay
                     (InflightWidth)'(beat_fire);
 
       // Table segment labels, then the partition state label
-      if (fsm_answer_pop && (answer_head.owner == OwnSetup)) begin
+      if (fsm_answer_pop && (answer_head.owner == ReplayOwnSetup)) begin
         setup_got_q <= setup_got_q + 1'b1;
         if (setup_got_q == SetupWidth'(SbtSegments)) begin
           part_j_q <= '{found: answer_head.rsp.found, label: answer_head.rsp.label};
@@ -514,7 +465,6 @@ module mw_jrnl_replay
   // ---------------------------------------------------------------------------
 
   logic                                        apply_idle;
-  logic                                        rec_dir_want;
   logic                                        rec_answer_pop;
   logic    [SbtSegments-1:0]                   sbt_found;
   logic    [SbtSegments-1:0][JrnlSeqWidth-1:0] sbt_label;
@@ -549,7 +499,7 @@ module mw_jrnl_replay
       .dir_want_o      (rec_dir_want),
       .dir_fire_i      (rec_dir_fire),
       .answer_i        (answer_head.rsp),
-      .answer_valid_i  (!answer_empty && (answer_head.owner == OwnRecord)),
+      .answer_valid_i  (answer_valid && (answer_head.owner == ReplayOwnRecord)),
       .answer_pop_o    (rec_answer_pop),
       .upd_req_o       (upd_req_o),
       .upd_valid_o     (upd_valid_o),
@@ -573,9 +523,8 @@ module mw_jrnl_replay
       .wptr_o          (wptr_o)
   );
 
-  assign rec_dir_valid = rec_dir_want && !fsm_dir_valid;
-  assign answer_pop    = rec_answer_pop || fsm_answer_pop;
-  assign pipe_idle     = apply_idle && (reserved_q == '0);
+  assign answer_pop = rec_answer_pop || fsm_answer_pop;
+  assign pipe_idle  = apply_idle && dir_idle;
 
   // ---------------------------------------------------------------------------
   // Open superblock close
@@ -640,16 +589,10 @@ module mw_jrnl_replay
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `MW_ASSERT_HANDSHAKE(a_dir_hs, dir_req_valid_o, dir_req_ready_i, dir_req_o)
   `MW_ASSERT_HANDSHAKE(a_rd_hs, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `MW_ASSERT_HANDSHAKE(a_ar_hs, ar_valid_o, ar_ready_i, ar_o)
   `MW_ASSERT_HANDSHAKE(a_set_hs, set_valid_o, set_ready_i, set_o)
   `MW_ASSERT_HANDSHAKE(a_mask_hs, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
-  `MW_ASSERT(a_answer_room, dir_rsp_valid_i |-> !answer_full && !owner_empty)
-  `MW_ASSERT(a_owner_room, dir_fire |-> !owner_full)
-  `MW_ASSERT(a_owners_match,
-             ({1'b0, owner_count} + {1'b0, answer_count}) == (AnsCountWidth + 1)'(reserved_q))
-  `MW_ASSERT(a_answers_reserved, reserved_q <= AnsCountWidth'(AnsDepth))
   `MW_ASSERT(a_burst_okay, (r_valid_i && r_ready_o) |-> (r_i.resp == AxiRespOkay))
   `MW_ASSERT(a_burst_length, beat_fire |-> (r_i.last == (beat_q[$clog2(BurstBeats)-1:0] == '1)))
   `MW_ASSERT(a_beat_room, beat_fire |-> !rec_full && (inflight_q != '0))

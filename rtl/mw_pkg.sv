@@ -904,6 +904,18 @@ package mw_pkg;
     logic [MountEpochWidth-1:0]   epoch;
   } dir_rsp_t;
 
+  // Owner of a directory answer in the replay
+  typedef enum logic [1:0] {
+    ReplayOwnSetup,
+    ReplayOwnUnit,
+    ReplayOwnRecord
+  } replay_owner_e;
+
+  typedef struct packed {
+    replay_owner_e owner;
+    dir_rsp_t      rsp;
+  } replay_answer_t;
+
   // What the sequencer hands the replay at its start
   typedef struct packed {
     logic [JrnlSeqWidth-1:0]  oldest_label;

@@ -888,7 +888,7 @@ module tb_jrnl_replay;
       @(posedge clk);
       if (live) $fatal(1, "live before the end");
       if (jrec_valid) $fatal(1, "%s: record appended before the journal is live", name);
-      if (cycle - started > 400000) $fatal(1, "%s: no end of the walk (state %0d dispatch %0d reserved %0d expected %h close %0d)", name, dut.state_q, dut.u_apply.ds_q, dut.reserved_q, dut.expected_q, dut.u_close.state_q);
+      if (cycle - started > 400000) $fatal(1, "%s: no end of the walk (state %0d dispatch %0d reserved %0d expected %h close %0d)", name, dut.state_q, dut.u_apply.ds_q, dut.u_dir.reserved_q, dut.expected_q, dut.u_close.state_q);
     end
     write_seq = (data_seq_max + 1 > meta_write_seq) ? data_seq_max + 1 : meta_write_seq;
     walk_cycles = cycle - started;
