@@ -2993,7 +2993,13 @@ The scan reads every unit of the metadata range, R × members × PAGES × 4 unit
 in groups of one plane page per READ, and each die takes one READ at a time. The
 loads read N units, and the replay reads the journal units since the oldest
 label, at most those of two rounds (about 2 × N / CKPT_RATE units). Zeroing the
-directory writes 1 MiB plus 16 bytes for each item slot in use.
+directory writes 1 MiB plus 16 bytes for each item slot in use. The close reads
+the OOB of each open superblock up to its first erased page, and the mount ends
+only when every RETIRING superblock that it closed has been collected whole.
+
+No target binds the mount time. After a flushed fill of both partitions at the
+small test geometry (four metadata superblocks, CKPT_RATE 8) the mount took
+1,014,470 cycles (mount_r12_time in ``make measure``).
 
 
 Targets and how they are measured
