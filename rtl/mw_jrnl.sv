@@ -693,8 +693,14 @@ module mw_jrnl
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // A source withdraws its record when the power-fail state starts, because
+  // the journal appends nothing from then on, so the check ends there
+  logic jrec_check_on;
+  assign jrec_check_on = rst_ni && !pf_active;
+
   for (genvar s = 0; s < NumJrnlSources; s++) begin : g_src_assert
-    `MW_ASSERT_HANDSHAKE(a_jrec_handshake, jrec_valid_i[s], jrec_ready_o[s], jrec_i[s])
+    `MW_ASSERT_HANDSHAKE(a_jrec_handshake, jrec_valid_i[s], jrec_ready_o[s], jrec_i[s], clk_i,
+                         jrec_check_on)
   end
 
   `MW_ASSERT_HANDSHAKE(a_meta_handshake, ring_meta_valid, ring_meta_ready, ring_meta)
