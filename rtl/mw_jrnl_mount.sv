@@ -98,9 +98,6 @@ module mw_jrnl_mount
   `include "mw_assert.svh"
 
   localparam int unsigned MaxMapSlots = 1 << MapSlotWidth;
-  localparam int unsigned ZeroBurst = 16;
-  localparam int unsigned ZeroOpenMax = 8;
-  localparam int unsigned JournalBeats = (1 << JrnlSlotWidth) / 2;
   // Torn programs used write sequences that no read returns, at most one per unit
   // of every program slot and the power-fail program, so the restart skips them
   localparam int unsigned WriteSeqGap = 1024;
@@ -157,106 +154,34 @@ module mw_jrnl_mount
   end
 
   // ---------------------------------------------------------------------------
-  // Directory clear: small slots, bitmap slots of each partition, journal slots, map slots
+  // Directory clear
   // ---------------------------------------------------------------------------
 
   logic                 zero_start;
-  logic                 zeroing_q;
-  logic [          2:0] range_q;
-  logic [AddrWidth-1:0] zero_addr_q;
-  logic [         17:0] zero_left_q;
-  logic [AddrWidth-1:0] range_addr;
-  logic [         17:0] range_beats;
-  logic                 zero_aw_valid_q;
-  logic [          7:0] zero_len_q;
-  logic                 zero_w_active_q;
-  logic [          7:0] zero_w_left_q;
-  logic [          4:0] zero_open_q;
-  logic                 zero_aw_fire;
-  logic                 zero_w_fire;
-  logic                 zero_b_fire;
   logic                 zero_done;
+  logic [AddrWidth-1:0] zero_addr;
+  logic [          7:0] zero_len;
+  logic                 zero_aw_valid;
+  logic                 zero_w_valid;
+  logic                 zero_w_last;
+  logic                 zero_b_valid;
 
-  always_comb begin
-    range_addr  = cfg_i.scratch_base;
-    range_beats = '0;
-    unique case (range_q)
-      3'd0: begin
-        range_addr  = cfg_i.scratch_base + DirSmallOffset;
-        range_beats = 18'd16;
-      end
-      3'd1, 3'd2: begin
-        if (cfg_i.part[range_q[1]].enable) begin
-          range_addr  = cfg_i.scratch_base + DirBitmapOffset +
-                        (AddrWidth'(cfg_i.part[range_q[1]].sb_first) << 8);
-          range_beats = (18'(cfg_i.part[range_q[1]].sb_last) -
-                         18'(cfg_i.part[range_q[1]].sb_first) + 18'd1) << 4;
-        end
-      end
-      3'd3: begin
-        range_addr  = cfg_i.scratch_base + DirJournalOffset;
-        range_beats = 18'(JournalBeats);
-      end
-      default: begin
-        range_addr  = cfg_i.scratch_base + DirMapOffset;
-        range_beats = 18'(mcfg_q.map_slots);
-      end
-    endcase
-  end
-
-  assign zero_aw_fire = zero_aw_valid_q && axi_rsp_i.aw_ready;
-  assign zero_w_fire = zero_w_active_q && axi_rsp_i.w_ready;
-  assign zero_b_fire = (step_q == MClear) && axi_rsp_i.b_valid;
-  assign zero_done = zeroing_q && (range_q == 3'd5) && (zero_left_q == '0) && !zero_aw_valid_q &&
-                     !zero_w_active_q && (zero_open_q == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      zeroing_q       <= 1'b0;
-      range_q         <= '0;
-      zero_addr_q     <= '0;
-      zero_left_q     <= '0;
-      zero_aw_valid_q <= 1'b0;
-      zero_len_q      <= '0;
-      zero_w_active_q <= 1'b0;
-      zero_w_left_q   <= '0;
-      zero_open_q     <= '0;
-    end else begin
-      zero_open_q <= zero_open_q + 5'(zero_aw_fire) - 5'(zero_b_fire);
-      if (zero_start) begin
-        zeroing_q   <= 1'b1;
-        range_q     <= '0;
-        zero_left_q <= '0;
-      end else if (zero_done) begin
-        zeroing_q <= 1'b0;
-      end else if (zeroing_q && !zero_aw_valid_q && !zero_w_active_q &&
-                   (zero_open_q < 5'(ZeroOpenMax))) begin
-        // Take the next range, or issue the next burst of this one
-        if ((zero_left_q == '0) && (range_q != 3'd5)) begin
-          zero_addr_q <= range_addr;
-          zero_left_q <= range_beats;
-          range_q     <= range_q + 1'b1;
-        end else if (zero_left_q != '0) begin
-          zero_aw_valid_q <= 1'b1;
-          zero_len_q      <= (zero_left_q >= 18'(ZeroBurst)) ? 8'(ZeroBurst - 1) :
-                                                                8'(zero_left_q - 1'b1);
-        end
-      end
-      if (zero_aw_fire) begin
-        zero_aw_valid_q <= 1'b0;
-        zero_w_active_q <= 1'b1;
-        zero_w_left_q   <= zero_len_q;
-        zero_addr_q     <= zero_addr_q + (AddrWidth'(zero_len_q) + 1'b1) * AddrWidth'(16);
-        zero_left_q     <= zero_left_q - 18'(zero_len_q) - 1'b1;
-      end
-      if (zero_w_fire) begin
-        zero_w_left_q <= zero_w_left_q - 1'b1;
-        if (zero_w_left_q == '0) begin
-          zero_w_active_q <= 1'b0;
-        end
-      end
-    end
-  end
+  mw_jrnl_mount_clear u_clear (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cfg_i     (cfg_i),
+      .mcfg_i    (mcfg_q),
+      .start_i   (zero_start),
+      .done_o    (zero_done),
+      .aw_addr_o (zero_addr),
+      .aw_len_o  (zero_len),
+      .aw_valid_o(zero_aw_valid),
+      .aw_ready_i(axi_rsp_i.aw_ready),
+      .w_valid_o (zero_w_valid),
+      .w_last_o  (zero_w_last),
+      .w_ready_i (axi_rsp_i.w_ready),
+      .b_valid_i (zero_b_valid)
+  );
 
   // ---------------------------------------------------------------------------
   // Scan, loads, erase and lookups
@@ -582,104 +507,38 @@ module mw_jrnl_mount
   // m_axi: one engine per step, and during the replay its reads beside the lookups
   // ---------------------------------------------------------------------------
 
-  logic replay_phase;
-  logic ar_lock_q;
-  logic ar_dir_q;
-  logic pick_dir;
-
-  assign replay_phase = (step_q inside {MSearch, MReplay, MLive});
-
-  // Keep a granted but unaccepted address until it is taken, then alternate
-  always_comb begin
-    if (ar_lock_q) begin
-      pick_dir = ar_dir_q;
-    end else if (dir_ar_valid && replay_ar_valid_i && (step_q != MSearch)) begin
-      pick_dir = !ar_dir_q;
-    end else begin
-      pick_dir = dir_ar_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_lock_q <= 1'b0;
-      ar_dir_q  <= 1'b0;
-    end else if (replay_phase && axi_req_o.ar_valid) begin
-      ar_lock_q <= !axi_rsp_i.ar_ready;
-      ar_dir_q  <= pick_dir;
-    end
-  end
-
-  // Each engine sees the channels only in its own step
-  always_comb begin
-    scan_axi_rsp = axi_rsp_i;
-    load_axi_rsp = axi_rsp_i;
-    if (step_q != MScan) begin
-      scan_axi_rsp.aw_ready = 1'b0;
-      scan_axi_rsp.w_ready  = 1'b0;
-      scan_axi_rsp.b_valid  = 1'b0;
-      scan_axi_rsp.ar_ready = 1'b0;
-      scan_axi_rsp.r_valid  = 1'b0;
-    end
-    if (step_q != MLoad) begin
-      load_axi_rsp.aw_ready = 1'b0;
-      load_axi_rsp.w_ready  = 1'b0;
-      load_axi_rsp.b_valid  = 1'b0;
-      load_axi_rsp.ar_ready = 1'b0;
-      load_axi_rsp.r_valid  = 1'b0;
-    end
-  end
-  assign dir_r_valid = replay_phase && axi_rsp_i.r_valid && (axi_rsp_i.r.id[1:0] == MountIdDir);
-  assign replay_r_o = axi_rsp_i.r;
-  assign replay_r_valid_o = (step_q inside {MReplay, MLive}) && axi_rsp_i.r_valid &&
-                            (axi_rsp_i.r.id[1:0] == MountIdReplay);
-
-  always_comb begin
-    axi_req_o         = '0;
-    axi_req_o.r_ready = 1'b1;
-    axi_req_o.b_ready = 1'b1;
-    dir_ar_ready      = 1'b0;
-    replay_ar_ready_o = 1'b0;
-    unique case (step_q)
-      MClear: begin
-        axi_req_o.aw.id    = AxiIdWidth'(MountIdSeq);
-        axi_req_o.aw.addr  = zero_addr_q;
-        axi_req_o.aw.len   = zero_len_q;
-        axi_req_o.aw.size  = 3'd4;
-        axi_req_o.aw.burst = AxiBurstIncr;
-        axi_req_o.aw_valid = zero_aw_valid_q;
-        axi_req_o.w.strb   = '1;
-        axi_req_o.w.last   = (zero_w_left_q == '0);
-        axi_req_o.w_valid  = zero_w_active_q;
-      end
-      MScan: begin
-        axi_req_o = scan_axi_req;
-      end
-      MLoad: begin
-        axi_req_o = load_axi_req;
-      end
-      MSearch, MReplay, MLive: begin
-        if (pick_dir) begin
-          axi_req_o.ar       = dir_ar;
-          axi_req_o.ar_valid = dir_ar_valid;
-          dir_ar_ready       = axi_rsp_i.ar_ready;
-        end else begin
-          axi_req_o.ar       = replay_ar_i;
-          axi_req_o.ar.id    = AxiIdWidth'(MountIdReplay);
-          axi_req_o.ar_valid = replay_ar_valid_i && (step_q != MSearch);
-          replay_ar_ready_o  = axi_rsp_i.ar_ready && (step_q != MSearch);
-        end
-        if (axi_rsp_i.r.id[1:0] == MountIdDir) begin
-          axi_req_o.r_ready = dir_r_ready;
-        end else if (axi_rsp_i.r.id[1:0] == MountIdReplay) begin
-          axi_req_o.r_ready = replay_r_ready_i;
-        end
-      end
-      default: begin
-        axi_req_o.r_ready = 1'b1;
-      end
-    endcase
-  end
+  mw_jrnl_mount_axi u_axi (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (step_q == MClear),
+      .scan_i           (step_q == MScan),
+      .load_i           (step_q == MLoad),
+      .search_i         (step_q == MSearch),
+      .replay_i         (step_q inside {MReplay, MLive}),
+      .zero_addr_i      (zero_addr),
+      .zero_len_i       (zero_len),
+      .zero_aw_valid_i  (zero_aw_valid),
+      .zero_w_valid_i   (zero_w_valid),
+      .zero_w_last_i    (zero_w_last),
+      .zero_b_valid_o   (zero_b_valid),
+      .scan_req_i       (scan_axi_req),
+      .scan_rsp_o       (scan_axi_rsp),
+      .load_req_i       (load_axi_req),
+      .load_rsp_o       (load_axi_rsp),
+      .dir_ar_i         (dir_ar),
+      .dir_ar_valid_i   (dir_ar_valid),
+      .dir_ar_ready_o   (dir_ar_ready),
+      .dir_r_valid_o    (dir_r_valid),
+      .dir_r_ready_i    (dir_r_ready),
+      .replay_ar_i      (replay_ar_i),
+      .replay_ar_valid_i(replay_ar_valid_i),
+      .replay_ar_ready_o(replay_ar_ready_o),
+      .replay_r_o       (replay_r_o),
+      .replay_r_valid_o (replay_r_valid_o),
+      .replay_r_ready_i (replay_r_ready_i),
+      .axi_req_o        (axi_req_o),
+      .axi_rsp_i        (axi_rsp_i)
+  );
 
   // ---------------------------------------------------------------------------
   // Table, bad-block, mask and write-pointer ports
@@ -730,14 +589,11 @@ module mw_jrnl_mount
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT_HANDSHAKE(a_rd_handshake, rd_valid_o, rd_ready_i, rd_req_o)
-  `MW_ASSERT_HANDSHAKE(a_ar_handshake, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
-  `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
   `MW_ASSERT_HANDSHAKE(a_set_handshake, set_valid_o, set_ready_i, set_o)
   `MW_ASSERT_HANDSHAKE(a_dir_handshake, dir_req_valid_i, dir_req_ready_o, dir_req_i)
   `MW_ASSERT(a_one_engine, $onehot0({scan_busy, load_busy, erase_busy}))
   `MW_ASSERT(a_replay_end_once, !(replay_end_valid_i && (step_q != MReplay)))
   `MW_ASSERT(a_no_replay_read_early, !(replay_rd_valid_i && !replay_owns))
-  `MW_ASSERT(a_zero_b_expected, !(zero_b_fire && (zero_open_q == '0)))
   `MW_ASSERT(a_start_idle, !(start_i && busy_o))
   `MW_COVER(c_mount_ok, done_o && !error_o)
   `MW_COVER(c_mount_error, done_o && error_o)

@@ -14,6 +14,8 @@ rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv
 rtl/mw_jrnl_mount_erase.sv
 rtl/mw_jrnl_mount_dir.sv
+rtl/mw_jrnl_mount_clear.sv
+rtl/mw_jrnl_mount_axi.sv
 rtl/mw_jrnl_mount.sv
 rtl/mw_jrnl.sv
 dv/unit/jrnl/tb_jrnl.sv

@@ -5,5 +5,7 @@ rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv
 rtl/mw_jrnl_mount_erase.sv
 rtl/mw_jrnl_mount_dir.sv
+rtl/mw_jrnl_mount_clear.sv
+rtl/mw_jrnl_mount_axi.sv
 rtl/mw_jrnl_mount.sv
 dv/unit/jrnl_mount/tb_jrnl_mount.sv
