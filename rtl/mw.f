@@ -53,6 +53,7 @@ rtl/mw_jrnl_log.sv
 rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv
 rtl/mw_jrnl_erase.sv
+rtl/mw_jrnl_meta.sv
 rtl/mw_jrnl_mount_dir.sv
 rtl/mw_jrnl_mount_clear.sv
 rtl/mw_jrnl_mount_axi.sv

@@ -152,7 +152,6 @@ module mw_jrnl
   localparam int unsigned RingUnits = 4;
   localparam int unsigned RingUnitWidth = 2;
   localparam int unsigned RecordsPerUnit = UnitBytes / 16;
-  localparam int unsigned FillWidth = $clog2(RecordsPerUnit + 1);
   localparam int unsigned MaxUnitsOpen = 3;
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned JournalBurst = 16;
@@ -260,30 +259,21 @@ module mw_jrnl
   end
 
   // ---------------------------------------------------------------------------
-  // Appends, ring units and ring writes
+  // Appends, ring units, ring writes and power-fail flush
   // ---------------------------------------------------------------------------
 
   logic [JrnlSeqWidth-1:0] head_q;
   logic [JrnlSeqWidth-1:0] durable_q;
-  logic open_valid_q;
-  logic [FillWidth-1:0] fill_q;
-  logic padding_q;
-  logic [1:0] grant;
-  logic append;
-  logic [2:0] used_units;
-  logic [RingUnitWidth-1:0] tail_q;
-  logic [JrnlSeqWidth-1:0] unit_first_q[RingUnits];
   logic meta_load;
-  logic ring_idle;
   logic pf_active;
-  logic space_pad_ok;
-  logic [NumJrnlSources-1:0] source_valid;
   logic zero_valid;
   logic [AddrWidth-1:0] zero_addr;
   logic [8:0] zero_beats;
   logic [AxiStrbWidth-1:0] zero_first_strb;
   logic [AxiStrbWidth-1:0] zero_last_strb;
   logic zero_take;
+  die_req_t pf_req;
+  die_unit_t pf_unit;
 
   mw_jrnl_append #(
       .RingUnits     (RingUnits),
@@ -296,34 +286,25 @@ module mw_jrnl
   ) u_append (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
       .pad_timeout_i    (cfg_i.pad_timeout),
       .ring_base_i      (ring_base),
       .fmt_busy_i       (fmt_busy),
       .restart_i        (fmt_start || mount_restart),
       .restart_seq_i    (fmt_start ? '0 : mount_seq),
       .accepting_i      (accepting),
-      .pf_active_i      (pf_active),
       .jrec_i           (jrec_i),
-      .source_valid_i   (source_valid),
+      .jrec_valid_i     (jrec_valid_i),
       .jrec_ready_o     (jrec_ready_o),
+      .space_grant_o    (space_grant_o),
       .flush_i          (flush_i),
       .ckpt_pad_i       (ckpt_pad),
-      .space_pad_ok_i   (space_pad_ok),
       .epoch_pending_i  (epoch_pending_q),
       .epoch_map_idx_i  (MapIdxWidth'({epoch_prev_q, epoch_q})),
       .epoch_append_o   (epoch_append),
       .head_o           (head_q),
       .durable_o        (durable_q),
-      .append_o         (append),
-      .grant_o          (grant),
-      .open_valid_o     (open_valid_q),
-      .padding_o        (padding_q),
-      .fill_o           (fill_q),
-      .used_units_o     (used_units),
-      .tail_o           (tail_q),
-      .unit_first_o     (unit_first_q),
       .journal_idle_o   (journal_idle),
-      .ring_idle_o      (ring_idle),
       .zero_valid_i     (zero_valid),
       .zero_addr_i      (zero_addr),
       .zero_beats_i     (zero_beats),
@@ -338,8 +319,22 @@ module mw_jrnl
       .meta_done_valid_i(ring_done_valid),
       .meta_done_i      (meta_done_i),
       .axi_req_o        (ring_axi_req),
-      .axi_rsp_i        (ring_axi_rsp)
+      .axi_rsp_i        (ring_axi_rsp),
+      .pwr_fail_i       (pwr_fail_i),
+      .pf_active_o      (pf_active),
+      .spare_valid_i    (spare_valid_i),
+      .spare_sb_i       (spare_sb_i),
+      .spare_mask_i     (spare_mask_i),
+      .write_seq_i      (write_seq_i),
+      .pf_req_o         (pf_req),
+      .pf_req_ch_o      (pf_req_ch_o),
+      .pf_req_valid_o   (pf_req_valid_o),
+      .pf_req_ready_i   (pf_req_ready_i),
+      .pf_unit_index_i  (pf_unit_index_i),
+      .pf_unit_o        (pf_unit)
   );
+
+  assign pf_active_o = pf_active;
 
   assign head_o = head_q;
   assign durable_o = durable_q;
@@ -349,51 +344,34 @@ module mw_jrnl
   // ---------------------------------------------------------------------------
 
 
-  meta_wr_t                  ckpt_meta_wr;
-  die_req_t                  pf_req;
-  die_unit_t                 pf_unit;
-  sb_set_t                   fmt_set;
-  logic                      fmt_set_valid;
-  sb_set_t                   mount_set;
-  logic                      mount_set_valid;
-  logic                      mount_mask_req_valid;
-  logic      [  SbWidth-1:0] mount_mask_req_sb;
-  logic                      mount_mask_req_ready;
-  logic                      mount_mask_rsp_valid;
-  bbt_wr_t                   mount_bbt;
-  logic                      mount_bbt_valid;
-  logic                      ckpt_mask_req_valid;
-  logic      [  SbWidth-1:0] ckpt_mask_req_sb;
-  logic                      ckpt_mask_req_ready;
-  logic                      ckpt_mask_rsp_valid;
-  logic      [  SbWidth-1:0] fmt_erase_sb;
-  logic                      fmt_erase_mark;
-  logic      [          1:0] fmt_erase_ctx;
-  logic                      fmt_erase_valid;
-  logic                      fmt_done_ready;
-  logic      [  SbWidth-1:0] mount_erase_sb;
-  logic                      mount_erase_valid;
-  logic      [  SbWidth-1:0] log_erase_sb;
-  logic                      log_erase_valid;
-  logic      [  SbWidth-1:0] engine_sb;
-  logic                      engine_mark;
-  logic      [          1:0] engine_ctx;
-  logic                      engine_valid;
-  logic                      engine_ready;
-  logic      [  SbWidth-1:0] engine_done_sb;
-  logic      [          1:0] engine_done_ctx;
-  logic      [MemberWidth:0] engine_done_members;
-  logic                      engine_done_failed;
-  logic                      engine_done_valid;
-  logic                      engine_done_ready;
-  logic                      engine_done;
-  logic                      ext_mask_req_valid;
-  logic      [  SbWidth-1:0] ext_mask_req_sb;
-  logic                      ext_mask_req_ready;
-  logic                      ext_mask_rsp_valid;
-  bbt_wr_t                   engine_bbt;
-  logic                      engine_bbt_valid;
-  logic                      mount_bbt_owns;
+  meta_wr_t                 ckpt_meta_wr;
+  sb_set_t                  fmt_set;
+  logic                     fmt_set_valid;
+  sb_set_t                  mount_set;
+  logic                     mount_set_valid;
+  logic                     mount_mask_req_valid;
+  logic     [  SbWidth-1:0] mount_mask_req_sb;
+  logic                     mount_mask_req_ready;
+  logic                     mount_mask_rsp_valid;
+  bbt_wr_t                  mount_bbt;
+  logic                     mount_bbt_valid;
+  logic     [  SbWidth-1:0] fmt_erase_sb;
+  logic                     fmt_erase_mark;
+  logic     [          1:0] fmt_erase_ctx;
+  logic                     fmt_erase_valid;
+  logic                     fmt_done_ready;
+  logic     [  SbWidth-1:0] mount_erase_sb;
+  logic                     mount_erase_valid;
+  logic                     engine_ready;
+  logic     [  SbWidth-1:0] engine_done_sb;
+  logic     [          1:0] engine_done_ctx;
+  logic     [MemberWidth:0] engine_done_members;
+  logic                     engine_done_failed;
+  logic                     engine_done_valid;
+  logic                     engine_done;
+  bbt_wr_t                  engine_bbt;
+  logic                     engine_bbt_valid;
+  logic                     mount_bbt_owns;
 
   mw_jrnl_fmt u_fmt (
       .clk_i               (clk_i),
@@ -427,215 +405,86 @@ module mw_jrnl
   );
 
   // ---------------------------------------------------------------------------
-  // Journal space and power-fail flush
+  // Checkpoint, metadata log and erase engine
   // ---------------------------------------------------------------------------
 
-  mw_jrnl_space #(
-      .RecordsPerUnit(RecordsPerUnit),
-      .MaxUnitsOpen  (MaxUnitsOpen)
-  ) u_space (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .accept_i    (accepting && !fmt_busy && !pf_active),
-      .open_valid_i(open_valid_q),
-      .padding_i   (padding_q),
-      .fill_i      (fill_q),
-      .used_units_i(used_units),
-      .valid_i     (jrec_valid_i),
-      .valid_o     (source_valid),
-      .upd_append_i(append && !epoch_pending_q && (grant == 2'(JrnlSrcUpd))),
-      .pad_ok_o    (space_pad_ok),
-      .grant_o     (space_grant_o)
-  );
-
-  logic [2:0] ring_units;
-  logic unused_pf_done;
-
-  assign ring_units = used_units - 3'(open_valid_q);
-
-  mw_jrnl_pf #(
-      .RingUnits(RingUnits)
-  ) u_pf (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .pwr_fail_i   (pwr_fail_i),
-      .active_o     (pf_active),
-      .done_o       (unused_pf_done),
-      .ring_base_i  (ring_base),
-      .ring_idle_i  (ring_idle),
-      .ring_tail_i  (tail_q),
-      .ring_units_i (ring_units),
-      .unit_first_i (unit_first_q),
-      .spare_valid_i(spare_valid_i),
-      .spare_sb_i   (spare_sb_i),
-      .spare_mask_i (spare_mask_i),
-      .write_seq_i  (write_seq_i),
-      .req_o        (pf_req),
-      .req_ch_o     (pf_req_ch_o),
-      .req_valid_o  (pf_req_valid_o),
-      .req_ready_i  (pf_req_ready_i),
-      .unit_index_i (pf_unit_index_i),
-      .unit_o       (pf_unit)
-  );
-
-  assign pf_active_o = pf_active;
-
-  // ---------------------------------------------------------------------------
-  // Checkpoint and metadata log
-  // ---------------------------------------------------------------------------
-
-  logic [23:0] items_started;
-  logic [23:0] items_done;
-  logic [23:0] round_items;
-  logic        log_eager;
-  logic        log_short;
-
-  mw_jrnl_ckpt u_ckpt (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .cfg_i            (cfg_i),
-      .enable_i         (ready_q && !fmt_busy && !fmt_pending_q && !pf_active),
-      .restart_i        (fmt_start || mount_restart),
-      .unit_sent_i      (meta_load),
-      .eager_i          (log_eager),
-      .short_i          (log_short),
-      .head_i           (head_q),
-      .durable_i        (durable_q),
-      .quiet_o          (ckpt_quiet),
-      .pad_o            (ckpt_pad),
-      .items_started_o  (items_started),
-      .items_done_o     (items_done),
-      .round_items_o    (round_items),
-      .upd_hold_o       (upd_hold_o),
-      .upd_idle_i       (upd_idle_i),
-      .mapc_req_o       (mapc_req_o),
-      .mapc_valid_o     (mapc_valid_o),
-      .mapc_ready_i     (mapc_ready_i),
-      .mapc_rsp_i       (mapc_rsp_i),
-      .mapc_rsp_valid_i (mapc_rsp_valid_i),
-      .info_req_valid_o (info_req_valid_o),
-      .info_req_sb_o    (info_req_sb_o),
-      .info_req_ready_i (info_req_ready_i),
-      .info_rsp_valid_i (info_rsp_valid_i),
-      .info_rsp_i       (info_rsp_i),
-      .part_wptr_i      (part_wptr_i),
-      .mask_req_valid_o (ckpt_mask_req_valid),
-      .mask_req_sb_o    (ckpt_mask_req_sb),
-      .mask_req_ready_i (ckpt_mask_req_ready),
-      .mask_rsp_valid_i (ckpt_mask_rsp_valid),
-      .mask_rsp_i       (mask_rsp_i),
-      .ring_axi_req_i   (ring_axi_req),
-      .ring_axi_rsp_o   (ring_axi_rsp),
-      .axi_req_o        (axi_req_o),
-      .axi_rsp_i        (axi_rsp_i),
-      .ring_meta_i      (ring_meta),
-      .ring_meta_valid_i(ring_meta_valid),
-      .ring_meta_ready_o(ring_meta_ready),
-      .ring_done_valid_o(ring_done_valid),
-      .meta_wr_o        (ckpt_meta_wr),
-      .meta_wr_valid_o  (meta_wr_valid_o),
-      .meta_wr_ready_i  (meta_wr_ready_i),
-      .meta_done_i      (meta_done_i),
-      .meta_done_valid_i(meta_done_valid_i)
-  );
-
-  mw_jrnl_log u_log (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .cfg_i               (cfg_i),
-      .restart_i           (fmt_start || mount_restart),
-      .clear_i             (fmt_start || (mount_start_i && !ready_q)),
-      .tail_load_i         (mount_restart),
-      .tail_sb_i           (mount_tail_sb),
-      .fmt_busy_i          (fmt_busy || mount_busy),
-      .meta_fire_i         (meta_wr_valid_o && meta_wr_ready_i),
-      .meta_tag_i          (meta_wr_o.tag),
-      .meta_done_i         (meta_done_i),
-      .meta_done_valid_i   (meta_done_valid_i),
-      .items_started_i     (items_started),
-      .items_done_i        (items_done),
-      .round_items_i       (round_items),
-      .eager_o             (log_eager),
-      .short_o             (log_short),
-      .quiet_o             (log_quiet),
-      .meta_block_valid_o  (meta_block_valid_o),
-      .meta_block_o        (meta_block_o),
-      .erase_sb_o          (log_erase_sb),
-      .erase_valid_o       (log_erase_valid),
-      .erase_ready_i       (engine_ready && !fmt_busy && !mount_busy),
-      .erase_done_sb_i     (engine_done_sb),
-      .erase_done_meta_i   (!engine_done_ctx[1]),
-      .erase_done_members_i(engine_done_members),
-      .erase_done_i        (engine_done)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Erase engine shared by format, mount and log
-  // ---------------------------------------------------------------------------
-
-  // Format and mount run alone, and the log waits for both. The mask port
-  // serves the mount's replay lookups during a mount and the checkpoint's
-  // otherwise.
-  always_comb begin
-    engine_sb    = log_erase_sb;
-    engine_mark  = 1'b1;
-    engine_ctx   = 2'b00;
-    engine_valid = log_erase_valid && !fmt_busy && !mount_busy;
-    if (fmt_busy) begin
-      engine_sb    = fmt_erase_sb;
-      engine_mark  = fmt_erase_mark;
-      engine_ctx   = fmt_erase_ctx;
-      engine_valid = fmt_erase_valid;
-    end else if (mount_busy) begin
-      engine_sb    = mount_erase_sb;
-      engine_ctx   = 2'b01;
-      engine_valid = mount_erase_valid;
-    end
-  end
-
-  assign engine_done_ready = !fmt_busy || fmt_done_ready;
-  assign engine_done = engine_done_valid && engine_done_ready;
-
-  assign ext_mask_req_valid = mount_busy ? mount_mask_req_valid : ckpt_mask_req_valid;
-  assign ext_mask_req_sb = mount_busy ? mount_mask_req_sb : ckpt_mask_req_sb;
-  assign mount_mask_req_ready = mount_busy && ext_mask_req_ready;
-  assign mount_mask_rsp_valid = mount_busy && ext_mask_rsp_valid;
-  assign ckpt_mask_req_ready = !mount_busy && ext_mask_req_ready;
-  assign ckpt_mask_rsp_valid = !mount_busy && ext_mask_rsp_valid;
-
-  mw_jrnl_erase u_erase (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .req_sb_i            (engine_sb),
-      .req_mark_i          (engine_mark),
-      .req_ctx_i           (engine_ctx),
-      .req_valid_i         (engine_valid),
-      .req_ready_o         (engine_ready),
-      .done_sb_o           (engine_done_sb),
-      .done_ctx_o          (engine_done_ctx),
-      .done_members_o      (engine_done_members),
-      .done_failed_o       (engine_done_failed),
-      .done_valid_o        (engine_done_valid),
-      .done_ready_i        (engine_done_ready),
-      .idle_o              (engine_idle),
-      .ext_mask_req_valid_i(ext_mask_req_valid),
-      .ext_mask_req_sb_i   (ext_mask_req_sb),
-      .ext_mask_req_ready_o(ext_mask_req_ready),
-      .ext_mask_rsp_valid_o(ext_mask_rsp_valid),
-      .mask_req_valid_o    (mask_req_valid_o),
-      .mask_req_sb_o       (mask_req_sb_o),
-      .mask_req_ready_i    (mask_req_ready_i),
-      .mask_rsp_valid_i    (mask_rsp_valid_i),
-      .mask_rsp_i          (mask_rsp_i),
-      .erase_o             (erase_o),
-      .erase_valid_o       (erase_valid_o),
-      .erase_ready_i       (erase_ready_i),
-      .erase_done_i        (erase_done_i),
-      .erase_done_valid_i  (erase_done_valid_i),
-      .bbt_wr_o            (engine_bbt),
-      .bbt_wr_valid_o      (engine_bbt_valid),
-      .bbt_ready_i         (bbt_ready_i && !mount_bbt_owns)
+  mw_jrnl_meta u_meta (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg_i),
+      .ckpt_enable_i         (ready_q && !fmt_busy && !fmt_pending_q && !pf_active),
+      .restart_i             (fmt_start || mount_restart),
+      .clear_i               (fmt_start || (mount_start_i && !ready_q)),
+      .tail_load_i           (mount_restart),
+      .tail_sb_i             (mount_tail_sb),
+      .fmt_busy_i            (fmt_busy),
+      .mount_busy_i          (mount_busy),
+      .unit_sent_i           (meta_load),
+      .head_i                (head_q),
+      .durable_i             (durable_q),
+      .ckpt_quiet_o          (ckpt_quiet),
+      .ckpt_pad_o            (ckpt_pad),
+      .log_quiet_o           (log_quiet),
+      .upd_hold_o            (upd_hold_o),
+      .upd_idle_i            (upd_idle_i),
+      .mapc_req_o            (mapc_req_o),
+      .mapc_valid_o          (mapc_valid_o),
+      .mapc_ready_i          (mapc_ready_i),
+      .mapc_rsp_i            (mapc_rsp_i),
+      .mapc_rsp_valid_i      (mapc_rsp_valid_i),
+      .info_req_valid_o      (info_req_valid_o),
+      .info_req_sb_o         (info_req_sb_o),
+      .info_req_ready_i      (info_req_ready_i),
+      .info_rsp_valid_i      (info_rsp_valid_i),
+      .info_rsp_i            (info_rsp_i),
+      .part_wptr_i           (part_wptr_i),
+      .ring_axi_req_i        (ring_axi_req),
+      .ring_axi_rsp_o        (ring_axi_rsp),
+      .axi_req_o             (axi_req_o),
+      .axi_rsp_i             (axi_rsp_i),
+      .ring_meta_i           (ring_meta),
+      .ring_meta_valid_i     (ring_meta_valid),
+      .ring_meta_ready_o     (ring_meta_ready),
+      .ring_done_valid_o     (ring_done_valid),
+      .meta_wr_o             (ckpt_meta_wr),
+      .meta_wr_valid_o       (meta_wr_valid_o),
+      .meta_wr_ready_i       (meta_wr_ready_i),
+      .meta_done_i           (meta_done_i),
+      .meta_done_valid_i     (meta_done_valid_i),
+      .meta_block_valid_o    (meta_block_valid_o),
+      .meta_block_o          (meta_block_o),
+      .fmt_erase_sb_i        (fmt_erase_sb),
+      .fmt_erase_mark_i      (fmt_erase_mark),
+      .fmt_erase_ctx_i       (fmt_erase_ctx),
+      .fmt_erase_valid_i     (fmt_erase_valid),
+      .fmt_done_ready_i      (fmt_done_ready),
+      .mount_erase_sb_i      (mount_erase_sb),
+      .mount_erase_valid_i   (mount_erase_valid),
+      .engine_ready_o        (engine_ready),
+      .engine_idle_o         (engine_idle),
+      .done_sb_o             (engine_done_sb),
+      .done_ctx_o            (engine_done_ctx),
+      .done_members_o        (engine_done_members),
+      .done_failed_o         (engine_done_failed),
+      .done_valid_o          (engine_done_valid),
+      .done_o                (engine_done),
+      .mount_mask_req_valid_i(mount_mask_req_valid),
+      .mount_mask_req_sb_i   (mount_mask_req_sb),
+      .mount_mask_req_ready_o(mount_mask_req_ready),
+      .mount_mask_rsp_valid_o(mount_mask_rsp_valid),
+      .mask_req_valid_o      (mask_req_valid_o),
+      .mask_req_sb_o         (mask_req_sb_o),
+      .mask_req_ready_i      (mask_req_ready_i),
+      .mask_rsp_valid_i      (mask_rsp_valid_i),
+      .mask_rsp_i            (mask_rsp_i),
+      .erase_o               (erase_o),
+      .erase_valid_o         (erase_valid_o),
+      .erase_ready_i         (erase_ready_i),
+      .erase_done_i          (erase_done_i),
+      .erase_done_valid_i    (erase_done_valid_i),
+      .bbt_wr_o              (engine_bbt),
+      .bbt_wr_valid_o        (engine_bbt_valid),
+      .bbt_ready_i           (bbt_ready_i && !mount_bbt_owns)
   );
 
   assign mount_bbt_owns = mount_busy && !engine_bbt_valid;
@@ -740,7 +589,7 @@ module mw_jrnl
   assign meta_restart_valid_o = mount_restart;
 
   logic unused_inputs;
-  assign unused_inputs = ^{unused_pf_done, cfg_i, meta_done_i.ppa, ring_axi_rsp.ar_ready, ring_axi_rsp.r, ring_axi_rsp.r_valid,
+  assign unused_inputs = ^{cfg_i, meta_done_i.ppa, ring_axi_rsp.ar_ready, ring_axi_rsp.r, ring_axi_rsp.r_valid,
                            ring_axi_rsp.b.resp, ring_axi_rsp.b.id[AxiIdWidth-1:RingUnitWidth],
                            meta_done_i.tag[OpTagWidth-1:RingUnitWidth]};
 

@@ -14,38 +14,29 @@ module mw_jrnl_append
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
+    input cfg_t                    cfg_i,
     input logic [            15:0] pad_timeout_i,
     input logic [   AddrWidth-1:0] ring_base_i,
     input logic                    fmt_busy_i,
     input logic                    restart_i,
     input logic [JrnlSeqWidth-1:0] restart_seq_i,
     input logic                    accepting_i,
-    input logic                    pf_active_i,
 
     // Sources, flushes and pads
     input  jrec_t [NumJrnlSources-1:0] jrec_i,
-    input  logic  [NumJrnlSources-1:0] source_valid_i,
+    input  logic  [NumJrnlSources-1:0] jrec_valid_i,
     output logic  [NumJrnlSources-1:0] jrec_ready_o,
+    output logic                       space_grant_o,
     input  logic                       flush_i,
     input  logic                       ckpt_pad_i,
-    input  logic                       space_pad_ok_i,
     input  logic                       epoch_pending_i,
     input  logic  [   MapIdxWidth-1:0] epoch_map_idx_i,
     output logic                       epoch_append_o,
 
     // Ring state
-    output logic [ JrnlSeqWidth-1:0] head_o,
-    output logic [ JrnlSeqWidth-1:0] durable_o,
-    output logic                     append_o,
-    output logic [              1:0] grant_o,
-    output logic                     open_valid_o,
-    output logic                     padding_o,
-    output logic [    FillWidth-1:0] fill_o,
-    output logic [              2:0] used_units_o,
-    output logic [RingUnitWidth-1:0] tail_o,
-    output logic [ JrnlSeqWidth-1:0] unit_first_o  [RingUnits],
-    output logic                     journal_idle_o,
-    output logic                     ring_idle_o,
+    output logic [JrnlSeqWidth-1:0] head_o,
+    output logic [JrnlSeqWidth-1:0] durable_o,
+    output logic                    journal_idle_o,
 
     // Format zeroing through the ring writes
     input  logic                    zero_valid_i,
@@ -65,7 +56,21 @@ module mw_jrnl_append
     input  meta_done_t meta_done_i,
 
     output axi_req_t axi_req_o,
-    input  axi_rsp_t axi_rsp_i
+    input  axi_rsp_t axi_rsp_i,
+
+    // Power-fail flush of the ring
+    input  logic                             pwr_fail_i,
+    output logic                             pf_active_o,
+    input  logic                             spare_valid_i,
+    input  logic      [         SbWidth-1:0] spare_sb_i,
+    input  logic      [      MaxMembers-1:0] spare_mask_i,
+    input  logic      [   WriteSeqWidth-1:0] write_seq_i,
+    output die_req_t                         pf_req_o,
+    output logic      [         ChWidth-1:0] pf_req_ch_o,
+    output logic                             pf_req_valid_o,
+    input  logic                             pf_req_ready_i,
+    input  logic      [ProgUnitIdxWidth-1:0] pf_unit_index_i,
+    output die_unit_t                        pf_unit_o
 );
 
   `include "mw_assert.svh"
@@ -81,32 +86,37 @@ module mw_jrnl_append
     UnitDone
   } unit_state_e;
 
+  logic                       pf_active;
+  logic                       ring_idle;
+  logic  [NumJrnlSources-1:0] source_valid;
+  logic                       space_pad_ok;
+
   // ---------------------------------------------------------------------------
   // Append arbitration, round-robin over the sources
   // ---------------------------------------------------------------------------
 
-  logic [JrnlSeqWidth-1:0] head_q;
-  logic [JrnlSeqWidth-1:0] durable_q;
-  logic open_valid_q;
-  logic [RingUnitWidth-1:0] open_unit_q;
-  logic [FillWidth-1:0] fill_q;
-  logic padding_q;
-  logic [15:0] timer_q;
-  logic [FifoCountWidth-1:0] fifo_count_q;
-  logic fifo_room;
-  logic can_append;
-  logic [1:0] grant;
-  logic [1:0] grant_last_q;
-  logic grant_any;
-  logic append;
-  logic pad_push;
-  logic fifo_push;
-  logic [AxiDataWidth-1:0] fifo_push_data;
-  logic seal;
-  jrec_t record;
+  logic  [  JrnlSeqWidth-1:0] head_q;
+  logic  [  JrnlSeqWidth-1:0] durable_q;
+  logic                       open_valid_q;
+  logic  [ RingUnitWidth-1:0] open_unit_q;
+  logic  [     FillWidth-1:0] fill_q;
+  logic                       padding_q;
+  logic  [              15:0] timer_q;
+  logic  [FifoCountWidth-1:0] fifo_count_q;
+  logic                       fifo_room;
+  logic                       can_append;
+  logic  [               1:0] grant;
+  logic  [               1:0] grant_last_q;
+  logic                       grant_any;
+  logic                       append;
+  logic                       pad_push;
+  logic                       fifo_push;
+  logic  [  AxiDataWidth-1:0] fifo_push_data;
+  logic                       seal;
+  jrec_t                      record;
 
   assign fifo_room = (fifo_count_q < FifoCountWidth'(FifoDepth));
-  assign can_append = accepting_i && !fmt_busy_i && open_valid_q && !padding_q && fifo_room && !pf_active_i;
+  assign can_append = accepting_i && !fmt_busy_i && open_valid_q && !padding_q && fifo_room && !pf_active;
 
   always_comb begin
     grant = grant_last_q;
@@ -117,7 +127,7 @@ module mw_jrnl_append
       if (candidate >= 3'(NumJrnlSources)) begin
         candidate = candidate - 3'(NumJrnlSources);
       end
-      if (source_valid_i[candidate[1:0]]) begin
+      if (source_valid[candidate[1:0]]) begin
         grant = candidate[1:0];
         grant_any = 1'b1;
       end
@@ -176,16 +186,16 @@ module mw_jrnl_append
 
   // Open a unit only while at most two sealed units are off flash
   assign open_now = accepting_i && !fmt_busy_i && !open_valid_q && (used_units < 3'(MaxUnitsOpen)) &&
-                    !pf_active_i;
+                    !pf_active;
 
   // Pad early only when the reserved records still fit in the units behind. The timeout
   // waits until no sealed unit is off flash, so units fill under load. A power fail pads
   // at once because the update pipeline has stopped.
   assign flush_pad = (flush_i || ckpt_pad_i || flush_wait_q) && open_valid_q && (fill_q != '0) &&
-                     space_pad_ok_i;
+                     space_pad_ok;
   assign timeout_pad = open_valid_q && (fill_q != '0) &&
-                       (((timer_q >= pad_timeout_i) && (used_units == 3'd1) && space_pad_ok_i) ||
-                        pf_active_i);
+                       (((timer_q >= pad_timeout_i) && (used_units == 3'd1) && space_pad_ok) ||
+                        pf_active);
   assign retire = (unit_state_q[tail_q] == UnitDone);
 
   // Write engine signals used by the unit bookkeeping
@@ -375,7 +385,7 @@ module mw_jrnl_append
     end
   end
 
-  assign meta_load = (!meta_valid_q || meta_ready_i) && meta_any && !fmt_busy_i && !pf_active_i;
+  assign meta_load = (!meta_valid_q || meta_ready_i) && meta_any && !fmt_busy_i && !pf_active;
   assign done_fire = meta_done_valid_i;
   assign done_unit = meta_done_i.tag[RingUnitWidth-1:0];
 
@@ -408,24 +418,71 @@ module mw_jrnl_append
                           (used_units == '0 || (used_units == 3'd1 && open_valid_q && fill_q == '0));
 
   // The ring is idle when every appended record has its write response
-  assign ring_idle_o = (fifo_count_q == '0) && writes_idle && !padding_q &&
+  assign ring_idle = (fifo_count_q == '0) && writes_idle && !padding_q &&
                        !(open_valid_q && (fill_q != '0));
 
   assign head_o = head_q;
   assign durable_o = durable_q;
-  assign append_o = append;
-  assign grant_o = grant;
-  assign open_valid_o = open_valid_q;
-  assign padding_o = padding_q;
-  assign fill_o = fill_q;
-  assign used_units_o = used_units;
-  assign tail_o = tail_q;
-  assign unit_first_o = unit_first_q;
   assign meta_load_o = meta_load;
+
+  // ---------------------------------------------------------------------------
+  // Journal space and power-fail flush
+  // ---------------------------------------------------------------------------
+
+  mw_jrnl_space #(
+      .RecordsPerUnit(RecordsPerUnit),
+      .MaxUnitsOpen  (MaxUnitsOpen)
+  ) u_space (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .accept_i    (accepting_i && !fmt_busy_i && !pf_active),
+      .open_valid_i(open_valid_q),
+      .padding_i   (padding_q),
+      .fill_i      (fill_q),
+      .used_units_i(used_units),
+      .valid_i     (jrec_valid_i),
+      .valid_o     (source_valid),
+      .upd_append_i(append && !epoch_pending_i && (grant == 2'(JrnlSrcUpd))),
+      .pad_ok_o    (space_pad_ok),
+      .grant_o     (space_grant_o)
+  );
+
+  logic [2:0] ring_units;
+  logic       unused_pf_done;
+
+  assign ring_units = used_units - 3'(open_valid_q);
+
+  mw_jrnl_pf #(
+      .RingUnits(RingUnits)
+  ) u_pf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .pwr_fail_i   (pwr_fail_i),
+      .active_o     (pf_active),
+      .done_o       (unused_pf_done),
+      .ring_base_i  (ring_base_i),
+      .ring_idle_i  (ring_idle),
+      .ring_tail_i  (tail_q),
+      .ring_units_i (ring_units),
+      .unit_first_i (unit_first_q),
+      .spare_valid_i(spare_valid_i),
+      .spare_sb_i   (spare_sb_i),
+      .spare_mask_i (spare_mask_i),
+      .write_seq_i  (write_seq_i),
+      .req_o        (pf_req_o),
+      .req_ch_o     (pf_req_ch_o),
+      .req_valid_o  (pf_req_valid_o),
+      .req_ready_i  (pf_req_ready_i),
+      .unit_index_i (pf_unit_index_i),
+      .unit_o       (pf_unit_o)
+  );
+
+  assign pf_active_o = pf_active;
 
   // Only the tag and the outcome of a metadata unit are used here
   logic unused_done;
-  assign unused_done = ^{meta_done_i.ppa, meta_done_i.tag[OpTagWidth-1:RingUnitWidth]};
+  assign unused_done = ^{meta_done_i.ppa, meta_done_i.tag[OpTagWidth-1:RingUnitWidth], unused_pf_done};
 
   `MW_ASSERT(a_durable_le_head, seq_reached(head_q, durable_q))
   `MW_ASSERT(a_ring_occupancy, used_units <= 3'(MaxUnitsOpen))

@@ -1069,7 +1069,7 @@ module tb_jrnl;
       if (meta_done_valid && meta_done.ok && meta_done.tag >= 4) ckpt_copy_busy[int'(meta_done.tag) - 4] = 1'b0;
 
       // Take a credit and the next copy per item started
-      started = int'(dut.u_ckpt.items_started_o);
+      started = int'(dut.u_meta.u_ckpt.items_started_o);
       new_items = (started >= ckpt_started_seen) ? started - ckpt_started_seen : 0;
       ckpt_started_seen = started;
       for (int i = 0; i < new_items; i++) begin
@@ -1089,7 +1089,7 @@ module tb_jrnl;
       // An idle checkpoint with credit and a free copy starts its next item soon
       enabled = state_ready && !formatting && !pwr_fail && !pf_active;
       if (enabled && new_items == 0 && ckpt_credit > ckpt_credit_slack && !ckpt_copy_busy[ckpt_next_copy] &&
-          dut.u_ckpt.quiet_o) begin
+          dut.u_meta.u_ckpt.quiet_o) begin
         ckpt_idle_cycles++;
         if (ckpt_idle_cycles > ckpt_idle_max) ckpt_idle_max = ckpt_idle_cycles;
         if (ckpt_idle_cycles > CkptIdleLimit) $fatal(1, "checkpoint idle for %0d cycles with model credit %0d and copy %0d free",
@@ -1589,7 +1589,7 @@ module tb_jrnl;
     begin
       int waited;
       waited = 0;
-      while (dut.u_log.short_o) begin
+      while (dut.u_meta.u_log.short_o) begin
         @(posedge clk);
         waited++;
         if (waited > 400000) $fatal(1, "metadata log never had space");
@@ -1600,7 +1600,7 @@ module tb_jrnl;
     begin
       int waited;
       waited = 0;
-      while (dut.u_ckpt.credit_q != '0 || !dut.u_ckpt.quiet_o) begin
+      while (dut.u_meta.u_ckpt.credit_q != '0 || !dut.u_meta.u_ckpt.quiet_o) begin
         @(posedge clk);
         waited++;
         if (waited > 100000) $fatal(1, "checkpoint never paused");
@@ -1683,11 +1683,11 @@ module tb_jrnl;
       int items_before;
       cfg.ckpt_rate = 4'd0;
       units_before = journal_units_sent;
-      items_before = int'(dut.u_ckpt.items_started_o);
+      items_before = int'(dut.u_meta.u_ckpt.items_started_o);
       gen_records = 1'b1;
       repeat (3000) begin
         @(posedge clk);
-        if (int'(dut.u_ckpt.items_started_o) != items_before) $fatal(1, "checkpoint item started with CKPT_RATE 0 and log space left");
+        if (int'(dut.u_meta.u_ckpt.items_started_o) != items_before) $fatal(1, "checkpoint item started with CKPT_RATE 0 and log space left");
       end
       if (journal_units_sent - units_before < 3 || !log_has_space()) $fatal(1, "CKPT_RATE 0 phase did not run as intended");
       $display("[%0d] CKPT_RATE 0: %0d journal units sent and no checkpoint item started", cycle,

@@ -1,0 +1,279 @@
+// Checkpoint, metadata log and metadata erases
+
+module mw_jrnl_meta
+  import mw_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+
+    // Control from the journal
+    input  logic                    ckpt_enable_i,
+    input  logic                    restart_i,
+    input  logic                    clear_i,
+    input  logic                    tail_load_i,
+    input  logic [     SbWidth-1:0] tail_sb_i,
+    input  logic                    fmt_busy_i,
+    input  logic                    mount_busy_i,
+    input  logic                    unit_sent_i,
+    input  logic [JrnlSeqWidth-1:0] head_i,
+    input  logic [JrnlSeqWidth-1:0] durable_i,
+    output logic                    ckpt_quiet_o,
+    output logic                    ckpt_pad_o,
+    output logic                    log_quiet_o,
+
+    // Update pipeline hold for checkpoint labels
+    output logic upd_hold_o,
+    input  logic upd_idle_i,
+
+    // Map cache
+    output mapc_req_t mapc_req_o,
+    output logic      mapc_valid_o,
+    input  logic      mapc_ready_i,
+    input  mapc_rsp_t mapc_rsp_i,
+    input  logic      mapc_rsp_valid_i,
+
+    // Superblock table entries and write pointers
+    output logic                                info_req_valid_o,
+    output logic      [SbWidth-1:0]             info_req_sb_o,
+    input  logic                                info_req_ready_i,
+    input  logic                                info_rsp_valid_i,
+    input  sb_entry_t                           info_rsp_i,
+    input  logic      [        1:0][LbaWidth:0] part_wptr_i,
+
+    // DRAM, with the ring writes passing through
+    input  axi_req_t ring_axi_req_i,
+    output axi_rsp_t ring_axi_rsp_o,
+    output axi_req_t axi_req_o,
+    input  axi_rsp_t axi_rsp_i,
+
+    // Metadata stream
+    input  meta_wr_t                 ring_meta_i,
+    input  logic                     ring_meta_valid_i,
+    output logic                     ring_meta_ready_o,
+    output logic                     ring_done_valid_o,
+    output meta_wr_t                 meta_wr_o,
+    output logic                     meta_wr_valid_o,
+    input  logic                     meta_wr_ready_i,
+    input  meta_done_t               meta_done_i,
+    input  logic                     meta_done_valid_i,
+    output logic                     meta_block_valid_o,
+    output logic       [SbWidth-1:0] meta_block_o,
+
+    // Erase requests of format and mount, and their results
+    input  logic [  SbWidth-1:0] fmt_erase_sb_i,
+    input  logic                 fmt_erase_mark_i,
+    input  logic [          1:0] fmt_erase_ctx_i,
+    input  logic                 fmt_erase_valid_i,
+    input  logic                 fmt_done_ready_i,
+    input  logic [  SbWidth-1:0] mount_erase_sb_i,
+    input  logic                 mount_erase_valid_i,
+    output logic                 engine_ready_o,
+    output logic                 engine_idle_o,
+    output logic [  SbWidth-1:0] done_sb_o,
+    output logic [          1:0] done_ctx_o,
+    output logic [MemberWidth:0] done_members_o,
+    output logic                 done_failed_o,
+    output logic                 done_valid_o,
+    output logic                 done_o,
+
+    // Member masks, lent to the mount while it runs
+    input  logic                  mount_mask_req_valid_i,
+    input  logic [   SbWidth-1:0] mount_mask_req_sb_i,
+    output logic                  mount_mask_req_ready_o,
+    output logic                  mount_mask_rsp_valid_o,
+    output logic                  mask_req_valid_o,
+    output logic [   SbWidth-1:0] mask_req_sb_o,
+    input  logic                  mask_req_ready_i,
+    input  logic                  mask_rsp_valid_i,
+    input  logic [MaxMembers-1:0] mask_rsp_i,
+
+    // Erases and bad-block marks
+    output erase_req_t  erase_o,
+    output logic        erase_valid_o,
+    input  logic        erase_ready_i,
+    input  erase_done_t erase_done_i,
+    input  logic        erase_done_valid_i,
+    output bbt_wr_t     bbt_wr_o,
+    output logic        bbt_wr_valid_o,
+    input  logic        bbt_ready_i
+);
+
+  `include "mw_assert.svh"
+
+  logic [       23:0] items_started;
+  logic [       23:0] items_done;
+  logic [       23:0] round_items;
+  logic               log_eager;
+  logic               log_short;
+  logic               ckpt_mask_req_valid;
+  logic [SbWidth-1:0] ckpt_mask_req_sb;
+  logic               ckpt_mask_req_ready;
+  logic               ckpt_mask_rsp_valid;
+  logic [SbWidth-1:0] log_erase_sb;
+  logic               log_erase_valid;
+  logic               engine_ready;
+
+  mw_jrnl_ckpt u_ckpt (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .enable_i         (ckpt_enable_i),
+      .restart_i        (restart_i),
+      .unit_sent_i      (unit_sent_i),
+      .eager_i          (log_eager),
+      .short_i          (log_short),
+      .head_i           (head_i),
+      .durable_i        (durable_i),
+      .quiet_o          (ckpt_quiet_o),
+      .pad_o            (ckpt_pad_o),
+      .items_started_o  (items_started),
+      .items_done_o     (items_done),
+      .round_items_o    (round_items),
+      .upd_hold_o       (upd_hold_o),
+      .upd_idle_i       (upd_idle_i),
+      .mapc_req_o       (mapc_req_o),
+      .mapc_valid_o     (mapc_valid_o),
+      .mapc_ready_i     (mapc_ready_i),
+      .mapc_rsp_i       (mapc_rsp_i),
+      .mapc_rsp_valid_i (mapc_rsp_valid_i),
+      .info_req_valid_o (info_req_valid_o),
+      .info_req_sb_o    (info_req_sb_o),
+      .info_req_ready_i (info_req_ready_i),
+      .info_rsp_valid_i (info_rsp_valid_i),
+      .info_rsp_i       (info_rsp_i),
+      .part_wptr_i      (part_wptr_i),
+      .mask_req_valid_o (ckpt_mask_req_valid),
+      .mask_req_sb_o    (ckpt_mask_req_sb),
+      .mask_req_ready_i (ckpt_mask_req_ready),
+      .mask_rsp_valid_i (ckpt_mask_rsp_valid),
+      .mask_rsp_i       (mask_rsp_i),
+      .ring_axi_req_i   (ring_axi_req_i),
+      .ring_axi_rsp_o   (ring_axi_rsp_o),
+      .axi_req_o        (axi_req_o),
+      .axi_rsp_i        (axi_rsp_i),
+      .ring_meta_i      (ring_meta_i),
+      .ring_meta_valid_i(ring_meta_valid_i),
+      .ring_meta_ready_o(ring_meta_ready_o),
+      .ring_done_valid_o(ring_done_valid_o),
+      .meta_wr_o        (meta_wr_o),
+      .meta_wr_valid_o  (meta_wr_valid_o),
+      .meta_wr_ready_i  (meta_wr_ready_i),
+      .meta_done_i      (meta_done_i),
+      .meta_done_valid_i(meta_done_valid_i)
+  );
+
+  mw_jrnl_log u_log (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .cfg_i               (cfg_i),
+      .restart_i           (restart_i),
+      .clear_i             (clear_i),
+      .tail_load_i         (tail_load_i),
+      .tail_sb_i           (tail_sb_i),
+      .fmt_busy_i          (fmt_busy_i || mount_busy_i),
+      .meta_fire_i         (meta_wr_valid_o && meta_wr_ready_i),
+      .meta_tag_i          (meta_wr_o.tag),
+      .meta_done_i         (meta_done_i),
+      .meta_done_valid_i   (meta_done_valid_i),
+      .items_started_i     (items_started),
+      .items_done_i        (items_done),
+      .round_items_i       (round_items),
+      .eager_o             (log_eager),
+      .short_o             (log_short),
+      .quiet_o             (log_quiet_o),
+      .meta_block_valid_o  (meta_block_valid_o),
+      .meta_block_o        (meta_block_o),
+      .erase_sb_o          (log_erase_sb),
+      .erase_valid_o       (log_erase_valid),
+      .erase_ready_i       (engine_ready && !fmt_busy_i && !mount_busy_i),
+      .erase_done_sb_i     (done_sb_o),
+      .erase_done_meta_i   (!done_ctx_o[1]),
+      .erase_done_members_i(done_members_o),
+      .erase_done_i        (done_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Erase engine shared by format, mount and log
+  // ---------------------------------------------------------------------------
+
+  logic [SbWidth-1:0] engine_sb;
+  logic               engine_mark;
+  logic [        1:0] engine_ctx;
+  logic               engine_valid;
+  logic               engine_done_ready;
+  logic               ext_mask_req_valid;
+  logic [SbWidth-1:0] ext_mask_req_sb;
+  logic               ext_mask_req_ready;
+  logic               ext_mask_rsp_valid;
+
+  // Format and mount run alone, and the log waits for both. The mask port
+  // serves the mount's replay lookups during a mount and the checkpoint's
+  // otherwise.
+  always_comb begin
+    engine_sb    = log_erase_sb;
+    engine_mark  = 1'b1;
+    engine_ctx   = 2'b00;
+    engine_valid = log_erase_valid && !fmt_busy_i && !mount_busy_i;
+    if (fmt_busy_i) begin
+      engine_sb    = fmt_erase_sb_i;
+      engine_mark  = fmt_erase_mark_i;
+      engine_ctx   = fmt_erase_ctx_i;
+      engine_valid = fmt_erase_valid_i;
+    end else if (mount_busy_i) begin
+      engine_sb    = mount_erase_sb_i;
+      engine_ctx   = 2'b01;
+      engine_valid = mount_erase_valid_i;
+    end
+  end
+
+  assign engine_done_ready = !fmt_busy_i || fmt_done_ready_i;
+  assign done_o = done_valid_o && engine_done_ready;
+
+  assign ext_mask_req_valid = mount_busy_i ? mount_mask_req_valid_i : ckpt_mask_req_valid;
+  assign ext_mask_req_sb = mount_busy_i ? mount_mask_req_sb_i : ckpt_mask_req_sb;
+  assign mount_mask_req_ready_o = mount_busy_i && ext_mask_req_ready;
+  assign mount_mask_rsp_valid_o = mount_busy_i && ext_mask_rsp_valid;
+  assign ckpt_mask_req_ready = !mount_busy_i && ext_mask_req_ready;
+  assign ckpt_mask_rsp_valid = !mount_busy_i && ext_mask_rsp_valid;
+
+  mw_jrnl_erase u_erase (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .req_sb_i            (engine_sb),
+      .req_mark_i          (engine_mark),
+      .req_ctx_i           (engine_ctx),
+      .req_valid_i         (engine_valid),
+      .req_ready_o         (engine_ready),
+      .done_sb_o           (done_sb_o),
+      .done_ctx_o          (done_ctx_o),
+      .done_members_o      (done_members_o),
+      .done_failed_o       (done_failed_o),
+      .done_valid_o        (done_valid_o),
+      .done_ready_i        (engine_done_ready),
+      .idle_o              (engine_idle_o),
+      .ext_mask_req_valid_i(ext_mask_req_valid),
+      .ext_mask_req_sb_i   (ext_mask_req_sb),
+      .ext_mask_req_ready_o(ext_mask_req_ready),
+      .ext_mask_rsp_valid_o(ext_mask_rsp_valid),
+      .mask_req_valid_o    (mask_req_valid_o),
+      .mask_req_sb_o       (mask_req_sb_o),
+      .mask_req_ready_i    (mask_req_ready_i),
+      .mask_rsp_valid_i    (mask_rsp_valid_i),
+      .mask_rsp_i          (mask_rsp_i),
+      .erase_o             (erase_o),
+      .erase_valid_o       (erase_valid_o),
+      .erase_ready_i       (erase_ready_i),
+      .erase_done_i        (erase_done_i),
+      .erase_done_valid_i  (erase_done_valid_i),
+      .bbt_wr_o            (bbt_wr_o),
+      .bbt_wr_valid_o      (bbt_wr_valid_o),
+      .bbt_ready_i         (bbt_ready_i)
+  );
+
+  assign engine_ready_o = engine_ready;
+
+  `MW_ASSERT_HANDSHAKE(a_meta_handshake, meta_wr_valid_o, meta_wr_ready_i, meta_wr_o)
+  `MW_ASSERT(a_one_owner, !(fmt_busy_i && mount_busy_i))
+
+endmodule
