@@ -40,6 +40,8 @@ rtl/mw_alloc.sv
 rtl/mw_par_wq.sv
 rtl/mw_par_recon.sv
 rtl/mw_par_rows.sv
+rtl/mw_par_snap.sv
+rtl/mw_par_axi.sv
 rtl/mw_par.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv
@@ -65,6 +67,7 @@ rtl/mw_jrnl_replay_dir.sv
 rtl/mw_jrnl_replay.sv
 rtl/mw_die_rr.sv
 rtl/mw_die_rdq.sv
+rtl/mw_die_reads.sv
 rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv
 rtl/mw_die_erase.sv
