@@ -26,6 +26,7 @@ typedef struct pend {
   int programmed;
   uint32_t ppa;
   int counted_sb;  // superblock holding a pending decrement for this op, or -1
+  uint32_t host_ppa;  // where the host program put it, before any relocation
 } pend_t;
 
 typedef struct entry {
@@ -38,6 +39,7 @@ typedef struct entry {
   int lost;
   int was_lost;
   uint32_t ppa;
+  uint32_t host_ppa;  // PPA that the committed WRITE's journal record carries
   pend_t *pend;
   int npend;
   int cpend;
@@ -353,6 +355,7 @@ static void unit_commit(entry_t *e, int i, int end) {
   e->ambiguous = 0;
   e->mapped = p->kind == OP_WRITE && p->programmed;
   e->ppa = p->ppa;
+  e->host_ppa = p->host_ppa;
   if (e->mapped) sb_count[sb_of(e->ppa)]++;
   pend_remove(e, i);
 }
@@ -457,6 +460,7 @@ int mdl_program(int kind, int map_idx, int ppa, int uniform, long long word) {
   }
   p->programmed = 1;
   p->ppa = (uint32_t)ppa;
+  p->host_ppa = (uint32_t)ppa;
   phys_put((uint32_t)ppa, (uint32_t)map_idx, p->gen);
   if (p->counted_sb < 0 && e->mapped) {
     p->counted_sb = sb_of(e->ppa);
@@ -588,6 +592,7 @@ void mdl_restore(int map_idx, int gen, int ppa) {
   e->gen = (uint32_t)gen;
   e->mapped = ppa >= 0;
   e->ppa = ppa >= 0 ? (uint32_t)ppa : 0;
+  e->host_ppa = e->ppa;
   if (e->mapped) {
     sb_count[sb_of(e->ppa)]++;
     phys_put(e->ppa, (uint32_t)map_idx, (uint32_t)gen);
@@ -604,6 +609,14 @@ int mdl_sb_count(int sb) { return sb_count[sb & (SB_COUNT - 1)]; }
 int mdl_sb_known(int sb) { return !sb_unknown[sb & (SB_COUNT - 1)]; }
 
 // Committed map entry: {valid, lost, ppa}, zero when unmapped
+// The entry that the journal record of the last completed WRITE carries
+int mdl_host_entry(int map_idx) {
+  entry_t *e = entry_find((uint32_t)map_idx);
+  if (e && e->lost) return (int)0x40000000u;
+  if (!e || !e->mapped) return 0;
+  return (int)(0x80000000u | e->host_ppa);
+}
+
 int mdl_map_entry(int map_idx) {
   entry_t *e = entry_find((uint32_t)map_idx);
   if (e && e->lost) return (int)0x40000000u;

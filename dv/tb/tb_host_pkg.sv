@@ -362,7 +362,7 @@ package mw_tb_host_pkg;
             mdl_write_end(int'(c.id), result);
             if (c.status == StSuccess)
               for (int unsigned u = 0; u < c.units; u++) begin
-                int entry = mdl_map_entry(int'(c.map_idx + u));
+                int entry = mdl_host_entry(int'(c.map_idx + u));
                 c.journal_keys.push_back(jrnl_key(JrHost, int'(c.map_idx + u), entry));
               end
           end

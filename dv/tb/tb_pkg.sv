@@ -37,6 +37,7 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_sb_count(input int sb);
   import "DPI-C" function int mdl_sb_known(input int sb);
   import "DPI-C" function int mdl_map_entry(input int map_idx);
+  import "DPI-C" function int mdl_host_entry(input int map_idx);
   import "DPI-C" function int mdl_errors();
   import "DPI-C" function int mdl_programs_host();
   import "DPI-C" function int mdl_programs_gc();
