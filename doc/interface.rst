@@ -2820,10 +2820,13 @@ the intact unit with the lowest. The superblocks from So to Sn in ring order
 are in use. The mount erases the good members of every other metadata
 superblock, marks a member whose erase fails as bad, and restarts the
 metadata stream at the superblock after Sn, with So as the oldest superblock
-in use. The checkpoint round restarts at its first item, so the log reclaims So
-once a round started after the seal of the first new superblock is on flash.
-A mount ends with an error when the superblock after Sn is So, because the log
-then has no room to restart.
+in use. The checkpoint round restarts at its first item. Once a whole round
+started after the restart is on flash, every item has a copy with a label at or
+past G and every journal record in So to Sn is below G, so the log erases So to
+Sn in ring order and reuses them. A range with a single free superblock after
+Sn therefore keeps working, provided that superblock holds a round. A mount
+ends with an error when the superblock after Sn is So, because the log then has
+no room to restart.
 
 Cuts during a mount
 -------------------

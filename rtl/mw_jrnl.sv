@@ -548,6 +548,7 @@ module mw_jrnl
       .clear_i             (fmt_start || (mount_start_i && !ready_q)),
       .tail_load_i         (mount_restart),
       .tail_sb_i           (mount_tail_sb),
+      .restart_sb_i        (meta_restart_sb_o),
       .fmt_busy_i          (fmt_busy || mount_busy),
       .meta_fire_i         (meta_wr_valid_o && meta_wr_ready_i),
       .meta_tag_i          (meta_wr_o.tag),

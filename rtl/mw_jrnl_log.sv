@@ -15,9 +15,10 @@ module mw_jrnl_log
     input logic clear_i,
     input logic fmt_busy_i,
 
-    // Oldest superblock in use after a mount
+    // Oldest superblock in use and first new superblock after a mount
     input logic               tail_load_i,
     input logic [SbWidth-1:0] tail_sb_i,
+    input logic [SbWidth-1:0] restart_sb_i,
 
     // Metadata units in flight
     input logic                        meta_fire_i,
@@ -188,12 +189,18 @@ module mw_jrnl_log
       for (int e = 0; e < SealDepth; e++) begin
         seal_mask_q[e] <= '0;
       end
-      seal_rd_q     <= '0;
-      seal_wr_q     <= '0;
-      seal_count_q  <= '0;
-      group_rd_q    <= '0;
-      group_wr_q    <= '0;
-      group_count_q <= '0;
+      seal_rd_q       <= '0;
+      seal_wr_q       <= '0;
+      seal_count_q    <= '0;
+      group_rd_q      <= '0;
+
+      // After a mount the superblocks in use form one group, ripe once a whole round started
+      // after the restart is on flash. Waiting for the seal of the first new superblock
+      // instead would hang a range with a single free superblock.
+      group_wr_q      <= GroupPtrWidth'(tail_load_i);
+      group_count_q   <= (GroupPtrWidth + 1)'(tail_load_i);
+      group_end_q[0]  <= restart_sb_i;
+      group_item_q[0] <= '0;
     end else begin
       // Follow the superblock the metadata stream writes
       if (placed && !late_done && (!cur_valid_q || seal_push || !switch_block)) begin
