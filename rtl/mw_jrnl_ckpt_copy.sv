@@ -260,8 +260,9 @@ module mw_jrnl_ckpt_copy
   end
 
   mw_fifo #(
-      .Width(AxiDataWidth),
-      .Depth(StageDepth)
+      .Width       (AxiDataWidth),
+      .Depth       (StageDepth),
+      .HeadRegister(1'b1)
   ) u_stage (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

@@ -110,18 +110,39 @@ module mw_jrnl_mount_load
   assign last_k = ({1'b0, bitmap_k_q} + 1'b1 >= mcfg_i.bitmap_segs);
   assign last_sb = (bitmap_sb_q == cfg_i.part[part_q].sb_last);
 
+  // Register the directory bases
+  // The bases are sampled a cycle early to keep cfg_i off the AR and unit read ports.
+  // The first read leaves a cycle after start_i, so cfg_i must be stable from start_i on.
+  logic [AddrWidth-1:0] map_slot_base_q;
+  logic [AddrWidth-1:0] bitmap_slot_base_q;
+  logic [AddrWidth-1:0] small_slot_base_q;
+  logic [AddrWidth-1:0] buffer_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_slot_base_q    <= '0;
+      bitmap_slot_base_q <= '0;
+      small_slot_base_q  <= '0;
+      buffer_base_q      <= '0;
+    end else begin
+      map_slot_base_q    <= cfg_i.scratch_base + DirMapOffset;
+      bitmap_slot_base_q <= cfg_i.scratch_base + DirBitmapOffset;
+      small_slot_base_q  <= cfg_i.scratch_base + DirSmallOffset;
+      buffer_base_q      <= cfg_i.scratch_base + DirLoadOffset;
+    end
+  end
+
   always_comb begin
     item_valid = 1'b0;
     item_slot_addr = '0;
     item_dest = '0;
     if (step_q == LdMap) begin
       item_valid = !error_q || item_ar_wait_q;
-      item_slot_addr = cfg_i.scratch_base + DirMapOffset + (AddrWidth'(map_slot_q) << 4);
+      item_slot_addr = map_slot_base_q + (AddrWidth'(map_slot_q) << 4);
       item_dest = cfg_i.map_base + (AddrWidth'(map_seg) << 12);
     end else if (step_q == LdBitmap) begin
       item_valid = !error_q || item_ar_wait_q;
-      item_slot_addr = cfg_i.scratch_base + DirBitmapOffset +
-                       (AddrWidth'({bitmap_sb_q, bitmap_k_q}) << 4);
+      item_slot_addr = bitmap_slot_base_q + (AddrWidth'({bitmap_sb_q, bitmap_k_q}) << 4);
       item_dest = cfg_i.bitmap_base + (AddrWidth'(bitmap_sb_q) << 16) +
                   (AddrWidth'(bitmap_k_q) << 12);
     end
@@ -150,9 +171,6 @@ module mw_jrnl_mount_load
   logic table_ar_valid;
   logic [AddrWidth-1:0] table_ar_addr;
   logic [7:0] table_ar_len;
-  logic [AddrWidth-1:0] buffer_base;
-
-  assign buffer_base = cfg_i.scratch_base + DirLoadOffset;
   assign ar_fire = axi_req_o.ar_valid && axi_rsp_i.ar_ready;
   assign r_fire = axi_rsp_i.r_valid && axi_req_o.r_ready;
   assign item_take = slot_ar_valid && axi_rsp_i.ar_ready;
@@ -168,7 +186,7 @@ module mw_jrnl_mount_load
       axi_req_o.ar.addr  = item_slot_addr;
       axi_req_o.ar_valid = 1'b1;
     end else if (step_q == LdSlotRead) begin
-      axi_req_o.ar.addr  = cfg_i.scratch_base + DirSmallOffset + (table_slot_addr << 4);
+      axi_req_o.ar.addr  = small_slot_base_q + (table_slot_addr << 4);
       axi_req_o.ar_valid = 1'b1;
     end else begin
       axi_req_o.ar.addr  = table_ar_addr;
@@ -251,7 +269,7 @@ module mw_jrnl_mount_load
     table_rd          = '0;
     table_rd.src      = RdSrcMount;
     table_rd.ppa      = table_ppa_q;
-    table_rd.addr     = buffer_base;
+    table_rd.addr     = buffer_base_q;
     table_rd.oob_only = 1'b0;
   end
 
@@ -292,7 +310,7 @@ module mw_jrnl_mount_load
   assign beats_total = (table_q == TablePart) ? BeatIdxWidth'(1) : BeatIdxWidth'(256);
   assign table_ar_valid = (step_q == LdStream) && (beats_asked_q < beats_total) &&
                           ((5'(beat_count) + beats_open_q) <= 5'(BeatDepth - BeatBurst));
-  assign table_ar_addr = buffer_base + (AddrWidth'(beats_asked_q) << 4);
+  assign table_ar_addr = buffer_base_q + (AddrWidth'(beats_asked_q) << 4);
   assign table_ar_len = (table_q == TablePart) ? 8'd0 : 8'(BeatBurst - 1);
   assign beat_push = r_fire && info_empty && (step_q == LdStream);
 
