@@ -6,6 +6,7 @@ rtl/mw_sync.sv
 rtl/mw_fifo.sv
 rtl/mw_axi_mux_arb.sv
 rtl/mw_axi_mux.sv
+rtl/mw_axi_slice.sv
 rtl/mw_csr_cap.sv
 rtl/mw_csr_axil.sv
 rtl/mw_csr_regs.sv

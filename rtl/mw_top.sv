@@ -64,6 +64,8 @@ module mw_top
   // m_axi clients
   axi_req_t        [ NumAxiClients-1:0]                 axi_client_req;
   axi_rsp_t        [ NumAxiClients-1:0]                 axi_client_rsp;
+  axi_req_t                                             axi_mux_req;
+  axi_rsp_t                                             axi_mux_rsp;
 
   // map cache clients
   mapc_req_t       [NumMapcClients-1:0]                 mapc_req;
@@ -1127,7 +1129,7 @@ module mw_top
       stat_evt.retry_level[c] = die_req_o[c].retry;
     end
 
-    // GC counts come from mw_gc, and reconstructions from mw_par are not built yet
+    // GC counts come from mw_gc, and reconstructions from mw_par
     stat_evt.host_waiting = pace_evt.host_waiting;
     stat_evt.gc_victim = gc_stat.victim;
     stat_evt.gc_relocated = gc_stat.relocated;
@@ -1147,8 +1149,18 @@ module mw_top
       .rst_ni      (rst_ni),
       .client_req_i(axi_client_req),
       .client_rsp_o(axi_client_rsp),
-      .axi_req_o   (m_axi_req_o),
-      .axi_rsp_i   (m_axi_rsp_i)
+      .axi_req_o   (axi_mux_req),
+      .axi_rsp_i   (axi_mux_rsp)
+  );
+
+  // Register every m_axi channel at the port
+  mw_axi_slice u_axi_slice (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .in_req_i (axi_mux_req),
+      .in_rsp_o (axi_mux_rsp),
+      .out_req_o(m_axi_req_o),
+      .out_rsp_i(m_axi_rsp_i)
   );
 
 endmodule

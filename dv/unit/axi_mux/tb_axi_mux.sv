@@ -13,6 +13,8 @@ module tb_axi_mux;
 
   axi_req_t [NumClients-1:0] client_req;
   axi_rsp_t [NumClients-1:0] client_rsp;
+  axi_req_t mux_req;
+  axi_rsp_t mux_rsp;
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
 
@@ -23,9 +25,24 @@ module tb_axi_mux;
     .rst_ni       (rst_n),
     .client_req_i (client_req),
     .client_rsp_o (client_rsp),
-    .axi_req_o    (axi_req),
-    .axi_rsp_i    (axi_rsp)
+    .axi_req_o    (mux_req),
+    .axi_rsp_i    (mux_rsp)
   );
+
+  // Port register slice, as in mw_top
+  mw_axi_slice u_slice (
+    .clk_i     (clk),
+    .rst_ni    (rst_n),
+    .in_req_i  (mux_req),
+    .in_rsp_o  (mux_rsp),
+    .out_req_o (axi_req),
+    .out_rsp_i (axi_rsp)
+  );
+
+  // Check the port's ready outputs in reset
+  always @(posedge clk) begin
+    if (!rst_n && (axi_req.r_ready || axi_req.b_ready)) $fatal(1, "ready output high in reset");
+  end
 
   // ---------------------------------------------------------------------------
   // Memory side: in-order slave with random latency and backpressure
