@@ -1344,6 +1344,14 @@ order. ``r_ready`` and ``b_ready`` can be low, and the slave must hold its beat.
 The block never uses a response other than OKAY, and an error response is a
 test failure.
 
+Every ``m_axi`` output is driven from a register, and no input reaches an output
+in the same cycle. Each channel passes a two-entry register slice at the port,
+which adds two cycles to every DRAM round trip. A W beat is presented only after
+the AW handshake of its burst has taken place at the port. ``r_ready`` and
+``b_ready`` are low while ``rst_ni`` is asserted and in the first cycle after
+its release, so the slave must hold any beat it presents then. After that they
+are low only while the block's own slice for that channel is full.
+
 Parity master (m_axi_par)
 =========================
 

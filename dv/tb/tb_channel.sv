@@ -352,9 +352,11 @@ module tb_channel
             if (u.oob.kind == OobJournal) journal_units_done++;
             if (u.oob.kind == OobGc) begin
               automatic longint unsigned addr = longint'(u.addr);
+              automatic int src = gc_src_of_addr.exists(addr) ? int'(gc_src_of_addr[addr]) : -1;
+              automatic int ppa = int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit));
               gc_program_units++;
-              if (!model_stale) void'(mdl_gc_program(int'(u.oob.word), int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit)),
-                                   gc_src_of_addr.exists(addr) ? int'(gc_src_of_addr[addr]) : -1, uniform, word));
+              if (model_stale) stale_gc_programs.push_back('{int'(u.oob.word), ppa, src, uniform, word});
+              else void'(mdl_gc_program(int'(u.oob.word), ppa, src, uniform, word));
             end else begin
               void'(mdl_program(int'(u.oob.kind), int'(u.oob.word),
                                 int'(make_ppa(h.block, h.page, Ch, d, u.plane, u.unit)), uniform, word));

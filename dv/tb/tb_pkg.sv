@@ -330,6 +330,17 @@ package mw_tb_pkg;
   // From a cut until the model is restored after the mount, the model is not
   // a reference: ring records and erases are not checked against it
   bit          model_stale;
+
+  // GC programs that finish while the model is stale, replayed into it once it
+  // is restored, because their RELOC records are applied only after the restore
+  typedef struct {
+    int      map_idx;
+    int      ppa;
+    int      src_ppa;
+    int      uniform;
+    longint  word;
+  } stale_gc_program_t;
+  stale_gc_program_t stale_gc_programs[$];
   longint unsigned gc_unit_cycle[int unsigned];  // map index -> cycle its last GC copy reached flash
   int unsigned journal_units_done;
 

@@ -200,6 +200,7 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   hst.reset_state();
   hst.shadow.delete();
   hst.flushed_below = 0;
+  stale_gc_programs.delete();
   model_stale = 0;
   ckpt_map_done.delete();
   ckpt_on_flash.delete();

@@ -291,6 +291,7 @@ task automatic cut_reset_with_access(string why);
   tb_dram_reset(int'(seed) * 7919 + int'(cuts));
   programs_in_flight.delete();
   gc_src_of_addr.delete();
+  stale_gc_programs.delete();
   model_stale = 1;
   jrnl_ring_reset();
   jrnl_seq_of.delete();

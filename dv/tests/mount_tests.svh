@@ -70,6 +70,7 @@ task automatic power_cut(int warn_cycles = -1, string why = "");
   tb_dram_reset(int'(seed) * 7919 + int'(cuts));
   programs_in_flight.delete();
   gc_src_of_addr.delete();
+  stale_gc_programs.delete();
   model_stale = 1;
   jrnl_ring_reset();
   jrnl_seq_of.delete();
@@ -399,6 +400,19 @@ task automatic restore_models(string label);
 
   // The checkpoint check starts from the mounted map, as if written at sequence 0
   foreach (back_ppa[idx]) jrnl_hist[int'(idx)].push_back('{0, 32'h8000_0000 | back_ppa[idx]});
+
+  // Replay GC programs made since the mount whose unit still maps to the source.
+  // Their RELOC records reach the ring after the restore and need the copy known.
+  // Other copies lost their compare-and-swap or were read back at the new PPA.
+  foreach (stale_gc_programs[i]) begin
+    automatic stale_gc_program_t g = stale_gc_programs[i];
+    if (g.src_ppa >= 0 && mdl_map_entry(g.map_idx) == int'(32'h8000_0000 | g.src_ppa))
+      void'(mdl_gc_program(g.map_idx, g.ppa, g.src_ppa, g.uniform, g.word));
+  end
+  if (stale_gc_programs.size() != 0)
+    tb_note($sformatf("%s: %0d GC programs made since the mount replayed into the model", label,
+                      stale_gc_programs.size()));
+  stale_gc_programs.delete();
   model_stale = 0;
 endtask
 
@@ -647,6 +661,7 @@ task automatic test_reset_mount();
   tb_dram_reset(int'(seed) * 7919 + 1);
   programs_in_flight.delete();
   gc_src_of_addr.delete();
+  stale_gc_programs.delete();
   model_stale = 1;
   jrnl_ring_reset();
   jrnl_seq_of.delete();
