@@ -365,6 +365,7 @@ endtask
 // after a mount is checked as before the cut
 task automatic restore_models(string label);
   logic [31:0] head;
+  int replayed;
   int carried = mdl_errors() + mdl_sbt_errors();
   if (carried != 0) begin
     errors += carried;
@@ -404,13 +405,16 @@ task automatic restore_models(string label);
   // Replay GC programs made since the mount whose unit still maps to the source.
   // Their RELOC records reach the ring after the restore and need the copy known.
   // Other copies lost their compare-and-swap or were read back at the new PPA.
+  replayed = 0;
   foreach (stale_gc_programs[i]) begin
     automatic stale_gc_program_t g = stale_gc_programs[i];
-    if (g.src_ppa >= 0 && mdl_map_entry(g.map_idx) == int'(32'h8000_0000 | g.src_ppa))
+    if (g.src_ppa >= 0 && mdl_map_entry(g.map_idx) == int'(32'h8000_0000 | g.src_ppa)) begin
       void'(mdl_gc_program(g.map_idx, g.ppa, g.src_ppa, g.uniform, g.word));
+      replayed++;
+    end
   end
   if (stale_gc_programs.size() != 0)
-    tb_note($sformatf("%s: %0d GC programs made since the mount replayed into the model", label,
+    tb_note($sformatf("%s: %0d of %0d GC programs made since the mount replayed into the model", label, replayed,
                       stale_gc_programs.size()));
   stale_gc_programs.delete();
   model_stale = 0;
