@@ -2836,10 +2836,13 @@ the intact unit with the lowest. The superblocks from So to Sn in ring order
 are in use. The mount erases the good members of every other metadata
 superblock, marks a member whose erase fails as bad, and restarts the
 metadata stream at the superblock after Sn, with So as the oldest superblock
-in use. The checkpoint round restarts at its first item, so the log reclaims So
-once a round started after the seal of the first new superblock is on flash.
-A mount ends with an error when the superblock after Sn is So, because the log
-then has no room to restart.
+in use. The checkpoint round restarts at its first item. Once a whole round
+started after the restart is on flash, every item has a copy with a label at or
+past G and every journal record in So to Sn is below G, so the log erases So to
+Sn in ring order and reuses them. A range with a single free superblock after
+Sn therefore keeps working, provided that superblock holds a round. A mount
+ends with an error when the superblock after Sn is So, because the log then has
+no room to restart.
 
 Cuts during a mount
 -------------------
@@ -3061,7 +3064,13 @@ The scan reads every unit of the metadata range, R × members × PAGES × 4 unit
 in groups of one plane page per READ, and each die takes one READ at a time. The
 loads read N units, and the replay reads the journal units since the oldest
 label, at most those of two rounds (about 2 × N / CKPT_RATE units). Zeroing the
-directory writes 1 MiB plus 16 bytes for each item slot in use.
+directory writes 1 MiB plus 16 bytes for each item slot in use. The close reads
+the OOB of each open superblock up to its first erased page, and the mount ends
+only when every RETIRING superblock that it closed has been collected whole.
+
+No target binds the mount time. After a flushed fill of both partitions at the
+small test geometry (four metadata superblocks, CKPT_RATE 8) the mount took
+1,014,470 cycles (mount_r12_time in ``make measure``).
 
 
 Targets and how they are measured

@@ -56,11 +56,15 @@ rtl/mw_jrnl_log.sv
 rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv
 rtl/mw_jrnl_erase.sv
+rtl/mw_jrnl_meta.sv
 rtl/mw_jrnl_mount_dir.sv
+rtl/mw_jrnl_mount_clear.sv
+rtl/mw_jrnl_mount_axi.sv
 rtl/mw_jrnl_mount.sv
 rtl/mw_jrnl.sv
 rtl/mw_jrnl_replay_close.sv
 rtl/mw_jrnl_replay_apply.sv
+rtl/mw_jrnl_replay_dir.sv
 rtl/mw_jrnl_replay.sv
 rtl/mw_die_rr.sv
 rtl/mw_die_rdq.sv
