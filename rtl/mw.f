@@ -36,6 +36,7 @@ rtl/mw_alloc_stream.sv
 rtl/mw_alloc_issue.sv
 rtl/mw_alloc_drain.sv
 rtl/mw_alloc_slots.sv
+rtl/mw_alloc_intake.sv
 rtl/mw_alloc.sv
 rtl/mw_par_wq.sv
 rtl/mw_par_recon.sv

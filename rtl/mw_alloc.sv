@@ -100,20 +100,11 @@ module mw_alloc
   `include "mw_assert.svh"
 
   localparam int unsigned KWidth = DieIdWidth;
-  localparam int unsigned RequeueDepth = 8;
   localparam int unsigned SlotShift = $clog2(UnitsPerPlanePage * UnitBytes);
   localparam int unsigned UnitShift = $clog2(UnitBytes);
   localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
 
   localparam int unsigned UpdCountWidth = 8;
-
-  typedef struct packed {
-    logic [StreamWidth-1:0] stream;
-    logic [OpTagWidth-1:0]  tag;
-    logic [AddrWidth-1:0]   addr;
-    oob_t                   oob;
-    map_entry_t             expected;
-  } unit_src_t;
 
   function automatic logic stream_part(input logic [StreamWidth-1:0] stream);
     return (stream >= StreamWidth'(3)) && (stream != MetaStream);
@@ -296,144 +287,58 @@ module mw_alloc
   );
 
   // ---------------------------------------------------------------------------
-  // Requeue queue for units of failed programs
+  // Unit intake
   // ---------------------------------------------------------------------------
-
-  unit_src_t                                rq_head;
-  logic                                     rq_empty;
-  logic                                     rq_push;
-  logic                                     rq_pop;
-  unit_src_t                                rq_push_unit;
-  logic                                     rq_full;
-  logic      [$clog2(RequeueDepth + 1)-1:0] unused_rq_count;
-  logic                                     rq_push_meta;
-  unit_src_t                                rq_meta_head;
-  logic                                     rq_meta_empty;
-  logic                                     rq_meta_pop;
-  logic                                     rq_meta_full;
-  logic      [$clog2(RequeueDepth + 1)-1:0] unused_rq_meta_count;
-
-  // Keep requeued metadata units in their own queue. Behind a host unit that
-  // waits for the journal they would hold back the journal itself.
-  assign rq_push_meta = (rq_push_unit.stream == MetaStream);
-
-  mw_fifo #(
-      .T           (unit_src_t),
-      .Depth       (RequeueDepth),
-      .HeadRegister(1'b1)
-  ) u_requeue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rq_push && !rq_push_meta),
-      .data_i (rq_push_unit),
-      .pop_i  (rq_pop),
-      .data_o (rq_head),
-      .empty_o(rq_empty),
-      .full_o (rq_full),
-      .count_o(unused_rq_count)
-  );
-
-  mw_fifo #(
-      .T           (unit_src_t),
-      .Depth       (RequeueDepth),
-      .HeadRegister(1'b1)
-  ) u_requeue_meta (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rq_push && rq_push_meta),
-      .data_i (rq_push_unit),
-      .pop_i  (rq_meta_pop),
-      .data_o (rq_meta_head),
-      .empty_o(rq_meta_empty),
-      .full_o (rq_meta_full),
-      .count_o(unused_rq_meta_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Intake: choose one action a cycle
-  // ---------------------------------------------------------------------------
-
-  typedef enum logic [2:0] {
-    SrcRequeueMeta,
-    SrcRequeue,
-    SrcMeta,
-    SrcHost,
-    SrcGc
-  } in_source_e;
 
   logic                         in_valid;
-  in_source_e                   in_source;
-  unit_src_t                    in_unit;
+  alloc_unit_t                  in_unit;
   logic                         in_host;
-  logic                         in_gc;
-  logic                         host_offer;
-  logic                         gc_offer;
-  logic                         gc_turn_q;
-  logic                         take_gc;
-  logic       [StreamWidth-1:0] host_stream;
-  logic       [StreamWidth-1:0] gc_stream;
+  logic                         rq_push;
+  alloc_unit_t                  rq_push_unit;
+  logic                         rq_full;
+  logic                         rq_meta_full;
+  logic        [NumStreams-1:0] stream_consume;
+  logic                         in_consume;
+  logic                         place;
+  logic                         act_part;
+  logic                         reloc_done;
 
-  assign host_stream = StreamWidth'(wr_unit_i.part) * StreamWidth'(3) +
-                       StreamWidth'(wr_unit_i.temp);
-  assign gc_stream = StreamWidth'(gc_unit_i.part) * StreamWidth'(3) + StreamWidth'(TempGc);
-
-  // Host units of a partition under pace hold wait here. GC units are never held,
-  // and they alternate with host units when both are offered.
-  assign host_offer = wr_unit_valid_i && cfg_i.enable && !pwr_fail_i && !pace_hold_i[wr_unit_i.part];
-  assign gc_offer = gc_unit_valid_i && cfg_i.enable && !pwr_fail_i;
-  assign take_gc = gc_offer && (!host_offer || gc_turn_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gc_turn_q <= 1'b0;
-    end else if (host_offer && gc_offer) begin
-      gc_turn_q <= !gc_turn_q;
-    end
-  end
-
-  // Take metadata units ahead of requeued host units. A requeued host unit can
-  // wait for the open record of its new superblock to become durable, and only
-  // metadata programs make the journal durable.
-  always_comb begin
-    in_valid  = 1'b0;
-    in_source = SrcHost;
-    in_unit   = '0;
-    if (!rq_meta_empty) begin
-      in_valid  = 1'b1;
-      in_source = SrcRequeueMeta;
-      in_unit   = rq_meta_head;
-    end else if (meta_wr_valid_i && cfg_i.enable) begin
-      in_valid = 1'b1;
-      in_source = SrcMeta;
-      in_unit.stream = MetaStream;
-      in_unit.tag = meta_wr_i.tag;
-      in_unit.addr = meta_wr_i.addr;
-      in_unit.oob = meta_wr_i.oob;
-    end else if (!rq_empty) begin
-      in_valid  = 1'b1;
-      in_source = SrcRequeue;
-      in_unit   = rq_head;
-    end else if (take_gc) begin
-      in_valid = 1'b1;
-      in_source = SrcGc;
-      in_unit.stream = gc_stream;
-      in_unit.tag = gc_unit_i.tag;
-      in_unit.addr = gc_unit_i.addr;
-      in_unit.oob.kind = OobGc;
-      in_unit.oob.word = 32'(gc_unit_i.map_idx);
-      in_unit.expected = gc_unit_i.expected;
-    end else if (host_offer) begin
-      in_valid = 1'b1;
-      in_source = SrcHost;
-      in_unit.stream = host_stream;
-      in_unit.tag = OpTagWidth'(wr_unit_i.tag);
-      in_unit.addr = wr_unit_i.addr;
-      in_unit.oob.kind = OobHost;
-      in_unit.oob.word = 32'(wr_unit_i.map_idx);
-    end
-    in_host = (in_unit.stream != MetaStream);
-    in_gc   = stream_gc(in_unit.stream);
-  end
+  mw_alloc_intake u_intake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (cfg_i.enable),
+      .pwr_fail_i      (pwr_fail_i),
+      .wr_unit_i       (wr_unit_i),
+      .wr_unit_valid_i (wr_unit_valid_i),
+      .wr_unit_ready_o (wr_unit_ready_o),
+      .done_o          (done_o),
+      .done_valid_o    (done_valid_o),
+      .meta_wr_i       (meta_wr_i),
+      .meta_wr_valid_i (meta_wr_valid_i),
+      .meta_wr_ready_o (meta_wr_ready_o),
+      .gc_unit_i       (gc_unit_i),
+      .gc_unit_valid_i (gc_unit_valid_i),
+      .gc_unit_ready_o (gc_unit_ready_o),
+      .gc_done_o       (gc_done_o),
+      .gc_done_valid_o (gc_done_valid_o),
+      .pace_evt_o      (pace_evt_o),
+      .pace_hold_i     (pace_hold_i),
+      .rq_push_i       (rq_push),
+      .rq_unit_i       (rq_push_unit),
+      .rq_full_o       (rq_full),
+      .rq_meta_full_o  (rq_meta_full),
+      .in_valid_o      (in_valid),
+      .in_unit_o       (in_unit),
+      .in_host_o       (in_host),
+      .stream_consume_i(stream_consume),
+      .cur_valid_i     (cur_valid_q),
+      .in_consume_i    (in_consume),
+      .place_i         (place),
+      .act_part_i      (act_part),
+      .reloc_done_i    (reloc_done),
+      .reloc_tag_i     (upd_done_i.tag),
+      .reloc_ok_i      (upd_done_i.ok)
+  );
 
   // Special actions of a stream take the intake ahead of units
   logic                     special_valid;
@@ -503,7 +408,6 @@ module mw_alloc
   logic [     ProgSlotWidth-1:0]                         act_slot;
   logic [            KWidth-1:0]                         act_next_k;
   logic [         MaxPlanes-1:0]                         act_next_planes;
-  logic                                                  act_part;
   logic                                                  act_slot_ok;
 
   // Stripe position of every stream, worked out from its own registers ahead of the
@@ -550,8 +454,6 @@ module mw_alloc
   assign act_next_planes = stream_next_planes[act_stream];
 
   // Unit placement conditions
-  logic in_consume;
-  logic place;
   logic pad;
   logic empty_push;
   logic abandon;
@@ -560,8 +462,6 @@ module mw_alloc
   logic abandon_current;
 
   // A GC unit without space ends on gc_done, which a RELOC result can take in this cycle
-  logic reloc_done;
-
   assign reloc_done = upd_done_valid_i && (upd_done_i.src == UpdSrcWidth'(UpdSrcAlloc)) &&
                       (upd_done_i.op == UpdReloc);
 
@@ -572,7 +472,6 @@ module mw_alloc
   logic [NumStreams-1:0] stream_end_of_sb;
   logic [NumStreams-1:0] stream_take;
   logic [NumStreams-1:0] stream_refuse;
-  logic [NumStreams-1:0] stream_consume;
   logic [NumStreams-1:0] stream_prog_full;
 
   // NO_SPACE: a host unit completes with StNoSpace when its stream has no open or
@@ -598,21 +497,6 @@ module mw_alloc
     end
   end
 
-  // Source picked by the intake priority
-  logic meta_offer;
-  logic pick_rq_meta;
-  logic pick_meta;
-  logic pick_rq;
-  logic pick_gc;
-  logic pick_host;
-
-  assign meta_offer = meta_wr_valid_i && cfg_i.enable;
-  assign pick_rq_meta = !rq_meta_empty;
-  assign pick_meta = rq_meta_empty && meta_offer;
-  assign pick_rq = rq_meta_empty && !meta_offer && !rq_empty;
-  assign pick_gc = rq_meta_empty && !meta_offer && rq_empty && take_gc;
-  assign pick_host = rq_meta_empty && !meta_offer && rq_empty && !take_gc && host_offer;
-
   // Place nothing after a power fail, so the write sequence stays where the flush starts
   assign place = in_valid && !special_valid && !pwr_fail_i && stream_take[in_unit.stream];
   assign in_consume = in_valid && stream_consume[in_unit.stream];
@@ -626,13 +510,6 @@ module mw_alloc
                    (act_slot_ok || !abandon_current || !acc_valid_q[special_stream]);
   assign unit_write = place || pad;
   assign prog_push = (unit_write && stream_prog_full[act_stream]) || empty_push;
-
-  // Take each source from its own stream's terms rather than from the picked unit
-  assign wr_unit_ready_o = pick_host && stream_consume[host_stream];
-  assign gc_unit_ready_o = pick_gc && stream_consume[gc_stream];
-  assign meta_wr_ready_o = pick_meta && stream_consume[MetaStream];
-  assign rq_pop = pick_rq && stream_consume[rq_head.stream];
-  assign rq_meta_pop = pick_rq_meta && stream_consume[rq_meta_head.stream];
 
   // Unit written at the cursor
   alloc_slot_entry_t intake_entry;
@@ -793,72 +670,6 @@ module mw_alloc
   assign spare_sb_o = meta_fresh ? cur_sb_q[MetaStream] : next_sb_q[MetaStream];
   assign spare_mask_o = meta_fresh ? cur_mask_q[MetaStream] : next_mask_q[MetaStream];
 
-  // NO_SPACE completions
-  logic       done_valid_q;
-  unit_done_t done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_valid_q <= 1'b0;
-      done_q       <= '0;
-    end else begin
-      done_valid_q <= in_consume && !place && !in_gc;
-      if (in_consume && !place) begin
-        done_q.tag    <= in_unit.tag[TagWidth-1:0];
-        done_q.status <= StNoSpace;
-      end
-    end
-  end
-
-  assign done_o = done_q;
-  assign done_valid_o = done_valid_q;
-
-  // GC completions: the RELOC result, or no space at all
-  gc_unit_done_t gc_done_q;
-  logic          gc_done_valid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gc_done_valid_q <= 1'b0;
-      gc_done_q       <= '0;
-    end else begin
-      gc_done_valid_q <= reloc_done || (in_consume && !place && in_gc);
-      if (reloc_done) begin
-        gc_done_q.tag       <= upd_done_i.tag;
-        gc_done_q.committed <= upd_done_i.ok;
-      end else begin
-        gc_done_q.tag       <= in_unit.tag;
-        gc_done_q.committed <= 1'b0;
-      end
-    end
-  end
-
-  assign gc_done_o = gc_done_q;
-  assign gc_done_valid_o = gc_done_valid_q;
-
-  // Pacing events, one cycle each. A host unit counts as waiting while pace hold
-  // or the lack of an open superblock keeps it here.
-  pace_evt_t pace_evt_q;
-  logic [StreamWidth-1:0] wait_stream;
-
-  assign wait_stream = StreamWidth'(wr_unit_i.part) * StreamWidth'(3) + StreamWidth'(wr_unit_i.temp);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pace_evt_q <= '0;
-    end else begin
-      for (int p = 0; p < 2; p++) begin
-        pace_evt_q.host_placed[p] <= place && (in_source == SrcHost) && (act_part == 1'(p));
-        pace_evt_q.gc_placed[p] <= place && (in_source == SrcGc) && (act_part == 1'(p));
-        pace_evt_q.host_waiting[p] <= wr_unit_valid_i && cfg_i.enable && !pwr_fail_i &&
-                                      (wr_unit_i.part == 1'(p)) && !wr_unit_ready_o &&
-                                      (pace_hold_i[p] || !cur_valid_q[wait_stream]);
-      end
-    end
-  end
-
-  assign pace_evt_o = pace_evt_q;
-
   // Map updates not yet answered, counting the one waiting at the port, for the
   // deferred close
   assign upd_ack = upd_done_valid_i && (upd_done_i.src == UpdSrcWidth'(UpdSrcAlloc));
@@ -971,11 +782,6 @@ module mw_alloc
   `MW_COVER(c_empty_push, empty_push)
   `MW_COVER(c_abandon, abandon && abandon_current)
   `MW_COVER(c_no_space, in_consume && !place)
-  `MW_ASSERT_HANDSHAKE(a_gc_unit_handshake, gc_unit_valid_i, gc_unit_ready_o, gc_unit_i)
-  `MW_ASSERT(a_hold_host, (wr_unit_valid_i && pace_hold_i[wr_unit_i.part]) |-> !wr_unit_ready_o)
-  `MW_ASSERT(a_gc_done_single, !(reloc_done && in_consume && !place && in_gc))
-  `MW_COVER(c_gc_place, place && (in_source == SrcGc))
-  `MW_COVER(c_gc_no_space, in_consume && !place && in_gc)
   `MW_ASSERT(a_event_room, event_valid |-> event_ready)
   `MW_ASSERT(a_upd_ack_owed, upd_ack |-> (upd_owed_q != '0))
   `MW_COVER(c_close_queue_full, !event_ready && (place || pad))

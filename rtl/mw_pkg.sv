@@ -807,6 +807,15 @@ package mw_pkg;
     logic [MaxPlanes-1:0]   planes;
   } alloc_bad_t;
 
+  // Unit offered to the allocator's intake, or requeued after a failed program
+  typedef struct packed {
+    logic [StreamWidth-1:0] stream;
+    logic [OpTagWidth-1:0]  tag;
+    logic [AddrWidth-1:0]   addr;
+    oob_t                   oob;
+    map_entry_t             expected;
+  } alloc_unit_t;
+
   // Bad-block table
   typedef struct packed {
     logic [BlockWidth-1:0]  block;
