@@ -37,6 +37,7 @@ rtl/mw_alloc_issue.sv
 rtl/mw_alloc_drain.sv
 rtl/mw_alloc_slots.sv
 rtl/mw_alloc_intake.sv
+rtl/mw_alloc_stripe.sv
 rtl/mw_alloc.sv
 rtl/mw_par_wq.sv
 rtl/mw_par_recon.sv

@@ -114,22 +114,6 @@ module mw_alloc
     return (stream == StreamWidth'(TempGc)) || (stream == StreamWidth'(3 + TempGc));
   endfunction
 
-  function automatic logic [MaxPlanes-1:0] planes_at(input logic [MaxMembers-1:0] mask,
-                                                     input logic [KWidth-1:0] k);
-    return {
-      mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}],
-      mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b0}]
-    };
-  endfunction
-
-  function automatic logic [MaxDies-1:0] dies_of(input logic [MaxMembers-1:0] mask);
-    logic [MaxDies-1:0] dies;
-    for (int k = 0; k < MaxDies; k++) begin
-      dies[k] = |planes_at(mask, KWidth'(k));
-    end
-    return dies;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Stream contexts
   // ---------------------------------------------------------------------------
@@ -419,27 +403,16 @@ module mw_alloc
   logic [        NumStreams-1:0][            KWidth-1:0] stream_next_k;
   logic [        NumStreams-1:0][         MaxPlanes-1:0] stream_next_planes;
 
-  always_comb begin
-    for (int s = 0; s < NumStreams; s++) begin
-      logic [ProgUnitCountWidth-1:0] total;
-      logic [MaxDies-1:0] dies_above;
-      stream_planes[s] = planes_at(cur_mask_q[s], cur_k_q[s]);
-      stream_is_last[s] = (cur_k_q[s] == cur_last_q[s]);
-      total = (stream_planes[s] == 2'b11) ? ProgUnitCountWidth'(UnitsPerProgram) :
-                                            ProgUnitCountWidth'(UnitsPerPlanePage);
-      stream_cap[s] = stream_is_last[s] ? total - ProgUnitCountWidth'(UnitsPerPlanePage) : total;
-
-      // Next die program of the stripe
-      dies_above = dies_of(cur_mask_q[s]) & ({MaxDies{1'b1}} << (cur_k_q[s] + 1'b1));
-      stream_next_k[s] = cur_k_q[s];
-      for (int k = MaxDies - 1; k >= 0; k--) begin
-        if (dies_above[k]) begin
-          stream_next_k[s] = KWidth'(k);
-        end
-      end
-      stream_next_planes[s] = planes_at(cur_mask_q[s], stream_next_k[s]);
-    end
-  end
+  mw_alloc_stripe u_stripe (
+      .mask_i       (cur_mask_q),
+      .k_i          (cur_k_q),
+      .last_i       (cur_last_q),
+      .planes_o     (stream_planes),
+      .is_last_o    (stream_is_last),
+      .cap_o        (stream_cap),
+      .next_k_o     (stream_next_k),
+      .next_planes_o(stream_next_planes)
+  );
 
   assign act_stream = special_valid ? special_stream : in_unit.stream;
   assign act_k = cur_k_q[act_stream];

@@ -8,5 +8,6 @@ rtl/mw_alloc_stream.sv
 rtl/mw_fifo.sv
 rtl/mw_alloc_slots.sv
 rtl/mw_alloc_intake.sv
+rtl/mw_alloc_stripe.sv
 rtl/mw_alloc.sv
 dv/unit/alloc/tb_alloc.sv
