@@ -37,7 +37,7 @@ First round
        metadata OOB voids units stranded beyond it at later mounts.
      - ``flush_r1_delayed_journal`` holds journal unit k at the die model,
        checks that a FLUSH whose records are in unit k+1 does not complete,
-       then cuts power and mounts (failing). The
+       then cuts power and mounts. The
        checkpoint's wait on the pointer is checked by ``dv/unit/jrnl``.
    * - R2
      - A checkpoint item could hold an update whose journal record was never
@@ -53,7 +53,7 @@ First round
        held.
      - ``ckpt_cut_r2`` overwrites flushed units while every journal program
        is held at the die model and the checkpoint runs, cuts power, mounts
-       and requires the flushed data and matching counts (failing). The checkpoint is built:
+       and requires the flushed data and matching counts. The checkpoint is built:
        ``dv/unit/jrnl`` checks that every copy equals its source and is sent
        only after the durable pointer has passed the head at the end of its
        copy, and ``ckpt_log_wrap`` runs it at the top level.
@@ -164,7 +164,7 @@ First round
        the journal span that mount must replay as functions of CKPT_RATE and
        capacity.
      - ``mount_r12_time`` reports the mount time of the small geometry after a
-       flushed fill (failing)
+       flushed fill (in ``make measure``, outside CI)
 
 The reviewers checked and found sound: relocation by compare-and-swap against
 host overwrites and TRIM through per-line order in the map cache, the WRITE and
@@ -210,7 +210,7 @@ changed the rules.
        range cleaned after the hold and that table lookups run only while the
        pipeline is held and idle. ``model_map_label_before_clean`` cuts power
        as soon as a copy of the segment reaches flash while the unit is
-       trimmed and rewritten (failing).
+       trimmed and rewritten.
    * - 3
      - A partly programmed superblock is reopened after a cut. Its SB_OPEN record
        was never durable, so mount treats it as FREE and erases data that later
@@ -233,7 +233,7 @@ changed the rules.
      - Built in the checkpoint. ``dv/unit/jrnl`` fails if a segment is sent
        before the durable pointer has reached the journal head at the last beat
        of its copy. ``model_map_item_waits_pipeline`` cuts power as soon as a
-       copy of the segment reaches flash after a TRIM of the unit (failing). The stall of the record append between map
+       copy of the segment reaches flash after a TRIM of the unit. The stall of the record append between map
        operation and journal cannot be forced from the ports, so the test
        relies on the timing of the traffic.
    * - 5
@@ -270,7 +270,7 @@ changed the rules.
        the rebuild) and at the top level by ``recon_open_row``.
        ``unfinished_row_case6`` flushes six units into an unfinished row, cuts
        power, checks that the mount relocates them before READY and then reads
-       one of them from an uncorrectable page (failing).
+       one of them from an uncorrectable page.
 
 Corner cases of the requirements
 ================================
@@ -289,12 +289,12 @@ below.
    * - A TRIM across units under relocation
      - ``gc_trim_reloc``
    * - A program failure mid-stripe
-     - ``prog_fail_stripe``: every acknowledged write reads back, the
-       superblock retires, GC collects it first and its erase leaves the failed
-       block out. ``prog_fail`` and ``meta_fail`` inject random data and
-       metadata program failures.
+     - ``prog_fail_stripe`` (failing): every acknowledged write reads back,
+       the superblock retires, GC collects it first and its erase leaves the
+       failed block out. ``prog_fail`` and ``meta_fail`` (failing) inject
+       random data and metadata program failures.
    * - Power cut during a checkpoint or an erase
-     - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2`` (failing).
+     - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2``.
        ``cut_meta_prog_<n>`` cuts inside a program of a metadata page and
        ``cut_meta_erase_<n>`` inside an erase of a metadata superblock, by the
        log or by the mount. The ``cut_sweep_<n>`` seeds cut only once GC, the
@@ -305,4 +305,4 @@ below.
    * - An erase failure on the last free superblock
      - ``erase_fail_last_free``: every GC erase fails, the superblocks leave
        the pool as BAD, writes end in NO_SPACE, reads carry on and every
-       acknowledged write reads back. ``meta_fail`` fails a metadata erase.
+       acknowledged write reads back. ``meta_fail`` (failing) fails a metadata erase.
