@@ -179,7 +179,7 @@ SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, before the la
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 148,664 | 1 | +0.03 ns, none failing | | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (with checkpoint, metadata log, power-fail flush and mount, before the shared erase engine) | 173,879 | 0 | -3.10 ns, 167 failing endpoints, all at ports | `cfg_i` to `mount_axi_req_o` through the mount load's slot address, 87 levels, register to register +0.18 ns | `make synth UNIT=mw_jrnl` |
+| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 176,097 | 0 | -3.05 ns, 159 failing endpoints, all at ports | the journal ring's read pointer (fanout 516) through its read mux to the W data of `axi_req_o`, register to register +0.12 ns | `make synth UNIT=mw_jrnl` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 79,747 | 9 | +1.90 ns, none failing | tag RAM to the statistics output, register to register +3.13 ns | `make synth UNIT=mw_mapc` |
 | mw_die | 370,354 | 16 | -0.18 ns, 77 failing endpoints | `prog_i` to the data program queue's write enable | `make synth UNIT=mw_die` |
@@ -210,7 +210,7 @@ Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
 - Cancelling the programs that the die scheduler already holds for a block whose program has just failed. Those programs still go to the failed block, and GC moves their units later.
-- Going on in the same metadata superblock after a failed metadata program. Each failure costs the rest of its metadata superblock, so prog_fail fails (below).
+- Going on in the same metadata superblock after a failed metadata program. Each failure costs the rest of its metadata superblock, so a small metadata range can run short after a few failures (prog_fail hung that way on a tree of this release and passes on this one).
 - Journaling the retirement after a failed metadata program. It stays volatile until the next checkpoint copies the bad-block table.
 
 Targets missed or not shown:
@@ -218,7 +218,7 @@ Targets missed or not shown:
 - The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. Choosing a victim only while its copies fit in the free pool is the change the measurements point to.
 - Host read latency (10 cycles): 10 to 11 cycles in read_latency_r7. The m_axi port slice adds a cycle between the descriptor's R beat at the port and its decode, and the die scheduler's staging register added one before. Taking the R channel out of the slice, or measuring from decode, would restore the margin; neither was done.
 - Recovery of every flushed write after a cut is shown in the tests listed under Measured results and not in cut_first_prog_1, where the mounted counts disagree with the map (below).
-- Timing at 64 MHz (see Synthesis): the flat mw_top misses, mw_jrnl misses by 3.10 ns on two port paths and mw_die by 0.18 ns on the program enqueue path. Hold slack is negative before placement at the SRAM macros.
+- Timing at 64 MHz (see Synthesis): the flat mw_top misses, mw_jrnl misses by 3.05 ns on its port paths (the journal ring's read mux to the W data) and mw_die by 0.18 ns on the program enqueue path. Hold slack is negative before placement at the SRAM macros.
 - CI time. The `.ci/run` of this release took 39 min 11 s on the 8-core machine with other builds running. The top-level stage alone took about 34 minutes (104 tests, the longest near 1,600 s of wall time), against the ten minutes aimed at. The pacing and random-GC runs that end on their stall check and the 36 power-cut rows (about 1,900 s of CPU) set it.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
@@ -246,6 +246,5 @@ Weaknesses found by review, probes or runs:
 - recovery_cut_1 prints once that the journal's m_axi client had more than 16 writes outstanding, above its limit. Not traced.
 - The map cache sustains one miss per 6.20 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs.
 - Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle. throughput_r11 was not run again after the last timing changes of mw_alloc and mw_mapc.
-- Host read latency is 9 cycles against the target of 10, one more than before because read units now wait one cycle in the die scheduler's staging register.
 - The largest modules (mw_gc_copy, mw_alloc, mw_gc, mw_par) have 609 to 654 non-blank, non-comment lines with their port lists and assertions, at the house limit of about 600 lines of logic.
 - The protocol models are checked to a bounded depth only (30 steps and 8 cycles), and their progress property is not checked.
