@@ -131,10 +131,10 @@ measured.
 | figure | target | measured | make target (test) |
 |---|---|---|---|
 | host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | missed by one cycle: idle die 10 cycles, under program traffic on the same channel 10 to 11 cycles (9 and 9 before the m_axi port slice) | `make test` (read_latency_r7) |
-| update pipeline at a 90% map-cache hit rate, with the journal-space credit | 1 unit per 16 cycles | 4.17 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
+| update pipeline at a 90% map-cache hit rate, with the journal-space credit | 1 unit per 16 cycles | 4.36 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
 | update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing bounded by program time, so only an upper bound | `make measure` (update_rate) |
 | map-cache hit latency | 3 cycles (plan budget) | 3 cycles | `make test` (unit_mapc) |
-| map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.20 cycles from an empty cache, 5.90 with dirty victims | `make test` (unit_mapc) |
+| map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.08 cycles from an empty cache, 5.95 with dirty victims | `make test` (unit_mapc) |
 | writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,470 cycles per write under reads, 7,027 alone | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
 | last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 16 cycles | `make test` (pf_r9_full_ring) |
@@ -144,7 +144,7 @@ measured.
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | missed: STAT_WAIT_MAX saturates at 65,535 at 60 superblocks of 4 pages, where victims hold 106 to 112 of 112 units (known issues) | `make test` (pacing_r8_wait) |
 | every flushed write restored after a cut | all | met in 29 of the 30 power-cut sweeps (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_2 (four rounds, three cuts inside the mount), the cuts placed in a metadata program, a metadata erase and the power-fail program, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units of 168 to 1,248 read back, counts matched. Not met in cut_first_prog_1 (counts disagree with the map after the mount); recovery_cut_1 to 3, reopen_case3_mount and reset_mount mount and read back right but fail afterwards (known issues) | `make test` (cut_sweep_1 to cut_sweep_30, cut_repeat_2, cut_meta_prog_1, cut_meta_erase_1, cut_pf_flush_1) |
 | mount time (plan review R12) | reported | 1,014,470 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 142,692 to 252,579 cycles in the power-cut tests at 8 and 16 pages a block | `make measure` (mount_r12_time), `make test` (cut_sweep_<n>, cut_repeat_<n>) |
-| cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 523 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
+| cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 525 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
 
@@ -155,9 +155,9 @@ Other figures:
 | reconstruction of two uncorrectable plane pages | 8 units rebuilt with the right data, 56 member reads | `make test` (recon_read) |
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
-| journal replay walk, directory answers 40 to 100 cycles late | 8.3 cycles per record | `make test` (unit_jrnl_replay) |
+| journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, erase counts end at 1 to 4, STAT_GC_VICTIM equal to the victims seen | `make test` (wear_level) |
-| GC unit | 52 victims matched an independent prediction under both policies, 62,129 relocations, 2,243 failed compares, 14 LOST commits | `make test` (unit_gc) |
+| GC unit | 52 victims matched an independent prediction under both policies; in the random phase 1,980 victims, 61,802 relocations, 2,165 failed compares, 16 LOST commits | `make test` (unit_gc) |
 | checkpoint and metadata log | 21 of 21 items, 106 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
@@ -244,7 +244,7 @@ Weaknesses found by review, probes or runs:
 - With a full 2^30-unit map a checkpoint round is about 1.08 million items, more than one metadata superblock holds. The block does not check the metadata range against the round.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own and runs only while free space is at or below GC_START.
 - recovery_cut_1 prints once that the journal's m_axi client had more than 16 writes outstanding, above its limit. Not traced.
-- The map cache sustains one miss per 6.20 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs.
+- The map cache sustains one miss per 6.08 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs.
 - Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle. throughput_r11 was not run again after the last timing changes of mw_alloc and mw_mapc.
 - The largest modules (mw_gc_copy, mw_alloc, mw_gc, mw_par) have 609 to 654 non-blank, non-comment lines with their port lists and assertions, at the house limit of about 600 lines of logic.
 - The protocol models are checked to a bounded depth only (30 steps and 8 cycles), and their progress property is not checked.
