@@ -186,12 +186,13 @@ SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, before the la
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
 | mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
 
-The whole mw_top was synthesized five times: twice on the host path before GC, recovery and
+The whole mw_top was synthesized six times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
-checkpoint, the power-fail flush and the reconstruction of closed rows, and once with mount and
-the failure policy added. The last run was made before this release's timing work on mw_die,
-mw_jrnl, mw_alloc, mw_mapc and the m_axi port, which is measured per unit above and not yet at
-the top:
+checkpoint, the power-fail flush and the reconstruction of closed rows, once with mount and
+the failure policy added, and once after mw_die's restructure and the first timing fixes of
+mw_jrnl, mw_alloc and mw_mapc. The m_axi port slice, the registered queue heads of the journal
+replay and the last mw_mapc and mw_jrnl fixes came after the last run and are measured per unit
+above, not yet at the top:
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
@@ -200,6 +201,7 @@ the top:
 | with GC, flat | 1,089,393 | 81 | 33.30 mm² | -18.42 ns, 29,453 failing endpoints, worst from mw_gc's relocation FIFO through the allocator's intake to a stream register, 57 levels | `make synth` |
 | with GC and recovery, flat | 1,214,952 | 66 | 30.09 mm² | -20.68 ns, 53,468 failing endpoints: the checkpoint copy pick of mw_jrnl_ckpt through the allocator's intake (45 levels, about 6,800 endpoints), then paths inside mw_die (-14.17 ns, 32,796 endpoints), mw_cmd's descriptor RAM to its read and write stages (-4.86 ns), mw_gc (-5.69 ns, fixed since), mw_par_recon to mw_die (-3.60 ns) and mw_mapc's word stage (-3.01 ns) | `make synth` |
 | with mount and the failure policy, flat | 1,426,229 | 67 | 33.72 mm² | -18.77 ns, 53,775 failing endpoints: the journal replay's record queue to its write pointer output (61 levels, about 3,500 endpoints), the m_axi port paths (-17.40 ns from `m_axi_rsp_i` into the descriptor fetch, -16.26 ns to `m_axi_req_o`), the mount scan (-13.73 ns), mount reads into the die queues (-6.1 ns), mw_die's channels (-8.52 ns) and the allocator's requeue queue (-5.86 ns) | `make synth` |
+| after mw_die's restructure and the first mw_jrnl, mw_alloc and mw_mapc fixes, flat | 1,209,723 | 83 | 32.41 mm² | -16.30 ns, 9,068 failing endpoints: mw_mapc's write-back pointer to `m_axi_req_o` (-16.30 ns), and register to register the journal replay's join queue to its write pointer output (-14.79 ns, 57 levels) | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
@@ -218,7 +220,7 @@ Targets missed or not shown:
 - The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. Choosing a victim only while its copies fit in the free pool is the change the measurements point to.
 - Host read latency (10 cycles): 10 to 11 cycles in read_latency_r7. The m_axi port slice adds a cycle between the descriptor's R beat at the port and its decode, and the die scheduler's staging register added one before. Taking the R channel out of the slice, or measuring from decode, would restore the margin; neither was done.
 - Recovery of every flushed write after a cut is shown in the tests listed under Measured results and not in cut_first_prog_1, where the mounted counts disagree with the map (below).
-- Timing at 64 MHz (see Synthesis): the flat mw_top misses, mw_jrnl misses by 3.05 ns on its port paths (the journal ring's read mux to the W data) and mw_die by 0.18 ns on the program enqueue path. Hold slack is negative before placement at the SRAM macros.
+- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, before the last fixes), mw_jrnl misses by 3.05 ns on its port paths (the journal ring's read mux to the W data) and mw_die by 0.18 ns on the program enqueue path. Hold slack is negative before placement at the SRAM macros.
 - CI time. The `.ci/run` of this release took 39 min 11 s on the 8-core machine with other builds running. The top-level stage alone took about 34 minutes (104 tests, the longest near 1,600 s of wall time), against the ten minutes aimed at. The pacing and random-GC runs that end on their stall check and the 36 power-cut rows (about 1,900 s of CPU) set it.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
