@@ -749,7 +749,8 @@ package mw_pkg;
     SbClosed   = 3'd2,
     SbVictim   = 3'd3,
     SbRetiring = 3'd4,
-    SbBad      = 3'd5
+    SbBad      = 3'd5,
+    SbSetAside = 3'd6
   } sb_state_e;
 
   typedef struct packed {
@@ -980,6 +981,15 @@ package mw_pkg;
     logic [1:0] gc_placed;     // a GC unit got a location
     logic [1:0] host_waiting;  // a host unit waits for debt or a superblock
   } pace_evt_t;
+
+  // GC state of each partition, to the allocator
+  typedef struct packed {
+    logic [1:0] units_pending;  // GC still has units to come, so its stream is not padded
+    logic [1:0] no_victim;      // none eligible and none in collection
+  } gc_part_status_t;
+
+  // Units left in each partition's open GC superblock, to GC
+  typedef logic [1:0][ValidCountWidth-1:0] gc_room_t;
 
   // Victims in collection at once, and scratch unit buffers
   localparam int unsigned NumGcVictims = 4;
