@@ -1334,9 +1334,10 @@ zero fill, map and bitmap lines, journal records and scratch tables. ID bits
 Every burst is INCR with AxSIZE 4 (16-byte beats), AxLEN up to 255, and never
 crosses a 4 KiB boundary. Addresses are 16-byte aligned. WSTRB can be partial,
 and the slave must honor it. Each client has at most 16 reads and 16 writes
-outstanding. W beats follow the order of their AW handshakes, and the manager
-presents the W beats of a burst only after its AW handshake, so the slave must
-accept AW without waiting for W.
+outstanding. The journal client's 16 writes are shared by its ring records,
+format zeroing and checkpoint copies. W beats follow the order of their AW
+handshakes, and the manager presents the W beats of a burst only after its AW
+handshake, so the slave must accept AW without waiting for W.
 
 The slave may return bursts of different IDs in any order but must not
 interleave the beats of two read bursts. Responses of one ID return in request

@@ -49,6 +49,8 @@ module mw_jrnl_ckpt_copy
   `include "mw_assert.svh"
 
   localparam int unsigned Burst = 8;
+  localparam int unsigned ClientWrites = 16;
+  localparam int unsigned ClientWritesWidth = $clog2(ClientWrites + 1);
   localparam int unsigned StageDepth = 16;
   localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
   localparam logic [1:0] SrcDram = 2'd0;
@@ -297,8 +299,26 @@ module mw_jrnl_ckpt_copy
   logic order_head;
   logic [5:0] unused_order_count;
 
+  // Count the write bursts of the whole journal client
+  logic [ClientWritesWidth-1:0] client_writes_q;
+  logic client_room;
+  logic client_b_fire;
+
+  assign client_b_fire = axi_rsp_i.b_valid && axi_req_o.b_ready;
+  assign client_room   = (client_writes_q < ClientWritesWidth'(ClientWrites));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      client_writes_q <= '0;
+    end else begin
+      client_writes_q <= client_writes_q + ClientWritesWidth'(aw_fire) -
+                         ClientWritesWidth'(client_b_fire);
+    end
+  end
+
   // A burst owns AW and W from its address to its last beat, the way both
-  // engines already issue them
+  // engines already issue them. Ownership is granted only below the client
+  // limit, because the ring and the copy each count only their own bursts.
   assign ring_w_last = (owner_q == OwnRing) && ring_axi_req_i.w_valid && axi_rsp_i.w_ready &&
                        ring_axi_req_i.w.last;
   assign copy_w_last = copy_w_fire && (w_left_q == 5'd1);
@@ -309,9 +329,9 @@ module mw_jrnl_ckpt_copy
     end else begin
       unique case (owner_q)
         OwnNone: begin
-          if (ring_axi_req_i.aw_valid) begin
+          if (ring_axi_req_i.aw_valid && client_room) begin
             owner_q <= OwnRing;
-          end else if (aw_valid_q) begin
+          end else if (aw_valid_q && client_room) begin
             owner_q <= OwnCopy;
           end
         end
@@ -399,5 +419,7 @@ module mw_jrnl_ckpt_copy
   `MW_ASSERT(a_stage_no_overflow, !(stage_push && stage_full))
   `MW_ASSERT(a_stage_no_underflow, !(stage_pop && stage_empty))
   `MW_ASSERT(a_load_idle, load_i |-> !active_i)
+  `MW_ASSERT(a_client_writes_bound, client_writes_q <= ClientWritesWidth'(ClientWrites))
+  `MW_ASSERT(a_client_no_stray_b, !(client_b_fire && (client_writes_q == '0)))
 
 endmodule

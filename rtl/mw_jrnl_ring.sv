@@ -60,23 +60,40 @@ module mw_jrnl_ring
   // Record FIFO
   // ---------------------------------------------------------------------------
 
-  logic [AxiDataWidth-1:0] fifo_q[FifoDepth];
   logic [FifoPtrWidth-1:0] fifo_read_q;
   logic [FifoPtrWidth-1:0] fifo_write_q;
   logic fifo_pop;
   logic [PosWidth-1:0] write_pos_q;
+  logic head_valid_q;
+  logic head_load;
+  logic [FifoPtrWidth-1:0] head_addr;
+  logic [AxiDataWidth-1:0] head_data;
 
-  always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      fifo_q[fifo_write_q] <= push_data_i;
-    end
-  end
+  // Fetch the head ahead of its W beat. count_q holds only entries written in
+  // earlier cycles, so a fetch never reads the word being written. The address
+  // comes from registers alone, which keeps w_ready off the read mux.
+  assign head_addr = fifo_read_q + FifoPtrWidth'(head_valid_q);
+  assign head_load = head_valid_q ? (fifo_pop && (count_q >= FifoCountWidth'(2))) : (count_q != '0);
+
+  mw_ram_1r1w #(
+      .Depth(FifoDepth),
+      .Width(AxiDataWidth)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .we_i   (push_i),
+      .waddr_i(fifo_write_q),
+      .wdata_i(push_data_i),
+      .re_i   (head_load),
+      .raddr_i(head_addr),
+      .rdata_o(head_data)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fifo_read_q <= '0;
       fifo_write_q <= '0;
       count_q <= '0;
+      head_valid_q <= 1'b0;
     end else begin
       if (push_i) begin
         fifo_write_q <= fifo_write_q + 1'b1;
@@ -85,6 +102,11 @@ module mw_jrnl_ring
         fifo_read_q <= fifo_read_q + 1'b1;
       end
       count_q <= count_q + FifoCountWidth'(push_i) - FifoCountWidth'(fifo_pop);
+      if (head_load) begin
+        head_valid_q <= 1'b1;
+      end else if (fifo_pop) begin
+        head_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -224,7 +246,7 @@ module mw_jrnl_ring
     axi_req_o          = '0;
     axi_req_o.aw       = aw_q;
     axi_req_o.aw_valid = aw_valid_q;
-    axi_req_o.w.data   = w_journal_o ? fifo_q[fifo_read_q] : '0;
+    axi_req_o.w.data   = w_journal_o ? head_data : '0;
     axi_req_o.w.strb   = w_strb;
     axi_req_o.w.last   = w_last;
     axi_req_o.w_valid  = w_active_q;
@@ -246,6 +268,9 @@ module mw_jrnl_ring
   `MW_ASSERT(a_no_stray_b, !(b_fire_o && writes_open_q == '0))
   `MW_ASSERT(a_fifo_bound, count_q <= FifoCountWidth'(FifoDepth))
   `MW_ASSERT(a_fifo_not_empty_on_pop, !(fifo_pop && (count_q == '0)))
+  `MW_ASSERT(a_fifo_no_push_full, !(push_i && (count_q == FifoCountWidth'(FifoDepth))))
+  `MW_ASSERT(a_head_ready, !(w_active_q && w_journal_o && !head_valid_q))
+  `MW_ASSERT(a_head_known, !head_valid_q || !$isunknown(head_data))
   `MW_ASSERT(
       a_burst_in_page,
       !axi_req_o.aw_valid || ({1'b0, axi_req_o.aw.addr[11:4]} + {1'b0, axi_req_o.aw.len} < 9'd256))

@@ -8,6 +8,7 @@ module tb_jrnl;
   localparam int MaxOffFlash = 3 * RecordsPerUnit;
   localparam int FlushDeadline = 2500;
   localparam int PadAtOnceDeadline = 4000;
+  localparam int ClientWrites = 16;
   localparam int EraseHoldCycles = 2000;
   localparam int EraseWindow = 4;
   localparam logic [AddrWidth-1:0] ScratchBase = 40'h02_0000_0000;
@@ -220,6 +221,10 @@ module tb_jrnl;
   Burst aw_q[$];
   Pending b_q[$];
   int writes_open[logic [AddrWidth-13:0]];
+  int client_writes;
+  int client_writes_max;
+  int client_full_shared;
+  bit b_slow;
 
   function automatic logic [127:0] background(input logic [AddrWidth-5:0] beat);
     return {4{32'h8080_8080 | (32'hdead_0000 ^ 32'(beat))}};
@@ -536,6 +541,7 @@ module tb_jrnl;
     aw_q.delete();
     b_q.delete();
     writes_open.delete();
+    client_writes = 0;
     records.delete();
     append_cycle.delete();
     covered.delete();
@@ -709,6 +715,10 @@ module tb_jrnl;
         aw_q.push_back(burst);
         if (!writes_open.exists(aw.addr[AddrWidth-1:12])) writes_open[aw.addr[AddrWidth-1:12]] = 0;
         writes_open[aw.addr[AddrWidth-1:12]]++;
+        client_writes++;
+        if (client_writes > client_writes_max) client_writes_max = client_writes;
+        if (client_writes == ClientWrites && dut.u_meta.u_ckpt.u_copy.bursts_open_q != '0) client_full_shared++;
+        if (client_writes > ClientWrites) $fatal(1, "%0d journal writes outstanding, above the client limit", client_writes);
       end
       if (axi_req.w_valid && axi_rsp.w_ready) begin
         Burst burst;
@@ -727,7 +737,7 @@ module tb_jrnl;
         if (axi_req.w.last) begin
           Pending p;
           p = new();
-          p.due = cycle + $urandom_range(4, 60);
+          p.due = cycle + (b_slow ? $urandom_range(300, 600) : $urandom_range(4, 60));
           p.b.id = burst.aw.id;
           p.b.resp = AxiRespOkay;
           p.addr = burst.aw.addr;
@@ -739,6 +749,7 @@ module tb_jrnl;
         Pending p;
         p = b_q.pop_front();
         writes_open[p.addr[AddrWidth-1:12]]--;
+        client_writes--;
       end
       axi_rsp.aw_ready <= ($urandom_range(0, 3) != 0);
       axi_rsp.w_ready <= ($urandom_range(0, 4) != 0);
@@ -1526,6 +1537,9 @@ module tb_jrnl;
     gen_records = 1'b0;
     record_pct = 30;
     meta_stall = 1'b0;
+    b_slow = 1'b0;
+    client_writes_max = 0;
+    client_full_shared = 0;
     pad_at_once = 1'b0;
     reset_cycles = 0;
     released = 1'b0;
@@ -1693,6 +1707,26 @@ module tb_jrnl;
       $display("[%0d] CKPT_RATE 0: %0d journal units sent and no checkpoint item started", cycle,
                journal_units_sent - units_before);
       cfg.ckpt_rate = 4'd2;
+    end
+
+    // Answer writes late while records and checkpoint copies flow, so the ring
+    // and the copy engine together reach the client limit
+    begin
+      int copies_before;
+      copies_before = ckpt_units;
+      b_slow = 1'b1;
+      record_pct = 90;
+      cfg.ckpt_rate = 4'd6;
+      client_writes_max = 0;
+      client_full_shared = 0;
+      repeat (8000) @(posedge clk);
+      b_slow = 1'b0;
+      record_pct = 30;
+      cfg.ckpt_rate = 4'd2;
+      flush_and_wait("slow write responses");
+      $display("[%0d] slow write responses: at most %0d journal writes outstanding, %0d times full with copies open, %0d checkpoint units",
+               cycle, client_writes_max, client_full_shared, ckpt_units - copies_before);
+      if (client_writes_max != ClientWrites || client_full_shared == 0) $fatal(1, "the client limit was not reached with copies open");
     end
 
     repeat (6000) @(posedge clk);
