@@ -89,6 +89,7 @@ module mw_jrnl_append
   logic                       pf_active;
   logic                       ring_idle;
   logic  [NumJrnlSources-1:0] source_valid;
+  logic  [NumJrnlSources-1:0] source_offer;
   logic                       space_pad_ok;
 
   // ---------------------------------------------------------------------------
@@ -105,9 +106,13 @@ module mw_jrnl_append
   logic  [FifoCountWidth-1:0] fifo_count_q;
   logic                       fifo_room;
   logic                       can_append;
-  logic  [               1:0] grant;
+  logic  [               1:0] grant_q;
+  logic                       grant_valid_q;
   logic  [               1:0] grant_last_q;
-  logic                       grant_any;
+  logic  [               1:0] pick;
+  logic                       pick_any;
+  logic  [               1:0] pick_after;
+  logic                       take;
   logic                       append;
   logic                       pad_push;
   logic                       fifo_push;
@@ -118,35 +123,41 @@ module mw_jrnl_append
   assign fifo_room = (fifo_count_q < FifoCountWidth'(FifoDepth));
   assign can_append = accepting_i && !fmt_busy_i && open_valid_q && !padding_q && fifo_room && !pf_active;
 
+  // Choose the source for the next cycle from this cycle's requests, so that
+  // jrec_ready_o comes from registers and no valid reaches a ready. A source
+  // that drops its request after the choice costs one idle cycle.
+  assign pick_after = take ? grant_q : grant_last_q;
+
   always_comb begin
-    grant = grant_last_q;
-    grant_any = 1'b0;
+    pick = pick_after;
+    pick_any = 1'b0;
     for (int step = NumJrnlSources; step >= 1; step--) begin
       logic [2:0] candidate;
-      candidate = {1'b0, grant_last_q} + 3'(step);
+      candidate = {1'b0, pick_after} + 3'(step);
       if (candidate >= 3'(NumJrnlSources)) begin
         candidate = candidate - 3'(NumJrnlSources);
       end
       if (source_valid[candidate[1:0]]) begin
-        grant = candidate[1:0];
-        grant_any = 1'b1;
+        pick = candidate[1:0];
+        pick_any = 1'b1;
       end
     end
   end
 
   always_comb begin
     jrec_ready_o = '0;
-    jrec_ready_o[grant] = can_append && grant_any && !epoch_pending_i;
+    jrec_ready_o[grant_q] = can_append && grant_valid_q && source_offer[grant_q] && !epoch_pending_i;
   end
 
+  assign take = jrec_valid_i[grant_q] && jrec_ready_o[grant_q];
   assign epoch_append_o = can_append && epoch_pending_i;
-  assign append = can_append && (grant_any || epoch_pending_i);
+  assign append = take || epoch_append_o;
   assign pad_push = open_valid_q && padding_q && fifo_room;
   assign fifo_push = append || pad_push;
 
   // Stamp the record with the head sequence. Pad records are all zero.
   always_comb begin
-    record = jrec_i[grant];
+    record = jrec_i[grant_q];
     if (epoch_pending_i) begin
       record         = '0;
       record.typ     = JrEpoch;
@@ -162,11 +173,17 @@ module mw_jrnl_append
   // Ring units
   // ---------------------------------------------------------------------------
 
+  // Keep the unit table in flops. The occupancy count and the metadata pick
+  // read every unit's state, written count and open bursts each cycle, and the
+  // power-fail flush takes every unit's first sequence at once.
   unit_state_e unit_state_q[RingUnits];
   logic [JrnlSeqWidth-1:0] unit_first_q[RingUnits];
-  logic [JrnlSeqWidth-1:0] unit_end_q[RingUnits];
   logic [FillWidth-1:0] unit_written_q[RingUnits];
   logic [BurstCountWidth-1:0] unit_bursts_q[RingUnits];
+
+  // Only the tail's end sequence is read here. Four words stay in flops,
+  // because a RAM's registered read would only delay the retire.
+  logic [JrnlSeqWidth-1:0] unit_end_q[RingUnits];
   logic [RingUnitWidth-1:0] tail_q;
   logic [RingUnitWidth-1:0] next_unit_q;
   logic [2:0] used_units;
@@ -220,17 +237,19 @@ module mw_jrnl_append
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q       <= '0;
-      durable_q    <= '0;
-      open_valid_q <= 1'b0;
-      open_unit_q  <= '0;
-      fill_q       <= '0;
-      padding_q    <= 1'b0;
-      flush_wait_q <= 1'b0;
-      timer_q      <= '0;
-      tail_q       <= '0;
-      next_unit_q  <= '0;
-      grant_last_q <= '0;
+      head_q        <= '0;
+      durable_q     <= '0;
+      open_valid_q  <= 1'b0;
+      open_unit_q   <= '0;
+      fill_q        <= '0;
+      padding_q     <= 1'b0;
+      flush_wait_q  <= 1'b0;
+      timer_q       <= '0;
+      tail_q        <= '0;
+      next_unit_q   <= '0;
+      grant_last_q  <= '0;
+      grant_q       <= '0;
+      grant_valid_q <= 1'b0;
       for (int u = 0; u < RingUnits; u++) begin
         unit_state_q[u]   <= UnitFree;
         unit_first_q[u]   <= '0;
@@ -255,9 +274,11 @@ module mw_jrnl_append
       if (append) begin
         head_q <= head_q + 1'b1;
       end
-      if (append && !epoch_pending_i) begin
-        grant_last_q <= grant;
+      if (take) begin
+        grant_last_q <= grant_q;
       end
+      grant_q       <= pick;
+      grant_valid_q <= pick_any;
 
       // Fill the open unit and seal it when full
       if (fifo_push) begin
@@ -442,7 +463,8 @@ module mw_jrnl_append
       .used_units_i(used_units),
       .valid_i     (jrec_valid_i),
       .valid_o     (source_valid),
-      .upd_append_i(append && !epoch_pending_i && (grant == 2'(JrnlSrcUpd))),
+      .offer_o     (source_offer),
+      .upd_append_i(take && (grant_q == 2'(JrnlSrcUpd))),
       .pad_ok_o    (space_pad_ok),
       .grant_o     (space_grant_o)
   );

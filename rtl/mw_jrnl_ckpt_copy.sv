@@ -53,6 +53,7 @@ module mw_jrnl_ckpt_copy
   localparam int unsigned ClientWritesWidth = $clog2(ClientWrites + 1);
   localparam int unsigned StageDepth = 16;
   localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
+  localparam int unsigned StagePtrWidth = $clog2(StageDepth);
   localparam logic [1:0] SrcDram = 2'd0;
   localparam logic [1:0] SrcSbt = 2'd1;
   localparam logic [1:0] SrcPart = 2'd2;
@@ -261,21 +262,58 @@ module mw_jrnl_ckpt_copy
     end
   end
 
-  mw_fifo #(
-      .Width       (AxiDataWidth),
-      .Depth       (StageDepth),
-      .HeadRegister(1'b1)
+  // Stage in a RAM and fetch its head ahead of the W beat, as the ring does.
+  // The count holds only entries written in earlier cycles, so a fetch never
+  // reads the word being written.
+  logic [StagePtrWidth-1:0] stage_read_q;
+  logic [StagePtrWidth-1:0] stage_write_q;
+  logic [StageCountWidth-1:0] stage_count_q;
+  logic stage_head_valid_q;
+  logic stage_load;
+  logic [StagePtrWidth-1:0] stage_addr;
+
+  assign stage_addr = stage_read_q + StagePtrWidth'(stage_head_valid_q);
+  assign stage_load = stage_head_valid_q ? (stage_pop && (stage_count_q >= StageCountWidth'(2))) :
+                                           (stage_count_q != '0);
+
+  mw_ram_1r1w #(
+      .Depth(StageDepth),
+      .Width(AxiDataWidth)
   ) u_stage (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (stage_push),
-      .data_i (stage_in),
-      .pop_i  (stage_pop),
-      .data_o (stage_head),
-      .empty_o(stage_empty),
-      .full_o (stage_full),
-      .count_o(stage_count)
+      .we_i   (stage_push),
+      .waddr_i(stage_write_q),
+      .wdata_i(stage_in),
+      .re_i   (stage_load),
+      .raddr_i(stage_addr),
+      .rdata_o(stage_head)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_read_q       <= '0;
+      stage_write_q      <= '0;
+      stage_count_q      <= '0;
+      stage_head_valid_q <= 1'b0;
+    end else begin
+      if (stage_push) begin
+        stage_write_q <= stage_write_q + 1'b1;
+      end
+      if (stage_pop) begin
+        stage_read_q <= stage_read_q + 1'b1;
+      end
+      stage_count_q <= stage_count_q + StageCountWidth'(stage_push) - StageCountWidth'(stage_pop);
+      if (stage_load) begin
+        stage_head_valid_q <= 1'b1;
+      end else if (stage_pop) begin
+        stage_head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign stage_empty = (stage_count_q == '0);
+  assign stage_full  = (stage_count_q == StageCountWidth'(StageDepth));
+  assign stage_count = stage_count_q;
 
   // ---------------------------------------------------------------------------
   // Write channel sharing with the ring
@@ -297,7 +335,7 @@ module mw_jrnl_ckpt_copy
   logic order_empty;
   logic order_full;
   logic order_head;
-  logic [5:0] unused_order_count;
+  logic [ClientWritesWidth-1:0] unused_order_count;
 
   // Count the write bursts of the whole journal client
   logic [ClientWritesWidth-1:0] client_writes_q;
@@ -356,10 +394,11 @@ module mw_jrnl_ckpt_copy
   assign b_id_zero    = (axi_rsp_i.b.id[AxiClientIdWidth-1:0] == '0);
 
   // Both engines use ID 0, so remember which one issued each ID 0 burst. B
-  // responses of one ID come back in issue order.
+  // responses of one ID come back in issue order. The client limit bounds
+  // the bursts in flight.
   mw_fifo #(
       .Width(1),
-      .Depth(32)
+      .Depth(ClientWrites)
   ) u_order (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -418,6 +457,8 @@ module mw_jrnl_ckpt_copy
   `MW_ASSERT(a_copy_ar_only, !(ring_axi_req_i.ar_valid))
   `MW_ASSERT(a_stage_no_overflow, !(stage_push && stage_full))
   `MW_ASSERT(a_stage_no_underflow, !(stage_pop && stage_empty))
+  `MW_ASSERT(a_stage_head_ready, !(w_active_q && (owner_q == OwnCopy) && !stage_head_valid_q))
+  `MW_ASSERT(a_stage_head_known, !stage_head_valid_q || !$isunknown(stage_head))
   `MW_ASSERT(a_load_idle, load_i |-> !active_i)
   `MW_ASSERT(a_client_writes_bound, client_writes_q <= ClientWritesWidth'(ClientWrites))
   `MW_ASSERT(a_client_no_stray_b, !(client_b_fire && (client_writes_q == '0)))

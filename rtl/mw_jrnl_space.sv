@@ -20,6 +20,7 @@ module mw_jrnl_space
     // Appends
     input  logic [NumJrnlSources-1:0] valid_i,
     output logic [NumJrnlSources-1:0] valid_o,
+    output logic [NumJrnlSources-1:0] offer_o,
     input  logic                      upd_append_i,
     output logic                      pad_ok_o,
 
@@ -51,13 +52,15 @@ module mw_jrnl_space
 
   // Offer the other sources only above the reserved records
   always_comb begin
-    valid_o = valid_i;
+    offer_o = '1;
     for (int s = 0; s < NumJrnlSources; s++) begin
       if (s != JrnlSrcUpd) begin
-        valid_o[s] = valid_i[s] && other_ok;
+        offer_o[s] = other_ok;
       end
     end
   end
+
+  assign valid_o = valid_i & offer_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
