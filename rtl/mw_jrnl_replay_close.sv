@@ -58,7 +58,8 @@ module mw_jrnl_replay_close
 
   `include "mw_assert.svh"
 
-  localparam int unsigned ListMax = 16;
+  // At most 16 OPEN superblocks, and RETIRING ones with valid units in the slots left
+  localparam int unsigned ListMax = 32;
   localparam int unsigned ListWidth = $clog2(ListMax);
   localparam int unsigned ListCountWidth = $clog2(ListMax + 1);
   localparam int unsigned PendingWidth = MemberWidth + UnitWidth + 1;
@@ -70,6 +71,7 @@ module mw_jrnl_replay_close
     logic [ValidCountWidth-1:0] capacity;
     logic                       unfinished;  // a row without its parity page
     logic                       live;        // holds valid units
+    logic                       closed;      // RETIRING before the mount
   } open_sb_t;
 
   typedef enum logic [3:0] {
@@ -93,6 +95,7 @@ module mw_jrnl_replay_close
   logic     [ListCountWidth-1:0] count_q;
   logic     [ListCountWidth-1:0] index_q;
   logic                          overflow_q;
+  logic                          retiring_pass_q;
   logic     [    MaxMembers-1:0] exist_mask;
   logic     [    MaxMembers-1:0] good_q;
   logic     [    MaxMembers-1:0] left_q;
@@ -158,7 +161,11 @@ module mw_jrnl_replay_close
   // Collect the OPEN data superblocks from the table scan
   // ---------------------------------------------------------------------------
 
-  logic [             3:0] scan_open;
+  // A second scan lists the RETIRING superblocks that still hold valid units.
+  // An earlier mount that was cut before its collection ended leaves them, and
+  // their unfinished rows must be relocated before READY as well.
+
+  logic [   ScanWidth-1:0] scan_open;
   logic [ListCountWidth:0] scan_slot [ScanWidth];
   logic                    scan_last;
 
@@ -167,8 +174,12 @@ module mw_jrnl_replay_close
     slot = {1'b0, count_q};
     for (int j = 0; j < ScanWidth; j++) begin
       logic [SbWidth:0] index;
+      logic             wanted;
       index = {1'b0, scan_i.base} + (SbWidth + 1)'(j);
-      scan_open[j] = (index < scan_end) && (scan_i.entry[j].state == SbOpen) &&
+      wanted = retiring_pass_q ?
+               ((scan_i.entry[j].state == SbRetiring) && (scan_i.entry[j].count != '0)) :
+               (scan_i.entry[j].state == SbOpen);
+      scan_open[j] = (index < scan_end) && wanted &&
                      !((index[SbWidth-1:0] >= cfg_i.meta_sb_first) &&
                        (index[SbWidth-1:0] <= cfg_i.meta_sb_last));
       scan_slot[j] = slot;
@@ -189,6 +200,7 @@ module mw_jrnl_replay_close
       count_q         <= '0;
       index_q         <= '0;
       overflow_q      <= 1'b0;
+      retiring_pass_q <= 1'b0;
       good_q          <= '0;
       left_q          <= '0;
       parity_member_q <= '0;
@@ -223,11 +235,12 @@ module mw_jrnl_replay_close
       unique case (state_q)
         CIdle: begin
           if (start_i) begin
-            count_q    <= '0;
-            overflow_q <= 1'b0;
-            max_seq_q  <= '0;
-            seq_seen_q <= 1'b0;
-            state_q    <= CScanReq;
+            count_q         <= '0;
+            overflow_q      <= 1'b0;
+            retiring_pass_q <= 1'b0;
+            max_seq_q       <= '0;
+            seq_seen_q      <= 1'b0;
+            state_q         <= CScanReq;
           end
         end
 
@@ -247,10 +260,11 @@ module mw_jrnl_replay_close
                       part: scan_i.entry[j].part,
                       owner: scan_i.entry[j].owner,
                       capacity: scan_i.entry[j].capacity,
-                      unfinished: 1'b0,
-                      live: (scan_i.entry[j].count != '0)
+                      unfinished: retiring_pass_q,
+                      live: (scan_i.entry[j].count != '0),
+                      closed: retiring_pass_q
                   };
-                end else begin
+                end else if (!retiring_pass_q) begin
                   overflow_q <= 1'b1;
                 end
               end
@@ -258,7 +272,10 @@ module mw_jrnl_replay_close
             count_q <= (scan_slot[ScanWidth-1] + (ListCountWidth + 1)'(scan_open[ScanWidth-1]) >
                         (ListCountWidth + 1)'(ListMax)) ? ListCountWidth'(ListMax) :
                        ListCountWidth'(scan_slot[ScanWidth-1] + (ListCountWidth + 1)'(scan_open[ScanWidth-1]));
-            if (scan_last) begin
+            if (scan_last && !retiring_pass_q) begin
+              retiring_pass_q <= 1'b1;
+              state_q         <= CScanReq;
+            end else if (scan_last) begin
               index_q <= '0;
               state_q <= CNext;
             end
@@ -266,7 +283,13 @@ module mw_jrnl_replay_close
         end
 
         CNext: begin
-          state_q <= (index_q == count_q) ? CScanned : CMaskReq;
+          if (index_q == count_q) begin
+            state_q <= CScanned;
+          end else if (current.closed) begin
+            index_q <= index_q + 1'b1;
+          end else begin
+            state_q <= CMaskReq;
+          end
         end
 
         CMaskReq: begin
@@ -337,6 +360,8 @@ module mw_jrnl_replay_close
         CSet: begin
           if (index_q == count_q) begin
             state_q <= CCollect;
+          end else if (current.closed) begin
+            index_q <= index_q + 1'b1;
           end else if (set_ready_i) begin
             state_q <= CJrec;
           end
@@ -406,7 +431,7 @@ module mw_jrnl_replay_close
     set_o.close_seq = close_seq_i;
   end
 
-  assign set_valid_o = (state_q == CSet) && (index_q != count_q);
+  assign set_valid_o = (state_q == CSet) && (index_q != count_q) && !current.closed;
 
   always_comb begin
     jrec_o = '0;
@@ -449,5 +474,7 @@ module mw_jrnl_replay_close
       c_unfinished_row,
       (state_q == CPageWait) && (pending_q == '0) && programmed_q && (parity_units_q != (UnitWidth + 1)'(UnitsPerPlanePage)))
   `MW_COVER(c_two_open, (state_q == CWaitGo) && (count_q > 1))
+  `MW_COVER(c_retiring_listed,
+            (state_q == CScan) && scan_valid_i && retiring_pass_q && (scan_open != '0))
 
 endmodule
