@@ -2955,12 +2955,18 @@ Once the journal is live again, each of these superblocks is set CLOSED, or
 RETIRING when it has an unfinished row, with its capacity, partition and stream
 kept and the end write sequence above as its close sequence, and an SB_CLOSE
 record is appended for it. A superblock that was open at the cut is therefore
-never taken as FREE without an erase. The mount then lets GC run on the partition of
-every RETIRING superblock it closed that still holds valid units, whatever the
-free count, and ends only when the counts of all of them have fallen to zero. A
-RETIRING superblock is the first victim of its partition, so the valid units of
-an unfinished row are relocated before STATUS.READY rises (Recovery rule 6).
-The whole superblock is collected, not only the unfinished row.
+never taken as FREE without an erase.
+
+A second scan of the table lists every data superblock that is already
+RETIRING after the walk and still holds valid units, in the list entries left
+over (32 in all). Such a superblock was closed by an earlier mount that was cut
+before its collection ended, or retired by a failed program. The mount then
+lets GC run on the partition of every listed RETIRING superblock, the ones it
+closed and the ones it found, whatever the free count, and ends only when the
+counts of all of them have fallen to zero. A RETIRING superblock is the first
+victim of its partition, so the valid units of an unfinished row are relocated
+before STATUS.READY rises (Recovery rule 6), even after a cut during an earlier
+mount. The whole superblock is collected, not only the unfinished row.
 
 The close can leave a partition with no free superblock for the GC stream.
 While the mount collects a partition whose free count is zero, GC therefore
