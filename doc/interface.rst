@@ -2164,7 +2164,10 @@ program (4 units per plane). It is placed as follows.
 
 * The superblock is the metadata stream's spare superblock: its current one
   while nothing has been placed in it, otherwise the next one, which the stream
-  opens ahead of need.
+  opens ahead of need. A spare whose next superblock in ring order is the
+  oldest one in use is not taken, because the mount after the cut would have
+  no room to restart. Without a spare the program goes to the reserve of the
+  metadata log (see `Metadata log`_).
 * The die is the first die of that superblock in stripe order with a good
   member, the plane mask holds its good planes, and the page is 0.
 * The header is sent ahead of every other header of its channel. Programs
@@ -2200,10 +2203,14 @@ program (4 units per plane). It is placed as follows.
 
 When no journal unit is outstanding, no power-fail program is sent. A journal
 unit that was already in a normal program can reach flash twice, and both
-copies hold the same records. The flush waits as long as the metadata stream has
-no spare superblock (the few cycles of a superblock open, or for good when the
-metadata log has no free superblock ahead). The block then waits for the reset that
-follows the cut.
+copies hold the same records. The flush waits while there is neither a spare
+nor a reserve. With five or more usable metadata superblocks the reserve
+is missing only after a mount that found fewer than three usable erased
+superblocks, until the log has erased two more. With four or fewer there is no
+reserve, and the flush waits for good when the stream has no
+spare. Records that were not durable before the warning are then lost, while
+every write that a completed FLUSH covered is already on flash. The block then
+waits for the reset that follows the cut.
 
 
 Garbage collection and wear
@@ -2497,6 +2504,18 @@ fewer good members than it needs. It opens a superblock only after the log has
 erased it, and it waits while the next superblock is the oldest one still in
 use.
 
+With five or more usable superblocks in the range, the log holds back the two
+usable erased superblocks farthest ahead of the stream. A smaller range keeps
+none, because two superblocks are the least the stream can work in. The nearer one is the reserve,
+which takes the power-fail program when the stream has no spare for it (see
+`Power fail`_). The farther one is the room where the mount after that program
+restarts the stream. The stream waits at the reserve as it waits at the oldest
+superblock in use, so no journal, checkpoint or pad unit is ever placed in
+either of them. Each superblock that the log erases becomes the new room and
+releases the old reserve to the stream. After a mount the superblock where the
+stream restarts is never held, so the reserve forms again only once two
+usable erased superblocks lie beyond it.
+
 A metadata superblock is sealed when every unit sent before the first unit of
 the next superblock has returned. It is erased and reused once N checkpoint
 items started after its seal are on flash. By then every item has a newer copy
@@ -2508,13 +2527,18 @@ table, and the superblock comes back with a smaller mask or is skipped, as at
 format. A metadata program failure retires its block (see `Program
 failures`_), and its units are placed again like data units.
 
-With R superblocks in the metadata range, the checkpoint starts items without
-credit once at most R / 2 (rounded down, at least the hold limit below) erased
-superblocks are left ahead of the one being written, so rounds follow each
-other as fast as the copies allow. When at most one is left (none, for a range
-of two), it also holds the update pipeline, so the space left goes to the
-round that lets the log reclaim. Host commands then wait for their updates and
-complete once the log has erased a superblock. Only superblocks that the
+Let R be the number of usable superblocks in the metadata range, each judged
+by its last erase. After a format or mount the whole range counts as usable
+until every superblock has been erased once since. The checkpoint starts items
+without credit once at most R / 2 (rounded down) erased superblocks are left
+ahead of the one being written, held ones included, so rounds follow each
+other as fast as the copies allow. The stream itself may use R − 2 superblocks
+when the log holds two, and R otherwise. When at most one erased superblock
+that the stream may use is left ahead (none, when the stream may use only
+two), the log also holds the update pipeline and the checkpoint starts items
+without credit, so the space left goes to the round that lets the log reclaim.
+Host commands then wait for their updates and complete once the log has erased
+a superblock. Only superblocks that the
 metadata stream can use count as erased. A superblock that an erase or program
 failure left with fewer good members than the stream needs is never counted.
 
@@ -2525,7 +2549,9 @@ hits, because the metadata stream moves on like a data stream. At the small
 test geometry an eight-member metadata superblock holds 1,792 units and a
 two-member one 256. At full geometry with a 2^30-unit map N is about 1.08
 million, more than one metadata superblock holds, so such a configuration can
-stall the metadata stream. The block does not check the range against N.
+stall the metadata stream. The power-fail reserve needs five usable
+superblocks, and the stream then works in R − 2 of them. The
+block does not check the range against N.
 
 Cuts during a checkpoint
 ------------------------

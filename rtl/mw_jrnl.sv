@@ -274,6 +274,9 @@ module mw_jrnl
   logic zero_take;
   die_req_t pf_req;
   die_unit_t pf_unit;
+  logic pf_target_valid;
+  logic [SbWidth-1:0] pf_target_sb;
+  logic [MaxMembers-1:0] pf_target_mask;
 
   mw_jrnl_append #(
       .RingUnits     (RingUnits),
@@ -322,9 +325,9 @@ module mw_jrnl
       .axi_rsp_i        (ring_axi_rsp),
       .pwr_fail_i       (pwr_fail_i),
       .pf_active_o      (pf_active),
-      .spare_valid_i    (spare_valid_i),
-      .spare_sb_i       (spare_sb_i),
-      .spare_mask_i     (spare_mask_i),
+      .spare_valid_i    (pf_target_valid),
+      .spare_sb_i       (pf_target_sb),
+      .spare_mask_i     (pf_target_mask),
       .write_seq_i      (write_seq_i),
       .pf_req_o         (pf_req),
       .pf_req_ch_o      (pf_req_ch_o),
@@ -454,6 +457,12 @@ module mw_jrnl
       .meta_done_valid_i     (meta_done_valid_i),
       .meta_block_valid_o    (meta_block_valid_o),
       .meta_block_o          (meta_block_o),
+      .spare_valid_i         (spare_valid_i),
+      .spare_sb_i            (spare_sb_i),
+      .spare_mask_i          (spare_mask_i),
+      .pf_valid_o            (pf_target_valid),
+      .pf_sb_o               (pf_target_sb),
+      .pf_mask_o             (pf_target_mask),
       .fmt_erase_sb_i        (fmt_erase_sb),
       .fmt_erase_mark_i      (fmt_erase_mark),
       .fmt_erase_ctx_i       (fmt_erase_ctx),

@@ -20,6 +20,7 @@ module mw_jrnl_erase
     output logic [         SbWidth-1:0] done_sb_o,
     output logic [        CtxWidth-1:0] done_ctx_o,
     output logic [MemberCountWidth-1:0] done_members_o,
+    output logic [      MaxMembers-1:0] done_mask_o,
     output logic                        done_failed_o,
     output logic                        done_valid_o,
     input  logic                        done_ready_i,
@@ -334,7 +335,8 @@ module mw_jrnl_erase
   // Count the members left good
   logic [MaxMembers-1:0] done_mask;
 
-  assign done_mask = slot_mask_q[finish_slot_q] & ~slot_fail_q[finish_slot_q];
+  assign done_mask   = slot_mask_q[finish_slot_q] & ~slot_fail_q[finish_slot_q];
+  assign done_mask_o = done_mask;
 
   always_comb begin
     done_members_o = '0;

@@ -34,18 +34,29 @@ module mw_jrnl_log
     output logic                      short_o,
     output logic                      quiet_o,
 
-    // Oldest metadata superblock still in use
+    // Superblock the metadata stream must not open
     output logic               meta_block_valid_o,
     output logic [SbWidth-1:0] meta_block_o,
 
+    // Target of the power-fail program: the stream's spare, else the reserve
+    input  logic                  spare_valid_i,
+    input  logic [   SbWidth-1:0] spare_sb_i,
+    input  logic [MaxMembers-1:0] spare_mask_i,
+    output logic                  pf_valid_o,
+    output logic [   SbWidth-1:0] pf_sb_o,
+    output logic [MaxMembers-1:0] pf_mask_o,
+
     // Erases of the engine shared with format and mount
-    output logic [  SbWidth-1:0] erase_sb_o,
-    output logic                 erase_valid_o,
-    input  logic                 erase_ready_i,
-    input  logic [  SbWidth-1:0] erase_done_sb_i,
-    input  logic                 erase_done_meta_i,
-    input  logic [MemberWidth:0] erase_done_members_i,
-    input  logic                 erase_done_i
+    output logic [   SbWidth-1:0] erase_sb_o,
+    output logic                  erase_valid_o,
+    input  logic                  erase_ready_i,
+    input  logic [   SbWidth-1:0] erase_done_sb_i,
+    input  logic                  erase_start_i,
+    input  logic [   SbWidth-1:0] erase_start_sb_i,
+    input  logic                  erase_done_meta_i,
+    input  logic [ MemberWidth:0] erase_done_members_i,
+    input  logic [MaxMembers-1:0] erase_done_mask_i,
+    input  logic                  erase_done_i
 );
 
   `include "mw_assert.svh"
@@ -314,23 +325,160 @@ module mw_jrnl_log
     end
   end
 
-  assign free_ahead = free_q;
+  // ---------------------------------------------------------------------------
+  // Power-fail reserve
+  // ---------------------------------------------------------------------------
+
+  // Hold the two usable erased superblocks farthest ahead of the stream: the
+  // reserve takes the power-fail program and the room takes the restart of the
+  // mount after it. Erases of format and mount finish out of order, so each
+  // result is placed by its ring distance from the stream's first superblock.
+  logic [SbWidth:0] range_span;
+  logic             reserve_on;
+  logic [SbWidth:0] range_len;
+  logic [SbWidth:0] usable_q;
+  logic [SbWidth:0] lap_count_q;
+  logic [SbWidth:0] lap_usable_q;
+  logic             erased_meta;
+
+  assign range_span  = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first};
+  assign range_len   = range_span + 1'b1;
+  assign erased_meta = erase_done_i && erase_done_meta_i;
+
+  // Count the usable superblocks over the last lap of erases, because erase and
+  // program failures shrink the range. Format erases a whole lap, and a mount
+  // and the first reclaims after it erase one between them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      usable_q     <= '0;
+      lap_count_q  <= '0;
+      lap_usable_q <= '0;
+    end else if (clear_i) begin
+      usable_q     <= range_len;
+      lap_count_q  <= '0;
+      lap_usable_q <= '0;
+    end else if (restart_i && tail_load_i) begin
+      // Take the superblocks in use as usable until the log erases them
+      usable_q <= lap_usable_q + (range_len - lap_count_q);
+    end else if (erased_meta) begin
+      if (lap_count_q + 1'b1 >= range_len) begin
+        usable_q     <= lap_usable_q + (SbWidth + 1)'(erased_usable);
+        lap_count_q  <= '0;
+        lap_usable_q <= '0;
+      end else begin
+        lap_count_q  <= lap_count_q + 1'b1;
+        lap_usable_q <= lap_usable_q + (SbWidth + 1)'(erased_usable);
+      end
+    end
+  end
+
+  assign reserve_on = (usable_q >= (SbWidth + 1)'(5));
+
+  function automatic logic [SbWidth:0] ahead(
+      input logic [SbWidth-1:0] sb, input logic [SbWidth-1:0] from, input logic [SbWidth:0] len);
+    return (sb >= from) ? {1'b0, sb - from} : {1'b0, sb} + len - {1'b0, from};
+  endfunction
+
+  logic [           1:0] held_q;
+  logic [   SbWidth-1:0] reserve_sb_q;
+  logic [MaxMembers-1:0] reserve_mask_q;
+  logic [   SbWidth-1:0] room_sb_q;
+  logic [MaxMembers-1:0] room_mask_q;
+  logic [   SbWidth-1:0] start_sb_q;
+  logic                  start_known_q;
+  logic [   SbWidth-1:0] ref_sb;
+  logic [     SbWidth:0] new_ahead;
+  logic [     SbWidth:0] reserve_ahead;
+  logic [     SbWidth:0] room_ahead;
+  logic                  hold_new;
+
+  assign ref_sb = cur_valid_q ? cur_sb_q : start_sb_q;
+  assign new_ahead = ahead(erase_done_sb_i, ref_sb, range_len);
+  assign reserve_ahead = ahead(reserve_sb_q, ref_sb, range_len);
+  assign room_ahead = ahead(room_sb_q, ref_sb, range_len);
+
+  // The stream's first superblock is never held
+  assign hold_new = reserve_on && erased_usable && (new_ahead != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q         <= '0;
+      reserve_sb_q   <= '0;
+      reserve_mask_q <= '0;
+      room_sb_q      <= '0;
+      room_mask_q    <= '0;
+      start_sb_q     <= '0;
+      start_known_q  <= 1'b0;
+    end else if (clear_i) begin
+      held_q        <= '0;
+      start_known_q <= 1'b0;
+    end else begin
+      // Take the first erase of format or mount as the stream's first superblock
+      if (erase_start_i && !start_known_q) begin
+        start_sb_q    <= erase_start_sb_i;
+        start_known_q <= 1'b1;
+      end
+
+      // Keep the two farthest ahead, the room farther than the reserve
+      if (hold_new) begin
+        if (held_q == 2'd0) begin
+          room_sb_q   <= erase_done_sb_i;
+          room_mask_q <= erase_done_mask_i;
+          held_q      <= 2'd1;
+        end else if (new_ahead > room_ahead) begin
+          reserve_sb_q   <= room_sb_q;
+          reserve_mask_q <= room_mask_q;
+          room_sb_q      <= erase_done_sb_i;
+          room_mask_q    <= erase_done_mask_i;
+          held_q         <= 2'd2;
+        end else if ((held_q == 2'd1) || (new_ahead > reserve_ahead)) begin
+          reserve_sb_q   <= erase_done_sb_i;
+          reserve_mask_q <= erase_done_mask_i;
+          held_q         <= 2'd2;
+        end
+      end
+    end
+  end
+
+  // The nearest held superblock stops the stream, else the oldest in use
+  logic [SbWidth-1:0] gate_sb;
+  logic               reserve_ready;
+
+  assign gate_sb = (held_q == 2'd2) ? reserve_sb_q : room_sb_q;
+  assign reserve_ready = reserve_on && (held_q == 2'd2);
+
+  assign meta_block_valid_o = tail_valid_q || (reserve_on && (held_q != '0));
+  assign meta_block_o = (reserve_on && (held_q != '0)) ? gate_sb : tail_sb_q;
+
+  // Pass over a spare right before the oldest superblock in use, because the
+  // mount after the cut would have no room to restart
+  logic spare_room;
+
+  assign spare_room = spare_valid_i && !(tail_valid_q && (ring_next(
+      spare_sb_i, cfg_i.meta_sb_first, cfg_i.meta_sb_last
+  ) == tail_sb_q));
+  assign pf_valid_o = spare_room || reserve_ready;
+  assign pf_sb_o = spare_room ? spare_sb_i : reserve_sb_q;
+  assign pf_mask_o = spare_room ? spare_mask_i : reserve_mask_q;
 
   // Run the checkpoint without credit once half the other superblocks are in
   // use, and hold the updates as well when one is left. A two-superblock range
   // holds the updates only when none is left, because one is all it ever has.
-  logic [SbWidth:0] range_span;
+  // The hold counts only what the stream may use, while the credit-free start
+  // counts the held superblocks too. A hold always starts items without credit.
+  logic [SbWidth:0] other_span;
+  logic [SbWidth:0] stream_span;
   logic [SbWidth:0] short_limit;
   logic [SbWidth:0] eager_limit;
 
-  assign range_span = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first};
-  assign short_limit = (range_span >= (SbWidth + 1)'(2)) ? (SbWidth + 1)'(1) : '0;
-  assign eager_limit = (((range_span + 1'b1) >> 1) > short_limit) ? ((range_span + 1'b1) >> 1) : short_limit;
-  assign eager_o = (free_ahead <= eager_limit);
+  assign other_span = (usable_q != '0) ? usable_q - 1'b1 : '0;
+  assign stream_span = reserve_on ? usable_q - (SbWidth + 1)'(3) : other_span;
+  assign free_ahead = reserve_on ? free_q - (SbWidth + 1)'(held_q) : free_q;
+  assign short_limit = (stream_span >= (SbWidth + 1)'(2)) ? (SbWidth + 1)'(1) : '0;
+  assign eager_limit = (other_span + 1'b1) >> 1;
   assign short_o = (free_ahead <= short_limit);
+  assign eager_o = (free_q <= eager_limit) || short_o;
 
-  assign meta_block_valid_o = tail_valid_q;
-  assign meta_block_o = tail_sb_q;
   assign quiet_o = (erase_step_q == ErIdle);
 
   logic unused_inputs;
@@ -350,7 +498,13 @@ module mw_jrnl_log
   `MW_ASSERT(
       a_erase_in_range,
       !(erase_valid_o && ((erase_sb_o < cfg_i.meta_sb_first) || (erase_sb_o > cfg_i.meta_sb_last))))
+  `MW_ASSERT(a_held_free, !reserve_on || (free_q >= (SbWidth + 1)'(held_q)) || clear_i || restart_i)
+  `MW_ASSERT(
+      a_reserve_kept,
+      !(placed && !late_done && reserve_on && (held_q != '0) && ((meta_done_i.ppa.block == room_sb_q) || ((held_q == 2'd2) && (meta_done_i.ppa.block == reserve_sb_q)))))
+  `MW_ASSERT(a_pf_target_known, (pf_valid_o && !spare_room) |-> (pf_mask_o != '0))
   `MW_COVER(c_reclaim, reclaim_go)
+  `MW_COVER(c_pf_reserve, pf_valid_o && !spare_room)
   `MW_COVER(c_late_done, late_done)
   `MW_COVER(c_skip_counted, erase_done_i && erase_done_meta_i && !erased_usable)
 

@@ -61,6 +61,14 @@ module mw_jrnl_meta
     output logic                     meta_block_valid_o,
     output logic       [SbWidth-1:0] meta_block_o,
 
+    // Power-fail program target
+    input  logic                  spare_valid_i,
+    input  logic [   SbWidth-1:0] spare_sb_i,
+    input  logic [MaxMembers-1:0] spare_mask_i,
+    output logic                  pf_valid_o,
+    output logic [   SbWidth-1:0] pf_sb_o,
+    output logic [MaxMembers-1:0] pf_mask_o,
+
     // Erase requests of format and mount, and their results
     input  logic [  SbWidth-1:0] fmt_erase_sb_i,
     input  logic                 fmt_erase_mark_i,
@@ -102,18 +110,24 @@ module mw_jrnl_meta
 
   `include "mw_assert.svh"
 
-  logic [       23:0] items_started;
-  logic [       23:0] items_done;
-  logic [       23:0] round_items;
-  logic               log_eager;
-  logic               log_short;
-  logic               ckpt_mask_req_valid;
-  logic [SbWidth-1:0] ckpt_mask_req_sb;
-  logic               ckpt_mask_req_ready;
-  logic               ckpt_mask_rsp_valid;
-  logic [SbWidth-1:0] log_erase_sb;
-  logic               log_erase_valid;
-  logic               engine_ready;
+  logic [          23:0] items_started;
+  logic [          23:0] items_done;
+  logic [          23:0] round_items;
+  logic                  log_eager;
+  logic                  log_short;
+  logic                  ckpt_mask_req_valid;
+  logic [   SbWidth-1:0] ckpt_mask_req_sb;
+  logic                  ckpt_mask_req_ready;
+  logic                  ckpt_mask_rsp_valid;
+  logic [   SbWidth-1:0] log_erase_sb;
+  logic                  log_erase_valid;
+  logic                  engine_ready;
+  logic [MaxMembers-1:0] done_mask;
+  logic                  ext_erase_start;
+  logic [   SbWidth-1:0] engine_sb;
+  logic                  engine_mark;
+  logic [           1:0] engine_ctx;
+  logic                  engine_valid;
 
   mw_jrnl_ckpt u_ckpt (
       .clk_i            (clk_i),
@@ -186,12 +200,21 @@ module mw_jrnl_meta
       .quiet_o             (log_quiet_o),
       .meta_block_valid_o  (meta_block_valid_o),
       .meta_block_o        (meta_block_o),
+      .spare_valid_i       (spare_valid_i),
+      .spare_sb_i          (spare_sb_i),
+      .spare_mask_i        (spare_mask_i),
+      .pf_valid_o          (pf_valid_o),
+      .pf_sb_o             (pf_sb_o),
+      .pf_mask_o           (pf_mask_o),
       .erase_sb_o          (log_erase_sb),
       .erase_valid_o       (log_erase_valid),
       .erase_ready_i       (engine_ready && !fmt_busy_i && !mount_busy_i),
       .erase_done_sb_i     (done_sb_o),
+      .erase_start_i       (ext_erase_start),
+      .erase_start_sb_i    (engine_sb),
       .erase_done_meta_i   (!done_ctx_o[1]),
       .erase_done_members_i(done_members_o),
+      .erase_done_mask_i   (done_mask),
       .erase_done_i        (done_o)
   );
 
@@ -199,10 +222,6 @@ module mw_jrnl_meta
   // Erase engine shared by format, mount and log
   // ---------------------------------------------------------------------------
 
-  logic [SbWidth-1:0] engine_sb;
-  logic               engine_mark;
-  logic [        1:0] engine_ctx;
-  logic               engine_valid;
   logic               engine_done_ready;
   logic               ext_mask_req_valid;
   logic [SbWidth-1:0] ext_mask_req_sb;
@@ -230,6 +249,7 @@ module mw_jrnl_meta
   end
 
   assign engine_done_ready = !fmt_busy_i || fmt_done_ready_i;
+  assign ext_erase_start = engine_valid && engine_ready && (fmt_busy_i || mount_busy_i) && !engine_ctx[1];
   assign done_o = done_valid_o && engine_done_ready;
 
   assign ext_mask_req_valid = mount_busy_i ? mount_mask_req_valid_i : ckpt_mask_req_valid;
@@ -250,6 +270,7 @@ module mw_jrnl_meta
       .done_sb_o           (done_sb_o),
       .done_ctx_o          (done_ctx_o),
       .done_members_o      (done_members_o),
+      .done_mask_o         (done_mask),
       .done_failed_o       (done_failed_o),
       .done_valid_o        (done_valid_o),
       .done_ready_i        (engine_done_ready),
