@@ -1924,7 +1924,7 @@ little-endian image.
        7 CKPT_BITMAP, 8 CKPT_SBT, 9 CKPT_PART, 10 CKPT_BBT
    * - 123:116
      - epoch
-     - Mount epoch of a metadata unit, 0 for data units
+     - Mount epoch bits 7:0 of a metadata unit, 0 for data units
    * - 115:96
      - index
      - Item index of a checkpoint unit, 0 otherwise
@@ -1934,7 +1934,8 @@ little-endian image.
        pad and metadata units
    * - 47:32
      - aux
-     - Data units: bit 3 partition, bits 2:0 stream
+     - Data units: bit 3 partition, bits 2:0 stream. Metadata units: bits
+       15:8 hold mount epoch bits 15:8
    * - 31:0
      - word
      - Data units: map index. Journal units: sequence of the first record.
@@ -2809,7 +2810,7 @@ offsets are from SCRATCH_BASE.
      - 111:64
      - Write sequence of the copy
    * - Item
-     - 119:112
+     - 127:112
      - Epoch of the copy
    * - Journal
      - 63
@@ -2818,7 +2819,7 @@ offsets are from SCRATCH_BASE.
      - 61:32
      - PPA of the unit
    * - Journal
-     - 31:24
+     - 31:16
      - Epoch of the unit
    * - Journal
      - 14:0
@@ -2837,15 +2838,22 @@ journal units.
 Mount epochs
 ------------
 
-The epoch of a mount is one more (modulo 256) than the epoch of the newest
-metadata unit found, the one with the highest write sequence. Every metadata
-unit programmed after the restart carries it in ``oob.epoch``, and format
-starts at epoch 0. Epoch b is newer than epoch a when ``(b − a) mod 256`` is
-between 1 and 127.
+The epoch is 16 bits. The epoch of a mount is one more (modulo 65,536) than
+the epoch of the newest metadata unit found, the one with the highest write
+sequence. Every metadata unit programmed after the restart carries it, bits
+7:0 in ``oob.epoch`` and bits 15:8 in ``oob.aux`` bits 15:8, and format starts
+at epoch 0. Epoch b is newer than epoch a when ``(b − a) mod 65536`` is between
+1 and 32,767.
+
+A unit stranded beyond a gap stays in the log until a whole checkpoint round
+after some later restart is on flash, and a mount that is cut before that
+point does not reclaim it. Its epoch is therefore told apart correctly only
+while fewer than 32,768 mounts separate it from the newest unit, which means
+32,767 cuts in a row, each before the first round after its mount is on flash.
 
 The EPOCH record is the first record of an epoch. Its sequence is G, map_idx
-bits 7:0 hold the new epoch and bits 15:8 the epoch before it, and both
-locations are invalid. It changes no state when it is replayed.
+bits 15:0 hold the new epoch and bits 29:16 bits 13:0 of the epoch before it,
+and both locations are invalid. It changes no state when it is replayed.
 
 In the walk, a journal unit whose epoch is older than the epoch of the unit
 before it is a gap. Units that an earlier mount left beyond its gap (a unit

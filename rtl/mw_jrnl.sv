@@ -506,12 +506,15 @@ module mw_jrnl
 
   // Stamp the epoch on every metadata unit
   always_comb begin
-    meta_wr_o                = ckpt_meta_wr;
-    meta_wr_o.oob.epoch      = epoch_q;
-    pf_req_o                 = pf_req;
-    pf_req_o.first.oob.epoch = epoch_q;
-    pf_unit_o                = pf_unit;
-    pf_unit_o.oob.epoch      = epoch_q;
+    meta_wr_o                    = ckpt_meta_wr;
+    meta_wr_o.oob.epoch          = epoch_q[7:0];
+    meta_wr_o.oob.aux[15:8]      = epoch_q[15:8];
+    pf_req_o                     = pf_req;
+    pf_req_o.first.oob.epoch     = epoch_q[7:0];
+    pf_req_o.first.oob.aux[15:8] = epoch_q[15:8];
+    pf_unit_o                    = pf_unit;
+    pf_unit_o.oob.epoch          = epoch_q[7:0];
+    pf_unit_o.oob.aux[15:8]      = epoch_q[15:8];
   end
 
   // ---------------------------------------------------------------------------

@@ -318,7 +318,7 @@ module mw_jrnl_mount_dir
 
   // Reads use one ID, slots are read whole, and reserved bits carry nothing
   logic unused_info;
-  assign unused_info = ^{info_count, r_i.id, r_i.resp, req_addr[2:0], rsp_item.reserved_1,
+  assign unused_info = ^{info_count, r_i.id, r_i.resp, req_addr[2:0],
                          rsp_item.seq, rsp_item.reserved_0, rsp_jrnl.reserved_1,
                          rsp_jrnl.reserved_0, search_jrnl[0].reserved_1,
                          search_jrnl[0].reserved_0, search_jrnl[1].reserved_1,

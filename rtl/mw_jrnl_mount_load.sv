@@ -634,8 +634,7 @@ module mw_jrnl_mount_load
   // Credits bound the queues, so full is never seen, and the slot's write
   // sequence, epoch and reserved bits are not needed for a load
   logic unused_load;
-  assign unused_load = ^{info_full, unit_full, beat_full, slot.reserved_1, slot.epoch, slot.seq,
-                         slot.reserved_0};
+  assign unused_load = ^{info_full, unit_full, beat_full, slot.epoch, slot.seq, slot.reserved_0};
   assign busy_o = (step_q != LdIdle);
 
   // ---------------------------------------------------------------------------

@@ -193,7 +193,7 @@ module mw_jrnl_mount_scan
       found_o <= 1'b1;
       if (!found_o || (rd_done_i.oob.seq > newest_seq_o)) begin
         newest_seq_o   <= rd_done_i.oob.seq;
-        newest_epoch_o <= rd_done_i.oob.epoch;
+        newest_epoch_o <= oob_epoch(rd_done_i.oob);
         newest_sb_o    <= rd_done_i.ppa.block;
       end
       if (!found_o || (rd_done_i.oob.seq < oldest_seq_q)) begin
@@ -262,7 +262,7 @@ module mw_jrnl_mount_scan
                   (bitmap_sb <= cfg_i.part[1].sb_last));
 
     item = '0;
-    item.epoch = oob.epoch;
+    item.epoch = oob_epoch(oob);
     item.seq = oob.seq;
     item.label = oob.word;
     item.valid = 1'b1;
@@ -271,7 +271,7 @@ module mw_jrnl_mount_scan
     jrnl = '0;
     jrnl.valid = 1'b1;
     jrnl.ppa = head_q.ppa;
-    jrnl.epoch = oob.epoch;
+    jrnl.epoch = oob_epoch(oob);
     jrnl.seq_high = oob.word[JrnlSeqWidth-1:JrnlSlotWidth];
 
     slot_valid = 1'b0;
@@ -564,8 +564,8 @@ module mw_jrnl_mount_scan
 
   // Reserved and fixed fields of the slots, and the OOB fields a directory does not keep
   logic unused_fields;
-  assign unused_fields = ^{oob.aux, old_item.reserved_1, old_item.epoch, old_item.reserved_0,
-                           old_item.ppa, new_item.reserved_1, new_item.epoch, new_item.reserved_0,
+  assign unused_fields = ^{oob.aux[7:0], old_item.epoch, old_item.reserved_0,
+                           old_item.ppa, new_item.epoch, new_item.reserved_0,
                            new_item.ppa, new_item.valid, new_jrnl.valid, new_jrnl.reserved_1,
                            new_jrnl.ppa, new_jrnl.reserved_0};
 

@@ -846,7 +846,8 @@ package mw_pkg;
   // Mount
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned MountEpochWidth = 8;
+  // Metadata units carry epoch bits 15:8 in oob.aux bits 15:8
+  localparam int unsigned MountEpochWidth = 16;
   localparam int unsigned JrnlSlotWidth = 17;
   localparam int unsigned MapSlotWidth = 17;
   // Read tags of the mount: bit 7 marks the replay's reads
@@ -868,7 +869,6 @@ package mw_pkg;
 
   // Item slot, 16 bytes
   typedef struct packed {
-    logic [7:0]               reserved_1;
     logic [MountEpochWidth-1:0]    epoch;
     logic [WriteSeqWidth-1:0] seq;
     logic [JrnlSeqWidth-1:0]  label;
@@ -883,7 +883,7 @@ package mw_pkg;
     logic                                 reserved_1;
     ppa_t                                 ppa;
     logic [MountEpochWidth-1:0]                epoch;
-    logic [8:0]                           reserved_0;
+    logic                                 reserved_0;
     logic [JrnlSeqWidth-JrnlSlotWidth-1:0] seq_high;
   } dir_jrnl_t;
 
@@ -942,6 +942,10 @@ package mw_pkg;
     logic [JrnlSeqWidth-1:0]  end_seq;
     logic [WriteSeqWidth-1:0] write_seq;
   } mount_end_t;
+
+  function automatic logic [MountEpochWidth-1:0] oob_epoch(input oob_t oob);
+    return {oob.aux[15:8], oob.epoch};
+  endfunction
 
   function automatic logic epoch_newer(input logic [MountEpochWidth-1:0] b,
                                        input logic [MountEpochWidth-1:0] a);

@@ -600,7 +600,8 @@ module tb_jrnl_mount;
     next_sig = 1;
     write_seq = 1000 + $urandom % 1000;
     journal_head = 300 + $urandom % 200;
-    epoch = $urandom % 256;
+    // Epochs up to the top of the 16-bit range, so that its high byte in oob.aux is used
+    epoch = ($urandom % 2) ? 65535 - int'($urandom % 4) : int'($urandom % 65536);
     item_index = 0;
 
     // A torn erase left one unused superblock unreadable
@@ -623,6 +624,7 @@ module tb_jrnl_mount;
         oob = '0;
         oob.seq = WriteSeqWidth'(write_seq++);
         oob.epoch = 8'(epoch);
+        oob.aux[15:8] = 8'(epoch >> 8);
         if (pick < 3) begin
           // Journal unit of a random number of records, sometimes written twice
           oob.kind = OobJournal;
@@ -666,6 +668,7 @@ module tb_jrnl_mount;
       oob.kind = OobJournal;
       oob.seq = WriteSeqWidth'(write_seq++);
       oob.epoch = 8'(epoch);
+      oob.aux[15:8] = 8'(epoch >> 8);
       oob.word = 32'(journal_head);
       fill_positions(sb);
       foreach (positions[p]) if (page_of(positions[p]) == 0) flash.delete(positions[p]);
@@ -709,7 +712,7 @@ module tb_jrnl_mount;
                                          OobCkptPart, OobCkptBbt})) continue;
       if (newest_seq < 0 || longint'(u.oob.seq) > newest_seq) begin
         newest_seq = longint'(u.oob.seq);
-        newest_epoch = int'(u.oob.epoch);
+        newest_epoch = int'(oob_epoch(u.oob));
         newest_sb = block_of(k);
       end
       if (min_seq < 0 || longint'(u.oob.seq) < min_seq) begin
@@ -787,7 +790,7 @@ module tb_jrnl_mount;
           a.found = 1'b1;
           a.label = q.key;
           a.ppa = ppa_t'(k);
-          a.epoch = u.oob.epoch;
+          a.epoch = oob_epoch(u.oob);
         end
       end
       return a;
@@ -807,7 +810,7 @@ module tb_jrnl_mount;
       a.found = 1'b1;
       a.label = flash[best_key[n]].oob.word;
       a.ppa = ppa_t'(best_key[n]);
-      a.epoch = flash[best_key[n]].oob.epoch;
+      a.epoch = oob_epoch(flash[best_key[n]].oob);
     end
     return a;
   endfunction
@@ -825,9 +828,9 @@ module tb_jrnl_mount;
       bit ok = 0;
       foreach (start_keys[i]) if (int'(replay_ctx.start_ppa) == start_keys[i]) ok = 1;
       if (!ok || replay_ctx.start_seq != 32'(start_first)) fail("start unit");
-      if (replay_ctx.start_epoch != 8'(epoch)) fail("start unit epoch");
+      if (replay_ctx.start_epoch != MountEpochWidth'(epoch)) fail("start unit epoch");
     end
-    if (replay_ctx.newest_epoch != 8'(newest_epoch)) fail("newest epoch");
+    if (replay_ctx.newest_epoch != MountEpochWidth'(newest_epoch)) fail("newest epoch");
     if (replay_ctx.write_seq != WriteSeqWidth'(newest_seq + 1)) fail("write sequence after the metadata range");
 
     // Lookups of every kind, answered in order
@@ -915,7 +918,7 @@ module tb_jrnl_mount;
       ws = ((end_write_seq > newest_seq + 1) ? end_write_seq : newest_seq + 1) + 1024;
       restart_seen = 1;
       if (restart_seq != 32'(end_seq)) fail("restart sequence");
-      if (restart_epoch != 8'(newest_epoch + 1)) fail("restart epoch");
+      if (restart_epoch != MountEpochWidth'(newest_epoch + 1)) fail("restart epoch");
       if (restart_write_seq != WriteSeqWidth'(ws)) fail("restart write sequence");
       if (int'(restart_meta_sb) != next_sb) fail("metadata stream restart superblock");
       if (int'(restart_tail_sb) != min_sb) fail("oldest superblock in use");

@@ -143,7 +143,7 @@ module tb_jrnl_replay;
   typedef struct {
     logic [31:0] first;
     ppa_t        ppa;
-    logic [7:0]  epoch;
+    logic [MountEpochWidth-1:0] epoch;
     bit          torn;
     bit          listed;
     jrec_t       records[$];
@@ -393,7 +393,8 @@ module tb_jrnl_replay;
           hit = 1'b1;
           d.err = units[i].torn;
           d.oob.kind = OobJournal;
-          d.oob.epoch = units[i].epoch;
+          d.oob.epoch = units[i].epoch[7:0];
+          d.oob.aux[15:8] = units[i].epoch[15:8];
           d.oob.word = units[i].first;
           for (int k = 0; k < 256; k++) begin
             dram[req.addr+40'(16*k)] = (k < units[i].records.size()) ? 128'(units[i].records[k]) : '0;
@@ -696,7 +697,7 @@ module tb_jrnl_replay;
   endfunction
 
   // Append a unit of the given number of records
-  function automatic void add_unit(int unsigned count, logic [7:0] epoch);
+  function automatic void add_unit(int unsigned count, logic [MountEpochWidth-1:0] epoch);
     unit_t u;
     u.first = seq_next;
     u.ppa = ppa_t'({SbWidth'($urandom_range(60, 63)), 19'($urandom)});
@@ -863,7 +864,8 @@ module tb_jrnl_replay;
   longint      walk_cycles;
   int unsigned walk_records;
 
-  task automatic run_replay(input string name, input bit start_found, input logic [7:0] epoch);
+  task automatic run_replay(input string name, input bit start_found,
+                            input logic [MountEpochWidth-1:0] epoch);
     effect_t expected[$];
     logic [47:0] write_seq;
     longint started;
@@ -1050,6 +1052,29 @@ module tb_jrnl_replay;
     add_open(11'd12, 1'b0, 3'd2, 0, 4, 1);
     add_open(11'd40, 1'b1, 3'd3, 5, 0, 0);
     run_replay("case 2", 1'b1, 8'd8);
+
+    // A unit stranded 200 mounts back is older still, and one 30,000 mounts back
+    // across the wrap of the epoch as well
+    $display("[%0t] case 2b: units stranded many mounts back end the walk", $time);
+    new_scenario();
+    add_unit(256, 16'd300);
+    add_unit(256, 16'd300);
+    walk_end = seq_next;
+    add_unit(256, 16'd100);
+    oldest = units[0].first;
+    label_low = oldest;
+    label_span = walk_end - oldest;
+    part_j = new_label();
+    run_replay("case 2b", 1'b1, 16'd300);
+    new_scenario();
+    add_unit(256, 16'd2000);
+    walk_end = seq_next;
+    add_unit(256, 16'd37536);
+    oldest = units[0].first;
+    label_low = oldest;
+    label_span = walk_end - oldest;
+    part_j = new_label();
+    run_replay("case 2b", 1'b1, 16'd2000);
 
     // Reset in the middle of a walk, then a torn unit ends the next one
     $display("[%0t] case 3: reset during a walk", $time);
