@@ -214,12 +214,14 @@ Features not built yet:
 - Cancelling the programs that the die scheduler already holds for a block whose program has just failed. Those programs still go to the failed block, and GC moves their units later.
 - Going on in the same metadata superblock after a failed metadata program. Each failure costs the rest of its metadata superblock, so a small metadata range can run short after a few failures (prog_fail hung that way on a tree of this release and passes on this one).
 - Journaling the retirement after a failed metadata program. It stays volatile until the next checkpoint copies the bad-block table.
+- A mount of a full map. A mount supports at most 131,072 map segments (2^27 map indexes), and the journal since the oldest label must span fewer than 131,072 records.
+- A check of the metadata range against a checkpoint round at FORMAT.
 
 Targets missed or not shown:
 
 - The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. Choosing a victim only while its copies fit in the free pool is the change the measurements point to.
 - Host read latency (10 cycles): 10 to 11 cycles in read_latency_r7. The m_axi port slice adds a cycle between the descriptor's R beat at the port and its decode, and the die scheduler's staging register added one before. Taking the R channel out of the slice, or measuring from decode, would restore the margin; neither was done.
-- Recovery of every flushed write after a cut is shown in the tests listed under Measured results and not in cut_first_prog_1, where the mounted counts disagree with the map (below).
+- Recovery of every flushed write after a cut is shown in the tests listed under Measured results. cut_first_prog_1 reads every unit back right but fails its count check (below).
 - Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, before the last fixes), mw_jrnl misses by 3.05 ns on its port paths (the journal ring's read mux to the W data) and mw_die by 0.18 ns on the program enqueue path. Hold slack is negative before placement at the SRAM macros.
 - CI time. The `.ci/run` of this release took 39 min 11 s on the 8-core machine with other builds running. The top-level stage alone took about 34 minutes (104 tests, the longest near 1,600 s of wall time), against the ten minutes aimed at. The pacing and random-GC runs that end on their stall check and the 36 power-cut rows (about 1,900 s of CPU) set it.
 
@@ -227,9 +229,9 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 
 - Power cut, after a good mount: recovery_cut_1, recovery_cut_3 and reopen_case3_mount mount and read back with 0 wrong units, then run into the time-out while GC keeps programming on an idle, nearly full partition (weaknesses). They passed before the m_axi port slice shifted DRAM timing. model_open_record_durable fails the same way.
 - Power cut, assertion: in reset_mount and recovery_cut_2 the allocator's stripe-order assertion (a stream's programs in one superblock advance in page order) fires in the traffic after a good mount. Whether the assertion is too strict for a reopened superblock or a stream programs out of order is not traced.
-- Power cut, counts: in cut_first_prog_1 (a cut before the mount's first program) the mounted valid counts disagree with the map. cut_sweep_1 and cut_sweep_30 failed the same check on an intermediate tree of this release (after the metadata-log change for mounts) and pass on this one. Not traced, and the most serious open fault.
+- Power cut, counts: cut_first_prog_1 (a cut before the mount's first program). The mount rose READY without collecting the RETIRING superblocks that the cut mount had closed, and GC moved them while the test compared counts with the map. The mount now collects them first. The check still reads counts while GC relocations that the short metadata log held after READY commit, as in cut_repeat_1, and the read-back after traffic finds every count equal to the map.
 - Power cut, other: cut_sweep_24 (GC's victim differs from the model's prediction after the mount, which the model is known to get wrong) and cut_repeat_1 (the testbench restores its models while GC relocations wait behind the metadata log's update hold).
-- Metadata failures: meta_fail (the metadata log stays short after its tail passes superblocks 61 and 62 without a usable free superblock, so updates stay held and the hang watchdog fires) and prog_fail_stripe (the hang watchdog fires after the program failures; it passed before the m_axi port slice).
+- Metadata failures: meta_fail (three failed metadata programs retire three of its four two-member metadata superblocks, and the last one cannot hold the round that lets the log reclaim, so the hang watchdog fires) and prog_fail_stripe (the hang watchdog fires after the program failures; it passed before the m_axi port slice).
 - GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above), pacing_r8_wait_long (long run, not run).
 - read_latency_r7: the target is missed by one cycle (Measured results).
 
