@@ -214,8 +214,6 @@ Features not built yet:
 - Cancelling the programs that the die scheduler already holds for a block whose program has just failed. Those programs still go to the failed block, and GC moves their units later.
 - Going on in the same metadata superblock after a failed metadata program. Each failure costs the rest of its metadata superblock, so a small metadata range can run short after a few failures (prog_fail hung that way on a tree of this release and passes on this one).
 - Journaling the retirement after a failed metadata program. It stays volatile until the next checkpoint copies the bad-block table.
-- A mount of a full map. A mount supports at most 131,072 map segments (2^27 map indexes), and the journal since the oldest label must span fewer than 131,072 records.
-- A check of the metadata range against a checkpoint round at FORMAT.
 
 Targets missed or not shown:
 
@@ -240,11 +238,11 @@ Weaknesses found by review, probes or runs:
 - GC of a partition at or below GC_START keeps collecting when no host write comes: the GC stream's programs are padded at PAD_TIMEOUT, so its superblocks close as sparse as the victims they came from and the free count never rises. This is unbounded write amplification on an idle, nearly full partition (model_open_record_durable, cut_erase). A rule that stops GC of an idle partition was tried and broke the victim-reuse tests gc_r5_aba and model_erase_waits_relocation, so it is not in this release.
 - The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/long.txt` were not run on this release.
 - A superblock whose erase was cut comes back CLOSED with a count of zero rather than as a victim, and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such CLOSED superblock.
-- Mount: the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early when the journal since the oldest label spans 131,072 records or more (possible with CKPT_RATE 0). At most 131,072 map segments (2^27 map indexes) are supported, so a full 2^30 map ends with MOUNT_ERROR. A full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
-- The 8-bit mount epoch tells a stranded unit apart only while fewer than 128 mounts separate it.
+- Mount: the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early when the journal since the oldest label spans 131,072 records or more (possible with CKPT_RATE 0). At most 131,072 map segments (2^27 map indexes) are supported, so a full 2^30 map ends with MOUNT_ERROR. A full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount, and with them at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
+- The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts.
 - A victim with two uncorrectable units in one parity group is never erased and holds one of the four victim slots, so four such victims stop GC. A victim that makes no progress is retried with a full bitmap pass every 4,096 cycles.
-- The power-fail flush needs an erased spare metadata superblock, otherwise it sends nothing. The whole ring goes in one program on one die, and erases already queued are still sent after the warning. In the full-ring tests every record is already in DRAM, so the 16- and 20-cycle figures are the trivial case.
+- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing. No top-level test yet forces the flush into the reserve. The whole ring goes in one program on one die, and erases already queued are still sent after the warning. In the full-ring tests every record is already in DRAM, so the 16- and 20-cycle figures are the trivial case.
 - With a full 2^30-unit map a checkpoint round is about 1.08 million items, more than one metadata superblock holds. The block does not check the metadata range against the round.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own and runs only while free space is at or below GC_START.
 - recovery_cut_1 prints once that the journal's m_axi client had more than 16 writes outstanding, above its limit. Not traced.
