@@ -1925,7 +1925,7 @@ little-endian image.
        7 CKPT_BITMAP, 8 CKPT_SBT, 9 CKPT_PART, 10 CKPT_BBT
    * - 123:116
      - epoch
-     - Mount epoch of a metadata unit, 0 for data units
+     - Mount epoch bits 7:0 of a metadata unit, 0 for data units
    * - 115:96
      - index
      - Item index of a checkpoint unit, 0 otherwise
@@ -1935,7 +1935,8 @@ little-endian image.
        pad and metadata units
    * - 47:32
      - aux
-     - Data units: bit 3 partition, bits 2:0 stream
+     - Data units: bit 3 partition, bits 2:0 stream. Metadata units: bits
+       15:8 hold mount epoch bits 15:8
    * - 31:0
      - word
      - Data units: map index. Journal units: sequence of the first record.
@@ -2165,7 +2166,10 @@ program (4 units per plane). It is placed as follows.
 
 * The superblock is the metadata stream's spare superblock: its current one
   while nothing has been placed in it, otherwise the next one, which the stream
-  opens ahead of need.
+  opens ahead of need. A spare whose next superblock in ring order is the
+  oldest one in use is not taken, because the mount after the cut would have
+  no room to restart. Without a spare the program goes to the reserve of the
+  metadata log (see `Metadata log`_).
 * The die is the first die of that superblock in stripe order with a good
   member, the plane mask holds its good planes, and the page is 0.
 * The header is sent ahead of every other header of its channel. Programs
@@ -2201,10 +2205,14 @@ program (4 units per plane). It is placed as follows.
 
 When no journal unit is outstanding, no power-fail program is sent. A journal
 unit that was already in a normal program can reach flash twice, and both
-copies hold the same records. The flush waits as long as the metadata stream has
-no spare superblock (the few cycles of a superblock open, or for good when the
-metadata log has no free superblock ahead). The block then waits for the reset that
-follows the cut.
+copies hold the same records. The flush waits while there is neither a spare
+nor a reserve. With five or more usable metadata superblocks the reserve
+is missing only after a mount that found fewer than three usable erased
+superblocks, until the log has erased two more. With four or fewer there is no
+reserve, and the flush waits for good when the stream has no
+spare. Records that were not durable before the warning are then lost, while
+every write that a completed FLUSH covered is already on flash. The block then
+waits for the reset that follows the cut.
 
 
 Garbage collection and wear
@@ -2498,6 +2506,18 @@ fewer good members than it needs. It opens a superblock only after the log has
 erased it, and it waits while the next superblock is the oldest one still in
 use.
 
+With five or more usable superblocks in the range, the log holds back the two
+usable erased superblocks farthest ahead of the stream. A smaller range keeps
+none, because two superblocks are the least the stream can work in. The nearer one is the reserve,
+which takes the power-fail program when the stream has no spare for it (see
+`Power fail`_). The farther one is the room where the mount after that program
+restarts the stream. The stream waits at the reserve as it waits at the oldest
+superblock in use, so no journal, checkpoint or pad unit is ever placed in
+either of them. Each superblock that the log erases becomes the new room and
+releases the old reserve to the stream. After a mount the superblock where the
+stream restarts is never held, so the reserve forms again only once two
+usable erased superblocks lie beyond it.
+
 A metadata superblock is sealed when every unit sent before the first unit of
 the next superblock has returned. It is erased and reused once N checkpoint
 items started after its seal are on flash. By then every item has a newer copy
@@ -2509,13 +2529,18 @@ table, and the superblock comes back with a smaller mask or is skipped, as at
 format. A metadata program failure retires its block (see `Program
 failures`_), and its units are placed again like data units.
 
-With R superblocks in the metadata range, the checkpoint starts items without
-credit once at most R / 2 (rounded down, at least the hold limit below) erased
-superblocks are left ahead of the one being written, so rounds follow each
-other as fast as the copies allow. When at most one is left (none, for a range
-of two), it also holds the update pipeline, so the space left goes to the
-round that lets the log reclaim. Host commands then wait for their updates and
-complete once the log has erased a superblock. Only superblocks that the
+Let R be the number of usable superblocks in the metadata range, each judged
+by its last erase. After a format or mount the whole range counts as usable
+until every superblock has been erased once since. The checkpoint starts items
+without credit once at most R / 2 (rounded down) erased superblocks are left
+ahead of the one being written, held ones included, so rounds follow each
+other as fast as the copies allow. The stream itself may use R − 2 superblocks
+when the log holds two, and R otherwise. When at most one erased superblock
+that the stream may use is left ahead (none, when the stream may use only
+two), the log also holds the update pipeline and the checkpoint starts items
+without credit, so the space left goes to the round that lets the log reclaim.
+Host commands then wait for their updates and complete once the log has erased
+a superblock. Only superblocks that the
 metadata stream can use count as erased. A superblock that an erase or program
 failure left with fewer good members than the stream needs is never counted.
 
@@ -2526,7 +2551,9 @@ hits, because the metadata stream moves on like a data stream. At the small
 test geometry an eight-member metadata superblock holds 1,792 units and a
 two-member one 256. At full geometry with a 2^30-unit map N is about 1.08
 million, more than one metadata superblock holds, so such a configuration can
-stall the metadata stream. The block does not check the range against N.
+stall the metadata stream. The power-fail reserve needs five usable
+superblocks, and the stream then works in R − 2 of them. The
+block does not check the range against N.
 
 Cuts during a checkpoint
 ------------------------
@@ -2784,7 +2811,7 @@ offsets are from SCRATCH_BASE.
      - 111:64
      - Write sequence of the copy
    * - Item
-     - 119:112
+     - 127:112
      - Epoch of the copy
    * - Journal
      - 63
@@ -2793,7 +2820,7 @@ offsets are from SCRATCH_BASE.
      - 61:32
      - PPA of the unit
    * - Journal
-     - 31:24
+     - 31:16
      - Epoch of the unit
    * - Journal
      - 14:0
@@ -2812,15 +2839,22 @@ journal units.
 Mount epochs
 ------------
 
-The epoch of a mount is one more (modulo 256) than the epoch of the newest
-metadata unit found, the one with the highest write sequence. Every metadata
-unit programmed after the restart carries it in ``oob.epoch``, and format
-starts at epoch 0. Epoch b is newer than epoch a when ``(b − a) mod 256`` is
-between 1 and 127.
+The epoch is 16 bits. The epoch of a mount is one more (modulo 65,536) than
+the epoch of the newest metadata unit found, the one with the highest write
+sequence. Every metadata unit programmed after the restart carries it, bits
+7:0 in ``oob.epoch`` and bits 15:8 in ``oob.aux`` bits 15:8, and format starts
+at epoch 0. Epoch b is newer than epoch a when ``(b − a) mod 65536`` is between
+1 and 32,767.
+
+A unit stranded beyond a gap stays in the log until a whole checkpoint round
+after some later restart is on flash, and a mount that is cut before that
+point does not reclaim it. Its epoch is therefore told apart correctly only
+while fewer than 32,768 mounts separate it from the newest unit, which means
+32,767 cuts in a row, each before the first round after its mount is on flash.
 
 The EPOCH record is the first record of an epoch. Its sequence is G, map_idx
-bits 7:0 hold the new epoch and bits 15:8 the epoch before it, and both
-locations are invalid. It changes no state when it is replayed.
+bits 15:0 hold the new epoch and bits 29:16 bits 13:0 of the epoch before it,
+and both locations are invalid. It changes no state when it is replayed.
 
 In the walk, a journal unit whose epoch is older than the epoch of the unit
 before it is a gap. Units that an earlier mount left beyond its gap (a unit
@@ -2956,12 +2990,18 @@ Once the journal is live again, each of these superblocks is set CLOSED, or
 RETIRING when it has an unfinished row, with its capacity, partition and stream
 kept and the end write sequence above as its close sequence, and an SB_CLOSE
 record is appended for it. A superblock that was open at the cut is therefore
-never taken as FREE without an erase. The mount then lets GC run on the partition of
-every RETIRING superblock it closed that still holds valid units, whatever the
-free count, and ends only when the counts of all of them have fallen to zero. A
-RETIRING superblock is the first victim of its partition, so the valid units of
-an unfinished row are relocated before STATUS.READY rises (Recovery rule 6).
-The whole superblock is collected, not only the unfinished row.
+never taken as FREE without an erase.
+
+A second scan of the table lists every data superblock that is already
+RETIRING after the walk and still holds valid units, in the list entries left
+over (32 in all). Such a superblock was closed by an earlier mount that was cut
+before its collection ended, or retired by a failed program. The mount then
+lets GC run on the partition of every listed RETIRING superblock, the ones it
+closed and the ones it found, whatever the free count, and ends only when the
+counts of all of them have fallen to zero. A RETIRING superblock is the first
+victim of its partition, so the valid units of an unfinished row are relocated
+before STATUS.READY rises (Recovery rule 6), even after a cut during an earlier
+mount. The whole superblock is collected, not only the unfinished row.
 
 The close can leave a partition with no free superblock for the GC stream.
 While the mount collects a partition whose free count is zero, GC therefore

@@ -220,7 +220,7 @@ Targets missed or not shown:
 
 - The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. Choosing a victim only while its copies fit in the free pool is the change the measurements point to.
 - Host read latency (10 cycles): 10 to 11 cycles in read_latency_r7. The m_axi port slice adds a cycle between the descriptor's R beat at the port and its decode, and the die scheduler's staging register added one before. Taking the R channel out of the slice, or measuring from decode, would restore the margin; neither was done.
-- Recovery of every flushed write after a cut is shown in the tests listed under Measured results and not in cut_first_prog_1, where the mounted counts disagree with the map (below).
+- Recovery of every flushed write after a cut is shown in the tests listed under Measured results. cut_first_prog_1 reads every unit back right but fails its count check (below).
 - Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, before the last fixes), mw_jrnl misses by 2.34 ns on the port paths from `cfg_i` to the mount's DRAM requests and mw_die by 0.18 ns on the program enqueue path. Hold slack is negative before placement at the SRAM macros.
 - CI time. The `.ci/run` of this release took 39 min 11 s on the 8-core machine with other builds running. The top-level stage alone took about 34 minutes (104 tests, the longest near 1,600 s of wall time), against the ten minutes aimed at. The pacing and random-GC runs that end on their stall check and the 36 power-cut rows (about 1,900 s of CPU) set it.
 
@@ -228,9 +228,9 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 
 - Power cut, after a good mount: recovery_cut_3 and reopen_case3_mount mount and read back with 0 wrong units, then run into the time-out while GC keeps programming on an idle, nearly full partition (weaknesses). They passed before the m_axi port slice shifted DRAM timing. model_open_record_durable fails the same way. recovery_cut_1 failed the same way and passes again since the journal's append and ring timing changed, with the GC weakness still open.
 - Power cut, assertion: in reset_mount and recovery_cut_2 the allocator's stripe-order assertion (a stream's programs in one superblock advance in page order) fires in the traffic after a good mount. Whether the assertion is too strict for a reopened superblock or a stream programs out of order is not traced.
-- Power cut, counts: in cut_first_prog_1 (a cut before the mount's first program) the mounted valid counts disagree with the map. cut_sweep_1 and cut_sweep_30 failed the same check on an intermediate tree of this release (after the metadata-log change for mounts) and pass on this one. Not traced, and the most serious open fault.
+- Power cut, counts: cut_first_prog_1 (a cut before the mount's first program). The mount rose READY without collecting the RETIRING superblocks that the cut mount had closed, and GC moved them while the test compared counts with the map. The mount now collects them first. The check still reads counts while GC relocations that the short metadata log held after READY commit, as in cut_repeat_1, and the read-back after traffic finds every count equal to the map.
 - Power cut, other: cut_sweep_24 (GC's victim differs from the model's prediction after the mount, which the model is known to get wrong) and cut_repeat_1 (the testbench restores its models while GC relocations wait behind the metadata log's update hold).
-- Metadata failures: meta_fail (the metadata log stays short after its tail passes superblocks 61 and 62 without a usable free superblock, so updates stay held and the hang watchdog fires) and prog_fail_stripe (the hang watchdog fires after the program failures; it passed before the m_axi port slice).
+- Metadata failures: meta_fail (three failed metadata programs retire three of its four two-member metadata superblocks, and the last one cannot hold the round that lets the log reclaim, so the hang watchdog fires) and prog_fail_stripe (the hang watchdog fires after the program failures; it passed before the m_axi port slice).
 - GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above), pacing_r8_wait_long (long run, not run).
 - read_latency_r7: the target is missed by one cycle (Measured results).
 
@@ -239,11 +239,11 @@ Weaknesses found by review, probes or runs:
 - GC of a partition at or below GC_START keeps collecting when no host write comes: the GC stream's programs are padded at PAD_TIMEOUT, so its superblocks close as sparse as the victims they came from and the free count never rises. This is unbounded write amplification on an idle, nearly full partition (model_open_record_durable, cut_erase). A rule that stops GC of an idle partition was tried and broke the victim-reuse tests gc_r5_aba and model_erase_waits_relocation, so it is not in this release.
 - The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/long.txt` were not run on this release.
 - A superblock whose erase was cut comes back CLOSED with a count of zero rather than as a victim, and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such CLOSED superblock.
-- Mount: the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early when the journal since the oldest label spans 131,072 records or more (possible with CKPT_RATE 0). At most 131,072 map segments (2^27 map indexes) are supported, so a full 2^30 map ends with MOUNT_ERROR. A full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
-- The 8-bit mount epoch tells a stranded unit apart only while fewer than 128 mounts separate it.
+- Mount: the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early when the journal since the oldest label spans 131,072 records or more (possible with CKPT_RATE 0). At most 131,072 map segments (2^27 map indexes) are supported, so a full 2^30 map ends with MOUNT_ERROR. A full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount, and with them at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
+- The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts.
 - A victim with two uncorrectable units in one parity group is never erased and holds one of the four victim slots, so four such victims stop GC. A victim that makes no progress is retried with a full bitmap pass every 4,096 cycles.
-- The power-fail flush needs an erased spare metadata superblock, otherwise it sends nothing. The whole ring goes in one program on one die, and erases already queued are still sent after the warning. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
+- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing. No top-level test yet forces the flush into the reserve. The whole ring goes in one program on one die, and erases already queued are still sent after the warning. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - With a full 2^30-unit map a checkpoint round is about 1.08 million items, more than one metadata superblock holds. The block does not check the metadata range against the round.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own and runs only while free space is at or below GC_START.
 - In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short, with the metadata stream held at the log's oldest superblock, and the log-wrap phase after it stopped at 3 of 6 log erases for 400,000 cycles. The phase runs near the end of the test instead. Not traced, and possibly the fault seen in meta_fail.
