@@ -69,6 +69,7 @@ rtl/mw_jrnl_replay_apply.sv
 rtl/mw_jrnl_replay_dir.sv
 rtl/mw_jrnl_replay.sv
 rtl/mw_die_rr.sv
+rtl/mw_die_peq.sv
 rtl/mw_die_rdq.sv
 rtl/mw_die_reads.sv
 rtl/mw_die_beats.sv

@@ -499,7 +499,8 @@ module mw_alloc_slots
       if (prog_done_valid_i) begin
         st_done_q[prog_done_i.slot]   <= 1'b1;
         st_fail_q[prog_done_i.slot]   <= (prog_done_i.status != DieOk);
-        st_retire_q[prog_done_i.slot] <= (prog_done_i.status != DieOk);
+        // A cancelled program only rewrites its units, its block already retires
+        st_retire_q[prog_done_i.slot] <= (prog_done_i.status == DieProgFail);
       end
 
       if (meta_pick) begin

@@ -73,6 +73,20 @@ module mw_die
   `include "mw_assert.svh"
 
   localparam int unsigned Channels = MaxChannels;
+  localparam int unsigned FailSlots = 2;
+
+  // Block of a die whose program failed
+  typedef struct packed {
+    logic                  valid;
+    logic [MaxPlanes-1:0]  planes;
+    logic [BlockWidth-1:0] block;
+  } failed_block_t;
+
+  function automatic logic failed_match(input failed_block_t failed,
+                                        input logic [BlockWidth-1:0] block,
+                                        input logic [MaxPlanes-1:0] planes);
+    return failed.valid && (failed.block == block) && ((failed.planes & planes) != '0);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Enqueue
@@ -84,15 +98,9 @@ module mw_die
   logic gc_rd_fire;
   logic [Channels-1:0][MaxDiesPerCh-1:0] pe_full;
   logic [Channels-1:0][MaxDiesPerCh-1:0] meta_full;
-  logic prog_meta;
-  logic erase_meta;
-  logic prog_full;
-  logic erase_full;
   logic rd_fire;
-  logic prog_fire;
-  logic erase_fire;
   logic same_die;
-  logic erase_first_q;
+  logic erase_older_q;
 
   rd_req_t rd_push_req;
 
@@ -107,27 +115,147 @@ module mw_die
                              !gc_rd_hold[gc_rd_req_i.ppa.ch];
   assign gc_rd_fire = gc_rd_req_valid_i && gc_rd_req_ready_o;
 
-  // A program and an erase for one die in the same cycle take turns
-  assign same_die = prog_valid_i && erase_valid_i &&
-                    (prog_i.ch == erase_i.ch) && (prog_i.die == erase_i.die);
-  // Route operations on the metadata superblocks to their own queues
-  assign prog_meta = (prog_i.block >= cfg_i.meta_sb_first) && (prog_i.block <= cfg_i.meta_sb_last);
-  assign erase_meta = (erase_i.block >= cfg_i.meta_sb_first) &&
-                      (erase_i.block <= cfg_i.meta_sb_last);
-  assign prog_full = prog_meta ? meta_full[prog_i.ch][prog_i.die] : pe_full[prog_i.ch][prog_i.die];
-  assign erase_full = erase_meta ? meta_full[erase_i.ch][erase_i.die] :
-                                   pe_full[erase_i.ch][erase_i.die];
+  // Programs and erases enter through a register each, so that the queue
+  // write enables depend on no request field. A full queue holds the register,
+  // and the ready of that port, until it has room.
+  prog_req_t prog_q;
+  erase_req_t erase_q;
+  logic prog_valid_q;
+  logic erase_valid_q;
+  logic prog_meta_q;
+  logic erase_meta_q;
+  logic prog_full;
+  logic erase_full;
+  logic prog_room;
+  logic erase_room;
+  logic prog_push;
+  logic erase_push;
+  logic prog_take;
+  logic erase_take;
+  logic prog_cancel_q;
+  logic prog_accept_hit;
+  logic prog_held_hit;
 
-  assign prog_ready_o = cfg_i.enable && !prog_full && !(same_die && erase_first_q);
-  assign erase_ready_o = cfg_i.enable && !erase_full && !(same_die && !erase_first_q);
-  assign prog_fire = prog_valid_i && prog_ready_o;
-  assign erase_fire = erase_valid_i && erase_ready_o;
+  assign prog_full = prog_meta_q ? meta_full[prog_q.ch][prog_q.die] :
+                                   pe_full[prog_q.ch][prog_q.die];
+  assign erase_full = erase_meta_q ? meta_full[erase_q.ch][erase_q.die] :
+                                     pe_full[erase_q.ch][erase_q.die];
+
+  // A program and an erase for one die leave their registers in the order they
+  // were taken, the program first when taken together. Only a full queue that
+  // the other one does not share lets the younger one pass.
+  assign prog_room = prog_valid_q && !prog_full;
+  assign erase_room = erase_valid_q && !erase_full;
+  assign same_die = prog_valid_q && erase_valid_q && (prog_q.ch == erase_q.ch) &&
+                    (prog_q.die == erase_q.die) &&
+                    ((prog_meta_q == erase_meta_q) || (prog_room && erase_room));
+  assign prog_push = prog_room && !(same_die && erase_older_q);
+  assign erase_push = erase_room && !(same_die && !erase_older_q);
+
+  assign prog_ready_o = cfg_i.enable && (!prog_valid_q || prog_push);
+  assign erase_ready_o = cfg_i.enable && (!erase_valid_q || erase_push);
+  assign prog_take = prog_valid_i && prog_ready_o;
+  assign erase_take = erase_valid_i && erase_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (prog_take) begin
+      prog_q      <= prog_i;
+      prog_meta_q <= (prog_i.block >= cfg_i.meta_sb_first) && (prog_i.block <= cfg_i.meta_sb_last);
+    end
+    if (erase_take) begin
+      erase_q <= erase_i;
+      erase_meta_q <= (erase_i.block >= cfg_i.meta_sb_first) &&
+                      (erase_i.block <= cfg_i.meta_sb_last);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Program failures: the last FailSlots of each die
+  // ---------------------------------------------------------------------------
+
+  // A failed block is never programmed again once its superblock has left the
+  // stream, so an entry is only ever replaced, never cleared. Programs already
+  // queued are marked in their queues when the failure returns, programs taken
+  // later are checked here.
+  logic [Channels-1:0] fail;
+  logic [Channels-1:0][DieWidth-1:0] fail_die;
+  logic [Channels-1:0][BlockWidth-1:0] fail_block;
+  logic [Channels-1:0][MaxPlanes-1:0] fail_planes;
+  failed_block_t [Channels-1:0][MaxDiesPerCh-1:0][FailSlots-1:0] failed_q;
+  logic [Channels-1:0][MaxDiesPerCh-1:0][$clog2(FailSlots)-1:0] failed_next_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      erase_first_q <= 1'b0;
-    end else if (same_die) begin
-      erase_first_q <= !erase_first_q;
+      failed_q      <= '0;
+      failed_next_q <= '0;
+    end else begin
+      for (int c = 0; c < Channels; c++) begin
+        if (fail[c]) begin
+          failed_q[c][fail_die[c]][failed_next_q[c][fail_die[c]]] <= '{
+              valid: 1'b1,
+              planes: fail_planes[c],
+              block: fail_block[c]
+          };
+          failed_next_q[c][fail_die[c]] <= failed_next_q[c][fail_die[c]] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Match a program as it is taken, and while it waits in its register
+  always_comb begin
+    prog_accept_hit = 1'b0;
+    for (int f = 0; f < FailSlots; f++) begin
+      if (failed_match(failed_q[prog_i.ch][prog_i.die][f], prog_i.block, prog_i.plane_mask)) begin
+        prog_accept_hit = 1'b1;
+      end
+    end
+    if (fail[prog_i.ch] && (fail_die[prog_i.ch] == prog_i.die) && failed_match(
+            '{valid: 1'b1, planes: fail_planes[prog_i.ch], block: fail_block[prog_i.ch]},
+            prog_i.block,
+            prog_i.plane_mask
+        )) begin
+      prog_accept_hit = 1'b1;
+    end
+  end
+
+  assign prog_held_hit = fail[prog_q.ch] && (fail_die[prog_q.ch] == prog_q.die) && failed_match(
+      '{valid: 1'b1, planes: fail_planes[prog_q.ch], block: fail_block[prog_q.ch]},
+      prog_q.block,
+      prog_q.plane_mask
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_cancel_q <= 1'b0;
+    end else if (prog_take) begin
+      prog_cancel_q <= prog_accept_hit;
+    end else if (prog_held_hit) begin
+      prog_cancel_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_valid_q  <= 1'b0;
+      erase_valid_q <= 1'b0;
+      erase_older_q <= 1'b0;
+    end else begin
+      if (prog_take) begin
+        prog_valid_q <= 1'b1;
+      end else if (prog_push) begin
+        prog_valid_q <= 1'b0;
+      end
+      if (erase_take) begin
+        erase_valid_q <= 1'b1;
+      end else if (erase_push) begin
+        erase_valid_q <= 1'b0;
+      end
+      if (erase_valid_q && !erase_push) begin
+        erase_older_q <= erase_older_q || !prog_valid_q || prog_push;
+      end else begin
+        erase_older_q <= 1'b0;
+      end
     end
   end
 
@@ -203,13 +331,18 @@ module mw_die
         .gc_rd_push_req_i  (gc_rd_req_i),
         .gc_rd_full_o      (gc_rd_full[c]),
         .gc_rd_hold_o      (gc_rd_hold[c]),
-        .prog_push_i       (prog_fire && (prog_i.ch == ChWidth'(c))),
-        .prog_push_req_i   (prog_i),
-        .erase_push_i      (erase_fire && (erase_i.ch == ChWidth'(c))),
-        .erase_push_req_i  (erase_i),
+        .prog_push_i       (prog_push && (prog_q.ch == ChWidth'(c))),
+        .prog_push_req_i   (prog_q),
+        .prog_push_cancel_i(prog_cancel_q || prog_held_hit),
+        .fail_o            (fail[c]),
+        .fail_die_o        (fail_die[c]),
+        .fail_block_o      (fail_block[c]),
+        .fail_planes_o     (fail_planes[c]),
+        .erase_push_i      (erase_push && (erase_q.ch == ChWidth'(c))),
+        .erase_push_req_i  (erase_q),
         .pe_full_o         (pe_full[c]),
-        .prog_meta_i       (prog_meta),
-        .erase_meta_i      (erase_meta),
+        .prog_meta_i       (prog_meta_q),
+        .erase_meta_i      (erase_meta_q),
         .meta_full_o       (meta_full[c]),
         .slot_req_valid_o  (slot_request[c]),
         .slot_req_o        (slot_request_rd[c]),
@@ -363,11 +496,48 @@ module mw_die
   `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_i, erase_ready_o, erase_i)
   `MW_ASSERT(
       a_prog_count,
-      !(prog_fire && ((prog_i.count == '0) || (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
+      !(prog_take && ((prog_i.count == '0) || (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
   `MW_ASSERT(a_slot_one_grant, $onehot0(slot_gnt))
   `MW_COVER(c_gc_waits_for_host, gc_rd_req_valid_i && gc_rd_hold[gc_rd_req_i.ppa.ch])
   `MW_ASSERT_HANDSHAKE(a_pf_handshake, pf_valid_i, pf_ready_o, pf_req_i)
   `MW_ASSERT_KNOWN(a_rd_done_known, rd_done_valid_o)
   `MW_ASSERT_KNOWN(a_die_req_valid_known, die_req_valid_o)
+
+  // An ERASE header may leave after the warning only if it was already held on
+  // its port before the warning
+  logic [Channels-1:0] hdr_held_q;
+  logic pwr_fail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_held_q <= '0;
+      pwr_fail_q <= 1'b0;
+    end else begin
+      hdr_held_q <= die_req_valid_o & ~die_req_ready_i;
+      pwr_fail_q <= pwr_fail_i;
+    end
+  end
+
+  for (genvar c = 0; c < Channels; c++) begin : g_port_assert
+    logic failed_block;
+
+    always_comb begin
+      failed_block = 1'b0;
+      for (int f = 0; f < FailSlots; f++) begin
+        if (failed_match(
+                failed_q[c][die_req_o[c].die][f], die_req_o[c].block, die_req_o[c].plane_mask
+            )) begin
+          failed_block = 1'b1;
+        end
+      end
+    end
+
+    `MW_ASSERT(
+        a_no_erase_after_power_fail,
+        !(pwr_fail_q && die_req_valid_o[c] && (die_req_o[c].op == DieErase) && !hdr_held_q[c]))
+    `MW_ASSERT(a_no_program_to_failed_block,
+               !(die_req_valid_o[c] && die_req_ready_i[c] && (die_req_o[c].op == DieProgram) &&
+                 !die_req_o[c].pf && failed_block))
+  end
 
 endmodule

@@ -27,12 +27,19 @@ module mw_die_chan
     output logic                          gc_rd_hold_o,
     input  logic                          prog_push_i,
     input  prog_req_t                     prog_push_req_i,
+    input  logic                          prog_push_cancel_i,
     input  logic                          erase_push_i,
     input  erase_req_t                    erase_push_req_i,
     output logic       [MaxDiesPerCh-1:0] pe_full_o,
     input  logic                          prog_meta_i,
     input  logic                          erase_meta_i,
     output logic       [MaxDiesPerCh-1:0] meta_full_o,
+
+    // Program failures of this channel
+    output logic                  fail_o,
+    output logic [  DieWidth-1:0] fail_die_o,
+    output logic [BlockWidth-1:0] fail_block_o,
+    output logic [ MaxPlanes-1:0] fail_planes_o,
 
     // Slot RAM share
     output logic      slot_req_valid_o,
@@ -97,7 +104,10 @@ module mw_die_chan
     logic                  erase;
     logic [OpTagWidth-1:0] id;
     logic [MaxPlanes-1:0]  plane_mask;
+    logic [BlockWidth-1:0] block;
   } pe_route_t;
+
+
 
   // ---------------------------------------------------------------------------
   // Read queues, payload RAM and read completions
@@ -177,6 +187,7 @@ module mw_die_chan
   logic [Dies-1:0] meta_empty;
   pe_entry_t [Dies-1:0] meta_head;
   pe_entry_t [Dies-1:0] die_head;
+  logic [Dies-1:0] die_cancel;
   logic [Dies-1:0] pe_busy_q;
 
   // Channel bits were used for routing
@@ -209,46 +220,57 @@ module mw_die_chan
     logic prog_here;
     logic erase_here;
     logic meta_here;
-    logic [$clog2(ProgDepth + 1)-1:0] unused_count;
-    logic [$clog2(MetaDepth + 1)-1:0] unused_meta_count;
+    logic fail_here;
+    logic pe_cancel;
+    logic meta_cancel;
 
     assign prog_here = prog_push_i && (prog_push_req_i.die == DieWidth'(d));
     assign erase_here = erase_push_i && (erase_push_req_i.die == DieWidth'(d));
     assign meta_here = prog_here ? prog_meta_i : erase_meta_i;
     assign pe_push[d] = (prog_here || erase_here) && !meta_here;
     assign meta_push[d] = (prog_here || erase_here) && meta_here;
+    assign fail_here = fail_o && (fail_die_o == DieWidth'(d));
 
-    mw_fifo #(
+    mw_die_peq #(
         .T    (pe_entry_t),
         .Depth(ProgDepth)
-    ) u_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (pe_push[d]),
-        .data_i (prog_here ? prog_entry : erase_entry),
-        .pop_i  (pe_pop[d]),
-        .data_o (pe_head[d]),
-        .empty_o(pe_empty[d]),
-        .full_o (pe_full_o[d]),
-        .count_o(unused_count)
+    ) u_queue (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .push_i       (pe_push[d]),
+        .data_i       (prog_here ? prog_entry : erase_entry),
+        .cancel_i     (prog_here && prog_push_cancel_i),
+        .pop_i        (pe_pop[d]),
+        .data_o       (pe_head[d]),
+        .cancel_o     (pe_cancel),
+        .empty_o      (pe_empty[d]),
+        .full_o       (pe_full_o[d]),
+        .fail_i       (fail_here),
+        .fail_block_i (fail_block_o),
+        .fail_planes_i(fail_planes_o)
     );
 
-    mw_fifo #(
+    mw_die_peq #(
         .T    (pe_entry_t),
         .Depth(MetaDepth)
-    ) u_meta_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (meta_push[d]),
-        .data_i (prog_here ? prog_entry : erase_entry),
-        .pop_i  (meta_pop[d]),
-        .data_o (meta_head[d]),
-        .empty_o(meta_empty[d]),
-        .full_o (meta_full_o[d]),
-        .count_o(unused_meta_count)
+    ) u_meta_queue (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .push_i       (meta_push[d]),
+        .data_i       (prog_here ? prog_entry : erase_entry),
+        .cancel_i     (prog_here && prog_push_cancel_i),
+        .pop_i        (meta_pop[d]),
+        .data_o       (meta_head[d]),
+        .cancel_o     (meta_cancel),
+        .empty_o      (meta_empty[d]),
+        .full_o       (meta_full_o[d]),
+        .fail_i       (fail_here),
+        .fail_block_i (fail_block_o),
+        .fail_planes_i(fail_planes_o)
     );
 
-    assign die_head[d] = meta_empty[d] ? pe_head[d] : meta_head[d];
+    assign die_cancel[d] = meta_empty[d] ? pe_cancel : meta_cancel;
+    assign die_head[d]   = meta_empty[d] ? pe_head[d] : meta_head[d];
 
     `MW_ASSERT(a_one_push, !(prog_here && erase_here))
   end
@@ -272,6 +294,9 @@ module mw_die_chan
   logic stage_slot_req;
   logic stage_load;
   logic stage_cancel;
+  logic stage_failed_q;
+  logic stage_answer;
+  logic prog_done_full;
   logic slot_for_stage_q;
   logic stream_slot_req;
 
@@ -289,8 +314,12 @@ module mw_die_chan
       .pick_o   (stage_pick)
   );
 
-  // Programs that have not reached the port are dropped after power fail
-  assign stage_cancel = stage_valid_q && pwr_fail_i && !stage_entry_q.erase;
+  // Drop programs and erases that have not reached the port after power fail
+  assign stage_cancel = stage_valid_q && pwr_fail_i;
+
+  // Answer a program of a failed block without sending it. The answer waits
+  // for room in the completion FIFO and closes the response port for its cycle.
+  assign stage_answer = stage_valid_q && stage_failed_q && !pwr_fail_i && !prog_done_full;
 
   always_comb begin
     pe_pop   = '0;
@@ -301,7 +330,8 @@ module mw_die_chan
     end
   end
 
-  assign stage_slot_req = stage_valid_q && !stage_ready_q && !stage_fetch_q && !stage_cancel;
+  assign stage_slot_req = stage_valid_q && !stage_ready_q && !stage_fetch_q && !stage_cancel &&
+                          !stage_failed_q;
 
   always_ff @(posedge clk_i) begin
     if (stage_take) begin
@@ -315,15 +345,19 @@ module mw_die_chan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-      stage_ready_q <= 1'b0;
-      stage_fetch_q <= 1'b0;
+      stage_valid_q  <= 1'b0;
+      stage_ready_q  <= 1'b0;
+      stage_fetch_q  <= 1'b0;
+      stage_failed_q <= 1'b0;
     end else begin
+      if (stage_take) begin
+        stage_failed_q <= die_cancel[stage_pick];
+      end
       if (stage_take) begin
         stage_valid_q <= 1'b1;
         stage_ready_q <= die_head[stage_pick].erase;
         stage_fetch_q <= 1'b0;
-      end else if (stage_load || stage_cancel) begin
+      end else if (stage_load || stage_cancel || stage_answer) begin
         stage_valid_q <= 1'b0;
         stage_ready_q <= 1'b0;
         stage_fetch_q <= 1'b0;
@@ -367,7 +401,7 @@ module mw_die_chan
   assign pf_ready_o = pf_load;
   assign read_load = hdr_free && !pf_valid_i && read_valid;
   assign stage_load = hdr_free && !pf_valid_i && !read_waiting && stage_valid_q && stage_ready_q &&
-                      !stage_cancel;
+                      !stage_cancel && !stage_failed_q;
 
   always_comb begin
     pf_hdr       = pf_req_i;
@@ -412,7 +446,8 @@ module mw_die_chan
       pe_route_q[stage_die_q] <= '{
           erase: stage_entry_q.erase,
           id: stage_entry_q.id,
-          plane_mask: stage_entry_q.plane_mask
+          plane_mask: stage_entry_q.plane_mask,
+          block: stage_entry_q.block
       };
     end
   end
@@ -497,7 +532,6 @@ module mw_die_chan
 
   logic [1:0] runit_kind;
   logic [DieWidth-1:0] unused_runit_die;
-  logic prog_done_full;
   logic erase_done_full;
   logic prog_done_push;
   logic erase_done_push;
@@ -521,7 +555,7 @@ module mw_die_chan
   // A response also waits for a read unit offered beside it, whose payload
   // lookup must come first
   assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full && !rsp_hold &&
-                           !die_runit_valid_i;
+                           !die_runit_valid_i && !stage_answer;
   assign die_runit_ready_o = alive_q && runit_room;
   assign rsp_fire = die_rsp_valid_i && die_rsp_ready_o;
   assign runit_fire = die_runit_valid_i && die_runit_ready_o;
@@ -542,9 +576,23 @@ module mw_die_chan
     end
   end
 
-  assign prog_done_push = rsp_fire && (rsp_kind == KindProg) && !rsp_route.erase;
+  assign prog_done_push  = (rsp_fire && (rsp_kind == KindProg) && !rsp_route.erase) || stage_answer;
   assign erase_done_push = rsp_fire && (rsp_kind == KindProg) && rsp_route.erase;
-  assign prog_done_entry = '{slot: ProgSlotWidth'(rsp_route.id), status: die_rsp_i.status};
+
+  always_comb begin
+    if (stage_answer) begin
+      prog_done_entry = '{slot: ProgSlotWidth'(stage_entry_q.id), status: ProgCancelled};
+    end else begin
+      prog_done_entry = '{slot: ProgSlotWidth'(rsp_route.id), status: die_rsp_i.status};
+    end
+  end
+
+  // Report a failed program of this channel
+  assign fail_o = rsp_fire && (rsp_kind == KindProg) && !rsp_route.erase &&
+                  (die_rsp_i.status == DieProgFail);
+  assign fail_die_o = rsp_die;
+  assign fail_block_o = rsp_route.block;
+  assign fail_planes_o = rsp_route.plane_mask;
 
   // The response has no per-plane result, so a failed erase marks every plane
   assign erase_done_entry = '{
@@ -647,6 +695,10 @@ module mw_die_chan
   `MW_ASSERT(a_rsp_after_fetches,
              !(rsp_fire && (rsp_kind == KindRead) && (fetch_owed_q[rsp_die] != '0)))
   `MW_ASSERT(a_stage_behind_reads, !(stage_load && read_waiting))
+  `MW_ASSERT(a_no_erase_after_power_fail, !(stage_load && stage_entry_q.erase && pwr_fail_i))
+  `MW_ASSERT(a_answer_program, !(stage_answer && stage_entry_q.erase))
+
+  `MW_COVER(c_program_answered, stage_answer)
   `MW_COVER(c_read_beside_program, read_load && pe_busy_q[read_hdr.die])
   `MW_COVER(c_fill_blocks_program, stage_valid_q && stage_ready_q && read_waiting && !read_valid)
 

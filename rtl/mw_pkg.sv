@@ -650,6 +650,11 @@ package mw_pkg;
     die_status_e              status;
   } prog_done_t;
 
+  // Status of a program that the die scheduler answers without sending it,
+  // because an earlier program of its die and block failed. A program never
+  // returns UNCORRECTABLE, so the code is free on the program completion.
+  localparam die_status_e ProgCancelled = DieUncorr;
+
   typedef struct packed {
     logic [ProgSlotWidth-1:0]    slot;
     logic [ProgUnitIdxWidth-1:0] index;

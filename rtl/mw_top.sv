@@ -1122,7 +1122,7 @@ module mw_top
                          && (meta_wr.oob.kind <= OobCkptBbt);
     stat_evt.erase = erase_done_valid;
     stat_evt.erase_failed = erase_done_valid && (erase_done.status != DieOk);
-    stat_evt.prog_failed = prog_done_valid && (prog_done.status != DieOk);
+    stat_evt.prog_failed = prog_done_valid && (prog_done.status == DieProgFail);
     for (int c = 0; c < MaxChannels; c++) begin
       stat_evt.retry[c] = die_req_valid_o[c] && die_req_ready_i[c] && (die_req_o[c].op == DieRead)
                           && (die_req_o[c].retry != '0);

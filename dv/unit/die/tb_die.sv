@@ -218,6 +218,7 @@ module tb_die;
 
   class Resp;
     bit is_unit;
+    int slot;
     die_rsp_t rsp;
     die_runit_t runit;
     bit read;
@@ -239,10 +240,19 @@ module tb_die;
 
   class Pe;
     bit is_erase;
+    bit cancel;
     longint accepted;
     prog_req_t p;
     erase_req_t e;
   endclass
+
+  // Program failures that the scheduler remembers, two per die
+  typedef struct {
+    int block;
+    logic [MaxPlanes-1:0] planes;
+  } failed_t;
+
+  localparam int FailSlots = 2;
 
   typedef struct {
     bit valid;
@@ -296,10 +306,23 @@ module tb_die;
   retry_exp_t retry_exp[Channels][Dies];
 
   int prog_expect[int];
+  bit cancel_expect[int];
+  failed_t failed[Channels][Dies][$];
+  int data_block[Channels][Dies];
+  int meta_block[Channels][Dies];
+  int force_status[int];
+  prog_req_t directed_progs[$];
+  int directed_status[$];
+  int directed_slots[$];
+  bit force_delay[int];
+  int cancel_answers;
+  int cancel_answered[int];
+  int port_programs[int];
   int erase_status[int];
   int erase_mask[int];
   die_unit_t slot_mem[NumProgSlots][UnitsPerProgram];
   int slot_count[NumProgSlots];
+  prog_req_t slot_req[NumProgSlots];
   bit slot_busy[NumProgSlots];
   bit slot_sent[NumProgSlots];
   bit rd_tag_busy[ReadTags];
@@ -327,6 +350,9 @@ module tb_die;
   int erases_done;
   int erase_fails;
   int cancelled;
+  int dropped_erases;
+  int erases_taken;
+  int erases_after_warning;
   int latency_max;
   int latency_count;
   int latency_same_die;
@@ -376,6 +402,9 @@ module tb_die;
         retry_exp[c][d].valid = 1'b0;
         page_next[c][d] = 0;
         meta_page_next[c][d] = 0;
+        failed[c][d].delete();
+        data_block[c][d] = c * 4 + d;
+        meta_block[c][d] = MetaFirst + c * 4 + d;
       end
     end
     rd_out.delete();
@@ -383,6 +412,12 @@ module tb_die;
     rebuild_wait.delete();
     rebuild_sent.delete();
     prog_expect.delete();
+    cancel_expect.delete();
+    force_status.delete();
+    force_delay.delete();
+    directed_status.delete();
+    directed_slots.delete();
+    directed_progs.delete();
     erase_status.delete();
     erase_mask.delete();
     erase_tag_by_key.delete();
@@ -404,6 +439,22 @@ module tb_die;
       if (!rd_tag_busy[(start + i) % ReadTags]) return (start + i) % ReadTags;
     end
     return -1;
+  endfunction
+
+  // Claim a slot for a program and fill its units
+  function automatic void fill_slot(input prog_req_t p);
+    int s;
+    s = int'(p.slot);
+    slot_busy[s] = 1'b1;
+    slot_sent[s] = 1'b0;
+    slot_count[s] = int'(p.count);
+    slot_req[s] = p;
+    for (int u = 0; u < UnitsPerProgram; u++) begin
+      slot_mem[s][u].plane = PlaneWidth'(u / 4);
+      slot_mem[s][u].unit = UnitWidth'(u % 4);
+      slot_mem[s][u].addr = {8'(s), 8'(u), 24'($urandom())};
+      slot_mem[s][u].oob = oob_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+    end
   endfunction
 
   function automatic int free_slot();
@@ -468,6 +519,45 @@ module tb_die;
   function automatic bit die_read_idle(input int c, input int d);
     return !rd_busy[c][d] && !retry_exp[c][d].valid && (pending[c][d].size() == 0);
   endfunction
+
+  // Programs of a failed block never reach the port, so drop them from the order
+  task automatic skip_cancelled(ref Pe order[$]);
+    while (order.size() != 0 && order[0].cancel) void'(order.pop_front());
+  endtask
+
+  function automatic bit hits_failed(input int c, input int d, input prog_req_t p);
+    foreach (failed[c][d][i]) begin
+      if (failed[c][d][i].block == int'(p.block) && (failed[c][d][i].planes & p.plane_mask) != '0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic mark_cancel(input Pe p);
+    if (p.is_erase || p.cancel) return;
+    if (!hits_failed(int'(p.p.ch), int'(p.p.die), p.p)) return;
+    p.cancel = 1'b1;
+    cancel_expect[int'(p.p.slot)] = 1'b1;
+  endtask
+
+  // Remember a failed program and mark the programs of its block that wait
+  task automatic record_failure(input int c, input int d, input int s);
+    failed_t f;
+    f.block = int'(slot_req[s].block);
+    f.planes = slot_req[s].plane_mask;
+    failed[c][d].push_back(f);
+    if (failed[c][d].size() > FailSlots) void'(failed[c][d].pop_front());
+    foreach (pe_order[c][d][i]) mark_cancel(pe_order[c][d][i]);
+    foreach (meta_order[c][d][i]) mark_cancel(meta_order[c][d][i]);
+
+    // Move the generator of this die to a fresh block, as the allocator would
+    if (is_meta(slot_req[s].block)) begin
+      meta_block[c][d] = (meta_block[c][d] + 32 > MetaLast) ? MetaFirst + c * 4 + d : meta_block[c][d] + 32;
+      meta_page_next[c][d] = 0;
+    end else if (int'(slot_req[s].block) == data_block[c][d]) begin
+      data_block[c][d] = (data_block[c][d] + 32 >= 900) ? c * 4 + d : data_block[c][d] + 32;
+      page_next[c][d] = 0;
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // Controller model: accept a header
@@ -534,6 +624,7 @@ module tb_die;
                  !meta_order[c][d][0].is_erase) begin
             void'(meta_order[c][d].pop_front());
           end
+          skip_cancelled(meta_order[c][d]);
           if (meta_order[c][d].size() == 0) $fatal(1, "ch%0d die%0d: metadata operation never queued", c, d);
           expect_pe = meta_order[c][d].pop_front();
           if (pe_order[c][d].size() != 0 && pe_order[c][d][0].accepted < expect_pe.accepted) meta_overtakes++;
@@ -542,13 +633,15 @@ module tb_die;
                  !pe_order[c][d][0].is_erase) begin
             void'(pe_order[c][d].pop_front());
           end
+          skip_cancelled(pe_order[c][d]);
           if (pe_order[c][d].size() == 0) $fatal(1, "ch%0d die%0d: operation never queued", c, d);
           expect_pe = pe_order[c][d].pop_front();
 
           // A metadata operation queued before the die went idle must have gone first
+          skip_cancelled(meta_order[c][d]);
           if (!pwr_fail_prev && meta_order[c][d].size() != 0 &&
               meta_order[c][d][0].accepted < pe_free_cycle[c][d]) begin
-            $fatal(1, "ch%0d die%0d: data operation sent ahead of a waiting metadata operation", c, d);
+            $fatal(1, "ch%0d die%0d: data operation sent ahead of a waiting metadata operation (taken %0d, die free %0d)", c, d, meta_order[c][d][0].accepted, pe_free_cycle[c][d]);
           end
         end
         if (expect_pe.is_erase != (hdr.op == DieErase)) $fatal(1, "ch%0d die%0d: order", c, d);
@@ -567,7 +660,9 @@ module tb_die;
                    c, d, hdr.page, expect_pe.p.page);
           end
           if (hdr.first != slot_mem[s][0]) $fatal(1, "program first unit differs from slot");
+          if (expect_pe.cancel) $fatal(1, "ch%0d die%0d: program of failed block %0d sent", c, d, hdr.block);
           op.slot = s;
+          port_programs[s] = 1;
           slot_sent[s] = 1'b1;
         end
       end
@@ -667,7 +762,9 @@ module tb_die;
         int s;
         s = op.slot;
         rsp.rsp.status = ($urandom_range(0, 19) == 0) ? DieProgFail : DieOk;
+        if (!op.hdr.pf && force_status.exists(s)) rsp.rsp.status = die_status_e'(force_status[s]);
         if (!op.hdr.pf) prog_expect[s] = int'(rsp.rsp.status);
+        rsp.slot = s;
       end
       default: begin
         int t;
@@ -714,6 +811,9 @@ module tb_die;
     end else begin
       pe_busy[c][item.die] = 1'b0;
       pe_free_cycle[c][item.die] = cycle;
+      if (item.hdr.op == DieProgram && item.rsp.status == DieProgFail) begin
+        record_failure(c, item.die, item.slot);
+      end
     end
   endtask
 
@@ -743,6 +843,19 @@ module tb_die;
   task automatic check_prog_done(input prog_done_t done);
     int s;
     s = int'(done.slot);
+    if (done.status == ProgCancelled) begin
+      if (!cancel_expect.exists(s)) $fatal(1, "slot %0d answered as cancelled, its block did not fail", s);
+      if (slot_sent[s]) $fatal(1, "slot %0d answered as cancelled after its header", s);
+      cancel_expect.delete(s);
+      cancel_answered[s] = 1;
+      force_status.delete(s);
+      slot_busy[s] = 1'b0;
+      cancel_answers++;
+      return;
+    end
+    if (cancel_expect.exists(s)) $fatal(1, "slot %0d of a failed block executed", s);
+    force_status.delete(s);
+    force_delay.delete(s);
     if (!prog_expect.exists(s)) $fatal(1, "prog_done for slot %0d not executed", s);
     if (int'(done.status) != prog_expect[s]) $fatal(1, "prog_done slot %0d status", s);
     prog_expect.delete(s);
@@ -874,6 +987,7 @@ module tb_die;
         p.is_erase = 1'b0;
         p.accepted = cycle;
         p.p = prog;
+        mark_cancel(p);
         if (is_meta(prog.block)) meta_order[prog.ch][prog.die].push_back(p);
         else pe_order[prog.ch][prog.die].push_back(p);
       end
@@ -883,6 +997,8 @@ module tb_die;
         p.is_erase = 1'b1;
         p.accepted = cycle;
         p.e = erase;
+        erases_taken++;
+        if (pwr_fail_prev) erases_after_warning++;
         if (is_meta(erase.block)) meta_order[erase.ch][erase.die].push_back(p);
         else pe_order[erase.ch][erase.die].push_back(p);
       end
@@ -908,6 +1024,7 @@ module tb_die;
           if (prev_valid[c] && prev_hdr[c].op == DieRead) waiting[prev_hdr[c].die] = 1'b0;
           if (waiting != '0) $fatal(1, "ch%0d: program or erase header went ahead of a waiting READ (dies %b)", c, waiting);
           if (die_req[c].op == DieProgram && pwr_fail_prev) $fatal(1, "ch%0d: program presented after power fail", c);
+          if (die_req[c].op == DieErase && pwr_fail_prev) $fatal(1, "ch%0d: erase presented after power fail", c);
         end
 
         // A GC READ goes out only when no host READ of the channel could
@@ -1000,6 +1117,7 @@ module tb_die;
             op = die_ops[c][d][0];
             if (op.finish < 0 && (op.hdr.op == DieErase || op.got == int'(op.hdr.count))) begin
               op.finish = cycle + ((op.hdr.op == DieRead) ? $urandom_range(4, 40) : $urandom_range(20, 120));
+              if (op.hdr.op == DieProgram && !op.hdr.pf && force_delay.exists(op.slot)) op.finish += 300;
             end
             if (op.finish == cycle) begin
               complete_op(op);
@@ -1110,7 +1228,21 @@ module tb_die;
       end
       if (!(prog_valid && !prog_fire)) begin
         prog_valid <= 1'b0;
-        if (gen_progs && $urandom_range(0, single_read ? 0 : 5) == 0) begin
+        if (directed_progs.size() != 0) begin
+          int s;
+          s = free_slot();
+          if (s >= 0) begin
+            prog_req_t p;
+            p = directed_progs.pop_front();
+            p.slot = ProgSlotWidth'(s);
+            fill_slot(p);
+            force_status[s] = directed_status.pop_front();
+            if (force_status[s] == int'(DieProgFail)) force_delay[s] = 1'b1;
+            directed_slots.push_back(s);
+            prog <= p;
+            prog_valid <= 1'b1;
+          end
+        end else if (gen_progs && $urandom_range(0, single_read ? 0 : 5) == 0) begin
           int s;
           s = free_slot();
           if (s >= 0) begin
@@ -1128,23 +1260,15 @@ module tb_die;
 
             // One program in four goes to a metadata superblock
             if ($urandom_range(0, 3) == 0) begin
-              p.block = BlockWidth'(MetaFirst + c * 4 + d);
+              p.block = BlockWidth'(meta_block[c][d]);
               p.page = PageWidth'(meta_page_next[c][d]);
               meta_page_next[c][d]++;
             end else begin
-              p.block = BlockWidth'(c * 4 + d);
+              p.block = BlockWidth'(data_block[c][d]);
               p.page = PageWidth'(page_next[c][d]);
               page_next[c][d]++;
             end
-            slot_busy[s] = 1'b1;
-            slot_sent[s] = 1'b0;
-            slot_count[s] = int'(p.count);
-            for (int u = 0; u < UnitsPerProgram; u++) begin
-              slot_mem[s][u].plane = PlaneWidth'(u / 4);
-              slot_mem[s][u].unit = UnitWidth'(u % 4);
-              slot_mem[s][u].addr = {8'(s), 8'(u), 24'($urandom())};
-              slot_mem[s][u].oob = oob_t'({$urandom(), $urandom(), $urandom(), $urandom()});
-            end
+            fill_slot(p);
             prog <= p;
             prog_valid <= 1'b1;
           end
@@ -1561,6 +1685,81 @@ module tb_die;
              cycle, ppa.ch, gc_refusals - refusals_before, burst_host_units);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Programs queued behind a failed program
+  // ---------------------------------------------------------------------------
+
+  function automatic prog_req_t make_prog(input int c, input int d, input int block, input int page,
+                                          input int count, input logic [MaxPlanes-1:0] planes);
+    prog_req_t p;
+    p = '0;
+    p.ch = ChWidth'(c);
+    p.die = DieWidth'(d);
+    p.block = BlockWidth'(block);
+    p.page = PageWidth'(page);
+    p.count = ProgUnitCountWidth'(count);
+    p.plane_mask = planes;
+    p.cell_mode = CellTlc;
+    return p;
+  endfunction
+
+  task automatic queue_prog(input prog_req_t p, input die_status_e status);
+    directed_progs.push_back(p);
+    directed_status.push_back(int'(status));
+  endtask
+
+  // The first program of a block fails while five more of that die wait. Two of
+  // the same block and plane are answered, the other block, the other plane and
+  // the other die run, and a program of the block that comes later is answered too.
+  task automatic cancel_after_failure(input bit meta);
+    int c;
+    int d;
+    int block;
+    int waited;
+    int slots[$];
+    int expect_cancel[$];
+    int expect_run[$];
+    string kind;
+    c = $urandom_range(0, Channels - 1);
+    d = $urandom_range(0, Dies - 1);
+    // Use a metadata block that random traffic never programs on this die or the next
+    block = meta ? MetaFirst + (c * 4 + d + 16) % 32 : 1000 + $urandom_range(0, 40) * 2;
+    cancel_answered.delete();
+    port_programs.delete();
+    directed_slots.delete();
+    queue_prog(make_prog(c, d, block, 0, 4, 2'b01), DieProgFail);
+    queue_prog(make_prog(c, d, block, 1, 8, 2'b11), DieOk);
+    queue_prog(make_prog(c, d, block + 1, 0, 8, 2'b11), DieOk);
+    queue_prog(make_prog(c, d, block, 2, 4, 2'b01), DieOk);
+    queue_prog(make_prog(c, (d + 1) % Dies, block, 0, 8, 2'b11), DieOk);
+    queue_prog(make_prog(c, d, block, 3, 4, 2'b10), DieOk);
+    waited = 0;
+    while (directed_slots.size() < 6 || prog_expect.exists(directed_slots[0]) ||
+           slot_busy[directed_slots[0]]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 3000) $fatal(1, "cancel: failed program never completed");
+    end
+    queue_prog(make_prog(c, d, block, 4, 8, 2'b11), DieOk);
+    while (directed_slots.size() < 7) @(posedge clk);
+    drain("cancel after failure");
+    slots = directed_slots;
+    expect_cancel = '{slots[1], slots[3], slots[6]};
+    expect_run = '{slots[0], slots[2], slots[4], slots[5]};
+    foreach (expect_cancel[i]) begin
+      if (!cancel_answered.exists(expect_cancel[i])) $fatal(1, "cancel: slot %0d not answered as cancelled", expect_cancel[i]);
+    end
+    foreach (expect_run[i]) begin
+      if (!port_programs.exists(expect_run[i])) $fatal(1, "cancel: slot %0d never reached the port", expect_run[i]);
+    end
+    if (cancel_answered.size() != 3 || port_programs.size() != 4) begin
+      $fatal(1, "cancel: %0d answered and %0d sent, expected 3 and 4", cancel_answered.size(), port_programs.size());
+    end
+    kind = meta ? "metadata" : "data";
+    $display("[%0d] %s block %0d failed on ch%0d die%0d: 3 programs answered as cancelled, 4 sent",
+             cycle, kind, block, c, d);
+  endtask
+
   // Stop a stuck run after about twice the cycles of a passing one
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
@@ -1631,6 +1830,8 @@ module tb_die;
     $display("[%0d] erases: %0d GC erases done, %0d cycles with both erase ports valid", cycle,
              gc_erases_done, erase_contention);
     if (gc_erases_done == 0 || erase_contention == 0) $fatal(1, "erase arbiter cases not covered");
+    $display("[%0d] programs answered after a failure of their block: %0d", cycle, cancel_answers);
+    if (cancel_answers == 0) $fatal(1, "random traffic cancelled no program after a failure");
 
     // Whole plane page failing together
     for (int n = 0; n < 4; n++) full_page_retry();
@@ -1640,6 +1841,8 @@ module tb_die;
     for (int n = 0; n < 4; n++) host_queue_full();
     for (int n = 0; n < 4; n++) gc_beside_host_burst();
     if (gc_waits_seen == 0) $fatal(1, "no GC unit waited for a host unit");
+    for (int n = 0; n < 3; n++) cancel_after_failure(1'b0);
+    cancel_after_failure(1'b1);
 
     // Read latency under program streams on the same channels
     phase = 3;
@@ -1715,19 +1918,23 @@ module tb_die;
     begin
       int waited;
       waited = 0;
-      while (rd_out.size() != 0 || busy_erase_tags() != 0 || prog_expect.size() != 0 ||
-             sent_programs() != 0) begin
+      while (rd_out.size() != 0 || erase_status.size() != 0 || prog_expect.size() != 0 ||
+             sent_programs() != 0 || die_ops_left() != 0) begin
         @(posedge clk);
         waited++;
         if (waited > 20000) $fatal(1, "power fail: drain stuck");
       end
       repeat (500) @(posedge clk);
       cancelled = busy_slots();
+      dropped_erases = busy_erase_tags();
       if (prog_expect.size() != 0 || sent_programs() != 0) $fatal(1, "power fail: program still running");
+      if (erase_status.size() != 0 || die_ops_left() != 0) $fatal(1, "power fail: erase still running");
     end
     report("power fail");
-    $display("[%0d] power fail cancelled %0d queued programs", cycle, cancelled);
+    $display("[%0d] power fail cancelled %0d queued programs and dropped %0d erases, %0d erases taken after the warning",
+             cycle, cancelled, dropped_erases, erases_after_warning);
     if (cancelled == 0) $fatal(1, "power fail cancelled nothing");
+    if (dropped_erases == 0 || erases_after_warning == 0) $fatal(1, "power fail dropped no erase");
     pwr_fail = 1'b0;
     do_reset();
     repeat (20) @(posedge clk);
@@ -1739,6 +1946,15 @@ module tb_die;
     $display("TEST PASSED");
     $finish;
   end
+
+  function automatic int die_ops_left();
+    int n;
+    n = 0;
+    for (int c = 0; c < Channels; c++) begin
+      for (int d = 0; d < Dies; d++) n += die_ops[c][d].size();
+    end
+    return n;
+  endfunction
 
   function automatic int sent_programs();
     int n;

@@ -1,0 +1,86 @@
+// Program and erase queue of one die
+
+module mw_die_peq
+  import mw_pkg::*;
+#(
+    parameter type T = logic,
+    parameter int unsigned Depth = 4,
+    localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic push_i,
+    input  T     data_i,
+    input  logic cancel_i,
+    input  logic pop_i,
+    output T     data_o,
+    output logic cancel_o,
+    output logic empty_o,
+    output logic full_o,
+
+    // Program failure of this die
+    input logic                  fail_i,
+    input logic [BlockWidth-1:0] fail_block_i,
+    input logic [ MaxPlanes-1:0] fail_planes_i
+);
+
+  `include "mw_assert.svh"
+
+  // The entries stay in flops because a failure compares every one of them in
+  // one cycle. Each entry type carries erase, block and plane_mask fields.
+  T mem_q[Depth];
+  logic [Depth-1:0] used_q;
+  logic [Depth-1:0] cancel_q;
+  logic [PtrWidth-1:0] read_ptr_q;
+  logic [PtrWidth-1:0] write_ptr_q;
+  logic [Depth-1:0] hit;
+
+  function automatic logic [PtrWidth-1:0] next_ptr(input logic [PtrWidth-1:0] ptr);
+    return (ptr == PtrWidth'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // Find the queued programs of the failed block
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      hit[i] = fail_i && used_q[i] && !mem_q[i].erase && (mem_q[i].block == fail_block_i) &&
+               ((mem_q[i].plane_mask & fail_planes_i) != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      mem_q[write_ptr_q] <= data_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q      <= '0;
+      cancel_q    <= '0;
+      read_ptr_q  <= '0;
+      write_ptr_q <= '0;
+    end else begin
+      cancel_q <= cancel_q | hit;
+      if (push_i) begin
+        used_q[write_ptr_q]   <= 1'b1;
+        cancel_q[write_ptr_q] <= cancel_i;
+        write_ptr_q           <= next_ptr(write_ptr_q);
+      end
+      if (pop_i) begin
+        used_q[read_ptr_q] <= 1'b0;
+        read_ptr_q         <= next_ptr(read_ptr_q);
+      end
+    end
+  end
+
+  assign data_o   = mem_q[read_ptr_q];
+  assign cancel_o = cancel_q[read_ptr_q] || hit[read_ptr_q];
+  assign empty_o  = !used_q[read_ptr_q];
+  assign full_o   = used_q[write_ptr_q];
+
+  `MW_ASSERT(a_push_room, !(push_i && full_o))
+  `MW_ASSERT(a_pop_valid, !(pop_i && empty_o))
+  `MW_ASSERT(a_cancel_program, !(push_i && cancel_i && data_i.erase))
+
+endmodule
