@@ -915,7 +915,7 @@ Register fields
      - 15:0
      - COUNT
      - 0
-     - Programs of data or metadata that returned a failure status
+     - Programs of data or metadata that returned PROGRAM_FAIL
    * - STAT_ERASE_FAIL
      - 15:0
      - COUNT
@@ -1555,14 +1555,18 @@ a READ waiting.
      - ``gc_rd_req_ready_o`` is low for the die
    * - Data programs and erases
      - 4 operations
-     - ``prog_ready_o`` or ``erase_ready_o`` is low for the die
+     - The program or erase waits in its input register
    * - Metadata programs and erases
      - 2 operations
-     - ``prog_ready_o`` or ``erase_ready_o`` is low for the die
+     - The program or erase waits in its input register
 
+A program and an erase each enter through an input register of their own, which
+takes a new request in every cycle in which it is empty or its request enters
+its queue. A request for a full queue waits there, and ``prog_ready_o`` (or
+``erase_ready_o``) stays low meanwhile, whatever die the next request is for.
 Metadata erases and GC erases are taken one at a time and alternate when both
-are waiting. On a die they execute in the order they were taken, together
-with its programs.
+are waiting. On a die, the operations of one queue execute in the order they
+were taken, a program before an erase taken in the same cycle.
 
 Channel controller contract
 ---------------------------
@@ -1754,10 +1758,22 @@ handles a failed program in this order.
    them by compare-and-swap from the new location in the same way.
 
 Other failed programs of the same superblock, already issued on other dies,
-are handled one after the other in the same way. Programs of the superblock
-that the die scheduler already holds when the failure returns still go to the
-die, the failed block included. Their units are mapped when they succeed, and
-GC moves them with the rest of the RETIRING superblock.
+are handled one after the other in the same way.
+
+The die scheduler sends no further program to a failed block. When a PROGRAM
+returns PROGRAM_FAIL, every program that the scheduler holds for the same die
+and block, with a plane in common with the failed one, leaves its queue
+unsent and completes with status ``ProgCancelled`` (code 1, which a die never
+returns for a program). A program of that die and block taken later is
+cancelled in the same way, for as long as the failure is one of the last two
+program failures of its die. The allocator treats a cancelled program like
+step 4 alone: its data units are placed again from their sources, and no block
+is marked or retired for it, because its block is already retiring. If the
+stream places such a unit on the failed block again before it has abandoned the
+superblock, the unit is cancelled and placed once more, so every unit reaches
+flash once and every failed block is retired once. Programs of other blocks of
+the die, and programs of the superblock on other dies, run as usual. A
+cancelled program is not counted in STAT_PROG_FAIL.
 
 The block rewrites only the units of the failed program. Units of the same row
 on other members are on flash and readable, and the earlier pages of the failed
@@ -2148,9 +2164,26 @@ as follows.
        written to the DRAM ring, and the open journal unit is filled with PAD
        records. No journal unit is handed to the metadata stream any more.
    * - Die scheduler
-     - A program that has not been presented on ``die_req_o`` is dropped. A
-       header already presented stays until its handshake. Queued reads and
-       erases are still sent.
+     - A program or erase that has not been presented on ``die_req_o`` is
+       dropped without a completion, and so is every one taken later. A
+       header already presented stays until its handshake. Queued reads are
+       still sent.
+
+No ERASE starts after the warning, because an erase cut by the power loss
+would leave its block unusable and takes die time from the power-fail program.
+GC and the metadata log wait for the completion of a dropped erase until the
+reset that follows the cut. An ERASE that a controller has already taken
+completes as usual. After the mount, a superblock whose erase was dropped is in
+the same state as one whose erase was cut (Recovery rule 10).
+
+* A GC victim appended no SB_ERASE record, because that record follows the OK
+  of every member. It comes back with a count of zero and GC erases it again,
+  every good member included (see `Close of open superblocks`_).
+* A metadata superblock that the log was erasing holds no unit that any mount
+  needs. The mount erases it again (see `Metadata log after a mount`_).
+
+Note that when the dropped erase was for the metadata stream's next superblock,
+the stream has no spare superblock and no power-fail program is sent.
 
 Commands that need no further map update can still complete after the warning,
 such as a READ or a FLUSH whose journal units finish programming. A WRITE or
