@@ -211,7 +211,6 @@ mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice w
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- Cancelling the programs that the die scheduler already holds for a block whose program has just failed. Those programs still go to the failed block, and GC moves their units later.
 - Going on in the same metadata superblock after a failed metadata program. Each failure costs the rest of its metadata superblock, so a small metadata range can run short after a few failures (prog_fail hung that way on a tree of this release and passes on this one).
 - Journaling the retirement after a failed metadata program. It stays volatile until the next checkpoint copies the bad-block table.
 
@@ -242,7 +241,7 @@ Weaknesses found by review, probes or runs:
 - The 8-bit mount epoch tells a stranded unit apart only while fewer than 128 mounts separate it.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts.
 - A victim with two uncorrectable units in one parity group is never erased and holds one of the four victim slots, so four such victims stop GC. A victim that makes no progress is retried with a full bitmap pass every 4,096 cycles.
-- The power-fail flush needs an erased spare metadata superblock, otherwise it sends nothing. The whole ring goes in one program on one die, and erases already queued are still sent after the warning. In the full-ring tests every record is already in DRAM, so the 16- and 20-cycle figures are the trivial case.
+- The power-fail flush needs an erased spare metadata superblock, otherwise it sends nothing. The whole ring goes in one program on one die. Erases are dropped at the warning, so when the erase of that spare superblock is still queued, nothing is sent. In the full-ring tests every record is already in DRAM, so the 16- and 20-cycle figures are the trivial case.
 - With a full 2^30-unit map a checkpoint round is about 1.08 million items, more than one metadata superblock holds. The block does not check the metadata range against the round.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own and runs only while free space is at or below GC_START.
 - recovery_cut_1 prints once that the journal's m_axi client had more than 16 writes outstanding, above its limit. Not traced.
