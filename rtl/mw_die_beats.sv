@@ -41,7 +41,9 @@ module mw_die_beats
 
   localparam int unsigned Dies = MaxDiesPerCh;
   localparam int unsigned JobDepth = 2 * Dies;
-  localparam int unsigned UnitFifoDepth = 4;
+  // Two beats cover the slot RAM latency. The port takes at most one a cycle,
+  // and every beat carries a 16-byte OOB, so more depth only costs flops.
+  localparam int unsigned UnitFifoDepth = 2;
   localparam int unsigned BeatCountWidth = $clog2(UnitFifoDepth + 1);
 
   typedef struct packed {

@@ -8,7 +8,7 @@ module mw_die_chan
     parameter int unsigned ReadSlots = 8,
     parameter int unsigned ProgDepth = 4,
     parameter int unsigned MetaDepth = 2,
-    parameter int unsigned DoneDepth = 4
+    parameter int unsigned DoneDepth = 2
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,

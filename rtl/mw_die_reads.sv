@@ -6,7 +6,7 @@ module mw_die_reads
     parameter int unsigned ReadGroups = 4,
     parameter int unsigned GcReadGroups = 2,
     parameter int unsigned ReadSlots = 8,
-    parameter int unsigned DoneDepth = 4
+    parameter int unsigned DoneDepth = 2
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -402,7 +402,6 @@ module mw_die_reads
   logic rd_done_push;
   rd_done_t rd_done_entry;
   runit_entry_t done_entry;
-  runit_entry_t done_pending_entry_q;
   die_rd_key_t done_key;
 
   assign done_entry = '{
@@ -420,23 +419,18 @@ module mw_die_reads
       .rst_ni (rst_ni),
       .push_i (runit_fire_i && rd_runit_final[runit_die]),
       .data_i (done_entry),
-      .pop_i  (done_read),
+      .pop_i  (done_pending_q),
       .data_o (done_head),
       .empty_o(done_stage_empty),
       .full_o (done_stage_full),
       .count_o(unused_stage_count)
   );
 
-  // Look a unit up only when the FIFO has room for it and the one in flight
-  assign done_stage_req = !done_stage_empty &&
-                          ((rd_done_count + DoneCountWidth'(done_pending_q)) <
-                           DoneCountWidth'(DoneDepth));
-
-  always_ff @(posedge clk_i) begin
-    if (done_read) begin
-      done_pending_entry_q <= done_head;
-    end
-  end
+  // Look a unit up only when the FIFO has room for it. The unit stays at the
+  // head of the stage until its payload returns, which saves a 133-bit
+  // register per channel and costs every other cycle of the lookup.
+  assign done_stage_req = !done_stage_empty && !done_pending_q &&
+                          (rd_done_count < DoneCountWidth'(DoneDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -446,7 +440,7 @@ module mw_die_reads
     end
   end
 
-  assign done_key = ctx_key[done_pending_entry_q.die];
+  assign done_key = ctx_key[done_head.die];
 
   // The READ header already carried oob_only
   logic unused_done_oob_only;
@@ -460,11 +454,11 @@ module mw_die_reads
     rd_done_entry.ppa.block = done_key.block;
     rd_done_entry.ppa.page  = done_key.page;
     rd_done_entry.ppa.ch    = ch_i;
-    rd_done_entry.ppa.die   = done_pending_entry_q.die;
+    rd_done_entry.ppa.die   = done_head.die;
     rd_done_entry.ppa.plane = done_key.plane;
-    rd_done_entry.ppa.unit  = done_pending_entry_q.unit;
-    rd_done_entry.err       = done_pending_entry_q.err;
-    rd_done_entry.oob       = done_pending_entry_q.oob;
+    rd_done_entry.ppa.unit  = done_head.unit;
+    rd_done_entry.err       = done_head.err;
+    rd_done_entry.oob       = done_head.oob;
     rd_done_entry.addr      = payload_rdata.addr;
   end
 
