@@ -1935,6 +1935,7 @@ module tb_die;
              cycle, cancelled, dropped_erases, erases_after_warning);
     if (cancelled == 0) $fatal(1, "power fail cancelled nothing");
     if (dropped_erases == 0 || erases_after_warning == 0) $fatal(1, "power fail dropped no erase");
+    if (dropped_erases <= erases_after_warning) $fatal(1, "power fail dropped no erase queued before the warning");
     pwr_fail = 1'b0;
     do_reset();
     repeat (20) @(posedge clk);
