@@ -86,6 +86,9 @@ module mw_die_rdq
   // Group slots
   // ---------------------------------------------------------------------------
 
+  // Keys and unit masks stay in flops, because every unit taken is compared
+  // with all of them in one cycle to merge it. The payload of each unit sits in
+  // the channel's payload RAM.
   die_rd_key_t key_q[Slots];
   logic [UnitsPerPlanePage-1:0] mask_q[Slots];
   logic [Slots-1:0] free_q;
