@@ -1718,7 +1718,10 @@ error flag is committed as LOST (Recovery rule 5).
 A reconstruction in the row of a failed program ends in MEDIA_ERROR for as long
 as the RETIRING superblock stays uncollected. The failed program leaves its page
 uncorrectable at every retry level, and the row's parity page is then either
-torn or never programmed, so one of the first two checks above applies.
+torn or never programmed, so one of the first two checks above applies. The
+row of a program that the die scheduler cancelled after such a failure (see
+`Program failures`_) fails in the same way, because the cancelled page reads
+as erased.
 
 A row is rebuilt from flash once its accumulator has taken another row. When
 the row's last program, which carries the parity page, has not executed by
