@@ -218,7 +218,7 @@ Targets missed or not shown:
 
 - The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. Choosing a victim only while its copies fit in the free pool is the change the measurements point to.
 - Recovery of every flushed write after a cut is shown in the tests listed under Measured results and not in cut_first_prog_1, where the mounted counts disagree with the map (below).
-- Standard cells (400,000 for the whole mw_top): mw_die alone takes 351,048, of which about 200,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, but every other structure of a channel (read group keys, program queues, completion and unit beat FIFOs, header and staging registers) holds less than 4,096 bits, so the RAM wrappers would still map it to flops. The OOB that read completions and program beats carry (16 bytes each) is most of those bits.
+- Standard cells (400,000 for the whole mw_top): mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, but every other structure of a channel (read group keys, program queues, completion and unit beat FIFOs, header and staging registers) holds less than 4,096 bits, so the RAM wrappers would still map it to flops. The OOB that read completions and program beats carry (16 bytes each) is most of those bits.
 - Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, before the last fixes), and mw_jrnl misses by 3.05 ns on its port paths (the journal ring's read mux to the W data). Hold slack is negative before placement at the SRAM macros.
 - CI time. The `.ci/run` of this release took 39 min 11 s on the 8-core machine with other builds running. The top-level stage alone took about 34 minutes (104 tests, the longest near 1,600 s of wall time), against the ten minutes aimed at. The pacing and random-GC runs that end on their stall check and the 36 power-cut rows (about 1,900 s of CPU) set it.
 
