@@ -269,10 +269,13 @@ module tb_top;
 
   top_tests tests;
 
-  // End a hung run early rather than at its time-out. The limit is a thousand
-  // times the longest wait for free space that a host write may see.
+  // End a hung run early rather than at its time-out. The default limit is a
+  // thousand times the longest wait for free space that a host write may see,
+  // and +STALL=<cycles> sets a test's own limit from its measured longest wait.
   localparam longint unsigned StallCycles = 2_000_000;
+  longint unsigned stall_limit;
   longint unsigned stall_start;
+  longint unsigned stall_worst;
   int unsigned     stall_completions;
 
   always @(negedge clk) begin
@@ -282,9 +285,12 @@ module tb_top;
     if (!waiting) begin
       stall_start = cycle;
       if (hst != null) stall_completions = hst.completions;
-    end else if (cycle - stall_start > StallCycles) begin
-      tb_error($sformatf("no completion for %0d cycles with %0d commands in flight", StallCycles, hst.in_flight));
-      tests.finish_test();
+    end else begin
+      if (cycle - stall_start > stall_worst) stall_worst = cycle - stall_start;
+      if (cycle - stall_start > stall_limit) begin
+        tb_error($sformatf("no completion for %0d cycles with %0d commands in flight", stall_limit, hst.in_flight));
+        tests.finish_test();
+      end
     end
   end
 
@@ -317,6 +323,7 @@ module tb_top;
   longint unsigned hang_pad_timeout;
   longint unsigned hang_last_transfer;
   bit              hang_owed_q;
+  longint unsigned quiet_worst;
 
   function automatic bit any_transfer();
     if ((m_axi_req.aw_valid && m_axi_rsp.aw_ready) || (m_axi_req.w_valid && m_axi_rsp.w_ready) ||
@@ -416,6 +423,7 @@ module tb_top;
       hang_owed_q = owed;
       quiet_limit = QuietCycles + hang_pad_timeout + longint'(t_read) + longint'(t_prog) +
                     longint'(t_erase) + longint'(delay_rsp_cycles);
+      if (owed && cycle - hang_last_transfer > quiet_worst) quiet_worst = cycle - hang_last_transfer;
       if (owed && cycle - hang_last_transfer > quiet_limit) begin
         tb_error($sformatf("no transfer on m_axi, m_axi_par or a die port for %0d cycles while %s", quiet_limit,
                            hang_formatting ? "a format runs" : hang_mounting ? "a mount runs" :
@@ -426,6 +434,11 @@ module tb_top;
     end
   end
 
+  // Report the watchdog margins, from which each test's limits are set
+  final
+    $display("[%0d] watchdog: longest wait for a completion %0d cycles (limit %0d), longest quiet spell %0d cycles, time-out %0d",
+             cycle, stall_worst, stall_limit, quiet_worst, timeout_cycles);
+
   initial begin
     hif.rst_n = 1'b0;
     hif.pwr_fail = 1'b0;
@@ -433,6 +446,9 @@ module tb_top;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TIMEOUT=%d", timeout_cycles)) timeout_cycles = 1_500_000;
+    if (!$value$plusargs("STALL=%d", stall_limit)) stall_limit = StallCycles;
+    stall_worst = 0;
+    quiet_worst = 0;
     dram_trace = $test$plusargs("DRAM_TRACE");
     host_trace = $test$plusargs("HOST_TRACE");
     die_trace = $test$plusargs("DIE_TRACE");
