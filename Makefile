@@ -6,6 +6,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 BUILD      ?= build
 JOBS       ?= $(shell nproc)
+HALF_JOBS  := $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
 
 RTL_F      := rtl/mw.f
 COPT       ?= -O1
@@ -18,23 +19,39 @@ UNITS      := $(notdir $(wildcard dv/unit/*))
 # wrappers' macro selection, so those three files keep a hand layout
 VERIBLE_SRC := $(filter-out rtl/mw_pkg.sv rtl/mw_ram_1p.sv rtl/mw_ram_1r1w.sv,$(wildcard rtl/*.sv))
 
-.PHONY: all ci ci-elab ci-unit-mutants lint test test-unit test-top elab mutants model unit synth pnr clean
+.PHONY: all ci ci-top ci-elab ci-unit-mutants lint test test-unit test-top elab mutants regress model unit synth \
+        pnr clean
 
 all: lint test elab
 
 # What CI runs. After lint every stage runs side by side, because the longest
 # top-level tests leave most cores idle. The top-level tests set the time, so
 # the other stages run at a lower priority. The mutants wait for the unit tests
-# and run even when one of them fails, since they check their own units.
-ci: lint
-	$(MAKE) --no-print-directory -k -j3 test-top ci-elab ci-unit-mutants
+# and run even when one of them fails, since they check their own units. Each
+# stage reports its wall time, and the times are listed again at the end.
+CI_TIMES := $(abspath $(BUILD))/ci_times.txt
+
+ci:
+	@mkdir -p $(BUILD)
+	@rm -f $(CI_TIMES)
+	@start=$$(date +%s); status=0; export CI_TIMES=$(CI_TIMES); \
+	echo "== ci: $(JOBS) jobs"; \
+	if scripts/timed.sh lint $(MAKE) --no-print-directory lint; then \
+	  $(MAKE) --no-print-directory -k -j3 ci-top ci-elab ci-unit-mutants || status=1; \
+	else status=1; fi; \
+	echo "total $$(( $$(date +%s) - start )) s" >> $(CI_TIMES); \
+	echo "== ci: wall time of each stage"; cat $(CI_TIMES); \
+	if [ $$status = 0 ]; then echo "== ci: passed"; else echo "== ci: FAILED"; fi; exit $$status
+
+ci-top:
+	KNOWN=skip scripts/run_tests.sh $(BUILD) top
 
 ci-elab:
-	nice -n 10 $(MAKE) --no-print-directory elab
+	nice -n 10 scripts/timed.sh elab $(MAKE) --no-print-directory elab
 
 ci-unit-mutants:
-	status=0; nice -n 10 scripts/run_tests.sh $(BUILD) unit || status=1; \
-	nice -n 10 $(MAKE) --no-print-directory mutants || status=1; exit $$status
+	status=0; nice -n 10 scripts/timed.sh "unit tests" scripts/run_tests.sh $(BUILD) unit || status=1; \
+	nice -n 10 scripts/timed.sh mutants $(MAKE) --no-print-directory mutants || status=1; exit $$status
 
 # Verilator -Wall and slang on the shipped build
 lint:
@@ -48,15 +65,19 @@ elab:
 	mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
-# Unit and top-level tests
+# Unit and top-level tests of CI. The known-failing top-level tests run in make regress.
 test:
-	scripts/run_tests.sh $(BUILD)
+	KNOWN=skip scripts/run_tests.sh $(BUILD)
 
 test-unit:
 	scripts/run_tests.sh $(BUILD) unit
 
 test-top:
-	scripts/run_tests.sh $(BUILD) top
+	KNOWN=skip scripts/run_tests.sh $(BUILD) top
+
+# Every top-level test that CI leaves out, with a summary in build/regress/summary.txt
+regress:
+	scripts/regress.sh $(BUILD)/regress
 
 # One unit testbench: make unit U=mapc
 unit:
@@ -67,7 +88,7 @@ unit:
 
 # Planted one-line faults of the units whose own tests pass
 mutants:
-	scripts/mutants.py run --jobs $(JOBS) --build $(BUILD)/mutants --unit-results $(BUILD)/logs/unit_results.txt
+	scripts/mutants.py run --jobs $(HALF_JOBS) --build $(BUILD)/mutants --unit-results $(BUILD)/logs/unit_results.txt
 
 model:
 	$(MAKE) -C model

@@ -8,10 +8,12 @@ part=${2:-all}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 known=dv/tests/known_failing.txt
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$build/logs"
 failed=0
 
-# Build and run every unit testbench, four at a time, largest sources first
+# Build and run every unit testbench, largest sources first, two compile
+# jobs each and one testbench per two jobs
 run_unit() {
   local unit=$1 build=$2
   if make --no-print-directory unit U="$unit" BUILD="$build" JOBS=2 > "$build/logs/unit_$unit.log" 2>&1 \
@@ -24,10 +26,11 @@ run_unit() {
 export -f run_unit
 
 if [ "$part" != top ]; then
-  echo "== unit tests: $(ls dv/unit | wc -w)"
+  parallel=$(( jobs / 2 > 1 ? jobs / 2 : 1 ))
+  echo "== unit tests: $(ls dv/unit | wc -w), $parallel at a time"
   for unit in $(ls dv/unit); do
     echo "$(cat $(grep -v '^[+-]' "dv/unit/$unit/files.f") 2>/dev/null | wc -c) $unit"
-  done | sort -rn | cut -d' ' -f2 | xargs -P 4 -I{} bash -c "run_unit {} $build" | tee "$build/logs/unit_results.txt"
+  done | sort -rn | cut -d' ' -f2 | xargs -P "$parallel" -I{} bash -c "run_unit {} $build" | tee "$build/logs/unit_results.txt"
 
   while read -r verdict name; do
     listed=no

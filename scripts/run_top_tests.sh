@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Top-level tests: build the testbench once, run every listed test on its seed
+# Top-level tests
 #
 # usage: scripts/run_top_tests.sh [build-dir] [test-list] [test ...]
+# With KNOWN=skip the tests of dv/tests/known_failing.txt are left to make regress.
 set -u
 
 root="$(cd "$(dirname "$0")/.." && pwd)"
@@ -15,10 +16,12 @@ sim_dir="$build/top"
 logs="$build/top/logs"
 jobs="${JOBS:-$(nproc)}"
 known="dv/tests/known_failing.txt"
+known_mode="${KNOWN:-run}"
+times="dv/tests/top_times.txt"
 mkdir -p "$logs"
 
 # Build
-echo "top: building testbench in $sim_dir"
+echo "top: building testbench in $sim_dir on $jobs jobs"
 start=$(date +%s)
 obj="$sim_dir/obj"
 build_top() {
@@ -30,21 +33,36 @@ build_top() {
 }
 if ! build_top > "$sim_dir/build.log" 2>&1; then
   tail -40 "$sim_dir/build.log"
-  echo "top: BUILD FAILED"
+  echo "top: BUILD FAILED after $(( $(date +%s) - start )) s"
   exit 1
 fi
-echo "top: built in $(( $(date +%s) - start )) s"
+built=$(( $(date +%s) - start ))
+echo "top: built in $built s"
+[[ -n "${CI_TIMES:-}" ]] && echo "top-level build $built s" >> "$CI_TIMES"
 
-# Select tests and start the longest first, so that no long run starts last.
-# Tests with a time in dv/tests/top_times.txt go longest first after those
-# without one, which may be long and go first, longest time-out first.
+is_known() {
+  grep -qE "^$1([[:space:]]|$)" "$known" 2>/dev/null
+}
+
+# Select the tests
 tests=()
+skipped=()
 while read -r name seed extra; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   if (( ${#only[@]} )) && [[ ! " ${only[*]} " == *" $name "* ]]; then continue; fi
+  if [[ "$known_mode" == skip ]] && is_known "$name"; then
+    skipped+=("$name")
+    continue
+  fi
   tests+=("$name $seed${extra:+ $extra}")
 done < "$list"
-times="dv/tests/top_times.txt"
+for name in "${skipped[@]}"; do
+  echo "top: SKIP $name (listed in $known, runs in make regress)"
+done
+
+# Start the longest first, so that no long run starts last. Tests without a
+# time in top_times.txt may be long and go ahead of the rest, longest
+# time-out first.
 mapfile -t tests < <(for t in "${tests[@]}"; do
   secs=$(awk -v n="${t%% *}" '$1 == n { print $2 }' "$times" 2>/dev/null)
   limit=$(sed -n 's/.*+TIMEOUT=\([0-9]*\).*/\1/p' <<< "$t")
@@ -55,38 +73,54 @@ run_one() {
   local name="$1" seed="$2" extra="$3"
   local log="$logs/$name.log"
   local t0=$(date +%s)
+
+  # Bound the wall time as well, against a loop that stops simulated time. The
+  # limit assumes 1,000 cycles a second, several times slower than a loaded
+  # machine runs, so the cycle time-out of the test always comes first.
+  local limit=$(sed -n 's/.*+TIMEOUT=\([0-9]*\).*/\1/p' <<< "$extra")
+  local wall_limit=$(( 600 + ${limit:-1500000} / 1000 ))
+
   # Start from random initial state on the test's own seed. Verilator takes seed 0
   # as a request for a fresh random seed, so 0 is replaced by a fixed value.
   local reset_seed=$(( seed == 0 ? 1 : seed ))
-  "$sim_dir/sim" +verilator+rand+reset+2 +verilator+seed+"$reset_seed" +TEST="$name" +SEED="$seed" $extra \
+  timeout --foreground --kill-after=30 "$wall_limit" \
+    "$sim_dir/sim" +verilator+rand+reset+2 +verilator+seed+"$reset_seed" +TEST="$name" +SEED="$seed" $extra \
     > "$log" 2>&1
+  local code=$?
+  if (( code == 124 || code == 137 )); then
+    echo "killed at the wall-clock limit of $wall_limit s" >> "$log"
+  fi
+
   local verdict="FAIL"
   grep -q "^PASS $name " "$log" && verdict="PASS"
   local cpu=$(sed -n 's/.*Verilator: cpu \([0-9.]*\) s.*/\1/p' "$log" | tail -1)
-  echo "$verdict $name $seed $(( $(date +%s) - t0 ))s wall ${cpu:-?}s cpu"
+  local cycles=$(sed -n "s/^PASS $name seed [0-9]* cycles \([0-9]*\).*/\1/p" "$log" | tail -1)
+  echo "$verdict $name $seed $(( $(date +%s) - t0 ))s wall ${cpu:-?}s cpu ${cycles:-?} cycles"
 }
 export -f run_one
 export sim_dir logs
 
 # Run in parallel and report each test as it ends
 echo "top: running ${#tests[@]} tests on $jobs jobs"
+start=$(date +%s)
 results="$sim_dir/results.txt"
 printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "${2:-}"' | tee "$results"
+ran=$(( $(date +%s) - start ))
+echo "top: tests ran in $ran s"
+[[ -n "${CI_TIMES:-}" ]] && echo "top-level tests $ran s" >> "$CI_TIMES"
 
 # Verdict against the known-failing list
 status=0
 while read -r verdict name seed secs; do
-  listed=0
-  grep -qE "^$name([[:space:]]|$)" "$known" 2>/dev/null && listed=1
-  if [[ "$verdict" == FAIL && $listed == 1 ]]; then
+  if [[ "$verdict" == FAIL ]] && is_known "$name"; then
     echo "KNOWN FAIL $name"
   elif [[ "$verdict" == FAIL ]]; then
     echo "FAILED $name (log $logs/$name.log)"
     status=1
-  elif [[ $listed == 1 ]]; then
+  elif is_known "$name"; then
     echo "*** $name PASSES but is listed in $known: remove it from the list ***"
   fi
 done < "$results"
 grep -h "^MEASURE" "$logs"/*.log 2>/dev/null
-echo "top: $(grep -c '^PASS' "$results") passed, $(grep -c '^FAIL' "$results") failed"
+echo "top: $(grep -c '^PASS' "$results") passed, $(grep -c '^FAIL' "$results") failed, ${#skipped[@]} skipped as known failing"
 exit $status
