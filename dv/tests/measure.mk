@@ -7,5 +7,6 @@ MEASURE_TESTS := read_latency_r7 read_starve_r6 trim_r3_records update_rate thro
 .PHONY: measure
 
 measure:
-	cat dv/tests/top_tests.txt dv/tests/long.txt > $(BUILD)/measure_tests.txt
+	mkdir -p $(BUILD)
+	cat dv/tests/top_tests.txt dv/tests/regress.txt > $(BUILD)/measure_tests.txt
 	set -o pipefail; scripts/run_top_tests.sh $(BUILD) $(BUILD)/measure_tests.txt $(MEASURE_TESTS) | grep -E '^(MEASURE|PASS|FAIL|KNOWN|top:)'
