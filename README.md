@@ -77,13 +77,14 @@ make ci
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall`, slang and a Verible format check of the RTL (waivers with reasons in `rtl/lint/verilator.vlt` and inline) |
-| `make test` | every unit testbench in `dv/unit/` and the top-level tests of `dv/tests/top_tests.txt`, fixed seeds, random initial state, assertions on |
+| `make test` | every unit testbench in `dv/unit/` and the top-level tests of `dv/tests/top_tests.txt` that are not listed as known failing, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | the planted one-line faults of `dv/mutants/table.tsv` for the units listed in `dv/mutants/ci_units.txt` |
-| `make ci` | lint, then the top-level tests, elab and the unit tests followed by the mutants, side by side |
-| `make test-unit`, `make test-top` | the unit tests or the top-level tests alone |
+| `make ci` | lint, then the top-level tests, elab and the unit tests followed by the mutants, side by side, with the wall time of each stage |
+| `make test-unit`, `make test-top` | the unit tests or the top-level tests of `make test` alone |
+| `make regress` | the top-level tests that CI leaves out (outside CI), with a summary in `build/regress/summary.txt` |
 | `make unit U=<unit>` | one unit testbench |
-| `make measure` | the top-level tests that measure targets, including the runs of `dv/tests/long.txt` (outside CI) |
+| `make measure` | the top-level tests that measure targets, including runs of `dv/tests/regress.txt` (outside CI) |
 | `make model` | the Murphi protocol models, about 5 minutes (outside CI, needs `apt-get install rumur`) |
 | `make synth [UNIT=<module>]` | OpenROAD flow synthesis timed at the slow corner (outside CI, needs `$FLOW_HOME` and `$PDK_ROOT`) |
 | `make pnr UNIT=<module>` | place and route of one unit, timed at the slow and fast corners (outside CI) |
@@ -93,11 +94,62 @@ built with `--x-assign unique --x-initial unique` and run with `+verilator+rand+
 test's own seed. The two-port RAM model returns unknown data on a read of the word written in
 the same cycle, as the SG13G2 two-port macros do not define that case.
 
-The top-level testbench fails a run when commands stay outstanding with no completion for
-2,000,000 cycles, when a register access goes unanswered for 200 cycles, and when a format, a
-mount or commands in flight show no transfer on any port for 16,384 cycles beyond the test's
-die times and PAD_TIMEOUT. `scripts/run_top_tests.sh` starts the longest tests first, by the
-CPU times in `dv/tests/top_times.txt`.
+### CI stages
+
+`make ci` runs lint first and stops there if it fails. Then the top-level build and tests, elab,
+and the unit tests followed by the mutants run side by side. The top-level tests run one per
+core at normal priority and set the total time, while the other stages run at `nice -n 10` and
+fill the cores that the top-level tests leave idle. The unit tests and the mutants run one
+testbench per two cores, each built with two compile jobs. Every stage scales with `nproc`, or
+with `JOBS` if you set it. Each stage prints its wall time when it ends, and `make ci` lists
+them again at the end (lint, top-level build, top-level tests, elab, unit tests, mutants and
+the total), as it writes them to `build/ci_times.txt`.
+
+`scripts/run_top_tests.sh` starts the longest top-level tests first, by the CPU times in
+`dv/tests/top_times.txt`, and the tests without a time ahead of them. You can run single tests
+with `scripts/run_top_tests.sh build dv/tests/top_tests.txt <test> ...`, which runs a
+known-failing test as well. The results go to `build/top/results.txt` with the wall time, the
+CPU time and the cycles of each test.
+
+### Test lists
+
+| list | run by | contents |
+|---|---|---|
+| `dv/tests/top_tests.txt` | `make ci`, `make test` | every test named in the plan review or for a corner case of the requirements, every directed test of a feature, the power-cut sweeps `cut_sweep_1` to `cut_sweep_5`, and the first seed of every other power-cut family |
+| `dv/tests/regress.txt` | `make regress` | the further seeds of the power-cut families and the long runs |
+| `dv/tests/known_failing.txt` | | the failing tests, one line and a reason each |
+
+A test of `dv/tests/top_tests.txt` that is listed in `dv/tests/known_failing.txt` is skipped by
+CI, which prints it as `SKIP`, and runs in `make regress` instead. It moves back into CI as
+soon as its line leaves the known-failing list. CI fails on any failure of a test that is not
+listed, and it asks you to remove a listed test from the list once it passes. `make regress`
+runs `dv/tests/regress.txt` and the known-failing tests of `dv/tests/top_tests.txt`, and its
+summary gives the date, the commit, the verdict, CPU time and cycles of every test, and the
+known and new failures.
+
+A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
+`dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
+about 300 CPU seconds.
+
+### Watchdogs
+
+The top-level testbench fails a run at the cycle given by `+TIMEOUT` (1,500,000 when it is not
+given), when commands stay outstanding with no completion for the cycles given by `+STALL`
+(2,000,000 when it is not given), when a register access goes unanswered for 200 cycles, and
+when a format, a mount or commands in flight show no transfer on any port for 16,384 cycles
+beyond the test's die times and PAD_TIMEOUT. `scripts/run_top_tests.sh` also kills a run that
+takes more than 600 s of wall time plus one second per 1,000 cycles of its time-out, which
+catches a loop that stops simulated time.
+
+Each log ends with a `watchdog:` line that gives the test's longest wait for a completion and
+its longest quiet spell. The limits of every test line are set from its own passing run:
+
+| plusarg | value |
+|---|---|
+| `+TIMEOUT` | twice the cycles of the passing run, rounded up to the next 100,000 |
+| `+STALL` | four times the longest wait for a completion in the passing run, rounded up to the next 50,000, and at least 100,000 |
+
+A test that has not passed yet keeps the limits it was written with.
 
 ## Mutation tests
 
@@ -142,7 +194,7 @@ measured.
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 836 cycles, TRIM cut after 569 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | missed: STAT_WAIT_MAX saturates at 65,535 at 60 superblocks of 4 pages, where victims hold 106 to 112 of 112 units (known issues) | `make test` (pacing_r8_wait) |
-| every flushed write restored after a cut | all | met in 29 of the 30 power-cut sweeps (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_2 (four rounds, three cuts inside the mount), the cuts placed in a metadata program, a metadata erase and the power-fail program, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units of 168 to 1,248 read back, counts matched. Not met in cut_first_prog_1 (counts disagree with the map after the mount); recovery_cut_1 to 3, reopen_case3_mount and reset_mount mount and read back right but fail afterwards (known issues) | `make test` (cut_sweep_1 to cut_sweep_30, cut_repeat_2, cut_meta_prog_1, cut_meta_erase_1, cut_pf_flush_1) |
+| every flushed write restored after a cut | all | met in 29 of the 30 power-cut sweeps (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_2 (four rounds, three cuts inside the mount), the cuts placed in a metadata program, a metadata erase and the power-fail program, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units of 168 to 1,248 read back, counts matched. Not met in cut_first_prog_1 (counts disagree with the map after the mount); recovery_cut_1 to 3, reopen_case3_mount and reset_mount mount and read back right but fail afterwards (known issues) | `make test` (cut_sweep_1 to cut_sweep_5, cut_repeat_2, cut_meta_prog_1, cut_meta_erase_1, cut_pf_flush_1), `make regress` (cut_sweep_6 to cut_sweep_30) |
 | mount time (plan review R12) | reported | 1,014,470 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 142,692 to 252,579 cycles in the power-cut tests at 8 and 16 pages a block | `make measure` (mount_r12_time), `make test` (cut_sweep_<n>, cut_repeat_<n>) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 525 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
@@ -236,7 +288,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 Weaknesses found by review, probes or runs:
 
 - GC of a partition at or below GC_START keeps collecting when no host write comes: the GC stream's programs are padded at PAD_TIMEOUT, so its superblocks close as sparse as the victims they came from and the free count never rises. This is unbounded write amplification on an idle, nearly full partition (model_open_record_durable, cut_erase). A rule that stops GC of an idle partition was tried and broke the victim-reuse tests gc_r5_aba and model_erase_waits_relocation, so it is not in this release.
-- The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/long.txt` were not run on this release.
+- The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/regress.txt` were not run on this release.
 - A superblock whose erase was cut comes back CLOSED with a count of zero rather than as a victim, and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such CLOSED superblock.
 - Mount: the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early when the journal since the oldest label spans 131,072 records or more (possible with CKPT_RATE 0). At most 131,072 map segments (2^27 map indexes) are supported, so a full 2^30 map ends with MOUNT_ERROR. A full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 8-bit mount epoch tells a stranded unit apart only while fewer than 128 mounts separate it.
