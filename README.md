@@ -282,7 +282,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 - Power cut, counts: in cut_first_prog_1 (a cut before the mount's first program) the mounted valid counts disagree with the map. cut_sweep_1 and cut_sweep_30 failed the same check on an intermediate tree of this release (after the metadata-log change for mounts) and pass on this one. Not traced, and the most serious open fault.
 - Power cut, other: cut_sweep_24 (GC's victim differs from the model's prediction after the mount, which the model is known to get wrong) and cut_repeat_1 (the testbench restores its models while GC relocations wait behind the metadata log's update hold).
 - Metadata failures: meta_fail (the metadata log stays short after its tail passes superblocks 61 and 62 without a usable free superblock, so updates stay held and the hang watchdog fires) and prog_fail_stripe (the hang watchdog fires after the program failures; it passed before the m_axi port slice).
-- GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above), pacing_r8_wait_long (long run, not run).
+- GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above), pacing_r8_wait_long (the same slow writes, then the mw_jrnl_log assertion a_seal_room at about 2,485,000 cycles, not traced).
 - read_latency_r7: the target is missed by one cycle (Measured results).
 
 Weaknesses found by review, probes or runs:
