@@ -202,8 +202,8 @@ Other figures:
 
 | figure | measured | make target |
 |---|---|---|
-| write throughput at 32 dies, 32-unit writes | 280,459 units/s, before the last timing changes of mw_alloc and mw_mapc | `make measure` (throughput_r11, outside CI) |
-| write throughput at 32 dies, 4 KiB writes | 89,373 units/s, as above | `make measure` (throughput_r11, outside CI) |
+| write throughput at 32 dies, 32-unit writes | 280,476 units/s | `make test` (throughput_r11) |
+| write throughput at 32 dies, 4 KiB writes | 89,376 units/s | `make test` (throughput_r11) |
 | reconstruction of two uncorrectable plane pages | 8 units rebuilt with the right data, 56 member reads | `make test` (recon_read) |
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
@@ -299,6 +299,6 @@ Weaknesses found by review, probes or runs:
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own and runs only while free space is at or below GC_START.
 - recovery_cut_1 prints once that the journal's m_axi client had more than 16 writes outstanding, above its limit. Not traced.
 - The map cache sustains one miss per 6.08 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs.
-- Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle. throughput_r11 was not run again after the last timing changes of mw_alloc and mw_mapc.
+- Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle.
 - The largest modules (mw_gc_copy, mw_alloc, mw_gc, mw_par) have 609 to 654 non-blank, non-comment lines with their port lists and assertions, at the house limit of about 600 lines of logic.
 - The protocol models are checked to a bounded depth only (30 steps and 8 cycles), and their progress property is not checked.
