@@ -195,7 +195,7 @@ measured.
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | missed: STAT_WAIT_MAX saturates at 65,535 at 60 superblocks of 4 pages, where victims hold 106 to 112 of 112 units (known issues) | `make test` (pacing_r8_wait) |
 | every flushed write restored after a cut | all | met in 29 of the 30 power-cut sweeps (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_2 (four rounds, three cuts inside the mount), the cuts placed in a metadata program, a metadata erase and the power-fail program, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units of 168 to 1,248 read back, counts matched. Not met in cut_first_prog_1 (counts disagree with the map after the mount); recovery_cut_1 to 3, reopen_case3_mount and reset_mount mount and read back right but fail afterwards (known issues) | `make test` (cut_sweep_1 to cut_sweep_5, cut_repeat_2, cut_meta_prog_1, cut_meta_erase_1, cut_pf_flush_1), `make regress` (cut_sweep_6 to cut_sweep_30) |
-| mount time (plan review R12) | reported | 1,014,470 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 142,692 to 252,579 cycles in the power-cut tests at 8 and 16 pages a block | `make measure` (mount_r12_time), `make test` (cut_sweep_<n>, cut_repeat_<n>) |
+| mount time (plan review R12) | reported | 1,019,006 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 142,692 to 252,579 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 525 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
