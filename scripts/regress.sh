@@ -17,6 +17,13 @@ while read -r name rest; do
   [[ -z "${name:-}" || "$name" == \#* ]] && continue
   grep -qE "^$name([[:space:]]|$)" "$known" && echo "$name $rest" >> "$list"
 done < dv/tests/top_tests.txt
+
+# Warn about a known failure that no list runs any more
+while read -r name rest; do
+  [[ -z "${name:-}" || "$name" == \#* || "$name" == unit_* ]] && continue
+  grep -qE "^$name([[:space:]]|$)" dv/tests/top_tests.txt dv/tests/regress.txt \
+    || echo "regress: $name is listed in $known but in no test list"
+done < "$known"
 echo "regress: $(wc -l < "$list") tests, $listed from dv/tests/regress.txt and the rest from $known"
 
 # Run them
