@@ -104,7 +104,7 @@ export sim_dir logs
 echo "top: running ${#tests[@]} tests on $jobs jobs"
 start=$(date +%s)
 results="$sim_dir/results.txt"
-printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "${2:-}"' | tee "$results"
+printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "${*:2}"' | tee "$results"
 ran=$(( $(date +%s) - start ))
 echo "top: tests ran in $ran s"
 [[ -n "${CI_TIMES:-}" ]] && echo "top-level tests $ran s" >> "$CI_TIMES"
