@@ -119,6 +119,8 @@ CPU time and the cycles of each test.
 | `dv/tests/regress.txt` | `make regress` | the further seeds of the power-cut families and the long runs |
 | `dv/tests/known_failing.txt` | | the failing tests, one line and a reason each |
 
+Each line of a test list gives the test, its seed and its plusargs.
+
 A test of `dv/tests/top_tests.txt` that is listed in `dv/tests/known_failing.txt` is skipped by
 CI, which prints it as `SKIP`, and runs in `make regress` instead. It moves back into CI as
 soon as its line leaves the known-failing list. CI fails on any failure of a test that is not
@@ -149,7 +151,7 @@ its longest quiet spell. The limits of every test line are set from its own pass
 | `+TIMEOUT` | twice the cycles of the passing run, rounded up to the next 100,000 |
 | `+STALL` | four times the longest wait for a completion in the passing run, rounded up to the next 50,000, and at least 100,000 |
 
-A test that has not passed yet keeps the limits it was written with.
+A test that has not passed yet, or has not been run, keeps the limits it was written with.
 
 ## Mutation tests
 
