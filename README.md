@@ -77,13 +77,14 @@ make ci
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall`, slang and a Verible format check of the RTL (waivers with reasons in `rtl/lint/verilator.vlt` and inline) |
-| `make test` | every unit testbench in `dv/unit/` and the top-level tests of `dv/tests/top_tests.txt`, fixed seeds, random initial state, assertions on |
+| `make test` | every unit testbench in `dv/unit/` and the top-level tests of `dv/tests/top_tests.txt` that are not listed as known failing, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | the planted one-line faults of `dv/mutants/table.tsv` for the units listed in `dv/mutants/ci_units.txt` |
-| `make ci` | lint, then the top-level tests, elab and the unit tests followed by the mutants, side by side |
-| `make test-unit`, `make test-top` | the unit tests or the top-level tests alone |
+| `make ci` | lint, then the top-level tests, elab and the unit tests followed by the mutants, side by side, with the wall time of each stage |
+| `make test-unit`, `make test-top` | the unit tests or the top-level tests of `make test` alone |
+| `make regress` | the top-level tests that CI leaves out (outside CI), with a summary in `build/regress/summary.txt` |
 | `make unit U=<unit>` | one unit testbench |
-| `make measure` | the top-level tests that measure targets, including the runs of `dv/tests/long.txt` (outside CI) |
+| `make measure` | the top-level tests that measure targets, including runs of `dv/tests/regress.txt` (outside CI) |
 | `make model` | the Murphi protocol models, about 5 minutes (outside CI, needs `apt-get install rumur`) |
 | `make synth [UNIT=<module>]` | OpenROAD flow synthesis timed at the slow corner (outside CI, needs `$FLOW_HOME` and `$PDK_ROOT`) |
 | `make pnr UNIT=<module>` | place and route of one unit, timed at the slow and fast corners (outside CI) |
@@ -93,11 +94,64 @@ built with `--x-assign unique --x-initial unique` and run with `+verilator+rand+
 test's own seed. The two-port RAM model returns unknown data on a read of the word written in
 the same cycle, as the SG13G2 two-port macros do not define that case.
 
-The top-level testbench fails a run when commands stay outstanding with no completion for
-2,000,000 cycles, when a register access goes unanswered for 200 cycles, and when a format, a
-mount or commands in flight show no transfer on any port for 16,384 cycles beyond the test's
-die times and PAD_TIMEOUT. `scripts/run_top_tests.sh` starts the longest tests first, by the
-CPU times in `dv/tests/top_times.txt`.
+### CI stages
+
+`make ci` runs lint first and stops there if it fails. Then the top-level build and tests, elab,
+and the unit tests followed by the mutants run side by side. The top-level tests run one per
+core at normal priority and set the total time, while the other stages run at `nice -n 10` and
+fill the cores that the top-level tests leave idle. The unit tests and the mutants run one
+testbench per two cores, each built with two compile jobs. Every stage scales with `nproc`, or
+with `JOBS` if you set it. Each stage prints its wall time when it ends, and `make ci` lists
+them again at the end (lint, top-level build, top-level tests, elab, unit tests, mutants and
+the total), as it writes them to `build/ci_times.txt`.
+
+`scripts/run_top_tests.sh` starts the longest top-level tests first, by the CPU times in
+`dv/tests/top_times.txt`, and the tests without a time ahead of them. You can run single tests
+with `scripts/run_top_tests.sh build dv/tests/top_tests.txt <test> ...`, which runs a
+known-failing test as well. The results go to `build/top/results.txt` with the wall time, the
+CPU time and the cycles of each test.
+
+### Test lists
+
+| list | run by | contents |
+|---|---|---|
+| `dv/tests/top_tests.txt` | `make ci`, `make test` | every test named in the plan review or for a corner case of the requirements, every directed test of a feature, the power-cut sweeps `cut_sweep_1` to `cut_sweep_5`, and the first seed of every other power-cut family |
+| `dv/tests/regress.txt` | `make regress` | the further seeds of the power-cut families and the long runs |
+| `dv/tests/known_failing.txt` | | the failing tests, one line and a reason each |
+
+Each line of a test list gives the test, its seed and its plusargs.
+
+A test of `dv/tests/top_tests.txt` that is listed in `dv/tests/known_failing.txt` is skipped by
+CI, which prints it as `SKIP`, and runs in `make regress` instead. It moves back into CI as
+soon as its line leaves the known-failing list. CI fails on any failure of a test that is not
+listed, and it asks you to remove a listed test from the list once it passes. `make regress`
+runs `dv/tests/regress.txt` and the known-failing tests of `dv/tests/top_tests.txt`, and its
+summary gives the date, the commit, the verdict, CPU time and cycles of every test, and the
+known and new failures.
+
+A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
+`dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
+about 300 CPU seconds.
+
+### Watchdogs
+
+The top-level testbench fails a run at the cycle given by `+TIMEOUT` (1,500,000 when it is not
+given), when commands stay outstanding with no completion for the cycles given by `+STALL`
+(2,000,000 when it is not given), when a register access goes unanswered for 200 cycles, and
+when a format, a mount or commands in flight show no transfer on any port for 16,384 cycles
+beyond the test's die times and PAD_TIMEOUT. `scripts/run_top_tests.sh` also kills a run that
+takes more than 600 s of wall time plus one second per 1,000 cycles of its time-out, which
+catches a loop that stops simulated time.
+
+Each log ends with a `watchdog:` line that gives the test's longest wait for a completion and
+its longest quiet spell. The limits of every test line are set from its own passing run:
+
+| plusarg | value |
+|---|---|
+| `+TIMEOUT` | twice the cycles of the passing run, rounded up to the next 100,000 |
+| `+STALL` | four times the longest wait for a completion in the passing run, rounded up to the next 50,000, and at least 100,000 |
+
+A test that has not passed yet, or has not been run, keeps the limits it was written with.
 
 ## Mutation tests
 
@@ -142,16 +196,16 @@ measured.
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 818 cycles, TRIM cut after 569 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | missed: STAT_WAIT_MAX saturates at 65,535 at 60 superblocks of 4 pages, where victims hold 106 to 112 of 112 units (known issues) | `make test` (pacing_r8_wait) |
-| every flushed write restored after a cut | all | met in 29 of the 30 power-cut sweeps (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_2 (four rounds, three cuts inside the mount), the cuts placed in a metadata program, a metadata erase and the power-fail program, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units of 168 to 1,248 read back, counts matched. Not met in cut_first_prog_1 (counts disagree with the map after the mount); recovery_cut_2 and 3, reopen_case3_mount and reset_mount mount and read back right but fail afterwards (known issues) | `make test` (cut_sweep_1 to cut_sweep_30, cut_repeat_2, cut_meta_prog_1, cut_meta_erase_1, cut_pf_flush_1) |
-| mount time (plan review R12) | reported | 1,014,470 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 142,692 to 252,579 cycles in the power-cut tests at 8 and 16 pages a block | `make measure` (mount_r12_time), `make test` (cut_sweep_<n>, cut_repeat_<n>) |
+| every flushed write restored after a cut | all | met in 29 of the 30 power-cut sweeps (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_2 (four rounds, three cuts inside the mount), the cuts placed in a metadata program, a metadata erase and the power-fail program, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units of 168 to 1,248 read back, counts matched. Not met in cut_first_prog_1 (counts disagree with the map after the mount); recovery_cut_2 and 3, reopen_case3_mount and reset_mount mount and read back right but fail afterwards (known issues) | `make test` (cut_sweep_1 to cut_sweep_5, cut_repeat_2, cut_meta_prog_1, cut_meta_erase_1, cut_pf_flush_1), `make regress` (cut_sweep_6 to cut_sweep_30) |
+| mount time (plan review R12) | reported | 1,019,006 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 142,692 to 252,579 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 525 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
 
 | figure | measured | make target |
 |---|---|---|
-| write throughput at 32 dies, 32-unit writes | 280,459 units/s, before the last timing changes of mw_alloc and mw_mapc | `make measure` (throughput_r11, outside CI) |
-| write throughput at 32 dies, 4 KiB writes | 89,373 units/s, as above | `make measure` (throughput_r11, outside CI) |
+| write throughput at 32 dies, 32-unit writes | 280,476 units/s | `make test` (throughput_r11) |
+| write throughput at 32 dies, 4 KiB writes | 89,376 units/s | `make test` (throughput_r11) |
 | reconstruction of two uncorrectable plane pages | 8 units rebuilt with the right data, 56 member reads | `make test` (recon_read) |
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
@@ -230,13 +284,13 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 - Power cut, counts: cut_first_prog_1 (a cut before the mount's first program). The mount rose READY without collecting the RETIRING superblocks that the cut mount had closed, and GC moved them while the test compared counts with the map. The mount now collects them first. The check still reads counts while GC relocations that the short metadata log held after READY commit, as in cut_repeat_1, and the read-back after traffic finds every count equal to the map.
 - Power cut, other: cut_sweep_24 (GC's victim differs from the model's prediction after the mount, which the model is known to get wrong) and cut_repeat_1 (the testbench restores its models while GC relocations wait behind the metadata log's update hold).
 - Metadata failures: meta_fail (three failed metadata programs retire three of its four two-member metadata superblocks, and the last one cannot hold the round that lets the log reclaim, so the hang watchdog fires) and prog_fail_stripe (the hang watchdog fires after the program failures; it passed before the m_axi port slice).
-- GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above), pacing_r8_wait_long (long run, not run).
+- GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above), pacing_r8_wait_long (the same slow writes, then the mw_jrnl_log assertion a_seal_room at about 2,485,000 cycles, not traced).
 - read_latency_r7: the target is missed by one cycle (Measured results).
 
 Weaknesses found by review, probes or runs:
 
 - GC of a partition at or below GC_START keeps collecting when no host write comes: the GC stream's programs are padded at PAD_TIMEOUT, so its superblocks close as sparse as the victims they came from and the free count never rises. This is unbounded write amplification on an idle, nearly full partition (model_open_record_durable, cut_erase). A rule that stops GC of an idle partition was tried and broke the victim-reuse tests gc_r5_aba and model_erase_waits_relocation, so it is not in this release.
-- The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/long.txt` were not run on this release.
+- The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/regress.txt` were not run on this release.
 - A superblock whose erase was cut comes back CLOSED with a count of zero rather than as a victim, and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such CLOSED superblock.
 - Mount: the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early when the journal since the oldest label spans 131,072 records or more (possible with CKPT_RATE 0). At most 131,072 map segments (2^27 map indexes) are supported, so a full 2^30 map ends with MOUNT_ERROR. A full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount, and with them at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash.
@@ -247,6 +301,6 @@ Weaknesses found by review, probes or runs:
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own and runs only while free space is at or below GC_START.
 - In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short, with the metadata stream held at the log's oldest superblock, and the log-wrap phase after it stopped at 3 of 6 log erases for 400,000 cycles. The phase runs near the end of the test instead. Not traced, and possibly the fault seen in meta_fail.
 - The map cache sustains one miss per 6.08 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs.
-- Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle. throughput_r11 was not run again after the last timing changes of mw_alloc and mw_mapc.
+- Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle.
 - The largest modules (mw_gc_copy, mw_alloc, mw_gc, mw_par) have 609 to 654 non-blank, non-comment lines with their port lists and assertions, at the house limit of about 600 lines of logic.
 - The protocol models are checked to a bounded depth only (30 steps and 8 cycles), and their progress property is not checked.
