@@ -264,6 +264,7 @@ module tb_top;
     `include "recovery_tests.svh"
     `include "fault_tests.svh"
     `include "cut_tests.svh"
+    `include "recovery2_tests.svh"
     `include "top_tests.svh"
   endclass
 

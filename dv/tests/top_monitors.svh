@@ -326,3 +326,98 @@ always @(posedge clk)
     mount_ready_cycle = cycle;
     mount_irq_armed = 0;
   end
+
+// Outstanding m_axi bursts per client, from the AW or AR handshake to the B beat
+// or the last R beat. The specification allows each client 16 of each.
+localparam int unsigned AxiClientLimit = 16;
+int unsigned axi_wr_out[NumAxiClients];
+int unsigned axi_rd_out[NumAxiClients];
+int unsigned axi_wr_peak[NumAxiClients];
+int unsigned axi_rd_peak[NumAxiClients];
+
+always @(posedge clk) begin
+  if (!hif.rst_n) begin
+    axi_wr_out = '{default: 0};
+    axi_rd_out = '{default: 0};
+  end else begin
+    automatic int aw_client = int'(m_axi_req.aw.id[AxiIdWidth-1-:AxiClientIdWidth]);
+    automatic int b_client = int'(m_axi_rsp.b.id[AxiIdWidth-1-:AxiClientIdWidth]);
+    automatic int ar_client = int'(m_axi_req.ar.id[AxiIdWidth-1-:AxiClientIdWidth]);
+    automatic int r_client = int'(m_axi_rsp.r.id[AxiIdWidth-1-:AxiClientIdWidth]);
+    if (m_axi_req.aw_valid && m_axi_rsp.aw_ready) axi_wr_out[aw_client]++;
+    if (m_axi_rsp.b_valid && m_axi_req.b_ready && axi_wr_out[b_client] != 0) axi_wr_out[b_client]--;
+    if (m_axi_req.ar_valid && m_axi_rsp.ar_ready) axi_rd_out[ar_client]++;
+    if (m_axi_rsp.r_valid && m_axi_req.r_ready && m_axi_rsp.r.last && axi_rd_out[r_client] != 0)
+      axi_rd_out[r_client]--;
+    for (int k = 0; k < NumAxiClients; k++) begin
+      if (axi_wr_out[k] > axi_wr_peak[k]) axi_wr_peak[k] = axi_wr_out[k];
+      if (axi_rd_out[k] > axi_rd_peak[k]) axi_rd_peak[k] = axi_rd_out[k];
+    end
+  end
+end
+
+for (genvar k = 0; k < NumAxiClients; k++) begin : g_axi_client
+  a_writes_outstanding :
+  assert property (@(posedge clk) disable iff (!hif.rst_n) axi_wr_out[k] <= AxiClientLimit)
+  else tb_error($sformatf("m_axi client %0d has %0d writes outstanding, the limit is %0d", k,
+                          $sampled(axi_wr_out[k]), AxiClientLimit));
+
+  a_reads_outstanding :
+  assert property (@(posedge clk) disable iff (!hif.rst_n) axi_rd_out[k] <= AxiClientLimit)
+  else tb_error($sformatf("m_axi client %0d has %0d reads outstanding, the limit is %0d", k,
+                          $sampled(axi_rd_out[k]), AxiClientLimit));
+end
+
+// Erase headers first offered once the warning has passed the synchronizer
+int unsigned pf_late_erases;
+
+always @(posedge clk) begin
+  if (hif.rst_n && pf_raised)
+    for (int c = 0; c < MaxChannels; c++)
+      if (die_req_valid[c] && !pf_req_wait_q[c] && die_req[c].op == DieErase && cycle > pf_edge_cycle + 3) begin
+        pf_late_erases++;
+        tb_rule("pf_erase", $sformatf("ch%0d die%0d: erase of block %0d offered %0d cycles after pwr_fail_i", c,
+                                      die_req[c].die, die_req[c].block, cycle - pf_edge_cycle));
+      end
+end
+
+// Blocks whose program failed since the last reset, and programs later
+// offered to them. A header offered within ProgFailReact cycles of the
+// failure's response handshake is let through as already on its way.
+localparam longint unsigned ProgFailReact = 3;
+
+typedef struct {
+  int              ch;
+  int              die;
+  int              block;
+  logic [1:0]      mask;
+  longint unsigned cycle;
+} failed_prog_t;
+
+failed_prog_t failed_progs[$];
+die_req_t     fail_tag_hdr[MaxChannels][1 << DieTagWidth];
+int unsigned  progs_after_fail;
+
+always @(posedge clk) begin
+  if (!hif.rst_n) begin
+    failed_progs.delete();
+  end else begin
+    for (int c = 0; c < MaxChannels; c++) begin
+      if (die_req_valid[c] && !pf_req_wait_q[c] && die_req[c].op == DieProgram)
+        foreach (failed_progs[i])
+          if (failed_progs[i].ch == c && failed_progs[i].die == int'(die_req[c].die) &&
+              failed_progs[i].block == int'(die_req[c].block) && (failed_progs[i].mask & die_req[c].plane_mask) != 0 &&
+              cycle > failed_progs[i].cycle + ProgFailReact) begin
+            progs_after_fail++;
+            tb_rule("prog_after_fail", $sformatf("ch%0d die%0d: program to block %0d page %0d mask %b offered %0d cycles after its program failed",
+                                                 c, die_req[c].die, die_req[c].block, die_req[c].page,
+                                                 die_req[c].plane_mask, cycle - failed_progs[i].cycle));
+          end
+      if (die_req_valid[c] && die_req_ready[c]) fail_tag_hdr[c][die_req[c].tag] = die_req[c];
+      if (die_rsp_valid[c] && die_rsp_ready[c] && die_rsp[c].status == DieProgFail &&
+          fail_tag_hdr[c][die_rsp[c].tag].op == DieProgram)
+        failed_progs.push_back('{c, int'(fail_tag_hdr[c][die_rsp[c].tag].die), int'(fail_tag_hdr[c][die_rsp[c].tag].block),
+                                 fail_tag_hdr[c][die_rsp[c].tag].plane_mask, cycle});
+    end
+  end
+end

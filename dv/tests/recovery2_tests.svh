@@ -1,0 +1,745 @@
+// Power-fail, program-failure and mount tests
+
+localparam int unsigned MetaFailCopies = 2;
+localparam int unsigned LastFreeLimit = 1_600_000;
+localparam int unsigned EraseTries = 3;
+
+// Die-port tracker: metadata superblocks erased and not yet written, unit kinds
+// of each program, metadata epochs, program failures and erase headers
+bit              track_running;
+bit              track_meta_free[int];
+int              track_meta_block = -1;
+int              track_host_block = -1;
+die_req_t        track_units_hdr[MaxChannels][$];
+int              track_units_left[MaxChannels][$];
+die_req_t        track_tag_hdr[MaxChannels][1 << DieTagWidth];
+logic [15:0]     track_tag_kinds[MaxChannels][1 << DieTagWidth];
+int              track_epoch_expect = -1;
+int unsigned     track_epoch_units;
+int unsigned     track_epoch_wrong;
+int unsigned     track_bbt_copies;
+int unsigned     track_fails;
+longint unsigned track_fail_cycle;
+die_req_t        track_fail_hdr;
+int              track_fail_channel;
+bit              track_erase_armed;
+longint unsigned track_erase_cycle;
+int              track_erase_block = -1;
+int unsigned     track_erase_headers[int];
+int              track_erase_log_block[$];
+longint unsigned track_erase_log_cycle[$];
+int unsigned     track_journal_done;
+int              track_journal_block = -1;
+
+function automatic void track_clear();
+  track_meta_free.delete();
+  track_meta_block = -1;
+  track_host_block = -1;
+  track_epoch_expect = -1;
+  track_epoch_units = 0;
+  track_epoch_wrong = 0;
+  track_bbt_copies = 0;
+  track_fails = 0;
+  track_fail_cycle = 0;
+  track_erase_armed = 0;
+  track_erase_cycle = 0;
+  track_erase_block = -1;
+  track_erase_headers.delete();
+  track_erase_log_block.delete();
+  track_erase_log_cycle.delete();
+  track_journal_done = 0;
+  track_journal_block = -1;
+endfunction
+
+function automatic void track_unit(int c, die_req_t h, die_unit_t u);
+  if (h.op != DieProgram) return;
+  track_tag_kinds[c][h.tag][int'(u.oob.kind)] = 1'b1;
+  if (u.oob.kind >= OobJournal && track_epoch_expect >= 0) begin
+    track_epoch_units++;
+    if (int'(u.oob.epoch) != track_epoch_expect) begin
+      track_epoch_wrong++;
+      tb_error($sformatf("ch%0d die%0d: %s unit to block %0d page %0d carries epoch %0d, expected %0d", c, h.die,
+                         u.oob.kind.name(), h.block, h.page, u.oob.epoch, track_epoch_expect));
+    end
+  end
+endfunction
+
+function automatic void track_header(int c, die_req_t h);
+  int block = int'(h.block);
+  track_tag_hdr[c][h.tag] = h;
+  track_tag_kinds[c][h.tag] = '0;
+
+  // Follow the metadata superblocks from erase to first program
+  if (h.op == DieErase && cut_is_meta(block)) track_meta_free[block] = 1;
+  if (h.op == DieProgram && !h.pf && cut_is_meta(block)) begin
+    track_meta_block = block;
+    if (track_meta_free.exists(block) && track_meta_free[block]) begin
+      track_meta_free[block] = 0;
+      tb_note($sformatf("metadata superblock %0d opened, %0d others erased", block, meta_free_count()));
+    end
+  end
+  if (h.op == DieProgram && !h.pf && h.first.oob.kind == OobHost) track_host_block = block;
+
+  // Count erase headers per block, and stamp the first one once armed
+  if (h.op == DieErase) begin
+    track_erase_headers[block] = track_erase_headers.exists(block) ? track_erase_headers[block] + 1 : 1;
+    track_erase_log_block.push_back(block);
+    track_erase_log_cycle.push_back(cycle);
+    if (track_erase_armed && is_data_block(block)) begin
+      track_erase_cycle = cycle;
+      track_erase_block = block;
+      track_erase_armed = 0;
+    end
+  end
+
+  if (h.count != 0) track_unit(c, h, h.first);
+  if (h.count > 1) begin
+    track_units_hdr[c].push_back(h);
+    track_units_left[c].push_back(int'(h.count) - 1);
+  end
+endfunction
+
+function automatic void track_response(int c, die_rsp_t r);
+  die_req_t h = track_tag_hdr[c][r.tag];
+  if (h.op != DieProgram) return;
+  if (r.status == DieOk && track_tag_kinds[c][r.tag][int'(OobCkptBbt)]) track_bbt_copies++;
+  if (r.status == DieOk && track_tag_kinds[c][r.tag][int'(OobJournal)]) begin
+    track_journal_done++;
+    track_journal_block = int'(h.block);
+  end
+  if (r.status == DieProgFail) begin
+    track_fails++;
+    track_fail_cycle = cycle;
+    track_fail_hdr = h;
+    track_fail_channel = c;
+    tb_note($sformatf("ch%0d die%0d: program to block %0d page %0d mask %b failed", c, h.die, h.block, h.page,
+                      h.plane_mask));
+  end
+endfunction
+
+// Sample at the falling edge, where a handshake seen completes at the next rising edge
+task automatic track_monitor();
+  forever begin
+    @(negedge clk);
+    if (!hif.rst_n) begin
+      for (int c = 0; c < MaxChannels; c++) begin
+        track_units_hdr[c].delete();
+        track_units_left[c].delete();
+      end
+      continue;
+    end
+    for (int c = 0; c < MaxChannels; c++) begin
+      if (die_req_valid[c] && die_req_ready[c]) track_header(c, die_req[c]);
+      if (die_unit_valid[c] && die_unit_ready[c] && track_units_hdr[c].size() != 0) begin
+        track_unit(c, track_units_hdr[c][0], die_unit[c]);
+        track_units_left[c][0]--;
+        if (track_units_left[c][0] == 0) begin
+          void'(track_units_hdr[c].pop_front());
+          void'(track_units_left[c].pop_front());
+        end
+      end
+      if (die_rsp_valid[c] && die_rsp_ready[c]) track_response(c, die_rsp[c]);
+    end
+  end
+endtask
+
+// Start the tracker before the format, so that it sees the metadata erases
+task automatic track_start();
+  track_clear();
+  if (track_running) return;
+  track_running = 1;
+  fork
+    track_monitor();
+  join_none
+endtask
+
+// Member bit of the window mask for each plane of a die program
+function automatic logic [63:0] members_of(int c, die_req_t h);
+  logic [63:0] mask = '0;
+  for (int p = 0; p < MaxPlanes; p++) if (h.plane_mask[p]) mask[c * 8 + int'(h.die) * 2 + p] = 1'b1;
+  return mask;
+endfunction
+
+task automatic window_mask(int sb, output logic [63:0] mask);
+  logic [31:0] lo;
+  logic [31:0] hi;
+  regs.wr(RegSbInfoSel, sb);
+  regs.rd(RegSbInfoMaskLo, lo);
+  regs.rd(RegSbInfoMaskHi, hi);
+  mask = {hi, lo};
+endtask
+
+// Four metadata superblocks of two good members each, so that the log runs
+// out of free superblocks within a short test
+function automatic tb_cfg_t short_log_cfg();
+  tb_cfg_t c = cut_small_log_cfg();
+  c.pad_timeout = 64;
+  return c;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Power fail
+// ---------------------------------------------------------------------------
+
+// Metadata superblocks erased and not yet written
+function automatic int meta_free_count();
+  int free = 0;
+  foreach (track_meta_free[sb]) if (track_meta_free[sb]) free++;
+  return free;
+endfunction
+
+// Power fail as the metadata stream writes its last free superblock, with
+// host writes in flight, then a cut soon after the flush and a mount. The log
+// is driven through cuts and mounts until that state is reached.
+task automatic test_pf_meta_last_free();
+  int unsigned window = 256;
+  logic [31:0] head;
+  logic [31:0] durable;
+  int delay = int'($urandom % 400);
+  bit seen = 0;
+  bit ok;
+  tb_cfg_t c = short_log_cfg();
+  c.ckpt_rate = 1;
+  strict_rule["write_seq"] = 1;
+  strict_rule["journal_slot"] = 1;
+  gc_fast_flash();
+  cut_mix = '{32, 80, 15, 0, 5};
+  track_start();
+  pf_monitor_clear();
+  bring_up(c);
+  cut_monitor_start();
+  fill_window(window);
+  for (int round = 0; round < 4 && !seen; round++) begin
+    longint unsigned start = cycle;
+    fork
+      begin
+        fork
+          cut_traffic(window);
+        join_none
+        while (meta_free_count() != 0 && cycle - start < LastFreeLimit / 4) @(negedge clk);
+        if (meta_free_count() == 0) begin
+          seen = 1;
+          raise_power_fail();
+          regs.rd(RegJrnlHead, head);
+          regs.rd(RegJrnlDurable, durable);
+          tb_note($sformatf("round %0d: no erased metadata superblock ahead of superblock %0d, JRNL_HEAD %0d, JRNL_DURABLE %0d",
+                            round, track_meta_block, head, durable));
+
+          // With every record on flash no power-fail program is due
+          if (head != durable) begin
+            check_power_fail_flush("pf_meta_last_free");
+          end else begin
+            wait_cycles(2000);
+            if (pf_programs != 0) tb_error($sformatf("%0d power-fail programs with no record off flash", pf_programs));
+            $display("MEASURE pf_meta_last_free: every record was on flash at the warning, no power-fail program");
+          end
+        end
+        disable fork;
+      end
+    join
+    if (seen) break;
+    tb_note($sformatf("round %0d: %0d metadata superblocks still erased", round, meta_free_count()));
+    power_cut(-1, $sformatf("round %0d", round));
+    cut_mount_round(window, $sformatf("round %0d", round), ok, 0);
+    if (!ok) return;
+  end
+  if (!seen) begin
+    tb_error("the metadata stream never wrote its last free superblock");
+    return;
+  end
+  wait_cycles(delay);
+  power_cut(-1, $sformatf("%0d cycles after the power-fail flush", delay));
+  cut_mount_round(window, "pf_meta_last_free", ok, 0);
+endtask
+
+// Power fail while erases of a victim are still queued: no erase header may
+// follow the warning. Tried again after a mount when every erase had left.
+task automatic test_pf_erase_queued();
+  int unsigned window;
+  bit ok;
+  bit queued = 0;
+  tb_cfg_t c = cut_cfg();
+  strict_rule["write_seq"] = 1;
+  strict_rule["pf_erase"] = 1;
+  cut_mix = '{32, 70, 15, 5, 10};
+  track_start();
+  pf_monitor_clear();
+  bring_up(c);
+  cut_monitor_start();
+
+  // A third of the partition live, so that GC erases victims under the
+  // traffic and still settles after the mount
+  window = hst.part_capacity[0] * 30 / 100;
+  fill_window(window);
+  for (int attempt = 0; attempt < EraseTries && !queued; attempt++) begin
+    int dies;
+    int sent;
+    int late;
+    logic [63:0] victim_mask;
+    late = pf_late_erases;
+    track_erase_armed = 1;
+    track_erase_cycle = 0;
+    fork
+      begin
+        fork
+          cut_traffic(window);
+        join_none
+        while (track_erase_cycle == 0 && cycle < timeout_cycles - 600_000) @(negedge clk);
+        if (track_erase_cycle != 0) raise_power_fail();
+        disable fork;
+      end
+    join
+    if (track_erase_cycle == 0) begin
+      tb_error("no erase of a data superblock was seen on a die port");
+      return;
+    end
+
+    // Erase headers of the victim sent before the warning took effect
+    wait_cycles(20_000);
+    sent = 0;
+    foreach (track_erase_log_block[i])
+      if (track_erase_log_block[i] == track_erase_block && track_erase_log_cycle[i] >= track_erase_cycle &&
+          track_erase_log_cycle[i] <= pf_edge_cycle + 3)
+        sent++;
+    victim_mask = expected_mask(track_erase_block);
+    dies = 0;
+    for (int ch = 0; ch < cfg.channels; ch++)
+      for (int d = 0; d < cfg.dies; d++) if (victim_mask[ch*8+d*2+:2] != 0) dies++;
+    queued = sent < dies;
+    tb_note($sformatf("attempt %0d: victim %0d has %0d dies, %0d erases sent by the warning, %0d erase headers after it",
+                      attempt, track_erase_block, dies, sent, pf_late_erases - late));
+    $display("MEASURE pf_erase_queued: attempt %0d, %0d of %0d erases of superblock %0d queued at the warning, %0d erase headers offered after it",
+             attempt, dies - sent, dies, track_erase_block, pf_late_erases - late);
+    power_cut(-1, $sformatf("attempt %0d, after the warning", attempt));
+    cut_mount_round(window, $sformatf("pf_erase_queued attempt %0d", attempt), ok, 0);
+    if (!ok) return;
+  end
+  if (!queued) tb_error($sformatf("every erase of the victim had left before the warning in %0d attempts", EraseTries));
+endtask
+
+// ---------------------------------------------------------------------------
+// Program failures
+// ---------------------------------------------------------------------------
+
+// A data program fails while further programs of its superblock wait for
+// the same die. None of them may reach the failed block.
+task automatic test_prog_fail_queued();
+  int unsigned window = 512;
+  int lba = 0;
+  int victim;
+  logic [31:0] value;
+  longint unsigned start;
+  tb_cfg_t c = cut_cfg();
+  strict_rule["write_seq"] = 1;
+  strict_rule["retired_block_used"] = 1;
+  strict_rule["prog_after_fail"] = 1;
+  track_start();
+  bring_up(c);
+
+  // Slow programs and large writes fill the program queue of every die
+  t_prog = 3000;
+  for (int i = 0; i < 8; i++) begin
+    hst.write(0, lba, 64);
+    lba = (lba + 64) % window;
+  end
+  while (track_host_block < 0 && cycle < timeout_cycles - 600_000) wait_cycles(100);
+  victim = track_host_block;
+  fail_program_block = victim;
+  fail_program_skip = 0;
+  tb_note($sformatf("the next program into superblock %0d fails", victim));
+  start = cycle;
+  while (track_fails == 0 && cycle - start < 400_000) begin
+    hst.write(0, lba, 64);
+    lba = (lba + 64) % window;
+  end
+  if (track_fails == 0) begin
+    tb_error($sformatf("no program into superblock %0d failed", victim));
+    return;
+  end
+
+  // Keep the queues full for a while after the failure
+  for (int i = 0; i < 16; i++) begin
+    hst.write(0, lba, 64);
+    lba = (lba + 64) % window;
+  end
+  hst.flush();
+  gc_drain();
+  tb_note($sformatf("%0d programs offered to the failed block after its failure", progs_after_fail));
+  $display("MEASURE prog_fail_queued: program of superblock %0d page %0d failed on ch%0d die%0d, %0d later programs offered to the failed block",
+           track_fail_hdr.block, track_fail_hdr.page, track_fail_channel, track_fail_hdr.die, progs_after_fail);
+
+  // Every acknowledged write reads back, and the counts equal the map
+  t_prog = 400;
+  for (int unsigned base = 0; base < window; base += 128) hst.read(0, base, 128, StSuccess);
+  gc_drain();
+  regs.rd(StatRegProgFail, value);
+  stat_expect("program failures", value, track_fails);
+  read_back(window, "prog_fail_queued", 1);
+  check_superblocks();
+endtask
+
+// A metadata program fails, the bad-block table is copied, and a cut follows.
+// The mount must keep the failed block out of its superblock.
+task automatic test_meta_prog_fail_cut();
+  int unsigned window = 512;
+  int block;
+  int copies;
+  logic [63:0] failed;
+  logic [63:0] mask;
+  longint unsigned start;
+  bit ok;
+  tb_cfg_t c = directed_cfg();
+  strict_rule["write_seq"] = 1;
+  strict_rule["retired_block_used"] = 1;
+  cut_mix = '{16, 60, 20, 10, 10};
+  gc_fast_flash();
+  track_start();
+  bring_up(c);
+  cut_monitor_start();
+  fill_window(window);
+  complete_round(0);
+
+  // Fail the next program into the metadata superblock being written
+  block = track_meta_block;
+  if (block < 0) begin
+    tb_error("no metadata program was seen");
+    return;
+  end
+  fail_program_block = block;
+  fail_program_skip = 0;
+  start = cycle;
+  fork
+    begin
+      fork
+        cut_traffic(window);
+      join_none
+      while (track_fails == 0 && cycle - start < 600_000) @(negedge clk);
+      copies = track_bbt_copies;
+      while (track_fails != 0 && track_bbt_copies < copies + MetaFailCopies && cycle - start < 1_200_000)
+        @(negedge clk);
+      disable fork;
+    end
+  join
+  if (track_fails == 0) begin
+    tb_error($sformatf("no program into metadata superblock %0d failed", block));
+    return;
+  end
+  failed = members_of(track_fail_channel, track_fail_hdr);
+  tb_note($sformatf("metadata superblock %0d lost members %h, %0d bad-block copies programmed since", block, failed,
+                    track_bbt_copies - copies));
+  if (track_bbt_copies < copies + MetaFailCopies)
+    tb_error($sformatf("only %0d bad-block copies were programmed after the failure", track_bbt_copies - copies));
+
+  // The window shows the retirement before and after the cut
+  window_mask(block, mask);
+  if ((mask & failed) != 0)
+    tb_error($sformatf("superblock %0d: mask %h still holds the failed members %h", block, mask, failed));
+  hst.flush();
+  hst.drain();
+  power_cut(cut_warning(), "after a metadata program failure");
+  cut_mount_round(window, "meta_prog_fail_cut", ok, 0);
+  if (!ok) return;
+
+  // Metadata programs after the mount must leave the failed block alone
+  for (int lba = 0; lba < 256; lba += 16) begin
+    hst.write(0, lba, 16);
+    hst.flush();
+  end
+  hst.drain();
+  window_mask(block, mask);
+  $display("MEASURE meta_prog_fail_cut: superblock %0d mask %h after the mount, failed members %h", block, mask,
+           failed);
+  if ((mask & failed) != 0)
+    tb_error($sformatf("superblock %0d: mask %h after the mount still holds the failed members %h", block, mask,
+                       failed));
+endtask
+
+// ---------------------------------------------------------------------------
+// Repeated mounts
+// ---------------------------------------------------------------------------
+
+// Writes, a flush and a cut per round, then a mount and a read-back. Every
+// metadata unit written after a mount must carry the next epoch. With
+// stranded set, an early round leaves a journal unit on flash behind a gap.
+task automatic many_mounts(int rounds, bit stranded);
+  int unsigned window = 512;
+  int epoch = 0;
+  int stranded_block = -1;
+  int stranded_erases;
+  int stranded_mounts = 0;
+  bit ok;
+  tb_cfg_t c = directed_cfg();
+  c.meta_first = 60;
+  c.meta_last = 63;
+
+  // With four credits per journal unit a round spans several units, so the log
+  // keeps the stranded unit for the mount after the one that left it
+  if (stranded) c.ckpt_rate = 4;
+  strict_rule["write_seq"] = 1;
+  cut_mix = '{8, 70, 20, 10, 0};
+  gc_fast_flash();
+  track_start();
+  bring_up(c);
+  track_epoch_expect = 0;
+  cut_monitor_start();
+  fill_window(window);
+  complete_round(0);
+  for (int r = 0; r < rounds; r++) begin
+    int units_before;
+    units_before = track_epoch_units;
+
+    // Cut soon after the mount that found the stranded unit, before the log reclaims it
+    if (stranded && r == 2) hst.write(0, 64, 8);
+    else random_traffic(16, int'(window), cut_mix.max_units, cut_mix.pct_write, cut_mix.pct_read, cut_mix.pct_trim);
+    hst.flush();
+    hst.drain();
+    if (track_epoch_units == units_before)
+      tb_error($sformatf("round %0d: no metadata unit was programmed in epoch %0d", r, epoch));
+
+    // Hold one journal unit so that the next one reaches flash behind a gap
+    if (stranded && r == 1) begin
+      int done_before;
+      int held_before;
+      held_before = held_programs;
+      hold_kind = OobJournal;
+      hold_count = 1;
+      hst.write(0, 0, 8);
+      while (held_programs == held_before && cycle < timeout_cycles - 200_000) wait_cycles(100);
+      done_before = track_journal_done;
+      hst.trim(0, 8, 8);
+      hst.write(0, 16, 8);
+      hst.flush();
+      while (track_journal_done == done_before && cycle < timeout_cycles - 200_000) wait_cycles(100);
+      if (track_journal_done == done_before) begin
+        tb_error("no journal unit reached flash after the held one");
+        return;
+      end
+      stranded_block = track_journal_block;
+      stranded_erases = track_erase_headers.exists(stranded_block) ? track_erase_headers[stranded_block] : 0;
+      tb_note($sformatf("a journal unit is held, a later one is on flash in metadata superblock %0d",
+                        stranded_block));
+    end
+    power_cut(stranded && r == 1 ? -1 : cut_warning(), $sformatf("round %0d", r));
+
+    // Each mount starts the next epoch, modulo 256
+    epoch = (epoch + 1) % 256;
+    track_epoch_expect = epoch;
+    cut_mount_round(window, $sformatf("mount %0d", r + 1), ok, 0);
+    if (!ok) return;
+    if (stranded_block >= 0) begin
+      int erases = track_erase_headers.exists(stranded_block) ? track_erase_headers[stranded_block] : 0;
+      if (erases == stranded_erases) stranded_mounts++;
+    end
+  end
+  if (track_epoch_wrong != 0) tb_error($sformatf("%0d metadata units carried a wrong epoch", track_epoch_wrong));
+  if (stranded && stranded_mounts < 2)
+    tb_error($sformatf("the stranded journal unit was on flash for %0d mounts, the test needs two", stranded_mounts));
+  $display("MEASURE %s: %0d mounts, last epoch %0d, %0d metadata units checked, stranded unit kept for %0d mounts",
+           test_name, rounds, epoch, track_epoch_units, stranded_mounts);
+endtask
+
+// ---------------------------------------------------------------------------
+// Power-cut sweeps
+// ---------------------------------------------------------------------------
+
+// Partition of 24 superblocks at 12% over-provisioning, so that 80 to 90% of
+// its capacity can be live with GC running and still settle after a mount
+function automatic tb_cfg_t full_cfg();
+  tb_cfg_t c = cut_cfg();
+  c.part_first = '{0, 24};
+  c.part_last = '{23, 47};
+  c.part_op = '{12, 12};
+  c.pad_timeout = ($urandom % 2) ? 64 : 512;
+  case ($urandom % 3)
+    0: c.ckpt_rate = 4;
+    1: c.ckpt_rate = 8;
+    default: c.ckpt_rate = 15;
+  endcase
+  return c;
+endfunction
+
+// Cut with 80 to 90% of a partition live and GC running
+task automatic test_cut_full();
+  int unsigned window;
+  int warn;
+  string why;
+  bit active;
+  bit ok;
+  tb_cfg_t c = full_cfg();
+  cut_mix = cut_sweep_mix();
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  tb_note($sformatf("configuration: %s", cut_describe(c, cut_mix)));
+  bring_up(c);
+  cut_monitor_start();
+  window = hst.part_capacity[0] * (80 + $urandom % 11) / 100;
+  fill_window(window);
+  complete_round(0);
+  tb_note($sformatf("%0d of %0d units live", window, hst.part_capacity[0]));
+  cut_traffic_until_active(5_000 + int'($urandom % 60_000), window, active);
+  tb_note(cut_activity());
+  if (!active) begin
+    tb_error("GC, checkpoint and erases never ran together before the cut");
+    return;
+  end
+  warn = cut_warning();
+  why = warn < 0 ? "nearly full, no warning" : $sformatf("nearly full, %0d cycles after the warning", warn);
+  power_cut(warn, why);
+  cut_mount_round(window, "cut_full", ok, 0);
+endtask
+
+// End of the appends that a completed FLUSH covers
+function automatic int unsigned flushed_appends(ref host_cmd appends[$]);
+  int unsigned end_lba = 0;
+  foreach (appends[i])
+    if (appends[i].id < hst.flushed_below && appends[i].done && appends[i].status == StSuccess &&
+        appends[i].lba + appends[i].units > end_lba)
+      end_lba = appends[i].lba + appends[i].units;
+  return end_lba;
+endfunction
+
+// Cut with appends in flight to a SEQ_APPEND partition beside random traffic
+// in the other. The write pointer comes back between the last flushed append
+// and the last submitted one, and appends carry on from it.
+task automatic test_cut_seq();
+  int unsigned window;
+  int unsigned next = 0;
+  int unsigned flushed_end = 0;
+  int unsigned highest = 0;
+  int unsigned limit;
+  int unsigned wptr;
+  host_cmd appends[$];
+  bit ok;
+  tb_cfg_t c = cut_cfg();
+  c.part_enable = '{1, 1};
+  c.part_seq = '{0, 1};
+  c.part_first = '{0, 8};
+  c.part_last = '{7, 15};
+  cut_mix = cut_sweep_mix();
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  tb_note($sformatf("configuration: %s", cut_describe(c, cut_mix)));
+  bring_up(c);
+  cut_monitor_start();
+  window = 512 + $urandom % 64;
+  limit = hst.part_capacity[1] * 3 / 4;
+  fill_window(window);
+  complete_round(0);
+  fork
+    begin
+      fork
+        cut_traffic(window);
+        forever begin
+          host_cmd a;
+          a = new();
+          a.opcode = OpcWrite;
+          a.part = 1;
+          a.lba = next;
+          a.units = 1 + $urandom % 32;
+          if (next + a.units > limit) break;
+          hst.submit(a);
+          appends.push_back(a);
+          next += a.units;
+          if ($urandom % 4 == 0) hst.flush();
+        end
+      join_none
+
+      // Cut at a seeded point once some appends are flushed
+      while (flushed_appends(appends) == 0 && cycle < timeout_cycles - 1_000_000) wait_cycles(500);
+      wait_cycles(int'($urandom % 40_000));
+      disable fork;
+    end
+  join
+  tb_note(cut_activity());
+  power_cut(cut_warning(), $sformatf("appends submitted up to %0d", next));
+  flushed_end = flushed_appends(appends);
+  if (flushed_end == 0) begin
+    tb_error("no append was flushed before the cut");
+    return;
+  end
+  cut_mount(ok);
+  if (!ok) return;
+  read_back(window > next ? window : next, "cut_seq");
+  check_replay_prefix("cut_seq");
+  restore_models("cut_seq");
+  wptr = hst.part_wptr[1];
+  foreach (back_gen[idx])
+    if (back_gen[idx] != 0 && idx >= cfg.part_map_base[1] && idx - cfg.part_map_base[1] + 1 > highest)
+      highest = idx - cfg.part_map_base[1] + 1;
+  $display("MEASURE %s: PART_WPTR[1] %0d after the mount, flushed appends end at %0d, submitted at %0d, highest unit read %0d",
+           test_name, wptr, flushed_end, next, highest);
+  if (wptr < flushed_end || wptr < highest || wptr > next)
+    tb_error($sformatf("PART_WPTR[1]=%0d after the mount, expected %0d to %0d and not below %0d", wptr, flushed_end,
+                       next, highest));
+
+  // An append at the pointer is taken, one below it is refused
+  if (wptr > 0) hst.write(1, wptr - 1, 1, 0, StSeqError);
+  hst.write(1, wptr, 16, 0, StSuccess);
+  hst.flush();
+  hst.drain();
+  for (int unsigned lba = 0; lba < wptr + 16; lba += 64) hst.read(1, lba, (wptr + 16 - lba) < 64 ? wptr + 16 - lba : 64);
+  hst.drain();
+endtask
+
+// Cut while a TRIM of most of the partition is in flight
+task automatic test_cut_trim();
+  int unsigned window;
+  int unsigned units;
+  host_cmd trim;
+  bit active;
+  bit ok;
+  int warn;
+  tb_cfg_t c = cut_cfg();
+  cut_mix = cut_sweep_mix();
+  cut_mix.pct_trim = 0;
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  tb_note($sformatf("configuration: %s", cut_describe(c, cut_mix)));
+  bring_up(c);
+  cut_monitor_start();
+  window = 512 + $urandom % 64;
+  fill_window(window);
+  complete_round(0);
+  cut_traffic_until_active(5_000 + int'($urandom % 40_000), window, active);
+  tb_note(cut_activity());
+
+  // The TRIM covers the window and runs on to the end of the partition
+  units = hst.part_capacity[0] - ($urandom % 64);
+  trim = new();
+  trim.opcode = OpcTrim;
+  trim.part = 0;
+  trim.lba = 0;
+  trim.units = units;
+  hst.submit(trim);
+  fork
+    begin
+      fork
+        cut_traffic(window);
+      join_none
+      wait_cycles(200 + int'($urandom % 6_000));
+      disable fork;
+    end
+  join
+  if (trim.done) tb_error($sformatf("the TRIM of %0d units completed before the cut", units));
+  warn = cut_warning();
+  power_cut(warn, $sformatf("TRIM of %0d units in flight", units));
+  cut_mount_round(hst.part_capacity[0], "cut_trim", ok, 0);
+endtask
+
+task automatic run_recovery2_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "pf_meta_last_free": test_pf_meta_last_free();
+    "pf_erase_queued": test_pf_erase_queued();
+    "prog_fail_queued": test_prog_fail_queued();
+    "meta_prog_fail_cut": test_meta_prog_fail_cut();
+    "many_mounts": many_mounts(130, 0);
+    "many_mounts_short": many_mounts(8, 1);
+    default: begin
+      if (name.len() > 9 && name.substr(0, 8) == "cut_full_") test_cut_full();
+      else if (name.len() > 8 && name.substr(0, 7) == "cut_seq_") test_cut_seq();
+      else if (name.len() > 9 && name.substr(0, 8) == "cut_trim_") test_cut_trim();
+      else found = 0;
+    end
+  endcase
+endtask
