@@ -1,7 +1,7 @@
 // Power-fail, program-failure and mount tests
 
 localparam int unsigned MetaFailCopies = 2;
-localparam int unsigned LastFreeLimit = 1_600_000;
+localparam int unsigned LastFreeWait = 400_000;
 localparam int unsigned EraseTries = 3;
 
 // Die-port tracker: metadata superblocks erased and not yet written, unit kinds
@@ -19,7 +19,6 @@ int unsigned     track_epoch_units;
 int unsigned     track_epoch_wrong;
 int unsigned     track_bbt_copies;
 int unsigned     track_fails;
-longint unsigned track_fail_cycle;
 die_req_t        track_fail_hdr;
 int              track_fail_channel;
 bit              track_erase_armed;
@@ -40,7 +39,6 @@ function automatic void track_clear();
   track_epoch_wrong = 0;
   track_bbt_copies = 0;
   track_fails = 0;
-  track_fail_cycle = 0;
   track_erase_armed = 0;
   track_erase_cycle = 0;
   track_erase_block = -1;
@@ -109,7 +107,6 @@ function automatic void track_response(int c, die_rsp_t r);
   end
   if (r.status == DieProgFail) begin
     track_fails++;
-    track_fail_cycle = cycle;
     track_fail_hdr = h;
     track_fail_channel = c;
     tb_note($sformatf("ch%0d die%0d: program to block %0d page %0d mask %b failed", c, h.die, h.block, h.page,
@@ -216,7 +213,7 @@ task automatic test_pf_meta_last_free();
         fork
           cut_traffic(window);
         join_none
-        while (meta_free_count() != 0 && cycle - start < LastFreeLimit / 4) @(negedge clk);
+        while (meta_free_count() != 0 && cycle - start < LastFreeWait) @(negedge clk);
         if (meta_free_count() == 0) begin
           seen = 1;
           raise_power_fail();
@@ -472,9 +469,13 @@ task automatic many_mounts(int rounds, bit stranded);
   c.meta_first = 60;
   c.meta_last = 63;
 
-  // With four credits per journal unit a round spans several units, so the log
-  // keeps the stranded unit for the mount after the one that left it
-  if (stranded) c.ckpt_rate = 4;
+  // Eight metadata superblocks and four credits per journal unit keep the log
+  // from reclaiming the stranded unit before the mount after the one that
+  // left it. Four superblocks are short of space after every mount.
+  if (stranded) begin
+    c.meta_first = 56;
+    c.ckpt_rate = 4;
+  end
   strict_rule["write_seq"] = 1;
   cut_mix = '{8, 70, 20, 10, 0};
   gc_fast_flash();
@@ -521,15 +522,18 @@ task automatic many_mounts(int rounds, bit stranded);
     end
     power_cut(stranded && r == 1 ? -1 : cut_warning(), $sformatf("round %0d", r));
 
+    // Count the mounts that find the stranded unit still on flash
+    if (stranded_block >= 0 && track_erase_headers.exists(stranded_block) &&
+        track_erase_headers[stranded_block] == stranded_erases)
+      stranded_mounts++;
+    else if (stranded_block >= 0 && !track_erase_headers.exists(stranded_block))
+      stranded_mounts++;
+
     // Each mount starts the next epoch, modulo 256
     epoch = (epoch + 1) % 256;
     track_epoch_expect = epoch;
     cut_mount_round(window, $sformatf("mount %0d", r + 1), ok, 0);
     if (!ok) return;
-    if (stranded_block >= 0) begin
-      int erases = track_erase_headers.exists(stranded_block) ? track_erase_headers[stranded_block] : 0;
-      if (erases == stranded_erases) stranded_mounts++;
-    end
   end
   if (track_epoch_wrong != 0) tb_error($sformatf("%0d metadata units carried a wrong epoch", track_epoch_wrong));
   if (stranded && stranded_mounts < 2)
