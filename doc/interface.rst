@@ -690,7 +690,8 @@ Register fields
      - 15:0
      - LIMIT
      - 4096
-     - Pacing debt allowed per free superblock above GC_RESERVE
+     - Pacing debt allowed per free superblock above GC_RESERVE, in 1/1024 of
+       the victim's capacity
    * - PAD_TIMEOUT
      - 15:0
      - CYCLES
@@ -798,7 +799,7 @@ Register fields
      - 2:0
      - STATE
      - 0
-     - 0 FREE, 1 OPEN, 2 CLOSED, 3 VICTIM, 4 RETIRING, 5 BAD
+     - 0 FREE, 1 OPEN, 2 CLOSED, 3 VICTIM, 4 RETIRING, 5 BAD, 6 SET_ASIDE
    * - SB_INFO_STATE
      - 4
      - PART
@@ -2226,7 +2227,7 @@ meanwhile. Up to four victims, shared by both partitions, are in collection at
 once. Only one victim of a partition is in its bitmap pass at a time, and the
 partition chooses its next victim as soon as that pass has finished, so one
 partition can hold all four victims while earlier ones wait at the erase gate.
-When a selection finds no candidate, the partition tries again 1,024 cycles
+When a selection chooses no victim, the partition tries again 1,024 cycles
 later. GC chooses no new victim after ``pwr_fail_i``.
 
 GC chooses no victim while the block is disabled. Work on victims already in
@@ -2234,36 +2235,70 @@ collection waits while the block is disabled and carries on when it is enabled
 again without a format or mount, because the map, the superblock table and the
 journal are kept. A policy written meanwhile applies from the next selection.
 
+Every collection must gain space. A policy victim must free at least a minimum
+number of units, the GC stream keeps its programs full while copies are still
+coming, and GC takes a victim only when its copies fit in the space that GC
+may use. An idle partition therefore stops collecting once its superblocks are
+compact, and GC never needs more room than the free pool holds.
+
+Geometry figures
+----------------
+
+The rules below use these figures, which follow from the geometry registers.
+With 2 channels, 2 dies, 2 planes and 64 TLC pages they are 8 members, 1,792
+units and 32 units.
+
+.. code-block:: text
+
+   members   = CHANNELS * DIES_PER_CH * PLANES
+   pages     = PAGES_PSLC if CELL_MODE = PSLC, else PAGES_TLC
+   SB_UNITS  = (members - 1) * pages * 4      capacity of a superblock with every member good
+   MIN_GAIN  = members * 4                    one row of data units plus one plane page
+
+A superblock's own capacity is ``(good members - 1) * pages * 4`` at the time
+it was opened, and its invalid count (its gain) is capacity minus count.
+
 Victim selection
 ----------------
 
-A RETIRING superblock of the partition is always chosen first, the lowest index
-among them, then a superblock nominated by wear leveling (see `Wear
-leveling`_). Otherwise the partition's GC_POLICY applies, over CLOSED
-superblocks of the partition only. A superblock stays OPEN until every unit
-programmed into it has had its map update appended, so a victim never has a
-program outstanding. GC reads GC_POLICY at the start of each selection, so you
-can change it at run time.
+Each selection chooses at most one victim, in this order:
 
-The policy never chooses a superblock whose count equals its capacity, because
-collecting it would free nothing while its latched invalid count of zero holds
-the host units for as long as it is copied (see Pacing_). Cost-benefit leaves
-such a superblock out of the scan. Under greedy, a selection whose bucket head
-is full finds no candidate. A RETIRING or nominated superblock is chosen
-whatever its count.
+1. a RETIRING superblock of the partition, the lowest index among them;
+2. a SET_ASIDE superblock of the partition whose count is zero, the lowest
+   index among them (see `Lost units`_);
+3. the superblock nominated by wear leveling, unless the partition's previous
+   victim was also a nominated one and the policy finds a victim (see `Wear
+   leveling`_);
+4. the choice of the partition's GC_POLICY among its CLOSED superblocks whose
+   gain is at least MIN_GAIN.
+
+A superblock stays OPEN until every unit programmed into it has had its map
+update appended, so a victim never has a program outstanding. GC reads
+GC_POLICY at the start of each selection, so you can change it at run time.
+
+A superblock whose gain is below MIN_GAIN is never a policy victim, because
+copying it would gain less than the GC stream can lose to padding, and a
+nearly full victim holds the host units for as long as it is copied (see
+Pacing_). RETIRING, SET_ASIDE and nominated victims are chosen whatever their
+gain.
 
 **Greedy.** Each CLOSED superblock sits in bucket ``min(31, count >>
 BUCKET_SHIFT)`` of its partition. It is inserted at the tail of its bucket when
 it becomes CLOSED and whenever a count change moves it to a different bucket. A
-count change that keeps the bucket does not move it. The victim is the head of
-the lowest non-empty bucket at the time of the selection.
+count change that keeps the bucket does not move it. At the start of the
+selection GC takes the head of the lowest non-empty bucket. When its gain is
+at least MIN_GAIN, it is the victim. Otherwise the victim is the CLOSED
+superblock of the partition with the lowest count among those whose gain is at
+least MIN_GAIN, ties to the lowest index, as found by the scan pass below. A
+head below the minimum (a superblock that lost members and closed nearly full,
+for example) therefore never stops greedy GC.
 
 **Cost-benefit.** A scan pass reads the table four entries a cycle, from the
 partition's first superblock to the end of the table. At the start of the pass
 it latches W, the allocator's 48-bit write sequence (the sequence that the next
 placed unit would carry). A superblock's close_seq is the same counter sampled
 in the cycle in which the superblock was set CLOSED. For each CLOSED superblock
-of the partition, with count c and capacity C:
+of the partition with count c, capacity C and ``C - c >= MIN_GAIN``:
 
 .. code-block:: text
 
@@ -2275,9 +2310,33 @@ of the partition, with count c and capacity C:
 
 T is a 256-entry constant table of (1 − u)/2u scaled by 256. The highest score
 wins and ties go to the lowest index. Every selection runs a scan pass, also
-under the greedy policy, because the scan finds the RETIRING superblocks and
-the wear spread. A model predicts the victim exactly when counts, states and
-erase counts do not change during the pass.
+under the greedy policy, because the scan finds the RETIRING and SET_ASIDE
+superblocks, the wear spread and the greedy fallback. A model predicts the
+victim exactly when counts, states and erase counts do not change between the
+start of the selection and the end of the pass.
+
+**Room.** The superblock chosen above becomes the victim only when its copies
+fit. With F the partition's free count and R the units left in the GC stream's
+open superblock (0 when none is open), the room is
+
+.. code-block:: text
+
+   room = R + max(0, F - 1) * SB_UNITS        (F in place of F - 1 during a mount)
+
+The chosen superblock fits when its count plus the counts of every victim of
+the partition still in collection is at most the room. The count of a victim in
+collection is the one GC read last, at its selection or at the end of its
+latest pass, and it is zero from the pass that found it at zero. A chosen
+superblock with a count of zero always fits. When it does not fit, the
+selection chooses no victim and is tried again 1,024 cycles later, by which
+time an erase may have added room.
+
+The room leaves out the last free superblock because the GC stream opens a
+superblock only while F is 2 or more. The last one is kept for the units of a
+failed program and for a mount's collection, and only those may take it. A
+free superblock that lost members in an erase failure holds fewer units than
+SB_UNITS, so the room overstates the space by the missing members of such
+superblocks.
 
 Copying valid units
 -------------------
@@ -2301,6 +2360,16 @@ since the previous pass starts another pass. A count that has not fallen starts
 another pass after 4,096 cycles, or as soon as the count reaches zero. Units
 that the allocator could not place (NO_SPACE) are therefore tried again.
 
+GC of a partition has units to come while a victim of the partition is in its
+bitmap pass, while a unit read from such a victim has been neither handed to
+the GC stream nor dropped (its die read, OOB rebuild or map check is
+outstanding), and while a selection for the partition is running. During that
+time the GC stream's partly assembled die program is not padded: its
+PAD_TIMEOUT count starts again in every such cycle. The program is padded
+PAD_TIMEOUT cycles after the partition's GC last had units to come, which
+happens when the collection run ends, when a selection chooses no victim or
+when every victim slot is taken. Host streams keep the plain PAD_TIMEOUT.
+
 Lost units
 ----------
 
@@ -2315,10 +2384,23 @@ and LOST journal record of a relocation. A READ of the unit then completes with
 MEDIA_ERROR until the unit is overwritten or trimmed.
 
 A unit whose OOB cannot be rebuilt (a second uncorrectable unit in its parity
-group, or a row that was not fully programmed) keeps its count, so its victim
-is never erased and stays VICTIM. The die scheduler first offers every
-uncorrectable GC source to the reconstruction (see Reconstruction), so a GC
-source is committed LOST only when its row cannot rebuild it.
+group, or a row that was not fully programmed) keeps its count and its map
+entry, so its victim cannot reach a count of zero. The die scheduler first
+offers every uncorrectable GC source to the reconstruction (see
+Reconstruction), so a GC source is committed LOST only when its row cannot
+rebuild it.
+
+A victim is set aside when a pass ends with its count above zero and every unit
+that the pass read ended in an OOB that could not be rebuilt. GC sets the
+superblock SET_ASIDE (state 6 in SB_INFO_STATE), counts it in
+STAT_GC_SET_ASIDE and frees its victim slot, so collection of the partition
+goes on. A SET_ASIDE superblock is in no list and is never a policy or wear
+victim. Its units stay readable as before, and host writes and TRIMs of them
+lower its count as usual. When its count reaches zero, the next selection of
+its partition chooses it ahead of every victim but a RETIRING one, and it is
+erased like any victim. A victim whose pass also found units that could be
+moved is not set aside but collected again, so it is set aside after the pass
+that finds only the units that cannot be rebuilt.
 
 Erase gate and erase
 --------------------
@@ -2348,24 +2430,72 @@ or BAD without one when fewer than MIN_MEMBERS good members remain.
 Pacing
 ------
 
-When a victim is selected, its valid count V and invalid count
-I = capacity − V are latched. The partition keeps a debt D, which is set to
-zero when its free count falls to GC_START. Each host unit placed adds V, and
-each GC unit placed subtracts I, with D clamped at zero. With F the free count,
-host units wait at the allocator while a victim of the partition is being
-copied and
+When a RETIRING, SET_ASIDE or policy victim is selected, its valid count V, its
+invalid count I = capacity − V and its capacity C are latched. A nominated
+victim latches nothing and leaves the previous values in place. The partition
+keeps a debt D, which is set to zero when its free count falls to GC_START.
+Each host unit placed adds V, and each GC unit placed subtracts I, with D
+clamped at zero. With F the free count, host units wait at the allocator while
+a victim of the partition is being copied and
 
 .. code-block:: text
 
-   D > PACE_LIMIT * (F - GC_RESERVE)      (limit 0 when F <= GC_RESERVE)
+   D > floor(PACE_LIMIT * C / 1024) * (F - GC_RESERVE)      (limit 0 when F <= GC_RESERVE)
 
-A host stream opens a superblock only while F is above GC_RESERVE, and the GC
-stream may open one down to F = 0, so GC never waits for space that only GC can
-free. When no progress is possible at all (no free superblock and no
-reclaimable victim), write units complete with NO_SPACE and reads carry on.
-Host units are not held while no victim of the partition is being copied, or
+The limit is proportional to the victim's capacity, so the slack it gives is
+the same number of host units at every geometry. At the default PACE_LIMIT of
+4,096 each free superblock above GC_RESERVE allows four capacities of debt.
+
+While a nominated victim of the partition is in its bitmap pass, the debt is
+neither raised nor lowered and does not hold host units. Wear pacing applies
+instead (see `Wear leveling`_).
+
+A host stream opens a superblock only while F is above GC_RESERVE. Host units
+are not held by the debt while no victim of the partition is being copied, or
 while the only victims being copied made no progress in their last pass (their
-count did not fall), so they reach that outcome instead of waiting for ever.
+count did not fall), so they reach NO_SPACE instead of waiting for ever.
+
+Write units complete with NO_SPACE, and reads carry on, while a host stream of
+the partition needs a superblock that it may not open (F at or below
+GC_RESERVE), no victim of the partition is in collection and the partition's
+latest selection chose no victim. The NO_SPACE condition starts when such a
+selection ends and stops when a selection chooses a victim or the partition's
+GC stops running.
+
+Space bound
+-----------
+
+The partition's spare, its nominal data units less its capacity, must hold its
+three open superblocks, GC_START free superblocks and MIN_GAIN units on every
+other superblock, because GC can keep GC_START superblocks free only when
+every closed superblock can give up MIN_GAIN units. With N = LAST − FIRST + 1
+and nominal and capacity as in `Enabling the block`_:
+
+.. code-block:: text
+
+   needed = (3 + GC_START) * SB_UNITS + (N - 3 - GC_START) * MIN_GAIN
+   accepted when N > 3 + GC_START and nominal - capacity >= needed
+
+ENABLE with a partition outside the bound is refused with a configuration
+error that names the partition. After ENABLE the bound is checked again with
+nominal replaced by the partition's present data units, the sum of
+``(good members - 1) * pages * 4`` over its superblocks that are not BAD,
+whenever a superblock of the partition loses members or becomes BAD, and a loss
+below the bound is reported.
+
+At the geometry above a partition of 30 superblocks with GC_START 4 needs
+13,280 spare units of its nominal 53,760, which takes OP_PCT 25 or more. The
+7% spare of the requirements holds the bound at that geometry only on
+partitions of 132 superblocks or more.
+
+On a partition that takes no host writes, TRIMs or failures, every policy
+victim frees at least MIN_GAIN invalid units and the GC stream pads at most one
+partly assembled die program (at most PLANES × 4 − 1 units) per victim. GC
+therefore collects at most ``I0 / (MIN_GAIN - PLANES * 4 + 1)`` policy victims,
+where I0 is the number of invalid units in the partition's CLOSED superblocks
+when the writes stopped, and then stops. Wear nominations stop once the
+erase-count spread is at or below WL_THRESHOLD, and each one raises the lowest
+erase count.
 
 Wear leveling
 -------------
@@ -2374,17 +2504,27 @@ The scan pass of every selection also finds the highest and the lowest erase
 count among the partition's superblocks that are not BAD. When their
 difference exceeds WL_THRESHOLD, the CLOSED superblock of the partition with
 the lowest erase count (lowest index on ties) is nominated. A nominated
-superblock is chosen after any RETIRING one and before the policy's choice.
+superblock is chosen after any RETIRING or SET_ASIDE one and before the
+policy's choice. Nominations alternate with policy victims: when the
+partition's previous victim was a nominated one, the selection takes the
+policy's choice, and it takes the nomination only when the policy finds no
+victim. RETIRING and SET_ASIDE victims leave the alternation as it was.
 
 Wear leveling is static: it moves the cold data of the nominated superblock
 through the GC path, so the superblock is erased and returns to the free pool,
 where host writes wear it. It runs only inside GC, so a partition moves cold
-data only while its free count is at or below GC_START. A nominated victim is
-collected and paced like any other. Its valid count V and invalid count I are
-latched when it is chosen, and because a cold superblock is mostly valid, each
-of its relocated units lets few host units through the pacing debt. Each
+data only while its free count is at or below GC_START. A nominated victim
+needs room like any victim.
+
+A nominated victim is mostly valid, so its copies are paced outside the debt,
+at one half of the partition's program bandwidth. While it is in its bitmap
+pass the partition keeps a wear balance B, which starts at zero when the
+victim is selected. Each host unit placed adds one and each GC unit placed
+subtracts one, with B clamped at zero, and host units wait while B exceeds 64.
+The host and the copies therefore take turns one unit each while both are
+waiting, and the copies run at the full rate when the host is idle. Each
 selection nominates at most one superblock, so a large spread is brought down
-one victim at a time, one selection after another.
+one victim at a time.
 
 You see wear leveling in the superblock window: SB_INFO_ERASE shows every
 superblock's erase count, and a nominated superblock reads as VICTIM once
@@ -2411,9 +2551,12 @@ GC meeting the host
        the erase waits for the READ.
    * - Host WRITE of a unit that was committed as LOST
      - The WRITE maps the unit normally. A lost entry carries no count.
+   * - Host WRITE or TRIM of the last counted unit of a SET_ASIDE superblock
+     - The count reaches zero, and the next selection of the partition takes the
+       superblock and erases it.
    * - Erase failure of the last free superblock
      - The superblock leaves the pool as BAD, or returns with fewer members.
-       When no progress is possible, write units complete with NO_SPACE.
+       When no victim is eligible, write units complete with NO_SPACE.
 
 Statistics
 ----------
@@ -2421,7 +2564,7 @@ Statistics
 GC reports one-cycle events to the statistics counters: a victim chosen, a
 relocation committed, a relocation ended uncommitted (compare-and-swap failed
 or not placed), a victim erased and set FREE, an erase that returned
-ERASE_FAIL, and a unit committed as LOST.
+ERASE_FAIL, a unit committed as LOST and a victim set aside.
 
 
 Recovery rules
