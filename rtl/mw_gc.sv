@@ -14,6 +14,10 @@ module mw_gc
     input logic [              1:0][SbWidth:0] free_count_i,
     input logic [WriteSeqWidth-1:0]            write_seq_i,
 
+    // Space rules shared with the allocator
+    input  gc_room_t        gc_room_i,
+    output gc_part_status_t part_status_o,
+
     // Superblock table
     output logic                    victim_req_valid_o,
     output logic                    victim_req_part_o,
@@ -133,10 +137,21 @@ module mw_gc
   logic       [ NumGcVictims-1:0][     MaxMembers-1:0] ctx_mask_q;
   logic       [ NumGcVictims-1:0]                      ctx_started_q;
   logic       [ NumGcVictims-1:0]                      ctx_stalled_q;
+  logic       [ NumGcVictims-1:0]                      ctx_wear_q;
+  logic       [ NumGcVictims-1:0]                      ctx_moved_q;
+  logic       [ NumGcVictims-1:0]                      ctx_stuck_q;
   logic       [ NumGcVictims-1:0][        NumTags-1:0] ctx_snap_q;
   logic       [ NumGcVictims-1:0][   JrnlSeqWidth-1:0] ctx_head_q;
   logic       [ NumGcVictims-1:0][   BackoffWidth-1:0] ctx_wait_q;
   logic       [ NumGcVictims-1:0][GcBufCountWidth-1:0] outstanding;
+  logic       [ NumGcVictims-1:0][GcBufCountWidth-1:0] upstream;
+  logic       [ NumGcVictims-1:0]                      unit_handed;
+  logic       [ NumGcVictims-1:0]                      unit_moved;
+  logic       [ NumGcVictims-1:0]                      unit_stuck;
+  logic       [ NumGcVictims-1:0]                      ctx_busy;
+  logic       [ NumGcVictims-1:0]                      ctx_pass;
+  logic       [ NumGcVictims-1:0]                      ctx_count_read;
+  logic       [              1:0]                      wearing;
 
   logic       [              1:0]                      running;
   logic       [              1:0]                      passing;
@@ -153,6 +168,9 @@ module mw_gc
   always_comb begin
     passing       = '0;
     collecting    = '0;
+    wearing       = '0;
+    ctx_busy      = '0;
+    ctx_pass      = '0;
     ctx_free_any  = 1'b0;
     ctx_free_pick = '0;
     check_any     = 1'b0;
@@ -169,6 +187,10 @@ module mw_gc
         end
         CtxPass: begin
           passing[ctx_part_q[c]] = 1'b1;
+          ctx_pass[c] = 1'b1;
+          if (ctx_wear_q[c]) begin
+            wearing[ctx_part_q[c]] = 1'b1;
+          end
           if (!ctx_started_q[c]) begin
             pass_any  = 1'b1;
             pass_pick = GcVictimWidth'(c);
@@ -186,6 +208,7 @@ module mw_gc
         end
         default: ;
       endcase
+      ctx_busy[c] = (ctx_state_q[c] != CtxFree);
       if (((ctx_state_q[c] == CtxPass) || (ctx_state_q[c] == CtxDrain) ||
            (ctx_state_q[c] == CtxCheck) || (ctx_state_q[c] == CtxBackoff)) && !ctx_stalled_q[c]) begin
         collecting[ctx_part_q[c]] = 1'b1;
@@ -205,30 +228,41 @@ module mw_gc
   // Selection, table and mask sequencer
   // ---------------------------------------------------------------------------
 
-  seq_state_e                                          seq_state_q;
-  logic                                                seq_check_q;
-  logic       [GcVictimWidth-1:0]                      seq_ctx_q;
-  logic       [      SbWidth-1:0]                      seq_sb_q;
-  logic                                                seq_part_q;
+  seq_state_e                                            seq_state_q;
+  logic                                                  seq_check_q;
+  logic       [  GcVictimWidth-1:0]                      seq_ctx_q;
+  logic       [        SbWidth-1:0]                      seq_sb_q;
+  logic                                                  seq_part_q;
   // State and partition are checked on the response itself
   /* verilator lint_off UNUSEDSIGNAL */
-  sb_entry_t                                           seq_entry_q;
+  sb_entry_t                                             seq_entry_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                seq_rr_q;
-  logic       [              1:0]                      want;
-  logic       [              1:0][RetryDelayWidth-1:0] retry_q;
-  logic                                                want_part;
-  logic                                                sel_ready;
-  logic                                                sel_done;
-  logic                                                sel_found;
-  logic                                                sel_policy;
-  logic                                                seq_policy_q;
-  logic       [      SbWidth-1:0]                      sel_sb;
-  logic                                                seq_set_valid;
-  logic                                                seq_set_ready;
-  sb_set_t                                             seq_set;
-  logic                                                eligible;
-  logic                                                victim_taken;
+  logic                                                  seq_rr_q;
+  logic       [                1:0]                      want;
+  logic       [                1:0][RetryDelayWidth-1:0] retry_q;
+  logic                                                  want_part;
+  logic                                                  sel_ready;
+  logic                                                  sel_done;
+  logic                                                  sel_found;
+  logic                                                  sel_policy;
+  logic                                                  seq_policy_q;
+  logic                                                  seq_wear_q;
+  logic                                                  seq_aside_q;
+  logic       [                1:0]                      wear_last_q;
+  logic                                                  sel_wear;
+  logic       [ValidCountWidth-1:0]                      min_gain;
+  logic       [                1:0][    GcRoomWidth-1:0] headroom;
+  logic       [  ValidCountWidth:0]                      info_gain;
+  logic                                                  gain_ok;
+  logic                                                  fits;
+  logic                                                  set_aside;
+  logic                                                  select_none;
+  logic       [        SbWidth-1:0]                      sel_sb;
+  logic                                                  seq_set_valid;
+  logic                                                  seq_set_ready;
+  sb_set_t                                               seq_set;
+  logic                                                  eligible;
+  logic                                                  victim_taken;
 
   for (genvar p = 0; p < 2; p++) begin : g_want
     assign want[p] = running[p] && !pwr_fail_i && !passing[p] && (retry_q[p] == '0);
@@ -241,19 +275,28 @@ module mw_gc
   assign mask_req_sb_o = seq_sb_q;
   // A mount collects RETIRING superblocks. The close of the open superblocks can leave no
   // free superblock for the GC stream, and then a CLOSED one with a count of zero (a victim
-  // whose erase was cut) is taken too, because its erase frees one without a copy. A
-  // policy choice that is full would free nothing, and its latched invalid count of zero
-  // would hold the host for ever, so it is dropped.
+  // whose erase was cut) is taken too, because its erase frees one without a copy. The
+  // mount takes a RETIRING superblock whatever the room, so its copies wait for that erase.
+  assign info_gain = {1'b0, info_rsp_i.capacity} - {1'b0, info_rsp_i.count};
+  assign gain_ok = !info_gain[ValidCountWidth] && (info_gain[ValidCountWidth-1:0] >= min_gain);
+  assign fits = (info_rsp_i.count == '0) || (GcRoomWidth'(info_rsp_i.count) <= headroom[seq_part_q]) ||
+                (mount_collect_i[seq_part_q] && (info_rsp_i.state == SbRetiring));
   assign eligible = (((info_rsp_i.state == SbClosed) &&
                       (!mount_collect_i[seq_part_q] ||
                        ((info_rsp_i.count == '0) && (free_count_i[seq_part_q] == '0)))) ||
-                     (info_rsp_i.state == SbRetiring)) && (info_rsp_i.part == seq_part_q) &&
-                    !(seq_policy_q && (info_rsp_i.count == info_rsp_i.capacity));
+                     (info_rsp_i.state == SbRetiring) ||
+                     ((info_rsp_i.state == SbSetAside) && (info_rsp_i.count == '0))) &&
+                    (info_rsp_i.part == seq_part_q) && (!seq_policy_q || gain_ok) && fits;
+
+  // Set a victim aside when its last pass read only units whose OOB cannot be rebuilt
+  assign set_aside = (info_rsp_i.count != '0) && ctx_stuck_q[seq_ctx_q] && !ctx_moved_q[seq_ctx_q];
+  assign select_none = ((seq_state_q == SqSelect) && sel_done && !sel_found) ||
+                       ((seq_state_q == SqInfoWait) && info_rsp_valid_i && !seq_check_q && !eligible);
 
   always_comb begin
     seq_set           = '0;
     seq_set.sb        = seq_sb_q;
-    seq_set.state     = SbVictim;
+    seq_set.state     = seq_aside_q ? SbSetAside : SbVictim;
     seq_set.part      = seq_part_q;
     seq_set.owner     = seq_entry_q.owner;
     seq_set.capacity  = seq_entry_q.capacity;
@@ -269,12 +312,15 @@ module mw_gc
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
       .write_seq_i       (write_seq_i),
+      .min_gain_i        (min_gain),
       .req_valid_i       ((seq_state_q == SqSelect) && !sel_started_q),
       .req_part_i        (seq_part_q),
+      .req_alternate_i   (wear_last_q[seq_part_q]),
       .req_ready_o       (sel_ready),
       .done_valid_o      (sel_done),
       .done_found_o      (sel_found),
       .done_policy_o     (sel_policy),
+      .done_wear_o       (sel_wear),
       .done_sb_o         (sel_sb),
       .victim_req_valid_o(victim_req_valid_o),
       .victim_req_part_o (victim_req_part_o),
@@ -298,6 +344,9 @@ module mw_gc
       seq_part_q    <= 1'b0;
       seq_entry_q   <= '0;
       seq_policy_q  <= 1'b0;
+      seq_wear_q    <= 1'b0;
+      seq_aside_q   <= 1'b0;
+      wear_last_q   <= '0;
       seq_rr_q      <= 1'b0;
       retry_q       <= '0;
       sel_started_q <= 1'b0;
@@ -314,6 +363,8 @@ module mw_gc
             seq_state_q  <= SqInfo;
             seq_check_q  <= 1'b1;
             seq_policy_q <= 1'b0;
+            seq_wear_q   <= 1'b0;
+            seq_aside_q  <= 1'b0;
             seq_ctx_q   <= check_pick;
             seq_sb_q    <= ctx_sb_q[check_pick];
             seq_part_q  <= ctx_part_q[check_pick];
@@ -323,6 +374,7 @@ module mw_gc
             seq_ctx_q     <= ctx_free_pick;
             seq_part_q    <= want_part;
             seq_rr_q      <= !want_part;
+            seq_aside_q   <= 1'b0;
             sel_started_q <= 1'b0;
           end
         end
@@ -335,6 +387,7 @@ module mw_gc
               seq_state_q  <= SqInfo;
               seq_sb_q     <= sel_sb;
               seq_policy_q <= sel_policy;
+              seq_wear_q   <= sel_wear;
             end else begin
               seq_state_q         <= SqIdle;
               retry_q[seq_part_q] <= '1;
@@ -350,7 +403,8 @@ module mw_gc
           if (info_rsp_valid_i) begin
             seq_entry_q <= info_rsp_i;
             if (seq_check_q) begin
-              seq_state_q <= SqIdle;
+              seq_state_q <= set_aside ? SqSet : SqIdle;
+              seq_aside_q <= set_aside;
             end else if (eligible) begin
               seq_state_q <= SqSet;
             end else begin
@@ -361,7 +415,7 @@ module mw_gc
         end
         SqSet: begin
           if (seq_set_ready) begin
-            seq_state_q <= SqMask;
+            seq_state_q <= seq_aside_q ? SqIdle : SqMask;
           end
         end
         SqMask: begin
@@ -375,6 +429,15 @@ module mw_gc
           end
         end
       endcase
+
+      // Alternate wear nominations with policy victims
+      if (victim_taken) begin
+        if (seq_wear_q) begin
+          wear_last_q[seq_part_q] <= 1'b1;
+        end else if (seq_policy_q) begin
+          wear_last_q[seq_part_q] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -391,6 +454,7 @@ module mw_gc
   logic                         lost_done;
   logic     [   GcBufWidth-1:0] lost_done_buf;
   logic                         lost_committed;
+  logic                         lost_stuck;
   logic                         rebuild_valid;
   logic                         rebuild_err;
   oob_t                         rebuild_oob;
@@ -415,6 +479,10 @@ module mw_gc
       .pass_done_ctx_o  (pass_done_ctx),
       .ctx_part_i       (ctx_part_q),
       .outstanding_o    (outstanding),
+      .upstream_o       (upstream),
+      .unit_handed_o    (unit_handed),
+      .unit_moved_o     (unit_moved),
+      .unit_stuck_o     (unit_stuck),
       .mapc_req_o       (mapc_req_o),
       .mapc_valid_o     (mapc_valid_o),
       .mapc_ready_i     (mapc_ready_i),
@@ -430,6 +498,7 @@ module mw_gc
       .lost_ready_i     (lost_ready),
       .lost_done_valid_i(lost_done),
       .lost_done_buf_i  (lost_done_buf),
+      .lost_done_stuck_i(lost_stuck),
       .rebuild_valid_o  (rebuild_valid),
       .rebuild_err_o    (rebuild_err),
       .rebuild_oob_o    (rebuild_oob),
@@ -463,7 +532,8 @@ module mw_gc
       .upd_done_valid_i(upd_done_valid_i),
       .done_valid_o    (lost_done),
       .done_buf_o      (lost_done_buf),
-      .committed_o     (lost_committed)
+      .committed_o     (lost_committed),
+      .stuck_o         (lost_stuck)
   );
 
   // Share the read port, holding a grant until its handshake
@@ -575,6 +645,9 @@ module mw_gc
       ctx_mask_q    <= '0;
       ctx_started_q <= '0;
       ctx_stalled_q <= '0;
+      ctx_wear_q    <= '0;
+      ctx_moved_q   <= '0;
+      ctx_stuck_q   <= '0;
       ctx_snap_q    <= '0;
       ctx_head_q    <= '0;
       ctx_wait_q    <= '0;
@@ -582,12 +655,24 @@ module mw_gc
       for (int c = 0; c < NumGcVictims; c++) begin
         logic [GcVictimWidth-1:0] index;
         index = GcVictimWidth'(c);
+
+        // Collect the unit ends of the pass for the set-aside check
+        if (unit_moved[c]) begin
+          ctx_moved_q[c] <= 1'b1;
+        end
+        if (unit_stuck[c]) begin
+          ctx_stuck_q[c] <= 1'b1;
+        end
+
         unique case (ctx_state_q[c])
           CtxFree: begin
             if (victim_taken && (seq_ctx_q == index)) begin
               ctx_state_q[c]   <= CtxPass;
               ctx_started_q[c] <= 1'b0;
               ctx_stalled_q[c] <= 1'b0;
+              ctx_wear_q[c]    <= seq_wear_q;
+              ctx_moved_q[c]   <= 1'b0;
+              ctx_stuck_q[c]   <= 1'b0;
               ctx_sb_q[c]      <= seq_sb_q;
               ctx_part_q[c]    <= seq_part_q;
               ctx_count_q[c]   <= seq_entry_q.count;
@@ -612,15 +697,20 @@ module mw_gc
             // Sample the read tags and the journal head once the count is zero
             if (check_done && (seq_ctx_q == index)) begin
               ctx_erase_q[c] <= info_rsp_i.erase_count;
+              ctx_count_q[c] <= info_rsp_i.count;
               if (info_rsp_i.count == '0) begin
                 ctx_state_q[c] <= CtxGate;
                 ctx_snap_q[c]  <= rd_busy_i;
                 ctx_head_q[c]  <= jrnl_head_i;
+              end else if (set_aside) begin
+                // The sequencer sets the superblock aside, and the slot frees now
+                ctx_state_q[c] <= CtxFree;
               end else if (info_rsp_i.count < ctx_count_q[c]) begin
                 ctx_state_q[c]   <= CtxPass;
                 ctx_started_q[c] <= 1'b0;
                 ctx_stalled_q[c] <= 1'b0;
-                ctx_count_q[c]   <= info_rsp_i.count;
+                ctx_moved_q[c]   <= 1'b0;
+                ctx_stuck_q[c]   <= 1'b0;
               end else begin
                 // Stop pacing the host against a victim that makes no
                 // progress, so that its writes can reach NO_SPACE
@@ -637,6 +727,8 @@ module mw_gc
             end else if (ctx_wait_q[c] == '0) begin
               ctx_state_q[c]   <= CtxPass;
               ctx_started_q[c] <= 1'b0;
+              ctx_moved_q[c]   <= 1'b0;
+              ctx_stuck_q[c]   <= 1'b0;
             end
           end
           CtxGate: begin
@@ -665,6 +757,37 @@ module mw_gc
   end
 
   // ---------------------------------------------------------------------------
+  // Space rules
+  // ---------------------------------------------------------------------------
+
+  assign ctx_count_read = {NumGcVictims{victim_taken || check_done}} &
+                          (NumGcVictims'(1) << seq_ctx_q);
+
+  mw_gc_room u_room (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .free_count_i    (free_count_i),
+      .gc_room_i       (gc_room_i),
+      .mount_collect_i (mount_collect_i),
+      .running_i       (running),
+      .ctx_busy_i      (ctx_busy),
+      .ctx_pass_i      (ctx_pass),
+      .ctx_part_i      (ctx_part_q),
+      .ctx_count_i     (ctx_count_q),
+      .ctx_count_read_i(ctx_count_read),
+      .upstream_i      (upstream),
+      .unit_handed_i   (unit_handed),
+      .select_busy_i   ((seq_state_q != SqIdle) && !seq_check_q),
+      .select_part_i   (seq_part_q),
+      .select_none_i   (select_none),
+      .victim_taken_i  (victim_taken),
+      .min_gain_o      (min_gain),
+      .headroom_o      (headroom),
+      .part_status_o   (part_status_o)
+  );
+
+  // ---------------------------------------------------------------------------
   // Pacing and statistics
   // ---------------------------------------------------------------------------
 
@@ -675,10 +798,12 @@ module mw_gc
       .free_count_i         (free_count_i),
       .running_i            (running),
       .collecting_i         (collecting),
-      .latch_valid_i        (victim_taken),
+      .wear_i               (wearing),
+      .latch_valid_i        (victim_taken && !seq_wear_q),
       .latch_part_i         (seq_part_q),
       .latch_valid_count_i  (seq_entry_q.count),
       .latch_invalid_count_i(seq_entry_q.capacity - seq_entry_q.count),
+      .latch_capacity_i     (seq_entry_q.capacity),
       .pace_evt_i           (pace_evt_i),
       .pace_hold_o          (pace_hold_o)
   );
@@ -693,6 +818,7 @@ module mw_gc
       stat_o.erased       <= erased;
       stat_o.erase_failed <= erase_failed;
       stat_o.lost         <= lost_done && lost_committed;
+      stat_o.set_aside    <= seq_set_valid && seq_set_ready && seq_aside_q;
     end
   end
 

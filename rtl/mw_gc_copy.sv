@@ -19,8 +19,13 @@ module mw_gc_copy
     output logic [GcVictimWidth-1:0] pass_done_ctx_o,
     input  logic [ NumGcVictims-1:0] ctx_part_i,
 
-    // Units of each victim still in the pipeline
+    // Units of each victim still in the pipeline, and those not yet handed to the allocator
     output logic [NumGcVictims-1:0][GcBufCountWidth-1:0] outstanding_o,
+    output logic [NumGcVictims-1:0][GcBufCountWidth-1:0] upstream_o,
+    // Units of each victim that ended, split by whether the OOB could not be rebuilt
+    output logic [NumGcVictims-1:0]                      unit_handed_o,
+    output logic [NumGcVictims-1:0]                      unit_moved_o,
+    output logic [NumGcVictims-1:0]                      unit_stuck_o,
 
     // Map cache client
     output mapc_req_t mapc_req_o,
@@ -48,6 +53,7 @@ module mw_gc_copy
     input  logic                      lost_ready_i,
     input  logic                      lost_done_valid_i,
     input  logic     [GcBufWidth-1:0] lost_done_buf_i,
+    input  logic                      lost_done_stuck_i,
     output logic                      rebuild_valid_o,
     output logic                      rebuild_err_o,
     output oob_t                      rebuild_oob_o,
@@ -723,6 +729,59 @@ module mw_gc_copy
   assign relocated_o = gc_done_valid_i && gc_done_i.committed;
   assign cas_failed_o = gc_done_valid_i && !gc_done_i.committed;
 
+  // Report unit ends per victim for the set-aside check
+  logic handoff;
+
+  assign handoff = gc_unit_valid_o && gc_unit_ready_i;
+
+  always_comb begin
+    unit_handed_o = '0;
+    unit_moved_o  = '0;
+    unit_stuck_o  = '0;
+    if (handoff) begin
+      unit_handed_o[buf_ctx_q[gc_unit_o.tag[GcBufWidth-1:0]]] = 1'b1;
+    end
+    if (drop_check) begin
+      unit_moved_o[buf_ctx_q[drop_check_buf]] = 1'b1;
+    end
+    if (done_take) begin
+      unit_moved_o[buf_ctx_q[done_buf]] = 1'b1;
+    end
+    if (lost_done_valid_i) begin
+      if (lost_done_stuck_i) begin
+        unit_stuck_o[buf_ctx_q[lost_done_buf_i]] = 1'b1;
+      end else begin
+        unit_moved_o[buf_ctx_q[lost_done_buf_i]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upstream_o <= '0;
+    end else begin
+      for (int c = 0; c < NumGcVictims; c++) begin
+        logic [  GcVictimWidth-1:0] index;
+        logic [GcBufCountWidth-1:0] count;
+        index = GcVictimWidth'(c);
+        count = upstream_o[c];
+        if (buf_take && (pass_ctx_q == index)) begin
+          count = count + 1'b1;
+        end
+        if (drop_check && (buf_ctx_q[drop_check_buf] == index)) begin
+          count = count - 1'b1;
+        end
+        if (unit_handed_o[c]) begin
+          count = count - 1'b1;
+        end
+        if (lost_done_valid_i && (buf_ctx_q[lost_done_buf_i] == index)) begin
+          count = count - 1'b1;
+        end
+        upstream_o[c] <= count;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_free_q    <= '1;
@@ -787,6 +846,9 @@ module mw_gc_copy
   `MW_ASSERT(a_release_done_lost, done_take && lost_done_valid_i |-> (done_buf != lost_done_buf_i))
   `MW_ASSERT_KNOWN(a_rd_req_valid_known, rd_req_valid_o)
   `MW_ASSERT_KNOWN(a_gc_unit_valid_known, gc_unit_valid_o)
+  for (genvar c = 0; c < NumGcVictims; c++) begin : g_count_check
+    `MW_ASSERT(a_upstream_within, upstream_o[c] <= outstanding_o[c])
+  end
   `MW_COVER(c_map_check_stale, drop_check)
   `MW_COVER(c_all_buffers_busy, !buf_any)
 

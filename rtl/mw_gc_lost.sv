@@ -35,7 +35,8 @@ module mw_gc_lost
 
     output logic                  done_valid_o,
     output logic [GcBufWidth-1:0] done_buf_o,
-    output logic                  committed_o
+    output logic                  committed_o,
+    output logic                  stuck_o
 );
 
   `include "mw_assert.svh"
@@ -61,6 +62,7 @@ module mw_gc_lost
   oob_t                                              sum_q;
   logic                                              failed_q;
   logic                                              ok_q;
+  logic                                              stuck_q;
   logic      [     MemberWidth-1:0]                  member;
   logic      [     MapIdxWidth-1:0]                  part_base;
   logic      [       MapIdxWidth:0]                  part_end;
@@ -148,11 +150,14 @@ module mw_gc_lost
       sum_q        <= '0;
       failed_q     <= 1'b0;
       ok_q         <= 1'b0;
+      stuck_q      <= 1'b0;
       done_valid_o <= 1'b0;
       committed_o  <= 1'b0;
+      stuck_o      <= 1'b0;
     end else begin
       done_valid_o <= 1'b0;
       committed_o <= 1'b0;
+      stuck_o <= 1'b0;
 
       open_q <= open_q + MemberCountWidth'(issue_fire) - MemberCountWidth'(rebuild_valid_i);
       if (rebuild_valid_i) begin
@@ -170,6 +175,7 @@ module mw_gc_lost
             todo_q   <= ctx_mask_i[lost_i.ctx] & ~(MaxMembers'(1) << member_of(lost_i.ppa));
             sum_q    <= '0;
             failed_q <= 1'b0;
+            stuck_q  <= 1'b0;
           end
         end
         LoIssue: begin
@@ -184,6 +190,7 @@ module mw_gc_lost
           if ((open_q == '0) && !rebuild_valid_i) begin
             state_q <= rebuilt_ok ? LoCommit : LoDone;
             ok_q    <= 1'b0;
+            stuck_q <= !rebuilt_ok;
           end
         end
         LoCommit: begin
@@ -201,6 +208,7 @@ module mw_gc_lost
           state_q      <= LoIdle;
           done_valid_o <= 1'b1;
           committed_o  <= ok_q;
+          stuck_o      <= stuck_q;
         end
       endcase
     end
@@ -210,6 +218,7 @@ module mw_gc_lost
   `MW_ASSERT_HANDSHAKE(a_upd_hs, upd_req_valid_o, upd_req_ready_i, upd_req_o)
   `MW_ASSERT(a_rebuild_expected, rebuild_valid_i |-> (open_q != '0) || issue_fire)
   `MW_ASSERT(a_done_expected, gc_done |-> (state_q == LoCommitWait))
+  `MW_ASSERT(a_stuck_not_committed, stuck_o |-> done_valid_o && !committed_o)
   `MW_COVER(c_lost_committed, done_valid_o && committed_o)
   `MW_COVER(c_rebuild_failed, (state_q == LoWait) && (open_q == '0) && !rebuilt_ok)
 

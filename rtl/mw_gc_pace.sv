@@ -13,12 +13,15 @@ module mw_gc_pace
     input logic [1:0][SbWidth:0] free_count_i,
     input logic [1:0]            running_i,
     input logic [1:0]            collecting_i,
+    // A wear nomination of the partition is in its bitmap pass
+    input logic [1:0]            wear_i,
 
     // Victim counts latched at selection
     input logic                       latch_valid_i,
     input logic                       latch_part_i,
     input logic [ValidCountWidth-1:0] latch_valid_count_i,
     input logic [ValidCountWidth-1:0] latch_invalid_count_i,
+    input logic [ValidCountWidth-1:0] latch_capacity_i,
 
     // host_waiting is for the statistics and the testbench
     /* verilator lint_off UNUSEDSIGNAL */
@@ -31,10 +34,18 @@ module mw_gc_pace
 
   localparam int unsigned DebtWidth = 40;
   localparam int unsigned PaceLimitWidth = 16;
-  localparam int unsigned LimitWidth = PaceLimitWidth + SbWidth + 1;
+  localparam int unsigned LimitShift = 10;
+  localparam int unsigned ScaledWidth = PaceLimitWidth + ValidCountWidth - LimitShift;
+  localparam int unsigned LimitWidth = ScaledWidth + SbWidth + 1;
+  localparam int unsigned BalanceWidth = 8;
+  localparam int unsigned WearSlack = 64;
 
   logic [ 1:0][ValidCountWidth-1:0] valid_q;
   logic [ 1:0][ValidCountWidth-1:0] invalid_q;
+  logic [ 1:0][ValidCountWidth-1:0] capacity_q;
+  logic [ 1:0][    ScaledWidth-1:0] scaled_q;
+  logic [ 1:0][   BalanceWidth-1:0] balance_q;
+  logic [ 1:0]                      wear_q;
   logic [ 1:0][      DebtWidth-1:0] debt_q;
   logic [ 1:0][     LimitWidth-1:0] limit_q;
   logic [ 1:0]                      running_q;
@@ -53,14 +64,15 @@ module mw_gc_pace
     logic [DebtWidth:0] raised;
     logic [DebtWidth:0] lowered;
 
-    // Add V for a host unit and take I for a GC copy, clamped at zero
+    // Add V for a host unit and take I for a GC copy, clamped at zero. A wear
+    // nomination in its pass leaves the debt alone.
     always_comb begin
       raised = {1'b0, debt_q[p]};
-      if (pace_evt_i.host_placed[p]) begin
+      if (pace_evt_i.host_placed[p] && !wear_i[p]) begin
         raised = raised + (DebtWidth + 1)'(valid_q[p]);
       end
       lowered = raised;
-      if (pace_evt_i.gc_placed[p]) begin
+      if (pace_evt_i.gc_placed[p] && !wear_i[p]) begin
         lowered = (raised > (DebtWidth + 1)'(invalid_q[p])) ?
                   raised - (DebtWidth + 1)'(invalid_q[p]) : '0;
       end
@@ -78,14 +90,20 @@ module mw_gc_pace
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        valid_q[p]   <= '0;
-        invalid_q[p] <= '0;
-        debt_q[p]    <= '0;
-        limit_q[p]   <= '0;
-        running_q[p] <= 1'b0;
+        valid_q[p]    <= '0;
+        invalid_q[p]  <= '0;
+        capacity_q[p] <= '0;
+        scaled_q[p]   <= '0;
+        debt_q[p]     <= '0;
+        limit_q[p]    <= '0;
+        running_q[p]  <= 1'b0;
       end else begin
         running_q[p] <= running_i[p];
-        limit_q[p]   <= LimitWidth'(pace_limit_q) * LimitWidth'(spare_q[p]);
+
+        // Scale the limit by the victim's capacity in 1/1024, then by the free superblocks
+        scaled_q[p] <= ScaledWidth'(((PaceLimitWidth + ValidCountWidth)'(pace_limit_q) *
+                                     (PaceLimitWidth + ValidCountWidth)'(capacity_q[p])) >> LimitShift);
+        limit_q[p] <= LimitWidth'(scaled_q[p]) * LimitWidth'(spare_q[p]);
 
         // Start every GC run of the partition from zero debt
         if (running_i[p] && !running_q[p]) begin
@@ -95,8 +113,30 @@ module mw_gc_pace
         end else begin
           debt_q[p] <= lowered[DebtWidth] ? '1 : lowered[DebtWidth-1:0];
           if (latch_valid_i && (latch_part_i == 1'(p))) begin
-            valid_q[p]   <= latch_valid_count_i;
-            invalid_q[p] <= latch_invalid_count_i;
+            valid_q[p]    <= latch_valid_count_i;
+            invalid_q[p]  <= latch_invalid_count_i;
+            capacity_q[p] <= latch_capacity_i;
+          end
+        end
+      end
+    end
+
+    // Share program bandwidth with a wear nomination one unit for one unit
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wear_q[p]    <= 1'b0;
+        balance_q[p] <= '0;
+      end else begin
+        wear_q[p] <= wear_i[p];
+        if (wear_i[p] && !wear_q[p]) begin
+          balance_q[p] <= '0;
+        end else if (pace_evt_i.host_placed[p] && !pace_evt_i.gc_placed[p]) begin
+          if (balance_q[p] != '1) begin
+            balance_q[p] <= balance_q[p] + 1'b1;
+          end
+        end else if (pace_evt_i.gc_placed[p] && !pace_evt_i.host_placed[p]) begin
+          if (balance_q[p] != '0) begin
+            balance_q[p] <= balance_q[p] - 1'b1;
           end
         end
       end
@@ -104,11 +144,14 @@ module mw_gc_pace
 
     // Hold host units only while a victim is being collected, so that a
     // partition without a victim reaches NO_SPACE instead of waiting for ever
-    assign pace_hold_o[p] = running_q[p] && collecting_i[p] && (debt_q[p] > DebtWidth'(limit_q[p]));
+    assign pace_hold_o[p] = running_q[p] && (wear_q[p] ?
+                            (balance_q[p] > BalanceWidth'(WearSlack)) :
+                            (collecting_i[p] && (debt_q[p] > DebtWidth'(limit_q[p]))));
   end
 
   `MW_ASSERT_KNOWN(a_hold_known, pace_hold_o)
   `MW_COVER(c_hold, |pace_hold_o)
+  `MW_COVER(c_wear_hold, wear_q[0] && pace_hold_o[0])
   `MW_COVER(c_debt_clamped, pace_evt_i.gc_placed[0] && (debt_q[0] < DebtWidth'(invalid_q[0])))
 
 endmodule

@@ -3,21 +3,25 @@
 module mw_gc_select
   import mw_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
+    input logic                       clk_i,
+    input logic                       rst_ni,
     // Only the partition ranges, policies, table size and wear threshold are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t                     cfg_i,
+    input cfg_t                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [WriteSeqWidth-1:0] write_seq_i,
+    input logic [  WriteSeqWidth-1:0] write_seq_i,
+    input logic [ValidCountWidth-1:0] min_gain_i,
 
     // Selection request from the context table
     input  logic               req_valid_i,
     input  logic               req_part_i,
+    // The partition's previous victim was a wear nomination
+    input  logic               req_alternate_i,
     output logic               req_ready_o,
     output logic               done_valid_o,
     output logic               done_found_o,
     output logic               done_policy_o,
+    output logic               done_wear_o,
     output logic [SbWidth-1:0] done_sb_o,
 
     // Greedy bucket head
@@ -75,27 +79,30 @@ module mw_gc_select
     SelDrain
   } sel_state_e;
 
-  sel_state_e                     state_q;
-  logic                           part_q;
-  gc_policy_e                     policy_q;
-  logic                           victim_sent_q;
-  logic                           victim_back_q;
-  logic                           victim_empty_q;
-  logic       [      SbWidth-1:0] victim_sb_q;
-  logic       [WriteSeqWidth-1:0] pass_seq_q;
+  sel_state_e                       state_q;
+  logic                             part_q;
+  gc_policy_e                       policy_q;
+  logic                             victim_sent_q;
+  logic                             victim_back_q;
+  logic                             victim_empty_q;
+  logic       [        SbWidth-1:0] victim_sb_q;
+  logic       [  WriteSeqWidth-1:0] pass_seq_q;
+  logic                             alternate_q;
+  logic       [ValidCountWidth-1:0] min_gain_q;
   // The partition range is latched with the request, which keeps the
   // configuration inputs off the scan paths
-  logic       [      SbWidth-1:0] first_sb_q;
-  logic       [      SbWidth-1:0] last_sb_q;
-  logic       [        SbWidth:0] scan_end;
-  logic                           last_beat;
-  logic                           pipe_busy;
+  logic       [        SbWidth-1:0] first_sb_q;
+  logic       [        SbWidth-1:0] last_sb_q;
+  logic       [          SbWidth:0] scan_end;
+  logic                             last_beat;
+  logic                             pipe_busy;
 
   assign scan_end = (cfg_i.blocks == '0) ? (SbWidth + 1)'(MaxSuperblocks) : cfg_i.blocks;
   assign last_beat = scan_valid_i && ({1'b0, scan_i.base} + (SbWidth + 1)'(Lanes) >= scan_end);
 
   assign req_ready_o = (state_q == SelIdle);
-  assign scan_req_valid_o = (state_q == SelStart);
+  // Greedy starts the scan only once the bucket head is known, so the scan can check its gain
+  assign scan_req_valid_o = (state_q == SelStart) && victim_back_q;
   assign scan_req_start_o = first_sb_q;
   assign victim_req_valid_o = (state_q != SelIdle) && (policy_q == GcGreedy) && !victim_sent_q;
   assign victim_req_part_o = part_q;
@@ -112,6 +119,8 @@ module mw_gc_select
       victim_empty_q <= 1'b1;
       victim_sb_q    <= '0;
       pass_seq_q     <= '0;
+      alternate_q    <= 1'b0;
+      min_gain_q     <= '0;
     end else begin
       unique case (state_q)
         SelIdle: begin
@@ -124,10 +133,12 @@ module mw_gc_select
             victim_sent_q  <= 1'b0;
             victim_back_q  <= (cfg_i.part[req_part_i].policy != GcGreedy);
             victim_empty_q <= 1'b1;
+            alternate_q    <= req_alternate_i;
+            min_gain_q     <= min_gain_i;
           end
         end
         SelStart: begin
-          if (scan_req_ready_i) begin
+          if (scan_req_valid_o && scan_req_ready_i) begin
             state_q    <= SelScan;
             pass_seq_q <= write_seq_i;
           end
@@ -274,24 +285,54 @@ module mw_gc_select
 
   assign wear_nominate = wear_q.cold && (wear_q.high - wear_q.low > cfg_i.wl_threshold);
 
+  // Policy candidates: CLOSED with a gain of at least the minimum
+  logic [Lanes-1:0] lane_gain;
+  logic [Lanes-1:0] lane_aside;
+
+  for (genvar j = 0; j < Lanes; j++) begin : g_gain
+    logic [ValidCountWidth:0] gain;
+
+    assign gain = {1'b0, scan_q.entry[j].capacity} - {1'b0, scan_q.entry[j].count};
+    assign lane_gain[j] = lane_closed[j] && !gain[ValidCountWidth] &&
+                          (gain[ValidCountWidth-1:0] >= min_gain_q);
+    assign lane_aside[j] = lane_member[j] && (scan_q.entry[j].state == SbSetAside) &&
+                           (scan_q.entry[j].count == '0);
+  end
+
   // Stage 0: eligibility, age and the utilization numerator
+  typedef struct packed {
+    logic                       found;
+    logic [ValidCountWidth-1:0] count;
+    logic [SbWidth-1:0]         sb;
+  } low_t;
+
   logic                s0_valid_q;
   logic  [SbWidth-1:0] s0_base_q;
   lane_t [  Lanes-1:0] s0_lane_q;
+  low_t  [  Lanes-1:0] s0_low_q;
   logic                retire_found_q;
   logic  [SbWidth-1:0] retire_sb_q;
+  logic                aside_found_q;
+  logic  [SbWidth-1:0] aside_sb_q;
+  logic                head_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s0_valid_q     <= 1'b0;
       s0_base_q      <= '0;
       s0_lane_q      <= '0;
+      s0_low_q       <= '0;
       retire_found_q <= 1'b0;
       retire_sb_q    <= '0;
+      aside_found_q  <= 1'b0;
+      aside_sb_q     <= '0;
+      head_ok_q      <= 1'b0;
     end else begin
       s0_valid_q <= scan_valid_q;
       if (state_q == SelStart) begin
         retire_found_q <= 1'b0;
+        aside_found_q  <= 1'b0;
+        head_ok_q      <= 1'b0;
       end
       if (scan_valid_q) begin
         s0_base_q <= scan_q.base;
@@ -305,9 +346,22 @@ module mw_gc_select
             retire_sb_q    <= scan_q.base + SbWidth'(j);
           end
 
-          // A full superblock holds nothing to reclaim, so it is never scored
-          s0_lane_q[j].live <= lane_closed[j] &&
-                               (scan_q.entry[j].count != scan_q.entry[j].capacity);
+          // Keep the lowest SET_ASIDE index whose count has reached zero
+          if (lane_aside[j] && !aside_found_q) begin
+            aside_found_q <= 1'b1;
+            aside_sb_q    <= scan_q.base + SbWidth'(j);
+          end
+
+          // Check the gain of the greedy bucket head
+          if (lane_gain[j] && !victim_empty_q && (scan_q.base + SbWidth'(j) == victim_sb_q)) begin
+            head_ok_q <= 1'b1;
+          end
+
+          s0_low_q[j].found <= lane_gain[j];
+          s0_low_q[j].count <= scan_q.entry[j].count;
+          s0_low_q[j].sb    <= scan_q.base + SbWidth'(j);
+
+          s0_lane_q[j].live <= lane_gain[j];
           s0_lane_q[j].util <= '0;
           s0_lane_q[j].remainder <= {scan_q.entry[j].count, UtilWidth'(0)};
           s0_lane_q[j].capacity <= scan_q.entry[j].capacity;
@@ -472,38 +526,88 @@ module mw_gc_select
     end
   end
 
-  assign pipe_busy = scan_valid_q || wear_beat_valid_q || s0_valid_q || (|div_valid_q) || t_valid_q || m_valid_q || b_valid_q;
+  // Greedy fallback: lowest count with enough gain, ties to the lower index
+  function automatic low_t low_merge(input low_t left, input low_t right);
+    return (!left.found || (right.found && (right.count < left.count))) ? right : left;
+  endfunction
+
+  low_t low_beat;
+  logic low_valid_q;
+  low_t low_beat_q;
+  low_t low_q;
+
+  assign low_beat = low_merge(
+      low_merge(s0_low_q[0], s0_low_q[1]), low_merge(s0_low_q[2], s0_low_q[3])
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_valid_q <= 1'b0;
+      low_beat_q  <= '0;
+      low_q       <= '0;
+    end else begin
+      low_valid_q <= s0_valid_q;
+      if (s0_valid_q) begin
+        low_beat_q <= low_beat;
+      end
+      if (state_q == SelStart) begin
+        low_q.found <= 1'b0;
+      end else if (low_valid_q) begin
+        low_q <= low_merge(low_q, low_beat_q);
+      end
+    end
+  end
+
+  assign pipe_busy = scan_valid_q || wear_beat_valid_q || s0_valid_q || low_valid_q ||
+                     (|div_valid_q) || t_valid_q || m_valid_q || b_valid_q;
 
   // ---------------------------------------------------------------------------
   // Result
   // ---------------------------------------------------------------------------
 
-  logic finish;
+  logic               finish;
+  logic               policy_found;
+  logic [SbWidth-1:0] policy_sb;
+  logic               wear_take;
 
   assign finish = (state_q == SelDrain) && !pipe_busy && victim_back_q;
+
+  // Pick the policy's victim, then alternate it with wear nominations
+  always_comb begin
+    if (policy_q == GcGreedy) begin
+      policy_found = head_ok_q || low_q.found;
+      policy_sb    = head_ok_q ? victim_sb_q : low_q.sb;
+    end else begin
+      policy_found = best_q.found;
+      policy_sb    = best_q.sb;
+    end
+    wear_take = wear_nominate && (!alternate_q || !policy_found);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_valid_o  <= 1'b0;
       done_found_o  <= 1'b0;
       done_policy_o <= 1'b0;
+      done_wear_o   <= 1'b0;
       done_sb_o     <= '0;
     end else begin
       done_valid_o <= finish;
       if (finish) begin
-        done_policy_o <= !retire_found_q && !wear_nominate;
+        done_policy_o <= 1'b0;
+        done_wear_o   <= 1'b0;
+        done_found_o  <= 1'b1;
         if (retire_found_q) begin
-          done_found_o <= 1'b1;
-          done_sb_o    <= retire_sb_q;
-        end else if (wear_nominate) begin
-          done_found_o <= 1'b1;
-          done_sb_o    <= wear_q.cold_sb;
-        end else if (policy_q == GcGreedy) begin
-          done_found_o <= !victim_empty_q;
-          done_sb_o    <= victim_sb_q;
+          done_sb_o <= retire_sb_q;
+        end else if (aside_found_q) begin
+          done_sb_o <= aside_sb_q;
+        end else if (wear_take) begin
+          done_wear_o <= 1'b1;
+          done_sb_o   <= wear_q.cold_sb;
         end else begin
-          done_found_o <= best_q.found;
-          done_sb_o    <= best_q.sb;
+          done_policy_o <= 1'b1;
+          done_found_o  <= policy_found;
+          done_sb_o     <= policy_sb;
         end
       end
     end
@@ -522,6 +626,11 @@ module mw_gc_select
   `MW_ASSERT_KNOWN(a_done_known, done_valid_o)
   `MW_COVER(c_retiring_first, finish && retire_found_q)
   `MW_COVER(c_wear_nominated, finish && !retire_found_q && wear_nominate)
+  `MW_ASSERT(a_done_one_kind, done_valid_o |-> !(done_policy_o && done_wear_o))
   `MW_COVER(c_cost_benefit_pick, finish && (policy_q == GcCostBenefit) && best_q.found)
+  `MW_COVER(c_greedy_head_short,
+            finish && (policy_q == GcGreedy) && !victim_empty_q && !head_ok_q && low_q.found)
+  `MW_COVER(c_set_aside_pick, finish && !retire_found_q && aside_found_q)
+  `MW_COVER(c_wear_alternated, finish && wear_nominate && alternate_q && policy_found)
 
 endmodule

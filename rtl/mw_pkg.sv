@@ -997,6 +997,8 @@ package mw_pkg;
   localparam int unsigned NumGcBuffers = 256;
   localparam int unsigned GcBufWidth = 8;
   localparam int unsigned GcBufCountWidth = GcBufWidth + 1;
+  // Units of room for GC copies: free superblocks times a superblock's units
+  localparam int unsigned GcRoomWidth = ValidCountWidth + SbWidth + 1;
 
   // Statistics pulses, one cycle each
   typedef struct packed {
@@ -1006,6 +1008,7 @@ package mw_pkg;
     logic erased;        // a victim was erased and set FREE
     logic erase_failed;  // an erase returned ERASE_FAIL
     logic lost;          // a unit was committed as LOST
+    logic set_aside;     // a victim was set aside
   } gc_stat_t;
 
   // Source unit that stayed uncorrectable, or whose OOB names no unit of the partition

@@ -166,6 +166,12 @@ module mw_top
   /* verilator lint_off UNUSEDSIGNAL */
   gc_stat_t                                             gc_stat;
   /* verilator lint_on UNUSEDSIGNAL */
+  // GC space rules
+  // The allocator takes gc_status and drives gc_room, which stays zero until its side is in
+  /* verilator lint_off UNUSEDSIGNAL */
+  gc_part_status_t                                      gc_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire gc_room_t                                        gc_room = '0;
   logic                                                 jrnl_info_req_valid;
   logic            [       SbWidth-1:0]                 jrnl_info_req_sb;
   logic                                                 jrnl_info_req_ready;
@@ -547,6 +553,8 @@ module mw_top
       .mount_collect_i   (replay_collect),
       .free_count_i      (free_count),
       .write_seq_i       (write_seq),
+      .gc_room_i         (gc_room),
+      .part_status_o     (gc_status),
       .victim_req_valid_o(victim_req_valid),
       .victim_req_part_o (victim_req_part),
       .victim_req_ready_i(victim_req_ready),

@@ -16,6 +16,9 @@ module tb_gc;
   localparam int unsigned GcStart = 4;
   localparam int unsigned GcReserve = 2;
   localparam int unsigned PaceLimit = 64;
+  localparam int unsigned MinGain = Members * UnitsPerPlanePage;
+  localparam int unsigned SbUnits = Capacity;
+  localparam int unsigned WearSlack = 64;
   localparam int unsigned WatchdogCycles = 2000000;
   localparam logic [AddrWidth-1:0] MapBase = 40'h10_0000_0000;
   localparam logic [AddrWidth-1:0] BitmapBase = 40'h20_0000_0000;
@@ -107,6 +110,8 @@ module tb_gc;
   logic          [            1:0] host_waiting;
   logic          [            1:0] pace_hold;
   gc_stat_t                        stat;
+  gc_room_t                        gc_room;
+  gc_part_status_t                 part_status;
 
   mw_gc dut (
     .clk_i             (clk),
@@ -117,6 +122,8 @@ module tb_gc;
     .pwr_fail_i        (pwr_fail),
     .free_count_i      (free_count),
     .write_seq_i       (write_seq),
+    .gc_room_i         (gc_room),
+    .part_status_o     (part_status),
     .victim_req_valid_o(victim_req_valid),
     .victim_req_part_o (victim_req_part),
     .victim_req_ready_i(victim_req_ready),
@@ -183,6 +190,10 @@ module tb_gc;
   );
 
   assign pace_evt = '{host_placed: host_placed, gc_placed: gc_placed, host_waiting: host_waiting};
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) gc_room[p] = ValidCountWidth'(tb_room[p]);
+  end
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -522,7 +533,22 @@ module tb_gc;
   // Victim checks on the set port
   // ---------------------------------------------------------------------------
 
+  typedef enum int {
+    KindRetiring,
+    KindSetAside,
+    KindWear,
+    KindPolicy
+  } victim_kind_e;
+
   int expected_victim [2];  // -1: not checked
+  victim_kind_e expected_kind [2];
+  bit wear_last [2];
+  int unsigned alternations = 0;
+  int unsigned set_aside_seen = 0;
+  int unsigned fits_checked = 0;
+  bit check_fit = 1'b0;
+  int tb_room [2];
+  bit room_track = 1'b0;
   int unsigned victims_seen = 0;
   int unsigned victims_checked = 0;
   int unsigned wear_nominations = 0;
@@ -533,7 +559,9 @@ module tb_gc;
   int unsigned latch_part;
   int unsigned latch_valid;
   int unsigned latch_invalid;
+  int unsigned latch_capacity;
   int unsigned latched_invalid [2];
+  int unsigned latched_capacity [2];
   longint unsigned scan_pass_cycles = 0;
   longint unsigned zero_head [MaxSuperblocks];
   bit snapshot_tags [MaxSuperblocks][int];
@@ -553,17 +581,39 @@ module tb_gc;
       sb = set.sb;
       unique case (set.state)
         SbVictim: begin
+          victim_kind_e kind;
           victims_seen++;
-          if ((sbt[sb].state != SbClosed) && (sbt[sb].state != SbRetiring))
-            fail($sformatf("victim %0d is %s", sb, sbt[sb].state.name()));
+          if ((sbt[sb].state != SbClosed) && (sbt[sb].state != SbRetiring) &&
+              !((sbt[sb].state == SbSetAside) && (sbt[sb].count == 0)))
+            fail($sformatf("victim %0d is %s with count %0d", sb, sbt[sb].state.name(), sbt[sb].count));
           if ((sb < PartFirst[set.part]) || (sb > PartLast[set.part]) || (sbt[sb].part != set.part))
             fail($sformatf("victim %0d outside partition %0d", sb, set.part));
           if ((set.capacity != sbt[sb].capacity) || (set.owner != sbt[sb].owner) ||
               (set.close_seq != sbt[sb].close_seq))
             fail($sformatf("victim %0d set loses its capacity, owner or close sequence", sb));
-          if ((sbt[sb].state == SbClosed) && (sbt[sb].count == sbt[sb].capacity) &&
-              !((cfg.wl_threshold < 256) && wear_spread(set.part)))
-            fail($sformatf("victim %0d is full and was not nominated by wear leveling", sb));
+          kind = (expected_victim[set.part] >= 0) ? expected_kind[set.part] : kind_of(sb, set.part);
+          if ((kind == KindPolicy) && (sbt[sb].capacity < sbt[sb].count + MinGain))
+            fail($sformatf("policy victim %0d gains %0d of %0d, below the minimum %0d", sb,
+                           sbt[sb].capacity - sbt[sb].count, sbt[sb].capacity, MinGain));
+          if (check_fit) begin
+            int unsigned need;
+            int unsigned room;
+            need = sbt[sb].count;
+            for (int v = 0; v < block_total; v++) begin
+              if ((sbt[v].state == SbVictim) && (sbt[v].part == set.part))
+                need += sbt[v].count - relocs_open[v];
+            end
+            room = tb_room[set.part] + ((free_in(set.part) > 1) ? free_in(set.part) - 1 : 0) * SbUnits;
+            fits_checked++;
+            if ((sbt[sb].count != 0) && (need > room))
+              fail($sformatf("victim %0d needs %0d units of room, %0d left", sb, need, room));
+          end
+          if (kind == KindWear) begin
+            wear_last[set.part] = 1'b1;
+          end else if (kind == KindPolicy) begin
+            if (wear_last[set.part] && (coldest(set.part) >= 0)) alternations++;
+            wear_last[set.part] = 1'b0;
+          end
           if (expected_victim[set.part] >= 0) begin
             victims_checked++;
             if ((sbt[sb].state == SbClosed) && (cfg.wl_threshold < 256) && wear_spread(set.part))
@@ -573,10 +623,11 @@ module tb_gc;
                              expected_victim[set.part]));
           end
           expected_victim[set.part] = -1;
-          latch_pending = 1'b1;
+          latch_pending = (kind != KindWear);
           latch_part = set.part;
           latch_valid = info_given[sb].count;
           latch_invalid = info_given[sb].capacity - info_given[sb].count;
+          latch_capacity = info_given[sb].capacity;
           unlist(sb);
           sbt[sb].state = SbVictim;
           erase_seen[sb] = 1'b0;
@@ -612,6 +663,18 @@ module tb_gc;
             bad_seen++;
           end
         end
+        SbSetAside: begin
+          if (sbt[sb].state != SbVictim) fail($sformatf("set-aside of %0d in %s", sb, sbt[sb].state.name()));
+          if (sbt[sb].count == 0) fail($sformatf("set-aside of %0d with a count of zero", sb));
+          foreach (owner_of[k]) begin
+            ppa_t ppa;
+            ppa = PpaWidth'(k);
+            if ((ppa.block == sb) && !unrebuildable(ppa))
+              fail($sformatf("set-aside of %0d keeps map index %0d, which can be moved", sb, owner_of[k]));
+          end
+          sbt[sb].state = SbSetAside;
+          set_aside_seen++;
+        end
         default: fail($sformatf("unexpected set state %s", set.state.name()));
       endcase
     end
@@ -626,6 +689,28 @@ module tb_gc;
   always @(posedge clk) begin
     if (rst_n && zero_valid && (sbt[zero_sb].state == SbVictim)) note_zero(zero_sb);
   end
+
+  // A unit whose OOB cannot be rebuilt: it and another member of its parity group are uncorrectable
+  function automatic bit unrebuildable(ppa_t ppa);
+    int unsigned own;
+    if (!uncorr.exists(ppa_key(ppa))) return 1'b0;
+    own = member_of(ppa);
+    for (int m = 0; m < MaxMembers; m++) begin
+      if ((m != own) && sbt[ppa.block].mask[m] &&
+          uncorr.exists(ppa_key(member_ppa(ppa.block, ppa.page, m, ppa.unit))))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Kind of a victim that was not predicted
+  function automatic victim_kind_e kind_of(int unsigned sb, int unsigned part);
+    if (sbt[sb].state == SbRetiring) return KindRetiring;
+    if (sbt[sb].state == SbSetAside) return KindSetAside;
+    if ((cfg.wl_threshold < 256) && wear_spread(part) && (int'(sb) == coldest(part)) && !wear_last[part])
+      return KindWear;
+    return KindPolicy;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Map cache
@@ -984,7 +1069,10 @@ module tb_gc;
         p.unit = gc_unit;
         p.due = cycles + $urandom_range(commit_delay_min, commit_delay_max);
         p.no_space = ($urandom_range(0, 99) < no_space_pct);
-        if (!p.no_space) gc_placed[gc_unit.part] <= 1'b1;
+        if (!p.no_space) begin
+          gc_placed[gc_unit.part] <= 1'b1;
+          if (room_track && (tb_room[gc_unit.part] > 0)) tb_room[gc_unit.part]--;
+        end
         reloc_pending.push_back(p);
       end
       if (!hold_commits) begin
@@ -1077,8 +1165,11 @@ module tb_gc;
   bit host_want [2];
   longint unsigned debt [2];
   bit running_q [2];
+  int unsigned latched_capacity_q [2];
   longint unsigned limit_q [2];
+  longint unsigned scaled_q [2];
   longint unsigned spare_q [2];
+  bit wear_reference = 1'b1;
   int unsigned holds_seen = 0;
 
   always @(posedge clk) begin
@@ -1117,14 +1208,17 @@ module tb_gc;
         debt[p] = 0;
         running_q[p] = 1'b0;
         limit_q[p] = 0;
+        scaled_q[p] = 0;
         spare_q[p] = 0;
+        latched_capacity[p] = 0;
+        latched_capacity_q[p] = 0;
       end
     end else begin
       for (int p = 0; p < parts_total; p++) begin
         bit running;
         longint unsigned next;
         running = cfg.enable && state_ready && cfg.part[p].enable && (free_count[p] <= GcStart);
-        if (pace_hold[p]) begin
+        if (pace_hold[p] && wear_reference) begin
           holds_seen++;
           if (!running_q[p] || (debt[p] <= limit_q[p]))
             fail($sformatf("partition %0d held with debt %0d and limit %0d", p, debt[p], limit_q[p]));
@@ -1136,14 +1230,19 @@ module tb_gc;
           next = 0;
           latched_valid[p] = 0;
           latched_invalid[p] = 0;
-        end else if (latch_pending && mask_rsp_valid && (latch_part == p)) begin
+        end
+        if (!(running && !running_q[p]) && latch_pending && mask_rsp_valid && (latch_part == p)) begin
           latched_valid[p] = latch_valid;
           latched_invalid[p] = latch_invalid;
+          latched_capacity[p] = latch_capacity;
         end
         debt[p] = next;
         running_q[p] = running;
-        // the limit follows the free count two cycles later, its factors being registered
-        limit_q[p] = PaceLimit * spare_q[p];
+        // the limit follows its factors, each registered: capacity scaled in 1/1024, then the
+        // free superblocks above the reserve
+        limit_q[p] = scaled_q[p] * spare_q[p];
+        scaled_q[p] = (PaceLimit * longint'(latched_capacity_q[p])) / 1024;
+        latched_capacity_q[p] = latched_capacity[p];
         spare_q[p] = (free_count[p] > GcReserve) ? free_count[p] - GcReserve : 0;
       end
       if (mask_rsp_valid) latch_pending = 1'b0;
@@ -1175,49 +1274,43 @@ module tb_gc;
     return (u == 0) ? 65535 : (128 * (256 - u)) / u;
   endfunction
 
-  // Independent victim choice: RETIRING first, then the partition's policy
-  function automatic int predict_victim(int unsigned part, longint unsigned w);
+  function automatic bit gains(int unsigned sb);
+    return sbt[sb].capacity >= sbt[sb].count + MinGain;
+  endfunction
+
+  // Coldest CLOSED superblock of the partition, lowest index on ties
+  function automatic int coldest(int unsigned part);
+    int cold;
+    cold = -1;
+    for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
+      if ((sbt[sb].part == part) && (sbt[sb].state == SbClosed) &&
+          ((cold < 0) || (sbt[sb].erase_count < sbt[cold].erase_count)))
+        cold = sb;
+    end
+    return cold;
+  endfunction
+
+  // Policy choice among CLOSED superblocks that gain at least the minimum
+  function automatic int policy_victim(int unsigned part, longint unsigned w);
     int best;
     longint unsigned best_score;
-    for (int sb = 0; sb < int'(scan_blocks); sb++) begin
-      if ((sb >= PartFirst[part]) && (sb <= PartLast[part]) && (sbt[sb].part == part) &&
-          (sbt[sb].state == SbRetiring))
-        return sb;
-    end
-    begin
-      int cold;
-      int unsigned high;
-      int unsigned low;
-      bit any;
-      cold = -1;
-      any = 1'b0;
-      high = 0;
-      low = 0;
-      for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
-        if ((sbt[sb].part != part) || (sbt[sb].state == SbBad)) continue;
-        if (!any || (sbt[sb].erase_count > high)) high = sbt[sb].erase_count;
-        if (!any || (sbt[sb].erase_count < low)) low = sbt[sb].erase_count;
-        any = 1'b1;
-        if ((sbt[sb].state == SbClosed) && ((cold < 0) || (sbt[sb].erase_count < sbt[cold].erase_count)))
-          cold = sb;
-      end
-      if ((cold >= 0) && (high - low > cfg.wl_threshold)) return cold;
-    end
-    // A full superblock frees nothing and is never the policy's choice
+    best = -1;
+    best_score = 0;
     if (cfg.part[part].policy == GcGreedy) begin
       int head;
       head = greedy_head(part);
-      if ((head >= 0) && (sbt[head].count == sbt[head].capacity)) return -1;
-      return head;
+      if ((head >= 0) && gains(head)) return head;
+      for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
+        if ((sbt[sb].state != SbClosed) || (sbt[sb].part != part) || !gains(sb)) continue;
+        if ((best < 0) || (sbt[sb].count < sbt[best].count)) best = sb;
+      end
+      return best;
     end
-    best = -1;
-    best_score = 0;
     for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
       longint unsigned u;
       longint unsigned age;
       longint unsigned score;
-      if ((sbt[sb].state != SbClosed) || (sbt[sb].part != part)) continue;
-      if (sbt[sb].count == sbt[sb].capacity) continue;
+      if ((sbt[sb].state != SbClosed) || (sbt[sb].part != part) || !gains(sb)) continue;
       u = (256 * longint'(sbt[sb].count)) / sbt[sb].capacity;
       if (u > 255) u = 255;
       age = (sbt[sb].close_seq >= w) ? 0 : w - sbt[sb].close_seq;
@@ -1229,6 +1322,33 @@ module tb_gc;
       end
     end
     return best;
+  endfunction
+
+  // Independent victim choice: RETIRING, SET_ASIDE at zero, wear in turn with the policy
+  function automatic int predict_victim(int unsigned part, longint unsigned w,
+                                        output victim_kind_e kind);
+    int policy;
+    int cold;
+    for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
+      if ((sbt[sb].part == part) && (sbt[sb].state == SbRetiring)) begin
+        kind = KindRetiring;
+        return sb;
+      end
+    end
+    for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
+      if ((sbt[sb].part == part) && (sbt[sb].state == SbSetAside) && (sbt[sb].count == 0)) begin
+        kind = KindSetAside;
+        return sb;
+      end
+    end
+    policy = policy_victim(part, w);
+    cold = coldest(part);
+    if ((cold >= 0) && wear_spread(part) && (!wear_last[part] || (policy < 0))) begin
+      kind = KindWear;
+      return cold;
+    end
+    kind = KindPolicy;
+    return policy;
   endfunction
 
   function automatic bit wear_spread(int unsigned part);
@@ -1250,7 +1370,7 @@ module tb_gc;
     if (rst_n && predict && scan_req_valid && scan_req_ready) begin
       int unsigned part;
       part = (scan_req_start >= PartFirst[1]) ? 1 : 0;
-      expected_victim[part] = predict_victim(part, write_seq);
+      expected_victim[part] = predict_victim(part, write_seq, expected_kind[part]);
     end
   end
 
@@ -1271,6 +1391,7 @@ module tb_gc;
   int unsigned stat_erased = 0;
   int unsigned stat_erase_failed = 0;
   int unsigned stat_lost = 0;
+  int unsigned stat_set_aside = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1280,6 +1401,7 @@ module tb_gc;
       stat_erased += stat.erased;
       stat_erase_failed += stat.erase_failed;
       stat_lost += stat.lost;
+      stat_set_aside += stat.set_aside;
     end
   end
 
@@ -1301,6 +1423,8 @@ module tb_gc;
       host_wait[p] = 0;
       latched_valid[p] = 0;
       latched_invalid[p] = 0;
+      wear_last[p] = 1'b0;
+      tb_room[p] = 100000;
     end
     foreach (sbt[sb]) begin
       sbt[sb].state = SbBad;
