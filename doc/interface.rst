@@ -2446,7 +2446,7 @@ The limit is proportional to the victim's capacity, so the slack it gives is
 the same number of host units at every geometry. At the default PACE_LIMIT of
 4,096 each free superblock above GC_RESERVE allows four capacities of debt.
 
-While a nominated victim of the partition is in its bitmap pass, the debt is
+While a nominated victim of the partition has units to come, the debt is
 neither raised nor lowered and does not hold host units. Wear pacing applies
 instead (see `Wear leveling`_).
 
@@ -2517,9 +2517,10 @@ data only while its free count is at or below GC_START. A nominated victim
 needs room like any victim.
 
 A nominated victim is mostly valid, so its copies are paced outside the debt,
-at one half of the partition's program bandwidth. While it is in its bitmap
-pass the partition keeps a wear balance B, which starts at zero when the
-victim is selected. Each host unit placed adds one and each GC unit placed
+at one half of the partition's program bandwidth. While it has units to come
+(its bitmap pass, and every unit it read that has not yet been handed to the
+GC stream or dropped) the partition keeps a wear balance B, which starts at
+zero when the victim is selected. Each host unit placed adds one and each GC unit placed
 subtracts one, with B clamped at zero, and host units wait while B exceeds 64.
 The host and the copies therefore take turns one unit each while both are
 waiting, and the copies run at the full rate when the host is idle. Each

@@ -188,9 +188,6 @@ module mw_gc
         CtxPass: begin
           passing[ctx_part_q[c]] = 1'b1;
           ctx_pass[c] = 1'b1;
-          if (ctx_wear_q[c]) begin
-            wearing[ctx_part_q[c]] = 1'b1;
-          end
           if (!ctx_started_q[c]) begin
             pass_any  = 1'b1;
             pass_pick = GcVictimWidth'(c);
@@ -209,6 +206,11 @@ module mw_gc
         default: ;
       endcase
       ctx_busy[c] = (ctx_state_q[c] != CtxFree);
+
+      // A wear nomination is paced by share until its last unit has gone to the allocator
+      if (ctx_wear_q[c] && (ctx_pass[c] || (ctx_busy[c] && (upstream[c] != '0)))) begin
+        wearing[ctx_part_q[c]] = 1'b1;
+      end
       if (((ctx_state_q[c] == CtxPass) || (ctx_state_q[c] == CtxDrain) ||
            (ctx_state_q[c] == CtxCheck) || (ctx_state_q[c] == CtxBackoff)) && !ctx_stalled_q[c]) begin
         collecting[ctx_part_q[c]] = 1'b1;

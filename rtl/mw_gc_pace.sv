@@ -13,7 +13,7 @@ module mw_gc_pace
     input logic [1:0][SbWidth:0] free_count_i,
     input logic [1:0]            running_i,
     input logic [1:0]            collecting_i,
-    // A wear nomination of the partition is in its bitmap pass
+    // A wear nomination of the partition has units to come
     input logic [1:0]            wear_i,
 
     // Victim counts latched at selection

@@ -251,6 +251,8 @@ module tb_gc;
   longint unsigned seq_next = 1;
   int unsigned zero_queue [$];
   int unsigned scan_blocks = NumBlocks;
+  bit unique_fill = 1'b0;
+  int unsigned unique_next [2];
 
   function automatic int unsigned ppa_key(ppa_t ppa);
     return int'(ppa);
@@ -364,7 +366,12 @@ module tb_gc;
           int unsigned idx;
           ppa_t ppa;
           oob_t oob;
-          idx = MapFirst[part] + $urandom_range(0, MapSpan - 1);
+          if (unique_fill) begin
+            idx = MapFirst[part] + unique_next[part];
+            unique_next[part]++;
+          end else begin
+            idx = MapFirst[part] + $urandom_range(0, MapSpan - 1);
+          end
           ppa = member_ppa(sb, page, m, u);
           oob = '0;
           oob.kind = OobHost;
@@ -544,6 +551,8 @@ module tb_gc;
   victim_kind_e expected_kind [2];
   bit wear_last [2];
   int unsigned alternations = 0;
+  int unsigned victim_log [$];
+  longint unsigned victim_set_time [2];
   int unsigned set_aside_seen = 0;
   int unsigned fits_checked = 0;
   bit check_fit = 1'b0;
@@ -591,7 +600,11 @@ module tb_gc;
           if ((set.capacity != sbt[sb].capacity) || (set.owner != sbt[sb].owner) ||
               (set.close_seq != sbt[sb].close_seq))
             fail($sformatf("victim %0d set loses its capacity, owner or close sequence", sb));
-          kind = (expected_victim[set.part] >= 0) ? expected_kind[set.part] : kind_of(sb, set.part);
+          kind = scan_seen[set.part] ? scan_kind[set.part] : kind_of(sb, set.part);
+          if ((kind == KindWear) && (int'(sb) != scan_victim[set.part]))
+            fail($sformatf("victim %0d taken where superblock %0d was nominated", sb,
+                           scan_victim[set.part]));
+          scan_seen[set.part] = 1'b0;
           if ((kind == KindPolicy) && (sbt[sb].capacity < sbt[sb].count + MinGain))
             fail($sformatf("policy victim %0d gains %0d of %0d, below the minimum %0d", sb,
                            sbt[sb].capacity - sbt[sb].count, sbt[sb].capacity, MinGain));
@@ -623,6 +636,9 @@ module tb_gc;
                              expected_victim[set.part]));
           end
           expected_victim[set.part] = -1;
+          victim_log.push_back(sb);
+          victim_set_time[set.part] = cycles;
+          if ((kind == KindWear) && (set.part == 0)) wear_window_open(sb);
           latch_pending = (kind != KindWear);
           latch_part = set.part;
           latch_valid = info_given[sb].count;
@@ -707,7 +723,9 @@ module tb_gc;
   function automatic victim_kind_e kind_of(int unsigned sb, int unsigned part);
     if (sbt[sb].state == SbRetiring) return KindRetiring;
     if (sbt[sb].state == SbSetAside) return KindSetAside;
-    if ((cfg.wl_threshold < 256) && wear_spread(part) && (int'(sb) == coldest(part)) && !wear_last[part])
+    // Without a prediction, any CLOSED superblock as cold as the coldest counts as nominated
+    if ((cfg.wl_threshold < 256) && wear_spread(part) && (coldest(part) >= 0) &&
+        (sbt[sb].erase_count <= sbt[coldest(part)].erase_count))
       return KindWear;
     return KindPolicy;
   endfunction
@@ -753,6 +771,7 @@ module tb_gc;
         if (mapc_req.addr >= BitmapBase) begin
           p.rsp.rdata = bitmap_word(mapc_req.addr);
           bitmap_reads++;
+
         end else begin
           int unsigned idx;
           idx = int'((mapc_req.addr - MapBase) >> 2);
@@ -766,6 +785,7 @@ module tb_gc;
         if (mapc_pending[k].due <= cycles) begin
           mapc_rsp_valid <= 1'b1;
           mapc_rsp <= mapc_pending[k].rsp;
+
           mapc_pending.delete(k);
           break;
         end
@@ -782,6 +802,7 @@ module tb_gc;
     longint unsigned due;
     logic [AddrWidth-1:0] addr;
     bit oob_only;
+    longint unsigned issued;
   } read_pending_t;
 
   read_pending_t read_pending [$];
@@ -825,10 +846,12 @@ module tb_gc;
         p.done.oob = p.done.err ? oob_t'({$urandom, $urandom, $urandom, $urandom}) :
                      oob_of.exists(ppa_key(rd_req.ppa)) ? oob_of[ppa_key(rd_req.ppa)] : '0;
         p.due = cycles + $urandom_range(10, 120);
+        p.issued = cycles;
         p.addr = rd_req.addr;
         p.oob_only = rd_req.oob_only;
         if (rd_req.oob_only) oob_reads++;
         else reads_issued++;
+
         read_pending.push_back(p);
       end
       if (read_due()) begin
@@ -1170,6 +1193,18 @@ module tb_gc;
   longint unsigned scaled_q [2];
   longint unsigned spare_q [2];
   bit wear_reference = 1'b1;
+  bit pace_converse = 1'b0;
+  int unsigned holds_full = 0;
+  int unsigned holds_shrunken = 0;
+
+  // A victim of the partition has been copied for a while and still holds valid units
+  function automatic bit copying(int unsigned part);
+    if (cycles < victim_set_time[part] + 16) return 1'b0;
+    for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
+      if ((sbt[sb].state == SbVictim) && (sbt[sb].count != 0)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
   int unsigned holds_seen = 0;
 
   always @(posedge clk) begin
@@ -1223,6 +1258,12 @@ module tb_gc;
           if (!running_q[p] || (debt[p] <= limit_q[p]))
             fail($sformatf("partition %0d held with debt %0d and limit %0d", p, debt[p], limit_q[p]));
         end
+        if (pace_converse && running_q[p] && copying(p) && (debt[p] > limit_q[p]) && !pace_hold[p])
+          fail($sformatf("partition %0d not held with debt %0d above limit %0d", p, debt[p], limit_q[p]));
+        if (pace_converse && pace_hold[p] && copying(p)) begin
+          if (latched_capacity_q[p] == Capacity) holds_full++;
+          else holds_shrunken++;
+        end
         next = debt[p];
         if (pace_evt.host_placed[p]) next += latched_valid[p];
         if (pace_evt.gc_placed[p]) next = (next > latched_invalid[p]) ? next - latched_invalid[p] : 0;
@@ -1262,6 +1303,124 @@ module tb_gc;
             break;
           end
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Wear pacing and partition status
+  // ---------------------------------------------------------------------------
+
+  // A nominated victim trades host units for copies one for one until its last unit has
+  // gone to the allocator. Each cycle is kept and judged once the victim's last hand-off is known.
+  typedef struct {
+    longint unsigned cycle;
+    bit hold;
+    bit running;
+    int balance;
+    int unsigned host;
+    int unsigned gc;
+  } wear_sample_t;
+
+  bit wear_window = 1'b0;
+  int unsigned wear_sb;
+  longint unsigned wear_start;
+  longint unsigned wear_handoff;
+  int wear_balance;
+  int unsigned wear_host;
+  int unsigned wear_gc;
+  wear_sample_t wear_samples [$];
+  int unsigned wear_windows = 0;
+  int unsigned wear_hold_cycles = 0;
+  localparam int unsigned WearTolerance = 24;
+
+  function automatic void wear_window_close();
+    int unsigned host_end;
+    int unsigned gc_end;
+    if (!wear_window) return;
+    wear_window = 1'b0;
+    host_end = 0;
+    gc_end = 0;
+    foreach (wear_samples[k]) begin
+      wear_sample_t w;
+      w = wear_samples[k];
+      if ((w.cycle < wear_start + WearTolerance) || (w.cycle + WearTolerance > wear_handoff)) continue;
+      host_end = w.host;
+      gc_end = w.gc;
+      if (w.hold) begin
+        wear_hold_cycles++;
+        if (w.balance + WearTolerance <= WearSlack)
+          fail($sformatf("host held by wear victim %0d at balance %0d", wear_sb, w.balance));
+      end else if (w.running && (w.balance > WearSlack + WearTolerance)) begin
+        fail($sformatf("host not held by wear victim %0d at balance %0d", wear_sb, w.balance));
+      end
+    end
+    if (host_end > gc_end + WearSlack + WearTolerance)
+      fail($sformatf("wear victim %0d: %0d host units against %0d copies", wear_sb, host_end, gc_end));
+    $display("[%0t] wear victim %0d: %0d host units and %0d GC units while its copies went out",
+             $time, wear_sb, host_end, gc_end);
+    wear_samples.delete();
+  endfunction
+
+  function automatic void wear_window_open(int unsigned sb);
+    wear_window_close();
+    wear_window = 1'b1;
+    wear_sb = sb;
+    wear_start = cycles;
+    wear_handoff = cycles;
+    wear_balance = 0;
+    wear_host = 0;
+    wear_gc = 0;
+    wear_windows++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wear_window = 1'b0;
+      wear_samples.delete();
+    end else if (wear_window) begin
+      if (pace_evt.host_placed[0] && !pace_evt.gc_placed[0]) wear_balance++;
+      if (pace_evt.gc_placed[0] && !pace_evt.host_placed[0] && (wear_balance > 0)) wear_balance--;
+      wear_host += pace_evt.host_placed[0];
+      wear_gc += pace_evt.gc_placed[0];
+      wear_samples.push_back('{cycle: cycles, hold: pace_hold[0], running: running_q[0],
+                               balance: wear_balance, host: wear_host, gc: wear_gc});
+      if (gc_unit_valid && gc_unit_ready && (gc_unit.expected.ppa.block == wear_sb))
+        wear_handoff = cycles;
+      if ((sbt[wear_sb].state == SbFree) || (sbt[wear_sb].state == SbBad) ||
+          (sbt[wear_sb].state == SbSetAside))
+        wear_window_close();
+    end
+  end
+
+  // Units to come while a GC read is outstanding, and no victim only with none in collection
+  int unsigned no_victim_clash [2];
+  int unsigned pending_cycles [2];
+  int unsigned no_victim_cycles [2];
+
+  function automatic bit victim_in(int unsigned part);
+    for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
+      if ((sbt[sb].state == SbVictim) && (sbt[sb].part == part)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < parts_total; p++) no_victim_clash[p] = 0;
+    end else begin
+      foreach (read_pending[k]) begin
+        int unsigned p;
+        p = sbt[read_pending[k].done.ppa.block].part;
+        if ((cycles > read_pending[k].issued + 2) && !part_status.units_pending[p])
+          fail($sformatf("partition %0d shows no units to come with a GC read outstanding", p));
+      end
+      for (int p = 0; p < parts_total; p++) begin
+        pending_cycles[p] += part_status.units_pending[p];
+        no_victim_cycles[p] += part_status.no_victim[p];
+        no_victim_clash[p] = (part_status.no_victim[p] && victim_in(p)) ? no_victim_clash[p] + 1 : 0;
+        if (no_victim_clash[p] > 16)
+          fail($sformatf("partition %0d shows no victim with one in collection", p));
       end
     end
   end
@@ -1366,11 +1525,24 @@ module tb_gc;
 
   bit predict = 1'b0;
 
+  // The kind of each selection's victim is predicted at the start of its scan, and the
+  // victim itself too when no host traffic can change the counts meanwhile
+  bit scan_seen [2];
+  victim_kind_e scan_kind [2];
+  int scan_victim [2];
+
   always @(posedge clk) begin
-    if (rst_n && predict && scan_req_valid && scan_req_ready) begin
+    if (!rst_n) begin
+      scan_seen = '{1'b0, 1'b0};
+    end else if (scan_req_valid && scan_req_ready) begin
       int unsigned part;
       part = (scan_req_start >= PartFirst[1]) ? 1 : 0;
-      expected_victim[part] = predict_victim(part, write_seq, expected_kind[part]);
+      scan_victim[part] = predict_victim(part, write_seq, scan_kind[part]);
+      scan_seen[part] = 1'b1;
+      if (predict) begin
+        expected_victim[part] = scan_victim[part];
+        expected_kind[part] = scan_kind[part];
+      end
     end
   end
 
@@ -1532,6 +1704,86 @@ module tb_gc;
   task automatic set_policy(gc_policy_e policy);
     cfg.part[0].policy = policy;
     cfg.part[1].policy = policy;
+  endtask
+
+  // Unmap units of a superblock until its count is keep
+  function automatic void thin(int unsigned sb, int unsigned keep);
+    int unsigned indexes [$];
+    foreach (owner_of[k]) begin
+      ppa_t ppa;
+      ppa = PpaWidth'(k);
+      if (ppa.block == sb) indexes.push_back(owner_of[k]);
+    end
+    while ((sbt[sb].count > keep) && (indexes.size() != 0)) remap(indexes.pop_front(), '0);
+    if (sbt[sb].count != keep) fail($sformatf("setup: superblock %0d count %0d, not %0d", sb,
+                                              sbt[sb].count, keep));
+  endfunction
+
+  // Partition 0 holds a directed case with unique map indexes, superblock 0 short of two
+  // members; partition 1 stays free and out of GC
+  task automatic directed_setup(gc_policy_e policy, int unsigned free_sbs);
+    do_reset();
+    set_policy(policy);
+    unique_fill = 1'b1;
+    for (int p = 0; p < parts_total; p++) begin
+      unique_next[p] = 0;
+      cfg.part[p].capacity = (LbaWidth + 1)'(4000);
+      for (int sb = PartFirst[p]; sb <= PartLast[p]; sb++) begin
+        sbt[sb].mask = full_mask();
+        sbt[sb].erase_count = 5;
+        sbt[sb].part = p;
+        sbt[sb].state = SbFree;
+      end
+    end
+    for (int p = 0; p < parts_total; p++) begin
+      sbt[HostDest[p]].state = SbOpen;
+      sbt[GcDest[p]].state = SbOpen;
+    end
+    sbt[0].mask = full_mask() & ~(MaxMembers'(1) << stripe_member(0)) &
+                  ~(MaxMembers'(1) << stripe_member(1));
+    for (int sb = 0; sb < 12 - int'(free_sbs); sb++) fill_superblock(sb, 0, SbClosed);
+    write_seq = WriteSeqWidth'(seq_next + 100);
+    victim_log.delete();
+  endtask
+
+  task automatic directed_end();
+    state_ready = 1'b0;
+    predict = 1'b0;
+    check_fit = 1'b0;
+    room_track = 1'b0;
+    unique_fill = 1'b0;
+    for (int p = 0; p < parts_total; p++) cfg.part[p].capacity = (LbaWidth + 1)'(MapSpan);
+    audit();
+  endtask
+
+  function automatic string log_text();
+    string text;
+    text = "";
+    foreach (victim_log[k]) text = {text, $sformatf(" %0d", victim_log[k])};
+    return text;
+  endfunction
+
+  // Run an idle stretch and check that the partition stops collecting
+  task automatic expect_idle(int unsigned part, int unsigned span);
+    int unsigned victims_before;
+    int unsigned pending_before;
+    int unsigned no_victim_before;
+    victims_before = victims_seen;
+    pending_before = pending_cycles[part];
+    no_victim_before = no_victim_cycles[part];
+    repeat (span) @(posedge clk);
+    if (victims_seen != victims_before)
+      fail($sformatf("partition %0d chose %0d victims while idle", part, victims_seen - victims_before));
+    if (!part_status.no_victim[part]) fail($sformatf("partition %0d does not show no victim", part));
+    if ((pending_cycles[part] - pending_before) * 10 > span)
+      fail($sformatf("partition %0d shows units to come in %0d of %0d idle cycles", part,
+                     pending_cycles[part] - pending_before, span));
+    if ((no_victim_cycles[part] - no_victim_before) * 2 < span)
+      fail($sformatf("partition %0d shows no victim in only %0d of %0d idle cycles", part,
+                     no_victim_cycles[part] - no_victim_before, span));
+    $display("[%0t] partition %0d idle: units to come in %0d of %0d cycles, no victim in %0d", $time,
+             part, pending_cycles[part] - pending_before, span,
+             no_victim_cycles[part] - no_victim_before);
   endtask
 
   initial begin
@@ -1743,6 +1995,145 @@ module tb_gc;
     state_ready = 1'b0;
     audit();
 
+    // Minimum gain: a superblock short of two members heads the lowest bucket nearly full
+    for (int round = 0; round < 2; round++) begin
+      gc_policy_e policy;
+      policy = (round == 0) ? GcGreedy : GcCostBenefit;
+      $display("[%0t] minimum gain of %0d under %s, short superblock at the bucket head", $time,
+               MinGain, policy.name());
+      directed_setup(policy, 0);
+      thin(0, 70);
+      thin(1, 76);
+      thin(2, 74);
+      if (greedy_head(0) != 0) fail("setup: superblock 0 does not head the lowest bucket");
+      predict = 1'b1;
+      state_ready = 1'b1;
+      settle(200000);
+      $display("[%0t] victims:%s", $time, log_text());
+      if ((victim_log.size() != 2) || !(((victim_log[0] == 2) && (victim_log[1] == 1)) ||
+                                        ((policy == GcCostBenefit) && (victim_log[0] == 1) &&
+                                         (victim_log[1] == 2))))
+        fail($sformatf("%s took victims%s, expected 2 then 1", policy.name(), log_text()));
+      expect_idle(0, 20000);
+      directed_end();
+    end
+
+    // Room: the chosen victim waits until its copies fit
+    $display("[%0t] room for the copies: one free superblock, GC superblock short of room", $time);
+    begin
+      int unsigned victims_before;
+      directed_setup(GcGreedy, 1);
+      thin(0, 70);
+      thin(1, 76);
+      thin(2, 74);
+      tb_room[0] = 60;
+      room_track = 1'b1;
+      check_fit = 1'b1;
+      predict = 1'b1;
+      state_ready = 1'b1;
+      victims_before = victims_seen;
+      expect_idle(0, 8000);
+      tb_room[0] = 80;
+      settle(200000);
+      $display("[%0t] victims:%s, %0d units left in the GC superblock", $time, log_text(), tb_room[0]);
+      if ((victim_log.size() != 2) || (victim_log[0] != 2) || (victim_log[1] != 1))
+        fail($sformatf("room case took victims%s, expected 2 then 1", log_text()));
+      if (fits_checked < 2) fail("room never checked");
+      directed_end();
+    end
+
+    // Set-aside: a victim whose last units cannot be rebuilt frees its slot
+    $display("[%0t] set-aside victim", $time);
+    begin
+      int unsigned stuck_idx [$];
+      int unsigned lost_before;
+      directed_setup(GcGreedy, 0);
+      thin(1, 40);
+      foreach (owner_of[k]) begin
+        ppa_t first;
+        first = PpaWidth'(k);
+        if ((first.block != 1) || (stuck_idx.size() != 0)) continue;
+        for (int m = 0; m < MaxMembers; m++) begin
+          ppa_t other;
+          other = member_ppa(1, first.page, m, first.unit);
+          if ((m != member_of(first)) && owner_of.exists(ppa_key(other)) && (stuck_idx.size() == 0)) begin
+            uncorr[k] = 1;
+            uncorr[ppa_key(other)] = 1;
+            stuck_idx.push_back(owner_of[k]);
+            stuck_idx.push_back(owner_of[ppa_key(other)]);
+          end
+        end
+      end
+      if (stuck_idx.size() != 2) fail("setup: no two valid units in one parity group");
+      lost_before = lost_committed;
+      predict = 1'b1;
+      state_ready = 1'b1;
+      settle(200000);
+      if ((sbt[1].state != SbSetAside) || (sbt[1].count != 2))
+        fail($sformatf("superblock 1 is %s with count %0d, expected SET_ASIDE with 2",
+                       sbt[1].state.name(), sbt[1].count));
+      if ((set_aside_seen != 1) || (stat_set_aside != 1))
+        fail($sformatf("%0d set-asides, %0d counted", set_aside_seen, stat_set_aside));
+      if (lost_committed != lost_before) fail("a unit that cannot be rebuilt was committed LOST");
+      expect_idle(0, 8000);
+      $display("[%0t] superblock 1 set aside with 2 units, host overwrites them", $time);
+      foreach (stuck_idx[k]) remap(stuck_idx[k], '{valid: 1'b1, lost: 1'b0, ppa: dest_ppa(0, 1'b0)});
+      settle(200000);
+      if (sbt[1].state != SbFree) fail($sformatf("set-aside superblock 1 ends %s", sbt[1].state.name()));
+      $display("[%0t] victims:%s", $time, log_text());
+      directed_end();
+    end
+
+    // Pacing limit in proportion to the victim's capacity, checked both ways
+    $display("[%0t] pacing limit proportional to capacity", $time);
+    directed_setup(GcGreedy, 3);
+    thin(0, 40);
+    thin(1, 60);
+    thin(2, 70);
+    pace_converse = 1'b1;
+    trim_pct = 0;
+    host_pct = 100;
+    host_traffic = 1'b1;
+    state_ready = 1'b1;
+    settle(300000);
+    host_traffic = 1'b0;
+    settle(300000);
+    pace_converse = 1'b0;
+    $display("[%0t] victims:%s, held cycles %0d at capacity %0d and %0d at %0d", $time, log_text(),
+             holds_shrunken, 80, holds_full, Capacity);
+    if ((holds_shrunken == 0) || (holds_full == 0)) fail("pacing not exercised at both capacities");
+    directed_end();
+
+    // Wear leveling: nominated copies share bandwidth and alternate with policy victims
+    $display("[%0t] wear pacing under host writes", $time);
+    do_reset();
+    set_policy(GcGreedy);
+    format_and_fill(0);
+    for (int sb = PartFirst[0]; sb <= PartLast[0]; sb++) sbt[sb].erase_count = 40;
+    sbt[3].erase_count = 0;
+    sbt[7].erase_count = 2;
+    cfg.wl_threshold = 16'd12;
+    wear_reference = 1'b0;
+    host_pct = 100;
+    host_traffic = 1'b1;
+    refill = 1'b1;
+    state_ready = 1'b1;
+    repeat (200000) @(posedge clk);
+    host_traffic = 1'b0;
+    refill = 1'b0;
+    settle(400000);
+    state_ready = 1'b0;
+    cfg.wl_threshold = 16'd256;
+    wear_reference = 1'b1;
+    host_pct = 10;
+    trim_pct = 10;
+    audit();
+    $display("[%0t] %0d wear passes, host held %0d cycles in them, %0d alternations", $time,
+             wear_windows, wear_hold_cycles, alternations);
+    if (wear_windows < 2) fail("too few wear passes");
+    if (wear_hold_cycles == 0) fail("wear pacing never held the host");
+    if (alternations < 2) fail("wear nominations never gave way to a policy victim");
+
     // Totals
     if (relocated < 200) fail($sformatf("only %0d relocations", relocated));
     if (cas_failed < 10) fail($sformatf("only %0d CAS failures", cas_failed));
@@ -1751,6 +2142,7 @@ module tb_gc;
     if (holds_seen == 0) fail("pacing never held a host unit");
     if (stat_relocated != relocated) fail("relocated statistic disagrees");
     if (stat_lost != lost_committed) fail("lost statistic disagrees");
+    if (stat_set_aside != set_aside_seen) fail("set-aside statistic disagrees");
     $display("[%0t] %0d victims, %0d erased, %0d BAD, %0d relocated, %0d CAS failed, %0d lost, %0d reads, %0d OOB reads",
              $time, victims_seen, erased_seen, bad_seen, relocated, cas_failed, lost_committed,
              reads_issued, oob_reads);
