@@ -2323,13 +2323,15 @@ open superblock (0 when none is open), the room is
 
    room = R + max(0, F - 1) * SB_UNITS        (F in place of F - 1 during a mount)
 
-The chosen superblock fits when its count plus the counts of every victim of
-the partition still in collection is at most the room. The count of a victim in
-collection is the one GC read last, at its selection or at the end of its
-latest pass, and it is zero from the pass that found it at zero. A chosen
-superblock with a count of zero always fits. When it does not fit, the
-selection chooses no victim and is tried again 1,024 cycles later, by which
-time an erase may have added room.
+The chosen superblock fits when its count plus the remaining units of every
+victim of the partition still in collection is at most the room. A victim's
+remaining units are the count that GC read last (at its selection or at the
+end of its latest pass) less the units of it that GC has handed to the GC
+stream since, because those already took their place in R. A chosen superblock
+with a count of zero always fits, and so does a RETIRING one during a mount,
+whose copies then wait until an erase frees a superblock. When the chosen
+superblock does not fit, the selection chooses no victim and is tried again
+1,024 cycles later, by which time an erase may have added room.
 
 The room leaves out the last free superblock because the GC stream opens a
 superblock only while F is 2 or more. The last one is kept for the units of a
