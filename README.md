@@ -45,8 +45,8 @@ into each die operation.
 | Seven stream contexts, striping channel first, multi-plane programs, 16-byte OOB, PAD_TIMEOUT, close after the last update | built |
 | Row parity in eight accumulators on the 256-bit master | built |
 | Reconstruction of an uncorrectable unit from the rest of its row, or from the row's accumulator while the row is open | built |
-| GC: greedy and cost-benefit victims (never a full superblock by policy), RETIRING first, relocation by CAS, LOST commits, erase gate, erase-failure retirement, pacing | built; the free-space-wait target is missed and GC of an idle, nearly full partition does not stop (known issues) |
-| Static wear leveling through GC's victim selection when the erase-count spread passes WL_THRESHOLD | built |
+| GC: greedy and cost-benefit victims with a minimum gain, room for the copies before a victim is taken, set-aside victims, RETIRING first, relocation by CAS, LOST commits, erase gate, erase-failure retirement, pacing scaled by capacity | built; the free-space-wait target is missed (known issues), and the allocator does not yet use the GC stream's room and padding status |
+| Static wear leveling through GC's victim selection when the erase-count spread passes WL_THRESHOLD, nominations alternating with policy victims and paced at half the program bandwidth | built |
 | Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten | built |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
@@ -157,7 +157,7 @@ Other figures:
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
 | journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, erase counts end at 1 to 4, STAT_GC_VICTIM equal to the victims seen | `make test` (wear_level) |
-| GC unit | 52 victims matched an independent prediction under both policies; in the random phase 1,980 victims, 61,802 relocations, 2,165 failed compares, 16 LOST commits | `make test` (unit_gc) |
+| GC unit | 52 victims matched an independent prediction under both policies; in the random phase and the directed cases 2,610 victims, 44,464 relocations, 3,164 failed compares, 13 LOST commits; a short superblock at the head of the lowest bucket passed over under both policies, a victim held until its copies fit, one victim set aside and erased after its last units were overwritten, the pacing limit matched at capacities 80 and 112, wear copies held to a balance of 64 in 273 passes of partition 0, and 558 policy victims taken in turn after a nomination | `make test` (unit_gc) |
 | checkpoint and metadata log | 21 of 21 items, 106 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
