@@ -81,5 +81,6 @@ rtl/mw_gc_lost.sv
 rtl/mw_gc_erase.sv
 rtl/mw_gc_pace.sv
 rtl/mw_gc_room.sv
+rtl/mw_gc_seq.sv
 rtl/mw_gc.sv
 rtl/mw_top.sv

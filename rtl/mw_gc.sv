@@ -103,7 +103,6 @@ module mw_gc
   `include "mw_assert.svh"
 
   localparam int unsigned BackoffWidth = 12;
-  localparam int unsigned RetryDelayWidth = 10;
 
   typedef enum logic [2:0] {
     CtxFree,
@@ -114,16 +113,6 @@ module mw_gc
     CtxGate,
     CtxErase
   } ctx_state_e;
-
-  typedef enum logic [2:0] {
-    SqIdle,
-    SqSelect,
-    SqInfo,
-    SqInfoWait,
-    SqSet,
-    SqMask,
-    SqMaskWait
-  } seq_state_e;
 
   // ---------------------------------------------------------------------------
   // Victim contexts
@@ -230,100 +219,57 @@ module mw_gc
   // Selection, table and mask sequencer
   // ---------------------------------------------------------------------------
 
-  seq_state_e                                            seq_state_q;
-  logic                                                  seq_check_q;
-  logic       [  GcVictimWidth-1:0]                      seq_ctx_q;
-  logic       [        SbWidth-1:0]                      seq_sb_q;
-  logic                                                  seq_part_q;
-  // State and partition are checked on the response itself
+  logic                                             victim_taken;
+  logic                                             check_done;
+  logic                                             set_aside;
+  logic                                             set_aside_done;
+  logic                                             select_busy;
+  logic                                             select_none;
+  logic      [  GcVictimWidth-1:0]                  seq_ctx;
+  logic      [        SbWidth-1:0]                  seq_sb;
+  logic                                             seq_part;
+  logic                                             seq_wear;
+  // Only the count, capacity and erase count of the new victim are kept
   /* verilator lint_off UNUSEDSIGNAL */
-  sb_entry_t                                             seq_entry_q;
+  sb_entry_t                                        seq_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                  seq_rr_q;
-  logic       [                1:0]                      want;
-  logic       [                1:0][RetryDelayWidth-1:0] retry_q;
-  logic                                                  want_part;
-  logic                                                  sel_ready;
-  logic                                                  sel_done;
-  logic                                                  sel_found;
-  logic                                                  sel_policy;
-  logic                                                  seq_policy_q;
-  logic                                                  seq_wear_q;
-  logic                                                  seq_aside_q;
-  logic       [                1:0]                      wear_last_q;
-  logic                                                  sel_wear;
-  logic       [ValidCountWidth-1:0]                      min_gain;
-  logic       [                1:0][    GcRoomWidth-1:0] headroom;
-  logic       [  ValidCountWidth:0]                      info_gain;
-  logic                                                  gain_ok;
-  logic                                                  fits;
-  logic                                                  set_aside;
-  logic                                                  select_none;
-  logic       [        SbWidth-1:0]                      sel_sb;
-  logic                                                  seq_set_valid;
-  logic                                                  seq_set_ready;
-  sb_set_t                                               seq_set;
-  logic                                                  eligible;
-  logic                                                  victim_taken;
+  sb_set_t                                          seq_set;
+  logic                                             seq_set_valid;
+  logic                                             seq_set_ready;
+  logic      [ValidCountWidth-1:0]                  min_gain;
+  logic      [                1:0][GcRoomWidth-1:0] headroom;
 
-  for (genvar p = 0; p < 2; p++) begin : g_want
-    assign want[p] = running[p] && !pwr_fail_i && !passing[p] && (retry_q[p] == '0);
-  end
-
-  assign want_part = (want == 2'b11) ? seq_rr_q : want[1];
-  assign info_req_valid_o = (seq_state_q == SqInfo);
-  assign info_req_sb_o = seq_sb_q;
-  assign mask_req_valid_o = (seq_state_q == SqMask);
-  assign mask_req_sb_o = seq_sb_q;
-  // A mount collects RETIRING superblocks. The close of the open superblocks can leave no
-  // free superblock for the GC stream, and then a CLOSED one with a count of zero (a victim
-  // whose erase was cut) is taken too, because its erase frees one without a copy. The
-  // mount takes a RETIRING superblock whatever the room, so its copies wait for that erase.
-  assign info_gain = {1'b0, info_rsp_i.capacity} - {1'b0, info_rsp_i.count};
-  assign gain_ok = !info_gain[ValidCountWidth] && (info_gain[ValidCountWidth-1:0] >= min_gain);
-  assign fits = (info_rsp_i.count == '0) || (GcRoomWidth'(info_rsp_i.count) <= headroom[seq_part_q]) ||
-                (mount_collect_i[seq_part_q] && (info_rsp_i.state == SbRetiring));
-  assign eligible = (((info_rsp_i.state == SbClosed) &&
-                      (!mount_collect_i[seq_part_q] ||
-                       ((info_rsp_i.count == '0) && (free_count_i[seq_part_q] == '0)))) ||
-                     (info_rsp_i.state == SbRetiring) ||
-                     ((info_rsp_i.state == SbSetAside) && (info_rsp_i.count == '0))) &&
-                    (info_rsp_i.part == seq_part_q) && (!seq_policy_q || gain_ok) && fits;
-
-  // Set a victim aside when its last pass read only units whose OOB cannot be rebuilt
-  assign set_aside = (info_rsp_i.count != '0) && ctx_stuck_q[seq_ctx_q] && !ctx_moved_q[seq_ctx_q];
-  assign select_none = ((seq_state_q == SqSelect) && sel_done && !sel_found) ||
-                       ((seq_state_q == SqInfoWait) && info_rsp_valid_i && !seq_check_q && !eligible);
-
-  always_comb begin
-    seq_set           = '0;
-    seq_set.sb        = seq_sb_q;
-    seq_set.state     = seq_aside_q ? SbSetAside : SbVictim;
-    seq_set.part      = seq_part_q;
-    seq_set.owner     = seq_entry_q.owner;
-    seq_set.capacity  = seq_entry_q.capacity;
-    seq_set.close_seq = seq_entry_q.close_seq;
-  end
-  assign seq_set_valid = (seq_state_q == SqSet);
-  assign victim_taken  = (seq_state_q == SqMaskWait) && mask_rsp_valid_i;
-
-  logic sel_started_q;
-
-  mw_gc_select u_select (
+  mw_gc_seq u_seq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
+      .pwr_fail_i        (pwr_fail_i),
+      .mount_collect_i   (mount_collect_i),
+      .free_count_i      (free_count_i),
       .write_seq_i       (write_seq_i),
+      .running_i         (running),
+      .passing_i         (passing),
+      .free_any_i        (ctx_free_any),
+      .free_pick_i       (ctx_free_pick),
+      .check_any_i       (check_any),
+      .check_pick_i      (check_pick),
+      .ctx_sb_i          (ctx_sb_q),
+      .ctx_part_i        (ctx_part_q),
+      .ctx_moved_i       (ctx_moved_q),
+      .ctx_stuck_i       (ctx_stuck_q),
       .min_gain_i        (min_gain),
-      .req_valid_i       ((seq_state_q == SqSelect) && !sel_started_q),
-      .req_part_i        (seq_part_q),
-      .req_alternate_i   (wear_last_q[seq_part_q]),
-      .req_ready_o       (sel_ready),
-      .done_valid_o      (sel_done),
-      .done_found_o      (sel_found),
-      .done_policy_o     (sel_policy),
-      .done_wear_o       (sel_wear),
-      .done_sb_o         (sel_sb),
+      .headroom_i        (headroom),
+      .victim_taken_o    (victim_taken),
+      .check_done_o      (check_done),
+      .set_aside_o       (set_aside),
+      .set_aside_done_o  (set_aside_done),
+      .select_busy_o     (select_busy),
+      .select_none_o     (select_none),
+      .ctx_o             (seq_ctx),
+      .sb_o              (seq_sb),
+      .part_o            (seq_part),
+      .wear_o            (seq_wear),
+      .entry_o           (seq_entry),
       .victim_req_valid_o(victim_req_valid_o),
       .victim_req_part_o (victim_req_part_o),
       .victim_req_ready_i(victim_req_ready_i),
@@ -334,114 +280,20 @@ module mw_gc
       .scan_req_start_o  (scan_req_start_o),
       .scan_req_ready_i  (scan_req_ready_i),
       .scan_i            (scan_i),
-      .scan_valid_i      (scan_valid_i)
+      .scan_valid_i      (scan_valid_i),
+      .info_req_valid_o  (info_req_valid_o),
+      .info_req_sb_o     (info_req_sb_o),
+      .info_req_ready_i  (info_req_ready_i),
+      .info_rsp_valid_i  (info_rsp_valid_i),
+      .info_rsp_i        (info_rsp_i),
+      .set_o             (seq_set),
+      .set_valid_o       (seq_set_valid),
+      .set_ready_i       (seq_set_ready),
+      .mask_req_valid_o  (mask_req_valid_o),
+      .mask_req_sb_o     (mask_req_sb_o),
+      .mask_req_ready_i  (mask_req_ready_i),
+      .mask_rsp_valid_i  (mask_rsp_valid_i)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_state_q   <= SqIdle;
-      seq_check_q   <= 1'b0;
-      seq_ctx_q     <= '0;
-      seq_sb_q      <= '0;
-      seq_part_q    <= 1'b0;
-      seq_entry_q   <= '0;
-      seq_policy_q  <= 1'b0;
-      seq_wear_q    <= 1'b0;
-      seq_aside_q   <= 1'b0;
-      wear_last_q   <= '0;
-      seq_rr_q      <= 1'b0;
-      retry_q       <= '0;
-      sel_started_q <= 1'b0;
-    end else begin
-      for (int p = 0; p < 2; p++) begin
-        if (retry_q[p] != '0) begin
-          retry_q[p] <= retry_q[p] - 1'b1;
-        end
-      end
-
-      unique case (seq_state_q)
-        SqIdle: begin
-          if (check_any) begin
-            seq_state_q  <= SqInfo;
-            seq_check_q  <= 1'b1;
-            seq_policy_q <= 1'b0;
-            seq_wear_q   <= 1'b0;
-            seq_aside_q  <= 1'b0;
-            seq_ctx_q   <= check_pick;
-            seq_sb_q    <= ctx_sb_q[check_pick];
-            seq_part_q  <= ctx_part_q[check_pick];
-          end else if ((want != '0) && ctx_free_any) begin
-            seq_state_q   <= SqSelect;
-            seq_check_q   <= 1'b0;
-            seq_ctx_q     <= ctx_free_pick;
-            seq_part_q    <= want_part;
-            seq_rr_q      <= !want_part;
-            seq_aside_q   <= 1'b0;
-            sel_started_q <= 1'b0;
-          end
-        end
-        SqSelect: begin
-          if (sel_ready) begin
-            sel_started_q <= 1'b1;
-          end
-          if (sel_done) begin
-            if (sel_found) begin
-              seq_state_q  <= SqInfo;
-              seq_sb_q     <= sel_sb;
-              seq_policy_q <= sel_policy;
-              seq_wear_q   <= sel_wear;
-            end else begin
-              seq_state_q         <= SqIdle;
-              retry_q[seq_part_q] <= '1;
-            end
-          end
-        end
-        SqInfo: begin
-          if (info_req_ready_i) begin
-            seq_state_q <= SqInfoWait;
-          end
-        end
-        SqInfoWait: begin
-          if (info_rsp_valid_i) begin
-            seq_entry_q <= info_rsp_i;
-            if (seq_check_q) begin
-              seq_state_q <= set_aside ? SqSet : SqIdle;
-              seq_aside_q <= set_aside;
-            end else if (eligible) begin
-              seq_state_q <= SqSet;
-            end else begin
-              seq_state_q         <= SqIdle;
-              retry_q[seq_part_q] <= '1;
-            end
-          end
-        end
-        SqSet: begin
-          if (seq_set_ready) begin
-            seq_state_q <= seq_aside_q ? SqIdle : SqMask;
-          end
-        end
-        SqMask: begin
-          if (mask_req_ready_i) begin
-            seq_state_q <= SqMaskWait;
-          end
-        end
-        default: begin
-          if (mask_rsp_valid_i) begin
-            seq_state_q <= SqIdle;
-          end
-        end
-      endcase
-
-      // Alternate wear nominations with policy victims
-      if (victim_taken) begin
-        if (seq_wear_q) begin
-          wear_last_q[seq_part_q] <= 1'b1;
-        end else if (seq_policy_q) begin
-          wear_last_q[seq_part_q] <= 1'b0;
-        end
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Copy pipeline and lost units
@@ -631,9 +483,6 @@ module mw_gc
   // Context updates
   // ---------------------------------------------------------------------------
 
-  logic check_done;
-
-  assign check_done = (seq_state_q == SqInfoWait) && seq_check_q && info_rsp_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -668,17 +517,17 @@ module mw_gc
 
         unique case (ctx_state_q[c])
           CtxFree: begin
-            if (victim_taken && (seq_ctx_q == index)) begin
+            if (victim_taken && (seq_ctx == index)) begin
               ctx_state_q[c]   <= CtxPass;
               ctx_started_q[c] <= 1'b0;
               ctx_stalled_q[c] <= 1'b0;
-              ctx_wear_q[c]    <= seq_wear_q;
+              ctx_wear_q[c]    <= seq_wear;
               ctx_moved_q[c]   <= 1'b0;
               ctx_stuck_q[c]   <= 1'b0;
-              ctx_sb_q[c]      <= seq_sb_q;
-              ctx_part_q[c]    <= seq_part_q;
-              ctx_count_q[c]   <= seq_entry_q.count;
-              ctx_erase_q[c]   <= seq_entry_q.erase_count;
+              ctx_sb_q[c]      <= seq_sb;
+              ctx_part_q[c]    <= seq_part;
+              ctx_count_q[c]   <= seq_entry.count;
+              ctx_erase_q[c]   <= seq_entry.erase_count;
               ctx_mask_q[c]    <= mask_rsp_i;
             end
           end
@@ -697,7 +546,7 @@ module mw_gc
           end
           CtxCheck: begin
             // Sample the read tags and the journal head once the count is zero
-            if (check_done && (seq_ctx_q == index)) begin
+            if (check_done && (seq_ctx == index)) begin
               ctx_erase_q[c] <= info_rsp_i.erase_count;
               ctx_count_q[c] <= info_rsp_i.count;
               if (info_rsp_i.count == '0) begin
@@ -763,7 +612,7 @@ module mw_gc
   // ---------------------------------------------------------------------------
 
   assign ctx_count_read = {NumGcVictims{victim_taken || check_done}} &
-                          (NumGcVictims'(1) << seq_ctx_q);
+                          (NumGcVictims'(1) << seq_ctx);
 
   mw_gc_room u_room (
       .clk_i           (clk_i),
@@ -780,8 +629,8 @@ module mw_gc
       .ctx_count_read_i(ctx_count_read),
       .upstream_i      (upstream),
       .unit_handed_i   (unit_handed),
-      .select_busy_i   ((seq_state_q != SqIdle) && !seq_check_q),
-      .select_part_i   (seq_part_q),
+      .select_busy_i   (select_busy),
+      .select_part_i   (seq_part),
       .select_none_i   (select_none),
       .victim_taken_i  (victim_taken),
       .min_gain_o      (min_gain),
@@ -801,11 +650,11 @@ module mw_gc
       .running_i            (running),
       .collecting_i         (collecting),
       .wear_i               (wearing),
-      .latch_valid_i        (victim_taken && !seq_wear_q),
-      .latch_part_i         (seq_part_q),
-      .latch_valid_count_i  (seq_entry_q.count),
-      .latch_invalid_count_i(seq_entry_q.capacity - seq_entry_q.count),
-      .latch_capacity_i     (seq_entry_q.capacity),
+      .latch_valid_i        (victim_taken && !seq_wear),
+      .latch_part_i         (seq_part),
+      .latch_valid_count_i  (seq_entry.count),
+      .latch_invalid_count_i(seq_entry.capacity - seq_entry.count),
+      .latch_capacity_i     (seq_entry.capacity),
       .pace_evt_i           (pace_evt_i),
       .pace_hold_o          (pace_hold_o)
   );
@@ -820,7 +669,7 @@ module mw_gc
       stat_o.erased       <= erased;
       stat_o.erase_failed <= erase_failed;
       stat_o.lost         <= lost_done && lost_committed;
-      stat_o.set_aside    <= seq_set_valid && seq_set_ready && seq_aside_q;
+      stat_o.set_aside    <= set_aside_done;
     end
   end
 
@@ -830,13 +679,9 @@ module mw_gc
 
   `MW_ASSERT_HANDSHAKE(a_rd_req_hs, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `MW_ASSERT_HANDSHAKE(a_set_hs, set_valid_o, set_ready_i, set_o)
-  `MW_ASSERT_HANDSHAKE(a_info_hs, info_req_valid_o, info_req_ready_i, info_req_sb_o)
-  `MW_ASSERT_HANDSHAKE(a_mask_hs, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
-  `MW_ASSERT(a_info_rsp_expected, info_rsp_valid_i |-> (seq_state_q == SqInfoWait))
-  `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (seq_state_q == SqMaskWait))
   `MW_ASSERT(a_erase_needs_empty,
              erase_any && erase_start_ready |-> (outstanding[erase_pick] == '0))
-  `MW_ASSERT(a_victim_once, victim_taken |-> (ctx_state_q[seq_ctx_q] == CtxFree))
+  `MW_ASSERT(a_victim_once, victim_taken |-> (ctx_state_q[seq_ctx] == CtxFree))
   `MW_ASSERT_KNOWN(a_hold_known, pace_hold_o)
   `MW_ASSERT_KNOWN(a_stat_known, stat_o)
   `MW_COVER(c_two_victims, (ctx_state_q[0] != CtxFree) && (ctx_state_q[1] != CtxFree))
