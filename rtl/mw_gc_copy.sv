@@ -595,19 +595,43 @@ module mw_gc_copy
   assign cfifo_in.ppa = r2_entry_q.ppa;
   assign cfifo_in.map_idx = r2_oob_q.word[MapIdxWidth-1:0];
 
+  // Keep the map index in a FIFO of its own. Each read pointer then selects half of the
+  // entry, which halves its fanout into the head mux in front of chead_q.
+  localparam int unsigned CheckIndexWidth = MapIdxWidth;
+  localparam int unsigned CheckRestWidth = $bits(check_t) - CheckIndexWidth;
+
+  logic                     unused_index_empty;
+  logic                     unused_index_full;
+  logic [OpenReadWidth-1:0] unused_index_count;
+
   mw_fifo #(
-      .T    (check_t),
+      .Width(CheckRestWidth),
       .Depth(MaxOpenReads)
   ) u_check_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (r2_check),
-      .data_i (cfifo_in),
+      .data_i (cfifo_in[$bits(check_t)-1:CheckIndexWidth]),
       .pop_i  (cfifo_pop),
-      .data_o (cfifo_head),
+      .data_o (cfifo_head[$bits(check_t)-1:CheckIndexWidth]),
       .empty_o(cfifo_empty),
       .full_o (cfifo_full),
       .count_o(unused_check_count)
+  );
+
+  mw_fifo #(
+      .Width(CheckIndexWidth),
+      .Depth(MaxOpenReads)
+  ) u_check_index_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (r2_check),
+      .data_i (cfifo_in.map_idx),
+      .pop_i  (cfifo_pop),
+      .data_o (cfifo_head.map_idx),
+      .empty_o(unused_index_empty),
+      .full_o (unused_index_full),
+      .count_o(unused_index_count)
   );
 
   // Units whose source stayed uncorrectable wait for the LOST commit
