@@ -451,8 +451,6 @@ module mw_gc_copy
   logic                                         r1_err_q;
   oob_t                                         r1_oob_q;
   ppa_t                                         r1_read_ppa_q;
-  logic    [  MapIdxWidth-1:0]                  r1_base;
-  logic    [    MapIdxWidth:0]                  r1_end;
   logic                                         r1_in_range;
   logic                                         r1_part;
   logic                                         r2_valid_q;
@@ -549,13 +547,18 @@ module mw_gc_copy
     end
   end
 
-  // Trust the OOB only for a data unit whose map index lies in the partition
+  // Trust the OOB only for a data unit whose map index lies in the partition. Both
+  // partitions are compared and the source RAM's context picks the result, which keeps
+  // the RAM read out of the comparators.
+  logic [1:0] r1_in_part;
+
+  for (genvar p = 0; p < 2; p++) begin : g_in_part
+    assign r1_in_part[p] = ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} >= {1'b0, range_base_q[p]}) &&
+                           ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} < range_end_q[p]);
+  end
+
   assign r1_part = ctx_part_i[r1_source_entry.ctx];
-  assign r1_base = range_base_q[r1_part];
-  assign r1_end = range_end_q[r1_part];
-  assign r1_in_range = ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} >= {1'b0, r1_base}) &&
-                       ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} < r1_end) &&
-                       (r1_oob_q.word[31:MapIdxWidth] == '0);
+  assign r1_in_range = r1_in_part[r1_part] && (r1_oob_q.word[31:MapIdxWidth] == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -90,12 +90,19 @@ module mw_gc_room
   logic [1:0][GcRoomWidth-1:0] committed_q;
 
   for (genvar p = 0; p < 2; p++) begin : g_room
-    logic [SbWidth:0] usable;
+    logic [SbWidth:0] usable_q;
     logic [GcRoomWidth-1:0] committed;
 
-    // The last free superblock is kept back, except for a mount's collection
-    assign usable = mount_collect_i[p] ? free_count_i[p] :
+    // Keep the last free superblock back, except for a mount's collection. The count is
+    // registered first, so the multiply starts from flops.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        usable_q <= '0;
+      end else begin
+        usable_q <= mount_collect_i[p] ? free_count_i[p] :
                     (free_count_i[p] > (SbWidth + 1)'(1)) ? free_count_i[p] - 1'b1 : '0;
+      end
+    end
 
     always_comb begin
       committed = '0;
@@ -113,7 +120,7 @@ module mw_gc_room
         committed_q[p]  <= '0;
         headroom_o[p]   <= '0;
       end else begin
-        free_units_q[p] <= GcRoomWidth'(usable) * GcRoomWidth'(sb_units_q);
+        free_units_q[p] <= GcRoomWidth'(usable_q) * GcRoomWidth'(sb_units_q);
         room_q[p]       <= free_units_q[p] + GcRoomWidth'(gc_room_i[p]);
         committed_q[p]  <= committed;
         headroom_o[p]   <= (room_q[p] > committed_q[p]) ? room_q[p] - committed_q[p] : '0;

@@ -1318,8 +1318,8 @@ module tb_gc;
     bit hold;
     bit running;
     int balance;
-    int unsigned host;
-    int unsigned gc;
+    bit host;
+    bit gc;
   } wear_sample_t;
 
   bit wear_window = 1'b0;
@@ -1327,8 +1327,6 @@ module tb_gc;
   longint unsigned wear_start;
   longint unsigned wear_handoff;
   int wear_balance;
-  int unsigned wear_host;
-  int unsigned wear_gc;
   wear_sample_t wear_samples [$];
   int unsigned wear_windows = 0;
   int unsigned wear_hold_cycles = 0;
@@ -1345,8 +1343,11 @@ module tb_gc;
       wear_sample_t w;
       w = wear_samples[k];
       if ((w.cycle < wear_start + WearTolerance) || (w.cycle + WearTolerance > wear_handoff)) continue;
-      host_end = w.host;
-      gc_end = w.gc;
+      // Count the share only while GC runs, because pacing holds nothing otherwise
+      if (w.running) begin
+        host_end += w.host;
+        gc_end += w.gc;
+      end
       if (w.hold) begin
         wear_hold_cycles++;
         if (w.balance + WearTolerance <= WearSlack)
@@ -1356,8 +1357,9 @@ module tb_gc;
       end
     end
     if (host_end > gc_end + WearSlack + WearTolerance)
-      fail($sformatf("wear victim %0d: %0d host units against %0d copies", wear_sb, host_end, gc_end));
-    $display("[%0t] wear victim %0d: %0d host units and %0d GC units while its copies went out",
+      fail($sformatf("wear victim %0d: %0d host units against %0d copies while GC ran", wear_sb,
+                     host_end, gc_end));
+    $display("[%0t] wear victim %0d: %0d host units and %0d GC units while GC ran and its copies went out",
              $time, wear_sb, host_end, gc_end);
     wear_samples.delete();
   endfunction
@@ -1369,8 +1371,6 @@ module tb_gc;
     wear_start = cycles;
     wear_handoff = cycles;
     wear_balance = 0;
-    wear_host = 0;
-    wear_gc = 0;
     wear_windows++;
   endfunction
 
@@ -1381,10 +1381,9 @@ module tb_gc;
     end else if (wear_window) begin
       if (pace_evt.host_placed[0] && !pace_evt.gc_placed[0]) wear_balance++;
       if (pace_evt.gc_placed[0] && !pace_evt.host_placed[0] && (wear_balance > 0)) wear_balance--;
-      wear_host += pace_evt.host_placed[0];
-      wear_gc += pace_evt.gc_placed[0];
       wear_samples.push_back('{cycle: cycles, hold: pace_hold[0], running: running_q[0],
-                               balance: wear_balance, host: wear_host, gc: wear_gc});
+                               balance: wear_balance, host: pace_evt.host_placed[0],
+                               gc: pace_evt.gc_placed[0]});
       if (gc_unit_valid && gc_unit_ready && (gc_unit.expected.ppa.block == wear_sb))
         wear_handoff = cycles;
       if ((sbt[wear_sb].state == SbFree) || (sbt[wear_sb].state == SbBad) ||
