@@ -217,7 +217,7 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. Choosing a victim only while its copies fit in the free pool is the change the measurements point to.
+- The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. GC now takes a victim only when its copies fit, with a minimum gain and a pacing limit scaled by capacity, but pacing_r8_wait has not been run again since, and the OP bound of the specification needs OP_PCT 25 or more at 30 superblocks of that geometry.
 - Host read latency (10 cycles): 10 to 11 cycles in read_latency_r7. The m_axi port slice adds a cycle between the descriptor's R beat at the port and its decode, and the die scheduler's staging register added one before. Taking the R channel out of the slice, or measuring from decode, would restore the margin; neither was done.
 - Recovery of every flushed write after a cut is shown in the tests listed under Measured results and not in cut_first_prog_1, where the mounted counts disagree with the map (below).
 - Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, before the last fixes), mw_jrnl misses by 3.05 ns on its port paths (the journal ring's read mux to the W data) and mw_die by 0.18 ns on the program enqueue path. Hold slack is negative before placement at the SRAM macros.
@@ -225,7 +225,7 @@ Targets missed or not shown:
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
 
-- Power cut, after a good mount: recovery_cut_1, recovery_cut_3 and reopen_case3_mount mount and read back with 0 wrong units, then run into the time-out while GC keeps programming on an idle, nearly full partition (weaknesses). They passed before the m_axi port slice shifted DRAM timing. model_open_record_durable fails the same way.
+- Power cut, after a good mount: reopen_case3_mount mounts and reads back with 0 wrong units, then stops with 6 commands in flight and no port transfer (not traced, see `dv/tests/known_failing.txt`). recovery_cut_1, recovery_cut_3 and model_open_record_durable, which failed on GC of an idle partition, pass since every collection must gain space.
 - Power cut, assertion: in reset_mount and recovery_cut_2 the allocator's stripe-order assertion (a stream's programs in one superblock advance in page order) fires in the traffic after a good mount. Whether the assertion is too strict for a reopened superblock or a stream programs out of order is not traced.
 - Power cut, counts: in cut_first_prog_1 (a cut before the mount's first program) the mounted valid counts disagree with the map. cut_sweep_1 and cut_sweep_30 failed the same check on an intermediate tree of this release (after the metadata-log change for mounts) and pass on this one. Not traced, and the most serious open fault.
 - Power cut, other: cut_sweep_24 (GC's victim differs from the model's prediction after the mount, which the model is known to get wrong) and cut_repeat_1 (the testbench restores its models while GC relocations wait behind the metadata log's update hold).
@@ -235,13 +235,14 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 
 Weaknesses found by review, probes or runs:
 
-- GC of a partition at or below GC_START keeps collecting when no host write comes: the GC stream's programs are padded at PAD_TIMEOUT, so its superblocks close as sparse as the victims they came from and the free count never rises. This is unbounded write amplification on an idle, nearly full partition (model_open_record_durable, cut_erase). A rule that stops GC of an idle partition was tried and broke the victim-reuse tests gc_r5_aba and model_erase_waits_relocation, so it is not in this release.
+- GC's space rules are built on GC's side only. Until the allocator takes them up, the GC stream is still padded at PAD_TIMEOUT while copies are coming, the GC stream may still open the last free superblock, GC sees no room in the GC stream's open superblock (so a victim fits only in free superblocks above the last), host writes held at GC_RESERVE with no eligible victim wait instead of ending with NO_SPACE, and ENABLE does not check the OP bound. The minimum gain alone already stops GC of an idle partition (model_open_record_durable, recovery_cut_1 and recovery_cut_3 pass).
+- The room counts every free superblock at full capacity, so free superblocks that lost members to erase failures hold less than it assumes.
 - The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/long.txt` were not run on this release.
 - A superblock whose erase was cut comes back CLOSED with a count of zero rather than as a victim, and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such CLOSED superblock.
 - Mount: the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early when the journal since the oldest label spans 131,072 records or more (possible with CKPT_RATE 0). At most 131,072 map segments (2^27 map indexes) are supported, so a full 2^30 map ends with MOUNT_ERROR. A full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 8-bit mount epoch tells a stranded unit apart only while fewer than 128 mounts separate it.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts.
-- A victim with two uncorrectable units in one parity group is never erased and holds one of the four victim slots, so four such victims stop GC. A victim that makes no progress is retried with a full bitmap pass every 4,096 cycles.
+- A victim with two uncorrectable units in one parity group is set aside (SET_ASIDE) and erased only once host writes or TRIMs have replaced those units. Whether a SET_ASIDE superblock keeps its state through a checkpoint and mount has not been tested. A victim that makes no progress for another reason is retried with a full bitmap pass every 4,096 cycles.
 - The power-fail flush needs an erased spare metadata superblock, otherwise it sends nothing. The whole ring goes in one program on one die, and erases already queued are still sent after the warning. In the full-ring tests every record is already in DRAM, so the 16- and 20-cycle figures are the trivial case.
 - With a full 2^30-unit map a checkpoint round is about 1.08 million items, more than one metadata superblock holds. The block does not check the metadata range against the round.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own and runs only while free space is at or below GC_START.
