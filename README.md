@@ -217,7 +217,7 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. GC now takes a victim only when its copies fit, with a minimum gain and a pacing limit scaled by capacity, but pacing_r8_wait has not been run again since, and the OP bound of the specification needs OP_PCT 25 or more at 30 superblocks of that geometry.
+- The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. GC now takes a victim only when its copies fit, with a minimum gain and a pacing limit scaled by capacity, but pacing_r8_wait has not been run again since, and the OP bound of the specification refuses 7% on small partitions (30 superblocks of 64 pages need OP_PCT 25).
 - Host read latency (10 cycles): 10 to 11 cycles in read_latency_r7. The m_axi port slice adds a cycle between the descriptor's R beat at the port and its decode, and the die scheduler's staging register added one before. Taking the R channel out of the slice, or measuring from decode, would restore the margin; neither was done.
 - Recovery of every flushed write after a cut is shown in the tests listed under Measured results and not in cut_first_prog_1, where the mounted counts disagree with the map (below).
 - Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, before the last fixes), mw_jrnl misses by 3.05 ns on its port paths (the journal ring's read mux to the W data) and mw_die by 0.18 ns on the program enqueue path. Hold slack is negative before placement at the SRAM macros.
