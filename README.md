@@ -177,7 +177,7 @@ SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, before the la
 | mw_cmd | 150,406 | 5 | +3.53 ns, none failing | descriptor RAM to the write stage's unit output, 51 levels | `make synth UNIT=mw_cmd` |
 | mw_alloc | 125,111 | 7 | +1.42 ns, none failing | `cfg_i` to `wr_unit_ready_o`, 40 levels, register to register +5.77 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
-| mw_gc | 148,664 | 1 | +0.03 ns, none failing | | `make synth UNIT=mw_gc` |
+| mw_gc (with the space rules) | 180,628 | 1 | +1.26 ns, none failing | the lost-unit engine's buffer register to `rd_req_o`, 52 levels, register to register +3.33 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 176,097 | 0 | -3.05 ns, 159 failing endpoints, all at ports | the journal ring's read pointer (fanout 516) through its read mux to the W data of `axi_req_o`, register to register +0.12 ns | `make synth UNIT=mw_jrnl` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
