@@ -157,7 +157,7 @@ Other figures:
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
 | journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, erase counts end at 1 to 4, STAT_GC_VICTIM equal to the victims seen | `make test` (wear_level) |
-| GC unit | 52 victims matched an independent prediction under both policies; in the random phase and the directed cases 2,610 victims, 44,464 relocations, 3,164 failed compares, 13 LOST commits; a short superblock at the head of the lowest bucket passed over under both policies, a victim held until its copies fit, one victim set aside and erased after its last units were overwritten, the pacing limit matched at capacities 80 and 112, wear copies held to a balance of 64 in 273 passes of partition 0, and 558 policy victims taken in turn after a nomination | `make test` (unit_gc) |
+| GC unit | 52 victims matched an independent prediction under both policies; in the random phase and the directed cases 2,487 victims, 41,107 relocations, 2,837 failed compares, 12 LOST commits; a short superblock at the head of the lowest bucket passed over under both policies, a victim held until its copies fit, one victim set aside and erased after its last units were overwritten, the pacing limit matched at capacities 80 and 112, wear copies held to a balance of 64 in 280 passes of partition 0, and 567 policy victims taken in turn after a nomination | `make test` (unit_gc) |
 | checkpoint and metadata log | 21 of 21 items, 106 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
