@@ -19,8 +19,13 @@ module mw_gc_copy
     output logic [GcVictimWidth-1:0] pass_done_ctx_o,
     input  logic [ NumGcVictims-1:0] ctx_part_i,
 
-    // Units of each victim still in the pipeline
+    // Units of each victim still in the pipeline, and those not yet handed to the allocator
     output logic [NumGcVictims-1:0][GcBufCountWidth-1:0] outstanding_o,
+    output logic [NumGcVictims-1:0][GcBufCountWidth-1:0] upstream_o,
+    // Units of each victim that ended, split by whether the OOB could not be rebuilt
+    output logic [NumGcVictims-1:0]                      unit_handed_o,
+    output logic [NumGcVictims-1:0]                      unit_moved_o,
+    output logic [NumGcVictims-1:0]                      unit_stuck_o,
 
     // Map cache client
     output mapc_req_t mapc_req_o,
@@ -48,6 +53,7 @@ module mw_gc_copy
     input  logic                      lost_ready_i,
     input  logic                      lost_done_valid_i,
     input  logic     [GcBufWidth-1:0] lost_done_buf_i,
+    input  logic                      lost_done_stuck_i,
     output logic                      rebuild_valid_o,
     output logic                      rebuild_err_o,
     output oob_t                      rebuild_oob_o,
@@ -445,8 +451,6 @@ module mw_gc_copy
   logic                                         r1_err_q;
   oob_t                                         r1_oob_q;
   ppa_t                                         r1_read_ppa_q;
-  logic    [  MapIdxWidth-1:0]                  r1_base;
-  logic    [    MapIdxWidth:0]                  r1_end;
   logic                                         r1_in_range;
   logic                                         r1_part;
   logic                                         r2_valid_q;
@@ -543,13 +547,18 @@ module mw_gc_copy
     end
   end
 
-  // Trust the OOB only for a data unit whose map index lies in the partition
+  // Trust the OOB only for a data unit whose map index lies in the partition. Both
+  // partitions are compared and the source RAM's context picks the result, which keeps
+  // the RAM read out of the comparators.
+  logic [1:0] r1_in_part;
+
+  for (genvar p = 0; p < 2; p++) begin : g_in_part
+    assign r1_in_part[p] = ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} >= {1'b0, range_base_q[p]}) &&
+                           ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} < range_end_q[p]);
+  end
+
   assign r1_part = ctx_part_i[r1_source_entry.ctx];
-  assign r1_base = range_base_q[r1_part];
-  assign r1_end = range_end_q[r1_part];
-  assign r1_in_range = ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} >= {1'b0, r1_base}) &&
-                       ({1'b0, r1_oob_q.word[MapIdxWidth-1:0]} < r1_end) &&
-                       (r1_oob_q.word[31:MapIdxWidth] == '0);
+  assign r1_in_range = r1_in_part[r1_part] && (r1_oob_q.word[31:MapIdxWidth] == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -589,19 +598,43 @@ module mw_gc_copy
   assign cfifo_in.ppa = r2_entry_q.ppa;
   assign cfifo_in.map_idx = r2_oob_q.word[MapIdxWidth-1:0];
 
+  // Keep the map index in a FIFO of its own. Each read pointer then selects half of the
+  // entry, which halves its fanout into the head mux in front of chead_q.
+  localparam int unsigned CheckIndexWidth = MapIdxWidth;
+  localparam int unsigned CheckRestWidth = $bits(check_t) - CheckIndexWidth;
+
+  logic                     unused_index_empty;
+  logic                     unused_index_full;
+  logic [OpenReadWidth-1:0] unused_index_count;
+
   mw_fifo #(
-      .T    (check_t),
+      .Width(CheckRestWidth),
       .Depth(MaxOpenReads)
   ) u_check_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (r2_check),
-      .data_i (cfifo_in),
+      .data_i (cfifo_in[$bits(check_t)-1:CheckIndexWidth]),
       .pop_i  (cfifo_pop),
-      .data_o (cfifo_head),
+      .data_o (cfifo_head[$bits(check_t)-1:CheckIndexWidth]),
       .empty_o(cfifo_empty),
       .full_o (cfifo_full),
       .count_o(unused_check_count)
+  );
+
+  mw_fifo #(
+      .Width(CheckIndexWidth),
+      .Depth(MaxOpenReads)
+  ) u_check_index_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (r2_check),
+      .data_i (cfifo_in.map_idx),
+      .pop_i  (cfifo_pop),
+      .data_o (cfifo_head.map_idx),
+      .empty_o(unused_index_empty),
+      .full_o (unused_index_full),
+      .count_o(unused_index_count)
   );
 
   // Units whose source stayed uncorrectable wait for the LOST commit
@@ -723,6 +756,59 @@ module mw_gc_copy
   assign relocated_o = gc_done_valid_i && gc_done_i.committed;
   assign cas_failed_o = gc_done_valid_i && !gc_done_i.committed;
 
+  // Report unit ends per victim for the set-aside check
+  logic handoff;
+
+  assign handoff = gc_unit_valid_o && gc_unit_ready_i;
+
+  always_comb begin
+    unit_handed_o = '0;
+    unit_moved_o  = '0;
+    unit_stuck_o  = '0;
+    if (handoff) begin
+      unit_handed_o[buf_ctx_q[gc_unit_o.tag[GcBufWidth-1:0]]] = 1'b1;
+    end
+    if (drop_check) begin
+      unit_moved_o[buf_ctx_q[drop_check_buf]] = 1'b1;
+    end
+    if (done_take) begin
+      unit_moved_o[buf_ctx_q[done_buf]] = 1'b1;
+    end
+    if (lost_done_valid_i) begin
+      if (lost_done_stuck_i) begin
+        unit_stuck_o[buf_ctx_q[lost_done_buf_i]] = 1'b1;
+      end else begin
+        unit_moved_o[buf_ctx_q[lost_done_buf_i]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upstream_o <= '0;
+    end else begin
+      for (int c = 0; c < NumGcVictims; c++) begin
+        logic [  GcVictimWidth-1:0] index;
+        logic [GcBufCountWidth-1:0] count;
+        index = GcVictimWidth'(c);
+        count = upstream_o[c];
+        if (buf_take && (pass_ctx_q == index)) begin
+          count = count + 1'b1;
+        end
+        if (drop_check && (buf_ctx_q[drop_check_buf] == index)) begin
+          count = count - 1'b1;
+        end
+        if (unit_handed_o[c]) begin
+          count = count - 1'b1;
+        end
+        if (lost_done_valid_i && (buf_ctx_q[lost_done_buf_i] == index)) begin
+          count = count - 1'b1;
+        end
+        upstream_o[c] <= count;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_free_q    <= '1;
@@ -787,6 +873,9 @@ module mw_gc_copy
   `MW_ASSERT(a_release_done_lost, done_take && lost_done_valid_i |-> (done_buf != lost_done_buf_i))
   `MW_ASSERT_KNOWN(a_rd_req_valid_known, rd_req_valid_o)
   `MW_ASSERT_KNOWN(a_gc_unit_valid_known, gc_unit_valid_o)
+  for (genvar c = 0; c < NumGcVictims; c++) begin : g_count_check
+    `MW_ASSERT(a_upstream_within, upstream_o[c] <= outstanding_o[c])
+  end
   `MW_COVER(c_map_check_stale, drop_check)
   `MW_COVER(c_all_buffers_busy, !buf_any)
 
