@@ -29,6 +29,11 @@ module mw_alloc
     output pace_evt_t           pace_evt_o,
     input  logic          [1:0] pace_hold_i,
 
+    // GC space rules
+    input  gc_part_status_t       gc_status_i,
+    input  logic            [1:0] mount_collect_i,
+    output gc_room_t              gc_room_o,
+
     // Superblock table, masks, journal
     output logic                                   free_req_valid_o,
     output logic                                   free_req_part_o,
@@ -147,6 +152,12 @@ module mw_alloc
   // ---------------------------------------------------------------------------
 
   logic    [     NumStreams-1:0]                         open_want;
+  logic    [     NumStreams-1:0]                         last_free_ok;
+  logic    [     NumStreams-1:0]                         rescue_q;
+  logic    [     NumStreams-1:0]                         pad_hold;
+  logic                                                  drain_retire_go;
+  logic    [    StreamWidth-1:0]                         drain_stream;
+  logic    [        SbWidth-1:0]                         drain_retire_sb;
   logic                                                  open_busy;
   logic    [    StreamWidth-1:0]                         open_busy_stream;
   logic                                                  open_done;
@@ -177,6 +188,32 @@ module mw_alloc
                      (!cur_valid_q[s] || (StreamWidth'(s) == MetaStream) ||
                       (cur_page_q[s] == PageWidth'(cfg_i.pages - 1'b1))) &&
                      !(open_busy && (open_busy_stream == StreamWidth'(s)));
+    end
+  end
+
+  // GC stream claims on the last free superblock
+  // A program failure gives its stream one open down to the last free superblock,
+  // which its requeued units may need. The flag stays until that open.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rescue_q <= '0;
+    end else begin
+      for (int s = 0; s < NumStreams; s++) begin
+        if (drain_retire_go && (drain_stream == StreamWidth'(s))) begin
+          rescue_q[s] <= 1'b1;
+        end else if (open_done && (open_stream == StreamWidth'(s))) begin
+          rescue_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      last_free_ok[s] = stream_gc(StreamWidth'(s)) &&
+          (rescue_q[s] || mount_collect_i[stream_part(StreamWidth'(s))]);
+      pad_hold[s] = stream_gc(StreamWidth'(s)) &&
+          gc_status_i.units_pending[stream_part(StreamWidth'(s))];
     end
   end
 
@@ -220,6 +257,7 @@ module mw_alloc
       .pwr_fail_i          (pwr_fail_i),
       .cfg_i               (cfg_i),
       .want_i              (open_want),
+      .last_free_i         (last_free_ok),
       .busy_o              (open_busy),
       .busy_stream_o       (open_busy_stream),
       .done_o              (open_done),
@@ -447,22 +485,43 @@ module mw_alloc
   logic [NumStreams-1:0] stream_refuse;
   logic [NumStreams-1:0] stream_prog_full;
 
-  // NO_SPACE: a host unit completes with StNoSpace when its stream has no open or
-  // opening superblock and its partition has no free superblock at all. While the
-  // free count is above zero but at or below the GC reserve the unit waits. Only the
-  // step that ends a data superblock needs room for its close event, so closes that
-  // wait for their updates never stop the other streams.
+  // NO_SPACE: a unit completes with StNoSpace when its stream has no open or
+  // opening superblock and may not open one. A host stream is refused at a free
+  // count of zero, or at the GC reserve once GC of its partition has no victim. A
+  // GC stream is refused below the free count it may open at. Only the step that
+  // ends a data superblock needs room for its close event, so closes that wait for
+  // their updates never stop the other streams.
+  logic [1:0] host_short;
+  logic [1:0] gc_short;
+  logic [1:0] gc_short_last;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      host_short[p] = (free_count_i[p] == '0) ||
+                      (gc_status_i.no_victim[p] && (free_count_i[p] <= {1'b0, cfg_i.gc_reserve}));
+      gc_short[p] = (free_count_i[p] <= (SbWidth + 1)'(1));
+      gc_short_last[p] = (free_count_i[p] == '0);
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       logic host;
+      logic no_room;
       host = (StreamWidth'(s) != MetaStream);
+      if (!stream_gc(StreamWidth'(s))) begin
+        no_room = host_short[stream_part(StreamWidth'(s))];
+      end else if (last_free_ok[s]) begin
+        no_room = gc_short_last[stream_part(StreamWidth'(s))];
+      end else begin
+        no_room = gc_short[stream_part(StreamWidth'(s))];
+      end
       stream_end_of_sb[s] = stream_is_last[s] && host &&
                             (cur_page_q[s] == PageWidth'(cfg_i.pages - 1'b1));
       stream_take[s] = cur_valid_q[s] && gate_ok[s] && acc_valid_q[s] && !empty_push_q[s] &&
                        !abandon_q[s] && (prog_open_q[s] || (host ? slot_avail_host : slot_avail)) &&
                        (event_ready || !stream_end_of_sb[s]) && !fill_write;
-      stream_refuse[s] = host && !cur_valid_q[s] && !next_valid_q[s] &&
-          (free_count_i[stream_part(StreamWidth'(s))] == '0) &&
+      stream_refuse[s] = host && !cur_valid_q[s] && !next_valid_q[s] && no_room &&
           !(open_busy && (open_busy_stream == StreamWidth'(s))) &&
           !(stream_gc(StreamWidth'(s)) && reloc_done);
       stream_consume[s] = !special_valid && !pwr_fail_i && (stream_take[s] || stream_refuse[s]);
@@ -552,21 +611,18 @@ module mw_alloc
   assign event_journal = intake_event_journal;
   assign event_valid = intake_event_valid;
 
-  logic                   drain_retire_go;
-  logic [StreamWidth-1:0] drain_stream;
-  logic [    SbWidth-1:0] drain_retire_sb;
-
   // ---------------------------------------------------------------------------
   // Stream state update
   // ---------------------------------------------------------------------------
 
-  logic                   dummy_close;
+  logic dummy_close;
   assign dummy_close = abandon && abandon_current && acc_valid_q[act_stream];
 
   mw_alloc_stream u_stream (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .pad_timeout_i     (cfg_i.pad_timeout),
+      .pad_hold_i        (pad_hold),
       .jrnl_durable_i    (jrnl_durable_i),
       .in_valid_i        (in_valid),
       .in_stream_i       (in_unit.stream),
@@ -615,7 +671,8 @@ module mw_alloc
       .abandon_o         (abandon_q),
       .abandon_sb_o      (abandon_sb_q),
       .gate_ok_o         (gate_ok),
-      .pad_want_o        (pad_want)
+      .pad_want_o        (pad_want),
+      .gc_room_o         (gc_room_o)
   );
 
   // Write sequence, one per data, metadata or pad unit placed
@@ -760,6 +817,8 @@ module mw_alloc
   `MW_COVER(c_close_queue_full, !event_ready && (place || pad))
 
   // Stripe order: a stream's programs in one superblock advance in (page, die program) order
+  // Tracking ends with the last program of the superblock or its abandon, because GC can
+  // erase the superblock and hand it back to the same stream, which starts again at page 0.
   logic [NumStreams-1:0][         SbWidth-1:0] last_push_sb_q;
   logic [NumStreams-1:0][PageWidth+KWidth-1:0] last_push_pos_q;
   logic [NumStreams-1:0]                       last_push_valid_q;
@@ -770,14 +829,28 @@ module mw_alloc
       last_push_pos_q   <= '0;
       last_push_valid_q <= '0;
     end else if (prog_push) begin
-      last_push_valid_q[act_stream] <= 1'b1;
+      last_push_valid_q[act_stream] <= !sb_end;
       last_push_sb_q[act_stream]    <= cur_sb_q[act_stream];
       last_push_pos_q[act_stream]   <= {cur_page_q[act_stream], act_k};
+    end else if (abandon && abandon_current) begin
+      last_push_valid_q[act_stream] <= 1'b0;
     end
   end
 
   `MW_ASSERT(
       a_stripe_order,
       (prog_push && last_push_valid_q[act_stream] && (last_push_sb_q[act_stream] == cur_sb_q[act_stream])) |-> ({cur_page_q[act_stream], act_k} > last_push_pos_q[act_stream]))
+
+  // A stream that reaches a superblock again has started it from its first program
+  `MW_ASSERT(
+      a_stripe_start,
+      (prog_push && !last_push_valid_q[act_stream]) |-> ((cur_page_q[act_stream] == '0) && (act_k == cur_first_q[act_stream])))
+
+  `MW_COVER(c_gc_pad_held, pad_hold[StreamWidth'(TempGc)] && prog_open_q[StreamWidth'(TempGc)])
+  `MW_COVER(c_gc_last_free, open_done && stream_gc(open_stream) && (free_count_i[stream_part(
+            open_stream)] == (SbWidth + 1)'(1)))
+  `MW_COVER(
+      c_host_no_victim,
+      in_consume && !place && in_host && gc_status_i.no_victim[act_part] && (free_count_i[act_part] != '0))
 
 endmodule

@@ -16,6 +16,7 @@ module mw_alloc_open
 
     // Open requests and results
     input  logic [     NumStreams-1:0] want_i,
+    input  logic [     NumStreams-1:0] last_free_i,
     output logic                       busy_o,
     output logic [    StreamWidth-1:0] busy_stream_o,
     output logic                       done_o,
@@ -224,14 +225,17 @@ module mw_alloc_open
   logic                   pick_valid;
   logic [StreamWidth-1:0] pick;
 
-  // Host streams pop only above the GC reserve, GC streams while any is free
+  // Host streams pop only above the GC reserve. GC streams leave the last free
+  // superblock to a stream that lost a program and to the mount's collection.
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       if (StreamWidth'(s) == MetaStream) begin
         eligible[s] = want_i[s] && !(meta_block_valid_i && (meta_sb == meta_block_i));
+      end else if (s % 3 == 2) begin
+        eligible[s] = want_i[s] && (last_free_i[s] ? (free_count_i[s/3] != '0) :
+                                                     (free_count_i[s/3] > (SbWidth + 1)'(1)));
       end else begin
-        eligible[s] = want_i[s] && ((s % 3 == 2) ? (free_count_i[s/3] != '0) :
-                                    (free_count_i[s/3] > {1'b0, cfg_i.gc_reserve}));
+        eligible[s] = want_i[s] && (free_count_i[s/3] > {1'b0, cfg_i.gc_reserve});
       end
     end
     pick_valid = 1'b0;

@@ -9,6 +9,7 @@ module mw_alloc_stream
     input logic                    rst_ni,
     input logic [            15:0] pad_timeout_i,
     input logic [JrnlSeqWidth-1:0] jrnl_durable_i,
+    input logic [  NumStreams-1:0] pad_hold_i,
 
     // Intake action on one stream
     input logic                          in_valid_i,
@@ -43,28 +44,29 @@ module mw_alloc_stream
     input logic [   AccWidth-1:0] close_done_acc_i,
 
     // Stream state
-    output logic [NumStreams-1:0]                         used_o,
-    output logic [NumStreams-1:0]                         cur_valid_o,
-    output logic [NumStreams-1:0][           SbWidth-1:0] cur_sb_o,
-    output logic [NumStreams-1:0][        MaxMembers-1:0] cur_mask_o,
-    output logic [NumStreams-1:0][         PageWidth-1:0] cur_page_o,
-    output logic [NumStreams-1:0][            KWidth-1:0] cur_k_o,
-    output logic [NumStreams-1:0][            KWidth-1:0] cur_last_o,
-    output logic [NumStreams-1:0][   ValidCountWidth-1:0] cur_capacity_o,
-    output logic [NumStreams-1:0]                         next_valid_o,
-    output logic [NumStreams-1:0][           SbWidth-1:0] next_sb_o,
-    output logic [NumStreams-1:0][        MaxMembers-1:0] next_mask_o,
-    output logic [NumStreams-1:0][            KWidth-1:0] cur_first_o,
-    output logic [NumStreams-1:0]                         prog_open_o,
-    output logic [NumStreams-1:0][     ProgSlotWidth-1:0] prog_slot_o,
-    output logic [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_o,
-    output logic [NumStreams-1:0]                         acc_valid_o,
-    output logic [NumStreams-1:0][          AccWidth-1:0] acc_o,
-    output logic [NumStreams-1:0]                         empty_push_o,
-    output logic [NumStreams-1:0]                         abandon_o,
-    output logic [NumStreams-1:0][           SbWidth-1:0] abandon_sb_o,
-    output logic [NumStreams-1:0]                         gate_ok_o,
-    output logic [NumStreams-1:0]                         pad_want_o
+    output logic     [NumStreams-1:0]                         used_o,
+    output logic     [NumStreams-1:0]                         cur_valid_o,
+    output logic     [NumStreams-1:0][           SbWidth-1:0] cur_sb_o,
+    output logic     [NumStreams-1:0][        MaxMembers-1:0] cur_mask_o,
+    output logic     [NumStreams-1:0][         PageWidth-1:0] cur_page_o,
+    output logic     [NumStreams-1:0][            KWidth-1:0] cur_k_o,
+    output logic     [NumStreams-1:0][            KWidth-1:0] cur_last_o,
+    output logic     [NumStreams-1:0][   ValidCountWidth-1:0] cur_capacity_o,
+    output logic     [NumStreams-1:0]                         next_valid_o,
+    output logic     [NumStreams-1:0][           SbWidth-1:0] next_sb_o,
+    output logic     [NumStreams-1:0][        MaxMembers-1:0] next_mask_o,
+    output logic     [NumStreams-1:0][            KWidth-1:0] cur_first_o,
+    output logic     [NumStreams-1:0]                         prog_open_o,
+    output logic     [NumStreams-1:0][     ProgSlotWidth-1:0] prog_slot_o,
+    output logic     [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_o,
+    output logic     [NumStreams-1:0]                         acc_valid_o,
+    output logic     [NumStreams-1:0][          AccWidth-1:0] acc_o,
+    output logic     [NumStreams-1:0]                         empty_push_o,
+    output logic     [NumStreams-1:0]                         abandon_o,
+    output logic     [NumStreams-1:0][           SbWidth-1:0] abandon_sb_o,
+    output logic     [NumStreams-1:0]                         gate_ok_o,
+    output logic     [NumStreams-1:0]                         pad_want_o,
+    output gc_room_t                                          gc_room_o
 );
 
   `include "mw_assert.svh"
@@ -102,6 +104,7 @@ module mw_alloc_stream
   logic [NumStreams-1:0] abandon_q, abandon_d;
   logic [NumStreams-1:0][SbWidth-1:0] abandon_sb_q, abandon_sb_d;
   logic [NumAccumulators-1:0] acc_busy_q, acc_busy_d;
+  logic [NumStreams-1:0][ValidCountWidth-1:0] room_q, room_d;
 
   // Journal gate of each stream's open superblock
   // The gate is durable - (seq + 1) >= 0 in sequence order. It is written as
@@ -151,10 +154,15 @@ module mw_alloc_stream
     abandon_d = abandon_q;
     abandon_sb_d = abandon_sb_q;
     acc_busy_d = acc_busy_q;
+    room_d = room_q;
 
     // Age of the program being assembled
+    // A held stream restarts its count every cycle, so it pads PAD_TIMEOUT
+    // cycles after the hold ends.
     for (int s = 0; s < NumStreams; s++) begin
-      if (prog_open_q[s] && (prog_age_q[s] != '1)) begin
+      if (pad_hold_i[s]) begin
+        prog_age_d[s] = '0;
+      end else if (prog_open_q[s] && (prog_age_q[s] != '1)) begin
         prog_age_d[s] = prog_age_q[s] + 1'b1;
       end
     end
@@ -168,6 +176,7 @@ module mw_alloc_stream
       prog_open_d[act_stream_i]  = 1'b1;
       prog_slot_d[act_stream_i]  = act_slot_i;
       prog_count_d[act_stream_i] = act_j_i + 1'b1;
+      room_d[act_stream_i]       = room_q[act_stream_i] - 1'b1;
       if (!prog_open_q[act_stream_i]) begin
         prog_age_d[act_stream_i] = '0;
       end
@@ -216,6 +225,7 @@ module mw_alloc_stream
       cur_page_d[act_stream_i] = '0;
       cur_seq_d[act_stream_i] = next_seq_q[act_stream_i];
       cur_capacity_d[act_stream_i] = next_capacity_q[act_stream_i];
+      room_d[act_stream_i] = next_capacity_q[act_stream_i];
     end
 
     // Install a newly opened superblock
@@ -230,6 +240,7 @@ module mw_alloc_stream
         cur_page_d[open_stream_i] = '0;
         cur_seq_d[open_stream_i] = open_seq_i;
         cur_capacity_d[open_stream_i] = open_capacity_i;
+        room_d[open_stream_i] = open_capacity_i;
       end else begin
         next_valid_d[open_stream_i] = 1'b1;
         next_sb_d[open_stream_i] = open_sb_i;
@@ -306,6 +317,7 @@ module mw_alloc_stream
       abandon_q       <= '0;
       abandon_sb_q    <= '0;
       acc_busy_q      <= '0;
+      room_q          <= '0;
     end else begin
       used_q          <= used_d;
       cur_valid_q     <= cur_valid_d;
@@ -334,6 +346,7 @@ module mw_alloc_stream
       abandon_q       <= abandon_d;
       abandon_sb_q    <= abandon_sb_d;
       acc_busy_q      <= acc_busy_d;
+      room_q          <= room_d;
     end
   end
 
@@ -358,6 +371,17 @@ module mw_alloc_stream
   assign empty_push_o = empty_push_q;
   assign abandon_o = abandon_q;
   assign abandon_sb_o = abandon_sb_q;
+
+  // Units left to the GC stream of each partition
+  // A superblock opened ahead counts whole, because it has already left the free count.
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic [StreamWidth-1:0] gc;
+      gc = StreamWidth'(3 * p + TempGc);
+      gc_room_o[p] = (cur_valid_q[gc] ? room_q[gc] : '0) +
+                     (next_valid_q[gc] ? next_capacity_q[gc] : '0);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -385,6 +409,8 @@ module mw_alloc_stream
     end
   end
 
+  `MW_ASSERT(a_room_left,
+             (unit_write_i && (act_stream_i != MetaStream)) |-> (room_q[act_stream_i] != '0))
   `MW_ASSERT(a_acc_exclusive, !acc_shared)
   `MW_ASSERT(a_acc_grant_free, acc_grant |-> !acc_busy_q[acc_grant_acc])
   `MW_ASSERT(a_acc_held, (acc_valid_q & used_q) == acc_valid_q)

@@ -99,6 +99,9 @@ module tb_alloc;
   logic            gc_done_valid;
   pace_evt_t       pace_evt;
   logic [1:0]      pace_hold;
+  gc_part_status_t gc_status;
+  logic [1:0]      mount_collect;
+  gc_room_t        gc_room;
 
   mw_alloc u_dut (
     .clk_i                  (clk),
@@ -122,6 +125,9 @@ module tb_alloc;
     .gc_done_valid_o        (gc_done_valid),
     .pace_evt_o             (pace_evt),
     .pace_hold_i            (pace_hold),
+    .gc_status_i            (gc_status),
+    .mount_collect_i        (mount_collect),
+    .gc_room_o              (gc_room),
     .free_req_valid_o       (free_req_valid),
     .free_req_part_o        (free_req_part),
     .free_req_ready_i       (free_req_ready),
@@ -288,6 +294,18 @@ module tb_alloc;
       n += int'(mask[m]);
     end
     return n;
+  endfunction
+
+  // Refusals the GC space rules allow: a host stream at a free count of zero, or at
+  // the GC reserve once GC has no victim, and a GC stream below two free superblocks
+  // unless the mount's collection may take the last one
+  function automatic bit host_may_refuse(input int part);
+    return (free_list[part].size() == 0) ||
+           (gc_status.no_victim[part] && (free_list[part].size() <= int'(cfg.gc_reserve)));
+  endfunction
+
+  function automatic bit gc_may_refuse(input int part);
+    return free_list[part].size() <= (mount_collect[part] ? 0 : 1);
   endfunction
 
   function automatic int unsigned ppa_key(input ppa_t ppa);
@@ -635,7 +653,7 @@ module tb_alloc;
     found = 1'b0;
     foreach (host_pending[i]) begin
       if (!found && (i % NumTags) == (idx % NumTags) &&
-          free_list[units_by_addr[HostBase + AddrWidth'(i) * 4096].part].size() == 0) begin
+          host_may_refuse(units_by_addr[HostBase + AddrWidth'(i) * 4096].part)) begin
         other = i;
         found = 1'b1;
       end
@@ -1026,8 +1044,7 @@ module tb_alloc;
         else gc_cas_failed++;
         gc_expect_valid.delete(tag);
       end else begin
-        if (gc_updated.exists(tag) || gc_done.committed ||
-            free_list[src.part].size() != 0) begin
+        if (gc_updated.exists(tag) || gc_done.committed || !gc_may_refuse(src.part)) begin
           $fatal(1, "gc_done for GC tag %0d before its RELOC result", tag);
         end
         gc_no_space++;
@@ -1128,14 +1145,13 @@ module tb_alloc;
       bit found;
       found = 1'b0;
       if (host_pending.exists(last_taken_idx) && (last_taken_idx % NumTags) == done.tag &&
-          free_list[units_by_addr[HostBase + AddrWidth'(last_taken_idx) * 4096].part].size()
-          == 0) begin
+          host_may_refuse(units_by_addr[HostBase + AddrWidth'(last_taken_idx) * 4096].part)) begin
         hit = last_taken_idx;
         found = 1'b1;
       end
       foreach (host_pending[idx]) begin
         if (!found && (idx % NumTags) == done.tag &&
-            free_list[units_by_addr[HostBase + AddrWidth'(idx) * 4096].part].size() == 0) begin
+            host_may_refuse(units_by_addr[HostBase + AddrWidth'(idx) * 4096].part)) begin
           hit = idx;
           found = 1'b1;
         end
@@ -1252,6 +1268,25 @@ module tb_alloc;
       repeat ($urandom_range(1, 20)) @(negedge clk);
     end
   endtask
+
+  // Programs issued to each superblock, and the superblock each GC stream opened last
+  int progs_to_sb [int];
+  int gc_open_sb [2];
+  int gc_open_capacity [2];
+  always @(posedge clk) begin
+    if (rst_n && prog_valid && prog_ready) begin
+      progs_to_sb[int'(prog.block)] = progs_to_sb.exists(int'(prog.block)) ?
+                                      progs_to_sb[int'(prog.block)] + 1 : 1;
+    end
+    if (rst_n && set_valid && set_ready && set.state == SbOpen && (set.owner % 3) == 2) begin
+      gc_open_sb[set.owner / 3] = int'(set.sb);
+      gc_open_capacity[set.owner / 3] = int'(set.capacity);
+    end
+  end
+
+  function automatic int sb_capacity(input int sb);
+    return (count_ones(sb_mask[sb]) - 1) * int'(Pages) * int'(UnitsPerPlanePage);
+  endfunction
 
   // Watch the lone unit of the pad test reach the die scheduler
   longint lone_prog_cycle;
@@ -1423,6 +1458,8 @@ module tb_alloc;
     gc_unit = '0;
     gc_unit_valid = 1'b0;
     pace_hold = '0;
+    gc_status = '0;
+    mount_collect = '0;
     jrnl_head = '0;
     jrnl_durable = '0;
     free_rsp_due = -1;
@@ -1586,6 +1623,99 @@ module tb_alloc;
     rst_n = 1'b1;
     $display("tb_alloc: traffic after reset");
     random_host(600);
+    drain_all();
+
+    // GC space rules, from a reset so that no stream holds a superblock
+    $display("tb_alloc: GC space rules");
+    rst_n = 1'b0;
+    clear_in_flight();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    begin
+      int unsigned parked [2][$];
+      int no_space_before;
+      int full_before;
+      int sb;
+      int progs_before;
+      int room_placed;
+      longint release_cycle;
+      longint wait_start;
+
+      // Leave partition 1 one free superblock: the GC stream may not open it
+      if (free_list[1].size() == 0) recycle_closed(1, 1);
+      while (free_list[1].size() > 1) parked[1].push_back(free_list[1].pop_back());
+      no_space_before = gc_no_space;
+      send_gc(1, 1'b0);
+      repeat (50) @(negedge clk);
+      if (gc_no_space != no_space_before + 1 || free_list[1].size() != 1 || gc_room[1] != '0) begin
+        $fatal(1, "GC unit at the last free superblock: %0d refused, %0d free, room %0d",
+               gc_no_space - no_space_before, free_list[1].size(), gc_room[1]);
+      end
+      $display("tb_alloc: GC unit refused with one free superblock left");
+
+      // The mount's collection takes it, and the program waits while GC has units to come
+      sb = int'(free_list[1][0]);
+      mount_collect[1] = 1'b1;
+      gc_status.units_pending[1] = 1'b1;
+      progs_before = progs_to_sb.exists(sb) ? progs_to_sb[sb] : 0;
+      send_gc(1, 1'b0);
+      wait_start = longint'(cycle);
+      while (int'(gc_room[1]) != sb_capacity(sb) - 1 && longint'(cycle) < wait_start + 4000) begin
+        @(negedge clk);
+      end
+      mount_collect[1] = 1'b0;
+      if (free_list[1].size() != 0 || gc_open_sb[1] != sb ||
+          int'(gc_room[1]) != sb_capacity(sb) - 1 || gc_open_capacity[1] != sb_capacity(sb)) begin
+        $fatal(1, "mount collection did not take the last free superblock %0d: room %0d of %0d",
+               sb, gc_room[1], sb_capacity(sb));
+      end
+      repeat (3 * PadTimeout) @(negedge clk);
+      if ((progs_to_sb.exists(sb) ? progs_to_sb[sb] : 0) != progs_before) begin
+        $fatal(1, "GC program padded while GC had units to come");
+      end
+      room_placed = int'(gc_room[1]);
+      gc_status.units_pending[1] = 1'b0;
+      release_cycle = longint'(cycle);
+      while ((progs_to_sb.exists(sb) ? progs_to_sb[sb] : 0) == progs_before &&
+             longint'(cycle) < release_cycle + PadTimeout + 700) begin
+        @(negedge clk);
+      end
+      if ((progs_to_sb.exists(sb) ? progs_to_sb[sb] : 0) == progs_before ||
+          longint'(cycle) < release_cycle + PadTimeout) begin
+        $fatal(1, "held GC program issued %0d cycles after the hold ended",
+               longint'(cycle) - release_cycle);
+      end
+      if (!(int'(gc_room[1]) < room_placed)) begin
+        $fatal(1, "room %0d did not fall with the pad units", gc_room[1]);
+      end
+      $display("tb_alloc: held GC program padded %0d cycles after the hold ended, room %0d",
+               longint'(cycle) - release_cycle, gc_room[1]);
+
+      // A host stream held at the GC reserve waits, and completes NO_SPACE once GC has no victim
+      cfg.gc_reserve = 1;
+      if (free_list[0].size() == 0) recycle_closed(0, 1);
+      while (free_list[0].size() > 1) parked[0].push_back(free_list[0].pop_back());
+      full_before = host_full[0];
+      fork
+        send_host(0, 0);
+      join_none
+      repeat (2000) @(negedge clk);
+      if (host_full[0] != full_before || !wr_unit_valid) begin
+        $fatal(1, "host unit at the GC reserve did not wait");
+      end
+      gc_status.no_victim[0] = 1'b1;
+      wait fork;
+      repeat (5) @(negedge clk);
+      if (host_full[0] != full_before + 1) begin
+        $fatal(1, "host unit at the GC reserve with no victim did not complete NO_SPACE");
+      end
+      $display("tb_alloc: host unit at the GC reserve ended NO_SPACE once GC had no victim");
+      gc_status = '0;
+      cfg.gc_reserve = '0;
+      foreach (parked[p]) begin
+        foreach (parked[p][i]) free_list[p].push_back(parked[p][i]);
+      end
+    end
     drain_all();
 
     // Metadata completions while the map update port is held: a few host programs
