@@ -25,6 +25,7 @@ module mw_blk
     output logic [SbWidth-1:0]            free_rsp_sb_o,
     output logic                          free_rsp_empty_o,
     output logic [        1:0][SbWidth:0] free_count_o,
+    output logic [        1:0][SbWidth:0] usable_count_o,
 
     input  logic               victim_req_valid_i,
     input  logic               victim_req_part_i,
@@ -539,6 +540,33 @@ module mw_blk
       .victim_empty_o(victim_empty)
   );
 
+  // Usable superblocks of each partition
+  // Count every entry that is neither BAD nor SET_ASIDE, by its partition field. The
+  // sweep leaves every entry BAD, so the count restarts at zero with it, and format
+  // and mount loads come through the set path like any other change.
+  logic [1:0][SbWidth:0] usable_q;
+  logic                  set_old_usable;
+  logic                  set_new_usable;
+
+  assign set_old_usable = (set_old_hot.state != SbBad) && (set_old_hot.state != SbSetAside);
+  assign set_new_usable = (set_new_hot.state != SbBad) && (set_new_hot.state != SbSetAside);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      usable_q <= '0;
+    end else if (sweep_q) begin
+      usable_q <= '0;
+    end else if (set_apply) begin
+      for (int p = 0; p < 2; p++) begin
+        usable_q[p] <= usable_q[p] +
+                       (SbWidth + 1)'(set_new_usable && (set_new_hot.part == 1'(p))) -
+                       (SbWidth + 1)'(set_old_usable && (set_old_hot.part == 1'(p)));
+      end
+    end
+  end
+
+  assign usable_count_o = usable_q;
+
   // ---------------------------------------------------------------------------
   // Scan and info reads
   // ---------------------------------------------------------------------------
@@ -704,6 +732,7 @@ module mw_blk
 
   `MW_ASSERT(a_count_no_underflow, c1_valid_q && !c1_q.inc |-> (c1_old.count != '0))
   `MW_ASSERT(a_count_no_overflow, c1_valid_q && c1_q.inc |-> (c1_old.count != '1))
+  `MW_ASSERT(a_usable_bound, (usable_q[0] + usable_q[1]) <= (SbWidth + 1)'(MaxSuperblocks))
   `MW_ASSERT(a_count_live_state, c1_valid_q |-> (c1_old.state != SbFree) && (c1_old.state != SbBad))
   `MW_ASSERT(a_one_hot_writer, $onehot0({c1_valid_q, set_apply, pop_write}))
   `MW_ASSERT(a_info_single, info_req_valid_i |-> !info_pend_q || info_go)

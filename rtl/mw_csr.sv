@@ -25,6 +25,7 @@ module mw_csr
     input logic      [JrnlSeqWidth-1:0]             jrnl_durable_i,
     input logic      [             1:0][LbaWidth:0] part_wptr_i,
     input logic      [             1:0][ SbWidth:0] free_count_i,
+    input logic      [             1:0][ SbWidth:0] usable_count_i,
     input logic      [      NumIrq-1:0]             irq_event_i,
     input stat_evt_t                                stat_evt_i,
 
@@ -132,6 +133,7 @@ module mw_csr
       .jrnl_durable_i(jrnl_durable_i),
       .part_wptr_i   (part_wptr_i),
       .free_count_i  (free_count_i),
+      .usable_count_i(usable_count_i),
       .irq_event_i   (irq_event),
       .irq_o         (irq_o)
   );

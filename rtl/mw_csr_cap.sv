@@ -10,7 +10,14 @@ module mw_csr_cap
     output logic                   busy_o,
     output logic                   done_o,
     output logic                   ok_o,
-    output logic [1:0][LbaWidth:0] capacity_o
+    output logic [1:0][LbaWidth:0] capacity_o,
+
+    // Space bound, at enable and against the usable superblocks after it
+    input  logic                  monitor_i,
+    input  logic [1:0][SbWidth:0] usable_i,
+    output logic [1:0]            bound_fail_o,
+    output logic [1:0]            below_o,
+    output logic                  below_rise_o
 );
 
   `include "mw_assert.svh"
@@ -19,6 +26,10 @@ module mw_csr_cap
   localparam int unsigned MultWidth = 16;
   localparam int unsigned ScaleShift = 22;
   localparam int unsigned NumStages = 4;
+  localparam logic [2:0] BoundStage = 3'd4;
+  localparam int unsigned SpanWidth = 20;
+  localparam int unsigned StepWidth = SpanWidth + 2;
+  localparam int unsigned OpenStreams = 3;
   localparam logic [MultWidth-1:0] PercentScale = 16'd41943;
   localparam logic [31:0] MapLimit = 32'h4000_0000;
 
@@ -28,12 +39,14 @@ module mw_csr_cap
     CapLoad,
     CapMul,
     CapNext,
-    CapFinal
+    CapFinal,
+    CapBound,
+    MonDone
   } cap_state_e;
 
   cap_state_e                                state_q;
   logic                                      part_q;
-  logic       [             1:0]             stage_q;
+  logic       [             2:0]             stage_q;
   logic       [ProductWidth-1:0]             acc_q;
   logic       [ProductWidth-1:0]             mcand_q;
   logic       [   MultWidth-1:0]             mult_q;
@@ -41,6 +54,14 @@ module mw_csr_cap
   logic                                      done_q;
   logic                                      ok_q;
   logic       [             1:0][LbaWidth:0] capacity_q;
+  logic                                      monitor_q;
+  logic       [       SbWidth:0]             count_q;
+  logic       [   SpanWidth-1:0]             span_q;
+  logic       [             1:0]             bound_fail_q;
+  logic       [             1:0]             below_q;
+  logic       [             1:0]             checked_valid_q;
+  logic       [             1:0][ SbWidth:0] checked_q;
+  logic                                      below_rise_q;
 
   // Geometry terms
   logic       [             6:0]             members;
@@ -55,6 +76,20 @@ module mw_csr_cap
   assign sb_count   = {1'b0, cfg_i.part[part_q].sb_last} - {1'b0, cfg_i.part[part_q].sb_first}
                       + (SbWidth + 1)'(1);
   assign keep_pct = 7'd100 - cfg_i.part[part_q].op_pct;
+
+  // Space bound terms
+  // The bound (3 + GC_START) * SB_UNITS + (N - 3 - GC_START) * MIN_GAIN <= nominal - capacity
+  // is checked as (N - 3 - GC_START) * (SB_UNITS - MIN_GAIN) >= capacity, which is the
+  // same inequality with a single product.
+  logic [    SbWidth:0] reserve_sb;
+  logic                 count_above;
+  logic [StepWidth-1:0] bound_step;
+  logic                 step_ok;
+
+  assign reserve_sb = (SbWidth + 1)'(OpenStreams) + {1'b0, cfg_i.gc_start};
+  assign count_above = (count_q > reserve_sb);
+  assign step_ok = (span_q >= SpanWidth'(members));
+  assign bound_step = {span_q - SpanWidth'(members), 2'b00};
 
   // Range checks
   logic geo_ok;
@@ -109,38 +144,75 @@ module mw_csr_cap
 
   always_comb begin
     unique case (stage_q)
-      2'd0:    next_mult = MultWidth'(pages);
-      2'd1:    next_mult = MultWidth'(keep_pct);
+      3'd0:    next_mult = MultWidth'(pages);
+      3'd1:    next_mult = MultWidth'(keep_pct);
       default: next_mult = PercentScale;
     endcase
+  end
+
+  // Partition whose usable count has moved since its last check
+  logic mon_want;
+  logic mon_part;
+
+  always_comb begin
+    mon_want = 1'b0;
+    mon_part = 1'b0;
+    for (int p = 1; p >= 0; p--) begin
+      if (cfg_i.part[p].enable && (!checked_valid_q[p] || (checked_q[p] != usable_i[p]))) begin
+        mon_want = 1'b1;
+        mon_part = 1'(p);
+      end
+    end
   end
 
   // Serial shift-add multiply, one multiplier bit per cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= CapIdle;
-      part_q     <= 1'b0;
-      stage_q    <= '0;
-      acc_q      <= '0;
-      mcand_q    <= '0;
-      mult_q     <= '0;
-      geo_ok_q   <= 1'b0;
-      done_q     <= 1'b0;
-      ok_q       <= 1'b0;
-      capacity_q <= '0;
+      state_q         <= CapIdle;
+      part_q          <= 1'b0;
+      stage_q         <= '0;
+      acc_q           <= '0;
+      mcand_q         <= '0;
+      mult_q          <= '0;
+      geo_ok_q        <= 1'b0;
+      done_q          <= 1'b0;
+      ok_q            <= 1'b0;
+      capacity_q      <= '0;
+      monitor_q       <= 1'b0;
+      count_q         <= '0;
+      span_q          <= '0;
+      bound_fail_q    <= '0;
+      below_q         <= '0;
+      checked_valid_q <= '0;
+      checked_q       <= '0;
+      below_rise_q    <= 1'b0;
     end else begin
-      done_q <= 1'b0;
+      done_q       <= 1'b0;
+      below_rise_q <= 1'b0;
+      if (!monitor_i) begin
+        checked_valid_q <= '0;
+      end
+
       unique case (state_q)
         CapIdle: begin
+          monitor_q <= 1'b0;
           if (start_i) begin
             state_q <= CapCheck;
+          end else if (monitor_i && mon_want) begin
+            monitor_q <= 1'b1;
+            part_q    <= mon_part;
+            count_q   <= usable_i[mon_part];
+            state_q   <= CapBound;
           end
         end
 
         CapCheck: begin
-          geo_ok_q <= geo_ok && meta_ok && (&part_ok) && parts_apart;
-          part_q   <= 1'b0;
-          state_q  <= CapLoad;
+          geo_ok_q     <= geo_ok && meta_ok && (&part_ok) && parts_apart;
+          part_q       <= 1'b0;
+          span_q       <= SpanWidth'(members_m1) * SpanWidth'(pages);
+          bound_fail_q <= '0;
+          below_q      <= '0;
+          state_q      <= CapLoad;
         end
 
         CapLoad: begin
@@ -148,6 +220,7 @@ module mw_csr_cap
           acc_q   <= '0;
           mcand_q <= ProductWidth'(sb_count);
           mult_q  <= MultWidth'(members_m1);
+          count_q <= sb_count;
           state_q <= (cfg_i.part[part_q].enable && geo_ok_q) ? CapMul : CapNext;
         end
 
@@ -156,11 +229,14 @@ module mw_csr_cap
             // Start the next stage from this product. Stage 2 also takes the
             // four units of a plane page.
             acc_q   <= '0;
-            mcand_q <= (stage_q == 2'd1) ? (acc_q << 2) : acc_q;
-            stage_q <= stage_q + 2'd1;
-            if (stage_q == 2'(NumStages - 1)) begin
+            mcand_q <= (stage_q == 3'd1) ? (acc_q << 2) : acc_q;
+            stage_q <= stage_q + 3'd1;
+            if (stage_q == BoundStage) begin
+              bound_fail_q[part_q] <= (acc_q < ProductWidth'(capacity_q[part_q]));
+              state_q <= monitor_q ? MonDone : CapNext;
+            end else if (stage_q == 3'(NumStages - 1)) begin
               capacity_q[part_q] <= (LbaWidth + 1)'(acc_q >> ScaleShift);
-              state_q <= CapNext;
+              state_q <= CapBound;
             end else begin
               mult_q <= next_mult;
             end
@@ -173,9 +249,35 @@ module mw_csr_cap
           end
         end
 
+        // Too few superblocks or too few pages fail at once, without the product
+        CapBound: begin
+          stage_q <= BoundStage;
+          acc_q   <= '0;
+          mcand_q <= ProductWidth'(bound_step);
+          mult_q  <= MultWidth'(count_q - reserve_sb);
+          if (count_above && step_ok) begin
+            state_q <= CapMul;
+          end else begin
+            bound_fail_q[part_q] <= 1'b1;
+            state_q <= monitor_q ? MonDone : CapNext;
+          end
+        end
+
+        // Record the check, unless a disable came meanwhile
+        MonDone: begin
+          if (monitor_i) begin
+            checked_valid_q[part_q] <= 1'b1;
+            checked_q[part_q]       <= count_q;
+            below_q[part_q]         <= bound_fail_q[part_q];
+            below_rise_q            <= bound_fail_q[part_q] && !below_q[part_q];
+          end
+          state_q <= CapIdle;
+        end
+
         CapNext: begin
           if (!(cfg_i.part[part_q].enable && geo_ok_q)) begin
-            capacity_q[part_q] <= '0;
+            capacity_q[part_q]   <= '0;
+            bound_fail_q[part_q] <= 1'b0;
           end
           if (part_q) begin
             state_q <= CapFinal;
@@ -186,32 +288,44 @@ module mw_csr_cap
         end
 
         CapFinal: begin
-          ok_q    <= geo_ok_q && (&map_ok) && map_apart;
+          ok_q    <= geo_ok_q && (&map_ok) && map_apart && !(|bound_fail_q);
           done_q  <= 1'b1;
           state_q <= CapIdle;
         end
 
         default: state_q <= CapIdle;
       endcase
+
+      // An enable takes the multiplier from a check in progress
+      if (start_i && monitor_q) begin
+        monitor_q <= 1'b0;
+        state_q   <= CapCheck;
+      end
     end
   end
 
-  assign busy_o     = (state_q != CapIdle);
-  assign done_o     = done_q;
-  assign ok_o       = ok_q;
-  assign capacity_o = capacity_q;
+  assign busy_o       = (state_q != CapIdle) && !monitor_q;
+  assign done_o       = done_q;
+  assign ok_o         = ok_q;
+  assign capacity_o   = capacity_q;
+  assign bound_fail_o = bound_fail_q;
+  assign below_o      = below_q;
+  assign below_rise_o = below_rise_q;
 
   // Fields outside the capacity and range checks
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.pages, cfg_i.sq_base, cfg_i.cq_base, cfg_i.map_base,
                         cfg_i.bitmap_base, cfg_i.scratch_base, cfg_i.part[0].mode,
                         cfg_i.part[0].policy, cfg_i.part[0].capacity, cfg_i.part[1].mode,
-                        cfg_i.part[1].policy, cfg_i.part[1].capacity, cfg_i.gc_start,
+                        cfg_i.part[1].policy, cfg_i.part[1].capacity,
                         cfg_i.gc_reserve, cfg_i.bucket_shift, cfg_i.pace_limit,
                         cfg_i.pad_timeout, cfg_i.retry_max, cfg_i.ckpt_rate, cfg_i.wl_threshold};
 
   // Checks
-  `MW_ASSERT(a_start_idle, start_i |-> (state_q == CapIdle))
+  `MW_ASSERT(a_start_idle, start_i |-> ((state_q == CapIdle) || monitor_q))
+  `MW_ASSERT(a_start_disabled, start_i |-> !monitor_i)
+  `MW_ASSERT(a_bound_product,
+             ((state_q == CapMul) && (stage_q == BoundStage)) |-> !acc_q[ProductWidth-1])
   `MW_ASSERT(a_no_overflow, ((state_q == CapMul) && (mult_q != '0)) |-> !mcand_q[ProductWidth-1])
   `MW_ASSERT_KNOWN(a_known_done, done_o)
 

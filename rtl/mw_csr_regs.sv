@@ -36,6 +36,7 @@ module mw_csr_regs
     input logic [JrnlSeqWidth-1:0]             jrnl_durable_i,
     input logic [             1:0][LbaWidth:0] part_wptr_i,
     input logic [             1:0][ SbWidth:0] free_count_i,
+    input logic [             1:0][ SbWidth:0] usable_count_i,
     input logic [      NumIrq-1:0]             irq_event_i,
 
     output logic irq_o
@@ -87,6 +88,8 @@ module mw_csr_regs
   localparam logic [4:0] PartCapacity = 5'h0C;
   localparam logic [4:0] PartWptr = 5'h10;
   localparam logic [4:0] PartFree = 5'h14;
+  localparam logic [4:0] PartSpace = 5'h18;
+  localparam int unsigned SpaceBelow = 31;
 
   localparam logic [31:0] IdValue = 32'h4D57_0100;
 
@@ -125,6 +128,7 @@ module mw_csr_regs
   logic                                 mount_busy_q;
   logic                                 mount_error_q;
   logic                                 config_error_q;
+  logic       [                    1:0] space_error_q;
   logic                                 pwr_fail_q;
   logic       [             NumIrq-1:0] irq_status_q;
   logic       [             NumIrq-1:0] irq_enable_q;
@@ -206,16 +210,24 @@ module mw_csr_regs
   logic                   cap_done;
   logic                   cap_ok;
   logic [1:0][LbaWidth:0] cap_value;
+  logic [1:0]             cap_bound_fail;
+  logic [1:0]             space_below;
+  logic                   space_below_rise;
 
   mw_csr_cap u_cap (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (cap_start),
-      .cfg_i     (cfg),
-      .busy_o    (cap_busy),
-      .done_o    (cap_done),
-      .ok_o      (cap_ok),
-      .capacity_o(cap_value)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (cap_start),
+      .cfg_i       (cfg),
+      .busy_o      (cap_busy),
+      .done_o      (cap_done),
+      .ok_o        (cap_ok),
+      .capacity_o  (cap_value),
+      .monitor_i   (enable_q && state_ready_i),
+      .usable_i    (usable_count_i),
+      .bound_fail_o(cap_bound_fail),
+      .below_o     (space_below),
+      .below_rise_o(space_below_rise)
   );
 
   // ---------------------------------------------------------------------------
@@ -236,7 +248,7 @@ module mw_csr_regs
   assign waddr = wr_addr_i;
   assign wdata = wr_data_i;
   assign wr_is_part  = (waddr[AxilAddrWidth-1:6] == RegPartBase[AxilAddrWidth-1:6])
-                       && (waddr[4:0] <= PartFree);
+                       && (waddr[4:0] <= PartSpace);
   assign wr_part = waddr[5];
   assign wr_part_reg = waddr[4:0];
 
@@ -314,6 +326,7 @@ module mw_csr_regs
   always_comb begin
     irq_set = irq_event_i;
     irq_set[IrqPowerFail] = irq_event_i[IrqPowerFail] || pwr_fail_rise;
+    irq_set[IrqSpaceLow] = irq_event_i[IrqSpaceLow] || space_below_rise;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -323,6 +336,7 @@ module mw_csr_regs
       mount_busy_q   <= 1'b0;
       mount_error_q  <= 1'b0;
       config_error_q <= 1'b0;
+      space_error_q  <= '0;
       pwr_fail_q     <= 1'b0;
       pend_format_q  <= 1'b0;
       pend_mount_q   <= 1'b0;
@@ -385,6 +399,7 @@ module mw_csr_regs
           part_q[p].capacity <= cap_value[p];
         end
         config_error_q <= !cap_ok;
+        space_error_q  <= cap_bound_fail;
         pend_format_q  <= 1'b0;
         pend_mount_q   <= 1'b0;
         if (cap_ok) begin
@@ -499,7 +514,7 @@ module mw_csr_regs
 
   assign raddr = rd_addr_i;
   assign rd_is_part = (raddr[AxilAddrWidth-1:6] == RegPartBase[AxilAddrWidth-1:6])
-                      && (raddr[4:0] <= PartFree);
+                      && (raddr[4:0] <= PartSpace);
   assign rd_part = raddr[5];
 
   always_comb begin
@@ -521,6 +536,10 @@ module mw_csr_regs
         PartCapacity: rdata[LbaWidth:0] = part_q[rd_part].capacity;
         PartWptr:     rdata[LbaWidth:0] = part_wptr_i[rd_part];
         PartFree:     rdata[SbWidth:0] = free_count_i[rd_part];
+        PartSpace: begin
+          rdata[SbWidth:0]  = usable_count_i[rd_part];
+          rdata[SpaceBelow] = space_below[rd_part];
+        end
         default:      rknown = 1'b0;
       endcase
     end else begin
@@ -528,7 +547,8 @@ module mw_csr_regs
         RegId: rdata = IdValue;
         RegCtrl: rdata[CtrlEnable] = enable_q;
         RegStatus:
-        rdata[7:0] = {
+        rdata[9:0] = {
+          space_error_q,
           bbt_ready_i,
           config_error_q,
           pwr_fail_i,

@@ -840,7 +840,8 @@ package mw_pkg;
   localparam int unsigned IrqPowerFail = 4;
   localparam int unsigned IrqNoSpace = 5;
   localparam int unsigned IrqStatLimit = 6;
-  localparam int unsigned NumIrq = 7;
+  localparam int unsigned IrqSpaceLow = 7;
+  localparam int unsigned NumIrq = 8;
 
   // ---------------------------------------------------------------------------
   // Mount

@@ -295,6 +295,7 @@ module mw_top
   logic                                                 alloc_jrec_valid;
   logic                                                 alloc_jrec_ready;
   logic            [               1:0]                 replay_collect;
+  logic            [               1:0][     SbWidth:0] usable_count;
   logic                                                 replay_wptr_part;
   logic            [        LbaWidth:0]                 replay_wptr;
 
@@ -310,6 +311,15 @@ module mw_top
   logic                                                 meta_wr_ready;
   meta_done_t                                           meta_done;
   logic                                                 meta_done_valid;
+
+  // GC space rules
+  gc_part_status_t                                      gc_status;
+  // verilator lint_off UNUSEDSIGNAL
+  gc_room_t                                             gc_room;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Tie off the GC status until mw_gc drives it
+  assign gc_status = '0;
 
   // ---------------------------------------------------------------------------
   // Power-fail synchronizer
@@ -359,6 +369,7 @@ module mw_top
       .jrnl_durable_i  (jrnl_durable),
       .part_wptr_i     (part_wptr),
       .free_count_i    (free_count),
+      .usable_count_i  (usable_count),
       .irq_event_i     (irq_event),
       .stat_evt_i      (stat_evt),
       .info_req_valid_o(csr_info_req_valid),
@@ -383,6 +394,7 @@ module mw_top
   assign irq_event[IrqPowerFail]  = 1'b0;
   assign irq_event[IrqNoSpace]    = alloc_done_valid & (alloc_done.status == StNoSpace);
   assign irq_event[IrqStatLimit]  = 1'b0;
+  assign irq_event[IrqSpaceLow]   = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Command front end
@@ -497,6 +509,7 @@ module mw_top
       .free_rsp_sb_o     (free_rsp_sb),
       .free_rsp_empty_o  (free_rsp_empty),
       .free_count_o      (free_count),
+      .usable_count_o    (usable_count),
       .victim_req_valid_i(victim_req_valid),
       .victim_req_part_i (victim_req_part),
       .victim_req_ready_o(victim_req_ready),
@@ -684,6 +697,9 @@ module mw_top
       .gc_done_valid_o       (gc_done_valid),
       .pace_evt_o            (pace_evt),
       .pace_hold_i           (pace_hold),
+      .gc_status_i           (gc_status),
+      .mount_collect_i       (replay_collect),
+      .gc_room_o             (gc_room),
       .free_req_valid_o      (free_req_valid),
       .free_req_part_o       (free_req_part),
       .free_req_ready_i      (free_req_ready),

@@ -78,6 +78,7 @@
 #define MW_REG_PART_CAPACITY(p) (0x10Cu + 0x20u * (p))
 #define MW_REG_PART_WPTR(p)     (0x110u + 0x20u * (p))
 #define MW_REG_PART_FREE(p)     (0x114u + 0x20u * (p))
+#define MW_REG_PART_SPACE(p)    (0x118u + 0x20u * (p))
 
 #define MW_ID_VALUE             0x4D570100u
 
@@ -95,6 +96,7 @@
 #define MW_STATUS_POWER_FAIL    (1u << 5)
 #define MW_STATUS_CONFIG_ERROR  (1u << 6)
 #define MW_STATUS_BBT_READY     (1u << 7)
+#define MW_STATUS_SPACE_ERROR(p) (1u << (8 + (p)))
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define MW_IRQ_COMPLETION       (1u << 0)
@@ -104,7 +106,8 @@
 #define MW_IRQ_POWER_FAIL       (1u << 4)
 #define MW_IRQ_NO_SPACE         (1u << 5)
 #define MW_IRQ_STAT_LIMIT       (1u << 6)
-#define MW_IRQ_ALL              0x7Fu
+#define MW_IRQ_SPACE_LOW        (1u << 7)
+#define MW_IRQ_ALL              0xFFu
 
 /* GEOMETRY */
 #define MW_GEOMETRY_CHANNELS_SHIFT    0
@@ -160,6 +163,10 @@
 #define MW_PART_CAPACITY_MASK         0x7FFFFFFFu
 #define MW_PART_WPTR_MASK             0x7FFFFFFFu
 #define MW_PART_FREE_MASK             0x00000FFFu
+
+/* PART_SPACE */
+#define MW_PART_SPACE_USABLE_MASK     0x00000FFFu
+#define MW_PART_SPACE_BELOW           (1u << 31)
 
 /* Superblock window */
 #define MW_SB_INFO_SEL_MASK           0x000007FFu

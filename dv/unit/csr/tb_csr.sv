@@ -32,6 +32,7 @@ module tb_csr;
   logic [JrnlSeqWidth-1:0] jrnl_durable;
   logic [1:0][LbaWidth:0]  part_wptr;
   logic [1:0][SbWidth:0]   free_count;
+  logic [1:0][SbWidth:0]   usable_count;
   logic [NumIrq-1:0]       irq_event;
   stat_evt_t               stat_evt;
   logic                    info_req_valid;
@@ -68,6 +69,7 @@ module tb_csr;
     .jrnl_durable_i   (jrnl_durable),
     .part_wptr_i      (part_wptr),
     .free_count_i     (free_count),
+    .usable_count_i   (usable_count),
     .irq_event_i      (irq_event),
     .stat_evt_i       (stat_evt),
     .info_req_valid_o (info_req_valid),
@@ -123,7 +125,7 @@ module tb_csr;
   endtask
 
   initial begin
-    add_rw(AIrqEnable, 32'h0000_007F, 32'h0, 1'b0);
+    add_rw(AIrqEnable, 32'h0000_00FF, 32'h0, 1'b0);
     add_rw(AGeometry, 32'h0000_137F, 32'h0000_0248, 1'b1);
     add_rw(ABlocks, 32'h0000_0FFF, 32'h0000_0800, 1'b1);
     add_rw(APages, 32'h0FFF_0FFF, 32'h0800_0800, 1'b1);
@@ -158,7 +160,8 @@ module tb_csr;
   end
 
   logic [11:0] addr_list_ro[] = '{AId, AStatus, ASqHead, ACqTail, AJrnlHead, AJrnlDurable,
-                                   12'h10C, 12'h110, 12'h114, 12'h12C, 12'h130, 12'h134,
+                                   12'h10C, 12'h110, 12'h114, 12'h118, 12'h12C, 12'h130,
+                                   12'h134, 12'h138,
                                    ASbCount, ASbCap, ASbState, ASbErase, ASbMaskLo, ASbMaskHi};
 
   // ---------------------------------------------------------------------------
@@ -170,7 +173,9 @@ module tb_csr;
   bit          m_mbusy;
   bit          m_merr;
   bit          m_cfg_err;
-  logic [6:0]  m_irq_status;
+  logic [1:0]  m_space_err;
+  bit          m_below[2];
+  logic [7:0]  m_irq_status;
   logic [5:0]  m_sq_tail;
   logic [5:0]  m_cq_head;
   logic [30:0] m_capacity[2];
@@ -439,8 +444,8 @@ module tb_csr;
 
   task automatic check_irq();
     @(posedge clk);
-    if (irq !== |(m_irq_status & mreg[AIrqEnable][6:0])) $fatal(1, "irq_o %b, expected %b", irq,
-                                                                |(m_irq_status & mreg[AIrqEnable][6:0]));
+    if (irq !== |(m_irq_status & mreg[AIrqEnable][7:0])) $fatal(1, "irq_o %b, expected %b", irq,
+                                                                |(m_irq_status & mreg[AIrqEnable][7:0]));
     checks++;
   endtask
 
@@ -472,6 +477,9 @@ module tb_csr;
       m_mbusy = 0;
       m_merr = 0;
       m_cfg_err = 0;
+      m_space_err = '0;
+      m_below[0] = 0;
+      m_below[1] = 0;
       m_irq_status = '0;
       m_sq_tail = '0;
       m_cq_head = '0;
@@ -516,13 +524,33 @@ module tb_csr;
       return (nominal * (100 - op) * 41943) >> 22;
     endfunction
 
+    // Space bound of one partition as the specification states it
+    static function automatic bit ref_bound_ok(logic [31:0] geometry, logic [31:0] pages_reg,
+                                               longint unsigned sb_count, longint unsigned capacity);
+      longint unsigned members;
+      longint unsigned pages;
+      longint unsigned sb_units;
+      longint unsigned min_gain;
+      longint unsigned open_reserve;
+      longint unsigned needed;
+      members = longint'(geometry[3:0]) * longint'(geometry[6:4]) * longint'(geometry[9:8]);
+      pages = geometry[12] ? longint'(pages_reg[27:16]) : longint'(pages_reg[11:0]);
+      sb_units = (members - 1) * pages * 4;
+      min_gain = members * 4;
+      open_reserve = 3 + longint'(mreg[12'h084][10:0]);
+      if (sb_count <= open_reserve) return 0;
+      needed = open_reserve * sb_units + (sb_count - open_reserve) * min_gain;
+      return (sb_count * sb_units >= capacity + needed);
+    endfunction
+
     static function automatic bit ranges_meet(longint unsigned a_first, longint unsigned a_last,
                                        longint unsigned b_first, longint unsigned b_last);
       return (a_first <= b_last) && (b_first <= a_last);
     endfunction
 
     // Configuration check, returns whether the range checks passed in checks_ok
-    static function automatic bit ref_config_ok(output bit checks_ok, output longint unsigned cap[2]);
+    static function automatic bit ref_config_ok(output bit checks_ok, output longint unsigned cap[2],
+                                                output logic [1:0] bound_fail);
       logic [31:0] g;
       longint unsigned members;
       longint unsigned blocks;
@@ -556,11 +584,14 @@ module tb_csr;
       end
       if (en[0] && en[1]) ok = ok && !ranges_meet(f[0], l[0], f[1], l[1]);
       checks_ok = ok;
+      bound_fail = '0;
       for (int p = 0; p < 2; p++) begin
         cap[p] = (ok && en[p]) ? ref_capacity(g, mreg[APages], mreg[part_addr(p, 0)],
                                               mreg[part_addr(p, 4)]) : 0;
+        if (checks_ok && en[p]) bound_fail[p] = !ref_bound_ok(g, mreg[APages], l[p] - f[p] + 1, cap[p]);
         if (en[p]) ok = ok && (base[p] + cap[p] <= 64'h4000_0000);
       end
+      ok = ok && (bound_fail == '0);
       if (en[0] && en[1] && cap[0] != 0 && cap[1] != 0) begin
         ok = ok && !((base[0] < base[1] + cap[1]) && (base[1] < base[0] + cap[0]));
       end
@@ -647,9 +678,9 @@ module tb_csr;
         case (addr)
           AId: value = 32'h4D57_0100;
           ACtrl: value = {31'b0, m_enable};
-          AStatus: value = {24'b0, ar_bbt_ready, m_cfg_err, pwr_fail, m_merr, m_mbusy, m_fbusy,
-                            state_ready, m_enable};
-          AIrqStatus: value = {25'b0, m_irq_status};
+          AStatus: value = {22'b0, m_space_err, ar_bbt_ready, m_cfg_err, pwr_fail, m_merr, m_mbusy,
+                            m_fbusy, state_ready, m_enable};
+          AIrqStatus: value = {24'b0, m_irq_status};
           ASqTail: value = {26'b0, m_sq_tail};
           ACqHead: value = {26'b0, m_cq_head};
           ASqHead: value = {26'b0, sq_head};
@@ -669,6 +700,8 @@ module tb_csr;
               value = 32'(part_wptr[addr[5]]);
             end else if (addr == part_addr(0, 20) || addr == part_addr(1, 20)) begin
               value = 32'(free_count[addr[5]]);
+            end else if (addr == part_addr(0, 24) || addr == part_addr(1, 24)) begin
+              value = {m_below[addr[5]], 19'b0, usable_count[addr[5]]};
             end else begin
               resp = AxiRespSlvErr;
             end
@@ -701,6 +734,7 @@ module tb_csr;
       bit cfg_checks;
       bit cfg_ok;
       longint unsigned cap[2];
+      logic [1:0] bound_fail;
       int unsigned format_before;
       int unsigned mount_before;
       int unsigned bbt_before;
@@ -716,7 +750,7 @@ module tb_csr;
       if (addr == ACtrl && data[1] && m_enable) err = 1;
       enabling = !err && addr == ACtrl && data[0] && !m_enable;
       cfg_ok = 1;
-      if (enabling) cfg_ok = ref_config_ok(cfg_checks, cap);
+      if (enabling) cfg_ok = ref_config_ok(cfg_checks, cap, bound_fail);
       expected_resp = (err || !cfg_ok) ? AxiRespSlvErr : AxiRespOkay;
 
       format_before = format_pulses;
@@ -747,6 +781,9 @@ module tb_csr;
               m_mbusy = 0;
             end else if (enabling) begin
               m_cfg_err = !cfg_ok;
+              m_space_err = bound_fail;
+              m_below[0] = 0;
+              m_below[1] = 0;
               m_capacity[0] = 31'(cap[0]);
               m_capacity[1] = 31'(cap[1]);
               if (cfg_ok) begin
@@ -762,7 +799,7 @@ module tb_csr;
               m_merr = 0;
             end
           end
-          AIrqStatus: m_irq_status = m_irq_status & ~data[6:0];
+          AIrqStatus: m_irq_status = m_irq_status & ~data[7:0];
           ASqTail: m_sq_tail = data[5:0];
           ACqHead: m_cq_head = data[5:0];
           ASbSel: begin
@@ -1097,6 +1134,8 @@ module tb_csr;
     part_wptr[1] = 31'h7000_0001;
     free_count[0] = 12'd123;
     free_count[1] = 12'd2048;
+    usable_count[0] = 12'd32;
+    usable_count[1] = 12'd28;
     bbt_ready = 1'b0;
     Host::model_reset();
 
@@ -1230,6 +1269,7 @@ module tb_csr;
     Host::model_write(ABlocks, 32'd64);
     Host::model_write(APages, 32'h0020_0040);
     Host::model_write(AMinMembers, 32'd2);
+    Host::model_write(12'h084, 32'd4);
     Host::model_write(AMetaSb, 32'h0003_0000);
     Host::model_write(Host::part_addr(0, 4), 32'h0023_0004);
     Host::model_write(Host::part_addr(0, 0), 32'h0000_0701);
@@ -1239,6 +1279,18 @@ module tb_csr;
     Host::check_read(Host::part_addr(0, 12));
     Host::axil_read(Host::part_addr(0, 12), data, resp);
     if (data != 32'd53329) $fatal(1, "worked example capacity %0d", data);
+
+    // The worked example holds 4,015 spare units against a bound of 13,344, so its
+    // enable is refused, and OP_PCT 24 is the smallest that passes for 32 superblocks
+    Host::axil_read(AStatus, data, resp);
+    if (m_enable || data[9:8] != 2'b01) $fatal(1, "worked example enabled, STATUS %08h", data);
+    Host::model_write(Host::part_addr(0, 0), 32'h0000_1701);
+    Host::model_write(ACtrl, 32'h1);
+    if (m_enable) $fatal(1, "OP_PCT 23 passed the space bound");
+    Host::model_write(Host::part_addr(0, 0), 32'h0000_1801);
+    Host::model_write(ACtrl, 32'h1);
+    if (!m_enable) $fatal(1, "OP_PCT 24 failed the space bound");
+    Host::check_read(AStatus);
 
     // Format and mount control
     $display("[tb_csr] format and mount");
@@ -1272,6 +1324,70 @@ module tb_csr;
     Host::check_read(AStatus);
     Host::model_write(ACtrl, 32'h0);
     Host::check_read(AStatus);
+
+    // Space bound: the refusal names the partition, and a loss of usable superblocks
+    // after the enable sets BELOW and SPACE_LOW
+    $display("[tb_csr] space bound");
+    Host::model_write(Host::part_addr(1, 4), 32'h003F_0024);
+    Host::model_write(Host::part_addr(1, 8), 32'h1000_0000);
+    for (int n = 0; n < 4; n++) begin
+      Host::model_write(Host::part_addr(0, 0), (n[0] ? 32'h0000_1701 : 32'h0000_1801));
+      Host::model_write(Host::part_addr(1, 0), (n[1] ? 32'h0000_1401 : 32'h0000_1E01));
+      Host::model_write(ACtrl, 32'h1);
+      Host::axil_read(AStatus, data, resp);
+      if (data[9:8] != 2'(n) || data[6] != (n != 0) || data[0] != (n == 0)) begin
+        $fatal(1, "space bound case %0d: STATUS %08h", n, data);
+      end
+      Host::check_read(AStatus);
+      if (m_enable) Host::model_write(ACtrl, 32'h0);
+    end
+    Host::model_write(Host::part_addr(0, 0), 32'h0000_1801);
+    Host::model_write(Host::part_addr(1, 0), 32'h0000_1E01);
+    Host::model_write(AIrqEnable, 32'h80);
+    Host::model_write(ACtrl, 32'h1);
+    if (!m_enable) $fatal(1, "space bound: valid configuration refused");
+    repeat (100) @(posedge clk);
+    check_irq();
+    Host::check_read(Host::part_addr(0, 24));
+    Host::check_read(Host::part_addr(1, 24));
+    Host::check_read(AIrqStatus);
+
+    // 31 usable superblocks give 24 * 1,760 = 42,240 units against a capacity of 43,580
+    usable_count[0] = 12'd31;
+    m_below[0] = 1;
+    m_irq_status[IrqSpaceLow] = 1'b1;
+    repeat (100) @(posedge clk);
+    check_irq();
+    Host::check_read(Host::part_addr(0, 24));
+    Host::check_read(AIrqStatus);
+    Host::model_write(AIrqStatus, 32'h80);
+    usable_count[0] = 12'd32;
+    m_below[0] = 0;
+    repeat (100) @(posedge clk);
+    check_irq();
+    Host::check_read(Host::part_addr(0, 24));
+    Host::check_read(AIrqStatus);
+
+    // Partition 1 at 26 usable: 19 * 1,760 = 33,440 against 35,122, and a check
+    // waits while the block is not ready
+    state_ready = 1'b0;
+    usable_count[1] = 12'd26;
+    repeat (100) @(posedge clk);
+    Host::check_read(Host::part_addr(1, 24));
+    Host::check_read(AIrqStatus);
+    state_ready = 1'b1;
+    m_below[1] = 1;
+    m_irq_status[IrqSpaceLow] = 1'b1;
+    repeat (100) @(posedge clk);
+    check_irq();
+    Host::check_read(Host::part_addr(1, 24));
+    Host::check_read(AIrqStatus);
+    Host::model_write(AIrqStatus, 32'h80);
+    Host::model_write(ACtrl, 32'h0);
+    Host::check_read(Host::part_addr(1, 24));
+    usable_count[1] = 12'd28;
+    Host::model_write(Host::part_addr(1, 0), 32'h0000_0000);
+    $display("[tb_csr] space bound: refusals named partitions 0 and 1, two losses reported");
 
     // Interrupts
     $display("[tb_csr] interrupts");
