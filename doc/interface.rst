@@ -337,6 +337,11 @@ not listed read as zero and ignore writes.
      - RO
      - Free superblocks of the partition
      -
+   * - 0x118 + 0x20·p
+     - PART_SPACE[p]
+     - RO
+     - Usable superblocks of the partition and the space bound
+     -
    * - 0x180
      - SB_INFO_SEL
      - RW
@@ -550,6 +555,12 @@ Register fields
      - BBT_READY
      - 0
      - The bad-block table has finished clearing and accepts loads
+   * - STATUS
+     - 9:8
+     - SPACE_ERROR
+     - 0
+     - Bit 8 + p is set when the last attempt to enable failed the space
+       bound of partition p. Cleared by the next write that sets ENABLE.
    * - IRQ_STATUS, IRQ_ENABLE
      - 0
      - COMPLETION
@@ -585,6 +596,11 @@ Register fields
      - STAT_LIMIT
      - 0
      - A statistics total has reached its limit (see `Statistics`_)
+   * - IRQ_STATUS, IRQ_ENABLE
+     - 7
+     - SPACE_LOW
+     - 0
+     - PART_SPACE.BELOW of a partition has been set
    * - GEOMETRY
      - 3:0
      - CHANNELS
@@ -779,6 +795,18 @@ Register fields
      - COUNT
      - 0
      - FREE superblocks in the partition's pool
+   * - PART_SPACE[p]
+     - 11:0
+     - USABLE
+     - 0
+     - Superblocks of the partition in the superblock table that are neither
+       BAD nor SET_ASIDE
+   * - PART_SPACE[p]
+     - 31
+     - BELOW
+     - 0
+     - The last check of the space bound against USABLE failed (see
+       `Enabling the block`_). Cleared by a write that sets ENABLE.
    * - SB_INFO_SEL
      - 10:0
      - SB
@@ -954,11 +982,15 @@ accepted when every one of these holds:
   meets neither the metadata range nor the other enabled partition's range.
 * For each enabled partition, PART_MAP_BASE + PART_CAPACITY ≤ 2^30, and the map
   index ranges of two enabled partitions do not meet.
+* Each enabled partition holds the space bound of `Space bound`_ (its OP_PCT
+  leaves room for its open superblocks, GC_START free superblocks and MIN_GAIN
+  units on every other superblock).
 
 When a check fails, the write gets SLVERR, STATUS.CONFIG_ERROR is set and the
-block stays disabled. PART_CAPACITY then reads zero for both partitions when one
+block stays disabled. A partition that fails the space bound also sets its bit
+of STATUS.SPACE_ERROR. PART_CAPACITY then reads zero for both partitions when one
 of the first four checks failed, and the computed values when only the map index
-check failed.
+check or the space bound failed.
 
 The capacity of an enabled partition is computed with multiplies only:
 
@@ -972,7 +1004,28 @@ The capacity of an enabled partition is computed with multiplies only:
 The factor 41943 / 2^22 is slightly below 1/100, so the result is never above
 the exact percentage. For example 2 channels, 2 dies, 2 planes, 64 TLC pages,
 superblocks 0 to 31 and OP_PCT 7 give nominal 57,344 and capacity 53,329.
-Bad members are not subtracted, which is what OP_PCT is for.
+Bad members are not subtracted, which is what OP_PCT is for. That example fails
+the space bound with GC_START 4 (4,015 spare units against 13,344 needed), and
+OP_PCT 24 is the smallest value that passes with 32 superblocks.
+
+The block computes the space bound in the same multiply sequence, in the
+equivalent form
+
+.. code-block:: text
+
+   N > 3 + GC_START  and  (N - 3 - GC_START) * (SB_UNITS - MIN_GAIN) >= capacity
+
+Capacity can later be lost to superblocks that become BAD or SET_ASIDE. The
+superblock table keeps, for each partition, the number of its superblocks in any
+other state, which you read in PART_SPACE.USABLE. While STATUS.ENABLED and
+STATUS.READY are both set, the block checks the bound again whenever USABLE of an
+enabled partition changes, with N replaced by USABLE and the capacity of the
+enable kept. A BAD or SET_ASIDE superblock holds no space that GC can reclaim,
+so it is taken out of both sides of the bound. The first check follows READY.
+The result is in PART_SPACE.BELOW within 64 cycles of the change, and a check
+that fails while BELOW is clear sets IRQ_STATUS.SPACE_LOW. A superblock that lost
+members but stays usable counts whole, so the check overstates the present
+space by the missing members of such superblocks, as the room of GC does.
 
 Writing CTRL with ENABLE clear disables the block in the next cycle. You
 should disable only while no command is outstanding (SQ_HEAD equals SQ_TAIL and
@@ -1299,7 +1352,56 @@ and the number appears as the OWNER of a superblock and in the OOB.
 
 A die program that stays partly assembled for PAD_TIMEOUT cycles is filled with
 pad units and issued, so a lone write is acknowledged in bounded time. Rows are
-never padded.
+never padded. The GC stream of a partition is not padded while GC of the
+partition has units to come (see `Copying valid units`_). Its PAD_TIMEOUT count
+starts again in every such cycle, so its program is padded PAD_TIMEOUT cycles
+after the last one. The metadata stream and the host streams keep the plain
+PAD_TIMEOUT.
+
+A stream opens its next superblock when its current one reaches its last row, or
+at once when it has none. With F the partition's free count, a stream may open
+a superblock as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Stream
+     - Opens a superblock while
+   * - Hot or cold
+     - F > GC_RESERVE
+   * - GC
+     - F ≥ 2. F ≥ 1 while the mount collects the partition (see `Close of open
+       superblocks`_), and for the first open after a program of the stream
+       failed, because that open may have to take the units of the failed
+       program.
+   * - Metadata
+     - its next superblock of the metadata range has been reclaimed
+
+A unit whose stream has no superblock, none being opened and may not open one
+is not left waiting when no space can come. It completes at once as below, and
+otherwise it waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Unit
+     - Condition
+     - Outcome
+   * - Host write unit
+     - F = 0, or F ≤ GC_RESERVE while GC of the partition has no victim (see
+       `Pacing`_)
+     - NO_SPACE completion
+   * - GC unit
+     - F ≤ 1, or F = 0 where the stream may take the last superblock
+     - ends uncommitted, and GC tries it again in a later pass
+
+GC is told, for each partition, the units left to the GC stream: the data units
+still unplaced in its current superblock (pad units count as placed), plus the
+whole capacity of a superblock it has opened ahead. The value is 0 when the
+stream holds no superblock. It falls by one for each unit placed and rises when
+a superblock is opened.
 
 
 DRAM master (m_axi)
