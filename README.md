@@ -226,7 +226,7 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
 
 - Power cut, after a good mount: recovery_cut_1, recovery_cut_3 and reopen_case3_mount mount and read back with 0 wrong units, then run into the time-out while GC keeps programming on an idle, nearly full partition (weaknesses). They passed before the m_axi port slice shifted DRAM timing. model_open_record_durable fails the same way.
-- Power cut, assertion: in reset_mount and recovery_cut_2 the allocator's stripe-order assertion (a stream's programs in one superblock advance in page order) fires in the traffic after a good mount. Whether the assertion is too strict for a reopened superblock or a stream programs out of order is not traced.
+- Space bound at ENABLE: every top-level configuration of `dv/tests` keeps OP_PCT 7, which is below the space bound at the small geometry (small_cfg needs 15, gc_cfg(12, 16) 46, cut_cfg 68, wait_cfg 35 to 41, wide_cfg 60), so the 104 top-level tests are refused at bring-up until their configurations are raised. reset_mount and recovery_cut_2 are listed for that reason. Their earlier failure was the allocator's stripe-order assertion, which was too strict: a stream ended a superblock, GC erased it, and the same stream opened it again at page 0 (the channel model, which checks page order per block, saw no fault). The assertion now tracks each stream's superblock from its open to its end.
 - Power cut, counts: in cut_first_prog_1 (a cut before the mount's first program) the mounted valid counts disagree with the map. cut_sweep_1 and cut_sweep_30 failed the same check on an intermediate tree of this release (after the metadata-log change for mounts) and pass on this one. Not traced, and the most serious open fault.
 - Power cut, other: cut_sweep_24 (GC's victim differs from the model's prediction after the mount, which the model is known to get wrong) and cut_repeat_1 (the testbench restores its models while GC relocations wait behind the metadata log's update hold).
 - Metadata failures: meta_fail (the metadata log stays short after its tail passes superblocks 61 and 62 without a usable free superblock, so updates stay held and the hang watchdog fires) and prog_fail_stripe (the hang watchdog fires after the program failures; it passed before the m_axi port slice).
