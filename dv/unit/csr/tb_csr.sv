@@ -428,6 +428,7 @@ module tb_csr;
   // Register port state
   bit abort_traffic = 0;
   int b_valid_cycle = -1;
+  int enable_cycles_max = 0;
   logic ar_bbt_ready;
   int unsigned checks = 0;
 
@@ -740,6 +741,7 @@ module tb_csr;
       int unsigned bbt_before;
       int unsigned doorbells_before;
       bit enabling;
+      int write_start;
 
       known = mmask.exists(addr) || addr inside {ACtrl, AIrqStatus, ASqTail, ACqHead};
       err = !known || (strb != 4'hF);
@@ -762,8 +764,16 @@ module tb_csr;
       bbt_accept_cycle = -1;
       b_valid_cycle = -1;
 
+      write_start = cycle;
       axil_write(addr, data, strb, resp);
       if (abort_traffic) return;
+      // The enable check takes at most 200 cycles, after up to 3 cycles of address delay
+      if (enabling && (b_valid_cycle - write_start > 205)) begin
+        $fatal(1, "enable answered after %0d cycles", b_valid_cycle - write_start);
+      end
+      if (enabling && (b_valid_cycle - write_start > enable_cycles_max)) begin
+        enable_cycles_max = b_valid_cycle - write_start;
+      end
       if (resp !== expected_resp) begin
         $fatal(1, "write %03h=%08h strb %h: resp %0d, expected %0d", addr, data, strb, resp,
                expected_resp);
@@ -1259,7 +1269,8 @@ module tb_csr;
       Host::model_write(ACtrl, 32'h0);
       Host::check_read(AStatus);
     end
-    $display("[tb_csr] %0d enables accepted, %0d refused", enables_ok, enables_refused);
+    $display("[tb_csr] %0d enables accepted, %0d refused, longest answer %0d cycles", enables_ok,
+             enables_refused, enable_cycles_max);
     if (enables_ok < NumConfigs / 3 || enables_refused < NumConfigs / 10) begin
       $fatal(1, "configuration mix too thin");
     end
