@@ -175,7 +175,7 @@ SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, before the la
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
 | mw_cmd | 150,406 | 5 | +3.53 ns, none failing | descriptor RAM to the write stage's unit output, 51 levels | `make synth UNIT=mw_cmd` |
-| mw_alloc | 125,111 | 7 | +1.42 ns, none failing | `cfg_i` to `wr_unit_ready_o`, 40 levels, register to register +5.77 ns | `make synth UNIT=mw_alloc` |
+| mw_alloc | 127,444 | 7 | +1.25 ns, none failing | `cfg_i` to `wr_unit_ready_o`, 42 levels, register to register +5.65 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 148,664 | 1 | +0.03 ns, none failing | | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
