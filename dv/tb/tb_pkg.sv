@@ -163,6 +163,7 @@ package mw_tb_pkg;
   localparam int unsigned StatusMountBusy = 3;
   localparam int unsigned StatusConfigError = 6;
   localparam int unsigned StatusBbtReady = 7;
+  localparam int unsigned StatusSpaceError = 8;
 
   localparam int unsigned IdValue = 32'h4D57_0100;
 

@@ -24,6 +24,7 @@ typedef struct {
   int bucket_shift;
   int pace_limit;
   int wl_threshold;
+  bit keep_op;
 } tb_cfg_t;
 
 tb_cfg_t cfg;
@@ -56,6 +57,7 @@ function automatic tb_cfg_t small_cfg();
   c.bucket_shift = 14;
   c.pace_limit = 4096;
   c.wl_threshold = 256;
+  c.keep_op = 0;
   return c;
 endfunction
 
@@ -73,11 +75,66 @@ function automatic tb_cfg_t wide_cfg();
   return c;
 endfunction
 
-function automatic int unsigned capacity_of(tb_cfg_t c, int p);
+// Capacity of a partition at a given OP_PCT, in the block's own rounding
+function automatic longint unsigned capacity_at(tb_cfg_t c, int p, int op);
   longint unsigned members = c.channels * c.dies * c.planes;
   longint unsigned nominal = longint'(c.part_last[p] - c.part_first[p] + 1) * (members - 1) * c.pages * 4;
+  return (nominal * (100 - op) * 41943) >> 22;
+endfunction
+
+// Space bound: the spare holds the open superblocks, GC_START free ones and
+// MIN_GAIN units on every other superblock
+function automatic bit space_bound_holds(tb_cfg_t c, int p, int op);
+  longint members = c.channels * c.dies * c.planes;
+  longint sb_units = (members - 1) * c.pages * 4;
+  longint min_gain = members * 4;
+  longint spare_sbs = longint'(c.part_last[p] - c.part_first[p] + 1) - 3 - c.gc_start;
+  if (spare_sbs <= 0) return 0;
+  return spare_sbs * (sb_units - min_gain) >= longint'(capacity_at(c, p, op));
+endfunction
+
+// Smallest OP_PCT the bound accepts, or -1 when none up to 99 does
+function automatic int space_op_min(tb_cfg_t c, int p);
+  for (int op = 0; op <= 99; op++) if (space_bound_holds(c, p, op)) return op;
+  return -1;
+endfunction
+
+// OP_PCT written for a partition: the test's own value unless the bound needs
+// more. A test of the refusal sets keep_op to write its value as it stands.
+function automatic int op_used(tb_cfg_t c, int p);
+  int least;
+  if (c.keep_op || !c.part_enable[p]) return c.part_op[p];
+  least = space_op_min(c, p);
+  return least > c.part_op[p] ? least : c.part_op[p];
+endfunction
+
+function automatic int unsigned capacity_of(tb_cfg_t c, int p);
   if (!c.part_enable[p]) return 0;
-  return int'((nominal * (100 - c.part_op[p]) * 41943) >> 22);
+  return int'(capacity_at(c, p, c.part_op[p]));
+endfunction
+
+// Partitions whose OP_PCT, as written, the bound refuses
+function automatic logic [1:0] space_refusals(tb_cfg_t c);
+  logic [1:0] refused = '0;
+  for (int p = 0; p < 2; p++) refused[p] = c.part_enable[p] && !space_bound_holds(c, p, c.part_op[p]);
+  return refused;
+endfunction
+
+// Raise each partition to its space bound and log the OP_PCT used
+function automatic tb_cfg_t fit_space_bound(tb_cfg_t c);
+  tb_cfg_t fitted = c;
+  for (int p = 0; p < 2; p++) begin
+    int least;
+    if (!c.part_enable[p]) continue;
+    least = space_op_min(c, p);
+    fitted.part_op[p] = op_used(c, p);
+    if (least < 0 && !c.keep_op)
+      tb_error($sformatf("partition %0d: %0d superblocks with GC_START %0d hold the space bound at no OP_PCT", p,
+                         c.part_last[p] - c.part_first[p] + 1, c.gc_start));
+    tb_note($sformatf("partition %0d: OP_PCT %0d used (test asked %0d, space bound needs %0d)%s", p,
+                      fitted.part_op[p], c.part_op[p], least, c.keep_op ? string'(", kept as asked") : string'("")));
+  end
+  return fitted;
 endfunction
 
 task automatic wait_cycles(int n);
@@ -146,6 +203,7 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   logic [31:0] value;
   logic [1:0] resp;
   longint unsigned start;
+  c = fit_space_bound(c);
   cfg = c;
   geo_channels = c.channels;
   geo_dies = c.dies;
@@ -186,9 +244,17 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   grown_bad.delete();
   retired_block.delete();
   regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
+
+  // Check a refusal by the space bound and leave the block disabled
+  if (space_refusals(c) != '0) begin
+    check_space_refusal(c, resp);
+    return;
+  end
+
   if (resp != 2'b00) tb_error("enable with format refused");
   regs.rd(RegStatus, value);
   if (!value[StatusEnabled]) tb_error($sformatf("STATUS=%h after enable", value));
+  if (value[StatusSpaceError+:2] != 2'b00) tb_error($sformatf("STATUS=%h after enable, SPACE_ERROR set", value));
   start = cycle;
   poll_status(StatusReady, 1, 2_000_000, "format");
   formats++;
@@ -219,6 +285,23 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
   hst.running = 1;
   check_superblocks(1);
   gc_watch = 1;
+endtask
+
+// ENABLE refused with SLVERR, the partitions named in SPACE_ERROR and the
+// capacities still computed
+task automatic check_space_refusal(tb_cfg_t c, logic [1:0] resp);
+  logic [31:0] value;
+  logic [1:0] refused = space_refusals(c);
+  regs.rd(RegStatus, value);
+  if (resp != 2'b10 || value[StatusEnabled] || !value[StatusConfigError] || value[StatusSpaceError+:2] != refused)
+    tb_error($sformatf("enable below the space bound: resp %0d STATUS=%h, expected SLVERR and SPACE_ERROR %b", resp,
+                       value, refused));
+  for (int p = 0; p < 2; p++) begin
+    regs.rd(RegPartCapacity + PartStride * p, value);
+    if (value != capacity_of(c, p))
+      tb_error($sformatf("PART_CAPACITY[%0d]=%0d after the refusal, expected %0d", p, value, capacity_of(c, p)));
+  end
+  tb_note($sformatf("enable refused by the space bound, SPACE_ERROR %b", refused));
 endtask
 
 function automatic logic [31:0] part_cfg_word(tb_cfg_t c, int p);

@@ -430,6 +430,7 @@ task automatic test_mount_directory();
   int slot;
   int ckpt_units;
   bring_up(c);
+  c = cfg;
 
   // One journal unit per FLUSH gives the checkpoint a credit, so flush until a
   // round of 169 items and some more are on flash

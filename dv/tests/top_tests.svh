@@ -73,13 +73,25 @@ task automatic test_reg_access();
   if (resp != 2'b10 || !value[StatusConfigError] || value[StatusEnabled])
     tb_error($sformatf("bad geometry: resp %0d STATUS=%h", resp, value));
 
-  // capacity example of the specification
+  // Check the capacity example of the specification, which the space bound
+  // refuses at OP_PCT 7, so its capacity is read after the refusal
   c = small_cfg();
   c.part_first = '{0, 40};
   c.part_last = '{31, 59};
+  c.gc_start = 4;
+  c.part_op[1] = space_op_min(c, 1);
+  c.keep_op = 1;
+  if (space_op_min(c, 0) != 24)
+    tb_error($sformatf("space bound of the example needs %0d, expected 24", space_op_min(c, 0)));
   bring_up(c);
   regs.rd(RegPartCapacity, value);
   if (value != 53329) tb_error($sformatf("capacity example gives %0d", value));
+
+  // refuse the example one below its bound, accept it at the bound
+  c.part_op[0] = 23;
+  bring_up(c);
+  c.part_op[0] = 24;
+  bring_up(c);
 
   // protected register while enabled, MOUNT and FORMAT together
   regs.write(RegGeometry, 32'h0000_0111, resp);
