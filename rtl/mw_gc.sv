@@ -14,6 +14,10 @@ module mw_gc
     input logic [              1:0][SbWidth:0] free_count_i,
     input logic [WriteSeqWidth-1:0]            write_seq_i,
 
+    // Space rules shared with the allocator
+    input  gc_room_t        gc_room_i,
+    output gc_part_status_t part_status_o,
+
     // Superblock table
     output logic                    victim_req_valid_o,
     output logic                    victim_req_part_o,
@@ -99,7 +103,6 @@ module mw_gc
   `include "mw_assert.svh"
 
   localparam int unsigned BackoffWidth = 12;
-  localparam int unsigned RetryDelayWidth = 10;
 
   typedef enum logic [2:0] {
     CtxFree,
@@ -110,16 +113,6 @@ module mw_gc
     CtxGate,
     CtxErase
   } ctx_state_e;
-
-  typedef enum logic [2:0] {
-    SqIdle,
-    SqSelect,
-    SqInfo,
-    SqInfoWait,
-    SqSet,
-    SqMask,
-    SqMaskWait
-  } seq_state_e;
 
   // ---------------------------------------------------------------------------
   // Victim contexts
@@ -133,10 +126,21 @@ module mw_gc
   logic       [ NumGcVictims-1:0][     MaxMembers-1:0] ctx_mask_q;
   logic       [ NumGcVictims-1:0]                      ctx_started_q;
   logic       [ NumGcVictims-1:0]                      ctx_stalled_q;
+  logic       [ NumGcVictims-1:0]                      ctx_wear_q;
+  logic       [ NumGcVictims-1:0]                      ctx_moved_q;
+  logic       [ NumGcVictims-1:0]                      ctx_stuck_q;
   logic       [ NumGcVictims-1:0][        NumTags-1:0] ctx_snap_q;
   logic       [ NumGcVictims-1:0][   JrnlSeqWidth-1:0] ctx_head_q;
   logic       [ NumGcVictims-1:0][   BackoffWidth-1:0] ctx_wait_q;
   logic       [ NumGcVictims-1:0][GcBufCountWidth-1:0] outstanding;
+  logic       [ NumGcVictims-1:0][GcBufCountWidth-1:0] upstream;
+  logic       [ NumGcVictims-1:0]                      unit_handed;
+  logic       [ NumGcVictims-1:0]                      unit_moved;
+  logic       [ NumGcVictims-1:0]                      unit_stuck;
+  logic       [ NumGcVictims-1:0]                      ctx_busy;
+  logic       [ NumGcVictims-1:0]                      ctx_pass;
+  logic       [ NumGcVictims-1:0]                      ctx_count_read;
+  logic       [              1:0]                      wearing;
 
   logic       [              1:0]                      running;
   logic       [              1:0]                      passing;
@@ -153,6 +157,9 @@ module mw_gc
   always_comb begin
     passing       = '0;
     collecting    = '0;
+    wearing       = '0;
+    ctx_busy      = '0;
+    ctx_pass      = '0;
     ctx_free_any  = 1'b0;
     ctx_free_pick = '0;
     check_any     = 1'b0;
@@ -169,6 +176,7 @@ module mw_gc
         end
         CtxPass: begin
           passing[ctx_part_q[c]] = 1'b1;
+          ctx_pass[c] = 1'b1;
           if (!ctx_started_q[c]) begin
             pass_any  = 1'b1;
             pass_pick = GcVictimWidth'(c);
@@ -186,6 +194,12 @@ module mw_gc
         end
         default: ;
       endcase
+      ctx_busy[c] = (ctx_state_q[c] != CtxFree);
+
+      // A wear nomination is paced by share until its last unit has gone to the allocator
+      if (ctx_wear_q[c] && (ctx_pass[c] || (ctx_busy[c] && (upstream[c] != '0)))) begin
+        wearing[ctx_part_q[c]] = 1'b1;
+      end
       if (((ctx_state_q[c] == CtxPass) || (ctx_state_q[c] == CtxDrain) ||
            (ctx_state_q[c] == CtxCheck) || (ctx_state_q[c] == CtxBackoff)) && !ctx_stalled_q[c]) begin
         collecting[ctx_part_q[c]] = 1'b1;
@@ -205,77 +219,57 @@ module mw_gc
   // Selection, table and mask sequencer
   // ---------------------------------------------------------------------------
 
-  seq_state_e                                          seq_state_q;
-  logic                                                seq_check_q;
-  logic       [GcVictimWidth-1:0]                      seq_ctx_q;
-  logic       [      SbWidth-1:0]                      seq_sb_q;
-  logic                                                seq_part_q;
-  // State and partition are checked on the response itself
+  logic                                             victim_taken;
+  logic                                             check_done;
+  logic                                             set_aside;
+  logic                                             set_aside_done;
+  logic                                             select_busy;
+  logic                                             select_none;
+  logic      [  GcVictimWidth-1:0]                  seq_ctx;
+  logic      [        SbWidth-1:0]                  seq_sb;
+  logic                                             seq_part;
+  logic                                             seq_wear;
+  // Only the count, capacity and erase count of the new victim are kept
   /* verilator lint_off UNUSEDSIGNAL */
-  sb_entry_t                                           seq_entry_q;
+  sb_entry_t                                        seq_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                seq_rr_q;
-  logic       [              1:0]                      want;
-  logic       [              1:0][RetryDelayWidth-1:0] retry_q;
-  logic                                                want_part;
-  logic                                                sel_ready;
-  logic                                                sel_done;
-  logic                                                sel_found;
-  logic                                                sel_policy;
-  logic                                                seq_policy_q;
-  logic       [      SbWidth-1:0]                      sel_sb;
-  logic                                                seq_set_valid;
-  logic                                                seq_set_ready;
-  sb_set_t                                             seq_set;
-  logic                                                eligible;
-  logic                                                victim_taken;
+  sb_set_t                                          seq_set;
+  logic                                             seq_set_valid;
+  logic                                             seq_set_ready;
+  logic      [ValidCountWidth-1:0]                  min_gain;
+  logic      [                1:0][GcRoomWidth-1:0] headroom;
 
-  for (genvar p = 0; p < 2; p++) begin : g_want
-    assign want[p] = running[p] && !pwr_fail_i && !passing[p] && (retry_q[p] == '0);
-  end
-
-  assign want_part = (want == 2'b11) ? seq_rr_q : want[1];
-  assign info_req_valid_o = (seq_state_q == SqInfo);
-  assign info_req_sb_o = seq_sb_q;
-  assign mask_req_valid_o = (seq_state_q == SqMask);
-  assign mask_req_sb_o = seq_sb_q;
-  // A mount collects RETIRING superblocks. The close of the open superblocks can leave no
-  // free superblock for the GC stream, and then a CLOSED one with a count of zero (a victim
-  // whose erase was cut) is taken too, because its erase frees one without a copy. A
-  // policy choice that is full would free nothing, and its latched invalid count of zero
-  // would hold the host for ever, so it is dropped.
-  assign eligible = (((info_rsp_i.state == SbClosed) &&
-                      (!mount_collect_i[seq_part_q] ||
-                       ((info_rsp_i.count == '0) && (free_count_i[seq_part_q] == '0)))) ||
-                     (info_rsp_i.state == SbRetiring)) && (info_rsp_i.part == seq_part_q) &&
-                    !(seq_policy_q && (info_rsp_i.count == info_rsp_i.capacity));
-
-  always_comb begin
-    seq_set           = '0;
-    seq_set.sb        = seq_sb_q;
-    seq_set.state     = SbVictim;
-    seq_set.part      = seq_part_q;
-    seq_set.owner     = seq_entry_q.owner;
-    seq_set.capacity  = seq_entry_q.capacity;
-    seq_set.close_seq = seq_entry_q.close_seq;
-  end
-  assign seq_set_valid = (seq_state_q == SqSet);
-  assign victim_taken  = (seq_state_q == SqMaskWait) && mask_rsp_valid_i;
-
-  logic sel_started_q;
-
-  mw_gc_select u_select (
+  mw_gc_seq u_seq (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
+      .pwr_fail_i        (pwr_fail_i),
+      .mount_collect_i   (mount_collect_i),
+      .free_count_i      (free_count_i),
       .write_seq_i       (write_seq_i),
-      .req_valid_i       ((seq_state_q == SqSelect) && !sel_started_q),
-      .req_part_i        (seq_part_q),
-      .req_ready_o       (sel_ready),
-      .done_valid_o      (sel_done),
-      .done_found_o      (sel_found),
-      .done_policy_o     (sel_policy),
-      .done_sb_o         (sel_sb),
+      .running_i         (running),
+      .passing_i         (passing),
+      .free_any_i        (ctx_free_any),
+      .free_pick_i       (ctx_free_pick),
+      .check_any_i       (check_any),
+      .check_pick_i      (check_pick),
+      .ctx_sb_i          (ctx_sb_q),
+      .ctx_part_i        (ctx_part_q),
+      .ctx_moved_i       (ctx_moved_q),
+      .ctx_stuck_i       (ctx_stuck_q),
+      .min_gain_i        (min_gain),
+      .headroom_i        (headroom),
+      .victim_taken_o    (victim_taken),
+      .check_done_o      (check_done),
+      .set_aside_o       (set_aside),
+      .set_aside_done_o  (set_aside_done),
+      .select_busy_o     (select_busy),
+      .select_none_o     (select_none),
+      .ctx_o             (seq_ctx),
+      .sb_o              (seq_sb),
+      .part_o            (seq_part),
+      .wear_o            (seq_wear),
+      .entry_o           (seq_entry),
       .victim_req_valid_o(victim_req_valid_o),
       .victim_req_part_o (victim_req_part_o),
       .victim_req_ready_i(victim_req_ready_i),
@@ -286,97 +280,20 @@ module mw_gc
       .scan_req_start_o  (scan_req_start_o),
       .scan_req_ready_i  (scan_req_ready_i),
       .scan_i            (scan_i),
-      .scan_valid_i      (scan_valid_i)
+      .scan_valid_i      (scan_valid_i),
+      .info_req_valid_o  (info_req_valid_o),
+      .info_req_sb_o     (info_req_sb_o),
+      .info_req_ready_i  (info_req_ready_i),
+      .info_rsp_valid_i  (info_rsp_valid_i),
+      .info_rsp_i        (info_rsp_i),
+      .set_o             (seq_set),
+      .set_valid_o       (seq_set_valid),
+      .set_ready_i       (seq_set_ready),
+      .mask_req_valid_o  (mask_req_valid_o),
+      .mask_req_sb_o     (mask_req_sb_o),
+      .mask_req_ready_i  (mask_req_ready_i),
+      .mask_rsp_valid_i  (mask_rsp_valid_i)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_state_q   <= SqIdle;
-      seq_check_q   <= 1'b0;
-      seq_ctx_q     <= '0;
-      seq_sb_q      <= '0;
-      seq_part_q    <= 1'b0;
-      seq_entry_q   <= '0;
-      seq_policy_q  <= 1'b0;
-      seq_rr_q      <= 1'b0;
-      retry_q       <= '0;
-      sel_started_q <= 1'b0;
-    end else begin
-      for (int p = 0; p < 2; p++) begin
-        if (retry_q[p] != '0) begin
-          retry_q[p] <= retry_q[p] - 1'b1;
-        end
-      end
-
-      unique case (seq_state_q)
-        SqIdle: begin
-          if (check_any) begin
-            seq_state_q  <= SqInfo;
-            seq_check_q  <= 1'b1;
-            seq_policy_q <= 1'b0;
-            seq_ctx_q   <= check_pick;
-            seq_sb_q    <= ctx_sb_q[check_pick];
-            seq_part_q  <= ctx_part_q[check_pick];
-          end else if ((want != '0) && ctx_free_any) begin
-            seq_state_q   <= SqSelect;
-            seq_check_q   <= 1'b0;
-            seq_ctx_q     <= ctx_free_pick;
-            seq_part_q    <= want_part;
-            seq_rr_q      <= !want_part;
-            sel_started_q <= 1'b0;
-          end
-        end
-        SqSelect: begin
-          if (sel_ready) begin
-            sel_started_q <= 1'b1;
-          end
-          if (sel_done) begin
-            if (sel_found) begin
-              seq_state_q  <= SqInfo;
-              seq_sb_q     <= sel_sb;
-              seq_policy_q <= sel_policy;
-            end else begin
-              seq_state_q         <= SqIdle;
-              retry_q[seq_part_q] <= '1;
-            end
-          end
-        end
-        SqInfo: begin
-          if (info_req_ready_i) begin
-            seq_state_q <= SqInfoWait;
-          end
-        end
-        SqInfoWait: begin
-          if (info_rsp_valid_i) begin
-            seq_entry_q <= info_rsp_i;
-            if (seq_check_q) begin
-              seq_state_q <= SqIdle;
-            end else if (eligible) begin
-              seq_state_q <= SqSet;
-            end else begin
-              seq_state_q         <= SqIdle;
-              retry_q[seq_part_q] <= '1;
-            end
-          end
-        end
-        SqSet: begin
-          if (seq_set_ready) begin
-            seq_state_q <= SqMask;
-          end
-        end
-        SqMask: begin
-          if (mask_req_ready_i) begin
-            seq_state_q <= SqMaskWait;
-          end
-        end
-        default: begin
-          if (mask_rsp_valid_i) begin
-            seq_state_q <= SqIdle;
-          end
-        end
-      endcase
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Copy pipeline and lost units
@@ -391,6 +308,7 @@ module mw_gc
   logic                         lost_done;
   logic     [   GcBufWidth-1:0] lost_done_buf;
   logic                         lost_committed;
+  logic                         lost_stuck;
   logic                         rebuild_valid;
   logic                         rebuild_err;
   oob_t                         rebuild_oob;
@@ -415,6 +333,10 @@ module mw_gc
       .pass_done_ctx_o  (pass_done_ctx),
       .ctx_part_i       (ctx_part_q),
       .outstanding_o    (outstanding),
+      .upstream_o       (upstream),
+      .unit_handed_o    (unit_handed),
+      .unit_moved_o     (unit_moved),
+      .unit_stuck_o     (unit_stuck),
       .mapc_req_o       (mapc_req_o),
       .mapc_valid_o     (mapc_valid_o),
       .mapc_ready_i     (mapc_ready_i),
@@ -430,6 +352,7 @@ module mw_gc
       .lost_ready_i     (lost_ready),
       .lost_done_valid_i(lost_done),
       .lost_done_buf_i  (lost_done_buf),
+      .lost_done_stuck_i(lost_stuck),
       .rebuild_valid_o  (rebuild_valid),
       .rebuild_err_o    (rebuild_err),
       .rebuild_oob_o    (rebuild_oob),
@@ -463,7 +386,8 @@ module mw_gc
       .upd_done_valid_i(upd_done_valid_i),
       .done_valid_o    (lost_done),
       .done_buf_o      (lost_done_buf),
-      .committed_o     (lost_committed)
+      .committed_o     (lost_committed),
+      .stuck_o         (lost_stuck)
   );
 
   // Share the read port, holding a grant until its handshake
@@ -559,9 +483,6 @@ module mw_gc
   // Context updates
   // ---------------------------------------------------------------------------
 
-  logic check_done;
-
-  assign check_done = (seq_state_q == SqInfoWait) && seq_check_q && info_rsp_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -575,6 +496,9 @@ module mw_gc
       ctx_mask_q    <= '0;
       ctx_started_q <= '0;
       ctx_stalled_q <= '0;
+      ctx_wear_q    <= '0;
+      ctx_moved_q   <= '0;
+      ctx_stuck_q   <= '0;
       ctx_snap_q    <= '0;
       ctx_head_q    <= '0;
       ctx_wait_q    <= '0;
@@ -582,16 +506,28 @@ module mw_gc
       for (int c = 0; c < NumGcVictims; c++) begin
         logic [GcVictimWidth-1:0] index;
         index = GcVictimWidth'(c);
+
+        // Collect the unit ends of the pass for the set-aside check
+        if (unit_moved[c]) begin
+          ctx_moved_q[c] <= 1'b1;
+        end
+        if (unit_stuck[c]) begin
+          ctx_stuck_q[c] <= 1'b1;
+        end
+
         unique case (ctx_state_q[c])
           CtxFree: begin
-            if (victim_taken && (seq_ctx_q == index)) begin
+            if (victim_taken && (seq_ctx == index)) begin
               ctx_state_q[c]   <= CtxPass;
               ctx_started_q[c] <= 1'b0;
               ctx_stalled_q[c] <= 1'b0;
-              ctx_sb_q[c]      <= seq_sb_q;
-              ctx_part_q[c]    <= seq_part_q;
-              ctx_count_q[c]   <= seq_entry_q.count;
-              ctx_erase_q[c]   <= seq_entry_q.erase_count;
+              ctx_wear_q[c]    <= seq_wear;
+              ctx_moved_q[c]   <= 1'b0;
+              ctx_stuck_q[c]   <= 1'b0;
+              ctx_sb_q[c]      <= seq_sb;
+              ctx_part_q[c]    <= seq_part;
+              ctx_count_q[c]   <= seq_entry.count;
+              ctx_erase_q[c]   <= seq_entry.erase_count;
               ctx_mask_q[c]    <= mask_rsp_i;
             end
           end
@@ -610,17 +546,22 @@ module mw_gc
           end
           CtxCheck: begin
             // Sample the read tags and the journal head once the count is zero
-            if (check_done && (seq_ctx_q == index)) begin
+            if (check_done && (seq_ctx == index)) begin
               ctx_erase_q[c] <= info_rsp_i.erase_count;
+              ctx_count_q[c] <= info_rsp_i.count;
               if (info_rsp_i.count == '0) begin
                 ctx_state_q[c] <= CtxGate;
                 ctx_snap_q[c]  <= rd_busy_i;
                 ctx_head_q[c]  <= jrnl_head_i;
+              end else if (set_aside) begin
+                // The sequencer sets the superblock aside, and the slot frees now
+                ctx_state_q[c] <= CtxFree;
               end else if (info_rsp_i.count < ctx_count_q[c]) begin
                 ctx_state_q[c]   <= CtxPass;
                 ctx_started_q[c] <= 1'b0;
                 ctx_stalled_q[c] <= 1'b0;
-                ctx_count_q[c]   <= info_rsp_i.count;
+                ctx_moved_q[c]   <= 1'b0;
+                ctx_stuck_q[c]   <= 1'b0;
               end else begin
                 // Stop pacing the host against a victim that makes no
                 // progress, so that its writes can reach NO_SPACE
@@ -637,6 +578,8 @@ module mw_gc
             end else if (ctx_wait_q[c] == '0) begin
               ctx_state_q[c]   <= CtxPass;
               ctx_started_q[c] <= 1'b0;
+              ctx_moved_q[c]   <= 1'b0;
+              ctx_stuck_q[c]   <= 1'b0;
             end
           end
           CtxGate: begin
@@ -665,6 +608,37 @@ module mw_gc
   end
 
   // ---------------------------------------------------------------------------
+  // Space rules
+  // ---------------------------------------------------------------------------
+
+  assign ctx_count_read = {NumGcVictims{victim_taken || check_done}} &
+                          (NumGcVictims'(1) << seq_ctx);
+
+  mw_gc_room u_room (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .free_count_i    (free_count_i),
+      .gc_room_i       (gc_room_i),
+      .mount_collect_i (mount_collect_i),
+      .running_i       (running),
+      .ctx_busy_i      (ctx_busy),
+      .ctx_pass_i      (ctx_pass),
+      .ctx_part_i      (ctx_part_q),
+      .ctx_count_i     (ctx_count_q),
+      .ctx_count_read_i(ctx_count_read),
+      .upstream_i      (upstream),
+      .unit_handed_i   (unit_handed),
+      .select_busy_i   (select_busy),
+      .select_part_i   (seq_part),
+      .select_none_i   (select_none),
+      .victim_taken_i  (victim_taken),
+      .min_gain_o      (min_gain),
+      .headroom_o      (headroom),
+      .part_status_o   (part_status_o)
+  );
+
+  // ---------------------------------------------------------------------------
   // Pacing and statistics
   // ---------------------------------------------------------------------------
 
@@ -675,10 +649,12 @@ module mw_gc
       .free_count_i         (free_count_i),
       .running_i            (running),
       .collecting_i         (collecting),
-      .latch_valid_i        (victim_taken),
-      .latch_part_i         (seq_part_q),
-      .latch_valid_count_i  (seq_entry_q.count),
-      .latch_invalid_count_i(seq_entry_q.capacity - seq_entry_q.count),
+      .wear_i               (wearing),
+      .latch_valid_i        (victim_taken && !seq_wear),
+      .latch_part_i         (seq_part),
+      .latch_valid_count_i  (seq_entry.count),
+      .latch_invalid_count_i(seq_entry.capacity - seq_entry.count),
+      .latch_capacity_i     (seq_entry.capacity),
       .pace_evt_i           (pace_evt_i),
       .pace_hold_o          (pace_hold_o)
   );
@@ -693,6 +669,7 @@ module mw_gc
       stat_o.erased       <= erased;
       stat_o.erase_failed <= erase_failed;
       stat_o.lost         <= lost_done && lost_committed;
+      stat_o.set_aside    <= set_aside_done;
     end
   end
 
@@ -702,13 +679,9 @@ module mw_gc
 
   `MW_ASSERT_HANDSHAKE(a_rd_req_hs, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `MW_ASSERT_HANDSHAKE(a_set_hs, set_valid_o, set_ready_i, set_o)
-  `MW_ASSERT_HANDSHAKE(a_info_hs, info_req_valid_o, info_req_ready_i, info_req_sb_o)
-  `MW_ASSERT_HANDSHAKE(a_mask_hs, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
-  `MW_ASSERT(a_info_rsp_expected, info_rsp_valid_i |-> (seq_state_q == SqInfoWait))
-  `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (seq_state_q == SqMaskWait))
   `MW_ASSERT(a_erase_needs_empty,
              erase_any && erase_start_ready |-> (outstanding[erase_pick] == '0))
-  `MW_ASSERT(a_victim_once, victim_taken |-> (ctx_state_q[seq_ctx_q] == CtxFree))
+  `MW_ASSERT(a_victim_once, victim_taken |-> (ctx_state_q[seq_ctx] == CtxFree))
   `MW_ASSERT_KNOWN(a_hold_known, pace_hold_o)
   `MW_ASSERT_KNOWN(a_stat_known, stat_o)
   `MW_COVER(c_two_victims, (ctx_state_q[0] != CtxFree) && (ctx_state_q[1] != CtxFree))

@@ -314,12 +314,7 @@ module mw_top
 
   // GC space rules
   gc_part_status_t                                      gc_status;
-  // verilator lint_off UNUSEDSIGNAL
   gc_room_t                                             gc_room;
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Tie off the GC status until mw_gc drives it
-  assign gc_status = '0;
 
   // ---------------------------------------------------------------------------
   // Power-fail synchronizer
@@ -560,6 +555,8 @@ module mw_top
       .mount_collect_i   (replay_collect),
       .free_count_i      (free_count),
       .write_seq_i       (write_seq),
+      .gc_room_i         (gc_room),
+      .part_status_o     (gc_status),
       .victim_req_valid_o(victim_req_valid),
       .victim_req_part_o (victim_req_part),
       .victim_req_ready_i(victim_req_ready),
