@@ -1067,6 +1067,13 @@ the metadata log, so the metadata stream starts again at META_SB.FIRST. Format
 writes no checkpoint of its own. The first round is taken as journal units are
 written (see `Checkpoint`_). Its end sets IRQ_STATUS.FORMAT_DONE.
 
+A format is accepted only when the metadata range can hold a checkpoint round
+(see `Metadata range for a format`_). The block checks this after the
+configuration checks of `Enabling the block`_, in the same enable. A range that
+is too small refuses the whole write with SLVERR, sets STATUS.CONFIG_ERROR and
+leaves the block disabled, and PART_CAPACITY reads the computed values. An
+enable without FORMAT, and so a MOUNT, is not checked against the range.
+
 A format retires no single block of a data superblock: a data superblock with a
 failed erase is set BAD as a whole. In a metadata superblock, the format marks
 each member whose erase failed as bad in the bad-block table, and the metadata
@@ -1077,6 +1084,71 @@ A mount rebuilds the state from what is on flash, as `Mount`_ describes. Its
 end sets IRQ_STATUS.MOUNT_DONE, and a mount that fails also sets
 IRQ_STATUS.ERROR and STATUS.MOUNT_ERROR and leaves STATUS.READY low. After a
 reset you format a new array and mount a used one.
+
+Metadata range for a format
+---------------------------
+
+The metadata log erases its oldest superblock only once N checkpoint items
+started after that superblock was sealed are on flash (see `Metadata log`_).
+Until then the stream holds the oldest superblock, the partly filled one in
+which the round started, and enough superblocks for the round itself. The round
+is N items and the journal units written during it, and each journal unit gives
+CKPT_RATE credits (see `Checkpoint`_). The block therefore needs
+
+.. code-block:: text
+
+   SB_UNITS = (CHANNELS * DIES_PER_CH * PLANES - 1) * pages * 4
+   rate     = CKPT_RATE, or 1 when CKPT_RATE is 0
+   journal  = ceil(N / rate)
+   K        = ceil((N + journal) / SB_UNITS) + 2
+   R        = META_SB.LAST - META_SB.FIRST + 1
+   stream   = R - 2 when R >= 5, else R
+
+and refuses FORMAT when stream < K. N is the round size of `Checkpoint`_, taken
+with the capacities that the enable has just computed, and pages follows
+CELL_MODE. Because the reserve of the log takes two superblocks from five on,
+the test is not monotonic in R. For example K = 4 accepts R = 4, refuses R = 5
+and accepts R = 6 again.
+
+CKPT_RATE 0 gives no credit, so the checkpoint runs only when the log is short
+of space and no register bounds the journal units of a round. The block then
+assumes one journal unit per item, the figure of CKPT_RATE 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 10 10 16
+
+   * - Configuration
+     - N
+     - SB_UNITS
+     - CKPT_RATE
+     - K
+     - Smallest R
+   * - Small test geometry (2 channels, 2 dies, 2 planes, 64 TLC pages, 64
+       blocks, two partitions of 30 superblocks at OP_PCT 7)
+     - 161
+     - 1,792
+     - 8
+     - 3
+     - 3
+   * - Full geometry (8 channels, 4 dies, 2 planes, 2,048 TLC pages, 2,048
+       blocks, partitions 0 to 999 and 1,000 to 1,999 at OP_PCT 1)
+     - 1,029,933
+     - 516,096
+     - 8
+     - 5
+     - 7
+
+At full geometry the same configuration needs K = 6 with CKPT_RATE 0 or 1, and
+so R = 8. The unit testbench of the register block (``make unit U=csr``) checks
+these two cases and two more against its own formula.
+
+The figure assumes that every block of the metadata range is good and that the
+checkpoint keeps up with its credit. Each metadata superblock that loses
+members holds fewer units, and one with fewer good members than the stream
+needs is skipped, so you should add one superblock for each expected failure.
+Pad units of early-closed journal units and of padded die programs are not
+counted either, and the partly filled superblock in K gives some room for them.
 
 Superblock window
 -----------------
@@ -2792,16 +2864,15 @@ a superblock. Only superblocks that the
 metadata stream can use count as erased. A superblock that an erase or program
 failure left with fewer good members than the stream needs is never counted.
 
-You must choose the metadata range so that this works out. One of its
-superblocks must hold a whole round (N units) plus the journal and pad units
-written during it, and a program failure costs the rest of the superblock it
-hits, because the metadata stream moves on like a data stream. At the small
-test geometry an eight-member metadata superblock holds 1,792 units and a
-two-member one 256. At full geometry with a 2^30-unit map N is about 1.08
-million, more than one metadata superblock holds, so such a configuration can
-stall the metadata stream. The power-fail reserve needs five usable
-superblocks, and the stream then works in R − 2 of them. The
-block does not check the range against N.
+You must choose the metadata range so that this works out. The superblocks
+that the stream may use must hold the oldest superblock, a whole round with
+its journal units and the superblock in which the round starts, as `Metadata
+range for a format`_ states, and a format refuses a range that is smaller. A
+program failure costs the rest of the superblock it hits, because the metadata
+stream moves on like a data stream. At the small test geometry an eight-member
+metadata superblock holds 1,792 units and a two-member one 256. At full
+geometry with a 2^30-unit map N is about 1.08 million, so the round spans
+several metadata superblocks.
 
 Cuts during a checkpoint
 ------------------------

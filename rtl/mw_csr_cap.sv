@@ -11,6 +11,7 @@ module mw_csr_cap
     output logic                   done_o,
     output logic                   ok_o,
     output logic [1:0][LbaWidth:0] capacity_o,
+    output logic                   meta_fail_o,
 
     // Space bound, at enable and against the usable superblocks after it
     input  logic                  monitor_i,
@@ -32,8 +33,10 @@ module mw_csr_cap
   localparam int unsigned OpenStreams = 3;
   localparam logic [MultWidth-1:0] PercentScale = 16'd41943;
   localparam logic [31:0] MapLimit = 32'h4000_0000;
+  localparam int unsigned ItemWidth = 22;
+  localparam int unsigned ReserveMin = 5;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CapIdle,
     CapCheck,
     CapLoad,
@@ -41,7 +44,10 @@ module mw_csr_cap
     CapNext,
     CapFinal,
     CapBound,
-    MonDone
+    MonDone,
+    MetaItems,
+    MetaLoad,
+    MetaMul
   } cap_state_e;
 
   cap_state_e                                state_q;
@@ -62,6 +68,9 @@ module mw_csr_cap
   logic       [             1:0]             checked_valid_q;
   logic       [             1:0][ SbWidth:0] checked_q;
   logic                                      below_rise_q;
+  logic       [   ItemWidth-1:0]             items_q;
+  logic                                      meta_rate_q;
+  logic                                      meta_fail_q;
 
   // Geometry terms
   logic       [             6:0]             members;
@@ -90,6 +99,46 @@ module mw_csr_cap
   assign count_above = (count_q > reserve_sb);
   assign step_ok = (span_q >= SpanWidth'(members));
   assign bound_step = {span_q - SpanWidth'(members), 2'b00};
+
+  // Checkpoint round and metadata room
+  // The stream may use R superblocks, or R - 2 once the log keeps its power-fail reserve.
+  // One of them is the oldest in use and one is partly filled when the round starts.
+  logic [1:0][  LbaWidth:0] map_last_index;
+  logic [1:0][   SbWidth:0] part_sbs;
+  logic [1:0][ItemWidth-1:0] map_segs;
+  logic [1:0][ItemWidth-1:0] bitmap_segs;
+  logic [4:0] bitmap_subs;
+  logic [BlockWidth:0] sbt_segs;
+  logic [BlockWidth:0] bbt_segs;
+  logic [ItemWidth-1:0] round_items;
+  logic [SbWidth:0] meta_count;
+  logic [SbWidth:0] stream_sb;
+  logic [3:0] ckpt_rate;
+
+  always_comb begin
+    bitmap_subs = 5'((pages + (PageWidth + 1)'(127)) >> 7);
+    sbt_segs = (cfg_i.blocks + (BlockWidth + 1)'(255)) >> 8;
+    bbt_segs = (cfg_i.blocks + (BlockWidth + 1)'(511)) >> 9;
+    for (int p = 0; p < 2; p++) begin
+      map_last_index[p] = (LbaWidth + 1)'(cfg_i.part[p].map_base) + capacity_q[p] - 1'b1;
+      part_sbs[p] = {1'b0, cfg_i.part[p].sb_last} - {1'b0, cfg_i.part[p].sb_first} + 1'b1;
+      map_segs[p] = '0;
+      bitmap_segs[p] = '0;
+      if (cfg_i.part[p].enable && (capacity_q[p] != '0)) begin
+        map_segs[p] = ItemWidth'(map_last_index[p] >> 10) - ItemWidth'(cfg_i.part[p].map_base >> 10)
+                      + 1'b1;
+      end
+      if (cfg_i.part[p].enable) begin
+        bitmap_segs[p] = ItemWidth'(part_sbs[p]) * ItemWidth'(bitmap_subs);
+      end
+    end
+    round_items = map_segs[0] + map_segs[1] + bitmap_segs[0] + bitmap_segs[1]
+                  + ItemWidth'(sbt_segs) + ItemWidth'(bbt_segs) + 1'b1;
+    meta_count = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
+    stream_sb = (meta_count >= (SbWidth + 1)'(ReserveMin)) ? meta_count - (SbWidth + 1)'(2)
+                                                            : meta_count;
+    ckpt_rate = (cfg_i.ckpt_rate == '0) ? 4'd1 : cfg_i.ckpt_rate;
+  end
 
   // Range checks
   logic geo_ok;
@@ -186,6 +235,9 @@ module mw_csr_cap
       checked_valid_q <= '0;
       checked_q       <= '0;
       below_rise_q    <= 1'b0;
+      items_q         <= '0;
+      meta_rate_q     <= 1'b0;
+      meta_fail_q     <= 1'b0;
     end else begin
       done_q       <= 1'b0;
       below_rise_q <= 1'b0;
@@ -212,6 +264,7 @@ module mw_csr_cap
           span_q       <= SpanWidth'(members_m1) * SpanWidth'(pages);
           bound_fail_q <= '0;
           below_q      <= '0;
+          meta_fail_q  <= 1'b0;
           state_q      <= CapLoad;
         end
 
@@ -280,10 +333,49 @@ module mw_csr_cap
             bound_fail_q[part_q] <= 1'b0;
           end
           if (part_q) begin
-            state_q <= CapFinal;
+            state_q <= geo_ok_q ? MetaItems : CapFinal;
           end else begin
             part_q  <= 1'b1;
             state_q <= CapLoad;
+          end
+        end
+
+        MetaItems: begin
+          items_q <= round_items;
+          state_q <= MetaLoad;
+        end
+
+        // Room for the round is (stream_sb - 2) metadata superblocks of SB_UNITS each
+        MetaLoad: begin
+          acc_q       <= '0;
+          mcand_q     <= ProductWidth'({span_q, 2'b00});
+          mult_q      <= MultWidth'(stream_sb - 2'd2);
+          meta_rate_q <= 1'b0;
+          if (stream_sb > (SbWidth + 1)'(2)) begin
+            state_q <= MetaMul;
+          end else begin
+            meta_fail_q <= 1'b1;
+            state_q     <= CapFinal;
+          end
+        end
+
+        // Check N + ceil(N / rate) <= room as N <= rate * (room - N)
+        MetaMul: begin
+          if (mult_q == '0) begin
+            acc_q       <= '0;
+            mcand_q     <= acc_q - ProductWidth'(items_q);
+            mult_q      <= MultWidth'(ckpt_rate);
+            meta_rate_q <= 1'b1;
+            if (meta_rate_q || (acc_q < ProductWidth'(items_q))) begin
+              meta_fail_q <= (acc_q < ProductWidth'(items_q));
+              state_q     <= CapFinal;
+            end
+          end else begin
+            if (mult_q[0]) begin
+              acc_q <= acc_q + mcand_q;
+            end
+            mcand_q <= mcand_q << 1;
+            mult_q  <= mult_q >> 1;
           end
         end
 
@@ -308,6 +400,7 @@ module mw_csr_cap
   assign done_o       = done_q;
   assign ok_o         = ok_q;
   assign capacity_o   = capacity_q;
+  assign meta_fail_o  = meta_fail_q;
   assign bound_fail_o = bound_fail_q;
   assign below_o      = below_q;
   assign below_rise_o = below_rise_q;
@@ -319,7 +412,7 @@ module mw_csr_cap
                         cfg_i.part[0].policy, cfg_i.part[0].capacity, cfg_i.part[1].mode,
                         cfg_i.part[1].policy, cfg_i.part[1].capacity,
                         cfg_i.gc_reserve, cfg_i.bucket_shift, cfg_i.pace_limit,
-                        cfg_i.pad_timeout, cfg_i.retry_max, cfg_i.ckpt_rate, cfg_i.wl_threshold};
+                        cfg_i.pad_timeout, cfg_i.retry_max, cfg_i.wl_threshold};
 
   // Checks
   `MW_ASSERT(a_start_idle, start_i |-> ((state_q == CapIdle) || monitor_q))
@@ -327,6 +420,8 @@ module mw_csr_cap
   `MW_ASSERT(a_bound_product,
              ((state_q == CapMul) && (stage_q == BoundStage)) |-> !acc_q[ProductWidth-1])
   `MW_ASSERT(a_no_overflow, ((state_q == CapMul) && (mult_q != '0)) |-> !mcand_q[ProductWidth-1])
+  `MW_ASSERT(a_meta_no_overflow,
+             ((state_q == MetaMul) && (mult_q != '0)) |-> !mcand_q[ProductWidth-1])
   `MW_ASSERT_KNOWN(a_known_done, done_o)
 
 endmodule

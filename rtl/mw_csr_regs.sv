@@ -211,6 +211,8 @@ module mw_csr_regs
   logic                   cap_ok;
   logic [1:0][LbaWidth:0] cap_value;
   logic [1:0]             cap_bound_fail;
+  logic                   cap_meta_fail;
+  logic                   enable_ok;
   logic [1:0]             space_below;
   logic                   space_below_rise;
 
@@ -223,6 +225,7 @@ module mw_csr_regs
       .done_o      (cap_done),
       .ok_o        (cap_ok),
       .capacity_o  (cap_value),
+      .meta_fail_o (cap_meta_fail),
       .monitor_i   (enable_q && state_ready_i),
       .usable_i    (usable_count_i),
       .bound_fail_o(cap_bound_fail),
@@ -307,10 +310,13 @@ module mw_csr_regs
   assign cap_start    = start_enable;
   assign wr_hold_o    = start_enable;
   assign wr_done_o    = cap_done;
-  assign wr_fail_o    = cap_done && !cap_ok;
+  assign wr_fail_o    = cap_done && !enable_ok;
 
   logic pend_format_q;
   logic pend_mount_q;
+
+  // A format also needs a metadata range that holds a checkpoint round
+  assign enable_ok = cap_ok && !(pend_format_q && cap_meta_fail);
 
   // ---------------------------------------------------------------------------
   // Register updates
@@ -398,11 +404,11 @@ module mw_csr_regs
         for (int p = 0; p < 2; p++) begin
           part_q[p].capacity <= cap_value[p];
         end
-        config_error_q <= !cap_ok;
+        config_error_q <= !enable_ok;
         space_error_q  <= cap_bound_fail;
         pend_format_q  <= 1'b0;
         pend_mount_q   <= 1'b0;
-        if (cap_ok) begin
+        if (enable_ok) begin
           enable_q       <= 1'b1;
           sq_tail_q      <= '0;
           cq_head_q      <= '0;

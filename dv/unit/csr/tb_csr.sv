@@ -108,6 +108,7 @@ module tb_csr;
   localparam logic [11:0] AGeometry = 12'h020, ABlocks = 12'h024, APages = 12'h028;
   localparam logic [11:0] ASqTail = 12'h050, ACqHead = 12'h054, ASqHead = 12'h058;
   localparam logic [11:0] ACqTail = 12'h05C, AMetaSb = 12'h080, AMinMembers = 12'h0A4;
+  localparam logic [11:0] ACkptRate = 12'h09C;
   localparam logic [11:0] AJrnlHead = 12'h0C0, AJrnlDurable = 12'h0C4;
   localparam logic [11:0] ASbSel = 12'h180, ASbCount = 12'h184, ASbCap = 12'h188;
   localparam logic [11:0] ASbState = 12'h18C, ASbErase = 12'h190;
@@ -544,6 +545,51 @@ module tb_csr;
       return (sb_count * sb_units >= capacity + needed);
     endfunction
 
+    // Metadata range needed by a format: a whole round of N items and its journal units,
+    // plus the oldest superblock and the partly filled one, in the superblocks the stream may use
+    static function automatic longint unsigned ref_round_items(longint unsigned cap[2]);
+      longint unsigned pages;
+      longint unsigned blocks;
+      longint unsigned items;
+      longint unsigned first;
+      longint unsigned last;
+      pages = mreg[AGeometry][12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]);
+      blocks = longint'(mreg[ABlocks][11:0]);
+      items = (blocks + 255) / 256 + 1 + (blocks + 511) / 512;
+      for (int p = 0; p < 2; p++) begin
+        if (!mreg[part_addr(p, 0)][0]) continue;
+        first = longint'(mreg[part_addr(p, 4)][10:0]);
+        last = longint'(mreg[part_addr(p, 4)][26:16]);
+        items += (last - first + 1) * ((pages + 127) / 128);
+        if (cap[p] != 0) begin
+          items += (longint'(mreg[part_addr(p, 8)]) + cap[p] - 1) / 1024
+                   - longint'(mreg[part_addr(p, 8)]) / 1024 + 1;
+        end
+      end
+      return items;
+    endfunction
+
+    static function automatic longint unsigned ref_meta_needed(longint unsigned cap[2]);
+      logic [31:0] g;
+      longint unsigned sb_units;
+      longint unsigned items;
+      longint unsigned rate;
+      longint unsigned journal;
+      g = mreg[AGeometry];
+      sb_units = (longint'(g[3:0]) * longint'(g[6:4]) * longint'(g[9:8]) - 1) * 4
+                 * (g[12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]));
+      items = ref_round_items(cap);
+      rate = (mreg[ACkptRate][3:0] == 0) ? 1 : longint'(mreg[ACkptRate][3:0]);
+      journal = (items + rate - 1) / rate;
+      return (items + journal + sb_units - 1) / sb_units + 2;
+    endfunction
+
+    static function automatic bit ref_meta_ok(longint unsigned cap[2], longint unsigned range_sbs);
+      longint unsigned stream;
+      stream = (range_sbs >= 5) ? range_sbs - 2 : range_sbs;
+      return stream >= ref_meta_needed(cap);
+    endfunction
+
     static function automatic bit ranges_meet(longint unsigned a_first, longint unsigned a_last,
                                        longint unsigned b_first, longint unsigned b_last);
       return (a_first <= b_last) && (b_first <= a_last);
@@ -753,6 +799,10 @@ module tb_csr;
       enabling = !err && addr == ACtrl && data[0] && !m_enable;
       cfg_ok = 1;
       if (enabling) cfg_ok = ref_config_ok(cfg_checks, cap, bound_fail);
+      if (enabling && cfg_checks && data[1]) begin
+        cfg_ok = cfg_ok && ref_meta_ok(cap, longint'(mreg[AMetaSb][26:16])
+                                            - longint'(mreg[AMetaSb][10:0]) + 1);
+      end
       expected_resp = (err || !cfg_ok) ? AxiRespSlvErr : AxiRespOkay;
 
       format_before = format_pulses;
@@ -1017,9 +1067,10 @@ module tb_csr;
       model_write(APages, ($urandom_range(0, 1) ? 32'd2048 : 32'($urandom_range(1, 2048)))
                   | (32'($urandom_range(1, 2048)) << 16));
       model_write(AMinMembers, 32'($urandom_range(2, channels * dies * planes)));
+      model_write(ACkptRate, 32'($urandom_range(0, 15)));
 
       // Metadata first, then partition 0, then partition 1
-      meta_len = $urandom_range(1, 3);
+      meta_len = $urandom_range(1, 6);
       model_write(AMetaSb, 32'(meta_len - 1) << 16);
       cut = $urandom_range(meta_len, blocks - 2);
       model_write(part_addr(0, 4), 32'(meta_len) | (32'(cut) << 16));
@@ -1051,6 +1102,78 @@ module tb_csr;
     endtask
 
     // Check that nothing is accepted or offered while reset is low
+    // Format at the smallest metadata range and one superblock below it
+    static task automatic meta_range_case(logic [31:0] geometry, int unsigned blocks, logic [31:0] pages,
+                                          int unsigned split, int unsigned data_last, bit two_parts,
+                                          int unsigned rate);
+      longint unsigned cap[2];
+      longint unsigned range_min;
+      int unsigned op;
+      bit bound_ok;
+      model_write(ACtrl, 32'h0);
+      model_write(AGeometry, geometry);
+      model_write(ABlocks, 32'(blocks));
+      model_write(APages, pages);
+      model_write(AMinMembers, 32'd2);
+      model_write(12'h084, 32'd4);
+      model_write(ACkptRate, 32'(rate));
+      model_write(part_addr(0, 4), 32'(split) << 16);
+      model_write(part_addr(0, 8), 32'd0);
+      model_write(part_addr(1, 4), 32'(split + 1) | (32'(data_last) << 16));
+      model_write(part_addr(1, 8), 32'h2000_0000);
+
+      // Find the smallest OP_PCT that passes the space bound
+      for (op = 0; op < 100; op++) begin
+        model_write(part_addr(0, 0), 32'h1 | (32'(op) << 8));
+        model_write(part_addr(1, 0), (two_parts ? 32'h1 : 32'h0) | (32'(op) << 8));
+        bound_ok = 1;
+        for (int p = 0; p < 2; p++) begin
+          cap[p] = 0;
+          if (p == 1 && !two_parts) continue;
+          cap[p] = ref_capacity(geometry, pages, mreg[part_addr(p, 0)], mreg[part_addr(p, 4)]);
+          bound_ok = bound_ok && ref_bound_ok(geometry, pages, longint'(mreg[part_addr(p, 4)][26:16])
+                                              - longint'(mreg[part_addr(p, 4)][10:0]) + 1, cap[p]);
+          bound_ok = bound_ok && (cap[p] < 64'h2000_0000);
+        end
+        if (bound_ok) break;
+      end
+      if (!bound_ok) $fatal(1, "metadata range case: no OP_PCT passes the space bound");
+
+      // Find the smallest range the reference accepts
+      range_min = 0;
+      for (longint unsigned r = 1; r <= blocks - data_last - 1; r++) begin
+        if (ref_meta_ok(cap, r)) begin
+          range_min = r;
+          break;
+        end
+      end
+      if (range_min < 2) $fatal(1, "metadata range case: minimum %0d out of reach", range_min);
+      $display("[tb_csr] metadata range: N %0d, %0d superblocks needed, smallest range %0d, OP_PCT %0d",
+               ref_round_items(cap), ref_meta_needed(cap), range_min, op);
+
+      // Refuse one below, enable without format there, then format at the minimum
+      model_write(AMetaSb, 32'(data_last + 1) | (32'(data_last + range_min - 1) << 16));
+      model_write(ACtrl, 32'h3);
+      if (m_enable || !m_cfg_err) $fatal(1, "metadata range %0d below the minimum was formatted",
+                                         range_min - 1);
+      check_read(AStatus);
+      check_read(part_addr(0, 12));
+      model_write(ACtrl, 32'h1);
+      if (!m_enable) $fatal(1, "enable without format refused by the metadata range");
+      model_write(ACtrl, 32'h0);
+      model_write(AMetaSb, 32'(data_last + 1) | (32'(data_last + range_min) << 16));
+      model_write(ACtrl, 32'h3);
+      if (!m_enable || !m_fbusy) $fatal(1, "metadata range %0d at the minimum refused", range_min);
+      check_read(AStatus);
+      model_write(ACtrl, 32'h0);
+
+      // Two more superblocks take the reserve and may still fall short
+      model_write(AMetaSb, 32'(data_last + 1) | (32'(data_last + range_min + 2) << 16));
+      model_write(ACtrl, 32'h3);
+      check_read(AStatus);
+      model_write(ACtrl, 32'h0);
+    endtask
+
     static task automatic hold_reset(int unsigned cycles);
       rst_n <= 1'b0;
       repeat (cycles) begin
@@ -1399,6 +1522,17 @@ module tb_csr;
     usable_count[1] = 12'd28;
     Host::model_write(Host::part_addr(1, 0), 32'h0000_0000);
     $display("[tb_csr] space bound: refusals named partitions 0 and 1, two losses reported");
+
+    // Metadata range at format
+    $display("[tb_csr] metadata range");
+    // Keep READY low so that the space monitor stays off while these enables last
+    state_ready = 1'b0;
+    Host::meta_range_case(32'h0000_0222, 64, 32'h0020_0040, 29, 55, 1, 8);
+    Host::meta_range_case(32'h0000_0248, 2048, 32'h0400_0800, 999, 1999, 1, 8);
+    Host::meta_range_case(32'h0000_1124, 512, 32'h0040_00C0, 399, 499, 1, 0);
+    Host::meta_range_case(32'h0000_0211, 64, 32'h0010_0010, 39, 55, 0, 3);
+    Host::model_write(ACtrl, 32'h0);
+    state_ready = 1'b1;
 
     // Interrupts
     $display("[tb_csr] interrupts");
