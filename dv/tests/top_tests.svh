@@ -738,10 +738,65 @@ task automatic test_update_rate();
   $display("MEASURE update_rate: completion spacing includes parity reads, program issue and the completion path, so it bounds the update pipeline from above only");
 endtask
 
+// Metadata superblocks a format needs: a round and its journal units, the oldest
+// superblock and the partly filled one, in what the stream may use
+function automatic int unsigned meta_sbs_needed(tb_cfg_t c);
+  longint unsigned items = (c.blocks + 255) / 256 + 1 + (c.blocks + 511) / 512;
+  longint unsigned sb_units = (c.channels * c.dies * c.planes - 1) * c.pages * 4;
+  longint unsigned rate = (c.ckpt_rate == 0) ? 1 : c.ckpt_rate;
+  longint unsigned cap;
+  for (int p = 0; p < 2; p++) begin
+    if (!c.part_enable[p]) continue;
+    cap = capacity_at(c, p, c.part_op[p]);
+    items += (c.part_last[p] - c.part_first[p] + 1) * ((c.pages + 127) / 128);
+    if (cap != 0) items += (c.part_map_base[p] + cap - 1) / 1024 - c.part_map_base[p] / 1024 + 1;
+  end
+  return int'((items + (items + rate - 1) / rate + sb_units - 1) / sb_units + 2);
+endfunction
+
+// Format refused with one metadata superblock too few, accepted at the minimum
+task automatic test_fmt_meta_range();
+  tb_cfg_t c = small_cfg();
+  logic [31:0] value;
+  logic [1:0] resp;
+  int unsigned needed;
+  c.ckpt_rate = 8;
+  c = fit_space_bound(c);
+  needed = meta_sbs_needed(c);
+  tb_note($sformatf("metadata range: %0d superblocks needed", needed));
+  if (needed != 3) tb_error($sformatf("small geometry needs %0d metadata superblocks, expected 3", needed));
+
+  // Refuse two superblocks
+  c.meta_first = c.meta_last - needed + 2;
+  cfg = c;
+  reset_dut();
+  poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
+  write_config(c);
+  regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
+  regs.rd(RegStatus, value);
+  if (resp != 2'b10 || !value[StatusConfigError] || value[StatusEnabled] || value[StatusSpaceError+:2] != 2'b00)
+    tb_error($sformatf("format with %0d metadata superblocks: resp %0d, STATUS=%h", needed - 1, resp, value));
+  else tb_note("format refused one superblock short");
+
+  // Format at the minimum, then traffic
+  c.meta_first = c.meta_last - needed + 1;
+  bring_up(c);
+  tb_note($sformatf("format accepted with metadata %0d to %0d", c.meta_first, c.meta_last));
+  hst.write(0, 0, 8);
+  hst.write(1, 100, 3, HintCold);
+  hst.drain();
+  hst.read(0, 0, 8);
+  hst.read(1, 99, 5);
+  hst.flush();
+  hst.drain();
+  check_superblocks();
+endtask
+
 task automatic run_test(string name);
   knobs_default();
   case (name)
     "smoke": test_smoke();
+    "fmt_meta_range": test_fmt_meta_range();
     "reg_access": test_reg_access();
     "cmd_status": test_cmd_status();
     "zero_reads": test_zero_reads();
