@@ -223,7 +223,6 @@ module mw_gc
   logic                                             check_done;
   logic                                             set_aside;
   logic                                             set_aside_done;
-  logic                                             select_busy;
   logic                                             select_none;
   logic      [  GcVictimWidth-1:0]                  seq_ctx;
   logic      [        SbWidth-1:0]                  seq_sb;
@@ -263,7 +262,6 @@ module mw_gc
       .check_done_o      (check_done),
       .set_aside_o       (set_aside),
       .set_aside_done_o  (set_aside_done),
-      .select_busy_o     (select_busy),
       .select_none_o     (select_none),
       .ctx_o             (seq_ctx),
       .sb_o              (seq_sb),
@@ -629,7 +627,6 @@ module mw_gc
       .ctx_count_read_i(ctx_count_read),
       .upstream_i      (upstream),
       .unit_handed_i   (unit_handed),
-      .select_busy_i   (select_busy),
       .select_part_i   (seq_part),
       .select_none_i   (select_none),
       .victim_taken_i  (victim_taken),

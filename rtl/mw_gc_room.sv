@@ -25,7 +25,6 @@ module mw_gc_room
     input logic [NumGcVictims-1:0]                      unit_handed_i,
 
     // Selections
-    input logic select_busy_i,
     input logic select_part_i,
     input logic select_none_i,
     input logic victim_taken_i,
@@ -143,9 +142,6 @@ module mw_gc_room
       if (ctx_busy_i[c]) begin
         in_collection[ctx_part_i[c]] = 1'b1;
       end
-    end
-    if (select_busy_i) begin
-      pending[select_part_i] = 1'b1;
     end
   end
 

@@ -35,7 +35,6 @@ module mw_gc_seq
     output logic                          check_done_o,
     output logic                          set_aside_o,
     output logic                          set_aside_done_o,
-    output logic                          select_busy_o,
     output logic                          select_none_o,
     output logic      [GcVictimWidth-1:0] ctx_o,
     output logic      [      SbWidth-1:0] sb_o,
@@ -299,7 +298,6 @@ module mw_gc_seq
   assign check_done_o     = (seq_state_q == SqInfoWait) && seq_check_q && info_rsp_valid_i;
   assign set_aside_o      = set_aside;
   assign set_aside_done_o = set_valid_o && set_ready_i && seq_aside_q;
-  assign select_busy_o    = (seq_state_q != SqIdle) && !seq_check_q;
   assign select_none_o    = select_none;
   assign ctx_o            = seq_ctx_q;
   assign sb_o             = seq_sb_q;
