@@ -17,7 +17,7 @@ extern "C" {
 #define JMAP_BUCKETS (1u << 16)
 #define SEQ_SLACK 512
 
-enum { ST_FREE = 0, ST_OPEN = 1, ST_CLOSED = 2, ST_VICTIM = 3, ST_RETIRING = 4, ST_BAD = 5 };
+enum { ST_FREE = 0, ST_OPEN = 1, ST_CLOSED = 2, ST_VICTIM = 3, ST_RETIRING = 4, ST_BAD = 5, ST_SET_ASIDE = 6 };
 enum { JR_PAD = 0, JR_HOST, JR_RELOC, JR_TRIM, JR_LOST, JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE, JR_SB_BAD, JR_EPOCH };
 enum { POLICY_GREEDY = 0, POLICY_COST_BENEFIT = 1 };
 
@@ -38,6 +38,7 @@ typedef struct sb {
   int retiring;  // a failed program's block leaves the mask at the next erase
   int stale_capacity;  // only the capacity waits for a window read
   int victim_pending;  // GC read it before its SB_CLOSE reached the ring: 1, or 2 when strict
+  long victim_count;   // count when GC chose it
 } sb_t;
 
 typedef struct part {
@@ -50,6 +51,11 @@ typedef struct part {
   int victims;
   int ambiguous;
   int mismatches;
+  int last_nominated;  // the previous victim was a wear nomination
+  int nominated;       // nominated victims chosen
+  int gc_open_allowed; // a failed GC program may take the last free superblock
+  int low_gain;        // policy victims chosen below the minimum gain
+  int space_breaks;    // superblock opens against the free-count rules
 } part_t;
 
 // Journal-derived map: map index -> entry {valid, lost, ppa}
@@ -73,6 +79,10 @@ static sb_t sbt[SB_MAX];
 static part_t parts[2];
 static int bucket_shift = 14;
 static int wl_threshold = 256;
+static long min_gain;       // MIN_GAIN, one row of data units plus one plane page
+static long sb_units;       // capacity of a superblock with every member good
+static int gc_reserve = -1; // free count at which host streams stop opening, -1 unchecked
+static int space_strict;    // breaks of the free-count rules are model errors
 static uint64_t order_stamp;
 static uint64_t write_seq;  // one above the highest OOB sequence seen
 static jentry_t *jmap[JMAP_BUCKETS];
@@ -196,8 +206,9 @@ static void cb_score(int sb, uint64_t *lo, uint64_t *hi) {
 // cost-benefit by score then index. Returns 0 for a superblock that is not one.
 static int candidate(int p, int sb) { return in_part(p, sb) && sbt[sb].state == ST_CLOSED; }
 
-// A policy never takes a superblock whose count equals its capacity
-static int full(int sb) { return sbt[sb].count >= sbt[sb].capacity; }
+// A policy victim must free at least MIN_GAIN units
+static long gain(int sb) { return (long)sbt[sb].capacity - sbt[sb].count; }
+static int eligible(int p, int sb) { return candidate(p, sb) && gain(sb) >= min_gain && gain(sb) > 0; }
 
 static int greedy_before(int a, int b) {
   if (sbt[a].bucket != sbt[b].bucket) return sbt[a].bucket < sbt[b].bucket;
@@ -214,43 +225,72 @@ static int cb_before(int a, int b) {
   return a < b;
 }
 
-// Superblocks that may be the next victim of partition p right now
-static int possible_victims(int p, int *out, int max) {
+// Head of the lowest non-empty greedy bucket, whatever its gain
+static int greedy_head(int p) {
+  int head = -1;
+  for (int sb = parts[p].first; sb <= parts[p].last; sb++)
+    if (candidate(p, sb) && (head < 0 || greedy_before(sb, head))) head = sb;
+  return head;
+}
+
+// Greedy order: the head when it meets the minimum gain, otherwise the lowest
+// count among the superblocks that do, ties to the lowest index
+static int greedy_fallback(int p) { int head = greedy_head(p); return head >= 0 && !eligible(p, head); }
+
+static int policy_before(int p, int a, int b) {
+  if (parts[p].policy != POLICY_GREEDY) return cb_before(a, b);
+  if (!greedy_fallback(p)) return greedy_before(a, b);
+  if (sbt[a].count != sbt[b].count) return sbt[a].count < sbt[b].count;
+  return a < b;
+}
+
+// Policy choices of partition p right now; cost-benefit gives every candidate
+// whose best case reaches the others' worst case
+static int policy_victims(int p, int *out, int max) {
   int n = 0;
-  int retiring = -1;
-  for (int sb = parts[p].first; sb <= parts[p].last && retiring < 0; sb++)
-    if (in_part(p, sb) && sbt[sb].state == ST_RETIRING) retiring = sb;
-  if (retiring >= 0) {
-    out[0] = retiring;
-    return 1;
-  }
-  int nominee = wear_nominee(p);
-  if (nominee >= 0) {
-    out[0] = nominee;
-    return 1;
-  }
   if (parts[p].policy == POLICY_GREEDY) {
     int best = -1;
     for (int sb = parts[p].first; sb <= parts[p].last; sb++)
-      if (candidate(p, sb) && (best < 0 || greedy_before(sb, best))) best = sb;
-    if (best < 0 || full(best)) return 0;
+      if (eligible(p, sb) && (best < 0 || policy_before(p, sb, best))) best = sb;
+    if (best < 0) return 0;
     out[0] = best;
     return 1;
   }
-
-  // cost-benefit: every candidate whose best case reaches the others' worst case
   uint64_t floor_score = 0;
   for (int sb = parts[p].first; sb <= parts[p].last; sb++) {
     uint64_t lo, hi;
-    if (!candidate(p, sb) || full(sb)) continue;
+    if (!eligible(p, sb)) continue;
     cb_score(sb, &lo, &hi);
     if (lo > floor_score) floor_score = lo;
   }
   for (int sb = parts[p].first; sb <= parts[p].last && n < max; sb++) {
     uint64_t lo, hi;
-    if (!candidate(p, sb) || full(sb)) continue;
+    if (!eligible(p, sb)) continue;
     cb_score(sb, &lo, &hi);
     if (hi >= floor_score) out[n++] = sb;
+  }
+  return n;
+}
+
+// Superblocks that may be the next victim of partition p right now:
+// RETIRING, then an emptied SET_ASIDE, then the nominee (alternating with the
+// policy), then the policy's choice
+static int possible_victims(int p, int *out, int max) {
+  for (int sb = parts[p].first; sb <= parts[p].last; sb++)
+    if (in_part(p, sb) && sbt[sb].state == ST_RETIRING) {
+      out[0] = sb;
+      return 1;
+    }
+  for (int sb = parts[p].first; sb <= parts[p].last; sb++)
+    if (in_part(p, sb) && sbt[sb].state == ST_SET_ASIDE && sbt[sb].count == 0) {
+      out[0] = sb;
+      return 1;
+    }
+  int nominee = wear_nominee(p);
+  int n = policy_victims(p, out, max);
+  if (nominee >= 0 && (!parts[p].last_nominated || n == 0)) {
+    out[0] = nominee;
+    return 1;
   }
   return n;
 }
@@ -290,6 +330,15 @@ void mdl_sbt_format(int shift, int wl) {
   reloc_seen = lost_seen = cas_bad = retire_seen = 0;
   for (int sb = 0; sb < SB_MAX; sb++) sbt[sb].part = -1;
   loose_victims = 0;
+}
+
+// Space rules of the geometry: MIN_GAIN, SB_UNITS and GC_RESERVE, and whether
+// their breaks are model errors
+void mdl_sbt_rules(int members, int pages, int reserve, int strict) {
+  min_gain = (long)members * 4;
+  sb_units = (long)(members - 1) * pages * 4;
+  gc_reserve = reserve;
+  space_strict = strict;
 }
 
 // Accept the erase of a CLOSED superblock, whose choice as a victim the
@@ -397,26 +446,46 @@ int mdl_sbt_victim(int sb, int strict) {
     return 0;
   }
   pp->victims++;
-  if (s->state != ST_CLOSED && s->state != ST_RETIRING) {
-    sbt_error("victim is not CLOSED or RETIRING in the model (superblock, state, partition)", sb, s->state, p);
+  if (s->state == ST_SET_ASIDE && s->count != 0) {
+    sbt_error("SET_ASIDE superblock chosen again before its count reached zero (superblock, count, partition)", sb,
+              s->count, p);
+    s->state = ST_VICTIM;
+    return 1;
+  }
+  if (s->state != ST_CLOSED && s->state != ST_RETIRING && s->state != ST_SET_ASIDE) {
+    sbt_error("victim is not CLOSED, RETIRING or SET_ASIDE in the model (superblock, state, partition)", sb, s->state,
+              p);
     s->state = ST_VICTIM;
     return 1;
   }
   note_predictions();
+  int nominee = wear_nominee(p);
+  int nominated = sb == nominee && s->state == ST_CLOSED;
+  if (nominated) {
+    int list[SB_MAX];
+    int n = policy_victims(p, list, SB_MAX);
+    int policy_too = 0;
+    for (int i = 0; i < n; i++) policy_too |= list[i] == sb;
+    // the nominee is also the policy's choice after a nomination
+    if (pp->last_nominated && policy_too) nominated = 0;
+  }
+  if (s->state == ST_CLOSED && !nominated && !eligible(p, sb)) {
+    pp->low_gain++;
+    sbt_error("policy victim frees fewer units than MIN_GAIN (superblock, gain, MIN_GAIN)", sb, gain(sb), min_gain);
+  }
   if (pp->window_size > 1) pp->ambiguous++;
   if (!pp->window[sb]) {
     // allow zero-count superblocks ranked ahead: their erase may wait while this one is read
     int list[SB_MAX], n = 0, ok = 1;
     for (int x = pp->first; x <= pp->last; x++)
-      if (candidate(p, x) || (in_part(p, x) && sbt[x].state == ST_RETIRING)) list[n++] = x;
+      if (eligible(p, x) || (in_part(p, x) && sbt[x].state == ST_RETIRING)) list[n++] = x;
     for (int i = 0; i < n; i++) {
       int x = list[i];
       if (x == sb) continue;
-      int ahead = sbt[x].state == ST_RETIRING ||
-                  (pp->policy == POLICY_GREEDY ? greedy_before(x, sb) : cb_before(x, sb));
+      int ahead = sbt[x].state == ST_RETIRING || (candidate(p, sb) && policy_before(p, x, sb));
       if (ahead && sbt[x].count != 0) ok = 0;
     }
-    if (!ok || s->state == ST_RETIRING) {
+    if (!ok || s->state == ST_RETIRING || s->state == ST_SET_ASIDE || !eligible(p, sb)) {
       pp->mismatches++;
       int expect[8];
       int k = possible_victims(p, expect, 8);
@@ -424,12 +493,13 @@ int mdl_sbt_victim(int sb, int strict) {
       printf("[model]   victim %d count %ld bucket %d capacity %d close_seq %llu, W %llu\n", sb, s->count, s->bucket,
              s->capacity, (unsigned long long)s->close_seq, (unsigned long long)write_seq);
       for (int i = 0; i < k; i++)
-        printf("[model]   predicted %d count %ld bucket %d close_seq %llu\n", expect[i], sbt[expect[i]].count,
-               sbt[expect[i]].bucket, (unsigned long long)sbt[expect[i]].close_seq);
+        printf("[model]   predicted %d count %ld bucket %d capacity %d close_seq %llu\n", expect[i],
+               sbt[expect[i]].count, sbt[expect[i]].bucket, sbt[expect[i]].capacity,
+               (unsigned long long)sbt[expect[i]].close_seq);
     } else {
       for (int i = 0; i < n; i++) {
         int x = list[i];
-        if (x != sb && (pp->policy == POLICY_GREEDY ? greedy_before(x, sb) : cb_before(x, sb))) {
+        if (x != sb && policy_before(p, x, sb)) {
           sbt[x].owed = 1;
           sbt[x].state = ST_VICTIM;
         }
@@ -439,9 +509,14 @@ int mdl_sbt_victim(int sb, int strict) {
     sbt_error("victim prediction was not unique in a quiet phase (victim, partition, candidates)", sb, p,
               pp->window_size);
   }
-  printf("[model] partition %d victim %d count %ld capacity %d (%d candidates since the last victim)\n", p, sb,
-         s->count, s->capacity, pp->window_size);
+
+  // RETIRING and SET_ASIDE victims leave the alternation as it was
+  if (s->state == ST_CLOSED) pp->last_nominated = nominated;
+  if (nominated) pp->nominated++;
+  printf("[model] partition %d victim %d count %ld capacity %d%s (%d candidates since the last victim)\n", p, sb,
+         s->count, s->capacity, nominated ? " nominated" : "", pp->window_size);
   s->state = ST_VICTIM;
+  s->victim_count = s->count;
   window_reset(p);
   note_predictions();
   return (int)(sbt_errors - before);
@@ -455,6 +530,33 @@ int mdl_sbt_erase(int sb) {
     sbt_error("erase of a superblock that was never chosen as a victim (superblock, state)", sb, s->state, 0);
   if (s->count != 0) sbt_error("erase of a superblock whose journaled count is not zero", sb, s->count, 0);
   return (int)(sbt_errors - before);
+}
+
+// Free-count rules at an open, with the free count before it. The journal
+// orders opens and erases as the block did, so the count is exact here.
+static int free_count(int p) {
+  int n = 0;
+  for (int sb = parts[p].first; sb <= parts[p].last; sb++)
+    if (in_part(p, sb) && sbt[sb].state == ST_FREE) n++;
+  return n;
+}
+
+static void space_break(int p, const char *what, long a, long b) {
+  parts[p].space_breaks++;
+  if (space_strict) sbt_error(what, p, a, b);
+  else if (parts[p].space_breaks == 1) printf("[model] WARNING %s: %d %ld %ld (checked strictly in its own tests)\n", what, p, a, b);
+}
+
+static void open_rules(int p, int sb, int stream) {
+  int free = free_count(p);
+  if (stream == 3 * p + 2) {
+    if (free < 2 && !parts[p].gc_open_allowed)
+      space_break(p, "GC stream opened the last free superblock without a failed program (partition, superblock, free)",
+                  sb, free);
+    parts[p].gc_open_allowed = 0;
+  } else if (gc_reserve >= 0 && free <= gc_reserve) {
+    space_break(p, "host stream opened a superblock at or below GC_RESERVE (partition, superblock, free)", sb, free);
+  }
 }
 
 // Journal records, applied in sequence order
@@ -507,6 +609,7 @@ static void apply_record(const jrec_t *r) {
       int stream = (int)((r->map_idx >> 11) & 7);
       int p = (int)((r->map_idx >> 14) & 1);
       if (stream == 6) break;
+      if (sbt[sb].state == ST_FREE) open_rules(p, sb, stream);
       if (sbt[sb].state != ST_FREE) sbt_error("SB_OPEN of a superblock that is not FREE (superblock, state)", sb, sbt[sb].state, 0);
       if (sbt[sb].part != p) sbt_error("SB_OPEN names the wrong partition (superblock, record, model)", sb, p, sbt[sb].part);
       if (sbt[sb].count != 0) sbt_error("SB_OPEN of a superblock with a nonzero count", sb, sbt[sb].count, 0);
@@ -537,7 +640,8 @@ static void apply_record(const jrec_t *r) {
         sbt[sb].erase_count = count;
         break;
       }
-      if (sbt[sb].state != ST_VICTIM && sbt[sb].state != ST_RETIRING && !(loose_victims && sbt[sb].state == ST_CLOSED))
+      if (sbt[sb].state != ST_VICTIM && sbt[sb].state != ST_RETIRING && sbt[sb].state != ST_SET_ASIDE &&
+          !(loose_victims && sbt[sb].state == ST_CLOSED))
         sbt_error("SB_ERASE of a superblock that is not a victim (superblock, state)", sb, sbt[sb].state, 0);
       if (count != sbt[sb].erase_count + 1)
         sbt_error("SB_ERASE erase count is not one above the last (superblock, record, model)", sb, count,
@@ -560,6 +664,8 @@ static void apply_record(const jrec_t *r) {
       // Bit 15 marks a failed program: the superblock closes as RETIRING, and the
       // block retires at the next erase
       if ((r->map_idx >> 15) & 1) {
+        int stream = (int)((r->map_idx >> 11) & 7);
+        if (stream == 2 || stream == 5) parts[stream / 3].gc_open_allowed = 1;
         retire_seen++;
         sbt[sb].retiring = 1;
         if (sbt[sb].state == ST_OPEN) sbt[sb].close_retiring = 1;
@@ -643,6 +749,38 @@ int mdl_sbt_relocs_of(int map_idx) {
 int mdl_sbt_zero_seq(int sb) { return (int)sbt[sb & (SB_MAX - 1)].zero_seq; }
 int mdl_sbt_losts(void) { return (int)lost_seen; }
 int mdl_sbt_retires(void) { return (int)retire_seen; }
+
+// A victim that the window showed SET_ASIDE: it leaves its victim slot
+void mdl_sbt_set_aside(int sb) {
+  if (sbt[sb & (SB_MAX - 1)].state == ST_VICTIM) sbt[sb & (SB_MAX - 1)].state = ST_SET_ASIDE;
+  note_predictions();
+}
+
+int mdl_sbt_free(int p) { return free_count(p & 1); }
+
+// Invalid units in the CLOSED superblocks of a partition
+long long mdl_sbt_invalid_closed(int p) {
+  long long n = 0;
+  for (int sb = parts[p & 1].first; sb <= parts[p & 1].last; sb++)
+    if (candidate(p & 1, sb)) n += gain(sb);
+  return n;
+}
+
+// CLOSED superblocks of a partition that meet the minimum gain
+int mdl_sbt_eligible(int p) {
+  int n = 0;
+  for (int sb = parts[p & 1].first; sb <= parts[p & 1].last; sb++) n += eligible(p & 1, sb);
+  return n;
+}
+
+int mdl_sbt_min_gain(void) { return (int)min_gain; }
+int mdl_sbt_victim_count(int sb) { return (int)sbt[sb & (SB_MAX - 1)].victim_count; }
+
+// 3 nominated victims, 4 policy victims below MIN_GAIN, 5 breaks of the free-count rules
+int mdl_sbt_stat_rules(int p, int which) {
+  part_t *pp = &parts[p & 1];
+  return which == 3 ? pp->nominated : (which == 4 ? pp->low_gain : pp->space_breaks);
+}
 
 #ifdef __cplusplus
 }

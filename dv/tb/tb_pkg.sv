@@ -88,6 +88,14 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_sbt_retires();
   import "DPI-C" function int mdl_sbt_relocs_of(input int map_idx);
   import "DPI-C" function int mdl_sbt_zero_seq(input int sb);
+  import "DPI-C" function void mdl_sbt_rules(input int members, input int pages, input int reserve, input int strict);
+  import "DPI-C" function void mdl_sbt_set_aside(input int sb);
+  import "DPI-C" function int mdl_sbt_free(input int p);
+  import "DPI-C" function longint mdl_sbt_invalid_closed(input int p);
+  import "DPI-C" function int mdl_sbt_eligible(input int p);
+  import "DPI-C" function int mdl_sbt_min_gain();
+  import "DPI-C" function int mdl_sbt_victim_count(input int sb);
+  import "DPI-C" function int mdl_sbt_stat_rules(input int p, input int which);
 
   // Media fault and reconstruction model
   import "DPI-C" function void mdl_fault_reset(input int channels, input int dies, input int planes);
@@ -259,6 +267,7 @@ package mw_tb_pkg;
   localparam longint unsigned GcBufferEnd = ScratchBase + 64'h30_0000;
   bit          gc_watch;  // set once format has finished
   bit          victim_strict;  // the test keeps the table quiet around each victim
+  bit          space_rules_strict;  // superblock opens against the free-count rules are errors
   bit          hold_gc_programs;  // die models keep GC programs waiting
   int unsigned gc_programs_held;
   int unsigned gc_src_of_addr[longint unsigned];  // GC buffer -> source PPA
@@ -547,6 +556,7 @@ package mw_tb_pkg;
     erase_fail_permille = 0;
     strict_all = 0;
     victim_strict = 0;
+    space_rules_strict = 0;
     hold_gc_programs = 0;
     hold_kind = 0;
     hold_count = 0;

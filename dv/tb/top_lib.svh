@@ -233,6 +233,7 @@ endfunction
 // Start the superblock model from the format's result
 function automatic void sbt_format(tb_cfg_t c);
   mdl_sbt_format(c.bucket_shift, c.wl_threshold);
+  mdl_sbt_rules(c.channels * c.dies * c.planes, c.pages, c.gc_reserve, int'(space_rules_strict));
   mdl_sbt_formatting(1);
   victim_log.delete();
   victim_cycle.delete();
@@ -347,6 +348,10 @@ task automatic check_superblocks(bit after_format = 0, bit check_states = 0);
           tb_error($sformatf("superblock %0d: capacity %0d, model %0d", sb, capacity[19:0], mdl_sbt_capacity(sb)));
         if (erase[15:0] != mdl_sbt_erase_count(sb))
           tb_error($sformatf("superblock %0d: erase count %0d, model %0d", sb, erase[15:0], mdl_sbt_erase_count(sb)));
+        if (state[2:0] == SbSetAside && mdl_sbt_state(sb) == int'(SbVictim)) begin
+          mdl_sbt_set_aside(sb);
+          victim_logged.delete(sb);
+        end
         if (check_states && state[2:0] != mdl_sbt_state(sb))
           tb_error($sformatf("superblock %0d: state %0d, model %0d", sb, state[2:0], mdl_sbt_state(sb)));
       end

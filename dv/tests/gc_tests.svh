@@ -1,5 +1,49 @@
 // Garbage collection tests
 
+// Geometry figures of the space rules
+function automatic int sb_units_of(tb_cfg_t c);
+  return (c.channels * c.dies * c.planes - 1) * c.pages * 4;
+endfunction
+
+function automatic int min_gain_of(tb_cfg_t c);
+  return c.channels * c.dies * c.planes * 4;
+endfunction
+
+// Space bound of a partition over the given data units: the spare must hold the
+// three open superblocks, GC_START free ones and MIN_GAIN on every other one
+function automatic bit space_bound_units(tb_cfg_t c, int p, longint units);
+  longint n = longint'(c.part_last[p] - c.part_first[p] + 1);
+  longint needed = (3 + c.gc_start) * longint'(sb_units_of(c)) + (n - 3 - c.gc_start) * longint'(min_gain_of(c));
+  return n > 3 + c.gc_start && units - longint'(capacity_of(c, p)) >= needed;
+endfunction
+
+// The check at ENABLE, over the nominal data units
+function automatic bit space_bound_ok(tb_cfg_t c, int p);
+  longint n = longint'(c.part_last[p] - c.part_first[p] + 1);
+  return space_bound_units(c, p, n * sb_units_of(c));
+endfunction
+
+// Lowest OP_PCT that the bound accepts over the given data units, 100 when none does
+function automatic int op_for_units(tb_cfg_t c, int p, longint units);
+  for (int op = 0; op <= 99; op++) begin
+    c.part_op[p] = op;
+    if (space_bound_units(c, p, units)) return op;
+  end
+  return 100;
+endfunction
+
+function automatic int op_for_bound(tb_cfg_t c, int p);
+  longint n = longint'(c.part_last[p] - c.part_first[p] + 1);
+  return op_for_units(c, p, n * sb_units_of(c));
+endfunction
+
+// Raise the OP_PCT of every enabled partition that the bound would refuse
+function automatic tb_cfg_t fit_op(tb_cfg_t c);
+  for (int p = 0; p < 2; p++)
+    if (c.part_enable[p] && !space_bound_ok(c, p)) c.part_op[p] = op_for_bound(c, p);
+  return c;
+endfunction
+
 // Small superblocks so that partitions fill and collect in seconds. Greedy
 // buckets of 32 units let a test order victims by count.
 function automatic tb_cfg_t gc_cfg(int sbs = 12, int pages = 16);
@@ -14,8 +58,9 @@ function automatic tb_cfg_t gc_cfg(int sbs = 12, int pages = 16);
 
   // Superblocks of 16 pages hold few journal units, and the journal does not
   // reclaim them before the checkpoint exists, so give metadata a wide range.
-  c.meta_first = 32;
-  c.meta_last = 63;
+  c.meta_first = 2 * sbs > 32 ? 2 * sbs : 32;
+  c.blocks = c.meta_first + 16 > 64 ? c.meta_first + 16 : 64;
+  c.meta_last = c.blocks - 1;
   return c;
 endfunction
 
@@ -70,6 +115,17 @@ task automatic trim_lbas(int part, int unsigned lbas[$], int units);
     int run = 1;
     while (i + run < units && lbas[i + run] == lbas[i] + run && run < 256) run++;
     hst.trim(part, lbas[i], run);
+    i += run;
+  end
+endtask
+
+// Write runs of the first units LBAs, one command per run of consecutive LBAs
+task automatic write_lbas(int part, int unsigned lbas[$], int units);
+  int i = 0;
+  while (i < units) begin
+    int run = 1;
+    while (i + run < units && lbas[i + run] == lbas[i] + run && run < 32) run++;
+    hst.write(part, lbas[i], run, HintDefault, StSuccess);
     i += run;
   end
 endtask
@@ -224,13 +280,34 @@ task automatic gc_quiet_check(int part, int units);
   gc_drain();
 endtask
 
+// Fresh LBAs after the shaped range, then the fresh range written again, until
+// every shaped superblock has been chosen. The space bound keeps the free count
+// above GC_START after one pass over the capacity, so GC needs the second pass.
+task automatic write_until_chosen(int filled, int unsigned shaped[$], int limit_units);
+  int lba = filled;
+  int written = 0;
+  int chosen = 0;
+  while (chosen < shaped.size() && written < limit_units && errors == 0) begin
+    if (lba + 32 > int'(hst.part_capacity[0])) lba = filled;
+    hst.write(0, lba, 32);
+    lba += 32;
+    written += 32;
+    if (written % 512 == 0) gc_drain();
+    chosen = 0;
+    foreach (shaped[i]) if (shaped[i] inside {victim_log}) chosen++;
+  end
+  gc_drain();
+  tb_note($sformatf("%0d fresh units written, %0d of %0d shaped superblocks chosen", written, chosen, shaped.size()));
+endtask
+
 // Greedy: buckets by count, insertion order inside a bucket, zero count first
 task automatic test_gc_greedy_order();
-  tb_cfg_t c = gc_cfg();
+  tb_cfg_t c = fit_op(gc_cfg(24));
   int unsigned sbs[$];
+  int unsigned shaped[$];
+  int unsigned order[$];
   int targets[6] = '{200, 60, 300, 60, 0, 120};
   int filled;
-  int fresh;
   gc_fast_flash();
   victim_strict = 1;
   bring_up(c);
@@ -253,35 +330,29 @@ task automatic test_gc_greedy_order();
   if (victim_log.size() != 0) tb_error("GC started before the counts were shaped");
   mdl_sbt_mark();
 
-  // new LBAs only, so that no CLOSED count changes while GC picks
-  fresh = filled;
-  while (fresh + 32 <= int'(hst.part_capacity[0]) && victim_log.size() < 4) begin
-    hst.write(0, fresh, 32);
-    fresh += 32;
-    if (fresh % 512 == 0) gc_drain();
-  end
-  gc_drain();
+  // new LBAs only, so that no shaped count changes while GC picks
+  shaped = '{sbs[4], sbs[1], sbs[3], sbs[5]};
+  write_until_chosen(filled, shaped, 40 * sb_capacity(0));
   wait_gc_idle();
-  gc_summary("gc_greedy_order", 3);
+  gc_summary("gc_greedy_order", 4);
   foreach (victim_log[i]) tb_note($sformatf("victim %0d: superblock %0d at cycle %0d", i, victim_log[i], victim_cycle[i]));
 
-  // victims in the order of the hand-worked example as well as the model's
-  begin
-    int unsigned expect_order[4] = '{sbs[4], sbs[1], sbs[3], sbs[5]};
-    for (int i = 0; i < victim_log.size() && i < 4; i++)
-      if (victim_log[i] != expect_order[i])
-        tb_error($sformatf("victim %0d is superblock %0d, expected %0d", i, victim_log[i], expect_order[i]));
-  end
-  gc_quiet_check(0, fresh);
+  // shaped superblocks in the order of the hand-worked example as well as the model's
+  foreach (victim_log[i]) if (victim_log[i] inside {shaped} && !(victim_log[i] inside {order})) order.push_back(victim_log[i]);
+  for (int i = 0; i < shaped.size(); i++)
+    if (i >= order.size() || order[i] != shaped[i])
+      tb_error($sformatf("shaped victim %0d is superblock %0d, expected %0d", i, i < order.size() ? int'(order[i]) : -1,
+                         shaped[i]));
+  gc_quiet_check(0, int'(hst.part_capacity[0]));
 endtask
 
 // Cost-benefit: old superblocks with more valid data beat young emptier ones
 task automatic test_gc_cost_benefit();
-  tb_cfg_t c = gc_cfg();
+  tb_cfg_t c = fit_op(gc_cfg(24));
   int unsigned sbs[$];
+  int unsigned shaped[$];
   int targets[6] = '{280, 330, 250, 120, 150, 60};
   int filled;
-  int fresh;
   c.part_policy = '{1, 0};
   gc_fast_flash();
   bring_up(c);
@@ -293,18 +364,12 @@ task automatic test_gc_cost_benefit();
   wait_cycles(2000);
   tb_note($sformatf("model's first cost-benefit victim: %0d (write sequence %0d)", mdl_sbt_predict(0),
                     mdl_sbt_write_seq()));
-
-  fresh = filled;
-  while (fresh + 32 <= int'(hst.part_capacity[0]) && victim_log.size() < 4) begin
-    hst.write(0, fresh, 32);
-    fresh += 32;
-    if (fresh % 512 == 0) gc_drain();
-  end
-  gc_drain();
+  shaped = '{sbs[5], sbs[3], sbs[4]};
+  write_until_chosen(filled, shaped, 40 * sb_capacity(0));
   wait_gc_idle();
   gc_summary("gc_cost_benefit", 3);
   foreach (victim_log[i]) tb_note($sformatf("victim %0d: superblock %0d at cycle %0d", i, victim_log[i], victim_cycle[i]));
-  gc_quiet_check(0, fresh);
+  gc_quiet_check(0, int'(hst.part_capacity[0]));
 endtask
 
 // Change protected GC registers on a quiet block: disable, write, enable again
@@ -338,11 +403,18 @@ function automatic int part_free_model(int part);
   return free;
 endfunction
 
-// Partition 0 of six superblocks, GC off (it would need a free count of zero)
+// Partition 0 of six usable superblocks, GC off (it would need a free count of
+// zero). Eight more superblocks of the partition are BAD from the format, so
+// that the space bound accepts a GC_START of up to five on re-enable while the
+// pool holds six superblocks.
 function automatic tb_cfg_t collide_cfg();
-  tb_cfg_t c = gc_cfg(6);
-  c.gc_start = 0;
+  tb_cfg_t c = gc_cfg(14);
+  for (int sb = 6; sb < 14; sb++)
+    for (int m = 1; m < 8; m++) factory_bad[block_key(m / 4, (m / 2) % 2, m % 2, sb)] = 1;
+  c.gc_start = 5;
   c.gc_reserve = 1;
+  c.part_op[0] = op_for_bound(c, 0);
+  c.gc_start = 0;
   return c;
 endfunction
 
@@ -1059,17 +1131,19 @@ task automatic random_4k_writes(int n, bit mix_hints);
   collect_waits();
 endtask
 
-// Geometry for the free-space wait: many small superblocks, so that 7% OP is more
-// than the free pool and the open superblocks take
+// Geometry for the short free-space wait runs: 60 superblocks of 16 pages per
+// partition, at the lowest OP_PCT the space bound accepts (15), because 7% needs
+// far larger partitions
 function automatic tb_cfg_t wait_cfg(bit two_parts, int blocks);
   tb_cfg_t c = small_cfg();
   int data = blocks - blocks / 16;
   c.blocks = blocks;
-  c.pages = 4;
+  c.pages = 16;
   c.part_enable = '{1, two_parts};
   c.part_first = '{0, two_parts ? data / 2 : data};
   c.part_last = '{two_parts ? data / 2 - 1 : data - 1, data - 1};
   c.part_policy = '{0, 1};
+  c.part_op = '{0, 0};
   c.meta_first = data;
   c.meta_last = blocks - 1;
   c.gc_start = 2;
@@ -1078,7 +1152,7 @@ function automatic tb_cfg_t wait_cfg(bit two_parts, int blocks);
 
   // one journal unit and seven checkpoint items make a whole metadata program
   c.ckpt_rate = 7;
-  return c;
+  return fit_op(c);
 endfunction
 
 // At 7% OP under uniform random 4 KiB writes with GC running, no host unit waits more
@@ -1165,25 +1239,266 @@ task automatic test_streams_r4_wait();
   free_space_wait("streams_r4_wait", wait_cfg(1, 128), 1, 4, 6);
 endtask
 
+// Die times of the full array, 32 dies. A program of two 16 KiB plane pages at
+// 50 MB/s per die takes 41,984 cycles, so 32 dies program one unit per 164
+// cycles. Read (60 us) and erase (3 ms) are typical TLC times, not requirements.
+localparam int unsigned FullDies = 32;
+localparam int unsigned FullProgCycles = 41_984;
+localparam int unsigned FullReadCycles = 3_840;
+localparam int unsigned FullEraseCycles = 192_000;
+
+// Scale the die times so that the dies of the test together program one unit per
+// 164 cycles: every time is multiplied by dies / 32
+function automatic void scaled_die_times(tb_cfg_t c);
+  int unsigned dies = c.channels * c.dies;
+  t_prog = FullProgCycles * dies / FullDies;
+  t_read = FullReadCycles * dies / FullDies;
+  t_erase = FullEraseCycles * dies / FullDies;
+  tb_note($sformatf("die times scaled by %0d/%0d: program %0d, read %0d, erase %0d cycles; %0d dies program one unit per %0d cycles",
+                    dies, FullDies, t_prog, t_read, t_erase, dies,
+                    t_prog / (dies * c.planes * 4)));
+endfunction
+
+// About 512 superblocks of 20 pages at 7% OP, the smallest superblock that the
+// space bound accepts at that size
+function automatic tb_cfg_t long_wait_cfg();
+  tb_cfg_t c = small_cfg();
+  c.blocks = 528;
+  c.pages = 20;
+  c.part_enable = '{1, 0};
+  c.part_first = '{0, 512};
+  c.part_last = '{511, 527};
+  c.part_op = '{7, 7};
+  c.part_policy = '{0, 0};
+  c.meta_first = 512;
+  c.meta_last = 527;
+  c.gc_start = 2;
+  c.gc_reserve = 1;
+  c.pad_timeout = 4096;
+  c.ckpt_rate = 7;
+  return c;
+endfunction
+
+// Steady-state free-space wait at the array's bandwidth: fill and write the
+// partition over with fast dies, then measure with scaled die times, under
+// GREEDY and then COST_BENEFIT
 task automatic test_pacing_r8_wait_long();
-  free_space_wait("pacing_r8_wait_long", wait_cfg(0, 256), 0, 40, 60);
+  tb_cfg_t c = long_wait_cfg();
+  longint spare;
+  longint reserve_units;
+  int write_overs = 2;
+  int victims_needed = 30;
+  void'($value$plusargs("WRITE_OVERS=%d", write_overs));
+  void'($value$plusargs("VICTIMS=%d", victims_needed));
+  spare = longint'(c.part_last[0] - c.part_first[0] + 1) * sb_units_of(c) - longint'(capacity_of(c, 0));
+  reserve_units = longint'(3 + c.gc_start) * sb_units_of(c);
+  tb_note($sformatf("pacing_r8_wait_long: %0d superblocks of %0d units, spare %0d units at 7%%, open superblocks and GC_START pool %0d units (%0.1f%% of the spare)",
+                    c.part_last[0] - c.part_first[0] + 1, sb_units_of(c), spare, reserve_units,
+                    100.0 * real'(reserve_units) / real'(spare)));
+  if (!space_bound_ok(c, 0)) tb_error("the space bound refuses 7% OP at this size");
+  if (4 * reserve_units > spare) tb_error("open superblocks and the GC_START pool take more than a quarter of the spare");
+  t_prog = 200;
+  t_read = 50;
+  t_erase = 300;
+  dram_ready_pct = 100;
+  dram_valid_pct = 100;
+  bring_up(c);
+  gc_stats_clear();
+  port_check = 1;
+  for (int policy = 0; policy < 2 && errors == 0; policy++) begin
+    if (policy == 1) begin
+      tb_cfg_t next = cfg;
+      t_prog = 200;
+      t_read = 50;
+      t_erase = 300;
+      next.part_policy[0] = 1;
+      gc_mode_change_to(next);
+    end
+    steady_wait(policy ? "pacing_r8_wait_long COST_BENEFIT" : "pacing_r8_wait_long GREEDY", policy == 0, write_overs,
+                victims_needed);
+  end
+  gc_summary("pacing_r8_wait_long", 2 * victims_needed);
+  wait_gc_idle(50_000, 20_000_000);
+  check_superblocks(0, 1);
+  gc_stats_check("pacing_r8_wait_long");
 endtask
 
-// Change GC_POLICY and OP_PCT across a disable and enable
+// Fill (first pass only), write the partition over with fast dies, then measure
+// STAT_WAIT_MAX over victims_needed victims with scaled die times
+task automatic steady_wait(string name, bit fill, int write_overs, int victims_needed);
+  longint unsigned written = 0;
+  longint unsigned capacity = hst.part_capacity[0];
+  longint unsigned cycles_start;
+  longint victim_units = 0;
+  longint victim_capacity = 0;
+  int victims_start;
+  int round = 0;
+  int unsigned worst = 0;
+  if (fill) begin
+    fill_range(0, 0, int'(capacity));
+    gc_drain(20_000_000);
+    tb_note($sformatf("%s: filled %0d units, %0d victims", name, capacity, victim_log.size()));
+  end
+
+  // Write the partition over with uniform random 4 KiB writes
+  while (written < longint'(write_overs) * capacity && errors == 0) begin
+    random_4k_writes(256, 0);
+    written += 256;
+    if (written % (256 * 64) == 0) begin
+      read_free(0, free_now[0]);
+      tb_note($sformatf("%s: %0d of %0d units written over, %0d victims, PART_FREE %0d", name, written,
+                        longint'(write_overs) * capacity, victim_log.size(), free_now[0]));
+    end
+  end
+  gc_drain(20_000_000);
+  collect_waits();
+
+  // Measure at the array's bandwidth from a cleared STAT_WAIT_MAX
+  scaled_die_times(cfg);
+  gc_stats_read();
+  victims_start = victim_log.size();
+  cycles_start = cycle;
+  while (victim_log.size() - victims_start < victims_needed && errors == 0) begin
+    random_4k_writes(64, 0);
+    gc_stats_read();
+    if (gc_stat_wait_read[0] > worst) worst = gc_stat_wait_read[0];
+    round++;
+    if (round % 20 == 0)
+      tb_note($sformatf("%s: round %0d, %0d of %0d victims, STAT_WAIT_MAX so far %0d cycles", name, round,
+                        victim_log.size() - victims_start, victims_needed, worst));
+  end
+  gc_drain(20_000_000);
+  collect_waits();
+  gc_stats_read();
+  if (gc_stat_wait_read[0] > worst) worst = gc_stat_wait_read[0];
+  for (int i = victims_start; i < victim_log.size(); i++) begin
+    victim_units += mdl_sbt_victim_count(int'(victim_log[i]));
+    victim_capacity += mdl_sbt_capacity(int'(victim_log[i]));
+  end
+  $display("MEASURE %s: longest free-space wait (STAT_WAIT_MAX) %0d cycles over %0d victims and %0d cycles of uniform random 4 KiB writes at 7%% OP, %0d superblocks, after %0d write-overs (target 2,000 cycles)",
+           name, worst, victim_log.size() - victims_start, cycle - cycles_start,
+           cfg.part_last[0] - cfg.part_first[0] + 1, write_overs);
+  $display("MEASURE %s: victims held %0.1f%% valid units when chosen, die times program %0d read %0d erase %0d cycles",
+           name, victim_capacity ? 100.0 * real'(victim_units) / real'(victim_capacity) : 0.0, t_prog, t_read, t_erase);
+  if (victim_log.size() - victims_start < victims_needed)
+    tb_error($sformatf("%s: %0d victims in the measurement, the test needs %0d", name, victim_log.size() - victims_start,
+                       victims_needed));
+  if (worst > 2000) tb_error($sformatf("%s: a host unit waited %0d cycles for free space, above 2,000", name, worst));
+endtask
+
+// GC copying victims of the steady-state density keeps 32 dies with full die times
+// programming one unit per 164 cycles, host and GC units together
+task automatic test_gc_copy_rate_32();
+  tb_cfg_t c = wide_cfg();
+  int capacity;
+  int density = 87;
+  int victims_needed = 3;
+  int unsigned sbs[$];
+  int victims_start;
+  longint unsigned cycles_start;
+  longint unsigned host_start;
+  longint unsigned gc_start_units;
+  longint unsigned busy_start;
+  longint unsigned units;
+  longint unsigned busy;
+  real per_unit;
+  void'($value$plusargs("DENSITY=%d", density));
+  void'($value$plusargs("VICTIMS=%d", victims_needed));
+  c.part_enable = '{1, 0};
+  c.part_first = '{0, 14};
+  c.part_last = '{13, 15};
+  c.meta_first = 14;
+  c.meta_last = 15;
+  c.gc_start = 2;
+  c.gc_reserve = 1;
+  c.bucket_shift = 8;
+  c.part_op = '{0, 0};
+  c = fit_op(c);
+  gc_fast_flash();
+  dram_ready_pct = 100;
+  dram_valid_pct = 100;
+  bring_up(c);
+  gc_stats_clear();
+  port_check = 1;
+  capacity = int'(hst.part_capacity[0]);
+  fill_range(0, 0, capacity);
+  gc_drain(4_000_000);
+  hst.flush();
+  gc_drain();
+
+  // Trim scattered units of every CLOSED superblock down to the density
+  closed_sbs(0, sbs);
+  foreach (sbs[i]) begin
+    int unsigned lbas[$];
+    int unsigned picked[$];
+    int target = sb_units_of(c) * density / 100;
+    lbas_in_sb(0, int'(sbs[i]), 0, capacity, lbas);
+    lbas.shuffle();
+    for (int k = 0; k + target < lbas.size(); k++) picked.push_back(lbas[k]);
+    picked.sort();
+    trim_lbas(0, picked, picked.size());
+  end
+  gc_drain();
+  tb_note($sformatf("gc_copy_rate_32: %0d CLOSED superblocks trimmed to %0d%% of %0d units, OP_PCT %0d, capacity %0d",
+                    sbs.size(), density, sb_units_of(c), c.part_op[0], capacity));
+
+  // Run the pool down to GC_START with fast dies, then measure with full die
+  // times over the next victims under 4 KiB writes
+  while (victim_log.size() == 0 && errors == 0) begin
+    int lba = $urandom % (capacity - 32);
+    hst.write(0, lba, 32, HintDefault, StSuccess);
+  end
+  t_prog = FullProgCycles;
+  t_read = FullReadCycles;
+  t_erase = FullEraseCycles;
+  victims_start = victim_log.size();
+  cycles_start = cycle;
+  host_start = stat_program_units_host;
+  gc_start_units = gc_program_units;
+  busy_start = 0;
+  for (int d = 0; d < MaxDies; d++) busy_start += stat_die_busy[d];
+  while (victim_log.size() - victims_start < victims_needed && errors == 0) random_4k_writes(64, 0);
+  units = (stat_program_units_host - host_start) + (gc_program_units - gc_start_units);
+  busy = 0;
+  for (int d = 0; d < MaxDies; d++) busy += stat_die_busy[d];
+  busy -= busy_start;
+  per_unit = units ? real'(cycle - cycles_start) / real'(units) : 0.0;
+  $display("MEASURE gc_copy_rate_32: %0d units programmed (%0d host, %0d GC) in %0d cycles while GC collected %0d victims of %0d%% density, one unit per %0.1f cycles (target 164), die utilization %0.1f%%",
+           units, stat_program_units_host - host_start, gc_program_units - gc_start_units, cycle - cycles_start,
+           victim_log.size() - victims_start, density, per_unit,
+           100.0 * real'(busy) / real'(FullDies * (cycle - cycles_start)));
+  if (units == 0 || per_unit > 164.0)
+    tb_error($sformatf("the array programmed one unit per %0.1f cycles while GC ran, the target is 164", per_unit));
+  gc_drain(20_000_000);
+  gc_summary("gc_copy_rate_32", victims_needed);
+  check_superblocks(0, 1);
+endtask
+
+// Change GC_POLICY and OP_PCT across a disable and enable. OP_PCT moves between
+// the lowest value the space bound accepts and five above it.
 task automatic gc_mode_change(tb_cfg_t c);
+  for (int p = 0; p < 2; p++) begin
+    int low = op_for_bound(c, p);
+    c.part_policy[p] = !c.part_policy[p];
+    c.part_op[p] = c.part_op[p] == low ? low + 5 : low;
+  end
+  gc_mode_change_to(c);
+endtask
+
+task automatic gc_mode_change_to(tb_cfg_t c);
   logic [1:0] resp;
-  logic [31:0] status;
+
+  // LBAs past a smaller capacity would keep their units, so trim them first
+  for (int p = 0; p < 2; p++)
+    if (c.part_enable[p] && capacity_of(c, p) < hst.part_capacity[p])
+      hst.trim(p, capacity_of(c, p), hst.part_capacity[p] - capacity_of(c, p));
   gc_drain();
   hst.flush();
   gc_drain();
   wait_gc_idle();
   hst.running = 0;
   regs.write(RegCtrl, 0, resp);
-  for (int p = 0; p < 2; p++) begin
-    c.part_policy[p] = !c.part_policy[p];
-    c.part_op[p] = c.part_op[p] == 7 ? 12 : 7;
-    regs.wr(RegPartCfg + PartStride * p, part_cfg_word(c, p));
-  end
+  for (int p = 0; p < 2; p++) regs.wr(RegPartCfg + PartStride * p, part_cfg_word(c, p));
   tb_dram_fill64(CqBase, CqEntryBytes * RingEntries, 0);
   regs.write(RegCtrl, 1 << CtrlEnable, resp);
   if (resp != 2'b00) tb_error("enable after the mode change refused");
@@ -1232,7 +1547,9 @@ task automatic gc_random_run(string name, tb_cfg_t c, int rounds, int modes);
 endtask
 
 task automatic test_gc_random();
-  gc_random_run("gc_random", gc_cfg(8), 5, 1);
+  tb_cfg_t c = gc_cfg(8);
+  c.part_enable = '{1, 1};
+  gc_random_run("gc_random", fit_op(c), 5, 1);
 endtask
 
 task automatic test_gc_random_long();
@@ -1244,6 +1561,621 @@ task automatic test_gc_random_long();
   c.meta_first = 32;
   c.meta_last = 63;
   gc_random_run("gc_random_long", c, 60, 3);
+endtask
+
+// ---------------------------------------------------------------------------
+// GC space rules
+// ---------------------------------------------------------------------------
+
+int free_now[2];
+int state_now;
+
+task automatic read_free(int part, output int free);
+  logic [31:0] value;
+  regs.rd(RegPartFree + PartStride * part, value);
+  free = int'(value[11:0]);
+endtask
+
+task automatic read_state(int sb, output int state);
+  logic [31:0] value;
+  regs.wr(RegSbInfoSel, sb);
+  regs.rd(RegSbInfoState, value);
+  state = int'(value[2:0]);
+endtask
+
+// One partition of 16-page superblocks at the lowest OP_PCT the bound accepts
+function automatic tb_cfg_t rules_cfg(int sbs, int gc_start, int gc_reserve);
+  tb_cfg_t c = gc_cfg(sbs, 16);
+  c.gc_start = gc_start;
+  c.gc_reserve = gc_reserve;
+  c.wl_threshold = 1000;
+  c.part_op[0] = 0;
+  return fit_op(c);
+endfunction
+
+task automatic rules_bring_up(tb_cfg_t c, bit faults = 0);
+  gc_fast_flash();
+  space_rules_strict = 1;
+  if (faults) fault_bring_up(c);
+  else bring_up(c);
+  gc_stats_clear();
+  port_check = 1;
+  tb_note($sformatf("partition 0: %0d superblocks of %0d units, MIN_GAIN %0d, OP_PCT %0d, capacity %0d, GC_START %0d, GC_RESERVE %0d",
+                    c.part_last[0] - c.part_first[0] + 1, sb_units_of(c), min_gain_of(c), c.part_op[0],
+                    hst.part_capacity[0], c.gc_start, c.gc_reserve));
+endtask
+
+// Random writes of 1 to max_units units over the first window LBAs
+task automatic random_writes(int part, int n, int window, int max_units, int expect_status = StSuccess);
+  for (int i = 0; i < n; i++) begin
+    int units = 1 + $urandom % max_units;
+    hst.write(part, $urandom % (window - units + 1), units, HintDefault, expect_status);
+  end
+endtask
+
+// Space rules broken in the model, which only tests of these rules treat as errors
+function automatic void rules_summary(string name);
+  for (int p = 0; p < 2; p++) begin
+    if (!cfg.part_enable[p]) continue;
+    tb_note($sformatf("%s: partition %0d, %0d nominated victims, %0d policy victims below MIN_GAIN, %0d opens against the free-count rules",
+                      name, p, mdl_sbt_stat_rules(p, 3), mdl_sbt_stat_rules(p, 4), mdl_sbt_stat_rules(p, 5)));
+  end
+endfunction
+
+// An idle partition left at GC_START stops collecting within the bound of the
+// specification: at most I0 / (MIN_GAIN - PLANES * 4 + 1) policy victims
+task automatic test_gc_idle_quiet();
+  tb_cfg_t c = rules_cfg(16, 2, 1);
+  int capacity;
+  int rounds = 0;
+  longint invalid;
+  longint bound;
+  longint unsigned victims_at_stop;
+  longint unsigned victims_after;
+  longint unsigned programs;
+  longint unsigned reads;
+  longint unsigned erases;
+  int free;
+  c.bucket_shift = 5;
+  rules_bring_up(c);
+  capacity = int'(hst.part_capacity[0]);
+
+  // Fill, then overwrite runs of 1 to 24 units until GC has chosen a few victims
+  fill_range(0, 0, capacity);
+  gc_drain(3_000_000);
+  while (victim_log.size() < 4 && rounds < 200 && errors == 0) begin
+    random_writes(0, 32, capacity, 24);
+    rounds++;
+    if (rounds % 10 == 0) begin
+      read_free(0, free_now[0]);
+      tb_note($sformatf("gc_idle_quiet: round %0d, %0d victims, PART_FREE %0d", rounds, victim_log.size(),
+                        free_now[0]));
+    end
+  end
+  gc_drain(3_000_000);
+  hst.flush();
+  gc_drain();
+
+  // Stop: count the invalid units of the CLOSED superblocks and the victims chosen so far
+  gc_stats_read();
+  victims_at_stop = gc_stat_victims;
+  invalid = mdl_sbt_invalid_closed(0);
+  bound = invalid / (min_gain_of(c) - c.planes * 4 + 1);
+  read_free(0, free_now[0]);
+  free = free_now[0];
+  tb_note($sformatf("gc_idle_quiet: writes stopped after %0d rounds, %0d victims chosen, PART_FREE %0d, I0 %0d invalid units in CLOSED superblocks, bound %0d more victims",
+                    rounds, victims_at_stop, free, invalid, bound));
+  if (free > c.gc_start) tb_error($sformatf("PART_FREE %0d above GC_START when the writes stopped, GC is not running", free));
+
+  // GC must settle, and then nothing is programmed, read or erased
+  wait_gc_idle(50_000, 6_000_000);
+  gc_stats_read();
+  victims_after = gc_stat_victims - victims_at_stop;
+  programs = stat_programs;
+  reads = stat_reads;
+  erases = stat_erases;
+  wait_cycles(300_000);
+  $display("MEASURE gc_idle_quiet: %0d victims after the writes stopped, bound %0d (I0 %0d, MIN_GAIN %0d), quiet at cycle %0d",
+           victims_after, bound, invalid, min_gain_of(c), cycle);
+  if (victims_after > longint'(bound))
+    tb_error($sformatf("%0d victims after the writes stopped, above the bound of %0d", victims_after, bound));
+  if (stat_programs != programs || stat_reads != reads || stat_erases != erases)
+    tb_error($sformatf("die ports not quiet after GC settled: %0d programs, %0d reads, %0d erases in 300,000 cycles",
+                       stat_programs - programs, stat_reads - reads, stat_erases - erases));
+  read_free(0, free_now[0]);
+  tb_note($sformatf("gc_idle_quiet: PART_FREE %0d, %0d CLOSED superblocks meet MIN_GAIN", free_now[0],
+                    mdl_sbt_eligible(0)));
+  rules_summary("gc_idle_quiet");
+  gc_summary("gc_idle_quiet", 4);
+  gc_quiet_check(0, capacity);
+endtask
+
+// A superblock with four of eight members, closed nearly full, heads the lowest
+// greedy bucket with a gain below MIN_GAIN, and GC still chooses victims that
+// meet it
+task automatic test_gc_shrunken_head();
+  tb_cfg_t c = rules_cfg(16, 2, 1);
+  localparam int Shrunken = 1;
+  int capacity;
+  int shrunken_capacity;
+  int unsigned lbas[$];
+  int unsigned sbs[$];
+  longint present;
+  int round = 0;
+  c.bucket_shift = 5;
+
+  // Two dies of the superblock are factory bad, so it holds (4 - 1) x 64 units
+  for (int plane = 0; plane < 2; plane++) begin
+    factory_bad[block_key(0, 1, plane, Shrunken)] = 1;
+    factory_bad[block_key(1, 1, plane, Shrunken)] = 1;
+  end
+  present = longint'(15 * sb_units_of(c) + 3 * c.pages * 4);
+  c.part_op[0] = op_for_units(c, 0, present);
+  rules_bring_up(c);
+  capacity = int'(hst.part_capacity[0]);
+  shrunken_capacity = mdl_sbt_capacity(Shrunken);
+
+  fill_range(0, 0, capacity);
+  gc_drain(3_000_000);
+  hst.flush();
+  gc_drain();
+  if (mdl_sbt_state(Shrunken) != int'(SbClosed)) begin
+    tb_error($sformatf("superblock %0d is in state %0d after the fill, the test needs it CLOSED", Shrunken,
+                       mdl_sbt_state(Shrunken)));
+    return;
+  end
+
+  // Leave it a gain of 22 units, below MIN_GAIN, in the lowest bucket
+  shape_count(0, Shrunken, 0, capacity, shrunken_capacity - 22);
+  closed_sbs(0, sbs);
+  tb_note($sformatf("superblock %0d: capacity %0d, count %0d, bucket %0d; %0d CLOSED superblocks", Shrunken,
+                    shrunken_capacity, mdl_sbt_count(Shrunken), mdl_sbt_count(Shrunken) >> c.bucket_shift, sbs.size()));
+
+  // Overwrite part of every other CLOSED superblock, keeping its count above the
+  // shrunken one's bucket, until GC runs
+  foreach (sbs[i]) begin
+    int keep;
+    if (sbs[i] == Shrunken) continue;
+    lbas_in_sb(0, int'(sbs[i]), 0, capacity, lbas);
+    keep = shrunken_capacity + 16 + 8 * i;
+    if (lbas.size() > keep) write_lbas(0, lbas, lbas.size() - keep);
+  end
+  gc_drain(3_000_000);
+  while (victim_log.size() < 2 && round < 40 && errors == 0) begin
+    int sb = int'(sbs[round % sbs.size()]);
+    if (sb != Shrunken && mdl_sbt_state(sb) == int'(SbClosed) && mdl_sbt_count(sb) > shrunken_capacity + 16) begin
+      lbas_in_sb(0, sb, 0, capacity, lbas);
+      write_lbas(0, lbas, lbas.size() < 16 ? lbas.size() : 16);
+      gc_drain();
+    end
+    round++;
+  end
+  gc_drain(3_000_000);
+  wait_gc_idle(50_000);
+  foreach (victim_log[i])
+    tb_note($sformatf("victim %0d: superblock %0d, capacity %0d", i, victim_log[i], mdl_sbt_capacity(victim_log[i])));
+  if (victim_log.size() < 2) tb_error($sformatf("%0d victims chosen, the test needs 2", victim_log.size()));
+  if (Shrunken inside {victim_log}) tb_error($sformatf("the shrunken superblock %0d was chosen with a gain of 22", Shrunken));
+  if (mdl_sbt_state(Shrunken) != int'(SbClosed))
+    tb_error($sformatf("superblock %0d in state %0d at the end, expected CLOSED", Shrunken, mdl_sbt_state(Shrunken)));
+  rules_summary("gc_shrunken_head");
+  gc_summary("gc_shrunken_head", 2);
+  gc_quiet_check(0, capacity);
+endtask
+
+// Every CLOSED superblock is full and the host may open no more, so writes end
+// in NO_SPACE at once, reads carry on and nothing hangs
+task automatic test_gc_no_victim_nospace();
+  tb_cfg_t c = rules_cfg(16, 2, 2);
+  int capacity;
+  int nospace;
+  int free;
+  logic [31:0] irq;
+  host_cmd late[$];
+
+  // Four superblocks are BAD (one good member each), so the pool runs out
+  // before the capacity that the nominal bound allows
+  for (int sb = 12; sb < 16; sb++)
+    for (int m = 1; m < 8; m++) factory_bad[block_key(m / 4, (m / 2) % 2, m % 2, sb)] = 1;
+  rules_bring_up(c);
+  capacity = int'(hst.part_capacity[0]);
+
+  // Fill the whole capacity: the last units find no superblock
+  for (int lba = 0; lba < capacity; lba += 32)
+    hst.write(0, lba, (capacity - lba) < 32 ? (capacity - lba) : 32, HintDefault, -1);
+  gc_drain(3_000_000);
+  nospace = hst.status_seen.exists(StNoSpace) ? hst.status_seen[StNoSpace] : 0;
+  read_free(0, free_now[0]);
+  free = free_now[0];
+  tb_note($sformatf("gc_no_victim_nospace: fill ended with %0d NO_SPACE commands, PART_FREE %0d, %0d CLOSED superblocks meet MIN_GAIN",
+                    nospace, free, mdl_sbt_eligible(0)));
+  if (nospace == 0) tb_error("the fill found space for every unit although the pool holds less than the capacity");
+  if (free > c.gc_reserve) tb_error($sformatf("PART_FREE %0d above GC_RESERVE after the fill", free));
+  if (mdl_sbt_eligible(0) != 0) tb_error("a CLOSED superblock meets MIN_GAIN, the test needs none");
+
+  // Every later write unit ends NO_SPACE within the drain bound, reads and FLUSH complete
+  for (int i = 0; i < 16; i++) begin
+    host_cmd w = new();
+    w.opcode = OpcWrite;
+    w.part = 0;
+    w.lba = $urandom % (capacity - 8);
+    w.units = 8;
+    w.expect_status = StNoSpace;
+    hst.submit(w);
+    late.push_back(w);
+  end
+  for (int lba = 0; lba < capacity; lba += 256)
+    hst.read(0, lba, (capacity - lba) < 256 ? (capacity - lba) : 256, StSuccess);
+  hst.flush();
+  gc_drain(500_000);
+  foreach (late[i])
+    if (late[i].done && late[i].done_cycle - late[i].submit_cycle > 100_000)
+      tb_error($sformatf("WRITE %0d took %0d cycles to end NO_SPACE", late[i].id, late[i].done_cycle - late[i].submit_cycle));
+  regs.rd(RegIrqStatus, irq);
+  if (!irq[IrqNoSpace]) tb_error("IRQ_STATUS.NO_SPACE not set");
+  gc_stats_read();
+  if (gc_stat_victims != 0) tb_error($sformatf("%0d victims chosen, none is eligible", gc_stat_victims));
+
+  // A TRIM makes one superblock eligible: GC collects it, and writes still end NO_SPACE
+  begin
+    int unsigned sbs[$];
+    int unsigned lbas[$];
+    closed_sbs(0, sbs);
+    lbas_in_sb(0, int'(sbs[0]), 0, capacity, lbas);
+    trim_lbas(0, lbas, 64);
+    gc_drain();
+    wait_gc_idle(30_000);
+    read_free(0, free_now[0]);
+    tb_note($sformatf("gc_no_victim_nospace: after the TRIM of 64 units of superblock %0d, %0d victims, PART_FREE %0d",
+                      sbs[0], victim_log.size(), free_now[0]));
+    if (!(sbs[0] inside {victim_log})) tb_error($sformatf("superblock %0d with a gain of 64 was not collected", sbs[0]));
+  end
+  hst.write(0, 0, 8, HintDefault, StNoSpace);
+  hst.read(0, 0, 256, StSuccess);
+  gc_drain(500_000);
+  rules_summary("gc_no_victim_nospace");
+  check_superblocks(0, 1);
+  check_map_dram();
+endtask
+
+// Keep writing until the model sees the partition at one free superblock with an OPEN GC superblock
+task automatic run_to_last_free(int capacity, int limit_rounds, output int gc_sb);
+  gc_sb = -1;
+  for (int round = 0; round < limit_rounds && gc_sb < 0 && errors == 0; round++) begin
+    random_writes(0, 8, capacity, 8, -1);
+    if (mdl_sbt_free(0) == 1)
+      for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++)
+        if (mdl_sbt_state(sb) == int'(SbOpen) && mdl_sbt_owner(sb) == 2) gc_sb = sb;
+  end
+endtask
+
+// A program of the GC stream fails while one free superblock is left
+task automatic test_gc_prog_fail_last_free();
+  tb_cfg_t c = rules_cfg(16, 2, 1);
+  int capacity;
+  int gc_sb;
+  int free_at_fail;
+  longint unsigned start;
+  c.bucket_shift = 5;
+  rules_bring_up(c);
+  capacity = int'(hst.part_capacity[0]);
+  fill_range(0, 0, capacity);
+  gc_drain(3_000_000);
+
+  run_to_last_free(capacity, 3000, gc_sb);
+  if (gc_sb < 0) begin
+    tb_error("the partition never stood at one free superblock with an OPEN GC superblock");
+    return;
+  end
+  fail_program_block = gc_sb;
+  free_at_fail = mdl_sbt_free(0);
+  tb_note($sformatf("gc_prog_fail_last_free: the next program into GC superblock %0d fails, %0d free", gc_sb,
+                    free_at_fail));
+  start = cycle;
+  while (fail_program_block >= 0 && cycle - start < 2_000_000 && errors == 0) random_writes(0, 4, capacity, 8, -1);
+  if (fail_program_block >= 0) begin
+    tb_error("no program into the GC superblock within 2,000,000 cycles");
+    fail_program_block = -1;
+    return;
+  end
+  read_free(0, free_now[0]);
+  read_state(gc_sb, state_now);
+  tb_note($sformatf("gc_prog_fail_last_free: GC program failed at cycle %0d, PART_FREE %0d, superblock %0d state %0d",
+                    cycle, free_now[0], gc_sb, state_now));
+
+  // No hang and no lost write: everything completes, then reads return the last data
+  random_writes(0, 64, capacity, 8, -1);
+  gc_drain(3_000_000);
+  hst.flush();
+  gc_drain();
+  wait_gc_idle(50_000, 4_000_000);
+  foreach (hst.status_seen[st])
+    if (st != StSuccess && st != StNoSpace) tb_error($sformatf("%0d completions with status %02h", hst.status_seen[st], st));
+  read_free(0, free_now[0]);
+  read_state(gc_sb, state_now);
+  tb_note($sformatf("gc_prog_fail_last_free: %0d NO_SPACE completions, superblock %0d state %0d, PART_FREE %0d",
+                    hst.status_seen.exists(StNoSpace) ? hst.status_seen[StNoSpace] : 0, gc_sb, state_now,
+                    free_now[0]));
+  if (mdl_sbt_retires() == 0) tb_error("the failed GC program was not journaled");
+  rules_summary("gc_prog_fail_last_free");
+  gc_summary("gc_prog_fail_last_free", 1);
+  check_superblocks(0, 0);
+  check_map_dram();
+  for (int lba = 0; lba < capacity; lba += 256) hst.read(0, lba, (capacity - lba) < 256 ? (capacity - lba) : 256);
+  gc_drain();
+endtask
+
+// A cut while one free superblock is left, then a mount that must reach READY
+task automatic test_gc_cut_last_free();
+  tb_cfg_t c = rules_cfg(16, 2, 1);
+  int capacity;
+  int gc_sb;
+  bit ok;
+  c.ckpt_rate = 4;
+  c.bucket_shift = 5;
+  rules_bring_up(c);
+  capacity = int'(hst.part_capacity[0]);
+  complete_round();
+  fill_range(0, 0, capacity);
+  hst.flush();
+  gc_drain(3_000_000);
+
+  // Flush every few rounds so that the read-back has a floor
+  gc_sb = -1;
+  for (int round = 0; round < 300 && gc_sb < 0 && errors == 0; round++) begin
+    run_to_last_free(capacity, 10, gc_sb);
+    if (round % 4 == 3) hst.flush();
+  end
+  if (gc_sb < 0) begin
+    tb_error("the partition never stood at one free superblock with an OPEN GC superblock");
+    return;
+  end
+  read_free(0, free_now[0]);
+  tb_note($sformatf("gc_cut_last_free: cut with %0d free (model), PART_FREE %0d, GC superblock %0d open",
+                    mdl_sbt_free(0), free_now[0], gc_sb));
+  power_cut(-1, "one free superblock");
+  mount_and_check(capacity, "gc_cut_last_free", ok);
+  if (!ok) return;
+
+  // The mounted block takes traffic again and settles
+  random_writes(0, 64, capacity, 8, -1);
+  hst.flush();
+  gc_drain(3_000_000);
+  wait_gc_idle(50_000, 4_000_000);
+  rules_summary("gc_cut_last_free");
+  check_superblocks(0, 0);
+  for (int lba = 0; lba < capacity; lba += 256) hst.read(0, lba, (capacity - lba) < 256 ? (capacity - lba) : 256);
+  gc_drain();
+endtask
+
+// Victims whose units cannot be rebuilt are set aside, and GC goes on with others
+task automatic test_gc_set_aside();
+  tb_cfg_t c = rules_cfg(16, 2, 1);
+  localparam int Victims = 5;
+  int capacity;
+  int unsigned sbs[$];
+  int unsigned targets[$];
+  int unsigned stuck[$];
+  int unsigned lbas[$];
+  int set_aside;
+  int others;
+  longint unsigned start;
+  c.bucket_shift = 5;
+  rules_bring_up(c, 1);
+  capacity = int'(hst.part_capacity[0]);
+  fill_range(0, 0, capacity);
+  gc_drain(3_000_000);
+  hst.flush();
+  gc_drain();
+  closed_sbs(0, sbs);
+  if (sbs.size() < Victims + 2) begin
+    tb_error($sformatf("%0d CLOSED superblocks after the fill, the test needs %0d", sbs.size(), Victims + 2));
+    return;
+  end
+
+  // In each target, one page on two members of a row reads uncorrectable with its OOB,
+  // so neither data nor OOB can be rebuilt. Keep those units and 24 others, trim the rest.
+  for (int i = 0; i < Victims; i++) begin
+    int unsigned trim_set[$];
+    int entry;
+    ppa_t bad;
+    int sb = int'(sbs[i]);
+    targets.push_back(sb);
+    lbas_in_sb(0, sb, 0, capacity, lbas);
+    entry = mdl_map_entry(int'(hst.part_map_base[0]) + int'(lbas[lbas.size() / 2]));
+    bad = ppa_t'(entry[29:0]);
+    force_page(bad);
+    begin
+      ppa_t partner = bad;
+      partner.ch = bad.ch ^ 1;
+      force_page(partner);
+    end
+    foreach (lbas[k]) begin
+      ppa_t p;
+      entry = mdl_map_entry(int'(hst.part_map_base[0]) + int'(lbas[k]));
+      p = ppa_t'(entry[29:0]);
+      if (p.die == bad.die && p.plane == bad.plane && p.page == bad.page) stuck.push_back(lbas[k]);
+      else if (k + 24 < lbas.size()) trim_set.push_back(lbas[k]);
+    end
+    trim_lbas(0, trim_set, trim_set.size());
+    gc_drain();
+    tb_note($sformatf("gc_set_aside: superblock %0d keeps %0d units, page %0d of ch%0d/ch%0d die %0d plane %0d unreadable",
+                      sb, mdl_sbt_count(sb), bad.page, bad.ch, bad.ch ^ 1, bad.die, bad.plane));
+  end
+  tb_note($sformatf("gc_set_aside: %0d live units cannot be rebuilt", stuck.size()));
+  foreach (stuck[i])
+    if (mdl_fault_gc_source(int'(ppa_of_lba(0, int'(stuck[i])))) != 2)
+      tb_error($sformatf("the fault model does not expect lba %0d to keep its count", stuck[i]));
+  foreach (stuck[i]) hst.read(0, stuck[i], 1, StMediaError);
+  gc_drain();
+
+  // Rewrite the trimmed LBAs, which runs the pool down to GC_START
+  start = cycle;
+  set_aside = 0;
+  while (set_aside < Victims && cycle - start < 6_000_000 && errors == 0) begin
+    random_writes(0, 16, capacity, 8, -1);
+    gc_drain(3_000_000);
+    set_aside = 0;
+    foreach (targets[i]) begin
+      read_state(int'(targets[i]), state_now);
+      if (state_now == int'(SbSetAside)) set_aside++;
+    end
+    read_free(0, free_now[0]);
+    tb_note($sformatf("gc_set_aside: %0d of %0d targets SET_ASIDE, %0d victims, PART_FREE %0d", set_aside, Victims,
+                      victim_log.size(), free_now[0]));
+  end
+  check_superblocks(0, 1);
+  if (set_aside < Victims) tb_error($sformatf("%0d of %0d targets SET_ASIDE", set_aside, Victims));
+
+  // GC goes on with other victims after the five set-asides
+  others = victim_log.size();
+  start = cycle;
+  while (victim_log.size() < others + 2 && cycle - start < 3_000_000 && errors == 0) begin
+    random_writes(0, 16, capacity, 8, -1);
+    gc_drain(3_000_000);
+  end
+  if (victim_log.size() < others + 2) tb_error("GC chose no further victims after the set-asides");
+  foreach (victim_log[i])
+    if (i >= others && victim_log[i] inside {targets})
+      tb_error($sformatf("SET_ASIDE superblock %0d chosen again with a nonzero count", victim_log[i]));
+
+  // The units stay readable as before, and trimming them empties the superblock for an erase
+  foreach (stuck[i]) hst.read(0, stuck[i], 1, StMediaError);
+  gc_drain();
+  begin
+    int target = int'(targets[0]);
+    int erases = mdl_sbt_erase_count(target);
+    lbas_in_sb(0, target, 0, capacity, lbas);
+    trim_lbas(0, lbas, lbas.size());
+    gc_drain();
+    start = cycle;
+    while (mdl_sbt_erase_count(target) == erases && cycle - start < 2_000_000 && errors == 0) begin
+      random_writes(0, 8, capacity, 8, -1);
+      gc_drain();
+    end
+    read_state(target, state_now);
+    tb_note($sformatf("gc_set_aside: superblock %0d emptied by TRIM, state %0d, erase count %0d to %0d", target,
+                      state_now, erases, mdl_sbt_erase_count(target)));
+    if (mdl_sbt_erase_count(target) == erases) tb_error($sformatf("SET_ASIDE superblock %0d was not erased at count zero",
+                                                                    target));
+  end
+  clear_forced();
+  fault_model_check();
+  rules_summary("gc_set_aside");
+  gc_summary("gc_set_aside", Victims + 2);
+  hst.flush();
+  gc_drain();
+  check_superblocks(0, 1);
+  check_map_dram();
+endtask
+
+// Static wear leveling under uniform random 4 KiB writes, with the free-space wait bounded
+task automatic test_wear_level_random();
+  tb_cfg_t c = rules_cfg(16, 2, 1);
+  int capacity;
+  int cold;
+  int round = 0;
+  int unsigned worst = 0;
+  int unsigned cold_sbs[$];
+  int moved = 0;
+  c.wl_threshold = 3;
+  rules_bring_up(c);
+  capacity = int'(hst.part_capacity[0]);
+
+  // Cold data in the cold stream, hot data over the rest
+  cold = 2 * sb_units_of(c);
+  fill_range(0, 0, cold, HintCold);
+  fill_range(0, cold, capacity - cold, HintHot);
+  gc_drain(3_000_000);
+  for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++)
+    if (mdl_sbt_state(sb) == int'(SbClosed) && mdl_sbt_owner(sb) == 1) cold_sbs.push_back(sb);
+  tb_note($sformatf("wear_level_random: cold superblocks %p", cold_sbs));
+  gc_stats_read();
+
+  // Random 4 KiB writes over the hot range until every cold superblock has moved
+  while (round < 3000 && errors == 0) begin
+    random_4k_hot(64, cold, capacity);
+    gc_stats_read();
+    if (gc_stat_wait_read[0] > worst) worst = gc_stat_wait_read[0];
+    round++;
+    moved = 0;
+    foreach (cold_sbs[i]) if (mdl_sbt_erase_count(int'(cold_sbs[i])) > 0) moved++;
+    if (round % 20 == 0)
+      tb_note($sformatf("wear_level_random: round %0d, %0d victims (%0d nominated), %0d of %0d cold moved, STAT_WAIT_MAX so far %0d",
+                        round, victim_log.size(), mdl_sbt_stat_rules(0, 3), moved, cold_sbs.size(), worst));
+    if (moved == cold_sbs.size() && mdl_sbt_stat_rules(0, 3) >= 2) break;
+  end
+  gc_drain(3_000_000);
+  gc_stats_read();
+  if (gc_stat_wait_read[0] > worst) worst = gc_stat_wait_read[0];
+  $display("MEASURE wear_level_random: STAT_WAIT_MAX %0d cycles over %0d rounds of 64 random 4 KiB writes, %0d nominated of %0d victims (target 2,000 cycles)",
+           worst, round, mdl_sbt_stat_rules(0, 3), victim_log.size());
+  if (mdl_sbt_stat_rules(0, 3) == 0) tb_error("wear leveling nominated no victim");
+  if (moved != cold_sbs.size()) tb_error($sformatf("%0d of %0d cold superblocks moved", moved, cold_sbs.size()));
+  if (worst > 2000) tb_error($sformatf("a host unit waited %0d cycles for free space, above 2,000", worst));
+  rules_summary("wear_level_random");
+  gc_summary("wear_level_random", 2);
+  gc_quiet_check(0, capacity);
+endtask
+
+// One-unit writes at random LBAs of [first, last), skipping LBAs still in flight
+task automatic random_4k_hot(int n, int first, int last);
+  for (int i = 0; i < n; i++) begin
+    int lba = first + int'($urandom % (last - first));
+    bit busy = 0;
+    foreach (hst.pending[k]) if (hst.pending[k].lba == lba && hst.pending[k].opcode == OpcWrite) busy = 1;
+    if (!busy) hst.write(0, lba, 1, HintDefault, StSuccess);
+  end
+endtask
+
+// The small geometry of the requirements, both partitions at the lowest OP_PCT
+// the bound accepts, filled several times under both policies
+task automatic test_gc_small_fills();
+  tb_cfg_t c = small_cfg();
+  localparam int Fills = 3;
+  int window;
+  c.gc_start = 2;
+  c.gc_reserve = 1;
+  c.part_policy = '{0, 1};
+  c.part_op = '{0, 0};
+  c = fit_op(c);
+  t_prog = 300;
+  t_read = 60;
+  t_erase = 500;
+  space_rules_strict = 1;
+  bring_up(c);
+  gc_stats_clear();
+  port_check = 1;
+  for (int p = 0; p < 2; p++)
+    tb_note($sformatf("gc_small_fills: partition %0d, %0d superblocks, OP_PCT %0d, capacity %0d", p,
+                      c.part_last[p] - c.part_first[p] + 1, c.part_op[p], hst.part_capacity[p]));
+
+  for (int fill = 0; fill < Fills && errors == 0; fill++) begin
+    int runs[$];
+    window = int'(hst.part_capacity[0] < hst.part_capacity[1] ? hst.part_capacity[0] : hst.part_capacity[1]);
+    for (int lba = 0; lba < window; lba += 32) runs.push_back(lba);
+    if (fill > 0) runs.shuffle();
+    foreach (runs[i]) begin
+      for (int p = 0; p < 2; p++) hst.write(p, runs[i], (window - runs[i]) < 32 ? (window - runs[i]) : 32, HintDefault,
+                                              StSuccess);
+      if (i % 256 == 255) begin
+        read_free(0, free_now[0]);
+        read_free(1, free_now[1]);
+        tb_note($sformatf("gc_small_fills: fill %0d, %0d of %0d runs, %0d victims, PART_FREE %0d and %0d", fill, i + 1,
+                          runs.size(), victim_log.size(), free_now[0], free_now[1]));
+      end
+    end
+    gc_drain(4_000_000);
+    gc_summary("gc_small_fills");
+    check_superblocks(0, 1);
+    if (fill + 1 < Fills) gc_mode_change(cfg);
+  end
+  if (hst.status_seen.exists(StNoSpace)) tb_error($sformatf("%0d NO_SPACE completions", hst.status_seen[StNoSpace]));
+  rules_summary("gc_small_fills");
+  gc_summary("gc_small_fills", 4);
+  gc_quiet_check(0, window);
+  for (int lba = 0; lba < window; lba += 256) hst.read(1, lba, (window - lba) < 256 ? (window - lba) : 256);
+  gc_drain();
 endtask
 
 task automatic run_gc_test(string name, output bit found);
@@ -1258,6 +2190,15 @@ task automatic run_gc_test(string name, output bit found);
     "gc_retiring_first": test_gc_retiring_first();
     "pacing_r8_wait": test_pacing_r8_wait();
     "pacing_r8_wait_long": test_pacing_r8_wait_long();
+    "gc_copy_rate_32": test_gc_copy_rate_32();
+    "gc_idle_quiet": test_gc_idle_quiet();
+    "gc_shrunken_head": test_gc_shrunken_head();
+    "gc_no_victim_nospace": test_gc_no_victim_nospace();
+    "gc_prog_fail_last_free": test_gc_prog_fail_last_free();
+    "gc_cut_last_free": test_gc_cut_last_free();
+    "gc_set_aside": test_gc_set_aside();
+    "wear_level_random": test_wear_level_random();
+    "gc_small_fills": test_gc_small_fills();
     "streams_r4_wait": test_streams_r4_wait();
     "gc_random": test_gc_random();
     "model_erase_waits_durable": test_model_erase_waits_durable();
