@@ -1570,6 +1570,24 @@ endtask
 int free_now[2];
 int state_now;
 
+localparam logic [11:0] RegPartSpace = 12'h118;
+localparam int unsigned IrqSpaceLow = 7;
+
+// PART_SPACE against the usable superblocks the test expects and the bound over them
+task automatic check_part_space(int part, int usable, string name);
+  logic [31:0] value;
+  tb_cfg_t c = cfg;
+  bit below;
+  c.part_last[part] = c.part_first[part] + usable - 1;
+  below = !(usable > 3 + cfg.gc_start &&
+            longint'(usable - 3 - cfg.gc_start) * (sb_units_of(cfg) - min_gain_of(cfg)) >= longint'(hst.part_capacity[part]));
+  regs.rd(RegPartSpace + PartStride * part, value);
+  tb_note($sformatf("%s: PART_SPACE[%0d] USABLE %0d BELOW %0d, expected %0d and %0d", name, part, value[11:0], value[31],
+                    usable, below));
+  if (int'(value[11:0]) != usable || value[31] != below)
+    tb_error($sformatf("PART_SPACE[%0d]=%h, expected USABLE %0d and BELOW %0d", part, value, usable, below));
+endtask
+
 task automatic read_free(int part, output int free);
   logic [31:0] value;
   regs.rd(RegPartFree + PartStride * part, value);
@@ -1758,6 +1776,7 @@ task automatic test_gc_shrunken_head();
   if (Shrunken inside {victim_log}) tb_error($sformatf("the shrunken superblock %0d was chosen with a gain of 22", Shrunken));
   if (mdl_sbt_state(Shrunken) != int'(SbClosed))
     tb_error($sformatf("superblock %0d in state %0d at the end, expected CLOSED", Shrunken, mdl_sbt_state(Shrunken)));
+  check_part_space(0, 16, "gc_shrunken_head");
   rules_summary("gc_shrunken_head");
   gc_summary("gc_shrunken_head", 2);
   gc_quiet_check(0, capacity);
@@ -1792,6 +1811,12 @@ task automatic test_gc_no_victim_nospace();
   if (nospace == 0) tb_error("the fill found space for every unit although the pool holds less than the capacity");
   if (free > c.gc_reserve) tb_error($sformatf("PART_FREE %0d above GC_RESERVE after the fill", free));
   if (mdl_sbt_eligible(0) != 0) tb_error("a CLOSED superblock meets MIN_GAIN, the test needs none");
+  check_part_space(0, 12, "gc_no_victim_nospace");
+  begin
+    logic [31:0] irq_now;
+    regs.rd(RegIrqStatus, irq_now);
+    if (!irq_now[IrqSpaceLow]) tb_error("IRQ_STATUS.SPACE_LOW not set with four BAD superblocks");
+  end
 
   // Every later write unit ends NO_SPACE within the drain bound, reads and FLUSH complete
   for (int i = 0; i < 16; i++) begin
@@ -2026,6 +2051,7 @@ task automatic test_gc_set_aside();
   end
   check_superblocks(0, 1);
   if (set_aside < Victims) tb_error($sformatf("%0d of %0d targets SET_ASIDE", set_aside, Victims));
+  check_part_space(0, 16 - set_aside, "gc_set_aside");
 
   // GC goes on with other victims after the five set-asides
   others = victim_log.size();
