@@ -1812,11 +1812,6 @@ task automatic test_gc_no_victim_nospace();
   if (free > c.gc_reserve) tb_error($sformatf("PART_FREE %0d above GC_RESERVE after the fill", free));
   if (mdl_sbt_eligible(0) != 0) tb_error("a CLOSED superblock meets MIN_GAIN, the test needs none");
   check_part_space(0, 12, "gc_no_victim_nospace");
-  begin
-    logic [31:0] irq_now;
-    regs.rd(RegIrqStatus, irq_now);
-    if (!irq_now[IrqSpaceLow]) tb_error("IRQ_STATUS.SPACE_LOW not set with four BAD superblocks");
-  end
 
   // Every later write unit ends NO_SPACE within the drain bound, reads and FLUSH complete
   for (int i = 0; i < 16; i++) begin
@@ -2053,6 +2048,13 @@ task automatic test_gc_set_aside();
   if (set_aside < Victims) tb_error($sformatf("%0d of %0d targets SET_ASIDE", set_aside, Victims));
   check_part_space(0, 16 - set_aside, "gc_set_aside");
 
+  // BELOW was clear after the format, so setting it raises SPACE_LOW
+  begin
+    logic [31:0] irq_now;
+    regs.rd(RegIrqStatus, irq_now);
+    if (!irq_now[IrqSpaceLow]) tb_error("IRQ_STATUS.SPACE_LOW not set when the set-asides took PART_SPACE below the bound");
+  end
+
   // GC goes on with other victims after the five set-asides
   others = victim_log.size();
   start = cycle;
@@ -2103,6 +2105,7 @@ task automatic test_wear_level_random();
   int round = 0;
   int unsigned worst = 0;
   int unsigned cold_sbs[$];
+  int erase_start[$];
   int moved = 0;
   c.wl_threshold = 3;
   rules_bring_up(c);
@@ -2114,7 +2117,10 @@ task automatic test_wear_level_random();
   fill_range(0, cold, capacity - cold, HintHot);
   gc_drain(3_000_000);
   for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++)
-    if (mdl_sbt_state(sb) == int'(SbClosed) && mdl_sbt_owner(sb) == 1) cold_sbs.push_back(sb);
+    if (mdl_sbt_state(sb) == int'(SbClosed) && mdl_sbt_owner(sb) == 1) begin
+      cold_sbs.push_back(sb);
+      erase_start.push_back(mdl_sbt_erase_count(sb));
+    end
   tb_note($sformatf("wear_level_random: cold superblocks %p", cold_sbs));
   gc_stats_read();
 
@@ -2125,7 +2131,7 @@ task automatic test_wear_level_random();
     if (gc_stat_wait_read[0] > worst) worst = gc_stat_wait_read[0];
     round++;
     moved = 0;
-    foreach (cold_sbs[i]) if (mdl_sbt_erase_count(int'(cold_sbs[i])) > 0) moved++;
+    foreach (cold_sbs[i]) if (mdl_sbt_erase_count(int'(cold_sbs[i])) > erase_start[i]) moved++;
     if (round % 20 == 0)
       tb_note($sformatf("wear_level_random: round %0d, %0d victims (%0d nominated), %0d of %0d cold moved, STAT_WAIT_MAX so far %0d",
                         round, victim_log.size(), mdl_sbt_stat_rules(0, 3), moved, cold_sbs.size(), worst));
