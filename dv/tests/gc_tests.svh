@@ -302,12 +302,14 @@ endtask
 
 // Greedy: buckets by count, insertion order inside a bucket, zero count first
 task automatic test_gc_greedy_order();
-  tb_cfg_t c = fit_op(gc_cfg(24));
+  tb_cfg_t c = gc_cfg(24);
   int unsigned sbs[$];
   int unsigned shaped[$];
   int unsigned order[$];
   int targets[6] = '{200, 60, 300, 60, 0, 120};
   int filled;
+  c.gc_reserve = 2;
+  c = fit_op(c);
   gc_fast_flash();
   victim_strict = 1;
   bring_up(c);
@@ -348,11 +350,13 @@ endtask
 
 // Cost-benefit: old superblocks with more valid data beat young emptier ones
 task automatic test_gc_cost_benefit();
-  tb_cfg_t c = fit_op(gc_cfg(24));
+  tb_cfg_t c = gc_cfg(24);
   int unsigned sbs[$];
   int unsigned shaped[$];
   int targets[6] = '{280, 330, 250, 120, 150, 60};
   int filled;
+  c.gc_reserve = 2;
+  c = fit_op(c);
   c.part_policy = '{1, 0};
   gc_fast_flash();
   bring_up(c);
@@ -1132,7 +1136,7 @@ task automatic random_4k_writes(int n, bit mix_hints);
 endtask
 
 // Geometry for the short free-space wait runs: 60 superblocks of 16 pages per
-// partition, at the lowest OP_PCT the space bound accepts (15), because 7% needs
+// partition, at the lowest OP_PCT the space bound accepts (18), because 7% needs
 // far larger partitions
 function automatic tb_cfg_t wait_cfg(bit two_parts, int blocks);
   tb_cfg_t c = small_cfg();
@@ -1146,8 +1150,8 @@ function automatic tb_cfg_t wait_cfg(bit two_parts, int blocks);
   c.part_op = '{0, 0};
   c.meta_first = data;
   c.meta_last = blocks - 1;
-  c.gc_start = 2;
-  c.gc_reserve = 1;
+  c.gc_start = 4;
+  c.gc_reserve = 2;
   c.pad_timeout = 4096;
 
   // one journal unit and seven checkpoint items make a whole metadata program
@@ -1272,8 +1276,8 @@ function automatic tb_cfg_t long_wait_cfg();
   c.part_policy = '{0, 0};
   c.meta_first = 512;
   c.meta_last = 527;
-  c.gc_start = 2;
-  c.gc_reserve = 1;
+  c.gc_start = 3;
+  c.gc_reserve = 2;
   c.pad_timeout = 4096;
   c.ckpt_rate = 7;
   return c;
@@ -1410,7 +1414,7 @@ task automatic test_gc_copy_rate_32();
   c.meta_first = 14;
   c.meta_last = 15;
   c.gc_start = 2;
-  c.gc_reserve = 1;
+  c.gc_reserve = 2;
   c.bucket_shift = 8;
   c.part_op = '{0, 0};
   c = fit_op(c);
@@ -1549,6 +1553,7 @@ endtask
 task automatic test_gc_random();
   tb_cfg_t c = gc_cfg(8);
   c.part_enable = '{1, 1};
+  c.gc_reserve = 2;
   gc_random_run("gc_random", fit_op(c), 5, 1);
 endtask
 
@@ -1643,7 +1648,7 @@ endfunction
 // An idle partition left at GC_START stops collecting within the bound of the
 // specification: at most I0 / (MIN_GAIN - PLANES * 4 + 1) policy victims
 task automatic test_gc_idle_quiet();
-  tb_cfg_t c = rules_cfg(16, 2, 1);
+  tb_cfg_t c = rules_cfg(16, 2, 2);
   int capacity;
   int rounds = 0;
   longint invalid;
@@ -1712,7 +1717,7 @@ endtask
 // greedy bucket with a gain below MIN_GAIN, and GC still chooses victims that
 // meet it
 task automatic test_gc_shrunken_head();
-  tb_cfg_t c = rules_cfg(16, 2, 1);
+  tb_cfg_t c = rules_cfg(16, 2, 2);
   localparam int Shrunken = 1;
   int capacity;
   int shrunken_capacity;
@@ -1858,6 +1863,31 @@ task automatic test_gc_no_victim_nospace();
   check_map_dram();
 endtask
 
+// With GC_RESERVE 1 a host stream may take the pool down to one free superblock,
+// below the two that the GC stream needs to open one. Random overwrites at the
+// bound's OP_PCT must still find space, because reclaimable victims remain.
+task automatic test_gc_reserve_one();
+  tb_cfg_t c = rules_cfg(16, 2, 1);
+  int capacity;
+  c.bucket_shift = 5;
+  rules_bring_up(c);
+  capacity = int'(hst.part_capacity[0]);
+  fill_range(0, 0, capacity);
+  gc_drain(3_000_000);
+  for (int round = 0; round < 40 && errors == 0; round++) begin
+    random_writes(0, 32, capacity, 24);
+    if (round % 10 == 9) begin
+      read_free(0, free_now[0]);
+      tb_note($sformatf("gc_reserve_one: round %0d, %0d victims, PART_FREE %0d, %0d CLOSED superblocks meet MIN_GAIN",
+                        round + 1, victim_log.size(), free_now[0], mdl_sbt_eligible(0)));
+    end
+  end
+  gc_drain(3_000_000);
+  rules_summary("gc_reserve_one");
+  gc_summary("gc_reserve_one", 4);
+  gc_quiet_check(0, capacity);
+endtask
+
 // Keep writing until the model sees the partition at one free superblock with an OPEN GC superblock
 task automatic run_to_last_free(int capacity, int limit_rounds, output int gc_sb);
   gc_sb = -1;
@@ -1871,7 +1901,7 @@ endtask
 
 // A program of the GC stream fails while one free superblock is left
 task automatic test_gc_prog_fail_last_free();
-  tb_cfg_t c = rules_cfg(16, 2, 1);
+  tb_cfg_t c = rules_cfg(16, 2, 2);
   int capacity;
   int gc_sb;
   int free_at_fail;
@@ -1927,7 +1957,7 @@ endtask
 
 // A cut while one free superblock is left, then a mount that must reach READY
 task automatic test_gc_cut_last_free();
-  tb_cfg_t c = rules_cfg(16, 2, 1);
+  tb_cfg_t c = rules_cfg(16, 2, 2);
   int capacity;
   int gc_sb;
   bit ok;
@@ -1970,7 +2000,7 @@ endtask
 
 // Victims whose units cannot be rebuilt are set aside, and GC goes on with others
 task automatic test_gc_set_aside();
-  tb_cfg_t c = rules_cfg(16, 2, 1);
+  tb_cfg_t c = rules_cfg(16, 2, 2);
   localparam int Victims = 5;
   int capacity;
   int unsigned sbs[$];
@@ -2099,7 +2129,7 @@ endtask
 
 // Static wear leveling under uniform random 4 KiB writes, with the free-space wait bounded
 task automatic test_wear_level_random();
-  tb_cfg_t c = rules_cfg(16, 2, 1);
+  tb_cfg_t c = rules_cfg(16, 2, 2);
   int capacity;
   int cold;
   int round = 0;
@@ -2166,8 +2196,8 @@ task automatic test_gc_small_fills();
   tb_cfg_t c = small_cfg();
   localparam int Fills = 3;
   int window;
-  c.gc_start = 2;
-  c.gc_reserve = 1;
+  c.gc_start = 4;
+  c.gc_reserve = 2;
   c.part_policy = '{0, 1};
   c.part_op = '{0, 0};
   c = fit_op(c);
@@ -2231,6 +2261,7 @@ task automatic run_gc_test(string name, output bit found);
     "gc_set_aside": test_gc_set_aside();
     "wear_level_random": test_wear_level_random();
     "gc_small_fills": test_gc_small_fills();
+    "gc_reserve_one": test_gc_reserve_one();
     "streams_r4_wait": test_streams_r4_wait();
     "gc_random": test_gc_random();
     "model_erase_waits_durable": test_model_erase_waits_durable();
