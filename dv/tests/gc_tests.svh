@@ -2190,13 +2190,16 @@ task automatic random_4k_hot(int n, int first, int last);
   end
 endtask
 
-// The small geometry of the requirements, both partitions at the lowest OP_PCT
-// the bound accepts, filled several times under both policies
+// The small geometry of the requirements, two partitions of ten superblocks at
+// the lowest OP_PCT the bound accepts, filled several times under both policies.
+// Ten superblocks keep a fill of both partitions near 18,000 units.
 task automatic test_gc_small_fills();
   tb_cfg_t c = small_cfg();
   localparam int Fills = 3;
   int window;
-  c.gc_start = 4;
+  c.part_first = '{0, 10};
+  c.part_last = '{9, 19};
+  c.gc_start = 2;
   c.gc_reserve = 2;
   c.part_policy = '{0, 1};
   c.part_op = '{0, 0};
