@@ -357,7 +357,8 @@ task automatic check_superblocks(bit after_format = 0, bit check_states = 0);
       end
       // Skip superblocks whose count the model lost track of, as above. A WRITE
       // that ends NO_SPACE leaves the model unsure which of its units moved.
-      if (mdl_sb_known(sb) && mdl_sb_count(sb) > 0 && !(state[2:0] inside {SbOpen, SbClosed, SbVictim, SbRetiring}))
+      if (mdl_sb_known(sb) && mdl_sb_count(sb) > 0 &&
+          !(state[2:0] inside {SbOpen, SbClosed, SbVictim, SbRetiring, SbSetAside}))
         tb_error($sformatf("superblock %0d: holds %0d live units in state %0d", sb, mdl_sb_count(sb), state[2:0]));
       if (mdl_sb_known(sb) && mdl_sb_count(sb) > 0 && state[4] != p[0])
         tb_error($sformatf("superblock %0d: partition bit %0d", sb, state[4]));

@@ -1628,11 +1628,17 @@ task automatic rules_bring_up(tb_cfg_t c, bit faults = 0);
                     hst.part_capacity[0], c.gc_start, c.gc_reserve));
 endtask
 
+// LBAs that random writes leave alone
+bit avoid_lbas[int unsigned];
+
 // Random writes of 1 to max_units units over the first window LBAs
 task automatic random_writes(int part, int n, int window, int max_units, int expect_status = StSuccess);
   for (int i = 0; i < n; i++) begin
     int units = 1 + $urandom % max_units;
-    hst.write(part, $urandom % (window - units + 1), units, HintDefault, expect_status);
+    int lba = $urandom % (window - units + 1);
+    bit clash = 0;
+    for (int u = 0; u < units && avoid_lbas.size() != 0; u++) clash |= avoid_lbas.exists(lba + u);
+    if (!clash) hst.write(part, lba, units, HintDefault, expect_status);
   end
 endtask
 
@@ -2053,6 +2059,7 @@ task automatic test_gc_set_aside();
                       sb, mdl_sbt_count(sb), bad.page, bad.ch, bad.ch ^ 1, bad.die, bad.plane));
   end
   tb_note($sformatf("gc_set_aside: %0d live units cannot be rebuilt", stuck.size()));
+  foreach (stuck[i]) avoid_lbas[stuck[i]] = 1;
   foreach (stuck[i])
     if (mdl_fault_gc_source(int'(ppa_of_lba(0, int'(stuck[i])))) != 2)
       tb_error($sformatf("the fault model does not expect lba %0d to keep its count", stuck[i]));
