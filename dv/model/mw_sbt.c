@@ -39,6 +39,7 @@ typedef struct sb {
   int stale_capacity;  // only the capacity waits for a window read
   int victim_pending;  // GC read it before its SB_CLOSE reached the ring: 1, or 2 when strict
   long victim_count;   // count when GC chose it
+  uint64_t retired_members;  // members of failed programs, out at the next erase
 } sb_t;
 
 typedef struct part {
@@ -81,6 +82,7 @@ static int bucket_shift = 14;
 static int wl_threshold = 256;
 static long min_gain;       // MIN_GAIN, one row of data units plus one plane page
 static long sb_units;       // capacity of a superblock with every member good
+static long member_units;   // data units that one member adds to a superblock
 static int gc_reserve = -1; // free count at which host streams stop opening, -1 unchecked
 static int space_strict;    // breaks of the free-count rules are model errors
 static uint64_t order_stamp;
@@ -337,6 +339,7 @@ void mdl_sbt_format(int shift, int wl) {
 void mdl_sbt_rules(int members, int pages, int reserve, int strict) {
   min_gain = (long)members * 4;
   sb_units = (long)(members - 1) * pages * 4;
+  member_units = (long)pages * 4;
   gc_reserve = reserve;
   space_strict = strict;
 }
@@ -656,6 +659,8 @@ static void apply_record(const jrec_t *r) {
       if (sbt[sb].retiring) {
         sbt[sb].retiring = 0;
         sbt[sb].stale_capacity = 1;
+        sbt[sb].capacity -= (int)(__builtin_popcountll(sbt[sb].retired_members) * member_units);
+        sbt[sb].retired_members = 0;
       }
       break;
     }
@@ -668,6 +673,7 @@ static void apply_record(const jrec_t *r) {
         if (stream == 2 || stream == 5) parts[stream / 3].gc_open_allowed = 1;
         retire_seen++;
         sbt[sb].retiring = 1;
+        sbt[sb].retired_members |= 1ull << ((r->new_word >> 2) & 63);
         if (sbt[sb].state == ST_OPEN) sbt[sb].close_retiring = 1;
         break;
       }
