@@ -394,6 +394,13 @@ void mdl_sbt_restore(int sb, int state, int count, int capacity, int erase_count
   s->unsynced = 0;
   s->stale_capacity = 0;
   s->owed = 0;
+
+  // The window shows no capacity for a FREE superblock: assume every member and
+  // take the real one from the window after it opens
+  if (state == ST_FREE && capacity == 0) {
+    s->capacity = (int)sb_units;
+    s->stale_capacity = 1;
+  }
   s->close_seq = write_seq;
   s->bucket = bucket_of(count);
   s->order = ++order_stamp;
