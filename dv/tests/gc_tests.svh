@@ -1398,13 +1398,17 @@ task automatic test_gc_copy_rate_32();
   int density = 87;
   int victims_needed = 3;
   int unsigned sbs[$];
+  int unsigned pool[$];
   int victims_start;
+  int measured;
   longint unsigned cycles_start;
   longint unsigned host_start;
   longint unsigned gc_start_units;
   longint unsigned busy_start;
   longint unsigned units;
   longint unsigned busy;
+  longint victim_units = 0;
+  longint victim_capacity = 0;
   real per_unit;
   void'($value$plusargs("DENSITY=%d", density));
   void'($value$plusargs("VICTIMS=%d", victims_needed));
@@ -1430,7 +1434,9 @@ task automatic test_gc_copy_rate_32();
   hst.flush();
   gc_drain();
 
-  // Trim scattered units of every CLOSED superblock down to the density
+  // Trim scattered units of every CLOSED superblock down to the density. The
+  // trimmed LBAs are the pool that the host writes from then on, so the counts
+  // of the shaped superblocks stay put.
   closed_sbs(0, sbs);
   foreach (sbs[i]) begin
     int unsigned lbas[$];
@@ -1441,16 +1447,20 @@ task automatic test_gc_copy_rate_32();
     for (int k = 0; k + target < lbas.size(); k++) picked.push_back(lbas[k]);
     picked.sort();
     trim_lbas(0, picked, picked.size());
+    foreach (picked[k]) pool.push_back(picked[k]);
   end
   gc_drain();
-  tb_note($sformatf("gc_copy_rate_32: %0d CLOSED superblocks trimmed to %0d%% of %0d units, OP_PCT %0d, capacity %0d",
-                    sbs.size(), density, sb_units_of(c), c.part_op[0], capacity));
+  tb_note($sformatf("gc_copy_rate_32: %0d CLOSED superblocks trimmed to %0d%% of %0d units, %0d LBAs in the host pool, OP_PCT %0d, capacity %0d",
+                    sbs.size(), density, sb_units_of(c), pool.size(), c.part_op[0], capacity));
 
-  // Run the pool down to GC_START with fast dies, then measure with full die
-  // times over the next victims under 4 KiB writes
-  while (victim_log.size() == 0 && errors == 0) begin
-    int lba = $urandom % (capacity - 32);
-    hst.write(0, lba, 32, HintDefault, StSuccess);
+  // Run the pool down to GC_START with fast dies. GC first takes the superblocks
+  // that the pool writes emptied, and the measurement starts with the first
+  // shaped victim, under full die times.
+  while (errors == 0) begin
+    bit shaped = 0;
+    foreach (victim_log[i]) if (victim_log[i] inside {sbs}) shaped = 1;
+    if (shaped) break;
+    hst.write(0, pool[$urandom % pool.size()], 1, HintDefault, StSuccess);
   end
   t_prog = FullProgCycles;
   t_read = FullReadCycles;
@@ -1461,15 +1471,25 @@ task automatic test_gc_copy_rate_32();
   gc_start_units = gc_program_units;
   busy_start = 0;
   for (int d = 0; d < MaxDies; d++) busy_start += stat_die_busy[d];
-  while (victim_log.size() - victims_start < victims_needed && errors == 0) random_4k_writes(64, 0);
+  measured = 0;
+  while (measured < victims_needed && errors == 0) begin
+    for (int i = 0; i < 64; i++) hst.write(0, pool[$urandom % pool.size()], 1, HintDefault, StSuccess);
+    measured = 0;
+    for (int i = victims_start; i < victim_log.size(); i++) measured += victim_log[i] inside {sbs};
+  end
   units = (stat_program_units_host - host_start) + (gc_program_units - gc_start_units);
   busy = 0;
   for (int d = 0; d < MaxDies; d++) busy += stat_die_busy[d];
   busy -= busy_start;
   per_unit = units ? real'(cycle - cycles_start) / real'(units) : 0.0;
-  $display("MEASURE gc_copy_rate_32: %0d units programmed (%0d host, %0d GC) in %0d cycles while GC collected %0d victims of %0d%% density, one unit per %0.1f cycles (target 164), die utilization %0.1f%%",
+  for (int i = victims_start - 1; i < victim_log.size(); i++) begin
+    victim_units += mdl_sbt_victim_count(int'(victim_log[i]));
+    victim_capacity += mdl_sbt_capacity(int'(victim_log[i]));
+  end
+  $display("MEASURE gc_copy_rate_32: %0d units programmed (%0d host, %0d GC) in %0d cycles while GC chose %0d victims holding %0.1f%% valid units, one unit per %0.1f cycles (target 164), die utilization %0.1f%%",
            units, stat_program_units_host - host_start, gc_program_units - gc_start_units, cycle - cycles_start,
-           victim_log.size() - victims_start, density, per_unit,
+           victim_log.size() - victims_start + 1,
+           victim_capacity ? 100.0 * real'(victim_units) / real'(victim_capacity) : 0.0, per_unit,
            100.0 * real'(busy) / real'(FullDies * (cycle - cycles_start)));
   if (units == 0 || per_unit > 164.0)
     tb_error($sformatf("the array programmed one unit per %0.1f cycles while GC ran, the target is 164", per_unit));
