@@ -1417,7 +1417,7 @@ task automatic test_gc_copy_rate_32();
   c.part_last = '{13, 15};
   c.meta_first = 14;
   c.meta_last = 15;
-  c.gc_start = 2;
+  c.gc_start = 4;
   c.gc_reserve = 2;
   c.bucket_shift = 8;
   c.part_op = '{0, 0};
