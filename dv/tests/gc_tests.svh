@@ -1412,9 +1412,11 @@ task automatic test_gc_copy_rate_32();
   real per_unit;
   void'($value$plusargs("DENSITY=%d", density));
   void'($value$plusargs("VICTIMS=%d", victims_needed));
+  // The disabled partition repeats the range of partition 0, because the
+  // testbench takes every block of a partition range for a data block
   c.part_enable = '{1, 0};
-  c.part_first = '{0, 14};
-  c.part_last = '{13, 15};
+  c.part_first = '{0, 0};
+  c.part_last = '{13, 13};
   c.meta_first = 14;
   c.meta_last = 15;
   c.gc_start = 4;
