@@ -497,8 +497,9 @@ module mw_alloc
 
   logic [SbWidth:0] host_floor;
 
-  assign host_floor = ({1'b0, cfg_i.gc_reserve} < (SbWidth + 1)'(2)) ? (SbWidth + 1)'(2) :
-                                                                      {1'b0, cfg_i.gc_reserve};
+  assign host_floor = (({1'b0, cfg_i.gc_start} >= (SbWidth + 1)'(2)) &&
+                       ({1'b0, cfg_i.gc_reserve} < (SbWidth + 1)'(2))) ? (SbWidth + 1)'(2) :
+                                                                          {1'b0, cfg_i.gc_reserve};
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin

@@ -225,12 +225,13 @@ module mw_alloc_open
   logic                   pick_valid;
   logic [StreamWidth-1:0] pick;
 
-  // Keep two free superblocks from the host streams whatever GC_RESERVE is, because
+  // Keep two free superblocks from the host streams whenever GC runs at two, because
   // the GC stream opens one only while two are free and keeps the last.
   logic [      SbWidth:0] host_floor;
 
-  assign host_floor = ({1'b0, cfg_i.gc_reserve} < (SbWidth + 1)'(2)) ? (SbWidth + 1)'(2) :
-                                                                      {1'b0, cfg_i.gc_reserve};
+  assign host_floor = (({1'b0, cfg_i.gc_start} >= (SbWidth + 1)'(2)) &&
+                       ({1'b0, cfg_i.gc_reserve} < (SbWidth + 1)'(2))) ? (SbWidth + 1)'(2) :
+                                                                          {1'b0, cfg_i.gc_reserve};
 
   // Host streams pop only above the GC reserve. GC streams leave the last free
   // superblock to a stream that lost a program and to the mount's collection.
