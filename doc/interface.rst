@@ -1442,7 +1442,7 @@ a superblock as below.
    * - Stream
      - Opens a superblock while
    * - Hot or cold
-     - F > GC_RESERVE
+     - F > GC_RESERVE, and F > 2 when GC_START is 2 or more
    * - GC
      - F ≥ 2. F ≥ 1 while the mount collects the partition (see `Close of open
        superblocks`_), and for the first open after a program of the stream
@@ -2584,12 +2584,16 @@ that the allocator could not place (NO_SPACE) are therefore tried again.
 GC of a partition has units to come while a victim of the partition is in its
 bitmap pass, while a unit read from such a victim has been neither handed to
 the GC stream nor dropped (its die read, OOB rebuild or map check is
-outstanding), and while a selection for the partition is running. During that
-time the GC stream's partly assembled die program is not padded: its
-PAD_TIMEOUT count starts again in every such cycle. The program is padded
-PAD_TIMEOUT cycles after the partition's GC last had units to come, which
-happens when the collection run ends, when a selection chooses no victim or
-when every victim slot is taken. Host streams keep the plain PAD_TIMEOUT.
+outstanding). During that time the GC stream's partly assembled die program
+is not padded: its PAD_TIMEOUT count starts again in every such cycle. The
+program is padded PAD_TIMEOUT cycles after the partition's GC last had units
+to come, which happens when the collection run ends, when selections choose no
+victim or when every victim's pass has ended. A selection does not count as
+units to come, because a partition whose selections find no victim retries
+every 1,024 cycles and would otherwise never pad the copies it already holds.
+The selection that follows a pass takes far fewer cycles than a PAD_TIMEOUT,
+so consecutive victims of a run still share full programs. Host streams keep
+the plain PAD_TIMEOUT.
 
 Lost units
 ----------
@@ -2671,7 +2675,9 @@ While a nominated victim of the partition has units to come, the debt is
 neither raised nor lowered and does not hold host units. Wear pacing applies
 instead (see `Wear leveling`_).
 
-A host stream opens a superblock only while F is above GC_RESERVE. Host units
+A host stream opens a superblock only while F is above GC_RESERVE, and above 2
+when GC_START is 2 or more, so a GC stream that runs at two free superblocks can
+always open one. Host units
 are not held by the debt while no victim of the partition is being copied, or
 while the only victims being copied made no progress in their last pass (their
 count did not fall), so they reach NO_SPACE instead of waiting for ever.
