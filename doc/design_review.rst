@@ -306,3 +306,75 @@ below.
      - ``erase_fail_last_free``: every GC erase fails, the superblocks leave
        the pool as BAD, writes end in NO_SPACE, reads carry on and every
        acknowledged write reads back. ``meta_fail`` (failing) fails a metadata erase.
+
+GC space rules
+==============
+
+GC as first built could lose ground: an idle, nearly full partition collected
+for ever, and the free-space wait was tried only where the open superblocks and
+the reserve took the whole 7% spare. The rules that make every collection gain
+space (minimum gain, room for the copies, GC-stream padding, the last free
+superblock, the space bound and set-aside victims) were reviewed in the same
+way, and the plan took every finding below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 32 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A minimum gain applied to the greedy bucket head stops GC. An erase
+       failure leaves a superblock with 6 of 8 members, it closes nearly full
+       and heads the lowest bucket below the minimum, every selection finds
+       nothing, the host takes the free count to the reserve and then waits
+       for ever, because NO_SPACE needed a free count of zero.
+     - critical
+     - Greedy takes the head only when it meets MIN_GAIN, and otherwise the
+       superblock of lowest count that meets it. Write units complete with
+       NO_SPACE whenever host streams are held at the reserve with no victim
+       eligible and none in collection. A loss of capacity below the space
+       bound is reported in PART_SPACE and the SPACE_LOW interrupt.
+     - ``gc_shrunken_head`` (a shrunken superblock at the head of the lowest
+       bucket, GC still selects) and ``gc_no_victim_nospace`` (NO_SPACE, no
+       hang). ``dv/unit/gc`` checks the fallback under both policies.
+   * - G2
+     - The GC stream could spend the last free superblock. At one free
+       superblock GC opens it, a program in it fails and the failed program's
+       units find no superblock, or a cut at zero free superblocks leaves the
+       mount unable to collect its RETIRING superblocks.
+     - critical
+     - The GC stream opens a superblock only down to one free superblock, and
+       the last one is kept for a failed program's units and the mount's
+       collection. A victim is chosen only when its copies fit in the room
+       above that last superblock. Host streams leave two free superblocks
+       where GC starts at two, so the GC stream can always open one.
+     - ``gc_prog_fail_last_free``, ``gc_cut_last_free`` and
+       ``gc_reserve_one`` (GC_RESERVE 1 beside GC_START 2).
+   * - G3
+     - Wear-nominated victims are mostly valid. With a spread of 300 and 100
+       full cold superblocks each nominated victim latches I = 0, the debt
+       never pays off and the host is held for a whole superblock of copies,
+       one nomination after another.
+     - critical
+     - Nominated copies are paced outside the debt at half of the program
+       bandwidth, and nominations alternate with policy victims.
+     - ``wear_level_random`` (failing: the free-space wait passes its bound
+       before the first nomination) and ``dv/unit/gc`` (share and
+       alternation).
+   * - G4
+     - Scaling die times to reach the array's bandwidth at four dies also
+       shortens a GC read waiting behind a program, and a pacing limit fixed
+       in units gives small superblocks more slack than large ones, so the
+       test could pass where the full array fails.
+     - critical
+     - The pacing limit is proportional to the victim's capacity. A second
+       run at 32 dies with unscaled die times shows whether GC keeps the array
+       programming at one unit per 164 cycles.
+     - ``pacing_r8_wait_long`` (512 superblocks, scaled die times, not run
+       yet) and ``gc_copy_rate_32`` (32 dies, unscaled, not completed), both
+       in ``make regress``. ``dv/unit/gc`` checks the limit at two
+       capacities.
