@@ -1261,6 +1261,15 @@ a die READ whose DMA address is the unit's host address. An unmapped or trimmed
 unit is zero filled by the block with a 4 KiB write over ``m_axi``. The READ
 completes when every unit has landed.
 
+A READ is decoded in the cycle in which the second beat of its descriptor leaves
+the ``m_axi`` port slice. If no earlier READ is still splitting, the lookup of
+its first unit goes to the map cache in that same cycle, and one unit follows
+per cycle. On a map-cache hit with the die's read slot and request channel
+free, the first READ header is valid on the die port eight cycles after the
+descriptor's last beat is accepted at ``m_axi``. A map update that has just
+entered the map cache holds the lookup for one cycle, so under program traffic
+the header can come one cycle later.
+
 A WRITE splits into units that are placed in the next locations of the
 partition's stream. The channel controller reads each unit's data from its host
 address when it executes the program. The block acknowledges a WRITE only after

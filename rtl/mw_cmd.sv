@@ -93,10 +93,11 @@ module mw_cmd
   logic ram_we;
   logic [TagWidth-1:0] ram_waddr;
   sq_entry_t ram_wdata;
+  logic head_valid;
+  logic [AxiDataWidth-1:0] head;
   logic ds_valid;
   logic [TagWidth-1:0] ds_tag;
   sq_entry_t ds_desc;
-  logic [32:0] ds_end;
   logic [AddrWidth-1:0] ds_lookup_addr;
   logic tag_free;
   logic [TagWidth-1:0] tag_free_tag;
@@ -120,10 +121,11 @@ module mw_cmd
       .ram_we_o        (ram_we),
       .ram_waddr_o     (ram_waddr),
       .ram_wdata_o     (ram_wdata),
+      .head_valid_o    (head_valid),
+      .head_o          (head),
       .ds_valid_o      (ds_valid),
       .ds_tag_o        (ds_tag),
       .ds_desc_o       (ds_desc),
-      .ds_end_o        (ds_end),
       .ds_lookup_addr_o(ds_lookup_addr)
   );
 
@@ -168,23 +170,33 @@ module mw_cmd
   logic [LbaWidth:0] dec_start;
   logic [LbaWidth:0] dec_end;
   logic [UnitCountWidth-1:0] dec_units;
-  logic [UnitCountWidth-1:0] dec_lookups;
-  logic [AddrWidth-1:0] dec_lookup_addr;
-  logic [AddrWidth-13:0] dec_buf_unit;
+  logic read_valid;
+  logic [TagWidth-1:0] read_tag;
+  logic [UnitCountWidth-1:0] read_units;
+  logic [UnitCountWidth-1:0] read_lookups;
+  logic [AddrWidth-1:0] read_lookup_addr;
+  logic [AddrWidth-13:0] read_buf_unit;
 
   mw_cmd_decode u_decode (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg_i),
+      .head_valid_i      (head_valid),
+      .head_i            (head),
       .ds_valid_i        (ds_valid),
       .ds_tag_i          (ds_tag),
       .ds_desc_i         (ds_desc),
-      .ds_end_i          (ds_end),
       .ds_lookup_addr_i  (ds_lookup_addr),
       .part_wptr_o       (part_wptr_o),
       .wptr_raise_i      (wptr_raise_i),
       .wptr_raise_part_i (wptr_raise_part_i),
       .wptr_raise_value_i(wptr_raise_value_i),
+      .read_valid_o      (read_valid),
+      .read_tag_o        (read_tag),
+      .read_units_o      (read_units),
+      .read_lookups_o    (read_lookups),
+      .read_lookup_addr_o(read_lookup_addr),
+      .read_buf_unit_o   (read_buf_unit),
       .dec_valid_o       (dec_valid),
       .dec_tag_o         (dec_tag),
       .dec_status_o      (dec_status),
@@ -196,10 +208,7 @@ module mw_cmd
       .dec_part_o        (dec_part),
       .dec_start_o       (dec_start),
       .dec_end_o         (dec_end),
-      .dec_units_o       (dec_units),
-      .dec_lookups_o     (dec_lookups),
-      .dec_lookup_addr_o (dec_lookup_addr),
-      .dec_buf_unit_o    (dec_buf_unit)
+      .dec_units_o       (dec_units)
   );
 
   // Tag table
@@ -216,6 +225,7 @@ module mw_cmd
   logic comp_pop;
   logic dec_counted;
   logic [UnitCountWidth-1:0] dec_count;
+  logic [NumTags-1:0] tags_rd_busy;
 
   assign dec_counted = dec_read || dec_write || dec_trim;
   assign dec_count   = dec_trim ? UnitCountWidth'(1) : dec_units;
@@ -249,8 +259,22 @@ module mw_cmd
       .comp_pop_i        (comp_pop),
       .tag_free_i        (tag_free),
       .tag_free_tag_i    (tag_free_tag),
-      .rd_busy_o         (rd_busy_o)
+      .rd_busy_o         (tags_rd_busy)
   );
+
+  // The read stage looks up a READ's first unit in its decode cycle, one cycle
+  // before the decode register shows the READ busy and two before the tag
+  // table does. That cycle needs no cover, because a relocation that the
+  // lookup misses reaches the map cache after it, and GC sees the count
+  // change only after the update has passed mw_upd and mw_blk.
+  logic [NumTags-1:0] read_staged;
+
+  always_comb begin
+    read_staged = '0;
+    read_staged[dec_tag] = dec_read;
+  end
+
+  assign rd_busy_o = tags_rd_busy | read_staged;
 
   // Reads
   logic zero_valid;
@@ -262,12 +286,12 @@ module mw_cmd
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .lookup_base_i     (lookup_base_q),
-      .dec_read_i        (dec_read),
-      .dec_tag_i         (dec_tag),
-      .dec_units_i       (dec_units),
-      .dec_lookups_i     (dec_lookups),
-      .dec_lookup_addr_i (dec_lookup_addr),
-      .dec_buf_unit_i    (dec_buf_unit),
+      .dec_read_i        (read_valid),
+      .dec_tag_i         (read_tag),
+      .dec_units_i       (read_units),
+      .dec_lookups_i     (read_lookups),
+      .dec_lookup_addr_i (read_lookup_addr),
+      .dec_buf_unit_i    (read_buf_unit),
       .ram_req_o         (rd_ram_req),
       .ram_tag_o         (rd_ram_tag),
       .ram_gnt_i         (rd_ram_gnt),

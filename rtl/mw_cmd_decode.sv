@@ -8,11 +8,12 @@ module mw_cmd_decode
     input cfg_t cfg_i,
 
     // Decode stage
-    input logic                      ds_valid_i,
-    input logic      [ TagWidth-1:0] ds_tag_i,
-    input sq_entry_t                 ds_desc_i,
-    input logic      [         32:0] ds_end_i,
-    input logic      [AddrWidth-1:0] ds_lookup_addr_i,
+    input logic                         head_valid_i,
+    input logic      [AxiDataWidth-1:0] head_i,
+    input logic                         ds_valid_i,
+    input logic      [    TagWidth-1:0] ds_tag_i,
+    input sq_entry_t                    ds_desc_i,
+    input logic      [   AddrWidth-1:0] ds_lookup_addr_i,
 
     // Write pointers, raised by a mount
     output logic [       1:0][LbaWidth:0] part_wptr_o,
@@ -20,7 +21,15 @@ module mw_cmd_decode
     input  logic                          wptr_raise_part_i,
     input  logic [LbaWidth:0]             wptr_raise_value_i,
 
-    // Decoded command
+    // READ for the read stage, in the decode cycle
+    output logic                      read_valid_o,
+    output logic [      TagWidth-1:0] read_tag_o,
+    output logic [UnitCountWidth-1:0] read_units_o,
+    output logic [UnitCountWidth-1:0] read_lookups_o,
+    output logic [     AddrWidth-1:0] read_lookup_addr_o,
+    output logic [    AddrWidth-13:0] read_buf_unit_o,
+
+    // Decoded command, one cycle later
     output logic                         dec_valid_o,
     output logic    [      TagWidth-1:0] dec_tag_o,
     output status_e                      dec_status_o,
@@ -32,10 +41,7 @@ module mw_cmd_decode
     output logic                         dec_part_o,
     output logic    [        LbaWidth:0] dec_start_o,
     output logic    [        LbaWidth:0] dec_end_o,
-    output logic    [UnitCountWidth-1:0] dec_units_o,
-    output logic    [UnitCountWidth-1:0] dec_lookups_o,
-    output logic    [     AddrWidth-1:0] dec_lookup_addr_o,
-    output logic    [    AddrWidth-13:0] dec_buf_unit_o
+    output logic    [UnitCountWidth-1:0] dec_units_o
 );
 
   `include "mw_assert.svh"
@@ -44,8 +50,66 @@ module mw_cmd_decode
 
   logic [1:0][LbaWidth:0] wptr_q;
 
+  // Check the first beat when it arrives. The read stage takes a READ in the
+  // cycle of its second beat, so only the checks of that beat may lie between
+  // the R channel and the lookup request.
+  sq_entry_t head;
+  part_cfg_t head_cfg;
+  logic [LbaWidth:0] head_wptr;
+  logic [32:0] head_end;
+  logic head_part_off;
+  logic head_past_capacity;
+  logic head_seq_part;
+  logic head_read_clean;
+  logic [32:0] head_below_wptr;
+  logic [UnitCountWidth-1:0] head_lookups;
+
+  assign head = sq_entry_t'({{AxiDataWidth{1'b0}}, head_i});
+  assign head_cfg = cfg_i.part[head.part];
+  assign head_wptr = wptr_q[head.part];
+  assign head_end = {1'b0, head.lba} + {1'b0, head.units};
+  assign head_part_off = !head_cfg.enable;
+  assign head_past_capacity = (head_end > 33'(head_cfg.capacity));
+  assign head_seq_part = (head_cfg.mode == ModeSeqAppend);
+
+  assign head_read_clean = (head.opcode == OpcRead) && (head.reserved_0 == '0) &&
+                           (head.reserved_1 == '0) && (head.reserved_2 == '0) && (head.hint != 2'd3) &&
+                           (head.units != '0) && (head.units <= MaxUnits) &&
+                           !head_part_off && !head_past_capacity;
+
+  // Units below the write pointer take a lookup, the rest read as zeros
+  assign head_below_wptr = 33'(head_wptr) - {1'b0, head.lba};
+
+  always_comb begin
+    head_lookups = head.units[UnitCountWidth-1:0];
+    if (head_seq_part) begin
+      if (head_below_wptr[32] || (head_below_wptr == '0)) begin
+        head_lookups = '0;
+      end else if (head_below_wptr < {1'b0, head.units}) begin
+        head_lookups = head_below_wptr[UnitCountWidth-1:0];
+      end
+    end
+  end
+
+  logic [32:0] end_q;
+  logic part_off_q;
+  logic past_capacity_q;
+  logic seq_part_q;
+  logic read_clean_q;
+  logic [UnitCountWidth-1:0] lookups_q;
+
+  always_ff @(posedge clk_i) begin
+    if (head_valid_i) begin
+      end_q           <= head_end;
+      part_off_q      <= head_part_off;
+      past_capacity_q <= head_past_capacity;
+      seq_part_q      <= head_seq_part;
+      read_clean_q    <= head_read_clean;
+      lookups_q       <= head_lookups;
+    end
+  end
+
   sq_entry_t desc;
-  part_cfg_t part_cfg;
   logic [LbaWidth:0] wptr;
   logic is_read;
   logic is_write;
@@ -56,9 +120,8 @@ module mw_cmd_decode
   logic seq_part;
 
   assign desc       = ds_desc_i;
-  assign part_cfg   = cfg_i.part[desc.part];
   assign wptr       = wptr_q[desc.part];
-  assign seq_part   = (part_cfg.mode == ModeSeqAppend);
+  assign seq_part   = seq_part_q;
 
   assign is_write   = (desc.opcode == OpcWrite);
   assign is_read    = (desc.opcode == OpcRead);
@@ -85,8 +148,8 @@ module mw_cmd_decode
                                      (desc.buf_addr[63:AddrWidth] != '0))) ||
                      (is_flush && (desc.part || (desc.lba != '0) || (desc.units != '0)));
 
-  assign bad_part = has_range && !part_cfg.enable;
-  assign bad_range = has_range && (ds_end_i > 33'(part_cfg.capacity));
+  assign bad_part = has_range && part_off_q;
+  assign bad_range = has_range && past_capacity_q;
   assign bad_seq = is_write && seq_part && ({1'b0, desc.lba} != 33'(wptr));
 
   always_comb begin
@@ -102,23 +165,6 @@ module mw_cmd_decode
       status = StSeqError;
     end else begin
       status = StSuccess;
-    end
-  end
-
-  // Units below the write pointer take a lookup, the rest read as zeros
-  logic [32:0] below_wptr;
-  logic [UnitCountWidth-1:0] lookups;
-
-  assign below_wptr = 33'(wptr) - {1'b0, desc.lba};
-
-  always_comb begin
-    lookups = desc.units[UnitCountWidth-1:0];
-    if (seq_part) begin
-      if (below_wptr[32] || (below_wptr == '0)) begin
-        lookups = '0;
-      end else if (below_wptr < {1'b0, desc.units}) begin
-        lookups = below_wptr[UnitCountWidth-1:0];
-      end
     end
   end
 
@@ -139,29 +185,84 @@ module mw_cmd_decode
     end
   end
 
+  // Hand a READ to the read stage at once, with the second beat's checks alone
+  logic tail_clean;
+
+  assign tail_clean = (desc.reserved_3 == '0) && (desc.buf_addr[11:0] == '0) &&
+                      (desc.buf_addr[63:AddrWidth] == '0);
+
+  assign read_valid_o = ds_valid_i && read_clean_q && tail_clean;
+  assign read_tag_o = ds_tag_i;
+  assign read_units_o = desc.units[UnitCountWidth-1:0];
+  assign read_lookups_o = lookups_q;
+  assign read_lookup_addr_o = ds_lookup_addr_i;
+  assign read_buf_unit_o = desc.buf_addr[AddrWidth-1:12];
+
+  // Register the command for the tag table and the write and flush stages
+  logic dec_valid_q;
+  logic [TagWidth-1:0] dec_tag_q;
+  status_e dec_status_q;
+  logic dec_read_q;
+  logic dec_write_q;
+  logic dec_trim_q;
+  logic dec_flush_q;
+  logic [15:0] dec_cid_q;
+  logic dec_part_q;
+  logic [LbaWidth:0] dec_start_q;
+  logic [LbaWidth:0] dec_end_q;
+  logic [UnitCountWidth-1:0] dec_units_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_valid_q <= 1'b0;
+      dec_read_q  <= 1'b0;
+      dec_write_q <= 1'b0;
+      dec_trim_q  <= 1'b0;
+      dec_flush_q <= 1'b0;
+    end else begin
+      dec_valid_q <= ds_valid_i;
+      dec_read_q  <= ok && is_read;
+      dec_write_q <= ok && is_write;
+      dec_trim_q  <= ok && is_trim;
+      dec_flush_q <= ok && is_flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ds_valid_i) begin
+      dec_tag_q    <= ds_tag_i;
+      dec_status_q <= status;
+      dec_cid_q    <= desc.cid;
+      dec_part_q   <= desc.part;
+      dec_start_q  <= desc.lba[LbaWidth:0];
+      dec_end_q    <= end_q[LbaWidth:0];
+      dec_units_q  <= desc.units[UnitCountWidth-1:0];
+    end
+  end
+
   logic unused_inputs;
-  assign unused_inputs     = ^{cfg_i, part_cfg};
+  assign unused_inputs = ^{cfg_i, head, head_cfg, head_below_wptr};
 
-  assign part_wptr_o       = wptr_q;
+  assign part_wptr_o   = wptr_q;
 
-  assign dec_valid_o       = ds_valid_i;
-  assign dec_tag_o         = ds_tag_i;
-  assign dec_status_o      = status;
-  assign dec_read_o        = ok && is_read;
-  assign dec_write_o       = ok && is_write;
-  assign dec_trim_o        = ok && is_trim;
-  assign dec_flush_o       = ok && is_flush;
-  assign dec_cid_o         = desc.cid;
-  assign dec_part_o        = desc.part;
-  assign dec_start_o       = desc.lba[LbaWidth:0];
-  assign dec_end_o         = ds_end_i[LbaWidth:0];
-  assign dec_units_o       = desc.units[UnitCountWidth-1:0];
-  assign dec_lookups_o     = lookups;
-  assign dec_lookup_addr_o = ds_lookup_addr_i;
-  assign dec_buf_unit_o    = desc.buf_addr[AddrWidth-1:12];
+  assign dec_valid_o   = dec_valid_q;
+  assign dec_tag_o     = dec_tag_q;
+  assign dec_status_o  = dec_status_q;
+  assign dec_read_o    = dec_read_q;
+  assign dec_write_o   = dec_write_q;
+  assign dec_trim_o    = dec_trim_q;
+  assign dec_flush_o   = dec_flush_q;
+  assign dec_cid_o     = dec_cid_q;
+  assign dec_part_o    = dec_part_q;
+  assign dec_start_o   = dec_start_q;
+  assign dec_end_o     = dec_end_q;
+  assign dec_units_o   = dec_units_q;
 
   `MW_ASSERT_KNOWN(DecodeValidKnown, ds_valid_i)
-  `MW_ASSERT(LookupsWithinUnits, (ok && is_read) |-> (lookups <= desc.units[UnitCountWidth-1:0]))
-  `MW_ASSERT(AcceptedRangeFits, (ok && has_range) |-> (ds_end_i <= 33'(part_cfg.capacity)))
+  `MW_ASSERT(LookupsWithinUnits, (ok && is_read) |-> (lookups_q <= desc.units[UnitCountWidth-1:0]))
+  `MW_ASSERT(EarlyReadMatchesDecode, read_valid_o == (ok && is_read))
+  `MW_ASSERT(NoRaiseInsideDescriptor, wptr_raise_i |-> !(head_valid_i || ds_valid_i))
+  `MW_ASSERT(AcceptedRangeFits,
+             (ok && has_range) |-> (end_q <= 33'(cfg_i.part[desc.part].capacity)))
 
 endmodule

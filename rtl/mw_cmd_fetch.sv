@@ -29,11 +29,12 @@ module mw_cmd_fetch
     output sq_entry_t                ram_wdata_o,
 
     // Decode stage
-    output logic                      ds_valid_o,
-    output logic      [ TagWidth-1:0] ds_tag_o,
-    output sq_entry_t                 ds_desc_o,
-    output logic      [         32:0] ds_end_o,
-    output logic      [AddrWidth-1:0] ds_lookup_addr_o
+    output logic                         head_valid_o,
+    output logic      [AxiDataWidth-1:0] head_o,
+    output logic                         ds_valid_o,
+    output logic      [    TagWidth-1:0] ds_tag_o,
+    output sq_entry_t                    ds_desc_o,
+    output logic      [   AddrWidth-1:0] ds_lookup_addr_o
 );
 
   `include "mw_assert.svh"
@@ -55,11 +56,7 @@ module mw_cmd_fetch
   logic beat_q;
   logic [AxiDataWidth-1:0] beat0_q;
 
-  logic ds_valid_q;
-  logic [TagWidth-1:0] ds_tag_q;
-  sq_entry_t ds_desc_q;
-  logic [32:0] ds_end_q;
-  logic [AddrWidth-1:0] ds_lookup_addr_q;
+  logic [AddrWidth-1:0] lookup_addr_q;
 
   logic tag_pop;
   logic [TagWidth-1:0] tag_head;
@@ -209,31 +206,15 @@ module mw_cmd_fetch
     end
   end
 
+  // First lookup address, from the first beat
+  sq_entry_t head_image;
+
+  assign head_image = sq_entry_t'({{AxiDataWidth{1'b0}}, r_i.data});
+
   always_ff @(posedge clk_i) begin
     if (r_valid_i && !beat_q) begin
       beat0_q <= r_i.data;
-    end
-  end
-
-  // Range end and first lookup address, from the first beat
-  sq_entry_t head_image;
-
-  assign head_image = sq_entry_t'({{AxiDataWidth{1'b0}}, beat0_q});
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ds_valid_q <= 1'b0;
-    end else begin
-      ds_valid_q <= beat1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat1) begin
-      ds_tag_q <= tag_head;
-      ds_desc_q <= sq_entry_t'({r_i.data, beat0_q});
-      ds_end_q <= {1'b0, head_image.lba} + {1'b0, head_image.units};
-      ds_lookup_addr_q <= lookup_base_i[head_image.part] + AddrWidth'({head_image.lba[LbaWidth-1:0], 2'b0});
+      lookup_addr_q <= lookup_base_i[head_image.part] + AddrWidth'({head_image.lba[LbaWidth-1:0], 2'b0});
     end
   end
 
@@ -247,11 +228,12 @@ module mw_cmd_fetch
   assign sq_head_o        = sq_arrived_q;
   assign ar_o             = ar_q;
   assign ar_valid_o       = ar_valid_q;
-  assign ds_valid_o       = ds_valid_q;
-  assign ds_tag_o         = ds_tag_q;
-  assign ds_desc_o        = ds_desc_q;
-  assign ds_end_o         = ds_end_q;
-  assign ds_lookup_addr_o = ds_lookup_addr_q;
+  assign head_valid_o     = r_valid_i && !beat_q;
+  assign head_o           = r_i.data;
+  assign ds_valid_o       = beat1;
+  assign ds_tag_o         = tag_head;
+  assign ds_desc_o        = sq_entry_t'({r_i.data, beat0_q});
+  assign ds_lookup_addr_o = lookup_addr_q;
 
   `MW_ASSERT_HANDSHAKE(ArHandshake, ar_valid_o, ar_ready_i, ar_o)
   `MW_ASSERT(TagForEveryDescriptor, beat1 |-> !tag_empty)

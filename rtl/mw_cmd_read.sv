@@ -85,9 +85,25 @@ module mw_cmd_read
   logic [TagWidth-1:0] load_tag_q;
   logic [UnitCountWidth-1:0] load_look_q;
 
+  // A READ decoded into an idle engine issues its first unit in the decode
+  // cycle. The unit fields are selected by the engine state alone, so the
+  // decode reaches only the valid and the advance.
   logic fast;
+  logic engaged;
+  logic [TagWidth-1:0] cur_tag;
+  logic [AddrWidth-1:0] cur_addr;
+  logic [UnitAddrWidth-1:0] cur_unit;
+  logic [UnitCountWidth-1:0] cur_left;
+  logic [UnitCountWidth-1:0] cur_look;
 
   assign fast      = dec_read_i && rq_empty && !load_q && !active_q;
+  assign engaged   = active_q || fast;
+  assign cur_tag   = active_q ? tag_q : dec_tag_i;
+  assign cur_addr  = active_q ? addr_q : dec_lookup_addr_i;
+  assign cur_unit  = active_q ? unit_q : dec_buf_unit_i;
+  assign cur_left  = active_q ? left_q : dec_units_i;
+  assign cur_look  = active_q ? look_q : dec_lookups_i;
+
   assign rq_push   = dec_read_i && !fast;
   assign ram_req_o = !rq_empty && !load_q && !active_q;
   assign ram_tag_o = rq_head[QueueWidth-1-:TagWidth];
@@ -119,16 +135,16 @@ module mw_cmd_read
   logic zero_go;
   logic advance;
 
-  assign look_now       = (look_q != '0);
-  assign lookup_valid_o = active_q && look_now && slot_valid_q;
-  assign zero_go        = active_q && !look_now && slot_valid_q && !rsp_zero;
+  assign look_now       = (cur_look != '0);
+  assign lookup_valid_o = engaged && look_now && slot_valid_q;
+  assign zero_go        = engaged && !look_now && slot_valid_q && !rsp_zero;
   assign advance        = (lookup_valid_o && lookup_ready_i) || zero_go;
 
   always_comb begin
     lookup_req_o      = '0;
     lookup_req_o.op   = MapcRead;
     lookup_req_o.id   = MapcIdWidth'(slot_q);
-    lookup_req_o.addr = addr_q;
+    lookup_req_o.addr = cur_addr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -137,10 +153,10 @@ module mw_cmd_read
       load_q   <= 1'b0;
     end else begin
       load_q <= rq_pop;
-      if (fast || load_q) begin
+      if (load_q) begin
         active_q <= 1'b1;
-      end else if (advance && (left_q == UnitCountWidth'(1))) begin
-        active_q <= 1'b0;
+      end else if (engaged) begin
+        active_q <= !(advance && (cur_left == UnitCountWidth'(1)));
       end
     end
   end
@@ -150,23 +166,24 @@ module mw_cmd_read
       load_tag_q  <= rq_head[QueueWidth-1-:TagWidth];
       load_look_q <= rq_head[UnitCountWidth-1:0];
     end
-    if (fast) begin
-      tag_q  <= dec_tag_i;
-      addr_q <= dec_lookup_addr_i;
-      unit_q <= dec_buf_unit_i;
-      left_q <= dec_units_i;
-      look_q <= dec_lookups_i;
-    end else if (load_q) begin
+    if (load_q) begin
       tag_q <= load_tag_q;
       addr_q <= lookup_base_i[ram_rdata_i.part] + AddrWidth'({ram_rdata_i.lba[LbaWidth-1:0], 2'b0});
       unit_q <= ram_rdata_i.buf_addr[AddrWidth-1:12];
       left_q <= ram_rdata_i.units[UnitCountWidth-1:0];
       look_q <= load_look_q;
     end else if (advance) begin
-      addr_q <= addr_q + AddrWidth'(4);
-      unit_q <= unit_q + 1'b1;
-      left_q <= left_q - 1'b1;
-      look_q <= look_q - UnitCountWidth'(look_now);
+      tag_q  <= cur_tag;
+      addr_q <= cur_addr + AddrWidth'(4);
+      unit_q <= cur_unit + 1'b1;
+      left_q <= cur_left - 1'b1;
+      look_q <= cur_look - UnitCountWidth'(look_now);
+    end else if (fast) begin
+      tag_q  <= dec_tag_i;
+      addr_q <= dec_lookup_addr_i;
+      unit_q <= dec_buf_unit_i;
+      left_q <= dec_units_i;
+      look_q <= dec_lookups_i;
     end
   end
 
@@ -296,7 +313,6 @@ module mw_cmd_read
   logic [NumSlots-1:0] slot_alloc;
   logic [NumSlots-1:0] slot_release;
   logic [NumSlots-1:0] slot_avail;
-  logic hold;
 
   always_comb begin
     slot_alloc   = '0;
@@ -316,17 +332,32 @@ module mw_cmd_read
   end
 
   assign slot_avail = slot_free_q & ~slot_alloc;
-  assign hold       = lookup_valid_o && !lookup_ready_i;
 
-  logic slot_next_valid;
-  logic [SlotWidth-1:0] slot_next;
+  // Prepare the slot after this one and the first free slot from registers,
+  // so an issue only selects between them. A READ decoded in this cycle can
+  // issue, and a pick behind it would not fit in the cycle.
+  logic [NumSlots-1:0] slot_others;
+  logic after_valid;
+  logic [SlotWidth-1:0] after_slot;
+  logic free_valid;
+  logic [SlotWidth-1:0] free_slot;
+
+  assign slot_others = slot_free_q & ~(NumSlots'(1) << slot_q);
 
   mw_cmd_pick #(
       .Width(NumSlots)
-  ) u_slot_pick (
-      .req_i  (slot_avail),
-      .valid_o(slot_next_valid),
-      .index_o(slot_next)
+  ) u_after_pick (
+      .req_i  (slot_others),
+      .valid_o(after_valid),
+      .index_o(after_slot)
+  );
+
+  mw_cmd_pick #(
+      .Width(NumSlots)
+  ) u_free_pick (
+      .req_i  (slot_free_q),
+      .valid_o(free_valid),
+      .index_o(free_slot)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -336,17 +367,20 @@ module mw_cmd_read
       slot_valid_q <= 1'b1;
     end else begin
       slot_free_q <= slot_avail | slot_release;
-      if (!hold) begin
-        slot_valid_q <= slot_next_valid;
-        slot_q       <= slot_next;
+      if (advance) begin
+        slot_valid_q <= after_valid;
+        slot_q       <= after_slot;
+      end else if (!slot_valid_q) begin
+        slot_valid_q <= free_valid;
+        slot_q       <= free_slot;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      slot_tag_q[slot_q]  <= tag_q;
-      slot_unit_q[slot_q] <= unit_q;
+      slot_tag_q[slot_q]  <= cur_tag;
+      slot_unit_q[slot_q] <= cur_unit;
     end
     if (rdq_push) begin
       slot_ppa_q[rsp_slot] <= entry.ppa;
@@ -382,6 +416,7 @@ module mw_cmd_read
   `MW_ASSERT(ZeroQueueRoom, zq_push |-> !zq_full)
   `MW_ASSERT(ZeroPopValid, zero_pop_i |-> zq_head_valid_q)
   `MW_ASSERT(SlotAllocFree, advance |-> slot_free_q[slot_q])
+  `MW_ASSERT(SlotHeldFree, slot_valid_q |-> slot_free_q[slot_q])
   `MW_ASSERT(
       ResponseForBusySlot,
       lookup_rsp_valid_i |-> (!slot_free_q[rsp_slot] && (lookup_rsp_i.id[MapcIdWidth-1:SlotWidth] == '0)))

@@ -1313,7 +1313,7 @@ module tb_cmd;
       // Read latency probes
       if (lat_armed) begin
         if (axi_rsp.r_valid && axi_rsp.r.last && (lat_fetch_cycle < 0)) lat_fetch_cycle = cycle;
-        if (dut.u_read.active_q && (lat_decode_cycle < 0)) lat_decode_cycle = cycle;
+        if (dut.read_valid && (lat_decode_cycle < 0)) lat_decode_cycle = cycle;
         if (rd_req_valid && (lat_read_cycle < 0)) lat_read_cycle = cycle;
       end
     end else begin
