@@ -44,13 +44,16 @@ module mw_cmd_write
   localparam int unsigned GroupWidth = $clog2(Groups);
   localparam int unsigned QueueWidth = TagWidth + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ScanIdle,
+    ScanHead,
+    ScanLoad,
     ScanRun,
     ScanClear
   } scan_state_e;
 
-  // Ranges of decoded WRITE and TRIM commands
+  // Ranges of decoded WRITE and TRIM commands. These stay in flops because
+  // the overlap scan reads eight entries a cycle.
   logic [NumTags-1:0] part_q;
   logic [LbaWidth:0] start_q[NumTags];
   logic [LbaWidth:0] end_q[NumTags];
@@ -100,6 +103,7 @@ module mw_cmd_write
   logic issue_q;
   logic issue_last_q;
   logic hit_q;
+  logic head_valid_q;
   logic head_part_q;
   logic [LbaWidth:0] head_start_q;
   logic [LbaWidth:0] head_end_q;
@@ -122,6 +126,7 @@ module mw_cmd_write
 
   logic dispatch;
   logic engine_free;
+  logic head_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,7 +141,9 @@ module mw_cmd_write
       issue_last_q <= 1'b0;
       unique case (state_q)
         ScanIdle: begin
-          if (!wq_empty) begin
+          if (!wq_empty && !head_valid_q) begin
+            state_q <= ScanHead;
+          end else if (!wq_empty) begin
             state_q <= ScanRun;
             step_q  <= '0;
             hit_q   <= 1'b0;
@@ -144,6 +151,14 @@ module mw_cmd_write
               lane_group_q[j] <= GroupWidth'(j % Groups);
             end
           end
+        end
+        ScanHead: begin
+          if (head_read) begin
+            state_q <= ScanLoad;
+          end
+        end
+        ScanLoad: begin
+          state_q <= ScanIdle;
         end
         ScanRun: begin
           if (!issue_last_q) begin
@@ -180,13 +195,32 @@ module mw_cmd_write
     end
   end
 
+  // Take the head's range from the descriptor RAM rather than through a
+  // 64-entry read of the range flops
+  logic [LbaWidth:0] head_end;
+
+  assign head_end = ram_rdata_i.lba[LbaWidth:0] + ram_rdata_i.units[LbaWidth:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (dispatch) begin
+      head_valid_q <= 1'b0;
+    end else if (state_q == ScanLoad) begin
+      head_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ScanLoad) begin
+      head_part_q  <= ram_rdata_i.part;
+      head_start_q <= ram_rdata_i.lba[LbaWidth:0];
+      head_end_q   <= head_end;
+    end
+  end
+
   // Issue a group only while the run is open
   always_ff @(posedge clk_i) begin
-    if (state_q == ScanIdle) begin
-      head_part_q  <= part_q[head_tag];
-      head_start_q <= start_q[head_tag];
-      head_end_q   <= end_q[head_tag];
-    end
     for (int j = 0; j < GroupSize; j++) begin
       grp_active_q[j] <= active_q[lane_entry[j]] && (state_q == ScanRun) && !issue_last_q;
       grp_part_q[j]   <= part_q[lane_entry[j]];
@@ -206,11 +240,17 @@ module mw_cmd_write
   logic trim_valid_q;
   upd_req_t trim_q;
 
+  logic dispatch_req;
+  logic head_req;
+
   assign engine_free = head_trim ? !trim_valid_q : !wr_busy_q;
-  assign ram_req_o   = (state_q == ScanClear) && !wq_empty && engine_free && !load_q && !pwr_fail_i;
-  assign ram_tag_o   = head_tag;
-  assign dispatch    = ram_req_o && ram_gnt_i;
-  assign wq_pop      = dispatch;
+  assign dispatch_req = (state_q == ScanClear) && !wq_empty && engine_free && !load_q && !pwr_fail_i;
+  assign head_req = (state_q == ScanHead);
+  assign ram_req_o = dispatch_req || head_req;
+  assign ram_tag_o = head_tag;
+  assign dispatch = dispatch_req && ram_gnt_i;
+  assign head_read = head_req && ram_gnt_i;
+  assign wq_pop = dispatch;
 
   // Keep a command blocking until its completion entry is written. Clearing
   // it at its last unit would let an overlapping later command complete first.
@@ -313,6 +353,10 @@ module mw_cmd_write
   `MW_ASSERT_HANDSHAKE(TrimHandshake, trim_req_valid_o, trim_req_ready_i, trim_req_o)
   `MW_ASSERT(WriteQueueRoom, (dec_write_i || dec_trim_i) |-> !wq_full)
   `MW_ASSERT(DispatchInactive, dispatch |-> !active_q[head_tag])
+  `MW_ASSERT(HeadLoadedBeforeRun, (state_q == ScanRun) |-> head_valid_q)
+  `MW_ASSERT(
+      HeadMatchesRange,
+      (state_q == ScanRun) |-> ((head_part_q == part_q[head_tag]) && (head_start_q == start_q[head_tag]) && (head_end_q == end_q[head_tag])))
   for (genvar j = 1; j < GroupSize; j++) begin : g_lane_check
     `MW_ASSERT(LanesStaggered,
                (state_q == ScanRun) |-> (lane_group_q[j] == lane_group_q[0] + GroupWidth'(j)))
