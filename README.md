@@ -130,7 +130,7 @@ measured.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | missed by one cycle: idle die 10 cycles, under program traffic on the same channel 10 to 11 cycles (9 and 9 before the m_axi port slice) | `make test` (read_latency_r7) |
+| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | idle die 8 cycles, under program traffic on the same channel 8 to 9 cycles, the extra cycle where a map update holds the lookup at the map cache's intake (10 and 10 to 11 before the READ was decoded from its second descriptor beat) | `make test` (read_latency_r7) |
 | update pipeline at a 90% map-cache hit rate, with the journal-space credit | 1 unit per 16 cycles | 4.36 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
 | update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing bounded by program time, so only an upper bound | `make measure` (update_rate) |
 | map-cache hit latency | 3 cycles (plan budget) | 3 cycles | `make test` (unit_mapc) |
@@ -162,7 +162,7 @@ Other figures:
 | journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 101 times with copy bursts open | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
-| decode to first die operation inside mw_cmd, map hit | 4 cycles | `make test` (unit_cmd) |
+| descriptor's last R beat at mw_cmd to its die read request, map hit | 4 cycles, with the decode in the cycle of that beat (6 cycles before, with the decode one cycle after the beat and the first lookup one cycle after the decode) | `make test` (unit_cmd) |
 | mw_die, read request to READ header, read slot free | 3 cycles | `make test` (unit_die) |
 | Murphi protocol model, safe, bounded at 30 steps | 4,652,004 states, 80 s | `make model` |
 | Murphi pipeline model, safe, bounded at 8 cycles | 856,615 states, 17 s | `make model` |
@@ -175,7 +175,7 @@ SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, before the la
 
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
-| mw_cmd | 150,406 | 5 | +3.53 ns, none failing | descriptor RAM to the write stage's unit output, 51 levels | `make synth UNIT=mw_cmd` |
+| mw_cmd | 147,129 (150,406 before the READ decode from the R beat and the write head read from the descriptor RAM) | 5 | +3.35 ns, none failing (+3.53 ns before) | descriptor RAM to the write stage's trim request, 53 levels | `make synth UNIT=mw_cmd` |
 | mw_alloc | 125,111 | 7 | +1.42 ns, none failing | `cfg_i` to `wr_unit_ready_o`, 40 levels, register to register +5.77 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 148,664 | 1 | +0.03 ns, none failing | | `make synth UNIT=mw_gc` |
@@ -219,7 +219,6 @@ Features not built yet:
 Targets missed or not shown:
 
 - The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. Choosing a victim only while its copies fit in the free pool is the change the measurements point to.
-- Host read latency (10 cycles): 10 to 11 cycles in read_latency_r7. The m_axi port slice adds a cycle between the descriptor's R beat at the port and its decode, and the die scheduler's staging register added one before. Taking the R channel out of the slice, or measuring from decode, would restore the margin; neither was done.
 - Recovery of every flushed write after a cut is shown in the tests listed under Measured results and not in cut_first_prog_1, where the mounted counts disagree with the map (below).
 - Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, before the last fixes), mw_jrnl misses by 2.34 ns on the port paths from `cfg_i` to the mount's DRAM requests and mw_die by 0.18 ns on the program enqueue path. Hold slack is negative before placement at the SRAM macros.
 - CI time. The `.ci/run` of this release took 39 min 11 s on the 8-core machine with other builds running. The top-level stage alone took about 34 minutes (104 tests, the longest near 1,600 s of wall time), against the ten minutes aimed at. The pacing and random-GC runs that end on their stall check and the 36 power-cut rows (about 1,900 s of CPU) set it.
@@ -232,10 +231,10 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 - Power cut, other: cut_sweep_24 (GC's victim differs from the model's prediction after the mount, which the model is known to get wrong) and cut_repeat_1 (the testbench restores its models while GC relocations wait behind the metadata log's update hold).
 - Metadata failures: meta_fail (the metadata log stays short after its tail passes superblocks 61 and 62 without a usable free superblock, so updates stay held and the hang watchdog fires) and prog_fail_stripe (the hang watchdog fires after the program failures; it passed before the m_axi port slice).
 - GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above), pacing_r8_wait_long (long run, not run).
-- read_latency_r7: the target is missed by one cycle (Measured results).
 
 Weaknesses found by review, probes or runs:
 
+- mw_cmd still keeps some tables and queues that are read one entry a cycle in flops rather than in RAM wrappers: the 64-entry queues of free tags, waiting READs, hit and zero slots, writes, FLUSHes and completions, the command ids of the tag table and the PPAs of the read slots. Each is below 4,096 bits. The range flops of the write stage (eight entries read a cycle), the tag and unit fields of the read slots (three entries read a cycle) and the per-tag counts, statuses and epochs (written or compared all at once) stay in flops by design.
 - GC of a partition at or below GC_START keeps collecting when no host write comes: the GC stream's programs are padded at PAD_TIMEOUT, so its superblocks close as sparse as the victims they came from and the free count never rises. This is unbounded write amplification on an idle, nearly full partition (model_open_record_durable, cut_erase). A rule that stops GC of an idle partition was tried and broke the victim-reuse tests gc_r5_aba and model_erase_waits_relocation, so it is not in this release.
 - The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/long.txt` were not run on this release.
 - A superblock whose erase was cut comes back CLOSED with a count of zero rather than as a victim, and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such CLOSED superblock.
