@@ -109,11 +109,11 @@ module mw_cmd_read
   assign ram_tag_o = rq_head[QueueWidth-1-:TagWidth];
   assign rq_pop    = ram_req_o && ram_gnt_i;
 
-  // Slots
+  // Slots. The tag and unit address stay in flops because the response, the
+  // hit queue head and the zero queue head each read one in the same cycle.
   logic [NumSlots-1:0] slot_free_q;
   logic [TagWidth-1:0] slot_tag_q[NumSlots];
   logic [UnitAddrWidth-1:0] slot_unit_q[NumSlots];
-  ppa_t slot_ppa_q[NumSlots];
   logic [SlotWidth-1:0] slot_q;
   logic slot_valid_q;
 
@@ -224,6 +224,22 @@ module mw_cmd_read
       .count_o(rdq_count)
   );
 
+  // Read the PPA of the next waiting hit as its slot moves to the head
+  logic [$bits(ppa_t)-1:0] wait_ppa;
+
+  mw_ram_1r1w #(
+      .Depth(NumSlots),
+      .Width($bits(ppa_t))
+  ) u_wait_ppa (
+      .clk_i  (clk_i),
+      .we_i   (rdq_push),
+      .waddr_i(rsp_slot),
+      .wdata_i(entry.ppa),
+      .re_i   (rdq_load),
+      .raddr_i(rdq_next),
+      .rdata_o(wait_ppa)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rdq_head_valid_q <= 1'b0;
@@ -256,7 +272,7 @@ module mw_cmd_read
     end else if (rdq_pop) begin
       rd_q.src      <= RdSrcHost;
       rd_q.tag      <= OpTagWidth'(slot_tag_q[rdq_head_q]);
-      rd_q.ppa      <= slot_ppa_q[rdq_head_q];
+      rd_q.ppa      <= ppa_t'(wait_ppa);
       rd_q.addr     <= {slot_unit_q[rdq_head_q], 12'h000};
       rd_q.oob_only <= 1'b0;
     end
@@ -382,9 +398,6 @@ module mw_cmd_read
       slot_tag_q[slot_q]  <= cur_tag;
       slot_unit_q[slot_q] <= cur_unit;
     end
-    if (rdq_push) begin
-      slot_ppa_q[rsp_slot] <= entry.ppa;
-    end
   end
 
   // Lost units count as media errors
@@ -413,6 +426,7 @@ module mw_cmd_read
   `MW_ASSERT_HANDSHAKE(ReadHandshake, rd_req_valid_o, rd_req_ready_i, rd_req_o)
   `MW_ASSERT(ReadQueueRoom, rq_push |-> !rq_full)
   `MW_ASSERT(HitQueueRoom, rdq_push |-> !rdq_full)
+  `MW_ASSERT(WaitPpaNoCollision, (rdq_push && rdq_load) |-> (rsp_slot != rdq_next))
   `MW_ASSERT(ZeroQueueRoom, zq_push |-> !zq_full)
   `MW_ASSERT(ZeroPopValid, zero_pop_i |-> zq_head_valid_q)
   `MW_ASSERT(SlotAllocFree, advance |-> slot_free_q[slot_q])
