@@ -175,7 +175,7 @@ SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, before the la
 
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
-| mw_cmd | 147,129 (150,406 before the READ decode from the R beat and the write head read from the descriptor RAM) | 5 | +3.35 ns, none failing (+3.53 ns before) | descriptor RAM to the write stage's trim request, 53 levels | `make synth UNIT=mw_cmd` |
+| mw_cmd | 145,903 (150,406 before the READ decode from the R beat, the write head read from the descriptor RAM and the waiting hits' PPAs in a RAM wrapper) | 5 | +2.93 ns, none failing (+3.53 ns before) | `cfg_i` to the fetch's ring head, 66 levels, register to register +3.25 ns from the descriptor RAM to the write stage's unit output | `make synth UNIT=mw_cmd` |
 | mw_alloc | 125,111 | 7 | +1.42 ns, none failing | `cfg_i` to `wr_unit_ready_o`, 40 levels, register to register +5.77 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 148,664 | 1 | +0.03 ns, none failing | | `make synth UNIT=mw_gc` |
@@ -234,7 +234,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that
 
 Weaknesses found by review, probes or runs:
 
-- mw_cmd still keeps some tables and queues that are read one entry a cycle in flops rather than in RAM wrappers: the 64-entry queues of free tags, waiting READs, hit and zero slots, writes, FLUSHes and completions, the command ids of the tag table and the PPAs of the read slots. Each is below 4,096 bits. The range flops of the write stage (eight entries read a cycle), the tag and unit fields of the read slots (three entries read a cycle) and the per-tag counts, statuses and epochs (written or compared all at once) stay in flops by design.
+- mw_cmd still keeps some tables and queues that are read one entry a cycle in flops rather than in RAM wrappers: the 64-entry queues of free tags, waiting READs, hit and zero slots, writes, FLUSHes and completions, and the command ids of the tag table. Each is below 4,096 bits, so a RAM wrapper would map it to flops as well. The range flops of the write stage (eight entries read a cycle), the tag and unit fields of the read slots (three entries read a cycle) and the per-tag counts, statuses and epochs (written or compared all at once) stay in flops by design.
 - GC of a partition at or below GC_START keeps collecting when no host write comes: the GC stream's programs are padded at PAD_TIMEOUT, so its superblocks close as sparse as the victims they came from and the free count never rises. This is unbounded write amplification on an idle, nearly full partition (model_open_record_durable, cut_erase). A rule that stops GC of an idle partition was tried and broke the victim-reuse tests gc_r5_aba and model_erase_waits_relocation, so it is not in this release.
 - The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/long.txt` were not run on this release.
 - A superblock whose erase was cut comes back CLOSED with a count of zero rather than as a victim, and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such CLOSED superblock.
