@@ -355,6 +355,12 @@ package mw_tb_host_pkg;
       if (c.expect_status >= 0 && c.status != c.expect_status)
         tb_error($sformatf("command %0d %s part %0d lba %0d units %0d: status %0h, expected %0h", c.id,
                            c.opcode.name(), c.part, c.lba, c.units, c.status, c.expect_status));
+
+      // Flag LBA_RANGE that the test did not ask for, so that stimulus past a
+      // partition's capacity does not pass unnoticed
+      if (c.expect_status < 0 && c.status == StLbaRange)
+        tb_error($sformatf("command %0d %s part %0d lba %0d units %0d: LBA_RANGE not expected, capacity %0d", c.id,
+                           c.opcode.name(), c.part, c.lba, c.units, part_capacity[c.part]));
       result = c.status == StSuccess ? 0 : (c.status == StNoSpace ? 2 : 1);
       if (c.model_tracked) begin
         case (c.opcode)

@@ -545,6 +545,10 @@ task automatic test_cut_pf_flush();
   cut_mix = cut_sweep_mix();
   cut_mix.pct_flush = 0;
   cut_setup(c, window);
+
+  // Put a whole checkpoint round on flash, because the cut may come before
+  // the traffic alone finishes one, and a mount with an item missing fails
+  complete_round(0, window);
   fork
     begin
       fork

@@ -416,15 +416,41 @@ task automatic window_read(int sb, output logic [31:0] state, output logic [63:0
   mask = {hi, lo};
 endtask
 
+// Length of the next run of unmapped units from the cursor up to end, at most
+// 32 units, with the cursor moved to its start; 0 when none is left
+function automatic int unmapped_run(int part, inout int cursor, input int end_lba);
+  int run = 0;
+  while (cursor < end_lba && mdl_map_entry(int'(hst.part_map_base[part]) + cursor) != 0) cursor++;
+  while (cursor + run < end_lba && run < 32 && mdl_map_entry(int'(hst.part_map_base[part]) + cursor + run) == 0) run++;
+  return run;
+endfunction
+
 // Write new LBAs until GC has chosen the superblock, then wait for its erase.
 // Writing on would keep the free count at GC_START and GC busy.
 task automatic collect_until_erased(int sb, int erases, inout int fresh);
   longint unsigned start;
-  while (mdl_sbt_state(sb) != int'(SbVictim) && mdl_sbt_erase_count(sb) == erases
-         && fresh + 32 <= int'(hst.part_capacity[0])) begin
-    hst.write(0, fresh, 32);
-    fresh += 32;
-    if (fresh % 256 == 0) gc_drain();
+  int reuse = 0;
+  int written = 0;
+  while (mdl_sbt_state(sb) != int'(SbVictim) && mdl_sbt_erase_count(sb) == erases) begin
+    int run;
+    if (fresh + 32 <= int'(hst.part_capacity[0])) begin
+      hst.write(0, fresh, 32);
+      fresh += 32;
+      run = 32;
+    end else begin
+
+      // Write the trimmed units below, because under the space bound new
+      // LBAs alone run out before the free count reaches GC_START
+      run = unmapped_run(0, reuse, fresh);
+      if (run == 0) break;
+      hst.write(0, reuse, run);
+      reuse += run;
+    end
+    written += run;
+    if (written >= 256) begin
+      gc_drain();
+      written = 0;
+    end
   end
   gc_drain();
   start = cycle;
@@ -436,7 +462,7 @@ endtask
 
 // A failed program in the middle of a stripe: acknowledged data stays, the block is retired
 task automatic test_prog_fail_stripe();
-  tb_cfg_t c = gc_cfg(10, 8);
+  tb_cfg_t c = gc_cfg(13, 8);
   int unsigned sbs[$];
   int filled;
   int fresh;
@@ -541,7 +567,7 @@ endtask
 
 // An uncorrectable page in a GC source is rebuilt from parity and relocated
 task automatic test_gc_src_rebuild();
-  tb_cfg_t c = gc_cfg(10, 8);
+  tb_cfg_t c = gc_cfg(13, 8);
   int unsigned page_lbas[$];
   int victim;
   int filled;
@@ -578,7 +604,7 @@ endtask
 // An uncorrectable GC source whose member was marked bad after its row was
 // written cannot be rebuilt: its units become LOST
 task automatic test_gc_src_lost();
-  tb_cfg_t c = gc_cfg(10, 8);
+  tb_cfg_t c = gc_cfg(13, 8);
   int unsigned page_lbas[$];
   int victim;
   int filled;

@@ -103,6 +103,8 @@ task automatic mount_start();
   regs.wr(RegIrqEnable, 1 << IrqMountDone);
   mount_irq_armed = 1;
   mount_start_cycle = cycle;
+  tb_note($sformatf("mount starts with %0d of %0d checkpoint items on flash since the format", ckpt_on_flash.size(),
+                    round_items(cfg)));
   regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlMount), resp);
   if (resp != 2'b00) tb_error($sformatf("enable with mount answered %0d", resp));
 endtask
@@ -212,21 +214,22 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
   host_read_ppa.delete();
   record_read_ppa = 1;
   for (int p = 0; p < 2; p++) begin
+    int unsigned limit = window < hst.part_capacity[p] ? window : hst.part_capacity[p];
     if (!cfg.part_enable[p]) continue;
-    for (int unsigned lba = 0; lba < window; lba += ReadBackUnits) begin
+    for (int unsigned lba = 0; lba < limit; lba += ReadBackUnits) begin
       host_cmd c;
       bit written = 0;
 
       // Skip chunks that were never written, because their zero fill is slow
       // and a stray mapping there still shows in the superblock counts
-      for (int unsigned u = 0; u < ReadBackUnits && lba + u < window; u++)
+      for (int unsigned u = 0; u < ReadBackUnits && lba + u < limit; u++)
         if (hst.shadow.exists(cfg.part_map_base[p] + lba + u)) written = 1;
       if (!written && !read_back_all) continue;
       c = new();
       c.opcode = OpcRead;
       c.part = p;
       c.lba = lba;
-      c.units = window - lba < ReadBackUnits ? window - lba : ReadBackUnits;
+      c.units = limit - lba < ReadBackUnits ? limit - lba : ReadBackUnits;
       c.untracked = 1;
       hst.submit(c);
       reads.push_back(c);
@@ -468,12 +471,16 @@ endfunction
 // A mount needs a copy of every item, and format writes none, so write and
 // flush through the hot stream of a RANDOM partition until a whole round is
 // on flash
-task automatic complete_round(int unsigned base = 512);
+task automatic complete_round(int unsigned base = 512, int unsigned span = 512);
   int unsigned n = round_items(cfg);
   int p = cfg.part_seq[0] ? 1 : 0;
   int step = 0;
+
+  // Keep the range inside a partition that the space bound made small
+  if (span > hst.part_capacity[p]) span = hst.part_capacity[p];
+  if (base + span > hst.part_capacity[p]) base = hst.part_capacity[p] - span;
   while (ckpt_on_flash.size() < n && step < 200) begin
-    for (int i = 0; i < 8; i++) hst.write(p, base + 32 * ((8 * step + i) % 16), 32, 1);
+    for (int i = 0; i < 8; i++) hst.write(p, base + 32 * ((8 * step + i) % (span / 32)), 32, 1);
     hst.flush();
     hst.drain();
     step++;
@@ -570,7 +577,7 @@ task automatic test_cut_ckpt();
   fill_window(window);
 
   // Tear a later copy, because a mount fails when an item has no copy at all
-  complete_round(0);
+  complete_round(0, window);
   fork
     begin
       fork
@@ -655,6 +662,10 @@ task automatic test_reset_mount();
   bring_up(c);
   window = cut_window();
   fill_window(window);
+
+  // Put a whole checkpoint round on flash first, because a mount with an item
+  // missing ends in MOUNT_ERROR
+  complete_round(0, window);
   traffic_for(20_000 + $urandom % 40_000, window);
   tb_note($sformatf("reset with %0d commands in flight", hst.in_flight));
   hst.running = 0;
@@ -844,7 +855,8 @@ task automatic test_reopen_case3_mount();
 
   // Fill past the superblocks open at the cut, so that any reuse shows as a
   // page programmed twice at the die model
-  for (int unsigned lba = 0; lba < 1024; lba += 32) hst.write(0, lba, 32, 2);
+  for (int unsigned lba = 0; lba < window && lba < hst.part_capacity[0]; lba += 32)
+    hst.write(0, lba, hst.part_capacity[0] - lba < 32 ? hst.part_capacity[0] - lba : 32, 2);
   hst.flush();
   hst.drain();
   read_back(window, "after the refill");

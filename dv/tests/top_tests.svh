@@ -463,14 +463,18 @@ task automatic test_no_space();
   logic [31:0] irq;
   int written = 0;
   c.part_first = '{0, 10};
-  c.part_last = '{3, 59};
+  c.part_last = '{4, 59};
   c.part_op = '{0, 7};
   c.gc_reserve = 0;
-  // bad members make the flash smaller than the capacity at 0% OP
-  for (int sb = 0; sb < 4; sb++) factory_bad[block_key(sb % 2, 1, 1, sb)] = 1;
+
+  // Keep two members of each superblock, so that the flash holds less than
+  // the capacity that the space bound leaves at five superblocks
+  for (int sb = 0; sb < 5; sb++)
+    for (int m = 0; m < 8; m++)
+      if (m != sb % 4 && m != 4 + (sb + 1) % 4) factory_bad[block_key(m / 4, (m / 2) % 2, m % 2, sb)] = 1;
   bring_up(c);
   while (written < hst.part_capacity[0] && !hst.status_seen.exists(StNoSpace)) begin
-    hst.write(0, written, 32);
+    hst.write(0, written, hst.part_capacity[0] - written < 32 ? hst.part_capacity[0] - written : 32);
     written += 32;
   end
   hst.drain();
