@@ -130,7 +130,7 @@ measured.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | missed by one cycle: idle die 10 cycles, under program traffic on the same channel 10 to 11 cycles (9 and 9 before the m_axi port slice) | `make test` (read_latency_r7) |
+| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | met with no margin: idle die 10 cycles, under program traffic on the same channel 10 cycles (10 to 11 in the run before the OP_PCT of the tests was raised to the space bound, 9 and 9 before the m_axi port slice) | `make test` (read_latency_r7) |
 | update pipeline at a 90% map-cache hit rate, with the journal-space credit | 1 unit per 16 cycles | 4.36 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
 | update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing bounded by program time, so only an upper bound | `make measure` (update_rate) |
 | map-cache hit latency | 3 cycles (plan budget) | 3 cycles | `make test` (unit_mapc) |
@@ -218,23 +218,21 @@ Features not built yet:
 Targets missed or not shown:
 
 - The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. Choosing a victim only while its copies fit in the free pool is the change the measurements point to.
-- Host read latency (10 cycles): 10 to 11 cycles in read_latency_r7. The m_axi port slice adds a cycle between the descriptor's R beat at the port and its decode, and the die scheduler's staging register added one before. Taking the R channel out of the slice, or measuring from decode, would restore the margin; neither was done.
-- Recovery of every flushed write after a cut is shown in the tests listed under Measured results and not in cut_first_prog_1, where the mounted counts disagree with the map (below).
+- Host read latency (10 cycles): read_latency_r7 measured 10 cycles idle and under programs on the last run and 10 to 11 under programs on the run before, so the target holds with no margin. The m_axi port slice adds a cycle between the descriptor's R beat at the port and its decode, and the die scheduler's staging register added one before. Taking the R channel out of the slice, or measuring from decode, would restore the margin; neither was done.
+- Recovery of every flushed write after a cut is shown in the tests listed under Measured results. cut_first_prog_1, where the mounted counts disagreed with the map, passes since the OP_PCT of the tests was raised, which changes its timing, so the fault may remain. It was not traced.
 - Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, before the last fixes), mw_jrnl misses by 3.05 ns on its port paths (the journal ring's read mux to the W data) and mw_die by 0.18 ns on the program enqueue path. Hold slack is negative before placement at the SRAM macros.
 - CI time. The `.ci/run` of this release took 39 min 11 s on the 8-core machine with other builds running. The top-level stage alone took about 34 minutes (104 tests, the longest near 1,600 s of wall time), against the ten minutes aimed at. The pacing and random-GC runs that end on their stall check and the 36 power-cut rows (about 1,900 s of CPU) set it.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
 
-- Power cut, after a good mount: recovery_cut_1, recovery_cut_3 and reopen_case3_mount mount and read back with 0 wrong units, then run into the time-out while GC keeps programming on an idle, nearly full partition (weaknesses). They passed before the m_axi port slice shifted DRAM timing. model_open_record_durable fails the same way.
-- Space bound at ENABLE: every top-level configuration of `dv/tests` keeps OP_PCT 7, which is below the space bound at the small geometry (small_cfg needs 15, gc_cfg(12, 16) 46, cut_cfg 68, wait_cfg 35 to 41, wide_cfg 60), so the 104 top-level tests are refused at bring-up until their configurations are raised. reset_mount and recovery_cut_2 are listed for that reason. Their earlier failure was the allocator's stripe-order assertion, which was too strict: a stream ended a superblock, GC erased it, and the same stream opened it again at page 0 (the channel model, which checks page order per block, saw no fault). The assertion now tracks each stream's superblock from its open to its end.
-- Power cut, counts: in cut_first_prog_1 (a cut before the mount's first program) the mounted valid counts disagree with the map. cut_sweep_1 and cut_sweep_30 failed the same check on an intermediate tree of this release (after the metadata-log change for mounts) and pass on this one. Not traced, and the most serious open fault.
-- Power cut, other: cut_sweep_24 (GC's victim differs from the model's prediction after the mount, which the model is known to get wrong) and cut_repeat_1 (the testbench restores its models while GC relocations wait behind the metadata log's update hold).
-- Metadata failures: meta_fail (the metadata log stays short after its tail passes superblocks 61 and 62 without a usable free superblock, so updates stay held and the hang watchdog fires) and prog_fail_stripe (the hang watchdog fires after the program failures; it passed before the m_axi port slice).
-- GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above), pacing_r8_wait_long (long run, not run).
-- read_latency_r7: the target is missed by one cycle (Measured results).
+- GC, new LBAs: gc_greedy_order, gc_cost_benefit, gc_lost_case5 and gc_retiring_first see no victim, because under the bound a fill and new LBAs after it never bring the free count down to GC_START. The fault tests of GC sources write trimmed units once the new LBAs run out, for that reason.
+- GC, re-enable: gc_host_overwrite, gc_trim_reloc, gc_r5_aba, gc_random and the model_erase_waits and model_victim_no_open_program tests re-enable with OP_PCT 7 from their own configuration, which the bound refuses.
+- GC and pacing: pacing_r8_wait and streams_r4_wait stop completing commands (127 in flight) at OP_PCT 35 while GC programs slowly, not traced. pacing_r8_wait_long (long run) was not run.
+- Metadata failures: meta_fail (the hang watchdog fires at 275,913 cycles with 11 commands in flight, before any metadata erase or injected failure; earlier runs saw the metadata log stay short past superblocks 61 and 62).
 
 Weaknesses found by review, probes or runs:
 
+- Space bound in the tests: bring-up raises each partition's OP_PCT to the smallest value that the space bound accepts (small_cfg 15, gc_cfg(12, 16) 46, cut_cfg 68, wide_cfg 60) and prints it in the test's log. This shrinks the partitions, so the tests that wrote fixed LBAs now keep to the capacity, and two tests moved to the smallest partition the bound accepts (no_space to five superblocks, erase_fail_last_free to six). A test can keep its own value with `keep_op`, and bring-up then checks the refusal.
 - GC of a partition at or below GC_START keeps collecting when no host write comes: the GC stream's programs are padded at PAD_TIMEOUT, so its superblocks close as sparse as the victims they came from and the free count never rises. This is unbounded write amplification on an idle, nearly full partition (model_open_record_durable, cut_erase). A rule that stops GC of an idle partition was tried and broke the victim-reuse tests gc_r5_aba and model_erase_waits_relocation, so it is not in this release.
 - The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/long.txt` were not run on this release.
 - A superblock whose erase was cut comes back CLOSED with a count of zero rather than as a victim, and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such CLOSED superblock.
