@@ -304,8 +304,10 @@ task automatic check_space_refusal(tb_cfg_t c, logic [1:0] resp);
   tb_note($sformatf("enable refused by the space bound, SPACE_ERROR %b", refused));
 endtask
 
+// Raise OP_PCT to the space bound here too, so a test that enables again with its
+// own configuration writes the value that bring-up used
 function automatic logic [31:0] part_cfg_word(tb_cfg_t c, int p);
-  return c.part_enable[p] | (c.part_seq[p] << 1) | (c.part_policy[p] << 2) | (c.part_op[p] << 8);
+  return c.part_enable[p] | (c.part_seq[p] << 1) | (c.part_policy[p] << 2) | (op_used(c, p) << 8);
 endfunction
 
 // Data units of a superblock: four per plane page of every good member but one
