@@ -45,20 +45,23 @@ into each die operation.
 | Seven stream contexts, striping channel first, multi-plane programs, 16-byte OOB, PAD_TIMEOUT, close after the last update | built |
 | Row parity in eight accumulators on the 256-bit master | built |
 | Reconstruction of an uncorrectable unit from the rest of its row, or from the row's accumulator while the row is open | built |
-| GC: greedy and cost-benefit victims (never a full superblock by policy), RETIRING first, relocation by CAS, LOST commits, erase gate, erase-failure retirement, pacing | built; the free-space-wait target is missed and GC of an idle, nearly full partition does not stop (known issues) |
-| Static wear leveling through GC's victim selection when the erase-count spread passes WL_THRESHOLD | built |
-| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten | built |
+| GC: greedy and cost-benefit victims, RETIRING first, relocation by CAS, LOST commits, erase gate, erase-failure retirement, pacing with a limit proportional to the victim's capacity | built |
+| GC space rules: a minimum gain per policy victim (greedy falls back past a short bucket head), room for the copies above the last free superblock, no GC-stream padding while copies are on their way, NO_SPACE when GC has no victim, SET_ASIDE for victims that cannot reach zero | built; the free-space-wait target is missed (known issues) |
+| Space bound: ENABLE refused when OP_PCT cannot hold the open superblocks, GC_START free superblocks and the minimum gain, later losses in PART_SPACE and the SPACE_LOW interrupt | built |
+| Static wear leveling through GC's victim selection when the erase-count spread passes WL_THRESHOLD, nominations alternating with policy victims and paced outside the debt | built |
+| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again | built; a program failure with further programs queued loses data (known issues) |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
 | Round-robin checkpoint of every metadata item and the metadata range as a circular log | built |
-| Power-fail flush of the journal ring through one power-fail program | built |
+| Power-fail flush of the journal ring through one power-fail program, two erased metadata superblocks kept in reserve, no erase after the warning | built |
+| FORMAT refused when the metadata range cannot hold a checkpoint round | built |
 | Per-die read and program/erase queues, read payloads in one SRAM per channel, read merging, read retry, READ-first channel arbitration, GC reads behind host reads with a bounded hold-off | built |
 | Bad-block table and member masks | built |
 | Registers, interrupts, superblock information window, factory bad-block load window | built |
 | m_axi outputs driven from registers (a two-entry slice on every channel, two cycles more per DRAM round trip) | built |
 | Statistics counters with clear-on-read and saturating totals, limit interrupt | built |
-| Mount: OOB scan of the metadata range into a recovery directory in DRAM, newest intact copy of every item, item loads, erase of unused metadata superblocks, journal restart in a new mount epoch | built |
-| Mount replay: journal walk by first sequence through the directory, per-item label filter of the map, bitmap, count and superblock effects, SEQ_APPEND write pointers, close of open superblocks and GC collection of their unfinished rows before READY | built; nine power-cut tests fail, one of them with counts that disagree with the map after the mount (known issues) |
+| Mount: OOB scan of the metadata range into a recovery directory in DRAM, newest intact copy of every item, item loads, erase of unused metadata superblocks, journal restart in a new 16-bit mount epoch | built; a full 2^30-unit map and journals past 131,072 records are not supported (known issues) |
+| Mount replay: journal walk by first sequence through the directory, per-item label filter of the map, bitmap, count and superblock effects, SEQ_APPEND write pointers, close of open superblocks and GC collection of their unfinished rows, and of RETIRING superblocks left by an earlier mount, before READY | built; power-cut tests that fail are listed (known issues) |
 
 The specification is [doc/interface.rst](doc/interface.rst). The plan review and the project's
 tests for each finding are in [doc/design_review.rst](doc/design_review.rst), and the protocol
@@ -168,7 +171,10 @@ arbiter of mw_wear is gone. A second draw added five rows for the GC unit, the r
 and the checkpoint (M31 to M35), and later draws five for the mount units (M36 to M40). M36 left
 the table when its line went away in the split of the journal replay, and M33 and M39 when the
 parity master sharing moved into mw_par_axi and the mount's erase engine became the shared
-mw_jrnl_erase. M41 and M42 were drawn for the same units in their place.
+mw_jrnl_erase. M41 and M42 were drawn for the same units in their place. M07 left the table
+when the read stage of mw_cmd was reworked for the read latency and its line went away. No
+rows have been drawn yet for the RTL added in this release (the GC space rules, the space
+bound, the program cancellation, the power-fail reserve and the FORMAT check).
 
 | result | rows |
 |---|---|
@@ -216,7 +222,7 @@ Other figures:
 | journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 101 times with copy bursts open | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
-| decode to first die operation inside mw_cmd, map hit | 4 cycles | `make test` (unit_cmd) |
+| decode to first die operation inside mw_cmd, map hit | 4 cycles, and 4 cycles from the descriptor's last R beat (6 before the decode moved onto that beat) | `make test` (unit_cmd) |
 | mw_die, read request to READ header, read slot free | 3 cycles | `make test` (unit_die) |
 | Murphi protocol model, safe, bounded at 30 steps | 4,652,004 states, 80 s | `make model` |
 | Murphi pipeline model, safe, bounded at 8 cycles | 856,615 states, 17 s | `make model` |
@@ -225,19 +231,21 @@ Other figures:
 Synthesis with the OpenROAD flow on IHP SG13G2 (`syn/config.mk`, `syn/constraint.sdc`), clock
 period 15.625 ns, every port with a maximum delay of 30% of the period and a minimum of 0, slow
 corner (1.08 V, 125 °C), after synthesis only. Every RAM wrapper above 4,096 bits maps to
-SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, before the last merges.
+SG13G2 SRAM macros. Each row was run on the unit's RTL of the day. The rows of mw_cmd, mw_alloc,
+mw_gc, mw_jrnl and mw_die were run on their branches of this release before the merge, and the
+small fixes made at the merge (mw_gc's pad status, mw_alloc's host floor) were not synthesized.
 
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
-| mw_cmd | 150,406 | 5 | +3.53 ns, none failing | descriptor RAM to the write stage's unit output, 51 levels | `make synth UNIT=mw_cmd` |
-| mw_alloc | 125,111 | 7 | +1.42 ns, none failing | `cfg_i` to `wr_unit_ready_o`, 40 levels, register to register +5.77 ns | `make synth UNIT=mw_alloc` |
+| mw_cmd | 145,903 (150,406 before this release) | 5 | +2.93 ns, none failing | `cfg_i` to the fetch ring head, register to register +3.25 ns | `make synth UNIT=mw_cmd` |
+| mw_alloc | 127,444 (125,111 before this release) | 7 | +1.25 ns, none failing | `cfg_i` to `wr_unit_ready_o` | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
-| mw_gc | 148,664 | 1 | +0.03 ns, none failing | | `make synth UNIT=mw_gc` |
+| mw_gc | 180,628 (148,664 before this release) | 1 | +1.26 ns, none failing | register to register +3.33 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 175,804 | 0 | -2.34 ns, 26 failing endpoints, all at ports | `cfg_i` to the mount's `mount_axi_req_o` (79 levels), register to register +0.20 ns | `make synth UNIT=mw_jrnl` |
+| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 175,804 (176,097 before this release) | 0 | -2.34 ns, 26 failing endpoints, all at ports | `cfg_i` to the mount's `mount_axi_req_o` (79 levels), register to register +0.20 ns | `make synth UNIT=mw_jrnl` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 79,747 | 9 | +1.90 ns, none failing | tag RAM to the statistics output, register to register +3.13 ns | `make synth UNIT=mw_mapc` |
-| mw_die | 351,048 | 16 | +1.79 ns, none failing | `pwr_fail_i` to `slot_rd_o`, 38 levels, register to register +4.70 ns | `make synth UNIT=mw_die` |
+| mw_die | 351,048 (370,354 before this release) | 16 | +1.79 ns, none failing | `pwr_fail_i` to `slot_rd_o`, 38 levels, register to register +4.70 ns | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
 | mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
 
