@@ -274,41 +274,39 @@ mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice w
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- Going on in the same metadata superblock after a failed metadata program. Each failure costs the rest of its metadata superblock, so a small metadata range can run short after a few failures (prog_fail hung that way on a tree of this release and passes on this one).
-- Journaling the retirement after a failed metadata program. It stays volatile until the next checkpoint copies the bad-block table.
+- Mount of a full 2^30-unit map and of a journal that spans 131,072 records or more since the oldest label. The mount supports at most 131,072 map segments (2^27 map indexes) and ends with MOUNT_ERROR beyond that, and the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early past that span (possible with CKPT_RATE 0).
+- Going on in the same metadata superblock after a failed metadata program, and journaling that retirement at once. Each failure costs the rest of its metadata superblock, and the retirement stays volatile until the next checkpoint copies the bad-block table (meta_fail, prog_fail).
+- STAT_GC_SET_ASIDE, which the specification names, has no register yet. A SET_ASIDE superblock is seen in the superblock window and in PART_SPACE only.
+- Mutant rows for the RTL added in this release (Mutation tests).
 
 Targets missed or not shown:
 
-- The free-space wait at 7% OP (2,000 cycles). pacing_r8_wait runs at 60 superblocks of 4 pages, where the 7% spare is taken by the free pool and the open superblocks, so victims hold 106 to 112 of 112 units, each host unit waits for about a hundred GC units under the pacing rule, and STAT_WAIT_MAX saturates at 65,535. At the requirements' small geometry (64 blocks of 64 pages) the spare of 60 superblocks is 4.2 superblocks, of which the free pool and the three open streams of a partition take about 3.3 (a calculation, not a run). A trial at 64 pages with a fixed pacing limit, not part of this release, read STAT_WAIT_MAX 48,032 and ran out of free superblocks, because GC chose four nearly full victims in a row whose copies needed more room than the free pool held. Choosing a victim only while its copies fit in the free pool is the change the measurements point to.
-- Recovery of every flushed write after a cut is shown in the tests listed under Measured results. cut_first_prog_1 reads every unit back right but fails its count check (below).
-- Standard cells (400,000 for the whole mw_top): mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, but every other structure of a channel (read group keys, program queues, completion and unit beat FIFOs, header and staging registers) holds less than 4,096 bits, so the RAM wrappers would still map it to flops. The OOB that read completions and program beats carry (16 bytes each) is most of those bits.
-- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, before the last fixes), mw_jrnl misses by 2.34 ns on the port paths from `cfg_i` to the mount's DRAM requests. Hold slack is negative before placement at the SRAM macros.
-- CI time. The `.ci/run` of this release took 39 min 11 s on the 8-core machine with other builds running. The top-level stage alone took about 34 minutes (104 tests, the longest near 1,600 s of wall time), against the ten minutes aimed at. The pacing and random-GC runs that end on their stall check and the 36 power-cut rows (about 1,900 s of CPU) set it.
+- The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (512 superblocks at 7%, die times scaled to one unit per 164 cycles over four dies), was not run, because its fill alone takes about 48 M cycles, and gc_copy_rate_32 (32 dies, unscaled) stopped partway at about one unit per 400 cycles. Both are in `make regress`.
+- Standard cells (400,000 for the whole mw_top). The last flat run of `make synth`, on an earlier tree, read 1,209,723 cells. A run started on this release's starting tree was stopped after 2 h 45 min in ABC without a result. mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, and every other structure of a channel holds less than 4,096 bits, so the RAM wrappers would still map it to flops. mw_gc grew to 180,628 with the space rules.
+- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl misses by 2.34 ns on 26 port paths from `cfg_i` to the mount's DRAM requests (79 levels). Hold slack is negative before placement at the SRAM macros.
 
-Failing tests, listed with their reasons in `dv/tests/known_failing.txt` so that they do not fail CI:
+Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
-- Power cut, after a good mount: recovery_cut_3 and reopen_case3_mount mount and read back with 0 wrong units, then run into the time-out while GC keeps programming on an idle, nearly full partition (weaknesses). They passed before the m_axi port slice shifted DRAM timing. model_open_record_durable fails the same way. recovery_cut_1 failed the same way and passes again since the journal's append and ring timing changed, with the GC weakness still open.
-- Power cut, assertion: in reset_mount and recovery_cut_2 the allocator's stripe-order assertion (a stream's programs in one superblock advance in page order) fires in the traffic after a good mount. Whether the assertion is too strict for a reopened superblock or a stream programs out of order is not traced.
-- Power cut, counts: cut_first_prog_1 (a cut before the mount's first program). The mount rose READY without collecting the RETIRING superblocks that the cut mount had closed, and GC moved them while the test compared counts with the map. The mount now collects them first. The check still reads counts while GC relocations that the short metadata log held after READY commit, as in cut_repeat_1, and the read-back after traffic finds every count equal to the map.
-- Power cut, other: cut_sweep_24 (GC's victim differs from the model's prediction after the mount, which the model is known to get wrong) and cut_repeat_1 (the testbench restores its models while GC relocations wait behind the metadata log's update hold).
-- Metadata failures: meta_fail (three failed metadata programs retire three of its four two-member metadata superblocks, and the last one cannot hold the round that lets the log reclaim, so the hang watchdog fires) and prog_fail_stripe (the hang watchdog fires after the program failures; it passed before the m_axi port slice).
-- GC and pacing: pacing_r8_wait, streams_r4_wait and gc_random (the free-space wait above), pacing_r8_wait_long (the same slow writes, then the mw_jrnl_log assertion a_seal_room at about 2,485,000 cycles, not traced).
-- read_latency_r7: the target is missed by one cycle (Measured results).
+- Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random (the target above), pacing_r8_wait_long and gc_copy_rate_32 (not run to the end), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error), gc_reserve_one (reaches its cycle limit with commands in flight after the host floor went in, not traced).
+- Tests not yet fitted to the space bound: gc_lost_case5 and gc_retiring_first (at the raised OP_PCT the fill never brings the free count to GC_START, so GC never starts), gc_random (reads past the capacity that its mode change leaves).
+- wear_level: the reference model reports a policy victim whose gain is below MIN_GAIN and a victim that differs from its prediction. Not traced to the model or the RTL.
+- Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the metadata stream had restarted in the last erased metadata superblock, so flushed writes are lost. meta_prog_fail_cut finds counts that disagree with the map after a failed metadata program and a cut, and GC then erases superblocks that the map still points into. Both are data loss after a cut and the most serious open faults.
+- Failures: meta_fail (the metadata range runs out after failed metadata programs, above), prog_fail_queued (commands stay in flight after the program failure at partitions of 8 superblocks; not traced on this tree).
+- many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
 
 Weaknesses found by review, probes or runs:
 
-- GC of a partition at or below GC_START keeps collecting when no host write comes: the GC stream's programs are padded at PAD_TIMEOUT, so its superblocks close as sparse as the victims they came from and the free count never rises. This is unbounded write amplification on an idle, nearly full partition (model_open_record_durable, cut_erase). A rule that stops GC of an idle partition was tried and broke the victim-reuse tests gc_r5_aba and model_erase_waits_relocation, so it is not in this release.
-- The power-cut sweeps keep live data at 20 to 32% of the partition, because above about a third GC never lifts the free count past GC_START after a mount (above). Cuts under a nearly full partition and in SEQ_APPEND partitions are not covered. "GC, checkpoint and erases running at the cut" means that each was seen on a die port within the 15,000 cycles before the cut. The 70 further sweep seeds and the other long power-cut rows in `dv/tests/regress.txt` were not run on this release.
-- A superblock whose erase was cut comes back CLOSED with a count of zero rather than as a victim, and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such CLOSED superblock.
-- Mount: the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early when the journal since the oldest label spans 131,072 records or more (possible with CKPT_RATE 0). At most 131,072 map segments (2^27 map indexes) are supported, so a full 2^30 map ends with MOUNT_ERROR. A full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount, and with them at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
-- The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash.
+- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
+- The FORMAT check of the metadata range assumes every metadata block is good and counts no pad units. It is not monotonic in the range: a range of four superblocks can pass where five fail, because the power-fail reserve starts at five.
+- The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
+- A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
+- Mount: a full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
+- The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) was not run.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts.
-- A victim with two uncorrectable units in one parity group is never erased and holds one of the four victim slots, so four such victims stop GC. A victim that makes no progress is retried with a full bitmap pass every 4,096 cycles.
-- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing. No top-level test yet forces the flush into the reserve. The whole ring goes in one program on one die. Erases are dropped at the warning, so when the erase of the superblock it would use is still queued, nothing is sent. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
-- With a full 2^30-unit map a checkpoint round is about 1.08 million items, more than one metadata superblock holds. The block does not check the metadata range against the round.
-- STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own and runs only while free space is at or below GC_START.
-- In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short, with the metadata stream held at the log's oldest superblock, and the log-wrap phase after it stopped at 3 of 6 log erases for 400,000 cycles. The phase runs near the end of the test instead. Not traced, and possibly the fault seen in meta_fail.
-- The map cache sustains one miss per 6.08 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs.
+- The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, which was not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
+- STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
+- In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced, and possibly the fault seen in meta_fail.
+- The map cache sustains one miss per 6.08 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs. A host read lookup waits a cycle at the map cache's intake behind a map update in its first stage.
 - Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle.
 - The largest modules (mw_gc_copy, mw_alloc, mw_gc, mw_par) have 609 to 654 non-blank, non-comment lines with their port lists and assertions, at the house limit of about 600 lines of logic.
-- The protocol models are checked to a bounded depth only (30 steps and 8 cycles), and their progress property is not checked.
+- The protocol models are checked to a bounded depth only (30 steps and 8 cycles), and their progress property is not checked. The GC space rules, the power-fail reserve and the program cancellation have no protocol model.
