@@ -120,11 +120,11 @@ First round
      - critical
      - V and I are latched at victim selection, and the debt limit grows with
        the free count above GC_RESERVE.
-     - ``pacing_r8_wait`` (failing: STAT_WAIT_MAX reached 65,535 at 60
-       superblocks, whose 7% spare the free pool and the open superblocks
-       mostly take) and ``pacing_r8_wait_long`` at 240 superblocks (not run
-       yet). The pacing hold is checked by ``dv/unit/gc`` and
-       ``dv/unit/alloc``.
+     - ``pacing_r8_wait`` (failing: STAT_WAIT_MAX 28,811 cycles at 60
+       superblocks and the 18% OP that the space bound accepts there) and
+       ``pacing_r8_wait_long`` at 512 superblocks and 7% (in ``make
+       regress``, not run yet). The pacing hold is checked by
+       ``dv/unit/gc`` and ``dv/unit/alloc``.
    * - R9
      - The power-fail flush waited for the update pipeline to drain, which
        needed journal ring space that only the flush could free.
@@ -164,7 +164,7 @@ First round
        the journal span that mount must replay as functions of CKPT_RATE and
        capacity.
      - ``mount_r12_time`` reports the mount time of the small geometry after a
-       flushed fill (in ``make measure``, outside CI)
+       flushed fill
 
 The reviewers checked and found sound: relocation by compare-and-swap against
 host overwrites and TRIM through per-line order in the map cache, the WRITE and
@@ -289,10 +289,12 @@ below.
    * - A TRIM across units under relocation
      - ``gc_trim_reloc``
    * - A program failure mid-stripe
-     - ``prog_fail_stripe`` (failing): every acknowledged write reads back,
-       the superblock retires, GC collects it first and its erase leaves the
-       failed block out. ``prog_fail`` and ``meta_fail`` (failing) inject
-       random data and metadata program failures.
+     - ``prog_fail_stripe``: every acknowledged write reads back, the
+       superblock retires, GC collects it first and its erase leaves the
+       failed block out. ``prog_fail_queued`` (failing) fails a program with
+       further programs of its superblock queued on the die. ``prog_fail``
+       and ``meta_fail`` (both failing) inject random data and metadata
+       program failures.
    * - Power cut during a checkpoint or an erase
      - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2``.
        ``cut_meta_prog_<n>`` cuts inside a program of a metadata page and
