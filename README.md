@@ -190,7 +190,7 @@ measured.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | met with no margin: idle die 10 cycles, under program traffic on the same channel 10 cycles (9 and 9 before the m_axi port slice) | `make test` (read_latency_r7) |
+| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | met: idle die 8 cycles, under program traffic on the same channel 8 to 9 cycles (10 and 10 to 11 before the decode moved onto the descriptor's R beat) | `make test` (read_latency_r7) |
 | update pipeline at a 90% map-cache hit rate, with the journal-space credit | 1 unit per 16 cycles | 4.36 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
 | update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing bounded by program time, so only an upper bound | `make measure` (update_rate) |
 | map-cache hit latency | 3 cycles (plan budget) | 3 cycles | `make test` (unit_mapc) |
@@ -201,19 +201,22 @@ measured.
 | the same at 32 dies | 64,000 cycles | 17 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 818 cycles, TRIM cut after 569 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
-| free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | missed: STAT_WAIT_MAX saturates at 65,535 at 60 superblocks of 4 pages, where victims hold 106 to 112 of 112 units (known issues) | `make test` (pacing_r8_wait) |
-| every flushed write restored after a cut | all | met in 29 of the 30 power-cut sweeps (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_2 (four rounds, three cuts inside the mount), the cuts placed in a metadata program, a metadata erase and the power-fail program, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units of 168 to 1,248 read back, counts matched. Not met in cut_first_prog_1 (counts disagree with the map after the mount); recovery_cut_2 and 3, reopen_case3_mount and reset_mount mount and read back right but fail afterwards (known issues) | `make test` (cut_sweep_1 to cut_sweep_5, cut_repeat_2, cut_meta_prog_1, cut_meta_erase_1, cut_pf_flush_1), `make regress` (cut_sweep_6 to cut_sweep_30) |
-| mount time (plan review R12) | reported | 1,019,006 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 142,692 to 252,579 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
+| free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%, which the space bound refuses at the small geometry: STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18% OP, fast die times; the run at 512 superblocks and 7% was not run (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
+| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) and meta_prog_fail_cut (counts disagree with the map after the mount) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
+| mount time (plan review R12) | reported | 1,078,178 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 139,457 to 259,137 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 525 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
 
 | figure | measured | make target |
 |---|---|---|
-| write throughput at 32 dies, 32-unit writes | 280,476 units/s | `make test` (throughput_r11) |
-| write throughput at 32 dies, 4 KiB writes | 89,376 units/s | `make test` (throughput_r11) |
+| write throughput at 32 dies, 32-unit writes | 280,487 units/s, die utilization 77.5% mean | `make test` (throughput_r11) |
+| write throughput at 32 dies, 4 KiB writes | 88,877 units/s | `make test` (throughput_r11) |
 | reconstruction of two uncorrectable plane pages | 8 units rebuilt with the right data, 56 member reads | `make test` (recon_read) |
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
+| GC of an idle partition after the writes stop | 1 victim against the bound of 16 (I0 417, MIN_GAIN 32), then no further program | `make test` (gc_idle_quiet) |
+| erases queued at the power-fail warning | 2 of 4 erases of a victim queued, 0 erase headers offered after the warning | `make test` (pf_erase_queued) |
+| programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued, which fails on a later check) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
 | journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, erase counts end at 1 to 4, STAT_GC_VICTIM equal to the victims seen | `make test` (wear_level) |
