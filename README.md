@@ -108,6 +108,12 @@ with `JOBS` if you set it. Each stage prints its wall time when it ends, and `ma
 them again at the end (lint, top-level build, top-level tests, elab, unit tests, mutants and
 the total), as it writes them to `build/ci_times.txt`.
 
+The `.ci/run` of this release, from a clean clone with an empty HOME on the 8-core machine with
+nothing else running, took 16 min 56 s: lint 13 s, elab 17 s, top-level build 55 s, top-level
+tests 614 s (83 passed, 13 known failures skipped), unit tests 704 s and mutants 299 s side by
+side, 1,016 s for `make ci`. On 2 cores the same run is about 59 minutes by a longest-first
+packing of the CPU times in `dv/tests/top_times.txt`, a calculation that was not run.
+
 `scripts/run_top_tests.sh` starts the longest top-level tests first, by the CPU times in
 `dv/tests/top_times.txt`, and the tests without a time ahead of them. You can run single tests
 with `scripts/run_top_tests.sh build dv/tests/top_tests.txt <test> ...`, which runs a
