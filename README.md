@@ -49,7 +49,7 @@ into each die operation.
 | GC space rules: a minimum gain per policy victim (greedy falls back past a short bucket head), room for the copies above the last free superblock, no GC-stream padding while copies are on their way, NO_SPACE when GC has no victim, SET_ASIDE for victims that cannot reach zero | built; the free-space-wait target is missed (known issues) |
 | Space bound: ENABLE refused when OP_PCT cannot hold the open superblocks, GC_START free superblocks and the minimum gain, later losses in PART_SPACE and the SPACE_LOW interrupt | built |
 | Static wear leveling through GC's victim selection when the erase-count spread passes WL_THRESHOLD, nominations alternating with policy victims and paced outside the debt | built |
-| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again | built; a program failure with further programs queued loses data (known issues) |
+| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again | built; prog_fail and prog_fail_queued fail, prog_fail as a regression of this release (known issues) |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
 | Round-robin checkpoint of every metadata item and the metadata range as a circular log | built |
