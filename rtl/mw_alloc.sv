@@ -495,16 +495,10 @@ module mw_alloc
   logic [1:0] gc_short;
   logic [1:0] gc_short_last;
 
-  logic [SbWidth:0] host_floor;
-
-  assign host_floor = (({1'b0, cfg_i.gc_start} >= (SbWidth + 1)'(2)) &&
-                       ({1'b0, cfg_i.gc_reserve} < (SbWidth + 1)'(2))) ? (SbWidth + 1)'(2) :
-                                                                          {1'b0, cfg_i.gc_reserve};
-
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       host_short[p] = (free_count_i[p] == '0) ||
-                      (gc_status_i.no_victim[p] && (free_count_i[p] <= host_floor));
+                      (gc_status_i.no_victim[p] && (free_count_i[p] <= host_open_floor(cfg_i)));
       gc_short[p] = (free_count_i[p] <= (SbWidth + 1)'(1));
       gc_short_last[p] = (free_count_i[p] == '0);
     end

@@ -225,14 +225,6 @@ module mw_alloc_open
   logic                   pick_valid;
   logic [StreamWidth-1:0] pick;
 
-  // Keep two free superblocks from the host streams whenever GC runs at two, because
-  // the GC stream opens one only while two are free and keeps the last.
-  logic [      SbWidth:0] host_floor;
-
-  assign host_floor = (({1'b0, cfg_i.gc_start} >= (SbWidth + 1)'(2)) &&
-                       ({1'b0, cfg_i.gc_reserve} < (SbWidth + 1)'(2))) ? (SbWidth + 1)'(2) :
-                                                                          {1'b0, cfg_i.gc_reserve};
-
   // Host streams pop only above the GC reserve. GC streams leave the last free
   // superblock to a stream that lost a program and to the mount's collection.
   always_comb begin
@@ -243,7 +235,7 @@ module mw_alloc_open
         eligible[s] = want_i[s] && (last_free_i[s] ? (free_count_i[s/3] != '0) :
                                                      (free_count_i[s/3] > (SbWidth + 1)'(1)));
       end else begin
-        eligible[s] = want_i[s] && (free_count_i[s/3] > host_floor);
+        eligible[s] = want_i[s] && (free_count_i[s/3] > host_open_floor(cfg_i));
       end
     end
     pick_valid = 1'b0;

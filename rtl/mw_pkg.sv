@@ -305,6 +305,15 @@ package mw_pkg;
     logic [MemberWidth:0]     min_members;
   } cfg_t;
 
+  // Free superblocks below which host streams open none. Two are kept whenever GC
+  // starts at two, because the GC stream opens one only while two are free.
+  function automatic logic [SbWidth:0] host_open_floor(cfg_t cfg);
+    if ((cfg.gc_start >= SbWidth'(2)) && (cfg.gc_reserve < SbWidth'(2))) begin
+      return (SbWidth + 1)'(2);
+    end
+    return {1'b0, cfg.gc_reserve};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // AXI4 and AXI4-Lite bundles (request: manager outputs, response: subordinate outputs)
   // ---------------------------------------------------------------------------
