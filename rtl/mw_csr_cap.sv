@@ -215,6 +215,10 @@ module mw_csr_cap
   end
 
   // Serial shift-add multiply, one multiplier bit per cycle
+  // Shift-add multiplier shared by the capacity and metadata checks
+  logic mul_busy;
+  assign mul_busy = ((state_q == CapMul) || (state_q == MetaMul)) && (mult_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q         <= CapIdle;
@@ -245,40 +249,47 @@ module mw_csr_cap
         checked_valid_q <= '0;
       end
 
-      unique case (state_q)
-        CapIdle: begin
-          monitor_q <= 1'b0;
-          if (start_i) begin
-            state_q <= CapCheck;
-          end else if (monitor_i && mon_want) begin
-            monitor_q <= 1'b1;
-            part_q    <= mon_part;
-            count_q   <= usable_i[mon_part];
-            state_q   <= CapBound;
+      // Step the multiplier until its last bit is used
+      if (mul_busy) begin
+        if (mult_q[0]) begin
+          acc_q <= acc_q + mcand_q;
+        end
+        mcand_q <= mcand_q << 1;
+        mult_q  <= mult_q >> 1;
+      end else begin
+        unique case (state_q)
+          CapIdle: begin
+            monitor_q <= 1'b0;
+            if (start_i) begin
+              state_q <= CapCheck;
+            end else if (monitor_i && mon_want) begin
+              monitor_q <= 1'b1;
+              part_q    <= mon_part;
+              count_q   <= usable_i[mon_part];
+              state_q   <= CapBound;
+            end
           end
-        end
 
-        CapCheck: begin
-          geo_ok_q     <= geo_ok && meta_ok && (&part_ok) && parts_apart;
-          part_q       <= 1'b0;
-          span_q       <= SpanWidth'(members_m1) * SpanWidth'(pages);
-          bound_fail_q <= '0;
-          below_q      <= '0;
-          meta_fail_q  <= 1'b0;
-          state_q      <= CapLoad;
-        end
+          CapCheck: begin
+            geo_ok_q     <= geo_ok && meta_ok && (&part_ok) && parts_apart;
+            part_q       <= 1'b0;
+            span_q       <= SpanWidth'(members_m1) * SpanWidth'(pages);
+            bound_fail_q <= '0;
+            below_q      <= '0;
+            meta_fail_q  <= 1'b0;
+            state_q      <= CapLoad;
+          end
 
-        CapLoad: begin
-          stage_q <= '0;
-          acc_q   <= '0;
-          mcand_q <= ProductWidth'(sb_count);
-          mult_q  <= MultWidth'(members_m1);
-          count_q <= sb_count;
-          state_q <= (cfg_i.part[part_q].enable && geo_ok_q) ? CapMul : CapNext;
-        end
+          CapLoad: begin
+            stage_q <= '0;
+            acc_q   <= '0;
+            mcand_q <= ProductWidth'(sb_count);
+            mult_q  <= MultWidth'(members_m1);
+            count_q <= sb_count;
+            state_q <= (cfg_i.part[part_q].enable && geo_ok_q) ? CapMul : CapNext;
+          end
 
-        CapMul: begin
-          if (mult_q == '0) begin
+          CapMul: begin
             // Start the next stage from this product. Stage 2 also takes the
             // four units of a plane page.
             acc_q   <= '0;
@@ -293,75 +304,67 @@ module mw_csr_cap
             end else begin
               mult_q <= next_mult;
             end
-          end else begin
-            if (mult_q[0]) begin
-              acc_q <= acc_q + mcand_q;
+          end
+
+          // Too few superblocks or too few pages fail at once, without the product
+          CapBound: begin
+            stage_q <= BoundStage;
+            acc_q   <= '0;
+            mcand_q <= ProductWidth'(bound_step);
+            mult_q  <= MultWidth'(count_q - reserve_sb);
+            if (count_above && step_ok) begin
+              state_q <= CapMul;
+            end else begin
+              bound_fail_q[part_q] <= 1'b1;
+              state_q <= monitor_q ? MonDone : CapNext;
             end
-            mcand_q <= mcand_q << 1;
-            mult_q  <= mult_q >> 1;
           end
-        end
 
-        // Too few superblocks or too few pages fail at once, without the product
-        CapBound: begin
-          stage_q <= BoundStage;
-          acc_q   <= '0;
-          mcand_q <= ProductWidth'(bound_step);
-          mult_q  <= MultWidth'(count_q - reserve_sb);
-          if (count_above && step_ok) begin
-            state_q <= CapMul;
-          end else begin
-            bound_fail_q[part_q] <= 1'b1;
-            state_q <= monitor_q ? MonDone : CapNext;
+          // Record the check, unless a disable came meanwhile
+          MonDone: begin
+            if (monitor_i) begin
+              checked_valid_q[part_q] <= 1'b1;
+              checked_q[part_q]       <= count_q;
+              below_q[part_q]         <= bound_fail_q[part_q];
+              below_rise_q            <= bound_fail_q[part_q] && !below_q[part_q];
+            end
+            state_q <= CapIdle;
           end
-        end
 
-        // Record the check, unless a disable came meanwhile
-        MonDone: begin
-          if (monitor_i) begin
-            checked_valid_q[part_q] <= 1'b1;
-            checked_q[part_q]       <= count_q;
-            below_q[part_q]         <= bound_fail_q[part_q];
-            below_rise_q            <= bound_fail_q[part_q] && !below_q[part_q];
+          CapNext: begin
+            if (!(cfg_i.part[part_q].enable && geo_ok_q)) begin
+              capacity_q[part_q]   <= '0;
+              bound_fail_q[part_q] <= 1'b0;
+            end
+            if (part_q) begin
+              state_q <= geo_ok_q ? MetaItems : CapFinal;
+            end else begin
+              part_q  <= 1'b1;
+              state_q <= CapLoad;
+            end
           end
-          state_q <= CapIdle;
-        end
 
-        CapNext: begin
-          if (!(cfg_i.part[part_q].enable && geo_ok_q)) begin
-            capacity_q[part_q]   <= '0;
-            bound_fail_q[part_q] <= 1'b0;
+          MetaItems: begin
+            items_q <= round_items;
+            state_q <= MetaLoad;
           end
-          if (part_q) begin
-            state_q <= geo_ok_q ? MetaItems : CapFinal;
-          end else begin
-            part_q  <= 1'b1;
-            state_q <= CapLoad;
+
+          // Room for the round is (stream_sb - 2) metadata superblocks of SB_UNITS each
+          MetaLoad: begin
+            acc_q       <= '0;
+            mcand_q     <= ProductWidth'({span_q, 2'b00});
+            mult_q      <= MultWidth'(stream_sb - 2'd2);
+            meta_rate_q <= 1'b0;
+            if (stream_sb > (SbWidth + 1)'(2)) begin
+              state_q <= MetaMul;
+            end else begin
+              meta_fail_q <= 1'b1;
+              state_q     <= CapFinal;
+            end
           end
-        end
 
-        MetaItems: begin
-          items_q <= round_items;
-          state_q <= MetaLoad;
-        end
-
-        // Room for the round is (stream_sb - 2) metadata superblocks of SB_UNITS each
-        MetaLoad: begin
-          acc_q       <= '0;
-          mcand_q     <= ProductWidth'({span_q, 2'b00});
-          mult_q      <= MultWidth'(stream_sb - 2'd2);
-          meta_rate_q <= 1'b0;
-          if (stream_sb > (SbWidth + 1)'(2)) begin
-            state_q <= MetaMul;
-          end else begin
-            meta_fail_q <= 1'b1;
-            state_q     <= CapFinal;
-          end
-        end
-
-        // Check N + ceil(N / rate) <= room as N <= rate * (room - N)
-        MetaMul: begin
-          if (mult_q == '0) begin
+          // Check N + ceil(N / rate) <= room as N <= rate * (room - N)
+          MetaMul: begin
             acc_q       <= '0;
             mcand_q     <= acc_q - ProductWidth'(items_q);
             mult_q      <= MultWidth'(ckpt_rate);
@@ -370,23 +373,17 @@ module mw_csr_cap
               meta_fail_q <= (acc_q < ProductWidth'(items_q));
               state_q     <= CapFinal;
             end
-          end else begin
-            if (mult_q[0]) begin
-              acc_q <= acc_q + mcand_q;
-            end
-            mcand_q <= mcand_q << 1;
-            mult_q  <= mult_q >> 1;
           end
-        end
 
-        CapFinal: begin
-          ok_q    <= geo_ok_q && (&map_ok) && map_apart && !(|bound_fail_q);
-          done_q  <= 1'b1;
-          state_q <= CapIdle;
-        end
+          CapFinal: begin
+            ok_q    <= geo_ok_q && (&map_ok) && map_apart && !(|bound_fail_q);
+            done_q  <= 1'b1;
+            state_q <= CapIdle;
+          end
 
-        default: state_q <= CapIdle;
-      endcase
+          default: state_q <= CapIdle;
+        endcase
+      end
 
       // An enable takes the multiplier from a check in progress
       if (start_i && monitor_q) begin
