@@ -1568,7 +1568,7 @@ task automatic gc_random_run(string name, tb_cfg_t c, int rounds, int modes);
     check_map_dram();
     if (m < modes) gc_mode_change(cfg);
   end
-  gc_quiet_check(0, 2048);
+  gc_quiet_check(0, int'(hst.part_capacity[0]) < 2048 ? int'(hst.part_capacity[0]) : 2048);
   gc_summary(name, 4 * (modes + 1));
 endtask
 
