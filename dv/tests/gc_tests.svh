@@ -283,14 +283,21 @@ endtask
 // Fresh LBAs after the shaped range, then the fresh range written again, until
 // every shaped superblock has been chosen. The space bound keeps the free count
 // above GC_START after one pass over the capacity, so GC needs the second pass.
-task automatic write_until_chosen(int filled, int unsigned shaped[$], int limit_units);
-  int lba = filled;
+// With shuffle set the later passes take the 32-unit runs in random order, so
+// the host superblocks lose units evenly instead of emptying one after the other.
+task automatic write_until_chosen(int filled, int unsigned shaped[$], int limit_units, bit shuffle = 0);
+  int unsigned runs[$];
+  int next = 0;
   int written = 0;
   int chosen = 0;
+  for (int lba = filled; lba + 32 <= int'(hst.part_capacity[0]); lba += 32) runs.push_back(lba);
   while (chosen < shaped.size() && written < limit_units && errors == 0) begin
-    if (lba + 32 > int'(hst.part_capacity[0])) lba = filled;
-    hst.write(0, lba, 32);
-    lba += 32;
+    if (next == runs.size()) begin
+      next = 0;
+      if (shuffle) runs.shuffle();
+    end
+    hst.write(0, runs[next], 32);
+    next++;
     written += 32;
     if (written % 512 == 0) gc_drain();
     chosen = 0;
@@ -298,6 +305,27 @@ task automatic write_until_chosen(int filled, int unsigned shaped[$], int limit_
   end
   gc_drain();
   tb_note($sformatf("%0d fresh units written, %0d of %0d shaped superblocks chosen", written, chosen, shaped.size()));
+endtask
+
+// LBAs inside the partition's capacity that the model holds unmapped
+function automatic void unmapped_lbas(int part, ref int unsigned lbas[$]);
+  lbas.delete();
+  for (int lba = 0; lba < int'(hst.part_capacity[part]); lba++) begin
+    int entry = mdl_map_entry(int'(hst.part_map_base[part]) + lba);
+    if (!entry[31]) lbas.push_back(lba);
+  end
+  lbas.shuffle();
+endfunction
+
+// Write one unit of the pool, in random order, and shuffle again after each pass
+task automatic write_pool_unit(ref int unsigned pool[$], ref int next);
+  if (next == pool.size()) begin
+    next = 0;
+    pool.shuffle();
+  end
+  hst.write(0, pool[next], 1);
+  next++;
+  if (next % 256 == 0) gc_drain();
 endtask
 
 // Greedy: buckets by count, insertion order inside a bucket, zero count first
@@ -334,7 +362,7 @@ task automatic test_gc_greedy_order();
 
   // new LBAs only, so that no shaped count changes while GC picks
   shaped = '{sbs[4], sbs[1], sbs[3], sbs[5]};
-  write_until_chosen(filled, shaped, 40 * sb_capacity(0));
+  write_until_chosen(filled, shaped, 40 * sb_capacity(0), 1);
   wait_gc_idle();
   gc_summary("gc_greedy_order", 4);
   foreach (victim_log[i]) tb_note($sformatf("victim %0d: superblock %0d at cycle %0d", i, victim_log[i], victim_cycle[i]));
@@ -952,8 +980,10 @@ task automatic test_gc_lost_case5();
   int unsigned sbs[$];
   int unsigned lbas[$];
   int unsigned lost_lbas[$];
+  int unsigned pool[$];
   int filled;
-  int fresh;
+  int next = 0;
+  int written = 0;
   int victim;
   int erases;
   ppa_t bad;
@@ -986,13 +1016,15 @@ task automatic test_gc_lost_case5();
                     lost_lbas.size()));
   if (lost_lbas.size() == 0) tb_error("no live unit on the uncorrectable pages");
 
-  // collect the victim
+  // Collect the victim. The space bound leaves so much room that fresh LBAs
+  // alone never bring the free count to GC_START, so the trimmed LBAs are
+  // written back as well, over and over, in random order.
   erases = mdl_sbt_erase_count(victim);
-  fresh = filled;
-  while (mdl_sbt_erase_count(victim) == erases && fresh + 32 <= int'(hst.part_capacity[0])) begin
-    hst.write(0, fresh, 32);
-    fresh += 32;
-    if (fresh % 256 == 0) gc_drain();
+  unmapped_lbas(0, pool);
+  tb_note($sformatf("gc_lost_case5: %0d unmapped LBAs in the write pool", pool.size()));
+  while (mdl_sbt_erase_count(victim) == erases && written < 20 * sb_capacity(0) && errors == 0) begin
+    write_pool_unit(pool, next);
+    written++;
   end
   gc_drain();
   wait_gc_idle();
@@ -1027,8 +1059,11 @@ endtask
 task automatic test_gc_retiring_first();
   tb_cfg_t c = gc_cfg();
   int unsigned sbs[$];
+  int unsigned pool[$];
   int filled;
   int fresh;
+  int next = 0;
+  int written = 0;
   int open_sb = -1;
   logic [31:0] state;
   gc_fast_flash();
@@ -1063,19 +1098,22 @@ task automatic test_gc_retiring_first();
   end
   mdl_sbt_set_retiring(open_sb);
 
-  // trigger GC: the RETIRING superblock goes first although others hold fewer units
+  // Trigger GC with the unmapped LBAs written back in random order, because
+  // fresh LBAs alone leave the free count above GC_START. The RETIRING
+  // superblock goes first although others hold fewer units.
   mdl_sbt_mark();
-  while (victim_log.size() == 0 && fresh + 32 <= int'(hst.part_capacity[0])) begin
-    hst.write(0, fresh, 32);
-    fresh += 32;
-    if (fresh % 256 == 0) gc_drain();
+  unmapped_lbas(0, pool);
+  tb_note($sformatf("gc_retiring_first: %0d unmapped LBAs in the write pool", pool.size()));
+  while (victim_log.size() == 0 && written < 20 * sb_capacity(0) && errors == 0) begin
+    write_pool_unit(pool, next);
+    written++;
   end
   gc_drain();
   wait_gc_idle();
   gc_summary("gc_retiring_first", 1);
   if (victim_log.size() != 0 && victim_log[0] != open_sb)
     tb_error($sformatf("first victim %0d, expected the RETIRING superblock %0d", victim_log[0], open_sb));
-  gc_quiet_check(0, fresh);
+  gc_quiet_check(0, int'(hst.part_capacity[0]));
 endtask
 
 // Free-space wait: descriptor fetch to the die program that carries each 4 KiB write
