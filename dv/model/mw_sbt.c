@@ -500,12 +500,18 @@ int mdl_sbt_victim(int sb, int strict) {
       int expect[8];
       int k = possible_victims(p, expect, 8);
       sbt_error("victim differs from the model (victim, partition, predicted)", sb, p, k ? expect[0] : -1);
-      printf("[model]   victim %d count %ld bucket %d capacity %d close_seq %llu, W %llu\n", sb, s->count, s->bucket,
-             s->capacity, (unsigned long long)s->close_seq, (unsigned long long)write_seq);
+      printf("[model]   victim %d count %ld bucket %d capacity %d erase count %d close_seq %llu, W %llu\n", sb,
+             s->count, s->bucket, s->capacity, s->erase_count, (unsigned long long)s->close_seq,
+             (unsigned long long)write_seq);
       for (int i = 0; i < k; i++)
-        printf("[model]   predicted %d count %ld bucket %d capacity %d close_seq %llu\n", expect[i],
-               sbt[expect[i]].count, sbt[expect[i]].bucket, sbt[expect[i]].capacity,
+        printf("[model]   predicted %d count %ld bucket %d capacity %d erase count %d close_seq %llu\n", expect[i],
+               sbt[expect[i]].count, sbt[expect[i]].bucket, sbt[expect[i]].capacity, sbt[expect[i]].erase_count,
                (unsigned long long)sbt[expect[i]].close_seq);
+
+      // Show the wear picture behind the choice
+      printf("[model]   wear nominee %d, previous victim nominated %d, erase counts:", nominee, pp->last_nominated);
+      for (int x = pp->first; x <= pp->last; x++) printf(" %d:%d/%d", x, sbt[x].erase_count, sbt[x].state);
+      printf("\n");
     } else {
       for (int i = 0; i < n; i++) {
         int x = list[i];
