@@ -1301,19 +1301,27 @@ function automatic void scaled_die_times(tb_cfg_t c);
                     t_prog / (dies * c.planes * 4)));
 endfunction
 
-// About 512 superblocks of 20 pages at 7% OP, the smallest superblock that the
-// space bound accepts at that size
+// Smallest partition at 7% OP whose three open superblocks and GC_START pool
+// take at most a quarter of the spare: 344 superblocks of 25 pages over two
+// single-die channels. Fewer members need more pages for the space bound, but
+// the array is still a third of the 512 superblocks of 20 pages over four dies.
 function automatic tb_cfg_t long_wait_cfg();
   tb_cfg_t c = small_cfg();
-  c.blocks = 528;
-  c.pages = 20;
+  int sbs = 344;
+  void'($value$plusargs("SBS=%d", sbs));
+  c.channels = 2;
+  c.dies = 1;
+  c.pages = 25;
+  void'($value$plusargs("PAGES=%d", c.pages));
+  c.blocks = sbs + 16;
   c.part_enable = '{1, 0};
   c.part_first = '{0, 0};
-  c.part_last = '{511, 511};
+  c.part_last = '{sbs - 1, sbs - 1};
   c.part_op = '{7, 7};
+  c.keep_op = 1;
   c.part_policy = '{0, 0};
-  c.meta_first = 512;
-  c.meta_last = 527;
+  c.meta_first = sbs;
+  c.meta_last = sbs + 15;
   c.gc_start = 3;
   c.gc_reserve = 2;
   c.pad_timeout = 4096;
@@ -1329,9 +1337,13 @@ task automatic test_pacing_r8_wait_long();
   longint spare;
   longint reserve_units;
   int write_overs = 2;
+  int later_write_overs = 1;
   int victims_needed = 30;
+  int fast_prog = 200;
   void'($value$plusargs("WRITE_OVERS=%d", write_overs));
+  void'($value$plusargs("LATER_WRITE_OVERS=%d", later_write_overs));
   void'($value$plusargs("VICTIMS=%d", victims_needed));
+  void'($value$plusargs("FAST_PROG=%d", fast_prog));
   spare = longint'(c.part_last[0] - c.part_first[0] + 1) * sb_units_of(c) - longint'(capacity_of(c, 0));
   reserve_units = longint'(3 + c.gc_start) * sb_units_of(c);
   tb_note($sformatf("pacing_r8_wait_long: %0d superblocks of %0d units, spare %0d units at 7%%, open superblocks and GC_START pool %0d units (%0.1f%% of the spare)",
@@ -1339,25 +1351,28 @@ task automatic test_pacing_r8_wait_long();
                     100.0 * real'(reserve_units) / real'(spare)));
   if (!space_bound_ok(c, 0)) tb_error("the space bound refuses 7% OP at this size");
   if (4 * reserve_units > spare) tb_error("open superblocks and the GC_START pool take more than a quarter of the spare");
-  t_prog = 200;
-  t_read = 50;
-  t_erase = 300;
+  t_prog = fast_prog;
+  t_read = fast_prog / 4;
+  t_erase = fast_prog * 3 / 2;
   dram_ready_pct = 100;
   dram_valid_pct = 100;
   bring_up(c);
   gc_stats_clear();
   port_check = 1;
+
+  // The COST_BENEFIT pass starts from the written-over GREEDY state, so it
+  // needs fewer write-overs of its own to reach its steady state
   for (int policy = 0; policy < 2 && errors == 0; policy++) begin
     if (policy == 1) begin
       tb_cfg_t next = cfg;
-      t_prog = 200;
-      t_read = 50;
-      t_erase = 300;
+      t_prog = fast_prog;
+      t_read = fast_prog / 4;
+      t_erase = fast_prog * 3 / 2;
       next.part_policy[0] = 1;
       gc_mode_change_to(next);
     end
-    steady_wait(policy ? "pacing_r8_wait_long COST_BENEFIT" : "pacing_r8_wait_long GREEDY", policy == 0, write_overs,
-                victims_needed);
+    steady_wait(policy ? "pacing_r8_wait_long COST_BENEFIT" : "pacing_r8_wait_long GREEDY", policy == 0,
+                policy ? later_write_overs : write_overs, victims_needed);
   end
   gc_summary("pacing_r8_wait_long", 2 * victims_needed);
   wait_gc_idle(50_000, 20_000_000);
@@ -1377,7 +1392,11 @@ task automatic steady_wait(string name, bit fill, int write_overs, int victims_n
   int round = 0;
   int unsigned worst = 0;
   if (fill) begin
-    fill_range(0, 0, int'(capacity));
+    for (int first = 0; first < int'(capacity); first += 8192) begin
+      fill_range(0, first, int'(capacity) - first < 8192 ? int'(capacity) - first : 8192);
+      tb_note($sformatf("%s: %0d of %0d units of the fill submitted", name,
+                        first + 8192 < int'(capacity) ? first + 8192 : int'(capacity), capacity));
+    end
     gc_drain(20_000_000);
     tb_note($sformatf("%s: filled %0d units, %0d victims", name, capacity, victim_log.size()));
   end
@@ -1428,35 +1447,78 @@ task automatic steady_wait(string name, bit fill, int write_overs, int victims_n
   if (worst > 2000) tb_error($sformatf("%s: a host unit waited %0d cycles for free space, above 2,000", name, worst));
 endtask
 
+// Trim every CLOSED superblock above the target count down to it. The trimmed
+// LBAs go to the pool, which the host writes back once each, so the host and
+// GC superblocks close full and only the shaped ones are candidates for GC.
+task automatic shape_to_count(int capacity, int target, ref int unsigned pool[$]);
+  int unsigned sbs[$];
+  closed_sbs(0, sbs);
+  foreach (sbs[i]) begin
+    int unsigned lbas[$];
+    int unsigned picked[$];
+    lbas_in_sb(0, int'(sbs[i]), 0, capacity, lbas);
+    if (lbas.size() <= target) continue;
+    lbas.shuffle();
+    for (int k = 0; k + target < lbas.size(); k++) picked.push_back(lbas[k]);
+    picked.sort();
+    trim_lbas(0, picked, picked.size());
+    foreach (picked[k]) pool.push_back(picked[k]);
+  end
+  gc_drain();
+  pool.shuffle();
+endtask
+
+// Write the pool back once, in its shuffled order, and shape again
+task automatic write_pool(int capacity, int target, ref int unsigned pool[$]);
+  int unsigned batch[$] = pool;
+  pool.delete();
+  foreach (batch[i]) begin
+    if (errors != 0) break;
+    hst.write(0, batch[i], 1, HintDefault, StSuccess);
+  end
+  gc_drain(4_000_000);
+  shape_to_count(capacity, target, pool);
+endtask
+
 // GC copying victims of the steady-state density keeps 32 dies with full die times
-// programming one unit per 164 cycles, host and GC units together
+// programming one unit per 164 cycles, host and GC units together. The space
+// bound needs OP_PCT 54 at 14 superblocks of 32 dies, and GC starts only when
+// the live data fills every superblock but the GC_START free ones and the open
+// one, so the victims hold capacity / (superblocks - GC_START) units, 64%.
 task automatic test_gc_copy_rate_32();
   tb_cfg_t c = wide_cfg();
   int capacity;
-  int density = 87;
+  int target;
+  int density = 0;
   int victims_needed = 3;
-  int unsigned sbs[$];
   int unsigned pool[$];
   int victims_start;
-  int measured;
+  int rounds = 0;
   longint unsigned cycles_start;
   longint unsigned host_start;
   longint unsigned gc_start_units;
   longint unsigned busy_start;
+  longint unsigned programs_start;
+  longint unsigned reads_start;
+  longint unsigned erases_start;
   longint unsigned units;
   longint unsigned busy;
+  longint unsigned window;
   longint victim_units = 0;
   longint victim_capacity = 0;
   real per_unit;
+  real program_share;
   void'($value$plusargs("DENSITY=%d", density));
   void'($value$plusargs("VICTIMS=%d", victims_needed));
+
   // The disabled partition repeats the range of partition 0, because the
   // testbench takes every block of a partition range for a data block
   c.part_enable = '{1, 0};
   c.part_first = '{0, 0};
   c.part_last = '{13, 13};
+  c.blocks = 17;
   c.meta_first = 14;
-  c.meta_last = 15;
+  c.meta_last = 16;
   c.gc_start = 4;
   c.gc_reserve = 2;
   c.bucket_shift = 8;
@@ -1469,39 +1531,32 @@ task automatic test_gc_copy_rate_32();
   gc_stats_clear();
   port_check = 1;
   capacity = int'(hst.part_capacity[0]);
+  target = capacity / (c.part_last[0] - c.part_first[0] + 1 - c.gc_start);
+  if (density != 0) target = sb_units_of(c) * density / 100;
+  density = 100 * target / sb_units_of(c);
   fill_range(0, 0, capacity);
   gc_drain(4_000_000);
   hst.flush();
   gc_drain();
 
-  // Trim scattered units of every CLOSED superblock down to the density. The
-  // trimmed LBAs are the pool that the host writes from then on, so the counts
-  // of the shaped superblocks stay put.
-  closed_sbs(0, sbs);
-  foreach (sbs[i]) begin
-    int unsigned lbas[$];
-    int unsigned picked[$];
-    int target = sb_units_of(c) * density / 100;
-    lbas_in_sb(0, int'(sbs[i]), 0, capacity, lbas);
-    lbas.shuffle();
-    for (int k = 0; k + target < lbas.size(); k++) picked.push_back(lbas[k]);
-    picked.sort();
-    trim_lbas(0, picked, picked.size());
-    foreach (picked[k]) pool.push_back(picked[k]);
+  // Shape and write back with fast dies until GC takes its first victim
+  shape_to_count(capacity, target, pool);
+  tb_note($sformatf("gc_copy_rate_32: CLOSED superblocks trimmed to %0d of %0d units (%0d%%), %0d LBAs in the pool, OP_PCT %0d, capacity %0d",
+                    target, sb_units_of(c), density, pool.size(), c.part_op[0], capacity));
+  while (victim_log.size() == 0 && rounds < 40 && errors == 0) begin
+    if (pool.size() == 0) begin
+      tb_error("gc_copy_rate_32: no LBA left to write back before GC started");
+      break;
+    end
+    write_pool(capacity, target, pool);
+    rounds++;
+    read_free(0, free_now[0]);
+    tb_note($sformatf("gc_copy_rate_32: pool round %0d, PART_FREE %0d, %0d victims, %0d LBAs in the pool", rounds,
+                      free_now[0], victim_log.size(), pool.size()));
   end
-  gc_drain();
-  tb_note($sformatf("gc_copy_rate_32: %0d CLOSED superblocks trimmed to %0d%% of %0d units, %0d LBAs in the host pool, OP_PCT %0d, capacity %0d",
-                    sbs.size(), density, sb_units_of(c), pool.size(), c.part_op[0], capacity));
+  if (victim_log.size() == 0) tb_error("gc_copy_rate_32: GC chose no victim while the pool was written back");
 
-  // Run the pool down to GC_START with fast dies. GC first takes the superblocks
-  // that the pool writes emptied, and the measurement starts with the first
-  // shaped victim, under full die times.
-  while (errors == 0) begin
-    bit shaped = 0;
-    foreach (victim_log[i]) if (victim_log[i] inside {sbs}) shaped = 1;
-    if (shaped) break;
-    hst.write(0, pool[$urandom % pool.size()], 1, HintDefault, StSuccess);
-  end
+  // Measure with full die times over the next victims
   t_prog = FullProgCycles;
   t_read = FullReadCycles;
   t_erase = FullEraseCycles;
@@ -1509,28 +1564,40 @@ task automatic test_gc_copy_rate_32();
   cycles_start = cycle;
   host_start = stat_program_units_host;
   gc_start_units = gc_program_units;
+  programs_start = stat_programs;
+  reads_start = stat_reads;
+  erases_start = stat_erases;
   busy_start = 0;
   for (int d = 0; d < MaxDies; d++) busy_start += stat_die_busy[d];
-  measured = 0;
-  while (measured < victims_needed && errors == 0) begin
-    for (int i = 0; i < 64; i++) hst.write(0, pool[$urandom % pool.size()], 1, HintDefault, StSuccess);
-    measured = 0;
-    for (int i = victims_start; i < victim_log.size(); i++) measured += victim_log[i] inside {sbs};
+  while (victim_log.size() - victims_start < victims_needed && errors == 0) begin
+    int unsigned batch[$];
+    if (pool.size() == 0) shape_to_count(capacity, target, pool);
+
+    // Wait for the GC stream to close a superblock when nothing is left to shape
+    if (pool.size() == 0) wait_cycles(20_000);
+    for (int i = 0; i < 256 && pool.size() != 0; i++) batch.push_back(pool.pop_front());
+    foreach (batch[i]) hst.write(0, batch[i], 1, HintDefault, StSuccess);
+    tb_note($sformatf("gc_copy_rate_32: %0d cycles measured, %0d of %0d victims, %0d host and %0d GC units programmed",
+                      cycle - cycles_start, victim_log.size() - victims_start, victims_needed,
+                      stat_program_units_host - host_start, gc_program_units - gc_start_units));
   end
+  window = cycle - cycles_start;
   units = (stat_program_units_host - host_start) + (gc_program_units - gc_start_units);
   busy = 0;
   for (int d = 0; d < MaxDies; d++) busy += stat_die_busy[d];
   busy -= busy_start;
-  per_unit = units ? real'(cycle - cycles_start) / real'(units) : 0.0;
-  for (int i = victims_start - 1; i < victim_log.size(); i++) begin
+  per_unit = units ? real'(window) / real'(units) : 0.0;
+  program_share = busy ? 100.0 * real'((stat_programs - programs_start) * FullProgCycles) / real'(busy) : 0.0;
+  for (int i = victims_start; i < victim_log.size(); i++) begin
     victim_units += mdl_sbt_victim_count(int'(victim_log[i]));
     victim_capacity += mdl_sbt_capacity(int'(victim_log[i]));
   end
   $display("MEASURE gc_copy_rate_32: %0d units programmed (%0d host, %0d GC) in %0d cycles while GC chose %0d victims holding %0.1f%% valid units, one unit per %0.1f cycles (target 164), die utilization %0.1f%%",
-           units, stat_program_units_host - host_start, gc_program_units - gc_start_units, cycle - cycles_start,
-           victim_log.size() - victims_start + 1,
-           victim_capacity ? 100.0 * real'(victim_units) / real'(victim_capacity) : 0.0, per_unit,
-           100.0 * real'(busy) / real'(FullDies * (cycle - cycles_start)));
+           units, stat_program_units_host - host_start, gc_program_units - gc_start_units, window,
+           victim_log.size() - victims_start, victim_capacity ? 100.0 * real'(victim_units) / real'(victim_capacity) : 0.0,
+           per_unit, 100.0 * real'(busy) / real'(FullDies * window));
+  $display("MEASURE gc_copy_rate_32: %0d programs, %0d reads and %0d erases on the dies, programs %0.1f%% of the busy die time",
+           stat_programs - programs_start, stat_reads - reads_start, stat_erases - erases_start, program_share);
   if (units == 0 || per_unit > 164.0)
     tb_error($sformatf("the array programmed one unit per %0.1f cycles while GC ran, the target is 164", per_unit));
   gc_drain(20_000_000);
