@@ -437,6 +437,11 @@ not listed read as zero and ignore writes.
      - RC
      - Erase operations
      -
+   * - 0x22C
+     - STAT_GC_SET_ASIDE
+     - RC
+     - Superblocks that GC set aside
+     -
    * - 0x240 + 4·(n − 1)
      - STAT_RETRY[n]
      - RC
@@ -928,6 +933,11 @@ Register fields
      - 0
      - Erase operations completed on the die ports, from format and GC, with
        or without failure. One operation covers the planes of one die.
+   * - STAT_GC_SET_ASIDE
+     - 31:0
+     - COUNT
+     - 0
+     - Victims that GC set SET_ASIDE because their count cannot reach zero
    * - STAT_RETRY[n]
      - 31:0
      - COUNT

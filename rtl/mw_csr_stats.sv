@@ -35,7 +35,8 @@ module mw_csr_stats
   localparam int unsigned CntGcReloc = 8;
   localparam int unsigned CntGcCasFail = 9;
   localparam int unsigned CntErase = 10;
-  localparam int unsigned NumCounts = 11;
+  localparam int unsigned CntGcSetAside = 11;
+  localparam int unsigned NumCounts = 12;
 
   // Saturating totals with an interrupt limit each
   localparam int unsigned TotProgFail = 0;
@@ -95,18 +96,19 @@ module mw_csr_stats
   logic [NumTotals-1:0] total_add;
 
   always_comb begin
-    count_add               = '0;
-    count_add[CntHostRead]  = UnitCountWidth'(evt_q.host_read);
-    count_add[CntHostWrite] = UnitCountWidth'(evt_q.host_write);
-    count_add[CntHostTrim]  = evt_q.host_trim;
-    count_add[CntMapcHit]   = UnitCountWidth'(evt_q.mapc.hit);
-    count_add[CntMapcMiss]  = UnitCountWidth'(evt_q.mapc.miss);
-    count_add[CntJrnlProg]  = UnitCountWidth'(evt_q.jrnl_prog);
-    count_add[CntCkptProg]  = UnitCountWidth'(evt_q.ckpt_prog);
-    count_add[CntGcVictim]  = UnitCountWidth'(evt_q.gc_victim);
-    count_add[CntGcReloc]   = UnitCountWidth'(evt_q.gc_relocated);
-    count_add[CntGcCasFail] = UnitCountWidth'(evt_q.gc_cas_failed);
-    count_add[CntErase]     = UnitCountWidth'(evt_q.erase);
+    count_add                = '0;
+    count_add[CntHostRead]   = UnitCountWidth'(evt_q.host_read);
+    count_add[CntHostWrite]  = UnitCountWidth'(evt_q.host_write);
+    count_add[CntHostTrim]   = evt_q.host_trim;
+    count_add[CntMapcHit]    = UnitCountWidth'(evt_q.mapc.hit);
+    count_add[CntMapcMiss]   = UnitCountWidth'(evt_q.mapc.miss);
+    count_add[CntJrnlProg]   = UnitCountWidth'(evt_q.jrnl_prog);
+    count_add[CntCkptProg]   = UnitCountWidth'(evt_q.ckpt_prog);
+    count_add[CntGcVictim]   = UnitCountWidth'(evt_q.gc_victim);
+    count_add[CntGcReloc]    = UnitCountWidth'(evt_q.gc_relocated);
+    count_add[CntGcCasFail]  = UnitCountWidth'(evt_q.gc_cas_failed);
+    count_add[CntErase]      = UnitCountWidth'(evt_q.erase);
+    count_add[CntGcSetAside] = UnitCountWidth'(evt_q.gc_set_aside);
 
     // Count the channels that issued a retry read at each level
     for (int level = 1; level <= RetryLevels; level++) begin

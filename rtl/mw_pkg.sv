@@ -1084,6 +1084,7 @@ package mw_pkg;
     logic [MaxChannels-1:0][RetryWidth-1:0] retry_level;
     logic                                   lost;
     logic                                   recon;
+    logic                                   gc_set_aside;
   } stat_evt_t;
 
   // ---------------------------------------------------------------------------

@@ -1148,6 +1148,7 @@ module mw_top
     stat_evt.gc_relocated = gc_stat.relocated;
     stat_evt.gc_cas_failed = gc_stat.cas_failed;
     stat_evt.lost = gc_stat.lost;
+    stat_evt.gc_set_aside = gc_stat.set_aside;
     stat_evt.recon = rebuilt_valid && !rebuilt.err;
   end
 

@@ -61,6 +61,7 @@
 #define MW_REG_STAT_GC_RELOC          0x220u
 #define MW_REG_STAT_GC_CAS_FAIL       0x224u
 #define MW_REG_STAT_ERASE             0x228u
+#define MW_REG_STAT_GC_SET_ASIDE      0x22Cu
 #define MW_REG_STAT_RETRY(n)          (0x240u + 4u * ((n) - 1u))  /* n = 1 to 7 */
 #define MW_REG_STAT_WAIT_MAX(p)       (0x260u + 4u * (p))
 #define MW_REG_STAT_PROG_FAIL         0x280u

@@ -191,6 +191,7 @@ localparam logic [11:0] RegStatGcReloc = 12'h220;
 localparam logic [11:0] RegStatGcCasFail = 12'h224;
 localparam logic [11:0] RegStatWaitMax = 12'h260;
 localparam logic [11:0] RegStatLost = 12'h288;
+localparam logic [11:0] RegStatGcSetAside = 12'h22C;
 
 longint unsigned gc_stat_victims, gc_stat_relocs, gc_stat_cas_fails;
 int unsigned gc_stat_wait[2];
@@ -2026,10 +2027,27 @@ task automatic test_gc_cut_last_free();
   gc_drain();
 endtask
 
+// Add up STAT_GC_SET_ASIDE and check it against every superblock seen SET_ASIDE in the window
+task automatic gc_set_aside_count(ref bit seen[int], ref longint unsigned counted);
+  logic [31:0] value;
+  int state;
+  for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++) begin
+    read_state(sb, state);
+    if (state == int'(SbSetAside)) seen[sb] = 1;
+  end
+  regs.rd(RegStatGcSetAside, value);
+  counted += value;
+  tb_note($sformatf("gc_set_aside: STAT_GC_SET_ASIDE total %0d, %0d superblocks seen SET_ASIDE", counted, seen.num()));
+  if (counted != longint'(seen.num()))
+    tb_error($sformatf("STAT_GC_SET_ASIDE total %0d, %0d superblocks seen SET_ASIDE", counted, seen.num()));
+endtask
+
 // Victims whose units cannot be rebuilt are set aside, and GC goes on with others
 task automatic test_gc_set_aside();
   tb_cfg_t c = rules_cfg(16, 2, 2);
   localparam int Victims = 5;
+  bit aside_seen[int];
+  longint unsigned aside_counted = 0;
   int capacity;
   int unsigned sbs[$];
   int unsigned targets[$];
@@ -2105,6 +2123,7 @@ task automatic test_gc_set_aside();
   end
   check_superblocks(0, 1);
   if (set_aside < Victims) tb_error($sformatf("%0d of %0d targets SET_ASIDE", set_aside, Victims));
+  gc_set_aside_count(aside_seen, aside_counted);
   check_part_space(0, 16 - set_aside, "gc_set_aside");
 
   // BELOW was clear after the format, so setting it raises SPACE_LOW
@@ -2146,6 +2165,9 @@ task automatic test_gc_set_aside();
     if (mdl_sbt_erase_count(target) == erases) tb_error($sformatf("SET_ASIDE superblock %0d was not erased at count zero",
                                                                     target));
   end
+  gc_set_aside_count(aside_seen, aside_counted);
+  if (aside_seen.num() != Victims)
+    tb_error($sformatf("%0d superblocks seen SET_ASIDE, %0d expected", aside_seen.num(), Victims));
   clear_forced();
   fault_model_check();
   rules_summary("gc_set_aside");

@@ -115,7 +115,7 @@ module tb_csr;
   localparam logic [11:0] ASbMaskLo = 12'h194, ASbMaskHi = 12'h198, ABbt = 12'h1A0;
   localparam logic [11:0] AStatCount = 12'h200, AStatRetry = 12'h240, AStatWait = 12'h260;
   localparam logic [11:0] AStatTotal = 12'h280, AStatLimit = 12'h2A0;
-  localparam int unsigned NumStatCounts = 11;
+  localparam int unsigned NumStatCounts = 12;
   localparam int unsigned NumStatTotals = 4;
   localparam int unsigned NumStatLimits = 3;
 
@@ -285,6 +285,7 @@ module tb_csr;
     m_count[8] = sat_count(m_count[8], longint'(e.gc_relocated));
     m_count[9] = sat_count(m_count[9], longint'(e.gc_cas_failed));
     m_count[10] = sat_count(m_count[10], longint'(e.erase));
+    m_count[11] = sat_count(m_count[11], longint'(e.gc_set_aside));
     for (int c = 0; c < MaxChannels; c++) begin
       if (e.retry[c]) m_retry[e.retry_level[c] - 1] = sat_count(m_retry[e.retry_level[c] - 1], 1);
     end
@@ -335,6 +336,7 @@ module tb_csr;
       e.gc_relocated = ($urandom_range(0, 99) < percent);
       e.gc_cas_failed = ($urandom_range(0, 99) < percent);
       e.erase = ($urandom_range(0, 99) < percent);
+      e.gc_set_aside = ($urandom_range(0, 99) < percent);
       e.erase_failed = ($urandom_range(0, 99) < percent);
       e.prog_failed = ($urandom_range(0, 99) < percent);
       e.lost = ($urandom_range(0, 99) < percent);
