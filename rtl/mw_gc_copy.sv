@@ -77,7 +77,7 @@ module mw_gc_copy
   localparam int unsigned CheckSlotWidth = 4;
   localparam int unsigned MaxOpenReads = 32;
   localparam int unsigned OpenReadWidth = 6;
-  localparam int unsigned UnitFifoDepth = 16;
+  localparam int unsigned QueuePtrWidth = 5;
   localparam int unsigned SlotCountWidth = 5;
   localparam int unsigned BitIdxWidth = 5;
 
@@ -93,6 +93,15 @@ module mw_gc_copy
     ppa_t                   ppa;
     logic [MapIdxWidth-1:0] map_idx;
   } check_t;
+
+  // Entry of the check and lost queues
+  typedef struct packed {
+    logic [GcBufWidth-1:0]    buf_id;
+    logic [GcVictimWidth-1:0] ctx;
+    logic                     part;
+    ppa_t                     ppa;
+    logic [MapIdxWidth-1:0]   map_idx;
+  } queued_t;
 
   function automatic logic [AddrWidth-1:0] buf_addr(input logic [AddrWidth-1:0] scratch_base,
                                                     input logic [GcBufWidth-1:0] buf_id);
@@ -121,6 +130,7 @@ module mw_gc_copy
   // ---------------------------------------------------------------------------
 
   logic [NumGcBuffers-1:0]                    buf_free_q;
+  // Flops, because the victims of four buffers are read in one cycle
   logic [NumGcBuffers-1:0][GcVictimWidth-1:0] buf_ctx_q;
   logic                                       buf_any;
   logic [  GcBufWidth-1:0]                    buf_pick;
@@ -205,53 +215,48 @@ module mw_gc_copy
   // Map cache request register: map checks go ahead of bitmap reads
   // ---------------------------------------------------------------------------
 
-  check_t                      cfifo_head;
-  logic                        cfifo_empty;
-  logic                        cfifo_pop;
-  logic                        chead_valid_q;
-  check_t                      chead_q;
-  logic   [    CheckSlots-1:0] check_busy_q;
-  check_t [    CheckSlots-1:0] check_q;
-  logic   [CheckSlotWidth-1:0] check_pick;
-  logic                        check_slot_any;
-  logic   [SlotCountWidth-1:0] checks_open;
-  logic   [SlotCountWidth-1:0] ufifo_count;
-  logic                        mapc_load;
-  logic                        load_check;
-  logic                        load_word;
+  logic                         check_arrive_q;
+  queued_t                      queue_rdata;
+  logic                         chead_valid_q;
+  check_t                       chead_q;
+  logic    [    CheckSlots-1:0] check_busy_q;
+  // Flops, because a slot is read at the map response and at the hand-off in one cycle
+  check_t  [    CheckSlots-1:0] check_q;
+  logic    [CheckSlotWidth-1:0] check_pick;
+  logic                         check_slot_any;
+  logic                         mapc_load;
+  logic                         load_check;
+  logic                         load_word;
 
   always_comb begin
     check_slot_any = 1'b0;
     check_pick     = '0;
-    checks_open    = '0;
     for (int s = CheckSlots - 1; s >= 0; s--) begin
       if (!check_busy_q[s]) begin
         check_slot_any = 1'b1;
         check_pick     = CheckSlotWidth'(s);
       end
-      checks_open = checks_open + SlotCountWidth'(check_busy_q[s]);
     end
   end
 
+  // A slot stays busy from the map read until its unit goes to the allocator
   assign mapc_load = !mapc_valid_o || mapc_ready_i;
-  assign load_check = mapc_load && chead_valid_q && check_slot_any &&
-                      ({1'b0, checks_open} + {1'b0, ufifo_count} <
-                       (SlotCountWidth + 1)'(UnitFifoDepth));
+  assign load_check = mapc_load && chead_valid_q && check_slot_any;
   assign load_word = mapc_load && !load_check && pass_active_q && !issue_done_q &&
                      word_slot_any &&
                      ({1'b0, words_open} + {1'b0, wfifo_count} <
                       (SlotCountWidth + 1)'(WordSlots));
-  // Keep the head of the check FIFO in a register, so that the wide FIFO read
-  // mux does not sit in front of the slot and request registers
-  assign cfifo_pop = !cfifo_empty && (!chead_valid_q || load_check);
-
+  // Load the head of the check queue from the queue RAM
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chead_valid_q <= 1'b0;
       chead_q       <= '0;
-    end else if (cfifo_pop) begin
-      chead_valid_q <= 1'b1;
-      chead_q       <= cfifo_head;
+    end else if (check_arrive_q) begin
+      chead_valid_q   <= 1'b1;
+      chead_q.buf_id  <= queue_rdata.buf_id;
+      chead_q.part    <= queue_rdata.part;
+      chead_q.ppa     <= queue_rdata.ppa;
+      chead_q.map_idx <= queue_rdata.map_idx;
     end else if (load_check) begin
       chead_valid_q <= 1'b0;
     end
@@ -438,43 +443,37 @@ module mw_gc_copy
     ppa_t                     ppa;
   } source_t;
 
-  logic                                         gc_read;
-  logic                                         r0_valid_q;
-  logic    [   GcBufWidth-1:0]                  r0_buf_q;
-  logic                                         r0_err_q;
-  oob_t                                         r0_oob_q;
-  ppa_t                                         r0_read_ppa_q;
-  source_t                                      emit_source;
-  source_t                                      r1_source_entry;
-  logic                                         r1_valid_q;
-  logic    [   GcBufWidth-1:0]                  r1_buf_q;
-  logic                                         r1_err_q;
-  oob_t                                         r1_oob_q;
-  ppa_t                                         r1_read_ppa_q;
-  logic                                         r1_in_range;
-  logic                                         r1_part;
-  logic                                         r2_valid_q;
-  logic                                         r2_source_q;
-  logic                                         r2_in_range_q;
-  logic    [   GcBufWidth-1:0]                  r2_buf_q;
-  logic                                         r2_err_q;
-  oob_t                                         r2_oob_q;
-  source_t                                      r2_entry_q;
-  logic                                         r2_part_q;
-  logic                                         r2_data_kind;
-  logic                                         r2_check;
-  logic                                         r2_lost;
-  check_t                                       cfifo_in;
-  logic    [OpenReadWidth-1:0]                  unused_check_count;
-  logic    [OpenReadWidth-1:0]                  unused_lost_count;
-  logic                                         unused_unit_full;
-  logic                                         cfifo_full;
-  logic                                         lfifo_full;
+  logic                                      gc_read;
+  logic                                      r0_valid_q;
+  logic    [GcBufWidth-1:0]                  r0_buf_q;
+  logic                                      r0_err_q;
+  oob_t                                      r0_oob_q;
+  ppa_t                                      r0_read_ppa_q;
+  source_t                                   emit_source;
+  source_t                                   r1_source_entry;
+  logic                                      r1_valid_q;
+  logic    [GcBufWidth-1:0]                  r1_buf_q;
+  logic                                      r1_err_q;
+  oob_t                                      r1_oob_q;
+  ppa_t                                      r1_read_ppa_q;
+  logic                                      r1_in_range;
+  logic                                      r1_part;
+  logic                                      r2_valid_q;
+  logic                                      r2_source_q;
+  logic                                      r2_in_range_q;
+  logic    [GcBufWidth-1:0]                  r2_buf_q;
+  logic                                      r2_err_q;
+  oob_t                                      r2_oob_q;
+  source_t                                   r2_entry_q;
+  logic                                      r2_part_q;
+  logic                                      r2_data_kind;
+  logic                                      r2_check;
+  logic                                      r2_lost;
 
   // Partition map ranges, registered to keep the configuration off the check path
-  logic    [              1:0][MapIdxWidth-1:0] range_base_q;
-  logic    [              1:0][  MapIdxWidth:0] range_end_q;
-  logic    [              1:0][  MapIdxWidth:0] range_count_q;
+  logic    [           1:0][MapIdxWidth-1:0] range_base_q;
+  logic    [           1:0][  MapIdxWidth:0] range_end_q;
+  logic    [           1:0][  MapIdxWidth:0] range_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -593,78 +592,101 @@ module mw_gc_copy
   assign r2_check = r2_valid_q && r2_source_q && !r2_err_q && r2_data_kind && r2_in_range_q;
   assign r2_lost = r2_valid_q && r2_source_q && !r2_check;
 
-  assign cfifo_in.buf_id = r2_buf_q;
-  assign cfifo_in.part = r2_part_q;
-  assign cfifo_in.ppa = r2_entry_q.ppa;
-  assign cfifo_in.map_idx = r2_oob_q.word[MapIdxWidth-1:0];
+  // ---------------------------------------------------------------------------
+  // Check and lost queues
+  // ---------------------------------------------------------------------------
 
-  // Keep the map index in a FIFO of its own. Each read pointer then selects half of the
-  // entry, which halves its fanout into the head mux in front of chead_q.
-  localparam int unsigned CheckIndexWidth = MapIdxWidth;
-  localparam int unsigned CheckRestWidth = $bits(check_t) - CheckIndexWidth;
+  // Both queues share one RAM, checks in the lower half, and neither can overflow
+  // because every entry holds an open read. An entry is read no earlier than the
+  // cycle after its write, since the macro returns undefined data for a word
+  // being written.
+  logic    [QueuePtrWidth-1:0] check_wr_q;
+  logic    [QueuePtrWidth-1:0] check_rd_q;
+  logic    [  QueuePtrWidth:0] check_count_q;
+  logic    [QueuePtrWidth-1:0] lost_wr_q;
+  logic    [QueuePtrWidth-1:0] lost_rd_q;
+  logic    [  QueuePtrWidth:0] lost_count_q;
+  logic                        lost_arrive_q;
+  logic                        check_fetch;
+  logic                        lost_fetch;
+  queued_t                     queue_wdata;
 
-  logic                     unused_index_empty;
-  logic                     unused_index_full;
-  logic [OpenReadWidth-1:0] unused_index_count;
+  assign queue_wdata.buf_id = r2_buf_q;
+  assign queue_wdata.ctx = r2_entry_q.ctx;
+  assign queue_wdata.part = r2_part_q;
+  assign queue_wdata.ppa = r2_entry_q.ppa;
+  assign queue_wdata.map_idx = r2_oob_q.word[MapIdxWidth-1:0];
 
-  mw_fifo #(
-      .Width(CheckRestWidth),
-      .Depth(MaxOpenReads)
-  ) u_check_fifo (
+  // Fetch a head into its free register, lost units first
+  assign lost_fetch = (lost_count_q != '0) && !lost_valid_o && !lost_arrive_q;
+  assign check_fetch = !lost_fetch && (check_count_q != '0) && (!chead_valid_q || load_check) &&
+                       !check_arrive_q;
+
+  mw_ram_1r1w #(
+      .Depth(2 * MaxOpenReads),
+      .Width($bits(queued_t))
+  ) u_queue (
       .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (r2_check),
-      .data_i (cfifo_in[$bits(check_t)-1:CheckIndexWidth]),
-      .pop_i  (cfifo_pop),
-      .data_o (cfifo_head[$bits(check_t)-1:CheckIndexWidth]),
-      .empty_o(cfifo_empty),
-      .full_o (cfifo_full),
-      .count_o(unused_check_count)
+      .we_i   (r2_check || r2_lost),
+      .waddr_i(r2_lost ? {1'b1, lost_wr_q} : {1'b0, check_wr_q}),
+      .wdata_i(queue_wdata),
+      .re_i   (check_fetch || lost_fetch),
+      .raddr_i(lost_fetch ? {1'b1, lost_rd_q} : {1'b0, check_rd_q}),
+      .rdata_o(queue_rdata)
   );
 
-  mw_fifo #(
-      .Width(CheckIndexWidth),
-      .Depth(MaxOpenReads)
-  ) u_check_index_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (r2_check),
-      .data_i (cfifo_in.map_idx),
-      .pop_i  (cfifo_pop),
-      .data_o (cfifo_head.map_idx),
-      .empty_o(unused_index_empty),
-      .full_o (unused_index_full),
-      .count_o(unused_index_count)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_wr_q     <= '0;
+      check_rd_q     <= '0;
+      check_count_q  <= '0;
+      lost_wr_q      <= '0;
+      lost_rd_q      <= '0;
+      lost_count_q   <= '0;
+      check_arrive_q <= 1'b0;
+      lost_arrive_q  <= 1'b0;
+    end else begin
+      check_arrive_q <= check_fetch;
+      lost_arrive_q  <= lost_fetch;
 
-  // Units whose source stayed uncorrectable wait for the LOST commit
-  gc_lost_t lfifo_in;
-  logic     lfifo_empty;
+      // Step the pointers
+      if (r2_check) begin
+        check_wr_q <= check_wr_q + 1'b1;
+      end
+      if (check_fetch) begin
+        check_rd_q <= check_rd_q + 1'b1;
+      end
+      if (r2_lost) begin
+        lost_wr_q <= lost_wr_q + 1'b1;
+      end
+      if (lost_fetch) begin
+        lost_rd_q <= lost_rd_q + 1'b1;
+      end
+      check_count_q <= check_count_q + (QueuePtrWidth + 1)'(r2_check) -
+                       (QueuePtrWidth + 1)'(check_fetch);
+      lost_count_q <= lost_count_q + (QueuePtrWidth + 1)'(r2_lost) -
+                      (QueuePtrWidth + 1)'(lost_fetch);
+    end
+  end
 
-  assign lfifo_in.buf_id = r2_buf_q;
-  assign lfifo_in.ctx = r2_entry_q.ctx;
-  assign lfifo_in.part = r2_part_q;
-  assign lfifo_in.ppa = r2_entry_q.ppa;
-
-  mw_fifo #(
-      .T    (gc_lost_t),
-      .Depth(MaxOpenReads)
-  ) u_lost_fifo (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (r2_lost),
-      .data_i (lfifo_in),
-      .pop_i  (lost_valid_o && lost_ready_i),
-      .data_o (lost_o),
-      .empty_o(lfifo_empty),
-      .full_o (lfifo_full),
-      .count_o(unused_lost_count)
-  );
-
-  assign lost_valid_o = !lfifo_empty;
+  // Hold the lost head until the lost engine takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_valid_o <= 1'b0;
+      lost_o       <= '0;
+    end else if (lost_arrive_q) begin
+      lost_valid_o <= 1'b1;
+      lost_o.buf_id <= queue_rdata.buf_id;
+      lost_o.ctx <= queue_rdata.ctx;
+      lost_o.part <= queue_rdata.part;
+      lost_o.ppa <= queue_rdata.ppa;
+    end else if (lost_ready_i) begin
+      lost_valid_o <= 1'b0;
+    end
+  end
 
   // Reads stay open from the request until the map check or the lost engine takes them
-  assign read_leave   = load_check || (lost_valid_o && lost_ready_i);
+  assign read_leave = load_check || (lost_valid_o && lost_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -678,52 +700,54 @@ module mw_gc_copy
   // Map checks
   // ---------------------------------------------------------------------------
 
-  gc_unit_t   ufifo_in;
-  gc_unit_t   ufifo_head;
-  logic       ufifo_push;
-  logic       ufifo_pop;
-  logic       ufifo_empty;
-  map_entry_t check_expected;
-  check_t     rsp_entry;
+  ppa_t                            rsp_ppa;
+  map_entry_t                      check_expected;
+  logic                            unit_push;
+  logic                            unit_pop;
+  logic                            unit_empty;
+  logic                            unit_full;
+  logic       [CheckSlotWidth-1:0] unit_slot;
+  logic       [SlotCountWidth-1:0] unused_unit_count;
+  check_t                          unit_entry;
 
-  assign rsp_entry = check_q[rsp_check_slot];
-  assign check_expected = '{valid: 1'b1, lost: 1'b0, ppa: rsp_entry.ppa};
-  assign ufifo_push = rsp_check && (mapc_rsp_i.rdata == check_expected);
-  assign drop_check = rsp_check && !ufifo_push;
-  assign drop_check_buf = rsp_entry.buf_id;
+  assign rsp_ppa = check_q[rsp_check_slot].ppa;
+  assign check_expected = '{valid: 1'b1, lost: 1'b0, ppa: rsp_ppa};
+  assign unit_push = rsp_check && (mapc_rsp_i.rdata == check_expected);
+  assign drop_check = rsp_check && !unit_push;
+  assign drop_check_buf = check_q[rsp_check_slot].buf_id;
 
-  assign ufifo_in.tag = OpTagWidth'(rsp_entry.buf_id);
-  assign ufifo_in.part = rsp_entry.part;
-  assign ufifo_in.map_idx = rsp_entry.map_idx;
-  assign ufifo_in.addr = buf_addr(scratch_base_q, rsp_entry.buf_id);
-  assign ufifo_in.expected = check_expected;
-
+  // Queue the slots of checked units in order
   mw_fifo #(
-      .T    (gc_unit_t),
-      .Depth(UnitFifoDepth)
+      .Width(CheckSlotWidth),
+      .Depth(CheckSlots)
   ) u_unit_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (ufifo_push),
-      .data_i (ufifo_in),
-      .pop_i  (ufifo_pop),
-      .data_o (ufifo_head),
-      .empty_o(ufifo_empty),
-      .full_o (unused_unit_full),
-      .count_o(ufifo_count)
+      .push_i (unit_push),
+      .data_i (rsp_check_slot),
+      .pop_i  (unit_pop),
+      .data_o (unit_slot),
+      .empty_o(unit_empty),
+      .full_o (unit_full),
+      .count_o(unused_unit_count)
   );
 
   // Register the hand-off to the allocator, whose intake decision is too deep to
-  // follow the FIFO read mux in the same cycle
-  assign ufifo_pop = !ufifo_empty && (!gc_unit_valid_o || gc_unit_ready_i);
+  // follow the slot read mux in the same cycle
+  assign unit_pop   = !unit_empty && (!gc_unit_valid_o || gc_unit_ready_i);
+  assign unit_entry = check_q[unit_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gc_unit_valid_o <= 1'b0;
       gc_unit_o       <= '0;
-    end else if (ufifo_pop) begin
-      gc_unit_valid_o <= 1'b1;
-      gc_unit_o       <= ufifo_head;
+    end else if (unit_pop) begin
+      gc_unit_valid_o    <= 1'b1;
+      gc_unit_o.tag      <= OpTagWidth'(unit_entry.buf_id);
+      gc_unit_o.part     <= unit_entry.part;
+      gc_unit_o.map_idx  <= unit_entry.map_idx;
+      gc_unit_o.addr     <= buf_addr(scratch_base_q, unit_entry.buf_id);
+      gc_unit_o.expected <= '{valid: 1'b1, lost: 1'b0, ppa: unit_entry.ppa};
     end else if (gc_unit_ready_i) begin
       gc_unit_valid_o <= 1'b0;
     end
@@ -738,7 +762,8 @@ module mw_gc_copy
         if (load_check && (check_pick == CheckSlotWidth'(s))) begin
           check_busy_q[s] <= 1'b1;
           check_q[s]      <= chead_q;
-        end else if (rsp_check && (rsp_check_slot == CheckSlotWidth'(s))) begin
+        end else if ((drop_check && (rsp_check_slot == CheckSlotWidth'(s))) ||
+                     (unit_pop && (unit_slot == CheckSlotWidth'(s)))) begin
           check_busy_q[s] <= 1'b0;
         end
       end
@@ -756,64 +781,66 @@ module mw_gc_copy
   assign relocated_o = gc_done_valid_i && gc_done_i.committed;
   assign cas_failed_o = gc_done_valid_i && !gc_done_i.committed;
 
-  // Report unit ends per victim for the set-aside check
-  logic handoff;
-
-  assign handoff = gc_unit_valid_o && gc_unit_ready_i;
+  // Per-victim views of buffer takes and ends
+  logic [NumGcVictims-1:0] victim_took;
+  logic [NumGcVictims-1:0] victim_dropped;
+  logic [NumGcVictims-1:0] victim_finished;
+  logic [NumGcVictims-1:0] victim_lost_ended;
 
   always_comb begin
-    unit_handed_o = '0;
-    unit_moved_o  = '0;
-    unit_stuck_o  = '0;
-    if (handoff) begin
-      unit_handed_o[buf_ctx_q[gc_unit_o.tag[GcBufWidth-1:0]]] = 1'b1;
-    end
-    if (drop_check) begin
-      unit_moved_o[buf_ctx_q[drop_check_buf]] = 1'b1;
-    end
-    if (done_take) begin
-      unit_moved_o[buf_ctx_q[done_buf]] = 1'b1;
-    end
-    if (lost_done_valid_i) begin
-      if (lost_done_stuck_i) begin
-        unit_stuck_o[buf_ctx_q[lost_done_buf_i]] = 1'b1;
-      end else begin
-        unit_moved_o[buf_ctx_q[lost_done_buf_i]] = 1'b1;
-      end
-    end
+    victim_took                                             = '0;
+    victim_dropped                                          = '0;
+    victim_finished                                         = '0;
+    victim_lost_ended                                       = '0;
+    unit_handed_o                                           = '0;
+    victim_took[pass_ctx_q]                                 = buf_take;
+    victim_dropped[buf_ctx_q[drop_check_buf]]               = drop_check;
+    victim_finished[buf_ctx_q[done_buf]]                    = done_take;
+    victim_lost_ended[buf_ctx_q[lost_done_buf_i]]           = lost_done_valid_i;
+    unit_handed_o[buf_ctx_q[gc_unit_o.tag[GcBufWidth-1:0]]] = gc_unit_valid_o && gc_unit_ready_i;
   end
+
+  // Report unit ends per victim for the set-aside check
+  assign unit_moved_o = victim_dropped | victim_finished | (lost_done_stuck_i ? '0 : victim_lost_ended);
+  assign unit_stuck_o = lost_done_stuck_i ? victim_lost_ended : '0;
+
+  // Count each victim's units from the buffer take, upstream until the hand-off and
+  // outstanding until the relocation ends
+  function automatic logic [GcBufCountWidth-1:0] count_next(input logic [GcBufCountWidth-1:0] count,
+                                                            input logic up, input logic [2:0] down);
+    return count + GcBufCountWidth'(up) - GcBufCountWidth'(down[0]) - GcBufCountWidth'(down[1]) -
+           GcBufCountWidth'(down[2]);
+  endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      upstream_o <= '0;
+      upstream_o    <= '0;
+      outstanding_o <= '0;
     end else begin
       for (int c = 0; c < NumGcVictims; c++) begin
-        logic [  GcVictimWidth-1:0] index;
-        logic [GcBufCountWidth-1:0] count;
-        index = GcVictimWidth'(c);
-        count = upstream_o[c];
-        if (buf_take && (pass_ctx_q == index)) begin
-          count = count + 1'b1;
-        end
-        if (drop_check && (buf_ctx_q[drop_check_buf] == index)) begin
-          count = count - 1'b1;
-        end
-        if (unit_handed_o[c]) begin
-          count = count - 1'b1;
-        end
-        if (lost_done_valid_i && (buf_ctx_q[lost_done_buf_i] == index)) begin
-          count = count - 1'b1;
-        end
-        upstream_o[c] <= count;
+        upstream_o[c] <= count_next(
+            upstream_o[c],
+            victim_took[c],
+            {
+              victim_dropped[c], unit_handed_o[c], victim_lost_ended[c]
+            }
+        );
+        outstanding_o[c] <= count_next(
+            outstanding_o[c],
+            victim_took[c],
+            {
+              victim_dropped[c], victim_finished[c], victim_lost_ended[c]
+            }
+        );
       end
     end
   end
 
+  // Own a buffer from its take until the map check drops it or its relocation or LOST commit ends
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_free_q    <= '1;
-      buf_ctx_q     <= '0;
-      outstanding_o <= '0;
+      buf_free_q <= '1;
+      buf_ctx_q  <= '0;
     end else begin
       for (int b = 0; b < NumGcBuffers; b++) begin
         logic [GcBufWidth-1:0] index;
@@ -826,26 +853,6 @@ module mw_gc_copy
                      (lost_done_valid_i && (lost_done_buf_i == index))) begin
           buf_free_q[b] <= 1'b1;
         end
-      end
-
-      for (int c = 0; c < NumGcVictims; c++) begin
-        logic [  GcVictimWidth-1:0] index;
-        logic [GcBufCountWidth-1:0] count;
-        index = GcVictimWidth'(c);
-        count = outstanding_o[c];
-        if (buf_take && (pass_ctx_q == index)) begin
-          count = count + 1'b1;
-        end
-        if (drop_check && (buf_ctx_q[drop_check_buf] == index)) begin
-          count = count - 1'b1;
-        end
-        if (done_take && (buf_ctx_q[done_buf] == index)) begin
-          count = count - 1'b1;
-        end
-        if (lost_done_valid_i && (buf_ctx_q[lost_done_buf_i] == index)) begin
-          count = count - 1'b1;
-        end
-        outstanding_o[c] <= count;
       end
     end
   end
@@ -863,9 +870,10 @@ module mw_gc_copy
   `MW_ASSERT(a_read_owned, gc_read |-> !buf_free_q[rd_done_i.tag[GcBufWidth-1:0]])
   `MW_ASSERT(a_done_owned, gc_done_valid_i |-> !buf_free_q[done_buf])
   `MW_ASSERT(a_lost_done_owned, lost_done_valid_i |-> !buf_free_q[lost_done_buf_i])
-  `MW_ASSERT(a_check_room, r2_check |-> !cfifo_full)
-  `MW_ASSERT(a_lost_room, r2_lost |-> !lfifo_full)
-  `MW_ASSERT(a_unit_room, ufifo_push |-> (ufifo_count < SlotCountWidth'(UnitFifoDepth)))
+  `MW_ASSERT(a_check_room, r2_check |-> (check_count_q < (QueuePtrWidth + 1)'(MaxOpenReads)))
+  `MW_ASSERT(a_lost_room, r2_lost |-> (lost_count_q < (QueuePtrWidth + 1)'(MaxOpenReads)))
+  `MW_ASSERT(a_unit_room, unit_push |-> !unit_full)
+  `MW_ASSERT(a_unit_slot_busy, !unit_empty |-> check_busy_q[unit_slot])
   `MW_ASSERT(a_word_room, wfifo_push |-> (wfifo_count < SlotCountWidth'(WordSlots)))
   `MW_ASSERT(a_release_check_done, drop_check && done_take |-> (drop_check_buf != done_buf))
   `MW_ASSERT(a_release_check_lost,

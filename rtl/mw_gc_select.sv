@@ -50,9 +50,10 @@ module mw_gc_select
   localparam int unsigned UtilWidth = 8;
   localparam int unsigned TableWidth = 16;
   localparam int unsigned ScoreWidth = AgeWidth + TableWidth;
-  localparam int unsigned NumerWidth = ValidCountWidth + UtilWidth;
+  localparam int unsigned RemainderWidth = ValidCountWidth + 1;
   localparam int unsigned BitsPerStage = 2;
-  localparam int unsigned DivStages = UtilWidth / BitsPerStage;
+  localparam int unsigned DivStages = UtilWidth / BitsPerStage - 1;
+  localparam int unsigned PositionWidth = $clog2(UtilWidth);
 
   // Benefit table T, (1 - u) / 2u scaled by 256, evaluated at elaboration
   typedef logic [(1<<UtilWidth)-1:0][TableWidth-1:0] cb_table_t;
@@ -173,10 +174,26 @@ module mw_gc_select
   typedef struct packed {
     logic                       live;
     logic [UtilWidth-1:0]       util;
-    logic [NumerWidth-1:0]      remainder;
+    logic [RemainderWidth-1:0]  remainder;
     logic [ValidCountWidth-1:0] capacity;
     logic [AgeWidth-1:0]        age;
   } lane_t;
+
+  // Take two bits of u8 = floor(256 c / C) by long division, from bit top down. The
+  // remainder stays below C for every candidate, because its count is below its capacity.
+  function automatic lane_t divide_step(input lane_t lane, input int unsigned top);
+    lane_t next;
+    next = lane;
+    for (int b = 0; b < BitsPerStage; b++) begin
+      logic [RemainderWidth-1:0] doubled;
+      logic [  RemainderWidth:0] trial;
+      doubled = {next.remainder[RemainderWidth-2:0], 1'b0};
+      trial = {1'b0, doubled} - {2'b0, next.capacity};
+      next.util[PositionWidth'(top-b)] = !trial[RemainderWidth];
+      next.remainder = trial[RemainderWidth] ? doubled : trial[RemainderWidth-1:0];
+    end
+    return next;
+  endfunction
 
   // Input register, which keeps the table read path off the scoring logic
   logic     scan_valid_q;
@@ -299,12 +316,23 @@ module mw_gc_select
                            (scan_q.entry[j].count == '0);
   end
 
-  // Stage 0: eligibility, age and the utilization numerator
+  // Stage 0: eligibility, age and the first quotient bits
   typedef struct packed {
     logic                       found;
     logic [ValidCountWidth-1:0] count;
     logic [SbWidth-1:0]         sb;
   } low_t;
+
+  lane_t [Lanes-1:0] first_step;
+
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      first_step[j]           = '0;
+      first_step[j].remainder = {1'b0, scan_q.entry[j].count};
+      first_step[j].capacity  = scan_q.entry[j].capacity;
+      first_step[j]           = divide_step(first_step[j], UtilWidth - 1);
+    end
+  end
 
   logic                s0_valid_q;
   logic  [SbWidth-1:0] s0_base_q;
@@ -362,8 +390,8 @@ module mw_gc_select
           s0_low_q[j].sb    <= scan_q.base + SbWidth'(j);
 
           s0_lane_q[j].live <= lane_gain[j];
-          s0_lane_q[j].util <= '0;
-          s0_lane_q[j].remainder <= {scan_q.entry[j].count, UtilWidth'(0)};
+          s0_lane_q[j].util <= first_step[j].util;
+          s0_lane_q[j].remainder <= first_step[j].remainder;
           s0_lane_q[j].capacity <= scan_q.entry[j].capacity;
           if (scan_q.entry[j].close_seq >= pass_seq_q) begin
             s0_lane_q[j].age <= '0;
@@ -377,7 +405,7 @@ module mw_gc_select
     end
   end
 
-  // Stages 1 to 4: u8 = floor(256 c / C) by restoring division, two bits a stage
+  // Stages 1 to 3: the other quotient bits
   logic  [DivStages:0]              div_valid_q;
   logic  [DivStages:0][SbWidth-1:0] div_base_q;
   lane_t [DivStages:0][  Lanes-1:0] div_lane_q;
@@ -392,18 +420,8 @@ module mw_gc_select
     lane_t [Lanes-1:0] next_lane;
 
     always_comb begin
-      next_lane = div_lane_q[st];
       for (int j = 0; j < Lanes; j++) begin
-        for (int b = 0; b < BitsPerStage; b++) begin
-          int shift;
-          logic [NumerWidth-1:0] trial;
-          shift = UtilWidth - 1 - st * BitsPerStage - b;
-          trial = NumerWidth'(next_lane[j].capacity) << shift;
-          if (trial <= next_lane[j].remainder) begin
-            next_lane[j].remainder   = next_lane[j].remainder - trial;
-            next_lane[j].util[shift] = 1'b1;
-          end
-        end
+        next_lane[j] = divide_step(div_lane_q[st][j], UtilWidth - 1 - (st + 1) * BitsPerStage);
       end
     end
 
@@ -422,7 +440,7 @@ module mw_gc_select
     end
   end
 
-  // Stage 5: table lookup
+  // Stage 4: table lookup
   logic                               t_valid_q;
   logic [SbWidth-1:0]                 t_base_q;
   logic [  Lanes-1:0]                 t_live_q;
@@ -449,7 +467,7 @@ module mw_gc_select
     end
   end
 
-  // Stage 6: score = age * T[u8]
+  // Stage 5: score = age * T[u8]
   logic                               m_valid_q;
   logic [SbWidth-1:0]                 m_base_q;
   logic [  Lanes-1:0]                 m_live_q;
@@ -473,7 +491,7 @@ module mw_gc_select
     end
   end
 
-  // Stage 7: best score of the beat as a two-level tree, ties to the lower index
+  // Stage 6: best score of the beat as a two-level tree, ties to the lower index
   typedef struct packed {
     logic                  found;
     logic [ScoreWidth-1:0] score;
@@ -512,7 +530,7 @@ module mw_gc_select
     end
   end
 
-  // Stage 8: fold the beat into the pass
+  // Stage 7: fold the beat into the pass
   best_t best_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
