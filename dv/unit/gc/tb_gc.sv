@@ -601,9 +601,13 @@ module tb_gc;
               (set.close_seq != sbt[sb].close_seq))
             fail($sformatf("victim %0d set loses its capacity, owner or close sequence", sb));
           kind = scan_seen[set.part] ? scan_kind[set.part] : kind_of(sb, set.part);
-          if ((kind == KindWear) && (int'(sb) != scan_victim[set.part]))
-            fail($sformatf("victim %0d taken where superblock %0d was nominated", sb,
-                           scan_victim[set.part]));
+
+          // A superblock that the host closes during the scan may be seen by it or not, so
+          // the coldest at the end of the scan is accepted as well as the predicted one
+          if ((kind == KindWear) && (int'(sb) != scan_victim[set.part]) &&
+              (int'(sb) != coldest(set.part)))
+            fail($sformatf("victim %0d taken where superblock %0d was nominated, %0d at the scan end",
+                           sb, scan_victim[set.part], coldest(set.part)));
           scan_seen[set.part] = 1'b0;
           if ((kind == KindPolicy) && (sbt[sb].capacity < sbt[sb].count + MinGain))
             fail($sformatf("policy victim %0d gains %0d of %0d, below the minimum %0d", sb,
@@ -1147,8 +1151,10 @@ module tb_gc;
       if (upd_req_valid && upd_req_ready) begin
         lost_pending_t p;
         if ((upd_req.op != UpdReloc) || !upd_req.lost) fail("GC update is not a LOST relocation");
-        if (!owner_of.exists(ppa_key(upd_req.expected.ppa)) ||
-            (owner_of[ppa_key(upd_req.expected.ppa)] != upd_req.map_idx))
+        // Check against the OOB at the source, because a host write may have moved the
+        // unit since the GC read, and then the compare fails at the commit
+        if (!oob_of.exists(ppa_key(upd_req.expected.ppa)) ||
+            (oob_of[ppa_key(upd_req.expected.ppa)].word != upd_req.map_idx))
           fail($sformatf("LOST commit of map_model index %0d names the wrong unit", upd_req.map_idx));
         relocs_open[upd_req.expected.ppa.block]++;
         p.req = upd_req;
@@ -2017,6 +2023,26 @@ module tb_gc;
       directed_end();
     end
 
+    // Minimum gain met exactly, by a superblock behind a short bucket head
+    for (int round = 0; round < 2; round++) begin
+      gc_policy_e policy;
+      policy = (round == 0) ? GcGreedy : GcCostBenefit;
+      $display("[%0t] gain of exactly %0d under %s, short superblock at the bucket head", $time,
+               MinGain, policy.name());
+      directed_setup(policy, 0);
+      thin(0, 50);
+      thin(1, Capacity - MinGain);
+      if (greedy_head(0) != 0) fail("setup: superblock 0 does not head the lowest bucket");
+      predict = 1'b1;
+      state_ready = 1'b1;
+      settle(200000);
+      $display("[%0t] victims:%s", $time, log_text());
+      if ((victim_log.size() != 1) || (victim_log[0] != 1))
+        fail($sformatf("%s took victims%s, expected superblock 1 alone", policy.name(), log_text()));
+      expect_idle(0, 20000);
+      directed_end();
+    end
+
     // Room: the chosen victim waits until its copies fit
     $display("[%0t] room for the copies: one free superblock, GC superblock short of room", $time);
     begin
@@ -2038,6 +2064,39 @@ module tb_gc;
       if ((victim_log.size() != 2) || (victim_log[0] != 2) || (victim_log[1] != 1))
         fail($sformatf("room case took victims%s, expected 2 then 1", log_text()));
       if (fits_checked < 2) fail("room never checked");
+      directed_end();
+    end
+
+    // Room over two free superblocks, the last one kept back. The units of the first victim
+    // are held at the hand-off, so the second victim must wait until they go.
+    $display("[%0t] room for the copies: two free superblocks, one kept back", $time);
+    begin
+      longint unsigned start;
+      directed_setup(GcGreedy, 2);
+      thin(0, 70);
+      thin(1, 76);
+      thin(2, 40);
+      tb_room[0] = 0;
+      room_track = 1'b1;
+      check_fit = 1'b1;
+      predict = 1'b1;
+      unit_ready_pct = 0;
+      state_ready = 1'b1;
+      start = cycles;
+      while ((victim_log.size() == 0) && (cycles - start < 100000)) @(posedge clk);
+      repeat (20000) @(posedge clk);
+      $display("[%0t] victims:%s while the hand-off is held", $time, log_text());
+      if ((victim_log.size() != 1) || (victim_log[0] != 2))
+        fail($sformatf("victims%s while the first victim's copies held the room, expected 2 alone",
+                       log_text()));
+      // Change the ready chance away from the clock edge, where the handshake checks sample it
+      @(negedge clk);
+      unit_ready_pct = 60;
+      settle(200000);
+      $display("[%0t] victims:%s", $time, log_text());
+      if ((victim_log.size() != 2) || (victim_log[0] != 2) || (victim_log[1] != 1))
+        fail($sformatf("room case with two free superblocks took victims%s, expected 2 then 1",
+                       log_text()));
       directed_end();
     end
 
