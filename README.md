@@ -178,9 +178,12 @@ and the checkpoint (M31 to M35), and later draws five for the mount units (M36 t
 the table when its line went away in the split of the journal replay, and M33 and M39 when the
 parity master sharing moved into mw_par_axi and the mount's erase engine became the shared
 mw_jrnl_erase. M41 and M42 were drawn for the same units in their place. M07 left the table
-when the read stage of mw_cmd was reworked for the read latency and its line went away. No
-rows have been drawn yet for the RTL added in this release (the GC space rules, the space
-bound, the program cancellation, the power-fail reserve and the FORMAT check).
+when the read stage of mw_cmd was reworked for the read latency and its line went away. M43 to
+M45 were written by hand for the GC space rules (the free superblock kept back in the room, the
+fit check and the minimum gain), and unit_gc gained a room case over two free superblocks and a
+case of a gain of exactly the minimum to kill them. No rows have been drawn yet for the rest of
+the RTL added in this release (the space bound, the program cancellation, the power-fail reserve
+and the FORMAT check).
 
 | result | rows |
 |---|---|
@@ -210,7 +213,7 @@ measured.
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%, which the space bound refuses at the small geometry: STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18% OP, fast die times; the run at 512 superblocks and 7% was not run (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) and meta_prog_fail_cut (counts disagree with the map after the mount) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
 | mount time (plan review R12) | reported | 1,078,178 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 139,457 to 259,137 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
-| cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 525 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
+| cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
 
@@ -241,15 +244,15 @@ Synthesis with the OpenROAD flow on IHP SG13G2 (`syn/config.mk`, `syn/constraint
 period 15.625 ns, every port with a maximum delay of 30% of the period and a minimum of 0, slow
 corner (1.08 V, 125 °C), after synthesis only. Every RAM wrapper above 4,096 bits maps to
 SG13G2 SRAM macros. Each row was run on the unit's RTL of the day. The rows of mw_cmd, mw_alloc,
-mw_gc, mw_jrnl and mw_die were run on their branches of this release before the merge, and the
-small fixes made at the merge (mw_gc's pad status, mw_alloc's host floor) were not synthesized.
+mw_jrnl and mw_die were run on their branches of this release before the merge, and the small
+fix made at the merge to mw_alloc's host floor was not synthesized.
 
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
 | mw_cmd | 145,903 (150,406 before this release) | 5 | +2.93 ns, none failing | `cfg_i` to the fetch ring head, register to register +3.25 ns | `make synth UNIT=mw_cmd` |
 | mw_alloc | 127,444 (125,111 before this release) | 7 | +1.25 ns, none failing | `cfg_i` to `wr_unit_ready_o` | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
-| mw_gc | 180,628 (148,664 before this release) | 1 | +1.26 ns, none failing | register to register +3.33 ns | `make synth UNIT=mw_gc` |
+| mw_gc | 144,013 (177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing | `u_lost` to `rd_req_o`, register to register +2.36 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 175,804 (176,097 before this release) | 0 | -2.34 ns, 26 failing endpoints, all at ports | `cfg_i` to the mount's `mount_axi_req_o` (79 levels), register to register +0.20 ns | `make synth UNIT=mw_jrnl` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
@@ -285,13 +288,12 @@ Features not built yet:
 - The formal and coverage stages, and a routed `make pnr` result of the top.
 - Mount of a full 2^30-unit map and of a journal that spans 131,072 records or more since the oldest label. The mount supports at most 131,072 map segments (2^27 map indexes) and ends with MOUNT_ERROR beyond that, and the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early past that span (possible with CKPT_RATE 0).
 - Going on in the same metadata superblock after a failed metadata program, and journaling that retirement at once. Each failure costs the rest of its metadata superblock, and the retirement stays volatile until the next checkpoint copies the bad-block table (meta_fail, prog_fail).
-- STAT_GC_SET_ASIDE, which the specification names, has no register yet. A SET_ASIDE superblock is seen in the superblock window and in PART_SPACE only.
-- Mutant rows for the RTL added in this release (Mutation tests).
+- Mutant rows for the space bound, the program cancellation, the power-fail reserve and the FORMAT check (Mutation tests).
 
 Targets missed or not shown:
 
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (512 superblocks at 7%, die times scaled to one unit per 164 cycles over four dies), was not run, because its fill alone takes about 48 M cycles, and gc_copy_rate_32 (32 dies, unscaled) stopped partway at about one unit per 400 cycles. Both are in `make regress`.
-- Standard cells (400,000 for the whole mw_top). The last flat run of `make synth`, on an earlier tree, read 1,209,723 cells. A run started on this release's starting tree was stopped after 2 h 45 min in ABC without a result. mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, and every other structure of a channel holds less than 4,096 bits, so the RAM wrappers would still map it to flops. mw_gc grew to 180,628 with the space rules.
+- Standard cells (400,000 for the whole mw_top). The last flat run of `make synth`, on an earlier tree, read 1,209,723 cells. A run started on this release's starting tree was stopped after 2 h 45 min in ABC without a result. mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, and every other structure of a channel holds less than 4,096 bits, so the RAM wrappers would still map it to flops. mw_gc reads 144,013. Its largest parts are the cost-benefit scan, which divides and multiplies for four entries a cycle, and the multipliers of the pacing limit and the room.
 - Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl misses by 2.34 ns on 26 port paths from `cfg_i` to the mount's DRAM requests (79 levels). Hold slack is negative before placement at the SRAM macros.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
