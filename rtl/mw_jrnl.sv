@@ -153,7 +153,8 @@ module mw_jrnl
   localparam int unsigned RingUnitWidth = 2;
   localparam int unsigned RecordsPerUnit = UnitBytes / 16;
   localparam int unsigned MaxUnitsOpen = 3;
-  localparam int unsigned FifoDepth = 16;
+  localparam int unsigned FifoDepth = 32;
+  localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned JournalBurst = 16;
   localparam int unsigned MaxWrites = 16;
 
@@ -162,6 +163,12 @@ module mw_jrnl
 
   axi_req_t                       ring_axi_req;
   axi_rsp_t                       ring_axi_rsp;
+  logic                           rec_push;
+  logic     [   AxiDataWidth-1:0] rec_data;
+  logic                           rec_beat;
+  logic                           rec_room;
+  logic     [ FifoCountWidth-1:0] rec_level;
+  logic     [ FifoCountWidth-1:0] rec_count;
   meta_wr_t                       ring_meta;
   logic                           ring_meta_valid;
   logic                           ring_meta_ready;
@@ -323,6 +330,12 @@ module mw_jrnl
       .meta_done_i      (meta_done_i),
       .axi_req_o        (ring_axi_req),
       .axi_rsp_i        (ring_axi_rsp),
+      .rec_push_o       (rec_push),
+      .rec_data_o       (rec_data),
+      .rec_beat_o       (rec_beat),
+      .rec_room_i       (rec_room),
+      .rec_level_i      (rec_level),
+      .rec_count_i      (rec_count),
       .pwr_fail_i       (pwr_fail_i),
       .pf_active_o      (pf_active),
       .spare_valid_i    (pf_target_valid),
@@ -411,7 +424,9 @@ module mw_jrnl
   // Checkpoint, metadata log and erase engine
   // ---------------------------------------------------------------------------
 
-  mw_jrnl_meta u_meta (
+  mw_jrnl_meta #(
+      .LaneDepth(FifoDepth)
+  ) u_meta (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .cfg_i                 (cfg_i),
@@ -444,6 +459,12 @@ module mw_jrnl
       .part_wptr_i           (part_wptr_i),
       .ring_axi_req_i        (ring_axi_req),
       .ring_axi_rsp_o        (ring_axi_rsp),
+      .rec_push_i            (rec_push),
+      .rec_data_i            (rec_data),
+      .rec_beat_i            (rec_beat),
+      .rec_room_o            (rec_room),
+      .rec_level_o           (rec_level),
+      .rec_count_o           (rec_count),
       .axi_req_o             (axi_req_o),
       .axi_rsp_i             (axi_rsp_i),
       .ring_meta_i           (ring_meta),

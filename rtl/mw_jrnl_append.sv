@@ -10,7 +10,8 @@ module mw_jrnl_append
     parameter int unsigned FifoDepth = 16,
     parameter int unsigned JournalBurst = 16,
     parameter int unsigned MaxWrites = 16,
-    localparam int unsigned FillWidth = $clog2(RecordsPerUnit + 1)
+    localparam int unsigned FillWidth = $clog2(RecordsPerUnit + 1),
+    localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1)
 ) (
     input logic                    clk_i,
     input logic                    rst_ni,
@@ -58,6 +59,14 @@ module mw_jrnl_append
     output axi_req_t axi_req_o,
     input  axi_rsp_t axi_rsp_i,
 
+    // Records to the beat buffer
+    output logic                      rec_push_o,
+    output logic [  AxiDataWidth-1:0] rec_data_o,
+    output logic                      rec_beat_o,
+    input  logic                      rec_room_i,
+    input  logic [FifoCountWidth-1:0] rec_level_i,
+    input  logic [FifoCountWidth-1:0] rec_count_i,
+
     // Power-fail flush of the ring
     input  logic                             pwr_fail_i,
     output logic                             pf_active_o,
@@ -75,7 +84,6 @@ module mw_jrnl_append
 
   `include "mw_assert.svh"
 
-  localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned BurstCountWidth = 9;
 
   typedef enum logic [2:0] {
@@ -103,7 +111,7 @@ module mw_jrnl_append
   logic  [     FillWidth-1:0] fill_q;
   logic                       padding_q;
   logic  [              15:0] timer_q;
-  logic  [FifoCountWidth-1:0] fifo_count_q;
+  logic  [FifoCountWidth-1:0] fifo_count;
   logic                       fifo_room;
   logic                       can_append;
   logic  [               1:0] grant_q;
@@ -120,7 +128,8 @@ module mw_jrnl_append
   logic                       seal;
   jrec_t                      record;
 
-  assign fifo_room = (fifo_count_q < FifoCountWidth'(FifoDepth));
+  assign fifo_room = rec_room_i;
+  assign fifo_count = rec_count_i;
   assign can_append = accepting_i && !fmt_busy_i && open_valid_q && !padding_q && fifo_room && !pf_active;
 
   // Choose the source for the next cycle from this cycle's requests, so that
@@ -361,9 +370,7 @@ module mw_jrnl_append
       .ring_base_i      (ring_base_i),
       .fmt_busy_i       (fmt_busy_i),
       .restart_i        (restart_i),
-      .push_i           (fifo_push),
-      .push_data_i      (fifo_push_data),
-      .count_o          (fifo_count_q),
+      .level_i          (rec_level_i),
       .zero_valid_i     (zero_valid_i),
       .zero_addr_i      (zero_addr_i),
       .zero_beats_i     (zero_beats_i),
@@ -435,15 +442,18 @@ module mw_jrnl_append
   assign meta_valid_o = meta_valid_q;
 
   // The journal is idle when no record waits in the ring or on its way to DRAM
-  assign journal_idle_o = engine_free && (fifo_count_q == '0) && !meta_valid_q &&
+  assign journal_idle_o = engine_free && (fifo_count == '0) && !meta_valid_q &&
                           (used_units == '0 || (used_units == 3'd1 && open_valid_q && fill_q == '0));
 
   // The ring is idle when every appended record has its write response
-  assign ring_idle = (fifo_count_q == '0) && writes_idle && !padding_q &&
+  assign ring_idle = (fifo_count == '0) && writes_idle && !padding_q &&
                        !(open_valid_q && (fill_q != '0));
 
   assign head_o = head_q;
   assign durable_o = durable_q;
+  assign rec_push_o = fifo_push;
+  assign rec_data_o = fifo_push_data;
+  assign rec_beat_o = w_journal_q;
   assign meta_load_o = meta_load;
 
   // ---------------------------------------------------------------------------

@@ -3,7 +3,9 @@
 module mw_jrnl_ckpt
   import mw_pkg::*;
 #(
-    localparam int unsigned ItemCountWidth = 24
+    parameter int unsigned LaneDepth = 32,
+    localparam int unsigned ItemCountWidth = 24,
+    localparam int unsigned RecCountWidth = $clog2(LaneDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,11 +52,17 @@ module mw_jrnl_ckpt
     input  logic                                   mask_rsp_valid_i,
     input  logic      [MaxMembers-1:0]             mask_rsp_i,
 
-    // DRAM: the ring writes pass through here
-    input  axi_req_t ring_axi_req_i,
-    output axi_rsp_t ring_axi_rsp_o,
-    output axi_req_t axi_req_o,
-    input  axi_rsp_t axi_rsp_i,
+    // DRAM: the ring writes pass through here, with their records kept in the beat buffer
+    input  axi_req_t                     ring_axi_req_i,
+    output axi_rsp_t                     ring_axi_rsp_o,
+    input  logic                         rec_push_i,
+    input  logic     [ AxiDataWidth-1:0] rec_data_i,
+    input  logic                         rec_beat_i,
+    output logic                         rec_room_o,
+    output logic     [RecCountWidth-1:0] rec_level_o,
+    output logic     [RecCountWidth-1:0] rec_count_o,
+    output axi_req_t                     axi_req_o,
+    input  axi_rsp_t                     axi_rsp_i,
 
     // Metadata stream: ring units go first
     input  meta_wr_t   ring_meta_i,
@@ -290,7 +298,9 @@ module mw_jrnl_ckpt
     endcase
   end
 
-  mw_jrnl_ckpt_copy u_copy (
+  mw_jrnl_ckpt_copy #(
+      .StageDepth(LaneDepth)
+  ) u_copy (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
@@ -318,6 +328,12 @@ module mw_jrnl_ckpt
       .mask_rsp_i      (mask_rsp_i),
       .ring_axi_req_i  (ring_axi_req_i),
       .ring_axi_rsp_o  (ring_axi_rsp_o),
+      .rec_push_i      (rec_push_i),
+      .rec_data_i      (rec_data_i),
+      .rec_beat_i      (rec_beat_i),
+      .rec_room_o      (rec_room_o),
+      .rec_level_o     (rec_level_o),
+      .rec_count_o     (rec_count_o),
       .axi_req_o       (axi_req_o),
       .axi_rsp_i       (axi_rsp_i)
   );

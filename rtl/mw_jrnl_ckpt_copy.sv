@@ -3,8 +3,10 @@
 module mw_jrnl_ckpt_copy
   import mw_pkg::*;
 #(
-    localparam int unsigned BufWidth  = 2,
-    localparam int unsigned BeatWidth = 9
+    parameter int unsigned StageDepth = 32,
+    localparam int unsigned BufWidth = 2,
+    localparam int unsigned BeatWidth = 9,
+    localparam int unsigned StageCountWidth = $clog2(StageDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -39,11 +41,17 @@ module mw_jrnl_ckpt_copy
     input  logic                                   mask_rsp_valid_i,
     input  logic      [MaxMembers-1:0]             mask_rsp_i,
 
-    // DRAM: the ring writes pass through here
-    input  axi_req_t ring_axi_req_i,
-    output axi_rsp_t ring_axi_rsp_o,
-    output axi_req_t axi_req_o,
-    input  axi_rsp_t axi_rsp_i
+    // DRAM: the ring writes pass through here, with their records kept in the beat buffer
+    input  axi_req_t                       ring_axi_req_i,
+    output axi_rsp_t                       ring_axi_rsp_o,
+    input  logic                           rec_push_i,
+    input  logic     [   AxiDataWidth-1:0] rec_data_i,
+    input  logic                           rec_beat_i,
+    output logic                           rec_room_o,
+    output logic     [StageCountWidth-1:0] rec_level_o,
+    output logic     [StageCountWidth-1:0] rec_count_o,
+    output axi_req_t                       axi_req_o,
+    input  axi_rsp_t                       axi_rsp_i
 );
 
   `include "mw_assert.svh"
@@ -51,9 +59,6 @@ module mw_jrnl_ckpt_copy
   localparam int unsigned Burst = 8;
   localparam int unsigned ClientWrites = 16;
   localparam int unsigned ClientWritesWidth = $clog2(ClientWrites + 1);
-  localparam int unsigned StageDepth = 16;
-  localparam int unsigned StageCountWidth = $clog2(StageDepth + 1);
-  localparam int unsigned StagePtrWidth = $clog2(StageDepth);
   localparam logic [1:0] SrcDram = 2'd0;
   localparam logic [1:0] SrcSbt = 2'd1;
   localparam logic [1:0] SrcPart = 2'd2;
@@ -78,7 +83,6 @@ module mw_jrnl_ckpt_copy
   logic    [   AxiDataWidth-1:0] stage_in;
   logic                          stage_push;
   logic                          stage_pop;
-  logic    [   AxiDataWidth-1:0] stage_head;
   logic                          stage_empty;
   logic                          stage_full;
   logic    [StageCountWidth-1:0] stage_count;
@@ -262,63 +266,6 @@ module mw_jrnl_ckpt_copy
     end
   end
 
-  // Stage in a RAM and fetch its head ahead of the W beat, as the ring does.
-  // The count holds only entries written in earlier cycles, so a fetch never
-  // reads the word being written.
-  logic [StagePtrWidth-1:0] stage_read_q;
-  logic [StagePtrWidth-1:0] stage_write_q;
-  logic [StageCountWidth-1:0] stage_count_q;
-  logic stage_head_valid_q;
-  logic stage_load;
-  logic [StagePtrWidth-1:0] stage_addr;
-
-  assign stage_addr = stage_read_q + StagePtrWidth'(stage_head_valid_q);
-  assign stage_load = stage_head_valid_q ? (stage_pop && (stage_count_q >= StageCountWidth'(2))) :
-                                           (stage_count_q != '0);
-
-  mw_ram_1r1w #(
-      .Depth(StageDepth),
-      .Width(AxiDataWidth)
-  ) u_stage (
-      .clk_i  (clk_i),
-      .we_i   (stage_push),
-      .waddr_i(stage_write_q),
-      .wdata_i(stage_in),
-      .re_i   (stage_load),
-      .raddr_i(stage_addr),
-      .rdata_o(stage_head)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_read_q       <= '0;
-      stage_write_q      <= '0;
-      stage_count_q      <= '0;
-      stage_head_valid_q <= 1'b0;
-    end else begin
-      if (stage_push) begin
-        stage_write_q <= stage_write_q + 1'b1;
-      end
-      if (stage_pop) begin
-        stage_read_q <= stage_read_q + 1'b1;
-      end
-      stage_count_q <= stage_count_q + StageCountWidth'(stage_push) - StageCountWidth'(stage_pop);
-      if (stage_load) begin
-        stage_head_valid_q <= 1'b1;
-      end else if (stage_pop) begin
-        stage_head_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign stage_empty = (stage_count_q == '0);
-  assign stage_full  = (stage_count_q == StageCountWidth'(StageDepth));
-  assign stage_count = stage_count_q;
-
-  // ---------------------------------------------------------------------------
-  // Write channel sharing with the ring
-  // ---------------------------------------------------------------------------
-
   typedef enum logic [1:0] {
     OwnNone,
     OwnRing,
@@ -326,6 +273,45 @@ module mw_jrnl_ckpt_copy
   } owner_e;
 
   owner_e owner_q;
+
+  // Stage in the beat buffer, which also holds the ring's records. The W
+  // channel has one owner at a time, so the two lanes share its read port.
+  logic [StageCountWidth-1:0] stage_level;
+  logic stage_head_valid;
+  logic rec_head_valid;
+  logic [AxiDataWidth-1:0] buffer_head;
+  logic rec_pop;
+
+  mw_jrnl_wbuf #(
+      .LaneDepth(StageDepth)
+  ) u_wbuf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rec_push_i        (rec_push_i),
+      .rec_data_i        (rec_data_i),
+      .rec_pop_i         (rec_pop),
+      .rec_read_i        (owner_q == OwnRing),
+      .rec_room_o        (rec_room_o),
+      .rec_level_o       (rec_level_o),
+      .rec_count_o       (rec_count_o),
+      .rec_head_valid_o  (rec_head_valid),
+      .stage_push_i      (stage_push),
+      .stage_data_i      (stage_in),
+      .stage_pop_i       (stage_pop),
+      .stage_read_i      (owner_q == OwnCopy),
+      .stage_level_o     (stage_level),
+      .stage_head_valid_o(stage_head_valid),
+      .head_o            (buffer_head)
+  );
+
+  assign stage_empty = (stage_level == '0);
+  assign stage_full  = (stage_level == StageCountWidth'(StageDepth));
+  assign stage_count = stage_level;
+
+  // ---------------------------------------------------------------------------
+  // Write channel sharing with the ring
+  // ---------------------------------------------------------------------------
+
   logic ring_w_last;
   logic copy_w_last;
   logic aw_fire;
@@ -411,15 +397,21 @@ module mw_jrnl_ckpt_copy
       .count_o(unused_order_count)
   );
 
-  assign b_to_copy   = axi_rsp_i.b_valid && b_id_zero && order_head;
+  assign b_to_copy = axi_rsp_i.b_valid && b_id_zero && order_head;
   assign copy_b_fire = b_to_copy;
+
+  // Pop a record on each journal beat of the ring
+  assign rec_pop = (owner_q == OwnRing) && ring_axi_req_i.w_valid && axi_rsp_i.w_ready && rec_beat_i;
 
   always_comb begin
     axi_req_o = ring_axi_req_i;
+    if (owner_q == OwnRing && rec_beat_i) begin
+      axi_req_o.w.data = buffer_head;
+    end
     if (owner_q == OwnCopy) begin
       axi_req_o.aw       = aw_q;
       axi_req_o.aw_valid = aw_valid_q;
-      axi_req_o.w.data   = stage_head;
+      axi_req_o.w.data   = buffer_head;
       axi_req_o.w.strb   = '1;
       axi_req_o.w.last   = (w_left_q == 5'd1);
       axi_req_o.w_valid  = w_active_q;
@@ -457,8 +449,9 @@ module mw_jrnl_ckpt_copy
   `MW_ASSERT(a_copy_ar_only, !(ring_axi_req_i.ar_valid))
   `MW_ASSERT(a_stage_no_overflow, !(stage_push && stage_full))
   `MW_ASSERT(a_stage_no_underflow, !(stage_pop && stage_empty))
-  `MW_ASSERT(a_stage_head_ready, !(w_active_q && (owner_q == OwnCopy) && !stage_head_valid_q))
-  `MW_ASSERT(a_stage_head_known, !stage_head_valid_q || !$isunknown(stage_head))
+  `MW_ASSERT(a_stage_head_ready, !(w_active_q && (owner_q == OwnCopy) && !stage_head_valid))
+  `MW_ASSERT(a_rec_head_ready,
+             !((owner_q == OwnRing) && ring_axi_req_i.w_valid && rec_beat_i && !rec_head_valid))
   `MW_ASSERT(a_load_idle, load_i |-> !active_i)
   `MW_ASSERT(a_client_writes_bound, client_writes_q <= ClientWritesWidth'(ClientWrites))
   `MW_ASSERT(a_client_no_stray_b, !(client_b_fire && (client_writes_q == '0)))

@@ -2,7 +2,10 @@
 
 module mw_jrnl_meta
   import mw_pkg::*;
-(
+#(
+    parameter int unsigned LaneDepth = 32,
+    localparam int unsigned RecCountWidth = $clog2(LaneDepth + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
     input cfg_t cfg_i,
@@ -42,11 +45,17 @@ module mw_jrnl_meta
     input  sb_entry_t                           info_rsp_i,
     input  logic      [        1:0][LbaWidth:0] part_wptr_i,
 
-    // DRAM, with the ring writes passing through
-    input  axi_req_t ring_axi_req_i,
-    output axi_rsp_t ring_axi_rsp_o,
-    output axi_req_t axi_req_o,
-    input  axi_rsp_t axi_rsp_i,
+    // DRAM, with the ring writes passing through and their records kept in the beat buffer
+    input  axi_req_t                     ring_axi_req_i,
+    output axi_rsp_t                     ring_axi_rsp_o,
+    input  logic                         rec_push_i,
+    input  logic     [ AxiDataWidth-1:0] rec_data_i,
+    input  logic                         rec_beat_i,
+    output logic                         rec_room_o,
+    output logic     [RecCountWidth-1:0] rec_level_o,
+    output logic     [RecCountWidth-1:0] rec_count_o,
+    output axi_req_t                     axi_req_o,
+    input  axi_rsp_t                     axi_rsp_i,
 
     // Metadata stream
     input  meta_wr_t                 ring_meta_i,
@@ -129,7 +138,9 @@ module mw_jrnl_meta
   logic [           1:0] engine_ctx;
   logic                  engine_valid;
 
-  mw_jrnl_ckpt u_ckpt (
+  mw_jrnl_ckpt #(
+      .LaneDepth(LaneDepth)
+  ) u_ckpt (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .cfg_i            (cfg_i),
@@ -165,6 +176,12 @@ module mw_jrnl_meta
       .mask_rsp_i       (mask_rsp_i),
       .ring_axi_req_i   (ring_axi_req_i),
       .ring_axi_rsp_o   (ring_axi_rsp_o),
+      .rec_push_i       (rec_push_i),
+      .rec_data_i       (rec_data_i),
+      .rec_beat_i       (rec_beat_i),
+      .rec_room_o       (rec_room_o),
+      .rec_level_o      (rec_level_o),
+      .rec_count_o      (rec_count_o),
       .axi_req_o        (axi_req_o),
       .axi_rsp_i        (axi_rsp_i),
       .ring_meta_i      (ring_meta_i),

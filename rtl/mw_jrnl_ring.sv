@@ -17,10 +17,8 @@ module mw_jrnl_ring
     input logic                 fmt_busy_i,
     input logic                 restart_i,
 
-    // Records and pads in append order
-    input  logic                      push_i,
-    input  logic [  AxiDataWidth-1:0] push_data_i,
-    output logic [FifoCountWidth-1:0] count_o,
+    // Records and pads waiting in the beat buffer
+    input logic [FifoCountWidth-1:0] level_i,
 
     // Format zeroing
     input  logic                    zero_valid_i,
@@ -50,65 +48,8 @@ module mw_jrnl_ring
   `include "mw_assert.svh"
 
   localparam int unsigned PosWidth = RingUnitWidth + FillWidth - 1;
-  localparam int unsigned FifoPtrWidth = $clog2(FifoDepth);
   localparam int unsigned WritesOpenWidth = $clog2(MaxWrites + 1);
   localparam int unsigned BurstCountWidth = 9;
-
-  logic [FifoCountWidth-1:0] count_q;
-
-  // ---------------------------------------------------------------------------
-  // Record FIFO
-  // ---------------------------------------------------------------------------
-
-  logic [FifoPtrWidth-1:0] fifo_read_q;
-  logic [FifoPtrWidth-1:0] fifo_write_q;
-  logic fifo_pop;
-  logic [PosWidth-1:0] write_pos_q;
-  logic head_valid_q;
-  logic head_load;
-  logic [FifoPtrWidth-1:0] head_addr;
-  logic [AxiDataWidth-1:0] head_data;
-
-  // Fetch the head ahead of its W beat. count_q holds only entries written in
-  // earlier cycles, so a fetch never reads the word being written. The address
-  // comes from registers alone, which keeps w_ready off the read mux.
-  assign head_addr = fifo_read_q + FifoPtrWidth'(head_valid_q);
-  assign head_load = head_valid_q ? (fifo_pop && (count_q >= FifoCountWidth'(2))) : (count_q != '0);
-
-  mw_ram_1r1w #(
-      .Depth(FifoDepth),
-      .Width(AxiDataWidth)
-  ) u_fifo (
-      .clk_i  (clk_i),
-      .we_i   (push_i),
-      .waddr_i(fifo_write_q),
-      .wdata_i(push_data_i),
-      .re_i   (head_load),
-      .raddr_i(head_addr),
-      .rdata_o(head_data)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fifo_read_q <= '0;
-      fifo_write_q <= '0;
-      count_q <= '0;
-      head_valid_q <= 1'b0;
-    end else begin
-      if (push_i) begin
-        fifo_write_q <= fifo_write_q + 1'b1;
-      end
-      if (fifo_pop) begin
-        fifo_read_q <= fifo_read_q + 1'b1;
-      end
-      count_q <= count_q + FifoCountWidth'(push_i) - FifoCountWidth'(fifo_pop);
-      if (head_load) begin
-        head_valid_q <= 1'b1;
-      end else if (fifo_pop) begin
-        head_valid_q <= 1'b0;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Write engine: one burst at a time, W beats after the AW handshake
@@ -116,6 +57,7 @@ module mw_jrnl_ring
 
   logic journal_take;
   logic [8:0] journal_beats;
+  logic [PosWidth-1:0] write_pos_q;
   logic [FillWidth-1:0] beats_to_unit_end;
 
   logic aw_valid_q;
@@ -148,7 +90,7 @@ module mw_jrnl_ring
   assign beats_to_unit_end = FillWidth'(RecordsPerUnit) - FillWidth'(write_pos_q[FillWidth-2:0]);
 
   always_comb begin
-    journal_beats = 9'(count_q);
+    journal_beats = 9'(level_i);
     if (journal_beats > 9'(JournalBurst)) begin
       journal_beats = 9'(JournalBurst);
     end
@@ -158,13 +100,12 @@ module mw_jrnl_ring
   end
 
   assign zero_take_o = engine_free_o && fmt_busy_i && zero_valid_i;
-  assign journal_take = engine_free_o && !fmt_busy_i && (count_q != '0);
+  assign journal_take = engine_free_o && !fmt_busy_i && (level_i != '0);
   assign aw_fire_o = aw_valid_q && axi_rsp_i.aw_ready;
   assign aw_unit_o = aw_q.id[RingUnitWidth-1:0];
   assign w_last = (w_left_q == 9'd1);
   assign w_strb = (w_first_q ? w_first_strb_q : '1) & (w_last ? w_last_strb_q : '1);
   assign w_fire_o = w_active_q && axi_rsp_i.w_ready;
-  assign fifo_pop = w_fire_o && w_journal_o;
   assign b_fire_o = axi_rsp_i.b_valid && alive_q;
   assign b_unit_o = axi_rsp_i.b.id[RingUnitWidth-1:0];
   assign zero_idle_o = engine_free_o && (zero_bursts_q == '0);
@@ -246,7 +187,6 @@ module mw_jrnl_ring
     axi_req_o          = '0;
     axi_req_o.aw       = aw_q;
     axi_req_o.aw_valid = aw_valid_q;
-    axi_req_o.w.data   = w_journal_o ? head_data : '0;
     axi_req_o.w.strb   = w_strb;
     axi_req_o.w.last   = w_last;
     axi_req_o.w_valid  = w_active_q;
@@ -254,7 +194,6 @@ module mw_jrnl_ring
     axi_req_o.r_ready  = alive_q;
   end
 
-  assign count_o = count_q;
   assign writes_idle_o = !aw_valid_q && !w_active_q && (writes_open_q == '0);
 
   // Read and write-response channels carry nothing but the IDs of the bursts
@@ -266,11 +205,6 @@ module mw_jrnl_ring
   `MW_ASSERT_HANDSHAKE(a_w_handshake, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
   `MW_ASSERT(a_writes_open_bound, writes_open_q <= WritesOpenWidth'(MaxWrites))
   `MW_ASSERT(a_no_stray_b, !(b_fire_o && writes_open_q == '0))
-  `MW_ASSERT(a_fifo_bound, count_q <= FifoCountWidth'(FifoDepth))
-  `MW_ASSERT(a_fifo_not_empty_on_pop, !(fifo_pop && (count_q == '0)))
-  `MW_ASSERT(a_fifo_no_push_full, !(push_i && (count_q == FifoCountWidth'(FifoDepth))))
-  `MW_ASSERT(a_head_ready, !(w_active_q && w_journal_o && !head_valid_q))
-  `MW_ASSERT(a_head_known, !head_valid_q || !$isunknown(head_data))
   `MW_ASSERT(
       a_burst_in_page,
       !axi_req_o.aw_valid || ({1'b0, axi_req_o.aw.addr[11:4]} + {1'b0, axi_req_o.aw.len} < 9'd256))

@@ -5,6 +5,7 @@ rtl/mw_ram_1r1w.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv
 rtl/mw_jrnl_pf.sv
+rtl/mw_jrnl_wbuf.sv
 rtl/mw_jrnl_ckpt_copy.sv
 rtl/mw_jrnl_ckpt_walk.sv
 rtl/mw_jrnl_ckpt.sv
