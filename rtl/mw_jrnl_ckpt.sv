@@ -159,12 +159,15 @@ module mw_jrnl_ckpt
   logic                            start;
   logic                            quiet_reached;
 
+  // Keep the copy buffers in flops. The pick, the pad check and the batch
+  // read every buffer's state and end each cycle. Kind, index and label are
+  // read at the offer alone, but four words of them would map to flops in a
+  // RAM wrapper too, with the registered read a cycle behind the offer.
   buf_state_e                      buf_state_q    [Buffers];
   ckpt_item_e                      buf_kind_q     [Buffers];
   logic       [      SegWidth-1:0] buf_index_q    [Buffers];
   logic       [  JrnlSeqWidth-1:0] buf_label_q    [Buffers];
   logic       [  JrnlSeqWidth-1:0] buf_end_q      [Buffers];
-  logic       [ItemCountWidth-1:0] buf_item_q     [Buffers];
 
   logic       [     CreditWidth:0] credit_sum;
   logic       [   CreditWidth-1:0] credit_next;
@@ -353,21 +356,31 @@ module mw_jrnl_ckpt
   meta_wr_t                      ckpt_meta;
   logic     [ItemCountWidth-1:0] done_prefix;
 
-  // Offer the oldest waiting copy, which is a retry after a failed program
-  // or else the next in copy order
+  // Copies take the buffers in turn, so the buffer at the allocation pointer
+  // holds the oldest copy and the others follow in ring order. The oldest
+  // waiting copy, a retry after a failed program or else the next in copy
+  // order, is the first waiting buffer from the pointer on.
   logic     [      BufWidth-1:0] pick_buf;
   logic                          pick_any;
   logic     [      BufWidth-1:0] offer_buf;
+  logic                          busy_any;
+  logic     [      BufWidth-1:0] busy_offset;
 
   always_comb begin
-    logic [ItemCountWidth-1:0] diff;
-    pick_any = 1'b0;
-    pick_buf = '0;
-    for (int b = 0; b < Buffers; b++) begin
-      diff = buf_item_q[b] - buf_item_q[pick_buf];
-      if ((buf_state_q[b] == BufWait) && (!pick_any || diff[ItemCountWidth-1])) begin
+    pick_any    = 1'b0;
+    pick_buf    = alloc_ptr_q;
+    busy_any    = 1'b0;
+    busy_offset = '0;
+    for (int step = Buffers - 1; step >= 0; step--) begin
+      logic [BufWidth-1:0] candidate;
+      candidate = alloc_ptr_q + BufWidth'(step);
+      if (buf_state_q[candidate] == BufWait) begin
         pick_any = 1'b1;
-        pick_buf = BufWidth'(b);
+        pick_buf = candidate;
+      end
+      if (buf_state_q[candidate] != BufFree) begin
+        busy_any    = 1'b1;
+        busy_offset = BufWidth'(step);
       end
     end
   end
@@ -416,20 +429,13 @@ module mw_jrnl_ckpt
   assign ring_done_valid_o = ring_done;
 
   // Oldest item not yet on flash. Items finish out of order, but every item
-  // older than the oldest busy one is done.
-  always_comb begin
-    logic [ItemCountWidth-1:0] diff;
-    done_prefix = item_count_q;
-    if (step_q != StIdle) begin
-      done_prefix = item_count_q - 1'b1;
-    end
-    for (int b = 0; b < Buffers; b++) begin
-      diff = buf_item_q[b] - done_prefix;
-      if ((buf_state_q[b] != BufFree) && diff[ItemCountWidth-1]) begin
-        done_prefix = buf_item_q[b];
-      end
-    end
-  end
+  // older than the oldest busy one is done. The buffer at the allocation
+  // pointer took the item queued Buffers items ago.
+  logic [ItemCountWidth-1:0] items_queued;
+
+  assign items_queued = item_count_q - ItemCountWidth'(step_q != StIdle);
+  assign done_prefix  = busy_any ? items_queued - ItemCountWidth'(Buffers) + ItemCountWidth'(busy_offset) :
+                                   items_queued;
 
   // The log reclaims on this count, so one cycle late is only conservative
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -514,7 +520,6 @@ module mw_jrnl_ckpt
         buf_index_q[b] <= '0;
         buf_label_q[b] <= '0;
         buf_end_q[b]   <= '0;
-        buf_item_q[b]  <= '0;
       end
     end else if (restart_i) begin
       lock_q      <= 1'b0;
@@ -535,7 +540,6 @@ module mw_jrnl_ckpt
         buf_label_q[alloc_ptr_q] <= label_q;
         buf_end_q[alloc_ptr_q]   <= ((item_kind_q == CkptMap) || (item_kind_q == CkptBitmap)) ? head_i :
                                     label_q;
-        buf_item_q[alloc_ptr_q] <= item_count_q - 1'b1;
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
 
