@@ -442,6 +442,8 @@ module mw_jrnl_ckpt_copy
   `MW_ASSERT_HANDSHAKE(a_info_handshake, info_req_valid_o, info_req_ready_i, info_req_sb_o)
   `MW_ASSERT_HANDSHAKE(a_mask_handshake, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
   `MW_ASSERT_HANDSHAKE(a_ar_handshake, ar_valid_q, axi_rsp_i.ar_ready, ar_q)
+  `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
+  `MW_ASSERT_HANDSHAKE(a_w_handshake, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
   `MW_ASSERT(a_no_stray_r, !(r_fire && (read_open_q == '0)))
   `MW_ASSERT(a_no_stray_b, !(copy_b_fire && (bursts_open_q == '0)))
   `MW_ASSERT(a_order_room, !(aw_fire && aw_id_zero && order_full))
