@@ -179,6 +179,12 @@ module mw_jrnl_ckpt_walk
 
   logic [PageWidth+1:0] bitmap_left;
   logic [ BlockWidth:0] table_left;
+  logic [AddrWidth-1:0] dram_src;
+
+  // Share one adder between the map and the bitmap. A bitmap's sub-item
+  // fills address bits 12 to 15 below its superblock.
+  assign dram_src = ((kind_q == CkptMap) ? cfg_i.map_base : cfg_i.bitmap_base) +
+                    ((kind_q == CkptMap) ? (AddrWidth'(seg_q) << 12) : AddrWidth'({seg_q, sub_q, 12'h000}));
 
   // Source and size of the item
   always_comb begin
@@ -190,11 +196,11 @@ module mw_jrnl_ckpt_walk
     index_o = seg_q;
     unique case (kind_q)
       CkptMap: begin
-        src_o   = cfg_i.map_base + (AddrWidth'(seg_q) << 12);
+        src_o   = dram_src;
         beats_o = BeatWidth'(256);
       end
       CkptBitmap: begin
-        src_o = cfg_i.bitmap_base + (AddrWidth'(seg_q) << 16) + (AddrWidth'(sub_q) << 12);
+        src_o = dram_src;
         beats_o = (bitmap_left > (PageWidth + 2)'(256)) ? BeatWidth'(256) : BeatWidth'(bitmap_left);
         index_o = SegWidth'({seg_q[SbWidth-1:0], sub_q});
       end
