@@ -74,28 +74,49 @@ module mw_jrnl_ckpt_walk
 
   assign valid_o = !walk_q && pos_valid;
 
-  // Items in one round, registered because it only follows the configuration
-  logic [ItemCountWidth-1:0] round_items;
-  logic [         SbWidth:0] part_sbs    [2];
+  // Items in one round. The count only follows the configuration, so it is
+  // summed in two register stages to keep cfg_i off a long adder chain. It
+  // reads all ones until both stages hold the configuration.
+  logic [ItemCountWidth-1:0] table_items_q;
+  logic [ItemCountWidth-1:0] map_items_q   [2];
+  logic [ItemCountWidth-1:0] bitmap_items_q[2];
+  logic                      terms_valid_q;
+  logic [         SbWidth:0] part_sbs      [2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_items_q <= '0;
+      terms_valid_q <= 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        map_items_q[p]    <= '0;
+        bitmap_items_q[p] <= '0;
+      end
+    end else begin
+      table_items_q <= ItemCountWidth'(sbt_last) + ItemCountWidth'(bbt_last) + ItemCountWidth'(3);
+      terms_valid_q <= 1'b1;
+      for (int p = 0; p < 2; p++) begin
+        map_items_q[p] <= map_on[p] ? ItemCountWidth'(map_last[p] - map_first[p]) + 1'b1 : '0;
+        if (cfg_i.part[p].enable && (cfg_i.part[p].sb_last >= cfg_i.part[p].sb_first)) begin
+          bitmap_items_q[p] <= ItemCountWidth'(16'(part_sbs[p]) * 16'(bitmap_subs));
+        end else begin
+          bitmap_items_q[p] <= '0;
+        end
+      end
+    end
+  end
 
   always_comb begin
-    round_items = ItemCountWidth'(sbt_last) + ItemCountWidth'(bbt_last) + ItemCountWidth'(3);
     for (int p = 0; p < 2; p++) begin
       part_sbs[p] = {1'b0, cfg_i.part[p].sb_last} - {1'b0, cfg_i.part[p].sb_first} + 1'b1;
-      if (map_on[p]) begin
-        round_items = round_items + ItemCountWidth'(map_last[p] - map_first[p]) + 1'b1;
-      end
-      if (cfg_i.part[p].enable && (cfg_i.part[p].sb_last >= cfg_i.part[p].sb_first)) begin
-        round_items = round_items + ItemCountWidth'(16'(part_sbs[p]) * 16'(bitmap_subs));
-      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_items_o <= '1;
-    end else begin
-      round_items_o <= round_items;
+    end else if (terms_valid_q) begin
+      round_items_o <= table_items_q + map_items_q[0] + map_items_q[1] + bitmap_items_q[0] +
+                       bitmap_items_q[1];
     end
   end
 

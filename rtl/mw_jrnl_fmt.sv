@@ -68,6 +68,8 @@ module mw_jrnl_fmt
 
   zero_phase_e zero_phase_q;
   logic region_valid_q;
+  logic region_pending_q;
+  logic [AddrWidth-1:0] region_size_q;
   logic [AddrWidth-1:0] region_end_q;
   logic [AddrWidth-1:0] cursor_q;
   logic [SbWidth:0] zero_sb_q;
@@ -102,17 +104,22 @@ module mw_jrnl_fmt
   assign zero_walk_done = (zero_phase_q == ZeroDone);
 
   // Load the next region or walk the current one
+  // A region's end is added to its start a cycle after the start is loaded,
+  // which keeps cfg_i off a chain of two address adders.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      zero_phase_q   <= ZeroDone;
-      region_valid_q <= 1'b0;
-      region_end_q   <= '0;
-      cursor_q       <= '0;
-      zero_sb_q      <= '0;
+      zero_phase_q     <= ZeroDone;
+      region_valid_q   <= 1'b0;
+      region_pending_q <= 1'b0;
+      region_size_q    <= '0;
+      region_end_q     <= '0;
+      cursor_q         <= '0;
+      zero_sb_q        <= '0;
     end else if (start_i && !active_q) begin
-      zero_phase_q   <= ZeroMap0;
-      region_valid_q <= 1'b0;
-      zero_sb_q      <= {1'b0, cfg_i.part[0].sb_first};
+      zero_phase_q     <= ZeroMap0;
+      region_valid_q   <= 1'b0;
+      region_pending_q <= 1'b0;
+      zero_sb_q        <= {1'b0, cfg_i.part[0].sb_first};
     end else if (active_q && region_valid_q) begin
       if (zero_fire) begin
         cursor_q <= beat_addr + (AddrWidth'(burst_beats) << 4);
@@ -120,16 +127,18 @@ module mw_jrnl_fmt
           region_valid_q <= 1'b0;
         end
       end
+    end else if (active_q && region_pending_q) begin
+      region_end_q     <= cursor_q + region_size_q;
+      region_valid_q   <= 1'b1;
+      region_pending_q <= 1'b0;
     end else if (active_q) begin
       case (zero_phase_q)
         ZeroMap0, ZeroMap1: begin
           logic part;
           part = (zero_phase_q == ZeroMap1);
           cursor_q <= map_start(cfg_i.part[part].map_base, cfg_i.map_base);
-          region_end_q <= map_start(
-              cfg_i.part[part].map_base, cfg_i.map_base
-          ) + (AddrWidth'(cfg_i.part[part].capacity) << 2);
-          region_valid_q <= cfg_i.part[part].enable && (cfg_i.part[part].capacity != '0);
+          region_size_q <= AddrWidth'(cfg_i.part[part].capacity) << 2;
+          region_pending_q <= cfg_i.part[part].enable && (cfg_i.part[part].capacity != '0);
           zero_phase_q <= part ? ZeroBitmap0 : ZeroMap1;
         end
         ZeroBitmap0, ZeroBitmap1: begin
@@ -141,9 +150,8 @@ module mw_jrnl_fmt
             zero_sb_q    <= {1'b0, cfg_i.part[1].sb_first};
           end else begin
             cursor_q <= cfg_i.bitmap_base + (AddrWidth'(zero_sb_q[SbWidth-1:0]) << 16);
-            region_end_q   <= cfg_i.bitmap_base + (AddrWidth'(zero_sb_q[SbWidth-1:0]) << 16) +
-                              (AddrWidth'(cfg_i.pages) << 5);
-            region_valid_q <= 1'b1;
+            region_size_q <= AddrWidth'(cfg_i.pages) << 5;
+            region_pending_q <= 1'b1;
             zero_sb_q <= zero_sb_q + 1'b1;
           end
         end
@@ -229,8 +237,8 @@ module mw_jrnl_fmt
 
   logic finish;
 
-  assign finish = active_q && zero_walk_done && !region_valid_q && zero_idle_i && erase_walk_done &&
-                  erase_idle_i;
+  assign finish = active_q && zero_walk_done && !region_valid_q && !region_pending_q &&
+                  zero_idle_i && erase_walk_done && erase_idle_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
