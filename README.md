@@ -203,7 +203,7 @@ measured.
 | map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.08 cycles from an empty cache, 5.95 with dirty victims | `make test` (unit_mapc) |
 | writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,470 cycles per write under reads, 7,027 alone | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
-| last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 17 cycles | `make test` (pf_r9_full_ring) |
+| last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 15 cycles | `make test` (pf_r9_full_ring) |
 | the same at 32 dies | 64,000 cycles | 17 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 818 cycles, TRIM cut after 569 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
@@ -227,8 +227,8 @@ Other figures:
 | journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, erase counts end at 1 to 4, STAT_GC_VICTIM equal to the victims seen | `make test` (wear_level) |
 | GC unit | 52 victims matched an independent prediction under both policies; in the random phase 1,980 victims, 61,802 relocations, 2,165 failed compares, 16 LOST commits | `make test` (unit_gc) |
-| checkpoint and metadata log | 21 of 21 items, 118 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
-| journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 101 times with copy bursts open | `make test` (unit_jrnl) |
+| checkpoint and metadata log | 21 of 21 items, 150 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
+| journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 95 times with copy bursts open | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
 | decode to first die operation inside mw_cmd, map hit | 4 cycles, and 4 cycles from the descriptor's last R beat (6 before the decode moved onto that beat) | `make test` (unit_cmd) |
@@ -251,12 +251,19 @@ small fixes made at the merge (mw_gc's pad status, mw_alloc's host floor) were n
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 180,628 (148,664 before this release) | 1 | +1.26 ns, none failing | register to register +3.33 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 175,804 (176,097 before this release) | 0 | -2.34 ns, 26 failing endpoints, all at ports | `cfg_i` to the mount's `mount_axi_req_o` (79 levels), register to register +0.20 ns | `make synth UNIT=mw_jrnl` |
+| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 149,132 (183,150 on the same tree before the journal's shared beat buffer) | 4 | -1.67 ns, 180 failing endpoints | the erase engine's finish slot through the format's superblock state to `set_o` (73 levels), then `cfg_i` to `mount_axi_req_o` (-1.66 ns) and `pf_unit_index_i` to `pf_unit_o` (-1.03 ns). Register to register -0.66 ns, all 150 such endpoints in the mount scan behind its found FIFO's read mux | `make synth UNIT=mw_jrnl` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 79,747 | 9 | +1.90 ns, none failing | tag RAM to the statistics output, register to register +3.13 ns | `make synth UNIT=mw_mapc` |
 | mw_die | 351,048 (370,354 before this release) | 16 | +1.79 ns, none failing | `pwr_fail_i` to `slot_rd_o`, 38 levels, register to register +4.70 ns | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
 | mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
+
+The journal's ring records and checkpoint copy beats share one 64 x 128 two-port RAM, the four
+macros of the mw_jrnl row. Run hierarchically (`SYNTH_HIERARCHICAL=1 make synth UNIT=mw_jrnl`)
+on the tree before the walker's round count and the format's region end were registered,
+mw_jrnl took 85,533 cells (97,524 before), of which the mount took 55,304, with +1.34 ns and no
+failing endpoint. In the flat run 83,187 of the cells are buffers that synthesis adds to
+high-fanout nets, about half of them behind the mount's flop FIFOs and scan ring.
 
 The whole mw_top was synthesized six times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
@@ -292,7 +299,7 @@ Targets missed or not shown:
 
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (512 superblocks at 7%, die times scaled to one unit per 164 cycles over four dies), was not run, because its fill alone takes about 48 M cycles, and gc_copy_rate_32 (32 dies, unscaled) stopped partway at about one unit per 400 cycles. Both are in `make regress`.
 - Standard cells (400,000 for the whole mw_top). The last flat run of `make synth`, on an earlier tree, read 1,209,723 cells. A run started on this release's starting tree was stopped after 2 h 45 min in ABC without a result. mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, and every other structure of a channel holds less than 4,096 bits, so the RAM wrappers would still map it to flops. mw_gc grew to 180,628 with the space rules.
-- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl misses by 2.34 ns on 26 port paths from `cfg_i` to the mount's DRAM requests (79 levels). Hold slack is negative before placement at the SRAM macros.
+- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl misses by 1.67 ns, on 30 port paths (`set_o`, `mount_axi_req_o` and `pf_unit_o`) and on 150 register paths inside the mount scan (-0.66 ns). Hold slack is negative before placement at the SRAM macros.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
