@@ -3,7 +3,9 @@
 module mw_jrnl_ckpt
   import mw_pkg::*;
 #(
-    localparam int unsigned ItemCountWidth = 24
+    parameter int unsigned LaneDepth = 32,
+    localparam int unsigned ItemCountWidth = 24,
+    localparam int unsigned RecCountWidth = $clog2(LaneDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,11 +52,17 @@ module mw_jrnl_ckpt
     input  logic                                   mask_rsp_valid_i,
     input  logic      [MaxMembers-1:0]             mask_rsp_i,
 
-    // DRAM: the ring writes pass through here
-    input  axi_req_t ring_axi_req_i,
-    output axi_rsp_t ring_axi_rsp_o,
-    output axi_req_t axi_req_o,
-    input  axi_rsp_t axi_rsp_i,
+    // DRAM: the ring writes pass through here, with their records kept in the beat buffer
+    input  axi_req_t                     ring_axi_req_i,
+    output axi_rsp_t                     ring_axi_rsp_o,
+    input  logic                         rec_push_i,
+    input  logic     [ AxiDataWidth-1:0] rec_data_i,
+    input  logic                         rec_beat_i,
+    output logic                         rec_room_o,
+    output logic     [RecCountWidth-1:0] rec_level_o,
+    output logic     [RecCountWidth-1:0] rec_count_o,
+    output axi_req_t                     axi_req_o,
+    input  axi_rsp_t                     axi_rsp_i,
 
     // Metadata stream: ring units go first
     input  meta_wr_t   ring_meta_i,
@@ -151,12 +159,15 @@ module mw_jrnl_ckpt
   logic                            start;
   logic                            quiet_reached;
 
+  // Keep the copy buffers in flops. The pick, the pad check and the batch
+  // read every buffer's state and end each cycle. Kind, index and label are
+  // read at the offer alone, but four words of them would map to flops in a
+  // RAM wrapper too, with the registered read a cycle behind the offer.
   buf_state_e                      buf_state_q    [Buffers];
   ckpt_item_e                      buf_kind_q     [Buffers];
   logic       [      SegWidth-1:0] buf_index_q    [Buffers];
   logic       [  JrnlSeqWidth-1:0] buf_label_q    [Buffers];
   logic       [  JrnlSeqWidth-1:0] buf_end_q      [Buffers];
-  logic       [ItemCountWidth-1:0] buf_item_q     [Buffers];
 
   logic       [     CreditWidth:0] credit_sum;
   logic       [   CreditWidth-1:0] credit_next;
@@ -290,7 +301,9 @@ module mw_jrnl_ckpt
     endcase
   end
 
-  mw_jrnl_ckpt_copy u_copy (
+  mw_jrnl_ckpt_copy #(
+      .StageDepth(LaneDepth)
+  ) u_copy (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
@@ -318,6 +331,12 @@ module mw_jrnl_ckpt
       .mask_rsp_i      (mask_rsp_i),
       .ring_axi_req_i  (ring_axi_req_i),
       .ring_axi_rsp_o  (ring_axi_rsp_o),
+      .rec_push_i      (rec_push_i),
+      .rec_data_i      (rec_data_i),
+      .rec_beat_i      (rec_beat_i),
+      .rec_room_o      (rec_room_o),
+      .rec_level_o     (rec_level_o),
+      .rec_count_o     (rec_count_o),
       .axi_req_o       (axi_req_o),
       .axi_rsp_i       (axi_rsp_i)
   );
@@ -337,21 +356,31 @@ module mw_jrnl_ckpt
   meta_wr_t                      ckpt_meta;
   logic     [ItemCountWidth-1:0] done_prefix;
 
-  // Offer the oldest waiting copy, which is a retry after a failed program
-  // or else the next in copy order
+  // Copies take the buffers in turn, so the buffer at the allocation pointer
+  // holds the oldest copy and the others follow in ring order. The oldest
+  // waiting copy, a retry after a failed program or else the next in copy
+  // order, is the first waiting buffer from the pointer on.
   logic     [      BufWidth-1:0] pick_buf;
   logic                          pick_any;
   logic     [      BufWidth-1:0] offer_buf;
+  logic                          busy_any;
+  logic     [      BufWidth-1:0] busy_offset;
 
   always_comb begin
-    logic [ItemCountWidth-1:0] diff;
-    pick_any = 1'b0;
-    pick_buf = '0;
-    for (int b = 0; b < Buffers; b++) begin
-      diff = buf_item_q[b] - buf_item_q[pick_buf];
-      if ((buf_state_q[b] == BufWait) && (!pick_any || diff[ItemCountWidth-1])) begin
+    pick_any    = 1'b0;
+    pick_buf    = alloc_ptr_q;
+    busy_any    = 1'b0;
+    busy_offset = '0;
+    for (int step = Buffers - 1; step >= 0; step--) begin
+      logic [BufWidth-1:0] candidate;
+      candidate = alloc_ptr_q + BufWidth'(step);
+      if (buf_state_q[candidate] == BufWait) begin
         pick_any = 1'b1;
-        pick_buf = BufWidth'(b);
+        pick_buf = candidate;
+      end
+      if (buf_state_q[candidate] != BufFree) begin
+        busy_any    = 1'b1;
+        busy_offset = BufWidth'(step);
       end
     end
   end
@@ -400,20 +429,13 @@ module mw_jrnl_ckpt
   assign ring_done_valid_o = ring_done;
 
   // Oldest item not yet on flash. Items finish out of order, but every item
-  // older than the oldest busy one is done.
-  always_comb begin
-    logic [ItemCountWidth-1:0] diff;
-    done_prefix = item_count_q;
-    if (step_q != StIdle) begin
-      done_prefix = item_count_q - 1'b1;
-    end
-    for (int b = 0; b < Buffers; b++) begin
-      diff = buf_item_q[b] - done_prefix;
-      if ((buf_state_q[b] != BufFree) && diff[ItemCountWidth-1]) begin
-        done_prefix = buf_item_q[b];
-      end
-    end
-  end
+  // older than the oldest busy one is done. The buffer at the allocation
+  // pointer took the item queued Buffers items ago.
+  logic [ItemCountWidth-1:0] items_queued;
+
+  assign items_queued = item_count_q - ItemCountWidth'(step_q != StIdle);
+  assign done_prefix  = busy_any ? items_queued - ItemCountWidth'(Buffers) + ItemCountWidth'(busy_offset) :
+                                   items_queued;
 
   // The log reclaims on this count, so one cycle late is only conservative
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -498,7 +520,6 @@ module mw_jrnl_ckpt
         buf_index_q[b] <= '0;
         buf_label_q[b] <= '0;
         buf_end_q[b]   <= '0;
-        buf_item_q[b]  <= '0;
       end
     end else if (restart_i) begin
       lock_q      <= 1'b0;
@@ -519,7 +540,6 @@ module mw_jrnl_ckpt
         buf_label_q[alloc_ptr_q] <= label_q;
         buf_end_q[alloc_ptr_q]   <= ((item_kind_q == CkptMap) || (item_kind_q == CkptBitmap)) ? head_i :
                                     label_q;
-        buf_item_q[alloc_ptr_q] <= item_count_q - 1'b1;
         alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
 

@@ -74,28 +74,49 @@ module mw_jrnl_ckpt_walk
 
   assign valid_o = !walk_q && pos_valid;
 
-  // Items in one round, registered because it only follows the configuration
-  logic [ItemCountWidth-1:0] round_items;
-  logic [         SbWidth:0] part_sbs    [2];
+  // Items in one round. The count only follows the configuration, so it is
+  // summed in two register stages to keep cfg_i off a long adder chain. It
+  // reads all ones until both stages hold the configuration.
+  logic [ItemCountWidth-1:0] table_items_q;
+  logic [ItemCountWidth-1:0] map_items_q   [2];
+  logic [ItemCountWidth-1:0] bitmap_items_q[2];
+  logic                      terms_valid_q;
+  logic [         SbWidth:0] part_sbs      [2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_items_q <= '0;
+      terms_valid_q <= 1'b0;
+      for (int p = 0; p < 2; p++) begin
+        map_items_q[p]    <= '0;
+        bitmap_items_q[p] <= '0;
+      end
+    end else begin
+      table_items_q <= ItemCountWidth'(sbt_last) + ItemCountWidth'(bbt_last) + ItemCountWidth'(3);
+      terms_valid_q <= 1'b1;
+      for (int p = 0; p < 2; p++) begin
+        map_items_q[p] <= map_on[p] ? ItemCountWidth'(map_last[p] - map_first[p]) + 1'b1 : '0;
+        if (cfg_i.part[p].enable && (cfg_i.part[p].sb_last >= cfg_i.part[p].sb_first)) begin
+          bitmap_items_q[p] <= ItemCountWidth'(16'(part_sbs[p]) * 16'(bitmap_subs));
+        end else begin
+          bitmap_items_q[p] <= '0;
+        end
+      end
+    end
+  end
 
   always_comb begin
-    round_items = ItemCountWidth'(sbt_last) + ItemCountWidth'(bbt_last) + ItemCountWidth'(3);
     for (int p = 0; p < 2; p++) begin
       part_sbs[p] = {1'b0, cfg_i.part[p].sb_last} - {1'b0, cfg_i.part[p].sb_first} + 1'b1;
-      if (map_on[p]) begin
-        round_items = round_items + ItemCountWidth'(map_last[p] - map_first[p]) + 1'b1;
-      end
-      if (cfg_i.part[p].enable && (cfg_i.part[p].sb_last >= cfg_i.part[p].sb_first)) begin
-        round_items = round_items + ItemCountWidth'(16'(part_sbs[p]) * 16'(bitmap_subs));
-      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_items_o <= '1;
-    end else begin
-      round_items_o <= round_items;
+    end else if (terms_valid_q) begin
+      round_items_o <= table_items_q + map_items_q[0] + map_items_q[1] + bitmap_items_q[0] +
+                       bitmap_items_q[1];
     end
   end
 
@@ -179,6 +200,12 @@ module mw_jrnl_ckpt_walk
 
   logic [PageWidth+1:0] bitmap_left;
   logic [ BlockWidth:0] table_left;
+  logic [AddrWidth-1:0] dram_src;
+
+  // Share one adder between the map and the bitmap. A bitmap's sub-item
+  // fills address bits 12 to 15 below its superblock.
+  assign dram_src = ((kind_q == CkptMap) ? cfg_i.map_base : cfg_i.bitmap_base) +
+                    ((kind_q == CkptMap) ? (AddrWidth'(seg_q) << 12) : AddrWidth'({seg_q, sub_q, 12'h000}));
 
   // Source and size of the item
   always_comb begin
@@ -190,11 +217,11 @@ module mw_jrnl_ckpt_walk
     index_o = seg_q;
     unique case (kind_q)
       CkptMap: begin
-        src_o   = cfg_i.map_base + (AddrWidth'(seg_q) << 12);
+        src_o   = dram_src;
         beats_o = BeatWidth'(256);
       end
       CkptBitmap: begin
-        src_o = cfg_i.bitmap_base + (AddrWidth'(seg_q) << 16) + (AddrWidth'(sub_q) << 12);
+        src_o = dram_src;
         beats_o = (bitmap_left > (PageWidth + 2)'(256)) ? BeatWidth'(256) : BeatWidth'(bitmap_left);
         index_o = SegWidth'({seg_q[SbWidth-1:0], sub_q});
       end
