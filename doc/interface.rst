@@ -2102,10 +2102,11 @@ DRAM layout
      - 8 × 4 KiB
      - Reconstruction buffers
    * - Scratch + 0x40_0000
-     - 4 MiB
-     - Recovery directory and mount buffers (see `Mount`_)
+     - 0x9C0_0000 + 2^W × 8 bytes
+     - Recovery directory and mount buffers (see `Recovery directory`_)
 
-The scratch region is 8 MiB. The map region needs 4 bytes per map index that a
+The scratch region is 0xA00_0000 bytes (160 MiB) plus the journal slots of the
+recovery directory, whose size depends on the metadata range. The map region needs 4 bytes per map index that a
 partition uses, and the bitmap region 64 KiB per superblock at full geometry
 (``2^19`` bits). The block assumes nothing about DRAM contents after a reset.
 
@@ -3058,14 +3059,17 @@ Steps
 
 1. **Wait.** The mount empties the map cache and waits until the bad-block
    table and the superblock table have finished clearing after reset.
-2. **Clear.** The recovery directory below is zeroed over m_axi.
+2. **Clear.** The item slots of the recovery directory that the configuration
+   uses are zeroed over m_axi.
 3. **Scan.** The block reads the OOB of every unit of every member that exists
    in the geometry, for every page of every superblock from META_SB.FIRST to
    META_SB.LAST, with ``oob_only`` READs at retry level 0 and retries as for
    any read. A unit is intact when it reads without an uncorrectable error and
    its kind is JOURNAL or a checkpoint kind. Every other unit (BLANK, PAD,
    PARITY, torn or uncorrectable) is ignored. Each intact unit is entered in
-   the directory as described below.
+   the directory as described below. Journal units go to the journal list
+   first. Once the scan has ended, the journal slots are zeroed and every entry
+   of the list is entered in them.
 4. **Load.** The items of the current configuration are taken in round order
    (see `Checkpoint`_). An item with no directory entry ends the mount with an
    error. Each item is read from its newest copy with a READ of the whole unit
@@ -3093,8 +3097,8 @@ Steps
 
 An error in steps 1 to 7 ends the mount at once with STATUS.MOUNT_ERROR,
 IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set and READY low. After it you must
-format. The mount also ends with an error when the enabled partitions need more
-than 131,072 map segments together.
+format. The mount also ends with an error, before it reads flash, when the
+metadata range can hold 2^23 units or more (see `Recovery directory`_).
 
 Loads
 -----
@@ -3122,8 +3126,8 @@ Loads
        bad in the bad-block table
 
 A map segment that belongs to both partitions (their map index ranges meet
-inside one segment) is one item of each partition in the round, and both
-directory slots get every copy of it.
+inside one segment) is one item of each partition in the round. Both items have
+the same copies, so they share one directory slot.
 
 Recovery directory
 ------------------
@@ -3133,7 +3137,7 @@ offsets are from SCRATCH_BASE.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 16 66
+   :widths: 18 22 60
 
    * - Offset
      - Size
@@ -3151,60 +3155,91 @@ offsets are from SCRATCH_BASE.
    * - 0x48_0000
      - 32,768 × 16 B
      - Item slots of the bitmap segments, slot = segment index
-   * - 0x50_0000
-     - 131,072 × 8 B
-     - Journal slots, slot = first sequence bits 16:0
-   * - 0x60_0000
-     - 131,072 × 16 B
-     - Item slots of the map segments. A segment s of partition p has slot
-       ``s − first(p) + base(p)``, where first(p) is the segment of
-       PART_MAP_BASE[p], base(0) is 0 and base(1) is the number of segments of
-       partition 0 (0 when it is disabled).
+   * - 0x100_0000
+     - 1,048,576 × 16 B
+     - Item slots of the map segments, slot = segment index
+   * - 0x200_0000
+     - up to 2^23 × 16 B
+     - Journal list, one entry for each intact journal unit that the scan found
+   * - 0xA00_0000
+     - 2^W × 8 B
+     - Journal slots, slot = first sequence bits W−1:0
 
 .. list-table::
    :header-rows: 1
    :widths: 18 20 62
 
-   * - Slot
+   * - Entry
      - Bits
      - Field
-   * - Item
+   * - Item slot
      - 31
      - Valid
-   * - Item
+   * - Item slot
      - 29:0
      - PPA of the copy
-   * - Item
+   * - Item slot
      - 63:32
      - Label J
-   * - Item
+   * - Item slot
      - 111:64
      - Write sequence of the copy
-   * - Item
+   * - Item slot
      - 127:112
      - Epoch of the copy
-   * - Journal
+   * - Journal slot
      - 63
      - Valid
-   * - Journal
-     - 61:32
+   * - Journal slot
+     - 62:33
      - PPA of the unit
-   * - Journal
-     - 31:16
+   * - Journal slot
+     - 32:17
      - Epoch of the unit
-   * - Journal
-     - 14:0
-     - First sequence bits 31:17
+   * - Journal slot
+     - 16:0
+     - First sequence bits 31:15
+   * - List entry
+     - 29:0
+     - PPA of the unit
+   * - List entry
+     - 61:30
+     - First sequence
+   * - List entry
+     - 77:62
+     - Epoch of the unit
 
 A copy replaces the one in its item slot when its label is later (serial
 arithmetic on 32 bits) or, with an equal label, when its write sequence is
 higher. A journal unit replaces the one in its slot when its first sequence is
 later, or when the two first sequences are equal and its epoch is newer. A
 journal unit found twice with the same epoch keeps the first one entered, and
-both hold the same records. Journal units whose first sequences are 131,072 or
-more apart share a slot, so the journal since the oldest label must span fewer
-than 131,072 records. At the small test geometry a round spans at most N = 161
-journal units.
+both hold the same records.
+
+The key width W is the number of significant bits in the span of the first
+sequences that the scan found (the highest minus the lowest, in serial order),
+and at least 15. Two journal units in the range then never share a slot. The
+span has a bound that you can work out from the configuration. Every journal
+unit holds at most 256 records and the range holds at most R × SB_UNITS units
+(see `Metadata range for a format`_), so the span is below 256 × R × SB_UNITS
+and W is at most
+
+.. code-block:: text
+
+   W_max = max(15, 8 + ceil(log2(R * SB_UNITS)))
+
+You must reserve 0xA00_0000 + 2^W_max × 8 bytes of scratch. The small test
+geometry (R = 4, SB_UNITS = 1,792) gives W_max = 21 and 16 MiB of journal
+slots, and the full geometry with R = 8 gives W_max = 30 and 8 GiB. Sequences
+must stay within 2^31 of each other to be ordered by serial arithmetic, so the
+mount ends with an error at once when R × SB_UNITS is 2^23 or more. At full
+geometry that allows up to 16 metadata superblocks. Format does not check this
+limit.
+
+The journal slots are zeroed only after the scan, because W is known only then.
+Their zeroing therefore costs 2^W × 8 bytes of writes, which is 256 KiB when the
+span is below 2^15, and the list costs one 16-byte write and read for each
+journal unit.
 
 Mount epochs
 ------------
@@ -3475,7 +3510,8 @@ The scan reads every unit of the metadata range, R × members × PAGES × 4 unit
 in groups of one plane page per READ, and each die takes one READ at a time. The
 loads read N units, and the replay reads the journal units since the oldest
 label, at most those of two rounds (about 2 × N / CKPT_RATE units). Zeroing the
-directory writes 1 MiB plus 16 bytes for each item slot in use. The close reads
+directory writes 16 bytes for each item slot of the configuration and 2^W × 8
+bytes of journal slots (see `Recovery directory`_). The close reads
 the OOB of each open superblock up to its first erased page, and the mount ends
 only when every RETIRING superblock that it closed has been collected whole.
 

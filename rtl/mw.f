@@ -62,6 +62,7 @@ rtl/mw_jrnl_meta.sv
 rtl/mw_jrnl_mount_dir.sv
 rtl/mw_jrnl_mount_clear.sv
 rtl/mw_jrnl_mount_axi.sv
+rtl/mw_jrnl_mount_cfg.sv
 rtl/mw_jrnl_mount.sv
 rtl/mw_jrnl.sv
 rtl/mw_jrnl_replay_close.sv

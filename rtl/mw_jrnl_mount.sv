@@ -95,16 +95,20 @@ module mw_jrnl_mount
 
   `include "mw_assert.svh"
 
-  localparam int unsigned MaxMapSlots = 1 << MapSlotWidth;
   // Torn programs used write sequences that no read returns, at most one per unit
   // of every program slot and the power-fail program, so the restart skips them
   localparam int unsigned WriteSeqGap = 1024;
+  // Cycles for the registered configuration figures to settle after a start
+  localparam int unsigned CfgSettle = 6;
+  localparam int unsigned SettleWidth = $clog2(CfgSettle + 1);
 
   typedef enum logic [3:0] {
     MIdle,
     MWait,
     MClear,
     MScan,
+    MJournalClear,
+    MList,
     MLoad,
     MErase,
     MSearch,
@@ -114,7 +118,8 @@ module mw_jrnl_mount
   } mount_step_e;
 
   mount_step_e step_q;
-  mount_cfg_t mcfg_q;
+  mount_cfg_t mcfg_run;
+  logic scan_done;
   logic fail_q;
 
   function automatic logic [SbWidth-1:0] ring_next(input logic [SbWidth-1:0] sb,
@@ -124,32 +129,21 @@ module mw_jrnl_mount
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Item counts of the configuration
+  // Configuration figures
   // ---------------------------------------------------------------------------
 
-  mount_cfg_t mcfg;
-  logic [1:0][MapIdxWidth-1:0] last_index;
+  logic [JrnlSeqWidth-1:0] jrnl_span;
+  logic jrnl_found;
 
-  // Last map index of each partition. The configuration check keeps it below 2^30.
-  for (genvar p = 0; p < 2; p++) begin : g_last_index
-    assign last_index[p] = cfg_i.part[p].map_base + cfg_i.part[p].capacity[MapIdxWidth-1:0] - 1'b1;
-  end
-
-  always_comb begin
-    logic [1:0][MapSegWidth:0] segs;
-    mcfg = '0;
-    for (int p = 0; p < 2; p++) begin
-      mcfg.map_on[p] = cfg_i.part[p].enable && (cfg_i.part[p].capacity != '0);
-      mcfg.seg_first[p] = cfg_i.part[p].map_base[MapIdxWidth-1:10];
-      mcfg.seg_last[p] = last_index[p][MapIdxWidth-1:10];
-      segs[p] = mcfg.map_on[p] ? {1'b0, mcfg.seg_last[p] - mcfg.seg_first[p]} + 1'b1 : '0;
-    end
-    mcfg.seg_base1 = segs[0];
-    mcfg.map_slots = segs[0] + segs[1];
-    mcfg.bitmap_segs = 5'((cfg_i.pages + 12'd127) >> 7);
-    mcfg.sbt_segs = 4'((cfg_i.blocks + 12'd255) >> 8);
-    mcfg.bbt_segs = 3'((cfg_i.blocks + 12'd511) >> 9);
-  end
+  mw_jrnl_mount_cfg u_cfg (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (cfg_i),
+      .take_key_i  ((step_q == MScan) && scan_done),
+      .jrnl_found_i(jrnl_found),
+      .jrnl_span_i (jrnl_span),
+      .mcfg_o      (mcfg_run)
+  );
 
   // ---------------------------------------------------------------------------
   // Directory clear
@@ -168,8 +162,9 @@ module mw_jrnl_mount
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .cfg_i     (cfg_i),
-      .mcfg_i    (mcfg_q),
+      .mcfg_i    (mcfg_run),
       .start_i   (zero_start),
+      .journal_i (step_q == MScan),
       .done_o    (zero_done),
       .aw_addr_o (zero_addr),
       .aw_len_o  (zero_len),
@@ -186,7 +181,7 @@ module mw_jrnl_mount
   // ---------------------------------------------------------------------------
 
   logic scan_start;
-  logic scan_done;
+  logic list_start;
   logic scan_busy;
   rd_req_t scan_rd;
   logic scan_rd_valid;
@@ -206,8 +201,9 @@ module mw_jrnl_mount
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
-      .mcfg_i         (mcfg_q),
+      .mcfg_i         (mcfg_run),
       .start_i        (scan_start),
+      .list_start_i   (list_start),
       .busy_o         (scan_busy),
       .done_o         (scan_done),
       .rd_req_o       (scan_rd),
@@ -221,7 +217,9 @@ module mw_jrnl_mount
       .newest_seq_o   (newest_seq),
       .newest_epoch_o (newest_epoch),
       .newest_sb_o    (newest_sb),
-      .oldest_sb_o    (oldest_sb)
+      .oldest_sb_o    (oldest_sb),
+      .jrnl_found_o   (jrnl_found),
+      .jrnl_span_o    (jrnl_span)
   );
 
   logic load_start;
@@ -245,7 +243,7 @@ module mw_jrnl_mount
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
-      .mcfg_i         (mcfg_q),
+      .mcfg_i         (mcfg_run),
       .start_i        (load_start),
       .busy_o         (load_busy),
       .done_o         (load_done),
@@ -324,7 +322,7 @@ module mw_jrnl_mount
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .cfg_i          (cfg_i),
-      .mcfg_i         (mcfg_q),
+      .mcfg_i         (mcfg_run),
       .search_start_i (search_start),
       .oldest_label_i (oldest_label),
       .search_done_o  (search_done),
@@ -354,15 +352,25 @@ module mw_jrnl_mount
   // ---------------------------------------------------------------------------
 
   logic log_full;
-  logic too_many_segments;
+  logic settled;
+  logic [SettleWidth-1:0] settle_q;
 
   assign log_full = (erase_first == oldest_sb);
-  assign too_many_segments = (mcfg.map_slots > (MapSegWidth + 1)'(MaxMapSlots));
+
+  // Count the settling cycles of the configuration figures
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (step_q == MIdle) begin
+      settle_q <= '0;
+    end else if (settle_q != SettleWidth'(CfgSettle)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_q              <= MIdle;
-      mcfg_q              <= '0;
       fail_q              <= 1'b0;
       done_o              <= 1'b0;
       error_o             <= 1'b0;
@@ -383,8 +391,7 @@ module mw_jrnl_mount
       unique case (step_q)
         MIdle: begin
           if (start_i) begin
-            mcfg_q <= mcfg;
-            if (ready_i || too_many_segments) begin
+            if (ready_i) begin
               done_o  <= 1'b1;
               error_o <= 1'b1;
             end else begin
@@ -396,7 +403,10 @@ module mw_jrnl_mount
           end
         end
         MWait: begin
-          if (tables_ready_i) begin
+          if (settled && mcfg_run.jrnl_too_long) begin
+            fail_q <= 1'b1;
+            step_q <= MFinish;
+          end else if (settled && tables_ready_i) begin
             step_q <= MClear;
           end
         end
@@ -411,8 +421,18 @@ module mw_jrnl_mount
               fail_q <= 1'b1;
               step_q <= MFinish;
             end else begin
-              step_q <= MLoad;
+              step_q <= MJournalClear;
             end
+          end
+        end
+        MJournalClear: begin
+          if (zero_done) begin
+            step_q <= MList;
+          end
+        end
+        MList: begin
+          if (scan_done) begin
+            step_q <= MLoad;
           end
         end
         MLoad: begin
@@ -467,9 +487,12 @@ module mw_jrnl_mount
     end
   end
 
-  assign zero_start = (step_q == MWait) && tables_ready_i;
+  assign settled = (settle_q == SettleWidth'(CfgSettle));
+  assign zero_start = ((step_q == MWait) && settled && tables_ready_i && !mcfg_run.jrnl_too_long) ||
+                      ((step_q == MScan) && scan_done && scan_found && !log_full);
   assign scan_start = (step_q == MClear) && zero_done;
-  assign load_start = (step_q == MScan) && scan_done && scan_found && !log_full;
+  assign list_start = (step_q == MJournalClear) && zero_done;
+  assign load_start = (step_q == MList) && scan_done;
   assign erase_start = (step_q == MLoad) && load_done && !load_error;
   assign search_start = (step_q == MErase) && erase_done;
   assign replay_live_o = (step_q == MLive);
@@ -511,8 +534,8 @@ module mw_jrnl_mount
   mw_jrnl_mount_axi u_axi (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clear_i          (step_q == MClear),
-      .scan_i           (step_q == MScan),
+      .clear_i          (step_q inside {MClear, MJournalClear}),
+      .scan_i           (step_q inside {MScan, MList}),
       .load_i           (step_q == MLoad),
       .search_i         (step_q == MSearch),
       .replay_i         (step_q inside {MReplay, MLive}),
@@ -576,10 +599,6 @@ module mw_jrnl_mount
     end
   end
 
-  // The low map index bits and the capacity's top bit do not pick a segment
-  logic unused_bits;
-  assign unused_bits = ^{last_index[0][9:0], last_index[1][9:0], cfg_i.part[0].capacity[LbaWidth],
-                         cfg_i.part[1].capacity[LbaWidth]};
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -52,6 +52,11 @@ module mw_jrnl_mount_axi
   logic ar_lock_q;
   logic ar_dir_q;
   logic pick_dir;
+  logic ar_up_valid;
+  logic ar_up_ready;
+  axi_ax_t ar_up;
+  logic ar_valid_q;
+  axi_ax_t ar_q;
 
   assign replay_phase = search_i || replay_i;
 
@@ -70,16 +75,37 @@ module mw_jrnl_mount_axi
     if (!rst_ni) begin
       ar_lock_q <= 1'b0;
       ar_dir_q  <= 1'b0;
-    end else if (replay_phase && axi_req_o.ar_valid) begin
-      ar_lock_q <= !axi_rsp_i.ar_ready;
+    end else if (replay_phase && ar_up_valid) begin
+      ar_lock_q <= !ar_up_ready;
       ar_dir_q  <= pick_dir;
     end
   end
 
-  // Each engine sees the channels only in its own step
+  // Read address register
+  // Every engine's address goes out through this register, so that no address
+  // arithmetic and no engine's valid logic reaches the port.
+  assign ar_up_ready = !ar_valid_q || axi_rsp_i.ar_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_up_ready) begin
+      ar_valid_q <= ar_up_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_up_ready && ar_up_valid) begin
+      ar_q <= ar_up;
+    end
+  end
+
+  // Each engine sees the channels only in its own step, and the address register's ready
   always_comb begin
     scan_rsp_o = axi_rsp_i;
     load_rsp_o = axi_rsp_i;
+    scan_rsp_o.ar_ready = ar_up_ready;
+    load_rsp_o.ar_ready = ar_up_ready;
     if (!scan_i) begin
       scan_rsp_o.aw_ready = 1'b0;
       scan_rsp_o.w_ready  = 1'b0;
@@ -105,6 +131,8 @@ module mw_jrnl_mount_axi
     axi_req_o         = '0;
     axi_req_o.r_ready = 1'b1;
     axi_req_o.b_ready = 1'b1;
+    ar_up             = '0;
+    ar_up_valid       = 1'b0;
     dir_ar_ready_o    = 1'b0;
     replay_ar_ready_o = 1'b0;
     if (clear_i) begin
@@ -118,19 +146,23 @@ module mw_jrnl_mount_axi
       axi_req_o.w.last   = zero_w_last_i;
       axi_req_o.w_valid  = zero_w_valid_i;
     end else if (scan_i) begin
-      axi_req_o = scan_req_i;
+      axi_req_o   = scan_req_i;
+      ar_up       = scan_req_i.ar;
+      ar_up_valid = scan_req_i.ar_valid;
     end else if (load_i) begin
-      axi_req_o = load_req_i;
+      axi_req_o   = load_req_i;
+      ar_up       = load_req_i.ar;
+      ar_up_valid = load_req_i.ar_valid;
     end else if (replay_phase) begin
       if (pick_dir) begin
-        axi_req_o.ar       = dir_ar_i;
-        axi_req_o.ar_valid = dir_ar_valid_i;
-        dir_ar_ready_o     = axi_rsp_i.ar_ready;
+        ar_up          = dir_ar_i;
+        ar_up_valid    = dir_ar_valid_i;
+        dir_ar_ready_o = ar_up_ready;
       end else begin
-        axi_req_o.ar       = replay_ar_i;
-        axi_req_o.ar.id    = AxiIdWidth'(MountIdReplay);
-        axi_req_o.ar_valid = replay_ar_valid_i && replay_i;
-        replay_ar_ready_o  = axi_rsp_i.ar_ready && replay_i;
+        ar_up             = replay_ar_i;
+        ar_up.id          = AxiIdWidth'(MountIdReplay);
+        ar_up_valid       = replay_ar_valid_i && replay_i;
+        replay_ar_ready_o = ar_up_ready && replay_i;
       end
       if (axi_rsp_i.r.id[1:0] == MountIdDir) begin
         axi_req_o.r_ready = dir_r_ready_i;
@@ -138,9 +170,12 @@ module mw_jrnl_mount_axi
         axi_req_o.r_ready = replay_r_ready_i;
       end
     end
+    axi_req_o.ar       = ar_q;
+    axi_req_o.ar_valid = ar_valid_q;
   end
 
   `MW_ASSERT_HANDSHAKE(a_ar_handshake, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
+  `MW_ASSERT_HANDSHAKE(a_ar_up_handshake, ar_up_valid, ar_up_ready, ar_up)
   `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
   `MW_ASSERT(a_one_step, $onehot0({clear_i, scan_i, load_i, search_i, replay_i}))
 

@@ -5,13 +5,14 @@ module mw_jrnl_mount_clear
 (
     input logic       clk_i,
     input logic       rst_ni,
-    // Reads the scratch base and the partition ranges only
+    // Reads the partition ranges and the directory figures only
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t       cfg_i,
     input mount_cfg_t mcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic start_i,
+    input  logic journal_i,
     output logic done_o,
 
     // Write channels of m_axi
@@ -29,14 +30,17 @@ module mw_jrnl_mount_clear
 
   localparam int unsigned ZeroBurst = 16;
   localparam int unsigned ZeroOpenMax = 8;
-  localparam int unsigned JournalBeats = (1 << JrnlSlotWidth) / 2;
+  // Beats of the largest range, the journal slots at a 31-bit key
+  localparam int unsigned LeftWidth = JrnlKeyMax;
+  localparam int unsigned RangeLast = 6;
 
   logic                 zeroing_q;
+  logic                 journal_q;
   logic [          2:0] range_q;
   logic [AddrWidth-1:0] zero_addr_q;
-  logic [         17:0] zero_left_q;
+  logic [LeftWidth-1:0] zero_left_q;
   logic [AddrWidth-1:0] range_addr;
-  logic [         17:0] range_beats;
+  logic [LeftWidth-1:0] range_beats;
   logic                 zero_aw_valid_q;
   logic [          7:0] zero_len_q;
   logic                 zero_w_active_q;
@@ -45,42 +49,57 @@ module mw_jrnl_mount_clear
   logic                 zero_aw_fire;
   logic                 zero_w_fire;
 
-  // Ranges in turn: small slots, bitmap slots of each partition, journal slots, map slots
+  // Ranges in turn: small slots, bitmap slots of each partition, map slots of
+  // each partition, journal slots
   always_comb begin
-    range_addr  = cfg_i.scratch_base;
+    range_addr  = mcfg_i.small_base;
     range_beats = '0;
     unique case (range_q)
       3'd0: begin
-        range_addr  = cfg_i.scratch_base + DirSmallOffset;
-        range_beats = 18'd16;
+        range_addr  = mcfg_i.small_base;
+        range_beats = LeftWidth'(16);
       end
       3'd1, 3'd2: begin
         if (cfg_i.part[range_q[1]].enable) begin
-          range_addr  = cfg_i.scratch_base + DirBitmapOffset +
-                        (AddrWidth'(cfg_i.part[range_q[1]].sb_first) << 8);
-          range_beats = (18'(cfg_i.part[range_q[1]].sb_last) -
-                         18'(cfg_i.part[range_q[1]].sb_first) + 18'd1) << 4;
+          range_addr = mcfg_i.bitmap_slot_base + (AddrWidth'(cfg_i.part[range_q[1]].sb_first) << 8);
+          range_beats = (LeftWidth'(cfg_i.part[range_q[1]].sb_last) -
+                         LeftWidth'(cfg_i.part[range_q[1]].sb_first) + 1'b1) << 4;
         end
       end
-      3'd3: begin
-        range_addr  = cfg_i.scratch_base + DirJournalOffset;
-        range_beats = 18'(JournalBeats);
+      3'd3, 3'd4: begin
+        if (mcfg_i.map_on[range_q[0]]) begin
+          range_addr = mcfg_i.map_slot_base + (AddrWidth'(mcfg_i.seg_first[range_q[0]]) << 4);
+          range_beats = LeftWidth'(mcfg_i.seg_last[range_q[0]]) -
+                        LeftWidth'(mcfg_i.seg_first[range_q[0]]) + 1'b1;
+        end
       end
       default: begin
-        range_addr  = cfg_i.scratch_base + DirMapOffset;
-        range_beats = 18'(mcfg_i.map_slots);
+        range_addr  = mcfg_i.jrnl_slot_base;
+        range_beats = LeftWidth'(mcfg_i.jrnl_mask >> 1) + 1'b1;
       end
     endcase
   end
 
+  // Keep each burst inside its 256-byte block, because map slot ranges start
+  // on any slot and a burst must not cross 4 KiB
+  logic [4:0] to_boundary;
+
+  assign to_boundary  = 5'(ZeroBurst) - {1'b0, zero_addr_q[7:4]};
+
   assign zero_aw_fire = zero_aw_valid_q && aw_ready_i;
-  assign zero_w_fire = zero_w_active_q && w_ready_i;
-  assign done_o = zeroing_q && (range_q == 3'd5) && (zero_left_q == '0) && !zero_aw_valid_q &&
+  assign zero_w_fire  = zero_w_active_q && w_ready_i;
+  // The first pass ends before the journal slots, the second clears only them
+  logic [2:0] range_end;
+
+  assign range_end = journal_q ? 3'(RangeLast) : 3'(RangeLast - 1);
+  assign done_o = zeroing_q && (range_q == range_end) && (zero_left_q == '0) &&
+                  !zero_aw_valid_q &&
                   !zero_w_active_q && (zero_open_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       zeroing_q       <= 1'b0;
+      journal_q       <= 1'b0;
       range_q         <= '0;
       zero_addr_q     <= '0;
       zero_left_q     <= '0;
@@ -93,21 +112,22 @@ module mw_jrnl_mount_clear
       zero_open_q <= zero_open_q + 5'(zero_aw_fire) - 5'(b_valid_i);
       if (start_i) begin
         zeroing_q   <= 1'b1;
-        range_q     <= '0;
+        journal_q   <= journal_i;
+        range_q     <= journal_i ? 3'(RangeLast - 1) : '0;
         zero_left_q <= '0;
       end else if (done_o) begin
         zeroing_q <= 1'b0;
       end else if (zeroing_q && !zero_aw_valid_q && !zero_w_active_q &&
                    (zero_open_q < 5'(ZeroOpenMax))) begin
         // Take the next range, or issue the next burst of this one
-        if ((zero_left_q == '0) && (range_q != 3'd5)) begin
+        if ((zero_left_q == '0) && (range_q != range_end)) begin
           zero_addr_q <= range_addr;
           zero_left_q <= range_beats;
           range_q     <= range_q + 1'b1;
         end else if (zero_left_q != '0) begin
           zero_aw_valid_q <= 1'b1;
-          zero_len_q      <= (zero_left_q >= 18'(ZeroBurst)) ? 8'(ZeroBurst - 1) :
-                                                                8'(zero_left_q - 1'b1);
+          zero_len_q      <= (zero_left_q >= LeftWidth'(to_boundary)) ? 8'(to_boundary - 1'b1) :
+                                                                         8'(zero_left_q - 1'b1);
         end
       end
       if (zero_aw_fire) begin
@@ -115,7 +135,7 @@ module mw_jrnl_mount_clear
         zero_w_active_q <= 1'b1;
         zero_w_left_q   <= zero_len_q;
         zero_addr_q     <= zero_addr_q + (AddrWidth'(zero_len_q) + 1'b1) * AddrWidth'(16);
-        zero_left_q     <= zero_left_q - 18'(zero_len_q) - 1'b1;
+        zero_left_q     <= zero_left_q - LeftWidth'(zero_len_q) - 1'b1;
       end
       if (zero_w_fire) begin
         zero_w_left_q <= zero_w_left_q - 1'b1;

@@ -3,14 +3,11 @@
 module mw_jrnl_mount_dir
   import mw_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    // Partition ranges and the scratch base
+    input logic       clk_i,
+    input logic       rst_ni,
+    // Partition ranges
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    // The slot count is checked by the sequencer
-    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t       cfg_i,
     input mount_cfg_t mcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -70,54 +67,53 @@ module mw_jrnl_mount_dir
   assign search_jrnl[1] = dir_jrnl_t'(r_i.data[127:64]);
 
   always_comb begin
+    logic [MapIdxWidth-1:0] index;
     logic [MapSegWidth-1:0] seg;
     logic [    SbWidth-1:0] sb;
     logic [            3:0] k;
     logic                   in_first;
     logic                   in_second;
     logic                   sb_in_part;
-    logic [  MapSegWidth:0] slot;
 
     seg = dir_req_i.key[MapIdxWidth-1:10];
     sb = dir_req_i.key[PpaWidth-1:PpaWidth-SbWidth];
     k = dir_req_i.key[PpaWidth-SbWidth-1:PpaWidth-SbWidth-4];
-    in_first = mcfg_i.map_on[0] && (seg >= mcfg_i.seg_first[0]) && (seg <= mcfg_i.seg_last[0]);
-    in_second = mcfg_i.map_on[1] && (seg >= mcfg_i.seg_first[1]) && (seg <= mcfg_i.seg_last[1]);
+    index = dir_req_i.key[MapIdxWidth-1:0];
+    in_first = mcfg_i.map_on[0] && (index >= mcfg_i.index_first[0]) &&
+               (index <= mcfg_i.index_last[0]);
+    in_second = mcfg_i.map_on[1] && (index >= mcfg_i.index_first[1]) &&
+                (index <= mcfg_i.index_last[1]);
     sb_in_part = (cfg_i.part[0].enable && (sb >= cfg_i.part[0].sb_first) &&
                   (sb <= cfg_i.part[0].sb_last)) ||
                  (cfg_i.part[1].enable && (sb >= cfg_i.part[1].sb_first) &&
                   (sb <= cfg_i.part[1].sb_last));
-    slot = in_first ? {1'b0, seg - mcfg_i.seg_first[0]} :
-                      {1'b0, seg - mcfg_i.seg_first[1]} + mcfg_i.seg_base1;
 
     req_read = 1'b0;
     req_addr = '0;
     unique case (dir_req_i.kind)
       OobJournal: begin
         req_read = 1'b1;
-        req_addr = cfg_i.scratch_base + DirJournalOffset +
-                   (AddrWidth'(dir_req_i.key[JrnlSlotWidth-1:0]) << 3);
+        req_addr = mcfg_i.jrnl_slot_base + (AddrWidth'(dir_req_i.key & mcfg_i.jrnl_mask) << 3);
       end
       OobCkptMap: begin
         req_read = in_first || in_second;
-        req_addr = cfg_i.scratch_base + DirMapOffset + (AddrWidth'(slot) << 4);
+        req_addr = mcfg_i.map_slot_base + (AddrWidth'(seg) << 4);
       end
       OobCkptBitmap: begin
         req_read = sb_in_part && ({1'b0, k} < mcfg_i.bitmap_segs);
-        req_addr = cfg_i.scratch_base + DirBitmapOffset + (AddrWidth'({sb, k}) << 4);
+        req_addr = mcfg_i.bitmap_slot_base + (AddrWidth'({sb, k}) << 4);
       end
       OobCkptSbt: begin
         req_read = ({1'b0, dir_req_i.key[SbWidth-1:8]} < mcfg_i.sbt_segs);
-        req_addr = cfg_i.scratch_base + DirSmallOffset +
-                   (AddrWidth'(dir_req_i.key[SbWidth-1:8]) << 4);
+        req_addr = mcfg_i.small_base + (AddrWidth'(dir_req_i.key[SbWidth-1:8]) << 4);
       end
       OobCkptPart: begin
         req_read = 1'b1;
-        req_addr = cfg_i.scratch_base + DirSmallOffset + (AddrWidth'(DirSlotPart) << 4);
+        req_addr = mcfg_i.small_base + (AddrWidth'(DirSlotPart) << 4);
       end
       OobCkptBbt: begin
         req_read = ({1'b0, dir_req_i.key[SbWidth-1:9]} < mcfg_i.bbt_segs);
-        req_addr = cfg_i.scratch_base + DirSmallOffset +
+        req_addr = mcfg_i.small_base +
                    (AddrWidth'(DirSlotBbt + 32'(dir_req_i.key[SbWidth-1:9])) << 4);
       end
       default: begin
@@ -131,15 +127,17 @@ module mw_jrnl_mount_dir
   // ---------------------------------------------------------------------------
 
   logic                    searching_q;
+  logic                    search_armed_q;
   logic [JrnlSeqWidth-1:0] low_q;
   logic [JrnlSeqWidth-1:0] chunk_seq_q;
+  logic [   AddrWidth-1:0] chunk_addr_q;
   logic [JrnlSeqWidth-1:0] beat_seq_q;
   logic                    chunks_asked_q;
   logic [             4:0] bursts_open_q;
   logic                    search_ar;
   logic                    search_r;
 
-  assign search_ar = searching_q && !chunks_asked_q;
+  assign search_ar = searching_q && search_armed_q && !chunks_asked_q;
   assign search_r  = searching_q && r_valid_i;
 
 
@@ -198,9 +196,8 @@ module mw_jrnl_mount_dir
     ar_o.size  = 3'd4;
     ar_o.burst = AxiBurstIncr;
     if (searching_q) begin
-      ar_o.addr = cfg_i.scratch_base + DirJournalOffset +
-                  (AddrWidth'(chunk_seq_q[JrnlSlotWidth-1:0]) << 3);
-      ar_o.len = 8'(ChunkBeats - 1);
+      ar_o.addr  = chunk_addr_q;
+      ar_o.len   = 8'(ChunkBeats - 1);
       ar_valid_o = search_ar;
     end else begin
       ar_o.addr  = held_addr_q;
@@ -240,7 +237,7 @@ module mw_jrnl_mount_dir
           dir_rsp_o.found <= 1'b0;
         end else if (info_head.journal) begin
           dir_rsp_o.found <= rsp_jrnl.valid &&
-                             (rsp_jrnl.seq_high == info_head.key[JrnlSeqWidth-1:JrnlSlotWidth]);
+                             (rsp_jrnl.seq_high == info_head.key[JrnlSeqWidth-1:JrnlKeyMin]);
           dir_rsp_o.label <= info_head.key;
           dir_rsp_o.ppa <= rsp_jrnl.ppa;
           dir_rsp_o.epoch <= rsp_jrnl.epoch;
@@ -258,9 +255,17 @@ module mw_jrnl_mount_dir
   // Start search: chunks of 32 journal slots from the oldest label minus 255
   // ---------------------------------------------------------------------------
 
+  // Chunks are 32-aligned and the key is at least 15 bits, so no burst runs
+  // past the top slot. The chunk address follows its sequence a cycle later,
+  // and the search waits for it after each step.
+  always_ff @(posedge clk_i) begin
+    chunk_addr_q <= mcfg_i.jrnl_slot_base + (AddrWidth'(chunk_seq_q & mcfg_i.jrnl_mask) << 3);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       searching_q    <= 1'b0;
+      search_armed_q <= 1'b0;
       low_q          <= '0;
       chunk_seq_q    <= '0;
       beat_seq_q     <= '0;
@@ -279,12 +284,14 @@ module mw_jrnl_mount_dir
         logic [JrnlSeqWidth-1:0] low;
         low = (oldest_label_i >= JrnlSeqWidth'(255)) ? oldest_label_i - JrnlSeqWidth'(255) : '0;
         searching_q    <= 1'b1;
+        search_armed_q <= 1'b0;
         low_q          <= low;
         chunk_seq_q    <= {low[JrnlSeqWidth-1:5], 5'd0};
         beat_seq_q     <= {low[JrnlSeqWidth-1:5], 5'd0};
         chunks_asked_q <= 1'b0;
         start_found_o  <= 1'b0;
       end else if (searching_q) begin
+        search_armed_q <= !(search_ar && ar_ready_i);
         if (search_ar && ar_ready_i) begin
           chunk_seq_q <= chunk_seq_q + JrnlSeqWidth'(ChunkSlots);
           if ((oldest_label_i - chunk_seq_q) < JrnlSeqWidth'(ChunkSlots)) begin
@@ -298,7 +305,7 @@ module mw_jrnl_mount_dir
             logic [JrnlSeqWidth-1:0] first;
             first = beat_seq_q + JrnlSeqWidth'(h);
             if (search_jrnl[h].valid &&
-                (search_jrnl[h].seq_high == first[JrnlSeqWidth-1:JrnlSlotWidth]) &&
+                (search_jrnl[h].seq_high == first[JrnlSeqWidth-1:JrnlKeyMin]) &&
                 (first >= low_q) && (first <= oldest_label_i)) begin
               start_found_o <= 1'b1;
               start_ppa_o   <= search_jrnl[h].ppa;
@@ -319,10 +326,7 @@ module mw_jrnl_mount_dir
   // Reads use one ID, slots are read whole, and reserved bits carry nothing
   logic unused_info;
   assign unused_info = ^{info_count, r_i.id, r_i.resp, req_addr[2:0],
-                         rsp_item.seq, rsp_item.reserved_0, rsp_jrnl.reserved_1,
-                         rsp_jrnl.reserved_0, search_jrnl[0].reserved_1,
-                         search_jrnl[0].reserved_0, search_jrnl[1].reserved_1,
-                         search_jrnl[1].reserved_0};
+                         rsp_item.seq, rsp_item.reserved_0};
 
   `MW_ASSERT_HANDSHAKE(a_ar_handshake, ar_valid_o, ar_ready_i, ar_o)
   `MW_ASSERT(a_search_alone, !(search_start_i && (!info_empty || held_valid_q || searching_q)))

@@ -3,21 +3,18 @@
 module mw_jrnl_mount_load
   import mw_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    // Geometry, partitions and the region bases
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Geometry and partitions
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t cfg_i,
+    input  cfg_t                          cfg_i,
+    input  mount_cfg_t                    mcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // The slot count is checked by the sequencer
-    /* verilator lint_off UNUSEDSIGNAL */
-    input mount_cfg_t mcfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic start_i,
-    output logic busy_o,
-    output logic done_o,
-    output logic error_o,
-    output logic [JrnlSeqWidth-1:0] oldest_label_o,
+    input  logic                          start_i,
+    output logic                          busy_o,
+    output logic                          done_o,
+    output logic                          error_o,
+    output logic       [JrnlSeqWidth-1:0] oldest_label_o,
 
     // Unit reads through the die scheduler
     output rd_req_t  rd_req_o,
@@ -85,11 +82,11 @@ module mw_jrnl_mount_load
   // Map and bitmap items, in round order
   // ---------------------------------------------------------------------------
 
-  logic [MapSegWidth:0] map_slot_q;
+  logic [MapSegWidth-1:0] map_seg_q;
+  logic map_part_q;
   logic part_q;
   logic [SbWidth-1:0] bitmap_sb_q;
   logic [3:0] bitmap_k_q;
-  logic [MapSegWidth-1:0] map_seg;
   logic [AddrWidth-1:0] item_slot_addr;
   logic [AddrWidth-1:0] item_dest;
   logic item_valid;
@@ -103,32 +100,18 @@ module mw_jrnl_mount_load
   logic slot_ar_valid;
   logic item_ar_wait_q;
 
-  assign map_seg = (map_slot_q < mcfg_i.seg_base1) ?
-                   mcfg_i.seg_first[0] + map_slot_q[MapSegWidth-1:0] :
-                   mcfg_i.seg_first[1] + (map_slot_q[MapSegWidth-1:0] - mcfg_i.seg_base1[MapSegWidth-1:0]);
-  assign last_map = (map_slot_q + 1'b1 >= mcfg_i.map_slots);
-  assign last_k = ({1'b0, bitmap_k_q} + 1'b1 >= mcfg_i.bitmap_segs);
-  assign last_sb = (bitmap_sb_q == cfg_i.part[part_q].sb_last);
+  assign last_map = (map_seg_q == mcfg_i.seg_last[map_part_q]);
+  assign last_k   = ({1'b0, bitmap_k_q} + 1'b1 >= mcfg_i.bitmap_segs);
+  assign last_sb  = (bitmap_sb_q == cfg_i.part[part_q].sb_last);
 
-  // Register the directory bases
-  // The bases are sampled a cycle early to keep cfg_i off the AR and unit read ports.
-  // The first read leaves a cycle after start_i, so cfg_i must be stable from start_i on.
-  logic [AddrWidth-1:0] map_slot_base_q;
-  logic [AddrWidth-1:0] bitmap_slot_base_q;
-  logic [AddrWidth-1:0] small_slot_base_q;
-  logic [AddrWidth-1:0] buffer_base_q;
+  // Registered geometry for the table loads
+  logic [BlockWidth:0] blocks_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      map_slot_base_q    <= '0;
-      bitmap_slot_base_q <= '0;
-      small_slot_base_q  <= '0;
-      buffer_base_q      <= '0;
+      blocks_q <= '0;
     end else begin
-      map_slot_base_q    <= cfg_i.scratch_base + DirMapOffset;
-      bitmap_slot_base_q <= cfg_i.scratch_base + DirBitmapOffset;
-      small_slot_base_q  <= cfg_i.scratch_base + DirSmallOffset;
-      buffer_base_q      <= cfg_i.scratch_base + DirLoadOffset;
+      blocks_q <= cfg_i.blocks;
     end
   end
 
@@ -138,12 +121,12 @@ module mw_jrnl_mount_load
     item_dest = '0;
     if (step_q == LdMap) begin
       item_valid = !error_q || item_ar_wait_q;
-      item_slot_addr = map_slot_base_q + (AddrWidth'(map_slot_q) << 4);
-      item_dest = cfg_i.map_base + (AddrWidth'(map_seg) << 12);
+      item_slot_addr = mcfg_i.map_slot_base + (AddrWidth'(map_seg_q) << 4);
+      item_dest = mcfg_i.map_base + (AddrWidth'(map_seg_q) << 12);
     end else if (step_q == LdBitmap) begin
       item_valid = !error_q || item_ar_wait_q;
-      item_slot_addr = bitmap_slot_base_q + (AddrWidth'({bitmap_sb_q, bitmap_k_q}) << 4);
-      item_dest = cfg_i.bitmap_base + (AddrWidth'(bitmap_sb_q) << 16) +
+      item_slot_addr = mcfg_i.bitmap_slot_base + (AddrWidth'({bitmap_sb_q, bitmap_k_q}) << 4);
+      item_dest = mcfg_i.bitmap_base + (AddrWidth'(bitmap_sb_q) << 16) +
                   (AddrWidth'(bitmap_k_q) << 12);
     end
   end
@@ -186,7 +169,7 @@ module mw_jrnl_mount_load
       axi_req_o.ar.addr  = item_slot_addr;
       axi_req_o.ar_valid = 1'b1;
     end else if (step_q == LdSlotRead) begin
-      axi_req_o.ar.addr  = small_slot_base_q + (table_slot_addr << 4);
+      axi_req_o.ar.addr  = mcfg_i.small_base + (table_slot_addr << 4);
       axi_req_o.ar_valid = 1'b1;
     end else begin
       axi_req_o.ar.addr  = table_ar_addr;
@@ -269,7 +252,7 @@ module mw_jrnl_mount_load
     table_rd          = '0;
     table_rd.src      = RdSrcMount;
     table_rd.ppa      = table_ppa_q;
-    table_rd.addr     = buffer_base_q;
+    table_rd.addr     = mcfg_i.load_base;
     table_rd.oob_only = 1'b0;
   end
 
@@ -310,7 +293,7 @@ module mw_jrnl_mount_load
   assign beats_total = (table_q == TablePart) ? BeatIdxWidth'(1) : BeatIdxWidth'(256);
   assign table_ar_valid = (step_q == LdStream) && (beats_asked_q < beats_total) &&
                           ((5'(beat_count) + beats_open_q) <= 5'(BeatDepth - BeatBurst));
-  assign table_ar_addr = buffer_base_q + (AddrWidth'(beats_asked_q) << 4);
+  assign table_ar_addr = mcfg_i.load_base + (AddrWidth'(beats_asked_q) << 4);
   assign table_ar_len = (table_q == TablePart) ? 8'd0 : 8'(BeatBurst - 1);
   assign beat_push = r_fire && info_empty && (step_q == LdStream);
 
@@ -397,7 +380,7 @@ module mw_jrnl_mount_load
 
   logic in_table;
 
-  assign in_table = (entry_block < cfg_i.blocks);
+  assign in_table = (entry_block < blocks_q);
   assign set_valid_o = (step_q == LdStream) && (table_q == TableSbt) && !beat_empty && in_table;
 
   assign bbt_wr_o = '{block: entry_block[SbWidth-1:0], member: bad_member, bad: 1'b1};
@@ -471,7 +454,8 @@ module mw_jrnl_mount_load
       step_q        <= LdIdle;
       table_q       <= TableSbt;
       table_index_q <= '0;
-      map_slot_q    <= '0;
+      map_seg_q     <= '0;
+      map_part_q    <= 1'b0;
       part_q        <= 1'b0;
       bitmap_sb_q   <= '0;
       bitmap_k_q    <= '0;
@@ -493,13 +477,14 @@ module mw_jrnl_mount_load
       unique case (step_q)
         LdIdle: begin
           if (start_i) begin
-            map_slot_q    <= '0;
+            map_seg_q     <= mcfg_i.map_on[0] ? mcfg_i.seg_first[0] : mcfg_i.seg_first[1];
+            map_part_q    <= !mcfg_i.map_on[0];
             part_q        <= !cfg_i.part[0].enable;
             bitmap_sb_q   <= cfg_i.part[0].enable ? cfg_i.part[0].sb_first : cfg_i.part[1].sb_first;
             bitmap_k_q    <= '0;
             table_q       <= TableSbt;
             table_index_q <= '0;
-            if (mcfg_i.map_slots != '0) begin
+            if (mcfg_i.map_on != '0) begin
               step_q <= LdMap;
             end else if (cfg_i.part[0].enable || cfg_i.part[1].enable) begin
               step_q <= LdBitmap;
@@ -512,9 +497,14 @@ module mw_jrnl_mount_load
           if (error_q && !item_ar_wait_q) begin
             step_q <= LdDrain;
           end else if (item_take) begin
-            map_slot_q <= map_slot_q + 1'b1;
+            map_seg_q <= map_seg_q + 1'b1;
             if (last_map) begin
-              step_q <= (cfg_i.part[0].enable || cfg_i.part[1].enable) ? LdBitmap : LdDrain;
+              if (!map_part_q && mcfg_i.map_on[1]) begin
+                map_part_q <= 1'b1;
+                map_seg_q  <= mcfg_i.seg_first[1];
+              end else begin
+                step_q <= (cfg_i.part[0].enable || cfg_i.part[1].enable) ? LdBitmap : LdDrain;
+              end
             end
           end
         end

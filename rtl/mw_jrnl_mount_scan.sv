@@ -3,19 +3,17 @@
 module mw_jrnl_mount_scan
   import mw_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
-    // Geometry, partition ranges, metadata range and the scratch base
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    // Geometry, partition ranges and the metadata range
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t cfg_i,
+    input  cfg_t       cfg_i,
+    input  mount_cfg_t mcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // The slot count is checked by the sequencer
-    /* verilator lint_off UNUSEDSIGNAL */
-    input mount_cfg_t mcfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic start_i,
-    output logic busy_o,
-    output logic done_o,
+    input  logic       start_i,
+    input  logic       list_start_i,
+    output logic       busy_o,
+    output logic       done_o,
 
     // OOB reads through the die scheduler
     output rd_req_t  rd_req_o,
@@ -37,7 +35,11 @@ module mw_jrnl_mount_scan
     output logic [  WriteSeqWidth-1:0] newest_seq_o,
     output logic [MountEpochWidth-1:0] newest_epoch_o,
     output logic [        SbWidth-1:0] newest_sb_o,
-    output logic [        SbWidth-1:0] oldest_sb_o
+    output logic [        SbWidth-1:0] oldest_sb_o,
+
+    // Span of the first sequences of the intact journal units
+    output logic                    jrnl_found_o,
+    output logic [JrnlSeqWidth-1:0] jrnl_span_o
 );
 
   `include "mw_assert.svh"
@@ -48,10 +50,22 @@ module mw_jrnl_mount_scan
   localparam int unsigned RingDepth = 8;
   localparam int unsigned RingPtrWidth = 3;
 
+  localparam int unsigned ListBurst = 8;
+  localparam int unsigned ListWidth = MetaUnitsWidth;
+  localparam int unsigned OrderDepth = 16;
+
   typedef struct packed {
     oob_t oob;
     ppa_t ppa;
   } found_unit_t;
+
+  // Entry of the journal list, one beat
+  typedef struct packed {
+    logic [49:0]                reserved;
+    logic [MountEpochWidth-1:0] epoch;
+    logic [JrnlSeqWidth-1:0]    first;
+    ppa_t                       ppa;
+  } list_entry_t;
 
   // ---------------------------------------------------------------------------
   // Read issue: unit, plane, channel, die, page, superblock
@@ -161,20 +175,65 @@ module mw_jrnl_mount_scan
     end
   end
 
+  // The list pass feeds the queue from the list's read beats instead of from flash
+  logic        list_beat;
+  found_unit_t list_unit;
+  list_entry_t list_entry;
+  found_unit_t found_new;
+
+  assign list_entry = list_entry_t'(axi_rsp_i.r.data);
+
+  always_comb begin
+    list_unit = '0;
+    list_unit.oob.kind = OobJournal;
+    list_unit.oob.epoch = list_entry.epoch[7:0];
+    list_unit.oob.aux[15:8] = list_entry.epoch[15:8];
+    list_unit.oob.word = list_entry.first;
+    list_unit.ppa = list_entry.ppa;
+    found_new = intact ? '{oob: rd_done_i.oob, ppa: rd_done_i.ppa} : list_unit;
+  end
+
   mw_fifo #(
       .T    (found_unit_t),
       .Depth(FifoDepth)
   ) u_found (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (intact),
-      .data_i ('{oob: rd_done_i.oob, ppa: rd_done_i.ppa}),
+      .push_i (intact || list_beat),
+      .data_i (found_new),
       .pop_i  (fifo_pop),
       .data_o (fifo_head),
       .empty_o(fifo_empty),
       .full_o (fifo_full),
       .count_o(fifo_count)
   );
+
+  // Track the lowest and highest first sequence of the journal units, in serial order
+  logic [JrnlSeqWidth-1:0] low_first_q;
+  logic [JrnlSeqWidth-1:0] high_first_q;
+  logic                    jrnl_intact;
+
+  assign jrnl_intact = intact && (rd_done_i.oob.kind == OobJournal);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jrnl_found_o <= 1'b0;
+      low_first_q  <= '0;
+      high_first_q <= '0;
+    end else if (start_i) begin
+      jrnl_found_o <= 1'b0;
+    end else if (jrnl_intact) begin
+      jrnl_found_o <= 1'b1;
+      if (!jrnl_found_o || !seq_reached(rd_done_i.oob.word, low_first_q)) begin
+        low_first_q <= rd_done_i.oob.word;
+      end
+      if (!jrnl_found_o || seq_reached(rd_done_i.oob.word, high_first_q)) begin
+        high_first_q <= rd_done_i.oob.word;
+      end
+    end
+  end
+
+  assign jrnl_span_o = high_first_q - low_first_q;
 
   // Track the newest and oldest units by write sequence
   logic [WriteSeqWidth-1:0] oldest_seq_q;
@@ -210,34 +269,35 @@ module mw_jrnl_mount_scan
   // The slot address is worked out over two registered steps ahead of the ring.
   // The first picks the region and the offset inside it, the second adds the
   // scratch base, so the ring's hazard check starts from a register.
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RegionJournal,
+    RegionList,
     RegionMap,
     RegionBitmap,
     RegionSmall
   } region_e;
 
-  localparam int unsigned OffsetWidth = MapSegWidth + 5;
+  localparam int unsigned OffsetWidth = JrnlKeyMax + 3;
 
-  logic                            second_q;
-  logic                            slot_valid;
-  logic                            slot_last;
-  logic                            slot_journal;
-  region_e                         slot_region;
-  logic        [  OffsetWidth-1:0] slot_offset;
-  logic        [ AxiDataWidth-1:0] slot_value;
-  logic        [JrnlSlotWidth-1:0] slot_jrnl;
-  logic                            slot_take;
+  logic                           list_pass_q;
+  logic        [   ListWidth-1:0] list_count_q;
+  logic                           slot_valid;
+  logic                           slot_journal;
+  region_e                        slot_region;
+  logic        [ OffsetWidth-1:0] slot_offset;
+  logic        [AxiDataWidth-1:0] slot_value;
+  logic        [JrnlSeqWidth-1:0] slot_first;
+  logic                           slot_take;
 
-  oob_t                            oob;
-  logic                            head_valid_q;
-  found_unit_t                     head_q;
-  logic                            head_done;
-  logic                            head_load;
-  dir_item_t                       old_item;
-  dir_item_t                       new_item;
-  dir_jrnl_t                       old_jrnl;
-  dir_jrnl_t                       new_jrnl;
+  oob_t                           oob;
+  logic                           head_valid_q;
+  found_unit_t                    head_q;
+  logic                           head_done;
+  logic                           head_load;
+  dir_item_t                      old_item;
+  dir_item_t                      new_item;
+  dir_jrnl_t                      old_jrnl;
+  dir_jrnl_t                      new_jrnl;
 
   always_comb begin
     logic      [MapSegWidth-1:0] index;
@@ -246,7 +306,6 @@ module mw_jrnl_mount_scan
     logic                        in_first;
     logic                        in_second;
     logic                        sb_in_part;
-    logic      [  MapSegWidth:0] map_slot;
     dir_item_t                   item;
     dir_jrnl_t                   jrnl;
 
@@ -272,37 +331,38 @@ module mw_jrnl_mount_scan
     jrnl.valid = 1'b1;
     jrnl.ppa = head_q.ppa;
     jrnl.epoch = oob_epoch(oob);
-    jrnl.seq_high = oob.word[JrnlSeqWidth-1:JrnlSlotWidth];
+    jrnl.seq_high = oob.word[JrnlSeqWidth-1:JrnlKeyMin];
 
     slot_valid = 1'b0;
-    slot_last = 1'b1;
     slot_journal = 1'b0;
     slot_region = RegionSmall;
     slot_offset = '0;
     slot_value = AxiDataWidth'(item);
-    slot_jrnl = oob.word[JrnlSlotWidth-1:0];
-    map_slot = '0;
+    slot_first = oob.word;
 
     unique case (oob.kind)
       OobJournal: begin
-        slot_valid   = 1'b1;
-        slot_journal = 1'b1;
-        slot_region  = RegionJournal;
-        slot_offset  = OffsetWidth'(oob.word[JrnlSlotWidth-1:0]) << 3;
-        slot_value   = {jrnl, jrnl};
+        // The scan appends journal units to the list, and the list pass enters
+        // them once the key width is known from their span
+        slot_valid = 1'b1;
+        if (list_pass_q) begin
+          slot_journal = 1'b1;
+          slot_region  = RegionJournal;
+          slot_offset  = OffsetWidth'(oob.word & mcfg_i.jrnl_mask) << 3;
+          slot_value   = {jrnl, jrnl};
+        end else begin
+          slot_region = RegionList;
+          slot_offset = OffsetWidth'(list_count_q) << 4;
+          slot_value = AxiDataWidth'(list_entry_t
+'{reserved: '0, epoch: oob_epoch(oob), first: oob.word, ppa: head_q.ppa}
+          );
+        end
       end
       OobCkptMap: begin
-        // A segment shared by both partitions fills a slot of each
-        if (in_first && !second_q) begin
-          slot_valid = 1'b1;
-          slot_last  = !in_second;
-          map_slot   = {1'b0, index} - {1'b0, mcfg_i.seg_first[0]};
-        end else if (in_second) begin
-          slot_valid = 1'b1;
-          map_slot   = {1'b0, index} + mcfg_i.seg_base1 - {1'b0, mcfg_i.seg_first[1]};
-        end
+        // A segment shared by both partitions has one slot, which serves both items
+        slot_valid  = in_first || in_second;
         slot_region = RegionMap;
-        slot_offset = OffsetWidth'(map_slot) << 4;
+        slot_offset = OffsetWidth'(index) << 4;
       end
       OobCkptBitmap: begin
         slot_valid = (index[MapSegWidth-1:15] == '0) && ({1'b0, bitmap_k} < mcfg_i.bitmap_segs) &&
@@ -326,27 +386,29 @@ module mw_jrnl_mount_scan
   end
 
   // Region step
-  logic                        region_valid_q;
-  logic                        region_journal_q;
-  region_e                     region_q;
-  logic    [  OffsetWidth-1:0] region_offset_q;
-  logic    [ AxiDataWidth-1:0] region_value_q;
-  logic    [JrnlSlotWidth-1:0] region_jrnl_q;
-  logic                        region_free;
+  logic                       region_valid_q;
+  logic                       region_journal_q;
+  logic                       region_write_q;
+  region_e                    region_q;
+  logic    [ OffsetWidth-1:0] region_offset_q;
+  logic    [AxiDataWidth-1:0] region_value_q;
+  logic    [JrnlSeqWidth-1:0] region_first_q;
+  logic                       region_free;
 
   // Address step, which the ring takes from
-  logic                        op_valid_q;
-  logic                        op_journal_q;
-  logic    [    AddrWidth-1:0] op_addr_q;
-  logic    [ AxiDataWidth-1:0] op_value_q;
-  logic    [JrnlSlotWidth-1:0] op_jrnl_q;
-  logic                        op_free;
-  logic    [    AddrWidth-1:0] region_base;
+  logic                       op_valid_q;
+  logic                       op_journal_q;
+  logic                       op_write_q;
+  logic    [   AddrWidth-1:0] op_addr_q;
+  logic    [AxiDataWidth-1:0] op_value_q;
+  logic    [JrnlSeqWidth-1:0] op_first_q;
+  logic                       op_free;
+  logic    [   AddrWidth-1:0] region_base;
 
   // Register the head of the found queue
   // One pointer selects a few hundred bits in the queue's read mux, so the slot
   // decode starts from this copy instead.
-  assign head_done = head_valid_q && (!slot_valid || (slot_take && slot_last));
+  assign head_done = head_valid_q && (!slot_valid || slot_take);
   assign head_load = !head_valid_q || head_done;
   assign fifo_pop = !fifo_empty && head_load;
 
@@ -355,10 +417,11 @@ module mw_jrnl_mount_scan
 
   always_comb begin
     unique case (region_q)
-      RegionJournal: region_base = DirJournalOffset;
-      RegionMap: region_base = DirMapOffset;
-      RegionBitmap: region_base = DirBitmapOffset;
-      default: region_base = DirSmallOffset;
+      RegionJournal: region_base = mcfg_i.jrnl_slot_base;
+      RegionList: region_base = mcfg_i.list_base;
+      RegionMap: region_base = mcfg_i.map_slot_base;
+      RegionBitmap: region_base = mcfg_i.bitmap_slot_base;
+      default: region_base = mcfg_i.small_base;
     endcase
   end
 
@@ -370,31 +433,44 @@ module mw_jrnl_mount_scan
     end
     if (region_free) begin
       region_journal_q <= slot_journal;
+      region_write_q   <= (slot_region == RegionList);
       region_q         <= slot_region;
       region_offset_q  <= slot_offset;
       region_value_q   <= slot_value;
-      region_jrnl_q    <= slot_jrnl;
+      region_first_q   <= slot_first;
     end
     if (op_free) begin
       op_journal_q <= region_journal_q;
-      op_addr_q    <= cfg_i.scratch_base + region_base + AddrWidth'(region_offset_q);
+      op_write_q   <= region_write_q;
+      op_addr_q    <= region_base + AddrWidth'(region_offset_q);
       op_value_q   <= region_value_q;
-      op_jrnl_q    <= region_jrnl_q;
+      op_first_q   <= region_first_q;
+    end
+  end
+
+  // Count the list entries, and hold the pass until the list is entered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_pass_q  <= 1'b0;
+      list_count_q <= '0;
+    end else if (start_i) begin
+      list_pass_q  <= 1'b0;
+      list_count_q <= '0;
+    end else if (list_start_i) begin
+      list_pass_q <= 1'b1;
+    end else if (slot_take && (slot_region == RegionList)) begin
+      list_count_q <= list_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q   <= 1'b0;
-      second_q       <= 1'b0;
       region_valid_q <= 1'b0;
       op_valid_q     <= 1'b0;
     end else begin
       if (head_load) begin
         head_valid_q <= !fifo_empty;
-      end
-      if (slot_take) begin
-        second_q <= !slot_last;
       end
       if (region_free) begin
         region_valid_q <= slot_take;
@@ -412,29 +488,42 @@ module mw_jrnl_mount_scan
   // Entries are allocated with their read, get their merged value from the R
   // beat, write it back in order and free on the B response. Reads and writes
   // use one ID, so both come back in issue order.
-  logic [AddrWidth-1:0] ring_addr_q[RingDepth];
-  logic [JrnlSlotWidth-1:0] ring_slot_q[RingDepth];
-  logic ring_journal_q[RingDepth];
-  logic [AxiDataWidth-1:0] ring_data_q[RingDepth];
-  logic [RingDepth-1:0] ring_live_q;
-  logic [RingPtrWidth:0] alloc_ptr_q;
-  logic [RingPtrWidth:0] r_ptr_q;
-  logic [RingPtrWidth:0] w_ptr_q;
-  logic [RingPtrWidth:0] b_ptr_q;
+  logic [   AddrWidth-1:0] ring_addr_q   [RingDepth];
+  logic [JrnlSeqWidth-1:0] ring_first_q  [RingDepth];
+  logic                    ring_journal_q[RingDepth];
+  logic [   RingDepth-1:0] ring_read_q;
+  logic [AxiDataWidth-1:0] ring_data_q   [RingDepth];
+  logic [   RingDepth-1:0] ring_live_q;
+  logic [  RingPtrWidth:0] alloc_ptr_q;
+  logic [  RingPtrWidth:0] r_ptr_q;
+  logic [  RingPtrWidth:0] w_ptr_q;
+  logic [  RingPtrWidth:0] b_ptr_q;
   logic [RingPtrWidth-1:0] alloc_at;
   logic [RingPtrWidth-1:0] r_at;
   logic [RingPtrWidth-1:0] w_at;
   logic [RingPtrWidth-1:0] b_at;
-  logic hazard;
-  logic alloc;
-  logic ar_valid_q;
-  logic [AddrWidth-1:0] ar_addr_q;
-  logic ar_fire;
-  logic r_fire;
-  logic aw_sent_q;
-  logic aw_fire;
-  logic w_fire;
-  logic b_fire;
+  logic                    hazard;
+  logic                    alloc;
+  logic                    ar_valid_q;
+  logic [   AddrWidth-1:0] ar_addr_q;
+  logic                    ar_fire;
+  logic                    r_fire;
+  logic                    r_skip;
+  logic                    r_ring;
+  logic                    list_ar_valid;
+  logic                    list_ar_fire;
+  logic [   ListWidth-1:0] list_left_q;
+  logic [   AddrWidth-1:0] list_addr_q;
+  logic [             7:0] list_len_q;
+  logic                    list_ar_q;
+  logic [   OpenWidth-1:0] list_open_q;
+  logic                    order_list;
+  logic                    order_empty;
+  logic                    order_full;
+  logic                    aw_sent_q;
+  logic                    aw_fire;
+  logic                    w_fire;
+  logic                    b_fire;
 
   always_comb begin
     hazard = 1'b0;
@@ -453,10 +542,14 @@ module mw_jrnl_mount_scan
   // Allocate only while the read address register is empty. Waiting for its
   // handshake here would put ar_ready at the head of the found queue's pop. The ring
   // holds each entry for two DRAM round trips, so the extra cycle does not limit the scan.
-  assign alloc = op_valid_q && !hazard && !ring_live_q[alloc_at] && !ar_valid_q;
+  // A list entry is only written, so it passes the read step without a beat.
+  assign alloc = op_valid_q && !hazard && !ring_live_q[alloc_at] && !ar_valid_q && !list_ar_valid;
   assign op_free = !op_valid_q || alloc;
   assign ar_fire = ar_valid_q && axi_rsp_i.ar_ready;
-  assign r_fire = axi_rsp_i.r_valid;
+  assign r_skip = (r_ptr_q != alloc_ptr_q) && !ring_read_q[r_at];
+  assign r_ring = axi_rsp_i.r_valid && !order_empty && !order_list;
+  assign r_fire = r_ring && !r_skip;
+  assign list_beat = axi_rsp_i.r_valid && !order_empty && order_list;
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
   assign b_fire = axi_rsp_i.b_valid;
@@ -475,8 +568,9 @@ module mw_jrnl_mount_scan
     upper = ring_addr_q[r_at][3];
     old_jrnl = dir_jrnl_t'(upper ? axi_rsp_i.r.data[127:64] : axi_rsp_i.r.data[63:0]);
     new_jrnl = dir_jrnl_t'(ring_data_q[r_at][63:0]);
-    old_first = {old_jrnl.seq_high, ring_slot_q[r_at]};
-    new_first = {new_jrnl.seq_high, ring_slot_q[r_at]};
+    // Both units share the slot, so only the kept high bits can differ
+    new_first = ring_first_q[r_at];
+    old_first = {old_jrnl.seq_high, new_first[JrnlKeyMin-1:0]};
 
     if (ring_journal_q[r_at]) begin
       take = !old_jrnl.valid || ((new_first != old_first) && seq_reached(new_first, old_first)) ||
@@ -493,7 +587,7 @@ module mw_jrnl_mount_scan
   always_ff @(posedge clk_i) begin
     if (alloc) begin
       ring_addr_q[alloc_at]    <= op_addr_q;
-      ring_slot_q[alloc_at]    <= op_jrnl_q;
+      ring_first_q[alloc_at]   <= op_first_q;
       ring_journal_q[alloc_at] <= op_journal_q;
       ring_data_q[alloc_at]    <= op_value_q;
       ar_addr_q                <= {op_addr_q[AddrWidth-1:4], 4'h0};
@@ -506,6 +600,7 @@ module mw_jrnl_mount_scan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ring_live_q <= '0;
+      ring_read_q <= '0;
       alloc_ptr_q <= '0;
       r_ptr_q     <= '0;
       w_ptr_q     <= '0;
@@ -515,12 +610,13 @@ module mw_jrnl_mount_scan
     end else begin
       if (alloc) begin
         ring_live_q[alloc_at] <= 1'b1;
+        ring_read_q[alloc_at] <= !op_write_q;
         alloc_ptr_q           <= alloc_ptr_q + 1'b1;
-        ar_valid_q            <= 1'b1;
+        ar_valid_q            <= !op_write_q;
       end else if (ar_fire) begin
         ar_valid_q <= 1'b0;
       end
-      if (r_fire) begin
+      if (r_fire || r_skip) begin
         r_ptr_q <= r_ptr_q + 1'b1;
       end
       if (aw_fire) begin
@@ -549,7 +645,12 @@ module mw_jrnl_mount_scan
     axi_req_o.ar.size  = 3'd4;
     axi_req_o.ar.burst = AxiBurstIncr;
     axi_req_o.ar_valid = ar_valid_q;
-    axi_req_o.r_ready  = 1'b1;
+    if (list_ar_valid) begin
+      axi_req_o.ar.addr  = list_addr_q;
+      axi_req_o.ar.len   = list_len_q;
+      axi_req_o.ar_valid = 1'b1;
+    end
+    axi_req_o.r_ready = order_list || !r_skip;
     axi_req_o.aw.id    = AxiIdWidth'(MountIdSeq);
     axi_req_o.aw.addr  = {ring_addr_q[w_at][AddrWidth-1:4], 4'h0};
     axi_req_o.aw.size  = 3'd4;
@@ -562,12 +663,70 @@ module mw_jrnl_mount_scan
     axi_req_o.b_ready  = 1'b1;
   end
 
+  // ---------------------------------------------------------------------------
+  // List reads of the list pass
+  // ---------------------------------------------------------------------------
+
+  // A burst goes out only when all its beats fit in the found queue. Bursts are
+  // 8-aligned in the list, so none crosses 4 KiB.
+  logic [$clog2(OrderDepth+1)-1:0] order_count;
+
+  assign list_ar_valid = list_ar_q;
+  assign list_ar_fire  = list_ar_q && axi_rsp_i.ar_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_left_q <= '0;
+      list_addr_q <= '0;
+      list_len_q  <= '0;
+      list_ar_q   <= 1'b0;
+      list_open_q <= '0;
+    end else begin
+      list_open_q <= list_open_q + (list_ar_fire ? OpenWidth'(list_len_q) + 1'b1 : '0) -
+                     OpenWidth'(list_beat);
+      if (list_start_i) begin
+        list_left_q <= list_count_q;
+        list_addr_q <= mcfg_i.list_base;
+      end else if (list_ar_fire) begin
+        list_ar_q   <= 1'b0;
+        list_left_q <= list_left_q - ListWidth'(list_len_q) - 1'b1;
+        list_addr_q <= list_addr_q + ((AddrWidth'(list_len_q) + 1'b1) << 4);
+      end else if (!list_ar_q && !ar_valid_q && !alloc && (list_left_q != '0) &&
+                   ((FifoCountWidth + 1)'(fifo_count) + (FifoCountWidth + 1)'(list_open_q) +
+                    (FifoCountWidth + 1)'(ListBurst) <= (FifoCountWidth + 1)'(FifoDepth))) begin
+        list_ar_q <= 1'b1;
+        list_len_q <= (list_left_q >= ListWidth'(ListBurst)) ? 8'(ListBurst - 1) :
+                                                               8'(list_left_q - 1'b1);
+      end
+    end
+  end
+
+  // Issue order of the reads, which come back in that order on the one ID
+  logic order_pop;
+
+  assign order_pop = axi_rsp_i.r_valid && axi_req_o.r_ready && axi_rsp_i.r.last;
+
+  mw_fifo #(
+      .Width(1),
+      .Depth(OrderDepth)
+  ) u_order (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (ar_fire || list_ar_fire),
+      .data_i (list_ar_fire),
+      .pop_i  (order_pop),
+      .data_o (order_list),
+      .empty_o(order_empty),
+      .full_o (order_full),
+      .count_o(order_count)
+  );
+
   // Reserved and fixed fields of the slots, and the OOB fields a directory does not keep
   logic unused_fields;
-  assign unused_fields = ^{oob.aux[7:0], old_item.epoch, old_item.reserved_0,
+  assign unused_fields = ^{order_count, list_entry.reserved, oob.aux[7:0], old_item.epoch, old_item.reserved_0,
                            old_item.ppa, new_item.epoch, new_item.reserved_0,
-                           new_item.ppa, new_item.valid, new_jrnl.valid, new_jrnl.reserved_1,
-                           new_jrnl.ppa, new_jrnl.reserved_0};
+                           new_item.ppa, new_item.valid, new_jrnl.valid, new_jrnl.ppa,
+                           new_jrnl.seq_high};
 
   // ---------------------------------------------------------------------------
   // Progress
@@ -576,16 +735,17 @@ module mw_jrnl_mount_scan
   logic busy_q;
   logic idle;
 
-  assign idle = !issuing_q && (open_q == '0) && fifo_empty && !head_valid_q && !region_valid_q && !op_valid_q &&
-                (ring_live_q == '0) && !ar_valid_q;
+  assign idle = !issuing_q && (open_q == '0) && fifo_empty && !head_valid_q && !region_valid_q &&
+                !op_valid_q && (ring_live_q == '0) && !ar_valid_q && !list_ar_q &&
+                (list_left_q == '0) && (list_open_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
       done_o <= 1'b0;
     end else begin
-      done_o <= busy_q && idle && !start_i;
-      if (start_i) begin
+      done_o <= busy_q && idle && !start_i && !list_start_i;
+      if (start_i || list_start_i) begin
         busy_q <= 1'b1;
       end else if (idle) begin
         busy_q <= 1'b0;
@@ -604,15 +764,22 @@ module mw_jrnl_mount_scan
   `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
   `MW_ASSERT_HANDSHAKE(a_w_handshake, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
   `MW_ASSERT(a_done_expected, !(rd_done_valid_i && (open_q == '0)))
-  `MW_ASSERT(a_found_room, !(intact && fifo_full))
+  `MW_ASSERT(a_found_room, !((intact || list_beat) && fifo_full))
   `MW_ASSERT(a_r_expected, !(r_fire && (r_ptr_q == alloc_ptr_q)))
   `MW_ASSERT(a_b_expected, !(b_fire && (b_ptr_q == w_ptr_q)))
   `MW_ASSERT(a_ring_bound, (alloc_ptr_q - b_ptr_q) <= (RingPtrWidth + 1)'(RingDepth))
   `MW_ASSERT(a_r_single, !r_fire || axi_rsp_i.r.last)
-  `MW_ASSERT(a_no_start_busy, !(start_i && busy_q))
+  `MW_ASSERT(a_no_start_busy, !((start_i || list_start_i) && busy_q))
+  `MW_ASSERT(a_one_ar, !(ar_valid_q && list_ar_q))
+  `MW_ASSERT(a_list_alone, !(intact && list_pass_q))
+  `MW_ASSERT(a_order_room, !((ar_fire || list_ar_fire) && order_full))
+  `MW_ASSERT(a_r_ordered, !(axi_rsp_i.r_valid && order_empty))
   `MW_ASSERT(a_no_start_staged, !(start_i && (head_valid_q || region_valid_q || op_valid_q)))
   `MW_COVER(c_hazard, op_valid_q && hazard)
-  `MW_COVER(c_shared_segment, slot_take && !slot_last)
+  `MW_COVER(c_list_skip, r_skip && axi_rsp_i.r_valid && !order_list)
+  `MW_COVER(
+      c_shared_segment,
+      slot_take && (oob.kind == OobCkptMap) && (oob.index == mcfg_i.seg_last[0]) && (oob.index == mcfg_i.seg_first[1]))
   `MW_COVER(c_stage_stall, region_valid_q && op_valid_q && !alloc)
 
 endmodule

@@ -221,7 +221,18 @@ module mw_jrnl_replay
   logic                  next_ok;
   logic  [AddrWidth-1:0] buffer_addr;
 
-  assign buffer_addr = cfg_i.scratch_base + DirReplayOffset + AddrWidth'({buffer_q, 12'h000});
+  logic  [AddrWidth-1:0] buffer_base_q;
+
+  // Register the buffer base, which keeps cfg_i off the read address
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_base_q <= '0;
+    end else begin
+      buffer_base_q <= cfg_i.scratch_base + DirReplayOffset;
+    end
+  end
+
+  assign buffer_addr = buffer_base_q + AddrWidth'({buffer_q, 12'h000});
 
   assign fsm_answer_pop = answer_valid &&
                           ((answer_head.owner == ReplayOwnSetup) ||

@@ -402,6 +402,17 @@ module mw_jrnl_replay_close
   assign mask_req_valid_o = (state_q == CMaskReq);
   assign mask_req_sb_o    = current.sb;
 
+  logic [AddrWidth-1:0] buffer_base_q;
+
+  // Register the buffer base, which keeps cfg_i off the read port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffer_base_q <= '0;
+    end else begin
+      buffer_base_q <= cfg_i.scratch_base + DirReplayOffset;
+    end
+  end
+
   always_comb begin
     rd_req_o = '0;
     rd_req_o.src = RdSrcMount;
@@ -414,7 +425,7 @@ module mw_jrnl_replay_close
         plane: member[0],
         unit: unit_q
     };
-    rd_req_o.addr = cfg_i.scratch_base + DirReplayOffset;
+    rd_req_o.addr = buffer_base_q;
     rd_req_o.oob_only = 1'b1;
   end
 

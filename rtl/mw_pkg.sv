@@ -863,8 +863,6 @@ package mw_pkg;
 
   // Metadata units carry epoch bits 15:8 in oob.aux bits 15:8
   localparam int unsigned MountEpochWidth = 16;
-  localparam int unsigned JrnlSlotWidth = 17;
-  localparam int unsigned MapSlotWidth = 17;
   // Read tags of the mount: bit 7 marks the replay's reads
   localparam int unsigned MountTagReplayBit = OpTagWidth - 1;
   // m_axi ID bits 1:0 inside the mount client
@@ -877,10 +875,25 @@ package mw_pkg;
   localparam logic [AddrWidth-1:0] DirReplayOffset = 40'h00_0040_8000;  // 8 x 4 KiB
   localparam logic [AddrWidth-1:0] DirSmallOffset = 40'h00_0041_0000;  // 16 x 16 B
   localparam logic [AddrWidth-1:0] DirBitmapOffset = 40'h00_0048_0000;  // 32768 x 16 B
-  localparam logic [AddrWidth-1:0] DirJournalOffset = 40'h00_0050_0000;  // 131072 x 8 B
-  localparam logic [AddrWidth-1:0] DirMapOffset = 40'h00_0060_0000;  // 131072 x 16 B
+  localparam logic [AddrWidth-1:0] DirMapOffset = 40'h00_0100_0000;  // 2^20 x 16 B
+  localparam logic [AddrWidth-1:0] DirListOffset = 40'h00_0200_0000;  // up to 2^23 x 16 B
+  localparam logic [AddrWidth-1:0] DirJournalOffset = 40'h00_0A00_0000;  // 2^K x 8 B
   localparam int unsigned DirSlotPart = 8;
   localparam int unsigned DirSlotBbt = 9;
+
+  // Journal slots are keyed by the low K bits of a unit's first sequence, with K
+  // from the span of the first sequences found. The slot keeps bits 31:15, so K is
+  // at least 15.
+  localparam int unsigned JrnlKeyMin = 15;
+  localparam int unsigned JrnlKeyMax = 31;
+  localparam int unsigned JrnlKeyWidth = 5;
+  localparam int unsigned JrnlHighWidth = JrnlSeqWidth - JrnlKeyMin;
+  // Units of the metadata range, counted in groups of four: up to 2048 superblocks
+  // of 63 x 2048 groups
+  localparam int unsigned MetaUnitsWidth = 30;
+  // A range of more than 2^21 groups can hold a journal span that 32-bit
+  // sequences no longer order
+  localparam int unsigned MetaGroupsMax = 1 << 21;
 
   // Item slot, 16 bytes
   typedef struct packed {
@@ -892,28 +905,37 @@ package mw_pkg;
     ppa_t                     ppa;
   } dir_item_t;
 
-  // Journal slot, 8 bytes. The slot index holds first sequence bits 16:0.
+  // Journal slot, 8 bytes
   typedef struct packed {
-    logic                                 valid;
-    logic                                 reserved_1;
-    ppa_t                                 ppa;
-    logic [MountEpochWidth-1:0]                epoch;
-    logic                                 reserved_0;
-    logic [JrnlSeqWidth-JrnlSlotWidth-1:0] seq_high;
+    logic                       valid;
+    ppa_t                       ppa;
+    logic [MountEpochWidth-1:0] epoch;
+    logic [JrnlHighWidth-1:0]   seq_high;  // first sequence bits 31:15
   } dir_jrnl_t;
 
-  // Item counts of the configuration, computed once when a mount starts
+  // Figures of the configuration, registered from cfg_t while a mount runs
   localparam int unsigned MapSegWidth = 20;
 
   typedef struct packed {
-    logic [1:0]                    map_on;
-    logic [1:0][MapSegWidth-1:0]      seg_first;
-    logic [1:0][MapSegWidth-1:0]      seg_last;
-    logic [MapSegWidth:0]             seg_base1;  // slot of partition 1's first segment
-    logic [MapSegWidth:0]             map_slots;
-    logic [4:0]                    bitmap_segs;  // per superblock
-    logic [3:0]                    sbt_segs;
-    logic [2:0]                    bbt_segs;
+    logic [1:0]                  map_on;
+    logic [1:0][MapSegWidth-1:0] seg_first;
+    logic [1:0][MapSegWidth-1:0] seg_last;
+    logic [1:0][MapIdxWidth-1:0] index_first;
+    logic [1:0][MapIdxWidth-1:0] index_last;
+    logic [4:0]                  bitmap_segs;  // per superblock
+    logic [3:0]                  sbt_segs;
+    logic [2:0]                  bbt_segs;
+    logic [JrnlKeyWidth-1:0]     jrnl_key;  // K
+    logic [JrnlSeqWidth-1:0]     jrnl_mask;  // 2^K - 1
+    logic                        jrnl_too_long;  // the range can hold 2^31 records or more
+    logic [AddrWidth-1:0]        small_base;
+    logic [AddrWidth-1:0]        list_base;
+    logic [AddrWidth-1:0]        bitmap_slot_base;
+    logic [AddrWidth-1:0]        map_slot_base;
+    logic [AddrWidth-1:0]        jrnl_slot_base;
+    logic [AddrWidth-1:0]        load_base;
+    logic [AddrWidth-1:0]        map_base;
+    logic [AddrWidth-1:0]        bitmap_base;
   } mount_cfg_t;
 
   // Directory lookup of the replay. kind is a checkpoint kind or OobJournal.

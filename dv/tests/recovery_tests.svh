@@ -478,7 +478,7 @@ task automatic test_mount_directory();
     int first = c.part_map_base[p] / 1024;
     int last = (c.part_map_base[p] + capacity_of(c, p) - 1) / 1024;
     for (int s = first; s <= last; s++) begin
-      check_directory_slot(ScratchBase + 64'h60_0000 + 16 * slot, durable, $sformatf("map segment %0d", s));
+      check_directory_slot(ScratchBase + 64'h100_0000 + 16 * s, durable, $sformatf("map segment %0d", s));
       slot++;
     end
   end

@@ -7,5 +7,6 @@ rtl/mw_jrnl_erase.sv
 rtl/mw_jrnl_mount_dir.sv
 rtl/mw_jrnl_mount_clear.sv
 rtl/mw_jrnl_mount_axi.sv
+rtl/mw_jrnl_mount_cfg.sv
 rtl/mw_jrnl_mount.sv
 dv/unit/jrnl_mount/tb_jrnl_mount.sv

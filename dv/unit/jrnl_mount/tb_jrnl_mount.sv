@@ -524,6 +524,10 @@ module tb_jrnl_mount;
   } item_t;
 
   item_t items[$];
+  int part_map_base[2] = '{0, 4500};
+  int part_capacity[2] = '{5000, 3000};
+  int journal_start;
+  int journal_mark;
   int next_sig;
   longint write_seq;
   int journal_head;
@@ -532,8 +536,9 @@ module tb_jrnl_mount;
   // Items of the configuration in round order
   function automatic void build_items();
     items.delete();
-    for (int s = 0; s <= 4; s++) items.push_back('{int'(OobCkptMap), s});
-    for (int s = 4; s <= 7; s++) items.push_back('{int'(OobCkptMap), s});
+    for (int p = 0; p < 2; p++)
+      for (int s = part_map_base[p] / 1024; s <= (part_map_base[p] + part_capacity[p] - 1) / 1024; s++)
+        items.push_back('{int'(OobCkptMap), s});
     for (int sb = 0; sb < 60; sb++) items.push_back('{int'(OobCkptBitmap), 16 * sb});
     items.push_back('{int'(OobCkptSbt), 0});
     items.push_back('{int'(OobCkptPart), 0});
@@ -599,7 +604,7 @@ module tb_jrnl_mount;
     is_table.delete();
     next_sig = 1;
     write_seq = 1000 + $urandom % 1000;
-    journal_head = 300 + $urandom % 200;
+    journal_head = journal_start + $urandom % 200;
     // Epochs up to the top of the 16-bit range, so that its high byte in oob.aux is used
     epoch = ($urandom % 2) ? 65535 - int'($urandom % 4) : int'($urandom % 65536);
     item_index = 0;
@@ -629,13 +634,17 @@ module tb_jrnl_mount;
           // Journal unit of a random number of records, sometimes written twice
           oob.kind = OobJournal;
           oob.word = 32'(journal_head);
-          place(positions[pos], oob, ($urandom % 20) == 0);
+          place(positions[pos], oob, (($urandom % 20) == 0) && (journal_head != journal_mark));
           if (($urandom % 8) == 0 && pos + 1 < limit) begin
             pos++;
             oob.seq = WriteSeqWidth'(write_seq++);
             place(positions[pos], oob, 1'b0);
           end
-          journal_head += 1 + $urandom % 256;
+          // Land one unit on the mark, the highest key before a wrap of the key
+          if (int'(32'(journal_mark) - 32'(journal_head)) > 0 &&
+              int'(32'(journal_mark) - 32'(journal_head)) <= 256)
+            journal_head = journal_mark;
+          else journal_head += 1 + $urandom % 256;
         end else if (pick == 3) begin
           oob.kind = OobPad;
           place(positions[pos], oob, 1'b0);
@@ -696,7 +705,7 @@ module tb_jrnl_mount;
   int newest_epoch;
   int newest_sb;
   int min_sb;
-  int start_first;
+  int unsigned start_first;
   bit start_found;
   int start_keys[$];
 
@@ -745,9 +754,10 @@ module tb_jrnl_mount;
     start_keys.delete();
     foreach (flash[k]) begin
       unit_t u = flash[k];
-      int low = (oldest_label >= 255) ? oldest_label - 255 : 0;
-      int f = int'(u.oob.word);
-      if (u.torn || u.oob.kind != OobJournal || f < low || f > oldest_label) continue;
+      int unsigned top = oldest_label;
+      int unsigned low = (top >= 255) ? top - 255 : 0;
+      int unsigned f = u.oob.word;
+      if (u.torn || u.oob.kind != OobJournal || f < low || f > top) continue;
       if (!start_found || f > start_first) begin
         start_found = 1;
         start_first = f;
@@ -798,8 +808,9 @@ module tb_jrnl_mount;
     unique case (q.kind)
       OobCkptMap: begin
         seg = int'(q.key) >> 10;
-        if ((int'(q.key) < 5000) || (int'(q.key) >= 4500 && int'(q.key) < 7500))
-          n = item_name(int'(OobCkptMap), seg);
+        for (int p = 0; p < 2; p++)
+          if (int'(q.key) >= part_map_base[p] && int'(q.key) < part_map_base[p] + part_capacity[p])
+            n = item_name(int'(OobCkptMap), seg);
       end
       OobCkptBitmap: n = item_name(int'(OobCkptBitmap), 16 * block_of(int'(q.key)));
       OobCkptSbt: n = item_name(int'(OobCkptSbt), int'(q.key) >> 8);
@@ -843,8 +854,11 @@ module tb_jrnl_mount;
       sel = $urandom % 6;
       case (sel)
         0: begin
+          int p = $urandom % 2;
+          longint key = longint'(part_map_base[p]) + longint'($urandom % (part_capacity[p] + 1000)) - 500;
+          if (key < 0 || key >= (longint'(1) << 30)) key = part_map_base[p];
           q.kind = OobCkptMap;
-          q.key = ($urandom % 3 == 0) ? 32'(9000 + $urandom % 100) : 32'($urandom % 7500);
+          q.key = ($urandom % 3 == 0) ? 32'(9000 + $urandom % 100) : 32'(key);
         end
         1: begin
           q.kind = OobCkptBitmap;
@@ -867,6 +881,14 @@ module tb_jrnl_mount;
           q.key = 32'(oldest_label - 300 + $urandom % 600);
         end
       endcase
+      lookups.push_back(q);
+    end
+    // The highest key and the units just past the wrap of the key
+    for (int i = 0; i < 8; i++) begin
+      dir_req_t q;
+      q = '0;
+      q.kind = OobJournal;
+      q.key = 32'(journal_mark) + 32'(i == 0 ? 0 : $urandom % 600);
       lookups.push_back(q);
     end
     sent = 0;
@@ -1039,13 +1061,13 @@ module tb_jrnl_mount;
     cfg.part[0].enable = 1'b1;
     cfg.part[0].sb_first = 0;
     cfg.part[0].sb_last = 29;
-    cfg.part[0].map_base = 0;
-    cfg.part[0].capacity = 5000;
+    cfg.part[0].map_base = MapIdxWidth'(part_map_base[0]);
+    cfg.part[0].capacity = (LbaWidth + 1)'(part_capacity[0]);
     cfg.part[1].enable = 1'b1;
     cfg.part[1].sb_first = 30;
     cfg.part[1].sb_last = 59;
-    cfg.part[1].map_base = 4500;
-    cfg.part[1].capacity = 3000;
+    cfg.part[1].map_base = MapIdxWidth'(part_map_base[1]);
+    cfg.part[1].capacity = (LbaWidth + 1)'(part_capacity[1]);
   endtask
 
   task automatic mount(output bit ok, output bit ended);
@@ -1125,7 +1147,14 @@ module tb_jrnl_mount;
     used_sbs = 2;
     fill_end = 150;
     build_items();
-    missing = $urandom % items.size();
+    // A segment shared by the partitions is two items with the same copies, so
+    // only an item without a twin can go missing
+    do begin
+      int twins = 0;
+      missing = $urandom % items.size();
+      foreach (items[i]) if (items[i] == items[missing]) twins++;
+      if (twins == 1) break;
+    end while (1);
     build_log(missing, 0);
     expect_log();
     clear_results();
@@ -1165,9 +1194,93 @@ module tb_jrnl_mount;
     if (!ended || ok) fail("mount of a full log did not end with an error");
   endtask
 
+  // Width of the journal key that the span of the intact units needs
+  function automatic int expected_key();
+    int unsigned low;
+    int unsigned high;
+    bit any = 0;
+    int key = JrnlKeyMin;
+    foreach (flash[k]) begin
+      unit_t u = flash[k];
+      if (u.torn || u.oob.kind != OobJournal) continue;
+      if (!any) begin
+        low = u.oob.word;
+        high = u.oob.word;
+        any = 1;
+      end
+      if (later(int'(low), int'(u.oob.word))) low = u.oob.word;
+      if (later(int'(u.oob.word), int'(high))) high = u.oob.word;
+    end
+    for (int b = JrnlKeyMin; b < 32; b++) if (((high - low) >> b) != 0) key = b + 1;
+    return key;
+  endfunction
+
+  // The directory at its limits: the last map segment of the 2^30-unit map, and a
+  // journal unit on the highest key, with units past the wrap of the key
+  task automatic test_limits(int unsigned mark);
+    bit ok, ended;
+    int key;
+    longint slot_addr;
+    logic [127:0] beat;
+    dir_jrnl_t slot;
+    bit seen = 0;
+    part_map_base = '{0, (1 << 30) - 3000};
+    part_capacity = '{5000, 3000};
+    set_config();
+    journal_mark = int'(mark);
+    journal_start = int'(mark - 2000);
+    oldest_sb = MetaFirst;
+    used_sbs = MetaCount - 2;
+    fill_end = 150;
+    build_items();
+    build_log(-1, 0);
+    expect_log();
+    clear_results();
+    key = expected_key();
+    foreach (flash[k]) if (!flash[k].torn && flash[k].oob.kind == OobJournal && flash[k].oob.word == mark) seen = 1;
+    $display("limits: last map segment %0d, mark %0d, key width %0d, mark unit intact %0d",
+             (part_map_base[1] + part_capacity[1] - 1) / 1024, mark, key, seen);
+    if (!seen) fail("the log holds no intact unit on the mark");
+    reset_dut();
+    mount(ok, ended);
+    if (!ended || !ok) fail("mount at the limits did not end cleanly");
+    check_loads();
+
+    // Slot of the mark, the top slot of the journal region
+    slot_addr = longint'(ScratchBase) + longint'(DirJournalOffset) +
+                8 * longint'(mark & ((longint'(1) << key) - 1));
+    if ((mark & ((longint'(1) << key) - 1)) != (longint'(1) << key) - 1) fail("the mark is not on the highest key");
+    beat = dram_read(slot_addr);
+    slot = dir_jrnl_t'(slot_addr[3] ? beat[127:64] : beat[63:0]);
+    if (!slot.valid || slot.seq_high != mark[31:JrnlKeyMin]) fail("journal slot of the highest key");
+    if (journal_write_top > longint'(DirJournalOffset) + 8 * (longint'(1) << key))
+      fail($sformatf("journal slots written up to offset %0h, past the top slot", journal_write_top));
+    part_map_base = '{0, 4500};
+    part_capacity = '{5000, 3000};
+    journal_mark = 0;
+    journal_start = 300;
+    set_config();
+  endtask
+
+  // Highest end of a write into the journal slots
+  longint journal_write_top;
+
+  always @(posedge clk) begin
+    if (!rst_n) journal_write_top = 0;
+    else if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+      longint a;
+      longint e;
+      a = longint'(axi_req.aw.addr) - longint'(ScratchBase);
+      e = a + 16 * (longint'(axi_req.aw.len) + 1);
+      if (a >= longint'(DirJournalOffset) && e > journal_write_top) journal_write_top = e;
+    end
+  end
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    journal_start = 300;
+    journal_mark = 0;
     set_config();
     ready_in = 1'b0;
     tables_ready = 1'b1;
@@ -1187,6 +1300,10 @@ module tb_jrnl_mount;
     test_refused();
     $display("test full log");
     test_log_full();
+    $display("test limits, key wrap at 2^17");
+    test_limits(32'h0001_FFFF);
+    $display("test limits, key wrap at 2^32");
+    test_limits(32'hFFFF_FFFF);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
