@@ -265,6 +265,7 @@ module tb_top;
     `include "fault_tests.svh"
     `include "cut_tests.svh"
     `include "recovery2_tests.svh"
+    `include "mount_full_tests.svh"
     `include "top_tests.svh"
   endclass
 
