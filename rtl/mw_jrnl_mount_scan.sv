@@ -286,7 +286,7 @@ module mw_jrnl_mount_scan
   region_e                        slot_region;
   logic        [ OffsetWidth-1:0] slot_offset;
   logic        [AxiDataWidth-1:0] slot_value;
-  logic        [JrnlSeqWidth-1:0] slot_first;
+  logic        [  JrnlKeyMin-1:0] slot_first;
   logic                           slot_take;
 
   oob_t                           oob;
@@ -338,7 +338,7 @@ module mw_jrnl_mount_scan
     slot_region = RegionSmall;
     slot_offset = '0;
     slot_value = AxiDataWidth'(item);
-    slot_first = oob.word;
+    slot_first = oob.word[JrnlKeyMin-1:0];
 
     unique case (oob.kind)
       OobJournal: begin
@@ -392,7 +392,7 @@ module mw_jrnl_mount_scan
   region_e                    region_q;
   logic    [ OffsetWidth-1:0] region_offset_q;
   logic    [AxiDataWidth-1:0] region_value_q;
-  logic    [JrnlSeqWidth-1:0] region_first_q;
+  logic    [  JrnlKeyMin-1:0] region_first_q;
   logic                       region_free;
 
   // Address step, which the ring takes from
@@ -401,7 +401,7 @@ module mw_jrnl_mount_scan
   logic                       op_write_q;
   logic    [   AddrWidth-1:0] op_addr_q;
   logic    [AxiDataWidth-1:0] op_value_q;
-  logic    [JrnlSeqWidth-1:0] op_first_q;
+  logic    [  JrnlKeyMin-1:0] op_first_q;
   logic                       op_free;
   logic    [   AddrWidth-1:0] region_base;
 
@@ -489,7 +489,7 @@ module mw_jrnl_mount_scan
   // beat, write it back in order and free on the B response. Reads and writes
   // use one ID, so both come back in issue order.
   logic [   AddrWidth-1:0] ring_addr_q   [RingDepth];
-  logic [JrnlSeqWidth-1:0] ring_first_q  [RingDepth];
+  logic [  JrnlKeyMin-1:0] ring_first_q  [RingDepth];
   logic                    ring_journal_q[RingDepth];
   logic [   RingDepth-1:0] ring_read_q;
   logic [AxiDataWidth-1:0] ring_data_q   [RingDepth];
@@ -569,8 +569,8 @@ module mw_jrnl_mount_scan
     old_jrnl = dir_jrnl_t'(upper ? axi_rsp_i.r.data[127:64] : axi_rsp_i.r.data[63:0]);
     new_jrnl = dir_jrnl_t'(ring_data_q[r_at][63:0]);
     // Both units share the slot, so only the kept high bits can differ
-    new_first = ring_first_q[r_at];
-    old_first = {old_jrnl.seq_high, new_first[JrnlKeyMin-1:0]};
+    new_first = {new_jrnl.seq_high, ring_first_q[r_at]};
+    old_first = {old_jrnl.seq_high, ring_first_q[r_at]};
 
     if (ring_journal_q[r_at]) begin
       take = !old_jrnl.valid || ((new_first != old_first) && seq_reached(new_first, old_first)) ||
@@ -725,8 +725,7 @@ module mw_jrnl_mount_scan
   logic unused_fields;
   assign unused_fields = ^{order_count, list_entry.reserved, oob.aux[7:0], old_item.epoch, old_item.reserved_0,
                            old_item.ppa, new_item.epoch, new_item.reserved_0,
-                           new_item.ppa, new_item.valid, new_jrnl.valid, new_jrnl.ppa,
-                           new_jrnl.seq_high};
+                           new_item.ppa, new_item.valid, new_jrnl.valid, new_jrnl.ppa};
 
   // ---------------------------------------------------------------------------
   // Progress
