@@ -3218,11 +3218,11 @@ both hold the same records.
 
 The key width W is the number of significant bits in the span of the first
 sequences that the scan found (the highest minus the lowest, in serial order),
-and at least 15. Two journal units in the range then never share a slot. The
-span has a bound that you can work out from the configuration. Every journal
-unit holds at most 256 records and the range holds at most R × SB_UNITS units
-(see `Metadata range for a format`_), so the span is below 256 × R × SB_UNITS
-and W is at most
+and at least 15. Journal units with different first sequences then never
+share a slot. You can bound the span from the configuration. Every journal unit
+holds at most 256 records and the range holds at most R × SB_UNITS units (see
+`Metadata range for a format`_), so the span is below 256 × R × SB_UNITS and W
+is at most
 
 .. code-block:: text
 

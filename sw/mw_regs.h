@@ -298,6 +298,10 @@ struct mw_cq_entry {
 #define MW_SCRATCH_GC                 0x200000u
 #define MW_SCRATCH_REBUILD            0x300000u
 #define MW_SCRATCH_DIRECTORY          0x400000u
-#define MW_SCRATCH_BYTES              0x800000u
+#define MW_SCRATCH_DIR_MAP            0x1000000u
+#define MW_SCRATCH_DIR_LIST           0x2000000u
+#define MW_SCRATCH_DIR_JOURNAL        0xA000000u
+/* Scratch bytes for journal slots keyed by w bits (15 to 31) */
+#define MW_SCRATCH_BYTES(w)           (0xA000000ull + (8ull << (w)))
 
 #endif

@@ -60,7 +60,7 @@ into each die operation.
 | Registers, interrupts, superblock information window, factory bad-block load window | built |
 | m_axi outputs driven from registers (a two-entry slice on every channel, two cycles more per DRAM round trip) | built |
 | Statistics counters with clear-on-read and saturating totals, limit interrupt | built |
-| Mount: OOB scan of the metadata range into a recovery directory in DRAM, newest intact copy of every item, item loads, erase of unused metadata superblocks, journal restart in a new 16-bit mount epoch | built; a full 2^30-unit map and journals past 131,072 records are not supported (known issues) |
+| Mount: OOB scan of the metadata range into a recovery directory in DRAM, newest intact copy of every item, item loads, erase of unused metadata superblocks, journal restart in a new 16-bit mount epoch, for the whole 2^30-unit map and any journal the metadata range holds | built; a metadata range of 2^23 units or more is refused at mount, not at format (known issues) |
 | Mount replay: journal walk by first sequence through the directory, per-item label filter of the map, bitmap, count and superblock effects, SEQ_APPEND write pointers, close of open superblocks and GC collection of their unfinished rows, and of RETIRING superblocks left by an earlier mount, before READY | built; power-cut tests that fail are listed (known issues) |
 
 The specification is [doc/interface.rst](doc/interface.rst). The plan review and the project's
@@ -283,7 +283,7 @@ mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice w
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- Mount of a full 2^30-unit map and of a journal that spans 131,072 records or more since the oldest label. The mount supports at most 131,072 map segments (2^27 map indexes) and ends with MOUNT_ERROR beyond that, and the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early past that span (possible with CKPT_RATE 0).
+- A format check of the metadata range against the mount's limit. A mount ends with MOUNT_ERROR when the range can hold 2^23 units or more (more than 16 metadata superblocks at full geometry), because journal sequences that far apart no longer order in 32 bits, but format accepts such a range. The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch (8 GiB at full geometry with eight metadata superblocks), and the mount zeroes as many of them as the journal it finds spans.
 - Going on in the same metadata superblock after a failed metadata program, and journaling that retirement at once. Each failure costs the rest of its metadata superblock, and the retirement stays volatile until the next checkpoint copies the bad-block table (meta_fail, prog_fail).
 - STAT_GC_SET_ASIDE, which the specification names, has no register yet. A SET_ASIDE superblock is seen in the superblock window and in PART_SPACE only.
 - Mutant rows for the RTL added in this release (Mutation tests).
