@@ -47,8 +47,8 @@ module mw_jrnl_mount_load
   localparam int unsigned Credits = 16;
   localparam int unsigned CreditWidth = $clog2(Credits + 1);
   localparam int unsigned OpenWidth = 6;
-  localparam int unsigned BeatDepth = 16;
-  localparam int unsigned BeatBurst = 8;
+  localparam int unsigned BeatDepth = 8;
+  localparam int unsigned BeatBurst = 4;
   localparam int unsigned BeatCountWidth = $clog2(BeatDepth + 1);
   localparam int unsigned BeatIdxWidth = 9;
 
