@@ -74,6 +74,16 @@ module mw_die
 
   localparam int unsigned Channels = MaxChannels;
   localparam int unsigned FailSlots = 2;
+  localparam int unsigned ProgDepth = 4;
+  localparam int unsigned MetaDepth = 2;
+  localparam int unsigned PeIndexWidth = $clog2(ProgDepth) + 1;
+  localparam int unsigned PeAddrWidth = ChWidth + DieWidth + PeIndexWidth;
+
+  typedef struct packed {
+    logic [ChWidth-1:0]      ch;
+    logic [DieWidth-1:0]     die;
+    logic [PeIndexWidth-1:0] index;
+  } pe_addr_t;
 
   // Block of a die whose program failed
   typedef struct packed {
@@ -143,14 +153,15 @@ module mw_die
 
   // A program and an erase for one die leave their registers in the order they
   // were taken, the program first when taken together. Only a full queue that
-  // the other one does not share lets the younger one pass.
+  // the other one does not share lets the younger one pass. The program queue
+  // RAM takes one entry a cycle, so of two with room the older goes first.
   assign prog_room = prog_valid_q && !prog_full;
   assign erase_room = erase_valid_q && !erase_full;
   assign same_die = prog_valid_q && erase_valid_q && (prog_q.ch == erase_q.ch) &&
                     (prog_q.die == erase_q.die) &&
                     ((prog_meta_q == erase_meta_q) || (prog_room && erase_room));
-  assign prog_push = prog_room && !(same_die && erase_older_q);
-  assign erase_push = erase_room && !(same_die && !erase_older_q);
+  assign prog_push = prog_room && !(erase_older_q && (same_die || erase_room));
+  assign erase_push = erase_room && !(same_die && !erase_older_q) && !prog_push;
 
   assign prog_ready_o = cfg_i.enable && (!prog_valid_q || prog_push);
   assign erase_ready_o = cfg_i.enable && (!erase_valid_q || erase_push);
@@ -260,6 +271,91 @@ module mw_die
   end
 
   // ---------------------------------------------------------------------------
+  // Program queue RAM: slot or tag, page, cell mode and count of every queued
+  // program and erase, at the index of its key in the channel
+  // ---------------------------------------------------------------------------
+
+  logic [Channels-1:0][PeIndexWidth-1:0] prog_index;
+  logic [Channels-1:0][PeIndexWidth-1:0] erase_index;
+  logic [Channels-1:0] pe_read_req;
+  logic [Channels-1:0][DieWidth-1:0] pe_read_die;
+  logic [Channels-1:0][PeIndexWidth-1:0] pe_read_index;
+  logic [Channels-1:0] pe_read_gnt;
+  logic [ChWidth-1:0] pe_read_pick;
+  logic pe_read_any;
+  logic pe_data_valid_q;
+  logic [ChWidth-1:0] pe_data_ch_q;
+  logic pe_we;
+  pe_addr_t pe_waddr;
+  die_pe_payload_t pe_wdata;
+  pe_addr_t pe_raddr;
+  die_pe_payload_t pe_rdata;
+
+  assign pe_we = prog_push || erase_push;
+
+  always_comb begin
+    if (prog_push) begin
+      pe_waddr = '{ch: prog_q.ch, die: prog_q.die, index: prog_index[prog_q.ch]};
+      pe_wdata = '{
+          id: OpTagWidth'(prog_q.slot),
+          page: prog_q.page,
+          cell_mode: prog_q.cell_mode,
+          count: prog_q.count
+      };
+    end else begin
+      pe_waddr = '{ch: erase_q.ch, die: erase_q.die, index: erase_index[erase_q.ch]};
+      pe_wdata = '{id: erase_q.tag, page: '0, cell_mode: cfg_i.cell_mode, count: '0};
+    end
+  end
+
+  mw_die_rr #(
+      .Count(Channels)
+  ) u_pe_read_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(pe_read_req),
+      .advance_i(pe_read_any),
+      .any_o    (pe_read_any),
+      .pick_o   (pe_read_pick)
+  );
+
+  assign pe_raddr = '{
+          ch: pe_read_pick,
+          die: pe_read_die[pe_read_pick],
+          index: pe_read_index[pe_read_pick]
+      };
+
+  always_comb begin
+    pe_read_gnt = '0;
+    pe_read_gnt[pe_read_pick] = pe_read_any;
+  end
+
+  mw_ram_1r1w #(
+      .Depth(2 ** PeAddrWidth),
+      .Width($bits(die_pe_payload_t))
+  ) u_pe_ram (
+      .clk_i  (clk_i),
+      .we_i   (pe_we),
+      .waddr_i(pe_waddr),
+      .wdata_i(pe_wdata),
+      .re_i   (pe_read_any),
+      .raddr_i(pe_raddr),
+      .rdata_o(pe_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pe_data_valid_q <= 1'b0;
+      pe_data_ch_q    <= '0;
+    end else begin
+      pe_data_valid_q <= pe_read_any;
+      if (pe_read_any) begin
+        pe_data_ch_q <= pe_read_pick;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Slot RAM port, shared round-robin by the channels
   // ---------------------------------------------------------------------------
 
@@ -317,7 +413,10 @@ module mw_die
   logic [Channels-1:0][ProgUnitIdxWidth-1:0] pf_index;
 
   for (genvar c = 0; c < Channels; c++) begin : g_chan
-    mw_die_chan u_chan (
+    mw_die_chan #(
+        .ProgDepth(ProgDepth),
+        .MetaDepth(MetaDepth)
+    ) u_chan (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
         .ch_i              (ChWidth'(c)),
@@ -344,6 +443,14 @@ module mw_die
         .prog_meta_i       (prog_meta_q),
         .erase_meta_i      (erase_meta_q),
         .meta_full_o       (meta_full[c]),
+        .prog_index_o      (prog_index[c]),
+        .erase_index_o     (erase_index[c]),
+        .pe_read_req_o     (pe_read_req[c]),
+        .pe_read_die_o     (pe_read_die[c]),
+        .pe_read_index_o   (pe_read_index[c]),
+        .pe_read_gnt_i     (pe_read_gnt[c]),
+        .pe_read_valid_i   (pe_data_valid_q && (pe_data_ch_q == ChWidth'(c))),
+        .pe_read_data_i    (pe_rdata),
         .slot_req_valid_o  (slot_request[c]),
         .slot_req_o        (slot_request_rd[c]),
         .slot_gnt_i        (slot_gnt[c]),
@@ -498,6 +605,8 @@ module mw_die
       a_prog_count,
       !(prog_take && ((prog_i.count == '0) || (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
   `MW_ASSERT(a_slot_one_grant, $onehot0(slot_gnt))
+  `MW_ASSERT(a_one_queue_write, !(prog_push && erase_push))
+  `MW_ASSERT(a_pe_ram_collision, !(pe_we && pe_read_any && (pe_waddr == pe_raddr)))
   `MW_COVER(c_gc_waits_for_host, gc_rd_req_valid_i && gc_rd_hold[gc_rd_req_i.ppa.ch])
   `MW_ASSERT_HANDSHAKE(a_pf_handshake, pf_valid_i, pf_ready_o, pf_req_i)
   `MW_ASSERT_KNOWN(a_rd_done_known, rd_done_valid_o)

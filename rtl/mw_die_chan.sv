@@ -5,10 +5,11 @@ module mw_die_chan
 #(
     parameter int unsigned ReadGroups = 4,
     parameter int unsigned GcReadGroups = 2,
-    parameter int unsigned ReadSlots = 8,
     parameter int unsigned ProgDepth = 4,
     parameter int unsigned MetaDepth = 2,
-    parameter int unsigned DoneDepth = 2
+    parameter int unsigned DoneDepth = 2,
+    localparam int unsigned ProgPtrWidth = $clog2(ProgDepth),
+    localparam int unsigned PeIndexWidth = ProgPtrWidth + 1
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -34,6 +35,16 @@ module mw_die_chan
     input  logic                          prog_meta_i,
     input  logic                          erase_meta_i,
     output logic       [MaxDiesPerCh-1:0] meta_full_o,
+    output logic       [PeIndexWidth-1:0] prog_index_o,
+    output logic       [PeIndexWidth-1:0] erase_index_o,
+
+    // Program queue RAM share
+    output logic                               pe_read_req_o,
+    output logic            [    DieWidth-1:0] pe_read_die_o,
+    output logic            [PeIndexWidth-1:0] pe_read_index_o,
+    input  logic                               pe_read_gnt_i,
+    input  logic                               pe_read_valid_i,
+    input  die_pe_payload_t                    pe_read_data_i,
 
     // Program failures of this channel
     output logic                  fail_o,
@@ -84,6 +95,7 @@ module mw_die_chan
   `include "mw_assert.svh"
 
   localparam int unsigned Dies = MaxDiesPerCh;
+  localparam int unsigned MetaPtrWidth = (MetaDepth > 1) ? $clog2(MetaDepth) : 1;
 
   // Tag = {kind, die}, so a tag is busy exactly while its die holds that kind
   localparam logic [1:0] KindRead = 2'd0;
@@ -99,6 +111,13 @@ module mw_die_chan
     cell_mode_e                    cell_mode;
     logic [ProgUnitCountWidth-1:0] count;
   } pe_entry_t;
+
+  // Queue key, compared against a program failure
+  typedef struct packed {
+    logic                  erase;
+    logic [MaxPlanes-1:0]  plane_mask;
+    logic [BlockWidth-1:0] block;
+  } pe_key_t;
 
   typedef struct packed {
     logic                  erase;
@@ -134,7 +153,6 @@ module mw_die_chan
   mw_die_reads #(
       .ReadGroups  (ReadGroups),
       .GcReadGroups(GcReadGroups),
-      .ReadSlots   (ReadSlots),
       .DoneDepth   (DoneDepth)
   ) u_reads (
       .clk_i           (clk_i),
@@ -175,42 +193,40 @@ module mw_die_chan
   // Program and erase queues
   // ---------------------------------------------------------------------------
 
-  pe_entry_t prog_entry;
-  pe_entry_t erase_entry;
+  pe_key_t prog_key;
+  pe_key_t erase_key;
   logic [Dies-1:0] pe_push;
   logic [Dies-1:0] pe_pop;
   logic [Dies-1:0] pe_valid;
   logic [Dies-1:0] pe_empty;
-  pe_entry_t [Dies-1:0] pe_head;
+  pe_key_t [Dies-1:0] pe_head;
   logic [Dies-1:0] meta_push;
   logic [Dies-1:0] meta_pop;
   logic [Dies-1:0] meta_empty;
-  pe_entry_t [Dies-1:0] meta_head;
-  pe_entry_t [Dies-1:0] die_head;
+  pe_key_t [Dies-1:0] meta_head;
+  pe_key_t [Dies-1:0] die_head;
+  logic [Dies-1:0][PeIndexWidth-1:0] pe_tail;
+  logic [Dies-1:0][PeIndexWidth-1:0] meta_tail;
+  logic [Dies-1:0][PeIndexWidth-1:0] head_index;
   logic [Dies-1:0] die_cancel;
   logic [Dies-1:0] pe_busy_q;
 
-  // Channel bits were used for routing
+  // Channel bits were used for routing. The rest of a program or erase goes
+  // to the program queue RAM from the scheduler's input registers.
   logic unused_route;
-  assign unused_route = ^{prog_push_req_i.ch, erase_push_req_i.ch, rd_push_req_i.ppa.ch,
+  assign unused_route = ^{prog_push_req_i, erase_push_req_i, rd_push_req_i.ppa.ch,
                          gc_rd_push_req_i.ppa.ch};
 
-  always_comb begin
-    prog_entry             = '0;
-    prog_entry.erase       = 1'b0;
-    prog_entry.id          = OpTagWidth'(prog_push_req_i.slot);
-    prog_entry.plane_mask  = prog_push_req_i.plane_mask;
-    prog_entry.block       = prog_push_req_i.block;
-    prog_entry.page        = prog_push_req_i.page;
-    prog_entry.cell_mode   = prog_push_req_i.cell_mode;
-    prog_entry.count       = prog_push_req_i.count;
-    erase_entry            = '0;
-    erase_entry.erase      = 1'b1;
-    erase_entry.id         = erase_push_req_i.tag;
-    erase_entry.plane_mask = erase_push_req_i.plane_mask;
-    erase_entry.block      = erase_push_req_i.block;
-    erase_entry.cell_mode  = cell_mode_i;
-  end
+  assign prog_key = '{
+          erase: 1'b0,
+          plane_mask: prog_push_req_i.plane_mask,
+          block: prog_push_req_i.block
+      };
+  assign erase_key = '{
+          erase: 1'b1,
+          plane_mask: erase_push_req_i.plane_mask,
+          block: erase_push_req_i.block
+      };
 
   // Operations on the metadata superblocks wait in a queue of their own and go
   // ahead of data programs. A journal program stuck behind a data program would
@@ -223,6 +239,10 @@ module mw_die_chan
     logic fail_here;
     logic pe_cancel;
     logic meta_cancel;
+    logic [ProgPtrWidth-1:0] pe_read_ptr;
+    logic [ProgPtrWidth-1:0] pe_write_ptr;
+    logic [MetaPtrWidth-1:0] meta_read_ptr;
+    logic [MetaPtrWidth-1:0] meta_write_ptr;
 
     assign prog_here = prog_push_i && (prog_push_req_i.die == DieWidth'(d));
     assign erase_here = erase_push_i && (erase_push_req_i.die == DieWidth'(d));
@@ -232,50 +252,66 @@ module mw_die_chan
     assign fail_here = fail_o && (fail_die_o == DieWidth'(d));
 
     mw_die_peq #(
-        .T    (pe_entry_t),
+        .T    (pe_key_t),
         .Depth(ProgDepth)
     ) u_queue (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .push_i       (pe_push[d]),
-        .data_i       (prog_here ? prog_entry : erase_entry),
+        .data_i       (prog_here ? prog_key : erase_key),
         .cancel_i     (prog_here && prog_push_cancel_i),
         .pop_i        (pe_pop[d]),
         .data_o       (pe_head[d]),
         .cancel_o     (pe_cancel),
         .empty_o      (pe_empty[d]),
         .full_o       (pe_full_o[d]),
+        .read_ptr_o   (pe_read_ptr),
+        .write_ptr_o  (pe_write_ptr),
         .fail_i       (fail_here),
         .fail_block_i (fail_block_o),
         .fail_planes_i(fail_planes_o)
     );
 
     mw_die_peq #(
-        .T    (pe_entry_t),
+        .T    (pe_key_t),
         .Depth(MetaDepth)
     ) u_meta_queue (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .push_i       (meta_push[d]),
-        .data_i       (prog_here ? prog_entry : erase_entry),
+        .data_i       (prog_here ? prog_key : erase_key),
         .cancel_i     (prog_here && prog_push_cancel_i),
         .pop_i        (meta_pop[d]),
         .data_o       (meta_head[d]),
         .cancel_o     (meta_cancel),
         .empty_o      (meta_empty[d]),
         .full_o       (meta_full_o[d]),
+        .read_ptr_o   (meta_read_ptr),
+        .write_ptr_o  (meta_write_ptr),
         .fail_i       (fail_here),
         .fail_block_i (fail_block_o),
         .fail_planes_i(fail_planes_o)
     );
 
     assign die_cancel[d] = meta_empty[d] ? pe_cancel : meta_cancel;
-    assign die_head[d]   = meta_empty[d] ? pe_head[d] : meta_head[d];
+    assign die_head[d] = meta_empty[d] ? pe_head[d] : meta_head[d];
+
+    // Place each queue at its own index range of the die: data programs at
+    // the low indexes, metadata at the high ones
+    assign pe_tail[d] = {1'b0, pe_write_ptr};
+    assign meta_tail[d] = {1'b1, ProgPtrWidth'(meta_write_ptr)};
+    assign head_index[d] = meta_empty[d] ? {1'b0, pe_read_ptr} :
+                                           {1'b1, ProgPtrWidth'(meta_read_ptr)};
 
     `MW_ASSERT(a_one_push, !(prog_here && erase_here))
   end
 
   assign pe_valid = ~(pe_empty & meta_empty);
+
+  // Tell the scheduler where in the RAM its held program and erase would go
+  assign prog_index_o = prog_meta_i ? meta_tail[prog_push_req_i.die] : pe_tail[prog_push_req_i.die];
+  assign erase_index_o = erase_meta_i ? meta_tail[erase_push_req_i.die] :
+                                        pe_tail[erase_push_req_i.die];
 
   // ---------------------------------------------------------------------------
   // Program staging: pop a die's next operation and fetch its first unit
@@ -285,7 +321,10 @@ module mw_die_chan
   logic stage_ready_q;
   logic stage_fetch_q;
   logic [DieWidth-1:0] stage_die_q;
-  pe_entry_t stage_entry_q;
+  logic stage_loaded_q;
+  pe_key_t stage_key_q;
+  die_pe_payload_t stage_payload_q;
+  pe_entry_t stage_entry;
   die_unit_t stage_first_q;
   logic [Dies-1:0] stage_request;
   logic stage_any;
@@ -301,7 +340,14 @@ module mw_die_chan
   logic stream_slot_req;
 
   assign stage_request = pe_valid & ~pe_busy_q;
-  assign stage_take = !stage_valid_q && stage_any;
+
+  // Take the head of the picked die when the program queue RAM grants its
+  // read. The entry stays queued until then, so that no push can reuse its
+  // index before the RAM has been read.
+  assign pe_read_req_o = !stage_valid_q && stage_any;
+  assign pe_read_die_o = stage_pick;
+  assign pe_read_index_o = head_index[stage_pick];
+  assign stage_take = pe_read_gnt_i;
 
   mw_die_rr #(
       .Count(Dies)
@@ -318,8 +364,10 @@ module mw_die_chan
   assign stage_cancel = stage_valid_q && pwr_fail_i;
 
   // Answer a program of a failed block without sending it. The answer waits
-  // for room in the completion FIFO and closes the response port for its cycle.
-  assign stage_answer = stage_valid_q && stage_failed_q && !pwr_fail_i && !prog_done_full;
+  // for its slot number from the RAM and for room in the completion FIFO, and
+  // closes the response port for its cycle.
+  assign stage_answer = stage_valid_q && stage_loaded_q && stage_failed_q && !pwr_fail_i &&
+                        !prog_done_full;
 
   always_comb begin
     pe_pop   = '0;
@@ -330,13 +378,28 @@ module mw_die_chan
     end
   end
 
-  assign stage_slot_req = stage_valid_q && !stage_ready_q && !stage_fetch_q && !stage_cancel &&
-                          !stage_failed_q;
+  assign stage_slot_req = stage_valid_q && stage_loaded_q && !stage_ready_q && !stage_fetch_q &&
+                          !stage_cancel && !stage_failed_q;
+
+  always_comb begin
+    stage_entry = '{
+        erase: stage_key_q.erase,
+        id: stage_payload_q.id,
+        plane_mask: stage_key_q.plane_mask,
+        block: stage_key_q.block,
+        page: stage_payload_q.page,
+        cell_mode: stage_payload_q.cell_mode,
+        count: stage_payload_q.count
+    };
+  end
 
   always_ff @(posedge clk_i) begin
     if (stage_take) begin
-      stage_die_q   <= stage_pick;
-      stage_entry_q <= die_head[stage_pick];
+      stage_die_q <= stage_pick;
+      stage_key_q <= die_head[stage_pick];
+    end
+    if (pe_read_valid_i) begin
+      stage_payload_q <= pe_read_data_i;
     end
     if (slot_data_valid_i && slot_for_stage_q) begin
       stage_first_q <= slot_data_i;
@@ -346,6 +409,7 @@ module mw_die_chan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q  <= 1'b0;
+      stage_loaded_q <= 1'b0;
       stage_ready_q  <= 1'b0;
       stage_fetch_q  <= 1'b0;
       stage_failed_q <= 1'b0;
@@ -354,14 +418,21 @@ module mw_die_chan
         stage_failed_q <= die_cancel[stage_pick];
       end
       if (stage_take) begin
-        stage_valid_q <= 1'b1;
-        stage_ready_q <= die_head[stage_pick].erase;
-        stage_fetch_q <= 1'b0;
+        stage_valid_q  <= 1'b1;
+        stage_loaded_q <= 1'b0;
+        stage_ready_q  <= 1'b0;
+        stage_fetch_q  <= 1'b0;
       end else if (stage_load || stage_cancel || stage_answer) begin
-        stage_valid_q <= 1'b0;
-        stage_ready_q <= 1'b0;
-        stage_fetch_q <= 1'b0;
+        stage_valid_q  <= 1'b0;
+        stage_loaded_q <= 1'b0;
+        stage_ready_q  <= 1'b0;
+        stage_fetch_q  <= 1'b0;
       end else begin
+        // An erase is ready as soon as its tag is back from the RAM
+        if (pe_read_valid_i) begin
+          stage_loaded_q <= 1'b1;
+          stage_ready_q  <= stage_key_q.erase;
+        end
         if (stage_slot_req && slot_gnt_i && !stream_slot_req) begin
           stage_fetch_q <= 1'b1;
         end
@@ -415,20 +486,20 @@ module mw_die_chan
   // Build the program or erase header from the staging register
   always_comb begin
     pe_hdr            = '0;
-    pe_hdr.op         = stage_entry_q.erase ? DieErase : DieProgram;
+    pe_hdr.op         = stage_entry.erase ? DieErase : DieProgram;
     pe_hdr.die        = stage_die_q;
-    pe_hdr.plane_mask = stage_entry_q.plane_mask;
-    pe_hdr.block      = stage_entry_q.block;
-    pe_hdr.page       = stage_entry_q.page;
-    pe_hdr.cell_mode  = stage_entry_q.cell_mode;
+    pe_hdr.plane_mask = stage_entry.plane_mask;
+    pe_hdr.block      = stage_entry.block;
+    pe_hdr.page       = stage_entry.page;
+    pe_hdr.cell_mode  = stage_entry.cell_mode;
     pe_hdr.tag        = {KindProg, stage_die_q};
-    pe_hdr.count      = stage_entry_q.erase ? '0 : stage_entry_q.count;
-    pe_hdr.first      = stage_entry_q.erase ? '0 : stage_first_q;
+    pe_hdr.count      = stage_entry.erase ? '0 : stage_entry.count;
+    pe_hdr.first      = stage_entry.erase ? '0 : stage_first_q;
     pe_job            = '0;
     pe_job.read       = 1'b0;
     pe_job.die        = stage_die_q;
-    pe_job.slot       = ProgSlotWidth'(stage_entry_q.id);
-    pe_job.count      = stage_entry_q.count;
+    pe_job.slot       = ProgSlotWidth'(stage_entry.id);
+    pe_job.count      = stage_entry.count;
   end
 
   always_ff @(posedge clk_i) begin
@@ -444,10 +515,10 @@ module mw_die_chan
     end
     if (stage_load) begin
       pe_route_q[stage_die_q] <= '{
-          erase: stage_entry_q.erase,
-          id: stage_entry_q.id,
-          plane_mask: stage_entry_q.plane_mask,
-          block: stage_entry_q.block
+          erase: stage_entry.erase,
+          id: stage_entry.id,
+          plane_mask: stage_entry.plane_mask,
+          block: stage_entry.block
       };
     end
   end
@@ -465,7 +536,7 @@ module mw_die_chan
       end else if (read_load) begin
         hdr_job_valid_q <= (read_job.mask != '0);
       end else if (stage_load) begin
-        hdr_job_valid_q <= !stage_entry_q.erase && (stage_entry_q.count > 1);
+        hdr_job_valid_q <= !stage_entry.erase && (stage_entry.count > 1);
       end
     end
   end
@@ -513,7 +584,7 @@ module mw_die_chan
       slot_req_o.slot  = stream_slot;
       slot_req_o.index = stream_index;
     end else begin
-      slot_req_o.slot  = ProgSlotWidth'(stage_entry_q.id);
+      slot_req_o.slot  = ProgSlotWidth'(stage_entry.id);
       slot_req_o.index = '0;
     end
   end
@@ -581,7 +652,7 @@ module mw_die_chan
 
   always_comb begin
     if (stage_answer) begin
-      prog_done_entry = '{slot: ProgSlotWidth'(stage_entry_q.id), status: ProgCancelled};
+      prog_done_entry = '{slot: ProgSlotWidth'(stage_entry.id), status: ProgCancelled};
     end else begin
       prog_done_entry = '{slot: ProgSlotWidth'(rsp_route.id), status: die_rsp_i.status};
     end
@@ -695,8 +766,11 @@ module mw_die_chan
   `MW_ASSERT(a_rsp_after_fetches,
              !(rsp_fire && (rsp_kind == KindRead) && (fetch_owed_q[rsp_die] != '0)))
   `MW_ASSERT(a_stage_behind_reads, !(stage_load && read_waiting))
-  `MW_ASSERT(a_no_erase_after_power_fail, !(stage_load && stage_entry_q.erase && pwr_fail_i))
-  `MW_ASSERT(a_answer_program, !(stage_answer && stage_entry_q.erase))
+  `MW_ASSERT(a_no_erase_after_power_fail, !(stage_load && stage_entry.erase && pwr_fail_i))
+  `MW_ASSERT(a_answer_program, !(stage_answer && stage_entry.erase))
+  `MW_ASSERT(a_pe_read_requested, !(pe_read_gnt_i && !pe_read_req_o))
+  `MW_ASSERT(a_pe_payload_expected, !(pe_read_valid_i && (!stage_valid_q || stage_loaded_q)))
+  `MW_ASSERT(a_stage_loaded_first, !(stage_ready_q && !stage_loaded_q))
 
   `MW_COVER(c_program_answered, stage_answer)
   `MW_COVER(c_read_beside_program, read_load && pe_busy_q[read_hdr.die])

@@ -1,4 +1,4 @@
-// Program and erase queue of one die
+// Program and erase queue keys of one die
 
 module mw_die_peq
   import mw_pkg::*;
@@ -10,14 +10,16 @@ module mw_die_peq
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic push_i,
-    input  T     data_i,
-    input  logic cancel_i,
-    input  logic pop_i,
-    output T     data_o,
-    output logic cancel_o,
-    output logic empty_o,
-    output logic full_o,
+    input  logic                push_i,
+    input  T                    data_i,
+    input  logic                cancel_i,
+    input  logic                pop_i,
+    output T                    data_o,
+    output logic                cancel_o,
+    output logic                empty_o,
+    output logic                full_o,
+    output logic [PtrWidth-1:0] read_ptr_o,
+    output logic [PtrWidth-1:0] write_ptr_o,
 
     // Program failure of this die
     input logic                  fail_i,
@@ -27,8 +29,10 @@ module mw_die_peq
 
   `include "mw_assert.svh"
 
-  // The entries stay in flops because a failure compares every one of them in
-  // one cycle. Each entry type carries erase, block and plane_mask fields.
+  // Only the keys of the entries are kept here, in flops, because a failure
+  // compares every one of them in one cycle. The rest of each entry sits in the
+  // program queue RAM at the same index. The key type carries erase, block and
+  // plane_mask fields.
   T mem_q[Depth];
   logic [Depth-1:0] used_q;
   logic [Depth-1:0] cancel_q;
@@ -74,10 +78,12 @@ module mw_die_peq
     end
   end
 
-  assign data_o   = mem_q[read_ptr_q];
+  assign data_o = mem_q[read_ptr_q];
   assign cancel_o = cancel_q[read_ptr_q] || hit[read_ptr_q];
-  assign empty_o  = !used_q[read_ptr_q];
-  assign full_o   = used_q[write_ptr_q];
+  assign empty_o = !used_q[read_ptr_q];
+  assign full_o = used_q[write_ptr_q];
+  assign read_ptr_o = read_ptr_q;
+  assign write_ptr_o = write_ptr_q;
 
   `MW_ASSERT(a_push_room, !(push_i && full_o))
   `MW_ASSERT(a_pop_valid, !(pop_i && empty_o))

@@ -5,7 +5,7 @@ module mw_die_rdq
 #(
     parameter int unsigned HostGroups = 4,
     parameter int unsigned GcGroups = 2,
-    parameter int unsigned Slots = 8,
+    localparam int unsigned Slots = HostGroups + GcGroups + 1,
     localparam int unsigned SlotWidth = $clog2(Slots)
 ) (
     input logic                  clk_i,
@@ -107,6 +107,7 @@ module mw_die_rdq
   logic ctx_out_q;
   logic ctx_gc_q;
   logic [SlotWidth-1:0] ctx_slot_q;
+  die_rd_key_t ctx_key_q;
   logic [RetryWidth-1:0] ctx_level_q;
   logic [UnitsPerPlanePage-1:0] ctx_retry_q;
   logic [UnitsPerPlanePage-1:0] retry_next;
@@ -324,6 +325,14 @@ module mw_die_rdq
   assign host_pop = group_pick && host_ready;
   assign gc_pop = group_pick && !host_ready;
 
+  // Copy the picked group's key, so that completions and unit beats read no
+  // slot mux. The slot keeps its key until it is released.
+  always_ff @(posedge clk_i) begin
+    if (group_pick) begin
+      ctx_key_q <= cand_key_o;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Read slot: the READ at the controller and its retries
   // ---------------------------------------------------------------------------
@@ -378,7 +387,7 @@ module mw_die_rdq
   end
 
   assign ctx_slot_o = ctx_slot_q;
-  assign ctx_key_o  = key_q[ctx_slot_q];
+  assign ctx_key_o  = ctx_key_q;
   assign busy_o     = ctx_out_q;
 
   // ---------------------------------------------------------------------------
@@ -404,6 +413,7 @@ module mw_die_rdq
              !(push_i && merge_any && group_pick && (merge_slot == cand_slot_o)))
   `MW_ASSERT(a_runit_outstanding, !(runit_valid_i && !ctx_out_q))
   `MW_ASSERT(a_rsp_outstanding, !(rsp_valid_i && !ctx_out_q))
+  `MW_ASSERT(a_ctx_key_copy, ctx_valid_q |-> (ctx_key_q == key_q[ctx_slot_q]))
   `MW_ASSERT(a_runit_plane, !(runit_valid_i && (runit_i.plane != ctx_key_o.plane)))
   `MW_ASSERT(a_level_bound, !(ctx_valid_q && (ctx_level_q > retry_max_i)))
   `MW_COVER(c_gc_behind_host, group_pick && host_ready && gc_ready)

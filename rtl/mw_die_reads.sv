@@ -5,7 +5,6 @@ module mw_die_reads
 #(
     parameter int unsigned ReadGroups = 4,
     parameter int unsigned GcReadGroups = 2,
-    parameter int unsigned ReadSlots = 8,
     parameter int unsigned DoneDepth = 2
 ) (
     input logic                        clk_i,
@@ -57,8 +56,11 @@ module mw_die_reads
   localparam int unsigned Dies = MaxDiesPerCh;
   localparam logic [1:0] KindRead = 2'd0;
 
+  // Host groups, GC groups and the READ at the controller never hold more
+  // slots than this. The payload RAM keeps a power-of-two stride per die.
+  localparam int unsigned ReadSlots = ReadGroups + GcReadGroups + 1;
   localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
-  localparam int unsigned PayloadDepth = Dies * ReadSlots * UnitsPerPlanePage;
+  localparam int unsigned PayloadDepth = Dies * (2 ** ReadSlotWidth) * UnitsPerPlanePage;
   localparam int unsigned PayloadAddrWidth = $clog2(PayloadDepth);
   localparam int unsigned DoneCountWidth = $clog2(DoneDepth + 1);
 
@@ -157,8 +159,7 @@ module mw_die_reads
   for (genvar d = 0; d < Dies; d++) begin : g_rdq
     mw_die_rdq #(
         .HostGroups(ReadGroups),
-        .GcGroups  (GcReadGroups),
-        .Slots     (ReadSlots)
+        .GcGroups  (GcReadGroups)
     ) u_rdq (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),

@@ -1155,6 +1155,14 @@ package mw_pkg;
     logic [AddrWidth-1:0]  addr;
   } die_rd_unit_t;
 
+  // Queued program or erase, the part kept in RAM beside its key
+  typedef struct packed {
+    logic [OpTagWidth-1:0]         id;  // program slot or erase tag
+    logic [PageWidth-1:0]          page;
+    cell_mode_e                    cell_mode;
+    logic [ProgUnitCountWidth-1:0] count;
+  } die_pe_payload_t;
+
   // Program slot unit RAM word. expected is the RELOC compare value of a GC unit.
   typedef struct packed {
     die_unit_t              unit;
