@@ -1752,6 +1752,10 @@ its queue. A request for a full queue waits there, and ``prog_ready_o`` (or
 Metadata erases and GC erases are taken one at a time and alternate when both
 are waiting. On a die, the operations of one queue execute in the order they
 were taken, a program before an erase taken in the same cycle.
+The queues of all dies take one program or erase per cycle between them. When
+both input registers hold a request with room, the older one enters first and
+the other enters in the next cycle, the program first when both were taken in
+the same cycle.
 
 Channel controller contract
 ---------------------------

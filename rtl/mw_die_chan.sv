@@ -321,9 +321,9 @@ module mw_die_chan
   logic stage_ready_q;
   logic stage_fetch_q;
   logic [DieWidth-1:0] stage_die_q;
-  logic stage_loaded_q;
   pe_key_t stage_key_q;
   die_pe_payload_t stage_payload_q;
+  die_pe_payload_t stage_payload;
   pe_entry_t stage_entry;
   die_unit_t stage_first_q;
   logic [Dies-1:0] stage_request;
@@ -364,10 +364,8 @@ module mw_die_chan
   assign stage_cancel = stage_valid_q && pwr_fail_i;
 
   // Answer a program of a failed block without sending it. The answer waits
-  // for its slot number from the RAM and for room in the completion FIFO, and
-  // closes the response port for its cycle.
-  assign stage_answer = stage_valid_q && stage_loaded_q && stage_failed_q && !pwr_fail_i &&
-                        !prog_done_full;
+  // for room in the completion FIFO and closes the response port for its cycle.
+  assign stage_answer = stage_valid_q && stage_failed_q && !pwr_fail_i && !prog_done_full;
 
   always_comb begin
     pe_pop   = '0;
@@ -378,18 +376,23 @@ module mw_die_chan
     end
   end
 
-  assign stage_slot_req = stage_valid_q && stage_loaded_q && !stage_ready_q && !stage_fetch_q &&
-                          !stage_cancel && !stage_failed_q;
+  assign stage_slot_req = stage_valid_q && !stage_ready_q && !stage_fetch_q && !stage_cancel &&
+                          !stage_failed_q;
+
+  // The RAM word arrives in the first cycle of the stage and is used straight
+  // from the RAM then, so that staging takes no more cycles than with the
+  // entry in flops
+  assign stage_payload = pe_read_valid_i ? pe_read_data_i : stage_payload_q;
 
   always_comb begin
     stage_entry = '{
         erase: stage_key_q.erase,
-        id: stage_payload_q.id,
+        id: stage_payload.id,
         plane_mask: stage_key_q.plane_mask,
         block: stage_key_q.block,
-        page: stage_payload_q.page,
-        cell_mode: stage_payload_q.cell_mode,
-        count: stage_payload_q.count
+        page: stage_payload.page,
+        cell_mode: stage_payload.cell_mode,
+        count: stage_payload.count
     };
   end
 
@@ -409,7 +412,6 @@ module mw_die_chan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q  <= 1'b0;
-      stage_loaded_q <= 1'b0;
       stage_ready_q  <= 1'b0;
       stage_fetch_q  <= 1'b0;
       stage_failed_q <= 1'b0;
@@ -418,21 +420,14 @@ module mw_die_chan
         stage_failed_q <= die_cancel[stage_pick];
       end
       if (stage_take) begin
-        stage_valid_q  <= 1'b1;
-        stage_loaded_q <= 1'b0;
-        stage_ready_q  <= 1'b0;
-        stage_fetch_q  <= 1'b0;
+        stage_valid_q <= 1'b1;
+        stage_ready_q <= die_head[stage_pick].erase;
+        stage_fetch_q <= 1'b0;
       end else if (stage_load || stage_cancel || stage_answer) begin
-        stage_valid_q  <= 1'b0;
-        stage_loaded_q <= 1'b0;
-        stage_ready_q  <= 1'b0;
-        stage_fetch_q  <= 1'b0;
+        stage_valid_q <= 1'b0;
+        stage_ready_q <= 1'b0;
+        stage_fetch_q <= 1'b0;
       end else begin
-        // An erase is ready as soon as its tag is back from the RAM
-        if (pe_read_valid_i) begin
-          stage_loaded_q <= 1'b1;
-          stage_ready_q  <= stage_key_q.erase;
-        end
         if (stage_slot_req && slot_gnt_i && !stream_slot_req) begin
           stage_fetch_q <= 1'b1;
         end
@@ -769,8 +764,8 @@ module mw_die_chan
   `MW_ASSERT(a_no_erase_after_power_fail, !(stage_load && stage_entry.erase && pwr_fail_i))
   `MW_ASSERT(a_answer_program, !(stage_answer && stage_entry.erase))
   `MW_ASSERT(a_pe_read_requested, !(pe_read_gnt_i && !pe_read_req_o))
-  `MW_ASSERT(a_pe_payload_expected, !(pe_read_valid_i && (!stage_valid_q || stage_loaded_q)))
-  `MW_ASSERT(a_stage_loaded_first, !(stage_ready_q && !stage_loaded_q))
+  `MW_ASSERT(a_pe_payload_in_first_cycle, pe_read_valid_i == $past(stage_take))
+  `MW_ASSERT(a_pe_payload_staged, !(pe_read_valid_i && !stage_valid_q))
 
   `MW_COVER(c_program_answered, stage_answer)
   `MW_COVER(c_read_beside_program, read_load && pe_busy_q[read_hdr.die])
