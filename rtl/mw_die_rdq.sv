@@ -113,6 +113,7 @@ module mw_die_rdq
   logic [UnitsPerPlanePage-1:0] retry_next;
   logic retry_pending;
   logic cand_group;
+  logic [SlotWidth-1:0] group_slot;
   logic group_pick;
   logic release_slot;
 
@@ -122,7 +123,7 @@ module mw_die_rdq
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
       merge_hit[s] = waiting_q[s] && (gc_q[s] == push_gc_i) && (key_q[s] == push_key_i) &&
-                     !mask_q[s][push_unit_i] && !(cand_group && (cand_slot_o == SlotWidth'(s)));
+                     !mask_q[s][push_unit_i] && !(cand_group && (group_slot == SlotWidth'(s)));
     end
   end
 
@@ -243,7 +244,11 @@ module mw_die_rdq
   assign retry_pending = ctx_valid_q && !ctx_out_q && (ctx_retry_q != '0);
   assign cand_group = !ctx_valid_q && (host_ready || gc_ready);
   assign cand_valid_o = retry_pending || cand_group;
-  assign cand_slot_o = retry_pending ? ctx_slot_q : (host_ready ? host_head : gc_head);
+  // Merging compares against the oldest group's slot, not the candidate slot.
+  // The candidate slot also selects the key and mask muxes, and its fanout
+  // would otherwise sit on the read ports' ready paths.
+  assign group_slot = host_ready ? host_head : gc_head;
+  assign cand_slot_o = retry_pending ? ctx_slot_q : group_slot;
   assign cand_gc_o = retry_pending ? ctx_gc_q : !host_ready;
   assign cand_key_o = key_q[cand_slot_o];
   assign cand_mask_o = retry_pending ? ctx_retry_q : mask_q[cand_slot_o];
