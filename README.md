@@ -55,7 +55,7 @@ into each die operation.
 | Round-robin checkpoint of every metadata item and the metadata range as a circular log | built |
 | Power-fail flush of the journal ring through one power-fail program, two erased metadata superblocks kept in reserve, no erase after the warning | built |
 | FORMAT refused when the metadata range cannot hold a checkpoint round | built |
-| Per-die read and program/erase queues, read payloads in one SRAM per channel, read merging, read retry, READ-first channel arbitration, GC reads behind host reads with a bounded hold-off | built |
+| Per-die read and program/erase queues, read payloads in one SRAM per channel, program and erase payloads in one SRAM for all channels, read merging, read retry, READ-first channel arbitration, GC reads behind host reads with a bounded hold-off | built |
 | Bad-block table and member masks | built |
 | Registers, interrupts, superblock information window, factory bad-block load window | built |
 | m_axi outputs driven from registers (a two-entry slice on every channel, two cycles more per DRAM round trip) | built |
@@ -254,7 +254,7 @@ small fixes made at the merge (mw_gc's pad status, mw_alloc's host floor) were n
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 175,804 (176,097 before this release) | 0 | -2.34 ns, 26 failing endpoints, all at ports | `cfg_i` to the mount's `mount_axi_req_o` (79 levels), register to register +0.20 ns | `make synth UNIT=mw_jrnl` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 79,747 | 9 | +1.90 ns, none failing | tag RAM to the statistics output, register to register +3.13 ns | `make synth UNIT=mw_mapc` |
-| mw_die | 351,048 (370,354 before this release) | 16 | +1.79 ns, none failing | `pwr_fail_i` to `slot_rd_o`, 38 levels, register to register +4.70 ns | `make synth UNIT=mw_die` |
+| mw_die | 308,278 (351,048 before the program queue RAM, 370,354 before this release) | 17 | +2.13 ns, none failing | `host_push_q` to `par_rd_req_ready_o`, 43 levels, register to register +2.55 ns | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
 | mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
 
@@ -291,7 +291,7 @@ Features not built yet:
 Targets missed or not shown:
 
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (512 superblocks at 7%, die times scaled to one unit per 164 cycles over four dies), was not run, because its fill alone takes about 48 M cycles, and gc_copy_rate_32 (32 dies, unscaled) stopped partway at about one unit per 400 cycles. Both are in `make regress`.
-- Standard cells (400,000 for the whole mw_top). The last flat run of `make synth`, on an earlier tree, read 1,209,723 cells. A run started on this release's starting tree was stopped after 2 h 45 min in ABC without a result. mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, and every other structure of a channel holds less than 4,096 bits, so the RAM wrappers would still map it to flops. mw_gc grew to 180,628 with the space rules.
+- Standard cells (400,000 for the whole mw_top). The last flat run of `make synth`, on an earlier tree, read 1,209,723 cells. A run started on this release's starting tree was stopped after 2 h 45 min in ABC without a result. mw_die alone takes 308,278, of which 173,005 are buffers that the flat synthesis adds, and `SYNTH_HIERARCHICAL=1 make synth UNIT=mw_die` reads 146,937 cells (164,457 before the program queue RAM). Its read payloads sit in one SRAM per channel and its program and erase payloads in one SRAM for all channels. The flops left hold keys that are compared all at once (read groups, queued programs and erases, failed blocks), pipeline registers and the two-entry FIFOs of each channel, which carry the 16-byte OOB. mw_gc grew to 180,628 with the space rules.
 - Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl misses by 2.34 ns on 26 port paths from `cfg_i` to the mount's DRAM requests (79 levels). Hold slack is negative before placement at the SRAM macros.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
