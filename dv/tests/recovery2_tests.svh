@@ -434,8 +434,20 @@ task automatic test_meta_prog_fail_cut();
   hst.flush();
   hst.drain();
   power_cut(cut_warning(), "after a metadata program failure");
-  cut_mount_round(window, "meta_prog_fail_cut", ok, 0);
+
+  // Let GC finish the victims the mount leaves before the read-back. The
+  // counts are compared with the PPAs that the reads saw, so a relocation
+  // between the two would show as a count mismatch that is not one.
+  cut_mount(ok);
   if (!ok) return;
+  tb_note("mount done, waiting for GC to settle before the read-back");
+  wait_gc_idle();
+  read_back_all = 1;
+  read_back(window, "meta_prog_fail_cut");
+  check_replay_prefix("meta_prog_fail_cut");
+  restore_models("meta_prog_fail_cut");
+  read_back_all = 0;
+  $display("MEASURE meta_prog_fail_cut: mount took %0d cycles, %0d units read back", mount_cycles, back_gen.size());
 
   // Metadata programs after the mount must leave the failed block alone
   for (int lba = 0; lba < 256; lba += 16) begin
