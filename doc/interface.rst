@@ -1934,16 +1934,16 @@ handles a failed program in this order.
 1. It marks the failed blocks for retirement in the bad-block table, in one
    write for the die program. From then on they are never erased, and they take
    no program once their superblock has left the stream (see below).
-2. For a data superblock, it appends one SB_BAD record per failed block (see
-   `Journal record`_), plane 0 first.
-3. The stream abandons the superblock and opens its next one. Once every unit
-   programmed into the abandoned superblock has had its map update appended, a
-   data superblock becomes RETIRING. A metadata superblock stays out of the
-   superblock table, as it always does.
-4. The data units of the failed program are placed again, from their sources,
-   in the stream's next superblock. Their map updates and the completion of
-   their WRITE follow the new program. A failed program with GC units commits
-   them by compare-and-swap from the new location in the same way.
+2. It appends one SB_BAD record per failed block (see `Journal record`_),
+   plane 0 first.
+3. A data stream abandons the superblock and opens its next one. Once every
+   unit programmed into the abandoned superblock has had its map update
+   appended, the superblock becomes RETIRING. The metadata stream usually
+   stays in its superblock (see `Metadata program failures`_).
+4. The units of the failed program are placed again, from their sources, at
+   the stream's next location. Their map updates and the completion of their
+   WRITE follow the new program. A failed program with GC units commits them by
+   compare-and-swap from the new location in the same way.
 
 Other failed programs of the same superblock, already issued on other dies,
 are handled one after the other in the same way.
@@ -2008,14 +2008,35 @@ the failed member from its reconstruction mask (see `Rebuilds that fail`_).
 Metadata program failures
 -------------------------
 
-A failed metadata program marks its blocks in the same way but appends no
-SB_BAD record, because the record would wait for journal space that only
-metadata programs free. The retirement becomes durable with the next copy of
-the bad-block table in the checkpoint. Its journal or checkpoint units are
-placed again in the next metadata superblock. The metadata log later erases the
-superblock without the retired block, and the metadata stream skips the
-superblock when it has too few good members left. Note that a failure still
-costs the rest of the metadata superblock that it hits.
+A failed metadata program marks its blocks for retirement at once, and the
+metadata stream goes on in the same superblock without them. The superblock
+shrinks as a data superblock does after an erase failure.
+
+1. The allocator marks the failed blocks in the bad-block table and holds one
+   SB_BAD record per failed block for the open sequencer, which appends it
+   when the journal has room. Until then the sequencer opens metadata
+   superblocks only. The metadata stream never waits for the record, because
+   only its own programs free journal space.
+2. The journal and checkpoint units of the failed program are placed again at
+   the stream's next location.
+3. The row in progress keeps its layout. The die scheduler cancels its
+   programs to the failed blocks, and their units are placed again as well.
+4. From the first row that starts after the failure has been handled, the
+   stream leaves the failed members out, so the superblock holds fewer units
+   per row and its parity page may move to another die.
+
+The stream leaves the superblock only when fewer than max(MIN_MEMBERS, 2)
+good members would be left. It then abandons it like a data stream and goes on
+in its next superblock. A metadata superblock stays out of the superblock
+table in either case. The metadata log later erases the superblock without the
+retired blocks, and the metadata stream skips it when it has too few good
+members.
+
+The retirement is durable once its SB_BAD record is on flash, which is usually
+well before the checkpoint next copies the bad-block table. A mount applies
+the record to the bad-block table like any SB_BAD record. Note that the row
+hit by the failure keeps a parity page that covers units that never reached
+flash. No metadata unit is ever rebuilt from parity, so this costs nothing.
 
 
 Physical addresses and the map
@@ -2919,9 +2940,10 @@ You must choose the metadata range so that this works out. The superblocks
 that the stream may use must hold the oldest superblock, a whole round with
 its journal units and the superblock in which the round starts, as `Metadata
 range for a format`_ states, and a format refuses a range that is smaller. A
-program failure costs the rest of the superblock it hits, because the metadata
-stream moves on like a data stream. At the small test geometry an eight-member
-metadata superblock holds 1,792 units and a two-member one 256. At full
+program failure costs the failed members only, unless it leaves the superblock
+with too few members (see `Metadata program failures`_). At the small test
+geometry an eight-member metadata superblock holds 1,792 units and a
+two-member one 256. At full
 geometry with a 2^30-unit map N is about 1.08 million, so the round spans
 several metadata superblocks.
 
@@ -3248,6 +3270,12 @@ Sn in ring order and reuses them. A range with a single free superblock after
 Sn therefore keeps working, provided that superblock holds a round. A mount
 ends with an error when the superblock after Sn is So, because the log then has
 no room to restart.
+
+Note that a mount that restarts the stream in the only erased superblock, the
+one just before So, leaves this state behind until the log has erased So,
+which takes one checkpoint round. A cut in that time makes the next mount end
+with MOUNT_ERROR, so flushed writes are lost. The mount does not guard against
+this yet, and the limitation is listed among the known issues.
 
 Cuts during a mount
 -------------------

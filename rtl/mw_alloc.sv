@@ -220,22 +220,25 @@ module mw_alloc
   alloc_bad_t                  host_bad;
   logic                        host_bad_valid;
   logic                        host_bad_ready;
-  // The page of a failed metadata program is not journaled
-  // verilator lint_off UNUSEDSIGNAL
   alloc_bad_t                  meta_bad;
-  // verilator lint_on UNUSEDSIGNAL
   logic                        meta_bad_valid;
   logic                        meta_bad_ready;
+  alloc_bad_t                  meta_record_q;
+  logic                        meta_record_valid_q;
+  alloc_bad_t                  open_bad;
+  logic                        open_bad_valid;
+  logic                        open_bad_ready;
   logic                        open_retire_valid;
   logic                        open_retire_ready;
   logic       [BlockWidth-1:0] open_retire_block;
   logic       [MaxMembers-1:0] open_retire_members;
   logic       [MaxMembers-1:0] meta_bad_members;
 
-  // A failed metadata program marks its block at once and journals nothing,
-  // because its record would wait for journal space that only metadata
-  // programs free. Host and GC failures go through the sequencer, which
-  // journals them.
+  // A failed metadata program marks its block at once and leaves its SB_BAD
+  // record in a register for the sequencer. The metadata drain must never wait
+  // for the record, because the journal frees space only once the failed
+  // units are on flash again. Host and GC failures go through the sequencer,
+  // which marks and journals them.
   always_comb begin
     meta_bad_members = '0;
     for (int p = 0; p < MaxPlanes; p++) begin
@@ -248,8 +251,31 @@ module mw_alloc
   assign retire_valid_o = meta_bad_valid || open_retire_valid;
   assign retire_block_o = meta_bad_valid ? meta_bad.block : open_retire_block;
   assign retire_members_o = meta_bad_valid ? meta_bad_members : open_retire_members;
-  assign meta_bad_ready = retire_ready_i;
+  assign meta_bad_ready = retire_ready_i && !meta_record_valid_q;
   assign open_retire_ready = retire_ready_i && !meta_bad_valid;
+
+  logic [MemberWidth:0] meta_min;
+
+  assign meta_min = (cfg_i.min_members > (MemberWidth + 1)'(2)) ? (MemberWidth + 1)'(cfg_i.min_members) :
+                    (MemberWidth + 1)'(2);
+
+  // Hold the record of a marked metadata block until the sequencer takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_record_q       <= '0;
+      meta_record_valid_q <= 1'b0;
+    end else if (meta_bad_valid && meta_bad_ready) begin
+      meta_record_q       <= meta_bad;
+      meta_record_valid_q <= 1'b1;
+    end else if (open_bad_ready && !host_bad_valid) begin
+      meta_record_valid_q <= 1'b0;
+    end
+  end
+
+  // Host and GC failures go ahead of a metadata record
+  assign open_bad = host_bad_valid ? host_bad : meta_record_q;
+  assign open_bad_valid = host_bad_valid || meta_record_valid_q;
+  assign host_bad_ready = open_bad_ready;
 
   mw_alloc_open u_open (
       .clk_i               (clk_i),
@@ -272,9 +298,9 @@ module mw_alloc
       .close_journal_i     (event_journal),
       .close_valid_i       (event_valid),
       .close_ready_o       (event_ready),
-      .bad_i               (host_bad),
-      .bad_valid_i         (host_bad_valid),
-      .bad_ready_o         (host_bad_ready),
+      .bad_i               (open_bad),
+      .bad_valid_i         (open_bad_valid),
+      .bad_ready_o         (open_bad_ready),
       .retire_valid_o      (open_retire_valid),
       .retire_block_o      (open_retire_block),
       .retire_members_o    (open_retire_members),
@@ -648,6 +674,8 @@ module mw_alloc
       .retire_i          (drain_retire_go),
       .retire_stream_i   (drain_stream),
       .retire_sb_i       (drain_retire_sb),
+      .retire_members_i  (meta_bad_members),
+      .meta_min_i        (meta_min),
       .close_done_valid_i(par_close_done_valid_i),
       .close_done_acc_i  (par_close_done_i.acc),
       .used_o            (used_q),
@@ -806,6 +834,7 @@ module mw_alloc
 
   `MW_ASSERT(a_meta_bad_in_range, meta_bad_valid |-> (meta_bad.stream == MetaStream))
   `MW_ASSERT(a_host_bad_not_meta, host_bad_valid |-> (host_bad.stream != MetaStream))
+  `MW_ASSERT(a_meta_record_meta, meta_record_valid_q |-> (meta_record_q.stream == MetaStream))
   `MW_ASSERT(a_place_in_geometry, unit_write |-> (act_planes != '0) && (act_j < act_cap))
   `MW_ASSERT(a_one_open, !(dummy_close && (prog_push || unit_write)))
   `MW_COVER(c_pad, pad)

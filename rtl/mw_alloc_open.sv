@@ -287,6 +287,7 @@ module mw_alloc_open
 
   logic [CountWidth-1:0] meta_min;
   logic                  meta_skip;
+  logic                  meta_offer_q;
 
   // A metadata superblock needs a parity member and at least one data member
   assign meta_min = (cfg_i.min_members > CountWidth'(2)) ? cfg_i.min_members : CountWidth'(2);
@@ -313,10 +314,12 @@ module mw_alloc_open
       bad_q          <= '0;
       bad_pend_q     <= 1'b0;
       bad_left_q     <= '0;
+      meta_offer_q   <= 1'b0;
     end else begin
       if (bad_valid_i && bad_ready_o) begin
         bad_q      <= bad_i;
         bad_pend_q <= 1'b1;
+        bad_left_q <= bad_i.planes;
       end
       if (close_push) begin
         close_wr_q <= close_wr_q + 1'b1;
@@ -335,10 +338,13 @@ module mw_alloc_open
             part_q   <= 1'b0;
             sb_q     <= meta_sb;
             state_q  <= OpenMaskReq;
+          end else if (meta_offer_q) begin
+            // Only metadata opens go ahead of a metadata block's record
+          end else if (bad_pend_q && (bad_q.stream == MetaStream)) begin
+            meta_offer_q <= 1'b1;
           end else if (bad_pend_q) begin
             // Mark the failed block before its superblock can turn RETIRING
-            bad_left_q <= bad_q.planes;
-            state_q    <= BadRetire;
+            state_q <= BadRetire;
           end else if (close_go) begin
             state_q <= CloseSet;
           end else if (pick_valid && cfg_i.enable) begin
@@ -426,6 +432,17 @@ module mw_alloc_open
         default: state_q <= OpenIdle;
       endcase
 
+      // Offer a metadata block's record while the sequencer goes on opening
+      // metadata superblocks. The journal takes it only once metadata programs
+      // have freed space, and those may need the next metadata superblock.
+      if (meta_offer_q && (jrec_ready_i || pwr_fail_i)) begin
+        bad_left_q[bad_plane] <= 1'b0;
+        if (bad_left_q == (MaxPlanes'(1) << bad_plane)) begin
+          bad_pend_q   <= 1'b0;
+          meta_offer_q <= 1'b0;
+        end
+      end
+
       if (meta_restart_valid_i) begin
         meta_started_q <= 1'b1;
         meta_next_q    <= meta_restart_sb_i;
@@ -489,7 +506,7 @@ module mw_alloc_open
         (close_head.state == SbRetiring), close_head.part, close_head.owner, close_head.sb
       });
       {jrec_o.old_loc.ppa, jrec_o.new_loc.ppa} = (2 * PpaWidth)'(close_head.close_seq);
-    end else if (state_q == BadJrec) begin
+    end else if ((state_q == BadJrec) || meta_offer_q) begin
       // Bit 15 tells a program failure from an erase failure
       jrec_valid_o         = !pwr_fail_i;
       jrec_o.typ           = JrSbBad;
@@ -523,6 +540,10 @@ module mw_alloc_open
   `MW_ASSERT_HANDSHAKE(a_retire_hs, retire_valid_o, retire_ready_i, {retire_block_o,
                                                                      retire_members_o})
   `MW_ASSERT(a_bad_planes_left, (state_q == BadJrec) |-> (bad_left_q != '0))
+  `MW_ASSERT(a_meta_bad_marked, (state_q == BadRetire) |-> (bad_q.stream != MetaStream))
+  `MW_ASSERT(a_meta_offer_left, meta_offer_q |-> (bad_pend_q && (bad_left_q != '0)))
+  `MW_ASSERT(a_meta_offer_alone,
+             meta_offer_q |-> ((state_q == OpenIdle) || (stream_q == MetaStream)))
   `MW_ASSERT(a_bad_in_geometry, bad_pend_q |-> (bad_q.planes != '0))
   `MW_ASSERT(a_two_members, (state_q == OpenSet) |-> (members_q >= CountWidth'(2)))
   `MW_ASSERT(

@@ -40,6 +40,8 @@ module mw_alloc_stream
     input logic                   retire_i,
     input logic [StreamWidth-1:0] retire_stream_i,
     input logic [    SbWidth-1:0] retire_sb_i,
+    input logic [ MaxMembers-1:0] retire_members_i,
+    input logic [  MemberWidth:0] meta_min_i,
     input logic                   close_done_valid_i,
     input logic [   AccWidth-1:0] close_done_acc_i,
 
@@ -105,6 +107,51 @@ module mw_alloc_stream
   logic [NumStreams-1:0][SbWidth-1:0] abandon_sb_q, abandon_sb_d;
   logic [NumAccumulators-1:0] acc_busy_q, acc_busy_d;
   logic [NumStreams-1:0][ValidCountWidth-1:0] room_q, room_d;
+  logic [MaxMembers-1:0] shrink_q, shrink_d;
+
+  // Members of the metadata superblock still good once its failed blocks are
+  // left out, and the stripe extent of those members
+  logic [MaxMembers-1:0] meta_kept;
+  logic [ MemberWidth:0] meta_kept_count;
+  logic [MaxMembers-1:0] meta_row_mask;
+  logic [    KWidth-1:0] meta_row_first;
+  logic [    KWidth-1:0] meta_row_last;
+  logic                  meta_shrink;
+  logic                  meta_leaving;
+
+  assign meta_kept = cur_mask_q[MetaStream] & ~shrink_q & ~retire_members_i;
+
+  // A failure in a superblock the stream is leaving needs no shrink, its mask
+  // must not reach the next superblock
+  assign meta_leaving = (sb_end_i || (abandon_i && abandon_current_i)) && (act_stream_i == MetaStream);
+  assign meta_shrink = retire_i && (retire_stream_i == MetaStream) && cur_valid_q[MetaStream] &&
+                       (retire_sb_i == cur_sb_q[MetaStream]) && (meta_kept_count >= meta_min_i) &&
+                       !meta_leaving;
+  assign meta_row_mask = cur_mask_q[MetaStream] & ~shrink_q;
+
+  always_comb begin
+    logic [MaxDies-1:0] dies;
+    meta_kept_count = '0;
+    for (int m = 0; m < MaxMembers; m++) begin
+      meta_kept_count = meta_kept_count + (MemberWidth + 1)'(meta_kept[m]);
+    end
+    for (int k = 0; k < MaxDies; k++) begin
+      dies[k] = meta_row_mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b0}] ||
+                meta_row_mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}];
+    end
+    meta_row_first = '0;
+    meta_row_last  = '0;
+    for (int k = MaxDies - 1; k >= 0; k--) begin
+      if (dies[k]) begin
+        meta_row_first = KWidth'(k);
+      end
+    end
+    for (int k = 0; k < MaxDies; k++) begin
+      if (dies[k]) begin
+        meta_row_last = KWidth'(k);
+      end
+    end
+  end
 
   // Journal gate of each stream's open superblock
   // The gate is durable - (seq + 1) >= 0 in sequence order. It is written as
@@ -155,6 +202,7 @@ module mw_alloc_stream
     abandon_sb_d = abandon_sb_q;
     acc_busy_d = acc_busy_q;
     room_d = room_q;
+    shrink_d = shrink_q;
 
     // Age of the program being assembled
     // A held stream restarts its count every cycle, so it pads PAD_TIMEOUT
@@ -191,6 +239,17 @@ module mw_alloc_stream
         acc_valid_d[act_stream_i] = 1'b0;
         cur_k_d[act_stream_i] = cur_first_q[act_stream_i];
         cur_page_d[act_stream_i] = cur_page_q[act_stream_i] + 1'b1;
+
+        // Leave the failed blocks of the metadata superblock out from the next
+        // row on. The rest of the row keeps its layout, and the die cancels its
+        // programs to a failed block.
+        if ((act_stream_i == MetaStream) && (shrink_q != '0)) begin
+          cur_mask_d[MetaStream]  = meta_row_mask;
+          cur_first_d[MetaStream] = meta_row_first;
+          cur_last_d[MetaStream]  = meta_row_last;
+          cur_k_d[MetaStream]     = meta_row_first;
+          shrink_d                = '0;
+        end
         if (sb_end_i) begin
           cur_valid_d[act_stream_i] = next_valid_q[act_stream_i];
         end
@@ -215,6 +274,9 @@ module mw_alloc_stream
     end
 
     // Move to the superblock opened ahead
+    if ((sb_end_i || (abandon_i && abandon_current_i)) && (act_stream_i == MetaStream)) begin
+      shrink_d = '0;
+    end
     if ((sb_end_i || (abandon_i && abandon_current_i)) && next_valid_q[act_stream_i]) begin
       next_valid_d[act_stream_i] = 1'b0;
       cur_sb_d[act_stream_i] = next_sb_q[act_stream_i];
@@ -252,8 +314,11 @@ module mw_alloc_stream
       end
     end
 
-    // Retire request from a failed program
-    if (retire_i) begin
+    // Retire request from a failed program. The metadata stream stays in its
+    // superblock while enough members are left, every other stream abandons it.
+    if (meta_shrink) begin
+      shrink_d = shrink_d | retire_members_i;
+    end else if (retire_i) begin
       abandon_d[retire_stream_i] = 1'b1;
       abandon_sb_d[retire_stream_i] = retire_sb_i;
     end
@@ -318,6 +383,7 @@ module mw_alloc_stream
       abandon_sb_q    <= '0;
       acc_busy_q      <= '0;
       room_q          <= '0;
+      shrink_q        <= '0;
     end else begin
       used_q          <= used_d;
       cur_valid_q     <= cur_valid_d;
@@ -347,6 +413,7 @@ module mw_alloc_stream
       abandon_sb_q    <= abandon_sb_d;
       acc_busy_q      <= acc_busy_d;
       room_q          <= room_d;
+      shrink_q        <= shrink_d;
     end
   end
 
@@ -412,6 +479,10 @@ module mw_alloc_stream
   `MW_ASSERT(a_room_left,
              (unit_write_i && (act_stream_i != MetaStream)) |-> (room_q[act_stream_i] != '0))
   `MW_ASSERT(a_acc_exclusive, !acc_shared)
+  `MW_ASSERT(a_shrink_in_mask, (shrink_q & ~cur_mask_q[MetaStream]) == '0)
+  `MW_ASSERT(a_shrink_current, (shrink_q != '0) |-> cur_valid_q[MetaStream])
+  `MW_ASSERT(a_meta_row_members,
+             (cur_valid_q[MetaStream] && (shrink_q != '0)) |-> (meta_row_mask != '0))
   `MW_ASSERT(a_acc_grant_free, acc_grant |-> !acc_busy_q[acc_grant_acc])
   `MW_ASSERT(a_acc_held, (acc_valid_q & used_q) == acc_valid_q)
   `MW_ASSERT(a_close_done_drained,

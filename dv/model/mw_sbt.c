@@ -677,8 +677,10 @@ static void apply_record(const jrec_t *r) {
       // block retires at the next erase
       if ((r->map_idx >> 15) & 1) {
         int stream = (int)((r->map_idx >> 11) & 7);
-        if (stream == 2 || stream == 5) parts[stream / 3].gc_open_allowed = 1;
         retire_seen++;
+        // A metadata superblock stays out of the table and keeps being written
+        if (stream == 6) break;
+        if (stream == 2 || stream == 5) parts[stream / 3].gc_open_allowed = 1;
         sbt[sb].retiring = 1;
         sbt[sb].retired_members |= 1ull << ((r->new_word >> 2) & 63);
         if (sbt[sb].state == ST_OPEN) sbt[sb].close_retiring = 1;

@@ -440,6 +440,9 @@ module tb_alloc;
   bit           sb_block_marked [64];
   int unsigned  retire_writes;
   int unsigned  meta_retire_writes;
+  int           meta_top_page   [int];
+  int           meta_mark_page  [int];
+  int unsigned  meta_stay_progs;
   int unsigned  bad_records;
 
   function automatic logic [MaxMembers-1:0] failed_members(failed_prog_t f);
@@ -473,10 +476,12 @@ module tb_alloc;
       failed_progs[hit].marked = 1'b1;
       sb_block_marked[retire_block] = 1'b1;
       retire_writes++;
-      // A failed metadata program is marked but not journaled
+      // A failed metadata program is marked here and journaled later
       if (retire_block >= MetaFirst) begin
-        failed_progs.delete(hit);
         meta_retire_writes++;
+        if (!meta_mark_page.exists(int'(retire_block))) begin
+          meta_mark_page[int'(retire_block)] = meta_top_page[int'(retire_block)];
+        end
       end
     end
   end
@@ -600,6 +605,14 @@ module tb_alloc;
         end
         if (sb >= int'(MetaFirst)) begin
           meta_progs[sb]++;
+
+          // Count rows started in a metadata superblock after its failed block was marked
+          if (prog.page == '0) begin
+            meta_mark_page.delete(sb);
+            meta_top_page[sb] = 0;
+          end
+          if (meta_mark_page.exists(sb) && int'(prog.page) > meta_mark_page[sb] + 1) meta_stay_progs++;
+          if (int'(prog.page) > meta_top_page[sb]) meta_top_page[sb] = int'(prog.page);
           if (!meta_block_valid) begin
             meta_block_valid = 1'b1;
             meta_block = SbWidth'(sb);
@@ -1937,7 +1950,11 @@ module tb_alloc;
     end
     $display("tb_alloc: %0d retire writes (%0d metadata), %0d SB_BAD records", retire_writes,
              meta_retire_writes, bad_records);
-    if (meta_retire_writes == 0 || bad_records == 0) $fatal(1, "retirement coverage hole");
+    $display("tb_alloc: %0d metadata programs in later rows of a superblock after a failure in it",
+             meta_stay_progs);
+    if (meta_retire_writes == 0 || bad_records == 0 || meta_stay_progs == 0) begin
+      $fatal(1, "retirement coverage hole");
+    end
     foreach (sb_failed[sb]) begin
       if (sb_failed[sb] && !sb_retired[sb] && sb < int'(MetaFirst)) begin
         $fatal(1, "superblock %0d had a failed program but was not retired", sb);

@@ -49,7 +49,7 @@ into each die operation.
 | GC space rules: a minimum gain per policy victim (greedy falls back past a short bucket head), room for the copies above the last free superblock, no GC-stream padding while copies are on their way, NO_SPACE when GC has no victim, SET_ASIDE for victims that cannot reach zero | built; the free-space-wait target is missed (known issues) |
 | Space bound: ENABLE refused when OP_PCT cannot hold the open superblocks, GC_START free superblocks and the minimum gain, later losses in PART_SPACE and the SPACE_LOW interrupt | built |
 | Static wear leveling through GC's victim selection when the erase-count spread passes WL_THRESHOLD, nominations alternating with policy victims and paced outside the debt | built |
-| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again | built; prog_fail and prog_fail_queued fail, prog_fail as a regression of this release (known issues) |
+| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built; prog_fail_queued and meta_fail fail (known issues) |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
 | Round-robin checkpoint of every metadata item and the metadata range as a circular log | built |
@@ -208,7 +208,7 @@ measured.
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 818 cycles, TRIM cut after 569 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%, which the space bound refuses at the small geometry: STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18% OP, fast die times; the run at 512 superblocks and 7% was not run (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
-| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) and meta_prog_fail_cut (counts disagree with the map after the mount) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
+| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
 | mount time (plan review R12) | reported | 1,078,178 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 139,457 to 259,137 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 525 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
@@ -284,7 +284,6 @@ Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
 - Mount of a full 2^30-unit map and of a journal that spans 131,072 records or more since the oldest label. The mount supports at most 131,072 map segments (2^27 map indexes) and ends with MOUNT_ERROR beyond that, and the journal directory is keyed by bits 16:0 of the first sequence, so replay stops early past that span (possible with CKPT_RATE 0).
-- Going on in the same metadata superblock after a failed metadata program, and journaling that retirement at once. Each failure costs the rest of its metadata superblock, and the retirement stays volatile until the next checkpoint copies the bad-block table (meta_fail, prog_fail).
 - STAT_GC_SET_ASIDE, which the specification names, has no register yet. A SET_ASIDE superblock is seen in the superblock window and in PART_SPACE only.
 - Mutant rows for the RTL added in this release (Mutation tests).
 
@@ -299,8 +298,8 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random (the target above), pacing_r8_wait_long and gc_copy_rate_32 (not run to the end), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error), gc_reserve_one (reaches its cycle limit with commands in flight after the host floor went in, not traced).
 - Tests not yet fitted to the space bound: gc_greedy_order (its third shaped victim is never chosen), gc_lost_case5 and gc_retiring_first (at the raised OP_PCT the fill never brings the free count to GC_START, so GC never starts), gc_random (reads past the capacity that its mode change leaves).
 - wear_level: the reference model reports a policy victim whose gain is below MIN_GAIN and a victim that differs from its prediction. Not traced to the model or the RTL.
-- Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the metadata stream had restarted in the last erased metadata superblock, so flushed writes are lost. meta_prog_fail_cut finds counts that disagree with the map after a failed metadata program and a cut, and GC then erases superblocks that the map still points into. Both are data loss after a cut and the most serious open faults.
-- Failures: prog_fail, a regression of this release: random program failures retire the four metadata superblocks one after the other until the metadata stream has none left and commands stop completing. It passed before the merges of this release, and it first failed with the die scheduler's program cancellation. meta_fail (the metadata range runs out after failed metadata programs, above), prog_fail_queued (commands stay in flight after the program failure at partitions of 8 superblocks; not traced on this tree).
+- Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR, so flushed writes are lost. A mount that restarts the metadata stream in the only erased superblock, the one before the oldest in use, leaves no room for the next mount until the log has reclaimed the oldest, and a cut in that time ends the next mount with an error (see Metadata log after a mount in the specification). This is data loss after a cut and the most serious open fault.
+- Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out. prog_fail_queued (see `dv/tests/known_failing.txt`).
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
 
 Weaknesses found by review, probes or runs:
@@ -313,6 +312,7 @@ Weaknesses found by review, probes or runs:
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) was not run.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, which was not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
+- After a failed metadata program the rest of its row keeps its layout. The die scheduler cancels that row's programs to the failed block, which holds only while the failure is one of the last two of its die, and the row's parity page covers units that never reached flash. While the open sequencer waits to append the SB_BAD record of a metadata block it opens no data superblock.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
 - In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced, and possibly the fault seen in meta_fail.
 - The map cache sustains one miss per 6.08 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs. A host read lookup waits a cycle at the map cache's intake behind a map update in its first stage.
