@@ -293,8 +293,9 @@ below.
        superblock retires, GC collects it first and its erase leaves the
        failed block out. ``prog_fail_queued`` (failing) fails a program with
        further programs of its superblock queued on the die. ``prog_fail``
-       and ``meta_fail`` (both failing) inject random data and metadata
-       program failures.
+       and ``meta_fail`` (failing) inject random data and metadata program
+       failures. ``meta_prog_fail_stay`` fails a metadata program and checks
+       that the stream stays in its superblock and journals the retirement.
    * - Power cut during a checkpoint or an erase
      - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2``.
        ``cut_meta_prog_<n>`` cuts inside a program of a metadata page and

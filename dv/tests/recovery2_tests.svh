@@ -29,6 +29,9 @@ int              track_erase_log_block[$];
 longint unsigned track_erase_log_cycle[$];
 int unsigned     track_journal_done;
 int              track_journal_block = -1;
+int              track_stay_block = -1;
+int              track_stay_page = -1;
+int unsigned     track_stay_programs;
 
 function automatic void track_clear();
   track_meta_free.delete();
@@ -47,6 +50,9 @@ function automatic void track_clear();
   track_erase_log_cycle.delete();
   track_journal_done = 0;
   track_journal_block = -1;
+  track_stay_block = -1;
+  track_stay_page = -1;
+  track_stay_programs = 0;
 endfunction
 
 function automatic void track_unit(int c, die_req_t h, die_unit_t u);
@@ -77,6 +83,10 @@ function automatic void track_header(int c, die_req_t h);
     end
   end
   if (h.op == DieProgram && !h.pf && h.first.oob.kind == OobHost) track_host_block = block;
+
+  // Count later rows written into a superblock after a program failure in it
+  if (h.op == DieProgram && !h.pf && block == track_stay_block && int'(h.page) > track_stay_page)
+    track_stay_programs++;
 
   // Count erase headers per block, and stamp the first one once armed
   if (h.op == DieErase) begin
@@ -463,6 +473,117 @@ task automatic test_meta_prog_fail_cut();
                        failed));
 endtask
 
+// A metadata program fails in an eight-member metadata superblock. The stream
+// must go on in that superblock without the failed block, the SB_BAD record
+// must reach the journal, and a cut as soon as the record is durable must leave
+// the failed members out after the mount.
+task automatic test_meta_prog_fail_stay();
+  int unsigned window = 512;
+  int block;
+  int copies;
+  int members_bad;
+  int members_seen;
+  logic [31:0] head;
+  logic [31:0] durable;
+  logic [63:0] failed;
+  logic [63:0] mask;
+  longint unsigned start;
+  bit ok;
+  tb_cfg_t c = directed_cfg();
+  strict_rule["write_seq"] = 1;
+  strict_rule["retired_block_used"] = 1;
+  strict_rule["prog_after_fail"] = 1;
+  cut_mix = '{16, 60, 20, 10, 10};
+  gc_fast_flash();
+  track_start();
+  bring_up(c);
+  cut_monitor_start();
+  fill_window(window);
+  complete_round(0);
+
+  // Fail the next program into the metadata superblock being written
+  block = track_meta_block;
+  if (block < 0) begin
+    tb_error("no metadata program was seen");
+    return;
+  end
+  fail_program_block = block;
+  fail_program_skip = 0;
+  start = cycle;
+  tb_note($sformatf("the next program into metadata superblock %0d fails", block));
+  fork
+    begin
+      fork
+        cut_traffic(window);
+      join_none
+      while (track_fails == 0 && cycle - start < 600_000) @(negedge clk);
+      if (track_fails != 0) begin
+        track_stay_block = block;
+        track_stay_page = int'(track_fail_hdr.page);
+        copies = track_bbt_copies;
+        failed = members_of(track_fail_channel, track_fail_hdr);
+      end
+
+      // Wait for the record of every failed member and for two later rows
+      do begin
+        @(negedge clk);
+        members_seen = 0;
+        members_bad = 0;
+        for (int m = 0; m < 64; m++)
+          if (failed[m]) begin
+            members_bad++;
+            if (mdl_fault_bad_seen(block, m)) members_seen++;
+          end
+      end while (track_fails != 0 && (members_seen < members_bad || track_stay_programs < 2) &&
+                 cycle - start < 900_000);
+
+      // Wait until the records are durable, with the traffic still running
+      regs.rd(RegJrnlHead, head);
+      do begin
+        wait_cycles(100);
+        regs.rd(RegJrnlDurable, durable);
+      end while (track_fails != 0 && $signed(durable - head) < 0 && cycle - start < 1_200_000);
+      disable fork;
+    end
+  join
+  if (track_fails == 0) begin
+    tb_error($sformatf("no program into metadata superblock %0d failed", block));
+    return;
+  end
+  tb_note($sformatf("metadata superblock %0d lost members %h at page %0d: %0d of %0d SB_BAD records seen, %0d later programs into it, %0d bad-block copies since",
+                    block, failed, track_stay_page, members_seen, members_bad, track_stay_programs,
+                    track_bbt_copies - copies));
+  if (members_seen < members_bad)
+    tb_error($sformatf("%0d of %0d failed members of metadata superblock %0d journaled", members_seen,
+                       members_bad, block));
+  if (track_stay_programs < 2)
+    tb_error($sformatf("the metadata stream left superblock %0d after the failure (%0d later programs)", block,
+                       track_stay_programs));
+  if ($signed(durable - head) < 0)
+    tb_error($sformatf("JRNL_DURABLE %0d never passed %0d after the SB_BAD records", durable, head));
+  $display("MEASURE meta_prog_fail_stay: %0d of %0d failed members journaled, %0d later programs into superblock %0d, %0d bad-block copies before the cut",
+           members_seen, members_bad, track_stay_programs, block, track_bbt_copies - copies);
+
+  // Cut at once, so that the mark usually reaches the mount through the record alone
+  if (track_bbt_copies != copies)
+    tb_note($sformatf("%0d bad-block copies reached flash before the cut, so the mount may also take the mark from them",
+                      track_bbt_copies - copies));
+  power_cut(-1, "as soon as the SB_BAD records were durable");
+  cut_mount(ok);
+  if (!ok) return;
+  tb_note("mount done, waiting for GC to settle before the read-back");
+  wait_gc_idle();
+  read_back_all = 1;
+  read_back(window, "meta_prog_fail_stay");
+  check_replay_prefix("meta_prog_fail_stay");
+  restore_models("meta_prog_fail_stay");
+  read_back_all = 0;
+  window_mask(block, mask);
+  if ((mask & failed) != 0)
+    tb_error($sformatf("superblock %0d: mask %h after the mount still holds the failed members %h", block, mask,
+                       failed));
+endtask
+
 // ---------------------------------------------------------------------------
 // Repeated mounts
 // ---------------------------------------------------------------------------
@@ -749,6 +870,7 @@ task automatic run_recovery2_test(string name, output bit found);
     "pf_erase_queued": test_pf_erase_queued();
     "prog_fail_queued": test_prog_fail_queued();
     "meta_prog_fail_cut": test_meta_prog_fail_cut();
+    "meta_prog_fail_stay": test_meta_prog_fail_stay();
     "many_mounts": many_mounts(130, 0);
     "many_mounts_short": many_mounts(8, 1);
     default: begin
