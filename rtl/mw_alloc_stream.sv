@@ -121,8 +121,8 @@ module mw_alloc_stream
 
   assign meta_kept = cur_mask_q[MetaStream] & ~shrink_q & ~retire_members_i;
 
-  // A failure in a superblock the stream is leaving needs no shrink, its mask
-  // must not reach the next superblock
+  // Ignore a failure in the superblock the stream is leaving, because its
+  // members must not be taken out of the next one
   assign meta_leaving = (sb_end_i || (abandon_i && abandon_current_i)) && (act_stream_i == MetaStream);
   assign meta_shrink = retire_i && (retire_stream_i == MetaStream) && cur_valid_q[MetaStream] &&
                        (retire_sb_i == cur_sb_q[MetaStream]) && (meta_kept_count >= meta_min_i) &&
@@ -314,8 +314,8 @@ module mw_alloc_stream
       end
     end
 
-    // Retire request from a failed program. The metadata stream stays in its
-    // superblock while enough members are left, every other stream abandons it.
+    // Retire request from a failed program. A data stream abandons its
+    // superblock, and the metadata stream stays while enough members are left.
     if (meta_shrink) begin
       shrink_d = shrink_d | retire_members_i;
     end else if (retire_i) begin
