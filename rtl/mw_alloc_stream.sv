@@ -317,7 +317,8 @@ module mw_alloc_stream
     // Retire request from a failed program. A data stream abandons its
     // superblock, and the metadata stream stays while enough members are left.
     if (meta_shrink) begin
-      shrink_d = shrink_d | retire_members_i;
+      // A second failure of a block already left out finds it gone from the mask
+      shrink_d = shrink_d | (retire_members_i & cur_mask_d[MetaStream]);
     end else if (retire_i) begin
       abandon_d[retire_stream_i] = 1'b1;
       abandon_sb_d[retire_stream_i] = retire_sb_i;
