@@ -2015,8 +2015,8 @@ shrinks as a data superblock does after an erase failure.
 1. The allocator marks the failed blocks in the bad-block table and hands the
    failed program to the open sequencer, which appends one SB_BAD record per
    failed block, plane 0 first, when the journal has room. Until then the
-   sequencer opens metadata superblocks only. The metadata stream never waits for the record, because
-   only its own programs free journal space.
+   sequencer opens metadata superblocks only. The metadata stream never waits
+   for the record, because only its own programs free journal space.
 2. The journal and checkpoint units of the failed program are placed again at
    the stream's next location.
 3. The row in progress keeps its layout. The die scheduler cancels its
