@@ -36,6 +36,7 @@ rtl/mw_alloc_open.sv
 rtl/mw_alloc_stream.sv
 rtl/mw_alloc_issue.sv
 rtl/mw_alloc_drain.sv
+rtl/mw_alloc_requeue.sv
 rtl/mw_alloc_slots.sv
 rtl/mw_alloc_intake.sv
 rtl/mw_alloc_stripe.sv

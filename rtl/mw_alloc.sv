@@ -312,18 +312,22 @@ module mw_alloc
   // Unit intake
   // ---------------------------------------------------------------------------
 
-  logic                         in_valid;
-  alloc_unit_t                  in_unit;
-  logic                         in_host;
-  logic                         rq_push;
-  alloc_unit_t                  rq_push_unit;
-  logic                         rq_full;
-  logic                         rq_meta_full;
-  logic        [NumStreams-1:0] stream_consume;
-  logic                         in_consume;
-  logic                         place;
-  logic                         act_part;
-  logic                         reloc_done;
+  logic                                               in_valid;
+  alloc_unit_t                                        in_unit;
+  logic                                               in_host;
+  alloc_unit_t                                        rq_head;
+  logic                                               rq_valid;
+  logic                                               rq_meta;
+  logic                                               rq_pop;
+  // Units waiting in the requeue, host then metadata, for the testbench
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [           1:0][ProgUnitCountWidth:0] rq_units;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [NumStreams-1:0]                       stream_consume;
+  logic                                               in_consume;
+  logic                                               place;
+  logic                                               act_part;
+  logic                                               reloc_done;
 
   mw_alloc_intake u_intake (
       .clk_i           (clk_i),
@@ -345,10 +349,10 @@ module mw_alloc
       .gc_done_valid_o (gc_done_valid_o),
       .pace_evt_o      (pace_evt_o),
       .pace_hold_i     (pace_hold_i),
-      .rq_push_i       (rq_push),
-      .rq_unit_i       (rq_push_unit),
-      .rq_full_o       (rq_full),
-      .rq_meta_full_o  (rq_meta_full),
+      .rq_head_i       (rq_head),
+      .rq_valid_i      (rq_valid),
+      .rq_meta_i       (rq_meta),
+      .rq_pop_o        (rq_pop),
       .in_valid_o      (in_valid),
       .in_unit_o       (in_unit),
       .in_host_o       (in_host),
@@ -785,14 +789,11 @@ module mw_alloc
       .retire_o              (drain_retire_go),
       .retire_stream_o       (drain_stream),
       .retire_sb_o           (drain_retire_sb),
-      .rq_push_o             (rq_push),
-      .rq_stream_o           (rq_push_unit.stream),
-      .rq_tag_o              (rq_push_unit.tag),
-      .rq_addr_o             (rq_push_unit.addr),
-      .rq_oob_o              (rq_push_unit.oob),
-      .rq_expected_o         (rq_push_unit.expected),
-      .rq_full_i             (rq_full),
-      .rq_meta_full_i        (rq_meta_full),
+      .rq_head_o             (rq_head),
+      .rq_valid_o            (rq_valid),
+      .rq_meta_o             (rq_meta),
+      .rq_pop_i              (rq_pop),
+      .rq_units_o            (rq_units),
       .upd_req_o             (upd_req_o),
       .upd_req_valid_o       (upd_req_valid_o),
       .upd_req_ready_i       (upd_req_ready_i),

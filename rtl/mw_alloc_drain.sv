@@ -48,15 +48,13 @@ module mw_alloc_drain
     input  logic       [   OpTagWidth-1:0] read_tag_i,
     input  map_entry_t                     read_expected_i,
 
-    // Requeue of the units of a failed program
-    input  logic                         rq_grant_i,
-    output logic                         rq_push_o,
-    output logic       [StreamWidth-1:0] rq_stream_o,
-    output logic       [ OpTagWidth-1:0] rq_tag_o,
-    output logic       [  AddrWidth-1:0] rq_addr_o,
-    output oob_t                         rq_oob_o,
-    output map_entry_t                   rq_expected_o,
-    input  logic                         rq_full_i,
+    // Failed program handed to the requeue with its units
+    input  logic                          rq_grant_i,
+    output logic                          rq_push_o,
+    output logic [     ProgSlotWidth-1:0] rq_slot_o,
+    output logic [       StreamWidth-1:0] rq_stream_o,
+    output logic [ProgUnitCountWidth-1:0] rq_count_o,
+    input  logic                          rq_full_i,
 
     // Completions
     output upd_req_t   upd_req_o,
@@ -81,10 +79,13 @@ module mw_alloc_drain
   logic                                  inflight_q;
   logic         [      NumProgSlots-1:0] ready;
   logic                                  out_valid_q;
+  // The buffer address of a unit is not needed once it is programmed
+  // verilator lint_off UNUSEDSIGNAL
   die_unit_t                             out_unit_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic         [        OpTagWidth-1:0] out_tag_q;
   map_entry_t                            out_expected_q;
-  logic                                  out_fail_q;
+  logic                                  failed;
   logic                                  out_done;
   logic                                  out_host;
   upd_req_t                              upd_q;
@@ -117,23 +118,24 @@ module mw_alloc_drain
   assign retire_o = (state_q == DrainRetire) && bad_sent_q && !abandon_i[retire_stream_o] &&
                     retire_grant_i;
 
-  assign read_o = (state_q == DrainRun) && (j_q != ndata_i[slot_q]) && !inflight_q && !out_valid_q;
+  // A failed program with units is handed to the requeue, which reads them from
+  // the unit RAM and frees the slot after the last one
+  assign failed = fail_i[slot_q];
+  assign read_o = (state_q == DrainRun) && !failed && (j_q != ndata_i[slot_q]) && !inflight_q &&
+                  !out_valid_q;
   assign read_addr_o = {slot_q, j_q[ProgUnitIdxWidth-1:0]};
   assign free_o = (state_q == DrainRun) && (j_q == ndata_i[slot_q]) && !inflight_q && !out_valid_q;
   assign free_slot_o = slot_q;
 
+  assign rq_push_o = (state_q == DrainRun) && failed && (ndata_i[slot_q] != '0) && !rq_full_i &&
+                     rq_grant_i;
+  assign rq_slot_o = slot_q;
+  assign rq_stream_o = stream_i[slot_q];
+  assign rq_count_o = ndata_i[slot_q];
+
   // Output stage of one unit
   assign out_host = (out_unit_q.oob.kind == OobHost) || (out_unit_q.oob.kind == OobGc);
-  assign out_done = out_valid_q &&
-                    (out_fail_q ? (!rq_full_i && rq_grant_i) :
-                                  (!out_host || !upd_valid_q || upd_req_ready_i));
-
-  assign rq_push_o = out_valid_q && out_fail_q && !rq_full_i && rq_grant_i;
-  assign rq_stream_o = stream_i[slot_q];
-  assign rq_tag_o = out_tag_q;
-  assign rq_addr_o = out_unit_q.addr;
-  assign rq_oob_o = out_unit_q.oob;
-  assign rq_expected_o = out_expected_q;
+  assign out_done = out_valid_q && (!out_host || !upd_valid_q || upd_req_ready_i);
 
   ppa_t ppa;
   always_comb begin
@@ -156,7 +158,6 @@ module mw_alloc_drain
       out_unit_q        <= '0;
       out_tag_q         <= '0;
       out_expected_q    <= '0;
-      out_fail_q        <= 1'b0;
       upd_valid_q       <= 1'b0;
       upd_q             <= '0;
       meta_done_valid_q <= 1'b0;
@@ -171,7 +172,6 @@ module mw_alloc_drain
         out_unit_q <= read_unit_i;
         out_tag_q <= read_tag_i;
         out_expected_q <= read_expected_i;
-        out_fail_q <= fail_i[slot_q];
       end else if (out_done) begin
         out_valid_q <= 1'b0;
       end
@@ -182,7 +182,7 @@ module mw_alloc_drain
         upd_valid_q <= 1'b0;
       end
       meta_done_valid_q <= 1'b0;
-      if (out_done && !out_fail_q) begin
+      if (out_done) begin
         if (out_host) begin
           upd_valid_q    <= 1'b1;
           upd_q          <= '0;
@@ -218,7 +218,7 @@ module mw_alloc_drain
           end
         end
         DrainRun: begin
-          if (free_o) begin
+          if (free_o || rq_push_o) begin
             state_q <= DrainIdle;
           end
         end
@@ -241,8 +241,8 @@ module mw_alloc_drain
   `MW_ASSERT(a_bad_has_planes, bad_valid_o |-> (bad_o.planes != '0))
   `MW_ASSERT(a_free_allocated, free_o |-> !free_i[slot_q])
   `MW_ASSERT(a_run_owned, (state_q != DrainIdle) |-> busy_i[slot_q])
-  `MW_ASSERT(a_upd_kept,
-             (upd_req_valid_o && !upd_req_ready_i) |-> !(out_done && out_host && !out_fail_q))
+  `MW_ASSERT(a_upd_kept, (upd_req_valid_o && !upd_req_ready_i) |-> !(out_done && out_host))
+  `MW_ASSERT(a_failed_no_read, (inflight_q || out_valid_q) |-> !failed)
   `MW_ASSERT_KNOWN(a_upd_valid_known, upd_req_valid_o)
 
 endmodule

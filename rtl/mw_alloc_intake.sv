@@ -25,11 +25,11 @@ module mw_alloc_intake
     output pace_evt_t           pace_evt_o,
     input  logic          [1:0] pace_hold_i,
 
-    // Requeue of units from failed programs
-    input  logic        rq_push_i,
-    input  alloc_unit_t rq_unit_i,
-    output logic        rq_full_o,
-    output logic        rq_meta_full_o,
+    // Head unit of the requeue of failed programs
+    input  alloc_unit_t rq_head_i,
+    input  logic        rq_valid_i,
+    input  logic        rq_meta_i,
+    output logic        rq_pop_o,
 
     // Unit offered to the placement logic
     output logic                         in_valid_o,
@@ -49,62 +49,26 @@ module mw_alloc_intake
 
   `include "mw_assert.svh"
 
-  localparam int unsigned RequeueDepth = 8;
   localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
 
   function automatic logic stream_gc(input logic [StreamWidth-1:0] stream);
     return (stream == StreamWidth'(TempGc)) || (stream == StreamWidth'(3 + TempGc));
   endfunction
 
-  // ---------------------------------------------------------------------------
-  // Requeue queue for units of failed programs
-  // ---------------------------------------------------------------------------
+  // Requeued units of metadata programs go first, those of other programs after
+  // the metadata units
+  alloc_unit_t rq_head;
+  logic        rq_empty;
+  logic        rq_pop;
+  alloc_unit_t rq_meta_head;
+  logic        rq_meta_empty;
+  logic        rq_meta_pop;
 
-  alloc_unit_t                                rq_head;
-  logic                                       rq_empty;
-  logic                                       rq_pop;
-  logic        [$clog2(RequeueDepth + 1)-1:0] unused_rq_count;
-  logic                                       rq_push_meta;
-  alloc_unit_t                                rq_meta_head;
-  logic                                       rq_meta_empty;
-  logic                                       rq_meta_pop;
-  logic        [$clog2(RequeueDepth + 1)-1:0] unused_rq_meta_count;
-
-  // Keep requeued metadata units in their own queue. Behind a host unit that
-  // waits for the journal they would hold back the journal itself.
-  assign rq_push_meta = (rq_unit_i.stream == MetaStream);
-
-  mw_fifo #(
-      .T           (alloc_unit_t),
-      .Depth       (RequeueDepth),
-      .HeadRegister(1'b1)
-  ) u_requeue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rq_push_i && !rq_push_meta),
-      .data_i (rq_unit_i),
-      .pop_i  (rq_pop),
-      .data_o (rq_head),
-      .empty_o(rq_empty),
-      .full_o (rq_full_o),
-      .count_o(unused_rq_count)
-  );
-
-  mw_fifo #(
-      .T           (alloc_unit_t),
-      .Depth       (RequeueDepth),
-      .HeadRegister(1'b1)
-  ) u_requeue_meta (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rq_push_i && rq_push_meta),
-      .data_i (rq_unit_i),
-      .pop_i  (rq_meta_pop),
-      .data_o (rq_meta_head),
-      .empty_o(rq_meta_empty),
-      .full_o (rq_meta_full_o),
-      .count_o(unused_rq_meta_count)
-  );
+  assign rq_head = rq_head_i;
+  assign rq_meta_head = rq_head_i;
+  assign rq_empty = !rq_valid_i || rq_meta_i;
+  assign rq_meta_empty = !rq_valid_i || !rq_meta_i;
+  assign rq_pop_o = rq_pop || rq_meta_pop;
 
   // ---------------------------------------------------------------------------
   // Intake: choose one unit a cycle

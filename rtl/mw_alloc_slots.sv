@@ -82,15 +82,12 @@ module mw_alloc_slots
     output logic [StreamWidth-1:0] retire_stream_o,
     output logic [    SbWidth-1:0] retire_sb_o,
 
-    // Requeue of the units of a failed program
-    output logic                         rq_push_o,
-    output logic       [StreamWidth-1:0] rq_stream_o,
-    output logic       [ OpTagWidth-1:0] rq_tag_o,
-    output logic       [  AddrWidth-1:0] rq_addr_o,
-    output oob_t                         rq_oob_o,
-    output map_entry_t                   rq_expected_o,
-    input  logic                         rq_full_i,
-    input  logic                         rq_meta_full_i,
+    // Units of failed programs offered to the intake again
+    output alloc_unit_t                             rq_head_o,
+    output logic                                    rq_valid_o,
+    output logic                                    rq_meta_o,
+    input  logic                                    rq_pop_i,
+    output logic        [1:0][ProgUnitCountWidth:0] rq_units_o,
 
     // Completions
     output upd_req_t   upd_req_o,
@@ -126,6 +123,7 @@ module mw_alloc_slots
   logic [  NumProgSlots-1:0]                         st_retire_q;
   logic [  NumProgSlots-1:0]                         st_src_done_q;
   logic [  NumProgSlots-1:0]                         st_busy_q;
+  logic [  NumProgSlots-1:0]                         st_requeue_q;
   logic [FreeCountWidth-1:0]                         free_count_q;
   logic [  NumProgSlots-1:0]                         meta_own;
 
@@ -142,11 +140,13 @@ module mw_alloc_slots
     end
   end
 
-  // A superblock closes only once the last slot holding one of its programs is free
+  // A superblock closes only once the last slot holding one of its programs is
+  // free. A failed program waiting in the requeue owes no update.
   always_comb begin
     probe_busy_o = 1'b0;
     for (int i = 0; i < NumProgSlots; i++) begin
-      if (!slot_free_q[i] && !meta_own[i] && (st_block_q[i] == probe_block_i)) begin
+      if (!slot_free_q[i] && !meta_own[i] && !st_requeue_q[i] && (st_block_q[i] == probe_block_i))
+      begin
         probe_busy_o = 1'b1;
       end
     end
@@ -250,49 +250,53 @@ module mw_alloc_slots
   // One engine drains metadata programs, the other host programs. The metadata
   // engine wins the read port, the requeue and the retire path, so a map update
   // held back by the host side never delays a metadata completion.
-  logic                           meta_read;
-  logic       [SlotUnitWidth-1:0] meta_read_addr;
-  logic                           meta_pick;
-  logic       [ProgSlotWidth-1:0] meta_pick_slot;
-  logic                           meta_free;
-  logic       [ProgSlotWidth-1:0] meta_free_slot;
-  logic                           meta_retire;
-  logic       [  StreamWidth-1:0] meta_retire_stream;
-  logic       [      SbWidth-1:0] meta_retire_sb;
-  alloc_bad_t                     meta_bad;
-  logic                           meta_bad_valid;
-  logic                           meta_rq_push;
-  logic       [  StreamWidth-1:0] meta_rq_stream;
-  logic       [   OpTagWidth-1:0] meta_rq_tag;
-  logic       [    AddrWidth-1:0] meta_rq_addr;
-  oob_t                           meta_rq_oob;
-  map_entry_t                     meta_rq_expected;
-  upd_req_t                       meta_upd;
-  logic                           meta_upd_valid;
-  meta_done_t                     meta_meta_done;
-  logic                           meta_meta_done_valid;
+  logic                                meta_read;
+  logic       [     SlotUnitWidth-1:0] meta_read_addr;
+  logic                                meta_pick;
+  logic       [     ProgSlotWidth-1:0] meta_pick_slot;
+  logic                                meta_free;
+  logic       [     ProgSlotWidth-1:0] meta_free_slot;
+  logic                                meta_retire;
+  logic       [       StreamWidth-1:0] meta_retire_stream;
+  logic       [           SbWidth-1:0] meta_retire_sb;
+  alloc_bad_t                          meta_bad;
+  logic                                meta_bad_valid;
+  logic                                meta_rq_push;
+  logic       [     ProgSlotWidth-1:0] meta_rq_slot;
+  logic       [       StreamWidth-1:0] meta_rq_stream;
+  upd_req_t                            meta_upd;
+  logic                                meta_upd_valid;
+  meta_done_t                          meta_meta_done;
+  logic                                meta_meta_done_valid;
 
-  logic                           host_read;
-  logic       [SlotUnitWidth-1:0] host_read_addr;
-  logic                           host_pick;
-  logic       [ProgSlotWidth-1:0] host_pick_slot;
-  logic                           host_free;
-  logic       [ProgSlotWidth-1:0] host_free_slot;
-  logic                           host_retire;
-  logic       [  StreamWidth-1:0] host_retire_stream;
-  logic       [      SbWidth-1:0] host_retire_sb;
-  alloc_bad_t                     host_bad;
-  logic                           host_bad_valid;
-  logic                           host_rq_push;
-  logic       [  StreamWidth-1:0] host_rq_stream;
-  logic       [   OpTagWidth-1:0] host_rq_tag;
-  logic       [    AddrWidth-1:0] host_rq_addr;
-  oob_t                           host_rq_oob;
-  map_entry_t                     host_rq_expected;
-  upd_req_t                       host_upd;
-  logic                           host_upd_valid;
-  meta_done_t                     host_meta_done;
-  logic                           host_meta_done_valid;
+  logic                                host_read;
+  logic       [     SlotUnitWidth-1:0] host_read_addr;
+  logic                                host_pick;
+  logic       [     ProgSlotWidth-1:0] host_pick_slot;
+  logic                                host_free;
+  logic       [     ProgSlotWidth-1:0] host_free_slot;
+  logic                                host_retire;
+  logic       [       StreamWidth-1:0] host_retire_stream;
+  logic       [           SbWidth-1:0] host_retire_sb;
+  alloc_bad_t                          host_bad;
+  logic                                host_bad_valid;
+  logic                                host_rq_push;
+  logic       [     ProgSlotWidth-1:0] host_rq_slot;
+  logic       [       StreamWidth-1:0] host_rq_stream;
+  upd_req_t                            host_upd;
+  logic                                host_upd_valid;
+  meta_done_t                          host_meta_done;
+  logic                                host_meta_done_valid;
+
+  // Requeue hand-over and reads
+  logic       [ProgUnitCountWidth-1:0] meta_rq_count;
+  logic       [ProgUnitCountWidth-1:0] host_rq_count;
+  logic                                rq_full;
+  logic                                rq_meta_full;
+  logic                                rq_read;
+  logic       [     SlotUnitWidth-1:0] rq_read_addr;
+  logic                                rq_free;
+  logic       [     ProgSlotWidth-1:0] rq_free_slot;
 
   always_comb begin
     for (int i = 0; i < NumProgSlots; i++) begin
@@ -329,19 +333,17 @@ module mw_alloc_slots
       .retire_stream_o  (meta_retire_stream),
       .retire_sb_o      (meta_retire_sb),
       .read_o           (meta_read),
-      .read_grant_i     (!slot_rd_valid_i),
+      .read_grant_i     (!slot_rd_valid_i && !rq_read),
       .read_addr_o      (meta_read_addr),
       .read_unit_i      (ram_rdata.unit),
       .read_tag_i       (ram_rdata.tag),
       .read_expected_i  (ram_rdata.expected),
       .rq_grant_i       (1'b1),
       .rq_push_o        (meta_rq_push),
+      .rq_slot_o        (meta_rq_slot),
       .rq_stream_o      (meta_rq_stream),
-      .rq_tag_o         (meta_rq_tag),
-      .rq_addr_o        (meta_rq_addr),
-      .rq_oob_o         (meta_rq_oob),
-      .rq_expected_o    (meta_rq_expected),
-      .rq_full_i        (rq_meta_full_i),
+      .rq_count_o       (meta_rq_count),
+      .rq_full_i        (rq_meta_full),
       .upd_req_o        (meta_upd),
       .upd_req_valid_o  (meta_upd_valid),
       .upd_req_ready_i  (upd_req_ready_i),
@@ -378,19 +380,17 @@ module mw_alloc_slots
       .retire_stream_o  (host_retire_stream),
       .retire_sb_o      (host_retire_sb),
       .read_o           (host_read),
-      .read_grant_i     (!slot_rd_valid_i && !meta_read),
+      .read_grant_i     (!slot_rd_valid_i && !rq_read && !meta_read),
       .read_addr_o      (host_read_addr),
       .read_unit_i      (ram_rdata.unit),
       .read_tag_i       (ram_rdata.tag),
       .read_expected_i  (ram_rdata.expected),
       .rq_grant_i       (!meta_rq_push),
       .rq_push_o        (host_rq_push),
+      .rq_slot_o        (host_rq_slot),
       .rq_stream_o      (host_rq_stream),
-      .rq_tag_o         (host_rq_tag),
-      .rq_addr_o        (host_rq_addr),
-      .rq_oob_o         (host_rq_oob),
-      .rq_expected_o    (host_rq_expected),
-      .rq_full_i        (rq_full_i),
+      .rq_count_o       (host_rq_count),
+      .rq_full_i        (rq_full),
       .upd_req_o        (host_upd),
       .upd_req_valid_o  (host_upd_valid),
       .upd_req_ready_i  (upd_req_ready_i),
@@ -406,24 +406,49 @@ module mw_alloc_slots
   assign retire_o = meta_retire || host_retire;
   assign retire_stream_o = meta_retire ? meta_retire_stream : host_retire_stream;
   assign retire_sb_o = meta_retire ? meta_retire_sb : host_retire_sb;
-  assign rq_push_o = meta_rq_push || host_rq_push;
-  assign rq_stream_o = meta_rq_push ? meta_rq_stream : host_rq_stream;
-  assign rq_tag_o = meta_rq_push ? meta_rq_tag : host_rq_tag;
-  assign rq_addr_o = meta_rq_push ? meta_rq_addr : host_rq_addr;
-  assign rq_oob_o = meta_rq_push ? meta_rq_oob : host_rq_oob;
-  assign rq_expected_o = meta_rq_push ? meta_rq_expected : host_rq_expected;
   assign upd_req_valid_o = host_upd_valid || meta_upd_valid;
   assign upd_req_o = meta_upd_valid ? meta_upd : host_upd;
   assign meta_done_valid_o = meta_meta_done_valid || host_meta_done_valid;
   assign meta_done_o = host_meta_done_valid ? host_meta_done : meta_meta_done;
 
-  // Unit RAM read port: die scheduler, metadata completion, host completion, then issue.
-  // The die scheduler expects its data in the next cycle, so it is never refused.
-  assign issue_grant = !slot_rd_valid_i && !meta_read && !host_read;
-  assign ram_re = slot_rd_valid_i || meta_read || host_read || issue_read;
+  // ---------------------------------------------------------------------------
+  // Requeue of failed programs
+  // ---------------------------------------------------------------------------
+
+  // The units stay in the slot until the intake has taken the last one
+  mw_alloc_requeue u_requeue (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (meta_rq_push || host_rq_push),
+      .push_meta_i  (meta_rq_push),
+      .push_slot_i  (meta_rq_push ? meta_rq_slot : host_rq_slot),
+      .push_stream_i(meta_rq_push ? meta_rq_stream : host_rq_stream),
+      .push_count_i (meta_rq_push ? meta_rq_count : host_rq_count),
+      .full_o       (rq_full),
+      .meta_full_o  (rq_meta_full),
+      .read_o       (rq_read),
+      .read_grant_i (!slot_rd_valid_i),
+      .read_addr_o  (rq_read_addr),
+      .read_entry_i (ram_rdata),
+      .head_o       (rq_head_o),
+      .head_valid_o (rq_valid_o),
+      .head_meta_o  (rq_meta_o),
+      .pop_i        (rq_pop_i),
+      .free_o       (rq_free),
+      .free_slot_o  (rq_free_slot),
+      .units_o      (rq_units_o)
+  );
+
+  // Unit RAM read port: die scheduler, requeue, metadata completion, host completion,
+  // then issue. The die scheduler expects its data in the next cycle, so it is never
+  // refused.
+  assign issue_grant = !slot_rd_valid_i && !rq_read && !meta_read && !host_read;
+  assign ram_re = slot_rd_valid_i || rq_read || meta_read || host_read || issue_read;
   always_comb begin
     if (slot_rd_valid_i) begin
       ram_raddr = {slot_rd_i.slot, slot_rd_i.index};
+    end else if (rq_read) begin
+      ram_raddr = rq_read_addr;
     end else if (meta_read) begin
       ram_raddr = meta_read_addr;
     end else if (host_read) begin
@@ -456,9 +481,11 @@ module mw_alloc_slots
       st_retire_q   <= '0;
       st_src_done_q <= '0;
       st_busy_q     <= '0;
+      st_requeue_q  <= '0;
     end else begin
       free_count_q <= free_count_q - FreeCountWidth'(claim_i) + FreeCountWidth'(meta_free) +
-                      FreeCountWidth'(host_free) + FreeCountWidth'(fill_discard);
+                      FreeCountWidth'(host_free) + FreeCountWidth'(fill_discard) +
+                      FreeCountWidth'(rq_free);
 
       // Open a program, a parity-only program or a dummy close
       if (claim_i) begin
@@ -477,6 +504,7 @@ module mw_alloc_slots
         st_retire_q[slot_i]   <= 1'b0;
         st_src_done_q[slot_i] <= 1'b0;
         st_busy_q[slot_i]     <= 1'b0;
+        st_requeue_q[slot_i]  <= 1'b0;
       end
       if (place_i) begin
         st_ndata_q[place_slot_i] <= place_count_i;
@@ -518,6 +546,17 @@ module mw_alloc_slots
       if (fill_discard) begin
         slot_free_q[fill_discard_slot] <= 1'b1;
       end
+
+      // Failed programs wait in the requeue until their last unit is taken
+      if (meta_rq_push) begin
+        st_requeue_q[meta_rq_slot] <= 1'b1;
+      end
+      if (host_rq_push) begin
+        st_requeue_q[host_rq_slot] <= 1'b1;
+      end
+      if (rq_free) begin
+        slot_free_q[rq_free_slot] <= 1'b1;
+      end
     end
   end
 
@@ -533,6 +572,11 @@ module mw_alloc_slots
   `MW_ASSERT(a_meta_no_update, !meta_upd_valid)
   `MW_ASSERT(a_host_no_meta_done, !host_meta_done_valid)
   `MW_ASSERT(a_free_distinct, !(meta_free && host_free && (meta_free_slot == host_free_slot)))
+  `MW_ASSERT(a_rq_one_push, !(meta_rq_push && host_rq_push))
+  `MW_ASSERT(a_rq_free_held, rq_free |-> (st_requeue_q[rq_free_slot] && !slot_free_q[rq_free_slot]))
+  `MW_ASSERT(
+      a_rq_free_distinct,
+      rq_free |-> !((meta_free && (meta_free_slot == rq_free_slot)) || (host_free && (host_free_slot == rq_free_slot))))
   `MW_ASSERT(a_prog_done_busy, prog_done_valid_i |-> !slot_free_q[prog_done_i.slot])
   `MW_ASSERT(a_src_done_busy, par_src_done_valid_i |-> !slot_free_q[par_src_done_slot_i])
   // The unit RAMs leave a read of the word being written undefined

@@ -1855,15 +1855,15 @@ module tb_alloc;
     begin
       longint start;
       start = longint'(cycle);
-      while (u_dut.u_intake.u_requeue.count_q == 0 || u_dut.gate_ok[0]) begin
+      while (u_dut.rq_units[0] == 0 || u_dut.gate_ok[0]) begin
         @(negedge clk);
         if (longint'(cycle) > start + 40000) begin
           $fatal(1, "no requeued unit waited for the journal (%0d requeued, gate %0d)",
-                 u_dut.u_intake.u_requeue.count_q, u_dut.gate_ok[0]);
+                 u_dut.rq_units[0], u_dut.gate_ok[0]);
         end
       end
       $display("tb_alloc: %0d units requeued to superblock %0d, open record not durable",
-               u_dut.u_intake.u_requeue.count_q, u_dut.u_stream.cur_sb_q[0]);
+               u_dut.rq_units[0], u_dut.u_stream.cur_sb_q[0]);
     end
     meta_must_complete(8, 20000, "while requeued units waited for the journal");
 
@@ -1873,7 +1873,7 @@ module tb_alloc;
     if (fail_meta) begin
       $fatal(1, "no metadata program failed behind the requeued host units");
     end
-    if (u_dut.u_intake.u_requeue.count_q == 0 || u_dut.gate_ok[0]) begin
+    if (u_dut.rq_units[0] == 0 || u_dut.gate_ok[0]) begin
       $fatal(1, "journal gate opened with the durable pointer held");
     end
     durable_hold = 1'b0;
@@ -1904,9 +1904,9 @@ module tb_alloc;
         end
       end
       // Units of a failed program wait in the requeue queue for a superblock
-      if (meta_pending.size() != 1 + int'(u_dut.u_intake.u_requeue_meta.count_q) || meta_wr_ready) begin
+      if (meta_pending.size() != 1 + int'(u_dut.rq_units[1]) || meta_wr_ready) begin
         $fatal(1, "%0d metadata units outstanding after the range ran out, %0d requeued",
-               meta_pending.size(), u_dut.u_intake.u_requeue_meta.count_q);
+               meta_pending.size(), u_dut.rq_units[1]);
       end
       for (int sb = MetaFirst; sb <= MetaLast; sb++) begin
         if ((count_ones(sb_mask[sb]) < MetaMinMembers) == meta_progs.exists(sb)) begin
