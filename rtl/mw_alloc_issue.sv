@@ -61,7 +61,6 @@ module mw_alloc_issue
 
   localparam int unsigned SlotShift = $clog2(UnitsPerPlanePage * UnitBytes);
   localparam int unsigned UnitShift = $clog2(UnitBytes);
-  localparam int unsigned CountWidth = ProgSlotWidth + 1;
 
   typedef enum logic [1:0] {
     IssueIdle,
@@ -73,47 +72,63 @@ module mw_alloc_issue
   // Program queues: assembled programs, then programs ready for the die scheduler
   // ---------------------------------------------------------------------------
 
-  logic [ NumProgSlots-1:0][ProgSlotWidth-1:0] issue_mem_q;
-  logic [ProgSlotWidth-1:0]                    issue_wr_q;
-  logic [ProgSlotWidth-1:0]                    issue_rd_q;
-  logic [   CountWidth-1:0]                    issue_count_q;
+  // A slot waits in at most one of the two queues, so both link their slots
+  // through one table of next slots
+  logic [ NumProgSlots-1:0][ProgSlotWidth-1:0] link_q;
+  logic                                        issue_valid_q;
+  logic [ProgSlotWidth-1:0]                    issue_head_q;
+  logic [ProgSlotWidth-1:0]                    issue_tail_q;
   logic                                        issue_pop;
-
-  logic [ NumProgSlots-1:0][ProgSlotWidth-1:0] ready_mem_q;
-  logic [ProgSlotWidth-1:0]                    ready_wr_q;
-  logic [ProgSlotWidth-1:0]                    ready_rd_q;
-  logic [   CountWidth-1:0]                    ready_count_q;
+  logic                                        issue_last;
+  logic                                        ready_valid_q;
+  logic [ProgSlotWidth-1:0]                    ready_head_q;
+  logic [ProgSlotWidth-1:0]                    ready_tail_q;
   logic                                        ready_push;
   logic [ProgSlotWidth-1:0]                    ready_push_slot;
   logic                                        ready_pop;
+  logic                                        ready_last;
+
+  assign issue_last = (issue_head_q == issue_tail_q);
+  assign ready_last = (ready_head_q == ready_tail_q);
+
+  always_ff @(posedge clk_i) begin
+    if (push_i && issue_valid_q) begin
+      link_q[issue_tail_q] <= push_slot_i;
+    end
+    if (ready_push && ready_valid_q) begin
+      link_q[ready_tail_q] <= ready_push_slot;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_mem_q   <= '0;
-      issue_wr_q    <= '0;
-      issue_rd_q    <= '0;
-      issue_count_q <= '0;
-      ready_mem_q   <= '0;
-      ready_wr_q    <= '0;
-      ready_rd_q    <= '0;
-      ready_count_q <= '0;
+      issue_valid_q <= 1'b0;
+      issue_head_q  <= '0;
+      issue_tail_q  <= '0;
+      ready_valid_q <= 1'b0;
+      ready_head_q  <= '0;
+      ready_tail_q  <= '0;
     end else begin
+      // Append at the tail, take from the head
+      issue_valid_q <= (issue_valid_q && !(issue_pop && issue_last)) || push_i;
       if (push_i) begin
-        issue_mem_q[issue_wr_q] <= push_slot_i;
-        issue_wr_q <= issue_wr_q + 1'b1;
+        issue_tail_q <= push_slot_i;
       end
-      if (issue_pop) begin
-        issue_rd_q <= issue_rd_q + 1'b1;
+      if (!issue_valid_q || (issue_pop && issue_last)) begin
+        issue_head_q <= push_slot_i;
+      end else if (issue_pop) begin
+        issue_head_q <= link_q[issue_head_q];
       end
-      issue_count_q <= issue_count_q + CountWidth'(push_i) - CountWidth'(issue_pop);
+
+      ready_valid_q <= (ready_valid_q && !(ready_pop && ready_last)) || ready_push;
       if (ready_push) begin
-        ready_mem_q[ready_wr_q] <= ready_push_slot;
-        ready_wr_q <= ready_wr_q + 1'b1;
+        ready_tail_q <= ready_push_slot;
       end
-      if (ready_pop) begin
-        ready_rd_q <= ready_rd_q + 1'b1;
+      if (!ready_valid_q || (ready_pop && ready_last)) begin
+        ready_head_q <= ready_push_slot;
+      end else if (ready_pop) begin
+        ready_head_q <= link_q[ready_head_q];
       end
-      ready_count_q <= ready_count_q + CountWidth'(ready_push) - CountWidth'(ready_pop);
     end
   end
 
@@ -122,8 +137,8 @@ module mw_alloc_issue
   logic                          prog_valid_q;
   logic      [ProgSlotWidth-1:0] ready_head;
 
-  assign ready_head = ready_mem_q[ready_rd_q];
-  assign ready_pop  = (ready_count_q != '0) && (!prog_valid_q || prog_ready_i);
+  assign ready_head = ready_head_q;
+  assign ready_pop  = ready_valid_q && (!prog_valid_q || prog_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,7 +181,7 @@ module mw_alloc_issue
   logic                                  fill_push;
   logic                                  sources_sent;
 
-  assign issue_pop = (issue_state_q == IssueIdle) && (issue_count_q != '0);
+  assign issue_pop = (issue_state_q == IssueIdle) && issue_valid_q;
   assign read_o = (issue_state_q == IssueSrc) && (issue_j_q != ndata_i[issue_slot_q]) &&
                   !issue_inflight_q && !par_src_valid_q;
   assign read_addr_o = {issue_slot_q, issue_j_q[ProgUnitIdxWidth-1:0]};
@@ -219,7 +234,7 @@ module mw_alloc_issue
       unique case (issue_state_q)
         IssueIdle: begin
           if (issue_pop) begin
-            issue_slot_q  <= issue_mem_q[issue_rd_q];
+            issue_slot_q  <= issue_head_q;
             issue_j_q     <= '0;
             issue_state_q <= IssueSrc;
           end
@@ -298,8 +313,31 @@ module mw_alloc_issue
   `MW_ASSERT_HANDSHAKE(a_prog_hs, prog_valid_o, prog_ready_i, prog_o)
   `MW_ASSERT_HANDSHAKE(a_par_src_hs, par_src_valid_o, par_src_ready_i, par_src_o)
   `MW_ASSERT_HANDSHAKE(a_par_close_hs, par_close_valid_o, par_close_ready_i, par_close_o)
-  `MW_ASSERT(a_issue_room, push_i |-> (issue_count_q != CountWidth'(NumProgSlots)))
-  `MW_ASSERT(a_ready_room, ready_push |-> (ready_count_q != CountWidth'(NumProgSlots)))
+  // Every queued slot is in one queue once
+  logic [NumProgSlots-1:0] queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      if (issue_pop) begin
+        queued_q[issue_head_q] <= 1'b0;
+      end
+      if (ready_pop) begin
+        queued_q[ready_head_q] <= 1'b0;
+      end
+      if (push_i) begin
+        queued_q[push_slot_i] <= 1'b1;
+      end
+      if (ready_push) begin
+        queued_q[ready_push_slot] <= 1'b1;
+      end
+    end
+  end
+
+  `MW_ASSERT(a_issue_once, push_i |-> !queued_q[push_slot_i])
+  `MW_ASSERT(a_ready_once, ready_push |-> !queued_q[ready_push_slot])
+  `MW_ASSERT(a_push_distinct, !(push_i && ready_push && (push_slot_i == ready_push_slot)))
   `MW_ASSERT(a_fill_single, close_done_valid_i |-> !fill_valid_q)
   `MW_ASSERT(a_close_done_acc,
              close_done_valid_i |-> (close_done_i.acc == acc_i[close_done_i.slot]))

@@ -156,106 +156,117 @@ module mw_alloc_stream
     acc_busy_d = acc_busy_q;
     room_d = room_q;
 
-    // Age of the program being assembled
-    // A held stream restarts its count every cycle, so it pads PAD_TIMEOUT
-    // cycles after the hold ends.
+    // Each stream updates from its own registers when an action names it, so no
+    // register is read through the stream index
     for (int s = 0; s < NumStreams; s++) begin
+      logic act;
+      logic opened;
+      act = (act_stream_i == StreamWidth'(s));
+      opened = open_done_i && (open_stream_i == StreamWidth'(s));
+
+      // Age the program being assembled
+      // A held stream restarts its count every cycle, so it pads PAD_TIMEOUT
+      // cycles after the hold ends.
       if (pad_hold_i[s]) begin
         prog_age_d[s] = '0;
       end else if (prog_open_q[s] && (prog_age_q[s] != '1)) begin
         prog_age_d[s] = prog_age_q[s] + 1'b1;
       end
-    end
 
-    if (in_valid_i) begin
-      used_d[in_stream_i] = 1'b1;
-    end
-
-    // Unit or pad at the cursor
-    if (unit_write_i) begin
-      prog_open_d[act_stream_i]  = 1'b1;
-      prog_slot_d[act_stream_i]  = act_slot_i;
-      prog_count_d[act_stream_i] = act_j_i + 1'b1;
-      room_d[act_stream_i]       = room_q[act_stream_i] - 1'b1;
-      if (!prog_open_q[act_stream_i]) begin
-        prog_age_d[act_stream_i] = '0;
+      if (in_valid_i && (in_stream_i == StreamWidth'(s))) begin
+        used_d[s] = 1'b1;
       end
-    end
 
-    // Advance the cursor past a finished die program
-    if (prog_push_i) begin
-      prog_open_d[act_stream_i]  = 1'b0;
-      prog_count_d[act_stream_i] = '0;
-      empty_push_d[act_stream_i] = 1'b0;
-      if (act_is_last_i) begin
-        acc_valid_d[act_stream_i] = 1'b0;
-        cur_k_d[act_stream_i] = cur_first_q[act_stream_i];
-        cur_page_d[act_stream_i] = cur_page_q[act_stream_i] + 1'b1;
-        if (sb_end_i) begin
-          cur_valid_d[act_stream_i] = next_valid_q[act_stream_i];
-        end
-      end else begin
-        cur_k_d[act_stream_i] = act_next_k_i;
-        if ((act_next_k_i == cur_last_q[act_stream_i]) && (act_next_planes_i != 2'b11)) begin
-          empty_push_d[act_stream_i] = 1'b1;
+      // Write a unit or pad at the cursor
+      if (unit_write_i && act) begin
+        prog_open_d[s]  = 1'b1;
+        prog_slot_d[s]  = act_slot_i;
+        prog_count_d[s] = act_j_i + 1'b1;
+        room_d[s]       = room_q[s] - 1'b1;
+        if (!prog_open_q[s]) begin
+          prog_age_d[s] = '0;
         end
       end
-    end
 
-    // Abandon the superblock of a failed program
-    if (abandon_i) begin
-      abandon_d[act_stream_i] = 1'b0;
-      if (abandon_current_i) begin
-        prog_open_d[act_stream_i]  = 1'b0;
-        prog_count_d[act_stream_i] = '0;
-        empty_push_d[act_stream_i] = 1'b0;
-        acc_valid_d[act_stream_i]  = 1'b0;
-        cur_valid_d[act_stream_i]  = next_valid_q[act_stream_i];
+      // Advance the cursor past a finished die program
+      if (prog_push_i && act) begin
+        prog_open_d[s]  = 1'b0;
+        prog_count_d[s] = '0;
+        empty_push_d[s] = 1'b0;
+        if (act_is_last_i) begin
+          acc_valid_d[s] = 1'b0;
+          cur_k_d[s] = cur_first_q[s];
+          cur_page_d[s] = cur_page_q[s] + 1'b1;
+          if (sb_end_i) begin
+            cur_valid_d[s] = next_valid_q[s];
+          end
+        end else begin
+          cur_k_d[s] = act_next_k_i;
+          if ((act_next_k_i == cur_last_q[s]) && (act_next_planes_i != 2'b11)) begin
+            empty_push_d[s] = 1'b1;
+          end
+        end
       end
-    end
 
-    // Move to the superblock opened ahead
-    if ((sb_end_i || (abandon_i && abandon_current_i)) && next_valid_q[act_stream_i]) begin
-      next_valid_d[act_stream_i] = 1'b0;
-      cur_sb_d[act_stream_i] = next_sb_q[act_stream_i];
-      cur_mask_d[act_stream_i] = next_mask_q[act_stream_i];
-      cur_first_d[act_stream_i] = next_first_q[act_stream_i];
-      cur_last_d[act_stream_i] = next_last_q[act_stream_i];
-      cur_k_d[act_stream_i] = next_first_q[act_stream_i];
-      cur_page_d[act_stream_i] = '0;
-      cur_seq_d[act_stream_i] = next_seq_q[act_stream_i];
-      cur_capacity_d[act_stream_i] = next_capacity_q[act_stream_i];
-      room_d[act_stream_i] = next_capacity_q[act_stream_i];
-    end
-
-    // Install a newly opened superblock
-    if (open_done_i) begin
-      if (!cur_valid_d[open_stream_i]) begin
-        cur_valid_d[open_stream_i] = 1'b1;
-        cur_sb_d[open_stream_i] = open_sb_i;
-        cur_mask_d[open_stream_i] = open_mask_i;
-        cur_first_d[open_stream_i] = open_first_i;
-        cur_last_d[open_stream_i] = open_last_i;
-        cur_k_d[open_stream_i] = open_first_i;
-        cur_page_d[open_stream_i] = '0;
-        cur_seq_d[open_stream_i] = open_seq_i;
-        cur_capacity_d[open_stream_i] = open_capacity_i;
-        room_d[open_stream_i] = open_capacity_i;
-      end else begin
-        next_valid_d[open_stream_i] = 1'b1;
-        next_sb_d[open_stream_i] = open_sb_i;
-        next_mask_d[open_stream_i] = open_mask_i;
-        next_first_d[open_stream_i] = open_first_i;
-        next_last_d[open_stream_i] = open_last_i;
-        next_seq_d[open_stream_i] = open_seq_i;
-        next_capacity_d[open_stream_i] = open_capacity_i;
+      // Abandon the superblock of a failed program
+      if (abandon_i && act) begin
+        abandon_d[s] = 1'b0;
+        if (abandon_current_i) begin
+          prog_open_d[s]  = 1'b0;
+          prog_count_d[s] = '0;
+          empty_push_d[s] = 1'b0;
+          acc_valid_d[s]  = 1'b0;
+          cur_valid_d[s]  = next_valid_q[s];
+        end
       end
-    end
 
-    // Retire request from a failed program
-    if (retire_i) begin
-      abandon_d[retire_stream_i] = 1'b1;
-      abandon_sb_d[retire_stream_i] = retire_sb_i;
+      // Move to the superblock opened ahead
+      if ((sb_end_i || (abandon_i && abandon_current_i)) && act && next_valid_q[s]) begin
+        next_valid_d[s] = 1'b0;
+        cur_sb_d[s] = next_sb_q[s];
+        cur_mask_d[s] = next_mask_q[s];
+        cur_first_d[s] = next_first_q[s];
+        cur_last_d[s] = next_last_q[s];
+        cur_k_d[s] = next_first_q[s];
+        cur_page_d[s] = '0;
+        cur_seq_d[s] = next_seq_q[s];
+        cur_capacity_d[s] = next_capacity_q[s];
+        room_d[s] = next_capacity_q[s];
+      end
+
+      // Install a newly opened superblock
+      if (opened && !cur_valid_d[s]) begin
+        cur_valid_d[s] = 1'b1;
+        cur_sb_d[s] = open_sb_i;
+        cur_mask_d[s] = open_mask_i;
+        cur_first_d[s] = open_first_i;
+        cur_last_d[s] = open_last_i;
+        cur_k_d[s] = open_first_i;
+        cur_page_d[s] = '0;
+        cur_seq_d[s] = open_seq_i;
+        cur_capacity_d[s] = open_capacity_i;
+        room_d[s] = open_capacity_i;
+      end else if (opened) begin
+        next_valid_d[s] = 1'b1;
+        next_sb_d[s] = open_sb_i;
+        next_mask_d[s] = open_mask_i;
+        next_first_d[s] = open_first_i;
+        next_last_d[s] = open_last_i;
+        next_seq_d[s] = open_seq_i;
+        next_capacity_d[s] = open_capacity_i;
+      end
+
+      // Take a retire request from a failed program
+      if (retire_i && (retire_stream_i == StreamWidth'(s))) begin
+        abandon_d[s] = 1'b1;
+        abandon_sb_d[s] = retire_sb_i;
+      end
+
+      // Hand a free accumulator to the stream
+      if (acc_grant && (acc_grant_stream == StreamWidth'(s))) begin
+        acc_valid_d[s] = 1'b1;
+        acc_d[s] = acc_grant_acc;
+      end
     end
 
     // Accumulator turnover
@@ -263,8 +274,6 @@ module mw_alloc_stream
       acc_busy_d[close_done_acc_i] = 1'b0;
     end
     if (acc_grant) begin
-      acc_valid_d[acc_grant_stream] = 1'b1;
-      acc_d[acc_grant_stream] = acc_grant_acc;
       acc_busy_d[acc_grant_acc] = 1'b1;
     end
   end
