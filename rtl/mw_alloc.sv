@@ -442,18 +442,17 @@ module mw_alloc
   logic [        NumStreams-1:0][         MaxPlanes-1:0] stream_planes;
   logic [        NumStreams-1:0]                         stream_is_last;
   logic [        NumStreams-1:0][ProgUnitCountWidth-1:0] stream_cap;
-  logic [        NumStreams-1:0][            KWidth-1:0] stream_next_k;
-  logic [        NumStreams-1:0][         MaxPlanes-1:0] stream_next_planes;
 
   mw_alloc_stripe u_stripe (
       .mask_i       (cur_mask_q),
       .k_i          (cur_k_q),
       .last_i       (cur_last_q),
+      .select_i     (act_stream),
       .planes_o     (stream_planes),
       .is_last_o    (stream_is_last),
       .cap_o        (stream_cap),
-      .next_k_o     (stream_next_k),
-      .next_planes_o(stream_next_planes)
+      .next_k_o     (act_next_k),
+      .next_planes_o(act_next_planes)
   );
 
   assign act_stream = special_valid ? special_stream : in_unit.stream;
@@ -465,8 +464,6 @@ module mw_alloc
   assign act_slot = prog_open_q[act_stream] ? prog_slot_q[act_stream] : alloc_slot;
   assign act_part = stream_part(act_stream);
   assign act_slot_ok = (act_stream == MetaStream) ? slot_avail : slot_avail_host;
-  assign act_next_k = stream_next_k[act_stream];
-  assign act_next_planes = stream_next_planes[act_stream];
 
   // Unit placement conditions
   logic pad;

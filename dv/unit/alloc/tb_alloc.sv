@@ -1845,6 +1845,15 @@ module tb_alloc;
     end
     send_host(0, 0);
     drain_all();
+
+    // Start in a superblock with rows left and none opened ahead. A failure in the
+    // last row could move the units to a superblock whose record is already durable.
+    while (u_dut.u_stream.next_valid_q[0] || (int'(u_dut.u_stream.cur_page_q[0]) >= Pages - 2)) begin
+      send_host(0, 0);
+      drain_all();
+    end
+    $display("tb_alloc: stream 0 at page %0d of superblock %0d", u_dut.u_stream.cur_page_q[0],
+             u_dut.u_stream.cur_sb_q[0]);
     durable_hold = 1'b1;
     fail_stream = 0;
     fork
