@@ -338,18 +338,22 @@ module mw_alloc
   // Unit intake
   // ---------------------------------------------------------------------------
 
-  logic                         in_valid;
-  alloc_unit_t                  in_unit;
-  logic                         in_host;
-  logic                         rq_push;
-  alloc_unit_t                  rq_push_unit;
-  logic                         rq_full;
-  logic                         rq_meta_full;
-  logic        [NumStreams-1:0] stream_consume;
-  logic                         in_consume;
-  logic                         place;
-  logic                         act_part;
-  logic                         reloc_done;
+  logic                                               in_valid;
+  alloc_unit_t                                        in_unit;
+  logic                                               in_host;
+  alloc_unit_t                                        rq_head;
+  logic                                               rq_valid;
+  logic                                               rq_meta;
+  logic                                               rq_pop;
+  // Units waiting in the requeue, host then metadata, for the testbench
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [           1:0][ProgUnitCountWidth:0] rq_units;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [NumStreams-1:0]                       stream_consume;
+  logic                                               in_consume;
+  logic                                               place;
+  logic                                               act_part;
+  logic                                               reloc_done;
 
   mw_alloc_intake u_intake (
       .clk_i           (clk_i),
@@ -371,10 +375,10 @@ module mw_alloc
       .gc_done_valid_o (gc_done_valid_o),
       .pace_evt_o      (pace_evt_o),
       .pace_hold_i     (pace_hold_i),
-      .rq_push_i       (rq_push),
-      .rq_unit_i       (rq_push_unit),
-      .rq_full_o       (rq_full),
-      .rq_meta_full_o  (rq_meta_full),
+      .rq_head_i       (rq_head),
+      .rq_valid_i      (rq_valid),
+      .rq_meta_i       (rq_meta),
+      .rq_pop_o        (rq_pop),
       .in_valid_o      (in_valid),
       .in_unit_o       (in_unit),
       .in_host_o       (in_host),
@@ -464,18 +468,17 @@ module mw_alloc
   logic [        NumStreams-1:0][         MaxPlanes-1:0] stream_planes;
   logic [        NumStreams-1:0]                         stream_is_last;
   logic [        NumStreams-1:0][ProgUnitCountWidth-1:0] stream_cap;
-  logic [        NumStreams-1:0][            KWidth-1:0] stream_next_k;
-  logic [        NumStreams-1:0][         MaxPlanes-1:0] stream_next_planes;
 
   mw_alloc_stripe u_stripe (
       .mask_i       (cur_mask_q),
       .k_i          (cur_k_q),
       .last_i       (cur_last_q),
+      .select_i     (act_stream),
       .planes_o     (stream_planes),
       .is_last_o    (stream_is_last),
       .cap_o        (stream_cap),
-      .next_k_o     (stream_next_k),
-      .next_planes_o(stream_next_planes)
+      .next_k_o     (act_next_k),
+      .next_planes_o(act_next_planes)
   );
 
   assign act_stream = special_valid ? special_stream : in_unit.stream;
@@ -487,8 +490,6 @@ module mw_alloc
   assign act_slot = prog_open_q[act_stream] ? prog_slot_q[act_stream] : alloc_slot;
   assign act_part = stream_part(act_stream);
   assign act_slot_ok = (act_stream == MetaStream) ? slot_avail : slot_avail_host;
-  assign act_next_k = stream_next_k[act_stream];
-  assign act_next_planes = stream_next_planes[act_stream];
 
   // Unit placement conditions
   logic pad;
@@ -813,14 +814,11 @@ module mw_alloc
       .retire_o              (drain_retire_go),
       .retire_stream_o       (drain_stream),
       .retire_sb_o           (drain_retire_sb),
-      .rq_push_o             (rq_push),
-      .rq_stream_o           (rq_push_unit.stream),
-      .rq_tag_o              (rq_push_unit.tag),
-      .rq_addr_o             (rq_push_unit.addr),
-      .rq_oob_o              (rq_push_unit.oob),
-      .rq_expected_o         (rq_push_unit.expected),
-      .rq_full_i             (rq_full),
-      .rq_meta_full_i        (rq_meta_full),
+      .rq_head_o             (rq_head),
+      .rq_valid_o            (rq_valid),
+      .rq_meta_o             (rq_meta),
+      .rq_pop_i              (rq_pop),
+      .rq_units_o            (rq_units),
       .upd_req_o             (upd_req_o),
       .upd_req_valid_o       (upd_req_valid_o),
       .upd_req_ready_i       (upd_req_ready_i),

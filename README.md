@@ -250,7 +250,7 @@ fix made at the merge to mw_alloc's host floor was not synthesized.
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
 | mw_cmd | 145,903 (150,406 before this release) | 5 | +2.93 ns, none failing | `cfg_i` to the fetch ring head, register to register +3.25 ns | `make synth UNIT=mw_cmd` |
-| mw_alloc | 127,444 (125,111 before this release) | 7 | +1.25 ns, none failing | `cfg_i` to `wr_unit_ready_o` | `make synth UNIT=mw_alloc` |
+| mw_alloc | 96,385 (126,356 before the rework of its requeue, stream update and program queues) | 7 | +1.43 ns, none failing | `cfg_i` to `wr_unit_ready_o`, register to register +5.90 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 144,013 (177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing | `u_lost` to `rd_req_o`, register to register +2.36 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
