@@ -193,20 +193,53 @@ module mw_jrnl_mount_scan
     found_new = intact ? '{oob: rd_done_i.oob, ppa: rd_done_i.ppa} : list_unit;
   end
 
-  mw_fifo #(
-      .T    (found_unit_t),
-      .Depth(FifoDepth)
-  ) u_found (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (intact || list_beat),
-      .data_i (found_new),
-      .pop_i  (fifo_pop),
-      .data_o (fifo_head),
-      .empty_o(fifo_empty),
-      .full_o (fifo_full),
-      .count_o(fifo_count)
-  );
+  // Found queue
+  // The head is read through a one-hot pointer. A binary pointer drives every
+  // bit of all 16 entries and missed the cycle on its fanout alone.
+  localparam int unsigned FifoPtrWidth = $clog2(FifoDepth);
+
+  found_unit_t                      found_q       [FifoDepth];
+  logic        [     FifoDepth-1:0] found_read_q;
+  logic        [  FifoPtrWidth-1:0] found_write_q;
+  logic        [FifoCountWidth-1:0] found_count_q;
+  logic                             found_push;
+
+  assign found_push = intact || list_beat;
+
+  always_ff @(posedge clk_i) begin
+    if (found_push) begin
+      found_q[found_write_q] <= found_new;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      found_read_q  <= FifoDepth'(1);
+      found_write_q <= '0;
+      found_count_q <= '0;
+    end else begin
+      if (found_push) begin
+        found_write_q <= found_write_q + 1'b1;
+      end
+      if (fifo_pop) begin
+        found_read_q <= {found_read_q[FifoDepth-2:0], found_read_q[FifoDepth-1]};
+      end
+      found_count_q <= found_count_q + FifoCountWidth'(found_push) - FifoCountWidth'(fifo_pop);
+    end
+  end
+
+  always_comb begin
+    fifo_head = '0;
+    for (int e = 0; e < FifoDepth; e++) begin
+      if (found_read_q[e]) begin
+        fifo_head = fifo_head | found_q[e];
+      end
+    end
+  end
+
+  assign fifo_empty = (found_count_q == '0);
+  assign fifo_full  = (found_count_q == FifoCountWidth'(FifoDepth));
+  assign fifo_count = found_count_q;
 
   // Track the lowest and highest first sequence of the journal units, in serial order
   logic [JrnlSeqWidth-1:0] low_first_q;
@@ -764,6 +797,8 @@ module mw_jrnl_mount_scan
   `MW_ASSERT_HANDSHAKE(a_w_handshake, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
   `MW_ASSERT(a_done_expected, !(rd_done_valid_i && (open_q == '0)))
   `MW_ASSERT(a_found_room, !((intact || list_beat) && fifo_full))
+  `MW_ASSERT(a_found_onehot, $onehot(found_read_q))
+  `MW_ASSERT(a_found_underflow, !(fifo_pop && fifo_empty))
   `MW_ASSERT(a_r_expected, !(r_fire && (r_ptr_q == alloc_ptr_q)))
   `MW_ASSERT(a_b_expected, !(b_fire && (b_ptr_q == w_ptr_q)))
   `MW_ASSERT(a_ring_bound, (alloc_ptr_q - b_ptr_q) <= (RingPtrWidth + 1)'(RingDepth))
