@@ -481,7 +481,7 @@ module mw_jrnl_mount_scan
     end
   end
 
-  // Count the list entries, and hold the pass until the list is entered
+  // Count the list entries and mark the list pass
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       list_pass_q  <= 1'b0;
