@@ -209,7 +209,7 @@ measured.
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%, which the space bound refuses at the small geometry: STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18% OP, fast die times; the run at 512 superblocks and 7% was not run (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) and meta_prog_fail_cut (counts disagree with the map after the mount) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
-| mount time (plan review R12) | reported | 1,009,446 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 139,457 to 259,137 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
+| mount time (plan review R12) | reported | 1,012,520 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 139,457 to 259,137 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 525 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
@@ -252,7 +252,7 @@ small fixes made at the merge (mw_gc's pad status, mw_alloc's host floor) were n
 | mw_gc | 180,628 (148,664 before this release) | 1 | +1.26 ns, none failing | register to register +3.33 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 175,804 (176,097 before this release) | 0 | -2.34 ns, 26 failing endpoints, all at ports | `cfg_i` to the mount's `mount_axi_req_o` (79 levels), register to register +0.20 ns | `make synth UNIT=mw_jrnl` |
-| mw_jrnl_mount (mount sequencer, scan, loads and recovery directory, after the full-map directory and the registered configuration) | 108,179 | 0 | -0.617 ns, 150 failing endpoints, all register to register from the scan's found queue read pointer (604 loads) to its head register, changed since to a one-hot pointer | `cfg_i` to the configuration registers +2.21 ns, to `axi_req_o` +4.15 ns | `make synth UNIT=mw_jrnl_mount` |
+| mw_jrnl_mount (mount sequencer, scan, loads and recovery directory) | 106,842 (108,179 with a binary read pointer in the scan's found queue, -0.617 ns on its 604 loads) | 0 | +0.775 ns, none failing | register to register the scan's slot merge, 56 levels; `cfg_i` to the configuration registers +2.21 ns and to `axi_req_o` +4.15 ns on the run before | `make synth UNIT=mw_jrnl_mount` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 79,747 | 9 | +1.90 ns, none failing | tag RAM to the statistics output, register to register +3.13 ns | `make synth UNIT=mw_mapc` |
 | mw_die | 351,048 (370,354 before this release) | 16 | +1.79 ns, none failing | `pwr_fail_i` to `slot_rd_o`, 38 levels, register to register +4.70 ns | `make synth UNIT=mw_die` |
@@ -293,7 +293,7 @@ Targets missed or not shown:
 
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (512 superblocks at 7%, die times scaled to one unit per 164 cycles over four dies), was not run, because its fill alone takes about 48 M cycles, and gc_copy_rate_32 (32 dies, unscaled) stopped partway at about one unit per 400 cycles. Both are in `make regress`.
 - Standard cells (400,000 for the whole mw_top). The last flat run of `make synth`, on an earlier tree, read 1,209,723 cells. A run started on this release's starting tree was stopped after 2 h 45 min in ABC without a result. mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, and every other structure of a channel holds less than 4,096 bits, so the RAM wrappers would still map it to flops. mw_gc grew to 180,628 with the space rules.
-- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl missed by 2.34 ns on 26 port paths from `cfg_i` to the mount's DRAM requests (79 levels) on its last whole run. The mount now registers its configuration figures and every read address, and `make synth UNIT=mw_jrnl_mount` times those ports at +2.21 ns and +4.15 ns. mw_jrnl has not been synthesized whole since, and the one-hot read of the scan's found queue has not been synthesized. Hold slack is negative before placement at the SRAM macros.
+- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl missed by 2.34 ns on 26 port paths from `cfg_i` to the mount's DRAM requests (79 levels) on its last whole run. The mount now registers its configuration figures and every read address, and `make synth UNIT=mw_jrnl_mount` meets timing with +0.775 ns. mw_jrnl has not been synthesized whole since. Hold slack is negative before placement at the SRAM macros.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
