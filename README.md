@@ -252,7 +252,7 @@ small fixes made at the merge (mw_gc's pad status, mw_alloc's host floor) were n
 | mw_gc | 180,628 (148,664 before this release) | 1 | +1.26 ns, none failing | register to register +3.33 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 175,804 (176,097 before this release) | 0 | -2.34 ns, 26 failing endpoints, all at ports | `cfg_i` to the mount's `mount_axi_req_o` (79 levels), register to register +0.20 ns | `make synth UNIT=mw_jrnl` |
-| mw_jrnl_mount (mount sequencer, scan, loads and recovery directory) | 106,842 (108,179 with a binary read pointer in the scan's found queue, -0.617 ns on its 604 loads) | 0 | +0.775 ns, none failing | register to register the scan's slot merge, 56 levels; `cfg_i` to the configuration registers +2.21 ns and to `axi_req_o` +4.15 ns on the run before | `make synth UNIT=mw_jrnl_mount` |
+| mw_jrnl_mount (mount sequencer, scan, loads and recovery directory) | 106,842 (108,179 with a binary read pointer in the scan's found queue, -0.617 ns on its 604 loads) | 0 | +0.775 ns, none failing | register to register the scan's slot merge, 56 levels; `cfg_i` to the configuration registers +3.21 ns, to `axi_req_o` +1.12 ns, port to port +4.01 ns | `make synth UNIT=mw_jrnl_mount` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 79,747 | 9 | +1.90 ns, none failing | tag RAM to the statistics output, register to register +3.13 ns | `make synth UNIT=mw_mapc` |
 | mw_die | 351,048 (370,354 before this release) | 16 | +1.79 ns, none failing | `pwr_fail_i` to `slot_rd_o`, 38 levels, register to register +4.70 ns | `make synth UNIT=mw_die` |
