@@ -92,7 +92,7 @@ module mw_cmd
   // Fetch
   logic ram_we;
   logic [TagWidth-1:0] ram_waddr;
-  sq_entry_t ram_wdata;
+  cmd_ctx_t ram_wdata;
   logic head_valid;
   logic [AxiDataWidth-1:0] head;
   logic ds_valid;
@@ -120,7 +120,6 @@ module mw_cmd
       .tag_free_tag_i  (tag_free_tag),
       .ram_we_o        (ram_we),
       .ram_waddr_o     (ram_waddr),
-      .ram_wdata_o     (ram_wdata),
       .head_valid_o    (head_valid),
       .head_o          (head),
       .ds_valid_o      (ds_valid),
@@ -130,30 +129,48 @@ module mw_cmd
   );
 
 
-  // Descriptor RAM, one read port shared by the read and write paths
+  // Context RAM, one read port shared by the read stage, the completion
+  // queue and the write stage, in that order
   logic rd_ram_req;
   logic [TagWidth-1:0] rd_ram_tag;
   logic rd_ram_gnt;
+  logic cp_ram_req;
+  logic [TagWidth-1:0] cp_ram_tag;
+  logic cp_ram_gnt;
   logic wt_ram_req;
   logic [TagWidth-1:0] wt_ram_tag;
   logic wt_ram_gnt;
-  logic [$bits(sq_entry_t)-1:0] ram_rdata_raw;
-  sq_entry_t ram_rdata;
+  logic ram_re;
+  logic [TagWidth-1:0] ram_raddr;
+  logic [$bits(cmd_ctx_t)-1:0] ram_rdata_raw;
+  cmd_ctx_t ram_rdata;
 
   assign rd_ram_gnt = rd_ram_req;
-  assign wt_ram_gnt = wt_ram_req && !rd_ram_req;
-  assign ram_rdata  = sq_entry_t'(ram_rdata_raw);
+  assign cp_ram_gnt = cp_ram_req && !rd_ram_req;
+  assign wt_ram_gnt = wt_ram_req && !rd_ram_req && !cp_ram_req;
+  assign ram_re     = rd_ram_req || cp_ram_req || wt_ram_req;
+  assign ram_rdata  = cmd_ctx_t'(ram_rdata_raw);
+
+  always_comb begin
+    if (rd_ram_req) begin
+      ram_raddr = rd_ram_tag;
+    end else if (cp_ram_req) begin
+      ram_raddr = cp_ram_tag;
+    end else begin
+      ram_raddr = wt_ram_tag;
+    end
+  end
 
   mw_ram_1r1w #(
       .Depth(NumTags),
-      .Width($bits(sq_entry_t))
-  ) u_desc_ram (
+      .Width($bits(cmd_ctx_t))
+  ) u_ctx_ram (
       .clk_i  (clk_i),
       .we_i   (ram_we),
       .waddr_i(ram_waddr),
       .wdata_i(ram_wdata),
-      .re_i   (rd_ram_req || wt_ram_req),
-      .raddr_i(rd_ram_req ? rd_ram_tag : wt_ram_tag),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
       .rdata_o(ram_rdata_raw)
   );
 
@@ -165,10 +182,6 @@ module mw_cmd
   logic dec_write;
   logic dec_trim;
   logic dec_flush;
-  logic [15:0] dec_cid;
-  logic dec_part;
-  logic [LbaWidth:0] dec_start;
-  logic [LbaWidth:0] dec_end;
   logic [UnitCountWidth-1:0] dec_units;
   logic read_valid;
   logic [TagWidth-1:0] read_tag;
@@ -187,6 +200,7 @@ module mw_cmd
       .ds_tag_i          (ds_tag),
       .ds_desc_i         (ds_desc),
       .ds_lookup_addr_i  (ds_lookup_addr),
+      .ctx_o             (ram_wdata),
       .part_wptr_o       (part_wptr_o),
       .wptr_raise_i      (wptr_raise_i),
       .wptr_raise_part_i (wptr_raise_part_i),
@@ -204,10 +218,6 @@ module mw_cmd
       .dec_write_o       (dec_write),
       .dec_trim_o        (dec_trim),
       .dec_flush_o       (dec_flush),
-      .dec_cid_o         (dec_cid),
-      .dec_part_o        (dec_part),
-      .dec_start_o       (dec_start),
-      .dec_end_o         (dec_end),
       .dec_units_o       (dec_units)
   );
 
@@ -236,7 +246,6 @@ module mw_cmd
       .dec_valid_i       (dec_valid),
       .dec_tag_i         (dec_tag),
       .dec_status_i      (dec_status),
-      .dec_cid_i         (dec_cid),
       .dec_counted_i     (dec_counted),
       .dec_read_i        (dec_read),
       .dec_count_i       (dec_count),
@@ -252,6 +261,10 @@ module mw_cmd
       .lost_tag_i        (lost_tag),
       .flush_done_i      (flush_done),
       .flush_done_tag_i  (flush_done_tag),
+      .ram_req_o         (cp_ram_req),
+      .ram_tag_o         (cp_ram_tag),
+      .ram_gnt_i         (cp_ram_gnt),
+      .ram_rdata_i       (ram_rdata),
       .comp_valid_o      (comp_valid),
       .comp_tag_o        (comp_tag),
       .comp_cid_o        (comp_cid),
@@ -321,9 +334,6 @@ module mw_cmd
       .dec_write_i     (dec_write),
       .dec_trim_i      (dec_trim),
       .dec_tag_i       (dec_tag),
-      .dec_part_i      (dec_part),
-      .dec_start_i     (dec_start),
-      .dec_end_i       (dec_end),
       .tag_free_i      (tag_free),
       .tag_free_tag_i  (tag_free_tag),
       .ram_req_o       (wt_ram_req),
@@ -386,10 +396,8 @@ module mw_cmd
       .zero_done_tag_o(zero_done_tag)
   );
 
-  `MW_ASSERT(OneReadPortUser, !(rd_ram_gnt && wt_ram_gnt))
-  `MW_ASSERT(
-      DescriptorNotOverwrittenWhileRead,
-      (ram_we && (rd_ram_gnt || wt_ram_gnt)) |-> (ram_waddr != (rd_ram_gnt ? rd_ram_tag : wt_ram_tag)))
+  `MW_ASSERT(OneReadPortUser, $countones({rd_ram_gnt, cp_ram_gnt, wt_ram_gnt}) <= 1)
+  `MW_ASSERT(ContextNotOverwrittenWhileRead, (ram_we && ram_re) |-> (ram_waddr != ram_raddr))
   `MW_ASSERT(NoResponseBeforeAccept, (axi_rsp_i.r_valid || axi_rsp_i.b_valid) |-> accept_q)
   `MW_ASSERT_KNOWN(CqEventKnown, cq_event_o)
   `MW_ASSERT_KNOWN(FlushReqKnown, flush_req_o)

@@ -15,6 +15,9 @@ module mw_cmd_decode
     input sq_entry_t                    ds_desc_i,
     input logic      [   AddrWidth-1:0] ds_lookup_addr_i,
 
+    // Context word stored with the descriptor
+    output cmd_ctx_t ctx_o,
+
     // Write pointers, raised by a mount
     output logic [       1:0][LbaWidth:0] part_wptr_o,
     input  logic                          wptr_raise_i,
@@ -37,10 +40,6 @@ module mw_cmd_decode
     output logic                         dec_write_o,
     output logic                         dec_trim_o,
     output logic                         dec_flush_o,
-    output logic    [              15:0] dec_cid_o,
-    output logic                         dec_part_o,
-    output logic    [        LbaWidth:0] dec_start_o,
-    output logic    [        LbaWidth:0] dec_end_o,
     output logic    [UnitCountWidth-1:0] dec_units_o
 );
 
@@ -91,7 +90,6 @@ module mw_cmd_decode
     end
   end
 
-  logic [32:0] end_q;
   logic part_off_q;
   logic past_capacity_q;
   logic seq_part_q;
@@ -100,7 +98,6 @@ module mw_cmd_decode
 
   always_ff @(posedge clk_i) begin
     if (head_valid_i) begin
-      end_q           <= head_end;
       part_off_q      <= head_part_off;
       past_capacity_q <= head_past_capacity;
       seq_part_q      <= head_seq_part;
@@ -185,6 +182,18 @@ module mw_cmd_decode
     end
   end
 
+  // Build the context word
+  always_comb begin
+    ctx_o.cid      = desc.cid;
+    ctx_o.status   = status;
+    ctx_o.part     = desc.part;
+    ctx_o.hint     = desc.hint;
+    ctx_o.lba      = desc.lba[LbaWidth-1:0];
+    ctx_o.units    = desc.units[UnitCountWidth-1:0];
+    ctx_o.lookups  = lookups_q;
+    ctx_o.buf_unit = desc.buf_addr[AddrWidth-1:12];
+  end
+
   // Hand a READ to the read stage at once, with the second beat's checks alone
   logic tail_clean;
 
@@ -206,10 +215,6 @@ module mw_cmd_decode
   logic dec_write_q;
   logic dec_trim_q;
   logic dec_flush_q;
-  logic [15:0] dec_cid_q;
-  logic dec_part_q;
-  logic [LbaWidth:0] dec_start_q;
-  logic [LbaWidth:0] dec_end_q;
   logic [UnitCountWidth-1:0] dec_units_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -232,10 +237,6 @@ module mw_cmd_decode
     if (ds_valid_i) begin
       dec_tag_q    <= ds_tag_i;
       dec_status_q <= status;
-      dec_cid_q    <= desc.cid;
-      dec_part_q   <= desc.part;
-      dec_start_q  <= desc.lba[LbaWidth:0];
-      dec_end_q    <= end_q[LbaWidth:0];
       dec_units_q  <= desc.units[UnitCountWidth-1:0];
     end
   end
@@ -252,17 +253,14 @@ module mw_cmd_decode
   assign dec_write_o   = dec_write_q;
   assign dec_trim_o    = dec_trim_q;
   assign dec_flush_o   = dec_flush_q;
-  assign dec_cid_o     = dec_cid_q;
-  assign dec_part_o    = dec_part_q;
-  assign dec_start_o   = dec_start_q;
-  assign dec_end_o     = dec_end_q;
   assign dec_units_o   = dec_units_q;
 
   `MW_ASSERT_KNOWN(DecodeValidKnown, ds_valid_i)
   `MW_ASSERT(LookupsWithinUnits, (ok && is_read) |-> (lookups_q <= desc.units[UnitCountWidth-1:0]))
   `MW_ASSERT(EarlyReadMatchesDecode, read_valid_o == (ok && is_read))
   `MW_ASSERT(NoRaiseInsideDescriptor, wptr_raise_i |-> !(head_valid_i || ds_valid_i))
-  `MW_ASSERT(AcceptedRangeFits,
-             (ok && has_range) |-> (end_q <= 33'(cfg_i.part[desc.part].capacity)))
+  `MW_ASSERT(
+      AcceptedRangeFits,
+      (ok && has_range) |-> (({1'b0, desc.lba} + {1'b0, desc.units}) <= 33'(cfg_i.part[desc.part].capacity)))
 
 endmodule

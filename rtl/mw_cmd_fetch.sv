@@ -23,10 +23,9 @@ module mw_cmd_fetch
     input logic                tag_free_i,
     input logic [TagWidth-1:0] tag_free_tag_i,
 
-    // Descriptor RAM write
-    output logic                     ram_we_o,
-    output logic      [TagWidth-1:0] ram_waddr_o,
-    output sq_entry_t                ram_wdata_o,
+    // Context RAM write
+    output logic                ram_we_o,
+    output logic [TagWidth-1:0] ram_waddr_o,
 
     // Decode stage
     output logic                         head_valid_o,
@@ -223,7 +222,6 @@ module mw_cmd_fetch
 
   assign ram_we_o         = beat1;
   assign ram_waddr_o      = tag_head;
-  assign ram_wdata_o      = sq_entry_t'({r_i.data, beat0_q});
 
   assign sq_head_o        = sq_arrived_q;
   assign ar_o             = ar_q;

@@ -31,7 +31,6 @@ module mw_cmd_flush
   // decoded in, so a FLUSH waits only on its own epoch because earlier
   // epochs drained before the previous FLUSH passed.
   localparam int unsigned EpochWidth = TagWidth + 1;
-  localparam int unsigned QueueWidth = TagWidth + EpochWidth;
   localparam int unsigned DurableDepth = 8;
   localparam int unsigned DurableWidth = TagWidth + JrnlSeqWidth;
 
@@ -63,22 +62,23 @@ module mw_cmd_flush
     end
   end
 
-  // Waiting FLUSH commands
+  // Waiting FLUSH commands. Their epochs follow each other, so the head's
+  // epoch is counted rather than stored.
   logic fq_pop;
   logic fq_empty;
   logic fq_full;
-  logic [QueueWidth-1:0] fq_head;
+  logic [TagWidth-1:0] fq_head;
   logic [TagWidth:0] fq_count;
-  logic [EpochWidth-1:0] head_epoch;
+  logic [EpochWidth-1:0] head_epoch_q;
 
   mw_fifo #(
       .Depth(NumTags),
-      .Width(QueueWidth)
+      .Width(TagWidth)
   ) u_flush_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (dec_flush_i),
-      .data_i ({dec_tag_i, epoch_q}),
+      .data_i (dec_tag_i),
       .pop_i  (fq_pop),
       .data_o (fq_head),
       .empty_o(fq_empty),
@@ -86,7 +86,13 @@ module mw_cmd_flush
       .count_o(fq_count)
   );
 
-  assign head_epoch = fq_head[EpochWidth-1:0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_epoch_q <= '0;
+    end else if (fq_pop) begin
+      head_epoch_q <= head_epoch_q + 1'b1;
+    end
+  end
 
   // Barrier check for the head, registered
   logic [NumTags-1:0] epoch_match;
@@ -94,7 +100,7 @@ module mw_cmd_flush
 
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
-      epoch_match[t] = open_q[t] && (tag_epoch_q[t] == head_epoch);
+      epoch_match[t] = open_q[t] && (tag_epoch_q[t] == head_epoch_q);
     end
   end
 
@@ -129,7 +135,7 @@ module mw_cmd_flush
 
   always_ff @(posedge clk_i) begin
     if (fq_pop) begin
-      flush_tag_q <= fq_head[QueueWidth-1-:TagWidth];
+      flush_tag_q <= fq_head;
     end
   end
 
@@ -178,5 +184,6 @@ module mw_cmd_flush
   `MW_ASSERT(FlushPulse, flush_req_o |=> !flush_req_o)
   `MW_ASSERT(BarrierHolds, fq_pop |-> (epoch_match == '0))
   `MW_ASSERT(OneDecodeKind, !(dec_wt_i && dec_flush_i))
+  `MW_ASSERT(HeadEpochBehind, (epoch_q - head_epoch_q) == EpochWidth'(fq_count))
 
 endmodule

@@ -15,11 +15,11 @@ module mw_cmd_read
     input logic [     AddrWidth-1:0] dec_lookup_addr_i,
     input logic [    AddrWidth-13:0] dec_buf_unit_i,
 
-    // Descriptor RAM read
-    output logic                     ram_req_o,
-    output logic      [TagWidth-1:0] ram_tag_o,
-    input  logic                     ram_gnt_i,
-    input  sq_entry_t                ram_rdata_i,
+    // Context RAM read
+    output logic                    ram_req_o,
+    output logic     [TagWidth-1:0] ram_tag_o,
+    input  logic                    ram_gnt_i,
+    input  cmd_ctx_t                ram_rdata_i,
 
     // Map lookups
     output mapc_req_t lookup_req_o,
@@ -46,27 +46,28 @@ module mw_cmd_read
 
   `include "mw_assert.svh"
 
-  localparam int unsigned NumSlots = 64;
-  localparam int unsigned SlotWidth = 6;
+  // Sixteen slots, as many as the map cache has MSHRs. A zero unit keeps its
+  // slot until its fill write is issued.
+  localparam int unsigned NumSlots = 16;
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned UnitAddrWidth = AddrWidth - 12;
-  localparam int unsigned QueueWidth = TagWidth + UnitCountWidth;
 
   // Waiting READs
   logic rq_push;
   logic rq_pop;
   logic rq_empty;
   logic rq_full;
-  logic [QueueWidth-1:0] rq_head;
+  logic [TagWidth-1:0] rq_head;
   logic [TagWidth:0] rq_count;
 
   mw_fifo #(
       .Depth(NumTags),
-      .Width(QueueWidth)
+      .Width(TagWidth)
   ) u_read_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .push_i (rq_push),
-      .data_i ({dec_tag_i, dec_lookups_i}),
+      .data_i (dec_tag_i),
       .pop_i  (rq_pop),
       .data_o (rq_head),
       .empty_o(rq_empty),
@@ -83,7 +84,6 @@ module mw_cmd_read
   logic [UnitCountWidth-1:0] look_q;
   logic load_q;
   logic [TagWidth-1:0] load_tag_q;
-  logic [UnitCountWidth-1:0] load_look_q;
 
   // A READ decoded into an idle engine issues its first unit in the decode
   // cycle. The unit fields are selected by the engine state alone, so the
@@ -106,7 +106,7 @@ module mw_cmd_read
 
   assign rq_push   = dec_read_i && !fast;
   assign ram_req_o = !rq_empty && !load_q && !active_q;
-  assign ram_tag_o = rq_head[QueueWidth-1-:TagWidth];
+  assign ram_tag_o = rq_head;
   assign rq_pop    = ram_req_o && ram_gnt_i;
 
   // Slots. The tag and unit address stay in flops because the response, the
@@ -163,15 +163,14 @@ module mw_cmd_read
 
   always_ff @(posedge clk_i) begin
     if (rq_pop) begin
-      load_tag_q  <= rq_head[QueueWidth-1-:TagWidth];
-      load_look_q <= rq_head[UnitCountWidth-1:0];
+      load_tag_q <= rq_head;
     end
     if (load_q) begin
-      tag_q <= load_tag_q;
-      addr_q <= lookup_base_i[ram_rdata_i.part] + AddrWidth'({ram_rdata_i.lba[LbaWidth-1:0], 2'b0});
-      unit_q <= ram_rdata_i.buf_addr[AddrWidth-1:12];
-      left_q <= ram_rdata_i.units[UnitCountWidth-1:0];
-      look_q <= load_look_q;
+      tag_q  <= load_tag_q;
+      addr_q <= lookup_base_i[ram_rdata_i.part] + AddrWidth'({ram_rdata_i.lba, 2'b0});
+      unit_q <= ram_rdata_i.buf_unit;
+      left_q <= ram_rdata_i.units;
+      look_q <= ram_rdata_i.lookups;
     end else if (advance) begin
       tag_q  <= cur_tag;
       addr_q <= cur_addr + AddrWidth'(4);

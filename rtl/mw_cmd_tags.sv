@@ -10,7 +10,6 @@ module mw_cmd_tags
     input logic                         dec_valid_i,
     input logic    [      TagWidth-1:0] dec_tag_i,
     input status_e                      dec_status_i,
-    input logic    [              15:0] dec_cid_i,
     input logic                         dec_counted_i,
     input logic                         dec_read_i,
     input logic    [UnitCountWidth-1:0] dec_count_i,
@@ -30,6 +29,12 @@ module mw_cmd_tags
     // FLUSH finished
     input logic                flush_done_i,
     input logic [TagWidth-1:0] flush_done_tag_i,
+
+    // Context RAM read
+    output logic                    ram_req_o,
+    output logic     [TagWidth-1:0] ram_tag_o,
+    input  logic                    ram_gnt_i,
+    input  cmd_ctx_t                ram_rdata_i,
 
     // Completion queue
     output logic                   comp_valid_o,
@@ -86,9 +91,8 @@ module mw_cmd_tags
   logic [NumTags-1:0] finished_q;
   logic [NumTags-1:0] queued_q;
   logic [NumTags-1:0] read_q;
+  logic [NumTags-1:0] error_q;
   logic [UnitCountWidth-1:0] pending_q[NumTags];
-  status_e status_q[NumTags];
-  logic [15:0] cid_q[NumTags];
 
   logic [NumTags-1:0] finish;
   logic [NumTags-1:0] event_hit;
@@ -159,23 +163,27 @@ module mw_cmd_tags
     end
     if (dec_valid_i) begin
       pending_q[dec_tag_i] <= dec_count_i;
-      cid_q[dec_tag_i]     <= dec_cid_i;
     end
   end
 
-  // Record unit errors
-  always_ff @(posedge clk_i) begin
-    if (dec_valid_i) begin
-      status_q[dec_tag_i] <= dec_status_i;
-    end
-    if (ev_rd_q && ev_rd_err_q) begin
-      status_q[ev_rd_tag_q] <= StMediaError;
-    end
-    if (lost_i) begin
-      status_q[lost_tag_i] <= StMediaError;
-    end
-    if (ev_alloc_q && ev_alloc_full_q) begin
-      status_q[ev_alloc_tag_q] <= StNoSpace;
+  // Record unit errors. Only READs see media errors and only WRITEs run out
+  // of space, so one flag per tag is enough.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= '0;
+    end else begin
+      if (dec_valid_i) begin
+        error_q[dec_tag_i] <= 1'b0;
+      end
+      if (ev_rd_q && ev_rd_err_q) begin
+        error_q[ev_rd_tag_q] <= 1'b1;
+      end
+      if (lost_i) begin
+        error_q[lost_tag_i] <= 1'b1;
+      end
+      if (ev_alloc_q && ev_alloc_full_q) begin
+        error_q[ev_alloc_tag_q] <= 1'b1;
+      end
     end
   end
 
@@ -221,6 +229,8 @@ module mw_cmd_tags
   logic comp_empty;
   logic comp_full;
   logic [TagWidth:0] comp_count;
+  logic comp_load;
+  logic [TagWidth-1:0] comp_next;
 
   mw_fifo #(
       .Depth(NumTags),
@@ -230,22 +240,68 @@ module mw_cmd_tags
       .rst_ni (rst_ni),
       .push_i (pick_valid),
       .data_i (pick),
-      .pop_i  (comp_pop_i),
-      .data_o (comp_tag_o),
+      .pop_i  (comp_load),
+      .data_o (comp_next),
       .empty_o(comp_empty),
       .full_o (comp_full),
       .count_o(comp_count)
   );
 
+  // Fetch the CID and decode status of the next completion from the context RAM
+  logic ctx_wait_q;
+  logic [TagWidth-1:0] ctx_tag_q;
+  logic out_valid_q;
+  logic [TagWidth-1:0] out_tag_q;
+  logic [15:0] out_cid_q;
+  status_e out_status_q;
+  status_e ctx_status;
+
+  assign ram_req_o = !comp_empty && !ctx_wait_q && !out_valid_q;
+  assign ram_tag_o = comp_next;
+  assign comp_load = ram_req_o && ram_gnt_i;
+
+  always_comb begin
+    ctx_status = ram_rdata_i.status;
+    if (error_q[ctx_tag_q]) begin
+      ctx_status = read_q[ctx_tag_q] ? StMediaError : StNoSpace;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_wait_q  <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      ctx_wait_q <= comp_load;
+      if (ctx_wait_q) begin
+        out_valid_q <= 1'b1;
+      end else if (comp_pop_i) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (comp_load) begin
+      ctx_tag_q <= comp_next;
+    end
+    if (ctx_wait_q) begin
+      out_tag_q    <= ctx_tag_q;
+      out_cid_q    <= ram_rdata_i.cid;
+      out_status_q <= ctx_status;
+    end
+  end
+
   logic unused_inputs;
-  assign unused_inputs = ^{rd_done_i, upd_done_i.ok};
+  assign unused_inputs = ^{rd_done_i, upd_done_i.ok, ram_rdata_i};
 
   // A counted READ finishes only after its last die read has returned
   assign rd_busy_o     = read_q & counted_q;
 
-  assign comp_valid_o  = !comp_empty;
-  assign comp_cid_o    = cid_q[comp_tag_o];
-  assign comp_status_o = status_q[comp_tag_o];
+  assign comp_valid_o  = out_valid_q;
+  assign comp_tag_o    = out_tag_q;
+  assign comp_cid_o    = out_cid_q;
+  assign comp_status_o = out_status_q;
 
   `MW_ASSERT(TagAllocatedFree, dec_valid_i |-> !busy_q[dec_tag_i])
   `MW_ASSERT(TagFreedOnce, tag_free_i |-> (busy_q[tag_free_tag_i] && queued_q[tag_free_tag_i]))
@@ -259,6 +315,10 @@ module mw_cmd_tags
   end
   `MW_ASSERT(FlushNotCounted, flush_done_i |-> !counted_q[flush_done_tag_i])
   `MW_ASSERT(CompletionQueueRoom, pick_valid |-> !comp_full)
-  `MW_ASSERT(CompletionCount, 32'(comp_count) <= $countones(queued_q))
+  `MW_ASSERT(CompletionCount, 32'(comp_count) + 32'(ctx_wait_q) + 32'(out_valid_q) <= $countones
+             (queued_q))
+  `MW_ASSERT(CompletionPopValid, comp_pop_i |-> out_valid_q)
+  `MW_ASSERT(ErrorOnlyAfterDecode,
+             (ctx_wait_q && error_q[ctx_tag_q]) |-> (ram_rdata_i.status == StSuccess))
 
 endmodule

@@ -12,19 +12,16 @@ module mw_cmd_write
     input logic                dec_write_i,
     input logic                dec_trim_i,
     input logic [TagWidth-1:0] dec_tag_i,
-    input logic                dec_part_i,
-    input logic [  LbaWidth:0] dec_start_i,
-    input logic [  LbaWidth:0] dec_end_i,
 
     // Tag returned after its completion was written
     input logic                tag_free_i,
     input logic [TagWidth-1:0] tag_free_tag_i,
 
-    // Descriptor RAM read
-    output logic                     ram_req_o,
-    output logic      [TagWidth-1:0] ram_tag_o,
-    input  logic                     ram_gnt_i,
-    input  sq_entry_t                ram_rdata_i,
+    // Context RAM read
+    output logic                    ram_req_o,
+    output logic     [TagWidth-1:0] ram_tag_o,
+    input  logic                    ram_gnt_i,
+    input  cmd_ctx_t                ram_rdata_i,
 
     // Write units
     output wr_unit_t wr_unit_o,
@@ -39,9 +36,6 @@ module mw_cmd_write
 
   `include "mw_assert.svh"
 
-  localparam int unsigned Groups = 8;
-  localparam int unsigned GroupSize = NumTags / Groups;
-  localparam int unsigned GroupWidth = $clog2(Groups);
   localparam int unsigned QueueWidth = TagWidth + 1;
 
   typedef enum logic [2:0] {
@@ -49,23 +43,9 @@ module mw_cmd_write
     ScanHead,
     ScanLoad,
     ScanRun,
+    ScanWait,
     ScanClear
   } scan_state_e;
-
-  // Ranges of decoded WRITE and TRIM commands. These stay in flops because
-  // the overlap scan reads eight entries a cycle.
-  logic [NumTags-1:0] part_q;
-  logic [LbaWidth:0] start_q[NumTags];
-  logic [LbaWidth:0] end_q[NumTags];
-  logic [NumTags-1:0] active_q;
-
-  always_ff @(posedge clk_i) begin
-    if (dec_write_i || dec_trim_i) begin
-      part_q[dec_tag_i]  <= dec_part_i;
-      start_q[dec_tag_i] <= dec_start_i;
-      end_q[dec_tag_i]   <= dec_end_i;
-    end
-  end
 
   // Waiting commands in decode order
   logic wq_pop;
@@ -94,62 +74,64 @@ module mw_cmd_write
   assign head_tag  = wq_head[QueueWidth-1:1];
   assign head_trim = wq_head[0];
 
-  // Overlap scan, one group of eight entries a cycle. Each lane has its own group
-  // counter, started at its lane number, so every lane visits every group in one
-  // pass and no select net has to reach all eight lanes.
+  // Overlap scan. The head's range is compared with the range of every
+  // dispatched command, one context RAM read a cycle, in tag order. Only the
+  // head can dispatch, so the set of dispatched commands only shrinks while
+  // the head waits, and the scan resumes at the command that blocked it.
+  localparam int unsigned CursorWidth = TagWidth + 1;
+
+  logic [NumTags-1:0] active_q;
   scan_state_e state_q;
-  logic [GroupWidth-1:0] step_q;
-  logic [GroupSize-1:0][GroupWidth-1:0] lane_group_q;
-  logic issue_q;
-  logic issue_last_q;
-  logic hit_q;
-  logic head_valid_q;
+  logic [CursorWidth-1:0] cursor_q;
+  logic [NumTags-1:0] ahead;
+  logic next_valid;
+  logic [TagWidth-1:0] next_tag;
+  logic scan_req;
+  logic scan_read;
+  logic check_q;
+  logic [TagWidth-1:0] check_tag_q;
   logic head_part_q;
   logic [LbaWidth:0] head_start_q;
   logic [LbaWidth:0] head_end_q;
-  logic [GroupSize-1:0] grp_active_q;
-  logic [GroupSize-1:0] grp_part_q;
-  logic [LbaWidth:0] grp_start_q[GroupSize];
-  logic [LbaWidth:0] grp_end_q[GroupSize];
-
-  logic grp_hit;
-
-  always_comb begin
-    grp_hit = 1'b0;
-    for (int j = 0; j < GroupSize; j++) begin
-      if (grp_active_q[j] && (grp_part_q[j] == head_part_q) &&
-          (grp_start_q[j] < head_end_q) && (head_start_q < grp_end_q[j])) begin
-        grp_hit = 1'b1;
-      end
-    end
-  end
-
   logic dispatch;
   logic engine_free;
   logic head_read;
 
+  assign ahead = cursor_q[TagWidth] ? '0 :
+                 (active_q & ~((NumTags'(1) << cursor_q[TagWidth-1:0]) - NumTags'(1)));
+
+  mw_cmd_pick #(
+      .Width(NumTags)
+  ) u_next_pick (
+      .req_i  (ahead),
+      .valid_o(next_valid),
+      .index_o(next_tag)
+  );
+
+  // Compare the entry read in the previous cycle
+  logic [LbaWidth:0] entry_start;
+  logic [LbaWidth:0] entry_end;
+  logic overlap;
+
+  assign entry_start = (LbaWidth + 1)'(ram_rdata_i.lba);
+  assign entry_end = entry_start + (LbaWidth + 1)'(ram_rdata_i.units);
+  assign overlap     = check_q && (ram_rdata_i.part == head_part_q) &&
+                       (entry_start < head_end_q) && (head_start_q < entry_end);
+
+  assign scan_req = (state_q == ScanRun) && next_valid && !overlap;
+  assign scan_read = scan_req && ram_gnt_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= ScanIdle;
-      step_q       <= '0;
-      lane_group_q <= '0;
-      issue_q      <= 1'b0;
-      issue_last_q <= 1'b0;
-      hit_q        <= 1'b0;
+      state_q  <= ScanIdle;
+      cursor_q <= '0;
+      check_q  <= 1'b0;
     end else begin
-      issue_q      <= 1'b0;
-      issue_last_q <= 1'b0;
+      check_q <= scan_read;
       unique case (state_q)
         ScanIdle: begin
-          if (!wq_empty && !head_valid_q) begin
+          if (!wq_empty) begin
             state_q <= ScanHead;
-          end else if (!wq_empty) begin
-            state_q <= ScanRun;
-            step_q  <= '0;
-            hit_q   <= 1'b0;
-            for (int j = 0; j < GroupSize; j++) begin
-              lane_group_q[j] <= GroupWidth'(j % Groups);
-            end
           end
         end
         ScanHead: begin
@@ -158,22 +140,22 @@ module mw_cmd_write
           end
         end
         ScanLoad: begin
-          state_q <= ScanIdle;
+          state_q  <= ScanRun;
+          cursor_q <= '0;
         end
         ScanRun: begin
-          if (!issue_last_q) begin
-            issue_q      <= 1'b1;
-            issue_last_q <= (step_q == GroupWidth'(Groups - 1));
-            step_q       <= step_q + 1'b1;
-            for (int j = 0; j < GroupSize; j++) begin
-              lane_group_q[j] <= lane_group_q[j] + 1'b1;
-            end
+          if (overlap) begin
+            state_q  <= ScanWait;
+            cursor_q <= CursorWidth'(check_tag_q);
+          end else if (scan_read) begin
+            cursor_q <= CursorWidth'(next_tag) + 1'b1;
+          end else if (!next_valid) begin
+            state_q <= ScanClear;
           end
-          if (issue_q) begin
-            hit_q <= hit_q || grp_hit;
-          end
-          if (issue_last_q) begin
-            state_q <= (hit_q || grp_hit) ? ScanIdle : ScanClear;
+        end
+        ScanWait: begin
+          if (!active_q[cursor_q[TagWidth-1:0]]) begin
+            state_q <= ScanRun;
           end
         end
         ScanClear: begin
@@ -186,46 +168,18 @@ module mw_cmd_write
     end
   end
 
-  // Entry read by each lane in this step
-  logic [TagWidth-1:0] lane_entry[GroupSize];
-
-  always_comb begin
-    for (int j = 0; j < GroupSize; j++) begin
-      lane_entry[j] = TagWidth'(lane_group_q[j] * GroupSize + j);
+  always_ff @(posedge clk_i) begin
+    if (scan_read) begin
+      check_tag_q <= next_tag;
     end
   end
 
-  // Take the head's range from the descriptor RAM rather than through a
-  // 64-entry read of the range flops
-  logic [LbaWidth:0] head_end;
-
-  assign head_end = ram_rdata_i.lba[LbaWidth:0] + ram_rdata_i.units[LbaWidth:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (dispatch) begin
-      head_valid_q <= 1'b0;
-    end else if (state_q == ScanLoad) begin
-      head_valid_q <= 1'b1;
-    end
-  end
-
+  // Load the head's range
   always_ff @(posedge clk_i) begin
     if (state_q == ScanLoad) begin
       head_part_q  <= ram_rdata_i.part;
-      head_start_q <= ram_rdata_i.lba[LbaWidth:0];
-      head_end_q   <= head_end;
-    end
-  end
-
-  // Issue a group only while the run is open
-  always_ff @(posedge clk_i) begin
-    for (int j = 0; j < GroupSize; j++) begin
-      grp_active_q[j] <= active_q[lane_entry[j]] && (state_q == ScanRun) && !issue_last_q;
-      grp_part_q[j]   <= part_q[lane_entry[j]];
-      grp_start_q[j]  <= start_q[lane_entry[j]];
-      grp_end_q[j]    <= end_q[lane_entry[j]];
+      head_start_q <= (LbaWidth + 1)'(ram_rdata_i.lba);
+      head_end_q   <= (LbaWidth + 1)'(ram_rdata_i.lba) + (LbaWidth + 1)'(ram_rdata_i.units);
     end
   end
 
@@ -246,8 +200,8 @@ module mw_cmd_write
   assign engine_free = head_trim ? !trim_valid_q : !wr_busy_q;
   assign dispatch_req = (state_q == ScanClear) && !wq_empty && engine_free && !load_q && !pwr_fail_i;
   assign head_req = (state_q == ScanHead);
-  assign ram_req_o = dispatch_req || head_req;
-  assign ram_tag_o = head_tag;
+  assign ram_req_o = dispatch_req || head_req || scan_req;
+  assign ram_tag_o = scan_req ? next_tag : head_tag;
   assign dispatch = dispatch_req && ram_gnt_i;
   assign head_read = head_req && ram_gnt_i;
   assign wq_pop = dispatch;
@@ -309,9 +263,9 @@ module mw_cmd_write
       wr_q.part <= ram_rdata_i.part;
       wr_q.temp    <= ((load_part.mode == ModeSeqAppend) || (ram_rdata_i.hint == HintCold)) ?
                       TempCold : TempHot;
-      wr_q.map_idx <= load_part.map_base + ram_rdata_i.lba[MapIdxWidth-1:0];
-      wr_q.addr <= ram_rdata_i.buf_addr[AddrWidth-1:0];
-      wr_left_q <= ram_rdata_i.units[UnitCountWidth-1:0] - 1'b1;
+      wr_q.map_idx <= load_part.map_base + MapIdxWidth'(ram_rdata_i.lba);
+      wr_q.addr <= {ram_rdata_i.buf_unit, 12'h000};
+      wr_left_q <= ram_rdata_i.units - 1'b1;
     end else if (wr_fire) begin
       wr_q.map_idx <= wr_q.map_idx + 1'b1;
       wr_q.addr    <= wr_q.addr + AddrWidth'(UnitBytes);
@@ -338,8 +292,8 @@ module mw_cmd_write
       trim_q         <= '0;
       trim_q.op      <= UpdTrim;
       trim_q.tag     <= OpTagWidth'(load_tag_q);
-      trim_q.map_idx <= load_part.map_base + ram_rdata_i.lba[MapIdxWidth-1:0];
-      trim_q.count   <= ram_rdata_i.units[UnitCountWidth-1:0];
+      trim_q.map_idx <= load_part.map_base + MapIdxWidth'(ram_rdata_i.lba);
+      trim_q.count   <= ram_rdata_i.units;
     end
   end
 
@@ -353,14 +307,10 @@ module mw_cmd_write
   `MW_ASSERT_HANDSHAKE(TrimHandshake, trim_req_valid_o, trim_req_ready_i, trim_req_o)
   `MW_ASSERT(WriteQueueRoom, (dec_write_i || dec_trim_i) |-> !wq_full)
   `MW_ASSERT(DispatchInactive, dispatch |-> !active_q[head_tag])
-  `MW_ASSERT(HeadLoadedBeforeRun, (state_q == ScanRun) |-> head_valid_q)
-  `MW_ASSERT(
-      HeadMatchesRange,
-      (state_q == ScanRun) |-> ((head_part_q == part_q[head_tag]) && (head_start_q == start_q[head_tag]) && (head_end_q == end_q[head_tag])))
-  for (genvar j = 1; j < GroupSize; j++) begin : g_lane_check
-    `MW_ASSERT(LanesStaggered,
-               (state_q == ScanRun) |-> (lane_group_q[j] == lane_group_q[0] + GroupWidth'(j)))
-  end
+  `MW_ASSERT(ScanOnlyActive, scan_read |-> active_q[next_tag])
+  `MW_ASSERT(ScanAhead, scan_read |-> (CursorWidth'(next_tag) >= cursor_q))
+  `MW_ASSERT(NoCheckAfterPass, (state_q inside {ScanWait, ScanClear}) |-> !check_q)
+  `MW_ASSERT(HeadNotActive, (state_q inside {ScanRun, ScanWait, ScanClear}) |-> !active_q[head_tag])
   `MW_ASSERT(NoRetireOnDispatch, (dispatch && tag_free_i) |-> (tag_free_tag_i != head_tag))
   `MW_ASSERT(WriteLoadIdle, wr_load |-> !wr_busy_q)
   `MW_ASSERT(NoNewUnitsOnPowerFail, (wr_unit_valid_o && !$past(wr_unit_valid_o)) |-> !$past

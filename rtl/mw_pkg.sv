@@ -247,6 +247,18 @@ package mw_pkg;
     logic [15:0] cid;  // dword 0 [15:0]
   } cq_entry_t;
 
+  // Command context kept per tag in mw_cmd, built at decode
+  typedef struct packed {
+    logic [15:0]               cid;
+    status_e                   status;
+    logic                      part;
+    logic [1:0]                hint;
+    logic [LbaWidth-1:0]       lba;
+    logic [UnitCountWidth-1:0] units;
+    logic [UnitCountWidth-1:0] lookups;
+    logic [AddrWidth-13:0]     buf_unit;
+  } cmd_ctx_t;
+
   // ---------------------------------------------------------------------------
   // Configuration from the register block
   // ---------------------------------------------------------------------------

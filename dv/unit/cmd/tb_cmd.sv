@@ -1019,9 +1019,12 @@ module tb_cmd;
         if (!tag_busy[t] || !cmds.exists(tag_cid[t])) $fatal(1, "rd_busy set for idle tag %0d", t);
         c = cmds[tag_cid[t]];
         if ((c.op != OpcRead) || (c.dec_status != StSuccess)) $fatal(1, "rd_busy set for tag %0d of cid %0d, not a READ", t, c.cid);
-        if ((c.events_left == 0) && (c.finish_cycle >= 0) && (cycle > c.finish_cycle + 3)) begin
+        // A lost unit is no event here, so a READ with one finishes at a time the
+        // testbench does not see, and its flag is checked at the completion write
+        if ((c.events_left == 0) && (c.finish_cycle >= 0) && !c.order_exempt && (cycle > c.finish_cycle + 3)) begin
           $fatal(1, "rd_busy still set for tag %0d, %0d cycles after cid %0d finished", t, cycle - c.finish_cycle, c.cid);
         end
+        if (c.written) $fatal(1, "rd_busy still set for tag %0d after the completion of cid %0d", t, c.cid);
       end
     end
     if (rd_busy != '0) rd_busy_cycles++;
@@ -1695,6 +1698,48 @@ module tb_cmd;
       $display("[%0d] TRIM cid %0d held until WRITE cid %0d completed", cycle, t.cid, w.cid);
     end
     drain("overlap held");
+
+    // A WRITE over three of six dispatched WRITEs, behind a TRIM of the same
+    // range in the other partition
+    $display("[%0d] overlap scan over several dispatched commands", cycle);
+    begin
+      Cmd w[6];
+      Cmd y;
+      Cmd x;
+      longint start;
+      bit units_done;
+      p_aw_ready = 0;
+      for (int i = 0; i < 6; i++) begin
+        w[i] = directed_cmd(OpcWrite, 0, 32'(2000 + 10 * i), 32'd2);
+        submit_cmd(w[i]);
+      end
+      y = directed_cmd(OpcTrim, 1, 32'd2030, 32'd10);
+      x = directed_cmd(OpcWrite, 0, 32'd2031, 32'd25);
+      submit_cmd(y);
+      submit_cmd(x);
+      start = cycle;
+      units_done = 1'b0;
+      while (!units_done || !x.fetched) begin
+        @(posedge clk);
+        units_done = 1'b1;
+        foreach (w[i]) if (w[i].events_left != 0) units_done = 1'b0;
+        if (cycle - start > 20_000) $fatal(1, "directed WRITEs never finished their units");
+      end
+      repeat (400) @(posedge clk);
+      if (!y.trim_sent) $fatal(1, "TRIM cid %0d in partition 1 held by WRITEs of partition 0", y.cid);
+      if (x.next_unit != 0) $fatal(1, "WRITE cid %0d sent %0d units over dispatched WRITEs", x.cid, x.next_unit);
+      p_aw_ready = 70;
+      while (!x.written) begin
+        @(posedge clk);
+        if (cycle - start > 60_000) $fatal(1, "directed WRITE cid %0d never completed", x.cid);
+      end
+      for (int i = 3; i < 6; i++) begin
+        if (!w[i].written) $fatal(1, "WRITE cid %0d not completed before cid %0d", w[i].cid, x.cid);
+      end
+      $display("[%0d] WRITE cid %0d sent after WRITEs cid %0d to %0d completed, TRIM cid %0d passed them", cycle,
+               x.cid, w[3].cid, w[5].cid, y.cid);
+    end
+    drain("overlap scan");
 
     // Decode of LBAs at and above 2^30: the range check answers
     $display("[%0d] LBA above the map", cycle);

@@ -38,7 +38,7 @@ into each die operation.
 |---|---|
 | 64-entry submission and completion rings in DRAM, 32-byte descriptors, doorbells | built |
 | WRITE, READ, TRIM, FLUSH with every status code of the specification | built |
-| 64-tag table, WRITE/TRIM overlap hazard checked eight entries a cycle | built |
+| 64-tag table, WRITE/TRIM overlap hazard checked against each dispatched WRITE and TRIM, one a cycle from the context RAM | built |
 | Map cache: 512 sets x 4 ways, 16 MSHRs, merging, hit under miss, write-back buffer, CAS and bit operations | built |
 | Map-update pipeline with per-unit journal records, valid counts, valid bitmaps and a journal-space credit per record | built |
 | Superblock table in four banks, bucket lists, free lists, four-entries-a-cycle scan port | built |
@@ -246,7 +246,7 @@ small fixes made at the merge (mw_gc's pad status, mw_alloc's host floor) were n
 
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
-| mw_cmd | 145,903 (150,406 before this release) | 5 | +2.93 ns, none failing | `cfg_i` to the fetch ring head, register to register +3.25 ns | `make synth UNIT=mw_cmd` |
+| mw_cmd | 46,387 (145,903 before the per-tag context RAM) | 4 (5 before) | +3.08 ns, none failing (+2.93 ns before) | `axi_rsp_i` to `lookup_valid_o`, register to register +4.16 ns | `make synth UNIT=mw_cmd` |
 | mw_alloc | 127,444 (125,111 before this release) | 7 | +1.25 ns, none failing | `cfg_i` to `wr_unit_ready_o` | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 180,628 (148,664 before this release) | 1 | +1.26 ns, none failing | register to register +3.33 ns | `make synth UNIT=mw_gc` |
