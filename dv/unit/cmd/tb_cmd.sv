@@ -1741,6 +1741,35 @@ module tb_cmd;
     end
     drain("overlap scan");
 
+    // A power-fail warning that takes one unit of a WRITE: the rest waits for its end
+    $display("[%0d] power fail in the middle of a WRITE", cycle);
+    begin
+      Cmd w;
+      longint start;
+      p_wr_ready = 0;
+      w = directed_cmd(OpcWrite, 0, 32'd3000, 32'd8);
+      submit_cmd(w);
+      start = cycle;
+      while (!wr_unit_valid) begin
+        @(posedge clk);
+        if (cycle - start > 5_000) $fatal(1, "directed WRITE cid %0d offered no unit", w.cid);
+      end
+      @(negedge clk);
+      pwr_fail = 1'b1;
+      p_wr_ready = 100;
+      repeat (200) @(posedge clk);
+      if (w.next_unit != 1) $fatal(1, "WRITE cid %0d sent %0d units under pwr_fail, expected 1", w.cid, w.next_unit);
+      @(negedge clk);
+      pwr_fail = 1'b0;
+      p_wr_ready = 60;
+      while (!w.written) begin
+        @(posedge clk);
+        if (cycle - start > 20_000) $fatal(1, "WRITE cid %0d never completed after pwr_fail", w.cid);
+      end
+      $display("[%0d] WRITE cid %0d sent 1 unit under pwr_fail and the other 7 after it", cycle, w.cid);
+    end
+    drain("power fail in a WRITE");
+
     // Decode of LBAs at and above 2^30: the range check answers
     $display("[%0d] LBA above the map", cycle);
     begin

@@ -196,12 +196,12 @@ measured.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | met: idle die 8 cycles, under program traffic on the same channel 8 to 9 cycles (10 and 10 to 11 before the decode moved onto the descriptor's R beat) | `make test` (read_latency_r7) |
+| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | met: idle die 8 cycles, under program traffic on the same channel 8 cycles with the context RAM (8 to 9 before it, 10 and 10 to 11 before the decode moved onto the descriptor's R beat) | `make test` (read_latency_r7) |
 | update pipeline at a 90% map-cache hit rate, with the journal-space credit | 1 unit per 16 cycles | 4.36 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
 | update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing bounded by program time, so only an upper bound | `make measure` (update_rate) |
 | map-cache hit latency | 3 cycles (plan budget) | 3 cycles | `make test` (unit_mapc) |
 | map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.08 cycles from an empty cache, 5.95 with dirty victims | `make test` (unit_mapc) |
-| writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,470 cycles per write under reads, 7,027 alone | `make measure` (read_starve_r6) |
+| writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,839 cycles per write under reads, 6,955 alone (3,470 and 7,027 before the context RAM) | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
 | last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 17 cycles | `make test` (pf_r9_full_ring) |
 | the same at 32 dies | 64,000 cycles | 17 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
