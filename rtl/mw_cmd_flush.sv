@@ -36,6 +36,9 @@ module mw_cmd_flush
 
   logic [EpochWidth-1:0] epoch_q;
   logic [NumTags-1:0] open_q;
+
+  // Tag epochs stay in flops, because the barrier compares all of them with
+  // the head's epoch in one cycle
   logic [EpochWidth-1:0] tag_epoch_q[NumTags];
 
   // A WRITE or TRIM stays open until its completion entry is written, so

@@ -92,6 +92,9 @@ module mw_cmd_tags
   logic [NumTags-1:0] queued_q;
   logic [NumTags-1:0] read_q;
   logic [NumTags-1:0] error_q;
+
+  // The unit counts stay in flops, because five event sources can each
+  // count down a different tag in one cycle
   logic [UnitCountWidth-1:0] pending_q[NumTags];
 
   logic [NumTags-1:0] finish;

@@ -216,8 +216,8 @@ Other figures:
 
 | figure | measured | make target |
 |---|---|---|
-| write throughput at 32 dies, 32-unit writes | 280,487 units/s, die utilization 77.5% mean | `make test` (throughput_r11) |
-| write throughput at 32 dies, 4 KiB writes | 88,877 units/s | `make test` (throughput_r11) |
+| write throughput at 32 dies, 32-unit writes | 280,504 units/s, die utilization 77.5% mean (280,487 before the context RAM) | `make test` (throughput_r11) |
+| write throughput at 32 dies, 4 KiB writes | 88,417 units/s (88,877 before the context RAM) | `make test` (throughput_r11) |
 | reconstruction of two uncorrectable plane pages | 8 units rebuilt with the right data, 56 member reads | `make test` (recon_read) |
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
 | GC of an idle partition after the writes stop | 1 victim against the bound of 16 (I0 417, MIN_GAIN 32), then no further program | `make test` (gc_idle_quiet) |
