@@ -196,7 +196,7 @@ measured.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | met: idle die 8 cycles, under program traffic on the same channel 8 cycles with the context RAM (8 to 9 before it, 10 and 10 to 11 before the decode moved onto the descriptor's R beat) | `make test` (read_latency_r7) |
+| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | met: idle die 8 cycles, under program traffic on the same channel 8 cycles (8 to 9 in the run before the context RAM, 10 and 10 to 11 before the decode moved onto the descriptor's R beat) | `make test` (read_latency_r7) |
 | update pipeline at a 90% map-cache hit rate, with the journal-space credit | 1 unit per 16 cycles | 4.36 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
 | update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing bounded by program time, so only an upper bound | `make measure` (update_rate) |
 | map-cache hit latency | 3 cycles (plan budget) | 3 cycles | `make test` (unit_mapc) |
