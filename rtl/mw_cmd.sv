@@ -182,6 +182,8 @@ module mw_cmd
   logic dec_write;
   logic dec_trim;
   logic dec_flush;
+  logic dec_part;
+  logic [LbaWidth-1:0] dec_lba;
   logic [UnitCountWidth-1:0] dec_units;
   logic read_valid;
   logic [TagWidth-1:0] read_tag;
@@ -218,6 +220,8 @@ module mw_cmd
       .dec_write_o       (dec_write),
       .dec_trim_o        (dec_trim),
       .dec_flush_o       (dec_flush),
+      .dec_part_o        (dec_part),
+      .dec_lba_o         (dec_lba),
       .dec_units_o       (dec_units)
   );
 
@@ -334,6 +338,9 @@ module mw_cmd
       .dec_write_i     (dec_write),
       .dec_trim_i      (dec_trim),
       .dec_tag_i       (dec_tag),
+      .dec_part_i      (dec_part),
+      .dec_lba_i       (dec_lba),
+      .dec_units_i     (dec_units),
       .tag_free_i      (tag_free),
       .tag_free_tag_i  (tag_free_tag),
       .ram_req_o       (wt_ram_req),

@@ -40,6 +40,8 @@ module mw_cmd_decode
     output logic                         dec_write_o,
     output logic                         dec_trim_o,
     output logic                         dec_flush_o,
+    output logic                         dec_part_o,
+    output logic    [      LbaWidth-1:0] dec_lba_o,
     output logic    [UnitCountWidth-1:0] dec_units_o
 );
 
@@ -215,6 +217,8 @@ module mw_cmd_decode
   logic dec_write_q;
   logic dec_trim_q;
   logic dec_flush_q;
+  logic dec_part_q;
+  logic [LbaWidth-1:0] dec_lba_q;
   logic [UnitCountWidth-1:0] dec_units_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -237,6 +241,8 @@ module mw_cmd_decode
     if (ds_valid_i) begin
       dec_tag_q    <= ds_tag_i;
       dec_status_q <= status;
+      dec_part_q   <= desc.part;
+      dec_lba_q    <= desc.lba[LbaWidth-1:0];
       dec_units_q  <= desc.units[UnitCountWidth-1:0];
     end
   end
@@ -253,6 +259,8 @@ module mw_cmd_decode
   assign dec_write_o   = dec_write_q;
   assign dec_trim_o    = dec_trim_q;
   assign dec_flush_o   = dec_flush_q;
+  assign dec_part_o    = dec_part_q;
+  assign dec_lba_o     = dec_lba_q;
   assign dec_units_o   = dec_units_q;
 
   `MW_ASSERT_KNOWN(DecodeValidKnown, ds_valid_i)

@@ -9,9 +9,12 @@ module mw_cmd_write
     input logic pwr_fail_i,
 
     // Decoded WRITE or TRIM
-    input logic                dec_write_i,
-    input logic                dec_trim_i,
-    input logic [TagWidth-1:0] dec_tag_i,
+    input logic                      dec_write_i,
+    input logic                      dec_trim_i,
+    input logic [      TagWidth-1:0] dec_tag_i,
+    input logic                      dec_part_i,
+    input logic [      LbaWidth-1:0] dec_lba_i,
+    input logic [UnitCountWidth-1:0] dec_units_i,
 
     // Tag returned after its completion was written
     input logic                tag_free_i,
@@ -37,15 +40,33 @@ module mw_cmd_write
   `include "mw_assert.svh"
 
   localparam int unsigned QueueWidth = TagWidth + 1;
+  localparam int unsigned Lanes = 8;
+  localparam int unsigned LaneWidth = $clog2(Lanes);
+  localparam int unsigned Steps = NumTags / Lanes;
+  localparam int unsigned StepWidth = $clog2(Steps);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ScanIdle,
-    ScanHead,
-    ScanLoad,
     ScanRun,
     ScanWait,
     ScanClear
   } scan_state_e;
+
+  // Ranges of decoded WRITE and TRIM commands, valid from dispatch until the
+  // completion entry is written. These stay in flops beside the context RAM
+  // because the overlap scan reads eight entries of the table in one cycle.
+  logic [ NumTags-1:0] range_part_q;
+  logic [LbaWidth-1:0] range_first_q[NumTags];
+  logic [LbaWidth-1:0] range_last_q [NumTags];
+  logic [ NumTags-1:0] active_q;
+
+  always_ff @(posedge clk_i) begin
+    if (dec_write_i || dec_trim_i) begin
+      range_part_q[dec_tag_i]  <= dec_part_i;
+      range_first_q[dec_tag_i] <= dec_lba_i;
+      range_last_q[dec_tag_i]  <= dec_lba_i + LbaWidth'(dec_units_i) - 1'b1;
+    end
+  end
 
   // Waiting commands in decode order
   logic wq_pop;
@@ -74,87 +95,182 @@ module mw_cmd_write
   assign head_tag  = wq_head[QueueWidth-1:1];
   assign head_trim = wq_head[0];
 
-  // Overlap scan. The head's range is compared with the range of every
-  // dispatched command, one context RAM read a cycle, in tag order. Only the
-  // head can dispatch, so the set of dispatched commands only shrinks while
-  // the head waits, and the scan resumes at the command that blocked it.
-  localparam int unsigned CursorWidth = TagWidth + 1;
-
-  logic [NumTags-1:0] active_q;
+  // Overlap scan. Lane j holds the tags whose low bits are j, and in step s it
+  // reads group s + j, so every step covers eight entries and eight steps
+  // cover the table. The lanes' selects are registered one-hot and differ
+  // from lane to lane, so no select net reaches all eight lanes.
+  //
+  // Only the head can dispatch, so the dispatched set only shrinks while the
+  // head waits. A step found clear stays clear, steps without a dispatched
+  // entry are skipped, and after a blocking command completes the scan goes
+  // on at the step after it.
   scan_state_e state_q;
-  logic [CursorWidth-1:0] cursor_q;
-  logic [NumTags-1:0] ahead;
+  logic [StepWidth:0] cursor_q;
+  logic [Steps-1:0] step_busy;
+  logic [Steps-1:0] ahead;
   logic next_valid;
-  logic [TagWidth-1:0] next_tag;
-  logic scan_req;
-  logic scan_read;
-  logic check_q;
-  logic [TagWidth-1:0] check_tag_q;
-  logic head_part_q;
-  logic [LbaWidth:0] head_start_q;
-  logic [LbaWidth:0] head_end_q;
+  logic [StepWidth-1:0] next_step;
+  logic [StepWidth-1:0] head_step;
+  logic [StepWidth-1:0] issue_step;
+  logic head_issue;
+  logic issue;
   logic dispatch;
-  logic engine_free;
-  logic head_read;
 
-  assign ahead = cursor_q[TagWidth] ? '0 :
-                 (active_q & ~((NumTags'(1) << cursor_q[TagWidth-1:0]) - NumTags'(1)));
+  // Find the steps with a dispatched entry
+  always_comb begin
+    step_busy = '0;
+    for (int s = 0; s < Steps; s++) begin
+      for (int j = 0; j < Lanes; j++) begin
+        step_busy[s] = step_busy[s] || active_q[((s+j)%Steps)*Lanes+j];
+      end
+    end
+  end
+
+  assign ahead = cursor_q[StepWidth] ? '0 :
+                 (step_busy & ~((Steps'(1) << cursor_q[StepWidth-1:0]) - Steps'(1)));
 
   mw_cmd_pick #(
-      .Width(NumTags)
-  ) u_next_pick (
+      .Width(Steps)
+  ) u_step_pick (
       .req_i  (ahead),
       .valid_o(next_valid),
-      .index_o(next_tag)
+      .index_o(next_step)
   );
 
-  // Compare the entry read in the previous cycle
-  logic [LbaWidth:0] entry_start;
-  logic [LbaWidth:0] entry_end;
-  logic overlap;
+  // Read the head's own range through its lane first
+  logic [LaneWidth-1:0] head_lane;
+  logic [StepWidth-1:0] head_group;
 
-  assign entry_start = (LbaWidth + 1)'(ram_rdata_i.lba);
-  assign entry_end = entry_start + (LbaWidth + 1)'(ram_rdata_i.units);
-  assign overlap     = check_q && (ram_rdata_i.part == head_part_q) &&
-                       (entry_start < head_end_q) && (head_start_q < entry_end);
+  assign head_lane  = head_tag[LaneWidth-1:0];
+  assign head_group = head_tag[TagWidth-1:LaneWidth];
+  assign head_step  = head_group - StepWidth'(head_lane);
+  assign issue_step = head_issue ? head_step : next_step;
 
-  assign scan_req = (state_q == ScanRun) && next_valid && !overlap;
-  assign scan_read = scan_req && ram_gnt_i;
+  // Issue one step into the lane selects
+  logic [Lanes-1:0][Steps-1:0] lane_sel_q;
+  logic s0_valid_q;
+  logic s0_head_q;
+  logic [StepWidth-1:0] s0_step_q;
+
+  always_ff @(posedge clk_i) begin
+    if (head_issue || issue) begin
+      for (int j = 0; j < Lanes; j++) begin
+        lane_sel_q[j] <= Steps'(1) << StepWidth'(issue_step + StepWidth'(j));
+      end
+      s0_head_q <= head_issue;
+      s0_step_q <= issue_step;
+    end
+  end
+
+  // Read each lane's entry
+  logic [Lanes-1:0] lane_active;
+  logic [Lanes-1:0] lane_part;
+  logic [LbaWidth-1:0] lane_first[Lanes];
+  logic [LbaWidth-1:0] lane_last[Lanes];
+
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      lane_active[j] = 1'b0;
+      lane_part[j]   = 1'b0;
+      lane_first[j]  = '0;
+      lane_last[j]   = '0;
+      for (int g = 0; g < Steps; g++) begin
+        lane_active[j] = lane_active[j] || (lane_sel_q[j][g] && active_q[g*Lanes+j]);
+        lane_part[j]   = lane_part[j] || (lane_sel_q[j][g] && range_part_q[g*Lanes+j]);
+        lane_first[j]  = lane_first[j] | (range_first_q[g*Lanes+j] & {LbaWidth{lane_sel_q[j][g]}});
+        lane_last[j]   = lane_last[j] | (range_last_q[g*Lanes+j] & {LbaWidth{lane_sel_q[j][g]}});
+      end
+    end
+  end
+
+  // Compare the lanes with the head
+  logic head_part_q;
+  logic [LbaWidth-1:0] head_first_q;
+  logic [LbaWidth-1:0] head_last_q;
+  logic [Lanes-1:0] lane_hit;
+
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      lane_hit[j] = lane_active[j] && (lane_part[j] == head_part_q) &&
+                    (lane_first[j] <= head_last_q) && (head_first_q <= lane_last[j]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_valid_q && s0_head_q) begin
+      head_part_q  <= lane_part[head_lane];
+      head_first_q <= lane_first[head_lane];
+      head_last_q  <= lane_last[head_lane];
+    end
+  end
+
+  logic s1_valid_q;
+  logic [StepWidth-1:0] s1_step_q;
+  logic [Lanes-1:0] hit_q;
+  logic hit;
+
+  always_ff @(posedge clk_i) begin
+    s1_step_q <= s0_step_q;
+    hit_q     <= lane_hit;
+  end
+
+  assign hit = s1_valid_q && (hit_q != '0);
+
+  // Hold the blocking lanes of a hit
+  logic [Lanes-1:0] block_lanes_q;
+  logic [StepWidth-1:0] block_step_q;
+  logic blocked;
+
+  always_ff @(posedge clk_i) begin
+    if (hit) begin
+      block_lanes_q <= hit_q;
+      block_step_q  <= s1_step_q;
+    end
+  end
+
+  always_comb begin
+    blocked = 1'b0;
+    for (int j = 0; j < Lanes; j++) begin
+      blocked = blocked ||
+                (block_lanes_q[j] && active_q[{StepWidth'(block_step_q + StepWidth'(j)), LaneWidth'(j)}]);
+    end
+  end
+
+  // Scan sequence
+  logic scan_done;
+
+  assign head_issue = (state_q == ScanIdle) && !wq_empty;
+  assign issue = (state_q == ScanRun) && next_valid && !hit;
+  assign scan_done = !next_valid && !s0_valid_q && !hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= ScanIdle;
-      cursor_q <= '0;
-      check_q  <= 1'b0;
+      state_q    <= ScanIdle;
+      cursor_q   <= '0;
+      s0_valid_q <= 1'b0;
+      s1_valid_q <= 1'b0;
     end else begin
-      check_q <= scan_read;
+      s0_valid_q <= head_issue || issue;
+      s1_valid_q <= s0_valid_q && !s0_head_q && !hit;
       unique case (state_q)
         ScanIdle: begin
-          if (!wq_empty) begin
-            state_q <= ScanHead;
+          if (head_issue) begin
+            state_q  <= ScanRun;
+            cursor_q <= '0;
           end
-        end
-        ScanHead: begin
-          if (head_read) begin
-            state_q <= ScanLoad;
-          end
-        end
-        ScanLoad: begin
-          state_q  <= ScanRun;
-          cursor_q <= '0;
         end
         ScanRun: begin
-          if (overlap) begin
+          if (hit) begin
             state_q  <= ScanWait;
-            cursor_q <= CursorWidth'(check_tag_q);
-          end else if (scan_read) begin
-            cursor_q <= CursorWidth'(next_tag) + 1'b1;
-          end else if (!next_valid) begin
+            cursor_q <= (StepWidth + 1)'(s1_step_q) + 1'b1;
+          end else if (issue) begin
+            cursor_q <= (StepWidth + 1)'(next_step) + 1'b1;
+          end else if (scan_done) begin
             state_q <= ScanClear;
           end
         end
         ScanWait: begin
-          if (!active_q[cursor_q[TagWidth-1:0]]) begin
+          if (!blocked) begin
             state_q <= ScanRun;
           end
         end
@@ -165,21 +281,6 @@ module mw_cmd_write
         end
         default: state_q <= ScanIdle;
       endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (scan_read) begin
-      check_tag_q <= next_tag;
-    end
-  end
-
-  // Load the head's range
-  always_ff @(posedge clk_i) begin
-    if (state_q == ScanLoad) begin
-      head_part_q  <= ram_rdata_i.part;
-      head_start_q <= (LbaWidth + 1)'(ram_rdata_i.lba);
-      head_end_q   <= (LbaWidth + 1)'(ram_rdata_i.lba) + (LbaWidth + 1)'(ram_rdata_i.units);
     end
   end
 
@@ -194,16 +295,14 @@ module mw_cmd_write
   logic trim_valid_q;
   upd_req_t trim_q;
 
+  logic engine_free;
   logic dispatch_req;
-  logic head_req;
 
   assign engine_free = head_trim ? !trim_valid_q : !wr_busy_q;
   assign dispatch_req = (state_q == ScanClear) && !wq_empty && engine_free && !load_q && !pwr_fail_i;
-  assign head_req = (state_q == ScanHead);
-  assign ram_req_o = dispatch_req || head_req || scan_req;
-  assign ram_tag_o = scan_req ? next_tag : head_tag;
+  assign ram_req_o = dispatch_req;
+  assign ram_tag_o = head_tag;
   assign dispatch = dispatch_req && ram_gnt_i;
-  assign head_read = head_req && ram_gnt_i;
   assign wq_pop = dispatch;
 
   // Keep a command blocking until its completion entry is written. Clearing
@@ -307,10 +406,27 @@ module mw_cmd_write
   `MW_ASSERT_HANDSHAKE(TrimHandshake, trim_req_valid_o, trim_req_ready_i, trim_req_o)
   `MW_ASSERT(WriteQueueRoom, (dec_write_i || dec_trim_i) |-> !wq_full)
   `MW_ASSERT(DispatchInactive, dispatch |-> !active_q[head_tag])
-  `MW_ASSERT(ScanOnlyActive, scan_read |-> active_q[next_tag])
-  `MW_ASSERT(ScanAhead, scan_read |-> (CursorWidth'(next_tag) >= cursor_q))
-  `MW_ASSERT(NoCheckAfterPass, (state_q inside {ScanWait, ScanClear}) |-> !check_q)
   `MW_ASSERT(HeadNotActive, (state_q inside {ScanRun, ScanWait, ScanClear}) |-> !active_q[head_tag])
+  `MW_ASSERT(
+      PipelineEmptyOutsideRun,
+      (state_q inside {ScanIdle, ScanWait, ScanClear}) |-> !(s1_valid_q || (s0_valid_q && !s0_head_q)))
+  `MW_ASSERT(
+      HeadRangeLoaded,
+      (state_q == ScanClear) |-> ((head_part_q == range_part_q[head_tag]) && (head_first_q == range_first_q[head_tag]) && (head_last_q == range_last_q[head_tag])))
+  `MW_ASSERT(
+      RangeInsideMap,
+      (dec_write_i || dec_trim_i) |-> ((33'(dec_lba_i) + 33'(dec_units_i)) <= (33'(1) << LbaWidth)))
+  for (genvar j = 0; j < Lanes; j++) begin : g_lane_checks
+    `MW_ASSERT(LaneSelectOneHot, s0_valid_q |-> $onehot(lane_sel_q[j]))
+    `MW_ASSERT(
+        LanesStaggered,
+        s0_valid_q |-> (lane_sel_q[j] == Steps'(({lane_sel_q[0], lane_sel_q[0]} << j) >> Steps)))
+  end
+  for (genvar t = 0; t < NumTags; t++) begin : g_tag_checks
+    `MW_ASSERT(NoOverlapAtDispatch,
+               (dispatch && active_q[t] && (range_part_q[t] == range_part_q[head_tag])) |->
+               ((range_last_q[t] < range_first_q[head_tag]) || (range_last_q[head_tag] < range_first_q[t])))
+  end
   `MW_ASSERT(NoRetireOnDispatch, (dispatch && tag_free_i) |-> (tag_free_tag_i != head_tag))
   `MW_ASSERT(WriteLoadIdle, wr_load |-> !wr_busy_q)
   `MW_ASSERT(NoNewUnitsOnPowerFail, (wr_unit_valid_o && !$past(wr_unit_valid_o)) |-> !$past

@@ -50,6 +50,9 @@ module tb_cmd;
     longint flush_head;
     bit flush_pulsed;
     bit acked;
+    bit hold_units;
+    int held_units;
+    longint first_unit_cycle = -1;
     unit_kind_e kind[];
     bit unit_seen[];
     bit zero_done[];
@@ -200,6 +203,7 @@ module tb_cmd;
 
   bit tag_busy[NumTags];
   int tag_cid[NumTags];
+  Cmd tag_wt[NumTags];
 
   // Knobs
   int p_submit = 60;
@@ -241,6 +245,7 @@ module tb_cmd;
   int completions = 0;
   int order_checks = 0;
   int overlap_holds = 0;
+  int retires_mid_scan = 0;
   int reads_past_writes = 0;
   int zero_units = 0;
   int mapped_units = 0;
@@ -884,6 +889,7 @@ module tb_cmd;
       if (tag_busy[t]) $fatal(1, "tag %0d reused before the completion of cid %0d was written", t, tag_cid[t]);
       tag_busy[t] = 1'b1;
       tag_cid[t] = c.cid;
+      tag_wt[t] = is_wt(c) ? c : null;
       c.tag = t;
     end
   endtask
@@ -993,6 +999,25 @@ module tb_cmd;
     if (held) overlap_holds++;
   endtask
 
+  // Let the map updates of a held WRITE's units arrive
+  function automatic void release_units(input Cmd c);
+    for (int i = 0; i < c.held_units; i++) begin
+      upd_event_t ev;
+      longint due;
+      ev.d = '0;
+      ev.d.op = UpdHost;
+      ev.d.src = UpdSrcWidth'(UpdSrcAlloc);
+      ev.d.tag = OpTagWidth'(c.tag);
+      ev.d.ok = 1'b1;
+      ev.cid = c.cid;
+      due = cycle + longint'($urandom_range(2, 12));
+      while (upd_sched.exists(due)) due++;
+      upd_sched[due] = ev;
+    end
+    c.hold_units = 1'b0;
+    c.held_units = 0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // READ tags that GC waits for
   // ---------------------------------------------------------------------------
@@ -1045,13 +1070,18 @@ module tb_cmd;
       c = cmds[cid];
       if ((c.op != OpcWrite) || (c.dec_status != StSuccess)) $fatal(1, "write unit for cid %0d", cid);
       if (unit != c.next_unit) $fatal(1, "cid %0d unit %0d out of order (expected %0d)", cid, unit, c.next_unit);
-      if (unit == 0) check_no_overlap(c);
+      if (unit == 0) begin
+        check_no_overlap(c);
+        c.first_unit_cycle = cycle;
+      end
       temp = ((cfg.part[c.part].mode == ModeSeqAppend) || (c.d.hint == HintCold)) ? TempCold : TempHot;
       if ((int'(wr_unit.tag) != c.tag) || (wr_unit.part != c.d.part) || (wr_unit.temp != temp) ||
           (longint'(wr_unit.map_idx) != part_map_base(c.part) + c.lba + unit))
         $fatal(1, "cid %0d unit %0d write fields wrong", cid, unit);
       c.next_unit++;
-      if ($urandom_range(0, 99) < p_no_space) begin
+      if (c.hold_units) begin
+        c.held_units++;
+      end else if ($urandom_range(0, 99) < p_no_space) begin
         alloc_event_t ev;
         ev.d.tag = wr_unit.tag;
         ev.d.status = StNoSpace;
@@ -1271,6 +1301,11 @@ module tb_cmd;
       host_step();
       if (dut.u_fetch.tag_count < min_free_tags) min_free_tags = int'(dut.u_fetch.tag_count);
       if (dut.u_cq.comp_valid_i && !dut.u_cq.cq_room) cq_full_cycles++;
+      // Count blocking commands that complete while the head's scan has steps in flight
+      if (dut.tag_free && (dut.u_write.s0_valid_q || dut.u_write.s1_valid_q) &&
+          (tag_wt[dut.tag_free_tag] != null) && (tag_wt[dut.u_write.head_tag] != null) &&
+          overlaps(tag_wt[dut.tag_free_tag], tag_wt[dut.u_write.head_tag]))
+        retires_mid_scan++;
       // One completion event per written entry, tail follows
       if (cq_event) begin
         if ((cq_events_due.size() == 0) || (cq_events_due[0] != cycle)) $fatal(1, "cq_event without a written entry");
@@ -1359,6 +1394,7 @@ module tb_cmd;
     upd_sched.delete();
     foreach (mapc_id_busy[i]) mapc_id_busy[i] = 1'b0;
     foreach (tag_busy[i]) tag_busy[i] = 1'b0;
+    foreach (tag_wt[i]) tag_wt[i] = null;
     foreach (sq_slot_state[i]) sq_slot_state[i] = 0;
     foreach (cq_slot_pending[i]) cq_slot_pending[i] = 1'b0;
     for (int i = 0; i < RingEntries; i++) begin
@@ -1740,6 +1776,138 @@ module tb_cmd;
                x.cid, w[3].cid, w[5].cid, y.cid);
     end
     drain("overlap scan");
+
+    // A WRITE or TRIM held by one dispatched WRITE, at every tag in turn. Each
+    // round first sends a WRITE beside the blocker, which must pass at once.
+    $display("[%0d] overlap at every tag", cycle);
+    begin
+      bit tag_tested[NumTags];
+      int group_holds[NumTags / 8];
+      longint empty_latency;
+      longint full_latency;
+      Cmd e;
+      p_wr_ready = 100;
+      upd_delay_max = 20;
+      e = directed_cmd(OpcWrite, 0, 32'd9000, 32'd2);
+      submit_cmd(e);
+      drain("empty table");
+      empty_latency = e.first_unit_cycle - e.fetch_cycle;
+      full_latency = 0;
+      foreach (group_holds[g]) group_holds[g] = 0;
+      for (int batch = 0; batch < 2; batch++) begin
+        Cmd b[NumTags-1];
+        longint start;
+        bit all_sent;
+        foreach (b[i]) begin
+          b[i] = directed_cmd(OpcWrite, 0, 32'(10000 + 4 * i), 32'd2);
+          b[i].hold_units = 1'b1;
+          submit_cmd(b[i]);
+        end
+        start = cycle;
+        all_sent = 1'b0;
+        while (!all_sent) begin
+          @(posedge clk);
+          all_sent = 1'b1;
+          foreach (b[i]) if (b[i].next_unit != b[i].units) all_sent = 1'b0;
+          if (cycle - start > 20_000) $fatal(1, "blocking WRITEs never dispatched");
+        end
+        $display("[%0d] batch %0d: %0d WRITEs dispatched and held", cycle, batch, NumTags - 1);
+        foreach (b[i]) begin
+          Cmd z;
+          Cmd x;
+          logic [31:0] lba;
+          logic [31:0] units;
+          // Send a WRITE beside the blocker past all the held ones
+          z = directed_cmd(OpcWrite, 0, 32'(b[i].lba + 2), 32'd2);
+          submit_cmd(z);
+          while (!z.written) begin
+            @(posedge clk);
+            if (cycle - start > 400_000) $fatal(1, "WRITE cid %0d beside cid %0d never completed", z.cid, b[i].cid);
+          end
+          if ((i == 0) && (z.first_unit_cycle - z.fetch_cycle > full_latency))
+            full_latency = z.first_unit_cycle - z.fetch_cycle;
+
+          // Overlap the blocker's first unit, last unit or both
+          unique case (i % 3)
+            0: begin
+              lba   = 32'(b[i].lba - 2);
+              units = 32'd3;
+            end
+            1: begin
+              lba   = 32'(b[i].lba + 1);
+              units = 32'd3;
+            end
+            default: begin
+              lba   = 32'(b[i].lba);
+              units = 32'd2;
+            end
+          endcase
+          x = directed_cmd(((i % 4) == 3) ? OpcTrim : OpcWrite, 0, lba, units);
+          submit_cmd(x);
+          while (!x.fetched) begin
+            @(posedge clk);
+            if (cycle - start > 400_000) $fatal(1, "cid %0d never fetched", x.cid);
+          end
+          repeat (60) @(posedge clk);
+          if ((x.next_unit != 0) || x.trim_sent)
+            $fatal(1, "cid %0d sent over WRITE cid %0d at tag %0d", x.cid, b[i].cid, b[i].tag);
+          release_units(b[i]);
+          while (!x.written) begin
+            @(posedge clk);
+            if (cycle - start > 400_000) $fatal(1, "cid %0d never completed after cid %0d", x.cid, b[i].cid);
+          end
+          tag_tested[b[i].tag] = 1'b1;
+          group_holds[b[i].tag / 8]++;
+        end
+        drain("overlap at every tag");
+      end
+      foreach (group_holds[g]) $display("[%0d] group %0d: %0d commands held by a WRITE in it", cycle, g, group_holds[g]);
+      foreach (tag_tested[t]) if (!tag_tested[t]) $fatal(1, "no command was held by a WRITE at tag %0d", t);
+      $display("[%0d] first unit after fetch: %0d cycles with the table empty, %0d with %0d WRITEs in flight",
+               cycle, empty_latency, full_latency, NumTags - 1);
+      if (full_latency - empty_latency > NumTags / 8)
+        $fatal(1, "full table scan added %0d cycles, more than %0d", full_latency - empty_latency, NumTags / 8);
+    end
+
+    // One long WRITE over 40 held WRITEs that complete one by one at random
+    // times, so that blockers complete while the scan has steps in flight
+    $display("[%0d] blockers completing during the scan", cycle);
+    for (int trial = 0; trial < 10; trial++) begin
+      Cmd b[40];
+      Cmd x;
+      int order[$];
+      longint start;
+      order.delete();
+      foreach (b[i]) begin
+        b[i] = directed_cmd(OpcWrite, 0, 32'(20000 + 4 * i), 32'd2);
+        b[i].hold_units = 1'b1;
+        submit_cmd(b[i]);
+        order.push_back(i);
+      end
+      x = directed_cmd(OpcWrite, 0, 32'd20000, 32'd160);
+      submit_cmd(x);
+      order.shuffle();
+      start = cycle;
+      while (!x.fetched || (b[order[0]].next_unit != 2)) begin
+        @(posedge clk);
+        if (cycle - start > 20_000) $fatal(1, "held WRITEs never dispatched");
+      end
+      foreach (order[k]) begin
+        while (b[order[k]].next_unit != 2) @(posedge clk);
+        repeat ($urandom_range(0, 8)) @(posedge clk);
+        if (x.next_unit != 0) $fatal(1, "WRITE cid %0d sent while cid %0d was held", x.cid, b[order[k]].cid);
+        release_units(b[order[k]]);
+      end
+      while (!x.written) begin
+        @(posedge clk);
+        if (cycle - start > 100_000) $fatal(1, "WRITE cid %0d never completed", x.cid);
+      end
+      drain("blockers completing during the scan");
+    end
+    $display("[%0d] %0d blockers completed with scan steps in flight", cycle, retires_mid_scan);
+    if (retires_mid_scan == 0) $fatal(1, "no blocker completed while a scan was in flight");
+    p_wr_ready = 60;
+    upd_delay_max = 300;
 
     // A power-fail warning that takes one unit of a WRITE: the rest waits for its end
     $display("[%0d] power fail in the middle of a WRITE", cycle);
