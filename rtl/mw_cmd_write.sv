@@ -97,8 +97,8 @@ module mw_cmd_write
 
   // Overlap scan. Lane j holds the tags whose low bits are j, and in step s it
   // reads group s + j, so every step covers eight entries and eight steps
-  // cover the table. The lanes' selects are registered one-hot and differ
-  // from lane to lane, so no select net reaches all eight lanes.
+  // cover the table. Each lane has its own group register, and the registers
+  // differ from lane to lane, so no select net reaches all eight lanes.
   //
   // Only the head can dispatch, so the dispatched set only shrinks while the
   // head waits. A step found clear stays clear, steps without a dispatched
@@ -147,7 +147,7 @@ module mw_cmd_write
   assign issue_step = head_issue ? head_step : next_step;
 
   // Issue one step into the lane selects
-  logic [Lanes-1:0][Steps-1:0] lane_sel_q;
+  logic [Lanes-1:0][StepWidth-1:0] lane_group_q;
   logic s0_valid_q;
   logic s0_head_q;
   logic [StepWidth-1:0] s0_step_q;
@@ -155,7 +155,7 @@ module mw_cmd_write
   always_ff @(posedge clk_i) begin
     if (head_issue || issue) begin
       for (int j = 0; j < Lanes; j++) begin
-        lane_sel_q[j] <= Steps'(1) << StepWidth'(issue_step + StepWidth'(j));
+        lane_group_q[j] <= issue_step + StepWidth'(j);
       end
       s0_head_q <= head_issue;
       s0_step_q <= issue_step;
@@ -170,16 +170,10 @@ module mw_cmd_write
 
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
-      lane_active[j] = 1'b0;
-      lane_part[j]   = 1'b0;
-      lane_first[j]  = '0;
-      lane_last[j]   = '0;
-      for (int g = 0; g < Steps; g++) begin
-        lane_active[j] = lane_active[j] || (lane_sel_q[j][g] && active_q[g*Lanes+j]);
-        lane_part[j]   = lane_part[j] || (lane_sel_q[j][g] && range_part_q[g*Lanes+j]);
-        lane_first[j]  = lane_first[j] | (range_first_q[g*Lanes+j] & {LbaWidth{lane_sel_q[j][g]}});
-        lane_last[j]   = lane_last[j] | (range_last_q[g*Lanes+j] & {LbaWidth{lane_sel_q[j][g]}});
-      end
+      lane_active[j] = active_q[{lane_group_q[j], LaneWidth'(j)}];
+      lane_part[j]   = range_part_q[{lane_group_q[j], LaneWidth'(j)}];
+      lane_first[j]  = range_first_q[{lane_group_q[j], LaneWidth'(j)}];
+      lane_last[j]   = range_last_q[{lane_group_q[j], LaneWidth'(j)}];
     end
   end
 
@@ -416,11 +410,8 @@ module mw_cmd_write
   `MW_ASSERT(
       RangeInsideMap,
       (dec_write_i || dec_trim_i) |-> ((33'(dec_lba_i) + 33'(dec_units_i)) <= (33'(1) << LbaWidth)))
-  for (genvar j = 0; j < Lanes; j++) begin : g_lane_checks
-    `MW_ASSERT(LaneSelectOneHot, s0_valid_q |-> $onehot(lane_sel_q[j]))
-    `MW_ASSERT(
-        LanesStaggered,
-        s0_valid_q |-> (lane_sel_q[j] == Steps'(({lane_sel_q[0], lane_sel_q[0]} << j) >> Steps)))
+  for (genvar j = 1; j < Lanes; j++) begin : g_lane_checks
+    `MW_ASSERT(LanesStaggered, s0_valid_q |-> (lane_group_q[j] == lane_group_q[0] + StepWidth'(j)))
   end
   for (genvar t = 0; t < NumTags; t++) begin : g_tag_checks
     `MW_ASSERT(NoOverlapAtDispatch,
