@@ -38,7 +38,7 @@ into each die operation.
 |---|---|
 | 64-entry submission and completion rings in DRAM, 32-byte descriptors, doorbells | built |
 | WRITE, READ, TRIM, FLUSH with every status code of the specification | built |
-| 64-tag table, WRITE/TRIM overlap hazard checked against each dispatched WRITE and TRIM, one a cycle from the context RAM | built |
+| 64-tag table, WRITE/TRIM overlap hazard checked against the dispatched WRITEs and TRIMs, eight range table entries a cycle | built |
 | Map cache: 512 sets x 4 ways, 16 MSHRs, merging, hit under miss, write-back buffer, CAS and bit operations | built |
 | Map-update pipeline with per-unit journal records, valid counts, valid bitmaps and a journal-space credit per record | built |
 | Superblock table in four banks, bucket lists, free lists, four-entries-a-cycle scan port | built |
@@ -196,12 +196,12 @@ measured.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | met: idle die 8 cycles, under program traffic on the same channel 8 cycles (8 to 9 in the run before the context RAM, 10 and 10 to 11 before the decode moved onto the descriptor's R beat) | `make test` (read_latency_r7) |
+| host read, descriptor to first READ header on a map hit, die read slot free | 10 cycles | met: idle die 8 cycles, under program traffic on the same channel 8 to 9 cycles (8 in the run with the overlap scan in the context RAM, 10 and 10 to 11 before the decode moved onto the descriptor's R beat) | `make test` (read_latency_r7) |
 | update pipeline at a 90% map-cache hit rate, with the journal-space credit | 1 unit per 16 cycles | 4.36 cycles per unit (10% of answers 40 to 100 cycles late) | `make test` (unit_upd) |
 | update pipeline seen at the top level | 1 unit per 16 cycles | completion spacing bounded by program time, so only an upper bound | `make measure` (update_rate) |
 | map-cache hit latency | 3 cycles (plan budget) | 3 cycles | `make test` (unit_mapc) |
 | map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.08 cycles from an empty cache, 5.95 with dirty victims | `make test` (unit_mapc) |
-| writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,839 cycles per write under reads, 6,955 alone (3,470 and 7,027 before the context RAM) | `make measure` (read_starve_r6) |
+| writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,883 cycles per write under reads, 6,916 alone (3,839 and 6,955 with the overlap scan in the context RAM) | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
 | last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 17 cycles | `make test` (pf_r9_full_ring) |
 | the same at 32 dies | 64,000 cycles | 17 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
@@ -216,8 +216,8 @@ Other figures:
 
 | figure | measured | make target |
 |---|---|---|
-| write throughput at 32 dies, 32-unit writes | 280,504 units/s, die utilization 77.5% mean (280,487 before the context RAM) | `make test` (throughput_r11) |
-| write throughput at 32 dies, 4 KiB writes | 88,417 units/s (88,877 before the context RAM) | `make test` (throughput_r11) |
+| write throughput at 32 dies, 32-unit writes | 280,494 units/s, die utilization 77.5% mean (280,504 with the overlap scan in the context RAM) | `make test` (throughput_r11) |
+| write throughput at 32 dies, 4 KiB writes | 88,929 units/s (88,417 with the overlap scan in the context RAM) | `make test` (throughput_r11) |
 | reconstruction of two uncorrectable plane pages | 8 units rebuilt with the right data, 56 member reads | `make test` (recon_read) |
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
 | GC of an idle partition after the writes stop | 1 victim against the bound of 16 (I0 417, MIN_GAIN 32), then no further program | `make test` (gc_idle_quiet) |
@@ -232,6 +232,7 @@ Other figures:
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
 | decode to first die operation inside mw_cmd, map hit | 4 cycles, and 4 cycles from the descriptor's last R beat (6 before the decode moved onto that beat) | `make test` (unit_cmd) |
+| WRITE dispatch, descriptor to first unit | 7 cycles with no WRITE or TRIM in flight, 15 with 63 in flight (a full overlap pass of 8 steps) | `make test` (unit_cmd) |
 | mw_die, read request to READ header, read slot free | 3 cycles | `make test` (unit_die) |
 | Murphi protocol model, safe, bounded at 30 steps | 4,652,004 states, 80 s | `make model` |
 | Murphi pipeline model, safe, bounded at 8 cycles | 856,615 states, 17 s | `make model` |
@@ -246,7 +247,7 @@ small fixes made at the merge (mw_gc's pad status, mw_alloc's host floor) were n
 
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
-| mw_cmd | 46,387 (145,903 before the per-tag context RAM) | 4 (5 before) | +3.08 ns, none failing (+2.93 ns before) | `axi_rsp_i` to `lookup_valid_o`, register to register +4.16 ns | `make synth UNIT=mw_cmd` |
+| mw_cmd | 102,843, of them 57,392 buffers (46,387 with the overlap scan in the context RAM, 145,903 before the context RAM) | 4 | +1.13 ns, none failing (+3.08 ns with the scan in the context RAM) | `axi_rsp_i` to `lookup_valid_o` (43 levels), register to register +2.85 ns | `make synth UNIT=mw_cmd` |
 | mw_alloc | 127,444 (125,111 before this release) | 7 | +1.25 ns, none failing | `cfg_i` to `wr_unit_ready_o` | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 180,628 (148,664 before this release) | 1 | +1.26 ns, none failing | register to register +3.33 ns | `make synth UNIT=mw_gc` |
