@@ -9,22 +9,22 @@ module mw_cmd_write
     input logic pwr_fail_i,
 
     // Decoded WRITE or TRIM
-    input logic                dec_write_i,
-    input logic                dec_trim_i,
-    input logic [TagWidth-1:0] dec_tag_i,
-    input logic                dec_part_i,
-    input logic [  LbaWidth:0] dec_start_i,
-    input logic [  LbaWidth:0] dec_end_i,
+    input logic                      dec_write_i,
+    input logic                      dec_trim_i,
+    input logic [      TagWidth-1:0] dec_tag_i,
+    input logic                      dec_part_i,
+    input logic [      LbaWidth-1:0] dec_lba_i,
+    input logic [UnitCountWidth-1:0] dec_units_i,
 
     // Tag returned after its completion was written
     input logic                tag_free_i,
     input logic [TagWidth-1:0] tag_free_tag_i,
 
-    // Descriptor RAM read
-    output logic                     ram_req_o,
-    output logic      [TagWidth-1:0] ram_tag_o,
-    input  logic                     ram_gnt_i,
-    input  sq_entry_t                ram_rdata_i,
+    // Context RAM read
+    output logic                    ram_req_o,
+    output logic     [TagWidth-1:0] ram_tag_o,
+    input  logic                    ram_gnt_i,
+    input  cmd_ctx_t                ram_rdata_i,
 
     // Write units
     output wr_unit_t wr_unit_o,
@@ -39,31 +39,32 @@ module mw_cmd_write
 
   `include "mw_assert.svh"
 
-  localparam int unsigned Groups = 8;
-  localparam int unsigned GroupSize = NumTags / Groups;
-  localparam int unsigned GroupWidth = $clog2(Groups);
   localparam int unsigned QueueWidth = TagWidth + 1;
+  localparam int unsigned Lanes = 8;
+  localparam int unsigned LaneWidth = $clog2(Lanes);
+  localparam int unsigned Steps = NumTags / Lanes;
+  localparam int unsigned StepWidth = $clog2(Steps);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ScanIdle,
-    ScanHead,
-    ScanLoad,
     ScanRun,
+    ScanWait,
     ScanClear
   } scan_state_e;
 
-  // Ranges of decoded WRITE and TRIM commands. These stay in flops because
-  // the overlap scan reads eight entries a cycle.
-  logic [NumTags-1:0] part_q;
-  logic [LbaWidth:0] start_q[NumTags];
-  logic [LbaWidth:0] end_q[NumTags];
-  logic [NumTags-1:0] active_q;
+  // Ranges of decoded WRITE and TRIM commands, valid from dispatch until the
+  // completion entry is written. These stay in flops beside the context RAM
+  // because the overlap scan reads eight entries of the table in one cycle.
+  logic [ NumTags-1:0] range_part_q;
+  logic [LbaWidth-1:0] range_first_q[NumTags];
+  logic [LbaWidth-1:0] range_last_q [NumTags];
+  logic [ NumTags-1:0] active_q;
 
   always_ff @(posedge clk_i) begin
     if (dec_write_i || dec_trim_i) begin
-      part_q[dec_tag_i]  <= dec_part_i;
-      start_q[dec_tag_i] <= dec_start_i;
-      end_q[dec_tag_i]   <= dec_end_i;
+      range_part_q[dec_tag_i]  <= dec_part_i;
+      range_first_q[dec_tag_i] <= dec_lba_i;
+      range_last_q[dec_tag_i]  <= dec_lba_i + LbaWidth'(dec_units_i) - 1'b1;
     end
   end
 
@@ -94,86 +95,177 @@ module mw_cmd_write
   assign head_tag  = wq_head[QueueWidth-1:1];
   assign head_trim = wq_head[0];
 
-  // Overlap scan, one group of eight entries a cycle. Each lane has its own group
-  // counter, started at its lane number, so every lane visits every group in one
-  // pass and no select net has to reach all eight lanes.
+  // Overlap scan. Lane j holds the tags whose low bits are j, and in step s it
+  // reads group s + j, so every step covers eight entries and eight steps
+  // cover the table. Each lane has its own group register, and the registers
+  // differ from lane to lane, so no select net reaches all eight lanes.
+  //
+  // Only the head can dispatch, so the dispatched set only shrinks while the
+  // head waits. A step found clear stays clear, steps without a dispatched
+  // entry are skipped, and after a blocking command completes the scan goes
+  // on at the step after it.
   scan_state_e state_q;
-  logic [GroupWidth-1:0] step_q;
-  logic [GroupSize-1:0][GroupWidth-1:0] lane_group_q;
-  logic issue_q;
-  logic issue_last_q;
-  logic hit_q;
-  logic head_valid_q;
-  logic head_part_q;
-  logic [LbaWidth:0] head_start_q;
-  logic [LbaWidth:0] head_end_q;
-  logic [GroupSize-1:0] grp_active_q;
-  logic [GroupSize-1:0] grp_part_q;
-  logic [LbaWidth:0] grp_start_q[GroupSize];
-  logic [LbaWidth:0] grp_end_q[GroupSize];
+  logic [StepWidth:0] cursor_q;
+  logic [Steps-1:0] step_busy;
+  logic [Steps-1:0] ahead;
+  logic next_valid;
+  logic [StepWidth-1:0] next_step;
+  logic [StepWidth-1:0] head_step;
+  logic [StepWidth-1:0] issue_step;
+  logic head_issue;
+  logic issue;
+  logic dispatch;
 
-  logic grp_hit;
-
+  // Find the steps with a dispatched entry
   always_comb begin
-    grp_hit = 1'b0;
-    for (int j = 0; j < GroupSize; j++) begin
-      if (grp_active_q[j] && (grp_part_q[j] == head_part_q) &&
-          (grp_start_q[j] < head_end_q) && (head_start_q < grp_end_q[j])) begin
-        grp_hit = 1'b1;
+    step_busy = '0;
+    for (int s = 0; s < Steps; s++) begin
+      for (int j = 0; j < Lanes; j++) begin
+        step_busy[s] = step_busy[s] || active_q[((s+j)%Steps)*Lanes+j];
       end
     end
   end
 
-  logic dispatch;
-  logic engine_free;
-  logic head_read;
+  assign ahead = cursor_q[StepWidth] ? '0 :
+                 (step_busy & ~((Steps'(1) << cursor_q[StepWidth-1:0]) - Steps'(1)));
+
+  mw_cmd_pick #(
+      .Width(Steps)
+  ) u_step_pick (
+      .req_i  (ahead),
+      .valid_o(next_valid),
+      .index_o(next_step)
+  );
+
+  // Read the head's own range through its lane first
+  logic [LaneWidth-1:0] head_lane;
+  logic [StepWidth-1:0] head_group;
+
+  assign head_lane  = head_tag[LaneWidth-1:0];
+  assign head_group = head_tag[TagWidth-1:LaneWidth];
+  assign head_step  = head_group - StepWidth'(head_lane);
+  assign issue_step = head_issue ? head_step : next_step;
+
+  // Issue one step into the lane selects
+  logic [Lanes-1:0][StepWidth-1:0] lane_group_q;
+  logic s0_valid_q;
+  logic s0_head_q;
+  logic [StepWidth-1:0] s0_step_q;
+
+  always_ff @(posedge clk_i) begin
+    if (head_issue || issue) begin
+      for (int j = 0; j < Lanes; j++) begin
+        lane_group_q[j] <= issue_step + StepWidth'(j);
+      end
+      s0_head_q <= head_issue;
+      s0_step_q <= issue_step;
+    end
+  end
+
+  // Read each lane's entry
+  logic [Lanes-1:0] lane_active;
+  logic [Lanes-1:0] lane_part;
+  logic [LbaWidth-1:0] lane_first[Lanes];
+  logic [LbaWidth-1:0] lane_last[Lanes];
+
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      lane_active[j] = active_q[{lane_group_q[j], LaneWidth'(j)}];
+      lane_part[j]   = range_part_q[{lane_group_q[j], LaneWidth'(j)}];
+      lane_first[j]  = range_first_q[{lane_group_q[j], LaneWidth'(j)}];
+      lane_last[j]   = range_last_q[{lane_group_q[j], LaneWidth'(j)}];
+    end
+  end
+
+  // Compare the lanes with the head
+  logic head_part_q;
+  logic [LbaWidth-1:0] head_first_q;
+  logic [LbaWidth-1:0] head_last_q;
+  logic [Lanes-1:0] lane_hit;
+
+  always_comb begin
+    for (int j = 0; j < Lanes; j++) begin
+      lane_hit[j] = lane_active[j] && (lane_part[j] == head_part_q) &&
+                    (lane_first[j] <= head_last_q) && (head_first_q <= lane_last[j]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_valid_q && s0_head_q) begin
+      head_part_q  <= lane_part[head_lane];
+      head_first_q <= lane_first[head_lane];
+      head_last_q  <= lane_last[head_lane];
+    end
+  end
+
+  logic s1_valid_q;
+  logic [StepWidth-1:0] s1_step_q;
+  logic [Lanes-1:0] hit_q;
+  logic hit;
+
+  always_ff @(posedge clk_i) begin
+    s1_step_q <= s0_step_q;
+    hit_q     <= lane_hit;
+  end
+
+  assign hit = s1_valid_q && (hit_q != '0);
+
+  // Hold the blocking lanes of a hit
+  logic [Lanes-1:0] block_lanes_q;
+  logic [StepWidth-1:0] block_step_q;
+  logic blocked;
+
+  always_ff @(posedge clk_i) begin
+    if (hit) begin
+      block_lanes_q <= hit_q;
+      block_step_q  <= s1_step_q;
+    end
+  end
+
+  always_comb begin
+    blocked = 1'b0;
+    for (int j = 0; j < Lanes; j++) begin
+      blocked = blocked ||
+                (block_lanes_q[j] && active_q[{StepWidth'(block_step_q + StepWidth'(j)), LaneWidth'(j)}]);
+    end
+  end
+
+  // Scan sequence
+  logic scan_done;
+
+  assign head_issue = (state_q == ScanIdle) && !wq_empty;
+  assign issue = (state_q == ScanRun) && next_valid && !hit;
+  assign scan_done = !next_valid && !s0_valid_q && !hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= ScanIdle;
-      step_q       <= '0;
-      lane_group_q <= '0;
-      issue_q      <= 1'b0;
-      issue_last_q <= 1'b0;
-      hit_q        <= 1'b0;
+      state_q    <= ScanIdle;
+      cursor_q   <= '0;
+      s0_valid_q <= 1'b0;
+      s1_valid_q <= 1'b0;
     end else begin
-      issue_q      <= 1'b0;
-      issue_last_q <= 1'b0;
+      s0_valid_q <= head_issue || issue;
+      s1_valid_q <= s0_valid_q && !s0_head_q && !hit;
       unique case (state_q)
         ScanIdle: begin
-          if (!wq_empty && !head_valid_q) begin
-            state_q <= ScanHead;
-          end else if (!wq_empty) begin
-            state_q <= ScanRun;
-            step_q  <= '0;
-            hit_q   <= 1'b0;
-            for (int j = 0; j < GroupSize; j++) begin
-              lane_group_q[j] <= GroupWidth'(j % Groups);
-            end
+          if (head_issue) begin
+            state_q  <= ScanRun;
+            cursor_q <= '0;
           end
-        end
-        ScanHead: begin
-          if (head_read) begin
-            state_q <= ScanLoad;
-          end
-        end
-        ScanLoad: begin
-          state_q <= ScanIdle;
         end
         ScanRun: begin
-          if (!issue_last_q) begin
-            issue_q      <= 1'b1;
-            issue_last_q <= (step_q == GroupWidth'(Groups - 1));
-            step_q       <= step_q + 1'b1;
-            for (int j = 0; j < GroupSize; j++) begin
-              lane_group_q[j] <= lane_group_q[j] + 1'b1;
-            end
+          if (hit) begin
+            state_q  <= ScanWait;
+            cursor_q <= (StepWidth + 1)'(s1_step_q) + 1'b1;
+          end else if (issue) begin
+            cursor_q <= (StepWidth + 1)'(next_step) + 1'b1;
+          end else if (scan_done) begin
+            state_q <= ScanClear;
           end
-          if (issue_q) begin
-            hit_q <= hit_q || grp_hit;
-          end
-          if (issue_last_q) begin
-            state_q <= (hit_q || grp_hit) ? ScanIdle : ScanClear;
+        end
+        ScanWait: begin
+          if (!blocked) begin
+            state_q <= ScanRun;
           end
         end
         ScanClear: begin
@@ -183,49 +275,6 @@ module mw_cmd_write
         end
         default: state_q <= ScanIdle;
       endcase
-    end
-  end
-
-  // Entry read by each lane in this step
-  logic [TagWidth-1:0] lane_entry[GroupSize];
-
-  always_comb begin
-    for (int j = 0; j < GroupSize; j++) begin
-      lane_entry[j] = TagWidth'(lane_group_q[j] * GroupSize + j);
-    end
-  end
-
-  // Take the head's range from the descriptor RAM rather than through a
-  // 64-entry read of the range flops
-  logic [LbaWidth:0] head_end;
-
-  assign head_end = ram_rdata_i.lba[LbaWidth:0] + ram_rdata_i.units[LbaWidth:0];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (dispatch) begin
-      head_valid_q <= 1'b0;
-    end else if (state_q == ScanLoad) begin
-      head_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (state_q == ScanLoad) begin
-      head_part_q  <= ram_rdata_i.part;
-      head_start_q <= ram_rdata_i.lba[LbaWidth:0];
-      head_end_q   <= head_end;
-    end
-  end
-
-  // Issue a group only while the run is open
-  always_ff @(posedge clk_i) begin
-    for (int j = 0; j < GroupSize; j++) begin
-      grp_active_q[j] <= active_q[lane_entry[j]] && (state_q == ScanRun) && !issue_last_q;
-      grp_part_q[j]   <= part_q[lane_entry[j]];
-      grp_start_q[j]  <= start_q[lane_entry[j]];
-      grp_end_q[j]    <= end_q[lane_entry[j]];
     end
   end
 
@@ -240,16 +289,14 @@ module mw_cmd_write
   logic trim_valid_q;
   upd_req_t trim_q;
 
+  logic engine_free;
   logic dispatch_req;
-  logic head_req;
 
   assign engine_free = head_trim ? !trim_valid_q : !wr_busy_q;
   assign dispatch_req = (state_q == ScanClear) && !wq_empty && engine_free && !load_q && !pwr_fail_i;
-  assign head_req = (state_q == ScanHead);
-  assign ram_req_o = dispatch_req || head_req;
+  assign ram_req_o = dispatch_req;
   assign ram_tag_o = head_tag;
   assign dispatch = dispatch_req && ram_gnt_i;
-  assign head_read = head_req && ram_gnt_i;
   assign wq_pop = dispatch;
 
   // Keep a command blocking until its completion entry is written. Clearing
@@ -309,9 +356,9 @@ module mw_cmd_write
       wr_q.part <= ram_rdata_i.part;
       wr_q.temp    <= ((load_part.mode == ModeSeqAppend) || (ram_rdata_i.hint == HintCold)) ?
                       TempCold : TempHot;
-      wr_q.map_idx <= load_part.map_base + ram_rdata_i.lba[MapIdxWidth-1:0];
-      wr_q.addr <= ram_rdata_i.buf_addr[AddrWidth-1:0];
-      wr_left_q <= ram_rdata_i.units[UnitCountWidth-1:0] - 1'b1;
+      wr_q.map_idx <= load_part.map_base + MapIdxWidth'(ram_rdata_i.lba);
+      wr_q.addr <= {ram_rdata_i.buf_unit, 12'h000};
+      wr_left_q <= ram_rdata_i.units - 1'b1;
     end else if (wr_fire) begin
       wr_q.map_idx <= wr_q.map_idx + 1'b1;
       wr_q.addr    <= wr_q.addr + AddrWidth'(UnitBytes);
@@ -338,8 +385,8 @@ module mw_cmd_write
       trim_q         <= '0;
       trim_q.op      <= UpdTrim;
       trim_q.tag     <= OpTagWidth'(load_tag_q);
-      trim_q.map_idx <= load_part.map_base + ram_rdata_i.lba[MapIdxWidth-1:0];
-      trim_q.count   <= ram_rdata_i.units[UnitCountWidth-1:0];
+      trim_q.map_idx <= load_part.map_base + MapIdxWidth'(ram_rdata_i.lba);
+      trim_q.count   <= ram_rdata_i.units;
     end
   end
 
@@ -353,13 +400,23 @@ module mw_cmd_write
   `MW_ASSERT_HANDSHAKE(TrimHandshake, trim_req_valid_o, trim_req_ready_i, trim_req_o)
   `MW_ASSERT(WriteQueueRoom, (dec_write_i || dec_trim_i) |-> !wq_full)
   `MW_ASSERT(DispatchInactive, dispatch |-> !active_q[head_tag])
-  `MW_ASSERT(HeadLoadedBeforeRun, (state_q == ScanRun) |-> head_valid_q)
+  `MW_ASSERT(HeadNotActive, (state_q inside {ScanRun, ScanWait, ScanClear}) |-> !active_q[head_tag])
   `MW_ASSERT(
-      HeadMatchesRange,
-      (state_q == ScanRun) |-> ((head_part_q == part_q[head_tag]) && (head_start_q == start_q[head_tag]) && (head_end_q == end_q[head_tag])))
-  for (genvar j = 1; j < GroupSize; j++) begin : g_lane_check
-    `MW_ASSERT(LanesStaggered,
-               (state_q == ScanRun) |-> (lane_group_q[j] == lane_group_q[0] + GroupWidth'(j)))
+      PipelineEmptyOutsideRun,
+      (state_q inside {ScanIdle, ScanWait, ScanClear}) |-> !(s1_valid_q || (s0_valid_q && !s0_head_q)))
+  `MW_ASSERT(
+      HeadRangeLoaded,
+      (state_q == ScanClear) |-> ((head_part_q == range_part_q[head_tag]) && (head_first_q == range_first_q[head_tag]) && (head_last_q == range_last_q[head_tag])))
+  `MW_ASSERT(
+      RangeInsideMap,
+      (dec_write_i || dec_trim_i) |-> ((33'(dec_lba_i) + 33'(dec_units_i)) <= (33'(1) << LbaWidth)))
+  for (genvar j = 1; j < Lanes; j++) begin : g_lane_checks
+    `MW_ASSERT(LanesStaggered, s0_valid_q |-> (lane_group_q[j] == lane_group_q[0] + StepWidth'(j)))
+  end
+  for (genvar t = 0; t < NumTags; t++) begin : g_tag_checks
+    `MW_ASSERT(NoOverlapAtDispatch,
+               (dispatch && active_q[t] && (range_part_q[t] == range_part_q[head_tag])) |->
+               ((range_last_q[t] < range_first_q[head_tag]) || (range_last_q[head_tag] < range_first_q[t])))
   end
   `MW_ASSERT(NoRetireOnDispatch, (dispatch && tag_free_i) |-> (tag_free_tag_i != head_tag))
   `MW_ASSERT(WriteLoadIdle, wr_load |-> !wr_busy_q)
