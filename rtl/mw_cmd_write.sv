@@ -146,7 +146,7 @@ module mw_cmd_write
   assign head_step  = head_group - StepWidth'(head_lane);
   assign issue_step = head_issue ? head_step : next_step;
 
-  // Issue one step into the lane selects
+  // Issue one step into the lane groups
   logic [Lanes-1:0][StepWidth-1:0] lane_group_q;
   logic s0_valid_q;
   logic s0_head_q;
