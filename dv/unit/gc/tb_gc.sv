@@ -2162,6 +2162,37 @@ module tb_gc;
     if ((holds_shrunken == 0) || (holds_full == 0)) fail("pacing not exercised at both capacities");
     directed_end();
 
+    // Wear nomination right after an empty policy victim. Superblock 2 is nominated first,
+    // the alternation then takes the empty superblock 7 as greedy's choice, and the next
+    // selection nominates superblock 8 whatever its gain. In round 1 superblock 7 is warmer
+    // than 8, so a selection that skips the alternation takes 8 second.
+    for (int round = 0; round < 2; round++) begin
+      longint unsigned start;
+      $display("[%0t] round %0d: wear nomination after an empty policy victim", $time, round);
+      directed_setup(GcGreedy, 0);
+      for (int sb = PartFirst[0]; sb <= PartLast[0]; sb++) sbt[sb].erase_count = 4;
+      sbt[HostDest[0]].erase_count = 1;
+      sbt[2].erase_count = 1;
+      sbt[7].erase_count = (round == 0) ? 3 : 4;
+      sbt[8].erase_count = 3;
+      thin(7, 0);
+      thin(8, Capacity - MinGain + 8);
+      cfg.wl_threshold = 16'd2;
+      predict = 1'b1;
+      state_ready = 1'b1;
+      start = cycles;
+      while ((victim_log.size() < 3) && (cycles - start < 200000)) @(posedge clk);
+
+      // Stop nominating once the three victims are in, so the partition goes idle
+      cfg.wl_threshold = 16'd256;
+      settle(200000);
+      $display("[%0t] victims:%s", $time, log_text());
+      if ((victim_log.size() != 3) || (victim_log[0] != 2) || (victim_log[1] != 7) ||
+          (victim_log[2] != 8))
+        fail($sformatf("round %0d took victims%s, expected 2, 7 then 8", round, log_text()));
+      directed_end();
+    end
+
     // Wear leveling: nominated copies share bandwidth and alternate with policy victims
     $display("[%0t] wear pacing under host writes", $time);
     do_reset();
