@@ -2553,6 +2553,12 @@ superblocks, the wear spread and the greedy fallback. A model predicts the
 victim exactly when counts, states and erase counts do not change between the
 start of the selection and the end of the pass.
 
+A victim whose count is zero when it is chosen has nothing to copy, so GC issues
+no read from it, and its ERASE reaches the die ports only after the erase gate
+opens. The victim of the next selection can therefore be read before that
+ERASE. You see the order of selection in the superblock window, where each
+victim reads as VICTIM from its selection on.
+
 **Room.** The superblock chosen above becomes the victim only when its copies
 fit. With F the partition's free count and R the units left in the GC stream's
 open superblock (0 when none is open), the room is

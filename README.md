@@ -300,7 +300,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random (the target above), pacing_r8_wait_long and gc_copy_rate_32 (not run to the end), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error), gc_reserve_one (reaches its cycle limit with commands in flight after the host floor went in, not traced).
 - Tests not yet fitted to the space bound: gc_greedy_order (its third shaped victim is never chosen), gc_lost_case5 and gc_retiring_first (at the raised OP_PCT the fill never brings the free count to GC_START, so GC never starts), gc_random (reads past the capacity that its mode change leaves).
-- wear_level: the reference model reports a policy victim whose gain is below MIN_GAIN and a victim that differs from its prediction. Not traced to the model or the RTL.
+- wear_level: the reference model takes victims in the order of their first GC read or ERASE. A victim with a count of zero has no reads, so the nomination that GC selects right after it is seen first and reported as a low-gain policy victim. The RTL order follows the specification, and the model is to be fixed.
 - Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the metadata stream had restarted in the last erased metadata superblock, so flushed writes are lost. meta_prog_fail_cut finds counts that disagree with the map after a failed metadata program and a cut, and GC then erases superblocks that the map still points into. Both are data loss after a cut and the most serious open faults.
 - Failures: prog_fail, a regression of this release: random program failures retire the four metadata superblocks one after the other until the metadata stream has none left and commands stop completing. It passed before the merges of this release, and it first failed with the die scheduler's program cancellation. meta_fail (the metadata range runs out after failed metadata programs, above), prog_fail_queued (commands stay in flight after the program failure at partitions of 8 superblocks; not traced on this tree).
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
