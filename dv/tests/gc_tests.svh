@@ -1524,6 +1524,11 @@ task automatic test_gc_copy_rate_32();
   c.bucket_shift = 8;
   c.part_op = '{0, 0};
   c = fit_op(c);
+
+  // Host units of 4 KiB writes on 64 tags arrive about every 600 cycles at full
+  // die times, so wait well past eight of them before a host program is padded
+  c.pad_timeout = 16384;
+  void'($value$plusargs("PAD_TIMEOUT=%d", c.pad_timeout));
   gc_fast_flash();
   dram_ready_pct = 100;
   dram_valid_pct = 100;
