@@ -1303,8 +1303,8 @@ endfunction
 
 // Smallest partition at 7% OP whose three open superblocks and GC_START pool
 // take at most a quarter of the spare: 344 superblocks of 25 pages over two
-// single-die channels. Fewer members need more pages for the space bound, but
-// the array is still a third of the 512 superblocks of 20 pages over four dies.
+// single-die channels. Note that the fill runs at about 179 cycles a unit here,
+// a little slower than 164, because the parity master reads every data unit.
 function automatic tb_cfg_t long_wait_cfg();
   tb_cfg_t c = small_cfg();
   int sbs = 344;
