@@ -269,12 +269,22 @@ module mw_jrnl_erase
   // Finish: mark failed members bad, then answer
   // ---------------------------------------------------------------------------
 
-  logic [     Window-1:0] slot_complete;
-  logic                   complete_any;
-  logic [  SlotWidth-1:0] complete_slot;
-  logic [ MaxMembers-1:0] mark_left_q;
-  logic [MemberWidth-1:0] mark_member;
-  logic                   bbt_fire;
+  logic [          Window-1:0] slot_complete;
+  logic                        complete_any;
+  logic [       SlotWidth-1:0] complete_slot;
+  logic [      MaxMembers-1:0] mark_left_q;
+  logic [     MemberWidth-1:0] mark_member;
+  logic                        bbt_fire;
+
+  // Load the answer into registers when the finish starts. A decode of the
+  // finishing slot drove every consumer of the answer and failed timing.
+  logic [         SbWidth-1:0] done_sb_q;
+  logic [        CtxWidth-1:0] done_ctx_q;
+  logic [      MaxMembers-1:0] done_mask_q;
+  logic [MemberCountWidth-1:0] done_members_q;
+  logic                        done_failed_q;
+  logic [      MaxMembers-1:0] complete_mask;
+  logic [MemberCountWidth-1:0] complete_members;
 
   for (genvar w = 0; w < Window; w++) begin : g_complete
     assign slot_complete[w] = slot_valid_q[w] && slot_issued_q[w] && (slot_out_q[w] == '0) &&
@@ -302,26 +312,42 @@ module mw_jrnl_erase
     end
   end
 
-  assign bbt_wr_o = '{
-          block: BlockWidth'(slot_sb_q[finish_slot_q]),
-          member: mark_member,
-          bad: 1'b1
-      };
+  assign bbt_wr_o = '{block: BlockWidth'(done_sb_q), member: mark_member, bad: 1'b1};
   assign bbt_wr_valid_o = finish_q && (mark_left_q != '0);
   assign bbt_fire = bbt_wr_valid_o && bbt_ready_i;
 
+  // Count the members left good
+  assign complete_mask = slot_mask_q[complete_slot] & ~slot_fail_q[complete_slot];
+
+  always_comb begin
+    complete_members = '0;
+    for (int m = 0; m < MaxMembers; m++) begin
+      complete_members = complete_members + MemberCountWidth'(complete_mask[m]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      finish_q      <= 1'b0;
-      finish_slot_q <= '0;
-      mark_left_q   <= '0;
+      finish_q       <= 1'b0;
+      finish_slot_q  <= '0;
+      mark_left_q    <= '0;
+      done_sb_q      <= '0;
+      done_ctx_q     <= '0;
+      done_mask_q    <= '0;
+      done_members_q <= '0;
+      done_failed_q  <= 1'b0;
     end else begin
       if (done_fire) begin
         finish_q <= 1'b0;
       end else if (!finish_q && complete_any) begin
-        finish_q      <= 1'b1;
-        finish_slot_q <= complete_slot;
-        mark_left_q   <= slot_mark_q[complete_slot] ? slot_fail_q[complete_slot] : '0;
+        finish_q       <= 1'b1;
+        finish_slot_q  <= complete_slot;
+        mark_left_q    <= slot_mark_q[complete_slot] ? slot_fail_q[complete_slot] : '0;
+        done_sb_q      <= slot_sb_q[complete_slot];
+        done_ctx_q     <= slot_ctx_q[complete_slot];
+        done_mask_q    <= complete_mask;
+        done_members_q <= complete_members;
+        done_failed_q  <= (slot_fail_q[complete_slot] != '0);
       end
       if (bbt_fire) begin
         mark_left_q[mark_member] <= 1'b0;
@@ -330,22 +356,11 @@ module mw_jrnl_erase
   end
 
   assign done_valid_o = finish_q && (mark_left_q == '0);
-  assign done_sb_o = slot_sb_q[finish_slot_q];
-  assign done_ctx_o = slot_ctx_q[finish_slot_q];
-  // Count the members left good
-  logic [MaxMembers-1:0] done_mask;
-
-  assign done_mask   = slot_mask_q[finish_slot_q] & ~slot_fail_q[finish_slot_q];
-  assign done_mask_o = done_mask;
-
-  always_comb begin
-    done_members_o = '0;
-    for (int m = 0; m < MaxMembers; m++) begin
-      done_members_o = done_members_o + MemberCountWidth'(done_mask[m]);
-    end
-  end
-
-  assign done_failed_o = (slot_fail_q[finish_slot_q] != '0);
+  assign done_sb_o = done_sb_q;
+  assign done_ctx_o = done_ctx_q;
+  assign done_mask_o = done_mask_q;
+  assign done_members_o = done_members_q;
+  assign done_failed_o = done_failed_q;
 
   assign idle_o = (slot_valid_q == '0) && (issue_q == IssueIdle) && (mask_step_q == MaskIdle);
 

@@ -42,6 +42,7 @@ module mw_jrnl_pf
   `include "mw_assert.svh"
 
   localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
+  localparam int unsigned SeqUpperWidth = WriteSeqWidth - ProgUnitIdxWidth;
 
   typedef enum logic [1:0] {
     PfIdle,
@@ -57,6 +58,8 @@ module mw_jrnl_pf
   logic      [       KWidth-1:0] k_q;
   logic      [    MaxPlanes-1:0] planes_q;
   logic      [WriteSeqWidth-1:0] seq_q;
+  logic      [    AddrWidth-1:0] slot_addr_q      [RingUnits];
+  logic      [SeqUpperWidth-1:0] seq_upper_next_q;
 
   logic      [       KWidth-1:0] first_k;
   logic      [    MaxPlanes-1:0] first_planes;
@@ -82,13 +85,17 @@ module mw_jrnl_pf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= PfIdle;
-      tail_q   <= '0;
-      units_q  <= '0;
-      block_q  <= '0;
-      k_q      <= '0;
-      planes_q <= '0;
-      seq_q    <= '0;
+      state_q          <= PfIdle;
+      tail_q           <= '0;
+      units_q          <= '0;
+      block_q          <= '0;
+      k_q              <= '0;
+      planes_q         <= '0;
+      seq_q            <= '0;
+      seq_upper_next_q <= '0;
+      for (int r = 0; r < RingUnits; r++) begin
+        slot_addr_q[r] <= '0;
+      end
     end else begin
       unique case (state_q)
         PfIdle: begin
@@ -98,13 +105,19 @@ module mw_jrnl_pf
         end
         PfDrain: begin
           if (launch) begin
-            state_q  <= (ring_units_i == '0) ? PfDone : PfSend;
-            tail_q   <= ring_tail_i;
-            units_q  <= ring_units_i;
-            block_q  <= spare_sb_i;
-            k_q      <= first_k;
-            planes_q <= first_planes;
-            seq_q    <= write_seq_i;
+            state_q          <= (ring_units_i == '0) ? PfDone : PfSend;
+            tail_q           <= ring_tail_i;
+            units_q          <= ring_units_i;
+            block_q          <= spare_sb_i;
+            k_q              <= first_k;
+            planes_q         <= first_planes;
+            seq_q            <= write_seq_i;
+
+            // Add ahead of the program so the unit index meets only a mux
+            seq_upper_next_q <= write_seq_i[WriteSeqWidth-1:ProgUnitIdxWidth] + 1'b1;
+            for (int r = 0; r < RingUnits; r++) begin
+              slot_addr_q[r] <= ring_base_i + (AddrWidth'(r) << 12);
+            end
           end
         end
         PfSend: begin
@@ -125,21 +138,25 @@ module mw_jrnl_pf
   // ---------------------------------------------------------------------------
 
   function automatic die_unit_t unit_at(input logic [ProgUnitIdxWidth-1:0] index);
-    die_unit_t                     unit;
-    logic      [RingUnitWidth-1:0] slot;
-    slot         = tail_q + RingUnitWidth'(index);
-    unit         = '0;
-    unit.plane   = (planes_q == 2'b11) ? index[UnitWidth] : planes_q[1];
-    unit.unit    = index[UnitWidth-1:0];
-    unit.oob.seq = seq_q + WriteSeqWidth'(index);
+    die_unit_t                      unit;
+    logic      [ RingUnitWidth-1:0] slot;
+    logic      [ProgUnitIdxWidth:0] seq_lower;
+    logic      [ SeqUpperWidth-1:0] seq_upper;
+    slot = tail_q + RingUnitWidth'(index);
+    seq_lower = {1'b0, seq_q[ProgUnitIdxWidth-1:0]} + {1'b0, index};
+    seq_upper = seq_lower[ProgUnitIdxWidth] ? seq_upper_next_q : seq_q[WriteSeqWidth-1:ProgUnitIdxWidth];
+    unit = '0;
+    unit.plane = (planes_q == 2'b11) ? index[UnitWidth] : planes_q[1];
+    unit.unit = index[UnitWidth-1:0];
+    unit.oob.seq = {seq_upper, seq_lower[ProgUnitIdxWidth-1:0]};
     if (3'(index) < units_q) begin
-      unit.addr      = ring_base_i + (AddrWidth'(slot) << 12);
+      unit.addr      = slot_addr_q[slot];
       unit.oob.kind  = OobJournal;
       unit.oob.index = 20'(slot);
       unit.oob.word  = unit_first_i[slot];
     end else begin
       // Pad units read the ring base; their data is never used
-      unit.addr     = ring_base_i;
+      unit.addr     = slot_addr_q[0];
       unit.oob.kind = OobPad;
       unit.oob.aux  = 16'(MetaStream);
     end
