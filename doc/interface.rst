@@ -1160,6 +1160,11 @@ needs is skipped, so you should add one superblock for each expected failure.
 Pad units of early-closed journal units and of padded die programs are not
 counted either, and the partly filled superblock in K gives some room for them.
 
+The log keeps the item count of at most 32 groups of sealed superblocks (see
+`Metadata log`_). A range of up to 33 superblocks never fills that list. In a
+larger range the rule above still holds as long as K is at most 31, which the
+format does not check.
+
 Superblock window
 -----------------
 
@@ -2931,7 +2936,13 @@ items started after its seal are on flash. By then every item has a newer copy
 elsewhere, and every journal unit in it holds records below the label of every
 newest copy, so no mount can need it. The log erases the good members of the
 oldest sealed superblock through the die port and then hands it back to the
-metadata stream. An erase failure marks the failed member bad in the bad-block
+metadata stream.
+
+Consecutive sealed superblocks with the same item count form one group, and
+the log keeps the count of up to 32 groups. When all 32 wait, the next seal
+joins the newest group and that group takes the later count. Its superblocks
+then wait longer for their round, but no superblock is ever reused early. Only
+a range of more than 33 superblocks can reach this point. An erase failure marks the failed member bad in the bad-block
 table, and the superblock comes back with a smaller mask or is skipped, as at
 format. A metadata program failure retires its block (see `Program
 failures`_), and its units are placed again like data units.

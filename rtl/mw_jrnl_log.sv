@@ -64,8 +64,8 @@ module mw_jrnl_log
   localparam int unsigned TagSlots = 8;
   localparam int unsigned SealDepth = 4;
   localparam int unsigned SealPtrWidth = 2;
-  localparam int unsigned GroupDepth = 4;
-  localparam int unsigned GroupPtrWidth = 2;
+  localparam int unsigned GroupDepth = 32;
+  localparam int unsigned GroupPtrWidth = 5;
   typedef enum logic [1:0] {
     ErIdle,
     ErRequest,
@@ -145,7 +145,7 @@ module mw_jrnl_log
   assign switch_block = placed && !late_done && cur_valid_q && (meta_done_i.ppa.block != cur_sb_q);
   assign seal_full = (seal_count_q == (SealPtrWidth + 1)'(SealDepth));
   assign seal_push = switch_block && !seal_full;
-  assign seal_pop = (seal_count_q != '0) && ((seal_mask_q[seal_rd_q] & ~done_bit) == '0) && !group_full;
+  assign seal_pop = (seal_count_q != '0) && ((seal_mask_q[seal_rd_q] & ~done_bit) == '0);
 
   // ---------------------------------------------------------------------------
   // Sealed groups waiting for a full checkpoint round
@@ -161,10 +161,19 @@ module mw_jrnl_log
   logic [ItemCountWidth-1:0] ripe_age;
   logic                      reclaim_go;
   logic                      group_pop;
+  logic                      group_extend;
   logic [       SbWidth-1:0] sealed_next;
 
   assign group_full = (group_count_q == (GroupPtrWidth + 1)'(GroupDepth));
   assign group_last = group_wr_q - 1'b1;
+
+  // Fold the seal into the newest group when no item started since that
+  // group's seal, or when the list is full. A full list only occurs in a range
+  // of more than GroupDepth + 1 superblocks, and the folded group then waits for
+  // the later item count, which delays its reclaim but never frees a
+  // superblock early.
+  assign group_extend = (group_count_q != '0) &&
+                        ((group_item_q[group_last] == items_started_i) || group_full);
   assign sealed_next = ring_next(seal_sb_q[seal_rd_q], cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
   // Every item has a newer copy once a whole round of items started after the
@@ -233,10 +242,11 @@ module mw_jrnl_log
       end
       seal_count_q <= seal_count_q + (SealPtrWidth + 1)'(seal_push) - (SealPtrWidth + 1)'(seal_pop);
 
-      // Extend the newest group when no item has started since its seal
+      // Extend the newest group or open a new one
       if (seal_pop) begin
-        if ((group_count_q != '0) && (group_item_q[group_last] == items_started_i)) begin
-          group_end_q[group_last] <= sealed_next;
+        if (group_extend) begin
+          group_end_q[group_last]  <= sealed_next;
+          group_item_q[group_last] <= items_started_i;
         end else begin
           group_end_q[group_wr_q]  <= sealed_next;
           group_item_q[group_wr_q] <= items_started_i;
@@ -246,8 +256,8 @@ module mw_jrnl_log
       if (group_pop) begin
         group_rd_q <= group_rd_q + 1'b1;
       end
-      group_count_q <= group_count_q + (GroupPtrWidth + 1)'(seal_pop && !((group_count_q != '0) &&
-                       (group_item_q[group_last] == items_started_i))) - (GroupPtrWidth + 1)'(group_pop);
+      group_count_q <= group_count_q + (GroupPtrWidth + 1)'(seal_pop && !group_extend) -
+                       (GroupPtrWidth + 1)'(group_pop);
     end
   end
 
@@ -492,7 +502,8 @@ module mw_jrnl_log
   `MW_ASSERT(a_tag_once, !(meta_fire_i && open_q[meta_tag_i[2:0]]))
   `MW_ASSERT(a_done_open, !(meta_done_valid_i && !open_q[meta_done_i.tag[2:0]]))
   `MW_ASSERT(a_seal_room, !(switch_block && seal_full))
-  `MW_ASSERT(a_group_room, !(seal_pop && group_full))
+  `MW_ASSERT(a_group_room,
+             !(seal_pop && group_full && (range_len <= (SbWidth + 1)'(GroupDepth + 1))))
   `MW_ASSERT(a_free_counted, !(stream_opened && (free_q == '0) && !clear_i && !restart_i))
   `MW_ASSERT(a_never_erase_current, !(erase_valid_o && cur_valid_q && (erase_sb_o == cur_sb_q)))
   `MW_ASSERT(
@@ -504,6 +515,7 @@ module mw_jrnl_log
       !(placed && !late_done && reserve_on && (held_q != '0) && ((meta_done_i.ppa.block == room_sb_q) || ((held_q == 2'd2) && (meta_done_i.ppa.block == reserve_sb_q)))))
   `MW_ASSERT(a_pf_target_known, (pf_valid_o && !spare_room) |-> (pf_mask_o != '0))
   `MW_COVER(c_reclaim, reclaim_go)
+  `MW_COVER(c_group_fold, seal_pop && group_full)
   `MW_COVER(c_pf_reserve, pf_valid_o && !spare_room)
   `MW_COVER(c_late_done, late_done)
   `MW_COVER(c_skip_counted, erase_done_i && erase_done_meta_i && !erased_usable)

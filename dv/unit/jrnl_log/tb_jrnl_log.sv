@@ -1,0 +1,319 @@
+// Metadata log testbench
+
+module tb_jrnl_log;
+  import mw_pkg::*;
+
+  localparam int unsigned ItemCountWidth = 24;
+  localparam int unsigned RoundItems = 20;
+  localparam int unsigned UnitsPerSb = 3;
+  localparam int unsigned CycleLimit = 400_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  cfg_t                        cfg;
+  logic                        restart;
+  logic                        clear;
+  logic                        fmt_busy;
+  logic                        meta_fire;
+  logic       [OpTagWidth-1:0] meta_tag;
+  meta_done_t                  meta_done;
+  logic                        meta_done_valid;
+  logic [ItemCountWidth-1:0]   items_started;
+  logic [ItemCountWidth-1:0]   items_done;
+  logic                        eager;
+  logic                        short_hold;
+  logic                        quiet;
+  logic                        meta_block_valid;
+  logic       [   SbWidth-1:0] meta_block;
+  logic                        pf_valid;
+  logic       [   SbWidth-1:0] pf_sb;
+  logic       [MaxMembers-1:0] pf_mask;
+  logic       [   SbWidth-1:0] erase_sb;
+  logic                        erase_valid;
+  logic                        erase_ready;
+  logic       [   SbWidth-1:0] erase_done_sb;
+  logic                        erase_start;
+  logic       [   SbWidth-1:0] erase_start_sb;
+  logic                        erase_done;
+
+  mw_jrnl_log dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .restart_i           (restart),
+      .clear_i             (clear),
+      .fmt_busy_i          (fmt_busy),
+      .tail_load_i         (1'b0),
+      .tail_sb_i           ('0),
+      .restart_sb_i        ('0),
+      .meta_fire_i         (meta_fire),
+      .meta_tag_i          (meta_tag),
+      .meta_done_i         (meta_done),
+      .meta_done_valid_i   (meta_done_valid),
+      .items_started_i     (items_started),
+      .items_done_i        (items_done),
+      .round_items_i       (ItemCountWidth'(RoundItems)),
+      .eager_o             (eager),
+      .short_o             (short_hold),
+      .quiet_o             (quiet),
+      .meta_block_valid_o  (meta_block_valid),
+      .meta_block_o        (meta_block),
+      .spare_valid_i       (1'b0),
+      .spare_sb_i          ('0),
+      .spare_mask_i        ('0),
+      .pf_valid_o          (pf_valid),
+      .pf_sb_o             (pf_sb),
+      .pf_mask_o           (pf_mask),
+      .erase_sb_o          (erase_sb),
+      .erase_valid_o       (erase_valid),
+      .erase_ready_i       (erase_ready),
+      .erase_done_sb_i     (erase_done_sb),
+      .erase_start_i       (erase_start),
+      .erase_start_sb_i    (erase_start_sb),
+      .erase_done_meta_i   (1'b1),
+      .erase_done_members_i((MemberWidth + 1)'(4)),
+      .erase_done_mask_i   (MaxMembers'(4'b1111)),
+      .erase_done_i        (erase_done)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference state of the metadata range
+  // ---------------------------------------------------------------------------
+
+  int  range_first;
+  int  range_last;
+  int  stream_sb;
+  int  units_in_sb;
+  int  tag_next;
+  int  erased_sb[int];
+  int  seal_item[int];
+  int  oldest_sb;
+  int  log_erases;
+  int  seals;
+  int  folds;
+  bit  stream_started;
+  int  erase_pending[$];
+
+  function automatic int ring_next(input int sb);
+    return (sb == range_last) ? range_first : sb + 1;
+  endfunction
+
+  // Count folds of a full group list
+  always @(posedge clk) begin
+    if (rst_n && dut.seal_pop && dut.group_full) folds <= folds + 1;
+  end
+
+  // Check each reclaim against the reference and answer it a few cycles later
+  always @(posedge clk) begin
+    if (rst_n && erase_valid && erase_ready) begin
+      int sb;
+      sb = int'(erase_sb);
+      if (sb != oldest_sb) $fatal(1, "[%0d] log erased superblock %0d, oldest in use is %0d", cycle, sb, oldest_sb);
+      if (sb == stream_sb) $fatal(1, "[%0d] log erased superblock %0d while the stream writes it", cycle, sb);
+      if (!seal_item.exists(sb)) $fatal(1, "[%0d] log erased superblock %0d before its seal", cycle, sb);
+      if (int'(items_done) - seal_item[sb] < RoundItems)
+        $fatal(1, "[%0d] log erased superblock %0d with %0d items done, sealed at item %0d", cycle, sb,
+               items_done, seal_item[sb]);
+      seal_item.delete(sb);
+      oldest_sb = ring_next(sb);
+      erase_pending.push_back(sb);
+    end
+  end
+
+  initial begin
+    erase_done    = 1'b0;
+    erase_done_sb = '0;
+    forever begin
+      @(negedge clk);
+      erase_done = 1'b0;
+      if (erase_pending.size() != 0 && $urandom_range(0, 7) == 0) begin
+        erase_done_sb = SbWidth'(erase_pending.pop_front());
+        erased_sb[int'(erase_done_sb)] = 1;
+        erase_done = 1'b1;
+        log_erases++;
+      end
+    end
+  end
+
+  always @(negedge clk) erase_ready = ($urandom_range(0, 3) != 0);
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic do_format(input int first, input int last);
+    cfg               = '0;
+    cfg.meta_sb_first = SbWidth'(first);
+    cfg.meta_sb_last  = SbWidth'(last);
+    cfg.min_members   = 7'd2;
+    range_first       = first;
+    range_last        = last;
+    erased_sb.delete();
+    seal_item.delete();
+    erase_pending.delete();
+    stream_sb      = first;
+    oldest_sb      = first;
+    units_in_sb    = 0;
+    stream_started = 1'b0;
+    items_started  = '0;
+    items_done     = '0;
+    log_erases     = 0;
+    seals          = 0;
+    folds          = 0;
+
+    // Reset the log, then erase the whole range as a format does
+    rst_n = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+    idle(2);
+    fmt_busy = 1'b1;
+    clear    = 1'b1;
+    idle(1);
+    clear = 1'b0;
+    for (int sb = first; sb <= last; sb++) begin
+      erase_start    = 1'b1;
+      erase_start_sb = SbWidth'(sb);
+      idle(1);
+      erase_start   = 1'b0;
+      erase_done_sb = SbWidth'(sb);
+      erase_done    = 1'b1;
+      idle(1);
+      erase_done = 1'b0;
+      erased_sb[sb] = 1;
+    end
+    fmt_busy = 1'b0;
+    idle(2);
+    $display("[%0d] format of superblocks %0d..%0d done", cycle, first, last);
+  endtask
+
+  // Place one unit, moving to the next superblock when the current one is full
+  // and the log allows it. Returns 0 when the stream has to wait.
+  task automatic place_unit(output bit placed);
+    int target;
+    placed = 1'b0;
+    target = stream_sb;
+    if (stream_started && units_in_sb == UnitsPerSb) begin
+      target = ring_next(stream_sb);
+      if (meta_block_valid && (int'(meta_block) == target)) return;
+      if (!erased_sb.exists(target)) return;
+    end
+
+    meta_fire = 1'b1;
+    meta_tag  = OpTagWidth'(tag_next);
+    idle(1);
+    meta_fire                 = 1'b0;
+    meta_done                 = '0;
+    meta_done.tag             = OpTagWidth'(tag_next);
+    meta_done.ppa.block       = BlockWidth'(target);
+    meta_done.ok              = 1'b1;
+    meta_done_valid           = 1'b1;
+    idle(1);
+    meta_done_valid = 1'b0;
+    tag_next        = (tag_next + 1) % 8;
+
+    // The previous superblock is sealed by the first unit of the next one
+    if (target != stream_sb || !stream_started) begin
+      if (stream_started) begin
+        seal_item[stream_sb] = int'(items_started);
+        seals++;
+      end
+      erased_sb.delete(target);
+      stream_sb   = target;
+      units_in_sb = 0;
+    end
+    stream_started = 1'b1;
+    units_in_sb++;
+    placed = 1'b1;
+    idle(2);
+  endtask
+
+  // Fill the stream while no checkpoint item finishes, so that every seal
+  // waits with its own item count
+  task automatic fill_without_rounds(output int sealed);
+    bit placed;
+    int stalled;
+    sealed  = 0;
+    stalled = 0;
+    while (stalled < 200) begin
+      place_unit(placed);
+      if (!placed) begin
+        stalled++;
+        idle(1);
+      end else if (units_in_sb == 1) begin
+        items_started = items_started + 2;
+        idle(2);
+      end
+    end
+    sealed = seals;
+  endtask
+
+  // Write while the checkpoint runs slower than the stream, so many groups
+  // wait, until the log has wrapped the given number of times
+  task automatic run_laps(input int laps, input int item_period);
+    bit placed;
+    int since_item;
+    since_item = 0;
+    while (log_erases < laps * (range_last - range_first + 1)) begin
+      if (cycle > CycleLimit) $fatal(1, "[%0d] log stalled after %0d erases", cycle, log_erases);
+      place_unit(placed);
+      if (!placed) idle(1);
+      since_item++;
+      if (since_item >= item_period) begin
+        since_item = 0;
+        if (int'(items_started) - int'(items_done) < 4 && $urandom_range(0, 3) != 0) items_started++;
+        else if (items_done != items_started) items_done++;
+        idle(2);
+      end
+      if (log_erases % 16 == 0 && placed && units_in_sb == 1)
+        $display("[%0d] stream in superblock %0d: %0d seals, %0d log erases, items %0d started %0d done",
+                 cycle, stream_sb, seals, log_erases, items_started, items_done);
+    end
+  endtask
+
+  initial begin
+    int sealed;
+    cfg             = '0;
+    restart         = 1'b0;
+    clear           = 1'b0;
+    fmt_busy        = 1'b0;
+    meta_fire       = 1'b0;
+    meta_tag        = '0;
+    meta_done       = '0;
+    meta_done_valid = 1'b0;
+    items_started   = '0;
+    items_done      = '0;
+    erase_start     = 1'b0;
+    erase_start_sb  = '0;
+    tag_next        = 0;
+
+    // Sixteen superblocks: more seals wait than four seals and four groups hold
+    do_format(344, 359);
+    fill_without_rounds(sealed);
+    $display("[%0d] 16-superblock range: %0d superblocks sealed and waiting for a round", cycle, sealed);
+    if (sealed < 12) $fatal(1, "only %0d seals before the stream stopped", sealed);
+    if (log_erases != 0) $fatal(1, "log erased %0d superblocks before any round", log_erases);
+    run_laps(3, 6);
+    $display("[%0d] 16-superblock range: %0d log erases, %0d seals", cycle, log_erases, seals);
+
+    // Forty superblocks: the group list fills and folds seals into its newest group
+    do_format(200, 239);
+    fill_without_rounds(sealed);
+    $display("[%0d] 40-superblock range: %0d superblocks sealed, %0d folds", cycle, sealed, folds);
+    if (folds == 0) $fatal(1, "the group list never filled");
+    run_laps(2, 4);
+    $display("[%0d] 40-superblock range: %0d log erases, %0d seals", cycle, log_erases, seals);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
