@@ -1161,7 +1161,7 @@ Pad units of early-closed journal units and of padded die programs are not
 counted either, and the partly filled superblock in K gives some room for them.
 
 The log keeps the item count of at most 32 groups of sealed superblocks (see
-`Metadata log`_). A range of up to 33 superblocks never fills that list. In a
+`Metadata log`_). A range of up to 33 superblocks never needs more. In a
 larger range the rule above still holds as long as K is at most 31, which the
 format does not check.
 

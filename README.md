@@ -255,7 +255,7 @@ fix made at the merge to mw_alloc's host floor was not synthesized.
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 144,013 (177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing | `u_lost` to `rd_req_o`, register to register +2.36 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 149,132 (183,150 on the same tree before the journal's shared beat buffer) | 4 | -1.67 ns, 180 failing endpoints | the erase engine's finish slot through the format's superblock state to `set_o` (73 levels), then `cfg_i` to `mount_axi_req_o` (-1.66 ns) and `pf_unit_index_i` to `pf_unit_o` (-1.03 ns). Register to register -0.66 ns, all 150 such endpoints in the mount scan behind its found FIFO's read mux | `make synth UNIT=mw_jrnl` |
+| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 161,064 (149,132 on an earlier tree) | 4 | -1.59 ns, 171 failing endpoints, all in the mount scan | `cfg_i` to the mount scan's FIFO count (25 levels). `set_o` +1.03 ns and `pf_unit_o` +4.15 ns after the erase engine's answer was registered and the power-fail unit fields were precomputed. Register to register +2.31 ns | `make synth UNIT=mw_jrnl` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 79,747 | 9 | +1.90 ns, none failing | tag RAM to the statistics output, register to register +3.13 ns | `make synth UNIT=mw_mapc` |
 | mw_die | 308,278 (351,048 before the program queue RAM, 370,354 before this release) | 17 | +2.13 ns, none failing | `host_push_q` to `par_rd_req_ready_o`, 43 levels, register to register +2.55 ns | `make synth UNIT=mw_die` |
@@ -302,7 +302,7 @@ Targets missed or not shown:
 
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (512 superblocks at 7%, die times scaled to one unit per 164 cycles over four dies), was not run, because its fill alone takes about 48 M cycles, and gc_copy_rate_32 (32 dies, unscaled) stopped partway at about one unit per 400 cycles. Both are in `make regress`.
 - Standard cells (400,000 for the whole mw_top). The last flat run of `make synth`, on an earlier tree, read 1,209,723 cells. A run started on this release's starting tree was stopped after 2 h 45 min in ABC without a result. mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, and every other structure of a channel holds less than 4,096 bits, so the RAM wrappers would still map it to flops. mw_gc reads 144,013. Its largest parts are the cost-benefit scan, which divides and multiplies for four entries a cycle, and the multipliers of the pacing limit and the room.
-- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl misses by 1.67 ns, on 30 port paths (`set_o`, `mount_axi_req_o` and `pf_unit_o`) and on 150 register paths inside the mount scan (-0.66 ns). Hold slack is negative before placement at the SRAM macros.
+- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl misses by 1.59 ns, on 171 paths from `cfg_i` into the mount scan. Hold slack is negative before placement at the SRAM macros.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
