@@ -410,6 +410,44 @@ task automatic test_ckpt_log_wrap();
   if (meta_erases < 4) tb_error($sformatf("metadata range reclaimed only %0d times", meta_erases));
 endtask
 
+// Metadata log with a round longer than eight metadata superblocks. Three-page
+// superblocks over 344 data superblocks make a round of about 350 items span
+// ten of the sixteen metadata superblocks, so more than eight seals wait for
+// their round. Two sequential passes wrap the metadata range. Three pages need
+// OP_PCT 46 under the space bound.
+task automatic test_ckpt_long_round();
+  tb_cfg_t c = long_wait_cfg();
+  int erases_start;
+  int meta_erases;
+  int capacity;
+  c.pages = 3;
+  c.part_op = '{50, 50};
+  c.ckpt_rate = 15;
+  t_prog = 200;
+  t_read = 50;
+  t_erase = 300;
+  dram_ready_pct = 100;
+  dram_valid_pct = 100;
+  bring_up(c);
+  capacity = int'(hst.part_capacity[0]);
+  erases_start = stat_erases;
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int first = 0; first < capacity; first += 2048) begin
+      fill_range(0, first, capacity - first < 2048 ? capacity - first : 2048);
+      tb_note($sformatf("pass %0d: %0d of %0d units submitted, %0d erases", pass,
+                        first + 2048 < capacity ? first + 2048 : capacity, capacity, stat_erases - erases_start));
+    end
+    gc_drain(20_000_000);
+  end
+  meta_erases = stat_erases - erases_start;
+  for (int lba = 0; lba < capacity; lba += 997) hst.read(0, lba, 1);
+  hst.drain();
+  check_superblocks();
+  tb_note($sformatf("ckpt_long_round: %0d units written twice, %0d erases after the format", capacity, meta_erases));
+  if (meta_erases < 16 * c.channels * c.dies)
+    tb_error($sformatf("only %0d erases, the metadata range did not wrap", meta_erases));
+endtask
+
 // Mount directory: after flushed traffic and a cut, a mount finds an intact copy
 // of every item and enters it in the recovery directory with a label that was
 // durable before the cut
@@ -494,6 +532,7 @@ task automatic run_recovery_test(string name, output bit found);
     "pf_fresh_meta": test_pf_fresh_meta();
     "reset_first_access": test_reset_first_access();
     "ckpt_log_wrap": test_ckpt_log_wrap();
+    "ckpt_long_round": test_ckpt_long_round();
     "mount_directory": test_mount_directory();
     default: found = 0;
   endcase
