@@ -312,6 +312,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 - Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR, so flushed writes are lost. A mount that restarts the metadata stream in the only erased superblock, the one before the oldest in use, leaves no room for the next mount until the log has reclaimed the oldest, and a cut in that time ends the next mount with an error (see Metadata log after a mount in the specification). This is data loss after a cut and the most serious open fault.
 - Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out. prog_fail_queued (see `dv/tests/known_failing.txt`).
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
+- Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish far slower than their credit, so the round cannot finish in the metadata space left.
 
 Weaknesses found by review, probes or runs:
 
