@@ -256,7 +256,7 @@ fix made at the merge to mw_alloc's host floor was not synthesized.
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 144,013 (177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing | `u_lost` to `rd_req_o`, register to register +2.36 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 149,132 (183,150 on the same tree before the journal's shared beat buffer) | 4 | -1.67 ns, 180 failing endpoints | the erase engine's finish slot through the format's superblock state to `set_o` (73 levels), then `cfg_i` to `mount_axi_req_o` (-1.66 ns) and `pf_unit_index_i` to `pf_unit_o` (-1.03 ns). Register to register -0.66 ns, all 150 such endpoints in the mount scan behind its found FIFO's read mux | `make synth UNIT=mw_jrnl` |
+| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 161,064 (149,132 on an earlier tree) | 4 | -1.59 ns, 171 failing endpoints, all in the mount scan | `cfg_i` to the mount scan's FIFO count (25 levels). `set_o` +1.03 ns and `pf_unit_o` +4.15 ns after the erase engine's answer was registered and the power-fail unit fields were precomputed. Register to register +2.31 ns | `make synth UNIT=mw_jrnl` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 79,747 | 9 | +1.90 ns, none failing | tag RAM to the statistics output, register to register +3.13 ns | `make synth UNIT=mw_mapc` |
 | mw_die | 308,278 (351,048 before the program queue RAM, 370,354 before this release) | 17 | +2.13 ns, none failing | `host_push_q` to `par_rd_req_ready_o`, 43 levels, register to register +2.55 ns | `make synth UNIT=mw_die` |
@@ -313,6 +313,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 - Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the metadata stream had restarted in the last erased metadata superblock, so flushed writes are lost. meta_prog_fail_cut finds counts that disagree with the map after a failed metadata program and a cut, and GC then erases superblocks that the map still points into. Both are data loss after a cut and the most serious open faults.
 - Failures: prog_fail, a regression of this release: random program failures retire the four metadata superblocks one after the other until the metadata stream has none left and commands stop completing. It passed before the merges of this release, and it first failed with the die scheduler's program cancellation. meta_fail (the metadata range runs out after failed metadata programs, above), prog_fail_queued (commands stay in flight after the program failure at partitions of 8 superblocks; not traced on this tree).
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
+- Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish far slower than their credit, so the round cannot finish in the metadata space left.
 
 Weaknesses found by review, probes or runs:
 
