@@ -44,7 +44,6 @@ module mw_mapc_wb
   logic [MapcWbEntries-1:0] valid_q;
   logic [MapcWbEntries-1:0] ready_q;
   logic [MapcLineWidth-1:0] line_q[MapcWbEntries];
-  logic [MapcLineBits-1:0] data_q[MapcWbEntries];
 
   logic [PtrWidth-1:0] tail_q;
   logic [PtrWidth-1:0] aw_ptr_q;
@@ -53,7 +52,6 @@ module mw_mapc_wb
   logic w_beat_q;
 
   logic [MapcWbWidth-1:0] aw_index;
-  logic [MapcWbWidth-1:0] w_index;
   logic [MapcWbWidth-1:0] head_index;
   logic aw_fire;
   logic w_fire;
@@ -61,7 +59,6 @@ module mw_mapc_wb
   logic b_fire;
 
   assign aw_index = aw_ptr_q[MapcWbWidth-1:0];
-  assign w_index = w_ptr_q[MapcWbWidth-1:0];
   assign head_index = head_q[MapcWbWidth-1:0];
   assign alloc_index_o = tail_q[MapcWbWidth-1:0];
   assign full_o = (tail_q - head_q) == PtrWidth'(MapcWbEntries);
@@ -84,40 +81,53 @@ module mw_mapc_wb
   end
 
   // Data beats follow accepted addresses
-  // The beat is registered. Each cycle it is reloaded with the half that W shows
-  // next, picked by one-hot copies of the entry pointer, so neither the wide data
-  // mux nor the pointer's fanout sits on m_axi or on the pointer's own increment.
-  logic [MapcWbEntries-1:0] w_sel_q;
-  logic [MapcWbEntries-1:0] w_sel_next_q;
-  logic [     HalfBits-1:0] w_data_q;
-  logic [     HalfBits-1:0] cur_lower;
-  logic [     HalfBits-1:0] cur_upper;
-  logic [     HalfBits-1:0] next_lower;
+  // The read register of each half-line RAM drives W and holds while W stalls.
+  // The fetch runs one half ahead of W, so the read address comes from registers
+  // and only the read enable depends on w_ready_i.
+  logic                   shown_q;
+  logic                   fetch_upper_q;
+  logic [   PtrWidth-1:0] fetch_ptr_q;
+  logic [MapcWbWidth-1:0] fetch_index;
+  logic                   fetch_ready;
+  logic                   fetch;
+  logic [   HalfBits-1:0] lower_rdata;
+  logic [   HalfBits-1:0] upper_rdata;
 
-  assign w_valid_o = (w_ptr_q != aw_ptr_q);
+  assign fetch_index = fetch_ptr_q[MapcWbWidth-1:0];
+  assign fetch_ready = (fetch_ptr_q != tail_q) && ready_q[fetch_index];
+  assign fetch = fetch_ready && (!shown_q || w_fire);
 
-  always_comb begin
-    cur_lower  = '0;
-    cur_upper  = '0;
-    next_lower = '0;
-    for (int e = 0; e < MapcWbEntries; e++) begin
-      cur_lower  = cur_lower | ({HalfBits{w_sel_q[e]}} & data_q[e][HalfBits-1:0]);
-      cur_upper  = cur_upper | ({HalfBits{w_sel_q[e]}} & data_q[e][MapcLineBits-1:HalfBits]);
-      next_lower = next_lower | ({HalfBits{w_sel_next_q[e]}} & data_q[e][HalfBits-1:0]);
-    end
-  end
+  mw_ram_1r1w #(
+      .Depth(MapcWbEntries),
+      .Width(HalfBits)
+  ) u_lower (
+      .clk_i  (clk_i),
+      .we_i   (capture_i),
+      .waddr_i(capture_index_i),
+      .wdata_i(capture_data_i[HalfBits-1:0]),
+      .re_i   (fetch && !fetch_upper_q),
+      .raddr_i(fetch_index),
+      .rdata_o(lower_rdata)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (w_fire) begin
-      w_data_q <= w_beat_q ? next_lower : cur_upper;
-    end else begin
-      w_data_q <= w_beat_q ? cur_upper : cur_lower;
-    end
-  end
+  mw_ram_1r1w #(
+      .Depth(MapcWbEntries),
+      .Width(HalfBits)
+  ) u_upper (
+      .clk_i  (clk_i),
+      .we_i   (capture_i),
+      .waddr_i(capture_index_i),
+      .wdata_i(capture_data_i[MapcLineBits-1:HalfBits]),
+      .re_i   (fetch && fetch_upper_q),
+      .raddr_i(fetch_index),
+      .rdata_o(upper_rdata)
+  );
+
+  assign w_valid_o = shown_q && (w_ptr_q != aw_ptr_q);
 
   always_comb begin
     w_o = '0;
-    w_o.data = w_data_q;
+    w_o.data = w_beat_q ? upper_rdata : lower_rdata;
     w_o.strb = '1;
     w_o.last = w_beat_q;
   end
@@ -137,28 +147,26 @@ module mw_mapc_wb
     end
   end
 
-  // Hold line address and data
+  // Hold line address
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       line_q[alloc_index_o] <= alloc_line_i;
-    end
-    if (capture_i) begin
-      data_q[capture_index_i] <= capture_data_i;
     end
   end
 
   // Track entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      ready_q      <= '0;
-      tail_q       <= '0;
-      aw_ptr_q     <= '0;
-      w_ptr_q      <= '0;
-      head_q       <= '0;
-      w_beat_q     <= 1'b0;
-      w_sel_q      <= MapcWbEntries'(1);
-      w_sel_next_q <= MapcWbEntries'(2);
+      valid_q       <= '0;
+      ready_q       <= '0;
+      tail_q        <= '0;
+      aw_ptr_q      <= '0;
+      w_ptr_q       <= '0;
+      head_q        <= '0;
+      w_beat_q      <= 1'b0;
+      shown_q       <= 1'b0;
+      fetch_upper_q <= 1'b0;
+      fetch_ptr_q   <= '0;
     end else begin
       if (alloc_i) begin
         valid_q[alloc_index_o] <= 1'b1;
@@ -175,9 +183,18 @@ module mw_mapc_wb
         w_beat_q <= !w_beat_q;
       end
       if (w_last_fire) begin
-        w_ptr_q      <= w_ptr_q + 1'b1;
-        w_sel_q      <= w_sel_next_q;
-        w_sel_next_q <= {w_sel_next_q[MapcWbEntries-2:0], w_sel_next_q[MapcWbEntries-1]};
+        w_ptr_q <= w_ptr_q + 1'b1;
+      end
+
+      // Step the fetch one half ahead of W
+      if (fetch) begin
+        shown_q <= 1'b1;
+        fetch_upper_q <= !fetch_upper_q;
+        if (fetch_upper_q) begin
+          fetch_ptr_q <= fetch_ptr_q + 1'b1;
+        end
+      end else if (w_fire) begin
+        shown_q <= 1'b0;
       end
       if (b_fire) begin
         valid_q[head_index] <= 1'b0;
@@ -194,10 +211,10 @@ module mw_mapc_wb
              !(capture_i && (!valid_q[capture_index_i] || ready_q[capture_index_i])))
   `MW_ASSERT(a_b_after_w, !(b_valid_i && (head_q == w_ptr_q)))
   `MW_ASSERT(a_b_id, !(b_valid_i && (b_i.id[AxiIdWidth-AxiClientIdWidth-1:0] != '0)))
-  `MW_ASSERT(a_w_select, w_sel_q == (MapcWbEntries'(1) << w_index))
   `MW_ASSERT(
-      a_w_beat_data,
-      w_valid_o |-> (w_data_q == (w_beat_q ? data_q[w_index][MapcLineBits-1:HalfBits] : data_q[w_index][HalfBits-1:0])))
+      a_fetch_follows_w,
+      shown_q ? (fetch_upper_q != w_beat_q) && (fetch_ptr_q == (w_ptr_q + PtrWidth'(w_beat_q))) : (fetch_upper_q == w_beat_q) && (fetch_ptr_q == w_ptr_q))
+  `MW_ASSERT(a_upper_follows_lower, !(w_beat_q && !shown_q))
   `MW_ASSERT_HANDSHAKE(a_aw_stable, aw_valid_o, aw_ready_i, aw_o)
   `MW_ASSERT_HANDSHAKE(a_w_stable, w_valid_o, w_ready_i, w_o)
   `MW_ASSERT(
