@@ -80,18 +80,16 @@ module mw_mapc
   logic mshr_victim;
   logic retry_valid;
   logic [MapcMshrWidth-1:0] retry_index;
-  logic [MapcLineWidth-1:0] retry_line;
   logic retry_take;
   logic replay_valid;
   logic [MapcMshrWidth-1:0] replay_index;
-  logic [MapcLineWidth-1:0] replay_line;
-  logic [MapcWayWidth-1:0] replay_way;
   mapc_entry_t replay_entry;
   logic replay_take;
   logic [FillIdWidth-1:0] beat_id;
   logic [MapcMshrWidth-1:0] beat_index;
-  logic [MapcLineWidth-1:0] beat_line;
-  logic [MapcWayWidth-1:0] beat_way;
+  logic pick_fill;
+  logic [MapcLineWidth-1:0] pick_line;
+  logic [MapcWayWidth-1:0] pick_way;
   logic beat_last_take;
   logic fill_done;
 
@@ -130,18 +128,16 @@ module mw_mapc
       .entry_free_count_i(entry_free_count),
       .replay_valid_i    (replay_valid),
       .replay_index_i    (replay_index),
-      .replay_line_i     (replay_line),
-      .replay_way_i      (replay_way),
       .replay_entry_i    (replay_entry),
       .replay_take_o     (replay_take),
       .retry_valid_i     (retry_valid),
       .retry_index_i     (retry_index),
-      .retry_line_i      (retry_line),
       .retry_take_o      (retry_take),
       .beat_id_o         (beat_id),
       .beat_index_i      (beat_index),
-      .beat_line_i       (beat_line),
-      .beat_way_i        (beat_way),
+      .pick_fill_o       (pick_fill),
+      .pick_line_i       (pick_line),
+      .pick_way_i        (pick_way),
       .beat_last_take_o  (beat_last_take),
       .clean_done_i      (clean_done),
       .clean_wait_i      (clean_new_wait),
@@ -512,18 +508,16 @@ module mw_mapc
       .victim_way_i      (victim_way),
       .retry_valid_o     (retry_valid),
       .retry_index_o     (retry_index),
-      .retry_line_o      (retry_line),
       .retry_take_i      (retry_take),
       .replay_valid_o    (replay_valid),
       .replay_index_o    (replay_index),
-      .replay_line_o     (replay_line),
-      .replay_way_o      (replay_way),
       .replay_entry_o    (replay_entry),
       .replay_pop_i      (replay_take),
       .beat_id_i         (beat_id),
       .beat_index_o      (beat_index),
-      .beat_line_o       (beat_line),
-      .beat_way_o        (beat_way),
+      .pick_fill_i       (pick_fill),
+      .pick_line_o       (pick_line),
+      .pick_way_o        (pick_way),
       .beat_last_take_i  (beat_last_take),
       .fill_done_i       (fill_done),
       .fill_index_i      (s1_q.mshr),

@@ -31,18 +31,16 @@ module mw_mapc_front
     input  logic        [ MapcEntryWidth:0] entry_free_count_i,
     input  logic                            replay_valid_i,
     input  logic        [MapcMshrWidth-1:0] replay_index_i,
-    input  logic        [MapcLineWidth-1:0] replay_line_i,
-    input  logic        [ MapcWayWidth-1:0] replay_way_i,
     input  mapc_entry_t                     replay_entry_i,
     output logic                            replay_take_o,
     input  logic                            retry_valid_i,
     input  logic        [MapcMshrWidth-1:0] retry_index_i,
-    input  logic        [MapcLineWidth-1:0] retry_line_i,
     output logic                            retry_take_o,
     output logic        [  FillIdWidth-1:0] beat_id_o,
     input  logic        [MapcMshrWidth-1:0] beat_index_i,
-    input  logic        [MapcLineWidth-1:0] beat_line_i,
-    input  logic        [ MapcWayWidth-1:0] beat_way_i,
+    output logic                            pick_fill_o,
+    input  logic        [MapcLineWidth-1:0] pick_line_i,
+    input  logic        [ MapcWayWidth-1:0] pick_way_i,
     output logic                            beat_last_take_o,
 
     // Clean engine
@@ -203,21 +201,21 @@ module mw_mapc_front
     s0_valid_o = 1'b1;
     if (take_fill) begin
       s0_o.kind = MapcKindFill;
-      s0_o.line = beat_line_i;
+      s0_o.line = pick_line_i;
       s0_o.mshr = beat_index_i;
-      s0_o.way  = beat_way_i;
+      s0_o.way  = pick_way_i;
       s0_o.beat = beat.data;
       s0_o.half = beat_half_q[beat.id];
       s0_o.last = beat.last;
     end else if (take_replay) begin
       s0_o.kind  = MapcKindReplay;
-      s0_o.line  = replay_line_i;
+      s0_o.line  = pick_line_i;
       s0_o.entry = replay_entry_i;
       s0_o.mshr  = replay_index_i;
-      s0_o.way   = replay_way_i;
+      s0_o.way   = pick_way_i;
     end else if (take_retry) begin
       s0_o.kind = MapcKindVictim;
-      s0_o.line = retry_line_i;
+      s0_o.line = pick_line_i;
       s0_o.mshr = retry_index_i;
     end else if (take_clean) begin
       s0_o.kind = MapcKindClean;
@@ -240,6 +238,7 @@ module mw_mapc_front
     end
   end
 
+  assign pick_fill_o      = beat_valid;
   assign replay_take_o    = take_replay;
   assign retry_take_o     = take_retry;
   assign beat_id_o        = beat.id;
@@ -295,6 +294,8 @@ module mw_mapc_front
     `MW_ASSERT_KNOWN(a_req_valid_known, req_valid_i[c])
   end
 
+  `MW_ASSERT(a_pick_fill_first, !((take_replay || take_retry) && beat_valid))
+  `MW_ASSERT(a_pick_replay_first, !(take_retry && replay_valid_i))
   `MW_ASSERT(a_one_grant, $onehot0(req_ready_o))
   `MW_ASSERT(a_grant_valid, (req_ready_o & ~req_valid_i) == '0)
   `MW_ASSERT(a_clean_more, !clean_busy_q || (clean_more_q == (clean_left_q != '0)))

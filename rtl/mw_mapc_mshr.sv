@@ -39,25 +39,25 @@ module mw_mapc_mshr
     // Victim retry
     output logic                     retry_valid_o,
     output logic [MapcMshrWidth-1:0] retry_index_o,
-    output logic [MapcLineWidth-1:0] retry_line_o,
     input  logic                     retry_take_i,
 
     // Replay after the fill
     output logic                            replay_valid_o,
     output logic        [MapcMshrWidth-1:0] replay_index_o,
-    output logic        [MapcLineWidth-1:0] replay_line_o,
-    output logic        [ MapcWayWidth-1:0] replay_way_o,
     output mapc_entry_t                     replay_entry_o,
     input  logic                            replay_pop_i,
 
     // Fill beats
     input  logic [  FillIdWidth-1:0] beat_id_i,
     output logic [MapcMshrWidth-1:0] beat_index_o,
-    output logic [MapcLineWidth-1:0] beat_line_o,
-    output logic [ MapcWayWidth-1:0] beat_way_o,
     input  logic                     beat_last_take_i,
     input  logic                     fill_done_i,
     input  logic [MapcMshrWidth-1:0] fill_index_i,
+
+    // Stage 0 line read
+    input  logic                     pick_fill_i,
+    output logic [MapcLineWidth-1:0] pick_line_o,
+    output logic [ MapcWayWidth-1:0] pick_way_o,
 
     // Write-back responses
     input logic [MapcWbEntries-1:0] wb_done_i,
@@ -178,11 +178,8 @@ module mw_mapc_mshr
     end
   end
 
-  assign replay_line_o = line_q[replay_index_o];
-  assign replay_way_o = way_q[replay_index_o];
   assign pop_entry = head_q[replay_index_o];
   assign replay_entry_o = entry_q[pop_entry];
-  assign retry_line_o = line_q[retry_index_o];
 
   // Free the MSHR with its last queued request unless one joins it now
   assign pop_same = append_i && (append_index_i == replay_index_o);
@@ -239,11 +236,27 @@ module mw_mapc_mshr
   end
 
   assign beat_index_o = id_slot[beat_id_i];
-  assign beat_line_o  = line_q[beat_index_o];
-  assign beat_way_o   = way_q[beat_index_o];
+
+  // Read the line for stage 0 through one port
+  // The index comes from registered state alone. A replay or retry enters stage 0
+  // only while no fill beat waits, so a waiting beat always owns the port.
+  logic [MapcMshrWidth-1:0] pick_index;
+
+  always_comb begin
+    if (pick_fill_i) begin
+      pick_index = beat_index_o;
+    end else if (replay_valid_o) begin
+      pick_index = replay_index_o;
+    end else begin
+      pick_index = retry_index_o;
+    end
+  end
+
+  assign pick_line_o = line_q[pick_index];
+  assign pick_way_o  = way_q[pick_index];
 
   // Drive the read address
-  assign ar_valid_o   = ar_valid_q;
+  assign ar_valid_o  = ar_valid_q;
   always_comb begin
     ar_o = '0;
     ar_o.id = AxiIdWidth'(ar_id_q);

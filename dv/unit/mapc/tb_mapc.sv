@@ -614,8 +614,8 @@ module tb_mapc;
 
     // Check that no victim way has a replay entering or a write in stage 2
     if (u_dut.evict && u_dut.replay_take
-        && (u_dut.replay_line[MapcSetWidth-1:0] == u_dut.set1)
-        && (u_dut.replay_way == u_dut.victim_way)) begin
+        && (u_dut.u_mshr.line_q[u_dut.replay_index][MapcSetWidth-1:0] == u_dut.set1)
+        && (u_dut.u_mshr.way_q[u_dut.replay_index] == u_dut.victim_way)) begin
       $fatal(1, "set %0d: way %0d evicted while its replay enters", u_dut.set1, u_dut.victim_way);
     end
     if (u_dut.evict && u_dut.s2_write && (u_dut.s2_q.set == u_dut.set1)
@@ -633,10 +633,10 @@ module tb_mapc;
         miss_behind_writeback++;
       end
       if (u_dut.client_miss && (u_dut.set1 == watch_line[MapcSetWidth-1:0]) && u_dut.replay_valid
-          && (u_dut.replay_line == watch_line)) begin
+          && (u_dut.u_mshr.line_q[u_dut.replay_index] == watch_line)) begin
         victim_collisions++;
       end
-      if (u_dut.replay_take && (u_dut.replay_line == watch_line) && ((req_valid & ~req_ready) != '0)) begin
+      if (u_dut.replay_take && (u_dut.u_mshr.line_q[u_dut.replay_index] == watch_line) && ((req_valid & ~req_ready) != '0)) begin
         replay_waits++;
       end
       if ((req_valid != '0) && (req_ready == '0) && (u_dut.entry_free_count == '0)) begin
@@ -666,7 +666,7 @@ module tb_mapc;
 
     // Offer a request a set number of cycles after the last fill beat of the watched line
     if (trigger_armed && !trigger_fired && u_dut.beat_last_take
-        && (u_dut.beat_line == watch_line)) begin
+        && (u_dut.u_mshr.line_q[u_dut.beat_index] == watch_line)) begin
       trigger_fired = 1'b1;
       trigger_count = trigger_delay;
     end
