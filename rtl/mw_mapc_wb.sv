@@ -81,21 +81,26 @@ module mw_mapc_wb
   end
 
   // Data beats follow accepted addresses
-  // The read register of each half-line RAM drives W and holds while W stalls.
-  // The fetch runs one half ahead of W, so the read address comes from registers
-  // and only the read enable depends on w_ready_i.
-  logic                   shown_q;
-  logic                   fetch_upper_q;
-  logic [   PtrWidth-1:0] fetch_ptr_q;
-  logic [MapcWbWidth-1:0] fetch_index;
-  logic                   fetch_ready;
-  logic                   fetch;
+  // Each half-line RAM fetches its halves in W order into its own read register,
+  // which drives W and holds until that beat is sent. The lower RAM refills while
+  // W sends an upper half and the other way round, so a read depends on registers
+  // alone and never on w_ready_i. The read addresses have their own registers to
+  // keep the read mux fanout off the fetch decision.
+  logic                   lower_full_q;
+  logic                   upper_full_q;
+  logic [   PtrWidth-1:0] lower_ptr_q;
+  logic [   PtrWidth-1:0] upper_ptr_q;
+  logic [MapcWbWidth-1:0] lower_index_q;
+  logic [MapcWbWidth-1:0] upper_index_q;
+  logic                   lower_fetch;
+  logic                   upper_fetch;
   logic [   HalfBits-1:0] lower_rdata;
   logic [   HalfBits-1:0] upper_rdata;
 
-  assign fetch_index = fetch_ptr_q[MapcWbWidth-1:0];
-  assign fetch_ready = (fetch_ptr_q != tail_q) && ready_q[fetch_index];
-  assign fetch = fetch_ready && (!shown_q || w_fire);
+  assign lower_fetch = !lower_full_q && (lower_ptr_q != tail_q)
+                       && ready_q[lower_ptr_q[MapcWbWidth-1:0]];
+  assign upper_fetch = !upper_full_q && (upper_ptr_q != tail_q)
+                       && ready_q[upper_ptr_q[MapcWbWidth-1:0]];
 
   mw_ram_1r1w #(
       .Depth(MapcWbEntries),
@@ -105,8 +110,8 @@ module mw_mapc_wb
       .we_i   (capture_i),
       .waddr_i(capture_index_i),
       .wdata_i(capture_data_i[HalfBits-1:0]),
-      .re_i   (fetch && !fetch_upper_q),
-      .raddr_i(fetch_index),
+      .re_i   (lower_fetch),
+      .raddr_i(lower_index_q),
       .rdata_o(lower_rdata)
   );
 
@@ -118,12 +123,12 @@ module mw_mapc_wb
       .we_i   (capture_i),
       .waddr_i(capture_index_i),
       .wdata_i(capture_data_i[MapcLineBits-1:HalfBits]),
-      .re_i   (fetch && fetch_upper_q),
-      .raddr_i(fetch_index),
+      .re_i   (upper_fetch),
+      .raddr_i(upper_index_q),
       .rdata_o(upper_rdata)
   );
 
-  assign w_valid_o = shown_q && (w_ptr_q != aw_ptr_q);
+  assign w_valid_o = (w_beat_q ? upper_full_q : lower_full_q) && (w_ptr_q != aw_ptr_q);
 
   always_comb begin
     w_o = '0;
@@ -164,9 +169,12 @@ module mw_mapc_wb
       w_ptr_q       <= '0;
       head_q        <= '0;
       w_beat_q      <= 1'b0;
-      shown_q       <= 1'b0;
-      fetch_upper_q <= 1'b0;
-      fetch_ptr_q   <= '0;
+      lower_full_q  <= 1'b0;
+      upper_full_q  <= 1'b0;
+      lower_ptr_q   <= '0;
+      upper_ptr_q   <= '0;
+      lower_index_q <= '0;
+      upper_index_q <= '0;
     end else begin
       if (alloc_i) begin
         valid_q[alloc_index_o] <= 1'b1;
@@ -186,15 +194,20 @@ module mw_mapc_wb
         w_ptr_q <= w_ptr_q + 1'b1;
       end
 
-      // Step the fetch one half ahead of W
-      if (fetch) begin
-        shown_q <= 1'b1;
-        fetch_upper_q <= !fetch_upper_q;
-        if (fetch_upper_q) begin
-          fetch_ptr_q <= fetch_ptr_q + 1'b1;
-        end
-      end else if (w_fire) begin
-        shown_q <= 1'b0;
+      // Fetch each half once its register is free
+      if (lower_fetch) begin
+        lower_full_q  <= 1'b1;
+        lower_ptr_q   <= lower_ptr_q + 1'b1;
+        lower_index_q <= lower_index_q + 1'b1;
+      end else if (w_fire && !w_beat_q) begin
+        lower_full_q <= 1'b0;
+      end
+      if (upper_fetch) begin
+        upper_full_q  <= 1'b1;
+        upper_ptr_q   <= upper_ptr_q + 1'b1;
+        upper_index_q <= upper_index_q + 1'b1;
+      end else if (w_last_fire) begin
+        upper_full_q <= 1'b0;
       end
       if (b_fire) begin
         valid_q[head_index] <= 1'b0;
@@ -211,10 +224,12 @@ module mw_mapc_wb
              !(capture_i && (!valid_q[capture_index_i] || ready_q[capture_index_i])))
   `MW_ASSERT(a_b_after_w, !(b_valid_i && (head_q == w_ptr_q)))
   `MW_ASSERT(a_b_id, !(b_valid_i && (b_i.id[AxiIdWidth-AxiClientIdWidth-1:0] != '0)))
+  `MW_ASSERT(a_lower_order,
+             lower_ptr_q == (w_ptr_q + PtrWidth'(lower_full_q) + PtrWidth'(w_beat_q)))
+  `MW_ASSERT(a_upper_order, upper_ptr_q == (w_ptr_q + PtrWidth'(upper_full_q)))
   `MW_ASSERT(
-      a_fetch_follows_w,
-      shown_q ? (fetch_upper_q != w_beat_q) && (fetch_ptr_q == (w_ptr_q + PtrWidth'(w_beat_q))) : (fetch_upper_q == w_beat_q) && (fetch_ptr_q == w_ptr_q))
-  `MW_ASSERT(a_upper_follows_lower, !(w_beat_q && !shown_q))
+      a_read_index,
+      (lower_index_q == lower_ptr_q[MapcWbWidth-1:0]) && (upper_index_q == upper_ptr_q[MapcWbWidth-1:0]))
   `MW_ASSERT_HANDSHAKE(a_aw_stable, aw_valid_o, aw_ready_i, aw_o)
   `MW_ASSERT_HANDSHAKE(a_w_stable, w_valid_o, w_ready_i, w_o)
   `MW_ASSERT(
