@@ -246,17 +246,20 @@ Synthesis with the OpenROAD flow on IHP SG13G2 (`syn/config.mk`, `syn/constraint
 period 15.625 ns, every port with a maximum delay of 30% of the period and a minimum of 0, slow
 corner (1.08 V, 125 °C), after synthesis only. Every RAM wrapper above 4,096 bits maps to
 SG13G2 SRAM macros. Each row was run on the unit's RTL of the day. The rows of mw_cmd, mw_alloc,
-mw_jrnl and mw_die were run on their branches of this release before the merge, and the small
-fix made at the merge to mw_alloc's host floor was not synthesized.
+mw_gc, mw_jrnl, mw_jrnl_mount, mw_mapc and mw_die were run on their branches of this release
+before the merge. The metadata stream's shrink after a failed metadata program, merged into
+mw_alloc's stream contexts afterwards, was not synthesized. In every flat run about half of the
+cells are buffers that synthesis adds to high-fanout enables and read selects before placement.
 
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
 | mw_cmd | 102,843, of them 57,392 buffers (46,387 with the overlap scan in the context RAM, 145,903 before the context RAM) | 4 | +1.13 ns, none failing (+3.08 ns with the scan in the context RAM) | `axi_rsp_i` to `lookup_valid_o` (43 levels), register to register +2.85 ns | `make synth UNIT=mw_cmd` |
-| mw_alloc | 127,444 (125,111 before this release) | 7 | +1.25 ns, none failing | `cfg_i` to `wr_unit_ready_o` | `make synth UNIT=mw_alloc` |
+| mw_alloc | 96,385, of them about 53,500 buffers (126,356 on this release's starting tree) | 7 | +1.43 ns, none failing | register to register +5.90 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 144,013 (177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing | `u_lost` to `rd_req_o`, register to register +2.36 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 161,064 (149,132 on an earlier tree) | 4 | -1.59 ns, 171 failing endpoints, all in the mount scan | `cfg_i` to the mount scan's FIFO count (25 levels). `set_o` +1.03 ns and `pf_unit_o` +4.15 ns after the erase engine's answer was registered and the power-fail unit fields were precomputed. Register to register +2.31 ns | `make synth UNIT=mw_jrnl` |
+| mw_jrnl_mount (the mount alone, inside mw_jrnl) | 106,842 | 0 | +0.78 ns, none failing | `cfg_i` +3.21 ns and `axi_req_o` +1.12 ns by `report_checks` on the netlist | `make synth UNIT=mw_jrnl_mount` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 74,790, of them 43,086 buffers (79,747 with 45,436 buffers before the write-back halves and the MSHR line read moved to one read port each) | 9 | +1.76 ns, none failing | tag RAM to the statistics output (22 levels), register to register +3.15 ns | `make synth UNIT=mw_mapc` |
 | mw_die | 308,278 (351,048 before the program queue RAM, 370,354 before this release) | 17 | +2.13 ns, none failing | `host_push_q` to `par_rd_req_ready_o`, 43 levels, register to register +2.55 ns | `make synth UNIT=mw_die` |
