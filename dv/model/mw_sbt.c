@@ -16,6 +16,8 @@ extern "C" {
 #define REC_WINDOW 8192
 #define JMAP_BUCKETS (1u << 16)
 #define SEQ_SLACK 512
+#define CHAIN_DEPTH 16
+#define CHAIN_BUDGET 4096
 
 enum { ST_FREE = 0, ST_OPEN = 1, ST_CLOSED = 2, ST_VICTIM = 3, ST_RETIRING = 4, ST_BAD = 5, ST_SET_ASIDE = 6 };
 enum { JR_PAD = 0, JR_HOST, JR_RELOC, JR_TRIM, JR_LOST, JR_SB_OPEN, JR_SB_CLOSE, JR_SB_ERASE, JR_SB_BAD, JR_EPOCH };
@@ -297,6 +299,72 @@ static int possible_victims(int p, int *out, int max) {
   return n;
 }
 
+// Whether choosing sb now would be a wear nomination; after a nomination the
+// nominee can still come as the policy's own choice
+static int nominated_now(int p, int sb) {
+  if (sbt[sb].state != ST_CLOSED || sb != wear_nominee(p)) return 0;
+  if (!parts[p].last_nominated) return 1;
+  int list[SB_MAX];
+  int n = policy_victims(p, list, SB_MAX);
+  for (int i = 0; i < n; i++)
+    if (list[i] == sb) return 0;
+  return 1;
+}
+
+// Search the selections that may have come before sb. Only an empty superblock
+// can be passed over, because it has no reads and its ERASE waits for the erase
+// gate, so sb's reads can reach the die ports first.
+static int chain_to(int p, int sb, int depth, const uint8_t *window, int *path, int *length, int *budget) {
+  int list[SB_MAX];
+  int n = possible_victims(p, list, SB_MAX);
+  for (int i = 0; i < n; i++)
+    if (list[i] == sb) return 1;
+  if (depth == 0 || --*budget < 0) return 0;
+
+  // Add the empty superblocks predicted since the last victim
+  for (int x = parts[p].first; window && x <= parts[p].last; x++) {
+    int listed = 0;
+    for (int i = 0; i < n; i++) listed |= list[i] == x;
+    if (window[x] && !listed && (sbt[x].state == ST_CLOSED || sbt[x].state == ST_RETIRING ||
+                                 sbt[x].state == ST_SET_ASIDE)) list[n++] = x;
+  }
+
+  for (int i = 0; i < n; i++) {
+    int x = list[i];
+    sb_t *s = &sbt[x];
+    if (x == sb || s->count != 0) continue;
+
+    // Select x for a trial, then undo it
+    int state = s->state, last = parts[p].last_nominated;
+    if (state == ST_CLOSED) parts[p].last_nominated = nominated_now(p, x);
+    s->state = ST_VICTIM;
+    path[(*length)++] = x;
+    int found = chain_to(p, sb, depth - 1, NULL, path, length, budget);
+    s->state = state;
+    parts[p].last_nominated = last;
+    if (found) return 1;
+    (*length)--;
+  }
+  return 0;
+}
+
+// Record the empty victims passed over, in their order of selection
+static void take_chain(int p, const int *path, int length) {
+  part_t *pp = &parts[p];
+  for (int i = 0; i < length; i++) {
+    sb_t *s = &sbt[path[i]];
+    int nominated = nominated_now(p, path[i]);
+    if (s->state == ST_CLOSED) pp->last_nominated = nominated;
+    if (nominated) pp->nominated++;
+    pp->victims++;
+    printf("[model] partition %d victim %d count 0%s selected before the next one and not yet erased\n", p, path[i],
+           nominated ? " nominated" : "");
+    s->state = ST_VICTIM;
+    s->owed = 1;
+    s->victim_count = 0;
+  }
+}
+
 static void note_predictions(void) {
   int list[SB_MAX];
   for (int p = 0; p < 2; p++) {
@@ -469,58 +537,37 @@ int mdl_sbt_victim(int sb, int strict) {
     return 1;
   }
   note_predictions();
-  int nominee = wear_nominee(p);
-  int nominated = sb == nominee && s->state == ST_CLOSED;
-  if (nominated) {
-    int list[SB_MAX];
-    int n = policy_victims(p, list, SB_MAX);
-    int policy_too = 0;
-    for (int i = 0; i < n; i++) policy_too |= list[i] == sb;
-    // the nominee is also the policy's choice after a nomination
-    if (pp->last_nominated && policy_too) nominated = 0;
+  int predicted = pp->window[sb];
+  if (!predicted) {
+    int path[CHAIN_DEPTH], length = 0, budget = CHAIN_BUDGET;
+    predicted = chain_to(p, sb, CHAIN_DEPTH, pp->window, path, &length, &budget);
+    if (predicted) take_chain(p, path, length);
   }
+
+  int nominee = wear_nominee(p);
+  int nominated = nominated_now(p, sb);
   if (s->state == ST_CLOSED && !nominated && !eligible(p, sb)) {
     pp->low_gain++;
     sbt_error("policy victim frees fewer units than MIN_GAIN (superblock, gain, MIN_GAIN)", sb, gain(sb), min_gain);
   }
   if (pp->window_size > 1) pp->ambiguous++;
-  if (!pp->window[sb]) {
-    // allow zero-count superblocks ranked ahead: their erase may wait while this one is read
-    int list[SB_MAX], n = 0, ok = 1;
-    for (int x = pp->first; x <= pp->last; x++)
-      if (eligible(p, x) || (in_part(p, x) && sbt[x].state == ST_RETIRING)) list[n++] = x;
-    for (int i = 0; i < n; i++) {
-      int x = list[i];
-      if (x == sb) continue;
-      int ahead = sbt[x].state == ST_RETIRING || (candidate(p, sb) && policy_before(p, x, sb));
-      if (ahead && sbt[x].count != 0) ok = 0;
-    }
-    if (!ok || s->state == ST_RETIRING || s->state == ST_SET_ASIDE || !eligible(p, sb)) {
-      pp->mismatches++;
-      int expect[8];
-      int k = possible_victims(p, expect, 8);
-      sbt_error("victim differs from the model (victim, partition, predicted)", sb, p, k ? expect[0] : -1);
-      printf("[model]   victim %d count %ld bucket %d capacity %d erase count %d close_seq %llu, W %llu\n", sb,
-             s->count, s->bucket, s->capacity, s->erase_count, (unsigned long long)s->close_seq,
-             (unsigned long long)write_seq);
-      for (int i = 0; i < k; i++)
-        printf("[model]   predicted %d count %ld bucket %d capacity %d erase count %d close_seq %llu\n", expect[i],
-               sbt[expect[i]].count, sbt[expect[i]].bucket, sbt[expect[i]].capacity, sbt[expect[i]].erase_count,
-               (unsigned long long)sbt[expect[i]].close_seq);
+  if (!predicted) {
+    pp->mismatches++;
+    int expect[8];
+    int k = possible_victims(p, expect, 8);
+    sbt_error("victim differs from the model (victim, partition, predicted)", sb, p, k ? expect[0] : -1);
+    printf("[model]   victim %d count %ld bucket %d capacity %d erase count %d close_seq %llu, W %llu\n", sb,
+           s->count, s->bucket, s->capacity, s->erase_count, (unsigned long long)s->close_seq,
+           (unsigned long long)write_seq);
+    for (int i = 0; i < k; i++)
+      printf("[model]   predicted %d count %ld bucket %d capacity %d erase count %d close_seq %llu\n", expect[i],
+             sbt[expect[i]].count, sbt[expect[i]].bucket, sbt[expect[i]].capacity, sbt[expect[i]].erase_count,
+             (unsigned long long)sbt[expect[i]].close_seq);
 
-      // Show the wear picture behind the choice
-      printf("[model]   wear nominee %d, previous victim nominated %d, erase counts:", nominee, pp->last_nominated);
-      for (int x = pp->first; x <= pp->last; x++) printf(" %d:%d/%d", x, sbt[x].erase_count, sbt[x].state);
-      printf("\n");
-    } else {
-      for (int i = 0; i < n; i++) {
-        int x = list[i];
-        if (x != sb && policy_before(p, x, sb)) {
-          sbt[x].owed = 1;
-          sbt[x].state = ST_VICTIM;
-        }
-      }
-    }
+    // Show the wear picture behind the choice
+    printf("[model]   wear nominee %d, previous victim nominated %d, erase counts:", nominee, pp->last_nominated);
+    for (int x = pp->first; x <= pp->last; x++) printf(" %d:%d/%d", x, sbt[x].erase_count, sbt[x].state);
+    printf("\n");
   } else if (strict && pp->window_size > 1) {
     sbt_error("victim prediction was not unique in a quiet phase (victim, partition, candidates)", sb, p,
               pp->window_size);
