@@ -299,8 +299,8 @@ static int possible_victims(int p, int *out, int max) {
   return n;
 }
 
-// Whether choosing sb now would be a wear nomination; after a nomination the
-// nominee can still come as the policy's own choice
+// Tell whether choosing sb now is a wear nomination. After a nomination the
+// nominee can still come as the policy's own choice.
 static int nominated_now(int p, int sb) {
   if (sbt[sb].state != ST_CLOSED || sb != wear_nominee(p)) return 0;
   if (!parts[p].last_nominated) return 1;
