@@ -309,7 +309,7 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error, not run again), gc_reserve_one (all 40 rounds end at 11.4 M cycles and the drain after them reaches the 12 M limit, which is now 20 M and not yet run).
-- wear_level: right after a nominated victim, GC takes a superblock with a gain of 24, below MIN_GAIN 32, that is not the wear nominee either. The nominee and the greedy choice are both another superblock with a count of zero, so the fault is in the RTL.
+- mount_directory: during the mount's collection the reference model expects a CLOSED superblock as the victim, because it does not know which superblocks the mount closed as RETIRING and has no rule for that collection.
 - Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the metadata stream had restarted in the last erased metadata superblock, so flushed writes are lost. meta_prog_fail_cut finds counts that disagree with the map after a failed metadata program and a cut, and GC then erases superblocks that the map still points into. Both are data loss after a cut and the most serious open faults.
 - Failures: prog_fail, a regression of this release: random program failures retire the four metadata superblocks one after the other until the metadata stream has none left and commands stop completing. It passed before the merges of this release, and it first failed with the die scheduler's program cancellation. meta_fail (the metadata range runs out after failed metadata programs, above), prog_fail_queued (commands stay in flight after the program failure at partitions of 8 superblocks; not traced on this tree).
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
@@ -322,7 +322,7 @@ Weaknesses found by review, probes or runs:
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
 - Mount: a full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) was not run.
-- model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts.
+- model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, which was not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
 - After a failed metadata program the rest of its row keeps its layout. The die scheduler cancels that row's programs to the failed block, which holds only while the failure is one of the last two of its die, and the row's parity page covers units that never reached flash. While the open sequencer waits to append the SB_BAD record of a metadata block it opens no data superblock.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
