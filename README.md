@@ -182,8 +182,8 @@ when the read stage of mw_cmd was reworked for the read latency and its line wen
 M45 were written by hand for the GC space rules (the free superblock kept back in the room, the
 fit check and the minimum gain), and unit_gc gained a room case over two free superblocks and a
 case of a gain of exactly the minimum to kill them. No rows have been drawn yet for the rest of
-the RTL added in this release (the space bound, the program cancellation, the power-fail reserve
-and the FORMAT check).
+the RTL added or restructured in this release (Known issues). Rows whose lines moved in this
+release's restructures (M05, M09 to M12, M19) were planted again by hand and are still killed.
 
 | result | rows |
 |---|---|
@@ -206,14 +206,14 @@ measured.
 | map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.08 cycles from an empty cache, 5.95 with dirty victims | `make test` (unit_mapc) |
 | writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,883 cycles per write under reads, 6,916 alone (3,839 and 6,955 with the overlap scan in the context RAM) | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
-| last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 15 cycles | `make test` (pf_r9_full_ring) |
-| the same at 32 dies | 64,000 cycles | 17 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
+| last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 19 cycles | `make test` (pf_r9_full_ring) |
+| the same at 32 dies | 64,000 cycles | 15 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 818 cycles, TRIM cut after 569 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 28,811 cycles (60 superblocks of 16 pages, 18% OP, fast die times). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
-| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) and meta_prog_fail_cut (counts disagree with the map after the mount) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
-| mount time (plan review R12) | reported | 1,078,178 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 139,457 to 259,137 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
+| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_cut and meta_prog_fail_stay (a failed metadata program before the cut) and mount_full_map (map segments up to 1,048,575): 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
+| mount time (plan review R12) | reported | 1,021,899 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 853,849 cycles with map segments 0 and 1,048,531 to 1,048,575 in use; 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
@@ -229,7 +229,7 @@ Other figures:
 | programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued, which fails on a later check) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
 | journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
-| static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, erase counts end at 1 to 4, STAT_GC_VICTIM equal to the victims seen | `make test` (wear_level) |
+| static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, 27 victims predicted by the model and equal to STAT_GC_VICTIM | `make test` (wear_level) |
 | GC unit | 52 victims matched an independent prediction under both policies; in the random phase 1,980 victims, 61,802 relocations, 2,165 failed compares, 16 LOST commits | `make test` (unit_gc) |
 | checkpoint and metadata log | 21 of 21 items, 150 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
 | journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 95 times with copy bursts open | `make test` (unit_jrnl) |
@@ -273,13 +273,13 @@ mw_jrnl took 85,533 cells (97,524 before), of which the mount took 55,304, with 
 failing endpoint. In the flat run 83,187 of the cells are buffers that synthesis adds to
 high-fanout nets, about half of them behind the mount's flop FIFOs and scan ring.
 
-The whole mw_top was synthesized six times: twice on the host path before GC, recovery and
+The whole mw_top was synthesized seven times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
 checkpoint, the power-fail flush and the reconstruction of closed rows, once with mount and
-the failure policy added, and once after mw_die's restructure and the first timing fixes of
-mw_jrnl, mw_alloc and mw_mapc. The m_axi port slice, the registered queue heads of the journal
-replay and the last mw_mapc and mw_jrnl fixes came after the last run and are measured per unit
-above, not yet at the top:
+the failure policy added, once after mw_die's restructure and the first timing fixes of
+mw_jrnl, mw_alloc and mw_mapc, and once on this release's starting tree (the GC space rules,
+before the area work of the unit rows above). The area work of this release is measured per
+unit above, not yet at the top:
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
@@ -289,6 +289,7 @@ above, not yet at the top:
 | with GC and recovery, flat | 1,214,952 | 66 | 30.09 mm² | -20.68 ns, 53,468 failing endpoints: the checkpoint copy pick of mw_jrnl_ckpt through the allocator's intake (45 levels, about 6,800 endpoints), then paths inside mw_die (-14.17 ns, 32,796 endpoints), mw_cmd's descriptor RAM to its read and write stages (-4.86 ns), mw_gc (-5.69 ns, fixed since), mw_par_recon to mw_die (-3.60 ns) and mw_mapc's word stage (-3.01 ns) | `make synth` |
 | with mount and the failure policy, flat | 1,426,229 | 67 | 33.72 mm² | -18.77 ns, 53,775 failing endpoints: the journal replay's record queue to its write pointer output (61 levels, about 3,500 endpoints), the m_axi port paths (-17.40 ns from `m_axi_rsp_i` into the descriptor fetch, -16.26 ns to `m_axi_req_o`), the mount scan (-13.73 ns), mount reads into the die queues (-6.1 ns), mw_die's channels (-8.52 ns) and the allocator's requeue queue (-5.86 ns) | `make synth` |
 | after mw_die's restructure and the first mw_jrnl, mw_alloc and mw_mapc fixes, flat | 1,209,723 | 83 | 32.41 mm² | -16.30 ns, 9,068 failing endpoints: mw_mapc's write-back pointer to `m_axi_req_o` (-16.30 ns), and register to register the journal replay's join queue to its write pointer output (-14.79 ns, 57 levels) | `make synth` |
+| this release's starting tree, flat | 1,295,765, of which 717,190 buffers | 83 | 32.94 mm² | not timed: the timing step had not finished at the landing | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
@@ -298,25 +299,24 @@ mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice w
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- A format check of the metadata range against the mount's limit. A mount ends with MOUNT_ERROR when the range can hold 2^23 units or more (more than 16 metadata superblocks at full geometry), because journal sequences that far apart no longer order in 32 bits, but format accepts such a range. The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch (8 GiB at full geometry with eight metadata superblocks), and the mount zeroes as many of them as the journal it finds spans.
-- Going on in the same metadata superblock after a failed metadata program, and journaling that retirement at once. Each failure costs the rest of its metadata superblock, and the retirement stays volatile until the next checkpoint copies the bad-block table (meta_fail, prog_fail).
-- Mutant rows for the space bound, the program cancellation, the power-fail reserve and the FORMAT check (Mutation tests).
+- FORMAT checks of two limits that are specified but checked only later or not at all. A mount ends with MOUNT_ERROR when the metadata range holds 2^23 units or more (more than 16 metadata superblocks at full geometry), because journal sequences that far apart no longer order in 32 bits. In a metadata range of more than 33 superblocks the log's list of sealed groups can fill, and the format-size guarantee then holds only while a checkpoint round needs at most 31 superblocks. The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch (8 GiB at full geometry with eight metadata superblocks).
+- Mutant rows for the RTL added or restructured in this release, apart from the GC space rules (M43 to M45): the space bound, the program cancellation, the power-fail reserve, the FORMAT check, the metadata stream's shrink, the recovery directory, the journal's shared beat buffer, the die scheduler's program queue RAM, mw_cmd's context RAM and overlap lanes, the allocator's requeue from the program slot and the map cache's write-back RAMs (Mutation tests).
 
 Targets missed or not shown:
 
-- The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long, uses the smallest partition at 7% whose three open superblocks and GC_START pool take at most a quarter of the spare: 344 superblocks of 25 pages over two channels of one die each, with die times scaled by 2/32. Its fill runs at about 179 cycles a unit, because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. A run without the write-overs stopped in the fill at cycle 16,290,762, with about 90,000 of 95,975 units written, when the mw_jrnl_log assertion a_seal_room failed. An earlier run at 240 superblocks failed the same way near cycle 2,485,000.
-- The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times and victims at 64.4% valid, with the dies busy 52.8% of the time. Its 4 KiB host writes on 64 tags reach the allocator about once per 1,340 cycles, and GC copies only while the free count is at GC_START, so the dies wait on the host. With PAD_TIMEOUT 512 most host programs were padded and the rate was one unit per 618.7 cycles.
-- Standard cells (400,000 for the whole mw_top). The last flat run of `make synth`, on an earlier tree, read 1,209,723 cells. A run started on this release's starting tree was stopped after 2 h 45 min in ABC without a result. mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, and every other structure of a channel holds less than 4,096 bits, so the RAM wrappers would still map it to flops. mw_gc grew to 180,628 with the space rules.
-- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl misses by 2.34 ns on 26 port paths from `cfg_i` to the mount's DRAM requests (79 levels). Hold slack is negative before placement at the SRAM macros.
+- Standard cells (400,000 for the whole mw_top). The flat `make synth` of this release's starting tree read 1,295,765 cells and 83 macros (32.94 mm²), of which 717,190 are buffers (`sg13g2_buf_1` to `buf_8`) that synthesis adds to high-fanout enables and read selects before placement. This release cut the units on their branches (Synthesis): mw_die 351,048 to 308,278, mw_cmd 145,903 to 102,843 (46,387 before the overlap check went back to eight range-table entries a cycle in flops), mw_alloc 126,356 to 96,385, mw_gc 177,501 to 144,013, mw_mapc 79,747 to 74,790 and mw_jrnl 183,150 to 161,064. The top was not synthesized again after the merge. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Timing at 64 MHz (see Synthesis): the flat mw_top was not timed on this release (the run on the starting tree had not finished its timing at the landing). mw_jrnl misses by 1.59 ns on 171 endpoints, all in the mount scan (`cfg_i` to its FIFO count), while mw_jrnl_mount synthesized alone meets timing. Hold slack is negative before placement at the SRAM macros.
+- The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
+- The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
-- Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error, not run again), gc_reserve_one (all 40 rounds end at 11.4 M cycles and the drain after them reaches the 12 M limit, which is now 20 M and not yet run).
-- mount_directory: during the mount's collection the reference model expects a CLOSED superblock as the victim, because it does not know which superblocks the mount closed as RETIRING and has no rule for that collection.
-- Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the metadata stream had restarted in the last erased metadata superblock, so flushed writes are lost. meta_prog_fail_cut finds counts that disagree with the map after a failed metadata program and a cut, and GC then erases superblocks that the map still points into. Both are data loss after a cut and the most serious open faults.
-- Failures: prog_fail, a regression of this release: random program failures retire the four metadata superblocks one after the other until the metadata stream has none left and commands stop completing. It passed before the merges of this release, and it first failed with the die scheduler's program cancellation. meta_fail (the metadata range runs out after failed metadata programs, above), prog_fail_queued (commands stay in flight after the program failure at partitions of 8 superblocks; not traced on this tree).
+- Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error, not run again).
+- Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the mount before had restarted the metadata stream in the only erased metadata superblock, the one before the oldest in use, so flushed writes are lost. This is data loss after a cut and the most serious open fault.
+- Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
+- Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out. prog_fail_queued is not a hang but too slow for its limit: writes complete at about 13 per 300,000 cycles while GC copies nearly full victims in an 8-superblock partition.
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
-- Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish far slower than their credit, so the round cannot finish in the metadata space left.
+- mount_directory: every directory check passes, but during the mount's collection the reference model expects a CLOSED superblock as the victim, because it does not know which superblocks the mount closed as RETIRING and has no rule for that collection.
 
 Weaknesses found by review, probes or runs:
 
