@@ -138,6 +138,14 @@ runs `dv/tests/regress.txt` and the known-failing tests of `dv/tests/top_tests.t
 summary gives the date, the commit, the verdict, CPU time and cycles of every test, and the
 known and new failures.
 
+The last `make regress` ran on a copy of this release's starting tree (commit efc571d,
+2026-12-21), with two jobs at low priority beside the development work, and was stopped after
+3 h 7 min to free the machine for the check run. It starts the longest tests first, so only
+three had run: pacing_r8_wait_long failed at the metadata log's a_seal_room assertion (fixed
+since, see Known issues), and gc_random_long (28.4 M cycles, 12,595 completions, no error) and
+wear_level_long (6.75 M cycles, no error) were stopped unfinished. The other 164 tests of the
+list did not run on this release.
+
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
 about 300 CPU seconds.
@@ -327,7 +335,7 @@ Weaknesses found by review, probes or runs:
 - Mount: a full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) was not run.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
-- The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, which was not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
+- The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, and did not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
 - After a failed metadata program the rest of its row keeps its layout. The die scheduler cancels that row's programs to the failed block, which holds only while the failure is one of the last two of its die, and the row's parity page covers units that never reached flash. While the open sequencer waits to append the SB_BAD record of a metadata block it opens no data superblock.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
 - In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced, and possibly the fault seen in meta_fail.
