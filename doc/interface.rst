@@ -1067,7 +1067,8 @@ You start a format with the write of CTRL that enables the block, setting ENABLE
 and FORMAT together while the block is disabled, so a format always begins on a
 quiet block. The format then follows the successful enable. A mount can be
 started in the same way or after the block is enabled. STATUS.READY rises when the format or mount has finished and
-the block then fetches descriptors. A format zeroes the map entries of every
+the block then fetches descriptors. STATUS never reads READY and FORMAT_BUSY
+both set. A format zeroes the map entries of every
 enabled partition (``PART_MAP_BASE`` up to the capacity) and the bitmap words of
 the partitions' superblocks, erases every good member block of the partitions
 and of the metadata range, sets each data superblock FREE (BAD when fewer than

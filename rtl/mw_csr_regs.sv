@@ -552,6 +552,8 @@ module mw_csr_regs
       unique case (raddr)
         RegId: rdata = IdValue;
         RegCtrl: rdata[CtrlEnable] = enable_q;
+        // Mask READY while FORMAT_BUSY is set. The journal raises its ready a cycle
+        // before the format done pulse clears FORMAT_BUSY, and a read must not see both.
         RegStatus:
         rdata[9:0] = {
           space_error_q,
@@ -561,7 +563,7 @@ module mw_csr_regs
           mount_error_q,
           mount_busy_q,
           format_busy_q,
-          state_ready_i,
+          state_ready_i && !format_busy_q,
           enable_q
         };
         RegIrqStatus: rdata[NumIrq-1:0] = irq_status_q;

@@ -728,7 +728,7 @@ module tb_csr;
           AId: value = 32'h4D57_0100;
           ACtrl: value = {31'b0, m_enable};
           AStatus: value = {22'b0, m_space_err, ar_bbt_ready, m_cfg_err, pwr_fail, m_merr, m_mbusy,
-                            m_fbusy, state_ready, m_enable};
+                            m_fbusy, state_ready && !m_fbusy, m_enable};
           AIrqStatus: value = {24'b0, m_irq_status};
           ASqTail: value = {26'b0, m_sq_tail};
           ACqHead: value = {26'b0, m_cq_head};
@@ -1436,6 +1436,17 @@ module tb_csr;
     Host::check_read(AStatus);
     Host::model_write(ACtrl, 32'h5);
     Host::model_write(ACtrl, 32'h3);
+
+    // Read STATUS with the journal ready while FORMAT_BUSY is still set
+    begin
+      logic ready_before;
+      ready_before = state_ready;
+      state_ready  = 1'b1;
+      @(posedge clk);
+      Host::check_read(AStatus);
+      state_ready = ready_before;
+    end
+
     format_done <= 1'b1;
     @(posedge clk);
     format_done <= 1'b0;
