@@ -108,11 +108,12 @@ with `JOBS` if you set it. Each stage prints its wall time when it ends, and `ma
 them again at the end (lint, top-level build, top-level tests, elab, unit tests, mutants and
 the total), as it writes them to `build/ci_times.txt`.
 
-The `.ci/run` of this release, from a clean clone with an empty HOME on the 8-core machine with
-nothing else running, took 16 min 56 s: lint 13 s, elab 17 s, top-level build 55 s, top-level
-tests 614 s (83 passed, 13 known failures skipped), unit tests 704 s and mutants 299 s side by
-side, 1,016 s for `make ci`. On 2 cores the same run is about 59 minutes by a longest-first
-packing of the CPU times in `dv/tests/top_times.txt`, a calculation that was not run.
+The `.ci/run` of this release, from a clean clone with an empty HOME on the 8-core machine,
+took 21 min 34 s: lint 15 s, elab 18 s, top-level build 59 s, top-level tests 846 s (91 passed,
+6 known failures skipped), unit tests 949 s and mutants 330 s side by side, 1,294 s for
+`make ci`. Two regression simulations left over from `make regress` ran beside it for its first
+minute. The unit tests followed by the mutants set the total, and the run misses the 20-minute
+aim (Known issues).
 
 `scripts/run_top_tests.sh` starts the longest top-level tests first, by the CPU times in
 `dv/tests/top_times.txt`, and the tests without a time ahead of them. You can run single tests
@@ -314,6 +315,7 @@ Targets missed or not shown:
 
 - Standard cells (400,000 for the whole mw_top). The flat `make synth` of this release's starting tree read 1,295,765 cells and 83 macros (32.94 mm²), of which 717,190 are buffers (`sg13g2_buf_1` to `buf_8`) that synthesis adds to high-fanout enables and read selects before placement. This release cut the units on their branches (Synthesis): mw_die 351,048 to 308,278, mw_cmd 145,903 to 102,843 (46,387 before the overlap check went back to eight range-table entries a cycle in flops), mw_alloc 126,356 to 96,385, mw_gc 177,501 to 144,013, mw_mapc 79,747 to 74,790 and mw_jrnl 183,150 to 161,064. The top was not synthesized again after the merge. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the flat mw_top of this release's starting tree reads -8.01 ns with 23,335 failing endpoints, worst in the allocator's requeue queue that this release removed. The merged tree was not synthesized as a whole. mw_jrnl misses by 1.59 ns on 171 endpoints, all in the mount scan (`cfg_i` to its FIFO count), while mw_jrnl_mount synthesized alone meets timing. Hold slack is negative before placement at the SRAM macros.
+- CI time (20 minutes on 8 cores): the check run of this release took 21 min 34 s, of which `make ci` 1,294 s. The unit tests (949 s, 15 testbenches, one per two cores at low priority) and the mutants after them (330 s) are the longest lane.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
 
