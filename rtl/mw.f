@@ -32,6 +32,7 @@ rtl/mw_upd.sv
 rtl/mw_blk_lists.sv
 rtl/mw_blk.sv
 rtl/mw_wear.sv
+rtl/mw_alloc_extent.sv
 rtl/mw_alloc_open.sv
 rtl/mw_alloc_stream.sv
 rtl/mw_alloc_issue.sv

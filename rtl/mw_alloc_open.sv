@@ -252,34 +252,22 @@ module mw_alloc_open
   // Stripe extent of the mask
   // ---------------------------------------------------------------------------
 
-  logic [MaxDies-1:0] die_good;
   logic [KWidth-1:0] first_k;
   logic [KWidth-1:0] last_k;
   logic [CountWidth-1:0] members;
 
-  // Die program k = {die, ch}; member index = {ch, die, plane}
   always_comb begin
     members = '0;
     for (int m = 0; m < MaxMembers; m++) begin
       members = members + CountWidth'(mask_q[m]);
     end
-    for (int k = 0; k < MaxDies; k++) begin
-      die_good[k] = mask_q[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b0}] ||
-                    mask_q[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}];
-    end
-    first_k = '0;
-    last_k  = '0;
-    for (int k = MaxDies - 1; k >= 0; k--) begin
-      if (die_good[k]) begin
-        first_k = KWidth'(k);
-      end
-    end
-    for (int k = 0; k < MaxDies; k++) begin
-      if (die_good[k]) begin
-        last_k = KWidth'(k);
-      end
-    end
   end
+
+  mw_alloc_extent u_extent (
+      .mask_i (mask_q),
+      .first_o(first_k),
+      .last_o (last_k)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequencer

@@ -130,28 +130,17 @@ module mw_alloc_stream
   assign meta_row_mask = cur_mask_q[MetaStream] & ~shrink_q;
 
   always_comb begin
-    logic [MaxDies-1:0] dies;
     meta_kept_count = '0;
     for (int m = 0; m < MaxMembers; m++) begin
       meta_kept_count = meta_kept_count + (MemberWidth + 1)'(meta_kept[m]);
     end
-    for (int k = 0; k < MaxDies; k++) begin
-      dies[k] = meta_row_mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b0}] ||
-                meta_row_mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}];
-    end
-    meta_row_first = '0;
-    meta_row_last  = '0;
-    for (int k = MaxDies - 1; k >= 0; k--) begin
-      if (dies[k]) begin
-        meta_row_first = KWidth'(k);
-      end
-    end
-    for (int k = 0; k < MaxDies; k++) begin
-      if (dies[k]) begin
-        meta_row_last = KWidth'(k);
-      end
-    end
   end
+
+  mw_alloc_extent u_meta_extent (
+      .mask_i (meta_row_mask),
+      .first_o(meta_row_first),
+      .last_o (meta_row_last)
+  );
 
   // Journal gate of each stream's open superblock
   // The gate is durable - (seq + 1) >= 0 in sequence order. It is written as

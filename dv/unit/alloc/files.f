@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/mw_pkg.sv
 rtl/mw_ram_1r1w.sv
+rtl/mw_alloc_extent.sv
 rtl/mw_alloc_open.sv
 rtl/mw_alloc_issue.sv
 rtl/mw_alloc_drain.sv
