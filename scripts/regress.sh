@@ -29,7 +29,7 @@ echo "regress: $(wc -l < "$list") tests, $listed from dv/tests/regress.txt and t
 # Run them
 rm -f "$build/top/results.txt"
 start=$(date +%s)
-KNOWN=run scripts/run_top_tests.sh "$build" "$list" | tee "$build/run.log"
+KNOWN=run ORDER=shortest scripts/run_top_tests.sh "$build" "$list" | tee "$build/run.log"
 status=${PIPESTATUS[0]}
 secs=$(( $(date +%s) - start ))
 

@@ -62,12 +62,15 @@ done
 
 # Start the longest first, so that no long run starts last. Tests without a
 # time in top_times.txt may be long and go ahead of the rest, longest
-# time-out first.
+# time-out first. ORDER=shortest reverses this, so that a run stopped early
+# has finished as many tests as it could.
+order="-k1,1nr -k2,2nr"
+[[ "${ORDER:-}" == shortest ]] && order="-k1,1n -k2,2n"
 mapfile -t tests < <(for t in "${tests[@]}"; do
   secs=$(awk -v n="${t%% *}" '$1 == n { print $2 }' "$times" 2>/dev/null)
   limit=$(sed -n 's/.*+TIMEOUT=\([0-9]*\).*/\1/p' <<< "$t")
   if [[ -n "$secs" ]]; then echo "0 $secs $t"; else echo "1 ${limit:-1500000} $t"; fi
-done | sort -s -k1,1nr -k2,2nr | cut -d' ' -f3-)
+done | sort -s $order | cut -d' ' -f3-)
 
 run_one() {
   local name="$1" seed="$2" extra="$3"
