@@ -139,10 +139,12 @@ runs `dv/tests/regress.txt` and the known-failing tests of `dv/tests/top_tests.t
 summary gives the date, the commit, the verdict, CPU time and cycles of every test, and the
 known and new failures.
 
-The last `make regress` ran on a copy of this release's starting tree (commit efc571d,
-2026-12-21), with two jobs at low priority beside the development work, and was stopped after
-3 h 7 min to free the machine for the check run. It starts the longest tests first, so only
-three had run: pacing_r8_wait_long failed at the metadata log's a_seal_room assertion (fixed
+`make regress` starts its shortest tests first (`ORDER=shortest` of
+`scripts/run_top_tests.sh`), so that a run stopped early has finished as many tests as it could.
+
+The last `make regress` ran on a copy of an earlier tree (commit efc571d, 2026-12-21), with two
+jobs at low priority beside the development work, and was stopped after 3 h 7 min to free the
+machine for the check run. It then started the longest tests first, so only three had run: pacing_r8_wait_long failed at the metadata log's a_seal_room assertion (fixed
 since, see Known issues), and gc_random_long (28.4 M cycles, 12,595 completions, no error) and
 wear_level_long (6.75 M cycles, no error) were stopped unfinished. The other 164 tests of the
 list did not run on this release.
