@@ -98,6 +98,7 @@ static long reloc_seen, lost_seen, cas_bad, retire_seen;
 static uint32_t record_seq;  // sequence of the record being applied
 static int formatting;
 static int loose_victims;  // after a mount, GC victims are not followed
+static int mounting;       // a mount is collecting its RETIRING superblocks
 
 static const int verbose_limit = 40;
 
@@ -276,10 +277,13 @@ static int policy_victims(int p, int *out, int max) {
   return n;
 }
 
+static int free_count(int p);
+
 // Superblocks that may be the next victim of partition p right now:
 // RETIRING, then an emptied SET_ASIDE, then the nominee (alternating with the
 // policy), then the policy's choice
 static int possible_victims(int p, int *out, int max) {
+  int n = 0;
   for (int sb = parts[p].first; sb <= parts[p].last; sb++)
     if (in_part(p, sb) && sbt[sb].state == ST_RETIRING) {
       out[0] = sb;
@@ -290,8 +294,18 @@ static int possible_victims(int p, int *out, int max) {
       out[0] = sb;
       return 1;
     }
+
+  // Before READY a mount takes no other CLOSED superblock, and an empty one
+  // only while the partition has no free superblock
+  if (mounting) {
+    if (free_count(p) != 0) return 0;
+    for (int sb = parts[p].first; sb <= parts[p].last && n < max; sb++)
+      if (candidate(p, sb) && sbt[sb].count == 0) out[n++] = sb;
+    return n;
+  }
+
   int nominee = wear_nominee(p);
-  int n = policy_victims(p, out, max);
+  n = policy_victims(p, out, max);
   if (nominee >= 0 && (!parts[p].last_nominated || n == 0)) {
     out[0] = nominee;
     return 1;
@@ -400,6 +414,7 @@ void mdl_sbt_format(int shift, int wl) {
   reloc_seen = lost_seen = cas_bad = retire_seen = 0;
   for (int sb = 0; sb < SB_MAX; sb++) sbt[sb].part = -1;
   loose_victims = 0;
+  mounting = 0;
 }
 
 // Space rules of the geometry: MIN_GAIN, SB_UNITS and GC_RESERVE, and whether
@@ -415,6 +430,13 @@ void mdl_sbt_rules(int members, int pages, int reserve, int strict) {
 // Accept the erase of a CLOSED superblock, whose choice as a victim the
 // testbench did not follow
 void mdl_sbt_loose(int on) { loose_victims = on; }
+
+// Mount collection from the mount command until READY
+void mdl_sbt_mounting(int on) {
+  mounting = on;
+  for (int p = 0; p < 2; p++) window_reset(p);
+  note_predictions();
+}
 
 // Partition settings; a change of policy across a re-enable keeps the table and bucket order
 void mdl_sbt_part(int p, int enabled, int first, int last, int policy) {
@@ -613,7 +635,7 @@ static void space_break(int p, const char *what, long a, long b) {
 static void open_rules(int p, int sb, int stream) {
   int free = free_count(p);
   if (stream == 3 * p + 2) {
-    if (free < 2 && !parts[p].gc_open_allowed)
+    if (free < 2 && !parts[p].gc_open_allowed && !mounting)
       space_break(p, "GC stream opened the last free superblock without a failed program (partition, superblock, free)",
                   sb, free);
     parts[p].gc_open_allowed = 0;
@@ -683,8 +705,14 @@ static void apply_record(const jrec_t *r) {
     case JR_SB_CLOSE: {
       int stream = (int)((r->map_idx >> 11) & 7);
       if (stream == 6) break;
+      int retiring = (int)((r->map_idx >> 15) & 1);
       if (sbt[sb].state != ST_OPEN) sbt_error("SB_CLOSE of a superblock that is not OPEN (superblock, state)", sb, sbt[sb].state, 0);
-      sbt[sb].state = sbt[sb].close_retiring ? ST_RETIRING : ST_CLOSED;
+      if (sbt[sb].close_retiring && !retiring)
+        sbt_error("SB_CLOSE without the RETIRING bit after a failed program (superblock, map_idx, 0)", sb,
+                  (long)r->map_idx, 0);
+
+      // A mount closes a superblock with an unfinished row as RETIRING
+      sbt[sb].state = (retiring || sbt[sb].close_retiring) ? ST_RETIRING : ST_CLOSED;
       sbt[sb].close_retiring = 0;
       sbt[sb].close_seq = write_seq;
       sbt[sb].bucket = bucket_of(sbt[sb].count);

@@ -85,6 +85,7 @@ package mw_tb_pkg;
   import "DPI-C" function void mdl_sbt_restore_map(input int map_idx, input int word);
   import "DPI-C" function void mdl_sbt_resume(input int next_seq);
   import "DPI-C" function void mdl_sbt_loose(input int on);
+  import "DPI-C" function void mdl_sbt_mounting(input int on);
   import "DPI-C" function int mdl_sbt_retires();
   import "DPI-C" function int mdl_sbt_relocs_of(input int map_idx);
   import "DPI-C" function int mdl_sbt_zero_seq(input int sb);

@@ -467,6 +467,7 @@ task automatic test_mount_directory();
   longint unsigned start;
   int slot;
   int ckpt_units;
+  int victims_before;
   bring_up(c);
   c = cfg;
 
@@ -492,16 +493,27 @@ task automatic test_mount_directory();
   // Same configuration, then mount
   poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
   write_config(c);
+  regs.wr(RegIrqEnable, 1 << IrqMountDone);
+  victims_before = victim_log.size();
+  mdl_sbt_mounting(1);
+  mount_irq_armed = 1;
   regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlMount), resp);
   if (resp != 2'b00) tb_error("enable with mount refused");
   start = cycle;
-  do begin
-    wait_cycles(500);
-    regs.rd(RegIrqStatus, value);
-  end while (!value[IrqMountDone] && cycle - start < 3_000_000);
-  if (!value[IrqMountDone]) tb_error("mount did not finish");
+
+  // Hold the model to the mount's victim rule until the interrupt marks READY
+  while (mount_irq_armed && cycle - start < 3_000_000) @(negedge clk);
+  mdl_sbt_mounting(0);
+  if (mount_irq_armed) tb_error("mount did not finish");
+  mount_irq_armed = 0;
+  regs.rd(RegIrqStatus, value);
+  if (!value[IrqMountDone]) tb_error($sformatf("IRQ_STATUS=%h after the mount, MOUNT_DONE clear", value));
+  regs.wr(RegIrqStatus, 32'hffff_ffff);
+  regs.wr(RegIrqEnable, 0);
   regs.rd(RegStatus, value);
-  tb_note($sformatf("mount finished, STATUS=%h", value));
+  tb_note($sformatf("mount finished, STATUS=%h, %0d victims collected before READY", value,
+                    victim_log.size() - victims_before));
+  if (!value[StatusReady] || value[StatusMountError]) tb_error($sformatf("mount failed: STATUS=%h", value));
   $display("MEASURE mount_directory: mount of %0d metadata superblocks ended after %0d cycles",
            c.meta_last - c.meta_first + 1, cycle - start);
 
@@ -521,6 +533,10 @@ task automatic test_mount_directory();
     end
   end
   tb_note($sformatf("%0d map slots checked", slot));
+
+  // Compare the table with the model once GC has settled
+  wait_journal_quiet();
+  check_superblocks(0, 1);
 endtask
 
 task automatic run_recovery_test(string name, output bit found);
