@@ -602,9 +602,8 @@ task automatic many_mounts(int rounds, bit stranded);
   c.meta_first = 60;
   c.meta_last = 63;
 
-  // Eight metadata superblocks and four credits per journal unit keep the log
-  // from reclaiming the stranded unit before the mount after the one that
-  // left it. Four superblocks are short of space after every mount.
+  // Eight metadata superblocks keep the stranded unit from a log short of
+  // space. Four are short of space after every mount.
   if (stranded) begin
     c.meta_first = 56;
     c.ckpt_rate = 4;
@@ -661,6 +660,14 @@ task automatic many_mounts(int rounds, bit stranded);
       stranded_mounts++;
     else if (stranded_block >= 0 && !track_erase_headers.exists(stranded_block))
       stranded_mounts++;
+
+    // Mount with no checkpoint credit after the cut that strands the unit.
+    // GC after that mount fills enough journal units for a whole round, which
+    // would let the log erase the stranded unit before the next mount sees it.
+    // CKPT_RATE is protected, not a format setting, so it is restored for the
+    // mount after.
+    if (stranded && r == 1) cfg.ckpt_rate = 0;
+    if (stranded && r == 2) cfg.ckpt_rate = c.ckpt_rate;
 
     // Each mount starts the next epoch, modulo 256
     epoch = (epoch + 1) % 256;
