@@ -343,8 +343,12 @@ task automatic test_prog_fail_queued();
   track_start();
   bring_up(c);
 
-  // Slow programs and large writes fill the program queue of every die
+  // Slow programs and large writes fill the program queue of every die. Keep
+  // 16 writes of 64 units in flight, eight times what the data queues of the
+  // four dies hold. More would not drain in time, because at 3,000 cycles a
+  // program the dies place about 400 units per 50,000 cycles before any GC.
   t_prog = 3000;
+  hst.max_in_flight = 16;
   for (int i = 0; i < 8; i++) begin
     hst.write(0, lba, 64);
     lba = (lba + 64) % window;
@@ -376,6 +380,7 @@ task automatic test_prog_fail_queued();
            track_fail_hdr.block, track_fail_hdr.page, track_fail_channel, track_fail_hdr.die, progs_after_fail);
 
   // Every acknowledged write reads back, and the counts equal the map
+  hst.max_in_flight = 0;
   t_prog = 400;
   for (int unsigned base = 0; base < window; base += 128) hst.read(0, base, 128, StSuccess);
   gc_drain();
