@@ -49,7 +49,7 @@ into each die operation.
 | GC space rules: a minimum gain per policy victim (greedy falls back past a short bucket head), room for the copies above the last free superblock, no GC-stream padding while copies are on their way, NO_SPACE when GC has no victim, SET_ASIDE for victims that cannot reach zero | built; the free-space-wait target is missed (known issues) |
 | Space bound: ENABLE refused when OP_PCT cannot hold the open superblocks, GC_START free superblocks and the minimum gain, later losses in PART_SPACE and the SPACE_LOW interrupt | built |
 | Static wear leveling through GC's victim selection when the erase-count spread passes WL_THRESHOLD, nominations alternating with policy victims and paced outside the debt | built |
-| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built; prog_fail_queued and meta_fail fail (known issues) |
+| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built; meta_fail fails (known issues) |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
 | Round-robin checkpoint of every metadata item and the metadata range as a circular log | built |
@@ -235,7 +235,7 @@ Other figures:
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
 | GC of an idle partition after the writes stop | 1 victim against the bound of 16 (I0 417, MIN_GAIN 32), then no further program | `make test` (gc_idle_quiet) |
 | erases queued at the power-fail warning | 2 of 4 erases of a victim queued, 0 erase headers offered after the warning | `make test` (pf_erase_queued) |
-| programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued, which fails on a later check) |
+| programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
 | journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, 27 victims predicted by the model and equal to STAT_GC_VICTIM | `make test` (wear_level) |
@@ -324,9 +324,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error, not run again).
 - Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the mount before had restarted the metadata stream in the only erased metadata superblock, the one before the oldest in use, so flushed writes are lost. This is data loss after a cut and the most serious open fault.
 - Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
-- Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out. prog_fail_queued is not a hang but too slow for its limit: writes complete at about 13 per 300,000 cycles while GC copies nearly full victims in an 8-superblock partition.
-- many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
-- mount_directory: every directory check passes, but during the mount's collection the reference model expects a CLOSED superblock as the victim, because it does not know which superblocks the mount closed as RETIRING and has no rule for that collection.
+- Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out.
 
 Weaknesses found by review, probes or runs:
 
