@@ -510,7 +510,7 @@ int mdl_sbt_unsynced(int sb) {
   return sbt[sb & (SB_MAX - 1)].unsynced || sbt[sb & (SB_MAX - 1)].stale_capacity;
 }
 
-// A state the testbench read from the window (RETIRING is not journaled)
+// A state the testbench read from the window
 void mdl_sbt_set_retiring(int sb) {
   if (sbt[sb].state == ST_OPEN || sbt[sb].state == ST_CLOSED) sbt[sb].state = ST_RETIRING;
   note_predictions();
