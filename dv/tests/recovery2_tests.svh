@@ -343,8 +343,12 @@ task automatic test_prog_fail_queued();
   track_start();
   bring_up(c);
 
-  // Slow programs and large writes fill the program queue of every die
+  // Slow programs and large writes fill the program queue of every die. Keep
+  // 16 writes of 64 units in flight, eight times what the data queues of the
+  // four dies hold. More would not drain in time, because at 3,000 cycles a
+  // program the dies place about 400 units per 50,000 cycles before any GC.
   t_prog = 3000;
+  hst.max_in_flight = 16;
   for (int i = 0; i < 8; i++) begin
     hst.write(0, lba, 64);
     lba = (lba + 64) % window;
@@ -376,6 +380,7 @@ task automatic test_prog_fail_queued();
            track_fail_hdr.block, track_fail_hdr.page, track_fail_channel, track_fail_hdr.die, progs_after_fail);
 
   // Every acknowledged write reads back, and the counts equal the map
+  hst.max_in_flight = 0;
   t_prog = 400;
   for (int unsigned base = 0; base < window; base += 128) hst.read(0, base, 128, StSuccess);
   gc_drain();
@@ -602,9 +607,8 @@ task automatic many_mounts(int rounds, bit stranded);
   c.meta_first = 60;
   c.meta_last = 63;
 
-  // Eight metadata superblocks and four credits per journal unit keep the log
-  // from reclaiming the stranded unit before the mount after the one that
-  // left it. Four superblocks are short of space after every mount.
+  // Eight metadata superblocks keep the stranded unit from a log short of
+  // space. Four are short of space after every mount.
   if (stranded) begin
     c.meta_first = 56;
     c.ckpt_rate = 4;
@@ -661,6 +665,14 @@ task automatic many_mounts(int rounds, bit stranded);
       stranded_mounts++;
     else if (stranded_block >= 0 && !track_erase_headers.exists(stranded_block))
       stranded_mounts++;
+
+    // Mount with no checkpoint credit after the cut that strands the unit.
+    // GC after that mount fills enough journal units for a whole round, which
+    // would let the log erase the stranded unit before the next mount sees it.
+    // CKPT_RATE is protected, not a format setting, so it is restored for the
+    // mount after.
+    if (stranded && r == 1) cfg.ckpt_rate = 0;
+    if (stranded && r == 2) cfg.ckpt_rate = c.ckpt_rate;
 
     // Each mount starts the next epoch, modulo 256
     epoch = (epoch + 1) % 256;
