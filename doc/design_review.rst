@@ -291,7 +291,7 @@ below.
    * - A program failure mid-stripe
      - ``prog_fail_stripe``: every acknowledged write reads back, the
        superblock retires, GC collects it first and its erase leaves the
-       failed block out. ``prog_fail_queued`` (failing) fails a program with
+       failed block out. ``prog_fail_queued`` fails a program with
        further programs of its superblock queued on the die. ``prog_fail``
        and ``meta_fail`` (failing) inject random data and metadata program
        failures. ``meta_prog_fail_stay`` fails a metadata program and checks
