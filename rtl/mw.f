@@ -4,6 +4,7 @@ rtl/mw_ram_1p.sv
 rtl/mw_ram_1r1w.sv
 rtl/mw_sync.sv
 rtl/mw_fifo.sv
+rtl/mw_fifo_ram.sv
 rtl/mw_axi_mux_arb.sv
 rtl/mw_axi_mux.sv
 rtl/mw_axi_slice.sv

@@ -2,6 +2,7 @@
 rtl/mw_pkg.sv
 rtl/mw_fifo.sv
 rtl/mw_ram_1r1w.sv
+rtl/mw_fifo_ram.sv
 rtl/mw_jrnl_fmt.sv
 rtl/mw_jrnl_space.sv
 rtl/mw_jrnl_pf.sv

@@ -1,6 +1,8 @@
 +incdir+rtl
 rtl/mw_pkg.sv
 rtl/mw_fifo.sv
+rtl/mw_ram_1r1w.sv
+rtl/mw_fifo_ram.sv
 rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv
 rtl/mw_jrnl_erase.sv
