@@ -44,7 +44,9 @@ module mw_jrnl_mount_scan
 
   `include "mw_assert.svh"
 
-  localparam int unsigned FifoDepth = 16;
+  // Thirty-two entries is the smallest depth at which the RAM wrapper places the
+  // found queue in SRAM macros instead of flops
+  localparam int unsigned FifoDepth = 32;
   localparam int unsigned FifoCountWidth = $clog2(FifoDepth + 1);
   localparam int unsigned OpenWidth = 6;
   localparam int unsigned RingDepth = 8;
@@ -80,7 +82,7 @@ module mw_jrnl_mount_scan
   logic [     UnitWidth-1:0] unit_q;
   logic [     OpenWidth-1:0] open_q;
   logic [FifoCountWidth-1:0] fifo_count;
-  logic                      room;
+  logic                      room_q;
   logic                      issue;
   logic                      last_unit;
   logic                      last_plane;
@@ -89,16 +91,66 @@ module mw_jrnl_mount_scan
   logic                      last_page;
   logic                      last_sb;
 
-  assign room = ({1'b0, open_q} + (OpenWidth + 1)'(fifo_count)) < (OpenWidth + 1)'(FifoDepth);
-  assign rd_valid_o = issuing_q && room;
+  // Register the geometry and partition ranges of the scan
+  // cfg_i comes late from the register block, and it changes only while no mount runs.
+  logic [      PlaneWidth:0] plane_end_q;
+  logic [         ChWidth:0] ch_end_q;
+  logic [        DieWidth:0] die_end_q;
+  logic [       PageWidth:0] page_end_q;
+  logic [       SbWidth-1:0] sb_end_q;
+  logic                      part_on_q   [2];
+  logic [       SbWidth-1:0] part_first_q[2];
+  logic [       SbWidth-1:0] part_last_q [2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plane_end_q <= '0;
+      ch_end_q    <= '0;
+      die_end_q   <= '0;
+      page_end_q  <= '0;
+      sb_end_q    <= '0;
+      part_on_q    <= '{default: '0};
+      part_first_q <= '{default: '0};
+      part_last_q  <= '{default: '0};
+    end else begin
+      plane_end_q <= cfg_i.planes - 1'b1;
+      ch_end_q    <= cfg_i.channels - 1'b1;
+      die_end_q   <= cfg_i.dies_per_ch - 1'b1;
+      page_end_q  <= cfg_i.pages - 1'b1;
+      sb_end_q    <= cfg_i.meta_sb_last;
+      for (int p = 0; p < 2; p++) begin
+        part_on_q[p]    <= cfg_i.part[p].enable;
+        part_first_q[p] <= cfg_i.part[p].sb_first;
+        part_last_q[p]  <= cfg_i.part[p].sb_last;
+      end
+    end
+  end
+
+  // Keep one place free for the read of this cycle
+  // The room flag is registered, so it counts one read more than are in flight. A read
+  // that waits keeps its valid even when the flag falls behind the read issued before it.
+  logic rd_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q    <= 1'b0;
+      rd_wait_q <= 1'b0;
+    end else begin
+      room_q    <= ({1'b0, open_q} + (OpenWidth + 1)'(fifo_count) + 1'b1) <
+                   (OpenWidth + 1)'(FifoDepth);
+      rd_wait_q <= rd_valid_o && !rd_ready_i;
+    end
+  end
+
+  assign rd_valid_o = issuing_q && (room_q || rd_wait_q);
   assign issue = rd_valid_o && rd_ready_i;
 
   assign last_unit = (unit_q == UnitWidth'(UnitsPerPlanePage - 1));
-  assign last_plane = ({1'b0, plane_q} == (cfg_i.planes - 1'b1));
-  assign last_ch = ({1'b0, ch_q} == (cfg_i.channels - 1'b1));
-  assign last_die = ({1'b0, die_q} == (cfg_i.dies_per_ch - 1'b1));
-  assign last_page = ({1'b0, page_q} == (cfg_i.pages - 1'b1));
-  assign last_sb = (sb_q == cfg_i.meta_sb_last);
+  assign last_plane = ({1'b0, plane_q} == plane_end_q);
+  assign last_ch = ({1'b0, ch_q} == ch_end_q);
+  assign last_die = ({1'b0, die_q} == die_end_q);
+  assign last_page = ({1'b0, page_q} == page_end_q);
+  assign last_sb = (sb_q == sb_end_q);
 
   always_comb begin
     rd_req_o           = '0;
@@ -194,52 +246,27 @@ module mw_jrnl_mount_scan
   end
 
   // Found queue
-  // The head is read through a one-hot pointer. A binary pointer drives every
-  // bit of all 16 entries and missed the cycle on its fanout alone.
-  localparam int unsigned FifoPtrWidth = $clog2(FifoDepth);
-
-  found_unit_t                      found_q       [FifoDepth];
-  logic        [     FifoDepth-1:0] found_read_q;
-  logic        [  FifoPtrWidth-1:0] found_write_q;
-  logic        [FifoCountWidth-1:0] found_count_q;
-  logic                             found_push;
+  logic                      found_push;
+  logic [FifoCountWidth-1:0] found_count;
 
   assign found_push = intact || list_beat;
 
-  always_ff @(posedge clk_i) begin
-    if (found_push) begin
-      found_q[found_write_q] <= found_new;
-    end
-  end
+  mw_fifo_ram #(
+      .T    (found_unit_t),
+      .Depth(FifoDepth)
+  ) u_found (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (found_push),
+      .data_i (found_new),
+      .pop_i  (fifo_pop),
+      .data_o (fifo_head),
+      .empty_o(fifo_empty),
+      .full_o (fifo_full),
+      .count_o(found_count)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      found_read_q  <= FifoDepth'(1);
-      found_write_q <= '0;
-      found_count_q <= '0;
-    end else begin
-      if (found_push) begin
-        found_write_q <= found_write_q + 1'b1;
-      end
-      if (fifo_pop) begin
-        found_read_q <= {found_read_q[FifoDepth-2:0], found_read_q[FifoDepth-1]};
-      end
-      found_count_q <= found_count_q + FifoCountWidth'(found_push) - FifoCountWidth'(fifo_pop);
-    end
-  end
-
-  always_comb begin
-    fifo_head = '0;
-    for (int e = 0; e < FifoDepth; e++) begin
-      if (found_read_q[e]) begin
-        fifo_head = fifo_head | found_q[e];
-      end
-    end
-  end
-
-  assign fifo_empty = (found_count_q == '0);
-  assign fifo_full  = (found_count_q == FifoCountWidth'(FifoDepth));
-  assign fifo_count = found_count_q;
+  assign fifo_count = found_count;
 
   // Track the lowest and highest first sequence of the journal units, in serial order
   logic [JrnlSeqWidth-1:0] low_first_q;
@@ -312,25 +339,21 @@ module mw_jrnl_mount_scan
 
   localparam int unsigned OffsetWidth = JrnlKeyMax + 3;
 
-  logic                           list_pass_q;
-  logic        [   ListWidth-1:0] list_count_q;
-  logic                           slot_valid;
-  logic                           slot_journal;
-  region_e                        slot_region;
-  logic        [ OffsetWidth-1:0] slot_offset;
-  logic        [AxiDataWidth-1:0] slot_value;
-  logic        [  JrnlKeyMin-1:0] slot_first;
-  logic                           slot_take;
+  logic                         list_pass_q;
+  logic      [   ListWidth-1:0] list_count_q;
+  logic                         slot_valid;
+  logic                         slot_journal;
+  region_e                      slot_region;
+  logic      [ OffsetWidth-1:0] slot_offset;
+  logic      [AxiDataWidth-1:0] slot_value;
+  logic      [  JrnlKeyMin-1:0] slot_first;
+  logic                         slot_take;
 
-  oob_t                           oob;
-  logic                           head_valid_q;
-  found_unit_t                    head_q;
-  logic                           head_done;
-  logic                           head_load;
-  dir_item_t                      old_item;
-  dir_item_t                      new_item;
-  dir_jrnl_t                      old_jrnl;
-  dir_jrnl_t                      new_jrnl;
+  oob_t                         oob;
+  dir_item_t                    old_item;
+  dir_item_t                    new_item;
+  dir_jrnl_t                    old_jrnl;
+  dir_jrnl_t                    new_jrnl;
 
   always_comb begin
     logic      [MapSegWidth-1:0] index;
@@ -342,27 +365,27 @@ module mw_jrnl_mount_scan
     dir_item_t                   item;
     dir_jrnl_t                   jrnl;
 
-    oob = head_q.oob;
+    oob = fifo_head.oob;
     index = oob.index;
     bitmap_sb = index[14:4];
     bitmap_k = index[3:0];
     in_first = mcfg_i.map_on[0] && (index >= mcfg_i.seg_first[0]) && (index <= mcfg_i.seg_last[0]);
     in_second = mcfg_i.map_on[1] && (index >= mcfg_i.seg_first[1]) && (index <= mcfg_i.seg_last[1]);
-    sb_in_part = (cfg_i.part[0].enable && (bitmap_sb >= cfg_i.part[0].sb_first) &&
-                  (bitmap_sb <= cfg_i.part[0].sb_last)) ||
-                 (cfg_i.part[1].enable && (bitmap_sb >= cfg_i.part[1].sb_first) &&
-                  (bitmap_sb <= cfg_i.part[1].sb_last));
+    sb_in_part = (part_on_q[0] && (bitmap_sb >= part_first_q[0]) &&
+                  (bitmap_sb <= part_last_q[0])) ||
+                 (part_on_q[1] && (bitmap_sb >= part_first_q[1]) &&
+                  (bitmap_sb <= part_last_q[1]));
 
     item = '0;
     item.epoch = oob_epoch(oob);
     item.seq = oob.seq;
     item.label = oob.word;
     item.valid = 1'b1;
-    item.ppa = head_q.ppa;
+    item.ppa = fifo_head.ppa;
 
     jrnl = '0;
     jrnl.valid = 1'b1;
-    jrnl.ppa = head_q.ppa;
+    jrnl.ppa = fifo_head.ppa;
     jrnl.epoch = oob_epoch(oob);
     jrnl.seq_high = oob.word[JrnlSeqWidth-1:JrnlKeyMin];
 
@@ -387,7 +410,7 @@ module mw_jrnl_mount_scan
           slot_region = RegionList;
           slot_offset = OffsetWidth'(list_count_q) << 4;
           slot_value = AxiDataWidth'(list_entry_t
-'{reserved: '0, epoch: oob_epoch(oob), first: oob.word, ppa: head_q.ppa}
+'{reserved: '0, epoch: oob_epoch(oob), first: oob.word, ppa: fifo_head.ppa}
           );
         end
       end
@@ -438,15 +461,12 @@ module mw_jrnl_mount_scan
   logic                       op_free;
   logic    [   AddrWidth-1:0] region_base;
 
-  // Register the head of the found queue
-  // One pointer selects a few hundred bits in the queue's read mux, so the slot
-  // decode starts from this copy instead.
-  assign head_done = head_valid_q && (!slot_valid || slot_take);
-  assign head_load = !head_valid_q || head_done;
-  assign fifo_pop = !fifo_empty && head_load;
-
+  // Pop the head whenever the region step can move
+  // A unit without a slot still passes the region step as a bubble. Its slot check
+  // would otherwise decide the pop, and with it the queue's RAM read, in one cycle.
   assign region_free = !region_valid_q || op_free;
-  assign slot_take = head_valid_q && slot_valid && region_free;
+  assign fifo_pop = !fifo_empty && region_free;
+  assign slot_take = fifo_pop && slot_valid;
 
   always_comb begin
     unique case (region_q)
@@ -461,9 +481,6 @@ module mw_jrnl_mount_scan
   // Load the data of each step whenever it may move and qualify it by the valid bits,
   // to keep the slot checks off the enables of a few hundred flops
   always_ff @(posedge clk_i) begin
-    if (head_load) begin
-      head_q <= fifo_head;
-    end
     if (region_free) begin
       region_journal_q <= slot_journal;
       region_write_q   <= (slot_region == RegionList);
@@ -498,13 +515,9 @@ module mw_jrnl_mount_scan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q   <= 1'b0;
       region_valid_q <= 1'b0;
       op_valid_q     <= 1'b0;
     end else begin
-      if (head_load) begin
-        head_valid_q <= !fifo_empty;
-      end
       if (region_free) begin
         region_valid_q <= slot_take;
       end
@@ -767,7 +780,7 @@ module mw_jrnl_mount_scan
   logic busy_q;
   logic idle;
 
-  assign idle = !issuing_q && (open_q == '0) && fifo_empty && !head_valid_q && !region_valid_q &&
+  assign idle = !issuing_q && (open_q == '0) && fifo_empty && !region_valid_q &&
                 !op_valid_q && (ring_live_q == '0) && !ar_valid_q && !list_ar_q &&
                 (list_left_q == '0) && (list_open_q == '0);
 
@@ -797,8 +810,9 @@ module mw_jrnl_mount_scan
   `MW_ASSERT_HANDSHAKE(a_w_handshake, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
   `MW_ASSERT(a_done_expected, !(rd_done_valid_i && (open_q == '0)))
   `MW_ASSERT(a_found_room, !((intact || list_beat) && fifo_full))
-  `MW_ASSERT(a_found_onehot, $onehot(found_read_q))
   `MW_ASSERT(a_found_underflow, !(fifo_pop && fifo_empty))
+  `MW_ASSERT(a_found_reserved,
+             ({1'b0, open_q} + (OpenWidth + 1)'(fifo_count)) <= (OpenWidth + 1)'(FifoDepth))
   `MW_ASSERT(a_r_expected, !(r_fire && (r_ptr_q == alloc_ptr_q)))
   `MW_ASSERT(a_b_expected, !(b_fire && (b_ptr_q == w_ptr_q)))
   `MW_ASSERT(a_ring_bound, (alloc_ptr_q - b_ptr_q) <= (RingPtrWidth + 1)'(RingDepth))
@@ -808,7 +822,7 @@ module mw_jrnl_mount_scan
   `MW_ASSERT(a_list_alone, !(intact && list_pass_q))
   `MW_ASSERT(a_order_room, !((ar_fire || list_ar_fire) && order_full))
   `MW_ASSERT(a_r_ordered, !(axi_rsp_i.r_valid && order_empty))
-  `MW_ASSERT(a_no_start_staged, !(start_i && (head_valid_q || region_valid_q || op_valid_q)))
+  `MW_ASSERT(a_no_start_staged, !(start_i && (region_valid_q || op_valid_q)))
   `MW_COVER(c_hazard, op_valid_q && hazard)
   `MW_COVER(c_list_skip, r_skip && axi_rsp_i.r_valid && !order_list)
   `MW_COVER(
