@@ -223,7 +223,8 @@ module mw_jrnl_replay
 
   logic  [AddrWidth-1:0] buffer_base_q;
 
-  // Register the buffer base, which keeps cfg_i off the read address
+  // Register the buffer base of the walk and the close
+  // The register keeps cfg_i off their read addresses.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buffer_base_q <= '0;
@@ -554,6 +555,7 @@ module mw_jrnl_replay
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .cfg_i           (cfg_i),
+      .buffer_base_i   (buffer_base_q),
       .start_i         (close_start),
       .scanned_o       (close_scanned),
       .write_seq_o     (close_write_seq),

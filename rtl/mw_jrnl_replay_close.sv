@@ -9,6 +9,8 @@ module mw_jrnl_replay_close
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Replay buffer in DRAM, registered by the replay
+    input logic [AddrWidth-1:0] buffer_base_i,
 
     // Replay
     input  logic                     start_i,
@@ -402,17 +404,6 @@ module mw_jrnl_replay_close
   assign mask_req_valid_o = (state_q == CMaskReq);
   assign mask_req_sb_o    = current.sb;
 
-  logic [AddrWidth-1:0] buffer_base_q;
-
-  // Register the buffer base, which keeps cfg_i off the read port
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      buffer_base_q <= '0;
-    end else begin
-      buffer_base_q <= cfg_i.scratch_base + DirReplayOffset;
-    end
-  end
-
   always_comb begin
     rd_req_o = '0;
     rd_req_o.src = RdSrcMount;
@@ -425,7 +416,7 @@ module mw_jrnl_replay_close
         plane: member[0],
         unit: unit_q
     };
-    rd_req_o.addr = buffer_base_q;
+    rd_req_o.addr = buffer_base_i;
     rd_req_o.oob_only = 1'b1;
   end
 
