@@ -98,11 +98,15 @@ module mw_jrnl_replay
   localparam int unsigned Buffers = 8;
   localparam int unsigned BufferWidth = $clog2(Buffers);
   localparam int unsigned RecDepth = 16;
+  // Let only RecDepth records into a queue as deep as its SRAM macros
+  // Records queued beyond RecDepth would hold the walk's next unit lookup behind their
+  // own lookups and slow the walk.
+  localparam int unsigned RecQueueDepth = 64;
   localparam int unsigned BurstBeats = 8;
   localparam int unsigned Bursts = RecordsPerUnit / BurstBeats;
   localparam int unsigned BurstsWidth = $clog2(Bursts + 1);
-  localparam int unsigned InflightWidth = $clog2(RecDepth + 1) + 1;
-  localparam int unsigned AnsDepth = 24;
+  localparam int unsigned InflightWidth = $clog2(RecQueueDepth + 1) + 1;
+  localparam int unsigned AnsDepth = 64;
 
   typedef struct packed {
     logic                    found;
@@ -262,11 +266,11 @@ module mw_jrnl_replay
   // Read a unit in short bursts that the record queue can always take. The R channel is
   // shared with the directory, whose answers the queued records wait for, so a burst must
   // never be held up halfway.
-  logic [$clog2(RecDepth+1)-1:0] rec_count;
-  logic [       BurstsWidth-1:0] bursts_q;
-  logic [     InflightWidth-1:0] inflight_q;
-  logic                          ar_room;
-  logic                          ar_fire;
+  logic [$clog2(RecQueueDepth+1)-1:0] rec_count;
+  logic [            BurstsWidth-1:0] bursts_q;
+  logic [          InflightWidth-1:0] inflight_q;
+  logic                               ar_room;
+  logic                               ar_fire;
 
   always_comb begin
     ar_o       = '0;
@@ -491,7 +495,7 @@ module mw_jrnl_replay
   end
 
   mw_jrnl_replay_apply #(
-      .RecDepth(RecDepth)
+      .RecDepth(RecQueueDepth)
   ) u_apply (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -607,6 +611,7 @@ module mw_jrnl_replay
   `MW_ASSERT(a_burst_okay, (r_valid_i && r_ready_o) |-> (r_i.resp == AxiRespOkay))
   `MW_ASSERT(a_burst_length, beat_fire |-> (r_i.last == (beat_q[$clog2(BurstBeats)-1:0] == '1)))
   `MW_ASSERT(a_beat_room, beat_fire |-> !rec_full && (inflight_q != '0))
+  `MW_ASSERT(a_rec_credit, (InflightWidth'(rec_count) + inflight_q) <= InflightWidth'(RecDepth))
   `MW_ASSERT(
       a_ports_apart,
       !(walk_rd_valid && close_rd_valid) && !(walk_set_valid && close_set_valid) && !(walk_mask_valid && close_mask_valid))

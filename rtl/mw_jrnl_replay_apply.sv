@@ -70,7 +70,9 @@ module mw_jrnl_replay_apply
 
   `include "mw_assert.svh"
 
-  localparam int unsigned JoinDepth = 24;
+  // Thirty-two records is the smallest depth at which the join queue leaves flops
+  // for SRAM macros
+  localparam int unsigned JoinDepth = 32;
   localparam int unsigned OutstandingWidth = 6;
   localparam int unsigned MaxOutstanding = 32;
   // Map index bit 15 sets RETIRING in an SB_CLOSE record and marks a program failure in
@@ -107,10 +109,9 @@ module mw_jrnl_replay_apply
   logic                            join_pop;
   logic                            is_data;
 
-  mw_fifo #(
-      .T           (jrec_t),
-      .Depth       (RecDepth),
-      .HeadRegister(1'b1)
+  mw_fifo_ram #(
+      .T    (jrec_t),
+      .Depth(RecDepth)
   ) u_rec_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -178,10 +179,9 @@ module mw_jrnl_replay_apply
     end
   end
 
-  mw_fifo #(
-      .T           (join_t),
-      .Depth       (JoinDepth),
-      .HeadRegister(1'b1)
+  mw_fifo_ram #(
+      .T    (join_t),
+      .Depth(JoinDepth)
   ) u_join_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

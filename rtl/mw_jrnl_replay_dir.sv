@@ -81,7 +81,7 @@ module mw_jrnl_replay_dir
       .count_o(owner_count)
   );
 
-  mw_fifo #(
+  mw_fifo_ram #(
       .T    (replay_answer_t),
       .Depth(AnsDepth)
   ) u_answer_fifo (
