@@ -224,10 +224,15 @@ module mw_jrnl_mount_load
       .count_o(info_count)
   );
 
-  mw_fifo #(
-      .T           (rd_req_t),
-      .Depth       (Credits),
-      .HeadRegister(1'b1)
+  // Size the unit queue to its SRAM macros
+  // The credits still let no more than Credits units in, so the count fits CreditWidth.
+  localparam int unsigned UnitDepth = 64;
+
+  logic [$clog2(UnitDepth+1)-1:0] unit_fill;
+
+  mw_fifo_ram #(
+      .T    (rd_req_t),
+      .Depth(UnitDepth)
   ) u_units (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -237,8 +242,10 @@ module mw_jrnl_mount_load
       .data_o (unit_head),
       .empty_o(unit_empty),
       .full_o (unit_full),
-      .count_o(unit_count)
+      .count_o(unit_fill)
   );
+
+  assign unit_count = CreditWidth'(unit_fill);
 
   // ---------------------------------------------------------------------------
   // Unit reads: the bulk queue, or the one table item
@@ -640,6 +647,7 @@ module mw_jrnl_mount_load
              !(r_fire && info_empty && !((step_q == LdSlotWait) || (step_q == LdStream))))
   `MW_ASSERT(a_beats_room, !(beat_push && beat_full))
   `MW_ASSERT(a_credit_bound, (info_count + unit_count) <= CreditWidth'(Credits))
+  `MW_ASSERT(a_unit_fill, unit_fill <= ($clog2(UnitDepth + 1))'(Credits))
   `MW_COVER(c_missing_item, bulk_r && !slot.valid)
   `MW_COVER(c_bad_member_loaded, bbt_wr_valid_o && bbt_ready_i)
 
