@@ -21,6 +21,7 @@ module mw_fifo_ram #(
   `include "mw_assert.svh"
 
   localparam int unsigned Bits = $bits(T);
+  localparam int unsigned Places = 3;
 
   logic [  PtrWidth-1:0] read_ptr_q;
   logic [  PtrWidth-1:0] write_ptr_q;
@@ -28,26 +29,32 @@ module mw_fifo_ram #(
   logic [CountWidth-1:0] count_q;
   logic                  fetch_q;
   logic [           1:0] staged_q;
-  T                      head_q;
-  T                      second_q;
+  logic [           1:0] head_q;
+  logic [           1:0] tail_q;
+  T                      place_q     [Places];
   logic [      Bits-1:0] ram_rdata;
-  logic [           1:0] kept;
+  logic                  staged_room;
   logic                  bypass;
   logic                  ram_write;
   logic                  ram_read;
+  logic [           1:0] second_at;
+
+  function automatic logic [1:0] next_place(input logic [1:0] place);
+    return (place == 2'(Places - 1)) ? 2'd0 : place + 1'b1;
+  endfunction
 
   function automatic logic [PtrWidth-1:0] next_ptr(input logic [PtrWidth-1:0] ptr);
     return (ptr == PtrWidth'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
   // Route each push and fetch
-  // The head and the entry behind it sit in registers, and a RAM read is started
-  // whenever they will have room for its data. An entry goes straight into the
-  // registers while the RAM holds nothing, so a push is seen at the head one
-  // cycle later, as with mw_fifo.
-  assign kept = staged_q - 2'(pop_i);
-  assign ram_read = (stored_q != '0) && ((kept + 2'(fetch_q)) < 2'd2);
-  assign bypass = push_i && (stored_q == '0) && ((kept + 2'(fetch_q)) < 2'd2);
+  // The head sits in three registers that a RAM read or a push may fill whenever
+  // they have room without counting this cycle's pop. The pop then moves only the head
+  // pointer, and no wide select waits for it. A push goes straight into the registers
+  // while the RAM holds nothing, so it is seen at the head one cycle later, as with mw_fifo.
+  assign staged_room = ({1'b0, staged_q} + 3'(fetch_q)) < 3'(Places);
+  assign ram_read = (stored_q != '0) && staged_room;
+  assign bypass = push_i && (stored_q == '0) && staged_room;
   assign ram_write = push_i && !bypass;
 
   mw_ram_1r1w #(
@@ -63,16 +70,16 @@ module mw_fifo_ram #(
       .rdata_o(ram_rdata)
   );
 
-  // Fill the output registers in order: kept entries, fetched data, bypassed push
+  // Append fetched data first, then a bypassed push
+  assign second_at = next_place(tail_q);
+
   always_ff @(posedge clk_i) begin
-    if (kept == 2'd0) begin
-      head_q   <= fetch_q ? T'(ram_rdata) : data_i;
-      second_q <= data_i;
-    end else if (kept == 2'd1) begin
-      if (pop_i) begin
-        head_q <= second_q;
+    for (int p = 0; p < Places; p++) begin
+      if ((fetch_q || bypass) && (tail_q == 2'(p))) begin
+        place_q[p] <= fetch_q ? T'(ram_rdata) : data_i;
+      end else if (fetch_q && bypass && (second_at == 2'(p))) begin
+        place_q[p] <= data_i;
       end
-      second_q <= fetch_q ? T'(ram_rdata) : data_i;
     end
   end
 
@@ -85,6 +92,8 @@ module mw_fifo_ram #(
       count_q     <= '0;
       fetch_q     <= 1'b0;
       staged_q    <= '0;
+      head_q      <= '0;
+      tail_q      <= '0;
     end else begin
       if (ram_write) begin
         write_ptr_q <= next_ptr(write_ptr_q);
@@ -92,24 +101,38 @@ module mw_fifo_ram #(
       if (ram_read) begin
         read_ptr_q <= next_ptr(read_ptr_q);
       end
+      if (pop_i) begin
+        head_q <= next_place(head_q);
+      end
+      if (fetch_q && bypass) begin
+        tail_q <= next_place(second_at);
+      end else if (fetch_q || bypass) begin
+        tail_q <= second_at;
+      end
       stored_q <= stored_q + CountWidth'(ram_write) - CountWidth'(ram_read);
       count_q  <= count_q + CountWidth'(push_i) - CountWidth'(pop_i);
       fetch_q  <= ram_read;
-      staged_q <= kept + 2'(fetch_q) + 2'(bypass);
+      staged_q <= staged_q + 2'(fetch_q) + 2'(bypass) - 2'(pop_i);
     end
   end
 
-  assign data_o  = head_q;
+  assign data_o  = place_q[head_q];
   assign empty_o = (staged_q == '0);
   assign full_o  = (count_q == CountWidth'(Depth));
   assign count_o = count_q;
+
+  // The tail follows the staged entries
+  logic [2:0] head_end;
+  assign head_end = 3'(head_q) + 3'(staged_q);
 
   // A push into a full FIFO is legal only together with a pop
   `MW_ASSERT(a_no_overflow, push_i |-> (!full_o || pop_i))
   `MW_ASSERT(a_no_underflow, pop_i |-> !empty_o)
   `MW_ASSERT(a_count_bound, count_q <= CountWidth'(Depth))
   `MW_ASSERT(a_count_split, count_q == (CountWidth'(staged_q) + CountWidth'(fetch_q) + stored_q))
-  `MW_ASSERT(a_staged_bound, staged_q <= 2'd2)
+  `MW_ASSERT(a_place_bound, (head_q < 2'(Places)) && (tail_q < 2'(Places)))
+  `MW_ASSERT(a_tail_place,
+             {1'b0, tail_q} == ((head_end >= 3'(Places)) ? head_end - 3'(Places) : head_end))
   `MW_ASSERT(a_empty_exact, empty_o == (count_q == '0))
   `MW_ASSERT(a_no_collision, !(ram_write && ram_read && (write_ptr_q == read_ptr_q)))
 
