@@ -135,5 +135,7 @@ module mw_fifo_ram #(
              {1'b0, tail_q} == ((head_end >= 3'(Places)) ? head_end - 3'(Places) : head_end))
   `MW_ASSERT(a_empty_exact, empty_o == (count_q == '0))
   `MW_ASSERT(a_no_collision, !(ram_write && ram_read && (write_ptr_q == read_ptr_q)))
+  `MW_COVER(c_fetch_and_bypass, fetch_q && bypass)
+  `MW_COVER(c_places_full, staged_q == 2'(Places))
 
 endmodule

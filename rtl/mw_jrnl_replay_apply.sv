@@ -312,6 +312,7 @@ module mw_jrnl_replay_apply
     DsQuiet,
     DsMaskReq,
     DsMaskWait,
+    DsCapacity,
     DsSet,
     DsBad
   } dispatch_state_e;
@@ -320,8 +321,9 @@ module mw_jrnl_replay_apply
   dispatch_t                              disp_q;
   logic            [ ValidCountWidth-1:0] capacity_q;
   logic            [OutstandingWidth-1:0] outstanding_q;
-  logic            [      MaxMembers-1:0] exist_mask;
+  logic            [      MaxMembers-1:0] exist_q;
   logic            [       MemberWidth:0] good;
+  logic            [       MemberWidth:0] good_q;
   logic            [ ValidCountWidth-1:0] member_units_q;
   logic                                   upd_fire;
   logic                                   upd_back;
@@ -330,21 +332,25 @@ module mw_jrnl_replay_apply
   assign upd_fire = upd_valid_o && upd_ready_i;
   assign upd_back = upd_done_valid_i && (upd_done_i.src == UpdSrcWidth'(UpdSrcJrnl));
 
-  // Members of the geometry
-  always_comb begin
-    for (int m = 0; m < MaxMembers; m++) begin
-      logic [MemberWidth-1:0] index;
-      index = MemberWidth'(m);
-      exist_mask[m] = ({1'b0, index[5:3]} < cfg_i.channels) &&
+  // Register the members of the geometry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exist_q <= '0;
+    end else begin
+      for (int m = 0; m < MaxMembers; m++) begin
+        logic [MemberWidth-1:0] index;
+        index = MemberWidth'(m);
+        exist_q[m] <= ({1'b0, index[5:3]} < cfg_i.channels) &&
                       ({1'b0, index[2:1]} < cfg_i.dies_per_ch) &&
                       ({1'b0, index[0]} < cfg_i.planes);
+      end
     end
   end
 
   always_comb begin
     good = '0;
     for (int m = 0; m < MaxMembers; m++) begin
-      good = good + (MemberWidth + 1)'(mask_rsp_i[m] && exist_mask[m]);
+      good = good + (MemberWidth + 1)'(mask_rsp_i[m] && exist_q[m]);
     end
   end
 
@@ -353,6 +359,7 @@ module mw_jrnl_replay_apply
       ds_q           <= DsIdle;
       disp_q         <= '0;
       capacity_q     <= '0;
+      good_q         <= '0;
       outstanding_q  <= '0;
       member_units_q <= '0;
     end else begin
@@ -386,13 +393,18 @@ module mw_jrnl_replay_apply
             ds_q <= DsMaskWait;
           end
         end
-        // An erase failure that left too few members turns the superblock BAD
+        // Count the good members in one cycle and multiply in the next
         DsMaskWait: begin
           if (mask_rsp_valid_i) begin
-            capacity_q <= (good > (MemberWidth + 1)'(1)) ?
-                          ValidCountWidth'(good - 1'b1) * member_units_q : '0;
-            ds_q <= (!disp_q.bad_check || (good < cfg_i.min_members)) ? DsSet : DsIdle;
+            good_q <= good;
+            ds_q   <= DsCapacity;
           end
+        end
+        // An erase failure that left too few members turns the superblock BAD
+        DsCapacity: begin
+          capacity_q <= (good_q > (MemberWidth + 1)'(1)) ?
+                        ValidCountWidth'(good_q - 1'b1) * member_units_q : '0;
+          ds_q <= (!disp_q.bad_check || (good_q < cfg_i.min_members)) ? DsSet : DsIdle;
         end
         DsSet: begin
           if (set_ready_i) begin
