@@ -246,8 +246,7 @@ module mw_jrnl_mount_scan
   end
 
   // Found queue
-  logic                      found_push;
-  logic [FifoCountWidth-1:0] found_count;
+  logic found_push;
 
   assign found_push = intact || list_beat;
 
@@ -263,10 +262,8 @@ module mw_jrnl_mount_scan
       .data_o (fifo_head),
       .empty_o(fifo_empty),
       .full_o (fifo_full),
-      .count_o(found_count)
+      .count_o(fifo_count)
   );
-
-  assign fifo_count = found_count;
 
   // Track the lowest and highest first sequence of the journal units, in serial order
   logic [JrnlSeqWidth-1:0] low_first_q;
