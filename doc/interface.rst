@@ -3435,9 +3435,9 @@ record starts before the event is applied. The replay appends no record and
 takes no journal credit.
 
 The walk reads each journal unit once and looks up to three labels per data
-record (map, old bitmap and new bitmap segment), with up to 24 lookups in
+record (map, old bitmap and new bitmap segment), with up to 64 lookups in
 flight. With directory answers 40 to 100 cycles late and every other port
-ready, it takes 8.2 cycles per record (``make unit U=jrnl_replay``, case 5).
+ready, it takes 5.66 cycles per record (``make unit U=jrnl_replay``, case 5).
 
 Close of open superblocks
 -------------------------

@@ -237,7 +237,7 @@ Other figures:
 | erases queued at the power-fail warning | 2 of 4 erases of a victim queued, 0 erase headers offered after the warning | `make test` (pf_erase_queued) |
 | programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued, which fails on a later check) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
-| journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
+| journal replay walk, directory answers 40 to 100 cycles late | 5.66 cycles per record (7.13 before the answer queue took 64 lookups) | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, 27 victims predicted by the model and equal to STAT_GC_VICTIM | `make test` (wear_level) |
 | GC unit | 52 victims matched an independent prediction under both policies; in the random phase 1,980 victims, 61,802 relocations, 2,165 failed compares, 16 LOST commits | `make test` (unit_gc) |
 | checkpoint and metadata log | 21 of 21 items, 150 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
@@ -267,20 +267,29 @@ cells are buffers that synthesis adds to high-fanout enables and read selects be
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 144,013 (177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing | `u_lost` to `rd_req_o`, register to register +2.36 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 161,064 (149,132 on an earlier tree) | 4 | -1.59 ns, 171 failing endpoints, all in the mount scan | `cfg_i` to the mount scan's FIFO count (25 levels). `set_o` +1.03 ns and `pf_unit_o` +4.15 ns after the erase engine's answer was registered and the power-fail unit fields were precomputed. Register to register +2.31 ns | `make synth UNIT=mw_jrnl` |
-| mw_jrnl_mount (the mount alone, inside mw_jrnl) | 106,842 | 0 | +0.78 ns, none failing | `cfg_i` +3.21 ns and `axi_req_o` +1.12 ns by `report_checks` on the netlist | `make synth UNIT=mw_jrnl_mount` |
+| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 148,277 (161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before) | +1.05 ns, none failing (-1.59 ns with 171 failing endpoints before the mount scan registered its configuration and room flag) | the mount scan's write pointer to `mount_axi_req_o` (11 levels), register to register +2.04 ns in the metadata log | `make synth UNIT=mw_jrnl` |
+| mw_jrnl_mount (the mount alone, inside mw_jrnl) | 86,692 (106,842 before its queues moved into RAMs) | 8 (0 before) | +1.24 ns, none failing (+0.78 ns before) | the scan's write pointer to `axi_req_o` (9 levels), register to register +4.15 ns | `make synth UNIT=mw_jrnl_mount` |
+| mw_jrnl_replay (the journal replay, in mw_top) | 43,404 (96,415 before its queues moved into RAMs) | 12 (0 before) | +3.94 ns, none failing (-5.74 ns with 281 failing endpoints before, from the answer queue's read pointer to the walk's unit registers, 74 levels) | `cfg_i` to the write pointer output (45 levels), register to register +7.93 ns | `make synth UNIT=mw_jrnl_replay` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 74,790, of them 43,086 buffers (79,747 with 45,436 buffers before the write-back halves and the MSHR line read moved to one read port each) | 9 | +1.76 ns, none failing | tag RAM to the statistics output (22 levels), register to register +3.15 ns | `make synth UNIT=mw_mapc` |
 | mw_die | 308,278 (351,048 before the program queue RAM, 370,354 before this release) | 17 | +2.13 ns, none failing | `host_push_q` to `par_rd_req_ready_o`, 43 levels, register to register +2.55 ns | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
 | mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
 
-The journal's ring records and checkpoint copy beats share one 64 x 128 two-port RAM, the four
-macros of the mw_jrnl row. Run hierarchically (`SYNTH_HIERARCHICAL=1 make synth UNIT=mw_jrnl`)
-on the tree before the walker's round count and the format's region end were registered,
-mw_jrnl took 85,533 cells (97,524 before), of which the mount took 55,304, with +1.34 ns and no
-failing endpoint. In the flat run 83,187 of the cells are buffers that synthesis adds to
-high-fanout nets, about half of them behind the mount's flop FIFOs and scan ring.
+The journal's ring records and checkpoint copy beats share one 64 x 128 two-port RAM, four of
+the macros of the mw_jrnl row, and the other eight are the mount's. Run hierarchically
+(`SYNTH_HIERARCHICAL=1 make synth UNIT=mw_jrnl`) on the tree before the walker's round count and
+the format's region end were registered, mw_jrnl took 85,533 cells (97,524 before), of which the
+mount took 55,304, with +1.34 ns and no failing endpoint.
+
+The mount scan's found queue, the mount load's unit queue and the replay's record, join and
+answer queues are FIFOs on two-port RAMs (`mw_fifo_ram`), each deep enough to exceed 4,096 bits,
+so that it maps to 64-word macros. The mount's macros raise its area from 1.40 mm² to 1.52 mm² (`make
+synth UNIT=mw_jrnl_mount`), while the replay's fall from 1.37 mm² to 1.18 mm². Three arrays
+stay in flops. The mount scan's read-modify-write ring (1,024 bits) is written at allocation and
+at the R beat and read at the R beat and the W beat, so it would need two RAMs. The mount load's
+beat queue holds eight 256-bit beats, which would fill eight macros. The replay's close compares
+every entry of its open-superblock list each cycle.
 
 The whole mw_top was synthesized seven times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
@@ -313,8 +322,8 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- Standard cells (400,000 for the whole mw_top). The flat `make synth` of this release's starting tree read 1,295,765 cells and 83 macros (32.94 mm²), of which 717,190 are buffers (`sg13g2_buf_1` to `buf_8`) that synthesis adds to high-fanout enables and read selects before placement. This release cut the units on their branches (Synthesis): mw_die 351,048 to 308,278, mw_cmd 145,903 to 102,843 (46,387 before the overlap check went back to eight range-table entries a cycle in flops), mw_alloc 126,356 to 96,385, mw_gc 177,501 to 144,013, mw_mapc 79,747 to 74,790 and mw_jrnl 183,150 to 161,064. The top was not synthesized again after the merge. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
-- Timing at 64 MHz (see Synthesis): the flat mw_top of this release's starting tree reads -8.01 ns with 23,335 failing endpoints, worst in the allocator's requeue queue that this release removed. The merged tree was not synthesized as a whole. mw_jrnl misses by 1.59 ns on 171 endpoints, all in the mount scan (`cfg_i` to its FIFO count), while mw_jrnl_mount synthesized alone meets timing. Hold slack is negative before placement at the SRAM macros.
+- Standard cells (400,000 for the whole mw_top). The flat `make synth` of this release's starting tree read 1,295,765 cells and 83 macros (32.94 mm²), of which 717,190 are buffers (`sg13g2_buf_1` to `buf_8`) that synthesis adds to high-fanout enables and read selects before placement. This release cut the units on their branches (Synthesis): mw_die 351,048 to 308,278, mw_cmd 145,903 to 102,843 (46,387 before the overlap check went back to eight range-table entries a cycle in flops), mw_alloc 126,356 to 96,385, mw_gc 177,501 to 144,013, mw_mapc 79,747 to 74,790 mw_jrnl 183,150 to 148,277 and mw_jrnl_replay 96,415 to 43,404. The top was not synthesized again after the merge. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Timing at 64 MHz (see Synthesis): the flat mw_top of this release's starting tree reads -8.01 ns with 23,335 failing endpoints, worst in the allocator's requeue queue that this release removed. The merged tree was not synthesized as a whole. Hold slack is negative before placement at the SRAM macros.
 - CI time (20 minutes on 8 cores): the check run of this release took 21 min 34 s, of which `make ci` 1,294 s. The unit tests (949 s, 15 testbenches, one per two cores at low priority) and the mutants after them (330 s) are the longest lane.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
