@@ -3577,7 +3577,7 @@ only when every RETIRING superblock that it closed has been collected whole.
 
 No target binds the mount time. After a flushed fill of both partitions at the
 small test geometry (four metadata superblocks, CKPT_RATE 8) the mount took
-1,012,520 cycles (mount_r12_time in ``make measure``).
+886,169 cycles (mount_r12_time in ``make measure``).
 
 
 Targets and how they are measured
