@@ -444,6 +444,9 @@ module tb_alloc;
   int           meta_mark_page  [int];
   int unsigned  meta_stay_progs;
   int unsigned  bad_records;
+  logic [MaxMembers-1:0] meta_lost [int];
+  int           meta_open_sb = -1;
+  int unsigned  meta_sb_changes;
 
   function automatic logic [MaxMembers-1:0] failed_members(failed_prog_t f);
     logic [MaxMembers-1:0] m;
@@ -452,6 +455,10 @@ module tb_alloc;
       if (f.planes_left[p]) m[member(int'(f.ch), int'(f.die), p)] = 1'b1;
     end
     return m;
+  endfunction
+
+  function automatic int meta_left(input int sb);
+    return count_ones(sb_mask[sb] & ~(meta_lost.exists(sb) ? meta_lost[sb] : '0));
   endfunction
 
   // Stall the retire write one cycle in three, apart from the shared random stream
@@ -479,6 +486,8 @@ module tb_alloc;
       // A failed metadata program is marked here and journaled later
       if (retire_block >= MetaFirst) begin
         meta_retire_writes++;
+        if (!meta_lost.exists(int'(retire_block))) meta_lost[int'(retire_block)] = '0;
+        meta_lost[int'(retire_block)] |= retire_members;
         if (!meta_mark_page.exists(int'(retire_block))) begin
           meta_mark_page[int'(retire_block)] = meta_top_page[int'(retire_block)];
         end
@@ -605,6 +614,18 @@ module tb_alloc;
         end
         if (sb >= int'(MetaFirst)) begin
           meta_progs[sb]++;
+
+          // Leave a metadata superblock only after its last row, or when a failure
+          // left fewer than max(MIN_MEMBERS, 2) good members
+          if (prog.page == '0 && sb != meta_open_sb) begin
+            if (meta_open_sb >= 0 && meta_top_page[meta_open_sb] != int'(Pages) - 1 &&
+                meta_left(meta_open_sb) >= ((MetaMinMembers > 2) ? MetaMinMembers : 2)) begin
+              $fatal(1, "metadata stream left superblock %0d after page %0d with %0d good members",
+                     meta_open_sb, meta_top_page[meta_open_sb], meta_left(meta_open_sb));
+            end
+            meta_open_sb = sb;
+            meta_sb_changes++;
+          end
 
           // Count rows started in a metadata superblock after its failed block was marked
           if (prog.page == '0) begin
@@ -1348,6 +1369,7 @@ module tb_alloc;
     free_rsp_due = -1;
     // The metadata range starts over after reset, as after format
     meta_block_valid = 1'b0;
+    meta_open_sb = -1;
     foreach (programmed[key]) begin
       if (int'(key >> ($bits(ppa_t) - BlockWidth)) >= int'(MetaFirst)) begin
         programmed.delete(key);
@@ -1532,6 +1554,49 @@ module tb_alloc;
     end
     $display("tb_alloc: lone unit issued %0d cycles after acceptance",
              lone_prog_cycle - lone_sent);
+
+    // Fail metadata programs and send more metadata units as each failure is
+    // reported, while the host streams still sit in their first superblocks
+    $display("tb_alloc: metadata program failures with metadata units behind them");
+    begin
+      int retires_before;
+      int failed_before;
+      int changes_before;
+      longint start;
+      retires_before = meta_retire_writes;
+      changes_before = meta_sb_changes;
+      fail_pct = 0;
+      for (int round = 0; round < 2; round++) begin
+        failed_before = progs_failed;
+        fail_meta = 1'b1;
+        fork
+          repeat (8) send_meta();
+        join_none
+        start = longint'(cycle);
+        while (progs_failed == failed_before) begin
+          @(negedge clk);
+          if (longint'(cycle) > start + 20000) begin
+            $fatal(1, "no metadata program failed in round %0d", round);
+          end
+        end
+        repeat (12) send_meta();
+        while (meta_retire_writes < retires_before + round + 1) begin
+          @(negedge clk);
+          if (longint'(cycle) > start + 20000) begin
+            $fatal(1, "no metadata retire write in round %0d", round);
+          end
+        end
+        wait fork;
+        drain_all();
+      end
+      fail_pct = 3;
+      if (meta_retire_writes != retires_before + 2) begin
+        $fatal(1, "%0d metadata retire writes for 2 failed programs",
+               meta_retire_writes - retires_before);
+      end
+      $display("tb_alloc: 2 metadata programs failed, %0d metadata superblocks entered",
+               meta_sb_changes - changes_before);
+    end
 
     // Random traffic in both partitions and the metadata stream
     $display("tb_alloc: random traffic, %0d host units", HostUnits);
