@@ -1078,12 +1078,12 @@ the metadata log, so the metadata stream starts again at META_SB.FIRST. Format
 writes no checkpoint of its own. The first round is taken as journal units are
 written (see `Checkpoint`_). Its end sets IRQ_STATUS.FORMAT_DONE.
 
-A format is accepted only when the metadata range can hold a checkpoint round
-(see `Metadata range for a format`_). The block checks this after the
-configuration checks of `Enabling the block`_, in the same enable. A range that
-is too small refuses the whole write with SLVERR, sets STATUS.CONFIG_ERROR and
-leaves the block disabled, and PART_CAPACITY reads the computed values. An
-enable without FORMAT, and so a MOUNT, is not checked against the range.
+A format is accepted only when the metadata range meets the rules of `Metadata
+range for a format`_. The block checks them after the configuration checks of
+`Enabling the block`_, in the same enable. A range that breaks one refuses the
+whole write with SLVERR, sets STATUS.CONFIG_ERROR and leaves the block disabled,
+and PART_CAPACITY reads the computed values. An enable without FORMAT, and so a
+MOUNT, is not checked against these rules.
 
 A format retires no single block of a data superblock: a data superblock with a
 failed erase is set BAD as a whole. In a metadata superblock, the format marks
@@ -1104,22 +1104,51 @@ started after that superblock was sealed are on flash (see `Metadata log`_).
 Until then the stream holds the oldest superblock, the partly filled one in
 which the round started, and enough superblocks for the round itself. The round
 is N items and the journal units written during it, and each journal unit gives
-CKPT_RATE credits (see `Checkpoint`_). The block therefore needs
+CKPT_RATE credits (see `Checkpoint`_).
+
+A metadata program or erase failure retires the blocks of one die (see
+`Metadata program failures`_). The range is sized so that every metadata
+superblock can lose one die in this way and still stay in use and hold its
+share of the round. The block therefore counts the round in superblocks that
+have each lost one die:
 
 .. code-block:: text
 
-   SB_UNITS = (CHANNELS * DIES_PER_CH * PLANES - 1) * pages * 4
-   rate     = CKPT_RATE, or 1 when CKPT_RATE is 0
-   journal  = ceil(N / rate)
-   K        = ceil((N + journal) / SB_UNITS) + 2
-   R        = META_SB.LAST - META_SB.FIRST + 1
-   stream   = R - 2 when R >= 5, else R
+   members    = CHANNELS * DIES_PER_CH * PLANES
+   SB_UNITS   = (members - 1) * pages * 4
+   META_UNITS = (members - PLANES - 1) * pages * 4
+   rate       = CKPT_RATE, or 1 when CKPT_RATE is 0
+   journal    = ceil(N / rate)
+   K          = ceil((N + journal) / META_UNITS) + 2
+   R          = META_SB.LAST - META_SB.FIRST + 1
+   stream     = R - 2 when R >= 5, else R
 
-and refuses FORMAT when stream < K. N is the round size of `Checkpoint`_, taken
-with the capacities that the enable has just computed, and pages follows
-CELL_MODE. Because the reserve of the log takes two superblocks from five on,
-the test is not monotonic in R. For example K = 4 accepts R = 4, refuses R = 5
-and accepts R = 6 again.
+N is the round size of `Checkpoint`_, taken with the capacities that the enable
+has just computed, and pages follows CELL_MODE. The block refuses FORMAT when
+any of these rules is broken:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Rule
+     - Reason
+   * - members - PLANES >= max(MIN_MEMBERS, 2)
+     - A metadata superblock that loses one die keeps enough members for the
+       stream to stay in it.
+   * - stream >= K
+     - The stream can hold the oldest superblock, the partly filled one and a
+       whole round with its journal units.
+   * - R <= 33
+     - The log keeps the item count of at most 32 groups of sealed superblocks
+       (see `Metadata log`_), which a range of 33 superblocks never exceeds.
+   * - R * SB_UNITS < 2^23
+     - Journal sequences of the range stay within 2^31 of each other, so a
+       mount can order them (see `Recovery directory`_).
+
+Because the reserve of the log takes two superblocks from five on, the round
+rule is not monotonic in R. For example K = 4 accepts R = 4, refuses R = 5 and
+accepts R = 6 again.
 
 CKPT_RATE 0 gives no credit, so the checkpoint runs only when the log is short
 of space and no register bounds the journal units of a round. The block then
@@ -1131,40 +1160,40 @@ assumes one journal unit per item, the figure of CKPT_RATE 1.
 
    * - Configuration
      - N
-     - SB_UNITS
+     - META_UNITS
      - CKPT_RATE
      - K
      - Smallest R
    * - Small test geometry (2 channels, 2 dies, 2 planes, 64 TLC pages, 64
        blocks, two partitions of 30 superblocks at OP_PCT 7)
      - 161
-     - 1,792
+     - 1,280
      - 8
      - 3
      - 3
    * - Full geometry (8 channels, 4 dies, 2 planes, 2,048 TLC pages, 2,048
        blocks, partitions 0 to 999 and 1,000 to 1,999 at OP_PCT 1)
      - 1,029,933
-     - 516,096
+     - 499,712
      - 8
      - 5
      - 7
 
-At full geometry the same configuration needs K = 6 with CKPT_RATE 0 or 1, and
-so R = 8. The unit testbench of the register block (``make unit U=csr``) checks
-these two cases and two more against its own formula.
+At full geometry the same configuration needs K = 7 with CKPT_RATE 0 or 1, and
+so R = 9. The largest range at full geometry is 16 superblocks, because 17
+reach 2^23 units. The unit testbench of the register block (``make unit
+U=csr``) checks these cases, the round rule on two more geometries and each of
+the other three rules one step inside and one step past its limit.
 
-The figure assumes that every block of the metadata range is good and that the
-checkpoint keeps up with its credit. Each metadata superblock that loses
-members holds fewer units, and one with fewer good members than the stream
-needs is skipped, so you should add one superblock for each expected failure.
-Pad units of early-closed journal units and of padded die programs are not
-counted either, and the partly filled superblock in K gives some room for them.
-
-The log keeps the item count of at most 32 groups of sealed superblocks (see
-`Metadata log`_). A range of up to 33 superblocks never needs more. In a
-larger range the rule above still holds as long as K is at most 31, which the
-format does not check.
+The rules assume that every block of the metadata range is good at format.
+Factory bad members count as lost ones, so a metadata superblock holds the
+figure above only while it has at least PLANES + max(MIN_MEMBERS, 2) good
+members after the factory marks. The room covers one failed die in each
+metadata superblock, and each further failure in the same superblock takes a
+die more or the whole superblock. You should add one superblock for each such
+failure that you expect over the life of the array. Pad units of early-closed
+journal units and of padded die programs are not counted either, and the partly
+filled superblock in K gives some room for them.
 
 Superblock window
 -----------------
@@ -2047,7 +2076,10 @@ shrinks as a data superblock does after an erase failure.
 
 The stream leaves the superblock only when fewer than max(MIN_MEMBERS, 2)
 good members would be left. It then abandons it like a data stream and goes on
-in its next superblock. A metadata superblock stays out of the superblock
+in its next superblock. A format accepts only a range in which the first failed
+die of each metadata superblock leaves enough members (see `Metadata range for
+a format`_), so this happens only after a second failure in the same
+superblock or with factory bad members. A metadata superblock stays out of the superblock
 table in either case. The metadata log later erases the superblock without the
 retired blocks, and the metadata stream skips it when it has too few good
 members.
@@ -2949,7 +2981,8 @@ Consecutive sealed superblocks with the same item count form one group, and
 the log keeps the count of up to 32 groups. When all 32 wait, the next seal
 joins the newest group and that group takes the later count. Its superblocks
 then wait longer for their round, but no superblock is ever reused early. Only
-a range of more than 33 superblocks can reach this point. An erase failure marks the failed member bad in the bad-block
+a range of more than 33 superblocks can reach this point, and a format refuses
+such a range. An erase failure marks the failed member bad in the bad-block
 table, and the superblock comes back with a smaller mask or is skipped, as at
 format. A metadata program failure retires its block (see `Program
 failures`_), and its units are placed again like data units.
@@ -2974,7 +3007,8 @@ that the stream may use must hold the oldest superblock, a whole round with
 its journal units and the superblock in which the round starts, as `Metadata
 range for a format`_ states, and a format refuses a range that is smaller. A
 program failure costs the failed members only, unless it leaves the superblock
-with too few members (see `Metadata program failures`_). At the small test
+with too few members (see `Metadata program failures`_). The format rules make
+sure that the first failed die of each metadata superblock never does. At the small test
 geometry an eight-member metadata superblock holds 1,792 units and a
 two-member one 256. At full
 geometry with a 2^30-unit map N is about 1.08 million, so the round spans
@@ -3287,8 +3321,9 @@ geometry (R = 4, SB_UNITS = 1,792) gives W_max = 21 and 16 MiB of journal
 slots, and the full geometry with R = 8 gives W_max = 30 and 8 GiB. Sequences
 must stay within 2^31 of each other to be ordered by serial arithmetic, so the
 mount ends with an error at once when R × SB_UNITS is 2^23 or more. At full
-geometry that allows up to 16 metadata superblocks. Format does not check this
-limit.
+geometry that allows up to 16 metadata superblocks. A format refuses such a
+range (see `Metadata range for a format`_), so you meet this error only when
+META_SB or the geometry was changed between the format and the mount.
 
 The journal slots are zeroed only after the scan, because W is known only then.
 Their zeroing therefore costs 2^W × 8 bytes of writes, which is 256 KiB when the

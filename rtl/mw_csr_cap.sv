@@ -35,6 +35,8 @@ module mw_csr_cap
   localparam logic [31:0] MapLimit = 32'h4000_0000;
   localparam int unsigned ItemWidth = 22;
   localparam int unsigned ReserveMin = 5;
+  localparam int unsigned MetaGroups = 32;
+  localparam int unsigned MetaQuadLimit = 1 << 21;
 
   typedef enum logic [3:0] {
     CapIdle,
@@ -46,6 +48,7 @@ module mw_csr_cap
     CapBound,
     MonDone,
     MetaItems,
+    MetaSize,
     MetaLoad,
     MetaMul
   } cap_state_e;
@@ -63,6 +66,7 @@ module mw_csr_cap
   logic                                      monitor_q;
   logic       [       SbWidth:0]             count_q;
   logic       [   SpanWidth-1:0]             span_q;
+  logic       [   SpanWidth-1:0]             meta_span_q;
   logic       [             1:0]             bound_fail_q;
   logic       [             1:0]             below_q;
   logic       [             1:0]             checked_valid_q;
@@ -114,6 +118,10 @@ module mw_csr_cap
   logic [SbWidth:0] meta_count;
   logic [SbWidth:0] stream_sb;
   logic [3:0] ckpt_rate;
+  logic [6:0] member_floor;
+  logic [6:0] members_kept;
+  logic meta_spare_ok;
+  logic meta_short;
 
   always_comb begin
     bitmap_subs = 5'((pages + (PageWidth + 1)'(127)) >> 7);
@@ -138,6 +146,13 @@ module mw_csr_cap
     stream_sb = (meta_count >= (SbWidth + 1)'(ReserveMin)) ? meta_count - (SbWidth + 1)'(2)
                                                             : meta_count;
     ckpt_rate = (cfg_i.ckpt_rate == '0) ? 4'd1 : cfg_i.ckpt_rate;
+
+    // Refuse a metadata superblock that one failed die would take out of use, and a
+    // range longer than the log's list of sealed groups covers
+    member_floor = (cfg_i.min_members > 7'd2) ? cfg_i.min_members : 7'd2;
+    members_kept = members - 7'(cfg_i.planes);
+    meta_spare_ok = (members >= 7'(cfg_i.planes) + member_floor);
+    meta_short = !meta_spare_ok || (meta_count > (SbWidth + 1)'(MetaGroups + 1));
   end
 
   // Range checks
@@ -217,7 +232,8 @@ module mw_csr_cap
   // Serial shift-add multiply, one multiplier bit per cycle
   // Shift-add multiplier shared by the capacity and metadata checks
   logic mul_busy;
-  assign mul_busy = ((state_q == CapMul) || (state_q == MetaMul)) && (mult_q != '0);
+  assign mul_busy = ((state_q == CapMul) || (state_q == MetaSize) || (state_q == MetaMul))
+                    && (mult_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,6 +250,7 @@ module mw_csr_cap
       monitor_q       <= 1'b0;
       count_q         <= '0;
       span_q          <= '0;
+      meta_span_q     <= '0;
       bound_fail_q    <= '0;
       below_q         <= '0;
       checked_valid_q <= '0;
@@ -274,6 +291,7 @@ module mw_csr_cap
             geo_ok_q     <= geo_ok && meta_ok && (&part_ok) && parts_apart;
             part_q       <= 1'b0;
             span_q       <= SpanWidth'(members_m1) * SpanWidth'(pages);
+            meta_span_q  <= SpanWidth'(members_kept - 7'd1) * SpanWidth'(pages);
             bound_fail_q <= '0;
             below_q      <= '0;
             meta_fail_q  <= 1'b0;
@@ -344,15 +362,34 @@ module mw_csr_cap
             end
           end
 
+          // Size the range in groups of four units
           MetaItems: begin
             items_q <= round_items;
-            state_q <= MetaLoad;
+            acc_q   <= '0;
+            mcand_q <= ProductWidth'(span_q);
+            mult_q  <= MultWidth'(meta_count);
+            if (meta_short) begin
+              meta_fail_q <= 1'b1;
+              state_q     <= CapFinal;
+            end else begin
+              state_q <= MetaSize;
+            end
           end
 
-          // Room for the round is (stream_sb - 2) metadata superblocks of SB_UNITS each
+          // Refuse 2^23 units or more, where journal sequences no longer order
+          MetaSize: begin
+            if (acc_q >= ProductWidth'(MetaQuadLimit)) begin
+              meta_fail_q <= 1'b1;
+              state_q     <= CapFinal;
+            end else begin
+              state_q <= MetaLoad;
+            end
+          end
+
+          // Count the room for the round in superblocks that have each lost one die
           MetaLoad: begin
             acc_q       <= '0;
-            mcand_q     <= ProductWidth'({span_q, 2'b00});
+            mcand_q     <= ProductWidth'({meta_span_q, 2'b00});
             mult_q      <= MultWidth'(stream_sb - 2'd2);
             meta_rate_q <= 1'b0;
             if (stream_sb > (SbWidth + 1)'(2)) begin
@@ -419,6 +456,7 @@ module mw_csr_cap
   `MW_ASSERT(a_no_overflow, ((state_q == CapMul) && (mult_q != '0)) |-> !mcand_q[ProductWidth-1])
   `MW_ASSERT(a_meta_no_overflow,
              ((state_q == MetaMul) && (mult_q != '0)) |-> !mcand_q[ProductWidth-1])
+  `MW_ASSERT(a_meta_spare_members, (state_q == MetaLoad) |-> (meta_span_q != '0))
   `MW_ASSERT_KNOWN(a_known_done, done_o)
 
 endmodule

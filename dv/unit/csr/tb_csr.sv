@@ -578,7 +578,7 @@ module tb_csr;
       longint unsigned rate;
       longint unsigned journal;
       g = mreg[AGeometry];
-      sb_units = (longint'(g[3:0]) * longint'(g[6:4]) * longint'(g[9:8]) - 1) * 4
+      sb_units = (longint'(g[3:0]) * longint'(g[6:4]) * longint'(g[9:8]) - longint'(g[9:8]) - 1) * 4
                  * (g[12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]));
       items = ref_round_items(cap);
       rate = (mreg[ACkptRate][3:0] == 0) ? 1 : longint'(mreg[ACkptRate][3:0]);
@@ -586,8 +586,22 @@ module tb_csr;
       return (items + journal + sb_units - 1) / sb_units + 2;
     endfunction
 
+    // A metadata superblock must stay in use after losing one die, and the range must
+    // stay within the log's 32 sealed groups and below 2^23 units
     static function automatic bit ref_meta_ok(longint unsigned cap[2], longint unsigned range_sbs);
+      logic [31:0] g;
+      longint unsigned members;
+      longint unsigned floor;
+      longint unsigned range_units;
       longint unsigned stream;
+      g = mreg[AGeometry];
+      members = longint'(g[3:0]) * longint'(g[6:4]) * longint'(g[9:8]);
+      floor = (mreg[AMinMembers] > 2) ? longint'(mreg[AMinMembers]) : 2;
+      if (members < floor + longint'(g[9:8])) return 0;
+      if (range_sbs > 33) return 0;
+      range_units = range_sbs * (members - 1) * 4
+                    * (g[12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]));
+      if (range_units >= 64'd1 << 23) return 0;
       stream = (range_sbs >= 5) ? range_sbs - 2 : range_sbs;
       return stream >= ref_meta_needed(cap);
     endfunction
@@ -1176,6 +1190,51 @@ module tb_csr;
       model_write(ACtrl, 32'h0);
     endtask
 
+    // Format one partition with an explicit metadata range, against a stated outcome
+    static task automatic meta_limit_case(string what, logic [31:0] geometry, int unsigned blocks,
+                                          logic [31:0] pages, int unsigned min_members,
+                                          int unsigned data_last, int unsigned meta_first,
+                                          int unsigned meta_last, bit expect_ok);
+      longint unsigned cap[2];
+      int unsigned op;
+      bit bound_ok;
+      model_write(ACtrl, 32'h0);
+      model_write(AGeometry, geometry);
+      model_write(ABlocks, 32'(blocks));
+      model_write(APages, pages);
+      model_write(AMinMembers, 32'(min_members));
+      model_write(12'h084, 32'd4);
+      model_write(ACkptRate, 32'd8);
+      model_write(part_addr(0, 4), 32'(data_last) << 16);
+      model_write(part_addr(0, 8), 32'd0);
+      model_write(part_addr(1, 0), 32'h0);
+
+      // Find the smallest OP_PCT that passes the space bound
+      for (op = 0; op < 100; op++) begin
+        model_write(part_addr(0, 0), 32'h1 | (32'(op) << 8));
+        cap[0] = ref_capacity(geometry, pages, mreg[part_addr(0, 0)], mreg[part_addr(0, 4)]);
+        cap[1] = 0;
+        bound_ok = ref_bound_ok(geometry, pages, longint'(data_last) + 1, cap[0])
+                   && (cap[0] <= 64'h4000_0000);
+        if (bound_ok) break;
+      end
+      if (!bound_ok) $fatal(1, "%s: no OP_PCT passes the space bound", what);
+
+      // Format, then enable alone, which the metadata range never refuses
+      model_write(AMetaSb, 32'(meta_first) | (32'(meta_last) << 16));
+      model_write(ACtrl, 32'h3);
+      if (m_enable != expect_ok || m_cfg_err == expect_ok) begin
+        $fatal(1, "%s: format outcome %0d, expected %0d", what, m_enable, expect_ok);
+      end
+      check_read(AStatus);
+      model_write(ACtrl, 32'h0);
+      model_write(ACtrl, 32'h1);
+      if (!m_enable) $fatal(1, "%s: enable without format refused", what);
+      model_write(ACtrl, 32'h0);
+      if (expect_ok) $display("[tb_csr] metadata limit: %s, format accepted", what);
+      else $display("[tb_csr] metadata limit: %s, format refused", what);
+    endtask
+
     static task automatic hold_reset(int unsigned cycles);
       rst_n <= 1'b0;
       repeat (cycles) begin
@@ -1543,7 +1602,21 @@ module tb_csr;
     Host::meta_range_case(32'h0000_0222, 64, 32'h0020_0040, 29, 55, 1, 8);
     Host::meta_range_case(32'h0000_0248, 2048, 32'h0400_0800, 999, 1999, 1, 8);
     Host::meta_range_case(32'h0000_1124, 512, 32'h0040_00C0, 399, 499, 1, 0);
-    Host::meta_range_case(32'h0000_0211, 64, 32'h0010_0010, 39, 55, 0, 3);
+    Host::meta_range_case(32'h0000_0221, 64, 32'h0010_0010, 39, 55, 0, 3);
+
+    // Spare die, sealed groups and range size, each just inside and just past its limit
+    Host::meta_limit_case("MIN_MEMBERS 6 of 8 members", 32'h0000_0222, 64, 32'h0020_0040, 6, 29, 60,
+                          63, 1);
+    Host::meta_limit_case("MIN_MEMBERS 7 of 8 members", 32'h0000_0222, 64, 32'h0020_0040, 7, 29, 60,
+                          63, 0);
+    Host::meta_limit_case("one die of two planes", 32'h0000_0211, 64, 32'h0010_0010, 2, 39, 40, 63,
+                          0);
+    Host::meta_limit_case("33 superblocks", 32'h0000_0222, 64, 32'h0020_0040, 2, 30, 31, 63, 1);
+    Host::meta_limit_case("34 superblocks", 32'h0000_0222, 64, 32'h0020_0040, 2, 29, 30, 63, 0);
+    Host::meta_limit_case("16 superblocks of 516,096 units", 32'h0000_0248, 2048, 32'h0400_0800, 2,
+                          1999, 2000, 2015, 1);
+    Host::meta_limit_case("17 superblocks of 516,096 units", 32'h0000_0248, 2048, 32'h0400_0800, 2,
+                          1999, 2000, 2016, 0);
     Host::model_write(ACtrl, 32'h0);
     state_ready = 1'b1;
 
