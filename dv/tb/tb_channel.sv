@@ -305,7 +305,8 @@ module tb_channel
             tb_error($sformatf("%s plane %0d: page out of order (next %0d)", where, p, next_page[d][p][h.block]));
         end
         if (prog_fail_permille != 0 && (prog_fail_kind == 0 || int'(op.units[0].oob.kind) == int'(prog_fail_kind))
-            && ($urandom % 1000) < prog_fail_permille) fail = 1;
+            && !(prog_fail_one_die && sb_die_lost.exists(int'(h.block))) && ($urandom % 1000) < prog_fail_permille)
+          fail = 1;
         if (fail_program_block == int'(h.block)) begin
           if (fail_program_skip > 0) begin
             fail_program_skip--;
@@ -319,6 +320,7 @@ module tb_channel
         if (fail) begin
           op.status = DieProgFail;
           stat_prog_fails++;
+          sb_die_lost[int'(h.block)] = 1;
           for (int p = 0; p < MaxPlanes; p++)
             if (h.plane_mask[p]) begin
               page_torn[page_key(Ch, d, p, h.block, h.page)] = 1;
@@ -387,6 +389,7 @@ module tb_channel
         if (fail) begin
           op.status = DieEraseFail;
           stat_erase_fails++;
+          sb_die_lost[int'(h.block)] = 1;
           for (int p = 0; p < MaxPlanes; p++)
             if (h.plane_mask[p]) grown_bad[block_key(Ch, d, p, h.block)] = 1;
         end else begin

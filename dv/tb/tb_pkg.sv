@@ -238,6 +238,8 @@ package mw_tb_pkg;
   int unsigned ecc_level_max = 3;
   int unsigned prog_fail_permille;
   int unsigned prog_fail_kind;  // fail only programs whose first unit has this OOB kind, 0 any
+  bit          prog_fail_one_die;  // random program failures spare the superblocks in sb_die_lost
+  bit          sb_die_lost[int];  // superblock -> one of its dies failed a program or an erase
   int unsigned erase_fail_permille;
 
   // Flash geometry seen by the channel models (1-based counts)
@@ -283,6 +285,7 @@ package mw_tb_pkg;
   int          fail_program_skip;  // programs into fail_program_block that pass before it
   int          fail_erase_block = -1;  // the next fail_erase_left ERASEs of this block (-2 any data block) fail
   int          fail_erase_left;
+
   int          delay_rsp_block = -1;  // responses of operations on this block are held back
   die_op_e     delay_rsp_op = DieRead;
   int unsigned delay_rsp_cycles;
@@ -554,6 +557,8 @@ package mw_tb_pkg;
     ecc_never_permille = 0;
     prog_fail_permille = 0;
     prog_fail_kind = 0;
+    prog_fail_one_die = 0;
+    sb_die_lost.delete();
     erase_fail_permille = 0;
     strict_all = 0;
     victim_strict = 0;

@@ -741,12 +741,24 @@ task automatic test_erase_fail_last_free();
   fault_model_check();
 endtask
 
-// Failed journal and checkpoint programs and a failed metadata erase under traffic
+// Failed journal and checkpoint programs and a failed metadata erase under traffic.
+// Each metadata superblock keeps two dies, and random failures take at most one die
+// of each, which the FORMAT rule of the metadata range covers.
 task automatic test_meta_fail();
   tb_cfg_t c = small_cfg();
+  int dies_kept = 2;
+  int one_die = 1;
+  int permille = 500;
   int erases_start;
   int meta_erases;
+  int fails_before;
+  int journal_fails;
+  int ckpt_fails;
+  bit ckpt_batch;
   logic [31:0] value;
+  void'($value$plusargs("META_DIES=%d", dies_kept));
+  void'($value$plusargs("ONE_DIE=%d", one_die));
+  void'($value$plusargs("FAIL_PERMILLE=%d", permille));
   c.pages = 16;
   c.meta_first = 60;
   c.meta_last = 63;
@@ -755,32 +767,69 @@ task automatic test_meta_fail();
   c.ckpt_rate = 15;
   strict_rule["erase_failed_program"] = 1;
   strict_rule["write_seq"] = 1;
+
+  // Keep the first dies in stripe order of every metadata superblock
   for (int sb = 60; sb <= 63; sb++)
     for (int ch = 0; ch < 2; ch++)
       for (int d = 0; d < 2; d++)
         for (int p = 0; p < 2; p++)
-          if (ch != 0 || d != 0) factory_bad[block_key(ch, d, p, sb)] = 1;
+          if (d * 2 + ch >= dies_kept) factory_bad[block_key(ch, d, p, sb)] = 1;
+  tb_note($sformatf("metadata superblocks of %0d dies, failures at %0d permille, %s", dies_kept, permille,
+                    one_die ? "at most one die a superblock" : "unlimited"));
   fault_bring_up(c);
+
+  // Fail the next erase of superblock 61 and keep program failures out of it
   fail_erase_block = 61;
   fail_erase_left = 1;
+  prog_fail_one_die = bit'(one_die);
+  sb_die_lost.delete();
+  sb_die_lost[61] = 1;
   erases_start = stat_erases;
+  journal_fails = 0;
+  ckpt_fails = 0;
+
   // Run every batch that injects program failures, even when the range has
-  // already been reclaimed five times
-  for (int batch = 0; batch < 60 && (batch < 12 || (stat_erases - erases_start) < 5); batch++) begin
-    prog_fail_kind = batch % 2 ? int'(OobCkptMap) : int'(OobJournal);
-    prog_fail_permille = batch < 12 ? 80 : 0;
+  // already been reclaimed five times. Failures go on past batch 12 only until
+  // both kinds have failed.
+  for (int batch = 0; batch < 60 && (batch < 12 || (stat_erases - erases_start) < 5
+                                     || (batch < 24 && (journal_fails == 0 || ckpt_fails == 0))); batch++) begin
+    ckpt_batch = bit'(batch % 2);
+    prog_fail_kind = !ckpt_batch ? int'(OobJournal) : (batch % 4 == 1 ? int'(OobCkptMap) : int'(OobCkptBitmap));
+    prog_fail_permille = batch < 24 ? permille : 0;
+
+    // Leave the spare dies to the kind that has not failed yet
+    if ((ckpt_batch ? ckpt_fails : journal_fails) != 0 && (ckpt_batch ? journal_fails : ckpt_fails) == 0)
+      prog_fail_permille = 0;
+    if (batch >= 12 && journal_fails != 0 && ckpt_fails != 0) prog_fail_permille = 0;
+    fails_before = int'(stat_prog_fails);
+    if (prog_fail_permille != 0)
+      tb_note($sformatf("batch %0d: %0d permille of %s programs fail", batch, prog_fail_permille,
+                        oob_kind_e'(prog_fail_kind)));
     random_traffic(40, 1024, 8, 60, 30, 5, 5);
     hst.drain();
+    if (ckpt_batch) ckpt_fails += int'(stat_prog_fails) - fails_before;
+    else journal_fails += int'(stat_prog_fails) - fails_before;
     if (batch % 5 == 4)
       tb_note($sformatf("batch %0d: %0d metadata erases (%0d failed), %0d program failures", batch,
                         stat_erases - erases_start, stat_erase_fails, stat_prog_fails));
   end
   prog_fail_permille = 0;
   meta_erases = stat_erases - erases_start;
-  tb_note($sformatf("%0d metadata erases, %0d failed, %0d failed programs", meta_erases, stat_erase_fails,
-                    stat_prog_fails));
+  tb_note($sformatf("%0d metadata erases, %0d failed, %0d failed journal and %0d failed checkpoint programs",
+                    meta_erases, stat_erase_fails, journal_fails, ckpt_fails));
+
+  // Count the dies that each metadata superblock lost
+  for (int sb = 60; sb <= 63; sb++) begin
+    bit die_hit[int];
+    foreach (retired_block[k]) if (k % 2048 == sb) die_hit[(k / 2048) / 2] = 1;
+    foreach (grown_bad[k]) if (k % 2048 == sb) die_hit[(k / 2048) / 2] = 1;
+    tb_note($sformatf("metadata superblock %0d lost %0d dies", sb, die_hit.size()));
+    if (one_die && die_hit.size() > 1)
+      tb_error($sformatf("superblock %0d lost %0d dies, the stimulus allows one", sb, die_hit.size()));
+  end
   if (stat_erase_fails != 1) tb_error($sformatf("%0d erase failures, the test needs the one of superblock 61", stat_erase_fails));
-  if (stat_prog_fails == 0) tb_error("no metadata program failed");
+  if (journal_fails == 0) tb_error("no journal program failed");
+  if (ckpt_fails == 0) tb_error("no checkpoint program failed");
   if (meta_erases < 5) tb_error($sformatf("metadata range reclaimed only %0d times", meta_erases));
   hst.flush();
   for (int p = 0; p < 2; p++)
@@ -793,6 +842,69 @@ task automatic test_meta_fail();
   check_superblocks();
   if (ckpt_map_checked == 0) tb_error("no map segment checked");
   fault_model_check();
+endtask
+
+// Request a format that the metadata range rules must refuse
+task automatic fmt_refused(tb_cfg_t c, string what);
+  logic [31:0] value;
+  logic [1:0] resp;
+  cfg = c;
+
+  // Stop polling the completion ring, which holds no entry of this enable. Wait a
+  // cycle first, because the poller sets running when it starts at time zero.
+  wait_cycles(1);
+  hst.running = 0;
+  reset_dut();
+  poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
+  write_config(c);
+  regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
+  regs.rd(RegStatus, value);
+  if (resp != 2'b10 || !value[StatusConfigError] || value[StatusEnabled] || value[StatusSpaceError+:2] != 2'b00)
+    tb_error($sformatf("format with %s: resp %0d, STATUS=%h", what, resp, value));
+  else tb_note($sformatf("format refused with %s", what));
+endtask
+
+// FORMAT refused where one failed die leaves a metadata superblock below MIN_MEMBERS and
+// where the range passes 33 superblocks, and accepted one step inside each limit
+task automatic test_fmt_meta_limits();
+  tb_cfg_t c = small_cfg();
+  c.ckpt_rate = 8;
+  c.part_first = '{0, 15};
+  c.part_last = '{14, 29};
+  c = fit_space_bound(c);
+
+  // Spare die
+  c.min_members = 7;
+  fmt_refused(c, "MIN_MEMBERS 7 of 8 members");
+  c.min_members = 6;
+  bring_up(c);
+  tb_note("format accepted with MIN_MEMBERS 6 of 8 members");
+  hst.write(0, 0, 8);
+  hst.write(1, 100, 3, HintCold);
+  hst.drain();
+  hst.read(0, 0, 8);
+  hst.read(1, 99, 5);
+  hst.flush();
+  hst.drain();
+  check_superblocks();
+
+  // Sealed groups
+  c.min_members = 2;
+  c.meta_first = 30;
+  fmt_refused(c, "34 metadata superblocks");
+  c.part_last[1] = 30;
+  c.meta_first = 31;
+  c = fit_space_bound(c);
+  bring_up(c);
+  tb_note("format accepted with 33 metadata superblocks");
+  hst.write(0, 0, 8);
+  hst.write(1, 200, 4);
+  hst.drain();
+  hst.read(0, 0, 8);
+  hst.read(1, 200, 4);
+  hst.flush();
+  hst.drain();
+  check_superblocks();
 endtask
 
 // Static wear leveling: cold data in one superblock while hot data cycles the rest
@@ -870,6 +982,7 @@ task automatic run_fault_test(string name, output bit found);
     "gc_src_lost": test_gc_src_lost();
     "erase_fail_last_free": test_erase_fail_last_free();
     "meta_fail": test_meta_fail();
+    "fmt_meta_limits": test_fmt_meta_limits();
     "wear_level_long": test_wear_level_long();
     default: found = 0;
   endcase
