@@ -1182,18 +1182,20 @@ assumes one journal unit per item, the figure of CKPT_RATE 1.
 At full geometry the same configuration needs K = 7 with CKPT_RATE 0 or 1, and
 so R = 9. The largest range at full geometry is 16 superblocks, because 17
 reach 2^23 units. The unit testbench of the register block (``make unit
-U=csr``) checks these cases, the round rule on two more geometries and each of
-the other three rules one step inside and one step past its limit.
+U=csr``) checks the full-geometry case, the round rule on three more geometries
+and each of the other three rules one step inside and one step past its limit.
+The top-level test fmt_meta_range checks the small test geometry.
 
-The rules assume that every block of the metadata range is good at format.
-Factory bad members count as lost ones, so a metadata superblock holds the
-figure above only while it has at least PLANES + max(MIN_MEMBERS, 2) good
-members after the factory marks. The room covers one failed die in each
-metadata superblock, and each further failure in the same superblock takes a
-die more or the whole superblock. You should add one superblock for each such
-failure that you expect over the life of the array. Pad units of early-closed
-journal units and of padded die programs are not counted either, and the partly
-filled superblock in K gives some room for them.
+The check does not read the bad-block table, so it assumes that every block of
+the metadata range is good. The rules hold for your array only when they also
+hold with members taken as the good members of each metadata superblock after
+the factory marks. A metadata superblock of one die, for example, loses every
+member in its first failure. The room covers one failed die in each metadata
+superblock. Each further failure in the same superblock takes another die or
+the whole superblock, so you should add one superblock for each such failure
+that you expect over the life of the array. Pad units of early-closed journal
+units and of padded die programs are not counted either, and the partly filled
+superblock in K gives some room for them.
 
 Superblock window
 -----------------

@@ -743,10 +743,11 @@ task automatic test_update_rate();
 endtask
 
 // Metadata superblocks a format needs: a round and its journal units, the oldest
-// superblock and the partly filled one, in what the stream may use
+// superblock and the partly filled one, in what the stream may use, each counted
+// without one die
 function automatic int unsigned meta_sbs_needed(tb_cfg_t c);
   longint unsigned items = (c.blocks + 255) / 256 + 1 + (c.blocks + 511) / 512;
-  longint unsigned sb_units = (c.channels * c.dies * c.planes - 1) * c.pages * 4;
+  longint unsigned sb_units = (c.channels * c.dies * c.planes - c.planes - 1) * c.pages * 4;
   longint unsigned rate = (c.ckpt_rate == 0) ? 1 : c.ckpt_rate;
   longint unsigned cap;
   for (int p = 0; p < 2; p++) begin
