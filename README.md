@@ -49,7 +49,7 @@ into each die operation.
 | GC space rules: a minimum gain per policy victim (greedy falls back past a short bucket head), room for the copies above the last free superblock, no GC-stream padding while copies are on their way, NO_SPACE when GC has no victim, SET_ASIDE for victims that cannot reach zero | built; the free-space-wait target is missed (known issues) |
 | Space bound: ENABLE refused when OP_PCT cannot hold the open superblocks, GC_START free superblocks and the minimum gain, later losses in PART_SPACE and the SPACE_LOW interrupt | built |
 | Static wear leveling through GC's victim selection when the erase-count spread passes WL_THRESHOLD, nominations alternating with policy victims and paced outside the debt | built |
-| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built; meta_fail fails (known issues) |
+| Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
 | Round-robin checkpoint of every metadata item and the metadata range as a circular log | built |
@@ -350,7 +350,7 @@ mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice w
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- FORMAT checks of two limits that are specified but checked only later or not at all. A mount ends with MOUNT_ERROR when the metadata range holds 2^23 units or more (more than 16 metadata superblocks at full geometry), because journal sequences that far apart no longer order in 32 bits. In a metadata range of more than 33 superblocks the log's list of sealed groups can fill, and the format-size guarantee then holds only while a checkpoint round needs at most 31 superblocks. The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch (8 GiB at full geometry with eight metadata superblocks).
+- The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (8 GiB at full geometry with eight metadata superblocks). FORMAT does not check that the scratch region holds them.
 
 Targets missed or not shown:
 
@@ -365,12 +365,11 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the mount before had restarted the metadata stream in the only erased metadata superblock, the one before the oldest in use, so flushed writes are lost. This is data loss after a cut and the most serious open fault.
 - Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
-- Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out.
 
 Weaknesses found by review, probes or runs:
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
-- The FORMAT check of the metadata range assumes every metadata block is good and counts no pad units. It is not monotonic in the range: a range of four superblocks can pass where five fail, because the power-fail reserve starts at five.
+- The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks, and it counts no pad units. It is not monotonic in the range: a range of four superblocks can pass where five fail, because the power-fail reserve starts at five. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
 - Mount: a full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
@@ -379,7 +378,7 @@ Weaknesses found by review, probes or runs:
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, and did not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
 - After a failed metadata program the rest of its row keeps its layout. The die scheduler cancels that row's programs to the failed block, which holds only while the failure is one of the last two of its die, and the row's parity page covers units that never reached flash. While the open sequencer waits to append the SB_BAD record of a metadata block it opens no data superblock.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
-- In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced, and possibly the fault seen in meta_fail.
+- In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced.
 - The map cache sustains one miss per 6.08 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs. A host read lookup waits a cycle at the map cache's intake behind a map update in its first stage.
 - Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle.
 - The largest modules (mw_gc_copy, mw_alloc, mw_gc, mw_par) have 609 to 654 non-blank, non-comment lines with their port lists and assertions, at the house limit of about 600 lines of logic.
