@@ -350,7 +350,7 @@ mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice w
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (8 GiB at full geometry with eight metadata superblocks). FORMAT does not check that the scratch region holds them.
+- The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (8 GiB at full geometry with eight metadata superblocks). The block has no register for the size of the scratch region, so nothing checks that it holds them.
 
 Targets missed or not shown:
 
