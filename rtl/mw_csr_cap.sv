@@ -136,7 +136,7 @@ module mw_csr_cap
                   + ItemWidth'(sbt_segs) + ItemWidth'(bbt_segs) + 1'b1;
     meta_count = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
     stream_sb = (meta_count >= (SbWidth + 1)'(ReserveMin)) ? meta_count - (SbWidth + 1)'(2)
-                                                            : meta_count;
+                                                            : meta_count - 1'b1;
     ckpt_rate = (cfg_i.ckpt_rate == '0) ? 4'd1 : cfg_i.ckpt_rate;
   end
 

@@ -78,6 +78,12 @@ module mw_jrnl_log
     return (sb == last) ? first : sb + 1'b1;
   endfunction
 
+  function automatic logic [SbWidth-1:0] ring_prev(input logic [SbWidth-1:0] sb,
+                                                   input logic [SbWidth-1:0] first,
+                                                   input logic [SbWidth-1:0] last);
+    return (sb == first) ? last : sb - 1'b1;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Metadata tags in flight
   // ---------------------------------------------------------------------------
@@ -440,7 +446,28 @@ module mw_jrnl_log
     end
   end
 
-  // The nearest held superblock stops the stream, else the oldest in use
+  // Keep the superblock before the oldest in use erased for the restart of a
+  // mount. Only a mount that restarts in it lets the stream write there, and
+  // the stream then stops at the oldest until the log has erased it.
+  logic               last_open_q;
+  logic [SbWidth-1:0] stop_sb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_open_q <= 1'b0;
+    end else if (restart_i) begin
+      last_open_q <= tail_load_i &&
+          (ring_next(restart_sb_i, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == tail_sb_i);
+    end else if ((erase_step_q == ErWait) && erase_done_i && (erase_done_sb_i == tail_sb_q)) begin
+      last_open_q <= 1'b0;
+    end
+  end
+
+  assign stop_sb = last_open_q ? tail_sb_q : ring_prev(
+      tail_sb_q, cfg_i.meta_sb_first, cfg_i.meta_sb_last
+  );
+
+  // The nearest held superblock stops the stream, else the restart reserve
   logic [SbWidth-1:0] gate_sb;
   logic               reserve_ready;
 
@@ -448,7 +475,7 @@ module mw_jrnl_log
   assign reserve_ready = reserve_on && (held_q == 2'd2);
 
   assign meta_block_valid_o = tail_valid_q || (reserve_on && (held_q != '0));
-  assign meta_block_o = (reserve_on && (held_q != '0)) ? gate_sb : tail_sb_q;
+  assign meta_block_o = (reserve_on && (held_q != '0)) ? gate_sb : stop_sb;
 
   // Pass over a spare right before the oldest superblock in use, because the
   // mount after the cut would have no room to restart

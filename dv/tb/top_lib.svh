@@ -68,10 +68,10 @@ function automatic tb_cfg_t wide_cfg();
   c.dies = 4;
   c.blocks = 16;
   c.pages = 16;
-  c.meta_first = 13;
+  c.meta_first = 12;
   c.meta_last = 15;
   c.part_first = '{0, 7};
-  c.part_last = '{6, 12};
+  c.part_last = '{6, 11};
   return c;
 endfunction
 

@@ -436,8 +436,9 @@ task automatic test_cut_repeat();
   $display("MEASURE cut_repeat: %0d rounds, %0d mounts cut, every round read back", rounds, mount_cuts);
 endtask
 
-// Metadata range of four superblocks with two good members each, so that the
-// log reclaims superblocks under short traffic
+// Metadata range of four superblocks with one good die per channel, so that
+// the log reclaims superblocks under short traffic. One die less per superblock
+// leaves the stream too little room beside the restart superblock.
 function automatic tb_cfg_t cut_small_log_cfg();
   tb_cfg_t c = cut_cfg();
   c.meta_first = 60;
@@ -446,7 +447,7 @@ function automatic tb_cfg_t cut_small_log_cfg();
   for (int sb = c.meta_first; sb <= c.meta_last; sb++)
     for (int ch = 0; ch < c.channels; ch++)
       for (int d = 0; d < c.dies; d++)
-        for (int p = 0; p < c.planes; p++) if (ch != 0 || d != 0) factory_bad[block_key(ch, d, p, sb)] = 1;
+        for (int p = 0; p < c.planes; p++) if (d != 0) factory_bad[block_key(ch, d, p, sb)] = 1;
   return c;
 endfunction
 

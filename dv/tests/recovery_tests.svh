@@ -381,12 +381,12 @@ task automatic test_ckpt_log_wrap();
   tb_cfg_t c = small_cfg();
   int erases_start;
   int meta_erases;
-  c.meta_first = 61;
+  c.meta_first = 60;
   c.meta_last = 63;
   c.part_first = '{0, 10};
   c.part_last = '{9, 19};
   c.ckpt_rate = 15;
-  for (int sb = 61; sb <= 63; sb++)
+  for (int sb = 60; sb <= 63; sb++)
     for (int ch = 0; ch < 2; ch++)
       for (int d = 0; d < 2; d++)
         for (int p = 0; p < 2; p++)

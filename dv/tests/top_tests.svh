@@ -758,20 +758,29 @@ function automatic int unsigned meta_sbs_needed(tb_cfg_t c);
   return int'((items + (items + rate - 1) / rate + sb_units - 1) / sb_units + 2);
 endfunction
 
+// Smallest metadata range whose stream holds the needed superblocks: one is kept
+// for the restart below five, and two from five on
+function automatic int unsigned meta_range_min(int unsigned needed);
+  for (int unsigned range = needed; ; range++)
+    if (((range >= 5) ? range - 2 : range - 1) >= needed) return range;
+endfunction
+
 // Format refused with one metadata superblock too few, accepted at the minimum
 task automatic test_fmt_meta_range();
   tb_cfg_t c = small_cfg();
   logic [31:0] value;
   logic [1:0] resp;
   int unsigned needed;
+  int unsigned range;
   c.ckpt_rate = 8;
   c = fit_space_bound(c);
   needed = meta_sbs_needed(c);
-  tb_note($sformatf("metadata range: %0d superblocks needed", needed));
+  range = meta_range_min(needed);
+  tb_note($sformatf("metadata range: %0d superblocks needed, smallest range %0d", needed, range));
   if (needed != 3) tb_error($sformatf("small geometry needs %0d metadata superblocks, expected 3", needed));
 
-  // Refuse two superblocks
-  c.meta_first = c.meta_last - needed + 2;
+  // Refuse one superblock short
+  c.meta_first = c.meta_last - range + 2;
   cfg = c;
   reset_dut();
   poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
@@ -779,11 +788,11 @@ task automatic test_fmt_meta_range();
   regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
   regs.rd(RegStatus, value);
   if (resp != 2'b10 || !value[StatusConfigError] || value[StatusEnabled] || value[StatusSpaceError+:2] != 2'b00)
-    tb_error($sformatf("format with %0d metadata superblocks: resp %0d, STATUS=%h", needed - 1, resp, value));
+    tb_error($sformatf("format with %0d metadata superblocks: resp %0d, STATUS=%h", range - 1, resp, value));
   else tb_note("format refused one superblock short");
 
   // Format at the minimum, then traffic
-  c.meta_first = c.meta_last - needed + 1;
+  c.meta_first = c.meta_last - range + 1;
   bring_up(c);
   tb_note($sformatf("format accepted with metadata %0d to %0d", c.meta_first, c.meta_last));
   hst.write(0, 0, 8);

@@ -588,7 +588,7 @@ module tb_csr;
 
     static function automatic bit ref_meta_ok(longint unsigned cap[2], longint unsigned range_sbs);
       longint unsigned stream;
-      stream = (range_sbs >= 5) ? range_sbs - 2 : range_sbs;
+      stream = (range_sbs >= 5) ? range_sbs - 2 : range_sbs - 1;
       return stream >= ref_meta_needed(cap);
     endfunction
 
