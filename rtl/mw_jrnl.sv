@@ -196,6 +196,7 @@ module mw_jrnl
   logic     [   JrnlSeqWidth-1:0] mount_seq;
   logic     [MountEpochWidth-1:0] mount_epoch;
   logic     [        SbWidth-1:0] mount_tail_sb;
+  logic                           mount_hold;
   logic                           live_q;
   logic                           accepting;
   logic     [MountEpochWidth-1:0] epoch_q;
@@ -245,7 +246,7 @@ module mw_jrnl
   end
 
   assign state_ready_o = ready_q;
-  assign accepting = ready_q || live_q;
+  assign accepting = ready_q || (live_q && !mount_hold);
 
   // Mount epoch of the metadata units, and the EPOCH record that opens it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -430,14 +431,14 @@ module mw_jrnl
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .cfg_i                 (cfg_i),
-      .ckpt_enable_i         (ready_q && !fmt_busy && !fmt_pending_q && !pf_active),
+      .ckpt_enable_i         ((ready_q || mount_hold) && !fmt_busy && !fmt_pending_q && !pf_active),
       .restart_i             (fmt_start || mount_restart),
       .clear_i               (fmt_start || (mount_start_i && !ready_q)),
       .tail_load_i           (mount_restart),
       .tail_sb_i             (mount_tail_sb),
       .restart_sb_i          (meta_restart_sb_o),
       .fmt_busy_i            (fmt_busy),
-      .mount_busy_i          (mount_busy),
+      .mount_busy_i          (mount_busy && !mount_hold),
       .unit_sent_i           (meta_load),
       .head_i                (head_q),
       .durable_i             (durable_q),
@@ -593,6 +594,8 @@ module mw_jrnl
       .restart_write_seq_o    (seq_load_o),
       .restart_meta_sb_o      (meta_restart_sb_o),
       .restart_tail_sb_o      (mount_tail_sb),
+      .hold_o                 (mount_hold),
+      .log_erase_done_i       (engine_done && (engine_done_ctx == 2'b00) && !fmt_busy),
       .rd_req_o               (mount_rd),
       .rd_valid_o             (mount_rd_valid),
       .rd_ready_i             (!mount_rd_full),

@@ -23,6 +23,9 @@ module mw_jrnl_mount
     output logic [  WriteSeqWidth-1:0] restart_write_seq_o,
     output logic [        SbWidth-1:0] restart_meta_sb_o,
     output logic [        SbWidth-1:0] restart_tail_sb_o,
+    // Hold after a restart in the last erased superblock until the log reclaims
+    output logic                       hold_o,
+    input  logic                       log_erase_done_i,
 
     // Die reads and DRAM
     output rd_req_t  rd_req_o,
@@ -113,6 +116,7 @@ module mw_jrnl_mount
     MErase,
     MSearch,
     MReplay,
+    MHold,
     MLive,
     MFinish
   } mount_step_e;
@@ -192,6 +196,7 @@ module mw_jrnl_mount
   logic [MountEpochWidth-1:0] newest_epoch;
   logic [SbWidth-1:0] newest_sb;
   logic [SbWidth-1:0] oldest_sb;
+  logic epoch_alone;
   logic mount_done_valid;
 
   assign mount_done_valid = rd_done_valid_i && (rd_done_i.src == RdSrcMount) &&
@@ -218,6 +223,7 @@ module mw_jrnl_mount
       .newest_epoch_o (newest_epoch),
       .newest_sb_o    (newest_sb),
       .oldest_sb_o    (oldest_sb),
+      .epoch_alone_o  (epoch_alone),
       .jrnl_found_o   (jrnl_found),
       .jrnl_span_o    (jrnl_span)
   );
@@ -226,6 +232,7 @@ module mw_jrnl_mount
   logic load_done;
   logic load_busy;
   logic load_error;
+  logic load_stale;
   logic [JrnlSeqWidth-1:0] oldest_label;
   rd_req_t load_rd;
   logic load_rd_valid;
@@ -249,6 +256,8 @@ module mw_jrnl_mount
       .done_o         (load_done),
       .error_o        (load_error),
       .oldest_label_o (oldest_label),
+      .newest_epoch_i (newest_epoch),
+      .stale_o        (load_stale),
       .rd_req_o       (load_rd),
       .rd_valid_o     (load_rd_valid),
       .rd_ready_i     (rd_ready_i && (step_q == MLoad)),
@@ -267,6 +276,18 @@ module mw_jrnl_mount
       .wptr_o         (load_wptr)
   );
 
+  // Restart in the newest superblock when nothing follows it. That is allowed only
+  // when the newest epoch wrote nothing but checkpoint copies there and did not
+  // finish a round, so older copies and the journal still cover everything.
+  logic log_full;
+  logic reuse_ok;
+  logic tight;
+  logic [SbWidth-1:0] group_count;
+  logic [SbWidth-1:0] hold_left_q;
+
+  assign log_full = (ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == oldest_sb);
+  assign reuse_ok = epoch_alone && load_stale;
+
   logic erase_start;
   logic erase_done;
   logic erase_busy;
@@ -277,11 +298,19 @@ module mw_jrnl_mount
   logic [SbWidth-1:0] erase_wait_q;
   logic erase_fire;
 
-  // Erase from the superblock after the newest up to the oldest, in ring order
-  assign erase_first = ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
+  // Erase from the restart superblock up to the oldest, in ring order
+  assign erase_first = log_full ? newest_sb : ring_next(
+      newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last
+  );
   assign erase_count = (oldest_sb >= erase_first) ?
                        oldest_sb - erase_first :
                        (cfg_i.meta_sb_last - erase_first) + (oldest_sb - cfg_i.meta_sb_first) + 1'b1;
+
+  // Superblocks in use ahead of the restart, which the log reclaims as one group
+  assign tight = (ring_next(erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == oldest_sb);
+  assign group_count = (erase_first >= oldest_sb) ?
+                       erase_first - oldest_sb :
+                       (cfg_i.meta_sb_last - oldest_sb) + (erase_first - cfg_i.meta_sb_first) + 1'b1;
 
   assign erase_sb_o = erase_sb_q;
   assign erase_valid_o = (step_q == MErase) && (erase_left_q != '0);
@@ -351,11 +380,8 @@ module mw_jrnl_mount
   // Step sequencer
   // ---------------------------------------------------------------------------
 
-  logic log_full;
   logic settled;
   logic [SettleWidth-1:0] settle_q;
-
-  assign log_full = (erase_first == oldest_sb);
 
   // Count the settling cycles of the configuration figures
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -417,7 +443,7 @@ module mw_jrnl_mount
         end
         MScan: begin
           if (scan_done) begin
-            if (!scan_found || log_full) begin
+            if (!scan_found || (log_full && !epoch_alone)) begin
               fail_q <= 1'b1;
               step_q <= MFinish;
             end else begin
@@ -437,7 +463,7 @@ module mw_jrnl_mount
         end
         MLoad: begin
           if (load_done) begin
-            if (load_error) begin
+            if (load_error || (log_full && !reuse_ok)) begin
               fail_q <= 1'b1;
               step_q <= MFinish;
             end else begin
@@ -469,6 +495,11 @@ module mw_jrnl_mount
                                    WriteSeqWidth'(WriteSeqGap);
             restart_meta_sb_o <= erase_first;
             restart_tail_sb_o <= oldest_sb;
+            step_q <= tight ? MHold : MLive;
+          end
+        end
+        MHold: begin
+          if (hold_left_q == '0) begin
             step_q <= MLive;
           end
         end
@@ -489,13 +520,25 @@ module mw_jrnl_mount
 
   assign settled = (settle_q == SettleWidth'(CfgSettle));
   assign zero_start = ((step_q == MWait) && settled && tables_ready_i && !mcfg_run.jrnl_too_long) ||
-                      ((step_q == MScan) && scan_done && scan_found && !log_full);
+                      ((step_q == MScan) && scan_done && scan_found && !(log_full && !epoch_alone));
   assign scan_start = (step_q == MClear) && zero_done;
   assign list_start = (step_q == MJournalClear) && zero_done;
   assign load_start = (step_q == MList) && scan_done;
-  assign erase_start = (step_q == MLoad) && load_done && !load_error;
+  assign erase_start = (step_q == MLoad) && load_done && !load_error && !(log_full && !reuse_ok);
   assign search_start = (step_q == MErase) && erase_done;
   assign replay_live_o = (step_q == MLive);
+  assign hold_o = (step_q == MHold);
+
+  // Count the log's erases of the group after a tight restart
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_left_q <= '0;
+    end else if ((step_q == MReplay) && replay_end_valid_i) begin
+      hold_left_q <= group_count;
+    end else if ((step_q == MHold) && log_erase_done_i && (hold_left_q != '0)) begin
+      hold_left_q <= hold_left_q - 1'b1;
+    end
+  end
   assign busy_o = (step_q != MIdle);
 
   // ---------------------------------------------------------------------------

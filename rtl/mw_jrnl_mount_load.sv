@@ -3,18 +3,21 @@
 module mw_jrnl_mount_load
   import mw_pkg::*;
 (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Geometry and partitions
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                          cfg_i,
-    input  mount_cfg_t                    mcfg_i,
+    input  cfg_t                             cfg_i,
+    input  mount_cfg_t                       mcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          start_i,
-    output logic                          busy_o,
-    output logic                          done_o,
-    output logic                          error_o,
-    output logic       [JrnlSeqWidth-1:0] oldest_label_o,
+    input  logic                             start_i,
+    output logic                             busy_o,
+    output logic                             done_o,
+    output logic                             error_o,
+    output logic       [   JrnlSeqWidth-1:0] oldest_label_o,
+    // Some item was loaded from a copy older than the newest epoch
+    input  logic       [MountEpochWidth-1:0] newest_epoch_i,
+    output logic                             stale_o,
 
     // Unit reads through the die scheduler
     output rd_req_t  rd_req_o,
@@ -619,12 +622,23 @@ module mw_jrnl_mount_load
   end
 
   assign oldest_label_o = oldest_q;
+
+  // Flag a copy taken before the newest epoch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_o <= 1'b0;
+    end else if (start_i) begin
+      stale_o <= 1'b0;
+    end else if (label_r && epoch_newer(newest_epoch_i, slot.epoch)) begin
+      stale_o <= 1'b1;
+    end
+  end
   assign error_o = error_q;
 
   // Credits bound the queues, so full is never seen, and the slot's write
-  // sequence, epoch and reserved bits are not needed for a load
+  // sequence and reserved bits are not needed for a load
   logic unused_load;
-  assign unused_load = ^{info_full, unit_full, beat_full, slot.epoch, slot.seq, slot.reserved_0};
+  assign unused_load = ^{info_full, unit_full, beat_full, slot.seq, slot.reserved_0};
   assign busy_o = (step_q != LdIdle);
 
   // ---------------------------------------------------------------------------

@@ -36,6 +36,8 @@ module mw_jrnl_mount_scan
     output logic [MountEpochWidth-1:0] newest_epoch_o,
     output logic [        SbWidth-1:0] newest_sb_o,
     output logic [        SbWidth-1:0] oldest_sb_o,
+    // The newest epoch has no journal unit and no older unit shares its superblock
+    output logic                       epoch_alone_o,
 
     // Span of the first sequences of the intact journal units
     output logic                    jrnl_found_o,
@@ -294,6 +296,48 @@ module mw_jrnl_mount_scan
       end
     end
   end
+
+  // Track the newest unit of an older epoch and the journal units of the newest
+  logic                     older_valid_q;
+  logic [      SbWidth-1:0] older_sb_q;
+  logic [WriteSeqWidth-1:0] older_seq_q;
+  logic                     newest_jrnl_q;
+  logic                     epoch_step;
+  logic                     epoch_older;
+
+  assign epoch_step  = found_o && epoch_newer(oob_epoch(rd_done_i.oob), newest_epoch_o);
+  assign epoch_older = found_o && epoch_newer(newest_epoch_o, oob_epoch(rd_done_i.oob));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_valid_q <= 1'b0;
+      older_sb_q    <= '0;
+      older_seq_q   <= '0;
+      newest_jrnl_q <= 1'b0;
+    end else if (start_i) begin
+      older_valid_q <= 1'b0;
+      newest_jrnl_q <= 1'b0;
+    end else if (intact) begin
+      // Demote the newest unit when a newer epoch appears
+      if (epoch_step) begin
+        older_valid_q <= 1'b1;
+        older_sb_q    <= newest_sb_o;
+        older_seq_q   <= newest_seq_o;
+      end else if (epoch_older && (!older_valid_q || (rd_done_i.oob.seq > older_seq_q))) begin
+        older_valid_q <= 1'b1;
+        older_sb_q    <= rd_done_i.ppa.block;
+        older_seq_q   <= rd_done_i.oob.seq;
+      end
+
+      if (!found_o || epoch_step) begin
+        newest_jrnl_q <= (rd_done_i.oob.kind == OobJournal);
+      end else if (!epoch_older && (rd_done_i.oob.kind == OobJournal)) begin
+        newest_jrnl_q <= 1'b1;
+      end
+    end
+  end
+
+  assign epoch_alone_o = found_o && !newest_jrnl_q && !(older_valid_q && (older_sb_q == newest_sb_o));
 
   // ---------------------------------------------------------------------------
   // Directory slots of the oldest found unit

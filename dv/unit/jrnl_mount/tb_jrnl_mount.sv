@@ -41,6 +41,8 @@ module tb_jrnl_mount;
   logic [MountEpochWidth-1:0] restart_epoch;
   logic [WriteSeqWidth-1:0] restart_write_seq;
   logic [SbWidth-1:0] restart_meta_sb;
+  logic hold;
+  logic log_erase_done;
   logic [SbWidth-1:0] restart_tail_sb;
   rd_req_t rd_req;
   logic rd_valid;
@@ -129,6 +131,8 @@ module tb_jrnl_mount;
       .restart_write_seq_o    (restart_write_seq),
       .restart_meta_sb_o      (restart_meta_sb),
       .restart_tail_sb_o      (restart_tail_sb),
+      .hold_o                 (hold),
+      .log_erase_done_i       (log_erase_done),
       .rd_req_o               (rd_req),
       .rd_valid_o             (rd_valid),
       .rd_ready_i             (rd_ready),
@@ -767,6 +771,43 @@ module tb_jrnl_mount;
     end
   endfunction
 
+  // Restart superblock: the one after the newest, or the newest when it is reused
+  bit reuse_newest;
+
+  function automatic int restart_expected();
+    if (reuse_newest) return newest_sb;
+    return (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Log stand-in: erases the group ahead of a tight restart one by one
+  // ---------------------------------------------------------------------------
+
+  int log_erases;
+  int hold_cycles;
+  int log_gap;
+
+  always @(posedge clk) begin
+    log_erase_done <= 1'b0;
+    if (!rst_n) begin
+      log_gap <= 0;
+    end else if (hold) begin
+      hold_cycles++;
+      if (log_gap == 60) begin
+        log_erase_done <= 1'b1;
+        log_erases++;
+        log_gap <= 0;
+      end else begin
+        log_gap <= log_gap + 1;
+      end
+    end
+  end
+
+  // The replay must not go live while the mount holds
+  always @(posedge clk) begin
+    if (rst_n && hold && replay_live) fail("replay live during the hold");
+  end
+
   // ---------------------------------------------------------------------------
   // Replay stand-in: checks the context and the lookups, then ends the walk
   // ---------------------------------------------------------------------------
@@ -839,7 +880,7 @@ module tb_jrnl_mount;
       bit ok = 0;
       foreach (start_keys[i]) if (int'(replay_ctx.start_ppa) == start_keys[i]) ok = 1;
       if (!ok || replay_ctx.start_seq != 32'(start_first)) fail("start unit");
-      if (replay_ctx.start_epoch != MountEpochWidth'(epoch)) fail("start unit epoch");
+      if (replay_ctx.start_epoch != oob_epoch(flash[start_keys[0]].oob)) fail("start unit epoch");
     end
     if (replay_ctx.newest_epoch != MountEpochWidth'(newest_epoch)) fail("newest epoch");
     if (replay_ctx.write_seq != WriteSeqWidth'(newest_seq + 1)) fail("write sequence after the metadata range");
@@ -926,6 +967,8 @@ module tb_jrnl_mount;
     replay_end_valid <= 1'b0;
     wait (restart_seen);
     repeat (5) @(posedge clk);
+    while (hold) @(posedge clk);
+    @(posedge clk);
     if (!replay_live) fail("replay not live after the restart");
     replay_done <= 1'b1;
     @(posedge clk);
@@ -936,7 +979,7 @@ module tb_jrnl_mount;
     if (rst_n && restart) begin
       int next_sb;
       longint ws;
-      next_sb = (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
+      next_sb = restart_expected();
       ws = ((end_write_seq > newest_seq + 1) ? end_write_seq : newest_seq + 1) + 1024;
       restart_seen = 1;
       if (restart_seq != 32'(end_seq)) fail("restart sequence");
@@ -1013,7 +1056,7 @@ module tb_jrnl_mount;
 
   // Every unused metadata superblock erased on the good members of the loaded table
   task automatic check_erases();
-    int sb = (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
+    int sb = restart_expected();
     int bbt_sig = flash[best_key[item_name(int'(OobCkptBbt), 0)]].sig;
     bit want[int];
     while (sb != min_sb) begin
@@ -1098,6 +1141,9 @@ module tb_jrnl_mount;
     scan_reads = 0;
     replay_seen = 0;
     restart_seen = 0;
+    reuse_newest = 0;
+    log_erases = 0;
+    hold_cycles = 0;
     good_mask.delete();
     for (int b = 0; b < Blocks; b++) begin
       good_mask[b] = '0;
@@ -1192,6 +1238,78 @@ module tb_jrnl_mount;
     reset_dut();
     mount(ok, ended);
     if (!ended || ok) fail("mount of a full log did not end with an error");
+  endtask
+
+  // One erased superblock left: the restart holds until the log has erased the
+  // other superblocks, and the replay goes live only then
+  task automatic test_tight();
+    bit ok, ended;
+    oldest_sb = MetaFirst + $urandom % MetaCount;
+    used_sbs = MetaCount - 1;
+    fill_end = 100 + $urandom % 100;
+    build_items();
+    build_log(-1, 0);
+    expect_log();
+    clear_results();
+    $display("tight restart: %0d superblocks in use from %0d", used_sbs, oldest_sb);
+    reset_dut();
+    mount(ok, ended);
+    if (!ended) fail("tight mount did not end");
+    else if (!ok) fail("tight mount ended with an error");
+    if (!restart_seen) fail("tight mount never restarted");
+    if (log_erases != used_sbs)
+      fail($sformatf("tight mount held for %0d log erases, expected %0d", log_erases, used_sbs));
+    check_loads();
+    check_erases();
+    $display("tight restart held for %0d cycles and %0d log erases", hold_cycles, log_erases);
+  endtask
+
+  // Units of a newer epoch in the last erased superblock, written during such
+  // a hold. The mount reuses that superblock only when it holds checkpoint
+  // copies alone and no whole round.
+  task automatic test_reuse(int copies, bit with_journal, bit expect_ok);
+    bit ok, ended;
+    int sb;
+    oldest_sb = MetaFirst + $urandom % MetaCount;
+    used_sbs = MetaCount - 1;
+    fill_end = 100 + $urandom % 100;
+    build_items();
+    build_log(-1, 0);
+    sb = MetaFirst + (oldest_sb - MetaFirst + used_sbs) % MetaCount;
+    fill_positions(sb);
+    foreach (positions[p]) flash.delete(positions[p]);
+    epoch = (epoch + 1) % 65536;
+    for (int pos = 0; pos < copies + int'(with_journal); pos++) begin
+      oob_t oob = '0;
+      oob.seq = WriteSeqWidth'(write_seq++);
+      oob.epoch = 8'(epoch);
+      oob.aux[15:8] = 8'(epoch >> 8);
+      oob.word = 32'(journal_head);
+      if (pos == copies) begin
+        oob.kind = OobJournal;
+      end else begin
+        item_t it = items[pos % items.size()];
+        oob.kind = oob_kind_e'(it.kind);
+        oob.index = 20'(it.index);
+      end
+      place(positions[pos], oob, 1'b0);
+      if (pos < copies && items[pos % items.size()].kind inside {OobCkptSbt, OobCkptPart, OobCkptBbt})
+        fill_table_image(flash[positions[pos]].sig, items[pos % items.size()].kind);
+    end
+    expect_log();
+    clear_results();
+    reuse_newest = expect_ok;
+    $display("newest superblock %0d with %0d copies of epoch %0d, journal unit %0d", sb, copies, epoch,
+             with_journal);
+    reset_dut();
+    mount(ok, ended);
+    if (!ended) fail("mount did not end");
+    else if (ok != expect_ok) fail($sformatf("mount ended with ok %0d, expected %0d", ok, expect_ok));
+    if (!expect_ok) return;
+    if (log_erases != MetaCount - 1)
+      fail($sformatf("reusing mount held for %0d log erases, expected %0d", log_erases, MetaCount - 1));
+    check_loads();
+    check_erases();
   endtask
 
   // Width of the journal key that the span of the intact units needs
@@ -1300,6 +1418,14 @@ module tb_jrnl_mount;
     test_refused();
     $display("test full log");
     test_log_full();
+    $display("test tight restart");
+    test_tight();
+    $display("test reuse of a partial round");
+    test_reuse(1 + $urandom % (items.size() - 1), 0, 1);
+    $display("test reuse refused, journal unit");
+    test_reuse(2, 1, 0);
+    $display("test reuse refused, whole round");
+    test_reuse(items.size(), 0, 0);
     $display("test limits, key wrap at 2^17");
     test_limits(32'h0001_FFFF);
     $display("test limits, key wrap at 2^32");
