@@ -1112,13 +1112,13 @@ CKPT_RATE credits (see `Checkpoint`_). The block therefore needs
    journal  = ceil(N / rate)
    K        = ceil((N + journal) / SB_UNITS) + 2
    R        = META_SB.LAST - META_SB.FIRST + 1
-   stream   = R - 2 when R >= 5, else R
+   stream   = R - 2 when R >= 5, else R - 1
 
 and refuses FORMAT when stream < K. N is the round size of `Checkpoint`_, taken
 with the capacities that the enable has just computed, and pages follows
-CELL_MODE. Because the reserve of the log takes two superblocks from five on,
-the test is not monotonic in R. For example K = 4 accepts R = 4, refuses R = 5
-and accepts R = 6 again.
+CELL_MODE. The stream gives up one superblock to the restart of a mount in
+every range, and a second one to the power-fail reserve from five on. For
+example K = 3 needs R = 4, and K = 4 needs R = 6.
 
 CKPT_RATE 0 gives no credit, so the checkpoint runs only when the log is short
 of space and no register bounds the journal units of a round. The block then
@@ -1140,7 +1140,7 @@ assumes one journal unit per item, the figure of CKPT_RATE 1.
      - 1,792
      - 8
      - 3
-     - 3
+     - 4
    * - Full geometry (8 channels, 4 dies, 2 planes, 2,048 TLC pages, 2,048
        blocks, partitions 0 to 999 and 1,000 to 1,999 at OP_PCT 1)
      - 1,029,933
@@ -2910,12 +2910,15 @@ The metadata stream writes journal and checkpoint units into the metadata range
 as a circular log. It fills one metadata superblock after another in index
 order, wraps from META_SB.LAST to META_SB.FIRST and skips a superblock with
 fewer good members than it needs. It opens a superblock only after the log has
-erased it, and it waits while the next superblock is the oldest one still in
-use.
+erased it, and it waits while the superblock after the next one is the oldest
+one still in use. The superblock just before the oldest one in use therefore
+stays erased. It is the restart superblock that a mount after a cut needs (see
+`Metadata log after a mount`_), and only such a mount lets the stream write
+there.
 
-With five or more usable superblocks in the range, the log holds back the two
-usable erased superblocks farthest ahead of the stream. A smaller range keeps
-none, because two superblocks are the least the stream can work in. The nearer one is the reserve,
+With five or more usable superblocks in the range, the log also holds back the
+two usable erased superblocks farthest ahead of the stream. A smaller range
+holds none. The nearer one is the reserve,
 which takes the power-fail program when the stream has no spare for it (see
 `Power fail`_). The farther one is the room where the mount after that program
 restarts the stream. The stream waits at the reserve as it waits at the oldest
@@ -2942,7 +2945,7 @@ until every superblock has been erased once since. The checkpoint starts items
 without credit once at most R / 2 (rounded down) erased superblocks are left
 ahead of the one being written, held ones included, so rounds follow each
 other as fast as the copies allow. The stream itself may use R − 2 superblocks
-when the log holds two, and R otherwise. When at most one erased superblock
+when the log holds two, and R − 1 otherwise. When at most one erased superblock
 that the stream may use is left ahead (none, when the stream may use only
 two), the log also holds the update pipeline and the checkpoint starts items
 without credit, so the space left goes to the round that lets the log reclaim.
@@ -3068,7 +3071,7 @@ A mount reads the metadata range, picks the newest intact copy of every
 checkpoint item, loads the items into DRAM and the on-chip tables, replays the
 journal from the oldest label, and restarts the journal in a new mount epoch.
 It writes nothing to flash before the journal restarts, apart from erasing
-metadata superblocks that hold no intact unit.
+metadata superblocks that hold nothing a mount needs.
 
 Starting a mount
 ----------------
@@ -3112,7 +3115,8 @@ Steps
    at its DRAM place (see the load table), and a READ that stays uncorrectable
    ends the mount with an error.
 5. **Erase.** Every metadata superblock outside the part of the log still in
-   use is erased (see `Metadata log after a mount`_).
+   use is erased, and so is Sn when the mount restarts in it (see `Metadata
+   log after a mount`_).
 6. **Find the start.** The oldest label Jo is the lowest J over all loaded
    items. The journal unit that holds Jo is the one with the highest first
    sequence F in the range Jo − 255 to Jo (not below 0) that has a directory
@@ -3129,7 +3133,9 @@ Steps
    below. The first record appended is an EPOCH record. The replay then closes
    the open superblocks and relocates the valid units of unfinished rows, with
    their records appended as in normal operation.
-9. **Ready.** STATUS.READY rises and IRQ_STATUS.MOUNT_DONE is set.
+9. **Ready.** STATUS.READY rises and IRQ_STATUS.MOUNT_DONE is set. A restart
+   in the last erased superblock first holds (see `Metadata log after a
+   mount`_).
 
 An error in steps 1 to 7 ends the mount at once with STATUS.MOUNT_ERROR,
 IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set and READY low. After it you must
@@ -3309,28 +3315,54 @@ Metadata log after a mount
 The newest superblock Sn is the one that holds the intact metadata unit with
 the highest write sequence, and the oldest superblock So the one that holds
 the intact unit with the lowest. The superblocks from So to Sn in ring order
-are in use. The mount erases the good members of every other metadata
-superblock, marks a member whose erase fails as bad, and restarts the
-metadata stream at the superblock after Sn, with So as the oldest superblock
-in use. The checkpoint round restarts at its first item. Once a whole round
-started after the restart is on flash, every item has a copy with a label at or
-past G and every journal record in So to Sn is below G, so the log erases So to
-Sn in ring order and reuses them. A range with a single free superblock after
-Sn therefore keeps working, provided that superblock holds a round. A mount
-ends with an error when the superblock after Sn is So, because the log then has
-no room to restart.
+are in use. The mount restarts the metadata stream in the superblock after Sn,
+which the log keeps erased in normal operation (see `Metadata log`_). It erases
+the good members of that superblock and of every other one up to So, marks a
+member whose erase fails as bad, and restarts the stream with So as the oldest
+superblock in use. The checkpoint round restarts at its first item. Once a
+whole round started after the restart is on flash, every item has a copy with a
+label at or past G and every journal record in So to Sn is below G, so the log
+erases So to Sn in ring order and reuses them.
 
-Note that a mount that restarts the stream in the only erased superblock, the
-one just before So, leaves this state behind until the log has erased So,
-which takes one checkpoint round. A cut in that time makes the next mount end
-with MOUNT_ERROR, so flushed writes are lost. The mount does not guard against
-this yet, and the limitation is listed among the known issues.
+Restart in the last erased superblock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the superblock after the restart superblock is So, a cut before the log
+has erased So would leave the next mount no room. The mount therefore holds
+after the restart. During the hold the checkpoint runs and the log reclaims as
+in normal operation, but no record is appended (the EPOCH record included), no
+open superblock is closed and READY stays low. The restart superblock receives
+checkpoint copies of the newest epoch only. The hold ends once the log has
+erased every superblock from So up to the one before the restart superblock.
+The EPOCH record, the close and READY then follow as after any mount, so the
+hold lengthens the mount by one checkpoint round and the erases of the group.
+
+A cut during the hold leaves Sn followed by So. The next mount then restarts in
+Sn itself, when both of these hold:
+
+* Sn holds no unit of an older epoch than the newest one, and no journal unit
+  of the newest epoch exists;
+* at least one item was loaded from a copy of an older epoch, so no whole round
+  of the newest epoch is on flash.
+
+No record was appended and nothing was erased since the hold began, so the
+older copies and the journal in So up to the superblock before Sn describe the
+same state as the copies in Sn. The mount loads as usual, erases Sn, restarts
+in it and holds again. Each further cut during a hold repeats this, so any
+number of cuts in a row leaves the array mountable, and each cut costs only the
+copies that its hold had written.
+
+A mount that finds So after Sn in any other case ends with MOUNT_ERROR. With
+the restart superblock kept erased this happens only when a cut falls after a
+hold has put a whole round on flash and while the log erases So, and So is a
+superblock of several members that the cut left partly erased.
 
 Cuts during a mount
 -------------------
 
 Up to the restart, a mount changes flash only by erasing superblocks that hold
-no intact unit, so a cut leaves flash as a new mount needs it. After the
+no intact unit, or Sn when it restarts there, whose copies the older ones
+replace. A cut therefore leaves flash as a new mount needs it. After the
 restart, the units of the new epoch continue the journal at G, and a mount that
 follows a cut walks into them. The copies that the first mount loaded are still
 the newest ones, so a second mount loads the same items and replays the same
@@ -3503,8 +3535,9 @@ superblock close and row relocation of step 8. The signals below are ports of
        before this pulse.
    * - ``replay_live_o``
      - out
-     - Set once the journal has restarted at G with the EPOCH record queued.
-       The replay may then append records and program units.
+     - Set once the journal has restarted at G with the EPOCH record queued,
+       after the hold of a restart in the last erased superblock. The replay
+       may then append records and program units.
    * - ``replay_done_i``, ``replay_error_i``
      - in
      - One-cycle pulse when the replay has finished. With the error bit the

@@ -3,12 +3,15 @@
 localparam int unsigned MetaFailCopies = 2;
 localparam int unsigned LastFreeWait = 400_000;
 localparam int unsigned EraseTries = 3;
+localparam int unsigned HoldCuts = 3;
+localparam int unsigned HoldRounds = 6;
 
 // Die-port tracker: metadata superblocks erased and not yet written, unit kinds
 // of each program, metadata epochs, program failures and erase headers
 bit              track_running;
 bit              track_meta_free[int];
 int              track_meta_block = -1;
+int unsigned     track_meta_opens;
 int              track_host_block = -1;
 die_req_t        track_units_hdr[MaxChannels][$];
 int              track_units_left[MaxChannels][$];
@@ -79,6 +82,7 @@ function automatic void track_header(int c, die_req_t h);
     track_meta_block = block;
     if (track_meta_free.exists(block) && track_meta_free[block]) begin
       track_meta_free[block] = 0;
+      track_meta_opens++;
       tb_note($sformatf("metadata superblock %0d opened, %0d others erased", block, meta_free_count()));
     end
   end
@@ -195,9 +199,62 @@ function automatic int meta_free_count();
   return free;
 endfunction
 
-// Power fail as the metadata stream writes its last free superblock, with
-// host writes in flight, then a cut soon after the flush and a mount. The log
-// is driven through cuts and mounts until that state is reached.
+// Start a mount and return once it has ended or restarted the metadata stream
+// in the last erased superblock, where it holds until the log reclaims
+task automatic mount_watch_last(output bit last);
+  logic [31:0] status;
+  int unsigned opens;
+  last = 0;
+  mount_start();
+  opens = track_meta_opens;
+  do begin
+    wait_cycles(200);
+    regs.rd(RegStatus, status);
+    if (track_meta_opens != opens && meta_free_count() == 0 && status[StatusMountBusy]) last = 1;
+  end while (!last && status[StatusMountBusy] && cycle - mount_start_cycle < CutMountLimit);
+  if (last) tb_note($sformatf("mount restarted in the last erased metadata superblock %0d after %0d cycles",
+                              track_meta_block, cycle - mount_start_cycle));
+endtask
+
+// Read the window back after a mount that ended on its own
+task automatic hold_read_back(int unsigned window, string label, output bit ok);
+  mount_finish(ok);
+  if (!ok) begin
+    cut_dump_superblocks();
+    return;
+  end
+  read_back_all = 1;
+  read_back(window, label);
+  check_replay_prefix(label);
+  restore_models(label);
+  read_back_all = 0;
+  $display("MEASURE %s: %s mount took %0d cycles, %0d units read back", test_name, label, mount_cycles,
+           back_gen.size());
+endtask
+
+// Traffic until the metadata stream has one erased superblock left ahead, and
+// on for a while, so that its current superblock holds intact units at the cut
+task automatic traffic_to_last(int unsigned window);
+  longint unsigned start = cycle;
+  int unsigned more = 5_000 + $urandom % 20_000;
+  fork
+    begin
+      fork
+        cut_traffic(window);
+      join_none
+      while (meta_free_count() > 1 && cycle - start < LastFreeWait) @(negedge clk);
+      start = cycle;
+      while (meta_free_count() == 1 && cycle - start < more) @(negedge clk);
+      disable fork;
+    end
+  join
+  tb_note($sformatf("%0d metadata superblocks erased ahead of superblock %0d", meta_free_count(), track_meta_block));
+endtask
+
+// Power fail while the metadata stream writes its last erased superblock, then
+// a cut soon after the flush and a mount. That state is reached only by a mount
+// that restarts the stream there, so the log is driven through cuts and mounts
+// until one does, and the warning comes during its hold.
 task automatic test_pf_meta_last_free();
   int unsigned window = 256;
   logic [31:0] head;
@@ -217,46 +274,79 @@ task automatic test_pf_meta_last_free();
   cut_monitor_start();
   fill_window(window);
   for (int round = 0; round < 4 && !seen; round++) begin
-    longint unsigned start = cycle;
-    fork
-      begin
-        fork
-          cut_traffic(window);
-        join_none
-        while (meta_free_count() != 0 && cycle - start < LastFreeWait) @(negedge clk);
-        if (meta_free_count() == 0) begin
-          seen = 1;
-          raise_power_fail();
-          regs.rd(RegJrnlHead, head);
-          regs.rd(RegJrnlDurable, durable);
-          tb_note($sformatf("round %0d: no erased metadata superblock ahead of superblock %0d, JRNL_HEAD %0d, JRNL_DURABLE %0d",
-                            round, track_meta_block, head, durable));
-
-          // With every record on flash no power-fail program is due
-          if (head != durable) begin
-            check_power_fail_flush("pf_meta_last_free");
-          end else begin
-            wait_cycles(2000);
-            if (pf_programs != 0) tb_error($sformatf("%0d power-fail programs with no record off flash", pf_programs));
-            $display("MEASURE pf_meta_last_free: every record was on flash at the warning, no power-fail program");
-          end
-        end
-        disable fork;
-      end
-    join
-    if (seen) break;
-    tb_note($sformatf("round %0d: %0d metadata superblocks still erased", round, meta_free_count()));
+    traffic_to_last(window);
     power_cut(-1, $sformatf("round %0d", round));
-    cut_mount_round(window, $sformatf("round %0d", round), ok, 0);
+    mount_watch_last(seen);
+    if (seen) break;
+    hold_read_back(window, $sformatf("round %0d", round), ok);
     if (!ok) return;
   end
   if (!seen) begin
-    tb_error("the metadata stream never wrote its last free superblock");
+    tb_error("no mount restarted the metadata stream in its last erased superblock");
     return;
   end
+
+  wait_cycles(int'($urandom % 3000));
+  raise_power_fail();
+  regs.rd(RegJrnlHead, head);
+  regs.rd(RegJrnlDurable, durable);
+  tb_note($sformatf("no erased metadata superblock ahead of superblock %0d, JRNL_HEAD %0d, JRNL_DURABLE %0d",
+                    track_meta_block, head, durable));
+
+  // With every record on flash no power-fail program is due
+  if (head != durable) begin
+    check_power_fail_flush("pf_meta_last_free");
+  end else begin
+    wait_cycles(2000);
+    if (pf_programs != 0) tb_error($sformatf("%0d power-fail programs with no record off flash", pf_programs));
+    $display("MEASURE pf_meta_last_free: every record was on flash at the warning, no power-fail program");
+  end
   wait_cycles(delay);
+  mount_irq_armed = 0;
   power_cut(-1, $sformatf("%0d cycles after the power-fail flush", delay));
   cut_mount_round(window, "pf_meta_last_free", ok, 0);
+endtask
+
+// Cuts in a row while a mount holds in the last erased metadata superblock,
+// each before the round that lets the log reclaim. The mount after them must
+// restore every flushed write.
+task automatic test_meta_hold_cuts();
+  int unsigned window = 256;
+  int unsigned held = 0;
+  bit last;
+  bit ok;
+  tb_cfg_t c = short_log_cfg();
+  c.ckpt_rate = 1;
+  strict_rule["write_seq"] = 1;
+  strict_rule["journal_slot"] = 1;
+  gc_fast_flash();
+  cut_mix = '{32, 80, 15, 0, 5};
+  track_start();
+  bring_up(c);
+  cut_monitor_start();
+  fill_window(window);
+  for (int round = 0; round < HoldRounds && held < HoldCuts; round++) begin
+    traffic_to_last(window);
+    power_cut(-1, $sformatf("round %0d", round));
+
+    // Cut each mount that holds, at a seeded point of its hold
+    mount_watch_last(last);
+    while (last && held < HoldCuts) begin
+      logic [31:0] status;
+      int at = 500 + int'($urandom % 6000);
+      wait_cycles(at);
+      regs.rd(RegStatus, status);
+      if (!status[StatusMountBusy]) break;
+      held++;
+      mount_irq_armed = 0;
+      power_cut(-1, $sformatf("round %0d, %0d cycles into hold %0d", round, at, held));
+      mount_watch_last(last);
+    end
+    hold_read_back(window, $sformatf("round %0d", round), ok);
+    if (!ok) return;
+  end
+  if (held < HoldCuts) tb_error($sformatf("only %0d cuts fell into a hold, %0d wanted", held, HoldCuts));
+  $display("MEASURE meta_hold_cuts: %0d cuts in a row during holds, every round read back", held);
 endtask
 
 // Power fail while erases of a victim are still queued: no erase header may
@@ -867,6 +957,7 @@ task automatic run_recovery2_test(string name, output bit found);
   found = 1;
   case (name)
     "pf_meta_last_free": test_pf_meta_last_free();
+    "meta_hold_cuts": test_meta_hold_cuts();
     "pf_erase_queued": test_pf_erase_queued();
     "prog_fail_queued": test_prog_fail_queued();
     "meta_prog_fail_cut": test_meta_prog_fail_cut();

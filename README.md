@@ -211,7 +211,7 @@ measured.
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 818 cycles, TRIM cut after 569 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%, which the space bound refuses at the small geometry: STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18% OP, fast die times; the run at 512 superblocks and 7% was not run (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
-| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
+| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, pf_meta_last_free (warning and cut while a mount holds in the last erased metadata superblock) and meta_hold_cuts (three cuts in a row, each 4,395 to 6,000 cycles into such a hold): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
 | mount time (plan review R12) | reported | 1,078,178 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 139,457 to 259,137 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
@@ -309,17 +309,16 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random (the target above), pacing_r8_wait_long and gc_copy_rate_32 (not run to the end), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error), gc_reserve_one (reaches its cycle limit with commands in flight after the host floor went in, not traced).
 - Tests not yet fitted to the space bound: gc_greedy_order (its third shaped victim is never chosen), gc_lost_case5 and gc_retiring_first (at the raised OP_PCT the fill never brings the free count to GC_START, so GC never starts), gc_random (reads past the capacity that its mode change leaves).
 - wear_level: the reference model reports a policy victim whose gain is below MIN_GAIN and a victim that differs from its prediction. Not traced to the model or the RTL.
-- Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR, so flushed writes are lost. A mount that restarts the metadata stream in the only erased superblock, the one before the oldest in use, leaves no room for the next mount until the log has reclaimed the oldest, and a cut in that time ends the next mount with an error (see Metadata log after a mount in the specification). This is data loss after a cut and the most serious open fault.
-- Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out. prog_fail_queued (see `dv/tests/known_failing.txt`).
+- Failures: meta_fail, whose metadata superblocks have one die each, so that every failed two-plane metadata program retires a whole superblock. The range of four keeps no spare superblock for such failures, which the specification asks for, and a trial with two dies per metadata superblock also stopped (not traced). prog_fail_queued (see `dv/tests/known_failing.txt`).
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
 
 Weaknesses found by review, probes or runs:
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
-- The FORMAT check of the metadata range assumes every metadata block is good and counts no pad units. It is not monotonic in the range: a range of four superblocks can pass where five fail, because the power-fail reserve starts at five.
+- The FORMAT check of the metadata range assumes every metadata block is good and counts no pad units. The test ranges of four superblocks with one good die per channel leave the stream little room beside the restart superblock, and one die per superblock is too little for the log to reclaim under traffic.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
-- Mount: a full metadata log ends the mount with MOUNT_ERROR. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
+- Mount: a mount that finds the oldest metadata superblock right after the newest ends with MOUNT_ERROR, unless the newest holds only checkpoint copies of an unfinished hold. With the restart superblock kept erased this is left only for a cut that partly erases a metadata superblock of several members while the log reclaims at the end of a hold. No test forces that case. A mount that restarts in the last erased superblock holds READY low for one more checkpoint round. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) was not run.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, which was not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
