@@ -499,8 +499,9 @@ module mw_jrnl_log
   logic [SbWidth:0] eager_limit;
 
   assign other_span = (usable_q != '0) ? usable_q - 1'b1 : '0;
-  assign stream_span = reserve_on ? usable_q - (SbWidth + 1)'(3) : other_span;
-  assign free_ahead = reserve_on ? free_q - (SbWidth + 1)'(held_q) : free_q;
+  assign stream_span = reserve_on ? usable_q - (SbWidth + 1)'(3) : ((other_span != '0) ? other_span - 1'b1 : '0);
+  assign free_ahead = reserve_on ? free_q - (SbWidth + 1)'(held_q) :
+                      ((free_q != '0) && !last_open_q) ? free_q - 1'b1 : free_q;
   assign short_limit = (stream_span >= (SbWidth + 1)'(2)) ? (SbWidth + 1)'(1) : '0;
   assign eager_limit = (other_span + 1'b1) >> 1;
   assign short_o = (free_ahead <= short_limit);

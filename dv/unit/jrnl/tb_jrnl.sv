@@ -316,7 +316,9 @@ module tb_jrnl;
     int last_record;
   endclass
 
-  localparam int UnitsPerMetaSb = 32;
+  // Units placed in each metadata superblock. The stream may use three of the
+  // four superblocks of the range, which must hold a round beside the journal.
+  localparam int UnitsPerMetaSb = 64;
   ReadBurst rd_q[$];
   int clean_due[$];
   mapc_req_t clean_req[$];
