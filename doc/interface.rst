@@ -1067,7 +1067,8 @@ You start a format with the write of CTRL that enables the block, setting ENABLE
 and FORMAT together while the block is disabled, so a format always begins on a
 quiet block. The format then follows the successful enable. A mount can be
 started in the same way or after the block is enabled. STATUS.READY rises when the format or mount has finished and
-the block then fetches descriptors. A format zeroes the map entries of every
+the block then fetches descriptors. STATUS never reads READY and FORMAT_BUSY
+both set. A format zeroes the map entries of every
 enabled partition (``PART_MAP_BASE`` up to the capacity) and the bitmap words of
 the partitions' superblocks, erases every good member block of the partitions
 and of the metadata range, sets each data superblock FREE (BAD when fewer than
@@ -1159,6 +1160,11 @@ members holds fewer units, and one with fewer good members than the stream
 needs is skipped, so you should add one superblock for each expected failure.
 Pad units of early-closed journal units and of padded die programs are not
 counted either, and the partly filled superblock in K gives some room for them.
+
+The log keeps the item count of at most 32 groups of sealed superblocks (see
+`Metadata log`_). A range of up to 33 superblocks never needs more. In a
+larger range the rule above still holds as long as K is at most 31, which the
+format does not check.
 
 Superblock window
 -----------------
@@ -2579,6 +2585,12 @@ superblocks, the wear spread and the greedy fallback. A model predicts the
 victim exactly when counts, states and erase counts do not change between the
 start of the selection and the end of the pass.
 
+A victim whose count is zero when it is chosen has nothing to copy, so GC issues
+no read from it, and its ERASE reaches the die ports only after the erase gate
+opens. The victim of the next selection can therefore be read before that
+ERASE. You see the order of selection in the superblock window, where each
+victim reads as VICTIM from its selection on.
+
 **Room.** The superblock chosen above becomes the victim only when its copies
 fit. With F the partition's free count and R the units left in the GC stream's
 open superblock (0 when none is open), the room is
@@ -2934,7 +2946,13 @@ items started after its seal are on flash. By then every item has a newer copy
 elsewhere, and every journal unit in it holds records below the label of every
 newest copy, so no mount can need it. The log erases the good members of the
 oldest sealed superblock through the die port and then hands it back to the
-metadata stream. An erase failure marks the failed member bad in the bad-block
+metadata stream.
+
+Consecutive sealed superblocks with the same item count form one group, and
+the log keeps the count of up to 32 groups. When all 32 wait, the next seal
+joins the newest group and that group takes the later count. Its superblocks
+then wait longer for their round, but no superblock is ever reused early. Only
+a range of more than 33 superblocks can reach this point. An erase failure marks the failed member bad in the bad-block
 table, and the superblock comes back with a smaller mask or is skipped, as at
 format. A metadata program failure retires its block (see `Program
 failures`_), and its units are placed again like data units.

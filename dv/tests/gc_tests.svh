@@ -1304,8 +1304,8 @@ endfunction
 
 // Smallest partition at 7% OP whose three open superblocks and GC_START pool
 // take at most a quarter of the spare: 344 superblocks of 25 pages over two
-// single-die channels. Fewer members need more pages for the space bound, but
-// the array is still a third of the 512 superblocks of 20 pages over four dies.
+// single-die channels. Note that the fill runs at about 179 cycles a unit here,
+// a little slower than 164, because the parity master reads every data unit.
 function automatic tb_cfg_t long_wait_cfg();
   tb_cfg_t c = small_cfg();
   int sbs = 344;
@@ -1525,6 +1525,11 @@ task automatic test_gc_copy_rate_32();
   c.bucket_shift = 8;
   c.part_op = '{0, 0};
   c = fit_op(c);
+
+  // Host units of 4 KiB writes on 64 tags arrive about every 600 cycles at full
+  // die times, so wait well past eight of them before a host program is padded
+  c.pad_timeout = 16384;
+  void'($value$plusargs("PAD_TIMEOUT=%d", c.pad_timeout));
   gc_fast_flash();
   dram_ready_pct = 100;
   dram_valid_pct = 100;

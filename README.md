@@ -108,11 +108,12 @@ with `JOBS` if you set it. Each stage prints its wall time when it ends, and `ma
 them again at the end (lint, top-level build, top-level tests, elab, unit tests, mutants and
 the total), as it writes them to `build/ci_times.txt`.
 
-The `.ci/run` of this release, from a clean clone with an empty HOME on the 8-core machine with
-nothing else running, took 16 min 56 s: lint 13 s, elab 17 s, top-level build 55 s, top-level
-tests 614 s (83 passed, 13 known failures skipped), unit tests 704 s and mutants 299 s side by
-side, 1,016 s for `make ci`. On 2 cores the same run is about 59 minutes by a longest-first
-packing of the CPU times in `dv/tests/top_times.txt`, a calculation that was not run.
+The `.ci/run` of this release, from a clean clone with an empty HOME on the 8-core machine,
+took 21 min 34 s: lint 15 s, elab 18 s, top-level build 59 s, top-level tests 846 s (91 passed,
+6 known failures skipped), unit tests 949 s and mutants 330 s side by side, 1,294 s for
+`make ci`. Two regression simulations left over from `make regress` ran beside it for its first
+minute. The unit tests followed by the mutants set the total, and the run misses the 20-minute
+aim (Known issues).
 
 `scripts/run_top_tests.sh` starts the longest top-level tests first, by the CPU times in
 `dv/tests/top_times.txt`, and the tests without a time ahead of them. You can run single tests
@@ -137,6 +138,16 @@ listed, and it asks you to remove a listed test from the list once it passes. `m
 runs `dv/tests/regress.txt` and the known-failing tests of `dv/tests/top_tests.txt`, and its
 summary gives the date, the commit, the verdict, CPU time and cycles of every test, and the
 known and new failures.
+
+`make regress` starts its shortest tests first (`ORDER=shortest` of
+`scripts/run_top_tests.sh`), so that a run stopped early has finished as many tests as it could.
+
+The last `make regress` ran on a copy of an earlier tree (commit efc571d, 2026-12-21), with two
+jobs at low priority beside the development work, and was stopped after 3 h 7 min to free the
+machine for the check run. It then started the longest tests first, so only three had run: pacing_r8_wait_long failed at the metadata log's a_seal_room assertion (fixed
+since, see Known issues), and gc_random_long (28.4 M cycles, 12,595 completions, no error) and
+wear_level_long (6.75 M cycles, no error) were stopped unfinished. The other 164 tests of the
+list did not run on this release.
 
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
@@ -182,8 +193,8 @@ when the read stage of mw_cmd was reworked for the read latency and its line wen
 M45 were written by hand for the GC space rules (the free superblock kept back in the room, the
 fit check and the minimum gain), and unit_gc gained a room case over two free superblocks and a
 case of a gain of exactly the minimum to kill them. No rows have been drawn yet for the rest of
-the RTL added in this release (the space bound, the program cancellation, the power-fail reserve
-and the FORMAT check).
+the RTL added or restructured in this release (Known issues). Rows whose lines moved in this
+release's restructures (M05, M09 to M12, M19) were planted again by hand and are still killed.
 
 | result | rows |
 |---|---|
@@ -206,13 +217,14 @@ measured.
 | map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.08 cycles from an empty cache, 5.95 with dirty victims | `make test` (unit_mapc) |
 | writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,883 cycles per write under reads, 6,916 alone (3,839 and 6,955 with the overlap scan in the context RAM) | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
-| last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 15 cycles | `make test` (pf_r9_full_ring) |
-| the same at 32 dies | 64,000 cycles | 17 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
+| last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 19 cycles | `make test` (pf_r9_full_ring) |
+| the same at 32 dies | 64,000 cycles | 15 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 818 cycles, TRIM cut after 569 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
-| free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%, which the space bound refuses at the small geometry: STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18% OP, fast die times; the run at 512 superblocks and 7% was not run (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
-| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6 and seqappend_r10_mount: 0 wrong units read back, counts matched. pf_meta_last_free (warning and cut while a mount holds in the last erased metadata superblock) and meta_hold_cuts (three cuts in a row, each 4,395 to 6,000 cycles into such a hold) passed before the update hold was narrowed, and their traffic no longer reaches that state (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
-| mount time (plan review R12) | reported | 1,078,178 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 139,457 to 259,137 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, cut_sweep_<n>, cut_repeat_<n>) |
+| free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 28,811 cycles (60 superblocks of 16 pages, 18% OP, fast die times). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
+| array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
+| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_cut and meta_prog_fail_stay (a failed metadata program before the cut) and mount_full_map (map segments up to 1,048,575): 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
+| mount time (plan review R12) | reported | 1,021,899 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 853,849 cycles with map segments 0 and 1,048,531 to 1,048,575 in use; 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
@@ -228,7 +240,7 @@ Other figures:
 | programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued, which fails on a later check) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
 | journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
-| static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, erase counts end at 1 to 4, STAT_GC_VICTIM equal to the victims seen | `make test` (wear_level) |
+| static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, 27 victims predicted by the model and equal to STAT_GC_VICTIM | `make test` (wear_level) |
 | GC unit | 52 victims matched an independent prediction under both policies; in the random phase 1,980 victims, 61,802 relocations, 2,165 failed compares, 16 LOST commits | `make test` (unit_gc) |
 | checkpoint and metadata log | 21 of 21 items, 150 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
 | journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 95 times with copy bursts open | `make test` (unit_jrnl) |
@@ -245,19 +257,22 @@ Synthesis with the OpenROAD flow on IHP SG13G2 (`syn/config.mk`, `syn/constraint
 period 15.625 ns, every port with a maximum delay of 30% of the period and a minimum of 0, slow
 corner (1.08 V, 125 °C), after synthesis only. Every RAM wrapper above 4,096 bits maps to
 SG13G2 SRAM macros. Each row was run on the unit's RTL of the day. The rows of mw_cmd, mw_alloc,
-mw_jrnl and mw_die were run on their branches of this release before the merge, and the small
-fix made at the merge to mw_alloc's host floor was not synthesized.
+mw_gc, mw_jrnl, mw_jrnl_mount, mw_mapc and mw_die were run on their branches of this release
+before the merge. The metadata stream's shrink after a failed metadata program, merged into
+mw_alloc's stream contexts afterwards, was not synthesized. In every flat run about half of the
+cells are buffers that synthesis adds to high-fanout enables and read selects before placement.
 
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
 | mw_cmd | 102,843, of them 57,392 buffers (46,387 with the overlap scan in the context RAM, 145,903 before the context RAM) | 4 | +1.13 ns, none failing (+3.08 ns with the scan in the context RAM) | `axi_rsp_i` to `lookup_valid_o` (43 levels), register to register +2.85 ns | `make synth UNIT=mw_cmd` |
-| mw_alloc | 127,444 (125,111 before this release) | 7 | +1.25 ns, none failing | `cfg_i` to `wr_unit_ready_o` | `make synth UNIT=mw_alloc` |
+| mw_alloc | 96,385, of them about 53,500 buffers (126,356 on this release's starting tree) | 7 | +1.43 ns, none failing | register to register +5.90 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 144,013 (177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing | `u_lost` to `rd_req_o`, register to register +2.36 ns | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 149,132 (183,150 on the same tree before the journal's shared beat buffer) | 4 | -1.67 ns, 180 failing endpoints | the erase engine's finish slot through the format's superblock state to `set_o` (73 levels), then `cfg_i` to `mount_axi_req_o` (-1.66 ns) and `pf_unit_index_i` to `pf_unit_o` (-1.03 ns). Register to register -0.66 ns, all 150 such endpoints in the mount scan behind its found FIFO's read mux | `make synth UNIT=mw_jrnl` |
+| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 161,064 (149,132 on an earlier tree) | 4 | -1.59 ns, 171 failing endpoints, all in the mount scan | `cfg_i` to the mount scan's FIFO count (25 levels). `set_o` +1.03 ns and `pf_unit_o` +4.15 ns after the erase engine's answer was registered and the power-fail unit fields were precomputed. Register to register +2.31 ns | `make synth UNIT=mw_jrnl` |
+| mw_jrnl_mount (the mount alone, inside mw_jrnl) | 106,842 | 0 | +0.78 ns, none failing | `cfg_i` +3.21 ns and `axi_req_o` +1.12 ns by `report_checks` on the netlist | `make synth UNIT=mw_jrnl_mount` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
-| mw_mapc | 79,747 | 9 | +1.90 ns, none failing | tag RAM to the statistics output, register to register +3.13 ns | `make synth UNIT=mw_mapc` |
+| mw_mapc | 74,790, of them 43,086 buffers (79,747 with 45,436 buffers before the write-back halves and the MSHR line read moved to one read port each) | 9 | +1.76 ns, none failing | tag RAM to the statistics output (22 levels), register to register +3.15 ns | `make synth UNIT=mw_mapc` |
 | mw_die | 308,278 (351,048 before the program queue RAM, 370,354 before this release) | 17 | +2.13 ns, none failing | `host_push_q` to `par_rd_req_ready_o`, 43 levels, register to register +2.55 ns | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
 | mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
@@ -269,13 +284,13 @@ mw_jrnl took 85,533 cells (97,524 before), of which the mount took 55,304, with 
 failing endpoint. In the flat run 83,187 of the cells are buffers that synthesis adds to
 high-fanout nets, about half of them behind the mount's flop FIFOs and scan ring.
 
-The whole mw_top was synthesized six times: twice on the host path before GC, recovery and
+The whole mw_top was synthesized seven times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
 checkpoint, the power-fail flush and the reconstruction of closed rows, once with mount and
-the failure policy added, and once after mw_die's restructure and the first timing fixes of
-mw_jrnl, mw_alloc and mw_mapc. The m_axi port slice, the registered queue heads of the journal
-replay and the last mw_mapc and mw_jrnl fixes came after the last run and are measured per unit
-above, not yet at the top:
+the failure policy added, once after mw_die's restructure and the first timing fixes of
+mw_jrnl, mw_alloc and mw_mapc, and once on this release's starting tree (the GC space rules,
+before the area work of the unit rows above). The area work of this release is measured per
+unit above, not yet at the top:
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
@@ -285,6 +300,7 @@ above, not yet at the top:
 | with GC and recovery, flat | 1,214,952 | 66 | 30.09 mm² | -20.68 ns, 53,468 failing endpoints: the checkpoint copy pick of mw_jrnl_ckpt through the allocator's intake (45 levels, about 6,800 endpoints), then paths inside mw_die (-14.17 ns, 32,796 endpoints), mw_cmd's descriptor RAM to its read and write stages (-4.86 ns), mw_gc (-5.69 ns, fixed since), mw_par_recon to mw_die (-3.60 ns) and mw_mapc's word stage (-3.01 ns) | `make synth` |
 | with mount and the failure policy, flat | 1,426,229 | 67 | 33.72 mm² | -18.77 ns, 53,775 failing endpoints: the journal replay's record queue to its write pointer output (61 levels, about 3,500 endpoints), the m_axi port paths (-17.40 ns from `m_axi_rsp_i` into the descriptor fetch, -16.26 ns to `m_axi_req_o`), the mount scan (-13.73 ns), mount reads into the die queues (-6.1 ns), mw_die's channels (-8.52 ns) and the allocator's requeue queue (-5.86 ns) | `make synth` |
 | after mw_die's restructure and the first mw_jrnl, mw_alloc and mw_mapc fixes, flat | 1,209,723 | 83 | 32.41 mm² | -16.30 ns, 9,068 failing endpoints: mw_mapc's write-back pointer to `m_axi_req_o` (-16.30 ns), and register to register the journal replay's join queue to its write pointer output (-14.79 ns, 57 levels) | `make synth` |
+| this release's starting tree, flat | 1,295,765, of which 717,190 buffers | 83 | 32.94 mm² | -8.01 ns (-25.36 ns before the flow's buffering of high-fanout nets), 23,335 failing endpoints, worst register to register from the allocator's requeue queue count to the program slots' busy flags (22 levels), a queue this release removed; hold -0.71 ns before placement | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
@@ -294,24 +310,25 @@ mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice w
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- A format check of the metadata range against the mount's limit. A mount ends with MOUNT_ERROR when the range can hold 2^23 units or more (more than 16 metadata superblocks at full geometry), because journal sequences that far apart no longer order in 32 bits, but format accepts such a range. The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch (8 GiB at full geometry with eight metadata superblocks), and the mount zeroes as many of them as the journal it finds spans.
-- Going on in the same metadata superblock after a failed metadata program, and journaling that retirement at once. Each failure costs the rest of its metadata superblock, and the retirement stays volatile until the next checkpoint copies the bad-block table (meta_fail, prog_fail).
-- Mutant rows for the space bound, the program cancellation, the power-fail reserve and the FORMAT check (Mutation tests).
+- FORMAT checks of two limits that are specified but checked only later or not at all. A mount ends with MOUNT_ERROR when the metadata range holds 2^23 units or more (more than 16 metadata superblocks at full geometry), because journal sequences that far apart no longer order in 32 bits. In a metadata range of more than 33 superblocks the log's list of sealed groups can fill, and the format-size guarantee then holds only while a checkpoint round needs at most 31 superblocks. The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch (8 GiB at full geometry with eight metadata superblocks).
+- Mutant rows for the RTL added or restructured in this release, apart from the GC space rules (M43 to M45): the space bound, the program cancellation, the power-fail reserve, the FORMAT check, the metadata stream's shrink, the recovery directory, the journal's shared beat buffer, the die scheduler's program queue RAM, mw_cmd's context RAM and overlap lanes, the allocator's requeue from the program slot and the map cache's write-back RAMs (Mutation tests).
 
 Targets missed or not shown:
 
-- The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (512 superblocks at 7%, die times scaled to one unit per 164 cycles over four dies), was not run, because its fill alone takes about 48 M cycles, and gc_copy_rate_32 (32 dies, unscaled) stopped partway at about one unit per 400 cycles. Both are in `make regress`.
-- Standard cells (400,000 for the whole mw_top). The last flat run of `make synth`, on an earlier tree, read 1,209,723 cells. A run started on this release's starting tree was stopped after 2 h 45 min in ABC without a result. mw_die alone takes 351,048, of which about 195,000 are buffers that synthesis adds to the enables and read selects of its wide flop arrays. Its read payloads sit in SRAM, and every other structure of a channel holds less than 4,096 bits, so the RAM wrappers would still map it to flops. mw_gc reads 144,013. Its largest parts are the cost-benefit scan, which divides and multiplies for four entries a cycle, and the multipliers of the pacing limit and the room.
-- Timing at 64 MHz (see Synthesis): the flat mw_top misses (-16.30 ns on its last run, on an earlier tree), and mw_jrnl misses by 1.67 ns, on 30 port paths (`set_o`, `mount_axi_req_o` and `pf_unit_o`) and on 150 register paths inside the mount scan (-0.66 ns). Hold slack is negative before placement at the SRAM macros.
+- Standard cells (400,000 for the whole mw_top). The flat `make synth` of this release's starting tree read 1,295,765 cells and 83 macros (32.94 mm²), of which 717,190 are buffers (`sg13g2_buf_1` to `buf_8`) that synthesis adds to high-fanout enables and read selects before placement. This release cut the units on their branches (Synthesis): mw_die 351,048 to 308,278, mw_cmd 145,903 to 102,843 (46,387 before the overlap check went back to eight range-table entries a cycle in flops), mw_alloc 126,356 to 96,385, mw_gc 177,501 to 144,013, mw_mapc 79,747 to 74,790 and mw_jrnl 183,150 to 161,064. The top was not synthesized again after the merge. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Timing at 64 MHz (see Synthesis): the flat mw_top of this release's starting tree reads -8.01 ns with 23,335 failing endpoints, worst in the allocator's requeue queue that this release removed. The merged tree was not synthesized as a whole. mw_jrnl misses by 1.59 ns on 171 endpoints, all in the mount scan (`cfg_i` to its FIFO count), while mw_jrnl_mount synthesized alone meets timing. Hold slack is negative before placement at the SRAM macros.
+- CI time (20 minutes on 8 cores): the check run of this release took 21 min 34 s, of which `make ci` 1,294 s. The unit tests (949 s, 15 testbenches, one per two cores at low priority) and the mutants after them (330 s) are the longest lane.
+- The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
+- The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
 
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
-- Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random (the target above), pacing_r8_wait_long and gc_copy_rate_32 (not run to the end), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error), gc_reserve_one (reaches its cycle limit with commands in flight after the host floor went in, not traced).
-- Tests not yet fitted to the space bound: gc_greedy_order (its third shaped victim is never chosen), gc_lost_case5 and gc_retiring_first (at the raised OP_PCT the fill never brings the free count to GC_START, so GC never starts), gc_random (reads past the capacity that its mode change leaves).
-- wear_level: the reference model reports a policy victim whose gain is below MIN_GAIN and a victim that differs from its prediction. Not traced to the model or the RTL.
-- Recovery: pf_meta_last_free and meta_hold_cuts. Since the update hold counts only the superblocks that the metadata stream may use, their traffic no longer brings the stream to its last erased superblock, so no mount restarts there and the hold is not exercised at the top level. The unit testbench of the mount covers the hold and the reuse of the newest superblock.
-- Failures: meta_fail, whose metadata superblocks have one die each, so that every failed two-plane metadata program retires a whole superblock. The range of four keeps no spare superblock for such failures, which the specification asks for, and a trial with two dies per metadata superblock also stopped (not traced). prog_fail_queued (see `dv/tests/known_failing.txt`).
+- Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error, not run again).
+- Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the mount before had restarted the metadata stream in the only erased metadata superblock, the one before the oldest in use, so flushed writes are lost. This is data loss after a cut and the most serious open fault.
+- Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
+- Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out. prog_fail_queued is not a hang but too slow for its limit: writes complete at about 13 per 300,000 cycles while GC copies nearly full victims in an 8-superblock partition.
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
+- mount_directory: every directory check passes, but during the mount's collection the reference model expects a CLOSED superblock as the victim, because it does not know which superblocks the mount closed as RETIRING and has no rule for that collection.
 
 Weaknesses found by review, probes or runs:
 
@@ -321,8 +338,8 @@ Weaknesses found by review, probes or runs:
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
 - Mount: a mount that finds the oldest metadata superblock right after the newest ends with MOUNT_ERROR, unless the newest holds only checkpoint copies of an unfinished hold. With the restart superblock kept erased this is left only for a cut that partly erases a metadata superblock of several members while the log reclaims at the end of a hold. No test forces that case. A mount that restarts in the last erased superblock holds READY low for one more checkpoint round. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) was not run.
-- model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts.
-- The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, which was not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
+- model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
+- The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, and did not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
 - After a failed metadata program the rest of its row keeps its layout. The die scheduler cancels that row's programs to the failed block, which holds only while the failure is one of the last two of its die, and the row's parity page covers units that never reached flash. While the open sequencer waits to append the SB_BAD record of a metadata block it opens no data superblock.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
 - In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced, and possibly the fault seen in meta_fail.
