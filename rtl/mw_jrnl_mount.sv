@@ -132,6 +132,13 @@ module mw_jrnl_mount
     return (sb == last) ? first : sb + 1'b1;
   endfunction
 
+  // Superblocks from one up to another, that one included and the other not
+  function automatic logic [SbWidth-1:0] ring_count(
+      input logic [SbWidth-1:0] from, input logic [SbWidth-1:0] to, input logic [SbWidth-1:0] first,
+      input logic [SbWidth-1:0] last);
+    return (to >= from) ? to - from : (last - from) + (to - first) + 1'b1;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Configuration figures
   // ---------------------------------------------------------------------------
@@ -276,17 +283,22 @@ module mw_jrnl_mount
       .wptr_o         (load_wptr)
   );
 
-  // Restart in the newest superblock when nothing follows it. That is allowed only
-  // when the newest epoch wrote nothing but checkpoint copies there and did not
-  // finish a round, so older copies and the journal still cover everything.
+  // Cases of a log whose newest superblock is followed by the oldest. Both
+  // leave only checkpoint copies of the newest epoch in Sn, written during a
+  // hold. With some item loaded from an older copy the round in Sn is partial,
+  // so Sn is erased and reused. With every item loaded from Sn the older
+  // superblocks are no longer needed and the stream restarts after Sn.
   logic log_full;
-  logic reuse_ok;
+  logic reuse;
+  logic advance;
   logic tight;
+  logic [SbWidth-1:0] tail_sb;
   logic [SbWidth-1:0] group_count;
   logic [SbWidth-1:0] hold_left_q;
 
   assign log_full = (ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == oldest_sb);
-  assign reuse_ok = epoch_alone && load_stale;
+  assign reuse = log_full && load_stale;
+  assign advance = log_full && !load_stale;
 
   logic erase_start;
   logic erase_done;
@@ -297,23 +309,26 @@ module mw_jrnl_mount
   logic [SbWidth-1:0] erase_left_q;
   logic [SbWidth-1:0] erase_wait_q;
   logic erase_fire;
+  logic erase_paced;
 
-  // Erase from the restart superblock up to the oldest, in ring order
-  assign erase_first = log_full ? newest_sb : ring_next(
+  // Erase from the restart superblock up to the oldest superblock kept, in ring order
+  assign erase_first = reuse ? newest_sb : ring_next(
       newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last
   );
-  assign erase_count = (oldest_sb >= erase_first) ?
-                       oldest_sb - erase_first :
-                       (cfg_i.meta_sb_last - erase_first) + (oldest_sb - cfg_i.meta_sb_first) + 1'b1;
+  assign tail_sb = advance ? newest_sb : oldest_sb;
+  assign erase_count = ring_count(erase_first, tail_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
   // Superblocks in use ahead of the restart, which the log reclaims as one group
-  assign tight = (ring_next(erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == oldest_sb);
-  assign group_count = (erase_first >= oldest_sb) ?
-                       erase_first - oldest_sb :
-                       (cfg_i.meta_sb_last - oldest_sb) + (erase_first - cfg_i.meta_sb_first) + 1'b1;
+  assign tight = (ring_next(erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == tail_sb);
+  assign group_count = ring_count(tail_sb, erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
+
+  // Erase one superblock at a time when the log still holds journal units. A cut
+  // then always leaves the oldest superblocks erased and never a hole in the
+  // journal, which would end a later walk below the oldest label.
+  assign erase_paced = !advance || (erase_wait_q == erase_left_q);
 
   assign erase_sb_o = erase_sb_q;
-  assign erase_valid_o = (step_q == MErase) && (erase_left_q != '0);
+  assign erase_valid_o = (step_q == MErase) && (erase_left_q != '0) && erase_paced;
   assign erase_fire = erase_valid_o && erase_ready_i;
   assign erase_busy = (step_q == MErase);
   assign erase_done = (step_q == MErase) && (erase_left_q == '0) && (erase_wait_q == '0);
@@ -341,6 +356,7 @@ module mw_jrnl_mount
 
   logic search_start;
   logic search_done;
+  logic dir_start_found;
   axi_ax_t dir_ar;
   logic dir_ar_valid;
   logic dir_ar_ready;
@@ -355,7 +371,7 @@ module mw_jrnl_mount
       .search_start_i (search_start),
       .oldest_label_i (oldest_label),
       .search_done_o  (search_done),
-      .start_found_o  (replay_ctx_o.start_found),
+      .start_found_o  (dir_start_found),
       .start_ppa_o    (replay_ctx_o.start_ppa),
       .start_seq_o    (replay_ctx_o.start_seq),
       .start_epoch_o  (replay_ctx_o.start_epoch),
@@ -372,6 +388,10 @@ module mw_jrnl_mount
       .r_ready_o      (dir_r_ready)
   );
 
+  // Replay nothing after a whole round of the hold. Every item then carries the
+  // label at which that hold restarted, no record at or past it is on flash, and
+  // the start unit may lie in a superblock that this mount erased.
+  assign replay_ctx_o.start_found = dir_start_found && !advance;
   assign replay_ctx_o.oldest_label = oldest_label;
   assign replay_ctx_o.newest_epoch = newest_epoch;
   assign replay_ctx_o.write_seq = newest_seq + 1'b1;
@@ -463,7 +483,7 @@ module mw_jrnl_mount
         end
         MLoad: begin
           if (load_done) begin
-            if (load_error || (log_full && !reuse_ok)) begin
+            if (load_error) begin
               fail_q <= 1'b1;
               step_q <= MFinish;
             end else begin
@@ -494,7 +514,7 @@ module mw_jrnl_mount
                                     replay_end_i.write_seq : replay_ctx_o.write_seq) +
                                    WriteSeqWidth'(WriteSeqGap);
             restart_meta_sb_o <= erase_first;
-            restart_tail_sb_o <= oldest_sb;
+            restart_tail_sb_o <= tail_sb;
             step_q <= tight ? MHold : MLive;
           end
         end
@@ -524,7 +544,7 @@ module mw_jrnl_mount
   assign scan_start = (step_q == MClear) && zero_done;
   assign list_start = (step_q == MJournalClear) && zero_done;
   assign load_start = (step_q == MList) && scan_done;
-  assign erase_start = (step_q == MLoad) && load_done && !load_error && !(log_full && !reuse_ok);
+  assign erase_start = (step_q == MLoad) && load_done && !load_error;
   assign search_start = (step_q == MErase) && erase_done;
   assign replay_live_o = (step_q == MLive);
   assign hold_o = (step_q == MHold);

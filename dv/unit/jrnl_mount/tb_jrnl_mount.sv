@@ -771,12 +771,18 @@ module tb_jrnl_mount;
     end
   endfunction
 
-  // Restart superblock: the one after the newest, or the newest when it is reused
+  // Restart superblock: the one after the newest, or the newest when it is reused.
+  // After a whole round of a hold the newest superblock is the only one kept.
   bit reuse_newest;
+  bit advance_past;
 
   function automatic int restart_expected();
     if (reuse_newest) return newest_sb;
     return (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
+  endfunction
+
+  function automatic int tail_expected();
+    return advance_past ? newest_sb : min_sb;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -800,6 +806,23 @@ module tb_jrnl_mount;
       end else begin
         log_gap <= log_gap + 1;
       end
+    end
+  end
+
+  // Count mount erases sent while another one is still open, which a mount that
+  // erases superblocks holding journal units must never do
+  int mount_erases_open;
+  int unpaced_erases;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mount_erases_open = 0;
+    end else begin
+      if (mount_erase_valid && engine_ready) begin
+        if (mount_erases_open != 0) unpaced_erases++;
+        mount_erases_open++;
+      end
+      if (engine_done_valid) mount_erases_open--;
     end
   end
 
@@ -986,7 +1009,7 @@ module tb_jrnl_mount;
       if (restart_epoch != MountEpochWidth'(newest_epoch + 1)) fail("restart epoch");
       if (restart_write_seq != WriteSeqWidth'(ws)) fail("restart write sequence");
       if (int'(restart_meta_sb) != next_sb) fail("metadata stream restart superblock");
-      if (int'(restart_tail_sb) != min_sb) fail("oldest superblock in use");
+      if (int'(restart_tail_sb) != tail_expected()) fail("oldest superblock in use");
     end
   end
 
@@ -1059,7 +1082,7 @@ module tb_jrnl_mount;
     int sb = restart_expected();
     int bbt_sig = flash[best_key[item_name(int'(OobCkptBbt), 0)]].sig;
     bit want[int];
-    while (sb != min_sb) begin
+    while (sb != tail_expected()) begin
       logic [63:0] mask = table_beat(bbt_sig, sb / 2)[64*(sb%2)+:64];
       for (int m = 0; m < MaxMembers; m++) if (member_exists(m) && mask[m]) want[sb * 64 + m] = 1;
       sb = (sb == MetaLast) ? MetaFirst : sb + 1;
@@ -1142,6 +1165,8 @@ module tb_jrnl_mount;
     replay_seen = 0;
     restart_seen = 0;
     reuse_newest = 0;
+    advance_past = 0;
+    unpaced_erases = 0;
     log_erases = 0;
     hold_cycles = 0;
     good_mask.delete();
@@ -1265,10 +1290,17 @@ module tb_jrnl_mount;
   endtask
 
   // Units of a newer epoch in the last erased superblock, written during such
-  // a hold. The mount reuses that superblock only when it holds checkpoint
-  // copies alone and no whole round.
-  task automatic test_reuse(int copies, bit with_journal, bit expect_ok);
+  // a hold. The mount reuses that superblock when it holds checkpoint copies
+  // alone and no whole round, and restarts after it when the round is whole.
+  typedef enum {
+    OutError,
+    OutReuse,
+    OutAdvance
+  } reuse_outcome_e;
+
+  task automatic test_reuse(int copies, bit with_journal, reuse_outcome_e outcome);
     bit ok, ended;
+    bit expect_ok = (outcome != OutError);
     int sb;
     oldest_sb = MetaFirst + $urandom % MetaCount;
     used_sbs = MetaCount - 1;
@@ -1298,7 +1330,11 @@ module tb_jrnl_mount;
     end
     expect_log();
     clear_results();
-    reuse_newest = expect_ok;
+    reuse_newest = (outcome == OutReuse);
+    advance_past = (outcome == OutAdvance);
+
+    // Nothing is replayed after a whole round of the hold
+    if (advance_past) start_found = 0;
     $display("newest superblock %0d with %0d copies of epoch %0d, journal unit %0d", sb, copies, epoch,
              with_journal);
     reset_dut();
@@ -1306,10 +1342,25 @@ module tb_jrnl_mount;
     if (!ended) fail("mount did not end");
     else if (ok != expect_ok) fail($sformatf("mount ended with ok %0d, expected %0d", ok, expect_ok));
     if (!expect_ok) return;
-    if (log_erases != MetaCount - 1)
+    if (outcome == OutReuse && log_erases != MetaCount - 1)
       fail($sformatf("reusing mount held for %0d log erases, expected %0d", log_erases, MetaCount - 1));
+    if (outcome == OutAdvance && (log_erases != 0 || hold_cycles != 0))
+      fail($sformatf("mount after a whole round held for %0d cycles", hold_cycles));
+    if (outcome == OutAdvance && unpaced_erases != 0)
+      fail($sformatf("%0d erases sent before the one ahead had finished", unpaced_erases));
     check_loads();
     check_erases();
+    if (outcome == OutAdvance) check_erase_order();
+  endtask
+
+  // Erased members in ring order from the restart superblock
+  task automatic check_erase_order();
+    int last_distance = 0;
+    foreach (erased[i]) begin
+      int distance = (erased[i] / 64 - restart_expected() + MetaCount) % MetaCount;
+      if (distance < last_distance) fail($sformatf("block %0d erased out of ring order", erased[i] / 64));
+      last_distance = distance;
+    end
   endtask
 
   // Width of the journal key that the span of the intact units needs
@@ -1421,11 +1472,13 @@ module tb_jrnl_mount;
     $display("test tight restart");
     test_tight();
     $display("test reuse of a partial round");
-    test_reuse(1 + $urandom % (items.size() - 1), 0, 1);
+    test_reuse(1 + $urandom % (items.size() - 1), 0, OutReuse);
     $display("test reuse refused, journal unit");
-    test_reuse(2, 1, 0);
-    $display("test reuse refused, whole round");
-    test_reuse(items.size(), 0, 0);
+    test_reuse(2, 1, OutError);
+    $display("test restart after a whole round of the hold");
+    test_reuse(items.size(), 0, OutAdvance);
+    $display("test restart after a whole round, journal unit");
+    test_reuse(items.size(), 1, OutError);
     $display("test limits, key wrap at 2^17");
     test_limits(32'h0001_FFFF);
     $display("test limits, key wrap at 2^32");
