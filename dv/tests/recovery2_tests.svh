@@ -12,6 +12,8 @@ bit              track_running;
 bit              track_meta_free[int];
 int              track_meta_block = -1;
 int unsigned     track_meta_opens;
+int unsigned     track_tag_copies[MaxChannels][1 << DieTagWidth];
+int unsigned     track_copies_done;
 int              track_host_block = -1;
 die_req_t        track_units_hdr[MaxChannels][$];
 int              track_units_left[MaxChannels][$];
@@ -61,6 +63,7 @@ endfunction
 function automatic void track_unit(int c, die_req_t h, die_unit_t u);
   if (h.op != DieProgram) return;
   track_tag_kinds[c][h.tag][int'(u.oob.kind)] = 1'b1;
+  if (u.oob.kind inside {OobCkptMap, OobCkptBitmap, OobCkptSbt, OobCkptPart, OobCkptBbt}) track_tag_copies[c][h.tag]++;
   if (u.oob.kind >= OobJournal && track_epoch_expect >= 0) begin
     track_epoch_units++;
     if (int'(u.oob.epoch) != track_epoch_expect) begin
@@ -75,6 +78,7 @@ function automatic void track_header(int c, die_req_t h);
   int block = int'(h.block);
   track_tag_hdr[c][h.tag] = h;
   track_tag_kinds[c][h.tag] = '0;
+  track_tag_copies[c][h.tag] = 0;
 
   // Follow the metadata superblocks from erase to first program
   if (h.op == DieErase && cut_is_meta(block)) track_meta_free[block] = 1;
@@ -115,6 +119,7 @@ function automatic void track_response(int c, die_rsp_t r);
   die_req_t h = track_tag_hdr[c][r.tag];
   if (h.op != DieProgram) return;
   if (r.status == DieOk && track_tag_kinds[c][r.tag][int'(OobCkptBbt)]) track_bbt_copies++;
+  if (r.status == DieOk) track_copies_done += track_tag_copies[c][r.tag];
   if (r.status == DieOk && track_tag_kinds[c][r.tag][int'(OobJournal)]) begin
     track_journal_done++;
     track_journal_block = int'(h.block);
@@ -201,12 +206,15 @@ endfunction
 
 // Start a mount and return once it has ended or restarted the metadata stream
 // in the last erased superblock, where it holds until the log reclaims
+int unsigned hold_copies_base;
+
 task automatic mount_watch_last(output bit last);
   logic [31:0] status;
   int unsigned opens;
   last = 0;
   mount_start();
   opens = track_meta_opens;
+  hold_copies_base = track_copies_done;
   do begin
     wait_cycles(200);
     regs.rd(RegStatus, status);
@@ -233,10 +241,11 @@ task automatic hold_read_back(int unsigned window, string label, output bit ok);
 endtask
 
 // Traffic until the metadata stream has one erased superblock left ahead, and
-// on for a while, so that its current superblock holds intact units at the cut
+// on for a short while, so that its current superblock holds intact units at
+// the cut but the log has not yet reclaimed the oldest
 task automatic traffic_to_last(int unsigned window);
   longint unsigned start = cycle;
-  int unsigned more = 5_000 + $urandom % 20_000;
+  int unsigned more = 1_000 + $urandom % 4_000;
   fork
     begin
       fork
@@ -251,15 +260,17 @@ task automatic traffic_to_last(int unsigned window);
   tb_note($sformatf("%0d metadata superblocks erased ahead of superblock %0d", meta_free_count(), track_meta_block));
 endtask
 
-// Power fail while the metadata stream writes its last erased superblock, then
-// a cut soon after the flush and a mount. That state is reached only by a mount
-// that restarts the stream there, so the log is driven through cuts and mounts
-// until one does, and the warning comes during its hold.
+// Power fail as the metadata stream writes its last free superblock, with
+// host writes in flight, then a cut soon after the flush and a mount. The log
+// is driven through cuts and mounts until that state is reached. The log keeps
+// the superblock before the oldest in use erased, so traffic must never reach
+// it. The warning then comes when the log is as short of space as it became.
 task automatic test_pf_meta_last_free();
   int unsigned window = 256;
   logic [31:0] head;
   logic [31:0] durable;
   int delay = int'($urandom % 400);
+  int fewest = -1;
   bit seen = 0;
   bit ok;
   tb_cfg_t c = short_log_cfg();
@@ -274,79 +285,162 @@ task automatic test_pf_meta_last_free();
   cut_monitor_start();
   fill_window(window);
   for (int round = 0; round < 4 && !seen; round++) begin
-    traffic_to_last(window);
-    power_cut(-1, $sformatf("round %0d", round));
-    mount_watch_last(seen);
+    longint unsigned start = cycle;
+    fork
+      begin
+        fork
+          cut_traffic(window);
+        join_none
+        while (meta_free_count() != 0 && cycle - start < LastFreeWait) begin
+          if (fewest < 0 || meta_free_count() < fewest) fewest = meta_free_count();
+          @(negedge clk);
+        end
+        if (meta_free_count() == 0) begin
+          seen = 1;
+          tb_error($sformatf("round %0d: the metadata stream opened superblock %0d, the last erased one", round,
+                             track_meta_block));
+          raise_power_fail();
+          regs.rd(RegJrnlHead, head);
+          regs.rd(RegJrnlDurable, durable);
+          if (head != durable) check_power_fail_flush("pf_meta_last_free");
+        end
+        disable fork;
+      end
+    join
     if (seen) break;
-    hold_read_back(window, $sformatf("round %0d", round), ok);
+    tb_note($sformatf("round %0d: %0d metadata superblocks still erased, fewest so far %0d", round,
+                      meta_free_count(), fewest));
+    power_cut(-1, $sformatf("round %0d", round));
+    cut_mount_round(window, $sformatf("round %0d", round), ok, 0);
     if (!ok) return;
   end
+
+  // Show that the log came within one superblock of the restart superblock
   if (!seen) begin
-    tb_error("no mount restarted the metadata stream in its last erased superblock");
-    return;
-  end
+    $display("MEASURE pf_meta_last_free: fewest erased metadata superblocks ahead of the stream in traffic %0d",
+             fewest);
+    if (fewest > 2) tb_error($sformatf("the log never ran short: %0d erased superblocks ahead at least", fewest));
 
-  wait_cycles(int'($urandom % 3000));
-  raise_power_fail();
-  regs.rd(RegJrnlHead, head);
-  regs.rd(RegJrnlDurable, durable);
-  tb_note($sformatf("no erased metadata superblock ahead of superblock %0d, JRNL_HEAD %0d, JRNL_DURABLE %0d",
-                    track_meta_block, head, durable));
+    // Raise the warning once the log is as short of space as it came in traffic
+    begin
+      longint unsigned start = cycle;
+      fork
+        begin
+          fork
+            cut_traffic(window);
+          join_none
+          while (meta_free_count() > fewest && cycle - start < LastFreeWait) @(negedge clk);
+          raise_power_fail();
+          disable fork;
+        end
+      join
+    end
+    regs.rd(RegJrnlHead, head);
+    regs.rd(RegJrnlDurable, durable);
+    tb_note($sformatf("warning with %0d erased metadata superblocks ahead of superblock %0d, JRNL_HEAD %0d, JRNL_DURABLE %0d",
+                      meta_free_count(), track_meta_block, head, durable));
 
-  // With every record on flash no power-fail program is due
-  if (head != durable) begin
-    check_power_fail_flush("pf_meta_last_free");
-  end else begin
-    wait_cycles(2000);
-    if (pf_programs != 0) tb_error($sformatf("%0d power-fail programs with no record off flash", pf_programs));
-    $display("MEASURE pf_meta_last_free: every record was on flash at the warning, no power-fail program");
+    // With every record on flash no power-fail program is due
+    if (head != durable) begin
+      check_power_fail_flush("pf_meta_last_free");
+    end else begin
+      wait_cycles(2000);
+      if (pf_programs != 0) tb_error($sformatf("%0d power-fail programs with no record off flash", pf_programs));
+      $display("MEASURE pf_meta_last_free: every record was on flash at the warning, no power-fail program");
+    end
   end
   wait_cycles(delay);
-  mount_irq_armed = 0;
   power_cut(-1, $sformatf("%0d cycles after the power-fail flush", delay));
   cut_mount_round(window, "pf_meta_last_free", ok, 0);
 endtask
 
-// Cuts in a row while a mount holds in the last erased metadata superblock,
-// each before the round that lets the log reclaim. The mount after them must
-// restore every flushed write.
-task automatic test_meta_hold_cuts();
-  int unsigned window = 256;
-  int unsigned held = 0;
-  bit last;
-  bit ok;
+// Four metadata superblocks, of which 61 keeps a single data member. When the
+// stream enters 61 with the updates held, the round spills into 62, and a cut
+// there leaves the mount a single erased superblock, where it restarts and holds.
+function automatic tb_cfg_t hold_cfg();
   tb_cfg_t c = short_log_cfg();
   c.ckpt_rate = 1;
+  c.part_enable = '{1, 1};
+  c.part_first = '{0, 8};
+  c.part_last = '{7, 23};
+  for (int p = 0; p < c.planes; p++) factory_bad[block_key(1, 0, p, 61)] = 1;
+  return c;
+endfunction
+
+// Cuts in a row while mounts hold in the last erased metadata superblock. The
+// first cuts fall with part of the hold's round on flash, the first of them
+// after a power-fail warning. The last falls as soon as the round is whole,
+// before the log erases the oldest superblock. The mount after them must
+// restart without a hold and restore every flushed write.
+task automatic test_meta_hold_cuts();
+  int unsigned window = 256;
+  int unsigned round_size;
+  int unsigned held = 0;
+  bit whole_cut = 0;
+  bit last;
+  bit ok;
+  tb_cfg_t c = hold_cfg();
   strict_rule["write_seq"] = 1;
   strict_rule["journal_slot"] = 1;
   gc_fast_flash();
   cut_mix = '{32, 80, 15, 0, 5};
   track_start();
+  pf_monitor_clear();
   bring_up(c);
   cut_monitor_start();
   fill_window(window);
-  for (int round = 0; round < HoldRounds && held < HoldCuts; round++) begin
+
+  // Take the round from the configuration in use, whose OP_PCT the space bound may have raised
+  round_size = round_items(cfg);
+  tb_note($sformatf("checkpoint round of %0d items", round_size));
+  for (int round = 0; round < HoldRounds && !whole_cut; round++) begin
     traffic_to_last(window);
     power_cut(-1, $sformatf("round %0d", round));
-
-    // Cut each mount that holds, at a seeded point of its hold
     mount_watch_last(last);
-    while (last && held < HoldCuts) begin
-      logic [31:0] status;
-      int at = 500 + int'($urandom % 6000);
-      wait_cycles(at);
-      regs.rd(RegStatus, status);
-      if (!status[StatusMountBusy]) break;
+    while (last && !whole_cut) begin
+      longint unsigned start = cycle;
+      int unsigned target;
       held++;
+      target = (held < HoldCuts) ? 1 + $urandom % (round_size - 1) : round_size;
+
+      // Wait for the copies of the hold to reach the target
+      while (track_copies_done - hold_copies_base < target && cycle - start < CutMountLimit) @(negedge clk);
+      if (track_copies_done - hold_copies_base < target) begin
+        tb_error($sformatf("hold %0d put %0d of %0d copies on flash", held, track_copies_done - hold_copies_base,
+                           target));
+        return;
+      end
+
+      // Raise the warning in the first hold. No record is appended in a hold,
+      // so no power-fail program may follow.
+      if (held == 1) begin
+        logic [31:0] head;
+        logic [31:0] durable;
+        raise_power_fail();
+        regs.rd(RegJrnlHead, head);
+        regs.rd(RegJrnlDurable, durable);
+        if (head != durable) tb_error($sformatf("JRNL_HEAD %0d and JRNL_DURABLE %0d differ in a hold", head, durable));
+        wait_cycles(int'($urandom % 2000));
+        if (pf_programs != 0) tb_error($sformatf("%0d power-fail programs during a hold", pf_programs));
+      end
       mount_irq_armed = 0;
-      power_cut(-1, $sformatf("round %0d, %0d cycles into hold %0d", round, at, held));
+      power_cut(-1, $sformatf("round %0d, hold %0d with %0d of %0d copies on flash", round, held,
+                              track_copies_done - hold_copies_base, round_size));
+
+      // Judge the round by what reached flash, since one program can carry several copies
+      whole_cut = (track_copies_done - hold_copies_base >= round_size);
       mount_watch_last(last);
+
+      // A partial round makes the mount reuse the newest superblock and hold again
+      if (!whole_cut && !last) tb_error($sformatf("the mount after hold %0d did not hold again", held));
     end
+    if (whole_cut && last) tb_error("the mount after a whole round of the hold held again");
     hold_read_back(window, $sformatf("round %0d", round), ok);
     if (!ok) return;
   end
-  if (held < HoldCuts) tb_error($sformatf("only %0d cuts fell into a hold, %0d wanted", held, HoldCuts));
-  $display("MEASURE meta_hold_cuts: %0d cuts in a row during holds, every round read back", held);
+  if (!whole_cut) tb_error($sformatf("only %0d cuts fell into a hold, %0d wanted", held, HoldCuts));
+  $display("MEASURE meta_hold_cuts: %0d cuts in a row during holds, the last with the round whole, every round read back",
+           held);
 endtask
 
 // Power fail while erases of a victim are still queued: no erase header may
