@@ -289,6 +289,7 @@ module mw_jrnl_mount
   // so Sn is erased and reused. With every item loaded from Sn the older
   // superblocks are no longer needed and the stream restarts after Sn.
   logic log_full;
+  logic round_whole;
   logic reuse;
   logic advance;
   logic tight;
@@ -297,8 +298,9 @@ module mw_jrnl_mount
   logic [SbWidth-1:0] hold_left_q;
 
   assign log_full = (ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == oldest_sb);
+  assign round_whole = epoch_alone && !load_stale;
   assign reuse = log_full && load_stale;
-  assign advance = log_full && !load_stale;
+  assign advance = log_full && round_whole;
 
   logic erase_start;
   logic erase_done;
@@ -388,10 +390,11 @@ module mw_jrnl_mount
       .r_ready_o      (dir_r_ready)
   );
 
-  // Replay nothing after a whole round of the hold. Every item then carries the
-  // label at which that hold restarted, no record at or past it is on flash, and
-  // the start unit may lie in a superblock that this mount erased.
-  assign replay_ctx_o.start_found = dir_start_found && !advance;
+  // Replay nothing when every item comes from the newest epoch and that epoch has
+  // no journal unit. Its durable pointer never moved, so every label is the G of
+  // its restart. The start unit may lie in a superblock that this mount erased or
+  // on a member that a cut tore.
+  assign replay_ctx_o.start_found = dir_start_found && !round_whole;
   assign replay_ctx_o.oldest_label = oldest_label;
   assign replay_ctx_o.newest_epoch = newest_epoch;
   assign replay_ctx_o.write_seq = newest_seq + 1'b1;

@@ -1292,10 +1292,14 @@ module tb_jrnl_mount;
   // Units of a newer epoch in the last erased superblock, written during such
   // a hold. The mount reuses that superblock when it holds checkpoint copies
   // alone and no whole round, and restarts after it when the round is whole.
+  // With an erased superblock left after a whole round, as after a cut in the
+  // log's erases at the end of the hold, the mount restarts there as usual but
+  // replays nothing.
   typedef enum {
     OutError,
     OutReuse,
-    OutAdvance
+    OutAdvance,
+    OutSkip
   } reuse_outcome_e;
 
   task automatic test_reuse(int copies, bit with_journal, reuse_outcome_e outcome);
@@ -1303,7 +1307,7 @@ module tb_jrnl_mount;
     bit expect_ok = (outcome != OutError);
     int sb;
     oldest_sb = MetaFirst + $urandom % MetaCount;
-    used_sbs = MetaCount - 1;
+    used_sbs = (outcome == OutSkip) ? MetaCount - 2 : MetaCount - 1;
     fill_end = 100 + $urandom % 100;
     build_items();
     build_log(-1, 0);
@@ -1334,7 +1338,7 @@ module tb_jrnl_mount;
     advance_past = (outcome == OutAdvance);
 
     // Nothing is replayed after a whole round of the hold
-    if (advance_past) start_found = 0;
+    if (outcome inside {OutAdvance, OutSkip}) start_found = 0;
     $display("newest superblock %0d with %0d copies of epoch %0d, journal unit %0d", sb, copies, epoch,
              with_journal);
     reset_dut();
@@ -1342,8 +1346,8 @@ module tb_jrnl_mount;
     if (!ended) fail("mount did not end");
     else if (ok != expect_ok) fail($sformatf("mount ended with ok %0d, expected %0d", ok, expect_ok));
     if (!expect_ok) return;
-    if (outcome == OutReuse && log_erases != MetaCount - 1)
-      fail($sformatf("reusing mount held for %0d log erases, expected %0d", log_erases, MetaCount - 1));
+    if (outcome inside {OutReuse, OutSkip} && log_erases != MetaCount - 1)
+      fail($sformatf("mount held for %0d log erases, expected %0d", log_erases, MetaCount - 1));
     if (outcome == OutAdvance && (log_erases != 0 || hold_cycles != 0))
       fail($sformatf("mount after a whole round held for %0d cycles", hold_cycles));
     if (outcome == OutAdvance && unpaced_erases != 0)
@@ -1479,6 +1483,8 @@ module tb_jrnl_mount;
     test_reuse(items.size(), 0, OutAdvance);
     $display("test restart after a whole round, journal unit");
     test_reuse(items.size(), 1, OutError);
+    $display("test whole round with an erased superblock after it");
+    test_reuse(items.size(), 0, OutSkip);
     $display("test limits, key wrap at 2^17");
     test_limits(32'h0001_FFFF);
     $display("test limits, key wrap at 2^32");
