@@ -2416,6 +2416,11 @@ the same state as one whose erase was cut (Recovery rule 10).
 Note that when the dropped erase was for the metadata stream's next superblock,
 the stream has no spare superblock and no power-fail program is sent.
 
+A warning during the hold of a mount (see `Restart in the last erased
+superblock`_) finds every record on flash, because the hold appends none, so
+no power-fail program is sent. The cut that follows is handled like any cut
+during a hold.
+
 Commands that need no further map update can still complete after the warning,
 such as a READ or a FLUSH whose journal units finish programming. A WRITE or
 TRIM completes only when all of its records were appended before the warning.
@@ -3133,12 +3138,15 @@ Steps
    at its DRAM place (see the load table), and a READ that stays uncorrectable
    ends the mount with an error.
 5. **Erase.** Every metadata superblock outside the part of the log still in
-   use is erased, and so is Sn when the mount restarts in it (see `Metadata
-   log after a mount`_).
+   use is erased. After a hold, Sn or the superblocks before Sn are erased
+   as well (see `Restart in the last erased superblock`_).
 6. **Find the start.** The oldest label Jo is the lowest J over all loaded
    items. The journal unit that holds Jo is the one with the highest first
    sequence F in the range Jo − 255 to Jo (not below 0) that has a directory
-   entry. When there is none, nothing is replayed and G is Jo.
+   entry. When there is none, nothing is replayed and G is Jo. Nothing is
+   replayed either when every item was loaded from a copy of the newest
+   epoch and no journal unit of that epoch exists. That epoch never moved
+   JRNL_DURABLE, so every label is the G at which it restarted.
 7. **Replay.** The replay walks the journal from that unit and applies each
    record to the items whose label it is at or past (sequence ≥ J). It stops at
    the first gap. It then reports the end sequence G, the first sequence it did
@@ -3345,42 +3353,56 @@ erases So to Sn in ring order and reuses them.
 Restart in the last erased superblock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When the superblock after the restart superblock is So, a cut before the log
-has erased So would leave the next mount no room. The mount therefore holds
-after the restart. During the hold the checkpoint runs and the log reclaims as
-in normal operation, but no record is appended (the EPOCH record included), no
-open superblock is closed and READY stays low. The restart superblock receives
-checkpoint copies of the newest epoch only. The hold ends once the log has
-erased every superblock from So up to the one before the restart superblock.
-The EPOCH record, the close and READY then follow as after any mount, so the
-hold lengthens the mount by one checkpoint round and the erases of the group.
+When So follows the restart superblock, a cut before the log has erased So
+would leave the next mount no room. The mount therefore holds after the
+restart. During the hold the checkpoint runs and the log reclaims as in normal
+operation, but no record is appended (the EPOCH record included), no open
+superblock is closed and READY stays low. The restart superblock receives only
+checkpoint copies of the new epoch, all labelled G. The hold ends once the log
+has erased every superblock from So up to the one before the restart
+superblock, one at a time in ring order. The EPOCH record, the close and READY
+then follow as after any mount, so the hold lengthens the mount by one
+checkpoint round and the erases.
 
-A cut during the hold leaves Sn followed by So. The next mount then restarts in
-Sn itself, when both of these hold:
+A cut during the hold leaves So right after Sn. The next mount accepts this
+only when Sn holds no unit of an older epoch than the newest one and no journal
+unit of the newest epoch exists. Otherwise it ends with MOUNT_ERROR, which the
+log never causes, because the stream writes the restart superblock only during
+a hold. The mount then goes on according to the copies in Sn.
 
-* Sn holds no unit of an older epoch than the newest one, and no journal unit
-  of the newest epoch exists;
-* at least one item was loaded from a copy of an older epoch, so no whole round
-  of the newest epoch is on flash.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
-No record was appended and nothing was erased since the hold began, so the
-older copies and the journal in So up to the superblock before Sn describe the
-same state as the copies in Sn. The mount loads as usual, erases Sn, restarts
-in it and holds again. Each further cut during a hold repeats this, so any
-number of cuts in a row leaves the array mountable, and each cut costs only the
-copies that its hold had written.
+   * - Copies of the newest epoch in Sn
+     - Restart
+   * - Part of a round (at least one item is loaded from an older epoch)
+     - The mount erases Sn, restarts in it and holds again.
+   * - A whole round
+     - The mount replays nothing (see `Steps`_) and restarts at G of the hold.
+       It erases every other metadata superblock one at a time in ring order
+       from So, restarts in So with Sn as the oldest superblock in use and does
+       not hold.
 
-A mount that finds So after Sn in any other case ends with MOUNT_ERROR. With
-the restart superblock kept erased this happens only when a cut falls after a
-hold has put a whole round on flash and while the log erases So, and So is a
-superblock of several members that the cut left partly erased.
+Any number of cuts in a row therefore leaves the array mountable with the state
+that the hold started from. No record is appended during a hold, so every mount
+in such a row restores that state, either from the older copies and the journal
+or from the whole round in Sn. A mount erases only what that state no longer
+needs: Sn with a partial round, whose items all have older copies, or the
+superblocks before Sn once Sn holds a whole round. A whole round in Sn makes
+every later mount in the row replay nothing, so the journal in the superblocks
+being erased is never read again. Those superblocks and the ones that the log
+reclaims are erased one at a time from the oldest, so a cut during an erase
+leaves at most that one superblock torn, and the next mount finds one of the
+two cases above or an erased superblock after Sn. Each cut during a hold costs
+only the copies that its hold had written.
 
 Cuts during a mount
 -------------------
 
 Up to the restart, a mount changes flash only by erasing superblocks that hold
-no intact unit, or Sn when it restarts there, whose copies the older ones
-replace. A cut therefore leaves flash as a new mount needs it. After the
+no intact unit, or after a hold the superblocks whose content the state at G
+no longer needs. A cut therefore leaves flash as a new mount needs it. After the
 restart, the units of the new epoch continue the journal at G, and a mount that
 follows a cut walks into them. The copies that the first mount loaded are still
 the newest ones, so a second mount loads the same items and replays the same

@@ -223,7 +223,7 @@ measured.
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 28,811 cycles (60 superblocks of 16 pages, 18% OP, fast die times). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
-| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_cut and meta_prog_fail_stay (a failed metadata program before the cut) and mount_full_map (map segments up to 1,048,575): 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
+| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_cut and meta_prog_fail_stay (a failed metadata program before the cut), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 2 erased metadata superblocks left ahead of the stream in traffic) and meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock, the last as the hold's round became whole): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
 | mount time (plan review R12) | reported | 1,021,899 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 853,849 cycles with map segments 0 and 1,048,531 to 1,048,575 in use; 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
@@ -324,7 +324,6 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error, not run again).
-- Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the mount before had restarted the metadata stream in the only erased metadata superblock, the one before the oldest in use, so flushed writes are lost. This is data loss after a cut and the most serious open fault.
 - Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
 - Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out. prog_fail_queued is not a hang but too slow for its limit: writes complete at about 13 per 300,000 cycles while GC copies nearly full victims in an 8-superblock partition.
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
@@ -336,7 +335,7 @@ Weaknesses found by review, probes or runs:
 - The FORMAT check of the metadata range assumes every metadata block is good and counts no pad units. The test ranges of four superblocks with one good die per channel leave the stream little room beside the restart superblock, and one die per superblock is too little for the log to reclaim under traffic.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
-- Mount: a mount that finds the oldest metadata superblock right after the newest ends with MOUNT_ERROR, unless the newest holds only checkpoint copies of an unfinished hold. With the restart superblock kept erased this is left only for a cut that partly erases a metadata superblock of several members while the log reclaims at the end of a hold. No test forces that case. A mount that restarts in the last erased superblock holds READY low for one more checkpoint round. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
+- Mount: a mount that restarts in the last erased metadata superblock holds READY low for one more checkpoint round and the erases that follow it. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) was not run.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, and did not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
