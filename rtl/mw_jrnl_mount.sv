@@ -283,11 +283,11 @@ module mw_jrnl_mount
       .wptr_o         (load_wptr)
   );
 
-  // Cases of a log whose newest superblock is followed by the oldest. Both
-  // leave only checkpoint copies of the newest epoch in Sn, written during a
-  // hold. With some item loaded from an older copy the round in Sn is partial,
-  // so Sn is erased and reused. With every item loaded from Sn the older
-  // superblocks are no longer needed and the stream restarts after Sn.
+  // A log whose oldest superblock follows the newest was cut during a hold, which
+  // leaves only checkpoint copies of the newest epoch in Sn. With some item loaded
+  // from an older copy the round in Sn is partial, so Sn is erased and reused.
+  // With every item loaded from Sn the older superblocks are no longer needed and
+  // the stream restarts after Sn.
   logic log_full;
   logic round_whole;
   logic reuse;
@@ -324,9 +324,9 @@ module mw_jrnl_mount
   assign tight = (ring_next(erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == tail_sb);
   assign group_count = ring_count(tail_sb, erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
-  // Erase one superblock at a time when the log still holds journal units. A cut
-  // then always leaves the oldest superblocks erased and never a hole in the
-  // journal, which would end a later walk below the oldest label.
+  // Erase one superblock at a time, oldest first, after a whole round of a hold.
+  // A cut then leaves the erased superblocks right after Sn and the ones in use
+  // contiguous, as the log's own reclaims do.
   assign erase_paced = !advance || (erase_wait_q == erase_left_q);
 
   assign erase_sb_o = erase_sb_q;
