@@ -1121,7 +1121,7 @@ have each lost one die:
    journal    = ceil(N / rate)
    K          = ceil((N + journal) / META_UNITS) + 2
    R          = META_SB.LAST - META_SB.FIRST + 1
-   stream     = R - 2 when R >= 5, else R
+   stream     = R - 2 when R >= 5, else R - 1
 
 N is the round size of `Checkpoint`_, taken with the capacities that the enable
 has just computed, and pages follows CELL_MODE. The block refuses FORMAT when
@@ -1146,9 +1146,9 @@ any of these rules is broken:
      - Journal sequences of the range stay within 2^31 of each other, so a
        mount can order them (see `Recovery directory`_).
 
-Because the reserve of the log takes two superblocks from five on, the round
-rule is not monotonic in R. For example K = 4 accepts R = 4, refuses R = 5 and
-accepts R = 6 again.
+The stream gives up one superblock to the restart of a mount in every range,
+and a second one to the power-fail reserve from five on. For example K = 3
+needs R = 4, and K = 4 needs R = 6.
 
 CKPT_RATE 0 gives no credit, so the checkpoint runs only when the log is short
 of space and no register bounds the journal units of a round. The block then
@@ -1170,7 +1170,7 @@ assumes one journal unit per item, the figure of CKPT_RATE 1.
      - 1,280
      - 8
      - 3
-     - 3
+     - 4
    * - Full geometry (8 channels, 4 dies, 2 planes, 2,048 TLC pages, 2,048
        blocks, partitions 0 to 999 and 1,000 to 1,999 at OP_PCT 1)
      - 1,029,933
@@ -2450,6 +2450,11 @@ the same state as one whose erase was cut (Recovery rule 10).
 Note that when the dropped erase was for the metadata stream's next superblock,
 the stream has no spare superblock and no power-fail program is sent.
 
+A warning during the hold of a mount (see `Restart in the last erased
+superblock`_) finds every record on flash, because the hold appends none, so
+no power-fail program is sent. The cut that follows is handled like any cut
+during a hold.
+
 Commands that need no further map update can still complete after the warning,
 such as a READ or a FLUSH whose journal units finish programming. A WRITE or
 TRIM completes only when all of its records were appended before the warning.
@@ -2956,12 +2961,15 @@ The metadata stream writes journal and checkpoint units into the metadata range
 as a circular log. It fills one metadata superblock after another in index
 order, wraps from META_SB.LAST to META_SB.FIRST and skips a superblock with
 fewer good members than it needs. It opens a superblock only after the log has
-erased it, and it waits while the next superblock is the oldest one still in
-use.
+erased it, and it waits while the superblock after the next one is the oldest
+one still in use. The superblock just before the oldest one in use therefore
+stays erased. It is the restart superblock that a mount after a cut needs (see
+`Metadata log after a mount`_), and only such a mount lets the stream write
+there.
 
-With five or more usable superblocks in the range, the log holds back the two
-usable erased superblocks farthest ahead of the stream. A smaller range keeps
-none, because two superblocks are the least the stream can work in. The nearer one is the reserve,
+With five or more usable superblocks in the range, the log also holds back the
+two usable erased superblocks farthest ahead of the stream. A smaller range
+holds none. The nearer one is the reserve,
 which takes the power-fail program when the stream has no spare for it (see
 `Power fail`_). The farther one is the room where the mount after that program
 restarts the stream. The stream waits at the reserve as it waits at the oldest
@@ -2995,7 +3003,7 @@ until every superblock has been erased once since. The checkpoint starts items
 without credit once at most R / 2 (rounded down) erased superblocks are left
 ahead of the one being written, held ones included, so rounds follow each
 other as fast as the copies allow. The stream itself may use R − 2 superblocks
-when the log holds two, and R otherwise. When at most one erased superblock
+when the log holds two, and R − 1 otherwise. When at most one erased superblock
 that the stream may use is left ahead (none, when the stream may use only
 two), the log also holds the update pipeline and the checkpoint starts items
 without credit, so the space left goes to the round that lets the log reclaim.
@@ -3122,7 +3130,7 @@ A mount reads the metadata range, picks the newest intact copy of every
 checkpoint item, loads the items into DRAM and the on-chip tables, replays the
 journal from the oldest label, and restarts the journal in a new mount epoch.
 It writes nothing to flash before the journal restarts, apart from erasing
-metadata superblocks that hold no intact unit.
+metadata superblocks that hold nothing a mount needs.
 
 Starting a mount
 ----------------
@@ -3166,11 +3174,15 @@ Steps
    at its DRAM place (see the load table), and a READ that stays uncorrectable
    ends the mount with an error.
 5. **Erase.** Every metadata superblock outside the part of the log still in
-   use is erased (see `Metadata log after a mount`_).
+   use is erased. After a hold, Sn or the superblocks before Sn are erased
+   as well (see `Restart in the last erased superblock`_).
 6. **Find the start.** The oldest label Jo is the lowest J over all loaded
    items. The journal unit that holds Jo is the one with the highest first
    sequence F in the range Jo − 255 to Jo (not below 0) that has a directory
-   entry. When there is none, nothing is replayed and G is Jo.
+   entry. When there is none, nothing is replayed and G is Jo. Nothing is
+   replayed either when every item was loaded from a copy of the newest
+   epoch and no journal unit of that epoch exists. That epoch never moved
+   JRNL_DURABLE, so every label is the G at which it restarted.
 7. **Replay.** The replay walks the journal from that unit and applies each
    record to the items whose label it is at or past (sequence ≥ J). It stops at
    the first gap. It then reports the end sequence G, the first sequence it did
@@ -3183,7 +3195,9 @@ Steps
    below. The first record appended is an EPOCH record. The replay then closes
    the open superblocks and relocates the valid units of unfinished rows, with
    their records appended as in normal operation.
-9. **Ready.** STATUS.READY rises and IRQ_STATUS.MOUNT_DONE is set.
+9. **Ready.** STATUS.READY rises and IRQ_STATUS.MOUNT_DONE is set. A restart
+   in the last erased superblock first holds (see `Metadata log after a
+   mount`_).
 
 An error in steps 1 to 7 ends the mount at once with STATUS.MOUNT_ERROR,
 IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set and READY low. After it you must
@@ -3364,28 +3378,68 @@ Metadata log after a mount
 The newest superblock Sn is the one that holds the intact metadata unit with
 the highest write sequence, and the oldest superblock So the one that holds
 the intact unit with the lowest. The superblocks from So to Sn in ring order
-are in use. The mount erases the good members of every other metadata
-superblock, marks a member whose erase fails as bad, and restarts the
-metadata stream at the superblock after Sn, with So as the oldest superblock
-in use. The checkpoint round restarts at its first item. Once a whole round
-started after the restart is on flash, every item has a copy with a label at or
-past G and every journal record in So to Sn is below G, so the log erases So to
-Sn in ring order and reuses them. A range with a single free superblock after
-Sn therefore keeps working, provided that superblock holds a round. A mount
-ends with an error when the superblock after Sn is So, because the log then has
-no room to restart.
+are in use. The mount restarts the metadata stream in the superblock after Sn,
+which the log keeps erased in normal operation (see `Metadata log`_). It erases
+the good members of that superblock and of every other one up to So, marks a
+member whose erase fails as bad, and restarts the stream with So as the oldest
+superblock in use. The checkpoint round restarts at its first item. Once a
+whole round started after the restart is on flash, every item has a copy with a
+label at or past G and every journal record in So to Sn is below G, so the log
+erases So to Sn in ring order and reuses them.
 
-Note that a mount that restarts the stream in the only erased superblock, the
-one just before So, leaves this state behind until the log has erased So,
-which takes one checkpoint round. A cut in that time makes the next mount end
-with MOUNT_ERROR, so flushed writes are lost. The mount does not guard against
-this yet, and the limitation is listed among the known issues.
+Restart in the last erased superblock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When So follows the restart superblock, a cut before the log has erased So
+would leave the next mount no room. The mount therefore holds after the
+restart. During the hold the checkpoint runs and the log reclaims as in normal
+operation, but no record is appended (the EPOCH record included), no open
+superblock is closed and READY stays low. The restart superblock receives only
+checkpoint copies of the new epoch, all labelled G. The hold ends once the log
+has erased every superblock from So up to the one before the restart
+superblock, one at a time in ring order. The EPOCH record, the close and READY
+then follow as after any mount, so the hold lengthens the mount by one
+checkpoint round and the erases.
+
+A cut during the hold leaves So right after Sn. The next mount accepts this
+only when Sn holds no unit of an older epoch than the newest one and no journal
+unit of the newest epoch exists. Otherwise it ends with MOUNT_ERROR, which the
+log never causes, because the stream writes the restart superblock only during
+a hold. The mount then goes on according to the copies in Sn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Copies of the newest epoch in Sn
+     - Restart
+   * - Part of a round (at least one item is loaded from an older epoch)
+     - The mount erases Sn, restarts in it and holds again.
+   * - A whole round
+     - The mount replays nothing (see `Steps`_) and restarts at G of the hold.
+       It erases every other metadata superblock one at a time in ring order
+       from So, restarts in So with Sn as the oldest superblock in use and does
+       not hold.
+
+Any number of cuts in a row therefore leaves the array mountable with the state
+that the hold started from. No record is appended during a hold, so every mount
+in such a row restores that state, either from the older copies and the journal
+or from the whole round in Sn. A mount erases only what that state no longer
+needs: Sn with a partial round, whose items all have older copies, or the
+superblocks before Sn once Sn holds a whole round. A whole round in Sn makes
+every later mount in the row replay nothing, so the journal in the superblocks
+being erased is never read again. Those superblocks and the ones that the log
+reclaims are erased one at a time from the oldest, so a cut during an erase
+leaves at most that one superblock torn, and the next mount finds one of the
+two cases above or an erased superblock after Sn. Each cut during a hold costs
+only the copies that its hold had written.
 
 Cuts during a mount
 -------------------
 
 Up to the restart, a mount changes flash only by erasing superblocks that hold
-no intact unit, so a cut leaves flash as a new mount needs it. After the
+no intact unit, or after a hold the superblocks whose content the state at G
+no longer needs. A cut therefore leaves flash as a new mount needs it. After the
 restart, the units of the new epoch continue the journal at G, and a mount that
 follows a cut walks into them. The copies that the first mount loaded are still
 the newest ones, so a second mount loads the same items and replays the same
@@ -3558,8 +3612,9 @@ superblock close and row relocation of step 8. The signals below are ports of
        before this pulse.
    * - ``replay_live_o``
      - out
-     - Set once the journal has restarted at G with the EPOCH record queued.
-       The replay may then append records and program units.
+     - Set once the journal has restarted at G with the EPOCH record queued,
+       after the hold of a restart in the last erased superblock. The replay
+       may then append records and program units.
    * - ``replay_done_i``, ``replay_error_i``
      - in
      - One-cycle pulse when the replay has finished. With the error bit the

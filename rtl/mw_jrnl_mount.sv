@@ -23,6 +23,9 @@ module mw_jrnl_mount
     output logic [  WriteSeqWidth-1:0] restart_write_seq_o,
     output logic [        SbWidth-1:0] restart_meta_sb_o,
     output logic [        SbWidth-1:0] restart_tail_sb_o,
+    // Hold after a restart in the last erased superblock until the log reclaims
+    output logic                       hold_o,
+    input  logic                       log_erase_done_i,
 
     // Die reads and DRAM
     output rd_req_t  rd_req_o,
@@ -113,6 +116,7 @@ module mw_jrnl_mount
     MErase,
     MSearch,
     MReplay,
+    MHold,
     MLive,
     MFinish
   } mount_step_e;
@@ -126,6 +130,13 @@ module mw_jrnl_mount
                                                    input logic [SbWidth-1:0] first,
                                                    input logic [SbWidth-1:0] last);
     return (sb == last) ? first : sb + 1'b1;
+  endfunction
+
+  // Superblocks from one up to another, that one included and the other not
+  function automatic logic [SbWidth-1:0] ring_count(
+      input logic [SbWidth-1:0] from, input logic [SbWidth-1:0] to, input logic [SbWidth-1:0] first,
+      input logic [SbWidth-1:0] last);
+    return (to >= from) ? to - from : (last - from) + (to - first) + 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -192,6 +203,7 @@ module mw_jrnl_mount
   logic [MountEpochWidth-1:0] newest_epoch;
   logic [SbWidth-1:0] newest_sb;
   logic [SbWidth-1:0] oldest_sb;
+  logic epoch_alone;
   logic mount_done_valid;
 
   assign mount_done_valid = rd_done_valid_i && (rd_done_i.src == RdSrcMount) &&
@@ -218,6 +230,7 @@ module mw_jrnl_mount
       .newest_epoch_o (newest_epoch),
       .newest_sb_o    (newest_sb),
       .oldest_sb_o    (oldest_sb),
+      .epoch_alone_o  (epoch_alone),
       .jrnl_found_o   (jrnl_found),
       .jrnl_span_o    (jrnl_span)
   );
@@ -226,6 +239,7 @@ module mw_jrnl_mount
   logic load_done;
   logic load_busy;
   logic load_error;
+  logic load_stale;
   logic [JrnlSeqWidth-1:0] oldest_label;
   rd_req_t load_rd;
   logic load_rd_valid;
@@ -249,6 +263,8 @@ module mw_jrnl_mount
       .done_o         (load_done),
       .error_o        (load_error),
       .oldest_label_o (oldest_label),
+      .newest_epoch_i (newest_epoch),
+      .stale_o        (load_stale),
       .rd_req_o       (load_rd),
       .rd_valid_o     (load_rd_valid),
       .rd_ready_i     (rd_ready_i && (step_q == MLoad)),
@@ -267,6 +283,25 @@ module mw_jrnl_mount
       .wptr_o         (load_wptr)
   );
 
+  // A log whose oldest superblock follows the newest was cut during a hold, which
+  // leaves only checkpoint copies of the newest epoch in Sn. With some item loaded
+  // from an older copy the round in Sn is partial, so Sn is erased and reused.
+  // With every item loaded from Sn the older superblocks are no longer needed and
+  // the stream restarts after Sn.
+  logic log_full;
+  logic round_whole;
+  logic reuse;
+  logic advance;
+  logic tight;
+  logic [SbWidth-1:0] tail_sb;
+  logic [SbWidth-1:0] group_count;
+  logic [SbWidth-1:0] hold_left_q;
+
+  assign log_full = (ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == oldest_sb);
+  assign round_whole = epoch_alone && !load_stale;
+  assign reuse = log_full && load_stale;
+  assign advance = log_full && round_whole;
+
   logic erase_start;
   logic erase_done;
   logic erase_busy;
@@ -276,15 +311,26 @@ module mw_jrnl_mount
   logic [SbWidth-1:0] erase_left_q;
   logic [SbWidth-1:0] erase_wait_q;
   logic erase_fire;
+  logic erase_paced;
 
-  // Erase from the superblock after the newest up to the oldest, in ring order
-  assign erase_first = ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
-  assign erase_count = (oldest_sb >= erase_first) ?
-                       oldest_sb - erase_first :
-                       (cfg_i.meta_sb_last - erase_first) + (oldest_sb - cfg_i.meta_sb_first) + 1'b1;
+  // Erase from the restart superblock up to the oldest superblock kept, in ring order
+  assign erase_first = reuse ? newest_sb : ring_next(
+      newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last
+  );
+  assign tail_sb = advance ? newest_sb : oldest_sb;
+  assign erase_count = ring_count(erase_first, tail_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
+
+  // Superblocks in use ahead of the restart, which the log reclaims as one group
+  assign tight = (ring_next(erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == tail_sb);
+  assign group_count = ring_count(tail_sb, erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
+
+  // Erase one superblock at a time, oldest first, after a whole round of a hold.
+  // A cut then leaves the erased superblocks right after Sn and the ones in use
+  // contiguous, as the log's own reclaims do.
+  assign erase_paced = !advance || (erase_wait_q == erase_left_q);
 
   assign erase_sb_o = erase_sb_q;
-  assign erase_valid_o = (step_q == MErase) && (erase_left_q != '0);
+  assign erase_valid_o = (step_q == MErase) && (erase_left_q != '0) && erase_paced;
   assign erase_fire = erase_valid_o && erase_ready_i;
   assign erase_busy = (step_q == MErase);
   assign erase_done = (step_q == MErase) && (erase_left_q == '0) && (erase_wait_q == '0);
@@ -312,6 +358,7 @@ module mw_jrnl_mount
 
   logic search_start;
   logic search_done;
+  logic dir_start_found;
   axi_ax_t dir_ar;
   logic dir_ar_valid;
   logic dir_ar_ready;
@@ -326,7 +373,7 @@ module mw_jrnl_mount
       .search_start_i (search_start),
       .oldest_label_i (oldest_label),
       .search_done_o  (search_done),
-      .start_found_o  (replay_ctx_o.start_found),
+      .start_found_o  (dir_start_found),
       .start_ppa_o    (replay_ctx_o.start_ppa),
       .start_seq_o    (replay_ctx_o.start_seq),
       .start_epoch_o  (replay_ctx_o.start_epoch),
@@ -343,6 +390,11 @@ module mw_jrnl_mount
       .r_ready_o      (dir_r_ready)
   );
 
+  // Replay nothing when every item comes from the newest epoch and that epoch has
+  // no journal unit. Its durable pointer never moved, so every label is the G of
+  // its restart. The start unit may lie in a superblock that this mount erased or
+  // on a member that a cut tore.
+  assign replay_ctx_o.start_found = dir_start_found && !round_whole;
   assign replay_ctx_o.oldest_label = oldest_label;
   assign replay_ctx_o.newest_epoch = newest_epoch;
   assign replay_ctx_o.write_seq = newest_seq + 1'b1;
@@ -351,11 +403,8 @@ module mw_jrnl_mount
   // Step sequencer
   // ---------------------------------------------------------------------------
 
-  logic log_full;
   logic settled;
   logic [SettleWidth-1:0] settle_q;
-
-  assign log_full = (erase_first == oldest_sb);
 
   // Count the settling cycles of the configuration figures
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -417,7 +466,7 @@ module mw_jrnl_mount
         end
         MScan: begin
           if (scan_done) begin
-            if (!scan_found || log_full) begin
+            if (!scan_found || (log_full && !epoch_alone)) begin
               fail_q <= 1'b1;
               step_q <= MFinish;
             end else begin
@@ -468,7 +517,12 @@ module mw_jrnl_mount
                                     replay_end_i.write_seq : replay_ctx_o.write_seq) +
                                    WriteSeqWidth'(WriteSeqGap);
             restart_meta_sb_o <= erase_first;
-            restart_tail_sb_o <= oldest_sb;
+            restart_tail_sb_o <= tail_sb;
+            step_q <= tight ? MHold : MLive;
+          end
+        end
+        MHold: begin
+          if (hold_left_q == '0) begin
             step_q <= MLive;
           end
         end
@@ -489,13 +543,25 @@ module mw_jrnl_mount
 
   assign settled = (settle_q == SettleWidth'(CfgSettle));
   assign zero_start = ((step_q == MWait) && settled && tables_ready_i && !mcfg_run.jrnl_too_long) ||
-                      ((step_q == MScan) && scan_done && scan_found && !log_full);
+                      ((step_q == MScan) && scan_done && scan_found && !(log_full && !epoch_alone));
   assign scan_start = (step_q == MClear) && zero_done;
   assign list_start = (step_q == MJournalClear) && zero_done;
   assign load_start = (step_q == MList) && scan_done;
   assign erase_start = (step_q == MLoad) && load_done && !load_error;
   assign search_start = (step_q == MErase) && erase_done;
   assign replay_live_o = (step_q == MLive);
+  assign hold_o = (step_q == MHold);
+
+  // Count the log's erases of the group after a tight restart
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_left_q <= '0;
+    end else if ((step_q == MReplay) && replay_end_valid_i) begin
+      hold_left_q <= group_count;
+    end else if ((step_q == MHold) && log_erase_done_i && (hold_left_q != '0)) begin
+      hold_left_q <= hold_left_q - 1'b1;
+    end
+  end
   assign busy_o = (step_q != MIdle);
 
   // ---------------------------------------------------------------------------

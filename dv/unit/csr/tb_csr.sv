@@ -602,7 +602,7 @@ module tb_csr;
       range_units = range_sbs * (members - 1) * 4
                     * (g[12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]));
       if (range_units >= 64'd1 << 23) return 0;
-      stream = (range_sbs >= 5) ? range_sbs - 2 : range_sbs;
+      stream = (range_sbs >= 5) ? range_sbs - 2 : range_sbs - 1;
       return stream >= ref_meta_needed(cap);
     endfunction
 

@@ -41,6 +41,8 @@ module tb_jrnl_mount;
   logic [MountEpochWidth-1:0] restart_epoch;
   logic [WriteSeqWidth-1:0] restart_write_seq;
   logic [SbWidth-1:0] restart_meta_sb;
+  logic hold;
+  logic log_erase_done;
   logic [SbWidth-1:0] restart_tail_sb;
   rd_req_t rd_req;
   logic rd_valid;
@@ -129,6 +131,8 @@ module tb_jrnl_mount;
       .restart_write_seq_o    (restart_write_seq),
       .restart_meta_sb_o      (restart_meta_sb),
       .restart_tail_sb_o      (restart_tail_sb),
+      .hold_o                 (hold),
+      .log_erase_done_i       (log_erase_done),
       .rd_req_o               (rd_req),
       .rd_valid_o             (rd_valid),
       .rd_ready_i             (rd_ready),
@@ -767,6 +771,66 @@ module tb_jrnl_mount;
     end
   endfunction
 
+  // Restart superblock: the one after the newest, or the newest when it is reused.
+  // After a whole round of a hold the newest superblock is the only one kept.
+  bit reuse_newest;
+  bit advance_past;
+
+  function automatic int restart_expected();
+    if (reuse_newest) return newest_sb;
+    return (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
+  endfunction
+
+  function automatic int tail_expected();
+    return advance_past ? newest_sb : min_sb;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Log stand-in: erases the group ahead of a tight restart one by one
+  // ---------------------------------------------------------------------------
+
+  int log_erases;
+  int hold_cycles;
+  int log_gap;
+
+  always @(posedge clk) begin
+    log_erase_done <= 1'b0;
+    if (!rst_n) begin
+      log_gap <= 0;
+    end else if (hold) begin
+      hold_cycles++;
+      if (log_gap == 60) begin
+        log_erase_done <= 1'b1;
+        log_erases++;
+        log_gap <= 0;
+      end else begin
+        log_gap <= log_gap + 1;
+      end
+    end
+  end
+
+  // Count mount erases sent while another one is still open, which a mount that
+  // erases superblocks holding journal units must never do
+  int mount_erases_open;
+  int unpaced_erases;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mount_erases_open = 0;
+    end else begin
+      if (mount_erase_valid && engine_ready) begin
+        if (mount_erases_open != 0) unpaced_erases++;
+        mount_erases_open++;
+      end
+      if (engine_done_valid) mount_erases_open--;
+    end
+  end
+
+  // The replay must not go live while the mount holds
+  always @(posedge clk) begin
+    if (rst_n && hold && replay_live) fail("replay live during the hold");
+  end
+
   // ---------------------------------------------------------------------------
   // Replay stand-in: checks the context and the lookups, then ends the walk
   // ---------------------------------------------------------------------------
@@ -839,7 +903,7 @@ module tb_jrnl_mount;
       bit ok = 0;
       foreach (start_keys[i]) if (int'(replay_ctx.start_ppa) == start_keys[i]) ok = 1;
       if (!ok || replay_ctx.start_seq != 32'(start_first)) fail("start unit");
-      if (replay_ctx.start_epoch != MountEpochWidth'(epoch)) fail("start unit epoch");
+      if (replay_ctx.start_epoch != oob_epoch(flash[start_keys[0]].oob)) fail("start unit epoch");
     end
     if (replay_ctx.newest_epoch != MountEpochWidth'(newest_epoch)) fail("newest epoch");
     if (replay_ctx.write_seq != WriteSeqWidth'(newest_seq + 1)) fail("write sequence after the metadata range");
@@ -926,6 +990,8 @@ module tb_jrnl_mount;
     replay_end_valid <= 1'b0;
     wait (restart_seen);
     repeat (5) @(posedge clk);
+    while (hold) @(posedge clk);
+    @(posedge clk);
     if (!replay_live) fail("replay not live after the restart");
     replay_done <= 1'b1;
     @(posedge clk);
@@ -936,14 +1002,14 @@ module tb_jrnl_mount;
     if (rst_n && restart) begin
       int next_sb;
       longint ws;
-      next_sb = (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
+      next_sb = restart_expected();
       ws = ((end_write_seq > newest_seq + 1) ? end_write_seq : newest_seq + 1) + 1024;
       restart_seen = 1;
       if (restart_seq != 32'(end_seq)) fail("restart sequence");
       if (restart_epoch != MountEpochWidth'(newest_epoch + 1)) fail("restart epoch");
       if (restart_write_seq != WriteSeqWidth'(ws)) fail("restart write sequence");
       if (int'(restart_meta_sb) != next_sb) fail("metadata stream restart superblock");
-      if (int'(restart_tail_sb) != min_sb) fail("oldest superblock in use");
+      if (int'(restart_tail_sb) != tail_expected()) fail("oldest superblock in use");
     end
   end
 
@@ -1013,10 +1079,10 @@ module tb_jrnl_mount;
 
   // Every unused metadata superblock erased on the good members of the loaded table
   task automatic check_erases();
-    int sb = (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
+    int sb = restart_expected();
     int bbt_sig = flash[best_key[item_name(int'(OobCkptBbt), 0)]].sig;
     bit want[int];
-    while (sb != min_sb) begin
+    while (sb != tail_expected()) begin
       logic [63:0] mask = table_beat(bbt_sig, sb / 2)[64*(sb%2)+:64];
       for (int m = 0; m < MaxMembers; m++) if (member_exists(m) && mask[m]) want[sb * 64 + m] = 1;
       sb = (sb == MetaLast) ? MetaFirst : sb + 1;
@@ -1098,6 +1164,11 @@ module tb_jrnl_mount;
     scan_reads = 0;
     replay_seen = 0;
     restart_seen = 0;
+    reuse_newest = 0;
+    advance_past = 0;
+    unpaced_erases = 0;
+    log_erases = 0;
+    hold_cycles = 0;
     good_mask.delete();
     for (int b = 0; b < Blocks; b++) begin
       good_mask[b] = '0;
@@ -1192,6 +1263,108 @@ module tb_jrnl_mount;
     reset_dut();
     mount(ok, ended);
     if (!ended || ok) fail("mount of a full log did not end with an error");
+  endtask
+
+  // One erased superblock left: the restart holds until the log has erased the
+  // other superblocks, and the replay goes live only then
+  task automatic test_tight();
+    bit ok, ended;
+    oldest_sb = MetaFirst + $urandom % MetaCount;
+    used_sbs = MetaCount - 1;
+    fill_end = 100 + $urandom % 100;
+    build_items();
+    build_log(-1, 0);
+    expect_log();
+    clear_results();
+    $display("tight restart: %0d superblocks in use from %0d", used_sbs, oldest_sb);
+    reset_dut();
+    mount(ok, ended);
+    if (!ended) fail("tight mount did not end");
+    else if (!ok) fail("tight mount ended with an error");
+    if (!restart_seen) fail("tight mount never restarted");
+    if (log_erases != used_sbs)
+      fail($sformatf("tight mount held for %0d log erases, expected %0d", log_erases, used_sbs));
+    check_loads();
+    check_erases();
+    $display("tight restart held for %0d cycles and %0d log erases", hold_cycles, log_erases);
+  endtask
+
+  // Units of a newer epoch in the last erased superblock, written during such
+  // a hold. The mount reuses that superblock when it holds checkpoint copies
+  // alone and no whole round, and restarts after it when the round is whole.
+  // With an erased superblock left after a whole round, as after a cut in the
+  // log's erases at the end of the hold, the mount restarts there as usual but
+  // replays nothing.
+  typedef enum {
+    OutError,
+    OutReuse,
+    OutAdvance,
+    OutSkip
+  } reuse_outcome_e;
+
+  task automatic test_reuse(int copies, bit with_journal, reuse_outcome_e outcome);
+    bit ok, ended;
+    bit expect_ok = (outcome != OutError);
+    int sb;
+    oldest_sb = MetaFirst + $urandom % MetaCount;
+    used_sbs = (outcome == OutSkip) ? MetaCount - 2 : MetaCount - 1;
+    fill_end = 100 + $urandom % 100;
+    build_items();
+    build_log(-1, 0);
+    sb = MetaFirst + (oldest_sb - MetaFirst + used_sbs) % MetaCount;
+    fill_positions(sb);
+    foreach (positions[p]) flash.delete(positions[p]);
+    epoch = (epoch + 1) % 65536;
+    for (int pos = 0; pos < copies + int'(with_journal); pos++) begin
+      oob_t oob = '0;
+      oob.seq = WriteSeqWidth'(write_seq++);
+      oob.epoch = 8'(epoch);
+      oob.aux[15:8] = 8'(epoch >> 8);
+      oob.word = 32'(journal_head);
+      if (pos == copies) begin
+        oob.kind = OobJournal;
+      end else begin
+        item_t it = items[pos % items.size()];
+        oob.kind = oob_kind_e'(it.kind);
+        oob.index = 20'(it.index);
+      end
+      place(positions[pos], oob, 1'b0);
+      if (pos < copies && items[pos % items.size()].kind inside {OobCkptSbt, OobCkptPart, OobCkptBbt})
+        fill_table_image(flash[positions[pos]].sig, items[pos % items.size()].kind);
+    end
+    expect_log();
+    clear_results();
+    reuse_newest = (outcome == OutReuse);
+    advance_past = (outcome == OutAdvance);
+
+    // Nothing is replayed after a whole round of the hold
+    if (outcome inside {OutAdvance, OutSkip}) start_found = 0;
+    $display("newest superblock %0d with %0d copies of epoch %0d, journal unit %0d", sb, copies, epoch,
+             with_journal);
+    reset_dut();
+    mount(ok, ended);
+    if (!ended) fail("mount did not end");
+    else if (ok != expect_ok) fail($sformatf("mount ended with ok %0d, expected %0d", ok, expect_ok));
+    if (!expect_ok) return;
+    if (outcome inside {OutReuse, OutSkip} && log_erases != MetaCount - 1)
+      fail($sformatf("mount held for %0d log erases, expected %0d", log_erases, MetaCount - 1));
+    if (outcome == OutAdvance && (log_erases != 0 || hold_cycles != 0))
+      fail($sformatf("mount after a whole round held for %0d cycles", hold_cycles));
+    if (outcome == OutAdvance && unpaced_erases != 0)
+      fail($sformatf("%0d erases sent before the one ahead had finished", unpaced_erases));
+    check_loads();
+    check_erases();
+    if (outcome == OutAdvance) check_erase_order();
+  endtask
+
+  // Erased members in ring order from the restart superblock
+  task automatic check_erase_order();
+    int last_distance = 0;
+    foreach (erased[i]) begin
+      int distance = (erased[i] / 64 - restart_expected() + MetaCount) % MetaCount;
+      if (distance < last_distance) fail($sformatf("block %0d erased out of ring order", erased[i] / 64));
+      last_distance = distance;
+    end
   endtask
 
   // Width of the journal key that the span of the intact units needs
@@ -1300,6 +1473,18 @@ module tb_jrnl_mount;
     test_refused();
     $display("test full log");
     test_log_full();
+    $display("test tight restart");
+    test_tight();
+    $display("test reuse of a partial round");
+    test_reuse(1 + $urandom % (items.size() - 1), 0, OutReuse);
+    $display("test reuse refused, journal unit");
+    test_reuse(2, 1, OutError);
+    $display("test restart after a whole round of the hold");
+    test_reuse(items.size(), 0, OutAdvance);
+    $display("test restart after a whole round, journal unit");
+    test_reuse(items.size(), 1, OutError);
+    $display("test whole round with an erased superblock after it");
+    test_reuse(items.size(), 0, OutSkip);
     $display("test limits, key wrap at 2^17");
     test_limits(32'h0001_FFFF);
     $display("test limits, key wrap at 2^32");
