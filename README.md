@@ -324,13 +324,13 @@ at the R beat and read at the R beat and the W beat, so it would need two RAMs. 
 beat queue holds eight 256-bit beats, which would fill eight macros. The replay's close compares
 every entry of its open-superblock list each cycle.
 
-The whole mw_top was synthesized seven times: twice on the host path before GC, recovery and
+The whole mw_top was synthesized eight times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
 checkpoint, the power-fail flush and the reconstruction of closed rows, once with mount and
 the failure policy added, once after mw_die's restructure and the first timing fixes of
-mw_jrnl, mw_alloc and mw_mapc, and once on this release's starting tree (the GC space rules,
-before the area work of the unit rows above). The area work of this release is measured per
-unit above, not yet at the top:
+mw_jrnl, mw_alloc and mw_mapc, once with the GC space rules, and once after the area work of
+mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. The mount and replay queues in RAMs and
+the later mw_die rows of the table above were not synthesized at the top:
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
@@ -340,7 +340,8 @@ unit above, not yet at the top:
 | with GC and recovery, flat | 1,214,952 | 66 | 30.09 mm² | -20.68 ns, 53,468 failing endpoints: the checkpoint copy pick of mw_jrnl_ckpt through the allocator's intake (45 levels, about 6,800 endpoints), then paths inside mw_die (-14.17 ns, 32,796 endpoints), mw_cmd's descriptor RAM to its read and write stages (-4.86 ns), mw_gc (-5.69 ns, fixed since), mw_par_recon to mw_die (-3.60 ns) and mw_mapc's word stage (-3.01 ns) | `make synth` |
 | with mount and the failure policy, flat | 1,426,229 | 67 | 33.72 mm² | -18.77 ns, 53,775 failing endpoints: the journal replay's record queue to its write pointer output (61 levels, about 3,500 endpoints), the m_axi port paths (-17.40 ns from `m_axi_rsp_i` into the descriptor fetch, -16.26 ns to `m_axi_req_o`), the mount scan (-13.73 ns), mount reads into the die queues (-6.1 ns), mw_die's channels (-8.52 ns) and the allocator's requeue queue (-5.86 ns) | `make synth` |
 | after mw_die's restructure and the first mw_jrnl, mw_alloc and mw_mapc fixes, flat | 1,209,723 | 83 | 32.41 mm² | -16.30 ns, 9,068 failing endpoints: mw_mapc's write-back pointer to `m_axi_req_o` (-16.30 ns), and register to register the journal replay's join queue to its write pointer output (-14.79 ns, 57 levels) | `make synth` |
-| this release's starting tree, flat | 1,295,765, of which 717,190 buffers | 83 | 32.94 mm² | -8.01 ns (-25.36 ns before the flow's buffering of high-fanout nets), 23,335 failing endpoints, worst register to register from the allocator's requeue queue count to the program slots' busy flags (22 levels), a queue this release removed; hold -0.71 ns before placement | `make synth` |
+| the tree before the last area work of the units, flat | 1,295,765, of which 717,190 buffers | 83 | 32.94 mm² | -8.01 ns (-25.36 ns before the flow's buffering of high-fanout nets), 23,335 failing endpoints, worst register to register from the allocator's requeue queue count to the program slots' busy flags (22 levels), a queue this release removed; hold -0.71 ns before placement | `make synth` |
+| after the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl (commit a8032a3), flat | 1,117,015 | 90 | 30.65 mm² | -27.25 ns (-32.79 ns before the flow's buffering), 12,405 failing endpoints. The worst path runs from mw_gc's pacing debt compare (`u_gc.u_pace.debt_q`) through the allocator's intake to the program slots' requeue flags (`u_alloc.u_slots.st_requeue_q`), 36 levels, and 31.2 ns of its 42.7 ns arrival are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. Hold -0.71 ns before placement at an SRAM macro | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
@@ -354,8 +355,8 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- Standard cells (400,000 for the whole mw_top). The flat `make synth` of this release's starting tree read 1,295,765 cells and 83 macros (32.94 mm²), of which 717,190 are buffers (`sg13g2_buf_1` to `buf_8`) that synthesis adds to high-fanout enables and read selects before placement. This release cut the units on their branches (Synthesis): mw_die 351,048 to 308,278, mw_cmd 145,903 to 102,843 (46,387 before the overlap check went back to eight range-table entries a cycle in flops), mw_alloc 126,356 to 96,385, mw_gc 177,501 to 144,013, mw_mapc 79,747 to 74,790 mw_jrnl 183,150 to 148,277 and mw_jrnl_replay 96,415 to 43,404. The top was not synthesized again after the merge. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
-- Timing at 64 MHz (see Synthesis): the flat mw_top of this release's starting tree reads -8.01 ns with 23,335 failing endpoints, worst in the allocator's requeue queue that this release removed. The merged tree was not synthesized as a whole. Hold slack is negative before placement at the SRAM macros.
+- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit a8032a3) read 1,117,015 cells and 90 macros (30.65 mm²), against 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds to high-fanout enables and read selects before placement. The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), and mw_die (row above). What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Timing at 64 MHz (see Synthesis): the last flat mw_top reads -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). The worst path goes from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. No placement of the flat top was run, so the figure after the flow's resizing at global placement is not known. The path crosses two units without a register: the pacing hold should leave mw_gc from a flop. Hold slack is negative before placement at the SRAM macros.
 - CI time (20 minutes on 8 cores): the check run of this release took 21 min 34 s, of which `make ci` 1,294 s. The unit tests (949 s, 15 testbenches, one per two cores at low priority) and the mutants after them (330 s) are the longest lane.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
