@@ -400,9 +400,10 @@ module mw_die
   // Channels
   // ---------------------------------------------------------------------------
 
-  logic [Channels-1:0] rd_done_valid;
-  rd_done_t [Channels-1:0] rd_done;
-  logic [Channels-1:0] rd_done_pop;
+  logic [Channels-1:0] runit_grant;
+  logic [Channels-1:0] done_final;
+  die_rd_result_t [Channels-1:0] done_result;
+  die_rd_unit_t [Channels-1:0] done_payload;
   logic [Channels-1:0] prog_done_valid;
   prog_done_t [Channels-1:0] prog_done;
   logic [Channels-1:0] prog_done_pop;
@@ -473,9 +474,10 @@ module mw_die
         .die_runit_i       (die_runit_i[c]),
         .die_runit_valid_i (die_runit_valid_i[c]),
         .die_runit_ready_o (die_runit_ready_o[c]),
-        .rd_done_valid_o   (rd_done_valid[c]),
-        .rd_done_o         (rd_done[c]),
-        .rd_done_pop_i     (rd_done_pop[c]),
+        .runit_grant_i     (runit_grant[c]),
+        .done_final_o      (done_final[c]),
+        .done_result_o     (done_result[c]),
+        .done_payload_o    (done_payload[c]),
         .prog_done_valid_o (prog_done_valid[c]),
         .prog_done_o       (prog_done[c]),
         .prog_done_pop_i   (prog_done_pop[c]),
@@ -496,34 +498,117 @@ module mw_die
   assign pf_ready_o = |pf_ready;
 
   // ---------------------------------------------------------------------------
-  // Completions, one per cycle and port, round-robin over channels
+  // Read completions: the read units of one channel at a time, each looked up
+  // in its channel's payload RAM as it is taken
   // ---------------------------------------------------------------------------
 
-  logic [ChWidth-1:0] rd_done_pick;
+  logic [Channels-1:0] runit_fire;
+  logic [ChWidth-1:0] runit_ch_q;
+  logic runit_hold;
+  logic runit_move;
+  logic runit_next_any;
+  logic [ChWidth-1:0] runit_next;
+  logic result_valid_q;
+  logic [ChWidth-1:0] result_ch_q;
+  die_rd_result_t result_q;
+  rd_done_t result_entry;
+  rd_done_t done_wait_head;
+  logic done_wait_push;
+  logic done_wait_pop;
+  logic done_wait_empty;
+  logic done_wait_full;
+  logic [$clog2(2 + 1)-1:0] unused_done_wait_count;
+
+  assign runit_fire = die_runit_valid_i & die_runit_ready_o;
+
+  // Keep the grant on a channel until it gives the unit it offers
+  assign runit_hold = die_runit_valid_i[runit_ch_q] && (runit_fire == '0);
+  assign runit_move = runit_next_any && !runit_hold;
+
+  mw_die_rr #(
+      .Count(Channels)
+  ) u_runit_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(die_runit_valid_i & ~runit_fire),
+      .advance_i(runit_move),
+      .any_o    (runit_next_any),
+      .pick_o   (runit_next)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      runit_ch_q <= '0;
+    end else if (runit_move) begin
+      runit_ch_q <= runit_next;
+    end
+  end
+
+  // Take a unit only while the wait FIFO is empty, so that it never overflows
+  // when rebuilt units hold the output stage for two cycles
+  always_comb begin
+    runit_grant = '0;
+    runit_grant[runit_ch_q] = done_wait_empty;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (runit_fire != '0) begin
+      result_q    <= done_result[runit_ch_q];
+      result_ch_q <= runit_ch_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= (runit_fire & done_final) != '0;
+    end
+  end
+
+  always_comb begin
+    result_entry = '{
+        src: done_payload[result_ch_q].src,
+        tag: done_payload[result_ch_q].tag,
+        ppa: result_q.ppa,
+        err: result_q.err,
+        oob: result_q.oob,
+        addr: done_payload[result_ch_q].addr
+    };
+  end
+
+  // Park a completion that meets a rebuilt unit or an older parked one
+  assign done_wait_push = result_valid_q && (rebuilt_valid_i || !done_wait_empty);
+  assign done_wait_pop  = !rebuilt_valid_i && !done_wait_empty;
+
+  mw_fifo #(
+      .T    (rd_done_t),
+      .Depth(2)
+  ) u_done_wait (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (done_wait_push),
+      .data_i (result_entry),
+      .pop_i  (done_wait_pop),
+      .data_o (done_wait_head),
+      .empty_o(done_wait_empty),
+      .full_o (done_wait_full),
+      .count_o(unused_done_wait_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Program and erase completions, one per cycle and port, round-robin over
+  // channels
+  // ---------------------------------------------------------------------------
+
   logic [ChWidth-1:0] prog_done_pick;
   logic [ChWidth-1:0] erase_done_pick;
-  logic rd_done_ready;
-  logic rd_done_any;
   logic rd_done_stage_q;
   logic rd_done_rebuilt_q;
   logic rd_done_member;
   logic rd_done_failed;
   logic prog_done_any;
   logic erase_done_any;
-
-  // A rebuilt unit takes the output stage, and the channels wait that cycle
-  assign rd_done_any = rd_done_ready && !rebuilt_valid_i;
-
-  mw_die_rr #(
-      .Count(Channels)
-  ) u_rd_done_rr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(rd_done_valid),
-      .advance_i(rd_done_any),
-      .any_o    (rd_done_ready),
-      .pick_o   (rd_done_pick)
-  );
 
   mw_die_rr #(
       .Count(Channels)
@@ -548,16 +633,21 @@ module mw_die
   );
 
   always_comb begin
-    rd_done_pop = '0;
     prog_done_pop = '0;
     erase_done_pop = '0;
-    rd_done_pop[rd_done_pick] = rd_done_any;
     prog_done_pop[prog_done_pick] = prog_done_any;
     erase_done_pop[erase_done_pick] = erase_done_any;
   end
 
+  // A rebuilt unit takes the output stage, and read completions wait that cycle
   always_ff @(posedge clk_i) begin
-    rd_done_o    <= rebuilt_valid_i ? rebuilt_i : rd_done[rd_done_pick];
+    if (rebuilt_valid_i) begin
+      rd_done_o <= rebuilt_i;
+    end else if (!done_wait_empty) begin
+      rd_done_o <= done_wait_head;
+    end else begin
+      rd_done_o <= result_entry;
+    end
     prog_done_o  <= prog_done[prog_done_pick];
     erase_done_o <= erase_done[erase_done_pick];
   end
@@ -569,7 +659,7 @@ module mw_die
       prog_done_valid_o  <= 1'b0;
       erase_done_valid_o <= 1'b0;
     end else begin
-      rd_done_stage_q    <= rd_done_any || rebuilt_valid_i;
+      rd_done_stage_q    <= rebuilt_valid_i || result_valid_q || !done_wait_empty;
       rd_done_rebuilt_q  <= rebuilt_valid_i;
       prog_done_valid_o  <= prog_done_any;
       erase_done_valid_o <= erase_done_any;
@@ -605,6 +695,9 @@ module mw_die
       a_prog_count,
       !(prog_take && ((prog_i.count == '0) || (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
   `MW_ASSERT(a_slot_one_grant, $onehot0(slot_gnt))
+  `MW_ASSERT(a_one_runit, $onehot0(runit_fire))
+  `MW_ASSERT(a_done_wait_room, !(done_wait_push && done_wait_full && !done_wait_pop))
+  `MW_COVER(c_done_wait, done_wait_push)
   `MW_ASSERT(a_one_queue_write, !(prog_push && erase_push))
   `MW_ASSERT(a_pe_ram_collision, !(pe_we && pe_read_any && (pe_waddr == pe_raddr)))
   `MW_COVER(c_gc_waits_for_host, gc_rd_req_valid_i && gc_rd_hold[gc_rd_req_i.ppa.ch])

@@ -7,7 +7,6 @@ module mw_die_chan
     parameter int unsigned GcReadGroups = 2,
     parameter int unsigned ProgDepth = 4,
     parameter int unsigned MetaDepth = 2,
-    parameter int unsigned DoneDepth = 2,
     localparam int unsigned ProgPtrWidth = $clog2(ProgDepth),
     localparam int unsigned PeIndexWidth = ProgPtrWidth + 1
 ) (
@@ -79,17 +78,18 @@ module mw_die_chan
     input  die_runit_t die_runit_i,
     input  logic       die_runit_valid_i,
     output logic       die_runit_ready_o,
+    input  logic       runit_grant_i,
 
     // Completions towards the shared ports
-    output logic        rd_done_valid_o,
-    output rd_done_t    rd_done_o,
-    input  logic        rd_done_pop_i,
-    output logic        prog_done_valid_o,
-    output prog_done_t  prog_done_o,
-    input  logic        prog_done_pop_i,
-    output logic        erase_done_valid_o,
-    output erase_done_t erase_done_o,
-    input  logic        erase_done_pop_i
+    output logic           done_final_o,
+    output die_rd_result_t done_result_o,
+    output die_rd_unit_t   done_payload_o,
+    output logic           prog_done_valid_o,
+    output prog_done_t     prog_done_o,
+    input  logic           prog_done_pop_i,
+    output logic           erase_done_valid_o,
+    output erase_done_t    erase_done_o,
+    input  logic           erase_done_pop_i
 );
 
   `include "mw_assert.svh"
@@ -126,6 +126,18 @@ module mw_die_chan
     logic [BlockWidth-1:0] block;
   } pe_route_t;
 
+  // First unit of a program without its OOB
+  typedef struct packed {
+    logic [PlaneWidth-1:0] plane;
+    logic [UnitWidth-1:0]  unit;
+    logic [AddrWidth-1:0]  addr;
+  } first_place_t;
+
+  // The OOB of the first unit is the last field of a header. The header
+  // register holds the fields above it, and the OOB sits once per channel in
+  // first_oob_q, shared by the staged program and the header.
+  localparam int unsigned HdrWidth = $bits(die_req_t) - $bits(oob_t);
+
 
 
   // ---------------------------------------------------------------------------
@@ -144,16 +156,14 @@ module mw_die_chan
   logic [Dies-1:0][PlaneWidth-1:0] beat_read_plane;
   logic [AddrWidth-1:0] beat_read_addr;
   logic runit_fire;
-  logic runit_room;
+  logic runit_open;
   logic rsp_fire;
-  logic rsp_hold;
   logic [1:0] rsp_kind;
   logic [DieWidth-1:0] rsp_die;
 
   mw_die_reads #(
       .ReadGroups  (ReadGroups),
-      .GcReadGroups(GcReadGroups),
-      .DoneDepth   (DoneDepth)
+      .GcReadGroups(GcReadGroups)
   ) u_reads (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -180,13 +190,12 @@ module mw_die_chan
       .beat_addr_o     (beat_read_addr),
       .runit_fire_i    (runit_fire),
       .runit_i         (die_runit_i),
-      .runit_room_o    (runit_room),
+      .runit_open_o    (runit_open),
       .rsp_fire_i      (rsp_fire && (rsp_kind == KindRead)),
       .rsp_die_i       (rsp_die),
-      .rsp_hold_o      (rsp_hold),
-      .rd_done_valid_o (rd_done_valid_o),
-      .rd_done_o       (rd_done_o),
-      .rd_done_pop_i   (rd_done_pop_i)
+      .done_final_o    (done_final_o),
+      .done_result_o   (done_result_o),
+      .done_payload_o  (done_payload_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -325,7 +334,10 @@ module mw_die_chan
   die_pe_payload_t stage_payload_q;
   die_pe_payload_t stage_payload;
   pe_entry_t stage_entry;
-  die_unit_t stage_first_q;
+  first_place_t stage_first_q;
+  oob_t first_oob_q;
+  logic first_oob_held;
+  logic pf_load;
   logic [Dies-1:0] stage_request;
   logic stage_any;
   logic [DieWidth-1:0] stage_pick;
@@ -376,8 +388,9 @@ module mw_die_chan
     end
   end
 
+  // Fetch the first unit only while no program header holds first_oob_q
   assign stage_slot_req = stage_valid_q && !stage_ready_q && !stage_fetch_q && !stage_cancel &&
-                          !stage_failed_q;
+                          !stage_failed_q && !first_oob_held;
 
   // The RAM word arrives in the first cycle of the stage and is used straight
   // from the RAM then, so that staging takes no more cycles than with the
@@ -405,7 +418,16 @@ module mw_die_chan
       stage_payload_q <= pe_read_data_i;
     end
     if (slot_data_valid_i && slot_for_stage_q) begin
-      stage_first_q <= slot_data_i;
+      stage_first_q <= '{
+          plane: slot_data_i.plane,
+          unit: slot_data_i.unit,
+          addr: slot_data_i.addr
+      };
+    end
+    if (pf_load) begin
+      first_oob_q <= pf_req_i.first.oob;
+    end else if (slot_data_valid_i && slot_for_stage_q) begin
+      first_oob_q <= slot_data_i.oob;
     end
   end
 
@@ -444,12 +466,12 @@ module mw_die_chan
   // ---------------------------------------------------------------------------
 
   logic hdr_valid_q;
-  die_req_t hdr_q;
+  logic hdr_oob_q;
+  logic [HdrWidth-1:0] hdr_q;
   die_job_t hdr_job_q;
   logic hdr_job_valid_q;
   logic hdr_free;
   logic hdr_fire;
-  logic pf_load;
 
   assign hdr_free = !hdr_valid_q || die_req_ready_i;
   assign hdr_fire = hdr_valid_q && die_req_ready_i;
@@ -489,23 +511,27 @@ module mw_die_chan
     pe_hdr.cell_mode  = stage_entry.cell_mode;
     pe_hdr.tag        = {KindProg, stage_die_q};
     pe_hdr.count      = stage_entry.erase ? '0 : stage_entry.count;
-    pe_hdr.first      = stage_entry.erase ? '0 : stage_first_q;
-    pe_job            = '0;
-    pe_job.read       = 1'b0;
-    pe_job.die        = stage_die_q;
-    pe_job.slot       = ProgSlotWidth'(stage_entry.id);
-    pe_job.count      = stage_entry.count;
+    if (!stage_entry.erase) begin
+      pe_hdr.first.plane = stage_first_q.plane;
+      pe_hdr.first.unit  = stage_first_q.unit;
+      pe_hdr.first.addr  = stage_first_q.addr;
+    end
+    pe_job       = '0;
+    pe_job.read  = 1'b0;
+    pe_job.die   = stage_die_q;
+    pe_job.slot  = ProgSlotWidth'(stage_entry.id);
+    pe_job.count = stage_entry.count;
   end
 
   always_ff @(posedge clk_i) begin
     if (pf_load) begin
-      hdr_q     <= pf_hdr;
+      hdr_q     <= pf_hdr[$bits(die_req_t)-1-:HdrWidth];
       hdr_job_q <= pf_job;
     end else if (read_load) begin
-      hdr_q     <= read_hdr;
+      hdr_q     <= read_hdr[$bits(die_req_t)-1-:HdrWidth];
       hdr_job_q <= read_job;
     end else if (stage_load) begin
-      hdr_q     <= pe_hdr;
+      hdr_q     <= pe_hdr[$bits(die_req_t)-1-:HdrWidth];
       hdr_job_q <= pe_job;
     end
     if (stage_load) begin
@@ -521,10 +547,12 @@ module mw_die_chan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_valid_q     <= 1'b0;
+      hdr_oob_q       <= 1'b0;
       hdr_job_valid_q <= 1'b0;
     end else begin
       if (hdr_free) begin
         hdr_valid_q <= pf_load || read_load || stage_load;
+        hdr_oob_q   <= pf_load || (stage_load && !stage_entry.erase);
       end
       if (pf_load) begin
         hdr_job_valid_q <= (pf_req_i.count > 1);
@@ -536,7 +564,13 @@ module mw_die_chan
     end
   end
 
-  assign die_req_o = hdr_q;
+  // Show the OOB on program headers only, because the next staged program
+  // may fetch its first unit while a READ or ERASE header waits
+  assign first_oob_held = hdr_valid_q && hdr_oob_q;
+
+  logic unused_hdr_oob;
+  assign unused_hdr_oob = ^{read_hdr.first.oob, pf_hdr.first.oob, pe_hdr.first.oob};
+  assign die_req_o = {hdr_q, hdr_oob_q ? first_oob_q : oob_t'('0)};
   assign die_req_valid_o = hdr_valid_q;
 
   // ---------------------------------------------------------------------------
@@ -618,11 +652,15 @@ module mw_die_chan
     end
   end
 
-  // A response also waits for a read unit offered beside it, whose payload
-  // lookup must come first
-  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full && !rsp_hold &&
-                           !die_runit_valid_i && !stage_answer;
-  assign die_runit_ready_o = alive_q && runit_room;
+  // A response waits for a read unit offered beside it, whose payload lookup
+  // must come first
+  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full && !die_runit_valid_i &&
+                           !stage_answer;
+
+  // The shared completion stage takes the read units of one channel at a time.
+  // Ready stays high while no unit is offered, so that it rises after reset as
+  // every ready output does.
+  assign die_runit_ready_o = alive_q && (!die_runit_valid_i || (runit_open && runit_grant_i));
   assign rsp_fire = die_rsp_valid_i && die_rsp_ready_o;
   assign runit_fire = die_runit_valid_i && die_runit_ready_o;
   assign rsp_route = pe_route_q[rsp_die];
@@ -736,13 +774,13 @@ module mw_die_chan
       beats_owed_q <= '0;
     end else begin
       if (hdr_fire) begin
-        tag_busy_q[hdr_q.tag] <= 1'b1;
+        tag_busy_q[die_req_o.tag] <= 1'b1;
       end
       if (rsp_fire) begin
         tag_busy_q[die_rsp_i.tag] <= 1'b0;
       end
       beats_owed_q <= beats_owed_q +
-                      ((hdr_fire && hdr_q.count > 1) ? 8'(hdr_q.count - 1'b1) : 8'd0) -
+                      ((hdr_fire && die_req_o.count > 1) ? 8'(die_req_o.count - 1'b1) : 8'd0) -
                       8'(unit_pop);
     end
   end
@@ -751,7 +789,9 @@ module mw_die_chan
   `MW_ASSERT_HANDSHAKE(a_unit_handshake, die_unit_valid_o, die_unit_ready_i, die_unit_o)
   `MW_ASSERT_HANDSHAKE(a_rsp_handshake, die_rsp_valid_i, die_rsp_ready_o, die_rsp_i)
   `MW_ASSERT_HANDSHAKE(a_runit_handshake, die_runit_valid_i, die_runit_ready_o, die_runit_i)
-  `MW_ASSERT(a_tag_no_reuse, !(hdr_fire && tag_busy_q[hdr_q.tag]))
+  `MW_ASSERT(a_tag_no_reuse, !(hdr_fire && tag_busy_q[die_req_o.tag]))
+  `MW_ASSERT(a_first_oob_free, !(slot_data_valid_i && slot_for_stage_q && first_oob_held))
+  `MW_ASSERT(a_oob_on_programs, die_req_valid_o |-> (hdr_oob_q == (die_req_o.op == DieProgram)))
   `MW_ASSERT(a_rsp_tag_busy, !(rsp_fire && !tag_busy_q[die_rsp_i.tag]))
   `MW_ASSERT(a_pf_after_power_fail, !(pf_load && !pwr_fail_i))
   `MW_ASSERT(a_runit_tag_read,

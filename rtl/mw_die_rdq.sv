@@ -13,33 +13,33 @@ module mw_die_rdq
     input logic [RetryWidth-1:0] retry_max_i,
 
     // Enqueue, one unit per cycle
-    input  logic                         push_i,
-    input  logic                         push_gc_i,
-    input  die_rd_key_t                  push_key_i,
-    input  logic         [UnitWidth-1:0] push_unit_i,
-    input  die_rd_unit_t                 push_payload_i,
-    output logic         [SlotWidth-1:0] push_slot_o,
-    output logic                         full_o,
-    output logic                         gc_full_o,
+    input  logic                        push_i,
+    input  logic                        push_gc_i,
+    input  die_rd_key_t                 push_key_i,
+    input  logic        [UnitWidth-1:0] push_unit_i,
+    input  logic        [AddrWidth-1:0] push_addr_i,
+    output logic        [SlotWidth-1:0] push_slot_o,
+    output logic                        full_o,
+    output logic                        gc_full_o,
 
     // Next READ of this die
-    output logic                                 cand_valid_o,
-    output logic                                 cand_gc_o,
-    output logic         [        SlotWidth-1:0] cand_slot_o,
-    output die_rd_key_t                          cand_key_o,
-    output logic         [UnitsPerPlanePage-1:0] cand_mask_o,
-    output logic         [       RetryWidth-1:0] cand_retry_o,
-    output logic         [        UnitWidth-1:0] cand_first_o,
-    output logic                                 cand_ready_o,
-    output die_rd_unit_t                         cand_payload_o,
-    input  logic                                 pick_i,
+    output logic                                cand_valid_o,
+    output logic                                cand_gc_o,
+    output logic        [        SlotWidth-1:0] cand_slot_o,
+    output die_rd_key_t                         cand_key_o,
+    output logic        [UnitsPerPlanePage-1:0] cand_mask_o,
+    output logic        [       RetryWidth-1:0] cand_retry_o,
+    output logic        [        UnitWidth-1:0] cand_first_o,
+    output logic                                cand_ready_o,
+    output logic        [        AddrWidth-1:0] cand_addr_o,
+    input  logic                                pick_i,
 
-    // Payload of the candidate's first unit from the RAM
-    output logic         fill_req_o,
-    output logic         fill_live_o,
-    input  logic         fill_gnt_i,
-    input  logic         fill_valid_i,
-    input  die_rd_unit_t fill_data_i,
+    // DMA address of the candidate's first unit from the payload RAM
+    output logic                 fill_req_o,
+    output logic                 fill_live_o,
+    input  logic                 fill_gnt_i,
+    input  logic                 fill_valid_i,
+    input  logic [AddrWidth-1:0] fill_addr_i,
 
     // READ at the controller
     output logic        [SlotWidth-1:0] ctx_slot_o,
@@ -257,7 +257,7 @@ module mw_die_rdq
   assign cand_first_o = first_unit(cand_mask_o);
 
   // ---------------------------------------------------------------------------
-  // First-unit payload of the candidate, so that a pick loads its header at
+  // First-unit address of the candidate, so that a pick loads its header at
   // once. A unit pushed into an idle die fills it from the port, any other
   // candidate from the payload RAM.
   // ---------------------------------------------------------------------------
@@ -265,7 +265,7 @@ module mw_die_rdq
   logic first_valid_q;
   logic [SlotWidth-1:0] first_slot_q;
   logic [UnitWidth-1:0] first_unit_q;
-  die_rd_unit_t first_payload_q;
+  logic [AddrWidth-1:0] first_addr_q;
   logic first_current;
   logic fill_pending_q;
   logic [SlotWidth-1:0] fill_slot_q;
@@ -279,7 +279,7 @@ module mw_die_rdq
   assign first_current = cand_valid_o && first_valid_q && (first_slot_q == cand_slot_o) &&
                          (first_unit_q == cand_first_o);
   assign cand_ready_o = first_current;
-  assign cand_payload_o = first_payload_q;
+  assign cand_addr_o = first_addr_q;
   assign fill_live_o = cand_valid_o && !first_current && !fill_pending_q;
 
   // A host unit that opens a group in an idle die without host groups is the
@@ -302,13 +302,13 @@ module mw_die_rdq
       fill_unit_q <= cand_first_o;
     end
     if (push_fill) begin
-      first_slot_q    <= push_slot_o;
-      first_unit_q    <= push_unit_i;
-      first_payload_q <= push_payload_i;
+      first_slot_q <= push_slot_o;
+      first_unit_q <= push_unit_i;
+      first_addr_q <= push_addr_i;
     end else if (fill_arrive) begin
-      first_slot_q    <= fill_slot_q;
-      first_unit_q    <= fill_unit_q;
-      first_payload_q <= fill_data_i;
+      first_slot_q <= fill_slot_q;
+      first_unit_q <= fill_unit_q;
+      first_addr_q <= fill_addr_i;
     end
   end
 
@@ -407,7 +407,7 @@ module mw_die_rdq
   `MW_ASSERT(a_pick_valid, !(pick_i && !cand_ready_o))
   `MW_ASSERT(a_fill_requested, !(fill_gnt_i && !fill_req_o))
   `MW_ASSERT(a_fill_returns, fill_pending_q |-> fill_valid_i)
-  `MW_ASSERT(a_first_payload_known, cand_ready_o |-> !$isunknown(first_payload_q))
+  `MW_ASSERT(a_first_addr_known, cand_ready_o |-> !$isunknown(first_addr_q))
   `MW_COVER(c_fill_from_ram, fill_arrive && !push_fill)
   `MW_COVER(c_fill_stale, fill_gnt_i && !fill_live_o)
   `MW_COVER(c_push_leads, push_i && push_leads)

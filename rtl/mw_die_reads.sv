@@ -3,9 +3,8 @@
 module mw_die_reads
   import mw_pkg::*;
 #(
-    parameter int unsigned ReadGroups = 4,
-    parameter int unsigned GcReadGroups = 2,
-    parameter int unsigned DoneDepth = 2
+    parameter int unsigned ReadGroups   = 4,
+    parameter int unsigned GcReadGroups = 2
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -40,15 +39,14 @@ module mw_die_reads
     // Controller responses of READs
     input  logic                      runit_fire_i,
     input  die_runit_t                runit_i,
-    output logic                      runit_room_o,
+    output logic                      runit_open_o,
     input  logic                      rsp_fire_i,
     input  logic       [DieWidth-1:0] rsp_die_i,
-    output logic                      rsp_hold_o,
 
-    // Completions towards the shared port
-    output logic     rd_done_valid_o,
-    output rd_done_t rd_done_o,
-    input  logic     rd_done_pop_i
+    // Completion of the read unit taken, payload one cycle later
+    output logic           done_final_o,
+    output die_rd_result_t done_result_o,
+    output die_rd_unit_t   done_payload_o
 );
 
   `include "mw_assert.svh"
@@ -62,21 +60,12 @@ module mw_die_reads
   localparam int unsigned ReadSlotWidth = $clog2(ReadSlots);
   localparam int unsigned PayloadDepth = Dies * (2 ** ReadSlotWidth) * UnitsPerPlanePage;
   localparam int unsigned PayloadAddrWidth = $clog2(PayloadDepth);
-  localparam int unsigned DoneCountWidth = $clog2(DoneDepth + 1);
 
   typedef struct packed {
     logic [DieWidth-1:0]      die;
     logic [ReadSlotWidth-1:0] slot;
     logic [UnitWidth-1:0]     unit;
   } payload_addr_t;
-
-  // Read unit waiting for its payload on the way to the completion FIFO
-  typedef struct packed {
-    logic [DieWidth-1:0]  die;
-    logic [UnitWidth-1:0] unit;
-    logic                 err;
-    oob_t                 oob;
-  } runit_entry_t;
 
   // ---------------------------------------------------------------------------
   // Read queues
@@ -101,7 +90,7 @@ module mw_die_reads
   logic [Dies-1:0][RetryWidth-1:0] cand_retry;
   logic [Dies-1:0][UnitWidth-1:0] cand_first;
   logic [Dies-1:0] cand_ready;
-  die_rd_unit_t [Dies-1:0] cand_payload;
+  logic [Dies-1:0][AddrWidth-1:0] cand_addr;
   logic [Dies-1:0] fill_req;
   logic [Dies-1:0] fill_live;
   logic [Dies-1:0] fill_gnt;
@@ -161,39 +150,39 @@ module mw_die_reads
         .HostGroups(ReadGroups),
         .GcGroups  (GcReadGroups)
     ) u_rdq (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .retry_max_i   (retry_max_i),
-        .push_i        (push && (push_req.ppa.die == DieWidth'(d))),
-        .push_gc_i     (push_gc),
-        .push_key_i    (push_key),
-        .push_unit_i   (push_req.ppa.unit),
-        .push_payload_i(payload_wdata),
-        .push_slot_o   (push_slot[d]),
-        .full_o        (rd_full_o[d]),
-        .gc_full_o     (gc_rd_full_o[d]),
-        .cand_valid_o  (cand_valid[d]),
-        .cand_gc_o     (cand_gc[d]),
-        .cand_slot_o   (cand_slot[d]),
-        .cand_key_o    (cand_key[d]),
-        .cand_mask_o   (cand_mask[d]),
-        .cand_retry_o  (cand_retry[d]),
-        .cand_first_o  (cand_first[d]),
-        .cand_ready_o  (cand_ready[d]),
-        .cand_payload_o(cand_payload[d]),
-        .fill_req_o    (fill_req[d]),
-        .fill_live_o   (fill_live[d]),
-        .fill_gnt_i    (fill_gnt[d]),
-        .fill_valid_i  (fill_valid[d]),
-        .fill_data_i   (payload_rdata),
-        .pick_i        (rd_pick[d]),
-        .ctx_slot_o    (ctx_slot[d]),
-        .ctx_key_o     (ctx_key[d]),
-        .busy_o        (rd_busy[d]),
-        .runit_valid_i (rd_runit_valid[d]),
-        .runit_i       (runit_i),
-        .runit_final_o (rd_runit_final[d]),
-        .rsp_valid_i   (rd_rsp_valid[d])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .retry_max_i  (retry_max_i),
+        .push_i       (push && (push_req.ppa.die == DieWidth'(d))),
+        .push_gc_i    (push_gc),
+        .push_key_i   (push_key),
+        .push_unit_i  (push_req.ppa.unit),
+        .push_addr_i  (push_req.addr),
+        .push_slot_o  (push_slot[d]),
+        .full_o       (rd_full_o[d]),
+        .gc_full_o    (gc_rd_full_o[d]),
+        .cand_valid_o (cand_valid[d]),
+        .cand_gc_o    (cand_gc[d]),
+        .cand_slot_o  (cand_slot[d]),
+        .cand_key_o   (cand_key[d]),
+        .cand_mask_o  (cand_mask[d]),
+        .cand_retry_o (cand_retry[d]),
+        .cand_first_o (cand_first[d]),
+        .cand_ready_o (cand_ready[d]),
+        .cand_addr_o  (cand_addr[d]),
+        .fill_req_o   (fill_req[d]),
+        .fill_live_o  (fill_live[d]),
+        .fill_gnt_i   (fill_gnt[d]),
+        .fill_valid_i (fill_valid[d]),
+        .fill_addr_i  (payload_rdata.addr),
+        .pick_i       (rd_pick[d]),
+        .ctx_slot_o   (ctx_slot[d]),
+        .ctx_key_o    (ctx_key[d]),
+        .busy_o       (rd_busy[d]),
+        .runit_valid_i(rd_runit_valid[d]),
+        .runit_i      (runit_i),
+        .runit_final_o(rd_runit_final[d]),
+        .rsp_valid_i  (rd_rsp_valid[d])
     );
 
     assign ctx_plane[d] = ctx_key[d].plane;
@@ -272,20 +261,21 @@ module mw_die_reads
   logic fill_read;
   logic fill_data_q;
   logic [DieWidth-1:0] fill_die_q;
-  logic done_read;
-  logic done_stage_req;
   logic beat_read_req;
   logic beat_read_gnt;
   logic [DieWidth-1:0] beat_read_die;
   logic [UnitWidth-1:0] beat_read_unit;
-  runit_entry_t done_head;
+  logic [1:0] runit_kind;
+  logic [DieWidth-1:0] runit_die;
 
-  assign beat_read_req  = beat_req_i;
-  assign beat_read_die  = beat_die_i;
-  assign beat_read_unit = beat_unit_i;
-  assign beat_gnt_o     = beat_read_gnt;
-  assign beat_addr_o    = payload_rdata.addr;
-  assign beat_plane_o   = ctx_plane;
+  assign {runit_kind, runit_die} = runit_i.tag;
+
+  assign beat_read_req           = beat_req_i;
+  assign beat_read_die           = beat_die_i;
+  assign beat_read_unit          = beat_unit_i;
+  assign beat_gnt_o              = beat_read_gnt;
+  assign beat_addr_o             = payload_rdata.addr;
+  assign beat_plane_o            = ctx_plane;
 
   mw_die_rr #(
       .Count(Dies)
@@ -298,11 +288,13 @@ module mw_die_reads
       .pick_o   (fill_pick)
   );
 
-  // A stale fill request still takes the port for its cycle, but reads nothing
+  // A stale fill request still takes the port for its cycle, but reads nothing.
+  // A read unit is taken only in a cycle without a fill, and looks its payload
+  // up as it is taken.
   assign fill_read = fill_any;
-  assign done_read = done_stage_req && !fill_read;
-  assign beat_read_gnt = beat_read_req && !fill_read && !done_stage_req;
-  assign payload_re = (fill_read && fill_live[fill_pick]) || done_read || beat_read_gnt;
+  assign runit_open_o = !fill_read;
+  assign beat_read_gnt = beat_read_req && !fill_read && !runit_fire_i;
+  assign payload_re = (fill_read && fill_live[fill_pick]) || runit_fire_i || beat_read_gnt;
 
   always_comb begin
     fill_gnt = '0;
@@ -312,8 +304,8 @@ module mw_die_reads
   always_comb begin
     if (fill_read) begin
       payload_raddr = '{die: fill_pick, slot: cand_slot[fill_pick], unit: cand_first[fill_pick]};
-    end else if (done_stage_req) begin
-      payload_raddr = '{die: done_head.die, slot: ctx_slot[done_head.die], unit: done_head.unit};
+    end else if (runit_fire_i) begin
+      payload_raddr = '{die: runit_die, slot: ctx_slot[runit_die], unit: runit_i.unit};
     end else begin
       payload_raddr = '{die: beat_read_die, slot: ctx_slot[beat_read_die], unit: beat_read_unit};
     end
@@ -353,7 +345,7 @@ module mw_die_reads
     read_hdr.count       = ProgUnitCountWidth'($countones(pick_mask));
     read_hdr.first.plane = cand_key[read_pick].plane;
     read_hdr.first.unit  = pick_first;
-    read_hdr.first.addr  = cand_payload[read_pick].addr;
+    read_hdr.first.addr  = cand_addr[read_pick];
     read_job             = '0;
     read_job.read        = 1'b1;
     read_job.die         = read_pick;
@@ -370,13 +362,7 @@ module mw_die_reads
   // Read units and responses routed by die
   // ---------------------------------------------------------------------------
 
-  logic [1:0] runit_kind;
-  logic [DieWidth-1:0] runit_die;
-  logic done_stage_full;
-  logic done_stage_empty;
-  logic done_pending_q;
-
-  assign {runit_kind, runit_die} = runit_i.tag;
+  die_rd_key_t done_key;
 
   // The plane of a read unit is only checked against its die's READ
   logic unused_runit_plane;
@@ -387,98 +373,28 @@ module mw_die_reads
     assign rd_rsp_valid[d]   = rsp_fire_i && (rsp_die_i == DieWidth'(d));
   end
 
-  // A response waits for the read units ahead of it to leave the completion
-  // stage, because it can free the group slot whose payload they still read
-  assign rsp_hold_o   = !done_stage_empty || done_pending_q;
-  assign runit_room_o = !done_stage_full;
-
-  // ---------------------------------------------------------------------------
-  // Read completions: a stage for the payload lookup, then the FIFO
-  // ---------------------------------------------------------------------------
-
-  logic [$clog2(2 + 1)-1:0] unused_stage_count;
-  logic [DoneCountWidth-1:0] rd_done_count;
-  logic rd_done_empty;
-  logic rd_done_full;
-  logic rd_done_push;
-  rd_done_t rd_done_entry;
-  runit_entry_t done_entry;
-  die_rd_key_t done_key;
-
-  assign done_entry = '{
-          die: runit_die,
-          unit: runit_i.unit,
-          err: runit_i.status != DieOk,
-          oob: runit_i.oob
-      };
-
-  mw_fifo #(
-      .T    (runit_entry_t),
-      .Depth(2)
-  ) u_done_stage (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (runit_fire_i && rd_runit_final[runit_die]),
-      .data_i (done_entry),
-      .pop_i  (done_pending_q),
-      .data_o (done_head),
-      .empty_o(done_stage_empty),
-      .full_o (done_stage_full),
-      .count_o(unused_stage_count)
-  );
-
-  // Look a unit up only when the FIFO has room for it. The unit stays at the
-  // head of the stage until its payload returns, which saves a 133-bit
-  // register per channel and costs every other cycle of the lookup.
-  assign done_stage_req = !done_stage_empty && !done_pending_q &&
-                          (rd_done_count < DoneCountWidth'(DoneDepth));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_pending_q <= 1'b0;
-    end else begin
-      done_pending_q <= done_read;
-    end
-  end
-
-  assign done_key = ctx_key[done_head.die];
+  // Hand the final unit to the shared completion stage. Its payload leaves the
+  // RAM in the next cycle. The response of the READ comes later than its last
+  // unit, so the group slot is still held when the RAM is read.
+  assign done_key = ctx_key[runit_die];
+  assign done_final_o = rd_runit_final[runit_die];
+  assign done_payload_o = payload_rdata;
 
   // The READ header already carried oob_only
   logic unused_done_oob_only;
   assign unused_done_oob_only = done_key.oob_only;
-  assign rd_done_push = done_pending_q;
 
   always_comb begin
-    rd_done_entry           = '0;
-    rd_done_entry.src       = payload_rdata.src;
-    rd_done_entry.tag       = payload_rdata.tag;
-    rd_done_entry.ppa.block = done_key.block;
-    rd_done_entry.ppa.page  = done_key.page;
-    rd_done_entry.ppa.ch    = ch_i;
-    rd_done_entry.ppa.die   = done_head.die;
-    rd_done_entry.ppa.plane = done_key.plane;
-    rd_done_entry.ppa.unit  = done_head.unit;
-    rd_done_entry.err       = done_head.err;
-    rd_done_entry.oob       = done_head.oob;
-    rd_done_entry.addr      = payload_rdata.addr;
+    done_result_o           = '0;
+    done_result_o.ppa.block = done_key.block;
+    done_result_o.ppa.page  = done_key.page;
+    done_result_o.ppa.ch    = ch_i;
+    done_result_o.ppa.die   = runit_die;
+    done_result_o.ppa.plane = done_key.plane;
+    done_result_o.ppa.unit  = runit_i.unit;
+    done_result_o.err       = runit_i.status != DieOk;
+    done_result_o.oob       = runit_i.oob;
   end
-
-  mw_fifo #(
-      .T    (rd_done_t),
-      .Depth(DoneDepth)
-  ) u_rd_done (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rd_done_push),
-      .data_i (rd_done_entry),
-      .pop_i  (rd_done_pop_i),
-      .data_o (rd_done_o),
-      .empty_o(rd_done_empty),
-      .full_o (rd_done_full),
-      .count_o(rd_done_count)
-  );
-
-  assign rd_done_valid_o = !rd_done_empty;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -487,13 +403,12 @@ module mw_die_reads
   `MW_ASSERT(a_one_read_per_die, !(read_load && rd_busy[read_pick]))
   `MW_ASSERT(a_read_load_valid, !(read_load && !read_any))
   `MW_ASSERT(a_runit_read, !(runit_fire_i && (runit_kind != KindRead)))
-  `MW_ASSERT(a_rd_done_room, !(rd_done_push && rd_done_full))
+  `MW_ASSERT(a_runit_open, !(runit_fire_i && fill_read))
   `MW_ASSERT(a_payload_collision, !(payload_we && payload_re && (payload_waddr == payload_raddr)))
-  `MW_ASSERT(a_rsp_not_held, !(rsp_fire_i && rsp_hold_o))
   `MW_ASSERT(a_gc_stage_closed, !(gc_rd_push_i && gc_held))
   `MW_COVER(c_gc_held, gc_held)
   `MW_COVER(c_merged_read, read_load && (read_hdr.count > 1))
-  `MW_COVER(c_done_stage_full, done_stage_full)
+  `MW_COVER(c_runit_beside_beat, runit_fire_i && beat_read_req)
   `MW_COVER(c_beat_yields, beat_read_req && !beat_read_gnt)
 
 endmodule

@@ -1190,6 +1190,13 @@ package mw_pkg;
     logic [AddrWidth-1:0]  addr;
   } die_rd_unit_t;
 
+  // Final read unit taken from a channel, before its payload lookup returns
+  typedef struct packed {
+    ppa_t ppa;
+    logic err;
+    oob_t oob;
+  } die_rd_result_t;
+
   // Queued program or erase, the part kept in RAM beside its key
   typedef struct packed {
     logic [OpTagWidth-1:0]         id;  // program slot or erase tag
