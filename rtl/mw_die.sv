@@ -298,13 +298,22 @@ module mw_die
       pe_waddr = '{ch: prog_q.ch, die: prog_q.die, index: prog_index[prog_q.ch]};
       pe_wdata = '{
           id: OpTagWidth'(prog_q.slot),
+          plane_mask: prog_q.plane_mask,
+          block: prog_q.block,
           page: prog_q.page,
           cell_mode: prog_q.cell_mode,
           count: prog_q.count
       };
     end else begin
       pe_waddr = '{ch: erase_q.ch, die: erase_q.die, index: erase_index[erase_q.ch]};
-      pe_wdata = '{id: erase_q.tag, page: '0, cell_mode: cfg_i.cell_mode, count: '0};
+      pe_wdata = '{
+          id: erase_q.tag,
+          plane_mask: erase_q.plane_mask,
+          block: erase_q.block,
+          page: '0,
+          cell_mode: cfg_i.cell_mode,
+          count: '0
+      };
     end
   end
 

@@ -208,12 +208,12 @@ module mw_die_chan
   logic [Dies-1:0] pe_pop;
   logic [Dies-1:0] pe_valid;
   logic [Dies-1:0] pe_empty;
-  pe_key_t [Dies-1:0] pe_head;
+  logic [Dies-1:0] pe_erase;
   logic [Dies-1:0] meta_push;
   logic [Dies-1:0] meta_pop;
   logic [Dies-1:0] meta_empty;
-  pe_key_t [Dies-1:0] meta_head;
-  pe_key_t [Dies-1:0] die_head;
+  logic [Dies-1:0] meta_erase;
+  logic [Dies-1:0] die_erase;
   logic [Dies-1:0][PeIndexWidth-1:0] pe_tail;
   logic [Dies-1:0][PeIndexWidth-1:0] meta_tail;
   logic [Dies-1:0][PeIndexWidth-1:0] head_index;
@@ -270,7 +270,7 @@ module mw_die_chan
         .data_i       (prog_here ? prog_key : erase_key),
         .cancel_i     (prog_here && prog_push_cancel_i),
         .pop_i        (pe_pop[d]),
-        .data_o       (pe_head[d]),
+        .erase_o      (pe_erase[d]),
         .cancel_o     (pe_cancel),
         .empty_o      (pe_empty[d]),
         .full_o       (pe_full_o[d]),
@@ -291,7 +291,7 @@ module mw_die_chan
         .data_i       (prog_here ? prog_key : erase_key),
         .cancel_i     (prog_here && prog_push_cancel_i),
         .pop_i        (meta_pop[d]),
-        .data_o       (meta_head[d]),
+        .erase_o      (meta_erase[d]),
         .cancel_o     (meta_cancel),
         .empty_o      (meta_empty[d]),
         .full_o       (meta_full_o[d]),
@@ -303,7 +303,7 @@ module mw_die_chan
     );
 
     assign die_cancel[d] = meta_empty[d] ? pe_cancel : meta_cancel;
-    assign die_head[d] = meta_empty[d] ? pe_head[d] : meta_head[d];
+    assign die_erase[d] = meta_empty[d] ? pe_erase[d] : meta_erase[d];
 
     // Place each queue at its own index range of the die: data programs at
     // the low indexes, metadata at the high ones
@@ -330,7 +330,7 @@ module mw_die_chan
   logic stage_ready_q;
   logic stage_fetch_q;
   logic [DieWidth-1:0] stage_die_q;
-  pe_key_t stage_key_q;
+  logic stage_erase_q;
   die_pe_payload_t stage_payload_q;
   die_pe_payload_t stage_payload;
   pe_entry_t stage_entry;
@@ -399,10 +399,10 @@ module mw_die_chan
 
   always_comb begin
     stage_entry = '{
-        erase: stage_key_q.erase,
+        erase: stage_erase_q,
         id: stage_payload.id,
-        plane_mask: stage_key_q.plane_mask,
-        block: stage_key_q.block,
+        plane_mask: stage_payload.plane_mask,
+        block: stage_payload.block,
         page: stage_payload.page,
         cell_mode: stage_payload.cell_mode,
         count: stage_payload.count
@@ -411,8 +411,8 @@ module mw_die_chan
 
   always_ff @(posedge clk_i) begin
     if (stage_take) begin
-      stage_die_q <= stage_pick;
-      stage_key_q <= die_head[stage_pick];
+      stage_die_q   <= stage_pick;
+      stage_erase_q <= die_erase[stage_pick];
     end
     if (pe_read_valid_i) begin
       stage_payload_q <= pe_read_data_i;
@@ -443,7 +443,7 @@ module mw_die_chan
       end
       if (stage_take) begin
         stage_valid_q <= 1'b1;
-        stage_ready_q <= die_head[stage_pick].erase;
+        stage_ready_q <= die_erase[stage_pick];
         stage_fetch_q <= 1'b0;
       end else if (stage_load || stage_cancel || stage_answer) begin
         stage_valid_q <= 1'b0;

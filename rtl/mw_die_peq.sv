@@ -14,7 +14,7 @@ module mw_die_peq
     input  T                    data_i,
     input  logic                cancel_i,
     input  logic                pop_i,
-    output T                    data_o,
+    output logic                erase_o,
     output logic                cancel_o,
     output logic                empty_o,
     output logic                full_o,
@@ -29,10 +29,10 @@ module mw_die_peq
 
   `include "mw_assert.svh"
 
-  // Only the keys of the entries are kept here, in flops, because a failure
-  // compares every one of them in one cycle. The rest of each entry sits in the
-  // program queue RAM at the same index. The key type carries erase, block and
-  // plane_mask fields.
+  // The keys of the entries are kept here, in flops, because a failure
+  // compares every one of them in one cycle. The whole entry sits in the
+  // program queue RAM at the same index, where the staging reads it. The key
+  // type carries erase, block and plane_mask fields.
   T mem_q[Depth];
   logic [Depth-1:0] used_q;
   logic [Depth-1:0] cancel_q;
@@ -78,7 +78,7 @@ module mw_die_peq
     end
   end
 
-  assign data_o = mem_q[read_ptr_q];
+  assign erase_o = mem_q[read_ptr_q].erase;
   assign cancel_o = cancel_q[read_ptr_q] || hit[read_ptr_q];
   assign empty_o = !used_q[read_ptr_q];
   assign full_o = used_q[write_ptr_q];

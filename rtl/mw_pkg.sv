@@ -1197,9 +1197,12 @@ package mw_pkg;
     oob_t oob;
   } die_rd_result_t;
 
-  // Queued program or erase, the part kept in RAM beside its key
+  // Queued program or erase as kept in RAM. Its block and planes are also
+  // kept in flops for the failure compare.
   typedef struct packed {
     logic [OpTagWidth-1:0]         id;  // program slot or erase tag
+    logic [MaxPlanes-1:0]          plane_mask;
+    logic [BlockWidth-1:0]         block;
     logic [PageWidth-1:0]          page;
     cell_mode_e                    cell_mode;
     logic [ProgUnitCountWidth-1:0] count;
