@@ -1688,6 +1688,12 @@ dies and three slots each, at most 12 tags of a channel are in use.
 ``die_rsp_ready_o`` and ``die_runit_ready_o`` can be low, and you must hold the
 beat.
 
+The block takes read-unit beats from one channel at a time. Channels that offer
+a read unit take turns, one beat each, so ``die_runit_ready_o`` of a channel
+can stay low for several cycles while other channels give theirs. It is high
+whenever the channel offers no read unit. A response waits while its channel
+offers a read unit.
+
 Host and GC operations on a die
 -------------------------------
 
