@@ -19,6 +19,8 @@ module mw_die_rdq
     input  logic        [UnitWidth-1:0] push_unit_i,
     input  logic        [AddrWidth-1:0] push_addr_i,
     output logic        [SlotWidth-1:0] push_slot_o,
+    output die_rd_key_t [    Slots-1:0] keys_o,
+    input  logic        [    Slots-1:0] key_match_i,
     output logic                        full_o,
     output logic                        gc_full_o,
 
@@ -87,8 +89,9 @@ module mw_die_rdq
   // ---------------------------------------------------------------------------
 
   // Keys and unit masks stay in flops, because every unit taken is compared
-  // with all of them in one cycle to merge it. The payload of each unit sits in
-  // the channel's payload RAM.
+  // with all of them in one cycle to merge it. The channel makes that compare
+  // for the die of the unit, and the payload of each unit sits in the
+  // channel's payload RAM.
   die_rd_key_t key_q[Slots];
   logic [UnitsPerPlanePage-1:0] mask_q[Slots];
   logic [Slots-1:0] free_q;
@@ -122,9 +125,13 @@ module mw_die_rdq
   // be picked in this cycle.
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
-      merge_hit[s] = waiting_q[s] && (gc_q[s] == push_gc_i) && (key_q[s] == push_key_i) &&
+      merge_hit[s] = waiting_q[s] && (gc_q[s] == push_gc_i) && key_match_i[s] &&
                      !mask_q[s][push_unit_i] && !(cand_group && (group_slot == SlotWidth'(s)));
     end
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_keys
+    assign keys_o[s] = key_q[s];
   end
 
   assign merge_any = (merge_hit != '0);
@@ -425,7 +432,7 @@ module mw_die_rdq
   `MW_COVER(c_merge, push_i && merge_any)
   `MW_COVER(
       c_merge_blocked_by_pick,
-      push_i && !merge_any && cand_group && waiting_q[cand_slot_o] && (gc_q[cand_slot_o] == push_gc_i) && (key_q[cand_slot_o] == push_key_i))
+      push_i && !merge_any && cand_group && waiting_q[cand_slot_o] && (gc_q[cand_slot_o] == push_gc_i) && key_match_i[cand_slot_o])
   `MW_COVER(c_host_full, full_o)
 
 endmodule

@@ -82,6 +82,8 @@ module mw_die_reads
   rd_req_t push_req;
   die_rd_key_t push_key;
   logic [Dies-1:0][ReadSlotWidth-1:0] push_slot;
+  die_rd_key_t [Dies-1:0][ReadSlots-1:0] slot_keys;
+  logic [ReadSlots-1:0] key_match;
   logic [Dies-1:0] cand_valid;
   logic [Dies-1:0] cand_gc;
   logic [Dies-1:0][ReadSlotWidth-1:0] cand_slot;
@@ -145,6 +147,12 @@ module mw_die_reads
           oob_only: push_req.oob_only
       };
 
+  // Compare the staged unit with the group keys of its own die. The channel
+  // stages one unit a cycle, so one set of comparators serves all its dies.
+  for (genvar s = 0; s < ReadSlots; s++) begin : g_match
+    assign key_match[s] = (slot_keys[push_req.ppa.die][s] == push_key);
+  end
+
   for (genvar d = 0; d < Dies; d++) begin : g_rdq
     mw_die_rdq #(
         .HostGroups(ReadGroups),
@@ -159,6 +167,8 @@ module mw_die_reads
         .push_unit_i  (push_req.ppa.unit),
         .push_addr_i  (push_req.addr),
         .push_slot_o  (push_slot[d]),
+        .keys_o       (slot_keys[d]),
+        .key_match_i  (key_match),
         .full_o       (rd_full_o[d]),
         .gc_full_o    (gc_rd_full_o[d]),
         .cand_valid_o (cand_valid[d]),
