@@ -119,6 +119,11 @@ module mw_die_chan
     logic [BlockWidth-1:0] block;
   } pe_key_t;
 
+  function automatic logic failed_key(input pe_key_t key, input logic [BlockWidth-1:0] block,
+                                      input logic [MaxPlanes-1:0] planes);
+    return !key.erase && (key.block == block) && ((key.plane_mask & planes) != '0);
+  endfunction
+
   typedef struct packed {
     logic                  erase;
     logic [OpTagWidth-1:0] id;
@@ -241,6 +246,22 @@ module mw_die_chan
   // ahead of data programs. A journal program stuck behind a data program would
   // hold every map update for a whole program time. Each queue keeps its order,
   // and the two never share a block.
+  pe_key_t [Dies-1:0][ProgDepth-1:0] pe_keys;
+  pe_key_t [Dies-1:0][MetaDepth-1:0] meta_keys;
+  logic [ProgDepth-1:0] pe_fail_match;
+  logic [MetaDepth-1:0] meta_fail_match;
+
+  // Compare a program failure with the queued keys of its own die. A channel
+  // returns one response a cycle, so one set of comparators serves all its
+  // dies.
+  for (genvar i = 0; i < ProgDepth; i++) begin : g_pe_match
+    assign pe_fail_match[i] = failed_key(pe_keys[fail_die_o][i], fail_block_o, fail_planes_o);
+  end
+
+  for (genvar i = 0; i < MetaDepth; i++) begin : g_meta_match
+    assign meta_fail_match[i] = failed_key(meta_keys[fail_die_o][i], fail_block_o, fail_planes_o);
+  end
+
   for (genvar d = 0; d < Dies; d++) begin : g_peq
     logic prog_here;
     logic erase_here;
@@ -264,42 +285,42 @@ module mw_die_chan
         .T    (pe_key_t),
         .Depth(ProgDepth)
     ) u_queue (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .push_i       (pe_push[d]),
-        .data_i       (prog_here ? prog_key : erase_key),
-        .cancel_i     (prog_here && prog_push_cancel_i),
-        .pop_i        (pe_pop[d]),
-        .erase_o      (pe_erase[d]),
-        .cancel_o     (pe_cancel),
-        .empty_o      (pe_empty[d]),
-        .full_o       (pe_full_o[d]),
-        .read_ptr_o   (pe_read_ptr),
-        .write_ptr_o  (pe_write_ptr),
-        .fail_i       (fail_here),
-        .fail_block_i (fail_block_o),
-        .fail_planes_i(fail_planes_o)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_i      (pe_push[d]),
+        .data_i      (prog_here ? prog_key : erase_key),
+        .cancel_i    (prog_here && prog_push_cancel_i),
+        .pop_i       (pe_pop[d]),
+        .erase_o     (pe_erase[d]),
+        .cancel_o    (pe_cancel),
+        .empty_o     (pe_empty[d]),
+        .full_o      (pe_full_o[d]),
+        .read_ptr_o  (pe_read_ptr),
+        .write_ptr_o (pe_write_ptr),
+        .keys_o      (pe_keys[d]),
+        .fail_i      (fail_here),
+        .fail_match_i(pe_fail_match)
     );
 
     mw_die_peq #(
         .T    (pe_key_t),
         .Depth(MetaDepth)
     ) u_meta_queue (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .push_i       (meta_push[d]),
-        .data_i       (prog_here ? prog_key : erase_key),
-        .cancel_i     (prog_here && prog_push_cancel_i),
-        .pop_i        (meta_pop[d]),
-        .erase_o      (meta_erase[d]),
-        .cancel_o     (meta_cancel),
-        .empty_o      (meta_empty[d]),
-        .full_o       (meta_full_o[d]),
-        .read_ptr_o   (meta_read_ptr),
-        .write_ptr_o  (meta_write_ptr),
-        .fail_i       (fail_here),
-        .fail_block_i (fail_block_o),
-        .fail_planes_i(fail_planes_o)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_i      (meta_push[d]),
+        .data_i      (prog_here ? prog_key : erase_key),
+        .cancel_i    (prog_here && prog_push_cancel_i),
+        .pop_i       (meta_pop[d]),
+        .erase_o     (meta_erase[d]),
+        .cancel_o    (meta_cancel),
+        .empty_o     (meta_empty[d]),
+        .full_o      (meta_full_o[d]),
+        .read_ptr_o  (meta_read_ptr),
+        .write_ptr_o (meta_write_ptr),
+        .keys_o      (meta_keys[d]),
+        .fail_i      (fail_here),
+        .fail_match_i(meta_fail_match)
     );
 
     assign die_cancel[d] = meta_empty[d] ? pe_cancel : meta_cancel;

@@ -20,19 +20,20 @@ module mw_die_peq
     output logic                full_o,
     output logic [PtrWidth-1:0] read_ptr_o,
     output logic [PtrWidth-1:0] write_ptr_o,
+    output T     [   Depth-1:0] keys_o,
 
-    // Program failure of this die
-    input logic                  fail_i,
-    input logic [BlockWidth-1:0] fail_block_i,
-    input logic [ MaxPlanes-1:0] fail_planes_i
+    // Program failure of this die and the entries of its block
+    input logic fail_i,
+    input logic [Depth-1:0] fail_match_i
 );
 
   `include "mw_assert.svh"
 
   // The keys of the entries are kept here, in flops, because a failure
-  // compares every one of them in one cycle. The whole entry sits in the
-  // program queue RAM at the same index, where the staging reads it. The key
-  // type carries erase, block and plane_mask fields.
+  // compares every one of them in one cycle. The channel makes that compare
+  // for the die that failed. The whole entry sits in the program queue RAM at
+  // the same index, where the staging reads it. The key type carries an erase
+  // field.
   T mem_q[Depth];
   logic [Depth-1:0] used_q;
   logic [Depth-1:0] cancel_q;
@@ -44,12 +45,11 @@ module mw_die_peq
     return (ptr == PtrWidth'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Find the queued programs of the failed block
-  always_comb begin
-    for (int i = 0; i < Depth; i++) begin
-      hit[i] = fail_i && used_q[i] && !mem_q[i].erase && (mem_q[i].block == fail_block_i) &&
-               ((mem_q[i].plane_mask & fail_planes_i) != '0);
-    end
+  // Mark the queued programs of the failed block
+  assign hit = fail_match_i & used_q & {Depth{fail_i}};
+
+  for (genvar i = 0; i < Depth; i++) begin : g_keys
+    assign keys_o[i] = mem_q[i];
   end
 
   always_ff @(posedge clk_i) begin
