@@ -108,6 +108,7 @@ module mw_die
   logic gc_rd_fire;
   logic [Channels-1:0][MaxDiesPerCh-1:0] pe_full;
   logic [Channels-1:0][MaxDiesPerCh-1:0] meta_full;
+  logic [Channels-1:0][MaxDiesPerCh-1:0] meta_held;
   logic rd_fire;
   logic same_die;
   logic erase_older_q;
@@ -167,6 +168,19 @@ module mw_die
   assign erase_ready_o = cfg_i.enable && (!erase_valid_q || erase_push);
   assign prog_take = prog_valid_i && prog_ready_o;
   assign erase_take = erase_valid_i && erase_ready_o;
+
+  // Hold back a die's data operations while a metadata operation for it waits
+  // in an input register with its queue empty, so that an operation taken
+  // before the die frees goes first
+  always_comb begin
+    meta_held = '0;
+    if (prog_valid_q && prog_meta_q) begin
+      meta_held[prog_q.ch][prog_q.die] = 1'b1;
+    end
+    if (erase_valid_q && erase_meta_q) begin
+      meta_held[erase_q.ch][erase_q.die] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (prog_take) begin
@@ -453,6 +467,7 @@ module mw_die
         .prog_meta_i       (prog_meta_q),
         .erase_meta_i      (erase_meta_q),
         .meta_full_o       (meta_full[c]),
+        .meta_held_i       (meta_held[c]),
         .prog_index_o      (prog_index[c]),
         .erase_index_o     (erase_index[c]),
         .pe_read_req_o     (pe_read_req[c]),
@@ -521,12 +536,10 @@ module mw_die
   logic [ChWidth-1:0] result_ch_q;
   die_rd_result_t result_q;
   rd_done_t result_entry;
-  rd_done_t done_wait_head;
-  logic done_wait_push;
-  logic done_wait_pop;
-  logic done_wait_empty;
-  logic done_wait_full;
-  logic [$clog2(2 + 1)-1:0] unused_done_wait_count;
+  rd_done_t park_q;
+  logic park_valid_q;
+  logic park_push;
+  logic park_pop;
 
   assign runit_fire = die_runit_valid_i & die_runit_ready_o;
 
@@ -553,18 +566,20 @@ module mw_die
     end
   end
 
-  // Take a unit only while the wait FIFO is empty, so that it never overflows
-  // when rebuilt units hold the output stage for two cycles
+  // Take a unit only while nothing is parked and the completion in flight
+  // does not meet a rebuilt unit. One park register then holds every completion
+  // that a rebuilt unit delays.
   always_comb begin
     runit_grant = '0;
-    runit_grant[runit_ch_q] = done_wait_empty;
+    runit_grant[runit_ch_q] = !park_valid_q && !(result_valid_q && rebuilt_valid_i);
   end
 
+  // Capture the granted channel's unit in every cycle. The register is read
+  // only behind result_valid_q, and an enable from the grant would drive
+  // every bit of it through the read-unit handshakes.
   always_ff @(posedge clk_i) begin
-    if (runit_fire != '0) begin
-      result_q    <= done_result[runit_ch_q];
-      result_ch_q <= runit_ch_q;
-    end
+    result_q    <= done_result[runit_ch_q];
+    result_ch_q <= runit_ch_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -587,23 +602,22 @@ module mw_die
   end
 
   // Park a completion that meets a rebuilt unit or an older parked one
-  assign done_wait_push = result_valid_q && (rebuilt_valid_i || !done_wait_empty);
-  assign done_wait_pop  = !rebuilt_valid_i && !done_wait_empty;
+  assign park_push = result_valid_q && (rebuilt_valid_i || park_valid_q);
+  assign park_pop  = !rebuilt_valid_i && park_valid_q;
 
-  mw_fifo #(
-      .T    (rd_done_t),
-      .Depth(2)
-  ) u_done_wait (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (done_wait_push),
-      .data_i (result_entry),
-      .pop_i  (done_wait_pop),
-      .data_o (done_wait_head),
-      .empty_o(done_wait_empty),
-      .full_o (done_wait_full),
-      .count_o(unused_done_wait_count)
-  );
+  always_ff @(posedge clk_i) begin
+    if (park_push) begin
+      park_q <= result_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= 1'b0;
+    end else begin
+      park_valid_q <= park_push || (park_valid_q && !park_pop);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Program and erase completions, one per cycle and port, round-robin over
@@ -652,8 +666,8 @@ module mw_die
   always_ff @(posedge clk_i) begin
     if (rebuilt_valid_i) begin
       rd_done_o <= rebuilt_i;
-    end else if (!done_wait_empty) begin
-      rd_done_o <= done_wait_head;
+    end else if (park_valid_q) begin
+      rd_done_o <= park_q;
     end else begin
       rd_done_o <= result_entry;
     end
@@ -668,7 +682,7 @@ module mw_die
       prog_done_valid_o  <= 1'b0;
       erase_done_valid_o <= 1'b0;
     end else begin
-      rd_done_stage_q    <= rebuilt_valid_i || result_valid_q || !done_wait_empty;
+      rd_done_stage_q    <= rebuilt_valid_i || result_valid_q || park_valid_q;
       rd_done_rebuilt_q  <= rebuilt_valid_i;
       prog_done_valid_o  <= prog_done_any;
       erase_done_valid_o <= erase_done_any;
@@ -705,8 +719,8 @@ module mw_die
       !(prog_take && ((prog_i.count == '0) || (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
   `MW_ASSERT(a_slot_one_grant, $onehot0(slot_gnt))
   `MW_ASSERT(a_one_runit, $onehot0(runit_fire))
-  `MW_ASSERT(a_done_wait_room, !(done_wait_push && done_wait_full && !done_wait_pop))
-  `MW_COVER(c_done_wait, done_wait_push)
+  `MW_ASSERT(a_park_room, !(park_push && park_valid_q && !park_pop))
+  `MW_COVER(c_park, park_push)
   `MW_ASSERT(a_one_queue_write, !(prog_push && erase_push))
   `MW_ASSERT(a_pe_ram_collision, !(pe_we && pe_read_any && (pe_waddr == pe_raddr)))
   `MW_COVER(c_gc_waits_for_host, gc_rd_req_valid_i && gc_rd_hold[gc_rd_req_i.ppa.ch])

@@ -33,6 +33,7 @@ module mw_die_chan
     output logic       [MaxDiesPerCh-1:0] pe_full_o,
     input  logic                          prog_meta_i,
     input  logic                          erase_meta_i,
+    input  logic       [MaxDiesPerCh-1:0] meta_held_i,
     output logic       [MaxDiesPerCh-1:0] meta_full_o,
     output logic       [PeIndexWidth-1:0] prog_index_o,
     output logic       [PeIndexWidth-1:0] erase_index_o,
@@ -372,7 +373,7 @@ module mw_die_chan
   logic slot_for_stage_q;
   logic stream_slot_req;
 
-  assign stage_request = pe_valid & ~pe_busy_q;
+  assign stage_request = pe_valid & ~pe_busy_q & ~(meta_empty & meta_held_i);
 
   // Take the head of the picked die when the program queue RAM grants its
   // read. The entry stays queued until then, so that no push can reuse its
