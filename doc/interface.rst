@@ -1777,7 +1777,10 @@ were taken, a program before an erase taken in the same cycle.
 The queues of all dies take one program or erase per cycle between them. When
 both input registers hold a request with room, the older one enters first and
 the other enters in the next cycle, the program first when both were taken in
-the same cycle.
+the same cycle. A metadata operation that waits in its input register while
+its die's metadata queue is empty holds back the die's data operations, so a
+metadata operation taken before the die's previous operation completes always
+reaches the die ahead of the queued data operations.
 
 Channel controller contract
 ---------------------------
