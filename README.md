@@ -271,9 +271,20 @@ cells are buffers that synthesis adds to high-fanout enables and read selects be
 | mw_jrnl_mount (the mount alone, inside mw_jrnl) | 106,842 | 0 | +0.78 ns, none failing | `cfg_i` +3.21 ns and `axi_req_o` +1.12 ns by `report_checks` on the netlist | `make synth UNIT=mw_jrnl_mount` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 74,790, of them 43,086 buffers (79,747 with 45,436 buffers before the write-back halves and the MSHR line read moved to one read port each) | 9 | +1.76 ns, none failing | tag RAM to the statistics output (22 levels), register to register +3.15 ns | `make synth UNIT=mw_mapc` |
-| mw_die | 308,278 (351,048 before the program queue RAM, 370,354 before this release) | 17 | +2.13 ns, none failing | `host_push_q` to `par_rd_req_ready_o`, 43 levels, register to register +2.55 ns | `make synth UNIT=mw_die` |
+| mw_die | 244,320, of them 138,458 buffers (308,278 with 173,005 buffers before the read completions moved to one shared stage and the key compares to one set per channel, 351,048 before the program queue RAM, 370,354 before this release) | 18 | +2.09 ns, none failing | `host_push_q` to `gc_rd_req_ready_o`, 57 levels, register to register +4.97 ns | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
 | mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
+
+Run hierarchically (`SYNTH_HIERARCHICAL=1 make synth UNIT=mw_die`) on this release's starting
+tree, mw_die took 146,937 cells: the 32 read-group queues 63,778, the flop FIFOs 30,044 (14,896 of
+them in the two OOB-wide read-completion FIFOs of each channel), the eight channel schedulers
+21,411 and the 64 program and erase key queues 12,560. The flat run of the same tree has 173,005
+`sg13g2_buf_1` cells against 6,867 in the hierarchical run, spread over the outputs of ordinary
+gates rather than a few high-fanout nets. ABC buffers against the liberty wire-load model that it
+selects from the area of the netlist it maps. The flat unit's 1.2 mm² of logic falls in the 200k
+model of the slow-corner library, and below 635,040 µm² ABC would take the 100k model, with about a
+third of its wire load per net. The buffers also shrink with the logic: the run in the table above
+has 138,458 at 0.99 mm² of logic.
 
 The journal's ring records and checkpoint copy beats share one 64 x 128 two-port RAM, the four
 macros of the mw_jrnl row. Run hierarchically (`SYNTH_HIERARCHICAL=1 make synth UNIT=mw_jrnl`)
