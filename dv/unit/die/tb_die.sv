@@ -1315,11 +1315,17 @@ module tb_die;
     released = rst_n;
   end
 
-  // Reconstruction has room most of the time and returns units after a while
+  // Reconstruction has room most of the time and returns units after a while,
+  // often several in a row so that they meet parked read completions
+  bit rebuilt_burst = 1'b0;
+
   always @(negedge clk) begin
     fail_ready = ($urandom_range(0, 3) != 0);
+    rebuilt_burst = rebuilt_valid && ($urandom_range(0, 7) != 0);
     rebuilt_valid = 1'b0;
-    if (rst_n && rebuild_wait.size() != 0 && $urandom_range(0, 7) == 0) begin
+    if (rst_n && rebuild_wait.size() != 0 &&
+        (rebuilt_burst || (rebuild_wait.size() >= 4 && $urandom_range(0, 1) == 0) ||
+         $urandom_range(0, 31) == 0)) begin
       rebuilt = rebuild_wait.pop_front();
       rebuilt.err = 1'b0;
       rebuilt.oob = {$urandom(), $urandom(), $urandom(), $urandom()};
