@@ -1719,6 +1719,12 @@ dies and three slots each, at most 12 tags of a channel are in use.
 ``die_rsp_ready_o`` and ``die_runit_ready_o`` can be low, and you must hold the
 beat.
 
+The block takes read-unit beats from one channel at a time. Channels that offer
+a read unit take turns, one beat each, so ``die_runit_ready_o`` of a channel
+can stay low for several cycles while other channels give theirs. It is high
+whenever the channel offers no read unit. A response waits while its channel
+offers a read unit.
+
 Host and GC operations on a die
 -------------------------------
 
@@ -1802,7 +1808,10 @@ were taken, a program before an erase taken in the same cycle.
 The queues of all dies take one program or erase per cycle between them. When
 both input registers hold a request with room, the older one enters first and
 the other enters in the next cycle, the program first when both were taken in
-the same cycle.
+the same cycle. A metadata operation that waits in its input register while
+its die's metadata queue is empty holds back the die's data operations, so a
+metadata operation taken before the die's previous operation completes always
+reaches the die ahead of the queued data operations.
 
 Channel controller contract
 ---------------------------

@@ -108,6 +108,7 @@ module mw_die
   logic gc_rd_fire;
   logic [Channels-1:0][MaxDiesPerCh-1:0] pe_full;
   logic [Channels-1:0][MaxDiesPerCh-1:0] meta_full;
+  logic [Channels-1:0][MaxDiesPerCh-1:0] meta_held;
   logic rd_fire;
   logic same_die;
   logic erase_older_q;
@@ -167,6 +168,19 @@ module mw_die
   assign erase_ready_o = cfg_i.enable && (!erase_valid_q || erase_push);
   assign prog_take = prog_valid_i && prog_ready_o;
   assign erase_take = erase_valid_i && erase_ready_o;
+
+  // Hold back a die's data operations while a metadata operation for it waits
+  // in an input register with its queue empty, so that an operation taken
+  // before the die frees goes first
+  always_comb begin
+    meta_held = '0;
+    if (prog_valid_q && prog_meta_q) begin
+      meta_held[prog_q.ch][prog_q.die] = 1'b1;
+    end
+    if (erase_valid_q && erase_meta_q) begin
+      meta_held[erase_q.ch][erase_q.die] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (prog_take) begin
@@ -298,13 +312,22 @@ module mw_die
       pe_waddr = '{ch: prog_q.ch, die: prog_q.die, index: prog_index[prog_q.ch]};
       pe_wdata = '{
           id: OpTagWidth'(prog_q.slot),
+          plane_mask: prog_q.plane_mask,
+          block: prog_q.block,
           page: prog_q.page,
           cell_mode: prog_q.cell_mode,
           count: prog_q.count
       };
     end else begin
       pe_waddr = '{ch: erase_q.ch, die: erase_q.die, index: erase_index[erase_q.ch]};
-      pe_wdata = '{id: erase_q.tag, page: '0, cell_mode: cfg_i.cell_mode, count: '0};
+      pe_wdata = '{
+          id: erase_q.tag,
+          plane_mask: erase_q.plane_mask,
+          block: erase_q.block,
+          page: '0,
+          cell_mode: cfg_i.cell_mode,
+          count: '0
+      };
     end
   end
 
@@ -400,9 +423,10 @@ module mw_die
   // Channels
   // ---------------------------------------------------------------------------
 
-  logic [Channels-1:0] rd_done_valid;
-  rd_done_t [Channels-1:0] rd_done;
-  logic [Channels-1:0] rd_done_pop;
+  logic [Channels-1:0] runit_grant;
+  logic [Channels-1:0] done_final;
+  die_rd_result_t [Channels-1:0] done_result;
+  die_rd_unit_t [Channels-1:0] done_payload;
   logic [Channels-1:0] prog_done_valid;
   prog_done_t [Channels-1:0] prog_done;
   logic [Channels-1:0] prog_done_pop;
@@ -443,6 +467,7 @@ module mw_die
         .prog_meta_i       (prog_meta_q),
         .erase_meta_i      (erase_meta_q),
         .meta_full_o       (meta_full[c]),
+        .meta_held_i       (meta_held[c]),
         .prog_index_o      (prog_index[c]),
         .erase_index_o     (erase_index[c]),
         .pe_read_req_o     (pe_read_req[c]),
@@ -473,9 +498,10 @@ module mw_die
         .die_runit_i       (die_runit_i[c]),
         .die_runit_valid_i (die_runit_valid_i[c]),
         .die_runit_ready_o (die_runit_ready_o[c]),
-        .rd_done_valid_o   (rd_done_valid[c]),
-        .rd_done_o         (rd_done[c]),
-        .rd_done_pop_i     (rd_done_pop[c]),
+        .runit_grant_i     (runit_grant[c]),
+        .done_final_o      (done_final[c]),
+        .done_result_o     (done_result[c]),
+        .done_payload_o    (done_payload[c]),
         .prog_done_valid_o (prog_done_valid[c]),
         .prog_done_o       (prog_done[c]),
         .prog_done_pop_i   (prog_done_pop[c]),
@@ -496,34 +522,116 @@ module mw_die
   assign pf_ready_o = |pf_ready;
 
   // ---------------------------------------------------------------------------
-  // Completions, one per cycle and port, round-robin over channels
+  // Read completions: the read units of one channel at a time, each looked up
+  // in its channel's payload RAM as it is taken
   // ---------------------------------------------------------------------------
 
-  logic [ChWidth-1:0] rd_done_pick;
+  logic [Channels-1:0] runit_fire;
+  logic [ChWidth-1:0] runit_ch_q;
+  logic runit_hold;
+  logic runit_move;
+  logic runit_next_any;
+  logic [ChWidth-1:0] runit_next;
+  logic result_valid_q;
+  logic [ChWidth-1:0] result_ch_q;
+  die_rd_result_t result_q;
+  rd_done_t result_entry;
+  rd_done_t park_q;
+  logic park_valid_q;
+  logic park_push;
+  logic park_pop;
+
+  assign runit_fire = die_runit_valid_i & die_runit_ready_o;
+
+  // Keep the grant on a channel until it gives the unit it offers
+  assign runit_hold = die_runit_valid_i[runit_ch_q] && (runit_fire == '0);
+  assign runit_move = runit_next_any && !runit_hold;
+
+  mw_die_rr #(
+      .Count(Channels)
+  ) u_runit_rr (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(die_runit_valid_i & ~runit_fire),
+      .advance_i(runit_move),
+      .any_o    (runit_next_any),
+      .pick_o   (runit_next)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      runit_ch_q <= '0;
+    end else if (runit_move) begin
+      runit_ch_q <= runit_next;
+    end
+  end
+
+  // Take a unit only while nothing is parked and the completion in flight
+  // does not meet a rebuilt unit. One park register then holds every completion
+  // that a rebuilt unit delays.
+  always_comb begin
+    runit_grant = '0;
+    runit_grant[runit_ch_q] = !park_valid_q && !(result_valid_q && rebuilt_valid_i);
+  end
+
+  // Capture the granted channel's unit in every cycle. The register is read
+  // only behind result_valid_q, and an enable from the grant would drive
+  // every bit of it through the read-unit handshakes.
+  always_ff @(posedge clk_i) begin
+    result_q    <= done_result[runit_ch_q];
+    result_ch_q <= runit_ch_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= (runit_fire & done_final) != '0;
+    end
+  end
+
+  always_comb begin
+    result_entry = '{
+        src: done_payload[result_ch_q].src,
+        tag: done_payload[result_ch_q].tag,
+        ppa: result_q.ppa,
+        err: result_q.err,
+        oob: result_q.oob,
+        addr: done_payload[result_ch_q].addr
+    };
+  end
+
+  // Park a completion that meets a rebuilt unit or an older parked one
+  assign park_push = result_valid_q && (rebuilt_valid_i || park_valid_q);
+  assign park_pop  = !rebuilt_valid_i && park_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (park_push) begin
+      park_q <= result_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= 1'b0;
+    end else begin
+      park_valid_q <= park_push || (park_valid_q && !park_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Program and erase completions, one per cycle and port, round-robin over
+  // channels
+  // ---------------------------------------------------------------------------
+
   logic [ChWidth-1:0] prog_done_pick;
   logic [ChWidth-1:0] erase_done_pick;
-  logic rd_done_ready;
-  logic rd_done_any;
   logic rd_done_stage_q;
   logic rd_done_rebuilt_q;
   logic rd_done_member;
   logic rd_done_failed;
   logic prog_done_any;
   logic erase_done_any;
-
-  // A rebuilt unit takes the output stage, and the channels wait that cycle
-  assign rd_done_any = rd_done_ready && !rebuilt_valid_i;
-
-  mw_die_rr #(
-      .Count(Channels)
-  ) u_rd_done_rr (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(rd_done_valid),
-      .advance_i(rd_done_any),
-      .any_o    (rd_done_ready),
-      .pick_o   (rd_done_pick)
-  );
 
   mw_die_rr #(
       .Count(Channels)
@@ -548,16 +656,21 @@ module mw_die
   );
 
   always_comb begin
-    rd_done_pop = '0;
     prog_done_pop = '0;
     erase_done_pop = '0;
-    rd_done_pop[rd_done_pick] = rd_done_any;
     prog_done_pop[prog_done_pick] = prog_done_any;
     erase_done_pop[erase_done_pick] = erase_done_any;
   end
 
+  // A rebuilt unit takes the output stage, and read completions wait that cycle
   always_ff @(posedge clk_i) begin
-    rd_done_o    <= rebuilt_valid_i ? rebuilt_i : rd_done[rd_done_pick];
+    if (rebuilt_valid_i) begin
+      rd_done_o <= rebuilt_i;
+    end else if (park_valid_q) begin
+      rd_done_o <= park_q;
+    end else begin
+      rd_done_o <= result_entry;
+    end
     prog_done_o  <= prog_done[prog_done_pick];
     erase_done_o <= erase_done[erase_done_pick];
   end
@@ -569,7 +682,7 @@ module mw_die
       prog_done_valid_o  <= 1'b0;
       erase_done_valid_o <= 1'b0;
     end else begin
-      rd_done_stage_q    <= rd_done_any || rebuilt_valid_i;
+      rd_done_stage_q    <= rebuilt_valid_i || result_valid_q || park_valid_q;
       rd_done_rebuilt_q  <= rebuilt_valid_i;
       prog_done_valid_o  <= prog_done_any;
       erase_done_valid_o <= erase_done_any;
@@ -605,6 +718,9 @@ module mw_die
       a_prog_count,
       !(prog_take && ((prog_i.count == '0) || (prog_i.count > ProgUnitCountWidth'(UnitsPerProgram)))))
   `MW_ASSERT(a_slot_one_grant, $onehot0(slot_gnt))
+  `MW_ASSERT(a_one_runit, $onehot0(runit_fire))
+  `MW_ASSERT(a_park_room, !(park_push && park_valid_q && !park_pop))
+  `MW_COVER(c_park, park_push)
   `MW_ASSERT(a_one_queue_write, !(prog_push && erase_push))
   `MW_ASSERT(a_pe_ram_collision, !(pe_we && pe_read_any && (pe_waddr == pe_raddr)))
   `MW_COVER(c_gc_waits_for_host, gc_rd_req_valid_i && gc_rd_hold[gc_rd_req_i.ppa.ch])

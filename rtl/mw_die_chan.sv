@@ -7,7 +7,6 @@ module mw_die_chan
     parameter int unsigned GcReadGroups = 2,
     parameter int unsigned ProgDepth = 4,
     parameter int unsigned MetaDepth = 2,
-    parameter int unsigned DoneDepth = 2,
     localparam int unsigned ProgPtrWidth = $clog2(ProgDepth),
     localparam int unsigned PeIndexWidth = ProgPtrWidth + 1
 ) (
@@ -34,6 +33,7 @@ module mw_die_chan
     output logic       [MaxDiesPerCh-1:0] pe_full_o,
     input  logic                          prog_meta_i,
     input  logic                          erase_meta_i,
+    input  logic       [MaxDiesPerCh-1:0] meta_held_i,
     output logic       [MaxDiesPerCh-1:0] meta_full_o,
     output logic       [PeIndexWidth-1:0] prog_index_o,
     output logic       [PeIndexWidth-1:0] erase_index_o,
@@ -79,17 +79,18 @@ module mw_die_chan
     input  die_runit_t die_runit_i,
     input  logic       die_runit_valid_i,
     output logic       die_runit_ready_o,
+    input  logic       runit_grant_i,
 
     // Completions towards the shared ports
-    output logic        rd_done_valid_o,
-    output rd_done_t    rd_done_o,
-    input  logic        rd_done_pop_i,
-    output logic        prog_done_valid_o,
-    output prog_done_t  prog_done_o,
-    input  logic        prog_done_pop_i,
-    output logic        erase_done_valid_o,
-    output erase_done_t erase_done_o,
-    input  logic        erase_done_pop_i
+    output logic           done_final_o,
+    output die_rd_result_t done_result_o,
+    output die_rd_unit_t   done_payload_o,
+    output logic           prog_done_valid_o,
+    output prog_done_t     prog_done_o,
+    input  logic           prog_done_pop_i,
+    output logic           erase_done_valid_o,
+    output erase_done_t    erase_done_o,
+    input  logic           erase_done_pop_i
 );
 
   `include "mw_assert.svh"
@@ -119,12 +120,29 @@ module mw_die_chan
     logic [BlockWidth-1:0] block;
   } pe_key_t;
 
+  function automatic logic failed_key(input pe_key_t key, input logic [BlockWidth-1:0] block,
+                                      input logic [MaxPlanes-1:0] planes);
+    return !key.erase && (key.block == block) && ((key.plane_mask & planes) != '0);
+  endfunction
+
   typedef struct packed {
     logic                  erase;
     logic [OpTagWidth-1:0] id;
     logic [MaxPlanes-1:0]  plane_mask;
     logic [BlockWidth-1:0] block;
   } pe_route_t;
+
+  // First unit of a program without its OOB
+  typedef struct packed {
+    logic [PlaneWidth-1:0] plane;
+    logic [UnitWidth-1:0]  unit;
+    logic [AddrWidth-1:0]  addr;
+  } first_place_t;
+
+  // The OOB of the first unit is the last field of a header. The header
+  // register holds the fields above it, and the OOB sits once per channel in
+  // first_oob_q, shared by the staged program and the header.
+  localparam int unsigned HdrWidth = $bits(die_req_t) - $bits(oob_t);
 
 
 
@@ -144,16 +162,14 @@ module mw_die_chan
   logic [Dies-1:0][PlaneWidth-1:0] beat_read_plane;
   logic [AddrWidth-1:0] beat_read_addr;
   logic runit_fire;
-  logic runit_room;
+  logic runit_open;
   logic rsp_fire;
-  logic rsp_hold;
   logic [1:0] rsp_kind;
   logic [DieWidth-1:0] rsp_die;
 
   mw_die_reads #(
       .ReadGroups  (ReadGroups),
-      .GcReadGroups(GcReadGroups),
-      .DoneDepth   (DoneDepth)
+      .GcReadGroups(GcReadGroups)
   ) u_reads (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -180,13 +196,12 @@ module mw_die_chan
       .beat_addr_o     (beat_read_addr),
       .runit_fire_i    (runit_fire),
       .runit_i         (die_runit_i),
-      .runit_room_o    (runit_room),
+      .runit_open_o    (runit_open),
       .rsp_fire_i      (rsp_fire && (rsp_kind == KindRead)),
       .rsp_die_i       (rsp_die),
-      .rsp_hold_o      (rsp_hold),
-      .rd_done_valid_o (rd_done_valid_o),
-      .rd_done_o       (rd_done_o),
-      .rd_done_pop_i   (rd_done_pop_i)
+      .done_final_o    (done_final_o),
+      .done_result_o   (done_result_o),
+      .done_payload_o  (done_payload_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -199,12 +214,12 @@ module mw_die_chan
   logic [Dies-1:0] pe_pop;
   logic [Dies-1:0] pe_valid;
   logic [Dies-1:0] pe_empty;
-  pe_key_t [Dies-1:0] pe_head;
+  logic [Dies-1:0] pe_erase;
   logic [Dies-1:0] meta_push;
   logic [Dies-1:0] meta_pop;
   logic [Dies-1:0] meta_empty;
-  pe_key_t [Dies-1:0] meta_head;
-  pe_key_t [Dies-1:0] die_head;
+  logic [Dies-1:0] meta_erase;
+  logic [Dies-1:0] die_erase;
   logic [Dies-1:0][PeIndexWidth-1:0] pe_tail;
   logic [Dies-1:0][PeIndexWidth-1:0] meta_tail;
   logic [Dies-1:0][PeIndexWidth-1:0] head_index;
@@ -232,6 +247,22 @@ module mw_die_chan
   // ahead of data programs. A journal program stuck behind a data program would
   // hold every map update for a whole program time. Each queue keeps its order,
   // and the two never share a block.
+  pe_key_t [Dies-1:0][ProgDepth-1:0] pe_keys;
+  pe_key_t [Dies-1:0][MetaDepth-1:0] meta_keys;
+  logic [ProgDepth-1:0] pe_fail_match;
+  logic [MetaDepth-1:0] meta_fail_match;
+
+  // Compare a program failure with the queued keys of its own die. A channel
+  // returns one response a cycle, so one set of comparators serves all its
+  // dies.
+  for (genvar i = 0; i < ProgDepth; i++) begin : g_pe_match
+    assign pe_fail_match[i] = failed_key(pe_keys[fail_die_o][i], fail_block_o, fail_planes_o);
+  end
+
+  for (genvar i = 0; i < MetaDepth; i++) begin : g_meta_match
+    assign meta_fail_match[i] = failed_key(meta_keys[fail_die_o][i], fail_block_o, fail_planes_o);
+  end
+
   for (genvar d = 0; d < Dies; d++) begin : g_peq
     logic prog_here;
     logic erase_here;
@@ -255,46 +286,46 @@ module mw_die_chan
         .T    (pe_key_t),
         .Depth(ProgDepth)
     ) u_queue (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .push_i       (pe_push[d]),
-        .data_i       (prog_here ? prog_key : erase_key),
-        .cancel_i     (prog_here && prog_push_cancel_i),
-        .pop_i        (pe_pop[d]),
-        .data_o       (pe_head[d]),
-        .cancel_o     (pe_cancel),
-        .empty_o      (pe_empty[d]),
-        .full_o       (pe_full_o[d]),
-        .read_ptr_o   (pe_read_ptr),
-        .write_ptr_o  (pe_write_ptr),
-        .fail_i       (fail_here),
-        .fail_block_i (fail_block_o),
-        .fail_planes_i(fail_planes_o)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_i      (pe_push[d]),
+        .data_i      (prog_here ? prog_key : erase_key),
+        .cancel_i    (prog_here && prog_push_cancel_i),
+        .pop_i       (pe_pop[d]),
+        .erase_o     (pe_erase[d]),
+        .cancel_o    (pe_cancel),
+        .empty_o     (pe_empty[d]),
+        .full_o      (pe_full_o[d]),
+        .read_ptr_o  (pe_read_ptr),
+        .write_ptr_o (pe_write_ptr),
+        .keys_o      (pe_keys[d]),
+        .fail_i      (fail_here),
+        .fail_match_i(pe_fail_match)
     );
 
     mw_die_peq #(
         .T    (pe_key_t),
         .Depth(MetaDepth)
     ) u_meta_queue (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .push_i       (meta_push[d]),
-        .data_i       (prog_here ? prog_key : erase_key),
-        .cancel_i     (prog_here && prog_push_cancel_i),
-        .pop_i        (meta_pop[d]),
-        .data_o       (meta_head[d]),
-        .cancel_o     (meta_cancel),
-        .empty_o      (meta_empty[d]),
-        .full_o       (meta_full_o[d]),
-        .read_ptr_o   (meta_read_ptr),
-        .write_ptr_o  (meta_write_ptr),
-        .fail_i       (fail_here),
-        .fail_block_i (fail_block_o),
-        .fail_planes_i(fail_planes_o)
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_i      (meta_push[d]),
+        .data_i      (prog_here ? prog_key : erase_key),
+        .cancel_i    (prog_here && prog_push_cancel_i),
+        .pop_i       (meta_pop[d]),
+        .erase_o     (meta_erase[d]),
+        .cancel_o    (meta_cancel),
+        .empty_o     (meta_empty[d]),
+        .full_o      (meta_full_o[d]),
+        .read_ptr_o  (meta_read_ptr),
+        .write_ptr_o (meta_write_ptr),
+        .keys_o      (meta_keys[d]),
+        .fail_i      (fail_here),
+        .fail_match_i(meta_fail_match)
     );
 
     assign die_cancel[d] = meta_empty[d] ? pe_cancel : meta_cancel;
-    assign die_head[d] = meta_empty[d] ? pe_head[d] : meta_head[d];
+    assign die_erase[d] = meta_empty[d] ? pe_erase[d] : meta_erase[d];
 
     // Place each queue at its own index range of the die: data programs at
     // the low indexes, metadata at the high ones
@@ -321,11 +352,14 @@ module mw_die_chan
   logic stage_ready_q;
   logic stage_fetch_q;
   logic [DieWidth-1:0] stage_die_q;
-  pe_key_t stage_key_q;
+  logic stage_erase_q;
   die_pe_payload_t stage_payload_q;
   die_pe_payload_t stage_payload;
   pe_entry_t stage_entry;
-  die_unit_t stage_first_q;
+  first_place_t stage_first_q;
+  oob_t first_oob_q;
+  logic first_oob_held;
+  logic pf_load;
   logic [Dies-1:0] stage_request;
   logic stage_any;
   logic [DieWidth-1:0] stage_pick;
@@ -339,7 +373,7 @@ module mw_die_chan
   logic slot_for_stage_q;
   logic stream_slot_req;
 
-  assign stage_request = pe_valid & ~pe_busy_q;
+  assign stage_request = pe_valid & ~pe_busy_q & ~(meta_empty & meta_held_i);
 
   // Take the head of the picked die when the program queue RAM grants its
   // read. The entry stays queued until then, so that no push can reuse its
@@ -376,8 +410,9 @@ module mw_die_chan
     end
   end
 
+  // Fetch the first unit only while no program header holds first_oob_q
   assign stage_slot_req = stage_valid_q && !stage_ready_q && !stage_fetch_q && !stage_cancel &&
-                          !stage_failed_q;
+                          !stage_failed_q && !first_oob_held;
 
   // The RAM word arrives in the first cycle of the stage and is used straight
   // from the RAM then, so that staging takes no more cycles than with the
@@ -386,10 +421,10 @@ module mw_die_chan
 
   always_comb begin
     stage_entry = '{
-        erase: stage_key_q.erase,
+        erase: stage_erase_q,
         id: stage_payload.id,
-        plane_mask: stage_key_q.plane_mask,
-        block: stage_key_q.block,
+        plane_mask: stage_payload.plane_mask,
+        block: stage_payload.block,
         page: stage_payload.page,
         cell_mode: stage_payload.cell_mode,
         count: stage_payload.count
@@ -398,14 +433,23 @@ module mw_die_chan
 
   always_ff @(posedge clk_i) begin
     if (stage_take) begin
-      stage_die_q <= stage_pick;
-      stage_key_q <= die_head[stage_pick];
+      stage_die_q   <= stage_pick;
+      stage_erase_q <= die_erase[stage_pick];
     end
     if (pe_read_valid_i) begin
       stage_payload_q <= pe_read_data_i;
     end
     if (slot_data_valid_i && slot_for_stage_q) begin
-      stage_first_q <= slot_data_i;
+      stage_first_q <= '{
+          plane: slot_data_i.plane,
+          unit: slot_data_i.unit,
+          addr: slot_data_i.addr
+      };
+    end
+    if (pf_load) begin
+      first_oob_q <= pf_req_i.first.oob;
+    end else if (slot_data_valid_i && slot_for_stage_q) begin
+      first_oob_q <= slot_data_i.oob;
     end
   end
 
@@ -421,7 +465,7 @@ module mw_die_chan
       end
       if (stage_take) begin
         stage_valid_q <= 1'b1;
-        stage_ready_q <= die_head[stage_pick].erase;
+        stage_ready_q <= die_erase[stage_pick];
         stage_fetch_q <= 1'b0;
       end else if (stage_load || stage_cancel || stage_answer) begin
         stage_valid_q <= 1'b0;
@@ -444,12 +488,12 @@ module mw_die_chan
   // ---------------------------------------------------------------------------
 
   logic hdr_valid_q;
-  die_req_t hdr_q;
+  logic hdr_oob_q;
+  logic [HdrWidth-1:0] hdr_q;
   die_job_t hdr_job_q;
   logic hdr_job_valid_q;
   logic hdr_free;
   logic hdr_fire;
-  logic pf_load;
 
   assign hdr_free = !hdr_valid_q || die_req_ready_i;
   assign hdr_fire = hdr_valid_q && die_req_ready_i;
@@ -489,23 +533,27 @@ module mw_die_chan
     pe_hdr.cell_mode  = stage_entry.cell_mode;
     pe_hdr.tag        = {KindProg, stage_die_q};
     pe_hdr.count      = stage_entry.erase ? '0 : stage_entry.count;
-    pe_hdr.first      = stage_entry.erase ? '0 : stage_first_q;
-    pe_job            = '0;
-    pe_job.read       = 1'b0;
-    pe_job.die        = stage_die_q;
-    pe_job.slot       = ProgSlotWidth'(stage_entry.id);
-    pe_job.count      = stage_entry.count;
+    if (!stage_entry.erase) begin
+      pe_hdr.first.plane = stage_first_q.plane;
+      pe_hdr.first.unit  = stage_first_q.unit;
+      pe_hdr.first.addr  = stage_first_q.addr;
+    end
+    pe_job       = '0;
+    pe_job.read  = 1'b0;
+    pe_job.die   = stage_die_q;
+    pe_job.slot  = ProgSlotWidth'(stage_entry.id);
+    pe_job.count = stage_entry.count;
   end
 
   always_ff @(posedge clk_i) begin
     if (pf_load) begin
-      hdr_q     <= pf_hdr;
+      hdr_q     <= pf_hdr[$bits(die_req_t)-1-:HdrWidth];
       hdr_job_q <= pf_job;
     end else if (read_load) begin
-      hdr_q     <= read_hdr;
+      hdr_q     <= read_hdr[$bits(die_req_t)-1-:HdrWidth];
       hdr_job_q <= read_job;
     end else if (stage_load) begin
-      hdr_q     <= pe_hdr;
+      hdr_q     <= pe_hdr[$bits(die_req_t)-1-:HdrWidth];
       hdr_job_q <= pe_job;
     end
     if (stage_load) begin
@@ -521,10 +569,12 @@ module mw_die_chan
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hdr_valid_q     <= 1'b0;
+      hdr_oob_q       <= 1'b0;
       hdr_job_valid_q <= 1'b0;
     end else begin
       if (hdr_free) begin
         hdr_valid_q <= pf_load || read_load || stage_load;
+        hdr_oob_q   <= pf_load || (stage_load && !stage_entry.erase);
       end
       if (pf_load) begin
         hdr_job_valid_q <= (pf_req_i.count > 1);
@@ -536,7 +586,13 @@ module mw_die_chan
     end
   end
 
-  assign die_req_o = hdr_q;
+  // Show the OOB on program headers only, because the next staged program
+  // may fetch its first unit while a READ or ERASE header waits
+  assign first_oob_held = hdr_valid_q && hdr_oob_q;
+
+  logic unused_hdr_oob;
+  assign unused_hdr_oob = ^{read_hdr.first.oob, pf_hdr.first.oob, pe_hdr.first.oob};
+  assign die_req_o = {hdr_q, hdr_oob_q ? first_oob_q : oob_t'('0)};
   assign die_req_valid_o = hdr_valid_q;
 
   // ---------------------------------------------------------------------------
@@ -618,11 +674,15 @@ module mw_die_chan
     end
   end
 
-  // A response also waits for a read unit offered beside it, whose payload
-  // lookup must come first
-  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full && !rsp_hold &&
-                           !die_runit_valid_i && !stage_answer;
-  assign die_runit_ready_o = alive_q && runit_room;
+  // A response waits for a read unit offered beside it, whose payload lookup
+  // must come first
+  assign die_rsp_ready_o = alive_q && !prog_done_full && !erase_done_full && !die_runit_valid_i &&
+                           !stage_answer;
+
+  // The shared completion stage takes the read units of one channel at a time.
+  // Ready stays high while no unit is offered, so that it rises after reset as
+  // every ready output does.
+  assign die_runit_ready_o = alive_q && (!die_runit_valid_i || (runit_open && runit_grant_i));
   assign rsp_fire = die_rsp_valid_i && die_rsp_ready_o;
   assign runit_fire = die_runit_valid_i && die_runit_ready_o;
   assign rsp_route = pe_route_q[rsp_die];
@@ -736,13 +796,13 @@ module mw_die_chan
       beats_owed_q <= '0;
     end else begin
       if (hdr_fire) begin
-        tag_busy_q[hdr_q.tag] <= 1'b1;
+        tag_busy_q[die_req_o.tag] <= 1'b1;
       end
       if (rsp_fire) begin
         tag_busy_q[die_rsp_i.tag] <= 1'b0;
       end
       beats_owed_q <= beats_owed_q +
-                      ((hdr_fire && hdr_q.count > 1) ? 8'(hdr_q.count - 1'b1) : 8'd0) -
+                      ((hdr_fire && die_req_o.count > 1) ? 8'(die_req_o.count - 1'b1) : 8'd0) -
                       8'(unit_pop);
     end
   end
@@ -751,7 +811,9 @@ module mw_die_chan
   `MW_ASSERT_HANDSHAKE(a_unit_handshake, die_unit_valid_o, die_unit_ready_i, die_unit_o)
   `MW_ASSERT_HANDSHAKE(a_rsp_handshake, die_rsp_valid_i, die_rsp_ready_o, die_rsp_i)
   `MW_ASSERT_HANDSHAKE(a_runit_handshake, die_runit_valid_i, die_runit_ready_o, die_runit_i)
-  `MW_ASSERT(a_tag_no_reuse, !(hdr_fire && tag_busy_q[hdr_q.tag]))
+  `MW_ASSERT(a_tag_no_reuse, !(hdr_fire && tag_busy_q[die_req_o.tag]))
+  `MW_ASSERT(a_first_oob_free, !(slot_data_valid_i && slot_for_stage_q && first_oob_held))
+  `MW_ASSERT(a_oob_on_programs, die_req_valid_o |-> (hdr_oob_q == (die_req_o.op == DieProgram)))
   `MW_ASSERT(a_rsp_tag_busy, !(rsp_fire && !tag_busy_q[die_rsp_i.tag]))
   `MW_ASSERT(a_pf_after_power_fail, !(pf_load && !pwr_fail_i))
   `MW_ASSERT(a_runit_tag_read,

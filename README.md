@@ -305,9 +305,20 @@ cells are buffers that synthesis adds to high-fanout enables and read selects be
 | mw_jrnl_replay (the journal replay, in mw_top) | 43,404 (96,415 before its queues moved into RAMs) | 12 (0 before) | +3.94 ns, none failing (-5.74 ns with 281 failing endpoints before, from the answer queue's read pointer to the walk's unit registers, 74 levels) | `cfg_i` to the write pointer output (45 levels), register to register +7.93 ns | `make synth UNIT=mw_jrnl_replay` |
 | mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
 | mw_mapc | 74,790, of them 43,086 buffers (79,747 with 45,436 buffers before the write-back halves and the MSHR line read moved to one read port each) | 9 | +1.76 ns, none failing | tag RAM to the statistics output (22 levels), register to register +3.15 ns | `make synth UNIT=mw_mapc` |
-| mw_die | 308,278 (351,048 before the program queue RAM, 370,354 before this release) | 17 | +2.13 ns, none failing | `host_push_q` to `par_rd_req_ready_o`, 43 levels, register to register +2.55 ns | `make synth UNIT=mw_die` |
+| mw_die | 244,320, of them 138,458 buffers (308,278 with 173,005 buffers before the read completions moved to one shared stage and the key compares to one set per channel, 351,048 before the program queue RAM, 370,354 before this release) | 18 | +2.09 ns, none failing | `host_push_q` to `gc_rd_req_ready_o`, 57 levels, register to register +4.97 ns | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
 | mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
+
+Run hierarchically (`SYNTH_HIERARCHICAL=1 make synth UNIT=mw_die`) on this release's starting
+tree, mw_die took 146,937 cells: the 32 read-group queues 63,778, the flop FIFOs 30,044 (14,896 of
+them in the two OOB-wide read-completion FIFOs of each channel), the eight channel schedulers
+21,411 and the 64 program and erase key queues 12,560. The flat run of the same tree has 173,005
+`sg13g2_buf_1` cells against 6,867 in the hierarchical run, spread over the outputs of ordinary
+gates rather than a few high-fanout nets. ABC buffers against the liberty wire-load model that it
+selects from the area of the netlist it maps. The flat unit's 1.2 mm² of logic falls in the 200k
+model of the slow-corner library, and below 635,040 µm² ABC would take the 100k model, with about a
+third of its wire load per net. The buffers also shrink with the logic: the run in the table above
+has 138,458 at 0.99 mm² of logic.
 
 The journal's ring records and checkpoint copy beats share one 64 x 128 two-port RAM, four of
 the macros of the mw_jrnl row, and the other eight are the mount's. Run hierarchically
@@ -355,7 +366,7 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit a8032a3) read 1,117,015 cells and 90 macros (30.65 mm²), against 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds to high-fanout enables and read selects before placement. The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), and mw_die (row above). What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit a8032a3) read 1,117,015 cells and 90 macros (30.65 mm²), against 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds to high-fanout enables and read selects before placement. The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), and mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel). What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top reads -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). The worst path goes from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. No placement of the flat top was run, so the figure after the flow's resizing at global placement is not known. The path crosses two units without a register: the pacing hold should leave mw_gc from a flop. Hold slack is negative before placement at the SRAM macros.
 - CI time (20 minutes on 8 cores): the check run of this release took 21 min 34 s, of which `make ci` 1,294 s. The unit tests (949 s, 15 testbenches, one per two cores at low priority) and the mutants after them (330 s) are the longest lane.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
