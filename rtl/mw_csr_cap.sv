@@ -114,6 +114,7 @@ module mw_csr_cap
   logic [SbWidth:0] meta_count;
   logic [SbWidth:0] stream_sb;
   logic [3:0] ckpt_rate;
+  logic [ProductWidth-1:0] items_slack;
 
   always_comb begin
     bitmap_subs = 5'((pages + (PageWidth + 1)'(127)) >> 7);
@@ -139,6 +140,10 @@ module mw_csr_cap
                                                             : meta_count;
     ckpt_rate = (cfg_i.ckpt_rate == '0) ? 4'd1 : cfg_i.ckpt_rate;
   end
+
+  // The room check takes N plus the pace units, the rate check N plus the credit held
+  assign items_slack = ProductWidth'(items_q) +
+                       (meta_rate_q ? ProductWidth'(CkptCreditHold) : ProductWidth'(CkptPaceUnits));
 
   // Range checks
   logic geo_ok;
@@ -363,14 +368,15 @@ module mw_csr_cap
             end
           end
 
-          // Check N + ceil(N / rate) <= room as N <= rate * (room - N)
+          // Check N + ceil((N + hold) / rate) + units <= room as
+          // N + hold <= rate * (room - N - units)
           MetaMul: begin
             acc_q       <= '0;
-            mcand_q     <= acc_q - ProductWidth'(items_q);
+            mcand_q     <= acc_q - ProductWidth'(items_q) - ProductWidth'(CkptPaceUnits);
             mult_q      <= MultWidth'(ckpt_rate);
             meta_rate_q <= 1'b1;
-            if (meta_rate_q || (acc_q < ProductWidth'(items_q))) begin
-              meta_fail_q <= (acc_q < ProductWidth'(items_q));
+            if (meta_rate_q || (acc_q < items_slack)) begin
+              meta_fail_q <= (acc_q < items_slack);
               state_q     <= CapFinal;
             end
           end

@@ -33,6 +33,8 @@ module mw_jrnl_log
     output logic                      eager_o,
     output logic                      short_o,
     output logic                      quiet_o,
+    output logic                      seal_o,
+    output logic                      seal_pending_o,
 
     // Superblock the metadata stream must not open
     output logic               meta_block_valid_o,
@@ -61,7 +63,8 @@ module mw_jrnl_log
 
   `include "mw_assert.svh"
 
-  localparam int unsigned TagSlots = 8;
+  localparam int unsigned TagSlots = 32;
+  localparam int unsigned MetaTagWidth = 5;
   localparam int unsigned SealDepth = 4;
   localparam int unsigned SealPtrWidth = 2;
   localparam int unsigned GroupDepth = 32;
@@ -90,10 +93,10 @@ module mw_jrnl_log
     done_bit = '0;
     fire_bit = '0;
     if (meta_done_valid_i) begin
-      done_bit[meta_done_i.tag[2:0]] = 1'b1;
+      done_bit[meta_done_i.tag[MetaTagWidth-1:0]] = 1'b1;
     end
     if (meta_fire_i) begin
-      fire_bit[meta_tag_i[2:0]] = 1'b1;
+      fire_bit[meta_tag_i[MetaTagWidth-1:0]] = 1'b1;
     end
   end
 
@@ -146,6 +149,10 @@ module mw_jrnl_log
   assign seal_full = (seal_count_q == (SealPtrWidth + 1)'(SealDepth));
   assign seal_push = switch_block && !seal_full;
   assign seal_pop = (seal_count_q != '0) && ((seal_mask_q[seal_rd_q] & ~done_bit) == '0);
+
+  // The checkpoint takes no more items under an old label across a seal
+  assign seal_o = seal_pop;
+  assign seal_pending_o = (seal_count_q != '0);
 
   // ---------------------------------------------------------------------------
   // Sealed groups waiting for a full checkpoint round
@@ -492,15 +499,16 @@ module mw_jrnl_log
   assign quiet_o = (erase_step_q == ErIdle);
 
   logic unused_inputs;
-  assign unused_inputs = ^{meta_tag_i[OpTagWidth-1:3], meta_done_i.tag[OpTagWidth-1:3], meta_done_i.ppa};
+  assign unused_inputs = ^{meta_tag_i[OpTagWidth-1:MetaTagWidth], meta_done_i.tag[OpTagWidth-1:MetaTagWidth],
+                          meta_done_i.ppa};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_o, erase_ready_i, erase_sb_o)
-  `MW_ASSERT(a_tag_once, !(meta_fire_i && open_q[meta_tag_i[2:0]]))
-  `MW_ASSERT(a_done_open, !(meta_done_valid_i && !open_q[meta_done_i.tag[2:0]]))
+  `MW_ASSERT(a_tag_once, !(meta_fire_i && open_q[meta_tag_i[MetaTagWidth-1:0]]))
+  `MW_ASSERT(a_done_open, !(meta_done_valid_i && !open_q[meta_done_i.tag[MetaTagWidth-1:0]]))
   `MW_ASSERT(a_seal_room, !(switch_block && seal_full))
   `MW_ASSERT(a_group_room,
              !(seal_pop && group_full && (range_len <= (SbWidth + 1)'(GroupDepth + 1))))

@@ -582,7 +582,9 @@ module tb_csr;
                  * (g[12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]));
       items = ref_round_items(cap);
       rate = (mreg[ACkptRate][3:0] == 0) ? 1 : longint'(mreg[ACkptRate][3:0]);
-      journal = (items + rate - 1) / rate;
+      // The pace hold lets the checkpoint owe 15 items, and four journal units
+      // may follow the unit that starts the hold
+      journal = (items + 15 + rate - 1) / rate + 4;
       return (items + journal + sb_units - 1) / sb_units + 2;
     endfunction
 
