@@ -35,6 +35,7 @@ module mw_csr_cap
   localparam logic [31:0] MapLimit = 32'h4000_0000;
   localparam int unsigned ItemWidth = 22;
   localparam int unsigned ReserveMin = 5;
+  localparam int unsigned RoomSlack = CkptPaceUnits + CkptCopyUnits;
 
   typedef enum logic [3:0] {
     CapIdle,
@@ -141,9 +142,9 @@ module mw_csr_cap
     ckpt_rate = (cfg_i.ckpt_rate == '0) ? 4'd1 : cfg_i.ckpt_rate;
   end
 
-  // The room check takes N plus the pace units, the rate check N plus the credit held
+  // The room check takes N plus the pace and copy units, the rate check N plus the credit held
   assign items_slack = ProductWidth'(items_q) +
-                       (meta_rate_q ? ProductWidth'(CkptCreditHold) : ProductWidth'(CkptPaceUnits));
+                       (meta_rate_q ? ProductWidth'(CkptCreditHold) : ProductWidth'(RoomSlack));
 
   // Range checks
   logic geo_ok;
@@ -368,11 +369,11 @@ module mw_csr_cap
             end
           end
 
-          // Check N + ceil((N + hold) / rate) + units <= room as
-          // N + hold <= rate * (room - N - units)
+          // Check N + ceil((N + hold) / rate) + units + copies <= room as
+          // N + hold <= rate * (room - N - units - copies)
           MetaMul: begin
             acc_q       <= '0;
-            mcand_q     <= acc_q - ProductWidth'(items_q) - ProductWidth'(CkptPaceUnits);
+            mcand_q     <= acc_q - ProductWidth'(items_q) - ProductWidth'(RoomSlack);
             mult_q      <= MultWidth'(ckpt_rate);
             meta_rate_q <= 1'b1;
             if (meta_rate_q || (acc_q < items_slack)) begin

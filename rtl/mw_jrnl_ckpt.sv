@@ -21,7 +21,6 @@ module mw_jrnl_ckpt
     input  logic                      eager_i,
     input  logic                      short_i,
     input  logic                      seal_i,
-    input  logic                      seal_pending_i,
     input  logic [  JrnlSeqWidth-1:0] head_i,
     input  logic [  JrnlSeqWidth-1:0] durable_i,
     output logic                      quiet_o,
@@ -80,8 +79,8 @@ module mw_jrnl_ckpt
 
   `include "mw_assert.svh"
 
-  localparam int unsigned Buffers = 16;
-  localparam int unsigned BufWidth = 4;
+  localparam int unsigned Buffers = 8;
+  localparam int unsigned BufWidth = 3;
   localparam int unsigned SegWidth = 20;
   localparam int unsigned SubWidth = 4;
   localparam int unsigned BeatWidth = 9;
@@ -90,8 +89,6 @@ module mw_jrnl_ckpt
   localparam int unsigned Settle = 8;
   localparam int unsigned CreditWidth = 8;
   localparam int unsigned CopyWrites = 8;
-  // Units of a two-plane die program
-  localparam int unsigned BatchCopies = 8;
   localparam logic [OpTagWidth-1:0] CkptTagBase = OpTagWidth'(Buffers);
 
   typedef enum logic [2:0] {
@@ -189,7 +186,7 @@ module mw_jrnl_ckpt
 
   // Keep the copy buffers in flops. The pick, the pad check and the batch
   // read every buffer's state and end each cycle. Kind, index and label are
-  // read at the offer alone, but their 880 bits stay below the macro size of
+  // read at the offer alone, but their 440 bits stay below the macro size of
   // the RAM wrappers and would map to flops there too.
   buf_state_e                      buf_state_q   [Buffers];
   ckpt_item_e                      buf_kind_q    [Buffers];
@@ -217,14 +214,13 @@ module mw_jrnl_ckpt
   assign walk_dram = (kind == CkptMap) || (kind == CkptBitmap);
 
   // Take the first item of a group when idle, and more segments while a
-  // segment group runs and the clean slot is free. The log counts an item as
-  // started after a seal when it is taken after the seal, so a segment may
-  // join only while no seal has come or is waiting since the label.
+  // segment group runs and the clean slot is free. The log counts items
+  // started from the cycle after the stream reached a new metadata
+  // superblock, so a segment joins only while none was reached since the label.
   logic sealed_q;
 
   assign take_first = (step_q == StIdle);
-  assign take_more = (step_q == StRun) && group_dram_q && walk_dram && !clean_valid_q && !sealed_q &&
-                     !seal_pending_i;
+  assign take_more = (step_q == StRun) && group_dram_q && walk_dram && !clean_valid_q && !sealed_q;
   assign take = enable_i && pos_valid && (buf_state_q[fill_ptr_q] == BufFree) && credit_ok &&
                 (take_first || take_more);
   assign advance = take;
@@ -578,25 +574,20 @@ module mw_jrnl_ckpt
 
   // Offer copies in batches, so that they share die programs instead of each
   // being padded into one of its own. A batch opens once no new item can
-  // start or a die program's worth of copies waits, and closes when no copy
-  // is left to offer.
-  logic              batch_open;
-  logic              any_waiting;
-  logic [BufWidth:0] waiting_count;
+  // start, and closes when no copy is left to offer.
+  logic batch_open;
+  logic any_waiting;
 
   always_comb begin
-    any_waiting   = 1'b0;
-    waiting_count = '0;
+    any_waiting = 1'b0;
     for (int b = 0; b < Buffers; b++) begin
       if (buf_state_q[b] == BufWait) begin
-        any_waiting   = 1'b1;
-        waiting_count = waiting_count + 1'b1;
+        any_waiting = 1'b1;
       end
     end
   end
 
-  assign batch_open = next_busy || !enable_i || ((credit_q == '0) && !eager_i) ||
-                      (waiting_count >= (BufWidth + 1)'(BatchCopies));
+  assign batch_open = next_busy || !enable_i || ((credit_q == '0) && !eager_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -699,7 +690,6 @@ module mw_jrnl_ckpt
   `MW_ASSERT(a_hold_quiet,
              (((step_q == StRun) || (step_q == StDrain)) && group_held_q) |-> upd_idle_i)
   `MW_ASSERT(a_take_free, take |-> (buf_state_q[fill_ptr_q] == BufFree))
-  `MW_ASSERT(a_join_after_seal, (take && take_more) |-> !seal_i)
   `MW_ASSERT(a_take_not_load, !(take && copy_load))
   `MW_ASSERT(
       a_group_kind,
@@ -710,7 +700,5 @@ module mw_jrnl_ckpt
   `MW_COVER(c_group_of_two, take && take_more)
   `MW_COVER(c_clean_under_copy, mapc_valid_o && copy_valid_q)
   `MW_COVER(c_pace_hold, pace_hold && !short_i)
-  `MW_COVER(c_batch_by_count,
-            !batch_q && any_waiting && !next_busy && (credit_q != '0) && batch_open)
 
 endmodule

@@ -34,7 +34,6 @@ module mw_jrnl_log
     output logic                      short_o,
     output logic                      quiet_o,
     output logic                      seal_o,
-    output logic                      seal_pending_o,
 
     // Superblock the metadata stream must not open
     output logic               meta_block_valid_o,
@@ -63,8 +62,8 @@ module mw_jrnl_log
 
   `include "mw_assert.svh"
 
-  localparam int unsigned TagSlots = 32;
-  localparam int unsigned MetaTagWidth = 5;
+  localparam int unsigned TagSlots = 16;
+  localparam int unsigned MetaTagWidth = 4;
   localparam int unsigned SealDepth = 4;
   localparam int unsigned SealPtrWidth = 2;
   localparam int unsigned GroupDepth = 32;
@@ -150,9 +149,36 @@ module mw_jrnl_log
   assign seal_push = switch_block && !seal_full;
   assign seal_pop = (seal_count_q != '0) && ((seal_mask_q[seal_rd_q] & ~done_bit) == '0);
 
-  // The checkpoint takes no more items under an old label across a seal
-  assign seal_o = seal_pop;
-  assign seal_pending_o = (seal_count_q != '0);
+  // Count the items started by the cycle after the switch. Every unit of the
+  // full superblock was sent before the unit that came back, so every item
+  // labelled later is newer than its records. The checkpoint lets no item
+  // join an older label from that cycle on.
+  logic [ItemCountWidth-1:0] seal_item_q [SealDepth];
+  logic                      seal_push_q;
+  logic [  SealPtrWidth-1:0] seal_last_q;
+  logic [ItemCountWidth-1:0] pop_item;
+
+  assign pop_item = (seal_push_q && (seal_last_q == seal_rd_q)) ? items_started_i :
+                                                                   seal_item_q[seal_rd_q];
+  assign seal_o = seal_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seal_push_q <= 1'b0;
+      seal_last_q <= '0;
+      for (int e = 0; e < SealDepth; e++) begin
+        seal_item_q[e] <= '0;
+      end
+    end else begin
+      seal_push_q <= seal_push && !restart_i;
+      if (seal_push) begin
+        seal_last_q <= seal_wr_q;
+      end
+      if (seal_push_q) begin
+        seal_item_q[seal_last_q] <= items_started_i;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sealed groups waiting for a full checkpoint round
@@ -180,7 +206,7 @@ module mw_jrnl_log
   // the later item count, which delays its reclaim but never frees a
   // superblock early.
   assign group_extend = (group_count_q != '0) &&
-                        ((group_item_q[group_last] == items_started_i) || group_full);
+                        ((group_item_q[group_last] == pop_item) || group_full);
   assign sealed_next = ring_next(seal_sb_q[seal_rd_q], cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
   // Every item has a newer copy once a whole round of items started after the
@@ -253,10 +279,10 @@ module mw_jrnl_log
       if (seal_pop) begin
         if (group_extend) begin
           group_end_q[group_last]  <= sealed_next;
-          group_item_q[group_last] <= items_started_i;
+          group_item_q[group_last] <= pop_item;
         end else begin
           group_end_q[group_wr_q]  <= sealed_next;
-          group_item_q[group_wr_q] <= items_started_i;
+          group_item_q[group_wr_q] <= pop_item;
           group_wr_q               <= group_wr_q + 1'b1;
         end
       end

@@ -125,7 +125,6 @@ module mw_jrnl_meta
   logic                  log_eager;
   logic                  log_short;
   logic                  log_seal;
-  logic                  log_seal_pending;
   logic                  ckpt_mask_req_valid;
   logic [   SbWidth-1:0] ckpt_mask_req_sb;
   logic                  ckpt_mask_req_ready;
@@ -152,7 +151,6 @@ module mw_jrnl_meta
       .eager_i          (log_eager),
       .short_i          (log_short),
       .seal_i           (log_seal),
-      .seal_pending_i   (log_seal_pending),
       .head_i           (head_i),
       .durable_i        (durable_i),
       .quiet_o          (ckpt_quiet_o),
@@ -220,7 +218,6 @@ module mw_jrnl_meta
       .short_o             (log_short),
       .quiet_o             (log_quiet_o),
       .seal_o              (log_seal),
-      .seal_pending_o      (log_seal_pending),
       .meta_block_valid_o  (meta_block_valid_o),
       .meta_block_o        (meta_block_o),
       .spare_valid_i       (spare_valid_i),

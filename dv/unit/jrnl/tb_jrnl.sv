@@ -343,7 +343,7 @@ module tb_jrnl;
   // Checkpoint credit model
   localparam int CreditMax = 255;
   localparam int CreditHold = 15;
-  localparam int CkptCopies = 16;
+  localparam int CkptCopies = 8;
   localparam int CkptIdleLimit = 100;
   localparam int PaceSettle = 4000;
   localparam int PaceCycles = 40000;

@@ -62,7 +62,6 @@ module tb_jrnl_log;
       .short_o             (short_hold),
       .quiet_o             (quiet),
       .seal_o              (),
-      .seal_pending_o      (),
       .meta_block_valid_o  (meta_block_valid),
       .meta_block_o        (meta_block),
       .spare_valid_i       (1'b0),
@@ -220,7 +219,7 @@ module tb_jrnl_log;
     meta_done_valid           = 1'b1;
     idle(1);
     meta_done_valid = 1'b0;
-    tag_next        = (tag_next + 1) % 32;
+    tag_next        = (tag_next + 1) % 16;
 
     // The previous superblock is sealed by the first unit of the next one
     if (target != stream_sb || !stream_started) begin
