@@ -52,7 +52,8 @@ into each die operation.
 | Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built; prog_fail_queued and meta_fail fail (known issues) |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
-| Round-robin checkpoint of every metadata item and the metadata range as a circular log | built |
+| Round-robin checkpoint of every metadata item in groups that share a label, with the next segment cleaned while the one before is copied, eight copies in flight, and the metadata range as a circular log | built |
+| Pace hold: the update pipeline waits while the checkpoint owes more than 15 items, so a round never outruns the metadata range that FORMAT accepted | built |
 | Power-fail flush of the journal ring through one power-fail program, two erased metadata superblocks kept in reserve, no erase after the warning | built |
 | FORMAT refused when the metadata range cannot hold a checkpoint round | built |
 | Per-die read and program/erase queues, read payloads in one SRAM per channel, program and erase payloads in one SRAM for all channels, read merging, read retry, READ-first channel arbitration, GC reads behind host reads with a bounded hold-off | built |
@@ -190,7 +191,8 @@ mw_jrnl_erase. M41 and M42 were drawn for the same units in their place. M07 lef
 when the read stage of mw_cmd was reworked for the read latency and its line went away. M43 to
 M45 were written by hand for the GC space rules (the free superblock kept back in the room, the
 fit check and the minimum gain), and unit_gc gained a room case over two free superblocks and a
-case of a gain of exactly the minimum to kill them. No rows have been drawn yet for the rest of
+case of a gain of exactly the minimum to kill them. M35 left the table when the checkpoint's
+credit line changed with the item groups, and M46 was drawn for the same unit in its place. No rows have been drawn yet for the rest of
 the RTL added or restructured in this release (Known issues). Rows whose lines moved in this
 release's restructures (M05, M09 to M12, M19) were planted again by hand and are still killed.
 
@@ -240,7 +242,9 @@ Other figures:
 | journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, 27 victims predicted by the model and equal to STAT_GC_VICTIM | `make test` (wear_level) |
 | GC unit | 52 victims matched an independent prediction under both policies; in the random phase 1,980 victims, 61,802 relocations, 2,165 failed compares, 16 LOST commits | `make test` (unit_gc) |
-| checkpoint and metadata log | 21 of 21 items, 150 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
+| checkpoint and metadata log | 21 of 21 items, 248 checkpoint units, 9 log erases | `make test` (unit_jrnl) |
+| checkpoint pace, CKPT_RATE 15 with credit always owed (target one item per 2,799 cycles, from one journal unit per 256 x 164 cycles) | one item on flash per 625 cycles, 754 before items ran in groups | `make test` (unit_jrnl) |
+| checkpoint pace at the top level, a 355-item round of mostly six-beat bitmap segments, CKPT_RATE 15 | one item on flash per 548 cycles between items 1,550 and 4,300, counted by a probe added to the run and not kept (about one per 3,300 before); the run still stops at 4,652,421 cycles (known issues) | `make regress` (ckpt_long_round) |
 | journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 95 times with copy bursts open | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
@@ -323,7 +327,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error, not run again).
 - Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the mount before had restarted the metadata stream in the only erased metadata superblock, the one before the oldest in use, so flushed writes are lost. This is data loss after a cut and the most serious open fault.
-- Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
+- Metadata log: ckpt_long_round stops at 4,652,421 cycles with 107 commands in flight, after 281 of its 388 writes (737,428 cycles before items ran in groups). Its metadata range is at the FORMAT minimum, and pad units of padded die programs, about 5 of every 36 units there, are not counted by the FORMAT rule, so a round can still run out of metadata space. A run of that shape can stop for metadata space.
 - Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out. prog_fail_queued is not a hang but too slow for its limit: writes complete at about 13 per 300,000 cycles while GC copies nearly full victims in an 8-superblock partition.
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
 - mount_directory: every directory check passes, but during the mount's collection the reference model expects a CLOSED superblock as the victim, because it does not know which superblocks the mount closed as RETIRING and has no rule for that collection.
