@@ -1100,24 +1100,18 @@ Metadata range for a format
 ---------------------------
 
 The metadata log erases its oldest superblock only once N checkpoint items
-started after the stream moved on from it are on flash (see `Metadata log`_).
+started after that superblock was sealed are on flash (see `Metadata log`_).
 Until then the stream holds the oldest superblock, the partly filled one in
 which the round started, and enough superblocks for the round itself. The round
-is N items and the journal units written during it. Each journal unit gives
-CKPT_RATE credits, and the pace hold of `Checkpoint`_ stops the update pipeline
-while more than 15 items are owed. The unit that starts the hold and at most
-three more that already hold records may still follow, so a round spans at
-most ceil((N + 15) / rate) + 4 journal units. Up to eight copies of items
-taken before the round can land after its start, and up to eight copies of
-items after it can land before its last item is on flash. The block therefore
-needs
+is N items and the journal units written during it, and each journal unit gives
+CKPT_RATE credits (see `Checkpoint`_). The block therefore needs
 
 .. code-block:: text
 
    SB_UNITS = (CHANNELS * DIES_PER_CH * PLANES - 1) * pages * 4
    rate     = CKPT_RATE, or 1 when CKPT_RATE is 0
-   journal  = ceil((N + 15) / rate) + 4
-   K        = ceil((N + journal + 16) / SB_UNITS) + 2
+   journal  = ceil(N / rate)
+   K        = ceil((N + journal) / SB_UNITS) + 2
    R        = META_SB.LAST - META_SB.FIRST + 1
    stream   = R - 2 when R >= 5, else R
 
@@ -1127,8 +1121,9 @@ CELL_MODE. Because the reserve of the log takes two superblocks from five on,
 the test is not monotonic in R. For example K = 4 accepts R = 4, refuses R = 5
 and accepts R = 6 again.
 
-With CKPT_RATE 0 the checkpoint earns one credit per journal unit, and only
-while the log is short of space, so the figure of CKPT_RATE 1 applies.
+CKPT_RATE 0 gives no credit, so the checkpoint runs only when the log is short
+of space and no register bounds the journal units of a round. The block then
+assumes one journal unit per item, the figure of CKPT_RATE 1.
 
 .. list-table::
    :header-rows: 1
@@ -1159,13 +1154,12 @@ At full geometry the same configuration needs K = 6 with CKPT_RATE 0 or 1, and
 so R = 8. The unit testbench of the register block (``make unit U=csr``) checks
 these two cases and two more against its own formula.
 
-The figure assumes that every block of the metadata range is good. Each
-metadata superblock that loses members holds fewer units, and one with fewer
-good members than the stream needs is skipped, so you should add one
-superblock for each expected failure. Pad units of padded die programs are not
-counted, and neither are journal units that hold only superblock events and
-are padded out while the update pipeline is held. The partly filled superblock
-in K gives some room for them.
+The figure assumes that every block of the metadata range is good and that the
+checkpoint keeps up with its credit. Each metadata superblock that loses
+members holds fewer units, and one with fewer good members than the stream
+needs is skipped, so you should add one superblock for each expected failure.
+Pad units of early-closed journal units and of padded die programs are not
+counted either, and the partly filled superblock in K gives some room for them.
 
 The log keeps the item count of at most 32 groups of sealed superblocks (see
 `Metadata log`_). A range of up to 33 superblocks never needs more. In a
@@ -2138,7 +2132,7 @@ DRAM layout
      - Journal ring of four journal units, used in turn, with records in
        sequence order from the start of each unit
    * - Scratch + 0x11_0000
-     - 8 × 4 KiB
+     - 4 × 4 KiB
      - Checkpoint copies. Copy i holds one item from the start of its copy
        until the program of that item has returned, and is programmed from
        here.
@@ -2880,32 +2874,26 @@ segments. Segments of a disabled partition are left out. A round therefore has
 items. The small test geometry (two partitions of 30 superblocks with capacity
 49,996 each at OP_PCT 7, 64 pages, 64 blocks) has N = 161.
 
-Items are taken in groups that share one label J and one end E. A group is
-taken in these steps:
+An item is taken in these steps:
 
 1. The update pipeline is held at its next unit boundary and the block waits
    until every map, bitmap, count and journal effect of the updates in it has
    finished. The journal head is then latched as the label J (Recovery rule 2).
-2. For map and bitmap segments the pipeline is released. Each segment's lines
-   are cleaned in the map cache, and the segment is copied from DRAM into its
-   checkpoint copy while updates go on. While one segment is copied, the next
-   segment of the round joins the group and is cleaned, if a copy and a credit
-   are free for it and the metadata stream has not reached a new superblock
-   since J (see `Metadata log`_). Once no segment can join, the block waits
-   for the write responses of every copy of the group, holds and drains the
-   pipeline again and latches the journal head as the end E.
-3. A superblock table segment, the partition state and a bad-block table
-   segment each form a group of their own. For the first two the pipeline
-   stays held through the copy, so the copy is exact at J and E equals J. The
+2. For a map or bitmap segment the pipeline is released, the segment's lines are
+   cleaned in the map cache, and the segment is copied from DRAM into a
+   checkpoint copy while updates go on. At the end of the copy the pipeline is
+   held and drained again and the journal head is latched as the end E.
+3. For a superblock table segment and the partition state the pipeline stays
+   held through the copy, so the copy is exact at J and E equals J. The
    bad-block table is copied without a hold.
-4. A copy is programmed only after JRNL_DURABLE has reached E (Recovery rule
+4. The copy is programmed only after JRNL_DURABLE has reached E (Recovery rule
    4). Copies go to the metadata stream after the journal units that are ready
    at the same time, oldest first, and a copy whose program fails is sent again.
 
-Eight copies can wait for their programs at once, and they are used in turn,
-so a group holds at most eight items. When an item is due, the next copy is
-still taken and a copy waits for JRNL_DURABLE, the open journal unit is padded
-and closed as on a FLUSH, so the round never waits for a journal unit to fill.
+Four copies can wait for their programs at once, and they are used in turn.
+When an item is due, the next copy is still taken and a copy waits for
+JRNL_DURABLE, the open journal unit is padded and closed as on a FLUSH, so the
+round never waits for a journal unit to fill.
 
 Copies are offered in batches. A batch opens when the next copy in turn is
 still taken, when no credit is left (and the log is not short of space) or when the
@@ -2915,38 +2903,17 @@ into a program of its own, which matters while the checkpoint runs without
 credit.
 
 A new item starts only when a copy is free and a credit is left. Each journal
-unit handed to the metadata stream adds CKPT_RATE credits, up to 255, and each
-item uses one. While more than 15 items are owed, the update pipeline is held
-at its next unit boundary (the pace hold), so the journal never runs ahead of
-the round for which `Metadata range for a format`_ sizes the range. With
-CKPT_RATE at 0 a journal unit adds one credit while the metadata log is short
-of space and none otherwise, so the checkpoint runs only then. A round spans
-about N / CKPT_RATE journal units, and `Metadata range for a format`_ gives its
-bound. A mount will read the OOB of every unit of the metadata range, load N
-items and replay at most
+unit handed to the metadata stream adds CKPT_RATE credits (saturating at 15)
+and each item uses one. With CKPT_RATE at 0 the checkpoint runs only when the
+metadata log is short of space. A round therefore spans about N / CKPT_RATE
+journal units. A mount will read
+the OOB of every unit of the metadata range, load N items and replay at most
 the journal units of two rounds, 256 records each, so its time grows with the
 metadata range, with N (which grows with capacity) and with N / CKPT_RATE.
 
-The holds of a group stop the update pipeline for the drain before J and E
-and, for the superblock table, for 256 table lookups. The pace hold stops it
-until the checkpoint has started enough items. Host writes see both as extra
-completion time, never as an error.
-
-The pace of the checkpoint sets how fast the host can write at a given
-CKPT_RATE. At the requirement's program bandwidth a journal unit takes about
-42,000 cycles, so CKPT_RATE 15 needs one item every 2,799 cycles.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Run
-     - Cycles per item on flash
-     - Target
-   * - Map and bitmap segments with credit always owed, CKPT_RATE 15, write
-       responses 4 to 60 cycles (``make unit U=jrnl``)
-     - 625
-     - 2,799
+While an item is taken, its hold stops the update pipeline for the drain
+before J and E and, for the superblock table, for 256 table lookups. Host
+writes see this as extra completion time, never as an error.
 
 Metadata log
 ------------
@@ -2971,12 +2938,10 @@ stream restarts is never held, so the reserve forms again only once two
 usable erased superblocks lie beyond it.
 
 A metadata superblock is sealed when every unit sent before the first unit of
-the next superblock has returned. It is erased and reused once its seal is
-complete and N checkpoint items are on flash that started after the first
-unit of the next superblock returned. Every unit of the sealed superblock was
-sent before that unit, so by then every item has a newer copy elsewhere, and
-every journal unit in it holds records below the label of every newest copy,
-so no mount can need it. The log erases the good members of the
+the next superblock has returned. It is erased and reused once N checkpoint
+items started after its seal are on flash. By then every item has a newer copy
+elsewhere, and every journal unit in it holds records below the label of every
+newest copy, so no mount can need it. The log erases the good members of the
 oldest sealed superblock through the die port and then hands it back to the
 metadata stream.
 

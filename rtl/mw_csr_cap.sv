@@ -35,7 +35,6 @@ module mw_csr_cap
   localparam logic [31:0] MapLimit = 32'h4000_0000;
   localparam int unsigned ItemWidth = 22;
   localparam int unsigned ReserveMin = 5;
-  localparam int unsigned RoomSlack = CkptPaceUnits + CkptCopyUnits;
 
   typedef enum logic [3:0] {
     CapIdle,
@@ -115,7 +114,6 @@ module mw_csr_cap
   logic [SbWidth:0] meta_count;
   logic [SbWidth:0] stream_sb;
   logic [3:0] ckpt_rate;
-  logic [ProductWidth-1:0] items_slack;
 
   always_comb begin
     bitmap_subs = 5'((pages + (PageWidth + 1)'(127)) >> 7);
@@ -141,10 +139,6 @@ module mw_csr_cap
                                                             : meta_count;
     ckpt_rate = (cfg_i.ckpt_rate == '0) ? 4'd1 : cfg_i.ckpt_rate;
   end
-
-  // The room check takes N plus the pace and copy units, the rate check N plus the credit held
-  assign items_slack = ProductWidth'(items_q) +
-                       (meta_rate_q ? ProductWidth'(CkptCreditHold) : ProductWidth'(RoomSlack));
 
   // Range checks
   logic geo_ok;
@@ -369,15 +363,14 @@ module mw_csr_cap
             end
           end
 
-          // Check N + ceil((N + hold) / rate) + units + copies <= room as
-          // N + hold <= rate * (room - N - units - copies)
+          // Check N + ceil(N / rate) <= room as N <= rate * (room - N)
           MetaMul: begin
             acc_q       <= '0;
-            mcand_q     <= acc_q - ProductWidth'(items_q) - ProductWidth'(RoomSlack);
+            mcand_q     <= acc_q - ProductWidth'(items_q);
             mult_q      <= MultWidth'(ckpt_rate);
             meta_rate_q <= 1'b1;
-            if (meta_rate_q || (acc_q < items_slack)) begin
-              meta_fail_q <= (acc_q < items_slack);
+            if (meta_rate_q || (acc_q < ProductWidth'(items_q))) begin
+              meta_fail_q <= (acc_q < ProductWidth'(items_q));
               state_q     <= CapFinal;
             end
           end

@@ -20,7 +20,6 @@ module mw_jrnl_ckpt
     input  logic                      unit_sent_i,
     input  logic                      eager_i,
     input  logic                      short_i,
-    input  logic                      seal_i,
     input  logic [  JrnlSeqWidth-1:0] head_i,
     input  logic [  JrnlSeqWidth-1:0] durable_i,
     output logic                      quiet_o,
@@ -79,30 +78,28 @@ module mw_jrnl_ckpt
 
   `include "mw_assert.svh"
 
-  localparam int unsigned Buffers = 8;
-  localparam int unsigned BufWidth = 3;
+  localparam int unsigned Buffers = 4;
+  localparam int unsigned BufWidth = 2;
   localparam int unsigned SegWidth = 20;
   localparam int unsigned SubWidth = 4;
   localparam int unsigned BeatWidth = 9;
   // Cycles of idle before a label, because the superblock table writes a count
   // a few cycles after it accepts it
   localparam int unsigned Settle = 8;
-  localparam int unsigned CreditWidth = 8;
-  localparam int unsigned CopyWrites = 8;
-  localparam logic [OpTagWidth-1:0] CkptTagBase = OpTagWidth'(Buffers);
+  localparam int unsigned CreditWidth = 4;
+  localparam logic [OpTagWidth-1:0] CkptTagBase = OpTagWidth'(4);
 
   typedef enum logic [2:0] {
     StIdle,
-    StLabel,
-    StRun,
-    StDrain,
-    StEnd,
+    StQuiet,
+    StClean,
+    StCleanWait,
+    StCopy,
     StQueue
   } step_e;
 
   typedef enum logic [1:0] {
     BufFree,
-    BufCopy,
     BufWait,
     BufSent
   } buf_state_e;
@@ -145,211 +142,127 @@ module mw_jrnl_ckpt
   // Item sequencer
   // ---------------------------------------------------------------------------
 
-  // Items run in groups that share one label and one end. A group of map and
-  // bitmap segments takes further segments while it copies, and cleans the
-  // next one while the copy engine works on the one before.
   step_e                           step_q;
-  logic                            group_dram_q;
-  logic                            group_held_q;
+  ckpt_item_e                      item_kind_q;
+  logic       [      SegWidth-1:0] item_seg_q;
+  logic       [      SubWidth-1:0] item_sub_q;
   logic       [ItemCountWidth-1:0] item_count_q;
+  logic       [     AddrWidth-1:0] item_src_q;
+  logic       [     BeatWidth-1:0] item_beats_q;
   logic       [  JrnlSeqWidth-1:0] label_q;
+  logic                            second_quiet_q;
   logic       [               3:0] settle_q;
   logic       [   CreditWidth-1:0] credit_q;
-  logic       [      BufWidth-1:0] fill_ptr_q;
+  logic       [      BufWidth-1:0] alloc_ptr_q;
   logic       [      BufWidth-1:0] lock_buf_q;
+  logic                            copy_done;
+  logic                            start;
   logic                            quiet_reached;
-  logic                            take;
-  logic                            take_first;
-  logic                            take_more;
-  logic                            walk_dram;
-  logic                            credit_ok;
-
-  // Clean slot: the item taken last, waiting for its CLEAN
-  logic                            clean_valid_q;
-  logic                            clean_sent_q;
-  logic                            clean_done_q;
-  ckpt_item_e                      clean_kind_q;
-  logic       [      SegWidth-1:0] clean_seg_q;
-  logic       [     AddrWidth-1:0] clean_src_q;
-  logic       [     BeatWidth-1:0] clean_beats_q;
-  logic       [      BufWidth-1:0] clean_buf_q;
-
-  // Copy slot: the item in the copy engine until its last write is issued
-  logic                            copy_valid_q;
-  ckpt_item_e                      copy_kind_q;
-  logic       [     AddrWidth-1:0] copy_src_q;
-  logic       [     BeatWidth-1:0] copy_beats_q;
-  logic       [      BufWidth-1:0] copy_buf_q;
-  logic                            copy_load;
-  logic                            copy_issued;
-  logic                            copy_idle;
 
   // Keep the copy buffers in flops. The pick, the pad check and the batch
   // read every buffer's state and end each cycle. Kind, index and label are
-  // read at the offer alone, but their 440 bits stay below the macro size of
-  // the RAM wrappers and would map to flops there too.
-  buf_state_e                      buf_state_q   [Buffers];
-  ckpt_item_e                      buf_kind_q    [Buffers];
-  logic       [      SegWidth-1:0] buf_index_q   [Buffers];
-  logic       [  JrnlSeqWidth-1:0] buf_label_q   [Buffers];
-  logic       [  JrnlSeqWidth-1:0] buf_end_q     [Buffers];
+  // read at the offer alone, but four words of them would map to flops in a
+  // RAM wrapper too, with the registered read a cycle behind the offer.
+  buf_state_e                      buf_state_q    [Buffers];
+  ckpt_item_e                      buf_kind_q     [Buffers];
+  logic       [      SegWidth-1:0] buf_index_q    [Buffers];
+  logic       [  JrnlSeqWidth-1:0] buf_label_q    [Buffers];
+  logic       [  JrnlSeqWidth-1:0] buf_end_q      [Buffers];
 
   logic       [     CreditWidth:0] credit_sum;
   logic       [   CreditWidth-1:0] credit_next;
-  logic       [               3:0] unit_credit;
-  logic                            pace_hold;
-
-  // Earn one item per journal unit with CKPT_RATE 0 while the log is short,
-  // so that the pace hold bounds those rounds as well
-  assign unit_credit = ((cfg_i.ckpt_rate == '0) && eager_i) ? 4'd1 : cfg_i.ckpt_rate;
 
   // Saturate the credit, and let an item start without any while the log is short
   always_comb begin
-    credit_sum = {1'b0, credit_q} + (unit_sent_i ? (CreditWidth + 1)'(unit_credit) : '0) -
-                 (CreditWidth + 1)'(take && (credit_q != '0));
+    credit_sum = {1'b0, credit_q} + (unit_sent_i ? (CreditWidth + 1)'(cfg_i.ckpt_rate) : '0) -
+                 (CreditWidth + 1)'(start && (credit_q != '0));
     credit_next = credit_sum[CreditWidth] ? '1 : credit_sum[CreditWidth-1:0];
   end
 
-  assign credit_ok = (credit_q != '0) || eager_i;
-  assign walk_dram = (kind == CkptMap) || (kind == CkptBitmap);
+  assign start = enable_i && (step_q == StIdle) && pos_valid &&
+                 (buf_state_q[alloc_ptr_q] == BufFree) && ((credit_q != '0) || eager_i);
+  assign advance = (step_q == StQueue);
+  assign quiet_reached = (step_q == StQuiet) && upd_idle_i && (settle_q == 4'(Settle));
 
-  // Take the first item of a group when idle, and more segments while a
-  // segment group runs and the clean slot is free. The log counts items
-  // started from the cycle after the stream reached a new metadata
-  // superblock, so a segment joins only while none was reached since the label.
-  logic sealed_q;
-
-  assign take_first = (step_q == StIdle);
-  assign take_more = (step_q == StRun) && group_dram_q && walk_dram && !clean_valid_q && !sealed_q;
-  assign take = enable_i && pos_valid && (buf_state_q[fill_ptr_q] == BufFree) && credit_ok &&
-                (take_first || take_more);
-  assign advance = take;
-
-  assign quiet_reached = ((step_q == StLabel) || (step_q == StEnd)) && upd_idle_i &&
-                         (settle_q == 4'(Settle));
-
-  // Hold the pipeline for the label and the end and, for the tables, through
-  // the copy. While the log is short of space the pipeline stays held, so the
-  // space left goes to the round that lets the log reclaim. It is also held
-  // while the checkpoint owes more than CkptCreditHold items, so that the
-  // journal never outruns the round that the metadata range was sized for.
-  assign pace_hold = enable_i && (credit_q > CreditWidth'(CkptCreditHold));
-  assign upd_hold_o = (step_q == StLabel) || (step_q == StEnd) ||
-                      (((step_q == StRun) || (step_q == StDrain)) && group_held_q) ||
-                      (short_i && enable_i) || pace_hold;
-
-  // Load the copy engine from the clean slot once the item before has issued
-  // its last write
-  assign copy_load = (step_q == StRun) && clean_valid_q && clean_done_q &&
-                     (!copy_valid_q || copy_issued);
+  // Hold the pipeline for the label and, for the tables, through the copy.
+  // While the log is short of space the pipeline stays held, so the space
+  // left goes to the round that lets the log reclaim.
+  assign upd_hold_o = (step_q == StQuiet) ||
+                      ((step_q == StCopy) && ((item_kind_q == CkptSbt) || (item_kind_q == CkptPart))) ||
+                      (short_i && enable_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q        <= StIdle;
-      group_dram_q  <= 1'b0;
-      group_held_q  <= 1'b0;
-      sealed_q      <= 1'b0;
-      item_count_q  <= '0;
-      label_q       <= '0;
-      settle_q      <= '0;
-      credit_q      <= '0;
-      clean_valid_q <= 1'b0;
-      clean_sent_q  <= 1'b0;
-      clean_done_q  <= 1'b0;
-      clean_kind_q  <= CkptMap;
-      clean_seg_q   <= '0;
-      clean_src_q   <= '0;
-      clean_beats_q <= '0;
-      clean_buf_q   <= '0;
-      copy_valid_q  <= 1'b0;
-      copy_kind_q   <= CkptMap;
-      copy_src_q    <= '0;
-      copy_beats_q  <= '0;
-      copy_buf_q    <= '0;
+      step_q         <= StIdle;
+      item_kind_q    <= CkptMap;
+      item_seg_q     <= '0;
+      item_sub_q     <= '0;
+      item_count_q   <= '0;
+      item_src_q     <= '0;
+      item_beats_q   <= '0;
+      label_q        <= '0;
+      second_quiet_q <= 1'b0;
+      settle_q       <= '0;
+      credit_q       <= '0;
     end else if (restart_i) begin
-      step_q        <= StIdle;
-      sealed_q      <= 1'b0;
-      credit_q      <= '0;
-      item_count_q  <= '0;
-      clean_valid_q <= 1'b0;
-      copy_valid_q  <= 1'b0;
+      step_q       <= StIdle;
+      credit_q     <= '0;
+      item_count_q <= '0;
     end else begin
       // Earn CKPT_RATE items per journal unit
       credit_q <= credit_next;
 
-      if ((step_q == StLabel) && quiet_reached) begin
-        sealed_q <= 1'b0;
-      end else if (seal_i) begin
-        sealed_q <= 1'b1;
-      end
-
-      if (((step_q == StLabel) || (step_q == StEnd)) && upd_idle_i) begin
+      if (step_q == StQuiet && upd_idle_i) begin
         settle_q <= (settle_q == 4'(Settle)) ? settle_q : settle_q + 1'b1;
       end else begin
         settle_q <= '0;
       end
 
-      // Take an item into the clean slot
-      if (take) begin
-        item_count_q  <= item_count_q + 1'b1;
-        clean_valid_q <= 1'b1;
-        clean_sent_q  <= 1'b0;
-        clean_done_q  <= !walk_dram;
-        clean_kind_q  <= kind;
-        clean_seg_q   <= pos_index;
-        clean_src_q   <= pos_src;
-        clean_beats_q <= pos_beats;
-        clean_buf_q   <= fill_ptr_q;
-      end
-
-      // CLEAN of the segment, issued only after the label
-      if (mapc_valid_o && mapc_ready_i) begin
-        clean_sent_q <= 1'b1;
-      end
-      if (mapc_rsp_valid_i && clean_sent_q) begin
-        clean_done_q <= 1'b1;
-      end
-
-      // Move the cleaned item into the copy engine
-      if (copy_load) begin
-        copy_valid_q  <= 1'b1;
-        copy_kind_q   <= clean_kind_q;
-        copy_src_q    <= clean_src_q;
-        copy_beats_q  <= clean_beats_q;
-        copy_buf_q    <= clean_buf_q;
-        clean_valid_q <= 1'b0;
-      end else if (copy_issued) begin
-        copy_valid_q <= 1'b0;
-      end
-
       unique case (step_q)
         StIdle: begin
-          if (take) begin
-            group_dram_q <= walk_dram;
-            group_held_q <= (kind == CkptSbt) || (kind == CkptPart);
-            step_q       <= StLabel;
+          if (start) begin
+            item_kind_q    <= kind;
+            item_seg_q     <= pos_index;
+            item_sub_q     <= sub;
+            item_count_q   <= item_count_q + 1'b1;
+            item_src_q     <= pos_src;
+            item_beats_q   <= pos_beats;
+            second_quiet_q <= 1'b0;
+            step_q         <= StQuiet;
           end
         end
-        StLabel: begin
+        StQuiet: begin
           if (quiet_reached) begin
-            label_q <= head_i;
-            step_q  <= StRun;
+            if (second_quiet_q) begin
+              step_q <= StQueue;
+            end else begin
+              label_q <= head_i;
+              if ((item_kind_q == CkptMap) || (item_kind_q == CkptBitmap)) begin
+                step_q <= StClean;
+              end else begin
+                step_q <= StCopy;
+              end
+            end
           end
         end
-        // End the group once both slots are empty and no item joins
-        StRun: begin
-          if (!clean_valid_q && !copy_valid_q && !take) begin
-            step_q <= StDrain;
+        StClean: begin
+          if (mapc_ready_i) begin
+            step_q <= StCleanWait;
           end
         end
-        StDrain: begin
-          if (copy_idle) begin
-            step_q <= group_dram_q ? StEnd : StQueue;
+        StCleanWait: begin
+          if (mapc_rsp_valid_i) begin
+            step_q <= StCopy;
           end
         end
-        StEnd: begin
-          if (quiet_reached) begin
-            step_q <= StQueue;
+        StCopy: begin
+          if (copy_done) begin
+            if ((item_kind_q == CkptMap) || (item_kind_q == CkptBitmap)) begin
+              second_quiet_q <= 1'b1;
+              step_q         <= StQuiet;
+            end else begin
+              step_q <= StQueue;
+            end
           end
         end
         default: begin
@@ -366,75 +279,66 @@ module mw_jrnl_ckpt
     mapc_req_o          = '0;
     mapc_req_o.op       = MapcClean;
     mapc_req_o.id       = '0;
-    mapc_req_o.addr     = clean_src_q;
-    mapc_req_o.wdata    = 32'(clean_beats_q >> 1);
+    mapc_req_o.addr     = item_src_q;
+    mapc_req_o.wdata    = 32'(item_beats_q >> 1);
     mapc_req_o.expected = '0;
   end
-  assign mapc_valid_o = (step_q == StRun) && clean_valid_q && !clean_sent_q && !clean_done_q;
+  assign mapc_valid_o = (step_q == StClean);
 
   // ---------------------------------------------------------------------------
   // Copy engine
   // ---------------------------------------------------------------------------
 
   logic [1:0] copy_source;
-  logic [1:0] load_source;
+  logic       copy_idle;
 
   always_comb begin
-    unique case (copy_kind_q)
+    unique case (item_kind_q)
       CkptSbt:  copy_source = 2'd1;
       CkptPart: copy_source = 2'd2;
       CkptBbt:  copy_source = 2'd3;
       default:  copy_source = 2'd0;
     endcase
-    unique case (clean_kind_q)
-      CkptSbt:  load_source = 2'd1;
-      CkptPart: load_source = 2'd2;
-      CkptBbt:  load_source = 2'd3;
-      default:  load_source = 2'd0;
-    endcase
   end
 
   mw_jrnl_ckpt_copy #(
-      .StageDepth(LaneDepth),
-      .BufWidth  (BufWidth),
-      .CopyWrites(CopyWrites)
+      .StageDepth(LaneDepth)
   ) u_copy (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .cfg_i(cfg_i),
-      .load_i(copy_load),
-      .load_dram_i(load_source == 2'd0),
-      .load_beats_i(clean_beats_q),
-      .load_block_i    ((clean_kind_q == CkptSbt) ? SbWidth'(clean_seg_q << 8) :
-                                                    SbWidth'(clean_seg_q << 9)),
-      .active_i(copy_valid_q),
-      .source_i(copy_source),
-      .src_addr_i(copy_src_q),
-      .beats_i(copy_beats_q),
-      .buffer_i(copy_buf_q),
-      .issued_o(copy_issued),
-      .idle_o(copy_idle),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .load_i          ((step_q == StIdle) && start),
+      .load_dram_i     ((kind == CkptMap) || (kind == CkptBitmap)),
+      .load_beats_i    (pos_beats),
+      .load_block_i    ((kind == CkptSbt) ? SbWidth'(seg << 8) : SbWidth'(seg << 9)),
+      .active_i        (step_q == StCopy),
+      .source_i        (copy_source),
+      .src_addr_i      (item_src_q),
+      .beats_i         (item_beats_q),
+      .buffer_i        (alloc_ptr_q),
+      .done_o          (copy_done),
+      .idle_o          (copy_idle),
       .info_req_valid_o(info_req_valid_o),
-      .info_req_sb_o(info_req_sb_o),
+      .info_req_sb_o   (info_req_sb_o),
       .info_req_ready_i(info_req_ready_i),
       .info_rsp_valid_i(info_rsp_valid_i),
-      .info_rsp_i(info_rsp_i),
-      .part_wptr_i(part_wptr_i),
+      .info_rsp_i      (info_rsp_i),
+      .part_wptr_i     (part_wptr_i),
       .mask_req_valid_o(mask_req_valid_o),
-      .mask_req_sb_o(mask_req_sb_o),
+      .mask_req_sb_o   (mask_req_sb_o),
       .mask_req_ready_i(mask_req_ready_i),
       .mask_rsp_valid_i(mask_rsp_valid_i),
-      .mask_rsp_i(mask_rsp_i),
-      .ring_axi_req_i(ring_axi_req_i),
-      .ring_axi_rsp_o(ring_axi_rsp_o),
-      .rec_push_i(rec_push_i),
-      .rec_data_i(rec_data_i),
-      .rec_beat_i(rec_beat_i),
-      .rec_room_o(rec_room_o),
-      .rec_level_o(rec_level_o),
-      .rec_count_o(rec_count_o),
-      .axi_req_o(axi_req_o),
-      .axi_rsp_i(axi_rsp_i)
+      .mask_rsp_i      (mask_rsp_i),
+      .ring_axi_req_i  (ring_axi_req_i),
+      .ring_axi_rsp_o  (ring_axi_rsp_o),
+      .rec_push_i      (rec_push_i),
+      .rec_data_i      (rec_data_i),
+      .rec_beat_i      (rec_beat_i),
+      .rec_room_o      (rec_room_o),
+      .rec_level_o     (rec_level_o),
+      .rec_count_o     (rec_count_o),
+      .axi_req_o       (axi_req_o),
+      .axi_rsp_i       (axi_rsp_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -452,10 +356,10 @@ module mw_jrnl_ckpt
   meta_wr_t                      ckpt_meta;
   logic     [ItemCountWidth-1:0] done_prefix;
 
-  // Items take the buffers in turn, so the buffer at the fill pointer holds
-  // the oldest item and the others follow in ring order. The oldest waiting
-  // copy, a retry after a failed program or else the next in copy order, is
-  // the first waiting buffer from the pointer on.
+  // Copies take the buffers in turn, so the buffer at the allocation pointer
+  // holds the oldest copy and the others follow in ring order. The oldest
+  // waiting copy, a retry after a failed program or else the next in copy
+  // order, is the first waiting buffer from the pointer on.
   logic     [      BufWidth-1:0] pick_buf;
   logic                          pick_any;
   logic     [      BufWidth-1:0] offer_buf;
@@ -464,12 +368,12 @@ module mw_jrnl_ckpt
 
   always_comb begin
     pick_any    = 1'b0;
-    pick_buf    = fill_ptr_q;
+    pick_buf    = alloc_ptr_q;
     busy_any    = 1'b0;
     busy_offset = '0;
     for (int step = Buffers - 1; step >= 0; step--) begin
       logic [BufWidth-1:0] candidate;
-      candidate = fill_ptr_q + BufWidth'(step);
+      candidate = alloc_ptr_q + BufWidth'(step);
       if (buf_state_q[candidate] == BufWait) begin
         pick_any = 1'b1;
         pick_buf = candidate;
@@ -481,30 +385,17 @@ module mw_jrnl_ckpt
     end
   end
 
-  // Register each waiting copy's durable check, then the pick, because the
-  // offer feeds the allocator's intake. A pick made before a copy changed
-  // state is stale for one cycle and offers nothing, so the oldest copy still
-  // goes first. The durable pointer only grows, so a registered check is
-  // never too early.
-  logic [ Buffers-1:0] reached_q;
+  // Register the pick and its durable check, because the offer feeds the
+  // allocator's intake. A pick made before a copy changed state is stale for
+  // one cycle and offers nothing, so the oldest copy still goes first. The
+  // durable pointer only grows, so a registered check is never too early.
   logic                pick_ready;
   logic [BufWidth-1:0] pick_buf_q;
   logic                pick_ready_q;
   logic                pick_stale_q;
   logic                buf_change;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reached_q <= '0;
-    end else begin
-      for (int b = 0; b < Buffers; b++) begin
-        reached_q[b] <= !restart_i && (buf_state_q[b] == BufWait) &&
-            seq_reached(durable_i, buf_end_q[b]);
-      end
-    end
-  end
-
-  assign pick_ready = pick_any && reached_q[pick_buf];
+  assign pick_ready = pick_any && seq_reached(durable_i, buf_end_q[pick_buf]);
 
   assign offer_buf = lock_q ? lock_buf_q : pick_buf_q;
   assign ckpt_ready = lock_q || (pick_ready_q && !pick_stale_q);
@@ -538,10 +429,13 @@ module mw_jrnl_ckpt
   assign ring_done_valid_o = ring_done;
 
   // Oldest item not yet on flash. Items finish out of order, but every item
-  // older than the oldest busy one is done. The buffer at the fill pointer
-  // took the item taken Buffers items ago.
-  assign done_prefix = busy_any ? item_count_q - ItemCountWidth'(Buffers) + ItemCountWidth'(busy_offset) :
-                                  item_count_q;
+  // older than the oldest busy one is done. The buffer at the allocation
+  // pointer took the item queued Buffers items ago.
+  logic [ItemCountWidth-1:0] items_queued;
+
+  assign items_queued = item_count_q - ItemCountWidth'(step_q != StIdle);
+  assign done_prefix  = busy_any ? items_queued - ItemCountWidth'(Buffers) + ItemCountWidth'(busy_offset) :
+                                   items_queued;
 
   // The log reclaims on this count, so one cycle late is only conservative
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -569,7 +463,7 @@ module mw_jrnl_ckpt
     end
   end
 
-  assign next_busy = (buf_state_q[fill_ptr_q] != BufFree);
+  assign next_busy = (buf_state_q[alloc_ptr_q] != BufFree);
   assign pad_o     = next_busy && any_blocked && enable_i && ((credit_q != '0) || eager_i);
 
   // Offer copies in batches, so that they share die programs instead of each
@@ -618,7 +512,7 @@ module mw_jrnl_ckpt
     if (!rst_ni) begin
       lock_q      <= 1'b0;
       lock_ckpt_q <= 1'b0;
-      fill_ptr_q  <= '0;
+      alloc_ptr_q <= '0;
       lock_buf_q  <= '0;
       for (int b = 0; b < Buffers; b++) begin
         buf_state_q[b] <= BufFree;
@@ -628,8 +522,8 @@ module mw_jrnl_ckpt
         buf_end_q[b]   <= '0;
       end
     end else if (restart_i) begin
-      lock_q     <= 1'b0;
-      fill_ptr_q <= '0;
+      lock_q      <= 1'b0;
+      alloc_ptr_q <= '0;
       for (int b = 0; b < Buffers; b++) begin
         buf_state_q[b] <= BufFree;
       end
@@ -638,24 +532,15 @@ module mw_jrnl_ckpt
       lock_ckpt_q <= sel_ckpt;
       lock_buf_q  <= offer_buf;
 
-      // Give each item taken the next buffer
-      if (take) begin
-        buf_state_q[fill_ptr_q] <= BufCopy;
-        buf_kind_q[fill_ptr_q]  <= kind;
-        buf_index_q[fill_ptr_q] <= pos_index;
-        fill_ptr_q              <= fill_ptr_q + 1'b1;
-      end
-
-      // Queue the copies of the group. Segments end at the head after their
-      // copies, the tables at their label.
+      // Queue the finished copy
       if (step_q == StQueue) begin
-        for (int b = 0; b < Buffers; b++) begin
-          if (buf_state_q[b] == BufCopy) begin
-            buf_state_q[b] <= BufWait;
-            buf_label_q[b] <= label_q;
-            buf_end_q[b]   <= group_dram_q ? head_i : label_q;
-          end
-        end
+        buf_state_q[alloc_ptr_q] <= BufWait;
+        buf_kind_q[alloc_ptr_q] <= item_kind_q;
+        buf_index_q[alloc_ptr_q] <= item_seg_q;
+        buf_label_q[alloc_ptr_q] <= label_q;
+        buf_end_q[alloc_ptr_q]   <= ((item_kind_q == CkptMap) || (item_kind_q == CkptBitmap)) ? head_i :
+                                    label_q;
+        alloc_ptr_q <= alloc_ptr_q + 1'b1;
       end
 
       // Send in copy order once the durable pointer has passed the copy
@@ -672,7 +557,7 @@ module mw_jrnl_ckpt
   assign quiet_o = (step_q == StIdle) && copy_idle;
 
   logic unused_inputs;
-  assign unused_inputs = ^{mapc_rsp_i, seg, sub, meta_done_i.ppa};
+  assign unused_inputs = ^{mapc_rsp_i, item_sub_q, meta_done_i.ppa};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -687,18 +572,9 @@ module mw_jrnl_ckpt
   `MW_ASSERT(a_offer_oldest, (!lock_q && sel_ckpt && meta_wr_valid_o) |-> (offer_buf == pick_buf))
   `MW_ASSERT(a_label_before_end, (buf_state_q[offer_buf] == BufWait) |-> seq_reached(
                                  buf_end_q[offer_buf], buf_label_q[offer_buf]))
-  `MW_ASSERT(a_hold_quiet,
-             (((step_q == StRun) || (step_q == StDrain)) && group_held_q) |-> upd_idle_i)
-  `MW_ASSERT(a_take_free, take |-> (buf_state_q[fill_ptr_q] == BufFree))
-  `MW_ASSERT(a_take_not_load, !(take && copy_load))
   `MW_ASSERT(
-      a_group_kind,
-      (copy_valid_q && !group_dram_q) |-> (copy_kind_q != CkptMap && copy_kind_q != CkptBitmap))
-  `MW_ASSERT(a_queue_drained,
-             (step_q == StQueue) |-> (copy_idle && !clean_valid_q && !copy_valid_q))
-  `MW_COVER(c_eager_item, take && (credit_q == '0))
-  `MW_COVER(c_group_of_two, take && take_more)
-  `MW_COVER(c_clean_under_copy, mapc_valid_o && copy_valid_q)
-  `MW_COVER(c_pace_hold, pace_hold && !short_i)
+      a_hold_quiet,
+      ((step_q == StCopy) && (item_kind_q == CkptSbt || item_kind_q == CkptPart)) |-> upd_idle_i)
+  `MW_COVER(c_eager_item, start && (credit_q == '0))
 
 endmodule

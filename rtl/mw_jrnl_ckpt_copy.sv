@@ -4,8 +4,7 @@ module mw_jrnl_ckpt_copy
   import mw_pkg::*;
 #(
     parameter int unsigned StageDepth = 32,
-    parameter int unsigned CopyWrites = 8,
-    parameter int unsigned BufWidth = 2,
+    localparam int unsigned BufWidth = 2,
     localparam int unsigned BeatWidth = 9,
     localparam int unsigned StageCountWidth = $clog2(StageDepth + 1)
 ) (
@@ -26,7 +25,7 @@ module mw_jrnl_ckpt_copy
     input  logic [AddrWidth-1:0] src_addr_i,
     input  logic [BeatWidth-1:0] beats_i,
     input  logic [ BufWidth-1:0] buffer_i,
-    output logic                 issued_o,
+    output logic                 done_o,
     output logic                 idle_o,
 
     // Superblock table, write pointers and member masks
@@ -110,15 +109,14 @@ module mw_jrnl_ckpt_copy
 
   // Start a write burst only when all its beats are staged, so it never holds W
   assign aw_take = active_i && !aw_valid_q && !w_active_q && (write_left_q != '0) &&
-                   (BeatWidth'(stage_count) >= burst_beats) && (bursts_open_q < 5'(CopyWrites));
+                   (BeatWidth'(stage_count) >= burst_beats) && (bursts_open_q < 5'd2);
 
   assign ar_fire = ar_valid_q && axi_rsp_i.ar_ready;
   assign r_fire = axi_rsp_i.r_valid;
   assign stage_pop = copy_w_fire;
 
-  // Every beat of the item is on W, so the next item may load while the
-  // write responses are still on their way
-  assign issued_o = active_i && (write_left_q == '0) && !aw_valid_q && !w_active_q;
+  assign done_o = active_i && (write_left_q == '0) && (bursts_open_q == '0) && !aw_valid_q &&
+                     !w_active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -456,9 +454,7 @@ module mw_jrnl_ckpt_copy
   `MW_ASSERT(a_stage_head_ready, !(w_active_q && (owner_q == OwnCopy) && !stage_head_valid))
   `MW_ASSERT(a_rec_head_ready,
              !((owner_q == OwnRing) && ring_axi_req_i.w_valid && rec_beat_i && !rec_head_valid))
-  `MW_ASSERT(a_load_issued, load_i |-> (!active_i || issued_o))
-  `MW_ASSERT(a_load_reads_done,
-             load_i |-> ((read_open_q == '0) && !ar_valid_q && (fill_left_q == '0 || !active_i)))
+  `MW_ASSERT(a_load_idle, load_i |-> !active_i)
   `MW_ASSERT(a_client_writes_bound, client_writes_q <= ClientWritesWidth'(ClientWrites))
   `MW_ASSERT(a_client_no_stray_b, !(client_b_fire && (client_writes_q == '0)))
 

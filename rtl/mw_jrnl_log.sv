@@ -33,7 +33,6 @@ module mw_jrnl_log
     output logic                      eager_o,
     output logic                      short_o,
     output logic                      quiet_o,
-    output logic                      seal_o,
 
     // Superblock the metadata stream must not open
     output logic               meta_block_valid_o,
@@ -62,8 +61,7 @@ module mw_jrnl_log
 
   `include "mw_assert.svh"
 
-  localparam int unsigned TagSlots = 16;
-  localparam int unsigned MetaTagWidth = 4;
+  localparam int unsigned TagSlots = 8;
   localparam int unsigned SealDepth = 4;
   localparam int unsigned SealPtrWidth = 2;
   localparam int unsigned GroupDepth = 32;
@@ -92,10 +90,10 @@ module mw_jrnl_log
     done_bit = '0;
     fire_bit = '0;
     if (meta_done_valid_i) begin
-      done_bit[meta_done_i.tag[MetaTagWidth-1:0]] = 1'b1;
+      done_bit[meta_done_i.tag[2:0]] = 1'b1;
     end
     if (meta_fire_i) begin
-      fire_bit[meta_tag_i[MetaTagWidth-1:0]] = 1'b1;
+      fire_bit[meta_tag_i[2:0]] = 1'b1;
     end
   end
 
@@ -149,37 +147,6 @@ module mw_jrnl_log
   assign seal_push = switch_block && !seal_full;
   assign seal_pop = (seal_count_q != '0) && ((seal_mask_q[seal_rd_q] & ~done_bit) == '0);
 
-  // Count the items started by the cycle after the switch. Every unit of the
-  // full superblock was sent before the unit that came back, so every item
-  // labelled later is newer than its records. The checkpoint lets no item
-  // join an older label from that cycle on.
-  logic [ItemCountWidth-1:0] seal_item_q [SealDepth];
-  logic                      seal_push_q;
-  logic [  SealPtrWidth-1:0] seal_last_q;
-  logic [ItemCountWidth-1:0] pop_item;
-
-  assign pop_item = (seal_push_q && (seal_last_q == seal_rd_q)) ? items_started_i :
-                                                                   seal_item_q[seal_rd_q];
-  assign seal_o = seal_push;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seal_push_q <= 1'b0;
-      seal_last_q <= '0;
-      for (int e = 0; e < SealDepth; e++) begin
-        seal_item_q[e] <= '0;
-      end
-    end else begin
-      seal_push_q <= seal_push && !restart_i;
-      if (seal_push) begin
-        seal_last_q <= seal_wr_q;
-      end
-      if (seal_push_q) begin
-        seal_item_q[seal_last_q] <= items_started_i;
-      end
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Sealed groups waiting for a full checkpoint round
   // ---------------------------------------------------------------------------
@@ -206,7 +173,7 @@ module mw_jrnl_log
   // the later item count, which delays its reclaim but never frees a
   // superblock early.
   assign group_extend = (group_count_q != '0) &&
-                        ((group_item_q[group_last] == pop_item) || group_full);
+                        ((group_item_q[group_last] == items_started_i) || group_full);
   assign sealed_next = ring_next(seal_sb_q[seal_rd_q], cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
   // Every item has a newer copy once a whole round of items started after the
@@ -279,10 +246,10 @@ module mw_jrnl_log
       if (seal_pop) begin
         if (group_extend) begin
           group_end_q[group_last]  <= sealed_next;
-          group_item_q[group_last] <= pop_item;
+          group_item_q[group_last] <= items_started_i;
         end else begin
           group_end_q[group_wr_q]  <= sealed_next;
-          group_item_q[group_wr_q] <= pop_item;
+          group_item_q[group_wr_q] <= items_started_i;
           group_wr_q               <= group_wr_q + 1'b1;
         end
       end
@@ -525,16 +492,15 @@ module mw_jrnl_log
   assign quiet_o = (erase_step_q == ErIdle);
 
   logic unused_inputs;
-  assign unused_inputs = ^{meta_tag_i[OpTagWidth-1:MetaTagWidth], meta_done_i.tag[OpTagWidth-1:MetaTagWidth],
-                          meta_done_i.ppa};
+  assign unused_inputs = ^{meta_tag_i[OpTagWidth-1:3], meta_done_i.tag[OpTagWidth-1:3], meta_done_i.ppa};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_o, erase_ready_i, erase_sb_o)
-  `MW_ASSERT(a_tag_once, !(meta_fire_i && open_q[meta_tag_i[MetaTagWidth-1:0]]))
-  `MW_ASSERT(a_done_open, !(meta_done_valid_i && !open_q[meta_done_i.tag[MetaTagWidth-1:0]]))
+  `MW_ASSERT(a_tag_once, !(meta_fire_i && open_q[meta_tag_i[2:0]]))
+  `MW_ASSERT(a_done_open, !(meta_done_valid_i && !open_q[meta_done_i.tag[2:0]]))
   `MW_ASSERT(a_seal_room, !(switch_block && seal_full))
   `MW_ASSERT(a_group_room,
              !(seal_pop && group_full && (range_len <= (SbWidth + 1)'(GroupDepth + 1))))

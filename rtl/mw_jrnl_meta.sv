@@ -124,7 +124,6 @@ module mw_jrnl_meta
   logic [          23:0] round_items;
   logic                  log_eager;
   logic                  log_short;
-  logic                  log_seal;
   logic                  ckpt_mask_req_valid;
   logic [   SbWidth-1:0] ckpt_mask_req_sb;
   logic                  ckpt_mask_req_ready;
@@ -150,7 +149,6 @@ module mw_jrnl_meta
       .unit_sent_i      (unit_sent_i),
       .eager_i          (log_eager),
       .short_i          (log_short),
-      .seal_i           (log_seal),
       .head_i           (head_i),
       .durable_i        (durable_i),
       .quiet_o          (ckpt_quiet_o),
@@ -217,7 +215,6 @@ module mw_jrnl_meta
       .eager_o             (log_eager),
       .short_o             (log_short),
       .quiet_o             (log_quiet_o),
-      .seal_o              (log_seal),
       .meta_block_valid_o  (meta_block_valid_o),
       .meta_block_o        (meta_block_o),
       .spare_valid_i       (spare_valid_i),

@@ -97,7 +97,7 @@ package mw_pkg;
   // Scratch region layout, byte offsets from SCRATCH_BASE
   localparam logic [AddrWidth-1:0] ScratchParityOffset = 40'h00_0000_0000;  // 64 x 16 KiB
   localparam logic [AddrWidth-1:0] ScratchJournalOffset = 40'h00_0010_0000;  // 4 x 4 KiB ring
-  localparam logic [AddrWidth-1:0] ScratchCkptOffset = 40'h00_0011_0000;  // 8 x 4 KiB copies
+  localparam logic [AddrWidth-1:0] ScratchCkptOffset = 40'h00_0011_0000;  // 4 x 4 KiB copies
   localparam logic [AddrWidth-1:0] ScratchGcOffset = 40'h00_0020_0000;  // 64 x 16 KiB
   localparam logic [AddrWidth-1:0] ScratchRebuildOffset = 40'h00_0030_0000;  // 8 x 4 KiB
   localparam logic [AddrWidth-1:0] ScratchDirectoryOffset = 40'h00_0040_0000;
@@ -145,14 +145,6 @@ package mw_pkg;
     OobCkptPart   = 4'd9,
     OobCkptBbt    = 4'd10
   } oob_kind_e;
-
-  // Checkpoint pace: the update pipeline is held while more than
-  // CkptCreditHold items are owed, so a round spans at most
-  // ceil((N + CkptCreditHold) / CKPT_RATE) + CkptPaceUnits journal units.
-  // The copies in flight on either side of a round add CkptCopyUnits.
-  localparam int unsigned CkptCreditHold = 15;
-  localparam int unsigned CkptPaceUnits = 4;
-  localparam int unsigned CkptCopyUnits = 16;
 
   // Checkpoint items in round order
   typedef enum logic [2:0] {

@@ -582,11 +582,8 @@ module tb_csr;
                  * (g[12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]));
       items = ref_round_items(cap);
       rate = (mreg[ACkptRate][3:0] == 0) ? 1 : longint'(mreg[ACkptRate][3:0]);
-      // The pace hold lets the checkpoint owe 15 items, four journal units may
-      // follow the unit that starts the hold, and eight copies on either side
-      // of the round may be in flight
-      journal = (items + 15 + rate - 1) / rate + 4;
-      return (items + journal + 16 + sb_units - 1) / sb_units + 2;
+      journal = (items + rate - 1) / rate;
+      return (items + journal + sb_units - 1) / sb_units + 2;
     endfunction
 
     static function automatic bit ref_meta_ok(longint unsigned cap[2], longint unsigned range_sbs);

@@ -320,10 +320,8 @@ module tb_jrnl;
   ReadBurst rd_q[$];
   int clean_due[$];
   mapc_req_t clean_req[$];
-  // The last two cleaned ranges, newest first: a segment may be cleaned
-  // while the one before it is still being read
-  logic [AddrWidth-1:0] clean_lo[2];
-  logic [AddrWidth-1:0] clean_hi[2];
+  logic [AddrWidth-1:0] clean_lo;
+  logic [AddrWidth-1:0] clean_hi;
   int info_due[$];
   logic [SbWidth-1:0] info_sb[$];
   int upd_busy;
@@ -341,13 +339,9 @@ module tb_jrnl;
   int head_after_read[logic [AddrWidth-13:0]];
 
   // Checkpoint credit model
-  localparam int CreditMax = 255;
-  localparam int CreditHold = 15;
-  localparam int CkptCopies = 8;
+  localparam int CreditMax = 15;
+  localparam int CkptCopies = 4;
   localparam int CkptIdleLimit = 100;
-  localparam int PaceSettle = 4000;
-  localparam int PaceCycles = 40000;
-  localparam int PaceTarget = 2799;
   int ckpt_credit;
   int ckpt_credit_slack;
   int ckpt_started_seen;
@@ -357,8 +351,6 @@ module tb_jrnl;
   int ckpt_idle_max;
   int ckpt_starts_checked;
   int ckpt_prompt_starts;
-  int ckpt_owed_cycles;
-  int ckpt_items_done;
   int journal_units_sent;
   bit meta_range_usable;
   bit log_left_first;
@@ -434,8 +426,8 @@ module tb_jrnl;
     logic [AddrWidth-1:0] src;
     slot = int'((wr.addr - ScratchBase - ScratchCkptOffset) >> 12);
     index = int'(wr.oob.index);
-    if (wr.addr < ScratchBase + ScratchCkptOffset || slot >= CkptCopies || wr.addr[11:0] != 0) $fatal(1, "checkpoint address %h", wr.addr);
-    if (int'(wr.tag) != CkptCopies + slot) $fatal(1, "checkpoint tag %0d for copy %0d", wr.tag, slot);
+    if (wr.addr < ScratchBase + ScratchCkptOffset || slot >= 4 || wr.addr[11:0] != 0) $fatal(1, "checkpoint address %h", wr.addr);
+    if (int'(wr.tag) != 4 + slot) $fatal(1, "checkpoint tag %0d for copy %0d", wr.tag, slot);
     if (int'(wr.oob.word) > model_head) $fatal(1, "checkpoint label %0d above the head %0d", wr.oob.word, model_head);
     if (int'(durable) < int'(wr.oob.word)) $fatal(1, "checkpoint with label %0d sent before durable %0d", wr.oob.word, durable);
     if (writes_open.exists(wr.addr[AddrWidth-1:12]) && writes_open[wr.addr[AddrWidth-1:12]] != 0)
@@ -764,14 +756,8 @@ module tb_jrnl;
       // Reads: only checkpoint copies of cleaned lines
       if (axi_req.ar_valid && axi_rsp.ar_ready) begin
         ReadBurst rb;
-        begin
-          logic [AddrWidth-1:0] read_end;
-          read_end = axi_req.ar.addr + 40'(16 * (int'(axi_req.ar.len) + 1));
-          if (!(axi_req.ar.addr >= clean_lo[0] && read_end <= clean_hi[0]) &&
-              !(axi_req.ar.addr >= clean_lo[1] && read_end <= clean_hi[1]))
-            $fatal(1, "read of %h outside the last two cleaned ranges %h..%h and %h..%h", axi_req.ar.addr,
-                   clean_lo[0], clean_hi[0], clean_lo[1], clean_hi[1]);
-        end
+        if (axi_req.ar.addr < clean_lo || axi_req.ar.addr + 40'(16 * (int'(axi_req.ar.len) + 1)) > clean_hi)
+          $fatal(1, "read of %h outside the last cleaned range %h..%h", axi_req.ar.addr, clean_lo, clean_hi);
         if (int'(axi_req.ar.addr[11:4]) + int'(axi_req.ar.len) > 255) $fatal(1, "read burst crosses 4 KiB");
         rb = new();
         rb.addr = axi_req.ar.addr;
@@ -812,10 +798,8 @@ module tb_jrnl;
         mapc_rsp.id <= clean_req[0].id;
         mapc_rsp.rdata <= '0;
         mapc_rsp.ok <= 1'b1;
-        clean_lo[1] = clean_lo[0];
-        clean_hi[1] = clean_hi[0];
-        clean_lo[0] = clean_req[0].addr;
-        clean_hi[0] = clean_req[0].addr + 40'(32 * int'(clean_req[0].wdata));
+        clean_lo = clean_req[0].addr;
+        clean_hi = clean_req[0].addr + 40'(32 * int'(clean_req[0].wdata));
         void'(clean_due.pop_front());
         void'(clean_req.pop_front());
       end
@@ -854,7 +838,7 @@ module tb_jrnl;
       // Metadata stream: accept, then complete out of order
       if (meta_wr_valid && meta_wr_ready) begin
         MetaOp op;
-        if (meta_wr.tag < CkptCopies) check_unit(meta_wr);
+        if (meta_wr.tag < 4) check_unit(meta_wr);
         else check_ckpt_unit(meta_wr);
         op = new();
         op.wr = meta_wr;
@@ -873,7 +857,7 @@ module tb_jrnl;
         op.block = place_block;
         op.order = place_order++;
         op.last_record = int'(meta_wr.oob.word) - 1;
-        if (meta_wr.tag < CkptCopies) begin
+        if (meta_wr.tag < 4) begin
           for (int r = 0; r < RecordsPerUnit; r++) begin
             if (read_beat(meta_wr.addr + 40'(16 * r)) == '0) break;
             op.last_record = int'(meta_wr.oob.word) + r;
@@ -896,7 +880,7 @@ module tb_jrnl;
             if (ok) begin
               Placed u;
               u = new();
-              u.ckpt = (meta_q[i].wr.tag >= CkptCopies);
+              u.ckpt = (meta_q[i].wr.tag >= 4);
               u.key = $sformatf("%0d.%0d", meta_q[i].wr.oob.kind, meta_q[i].wr.oob.index);
               u.order = meta_q[i].order;
               u.last_record = meta_q[i].last_record;
@@ -1085,19 +1069,15 @@ module tb_jrnl;
       // CKPT_RATE change while it waited, with a slack of the largest rate used.
       if (int'(cfg.ckpt_rate) > ckpt_credit_slack) ckpt_credit_slack = int'(cfg.ckpt_rate);
 
-      // Earn credit per journal unit, one with CKPT_RATE 0 while the log is short
-      if (meta_wr_valid && meta_wr_ready && meta_wr.tag < CkptCopies) begin
+      // Earn credit per journal unit
+      if (meta_wr_valid && meta_wr_ready && meta_wr.tag < 4) begin
         journal_units_sent++;
-        if (cfg.ckpt_rate == 0 && dut.u_meta.u_ckpt.eager_i) ckpt_credit++;
-        else ckpt_credit += int'(cfg.ckpt_rate);
+        ckpt_credit += int'(cfg.ckpt_rate);
         if (ckpt_credit > CreditMax) ckpt_credit = CreditMax;
       end
 
       // Free a copy when its program completes
-      if (meta_done_valid && meta_done.ok && meta_done.tag >= CkptCopies) begin
-        ckpt_copy_busy[int'(meta_done.tag) - CkptCopies] = 1'b0;
-        ckpt_items_done++;
-      end
+      if (meta_done_valid && meta_done.ok && meta_done.tag >= 4) ckpt_copy_busy[int'(meta_done.tag) - 4] = 1'b0;
 
       // Take a credit and the next copy per item started
       started = int'(dut.u_meta.u_ckpt.items_started_o);
@@ -1117,14 +1097,8 @@ module tb_jrnl;
         if (ckpt_idle_cycles > 0) ckpt_prompt_starts++;
       end
 
-      // The update pipeline is held while more than CreditHold items are owed
-      enabled = state_ready && !formatting && !pwr_fail && !pf_active;
-      if (enabled && ckpt_credit > CreditHold + ckpt_credit_slack) begin
-        ckpt_owed_cycles++;
-        if (!upd_hold) $fatal(1, "update pipeline not held with %0d checkpoint items owed", ckpt_credit);
-      end
-
       // An idle checkpoint with credit and a free copy starts its next item soon
+      enabled = state_ready && !formatting && !pwr_fail && !pf_active;
       if (enabled && new_items == 0 && ckpt_credit > ckpt_credit_slack && !ckpt_copy_busy[ckpt_next_copy] &&
           dut.u_meta.u_ckpt.quiet_o) begin
         ckpt_idle_cycles++;
@@ -1581,8 +1555,8 @@ module tb_jrnl;
     mapc_rsp_valid = 1'b0;
     mapc_rsp = '0;
     info_rsp = '0;
-    clean_lo = '{default: '0};
-    clean_hi = '{default: '0};
+    clean_lo = '0;
+    clean_hi = '0;
     formatting = 1'b0;
     place_order = 0;
     ckpt_units = 0;
@@ -1753,29 +1727,6 @@ module tb_jrnl;
       $display("[%0d] slow write responses: at most %0d journal writes outstanding, %0d times full with copies open, %0d checkpoint units",
                cycle, client_writes_max, client_full_shared, ckpt_units - copies_before);
       if (client_writes_max != ClientWrites || client_full_shared == 0) $fatal(1, "the client limit was not reached with copies open");
-    end
-
-    // Keep the checkpoint owing items and count those that reach flash. At the
-    // requirement's program bandwidth a journal unit takes 256 x 164 cycles,
-    // so CKPT_RATE 15 needs an item every 2,799 cycles.
-    begin
-      int done_before;
-      int owed_before;
-      int items;
-      cfg.ckpt_rate = 4'd15;
-      record_pct = 10;
-      repeat (PaceSettle) @(posedge clk);
-      done_before = ckpt_items_done;
-      owed_before = ckpt_owed_cycles;
-      repeat (PaceCycles) @(posedge clk);
-      items = ckpt_items_done - done_before;
-      $display("MEASURE ckpt_pace: %0d items on flash in %0d cycles, one per %0d cycles (target %0d), update pipeline held for pace %0d cycles",
-               items, PaceCycles, (items == 0) ? PaceCycles : PaceCycles / items, PaceTarget,
-               ckpt_owed_cycles - owed_before);
-      if (items * PaceTarget < PaceCycles) $fatal(1, "checkpoint slower than one item per %0d cycles", PaceTarget);
-      if (ckpt_owed_cycles == owed_before) $fatal(1, "the pace hold was never reached");
-      record_pct = 30;
-      cfg.ckpt_rate = 4'd2;
     end
 
     repeat (6000) @(posedge clk);

@@ -61,7 +61,6 @@ module tb_jrnl_log;
       .eager_o             (eager),
       .short_o             (short_hold),
       .quiet_o             (quiet),
-      .seal_o              (),
       .meta_block_valid_o  (meta_block_valid),
       .meta_block_o        (meta_block),
       .spare_valid_i       (1'b0),
@@ -219,7 +218,7 @@ module tb_jrnl_log;
     meta_done_valid           = 1'b1;
     idle(1);
     meta_done_valid = 1'b0;
-    tag_next        = (tag_next + 1) % 16;
+    tag_next        = (tag_next + 1) % 8;
 
     // The previous superblock is sealed by the first unit of the next one
     if (target != stream_sb || !stream_started) begin

@@ -52,8 +52,7 @@ into each die operation.
 | Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built; prog_fail_queued and meta_fail fail (known issues) |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
-| Round-robin checkpoint of every metadata item in groups that share a label, with the next segment cleaned while the one before is copied, eight copies in flight, and the metadata range as a circular log | built |
-| Pace hold: the update pipeline waits while the checkpoint owes more than 15 items, so a round never outruns the metadata range that FORMAT accepted | built |
+| Round-robin checkpoint of every metadata item and the metadata range as a circular log | built |
 | Power-fail flush of the journal ring through one power-fail program, two erased metadata superblocks kept in reserve, no erase after the warning | built |
 | FORMAT refused when the metadata range cannot hold a checkpoint round | built |
 | Per-die read and program/erase queues, read payloads in one SRAM per channel, program and erase payloads in one SRAM for all channels, read merging, read retry, READ-first channel arbitration, GC reads behind host reads with a bounded hold-off | built |
@@ -191,8 +190,7 @@ mw_jrnl_erase. M41 and M42 were drawn for the same units in their place. M07 lef
 when the read stage of mw_cmd was reworked for the read latency and its line went away. M43 to
 M45 were written by hand for the GC space rules (the free superblock kept back in the room, the
 fit check and the minimum gain), and unit_gc gained a room case over two free superblocks and a
-case of a gain of exactly the minimum to kill them. M35 left the table when the checkpoint's
-credit line changed with the item groups, and M46 was drawn for the same unit in its place. No rows have been drawn yet for the rest of
+case of a gain of exactly the minimum to kill them. No rows have been drawn yet for the rest of
 the RTL added or restructured in this release (Known issues). Rows whose lines moved in this
 release's restructures (M05, M09 to M12, M19) were planted again by hand and are still killed.
 
@@ -224,7 +222,7 @@ measured.
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 28,811 cycles (60 superblocks of 16 pages, 18% OP, fast die times). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
 | every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_cut and meta_prog_fail_stay (a failed metadata program before the cut) and mount_full_map (map segments up to 1,048,575): 0 wrong units read back, counts matched. Not met in pf_meta_last_free (MOUNT_ERROR) (known issues) | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
-| mount time (plan review R12) | reported | 611,832 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8, 153 items a round); 853,849 cycles with map segments 0 and 1,048,531 to 1,048,575 in use; 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
+| mount time (plan review R12) | reported | 1,021,899 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 853,849 cycles with map segments 0 and 1,048,531 to 1,048,575 in use; 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
@@ -242,9 +240,7 @@ Other figures:
 | journal replay walk, directory answers 40 to 100 cycles late | 8.26 cycles per record | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, 27 victims predicted by the model and equal to STAT_GC_VICTIM | `make test` (wear_level) |
 | GC unit | 52 victims matched an independent prediction under both policies; in the random phase 1,980 victims, 61,802 relocations, 2,165 failed compares, 16 LOST commits | `make test` (unit_gc) |
-| checkpoint and metadata log | 21 of 21 items, 248 checkpoint units, 9 log erases | `make test` (unit_jrnl) |
-| checkpoint pace, CKPT_RATE 15 with credit always owed (target one item per 2,799 cycles, from one journal unit per 256 x 164 cycles) | one item on flash per 625 cycles, 754 before items ran in groups | `make test` (unit_jrnl) |
-| checkpoint pace at the top level, a 355-item round of mostly six-beat bitmap segments, CKPT_RATE 15 | one item on flash per 548 cycles between items 1,550 and 4,300, counted by a probe added to the run and not kept (about one per 3,300 before); the run still stops at 4,652,421 cycles (known issues) | `make regress` (ckpt_long_round) |
+| checkpoint and metadata log | 21 of 21 items, 150 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
 | journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 95 times with copy bursts open | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
@@ -327,7 +323,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above), gc_small_fills (stopped at 12.2 M of 30 M cycles without an error, not run again).
 - Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the mount before had restarted the metadata stream in the only erased metadata superblock, the one before the oldest in use, so flushed writes are lost. This is data loss after a cut and the most serious open fault.
-- Metadata log: ckpt_long_round stops at 4,652,421 cycles with 107 commands in flight, after 281 of its 388 writes (737,428 cycles before items ran in groups). Its metadata range is at the FORMAT minimum, and pad units of padded die programs, about 5 of every 36 units there, are not counted by the FORMAT rule, so a round can still run out of metadata space. A run of that shape can stop for metadata space.
+- Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
 - Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out. prog_fail_queued is not a hang but too slow for its limit: writes complete at about 13 per 300,000 cycles while GC copies nearly full victims in an 8-superblock partition.
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
 - mount_directory: every directory check passes, but during the mount's collection the reference model expects a CLOSED superblock as the victim, because it does not know which superblocks the mount closed as RETIRING and has no rule for that collection.
@@ -335,7 +331,6 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 Weaknesses found by review, probes or runs:
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
-- With the metadata range at its FORMAT minimum the log is short of space most of the time. In a probe of ckpt_long_round the update pipeline was held for the checkpoint's pace on 77% of the cycles and for log space on 65%, and writes completed at about one 32-unit command per 16,500 cycles. With sixteen checkpoint copies instead of eight the same run stopped earlier, at 1,444,993 cycles.
 - The FORMAT check of the metadata range assumes every metadata block is good and counts no pad units. It is not monotonic in the range: a range of four superblocks can pass where five fail, because the power-fail reserve starts at five.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
