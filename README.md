@@ -325,6 +325,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 - Recovery: pf_meta_last_free ends a mount with MOUNT_ERROR after a cut when the mount before had restarted the metadata stream in the only erased metadata superblock, the one before the oldest in use, so flushed writes are lost. This is data loss after a cut and the most serious open fault.
 - Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
 - Failures: meta_fail, whose metadata superblocks have one die each, so a failed two-plane metadata program leaves no member to go on with and the range of four runs out. prog_fail_queued is not a hang but too slow for its limit: writes complete at about 13 per 300,000 cycles while GC copies nearly full victims in an 8-superblock partition.
+- Recovery: cut_full_3 (`make regress`) mounts with valid counts that disagree with the map entries of several superblocks, though every unit reads back right. cut_full_1 shows the same fault when only the checkpoint copy's write window is raised from two bursts to eight, so it depends on checkpoint timing. It breaks the count invariant and is not traced.
 - many_mounts_short: every mount reads back right, but its check of a stranded journal unit cannot be met as the test is built.
 - mount_directory: every directory check passes, but during the mount's collection the reference model expects a CLOSED superblock as the victim, because it does not know which superblocks the mount closed as RETIRING and has no rule for that collection.
 
