@@ -376,6 +376,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
+- Recovery: cut_full_3 (`make regress`) mounts with valid counts that disagree with the map entries of several superblocks, though every unit reads back right. cut_full_1 shows the same fault when only the checkpoint copy's write window is raised from two bursts to eight, so it depends on checkpoint timing. It breaks the count invariant and is not traced.
 
 Weaknesses found by review, probes or runs:
 
