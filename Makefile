@@ -6,52 +6,87 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 BUILD      ?= build
 JOBS       ?= $(shell nproc)
-HALF_JOBS  := $(shell echo $$(( $(JOBS) / 2 > 1 ? $(JOBS) / 2 : 1 )))
 
 RTL_F      := rtl/mw.f
-COPT       ?= -O1
-VFLAGS     := --binary --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-              -CFLAGS $(COPT) -Irtl -j $(JOBS)
+VFLAGS     := --cc --exe --main --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -Irtl
 
-UNITS      := $(notdir $(wildcard dv/unit/*))
+# Build unit testbenches without optimization, except where the test runs
+# long enough to repay the longer compile
+UNITS_O1   := cmd gc mapc par
+COPT       ?= $(if $(filter $(U),$(UNITS_O1)),-O1,-O0)
+
+# Take the Verilator runtime from ccache where it is installed. Every
+# testbench build compiles the same runtime files, so they are always built
+# at -O1 to hit in the cache.
+OBJCACHE   ?= $(firstword $(wildcard $(addsuffix /ccache,$(subst :, ,$(PATH)))))
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
+# Compile on the job server of an outer make -j, or else on JOBS jobs
+COMPILE_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+
+UNITS      := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
 # Verible's parser stops on the package's field named units and on the RAM
 # wrappers' macro selection, so those three files keep a hand layout
 VERIBLE_SRC := $(filter-out rtl/mw_pkg.sv rtl/mw_ram_1p.sv rtl/mw_ram_1r1w.sv,$(wildcard rtl/*.sv))
 
-.PHONY: all ci ci-top ci-elab ci-unit-mutants lint test test-unit test-top elab mutants regress model unit synth \
-        pnr clean
+.PHONY: all ci ci-jobs ci-lint ci-elab ci-top lint test test-unit test-top elab mutants regress model unit \
+        synth pnr clean FORCE
 
 all: lint test elab
 
-# What CI runs. After lint every stage runs side by side, because the longest
-# top-level tests leave most cores idle. The top-level tests set the time, so
-# the other stages run at a lower priority. The mutants wait for the unit tests
-# and run even when one of them fails, since they check their own units. Each
-# stage reports its wall time, and the times are listed again at the end.
+# Unit and mutant jobs, longest first by dv/tests/unit_times.txt and
+# dv/mutants/times.txt, with the jobs that have no time yet ahead
+UNIT_ORDER      := $(shell printf '%s\n' $(UNITS) | awk 'NR == FNR { secs[$$1] = $$2; next } \
+                     { job = "unit_" $$1; print (job in secs ? secs[job] : 1e9), $$1 }' \
+                     dv/tests/unit_times.txt - | sort -gr | cut -d' ' -f2)
+UNIT_RESULTS    := $(UNIT_ORDER:%=$(BUILD)/logs/unit_%.result)
+MUTANT_ROWS     := $(filter $(addprefix %:,$(UNITS)),$(if $(wildcard scripts/mutants.py),$(shell scripts/mutants.py list)))
+MUTANT_VERDICTS := $(foreach row,$(MUTANT_ROWS),$(BUILD)/mutants/$(firstword $(subst :, ,$(row))).verdict)
+
+# What CI runs. Every job and every C++ compile inside a job takes its slot
+# from one make -j of JOBS, so the top-level tests, unit tests and mutants
+# share the cores without oversubscribing them. A unit's mutants start once
+# its own test has ended. Each job adds a line to build/ci_jobs.txt, and the
+# time of each stage is summed up from it into build/ci_times.txt.
+CI_JOBS  := $(abspath $(BUILD))/ci_jobs.txt
 CI_TIMES := $(abspath $(BUILD))/ci_times.txt
 
 ci:
-	@mkdir -p $(BUILD)
-	@rm -f $(CI_TIMES)
-	@start=$$(date +%s); status=0; export CI_TIMES=$(CI_TIMES); \
-	echo "== ci: $(JOBS) jobs"; \
-	if scripts/timed.sh lint $(MAKE) --no-print-directory lint; then \
-	  $(MAKE) --no-print-directory -k -j3 ci-top ci-elab ci-unit-mutants || status=1; \
-	else status=1; fi; \
-	echo "total $$(( $$(date +%s) - start )) s" >> $(CI_TIMES); \
-	echo "== ci: wall time of each stage"; cat $(CI_TIMES); \
+	@mkdir -p $(BUILD)/logs
+	@rm -f $(CI_JOBS) $(CI_TIMES) $(BUILD)/logs/unit_*.result $(BUILD)/mutants/*.verdict
+	@echo "== ci: $(words $(UNIT_RESULTS)) unit testbenches, $(words $(MUTANT_VERDICTS)) mutants" \
+	  "and the top-level tests on $(JOBS) jobs"
+	@start=$$(date +%s); status=0; export CI_JOBS=$(CI_JOBS); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) ci-jobs || status=1; \
+	echo "== ci: top-level tests"; grep -E '^(top: ([0-9]+ passed|BUILD)|FAILED|KNOWN FAIL |\*\*\*)' $(BUILD)/logs/top.log; \
+	echo "== ci: unit tests"; scripts/run_tests.sh $(BUILD) --summary || status=1; \
+	echo "== ci: mutants"; scripts/mutants.py report --build $(BUILD)/mutants || status=1; \
+	echo "== ci: wall and CPU time of each stage"; \
+	{ scripts/timed.sh --report $(CI_JOBS); echo "make ci $$(( $$(date +%s) - start )) s on $(JOBS) jobs"; } \
+	  | tee $(CI_TIMES); \
 	if [ $$status = 0 ]; then echo "== ci: passed"; else echo "== ci: FAILED"; fi; exit $$status
 
+ci-jobs: ci-top $(UNIT_RESULTS) ci-lint ci-elab $(MUTANT_VERDICTS)
+
 ci-top:
-	KNOWN=skip scripts/run_tests.sh $(BUILD) top
+	+@set -o pipefail; KNOWN=skip scripts/run_top_tests.sh $(BUILD) dv/tests/top_tests.txt $(TOP_TESTS) \
+	  | tee $(BUILD)/logs/top.log
 
-ci-elab:
-	nice -n 10 scripts/timed.sh elab $(MAKE) --no-print-directory elab
+ci-lint ci-elab:
+	@scripts/timed.sh $(@:ci-%=%) $(@:ci-%=%) $(MAKE) --no-print-directory $(@:ci-%=%) > $(BUILD)/logs/$@.log 2>&1 \
+	  && echo "PASS $(@:ci-%=%)" || { tail -20 $(BUILD)/logs/$@.log; echo "FAIL $(@:ci-%=%)"; exit 1; }
 
-ci-unit-mutants:
-	status=0; nice -n 10 scripts/timed.sh "unit tests" scripts/run_tests.sh $(BUILD) unit || status=1; \
-	nice -n 10 scripts/timed.sh mutants $(MAKE) --no-print-directory mutants || status=1; exit $$status
+$(BUILD)/logs/unit_%.result: FORCE
+	+@scripts/timed.sh "unit tests" unit_$* scripts/run_tests.sh $(BUILD) $*
+
+$(foreach row,$(MUTANT_ROWS),$(eval $(BUILD)/mutants/$(firstword $(subst :, ,$(row))).verdict: \
+  $(BUILD)/logs/unit_$(lastword $(subst :, ,$(row))).result))
+
+$(BUILD)/mutants/%.verdict:
+	+@scripts/timed.sh mutants $* scripts/mutants.py run --ids $* --build $(BUILD)/mutants --unit-logs $(BUILD)/logs
+
+FORCE:
 
 # Verilator -Wall and slang on the shipped build
 lint:
@@ -67,13 +102,19 @@ elab:
 
 # Unit and top-level tests of CI. The known-failing top-level tests run in make regress.
 test:
-	KNOWN=skip scripts/run_tests.sh $(BUILD)
+	@mkdir -p $(BUILD)/logs
+	@rm -f $(BUILD)/logs/unit_*.result
+	@status=0; $(MAKE) --no-print-directory -k -j$(JOBS) ci-top $(UNIT_RESULTS) || status=1; \
+	scripts/run_tests.sh $(BUILD) --summary || status=1; exit $$status
 
 test-unit:
-	scripts/run_tests.sh $(BUILD) unit
+	@mkdir -p $(BUILD)/logs
+	@rm -f $(BUILD)/logs/unit_*.result
+	@status=0; $(MAKE) --no-print-directory -k -j$(JOBS) $(UNIT_RESULTS) || status=1; \
+	scripts/run_tests.sh $(BUILD) --summary || status=1; exit $$status
 
 test-top:
-	KNOWN=skip scripts/run_tests.sh $(BUILD) top
+	KNOWN=skip scripts/run_top_tests.sh $(BUILD) dv/tests/top_tests.txt $(TOP_TESTS)
 
 # Every top-level test that CI leaves out, with a summary in build/regress/summary.txt
 regress:
@@ -83,12 +124,19 @@ regress:
 unit:
 	@test -n "$(U)" || (echo "set U=<unit>"; exit 1)
 	mkdir -p $(BUILD)/unit/$(U)
-	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(U) -f dv/unit/$(U)/files.f --top-module tb_$(U) -o sim > $(BUILD)/unit/$(U)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(U)/build.log; exit 1)
+	$(VERILATOR) $(VFLAGS) -Mdir $(BUILD)/unit/$(U) -f dv/unit/$(U)/files.f --top-module tb_$(U) -o sim \
+	  > $(BUILD)/unit/$(U)/build.log 2>&1 || (tail -40 $(BUILD)/unit/$(U)/build.log; exit 1)
+	$(MAKE) --no-print-directory -C $(BUILD)/unit/$(U) -f Vtb_$(U).mk $(COMPILE_JOBS) OBJCACHE=$(OBJCACHE) \
+	  OPT_FAST=$(COPT) OPT_SLOW=$(COPT) OPT_GLOBAL=-O1 >> $(BUILD)/unit/$(U)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/unit/$(U)/build.log; exit 1)
 	$(BUILD)/unit/$(U)/sim +verilator+seed+1 +verilator+rand+reset+2 $(PLUSARGS)
 
-# Planted one-line faults of the units whose own tests pass
+# Planted one-line faults of the units whose own tests pass, after those tests
 mutants:
-	scripts/mutants.py run --jobs $(HALF_JOBS) --build $(BUILD)/mutants --unit-results $(BUILD)/logs/unit_results.txt
+	@mkdir -p $(BUILD)/logs
+	@rm -f $(BUILD)/logs/unit_*.result $(BUILD)/mutants/*.verdict
+	@status=0; $(MAKE) --no-print-directory -k -j$(JOBS) $(MUTANT_VERDICTS) || status=1; \
+	scripts/mutants.py report --build $(BUILD)/mutants || status=1; exit $$status
 
 model:
 	$(MAKE) -C model

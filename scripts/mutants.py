@@ -5,6 +5,8 @@
 #          seeded stream, half control and half data, shared among the units
 #   run    plant each row of the CI units in its own copy under build/mutants/
 #          and run its unit test; a kill is a failing test of a built mutant
+#   report list the verdicts of a run, which may have run the rows one by one
+#   list   print the CI rows in the order CI starts them
 #   prove  check with eqy that a listed survivor equals the product
 #
 # A time-out, a build error, a missing line or a failed proof fails the step.
@@ -26,6 +28,7 @@ MUT = ROOT / "dv/mutants"
 TABLE = MUT / "table.tsv"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
 MAX_WAIVED = 2
+PASSING = ("KILLED", "EQUIVALENT", "WAIVED")
 
 # Fault operators in fixed order: name, pattern, replacement
 OPERATORS = [
@@ -190,13 +193,11 @@ def plant(folder, row):
     return path
 
 
-def simulate(row, build, timeout, quick):
+def simulate(row, build, timeout):
     folder = build / row["id"]
     if plant(folder, row) is None:
         return "LINE GONE"
-    command = ["make", "--no-print-directory", "unit", f"U={row['unit']}", "BUILD=obj", "JOBS=2"]
-    if row["unit"] in quick:
-        command.append("COPT=-O0")
+    command = ["make", "--no-print-directory", "unit", f"U={row['unit']}", "BUILD=obj"]
     proc = subprocess.Popen(command, cwd=folder, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                             text=True, start_new_session=True)
     try:
@@ -234,45 +235,85 @@ def prove(row, build, jobs):
     return "EQUIVALENT" if proc.returncode == 0 else "NOT PROVED"
 
 
-def run(args):
+def ci_rows():
     units = (MUT / "ci_units.txt").read_text().split()
-    results = dict(line.split()[::-1] for line in Path(args.unit_results).read_text().splitlines()
-                   if line.startswith(("PASS", "FAIL")))
-    unpassed = [u for u in units if results.get(f"unit_{u}") != "PASS"]
-    if unpassed:
-        log(f"mutants: FAILED, no passing unit test this run for {', '.join(unpassed)}")
-        return 1
-    rows = [r for r in read_table() if r["unit"] in units]
+    return [r for r in read_table() if r["unit"] in units]
+
+
+def unit_verdict(logs, unit):
+    path = Path(logs) / f"unit_{unit}.result"
+    return path.read_text().split()[0] if path.exists() and path.read_text().strip() else "NONE"
+
+
+def check_lists():
     equivalent, waived = reasons("equivalent.txt"), reasons("waived.txt")
     if len(waived) > MAX_WAIVED or not all(waived.values()) or not all(equivalent.values()):
         log(f"mutants: FAILED, at most {MAX_WAIVED} waivers, and every waiver and proof needs a reason")
-        return 1
-    build = ROOT / args.build
+        return None
+    return equivalent, waived
 
-    # Build without optimization where the unit's own test ran in under a
-    # second, because there the C++ compile takes nearly all the time
-    quick = set()
-    for unit in units:
-        unit_log = Path(args.unit_results).parent / f"unit_{unit}.log"
-        cpu = re.findall(r"Verilator: cpu ([0-9.]+) s", unit_log.read_text() if unit_log.exists() else "")
-        if cpu and float(cpu[-1]) < 1.0:
-            quick.add(unit)
-    log(f"mutants: {len(rows)} rows of {', '.join(units)}, {args.jobs} at a time, "
-        f"built without optimization for {', '.join(sorted(quick)) or 'no unit'}")
+
+def verdict_line(row, verdict):
+    return f"{row['id']:4s} {row['unit']:12s} {row['class']:8s} {row['operator']:14s} {verdict}"
+
+
+def run(args):
+    rows = ci_rows()
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids.split(",")]
+    lists = check_lists()
+    if lists is None:
+        return 1
+    equivalent, waived = lists
+    build = ROOT / args.build
+    build.mkdir(parents=True, exist_ok=True)
+
+    # Plant a row only where its unit passed its own test in this run
+    def one(row):
+        if unit_verdict(args.unit_logs, row["unit"]) != "PASS":
+            verdict = "NOT RUN"
+        elif row["id"] in equivalent:
+            verdict = prove(row, build, args.jobs)
+        else:
+            verdict = simulate(row, build, args.timeout)
+        if verdict == "SURVIVED" and row["id"] in waived:
+            verdict = "WAIVED"
+        (build / f"{row['id']}.verdict").write_text(verdict + "\n")
+        log(verdict_line(row, verdict))
+        return verdict
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = {r["id"]: pool.submit(prove, r, build, args.jobs) if r["id"] in equivalent
-                else pool.submit(simulate, r, build, args.timeout, quick) for r in rows}
-        verdicts = {}
-        for row in rows:
-            verdict = jobs[row["id"]].result()
-            verdicts[row["id"]] = "WAIVED" if verdict == "SURVIVED" and row["id"] in waived else verdict
-            log(f"{row['id']:4s} {row['unit']:8s} {row['class']:8s} {row['operator']:14s} {verdicts[row['id']]}")
-    failing = [i for i, v in verdicts.items() if v not in ("KILLED", "EQUIVALENT", "WAIVED")]
+        verdicts = list(pool.map(one, rows))
+    return 0 if all(v in PASSING for v in verdicts) else 1
+
+
+def report(args):
+    """Every CI row's verdict from the run, with a tally."""
+    lists = check_lists()
+    build = ROOT / args.build
+    verdicts = {}
+    for row in ci_rows():
+        path = build / f"{row['id']}.verdict"
+        verdicts[row["id"]] = path.read_text().strip() if path.exists() else "NO VERDICT"
+        log(verdict_line(row, verdicts[row["id"]]))
     tally = {v: list(verdicts.values()).count(v) for v in set(verdicts.values())}
     log("mutants: " + ", ".join(f"{n} {v}" for v, n in sorted(tally.items())))
-    if failing:
-        log(f"mutants: FAILED on {', '.join(failing)}")
+    failing = [i for i, v in verdicts.items() if v not in PASSING]
+    if failing or lists is None:
+        log(f"mutants: FAILED on {', '.join(failing) or 'the lists'}")
         return 1
+    return 0
+
+
+def start_order(args):
+    """CI rows as id:unit, longest first by dv/mutants/times.txt, rows without a time ahead."""
+    times = {}
+    for raw in (MUT / "times.txt").read_text().splitlines() if (MUT / "times.txt").exists() else []:
+        parts = raw.split("#", 1)[0].split()
+        if len(parts) >= 2:
+            times[parts[0]] = float(parts[1])
+    rows = sorted(ci_rows(), key=lambda r: -times.get(r["id"], float("inf")))
+    print(" ".join(f"{r['id']}:{r['unit']}" for r in rows))
     return 0
 
 
@@ -284,10 +325,14 @@ def main():
     p_draw.add_argument("--count", type=int, required=True)
     p_draw.add_argument("--seed", type=int, required=True)
     p_run = sub.add_parser("run")
-    p_run.add_argument("--jobs", type=int, default=4)
+    p_run.add_argument("--ids", help="comma-separated rows, all rows of the CI units when left out")
+    p_run.add_argument("--jobs", type=int, default=1)
     p_run.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per mutant")
     p_run.add_argument("--build", default="build/mutants")
-    p_run.add_argument("--unit-results", default="build/logs/unit_results.txt")
+    p_run.add_argument("--unit-logs", default="build/logs", help="folder of the unit_<unit>.result files")
+    p_report = sub.add_parser("report")
+    p_report.add_argument("--build", default="build/mutants")
+    sub.add_parser("list")
     p_prove = sub.add_parser("prove")
     p_prove.add_argument("--ids", required=True)
     p_prove.add_argument("--build", default="build/mutants")
@@ -297,6 +342,10 @@ def main():
         return draw(args)
     if args.command == "run":
         return run(args)
+    if args.command == "report":
+        return report(args)
+    if args.command == "list":
+        return start_order(args)
     rows = {r["id"]: r for r in read_table()}
     verdicts = {i: prove(rows[i], ROOT / args.build, args.jobs) for i in args.ids.split(",")}
     log("\n".join(f"prove: {i} {v}" for i, v in verdicts.items()))

@@ -1,61 +1,56 @@
 #!/usr/bin/env bash
-# Unit and top-level tests
+# Unit testbench runs
 #
-# usage: scripts/run_tests.sh [build-dir] [unit|top]
+# usage: scripts/run_tests.sh <build-dir> <unit>        build and run one unit testbench
+#        scripts/run_tests.sh <build-dir> --summary     sort the results against the known-failing list
 set -u
 build=${1:-build}
-part=${2:-all}
+unit=${2:---summary}
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 known=dv/tests/known_failing.txt
-jobs=${JOBS:-$(nproc)}
-mkdir -p "$build/logs"
+logs=$build/logs
+mkdir -p "$logs"
+
+# Build and run one unit testbench. Make takes the compile jobs from its job
+# server when it runs under make -j.
+if [[ "$unit" != --summary ]]; then
+  log=$logs/unit_$unit.log
+  start=$(date +%s)
+  verdict=FAIL
+  if make --no-print-directory unit U="$unit" BUILD="$build" > "$log" 2>&1 && grep -q "TEST PASSED" "$log"; then
+    verdict=PASS
+  fi
+  echo "$verdict unit_$unit" > "$logs/unit_$unit.result"
+  echo "$verdict unit_$unit $(( $(date +%s) - start ))s wall"
+  exit 0
+fi
+
+# Check that every unit testbench has a result
 failed=0
-
-# Build and run every unit testbench, largest sources first, two compile
-# jobs each and one testbench per two jobs
-run_unit() {
-  local unit=$1 build=$2
-  if make --no-print-directory unit U="$unit" BUILD="$build" JOBS=2 > "$build/logs/unit_$unit.log" 2>&1 \
-     && grep -q "TEST PASSED" "$build/logs/unit_$unit.log"; then
-    echo "PASS unit_$unit"
-  else
-    echo "FAIL unit_$unit"
-  fi
-}
-export -f run_unit
-
-if [ "$part" != top ]; then
-  parallel=$(( jobs / 2 > 1 ? jobs / 2 : 1 ))
-  echo "== unit tests: $(ls dv/unit | wc -w), $parallel at a time"
-  for unit in $(ls dv/unit); do
-    echo "$(cat $(grep -v '^[+-]' "dv/unit/$unit/files.f") 2>/dev/null | wc -c) $unit"
-  done | sort -rn | cut -d' ' -f2 | xargs -P "$parallel" -I{} bash -c "run_unit {} $build" | tee "$build/logs/unit_results.txt"
-
-  while read -r verdict name; do
-    listed=no
-    grep -qE "^$name( |$)" "$known" 2>/dev/null && listed=yes
-    if [ "$verdict" = FAIL ] && [ $listed = no ]; then
-      echo "NEW FAILURE: $name (log $build/logs/$name.log)"
-      failed=1
-    elif [ "$verdict" = FAIL ]; then
-      echo "KNOWN FAIL $name"
-    elif [ $listed = yes ]; then
-      echo "*** $name PASSES but is listed in $known: remove it from the list ***"
-    fi
-  done < "$build/logs/unit_results.txt"
-fi
-
-# Top-level tests, which sort their own results against the same list
-if [ "$part" != unit ]; then
-  echo "== top-level tests"
-  if ! scripts/run_top_tests.sh "$build"; then
+for unit in $(ls dv/unit); do
+  result=$(cat "$logs/unit_$unit.result" 2>/dev/null)
+  verdict=${result%% *}
+  name=unit_$unit
+  listed=no
+  grep -qE "^$name( |$)" "$known" 2>/dev/null && listed=yes
+  if [[ -z "$result" ]]; then
+    echo "NO RESULT: $name did not run"
     failed=1
+  elif [[ "$verdict" == FAIL && $listed == no ]]; then
+    echo "NEW FAILURE: $name (log $logs/$name.log)"
+    failed=1
+  elif [[ "$verdict" == FAIL ]]; then
+    echo "KNOWN FAIL $name"
+  elif [[ $listed == yes ]]; then
+    echo "*** $name PASSES but is listed in $known: remove it from the list ***"
   fi
-fi
+done
 
-if [ $failed -ne 0 ]; then
-  echo "== tests ($part): FAILED"
+count=$(ls dv/unit | wc -w)
+passed=$(cat "$logs"/unit_*.result 2>/dev/null | grep -c '^PASS')
+if (( failed )); then
+  echo "unit: FAILED, $passed of $count passed"
   exit 1
 fi
-echo "== tests ($part): passed (known failures are listed in $known)"
+echo "unit: $passed of $count passed (known failures are listed in $known)"

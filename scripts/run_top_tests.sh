@@ -20,8 +20,13 @@ known_mode="${KNOWN:-run}"
 times="dv/tests/top_times.txt"
 mkdir -p "$logs"
 
+# Take the compile and test jobs from the job server of an outer make -j,
+# which shares them with the unit tests and mutants, or run JOBS alone
+parallel="-j $jobs"
+[[ " ${MAKEFLAGS:-} " == *" --jobserver-auth="* ]] && parallel=""
+
 # Build
-echo "top: building testbench in $sim_dir on $jobs jobs"
+echo "top: building testbench in $sim_dir"
 start=$(date +%s)
 obj="$sim_dir/obj"
 build_top() {
@@ -29,16 +34,17 @@ build_top() {
     --x-assign unique --x-initial unique \
     --output-split 4000 --output-split-cfuncs 4000 -Mdir "$obj" -y rtl \
     -f rtl/mw.f -f dv/tb/tb.f --top-module tb_top -o ../sim || return 1
-  make -C "$obj" -f Vtb_top.mk -j "$jobs" OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+  make -C "$obj" -f Vtb_top.mk $parallel OBJCACHE="$(command -v ccache)" \
+    OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 }
-if ! build_top > "$sim_dir/build.log" 2>&1; then
+export -f build_top
+export obj parallel
+if ! scripts/timed.sh "top-level build" top bash -c build_top > "$sim_dir/build.log" 2>&1; then
   tail -40 "$sim_dir/build.log"
   echo "top: BUILD FAILED after $(( $(date +%s) - start )) s"
   exit 1
 fi
-built=$(( $(date +%s) - start ))
-echo "top: built in $built s"
-[[ -n "${CI_TIMES:-}" ]] && echo "top-level build $built s" >> "$CI_TIMES"
+echo "top: built in $(( $(date +%s) - start )) s"
 
 is_known() {
   grep -qE "^$1([[:space:]]|$)" "$known" 2>/dev/null
@@ -103,17 +109,31 @@ run_one() {
 export -f run_one
 export sim_dir logs
 
-# Run in parallel and report each test as it ends
-echo "top: running ${#tests[@]} tests on $jobs jobs"
+# Run the tests from a makefile of one target each, in the order above, and
+# report each test as it ends
+echo "top: running ${#tests[@]} tests"
 start=$(date +%s)
 results="$sim_dir/results.txt"
-printf '%s\n' "${tests[@]}" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "${*:2}"' | tee "$results"
-ran=$(( $(date +%s) - start ))
-echo "top: tests ran in $ran s"
-[[ -n "${CI_TIMES:-}" ]] && echo "top-level tests $ran s" >> "$CI_TIMES"
+jobs_mk="$sim_dir/tests.mk"
+{
+  echo "SHELL := /bin/bash"
+  echo "all: $(for t in "${tests[@]}"; do printf 'test_%s ' "${t%% *}"; done)"
+  for t in "${tests[@]}"; do
+    read -r name seed extra <<< "$t"
+    printf 'test_%s:\n\t@scripts/timed.sh "top-level tests" %s bash -c %q\n' \
+      "$name" "$name" "run_one $name $seed '$extra'"
+  done
+} > "$jobs_mk"
+make --no-print-directory -s -k -f "$jobs_mk" $parallel | tee "$results"
+pool_status=${PIPESTATUS[0]}
+echo "top: tests ran in $(( $(date +%s) - start )) s"
 
-# Verdict against the known-failing list
+# Verdict against the known-failing list. A test without a result line fails.
 status=0
+if (( pool_status != 0 || $(grep -cE '^(PASS|FAIL) ' "$results") != ${#tests[@]} )); then
+  echo "FAILED: $(( ${#tests[@]} - $(grep -cE '^(PASS|FAIL) ' "$results") )) of ${#tests[@]} tests gave no result"
+  status=1
+fi
 while read -r verdict name seed secs; do
   if [[ "$verdict" == FAIL ]] && is_known "$name"; then
     echo "KNOWN FAIL $name"
