@@ -229,7 +229,10 @@ def prove(row, build, jobs):
         sections.append(f"[{side}]\nread_slang --keep-hierarchy -I {base / 'rtl'} {files} --top {top}\n"
                         + (f"blackbox {boxes}\n" if boxes else "") + f"prep -top {top}\nmemory_map\n")
     (folder / "boxed.eqy").write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
-    proc = subprocess.run(["eqy", "-j", str(jobs), "-f", "boxed.eqy"], cwd=folder, capture_output=True, text=True,
+    # Leave out -j under make -j, where eqy's own make takes the partitions'
+    # jobs from the job server
+    parallel = [] if "--jobserver-auth=" in os.environ.get("MAKEFLAGS", "") else ["-j", str(jobs)]
+    proc = subprocess.run(["eqy", *parallel, "-f", "boxed.eqy"], cwd=folder, capture_output=True, text=True,
                           env=dict(os.environ, TMPDIR="/tmp"))
     (folder / "eqy.log").write_text(proc.stdout + proc.stderr)
     return "EQUIVALENT" if proc.returncode == 0 else "NOT PROVED"
