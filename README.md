@@ -99,21 +99,28 @@ the same cycle, as the SG13G2 two-port macros do not define that case.
 
 ### CI stages
 
-`make ci` runs lint first and stops there if it fails. Then the top-level build and tests, elab,
-and the unit tests followed by the mutants run side by side. The top-level tests run one per
-core at normal priority and set the total time, while the other stages run at `nice -n 10` and
-fill the cores that the top-level tests leave idle. The unit tests and the mutants run one
-testbench per two cores, each built with two compile jobs. Every stage scales with `nproc`, or
-with `JOBS` if you set it. Each stage prints its wall time when it ends, and `make ci` lists
-them again at the end (lint, top-level build, top-level tests, elab, unit tests, mutants and
-the total), as it writes them to `build/ci_times.txt`.
+`make ci` runs every CI job under one `make -j` of `JOBS` slots (`nproc` unless you set
+`JOBS`): lint, elab, the top-level build and tests, the unit testbenches and the mutants. The
+C++ compiles inside a testbench build and the partitions of an eqy proof take their slots from
+the same job server, so the jobs share the cores at normal priority without oversubscribing
+them. The mutants of a unit start as soon as its own test has ended. When a unit test fails,
+CI fails on it and reports the unit's mutants as `NOT RUN`.
 
-The `.ci/run` of this release, from a clean clone with an empty HOME on the 8-core machine,
-took 21 min 34 s: lint 15 s, elab 18 s, top-level build 59 s, top-level tests 846 s (91 passed,
-6 known failures skipped), unit tests 949 s and mutants 330 s side by side, 1,294 s for
-`make ci`. Two regression simulations left over from `make regress` ran beside it for its first
-minute. The unit tests followed by the mutants set the total, and the run misses the 20-minute
-aim (Known issues).
+Jobs start longest first, by the CPU times in `dv/tests/top_times.txt`,
+`dv/tests/unit_times.txt` and `dv/mutants/times.txt`, and a job without a time starts ahead of
+the rest. Each job adds its stage, start, end, CPU time and exit status to
+`build/ci_jobs.txt`. At the end `make ci` prints the summaries of the top-level tests, the unit
+tests and the mutants, followed by the wall time (first start to last end) and the summed CPU
+time of each stage, which it also writes to `build/ci_times.txt`. For a shorter run of your own
+you can name the units and top-level tests, as in `make ci UNITS="upd wear"
+TOP_TESTS=cmd_status`, and the unit and mutant summaries will then fail on the missing results.
+
+Unit testbenches are built at `-O0`, except cmd, gc, mapc and par (`UNITS_O1` in the Makefile),
+whose tests run long enough to repay `-O1`. A mutant is built like its unit. Every testbench
+build compiles the Verilator runtime at `-O1`, and after the first build ccache serves it from
+`build/ccache` (`.ci/run` installs ccache). The top-level testbench stays at `-O1`, because at
+`-O2` (`-O0` for the one-time code) its compile took 45% more CPU time and two tests ran no
+faster.
 
 `scripts/run_top_tests.sh` starts the longest top-level tests first, by the CPU times in
 `dv/tests/top_times.txt`, and the tests without a time ahead of them. You can run single tests
