@@ -122,6 +122,27 @@ build compiles the Verilator runtime at `-O1`, and after the first build ccache 
 `-O2` (`-O0` for the one-time code) its compile took 45% more CPU time and two tests ran no
 faster.
 
+The last `make ci` with `JOBS=8` ran on this release in a development worktree of the 8-core
+machine, beside other builds and a background synthesis (load average about 20), so each job
+got well under one core and the wall times are about three times those of an idle machine. It
+passed with 91 top-level tests, 15 unit tests and every mutant row as listed under Mutation
+tests.
+
+| stage | jobs | CPU time | wall time |
+|---|---|---|---|
+| lint | 1 | 13 s | 60 s |
+| elab | 1 | 17 s | 57 s |
+| top-level build | 1 | 244 s | 441 s |
+| top-level tests | 91 | 4,670 s | 1,951 s |
+| unit tests | 15 | 448 s | 233 s |
+| mutants | 40 | 753 s | 459 s |
+| `make ci` | 149 | 6,147 s | 2,396 s |
+
+Spread over 8 idle cores, the CPU time of all jobs comes to 768 s, and over 2 cores to 3,074 s,
+against the 20-minute aim and the 120-minute limit of CI. The longest chain of jobs (top-level
+verilation, compile and the longest test) is about 300 s on 8 idle cores, so the total is set
+by the CPU time.
+
 `scripts/run_top_tests.sh` starts the longest top-level tests first, by the CPU times in
 `dv/tests/top_times.txt`, and the tests without a time ahead of them. You can run single tests
 with `scripts/run_top_tests.sh build dv/tests/top_tests.txt <test> ...`, which runs a
