@@ -83,7 +83,7 @@ make ci
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests of `dv/tests/top_tests.txt` that are not listed as known failing, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | the planted one-line faults of `dv/mutants/table.tsv` for the units listed in `dv/mutants/ci_units.txt` |
-| `make ci` | lint, then the top-level tests, elab and the unit tests followed by the mutants, side by side, with the wall time of each stage |
+| `make ci` | lint, elab, the top-level tests, the unit tests and each unit's mutants after its test, on one job server, with the wall and CPU time of each stage |
 | `make test-unit`, `make test-top` | the unit tests or the top-level tests of `make test` alone |
 | `make regress` | the top-level tests that CI leaves out (outside CI), with a summary in `build/regress/summary.txt` |
 | `make unit U=<unit>` | one unit testbench |
