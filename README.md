@@ -83,7 +83,7 @@ make ci
 | `make test` | every unit testbench in `dv/unit/` and the top-level tests of `dv/tests/top_tests.txt` that are not listed as known failing, fixed seeds, random initial state, assertions on |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make mutants` | the planted one-line faults of `dv/mutants/table.tsv` for the units listed in `dv/mutants/ci_units.txt` |
-| `make ci` | lint, then the top-level tests, elab and the unit tests followed by the mutants, side by side, with the wall time of each stage |
+| `make ci` | lint, elab, the top-level tests, the unit tests and each unit's mutants after its test, on one job server, with the wall and CPU time of each stage |
 | `make test-unit`, `make test-top` | the unit tests or the top-level tests of `make test` alone |
 | `make regress` | the top-level tests that CI leaves out (outside CI), with a summary in `build/regress/summary.txt` |
 | `make unit U=<unit>` | one unit testbench |
@@ -99,21 +99,49 @@ the same cycle, as the SG13G2 two-port macros do not define that case.
 
 ### CI stages
 
-`make ci` runs lint first and stops there if it fails. Then the top-level build and tests, elab,
-and the unit tests followed by the mutants run side by side. The top-level tests run one per
-core at normal priority and set the total time, while the other stages run at `nice -n 10` and
-fill the cores that the top-level tests leave idle. The unit tests and the mutants run one
-testbench per two cores, each built with two compile jobs. Every stage scales with `nproc`, or
-with `JOBS` if you set it. Each stage prints its wall time when it ends, and `make ci` lists
-them again at the end (lint, top-level build, top-level tests, elab, unit tests, mutants and
-the total), as it writes them to `build/ci_times.txt`.
+`make ci` runs every CI job under one `make -j` of `JOBS` slots (`nproc` unless you set
+`JOBS`): lint, elab, the top-level build and tests, the unit testbenches and the mutants. The
+C++ compiles inside a testbench build and the partitions of an eqy proof take their slots from
+the same job server, so the jobs share the cores at normal priority without oversubscribing
+them. The mutants of a unit start as soon as its own test has ended. When a unit test fails,
+CI fails on it and reports the unit's mutants as `NOT RUN`.
 
-The `.ci/run` of this release, from a clean clone with an empty HOME on the 8-core machine,
-took 21 min 34 s: lint 15 s, elab 18 s, top-level build 59 s, top-level tests 846 s (91 passed,
-6 known failures skipped), unit tests 949 s and mutants 330 s side by side, 1,294 s for
-`make ci`. Two regression simulations left over from `make regress` ran beside it for its first
-minute. The unit tests followed by the mutants set the total, and the run misses the 20-minute
-aim (Known issues).
+Jobs start longest first, by the CPU times in `dv/tests/top_times.txt`,
+`dv/tests/unit_times.txt` and `dv/mutants/times.txt`, and a job without a time starts ahead of
+the rest. Each job adds its stage, start, end, CPU time and exit status to
+`build/ci_jobs.txt`. At the end `make ci` prints the summaries of the top-level tests, the unit
+tests and the mutants, followed by the wall time (first start to last end) and the summed CPU
+time of each stage, which it also writes to `build/ci_times.txt`. For a shorter run of your own
+you can name the units and top-level tests, as in `make ci UNITS="upd wear"
+TOP_TESTS=cmd_status`, and the unit and mutant summaries will then fail on the missing results.
+
+Unit testbenches are built at `-O0`, except cmd, gc, mapc and par (`UNITS_O1` in the Makefile),
+whose tests run long enough to repay `-O1`. A mutant is built like its unit. Every testbench
+build compiles the Verilator runtime at `-O1`, and after the first build ccache serves it from
+`build/ccache` (`.ci/run` installs ccache). The top-level testbench stays at `-O1`, because at
+`-O2` (`-O0` for the one-time code) its compile took 45% more CPU time and two tests ran no
+faster.
+
+The last `make ci` with `JOBS=8` ran on this release in a development worktree of the 8-core
+machine, beside other builds and a background synthesis (load average about 20), so each job
+got well under one core and the wall times are about three times those of an idle machine. It
+passed with 91 top-level tests, 15 unit tests and every mutant row as listed under Mutation
+tests.
+
+| stage | jobs | CPU time | wall time |
+|---|---|---|---|
+| lint | 1 | 13 s | 60 s |
+| elab | 1 | 17 s | 57 s |
+| top-level build | 1 | 244 s | 441 s |
+| top-level tests | 91 | 4,670 s | 1,951 s |
+| unit tests | 15 | 448 s | 233 s |
+| mutants | 40 | 753 s | 459 s |
+| `make ci` | 149 | 6,147 s | 2,396 s |
+
+Spread over 8 idle cores, the CPU time of all jobs comes to 768 s, and over 2 cores to 3,074 s,
+against the 20-minute aim and the 120-minute limit of CI. The longest chain of jobs (top-level
+verilation, compile and the longest test) is about 300 s on 8 idle cores, so the total is set
+by the CPU time.
 
 `scripts/run_top_tests.sh` starts the longest top-level tests first, by the CPU times in
 `dv/tests/top_times.txt`, and the tests without a time ahead of them. You can run single tests
