@@ -195,27 +195,50 @@ module mw_die
   end
 
   // ---------------------------------------------------------------------------
-  // Program failures: the last FailSlots of each die
+  // Program failures: the last FailSlots data blocks and the last metadata
+  // block of each die
   // ---------------------------------------------------------------------------
 
   // A failed block is never programmed again once its superblock has left the
   // stream, so an entry is only ever replaced, never cleared. Programs already
   // queued are marked in their queues when the failure returns, programs taken
   // later are checked here.
+  //
+  // Metadata failures keep an entry of their own that data failures never
+  // replace. A later metadata failure of the die in another block comes from a
+  // later metadata superblock, so every program of the earlier block has passed
+  // this scheduler by then, and one entry a die is enough.
   logic [Channels-1:0] fail;
   logic [Channels-1:0][DieWidth-1:0] fail_die;
   logic [Channels-1:0][BlockWidth-1:0] fail_block;
   logic [Channels-1:0][MaxPlanes-1:0] fail_planes;
+  logic [Channels-1:0] fail_meta;
   failed_block_t [Channels-1:0][MaxDiesPerCh-1:0][FailSlots-1:0] failed_q;
   logic [Channels-1:0][MaxDiesPerCh-1:0][$clog2(FailSlots)-1:0] failed_next_q;
+  failed_block_t [Channels-1:0][MaxDiesPerCh-1:0] meta_failed_q;
+
+  for (genvar c = 0; c < Channels; c++) begin : g_fail_meta
+    assign fail_meta[c] = (fail_block[c] >= cfg_i.meta_sb_first) &&
+                          (fail_block[c] <= cfg_i.meta_sb_last);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       failed_q      <= '0;
       failed_next_q <= '0;
+      meta_failed_q <= '0;
     end else begin
       for (int c = 0; c < Channels; c++) begin
-        if (fail[c]) begin
+        if (fail[c] && fail_meta[c]) begin
+          // Merge the planes of a second failure in the same block
+          meta_failed_q[c][fail_die[c]] <= '{
+              valid: 1'b1,
+              planes: fail_planes[c] | ((meta_failed_q[c][fail_die[c]].valid &&
+                  (meta_failed_q[c][fail_die[c]].block == fail_block[c])) ?
+                  meta_failed_q[c][fail_die[c]].planes : '0),
+              block: fail_block[c]
+          };
+        end else if (fail[c]) begin
           failed_q[c][fail_die[c]][failed_next_q[c][fail_die[c]]] <= '{
               valid: 1'b1,
               planes: fail_planes[c],
@@ -229,7 +252,8 @@ module mw_die
 
   // Match a program as it is taken, and while it waits in its register
   always_comb begin
-    prog_accept_hit = 1'b0;
+    prog_accept_hit = failed_match(meta_failed_q[prog_i.ch][prog_i.die], prog_i.block,
+                                   prog_i.plane_mask);
     for (int f = 0; f < FailSlots; f++) begin
       if (failed_match(failed_q[prog_i.ch][prog_i.die][f], prog_i.block, prog_i.plane_mask)) begin
         prog_accept_hit = 1'b1;
@@ -747,7 +771,9 @@ module mw_die
     logic failed_block;
 
     always_comb begin
-      failed_block = 1'b0;
+      failed_block = failed_match(
+          meta_failed_q[c][die_req_o[c].die], die_req_o[c].block, die_req_o[c].plane_mask
+      );
       for (int f = 0; f < FailSlots; f++) begin
         if (failed_match(
                 failed_q[c][die_req_o[c].die][f], die_req_o[c].block, die_req_o[c].plane_mask

@@ -246,7 +246,8 @@ module tb_die;
     erase_req_t e;
   endclass
 
-  // Program failures that the scheduler remembers, two per die
+  // Program failures that the scheduler remembers: two data blocks and one
+  // metadata block per die
   typedef struct {
     int block;
     logic [MaxPlanes-1:0] planes;
@@ -308,6 +309,8 @@ module tb_die;
   int prog_expect[int];
   bit cancel_expect[int];
   failed_t failed[Channels][Dies][$];
+  failed_t meta_failed[Channels][Dies];
+  bit meta_failed_valid[Channels][Dies];
   int data_block[Channels][Dies];
   int meta_block[Channels][Dies];
   int force_status[int];
@@ -403,6 +406,7 @@ module tb_die;
         page_next[c][d] = 0;
         meta_page_next[c][d] = 0;
         failed[c][d].delete();
+        meta_failed_valid[c][d] = 1'b0;
         data_block[c][d] = c * 4 + d;
         meta_block[c][d] = MetaFirst + c * 4 + d;
       end
@@ -526,6 +530,9 @@ module tb_die;
   endtask
 
   function automatic bit hits_failed(input int c, input int d, input prog_req_t p);
+    if (meta_failed_valid[c][d] && meta_failed[c][d].block == int'(p.block) &&
+        (meta_failed[c][d].planes & p.plane_mask) != '0)
+      return 1'b1;
     foreach (failed[c][d][i]) begin
       if (failed[c][d][i].block == int'(p.block) && (failed[c][d][i].planes & p.plane_mask) != '0) return 1'b1;
     end
@@ -544,8 +551,14 @@ module tb_die;
     failed_t f;
     f.block = int'(slot_req[s].block);
     f.planes = slot_req[s].plane_mask;
-    failed[c][d].push_back(f);
-    if (failed[c][d].size() > FailSlots) void'(failed[c][d].pop_front());
+    if (is_meta(slot_req[s].block)) begin
+      if (meta_failed_valid[c][d] && meta_failed[c][d].block == f.block) f.planes |= meta_failed[c][d].planes;
+      meta_failed[c][d] = f;
+      meta_failed_valid[c][d] = 1'b1;
+    end else begin
+      failed[c][d].push_back(f);
+      if (failed[c][d].size() > FailSlots) void'(failed[c][d].pop_front());
+    end
     foreach (pe_order[c][d][i]) mark_cancel(pe_order[c][d][i]);
     foreach (meta_order[c][d][i]) mark_cancel(meta_order[c][d][i]);
 
@@ -1766,6 +1779,75 @@ module tb_die;
              cycle, kind, block, c, d);
   endtask
 
+  // Wait until the last directed program has been answered
+  task automatic wait_directed(input int count, input string name);
+    int waited;
+    waited = 0;
+    while (directed_slots.size() < count || prog_expect.exists(directed_slots[count-1]) ||
+           slot_busy[directed_slots[count-1]]) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 3000) $fatal(1, "%s: program %0d never completed", name, count - 1);
+    end
+  endtask
+
+  // A metadata program fails, then two data programs of the same die fail. The
+  // metadata block must still take no program on its failed plane, and a second
+  // failure in the same block adds its plane.
+  task automatic meta_cancel_after_data_failures(input int n);
+    int c;
+    int d;
+    int block;
+    int data;
+    int slots[$];
+    int expect_cancel[$];
+    int expect_run[$];
+    bit distinct_cancel[int];
+    bit distinct_run[int];
+    c = $urandom_range(0, Channels - 1);
+    d = n % Dies;
+    block = MetaFirst + (c * 4 + d + 8) % 32;
+    data = 1100 + $urandom_range(0, 40) * 4;
+    cancel_answered.delete();
+    port_programs.delete();
+    directed_slots.delete();
+    queue_prog(make_prog(c, d, block, 0, 4, 2'b01), DieProgFail);
+    wait_directed(1, "metadata failure");
+    queue_prog(make_prog(c, d, data, 0, 4, 2'b01), DieProgFail);
+    wait_directed(2, "first data failure");
+    queue_prog(make_prog(c, d, data + 2, 0, 4, 2'b10), DieProgFail);
+    wait_directed(3, "second data failure");
+    queue_prog(make_prog(c, d, block, 1, 8, 2'b11), DieOk);
+    queue_prog(make_prog(c, d, block, 2, 4, 2'b10), DieProgFail);
+    wait_directed(5, "second metadata failure");
+    queue_prog(make_prog(c, d, block, 3, 4, 2'b10), DieOk);
+    queue_prog(make_prog(c, d, block, 4, 4, 2'b01), DieOk);
+    queue_prog(make_prog(c, d, data + 1, 0, 4, 2'b01), DieOk);
+    while (directed_slots.size() < 8) @(posedge clk);
+    $display("[%0d] metadata cancel: 8 programs taken, draining", cycle);
+    drain("metadata cancel after data failures");
+    slots = directed_slots;
+    expect_cancel = '{slots[3], slots[5], slots[6]};
+    expect_run = '{slots[0], slots[1], slots[2], slots[4], slots[7]};
+    foreach (expect_cancel[i]) begin
+      if (!cancel_answered.exists(expect_cancel[i]))
+        $fatal(1, "metadata cancel: slot %0d not answered as cancelled", expect_cancel[i]);
+    end
+    foreach (expect_run[i]) begin
+      if (!port_programs.exists(expect_run[i]))
+        $fatal(1, "metadata cancel: slot %0d never reached the port", expect_run[i]);
+    end
+    // Slots are reused, so count the distinct ones
+    foreach (expect_cancel[i]) distinct_cancel[expect_cancel[i]] = 1;
+    foreach (expect_run[i]) distinct_run[expect_run[i]] = 1;
+    if (cancel_answered.size() != distinct_cancel.size() || port_programs.size() != distinct_run.size()) begin
+      $fatal(1, "metadata cancel: %0d answered and %0d sent, expected %0d and %0d", cancel_answered.size(),
+             port_programs.size(), distinct_cancel.size(), distinct_run.size());
+    end
+    $display("[%0d] metadata block %0d failed on ch%0d die%0d before two data failures: 3 later programs cancelled, 5 sent",
+             cycle, block, c, d);
+  endtask
+
   // Stop a stuck run after about twice the cycles of a passing one
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
@@ -1849,6 +1931,7 @@ module tb_die;
     if (gc_waits_seen == 0) $fatal(1, "no GC unit waited for a host unit");
     for (int n = 0; n < 3; n++) cancel_after_failure(1'b0);
     cancel_after_failure(1'b1);
+    for (int n = 0; n < 2; n++) meta_cancel_after_data_failures(n);
 
     // Read latency under program streams on the same channels
     phase = 3;
