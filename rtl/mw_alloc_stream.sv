@@ -142,6 +142,45 @@ module mw_alloc_stream
       .last_o (meta_row_last)
   );
 
+  // Move the metadata cursor off the failed members between die programs. The
+  // stream takes no unit while the move waits. When only failed members are left
+  // in the row, the row keeps its layout, and the die scheduler cancels the rest.
+  logic [MaxMembers-1:0] meta_ahead_mask;
+  logic [    KWidth-1:0] meta_ahead_k;
+  logic [    KWidth-1:0] meta_ahead_unused;
+  logic [ MaxPlanes-1:0] meta_ahead_planes;
+  logic                  meta_acting;
+  logic                  meta_reseat;
+
+  always_comb begin
+    meta_ahead_mask = '0;
+    for (int k = 0; k < MaxDies; k++) begin
+      for (int p = 0; p < MaxPlanes; p++) begin
+        meta_ahead_mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'(p)}] =
+            meta_row_mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'(p)}] &&
+            (KWidth'(k) >= cur_k_q[MetaStream]);
+      end
+    end
+    for (int p = 0; p < MaxPlanes; p++) begin
+      meta_ahead_planes[p] = meta_row_mask[{
+        meta_ahead_k[ChWidth-1:0], meta_ahead_k[KWidth-1:ChWidth], 1'(p)
+      }];
+    end
+  end
+
+  mw_alloc_extent u_meta_ahead (
+      .mask_i (meta_ahead_mask),
+      .first_o(meta_ahead_k),
+      .last_o (meta_ahead_unused)
+  );
+
+  // Registers alone decide the move, because it closes the stream's gate. No
+  // pad, empty push or abandon of the stream can be pending while it waits.
+  assign meta_acting = (act_stream_i == MetaStream) && (unit_write_i || prog_push_i || abandon_i);
+  assign meta_reseat = (shrink_q != '0) && cur_valid_q[MetaStream] && !prog_open_q[MetaStream] &&
+                       !empty_push_q[MetaStream] && !abandon_q[MetaStream] &&
+                       (meta_ahead_mask != '0);
+
   // Journal gate of each stream's open superblock
   // The gate is durable - (seq + 1) >= 0 in sequence order. It is written as
   // durable + ~seq, which is the same sum with one adder instead of two.
@@ -149,7 +188,7 @@ module mw_alloc_stream
     for (int s = 0; s < NumStreams; s++) begin
       logic [JrnlSeqWidth-1:0] distance;
       distance = jrnl_durable_i + ~cur_seq_q[s];
-      gate_ok_o[s] = (StreamWidth'(s) == MetaStream) || !distance[JrnlSeqWidth-1];
+      gate_ok_o[s] = (StreamWidth'(s) == MetaStream) ? !meta_reseat : !distance[JrnlSeqWidth-1];
       pad_want_o[s] = prog_open_q[s] && (prog_age_q[s] >= pad_timeout_i);
     end
   end
@@ -235,9 +274,8 @@ module mw_alloc_stream
           cur_k_d[s] = cur_first_q[s];
           cur_page_d[s] = cur_page_q[s] + 1'b1;
 
-          // Leave the failed blocks of the metadata superblock out from the next
-          // row on. The rest of the row keeps its layout, and the die cancels its
-          // programs to a failed block.
+          // Leave the failed blocks out from the next row on where the cursor
+          // found no good member ahead of it in this row
           if ((StreamWidth'(s) == MetaStream) && (shrink_q != '0)) begin
             cur_mask_d[MetaStream]  = meta_row_mask;
             cur_first_d[MetaStream] = meta_row_first;
@@ -305,6 +343,18 @@ module mw_alloc_stream
         next_last_d[s] = open_last_i;
         next_seq_d[s] = open_seq_i;
         next_capacity_d[s] = open_capacity_i;
+      end
+
+      // Leave the failed members out of the rest of the metadata row
+      if (meta_reseat && (StreamWidth'(s) == MetaStream)) begin
+        cur_mask_d[MetaStream]  = meta_row_mask;
+        cur_first_d[MetaStream] = meta_row_first;
+        cur_last_d[MetaStream]  = meta_row_last;
+        cur_k_d[MetaStream]     = meta_ahead_k;
+        shrink_d                = '0;
+        if ((meta_ahead_k == meta_row_last) && (meta_ahead_planes != 2'b11)) begin
+          empty_push_d[MetaStream] = 1'b1;
+        end
       end
 
       // Take a retire request from a failed program. A data stream abandons its
@@ -482,6 +532,8 @@ module mw_alloc_stream
   `MW_ASSERT(a_shrink_current, (shrink_q != '0) |-> cur_valid_q[MetaStream])
   `MW_ASSERT(a_meta_row_members,
              (cur_valid_q[MetaStream] && (shrink_q != '0)) |-> (meta_row_mask != '0))
+  `MW_ASSERT(a_meta_reseat_alone, meta_reseat |-> !meta_acting)
+  `MW_COVER(c_meta_reseat_moves, meta_reseat && (meta_ahead_k != cur_k_q[MetaStream]))
   `MW_ASSERT(a_acc_grant_free, acc_grant |-> !acc_busy_q[acc_grant_acc])
   `MW_ASSERT(a_acc_held, (acc_valid_q & used_q) == acc_valid_q)
   `MW_ASSERT(a_close_done_drained,
