@@ -156,8 +156,9 @@ module mw_alloc_stream
     meta_ahead_mask = '0;
     for (int k = 0; k < MaxDies; k++) begin
       for (int p = 0; p < MaxPlanes; p++) begin
-        meta_ahead_mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'(p)}] =
-            meta_row_mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'(p)}] &&
+        meta_ahead_mask[{
+          k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'(p)
+        }] = meta_row_mask[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'(p)}] &&
             (KWidth'(k) >= cur_k_q[MetaStream]);
       end
     end

@@ -217,9 +217,16 @@ module mw_die
   logic [Channels-1:0][MaxDiesPerCh-1:0][$clog2(FailSlots)-1:0] failed_next_q;
   failed_block_t [Channels-1:0][MaxDiesPerCh-1:0] meta_failed_q;
 
+  logic [Channels-1:0][MaxPlanes-1:0] meta_planes_kept;
+
   for (genvar c = 0; c < Channels; c++) begin : g_fail_meta
     assign fail_meta[c] = (fail_block[c] >= cfg_i.meta_sb_first) &&
                           (fail_block[c] <= cfg_i.meta_sb_last);
+
+    // Keep the planes of an earlier failure in the same block
+    assign meta_planes_kept[c] = (meta_failed_q[c][fail_die[c]].valid &&
+                                  (meta_failed_q[c][fail_die[c]].block == fail_block[c])) ?
+                                 meta_failed_q[c][fail_die[c]].planes : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -230,12 +237,9 @@ module mw_die
     end else begin
       for (int c = 0; c < Channels; c++) begin
         if (fail[c] && fail_meta[c]) begin
-          // Merge the planes of a second failure in the same block
           meta_failed_q[c][fail_die[c]] <= '{
               valid: 1'b1,
-              planes: fail_planes[c] | ((meta_failed_q[c][fail_die[c]].valid &&
-                  (meta_failed_q[c][fail_die[c]].block == fail_block[c])) ?
-                  meta_failed_q[c][fail_die[c]].planes : '0),
+              planes: fail_planes[c] | meta_planes_kept[c],
               block: fail_block[c]
           };
         end else if (fail[c]) begin
@@ -252,8 +256,8 @@ module mw_die
 
   // Match a program as it is taken, and while it waits in its register
   always_comb begin
-    prog_accept_hit = failed_match(meta_failed_q[prog_i.ch][prog_i.die], prog_i.block,
-                                   prog_i.plane_mask);
+    prog_accept_hit =
+        failed_match(meta_failed_q[prog_i.ch][prog_i.die], prog_i.block, prog_i.plane_mask);
     for (int f = 0; f < FailSlots; f++) begin
       if (failed_match(failed_q[prog_i.ch][prog_i.die][f], prog_i.block, prog_i.plane_mask)) begin
         prog_accept_hit = 1'b1;
@@ -771,9 +775,8 @@ module mw_die
     logic failed_block;
 
     always_comb begin
-      failed_block = failed_match(
-          meta_failed_q[c][die_req_o[c].die], die_req_o[c].block, die_req_o[c].plane_mask
-      );
+      failed_block = failed_match(meta_failed_q[c][die_req_o[c].die], die_req_o[c].block,
+                                  die_req_o[c].plane_mask);
       for (int f = 0; f < FailSlots; f++) begin
         if (failed_match(
                 failed_q[c][die_req_o[c].die][f], die_req_o[c].block, die_req_o[c].plane_mask
