@@ -279,6 +279,7 @@ module tb_channel
       DieProgram: begin
         bit fail = 0;
         bit first_unit = 1;
+        bit hold = 0;
         stat_programs++;
         for (int p = 0; p < MaxPlanes; p++) begin
           if (!h.plane_mask[p]) continue;
@@ -307,13 +308,35 @@ module tb_channel
         if (prog_fail_permille != 0 && (prog_fail_kind == 0 || int'(op.units[0].oob.kind) == int'(prog_fail_kind))
             && !(prog_fail_one_die && sb_die_lost.exists(int'(h.block))) && ($urandom % 1000) < prog_fail_permille)
           fail = 1;
-        if (fail_program_block == int'(h.block)) begin
+        if ((fail_program_block == int'(h.block) ||
+             (fail_program_block == -3 && int'(h.block) >= meta_sb_first && int'(h.block) <= meta_sb_last)) &&
+            (!fail_program_ckpt || op.units[0].oob.kind inside {[OobCkptMap : OobCkptBbt]})) begin
           if (fail_program_skip > 0) begin
             fail_program_skip--;
           end else begin
             fail = 1;
             fail_program_block = -1;
+            hold = (fail_program_hold != 0);
+            if (fail_then_data != 0) begin
+              fail_data_ch = Ch;
+              fail_data_die = d;
+              fail_data_left = fail_then_data;
+              fail_then_data = 0;
+            end
           end
+        end else if (fail_data_left > 0 && fail_data_ch == Ch && fail_data_die == d && !h.pf &&
+                     is_data_block(int'(h.block))) begin
+          fail = 1;
+          fail_data_left--;
+        end
+        if (hold) begin
+          fail_held_ch = Ch;
+          fail_held_die = d;
+          fail_held_block = int'(h.block);
+          fail_held_planes = h.plane_mask;
+          fail_held_page = int'(h.page);
+          fail_held_from = cycle;
+          fail_held_until = cycle + fail_program_hold;
         end
         for (int p = 0; p < MaxPlanes; p++)
           if (h.plane_mask[p]) next_page[d][p][h.block] = int'(h.page) + 1;
@@ -429,6 +452,9 @@ module tb_channel
     // Hold the answer back while the die goes on with its next operation
     op.release_at = 0;
     if (delay_rsp_block == int'(h.block) && delay_rsp_op == h.op) op.release_at = cycle + delay_rsp_cycles;
+    if (h.op == DieProgram && op.status == DieProgFail && fail_held_ch == Ch && fail_held_die == d &&
+        fail_held_from == cycle && fail_held_block == int'(h.block))
+      op.release_at = fail_held_until;
     op.state = StOutput;
     slots[d][s] = op;
   endfunction

@@ -282,8 +282,21 @@ package mw_tb_pkg;
   bit          victim_logged[int];  // superblock -> logged since it was last programmed
   int unsigned gc_uncorrectable_units;
   bit          record_host_programs;
-  int          fail_program_block = -1;  // the next PROGRAM into this block fails
+  int          fail_program_block = -1;  // the next PROGRAM into this block (-3 any metadata block) fails
   int          fail_program_skip;  // programs into fail_program_block that pass before it
+  bit          fail_program_ckpt;  // only a program that starts with a checkpoint unit
+  int unsigned fail_program_hold;  // cycles the response of that failure is held back
+  int unsigned fail_then_data;  // data programs of the same die that fail after it
+  int          fail_data_ch = -1;
+  int          fail_data_die;
+  int unsigned fail_data_left;
+  int          fail_held_ch = -1;  // the held failure, once it has happened
+  int          fail_held_die;
+  int          fail_held_block;
+  logic [1:0]  fail_held_planes;
+  int          fail_held_page;
+  longint unsigned fail_held_from;
+  longint unsigned fail_held_until;
   int          fail_erase_block = -1;  // the next fail_erase_left ERASEs of this block (-2 any data block) fail
   int          fail_erase_left;
 
@@ -570,6 +583,12 @@ package mw_tb_pkg;
     hold_release = 0;
     fail_program_block = -1;
     fail_program_skip = 0;
+    fail_program_ckpt = 0;
+    fail_program_hold = 0;
+    fail_then_data = 0;
+    fail_data_ch = -1;
+    fail_data_left = 0;
+    fail_held_ch = -1;
     fail_erase_block = -1;
     fail_erase_left = 0;
     retired_block.delete();

@@ -773,6 +773,111 @@ task automatic test_meta_prog_fail_stay();
                        failed));
 endtask
 
+// A metadata program fails and its response is held, so a later metadata
+// program of that die and block queues behind it. The journal keeps at most two
+// metadata programs off flash, so the stream stops after about one more row. With data_fails set, that many data
+// programs of the same die fail next. No program may reach the failed block, and
+// a cut and mount must read back every flushed write with the counts equal to
+// the map.
+localparam int unsigned MetaFailHold = 20_000;
+
+task automatic test_meta_fail_queued(int data_fails, string name);
+  int unsigned window = 512;
+  int block;
+  int queued;
+  prog_req_t taken[$];
+  int copies;
+  logic [63:0] failed;
+  logic [63:0] mask;
+  longint unsigned start;
+  bit ok;
+  tb_cfg_t c = directed_cfg();
+  strict_rule["write_seq"] = 1;
+  strict_rule["retired_block_used"] = 1;
+  strict_rule["prog_after_fail"] = 1;
+  cut_mix = '{16, 60, 20, 10, 10};
+  gc_fast_flash();
+  track_start();
+  bring_up(c);
+  cut_monitor_start();
+  fill_window(window);
+  complete_round(0);
+
+  // Fail the next metadata program that starts with a checkpoint unit. Such a
+  // program holds few journal units, so the stream goes on while its failure is held.
+  fail_program_block = -3;
+  fail_program_skip = 0;
+  fail_program_ckpt = 1;
+  fail_program_hold = MetaFailHold;
+  fail_then_data = data_fails;
+  queued = 0;
+  start = cycle;
+  tb_note($sformatf("the next checkpoint program into a metadata superblock fails, its response is held %0d cycles",
+                    MetaFailHold));
+  fork
+    begin
+      fork
+        cut_traffic(window);
+
+        // Log the metadata programs that the die scheduler takes
+        forever begin
+          @(negedge clk);
+          if (u_dut.prog_valid && u_dut.prog_ready && cut_is_meta(int'(u_dut.prog.block)) &&
+              (fail_held_ch < 0 || cycle < fail_held_until))
+            taken.push_back(u_dut.prog);
+        end
+      join_none
+      while (track_fails == 0 && cycle - start < 600_000) @(negedge clk);
+      copies = track_bbt_copies;
+      while (track_fails != 0 && (track_fails < 1 + data_fails || track_bbt_copies < copies + MetaFailCopies) &&
+             cycle - start < 1_500_000)
+        @(negedge clk);
+      disable fork;
+    end
+  join
+  if (track_fails == 0 || fail_held_ch < 0) begin
+    tb_error("no checkpoint program into a metadata superblock failed");
+    return;
+  end
+  block = fail_held_block;
+
+  // Programs of the failed block at later pages, taken before its answer came back
+  foreach (taken[i])
+    if (int'(taken[i].ch) == fail_held_ch && int'(taken[i].die) == fail_held_die &&
+        int'(taken[i].block) == block && int'(taken[i].page) > fail_held_page)
+      queued++;
+  failed = 0;
+  for (int p = 0; p < 2; p++) if (fail_held_planes[p]) failed[fail_held_ch * 8 + fail_held_die * 2 + p] = 1'b1;
+  $display("MEASURE %s: ch%0d die%0d superblock %0d, %0d later programs of the block queued behind the failure, %0d program failures, %0d programs offered to failed blocks after their failure",
+           name, fail_held_ch, fail_held_die, block, queued, track_fails, progs_after_fail);
+  if (queued < 1)
+    tb_error("no program of the failed block queued behind its failure");
+  if (track_fails < 1 + data_fails)
+    tb_error($sformatf("%0d program failures, expected the metadata failure and %0d data failures", track_fails,
+                       data_fails));
+  if (track_bbt_copies < copies + MetaFailCopies)
+    tb_error($sformatf("only %0d bad-block copies were programmed after the failure", track_bbt_copies - copies));
+  hst.flush();
+  hst.drain();
+  power_cut(cut_warning(), "after a metadata program failure with programs queued behind it");
+
+  cut_mount(ok);
+  if (!ok) return;
+  tb_note("mount done, waiting for GC to settle before the read-back");
+  wait_gc_idle();
+  read_back_all = 1;
+  read_back(window, name);
+  check_replay_prefix(name);
+  restore_models(name);
+  read_back_all = 0;
+  window_mask(block, mask);
+  if ((mask & failed) != 0)
+    tb_error($sformatf("superblock %0d: mask %h after the mount still holds the failed members %h", block, mask,
+                       failed));
+  $display("MEASURE %s: mount took %0d cycles, %0d units read back, superblock %0d mask %h", name, mount_cycles,
+           back_gen.size(), block, mask);
+endtask
+
 // ---------------------------------------------------------------------------
 // Repeated mounts
 // ---------------------------------------------------------------------------
@@ -1068,6 +1173,8 @@ task automatic run_recovery2_test(string name, output bit found);
     "prog_fail_queued": test_prog_fail_queued();
     "meta_prog_fail_cut": test_meta_prog_fail_cut();
     "meta_prog_fail_stay": test_meta_prog_fail_stay();
+    "meta_fail_queued": test_meta_fail_queued(0, "meta_fail_queued");
+    "meta_fail_queued_data": test_meta_fail_queued(2, "meta_fail_queued_data");
     "many_mounts": many_mounts(130, 0);
     "many_mounts_short": many_mounts(8, 1);
     default: begin
