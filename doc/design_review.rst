@@ -296,6 +296,9 @@ below.
        and ``meta_fail`` (failing) inject random data and metadata program
        failures. ``meta_prog_fail_stay`` fails a metadata program and checks
        that the stream stays in its superblock and journals the retirement.
+       ``meta_fail_queued`` holds a metadata program failure while later
+       programs of its block queue on the die, fails two data programs of
+       that die next, then cuts power and mounts.
    * - Power cut during a checkpoint or an erase
      - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2``.
        ``cut_meta_prog_<n>`` cuts inside a program of a metadata page and

@@ -2013,9 +2013,12 @@ returns PROGRAM_FAIL, every program that the scheduler holds for the same die
 and block, with a plane in common with the failed one, leaves its queue
 unsent and completes with status ``ProgCancelled`` (code 1, which a die never
 returns for a program). A program of that die and block taken later is
-cancelled in the same way, for as long as the failure is one of the last two
-program failures of its die. The allocator treats a cancelled program like
-step 4 alone: its data units are placed again from their sources, and no block
+cancelled in the same way. For a block in the metadata range this holds until
+the next program failure of that die in another metadata block, and a second
+failure in the same block adds its planes. For a data block it holds while the
+failure is one of the last two program failures of its die in data blocks.
+The allocator treats a cancelled program like step 4 alone: its data units are
+placed again from their sources, and no block
 is marked or retired for it, because its block is already retiring. If the
 stream places such a unit on the failed block again before it has abandoned the
 superblock, the unit is cancelled and placed once more, so every unit reaches
@@ -2079,11 +2082,17 @@ shrinks as a data superblock does after an erase failure.
    for the record, because only its own programs free journal space.
 2. The journal and checkpoint units of the failed program are placed again at
    the stream's next location.
-3. The row in progress keeps its layout. The die scheduler cancels its
-   programs to the failed blocks, and their units are placed again as well.
-4. From the first row that starts after the failure has been handled, the
-   stream leaves the failed members out, so the superblock holds fewer units
-   per row and its parity page may move to another die.
+3. From its next die program on, the stream leaves the failed members out of
+   the row in progress and of every later row. A row then holds fewer units,
+   and its parity page moves to the last good die of the row when the failed
+   die was that die.
+4. Programs to a failed block that were issued before the stream took the
+   failure are cancelled by the die scheduler (see `Program failures`_), and
+   their units are placed again. Two more cases send a program to the failed
+   block after the stream took the failure, and it is cancelled in the same
+   way: the die program that the stream was filling for the failed die at that
+   moment, and the rest of a row in which only failed members are left ahead
+   of the stream. The next row leaves the failed members out.
 
 The stream leaves the superblock only when fewer than max(MIN_MEMBERS, 2)
 good members would be left. It then abandons it like a data stream and goes on
@@ -2097,9 +2106,20 @@ members.
 
 The retirement is durable once its SB_BAD record is on flash, which is usually
 well before the checkpoint next copies the bad-block table. A mount applies
-the record to the bad-block table like any SB_BAD record. Note that the row
-hit by the failure keeps a parity page that covers units that never reached
-flash. No metadata unit is ever rebuilt from parity, so this costs nothing.
+the record to the bad-block table like any SB_BAD record.
+
+While the SB_BAD record of a metadata block waits for journal space, the open
+sequencer opens metadata superblocks only. Closes and data opens wait, because
+each of them journals a record through the same port, and none of them could
+append it before the SB_BAD record while the journal is full. Letting them go
+first would put the retirement behind their records.
+
+The parity page of a row is written with the last die program of the row, and a
+program failure returns one program time after the program was sent, so the
+parity page of the failed row, and of later rows sent before the stream took
+the failure, usually covers units of failed or cancelled programs. These units
+are placed again elsewhere, and the parity page is not rewritten. No metadata
+unit is ever rebuilt from parity, so a mount and GC never read such a page.
 
 
 Physical addresses and the map

@@ -282,7 +282,7 @@ measured.
 | power fail before any metadata write | 64,000 cycles | 488 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 28,811 cycles (60 superblocks of 16 pages, 18% OP, fast die times). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
-| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_cut and meta_prog_fail_stay (a failed metadata program before the cut), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 2 erased metadata superblocks left ahead of the stream in traffic) and meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock, the last as the hold's round became whole): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
+| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 and 2 (three and four rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1 to 3, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_cut, meta_prog_fail_stay and meta_fail_queued (a failed metadata program before the cut, in meta_fail_queued with a later program of its block queued behind it), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 2 erased metadata superblocks left ahead of the stream in traffic) and meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock, the last as the hold's round became whole): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
 | mount time (plan review R12) | reported | 886,169 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 724,004 cycles with map segments 0 and 1,048,531 to 1,048,575 in use (1,017,806 and 853,849 before the mount and replay queues moved into RAMs); 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block, measured before that change (cut_sweep_1, cut_repeat_1 and recovery_cut_1 read 85,408 to 110,726 cycles after it) | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
@@ -297,6 +297,7 @@ Other figures:
 | GC of an idle partition after the writes stop | 1 victim against the bound of 16 (I0 417, MIN_GAIN 32), then no further program | `make test` (gc_idle_quiet) |
 | erases queued at the power-fail warning | 2 of 4 erases of a victim queued, 0 erase headers offered after the warning | `make test` (pf_erase_queued) |
 | programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued) |
+| metadata program failure held at the die for 20,000 cycles | 1 later program of the failed block queued behind it, 0 programs offered to failed blocks after their failure, 512 units read back after the cut, 0 wrong | `make test` (meta_fail_queued) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
 | journal replay walk, directory answers 40 to 100 cycles late | 5.66 cycles per record (7.13 before the answer queue took 64 lookups) | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, 27 victims predicted by the model and equal to STAT_GC_VICTIM | `make test` (wear_level) |
@@ -416,7 +417,8 @@ Weaknesses found by review, probes or runs:
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) was not run.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, and did not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
-- After a failed metadata program the rest of its row keeps its layout. The die scheduler cancels that row's programs to the failed block, which holds only while the failure is one of the last two of its die, and the row's parity page covers units that never reached flash. While the open sequencer waits to append the SB_BAD record of a metadata block it opens no data superblock.
+- After a failed metadata program the parity pages of its row, and of later rows sent before the allocator took the failure, cover units that never reached flash, because a failure returns one program time after the program was sent and the parity page goes with the row's last program. No metadata unit is rebuilt from parity, so nothing reads these pages, but a row's parity does not match what reached flash. The die program that the metadata stream was filling for the failed die when it took the failure, and the rest of a row in which only failed members are left ahead of the stream, still go to the die scheduler and are cancelled there. While the SB_BAD record of a metadata block waits for journal space, the open sequencer still opens no data superblock and journals no close, because their records could only follow it through the same journal port (Program failures, Metadata program failures, in the interface specification).
+- meta_fail_queued_data hangs: after a metadata program failure two data programs of the same die fail, the host stream that lost its superblock waits at the GC reserve with its requeued units at the head of the allocator's intake, and GC units wait behind them there, so GC never frees the superblock they need. The intake order was read, not changed.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
 - In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced.
 - The map cache sustains one miss per 6.08 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs. A host read lookup waits a cycle at the map cache's intake behind a map update in its first stage.
