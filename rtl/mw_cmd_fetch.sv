@@ -63,22 +63,67 @@ module mw_cmd_fetch
   logic tag_full;
   logic [TagCountWidth-1:0] tag_count;
 
-  // Free tag list
-  mw_fifo #(
-      .Depth      (NumTags),
-      .Width      (TagWidth),
-      .FillAtReset(1'b1)
-  ) u_tag_list (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (tag_free_i),
-      .data_i (tag_free_tag_i),
-      .pop_i  (tag_pop),
-      .data_o (tag_head),
-      .empty_o(tag_empty),
-      .full_o (tag_full),
-      .count_o(tag_count)
+  // Free tags as a bitmap, taken round robin from the tag after the last
+  // one taken, so that the tags rotate as they did through a FIFO. The next
+  // tag waits in a register, which keeps the pick off the decode paths. It is
+  // refilled in the cycle after a take, and takes are at least two cycles
+  // apart because each descriptor has two beats.
+  logic [NumTags-1:0] tag_free_q;
+  logic tag_next_valid_q;
+  logic [TagWidth-1:0] tag_next_q;
+  logic [TagCountWidth-1:0] tag_count_q;
+  logic free_any;
+  logic [TagWidth-1:0] free_pick;
+  logic [TagWidth-1:0] rr_q;
+  logic upper_any;
+  logic [TagWidth-1:0] upper_pick;
+  logic [TagWidth-1:0] lowest_pick;
+  logic refill;
+
+  mw_cmd_pick #(
+      .Width(NumTags)
+  ) u_upper_pick (
+      .req_i  (tag_free_q & ~((NumTags'(1) << rr_q) - NumTags'(1))),
+      .valid_o(upper_any),
+      .index_o(upper_pick)
   );
+
+  mw_cmd_pick #(
+      .Width(NumTags)
+  ) u_lowest_pick (
+      .req_i  (tag_free_q),
+      .valid_o(free_any),
+      .index_o(lowest_pick)
+  );
+
+  assign free_pick = upper_any ? upper_pick : lowest_pick;
+  assign refill    = !tag_next_valid_q && free_any;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_free_q       <= '1;
+      tag_next_valid_q <= 1'b0;
+      tag_next_q       <= '0;
+      tag_count_q      <= TagCountWidth'(NumTags);
+      rr_q             <= '0;
+    end else begin
+      tag_free_q <= (tag_free_q & ~(refill ? (NumTags'(1) << free_pick) : '0)) |
+                    (tag_free_i ? (NumTags'(1) << tag_free_tag_i) : '0);
+      if (tag_pop) begin
+        tag_next_valid_q <= 1'b0;
+      end else if (refill) begin
+        tag_next_valid_q <= 1'b1;
+        tag_next_q       <= free_pick;
+        rr_q             <= free_pick + 1'b1;
+      end
+      tag_count_q <= tag_count_q + TagCountWidth'(tag_free_i) - TagCountWidth'(tag_pop);
+    end
+  end
+
+  assign tag_head  = tag_next_q;
+  assign tag_empty = !tag_next_valid_q;
+  assign tag_full  = (tag_count_q == TagCountWidth'(NumTags));
+  assign tag_count = tag_count_q;
 
   // Burst size: ring entries, ring end, 4 KiB page and tags not yet promised
   logic [RingIdxWidth-1:0] ring_pending;
@@ -236,6 +281,10 @@ module mw_cmd_fetch
   `MW_ASSERT_HANDSHAKE(ArHandshake, ar_valid_o, ar_ready_i, ar_o)
   `MW_ASSERT(TagForEveryDescriptor, beat1 |-> !tag_empty)
   `MW_ASSERT(NoTagOverReturn, tag_free_i |-> !tag_full)
+  `MW_ASSERT(
+      ReturnedTagNotFree,
+      tag_free_i |-> !tag_free_q[tag_free_tag_i] && !(tag_next_valid_q && (tag_next_q == tag_free_tag_i)))
+  `MW_ASSERT(FreeTagsCounted, 32'(tag_count_q) == $countones(tag_free_q) + 32'(tag_next_valid_q))
   `MW_ASSERT(PromisedTagsExist, inflight_q <= tag_count)
   `MW_ASSERT(DescriptorReadId, r_valid_i |-> (r_i.id[AxiClientIdWidth-1:0] == '0))
   `MW_ASSERT(DescriptorLastBeat, r_valid_i |-> (!r_i.last || beat_q))

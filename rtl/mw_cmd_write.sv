@@ -44,6 +44,7 @@ module mw_cmd_write
   localparam int unsigned LaneWidth = $clog2(Lanes);
   localparam int unsigned Steps = NumTags / Lanes;
   localparam int unsigned StepWidth = $clog2(Steps);
+  localparam int unsigned SpanWidth = 16;
 
   typedef enum logic [1:0] {
     ScanIdle,
@@ -55,16 +56,18 @@ module mw_cmd_write
   // Ranges of decoded WRITE and TRIM commands, valid from dispatch until the
   // completion entry is written. These stay in flops beside the context RAM
   // because the overlap scan reads eight entries of the table in one cycle.
-  logic [ NumTags-1:0] range_part_q;
-  logic [LbaWidth-1:0] range_first_q[NumTags];
-  logic [LbaWidth-1:0] range_last_q [NumTags];
-  logic [ NumTags-1:0] active_q;
+  // A range is kept as its first LBA and its span (units - 1), which fits 16
+  // bits because decode accepts at most 65,536 units.
+  logic [  NumTags-1:0] range_part_q;
+  logic [ LbaWidth-1:0] range_first_q[NumTags];
+  logic [SpanWidth-1:0] range_span_q [NumTags];
+  logic [  NumTags-1:0] active_q;
 
   always_ff @(posedge clk_i) begin
     if (dec_write_i || dec_trim_i) begin
       range_part_q[dec_tag_i]  <= dec_part_i;
       range_first_q[dec_tag_i] <= dec_lba_i;
-      range_last_q[dec_tag_i]  <= dec_lba_i + LbaWidth'(dec_units_i) - 1'b1;
+      range_span_q[dec_tag_i]  <= SpanWidth'(dec_units_i - 1'b1);
     end
   end
 
@@ -166,18 +169,19 @@ module mw_cmd_write
   logic [Lanes-1:0] lane_active;
   logic [Lanes-1:0] lane_part;
   logic [LbaWidth-1:0] lane_first[Lanes];
-  logic [LbaWidth-1:0] lane_last[Lanes];
+  logic [SpanWidth-1:0] lane_span[Lanes];
 
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
       lane_active[j] = active_q[{lane_group_q[j], LaneWidth'(j)}];
       lane_part[j]   = range_part_q[{lane_group_q[j], LaneWidth'(j)}];
       lane_first[j]  = range_first_q[{lane_group_q[j], LaneWidth'(j)}];
-      lane_last[j]   = range_last_q[{lane_group_q[j], LaneWidth'(j)}];
+      lane_span[j]   = range_span_q[{lane_group_q[j], LaneWidth'(j)}];
     end
   end
 
-  // Compare the lanes with the head
+  // Compare the lanes with the head. The head starts inside a lane's range
+  // when it lies at most the lane's span above the lane's first LBA.
   logic head_part_q;
   logic [LbaWidth-1:0] head_first_q;
   logic [LbaWidth-1:0] head_last_q;
@@ -185,8 +189,13 @@ module mw_cmd_write
 
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
+      logic [LbaWidth:0] above;
+      logic head_inside;
+      above = {1'b0, head_first_q} - {1'b0, lane_first[j]};
+      head_inside = above[LbaWidth] ||
+                    ((above[LbaWidth-1:SpanWidth] == '0) && (above[SpanWidth-1:0] <= lane_span[j]));
       lane_hit[j] = lane_active[j] && (lane_part[j] == head_part_q) &&
-                    (lane_first[j] <= head_last_q) && (head_first_q <= lane_last[j]);
+                    (lane_first[j] <= head_last_q) && head_inside;
     end
   end
 
@@ -194,7 +203,7 @@ module mw_cmd_write
     if (s0_valid_q && s0_head_q) begin
       head_part_q  <= lane_part[head_lane];
       head_first_q <= lane_first[head_lane];
-      head_last_q  <= lane_last[head_lane];
+      head_last_q  <= lane_first[head_lane] + LbaWidth'(lane_span[head_lane]);
     end
   end
 
@@ -391,7 +400,13 @@ module mw_cmd_write
   end
 
   logic unused_inputs;
-  assign unused_inputs    = ^{cfg_i, ram_rdata_i, load_part, wq_count};
+  assign unused_inputs = ^{cfg_i, ram_rdata_i, load_part, wq_count};
+
+`ifndef SYNTHESIS
+  function automatic logic [LbaWidth-1:0] range_last(input logic [TagWidth-1:0] tag);
+    return range_first_q[tag] + LbaWidth'(range_span_q[tag]);
+  endfunction
+`endif
 
   assign trim_req_o       = trim_q;
   assign trim_req_valid_o = trim_valid_q;
@@ -406,17 +421,25 @@ module mw_cmd_write
       (state_q inside {ScanIdle, ScanWait, ScanClear}) |-> !(s1_valid_q || (s0_valid_q && !s0_head_q)))
   `MW_ASSERT(
       HeadRangeLoaded,
-      (state_q == ScanClear) |-> ((head_part_q == range_part_q[head_tag]) && (head_first_q == range_first_q[head_tag]) && (head_last_q == range_last_q[head_tag])))
+      (state_q == ScanClear) |-> ((head_part_q == range_part_q[head_tag]) && (head_first_q == range_first_q[head_tag]) && (head_last_q == range_last(
+      head_tag))))
   `MW_ASSERT(
       RangeInsideMap,
       (dec_write_i || dec_trim_i) |-> ((33'(dec_lba_i) + 33'(dec_units_i)) <= (33'(1) << LbaWidth)))
   for (genvar j = 1; j < Lanes; j++) begin : g_lane_checks
     `MW_ASSERT(LanesStaggered, s0_valid_q |-> (lane_group_q[j] == lane_group_q[0] + StepWidth'(j)))
   end
+  `MW_ASSERT(
+      UnitsFitSpan,
+      (dec_write_i || dec_trim_i) |-> ((dec_units_i != '0) && (dec_units_i <= UnitCountWidth'(1 << SpanWidth))))
   for (genvar t = 0; t < NumTags; t++) begin : g_tag_checks
     `MW_ASSERT(NoOverlapAtDispatch,
                (dispatch && active_q[t] && (range_part_q[t] == range_part_q[head_tag])) |->
-               ((range_last_q[t] < range_first_q[head_tag]) || (range_last_q[head_tag] < range_first_q[t])))
+               ((range_last(
+                   TagWidth'(t)
+               ) < range_first_q[head_tag]) || (range_last(
+                   head_tag
+               ) < range_first_q[t])))
   end
   `MW_ASSERT(NoRetireOnDispatch, (dispatch && tag_free_i) |-> (tag_free_tag_i != head_tag))
   `MW_ASSERT(WriteLoadIdle, wr_load |-> !wr_busy_q)
