@@ -88,10 +88,11 @@ module mw_gc_copy
   } word_t;
 
   typedef struct packed {
-    logic [GcBufWidth-1:0]  buf_id;
-    logic                   part;
-    ppa_t                   ppa;
-    logic [MapIdxWidth-1:0] map_idx;
+    logic [GcBufWidth-1:0]    buf_id;
+    logic [GcVictimWidth-1:0] ctx;
+    logic                     part;
+    ppa_t                     ppa;
+    logic [MapIdxWidth-1:0]   map_idx;
   } check_t;
 
   // Entry of the check and lost queues
@@ -129,16 +130,14 @@ module mw_gc_copy
   // Buffers and per-victim counts
   // ---------------------------------------------------------------------------
 
-  logic [NumGcBuffers-1:0]                    buf_free_q;
-  // Flops, because the victims of four buffers are read in one cycle
-  logic [NumGcBuffers-1:0][GcVictimWidth-1:0] buf_ctx_q;
-  logic                                       buf_any;
-  logic [  GcBufWidth-1:0]                    buf_pick;
-  logic                                       buf_take;
+  logic [NumGcBuffers-1:0] buf_free_q;
+  logic                    buf_any;
+  logic [  GcBufWidth-1:0] buf_pick;
+  logic                    buf_take;
 
-  logic                                       drop_check;
-  logic [  GcBufWidth-1:0]                    drop_check_buf;
-  logic                                       done_take;
+  logic                    drop_check;
+  logic [  GcBufWidth-1:0] drop_check_buf;
+  logic                    done_take;
 
   // Pick the lowest free buffer
   always_comb begin
@@ -254,6 +253,7 @@ module mw_gc_copy
     end else if (check_arrive_q) begin
       chead_valid_q   <= 1'b1;
       chead_q.buf_id  <= queue_rdata.buf_id;
+      chead_q.ctx     <= queue_rdata.ctx;
       chead_q.part    <= queue_rdata.part;
       chead_q.ppa     <= queue_rdata.ppa;
       chead_q.map_idx <= queue_rdata.map_idx;
@@ -493,6 +493,7 @@ module mw_gc_copy
   // Register the completion ahead of the source RAM
   assign gc_read = rd_done_valid_i && (rd_done_i.src == RdSrcGc);
 
+  // The completion stages load their data every cycle, qualified by the valid bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r0_valid_q    <= 1'b0;
@@ -501,13 +502,11 @@ module mw_gc_copy
       r0_oob_q      <= '0;
       r0_read_ppa_q <= '0;
     end else begin
-      r0_valid_q <= gc_read;
-      if (gc_read) begin
-        r0_buf_q      <= rd_done_i.tag[GcBufWidth-1:0];
-        r0_err_q      <= rd_done_i.err;
-        r0_oob_q      <= rd_done_i.oob;
-        r0_read_ppa_q <= rd_done_i.ppa;
-      end
+      r0_valid_q    <= gc_read;
+      r0_buf_q      <= rd_done_i.tag[GcBufWidth-1:0];
+      r0_err_q      <= rd_done_i.err;
+      r0_oob_q      <= rd_done_i.oob;
+      r0_read_ppa_q <= rd_done_i.ppa;
     end
   end
 
@@ -536,13 +535,11 @@ module mw_gc_copy
       r1_oob_q      <= '0;
       r1_read_ppa_q <= '0;
     end else begin
-      r1_valid_q <= r0_valid_q;
-      if (r0_valid_q) begin
-        r1_buf_q      <= r0_buf_q;
-        r1_err_q      <= r0_err_q;
-        r1_oob_q      <= r0_oob_q;
-        r1_read_ppa_q <= r0_read_ppa_q;
-      end
+      r1_valid_q    <= r0_valid_q;
+      r1_buf_q      <= r0_buf_q;
+      r1_err_q      <= r0_err_q;
+      r1_oob_q      <= r0_oob_q;
+      r1_read_ppa_q <= r0_read_ppa_q;
     end
   end
 
@@ -570,16 +567,14 @@ module mw_gc_copy
       r2_entry_q    <= '0;
       r2_part_q     <= 1'b0;
     end else begin
-      r2_valid_q <= r1_valid_q;
-      if (r1_valid_q) begin
-        r2_source_q   <= (r1_read_ppa_q == r1_source_entry.ppa);
-        r2_in_range_q <= r1_in_range;
-        r2_buf_q      <= r1_buf_q;
-        r2_err_q      <= r1_err_q;
-        r2_oob_q      <= r1_oob_q;
-        r2_entry_q    <= r1_source_entry;
-        r2_part_q     <= r1_part;
-      end
+      r2_valid_q    <= r1_valid_q;
+      r2_source_q   <= (r1_read_ppa_q == r1_source_entry.ppa);
+      r2_in_range_q <= r1_in_range;
+      r2_buf_q      <= r1_buf_q;
+      r2_err_q      <= r1_err_q;
+      r2_oob_q      <= r1_oob_q;
+      r2_entry_q    <= r1_source_entry;
+      r2_part_q     <= r1_part;
     end
   end
 
@@ -737,12 +732,16 @@ module mw_gc_copy
   assign unit_pop   = !unit_empty && (!gc_unit_valid_o || gc_unit_ready_i);
   assign unit_entry = check_q[unit_slot];
 
+  logic [GcVictimWidth-1:0] gc_unit_ctx_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gc_unit_valid_o <= 1'b0;
       gc_unit_o       <= '0;
+      gc_unit_ctx_q   <= '0;
     end else if (unit_pop) begin
       gc_unit_valid_o    <= 1'b1;
+      gc_unit_ctx_q      <= unit_entry.ctx;
       gc_unit_o.tag      <= OpTagWidth'(unit_entry.buf_id);
       gc_unit_o.part     <= unit_entry.part;
       gc_unit_o.map_idx  <= unit_entry.map_idx;
@@ -781,6 +780,44 @@ module mw_gc_copy
   assign relocated_o = gc_done_valid_i && gc_done_i.committed;
   assign cas_failed_o = gc_done_valid_i && !gc_done_i.committed;
 
+  // Look up the victim of a relocation end in the buffer's victim RAM. The other
+  // unit ends carry their victim with them, so one read port is enough, and the
+  // victim's count falls one cycle after the end.
+  logic [GcVictimWidth-1:0] done_ctx;
+  logic                     done_ctx_valid_q;
+
+  mw_ram_1r1w #(
+      .Depth(NumGcBuffers),
+      .Width(GcVictimWidth)
+  ) u_buf_ctx (
+      .clk_i  (clk_i),
+      .we_i   (buf_take),
+      .waddr_i(buf_pick),
+      .wdata_i(pass_ctx_q),
+      .re_i   (done_take),
+      .raddr_i(done_buf),
+      .rdata_o(done_ctx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_ctx_valid_q <= 1'b0;
+    end else begin
+      done_ctx_valid_q <= done_take;
+    end
+  end
+
+  // Victim of the unit held by the lost engine, which takes one unit at a time
+  logic [GcVictimWidth-1:0] lost_ctx_q;
+  logic [   GcBufWidth-1:0] lost_buf_q;
+
+  always_ff @(posedge clk_i) begin
+    if (lost_valid_o && lost_ready_i) begin
+      lost_ctx_q <= lost_o.ctx;
+      lost_buf_q <= lost_o.buf_id;
+    end
+  end
+
   // Per-victim views of buffer takes and ends
   logic [NumGcVictims-1:0] victim_took;
   logic [NumGcVictims-1:0] victim_dropped;
@@ -788,16 +825,16 @@ module mw_gc_copy
   logic [NumGcVictims-1:0] victim_lost_ended;
 
   always_comb begin
-    victim_took                                             = '0;
-    victim_dropped                                          = '0;
-    victim_finished                                         = '0;
-    victim_lost_ended                                       = '0;
-    unit_handed_o                                           = '0;
-    victim_took[pass_ctx_q]                                 = buf_take;
-    victim_dropped[buf_ctx_q[drop_check_buf]]               = drop_check;
-    victim_finished[buf_ctx_q[done_buf]]                    = done_take;
-    victim_lost_ended[buf_ctx_q[lost_done_buf_i]]           = lost_done_valid_i;
-    unit_handed_o[buf_ctx_q[gc_unit_o.tag[GcBufWidth-1:0]]] = gc_unit_valid_o && gc_unit_ready_i;
+    victim_took                                 = '0;
+    victim_dropped                              = '0;
+    victim_finished                             = '0;
+    victim_lost_ended                           = '0;
+    unit_handed_o                               = '0;
+    victim_took[pass_ctx_q]                     = buf_take;
+    victim_dropped[check_q[rsp_check_slot].ctx] = drop_check;
+    victim_finished[done_ctx]                   = done_ctx_valid_q;
+    victim_lost_ended[lost_ctx_q]               = lost_done_valid_i;
+    unit_handed_o[gc_unit_ctx_q]                = gc_unit_valid_o && gc_unit_ready_i;
   end
 
   // Report unit ends per victim for the set-aside check
@@ -840,14 +877,12 @@ module mw_gc_copy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_free_q <= '1;
-      buf_ctx_q  <= '0;
     end else begin
       for (int b = 0; b < NumGcBuffers; b++) begin
         logic [GcBufWidth-1:0] index;
         index = GcBufWidth'(b);
         if (buf_take && (buf_pick == index)) begin
           buf_free_q[b] <= 1'b0;
-          buf_ctx_q[b]  <= pass_ctx_q;
         end else if ((drop_check && (drop_check_buf == index)) ||
                      (done_take && (done_buf == index)) ||
                      (lost_done_valid_i && (lost_done_buf_i == index))) begin
@@ -870,6 +905,7 @@ module mw_gc_copy
   `MW_ASSERT(a_read_owned, gc_read |-> !buf_free_q[rd_done_i.tag[GcBufWidth-1:0]])
   `MW_ASSERT(a_done_owned, gc_done_valid_i |-> !buf_free_q[done_buf])
   `MW_ASSERT(a_lost_done_owned, lost_done_valid_i |-> !buf_free_q[lost_done_buf_i])
+  `MW_ASSERT(a_lost_done_held, lost_done_valid_i |-> (lost_done_buf_i == lost_buf_q))
   `MW_ASSERT(a_check_room, r2_check |-> (check_count_q < (QueuePtrWidth + 1)'(MaxOpenReads)))
   `MW_ASSERT(a_lost_room, r2_lost |-> (lost_count_q < (QueuePtrWidth + 1)'(MaxOpenReads)))
   `MW_ASSERT(a_unit_room, unit_push |-> !unit_full)

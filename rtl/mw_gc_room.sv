@@ -77,9 +77,12 @@ module mw_gc_room
     end
   end
 
+  // Clamp at zero on the borrow of the subtraction
   always_comb begin
     for (int c = 0; c < NumGcVictims; c++) begin
-      remaining[c] = (ctx_count_i[c] > handed_q[c]) ? ctx_count_i[c] - handed_q[c] : '0;
+      logic [ValidCountWidth:0] difference;
+      difference   = {1'b0, ctx_count_i[c]} - {1'b0, handed_q[c]};
+      remaining[c] = difference[ValidCountWidth] ? '0 : difference[ValidCountWidth-1:0];
     end
   end
 
@@ -112,6 +115,10 @@ module mw_gc_room
       end
     end
 
+    logic [GcRoomWidth:0] spare;
+
+    assign spare = {1'b0, room_q[p]} - {1'b0, committed_q[p]};
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         free_units_q[p] <= '0;
@@ -122,7 +129,7 @@ module mw_gc_room
         free_units_q[p] <= GcRoomWidth'(usable_q) * GcRoomWidth'(sb_units_q);
         room_q[p]       <= free_units_q[p] + GcRoomWidth'(gc_room_i[p]);
         committed_q[p]  <= committed;
-        headroom_o[p]   <= (room_q[p] > committed_q[p]) ? room_q[p] - committed_q[p] : '0;
+        headroom_o[p]   <= spare[GcRoomWidth] ? '0 : spare[GcRoomWidth-1:0];
       end
     end
   end

@@ -195,7 +195,10 @@ module mw_gc_select
     return next;
   endfunction
 
-  // Input register, which keeps the table read path off the scoring logic
+  // Input register, which keeps the table read path off the scoring logic.
+  // The data registers of the scoring stages load every cycle and only their
+  // valid bits qualify them, because a load enable costs a mux on each of
+  // about 2,000 bits.
   logic     scan_valid_q;
   sb_scan_t scan_q;
 
@@ -205,9 +208,7 @@ module mw_gc_select
       scan_q       <= '0;
     end else begin
       scan_valid_q <= scan_valid_i && (state_q == SelScan);
-      if (scan_valid_i && (state_q == SelScan)) begin
-        scan_q <= scan_i;
-      end
+      scan_q       <= scan_i;
     end
   end
 
@@ -282,9 +283,7 @@ module mw_gc_select
       wear_beat_q       <= '0;
     end else begin
       wear_beat_valid_q <= scan_valid_q;
-      if (scan_valid_q) begin
-        wear_beat_q <= beat_wear;
-      end
+      wear_beat_q       <= beat_wear;
     end
   end
 
@@ -362,12 +361,30 @@ module mw_gc_select
         aside_found_q  <= 1'b0;
         head_ok_q      <= 1'b0;
       end
-      if (scan_valid_q) begin
-        s0_base_q <= scan_q.base;
-        for (int j = Lanes - 1; j >= 0; j--) begin
-          logic [WriteSeqWidth-1:0] age_full;
-          age_full = pass_seq_q - scan_q.entry[j].close_seq;
+      s0_base_q <= scan_q.base;
+      for (int j = Lanes - 1; j >= 0; j--) begin
+        // A borrow means close_seq lies past W
+        logic [WriteSeqWidth:0] age_full;
+        age_full = {1'b0, pass_seq_q} - {1'b0, scan_q.entry[j].close_seq};
 
+        s0_low_q[j].found <= lane_gain[j];
+        s0_low_q[j].count <= scan_q.entry[j].count;
+        s0_low_q[j].sb    <= scan_q.base + SbWidth'(j);
+
+        s0_lane_q[j].live <= lane_gain[j];
+        s0_lane_q[j].util <= first_step[j].util;
+        s0_lane_q[j].remainder <= first_step[j].remainder;
+        s0_lane_q[j].capacity <= scan_q.entry[j].capacity;
+        if (age_full[WriteSeqWidth]) begin
+          s0_lane_q[j].age <= '0;
+        end else if (|age_full[WriteSeqWidth-1:AgeWidth]) begin
+          s0_lane_q[j].age <= '1;
+        end else begin
+          s0_lane_q[j].age <= age_full[AgeWidth-1:0];
+        end
+      end
+      if (scan_valid_q) begin
+        for (int j = Lanes - 1; j >= 0; j--) begin
           // Keep the lowest RETIRING index of the pass
           if (lane_member[j] && (scan_q.entry[j].state == SbRetiring) && !retire_found_q) begin
             retire_found_q <= 1'b1;
@@ -383,22 +400,6 @@ module mw_gc_select
           // Check the gain of the greedy bucket head
           if (lane_gain[j] && !victim_empty_q && (scan_q.base + SbWidth'(j) == victim_sb_q)) begin
             head_ok_q <= 1'b1;
-          end
-
-          s0_low_q[j].found <= lane_gain[j];
-          s0_low_q[j].count <= scan_q.entry[j].count;
-          s0_low_q[j].sb    <= scan_q.base + SbWidth'(j);
-
-          s0_lane_q[j].live <= lane_gain[j];
-          s0_lane_q[j].util <= first_step[j].util;
-          s0_lane_q[j].remainder <= first_step[j].remainder;
-          s0_lane_q[j].capacity <= scan_q.entry[j].capacity;
-          if (scan_q.entry[j].close_seq >= pass_seq_q) begin
-            s0_lane_q[j].age <= '0;
-          end else if (|age_full[WriteSeqWidth-1:AgeWidth]) begin
-            s0_lane_q[j].age <= '1;
-          end else begin
-            s0_lane_q[j].age <= age_full[AgeWidth-1:0];
           end
         end
       end
@@ -432,10 +433,8 @@ module mw_gc_select
         div_lane_q[st+1]  <= '0;
       end else begin
         div_valid_q[st+1] <= div_valid_q[st];
-        if (div_valid_q[st]) begin
-          div_base_q[st+1] <= div_base_q[st];
-          div_lane_q[st+1] <= next_lane;
-        end
+        div_base_q[st+1]  <= div_base_q[st];
+        div_lane_q[st+1]  <= next_lane;
       end
     end
   end
@@ -456,13 +455,11 @@ module mw_gc_select
       t_benefit_q <= '0;
     end else begin
       t_valid_q <= div_valid_q[DivStages];
-      if (div_valid_q[DivStages]) begin
-        t_base_q <= div_base_q[DivStages];
-        for (int j = 0; j < Lanes; j++) begin
-          t_live_q[j]    <= div_lane_q[DivStages][j].live;
-          t_age_q[j]     <= div_lane_q[DivStages][j].age;
-          t_benefit_q[j] <= CbTable[div_lane_q[DivStages][j].util];
-        end
+      t_base_q  <= div_base_q[DivStages];
+      for (int j = 0; j < Lanes; j++) begin
+        t_live_q[j]    <= div_lane_q[DivStages][j].live;
+        t_age_q[j]     <= div_lane_q[DivStages][j].age;
+        t_benefit_q[j] <= CbTable[div_lane_q[DivStages][j].util];
       end
     end
   end
@@ -481,12 +478,10 @@ module mw_gc_select
       m_score_q <= '0;
     end else begin
       m_valid_q <= t_valid_q;
-      if (t_valid_q) begin
-        m_base_q <= t_base_q;
-        m_live_q <= t_live_q;
-        for (int j = 0; j < Lanes; j++) begin
-          m_score_q[j] <= ScoreWidth'(t_age_q[j]) * ScoreWidth'(t_benefit_q[j]);
-        end
+      m_base_q  <= t_base_q;
+      m_live_q  <= t_live_q;
+      for (int j = 0; j < Lanes; j++) begin
+        m_score_q[j] <= ScoreWidth'(t_age_q[j]) * ScoreWidth'(t_benefit_q[j]);
       end
     end
   end
@@ -524,9 +519,7 @@ module mw_gc_select
       b_best_q  <= '0;
     end else begin
       b_valid_q <= m_valid_q;
-      if (m_valid_q) begin
-        b_best_q <= beat_best;
-      end
+      b_best_q  <= beat_best;
     end
   end
 
@@ -565,9 +558,7 @@ module mw_gc_select
       low_q       <= '0;
     end else begin
       low_valid_q <= s0_valid_q;
-      if (s0_valid_q) begin
-        low_beat_q <= low_beat;
-      end
+      low_beat_q  <= low_beat;
       if (state_q == SelStart) begin
         low_q.found <= 1'b0;
       end else if (low_valid_q) begin
