@@ -290,8 +290,8 @@ Other figures:
 
 | figure | measured | make target |
 |---|---|---|
-| write throughput at 32 dies, 32-unit writes | 280,494 units/s, die utilization 77.5% mean (280,504 with the overlap scan in the context RAM) | `make test` (throughput_r11) |
-| write throughput at 32 dies, 4 KiB writes | 88,929 units/s (88,417 with the overlap scan in the context RAM) | `make test` (throughput_r11) |
+| write throughput at 32 dies, 32-unit writes | 280,449 units/s, die utilization 77.5% mean (280,494 before the free tag bitmap, 280,504 with the overlap scan in the context RAM) | `make test` (throughput_r11) |
+| write throughput at 32 dies, 4 KiB writes | 88,907 units/s (88,929 before the free tag bitmap, 88,417 with the overlap scan in the context RAM) | `make test` (throughput_r11) |
 | reconstruction of two uncorrectable plane pages | 8 units rebuilt with the right data, 56 member reads | `make test` (recon_read) |
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
 | GC of an idle partition after the writes stop | 1 victim against the bound of 16 (I0 417, MIN_GAIN 32), then no further program | `make test` (gc_idle_quiet) |
@@ -319,14 +319,16 @@ SG13G2 SRAM macros. Each row was run on the unit's RTL of the day. The rows of m
 mw_gc, mw_jrnl, mw_jrnl_mount, mw_mapc and mw_die were run on their branches of this release
 before the merge. The metadata stream's shrink after a failed metadata program, merged into
 mw_alloc's stream contexts afterwards, was not synthesized. In every flat run about half of the
-cells are buffers that synthesis adds to high-fanout enables and read selects before placement.
+cells are buffers that synthesis adds before placement. The mw_cmd row was run on commit
+2abb0e1 and the mw_gc row on commit ce844d8, and the figures that those rows mark as before on
+commit 4d72109, just ahead of both.
 
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
-| mw_cmd | 102,843, of them 57,392 buffers (46,387 with the overlap scan in the context RAM, 145,903 before the context RAM) | 4 | +1.13 ns, none failing (+3.08 ns with the scan in the context RAM) | `axi_rsp_i` to `lookup_valid_o` (43 levels), register to register +2.85 ns | `make synth UNIT=mw_cmd` |
+| mw_cmd | 96,818, of them 53,750 buffers (102,843 with 57,392 buffers before the range table kept spans and the free tags a bitmap, 46,387 with the overlap scan in the context RAM, 145,903 before the context RAM) | 4 | +1.26 ns, none failing (+1.13 ns before, +3.08 ns with the scan in the context RAM) | `axi_rsp_i` to `lookup_valid_o` (43 levels), register to register +2.77 ns | `make synth UNIT=mw_cmd` |
 | mw_alloc | 96,385, of them about 53,500 buffers (126,356 on this release's starting tree) | 7 | +1.43 ns, none failing | register to register +5.90 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
-| mw_gc | 144,013 (177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing | `u_lost` to `rd_req_o`, register to register +2.36 ns | `make synth UNIT=mw_gc` |
+| mw_gc | 134,946, of them 71,318 buffers (144,013 with 77,168 buffers before the relocation ends took their victim from one RAM read and the scoring stages lost their load enables, 177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | +1.22 ns, none failing (+0.96 ns before) | `info_rsp_i` to `u_room.no_victim_q` (76 levels), register to register +1.91 ns from the benefit register through the cost-benefit multiply | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 148,277 (161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before) | +1.05 ns, none failing (-1.59 ns with 171 failing endpoints before the mount scan registered its configuration and room flag) | the mount scan's write pointer to `mount_axi_req_o` (11 levels), register to register +2.04 ns in the metadata log | `make synth UNIT=mw_jrnl` |
 | mw_jrnl_mount (the mount alone, inside mw_jrnl) | 86,692 (106,842 before its queues moved into RAMs) | 8 (0 before) | +1.24 ns, none failing (+0.78 ns before) | the scan's write pointer to `axi_req_o` (9 levels), register to register +4.15 ns | `make synth UNIT=mw_jrnl_mount` |
@@ -347,6 +349,31 @@ selects from the area of the netlist it maps. The flat unit's 1.2 mm² of logic 
 model of the slow-corner library, and below 635,040 µm² ABC would take the 100k model, with about a
 third of its wire load per net. The buffers also shrink with the logic: the run in the table above
 has 138,458 at 0.99 mm² of logic.
+
+Most of the buffers of the flat runs are not on high-fanout nets. `scripts/netlist_buffers.py`
+follows each buffer back to the net that feeds its tree: in the mw_gc run above 49,915 of the
+71,318 buffers are single buffers on nets of one to three sinks, and in the mw_cmd run 34,118 of
+53,750. Apart from the tie-high net of the flops without reset, no buffered net drives more than
+288 sinks in mw_gc or 368 in mw_cmd. The buffer count therefore follows the logic, and the cuts
+in the two rows came from logic and flops:
+
+| change | unit | what went |
+|---|---|---|
+| range table keeps the first LBA and a 16-bit span (units - 1) instead of the last LBA | mw_cmd_write | 14 of 61 bits per tag, the decode adder |
+| free tags in a bitmap with a round-robin pick and a registered next tag, instead of a 64-entry FIFO | mw_cmd_fetch | 319 flops and the FIFO's write and read muxes |
+| relocation ends take their victim from a 256 x 2 RAM, and the other unit ends carry it | mw_gc_copy | three of the four read muxes of the buffer victim table |
+| scoring stages and completion stages load every cycle, qualified by their valid bits | mw_gc_select, mw_gc_copy | the load-enable mux of about 2,300 flops |
+| clamps at zero and the age's close_seq compare from the borrow of their subtraction | mw_gc_select, mw_gc_room | ten comparators |
+
+The mw_gc run is larger in area (1.96 mm² against 1.88 mm²) although it has fewer cells,
+because ABC sized 13,153 of that run's buffers as `sg13g2_buf_4` and `sg13g2_buf_8` (3 before),
+on the cost-benefit multiply and the pacing limit among others. mw_cmd fell from 1.67 mm² to 1.57 mm². Run hierarchically on this release's tree
+(`SYNTH_HIERARCHICAL=1 make synth`), the largest parts were mw_gc_select with 38,283 cells (four
+24 x 16 multipliers, four eight-step dividers and the scoring registers of the four scan
+lanes), mw_gc_copy 16,010 and mw_gc_room 8,497 in mw_gc, and mw_cmd_write 19,496 (the range
+table of 3,904 flops read eight entries a cycle), mw_cmd_tags 13,822 (64 unit counters that five
+event sources count down in one cycle) and five 64-entry tag FIFOs of about 1,400 each in
+mw_cmd, of which the free tag list has since become the bitmap.
 
 The journal's ring records and checkpoint copy beats share one 64 x 128 two-port RAM, four of
 the macros of the mw_jrnl row, and the other eight are the mount's. Run hierarchically
@@ -394,7 +421,7 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit a8032a3) read 1,117,015 cells and 90 macros (30.65 mm²), against 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds to high-fanout enables and read selects before placement. The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), and mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel). What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit a8032a3) read 1,117,015 cells and 90 macros (30.65 mm²), against 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top reads -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). The worst path goes from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. No placement of the flat top was run, so the figure after the flow's resizing at global placement is not known. The path crosses two units without a register: the pacing hold should leave mw_gc from a flop. Hold slack is negative before placement at the SRAM macros.
 - CI time (20 minutes on 8 cores): the check run of this release took 21 min 34 s, of which `make ci` 1,294 s. The unit tests (949 s, 15 testbenches, one per two cores at low priority) and the mutants after them (330 s) are the longest lane.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
