@@ -3,6 +3,7 @@
 localparam int unsigned StatusMountBusy = 3;
 localparam int unsigned StatusMountError = 4;
 localparam int unsigned ReadBackUnits = 64;
+localparam int ReadBackAttempts = 4;
 localparam int unsigned MountLimit = 3_000_000;
 
 int unsigned     cuts;
@@ -200,15 +201,49 @@ endtask
 // the one that the last completed FLUSH covers. Each superblock's valid count
 // in the window must equal the units read from it, and a superblock with
 // valid units must be OPEN, CLOSED, VICTIM or RETIRING.
+//
+// GC may start again while the block looks idle, because a partition at
+// GC_START retries its selection every 1,024 cycles. A relocation during the
+// read-back moves units that were already read, so the counts are compared
+// only when the journal head stood still from the first read to the last
+// count. Otherwise the read-back is repeated.
 task automatic read_back(int unsigned window, string label, bit exact = 0);
+  string mismatch[$];
+  logic [31:0] head_before;
+  logic [31:0] head_after;
+  int attempt = 0;
+  wait_journal_quiet();
+  forever begin
+    int unsigned per_sb[int];
+    regs.rd(RegJrnlHead, head_before);
+    read_back_units(window, label, exact, per_sb);
+    read_back_counts(label, per_sb, mismatch);
+
+    // Let a relocation that committed during the count reads append its record
+    wait_cycles(1_000);
+    regs.rd(RegJrnlHead, head_after);
+    if (head_after == head_before) break;
+    attempt++;
+    if (attempt == ReadBackAttempts) begin
+      tb_error($sformatf("%s: journal head moved during each of %0d read-backs (last from %0d to %0d), counts not checked",
+                         label, attempt, head_before, head_after));
+      return;
+    end
+    tb_note($sformatf("%s: journal head moved from %0d to %0d during the read-back, %0d count mismatches set aside, reading back again",
+                      label, head_before, head_after, mismatch.size()));
+    wait_journal_quiet();
+  end
+  foreach (mismatch[i]) tb_error(mismatch[i]);
+endtask
+
+// Units read back, checked against the shadow and counted per superblock
+task automatic read_back_units(int unsigned window, string label, bit exact, ref int unsigned per_sb[int]);
   host_cmd reads[$];
-  int unsigned per_sb[int];
   int bad = 0;
   int flushed = 0;
   int newer = 0;
   int older = 0;
   int mapped = 0;
-  wait_journal_quiet();
   back_gen.delete();
   back_ppa.delete();
   host_read_ppa.delete();
@@ -281,8 +316,11 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
   end
   tb_note($sformatf("%s: read back %0d units, %0d mapped, %0d at the flushed generation, %0d newer, %0d older, %0d wrong",
                     label, back_gen.size(), mapped, flushed, newer, older, bad));
+endtask
 
-  // Counts and states in the superblock window
+// Counts and states in the superblock window against the units read back
+task automatic read_back_counts(string label, ref int unsigned per_sb[int], ref string mismatch[$]);
+  mismatch.delete();
   for (int p = 0; p < 2; p++) begin
     if (!cfg.part_enable[p]) continue;
     for (int sb = cfg.part_first[p]; sb <= cfg.part_last[p]; sb++) begin
@@ -293,10 +331,11 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
       regs.rd(RegSbInfoCount, count);
       regs.rd(RegSbInfoState, state);
       if (int'(count[19:0]) != expected)
-        tb_error($sformatf("%s: superblock %0d has valid count %0d, %0d map entries point into it", label, sb,
-                           count[19:0], expected));
+        mismatch.push_back($sformatf("%s: superblock %0d has valid count %0d, %0d map entries point into it", label, sb,
+                                     count[19:0], expected));
       if (expected > 0 && !(state[2:0] inside {SbOpen, SbClosed, SbVictim, SbRetiring}))
-        tb_error($sformatf("%s: superblock %0d holds %0d valid units in state %0d", label, sb, expected, state[2:0]));
+        mismatch.push_back($sformatf("%s: superblock %0d holds %0d valid units in state %0d", label, sb, expected,
+                                     state[2:0]));
     end
   end
 endtask

@@ -404,7 +404,6 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
-- Recovery: cut_full_3 (`make regress`) mounts with valid counts that disagree with the map entries of several superblocks, though every unit reads back right. cut_full_1 shows the same fault when only the checkpoint copy's write window is raised from two bursts to eight, so it depends on checkpoint timing. It breaks the count invariant and is not traced.
 
 Weaknesses found by review, probes or runs:
 
@@ -415,7 +414,8 @@ Weaknesses found by review, probes or runs:
 - Mount: a mount that restarts in the last erased metadata superblock holds READY low for one more checkpoint round and the erases that follow it. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) was not run.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
-- The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, and did not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
+- The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. Of these only cut_full_2 to 5 ran on this release (`scripts/run_top_tests.sh` with their lines of `dv/tests/regress.txt`), and they passed.
+- GC can start again long after a mount while the host is idle (in cut_full_3 about 96,000 cycles after READY, with 479 relocations during the read-back), because a partition at GC_START retries its selection. The read-back after a mount therefore compares the superblock counts only when the journal head stood still from its first read to its last count, and reads back again otherwise. Why the selection waited that long was not traced. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
 - After a failed metadata program the rest of its row keeps its layout. The die scheduler cancels that row's programs to the failed block, which holds only while the failure is one of the last two of its die, and the row's parity page covers units that never reached flash. While the open sequencer waits to append the SB_BAD record of a metadata block it opens no data superblock.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
 - In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced.
