@@ -56,7 +56,9 @@ First round
        and requires the flushed data and matching counts. The checkpoint is built:
        ``dv/unit/jrnl`` checks that every copy equals its source and is sent
        only after the durable pointer has passed the head at the end of its
-       copy, and ``ckpt_log_wrap`` runs it at the top level.
+       copy, and ``ckpt_log_wrap`` runs it at the top level. Every top-level
+       test also compares each programmed superblock table segment with the
+       counts that the journal gives below its label.
    * - R3
      - A single TRIM range record could not be replayed into valid counts,
        because it held no old PPAs and checkpoint items are taken at different

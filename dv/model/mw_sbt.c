@@ -96,6 +96,17 @@ static long rec_applied, rec_waiting;
 static long sbt_errors;
 static long reloc_seen, lost_seen, cas_bad, retire_seen;
 static uint32_t record_seq;  // sequence of the record being applied
+
+// Count before each of the last HIST_DEPTH changes of every superblock, for
+// the check of superblock table items against their label
+#define HIST_DEPTH 256
+typedef struct {
+  uint32_t seq;
+  long before;
+} count_change_t;
+static count_change_t count_hist[SB_MAX][HIST_DEPTH];
+static uint32_t count_changes[SB_MAX];
+static uint32_t hist_base;  // first sequence whose changes are all kept
 static int formatting;
 static int loose_victims;  // after a mount, GC victims are not followed
 static int mounting;       // a mount is collecting its RETIRING superblocks
@@ -162,6 +173,10 @@ static int word_sb(uint32_t w) { return (int)((w >> 19) & (SB_MAX - 1)); }
 // CLOSED superblock finish its close and keep its place in the bucket
 static void count_add(int sb, long delta) {
   sb_t *s = &sbt[sb];
+  count_change_t *c = &count_hist[sb][count_changes[sb] % HIST_DEPTH];
+  c->seq = record_seq;
+  c->before = s->count;
+  count_changes[sb]++;
   s->count += delta;
   if (s->count < 0) sbt_error("superblock count below zero in the journal", sb, s->count, delta);
   if (s->count == 0 && delta < 0) s->zero_seq = record_seq;
@@ -409,6 +424,8 @@ void mdl_sbt_format(int shift, int wl) {
   jmap_clear();
   memset(recs, 0, sizeof(recs));
   next_rec = 0;
+  memset(count_changes, 0, sizeof(count_changes));
+  hist_base = 0;
   rec_applied = rec_waiting = 0;
   sbt_errors = 0;
   reloc_seen = lost_seen = cas_bad = retire_seen = 0;
@@ -502,6 +519,8 @@ void mdl_sbt_restore_map(int map_idx, int word) { jmap_set((uint32_t)map_idx, (u
 void mdl_sbt_resume(int next_seq) {
   memset(recs, 0, sizeof(recs));
   next_rec = (uint32_t)next_seq;
+  memset(count_changes, 0, sizeof(count_changes));
+  hist_base = (uint32_t)next_seq;
   rec_waiting = 0;
   note_predictions();
 }
@@ -811,6 +830,23 @@ int mdl_jrec(int typ, int seq, int map_idx, int old_word, int new_word) {
 // Queries
 
 int mdl_sbt_count(int sb) { return (int)sbt[sb & (SB_MAX - 1)].count; }
+
+// Count after every record below label, or -1 when the records up to the
+// label are not all applied yet or the change history no longer reaches back
+int mdl_sbt_count_at(int sb, int label) {
+  uint32_t j = (uint32_t)label;
+  int k = sb & (SB_MAX - 1);
+  uint32_t n = count_changes[k];
+  long count = sbt[k].count;
+  if ((int32_t)(j - hist_base) < 0 || (int32_t)(next_rec - j) < 0) return -1;
+  for (uint32_t i = n; i > 0; i--) {
+    const count_change_t *c = &count_hist[k][(i - 1) % HIST_DEPTH];
+    if (n - i + 1 > HIST_DEPTH) return -1;
+    if ((int32_t)(c->seq - j) < 0) return (int)count;
+    count = c->before;
+  }
+  return (int)count;
+}
 int mdl_sbt_state(int sb) { return sbt[sb & (SB_MAX - 1)].state; }
 int mdl_sbt_capacity(int sb) { return sbt[sb & (SB_MAX - 1)].capacity; }
 int mdl_sbt_erase_count(int sb) { return sbt[sb & (SB_MAX - 1)].erase_count; }

@@ -67,6 +67,7 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_jrec(input int typ, input int seq, input int map_idx, input int old_word,
                                        input int new_word);
   import "DPI-C" function int mdl_sbt_count(input int sb);
+  import "DPI-C" function int mdl_sbt_count_at(input int sb, input int label);
   import "DPI-C" function int mdl_sbt_state(input int sb);
   import "DPI-C" function int mdl_sbt_capacity(input int sb);
   import "DPI-C" function int mdl_sbt_erase_count(input int sb);
@@ -414,6 +415,7 @@ package mw_tb_pkg;
   int unsigned tb_jrnl_durable;
   int unsigned ckpt_map_checked;
   int unsigned ckpt_entries_checked;
+  int unsigned ckpt_sbt_checked;
 
   function automatic void jrnl_ring_reset();
     jrnl_hist.delete();
@@ -496,10 +498,37 @@ package mw_tb_pkg;
     end
   endfunction
 
+  // A programmed superblock table segment with label J holds, for every data
+  // superblock, exactly its count after all records below J
+  function automatic void ckpt_check_sbt(oob_t oob, longint unsigned addr);
+    int unsigned label = oob.word;
+    int compared = 0;
+    for (int i = 0; i < 256; i++) begin
+      int sb = int'(oob.index) * 256 + i;
+      bit [127:0] word;
+      sb_entry_t entry;
+      int expected;
+      if (!is_data_block(sb)) continue;
+      expected = mdl_sbt_count_at(sb, int'(label));
+      if (expected < 0) continue;
+      tb_dram_rd128(longint'(addr) + 16 * i, word);
+      entry = sb_entry_t'(word[$bits(sb_entry_t)-1:0]);
+      compared++;
+      if (int'(entry.count) != expected)
+        tb_error($sformatf("superblock table segment %0d label %0d: superblock %0d has count %0d, the journal gives %0d",
+                           oob.index, label, sb, entry.count, expected));
+    end
+    if (compared != 0) ckpt_sbt_checked++;
+  endfunction
+
   // A programmed map segment with label J holds, for every entry, its value
   // after all records below J, or the value of a later record that is durable
   function automatic void ckpt_check_unit(oob_t oob, longint unsigned addr);
     int unsigned label;
+    if (oob.kind == OobCkptSbt) begin
+      ckpt_check_sbt(oob, addr);
+      return;
+    end
     if (oob.kind != OobCkptMap) return;
     label = oob.word;
     for (int i = 0; i < 1024; i++) begin

@@ -404,9 +404,10 @@ task automatic test_ckpt_log_wrap();
     for (int lba = 0; lba < 1024; lba += 64) hst.read(p, lba, 64);
   hst.drain();
   check_superblocks();
-  tb_note($sformatf("%0d metadata superblock erases, %0d map segments with %0d entries checked", meta_erases,
-                    ckpt_map_checked, ckpt_entries_checked));
+  tb_note($sformatf("%0d metadata superblock erases, %0d map segments with %0d entries and %0d superblock table segments checked",
+                    meta_erases, ckpt_map_checked, ckpt_entries_checked, ckpt_sbt_checked));
   if (ckpt_map_checked == 0 || ckpt_entries_checked == 0) tb_error("no map segment checked");
+  if (ckpt_sbt_checked == 0) tb_error("no superblock table segment checked");
   if (meta_erases < 4) tb_error($sformatf("metadata range reclaimed only %0d times", meta_erases));
 endtask
 
