@@ -37,11 +37,6 @@ module mw_csr_cap
   localparam int unsigned ReserveMin = 5;
   localparam int unsigned MetaGroups = 32;
   localparam int unsigned MetaQuadLimit = 1 << 21;
-  // Round allowances: the checkpoint copies in flight at each end of the round
-  // and two journal units past the pace hold count as units, and the hold's
-  // 31 owed items plus those copies as items to fund with journal units
-  localparam int unsigned RoundUnitSlack = 34;
-  localparam int unsigned RoundCreditSlack = 29;
 
   typedef enum logic [3:0] {
     CapIdle,
@@ -369,7 +364,7 @@ module mw_csr_cap
 
           // Size the range in groups of four units
           MetaItems: begin
-            items_q <= round_items + ItemWidth'(RoundUnitSlack);
+            items_q <= round_items;
             acc_q   <= '0;
             mcand_q <= ProductWidth'(span_q);
             mult_q  <= MultWidth'(meta_count);
@@ -405,18 +400,14 @@ module mw_csr_cap
             end
           end
 
-          // Check N + 34 + ceil((N + 63) / rate) <= room as
-          // N + 63 <= rate * (room - (N + 34))
+          // Check N + ceil(N / rate) <= room as N <= rate * (room - N)
           MetaMul: begin
             acc_q       <= '0;
             mcand_q     <= acc_q - ProductWidth'(items_q);
             mult_q      <= MultWidth'(ckpt_rate);
             meta_rate_q <= 1'b1;
-            if (meta_rate_q) begin
-              meta_fail_q <= (acc_q < ProductWidth'(items_q) + ProductWidth'(RoundCreditSlack));
-              state_q     <= CapFinal;
-            end else if (acc_q < ProductWidth'(items_q)) begin
-              meta_fail_q <= 1'b1;
+            if (meta_rate_q || (acc_q < ProductWidth'(items_q))) begin
+              meta_fail_q <= (acc_q < ProductWidth'(items_q));
               state_q     <= CapFinal;
             end
           end

@@ -78,17 +78,15 @@ module mw_jrnl_ckpt
 
   `include "mw_assert.svh"
 
-  localparam int unsigned Buffers = 16;
-  localparam int unsigned BufWidth = 4;
+  localparam int unsigned Buffers = 4;
+  localparam int unsigned BufWidth = 2;
   localparam int unsigned SegWidth = 20;
   localparam int unsigned SubWidth = 4;
   localparam int unsigned BeatWidth = 9;
   // Cycles of idle before a label, because the superblock table writes a count
   // a few cycles after it accepts it
   localparam int unsigned Settle = 8;
-  localparam int unsigned CreditWidth = 6;
-  // Items owed before the update pipeline is held for the checkpoint's pace
-  localparam int unsigned PaceHold = 31;
+  localparam int unsigned CreditWidth = 4;
   localparam logic [OpTagWidth-1:0] CkptTagBase = OpTagWidth'(4);
 
   typedef enum logic [2:0] {
@@ -173,16 +171,10 @@ module mw_jrnl_ckpt
 
   logic       [     CreditWidth:0] credit_sum;
   logic       [   CreditWidth-1:0] credit_next;
-  logic       [               3:0] unit_credit;
-  logic                            pace_hold;
-
-  // Earn one item per journal unit with CKPT_RATE 0 once the log runs the
-  // checkpoint without credit, so that the pace hold bounds those rounds too
-  assign unit_credit = ((cfg_i.ckpt_rate == '0) && eager_i) ? 4'd1 : cfg_i.ckpt_rate;
 
   // Saturate the credit, and let an item start without any while the log is short
   always_comb begin
-    credit_sum = {1'b0, credit_q} + (unit_sent_i ? (CreditWidth + 1)'(unit_credit) : '0) -
+    credit_sum = {1'b0, credit_q} + (unit_sent_i ? (CreditWidth + 1)'(cfg_i.ckpt_rate) : '0) -
                  (CreditWidth + 1)'(start && (credit_q != '0));
     credit_next = credit_sum[CreditWidth] ? '1 : credit_sum[CreditWidth-1:0];
   end
@@ -194,13 +186,10 @@ module mw_jrnl_ckpt
 
   // Hold the pipeline for the label and, for the tables, through the copy.
   // While the log is short of space the pipeline stays held, so the space
-  // left goes to the round that lets the log reclaim. It is also held while
-  // the checkpoint owes more than PaceHold items, so that no round takes more
-  // journal units than the format sized the metadata range for.
-  assign pace_hold = enable_i && (credit_q > CreditWidth'(PaceHold));
+  // left goes to the round that lets the log reclaim.
   assign upd_hold_o = (step_q == StQuiet) ||
                       ((step_q == StCopy) && ((item_kind_q == CkptSbt) || (item_kind_q == CkptPart))) ||
-                      (short_i && enable_i) || pace_hold;
+                      (short_i && enable_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,8 +302,7 @@ module mw_jrnl_ckpt
   end
 
   mw_jrnl_ckpt_copy #(
-      .StageDepth(LaneDepth),
-      .BufWidth  (BufWidth)
+      .StageDepth(LaneDepth)
   ) u_copy (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -434,9 +422,10 @@ module mw_jrnl_ckpt
   assign meta_wr_valid_o = sel_ckpt ? ckpt_ready : ring_meta_valid_i;
   assign ring_meta_ready_o = !sel_ckpt && meta_wr_ready_i;
 
-  assign ckpt_done = meta_done_valid_i && (meta_done_i.tag >= CkptTagBase);
+  assign ckpt_done = meta_done_valid_i &&
+                     (meta_done_i.tag[OpTagWidth-1:BufWidth] == (OpTagWidth - BufWidth)'(1));
   assign ring_done = meta_done_valid_i && !ckpt_done;
-  assign done_buf = BufWidth'(meta_done_i.tag - CkptTagBase);
+  assign done_buf = meta_done_i.tag[BufWidth-1:0];
   assign ring_done_valid_o = ring_done;
 
   // Oldest item not yet on flash. Items finish out of order, but every item

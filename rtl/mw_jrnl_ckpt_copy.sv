@@ -4,7 +4,7 @@ module mw_jrnl_ckpt_copy
   import mw_pkg::*;
 #(
     parameter int unsigned StageDepth = 32,
-    parameter int unsigned BufWidth = 2,
+    localparam int unsigned BufWidth = 2,
     localparam int unsigned BeatWidth = 9,
     localparam int unsigned StageCountWidth = $clog2(StageDepth + 1)
 ) (

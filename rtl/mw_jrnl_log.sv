@@ -61,9 +61,9 @@ module mw_jrnl_log
 
   `include "mw_assert.svh"
 
-  localparam int unsigned TagSlots = 32;
-  localparam int unsigned SealDepth = 8;
-  localparam int unsigned SealPtrWidth = 3;
+  localparam int unsigned TagSlots = 8;
+  localparam int unsigned SealDepth = 4;
+  localparam int unsigned SealPtrWidth = 2;
   localparam int unsigned GroupDepth = 32;
   localparam int unsigned GroupPtrWidth = 5;
   typedef enum logic [1:0] {
@@ -96,10 +96,10 @@ module mw_jrnl_log
     done_bit = '0;
     fire_bit = '0;
     if (meta_done_valid_i) begin
-      done_bit[meta_done_i.tag[4:0]] = 1'b1;
+      done_bit[meta_done_i.tag[2:0]] = 1'b1;
     end
     if (meta_fire_i) begin
-      fire_bit[meta_tag_i[4:0]] = 1'b1;
+      fire_bit[meta_tag_i[2:0]] = 1'b1;
     end
   end
 
@@ -520,15 +520,15 @@ module mw_jrnl_log
   assign quiet_o = (erase_step_q == ErIdle);
 
   logic unused_inputs;
-  assign unused_inputs = ^{meta_tag_i[OpTagWidth-1:5], meta_done_i.tag[OpTagWidth-1:5], meta_done_i.ppa};
+  assign unused_inputs = ^{meta_tag_i[OpTagWidth-1:3], meta_done_i.tag[OpTagWidth-1:3], meta_done_i.ppa};
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_o, erase_ready_i, erase_sb_o)
-  `MW_ASSERT(a_tag_once, !(meta_fire_i && open_q[meta_tag_i[4:0]]))
-  `MW_ASSERT(a_done_open, !(meta_done_valid_i && !open_q[meta_done_i.tag[4:0]]))
+  `MW_ASSERT(a_tag_once, !(meta_fire_i && open_q[meta_tag_i[2:0]]))
+  `MW_ASSERT(a_done_open, !(meta_done_valid_i && !open_q[meta_done_i.tag[2:0]]))
   `MW_ASSERT(a_seal_room, !(switch_block && seal_full))
   `MW_ASSERT(a_group_room,
              !(seal_pop && group_full && (range_len <= (SbWidth + 1)'(GroupDepth + 1))))

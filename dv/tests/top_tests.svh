@@ -756,7 +756,7 @@ function automatic int unsigned meta_sbs_needed(tb_cfg_t c);
     items += (c.part_last[p] - c.part_first[p] + 1) * ((c.pages + 127) / 128);
     if (cap != 0) items += (c.part_map_base[p] + cap - 1) / 1024 - c.part_map_base[p] / 1024 + 1;
   end
-  return int'((items + 32 + (items + 63 + rate - 1) / rate + 2 + sb_units - 1) / sb_units + 2);
+  return int'((items + (items + rate - 1) / rate + sb_units - 1) / sb_units + 2);
 endfunction
 
 // Smallest metadata range whose stream holds the needed superblocks: one is kept

@@ -582,8 +582,8 @@ module tb_csr;
                  * (g[12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]));
       items = ref_round_items(cap);
       rate = (mreg[ACkptRate][3:0] == 0) ? 1 : longint'(mreg[ACkptRate][3:0]);
-      journal = (items + 63 + rate - 1) / rate + 2;
-      return (items + 32 + journal + sb_units - 1) / sb_units + 2;
+      journal = (items + rate - 1) / rate;
+      return (items + journal + sb_units - 1) / sb_units + 2;
     endfunction
 
     // A metadata superblock must stay in use after losing one die, and the range must

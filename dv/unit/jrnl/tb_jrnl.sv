@@ -341,14 +341,11 @@ module tb_jrnl;
   int head_after_read[logic [AddrWidth-13:0]];
 
   // Checkpoint credit model
-  localparam int CreditMax = 63;
-  localparam int CkptCopies = 16;
-  localparam int PaceHold = 31;
+  localparam int CreditMax = 15;
+  localparam int CkptCopies = 4;
   localparam int CkptIdleLimit = 100;
   int ckpt_credit;
   int ckpt_credit_slack;
-  int pace_unheld;
-  int pace_hold_cycles = 0;
   int ckpt_started_seen;
   int ckpt_next_copy;
   bit ckpt_copy_busy[CkptCopies];
@@ -431,7 +428,7 @@ module tb_jrnl;
     logic [AddrWidth-1:0] src;
     slot = int'((wr.addr - ScratchBase - ScratchCkptOffset) >> 12);
     index = int'(wr.oob.index);
-    if (wr.addr < ScratchBase + ScratchCkptOffset || slot >= CkptCopies || wr.addr[11:0] != 0) $fatal(1, "checkpoint address %h", wr.addr);
+    if (wr.addr < ScratchBase + ScratchCkptOffset || slot >= 4 || wr.addr[11:0] != 0) $fatal(1, "checkpoint address %h", wr.addr);
     if (int'(wr.tag) != 4 + slot) $fatal(1, "checkpoint tag %0d for copy %0d", wr.tag, slot);
     if (int'(wr.oob.word) > model_head) $fatal(1, "checkpoint label %0d above the head %0d", wr.oob.word, model_head);
     if (int'(durable) < int'(wr.oob.word)) $fatal(1, "checkpoint with label %0d sent before durable %0d", wr.oob.word, durable);
@@ -1039,7 +1036,6 @@ module tb_jrnl;
   task automatic clear_credit_model();
     ckpt_credit = 0;
     ckpt_credit_slack = 0;
-    pace_unheld = 0;
     ckpt_next_copy = 0;
     ckpt_idle_cycles = 0;
     for (int c = 0; c < CkptCopies; c++) ckpt_copy_busy[c] = 1'b0;
@@ -1078,7 +1074,7 @@ module tb_jrnl;
       // Earn credit per journal unit
       if (meta_wr_valid && meta_wr_ready && meta_wr.tag < 4) begin
         journal_units_sent++;
-        ckpt_credit += (cfg.ckpt_rate == 0 && !log_has_space()) ? 1 : int'(cfg.ckpt_rate);
+        ckpt_credit += int'(cfg.ckpt_rate);
         if (ckpt_credit > CreditMax) ckpt_credit = CreditMax;
       end
 
@@ -1114,15 +1110,6 @@ module tb_jrnl;
       end else begin
         ckpt_idle_cycles = 0;
       end
-
-      // Hold the updates while the checkpoint owes more than PaceHold items
-      if (enabled && cfg.ckpt_rate != 0 && ckpt_credit > PaceHold + ckpt_credit_slack && !upd_hold) begin
-        pace_unheld++;
-        if (pace_unheld > 2) $fatal(1, "updates run with model credit %0d, above the pace hold of %0d", ckpt_credit, PaceHold);
-      end else begin
-        pace_unheld = 0;
-      end
-      if (enabled && ckpt_credit > PaceHold && upd_hold) pace_hold_cycles++;
     end
   end
 
@@ -1773,9 +1760,6 @@ module tb_jrnl;
       $display("[%0d] checkpoint credit: %0d starts checked while the log had space, %0d started promptly, longest idle with credit %0d cycles",
                cycle, ckpt_starts_checked, ckpt_prompt_starts, ckpt_idle_max);
       if (ckpt_starts_checked < CkptCopies || ckpt_prompt_starts < CkptCopies) $fatal(1, "checkpoint credit checks reached too rarely");
-      $display("[%0d] checkpoint pace hold: %0d cycles held with more than %0d items owed", cycle, pace_hold_cycles,
-               PaceHold);
-      if (pace_hold_cycles == 0) $fatal(1, "the checkpoint never owed enough items to hold the updates");
     end
     // A mount on a ready block is refused and leaves it ready
     #1 mount_start = 1'b1;
