@@ -392,6 +392,8 @@ task automatic test_ckpt_log_wrap();
         for (int p = 0; p < 2; p++)
           if (ch != 0 || d != 0) factory_bad[block_key(ch, d, p, sb)] = 1;
   bring_up(c);
+  ckpt_pace_clear();
+  ckpt_pace_name = "ckpt_log_wrap";
   erases_start = stat_erases;
   for (int batch = 0; batch < 120 && (stat_erases - erases_start) < 4; batch++) begin
     random_traffic(40, 1024, 8, 60, 30, 5, 5);
@@ -410,41 +412,65 @@ task automatic test_ckpt_log_wrap();
   if (meta_erases < 4) tb_error($sformatf("metadata range reclaimed only %0d times", meta_erases));
 endtask
 
-// Metadata log with a round longer than eight metadata superblocks. Three-page
-// superblocks over 344 data superblocks make a round of about 350 items span
-// ten of the sixteen metadata superblocks, so more than eight seals wait for
-// their round. Two sequential passes wrap the metadata range. Three pages need
-// OP_PCT 46 under the space bound.
+// Metadata log with a round longer than eight metadata superblocks, in the
+// smallest range that a format accepts. Three-page superblocks on two
+// single-die channels give metadata superblocks of 36 units, which the format
+// counts as 12 after the loss of a die, so a round of about 310 items over 300
+// data superblocks spans about nine of them and needs a range of 32.
+// Sequential passes wrap the metadata range. Three pages need OP_PCT 46 under
+// the space bound.
 task automatic test_ckpt_long_round();
   tb_cfg_t c = long_wait_cfg();
-  int erases_start;
   int meta_erases;
   int capacity;
+  int sbs = 300;
+  int passes = 3;
+  int unsigned range;
+  void'($value$plusargs("SBS=%d", sbs));
+  void'($value$plusargs("PASSES=%d", passes));
   c.pages = 3;
   c.part_op = '{50, 50};
   c.ckpt_rate = 15;
+  c.part_last = '{sbs - 1, sbs - 1};
+  c.meta_first = sbs;
+
+  // Take the smallest range, counted again for the table segments it adds
+  range = 4;
+  for (int i = 0; i < 3; i++) begin
+    c.blocks = sbs + range;
+    range = meta_range_min(meta_sbs_needed(c));
+  end
+  c.blocks = sbs + range;
+  c.meta_last = sbs + range - 1;
+  tb_note($sformatf("ckpt_long_round: %0d data superblocks, metadata range of %0d (%0d needed)", sbs, range,
+                    meta_sbs_needed(c)));
+  if (range > 33) tb_error($sformatf("a range of %0d superblocks is past what a format accepts", range));
   t_prog = 200;
   t_read = 50;
   t_erase = 300;
   dram_ready_pct = 100;
   dram_valid_pct = 100;
   bring_up(c);
+  ckpt_pace_clear();
+  ckpt_pace_name = "ckpt_long_round";
+  ckpt_meta_lo = c.meta_first;
+  ckpt_meta_hi = c.meta_last;
   capacity = int'(hst.part_capacity[0]);
-  erases_start = stat_erases;
-  for (int pass = 0; pass < 2; pass++) begin
+  for (int pass = 0; pass < passes; pass++) begin
     for (int first = 0; first < capacity; first += 2048) begin
       fill_range(0, first, capacity - first < 2048 ? capacity - first : 2048);
-      tb_note($sformatf("pass %0d: %0d of %0d units submitted, %0d erases", pass,
-                        first + 2048 < capacity ? first + 2048 : capacity, capacity, stat_erases - erases_start));
+      tb_note($sformatf("pass %0d: %0d of %0d units submitted, %0d metadata erases", pass,
+                        first + 2048 < capacity ? first + 2048 : capacity, capacity, ckpt_meta_erases));
     end
     gc_drain(20_000_000);
   end
-  meta_erases = stat_erases - erases_start;
+  meta_erases = int'(ckpt_meta_erases);
   for (int lba = 0; lba < capacity; lba += 997) hst.read(0, lba, 1);
   hst.drain();
   check_superblocks();
-  tb_note($sformatf("ckpt_long_round: %0d units written twice, %0d erases after the format", capacity, meta_erases));
-  if (meta_erases < 16 * c.channels * c.dies)
+  tb_note($sformatf("ckpt_long_round: %0d units written %0d times, %0d metadata erases after the format", capacity,
+                    passes, meta_erases));
+  if (meta_erases < int'(range) * c.channels * c.dies)
     tb_error($sformatf("only %0d erases, the metadata range did not wrap", meta_erases));
 endtask
 

@@ -180,6 +180,17 @@ always @(posedge clk) begin
   end
 end
 
+// Metadata units by kind (journal, checkpoint, pad) and erases in the
+// metadata range, counted for the checkpoint tests
+int     ckpt_meta_lo = -1;
+int     ckpt_meta_hi = -1;
+longint ckpt_meta_units[3];
+longint ckpt_meta_erases;
+
+function automatic bit ckpt_meta_block(int block);
+  return block >= ckpt_meta_lo && block <= ckpt_meta_hi;
+endfunction
+
 // GC copies, host reads, programs and erases per superblock, for the GC tests
 
 typedef struct {
@@ -230,6 +241,8 @@ endfunction
 function automatic void port_unit(int c, die_req_t h, die_unit_t u);
   int unsigned ppa = make_ppa(int'(h.block), int'(h.page), c, int'(h.die), int'(u.plane), int'(u.unit));
   longint unsigned addr = longint'(u.addr);
+  if (h.op == DieProgram && ckpt_meta_block(int'(h.block)))
+    ckpt_meta_units[u.oob.kind == OobJournal ? 0 : u.oob.kind == OobPad ? 2 : 1]++;
   if (h.op == DieProgram && u.oob.kind == OobGc) begin
     int map_idx = int'(u.oob.word);
     port_placed[int'(h.block)] = port_count(port_placed, int'(h.block)) + 1;
@@ -256,6 +269,7 @@ function automatic void port_header(int c, die_req_t h);
   if (h.count != 0) port_unit(c, h, h.first);
   if (h.count > 1) port_units[c].push_back('{h, int'(h.count) - 1});
   if (h.op == DieProgram) port_programs_out[block] = port_count(port_programs_out, block) + 1;
+  if (h.op == DieErase && ckpt_meta_block(block)) ckpt_meta_erases++;
   if (port_tag_host[c][h.tag]) port_reads_out[block] = port_count(port_reads_out, block) + 1;
   if (!port_check || !is_data_block(block)) return;
 
@@ -421,3 +435,83 @@ always @(posedge clk) begin
     end
   end
 end
+
+// Checkpoint pace: cycles of each step of the item sequencer and of each copy
+// buffer, summed over the items, for the checkpoint tests' reports
+localparam int CkptSteps = 8;
+longint ckpt_step_cycles[CkptSteps];  // idle free, idle no credit, idle buffer busy, quiet, clean, copy, end quiet, queue
+longint ckpt_buf_cycles[3];  // waiting for JRNL_DURABLE, waiting for the stream, programming
+longint ckpt_items_started;
+longint ckpt_items_done;
+longint ckpt_first_start;
+longint ckpt_last_done;
+
+function automatic void ckpt_pace_clear();
+  foreach (ckpt_step_cycles[i]) ckpt_step_cycles[i] = 0;
+  foreach (ckpt_buf_cycles[i]) ckpt_buf_cycles[i] = 0;
+  ckpt_items_started = 0;
+  ckpt_items_done = 0;
+  ckpt_first_start = -1;
+  ckpt_last_done = 0;
+  foreach (ckpt_meta_units[i]) ckpt_meta_units[i] = 0;
+  ckpt_meta_erases = 0;
+endfunction
+
+string ckpt_pace_name = "";
+
+initial ckpt_pace_clear();
+
+// Report at the end of the run, so that a stopped run still gives its pace
+final if (ckpt_pace_name != "") ckpt_pace_report(ckpt_pace_name);
+
+always @(posedge clk) begin
+  if (hif.rst_n && u_dut.u_jrnl.u_meta.u_ckpt.enable_i) begin
+    int step;
+    step = int'(u_dut.u_jrnl.u_meta.u_ckpt.step_q);
+    if (step == 0) begin
+      if (u_dut.u_jrnl.u_meta.u_ckpt.start) begin
+        ckpt_items_started++;
+        if (ckpt_first_start < 0) ckpt_first_start = longint'(cycle);
+      end
+      if (u_dut.u_jrnl.u_meta.u_ckpt.buf_state_q[u_dut.u_jrnl.u_meta.u_ckpt.alloc_ptr_q] != 0)
+        ckpt_step_cycles[2]++;
+      else if (u_dut.u_jrnl.u_meta.u_ckpt.credit_q == 0 && !u_dut.u_jrnl.u_meta.u_ckpt.eager_i)
+        ckpt_step_cycles[1]++;
+      else ckpt_step_cycles[0]++;
+    end else if (step == 1) ckpt_step_cycles[u_dut.u_jrnl.u_meta.u_ckpt.second_quiet_q ? 6 : 3]++;
+    else if (step == 2 || step == 3) ckpt_step_cycles[4]++;
+    else if (step == 4) ckpt_step_cycles[5]++;
+    else ckpt_step_cycles[7]++;
+    for (int b = 0; b < 4; b++) begin
+      if (u_dut.u_jrnl.u_meta.u_ckpt.buf_state_q[b] == 1)
+        ckpt_buf_cycles[seq_reached(u_dut.u_jrnl.u_meta.u_ckpt.durable_i, u_dut.u_jrnl.u_meta.u_ckpt.buf_end_q[b]) ? 1 : 0]++;
+      else if (u_dut.u_jrnl.u_meta.u_ckpt.buf_state_q[b] == 2) ckpt_buf_cycles[2]++;
+    end
+    if (u_dut.u_jrnl.u_meta.u_ckpt.ckpt_done && u_dut.u_jrnl.u_meta.meta_done_i.ok) begin
+      ckpt_items_done++;
+      ckpt_last_done = longint'(cycle);
+    end
+  end
+end
+
+function automatic void ckpt_pace_report(string name);
+  string names[CkptSteps] = '{"idle with credit", "idle without credit", "idle for a copy buffer", "hold before J",
+                              "CLEAN", "copy", "hold before E", "queue"};
+  string buf_names[3] = '{"wait for JRNL_DURABLE", "wait for the stream", "program"};
+  real per_item;
+  if (ckpt_items_done == 0) begin
+    tb_note($sformatf("%s: no checkpoint item programmed", name));
+    return;
+  end
+  per_item = real'(ckpt_last_done - ckpt_first_start) / real'(ckpt_items_done);
+  $display("MEASURE %s: checkpoint %0d items started, %0d programmed in %0d cycles, one per %0.0f cycles", name,
+           ckpt_items_started, ckpt_items_done, ckpt_last_done - ckpt_first_start, per_item);
+  for (int i = 0; i < CkptSteps; i++)
+    $display("MEASURE %s: checkpoint sequencer %s %0.0f cycles an item", name, names[i],
+             real'(ckpt_step_cycles[i]) / real'(ckpt_items_started));
+  for (int i = 0; i < 3; i++)
+    $display("MEASURE %s: checkpoint copy %s %0.0f cycles an item", name, buf_names[i],
+             real'(ckpt_buf_cycles[i]) / real'(ckpt_items_done));
+  $display("MEASURE %s: metadata range %0d journal, %0d checkpoint and %0d pad units programmed, %0d erases", name,
+           ckpt_meta_units[0], ckpt_meta_units[1], ckpt_meta_units[2], ckpt_meta_erases);
+endfunction
