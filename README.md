@@ -304,6 +304,7 @@ Other figures:
 | checkpoint and metadata log | 21 of 21 items, 150 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
 | journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 95 times with copy bursts open | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
+| checkpoint pace at the top level, 300 superblocks of 3 pages, a round of about 310 items (mostly six-beat bitmap segments), CKPT_RATE 15, the smallest metadata range that FORMAT accepts (32 superblocks) | one item on flash per 2,932 cycles, 1.3 items per journal unit against the credit of 15. An item spends about 250 cycles in the sequencer (201 of them in the copy), which then waits 2,680 cycles an item for a free copy. Each copy waits 5,496 cycles for JRNL_DURABLE and 5,744 for its program, most of both in metadata die programs that are padded after PAD_TIMEOUT (4,096). 907 journal, 2,387 checkpoint and 1,506 pad units were programmed, and the log erased 73 metadata superblocks | `make regress` (ckpt_long_round, with the testbench's checkpoint monitor) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
 | decode to first die operation inside mw_cmd, map hit | 4 cycles, and 4 cycles from the descriptor's last R beat (6 before the decode moved onto that beat) | `make test` (unit_cmd) |
 | WRITE dispatch, descriptor to first unit | 7 cycles with no WRITE or TRIM in flight, 15 with 63 in flight (a full overlap pass of 8 steps) | `make test` (unit_cmd) |
@@ -403,12 +404,12 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
-- Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
 - Recovery: cut_full_3 (`make regress`) mounts with valid counts that disagree with the map entries of several superblocks, though every unit reads back right. cut_full_1 shows the same fault when only the checkpoint copy's write window is raised from two bursts to eight, so it depends on checkpoint timing. It breaks the count invariant and is not traced.
 
 Weaknesses found by review, probes or runs:
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
+- The checkpoint does not keep pace with its credit, which the FORMAT check of the metadata range assumes. In ckpt_long_round it puts 1.3 items on flash per journal unit against a CKPT_RATE of 15, and 31% of the metadata units are pad units (`make regress`, ckpt_long_round). The run passes at the smallest range only because its metadata superblocks keep all their dies (36 units each, where the check counts 12), so a range at the minimum whose metadata superblocks have lost dies can stop for metadata space. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map, the fault of cut_full_3 (`make test` on that commit).
 - The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks, and it counts no pad units. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die. The test ranges of four superblocks leave the stream little room beside the restart superblock.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
