@@ -394,6 +394,8 @@ task automatic test_ckpt_log_wrap();
   bring_up(c);
   ckpt_pace_clear();
   ckpt_pace_name = "ckpt_log_wrap";
+  ckpt_meta_lo = c.meta_first;
+  ckpt_meta_hi = c.meta_last;
   erases_start = stat_erases;
   for (int batch = 0; batch < 120 && (stat_erases - erases_start) < 4; batch++) begin
     random_traffic(40, 1024, 8, 60, 30, 5, 5);

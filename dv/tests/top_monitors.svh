@@ -512,6 +512,7 @@ function automatic void ckpt_pace_report(string name);
   for (int i = 0; i < 3; i++)
     $display("MEASURE %s: checkpoint copy %s %0.0f cycles an item", name, buf_names[i],
              real'(ckpt_buf_cycles[i]) / real'(ckpt_items_done));
-  $display("MEASURE %s: metadata range %0d journal, %0d checkpoint and %0d pad units programmed, %0d erases", name,
-           ckpt_meta_units[0], ckpt_meta_units[1], ckpt_meta_units[2], ckpt_meta_erases);
+  if (ckpt_meta_lo >= 0)
+    $display("MEASURE %s: metadata range %0d journal, %0d checkpoint and %0d pad units programmed, %0d erases", name,
+             ckpt_meta_units[0], ckpt_meta_units[1], ckpt_meta_units[2], ckpt_meta_erases);
 endfunction
