@@ -305,6 +305,7 @@ Other figures:
 | journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 95 times with copy bursts open | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | checkpoint pace at the top level, 300 superblocks of 3 pages, a round of about 310 items (mostly six-beat bitmap segments), CKPT_RATE 15, the smallest metadata range that FORMAT accepts (32 superblocks) | one item on flash per 2,932 cycles, 1.3 items per journal unit against the credit of 15. An item spends about 250 cycles in the sequencer (201 of them in the copy), which then waits 2,680 cycles an item for a free copy. Each copy waits 5,496 cycles for JRNL_DURABLE and 5,744 for its program, most of both in metadata die programs that are padded after PAD_TIMEOUT (4,096). 907 journal, 2,387 checkpoint and 1,506 pad units were programmed, and the log erased 73 metadata superblocks | `make regress` (ckpt_long_round, with the testbench's checkpoint monitor) |
+| checkpoint pace with 4 KiB map segments, ckpt_log_wrap (CKPT_RATE 15, four metadata superblocks of two members) | one item on flash per 4,448 cycles. The copy takes 2,099 cycles an item behind its write window of two bursts and the CLEAN 236, and each copy waits 4,807 cycles for JRNL_DURABLE and 5,369 for its program. 165 journal, 1,501 checkpoint and 558 pad units were programmed | `make test` (ckpt_log_wrap, with the testbench's checkpoint monitor) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
 | decode to first die operation inside mw_cmd, map hit | 4 cycles, and 4 cycles from the descriptor's last R beat (6 before the decode moved onto that beat) | `make test` (unit_cmd) |
 | WRITE dispatch, descriptor to first unit | 7 cycles with no WRITE or TRIM in flight, 15 with 63 in flight (a full overlap pass of 8 steps) | `make test` (unit_cmd) |
