@@ -639,6 +639,19 @@ module mw_gc
   // Pacing and statistics
   // ---------------------------------------------------------------------------
 
+  // Partitions with a victim in collection now or from the next cycle
+  logic [1:0] collect_soon;
+
+  always_comb begin
+    collect_soon = collecting;
+    if (victim_taken) begin
+      collect_soon[seq_part] = 1'b1;
+    end
+    if (check_done) begin
+      collect_soon[ctx_part_q[seq_ctx]] = 1'b1;
+    end
+  end
+
   mw_gc_pace u_pace (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -646,6 +659,7 @@ module mw_gc
       .free_count_i         (free_count_i),
       .running_i            (running),
       .collecting_i         (collecting),
+      .collect_soon_i       (collect_soon),
       .wear_i               (wearing),
       .latch_valid_i        (victim_taken && !seq_wear),
       .latch_part_i         (seq_part),

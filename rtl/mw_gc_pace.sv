@@ -12,7 +12,12 @@ module mw_gc_pace
 
     input logic [1:0][SbWidth:0] free_count_i,
     input logic [1:0]            running_i,
+    // Only the assertion on the hold reads collecting_i
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [1:0]            collecting_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // A victim of the partition is or may be in collection next cycle
+    input logic [1:0]            collect_soon_i,
     // A wear nomination of the partition has units to come
     input logic [1:0]            wear_i,
 
@@ -50,6 +55,7 @@ module mw_gc_pace
   logic [ 1:0][     LimitWidth-1:0] limit_q;
   logic [ 1:0]                      running_q;
   logic [ 1:0][          SbWidth:0] spare_q;
+  logic [ 1:0]                      hold_q;
   logic [15:0]                      pace_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -63,6 +69,9 @@ module mw_gc_pace
   for (genvar p = 0; p < 2; p++) begin : g_part
     logic [DebtWidth:0] raised;
     logic [DebtWidth:0] lowered;
+    logic [DebtWidth-1:0] debt_next;
+    logic [LimitWidth-1:0] limit_next;
+    logic [BalanceWidth-1:0] balance_next;
 
     // Add V for a host unit and take I for a GC copy, clamped at zero. A wear
     // nomination in its pass leaves the debt alone.
@@ -77,6 +86,11 @@ module mw_gc_pace
                   raised - (DebtWidth + 1)'(invalid_q[p]) : '0;
       end
     end
+
+    // Start every GC run of the partition from zero debt
+    assign debt_next = (running_i[p] && !running_q[p]) ? '0 :
+                       lowered[DebtWidth] ? '1 : lowered[DebtWidth-1:0];
+    assign limit_next = LimitWidth'(scaled_q[p]) * LimitWidth'(spare_q[p]);
 
     // Register the factors, so that the multiply starts from flops
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,15 +117,13 @@ module mw_gc_pace
         // Scale the limit by the victim's capacity in 1/1024, then by the free superblocks
         scaled_q[p] <= ScaledWidth'(((PaceLimitWidth + ValidCountWidth)'(pace_limit_q) *
                                      (PaceLimitWidth + ValidCountWidth)'(capacity_q[p])) >> LimitShift);
-        limit_q[p] <= LimitWidth'(scaled_q[p]) * LimitWidth'(spare_q[p]);
+        limit_q[p] <= limit_next;
 
-        // Start every GC run of the partition from zero debt
+        debt_q[p] <= debt_next;
         if (running_i[p] && !running_q[p]) begin
-          debt_q[p]    <= '0;
           valid_q[p]   <= '0;
           invalid_q[p] <= '0;
         end else begin
-          debt_q[p] <= lowered[DebtWidth] ? '1 : lowered[DebtWidth-1:0];
           if (latch_valid_i && (latch_part_i == 1'(p))) begin
             valid_q[p]    <= latch_valid_count_i;
             invalid_q[p]  <= latch_invalid_count_i;
@@ -122,32 +134,55 @@ module mw_gc_pace
     end
 
     // Share program bandwidth with a wear nomination one unit for one unit
+    always_comb begin
+      balance_next = balance_q[p];
+      if (wear_i[p] && !wear_q[p]) begin
+        balance_next = '0;
+      end else if (pace_evt_i.host_placed[p] && !pace_evt_i.gc_placed[p]) begin
+        if (balance_q[p] != '1) begin
+          balance_next = balance_q[p] + 1'b1;
+        end
+      end else if (pace_evt_i.gc_placed[p] && !pace_evt_i.host_placed[p]) begin
+        if (balance_q[p] != '0) begin
+          balance_next = balance_q[p] - 1'b1;
+        end
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         wear_q[p]    <= 1'b0;
         balance_q[p] <= '0;
       end else begin
-        wear_q[p] <= wear_i[p];
-        if (wear_i[p] && !wear_q[p]) begin
-          balance_q[p] <= '0;
-        end else if (pace_evt_i.host_placed[p] && !pace_evt_i.gc_placed[p]) begin
-          if (balance_q[p] != '1) begin
-            balance_q[p] <= balance_q[p] + 1'b1;
-          end
-        end else if (pace_evt_i.gc_placed[p] && !pace_evt_i.host_placed[p]) begin
-          if (balance_q[p] != '0) begin
-            balance_q[p] <= balance_q[p] - 1'b1;
-          end
-        end
+        wear_q[p]    <= wear_i[p];
+        balance_q[p] <= balance_next;
       end
     end
 
     // Hold host units only while a victim is being collected, so that a
-    // partition without a victim reaches NO_SPACE instead of waiting for ever
-    assign pace_hold_o[p] = running_q[p] && (wear_q[p] ?
-                            (balance_q[p] > BalanceWidth'(WearSlack)) :
-                            (collecting_i[p] && (debt_q[p] > DebtWidth'(limit_q[p]))));
+    // partition without a victim reaches NO_SPACE instead of waiting for ever.
+    // The hold is registered to cut the path into the allocator, so it is
+    // computed from the debt, balance and limit of the next cycle. Victims about
+    // to enter collection count as collecting, so the hold can outlast a
+    // collection by one cycle but never starts late.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hold_q[p] <= 1'b0;
+      end else begin
+        hold_q[p] <= running_i[p] && (wear_i[p] ?
+                     (balance_next > BalanceWidth'(WearSlack)) :
+                     (collect_soon_i[p] && (debt_next > DebtWidth'(limit_next))));
+      end
+    end
+
+    // Never hold later than the rule on the registered debt
+    `MW_ASSERT(a_hold_in_time,
+               (running_q[p] && (wear_q[p] ?
+               (balance_q[p] > BalanceWidth'(WearSlack)) :
+               (collecting_i[p] && (debt_q[p] > DebtWidth'(limit_q[p]))))) |-> hold_q[p])
   end
+
+  assign pace_hold_o = hold_q;
 
   `MW_ASSERT_KNOWN(a_hold_known, pace_hold_o)
   `MW_COVER(c_hold, |pace_hold_o)
