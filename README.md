@@ -326,7 +326,7 @@ cells are buffers that synthesis adds to high-fanout enables and read selects be
 | mw_cmd | 102,843, of them 57,392 buffers (46,387 with the overlap scan in the context RAM, 145,903 before the context RAM) | 4 | +1.13 ns, none failing (+3.08 ns with the scan in the context RAM) | `axi_rsp_i` to `lookup_valid_o` (43 levels), register to register +2.85 ns | `make synth UNIT=mw_cmd` |
 | mw_alloc | 96,385, of them about 53,500 buffers (126,356 on this release's starting tree) | 7 | +1.43 ns, none failing | register to register +5.90 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
-| mw_gc | 144,013 (177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing | `u_lost` to `rd_req_o`, register to register +2.36 ns | `make synth UNIT=mw_gc` |
+| mw_gc | 145,871 with the pacing hold registered and the read port slice (143,818 with the hold alone, 144,013 on an earlier tree, 177,501 on this release's merged tree, before the check and lost queues moved into one RAM) | 4 | -0.90 ns, 24 failing endpoints, every one from `mapc_rsp_i` to u_copy's outstanding and upstream counts (-1.02 ns and 46 with the hold alone; +0.96 ns, none failing, on the earlier tree) | `mapc_rsp_i` to u_copy's outstanding counts (35 levels), register to register +3.44 ns in the cost-benefit lanes | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 148,277 (161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before) | +1.05 ns, none failing (-1.59 ns with 171 failing endpoints before the mount scan registered its configuration and room flag) | the mount scan's write pointer to `mount_axi_req_o` (11 levels), register to register +2.04 ns in the metadata log | `make synth UNIT=mw_jrnl` |
 | mw_jrnl_mount (the mount alone, inside mw_jrnl) | 86,692 (106,842 before its queues moved into RAMs) | 8 (0 before) | +1.24 ns, none failing (+0.78 ns before) | the scan's write pointer to `axi_req_o` (9 levels), register to register +4.15 ns | `make synth UNIT=mw_jrnl_mount` |
@@ -395,7 +395,7 @@ Features not built yet:
 Targets missed or not shown:
 
 - Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit a8032a3) read 1,117,015 cells and 90 macros (30.65 mm²), against 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds to high-fanout enables and read selects before placement. The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), and mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel). What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
-- Timing at 64 MHz (see Synthesis): the last flat mw_top reads -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). The worst path goes from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. No placement of the flat top was run, so the figure after the flow's resizing at global placement is not known. The path crosses two units without a register: the pacing hold should leave mw_gc from a flop. Hold slack is negative before placement at the SRAM macros.
+- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit a8032a3) reads -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop, and GC's read requests to mw_die pass a two-entry register slice, because the request came from deep logic in u_lost (9.6 ns at the unit's output) and mw_die answers ready from the request's die. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget, and the read port's outputs come straight from flops. Neither change has been timed flat: the flat `make synth` of commit 4d72109, the tree before them, started at 15:54 had not left Yosys's coarse synthesis at 17:45, so no flat figure exists for this tree. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
 - CI time (20 minutes on 8 cores): the check run of this release took 21 min 34 s, of which `make ci` 1,294 s. The unit tests (949 s, 15 testbenches, one per two cores at low priority) and the mutants after them (330 s) are the longest lane.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 28,811 cycles at 60 superblocks of 16 pages and 18%, streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
