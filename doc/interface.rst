@@ -2782,9 +2782,9 @@ The hold is taken from a register that is loaded with the debt, limit and
 wear balance of the next cycle. A host unit placed in cycle t is counted in
 the debt from cycle t + 2, and the hold it causes applies from the same cycle,
 so at most one more host unit of the partition is placed after the unit that
-takes the debt above the limit. A victim is counted as in collection from the
-cycle in which it is selected, but the end of a collection is seen one cycle
-late, so the hold can outlast it by one cycle.
+takes the debt above the limit. The hold starts together with a victim's
+collection, but it sees the end of a collection one cycle late, so it can
+outlast it by one cycle.
 
 While a nominated victim of the partition has units to come, the debt is
 neither raised nor lowered and does not hold host units. Wear pacing applies
