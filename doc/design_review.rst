@@ -120,7 +120,7 @@ First round
      - critical
      - V and I are latched at victim selection, and the debt limit grows with
        the free count above GC_RESERVE.
-     - ``pacing_r8_wait`` (failing: STAT_WAIT_MAX 28,811 cycles at 60
+     - ``pacing_r8_wait`` (failing: STAT_WAIT_MAX 65,535 cycles at 60
        superblocks and the 18% OP that the space bound accepts there) and
        ``pacing_r8_wait_long`` at 512 superblocks and 7% (in ``make
        regress``, not run yet). The pacing hold is checked by
