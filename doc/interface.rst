@@ -2691,7 +2691,9 @@ GC reads the victim's valid bitmap through the map cache, one 32-bit word per
 channel of each row, and reads every valid unit with a GC read of the die
 scheduler into one of 256 GC unit buffers. Buffer b is at ``Scratch +
 0x20_0000 + 4096 × b``. The units of one plane page are requested one after the
-other, so the die scheduler can merge them into one READ.
+other, so the die scheduler can merge them into one READ. The requests pass a
+two-entry register slice at the output of GC, which adds one cycle to every GC
+read and keeps consecutive requests back to back.
 
 A unit is relocated only when its OOB is that of a data unit (kind HOST or GC)
 with a map index inside the partition, and its map entry, read through the map
@@ -2795,6 +2797,14 @@ a victim of the partition is being copied and
 The limit is proportional to the victim's capacity, so the slack it gives is
 the same number of host units at every geometry. At the default PACE_LIMIT of
 4,096 each free superblock above GC_RESERVE allows four capacities of debt.
+
+The hold is taken from a register that is loaded with the debt, limit and
+wear balance of the next cycle. A host unit placed in cycle t is counted in
+the debt from cycle t + 2, and the hold it causes applies from the same cycle,
+so at most one more host unit of the partition is placed after the unit that
+takes the debt above the limit. The hold starts together with a victim's
+collection, but it sees the end of a collection one cycle late, so it can
+outlast it by one cycle.
 
 While a nominated victim of the partition has units to come, the debt is
 neither raised nor lowered and does not hold host units. Wear pacing applies
