@@ -157,9 +157,8 @@ static void jmap_clear(void) {
 static int word_valid(uint32_t w) { return (w >> 31) & 1; }
 static int word_sb(uint32_t w) { return (int)((w >> 19) & (SB_MAX - 1)); }
 
-// Count changes keep the greedy buckets in step
-// SB_CLOSE is journaled before the updates of the last units, so increments of a
-// CLOSED superblock finish its close and keep its place in the bucket
+// Count changes keep the greedy buckets in step. A change that moves a
+// CLOSED superblock to another bucket puts it at the tail of the new one.
 static void count_add(int sb, long delta) {
   sb_t *s = &sbt[sb];
   s->count += delta;
@@ -169,7 +168,7 @@ static void count_add(int sb, long delta) {
     int b = bucket_of(s->count);
     if (b != s->bucket) {
       s->bucket = b;
-      if (delta < 0) s->order = ++order_stamp;
+      s->order = ++order_stamp;
     }
   }
 }
@@ -675,11 +674,13 @@ static void apply_record(const jrec_t *r) {
         jmap_set(r->map_idx, 0x40000000u);
         mdl_lost_commit((int)r->map_idx, (int)(old_word & 0x3fffffffu));
       } else if (word_valid(r->new_word)) {
+        // A superblock closes only after the updates of all its units, so
+        // none may follow its SB_CLOSE
+        if (sbt[word_sb(r->new_word)].state != ST_OPEN)
+          sbt_error("map update into a superblock that is not OPEN (superblock, state, record type)",
+                    word_sb(r->new_word), sbt[word_sb(r->new_word)].state, r->typ);
         jmap_set(r->map_idx, r->new_word);
         count_add(word_sb(r->new_word), 1);
-        if (sbt[word_sb(r->new_word)].state != ST_OPEN && sbt[word_sb(r->new_word)].state != ST_CLOSED)
-          sbt_error("map update into a superblock that is neither OPEN nor CLOSED (superblock, state, record type)",
-                    word_sb(r->new_word), sbt[word_sb(r->new_word)].state, r->typ);
         if (r->typ == JR_RELOC) {
           reloc_seen++;
           jmap_entry(r->map_idx)->relocs++;
@@ -714,7 +715,7 @@ static void apply_record(const jrec_t *r) {
       // A mount closes a superblock with an unfinished row as RETIRING
       sbt[sb].state = (retiring || sbt[sb].close_retiring) ? ST_RETIRING : ST_CLOSED;
       sbt[sb].close_retiring = 0;
-      sbt[sb].close_seq = write_seq;
+      sbt[sb].close_seq = ((uint64_t)(r->old_word & 0x3ffffu) << 30) | (r->new_word & 0x3fffffffu);
       sbt[sb].bucket = bucket_of(sbt[sb].count);
       sbt[sb].order = ++order_stamp;
       if (sbt[sb].victim_pending) {
