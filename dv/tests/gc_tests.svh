@@ -1790,6 +1790,7 @@ task automatic test_gc_idle_quiet();
   tb_cfg_t c = rules_cfg(16, 2, 2);
   int capacity;
   int rounds = 0;
+  int top_ups = 0;
   longint invalid;
   longint bound;
   longint unsigned victims_at_stop;
@@ -1818,16 +1819,29 @@ task automatic test_gc_idle_quiet();
   hst.flush();
   gc_drain();
 
+  // Write on until the writes stop with GC running. Victims still in
+  // collection after the drain may lift PART_FREE above GC_START, which the
+  // rules allow, and the bound means little once GC has stopped.
+  read_free(0, free);
+  while (free > c.gc_start && top_ups < 50 && errors == 0) begin
+    random_writes(0, 16, capacity, 24);
+    gc_drain(3_000_000);
+    hst.flush();
+    gc_drain();
+    read_free(0, free);
+    top_ups++;
+  end
+
   // Stop: count the invalid units of the CLOSED superblocks and the victims chosen so far
   gc_stats_read();
   victims_at_stop = gc_stat_victims;
   invalid = mdl_sbt_invalid_closed(0);
   bound = invalid / (min_gain_of(c) - c.planes * 4 + 1);
-  read_free(0, free_now[0]);
-  free = free_now[0];
-  tb_note($sformatf("gc_idle_quiet: writes stopped after %0d rounds, %0d victims chosen, PART_FREE %0d, I0 %0d invalid units in CLOSED superblocks, bound %0d more victims",
-                    rounds, victims_at_stop, free, invalid, bound));
-  if (free > c.gc_start) tb_error($sformatf("PART_FREE %0d above GC_START when the writes stopped, GC is not running", free));
+  tb_note($sformatf("gc_idle_quiet: writes stopped after %0d rounds and %0d top-ups, %0d victims chosen, PART_FREE %0d, I0 %0d invalid units in CLOSED superblocks, bound %0d more victims",
+                    rounds, top_ups, victims_at_stop, free, invalid, bound));
+  if (free > c.gc_start)
+    tb_error($sformatf("PART_FREE %0d still above GC_START after %0d top-ups, so the bound cannot be checked with GC running",
+                       free, top_ups));
 
   // GC must settle, and then nothing is programmed, read or erased
   wait_gc_idle(50_000, 6_000_000);
