@@ -195,12 +195,31 @@ endtask
 // Read-back and invariants
 // ---------------------------------------------------------------------------
 
+// Wait until no die operation has started for quiet cycles
+task automatic wait_ports_quiet(string label, int quiet = 20_000, longint unsigned limit = 3_000_000);
+  longint unsigned start = cycle;
+  longint unsigned last_change = cycle;
+  longint unsigned seen = stat_reads + stat_programs + stat_erases;
+  while (cycle - last_change < quiet) begin
+    wait_cycles(500);
+    if (stat_reads + stat_programs + stat_erases != seen) begin
+      seen = stat_reads + stat_programs + stat_erases;
+      last_change = cycle;
+    end
+    if (cycle - start > limit) begin
+      tb_error($sformatf("%s: die ports still busy after %0d cycles", label, limit));
+      return;
+    end
+  end
+  tb_note($sformatf("%s: die ports quiet after %0d cycles", label, cycle - start));
+endtask
+
 // Read every unit below window in each enabled partition, without the model.
 // Each unit must hold a generation that the shadow allows, or with exact set
 // the one that the last completed FLUSH covers. Each superblock's valid count
 // in the window must equal the units read from it, and a superblock with
 // valid units must be OPEN, CLOSED, VICTIM or RETIRING.
-task automatic read_back(int unsigned window, string label, bit exact = 0);
+task automatic read_back(int unsigned window, string label, bit exact = 0, bit again = 0);
   host_cmd reads[$];
   int unsigned per_sb[int];
   int bad = 0;
@@ -208,7 +227,12 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
   int newer = 0;
   int older = 0;
   int mapped = 0;
+  logic [31:0] head_before;
+  logic [31:0] head_after;
+  logic [31:0] window_count[int];
+  logic [31:0] window_state[int];
   wait_journal_quiet();
+  regs.rd(RegJrnlHead, head_before);
   back_gen.delete();
   back_ppa.delete();
   host_read_ppa.delete();
@@ -286,18 +310,35 @@ task automatic read_back(int unsigned window, string label, bit exact = 0);
   for (int p = 0; p < 2; p++) begin
     if (!cfg.part_enable[p]) continue;
     for (int sb = cfg.part_first[p]; sb <= cfg.part_last[p]; sb++) begin
-      logic [31:0] count;
-      logic [31:0] state;
-      int expected = per_sb.exists(sb) ? int'(per_sb[sb]) : 0;
       regs.wr(RegSbInfoSel, sb);
-      regs.rd(RegSbInfoCount, count);
-      regs.rd(RegSbInfoState, state);
-      if (int'(count[19:0]) != expected)
-        tb_error($sformatf("%s: superblock %0d has valid count %0d, %0d map entries point into it", label, sb,
-                           count[19:0], expected));
-      if (expected > 0 && !(state[2:0] inside {SbOpen, SbClosed, SbVictim, SbRetiring}))
-        tb_error($sformatf("%s: superblock %0d holds %0d valid units in state %0d", label, sb, expected, state[2:0]));
+      regs.rd(RegSbInfoCount, window_count[sb]);
+      regs.rd(RegSbInfoState, window_state[sb]);
     end
+  end
+
+  // Read back again once GC has settled when it moved units meanwhile,
+  // because a unit relocated after its read moves a count away from the PPA
+  // that the read saw
+  regs.rd(RegJrnlHead, head_after);
+  if (head_after != head_before && !again) begin
+    tb_note($sformatf("%s: journal head moved from %0d to %0d during the read-back, reading back again once the die ports are quiet",
+                      label, head_before, head_after));
+    wait_ports_quiet(label);
+    read_back(window, label, exact, 1);
+    return;
+  end
+  if (head_after != head_before)
+    tb_error($sformatf("%s: journal head moved from %0d to %0d during the second read-back", label, head_before,
+                       head_after));
+  foreach (window_count[sb]) begin
+    int expected = per_sb.exists(sb) ? int'(per_sb[sb]) : 0;
+    logic [31:0] count = window_count[sb];
+    logic [31:0] state = window_state[sb];
+    if (int'(count[19:0]) != expected)
+      tb_error($sformatf("%s: superblock %0d has valid count %0d, %0d map entries point into it", label, sb,
+                         count[19:0], expected));
+    if (expected > 0 && !(state[2:0] inside {SbOpen, SbClosed, SbVictim, SbRetiring}))
+      tb_error($sformatf("%s: superblock %0d holds %0d valid units in state %0d", label, sb, expected, state[2:0]));
   end
 endtask
 
