@@ -404,7 +404,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Metadata log: ckpt_long_round stops with commands in flight because its checkpoint items finish about one per 3,300 cycles, far slower than their credit, so the round cannot finish in the metadata space left. A run of that shape can stop for metadata space.
-- Recovery: many_mounts (`make regress`) failed on counts compared while GC was still relocating after a mount. The read-back has been fixed since (see the mount epoch item below), and many_mounts was not run again.
+- Recovery: many_mounts (`make regress`) failed on counts compared while GC was still relocating after a mount. The read-back has been fixed since (see the mount epoch item below), and its second run was stopped before the end.
 
 Weaknesses found by review, probes or runs:
 
@@ -413,7 +413,7 @@ Weaknesses found by review, probes or runs:
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
 - Mount: a mount that restarts in the last erased metadata superblock holds READY low for one more checkpoint round and the erases that follow it. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
-- The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) ran to its end on this release in 22.1 M cycles (63 min of wall time, 2,370 s of CPU time, beside other runs): every mount reached READY, every unit read back right and every metadata unit carried the epoch of its mount, up to 130. It failed on the counts after mounts 9 and 10, because GC was still relocating units while the read-back compared the counts with the PPAs it had read. The read-back now reads again once the die ports are quiet when the journal head moved meanwhile, and many_mounts was not run again with that change. cut_full_3 (`make regress`, run alone), whose counts had failed in the same way, passes with it: its journal head moved by 482 records during the first read-back, and the second one matched every count.
+- The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) ran to its end on this release in 22.1 M cycles (63 min of wall time, 2,370 s of CPU time, beside other runs): every mount reached READY, every unit read back right and every metadata unit carried the epoch of its mount, up to 130. It failed on the counts after mounts 9 and 10, because GC was still relocating units while the read-back compared the counts with the PPAs it had read. The read-back now reads again once the die ports are quiet when the journal head moved meanwhile, and a second run of many_mounts with it had passed 88 of the 130 mounts (18.0 M cycles) with no error when this release was committed. cut_full_3 (`make regress`, run alone), whose counts had failed in the same way, passes with it: its journal head moved by 482 records during the first read-back, and the second one matched every count.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, and did not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
 - After a failed metadata program the rest of its row keeps its layout. The die scheduler cancels that row's programs to the failed block, which holds only while the failure is one of the last two of its die, and the row's parity page covers units that never reached flash. While the open sequencer waits to append the SB_BAD record of a metadata block it opens no data superblock.
