@@ -294,7 +294,7 @@ Other figures:
 | write throughput at 32 dies, 4 KiB writes | 88,907 units/s (88,929 before the free tag bitmap, 88,417 with the overlap scan in the context RAM) | `make test` (throughput_r11) |
 | reconstruction of two uncorrectable plane pages | 8 units rebuilt with the right data, 56 member reads | `make test` (recon_read) |
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
-| GC of an idle partition after the writes stop | 1 victim against the bound of 16 (I0 417, MIN_GAIN 32), then no further program | `make test` (gc_idle_quiet) |
+| GC of an idle partition after the writes stop | 2 victims against the bound of 25 (I0 634, MIN_GAIN 32), then no further program | `make test` (gc_idle_quiet) |
 | erases queued at the power-fail warning | 2 of 4 erases of a victim queued, 0 erase headers offered after the warning | `make test` (pf_erase_queued) |
 | programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued) |
 | metadata program failure held at the die for 20,000 cycles | 1 later program of the failed block queued behind it, 0 programs offered to failed blocks after their failure, 512 units read back after the cut, 0 wrong | `make test` (meta_fail_queued) |
@@ -433,6 +433,7 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
+- Recovery: many_mounts (`make regress`) went through its 130 mounts with every unit read back right but failed on counts compared while GC still relocated after a mount. The read-back has been fixed since, and no run of the fixed read-back reached the end.
 
 Weaknesses found by review, probes or runs:
 
@@ -442,7 +443,7 @@ Weaknesses found by review, probes or runs:
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
 - Mount: a mount that restarts in the last erased metadata superblock holds READY low for one more checkpoint round and the erases that follow it. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
-- The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) was not run.
+- The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) ran to its end on this release in 22.1 M cycles (63 min of wall time, 2,370 s of CPU time, beside other runs): every mount reached READY, every unit read back right and every metadata unit carried the epoch of its mount, up to 130. It failed on the counts after mounts 9 and 10, because GC was still relocating units while the read-back compared the counts with the PPAs it had read. The read-back now reads again when the journal head moved meanwhile (the GC item below). A second run of many_mounts with an earlier form of that fix, which waited for quiet die ports, passed 88 of the 130 mounts (18.0 M cycles) with no error before it was stopped, and no run with the read-back of this tree was made. cut_full_3 (`make regress`), whose counts had failed in the same way, passes with both forms.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. Of these only cut_full_2 to 5 ran on this release (`scripts/run_top_tests.sh` with their lines of `dv/tests/regress.txt`), and they passed.
 - GC can start again long after a mount while the host is idle (in cut_full_3 about 96,000 cycles after READY, with 479 relocations during the read-back), because a partition at GC_START retries its selection. The read-back after a mount therefore compares the superblock counts only when the journal head stood still from its first read to its last count, and reads back again otherwise. Why the selection waited that long was not traced. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
