@@ -837,8 +837,22 @@ module mw_gc_copy
     unit_handed_o[gc_unit_ctx_q]                = gc_unit_valid_o && gc_unit_ready_i;
   end
 
+  // Register the map check drops before the counts. The compare of the map cache's
+  // answer is too deep to feed the count adders in the same cycle, so a dropped unit
+  // leaves its victim's counts one cycle after the answer, like a relocation end.
+  logic [NumGcVictims-1:0] victim_dropped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_dropped_q <= '0;
+    end else begin
+      victim_dropped_q <= victim_dropped;
+    end
+  end
+
   // Report unit ends per victim for the set-aside check
-  assign unit_moved_o = victim_dropped | victim_finished | (lost_done_stuck_i ? '0 : victim_lost_ended);
+  assign unit_moved_o = victim_dropped_q | victim_finished |
+                        (lost_done_stuck_i ? '0 : victim_lost_ended);
   assign unit_stuck_o = lost_done_stuck_i ? victim_lost_ended : '0;
 
   // Count each victim's units from the buffer take, upstream until the hand-off and
@@ -859,14 +873,14 @@ module mw_gc_copy
             upstream_o[c],
             victim_took[c],
             {
-              victim_dropped[c], unit_handed_o[c], victim_lost_ended[c]
+              victim_dropped_q[c], unit_handed_o[c], victim_lost_ended[c]
             }
         );
         outstanding_o[c] <= count_next(
             outstanding_o[c],
             victim_took[c],
             {
-              victim_dropped[c], victim_finished[c], victim_lost_ended[c]
+              victim_dropped_q[c], victim_finished[c], victim_lost_ended[c]
             }
         );
       end
