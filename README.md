@@ -323,15 +323,16 @@ mw_gc, mw_jrnl, mw_jrnl_mount, mw_mapc and mw_die were run on their branches of 
 before the merge. The metadata stream's shrink after a failed metadata program, merged into
 mw_alloc's stream contexts afterwards, was not synthesized. In every flat run about half of the
 cells are buffers that synthesis adds before placement. The mw_cmd row was run on commit
-2abb0e1 and the mw_gc row on commit ce844d8, and the figures that those rows mark as before on
-commit 4d72109, just ahead of both.
+2abb0e1 and the figures it marks as before on commit 4d72109. The mw_gc row was run on commit
+9ee443d, its figures marked as before on commit ce844d8, and those with the area cuts alone or
+with neither on commit 4d72109.
 
 | unit | cells | macros | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|
 | mw_cmd | 96,818, of them 53,750 buffers (102,843 with 57,392 buffers before the range table kept spans and the free tags a bitmap, 46,387 with the overlap scan in the context RAM, 145,903 before the context RAM) | 4 | +1.26 ns, none failing (+1.13 ns before, +3.08 ns with the scan in the context RAM) | `axi_rsp_i` to `lookup_valid_o` (43 levels), register to register +2.77 ns | `make synth UNIT=mw_cmd` |
 | mw_alloc | 96,385, of them about 53,500 buffers (126,356 on this release's starting tree) | 7 | +1.43 ns, none failing | register to register +5.90 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
-| mw_gc | 145,871 with the pacing hold registered and the read port slice, before the area cuts of the relocation ends and scoring stages (134,946 with 71,318 buffers with those cuts alone, 144,013 with neither, 177,501 on this release's merged tree before the check and lost queues moved into one RAM) | 4 | -0.90 ns with the hold and the slice, 24 failing endpoints, every one from `mapc_rsp_i` to u_copy's outstanding and upstream counts (+1.22 ns, none failing, with the area cuts alone, +0.96 ns with neither) | `mapc_rsp_i` to u_copy's outstanding counts (35 levels), register to register +3.44 ns in the cost-benefit lanes | `make synth UNIT=mw_gc` |
+| mw_gc | 137,283 with the map check drops registered ahead of u_copy's counts (145,871 before, with the pacing hold registered and the read port slice, 134,946 with 71,318 buffers with the area cuts of the relocation ends and scoring stages alone, 144,013 with neither, 177,501 on this release's merged tree before the check and lost queues moved into one RAM) | 4 | +0.39 ns, none failing (-0.90 ns before, 24 failing endpoints, every one from `mapc_rsp_i` to u_copy's outstanding and upstream counts in 35 levels, +1.22 ns with the area cuts alone, +0.96 ns with neither) | `info_rsp_i` to u_room's `no_victim_q` (80 levels), register to register +2.38 ns in the cost-benefit lanes | `make synth UNIT=mw_gc` |
 | mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 148,277 (161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before) | +1.05 ns, none failing (-1.59 ns with 171 failing endpoints before the mount scan registered its configuration and room flag) | the mount scan's write pointer to `mount_axi_req_o` (11 levels), register to register +2.04 ns in the metadata log | `make synth UNIT=mw_jrnl` |
 | mw_jrnl_mount (the mount alone, inside mw_jrnl) | 86,692 (106,842 before its queues moved into RAMs) | 8 (0 before) | +1.24 ns, none failing (+0.78 ns before) | the scan's write pointer to `axi_req_o` (9 levels), register to register +4.15 ns | `make synth UNIT=mw_jrnl_mount` |
@@ -354,9 +355,9 @@ third of its wire load per net. The buffers also shrink with the logic: the run 
 has 138,458 at 0.99 mm² of logic.
 
 Most of the buffers of the flat runs are not on high-fanout nets. `scripts/netlist_buffers.py`
-follows each buffer back to the net that feeds its tree: in the mw_gc run above 49,915 of the
-71,318 buffers are single buffers on nets of one to three sinks, and in the mw_cmd run 34,118 of
-53,750. Apart from the tie-high net of the flops without reset, no buffered net drives more than
+follows each buffer back to the net that feeds its tree: in the mw_gc run with the area cuts
+alone 49,915 of the 71,318 buffers are single buffers on nets of one to three sinks, and in the
+mw_cmd run 34,118 of 53,750. Apart from the tie-high net of the flops without reset, no buffered net drives more than
 288 sinks in mw_gc or 368 in mw_cmd. The buffer count therefore follows the logic, and the cuts
 in the two rows came from logic and flops:
 
@@ -368,7 +369,7 @@ in the two rows came from logic and flops:
 | scoring stages and completion stages load every cycle, qualified by their valid bits | mw_gc_select, mw_gc_copy | the load-enable mux of about 2,300 flops |
 | clamps at zero and the age's close_seq compare from the borrow of their subtraction | mw_gc_select, mw_gc_room | ten comparators |
 
-The mw_gc run is larger in area (1.96 mm² against 1.88 mm²) although it has fewer cells,
+The mw_gc run with the area cuts alone is larger in area (1.96 mm² against 1.88 mm²) although it has fewer cells,
 because ABC sized 13,153 of that run's buffers as `sg13g2_buf_4` and `sg13g2_buf_8` (3 before),
 on the cost-benefit multiply and the pacing limit among others. mw_cmd fell from 1.67 mm² to 1.57 mm². Run hierarchically on this release's tree
 (`SYNTH_HIERARCHICAL=1 make synth`), the largest parts were mw_gc_select with 38,283 cells (four
