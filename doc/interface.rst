@@ -2008,6 +2008,15 @@ handles a failed program in this order.
 Other failed programs of the same superblock, already issued on other dies,
 are handled one after the other in the same way.
 
+Units placed again go ahead of new host and GC units. A host stream that has
+lost its superblock may have to wait for its next one at GC_RESERVE, and only
+GC can free that space. While the stream of the first unit to be placed again
+is a host stream without a superblock, new GC units of either partition are
+therefore placed ahead of it. New host units, and units of failed GC programs
+queued behind it, still wait. A GC unit that passes a host unit of the same
+logical unit commits by compare-and-swap (see `Ordering rules`_), so the host
+write always wins.
+
 The die scheduler sends no further program to a failed block. When a PROGRAM
 returns PROGRAM_FAIL, every program that the scheduler holds for the same die
 and block, with a plane in common with the failed one, leaves its queue

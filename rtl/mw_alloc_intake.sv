@@ -104,6 +104,17 @@ module mw_alloc_intake
   assign gc_offer = gc_unit_valid_i && enable_i && !pwr_fail_i;
   assign take_gc = gc_offer && (!host_offer || gc_turn_q);
 
+  // Let GC units pass a requeued host unit whose stream has no superblock. That
+  // stream can wait at the GC reserve, and only GC can free the space it needs.
+  // A GC unit commits by compare-and-swap, so it never overtakes a newer host
+  // write of its unit. Host units never pass the requeue. The term uses
+  // registers alone to keep the free count and GC status out of the select.
+  logic rq_held;
+  logic gc_bypass;
+
+  assign rq_held   = !rq_empty && !stream_gc(rq_head.stream) && !cur_valid_i[rq_head.stream];
+  assign gc_bypass = rq_held && gc_offer;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gc_turn_q <= 1'b0;
@@ -130,11 +141,11 @@ module mw_alloc_intake
       in_unit.tag = meta_wr_i.tag;
       in_unit.addr = meta_wr_i.addr;
       in_unit.oob = meta_wr_i.oob;
-    end else if (!rq_empty) begin
+    end else if (!rq_empty && !gc_bypass) begin
       in_valid  = 1'b1;
       in_source = SrcRequeue;
       in_unit   = rq_head;
-    end else if (take_gc) begin
+    end else if (take_gc || gc_bypass) begin
       in_valid = 1'b1;
       in_source = SrcGc;
       in_unit.stream = gc_stream;
@@ -171,8 +182,8 @@ module mw_alloc_intake
   assign meta_offer = meta_wr_valid_i && enable_i;
   assign pick_rq_meta = !rq_meta_empty;
   assign pick_meta = rq_meta_empty && meta_offer;
-  assign pick_rq = rq_meta_empty && !meta_offer && !rq_empty;
-  assign pick_gc = rq_meta_empty && !meta_offer && rq_empty && take_gc;
+  assign pick_rq = rq_meta_empty && !meta_offer && !rq_empty && !gc_bypass;
+  assign pick_gc = rq_meta_empty && !meta_offer && (gc_bypass || (rq_empty && take_gc));
   assign pick_host = rq_meta_empty && !meta_offer && rq_empty && !take_gc && host_offer;
 
   // Take each source from its own stream's terms rather than from the picked unit
@@ -252,7 +263,9 @@ module mw_alloc_intake
   `MW_ASSERT_HANDSHAKE(a_gc_unit_handshake, gc_unit_valid_i, gc_unit_ready_o, gc_unit_i)
   `MW_ASSERT(a_hold_host, (wr_unit_valid_i && pace_hold_i[wr_unit_i.part]) |-> !wr_unit_ready_o)
   `MW_ASSERT(a_gc_done_single, !(reloc_done_i && in_consume_i && !place_i && in_gc))
+  `MW_ASSERT(a_host_behind_requeue, wr_unit_ready_o |-> rq_empty)
   `MW_COVER(c_gc_place, place_i && (in_source == SrcGc))
+  `MW_COVER(c_gc_bypass, gc_unit_ready_o && !rq_empty)
   `MW_COVER(c_gc_no_space, in_consume_i && !place_i && in_gc)
 
 endmodule
