@@ -298,6 +298,7 @@ Other figures:
 | erases queued at the power-fail warning | 2 of 4 erases of a victim queued, 0 erase headers offered after the warning | `make test` (pf_erase_queued) |
 | programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued) |
 | metadata program failure held at the die for 20,000 cycles | 1 later program of the failed block queued behind it, 0 programs offered to failed blocks after their failure, 512 units read back after the cut, 0 wrong | `make test` (meta_fail_queued) |
+| held metadata program failure, then two data programs of the same die fail | 3 program failures, 0 programs offered to failed blocks after their failure, 512 units read back after the cut, 0 wrong | `make test` (meta_fail_queued_data) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
 | journal replay walk, directory answers 40 to 100 cycles late | 5.66 cycles per record (7.13 before the answer queue took 64 lookups) | `make test` (unit_jrnl_replay) |
 | static wear leveling, WL_THRESHOLD 2 | cold superblocks moved over 20 hot passes, 27 victims predicted by the model and equal to STAT_GC_VICTIM | `make test` (wear_level) |
@@ -418,7 +419,7 @@ Weaknesses found by review, probes or runs:
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`, and did not run on this release. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
 - After a failed metadata program the parity pages of its row, and of later rows sent before the allocator took the failure, cover units that never reached flash, because a failure returns one program time after the program was sent and the parity page goes with the row's last program. No metadata unit is rebuilt from parity, so nothing reads these pages, but a row's parity does not match what reached flash. The die program that the metadata stream was filling for the failed die when it took the failure, and the rest of a row in which only failed members are left ahead of the stream, still go to the die scheduler and are cancelled there. While the SB_BAD record of a metadata block waits for journal space, the open sequencer still opens no data superblock and journals no close, because their records could only follow it through the same journal port (Program failures, Metadata program failures, in the interface specification).
-- meta_fail_queued_data hangs: after a metadata program failure two data programs of the same die fail, the host stream that lost its superblock waits at the GC reserve with its requeued units at the head of the allocator's intake, and GC units wait behind them there, so GC never frees the superblock they need. The intake order was read, not changed.
+- GC units go ahead of a requeued host unit whose stream has no superblock, but units of a failed GC program that sit in the requeue behind such a host program still wait for it. A failed GC program then keeps its victim from being erased until the host stream gets a superblock. No test forces that case.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
 - In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced.
 - The map cache sustains one miss per 6.08 cycles from an empty cache against the plan's budget of 6 with 16 MSHRs. A host read lookup waits a cycle at the map cache's intake behind a map update in its first stage.
