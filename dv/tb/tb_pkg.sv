@@ -429,6 +429,7 @@ package mw_tb_pkg;
   int unsigned ckpt_map_checked;
   int unsigned ckpt_entries_checked;
   int unsigned ckpt_sbt_checked;
+  bit          ckpt_sbt_trusted = 1;
 
   function automatic void jrnl_ring_reset();
     jrnl_hist.delete();
@@ -516,6 +517,10 @@ package mw_tb_pkg;
   function automatic void ckpt_check_sbt(oob_t oob, longint unsigned addr);
     int unsigned label = oob.word;
     int compared = 0;
+
+    // Skip segments written between a mount's start and the restore of the models,
+    // because the model still holds records that the cut or reset lost
+    if (!ckpt_sbt_trusted) return;
     for (int i = 0; i < 256; i++) begin
       int sb = int'(oob.index) * 256 + i;
       bit [127:0] word;

@@ -104,6 +104,7 @@ task automatic mount_start();
   regs.wr(RegIrqEnable, 1 << IrqMountDone);
   mount_irq_armed = 1;
   mount_start_cycle = cycle;
+  ckpt_sbt_trusted = 0;
   tb_note($sformatf("mount starts with %0d of %0d checkpoint items on flash since the format", ckpt_on_flash.size(),
                     round_items(cfg)));
   regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlMount), resp);
@@ -439,6 +440,7 @@ task automatic restore_models(string label);
   end
   regs.rd(RegJrnlHead, head);
   mdl_sbt_resume(int'(head));
+  ckpt_sbt_trusted = 1;
   jrnl_ring_reset();
 
   // The checkpoint check starts from the mounted map, as if written at sequence 0
