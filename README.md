@@ -170,12 +170,12 @@ known and new failures.
 `make regress` starts its shortest tests first (`ORDER=shortest` of
 `scripts/run_top_tests.sh`), so that a run stopped early has finished as many tests as it could.
 
-The last `make regress` ran on a copy of an earlier tree (commit efc571d, 2026-12-21), with two
-jobs at low priority beside the development work, and was stopped after 3 h 7 min to free the
-machine for the check run. It then started the longest tests first, so only three had run: pacing_r8_wait_long failed at the metadata log's a_seal_room assertion (fixed
-since, see Known issues), and gc_random_long (28.4 M cycles, 12,595 completions, no error) and
-wear_level_long (6.75 M cycles, no error) were stopped unfinished. The other 164 tests of the
-list did not run on this release.
+The last `make regress` ran on a copy of an earlier tree (commit 4d72109, 2026-12-21), with two
+jobs at low priority beside the development work, and was stopped after 2 h 51 min to free the
+machine for the check run. Shortest first, 19 of its 157 tests had finished, and all passed:
+cut_sweep_6, 9, 11 to 13, 15 to 17, 19 to 23 and 25 to 30. The other 138 did not run on this
+release. Outside `make regress`, cut_full_2 to 5, cut_sweep_99 and many_mounts were run
+alone on later trees (Known issues).
 
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
