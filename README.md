@@ -174,8 +174,9 @@ The last `make regress` ran on a copy of an earlier tree (commit 4d72109, 2026-1
 jobs at low priority beside the development work, and was stopped after 2 h 51 min to free the
 machine for the check run. Shortest first, 19 of its 157 tests had finished, and all passed:
 cut_sweep_6, 9, 11 to 13, 15 to 17, 19 to 23 and 25 to 30. The other 138 did not run on this
-release. Outside `make regress`, cut_full_2 to 5, cut_sweep_99 and many_mounts were run
-alone on later trees (Known issues).
+release. Outside `make regress`, cut_full_2 to 5 (passed), cut_sweep_99 (passed, after an
+earlier run had failed on the model's victim order) and many_mounts (Known issues) were run
+alone on later trees.
 
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
