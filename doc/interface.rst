@@ -2700,9 +2700,7 @@ GC reads the victim's valid bitmap through the map cache, one 32-bit word per
 channel of each row, and reads every valid unit with a GC read of the die
 scheduler into one of 256 GC unit buffers. Buffer b is at ``Scratch +
 0x20_0000 + 4096 × b``. The units of one plane page are requested one after the
-other, so the die scheduler can merge them into one READ. The requests pass a
-two-entry register slice at the output of GC, which adds one cycle to every GC
-read and keeps consecutive requests back to back.
+other, so the die scheduler can merge them into one READ.
 
 A unit is relocated only when its OOB is that of a data unit (kind HOST or GC)
 with a map index inside the partition, and its map entry, read through the map

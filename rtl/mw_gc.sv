@@ -389,57 +389,25 @@ module mw_gc
   );
 
   // Share the read port, holding a grant until its handshake
-  logic    rd_lock_q;
-  logic    rd_lost_q;
-  logic    rd_lost;
-  rd_req_t rd_pick;
-  logic    rd_pick_valid;
-  logic    rd_pick_ready;
+  logic rd_lock_q;
+  logic rd_lost_q;
+  logic rd_lost;
 
   assign rd_lost = rd_lock_q ? rd_lost_q : lost_rd_valid;
-  assign rd_pick = rd_lost ? lost_rd : copy_rd;
-  assign rd_pick_valid = rd_lost ? lost_rd_valid : copy_rd_valid;
-  assign lost_rd_ready = rd_lost && rd_pick_ready;
-  assign copy_rd_ready = !rd_lost && rd_pick_ready;
+  assign rd_req_o = rd_lost ? lost_rd : copy_rd;
+  assign rd_req_valid_o = rd_lost ? lost_rd_valid : copy_rd_valid;
+  assign lost_rd_ready = rd_lost && rd_req_ready_i;
+  assign copy_rd_ready = !rd_lost && rd_req_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_lock_q <= 1'b0;
       rd_lost_q <= 1'b0;
     end else begin
-      rd_lock_q <= rd_pick_valid && !rd_pick_ready;
+      rd_lock_q <= rd_req_valid_o && !rd_req_ready_i;
       rd_lost_q <= rd_lost;
     end
   end
-
-  // Register the read port both ways. The request comes from deep logic in
-  // u_lost and mw_die answers ready from the request's die, which made one
-  // path through both units in the flat netlist.
-  logic       rd_slice_empty;
-  logic       rd_slice_full;
-  // Two entries need no count
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] rd_slice_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mw_fifo #(
-      .T           (rd_req_t),
-      .Depth       (2),
-      .HeadRegister(1'b1)
-  ) u_rd_slice (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (rd_pick_valid && rd_pick_ready),
-      .data_i (rd_pick),
-      .pop_i  (rd_req_valid_o && rd_req_ready_i),
-      .data_o (rd_req_o),
-      .empty_o(rd_slice_empty),
-      .full_o (rd_slice_full),
-      .count_o(rd_slice_count)
-  );
-
-  assign rd_pick_ready  = !rd_slice_full;
-  assign rd_req_valid_o = !rd_slice_empty;
 
   // ---------------------------------------------------------------------------
   // Erase
