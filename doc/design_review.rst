@@ -295,10 +295,10 @@ below.
        superblock retires, GC collects it first and its erase leaves the
        failed block out. ``prog_fail_queued`` fails a program with
        further programs of its superblock queued on the die. ``prog_fail``
-       and ``meta_fail`` (failing) inject random data and metadata program
+       and ``meta_fail`` inject random data and metadata program
        failures. ``meta_prog_fail_stay`` fails a metadata program and checks
        that the stream stays in its superblock and journals the retirement.
-       ``meta_fail_queued`` holds a metadata program failure while later
+       ``meta_fail_queued`` (failing) holds a metadata program failure while later
        programs of its block queue on the die, fails two data programs of
        that die next, then cuts power and mounts.
    * - Power cut during a checkpoint or an erase
