@@ -313,7 +313,7 @@ below.
    * - An erase failure on the last free superblock
      - ``erase_fail_last_free``: every GC erase fails, the superblocks leave
        the pool as BAD, writes end in NO_SPACE, reads carry on and every
-       acknowledged write reads back. ``meta_fail`` (failing) fails a metadata erase.
+       acknowledged write reads back. ``meta_fail`` fails a metadata erase.
 
 GC space rules
 ==============
