@@ -231,7 +231,6 @@ control rows, and the table now holds 34 control and 17 data rows.
 | row | area | file |
 |---|---|---|
 | M46 | space bound (PART_SPACE write decode) | `rtl/mw_csr_regs.sv` |
-| M47 | program cancellation of a failed block | `rtl/mw_die_peq.sv` |
 | M48 | power-fail flush into the reserve's spare superblock | `rtl/mw_jrnl_pf.sv` |
 | M49 | FORMAT check of the metadata range | `rtl/mw_csr_regs.sv` |
 | M50 | metadata stream's shrink | `rtl/mw_alloc_stream.sv` |
@@ -241,6 +240,7 @@ control rows, and the table now holds 34 control and 17 data rows.
 | M54 | mw_cmd's overlap lanes | `rtl/mw_cmd_write.sv` |
 | M55 | allocator's requeue from the program slot | `rtl/mw_alloc_requeue.sv` |
 | M56 | map cache's write-back RAMs | `rtl/mw_mapc_wb.sv` |
+| M57 | die scheduler's power-fail beat index, drawn when M47's line left `rtl/mw_die_peq.sv` | `rtl/mw_die_beats.sv` |
 
 Ten of them were killed by their unit's test as it stood. M50 survived. It differs from the
 product only when a metadata failure reaches the stream while a metadata unit waits at the
@@ -250,9 +250,8 @@ metadata superblock, that the stream leaves a superblock before its last row onl
 than max(MIN_MEMBERS, 2) good members are left. It also fails two metadata programs right after
 the first host unit, with metadata units sent behind each failure, and that case kills M50.
 
-The last `make mutants` ran on this tree with `JOBS=2`, one row at a time, after `make test-unit`
-had passed. It took 41 minutes on the shared machine and read 47 killed, 2 equivalent and 2
-waived.
+The last check run (`.ci/run`, Building and testing) ran every row after its unit's own test
+had passed and read 47 killed, 2 equivalent and 2 waived.
 
 | result | rows |
 |---|---|
