@@ -66,6 +66,14 @@ module mw_gc_pace
     end
   end
 
+  // Hold rule: a wear nomination by its balance, otherwise a collection by its debt
+  function automatic logic hold_rule(
+      input logic running, input logic wear, input logic [BalanceWidth-1:0] balance,
+      input logic collecting, input logic [DebtWidth-1:0] debt, input logic [LimitWidth-1:0] limit);
+    return running && (wear ? (balance > BalanceWidth'(WearSlack)) :
+                              (collecting && (debt > DebtWidth'(limit))));
+  endfunction
+
   for (genvar p = 0; p < 2; p++) begin : g_part
     logic [DebtWidth:0] raised;
     logic [DebtWidth:0] lowered;
@@ -169,17 +177,16 @@ module mw_gc_pace
       if (!rst_ni) begin
         hold_q[p] <= 1'b0;
       end else begin
-        hold_q[p] <= running_i[p] && (wear_i[p] ?
-                     (balance_next > BalanceWidth'(WearSlack)) :
-                     (collect_soon_i[p] && (debt_next > DebtWidth'(limit_next))));
+        hold_q[p] <= hold_rule(running_i[p], wear_i[p], balance_next, collect_soon_i[p], debt_next,
+                               limit_next);
       end
     end
 
     // Never hold later than the rule on the registered debt
     `MW_ASSERT(a_hold_in_time,
-               (running_q[p] && (wear_q[p] ?
-               (balance_q[p] > BalanceWidth'(WearSlack)) :
-               (collecting_i[p] && (debt_q[p] > DebtWidth'(limit_q[p]))))) |-> hold_q[p])
+               hold_rule(
+                   running_q[p], wear_q[p], balance_q[p], collecting_i[p], debt_q[p], limit_q[p]
+               ) |-> hold_q[p])
   end
 
   assign pace_hold_o = hold_q;
