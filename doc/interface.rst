@@ -121,7 +121,7 @@ Register map
 ============
 
 Offsets are byte addresses on the register port. Access types are RO (read
-only), RW, W1C (write one to clear), WO-S (write one starts an action, reads as
+only), RW (reads back the value last written, BBT_ENTRY included), W1C (write one to clear), WO-S (write one starts an action, reads as
 zero), RW-D (doorbell, read back as written) and RC (read only, a read clears
 it). A register marked P in the last
 column is protected: it can be written only while the block is disabled. Fields
@@ -528,7 +528,9 @@ Register fields
      - 1
      - READY
      - 0
-     - Format or mount has finished and host commands are accepted
+     - Format or mount has finished and host commands are accepted. It stays
+       set while the block is disabled after a format or mount. Descriptors
+       are fetched only while ENABLED is set as well.
    * - STATUS
      - 2
      - FORMAT_BUSY
@@ -565,7 +567,8 @@ Register fields
      - SPACE_ERROR
      - 0
      - Bit 8 + p is set when the last attempt to enable failed the space
-       bound of partition p. Cleared by the next write that sets ENABLE.
+       bound of partition p. Cleared by the next write that sets ENABLE. Stays
+       clear when one of the first four configuration checks failed.
    * - IRQ_STATUS, IRQ_ENABLE
      - 0
      - COMPLETION
@@ -1085,6 +1088,9 @@ whole write with SLVERR, sets STATUS.CONFIG_ERROR and leaves the block disabled,
 and PART_CAPACITY reads the computed values. An enable without FORMAT, and so a
 MOUNT, is not checked against these rules.
 
+A format adds one to the erase count of every data superblock it erases.
+Erase counts start at zero after a reset.
+
 A format retires no single block of a data superblock: a data superblock with a
 failed erase is set BAD as a whole. In a metadata superblock, the format marks
 each member whose erase failed as bad in the bad-block table, and the metadata
@@ -1253,7 +1259,8 @@ The totals at 0x280 to 0x28C count rare failures from reset. They are read
 only, a read does not clear them, and they stick at 65,535. Each of the first
 three has a limit register. The event that brings a total up to a nonzero
 limit sets IRQ_STATUS.STAT_LIMIT, which reads as set from the third cycle after
-the event. A total that is already at or above its limit raises nothing, so
+the event. For a program or erase failure the event is the response handshake
+of the failed operation on the die port. A total that is already at or above its limit raises nothing, so
 to be told of the next failure you write a limit above the current total.
 
 STAT_RECON counts units rebuilt from parity. GC erases are counted in
@@ -1439,9 +1446,9 @@ the ``m_axi`` port slice. If no earlier READ is still splitting, the lookup of
 its first unit goes to the map cache in that same cycle, and one unit follows
 per cycle. On a map-cache hit with the die's read slot and request channel
 free, the first READ header is valid on the die port eight cycles after the
-descriptor's last beat is accepted at ``m_axi``. A map update that has just
-entered the map cache holds the lookup for one cycle, so under program traffic
-the header can come one cycle later.
+descriptor's last beat is accepted at ``m_axi``. A map update or a checkpoint
+CLEAN line that has just entered the map cache holds the lookup for one cycle,
+so the header can come one cycle later, under program traffic or on an idle die.
 
 A WRITE splits into units that are placed in the next locations of the
 partition's stream. The channel controller reads each unit's data from its host
@@ -1558,9 +1565,9 @@ zero fill, map and bitmap lines, journal records and scratch tables. ID bits
      - journal
      - Journal ring records, format zeroing, checkpoint copies
    * - 3
-     - GC
-     - Reserved. GC moves its data through the die ports and the map cache, so
-       this ID is never used.
+     - mount
+     - Recovery directory, item loads and journal replay reads, only while a
+       mount runs
 
 Every burst is INCR with AxSIZE 4 (16-byte beats), AxLEN up to 255, and never
 crosses a 4 KiB boundary. Addresses are 16-byte aligned. WSTRB can be partial,
@@ -2245,11 +2252,12 @@ little-endian image.
      - Mount epoch bits 7:0 of a metadata unit, 0 for data units
    * - 115:96
      - index
-     - Item index of a checkpoint unit, 0 otherwise
+     - Item index of a checkpoint unit, ring unit (0 to 3) of a journal unit,
+       0 otherwise
    * - 95:48
      - seq
-     - 48-bit write sequence, strictly increasing in program order over data,
-       pad and metadata units
+     - 48-bit write sequence over data, pad and metadata units, increasing
+       in the order the units are placed into die programs
    * - 47:32
      - aux
      - Data units: bit 3 partition, bits 2:0 stream. Metadata units: bits
@@ -2437,6 +2445,10 @@ longer holds, you must reset the channel controllers (as a cut) and the DRAM
 slave's outstanding transactions together with ``mw_top``. A response that
 arrives after a reset for a request issued before it is a protocol error.
 
+An AXI4-Lite access in flight when ``rst_ni`` falls gets no response. You must
+therefore reset the register manager's outstanding access together with the
+block, or reset the block only while no register access is outstanding.
+
 Power fail
 ----------
 
@@ -2542,7 +2554,8 @@ program (4 units per plane). It is placed as follows.
        in the program
      - As for a journal unit
 
-When no journal unit is outstanding, no power-fail program is sent. A journal
+When no journal unit is outstanding, no power-fail program is sent. The
+power-fail program does not advance JRNL_DURABLE. A journal
 unit that was already in a normal program can reach flash twice, and both
 copies hold the same records. The flush waits while there is neither a spare
 nor a reserve. With five or more usable metadata superblocks the reserve
@@ -3181,8 +3194,8 @@ metadata superblocks that hold nothing a mount needs.
 Starting a mount
 ----------------
 
-You start a mount by writing CTRL with MOUNT set, together with ENABLE while
-the block is disabled or alone while it is enabled. STATUS.MOUNT_BUSY is set
+You start a mount by writing CTRL with MOUNT and ENABLE both set, whether the
+block is disabled or enabled. STATUS.MOUNT_BUSY is set
 until the mount ends. A mount is refused while STATUS.READY is 1 (after a format
 or an earlier mount since reset): it ends within a few cycles with
 STATUS.MOUNT_ERROR, IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set and changes
