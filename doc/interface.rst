@@ -2864,15 +2864,17 @@ therefore collects at most ``I0 / (MIN_GAIN - PLANES * 4 + 1)`` policy victims,
 where I0 is the number of invalid units in the partition's CLOSED superblocks
 when the writes stopped, and then stops. Wear nominations stop once the
 erase-count spread is at or below WL_THRESHOLD, and each one raises the lowest
-erase count.
+erase count of a CLOSED superblock without raising the highest.
 
 Wear leveling
 -------------
 
-The scan pass of every selection also finds the highest and the lowest erase
-count among the partition's superblocks that are not BAD. When their
-difference exceeds WL_THRESHOLD, the CLOSED superblock of the partition with
-the lowest erase count (lowest index on ties) is nominated. A nominated
+The scan pass of every selection also finds the highest erase count among the
+partition's superblocks that are not BAD and the lowest among its CLOSED
+superblocks. When their difference (the erase-count spread) exceeds
+WL_THRESHOLD, the CLOSED superblock with that lowest erase count (lowest index
+on ties) is nominated. OPEN and FREE superblocks do not count toward the lowest
+erase count, because a nomination cannot raise theirs. A nominated
 superblock is chosen after any RETIRING or SET_ASIDE one and before the
 policy's choice. Nominations alternate with policy victims: when the
 partition's previous victim was a nominated one, the selection takes the

@@ -225,7 +225,8 @@ module mw_gc_select
     assign lane_closed[j] = lane_member[j] && (scan_q.entry[j].state == SbClosed);
   end
 
-  // Wear spread and coldest CLOSED superblock of a beat, as a two-level tree
+  // Wear spread and coldest CLOSED superblock of a beat, as a two-level tree. The spread runs
+  // down to the coldest CLOSED count only, because a nomination can raise no other count.
   if (Lanes != 4) begin : g_four_lanes
     $error("mw_gc_select: the wear tree is written for four lanes");
   end
@@ -233,7 +234,6 @@ module mw_gc_select
   typedef struct packed {
     logic                       any;
     logic [EraseCountWidth-1:0] high;
-    logic [EraseCountWidth-1:0] low;
     logic                       cold;
     logic [EraseCountWidth-1:0] cold_count;
     logic [SbWidth-1:0]         cold_sb;
@@ -244,7 +244,6 @@ module mw_gc_select
     wear_t merged;
     merged.any  = left.any || right.any;
     merged.high = (!left.any || (right.any && (right.high > left.high))) ? right.high : left.high;
-    merged.low  = (!left.any || (right.any && (right.low < left.low))) ? right.low : left.low;
     merged.cold = left.cold || right.cold;
     if (!left.cold || (right.cold && (right.cold_count < left.cold_count))) begin
       merged.cold_count = right.cold_count;
@@ -263,7 +262,6 @@ module mw_gc_select
     for (int j = 0; j < Lanes; j++) begin
       lane_wear[j].any        = lane_member[j] && (scan_q.entry[j].state != SbBad);
       lane_wear[j].high       = scan_q.entry[j].erase_count;
-      lane_wear[j].low        = scan_q.entry[j].erase_count;
       lane_wear[j].cold       = lane_closed[j];
       lane_wear[j].cold_count = scan_q.entry[j].erase_count;
       lane_wear[j].cold_sb    = scan_q.base + SbWidth'(j);
@@ -299,7 +297,7 @@ module mw_gc_select
     end
   end
 
-  assign wear_nominate = wear_q.cold && (wear_q.high - wear_q.low > cfg_i.wl_threshold);
+  assign wear_nominate = wear_q.cold && (wear_q.high - wear_q.cold_count > cfg_i.wl_threshold);
 
   // Policy candidates: CLOSED with a gain of at least the minimum
   logic [Lanes-1:0] lane_gain;

@@ -1515,6 +1515,7 @@ module tb_gc;
     return policy;
   endfunction
 
+  // Highest erase count over the superblocks that are not BAD, lowest over the CLOSED ones
   function automatic bit wear_spread(int unsigned part);
     int unsigned high;
     int unsigned low;
@@ -1523,9 +1524,9 @@ module tb_gc;
     for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
       if ((sbt[sb].part != part) || (sbt[sb].state == SbBad)) continue;
       if (sbt[sb].erase_count > high) high = sbt[sb].erase_count;
-      if (sbt[sb].erase_count < low) low = sbt[sb].erase_count;
+      if ((sbt[sb].state == SbClosed) && (sbt[sb].erase_count < low)) low = sbt[sb].erase_count;
     end
-    return (high - low > cfg.wl_threshold);
+    return (low <= high) && (high - low > cfg.wl_threshold);
   endfunction
 
   bit predict = 1'b0;
@@ -2164,14 +2165,15 @@ module tb_gc;
 
     // Wear nomination right after an empty policy victim. Superblock 2 is nominated first,
     // the alternation then takes the empty superblock 7 as greedy's choice, and the next
-    // selection nominates superblock 8 whatever its gain. In round 1 superblock 7 is warmer
-    // than 8, so a selection that skips the alternation takes 8 second.
+    // selection nominates superblock 8 whatever its gain, because the warm superblock 10
+    // keeps the spread open. In round 1 superblock 7 is warmer than 8, so a selection that
+    // skips the alternation takes 8 second.
     for (int round = 0; round < 2; round++) begin
       longint unsigned start;
       $display("[%0t] round %0d: wear nomination after an empty policy victim", $time, round);
       directed_setup(GcGreedy, 0);
       for (int sb = PartFirst[0]; sb <= PartLast[0]; sb++) sbt[sb].erase_count = 4;
-      sbt[HostDest[0]].erase_count = 1;
+      sbt[10].erase_count = 6;
       sbt[2].erase_count = 1;
       sbt[7].erase_count = (round == 0) ? 3 : 4;
       sbt[8].erase_count = 3;
@@ -2190,6 +2192,29 @@ module tb_gc;
       if ((victim_log.size() != 3) || (victim_log[0] != 2) || (victim_log[1] != 7) ||
           (victim_log[2] != 8))
         fail($sformatf("round %0d took victims%s, expected 2, 7 then 8", round, log_text()));
+      directed_end();
+    end
+
+    // Idle partition whose coldest superblock is OPEN. Only the cold CLOSED superblock 4 may be
+    // nominated, after which the spread down to the CLOSED counts is within the threshold.
+    for (int round = 0; round < 2; round++) begin
+      gc_policy_e policy;
+      policy = (round == 0) ? GcGreedy : GcCostBenefit;
+      $display("[%0t] %s: wear spread of an idle partition with a cold OPEN superblock", $time,
+               policy.name());
+      directed_setup(policy, 0);
+      sbt[HostDest[0]].erase_count = 0;
+      sbt[GcDest[0]].erase_count = 1;
+      sbt[4].erase_count = 1;
+      cfg.wl_threshold = 16'd2;
+      predict = 1'b1;
+      state_ready = 1'b1;
+      settle(200000);
+      $display("[%0t] victims:%s", $time, log_text());
+      if ((victim_log.size() != 1) || (victim_log[0] != 4))
+        fail($sformatf("%s took victims%s, expected superblock 4 alone", policy.name(), log_text()));
+      expect_idle(0, 20000);
+      cfg.wl_threshold = 16'd256;
       directed_end();
     end
 
