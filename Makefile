@@ -141,11 +141,13 @@ mutants:
 model:
 	$(MAKE) -C model
 
-# Synthesis timed at the slow corner: make synth, or make synth UNIT=mw_blk
+# Synthesis timed at the slow corner: make synth, or make synth UNIT=mw_blk.
+# Fails on negative setup slack or a missing figure.
 synth:
 	syn/synth.sh synth $(UNIT)
 
-# Place and route of one unit, timed at both corners: make pnr UNIT=mw_upd
+# Place and route of one unit, timed at both corners: make pnr UNIT=mw_upd. Fails on negative
+# setup or hold slack at either corner, router DRC violations, an unrouted net or a missing figure.
 pnr:
 	@test -n "$(UNIT)" || (echo "set UNIT=<module>"; exit 1)
 	syn/synth.sh pnr $(UNIT)

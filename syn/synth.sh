@@ -66,6 +66,7 @@ case $step in
     echo "synth.sh: timing $unit at the slow corner"
     slow_timing || { tail -30 "$work/$unit.sta.log"; exit 1; }
     { echo "unit $unit"; cell_count; cat "$work/$unit.sta"; } | tee "$work/$unit.summary"
+    syn/verdict.sh synth "$work/$unit.summary"
     ;;
   pnr)
     for stage in synth floorplan place cts route finish; do
@@ -76,8 +77,13 @@ case $step in
     routed_timing || { tail -30 "$work/$unit.signoff.log"; exit 1; }
     { echo "unit $unit"
       cell_count
-      grep -h "Number of violations" "$logs/5_2_route.log" | tail -1
+      grep -h "Number of violations" "$logs/5_2_route.log" | tail -1 || true
+      echo "read_db $results/6_final.odb; puts \"routed [design_is_routed -verbose]\"" \
+        | openroad -no_init -no_splash -exit 2>&1 | grep "^routed" || true
       cat "$work/$unit.signoff"; } | tee "$work/$unit.pnr.summary"
+    # The gate-level reset check from X and the netlist top-level test are not built yet, so
+    # the verdict has no gate_reset figure and fails.
+    syn/verdict.sh pnr "$work/$unit.pnr.summary"
     ;;
   macros)
     echo "synth.sh: building the SRAM macro check"
