@@ -822,6 +822,7 @@ task automatic run_test(string name);
     "backpressure": test_backpressure();
     "reset_traffic": test_reset_traffic();
     "ecc": test_ecc();
+    "pad_rebuild": test_pad_rebuild();
     "prog_fail": test_prog_fail();
     "wear_level": test_wear_level();
     "bad_blocks": test_bad_blocks();
