@@ -7,9 +7,10 @@ module tb_top;
   import mw_tb_pkg::*;
   import mw_tb_host_pkg::*;
 
-  // 64 MHz
+  // 64 MHz, held low while clk_stopped is set
   logic clk = 1'b0;
-  always #7812 clk = ~clk;
+  bit   clk_stopped;
+  always #7812 if (!clk_stopped) clk = ~clk;
 
   tb_host_if hif (.clk(clk));
 

@@ -124,3 +124,199 @@ task automatic test_pad_rebuild();
   check_superblocks();
   fault_model_check();
 endtask
+
+// Ready and valid outputs of mw_top that are high, by name
+function automatic string reset_ports_high(bit readies, bit valids);
+  string high = "";
+  if (readies) begin
+    if (hif.axil_rsp.aw_ready) high = {high, " s_axil.aw_ready"};
+    if (hif.axil_rsp.w_ready) high = {high, " s_axil.w_ready"};
+    if (hif.axil_rsp.ar_ready) high = {high, " s_axil.ar_ready"};
+    if (m_axi_req.b_ready) high = {high, " m_axi.b_ready"};
+    if (m_axi_req.r_ready) high = {high, " m_axi.r_ready"};
+    if (m_axi_par_req.b_ready) high = {high, " m_axi_par.b_ready"};
+    if (m_axi_par_req.r_ready) high = {high, " m_axi_par.r_ready"};
+    if (|die_rsp_ready) high = {high, $sformatf(" die_rsp_ready=%b", die_rsp_ready)};
+    if (|die_runit_ready) high = {high, $sformatf(" die_runit_ready=%b", die_runit_ready)};
+  end
+  if (valids) begin
+    if (hif.axil_rsp.b_valid) high = {high, " s_axil.b_valid"};
+    if (hif.axil_rsp.r_valid) high = {high, " s_axil.r_valid"};
+    if (m_axi_req.aw_valid) high = {high, " m_axi.aw_valid"};
+    if (m_axi_req.w_valid) high = {high, " m_axi.w_valid"};
+    if (m_axi_req.ar_valid) high = {high, " m_axi.ar_valid"};
+    if (m_axi_par_req.aw_valid) high = {high, " m_axi_par.aw_valid"};
+    if (m_axi_par_req.w_valid) high = {high, " m_axi_par.w_valid"};
+    if (m_axi_par_req.ar_valid) high = {high, " m_axi_par.ar_valid"};
+    if (|die_req_valid) high = {high, $sformatf(" die_req_valid=%b", die_req_valid)};
+    if (|die_unit_valid) high = {high, $sformatf(" die_unit_valid=%b", die_unit_valid)};
+    if (hif.irq) high = {high, " irq_o"};
+  end
+  return high;
+endfunction
+
+// Ready outputs that are still low
+function automatic string reset_readies_low();
+  string low = "";
+  if (!hif.axil_rsp.aw_ready) low = {low, " s_axil.aw_ready"};
+  if (!hif.axil_rsp.w_ready) low = {low, " s_axil.w_ready"};
+  if (!hif.axil_rsp.ar_ready) low = {low, " s_axil.ar_ready"};
+  if (!m_axi_req.b_ready) low = {low, " m_axi.b_ready"};
+  if (!m_axi_req.r_ready) low = {low, " m_axi.r_ready"};
+  if (!m_axi_par_req.b_ready) low = {low, " m_axi_par.b_ready"};
+  if (!m_axi_par_req.r_ready) low = {low, " m_axi_par.r_ready"};
+  if (!(&die_rsp_ready)) low = {low, $sformatf(" die_rsp_ready=%b", die_rsp_ready)};
+  if (!(&die_runit_ready)) low = {low, $sformatf(" die_runit_ready=%b", die_runit_ready)};
+  return low;
+endfunction
+
+int unsigned reset_idle_errors;
+
+// Report each different set of high outputs once per phase
+function automatic void reset_idle_sample(string phase, bit readies, bit valids, ref string last);
+  string high = reset_ports_high(readies, valids);
+  if (high == "" || high == last) return;
+  last = high;
+  reset_idle_errors++;
+  tb_error($sformatf("%s, at %0t ps: high:%s", phase, $time, high));
+endfunction
+
+// Sample every output 16 times a clock period for span_ps while rst_ni is low
+task automatic reset_idle_watch(longint unsigned span_ps, string phase);
+  string last = "";
+  for (longint unsigned t = 0; t < span_ps; t += 500) begin
+    if (hif.rst_n) tb_error($sformatf("%s: rst_ni high during the watch", phase));
+    reset_idle_sample(phase, 1, 1, last);
+    #500;
+  end
+  reset_idle_sample(phase, 1, 1, last);
+endtask
+
+// Assert rst_ni between edges and check the outputs one picosecond later
+task automatic reset_assert_async(string phase);
+  string last = "";
+  hst.running = 0;
+  hif.rst_n = 1'b0;
+  hif.axil_req = '0;
+  regs.busy = 0;
+  #1;
+  reset_idle_sample({phase, ", 1 ps after assertion"}, 1, 1, last);
+endtask
+
+// Release at a falling edge and check that the readies rise at the next rising edge, not before
+task automatic reset_release_clocked(string phase);
+  string last = "";
+  string low;
+  @(negedge clk);
+  hif.rst_n = 1'b1;
+  for (int t = 0; t < 15; t++) begin
+    #500;
+    reset_idle_sample({phase, ", after release before the first edge"}, 1, 1, last);
+  end
+  @(posedge clk);
+  #1;
+  low = reset_readies_low();
+  if (low != "") tb_error($sformatf("%s: low one edge after release:%s", phase, low));
+  reset_idle_sample({phase, ", first cycle after release"}, 0, 1, last);
+  repeat (4) begin
+    @(negedge clk);
+    low = reset_readies_low();
+    if (low != "") tb_error($sformatf("%s: low in a quiet cycle after release:%s", phase, low));
+    reset_idle_sample({phase, ", quiet cycles after release"}, 0, 1, last);
+  end
+  tb_note($sformatf("%s: released, readies %s after the first edge", phase, low == "" ? "high" : "not all high"));
+endtask
+
+// Stop the clock low after a falling edge
+task automatic clock_stop();
+  @(negedge clk);
+  clk_stopped = 1'b1;
+endtask
+
+// Restart it; the next toggle is a rising edge
+task automatic clock_start();
+  clk_stopped = 1'b0;
+endtask
+
+task automatic reset_traffic_burst(int min_cycles);
+  fork
+    begin
+      fork
+        random_traffic(400, 1024, 8, 50, 40, 10);
+      join_none
+      wait_cycles(min_cycles + int'($urandom % min_cycles));
+      disable fork;
+    end
+  join
+  tb_note($sformatf("reset with %0d commands in flight", hst.in_flight));
+endtask
+
+// Ready and valid outputs while rst_ni is low: from power-up, asserted between
+// edges in traffic with the clock running and with the clock stopped, and the
+// readies rising exactly one edge after release
+task automatic test_reset_port_idle();
+  tb_cfg_t c = small_cfg();
+  logic [31:0] value;
+  reset_idle_errors = 0;
+
+  // Power-up with reset low before the first edge
+  tb_note("power-up: rst_ni low from time 0");
+  hif.rst_n = 1'b1;
+  #1;
+  hif.rst_n = 1'b0;
+  #1;
+  reset_idle_watch(64'd15624 * (20 + $urandom % 20), "power-up");
+  reset_release_clocked("power-up");
+
+  // Reset between edges in traffic, clock running
+  bring_up(c);
+  reset_traffic_burst(10_000);
+  @(posedge clk);
+  #(1 + $urandom % 15_000);
+  reset_assert_async("traffic, clock running");
+  reset_idle_watch(64'd15624 * (10 + $urandom % 30), "traffic, clock running");
+  reset_release_clocked("traffic, clock running");
+
+  // Clock stopped, reset asserted, clock restarted with reset held
+  bring_up(c);
+  reset_traffic_burst(10_000);
+  clock_stop();
+  #(1 + $urandom % 20_000);
+  reset_assert_async("traffic, clock stopped");
+  reset_idle_watch(64'd15624 * 40, "traffic, clock stopped");
+  clock_start();
+  reset_idle_watch(64'd15624 * (5 + $urandom % 10), "clock restarted in reset");
+  reset_release_clocked("clock restarted in reset");
+
+  // Clock stopped through assertion and release, readies wait for the first edge
+  bring_up(c);
+  reset_traffic_burst(10_000);
+  clock_stop();
+  #(1 + $urandom % 20_000);
+  reset_assert_async("traffic, clock stopped to release");
+  reset_idle_watch(64'd15624 * 20, "traffic, clock stopped to release");
+  hif.rst_n = 1'b1;
+  begin
+    string last = "";
+    for (int t = 0; t < 20 * 32; t++) begin
+      #500;
+      reset_idle_sample("released with the clock stopped", 1, 1, last);
+    end
+  end
+  clock_start();
+  @(posedge clk);
+  #1;
+  begin
+    string low = reset_readies_low();
+    if (low != "") tb_error($sformatf("clock restarted after release: low one edge later:%s", low));
+  end
+
+  // The block still formats and serves commands
+  bring_up(c);
+  hst.write(0, 0, 16);
+  hst.drain();
+  hst.read(0, 0, 16, StSuccess);
+  hst.drain();
+  regs.rd(RegStatus, value);
+  tb_note($sformatf("STATUS=%h after the last bring-up, %0d reset samples with outputs high", value, reset_idle_errors));
+endtask
