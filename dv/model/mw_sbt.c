@@ -194,17 +194,19 @@ static int in_part(int p, int sb) {
   return parts[p].enabled && sb >= parts[p].first && sb <= parts[p].last && sbt[sb].part == p;
 }
 
+// The spread runs from the lowest count of a CLOSED superblock, the one a
+// nomination would take, to the highest of any superblock that is not BAD. A
+// FREE or OPEN superblock with a lower count must not hold the spread open,
+// or an idle partition would nominate for ever.
 static int wear_nominee(int p) {
-  int lo = -1, hi = -1, pick = -1;
+  int hi = -1, pick = -1;
   for (int sb = parts[p].first; sb <= parts[p].last; sb++) {
     if (sbt[sb].state == ST_BAD) continue;
-    if (lo < 0 || sbt[sb].erase_count < lo) lo = sbt[sb].erase_count;
     if (sbt[sb].erase_count > hi) hi = sbt[sb].erase_count;
-  }
-  if (lo < 0 || hi - lo <= wl_threshold) return -1;
-  for (int sb = parts[p].first; sb <= parts[p].last; sb++)
     if (in_part(p, sb) && sbt[sb].state == ST_CLOSED && (pick < 0 || sbt[sb].erase_count < sbt[pick].erase_count))
       pick = sb;
+  }
+  if (pick < 0 || hi - sbt[pick].erase_count <= wl_threshold) return -1;
   return pick;
 }
 

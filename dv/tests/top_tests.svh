@@ -832,6 +832,7 @@ task automatic run_test(string name);
     "throughput_r11": test_throughput_r11();
     "trim_r3_records": test_trim_r3_records();
     "update_rate": test_update_rate();
+    "wear_idle_stop": test_wear_idle_stop();
     default: begin
       bit found = 0;
       run_gc_test(name, found);
