@@ -268,6 +268,7 @@ module tb_top;
     `include "recovery2_tests.svh"
     `include "mount_full_tests.svh"
     `include "edge_tests.svh"
+    `include "space_tests.svh"
     `include "top_tests.svh"
   endclass
 
