@@ -266,6 +266,7 @@ module tb_top;
     `include "cut_tests.svh"
     `include "recovery2_tests.svh"
     `include "mount_full_tests.svh"
+    `include "metalog_tests.svh"
     `include "top_tests.svh"
   endclass
 

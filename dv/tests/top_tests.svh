@@ -841,6 +841,7 @@ task automatic run_test(string name);
       if (!found) run_cut_test(name, found);
       if (!found) run_recovery2_test(name, found);
       if (!found) run_mount_full_test(name, found);
+      if (!found) run_metalog_test(name, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase

@@ -1,0 +1,157 @@
+// Metadata log room after cuts
+
+localparam int unsigned MetalogDrainLimit = 400_000;
+localparam int unsigned MetalogRoundWait = 1_500_000;
+
+// Six metadata superblocks of two single-die channels with four TLC pages,
+// which the format check accepts, and two partitions of eight superblocks
+function automatic tb_cfg_t metalog_cfg();
+  tb_cfg_t c = small_cfg();
+  c.dies = 1;
+  c.pages = 4;
+  c.blocks = 22;
+  c.meta_first = 0;
+  c.meta_last = 5;
+  c.part_first = '{6, 14};
+  c.part_last = '{13, 21};
+  c.part_seq = '{0, 1};
+  c.part_op = '{0, 0};
+  c.gc_start = 2;
+  c.gc_reserve = 1;
+  c.pad_timeout = 256;
+  c.ckpt_rate = 8;
+  return c;
+endfunction
+
+// Short mixed commands of partition 0 until the task is disabled
+task automatic metalog_traffic(int unsigned window);
+  forever random_traffic(20, int'(window), 4, 45, 25, 15, 15);
+endtask
+
+// Traffic until the stream has at most one erased superblock beside the two
+// the log holds back, then on for a seeded while, and cut
+task automatic metalog_cut_near_gate(int unsigned window, string label);
+  longint unsigned start = cycle;
+  int unsigned more = $urandom % 6_000;
+  fork
+    begin
+      fork
+        metalog_traffic(window);
+      join_none
+      while (meta_free_count() > 3 && cycle - start < LastFreeWait) @(negedge clk);
+      tb_note($sformatf("%s: %0d erased metadata superblocks, stream in superblock %0d, cut in %0d cycles", label,
+                        meta_free_count(), track_meta_block, more));
+      wait_cycles(int'(more));
+      disable fork;
+    end
+  join
+  power_cut(-1, label);
+endtask
+
+// Mount, read the window back and run traffic that must all complete
+task automatic metalog_mount_traffic(int unsigned window, string label, output bit ok);
+  logic [31:0] head;
+  logic [31:0] durable;
+  cut_mount(ok);
+  if (!ok) return;
+  read_back_all = 1;
+  read_back(window, label);
+  check_replay_prefix(label);
+  restore_models(label);
+  read_back_all = 0;
+  $display("MEASURE metalog_cut_room: %s mount took %0d cycles", label, mount_cycles);
+
+  // Run traffic through a whole round after the mount
+  for (int i = 0; i < 12; i++) begin
+    random_traffic(24, int'(window), 4, 45, 25, 15, 15);
+    hst.flush();
+  end
+  hst.drain(MetalogDrainLimit);
+  regs.rd(RegJrnlHead, head);
+  regs.rd(RegJrnlDurable, durable);
+  tb_note($sformatf("%s: traffic done, %0d in flight, JRNL_HEAD %0d JRNL_DURABLE %0d, %0d erased metadata superblocks",
+                    label, hst.in_flight, head, durable, meta_free_count()));
+  if (hst.in_flight != 0) begin
+    tb_error($sformatf("%s: %0d commands never completed, the metadata stream stopped in superblock %0d", label,
+                       hst.in_flight, track_meta_block));
+    ok = 0;
+    return;
+  end
+  read_back(window, {label, ", after traffic"}, 1);
+endtask
+
+// Two cuts with the metadata log near its gate. Every command after each
+// mount must complete, so the log must keep room for the round that lets it
+// reclaim, or the format must refuse the range.
+task automatic test_metalog_cut_room();
+  int unsigned window;
+  int unsigned round_size;
+  longint unsigned start;
+  bit ok;
+  tb_cfg_t c = metalog_cfg();
+  int unsigned needed = meta_sbs_needed(fit_space_bound(c));
+  int unsigned range = meta_range_min(needed);
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  track_start();
+  tb_note($sformatf("metadata range of %0d superblocks, the format rule asks for %0d", c.meta_last - c.meta_first + 1,
+                    range));
+
+  // Check the refusal when the format rule asks for more
+  if (range > c.meta_last - c.meta_first + 1) begin
+    logic [31:0] status;
+    logic [1:0] resp;
+    cfg = fit_space_bound(c);
+    reset_dut();
+    poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
+    write_config(cfg);
+    regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
+    regs.rd(RegStatus, status);
+    if (resp != 2'b10 || !status[StatusConfigError] || status[StatusEnabled])
+      tb_error($sformatf("format of a range below the rule: resp %0d, STATUS=%h", resp, status));
+    else tb_note("format refused the range");
+    return;
+  end
+
+  bring_up(c);
+  cut_monitor_start();
+  hst.max_in_flight = 24;
+  window = hst.part_capacity[0] / 3;
+  fill_window(window);
+  round_size = round_items(cfg);
+
+  // Run traffic until a whole round is on flash, then on for a seeded while
+  start = cycle;
+  fork
+    begin
+      fork
+        metalog_traffic(window);
+      join_none
+      while (ckpt_on_flash.size() < round_size && cycle - start < MetalogRoundWait) @(negedge clk);
+      wait_cycles(int'($urandom % 20_000));
+      disable fork;
+    end
+  join
+  tb_note($sformatf("%0d of %0d checkpoint items on flash", ckpt_on_flash.size(), round_size));
+  if (ckpt_on_flash.size() < round_size) begin
+    tb_error("the first checkpoint round never finished");
+    return;
+  end
+
+  // Cut twice near the gate of the log
+  metalog_cut_near_gate(window, "first cut");
+  metalog_mount_traffic(window, "first mount", ok);
+  if (!ok) return;
+  metalog_cut_near_gate(window, "second cut");
+  metalog_mount_traffic(window, "second mount", ok);
+  if (!ok) return;
+  $display("MEASURE metalog_cut_room: two cuts, every command completed and the window read back");
+endtask
+
+task automatic run_metalog_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "metalog_cut_room": test_metalog_cut_room();
+    default: found = 0;
+  endcase
+endtask
