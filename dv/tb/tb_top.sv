@@ -269,6 +269,7 @@ module tb_top;
     `include "mount_full_tests.svh"
     `include "edge_tests.svh"
     `include "space_tests.svh"
+    `include "metalog_tests.svh"
     `include "top_tests.svh"
   endclass
 
