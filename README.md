@@ -48,7 +48,7 @@ into each die operation.
 | GC: greedy and cost-benefit victims, RETIRING first, relocation by CAS, LOST commits, erase gate, erase-failure retirement, pacing with a limit proportional to the victim's capacity | built |
 | GC space rules: a minimum gain per policy victim (greedy falls back past a short bucket head), room for the copies above the last free superblock, no GC-stream padding while copies are on their way, NO_SPACE when GC has no victim, SET_ASIDE for victims that cannot reach zero | built; the free-space-wait target is missed (known issues) |
 | Space bound: ENABLE refused when OP_PCT cannot hold the open superblocks, GC_START free superblocks and the minimum gain, later losses in PART_SPACE and the SPACE_LOW interrupt | built |
-| Static wear leveling through GC's victim selection when the erase-count spread passes WL_THRESHOLD, nominations alternating with policy victims and paced outside the debt | built |
+| Static wear leveling through GC's victim selection when the erase-count spread from the coldest CLOSED superblock passes WL_THRESHOLD, nominations alternating with policy victims and paced outside the debt | built |
 | Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
@@ -168,13 +168,14 @@ known and new failures.
 `make regress` starts its shortest tests first (`ORDER=shortest` of
 `scripts/run_top_tests.sh`), so that a run stopped early has finished as many tests as it could.
 
-The last `make regress` ran on a copy of an earlier tree (commit 4d72109, 2026-12-21), with two
-jobs at low priority beside the development work, and was stopped after 2 h 51 min to free the
-machine for the check run. Shortest first, 19 of its 157 tests had finished, and all passed:
-cut_sweep_6, 9, 11 to 13, 15 to 17, 19 to 23 and 25 to 30. The other 138 did not run on this
-release. Outside `make regress`, cut_full_2 to 5 (passed), cut_sweep_99 (passed, after an
-earlier run had failed on the model's victim order) and many_mounts (Known issues) were run
-alone on later trees.
+The last `make regress` ran on a copy of commit 7abe72c (2026-12-22), with two jobs at low
+priority beside the development work, and was stopped after 3 h 10 min. Shortest first,
+154 of its 159 tests had finished: 142 passed and 12 failed. Five of the failures were already
+listed (pacing_r8_wait, streams_r4_wait, wear_level_random, meta_fail_queued and
+meta_prog_fail_cut), and seven were new (cut_sweep_44, 50, 66, 92 and 94, cut_meta_erase_7 and
+cut_trim_3, Known issues). gc_copy_rate_32, gc_random_long, many_mounts, pacing_r8_wait_long and
+wear_level_long did not finish. The tests and RTL changed after that commit (the wear spread of
+mw_gc_select and the new tests) were not run in `make regress`.
 
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
@@ -292,6 +293,7 @@ Other figures:
 | write throughput at 32 dies, 4 KiB writes | 88,907 units/s (88,929 before the free tag bitmap, 88,417 with the overlap scan in the context RAM) | `make test` (throughput_r11) |
 | reconstruction of two uncorrectable plane pages | 8 units rebuilt with the right data, 56 member reads | `make test` (recon_read) |
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
+| wear leveling on an idle partition after a cold fill and hot overwrites, WL_THRESHOLD 1 | 0 superblock erases in the 200,171 idle cycles after the host stopped, against a bound of 16 from the Space bound section (on commit 7abe72c, before the wear spread change, 16 erases in 206,171 idle cycles against a bound of 15) | `make test` (wear_idle_stop) |
 | GC of an idle partition after the writes stop | 2 victims against the bound of 25 (I0 634, MIN_GAIN 32), then no further program | `make test` (gc_idle_quiet) |
 | erases queued at the power-fail warning | 2 of 4 erases of a victim queued, 0 erase headers offered after the warning | `make test` (pf_erase_queued) |
 | programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued) |
@@ -393,13 +395,14 @@ at the R beat and read at the R beat and the W beat, so it would need two RAMs. 
 beat queue holds eight 256-bit beats, which would fill eight macros. The replay's close compares
 every entry of its open-superblock list each cycle.
 
-The whole mw_top was synthesized eight times: twice on the host path before GC, recovery and
+The whole mw_top was synthesized nine times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
 checkpoint, the power-fail flush and the reconstruction of closed rows, once with mount and
 the failure policy added, once after mw_die's restructure and the first timing fixes of
-mw_jrnl, mw_alloc and mw_mapc, once with the GC space rules, and once after the area work of
-mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. The mount and replay queues in RAMs and
-the later mw_die rows of the table above were not synthesized at the top:
+mw_jrnl, mw_alloc and mw_mapc, once with the GC space rules, once after the area work of
+mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl, and once on commit 7abe72c, which holds
+the mount and replay queues in RAMs and the later mw_die rows of the table above. The wear
+spread change of mw_gc_select came after that run:
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
@@ -411,6 +414,7 @@ the later mw_die rows of the table above were not synthesized at the top:
 | after mw_die's restructure and the first mw_jrnl, mw_alloc and mw_mapc fixes, flat | 1,209,723 | 83 | 32.41 mm² | -16.30 ns, 9,068 failing endpoints: mw_mapc's write-back pointer to `m_axi_req_o` (-16.30 ns), and register to register the journal replay's join queue to its write pointer output (-14.79 ns, 57 levels) | `make synth` |
 | the tree before the last area work of the units, flat | 1,295,765, of which 717,190 buffers | 83 | 32.94 mm² | -8.01 ns (-25.36 ns before the flow's buffering of high-fanout nets), 23,335 failing endpoints, worst register to register from the allocator's requeue queue count to the program slots' busy flags (22 levels), a queue this release removed; hold -0.71 ns before placement | `make synth` |
 | after the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl (commit a8032a3), flat | 1,117,015 | 90 | 30.65 mm² | -27.25 ns (-32.79 ns before the flow's buffering), 12,405 failing endpoints. The worst path runs from mw_gc's pacing debt compare (`u_gc.u_pace.debt_q`) through the allocator's intake to the program slots' requeue flags (`u_alloc.u_slots.st_requeue_q`), 36 levels, and 31.2 ns of its 42.7 ns arrival are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. Hold -0.71 ns before placement at an SRAM macro | `make synth` |
+| the tree of commit 7abe72c (mount and replay queues in RAMs, mw_die's shared read completions, the GC read port slice taken out), flat | 1,007,084 | 111 | 30.07 mm² | -15.63 ns (-25.23 ns before the flow's buffering), 12,316 failing endpoints, total negative slack -100,263 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) to the metadata stream's superblock output (`u_alloc.u_stream.cur_sb_o`), 68 levels with 43 buffers. Hold -0.71 ns before placement | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
@@ -420,12 +424,13 @@ mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice w
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
+- The gate-level checks of `make pnr`: no step simulates the synthesized netlist from X in Icarus to see every control output known after reset, and no top-level test runs on the netlist. `make pnr` and `make synth` fail on negative setup or hold slack at either corner, a non-zero final router DRC count, an unrouted net and any missing figure (`syn/verdict.sh`), so `make pnr` fails on every unit until the gate-level check exists. The routed-net and pnr verdicts were checked on made-up summaries only, and the synth verdict on `make synth UNIT=mw_wear` (+3.90 ns, passed).
 - The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (8 GiB at full geometry with eight metadata superblocks). The block has no register for the size of the scratch region, so nothing checks that it holds them.
 
 Targets missed or not shown:
 
-- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit a8032a3) read 1,117,015 cells and 90 macros (30.65 mm²), against 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
-- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit a8032a3) reads -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. Neither change has been timed flat yet. The flat `make synth` of commit 4d72109, the tree before them, and that of commit 3d84017, which holds both, had not finished when this tree was written, so no flat figure exists for either tree. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
+- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit 7abe72c) read 1,007,084 cells and 111 macros (30.07 mm²), against 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit 7abe72c) reads -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before it (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
 - Unit synthesis of this tree: mw_alloc (the intake's GC bypass) and mw_die (the metadata failure entry) changed after their last `make synth UNIT=...` runs, and mw_gc was last synthesized with the GC read port slice that this release took out again, so their rows under Synthesis describe earlier trees.
 - CI time (20 minutes on 8 cores): the last check run took 20 min 27 s on 8 idle cores (1,168 s in the run before it), so the aim is missed by about half a minute. On 2 cores it would take about 81 minutes.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
@@ -435,9 +440,18 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Failure handling: meta_fail_queued and meta_prog_fail_cut (`make regress`). meta_fail_queued passed on its own branch, but on the merged tree the model finds a GC policy victim that frees 31 units against MIN_GAIN 32, and a victim that differs from its prediction, and meta_prog_fail_cut fails the same way after its metadata program failure (30 units). Whether the block or the model is wrong was not traced.
+- Reconstruction and reset: pad_rebuild (a unit rebuilt from a closed row whose die program was filled with pad units comes back XORed with the pad unit at its position, because parity leaves pad units out while the rebuild merges them) and reset_port_idle (`m_axi_par_req_o.b_ready` and `r_ready` are high while `rst_ni` is low, and a release of reset with the clock stopped fires the `a_jrec_handshake` assertion of mw_jrnl at the first edge).
+- Metadata log: metalog_cut_room. After a cut while the metadata stream sits next to its held-back superblocks, the mount leaves the stream only its restart superblock for the round that lets the log reclaim, and that round, in die programs padded after PAD_TIMEOUT, does not fit. Seed 7103 stops with 24 commands in flight after the first mount. The FORMAT check of the metadata range does not cover this state, and at the full geometry (a round of about 1.03 M items against 499,712 units in a metadata superblock) no range can.
 - Recovery: many_mounts (`make regress`) went through its 130 mounts with every unit read back right but failed on counts compared while GC still relocated after a mount. The read-back has been fixed since, and no run of the fixed read-back reached the end.
 
 Weaknesses found by review, probes or runs:
+
+- ENABLE accepts GC_START 0 and 1, but GC then never copies, because it runs only at a free count at or below GC_START while the GC stream opens a superblock only at two or more, so writes within the capacity end NO_SPACE. A refusal of GC_START below 2 was built with a unit case but not merged, because many test configurations still use GC_START 0 or 1 and were not moved.
+- A WRITE within the capacity can end NO_SPACE on an array without failures (2 of about 40 random runs at the small geometry). The space bound counts three OPEN superblocks per partition, but a stream opens its next superblock at its current one's last row and a full superblock stays OPEN until its updates are appended, so a partition can hold more. Host units also end NO_SPACE at F <= max(GC_RESERVE, 2) without a victim, where the Streams section says F <= GC_RESERVE.
+- After a failed host program and a failed GC program, a partition can stop at one free superblock with no stream allowed to open, and host writes then wait for ever instead of ending NO_SPACE. No test in the suite reproduces it yet.
+- A cut after a FLUSH but before the first whole checkpoint round since the format ends the mount with MOUNT_ERROR, as the Checkpoint and Mount sections specify, so the flushed writes of that window are lost, which the requirements do not allow. A format writes no checkpoint of its own.
+- GC takes the raw `pwr_fail_i` level, not the latched power-fail state, so it can choose new victims when the pin falls again before the reset.
+- `make regress` on commit 7abe72c found further seeds failing: cut_sweep_44, 50, 66, 92 and 94 and cut_meta_erase_7 on GC victims that differ from the model's prediction (the family of meta_fail_queued, not traced), and cut_trim_3, which stopped with 126 commands in flight and no port transfer for 17,996 cycles (not traced).
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - A reserve held at all times was built and tested on a branch that did not go into this release: FORMAT refusing ranges without room for it (five metadata superblocks at the small test geometry), the mount holding READY until it exists, and an assertion. There a power fail as the stream wrote its last superblock before the reserve sent its journal units into the reserve in 469 cycles and every unit read back, but the mounted valid counts of two superblocks disagreed with the map, which was not traced. A test on that branch that made metadata superblock 61 unusable also found that a mount makes no transfer for 17,548 cycles when an unusable metadata superblock lies between the restart superblock and the oldest one in use, because the mount's restart rule takes them as adjacent. This release has the same restart rule, so the case applies to it too. That was found by reading, not by a run of this tree, and is not fixed.
