@@ -23,45 +23,93 @@ module mw_par_axi
 
   `include "mw_assert.svh"
 
-  logic ar_hold_q;
-  logic ar_owner_q;
-  logic ar_rebuild;
-  logic r_rebuild;
-  logic b_rebuild;
+  localparam int unsigned RDepth = 2;
+  localparam int unsigned RCountWidth = $clog2(RDepth + 1);
+
+  logic                     ar_hold_q;
+  logic                     ar_owner_q;
+  logic                     ar_rebuild;
+  logic                     r_rebuild;
+  logic                     b_rebuild;
+  logic                     r_ready_q;
+  logic                     b_ready_q;
+  logic                     r_push;
+  logic                     r_pop;
+  logic                     r_empty;
+  logic                     r_full;
+  logic   [RCountWidth-1:0] r_count;
+  logic   [RCountWidth-1:0] r_count_next;
+  par_r_t                   r_head;
 
   // Hold the read-address owner until its burst is accepted
   assign ar_rebuild = ar_hold_q ? ar_owner_q : rebuild_req_i.ar_valid;
-  assign r_rebuild  = (axi_rsp_i.r.id == RebuildReadId);
-  assign b_rebuild  = (axi_rsp_i.b.id == RebuildWriteId);
+  assign b_rebuild = (axi_rsp_i.b.id == RebuildWriteId);
+
+  // Buffer read data in a two-beat slice
+  // The slice lets the port's r_ready come from a flop, which keeps it low in
+  // reset and off the path from the returned ID.
+  assign r_push = axi_rsp_i.r_valid && r_ready_q;
+  assign r_rebuild = (r_head.id == RebuildReadId);
+  assign r_pop = !r_empty && (r_rebuild ? rebuild_req_i.r_ready : acc_req_i.r_ready);
+  assign r_count_next = r_count + RCountWidth'(r_push) - RCountWidth'(r_pop);
+
+  mw_fifo #(
+      .T    (par_r_t),
+      .Depth(RDepth)
+  ) u_r (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (r_push),
+      .data_i (axi_rsp_i.r),
+      .pop_i  (r_pop),
+      .data_o (r_head),
+      .empty_o(r_empty),
+      .full_o (r_full),
+      .count_o(r_count)
+  );
+
+  // Raise the response readies one edge after reset
+  // Both writers always take their write responses.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_ready_q <= 1'b0;
+      b_ready_q <= 1'b0;
+    end else begin
+      r_ready_q <= (r_count_next != RCountWidth'(RDepth));
+      b_ready_q <= 1'b1;
+    end
+  end
 
   // Route reads by ID, and writes to the holder of the write channels
   always_comb begin
     axi_req_o          = acc_req_i;
     axi_req_o.ar       = ar_rebuild ? rebuild_req_i.ar : acc_req_i.ar;
     axi_req_o.ar_valid = ar_rebuild ? rebuild_req_i.ar_valid : acc_req_i.ar_valid;
-    axi_req_o.r_ready  = r_rebuild ? rebuild_req_i.r_ready : acc_req_i.r_ready;
+    axi_req_o.r_ready  = r_ready_q;
+    axi_req_o.b_ready  = b_ready_q;
     if (rebuild_write_i) begin
       axi_req_o.aw       = rebuild_req_i.aw;
       axi_req_o.aw_valid = rebuild_req_i.aw_valid;
       axi_req_o.w        = rebuild_req_i.w;
       axi_req_o.w_valid  = rebuild_req_i.w_valid;
-      axi_req_o.b_ready  = rebuild_req_i.b_ready;
     end
   end
 
   always_comb begin
     acc_rsp_o              = axi_rsp_i;
     acc_rsp_o.ar_ready     = axi_rsp_i.ar_ready && !ar_rebuild;
-    acc_rsp_o.r_valid      = axi_rsp_i.r_valid && !r_rebuild;
+    acc_rsp_o.r            = r_head;
+    acc_rsp_o.r_valid      = !r_empty && !r_rebuild;
     acc_rsp_o.aw_ready     = axi_rsp_i.aw_ready && !rebuild_write_i;
     acc_rsp_o.w_ready      = axi_rsp_i.w_ready && !rebuild_write_i;
-    acc_rsp_o.b_valid      = axi_rsp_i.b_valid && !b_rebuild;
+    acc_rsp_o.b_valid      = axi_rsp_i.b_valid && b_ready_q && !b_rebuild;
     rebuild_rsp_o          = axi_rsp_i;
     rebuild_rsp_o.ar_ready = axi_rsp_i.ar_ready && ar_rebuild;
-    rebuild_rsp_o.r_valid  = axi_rsp_i.r_valid && r_rebuild;
+    rebuild_rsp_o.r        = r_head;
+    rebuild_rsp_o.r_valid  = !r_empty && r_rebuild;
     rebuild_rsp_o.aw_ready = axi_rsp_i.aw_ready && rebuild_write_i;
     rebuild_rsp_o.w_ready  = axi_rsp_i.w_ready && rebuild_write_i;
-    rebuild_rsp_o.b_valid  = axi_rsp_i.b_valid && b_rebuild;
+    rebuild_rsp_o.b_valid  = axi_rsp_i.b_valid && b_ready_q && b_rebuild;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,6 +123,9 @@ module mw_par_axi
   end
 
   `MW_ASSERT_HANDSHAKE(a_axi_ar_hs, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
+  `MW_ASSERT(a_b_taken, acc_req_i.b_ready && rebuild_req_i.b_ready)
+  `MW_ASSERT(a_r_room, r_push |-> !r_full || r_pop)
   `MW_COVER(c_ar_both, acc_req_i.ar_valid && rebuild_req_i.ar_valid)
+  `MW_COVER(c_r_slice_full, r_count == RCountWidth'(RDepth))
 
 endmodule
