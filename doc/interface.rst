@@ -1860,7 +1860,8 @@ A unit that stays uncorrectable after the read at level RETRY_MAX is rebuilt
 from the rest of its row. The row is the page of the unit's superblock on every
 good member, and the rebuilt data is the XOR of the units at the same unit
 position on every other good member, parity member included. The OOB is rebuilt
-the same way. Host READs (and GC source reads) do not see the failed read. The
+the same way. Parity covers the data units of a row, so a pad unit (OOB kind
+PAD) counts as zeros in a rebuild, data and OOB. Host READs (and GC source reads) do not see the failed read. The
 parity unit reads the other members, rebuilds the unit, writes it to the DRAM
 address of the original read and then completes the read.
 
@@ -1892,7 +1893,8 @@ A rebuild goes through these steps.
    flight.
 4. Each member that lands is read over ``m_axi_par`` (ID 2, one 128-beat burst)
    and XORed into the buffer inside the block, and its reconstruction
-   buffer is then free for the next member.
+   buffer is then free for the next member. A pad unit is not read, and its
+   buffer is free as soon as it lands.
 5. When every member has been merged, the buffer is written over ``m_axi_par``
    (ID 3) to the original DMA address, in one burst or in two when the address
    is not 4 KiB aligned.
@@ -1915,7 +1917,7 @@ and HOST otherwise.
    * - Units read by die READs into the reconstruction buffers, one per member
      - good members − 1, or merged members − 1 from an accumulator
    * - ``m_axi_par`` read bursts of 128 beats (ID 2)
-     - the same as units read
+     - the same as units read, less the pad units among them
    * - ``m_axi_par`` write bursts (ID 3)
      - 1, or 2 for an address that is not 4 KiB aligned. None for a rebuild
        that fails.
@@ -2267,8 +2269,8 @@ little-endian image.
      - Data units: map index. Journal units: sequence of the first record.
        Checkpoint units: the item's journal sequence J.
 
-A parity unit's OOB is the XOR of the OOBs of its data units at the same unit
-position, with kind forced to PARITY. A relocated unit keeps its original map
+A parity unit's OOB is the XOR of the OOBs of the row's data units at the same
+unit position, with kind forced to PARITY. A relocated unit keeps its original map
 index and gets kind GC.
 
 Metadata units are written by the metadata stream into the metadata superblock

@@ -263,6 +263,8 @@ module mw_par_recon
 
   logic      [StageWidth-1:0] done_slot;
   logic                       member_bad;
+  logic                       member_pad;
+  logic                       member_merge;
   oob_kind_e                  member_kind;
 
   assign done_slot = member_done_i.tag[StageWidth-1:0];
@@ -271,6 +273,11 @@ module mw_par_recon
   // Reject a failed member, an unwritten page and a parity page in the wrong place
   assign member_bad = member_done_i.err || (member_kind == OobBlank) ||
                       (slot_parity_q[done_slot] != (member_kind == OobParity));
+
+  // Count a pad unit as zeros, because parity leaves pad units out. Its slot is
+  // freed at once and neither its data nor its OOB is merged.
+  assign member_pad = !member_done_i.err && (member_kind == OobPad);
+  assign member_merge = member_done_valid_i && !member_pad;
 
   // ---------------------------------------------------------------------------
   // Merge of staged units into the buffer
@@ -473,20 +480,21 @@ module mw_par_recon
           slot_parity_q[s] <= !open_q && (scan_q == parity_member_q);
         end else if (unit_merged && (beat_mem_q[beat_rd_q] == StageWidth'(s))) begin
           slot_busy_q[s] <= 1'b0;
+        end else if (member_done_valid_i && member_pad && (done_slot == StageWidth'(s))) begin
+          slot_busy_q[s] <= 1'b0;
         end
       end
 
       // Queue completed members for the merge
-      if (member_done_valid_i) begin
+      if (member_done_valid_i && member_bad) begin
+        row_error_q <= 1'b1;
+      end
+      if (member_merge) begin
         merge_mem_q[merge_wr_q] <= done_slot;
         merge_wr_q              <= merge_wr_q + 1'b1;
         oob_sum_q               <= oob_sum_q ^ member_done_i.oob;
-        if (member_bad) begin
-          row_error_q <= 1'b1;
-        end
       end
-      merge_count_q <= merge_count_q + (StageWidth + 1)'(member_done_valid_i) -
-                       (StageWidth + 1)'(ar_fire);
+      merge_count_q <= merge_count_q + (StageWidth + 1)'(member_merge) - (StageWidth + 1)'(ar_fire);
       if (ar_fire) begin
         merge_rd_q            <= merge_rd_q + 1'b1;
         beat_mem_q[beat_wr_q] <= merge_mem_q[merge_rd_q];
@@ -642,13 +650,13 @@ module mw_par_recon
   `MW_ASSERT(a_b_expected, axi_rsp_i.b_valid |-> (state_q == RecoWrite))
   `MW_ASSERT(a_write_granted, (axi_req_o.aw_valid || axi_req_o.w_valid) |-> write_grant_i)
   `MW_ASSERT(a_out_aligned, (state_q == RecoWrite) |-> (active_q.addr[BeatShift-1:0] == '0))
-  `MW_ASSERT(a_merge_room,
-             !(member_done_valid_i && (merge_count_q == (StageWidth + 1)'(StageSlots))))
+  `MW_ASSERT(a_merge_room, !(member_merge && (merge_count_q == (StageWidth + 1)'(StageSlots))))
   `MW_ASSERT(a_snap_expected, (snap_done_i || snap_beat_valid_i) |-> (state_q == RecoSnap))
   `MW_ASSERT(a_snap_alone, snap_beat_valid_i |-> !r_fire && (slot_busy_q == '0))
   `MW_COVER(c_open_rebuilt, (state_q == RecoDone) && open_q && !row_error_q && !plan_error_q)
   `MW_COVER(c_open_error, (state_q == RecoDone) && open_q && (row_error_q || plan_error_q))
   `MW_COVER(c_row_error, (state_q == RecoDone) && row_error_q)
+  `MW_COVER(c_pad_member, member_done_valid_i && member_pad && !member_bad)
   `MW_COVER(c_rebuilt, (state_q == RecoDone) && !row_error_q && !plan_error_q)
   `MW_COVER(c_queue_full, queue_count_q == (QueuePtrWidth + 1)'(QueueDepth))
   `MW_ASSERT_KNOWN(a_done_known, done_valid_o)

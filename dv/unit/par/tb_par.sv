@@ -7,7 +7,7 @@ module tb_par;
   localparam int unsigned Rounds = 90;
   localparam int unsigned ResetRound = 40;
   localparam int unsigned RebuildCount = 60;
-  localparam int unsigned OpenCount = 48;
+  localparam int unsigned OpenCount = 56;
   localparam logic [AddrWidth-1:0] ScratchBase = 40'h10_0000_0000;
 
   logic clk;
@@ -215,6 +215,26 @@ module tb_par;
     axi_rsp.b.resp = AxiRespOkay;
   end
 
+  // Check that the master takes nothing in reset and is ready from the second edge after it
+  int edges_out_of_reset;
+  always @(posedge clk) begin
+    edges_out_of_reset <= rst_n ? edges_out_of_reset + 1 : 0;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n && edges_out_of_reset == 0 &&
+        (axi_req.ar_valid || axi_req.aw_valid || axi_req.w_valid || axi_req.r_ready ||
+         axi_req.b_ready)) begin
+      $fatal(1, "m_axi_par valid or ready high in reset");
+    end
+    if (rst_n && edges_out_of_reset >= 2 && !axi_req.b_ready) begin
+      $fatal(1, "m_axi_par b_ready low after reset");
+    end
+    if (rst_n && edges_out_of_reset == 2 && !axi_req.r_ready) begin
+      $fatal(1, "m_axi_par r_ready low after reset");
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Reference accumulators
   // ---------------------------------------------------------------------------
@@ -392,17 +412,56 @@ module tb_par;
     return oob;
   endfunction
 
-  // Flash contents of a unit as stored, parity included
+  // Pages 1024 and up of superblocks 0 to 3 hold padded die programs. Each die
+  // program but the parity member's keeps its first 1 to 8 units (plane 0, then
+  // plane 1) and is padded after them. Pad units hold arbitrary data and are not
+  // in the parity.
+  function automatic bit unit_is_pad(input int sb, input int page, input int member,
+                                     input int unit);
+    int ch;
+    int die;
+    int plane;
+    int fill;
+    if (sb >= 4 || page < 1024) begin
+      return 1'b0;
+    end
+    ch = member >> 3;
+    die = (member >> 1) & 3;
+    plane = member & 1;
+    if (ch == Channels - 1 && die == DiesPerCh - 1) begin
+      return 1'b0;
+    end
+    fill = 1 + ((sb * 7 + page * 13 + ch * 5 + die * 3) % 8);
+    return (plane * 4 + unit) >= fill;
+  endfunction
+
+  function automatic logic [ParDataWidth-1:0] pad_beat(input longint unsigned key, input int beat);
+    return source_beat((key << 8) ^ longint'(beat) ^ 64'hA5A5_0000_0000) | 256'h1;
+  endfunction
+
+  function automatic oob_t pad_oob(input longint unsigned key);
+    oob_t oob;
+    oob = {$bits(oob_t){1'b0}};
+    oob.kind = OobPad;
+    oob.seq = WriteSeqWidth'(key * 64'h89AB_CDEF);
+    oob.aux = 16'h0009;
+    return oob;
+  endfunction
+
+  // Flash contents of a unit as stored, parity and pads included
   function automatic logic [ParDataWidth-1:0] flash_beat(input int sb, input int page,
                                                          input int member, input int unit,
                                                          input int beat);
     logic [ParDataWidth-1:0] value;
+    if (unit_is_pad(sb, page, member, unit)) begin
+      return pad_beat(unit_key(sb, page, member, unit), beat);
+    end
     if (member != parity_of(sb)) begin
       return data_beat(unit_key(sb, page, member, unit), beat);
     end
     value = '0;
     for (int m = 0; m < MaxMembers; m++) begin
-      if (member_written(sb, m) && m != member) begin
+      if (member_written(sb, m) && m != member && !unit_is_pad(sb, page, m, unit)) begin
         value ^= data_beat(unit_key(sb, page, m, unit), beat);
       end
     end
@@ -412,12 +471,15 @@ module tb_par;
   function automatic oob_t flash_oob(input int sb, input int page, input int member,
                                      input int unit);
     oob_t value;
+    if (unit_is_pad(sb, page, member, unit)) begin
+      return pad_oob(unit_key(sb, page, member, unit));
+    end
     if (member != parity_of(sb)) begin
       return data_oob(unit_key(sb, page, member, unit));
     end
     value = '0;
     for (int m = 0; m < MaxMembers; m++) begin
-      if (member_written(sb, m) && m != member) begin
+      if (member_written(sb, m) && m != member && !unit_is_pad(sb, page, m, unit)) begin
         value ^= data_oob(unit_key(sb, page, m, unit));
       end
     end
@@ -430,6 +492,14 @@ module tb_par;
   localparam logic [AddrWidth-1:0] OpenBase = 40'h30_0000_0000;
   bit open_programmed [longint unsigned];
   bit open_allowed [longint unsigned];
+  int open_fill [longint unsigned];
+
+  // Units of an open member page at or past its fill are pads
+  function automatic bit open_is_pad(input int sb, input int page, input int member, input int unit);
+    longint unsigned key;
+    key = unit_key(sb, page, member, 0);
+    return open_fill.exists(key) && unit >= open_fill[key];
+  endfunction
 
   function automatic logic [AddrWidth-1:0] open_addr(input int sb, input int page, input int member,
                                                      input int unit);
@@ -537,7 +607,13 @@ module tb_par;
           member_done.oob = {$urandom(), $urandom(), $urandom(), $urandom()};
         end else if (sb >= 16) begin
           // An open row's member page holds its source data once programmed, else reads erased
-          if (open_programmed.exists(unit_key(sb, page, member, 0))) begin
+          if (open_programmed.exists(unit_key(sb, page, member, 0)) &&
+              open_is_pad(sb, page, member, unit)) begin
+            member_done.oob = pad_oob(key);
+            for (int b = 0; b < Beats; b++) begin
+              mem[(longint'(req.addr) >> 5) + longint'(b)] = pad_beat(key, b);
+            end
+          end else if (open_programmed.exists(unit_key(sb, page, member, 0))) begin
             member_done.oob = open_oob(sb, page, member, unit);
             for (int b = 0; b < Beats; b++) begin
               mem[(longint'(req.addr) >> 5) + longint'(b)] = open_beat(sb, page, member, unit, b);
@@ -569,6 +645,7 @@ module tb_par;
     bit              expect_err;
     int              member;
     bit              open;
+    bit              padded;
   } rebuild_t;
 
   rebuild_t rebuild_pending [int];
@@ -578,6 +655,8 @@ module tb_par;
   int rebuild_tag;
   int open_ok;
   int open_err;
+  int open_expect_ok;
+  int padded_ok;
 
   always @(posedge clk) begin
     if (rst_n && rebuilt_valid) begin
@@ -628,6 +707,7 @@ module tb_par;
           end
         end
         rebuilds_ok++;
+        if (e.padded) padded_ok++;
       end else begin
         rebuilds_err++;
         if (e.open) open_err++;
@@ -640,7 +720,8 @@ module tb_par;
     CaseSecondFailure,
     CaseParityMissing,
     CaseBadMember,
-    CaseParityLost
+    CaseParityLost,
+    CasePadded
   } rebuild_case_e;
 
   // Offer one failed unit and record what its rebuild must return
@@ -654,6 +735,7 @@ module tb_par;
     e.fail = '0;
     e.expect_err = 1'b0;
     e.open = 1'b0;
+    e.padded = 1'b0;
     // Keep injected failures off the rows of clean rebuilds
     sb = $urandom_range(0, 11);
     page = (kind inside {CaseSecondFailure, CaseParityMissing}) ? $urandom_range(32, 63) :
@@ -684,6 +766,24 @@ module tb_par;
         sb = $urandom_range(4, 11);
         member = (sb < 8) ? int'({3'd1, 2'd0, 1'b1}) : int'({3'd1, 2'd1, 1'b0});
         e.expect_err = 1'b1;
+      end
+      CasePadded: begin
+        // Fail a data unit whose position holds a pad unit on another member
+        bit pad_beside;
+        do begin
+          sb = $urandom_range(0, 3);
+          page = $urandom_range(1024, 2047);
+          unit = $urandom_range(0, 3);
+          member = $urandom_range(0, MaxMembers - 1);
+          pad_beside = 1'b0;
+          for (int m = 0; m < MaxMembers; m++) begin
+            if (m != member && member_good(sb, m) && unit_is_pad(sb, page, m, unit)) begin
+              pad_beside = 1'b1;
+            end
+          end
+        end while (!member_good(sb, member) || member == parity_of(sb) ||
+                   unit_is_pad(sb, page, member, unit) || !pad_beside);
+        e.padded = 1'b1;
       end
       default: begin
       end
@@ -719,7 +819,7 @@ module tb_par;
   task automatic run_rebuilds(input int count);
     for (int i = 0; i < count; i++) begin
       int pick;
-      pick = $urandom_range(0, 11);
+      pick = $urandom_range(0, 13);
       if (pick < 6) begin
         send_failure(CaseClean);
       end else if (pick < 8) begin
@@ -728,8 +828,10 @@ module tb_par;
         send_failure(CaseParityMissing);
       end else if (pick < 10) begin
         send_failure(CaseBadMember);
-      end else begin
+      end else if (pick < 12) begin
         send_failure(CaseParityLost);
+      end else begin
+        send_failure(CasePadded);
       end
       // Offer bursts of failures so that several wait
       if ($urandom_range(0, 3) == 0) begin
@@ -876,7 +978,8 @@ module tb_par;
     OpenUnprogrammed,
     OpenNotMerged,
     OpenLateSources,
-    OpenClosed
+    OpenClosed,
+    OpenPadded
   } open_case_e;
 
   int open_next_page;
@@ -885,12 +988,15 @@ module tb_par;
   // Send the sources of members to a held row and wait until each has merged
   task automatic open_sources(input int a, input int sb, input int page, input int members[$]);
     foreach (members[i]) begin
-      for (int u = 0; u < UnitsPerPlanePage; u++) begin
+      int fill;
+      fill = open_fill.exists(unit_key(sb, page, members[i], 0)) ?
+             open_fill[unit_key(sb, page, members[i], 0)] : UnitsPerPlanePage;
+      for (int u = 0; u < fill; u++) begin
         par_src_t src_unit;
         src_unit.acc = AccWidth'(a);
         src_unit.slot = next_slot;
         src_unit.position = UnitWidth'(u);
-        src_unit.last = (u == UnitsPerPlanePage - 1);
+        src_unit.last = (u == fill - 1);
         src_unit.addr = open_addr(sb, page, members[i], u);
         src_unit.oob = open_oob(sb, page, members[i], u);
         src_unit.block = BlockWidth'(sb);
@@ -914,6 +1020,7 @@ module tb_par;
     int unit;
     int reads_before;
     int guard;
+    int padded;
     rebuild_t e;
 
     // Take an idle accumulator away from the random rows
@@ -933,7 +1040,22 @@ module tb_par;
     unit = $urandom_range(0, 3);
     foreach (merged[i]) open_programmed[unit_key(sb, page, merged[i], 0)] = 1'b1;
     e.expect_err = 1'b0;
+    e.padded = 1'b0;
     unique case (kind)
+      OpenPadded: begin
+        // Another merged member was padded after its first units, so the failed
+        // position holds a pad unit there
+        if (merged.size() < 2) begin
+          merged.push_back(stripe[merged.size()]);
+          open_programmed[unit_key(sb, page, merged[$], 0)] = 1'b1;
+        end
+        unit = $urandom_range(1, 3);
+        do begin
+          padded = merged[$urandom_range(0, merged.size() - 1)];
+        end while (padded == failed);
+        open_fill[unit_key(sb, page, padded, 0)] = $urandom_range(1, unit);
+        e.padded = 1'b1;
+      end
       OpenSecondFailure: begin
         if (merged.size() < 2) merged.push_back(stripe[merged.size()]);
         open_programmed[unit_key(sb, page, merged[$], 0)] = 1'b1;
@@ -1004,7 +1126,8 @@ module tb_par;
     end
 
     // A clean rebuild reads every merged member but the failed one and nothing else
-    if ((kind inside {OpenClean, OpenClosed}) && member_reads - reads_before != merged.size() - 1) begin
+    if ((kind inside {OpenClean, OpenClosed, OpenPadded}) &&
+        member_reads - reads_before != merged.size() - 1) begin
       $fatal(1, "open row: %0d member reads for %0d merged members", member_reads - reads_before,
              merged.size());
     end
@@ -1015,6 +1138,7 @@ module tb_par;
     rebuild_tag = (rebuild_tag + 1) % 256;
     rebuilds_sent++;
     open_cases++;
+    if (!e.expect_err) open_expect_ok++;
 
     // Close the row, whose parity page is checked against the sources
     if (kind != OpenClosed) begin
@@ -1029,7 +1153,7 @@ module tb_par;
 
   task automatic run_open_rows(input int count);
     for (int i = 0; i < count; i++) begin
-      open_row_case(open_case_e'(i % 6));
+      open_row_case(open_case_e'(i % 7));
     end
   endtask
 
@@ -1048,6 +1172,8 @@ module tb_par;
     rebuild_tag = 0;
     open_ok = 0;
     open_err = 0;
+    open_expect_ok = 0;
+    padded_ok = 0;
     open_cases = 0;
     open_next_page = 0;
     member_reads = 0;
@@ -1059,6 +1185,7 @@ module tb_par;
     close_valid = 1'b0;
     axi_rsp = '0;
     cycle = 0;
+    edges_out_of_reset = 0;
     next_slot = '0;
     closes_done = 0;
     srcs_sent = 0;
@@ -1097,6 +1224,7 @@ module tb_par;
     rebuilds_sent = 0;
     rebuilds_ok = 0;
     rebuilds_err = 0;
+    padded_ok = 0;
     close_valid = 1'b0;
     close_after = -1;
     repeat (3) @(negedge clk);
@@ -1121,6 +1249,10 @@ module tb_par;
     if (rebuilds_ok == 0 || rebuilds_err == 0) begin
       $fatal(1, "rebuild outcomes not both seen");
     end
+    $display("tb_par: %0d rebuilt units beside pad units", padded_ok);
+    if (padded_ok == 0) begin
+      $fatal(1, "no rebuild in a row with pad units");
+    end
 
     // Rebuilds in open rows beside random rows in the other accumulators
     $display("tb_par: third phase, %0d rebuilds in open rows", OpenCount);
@@ -1140,7 +1272,7 @@ module tb_par;
     close_valid = 1'b0;
     $display("tb_par: %0d open-row rebuilds, %0d rebuilt, %0d media errors", open_cases, open_ok,
              open_err);
-    if (open_ok != OpenCount / 2 || open_err != OpenCount / 2) begin
+    if (open_ok != open_expect_ok || open_err != open_cases - open_expect_ok) begin
       $fatal(1, "open-row outcomes short of the cases sent");
     end
     repeat (5000) @(posedge clk);
