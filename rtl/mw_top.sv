@@ -551,7 +551,7 @@ module mw_top
       .rst_ni            (rst_ni),
       .cfg_i             (cfg),
       .state_ready_i     (state_ready),
-      .pwr_fail_i        (pwr_fail),
+      .pwr_fail_i        (pf_active),
       .mount_collect_i   (replay_collect),
       .free_count_i      (free_count),
       .write_seq_i       (write_seq),
