@@ -440,7 +440,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Failure handling: meta_fail_queued and meta_prog_fail_cut (`make regress`). meta_fail_queued passed on its own branch, but on the merged tree the model finds a GC policy victim that frees 31 units against MIN_GAIN 32, and a victim that differs from its prediction, and meta_prog_fail_cut fails the same way after its metadata program failure (30 units). Whether the block or the model is wrong was not traced.
-- Reconstruction and reset: pad_rebuild (a unit rebuilt from a closed row whose die program was filled with pad units comes back XORed with the pad unit at its position, because parity leaves pad units out while the rebuild merges them) and reset_port_idle (`m_axi_par_req_o.b_ready` and `r_ready` are high while `rst_ni` is low, and a release of reset with the clock stopped fires the `a_jrec_handshake` assertion of mw_jrnl at the first edge).
+- Reset: reset_port_idle. Every ready and valid output is low while `rst_ni` is low and the readies rise at the first edge, but a release of reset with the clock stopped fires the `a_jrec_handshake` assertion of mw_jrnl at the first edge (not traced).
 - Metadata log: metalog_cut_room. After a cut while the metadata stream sits next to its held-back superblocks, the mount leaves the stream only its restart superblock for the round that lets the log reclaim, and that round, in die programs padded after PAD_TIMEOUT, does not fit. Seed 7103 stops with 24 commands in flight after the first mount. The FORMAT check of the metadata range does not cover this state, and at the full geometry (a round of about 1.03 M items against 499,712 units in a metadata superblock) no range can.
 - Recovery: many_mounts (`make regress`) went through its 130 mounts with every unit read back right but failed on counts compared while GC still relocated after a mount. The read-back has been fixed since, and no run of the fixed read-back reached the end.
 
@@ -450,7 +450,7 @@ Weaknesses found by review, probes or runs:
 - A WRITE within the capacity can end NO_SPACE on an array without failures (2 of about 40 random runs at the small geometry). The space bound counts three OPEN superblocks per partition, but a stream opens its next superblock at its current one's last row and a full superblock stays OPEN until its updates are appended, so a partition can hold more. Host units also end NO_SPACE at F <= max(GC_RESERVE, 2) without a victim, where the Streams section says F <= GC_RESERVE.
 - After a failed host program and a failed GC program, a partition can stop at one free superblock with no stream allowed to open, and host writes then wait for ever instead of ending NO_SPACE. No test in the suite reproduces it yet.
 - A cut after a FLUSH but before the first whole checkpoint round since the format ends the mount with MOUNT_ERROR, as the Checkpoint and Mount sections specify, so the flushed writes of that window are lost, which the requirements do not allow. A format writes no checkpoint of its own.
-- GC takes the raw `pwr_fail_i` level, not the latched power-fail state, so it can choose new victims when the pin falls again before the reset.
+- GC takes the latched power-fail state, but no test gives a warning that ends before the reset while GC would choose again.
 - `make regress` on commit 7abe72c found further seeds failing: cut_sweep_44, 50, 66, 92 and 94 and cut_meta_erase_7 on GC victims that differ from the model's prediction (the family of meta_fail_queued, not traced), and cut_trim_3, which stopped with 126 commands in flight and no port transfer for 17,996 cycles (not traced).
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
