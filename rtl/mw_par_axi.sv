@@ -31,14 +31,12 @@ module mw_par_axi
   logic                     ar_rebuild;
   logic                     r_rebuild;
   logic                     b_rebuild;
-  logic                     r_ready_q;
-  logic                     b_ready_q;
+  logic                     live_q;
   logic                     r_push;
   logic                     r_pop;
   logic                     r_empty;
   logic                     r_full;
   logic   [RCountWidth-1:0] r_count;
-  logic   [RCountWidth-1:0] r_count_next;
   par_r_t                   r_head;
 
   // Hold the read-address owner until its burst is accepted
@@ -46,12 +44,11 @@ module mw_par_axi
   assign b_rebuild = (axi_rsp_i.b.id == RebuildWriteId);
 
   // Buffer read data in a two-beat slice
-  // The slice lets the port's r_ready come from a flop, which keeps it low in
-  // reset and off the path from the returned ID.
-  assign r_push = axi_rsp_i.r_valid && r_ready_q;
+  // The slice lets the port's r_ready come from the slice's own count, which
+  // keeps it low in reset and off the path from the returned ID.
+  assign r_push = axi_rsp_i.r_valid && axi_req_o.r_ready;
   assign r_rebuild = (r_head.id == RebuildReadId);
   assign r_pop = !r_empty && (r_rebuild ? rebuild_req_i.r_ready : acc_req_i.r_ready);
-  assign r_count_next = r_count + RCountWidth'(r_push) - RCountWidth'(r_pop);
 
   mw_fifo #(
       .T    (par_r_t),
@@ -68,15 +65,13 @@ module mw_par_axi
       .count_o(r_count)
   );
 
-  // Raise the response readies one edge after reset
+  // Hold the response readies low until the first cycle after reset
   // Both writers always take their write responses.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_ready_q <= 1'b0;
-      b_ready_q <= 1'b0;
+      live_q <= 1'b0;
     end else begin
-      r_ready_q <= (r_count_next != RCountWidth'(RDepth));
-      b_ready_q <= 1'b1;
+      live_q <= 1'b1;
     end
   end
 
@@ -85,8 +80,8 @@ module mw_par_axi
     axi_req_o          = acc_req_i;
     axi_req_o.ar       = ar_rebuild ? rebuild_req_i.ar : acc_req_i.ar;
     axi_req_o.ar_valid = ar_rebuild ? rebuild_req_i.ar_valid : acc_req_i.ar_valid;
-    axi_req_o.r_ready  = r_ready_q;
-    axi_req_o.b_ready  = b_ready_q;
+    axi_req_o.r_ready  = live_q && !r_full;
+    axi_req_o.b_ready  = live_q;
     if (rebuild_write_i) begin
       axi_req_o.aw       = rebuild_req_i.aw;
       axi_req_o.aw_valid = rebuild_req_i.aw_valid;
@@ -102,14 +97,14 @@ module mw_par_axi
     acc_rsp_o.r_valid      = !r_empty && !r_rebuild;
     acc_rsp_o.aw_ready     = axi_rsp_i.aw_ready && !rebuild_write_i;
     acc_rsp_o.w_ready      = axi_rsp_i.w_ready && !rebuild_write_i;
-    acc_rsp_o.b_valid      = axi_rsp_i.b_valid && b_ready_q && !b_rebuild;
+    acc_rsp_o.b_valid      = axi_rsp_i.b_valid && live_q && !b_rebuild;
     rebuild_rsp_o          = axi_rsp_i;
     rebuild_rsp_o.ar_ready = axi_rsp_i.ar_ready && ar_rebuild;
     rebuild_rsp_o.r        = r_head;
     rebuild_rsp_o.r_valid  = !r_empty && r_rebuild;
     rebuild_rsp_o.aw_ready = axi_rsp_i.aw_ready && rebuild_write_i;
     rebuild_rsp_o.w_ready  = axi_rsp_i.w_ready && rebuild_write_i;
-    rebuild_rsp_o.b_valid  = axi_rsp_i.b_valid && b_ready_q && b_rebuild;
+    rebuild_rsp_o.b_valid  = axi_rsp_i.b_valid && live_q && b_rebuild;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
