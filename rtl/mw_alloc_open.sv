@@ -520,8 +520,8 @@ module mw_alloc_open
   `MW_ASSERT_HANDSHAKE(a_free_req_hs, free_req_valid_o, free_req_ready_i, free_req_part_o)
   `MW_ASSERT_HANDSHAKE(a_mask_req_hs, mask_req_valid_o, mask_req_ready_i, mask_req_sb_o)
   `MW_ASSERT_HANDSHAKE(a_set_hs, set_valid_o, set_ready_i, set_o)
-  `MW_ASSERT(a_jrec_hs,
-             (jrec_valid_o && !jrec_ready_i && !pwr_fail_i) |=> (jrec_valid_o || pwr_fail_i))
+  `MW_ASSERT_PAST(a_jrec_hs, $past(jrec_valid_o && !jrec_ready_i && !pwr_fail_i)
+                             |-> (jrec_valid_o || pwr_fail_i))
   `MW_ASSERT(a_close_after_updates, (state_q == CloseSet) |-> (close_armed_q && !close_slot_busy_i))
   `MW_ASSERT(a_free_rsp_expected, free_rsp_valid_i |-> (state_q == OpenPopRsp))
   `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (state_q == OpenMaskRsp))

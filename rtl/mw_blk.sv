@@ -737,7 +737,7 @@ module mw_blk
   `MW_ASSERT(a_one_hot_writer, $onehot0({c1_valid_q, set_apply, pop_write}))
   `MW_ASSERT(a_info_single, info_req_valid_i |-> !info_pend_q || info_go)
   // A set holds the info read for two cycles at most, so the window always answers
-  `MW_ASSERT(a_set_cold_short, set_cold |-> !$past(set_cold, 2))
+  `MW_ASSERT_PAST(a_set_cold_short, set_cold |-> !$past(set_cold, 2), 2)
   `MW_ASSERT(a_serial_stable, (op_state_q != OpIdle) |-> serial_valid[op_sel_q])
   `MW_ASSERT_KNOWN(a_cnt_ready_known, cnt_ready_o)
   `MW_ASSERT_KNOWN(a_zero_known, zero_valid_o)

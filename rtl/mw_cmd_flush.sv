@@ -184,7 +184,7 @@ module mw_cmd_flush
 
   `MW_ASSERT(FlushQueueRoom, dec_flush_i |-> !fq_full)
   `MW_ASSERT(DurableQueueRoom, dq_push |-> !dq_full)
-  `MW_ASSERT(FlushPulse, flush_req_o |=> !flush_req_o)
+  `MW_ASSERT_PAST(FlushPulse, $past(flush_req_o) |-> !flush_req_o)
   `MW_ASSERT(BarrierHolds, fq_pop |-> (epoch_match == '0))
   `MW_ASSERT(OneDecodeKind, !(dec_wt_i && dec_flush_i))
   `MW_ASSERT(HeadEpochBehind, (epoch_q - head_epoch_q) == EpochWidth'(fq_count))

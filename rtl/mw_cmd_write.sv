@@ -443,8 +443,8 @@ module mw_cmd_write
   end
   `MW_ASSERT(NoRetireOnDispatch, (dispatch && tag_free_i) |-> (tag_free_tag_i != head_tag))
   `MW_ASSERT(WriteLoadIdle, wr_load |-> !wr_busy_q)
-  `MW_ASSERT(NoNewUnitsOnPowerFail, (wr_unit_valid_o && !$past(wr_unit_valid_o)) |-> !$past
-                                    (pwr_fail_i))
+  `MW_ASSERT_PAST(NoNewUnitsOnPowerFail, (wr_unit_valid_o && !$past(wr_unit_valid_o)) |-> !$past
+                                         (pwr_fail_i))
   `MW_ASSERT(TrimLoadIdle, trim_load |-> !trim_valid_q)
   `MW_ASSERT_KNOWN(WriteValidKnown, wr_unit_valid_o)
   `MW_ASSERT_KNOWN(TrimValidKnown, trim_req_valid_o)

@@ -623,10 +623,10 @@ module mw_csr_regs
   `MW_ASSERT(a_cap_one_start, cap_start |-> !cap_busy)
 
   // A format starts only with the enable that precedes it
-  `MW_ASSERT(a_format_on_enable, format_start_o |-> (enable_q && !$past(enable_q)))
+  `MW_ASSERT_PAST(a_format_on_enable, format_start_o |-> (enable_q && !$past(enable_q)))
 
   // Configuration only changes while disabled
-  `MW_ASSERT(a_cfg_stable, (enable_q && $past(enable_q)) |-> $stable(cfg))
+  `MW_ASSERT_PAST(a_cfg_stable, (enable_q && $past(enable_q)) |-> $stable(cfg))
 
   `MW_ASSERT_KNOWN(a_known_irq, irq_o)
   `MW_ASSERT_KNOWN(a_known_starts, {format_start_o, mount_start_o, doorbell_o.sq_tail_set,

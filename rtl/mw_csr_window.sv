@@ -190,7 +190,7 @@ module mw_csr_window
   `MW_ASSERT_HANDSHAKE(a_mask_hold, mask_req_q, mask_req_ready_i, info_sel_q)
   `MW_ASSERT_HANDSHAKE(a_bbt_hold, bbt_valid_q, bbt_ready_i, bbt_q)
   `MW_ASSERT(a_bbt_only_ready, bbt_wr_valid_o |-> bbt_ready_i)
-  `MW_ASSERT(a_info_pulse, info_req_q |=> !info_req_q)
+  `MW_ASSERT_PAST(a_info_pulse, $past(info_req_q) |-> !info_req_q)
   `MW_ASSERT(a_one_wait, !(info_busy_q && bbt_valid_q))
   `MW_ASSERT(a_start_quiet, (start_info || start_bbt) |-> !(info_busy_q || bbt_valid_q))
 

@@ -826,7 +826,7 @@ module mw_die_chan
   `MW_ASSERT(a_no_erase_after_power_fail, !(stage_load && stage_entry.erase && pwr_fail_i))
   `MW_ASSERT(a_answer_program, !(stage_answer && stage_entry.erase))
   `MW_ASSERT(a_pe_read_requested, !(pe_read_gnt_i && !pe_read_req_o))
-  `MW_ASSERT(a_pe_payload_in_first_cycle, pe_read_valid_i == $past(stage_take))
+  `MW_ASSERT_PAST(a_pe_payload_in_first_cycle, pe_read_valid_i == $past(stage_take))
   `MW_ASSERT(a_pe_payload_staged, !(pe_read_valid_i && !stage_valid_q))
 
   `MW_COVER(c_program_answered, stage_answer)

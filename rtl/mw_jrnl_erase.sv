@@ -381,7 +381,7 @@ module mw_jrnl_erase
   `MW_ASSERT(a_answer_own_tag, erase_done_valid_i |-> !erase_done_i.tag[EraseTagGcBit])
   `MW_ASSERT(a_out_bound, slot_out_q[issue_slot_q] <= OutWidth'(MaxDies))
   `MW_ASSERT(a_rsp_expected, mask_rsp_valid_i |-> (mask_step_q inside {MaskOwnWait, MaskExtWait}))
-  `MW_ASSERT(a_ext_rsp_once, ext_mask_rsp_valid_o |=> !ext_mask_rsp_valid_o)
+  `MW_ASSERT_PAST(a_ext_rsp_once, $past(ext_mask_rsp_valid_o) |-> !ext_mask_rsp_valid_o)
   `MW_COVER(c_window_full, slot_valid_q == '1)
   `MW_COVER(c_mark_failed, bbt_fire)
   `MW_COVER(c_fail_unmarked, done_fire && done_failed_o && !slot_mark_q[finish_slot_q])

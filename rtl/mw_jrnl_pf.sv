@@ -188,7 +188,7 @@ module mw_jrnl_pf
   `MW_ASSERT_HANDSHAKE(a_req_handshake, req_valid_o, req_ready_i, req_o)
   `MW_ASSERT(a_units_fit, (state_q == PfSend) |-> (units_q <= 3'(UnitsPerPlanePage)))
   `MW_ASSERT(a_planes_known, (state_q == PfSend) |-> (planes_q != '0))
-  `MW_ASSERT(a_sticky, (state_q != PfIdle) |=> (state_q != PfIdle))
+  `MW_ASSERT_PAST(a_sticky, $past(state_q != PfIdle) |-> (state_q != PfIdle))
   `MW_ASSERT(a_write_seq_frozen, (state_q == PfSend) |-> (write_seq_i == seq_q))
 
 endmodule

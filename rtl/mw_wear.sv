@@ -240,7 +240,7 @@ module mw_wear
   `MW_ASSERT(a_grant_onehot, $onehot0(mask_req_ready_o))
   `MW_ASSERT(a_ready_needs_valid, |(mask_req_ready_o & ~mask_req_valid_i) == 1'b0)
   `MW_ASSERT(a_rsp_onehot, $onehot0(mask_rsp_valid_o))
-  `MW_ASSERT(a_rsp_follows_read, |mask_rsp_valid_o |-> $past(read_q))
+  `MW_ASSERT_PAST(a_rsp_follows_read, |mask_rsp_valid_o |-> $past(read_q))
   `MW_ASSERT_KNOWN(a_ready_known, ready_o)
   `MW_ASSERT_KNOWN(a_rsp_valid_known, mask_rsp_valid_o)
   `MW_ASSERT_KNOWN(a_rsp_known, mask_rsp_valid_o[0] ? mask_rsp_o[0] : '0)

@@ -137,6 +137,12 @@ module tb_top;
     .r_ready_i (m_axi_par_req.r_ready)
   );
 
+  // High from reset until the first edge after release. Verilator tests disable iff only at
+  // clock edges, so a handshake that waited when the clock stopped for a reset would otherwise
+  // be checked against reset values at that edge.
+  bit first_edge;
+  always @(posedge clk or negedge hif.rst_n) first_edge <= !hif.rst_n;
+
   // Channel controllers and flash
   for (genvar c = 0; c < MaxChannels; c++) begin : g_channel
     tb_channel #(
@@ -161,12 +167,12 @@ module tb_top;
     // Port rules on the block's outputs
     a_req_stable :
     assert property (@(posedge clk) disable iff (!hif.rst_n)
-      die_req_valid[c] && !die_req_ready[c] |=> die_req_valid[c] && $stable(die_req[c]))
+      die_req_valid[c] && !die_req_ready[c] |=> first_edge || (die_req_valid[c] && $stable(die_req[c])))
     else tb_error($sformatf("ch%0d: die request changed before its handshake", c));
 
     a_unit_stable :
     assert property (@(posedge clk) disable iff (!hif.rst_n)
-      die_unit_valid[c] && !die_unit_ready[c] |=> die_unit_valid[c] && $stable(die_unit[c]))
+      die_unit_valid[c] && !die_unit_ready[c] |=> first_edge || (die_unit_valid[c] && $stable(die_unit[c])))
     else tb_error($sformatf("ch%0d: die unit changed before its handshake", c));
 
     a_valid_known :
@@ -177,12 +183,14 @@ module tb_top;
 
   a_axil_b_stable :
   assert property (@(posedge clk) disable iff (!hif.rst_n)
-    hif.axil_rsp.b_valid && !hif.axil_req.b_ready |=> hif.axil_rsp.b_valid && $stable(hif.axil_rsp.b_resp))
+    hif.axil_rsp.b_valid && !hif.axil_req.b_ready |=>
+      first_edge || (hif.axil_rsp.b_valid && $stable(hif.axil_rsp.b_resp)))
   else tb_error("AXI-Lite B changed before its handshake");
 
   a_axil_r_stable :
   assert property (@(posedge clk) disable iff (!hif.rst_n)
-    hif.axil_rsp.r_valid && !hif.axil_req.r_ready |=> hif.axil_rsp.r_valid && $stable(hif.axil_rsp.r_data))
+    hif.axil_rsp.r_valid && !hif.axil_req.r_ready |=>
+      first_edge || (hif.axil_rsp.r_valid && $stable(hif.axil_rsp.r_data)))
   else tb_error("AXI-Lite R changed before its handshake");
 
   // Count cycles at the falling edge so that every rising-edge process sees one value
