@@ -183,6 +183,8 @@ module mw_jrnl
 
   logic                           fmt_busy;
   logic                           fmt_done;
+  logic                           fmt_copy;
+  logic                           fmt_copy_done;
   logic                           fmt_start;
   logic                           fmt_pending_q;
   logic                           ready_q;
@@ -397,6 +399,9 @@ module mw_jrnl
       .start_i             (fmt_start),
       .busy_o              (fmt_busy),
       .done_o              (fmt_done),
+      .copy_o              (fmt_copy),
+      .copy_done_i         (fmt_copy_done),
+      .copy_stop_i         (mount_start_i),
       .zero_valid_o        (zero_valid),
       .zero_addr_o         (zero_addr),
       .zero_beats_o        (zero_beats),
@@ -425,14 +430,22 @@ module mw_jrnl
   // Checkpoint, metadata log and erase engine
   // ---------------------------------------------------------------------------
 
+  logic ckpt_enable;
+
+  // The format's copies of the tables go before READY
+  assign ckpt_enable = (ready_q || mount_hold || fmt_copy) && !fmt_busy && !fmt_pending_q && !pf_active;
+
   mw_jrnl_meta #(
       .LaneDepth(FifoDepth)
   ) u_meta (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .cfg_i                 (cfg_i),
-      .ckpt_enable_i         ((ready_q || mount_hold) && !fmt_busy && !fmt_pending_q && !pf_active),
+      .ckpt_enable_i         (ckpt_enable),
       .restart_i             (fmt_start || mount_restart),
+      .restart_tables_i      (fmt_start),
+      .tables_i              (fmt_copy),
+      .tables_done_o         (fmt_copy_done),
       .clear_i               (fmt_start || (mount_start_i && !ready_q)),
       .tail_load_i           (mount_restart),
       .tail_sb_i             (mount_tail_sb),

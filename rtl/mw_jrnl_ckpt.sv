@@ -17,6 +17,9 @@ module mw_jrnl_ckpt
     // Control from the journal
     input  logic                      enable_i,
     input  logic                      restart_i,
+    input  logic                      restart_tables_i,
+    input  logic                      tables_i,
+    output logic                      tables_done_o,
     input  logic                      unit_sent_i,
     input  logic                      eager_i,
     input  logic                      short_i,
@@ -108,14 +111,15 @@ module mw_jrnl_ckpt
   // Round walker
   // ---------------------------------------------------------------------------
 
-  logic                       pos_valid;
-  ckpt_item_e                 kind;
-  logic       [ SegWidth-1:0] seg;
-  logic       [ SubWidth-1:0] sub;
-  logic       [ SegWidth-1:0] pos_index;
-  logic       [AddrWidth-1:0] pos_src;
-  logic       [BeatWidth-1:0] pos_beats;
-  logic                       advance;
+  logic                            pos_valid;
+  ckpt_item_e                      kind;
+  logic       [      SegWidth-1:0] seg;
+  logic       [      SubWidth-1:0] sub;
+  logic       [      SegWidth-1:0] pos_index;
+  logic       [     AddrWidth-1:0] pos_src;
+  logic       [     BeatWidth-1:0] pos_beats;
+  logic                            advance;
+  logic       [ItemCountWidth-1:0] table_items;
 
   mw_jrnl_ckpt_walk #(
       .SegWidth      (SegWidth),
@@ -123,19 +127,21 @@ module mw_jrnl_ckpt
       .BeatWidth     (BeatWidth),
       .ItemCountWidth(ItemCountWidth)
   ) u_walk (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .restart_i    (restart_i),
-      .advance_i    (advance),
-      .valid_o      (pos_valid),
-      .kind_o       (kind),
-      .seg_o        (seg),
-      .sub_o        (sub),
-      .index_o      (pos_index),
-      .src_o        (pos_src),
-      .beats_o      (pos_beats),
-      .round_items_o(round_items_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg_i),
+      .restart_i       (restart_i),
+      .restart_tables_i(restart_tables_i),
+      .advance_i       (advance),
+      .valid_o         (pos_valid),
+      .kind_o          (kind),
+      .seg_o           (seg),
+      .sub_o           (sub),
+      .index_o         (pos_index),
+      .src_o           (pos_src),
+      .beats_o         (pos_beats),
+      .round_items_o   (round_items_o),
+      .table_items_o   (table_items)
   );
 
   // ---------------------------------------------------------------------------
@@ -179,8 +185,14 @@ module mw_jrnl_ckpt
     credit_next = credit_sum[CreditWidth] ? '1 : credit_sum[CreditWidth-1:0];
   end
 
+  // The format's copies of the tables start without credit and stop before
+  // the map segments of the first round
+  logic tables_left;
+
+  assign tables_left = (item_count_q != table_items);
   assign start = enable_i && (step_q == StIdle) && pos_valid &&
-                 (buf_state_q[alloc_ptr_q] == BufFree) && ((credit_q != '0) || eager_i);
+                 (buf_state_q[alloc_ptr_q] == BufFree) &&
+                 (tables_i ? tables_left : ((credit_q != '0) || eager_i));
   assign advance = (step_q == StQueue);
   assign quiet_reached = (step_q == StQuiet) && upd_idle_i && (settle_q == 4'(Settle));
 
@@ -481,7 +493,8 @@ module mw_jrnl_ckpt
     end
   end
 
-  assign batch_open = next_busy || !enable_i || ((credit_q == '0) && !eager_i);
+  assign batch_open = next_busy || !enable_i || ((credit_q == '0) && !eager_i) ||
+                      (tables_i && !tables_left);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -555,6 +568,15 @@ module mw_jrnl_ckpt
   end
 
   assign quiet_o = (step_q == StIdle) && copy_idle;
+
+  // Report the format's copies on flash
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tables_done_o <= 1'b0;
+    end else begin
+      tables_done_o <= tables_i && !restart_i && !tables_left && (step_q == StIdle) && !busy_any;
+    end
+  end
 
   logic unused_inputs;
   assign unused_inputs = ^{mapc_rsp_i, item_sub_q, meta_done_i.ppa};

@@ -16,6 +16,7 @@ module mw_jrnl_ckpt_walk
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic restart_i,
+    input logic restart_tables_i,
     input logic advance_i,
 
     // Item at the walker
@@ -26,7 +27,8 @@ module mw_jrnl_ckpt_walk
     output logic       [      SegWidth-1:0] index_o,
     output logic       [     AddrWidth-1:0] src_o,
     output logic       [     BeatWidth-1:0] beats_o,
-    output logic       [ItemCountWidth-1:0] round_items_o
+    output logic       [ItemCountWidth-1:0] round_items_o,
+    output logic       [ItemCountWidth-1:0] table_items_o
 );
 
   `include "mw_assert.svh"
@@ -111,6 +113,8 @@ module mw_jrnl_ckpt_walk
     end
   end
 
+  assign table_items_o = table_items_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       round_items_o <= '1;
@@ -129,9 +133,9 @@ module mw_jrnl_ckpt_walk
       sub_q  <= '0;
       walk_q <= 1'b1;
     end else if (restart_i) begin
-      kind_q <= CkptMap;
+      kind_q <= restart_tables_i ? CkptSbt : CkptMap;
       part_q <= 1'b0;
-      seg_q  <= map_first[0];
+      seg_q  <= restart_tables_i ? '0 : map_first[0];
       sub_q  <= '0;
       walk_q <= 1'b1;
     end else if (advance_i || (walk_q && !pos_valid)) begin

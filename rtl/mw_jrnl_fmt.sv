@@ -10,6 +10,11 @@ module mw_jrnl_fmt
     output logic busy_o,
     output logic done_o,
 
+    // Checkpoint copies of the tables after the erases
+    output logic copy_o,
+    input  logic copy_done_i,
+    input  logic copy_stop_i,
+
     // Zero bursts to the write engine
     output logic                    zero_valid_o,
     output logic [   AddrWidth-1:0] zero_addr_o,
@@ -236,25 +241,34 @@ module mw_jrnl_fmt
   // ---------------------------------------------------------------------------
 
   logic finish;
+  logic copy_q;
 
   assign finish = active_q && zero_walk_done && !region_valid_q && !region_pending_q &&
                   zero_idle_i && erase_walk_done && erase_idle_i;
 
+  // Copy the tables once the erases are done, because a mount needs a copy
+  // of every table item even before the first checkpoint round
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
+      copy_q   <= 1'b0;
       done_o   <= 1'b0;
     end else begin
-      done_o <= finish;
+      done_o <= copy_q && copy_done_i && !copy_stop_i;
       if (start_i && !active_q) begin
         active_q <= 1'b1;
+        copy_q   <= 1'b0;
       end else if (finish) begin
         active_q <= 1'b0;
+        copy_q   <= 1'b1;
+      end else if (copy_done_i || copy_stop_i) begin
+        copy_q <= 1'b0;
       end
     end
   end
 
   assign busy_o = active_q;
+  assign copy_o = copy_q;
 
   // Fields of other units
   logic unused_inputs;
@@ -270,6 +284,7 @@ module mw_jrnl_fmt
   `MW_ASSERT(a_zero_in_page,
              !zero_valid_o || ({1'b0, zero_addr_o[11:4]} + zero_beats_o <= 9'(MaxBurst)))
   `MW_ASSERT(a_erase_in_walk, !(erase_done_valid_i && !active_q))
+  `MW_ASSERT(a_copy_after_walk, !(copy_q && active_q))
   `MW_COVER(c_data_bad, set_valid_o && set_ready_i && (set_o.state == SbBad))
 
 endmodule

@@ -240,6 +240,8 @@ module mw_jrnl_mount
   logic load_busy;
   logic load_error;
   logic load_stale;
+  logic load_zeroed;
+  logic load_late;
   logic [JrnlSeqWidth-1:0] oldest_label;
   rd_req_t load_rd;
   logic load_rd_valid;
@@ -265,6 +267,8 @@ module mw_jrnl_mount
       .oldest_label_o (oldest_label),
       .newest_epoch_i (newest_epoch),
       .stale_o        (load_stale),
+      .zeroed_o       (load_zeroed),
+      .label_late_o   (load_late),
       .rd_req_o       (load_rd),
       .rd_valid_o     (load_rd_valid),
       .rd_ready_i     (rd_ready_i && (step_q == MLoad)),
@@ -500,7 +504,12 @@ module mw_jrnl_mount
           end
         end
         MSearch: begin
-          if (search_done) begin
+          // A zeroed segment needs the journal from sequence 0 once any record
+          // is below a label, or the replay would leave it zero
+          if (search_done && load_zeroed && load_late && !dir_start_found) begin
+            fail_q <= 1'b1;
+            step_q <= MFinish;
+          end else if (search_done) begin
             replay_start_o <= 1'b1;
             step_q         <= MReplay;
           end
@@ -680,5 +689,6 @@ module mw_jrnl_mount
   `MW_ASSERT(a_start_idle, !(start_i && busy_o))
   `MW_COVER(c_mount_ok, done_o && !error_o)
   `MW_COVER(c_mount_error, done_o && error_o)
+  `MW_COVER(c_zeroed_replay, replay_start_o && load_zeroed && replay_ctx_o.start_found)
 
 endmodule

@@ -46,6 +46,7 @@ module mw_jrnl_mount_dir
   typedef struct packed {
     logic                    read;
     logic                    journal;
+    logic                    segment;
     logic                    upper;
     logic [JrnlSeqWidth-1:0] key;
   } info_t;
@@ -167,6 +168,7 @@ module mw_jrnl_mount_dir
   assign info_new = '{
           read: req_read,
           journal: (dir_req_i.kind == OobJournal),
+          segment: (dir_req_i.kind == OobCkptMap) || (dir_req_i.kind == OobCkptBitmap),
           upper: req_addr[3],
           key: dir_req_i.key
       };
@@ -241,11 +243,14 @@ module mw_jrnl_mount_dir
           dir_rsp_o.label <= info_head.key;
           dir_rsp_o.ppa <= rsp_jrnl.ppa;
           dir_rsp_o.epoch <= rsp_jrnl.epoch;
-        end else begin
-          dir_rsp_o.found <= rsp_item.valid;
+        end else if (rsp_item.valid) begin
+          dir_rsp_o.found <= 1'b1;
           dir_rsp_o.label <= rsp_item.label;
           dir_rsp_o.ppa   <= rsp_item.ppa;
           dir_rsp_o.epoch <= rsp_item.epoch;
+        end else begin
+          // The load zeroed a segment without a copy, so it stands at label 0
+          dir_rsp_o.found <= info_head.segment;
         end
       end
     end

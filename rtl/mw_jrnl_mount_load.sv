@@ -15,9 +15,12 @@ module mw_jrnl_mount_load
     output logic                             done_o,
     output logic                             error_o,
     output logic       [   JrnlSeqWidth-1:0] oldest_label_o,
-    // Some item was loaded from a copy older than the newest epoch
+    // Some item was loaded from a copy older than the newest epoch, or had none
     input  logic       [MountEpochWidth-1:0] newest_epoch_i,
     output logic                             stale_o,
+    // Some segment had no copy and was zeroed, and some copy has a label above 0
+    output logic                             zeroed_o,
+    output logic                             label_late_o,
 
     // Unit reads through the die scheduler
     output rd_req_t  rd_req_o,
@@ -134,7 +137,15 @@ module mw_jrnl_mount_load
     end
   end
 
-  assign credit_ok = (info_count + unit_count) < CreditWidth'(Credits - 1);
+  logic [CreditWidth-1:0] zero_count;
+  logic [  CreditWidth:0] credit_used;
+  logic                   zero_aw_valid_q;
+  logic [  AddrWidth-1:0] zero_addr_q;
+  logic                   zero_w_active_q;
+  logic [            7:0] zero_w_left_q;
+
+  assign credit_used = {1'b0, info_count} + {1'b0, unit_count} + {1'b0, zero_count};
+  assign credit_ok = credit_used < (CreditWidth + 1)'(Credits - 1);
   assign slot_ar_valid = item_valid && (credit_ok || item_ar_wait_q);
 
   // Hold an offered slot read until it is taken
@@ -168,6 +179,15 @@ module mw_jrnl_mount_load
     axi_req_o.ar.burst = AxiBurstIncr;
     axi_req_o.b_ready  = 1'b1;
     axi_req_o.r_ready  = 1'b1;
+    axi_req_o.aw.id    = AxiIdWidth'(MountIdSeq);
+    axi_req_o.aw.addr  = zero_addr_q;
+    axi_req_o.aw.len   = 8'd255;
+    axi_req_o.aw.size  = 3'd4;
+    axi_req_o.aw.burst = AxiBurstIncr;
+    axi_req_o.aw_valid = zero_aw_valid_q;
+    axi_req_o.w.strb   = '1;
+    axi_req_o.w.last   = (zero_w_left_q == '0);
+    axi_req_o.w_valid  = zero_w_active_q;
     if (slot_ar_valid) begin
       axi_req_o.ar.addr  = item_slot_addr;
       axi_req_o.ar_valid = 1'b1;
@@ -186,6 +206,7 @@ module mw_jrnl_mount_load
   // ---------------------------------------------------------------------------
 
   logic info_pop;
+  logic zero_push;
   logic info_empty;
   logic info_full;
   logic unit_full;
@@ -203,6 +224,7 @@ module mw_jrnl_mount_load
   assign bulk_r = r_fire && !info_empty;
   assign info_pop = bulk_r;
   assign unit_push = bulk_r && slot.valid;
+  assign zero_push = bulk_r && !slot.valid;
 
   always_comb begin
     unit_new          = '0;
@@ -249,6 +271,76 @@ module mw_jrnl_mount_load
   );
 
   assign unit_count = CreditWidth'(unit_fill);
+
+  // ---------------------------------------------------------------------------
+  // Zero fill of a map or bitmap segment without a copy
+  // ---------------------------------------------------------------------------
+
+  // A segment with no copy has had none since the format, which left it zero.
+  // Each one is written as one 4 KiB burst, which the region alignment keeps
+  // inside a 4 KiB page.
+  localparam int unsigned ZeroOpenMax = 4;
+
+  logic [AddrWidth-1:0] zero_head;
+  logic zero_empty;
+  logic zero_full;
+  logic zero_pop;
+  logic [2:0] zero_open_q;
+  logic zero_aw_fire;
+  logic zero_w_fire;
+  logic zero_idle;
+
+  mw_fifo #(
+      .Width(AddrWidth),
+      .Depth(Credits)
+  ) u_zero (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (zero_push),
+      .data_i (info_dest),
+      .pop_i  (zero_pop),
+      .data_o (zero_head),
+      .empty_o(zero_empty),
+      .full_o (zero_full),
+      .count_o(zero_count)
+  );
+
+  assign zero_pop = !zero_empty && !zero_aw_valid_q && !zero_w_active_q &&
+                    (zero_open_q < 3'(ZeroOpenMax));
+  assign zero_aw_fire = zero_aw_valid_q && axi_rsp_i.aw_ready;
+  assign zero_w_fire = zero_w_active_q && axi_rsp_i.w_ready;
+  assign zero_idle = zero_empty && !zero_aw_valid_q && !zero_w_active_q && (zero_open_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_aw_valid_q <= 1'b0;
+      zero_addr_q     <= '0;
+      zero_w_active_q <= 1'b0;
+      zero_w_left_q   <= '0;
+      zero_open_q     <= '0;
+    end else begin
+      zero_open_q <= zero_open_q + 3'(zero_aw_fire) - 3'(axi_rsp_i.b_valid);
+
+      // Take the next segment
+      if (zero_pop) begin
+        zero_aw_valid_q <= 1'b1;
+        zero_addr_q     <= zero_head;
+      end
+
+      // Send the 256 beats once the address is taken
+      if (zero_aw_fire) begin
+        zero_aw_valid_q <= 1'b0;
+        zero_w_active_q <= 1'b1;
+        zero_w_left_q   <= 8'd255;
+      end
+      if (zero_w_fire) begin
+        zero_w_left_q <= zero_w_left_q - 1'b1;
+        if (zero_w_left_q == '0) begin
+          zero_w_active_q <= 1'b0;
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Unit reads: the bulk queue, or the one table item
@@ -457,7 +549,7 @@ module mw_jrnl_mount_load
   logic label_seen_q;
 
   assign table_last = (table_q == TableBbt) && ({1'b0, table_index_q} + 1'b1 >= {1'b0, mcfg_i.bbt_segs});
-  assign bulk_idle = info_empty && unit_empty && (open_q == '0);
+  assign bulk_idle = info_empty && unit_empty && (open_q == '0) && zero_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,10 +568,11 @@ module mw_jrnl_mount_load
     end else begin
       done_o <= 1'b0;
 
-      // Any missing copy or unreadable unit ends the loads once the reads in flight are back
+      // A table item without a copy or an unreadable unit ends the loads once the
+      // reads in flight are back
       if (start_i) begin
         error_q <= 1'b0;
-      end else if (((bulk_r || (step_q == LdSlotWait && r_fire)) && !slot.valid) ||
+      end else if (((step_q == LdSlotWait) && r_fire && !slot.valid) ||
                    (rd_done_valid_i && rd_done_i.err)) begin
         error_q <= 1'b1;
       end
@@ -610,9 +703,12 @@ module mw_jrnl_mount_load
   // Oldest label over every loaded item
   // ---------------------------------------------------------------------------
 
-  logic label_r;
+  // A zeroed segment counts as a copy labelled 0 of no epoch
+  logic                    label_r;
+  logic [JrnlSeqWidth-1:0] label;
 
-  assign label_r = (bulk_r || ((step_q == LdSlotWait) && r_fire)) && slot.valid;
+  assign label_r = bulk_r || ((step_q == LdSlotWait) && r_fire && slot.valid);
+  assign label   = slot.valid ? slot.label : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -622,22 +718,34 @@ module mw_jrnl_mount_load
       label_seen_q <= 1'b0;
     end else if (label_r) begin
       label_seen_q <= 1'b1;
-      if (!label_seen_q || !seq_reached(slot.label, oldest_q)) begin
-        oldest_q <= slot.label;
+      if (!label_seen_q || !seq_reached(label, oldest_q)) begin
+        oldest_q <= label;
       end
     end
   end
 
   assign oldest_label_o = oldest_q;
 
-  // Flag a copy taken before the newest epoch
+  // Flag a copy taken before the newest epoch, a zeroed segment and a copy past label 0
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stale_o <= 1'b0;
+      stale_o      <= 1'b0;
+      zeroed_o     <= 1'b0;
+      label_late_o <= 1'b0;
     end else if (start_i) begin
-      stale_o <= 1'b0;
-    end else if (label_r && epoch_newer(newest_epoch_i, slot.epoch)) begin
-      stale_o <= 1'b1;
+      stale_o      <= 1'b0;
+      zeroed_o     <= 1'b0;
+      label_late_o <= 1'b0;
+    end else if (label_r) begin
+      if (!slot.valid || epoch_newer(newest_epoch_i, slot.epoch)) begin
+        stale_o <= 1'b1;
+      end
+      if (!slot.valid) begin
+        zeroed_o <= 1'b1;
+      end
+      if (label != '0) begin
+        label_late_o <= 1'b1;
+      end
     end
   end
   assign error_o = error_q;
@@ -645,7 +753,7 @@ module mw_jrnl_mount_load
   // Credits bound the queues, so full is never seen, and the slot's write
   // sequence and reserved bits are not needed for a load
   logic unused_load;
-  assign unused_load = ^{info_full, unit_full, beat_full, slot.seq, slot.reserved_0};
+  assign unused_load = ^{info_full, unit_full, zero_full, beat_full, slot.seq, slot.reserved_0};
   assign busy_o = (step_q != LdIdle);
 
   // ---------------------------------------------------------------------------
@@ -660,9 +768,11 @@ module mw_jrnl_mount_load
   `MW_ASSERT(a_r_expected,
              !(r_fire && info_empty && !((step_q == LdSlotWait) || (step_q == LdStream))))
   `MW_ASSERT(a_beats_room, !(beat_push && beat_full))
-  `MW_ASSERT(a_credit_bound, (info_count + unit_count) <= CreditWidth'(Credits))
+  `MW_ASSERT(a_credit_bound, credit_used <= (CreditWidth + 1)'(Credits))
+  `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
+  `MW_ASSERT(a_zero_b_expected, !(axi_rsp_i.b_valid && (zero_open_q == '0)))
   `MW_ASSERT(a_unit_fill, unit_fill <= ($clog2(UnitDepth + 1))'(Credits))
-  `MW_COVER(c_missing_item, bulk_r && !slot.valid)
+  `MW_COVER(c_zeroed_item, zero_push)
   `MW_COVER(c_bad_member_loaded, bbt_wr_valid_o && bbt_ready_i)
 
 endmodule

@@ -148,10 +148,55 @@ task automatic test_metalog_cut_room();
   $display("MEASURE metalog_cut_room: two cuts, every command completed and the window read back");
 endtask
 
+// A cut soon after the first flushed write, long before the first checkpoint
+// round, must keep the write. Only the format's own copies of the tables are
+// on flash then, so the mount takes every map and bitmap segment as zero and
+// replays the journal from its start.
+task automatic test_fmtcut_first_round();
+  int unsigned flushed_gen[3];
+  int unsigned wait_cut = $urandom % 2_000;
+  bit ok;
+  tb_cfg_t c = tiny_cfg();
+  c.ckpt_rate = 8;
+  strict_rule["write_seq"] = 1;
+  strict_rule["journal_slot"] = 1;
+  bring_up(c);
+
+  // Write three units and flush them
+  hst.write(0, 5, 3);
+  hst.flush();
+  hst.drain();
+  for (int u = 0; u < 3; u++) flushed_gen[u] = hst.shadow[hst.part_map_base[0] + 5 + u][$].gen;
+  tb_note($sformatf("%0d of %0d checkpoint items on flash since the format finished, cut in %0d cycles",
+                    ckpt_on_flash.size(), round_items(cfg), wait_cut));
+  if (ckpt_on_flash.size() >= round_items(cfg)) tb_error("a whole round reached flash, the test needs fewer writes");
+
+  // Cut, mount and read the units back
+  wait_cycles(int'(wait_cut));
+  power_cut(-1, "before the first round");
+  mount_and_check(64, "fmtcut_first_round", ok, 1);
+  if (!ok) return;
+  for (int u = 0; u < 3; u++) begin
+    int unsigned idx = hst.part_map_base[0] + 5 + u;
+    if (!back_gen.exists(idx) || back_gen[idx] != flushed_gen[u])
+      tb_error($sformatf("LBA %0d reads generation %0d after the mount, %0d was flushed", 5 + u,
+                         back_gen.exists(idx) ? int'(back_gen[idx]) : -1, flushed_gen[u]));
+  end
+
+  // Write again after the mount and read everything back
+  hst.write(0, 0, 16);
+  hst.flush();
+  hst.drain();
+  read_back(64, "after the mount", 1);
+  $display("MEASURE fmtcut_first_round: mount after a cut %0d cycles past the first FLUSH took %0d cycles", wait_cut,
+           mount_cycles);
+endtask
+
 task automatic run_metalog_test(string name, output bit found);
   found = 1;
   case (name)
     "metalog_cut_room": test_metalog_cut_room();
+    "fmtcut_first_round": test_fmtcut_first_round();
     default: found = 0;
   endcase
 endtask

@@ -1043,11 +1043,16 @@ task automatic test_model_open_record_durable();
   read_back(window, "after the reopen");
 endtask
 
-// A mount before the first checkpoint round is on flash misses items and
-// fails, and a format then brings the block back
+// A mount before the first checkpoint round is on flash takes the map and
+// bitmap segments as zero and replays the journal from its start. A cut
+// before the format's own copies of the tables are on flash leaves a table
+// item without a copy, so that mount fails and a format brings the block back.
 task automatic test_mount_no_round();
   logic [31:0] status;
   logic [31:0] irq;
+  int unsigned flushed_gen[8];
+  int unsigned held_before;
+  bit ok;
   tb_cfg_t c = directed_cfg();
 
   // No checkpoint credit, so no item is copied while the log has room
@@ -1057,9 +1062,37 @@ task automatic test_mount_no_round();
   hst.write(0, 0, 8);
   hst.flush();
   hst.drain();
+  for (int u = 0; u < 8; u++) flushed_gen[u] = hst.shadow[hst.part_map_base[0] + u][$].gen;
   tb_note($sformatf("%0d of %0d checkpoint items on flash", ckpt_on_flash.size(), round_items(cfg)));
   if (ckpt_on_flash.size() >= round_items(cfg)) tb_error("a whole round reached flash, the test needs fewer writes");
   power_cut(-1, "before the first round");
+  mount_and_check(1024, "mount_no_round", ok, 1);
+  if (!ok) return;
+  for (int u = 0; u < 8; u++) begin
+    int unsigned idx = hst.part_map_base[0] + u;
+    if (!back_gen.exists(idx) || back_gen[idx] != flushed_gen[u])
+      tb_error($sformatf("LBA %0d reads generation %0d after the mount, %0d was flushed", u,
+                         back_gen.exists(idx) ? int'(back_gen[idx]) : -1, flushed_gen[u]));
+  end
+
+  // Format again and cut while the superblock table copy waits at its die
+  hold_kind = OobCkptSbt;
+  hold_count = -1;
+  held_before = held_programs;
+  fork
+    begin
+      fork
+        bring_up(c, 0);
+      join_none
+      while (held_programs == held_before && cycle < timeout_cycles - 200_000) @(negedge clk);
+      disable fork;
+    end
+  join
+  if (held_programs == held_before) begin
+    tb_error("the format's superblock table copy never reached a die");
+    return;
+  end
+  power_cut(-1, "during the format's copies");
   mount_start();
   do begin
     wait_cycles(50);
@@ -1069,7 +1102,7 @@ task automatic test_mount_no_round();
   tb_note($sformatf("mount ended after %0d cycles: STATUS=%h IRQ_STATUS=%h", cycle - mount_start_cycle, status, irq));
   if (!status[StatusMountError] || status[StatusReady] || status[StatusMountBusy] || !irq[IrqMountDone] ||
       !irq[IrqError])
-    tb_error($sformatf("mount with items missing: STATUS=%h IRQ_STATUS=%h, expected MOUNT_ERROR", status, irq));
+    tb_error($sformatf("mount with a table item missing: STATUS=%h IRQ_STATUS=%h, expected MOUNT_ERROR", status, irq));
   mount_irq_armed = 0;
 
   // Format again; nothing of the old contents is left

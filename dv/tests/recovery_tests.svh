@@ -237,7 +237,8 @@ task automatic test_pf_r3_trim();
   cut_power();
 endtask
 
-// Power fail before the metadata stream has written anything, so the flush opens its first superblock
+// Power fail when the metadata stream holds only the format's copies of the
+// tables, so the flush opens the superblock after the first one
 task automatic test_pf_fresh_meta();
   tb_cfg_t c = small_cfg();
   strict_rule["journal_slot"] = 1;
@@ -251,9 +252,9 @@ task automatic test_pf_fresh_meta();
   wait_cycles(3000);
   raise_power_fail();
   check_power_fail_flush("pf_fresh_meta");
-  if (pf_headers.size() != 0 && pf_headers[0].block != cfg.meta_first)
-    tb_error($sformatf("power-fail program to block %0d, the first metadata superblock is %0d", pf_headers[0].block,
-                       cfg.meta_first));
+  if (pf_headers.size() != 0 && pf_headers[0].block != cfg.meta_first + 1)
+    tb_error($sformatf("power-fail program to block %0d, the superblock after the format's copies is %0d",
+                       pf_headers[0].block, cfg.meta_first + 1));
   cut_power();
 endtask
 

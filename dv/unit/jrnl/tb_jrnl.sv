@@ -353,6 +353,7 @@ module tb_jrnl;
   int ckpt_idle_max;
   int ckpt_starts_checked;
   int ckpt_prompt_starts;
+  int format_copies;
   int journal_units_sent;
   bit meta_range_usable;
   bit log_left_first;
@@ -1041,6 +1042,12 @@ module tb_jrnl;
     for (int c = 0; c < CkptCopies; c++) ckpt_copy_busy[c] = 1'b0;
   endtask
 
+  // Table items of a round: superblock table segments, partition state and
+  // bad-block table segments, which the format copies before it is done
+  function automatic int table_items();
+    return (int'(cfg.blocks) + 255) / 256 + 1 + (int'(cfg.blocks) + 511) / 512;
+  endfunction
+
   // The log has space while it writes the first superblock after a format
   // and more are erased ahead of it than the eager limit (half the range, at
   // least the hold limit)
@@ -1089,7 +1096,11 @@ module tb_jrnl;
         if (ckpt_copy_busy[ckpt_next_copy]) $fatal(1, "checkpoint item started while copy %0d was in use", ckpt_next_copy);
         ckpt_copy_busy[ckpt_next_copy] = 1'b1;
         ckpt_next_copy = (ckpt_next_copy + 1) % CkptCopies;
-        if (log_has_space()) begin
+        if (formatting) begin
+          format_copies++;
+          if (format_copies > table_items()) $fatal(1, "format started %0d checkpoint items, the tables are %0d",
+                                                    format_copies, table_items());
+        end else if (log_has_space()) begin
           ckpt_credit--;
           ckpt_starts_checked++;
           if (ckpt_credit < -ckpt_credit_slack) $fatal(1, "checkpoint item started without credit (model credit %0d)", ckpt_credit + 1);
@@ -1183,6 +1194,17 @@ module tb_jrnl;
     bbt_expect.delete();
     bbt_writes = 0;
     for (int sb = 0; sb < 64; sb++) format_mask[sb] = good_mask(sb);
+
+    // Start the metadata placement and the copies over, because format erases
+    // the range and restarts the checkpoint before it copies the tables
+    placed_in.delete();
+    newest_order.delete();
+    newest_label.delete();
+    place_block = -1;
+    place_fill = 0;
+    last_log_block = -1;
+    clear_credit_model();
+    format_copies = 0;
     formatting = 1'b1;
     @(posedge clk);
     #1 format_start = 1'b1;
@@ -1202,6 +1224,14 @@ module tb_jrnl;
     if (invalidates != invalidates_start + 1) $fatal(1, "map cache invalidated %0d times", invalidates - invalidates_start);
     if (head != 0 || durable != 0) $fatal(1, "sequences not reset by format");
     formats_done++;
+
+    // Every table item copied at label 0 and on flash
+    if (format_copies != table_items()) $fatal(1, "format copied %0d items, the tables are %0d", format_copies,
+                                               table_items());
+    for (int c = 0; c < CkptCopies; c++) if (ckpt_copy_busy[c]) $fatal(1, "copy %0d still in flight after format", c);
+    if (newest_label.size() != table_items())
+      $fatal(1, "%0d items on flash after format, the tables are %0d", newest_label.size(), table_items());
+    foreach (newest_label[key]) if (newest_label[key] != 0) $fatal(1, "format copy %s labelled %0d", key, newest_label[key]);
 
     // Zeroed regions
     for (int p = 0; p < 2; p++) begin
@@ -1244,19 +1274,14 @@ module tb_jrnl;
     // Every failed metadata plane marked bad
     foreach (bbt_expect[key]) $fatal(1, "failed metadata erase %s not marked bad", key);
 
-    // Give the map and bitmap regions contents for the checkpoint copies, and
-    // start the metadata placement over, because format erased the range
+    // Give the map and bitmap regions contents for the checkpoint copies
     fill_tables();
-    placed_in.delete();
-    newest_order.delete();
-    newest_label.delete();
-    place_block = -1;
-    place_fill = 0;
-    last_log_block = -1;
 
-    // Start the credit model over, as format does, and note whether the log
+    // Start the credit over, as format does, and note whether the log
     // begins with every metadata superblock erased and usable
-    clear_credit_model();
+    ckpt_credit = 0;
+    ckpt_credit_slack = 0;
+    ckpt_idle_cycles = 0;
     log_left_first = 1'b0;
     meta_range_usable = 1'b1;
     for (int sb = int'(cfg.meta_sb_first); sb <= int'(cfg.meta_sb_last); sb++) begin
@@ -1274,12 +1299,13 @@ module tb_jrnl;
   endfunction
 
   // Random map entries and bitmap words, written behind the block's back
+  // Keep every byte nonzero, so that a later format's zeroing shows at the region edges
   task automatic fill_tables();
     for (int p = 0; p < 2; p++) begin
       logic [AddrWidth-1:0] start;
       start = cfg.map_base + 40'(4096 * (int'(cfg.part[p].map_base) / 1024));
       for (int b = 0; b < 256 * ((int'(cfg.part[p].map_base) % 1024 + int'(cfg.part[p].capacity)) / 1024 + 1); b++)
-        memory[36'((start + 40'(16 * b)) >> 4)] = {$urandom(), $urandom(), $urandom(), $urandom()};
+        memory[36'((start + 40'(16 * b)) >> 4)] = {4{$urandom() | 32'h0101_0101}};
       for (int sb = int'(cfg.part[p].sb_first); sb <= int'(cfg.part[p].sb_last); sb++)
         for (int b = 0; b < 2 * int'(cfg.pages); b++)
           memory[36'((cfg.bitmap_base + 40'(sb * 65536 + 16 * b)) >> 4)] = {$urandom(), $urandom(), $urandom(), $urandom()};
