@@ -1076,10 +1076,14 @@ enabled partition (``PART_MAP_BASE`` up to the capacity) and the bitmap words of
 the partitions' superblocks, erases every good member block of the partitions
 and of the metadata range, sets each data superblock FREE (BAD when fewer than
 MIN_MEMBERS members are good, or when the erase of any of its members fails) and restarts the journal and write sequences at
-zero. It also restarts the checkpoint at the first item of a round and empties
-the metadata log, so the metadata stream starts again at META_SB.FIRST. Format
-writes no checkpoint of its own. The first round is taken as journal units are
-written (see `Checkpoint`_). Its end sets IRQ_STATUS.FORMAT_DONE.
+zero. It also empties the metadata log, so the metadata stream starts again at
+META_SB.FIRST. After the erases the format writes a checkpoint copy, labelled
+0, of every superblock table segment, the partition state and every bad-block
+table segment, and it ends only when these copies are on flash. Their die
+program is padded after PAD_TIMEOUT cycles like any other. The checkpoint then
+goes on with the map segments of the first round as journal units are written
+(see `Checkpoint`_). The end of the format sets IRQ_STATUS.FORMAT_DONE. A cut
+before that leaves a table item without a copy, so you must format again.
 
 A format is accepted only when the metadata range meets the rules of `Metadata
 range for a format`_. The block checks them after the configuration checks of
@@ -1151,6 +1155,10 @@ any of these rules is broken:
    * - R * SB_UNITS < 2^23
      - Journal sequences of the range stay within 2^31 of each other, so a
        mount can order them (see `Recovery directory`_).
+
+The format's copies of the tables count as items like those of any round, so
+the log reclaims past them by the same rule and K needs no room of its own
+for them.
 
 The stream gives up one superblock to the restart of a mount in every range,
 and a second one to the power-fail reserve from five on. For example K = 3
@@ -3112,10 +3120,18 @@ erases nothing that a mount could need.
        it as the oldest superblock in use, so the log erases it again later.
 
 Mount will finish with STATUS.MOUNT_ERROR, IRQ_STATUS.MOUNT_DONE and
-IRQ_STATUS.ERROR set and STATUS.READY low when an item of the current
-configuration has no copy in the metadata range that reads back without an
-uncorrectable error. A gap in the journal is not an error, because replay
-stops at the first gap. After a MOUNT_ERROR you must format.
+IRQ_STATUS.ERROR set and STATUS.READY low when a superblock table segment, the
+partition state or a bad-block table segment has no copy in the metadata range
+that reads back without an uncorrectable error. In normal operation a map or
+bitmap segment without such a copy has had none since the format, which left
+it zero. The mount
+therefore writes zeros over it and takes it at label 0, so the replay starts
+at sequence 0. This is how a cut before the first whole round keeps every
+flushed write. The mount ends with the error instead when some other copy has
+a label above 0 and no journal unit with first sequence 0 is found, because
+the records that the segment needs are then gone. A gap in the journal is not
+an error, because replay stops at the first gap. After a MOUNT_ERROR you must
+format.
 
 Rules from the plan review
 --------------------------
@@ -3210,10 +3226,11 @@ reset the block before you mount again.
 
 The configuration registers must hold the values that were in use when the
 array was formatted (geometry, META_SB, the partition ranges, modes and map
-bases). OP_PCT may differ, because the capacity is computed again at enable, but
-every map segment of the new capacity must have a copy on flash. The factory
-bad blocks need not be loaded again, because the bad-block table is one of the
-items.
+bases). OP_PCT may differ, because the capacity is computed again at enable,
+but a map segment that the new capacity adds has no copy, so the mount fails
+once the journal from sequence 0 is gone (see `Cuts during a checkpoint`_).
+The factory bad blocks need not be loaded again, because the bad-block table
+is one of the items.
 
 Steps
 -----
@@ -3232,18 +3249,21 @@ Steps
    first. Once the scan has ended, the journal slots are zeroed and every entry
    of the list is entered in them.
 4. **Load.** The items of the current configuration are taken in round order
-   (see `Checkpoint`_). An item with no directory entry ends the mount with an
-   error. Each item is read from its newest copy with a READ of the whole unit
-   at its DRAM place (see the load table), and a READ that stays uncorrectable
-   ends the mount with an error.
+   (see `Checkpoint`_). A table item with no directory entry ends the mount
+   with an error. A map or bitmap segment with none gets a 4 KiB burst of
+   zeros at its DRAM place and counts as loaded at label 0. Each other item is
+   read from its newest copy with a READ of the whole unit at its DRAM place
+   (see the load table), and a READ that stays uncorrectable ends the mount
+   with an error.
 5. **Erase.** Every metadata superblock outside the part of the log still in
    use is erased. After a hold, Sn or the superblocks before Sn are erased
    as well (see `Restart in the last erased superblock`_).
 6. **Find the start.** The oldest label Jo is the lowest J over all loaded
    items. The journal unit that holds Jo is the one with the highest first
    sequence F in the range Jo − 255 to Jo (not below 0) that has a directory
-   entry. When there is none, nothing is replayed and G is Jo. Nothing is
-   replayed either when every item was loaded from a copy of the newest
+   entry. When there is none, nothing is replayed and G is Jo, unless a
+   zeroed segment makes this an error (see `Cuts during a checkpoint`_).
+   Nothing is replayed either when every item was loaded from a copy of the newest
    epoch and no journal unit of that epoch exists. That epoch never moved
    JRNL_DURABLE, so every label is the G at which it restarted.
 7. **Replay.** The replay walks the journal from that unit and applies each
@@ -3691,7 +3711,8 @@ superblock close and row relocation of step 8. The signals below are ports of
      - out
      - Answers in request order: found, label (J, or the first sequence of a
        journal unit), PPA and epoch. A map index outside every partition and
-       a journal slot that holds another sequence answer not found. The
+       a journal slot that holds another sequence answer not found. A map or
+       bitmap segment that the load zeroed answers found at label 0. The
        replay must take an answer in the cycle it is valid.
    * - ``replay_rd_i`` (``rd_req_t``), ``replay_rd_valid_i``, ``replay_rd_ready_o``
      - in, out
@@ -3724,7 +3745,9 @@ Mount time
 The scan reads every unit of the metadata range, R × members × PAGES × 4 units
 in groups of one plane page per READ, and each die takes one READ at a time. The
 loads read N units, and the replay reads the journal units since the oldest
-label, at most those of two rounds (about 2 × N / CKPT_RATE units). Zeroing the
+label, at most those of two rounds (about 2 × N / CKPT_RATE units). Before the
+first whole round is on flash, the loads write a 4 KiB burst of zeros for each
+map and bitmap segment without a copy instead of reading it. Zeroing the
 directory writes 16 bytes for each item slot of the configuration and 2^W × 8
 bytes of journal slots (see `Recovery directory`_). The close reads
 the OOB of each open superblock up to its first erased page, and the mount ends
@@ -3732,7 +3755,7 @@ only when every RETIRING superblock that it closed has been collected whole.
 
 No target binds the mount time. After a flushed fill of both partitions at the
 small test geometry (four metadata superblocks, CKPT_RATE 8) the mount took
-886,169 cycles (mount_r12_time in ``make measure``).
+899,916 cycles (mount_r12_time in ``make measure``).
 
 
 Targets and how they are measured

@@ -536,6 +536,7 @@ module tb_jrnl_mount;
   longint write_seq;
   int journal_head;
   int epoch;
+  bit journal_from_zero;  // the log starts with an intact journal unit at sequence 0
 
   // Items of the configuration in round order
   function automatic void build_items();
@@ -608,7 +609,7 @@ module tb_jrnl_mount;
     is_table.delete();
     next_sig = 1;
     write_seq = 1000 + $urandom % 1000;
-    journal_head = journal_start + $urandom % 200;
+    journal_head = journal_from_zero ? 0 : journal_start + $urandom % 200;
     // Epochs up to the top of the 16-bit range, so that its high byte in oob.aux is used
     epoch = ($urandom % 2) ? 65535 - int'($urandom % 4) : int'($urandom % 65536);
     item_index = 0;
@@ -630,6 +631,8 @@ module tb_jrnl_mount;
       for (pos = 0; pos < limit; pos++) begin
         oob_t oob;
         int pick = $urandom % 10;
+        bit first = journal_from_zero && (sb_index == 0) && (pos == 0);
+        if (first) pick = 0;
         oob = '0;
         oob.seq = WriteSeqWidth'(write_seq++);
         oob.epoch = 8'(epoch);
@@ -638,7 +641,7 @@ module tb_jrnl_mount;
           // Journal unit of a random number of records, sometimes written twice
           oob.kind = OobJournal;
           oob.word = 32'(journal_head);
-          place(positions[pos], oob, (($urandom % 20) == 0) && (journal_head != journal_mark));
+          place(positions[pos], oob, (($urandom % 20) == 0) && (journal_head != journal_mark) && !first);
           if (($urandom % 8) == 0 && pos + 1 < limit) begin
             pos++;
             oob.seq = WriteSeqWidth'(write_seq++);
@@ -704,6 +707,7 @@ module tb_jrnl_mount;
 
   int best_key[string];
   bit all_found;
+  bit segment_missing;
   int oldest_label;
   longint newest_seq;
   int newest_epoch;
@@ -743,15 +747,20 @@ module tb_jrnl_mount;
       end
     end
     oldest_label = 0;
+    segment_missing = 0;
     foreach (items[i]) begin
       string n = item_name(items[i].kind, items[i].index);
       if (!best_key.exists(n)) begin
         all_found = 0;
+        if (items[i].kind inside {OobCkptMap, OobCkptBitmap}) segment_missing = 1;
       end else begin
         int j = int'(flash[best_key[n]].oob.word);
         if (i == 0 || later(oldest_label, j)) oldest_label = j;
       end
     end
+
+    // A map or bitmap segment without a copy is zeroed and stands at label 0
+    if (segment_missing) oldest_label = 0;
 
     // Journal unit with the highest first sequence from the oldest label minus 255
     start_found = 0;
@@ -886,8 +895,15 @@ module tb_jrnl_mount;
       a.label = flash[best_key[n]].oob.word;
       a.ppa = ppa_t'(best_key[n]);
       a.epoch = oob_epoch(flash[best_key[n]].oob);
+    end else if (n.len() != 0 && q.kind inside {OobCkptMap, OobCkptBitmap} && is_item(n)) begin
+      a.found = 1'b1;
     end
     return a;
+  endfunction
+
+  function automatic bit is_item(string n);
+    foreach (items[i]) if (item_name(items[i].kind, items[i].index) == n) return 1;
+    return 0;
   endfunction
 
   task automatic run_replay();
@@ -1028,9 +1044,17 @@ module tb_jrnl_mount;
       longint dest;
       int sig;
       if (!(items[i].kind inside {OobCkptMap, OobCkptBitmap})) continue;
-      sig = flash[best_key[n]].sig;
       dest = (items[i].kind == OobCkptMap) ? longint'(MapBase) + 4096 * items[i].index :
              longint'(BitmapBase) + 65536 * (items[i].index / 16) + 4096 * (items[i].index % 16);
+      if (!best_key.exists(n)) begin
+        for (int b = 0; b < 256; b++)
+          if (dram_read(dest + 16 * b) != '0) begin
+            fail($sformatf("%s without a copy: DRAM beat %0d is not zero", n, b));
+            break;
+          end
+        continue;
+      end
+      sig = flash[best_key[n]].sig;
       for (int b = 0; b < 256; b += 37)
         if (dram_read(dest + 16 * b) != data_beat(sig, b)) begin
           fail($sformatf("%s: DRAM beat %0d is not the newest copy", n, b));
@@ -1210,13 +1234,17 @@ module tb_jrnl_mount;
       fail("failed metadata erase not marked bad");
   endtask
 
-  // An item without an intact copy ends the mount before the replay
-  task automatic test_missing();
+  // A table item without an intact copy ends the mount before the replay, and
+  // so does a segment without one when some label is past 0 and the journal
+  // does not start at sequence 0. With that journal the segment is zeroed and
+  // the replay starts at its first unit.
+  task automatic test_missing(bit segment, bit from_zero);
     bit ok, ended;
     int missing;
     oldest_sb = MetaFirst;
     used_sbs = 2;
     fill_end = 150;
+    journal_from_zero = from_zero;
     build_items();
     // A segment shared by the partitions is two items with the same copies, so
     // only an item without a twin can go missing
@@ -1224,16 +1252,25 @@ module tb_jrnl_mount;
       int twins = 0;
       missing = $urandom % items.size();
       foreach (items[i]) if (items[i] == items[missing]) twins++;
-      if (twins == 1) break;
+      if (twins == 1 && ((items[missing].kind inside {OobCkptMap, OobCkptBitmap}) == segment)) break;
     end while (1);
     build_log(missing, 0);
     expect_log();
     clear_results();
-    $display("missing item %0d: %s", missing, item_name(items[missing].kind, items[missing].index));
+    $display("missing item %0d: %s, journal from sequence 0 %0d", missing,
+             item_name(items[missing].kind, items[missing].index), from_zero);
     reset_dut();
     mount(ok, ended);
-    if (!ended || ok) fail("mount with a missing item did not end with an error");
-    if (replay_seen) fail("replay started after a missing item");
+    journal_from_zero = 0;
+    if (segment && from_zero) begin
+      if (!ended || !ok) fail("mount with a zeroed segment and the journal from 0 did not succeed");
+      if (!replay_seen) fail("replay never started");
+      if (!start_found || start_first != 0) fail("log built without a journal unit at sequence 0");
+      check_loads();
+    end else begin
+      if (!ended || ok) fail("mount with a missing item did not end with an error");
+      if (replay_seen) fail("replay started after a missing item");
+    end
   endtask
 
   // A mount while ready is refused at once
@@ -1468,7 +1505,11 @@ module tb_jrnl_mount;
       test_mount(t % 2);
     end
     $display("test missing item");
-    test_missing();
+    test_missing(0, 0);
+    $display("test missing segment, journal not from sequence 0");
+    test_missing(1, 0);
+    $display("test missing segment, journal from sequence 0");
+    test_missing(1, 1);
     $display("test refused mount");
     test_refused();
     $display("test full log");
