@@ -1154,7 +1154,8 @@ any of these rules is broken:
 
 The stream gives up one superblock to the restart of a mount in every range,
 and a second one to the power-fail reserve from five on. For example K = 3
-needs R = 4, and K = 4 needs R = 6.
+needs R = 4, and K = 4 needs R = 6. The rules count neither pad units nor the
+room that a cut leaves, which `Metadata log`_ describes.
 
 CKPT_RATE 0 gives no credit, so the checkpoint runs only when the log is short
 of space and no register bounds the journal units of a round. The block then
@@ -2561,8 +2562,7 @@ power-fail program does not advance JRNL_DURABLE. A journal
 unit that was already in a normal program can reach flash twice, and both
 copies hold the same records. The flush waits while there is neither a spare
 nor a reserve. With five or more usable metadata superblocks the reserve
-is missing only after a mount that found fewer than three usable erased
-superblocks, until the log has erased two more. With four or fewer there is no
+is missing only after a mount, until the log has erased two superblocks. With four or fewer there is no
 reserve, and the flush waits for good when the stream has no
 spare. Records that were not durable before the warning are then lost, while
 every write that a completed FLUSH covered is already on flash. The block then
@@ -3038,9 +3038,10 @@ which takes the power-fail program when the stream has no spare for it (see
 restarts the stream. The stream waits at the reserve as it waits at the oldest
 superblock in use, so no journal, checkpoint or pad unit is ever placed in
 either of them. Each superblock that the log erases becomes the new room and
-releases the old reserve to the stream. After a mount the superblock where the
-stream restarts is never held, so the reserve forms again only once two
-usable erased superblocks lie beyond it.
+releases the old reserve to the stream. The log holds back none of the
+superblocks that a mount erases, because the round that lets the log reclaim
+after the mount may need all of them. The reserve therefore forms again with
+the log's second erase after a mount.
 
 A metadata superblock is sealed when every unit sent before the first unit of
 the next superblock has returned. It is erased and reused once N checkpoint
@@ -3086,6 +3087,15 @@ geometry an eight-member metadata superblock holds 1,792 units and a
 two-member one 256. At full
 geometry with a 2^30-unit map N is about 1.08 million, so the round spans
 several metadata superblocks.
+
+A cut can leave less room than the format rules count, because a mount needs
+a whole new round before it reclaims anything (see `Metadata log after a
+mount`_). A cut while the log holds the update pipeline can leave the stream
+only the superblock it restarts in. The round must then fit in that one
+superblock, with its copies and journal units in die programs that may be
+padded. The format rules do not check this, because a round at full geometry
+spans several superblocks, so you must size the range for it yourself where
+such cuts matter.
 
 Cuts during a checkpoint
 ------------------------
@@ -3448,7 +3458,9 @@ member whose erase fails as bad, and restarts the stream with So as the oldest
 superblock in use. The checkpoint round restarts at its first item. Once a
 whole round started after the restart is on flash, every item has a copy with a
 label at or past G and every journal record in So to Sn is below G, so the log
-erases So to Sn in ring order and reuses them.
+erases So to Sn in ring order and reuses them. Until then the stream may use
+every superblock that the mount erased except the one before So, because the
+log holds back none of them.
 
 Restart in the last erased superblock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3485,7 +3497,8 @@ a hold. The mount then goes on according to the copies in Sn.
        not hold.
 
 Any number of cuts in a row therefore leaves the array mountable with the state
-that the hold started from. No record is appended during a hold, so every mount
+that the hold started from, provided that the copies of a whole round fit in
+the restart superblock. No record is appended during a hold, so every mount
 in such a row restores that state, either from the older copies and the journal
 or from the whole round in Sn. A mount erases only what that state no longer
 needs: Sn with a partial round, whose items all have older copies, or the

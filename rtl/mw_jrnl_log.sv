@@ -54,6 +54,7 @@ module mw_jrnl_log
     input  logic                  erase_start_i,
     input  logic [   SbWidth-1:0] erase_start_sb_i,
     input  logic                  erase_done_meta_i,
+    input  logic                  erase_done_mount_i,
     input  logic [ MemberWidth:0] erase_done_members_i,
     input  logic [MaxMembers-1:0] erase_done_mask_i,
     input  logic                  erase_done_i
@@ -413,8 +414,11 @@ module mw_jrnl_log
   assign reserve_ahead = ahead(reserve_sb_q, ref_sb, range_len);
   assign room_ahead = ahead(room_sb_q, ref_sb, range_len);
 
-  // The stream's first superblock is never held
-  assign hold_new = reserve_on && erased_usable && (new_ahead != '0);
+  // The stream's first superblock is never held. Nor is any superblock that a
+  // mount erases, because the round that reclaims the superblocks in use at the
+  // mount may need all of them. The reserve forms again from the log's own
+  // erases.
+  assign hold_new = reserve_on && erased_usable && (new_ahead != '0) && !erase_done_mount_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -507,10 +511,15 @@ module mw_jrnl_log
   logic [SbWidth:0] stream_span;
   logic [SbWidth:0] short_limit;
   logic [SbWidth:0] eager_limit;
+  logic [SbWidth:0] held_count;
 
+  // Count the superblock before the oldest in use as held while the reserve
+  // is empty, as it is after a mount
+  assign held_count  = (held_q != '0) ? (SbWidth + 1)'(held_q) :
+                       (SbWidth + 1)'((free_q != '0) && !last_open_q);
   assign other_span = (usable_q != '0) ? usable_q - 1'b1 : '0;
   assign stream_span = reserve_on ? usable_q - (SbWidth + 1)'(3) : ((other_span != '0) ? other_span - 1'b1 : '0);
-  assign free_ahead = reserve_on ? free_q - (SbWidth + 1)'(held_q) :
+  assign free_ahead = reserve_on ? free_q - held_count :
                       ((free_q != '0) && !last_open_q) ? free_q - 1'b1 : free_q;
   assign short_limit = (stream_span >= (SbWidth + 1)'(2)) ? (SbWidth + 1)'(1) : '0;
   assign eager_limit = (other_span + 1'b1) >> 1;

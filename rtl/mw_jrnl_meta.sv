@@ -230,6 +230,7 @@ module mw_jrnl_meta
       .erase_start_i       (ext_erase_start),
       .erase_start_sb_i    (engine_sb),
       .erase_done_meta_i   (!done_ctx_o[1]),
+      .erase_done_mount_i  (done_ctx_o == 2'b01),
       .erase_done_members_i(done_members_o),
       .erase_done_mask_i   (done_mask),
       .erase_done_i        (done_o)

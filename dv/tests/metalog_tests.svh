@@ -3,17 +3,17 @@
 localparam int unsigned MetalogDrainLimit = 400_000;
 localparam int unsigned MetalogRoundWait = 1_500_000;
 
-// Six metadata superblocks of two single-die channels with four TLC pages,
-// which the format check accepts, and two partitions of eight superblocks
-function automatic tb_cfg_t metalog_cfg();
+// Metadata superblocks 0 up of two single-die channels with four TLC pages,
+// and two partitions of eight superblocks after them
+function automatic tb_cfg_t metalog_cfg(int unsigned range = 6);
   tb_cfg_t c = small_cfg();
   c.dies = 1;
   c.pages = 4;
-  c.blocks = 22;
+  c.blocks = range + 16;
   c.meta_first = 0;
-  c.meta_last = 5;
-  c.part_first = '{6, 14};
-  c.part_last = '{13, 21};
+  c.meta_last = range - 1;
+  c.part_first = '{range, range + 8};
+  c.part_last = '{range + 7, range + 15};
   c.part_seq = '{0, 1};
   c.part_op = '{0, 0};
   c.gc_start = 2;
@@ -59,7 +59,7 @@ task automatic metalog_mount_traffic(int unsigned window, string label, output b
   check_replay_prefix(label);
   restore_models(label);
   read_back_all = 0;
-  $display("MEASURE metalog_cut_room: %s mount took %0d cycles", label, mount_cycles);
+  $display("MEASURE %s: %s mount took %0d cycles", test_name, label, mount_cycles);
 
   // Run traffic through a whole round after the mount
   for (int i = 0; i < 12; i++) begin
@@ -80,47 +80,46 @@ task automatic metalog_mount_traffic(int unsigned window, string label, output b
   read_back(window, {label, ", after traffic"}, 1);
 endtask
 
-// Two cuts with the metadata log near its gate. Every command after each
-// mount must complete, so the log must keep room for the round that lets it
-// reclaim, or the format must refuse the range.
-task automatic test_metalog_cut_room();
-  int unsigned window;
+// Check that a format refuses a metadata range below the rule
+task automatic metalog_check_refusal(tb_cfg_t c);
+  logic [31:0] status;
+  logic [1:0] resp;
+  cfg = fit_space_bound(c);
+  reset_dut();
+  poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
+  write_config(cfg);
+  regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
+  regs.rd(RegStatus, status);
+  if (resp != 2'b10 || !status[StatusConfigError] || status[StatusEnabled])
+    tb_error($sformatf("format of a range below the rule: resp %0d, STATUS=%h", resp, status));
+  else tb_note($sformatf("format refused metadata superblocks %0d to %0d", c.meta_first, c.meta_last));
+endtask
+
+// Format six metadata superblocks, or check the refusal and take the smallest
+// range the rule accepts, then run traffic until a whole round is on flash
+task automatic metalog_start(output int unsigned window, output bit ok);
   int unsigned round_size;
   longint unsigned start;
-  bit ok;
   tb_cfg_t c = metalog_cfg();
-  int unsigned needed = meta_sbs_needed(fit_space_bound(c));
-  int unsigned range = meta_range_min(needed);
+  int unsigned range = meta_range_min(meta_sbs_needed(fit_space_bound(c)));
+  ok = 0;
   strict_rule["write_seq"] = 1;
   gc_fast_flash();
   track_start();
   tb_note($sformatf("metadata range of %0d superblocks, the format rule asks for %0d", c.meta_last - c.meta_first + 1,
                     range));
-
-  // Check the refusal when the format rule asks for more
   if (range > c.meta_last - c.meta_first + 1) begin
-    logic [31:0] status;
-    logic [1:0] resp;
-    cfg = fit_space_bound(c);
-    reset_dut();
-    poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
-    write_config(cfg);
-    regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
-    regs.rd(RegStatus, status);
-    if (resp != 2'b10 || !status[StatusConfigError] || status[StatusEnabled])
-      tb_error($sformatf("format of a range below the rule: resp %0d, STATUS=%h", resp, status));
-    else tb_note("format refused the range");
-    return;
+    metalog_check_refusal(c);
+    c = metalog_cfg(range);
   end
 
+  // Format, then traffic through a whole round and on for a seeded while
   bring_up(c);
   cut_monitor_start();
   hst.max_in_flight = 24;
   window = hst.part_capacity[0] / 3;
   fill_window(window);
   round_size = round_items(cfg);
-
-  // Run traffic until a whole round is on flash, then on for a seeded while
   start = cycle;
   fork
     begin
@@ -137,8 +136,34 @@ task automatic test_metalog_cut_room();
     tb_error("the first checkpoint round never finished");
     return;
   end
+  ok = 1;
+endtask
 
-  // Cut twice near the gate of the log
+// Traffic for a seeded number of cycles, then cut
+task automatic metalog_cut_random(int unsigned window, string label);
+  int unsigned more = $urandom % 60_000;
+  fork
+    begin
+      fork
+        metalog_traffic(window);
+      join_none
+      wait_cycles(int'(more));
+      tb_note($sformatf("%s: %0d erased metadata superblocks, stream in superblock %0d after %0d cycles", label,
+                        meta_free_count(), track_meta_block, more));
+      disable fork;
+    end
+  join
+  power_cut(-1, label);
+endtask
+
+// Two cuts with the metadata log near its gate. Every command after each
+// mount must complete, so the log must keep room for the round that lets it
+// reclaim, or the format must refuse the range.
+task automatic test_metalog_cut_room();
+  int unsigned window;
+  bit ok;
+  metalog_start(window, ok);
+  if (!ok) return;
   metalog_cut_near_gate(window, "first cut");
   metalog_mount_traffic(window, "first mount", ok);
   if (!ok) return;
@@ -148,10 +173,26 @@ task automatic test_metalog_cut_room();
   $display("MEASURE metalog_cut_room: two cuts, every command completed and the window read back");
 endtask
 
+// Two cuts at seeded cycles of mixed traffic, with the same rule
+task automatic test_metalog_cut_twice();
+  int unsigned window;
+  bit ok;
+  metalog_start(window, ok);
+  if (!ok) return;
+  metalog_cut_random(window, "first cut");
+  metalog_mount_traffic(window, "first mount", ok);
+  if (!ok) return;
+  metalog_cut_random(window, "second cut");
+  metalog_mount_traffic(window, "second mount", ok);
+  if (!ok) return;
+  $display("MEASURE metalog_cut_twice: two cuts, every command completed and the window read back");
+endtask
+
 task automatic run_metalog_test(string name, output bit found);
   found = 1;
   case (name)
     "metalog_cut_room": test_metalog_cut_room();
+    "metalog_cut_twice": test_metalog_cut_twice();
     default: found = 0;
   endcase
 endtask

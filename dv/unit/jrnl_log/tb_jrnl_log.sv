@@ -76,6 +76,7 @@ module tb_jrnl_log;
       .erase_start_i       (erase_start),
       .erase_start_sb_i    (erase_start_sb),
       .erase_done_meta_i   (1'b1),
+      .erase_done_mount_i  (1'b0),
       .erase_done_members_i((MemberWidth + 1)'(4)),
       .erase_done_mask_i   (MaxMembers'(4'b1111)),
       .erase_done_i        (erase_done)
