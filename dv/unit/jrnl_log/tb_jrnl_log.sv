@@ -40,6 +40,10 @@ module tb_jrnl_log;
   logic                        erase_start;
   logic       [   SbWidth-1:0] erase_start_sb;
   logic                        erase_done;
+  logic                        tail_load;
+  logic       [   SbWidth-1:0] tail_sb;
+  logic       [   SbWidth-1:0] restart_sb;
+  logic                        mount_erasing;
 
   mw_jrnl_log dut (
       .clk_i               (clk),
@@ -48,9 +52,9 @@ module tb_jrnl_log;
       .restart_i           (restart),
       .clear_i             (clear),
       .fmt_busy_i          (fmt_busy),
-      .tail_load_i         (1'b0),
-      .tail_sb_i           ('0),
-      .restart_sb_i        ('0),
+      .tail_load_i         (tail_load),
+      .tail_sb_i           (tail_sb),
+      .restart_sb_i        (restart_sb),
       .meta_fire_i         (meta_fire),
       .meta_tag_i          (meta_tag),
       .meta_done_i         (meta_done),
@@ -76,7 +80,7 @@ module tb_jrnl_log;
       .erase_start_i       (erase_start),
       .erase_start_sb_i    (erase_start_sb),
       .erase_done_meta_i   (1'b1),
-      .erase_done_mount_i  (1'b0),
+      .erase_done_mount_i  (mount_erasing),
       .erase_done_members_i((MemberWidth + 1)'(4)),
       .erase_done_mask_i   (MaxMembers'(4'b1111)),
       .erase_done_i        (erase_done)
@@ -103,6 +107,16 @@ module tb_jrnl_log;
   function automatic int ring_next(input int sb);
     return (sb == range_last) ? range_first : sb + 1;
   endfunction
+
+  function automatic int ring_prev(input int sb);
+    return (sb == range_first) ? range_last : sb - 1;
+  endfunction
+
+  // Note a power-fail target, which is the reserve while no spare is offered
+  bit reserve_seen;
+  always @(posedge clk) begin
+    if (rst_n && pf_valid) reserve_seen = 1'b1;
+  end
 
   // Count folds of a full group list
   always @(posedge clk) begin
@@ -136,7 +150,7 @@ module tb_jrnl_log;
         erase_done_sb = SbWidth'(erase_pending.pop_front());
         erased_sb[int'(erase_done_sb)] = 1;
         erase_done = 1'b1;
-        log_erases++;
+        if (!mount_erasing) log_erases++;
       end
     end
   end
@@ -237,6 +251,55 @@ module tb_jrnl_log;
     idle(2);
   endtask
 
+  // Cut and mount: erase every superblock from the one after the stream's up to
+  // the one before the oldest in use, then restart the stream after the newest
+  task automatic do_mount();
+    int first_sb;
+    int stop_sb;
+    int sb;
+    while (erase_pending.size() != 0 || !quiet) idle(1);
+    first_sb = ring_next(stream_sb);
+    stop_sb  = (oldest_sb == range_first) ? range_last : oldest_sb - 1;
+    fmt_busy = 1'b1;
+    clear    = 1'b1;
+    idle(1);
+    clear         = 1'b0;
+    mount_erasing = 1'b1;
+    erase_start    = 1'b1;
+    erase_start_sb = SbWidth'(first_sb);
+    idle(1);
+    erase_start = 1'b0;
+    sb = first_sb;
+    forever begin
+      erase_pending.push_back(sb);
+      if (sb == stop_sb) break;
+      sb = ring_next(sb);
+    end
+    while (erase_pending.size() != 0) idle(1);
+    idle(2);
+    mount_erasing = 1'b0;
+
+    // Take the superblocks in use as one group that waits for a whole round
+    seal_item.delete();
+    for (sb = oldest_sb; sb != first_sb; sb = ring_next(sb)) seal_item[sb] = 0;
+    items_started = '0;
+    items_done    = '0;
+    tail_load     = 1'b1;
+    tail_sb       = SbWidth'(oldest_sb);
+    restart_sb    = SbWidth'(first_sb);
+    restart       = 1'b1;
+    idle(1);
+    restart        = 1'b0;
+    tail_load      = 1'b0;
+    fmt_busy       = 1'b0;
+    stream_sb      = first_sb;
+    units_in_sb    = 0;
+    stream_started = 1'b0;
+    idle(2);
+    $display("[%0d] mount: superblocks %0d to %0d in use, restart in %0d", cycle, oldest_sb, ring_prev(first_sb),
+             first_sb);
+  endtask
+
   // Fill the stream while no checkpoint item finishes, so that every seal
   // waits with its own item count
   task automatic fill_without_rounds(output int sealed);
@@ -282,6 +345,7 @@ module tb_jrnl_log;
 
   initial begin
     int sealed;
+    bit placed;
     cfg             = '0;
     restart         = 1'b0;
     clear           = 1'b0;
@@ -295,6 +359,10 @@ module tb_jrnl_log;
     erase_start     = 1'b0;
     erase_start_sb  = '0;
     tag_next        = 0;
+    tail_load       = 1'b0;
+    tail_sb         = '0;
+    restart_sb      = '0;
+    mount_erasing   = 1'b0;
 
     // Sixteen superblocks: more seals wait than four seals and four groups hold
     do_format(344, 359);
@@ -304,6 +372,27 @@ module tb_jrnl_log;
     if (log_erases != 0) $fatal(1, "log erased %0d superblocks before any round", log_erases);
     run_laps(3, 6);
     $display("[%0d] 16-superblock range: %0d log erases, %0d seals", cycle, log_erases, seals);
+
+    // A mount holds back none of the superblocks it erased: the stream may use
+    // all but the one before the oldest in use, and the reserve forms again
+    // from the log's own erases
+    do_format(344, 359);
+    for (int u = 0; u < 5 * UnitsPerSb; u++) place_unit(placed);
+    do_mount();
+    if (!meta_block_valid || int'(meta_block) != ring_prev(oldest_sb))
+      $fatal(1, "[%0d] after the mount the stream stops at %0d, expected %0d", cycle, meta_block,
+             ring_prev(oldest_sb));
+    if (pf_valid) $fatal(1, "[%0d] a power-fail reserve is held right after the mount", cycle);
+    fill_without_rounds(sealed);
+    if (stream_sb != ring_prev(ring_prev(oldest_sb)))
+      $fatal(1, "[%0d] the stream stopped in %0d after the mount, expected %0d", cycle, stream_sb,
+             ring_prev(ring_prev(oldest_sb)));
+    if (log_erases != 0) $fatal(1, "log erased %0d superblocks before the round after the mount", log_erases);
+    $display("[%0d] after the mount the stream filled up to superblock %0d", cycle, stream_sb);
+    reserve_seen = 1'b0;
+    run_laps(2, 6);
+    if (!reserve_seen) $fatal(1, "the power-fail reserve never formed again after the mount");
+    $display("[%0d] after the mount: %0d log erases, the reserve formed again", cycle, log_erases);
 
     // Forty superblocks: the group list fills and folds seals into its newest group
     do_format(200, 239);
