@@ -3,8 +3,8 @@
 localparam int unsigned MetalogDrainLimit = 400_000;
 localparam int unsigned MetalogRoundWait = 1_500_000;
 
-// Metadata superblocks 0 up of two single-die channels with four TLC pages,
-// and two partitions of eight superblocks after them
+// A metadata range from superblock 0 on two single-die channels with four TLC
+// pages, and two partitions of eight superblocks after it
 function automatic tb_cfg_t metalog_cfg(int unsigned range = 6);
   tb_cfg_t c = small_cfg();
   c.dies = 1;
