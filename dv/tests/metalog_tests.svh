@@ -29,8 +29,9 @@ task automatic metalog_traffic(int unsigned window);
 endtask
 
 // Traffic until the stream has at most one erased superblock beside the two
-// the log holds back, then on for a seeded while, and cut
-task automatic metalog_cut_near_gate(int unsigned window, string label);
+// the log holds back, then on for a seeded while, and cut, after a power-fail
+// warning when warn is not negative
+task automatic metalog_cut_near_gate(int unsigned window, string label, int warn = -1);
   longint unsigned start = cycle;
   int unsigned more = $urandom % 6_000;
   fork
@@ -45,7 +46,7 @@ task automatic metalog_cut_near_gate(int unsigned window, string label);
       disable fork;
     end
   join
-  power_cut(-1, label);
+  power_cut(warn, label);
 endtask
 
 // Mount, read the window back and run traffic that must all complete
@@ -188,11 +189,28 @@ task automatic test_metalog_cut_twice();
   $display("MEASURE metalog_cut_twice: two cuts, every command completed and the window read back");
 endtask
 
+// Two cuts near the gate of the log, each after a power-fail warning, so that
+// the power-fail program can take the stream's last erased superblock
+task automatic test_metalog_cut_warned();
+  int unsigned window;
+  bit ok;
+  metalog_start(window, ok);
+  if (!ok) return;
+  metalog_cut_near_gate(window, "first cut", 20_000);
+  metalog_mount_traffic(window, "first mount", ok);
+  if (!ok) return;
+  metalog_cut_near_gate(window, "second cut", 20_000);
+  metalog_mount_traffic(window, "second mount", ok);
+  if (!ok) return;
+  $display("MEASURE metalog_cut_warned: two warned cuts, every command completed and the window read back");
+endtask
+
 task automatic run_metalog_test(string name, output bit found);
   found = 1;
   case (name)
     "metalog_cut_room": test_metalog_cut_room();
     "metalog_cut_twice": test_metalog_cut_twice();
+    "metalog_cut_warned": test_metalog_cut_warned();
     default: found = 0;
   endcase
 endtask
