@@ -29,11 +29,17 @@ typedef struct pend {
   uint32_t host_ppa;  // where the host program put it, before any relocation
 } pend_t;
 
+typedef struct gen_set {
+  uint32_t *gen;
+  int n;
+  int cap;
+} gen_set_t;
+
 typedef struct entry {
   uint32_t map_idx;
   int used;
   uint32_t gen;  // committed contents, 0 reads as zeros
-  uint32_t alt_gen;
+  gen_set_t alt;  // earlier contents still possible while ambiguous
   int ambiguous;
   int mapped;
   int lost;
@@ -44,12 +50,6 @@ typedef struct entry {
   int npend;
   int cpend;
 } entry_t;
-
-typedef struct gen_set {
-  uint32_t *gen;
-  int n;
-  int cap;
-} gen_set_t;
 
 typedef struct command {
   int cmd;
@@ -253,7 +253,10 @@ static phys_t *phys_get(uint32_t ppa) { return *phys_find(phys_now, ppa); }
 // Reset and format
 
 void mdl_reset(void) {
-  for (uint32_t i = 0; table && i < table_cap; i++) free(table[i].pend);
+  for (uint32_t i = 0; table && i < table_cap; i++) {
+    free(table[i].pend);
+    free(table[i].alt.gen);
+  }
   table_init(1u << 16);
   for (int i = 0; i < CMD_SLOTS; i++) {
     if (commands[i].allowed) {
@@ -342,7 +345,10 @@ static void unit_commit(entry_t *e, int i, int end) {
   if (end == END_UNKNOWN) {
     if (e->mapped) sb_unknown[sb_of(e->ppa)] = 1;
     if (p->programmed) sb_unknown[sb_of(p->ppa)] = 1;
-    e->alt_gen = e->ambiguous ? e->alt_gen : e->gen;
+    // Any unit of a NO_SPACE WRITE may have been written, so every such WRITE
+    // since the last certain contents stays possible
+    if (!e->ambiguous) e->alt.n = 0;
+    gen_add(&e->alt, e->gen);
     e->ambiguous = 1;
     e->gen = p->gen;
     pend_remove(e, i);
@@ -396,7 +402,8 @@ void mdl_read_begin(int cmd, int map_idx, int units) {
       continue;
     }
     gen_add(s, e->gen);
-    if (e->ambiguous) gen_add(s, e->alt_gen);
+    if (e->ambiguous)
+      for (int i = 0; i < e->alt.n; i++) gen_add(s, e->alt.gen[i]);
     for (int i = 0; i < e->npend; i++) gen_add(s, e->pend[i].gen);
     if (e->lost && e->npend == 0) c->lost_sure++;
   }
