@@ -238,6 +238,17 @@ module tb_channel
     return 0;
   endfunction
 
+  // Classes of the units a program carries: bit 0 host, 1 GC, 2 metadata
+  function automatic logic [2:0] program_classes(op_t op);
+    logic [2:0] classes = '0;
+    for (int i = 0; i < op.received; i++) begin
+      if (op.units[i].oob.kind == OobHost) classes[FailHost] = 1'b1;
+      if (op.units[i].oob.kind == OobGc) classes[FailGc] = 1'b1;
+      if (op.units[i].oob.kind >= OobJournal) classes[FailMeta] = 1'b1;
+    end
+    return classes;
+  endfunction
+
   // GC reads, GC erases and the write sequence as they reach the die port
   function automatic void observe_header(die_req_t h);
     automatic int block = int'(h.block);
@@ -280,6 +291,7 @@ module tb_channel
         bit fail = 0;
         bit first_unit = 1;
         bit hold = 0;
+        logic [2:0] classes;
         stat_programs++;
         for (int p = 0; p < MaxPlanes; p++) begin
           if (!h.plane_mask[p]) continue;
@@ -328,6 +340,18 @@ module tb_channel
                      is_data_block(int'(h.block))) begin
           fail = 1;
           fail_data_left--;
+        end
+
+        // Fail the Nth program of a unit class
+        classes = program_classes(op);
+        for (int k = 0; k < 3; k++) begin
+          if (h.pf || !classes[k]) continue;
+          class_programs[k]++;
+          if (fail_class_nth[k] != 0 && class_programs[k] == fail_class_nth[k]) begin
+            fail = 1;
+            class_fails[k]++;
+            tb_note($sformatf("%s mask %b: program %0d of class %0d fails", where, h.plane_mask, class_programs[k], k));
+          end
         end
         if (hold) begin
           fail_held_ch = Ch;
@@ -594,7 +618,7 @@ module tb_channel
             int unsigned t;
             case (slots[d][pick].hdr.op)
               DieRead: t = t_read;
-              DieProgram: t = t_prog;
+              DieProgram: t = t_prog_max > t_prog ? t_prog + $urandom % (t_prog_max - t_prog + 1) : t_prog;
               DieErase: t = t_erase;
               default: t = t_status;
             endcase

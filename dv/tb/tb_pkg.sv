@@ -233,6 +233,7 @@ package mw_tb_pkg;
   int unsigned die_valid_pct = 80;
   int unsigned t_read = 300;
   int unsigned t_prog = 1500;
+  int unsigned t_prog_max;  // above t_prog, each program takes a random time up to it
   int unsigned t_erase = 2000;
   int unsigned t_status = 20;
   int unsigned ecc_retry_permille;
@@ -298,6 +299,14 @@ package mw_tb_pkg;
   int          fail_held_page;
   longint unsigned fail_held_from;
   longint unsigned fail_held_until;
+  // The Nth program that carries a unit of a class fails, 0 for none, counted
+  // from the last clear (classes: 0 host, 1 GC, 2 metadata)
+  localparam int FailHost = 0;
+  localparam int FailGc = 1;
+  localparam int FailMeta = 2;
+  int unsigned fail_class_nth[3];
+  int unsigned class_programs[3];
+  int unsigned class_fails[3];
   int          fail_erase_block = -1;  // the next fail_erase_left ERASEs of this block (-2 any data block) fail
   int          fail_erase_left;
 
@@ -600,6 +609,10 @@ package mw_tb_pkg;
     die_valid_pct = 80;
     t_read = 300;
     t_prog = 1500;
+    t_prog_max = 0;
+    fail_class_nth = '{default: 0};
+    class_programs = '{default: 0};
+    class_fails = '{default: 0};
     t_erase = 2000;
     ecc_retry_permille = 0;
     ecc_never_permille = 0;

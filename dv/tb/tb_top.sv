@@ -270,6 +270,7 @@ module tb_top;
     `include "edge_tests.svh"
     `include "space_tests.svh"
     `include "metalog_tests.svh"
+    `include "gc_pf_tests.svh"
     `include "top_tests.svh"
   endclass
 
