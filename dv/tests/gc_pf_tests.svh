@@ -273,6 +273,30 @@ task automatic glitch_check(ref int states[int], input string moment, inout int 
     end
 endtask
 
+// Show the window once, when no command has completed for limit cycles with
+// commands in flight, ahead of the stall watchdog
+task automatic stall_dump(longint unsigned limit);
+  longint unsigned since = cycle;
+  int unsigned seen = hst.completions;
+  forever begin
+    wait_cycles(1000);
+    if (hst.completions != seen || hst.in_flight == 0) begin
+      seen = hst.completions;
+      since = cycle;
+    end else if (cycle - since > limit) begin
+      tb_note($sformatf("no completion for %0d cycles with %0d commands in flight, failed programs host %0d GC %0d metadata %0d",
+                        cycle - since, hst.in_flight, class_fails[FailHost], class_fails[FailGc], class_fails[FailMeta]));
+      foreach (hst.pending[i])
+        if (i < 8)
+          tb_note($sformatf("  pending %0d %s lba %0d units %0d since cycle %0d", hst.pending[i].id,
+                            hst.pending[i].opcode.name(), hst.pending[i].lba, hst.pending[i].units,
+                            hst.pending[i].submit_cycle));
+      dump_superblocks(0);
+      return;
+    end
+  end
+endtask
+
 // A host program, the first GC program and a later metadata program fail on
 // a partition of eight superblocks at the bound's OP_PCT. Every command must
 // complete with SUCCESS or NO_SPACE, reads return the last acknowledged data
@@ -310,6 +334,7 @@ task automatic test_gc_fail_stall_repro();
       wait (class_fails[FailGc] != 0);
       fail_class_nth[FailMeta] = class_programs[FailMeta] + meta_later;
     end
+    stall_dump(StallDrain);
   join_none
 
   // Fill the capacity with WRITEs of up to 8 units
@@ -408,8 +433,6 @@ task automatic test_open_sb_nospace_repro();
   gc_drain(1_000_000);
   $display("MEASURE open_sb_nospace_repro: %0d WRITEs, %0d READs and %0d TRIMs, %0d NO_SPACE completions", counts[0],
            counts[1], counts[2], hst.status_seen.exists(StNoSpace) ? hst.status_seen[StNoSpace] : 0);
-  if (hst.status_seen.exists(StNoSpace))
-    for (int p = 0; p < 2; p++) dump_superblocks(p);
 
   // Counts against the journal
   wait_gc_idle(30_000, 1_000_000);
