@@ -1510,7 +1510,9 @@ a superblock as below.
      - F ≥ 2. F ≥ 1 while the mount collects the partition (see `Close of open
        superblocks`_), and for the first open after a program of the stream
        failed, because that open may have to take the units of the failed
-       program.
+       program. F ≥ 1 also while the remaining units of the partition's victims
+       (see `Victim selection`_) exceed the units left to the GC stream by at
+       most SB_UNITS, so GC can finish its victims and erase them.
    * - Metadata
      - its next superblock of the metadata range has been reclaimed
 
@@ -1528,6 +1530,12 @@ otherwise it waits.
    * - Host write unit
      - F = 0, or F ≤ GC_RESERVE while GC of the partition has no victim (see
        `Pacing`_)
+     - NO_SPACE completion
+   * - Host write unit
+     - the host stream may not open a superblock, and GC of the partition is
+       stalled: each of its victims in collection ended its last pass without
+       its count falling, and the GC stream has no superblock, none being
+       opened and may not open one
      - NO_SPACE completion
    * - GC unit
      - F ≤ 1, or F = 0 where the stream may take the last superblock
@@ -2703,10 +2711,11 @@ superblock does not fit, the selection chooses no victim and is tried again
 
 The room leaves out the last free superblock because the GC stream opens a
 superblock only while F is 2 or more. The last one is kept for the units of a
-failed program and for a mount's collection, and only those may take it. A
-free superblock that lost members in an erase failure holds fewer units than
-SB_UNITS, so the room overstates the space by the missing members of such
-superblocks.
+failed program, for a mount's collection and for victims whose remaining units
+no longer fit in the GC stream's superblock (see Streams_), and only those may
+take it. A free superblock that lost members in an erase failure holds fewer
+units than SB_UNITS, so the room overstates the space by the missing members of
+such superblocks.
 
 Copying valid units
 -------------------
@@ -2837,7 +2846,8 @@ when GC_START is 2 or more, so a GC stream that runs at two free superblocks can
 always open one. Host units
 are not held by the debt while no victim of the partition is being copied, or
 while the only victims being copied made no progress in their last pass (their
-count did not fall), so they reach NO_SPACE instead of waiting for ever.
+count did not fall), so they reach NO_SPACE (see Streams_) instead of waiting
+for ever.
 
 Write units complete with NO_SPACE, and reads carry on, while a host stream of
 the partition needs a superblock that it may not open (F at or below

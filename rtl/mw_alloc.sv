@@ -211,7 +211,8 @@ module mw_alloc
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       last_free_ok[s] = stream_gc(StreamWidth'(s)) &&
-          (rescue_q[s] || mount_collect_i[stream_part(StreamWidth'(s))]);
+          (rescue_q[s] || mount_collect_i[stream_part(StreamWidth'(s))] ||
+           gc_status_i.last_fit[stream_part(StreamWidth'(s))]);
       pad_hold[s] = stream_gc(StreamWidth'(s)) &&
           gc_status_i.units_pending[stream_part(StreamWidth'(s))];
     end
@@ -514,20 +515,33 @@ module mw_alloc
 
   // NO_SPACE: a unit completes with StNoSpace when its stream has no open or
   // opening superblock and may not open one. A host stream is refused at a free
-  // count of zero, or at the GC reserve once GC of its partition has no victim. A
-  // GC stream is refused below the free count it may open at. Only the step that
-  // ends a data superblock needs room for its close event, so closes that wait for
-  // their updates never stop the other streams.
+  // count of zero, or at the GC reserve once GC of its partition has no victim or
+  // is stalled. A GC stream is refused below the free count it may open at. Only
+  // the step that ends a data superblock needs room for its close event, so closes
+  // that wait for their updates never stop the other streams.
   logic [1:0] host_short;
   logic [1:0] gc_short;
   logic [1:0] gc_short_last;
+  logic [1:0] gc_blocked;
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      host_short[p] = (free_count_i[p] == '0) ||
-                      (gc_status_i.no_victim[p] && (free_count_i[p] <= host_open_floor(cfg_i)));
       gc_short[p] = (free_count_i[p] <= (SbWidth + 1)'(1));
       gc_short_last[p] = (free_count_i[p] == '0);
+    end
+  end
+
+  // A stalled GC frees nothing while its own stream has no superblock and may not open one
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic [StreamWidth-1:0] gc;
+      gc = StreamWidth'(3 * p + TempGc);
+      gc_blocked[p] = !cur_valid_q[gc] && !next_valid_q[gc] &&
+                      !(open_busy && (open_busy_stream == gc)) &&
+                      (last_free_ok[gc] ? gc_short_last[p] : gc_short[p]);
+      host_short[p] = (free_count_i[p] == '0) ||
+                      ((gc_status_i.no_victim[p] || (gc_status_i.stalled[p] && gc_blocked[p])) &&
+                       (free_count_i[p] <= host_open_floor(cfg_i)));
     end
   end
 
@@ -876,6 +890,9 @@ module mw_alloc
   `MW_COVER(c_gc_pad_held, pad_hold[StreamWidth'(TempGc)] && prog_open_q[StreamWidth'(TempGc)])
   `MW_COVER(c_gc_last_free, open_done && stream_gc(open_stream) && (free_count_i[stream_part(
             open_stream)] == (SbWidth + 1)'(1)))
+  `MW_COVER(
+      c_host_gc_stalled,
+      in_consume && !place && in_host && gc_status_i.stalled[act_part] && (free_count_i[act_part] != '0))
   `MW_COVER(
       c_host_no_victim,
       in_consume && !place && in_host && gc_status_i.no_victim[act_part] && (free_count_i[act_part] != '0))

@@ -140,6 +140,7 @@ module mw_gc
   logic       [ NumGcVictims-1:0]                      ctx_busy;
   logic       [ NumGcVictims-1:0]                      ctx_pass;
   logic       [ NumGcVictims-1:0]                      ctx_count_read;
+  logic       [ NumGcVictims-1:0]                      ctx_no_gain;
   logic       [              1:0]                      wearing;
 
   logic       [              1:0]                      running;
@@ -160,6 +161,7 @@ module mw_gc
     wearing       = '0;
     ctx_busy      = '0;
     ctx_pass      = '0;
+    ctx_no_gain   = '0;
     ctx_free_any  = 1'b0;
     ctx_free_pick = '0;
     check_any     = 1'b0;
@@ -200,9 +202,13 @@ module mw_gc
       if (ctx_wear_q[c] && (ctx_pass[c] || (ctx_busy[c] && (upstream[c] != '0)))) begin
         wearing[ctx_part_q[c]] = 1'b1;
       end
-      if (((ctx_state_q[c] == CtxPass) || (ctx_state_q[c] == CtxDrain) ||
-           (ctx_state_q[c] == CtxCheck) || (ctx_state_q[c] == CtxBackoff)) && !ctx_stalled_q[c]) begin
-        collecting[ctx_part_q[c]] = 1'b1;
+      if ((ctx_state_q[c] == CtxPass) || (ctx_state_q[c] == CtxDrain) ||
+          (ctx_state_q[c] == CtxCheck) || (ctx_state_q[c] == CtxBackoff)) begin
+        if (ctx_stalled_q[c]) begin
+          ctx_no_gain[c] = 1'b1;
+        end else begin
+          collecting[ctx_part_q[c]] = 1'b1;
+        end
       end
     end
   end
@@ -627,6 +633,7 @@ module mw_gc
       .ctx_count_read_i(ctx_count_read),
       .upstream_i      (upstream),
       .unit_handed_i   (unit_handed),
+      .ctx_no_gain_i   (ctx_no_gain),
       .select_part_i   (seq_part),
       .select_none_i   (select_none),
       .victim_taken_i  (victim_taken),

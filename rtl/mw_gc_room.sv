@@ -23,6 +23,7 @@ module mw_gc_room
     input logic [NumGcVictims-1:0]                      ctx_count_read_i,
     input logic [NumGcVictims-1:0][GcBufCountWidth-1:0] upstream_i,
     input logic [NumGcVictims-1:0]                      unit_handed_i,
+    input logic [NumGcVictims-1:0]                      ctx_no_gain_i,
 
     // Selections
     input logic select_part_i,
@@ -134,14 +135,38 @@ module mw_gc_room
     end
   end
 
+  // Last fit: the victims' remaining units need more than the GC stream holds, and
+  // one more superblock takes them. The GC stream may then open the last free
+  // superblock, because the victims' erases give it back.
+  logic [1:0][ValidCountWidth-1:0] stream_room_q;
+  logic [1:0]                      last_fit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_room_q <= '0;
+      last_fit_q    <= '0;
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        stream_room_q[p] <= gc_room_i[p];
+        last_fit_q[p] <= (committed_q[p] > GcRoomWidth'(stream_room_q[p])) &&
+                         (committed_q[p] <= GcRoomWidth'(stream_room_q[p]) + GcRoomWidth'(sb_units_q));
+      end
+    end
+  end
+
+  assign part_status_o.last_fit = last_fit_q;
+
   // Partition status for the allocator
   logic [1:0] pending;
   logic [1:0] in_collection;
+  logic [1:0] gaining;
   logic [1:0] no_victim_q;
+  logic [1:0] stalled_q;
 
   always_comb begin
     pending = '0;
     in_collection = '0;
+    gaining = '0;
     for (int c = 0; c < NumGcVictims; c++) begin
       if (ctx_pass_i[c] || (ctx_busy_i[c] && (upstream_i[c] != '0))) begin
         pending[ctx_part_i[c]] = 1'b1;
@@ -149,15 +174,20 @@ module mw_gc_room
       if (ctx_busy_i[c]) begin
         in_collection[ctx_part_i[c]] = 1'b1;
       end
+      if (ctx_busy_i[c] && !ctx_no_gain_i[c]) begin
+        gaining[ctx_part_i[c]] = 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       no_victim_q                 <= '0;
+      stalled_q                   <= '0;
       part_status_o.units_pending <= '0;
     end else begin
       part_status_o.units_pending <= pending;
+      stalled_q                   <= in_collection & ~gaining;
       for (int p = 0; p < 2; p++) begin
         if (!running_i[p] || (victim_taken_i && (select_part_i == 1'(p)))) begin
           no_victim_q[p] <= 1'b0;
@@ -169,12 +199,16 @@ module mw_gc_room
   end
 
   assign part_status_o.no_victim = no_victim_q;
+  assign part_status_o.stalled   = stalled_q;
 
   `MW_ASSERT(a_no_victim_alone, (no_victim_q & in_collection) == '0)
+  `MW_ASSERT(a_stalled_not_idle, (stalled_q & no_victim_q) == '0)
   `MW_ASSERT(a_select_ends_once, !(select_none_i && victim_taken_i))
   `MW_ASSERT(a_pass_busy, (ctx_pass_i & ~ctx_busy_i) == '0)
   `MW_ASSERT_KNOWN(a_status_known, part_status_o)
   `MW_COVER(c_no_victim, |no_victim_q)
   `MW_COVER(c_room_short, (headroom_o[0] == '0) && in_collection[0])
+  `MW_COVER(c_last_fit, last_fit_q[0] && (free_count_i[0] == (SbWidth + 1)'(1)))
+  `MW_COVER(c_stalled, stalled_q[0])
 
 endmodule

@@ -1039,6 +1039,8 @@ package mw_pkg;
   typedef struct packed {
     logic [1:0] units_pending;  // GC still has units to come, so its stream is not padded
     logic [1:0] no_victim;      // none eligible and none in collection
+    logic [1:0] last_fit;       // the victims' units need the last free superblock and fit in it
+    logic [1:0] stalled;        // every victim in collection ended its last pass without progress
   } gc_part_status_t;
 
   // Units left in each partition's open GC superblock, to GC

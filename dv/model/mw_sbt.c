@@ -652,11 +652,21 @@ static void space_break(int p, const char *what, long a, long b) {
   else if (parts[p].space_breaks == 1) printf("[model] WARNING %s: %d %ld %ld (checked strictly in its own tests)\n", what, p, a, b);
 }
 
+// The GC stream may take the last free superblock for the remaining units of its
+// victims. The model does not see the units that GC has handed on, so it checks
+// only that a victim is in collection.
+static int victims_in_collection(int p) {
+  int n = 0;
+  for (int sb = parts[p].first; sb <= parts[p].last; sb++)
+    if (in_part(p, sb) && sbt[sb].state == ST_VICTIM) n++;
+  return n;
+}
+
 static void open_rules(int p, int sb, int stream) {
   int free = free_count(p);
   if (stream == 3 * p + 2) {
-    if (free < 2 && !parts[p].gc_open_allowed && !mounting)
-      space_break(p, "GC stream opened the last free superblock without a failed program (partition, superblock, free)",
+    if (free < 2 && !parts[p].gc_open_allowed && !mounting && victims_in_collection(p) == 0)
+      space_break(p, "GC stream opened the last free superblock without a failed program or a victim (partition, superblock, free)",
                   sb, free);
     parts[p].gc_open_allowed = 0;
   } else if (gc_reserve >= 0 && free <= gc_reserve) {

@@ -269,6 +269,14 @@ module tb_channel
     endcase
   endfunction
 
+  // Class of a program: metadata by its block, host data or GC by its first unit, -1 for others
+  function automatic int program_class(op_t op);
+    if (int'(op.hdr.block) >= meta_sb_first && int'(op.hdr.block) <= meta_sb_last) return ProgClassMeta;
+    if (op.units[0].oob.kind == OobHost) return ProgClassHost;
+    if (op.units[0].oob.kind == OobGc) return ProgClassGc;
+    return -1;
+  endfunction
+
   // Apply a finished operation to the flash
   function automatic void complete(int d, int s);
     automatic op_t op = slots[d][s];
@@ -328,6 +336,17 @@ module tb_channel
                      is_data_block(int'(h.block))) begin
           fail = 1;
           fail_data_left--;
+        end
+
+        // Count the program in its class and fail the one asked for
+        if (program_class(op) >= 0) begin
+          automatic int k = program_class(op);
+          class_programs[k]++;
+          foreach (class_fail_at[k][i])
+            if (class_fail_at[k][i] == class_programs[k]) begin
+              fail = 1;
+              tb_note($sformatf("%s: program %0d of class %0d fails as asked", where, class_programs[k], k));
+            end
         end
         if (hold) begin
           fail_held_ch = Ch;
@@ -594,7 +613,7 @@ module tb_channel
             int unsigned t;
             case (slots[d][pick].hdr.op)
               DieRead: t = t_read;
-              DieProgram: t = t_prog;
+              DieProgram: t = t_prog_max > t_prog ? t_prog + $urandom % (t_prog_max - t_prog + 1) : t_prog;
               DieErase: t = t_erase;
               default: t = t_status;
             endcase

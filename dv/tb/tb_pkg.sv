@@ -233,6 +233,7 @@ package mw_tb_pkg;
   int unsigned die_valid_pct = 80;
   int unsigned t_read = 300;
   int unsigned t_prog = 1500;
+  int unsigned t_prog_max;  // program times drawn from t_prog to this, 0 for t_prog alone
   int unsigned t_erase = 2000;
   int unsigned t_status = 20;
   int unsigned ecc_retry_permille;
@@ -298,6 +299,13 @@ package mw_tb_pkg;
   int          fail_held_page;
   longint unsigned fail_held_from;
   longint unsigned fail_held_until;
+  // Programs counted by class (host data, GC, metadata), and the Nth of a class
+  // (1-based, counted from the last clear) that fails
+  localparam int ProgClassHost = 0;
+  localparam int ProgClassGc = 1;
+  localparam int ProgClassMeta = 2;
+  int unsigned class_programs[3];
+  int unsigned class_fail_at[3][$];
   int          fail_erase_block = -1;  // the next fail_erase_left ERASEs of this block (-2 any data block) fail
   int          fail_erase_left;
 
@@ -600,6 +608,7 @@ package mw_tb_pkg;
     die_valid_pct = 80;
     t_read = 300;
     t_prog = 1500;
+    t_prog_max = 0;
     t_erase = 2000;
     ecc_retry_permille = 0;
     ecc_never_permille = 0;
@@ -625,6 +634,10 @@ package mw_tb_pkg;
     fail_held_ch = -1;
     fail_erase_block = -1;
     fail_erase_left = 0;
+    foreach (class_programs[k]) begin
+      class_programs[k] = 0;
+      class_fail_at[k].delete();
+    end
     retired_block.delete();
     delay_rsp_block = -1;
     strict_rule.delete();

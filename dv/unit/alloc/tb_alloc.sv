@@ -297,15 +297,16 @@ module tb_alloc;
   endfunction
 
   // Refusals the GC space rules allow: a host stream at a free count of zero, or at
-  // the GC reserve once GC has no victim, and a GC stream below two free superblocks
-  // unless the mount's collection may take the last one
+  // the GC reserve once GC has no victim or is stalled, and a GC stream below two
+  // free superblocks unless the mount's collection or a last fit may take the last one
   function automatic bit host_may_refuse(input int part);
     return (free_list[part].size() == 0) ||
-           (gc_status.no_victim[part] && (free_list[part].size() <= int'(cfg.gc_reserve)));
+           ((gc_status.no_victim[part] || gc_status.stalled[part]) &&
+            (free_list[part].size() <= int'(cfg.gc_reserve)));
   endfunction
 
   function automatic bit gc_may_refuse(input int part);
-    return free_list[part].size() <= (mount_collect[part] ? 0 : 1);
+    return free_list[part].size() <= ((mount_collect[part] || gc_status.last_fit[part]) ? 0 : 1);
   endfunction
 
   function automatic int unsigned ppa_key(input ppa_t ppa);
@@ -1788,6 +1789,53 @@ module tb_alloc;
         $fatal(1, "host unit at the GC reserve with no victim did not complete NO_SPACE");
       end
       $display("tb_alloc: host unit at the GC reserve ended NO_SPACE once GC had no victim");
+
+      // A stalled GC whose stream may not open the last free superblock ends the host unit at once
+      gc_status = '0;
+      gc_status.stalled[0] = 1'b1;
+      if (free_list[0].size() != 1) begin
+        $fatal(1, "partition 0 has %0d free superblocks, the step needs 1", free_list[0].size());
+      end
+      full_before = host_full[0];
+      send_host(0, 0);
+      repeat (5) @(negedge clk);
+      if (host_full[0] != full_before + 1) begin
+        $fatal(1, "host unit at the GC reserve with GC stalled did not complete NO_SPACE");
+      end
+      $display("tb_alloc: host unit at the GC reserve ended NO_SPACE with GC stalled");
+
+      // With a last fit the GC stream may still open it, so the host unit waits
+      gc_status.last_fit[0] = 1'b1;
+      full_before = host_full[0];
+      fork
+        send_host(0, 0);
+      join_none
+      repeat (2000) @(negedge clk);
+      if (host_full[0] != full_before || !wr_unit_valid) begin
+        $fatal(1, "host unit ended while a last fit lets the stalled GC open a superblock");
+      end
+
+      // A GC unit opens the last free superblock by the last fit
+      sb = int'(free_list[0][0]);
+      no_space_before = gc_no_space;
+      send_gc(0, 1'b0);
+      wait_start = longint'(cycle);
+      while (int'(gc_room[0]) != sb_capacity(sb) - 1 && longint'(cycle) < wait_start + 4000) begin
+        @(negedge clk);
+      end
+      if (free_list[0].size() != 0 || gc_open_sb[0] != sb || gc_no_space != no_space_before ||
+          int'(gc_room[0]) != sb_capacity(sb) - 1) begin
+        $fatal(1, "last fit did not take the last free superblock %0d: room %0d, %0d free", sb, gc_room[0],
+               free_list[0].size());
+      end
+      $display("tb_alloc: GC unit placed in the last free superblock %0d by the last fit", sb);
+
+      // The waiting host unit then finds no free superblock
+      wait fork;
+      repeat (5) @(negedge clk);
+      if (host_full[0] != full_before + 1) begin
+        $fatal(1, "host unit at a free count of zero did not complete NO_SPACE");
+      end
       gc_status = '0;
       cfg.gc_reserve = '0;
       foreach (parked[p]) begin

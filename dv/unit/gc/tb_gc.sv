@@ -1402,6 +1402,9 @@ module tb_gc;
   int unsigned no_victim_clash [2];
   int unsigned pending_cycles [2];
   int unsigned no_victim_cycles [2];
+  int unsigned status_clash [2];
+  int unsigned stalled_cycles [2];
+  int unsigned last_fit_cycles [2];
 
   function automatic bit victim_in(int unsigned part);
     for (int sb = PartFirst[part]; sb <= PartLast[part]; sb++) begin
@@ -1412,7 +1415,10 @@ module tb_gc;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int p = 0; p < parts_total; p++) no_victim_clash[p] = 0;
+      for (int p = 0; p < parts_total; p++) begin
+        no_victim_clash[p] = 0;
+        status_clash[p] = 0;
+      end
     end else begin
       foreach (read_pending[k]) begin
         int unsigned p;
@@ -1426,6 +1432,14 @@ module tb_gc;
         no_victim_clash[p] = (part_status.no_victim[p] && victim_in(p)) ? no_victim_clash[p] + 1 : 0;
         if (no_victim_clash[p] > 16)
           fail($sformatf("partition %0d shows no victim with one in collection", p));
+
+        // A stall and a last fit need a victim in collection
+        stalled_cycles[p] += part_status.stalled[p];
+        last_fit_cycles[p] += part_status.last_fit[p];
+        status_clash[p] = ((part_status.stalled[p] || part_status.last_fit[p]) && !victim_in(p)) ?
+                          status_clash[p] + 1 : 0;
+        if (status_clash[p] > 16)
+          fail($sformatf("partition %0d shows a stall or a last fit with no victim in collection", p));
       end
     end
   end
@@ -2261,6 +2275,8 @@ module tb_gc;
              $time, victims_seen, erased_seen, bad_seen, relocated, cas_failed, lost_committed,
              reads_issued, oob_reads);
     $display("[%0t] %0d cycles", $time, cycles);
+    $display("[%0t] partition 0 stalled %0d cycles, last fit %0d cycles", $time, stalled_cycles[0],
+             last_fit_cycles[0]);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
