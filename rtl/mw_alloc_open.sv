@@ -135,7 +135,29 @@ module mw_alloc_open
   assign close_push = close_valid_i && close_ready_o;
   assign close_head = close_mem_q[close_rd_q];
 
+  // A program can fail after its superblock has entered the queue as CLOSED. The
+  // stream then abandons a superblock it has already left, and that unjournaled
+  // RETIRING event turns the queued close into a RETIRING one, so the SB_CLOSE
+  // record carries the bit. A head already being set or journaled is left alone.
+  logic [CloseDepth-1:0] close_turn;
+
+  always_comb begin
+    for (int e = 0; e < CloseDepth; e++) begin
+      logic [ClosePtrWidth-1:0] offset;
+      offset = ClosePtrWidth'(e) - close_rd_q;
+      close_turn[e] = close_push && (close_i.state == SbRetiring) && !close_journal_i &&
+                      ((ClosePtrWidth + 1)'(offset) < close_count_q) &&
+                      (close_mem_q[e].sb == close_i.sb) && (close_mem_q[e].state == SbClosed) &&
+                      !((offset == '0) && ((state_q == CloseSet) || (state_q == CloseJrec)));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
+    for (int e = 0; e < CloseDepth; e++) begin
+      if (close_turn[e]) begin
+        close_mem_q[e].state <= SbRetiring;
+      end
+    end
     if (close_push) begin
       close_mem_q[close_wr_q]     <= close_i;
       close_journal_q[close_wr_q] <= close_journal_i;
@@ -528,6 +550,7 @@ module mw_alloc_open
   `MW_ASSERT_HANDSHAKE(a_retire_hs, retire_valid_o, retire_ready_i, {retire_block_o,
                                                                      retire_members_o})
   `MW_ASSERT(a_bad_planes_left, (state_q == BadJrec) |-> (bad_left_q != '0))
+  `MW_COVER(c_close_turned, |close_turn)
   `MW_ASSERT(a_meta_bad_marked, (state_q == BadRetire) |-> (bad_q.stream != MetaStream))
   `MW_ASSERT(a_meta_offer_left, meta_offer_q |-> (bad_pend_q && (bad_left_q != '0)))
   `MW_ASSERT(a_meta_offer_alone,
