@@ -741,6 +741,129 @@ task automatic test_erase_fail_last_free();
   fault_model_check();
 endtask
 
+// Show the model's superblocks once, when no command has completed for the given cycles
+task automatic stall_picture(longint unsigned quiet);
+  longint unsigned last = cycle;
+  int unsigned seen = hst.completions;
+  forever begin
+    wait_cycles(1000);
+    if (hst.completions != seen || hst.in_flight == 0) begin
+      seen = hst.completions;
+      last = cycle;
+    end else if (cycle - last > quiet) begin
+      tb_note($sformatf("no completion for %0d cycles with %0d commands in flight, %0d free (model)", cycle - last,
+                        hst.in_flight, mdl_sbt_free(0)));
+      for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++)
+        tb_note($sformatf("  superblock %0d: state %0d owner %0d count %0d capacity %0d", sb, mdl_sbt_state(sb),
+                          mdl_sbt_owner(sb), mdl_sbt_count(sb), mdl_sbt_capacity(sb)));
+      return;
+    end
+  end
+endtask
+
+// Failed host, GC and metadata programs on the smallest partition the space bound
+// accepts at GC_START 2. The failures take members from two superblocks and can
+// leave one free superblock with a victim in collection, which GC must finish
+// with that superblock. No WRITE may wait for ever, and NO_SPACE is the worst
+// outcome.
+task automatic test_gc_fail_last_free_stall(string name, int commands);
+  tb_cfg_t c = tiny_cfg();
+  int capacity;
+  int lba;
+  int reads;
+  int meta_armed;
+  int free;
+  longint unsigned start;
+  c.pad_timeout = 256;
+  c.ckpt_rate = 8;
+  strict_rule["write_seq"] = 1;
+  strict_rule["retired_block_used"] = 1;
+  dram_lat_min = 20;
+  dram_lat_max = 60;
+  gc_fast_flash();
+  t_prog = 40;
+  t_prog_max = 150;
+  bring_up(c);
+  gc_stats_clear();
+  capacity = int'(hst.part_capacity[0]);
+  hst.max_in_flight = 16;
+  fork
+    stall_picture(100_000);
+  join_none
+  tb_note($sformatf("%s: %0d superblocks of %0d units, OP_PCT %0d, capacity %0d", name, 8, sb_units_of(cfg),
+                    cfg.part_op[0], capacity));
+
+  // Fail the 3rd host program and the 1st GC program from here
+  foreach (class_programs[k]) class_programs[k] = 0;
+  class_fail_at[ProgClassHost].push_back(3);
+  class_fail_at[ProgClassGc].push_back(1);
+
+  // Fill the capacity
+  lba = 0;
+  while (lba < capacity) begin
+    int units = 1 + $urandom % 8;
+    if (units > capacity - lba) units = capacity - lba;
+    hst.write(0, lba, units, HintDefault, -1);
+    lba += units;
+  end
+  gc_drain(1_000_000);
+  read_free(0, free);
+  tb_note($sformatf("%s: filled at cycle %0d, PART_FREE %0d, %0d host and %0d GC programs", name, cycle, free,
+                    class_programs[ProgClassHost], class_programs[ProgClassGc]));
+
+  // Overwrite with reads among the writes, and fail a later metadata program
+  // once the GC program has failed
+  meta_armed = 0;
+  reads = 0;
+  start = cycle;
+  for (int i = 0; i < commands && errors == 0; i++) begin
+    int units = 1 + $urandom % 4;
+    int at = $urandom % (capacity - units + 1);
+    if (!meta_armed && class_programs[ProgClassGc] >= 1) begin
+      class_fail_at[ProgClassMeta].push_back(class_programs[ProgClassMeta] + 4);
+      meta_armed = 1;
+      tb_note($sformatf("%s: GC program failed by cycle %0d, metadata program %0d will fail", name, cycle,
+                        class_programs[ProgClassMeta] + 4));
+    end
+    if ($urandom % 4 == 0) begin
+      hst.read(0, at, units);
+      reads++;
+    end else begin
+      hst.write(0, at, units, $urandom % 3, -1);
+    end
+    if (i % 100 == 99) begin
+      read_free(0, free);
+      tb_note($sformatf("%s: %0d commands by cycle %0d, PART_FREE %0d, %0d victims, %0d NO_SPACE", name, i + 1,
+                        cycle, free, victim_log.size(),
+                        hst.status_seen.exists(StNoSpace) ? hst.status_seen[StNoSpace] : 0));
+    end
+  end
+  gc_drain(500_000);
+  tb_note($sformatf("%s: %0d commands (%0d reads) in %0d cycles, longest WRITE %0d cycles", name, commands, reads,
+                    cycle - start, hst.write_life_max[0]));
+  tb_note($sformatf("%s: programs %0d host, %0d GC, %0d metadata, %0d failures", name,
+                    class_programs[ProgClassHost], class_programs[ProgClassGc], class_programs[ProgClassMeta],
+                    stat_prog_fails));
+  if (class_programs[ProgClassHost] < 3 || class_programs[ProgClassGc] < 1)
+    tb_error("the host or GC program that was to fail never came");
+  if (!meta_armed || class_programs[ProgClassMeta] < class_fail_at[ProgClassMeta][0])
+    tb_error("the metadata program that was to fail never came");
+  foreach (hst.status_seen[st])
+    if (st != StSuccess && st != StNoSpace) tb_error($sformatf("%0d completions with status %02h", hst.status_seen[st], st));
+
+  // GC settles with no victim left over, and the data reads back
+  wait_gc_idle(50_000, 1_000_000);
+  dump_superblocks(0);
+  for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++)
+    if (mdl_sbt_state(sb) == int'(SbVictim))
+      tb_error($sformatf("superblock %0d is still a victim with a count of %0d once GC is idle", sb, mdl_sbt_count(sb)));
+  rules_summary(name);
+  for (int at = 0; at < capacity; at += 64) hst.read(0, at, (capacity - at) < 64 ? (capacity - at) : 64, StSuccess);
+  gc_drain();
+  check_superblocks();
+  check_map_dram();
+endtask
+
 // Failed journal and checkpoint programs and a failed metadata erase under traffic.
 // Each metadata superblock keeps two dies, and random failures take at most one die
 // of each, which the FORMAT rule of the metadata range covers.
@@ -981,6 +1104,8 @@ task automatic run_fault_test(string name, output bit found);
     "gc_src_rebuild": test_gc_src_rebuild();
     "gc_src_lost": test_gc_src_lost();
     "erase_fail_last_free": test_erase_fail_last_free();
+    "gc_fail_last_free_stall": test_gc_fail_last_free_stall(name, 400);
+    "gc_fail_traffic_long": test_gc_fail_last_free_stall(name, 3000);
     "meta_fail": test_meta_fail();
     "fmt_meta_limits": test_fmt_meta_limits();
     "wear_level_long": test_wear_level_long();
