@@ -208,6 +208,7 @@ module mw_alloc
     end
   end
 
+  // Claims: a failed program of the stream, the mount's collection and a last fit of GC
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       last_free_ok[s] = stream_gc(StreamWidth'(s)) &&

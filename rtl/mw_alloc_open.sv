@@ -248,7 +248,7 @@ module mw_alloc_open
   logic [StreamWidth-1:0] pick;
 
   // Host streams pop only above the GC reserve. GC streams leave the last free
-  // superblock to a stream that lost a program and to the mount's collection.
+  // superblock to the claims of last_free_i.
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       if (StreamWidth'(s) == MetaStream) begin
