@@ -335,7 +335,10 @@ static void unit_commit(entry_t *e, int i, int end) {
   pend_t *p = &e->pend[i];
   if (i != 0 && end == END_OK) model_error("overlapping command completed before an earlier one", e->map_idx, p->cmd, e->pend[0].cmd);
   if (p->counted_sb >= 0) sb_pending_dec[p->counted_sb]--;
-  if (end == END_REJECTED) {
+  // A write unit of an unsure command that no program carried never reached the
+  // map, so it leaves the entry as it was. Treating it as a possible new value
+  // would drop the value of an earlier unsure write that did land.
+  if (end == END_REJECTED || (end == END_UNKNOWN && p->kind == OP_WRITE && !p->programmed)) {
     pend_remove(e, i);
     return;
   }
