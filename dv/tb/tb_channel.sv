@@ -238,17 +238,6 @@ module tb_channel
     return 0;
   endfunction
 
-  // Classes of the units a program carries: bit 0 host, 1 GC, 2 metadata
-  function automatic logic [2:0] program_classes(op_t op);
-    logic [2:0] classes = '0;
-    for (int i = 0; i < op.received; i++) begin
-      if (op.units[i].oob.kind == OobHost) classes[FailHost] = 1'b1;
-      if (op.units[i].oob.kind == OobGc) classes[FailGc] = 1'b1;
-      if (op.units[i].oob.kind >= OobJournal) classes[FailMeta] = 1'b1;
-    end
-    return classes;
-  endfunction
-
   // GC reads, GC erases and the write sequence as they reach the die port
   function automatic void observe_header(die_req_t h);
     automatic int block = int'(h.block);
@@ -280,6 +269,14 @@ module tb_channel
     endcase
   endfunction
 
+  // Class of a program: metadata by its block, host data or GC by its first unit, -1 for others
+  function automatic int program_class(op_t op);
+    if (int'(op.hdr.block) >= meta_sb_first && int'(op.hdr.block) <= meta_sb_last) return ProgClassMeta;
+    if (op.units[0].oob.kind == OobHost) return ProgClassHost;
+    if (op.units[0].oob.kind == OobGc) return ProgClassGc;
+    return -1;
+  endfunction
+
   // Apply a finished operation to the flash
   function automatic void complete(int d, int s);
     automatic op_t op = slots[d][s];
@@ -291,7 +288,6 @@ module tb_channel
         bit fail = 0;
         bit first_unit = 1;
         bit hold = 0;
-        logic [2:0] classes;
         stat_programs++;
         for (int p = 0; p < MaxPlanes; p++) begin
           if (!h.plane_mask[p]) continue;
@@ -342,16 +338,16 @@ module tb_channel
           fail_data_left--;
         end
 
-        // Fail the Nth program of a unit class
-        classes = program_classes(op);
-        for (int k = 0; k < 3; k++) begin
-          if (h.pf || !classes[k]) continue;
+        // Count the program in its class and fail the one asked for
+        if (!h.pf && program_class(op) >= 0) begin
+          automatic int k = program_class(op);
           class_programs[k]++;
-          if (fail_class_nth[k] != 0 && class_programs[k] == fail_class_nth[k]) begin
-            fail = 1;
-            class_fails[k]++;
-            tb_note($sformatf("%s mask %b: program %0d of class %0d fails", where, h.plane_mask, class_programs[k], k));
-          end
+          foreach (class_fail_at[k][i])
+            if (class_fail_at[k][i] == class_programs[k]) begin
+              fail = 1;
+              class_fails[k]++;
+              tb_note($sformatf("%s: program %0d of class %0d fails as asked", where, class_programs[k], k));
+            end
         end
         if (hold) begin
           fail_held_ch = Ch;

@@ -285,7 +285,7 @@ task automatic stall_dump(longint unsigned limit);
       since = cycle;
     end else if (cycle - since > limit) begin
       tb_note($sformatf("no completion for %0d cycles with %0d commands in flight, failed programs host %0d GC %0d metadata %0d",
-                        cycle - since, hst.in_flight, class_fails[FailHost], class_fails[FailGc], class_fails[FailMeta]));
+                        cycle - since, hst.in_flight, class_fails[ProgClassHost], class_fails[ProgClassGc], class_fails[ProgClassMeta]));
       foreach (hst.pending[i])
         if (i < 8)
           tb_note($sformatf("  pending %0d %s lba %0d units %0d since cycle %0d", hst.pending[i].id,
@@ -325,14 +325,14 @@ task automatic test_gc_fail_stall_repro();
   // metadata program a few after the GC failure
   meta_later = 1 + int'($urandom % 8);
   class_programs = '{default: 0};
-  fail_class_nth[FailHost] = 3;
-  fail_class_nth[FailGc] = 1;
+  class_fail_at[ProgClassHost].push_back(3);
+  class_fail_at[ProgClassGc].push_back(1);
   tb_note($sformatf("gc_fail_stall_repro: %0d superblocks of %0d units, OP_PCT %0d, capacity %0d, metadata program %0d after the GC failure fails",
                     cfg.part_last[0] - cfg.part_first[0] + 1, sb_units_of(cfg), cfg.part_op[0], capacity, meta_later));
   fork
     begin
-      wait (class_fails[FailGc] != 0);
-      fail_class_nth[FailMeta] = class_programs[FailMeta] + meta_later;
+      wait (class_fails[ProgClassGc] != 0);
+      class_fail_at[ProgClassMeta].push_back(class_programs[ProgClassMeta] + meta_later);
     end
     stall_dump(StallDrain);
   join_none
@@ -341,7 +341,7 @@ task automatic test_gc_fail_stall_repro();
   for (int lba = 0; lba < capacity; lba += 8) hst.write(0, lba, (capacity - lba) < 8 ? (capacity - lba) : 8);
   gc_drain(StallDrain);
   tb_note($sformatf("gc_fail_stall_repro: fill done at cycle %0d, failed programs host %0d GC %0d metadata %0d",
-                    cycle, class_fails[FailHost], class_fails[FailGc], class_fails[FailMeta]));
+                    cycle, class_fails[ProgClassHost], class_fails[ProgClassGc], class_fails[ProgClassMeta]));
 
   // Overwrite 1 to 4 units with random hints and read among them, 16 commands in flight
   hst.max_in_flight = 16;
@@ -357,12 +357,12 @@ task automatic test_gc_fail_stall_repro();
     end
     if (i % 200 == 199)
       tb_note($sformatf("gc_fail_stall_repro: %0d commands, %0d in flight, failed programs host %0d GC %0d metadata %0d",
-                        i + 1, hst.in_flight, class_fails[FailHost], class_fails[FailGc], class_fails[FailMeta]));
+                        i + 1, hst.in_flight, class_fails[ProgClassHost], class_fails[ProgClassGc], class_fails[ProgClassMeta]));
   end
   hst.flush();
   gc_drain(StallDrain);
   tb_note($sformatf("gc_fail_stall_repro: %0d WRITEs and %0d READs done at cycle %0d, failed programs host %0d GC %0d metadata %0d",
-                    writes, reads, cycle, class_fails[FailHost], class_fails[FailGc], class_fails[FailMeta]));
+                    writes, reads, cycle, class_fails[ProgClassHost], class_fails[ProgClassGc], class_fails[ProgClassMeta]));
   if (hst.in_flight != 0) return;
 
   // Every failure must have happened, and every status be SUCCESS or NO_SPACE
