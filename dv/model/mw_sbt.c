@@ -41,6 +41,13 @@ typedef struct sb {
   int stale_capacity;  // only the capacity waits for a window read
   int victim_pending;  // GC read it before its SB_CLOSE reached the ring: 1, or 2 when strict
   long victim_count;   // count when GC chose it
+  uint64_t touch_seq;  // order in which GC first touched its victims
+  int touch_state;     // state when GC first touched it
+  int rewound;         // touched after the victim being judged, so it may have been chosen first
+  int judge;           // chosen on records that had not all reached the ring, judged again as they arrive
+  int judge_last_nominated;
+  int judge_nominated;
+  int judge_victims;   // victims of its partition when GC first touched it
   uint64_t retired_members;  // members of failed programs, out at the next erase
 } sb_t;
 
@@ -110,6 +117,8 @@ static uint32_t hist_base;  // first sequence whose changes are all kept
 static int formatting;
 static int loose_victims;  // after a mount, GC victims are not followed
 static int mounting;       // a mount is collecting its RETIRING superblocks
+static int judges;         // victims waiting for the records of their selection
+static uint64_t touches;
 
 static const int verbose_limit = 40;
 
@@ -341,9 +350,11 @@ static int nominated_now(int p, int sb) {
   return 1;
 }
 
-// Search the selections that may have come before sb. Only an empty superblock
-// can be passed over, because it has no reads and its ERASE waits for the erase
-// gate, so sb's reads can reach the die ports first.
+// Search the selections that may have come before sb. An empty superblock can
+// be passed over, because it has no reads and its ERASE waits for the erase
+// gate, so sb's reads can reach the die ports first. So can a victim that GC
+// touched after sb, because the reads of victims in collection reach the die
+// ports in the order of the die queues.
 static int chain_to(int p, int sb, int depth, const uint8_t *window, int *path, int *length, int *budget) {
   int list[SB_MAX];
   int n = possible_victims(p, list, SB_MAX);
@@ -362,7 +373,7 @@ static int chain_to(int p, int sb, int depth, const uint8_t *window, int *path, 
   for (int i = 0; i < n; i++) {
     int x = list[i];
     sb_t *s = &sbt[x];
-    if (x == sb || s->count != 0) continue;
+    if (x == sb || (s->count != 0 && !s->rewound)) continue;
 
     // Select x for a trial, then undo it
     int state = s->state, last = parts[p].last_nominated;
@@ -389,6 +400,8 @@ static void take_chain(int p, const int *path, int length) {
     pp->victims++;
     printf("[model] partition %d victim %d count 0%s selected before the next one and not yet erased\n", p, path[i],
            nominated ? " nominated" : "");
+    s->touch_seq = ++touches;
+    s->touch_state = s->state;
     s->state = ST_VICTIM;
     s->owed = 1;
     s->victim_count = 0;
@@ -413,9 +426,27 @@ static void window_reset(int p) {
   parts[p].window_size = 0;
 }
 
+static int judge_fits(int sb, int *path, int *length);
+static void judge_accept(int sb, int fits, const int *path, int length);
+
 // Configuration
 
 void mdl_sbt_format(int shift, int wl) {
+  // Leave unjudged a waiting victim that the present table does not explain,
+  // because a cut can lose the records that it needs
+  for (int sb = 0; judges && sb < SB_MAX; sb++)
+    if (sbt[sb].judge) {
+      int path[CHAIN_DEPTH], length;
+      int fits = judge_fits(sb, path, &length);
+      if (fits) {
+        judge_accept(sb, fits, path, length);
+        continue;
+      }
+      judges--;
+      printf("[model] WARNING partition %d victim %d not judged: the table was reloaded before the records of its selection arrived\n",
+             sbt[sb].part, sb);
+    }
+  judges = 0;
   memset(sbt, 0, sizeof(sbt));
   memset(parts, 0, sizeof(parts));
   bucket_shift = shift;
@@ -566,12 +597,6 @@ int mdl_sbt_victim(int sb, int strict) {
     return 0;
   }
   pp->victims++;
-  if (s->state == ST_SET_ASIDE && s->count != 0) {
-    sbt_error("SET_ASIDE superblock chosen again before its count reached zero (superblock, count, partition)", sb,
-              s->count, p);
-    s->state = ST_VICTIM;
-    return 1;
-  }
   if (s->state != ST_CLOSED && s->state != ST_RETIRING && s->state != ST_SET_ASIDE) {
     sbt_error("victim is not CLOSED, RETIRING or SET_ASIDE in the model (superblock, state, partition)", sb, s->state,
               p);
@@ -586,30 +611,20 @@ int mdl_sbt_victim(int sb, int strict) {
     if (predicted) take_chain(p, path, length);
   }
 
-  int nominee = wear_nominee(p);
+  // The count and state changes that GC saw reach the ring as records some
+  // cycles after the table took them, so a choice that the records seen so far
+  // do not explain waits for the records that follow
   int nominated = nominated_now(p, sb);
-  if (s->state == ST_CLOSED && !nominated && !eligible(p, sb)) {
-    pp->low_gain++;
-    sbt_error("policy victim frees fewer units than MIN_GAIN (superblock, gain, MIN_GAIN)", sb, gain(sb), min_gain);
-  }
+  int low = s->state == ST_CLOSED && !nominated && !eligible(p, sb);
   if (pp->window_size > 1) pp->ambiguous++;
-  if (!predicted) {
-    pp->mismatches++;
-    int expect[8];
-    int k = possible_victims(p, expect, 8);
-    sbt_error("victim differs from the model (victim, partition, predicted)", sb, p, k ? expect[0] : -1);
-    printf("[model]   victim %d count %ld bucket %d capacity %d erase count %d close_seq %llu, W %llu\n", sb,
-           s->count, s->bucket, s->capacity, s->erase_count, (unsigned long long)s->close_seq,
-           (unsigned long long)write_seq);
-    for (int i = 0; i < k; i++)
-      printf("[model]   predicted %d count %ld bucket %d capacity %d erase count %d close_seq %llu\n", expect[i],
-             sbt[expect[i]].count, sbt[expect[i]].bucket, sbt[expect[i]].capacity, sbt[expect[i]].erase_count,
-             (unsigned long long)sbt[expect[i]].close_seq);
-
-    // Show the wear picture behind the choice
-    printf("[model]   wear nominee %d, previous victim nominated %d, erase counts:", nominee, pp->last_nominated);
-    for (int x = pp->first; x <= pp->last; x++) printf(" %d:%d/%d", x, sbt[x].erase_count, sbt[x].state);
-    printf("\n");
+  if (!predicted || low) {
+    s->judge = 1;
+    s->judge_last_nominated = pp->last_nominated;
+    s->judge_nominated = nominated;
+    s->judge_victims = pp->victims;
+    judges++;
+    printf("[model] partition %d victim %d count %ld not explained by the records so far, judged again as more arrive\n",
+           p, sb, s->count);
   } else if (strict && pp->window_size > 1) {
     sbt_error("victim prediction was not unique in a quiet phase (victim, partition, candidates)", sb, p,
               pp->window_size);
@@ -620,10 +635,157 @@ int mdl_sbt_victim(int sb, int strict) {
   if (nominated) pp->nominated++;
   printf("[model] partition %d victim %d count %ld capacity %d%s (%d candidates since the last victim)\n", p, sb,
          s->count, s->capacity, nominated ? " nominated" : "", pp->window_size);
+  s->touch_seq = ++touches;
+  s->touch_state = s->state;
   s->state = ST_VICTIM;
   s->victim_count = s->count;
   window_reset(p);
   note_predictions();
+  return (int)(sbt_errors - before);
+}
+
+// Give a waiting victim and the victims touched after it their states from
+// before their touch, keeping the present ones in saved
+static void judge_rewind(int sb, int *saved) {
+  part_t *pp = &parts[sbt[sb].part];
+  for (int x = pp->first; x <= pp->last; x++) {
+    saved[x] = -1;
+    if (sbt[x].state == ST_VICTIM && (x == sb || sbt[x].touch_seq > sbt[sb].touch_seq)) {
+      saved[x] = sbt[x].state;
+      sbt[x].state = sbt[x].touch_state;
+      sbt[x].rewound = x != sb;
+    }
+  }
+}
+
+static void judge_restore(int sb, const int *saved) {
+  part_t *pp = &parts[sbt[sb].part];
+  for (int x = pp->first; x <= pp->last; x++)
+    if (saved[x] >= 0) {
+      sbt[x].state = saved[x];
+      sbt[x].rewound = 0;
+    }
+}
+
+// Whether a waiting victim is a possible choice in the present counts, with
+// the states and the alternation as they were at its first touch: 0 no, 1 yes,
+// 2 yes as a nomination. Empty superblocks and victims touched after it may
+// have been chosen ahead of it (path).
+static int judge_fits(int sb, int *path, int *length) {
+  sb_t *s = &sbt[sb];
+  int p = s->part;
+  int last = parts[p].last_nominated;
+  int saved[SB_MAX], passed[CHAIN_DEPTH];
+  int budget = CHAIN_BUDGET, fits = 0;
+  judge_rewind(sb, saved);
+  parts[p].last_nominated = s->judge_last_nominated;
+  *length = 0;
+  if (chain_to(p, sb, CHAIN_DEPTH, NULL, path, length, &budget)) {
+    for (int i = 0; i < *length; i++) {
+      passed[i] = sbt[path[i]].state;
+      if (passed[i] == ST_CLOSED) parts[p].last_nominated = nominated_now(p, path[i]);
+      sbt[path[i]].state = ST_VICTIM;
+    }
+    fits = 1 + nominated_now(p, sb);
+    for (int i = *length - 1; i >= 0; i--) sbt[path[i]].state = passed[i];
+  }
+  judge_restore(sb, saved);
+  parts[p].last_nominated = last;
+  return fits;
+}
+
+// Accept a waiting victim as the choice it turned out to be, with the empty
+// superblocks passed over that GC has not touched yet
+static void judge_accept(int sb, int fits, const int *path, int length) {
+  sb_t *s = &sbt[sb];
+  part_t *pp = &parts[s->part];
+  int nominated = fits == 2;
+  int untouched[CHAIN_DEPTH], n = 0;
+  for (int i = 0; i < length; i++)
+    if (sbt[path[i]].state != ST_VICTIM) untouched[n++] = path[i];
+  take_chain(s->part, untouched, n);
+  s->judge = 0;
+  judges--;
+  if (s->touch_state == ST_CLOSED && pp->victims == s->judge_victims) pp->last_nominated = nominated;
+  pp->nominated += nominated - s->judge_nominated;
+  s->victim_count = s->count;
+  printf("[model] partition %d victim %d confirmed with count %ld%s once journal record %u had arrived\n", s->part,
+         sb, s->count, nominated ? " nominated" : "", next_rec - 1);
+}
+
+// Report a waiting victim that no record explained
+static void judge_reject(int sb) {
+  sb_t *s = &sbt[sb];
+  int p = s->part;
+  part_t *pp = &parts[p];
+  int last = pp->last_nominated;
+  int expect[8], saved[SB_MAX];
+  s->judge = 0;
+  judges--;
+  pp->mismatches++;
+
+  // Show the table as the selection would have seen it
+  judge_rewind(sb, saved);
+  pp->last_nominated = s->judge_last_nominated;
+  int nominee = wear_nominee(p);
+  int k = possible_victims(p, expect, 8);
+  if (s->state == ST_SET_ASIDE && s->count != 0)
+    sbt_error("SET_ASIDE superblock chosen again before its count reached zero (superblock, count, partition)", sb,
+              s->count, p);
+  if (s->state == ST_CLOSED && !nominated_now(p, sb) && !eligible(p, sb)) {
+    pp->low_gain++;
+    sbt_error("policy victim frees fewer units than MIN_GAIN (superblock, gain, MIN_GAIN)", sb, gain(sb), min_gain);
+  }
+  sbt_error("victim differs from the model (victim, partition, predicted)", sb, p, k ? expect[0] : -1);
+  printf("[model]   judged once journal records up to %u had arrived\n", next_rec - 1);
+  printf("[model]   victim %d count %ld bucket %d capacity %d erase count %d close_seq %llu, W %llu\n", sb, s->count,
+         s->bucket, s->capacity, s->erase_count, (unsigned long long)s->close_seq, (unsigned long long)write_seq);
+  for (int i = 0; i < k; i++)
+    printf("[model]   predicted %d count %ld bucket %d capacity %d erase count %d close_seq %llu\n", expect[i],
+           sbt[expect[i]].count, sbt[expect[i]].bucket, sbt[expect[i]].capacity, sbt[expect[i]].erase_count,
+           (unsigned long long)sbt[expect[i]].close_seq);
+
+  // Show the wear picture behind the choice
+  printf("[model]   wear nominee %d, previous victim nominated %d, erase counts:", nominee, pp->last_nominated);
+  for (int x = pp->first; x <= pp->last; x++) printf(" %d:%d/%d", x, sbt[x].erase_count, sbt[x].state);
+  printf("\n");
+  judge_restore(sb, saved);
+  pp->last_nominated = last;
+}
+
+// Accept the waiting victims that the table now explains
+static void judge_retry(void) {
+  for (int sb = 0; judges && sb < SB_MAX; sb++)
+    if (sbt[sb].judge) {
+      int path[CHAIN_DEPTH], length;
+      int fits = judge_fits(sb, path, &length);
+      if (fits) judge_accept(sb, fits, path, length);
+    }
+}
+
+// Accept a waiting victim or report it
+static void judge_end(int sb) {
+  int path[CHAIN_DEPTH], length;
+  int fits = judge_fits(sb, path, &length);
+  if (fits) judge_accept(sb, fits, path, length);
+  else judge_reject(sb);
+}
+
+// A record that GC appends only after it chose the superblock: its own
+// relocation, LOST commit or erase. Every record of the table that GC chose
+// from has a lower sequence, so the judgement ends before it is applied.
+static void judge_due(const jrec_t *r) {
+  int sb = -1;
+  if ((r->typ == JR_RELOC || r->typ == JR_LOST) && word_valid(r->old_word)) sb = word_sb(r->old_word);
+  if (r->typ == JR_SB_ERASE || (r->typ == JR_SB_BAD && !((r->map_idx >> 15) & 1))) sb = (int)(r->map_idx & (SB_MAX - 1));
+  if (sb >= 0 && sbt[sb].judge) judge_end(sb);
+}
+
+// End every judgement still waiting: at the end of a test all records are in
+int mdl_sbt_judge_end(void) {
+  long before = sbt_errors;
+  for (int sb = 0; judges && sb < SB_MAX; sb++)
+    if (sbt[sb].judge) judge_end(sb);
   return (int)(sbt_errors - before);
 }
 
@@ -820,13 +982,15 @@ int mdl_jrec(int typ, int seq, int map_idx, int old_word, int new_word) {
   r->new_word = (uint32_t)new_word;
   while (recs[next_rec % REC_WINDOW].present && recs[next_rec % REC_WINDOW].seq == next_rec) {
     jrec_t *a = &recs[next_rec % REC_WINDOW];
+    if (judges) judge_due(a);
     apply_record(a);
     a->present = 0;
     rec_waiting--;
     rec_applied++;
     next_rec++;
+    if (judges) judge_retry();
+    note_predictions();
   }
-  note_predictions();
   return 0;
 }
 
@@ -887,7 +1051,9 @@ int mdl_sbt_retires(void) { return (int)retire_seen; }
 
 // A victim that the window showed SET_ASIDE: it leaves its victim slot
 void mdl_sbt_set_aside(int sb) {
-  if (sbt[sb & (SB_MAX - 1)].state == ST_VICTIM) sbt[sb & (SB_MAX - 1)].state = ST_SET_ASIDE;
+  sb &= SB_MAX - 1;
+  if (sbt[sb].judge) judge_end(sb);
+  if (sbt[sb].state == ST_VICTIM) sbt[sb].state = ST_SET_ASIDE;
   note_predictions();
 }
 

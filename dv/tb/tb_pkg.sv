@@ -92,6 +92,7 @@ package mw_tb_pkg;
   import "DPI-C" function int mdl_sbt_zero_seq(input int sb);
   import "DPI-C" function void mdl_sbt_rules(input int members, input int pages, input int reserve, input int strict);
   import "DPI-C" function void mdl_sbt_set_aside(input int sb);
+  import "DPI-C" function int mdl_sbt_judge_end();
   import "DPI-C" function int mdl_sbt_free(input int p);
   import "DPI-C" function longint mdl_sbt_invalid_closed(input int p);
   import "DPI-C" function int mdl_sbt_eligible(input int p);

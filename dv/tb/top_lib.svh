@@ -518,7 +518,9 @@ task automatic progress();
 endtask
 
 function automatic void finish_test();
-  int model_errors = mdl_errors() + mdl_sbt_errors();
+  int model_errors;
+  void'(mdl_sbt_judge_end());
+  model_errors = mdl_errors() + mdl_sbt_errors();
   $display("[%0d] DRAM m_axi: %0d AW waiting for data, %0d W beats early, %0d B and %0d R bursts pending", cycle,
            u_dram.aw_pending.size(), u_dram.w_fifo.size(), u_dram.b_pending.size(), u_dram.r_pending.size());
   $display("[%0d] DRAM m_axi_par: %0d AW waiting for data, %0d W beats early, %0d B and %0d R bursts pending", cycle,

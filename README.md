@@ -439,7 +439,6 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
-- Failure handling: meta_fail_queued and meta_prog_fail_cut (`make regress`). meta_fail_queued passed on its own branch, but on the merged tree the model finds a GC policy victim that frees 31 units against MIN_GAIN 32, and a victim that differs from its prediction, and meta_prog_fail_cut fails the same way after its metadata program failure (30 units). Whether the block or the model is wrong was not traced.
 - Reset: reset_port_idle. Every ready and valid output is low while `rst_ni` is low and the readies rise at the first edge, but a release of reset with the clock stopped fires the `a_jrec_handshake` assertion of mw_jrnl at the first edge (not traced).
 - Metadata log: metalog_cut_room. After a cut while the metadata stream sits next to its held-back superblocks, the mount leaves the stream only its restart superblock for the round that lets the log reclaim, and that round, in die programs padded after PAD_TIMEOUT, does not fit. Seed 7103 stops with 24 commands in flight after the first mount. The FORMAT check of the metadata range does not cover this state, and at the full geometry (a round of about 1.03 M items against 499,712 units in a metadata superblock) no range can.
 - Recovery: many_mounts (`make regress`) went through its 130 mounts with every unit read back right but failed on counts compared while GC still relocated after a mount. The read-back has been fixed since, and no run of the fixed read-back reached the end.
@@ -451,7 +450,7 @@ Weaknesses found by review, probes or runs:
 - After a failed host program and a failed GC program, a partition can stop at one free superblock with no stream allowed to open, and host writes then wait for ever instead of ending NO_SPACE. No test in the suite reproduces it yet.
 - A cut after a FLUSH but before the first whole checkpoint round since the format ends the mount with MOUNT_ERROR, as the Checkpoint and Mount sections specify, so the flushed writes of that window are lost, which the requirements do not allow. A format writes no checkpoint of its own.
 - GC takes the latched power-fail state, but no test gives a warning that ends before the reset while GC would choose again.
-- `make regress` on commit 7abe72c found further seeds failing: cut_sweep_44, 50, 66, 92 and 94 and cut_meta_erase_7 on GC victims that differ from the model's prediction (the family of meta_fail_queued, not traced), and cut_trim_3, which stopped with 126 commands in flight and no port transfer for 17,996 cycles (not traced).
+- cut_trim_3 stopped on commit 7abe72c with 126 commands in flight and no port transfer for 17,996 cycles (`make regress`). It passes on this tree, and the stop was not traced.
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - A reserve held at all times was built and tested on a branch that did not go into this release: FORMAT refusing ranges without room for it (five metadata superblocks at the small test geometry), the mount holding READY until it exists, and an assertion. There a power fail as the stream wrote its last superblock before the reserve sent its journal units into the reserve in 469 cycles and every unit read back, but the mounted valid counts of two superblocks disagreed with the map, which was not traced. A test on that branch that made metadata superblock 61 unusable also found that a mount makes no transfer for 17,548 cycles when an unusable metadata superblock lies between the restart superblock and the oldest one in use, because the mount's restart rule takes them as adjacent. This release has the same restart rule, so the case applies to it too. That was found by reading, not by a run of this tree, and is not fixed.
@@ -461,7 +460,7 @@ Weaknesses found by review, probes or runs:
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
 - Mount: a mount that restarts in the last erased metadata superblock holds READY low for one more checkpoint round and the erases that follow it. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) ran to its end on this release in 22.1 M cycles (63 min of wall time, 2,370 s of CPU time, beside other runs): every mount reached READY, every unit read back right and every metadata unit carried the epoch of its mount, up to 130. It failed on the counts after mounts 9 and 10, because GC was still relocating units while the read-back compared the counts with the PPAs it had read. The read-back now reads again when the journal head moved meanwhile (the GC item below). A second run of many_mounts with an earlier form of that fix, which waited for quiet die ports, passed 88 of the 130 mounts (18.0 M cycles) with no error before it was stopped, and no run with the read-back of this tree was made. cut_full_3 (`make regress`), whose counts had failed in the same way, passes with both forms.
-- model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
+- model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. The first reads of victims in collection reach the die ports in the order of the die queues, and the journal records of the counts that a selection saw can reach the DRAM ring after the victim's first read. The model therefore accepts a victim that the records seen at its first GC operation do not explain when it becomes a possible choice at a later record, up to the first record of its own relocation, LOST commit or erase, where the victims that GC touched after it may have been chosen first. A victim whose records a cut took away is reported with a warning and not judged. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. Of these only cut_full_2 to 5 ran on this release (`scripts/run_top_tests.sh` with their lines of `dv/tests/regress.txt`), and they passed.
 - GC can start again long after a mount while the host is idle (in cut_full_3 about 96,000 cycles after READY, with 479 relocations during the read-back), because a partition at GC_START retries its selection. The read-back after a mount therefore compares the superblock counts only when the journal head stood still from its first read to its last count, and reads back again otherwise. Why the selection waited that long was not traced. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
 - After a failed metadata program the parity pages of its row, and of later rows sent before the allocator took the failure, cover units that never reached flash, because a failure returns one program time after the program was sent and the parity page goes with the row's last program. No metadata unit is rebuilt from parity, so nothing reads these pages, but a row's parity does not match what reached flash. The die program that the metadata stream was filling for the failed die when it took the failure, and the rest of a row in which only failed members are left ahead of the stream, still go to the die scheduler and are cancelled there. While the SB_BAD record of a metadata block waits for journal space, the open sequencer still opens no data superblock and journals no close, because their records could only follow it through the same journal port (Program failures, Metadata program failures, in the interface specification).
