@@ -450,7 +450,7 @@ Weaknesses found by review, probes or runs:
 - After a failed host program and a failed GC program, a partition can stop at one free superblock with no stream allowed to open, and host writes then wait for ever instead of ending NO_SPACE. No test in the suite reproduces it yet.
 - A cut after a FLUSH but before the first whole checkpoint round since the format ends the mount with MOUNT_ERROR, as the Checkpoint and Mount sections specify, so the flushed writes of that window are lost, which the requirements do not allow. A format writes no checkpoint of its own.
 - GC takes the latched power-fail state, but no test gives a warning that ends before the reset while GC would choose again.
-- cut_trim_3 stopped on commit 7abe72c with 126 commands in flight and no port transfer for 17,996 cycles (`make regress`). It passes on this tree, and the stop was not traced.
+- A test that ends a traffic thread with `disable fork` while that thread is inside a register access leaves the AXI-Lite driver locked. No later register access gets through, so the completion-head doorbell is never written, the completion ring fills and the block stops completing. cut_trim_3 (`make regress`) stopped this way on commit 7abe72c, where the traffic thread was ended between the AR and R beats of an SQ_HEAD read. It passes on this tree because the thread ends outside a register access.
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - A reserve held at all times was built and tested on a branch that did not go into this release: FORMAT refusing ranges without room for it (five metadata superblocks at the small test geometry), the mount holding READY until it exists, and an assertion. There a power fail as the stream wrote its last superblock before the reserve sent its journal units into the reserve in 469 cycles and every unit read back, but the mounted valid counts of two superblocks disagreed with the map, which was not traced. A test on that branch that made metadata superblock 61 unusable also found that a mount makes no transfer for 17,548 cycles when an unusable metadata superblock lies between the restart superblock and the oldest one in use, because the mount's restart rule takes them as adjacent. This release has the same restart rule, so the case applies to it too. That was found by reading, not by a run of this tree, and is not fixed.
