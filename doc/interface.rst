@@ -698,7 +698,8 @@ Register fields
      - 10:0
      - COUNT
      - 4
-     - GC of a partition runs while its free count is at or below this value
+     - GC of a partition runs while its free count is at or below this value.
+       The space bound refuses a value below 2.
    * - GC_RESERVE
      - 10:0
      - COUNT
@@ -996,9 +997,9 @@ accepted when every one of these holds:
   meets neither the metadata range nor the other enabled partition's range.
 * For each enabled partition, PART_MAP_BASE + PART_CAPACITY ≤ 2^30, and the map
   index ranges of two enabled partitions do not meet.
-* Each enabled partition holds the space bound of `Space bound`_ (its OP_PCT
-  leaves room for its open superblocks, GC_START free superblocks and MIN_GAIN
-  units on every other superblock).
+* GC_START ≥ 2, and each enabled partition holds the space bound of `Space
+  bound`_ (its OP_PCT leaves room for its open superblocks, GC_START free
+  superblocks and MIN_GAIN units on every other superblock).
 
 When a check fails, the write gets SLVERR, STATUS.CONFIG_ERROR is set and the
 block stays disabled. A partition that fails the space bound also sets its bit
@@ -1027,7 +1028,7 @@ equivalent form
 
 .. code-block:: text
 
-   N > 3 + GC_START  and  (N - 3 - GC_START) * (SB_UNITS - MIN_GAIN) >= capacity
+   GC_START >= 2  and  N > 3 + GC_START  and  (N - 3 - GC_START) * (SB_UNITS - MIN_GAIN) >= capacity
 
 Capacity can later be lost to superblocks that become BAD or SET_ASIDE. The
 superblock table keeps, for each partition, the number of its superblocks in any
@@ -2858,10 +2859,13 @@ and nominal and capacity as in `Enabling the block`_:
 .. code-block:: text
 
    needed = (3 + GC_START) * SB_UNITS + (N - 3 - GC_START) * MIN_GAIN
-   accepted when N > 3 + GC_START and nominal - capacity >= needed
+   accepted when GC_START >= 2, N > 3 + GC_START and nominal - capacity >= needed
 
+GC_START must be at least 2 because the GC stream opens a superblock only while
+two are free, so GC that starts at a lower free count could never place a copy.
 ENABLE with a partition outside the bound is refused with a configuration
-error that names the partition. After ENABLE the bound is checked again with
+error that names the partition. A GC_START below 2 names every enabled
+partition. After ENABLE the bound is checked again with
 nominal replaced by the partition's present data units, the sum of
 ``(good members - 1) * pages * 4`` over its superblocks that are not BAD,
 whenever a superblock of the partition loses members or becomes BAD, and a loss

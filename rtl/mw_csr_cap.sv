@@ -31,6 +31,7 @@ module mw_csr_cap
   localparam int unsigned SpanWidth = 20;
   localparam int unsigned StepWidth = SpanWidth + 2;
   localparam int unsigned OpenStreams = 3;
+  localparam int unsigned GcStartMin = 2;
   localparam logic [MultWidth-1:0] PercentScale = 16'd41943;
   localparam logic [31:0] MapLimit = 32'h4000_0000;
   localparam int unsigned ItemWidth = 22;
@@ -93,14 +94,15 @@ module mw_csr_cap
   // Space bound terms
   // The bound (3 + GC_START) * SB_UNITS + (N - 3 - GC_START) * MIN_GAIN <= nominal - capacity
   // is checked as (N - 3 - GC_START) * (SB_UNITS - MIN_GAIN) >= capacity, which is the
-  // same inequality with a single product.
+  // same inequality with a single product. GC_START below 2 fails it, because the GC
+  // stream opens a superblock only while two are free.
   logic [    SbWidth:0] reserve_sb;
   logic                 count_above;
   logic [StepWidth-1:0] bound_step;
   logic                 step_ok;
 
   assign reserve_sb = (SbWidth + 1)'(OpenStreams) + {1'b0, cfg_i.gc_start};
-  assign count_above = (count_q > reserve_sb);
+  assign count_above = (count_q > reserve_sb) && (cfg_i.gc_start >= SbWidth'(GcStartMin));
   assign step_ok = (span_q >= SpanWidth'(members));
   assign bound_step = {span_q - SpanWidth'(members), 2'b00};
 

@@ -47,7 +47,7 @@ function automatic tb_cfg_t small_cfg();
   c.part_last = '{29, 59};
   c.part_op = '{7, 7};
   c.part_map_base = '{0, 32'h0010_0000};
-  c.gc_start = 1;
+  c.gc_start = 2;
   c.gc_reserve = 1;
   c.pad_timeout = 512;
   c.retry_max = 3;
@@ -66,12 +66,12 @@ function automatic tb_cfg_t wide_cfg();
   tb_cfg_t c = small_cfg();
   c.channels = 8;
   c.dies = 4;
-  c.blocks = 16;
+  c.blocks = 18;
   c.pages = 16;
-  c.meta_first = 12;
-  c.meta_last = 15;
+  c.meta_first = 14;
+  c.meta_last = 17;
   c.part_first = '{0, 7};
-  c.part_last = '{6, 11};
+  c.part_last = '{6, 13};
   return c;
 endfunction
 
@@ -82,14 +82,19 @@ function automatic longint unsigned capacity_at(tb_cfg_t c, int p, int op);
   return (nominal * (100 - op) * 41943) >> 22;
 endfunction
 
+// Superblocks the space bound keeps whole: the open ones and GC_START free ones
+function automatic int bound_whole_sbs(tb_cfg_t c);
+  return 3 + c.gc_start;
+endfunction
+
 // Space bound: the spare holds the open superblocks, GC_START free ones and
-// MIN_GAIN units on every other superblock
+// MIN_GAIN units on every other superblock. GC_START below 2 never holds it.
 function automatic bit space_bound_holds(tb_cfg_t c, int p, int op);
   longint members = c.channels * c.dies * c.planes;
   longint sb_units = (members - 1) * c.pages * 4;
   longint min_gain = members * 4;
-  longint spare_sbs = longint'(c.part_last[p] - c.part_first[p] + 1) - 3 - c.gc_start;
-  if (spare_sbs <= 0) return 0;
+  longint spare_sbs = longint'(c.part_last[p] - c.part_first[p] + 1) - bound_whole_sbs(c);
+  if (c.gc_start < 2 || spare_sbs <= 0) return 0;
   return spare_sbs * (sb_units - min_gain) >= longint'(capacity_at(c, p, op));
 endfunction
 

@@ -10,11 +10,12 @@ function automatic int min_gain_of(tb_cfg_t c);
 endfunction
 
 // Space bound of a partition over the given data units: the spare must hold the
-// three open superblocks, GC_START free ones and MIN_GAIN on every other one
+// open superblocks, GC_START free ones and MIN_GAIN on every other one
 function automatic bit space_bound_units(tb_cfg_t c, int p, longint units);
   longint n = longint'(c.part_last[p] - c.part_first[p] + 1);
-  longint needed = (3 + c.gc_start) * longint'(sb_units_of(c)) + (n - 3 - c.gc_start) * longint'(min_gain_of(c));
-  return n > 3 + c.gc_start && units - longint'(capacity_of(c, p)) >= needed;
+  longint whole = longint'(bound_whole_sbs(c));
+  longint needed = whole * longint'(sb_units_of(c)) + (n - whole) * longint'(min_gain_of(c));
+  return c.gc_start >= 2 && n > whole && units - longint'(capacity_of(c, p)) >= needed;
 endfunction
 
 // The check at ENABLE, over the nominal data units
@@ -436,8 +437,8 @@ function automatic int part_free_model(int part);
   return free;
 endfunction
 
-// Partition 0 of six usable superblocks, GC off (it would need a free count of
-// zero). Eight more superblocks of the partition are BAD from the format, so
+// Partition 0 of six usable superblocks, where GC stays off while more than two
+// are free. Eight more superblocks of the partition are BAD from the format, so
 // that the space bound accepts a GC_START of up to five on re-enable while the
 // pool holds six superblocks.
 function automatic tb_cfg_t collide_cfg();
@@ -447,7 +448,7 @@ function automatic tb_cfg_t collide_cfg();
   c.gc_start = 5;
   c.gc_reserve = 1;
   c.part_op[0] = op_for_bound(c, 0);
-  c.gc_start = 0;
+  c.gc_start = 2;
   return c;
 endfunction
 
@@ -721,10 +722,17 @@ task automatic gc_reuse_victim(string name, int live_count);
       tb_error($sformatf("lba %0d: a relocation committed over the host rewrite", live[i]));
   wait_gc_idle();
 
-  // turn GC off, let the host take every free superblock, and write until units land in the victim
-  gc_retune(0, 0, 512);
+  // Empty every host superblock and write trimmed fillers until units land in the
+  // victim. The victim is last in the free list, so the host reaches it only after
+  // GC at two free superblocks has reclaimed the emptied fillers, which needs no
+  // copies and leaves the free superblocks to the hot stream.
+  hst.trim(0, sb_capacity(0), 8);
+  foreach (live[i]) hst.trim(0, live[i], 1);
+  gc_retune(2, 2, 512);
   while (port_count(port_placed, victim) == 0 && filler < 1000 + 6 * sb_capacity(0)) begin
     fill_range(0, 1000 + (filler - 1000) % 1024, 32);
+    gc_drain();
+    hst.trim(0, 1000 + (filler - 1000) % 1024, 32);
     filler += 32;
     gc_drain();
   end
@@ -761,11 +769,10 @@ task automatic gc_reuse_victim(string name, int live_count);
   foreach (live[i]) hst.read(0, live[i], 1);
   gc_drain();
 
-  // The host has taken every free superblock, so GC cannot place a copy. Trim the
-  // fillers so that empty victims come back without copies and GC can finish.
+  // Trim the fillers so that empty victims come back without copies and GC can finish
   hst.trim(0, 0, int'(live[0]));
   hst.trim(0, 1000, 1200);
-  gc_retune(1, 1, 512);
+  gc_retune(2, 1, 512);
   gc_quiet_check(0, 0);
 endtask
 
@@ -814,7 +821,7 @@ task automatic test_model_erase_waits_durable();
   if (victim < 0) return;
 
   // trim A while journal units close only after a long PAD_TIMEOUT, then start GC
-  gc_retune(0, 1, 40000);
+  gc_retune(2, 1, 40000);
   hst.trim(0, live[0], 1);
   gc_drain();
   wait_cycles(500);
@@ -897,7 +904,7 @@ task automatic test_model_erase_waits_reads();
   gc_summary("model_erase_waits_reads", 1);
 
   // stop GC, which would go on copying full superblocks at this free count
-  gc_retune(0, 1, 512);
+  gc_retune(2, 1, 512);
   gc_quiet_check(0, 0);
 endtask
 
@@ -967,7 +974,7 @@ task automatic test_model_victim_no_open_program();
     tb_error($sformatf("superblock %0d erased before its last program was answered", victim));
   hst.read(0, 1000, 4);
   gc_summary("model_victim_no_open_program", 1);
-  gc_retune(0, 1, 512);
+  gc_retune(2, 1, 512);
   gc_quiet_check(0, 0);
 endtask
 
@@ -1346,7 +1353,7 @@ task automatic test_pacing_r8_wait_long();
   void'($value$plusargs("VICTIMS=%d", victims_needed));
   void'($value$plusargs("FAST_PROG=%d", fast_prog));
   spare = longint'(c.part_last[0] - c.part_first[0] + 1) * sb_units_of(c) - longint'(capacity_of(c, 0));
-  reserve_units = longint'(3 + c.gc_start) * sb_units_of(c);
+  reserve_units = longint'(bound_whole_sbs(c)) * sb_units_of(c);
   tb_note($sformatf("pacing_r8_wait_long: %0d superblocks of %0d units, spare %0d units at 7%%, open superblocks and GC_START pool %0d units (%0.1f%% of the spare)",
                     c.part_last[0] - c.part_first[0] + 1, sb_units_of(c), spare, reserve_units,
                     100.0 * real'(reserve_units) / real'(spare)));
@@ -1717,8 +1724,8 @@ task automatic check_part_space(int part, int usable, string name);
   tb_cfg_t c = cfg;
   bit below;
   c.part_last[part] = c.part_first[part] + usable - 1;
-  below = !(usable > 3 + cfg.gc_start &&
-            longint'(usable - 3 - cfg.gc_start) * (sb_units_of(cfg) - min_gain_of(cfg)) >= longint'(hst.part_capacity[part]));
+  below = !(usable > bound_whole_sbs(cfg) &&
+            longint'(usable - bound_whole_sbs(cfg)) * (sb_units_of(cfg) - min_gain_of(cfg)) >= longint'(hst.part_capacity[part]));
   regs.rd(RegPartSpace + PartStride * part, value);
   tb_note($sformatf("%s: PART_SPACE[%0d] USABLE %0d BELOW %0d, expected %0d and %0d", name, part, value[11:0], value[31],
                     usable, below));

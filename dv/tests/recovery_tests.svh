@@ -35,8 +35,8 @@ endfunction
 // records.
 function automatic tb_cfg_t wide_ring_cfg();
   tb_cfg_t c = wide_cfg();
-  c.part_last = '{6, 11};
-  c.meta_first = 12;
+  c.part_last = '{6, 13};
+  c.meta_first = 14;
   c.ckpt_rate = 0;
   return c;
 endfunction

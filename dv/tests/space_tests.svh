@@ -220,3 +220,53 @@ task automatic test_wear_idle_stop();
     gc_drain();
   end
 endtask
+
+// GC_START 0 and 1 fail the space bound at ENABLE, because GC would start only
+// where the GC stream may not open a superblock. GC_START 2 is accepted, and GC
+// then reclaims the overwritten units of a full partition.
+task automatic test_gc_start_below_two();
+  tb_cfg_t c = tiny_cfg();
+  tb_cfg_t least = c;
+  int capacity;
+  int writes = 0;
+
+  // Refuse GC_START 0 and 1 at the OP_PCT that GC_START 2 needs
+  least.gc_start = 2;
+  c.part_op[0] = space_op_min(least, 0);
+  c.keep_op = 1;
+  for (int start = 0; start < 2; start++) begin
+    c.gc_start = start;
+    c.gc_reserve = start;
+    tb_note($sformatf("gc_start_below_two: ENABLE | FORMAT with GC_START %0d, OP_PCT %0d", start, c.part_op[0]));
+    bring_up(c);
+    if (space_refusals(c) != 2'b01) tb_error($sformatf("testbench bound accepts GC_START %0d", start));
+  end
+
+  // Accept GC_START 2 and write the partition over
+  c = tiny_cfg();
+  gc_fast_flash();
+  bring_up(c);
+  gc_stats_clear();
+  capacity = int'(hst.part_capacity[0]);
+  tb_note($sformatf("gc_start_below_two: GC_START 2 accepted, capacity %0d units", capacity));
+  for (int lba = 0; lba < capacity; lba += 16)
+    hst.write(0, lba, capacity - lba < 16 ? capacity - lba : 16, 0, StSuccess);
+  gc_drain();
+  for (int i = 0; i < 220; i++) begin
+    int units = 1 + $urandom % 4;
+    hst.write(0, $urandom % (capacity - units + 1), units, 0, StSuccess);
+    writes++;
+    if (writes % 50 == 0) tb_note($sformatf("gc_start_below_two: %0d overwrites submitted", writes));
+  end
+  gc_drain();
+  hst.flush();
+  gc_drain();
+  gc_summary("gc_start_below_two", 1);
+  if (gc_program_units == 0 || gc_erases == 0)
+    tb_error($sformatf("GC programmed %0d units and erased %0d blocks, expected both above zero", gc_program_units,
+                       gc_erases));
+  hst.read(0, 0, capacity);
+  gc_drain();
+  check_superblocks();
+endtask
+

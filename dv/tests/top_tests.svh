@@ -463,13 +463,13 @@ task automatic test_no_space();
   logic [31:0] irq;
   int written = 0;
   c.part_first = '{0, 10};
-  c.part_last = '{4, 59};
+  c.part_last = '{6, 59};
   c.part_op = '{0, 7};
   c.gc_reserve = 0;
 
   // Keep two members of each superblock, so that the flash holds less than
-  // the capacity that the space bound leaves at five superblocks
-  for (int sb = 0; sb < 5; sb++)
+  // the capacity that the space bound leaves at seven superblocks
+  for (int sb = 0; sb < 7; sb++)
     for (int m = 0; m < 8; m++)
       if (m != sb % 4 && m != 4 + (sb + 1) % 4) factory_bad[block_key(m / 4, (m / 2) % 2, m % 2, sb)] = 1;
   bring_up(c);
@@ -835,6 +835,7 @@ task automatic run_test(string name);
     "trim_r3_records": test_trim_r3_records();
     "update_rate": test_update_rate();
     "wear_idle_stop": test_wear_idle_stop();
+    "gc_start_below_two": test_gc_start_below_two();
     default: begin
       bit found = 0;
       run_gc_test(name, found);

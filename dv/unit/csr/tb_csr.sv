@@ -542,6 +542,7 @@ module tb_csr;
       sb_units = (members - 1) * pages * 4;
       min_gain = members * 4;
       open_reserve = 3 + longint'(mreg[12'h084][10:0]);
+      if (mreg[12'h084][10:0] < 2) return 0;
       if (sb_count <= open_reserve) return 0;
       needed = open_reserve * sb_units + (sb_count - open_reserve) * min_gain;
       return (sb_count * sb_units >= capacity + needed);
@@ -1084,6 +1085,7 @@ module tb_csr;
                   | (32'($urandom_range(1, 2048)) << 16));
       model_write(AMinMembers, 32'($urandom_range(2, channels * dies * planes)));
       model_write(ACkptRate, 32'($urandom_range(0, 15)));
+      model_write(12'h084, 32'($urandom_range(2, 4)));
 
       // Metadata first, then partition 0, then partition 1
       meta_len = $urandom_range(1, 6);
@@ -1102,7 +1104,7 @@ module tb_csr;
 
       // Break one rule
       if (!make_valid) begin
-        case ($urandom_range(0, 9))
+        case ($urandom_range(0, 10))
           0: model_write(AGeometry, 32'h0000_0248 & ~32'hF);
           1: model_write(AGeometry, 32'h0000_0249);
           2: model_write(ABlocks, 32'd0);
@@ -1112,6 +1114,7 @@ module tb_csr;
           6: model_write(part_addr(0, 4), 32'd0 | (32'(cut) << 16));
           7: model_write(part_addr(1, 4), 32'(cut) | (32'(blocks - 1) << 16));
           8: model_write(part_addr(0, 0), 32'h0000_6401);
+          9: model_write(12'h084, 32'($urandom_range(0, 1)));
           default: model_write(part_addr(1, 8), 32'h3FFF_FFF0);
         endcase
       end
@@ -1593,7 +1596,21 @@ module tb_csr;
     Host::check_read(Host::part_addr(1, 24));
     usable_count[1] = 12'd28;
     Host::model_write(Host::part_addr(1, 0), 32'h0000_0000);
-    $display("[tb_csr] space bound: refusals named partitions 0 and 1, two losses reported");
+
+    // Refuse GC_START 0 and 1 on the enabled partition, accept 2
+    for (int start = 0; start <= 2; start++) begin
+      Host::model_write(12'h084, 32'(start));
+      Host::model_write(ACtrl, 32'h1);
+      Host::axil_read(AStatus, data, resp);
+      if (m_enable != (start == 2) || data[9:8] != ((start == 2) ? 2'b00 : 2'b01) ||
+          data[6] != (start != 2)) begin
+        $fatal(1, "GC_START %0d: STATUS %08h", start, data);
+      end
+      Host::check_read(AStatus);
+      if (m_enable) Host::model_write(ACtrl, 32'h0);
+    end
+    Host::model_write(12'h084, 32'd4);
+    $display("[tb_csr] space bound: refusals named partitions 0 and 1, two losses reported, GC_START below 2 refused");
 
     // Metadata range at format
     $display("[tb_csr] metadata range");
