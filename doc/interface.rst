@@ -705,7 +705,7 @@ Register fields
      - COUNT
      - 2
      - A host stream opens a superblock only while the free count is above
-       this value
+       this value and above 2
    * - BUCKET_SHIFT
      - 4:0
      - SHIFT
@@ -1020,15 +1020,15 @@ The factor 41943 / 2^22 is slightly below 1/100, so the result is never above
 the exact percentage. For example 2 channels, 2 dies, 2 planes, 64 TLC pages,
 superblocks 0 to 31 and OP_PCT 7 give nominal 57,344 and capacity 53,329.
 Bad members are not subtracted, which is what OP_PCT is for. That example fails
-the space bound with GC_START 4 (4,015 spare units against 13,344 needed), and
-OP_PCT 24 is the smallest value that passes with 32 superblocks.
+the space bound with GC_START 4 (4,015 spare units against 15,104 needed), and
+OP_PCT 27 is the smallest value that passes with 32 superblocks.
 
 The block computes the space bound in the same multiply sequence, in the
 equivalent form
 
 .. code-block:: text
 
-   GC_START >= 2  and  N > 3 + GC_START  and  (N - 3 - GC_START) * (SB_UNITS - MIN_GAIN) >= capacity
+   GC_START >= 2  and  N > 4 + GC_START  and  (N - 4 - GC_START) * (SB_UNITS - MIN_GAIN) >= capacity
 
 Capacity can later be lost to superblocks that become BAD or SET_ASIDE. The
 superblock table keeps, for each partition, the number of its superblocks in any
@@ -1496,8 +1496,13 @@ after the last one. The metadata stream and the host streams keep the plain
 PAD_TIMEOUT.
 
 A stream opens its next superblock when its current one reaches its last row, or
-at once when it has none. With F the partition's free count, a stream may open
-a superblock as below.
+at once when it has none. A full superblock stays OPEN until the updates of its
+units have been appended. A data stream may hold two OPEN superblocks (its
+current one and one opened ahead or waiting for its updates) only while no
+other stream of its partition holds two, so a partition holds at most four
+OPEN superblocks outside failed programs. A stream that would exceed this
+waits until a superblock of its partition closes. With F the partition's free count, a
+stream may also open a superblock only as below.
 
 .. list-table::
    :header-rows: 1
@@ -1506,7 +1511,7 @@ a superblock as below.
    * - Stream
      - Opens a superblock while
    * - Hot or cold
-     - F > GC_RESERVE, and F > 2 when GC_START is 2 or more
+     - F > GC_RESERVE and F > 2
    * - GC
      - F ≥ 2. F ≥ 1 while the mount collects the partition (see `Close of open
        superblocks`_), and for the first open after a program of the stream
@@ -1527,8 +1532,8 @@ otherwise it waits.
      - Condition
      - Outcome
    * - Host write unit
-     - F = 0, or F ≤ GC_RESERVE while GC of the partition has no victim (see
-       `Pacing`_)
+     - F = 0, or F ≤ GC_RESERVE or F ≤ 2 while GC of the partition has no
+       victim (see `Pacing`_)
      - NO_SPACE completion
    * - GC unit
      - F ≤ 1, or F = 0 where the stream may take the last superblock
@@ -2833,16 +2838,15 @@ While a nominated victim of the partition has units to come, the debt is
 neither raised nor lowered and does not hold host units. Wear pacing applies
 instead (see `Wear leveling`_).
 
-A host stream opens a superblock only while F is above GC_RESERVE, and above 2
-when GC_START is 2 or more, so a GC stream that runs at two free superblocks can
-always open one. Host units
+A host stream opens a superblock only while F is above GC_RESERVE and above 2,
+so a GC stream that runs at two free superblocks can always open one. Host units
 are not held by the debt while no victim of the partition is being copied, or
 while the only victims being copied made no progress in their last pass (their
 count did not fall), so they reach NO_SPACE instead of waiting for ever.
 
 Write units complete with NO_SPACE, and reads carry on, while a host stream of
 the partition needs a superblock that it may not open (F at or below
-GC_RESERVE), no victim of the partition is in collection and the partition's
+GC_RESERVE or 2), no victim of the partition is in collection and the partition's
 latest selection chose no victim. The NO_SPACE condition starts when such a
 selection ends and stops when a selection chooses a victim or the partition's
 GC stops running.
@@ -2851,15 +2855,15 @@ Space bound
 -----------
 
 The partition's spare, its nominal data units less its capacity, must hold its
-three open superblocks, GC_START free superblocks and MIN_GAIN units on every
-other superblock, because GC can keep GC_START superblocks free only when
-every closed superblock can give up MIN_GAIN units. With N = LAST − FIRST + 1
+four OPEN superblocks (see `Streams`_), GC_START free superblocks and MIN_GAIN
+units on every other superblock, because GC can keep GC_START superblocks free
+only when every closed superblock can give up MIN_GAIN units. With N = LAST − FIRST + 1
 and nominal and capacity as in `Enabling the block`_:
 
 .. code-block:: text
 
-   needed = (3 + GC_START) * SB_UNITS + (N - 3 - GC_START) * MIN_GAIN
-   accepted when GC_START >= 2, N > 3 + GC_START and nominal - capacity >= needed
+   needed = (4 + GC_START) * SB_UNITS + (N - 4 - GC_START) * MIN_GAIN
+   accepted when GC_START >= 2, N > 4 + GC_START and nominal - capacity >= needed
 
 GC_START must be at least 2 because the GC stream opens a superblock only while
 two are free, so GC that starts at a lower free count could never place a copy.
@@ -2872,9 +2876,9 @@ whenever a superblock of the partition loses members or becomes BAD, and a loss
 below the bound is reported.
 
 At the geometry above a partition of 30 superblocks with GC_START 4 needs
-13,280 spare units of its nominal 53,760, which takes OP_PCT 25 or more. The
+15,040 spare units of its nominal 53,760, which takes OP_PCT 28 or more. The
 7% spare of the requirements holds the bound at that geometry only on
-partitions of 132 superblocks or more.
+partitions of 151 superblocks or more.
 
 On a partition that takes no host writes, TRIMs or failures, every policy
 victim frees at least MIN_GAIN invalid units and the GC stream pads at most one

@@ -284,6 +284,8 @@ module mw_alloc
       .cfg_i               (cfg_i),
       .want_i              (open_want),
       .last_free_i         (last_free_ok),
+      .cur_valid_i         (cur_valid_q),
+      .next_valid_i        (next_valid_q),
       .busy_o              (open_busy),
       .busy_stream_o       (open_busy_stream),
       .done_o              (open_done),

@@ -17,6 +17,8 @@ module mw_alloc_open
     // Open requests and results
     input  logic [     NumStreams-1:0] want_i,
     input  logic [     NumStreams-1:0] last_free_i,
+    input  logic [     NumStreams-1:0] cur_valid_i,
+    input  logic [     NumStreams-1:0] next_valid_i,
     output logic                       busy_o,
     output logic [    StreamWidth-1:0] busy_stream_o,
     output logic                       done_o,
@@ -89,6 +91,7 @@ module mw_alloc_open
   localparam int unsigned ClosePtrWidth = $clog2(CloseDepth);
   localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
   localparam int unsigned CountWidth = MemberWidth + 1;
+  localparam logic [ClosePtrWidth+3:0] PartOpenLimit = 4;
 
   typedef enum logic [3:0] {
     OpenIdle,
@@ -134,6 +137,24 @@ module mw_alloc_open
   assign close_ready_o = (close_count_q != (ClosePtrWidth + 1)'(CloseDepth));
   assign close_push = close_valid_i && close_ready_o;
   assign close_head = close_mem_q[close_rd_q];
+
+  // Count the full superblocks of each stream that wait in the queue. They stay
+  // OPEN until they leave it, so they count against the stream's open limit.
+  logic [NumStreams-1:0][ClosePtrWidth:0] closing_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closing_q <= '0;
+    end else begin
+      for (int s = 0; s < NumStreams; s++) begin
+        closing_q[s] <= closing_q[s]
+            + (ClosePtrWidth + 1)'(close_push && (close_i.state == SbClosed) &&
+                                  (close_i.owner == StreamWidth'(s)))
+            - (ClosePtrWidth + 1)'(close_pop && (close_head.state == SbClosed) &&
+                                  (close_head.owner == StreamWidth'(s)));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (close_push) begin
@@ -221,21 +242,46 @@ module mw_alloc_open
   assign meta_sb = meta_started_q ? meta_next_q : cfg_i.meta_sb_first;
   assign meta_after = (sb_q == cfg_i.meta_sb_last) ? cfg_i.meta_sb_first : sb_q + 1'b1;
 
-  logic [ NumStreams-1:0] eligible;
-  logic                   pick_valid;
-  logic [StreamWidth-1:0] pick;
+  logic [ NumStreams-1:0]                    eligible;
+  logic                                      pick_valid;
+  logic [StreamWidth-1:0]                    pick;
+
+  // Superblocks held OPEN by each data stream, and partitions where one stream
+  // already holds two
+  logic [ NumStreams-2:0][ClosePtrWidth+1:0] held;
+  logic [            1:0]                    second_taken;
+  logic [            1:0][ClosePtrWidth+3:0] part_held;
+  logic [ NumStreams-2:0]                    open_limited;
+
+  always_comb begin
+    second_taken = '0;
+    part_held = '0;
+    for (int s = 0; s < NumStreams - 1; s++) begin
+      held[s] = {1'b0, closing_q[s]} + (ClosePtrWidth + 2)'(cur_valid_i[s]) +
+                (ClosePtrWidth + 2)'(next_valid_i[s]);
+      part_held[s/3] = part_held[s/3] + (ClosePtrWidth + 4)'(held[s]);
+      if (held[s] >= (ClosePtrWidth + 2)'(2)) begin
+        second_taken[s/3] = 1'b1;
+      end
+    end
+  end
 
   // Host streams pop only above the GC reserve. GC streams leave the last free
   // superblock to a stream that lost a program and to the mount's collection.
+  // A data stream opens a second superblock only while no other stream of its
+  // partition holds two, which keeps a partition at four OPEN superblocks.
   always_comb begin
-    for (int s = 0; s < NumStreams; s++) begin
-      if (StreamWidth'(s) == MetaStream) begin
-        eligible[s] = want_i[s] && !(meta_block_valid_i && (meta_sb == meta_block_i));
-      end else if (s % 3 == 2) begin
-        eligible[s] = want_i[s] && (last_free_i[s] ? (free_count_i[s/3] != '0) :
-                                                     (free_count_i[s/3] > (SbWidth + 1)'(1)));
+    eligible[MetaStream] = want_i[MetaStream] && !(meta_block_valid_i && (meta_sb == meta_block_i));
+    for (int s = 0; s < NumStreams - 1; s++) begin
+      logic room;
+      room = (held[s] == '0) || ((held[s] == (ClosePtrWidth + 2)'(1)) && !second_taken[s/3]);
+      open_limited[s] = want_i[s] && !room;
+      if (s % 3 == 2) begin
+        eligible[s] = want_i[s] && room &&
+                      (last_free_i[s] ? (free_count_i[s/3] != '0) :
+                                        (free_count_i[s/3] > (SbWidth + 1)'(1)));
       end else begin
-        eligible[s] = want_i[s] && (free_count_i[s/3] > host_open_floor(cfg_i));
+        eligible[s] = want_i[s] && room && (free_count_i[s/3] > host_open_floor(cfg_i));
       end
     end
     pick_valid = 1'b0;
@@ -523,6 +569,8 @@ module mw_alloc_open
   `MW_ASSERT(a_jrec_hs,
              (jrec_valid_o && !jrec_ready_i && !pwr_fail_i) |=> (jrec_valid_o || pwr_fail_i))
   `MW_ASSERT(a_close_after_updates, (state_q == CloseSet) |-> (close_armed_q && !close_slot_busy_i))
+  `MW_ASSERT(a_part_open_limit, (part_held[0] <= PartOpenLimit) && (part_held[1] <= PartOpenLimit))
+  `MW_COVER(c_open_limited, |open_limited)
   `MW_ASSERT(a_free_rsp_expected, free_rsp_valid_i |-> (state_q == OpenPopRsp))
   `MW_ASSERT(a_mask_rsp_expected, mask_rsp_valid_i |-> (state_q == OpenMaskRsp))
   `MW_ASSERT_HANDSHAKE(a_retire_hs, retire_valid_o, retire_ready_i, {retire_block_o,

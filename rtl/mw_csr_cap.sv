@@ -30,7 +30,7 @@ module mw_csr_cap
   localparam logic [2:0] BoundStage = 3'd4;
   localparam int unsigned SpanWidth = 20;
   localparam int unsigned StepWidth = SpanWidth + 2;
-  localparam int unsigned OpenStreams = 3;
+  localparam int unsigned OpenSuperblocks = 4;
   localparam int unsigned GcStartMin = 2;
   localparam logic [MultWidth-1:0] PercentScale = 16'd41943;
   localparam logic [31:0] MapLimit = 32'h4000_0000;
@@ -92,8 +92,8 @@ module mw_csr_cap
   assign keep_pct = 7'd100 - cfg_i.part[part_q].op_pct;
 
   // Space bound terms
-  // The bound (3 + GC_START) * SB_UNITS + (N - 3 - GC_START) * MIN_GAIN <= nominal - capacity
-  // is checked as (N - 3 - GC_START) * (SB_UNITS - MIN_GAIN) >= capacity, which is the
+  // The bound (4 + GC_START) * SB_UNITS + (N - 4 - GC_START) * MIN_GAIN <= nominal - capacity
+  // is checked as (N - 4 - GC_START) * (SB_UNITS - MIN_GAIN) >= capacity, which is the
   // same inequality with a single product. GC_START below 2 fails it, because the GC
   // stream opens a superblock only while two are free.
   logic [    SbWidth:0] reserve_sb;
@@ -101,7 +101,7 @@ module mw_csr_cap
   logic [StepWidth-1:0] bound_step;
   logic                 step_ok;
 
-  assign reserve_sb = (SbWidth + 1)'(OpenStreams) + {1'b0, cfg_i.gc_start};
+  assign reserve_sb = (SbWidth + 1)'(OpenSuperblocks) + {1'b0, cfg_i.gc_start};
   assign count_above = (count_q > reserve_sb) && (cfg_i.gc_start >= SbWidth'(GcStartMin));
   assign step_ok = (span_q >= SpanWidth'(members));
   assign bound_step = {span_q - SpanWidth'(members), 2'b00};

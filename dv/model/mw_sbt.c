@@ -85,7 +85,7 @@ static int wl_threshold = 256;
 static long min_gain;       // MIN_GAIN, one row of data units plus one plane page
 static long sb_units;       // capacity of a superblock with every member good
 static long member_units;   // data units that one member adds to a superblock
-static int gc_reserve = -1; // free count at which host streams stop opening, -1 unchecked
+static int gc_reserve = -1; // GC_RESERVE, whose free count and 2 stop host opens, -1 unchecked
 static int space_strict;    // breaks of the free-count rules are model errors
 static uint64_t order_stamp;
 static uint64_t write_seq;  // one above the highest OOB sequence seen
@@ -652,15 +652,28 @@ static void space_break(int p, const char *what, long a, long b) {
   else if (parts[p].space_breaks == 1) printf("[model] WARNING %s: %d %ld %ld (checked strictly in its own tests)\n", what, p, a, b);
 }
 
+// OPEN superblocks of a partition, leaving out those of failed programs
+static int open_count(int p) {
+  int n = 0;
+  for (int sb = parts[p].first; sb <= parts[p].last; sb++)
+    if (in_part(p, sb) && sbt[sb].state == ST_OPEN && !sbt[sb].close_retiring) n++;
+  return n;
+}
+
 static void open_rules(int p, int sb, int stream) {
   int free = free_count(p);
+  int host_floor = gc_reserve > 2 ? gc_reserve : 2;
+  int held = open_count(p);
+  if (held >= 4 && !mounting)
+    space_break(p, "superblock opened while the partition holds four OPEN superblocks (partition, superblock, open)", sb,
+                held);
   if (stream == 3 * p + 2) {
     if (free < 2 && !parts[p].gc_open_allowed && !mounting)
       space_break(p, "GC stream opened the last free superblock without a failed program (partition, superblock, free)",
                   sb, free);
     parts[p].gc_open_allowed = 0;
-  } else if (gc_reserve >= 0 && free <= gc_reserve) {
-    space_break(p, "host stream opened a superblock at or below GC_RESERVE (partition, superblock, free)", sb, free);
+  } else if (gc_reserve >= 0 && free <= host_floor) {
+    space_break(p, "host stream opened a superblock at or below GC_RESERVE or 2 (partition, superblock, free)", sb, free);
   }
 }
 

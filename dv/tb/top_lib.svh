@@ -82,9 +82,9 @@ function automatic longint unsigned capacity_at(tb_cfg_t c, int p, int op);
   return (nominal * (100 - op) * 41943) >> 22;
 endfunction
 
-// Superblocks the space bound keeps whole: the open ones and GC_START free ones
+// Superblocks the space bound keeps whole: the four open ones and GC_START free ones
 function automatic int bound_whole_sbs(tb_cfg_t c);
-  return 3 + c.gc_start;
+  return 4 + c.gc_start;
 endfunction
 
 // Space bound: the spare holds the open superblocks, GC_START free ones and

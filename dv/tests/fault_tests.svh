@@ -687,7 +687,7 @@ endtask
 // Every GC erase fails, so the pool shrinks to nothing: writes end in NO_SPACE,
 // reads carry on, and no acknowledged write is lost
 task automatic test_erase_fail_last_free();
-  tb_cfg_t c = gc_cfg(6, 8);
+  tb_cfg_t c = gc_cfg(7, 8);
   logic [31:0] value;
   int bad_sbs;
   int pass;

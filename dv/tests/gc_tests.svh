@@ -1309,13 +1309,13 @@ function automatic void scaled_die_times(tb_cfg_t c);
                     t_prog / (dies * c.planes * 4)));
 endfunction
 
-// Smallest partition at 7% OP whose three open superblocks and GC_START pool
-// take at most a quarter of the spare: 344 superblocks of 25 pages over two
+// Smallest partition at 7% OP whose four open superblocks and GC_START pool
+// take at most a quarter of the spare: 400 superblocks of 25 pages over two
 // single-die channels. Note that the fill runs at about 179 cycles a unit here,
 // a little slower than 164, because the parity master reads every data unit.
 function automatic tb_cfg_t long_wait_cfg();
   tb_cfg_t c = small_cfg();
-  int sbs = 344;
+  int sbs = 400;
   void'($value$plusargs("SBS=%d", sbs));
   c.channels = 2;
   c.dies = 1;
@@ -1490,9 +1490,9 @@ endtask
 
 // GC copying victims of the steady-state density keeps 32 dies with full die times
 // programming one unit per 164 cycles, host and GC units together. The space
-// bound needs OP_PCT 54 at 14 superblocks of 32 dies, and GC starts only when
+// bound needs OP_PCT 60 at 14 superblocks of 32 dies, and GC starts only when
 // the live data fills every superblock but the GC_START free ones and the open
-// one, so the victims hold capacity / (superblocks - GC_START) units, 64%.
+// one, so the victims hold capacity / (superblocks - GC_START) units, 56%.
 task automatic test_gc_copy_rate_32();
   tb_cfg_t c = wide_cfg();
   int capacity;
@@ -1786,7 +1786,7 @@ endtask
 function automatic void rules_summary(string name);
   for (int p = 0; p < 2; p++) begin
     if (!cfg.part_enable[p]) continue;
-    tb_note($sformatf("%s: partition %0d, %0d nominated victims, %0d policy victims below MIN_GAIN, %0d opens against the free-count rules",
+    tb_note($sformatf("%s: partition %0d, %0d nominated victims, %0d policy victims below MIN_GAIN, %0d opens against the free-count and open-limit rules",
                       name, p, mdl_sbt_stat_rules(p, 3), mdl_sbt_stat_rules(p, 4), mdl_sbt_stat_rules(p, 5)));
   end
 endfunction

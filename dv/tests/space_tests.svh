@@ -270,3 +270,70 @@ task automatic test_gc_start_below_two();
   check_superblocks();
 endtask
 
+// Both partitions of the tiny geometry at the smallest OP_PCT the bound accepts,
+// filled and then written over at random with hot, cold and unhinted units. No
+// WRITE may end NO_SPACE, and the model checks at every SB_OPEN that the
+// partition held at most three OPEN superblocks before it.
+task automatic test_space_open_nospace();
+  tb_cfg_t c = tiny_cfg();
+  logic [31:0] irq;
+  int capacity[2];
+  int commands = 150;
+  int writes = 0;
+  int reads = 0;
+  int trims = 0;
+  int unsigned hints[3] = '{HintDefault, HintHot, HintCold};
+  void'($value$plusargs("COMMANDS=%d", commands));
+  c.part_enable = '{1, 1};
+  c.part_policy = '{0, 1};
+  c.pad_timeout = 256;
+  c.ckpt_rate = 8;
+  space_rules_strict = 1;
+  gc_fast_flash();
+  bring_up(c);
+  hst.max_in_flight = 48;
+  for (int p = 0; p < 2; p++) capacity[p] = int'(hst.part_capacity[p]);
+  tb_note($sformatf("space_open_nospace: capacities %0d and %0d units, OP_PCT %0d and %0d", capacity[0], capacity[1],
+                    cfg.part_op[0], cfg.part_op[1]));
+
+  // Fill both capacities
+  for (int p = 0; p < 2; p++)
+    for (int lba = 0; lba < capacity[p]; lba += 16)
+      hst.write(p, lba, capacity[p] - lba < 16 ? capacity[p] - lba : 16, hints[$urandom % 3], StSuccess);
+  gc_drain();
+  tb_note("space_open_nospace: both partitions filled");
+
+  // Write over both partitions at random
+  for (int i = 0; i < commands; i++) begin
+    int p = $urandom % 2;
+    int pick = $urandom % 20;
+    int units = ($urandom % 4 == 0) ? 1 + $urandom % 4 : 1;
+    int lba = $urandom % (capacity[p] - units + 1);
+    if (pick < 15) begin
+      hst.write(p, lba, units, hints[$urandom % 3], StSuccess);
+      writes++;
+    end else if (pick < 19) begin
+      hst.read(p, lba, units, StSuccess);
+      reads++;
+    end else begin
+      hst.trim(p, lba, units, StSuccess);
+      trims++;
+    end
+    if ((i + 1) % 50 == 0)
+      tb_note($sformatf("space_open_nospace: %0d of %0d commands submitted at cycle %0d", i + 1, commands, cycle));
+  end
+  gc_drain();
+  hst.flush();
+  gc_drain();
+  tb_note($sformatf("space_open_nospace: %0d WRITEs, %0d READs and %0d TRIMs after the fill", writes, reads, trims));
+  if (hst.status_seen.exists(StNoSpace))
+    tb_error($sformatf("%0d commands ended NO_SPACE within the capacity", hst.status_seen[StNoSpace]));
+  regs.rd(RegIrqStatus, irq);
+  if (irq[IrqNoSpace]) tb_error($sformatf("IRQ_STATUS=%h has NO_SPACE set", irq));
+  rules_summary("space_open_nospace");
+  gc_summary("space_open_nospace");
+  hst.max_in_flight = 0;
+  for (int p = 0; p < 2; p++) hst.read(p, 0, capacity[p]);
+  gc_drain();
+  check_superblocks();
+endtask

@@ -836,6 +836,7 @@ task automatic run_test(string name);
     "update_rate": test_update_rate();
     "wear_idle_stop": test_wear_idle_stop();
     "gc_start_below_two": test_gc_start_below_two();
+    "space_open_nospace": test_space_open_nospace();
     default: begin
       bit found = 0;
       run_gc_test(name, found);

@@ -1840,7 +1840,8 @@ module tb_alloc;
     wait fork;
     drain_all();
 
-    // Host programs take every slot they can while map updates are held
+    // Host programs take every slot they can while map updates are held. Full
+    // superblocks cannot close meanwhile, so intake may also stop at the open limit.
     $display("tb_alloc: host units fill the program slots");
     if (free_list[0].size() < 6) recycle_closed(0, 6 - free_list[0].size());
     upd_hold = 1'b1;
@@ -1848,11 +1849,12 @@ module tb_alloc;
       random_host(100);
     join_none
     repeat (6000) @(negedge clk);
-    if (u_dut.u_slots.slot_free_q != '0 && $countones(u_dut.u_slots.slot_free_q) > 2) begin
+    if (u_dut.u_slots.slot_free_q != '0 && $countones(u_dut.u_slots.slot_free_q) > 2 &&
+        !(|u_dut.u_open.open_limited)) begin
       $fatal(1, "host intake stopped with %0d free slots", $countones(u_dut.u_slots.slot_free_q));
     end
-    $display("tb_alloc: %0d free slots with host intake stalled",
-             $countones(u_dut.u_slots.slot_free_q));
+    $display("tb_alloc: %0d free slots with host intake stalled, open limit %s",
+             $countones(u_dut.u_slots.slot_free_q), (|u_dut.u_open.open_limited) ? string'("reached") : string'("not reached"));
     meta_must_complete(8, 20000, "with the host holding the program slots");
     upd_hold = 1'b0;
     wait fork;

@@ -541,7 +541,7 @@ module tb_csr;
       pages = geometry[12] ? longint'(pages_reg[27:16]) : longint'(pages_reg[11:0]);
       sb_units = (members - 1) * pages * 4;
       min_gain = members * 4;
-      open_reserve = 3 + longint'(mreg[12'h084][10:0]);
+      open_reserve = 4 + longint'(mreg[12'h084][10:0]);
       if (mreg[12'h084][10:0] < 2) return 0;
       if (sb_count <= open_reserve) return 0;
       needed = open_reserve * sb_units + (sb_count - open_reserve) * min_gain;
@@ -1478,16 +1478,16 @@ module tb_csr;
     Host::axil_read(Host::part_addr(0, 12), data, resp);
     if (data != 32'd53329) $fatal(1, "worked example capacity %0d", data);
 
-    // The worked example holds 4,015 spare units against a bound of 13,344, so its
-    // enable is refused, and OP_PCT 24 is the smallest that passes for 32 superblocks
+    // The worked example holds 4,015 spare units against a bound of 15,104, so its
+    // enable is refused, and OP_PCT 27 is the smallest that passes for 32 superblocks
     Host::axil_read(AStatus, data, resp);
     if (m_enable || data[9:8] != 2'b01) $fatal(1, "worked example enabled, STATUS %08h", data);
-    Host::model_write(Host::part_addr(0, 0), 32'h0000_1701);
+    Host::model_write(Host::part_addr(0, 0), 32'h0000_1A01);
     Host::model_write(ACtrl, 32'h1);
-    if (m_enable) $fatal(1, "OP_PCT 23 passed the space bound");
-    Host::model_write(Host::part_addr(0, 0), 32'h0000_1801);
+    if (m_enable) $fatal(1, "OP_PCT 26 passed the space bound");
+    Host::model_write(Host::part_addr(0, 0), 32'h0000_1B01);
     Host::model_write(ACtrl, 32'h1);
-    if (!m_enable) $fatal(1, "OP_PCT 24 failed the space bound");
+    if (!m_enable) $fatal(1, "OP_PCT 27 failed the space bound");
     Host::check_read(AStatus);
 
     // Format and mount control
@@ -1540,7 +1540,7 @@ module tb_csr;
     Host::model_write(Host::part_addr(1, 4), 32'h003F_0024);
     Host::model_write(Host::part_addr(1, 8), 32'h1000_0000);
     for (int n = 0; n < 4; n++) begin
-      Host::model_write(Host::part_addr(0, 0), (n[0] ? 32'h0000_1701 : 32'h0000_1801));
+      Host::model_write(Host::part_addr(0, 0), (n[0] ? 32'h0000_1A01 : 32'h0000_1B01));
       Host::model_write(Host::part_addr(1, 0), (n[1] ? 32'h0000_1401 : 32'h0000_1E01));
       Host::model_write(ACtrl, 32'h1);
       Host::axil_read(AStatus, data, resp);
@@ -1550,7 +1550,7 @@ module tb_csr;
       Host::check_read(AStatus);
       if (m_enable) Host::model_write(ACtrl, 32'h0);
     end
-    Host::model_write(Host::part_addr(0, 0), 32'h0000_1801);
+    Host::model_write(Host::part_addr(0, 0), 32'h0000_1B01);
     Host::model_write(Host::part_addr(1, 0), 32'h0000_1E01);
     Host::model_write(AIrqEnable, 32'h80);
     Host::model_write(ACtrl, 32'h1);
@@ -1561,7 +1561,7 @@ module tb_csr;
     Host::check_read(Host::part_addr(1, 24));
     Host::check_read(AIrqStatus);
 
-    // 31 usable superblocks give 24 * 1,760 = 42,240 units against a capacity of 43,580
+    // 31 usable superblocks give 23 * 1,760 = 40,480 units against a capacity of 41,861
     usable_count[0] = 12'd31;
     m_below[0] = 1;
     m_irq_status[IrqSpaceLow] = 1'b1;
@@ -1577,7 +1577,7 @@ module tb_csr;
     Host::check_read(Host::part_addr(0, 24));
     Host::check_read(AIrqStatus);
 
-    // Partition 1 at 26 usable: 19 * 1,760 = 33,440 against 35,122, and a check
+    // Partition 1 at 26 usable: 18 * 1,760 = 31,680 against 35,122, and a check
     // waits while the block is not ready
     state_ready = 1'b0;
     usable_count[1] = 12'd26;

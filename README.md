@@ -446,7 +446,6 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 Weaknesses found by review, probes or runs:
 
-- A WRITE within the capacity can end NO_SPACE on an array without failures (2 of about 40 random runs at the small geometry). The space bound counts three OPEN superblocks per partition, but a stream opens its next superblock at its current one's last row and a full superblock stays OPEN until its updates are appended, so a partition can hold more. Host units also end NO_SPACE at F <= max(GC_RESERVE, 2) without a victim, where the Streams section says F <= GC_RESERVE.
 - After a failed host program and a failed GC program, a partition can stop at one free superblock with no stream allowed to open, and host writes then wait for ever instead of ending NO_SPACE. No test in the suite reproduces it yet.
 - A cut after a FLUSH but before the first whole checkpoint round since the format ends the mount with MOUNT_ERROR, as the Checkpoint and Mount sections specify, so the flushed writes of that window are lost, which the requirements do not allow. A format writes no checkpoint of its own.
 - GC takes the latched power-fail state, but no test gives a warning that ends before the reset while GC would choose again.
