@@ -1501,8 +1501,8 @@ units have been appended. A data stream may hold two OPEN superblocks (its
 current one and one opened ahead or waiting for its updates) only while no
 other stream of its partition holds two, so a partition holds at most four
 OPEN superblocks outside failed programs. A stream that would exceed this
-waits until a superblock of its partition closes. With F the partition's free count, a
-stream may also open a superblock only as below.
+waits until a superblock of its partition closes. With F the partition's free
+count, a stream may also open a superblock only as below.
 
 .. list-table::
    :header-rows: 1
