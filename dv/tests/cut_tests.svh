@@ -164,7 +164,7 @@ endtask
 function automatic tb_cfg_t cut_sweep_cfg();
   tb_cfg_t c = cut_cfg();
   int shape = $urandom % 3;
-  int sbs = 8 + $urandom % 3;
+  int sbs = 9 + $urandom % 3;
   c.dies = shape == 2 ? 1 : 2;
   c.planes = shape == 1 ? 1 : 2;
   c.pages = ($urandom % 6) == 0 ? 16 : 8;

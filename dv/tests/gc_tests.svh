@@ -1957,9 +1957,9 @@ task automatic test_gc_no_victim_nospace();
   logic [31:0] irq;
   host_cmd late[$];
 
-  // Four superblocks are BAD (one good member each), so the pool runs out
+  // Five superblocks are BAD (one good member each), so the pool runs out
   // before the capacity that the nominal bound allows
-  for (int sb = 12; sb < 16; sb++)
+  for (int sb = 11; sb < 16; sb++)
     for (int m = 1; m < 8; m++) factory_bad[block_key(m / 4, (m / 2) % 2, m % 2, sb)] = 1;
   rules_bring_up(c);
   capacity = int'(hst.part_capacity[0]);
@@ -1976,7 +1976,7 @@ task automatic test_gc_no_victim_nospace();
   if (nospace == 0) tb_error("the fill found space for every unit although the pool holds less than the capacity");
   if (free > c.gc_reserve) tb_error($sformatf("PART_FREE %0d above GC_RESERVE after the fill", free));
   if (mdl_sbt_eligible(0) != 0) tb_error("a CLOSED superblock meets MIN_GAIN, the test needs none");
-  check_part_space(0, 12, "gc_no_victim_nospace");
+  check_part_space(0, 11, "gc_no_victim_nospace");
 
   // Every later write unit ends NO_SPACE within the drain bound, reads and FLUSH complete
   for (int i = 0; i < 16; i++) begin

@@ -477,11 +477,11 @@ endtask
 // Stimulus
 // ---------------------------------------------------------------------------
 
-// One partition of eight superblocks of eight pages (1,666 units), so that
+// One partition of nine superblocks of eight pages (1,874 units), so that
 // GC, the checkpoint and erases all run within a short test. Eight metadata
 // superblocks keep the mount's scan short.
 function automatic tb_cfg_t cut_cfg();
-  tb_cfg_t c = gc_cfg(8, 8);
+  tb_cfg_t c = gc_cfg(9, 8);
   c.part_policy = '{1, 0};
   c.ckpt_rate = 4;
   c.meta_first = 56;
