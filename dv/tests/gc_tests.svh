@@ -10,11 +10,12 @@ function automatic int min_gain_of(tb_cfg_t c);
 endfunction
 
 // Space bound of a partition over the given data units: the spare must hold the
-// three open superblocks, GC_START free ones and MIN_GAIN on every other one
+// open superblocks, GC_START free ones and MIN_GAIN on every other one
 function automatic bit space_bound_units(tb_cfg_t c, int p, longint units);
   longint n = longint'(c.part_last[p] - c.part_first[p] + 1);
-  longint needed = (3 + c.gc_start) * longint'(sb_units_of(c)) + (n - 3 - c.gc_start) * longint'(min_gain_of(c));
-  return n > 3 + c.gc_start && units - longint'(capacity_of(c, p)) >= needed;
+  longint whole = longint'(bound_whole_sbs(c));
+  longint needed = whole * longint'(sb_units_of(c)) + (n - whole) * longint'(min_gain_of(c));
+  return c.gc_start >= 2 && n > whole && units - longint'(capacity_of(c, p)) >= needed;
 endfunction
 
 // The check at ENABLE, over the nominal data units
@@ -436,8 +437,8 @@ function automatic int part_free_model(int part);
   return free;
 endfunction
 
-// Partition 0 of six usable superblocks, GC off (it would need a free count of
-// zero). Eight more superblocks of the partition are BAD from the format, so
+// Partition 0 of six usable superblocks, where GC stays off while more than two
+// are free. Eight more superblocks of the partition are BAD from the format, so
 // that the space bound accepts a GC_START of up to five on re-enable while the
 // pool holds six superblocks.
 function automatic tb_cfg_t collide_cfg();
@@ -447,7 +448,7 @@ function automatic tb_cfg_t collide_cfg();
   c.gc_start = 5;
   c.gc_reserve = 1;
   c.part_op[0] = op_for_bound(c, 0);
-  c.gc_start = 0;
+  c.gc_start = 2;
   return c;
 endfunction
 
@@ -721,10 +722,17 @@ task automatic gc_reuse_victim(string name, int live_count);
       tb_error($sformatf("lba %0d: a relocation committed over the host rewrite", live[i]));
   wait_gc_idle();
 
-  // turn GC off, let the host take every free superblock, and write until units land in the victim
-  gc_retune(0, 0, 512);
+  // Empty every host superblock and write trimmed fillers until units land in the
+  // victim. The victim is last in the free list, so the host reaches it only after
+  // GC at two free superblocks has reclaimed the emptied fillers, which needs no
+  // copies and leaves the free superblocks to the hot stream.
+  hst.trim(0, sb_capacity(0), 8);
+  foreach (live[i]) hst.trim(0, live[i], 1);
+  gc_retune(2, 2, 512);
   while (port_count(port_placed, victim) == 0 && filler < 1000 + 6 * sb_capacity(0)) begin
     fill_range(0, 1000 + (filler - 1000) % 1024, 32);
+    gc_drain();
+    hst.trim(0, 1000 + (filler - 1000) % 1024, 32);
     filler += 32;
     gc_drain();
   end
@@ -761,11 +769,10 @@ task automatic gc_reuse_victim(string name, int live_count);
   foreach (live[i]) hst.read(0, live[i], 1);
   gc_drain();
 
-  // The host has taken every free superblock, so GC cannot place a copy. Trim the
-  // fillers so that empty victims come back without copies and GC can finish.
+  // Trim the fillers so that empty victims come back without copies and GC can finish
   hst.trim(0, 0, int'(live[0]));
   hst.trim(0, 1000, 1200);
-  gc_retune(1, 1, 512);
+  gc_retune(2, 1, 512);
   gc_quiet_check(0, 0);
 endtask
 
@@ -814,7 +821,7 @@ task automatic test_model_erase_waits_durable();
   if (victim < 0) return;
 
   // trim A while journal units close only after a long PAD_TIMEOUT, then start GC
-  gc_retune(0, 1, 40000);
+  gc_retune(2, 1, 40000);
   hst.trim(0, live[0], 1);
   gc_drain();
   wait_cycles(500);
@@ -897,7 +904,7 @@ task automatic test_model_erase_waits_reads();
   gc_summary("model_erase_waits_reads", 1);
 
   // stop GC, which would go on copying full superblocks at this free count
-  gc_retune(0, 1, 512);
+  gc_retune(2, 1, 512);
   gc_quiet_check(0, 0);
 endtask
 
@@ -967,7 +974,7 @@ task automatic test_model_victim_no_open_program();
     tb_error($sformatf("superblock %0d erased before its last program was answered", victim));
   hst.read(0, 1000, 4);
   gc_summary("model_victim_no_open_program", 1);
-  gc_retune(0, 1, 512);
+  gc_retune(2, 1, 512);
   gc_quiet_check(0, 0);
 endtask
 
@@ -1302,13 +1309,13 @@ function automatic void scaled_die_times(tb_cfg_t c);
                     t_prog / (dies * c.planes * 4)));
 endfunction
 
-// Smallest partition at 7% OP whose three open superblocks and GC_START pool
-// take at most a quarter of the spare: 344 superblocks of 25 pages over two
+// Smallest partition at 7% OP whose four open superblocks and GC_START pool
+// take at most a quarter of the spare: 400 superblocks of 25 pages over two
 // single-die channels. Note that the fill runs at about 179 cycles a unit here,
 // a little slower than 164, because the parity master reads every data unit.
 function automatic tb_cfg_t long_wait_cfg();
   tb_cfg_t c = small_cfg();
-  int sbs = 344;
+  int sbs = 400;
   void'($value$plusargs("SBS=%d", sbs));
   c.channels = 2;
   c.dies = 1;
@@ -1346,7 +1353,7 @@ task automatic test_pacing_r8_wait_long();
   void'($value$plusargs("VICTIMS=%d", victims_needed));
   void'($value$plusargs("FAST_PROG=%d", fast_prog));
   spare = longint'(c.part_last[0] - c.part_first[0] + 1) * sb_units_of(c) - longint'(capacity_of(c, 0));
-  reserve_units = longint'(3 + c.gc_start) * sb_units_of(c);
+  reserve_units = longint'(bound_whole_sbs(c)) * sb_units_of(c);
   tb_note($sformatf("pacing_r8_wait_long: %0d superblocks of %0d units, spare %0d units at 7%%, open superblocks and GC_START pool %0d units (%0.1f%% of the spare)",
                     c.part_last[0] - c.part_first[0] + 1, sb_units_of(c), spare, reserve_units,
                     100.0 * real'(reserve_units) / real'(spare)));
@@ -1483,9 +1490,9 @@ endtask
 
 // GC copying victims of the steady-state density keeps 32 dies with full die times
 // programming one unit per 164 cycles, host and GC units together. The space
-// bound needs OP_PCT 54 at 14 superblocks of 32 dies, and GC starts only when
+// bound needs OP_PCT 60 at 14 superblocks of 32 dies, and GC starts only when
 // the live data fills every superblock but the GC_START free ones and the open
-// one, so the victims hold capacity / (superblocks - GC_START) units, 64%.
+// one, so the victims hold capacity / (superblocks - GC_START) units, 56%.
 task automatic test_gc_copy_rate_32();
   tb_cfg_t c = wide_cfg();
   int capacity;
@@ -1717,8 +1724,8 @@ task automatic check_part_space(int part, int usable, string name);
   tb_cfg_t c = cfg;
   bit below;
   c.part_last[part] = c.part_first[part] + usable - 1;
-  below = !(usable > 3 + cfg.gc_start &&
-            longint'(usable - 3 - cfg.gc_start) * (sb_units_of(cfg) - min_gain_of(cfg)) >= longint'(hst.part_capacity[part]));
+  below = !(usable > bound_whole_sbs(cfg) &&
+            longint'(usable - bound_whole_sbs(cfg)) * (sb_units_of(cfg) - min_gain_of(cfg)) >= longint'(hst.part_capacity[part]));
   regs.rd(RegPartSpace + PartStride * part, value);
   tb_note($sformatf("%s: PART_SPACE[%0d] USABLE %0d BELOW %0d, expected %0d and %0d", name, part, value[11:0], value[31],
                     usable, below));
@@ -1779,7 +1786,7 @@ endtask
 function automatic void rules_summary(string name);
   for (int p = 0; p < 2; p++) begin
     if (!cfg.part_enable[p]) continue;
-    tb_note($sformatf("%s: partition %0d, %0d nominated victims, %0d policy victims below MIN_GAIN, %0d opens against the free-count rules",
+    tb_note($sformatf("%s: partition %0d, %0d nominated victims, %0d policy victims below MIN_GAIN, %0d opens against the free-count and open-limit rules",
                       name, p, mdl_sbt_stat_rules(p, 3), mdl_sbt_stat_rules(p, 4), mdl_sbt_stat_rules(p, 5)));
   end
 endfunction
@@ -1950,9 +1957,9 @@ task automatic test_gc_no_victim_nospace();
   logic [31:0] irq;
   host_cmd late[$];
 
-  // Four superblocks are BAD (one good member each), so the pool runs out
+  // Five superblocks are BAD (one good member each), so the pool runs out
   // before the capacity that the nominal bound allows
-  for (int sb = 12; sb < 16; sb++)
+  for (int sb = 11; sb < 16; sb++)
     for (int m = 1; m < 8; m++) factory_bad[block_key(m / 4, (m / 2) % 2, m % 2, sb)] = 1;
   rules_bring_up(c);
   capacity = int'(hst.part_capacity[0]);
@@ -1969,7 +1976,7 @@ task automatic test_gc_no_victim_nospace();
   if (nospace == 0) tb_error("the fill found space for every unit although the pool holds less than the capacity");
   if (free > c.gc_reserve) tb_error($sformatf("PART_FREE %0d above GC_RESERVE after the fill", free));
   if (mdl_sbt_eligible(0) != 0) tb_error("a CLOSED superblock meets MIN_GAIN, the test needs none");
-  check_part_space(0, 12, "gc_no_victim_nospace");
+  check_part_space(0, 11, "gc_no_victim_nospace");
 
   // Every later write unit ends NO_SPACE within the drain bound, reads and FLUSH complete
   for (int i = 0; i < 16; i++) begin

@@ -220,3 +220,120 @@ task automatic test_wear_idle_stop();
     gc_drain();
   end
 endtask
+
+// GC_START 0 and 1 fail the space bound at ENABLE, because GC would start only
+// where the GC stream may not open a superblock. GC_START 2 is accepted, and GC
+// then reclaims the overwritten units of a full partition.
+task automatic test_gc_start_below_two();
+  tb_cfg_t c = tiny_cfg();
+  tb_cfg_t least = c;
+  int capacity;
+  int writes = 0;
+
+  // Refuse GC_START 0 and 1 at the OP_PCT that GC_START 2 needs
+  least.gc_start = 2;
+  c.part_op[0] = space_op_min(least, 0);
+  c.keep_op = 1;
+  for (int start = 0; start < 2; start++) begin
+    c.gc_start = start;
+    c.gc_reserve = start;
+    tb_note($sformatf("gc_start_below_two: ENABLE | FORMAT with GC_START %0d, OP_PCT %0d", start, c.part_op[0]));
+    bring_up(c);
+    if (space_refusals(c) != 2'b01) tb_error($sformatf("testbench bound accepts GC_START %0d", start));
+  end
+
+  // Accept GC_START 2 and write the partition over
+  c = tiny_cfg();
+  gc_fast_flash();
+  bring_up(c);
+  gc_stats_clear();
+  capacity = int'(hst.part_capacity[0]);
+  tb_note($sformatf("gc_start_below_two: GC_START 2 accepted, capacity %0d units", capacity));
+  for (int lba = 0; lba < capacity; lba += 16)
+    hst.write(0, lba, capacity - lba < 16 ? capacity - lba : 16, 0, StSuccess);
+  gc_drain();
+  for (int i = 0; i < 220; i++) begin
+    int units = 1 + $urandom % 4;
+    hst.write(0, $urandom % (capacity - units + 1), units, 0, StSuccess);
+    writes++;
+    if (writes % 50 == 0) tb_note($sformatf("gc_start_below_two: %0d overwrites submitted", writes));
+  end
+  gc_drain();
+  hst.flush();
+  gc_drain();
+  gc_summary("gc_start_below_two", 1);
+  if (gc_program_units == 0 || gc_erases == 0)
+    tb_error($sformatf("GC programmed %0d units and erased %0d blocks, expected both above zero", gc_program_units,
+                       gc_erases));
+  hst.read(0, 0, capacity);
+  gc_drain();
+  check_superblocks();
+endtask
+
+// Both partitions of the tiny geometry at the smallest OP_PCT the bound accepts,
+// filled and then written over at random with hot, cold and unhinted units. No
+// WRITE may end NO_SPACE, and the model checks at every SB_OPEN that the
+// partition held at most three OPEN superblocks before it.
+task automatic test_space_open_nospace();
+  tb_cfg_t c = tiny_cfg();
+  logic [31:0] irq;
+  int capacity[2];
+  int commands = 150;
+  int writes = 0;
+  int reads = 0;
+  int trims = 0;
+  int unsigned hints[3] = '{HintDefault, HintHot, HintCold};
+  void'($value$plusargs("COMMANDS=%d", commands));
+  c.part_enable = '{1, 1};
+  c.part_policy = '{0, 1};
+  c.pad_timeout = 256;
+  c.ckpt_rate = 8;
+  space_rules_strict = 1;
+  gc_fast_flash();
+  bring_up(c);
+  hst.max_in_flight = 48;
+  for (int p = 0; p < 2; p++) capacity[p] = int'(hst.part_capacity[p]);
+  tb_note($sformatf("space_open_nospace: capacities %0d and %0d units, OP_PCT %0d and %0d", capacity[0], capacity[1],
+                    cfg.part_op[0], cfg.part_op[1]));
+
+  // Fill both capacities
+  for (int p = 0; p < 2; p++)
+    for (int lba = 0; lba < capacity[p]; lba += 16)
+      hst.write(p, lba, capacity[p] - lba < 16 ? capacity[p] - lba : 16, hints[$urandom % 3], StSuccess);
+  gc_drain();
+  tb_note("space_open_nospace: both partitions filled");
+
+  // Write over both partitions at random
+  for (int i = 0; i < commands; i++) begin
+    int p = $urandom % 2;
+    int pick = $urandom % 20;
+    int units = ($urandom % 4 == 0) ? 1 + $urandom % 4 : 1;
+    int lba = $urandom % (capacity[p] - units + 1);
+    if (pick < 15) begin
+      hst.write(p, lba, units, hints[$urandom % 3], StSuccess);
+      writes++;
+    end else if (pick < 19) begin
+      hst.read(p, lba, units, StSuccess);
+      reads++;
+    end else begin
+      hst.trim(p, lba, units, StSuccess);
+      trims++;
+    end
+    if ((i + 1) % 50 == 0)
+      tb_note($sformatf("space_open_nospace: %0d of %0d commands submitted at cycle %0d", i + 1, commands, cycle));
+  end
+  gc_drain();
+  hst.flush();
+  gc_drain();
+  tb_note($sformatf("space_open_nospace: %0d WRITEs, %0d READs and %0d TRIMs after the fill", writes, reads, trims));
+  if (hst.status_seen.exists(StNoSpace))
+    tb_error($sformatf("%0d commands ended NO_SPACE within the capacity", hst.status_seen[StNoSpace]));
+  regs.rd(RegIrqStatus, irq);
+  if (irq[IrqNoSpace]) tb_error($sformatf("IRQ_STATUS=%h has NO_SPACE set", irq));
+  rules_summary("space_open_nospace");
+  gc_summary("space_open_nospace");
+  hst.max_in_flight = 0;
+  for (int p = 0; p < 2; p++) hst.read(p, 0, capacity[p]);
+  gc_drain();
+  check_superblocks();
+endtask

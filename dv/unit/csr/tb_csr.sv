@@ -541,7 +541,8 @@ module tb_csr;
       pages = geometry[12] ? longint'(pages_reg[27:16]) : longint'(pages_reg[11:0]);
       sb_units = (members - 1) * pages * 4;
       min_gain = members * 4;
-      open_reserve = 3 + longint'(mreg[12'h084][10:0]);
+      open_reserve = 4 + longint'(mreg[12'h084][10:0]);
+      if (mreg[12'h084][10:0] < 2) return 0;
       if (sb_count <= open_reserve) return 0;
       needed = open_reserve * sb_units + (sb_count - open_reserve) * min_gain;
       return (sb_count * sb_units >= capacity + needed);
@@ -1084,6 +1085,7 @@ module tb_csr;
                   | (32'($urandom_range(1, 2048)) << 16));
       model_write(AMinMembers, 32'($urandom_range(2, channels * dies * planes)));
       model_write(ACkptRate, 32'($urandom_range(0, 15)));
+      model_write(12'h084, 32'($urandom_range(2, 4)));
 
       // Metadata first, then partition 0, then partition 1
       meta_len = $urandom_range(1, 6);
@@ -1102,7 +1104,7 @@ module tb_csr;
 
       // Break one rule
       if (!make_valid) begin
-        case ($urandom_range(0, 9))
+        case ($urandom_range(0, 10))
           0: model_write(AGeometry, 32'h0000_0248 & ~32'hF);
           1: model_write(AGeometry, 32'h0000_0249);
           2: model_write(ABlocks, 32'd0);
@@ -1112,6 +1114,7 @@ module tb_csr;
           6: model_write(part_addr(0, 4), 32'd0 | (32'(cut) << 16));
           7: model_write(part_addr(1, 4), 32'(cut) | (32'(blocks - 1) << 16));
           8: model_write(part_addr(0, 0), 32'h0000_6401);
+          9: model_write(12'h084, 32'($urandom_range(0, 1)));
           default: model_write(part_addr(1, 8), 32'h3FFF_FFF0);
         endcase
       end
@@ -1475,16 +1478,16 @@ module tb_csr;
     Host::axil_read(Host::part_addr(0, 12), data, resp);
     if (data != 32'd53329) $fatal(1, "worked example capacity %0d", data);
 
-    // The worked example holds 4,015 spare units against a bound of 13,344, so its
-    // enable is refused, and OP_PCT 24 is the smallest that passes for 32 superblocks
+    // The worked example holds 4,015 spare units against a bound of 15,104, so its
+    // enable is refused, and OP_PCT 27 is the smallest that passes for 32 superblocks
     Host::axil_read(AStatus, data, resp);
     if (m_enable || data[9:8] != 2'b01) $fatal(1, "worked example enabled, STATUS %08h", data);
-    Host::model_write(Host::part_addr(0, 0), 32'h0000_1701);
+    Host::model_write(Host::part_addr(0, 0), 32'h0000_1A01);
     Host::model_write(ACtrl, 32'h1);
-    if (m_enable) $fatal(1, "OP_PCT 23 passed the space bound");
-    Host::model_write(Host::part_addr(0, 0), 32'h0000_1801);
+    if (m_enable) $fatal(1, "OP_PCT 26 passed the space bound");
+    Host::model_write(Host::part_addr(0, 0), 32'h0000_1B01);
     Host::model_write(ACtrl, 32'h1);
-    if (!m_enable) $fatal(1, "OP_PCT 24 failed the space bound");
+    if (!m_enable) $fatal(1, "OP_PCT 27 failed the space bound");
     Host::check_read(AStatus);
 
     // Format and mount control
@@ -1537,7 +1540,7 @@ module tb_csr;
     Host::model_write(Host::part_addr(1, 4), 32'h003F_0024);
     Host::model_write(Host::part_addr(1, 8), 32'h1000_0000);
     for (int n = 0; n < 4; n++) begin
-      Host::model_write(Host::part_addr(0, 0), (n[0] ? 32'h0000_1701 : 32'h0000_1801));
+      Host::model_write(Host::part_addr(0, 0), (n[0] ? 32'h0000_1A01 : 32'h0000_1B01));
       Host::model_write(Host::part_addr(1, 0), (n[1] ? 32'h0000_1401 : 32'h0000_1E01));
       Host::model_write(ACtrl, 32'h1);
       Host::axil_read(AStatus, data, resp);
@@ -1547,7 +1550,7 @@ module tb_csr;
       Host::check_read(AStatus);
       if (m_enable) Host::model_write(ACtrl, 32'h0);
     end
-    Host::model_write(Host::part_addr(0, 0), 32'h0000_1801);
+    Host::model_write(Host::part_addr(0, 0), 32'h0000_1B01);
     Host::model_write(Host::part_addr(1, 0), 32'h0000_1E01);
     Host::model_write(AIrqEnable, 32'h80);
     Host::model_write(ACtrl, 32'h1);
@@ -1558,7 +1561,7 @@ module tb_csr;
     Host::check_read(Host::part_addr(1, 24));
     Host::check_read(AIrqStatus);
 
-    // 31 usable superblocks give 24 * 1,760 = 42,240 units against a capacity of 43,580
+    // 31 usable superblocks give 23 * 1,760 = 40,480 units against a capacity of 41,861
     usable_count[0] = 12'd31;
     m_below[0] = 1;
     m_irq_status[IrqSpaceLow] = 1'b1;
@@ -1574,7 +1577,7 @@ module tb_csr;
     Host::check_read(Host::part_addr(0, 24));
     Host::check_read(AIrqStatus);
 
-    // Partition 1 at 26 usable: 19 * 1,760 = 33,440 against 35,122, and a check
+    // Partition 1 at 26 usable: 18 * 1,760 = 31,680 against 35,122, and a check
     // waits while the block is not ready
     state_ready = 1'b0;
     usable_count[1] = 12'd26;
@@ -1593,7 +1596,21 @@ module tb_csr;
     Host::check_read(Host::part_addr(1, 24));
     usable_count[1] = 12'd28;
     Host::model_write(Host::part_addr(1, 0), 32'h0000_0000);
-    $display("[tb_csr] space bound: refusals named partitions 0 and 1, two losses reported");
+
+    // Refuse GC_START 0 and 1 on the enabled partition, accept 2
+    for (int start = 0; start <= 2; start++) begin
+      Host::model_write(12'h084, 32'(start));
+      Host::model_write(ACtrl, 32'h1);
+      Host::axil_read(AStatus, data, resp);
+      if (m_enable != (start == 2) || data[9:8] != ((start == 2) ? 2'b00 : 2'b01) ||
+          data[6] != (start != 2)) begin
+        $fatal(1, "GC_START %0d: STATUS %08h", start, data);
+      end
+      Host::check_read(AStatus);
+      if (m_enable) Host::model_write(ACtrl, 32'h0);
+    end
+    Host::model_write(12'h084, 32'd4);
+    $display("[tb_csr] space bound: refusals named partitions 0 and 1, two losses reported, GC_START below 2 refused");
 
     // Metadata range at format
     $display("[tb_csr] metadata range");

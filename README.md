@@ -445,8 +445,6 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 Weaknesses found by review, probes or runs:
 
-- ENABLE accepts GC_START 0 and 1, but GC then never copies, because it runs only at a free count at or below GC_START while the GC stream opens a superblock only at two or more, so writes within the capacity end NO_SPACE. A refusal of GC_START below 2 was built with a unit case but not merged, because many test configurations still use GC_START 0 or 1 and were not moved.
-- A WRITE within the capacity can end NO_SPACE on an array without failures (2 of about 40 random runs at the small geometry). The space bound counts three OPEN superblocks per partition, but a stream opens its next superblock at its current one's last row and a full superblock stays OPEN until its updates are appended, so a partition can hold more. Host units also end NO_SPACE at F <= max(GC_RESERVE, 2) without a victim, where the Streams section says F <= GC_RESERVE.
 - After a failed host program and a failed GC program, a partition can stop at one free superblock with no stream allowed to open, and host writes then wait for ever instead of ending NO_SPACE. No test in the suite reproduces it yet.
 - GC takes the latched power-fail state, but no test gives a warning that ends before the reset while GC would choose again.
 - A test that ends a traffic thread with `disable fork` while that thread is inside a register access leaves the AXI-Lite driver locked. No later register access gets through, so the completion-head doorbell is never written, the completion ring fills and the block stops completing. cut_trim_3 (`make regress`) stopped this way on commit 7abe72c, where the traffic thread was ended between the AR and R beats of an SQ_HEAD read. It passes on this tree because the thread ends outside a register access.
