@@ -3265,10 +3265,7 @@ Steps
    read from its newest copy with a READ of the whole unit at its DRAM place
    (see the load table), and a READ that stays uncorrectable ends the mount
    with an error.
-5. **Erase.** Every metadata superblock outside the part of the log still in
-   use is erased. After a hold, Sn or the superblocks before Sn are erased
-   as well (see `Restart in the last erased superblock`_).
-6. **Find the start.** The oldest label Jo is the lowest J over all loaded
+5. **Find the start.** The oldest label Jo is the lowest J over all loaded
    items. The journal unit that holds Jo is the one with the highest first
    sequence F in the range Jo − 255 to Jo (not below 0) that has a directory
    entry. When there is none, nothing is replayed and G is Jo, unless a
@@ -3276,7 +3273,11 @@ Steps
    Nothing is replayed either when every item was loaded from a copy of the newest
    epoch and no journal unit of that epoch exists. That epoch never moved
    JRNL_DURABLE, so every label is the G at which it restarted.
-7. **Replay.** The replay walks the journal from that unit and applies each
+6. **Erase.** Every metadata superblock outside the part of the log still in
+   use (see `Metadata log after a mount`_) is erased. After a hold, Sn or the
+   superblocks before Sn are erased as well (see `Restart in the last erased
+   superblock`_).
+7. **Replay.** The replay walks the journal from the unit of step 5 and applies each
    record to the items whose label it is at or past (sequence ≥ J). It stops at
    the first gap. It then reports the end sequence G, the first sequence it did
    not replay.
@@ -3471,11 +3472,21 @@ Metadata log after a mount
 The newest superblock Sn is the one that holds the intact metadata unit with
 the highest write sequence, and the oldest superblock So the one that holds
 the intact unit with the lowest. The superblocks from So to Sn in ring order
-are in use. The mount restarts the metadata stream in the superblock after Sn,
+are in use. The first of them that holds the loaded copy of an item or the
+journal unit where the replay starts is Sk. The superblocks from So up to the
+one before Sk hold nothing that this or a later mount reads, for example when
+the warning of a cut dropped the log's erase of So. The mount therefore takes
+Sk as the oldest superblock in use, except after a hold (see `Restart in the
+last erased superblock`_), when a map or bitmap segment was zeroed, when no
+start unit was found, or when every item comes from a newest epoch without
+journal units. In those cases it keeps So.
+
+The mount restarts the metadata stream in the superblock after Sn,
 which the log keeps erased in normal operation (see `Metadata log`_). It erases
-the good members of that superblock and of every other one up to So, marks a
-member whose erase fails as bad, and restarts the stream with So as the oldest
-superblock in use. The checkpoint round restarts at its first item. Once a
+the good members of that superblock and of every other one up to the oldest
+superblock in use, marks a
+member whose erase fails as bad, and restarts the stream with that superblock
+as the oldest in use. The checkpoint round restarts at its first item. Once a
 whole round started after the restart is on flash, every item has a copy with a
 label at or past G and every journal record in So to Sn is below G, so the log
 erases So to Sn in ring order and reuses them. Until then the stream may use

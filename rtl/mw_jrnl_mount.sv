@@ -242,6 +242,8 @@ module mw_jrnl_mount
   logic load_stale;
   logic load_zeroed;
   logic load_late;
+  logic load_copy_seen;
+  logic [SbWidth-1:0] load_copy_sb;
   logic [JrnlSeqWidth-1:0] oldest_label;
   rd_req_t load_rd;
   logic load_rd_valid;
@@ -269,6 +271,9 @@ module mw_jrnl_mount
       .stale_o        (load_stale),
       .zeroed_o       (load_zeroed),
       .label_late_o   (load_late),
+      .oldest_sb_i    (oldest_sb),
+      .copy_seen_o    (load_copy_seen),
+      .copy_sb_o      (load_copy_sb),
       .rd_req_o       (load_rd),
       .rd_valid_o     (load_rd_valid),
       .rd_ready_i     (rd_ready_i && (step_q == MLoad)),
@@ -300,6 +305,8 @@ module mw_jrnl_mount
   logic [SbWidth-1:0] tail_sb;
   logic [SbWidth-1:0] group_count;
   logic [SbWidth-1:0] hold_left_q;
+  logic trim;
+  logic [SbWidth-1:0] kept_sb;
 
   assign log_full = (ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == oldest_sb);
   assign round_whole = epoch_alone && !load_stale;
@@ -321,7 +328,7 @@ module mw_jrnl_mount
   assign erase_first = reuse ? newest_sb : ring_next(
       newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last
   );
-  assign tail_sb = advance ? newest_sb : oldest_sb;
+  assign tail_sb = advance ? newest_sb : (trim ? kept_sb : oldest_sb);
   assign erase_count = ring_count(erase_first, tail_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
   // Superblocks in use ahead of the restart, which the log reclaims as one group
@@ -402,6 +409,41 @@ module mw_jrnl_mount
   assign replay_ctx_o.oldest_label = oldest_label;
   assign replay_ctx_o.newest_epoch = newest_epoch;
   assign replay_ctx_o.write_seq = newest_seq + 1'b1;
+
+  // A zeroed segment needs the journal from sequence 0 once any record is below
+  // a label, or the replay would leave it zero
+  logic search_lost;
+
+  assign search_lost = search_done && load_zeroed && load_late && !dir_start_found;
+
+  // The superblocks from So up to the first one that holds a loaded copy or the
+  // start unit of the replay hold nothing that this or a later mount reads, as
+  // after a log erase that a power-fail warning dropped. The mount erases them
+  // too, so that they count as room for the round after the restart.
+  logic [SbWidth:0] range_len;
+  logic [SbWidth:0] copy_ahead;
+  logic [SbWidth:0] start_ahead;
+  logic [SbWidth:0] newest_ahead;
+
+  function automatic logic [SbWidth:0] ring_ahead(
+      input logic [SbWidth-1:0] sb, input logic [SbWidth-1:0] from, input logic [SbWidth:0] len);
+    return (sb >= from) ? {1'b0, sb - from} : {1'b0, sb} + len - {1'b0, from};
+  endfunction
+
+  assign range_len = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
+  assign copy_ahead = ring_ahead(load_copy_sb, oldest_sb, range_len);
+  assign start_ahead = ring_ahead(replay_ctx_o.start_ppa.block, oldest_sb, range_len);
+  assign newest_ahead = ring_ahead(newest_sb, oldest_sb, range_len);
+  assign trim = !log_full && !round_whole && !load_zeroed && load_copy_seen && dir_start_found;
+
+  always_comb begin
+    kept_sb = newest_sb;
+    if ((copy_ahead <= start_ahead) && (copy_ahead < newest_ahead)) begin
+      kept_sb = load_copy_sb;
+    end else if ((start_ahead < copy_ahead) && (start_ahead < newest_ahead)) begin
+      kept_sb = replay_ctx_o.start_ppa.block;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Step sequencer
@@ -494,22 +536,20 @@ module mw_jrnl_mount
               fail_q <= 1'b1;
               step_q <= MFinish;
             end else begin
-              step_q <= MErase;
+              step_q <= MSearch;
             end
+          end
+        end
+        MSearch: begin
+          if (search_lost) begin
+            fail_q <= 1'b1;
+            step_q <= MFinish;
+          end else if (search_done) begin
+            step_q <= MErase;
           end
         end
         MErase: begin
           if (erase_done) begin
-            step_q <= MSearch;
-          end
-        end
-        MSearch: begin
-          // A zeroed segment needs the journal from sequence 0 once any record
-          // is below a label, or the replay would leave it zero
-          if (search_done && load_zeroed && load_late && !dir_start_found) begin
-            fail_q <= 1'b1;
-            step_q <= MFinish;
-          end else if (search_done) begin
             replay_start_o <= 1'b1;
             step_q         <= MReplay;
           end
@@ -556,8 +596,8 @@ module mw_jrnl_mount
   assign scan_start = (step_q == MClear) && zero_done;
   assign list_start = (step_q == MJournalClear) && zero_done;
   assign load_start = (step_q == MList) && scan_done;
-  assign erase_start = (step_q == MLoad) && load_done && !load_error;
-  assign search_start = (step_q == MErase) && erase_done;
+  assign search_start = (step_q == MLoad) && load_done && !load_error;
+  assign erase_start = (step_q == MSearch) && search_done && !search_lost;
   assign replay_live_o = (step_q == MLive);
   assign hold_o = (step_q == MHold);
 

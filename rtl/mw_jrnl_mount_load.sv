@@ -21,6 +21,10 @@ module mw_jrnl_mount_load
     // Some segment had no copy and was zeroed, and some copy has a label above 0
     output logic                             zeroed_o,
     output logic                             label_late_o,
+    // First superblock from the oldest one in use that holds a loaded copy
+    input  logic       [        SbWidth-1:0] oldest_sb_i,
+    output logic                             copy_seen_o,
+    output logic       [        SbWidth-1:0] copy_sb_o,
 
     // Unit reads through the die scheduler
     output rd_req_t  rd_req_o,
@@ -749,6 +753,33 @@ module mw_jrnl_mount_load
     end
   end
   assign error_o = error_q;
+
+  // ---------------------------------------------------------------------------
+  // First superblock holding a loaded copy
+  // ---------------------------------------------------------------------------
+
+  logic [SbWidth:0] range_len;
+  logic [SbWidth:0] copy_ahead;
+  logic [SbWidth:0] copy_ahead_q;
+
+  assign range_len = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
+  assign copy_ahead = (slot.ppa.block >= oldest_sb_i) ? {1'b0, slot.ppa.block - oldest_sb_i} :
+                      {1'b0, slot.ppa.block} + range_len - {1'b0, oldest_sb_i};
+
+  // Keep the copy nearest the oldest superblock in ring order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_seen_o  <= 1'b0;
+      copy_sb_o    <= '0;
+      copy_ahead_q <= '0;
+    end else if (start_i) begin
+      copy_seen_o <= 1'b0;
+    end else if (label_r && slot.valid && (!copy_seen_o || (copy_ahead < copy_ahead_q))) begin
+      copy_seen_o  <= 1'b1;
+      copy_sb_o    <= slot.ppa.block;
+      copy_ahead_q <= copy_ahead;
+    end
+  end
 
   // Credits bound the queues, so full is never seen, and the slot's write
   // sequence and reserved bits are not needed for a load

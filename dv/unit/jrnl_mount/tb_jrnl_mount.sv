@@ -600,7 +600,11 @@ module tb_jrnl_mount;
   int used_sbs;
   int fill_end;
 
+  // Copy each item once, so that the oldest superblock holds newest copies
+  bit copies_once;
+
   task automatic build_log(int missing_item, bit pf_page);
+    bit wrapped = 0;
     int pos;
     int sb_index;
     int item_index;
@@ -632,7 +636,7 @@ module tb_jrnl_mount;
         oob_t oob;
         int pick = $urandom % 10;
         bit first = journal_from_zero && (sb_index == 0) && (pos == 0);
-        if (first) pick = 0;
+        if (first || (copies_once && wrapped && pick >= 5)) pick = 0;
         oob = '0;
         oob.seq = WriteSeqWidth'(write_seq++);
         oob.epoch = 8'(epoch);
@@ -673,6 +677,7 @@ module tb_jrnl_mount;
             fill_table_image(flash[positions[pos]].sig, it.kind);
           // A torn copy is sent again with the same label
           if (!torn || item_index == missing_item) item_index = (item_index + 1) % items.size();
+          if (item_index == 0) wrapped = 1;
         end
       end
     end
@@ -790,8 +795,39 @@ module tb_jrnl_mount;
     return (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
   endfunction
 
+  function automatic int ring_ahead(int sb);
+    return (sb - min_sb + MetaCount) % MetaCount;
+  endfunction
+
+  // Oldest superblock kept: the first from the oldest one in use that holds the
+  // newest copy of an item or the start unit of the replay
+  function automatic int kept_expected();
+    int kept = newest_sb;
+    bit whole = all_found;
+    if (reuse_newest || advance_past || segment_missing || !all_found || !start_found) return min_sb;
+    if (((newest_sb == MetaLast) ? MetaFirst : newest_sb + 1) == min_sb) return min_sb;
+
+    // Take the oldest superblock when every item comes from a newest epoch without journal units
+    foreach (items[i]) begin
+      unit_t u = flash[best_key[item_name(items[i].kind, items[i].index)]];
+      if (int'(oob_epoch(u.oob)) != newest_epoch) whole = 0;
+    end
+    foreach (flash[k]) begin
+      if (!flash[k].torn && flash[k].oob.kind == OobJournal && int'(oob_epoch(flash[k].oob)) == newest_epoch)
+        whole = 0;
+    end
+    if (whole) return min_sb;
+
+    foreach (items[i]) begin
+      int sb = block_of(best_key[item_name(items[i].kind, items[i].index)]);
+      if (ring_ahead(sb) < ring_ahead(kept)) kept = sb;
+    end
+    foreach (start_keys[i]) if (ring_ahead(block_of(start_keys[i])) < ring_ahead(kept)) kept = block_of(start_keys[i]);
+    return kept;
+  endfunction
+
   function automatic int tail_expected();
-    return advance_past ? newest_sb : min_sb;
+    return advance_past ? newest_sb : kept_expected();
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1106,6 +1142,8 @@ module tb_jrnl_mount;
     int sb = restart_expected();
     int bbt_sig = flash[best_key[item_name(int'(OobCkptBbt), 0)]].sig;
     bit want[int];
+    if (!advance_past && tail_expected() != min_sb)
+      $display("oldest superblock %0d holds nothing needed, kept from %0d", min_sb, tail_expected());
     while (sb != tail_expected()) begin
       logic [63:0] mask = table_beat(bbt_sig, sb / 2)[64*(sb%2)+:64];
       for (int m = 0; m < MaxMembers; m++) if (member_exists(m) && mask[m]) want[sb * 64 + m] = 1;
@@ -1310,7 +1348,9 @@ module tb_jrnl_mount;
     used_sbs = MetaCount - 1;
     fill_end = 100 + $urandom % 100;
     build_items();
+    copies_once = 1;
     build_log(-1, 0);
+    copies_once = 0;
     expect_log();
     clear_results();
     $display("tight restart: %0d superblocks in use from %0d", used_sbs, oldest_sb);
