@@ -3097,9 +3097,10 @@ geometry with a 2^30-unit map N is about 1.08 million, so the round spans
 several metadata superblocks.
 
 A cut can leave less room than the format rules count, because a mount needs
-a whole new round before it reclaims anything (see `Metadata log after a
-mount`_). A cut while the log holds the update pipeline can leave the stream
-only the superblock it restarts in. The round must then fit in that one
+a whole new round before it reclaims the superblocks that it keeps in use (see
+`Metadata log after a mount`_). A cut while the log holds the update pipeline,
+before the round that lets the log erase its oldest superblock is on flash, can
+leave the stream only the superblock it restarts in. The round must then fit in that one
 superblock, with its copies and journal units in die programs that may be
 padded. The format rules do not check this, because a round at full geometry
 spans several superblocks, so you must size the range for it yourself where
