@@ -3100,9 +3100,9 @@ A cut can leave less room than the format rules count, because a mount needs
 a whole new round before it reclaims the superblocks that it keeps in use (see
 `Metadata log after a mount`_). A cut while the log holds the update pipeline,
 before the round that lets the log erase its oldest superblock is on flash, can
-leave the stream only the superblock it restarts in. The round must then fit in that one
-superblock, with its copies and journal units in die programs that may be
-padded. The format rules do not check this, because a round at full geometry
+leave the stream only the superblock it restarts in. The mount then holds (see
+`Restart in the last erased superblock`_), so the copies of a whole round must
+fit in that one superblock. The format rules do not check this, because a round at full geometry
 spans several superblocks, so you must size the range for it yourself where
 such cuts matter.
 
@@ -3497,10 +3497,12 @@ log holds back none of them.
 Restart in the last erased superblock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When So follows the restart superblock, a cut before the log has erased So
-would leave the next mount no room. The mount therefore holds after the
-restart. During the hold the checkpoint runs and the log reclaims as in normal
-operation, but no record is appended (the EPOCH record included), no open
+When So follows the restart superblock or the superblock after it, the stream
+may use only the restart superblock. A round whose journal units go out in
+padded die programs may not fit there, and when So follows the restart
+superblock, a cut before the log has erased So would leave the next mount no
+room. The mount therefore holds after the restart. During the hold the
+checkpoint runs and the log reclaims as in normal operation, but no record is appended (the EPOCH record included), no open
 superblock is closed and READY stays low. The restart superblock receives only
 checkpoint copies of the new epoch, all labelled G. The hold ends once the log
 has erased every superblock from So up to the one before the restart
@@ -3508,8 +3510,10 @@ superblock, one at a time in ring order. The EPOCH record, the close and READY
 then follow as after any mount, so the hold lengthens the mount by one
 checkpoint round and the erases.
 
-A cut during the hold leaves So right after Sn. The next mount accepts this
-only when Sn holds no unit of an older epoch than the newest one and no journal
+A cut during a hold with an erased superblock between the restart superblock
+and So makes the next mount restart in that superblock and hold again. A cut
+during a hold that restarted in the superblock before So leaves So right after
+Sn. The next mount accepts this only when Sn holds no unit of an older epoch than the newest one and no journal
 unit of the newest epoch exists. Otherwise it ends with MOUNT_ERROR, which the
 log never causes, because the stream writes the restart superblock only during
 a hold. The mount then goes on according to the copies in Sn.

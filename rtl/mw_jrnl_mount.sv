@@ -331,8 +331,17 @@ module mw_jrnl_mount
   assign tail_sb = advance ? newest_sb : (trim ? kept_sb : oldest_sb);
   assign erase_count = ring_count(erase_first, tail_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
+  // Hold when the stream would get no more than the restart superblock, because
+  // a round whose journal units go out in padded programs may not fit there and
+  // the hold writes only the copies of the round
+  logic [SbWidth-1:0] restart_next;
+
+  assign restart_next = ring_next(erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
+  assign tight = (restart_next == tail_sb) || (ring_next(
+      restart_next, cfg_i.meta_sb_first, cfg_i.meta_sb_last
+  ) == tail_sb);
+
   // Superblocks in use ahead of the restart, which the log reclaims as one group
-  assign tight = (ring_next(erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == tail_sb);
   assign group_count = ring_count(tail_sb, erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
   // Erase one superblock at a time, oldest first, after a whole round of a hold.

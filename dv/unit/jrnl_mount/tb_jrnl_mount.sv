@@ -1340,12 +1340,12 @@ module tb_jrnl_mount;
     if (!ended || ok) fail("mount of a full log did not end with an error");
   endtask
 
-  // One erased superblock left: the restart holds until the log has erased the
-  // other superblocks, and the replay goes live only then
-  task automatic test_tight();
+  // One or two erased superblocks left: the restart holds until the log has
+  // erased the other superblocks, and the replay goes live only then
+  task automatic test_tight(int erased_left);
     bit ok, ended;
     oldest_sb = MetaFirst + $urandom % MetaCount;
-    used_sbs = MetaCount - 1;
+    used_sbs = MetaCount - erased_left;
     fill_end = 100 + $urandom % 100;
     build_items();
     copies_once = 1;
@@ -1555,7 +1555,9 @@ module tb_jrnl_mount;
     $display("test full log");
     test_log_full();
     $display("test tight restart");
-    test_tight();
+    test_tight(1);
+    $display("test restart with two erased superblocks");
+    test_tight(2);
     $display("test reuse of a partial round");
     test_reuse(1 + $urandom % (items.size() - 1), 0, OutReuse);
     $display("test reuse refused, journal unit");
