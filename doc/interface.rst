@@ -3784,7 +3784,7 @@ only when every RETIRING superblock that it closed has been collected whole.
 
 No target binds the mount time. After a flushed fill of both partitions at the
 small test geometry (four metadata superblocks, CKPT_RATE 8) the mount took
-899,916 cycles (mount_r12_time in ``make measure``).
+900,258 cycles (mount_r12_time in ``make measure``).
 
 
 Targets and how they are measured
