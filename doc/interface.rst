@@ -3480,14 +3480,14 @@ the warning of a cut dropped the log's erase of So. The mount therefore takes
 Sk as the oldest superblock in use, except after a hold (see `Restart in the
 last erased superblock`_), when a map or bitmap segment was zeroed, when no
 start unit was found, or when every item comes from a newest epoch without
-journal units. In those cases it keeps So.
+journal units. In those cases it keeps So. The rest of this section calls the
+oldest superblock that the mount keeps So.
 
-The mount restarts the metadata stream in the superblock after Sn,
-which the log keeps erased in normal operation (see `Metadata log`_). It erases
-the good members of that superblock and of every other one up to the oldest
-superblock in use, marks a
-member whose erase fails as bad, and restarts the stream with that superblock
-as the oldest in use. The checkpoint round restarts at its first item. Once a
+The mount restarts the metadata stream in the superblock after Sn, which the
+log keeps erased in normal operation (see `Metadata log`_). It erases the good
+members of that superblock and of every other one up to So, marks a member
+whose erase fails as bad, and restarts the stream with So as the oldest
+superblock in use. The checkpoint round restarts at its first item. Once a
 whole round started after the restart is on flash, every item has a copy with a
 label at or past G and every journal record in So to Sn is below G, so the log
 erases So to Sn in ring order and reuses them. Until then the stream may use
