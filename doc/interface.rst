@@ -3115,11 +3115,12 @@ geometry with a 2^30-unit map N is about 1.08 million, so the round spans
 several metadata superblocks.
 
 A cut can leave less room than the format rules count, because a mount needs
-a whole new round before it reclaims anything (see `Metadata log after a
-mount`_). A cut while the log holds the update pipeline can leave the stream
-only the superblock it restarts in. The round must then fit in that one
-superblock, with its copies and journal units in die programs that may be
-padded. The format rules do not check this, because a round at full geometry
+a whole new round before it reclaims the superblocks that it keeps in use (see
+`Metadata log after a mount`_). A cut while the log holds the update pipeline,
+before the round that lets the log erase its oldest superblock is on flash, can
+leave the stream only the superblock it restarts in. The mount then holds (see
+`Restart in the last erased superblock`_), so the copies of a whole round must
+fit in that one superblock. The format rules do not check this, because a round at full geometry
 spans several superblocks, so you must size the range for it yourself where
 such cuts matter.
 
@@ -3283,10 +3284,7 @@ Steps
    read from its newest copy with a READ of the whole unit at its DRAM place
    (see the load table), and a READ that stays uncorrectable ends the mount
    with an error.
-5. **Erase.** Every metadata superblock outside the part of the log still in
-   use is erased. After a hold, Sn or the superblocks before Sn are erased
-   as well (see `Restart in the last erased superblock`_).
-6. **Find the start.** The oldest label Jo is the lowest J over all loaded
+5. **Find the start.** The oldest label Jo is the lowest J over all loaded
    items. The journal unit that holds Jo is the one with the highest first
    sequence F in the range Jo − 255 to Jo (not below 0) that has a directory
    entry. When there is none, nothing is replayed and G is Jo, unless a
@@ -3294,7 +3292,11 @@ Steps
    Nothing is replayed either when every item was loaded from a copy of the newest
    epoch and no journal unit of that epoch exists. That epoch never moved
    JRNL_DURABLE, so every label is the G at which it restarted.
-7. **Replay.** The replay walks the journal from that unit and applies each
+6. **Erase.** Every metadata superblock outside the part of the log still in
+   use (see `Metadata log after a mount`_) is erased. After a hold, Sn or the
+   superblocks before Sn are erased as well (see `Restart in the last erased
+   superblock`_).
+7. **Replay.** The replay walks the journal from the unit of step 5 and applies each
    record to the items whose label it is at or past (sequence ≥ J). It stops at
    the first gap. It then reports the end sequence G, the first sequence it did
    not replay.
@@ -3489,10 +3491,20 @@ Metadata log after a mount
 The newest superblock Sn is the one that holds the intact metadata unit with
 the highest write sequence, and the oldest superblock So the one that holds
 the intact unit with the lowest. The superblocks from So to Sn in ring order
-are in use. The mount restarts the metadata stream in the superblock after Sn,
-which the log keeps erased in normal operation (see `Metadata log`_). It erases
-the good members of that superblock and of every other one up to So, marks a
-member whose erase fails as bad, and restarts the stream with So as the oldest
+are in use. The first of them that holds the loaded copy of an item or the
+journal unit where the replay starts is Sk. The superblocks from So up to the
+one before Sk hold nothing that this or a later mount reads, for example when
+the warning of a cut dropped the log's erase of So. The mount therefore takes
+Sk as the oldest superblock in use, except after a hold (see `Restart in the
+last erased superblock`_), when a map or bitmap segment was zeroed, when no
+start unit was found, or when every item comes from a newest epoch without
+journal units. In those cases it keeps So. The rest of this section calls the
+oldest superblock that the mount keeps So.
+
+The mount restarts the metadata stream in the superblock after Sn, which the
+log keeps erased in normal operation (see `Metadata log`_). It erases the good
+members of that superblock and of every other one up to So, marks a member
+whose erase fails as bad, and restarts the stream with So as the oldest
 superblock in use. The checkpoint round restarts at its first item. Once a
 whole round started after the restart is on flash, every item has a copy with a
 label at or past G and every journal record in So to Sn is below G, so the log
@@ -3503,10 +3515,12 @@ log holds back none of them.
 Restart in the last erased superblock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When So follows the restart superblock, a cut before the log has erased So
-would leave the next mount no room. The mount therefore holds after the
-restart. During the hold the checkpoint runs and the log reclaims as in normal
-operation, but no record is appended (the EPOCH record included), no open
+When So follows the restart superblock or the superblock after it, the stream
+may use only the restart superblock. A round whose journal units go out in
+padded die programs may not fit there, and when So follows the restart
+superblock, a cut before the log has erased So would leave the next mount no
+room. The mount therefore holds after the restart. During the hold the
+checkpoint runs and the log reclaims as in normal operation, but no record is appended (the EPOCH record included), no open
 superblock is closed and READY stays low. The restart superblock receives only
 checkpoint copies of the new epoch, all labelled G. The hold ends once the log
 has erased every superblock from So up to the one before the restart
@@ -3514,8 +3528,10 @@ superblock, one at a time in ring order. The EPOCH record, the close and READY
 then follow as after any mount, so the hold lengthens the mount by one
 checkpoint round and the erases.
 
-A cut during the hold leaves So right after Sn. The next mount accepts this
-only when Sn holds no unit of an older epoch than the newest one and no journal
+A cut during a hold with an erased superblock between the restart superblock
+and So makes the next mount restart in that superblock and hold again. A cut
+during a hold that restarted in the superblock before So leaves So right after
+Sn. The next mount accepts this only when Sn holds no unit of an older epoch than the newest one and no journal
 unit of the newest epoch exists. Otherwise it ends with MOUNT_ERROR, which the
 log never causes, because the stream writes the restart superblock only during
 a hold. The mount then goes on according to the copies in Sn.
@@ -3786,7 +3802,7 @@ only when every RETIRING superblock that it closed has been collected whole.
 
 No target binds the mount time. After a flushed fill of both partitions at the
 small test geometry (four metadata superblocks, CKPT_RATE 8) the mount took
-899,916 cycles (mount_r12_time in ``make measure``).
+900,258 cycles (mount_r12_time in ``make measure``).
 
 
 Targets and how they are measured
