@@ -680,11 +680,22 @@ task automatic gc_reuse_victim(string name, int live_count);
   bit reached;
   int zero_seq;
   int filler = 1000;
+  int span;
+  int tail;
   int placed;
   int target;
   longint unsigned start;
   gc_fast_flash();
   bring_up(c);
+
+  // Keep the fillers and the closing die program inside the partition
+  span = (int'(capacity_of(cfg, 0)) - 1000 - 8) / 32 * 32;
+  if (span > 1024) span = 1024;
+  tail = 1000 + span;
+  if (span < 2 * 32) begin
+    tb_error($sformatf("capacity %0d leaves %0d units for the fillers above LBA 1000", capacity_of(cfg, 0), span));
+    return;
+  end
   collide_setup(live_count, 8, victim, live);
   if (victim < 0) return;
   foreach (live[i]) begin
@@ -730,9 +741,9 @@ task automatic gc_reuse_victim(string name, int live_count);
   foreach (live[i]) hst.trim(0, live[i], 1);
   gc_retune(2, 2, 512);
   while (port_count(port_placed, victim) == 0 && filler < 1000 + 6 * sb_capacity(0)) begin
-    fill_range(0, 1000 + (filler - 1000) % 1024, 32);
+    fill_range(0, 1000 + (filler - 1000) % span, 32);
     gc_drain();
-    hst.trim(0, 1000 + (filler - 1000) % 1024, 32);
+    hst.trim(0, 1000 + (filler - 1000) % span, 32);
     filler += 32;
     gc_drain();
   end
@@ -752,7 +763,7 @@ task automatic gc_reuse_victim(string name, int live_count);
   for (int lba = 0; lba < target - placed; lba += 256)
     hst.write(0, lba, (target - placed - lba) < 256 ? (target - placed - lba) : 256);
   foreach (live[i]) hst.write(0, live[i], 1);
-  fill_range(0, 2100, 8);
+  fill_range(0, tail, 8);
   gc_drain();
   begin
     int entry = mdl_map_entry(int'(hst.part_map_base[0]) + int'(live[0]));
@@ -771,7 +782,7 @@ task automatic gc_reuse_victim(string name, int live_count);
 
   // Trim the fillers so that empty victims come back without copies and GC can finish
   hst.trim(0, 0, int'(live[0]));
-  hst.trim(0, 1000, 1200);
+  hst.trim(0, 1000, tail + 8 - 1000);
   gc_retune(2, 1, 512);
   gc_quiet_check(0, 0);
 endtask
