@@ -691,6 +691,7 @@ task automatic test_erase_fail_last_free();
   logic [31:0] value;
   int bad_sbs;
   int pass;
+  int pass_limit;
   int format_erases[int];
   c.part_op = '{25, 7};
   strict_rule["erase_failed_program"] = 1;
@@ -701,8 +702,11 @@ task automatic test_erase_fail_last_free();
   fail_erase_left = 1000;
 
   // Overwrite half of the partition until writes stop finding space. GC then
-  // has victims with invalid units, and each of their erases fails.
-  for (pass = 0; pass < 10 && !hst.status_seen.exists(StNoSpace); pass++) begin
+  // has victims with invalid units, and each of their erases fails. GC starts
+  // only once the host has filled most of the pool, so the limit lets every
+  // superblock be written four times over.
+  pass_limit = 4 * (c.part_last[0] - c.part_first[0] + 1) * sb_capacity(0) / (int'(hst.part_capacity[0]) / 2) + 1;
+  for (pass = 0; pass < pass_limit && !hst.status_seen.exists(StNoSpace); pass++) begin
     fill_range(0, 0, int'(hst.part_capacity[0]) / 2);
     gc_drain(3_000_000);
     regs.rd(RegPartFree, value);
