@@ -42,6 +42,7 @@ module tb_channel
     die_status_e status;
     bit          held;
     longint unsigned release_at;
+    bit          fail_held;
     bit          marked;
   } op_t;
 
@@ -471,10 +472,11 @@ module tb_channel
     endcase
     // Hold the answer back while the die goes on with its next operation
     op.release_at = 0;
+    op.fail_held = 0;
     if (delay_rsp_block == int'(h.block) && delay_rsp_op == h.op) op.release_at = cycle + delay_rsp_cycles;
     if (h.op == DieProgram && op.status == DieProgFail && fail_held_ch == Ch && fail_held_die == d &&
         fail_held_from == cycle && fail_held_block == int'(h.block))
-      op.release_at = fail_held_until;
+      op.fail_held = 1;
     op.state = StOutput;
     slots[d][s] = op;
   endfunction
@@ -646,10 +648,13 @@ module tb_channel
         slots[d][s].valid = 0;
         out_beat = 0;
       end else if (out_die.size() > 0 && !rsp_valid_o && !runit_valid_o && ($urandom % 100) < die_valid_pct) begin
-        // Answer the oldest finished operation that is not held back
+        // Answer the oldest finished operation that is not held back. A held
+        // failure follows fail_held_until, which a test may move while it waits.
         if (out_sel < 0)
           foreach (out_die[i])
-            if (out_sel < 0 && slots[out_die[i]][out_slot[i]].release_at <= cycle) out_sel = i;
+            if (out_sel < 0 && (slots[out_die[i]][out_slot[i]].fail_held ? fail_held_until :
+                                slots[out_die[i]][out_slot[i]].release_at) <= cycle)
+              out_sel = i;
         if (out_sel >= 0) begin
           automatic op_t op = slots[out_die[out_sel]][out_slot[out_sel]];
           if (op.hdr.op == DieRead && out_beat < op.received) begin

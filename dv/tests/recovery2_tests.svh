@@ -785,6 +785,7 @@ endtask
 // a cut and mount must read back every flushed write with the counts equal to
 // the map.
 localparam int unsigned MetaFailHold = 20_000;
+localparam int unsigned MetaFailHoldMax = 100_000;
 
 task automatic test_meta_fail_queued(int data_fails, string name);
   int unsigned window = 512;
@@ -801,6 +802,13 @@ task automatic test_meta_fail_queued(int data_fails, string name);
   strict_rule["retired_block_used"] = 1;
   strict_rule["prog_after_fail"] = 1;
   cut_mix = '{16, 60, 20, 10, 10};
+
+  // Leave only the two dies of channel 0 in every metadata superblock. The
+  // stream keeps two programs beyond the held one, and with rows of two die
+  // programs the second of them is the next page of the failed die.
+  for (int sb = c.meta_first; sb <= c.meta_last; sb++)
+    for (int p = 0; p < c.planes; p++)
+      for (int d = 0; d < c.dies; d++) factory_bad[block_key(1, d, p, sb)] = 1;
   gc_fast_flash();
   track_start();
   bring_up(c);
@@ -809,16 +817,18 @@ task automatic test_meta_fail_queued(int data_fails, string name);
   complete_round(0);
 
   // Fail the next metadata program that starts with a checkpoint unit. Such a
-  // program holds few journal units, so the stream goes on while its failure is held.
+  // program holds few journal units, so the stream goes on while its failure is
+  // held. The answer waits until the next page of the failed die is taken, for
+  // at least MetaFailHold and at most MetaFailHoldMax cycles.
   fail_program_block = -3;
   fail_program_skip = 0;
   fail_program_ckpt = 1;
-  fail_program_hold = MetaFailHold;
+  fail_program_hold = MetaFailHoldMax;
   fail_then_data = data_fails;
   queued = 0;
   start = cycle;
-  tb_note($sformatf("the next checkpoint program into a metadata superblock fails, its response is held %0d cycles",
-                    MetaFailHold));
+  tb_note($sformatf("the next checkpoint program into a metadata superblock fails, its response is held %0d to %0d cycles",
+                    MetaFailHold, MetaFailHoldMax));
   fork
     begin
       fork
@@ -828,8 +838,19 @@ task automatic test_meta_fail_queued(int data_fails, string name);
         forever begin
           @(negedge clk);
           if (u_dut.prog_valid && u_dut.prog_ready && cut_is_meta(int'(u_dut.prog.block)) &&
-              (fail_held_ch < 0 || cycle < fail_held_until))
+              (fail_held_ch < 0 || cycle < fail_held_until)) begin
             taken.push_back(u_dut.prog);
+
+            // Release the held answer once a later page of its die and block is taken
+            if (fail_held_ch >= 0 && int'(u_dut.prog.ch) == fail_held_ch && int'(u_dut.prog.die) == fail_held_die &&
+                int'(u_dut.prog.block) == fail_held_block && int'(u_dut.prog.page) > fail_held_page &&
+                fail_held_until == fail_held_from + MetaFailHoldMax) begin
+              fail_held_until = cycle + 1000 > fail_held_from + MetaFailHold ? cycle + 1000 :
+                  fail_held_from + MetaFailHold;
+              tb_note($sformatf("page %0d of the failed block taken %0d cycles after the failure, answer at %0d",
+                                u_dut.prog.page, cycle - fail_held_from, fail_held_until));
+            end
+          end
         end
       join_none
       while (track_fails == 0 && cycle - start < 600_000) @(negedge clk);
