@@ -10,13 +10,41 @@ package mw_tb_host_pkg;
   class axil_master;
     virtual tb_host_if vif;
     bit busy;
+    longint unsigned waiting[int unsigned];  // by ticket, the cycle each waiter last looked
+    int unsigned next_ticket;
 
     function new(virtual tb_host_if vif);
       this.vif = vif;
     endfunction
 
+    // Oldest ticket still waiting. A waiter looks every cycle, so one whose
+    // thread was stopped drops out after two quiet cycles.
+    function automatic int unsigned first_waiting();
+      int unsigned stale[$];
+      int unsigned first = 0;
+      bit found = 0;
+      foreach (waiting[t]) begin
+        if (waiting[t] + 2 < cycle) stale.push_back(t);
+        else if (!found) begin
+          first = t;
+          found = 1;
+        end
+      end
+      foreach (stale[i]) waiting.delete(stale[i]);
+      return first;
+    endfunction
+
+    // Take the port in order of arrival. A thread that has just let it go
+    // would otherwise take it again in the same time step, ahead of threads
+    // woken by the same edge, and a polling loop would starve the doorbells.
     task automatic lock();
-      while (busy) @(negedge vif.clk);
+      int unsigned ticket = next_ticket++;
+      forever begin
+        waiting[ticket] = cycle;
+        if (!busy && first_waiting() == ticket) break;
+        @(negedge vif.clk);
+      end
+      waiting.delete(ticket);
       busy = 1;
     endtask
 

@@ -441,7 +441,8 @@ task automatic test_open_sb_nospace_repro();
 endtask
 
 // The superblock window read back to back while overwrites run. The window
-// can be used at any time, so every command must still complete.
+// can be used at any time, so every command must still complete, and each
+// lookup must still answer within its 16 cycles.
 localparam int unsigned PollWrites = 400;
 localparam int unsigned PollDrain = 150_000;
 
@@ -461,6 +462,8 @@ task automatic test_window_poll_traffic();
 
   // Overwrite 1 to 4 units while a second thread reads every superblock's state in turn
   start = cycle;
+  window_check = 1'b1;
+  window_worst = 0;
   fork
     begin
       for (int i = 0; i < PollWrites && errors == 0; i++) begin
@@ -483,8 +486,9 @@ task automatic test_window_poll_traffic();
       read_free(0, free);
     end
   join
-  $display("MEASURE window_poll_traffic: %0d WRITEs completed with %0d window lookups in %0d cycles", PollWrites,
-           lookups, cycle - start);
+  window_check = 1'b0;
+  $display("MEASURE window_poll_traffic: %0d WRITEs completed with %0d window lookups in %0d cycles, longest lookup %0d cycles",
+           PollWrites, lookups, cycle - start, window_worst);
   check_superblocks(0, 0);
 endtask
 
