@@ -1223,7 +1223,10 @@ allocator lookup and for each retire write of a failed program. The lookup
 waits longer only while the tables clear themselves after reset (until
 STATUS.BBT_READY rises) and, during a format, for the bad-block entries that
 the format writes for failed metadata erases, one cycle each. Once STATUS.BBT_READY is set and no format runs, the B
-response follows the address handshake of the write within 16 cycles.
+response follows the address handshake of the write within 16 cycles, under
+any traffic. A window lookup delays the GC scan and the GC and checkpoint
+lookups of the table by one lookup at most, and never stops them, because the
+port takes no new write before the B response.
 
 Bad-block load window
 ---------------------
