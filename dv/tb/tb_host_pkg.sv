@@ -11,7 +11,12 @@ package mw_tb_host_pkg;
     virtual tb_host_if vif;
     bit busy;
     longint unsigned waiting[int unsigned];  // by ticket, the cycle each waiter last looked
+    longint unsigned since[int unsigned];  // by ticket, the cycle each waiter came
     int unsigned next_ticket;
+    time released_at;
+
+    // Longest wait of one thread while another goes on with back-to-back accesses
+    localparam longint unsigned HoldCycles = 1000;
 
     function new(virtual tb_host_if vif);
       this.vif = vif;
@@ -19,10 +24,10 @@ package mw_tb_host_pkg;
 
     // Oldest ticket still waiting. A waiter looks every cycle, so one whose
     // thread was stopped drops out after two quiet cycles.
-    function automatic int unsigned first_waiting();
+    function automatic int unsigned first_waiting(output bit found);
       int unsigned stale[$];
       int unsigned first = 0;
-      bit found = 0;
+      found = 0;
       foreach (waiting[t]) begin
         if (waiting[t] + 2 < cycle) stale.push_back(t);
         else if (!found) begin
@@ -30,21 +35,34 @@ package mw_tb_host_pkg;
           found = 1;
         end
       end
-      foreach (stale[i]) waiting.delete(stale[i]);
+      foreach (stale[i]) begin
+        waiting.delete(stale[i]);
+        since.delete(stale[i]);
+      end
       return first;
     endfunction
 
-    // Take the port in order of arrival. A thread that has just let it go
-    // would otherwise take it again in the same time step, ahead of threads
-    // woken by the same edge, and a polling loop would starve the doorbells.
+    // Let a thread go on at once with its next access, so that a sequence such
+    // as disable, write protected registers and enable is never split. Once a
+    // waiter has waited HoldCycles, the port goes to waiters in order of
+    // arrival, so a polling loop cannot starve the doorbells.
     task automatic lock();
-      int unsigned ticket = next_ticket++;
+      int unsigned ticket;
+      bit found;
+      int unsigned first = first_waiting(found);
+      if (!busy && (!found || ($time == released_at && cycle - since[first] < HoldCycles))) begin
+        busy = 1;
+        return;
+      end
+      ticket = next_ticket++;
+      since[ticket] = cycle;
       forever begin
         waiting[ticket] = cycle;
-        if (!busy && first_waiting() == ticket) break;
+        if (!busy && first_waiting(found) == ticket) break;
         @(negedge vif.clk);
       end
       waiting.delete(ticket);
+      since.delete(ticket);
       busy = 1;
     endtask
 
@@ -92,6 +110,7 @@ package mw_tb_host_pkg;
         end
       end
       busy = 0;
+      released_at = $time;
     endtask
 
     task automatic read(logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp,
@@ -128,6 +147,7 @@ package mw_tb_host_pkg;
         end
       end
       busy = 0;
+      released_at = $time;
     endtask
 
     // Register access that must succeed
