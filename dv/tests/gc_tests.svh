@@ -2252,6 +2252,9 @@ task automatic test_gc_set_aside();
     tb_note($sformatf("gc_set_aside: %0d of %0d targets SET_ASIDE, %0d victims, PART_FREE %0d", set_aside, Victims,
                       victim_log.size(), free_now[0]));
   end
+
+  // Let GC go quiet first, because an erase during the window scan changes PART_FREE
+  wait_gc_idle();
   check_superblocks(0, 1);
   if (set_aside < Victims) tb_error($sformatf("%0d of %0d targets SET_ASIDE", set_aside, Victims));
   gc_set_aside_count(aside_seen, aside_counted);
@@ -2305,6 +2308,7 @@ task automatic test_gc_set_aside();
   gc_summary("gc_set_aside", Victims + 2);
   hst.flush();
   gc_drain();
+  wait_gc_idle();
   check_superblocks(0, 1);
   check_map_dram();
 endtask
