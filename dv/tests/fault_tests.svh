@@ -567,7 +567,7 @@ endtask
 
 // An uncorrectable page in a GC source is rebuilt from parity and relocated
 task automatic test_gc_src_rebuild();
-  tb_cfg_t c = gc_cfg(13, 8);
+  tb_cfg_t c = gc_cfg(14, 8);
   int unsigned page_lbas[$];
   int victim;
   int filled;
@@ -604,7 +604,7 @@ endtask
 // An uncorrectable GC source whose member was marked bad after its row was
 // written cannot be rebuilt: its units become LOST
 task automatic test_gc_src_lost();
-  tb_cfg_t c = gc_cfg(13, 8);
+  tb_cfg_t c = gc_cfg(14, 8);
   int unsigned page_lbas[$];
   int victim;
   int filled;

@@ -995,7 +995,7 @@ endtask
 
 // An uncorrectable page in a GC source: its units become LOST
 task automatic test_gc_lost_case5();
-  tb_cfg_t c = gc_cfg();
+  tb_cfg_t c = gc_cfg(14);
   int unsigned sbs[$];
   int unsigned lbas[$];
   int unsigned lost_lbas[$];
