@@ -168,14 +168,17 @@ known and new failures.
 `make regress` starts its shortest tests first (`ORDER=shortest` of
 `scripts/run_top_tests.sh`), so that a run stopped early has finished as many tests as it could.
 
-The last `make regress` ran on a copy of commit 7abe72c (2026-12-22), with two jobs at low
-priority beside the development work, and was stopped after 3 h 10 min. Shortest first,
-154 of its 159 tests had finished: 142 passed and 12 failed. Five of the failures were already
-listed (pacing_r8_wait, streams_r4_wait, wear_level_random, meta_fail_queued and
-meta_prog_fail_cut), and seven were new (cut_sweep_44, 50, 66, 92 and 94, cut_meta_erase_7 and
-cut_trim_3, Known issues). gc_copy_rate_32, gc_random_long, many_mounts, pacing_r8_wait_long and
-wear_level_long did not finish. The tests and RTL changed after that commit (the wear spread of
-mw_gc_select and the new tests) were not run in `make regress`.
+The last `make regress` ran on a copy of commit 5d9bae5 (2026-12-22), with two jobs at low
+priority beside the development work, and was stopped after 5 h 45 min. Shortest first, 156 of
+its 161 tests had finished: 147 passed and 9 failed. Three of the failures were the listed
+targets (pacing_r8_wait, streams_r4_wait and wear_level_random), and reset_port_idle and
+metalog_cut_room were listed and are fixed since. cut_sweep_27, 53 and 97 (a GC victim that
+differed from the model's prediction) and cut_seq_5 (programmed data that the model matched to
+no WRITE in flight, after WRITEs that ended NO_SPACE) were new, and all four pass with the
+reference model of this tree (`scripts/run_top_tests.sh` with their lines of
+`dv/tests/regress.txt`). gc_copy_rate_32, gc_random_long, many_mounts, pacing_r8_wait_long and
+wear_level_long did not finish. The RTL and test changes after that commit were not run in
+`make regress`.
 
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
@@ -395,14 +398,16 @@ at the R beat and read at the R beat and the W beat, so it would need two RAMs. 
 beat queue holds eight 256-bit beats, which would fill eight macros. The replay's close compares
 every entry of its open-superblock list each cycle.
 
-The whole mw_top was synthesized nine times: twice on the host path before GC, recovery and
+The whole mw_top was synthesized ten times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
 checkpoint, the power-fail flush and the reconstruction of closed rows, once with mount and
 the failure policy added, once after mw_die's restructure and the first timing fixes of
 mw_jrnl, mw_alloc and mw_mapc, once with the GC space rules, once after the area work of
-mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl, and once on commit 7abe72c, which holds
-the mount and replay queues in RAMs and the later mw_die rows of the table above. The wear
-spread change of mw_gc_select came after that run:
+mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl, once on commit 7abe72c, which holds
+the mount and replay queues in RAMs and the later mw_die rows of the table above, and once on
+commit 5d9bae5, with the wear spread of mw_gc_select, the pad units of rebuilds and the
+m_axi_par readies. The format's table copies, the mount and metadata log changes, the GC last
+fit and the four-superblock open limit came after that run:
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
@@ -415,6 +420,7 @@ spread change of mw_gc_select came after that run:
 | the tree before the last area work of the units, flat | 1,295,765, of which 717,190 buffers | 83 | 32.94 mm² | -8.01 ns (-25.36 ns before the flow's buffering of high-fanout nets), 23,335 failing endpoints, worst register to register from the allocator's requeue queue count to the program slots' busy flags (22 levels), a queue this release removed; hold -0.71 ns before placement | `make synth` |
 | after the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl (commit a8032a3), flat | 1,117,015 | 90 | 30.65 mm² | -27.25 ns (-32.79 ns before the flow's buffering), 12,405 failing endpoints. The worst path runs from mw_gc's pacing debt compare (`u_gc.u_pace.debt_q`) through the allocator's intake to the program slots' requeue flags (`u_alloc.u_slots.st_requeue_q`), 36 levels, and 31.2 ns of its 42.7 ns arrival are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. Hold -0.71 ns before placement at an SRAM macro | `make synth` |
 | the tree of commit 7abe72c (mount and replay queues in RAMs, mw_die's shared read completions, the GC read port slice taken out), flat | 1,007,084 | 111 | 30.07 mm² | -15.63 ns (-25.23 ns before the flow's buffering), 12,316 failing endpoints, total negative slack -100,263 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) to the metadata stream's superblock output (`u_alloc.u_stream.cur_sb_o`), 68 levels with 43 buffers. Hold -0.71 ns before placement | `make synth` |
+| commit 5d9bae5, flat | 1,010,408 | 111 | 30.14 mm² | -5.47 ns (-25.60 ns before the flow's buffering), 10,421 failing endpoints, total negative slack -17,538 ns. The worst path runs register to register from a read group's push flag in mw_die (`u_die.g_chan[5].u_chan.u_reads.host_push_q`) to mw_cmd's read request (`u_cmd.u_read.rd_req_o`), 44 levels with 18 buffers. Hold -0.71 ns before placement | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
@@ -429,8 +435,8 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit 7abe72c) read 1,007,084 cells and 111 macros (30.07 mm²), against 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
-- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit 7abe72c) reads -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before it (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
+- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit 5d9bae5) read 1,010,408 cells and 111 macros (30.14 mm²), against 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit 5d9bae5) reads -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
 - Unit synthesis of this tree: mw_alloc (the intake's GC bypass) and mw_die (the metadata failure entry) changed after their last `make synth UNIT=...` runs, and mw_gc was last synthesized with the GC read port slice that this release took out again, so their rows under Synthesis describe earlier trees.
 - CI time (20 minutes on 8 cores): the last check run took 20 min 27 s on 8 idle cores (1,168 s in the run before it), so the aim is missed by about half a minute. On 2 cores it would take about 81 minutes.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
