@@ -249,6 +249,7 @@ module tb_alloc;
   int progs_failed;
   int pad_units;
   int parity_only_progs;
+  int meta_parity_moved;
   int retired_sets;
   int gc_sent;
   int gc_committed;
@@ -274,12 +275,14 @@ module tb_alloc;
   endfunction
 
   // Last good die program of a row in stripe order, as {die, ch}
-  function automatic int last_die_program(input int sb);
+  function automatic int last_die_program(input int sb, input logic [MaxMembers-1:0] lost = '0);
     int last;
+    logic [MaxMembers-1:0] left;
+    left = sb_mask[sb] & ~lost;
     last = -1;
     for (int die = 0; die < DiesPerCh; die++) begin
       for (int ch = 0; ch < Channels; ch++) begin
-        if (good_planes(sb, ch, die) != 2'b00) begin
+        if ({left[member(ch, die, 1)], left[member(ch, die, 0)]} != 2'b00) begin
           last = die * 8 + ch;
         end
       end
@@ -449,6 +452,14 @@ module tb_alloc;
   int           meta_open_sb = -1;
   int unsigned  meta_sb_changes;
 
+  // Failed members of a metadata superblock before each failure, and the top page then
+  typedef struct {
+    int                    sb;
+    int                    page;
+    logic [MaxMembers-1:0] lost;
+  } meta_turn_t;
+  meta_turn_t meta_turns [$];
+
   function automatic logic [MaxMembers-1:0] failed_members(failed_prog_t f);
     logic [MaxMembers-1:0] m;
     m = '0;
@@ -488,6 +499,8 @@ module tb_alloc;
       if (retire_block >= MetaFirst) begin
         meta_retire_writes++;
         if (!meta_lost.exists(int'(retire_block))) meta_lost[int'(retire_block)] = '0;
+        meta_turns.push_back('{int'(retire_block), meta_top_page[int'(retire_block)],
+                               meta_lost[int'(retire_block)]});
         meta_lost[int'(retire_block)] |= retire_members;
         if (!meta_mark_page.exists(int'(retire_block))) begin
           meta_mark_page[int'(retire_block)] = meta_top_page[int'(retire_block)];
@@ -601,6 +614,7 @@ module tb_alloc;
         int key;
         int sb;
         logic [1:0] planes;
+        bit fresh_use;
         sb = int'(prog.block);
         planes = good_planes(sb, int'(prog.ch), int'(prog.die));
         if (prog.plane_mask != planes || planes == 2'b00) begin
@@ -616,6 +630,8 @@ module tb_alloc;
         if (sb >= int'(MetaFirst)) begin
           meta_progs[sb]++;
 
+          fresh_use = (prog.page == '0) && (sb != meta_open_sb);
+
           // Leave a metadata superblock only after its last row, or when a failure
           // left fewer than max(MIN_MEMBERS, 2) good members
           if (prog.page == '0 && sb != meta_open_sb) begin
@@ -626,6 +642,14 @@ module tb_alloc;
             end
             meta_open_sb = sb;
             meta_sb_changes++;
+          end
+
+          // Drop the failed members of an earlier use, because the reopen takes the full mask
+          if (fresh_use) begin
+            meta_lost.delete(sb);
+            for (int i = meta_turns.size() - 1; i >= 0; i--) begin
+              if (meta_turns[i].sb == sb) meta_turns.delete(i);
+            end
           end
 
           // Count rows started in a metadata superblock after its failed block was marked
@@ -704,6 +728,7 @@ module tb_alloc;
 
   task automatic check_unit(input prog_req_t req, input int j, input die_unit_t u);
     int sb;
+    int die_index;
     logic [1:0] planes;
     bit parity_die;
     int parity_plane;
@@ -714,9 +739,28 @@ module tb_alloc;
     if (u.plane != exp_plane || u.unit != UnitWidth'(j)) begin
       $fatal(1, "slot %0d unit %0d sits at plane %0d unit %0d", req.slot, j, u.plane, u.unit);
     end
-    parity_die = (int'(req.die) * 8 + int'(req.ch)) == last_die_program(sb);
+    die_index = int'(req.die) * 8 + int'(req.ch);
+    parity_die = (die_index == last_die_program(sb));
+
+    // Move the parity die of a metadata row off the dies of failed programs. A row
+    // issued up to one page past a failure may still have the layout from before
+    // it, so there the unit kind picks among those last dies.
+    if (meta_lost.exists(sb)) begin
+      bit layout_open;
+      bit candidate;
+      layout_open = 1'b0;
+      candidate = (die_index == last_die_program(sb, meta_lost[sb]));
+      foreach (meta_turns[i]) begin
+        if (meta_turns[i].sb == sb && int'(req.page) <= meta_turns[i].page + 1) begin
+          layout_open = 1'b1;
+          if (die_index == last_die_program(sb, meta_turns[i].lost)) candidate = 1'b1;
+        end
+      end
+      parity_die = candidate && (!layout_open || u.oob.kind == OobParity);
+    end
     parity_plane = planes[1] ? 1 : 0;
     if (parity_die && int'(u.plane) == parity_plane) begin
+      if (die_index != last_die_program(sb) && u.unit == '0) meta_parity_moved++;
       if (u.oob.kind != OobParity ||
           u.addr != ScratchBase + ScratchParityOffset + AddrWidth'(req.slot) * 16384 +
                     AddrWidth'(u.unit) * 4096 ||
@@ -2100,7 +2144,8 @@ module tb_alloc;
              host_no_space, meta_completed);
     $display("tb_alloc: %0d programs, %0d failed and requeued, %0d pad units, %0d retired",
              progs_done, progs_failed, pad_units, retired_sets);
-    $display("tb_alloc: %0d parity-only programs", parity_only_progs);
+    $display("tb_alloc: %0d parity-only programs, %0d metadata parity pages moved off a failed die",
+             parity_only_progs, meta_parity_moved);
     $display("TEST PASSED");
     $finish;
   end
