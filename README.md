@@ -437,7 +437,7 @@ Targets missed or not shown:
 
 - Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit 5d9bae5) read 1,010,408 cells and 111 macros (30.14 mm²), against 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit 5d9bae5) reads -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
-- Unit synthesis of this tree: mw_alloc (the intake's GC bypass) and mw_die (the metadata failure entry) changed after their last `make synth UNIT=...` runs, and mw_gc was last synthesized with the GC read port slice that this release took out again, so their rows under Synthesis describe earlier trees.
+- Unit synthesis of this tree: mw_alloc (the intake's GC bypass, the open limit and the last fit), mw_gc (the last fit and stalled status), mw_jrnl (the format's copies, the mount's erase and hold) and mw_die (the metadata failure entry) changed after their last `make synth UNIT=...` runs, and mw_gc was last synthesized with the GC read port slice that this release took out again, so their rows under Synthesis describe earlier trees.
 - CI time (20 minutes on 8 cores): the last check run took 20 min 27 s on 8 idle cores (1,168 s in the run before it), so the aim is missed by about half a minute. On 2 cores it would take about 81 minutes.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
@@ -445,17 +445,22 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
-- Reset: reset_port_idle. Every ready and valid output is low while `rst_ni` is low and the readies rise at the first edge, but a release of reset with the clock stopped fires the `a_jrec_handshake` assertion of mw_jrnl at the first edge (not traced).
-- Metadata log: metalog_cut_room. After a cut while the metadata stream sits next to its held-back superblocks, the mount leaves the stream only its restart superblock for the round that lets the log reclaim, and that round, in die programs padded after PAD_TIMEOUT, does not fit. Seed 7103 stops with 24 commands in flight after the first mount. The FORMAT check of the metadata range does not cover this state, and at the full geometry (a round of about 1.03 M items against 499,712 units in a metadata superblock) no range can.
+- Failure handling: meta_fail_queued and meta_fail_queued_data. Their metadata superblocks now keep only the two dies of channel 0, so that a later program of the failed die always queues behind the held failure (2 programs queued). In that geometry, which FORMAT accepts, meta_fail_queued's mount after the cut ends with MOUNT_ERROR, and in meta_fail_queued_data no command completes after the two data program failures of ch0 die1 while GC goes on programming, reading and erasing. Neither is traced, and whether the block or the new setup is at fault is not known.
 - Recovery: many_mounts (`make regress`) went through its 130 mounts with every unit read back right but failed on counts compared while GC still relocated after a mount. The read-back has been fixed since, and no run of the fixed read-back reached the end.
 
 Weaknesses found by review, probes or runs:
 
-- After a failed host program and a failed GC program, a partition can stop at one free superblock with no stream allowed to open, and host writes then wait for ever instead of ending NO_SPACE. No test in the suite reproduces it yet.
-- GC takes the latched power-fail state, but no test gives a warning that ends before the reset while GC would choose again.
-- A test that ends a traffic thread with `disable fork` while that thread is inside a register access leaves the AXI-Lite driver locked. No later register access gets through, so the completion-head doorbell is never written, the completion ring fills and the block stops completing. cut_trim_3 (`make regress`) stopped this way on commit 7abe72c, where the traffic thread was ended between the AR and R beats of an SQ_HEAD read. It passes on this tree because the thread ends outside a register access.
+- GC's last fit lets the GC stream take the last free superblock while its victims' remaining units exceed its room by at most SB_UNITS, but it counts that superblock at full size. A free superblock that lost members can be taken and still not hold them, and the partition then sits at F = 0 with a stalled victim, where writes end NO_SPACE until a TRIM or an overwrite lowers the count. A victim counts as stalled only after a whole pass without progress, so in these failure cases held host units can wait about one pass and the 4,096-cycle retry before NO_SPACE, beyond the 2,000-cycle target. The stalled path to NO_SPACE is exercised by unit_alloc only; in gc_fail_last_free_stall the last fit resolves the case.
+- A partition holds at most four OPEN superblocks outside failed programs, so a stream can wait at a superblock boundary while its full superblock waits for its updates. throughput_r11 did not change (280,451 units/s), but the free-space wait of pacing_r8_wait and streams_r4_wait was not measured under the limit.
+- A format now ends only once its table copies are on flash. A power-fail warning during those copies stops them, and the format then does not end until a reset. A mount before the first whole checkpoint round writes 4 KiB of zeros for every map and bitmap segment without a copy, up to 4 GiB at the full geometry.
+- The metadata log after a mount: the mount erases the superblocks it does not need and holds no reserve back, so that the round which lets the log reclaim has room. Until the log's second erase after the mount there is no power-fail reserve, and a warning in that window whose stream has no spare sends no power-fail program, which misses the 64,000-cycle target for the last journal page. A mount that leaves the stream only its restart superblock holds READY low until a round is whole, which needs a whole round's copies to fit in one metadata superblock. Nothing checks that, and at the full geometry (about 1.03 M items against 499,712 units a superblock) they do not fit, so such a mount would hold for ever. The FORMAT check of the metadata range still counts no pad units.
+- A test that ends a traffic thread with `disable fork` while that thread is inside a register access leaves the AXI-Lite driver locked, so the completion ring fills and the block stops completing. cut_trim_3 stopped this way on commit 7abe72c. The power-cut traffic now waits for a free register port before it is ended, but about 20 other `disable fork` sites in the tests do not.
+- The register port of the testbench lets the thread that freed it go on until another waiter has waited 1,000 cycles. Under a strict first-come order, pf_glitch_no_victim (seed 8101) stopped from about cycle 638,000 with 16 WRITEs in flight, PART_FREE 4, GC victims 14, 18, 19 and 23 all draining with every check slot busy, the allocator's intake offering a GC unit with all its inputs held, and only one stream holding a superblock. The driver of this tree does not reach that state, and it was not traced.
+- With the testbench's random stream shifted (a driver change that was not kept), reset_traffic (seed 11) failed on a valid count of superblock 0 of 146 against 145 from the journal replay. Not traced.
+- unit_alloc passes on its CI seed and on seeds 2, 3, 4, 7, 9, 10 and 13. Seeds 5, 8, 11, 12, 14 and 15 stop on its end-of-test coverage checks (a retirement case not reached), seed 6 on too few CLOSED superblocks for its recycle step and seed 16 on a requeue case not reached. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
+- Several tests in `dv/tests/gc_tests.svh` read the superblock window while GC may still be erasing, which can make a scan disagree with PART_FREE by timing, as gc_set_aside did until it waited for GC to go quiet.
 
-- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount that found fewer than three erased until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
+- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - A reserve held at all times was built and tested on a branch that did not go into this release: FORMAT refusing ranges without room for it (five metadata superblocks at the small test geometry), the mount holding READY until it exists, and an assertion. There a power fail as the stream wrote its last superblock before the reserve sent its journal units into the reserve in 469 cycles and every unit read back, but the mounted valid counts of two superblocks disagreed with the map, which was not traced. A test on that branch that made metadata superblock 61 unusable also found that a mount makes no transfer for 17,548 cycles when an unusable metadata superblock lies between the restart superblock and the oldest one in use, because the mount's restart rule takes them as adjacent. This release has the same restart rule, so the case applies to it too. That was found by reading, not by a run of this tree, and is not fixed.
 - The checkpoint does not keep pace with its credit, which the FORMAT check of the metadata range assumes. In ckpt_long_round it puts 1.3 items on flash per journal unit against a CKPT_RATE of 15, and 31% of the metadata units are pad units (`make regress`, ckpt_long_round). The run passes at the smallest range only because its metadata superblocks keep all their dies (36 units each, where the check counts 12), so a range at the minimum whose metadata superblocks have lost dies can stop for metadata space. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
 - The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks, and it counts no pad units. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die. The test ranges of four superblocks leave the stream little room beside the restart superblock.
