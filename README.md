@@ -46,8 +46,8 @@ into each die operation.
 | Row parity in eight accumulators on the 256-bit master | built |
 | Reconstruction of an uncorrectable unit from the rest of its row, or from the row's accumulator while the row is open | built |
 | GC: greedy and cost-benefit victims, RETIRING first, relocation by CAS, LOST commits, erase gate, erase-failure retirement, pacing with a limit proportional to the victim's capacity | built |
-| GC space rules: a minimum gain per policy victim (greedy falls back past a short bucket head), room for the copies above the last free superblock, no GC-stream padding while copies are on their way, NO_SPACE when GC has no victim, SET_ASIDE for victims that cannot reach zero | built; the free-space-wait target is missed (known issues) |
-| Space bound: ENABLE refused when OP_PCT cannot hold the open superblocks, GC_START free superblocks and the minimum gain, later losses in PART_SPACE and the SPACE_LOW interrupt | built |
+| GC space rules: a minimum gain per policy victim (greedy falls back past a short bucket head), room for the copies above the last free superblock, no GC-stream padding while copies are on their way, NO_SPACE when GC has no victim or is stalled, the last free superblock for GC to finish its victims, SET_ASIDE for victims that cannot reach zero, at most four OPEN superblocks per partition | built; the free-space-wait target is missed (known issues) |
+| Space bound: ENABLE refused when GC_START is below 2 or OP_PCT cannot hold four open superblocks, GC_START free superblocks and the minimum gain, later losses in PART_SPACE and the SPACE_LOW interrupt | built |
 | Static wear leveling through GC's victim selection when the erase-count spread from the coldest CLOSED superblock passes WL_THRESHOLD, nominations alternating with policy victims and paced outside the debt | built |
 | Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
