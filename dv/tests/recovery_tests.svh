@@ -24,8 +24,8 @@ endfunction
 // Small geometry with a partition large enough for a 65,536-unit TRIM
 function automatic tb_cfg_t trim_cfg();
   tb_cfg_t c = small_cfg();
-  c.part_last = '{41, 59};
-  c.part_first = '{0, 42};
+  c.part_last = '{44, 59};
+  c.part_first = '{0, 45};
   return c;
 endfunction
 

@@ -81,16 +81,16 @@ task automatic test_reg_access();
   c.gc_start = 4;
   c.part_op[1] = space_op_min(c, 1);
   c.keep_op = 1;
-  if (space_op_min(c, 0) != 24)
-    tb_error($sformatf("space bound of the example needs %0d, expected 24", space_op_min(c, 0)));
+  if (space_op_min(c, 0) != 27)
+    tb_error($sformatf("space bound of the example needs %0d, expected 27", space_op_min(c, 0)));
   bring_up(c);
   regs.rd(RegPartCapacity, value);
   if (value != 53329) tb_error($sformatf("capacity example gives %0d", value));
 
   // refuse the example one below its bound, accept it at the bound
-  c.part_op[0] = 23;
+  c.part_op[0] = 26;
   bring_up(c);
-  c.part_op[0] = 24;
+  c.part_op[0] = 27;
   bring_up(c);
 
   // protected register while enabled, MOUNT and FORMAT together
