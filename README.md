@@ -280,7 +280,7 @@ measured.
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
 | last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 19 cycles | `make test` (pf_r9_full_ring) |
 | the same at 32 dies | 64,000 cycles | 15 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
-| power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 818 cycles, TRIM cut after 569 records and left uncompleted | `make measure` (pf_r3_trim) |
+| power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 940 cycles, TRIM cut after 561 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail with only the format's table copies in the metadata range | 64,000 cycles | 504 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 65,535 cycles, the counter's limit (60 superblocks of 16 pages, 18% OP, fast die times; 28,811 on an earlier tree). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
