@@ -73,7 +73,7 @@ done
 order="-k1,1nr -k2,2nr"
 [[ "${ORDER:-}" == shortest ]] && order="-k1,1n -k2,2n"
 mapfile -t tests < <(for t in "${tests[@]}"; do
-  secs=$(awk -v n="${t%% *}" '$1 == n { print $2 }' "$times" 2>/dev/null)
+  secs=$(awk -v n="${t%% *}" '$1 == n { print $2; exit }' "$times" 2>/dev/null)
   limit=$(sed -n 's/.*+TIMEOUT=\([0-9]*\).*/\1/p' <<< "$t")
   if [[ -n "$secs" ]]; then echo "0 $secs $t"; else echo "1 ${limit:-1500000} $t"; fi
 done | sort -s $order | cut -d' ' -f3-)
