@@ -60,7 +60,7 @@ into each die operation.
 | Registers, interrupts, superblock information window, factory bad-block load window | built |
 | m_axi outputs driven from registers (a two-entry slice on every channel, two cycles more per DRAM round trip) | built |
 | Statistics counters with clear-on-read and saturating totals, limit interrupt | built |
-| Mount: OOB scan of the metadata range into a recovery directory in DRAM, newest intact copy of every item, item loads, erase of unused metadata superblocks, journal restart in a new 16-bit mount epoch, for the whole 2^30-unit map and any journal the metadata range holds | built; a metadata range of 2^23 units or more is refused at mount, not at format (known issues) |
+| Mount: OOB scan of the metadata range into a recovery directory in DRAM, newest intact copy of every item, item loads, erase of unused metadata superblocks, journal restart in a new 16-bit mount epoch, for the whole 2^30-unit map and any journal the metadata range holds | built; FORMAT refuses a metadata range of 2^23 units or more |
 | Mount replay: journal walk by first sequence through the directory, per-item label filter of the map, bitmap, count and superblock effects, SEQ_APPEND write pointers, close of open superblocks and GC collection of their unfinished rows, and of RETIRING superblocks left by an earlier mount, before READY | built; power-cut tests that fail are listed (known issues) |
 
 The specification is [doc/interface.rst](doc/interface.rst). The plan review and the project's
