@@ -174,6 +174,26 @@ module mw_jrnl_mount_axi
     axi_req_o.ar_valid = ar_valid_q;
   end
 
+`ifndef SYNTHESIS
+  // Count the port's writes in flight
+  localparam int unsigned WritesOpenWidth = 5;
+
+  logic [WritesOpenWidth-1:0] writes_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_open_q <= '0;
+    end else begin
+      writes_open_q <= writes_open_q +
+                       WritesOpenWidth'(axi_req_o.aw_valid && axi_rsp_i.aw_ready) -
+                       WritesOpenWidth'(axi_rsp_i.b_valid && axi_req_o.b_ready);
+    end
+  end
+`endif
+
+  // The clear and the load count every B response of their step as their own
+  // write, so a step that writes must start with every earlier write answered.
+  `MW_ASSERT_PAST(a_writes_answered, $changed({clear_i, scan_i, load_i}) |-> (writes_open_q == '0))
   `MW_ASSERT_HANDSHAKE(a_ar_handshake, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
   `MW_ASSERT_HANDSHAKE(a_ar_up_handshake, ar_up_valid, ar_up_ready, ar_up)
   `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)

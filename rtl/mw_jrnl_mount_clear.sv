@@ -41,13 +41,10 @@ module mw_jrnl_mount_clear
   logic [LeftWidth-1:0] zero_left_q;
   logic [AddrWidth-1:0] range_addr;
   logic [LeftWidth-1:0] range_beats;
-  logic                 zero_aw_valid_q;
-  logic [          7:0] zero_len_q;
-  logic                 zero_w_active_q;
-  logic [          7:0] zero_w_left_q;
-  logic [          4:0] zero_open_q;
-  logic                 zero_aw_fire;
-  logic                 zero_w_fire;
+  logic                 zero_ready;
+  logic                 zero_idle;
+  logic                 zero_issue;
+  logic [          7:0] zero_len;
 
   // Ranges in turn: small slots, bitmap slots of each partition, map slots of
   // each partition, journal slots
@@ -84,32 +81,25 @@ module mw_jrnl_mount_clear
   // on any slot and a burst must not cross 4 KiB
   logic [4:0] to_boundary;
 
-  assign to_boundary  = 5'(ZeroBurst) - {1'b0, zero_addr_q[7:4]};
+  assign to_boundary = 5'(ZeroBurst) - {1'b0, zero_addr_q[7:4]};
+  assign zero_len = (zero_left_q >= LeftWidth'(to_boundary)) ? 8'(to_boundary - 1'b1) :
+                                                               8'(zero_left_q - 1'b1);
 
-  assign zero_aw_fire = zero_aw_valid_q && aw_ready_i;
-  assign zero_w_fire  = zero_w_active_q && w_ready_i;
   // The first pass ends before the journal slots, the second clears only them
   logic [2:0] range_end;
 
   assign range_end = journal_q ? 3'(RangeLast) : 3'(RangeLast - 1);
-  assign done_o = zeroing_q && (range_q == range_end) && (zero_left_q == '0) &&
-                  !zero_aw_valid_q &&
-                  !zero_w_active_q && (zero_open_q == '0);
+  assign done_o = zeroing_q && (range_q == range_end) && (zero_left_q == '0) && zero_idle;
+  assign zero_issue = zeroing_q && !start_i && zero_ready && (zero_left_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      zeroing_q       <= 1'b0;
-      journal_q       <= 1'b0;
-      range_q         <= '0;
-      zero_addr_q     <= '0;
-      zero_left_q     <= '0;
-      zero_aw_valid_q <= 1'b0;
-      zero_len_q      <= '0;
-      zero_w_active_q <= 1'b0;
-      zero_w_left_q   <= '0;
-      zero_open_q     <= '0;
+      zeroing_q   <= 1'b0;
+      journal_q   <= 1'b0;
+      range_q     <= '0;
+      zero_addr_q <= '0;
+      zero_left_q <= '0;
     end else begin
-      zero_open_q <= zero_open_q + 5'(zero_aw_fire) - 5'(b_valid_i);
       if (start_i) begin
         zeroing_q   <= 1'b1;
         journal_q   <= journal_i;
@@ -117,42 +107,41 @@ module mw_jrnl_mount_clear
         zero_left_q <= '0;
       end else if (done_o) begin
         zeroing_q <= 1'b0;
-      end else if (zeroing_q && !zero_aw_valid_q && !zero_w_active_q &&
-                   (zero_open_q < 5'(ZeroOpenMax))) begin
-        // Take the next range, or issue the next burst of this one
-        if ((zero_left_q == '0) && (range_q != range_end)) begin
-          zero_addr_q <= range_addr;
-          zero_left_q <= range_beats;
-          range_q     <= range_q + 1'b1;
-        end else if (zero_left_q != '0) begin
-          zero_aw_valid_q <= 1'b1;
-          zero_len_q      <= (zero_left_q >= LeftWidth'(to_boundary)) ? 8'(to_boundary - 1'b1) :
-                                                                         8'(zero_left_q - 1'b1);
-        end
+      end else if (zeroing_q && zero_ready && (zero_left_q == '0) && (range_q != range_end)) begin
+        // Take the next range
+        zero_addr_q <= range_addr;
+        zero_left_q <= range_beats;
+        range_q     <= range_q + 1'b1;
       end
-      if (zero_aw_fire) begin
-        zero_aw_valid_q <= 1'b0;
-        zero_w_active_q <= 1'b1;
-        zero_w_left_q   <= zero_len_q;
-        zero_addr_q     <= zero_addr_q + (AddrWidth'(zero_len_q) + 1'b1) * AddrWidth'(16);
-        zero_left_q     <= zero_left_q - LeftWidth'(zero_len_q) - 1'b1;
-      end
-      if (zero_w_fire) begin
-        zero_w_left_q <= zero_w_left_q - 1'b1;
-        if (zero_w_left_q == '0) begin
-          zero_w_active_q <= 1'b0;
-        end
+
+      // Step past the burst just issued
+      if (zero_issue) begin
+        zero_addr_q <= zero_addr_q + ((AddrWidth'(zero_len) + 1'b1) << 4);
+        zero_left_q <= zero_left_q - LeftWidth'(zero_len) - 1'b1;
       end
     end
   end
 
-  assign aw_addr_o  = zero_addr_q;
-  assign aw_len_o   = zero_len_q;
-  assign aw_valid_o = zero_aw_valid_q;
-  assign w_valid_o  = zero_w_active_q;
-  assign w_last_o   = (zero_w_left_q == '0);
+  mw_jrnl_mount_zero #(
+      .OpenMax(ZeroOpenMax)
+  ) u_zero (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .issue_i   (zero_issue),
+      .addr_i    (zero_addr_q),
+      .len_i     (zero_len),
+      .ready_o   (zero_ready),
+      .idle_o    (zero_idle),
+      .aw_addr_o (aw_addr_o),
+      .aw_len_o  (aw_len_o),
+      .aw_valid_o(aw_valid_o),
+      .aw_ready_i(aw_ready_i),
+      .w_valid_o (w_valid_o),
+      .w_last_o  (w_last_o),
+      .w_ready_i (w_ready_i),
+      .b_valid_i (b_valid_i)
+  );
 
-  `MW_ASSERT(a_zero_b_expected, !(b_valid_i && (zero_open_q == '0)))
-  `MW_ASSERT(a_open_bounded, zero_open_q <= 5'(ZeroOpenMax))
+  `MW_ASSERT(a_start_idle, !(start_i && zeroing_q))
 
 endmodule

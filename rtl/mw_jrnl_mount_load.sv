@@ -143,10 +143,11 @@ module mw_jrnl_mount_load
 
   logic [CreditWidth-1:0] zero_count;
   logic [  CreditWidth:0] credit_used;
-  logic                   zero_aw_valid_q;
-  logic [  AddrWidth-1:0] zero_addr_q;
-  logic                   zero_w_active_q;
-  logic [            7:0] zero_w_left_q;
+  logic [  AddrWidth-1:0] zero_addr;
+  logic [            7:0] zero_len;
+  logic                   zero_aw_valid;
+  logic                   zero_w_valid;
+  logic                   zero_w_last;
 
   assign credit_used = {1'b0, info_count} + {1'b0, unit_count} + {1'b0, zero_count};
   assign credit_ok = credit_used < (CreditWidth + 1)'(Credits - 1);
@@ -184,14 +185,14 @@ module mw_jrnl_mount_load
     axi_req_o.b_ready  = 1'b1;
     axi_req_o.r_ready  = 1'b1;
     axi_req_o.aw.id    = AxiIdWidth'(MountIdSeq);
-    axi_req_o.aw.addr  = zero_addr_q;
-    axi_req_o.aw.len   = 8'd255;
+    axi_req_o.aw.addr  = zero_addr;
+    axi_req_o.aw.len   = zero_len;
     axi_req_o.aw.size  = 3'd4;
     axi_req_o.aw.burst = AxiBurstIncr;
-    axi_req_o.aw_valid = zero_aw_valid_q;
+    axi_req_o.aw_valid = zero_aw_valid;
     axi_req_o.w.strb   = '1;
-    axi_req_o.w.last   = (zero_w_left_q == '0);
-    axi_req_o.w_valid  = zero_w_active_q;
+    axi_req_o.w.last   = zero_w_last;
+    axi_req_o.w_valid  = zero_w_valid;
     if (slot_ar_valid) begin
       axi_req_o.ar.addr  = item_slot_addr;
       axi_req_o.ar_valid = 1'b1;
@@ -289,9 +290,8 @@ module mw_jrnl_mount_load
   logic zero_empty;
   logic zero_full;
   logic zero_pop;
-  logic [2:0] zero_open_q;
-  logic zero_aw_fire;
-  logic zero_w_fire;
+  logic zero_ready;
+  logic zero_engine_idle;
   logic zero_idle;
 
   mw_fifo #(
@@ -309,42 +309,31 @@ module mw_jrnl_mount_load
       .count_o(zero_count)
   );
 
-  assign zero_pop = !zero_empty && !zero_aw_valid_q && !zero_w_active_q &&
-                    (zero_open_q < 3'(ZeroOpenMax));
-  assign zero_aw_fire = zero_aw_valid_q && axi_rsp_i.aw_ready;
-  assign zero_w_fire = zero_w_active_q && axi_rsp_i.w_ready;
-  assign zero_idle = zero_empty && !zero_aw_valid_q && !zero_w_active_q && (zero_open_q == '0);
+  assign zero_pop  = !zero_empty && zero_ready;
+  assign zero_idle = zero_empty && zero_engine_idle;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      zero_aw_valid_q <= 1'b0;
-      zero_addr_q     <= '0;
-      zero_w_active_q <= 1'b0;
-      zero_w_left_q   <= '0;
-      zero_open_q     <= '0;
-    end else begin
-      zero_open_q <= zero_open_q + 3'(zero_aw_fire) - 3'(axi_rsp_i.b_valid);
-
-      // Take the next segment
-      if (zero_pop) begin
-        zero_aw_valid_q <= 1'b1;
-        zero_addr_q     <= zero_head;
-      end
-
-      // Send the 256 beats once the address is taken
-      if (zero_aw_fire) begin
-        zero_aw_valid_q <= 1'b0;
-        zero_w_active_q <= 1'b1;
-        zero_w_left_q   <= 8'd255;
-      end
-      if (zero_w_fire) begin
-        zero_w_left_q <= zero_w_left_q - 1'b1;
-        if (zero_w_left_q == '0) begin
-          zero_w_active_q <= 1'b0;
-        end
-      end
-    end
-  end
+  // Count every B response of the port as one of these bursts. The mount starts
+  // the load only once the scan's writes are answered, and all its writes share
+  // one ID, so no other write can be outstanding (a_writes_answered).
+  mw_jrnl_mount_zero #(
+      .OpenMax(ZeroOpenMax)
+  ) u_zero_fill (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .issue_i   (zero_pop),
+      .addr_i    (zero_head),
+      .len_i     (8'd255),
+      .ready_o   (zero_ready),
+      .idle_o    (zero_engine_idle),
+      .aw_addr_o (zero_addr),
+      .aw_len_o  (zero_len),
+      .aw_valid_o(zero_aw_valid),
+      .aw_ready_i(axi_rsp_i.aw_ready),
+      .w_valid_o (zero_w_valid),
+      .w_last_o  (zero_w_last),
+      .w_ready_i (axi_rsp_i.w_ready),
+      .b_valid_i (axi_rsp_i.b_valid)
+  );
 
   // ---------------------------------------------------------------------------
   // Unit reads: the bulk queue, or the one table item
@@ -801,7 +790,6 @@ module mw_jrnl_mount_load
   `MW_ASSERT(a_beats_room, !(beat_push && beat_full))
   `MW_ASSERT(a_credit_bound, credit_used <= (CreditWidth + 1)'(Credits))
   `MW_ASSERT_HANDSHAKE(a_aw_handshake, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
-  `MW_ASSERT(a_zero_b_expected, !(axi_rsp_i.b_valid && (zero_open_q == '0)))
   `MW_ASSERT(a_unit_fill, unit_fill <= ($clog2(UnitDepth + 1))'(Credits))
   `MW_COVER(c_zeroed_item, zero_push)
   `MW_COVER(c_bad_member_loaded, bbt_wr_valid_o && bbt_ready_i)

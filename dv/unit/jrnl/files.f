@@ -14,6 +14,7 @@ rtl/mw_jrnl_ring.sv
 rtl/mw_jrnl_append.sv
 rtl/mw_jrnl_log.sv
 rtl/mw_jrnl_mount_scan.sv
+rtl/mw_jrnl_mount_zero.sv
 rtl/mw_jrnl_mount_load.sv
 rtl/mw_jrnl_erase.sv
 rtl/mw_jrnl_meta.sv

@@ -4,6 +4,7 @@ rtl/mw_fifo.sv
 rtl/mw_ram_1r1w.sv
 rtl/mw_fifo_ram.sv
 rtl/mw_jrnl_mount_scan.sv
+rtl/mw_jrnl_mount_zero.sv
 rtl/mw_jrnl_mount_load.sv
 rtl/mw_jrnl_erase.sv
 rtl/mw_jrnl_mount_dir.sv
