@@ -2763,8 +2763,10 @@ outstanding). During that time the GC stream's partly assembled die program
 is not padded: its PAD_TIMEOUT count starts again in every such cycle. The
 program is padded PAD_TIMEOUT cycles after the partition's GC last had units
 to come, which happens when the collection run ends, when selections choose no
-victim or when every victim's pass has ended. A selection does not count as
-units to come, because a partition whose selections find no victim retries
+victim or when every victim's pass has ended. Once the first pad unit of the
+program is placed, the program is padded to its end even when GC has units to
+come again, and those units go to the next program. A selection does not count
+as units to come, because a partition whose selections find no victim retries
 every 1,024 cycles and would otherwise never pad the copies it already holds.
 The selection that follows a pass takes far fewer cycles than a PAD_TIMEOUT,
 so consecutive victims of a run still share full programs. Host streams keep

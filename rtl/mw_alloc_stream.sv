@@ -100,6 +100,7 @@ module mw_alloc_stream
   logic [NumStreams-1:0][ProgSlotWidth-1:0] prog_slot_q, prog_slot_d;
   logic [NumStreams-1:0][ProgUnitCountWidth-1:0] prog_count_q, prog_count_d;
   logic [NumStreams-1:0][15:0] prog_age_q, prog_age_d;
+  logic [NumStreams-1:0] padding_q, padding_d;
   logic [NumStreams-1:0] acc_valid_q, acc_valid_d;
   logic [NumStreams-1:0][AccWidth-1:0] acc_q, acc_d;
   logic [NumStreams-1:0] empty_push_q, empty_push_d;
@@ -224,6 +225,7 @@ module mw_alloc_stream
     prog_slot_d = prog_slot_q;
     prog_count_d = prog_count_q;
     prog_age_d = prog_age_q;
+    padding_d = padding_q;
     acc_valid_d = acc_valid_q;
     acc_d = acc_q;
     empty_push_d = empty_push_q;
@@ -238,13 +240,20 @@ module mw_alloc_stream
     for (int s = 0; s < NumStreams; s++) begin
       logic act;
       logic opened;
+      logic padding;
       act = (act_stream_i == StreamWidth'(s));
       opened = open_done_i && (open_stream_i == StreamWidth'(s));
 
+      // A write while the stream wants a pad is that pad, because a pad request
+      // keeps every unit out of the intake
+      padding = padding_q[s] || (unit_write_i && act && pad_want_o[s]);
+
       // Age the program being assembled
       // A held stream restarts its count every cycle, so it pads PAD_TIMEOUT
-      // cycles after the hold ends.
-      if (pad_hold_i[s]) begin
+      // cycles after the hold ends. A hold that comes after the first pad leaves
+      // the count alone, because a unit placed behind a pad would make the
+      // completion engines take the pad as data.
+      if (pad_hold_i[s] && !padding) begin
         prog_age_d[s] = '0;
       end else if (prog_open_q[s] && (prog_age_q[s] != '1)) begin
         prog_age_d[s] = prog_age_q[s] + 1'b1;
@@ -306,6 +315,9 @@ module mw_alloc_stream
           cur_valid_d[s]  = next_valid_q[s];
         end
       end
+
+      // Pad the program to its end once it has a pad unit
+      padding_d[s] = padding && prog_open_d[s];
 
       // Move to the superblock opened ahead
       if ((sb_end_i || (abandon_i && abandon_current_i)) && act && (StreamWidth'(s) == MetaStream)) begin
@@ -426,6 +438,7 @@ module mw_alloc_stream
       prog_slot_q     <= '0;
       prog_count_q    <= '0;
       prog_age_q      <= '0;
+      padding_q       <= '0;
       acc_valid_q     <= '0;
       acc_q           <= '0;
       empty_push_q    <= '0;
@@ -456,6 +469,7 @@ module mw_alloc_stream
       prog_slot_q     <= prog_slot_d;
       prog_count_q    <= prog_count_d;
       prog_age_q      <= prog_age_d;
+      padding_q       <= padding_d;
       acc_valid_q     <= acc_valid_d;
       acc_q           <= acc_d;
       empty_push_q    <= empty_push_d;
@@ -529,6 +543,7 @@ module mw_alloc_stream
   `MW_ASSERT(a_room_left,
              (unit_write_i && (act_stream_i != MetaStream)) |-> (room_q[act_stream_i] != '0))
   `MW_ASSERT(a_acc_exclusive, !acc_shared)
+  `MW_ASSERT(a_pad_to_end, (unit_write_i && padding_q[act_stream_i]) |-> pad_want_o[act_stream_i])
   `MW_ASSERT(a_shrink_in_mask, (shrink_q & ~cur_mask_q[MetaStream]) == '0)
   `MW_ASSERT(a_shrink_current, (shrink_q != '0) |-> cur_valid_q[MetaStream])
   `MW_ASSERT(a_meta_row_members,

@@ -233,6 +233,7 @@ module tb_alloc;
   oob_t        parity_oob [NumProgSlots][UnitsPerPlanePage];
   longint      seq_seen [longint unsigned];
   longint      prog_seq_prev;
+  bit          prog_pad_seen;
 
   typedef struct {
     longint unsigned pos;
@@ -772,6 +773,12 @@ module tb_alloc;
     end
     if (j == 0) begin
       prog_seq_prev = -1;
+      prog_pad_seen = 1'b0;
+    end
+    if (u.oob.kind == OobPad) begin
+      prog_pad_seen = 1'b1;
+    end else if (prog_pad_seen) begin
+      $fatal(1, "slot %0d unit %0d: unit of kind %0d after a pad unit", req.slot, j, u.oob.kind);
     end
     if (longint'(u.oob.seq) <= prog_seq_prev) begin
       $fatal(1, "slot %0d unit %0d: sequence %0h not above %0h of the unit before", req.slot, j,
@@ -933,6 +940,9 @@ module tb_alloc;
       if (par_src_valid && par_src_ready) begin
         if (acc_closing[par_src.acc]) begin
           $fatal(1, "source for accumulator %0d while it closes", par_src.acc);
+        end
+        if (par_src.oob.kind == OobPad) begin
+          $fatal(1, "pad unit of slot %0d sent as a parity source", par_src.slot);
         end
         if (!units_by_addr.exists(par_src.addr)) begin
           $fatal(1, "parity source of unknown unit %h", par_src.addr);
@@ -1887,6 +1897,46 @@ module tb_alloc;
       end
     end
     drain_all();
+
+    // GC units come while a GC program is being padded: the program is padded to
+    // its end, and the units wait for the next one
+    $display("tb_alloc: GC hold arriving while a GC program is padded");
+    fail_pct = 0;
+    for (int offset = 0; offset < 2; offset++) begin
+      longint start;
+      int pads_before;
+      int held_pads;
+      int committed_before;
+
+      // Open a GC program with one unit and wait for its pad timeout
+      send_gc(0, 1'b0);
+      start = longint'(cycle);
+      while (!u_dut.u_stream.pad_want_o[TempGc]) begin
+        @(negedge clk);
+        if (longint'(cycle) > start + PadTimeout + 100) $fatal(1, "GC program never padded");
+      end
+      repeat (offset) @(negedge clk);
+
+      // Raise the hold within the padding and send units behind it
+      pads_before = pad_units;
+      committed_before = gc_committed + gc_cas_failed;
+      gc_status.units_pending[0] = 1'b1;
+      for (int n = 0; n < 6; n++) send_gc(0, 1'b0);
+      repeat (3 * PadTimeout) @(negedge clk);
+      held_pads = pad_units - pads_before;
+      if (held_pads == 0) begin
+        $fatal(1, "GC program that had started padding was not issued under the hold");
+      end
+      gc_status.units_pending[0] = 1'b0;
+      drain_all();
+      if (gc_committed + gc_cas_failed != committed_before + 7) begin
+        $fatal(1, "%0d of 7 GC units committed after the hold",
+               gc_committed + gc_cas_failed - committed_before);
+      end
+      $display("tb_alloc: hold %0d cycles into the padding, %0d pad units issued under it",
+               offset, held_pads);
+    end
+    fail_pct = 3;
 
     // Metadata completions while the map update port is held: a few host programs
     // keep the host completion engine waiting
