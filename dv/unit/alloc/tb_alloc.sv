@@ -1461,6 +1461,18 @@ module tb_alloc;
     end
   endtask
 
+  // Send a host unit of partition 0 in the background and check that it still waits
+  task automatic host_must_wait(output int full_before, input string failure);
+    full_before = host_full[0];
+    fork
+      send_host(0, 0);
+    join_none
+    repeat (2000) @(negedge clk);
+    if (host_full[0] != full_before || !wr_unit_valid) begin
+      $fatal(1, "%s", failure);
+    end
+  endtask
+
   // Erase closed superblocks of a partition and return them to its free list
   task automatic recycle_closed(input int part, input int count);
     int done_count;
@@ -1818,14 +1830,7 @@ module tb_alloc;
       cfg.gc_reserve = 1;
       if (free_list[0].size() == 0) recycle_closed(0, 1);
       while (free_list[0].size() > 1) parked[0].push_back(free_list[0].pop_back());
-      full_before = host_full[0];
-      fork
-        send_host(0, 0);
-      join_none
-      repeat (2000) @(negedge clk);
-      if (host_full[0] != full_before || !wr_unit_valid) begin
-        $fatal(1, "host unit at the GC reserve did not wait");
-      end
+      host_must_wait(full_before, "host unit at the GC reserve did not wait");
       gc_status.no_victim[0] = 1'b1;
       wait fork;
       repeat (5) @(negedge clk);
@@ -1850,14 +1855,8 @@ module tb_alloc;
 
       // With a last fit the GC stream may still open it, so the host unit waits
       gc_status.last_fit[0] = 1'b1;
-      full_before = host_full[0];
-      fork
-        send_host(0, 0);
-      join_none
-      repeat (2000) @(negedge clk);
-      if (host_full[0] != full_before || !wr_unit_valid) begin
-        $fatal(1, "host unit ended while a last fit lets the stalled GC open a superblock");
-      end
+      host_must_wait(full_before,
+                     "host unit ended while a last fit lets the stalled GC open a superblock");
 
       // A GC unit opens the last free superblock by the last fit
       sb = int'(free_list[0][0]);
