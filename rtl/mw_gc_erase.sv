@@ -72,16 +72,7 @@ module mw_gc_erase
   logic                              done_fire;
   logic       [     MemberWidth-1:0] bad_member;
 
-  // Members of the geometry, index {ch, die, plane}
-  always_comb begin
-    for (int m = 0; m < MaxMembers; m++) begin
-      logic [MemberWidth-1:0] index;
-      index = MemberWidth'(m);
-      exist_mask[m] = ({1'b0, index[5:3]} < cfg_i.channels) &&
-                      ({1'b0, index[2:1]} < cfg_i.dies_per_ch) &&
-                      ({1'b0, index[0]} < cfg_i.planes);
-    end
-  end
+  assign exist_mask = geometry_members(cfg_i);
 
   // Planes of the die under the issue pointer
   assign die_planes = {mask_q[{die_q, 1'b1}], mask_q[{die_q, 1'b0}]};

@@ -431,16 +431,11 @@ module mw_jrnl_mount_load
   logic [MemberWidth-1:0] bad_member;
   logic bad_loaded_q;
 
-  // Members within the geometry, index {ch, die, plane}
-  always_comb begin
-    for (int m = 0; m < MaxMembers; m++) begin
-      exists[m] = (4'(m >> 3) < cfg_i.channels) && (3'((m >> 1) & 3) < cfg_i.dies_per_ch) &&
-                  (2'(m & 1) < cfg_i.planes);
-    end
-  end
+  // Members within the geometry
+  assign exists = geometry_members(cfg_i);
 
   assign sbt_entry = sb_entry_t'(beat[$bits(sb_entry_t)-1:0]);
-  assign bbt_mask  = half_q ? beat[127:64] : beat[63:0];
+  assign bbt_mask = half_q ? beat[127:64] : beat[63:0];
 
   always_comb begin
     entry_block = '0;

@@ -337,13 +337,7 @@ module mw_jrnl_replay_apply
     if (!rst_ni) begin
       exist_q <= '0;
     end else begin
-      for (int m = 0; m < MaxMembers; m++) begin
-        logic [MemberWidth-1:0] index;
-        index = MemberWidth'(m);
-        exist_q[m] <= ({1'b0, index[5:3]} < cfg_i.channels) &&
-                      ({1'b0, index[2:1]} < cfg_i.dies_per_ch) &&
-                      ({1'b0, index[0]} < cfg_i.planes);
-      end
+      exist_q <= geometry_members(cfg_i);
     end
   end
 

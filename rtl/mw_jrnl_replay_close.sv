@@ -118,20 +118,12 @@ module mw_jrnl_replay_close
   logic     [   MemberWidth-1:0] member;
   logic                          rd_fire;
 
-  assign current  = list_q[index_q[ListWidth-1:0]];
+  assign current = list_q[index_q[ListWidth-1:0]];
   assign scan_end = (cfg_i.blocks == '0) ? (SbWidth + 1)'(MaxSuperblocks) : cfg_i.blocks;
-  assign rd_fire  = rd_req_valid_o && rd_req_ready_i;
+  assign rd_fire = rd_req_valid_o && rd_req_ready_i;
 
   // Members of the geometry
-  always_comb begin
-    for (int m = 0; m < MaxMembers; m++) begin
-      logic [MemberWidth-1:0] index;
-      index = MemberWidth'(m);
-      exist_mask[m] = ({1'b0, index[5:3]} < cfg_i.channels) &&
-                      ({1'b0, index[2:1]} < cfg_i.dies_per_ch) &&
-                      ({1'b0, index[0]} < cfg_i.planes);
-    end
-  end
+  assign exist_mask = geometry_members(cfg_i);
 
   // Next member to read, the lowest one left
   always_comb begin

@@ -176,15 +176,8 @@ module mw_par_recon
 
   // Keep the members that exist in the geometry
   logic [MaxMembers-1:0] geometry_mask;
-  always_comb begin
-    for (int m = 0; m < MaxMembers; m++) begin
-      logic [MemberWidth-1:0] member;
-      member = MemberWidth'(m);
-      geometry_mask[m] = ({1'b0, member[MemberWidth-1-:ChWidth]} < cfg_i.channels) &&
-                         ({1'b0, member[PlaneWidth+:DieWidth]} < cfg_i.dies_per_ch) &&
-                         ({1'b0, member[0+:PlaneWidth]} < cfg_i.planes);
-    end
-  end
+
+  assign geometry_mask = geometry_members(cfg_i);
 
   // Find the parity member, the last good member in stripe order {die, ch, plane}
   always_comb begin

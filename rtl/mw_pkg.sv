@@ -1141,6 +1141,19 @@ package mw_pkg;
     return {ppa.ch, ppa.die, ppa.plane};
   endfunction
 
+  // Members that the geometry has, index {ch, die, plane}
+  function automatic logic [MaxMembers-1:0] geometry_members(input cfg_t cfg);
+    logic [MaxMembers-1:0] present;
+    for (int m = 0; m < MaxMembers; m++) begin
+      logic [MemberWidth-1:0] member;
+      member = MemberWidth'(m);
+      present[m] = ({1'b0, member[MemberWidth-1-:ChWidth]} < cfg.channels) &&
+                   ({1'b0, member[PlaneWidth+:DieWidth]} < cfg.dies_per_ch) &&
+                   ({1'b0, member[0+:PlaneWidth]} < cfg.planes);
+    end
+    return present;
+  endfunction
+
   // Journal sequence a is at or past b (serial arithmetic)
   function automatic logic seq_reached(input logic [JrnlSeqWidth-1:0] a,
                                        input logic [JrnlSeqWidth-1:0] b);

@@ -163,21 +163,13 @@ module mw_wear
   // Members present in the configured geometry
   // ---------------------------------------------------------------------------
 
-  logic [MaxMembers-1:0] present;
   logic [MaxMembers-1:0] present_q;
-
-  for (genvar m = 0; m < MaxMembers; m++) begin : g_present
-    localparam logic [MemberWidth-1:0] Member = MemberWidth'(m);
-    assign present[m] = ({1'b0, Member[MemberWidth-1-:ChWidth]} < cfg_i.channels) &&
-                        ({1'b0, Member[DieWidth:1]} < cfg_i.dies_per_ch) &&
-                        ({1'b0, Member[0]} < cfg_i.planes);
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       present_q <= '0;
     end else begin
-      present_q <= present;
+      present_q <= geometry_members(cfg_i);
     end
   end
 
