@@ -31,7 +31,7 @@ UNITS      := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 VERIBLE_SRC := $(filter-out rtl/mw_pkg.sv rtl/mw_ram_1p.sv rtl/mw_ram_1r1w.sv,$(wildcard rtl/*.sv))
 
 .PHONY: all ci ci-jobs ci-lint ci-elab ci-top lint test test-unit test-top elab mutants regress model unit \
-        synth pnr clean FORCE
+        synth pnr gate_reset clean FORCE
 
 all: lint test elab
 
@@ -151,6 +151,11 @@ synth:
 pnr:
 	@test -n "$(UNIT)" || (echo "set UNIT=<module>"; exit 1)
 	syn/synth.sh pnr $(UNIT)
+
+# Reset from X in Icarus on the netlist of make synth UNIT=<module>, or on NETLIST=<file>
+gate_reset:
+	@test -n "$(UNIT)" || (echo "set UNIT=<module>"; exit 1)
+	NETLIST=$(NETLIST) syn/synth.sh gate_reset $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

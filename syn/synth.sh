@@ -59,6 +59,70 @@ routed_timing() {
     sta -no_init -no_splash -exit "$root/syn/signoff.tcl" > "$work/$unit.signoff.log" 2>&1
 }
 
+# Start a netlist from X in Icarus, release reset and add the count of unknown control
+# output bits to a summary. Inputs are held at zero. An output is data when a valid
+# of its name's prefix qualifies it (mask_rsp_o by mask_rsp_valid_o), or when its
+# name ends in _data. An AXI struct port is checked on its valid and ready fields.
+gate_reset() {
+  local netlist=$1 summary=$2
+  local dir=$work/gate/$unit
+  local cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+  local sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+  local count
+
+  [[ -s $netlist ]] || { echo "synth.sh: no netlist $netlist" >&2; return 1; }
+  rm -rf "$dir"
+  mkdir -p "$dir"
+
+  # List the ports of the unit
+  awk -v unit="$unit" -v ports="$dir/gate_ports.svh" -v outputs="$dir/gate_outputs.svh" '
+    function kind(name,   stem, prefix) {
+      stem = name
+      sub(/_o$/, "", stem)
+      if (stem ~ /(^|_)(valid|ready)$/) return "control"
+      if (stem ~ /axi/) return "axi"
+      if (stem ~ /_data$/) return "data"
+      for (prefix = stem; ; sub(/_[^_]*$/, "", prefix)) {
+        if ((prefix "_valid_o") in is_output) return "data"
+        if (prefix !~ /_/) return "control"
+      }
+    }
+    $1 == "module" { inside = ($2 == unit || index($2, unit "(") == 1) }
+    inside && ($1 == "input" || $1 == "output") {
+      range = ($2 ~ /^\[/) ? $2 " " : ""
+      name = ($2 ~ /^\[/) ? $3 : $2
+      sub(/;.*/, "", name)
+      if ($1 == "output") {
+        order[count++] = name
+        is_output[name] = 1
+        print "wire " range name ";" > ports
+      } else if (name != "clk_i" && name != "rst_ni") {
+        print "wire " range name " = " "\x27" "0;" > ports
+      }
+    }
+    inside && $1 == "endmodule" { exit }
+    END {
+      if (count == 0) { print "synth.sh: no output of " unit " in the netlist" > "/dev/stderr"; exit 1 }
+      print "localparam int NumOutputs = " count ";" > ports
+      for (i = 0; i < count; i++) printf "`GATE_OUTPUT(%d, %s, \"%s\")\n", i, order[i], kind(order[i]) > outputs
+    }' "$netlist" || return 1
+
+  # Build with the cell and SRAM models
+  echo "synth.sh: building the reset check of $unit on $(basename "$netlist")"
+  iverilog -g2012 -gno-specify -DFUNCTIONAL -DGATE_UNIT="$unit" -I "$dir" -o "$dir/sim.vvp" \
+    "$root/rtl/mw_pkg.sv" "$root/syn/tb_gate_reset.sv" "$netlist" \
+    "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" -y "$sram" "$sram"/RM_IHPSG13_*_core_behavioral*.v \
+    > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; return 1; }
+
+  # Run and take the count
+  echo "synth.sh: running the reset check of $unit"
+  vvp -n "$dir/sim.vvp" > "$dir/sim.log" 2>&1 || { tail -30 "$dir/sim.log"; return 1; }
+  grep "^gate_reset" "$dir/sim.log"
+  count=$(awk '$1 == "gate_reset" && $2 ~ /^[0-9]+$/ { print $2 }' "$dir/sim.log")
+  [[ -n $count ]] || { echo "synth.sh: no gate_reset figure in $dir/sim.log" >&2; return 1; }
+  echo "gate_reset $count" >> "$summary"
+}
+
 case $step in
   synth)
     echo "synth.sh: synthesizing $unit"
@@ -81,9 +145,13 @@ case $step in
       echo "read_db $results/6_final.odb; puts \"routed [design_is_routed -verbose]\"" \
         | openroad -no_init -no_splash -exit 2>&1 | grep "^routed" || true
       cat "$work/$unit.signoff"; } | tee "$work/$unit.pnr.summary"
-    # The gate-level reset check from X and the netlist top-level test are not built yet, so
-    # the verdict has no gate_reset figure and fails.
+    gate_reset "$results/6_final.v" "$work/$unit.pnr.summary" || echo "synth.sh: the reset check did not run"
     syn/verdict.sh pnr "$work/$unit.pnr.summary"
+    ;;
+  gate_reset)
+    echo "unit $unit" > "$work/$unit.gate.summary"
+    gate_reset "${NETLIST:-$results/1_2_yosys.v}" "$work/$unit.gate.summary" || echo "synth.sh: the reset check did not run"
+    syn/verdict.sh gate_reset "$work/$unit.gate.summary"
     ;;
   macros)
     echo "synth.sh: building the SRAM macro check"
@@ -102,7 +170,7 @@ case $step in
     "$work/macros/sim" +verilator+seed+1
     ;;
   *)
-    echo "usage: syn/synth.sh synth [module] | pnr module | macros" >&2
+    echo "usage: syn/synth.sh synth [module] | pnr module | gate_reset [module] | macros" >&2
     exit 1
     ;;
 esac

@@ -36,6 +36,8 @@ awk -v mode="$mode" '
         check("hold slack at the " corner " corner", hold[corner], hold[corner] >= 0)
       }
       check("gate-level reset from X, outputs with X", gate, gate == 0)
+    } else if (mode == "gate_reset") {
+      check("gate-level reset from X, outputs with X", gate, gate == 0)
     } else {
       print "FAIL unknown verdict mode " mode; failed = 1
     }
