@@ -31,7 +31,7 @@ UNITS      := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 VERIBLE_SRC := $(filter-out rtl/mw_pkg.sv rtl/mw_ram_1p.sv rtl/mw_ram_1r1w.sv,$(wildcard rtl/*.sv))
 
 .PHONY: all ci ci-jobs ci-lint ci-elab ci-top lint test test-unit test-top elab mutants regress model unit \
-        synth pnr gate_reset clean FORCE
+        synth pnr gate_reset gate_top clean FORCE
 
 all: lint test elab
 
@@ -156,6 +156,11 @@ pnr:
 gate_reset:
 	@test -n "$(UNIT)" || (echo "set UNIT=<module>"; exit 1)
 	NETLIST=$(NETLIST) syn/synth.sh gate_reset $(UNIT)
+
+# Smoke test of the top testbench on the netlist of mw_top, or with the netlists of the
+# named modules in the RTL top: make gate_top UNIT="mw_csr mw_upd"
+gate_top:
+	NETLIST=$(NETLIST) syn/synth.sh gate_top "$(UNIT)"
 
 clean:
 	rm -rf $(BUILD)

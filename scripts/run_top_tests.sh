@@ -29,16 +29,17 @@ parallel="-j $jobs"
 echo "top: building testbench in $sim_dir"
 start=$(date +%s)
 obj="$sim_dir/obj"
+# TOP_FILES and TOP_VFLAGS put a netlist in place of the RTL (make gate_top)
 build_top() {
   verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
-    --output-split 4000 --output-split-cfuncs 4000 -Mdir "$obj" -y rtl \
-    -f rtl/mw.f -f dv/tb/tb.f --top-module tb_top -o ../sim || return 1
+    --output-split 4000 --output-split-cfuncs 4000 -Mdir "$obj" -y rtl ${TOP_VFLAGS:-} \
+    -f "${TOP_FILES:-rtl/mw.f}" -f dv/tb/tb.f --top-module tb_top -o ../sim || return 1
   make -C "$obj" -f Vtb_top.mk $parallel OBJCACHE="$(command -v ccache)" \
     OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 }
 export -f build_top
-export obj parallel
+export obj parallel TOP_FILES TOP_VFLAGS
 if ! scripts/timed.sh "top-level build" top bash -c build_top > "$sim_dir/build.log" 2>&1; then
   tail -40 "$sim_dir/build.log"
   echo "top: BUILD FAILED after $(( $(date +%s) - start )) s"
@@ -85,9 +86,10 @@ run_one() {
 
   # Bound the wall time as well, against a loop that stops simulated time. The
   # limit assumes 1,000 cycles a second, several times slower than a loaded
-  # machine runs, so the cycle time-out of the test always comes first.
+  # machine runs, so the cycle time-out of the test always comes first. A
+  # netlist runs slower and sets its own limit in WALL_LIMIT.
   local limit=$(sed -n 's/.*+TIMEOUT=\([0-9]*\).*/\1/p' <<< "$extra")
-  local wall_limit=$(( 600 + ${limit:-1500000} / 1000 ))
+  local wall_limit=${WALL_LIMIT:-$(( 600 + ${limit:-1500000} / 1000 ))}
 
   # Start from random initial state on the test's own seed. Verilator takes seed 0
   # as a request for a fresh random seed, so 0 is replaced by a fixed value.

@@ -123,6 +123,54 @@ gate_reset() {
   echo "gate_reset $count" >> "$summary"
 }
 
+# Build the top testbench with netlists in place of their modules' RTL, run the smoke
+# test and add the count of failed tests to a summary. Arguments: the summary, then
+# module=netlist pairs (mw_top=... replaces every module).
+gate_top() {
+  local summary=$1
+  shift
+  local dir=$work/gate_top/$(basename "$summary" .summary)
+  local cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+  local sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+  local pair module netlist modules=() netlists=() excludes=()
+
+  for pair in "$@"; do
+    module=${pair%%=*}
+    netlist=${pair#*=}
+    [[ -s $netlist ]] || { echo "synth.sh: no netlist $netlist" >&2; return 1; }
+    modules+=("$module")
+    netlists+=("$netlist")
+    excludes+=(-e "rtl/$module.sv")
+  done
+  mkdir -p "$dir"
+  rm -f "$dir/top/results.txt"
+
+  # Copy the cell models with the pins in place of their delayed copies. Verilator
+  # ignores specify blocks, and only their timing checks drive the delayed copies.
+  sed -e '/^\s*specify/,/^\s*endspecify/d' -e '/^\s*wire delayed_/d' -e 's/delayed_//g' \
+    "$cells/sg13g2_stdcell.v" > "$dir/sg13g2_stdcell.v"
+
+  # List the RTL without the replaced modules, then the netlists and models
+  {
+    if [[ " ${modules[*]} " == *" mw_top "* ]]; then
+      grep -x -e '+incdir+.*' -e 'rtl/mw_pkg.sv' rtl/mw.f
+    else
+      grep -v -x -F "${excludes[@]}" rtl/mw.f
+    fi
+    printf '%s\n' "${netlists[@]}" "$dir/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" \
+      "$sram"/RM_IHPSG13_*_core_behavioral*.v
+  } > "$dir/files.f"
+
+  # Run smoke with a wall-clock limit for gate-level speed, which is about 200 cycles a
+  # second with three unit netlists on a loaded machine
+  echo "synth.sh: smoke test of the top testbench with ${modules[*]} from the netlist"
+  TOP_FILES=$dir/files.f TOP_VFLAGS="+define+MW_NETLIST +define+FUNCTIONAL -y $sram -Wno-SPECIFYIGN" \
+    WALL_LIMIT=${WALL_LIMIT:-14400} JOBS=${JOBS:-2} \
+    scripts/run_top_tests.sh "$dir" dv/tests/top_tests.txt smoke || true
+  [[ -s $dir/top/results.txt ]] || { echo "synth.sh: the smoke test gave no result" >&2; return 1; }
+  echo "gate_top $(grep -c '^FAIL' "$dir/top/results.txt")" >> "$summary"
+}
+
 case $step in
   synth)
     echo "synth.sh: synthesizing $unit"
@@ -146,7 +194,19 @@ case $step in
         | openroad -no_init -no_splash -exit 2>&1 | grep "^routed" || true
       cat "$work/$unit.signoff"; } | tee "$work/$unit.pnr.summary"
     gate_reset "$results/6_final.v" "$work/$unit.pnr.summary" || echo "synth.sh: the reset check did not run"
+    gate_top "$work/$unit.pnr.summary" "$unit=$results/6_final.v" || echo "synth.sh: the smoke test did not run"
     syn/verdict.sh pnr "$work/$unit.pnr.summary"
+    ;;
+  gate_top)
+    pairs=()
+    for module in $unit; do
+      pairs+=("$module=${NETLIST:-$work/results/ihp-sg13g2/$module/base/1_2_yosys.v}")
+    done
+    summary=$work/gate_top/${unit// /+}.summary
+    mkdir -p "$work/gate_top"
+    echo "unit $unit" > "$summary"
+    gate_top "$summary" "${pairs[@]}" || echo "synth.sh: the smoke test did not run"
+    syn/verdict.sh gate_top "$summary"
     ;;
   gate_reset)
     echo "unit $unit" > "$work/$unit.gate.summary"
@@ -170,7 +230,7 @@ case $step in
     "$work/macros/sim" +verilator+seed+1
     ;;
   *)
-    echo "usage: syn/synth.sh synth [module] | pnr module | gate_reset [module] | macros" >&2
+    echo "usage: syn/synth.sh synth [module] | pnr module | gate_reset [module] | gate_top [modules] | macros" >&2
     exit 1
     ;;
 esac

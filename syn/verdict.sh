@@ -24,6 +24,7 @@ awk -v mode="$mode" '
     }
   }
   $1 == "gate_reset" { gate = $2 }
+  $1 == "gate_top" { smoke = $2 }
   END {
     if (mode == "synth") {
       check("setup slack at the slow corner", setup["synth"], setup["synth"] >= 0)
@@ -36,8 +37,11 @@ awk -v mode="$mode" '
         check("hold slack at the " corner " corner", hold[corner], hold[corner] >= 0)
       }
       check("gate-level reset from X, outputs with X", gate, gate == 0)
+      check("smoke test on the netlist, tests failed", smoke, smoke == 0)
     } else if (mode == "gate_reset") {
       check("gate-level reset from X, outputs with X", gate, gate == 0)
+    } else if (mode == "gate_top") {
+      check("smoke test on the netlist, tests failed", smoke, smoke == 0)
     } else {
       print "FAIL unknown verdict mode " mode; failed = 1
     }

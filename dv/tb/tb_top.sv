@@ -56,8 +56,11 @@ module tb_top;
     .irq_o            (hif.irq)
   );
 
-  // Durable journal pointer for the checkpoint check
+  // Durable journal pointer for the checkpoint check. A netlist has no such net, so
+  // the pointer stays at 0 there.
+`ifndef MW_NETLIST
   always @(posedge clk) tb_jrnl_durable = u_dut.jrnl_durable;
+`endif
 
   // DRAM
   tb_axi_mem #(

@@ -788,6 +788,9 @@ localparam int unsigned MetaFailHold = 20_000;
 localparam int unsigned MetaFailHoldMax = 100_000;
 
 task automatic test_meta_fail_queued(int data_fails, string name);
+`ifdef MW_NETLIST
+  tb_error($sformatf("%s logs the program port inside mw_top, which a netlist does not have", name));
+`else
   int unsigned window = 512;
   int block;
   int queued;
@@ -902,6 +905,7 @@ task automatic test_meta_fail_queued(int data_fails, string name);
                        failed));
   $display("MEASURE %s: mount took %0d cycles, %0d units read back, superblock %0d mask %h", name, mount_cycles,
            back_gen.size(), block, mask);
+`endif
 endtask
 
 // ---------------------------------------------------------------------------

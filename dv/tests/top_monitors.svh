@@ -44,9 +44,11 @@ always @(posedge clk) begin
     end
 
     // Requests on the map-cache client ports, CLEAN left out, and the cache's line fills on m_axi
+`ifndef MW_NETLIST
     for (int i = 0; i < NumMapcClients; i++)
       if (u_dut.mapc_req_valid[i] && u_dut.mapc_req_ready[i] && u_dut.mapc_req[i].op != MapcClean)
         mdl_stat_event(MdlEvMapcRequest, i);
+`endif
     if (m_axi_req.ar_valid && m_axi_rsp.ar_ready
         && m_axi_req.ar.id[AxiIdWidth-1-:AxiClientIdWidth] == AxiClientIdWidth'(AxiClientMapc))
       mdl_stat_event(MdlEvMapcFill, 0);
@@ -464,6 +466,7 @@ initial ckpt_pace_clear();
 // Report at the end of the run, so that a stopped run still gives its pace
 final if (ckpt_pace_name != "") ckpt_pace_report(ckpt_pace_name);
 
+`ifndef MW_NETLIST
 always @(posedge clk) begin
   if (hif.rst_n && u_dut.u_jrnl.u_meta.u_ckpt.enable_i) begin
     int step;
@@ -493,6 +496,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 function automatic void ckpt_pace_report(string name);
   string names[CkptSteps] = '{"idle with credit", "idle without credit", "idle for a copy buffer", "hold before J",
