@@ -59,6 +59,118 @@ routed_timing() {
     sta -no_init -no_splash -exit "$root/syn/signoff.tcl" > "$work/$unit.signoff.log" 2>&1
 }
 
+# Start a netlist from X in Icarus, release reset and add the count of unknown control
+# output bits to a summary. Inputs are held at zero. An output is data when a valid
+# of its name's prefix qualifies it (mask_rsp_o by mask_rsp_valid_o), or when its
+# name ends in _data. An AXI struct port is checked on its valid and ready fields.
+gate_reset() {
+  local netlist=$1 summary=$2
+  local dir=$work/gate/$unit
+  local cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+  local sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+  local count
+
+  [[ -s $netlist ]] || { echo "synth.sh: no netlist $netlist" >&2; return 1; }
+  rm -rf "$dir"
+  mkdir -p "$dir"
+
+  # List the ports of the unit
+  awk -v unit="$unit" -v ports="$dir/gate_ports.svh" -v outputs="$dir/gate_outputs.svh" '
+    function kind(name,   stem, prefix) {
+      stem = name
+      sub(/_o$/, "", stem)
+      if (stem ~ /(^|_)(valid|ready)$/) return "control"
+      if (stem ~ /axi/) return "axi"
+      if (stem ~ /_data$/) return "data"
+      for (prefix = stem; ; sub(/_[^_]*$/, "", prefix)) {
+        if ((prefix "_valid_o") in is_output) return "data"
+        if (prefix !~ /_/) return "control"
+      }
+    }
+    $1 == "module" { inside = ($2 == unit || index($2, unit "(") == 1) }
+    inside && ($1 == "input" || $1 == "output") {
+      range = ($2 ~ /^\[/) ? $2 " " : ""
+      name = ($2 ~ /^\[/) ? $3 : $2
+      sub(/;.*/, "", name)
+      if ($1 == "output") {
+        order[count++] = name
+        is_output[name] = 1
+        print "wire " range name ";" > ports
+      } else if (name != "clk_i" && name != "rst_ni") {
+        print "wire " range name " = " "\x27" "0;" > ports
+      }
+    }
+    inside && $1 == "endmodule" { exit }
+    END {
+      if (count == 0) { print "synth.sh: no output of " unit " in the netlist" > "/dev/stderr"; exit 1 }
+      print "localparam int NumOutputs = " count ";" > ports
+      for (i = 0; i < count; i++) printf "`GATE_OUTPUT(%d, %s, \"%s\")\n", i, order[i], kind(order[i]) > outputs
+    }' "$netlist" || return 1
+
+  # Build with the cell and SRAM models
+  echo "synth.sh: building the reset check of $unit on $(basename "$netlist")"
+  iverilog -g2012 -gno-specify -DFUNCTIONAL -DGATE_UNIT="$unit" -I "$dir" -o "$dir/sim.vvp" \
+    "$root/rtl/mw_pkg.sv" "$root/syn/tb_gate_reset.sv" "$netlist" \
+    "$cells/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" -y "$sram" "$sram"/RM_IHPSG13_*_core_behavioral*.v \
+    > "$dir/build.log" 2>&1 || { tail -30 "$dir/build.log"; return 1; }
+
+  # Run and take the count
+  echo "synth.sh: running the reset check of $unit"
+  vvp -n "$dir/sim.vvp" > "$dir/sim.log" 2>&1 || { tail -30 "$dir/sim.log"; return 1; }
+  grep "^gate_reset" "$dir/sim.log"
+  count=$(awk '$1 == "gate_reset" && $2 ~ /^[0-9]+$/ { print $2 }' "$dir/sim.log")
+  [[ -n $count ]] || { echo "synth.sh: no gate_reset figure in $dir/sim.log" >&2; return 1; }
+  echo "gate_reset $count" >> "$summary"
+}
+
+# Build the top testbench with netlists in place of their modules' RTL, run the smoke
+# test and add the count of failed tests to a summary. Arguments: the summary, then
+# module=netlist pairs (mw_top=... replaces every module).
+gate_top() {
+  local summary=$1
+  shift
+  local dir=$work/gate_top/$(basename "$summary" .summary)
+  local cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+  local sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+  local pair module netlist modules=() netlists=() excludes=()
+
+  for pair in "$@"; do
+    module=${pair%%=*}
+    netlist=${pair#*=}
+    [[ -s $netlist ]] || { echo "synth.sh: no netlist $netlist" >&2; return 1; }
+    modules+=("$module")
+    netlists+=("$netlist")
+    excludes+=(-e "rtl/$module.sv")
+  done
+  mkdir -p "$dir"
+  rm -f "$dir/top/results.txt"
+
+  # Copy the cell models with the pins in place of their delayed copies. Verilator
+  # ignores specify blocks, and only their timing checks drive the delayed copies.
+  sed -e '/^\s*specify/,/^\s*endspecify/d' -e '/^\s*wire delayed_/d' -e 's/delayed_//g' \
+    "$cells/sg13g2_stdcell.v" > "$dir/sg13g2_stdcell.v"
+
+  # List the RTL without the replaced modules, then the netlists and models
+  {
+    if [[ " ${modules[*]} " == *" mw_top "* ]]; then
+      grep -x -e '+incdir+.*' -e 'rtl/mw_pkg.sv' rtl/mw.f
+    else
+      grep -v -x -F "${excludes[@]}" rtl/mw.f
+    fi
+    printf '%s\n' "${netlists[@]}" "$dir/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" \
+      "$sram"/RM_IHPSG13_*_core_behavioral*.v
+  } > "$dir/files.f"
+
+  # Run smoke with a wall-clock limit for gate-level speed, which is about 200 cycles a
+  # second with three unit netlists on a loaded machine
+  echo "synth.sh: smoke test of the top testbench with ${modules[*]} from the netlist"
+  TOP_FILES=$dir/files.f TOP_VFLAGS="+define+MW_NETLIST +define+FUNCTIONAL -y $sram -Wno-SPECIFYIGN" \
+    WALL_LIMIT=${WALL_LIMIT:-14400} JOBS=${JOBS:-2} \
+    scripts/run_top_tests.sh "$dir" dv/tests/top_tests.txt smoke || true
+  [[ -s $dir/top/results.txt ]] || { echo "synth.sh: the smoke test gave no result" >&2; return 1; }
+  echo "gate_top $(grep -c '^FAIL' "$dir/top/results.txt")" >> "$summary"
+}
+
 case $step in
   synth)
     echo "synth.sh: synthesizing $unit"
@@ -81,9 +193,25 @@ case $step in
       echo "read_db $results/6_final.odb; puts \"routed [design_is_routed -verbose]\"" \
         | openroad -no_init -no_splash -exit 2>&1 | grep "^routed" || true
       cat "$work/$unit.signoff"; } | tee "$work/$unit.pnr.summary"
-    # The gate-level reset check from X and the netlist top-level test are not built yet, so
-    # the verdict has no gate_reset figure and fails.
+    gate_reset "$results/6_final.v" "$work/$unit.pnr.summary" || echo "synth.sh: the reset check did not run"
+    gate_top "$work/$unit.pnr.summary" "$unit=$results/6_final.v" || echo "synth.sh: the smoke test did not run"
     syn/verdict.sh pnr "$work/$unit.pnr.summary"
+    ;;
+  gate_top)
+    pairs=()
+    for module in $unit; do
+      pairs+=("$module=${NETLIST:-$work/results/ihp-sg13g2/$module/base/1_2_yosys.v}")
+    done
+    summary=$work/gate_top/${unit// /+}.summary
+    mkdir -p "$work/gate_top"
+    echo "unit $unit" > "$summary"
+    gate_top "$summary" "${pairs[@]}" || echo "synth.sh: the smoke test did not run"
+    syn/verdict.sh gate_top "$summary"
+    ;;
+  gate_reset)
+    echo "unit $unit" > "$work/$unit.gate.summary"
+    gate_reset "${NETLIST:-$results/1_2_yosys.v}" "$work/$unit.gate.summary" || echo "synth.sh: the reset check did not run"
+    syn/verdict.sh gate_reset "$work/$unit.gate.summary"
     ;;
   macros)
     echo "synth.sh: building the SRAM macro check"
@@ -102,7 +230,7 @@ case $step in
     "$work/macros/sim" +verilator+seed+1
     ;;
   *)
-    echo "usage: syn/synth.sh synth [module] | pnr module | macros" >&2
+    echo "usage: syn/synth.sh synth [module] | pnr module | gate_reset [module] | gate_top [modules] | macros" >&2
     exit 1
     ;;
 esac
