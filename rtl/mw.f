@@ -82,6 +82,7 @@ rtl/mw_die_beats.sv
 rtl/mw_die_chan.sv
 rtl/mw_die_erase.sv
 rtl/mw_die.sv
+rtl/mw_gc_share.sv
 rtl/mw_gc_select.sv
 rtl/mw_gc_copy.sv
 rtl/mw_gc_lost.sv

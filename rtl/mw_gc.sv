@@ -394,26 +394,22 @@ module mw_gc
       .stuck_o         (lost_stuck)
   );
 
-  // Share the read port, holding a grant until its handshake
-  logic rd_lock_q;
-  logic rd_lost_q;
-  logic rd_lost;
-
-  assign rd_lost = rd_lock_q ? rd_lost_q : lost_rd_valid;
-  assign rd_req_o = rd_lost ? lost_rd : copy_rd;
-  assign rd_req_valid_o = rd_lost ? lost_rd_valid : copy_rd_valid;
-  assign lost_rd_ready = rd_lost && rd_req_ready_i;
-  assign copy_rd_ready = !rd_lost && rd_req_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_lock_q <= 1'b0;
-      rd_lost_q <= 1'b0;
-    end else begin
-      rd_lock_q <= rd_req_valid_o && !rd_req_ready_i;
-      rd_lost_q <= rd_lost;
-    end
-  end
+  // Share the read port
+  mw_gc_share #(
+      .T(rd_req_t)
+  ) u_rd_share (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .first_i       (lost_rd),
+      .first_valid_i (lost_rd_valid),
+      .first_ready_o (lost_rd_ready),
+      .second_i      (copy_rd),
+      .second_valid_i(copy_rd_valid),
+      .second_ready_o(copy_rd_ready),
+      .req_o         (rd_req_o),
+      .valid_o       (rd_req_valid_o),
+      .ready_i       (rd_req_ready_i)
+  );
 
   // ---------------------------------------------------------------------------
   // Erase
@@ -462,26 +458,22 @@ module mw_gc
       .erase_failed_o    (erase_failed)
   );
 
-  // Share the set port, holding a grant until its handshake
-  logic set_lock_q;
-  logic set_erase_q;
-  logic set_erase;
-
-  assign set_erase = set_lock_q ? set_erase_q : erase_set_valid;
-  assign set_o = set_erase ? erase_set : seq_set;
-  assign set_valid_o = set_erase ? erase_set_valid : seq_set_valid;
-  assign erase_set_ready = set_erase && set_ready_i;
-  assign seq_set_ready = !set_erase && set_ready_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      set_lock_q  <= 1'b0;
-      set_erase_q <= 1'b0;
-    end else begin
-      set_lock_q  <= set_valid_o && !set_ready_i;
-      set_erase_q <= set_erase;
-    end
-  end
+  // Share the set port
+  mw_gc_share #(
+      .T(sb_set_t)
+  ) u_set_share (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .first_i       (erase_set),
+      .first_valid_i (erase_set_valid),
+      .first_ready_o (erase_set_ready),
+      .second_i      (seq_set),
+      .second_valid_i(seq_set_valid),
+      .second_ready_o(seq_set_ready),
+      .req_o         (set_o),
+      .valid_o       (set_valid_o),
+      .ready_i       (set_ready_i)
+  );
 
   // ---------------------------------------------------------------------------
   // Context updates

@@ -3,6 +3,7 @@ rtl/mw_pkg.sv
 rtl/mw_ram_1p.sv
 rtl/mw_ram_1r1w.sv
 rtl/mw_fifo.sv
+rtl/mw_gc_share.sv
 rtl/mw_gc_select.sv
 rtl/mw_gc_copy.sv
 rtl/mw_gc_lost.sv
