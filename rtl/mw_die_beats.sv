@@ -52,17 +52,6 @@ module mw_die_beats
     die_unit_t unit;
   } beat_t;
 
-  function automatic logic [UnitWidth-1:0] lowest_unit(input logic [UnitsPerPlanePage-1:0] mask);
-    logic [UnitWidth-1:0] index;
-    index = '0;
-    for (int u = UnitsPerPlanePage - 1; u >= 0; u--) begin
-      if (mask[u]) begin
-        index = UnitWidth'(u);
-      end
-    end
-    return index;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Job queue
   // ---------------------------------------------------------------------------

@@ -73,17 +73,6 @@ module mw_die_rdq
     return index;
   endfunction
 
-  function automatic logic [UnitWidth-1:0] first_unit(input logic [UnitsPerPlanePage-1:0] mask);
-    logic [UnitWidth-1:0] index;
-    index = '0;
-    for (int u = UnitsPerPlanePage - 1; u >= 0; u--) begin
-      if (mask[u]) begin
-        index = UnitWidth'(u);
-      end
-    end
-    return index;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Group slots
   // ---------------------------------------------------------------------------
@@ -261,7 +250,7 @@ module mw_die_rdq
   assign cand_mask_o = retry_pending ? ctx_retry_q : mask_q[cand_slot_o];
   assign cand_retry_o = retry_pending ? ctx_level_q : '0;
 
-  assign cand_first_o = first_unit(cand_mask_o);
+  assign cand_first_o = lowest_unit(cand_mask_o);
 
   // ---------------------------------------------------------------------------
   // First-unit address of the candidate, so that a pick loads its header at

@@ -1154,6 +1154,18 @@ package mw_pkg;
     return present;
   endfunction
 
+  // Lowest unit set in a plane page mask
+  function automatic logic [UnitWidth-1:0] lowest_unit(input logic [UnitsPerPlanePage-1:0] mask);
+    logic [UnitWidth-1:0] index;
+    index = '0;
+    for (int u = UnitsPerPlanePage - 1; u >= 0; u--) begin
+      if (mask[u]) begin
+        index = UnitWidth'(u);
+      end
+    end
+    return index;
+  endfunction
+
   // Journal sequence a is at or past b (serial arithmetic)
   function automatic logic seq_reached(input logic [JrnlSeqWidth-1:0] a,
                                        input logic [JrnlSeqWidth-1:0] b);
