@@ -384,9 +384,49 @@ task automatic show_format_states();
             tb_note($sformatf("metadata superblock %0d: ch%0d die%0d plane %0d erase failed", sb, ch, d, p));
 endtask
 
+// Wait until the journal replay has taken every record below JRNL_HEAD. The
+// block may keep the newest records on chip until their journal unit is
+// padded, while the counts they changed are already visible in the window.
+task automatic wait_journal_ring();
+  logic [31:0] head;
+  int waited = 0;
+  int limit = 2 * cfg.pad_timeout + 50_000;
+  if (model_stale) return;
+  regs.rd(RegJrnlHead, head);
+  while (int'(head - 32'(mdl_sbt_next_record())) > 0 && waited < limit) begin
+    wait_cycles(100);
+    waited += 100;
+  end
+  if (int'(head - 32'(mdl_sbt_next_record())) > 0)
+    tb_error($sformatf("records from %0d up to JRNL_HEAD %0d did not reach the DRAM ring within %0d cycles",
+                       mdl_sbt_next_record(), head, limit));
+  else if (waited != 0)
+    tb_note($sformatf("waited %0d cycles for the ring writes of the records below JRNL_HEAD %0d", waited, head));
+endtask
+
+// List the map indexes that point into a superblock in the model or in the
+// journal replay but not in both, with the entry that DRAM holds
+function automatic void show_journal_map_diff(int sb);
+  int shown = 0;
+  for (int slot = 0; slot < mdl_entry_count() && shown < 16; slot++) begin
+    int map_idx;
+    int model;
+    int journal;
+    if (!mdl_entry_at(slot, map_idx)) continue;
+    model = mdl_map_entry(map_idx);
+    journal = mdl_jmap(map_idx);
+    if (model == journal) continue;
+    if (!(model[31] && (model >> 19) % 2048 == sb) && !(journal[31] && (journal >> 19) % 2048 == sb)) continue;
+    tb_note($sformatf("  map index %h: model entry %h, journal replay %h, DRAM %h", map_idx, model, journal,
+                      tb_dram_rd32(MapBase + 4 * longint'(unsigned'(map_idx)))));
+    shown++;
+  end
+endfunction
+
 // Superblock window against the model: counts, states, masks, free counts
 task automatic check_superblocks(bit after_format = 0, bit check_states = 0);
   int mismatches = 0;
+  wait_journal_ring();
   if (mdl_sbt_pending_records() != 0)
     tb_error($sformatf("%0d journal records wait behind a gap at sequence %0d", mdl_sbt_pending_records(),
                        mdl_sbt_next_record()));
@@ -431,9 +471,11 @@ task automatic check_superblocks(bit after_format = 0, bit check_states = 0);
         if (after_format || mdl_sbt_unsynced(sb))
           mdl_sbt_sync(sb, int'(state[2:0]), state[2:0] == SbBad ? 0 : sb_capacity_now(mask_hi, mask_lo),
                        int'(erase[15:0]));
-        if (count[19:0] != mdl_sbt_count(sb))
+        if (count[19:0] != mdl_sbt_count(sb)) begin
           tb_error($sformatf("superblock %0d: valid count %0d, journal replay gives %0d", sb, count[19:0],
                              mdl_sbt_count(sb)));
+          show_journal_map_diff(sb);
+        end
         if (state[2:0] inside {SbOpen, SbClosed, SbVictim} && capacity[19:0] != mdl_sbt_capacity(sb))
           tb_error($sformatf("superblock %0d: capacity %0d, model %0d", sb, capacity[19:0], mdl_sbt_capacity(sb)));
         if (erase[15:0] != mdl_sbt_erase_count(sb))

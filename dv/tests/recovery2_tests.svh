@@ -33,6 +33,7 @@ int unsigned     track_erase_headers[int];
 int              track_erase_log_block[$];
 longint unsigned track_erase_log_cycle[$];
 int unsigned     track_journal_done;
+int unsigned     track_meta_done;
 int              track_journal_block = -1;
 int              track_stay_block = -1;
 int              track_stay_page = -1;
@@ -54,6 +55,7 @@ function automatic void track_clear();
   track_erase_log_block.delete();
   track_erase_log_cycle.delete();
   track_journal_done = 0;
+  track_meta_done = 0;
   track_journal_block = -1;
   track_stay_block = -1;
   track_stay_page = -1;
@@ -65,11 +67,15 @@ function automatic void track_unit(int c, die_req_t h, die_unit_t u);
   track_tag_kinds[c][h.tag][int'(u.oob.kind)] = 1'b1;
   if (u.oob.kind inside {OobCkptMap, OobCkptBitmap, OobCkptSbt, OobCkptPart, OobCkptBbt}) track_tag_copies[c][h.tag]++;
   if (u.oob.kind >= OobJournal && track_epoch_expect >= 0) begin
+    int epoch = h.pf ? int'(u.oob.epoch) : int'({u.oob.aux[15:8], u.oob.epoch});
+    int expected = h.pf ? track_epoch_expect % 256 : track_epoch_expect;
     track_epoch_units++;
-    if (int'(u.oob.epoch) != track_epoch_expect) begin
+
+    // The power-fail program's journal units carry aux 0, so only bits 7:0 are compared
+    if (epoch != expected) begin
       track_epoch_wrong++;
       tb_error($sformatf("ch%0d die%0d: %s unit to block %0d page %0d carries epoch %0d, expected %0d", c, h.die,
-                         u.oob.kind.name(), h.block, h.page, u.oob.epoch, track_epoch_expect));
+                         u.oob.kind.name(), h.block, h.page, epoch, expected));
     end
   end
 endfunction
@@ -120,6 +126,7 @@ function automatic void track_response(int c, die_rsp_t r);
   if (h.op != DieProgram) return;
   if (r.status == DieOk && track_tag_kinds[c][r.tag][int'(OobCkptBbt)]) track_bbt_copies++;
   if (r.status == DieOk) track_copies_done += track_tag_copies[c][r.tag];
+  if (r.status == DieOk && !h.pf && cut_is_meta(int'(h.block))) track_meta_done++;
   if (r.status == DieOk && track_tag_kinds[c][r.tag][int'(OobJournal)]) begin
     track_journal_done++;
     track_journal_block = int'(h.block);
@@ -989,8 +996,8 @@ task automatic many_mounts(int rounds, bit stranded);
     if (stranded && r == 1) cfg.ckpt_rate = 0;
     if (stranded && r == 2) cfg.ckpt_rate = c.ckpt_rate;
 
-    // Each mount starts the next epoch, modulo 256
-    epoch = (epoch + 1) % 256;
+    // Each mount starts the next epoch
+    epoch = (epoch + 1) % 65536;
     track_epoch_expect = epoch;
     cut_mount_round(window, $sformatf("mount %0d", r + 1), ok, 0);
     if (!ok) return;
@@ -1000,6 +1007,132 @@ task automatic many_mounts(int rounds, bit stranded);
     tb_error($sformatf("the stranded journal unit was on flash for %0d mounts, the test needs two", stranded_mounts));
   $display("MEASURE %s: %0d mounts, last epoch %0d, %0d metadata units checked, stranded unit kept for %0d mounts",
            test_name, rounds, epoch, track_epoch_units, stranded_mounts);
+endtask
+
+// Hold one journal unit at its die and flush a later one to flash, so that the
+// cut that follows leaves the later one stranded behind a gap
+task automatic strand_journal_unit(output int block);
+  int done_before;
+  int held_before;
+  block = -1;
+  held_before = held_programs;
+  hold_kind = OobJournal;
+  hold_count = 1;
+  hst.write(0, 0, 8);
+  while (held_programs == held_before && cycle < timeout_cycles - 200_000) wait_cycles(100);
+  done_before = track_journal_done;
+  hst.trim(0, 8, 8);
+  hst.write(0, 16, 8);
+  hst.flush();
+  while (track_journal_done == done_before && cycle < timeout_cycles - 200_000) wait_cycles(100);
+  if (track_journal_done == done_before) begin
+    tb_error("no journal unit reached flash after the held one");
+    return;
+  end
+  block = track_journal_block;
+  tb_note($sformatf("a journal unit is held, a later one is on flash in metadata superblock %0d", block));
+endtask
+
+// Cuts in a row, each as soon as the first metadata program of its mount's
+// epoch is answered, so that no round after a mount is ever whole and the
+// stranded journal unit stays on flash through every mount. CKPT_RATE 0 keeps
+// the checkpoint to what the log's room asks for. The last mount runs to
+// READY, and the window read back must be the state that the first mount
+// after the stranding restored.
+task automatic epoch_row(int mounts);
+  int unsigned window = 512;
+  int epoch = 0;
+  int stranded_block;
+  int stranded_erases;
+  int kept = 0;
+  int copies_only = 0;
+  int copies_max = 0;
+  int unsigned round_size;
+  int unsigned done_before;
+  int unsigned copies_before;
+  int unsigned journal_before;
+  bit ok;
+  tb_cfg_t c = directed_cfg();
+  c.ckpt_rate = 4;
+  strict_rule["write_seq"] = 1;
+  cut_mix = '{8, 70, 20, 10, 0};
+  gc_fast_flash();
+  track_start();
+  bring_up(c);
+  round_size = round_items(cfg);
+  track_epoch_expect = 0;
+  cut_monitor_start();
+  fill_window(window);
+  complete_round(0);
+
+  // Strand a journal unit in epoch 0
+  strand_journal_unit(stranded_block);
+  if (stranded_block < 0) return;
+  stranded_erases = track_erase_headers.exists(stranded_block) ? track_erase_headers[stranded_block] : 0;
+  power_cut(-1, "a journal unit held, the next one on flash");
+
+  // Mount once to READY and take the state it restores as the one to keep
+  cfg.ckpt_rate = 0;
+  epoch = 1;
+  track_epoch_expect = epoch;
+  done_before = track_meta_done;
+  copies_before = track_copies_done;
+  journal_before = track_journal_done;
+  cut_mount_round(window, "mount 1", ok, 0);
+  if (!ok) return;
+  for (int r = 2; r <= mounts; r++) begin
+    int waited = 0;
+
+    // Wait for the first metadata program of the epoch to be answered
+    while (track_meta_done == done_before && cycle < timeout_cycles - 200_000) begin
+      @(negedge clk);
+      waited++;
+      if (waited % 2000 == 0) begin
+        logic [31:0] status;
+        regs.rd(RegStatus, status);
+        if (!status[StatusMountBusy] && status[StatusMountError]) begin
+          tb_error($sformatf("mount %0d (epoch %0d) ended with STATUS=%h", r - 1, epoch, status));
+          return;
+        end
+      end
+    end
+    if (track_meta_done == done_before) begin
+      tb_error($sformatf("epoch %0d put no metadata unit on flash", epoch));
+      return;
+    end
+
+    // Cut there, before any round of the epoch is whole
+    mount_irq_armed = 0;
+    power_cut(-1, $sformatf("first metadata program of epoch %0d answered", epoch));
+    if (track_copies_done - copies_before > copies_max) copies_max = track_copies_done - copies_before;
+    if (track_journal_done == journal_before) copies_only++;
+    if (track_copies_done - copies_before >= round_size)
+      tb_error($sformatf("epoch %0d put %0d copies on flash before the cut, a whole round", epoch,
+                         track_copies_done - copies_before));
+    if (track_erase_headers.exists(stranded_block) && track_erase_headers[stranded_block] != stranded_erases) begin
+      tb_error($sformatf("metadata superblock %0d of the stranded unit was erased before mount %0d", stranded_block,
+                         r));
+      return;
+    end
+    kept++;
+    if (r % 16 == 0)
+      tb_note($sformatf("mount %0d of %0d, %0d epochs with copies and no journal unit", r, mounts, copies_only));
+
+    // Start the next epoch. The last mount runs to READY.
+    epoch = (epoch + 1) % 65536;
+    track_epoch_expect = epoch;
+    done_before = track_meta_done;
+    copies_before = track_copies_done;
+    journal_before = track_journal_done;
+    if (r < mounts) mount_start();
+  end
+
+  // Last mount, then the read-back against the state of mount 1
+  cut_mount_round(window, $sformatf("mount %0d", mounts), ok, 0);
+  if (!ok) return;
+  if (track_epoch_wrong != 0) tb_error($sformatf("%0d metadata units carried a wrong epoch", track_epoch_wrong));
+  $display("MEASURE %s: %0d mounts, last epoch %0d, stranded unit on flash for %0d mounts, %0d epochs with copies and no journal unit, at most %0d copies before a cut, %0d metadata units checked",
+           test_name, mounts, epoch, kept + 1, copies_only, copies_max, track_epoch_units);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -1203,6 +1336,8 @@ task automatic run_recovery2_test(string name, output bit found);
     "meta_fail_queued_data": test_meta_fail_queued(2, "meta_fail_queued_data");
     "many_mounts": many_mounts(130, 0);
     "many_mounts_short": many_mounts(8, 1);
+    "epoch_row": epoch_row(300);
+    "epoch_row_short": epoch_row(12);
     default: begin
       if (name.len() > 9 && name.substr(0, 8) == "cut_full_") test_cut_full();
       else if (name.len() > 8 && name.substr(0, 7) == "cut_seq_") test_cut_seq();

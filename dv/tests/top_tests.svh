@@ -821,6 +821,7 @@ task automatic run_test(string name);
     "inflight64": test_inflight64();
     "backpressure": test_backpressure();
     "reset_traffic": test_reset_traffic();
+    "reset_traffic_12": test_reset_traffic();
     "reset_port_idle": test_reset_port_idle();
     "ecc": test_ecc();
     "pad_rebuild": test_pad_rebuild();
