@@ -858,7 +858,12 @@ task automatic test_meta_fail_queued(int data_fails, string name);
       while (track_fails != 0 && (track_fails < 1 + data_fails || track_bbt_copies < copies + MetaFailCopies) &&
              cycle - start < 1_500_000)
         @(negedge clk);
+
+      // Stop the traffic between register accesses, or a killed access
+      // keeps the register port locked and no completion is taken again
+      regs.lock();
       disable fork;
+      regs.busy = 0;
     end
   join
   if (track_fails == 0 || fail_held_ch < 0) begin
