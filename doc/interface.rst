@@ -3504,6 +3504,15 @@ start unit was found, or when every item comes from a newest epoch without
 journal units. In those cases it keeps So. The rest of this section calls the
 oldest superblock that the mount keeps So.
 
+A block retired by a failed program is never erased again, so it keeps the
+metadata units that it held when the log erased the rest of its superblock.
+These units are older than every unit in use and can make that superblock So.
+When such a So follows Sn, the log looks full. Unless the log was left by a cut
+during a hold (see `Restart in the last erased superblock`_), the mount then
+takes Sk as the oldest superblock in use. It ends with MOUNT_ERROR instead when
+So holds a loaded copy or the start unit, or when one of the cases above would
+keep So.
+
 The mount restarts the metadata stream in the superblock after Sn, which the
 log keeps erased in normal operation (see `Metadata log`_). It erases the good
 members of that superblock and of every other one up to So, marks a member
@@ -3534,10 +3543,11 @@ checkpoint round and the erases.
 A cut during a hold with an erased superblock between the restart superblock
 and So makes the next mount restart in that superblock and hold again. A cut
 during a hold that restarted in the superblock before So leaves So right after
-Sn. The next mount accepts this only when Sn holds no unit of an older epoch than the newest one and no journal
-unit of the newest epoch exists. Otherwise it ends with MOUNT_ERROR, which the
-log never causes, because the stream writes the restart superblock only during
-a hold. The mount then goes on according to the copies in Sn.
+Sn. The next mount takes a log in which So follows Sn as left by such a cut
+only when Sn holds no unit of an older epoch than the newest one and no journal
+unit of the newest epoch exists, and it then goes on according to the copies in
+Sn. Any other such log is handled as one whose So is held by a retired block
+(see `Metadata log after a mount`_).
 
 .. list-table::
    :header-rows: 1

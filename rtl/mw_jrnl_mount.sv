@@ -297,7 +297,14 @@ module mw_jrnl_mount
   // from an older copy the round in Sn is partial, so Sn is erased and reused.
   // With every item loaded from Sn the older superblocks are no longer needed and
   // the stream restarts after Sn.
+  //
+  // A log that looks full without a hold behind it has a superblock after Sn
+  // that holds only units of an earlier use, left on a member retired by a
+  // program failure, which no erase reaches. That superblock is trimmed like
+  // any other that holds nothing a mount reads.
   logic log_full;
+  logic hold_full;
+  logic stale_full;
   logic round_whole;
   logic reuse;
   logic advance;
@@ -309,9 +316,10 @@ module mw_jrnl_mount
   logic [SbWidth-1:0] kept_sb;
 
   assign log_full = (ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == oldest_sb);
+  assign hold_full = log_full && epoch_alone;
   assign round_whole = epoch_alone && !load_stale;
-  assign reuse = log_full && load_stale;
-  assign advance = log_full && round_whole;
+  assign reuse = hold_full && load_stale;
+  assign advance = hold_full && round_whole;
 
   logic erase_start;
   logic erase_done;
@@ -420,10 +428,11 @@ module mw_jrnl_mount
   assign replay_ctx_o.write_seq = newest_seq + 1'b1;
 
   // A zeroed segment needs the journal from sequence 0 once any record is below
-  // a label, or the replay would leave it zero
+  // a label, or the replay would leave it zero. A full log without a hold fails
+  // unless the superblock after Sn can be trimmed.
   logic search_lost;
 
-  assign search_lost = search_done && load_zeroed && load_late && !dir_start_found;
+  assign search_lost = search_done && ((load_zeroed && load_late && !dir_start_found) || stale_full);
 
   // The superblocks from So up to the first one that holds a loaded copy or the
   // start unit of the replay hold nothing that this or a later mount reads, as
@@ -443,7 +452,8 @@ module mw_jrnl_mount
   assign copy_ahead = ring_ahead(load_copy_sb, oldest_sb, range_len);
   assign start_ahead = ring_ahead(replay_ctx_o.start_ppa.block, oldest_sb, range_len);
   assign newest_ahead = ring_ahead(newest_sb, oldest_sb, range_len);
-  assign trim = !log_full && !round_whole && !load_zeroed && load_copy_seen && dir_start_found;
+  assign trim = !hold_full && !round_whole && !load_zeroed && load_copy_seen && dir_start_found;
+  assign stale_full = log_full && !epoch_alone && !(trim && (kept_sb != oldest_sb));
 
   always_comb begin
     kept_sb = newest_sb;
@@ -521,7 +531,7 @@ module mw_jrnl_mount
         end
         MScan: begin
           if (scan_done) begin
-            if (!scan_found || (log_full && !epoch_alone)) begin
+            if (!scan_found) begin
               fail_q <= 1'b1;
               step_q <= MFinish;
             end else begin
@@ -601,7 +611,7 @@ module mw_jrnl_mount
 
   assign settled = (settle_q == SettleWidth'(CfgSettle));
   assign zero_start = ((step_q == MWait) && settled && tables_ready_i && !mcfg_run.jrnl_too_long) ||
-                      ((step_q == MScan) && scan_done && scan_found && !(log_full && !epoch_alone));
+                      ((step_q == MScan) && scan_done && scan_found);
   assign scan_start = (step_q == MClear) && zero_done;
   assign list_start = (step_q == MJournalClear) && zero_done;
   assign load_start = (step_q == MList) && scan_done;

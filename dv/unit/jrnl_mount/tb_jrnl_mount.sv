@@ -800,12 +800,12 @@ module tb_jrnl_mount;
   endfunction
 
   // Oldest superblock kept: the first from the oldest one in use that holds the
-  // newest copy of an item or the start unit of the replay
+  // newest copy of an item or the start unit of the replay. A full log is
+  // trimmed in the same way.
   function automatic int kept_expected();
     int kept = newest_sb;
     bit whole = all_found;
     if (reuse_newest || advance_past || segment_missing || !all_found || !start_found) return min_sb;
-    if (((newest_sb == MetaLast) ? MetaFirst : newest_sb + 1) == min_sb) return min_sb;
 
     // Take the oldest superblock when every item comes from a newest epoch without journal units
     foreach (items[i]) begin
@@ -1325,8 +1325,28 @@ module tb_jrnl_mount;
     if (scan_reads != reads_before) fail("refused mount read flash");
   endtask
 
-  // A log with no erased superblock after the newest cannot restart
+  // A log with no erased superblock after the newest cannot restart while its
+  // oldest superblock holds the only copy of an item
   task automatic test_log_full();
+    bit ok, ended;
+    oldest_sb = MetaFirst + 1;
+    used_sbs = MetaCount;
+    fill_end = 40;
+    build_items();
+    copies_once = 1;
+    build_log(-1, 0);
+    copies_once = 0;
+    expect_log();
+    if (kept_expected() != min_sb) fail("full log built without a needed unit in its oldest superblock");
+    clear_results();
+    reset_dut();
+    mount(ok, ended);
+    if (!ended || ok) fail("mount of a full log did not end with an error");
+  endtask
+
+  // A full log whose oldest superblock holds nothing that the mount reads, as
+  // one left with units of an earlier use on a retired member, is trimmed
+  task automatic test_log_full_trim();
     bit ok, ended;
     oldest_sb = MetaFirst + 1;
     used_sbs = MetaCount;
@@ -1334,10 +1354,16 @@ module tb_jrnl_mount;
     build_items();
     build_log(-1, 0);
     expect_log();
+    if (kept_expected() == min_sb) fail("full log built with a needed unit in its oldest superblock");
     clear_results();
+    $display("full log from %0d, kept from %0d", min_sb, kept_expected());
     reset_dut();
     mount(ok, ended);
-    if (!ended || ok) fail("mount of a full log did not end with an error");
+    if (!ended) fail("mount of a trimmed full log did not end");
+    else if (!ok) fail("mount of a trimmed full log ended with an error");
+    if (!restart_seen) fail("mount of a trimmed full log never restarted");
+    check_loads();
+    check_erases();
   endtask
 
   // One or two erased superblocks left: the restart holds until the log has
@@ -1371,9 +1397,12 @@ module tb_jrnl_mount;
   // alone and no whole round, and restarts after it when the round is whole.
   // With an erased superblock left after a whole round, as after a cut in the
   // log's erases at the end of the hold, the mount restarts there as usual but
-  // replays nothing.
+  // replays nothing. A journal unit of the newer epoch makes the log no longer
+  // one left by a hold, so it is trimmed when its oldest superblock holds
+  // nothing that the mount reads and refused otherwise.
   typedef enum {
     OutError,
+    OutTrim,
     OutReuse,
     OutAdvance,
     OutSkip
@@ -1387,7 +1416,12 @@ module tb_jrnl_mount;
     used_sbs = (outcome == OutSkip) ? MetaCount - 2 : MetaCount - 1;
     fill_end = 100 + $urandom % 100;
     build_items();
+
+    // Keep the only copy of an item in the oldest superblock, so that a full
+    // log cannot be trimmed
+    copies_once = (outcome == OutError);
     build_log(-1, 0);
+    copies_once = 0;
     sb = MetaFirst + (oldest_sb - MetaFirst + used_sbs) % MetaCount;
     fill_positions(sb);
     foreach (positions[p]) flash.delete(positions[p]);
@@ -1416,6 +1450,8 @@ module tb_jrnl_mount;
 
     // Nothing is replayed after a whole round of the hold
     if (outcome inside {OutAdvance, OutSkip}) start_found = 0;
+    if (outcome == OutTrim && kept_expected() == min_sb)
+      fail("full log built with a needed unit in its oldest superblock");
     $display("newest superblock %0d with %0d copies of epoch %0d, journal unit %0d", sb, copies, epoch,
              with_journal);
     reset_dut();
@@ -1554,6 +1590,8 @@ module tb_jrnl_mount;
     test_refused();
     $display("test full log");
     test_log_full();
+    $display("test full log, oldest superblock trimmed");
+    test_log_full_trim();
     $display("test tight restart");
     test_tight(1);
     $display("test restart with two erased superblocks");
@@ -1564,8 +1602,8 @@ module tb_jrnl_mount;
     test_reuse(2, 1, OutError);
     $display("test restart after a whole round of the hold");
     test_reuse(items.size(), 0, OutAdvance);
-    $display("test restart after a whole round, journal unit");
-    test_reuse(items.size(), 1, OutError);
+    $display("test restart after a whole round, journal unit, trimmed");
+    test_reuse(items.size(), 1, OutTrim);
     $display("test whole round with an erased superblock after it");
     test_reuse(items.size(), 0, OutSkip);
     $display("test limits, key wrap at 2^17");
