@@ -10,10 +10,31 @@ package mw_tb_host_pkg;
   class axil_master;
     virtual tb_host_if vif;
     bit busy;
+    bit held;  // taken by a test that drives the port itself
     longint unsigned waiting[int unsigned];  // by ticket, the cycle each waiter last looked
     longint unsigned since[int unsigned];  // by ticket, the cycle each waiter came
     int unsigned next_ticket;
     time released_at;
+
+    // Handshake in progress, kept here so that it can be finished for a killed thread
+    typedef enum {
+      AccessNone,
+      AccessWrite,
+      AccessRead
+    } access_e;
+    access_e access;
+    logic [11:0] access_addr;
+    bit addr_pending;
+    bit data_pending;
+    bit addr_done;
+    bit data_done;
+    bit answer_done;
+    logic [31:0] answer_data;
+    logic [1:0] answer_resp;
+
+    // Signs of life of the thread holding the port since recover() last ran
+    bit taken;
+    bit sampled;
 
     // Longest wait of one thread while another goes on with back-to-back accesses
     localparam longint unsigned HoldCycles = 1000;
@@ -42,6 +63,19 @@ package mw_tb_host_pkg;
       return first;
     endfunction
 
+    function automatic void take();
+      busy = 1;
+      held = 0;
+      taken = 1;
+      access = AccessNone;
+    endfunction
+
+    // Take the port at once, for a test that drives the port itself
+    function automatic void hold();
+      busy = 1;
+      held = 1;
+    endfunction
+
     // Let a thread go on at once with its next access, so that a sequence such
     // as disable, write protected registers and enable is never split. Once a
     // waiter has waited HoldCycles, the port goes to waiters in order of
@@ -51,7 +85,7 @@ package mw_tb_host_pkg;
       bit found;
       int unsigned first = first_waiting(found);
       if (!busy && (!found || ($time == released_at && cycle - since[first] < HoldCycles))) begin
-        busy = 1;
+        take();
         return;
       end
       ticket = next_ticket++;
@@ -63,20 +97,102 @@ package mw_tb_host_pkg;
       end
       waiting.delete(ticket);
       since.delete(ticket);
-      busy = 1;
+      take();
     endtask
 
     function automatic void idle();
       vif.axil_req = '0;
     endfunction
 
+    function automatic void release_port();
+      access = AccessNone;
+      busy = 0;
+      released_at = $time;
+    endfunction
+
+    // Sample the answers at a falling edge, for the handshakes of the next rising edge
+    function automatic void sample();
+      sampled = 1;
+      if (access == AccessWrite) begin
+        addr_done = addr_pending && vif.axil_rsp.aw_ready;
+        data_done = data_pending && vif.axil_rsp.w_ready;
+        answer_done = vif.axil_rsp.b_valid;
+        answer_resp = vif.axil_rsp.b_resp;
+      end else begin
+        addr_done = addr_pending && vif.axil_rsp.ar_ready;
+        answer_done = vif.axil_rsp.r_valid;
+        answer_data = vif.axil_rsp.r_data;
+        answer_resp = vif.axil_rsp.r_resp;
+      end
+    endfunction
+
+    // Drop what the last rising edge took, at the falling edge after it. Returns
+    // 1 once the access has ended.
+    function automatic bit step();
+      if (!vif.rst_n) begin
+        idle();
+        answer_resp = 2'b11;
+        answer_data = '0;
+        return 1;
+      end
+      if (access == AccessWrite) begin
+        if (addr_done) begin
+          addr_pending = 0;
+          vif.axil_req.aw_valid = 1'b0;
+        end
+        if (data_done) begin
+          data_pending = 0;
+          vif.axil_req.w_valid = 1'b0;
+        end
+        if (answer_done) begin
+          if (addr_pending || data_pending)
+            tb_error($sformatf("AXI-Lite B before the write of %h was accepted", access_addr));
+          vif.axil_req.b_ready = 1'b0;
+          return 1;
+        end
+      end else begin
+        if (addr_done) begin
+          addr_pending = 0;
+          vif.axil_req.ar_valid = 1'b0;
+        end
+        if (answer_done) begin
+          if (addr_pending) tb_error($sformatf("AXI-Lite R before the read of %h was accepted", access_addr));
+          vif.axil_req.r_ready = 1'b0;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // Finish the access of a thread that a test killed while it held the port.
+    // This runs a little after each falling edge. A live holder has taken the
+    // port or sampled an answer since the last run, so a holder that did
+    // neither was killed, and the step that it missed at this edge is made here,
+    // still ahead of the next rising edge. The port is freed only once the
+    // handshake has ended, or the block would see a request held for a second
+    // transfer or an answer that is never taken.
+    function automatic void recover();
+      bit alive = taken || sampled;
+      taken = 0;
+      sampled = 0;
+      if (!busy || held || alive) return;
+      if (access != AccessNone && !step()) begin
+        sample();
+        sampled = 0;
+        return;
+      end
+      release_port();
+    endfunction
+
     task automatic write(logic [11:0] addr, logic [31:0] data, output logic [1:0] resp, input bit locked = 0);
-      bit aw_pending = 1;
-      bit w_pending = 1;
       if (!locked) begin
         lock();
         @(negedge vif.clk);
       end
+      access = AccessWrite;
+      access_addr = addr;
+      addr_pending = 1;
+      data_pending = 1;
       vif.axil_req.aw_addr = addr;
       vif.axil_req.aw_prot = '0;
       vif.axil_req.aw_valid = 1'b1;
@@ -85,69 +201,35 @@ package mw_tb_host_pkg;
       vif.axil_req.w_valid = 1'b1;
       vif.axil_req.b_ready = 1'b1;
       forever begin
-        bit aw_done = aw_pending && vif.axil_rsp.aw_ready;
-        bit w_done = w_pending && vif.axil_rsp.w_ready;
-        bit b_done = vif.axil_rsp.b_valid;
-        resp = vif.axil_rsp.b_resp;
+        sample();
         @(negedge vif.clk);
-        if (!vif.rst_n) begin
-          idle();
-          resp = 2'b11;
-          break;
-        end
-        if (aw_done) begin
-          aw_pending = 0;
-          vif.axil_req.aw_valid = 1'b0;
-        end
-        if (w_done) begin
-          w_pending = 0;
-          vif.axil_req.w_valid = 1'b0;
-        end
-        if (b_done) begin
-          if (aw_pending || w_pending) tb_error($sformatf("AXI-Lite B before the write of %h was accepted", addr));
-          vif.axil_req.b_ready = 1'b0;
-          break;
-        end
+        if (step()) break;
       end
-      busy = 0;
-      released_at = $time;
+      resp = answer_resp;
+      release_port();
     endtask
 
     task automatic read(logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp,
                         input bit locked = 0);
-      bit ar_pending = 1;
       if (!locked) begin
         lock();
         @(negedge vif.clk);
       end
+      access = AccessRead;
+      access_addr = addr;
+      addr_pending = 1;
       vif.axil_req.ar_addr = addr;
       vif.axil_req.ar_prot = '0;
       vif.axil_req.ar_valid = 1'b1;
       vif.axil_req.r_ready = 1'b1;
       forever begin
-        bit ar_done = ar_pending && vif.axil_rsp.ar_ready;
-        bit r_done = vif.axil_rsp.r_valid;
-        data = vif.axil_rsp.r_data;
-        resp = vif.axil_rsp.r_resp;
+        sample();
         @(negedge vif.clk);
-        if (!vif.rst_n) begin
-          idle();
-          resp = 2'b11;
-          data = '0;
-          break;
-        end
-        if (ar_done) begin
-          ar_pending = 0;
-          vif.axil_req.ar_valid = 1'b0;
-        end
-        if (r_done) begin
-          if (ar_pending) tb_error($sformatf("AXI-Lite R before the read of %h was accepted", addr));
-          vif.axil_req.r_ready = 1'b0;
-          break;
-        end
+        if (step()) break;
       end
-      busy = 0;
-      released_at = $time;
+      data = answer_data;
+      resp = answer_resp;
+      release_port();
     endtask
 
     // Register access that must succeed

@@ -284,6 +284,12 @@ module tb_top;
 
   top_tests tests;
 
+  // Finish a register access whose thread was killed
+  always @(negedge clk) begin
+    #1;
+    if (regs != null) regs.recover();
+  end
+
   // End a hung run early rather than at its time-out. The default limit is a
   // thousand times the longest wait for free space that a host write may see,
   // and +STALL=<cycles> sets a test's own limit from its measured longest wait.

@@ -264,10 +264,6 @@ task automatic cut_traffic_until_active(int min_cycles, int unsigned window, out
       while (!cut_all_active() && cycle - start < CutWaitLimit && cycle < timeout_cycles - 400_000) wait_cycles(50);
       active = cut_all_active();
       if (active) wait_cycles(int'($urandom % 1000));
-
-      // Stop the traffic only while the register port is free. A thread killed
-      // in mid-access leaves the port locked, and every later access would wait.
-      while (regs.busy) @(negedge clk);
       disable fork;
     end
   join

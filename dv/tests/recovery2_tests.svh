@@ -331,12 +331,7 @@ task automatic test_pf_meta_last_free();
           join_none
           while (meta_free_count() > fewest && cycle - start < LastFreeWait) @(negedge clk);
           raise_power_fail();
-
-          // Stop the traffic between register accesses, or a killed access
-          // keeps the register port locked
-          regs.lock();
           disable fork;
-          regs.busy = 0;
         end
       join
     end

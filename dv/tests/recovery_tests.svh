@@ -267,7 +267,7 @@ task automatic release_with_access(output int edges);
   bit r_seen = 0;
   bit b_seen = 0;
   edges = 0;
-  regs.busy = 1;
+  regs.hold();
   hif.axil_req = '0;
   wait_cycles(10);
   hif.axil_req.ar_addr = RegId;

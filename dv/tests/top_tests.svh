@@ -308,6 +308,56 @@ task automatic test_backpressure();
   check_superblocks();
 endtask
 
+// Kill a thread of register accesses at seeded points, some inside an access.
+// The next caller must get the port at once, and IRQ_ENABLE must hold the last
+// write that began or the one before it, never a write taken twice or lost.
+task automatic test_reg_kill_access();
+  localparam int Rounds = 64;
+  logic [31:0] written[2] = '{0, 0};
+  int killed_busy = 0;
+  bring_up(small_cfg());
+  for (int round = 0; round < Rounds; round++) begin
+    logic [31:0] value;
+    longint unsigned start;
+
+    // Start the accesses and kill their thread
+    fork
+      begin
+        fork
+          forever begin
+            logic [31:0] id;
+            written[0] = written[1];
+            written[1] = ($urandom % 2) << IrqMountDone;
+            regs.wr(RegIrqEnable, written[1]);
+            regs.rd(RegId, id);
+            if (id != IdValue) tb_error($sformatf("ID=%h", id));
+          end
+        join_none
+        wait_cycles(1 + int'($urandom % 12));
+        if (regs.busy) killed_busy++;
+        disable fork;
+      end
+    join
+
+    // Read back through the port the killed thread may have held
+    start = cycle;
+    regs.rd(RegIrqEnable, value);
+    if (cycle - start > 20)
+      tb_error($sformatf("round %0d: the read after the kill took %0d cycles", round, cycle - start));
+    if (value != written[1] && value != written[0])
+      tb_error($sformatf("round %0d: IRQ_ENABLE=%h, the last writes were %h and %h", round, value, written[0],
+                         written[1]));
+  end
+  tb_note($sformatf("reg_kill_access: %0d of %0d threads killed while they held the port", killed_busy, Rounds));
+  if (killed_busy == 0) tb_error("no thread was killed while it held the port");
+
+  // Traffic through the same port afterwards
+  regs.wr(RegIrqEnable, 0);
+  random_traffic(200, 512, 8, 50, 40, 10);
+  hst.drain();
+  check_superblocks();
+endtask
+
 // Reset in mid-traffic, format, traffic again
 task automatic test_reset_traffic();
   strict_rule["reset_outputs"] = 1;
@@ -821,6 +871,7 @@ task automatic run_test(string name);
     "inflight64": test_inflight64();
     "backpressure": test_backpressure();
     "reset_traffic": test_reset_traffic();
+    "reg_kill_access": test_reg_kill_access();
     "reset_port_idle": test_reset_port_idle();
     "ecc": test_ecc();
     "pad_rebuild": test_pad_rebuild();
