@@ -801,7 +801,8 @@ endfunction
 
 // Poll the window until the erase of a superblock shows, and note whether it was an
 // empty victim while one gate condition still held it: the durable pointer not past
-// zero_seq, or a host READ of it still at the die
+// zero_seq, or a host READ of it still at the die. The poll runs while GC works on
+// purpose and compares nothing with PART_FREE.
 task automatic watch_victim(int victim, int limit, int zero_seq, bit by_read, ref bit seen_held);
   longint unsigned start = cycle;
   while (!port_erase_cycle.exists(victim) && cycle - start < limit) begin
@@ -959,7 +960,8 @@ task automatic test_model_victim_no_open_program();
   start = cycle;
   while (port_count(port_programs_out, victim) == 0 && cycle - start < 20_000) wait_cycles(10);
 
-  // S must stay OPEN, and untouched by GC, for as long as the answer is held
+  // S must stay OPEN, and untouched by GC, for as long as the answer is held. The
+  // window is read while GC runs on purpose, since GC must not take S meanwhile.
   while (port_count(port_programs_out, victim) != 0 && cycle - start < 100_000) begin
     logic [31:0] state, free;
     regs.wr(RegSbInfoSel, victim);
@@ -1067,6 +1069,7 @@ task automatic test_gc_lost_case5();
     for (int i = 2; i < lost_lbas.size(); i++) hst.read(0, lost_lbas[i], 1, StMediaError);
     gc_drain();
   end
+  wait_gc_idle();
   check_superblocks(0, 1);
   check_map_dram();
   gc_stats_check("gc_lost_case5");
@@ -1108,6 +1111,8 @@ task automatic test_gc_retiring_first();
     wait_cycles(500);
   end
   gc_drain();
+
+  // Fresh LBAs leave PART_FREE above GC_START, so GC cannot have taken the superblock yet
   regs.wr(RegSbInfoSel, open_sb);
   regs.rd(RegSbInfoState, state);
   tb_note($sformatf("superblock %0d after its program failure: state %0d", open_sb, state[2:0]));
@@ -1626,6 +1631,7 @@ task automatic test_gc_copy_rate_32();
     tb_error($sformatf("the array programmed one unit per %0.1f cycles while GC ran, the target is 164", per_unit));
   gc_drain(20_000_000);
   gc_summary("gc_copy_rate_32", victims_needed);
+  wait_gc_idle();
   check_superblocks(0, 1);
 endtask
 
@@ -2030,6 +2036,7 @@ task automatic test_gc_no_victim_nospace();
   hst.read(0, 0, 256, StSuccess);
   gc_drain(500_000);
   rules_summary("gc_no_victim_nospace");
+  wait_gc_idle();
   check_superblocks(0, 1);
   check_map_dram();
 endtask
@@ -2310,6 +2317,7 @@ task automatic test_gc_set_aside();
     if (mdl_sbt_erase_count(target) == erases) tb_error($sformatf("SET_ASIDE superblock %0d was not erased at count zero",
                                                                     target));
   end
+  wait_gc_idle();
   gc_set_aside_count(aside_seen, aside_counted);
   if (aside_seen.num() != Victims)
     tb_error($sformatf("%0d superblocks seen SET_ASIDE, %0d expected", aside_seen.num(), Victims));
@@ -2429,6 +2437,7 @@ task automatic test_gc_small_fills();
     end
     gc_drain(4_000_000);
     gc_summary("gc_small_fills");
+    wait_gc_idle();
     check_superblocks(0, 1);
     if (fill + 1 < Fills) gc_mode_change(cfg);
   end
