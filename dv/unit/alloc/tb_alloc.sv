@@ -442,6 +442,7 @@ module tb_alloc;
 
   failed_prog_t failed_progs [$];
   bit           sb_block_marked [64];
+  logic [MaxMembers-1:0] retired_members [int];
   int unsigned  retire_writes;
   int unsigned  meta_retire_writes;
   int           meta_top_page   [int];
@@ -494,6 +495,8 @@ module tb_alloc;
       end
       failed_progs[hit].marked = 1'b1;
       sb_block_marked[retire_block] = 1'b1;
+      if (!retired_members.exists(int'(retire_block))) retired_members[int'(retire_block)] = '0;
+      retired_members[int'(retire_block)] |= retire_members;
       retire_writes++;
       // A failed metadata program is marked here and journaled later
       if (retire_block >= MetaFirst) begin
@@ -1461,32 +1464,60 @@ module tb_alloc;
     end
   endtask
 
-  // Erase closed superblocks of a partition and return them to its free list
+  // A RETIRING superblock whose failures are all journaled, with good blocks left
+  function automatic bit retiring_reusable(input int sb);
+    logic [MaxMembers-1:0] left;
+    if (sb_state[sb] != SbRetiring) return 1'b0;
+    foreach (failed_progs[i]) begin
+      if (failed_progs[i].block == sb) return 1'b0;
+    end
+    left = sb_mask[sb] & ~(retired_members.exists(sb) ? retired_members[sb] : '0);
+    return count_ones(left) >= 2;
+  endfunction
+
+  // Erase closed superblocks of a partition and return them to its free list.
+  // When too few are CLOSED, RETIRING ones follow without their failed blocks,
+  // as GC would return them once their units had moved.
   task automatic recycle_closed(input int part, input int count);
     int done_count;
     done_count = 0;
     for (int sb = 0; sb < int'(MetaFirst) && done_count < count; sb++) begin
       if ((sb >= int'(Part1First)) == (part == 1) && sb_state[sb] == SbClosed && !sb_failed[sb]) begin
-        foreach (programmed[key]) begin
-          if (int'(key >> ($bits(ppa_t) - BlockWidth)) == sb) begin
-            programmed.delete(key);
-          end
-        end
-        foreach (last_page[key]) begin
-          if (key / 4096 == sb) begin
-            last_page.delete(key);
-          end
-        end
-        block_order.delete(sb);
-        sb_state[sb] = SbFree;
-        sb_owner[sb] = -1;
-        free_list[part].push_back(sb);
+        recycle_one(part, sb);
+        done_count++;
+      end
+    end
+    for (int sb = 0; sb < int'(MetaFirst) && done_count < count; sb++) begin
+      if ((sb >= int'(Part1First)) == (part == 1) && retiring_reusable(sb)) begin
+        $display("tb_alloc: RETIRING superblock %0d returned without blocks %h", sb, retired_members[sb]);
+        sb_mask[sb] &= ~retired_members[sb];
+        sb_failed[sb] = 1'b0;
+        sb_retired[sb] = 1'b0;
+        sb_block_marked[sb] = 1'b0;
+        recycle_one(part, sb);
         done_count++;
       end
     end
     if (done_count != count) begin
       $fatal(1, "only %0d closed superblocks to recycle", done_count);
     end
+  endtask
+
+  task automatic recycle_one(input int part, input int sb);
+    foreach (programmed[key]) begin
+      if (int'(key >> ($bits(ppa_t) - BlockWidth)) == sb) begin
+        programmed.delete(key);
+      end
+    end
+    foreach (last_page[key]) begin
+      if (key / 4096 == sb) begin
+        last_page.delete(key);
+      end
+    end
+    block_order.delete(sb);
+    sb_state[sb] = SbFree;
+    sb_owner[sb] = -1;
+    free_list[part].push_back(sb);
   endtask
 
   task automatic drain_all();
@@ -2026,6 +2057,10 @@ module tb_alloc;
     end
     $display("tb_alloc: stream 0 at page %0d of superblock %0d", u_dut.u_stream.cur_page_q[0],
              u_dut.u_stream.cur_sb_q[0]);
+
+    // Refill the free list, because the search above can use it up and the failed
+    // units then wait for a free superblock instead of the journal
+    if (free_list[0].size() < 2) recycle_closed(0, 2 - free_list[0].size());
     durable_hold = 1'b1;
     fail_stream = 0;
     fork
@@ -2098,6 +2133,54 @@ module tb_alloc;
       $display("tb_alloc: %0d metadata units took the rest of the range", accepted);
       disable fork;
       meta_wr_valid = 1'b0;
+    end
+
+    // Fail a metadata program in the first row of a superblock that keeps enough
+    // members, when the traffic left no later row after a failure. A reset starts
+    // the metadata range over, and single units padded at once step the stream
+    // through its rows slowly enough for the failure to be marked first.
+    if (meta_stay_progs == 0) begin
+      longint start;
+      int forced_sb;
+      int roomy;
+      $display("tb_alloc: metadata program failure in a first row");
+      roomy = 0;
+      for (int sb = MetaFirst; sb <= MetaLast; sb++) begin
+        if (count_ones(sb_mask[sb]) >= MetaMinMembers + int'(Planes)) roomy++;
+      end
+      if (roomy == 0) $fatal(1, "no metadata superblock keeps MIN_MEMBERS after losing a die");
+      rst_n = 1'b0;
+      clear_in_flight();
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+
+      // Number the units from zero again, because the tag is eight bits wide and
+      // the traffic so far may have used most of them
+      meta_sent = 0;
+      fail_pct = 0;
+      forced_sb = -1;
+      start = longint'(cycle);
+      while (meta_stay_progs == 0) begin
+        if (!fail_meta && meta_open_sb >= 0 && meta_open_sb != forced_sb && meta_top_page[meta_open_sb] == 0 &&
+            meta_left(meta_open_sb) >= MetaMinMembers + int'(Planes)) begin
+          forced_sb = meta_open_sb;
+          fail_meta = 1'b1;
+        end
+        send_meta();
+        repeat (40) @(negedge clk);
+        if (longint'(cycle) > start + 60000) begin
+          $fatal(1, "no metadata program in a later row after the failure in superblock %0d", forced_sb);
+        end
+      end
+      fail_meta = 1'b0;
+      drain_all();
+
+      // Give the SB_BAD records of the failure time to reach the journal
+      start = longint'(cycle);
+      while (failed_progs.size() != 0 && longint'(cycle) < start + 20000) @(negedge clk);
+      $display("tb_alloc: metadata superblock %0d kept for %0d programs after its failure", forced_sb,
+               meta_stay_progs);
+      fail_pct = 3;
     end
 
     // Stripe order: data of a superblock takes write sequences in position order
