@@ -15,6 +15,7 @@ package mw_tb_host_pkg;
     longint unsigned since[int unsigned];  // by ticket, the cycle each waiter came
     int unsigned next_ticket;
     time released_at;
+    bit strict_order;
 
     // Handshake in progress, kept here so that it can be finished for a killed thread
     typedef enum {
@@ -41,6 +42,8 @@ package mw_tb_host_pkg;
 
     function new(virtual tb_host_if vif);
       this.vif = vif;
+      strict_order = $test$plusargs("REG_STRICT_ORDER");
+      if (strict_order) $display("[0] register port serves every access in order of arrival");
     endfunction
 
     // Oldest ticket still waiting. A waiter looks every cycle, so one whose
@@ -79,12 +82,13 @@ package mw_tb_host_pkg;
     // Let a thread go on at once with its next access, so that a sequence such
     // as disable, write protected registers and enable is never split. Once a
     // waiter has waited HoldCycles, the port goes to waiters in order of
-    // arrival, so a polling loop cannot starve the doorbells.
+    // arrival, so a polling loop cannot starve the doorbells. +REG_STRICT_ORDER
+    // serves every access in order of arrival, without that grace.
     task automatic lock();
       int unsigned ticket;
       bit found;
       int unsigned first = first_waiting(found);
-      if (!busy && (!found || ($time == released_at && cycle - since[first] < HoldCycles))) begin
+      if (!busy && (!found || (!strict_order && $time == released_at && cycle - since[first] < HoldCycles))) begin
         take();
         return;
       end

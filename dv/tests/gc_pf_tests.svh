@@ -495,7 +495,7 @@ endtask
 task automatic run_gc_pf_test(string name, output bit found);
   found = 1;
   case (name)
-    "pf_glitch_no_victim": test_pf_glitch_no_victim();
+    "pf_glitch_no_victim", "pf_glitch_no_victim_strict": test_pf_glitch_no_victim();
     "gc_fail_stall_repro": test_gc_fail_stall_repro();
     "open_sb_nospace_repro": test_open_sb_nospace_repro();
     "window_poll_traffic": test_window_poll_traffic();
