@@ -2575,8 +2575,8 @@ program (4 units per plane). It is placed as follows.
      - Sequence of the unit's first record
      - 0
    * - ``oob.aux``
-     - 0
-     - 6 (metadata stream)
+     - Epoch bits 15:8 in bits 15:8, 0 in bits 7:0
+     - Epoch bits 15:8 in bits 15:8, 6 (metadata stream) in bits 7:0
    * - ``oob.seq``
      - The write sequence after the last placed unit, plus the unit's position
        in the program

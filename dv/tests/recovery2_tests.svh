@@ -67,11 +67,9 @@ function automatic void track_unit(int c, die_req_t h, die_unit_t u);
   track_tag_kinds[c][h.tag][int'(u.oob.kind)] = 1'b1;
   if (u.oob.kind inside {OobCkptMap, OobCkptBitmap, OobCkptSbt, OobCkptPart, OobCkptBbt}) track_tag_copies[c][h.tag]++;
   if (u.oob.kind >= OobJournal && track_epoch_expect >= 0) begin
-    int epoch = h.pf ? int'(u.oob.epoch) : int'({u.oob.aux[15:8], u.oob.epoch});
-    int expected = h.pf ? track_epoch_expect % 256 : track_epoch_expect;
+    int epoch = int'({u.oob.aux[15:8], u.oob.epoch});
+    int expected = track_epoch_expect;
     track_epoch_units++;
-
-    // The power-fail program's journal units carry aux 0, so only bits 7:0 are compared
     if (epoch != expected) begin
       track_epoch_wrong++;
       tb_error($sformatf("ch%0d die%0d: %s unit to block %0d page %0d carries epoch %0d, expected %0d", c, h.die,
