@@ -145,9 +145,12 @@ gate_top() {
   mkdir -p "$dir"
   rm -f "$dir/top/results.txt"
 
-  # Copy the cell models with the pins in place of their delayed copies. Verilator
-  # ignores specify blocks, and only their timing checks drive the delayed copies.
-  sed -e '/^\s*specify/,/^\s*endspecify/d' -e '/^\s*wire delayed_/d' -e 's/delayed_//g' \
+  # Copy the cell models for Verilator. It ignores specify blocks, and only their timing
+  # checks drive the delayed pin copies, so the copy reads the pins. It also updates a
+  # sequential UDP at once, so that the next flop of the netlist takes the new value on
+  # the same edge, so the copy delays every flop and latch state by 0.1 ns.
+  sed -E -e '/^\s*specify/,/^\s*endspecify/d' -e '/^\s*wire delayed_/d' -e 's/delayed_//g' \
+    -e 's/^(\s*)(ihp_(dff|latch)\w*) \((\w+), (.*)$/\1wire \4_state;\n\1\2 (\4_state, \5\n\1assign #0.1 \4 = \4_state;/' \
     "$cells/sg13g2_stdcell.v" > "$dir/sg13g2_stdcell.v"
 
   # List the RTL without the replaced modules, then the netlists and models

@@ -90,7 +90,9 @@ make ci
 | `make measure` | the top-level tests that measure targets, including runs of `dv/tests/regress.txt` (outside CI) |
 | `make model` | the Murphi protocol models, about 5 minutes (outside CI, needs `apt-get install rumur`) |
 | `make synth [UNIT=<module>]` | OpenROAD flow synthesis timed at the slow corner (outside CI, needs `$FLOW_HOME` and `$PDK_ROOT`) |
-| `make pnr UNIT=<module>` | place and route of one unit, timed at the slow and fast corners (outside CI) |
+| `make pnr UNIT=<module>` | place and route of one unit, timed at the slow and fast corners, then the two gate-level checks on the routed netlist (outside CI) |
+| `make gate_reset UNIT=<module> [NETLIST=<file>]` | the reset check from X in Icarus on the netlist of `make synth UNIT=<module>` (outside CI, needs Icarus Verilog 13) |
+| `make gate_top [UNIT="<module> ..."] [NETLIST=<file>]` | the smoke test of the top testbench on the netlist of mw_top, or on the RTL top with the named units' netlists (outside CI) |
 
 Every test starts the RTL from random initial state: the unit and top-level testbenches are
 built with `--x-assign unique --x-initial unique` and run with `+verilator+rand+reset+2` on the
@@ -203,6 +205,54 @@ its longest quiet spell. The limits of every test line are set from its own pass
 | `+STALL` | four times the longest wait for a completion in the passing run, rounded up to the next 50,000, and at least 100,000 |
 
 A test that has not passed yet, or has not been run, keeps the limits it was written with.
+
+### Gate-level checks
+
+Two checks run on a gate-level netlist with the SG13G2 cell models and the SRAM macro models of
+the PDK (`FUNCTIONAL`). `make pnr` runs both on the routed netlist of its unit (`6_final.v`) and
+fails when either did not run, so a missing netlist, a failed build or a run without a figure
+fails the verdict (`syn/verdict.sh`).
+
+The reset check (`syn/tb_gate_reset.sv`) runs in Icarus Verilog with `-gno-specify`. Every flop
+and SRAM output starts at X, every input other than the clock and reset is held at zero, and
+`rst_ni` is held low for 8 cycles with the clock running. The testbench then samples every output
+at each of the next 16 falling clock edges and counts the control output bits that were X or Z in
+any sample. That count is the `gate_reset` figure, and the check passes at 0. It takes the port
+list from the netlist, so you can run it on any unit with `make gate_reset UNIT=<module>` after
+`make synth UNIT=<module>`, or on another netlist with `NETLIST=<file>`.
+
+Payload outputs are not counted, because the specification gives them no meaning while their
+valid is low. The payload bits at X are printed as `gate_reset_data` for information. The check
+sorts the outputs by name:
+
+| output | class |
+|---|---|
+| a name ending in `_valid_o` or `_ready_o` | control |
+| a name that contains `axi` (an AXI struct) | control in its valid and ready fields, payload in the rest |
+| a name ending in `_data_o` | payload |
+| a name whose prefix has an output `<prefix>_valid_o` (`mask_rsp_o`, `info_req_sb_o`, `mapc_req_o`) | payload |
+| every other output (`cfg_o`, `idle_o`, `irq_o`, counts and status) | control |
+
+The smoke test on a netlist (`make gate_top`) builds the top testbench with Verilator and a
+netlist in place of the RTL, and runs `smoke`. Without UNIT it takes the flat netlist of mw_top
+from `make synth`. With `UNIT="mw_csr mw_upd"` it puts those units' netlists from
+`make synth UNIT=...` into the RTL top, and `make pnr` puts in the routed netlist of its unit.
+The build uses a copy of `sg13g2_stdcell.v` in `build/syn/gate_top/` with two changes for
+Verilator. It ignores specify blocks, where the timing checks drive the delayed pin copies that
+the flops and latches read, so the copy reads the pins. It also updates a sequential UDP at once,
+so that the next flop of a netlist takes the new value on the same clock edge, so the copy delays
+the state of every flop and latch by 0.1 ns. The run of a netlist is much slower than the RTL, so
+the wall-clock limit of the smoke run is 4 hours (`WALL_LIMIT`).
+
+The build defines `MW_NETLIST`, which leaves out what the testbench reads inside mw_top, because a
+flat netlist does not keep those nets. The checks it changes do not come up in `smoke`:
+
+| left out | effect on the run |
+|---|---|
+| the durable journal pointer (`u_dut.jrnl_durable`) | `tb_jrnl_durable` stays at 0. The checkpoint map check then accepts only the value before the segment's label, and the check that an emptied superblock is erased only after its record is durable fails on every such erase |
+| the map-cache request monitor (`u_dut.mapc_req*`) | the model counts no map-cache requests, so a test that compares that statistic fails |
+| the checkpoint pace monitor (`u_dut.u_jrnl.u_meta.u_ckpt`) | no pace report |
+| the program log of meta_fail_queued and meta_fail_queued_data (`u_dut.prog*`) | both tests fail at once |
 
 ## Mutation tests
 
@@ -322,7 +372,8 @@ Other figures:
 Synthesis with the OpenROAD flow on IHP SG13G2 (`syn/config.mk`, `syn/constraint.sdc`), clock
 period 15.625 ns, every port with a maximum delay of 30% of the period and a minimum of 0, slow
 corner (1.08 V, 125 °C), after synthesis only. Every RAM wrapper above 4,096 bits maps to
-SG13G2 SRAM macros. Each row was run on the unit's RTL of the day. The rows of mw_cmd, mw_alloc,
+SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, and the rows of mw_csr, mw_upd
+and mw_wear on commit fdbe97e. The rows of mw_cmd, mw_alloc,
 mw_gc, mw_jrnl, mw_jrnl_mount, mw_mapc and mw_die were run on their branches of this release
 before the merge. The metadata stream's shrink after a failed metadata program, merged into
 mw_alloc's stream contexts afterwards, was not synthesized. In every flat run about half of the
@@ -337,11 +388,11 @@ with neither on commit 4d72109.
 | mw_alloc | 96,385, of them about 53,500 buffers (126,356 on this release's starting tree) | 7 | +1.43 ns, none failing | register to register +5.90 ns | `make synth UNIT=mw_alloc` |
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 137,283 with the map check drops registered ahead of u_copy's counts and a two-entry slice on GC's read port, which this release then took out again (Known issues) (145,871 before, with the pacing hold registered and the read port slice, 134,946 with 71,318 buffers with the area cuts of the relocation ends and scoring stages alone, 144,013 with neither, 177,501 on this release's merged tree before the check and lost queues moved into one RAM) | 4 | +0.39 ns, none failing (-0.90 ns before, 24 failing endpoints, every one from `mapc_rsp_i` to u_copy's outstanding and upstream counts in 35 levels, +1.22 ns with the area cuts alone, +0.96 ns with neither) | `info_rsp_i` to u_room's `no_victim_q` (80 levels), register to register +2.38 ns in the cost-benefit lanes | `make synth UNIT=mw_gc` |
-| mw_csr | 13,663 | 0 | +6.15 ns | `bbt_ready_i` to `bbt_wr_valid_o`, register to register +10.28 ns | `make synth UNIT=mw_csr` |
+| mw_csr | 19,858 (13,663 on an earlier tree) | 0 | +4.75 ns (+6.15 ns before) | `s_axil_req_i` to a statistics counter (44 levels), register to register +7.60 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 148,277 (161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before) | +1.05 ns, none failing (-1.59 ns with 171 failing endpoints before the mount scan registered its configuration and room flag) | the mount scan's write pointer to `mount_axi_req_o` (11 levels), register to register +2.04 ns in the metadata log | `make synth UNIT=mw_jrnl` |
 | mw_jrnl_mount (the mount alone, inside mw_jrnl) | 86,692 (106,842 before its queues moved into RAMs) | 8 (0 before) | +1.24 ns, none failing (+0.78 ns before) | the scan's write pointer to `axi_req_o` (9 levels), register to register +4.15 ns | `make synth UNIT=mw_jrnl_mount` |
 | mw_jrnl_replay (the journal replay, in mw_top) | 43,404 (96,415 before its queues moved into RAMs) | 12 (0 before) | +3.94 ns, none failing (-5.74 ns with 281 failing endpoints before, from the answer queue's read pointer to the walk's unit registers, 74 levels) | `cfg_i` to the write pointer output (45 levels), register to register +7.93 ns | `make synth UNIT=mw_jrnl_replay` |
-| mw_upd | 13,539 | 0 | +5.66 ns | | `make synth UNIT=mw_upd` |
+| mw_upd | 16,759 (13,539 on an earlier tree) | 0 | +5.64 ns (+5.66 ns before) | `stop_i` to `req_ready_o` (5 levels), register to register +11.05 ns | `make synth UNIT=mw_upd` |
 | mw_mapc | 74,790, of them 43,086 buffers (79,747 with 45,436 buffers before the write-back halves and the MSHR line read moved to one read port each) | 9 | +1.76 ns, none failing | tag RAM to the statistics output (22 levels), register to register +3.15 ns | `make synth UNIT=mw_mapc` |
 | mw_die | 244,320, of them 138,458 buffers (308,278 with 173,005 buffers before the read completions moved to one shared stage and the key compares to one set per channel, 351,048 before the program queue RAM, 370,354 before this release) | 18 | +2.09 ns, none failing | `host_push_q` to `gc_rd_req_ready_o`, 57 levels, register to register +4.97 ns | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
@@ -425,12 +476,31 @@ fit and the four-superblock open limit came after that run:
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
 
+The gate-level checks (Building and testing) ran on commit fdbe97e's netlists of mw_wear, mw_csr
+and mw_upd from `make synth UNIT=...` and on the routed netlist of mw_wear from `make pnr`. Two
+copies of a netlist in `build/` with the reset of one flop taken out show that the reset check
+fails. The wall times were taken on the shared 8-core machine beside other builds.
+
+| netlist | control bits at X or Z | payload bits at X or Z | wall time |
+|---|---|---|---|
+| mw_wear, synthesized | 0 | 0 | 1 s |
+| mw_wear, routed | 0 | 0 | 6 s |
+| mw_csr, synthesized | 0 | 0 | 9 s |
+| mw_upd, synthesized | 0 | 107 (`cnt_o` 12, `jrec_o` 95) | 7 s |
+| mw_wear, synthesized, `sweep_q` without reset | 2 (`ready_o`, `retire_ready_o`) | 0 | 6 s |
+| mw_csr, synthesized, the register port's `b_valid_q` without reset | 1 (the `b_valid` field of `s_axil_rsp_o`) | 0 | 40 s |
+
+`make pnr UNIT=mw_wear` (commit 3f279fd) routed the unit with no router DRC violation. Its
+worst setup and hold slack were +0.54 ns and +0.48 ns at the slow corner and +4.02 ns and
++0.20 ns at the fast corner. Its reset check passed, but its smoke test was stopped during the
+build, so the verdict failed on the missing figure.
+
 ## Known issues
 
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- The gate-level checks of `make pnr`: no step simulates the synthesized netlist from X in Icarus to see every control output known after reset, and no top-level test runs on the netlist. `make pnr` and `make synth` fail on negative setup or hold slack at either corner, a non-zero final router DRC count, an unrouted net and any missing figure (`syn/verdict.sh`), so `make pnr` fails on every unit until the gate-level check exists. The routed-net and pnr verdicts were checked on made-up summaries only, and the synth verdict on `make synth UNIT=mw_wear` (+3.90 ns, passed).
+- The gate-level checks of the whole design: neither the reset check from X nor the smoke test has run on a netlist of mw_top, because no flat `make synth` of this tree had ended. The reset check ran on the netlists of mw_wear, mw_csr and mw_upd and on the routed mw_wear, and `make pnr` was run on mw_wear alone, whose verdict failed only because its smoke test was stopped (Measured results). The smoke test ran only with unit netlists in the RTL top (Measured results). How long Icarus and Verilator take on a netlist of about a million cells is not known.
 - The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (8 GiB at full geometry with eight metadata superblocks). The block has no register for the size of the scratch region, so nothing checks that it holds them.
 
 Targets missed or not shown:
