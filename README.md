@@ -245,7 +245,8 @@ the state of every flop and latch by 0.1 ns. The run of a netlist is much slower
 the wall-clock limit of the smoke run is 4 hours (`WALL_LIMIT`).
 
 The build defines `MW_NETLIST`, which leaves out what the testbench reads inside mw_top, because a
-flat netlist does not keep those nets. The checks it changes do not come up in `smoke`:
+flat netlist does not keep those nets. None of them lets a fault of the design pass, because the
+first two rows can only add failures and the last two are not part of `smoke`:
 
 | left out | effect on the run |
 |---|---|
@@ -490,6 +491,10 @@ fails. The wall times were taken on the shared 8-core machine beside other build
 | mw_wear, synthesized, `sweep_q` without reset | 2 (`ready_o`, `retire_ready_o`) | 0 | 6 s |
 | mw_csr, synthesized, the register port's `b_valid_q` without reset | 1 (the `b_valid` field of `s_axil_rsp_o`) | 0 | 40 s |
 
+`make gate_top UNIT="mw_csr mw_upd mw_wear"` put the three synthesized netlists into the RTL top,
+and smoke passed in 150,299 cycles (1,811 s of CPU time, about 80 cycles a second, against 11 s
+for the RTL). The testbench build took 4,895 s of wall time with three compile jobs.
+
 `make pnr UNIT=mw_wear` (commit 3f279fd) routed the unit with no router DRC violation. Its
 worst setup and hold slack were +0.54 ns and +0.48 ns at the slow corner and +4.02 ns and
 +0.20 ns at the fast corner. Its reset check passed, but its smoke test was stopped during the
@@ -500,7 +505,7 @@ build, so the verdict failed on the missing figure.
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- The gate-level checks of the whole design: neither the reset check from X nor the smoke test has run on a netlist of mw_top, because no flat `make synth` of this tree had ended. The reset check ran on the netlists of mw_wear, mw_csr and mw_upd and on the routed mw_wear, and `make pnr` was run on mw_wear alone, whose verdict failed only because its smoke test was stopped (Measured results). The smoke test ran only with unit netlists in the RTL top (Measured results). How long Icarus and Verilator take on a netlist of about a million cells is not known.
+- The gate-level checks of the whole design: neither the reset check from X nor the smoke test has run on a netlist of mw_top, because no flat `make synth` of this tree had ended. The reset check ran on the netlists of mw_wear, mw_csr and mw_upd and on the routed mw_wear, and `make pnr` was run on mw_wear alone, whose verdict failed only because its smoke test was stopped (Measured results). The smoke test ran only with the netlists of mw_csr, mw_upd and mw_wear in the RTL top, where it passed (Measured results). How long Icarus and Verilator take on a netlist of about a million cells is not known.
 - The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (8 GiB at full geometry with eight metadata superblocks). The block has no register for the size of the scratch region, so nothing checks that it holds them.
 
 Targets missed or not shown:
