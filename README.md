@@ -520,7 +520,6 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
-- Failure handling: meta_fail_queued and meta_fail_queued_data. Their metadata superblocks now keep only the two dies of channel 0, so that a later program of the failed die always queues behind the held failure (2 programs queued). In that geometry, which FORMAT accepts, meta_fail_queued's mount after the cut ends with MOUNT_ERROR, and in meta_fail_queued_data no command completes after the two data program failures of ch0 die1 while GC goes on programming, reading and erasing. Neither is traced, and whether the block or the new setup is at fault is not known.
 
 Weaknesses found by review, probes or runs:
 
@@ -528,11 +527,8 @@ Weaknesses found by review, probes or runs:
 - A partition holds at most four OPEN superblocks outside failed programs, so a stream can wait at a superblock boundary while its full superblock waits for its updates. throughput_r11 did not change (280,451 units/s), but the free-space wait of pacing_r8_wait and streams_r4_wait was not measured under the limit.
 - A format now ends only once its table copies are on flash. A power-fail warning during those copies stops them, and the format then does not end until a reset. A mount before the first whole checkpoint round writes 4 KiB of zeros for every map and bitmap segment without a copy, up to 4 GiB at the full geometry.
 - The metadata log after a mount: the mount erases the superblocks it does not need and holds no reserve back, so that the round which lets the log reclaim has room. Until the log's second erase after the mount there is no power-fail reserve, and a warning in that window whose stream has no spare sends no power-fail program, which misses the 64,000-cycle target for the last journal page. A mount that leaves the stream only its restart superblock holds READY low until a round is whole, which needs a whole round's copies to fit in one metadata superblock. Nothing checks that, and at the full geometry (about 1.03 M items against 499,712 units a superblock) they do not fit, so such a mount would hold for ever. The FORMAT check of the metadata range still counts no pad units.
-- A test that ends a traffic thread with `disable fork` while that thread is inside a register access leaves the AXI-Lite driver locked, so the completion ring fills and the block stops completing. cut_trim_3 stopped this way on commit 7abe72c. The power-cut traffic now waits for a free register port before it is ended, but about 20 other `disable fork` sites in the tests do not.
-- The register port of the testbench lets the thread that freed it go on until another waiter has waited 1,000 cycles. Under a strict first-come order, pf_glitch_no_victim (seed 8101) stopped from about cycle 638,000 with 16 WRITEs in flight, PART_FREE 4, GC victims 14, 18, 19 and 23 all draining with every check slot busy, the allocator's intake offering a GC unit with all its inputs held, and only one stream holding a superblock. The driver of this tree does not reach that state, and it was not traced.
-- With the testbench's random stream shifted (a driver change that was not kept), reset_traffic (seed 11) failed on a valid count of superblock 0 of 146 against 145 from the journal replay. Not traced.
-- unit_alloc passes on its CI seed and on seeds 2, 3, 4, 7, 9, 10 and 13. Seeds 5, 8, 11, 12, 14 and 15 stop on its end-of-test coverage checks (a retirement case not reached), seed 6 on too few CLOSED superblocks for its recycle step and seed 16 on a requeue case not reached. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
-- Several tests in `dv/tests/gc_tests.svh` read the superblock window while GC may still be erasing, which can make a scan disagree with PART_FREE by timing, as gc_set_aside did until it waited for GC to go quiet.
+- unit_alloc passes on seeds 1 to 20. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
+- The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - A reserve held at all times was built and tested on a branch that did not go into this release: FORMAT refusing ranges without room for it (five metadata superblocks at the small test geometry), the mount holding READY until it exists, and an assertion. There a power fail as the stream wrote its last superblock before the reserve sent its journal units into the reserve in 469 cycles and every unit read back, but the mounted valid counts of two superblocks disagreed with the map, which was not traced. A test on that branch that made metadata superblock 61 unusable also found that a mount makes no transfer for 17,548 cycles when an unusable metadata superblock lies between the restart superblock and the oldest one in use, because the mount's restart rule takes them as adjacent. This release has the same restart rule, so the case applies to it too. That was found by reading, not by a run of this tree, and is not fixed.
