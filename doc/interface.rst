@@ -1115,7 +1115,10 @@ started after that superblock was sealed are on flash (see `Metadata log`_).
 Until then the stream holds the oldest superblock, the partly filled one in
 which the round started, and enough superblocks for the round itself. The round
 is N items and the journal units written during it, and each journal unit gives
-CKPT_RATE credits (see `Checkpoint`_).
+CKPT_RATE credits (see `Checkpoint`_). While the log is short of space or a
+mount holds, the checkpoint starts items without credit and offers its four
+copies together, so they share a die program of four units per plane and each
+copy takes one unit per plane, its pad units included.
 
 A metadata program or erase failure retires the blocks of one die (see
 `Metadata program failures`_). The range is sized so that every metadata
@@ -1130,7 +1133,7 @@ have each lost one die:
    META_UNITS = (members - PLANES - 1) * pages * 4
    rate       = CKPT_RATE, or 1 when CKPT_RATE is 0
    journal    = ceil(N / rate)
-   K          = ceil((N + journal) / META_UNITS) + 2
+   K          = ceil((N * PLANES + journal) / META_UNITS) + 2
    R          = META_SB.LAST - META_SB.FIRST + 1
    stream     = R - 2 when R >= 5, else R - 1
 
@@ -1149,7 +1152,7 @@ any of these rules is broken:
        stream to stay in it.
    * - stream >= K
      - The stream can hold the oldest superblock, the partly filled one and a
-       whole round with its journal units.
+       whole round of copies with their pad units and its journal units.
    * - R <= 33
      - The log keeps the item count of at most 32 groups of sealed superblocks
        (see `Metadata log`_), which a range of 33 superblocks never exceeds.
@@ -1163,8 +1166,9 @@ for them.
 
 The stream gives up one superblock to the restart of a mount in every range,
 and a second one to the power-fail reserve from five on. For example K = 3
-needs R = 4, and K = 4 needs R = 6. The rules count neither pad units nor the
-room that a cut leaves, which `Metadata log`_ describes.
+needs R = 4, and K = 4 needs R = 6. A cut costs the unfilled rest of the
+superblock being written, and the mount releases the reserve, so the rules
+count no room for the cut (see `Metadata log`_).
 
 CKPT_RATE 0 gives no credit, so the checkpoint runs only when the log is short
 of space and no register bounds the journal units of a round. The block then
@@ -1192,11 +1196,11 @@ assumes one journal unit per item, the figure of CKPT_RATE 1.
      - 1,029,933
      - 499,712
      - 8
-     - 5
      - 7
+     - 9
 
-At full geometry the same configuration needs K = 7 with CKPT_RATE 0 or 1, and
-so R = 9. The largest range at full geometry is 16 superblocks, because 17
+At full geometry the same configuration needs K = 9 with CKPT_RATE 0 or 1, and
+so R = 11. The largest range at full geometry is 16 superblocks, because 17
 reach 2^23 units. The unit testbench of the register block (``make unit
 U=csr``) checks the full-geometry case, the round rule on three more geometries
 and each of the other three rules one step inside and one step past its limit.
@@ -1209,9 +1213,10 @@ the factory marks. A metadata superblock of one die, for example, loses every
 member in its first failure. The room covers one failed die in each metadata
 superblock. Each further failure in the same superblock takes another die or
 the whole superblock, so you should add one superblock for each such failure
-that you expect over the life of the array. Pad units of early-closed journal
-units and of padded die programs are not counted either, and the partly filled
-superblock in K gives some room for them.
+that you expect over the life of the array. The journal units are counted
+without pad units, although an early-closed journal unit can go out in a
+padded die program of its own, and a copy offered alone with credit can too.
+The partly filled superblock in K gives some room for them.
 
 Superblock window
 -----------------
@@ -3056,8 +3061,8 @@ fewer good members than it needs. It opens a superblock only after the log has
 erased it, and it waits while the superblock after the next one is the oldest
 one still in use. The superblock just before the oldest one in use therefore
 stays erased. It is the restart superblock that a mount after a cut needs (see
-`Metadata log after a mount`_), and only such a mount lets the stream write
-there.
+`Metadata log after a mount`_), and only the hold of such a mount lets the
+stream write there.
 
 With five or more usable superblocks in the range, the log also holds back the
 two usable erased superblocks farthest ahead of the stream. A smaller range
@@ -3074,8 +3079,9 @@ the log's second erase after a mount.
 
 A metadata superblock is sealed when every unit sent before the first unit of
 the next superblock has returned. It is erased and reused once N checkpoint
-items started after its seal are on flash. By then every item has a newer copy
-elsewhere, and every journal unit in it holds records below the label of every
+items started after its seal are on flash, or for a superblock that was in use
+at a mount, once its count c(S) of the resumed round is on flash (see `Metadata
+log after a mount`_). By then every item has a newer copy elsewhere, and every journal unit in it holds records below the label of every
 newest copy, so no mount can need it. The log erases the good members of the
 oldest sealed superblock through the die port and then hands it back to the
 metadata stream.
@@ -3117,15 +3123,14 @@ two-member one 256. At full
 geometry with a 2^30-unit map N is about 1.08 million, so the round spans
 several metadata superblocks.
 
-A cut can leave less room than the format rules count, because a mount needs
-a whole new round before it reclaims the superblocks that it keeps in use (see
-`Metadata log after a mount`_). A cut while the log holds the update pipeline,
-before the round that lets the log erase its oldest superblock is on flash, can
-leave the stream only the superblock it restarts in. The mount then holds (see
-`Restart in the last erased superblock`_), so the copies of a whole round must
-fit in that one superblock. The format rules do not check this, because a round at full geometry
-spans several superblocks, so you must size the range for it yourself where
-such cuts matter.
+A cut costs the log the unfilled rest of the superblock being written, because
+the mount restarts the stream in an erased superblock. The mount resumes the
+round where it stopped, so after it each superblock in use waits for no more
+items than before the cut, apart from at most three items that were in flight.
+A cut while the log holds the update pipeline can leave the stream only the
+superblock it restarts in and the one before the oldest in use. The mount then
+holds (see `Restart in the last erased superblock`_), so a further cut costs
+only the copies of that hold.
 
 Cuts during a checkpoint
 ------------------------
@@ -3296,9 +3301,9 @@ Steps
    epoch and no journal unit of that epoch exists. That epoch never moved
    JRNL_DURABLE, so every label is the G at which it restarted.
 6. **Erase.** Every metadata superblock outside the part of the log still in
-   use (see `Metadata log after a mount`_) is erased. After a hold, Sn or the
-   superblocks before Sn are erased as well (see `Restart in the last erased
-   superblock`_).
+   use (see `Metadata log after a mount`_) is erased. A full log has So and
+   the superblocks after it that nothing needs, or Sn, erased instead (see
+   `Restart in the last erased superblock`_).
 7. **Replay.** The replay walks the journal from the unit of step 5 and applies each
    record to the items whose label it is at or past (sequence ≥ J). It stops at
    the first gap. It then reports the end sequence G, the first sequence it did
@@ -3306,14 +3311,13 @@ Steps
 8. **Restart.** JRNL_HEAD and JRNL_DURABLE are set to G, the write sequence is
    set to 1,024 above the highest write sequence found on flash (the replay's
    value or one above the newest metadata unit), because torn programs used
-   sequences that no read returns, and the checkpoint restarts at
-   the first item of a round and the metadata stream restarts as described
-   below. The first record appended is an EPOCH record. The replay then closes
+   sequences that no read returns, and the checkpoint round and the
+   metadata stream resume as described in `Metadata log after a mount`_. The first record appended is an EPOCH record. The replay then closes
    the open superblocks and relocates the valid units of unfinished rows, with
    their records appended as in normal operation.
 9. **Ready.** STATUS.READY rises and IRQ_STATUS.MOUNT_DONE is set. A restart
-   in the last erased superblock first holds (see `Metadata log after a
-   mount`_).
+   next to the oldest superblock in use first holds (see `Restart in the last
+   erased superblock`_).
 
 An error in steps 1 to 7 ends the mount at once with STATUS.MOUNT_ERROR,
 IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set and READY low. After it you must
@@ -3498,9 +3502,9 @@ are in use. The first of them that holds the loaded copy of an item or the
 journal unit where the replay starts is Sk. The superblocks from So up to the
 one before Sk hold nothing that this or a later mount reads, for example when
 the warning of a cut dropped the log's erase of So. The mount therefore takes
-Sk as the oldest superblock in use, except after a hold (see `Restart in the
-last erased superblock`_), when a map or bitmap segment was zeroed, when no
-start unit was found, or when every item comes from a newest epoch without
+Sk as the oldest superblock in use, except when the log is full (see `Restart
+in the last erased superblock`_), when a map or bitmap segment was zeroed, when
+no start unit was found, or when every item comes from a newest epoch without
 journal units. In those cases it keeps So. The rest of this section calls the
 oldest superblock that the mount keeps So.
 
@@ -3508,64 +3512,84 @@ The mount restarts the metadata stream in the superblock after Sn, which the
 log keeps erased in normal operation (see `Metadata log`_). It erases the good
 members of that superblock and of every other one up to So, marks a member
 whose erase fails as bad, and restarts the stream with So as the oldest
-superblock in use. The checkpoint round restarts at its first item. Once a
-whole round started after the restart is on flash, every item has a copy with a
-label at or past G and every journal record in So to Sn is below G, so the log
-erases So to Sn in ring order and reuses them. Until then the stream may use
-every superblock that the mount erased except the one before So, because the
-log holds back none of them.
+superblock in use.
+
+The checkpoint round resumes where it stopped instead of at its first item.
+Let item a be the loaded item whose copy has the highest write sequence. The
+round resumes at item a − 3 in round order (wrapping from the first item to
+the last), because four copies can be programmed at once and reach flash out
+of order, and every item before a − 3 had its copy on flash before item a
+started. An item x then comes at position p(x) = (x − (a − 3)) mod N of the
+resumed round, and its copy is on flash once p(x) + 1 items of the resumed
+round are.
+
+The mount works out for each superblock S from So to Sn the number c(S) of
+items of the resumed round that must be on flash before the log may erase S.
+Item x needs the superblock that holds its loaded copy and every superblock
+that may hold a journal record at or above its label J, which is any
+superblock holding a journal unit whose first sequence is at least J − 255. A
+copy of the newest epoch needs no journal superblock when that epoch has no
+journal unit, and an item without a copy needs So. Then
+
+.. code-block:: text
+
+   c(S) = max over items x that need S or a superblock before S of p(x) + 1
+
+and c(S) is 0 when no item needs S or one before it. The log erases the
+superblocks in use in ring order, each once c(S) items of the resumed round
+are on flash. Superblocks sealed after the restart wait for N items started
+after their seal, as in normal operation. Until then the stream may use every
+superblock that the mount erased except the one before So, because the log
+holds back none of them.
 
 Restart in the last erased superblock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When So follows the restart superblock or the superblock after it, the stream
-may use only the restart superblock. A round whose journal units go out in
-padded die programs may not fit there, and when So follows the restart
-superblock, a cut before the log has erased So would leave the next mount no
-room. The mount therefore holds after the restart. During the hold the
-checkpoint runs and the log reclaims as in normal operation, but no record is appended (the EPOCH record included), no open
-superblock is closed and READY stays low. The restart superblock receives only
-checkpoint copies of the new epoch, all labelled G. The hold ends once the log
-has erased every superblock from So up to the one before the restart
-superblock, one at a time in ring order. The EPOCH record, the close and READY
-then follow as after any mount, so the hold lengthens the mount by one
-checkpoint round and the erases.
+When So follows the restart superblock or the superblock after it, the mount
+holds after the restart. During the hold the checkpoint runs and the log
+reclaims as in normal operation, but no record is appended (the EPOCH record
+included), no open superblock is closed and READY stays low. The stream may
+write every erased superblock up to So, the one before So included, and it
+receives only checkpoint copies of the new epoch, all labelled G. The
+power-fail reserve does not form during a hold. The hold ends once at least
+two erased superblocks lie between the superblock that the stream writes and
+the oldest superblock in use. The EPOCH record, the close and READY then follow
+as after any mount.
 
-A cut during a hold with an erased superblock between the restart superblock
-and So makes the next mount restart in that superblock and hold again. A cut
-during a hold that restarted in the superblock before So leaves So right after
-Sn. The next mount accepts this only when Sn holds no unit of an older epoch than the newest one and no journal
-unit of the newest epoch exists. Otherwise it ends with MOUNT_ERROR, which the
-log never causes, because the stream writes the restart superblock only during
-a hold. The mount then goes on according to the copies in Sn.
+The log is full when So follows Sn, which only a cut during a hold leaves. The
+next mount accepts this only when Sn holds no unit of an older epoch than the
+newest one and no journal unit of the newest epoch exists. Otherwise it ends
+with MOUNT_ERROR, which the log never causes, because the stream writes the
+superblock before So only during a hold. The mount then decides by the counts
+of the copies on flash, Sn included.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Copies of the newest epoch in Sn
+   * - Count of So
      - Restart
-   * - Part of a round (at least one item is loaded from an older epoch)
-     - The mount erases Sn, restarts in it and holds again.
-   * - A whole round
-     - The mount replays nothing (see `Steps`_) and restarts at G of the hold.
-       It erases every other metadata superblock one at a time in ring order
-       from So, restarts in So with Sn as the oldest superblock in use and does
-       not hold.
+   * - c(So) = 0
+     - The log may have begun to erase So. The mount erases So and the
+       following superblocks whose count is 0, one at a time in ring order,
+       restarts in So and keeps the rest up to Sn in use.
+   * - c(So) > 0
+     - The log has not erased So. The mount erases Sn, restarts in it and
+       holds again. The items whose loaded copy lay in Sn count as items
+       without a copy, and the round resumes after the newest copy outside
+       Sn.
 
-Any number of cuts in a row therefore leaves the array mountable with the state
-that the hold started from, provided that the copies of a whole round fit in
-the restart superblock. No record is appended during a hold, so every mount
-in such a row restores that state, either from the older copies and the journal
-or from the whole round in Sn. A mount erases only what that state no longer
-needs: Sn with a partial round, whose items all have older copies, or the
-superblocks before Sn once Sn holds a whole round. A whole round in Sn makes
-every later mount in the row replay nothing, so the journal in the superblocks
-being erased is never read again. Those superblocks and the ones that the log
-reclaims are erased one at a time from the oldest, so a cut during an erase
+Any number of cuts in a row therefore leaves the array mountable. No record
+is appended during a hold, so every mount in such a row restores the state
+that the first hold started from. A mount erases only what that state no
+longer needs: So and the superblocks after it whose count is 0, or Sn with
+copies that the log never relied on. A whole round of a hold in Sn makes every
+other superblock count 0, so the mount replays nothing (see `Steps`_) and
+restarts in So with Sn as the oldest superblock in use. The mount and the log
+erase one superblock at a time from the oldest, so a cut during an erase
 leaves at most that one superblock torn, and the next mount finds one of the
 two cases above or an erased superblock after Sn. Each cut during a hold costs
-only the copies that its hold had written.
+only the copies that its hold had written into Sn.
 
 Cuts during a mount
 -------------------
