@@ -157,6 +157,12 @@ module mw_csr_cap
     meta_short = !meta_spare_ok || (meta_count > (SbWidth + 1)'(MetaGroups + 1));
   end
 
+  // Count a copy as one unit per plane, because copies go out four to a die
+  // program of four units per plane
+  logic [ProductWidth-1:0] copy_units;
+
+  assign copy_units = (cfg_i.planes == 2'd2) ? ProductWidth'(items_q) << 1 : ProductWidth'(items_q);
+
   // Range checks
   logic geo_ok;
   logic [1:0] part_ok;
@@ -402,14 +408,14 @@ module mw_csr_cap
             end
           end
 
-          // Check N + ceil(N / rate) <= room as N <= rate * (room - N)
+          // Check PLANES * N + ceil(N / rate) <= room as N <= rate * (room - PLANES * N)
           MetaMul: begin
             acc_q       <= '0;
-            mcand_q     <= acc_q - ProductWidth'(items_q);
+            mcand_q     <= acc_q - copy_units;
             mult_q      <= MultWidth'(ckpt_rate);
             meta_rate_q <= 1'b1;
-            if (meta_rate_q || (acc_q < ProductWidth'(items_q))) begin
-              meta_fail_q <= (acc_q < ProductWidth'(items_q));
+            if (meta_rate_q || (acc_q < copy_units)) begin
+              meta_fail_q <= meta_rate_q ? (acc_q < ProductWidth'(items_q)) : 1'b1;
               state_q     <= CapFinal;
             end
           end

@@ -430,7 +430,13 @@ module mw_jrnl
   // Checkpoint, metadata log and erase engine
   // ---------------------------------------------------------------------------
 
-  logic ckpt_enable;
+  logic               ckpt_enable;
+  logic [       23:0] mount_resume;
+  logic               mount_group_valid;
+  logic [SbWidth-1:0] mount_group_end;
+  logic [       23:0] mount_group_count;
+  logic               log_room;
+  logic [       23:0] round_items;
 
   // The format's copies of the tables go before READY
   assign ckpt_enable = (ready_q || mount_hold || fmt_copy) && !fmt_busy && !fmt_pending_q && !pf_active;
@@ -444,12 +450,19 @@ module mw_jrnl
       .ckpt_enable_i         (ckpt_enable),
       .restart_i             (fmt_start || mount_restart),
       .restart_tables_i      (fmt_start),
+      .restart_skip_i        (mount_resume),
       .tables_i              (fmt_copy),
       .tables_done_o         (fmt_copy_done),
       .clear_i               (fmt_start || (mount_start_i && !ready_q)),
       .tail_load_i           (mount_restart),
       .tail_sb_i             (mount_tail_sb),
       .restart_sb_i          (meta_restart_sb_o),
+      .group_push_i          (mount_group_valid),
+      .group_end_i           (mount_group_end),
+      .group_count_i         (mount_group_count),
+      .hold_i                (mount_hold),
+      .log_room_o            (log_room),
+      .round_items_o         (round_items),
       .fmt_busy_i            (fmt_busy),
       .mount_busy_i          (mount_busy && !mount_hold),
       .unit_sent_i           (meta_load),
@@ -607,8 +620,13 @@ module mw_jrnl
       .restart_write_seq_o    (seq_load_o),
       .restart_meta_sb_o      (meta_restart_sb_o),
       .restart_tail_sb_o      (mount_tail_sb),
+      .restart_resume_o       (mount_resume),
+      .group_valid_o          (mount_group_valid),
+      .group_end_o            (mount_group_end),
+      .group_count_o          (mount_group_count),
+      .round_items_i          (round_items),
       .hold_o                 (mount_hold),
-      .log_erase_done_i       (engine_done && (engine_done_ctx == 2'b00) && !fmt_busy),
+      .log_room_i             (log_room),
       .rd_req_o               (mount_rd),
       .rd_valid_o             (mount_rd_valid),
       .rd_ready_i             (!mount_rd_full),

@@ -17,6 +17,7 @@ module mw_jrnl_ckpt_walk
 
     input logic restart_i,
     input logic restart_tables_i,
+    input logic [ItemCountWidth-1:0] restart_skip_i,
     input logic advance_i,
 
     // Item at the walker
@@ -74,7 +75,22 @@ module mw_jrnl_ckpt_walk
     endcase
   end
 
-  assign valid_o = !walk_q && pos_valid;
+  // Pass over the items before the resume point of a mount
+  logic [ItemCountWidth-1:0] skip_q;
+  logic                      skip;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= '0;
+    end else if (restart_i) begin
+      skip_q <= restart_tables_i ? '0 : restart_skip_i;
+    end else if (skip) begin
+      skip_q <= skip_q - 1'b1;
+    end
+  end
+
+  assign skip = !walk_q && pos_valid && (skip_q != '0);
+  assign valid_o = !walk_q && pos_valid && (skip_q == '0);
 
   // Items in one round. The count only follows the configuration, so it is
   // summed in two register stages to keep cfg_i off a long adder chain. It
@@ -138,7 +154,7 @@ module mw_jrnl_ckpt_walk
       seg_q  <= restart_tables_i ? '0 : map_first[0];
       sub_q  <= '0;
       walk_q <= 1'b1;
-    end else if (advance_i || (walk_q && !pos_valid)) begin
+    end else if (advance_i || skip || (walk_q && !pos_valid)) begin
       walk_q <= 1'b1;
       unique case (kind_q)
         CkptMap: begin
@@ -242,6 +258,8 @@ module mw_jrnl_ckpt_walk
   end
 
   `MW_ASSERT(a_advance_valid, advance_i |-> !walk_q)
+  `MW_ASSERT(a_skip_in_round,
+             !(restart_i && !restart_tables_i && (restart_skip_i >= round_items_o)))
   `MW_ASSERT_KNOWN(a_kind_known, kind_q)
 
 endmodule

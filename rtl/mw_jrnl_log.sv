@@ -20,6 +20,13 @@ module mw_jrnl_log
     input logic [SbWidth-1:0] tail_sb_i,
     input logic [SbWidth-1:0] restart_sb_i,
 
+    // Groups in use after a mount, oldest first, and the mount's hold
+    input  logic                      group_push_i,
+    input  logic [       SbWidth-1:0] group_end_i,
+    input  logic [ItemCountWidth-1:0] group_count_i,
+    input  logic                      hold_i,
+    output logic                      room_o,
+
     // Metadata units in flight
     input logic                        meta_fire_i,
     input logic       [OpTagWidth-1:0] meta_tag_i,
@@ -216,18 +223,12 @@ module mw_jrnl_log
       for (int e = 0; e < SealDepth; e++) begin
         seal_mask_q[e] <= '0;
       end
-      seal_rd_q       <= '0;
-      seal_wr_q       <= '0;
-      seal_count_q    <= '0;
-      group_rd_q      <= '0;
-
-      // After a mount the superblocks in use form one group, ripe once a whole round started
-      // after the restart is on flash. Waiting for the seal of the first new superblock
-      // instead would hang a range with a single free superblock.
-      group_wr_q      <= GroupPtrWidth'(tail_load_i);
-      group_count_q   <= (GroupPtrWidth + 1)'(tail_load_i);
-      group_end_q[0]  <= restart_sb_i;
-      group_item_q[0] <= '0;
+      seal_rd_q     <= '0;
+      seal_wr_q     <= '0;
+      seal_count_q  <= '0;
+      group_rd_q    <= '0;
+      group_wr_q    <= '0;
+      group_count_q <= '0;
     end else begin
       // Follow the superblock the metadata stream writes
       if (placed && !late_done && (!cur_valid_q || seal_push || !switch_block)) begin
@@ -249,8 +250,14 @@ module mw_jrnl_log
       end
       seal_count_q <= seal_count_q + (SealPtrWidth + 1)'(seal_push) - (SealPtrWidth + 1)'(seal_pop);
 
-      // Extend the newest group or open a new one
-      if (seal_pop) begin
+      // Extend the newest group or open a new one. A group pushed after a
+      // mount waits for its count of items of the restarted round, which is
+      // the same as a seal that many items before a whole round.
+      if (group_push_i) begin
+        group_end_q[group_wr_q]  <= group_end_i;
+        group_item_q[group_wr_q] <= group_count_i - round_items_i;
+        group_wr_q               <= group_wr_q + 1'b1;
+      end else if (seal_pop) begin
         if (group_extend) begin
           group_end_q[group_last]  <= sealed_next;
           group_item_q[group_last] <= items_started_i;
@@ -263,7 +270,8 @@ module mw_jrnl_log
       if (group_pop) begin
         group_rd_q <= group_rd_q + 1'b1;
       end
-      group_count_q <= group_count_q + (GroupPtrWidth + 1)'(seal_pop && !group_extend) -
+      group_count_q <= group_count_q + (GroupPtrWidth + 1)'(group_push_i ||
+                                                            (seal_pop && !group_extend)) -
                        (GroupPtrWidth + 1)'(group_pop);
     end
   end
@@ -418,7 +426,7 @@ module mw_jrnl_log
   // mount erases, because the round that reclaims the superblocks in use at the
   // mount may need all of them. The reserve forms again from the log's own
   // erases.
-  assign hold_new = reserve_on && erased_usable && (new_ahead != '0) && !erase_done_mount_i;
+  assign hold_new = reserve_on && erased_usable && (new_ahead != '0) && !erase_done_mount_i && !hold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -477,9 +485,27 @@ module mw_jrnl_log
     end
   end
 
-  assign stop_sb = last_open_q ? tail_sb_q : ring_prev(
+  assign stop_sb = (last_open_q || hold_i) ? tail_sb_q : ring_prev(
       tail_sb_q, cfg_i.meta_sb_first, cfg_i.meta_sb_last
   );
+
+  // Let the stream write up to the oldest superblock in use during a mount's
+  // hold, which appends no record, so a mount after a cut finds only copies
+  // there. The hold ends once the stream has an erased superblock ahead of it
+  // besides the one kept for the restart.
+  logic [SbWidth-1:0] restart_sb_q;
+  logic [SbWidth-1:0] stream_sb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_sb_q <= '0;
+    end else if (restart_i) begin
+      restart_sb_q <= restart_sb_i;
+    end
+  end
+
+  assign stream_sb = cur_valid_q ? cur_sb_q : restart_sb_q;
+  assign room_o = tail_valid_q && (ahead(tail_sb_q, stream_sb, range_len) >= (SbWidth + 1)'(3));
 
   // The nearest held superblock stops the stream, else the restart reserve
   logic [SbWidth-1:0] gate_sb;
@@ -524,7 +550,7 @@ module mw_jrnl_log
   assign short_limit = (stream_span >= (SbWidth + 1)'(2)) ? (SbWidth + 1)'(1) : '0;
   assign eager_limit = (other_span + 1'b1) >> 1;
   assign short_o = (free_ahead <= short_limit);
-  assign eager_o = (free_q <= eager_limit) || short_o;
+  assign eager_o = (free_q <= eager_limit) || short_o || hold_i;
 
   assign quiet_o = (erase_step_q == ErIdle);
 
@@ -536,6 +562,7 @@ module mw_jrnl_log
   // ---------------------------------------------------------------------------
 
   `MW_ASSERT_HANDSHAKE(a_erase_handshake, erase_valid_o, erase_ready_i, erase_sb_o)
+  `MW_ASSERT(a_push_alone, !(group_push_i && seal_pop))
   `MW_ASSERT(a_tag_once, !(meta_fire_i && open_q[meta_tag_i[2:0]]))
   `MW_ASSERT(a_done_open, !(meta_done_valid_i && !open_q[meta_done_i.tag[2:0]]))
   `MW_ASSERT(a_seal_room, !(switch_block && seal_full))

@@ -14,12 +14,19 @@ module mw_jrnl_meta
     input  logic                    ckpt_enable_i,
     input  logic                    restart_i,
     input  logic                    restart_tables_i,
+    input  logic [            23:0] restart_skip_i,
     input  logic                    tables_i,
     output logic                    tables_done_o,
     input  logic                    clear_i,
     input  logic                    tail_load_i,
     input  logic [     SbWidth-1:0] tail_sb_i,
     input  logic [     SbWidth-1:0] restart_sb_i,
+    input  logic                    group_push_i,
+    input  logic [     SbWidth-1:0] group_end_i,
+    input  logic [            23:0] group_count_i,
+    input  logic                    hold_i,
+    output logic                    log_room_o,
+    output logic [            23:0] round_items_o,
     input  logic                    fmt_busy_i,
     input  logic                    mount_busy_i,
     input  logic                    unit_sent_i,
@@ -150,6 +157,7 @@ module mw_jrnl_meta
       .enable_i         (ckpt_enable_i),
       .restart_i        (restart_i),
       .restart_tables_i (restart_tables_i),
+      .restart_skip_i   (restart_skip_i),
       .tables_i         (tables_i),
       .tables_done_o    (tables_done_o),
       .unit_sent_i      (unit_sent_i),
@@ -201,6 +209,8 @@ module mw_jrnl_meta
       .meta_done_valid_i(meta_done_valid_i)
   );
 
+  assign round_items_o = round_items;
+
   mw_jrnl_log u_log (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -210,6 +220,11 @@ module mw_jrnl_meta
       .tail_load_i         (tail_load_i),
       .tail_sb_i           (tail_sb_i),
       .restart_sb_i        (restart_sb_i),
+      .group_push_i        (group_push_i),
+      .group_end_i         (group_end_i),
+      .group_count_i       (group_count_i),
+      .hold_i              (hold_i),
+      .room_o              (log_room_o),
       .fmt_busy_i          (fmt_busy_i || mount_busy_i),
       .meta_fire_i         (meta_wr_valid_o && meta_wr_ready_i),
       .meta_tag_i          (meta_wr_o.tag),

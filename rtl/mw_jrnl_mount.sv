@@ -23,9 +23,15 @@ module mw_jrnl_mount
     output logic [  WriteSeqWidth-1:0] restart_write_seq_o,
     output logic [        SbWidth-1:0] restart_meta_sb_o,
     output logic [        SbWidth-1:0] restart_tail_sb_o,
-    // Hold after a restart in the last erased superblock until the log reclaims
+    output logic [               23:0] restart_resume_o,
+    // Groups of the metadata log in use after the restart
+    output logic                       group_valid_o,
+    output logic [        SbWidth-1:0] group_end_o,
+    output logic [               23:0] group_count_o,
+    input  logic [               23:0] round_items_i,
+    // Hold after a restart next to the oldest superblock in use until the log has room
     output logic                       hold_o,
-    input  logic                       log_erase_done_i,
+    input  logic                       log_room_i,
 
     // Die reads and DRAM
     output rd_req_t  rd_req_o,
@@ -132,12 +138,27 @@ module mw_jrnl_mount
     return (sb == last) ? first : sb + 1'b1;
   endfunction
 
+  function automatic logic [SbWidth-1:0] ring_prev(input logic [SbWidth-1:0] sb,
+                                                   input logic [SbWidth-1:0] first,
+                                                   input logic [SbWidth-1:0] last);
+    return (sb == first) ? last : sb - 1'b1;
+  endfunction
+
+  function automatic logic [SbWidth:0] ring_ahead(
+      input logic [SbWidth-1:0] sb, input logic [SbWidth-1:0] from, input logic [SbWidth:0] len);
+    return (sb >= from) ? {1'b0, sb - from} : {1'b0, sb} + len - {1'b0, from};
+  endfunction
+
   // Superblocks from one up to another, that one included and the other not
   function automatic logic [SbWidth-1:0] ring_count(
       input logic [SbWidth-1:0] from, input logic [SbWidth-1:0] to, input logic [SbWidth-1:0] first,
       input logic [SbWidth-1:0] last);
     return (to >= from) ? to - from : (last - from) + (to - first) + 1'b1;
   endfunction
+
+  logic [SbWidth:0] range_len;
+
+  assign range_len = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
 
   // ---------------------------------------------------------------------------
   // Configuration figures
@@ -204,6 +225,7 @@ module mw_jrnl_mount
   logic [SbWidth-1:0] newest_sb;
   logic [SbWidth-1:0] oldest_sb;
   logic epoch_alone;
+  logic newest_jrnl;
   logic mount_done_valid;
 
   assign mount_done_valid = rd_done_valid_i && (rd_done_i.src == RdSrcMount) &&
@@ -231,6 +253,7 @@ module mw_jrnl_mount
       .newest_sb_o    (newest_sb),
       .oldest_sb_o    (oldest_sb),
       .epoch_alone_o  (epoch_alone),
+      .newest_jrnl_o  (newest_jrnl),
       .jrnl_found_o   (jrnl_found),
       .jrnl_span_o    (jrnl_span)
   );
@@ -244,6 +267,8 @@ module mw_jrnl_mount
   logic load_late;
   logic load_copy_seen;
   logic [SbWidth-1:0] load_copy_sb;
+  logic load_item_valid;
+  dir_item_t load_item;
   logic [JrnlSeqWidth-1:0] oldest_label;
   rd_req_t load_rd;
   logic load_rd_valid;
@@ -274,6 +299,8 @@ module mw_jrnl_mount
       .oldest_sb_i    (oldest_sb),
       .copy_seen_o    (load_copy_seen),
       .copy_sb_o      (load_copy_sb),
+      .item_valid_o   (load_item_valid),
+      .item_o         (load_item),
       .rd_req_o       (load_rd),
       .rd_valid_o     (load_rd_valid),
       .rd_ready_i     (rd_ready_i && (step_q == MLoad)),
@@ -292,26 +319,126 @@ module mw_jrnl_mount
       .wptr_o         (load_wptr)
   );
 
-  // A log whose oldest superblock follows the newest was cut during a hold, which
-  // leaves only checkpoint copies of the newest epoch in Sn. With some item loaded
-  // from an older copy the round in Sn is partial, so Sn is erased and reused.
-  // With every item loaded from Sn the older superblocks are no longer needed and
-  // the stream restarts after Sn.
-  logic log_full;
+  // ---------------------------------------------------------------------------
+  // Items each superblock in use waits for
+  // ---------------------------------------------------------------------------
+
+  // Table A counts every copy. Table B counts the copies in the newest
+  // superblock as missing, for a full log whose newest superblock is erased.
+  localparam int unsigned PosWidth = 6;
+
+  logic                jrnl_seen;
+  logic                need_a_ready;
+  logic                need_b_ready;
+  logic [        23:0] need_a_resume;
+  logic [        23:0] need_b_resume;
+  logic [PosWidth-1:0] need_a_lead;
+  logic [PosWidth-1:0] need_b_lead;
+  logic                need_a_valid;
+  logic                need_b_valid;
+  logic [ SbWidth-1:0] need_a_end;
+  logic [ SbWidth-1:0] need_b_end;
+  logic [        23:0] need_a_count;
+  logic [        23:0] need_b_count;
+  logic                need_emit;
+  logic [PosWidth-1:0] emit_from;
+  logic [PosWidth-1:0] emit_last;
+  logic                log_full;
+  logic                reuse;
+
+  assign jrnl_seen = mount_done_valid && (step_q == MScan) && !rd_done_i.err &&
+                     (rd_done_i.oob.kind == OobJournal);
+
+  mw_jrnl_mount_need u_need_a (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .round_items_i (round_items_i),
+      .scan_start_i  (scan_start),
+      .jrnl_valid_i  (jrnl_seen),
+      .jrnl_sb_i     (rd_done_i.ppa.block),
+      .jrnl_first_i  (rd_done_i.oob.word),
+      .oldest_sb_i   (oldest_sb),
+      .newest_sb_i   (newest_sb),
+      .newest_epoch_i(newest_epoch),
+      .newest_jrnl_i (newest_jrnl),
+      .drop_newest_i (1'b0),
+      .load_start_i  (load_start),
+      .item_valid_i  (load_item_valid && (step_q == MLoad)),
+      .item_i        (load_item),
+      .load_done_i   (load_done && (step_q == MLoad)),
+      .load_error_i  (load_error),
+      .ready_o       (need_a_ready),
+      .resume_o      (need_a_resume),
+      .lead_zero_o   (need_a_lead),
+      .emit_i        (need_emit && !reuse),
+      .emit_from_i   (emit_from),
+      .emit_last_i   (emit_last),
+      .group_valid_o (need_a_valid),
+      .group_end_o   (need_a_end),
+      .group_count_o (need_a_count)
+  );
+
+  mw_jrnl_mount_need u_need_b (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .round_items_i (round_items_i),
+      .scan_start_i  (scan_start),
+      .jrnl_valid_i  (jrnl_seen),
+      .jrnl_sb_i     (rd_done_i.ppa.block),
+      .jrnl_first_i  (rd_done_i.oob.word),
+      .oldest_sb_i   (oldest_sb),
+      .newest_sb_i   (newest_sb),
+      .newest_epoch_i(newest_epoch),
+      .newest_jrnl_i (newest_jrnl),
+      .drop_newest_i (log_full),
+      .load_start_i  (load_start),
+      .item_valid_i  (load_item_valid && (step_q == MLoad)),
+      .item_i        (load_item),
+      .load_done_i   (load_done && (step_q == MLoad)),
+      .load_error_i  (load_error),
+      .ready_o       (need_b_ready),
+      .resume_o      (need_b_resume),
+      .lead_zero_o   (need_b_lead),
+      .emit_i        (need_emit && reuse),
+      .emit_from_i   (emit_from),
+      .emit_last_i   (emit_last),
+      .group_valid_o (need_b_valid),
+      .group_end_o   (need_b_end),
+      .group_count_o (need_b_count)
+  );
+
+  // Table B leads with the copies of Sn taken as missing, so its lead is not used
+  logic unused_need;
+  assign unused_need   = ^need_b_lead;
+
+  assign group_valid_o = reuse ? need_b_valid : need_a_valid;
+  assign group_end_o   = reuse ? need_b_end : need_a_end;
+  assign group_count_o = reuse ? need_b_count : need_a_count;
+
+  // A full log was cut during a hold, which leaves only checkpoint copies of
+  // the newest epoch in Sn. When no item needs So once those copies count,
+  // the log may have begun to erase So, so the mount erases the superblocks
+  // that nothing needs and restarts in the first of them. Otherwise the log
+  // never erased So, and the mount erases Sn and restarts in it, with the
+  // items of Sn taken from their older copies.
   logic round_whole;
-  logic reuse;
-  logic advance;
+  logic free_front;
   logic tight;
   logic [SbWidth-1:0] tail_sb;
-  logic [SbWidth-1:0] group_count;
-  logic [SbWidth-1:0] hold_left_q;
   logic trim;
   logic [SbWidth-1:0] kept_sb;
+  logic [SbWidth:0] front_sum;
+  logic [SbWidth-1:0] front_sb;
 
   assign log_full = (ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == oldest_sb);
   assign round_whole = epoch_alone && !load_stale;
-  assign reuse = log_full && load_stale;
-  assign advance = log_full && round_whole;
+  assign reuse = log_full && (need_a_lead == '0);
+  assign free_front = log_full && (need_a_lead != '0);
+  assign front_sum = {1'b0, oldest_sb} + (SbWidth + 1)'(need_a_lead);
+  assign front_sb = (front_sum > {1'b0, cfg_i.meta_sb_last}) ? SbWidth'(front_sum - range_len) :
+                    SbWidth'(front_sum);
 
   logic erase_start;
   logic erase_done;
@@ -328,12 +455,11 @@ module mw_jrnl_mount
   assign erase_first = reuse ? newest_sb : ring_next(
       newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last
   );
-  assign tail_sb = advance ? newest_sb : (trim ? kept_sb : oldest_sb);
+  assign tail_sb = free_front ? front_sb : (trim ? kept_sb : oldest_sb);
   assign erase_count = ring_count(erase_first, tail_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
-  // Hold when the stream would get no more than the restart superblock, because
-  // a round whose journal units go out in padded programs may not fit there and
-  // the hold writes only the copies of the round
+  // Hold when the stream would get no more than the restart superblock and
+  // the one kept erased before the oldest in use
   logic [SbWidth-1:0] restart_next;
 
   assign restart_next = ring_next(erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
@@ -341,13 +467,20 @@ module mw_jrnl_mount
       restart_next, cfg_i.meta_sb_first, cfg_i.meta_sb_last
   ) == tail_sb);
 
-  // Superblocks in use ahead of the restart, which the log reclaims as one group
-  assign group_count = ring_count(tail_sb, erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
+  // Groups from the oldest superblock kept up to the last one in use
+  assign emit_from = PosWidth'(ring_ahead(tail_sb, oldest_sb, range_len));
+  assign emit_last = PosWidth'(ring_ahead(
+      reuse ? ring_prev(
+          newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last
+      ) : newest_sb,
+      oldest_sb,
+      range_len
+  ));
 
-  // Erase one superblock at a time, oldest first, after a whole round of a hold.
-  // A cut then leaves the erased superblocks right after Sn and the ones in use
+  // Erase a full log one superblock at a time, oldest first. A cut then
+  // leaves the erased superblocks right after Sn and the ones in use
   // contiguous, as the log's own reclaims do.
-  assign erase_paced = !advance || (erase_wait_q == erase_left_q);
+  assign erase_paced = !log_full || (erase_wait_q == erase_left_q);
 
   assign erase_sb_o = erase_sb_q;
   assign erase_valid_o = (step_q == MErase) && (erase_left_q != '0) && erase_paced;
@@ -422,6 +555,7 @@ module mw_jrnl_mount
   // A zeroed segment needs the journal from sequence 0 once any record is below
   // a label, or the replay would leave it zero
   logic search_lost;
+  logic search_end;
 
   assign search_lost = search_done && load_zeroed && load_late && !dir_start_found;
 
@@ -429,17 +563,10 @@ module mw_jrnl_mount
   // start unit of the replay hold nothing that this or a later mount reads, as
   // after a log erase that a power-fail warning dropped. The mount erases them
   // too, so that they count as room for the round after the restart.
-  logic [SbWidth:0] range_len;
   logic [SbWidth:0] copy_ahead;
   logic [SbWidth:0] start_ahead;
   logic [SbWidth:0] newest_ahead;
 
-  function automatic logic [SbWidth:0] ring_ahead(
-      input logic [SbWidth-1:0] sb, input logic [SbWidth-1:0] from, input logic [SbWidth:0] len);
-    return (sb >= from) ? {1'b0, sb - from} : {1'b0, sb} + len - {1'b0, from};
-  endfunction
-
-  assign range_len = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
   assign copy_ahead = ring_ahead(load_copy_sb, oldest_sb, range_len);
   assign start_ahead = ring_ahead(replay_ctx_o.start_ppa.block, oldest_sb, range_len);
   assign newest_ahead = ring_ahead(newest_sb, oldest_sb, range_len);
@@ -486,6 +613,7 @@ module mw_jrnl_mount
       restart_write_seq_o <= '0;
       restart_meta_sb_o   <= '0;
       restart_tail_sb_o   <= '0;
+      restart_resume_o    <= '0;
     end else begin
       done_o            <= 1'b0;
       mapc_invalidate_o <= 1'b0;
@@ -553,7 +681,7 @@ module mw_jrnl_mount
           if (search_lost) begin
             fail_q <= 1'b1;
             step_q <= MFinish;
-          end else if (search_done) begin
+          end else if (search_end) begin
             step_q <= MErase;
           end
         end
@@ -576,11 +704,12 @@ module mw_jrnl_mount
                                    WriteSeqWidth'(WriteSeqGap);
             restart_meta_sb_o <= erase_first;
             restart_tail_sb_o <= tail_sb;
+            restart_resume_o <= reuse ? need_b_resume : need_a_resume;
             step_q <= tight ? MHold : MLive;
           end
         end
         MHold: begin
-          if (hold_left_q == '0) begin
+          if (log_room_i) begin
             step_q <= MLive;
           end
         end
@@ -606,20 +735,26 @@ module mw_jrnl_mount
   assign list_start = (step_q == MJournalClear) && zero_done;
   assign load_start = (step_q == MList) && scan_done;
   assign search_start = (step_q == MLoad) && load_done && !load_error;
-  assign erase_start = (step_q == MSearch) && search_done && !search_lost;
+  assign erase_start = (step_q == MSearch) && search_end;
   assign replay_live_o = (step_q == MLive);
   assign hold_o = (step_q == MHold);
 
-  // Count the log's erases of the group after a tight restart
+  // Wait in the search for the need tables, which finish a few cycles after the loads
+  logic search_seen_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_left_q <= '0;
-    end else if ((step_q == MReplay) && replay_end_valid_i) begin
-      hold_left_q <= group_count;
-    end else if ((step_q == MHold) && log_erase_done_i && (hold_left_q != '0)) begin
-      hold_left_q <= hold_left_q - 1'b1;
+      search_seen_q <= 1'b0;
+    end else if (step_q != MSearch) begin
+      search_seen_q <= 1'b0;
+    end else if (search_done) begin
+      search_seen_q <= 1'b1;
     end
   end
+
+  assign search_end = (search_done || search_seen_q) && !search_lost && need_a_ready && need_b_ready;
+  assign need_emit = restart_o;
+
   assign busy_o = (step_q != MIdle);
 
   // ---------------------------------------------------------------------------

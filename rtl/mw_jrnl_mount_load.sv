@@ -25,6 +25,9 @@ module mw_jrnl_mount_load
     input  logic       [        SbWidth-1:0] oldest_sb_i,
     output logic                             copy_seen_o,
     output logic       [        SbWidth-1:0] copy_sb_o,
+    // Directory slot of each item, in round order
+    output logic                             item_valid_o,
+    output dir_item_t                        item_o,
 
     // Unit reads through the die scheduler
     output rd_req_t  rd_req_o,
@@ -712,7 +715,9 @@ module mw_jrnl_mount_load
   logic [JrnlSeqWidth-1:0] label;
 
   assign label_r = bulk_r || ((step_q == LdSlotWait) && r_fire && slot.valid);
-  assign label   = slot.valid ? slot.label : '0;
+  assign label = slot.valid ? slot.label : '0;
+  assign item_valid_o = label_r;
+  assign item_o = slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -784,7 +789,7 @@ module mw_jrnl_mount_load
   // Credits bound the queues, so full is never seen, and the slot's write
   // sequence and reserved bits are not needed for a load
   logic unused_load;
-  assign unused_load = ^{info_full, unit_full, zero_full, beat_full, slot.seq, slot.reserved_0};
+  assign unused_load = ^{info_full, unit_full, zero_full, beat_full, slot.reserved_0};
   assign busy_o = (step_q != LdIdle);
 
   // ---------------------------------------------------------------------------

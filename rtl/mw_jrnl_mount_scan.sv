@@ -38,6 +38,7 @@ module mw_jrnl_mount_scan
     output logic [        SbWidth-1:0] oldest_sb_o,
     // The newest epoch has no journal unit and no older unit shares its superblock
     output logic                       epoch_alone_o,
+    output logic                       newest_jrnl_o,
 
     // Span of the first sequences of the intact journal units
     output logic                    jrnl_found_o,
@@ -362,6 +363,7 @@ module mw_jrnl_mount_scan
   end
 
   assign epoch_alone_o = found_o && !newest_jrnl_q && !(older_valid_q && (older_sb_q == newest_sb_o));
+  assign newest_jrnl_o = newest_jrnl_q;
 
   // ---------------------------------------------------------------------------
   // Directory slots of the oldest found unit

@@ -87,6 +87,7 @@ task automatic metalog_check_refusal(tb_cfg_t c);
   logic [1:0] resp;
   cfg = fit_space_bound(c);
   reset_dut();
+  hst.running = 0;
   poll_status(StatusBbtReady, 1, 20000, "bad-block table clear");
   write_config(cfg);
   regs.write(RegCtrl, (1 << CtrlEnable) | (1 << CtrlFormat), resp);
@@ -249,6 +250,86 @@ task automatic test_metalog_cut_warned();
   $display("MEASURE metalog_cut_warned: two warned cuts, every command completed and the window read back");
 endtask
 
+// Mount after a cut and cut again a seeded while later, so that the stream
+// has written little more than its restart superblock
+task automatic metalog_cut_after_mount(int unsigned window, string label, output bit ok);
+  int unsigned more = $urandom % 3_000;
+  cut_mount(ok);
+  if (!ok) return;
+  fork
+    begin
+      fork
+        metalog_traffic(window);
+      join_none
+      wait_cycles(int'(more));
+      tb_note($sformatf("%s: stream in superblock %0d, %0d erased metadata superblocks, cut after %0d cycles", label,
+                        track_meta_block, meta_free_count(), more));
+      disable fork;
+    end
+  join
+  power_cut(-1, {label, ", cut again"});
+endtask
+
+// Partitions of sixteen superblocks, so that a round of copies needs more
+// than one metadata superblock even when the copies share die programs
+function automatic tb_cfg_t metalog_run_cfg(int unsigned range);
+  tb_cfg_t c = metalog_cfg(range);
+  c.blocks = range + 32;
+  c.part_first = '{range, range + 16};
+  c.part_last = '{range + 15, range + 31};
+  return c;
+endfunction
+
+// Three cuts in a row: near the gate of the log, soon after the first mount
+// and soon after the second, so that the log's room shrinks with each cut.
+// Every command after the last mount must complete.
+task automatic test_metalog_cut_run();
+  int unsigned window;
+  int unsigned round_size;
+  int unsigned range;
+  longint unsigned start;
+  tb_cfg_t c;
+  bit ok;
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  track_start();
+  range = meta_range_min(meta_sbs_needed(fit_space_bound(metalog_run_cfg(6))));
+  c = metalog_run_cfg(range);
+  tb_note($sformatf("metadata range of %0d superblocks, the smallest the format rule accepts", range));
+
+  // Format, then traffic through a whole round and on for a seeded while
+  bring_up(c);
+  cut_monitor_start();
+  hst.max_in_flight = 24;
+  window = hst.part_capacity[0] / 3;
+  fill_window(window);
+  round_size = round_items(cfg);
+  start = cycle;
+  fork
+    begin
+      fork
+        metalog_traffic(window);
+      join_none
+      while (ckpt_on_flash.size() < round_size && cycle - start < MetalogRoundWait) @(negedge clk);
+      wait_cycles(int'($urandom % 20_000));
+      disable fork;
+    end
+  join
+  tb_note($sformatf("%0d of %0d checkpoint items on flash", ckpt_on_flash.size(), round_size));
+  if (ckpt_on_flash.size() < round_size) begin
+    tb_error("the first checkpoint round never finished");
+    return;
+  end
+  metalog_cut_near_gate(window, "first cut");
+  metalog_cut_after_mount(window, "first mount", ok);
+  if (!ok) return;
+  metalog_cut_after_mount(window, "second mount", ok);
+  if (!ok) return;
+  metalog_mount_traffic(window, "third mount", ok);
+  if (!ok) return;
+  $display("MEASURE metalog_cut_run: three cuts in a row, every command completed and the window read back");
+endtask
+
 task automatic run_metalog_test(string name, output bit found);
   found = 1;
   case (name)
@@ -256,6 +337,7 @@ task automatic run_metalog_test(string name, output bit found);
     "fmtcut_first_round": test_fmtcut_first_round();
     "metalog_cut_twice": test_metalog_cut_twice();
     "metalog_cut_warned": test_metalog_cut_warned();
+    "metalog_cut_run": test_metalog_cut_run();
     default: found = 0;
   endcase
 endtask

@@ -744,7 +744,8 @@ endtask
 
 // Metadata superblocks a format needs: a round and its journal units, the oldest
 // superblock and the partly filled one, in what the stream may use, each counted
-// without one die
+// without one die. A copy takes one unit per plane, its share of a die program
+// of four copies.
 function automatic int unsigned meta_sbs_needed(tb_cfg_t c);
   longint unsigned items = (c.blocks + 255) / 256 + 1 + (c.blocks + 511) / 512;
   longint unsigned sb_units = (c.channels * c.dies * c.planes - c.planes - 1) * c.pages * 4;
@@ -756,7 +757,7 @@ function automatic int unsigned meta_sbs_needed(tb_cfg_t c);
     items += (c.part_last[p] - c.part_first[p] + 1) * ((c.pages + 127) / 128);
     if (cap != 0) items += (c.part_map_base[p] + cap - 1) / 1024 - c.part_map_base[p] / 1024 + 1;
   end
-  return int'((items + (items + rate - 1) / rate + sb_units - 1) / sb_units + 2);
+  return int'((items * c.planes + (items + rate - 1) / rate + sb_units - 1) / sb_units + 2);
 endfunction
 
 // Smallest metadata range whose stream holds the needed superblocks: one is kept

@@ -548,8 +548,9 @@ module tb_csr;
       return (sb_count * sb_units >= capacity + needed);
     endfunction
 
-    // Metadata range needed by a format: a whole round of N items and its journal units,
-    // plus the oldest superblock and the partly filled one, in the superblocks the stream may use
+    // Metadata range needed by a format: a whole round of N items, one unit per plane each,
+    // and its journal units, plus the oldest superblock and the partly filled one, in the
+    // superblocks the stream may use
     static function automatic longint unsigned ref_round_items(longint unsigned cap[2]);
       longint unsigned pages;
       longint unsigned blocks;
@@ -584,7 +585,8 @@ module tb_csr;
       items = ref_round_items(cap);
       rate = (mreg[ACkptRate][3:0] == 0) ? 1 : longint'(mreg[ACkptRate][3:0]);
       journal = (items + rate - 1) / rate;
-      return (items + journal + sb_units - 1) / sb_units + 2;
+      // Copies go out four to a die program of four units per plane
+      return (items * longint'(g[9:8]) + journal + sb_units - 1) / sb_units + 2;
     endfunction
 
     // A metadata superblock must stay in use after losing one die, and the range must

@@ -44,6 +44,10 @@ module tb_jrnl_log;
   logic       [   SbWidth-1:0] tail_sb;
   logic       [   SbWidth-1:0] restart_sb;
   logic                        mount_erasing;
+  logic                        group_push;
+  logic       [   SbWidth-1:0] group_end;
+  logic [ItemCountWidth-1:0]   group_count;
+  logic                        room;
 
   mw_jrnl_log dut (
       .clk_i               (clk),
@@ -55,6 +59,11 @@ module tb_jrnl_log;
       .tail_load_i         (tail_load),
       .tail_sb_i           (tail_sb),
       .restart_sb_i        (restart_sb),
+      .group_push_i        (group_push),
+      .group_end_i         (group_end),
+      .group_count_i       (group_count),
+      .hold_i              (1'b0),
+      .room_o              (room),
       .meta_fire_i         (meta_fire),
       .meta_tag_i          (meta_tag),
       .meta_done_i         (meta_done),
@@ -291,6 +300,11 @@ module tb_jrnl_log;
     idle(1);
     restart        = 1'b0;
     tail_load      = 1'b0;
+    group_push     = 1'b1;
+    group_end      = SbWidth'(first_sb);
+    group_count    = ItemCountWidth'(RoundItems);
+    idle(1);
+    group_push     = 1'b0;
     fmt_busy       = 1'b0;
     stream_sb      = first_sb;
     units_in_sb    = 0;
@@ -363,6 +377,9 @@ module tb_jrnl_log;
     tail_sb         = '0;
     restart_sb      = '0;
     mount_erasing   = 1'b0;
+    group_push      = 1'b0;
+    group_end       = '0;
+    group_count     = '0;
 
     // Sixteen superblocks: more seals wait than four seals and four groups hold
     do_format(344, 359);

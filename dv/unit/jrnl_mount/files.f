@@ -7,6 +7,7 @@ rtl/mw_jrnl_mount_scan.sv
 rtl/mw_jrnl_mount_load.sv
 rtl/mw_jrnl_erase.sv
 rtl/mw_jrnl_mount_dir.sv
+rtl/mw_jrnl_mount_need.sv
 rtl/mw_jrnl_mount_clear.sv
 rtl/mw_jrnl_mount_axi.sv
 rtl/mw_jrnl_mount_cfg.sv

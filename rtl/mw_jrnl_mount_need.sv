@@ -1,0 +1,479 @@
+// Mount need table of the metadata log
+
+module mw_jrnl_mount_need
+  import mw_pkg::*;
+#(
+    localparam int unsigned ItemCountWidth = 24,
+    localparam int unsigned Slots = 33,
+    localparam int unsigned PosWidth = 6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // Reads the metadata range only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ItemCountWidth-1:0] round_items_i,
+
+    // Journal units of the scan
+    input logic                    scan_start_i,
+    input logic                    jrnl_valid_i,
+    input logic [     SbWidth-1:0] jrnl_sb_i,
+    input logic [JrnlSeqWidth-1:0] jrnl_first_i,
+
+    // Log found by the scan. Copies in the newest superblock count as missing
+    // when drop_newest_i is set.
+    input logic [        SbWidth-1:0] oldest_sb_i,
+    input logic [        SbWidth-1:0] newest_sb_i,
+    input logic [MountEpochWidth-1:0] newest_epoch_i,
+    input logic                       newest_jrnl_i,
+    input logic                       drop_newest_i,
+
+    // Loaded items in round order
+    input logic      load_start_i,
+    input logic      item_valid_i,
+    input dir_item_t item_i,
+    input logic      load_done_i,
+    input logic      load_error_i,
+
+    // Result
+    output logic                      ready_o,
+    output logic [ItemCountWidth-1:0] resume_o,
+    output logic [      PosWidth-1:0] lead_zero_o,
+
+    // Groups for the log, oldest first, from one position up to the newest superblock
+    input  logic                      emit_i,
+    input  logic [      PosWidth-1:0] emit_from_i,
+    input  logic [      PosWidth-1:0] emit_last_i,
+    output logic                      group_valid_o,
+    output logic [       SbWidth-1:0] group_end_o,
+    output logic [ItemCountWidth-1:0] group_count_o
+);
+
+  `include "mw_assert.svh"
+
+  localparam int unsigned LineDepth = 3;
+
+  typedef enum logic [2:0] {
+    NdIdle,
+    NdLoad,
+    NdFlush,
+    NdValue,
+    NdPrefix,
+    NdReady,
+    NdEmit
+  } need_step_e;
+
+  need_step_e step_q;
+
+  logic [SbWidth:0] range_len;
+  assign range_len = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
+
+  // Ring position of each superblock of the range, from the oldest in use
+  logic [PosWidth-1:0] slot_pos_q[Slots];
+  logic [PosWidth-1:0] oldest_slot;
+  logic [PosWidth-1:0] newest_pos_q;
+
+  assign oldest_slot = PosWidth'(oldest_sb_i - cfg_i.meta_sb_first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      newest_pos_q <= '0;
+      for (int i = 0; i < Slots; i++) begin
+        slot_pos_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        slot_pos_q[i] <= (PosWidth'(i) >= oldest_slot) ? PosWidth'(i) - oldest_slot :
+                         PosWidth'(PosWidth'(i) + PosWidth'(range_len) - oldest_slot);
+      end
+      newest_pos_q <= slot_pos_q[PosWidth'(newest_sb_i-cfg_i.meta_sb_first)];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Highest first sequence of the journal units in each superblock
+  // ---------------------------------------------------------------------------
+
+  logic                    jrnl_seen_q[Slots];
+  logic [JrnlSeqWidth-1:0] jrnl_high_q[Slots];
+  logic [    PosWidth-1:0] jrnl_slot;
+
+  assign jrnl_slot = PosWidth'(jrnl_sb_i - cfg_i.meta_sb_first);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Slots; i++) begin
+        jrnl_seen_q[i] <= 1'b0;
+        jrnl_high_q[i] <= '0;
+      end
+    end else if (scan_start_i) begin
+      for (int i = 0; i < Slots; i++) begin
+        jrnl_seen_q[i] <= 1'b0;
+      end
+    end else if (jrnl_valid_i) begin
+      if (!jrnl_seen_q[jrnl_slot] || seq_reached(jrnl_first_i, jrnl_high_q[jrnl_slot])) begin
+        jrnl_high_q[jrnl_slot] <= jrnl_first_i;
+      end
+      jrnl_seen_q[jrnl_slot] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: the item, its copy and the superblocks its label may need
+  // ---------------------------------------------------------------------------
+
+  // A journal unit holds at most 256 records, so a superblock can hold the
+  // record at a label only when one of its units starts at most 255 below it.
+  // Copies of a newest epoch without journal units need no journal at all.
+  logic                      s1_valid_q;
+  logic [ItemCountWidth-1:0] s1_item_q;
+  logic                      s1_copy_q;
+  logic [      PosWidth-1:0] s1_copy_pos_q;
+  logic [ WriteSeqWidth-1:0] s1_seq_q;
+  logic [         Slots-1:0] s1_hits_q;
+  logic [ItemCountWidth-1:0] item_count_q;
+  logic                      copy_kept;
+  logic                      no_journal;
+
+  assign copy_kept  = item_i.valid && !(drop_newest_i && (item_i.ppa.block == newest_sb_i));
+  assign no_journal = (item_i.epoch == newest_epoch_i) && !newest_jrnl_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q    <= 1'b0;
+      s1_item_q     <= '0;
+      s1_copy_q     <= 1'b0;
+      s1_copy_pos_q <= '0;
+      s1_seq_q      <= '0;
+      s1_hits_q     <= '0;
+      item_count_q  <= '0;
+    end else begin
+      s1_valid_q <= item_valid_i && (step_q == NdLoad);
+      if (load_start_i) begin
+        item_count_q <= '0;
+      end else if (item_valid_i) begin
+        item_count_q <= item_count_q + 1'b1;
+      end
+      s1_item_q     <= item_count_q;
+      s1_copy_q     <= copy_kept;
+      s1_copy_pos_q <= slot_pos_q[PosWidth'(item_i.ppa.block-cfg_i.meta_sb_first)];
+      s1_seq_q      <= item_i.seq;
+      for (int i = 0; i < Slots; i++) begin
+        s1_hits_q[i] <= jrnl_seen_q[i] && (PosWidth'(i) < PosWidth'(range_len)) &&
+                        !(copy_kept && no_journal) &&
+                        seq_reached(jrnl_high_q[i] + JrnlSeqWidth'(255), item_i.label);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: the first superblock in ring order that the item needs
+  // ---------------------------------------------------------------------------
+
+  logic [      PosWidth-1:0] label_pos;
+  logic                      label_any;
+  logic                      s2_valid_q;
+  logic [ItemCountWidth-1:0] s2_item_q;
+  logic                      s2_copy_q;
+  logic [ WriteSeqWidth-1:0] s2_seq_q;
+  logic [      PosWidth-1:0] s2_pos_q;
+
+  // Rotate the hits into ring order from the oldest superblock and take the first
+  logic [       2*Slots-1:0] hits_twice;
+  logic [         Slots-1:0] hits_ring;
+
+  assign hits_twice = ({{Slots{1'b0}}, s1_hits_q} | ({{Slots{1'b0}}, s1_hits_q} << range_len)) >> oldest_slot;
+
+  always_comb begin
+    hits_ring = hits_twice[Slots-1:0];
+    for (int i = 0; i < Slots; i++) begin
+      if (PosWidth'(i) >= PosWidth'(range_len)) begin
+        hits_ring[i] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    label_any = 1'b0;
+    label_pos = '0;
+    for (int i = Slots - 1; i >= 0; i--) begin
+      if (hits_ring[i]) begin
+        label_any = 1'b1;
+        label_pos = PosWidth'(i);
+      end
+    end
+  end
+
+  // An item without a copy waits on the oldest superblock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_item_q  <= '0;
+      s2_copy_q  <= 1'b0;
+      s2_seq_q   <= '0;
+      s2_pos_q   <= '0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_item_q  <= s1_item_q;
+      s2_copy_q  <= s1_copy_q;
+      s2_seq_q   <= s1_seq_q;
+      if (!s1_copy_q) begin
+        s2_pos_q <= '0;
+      end else if (label_any && (label_pos < s1_copy_pos_q)) begin
+        s2_pos_q <= label_pos;
+      end else begin
+        s2_pos_q <= s1_copy_pos_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 3: resume point and the latest item that needs each superblock
+  // ---------------------------------------------------------------------------
+
+  // The round resumes three items before the newest copy, because four copies
+  // can be in flight and reach flash out of order. Items before the resume
+  // point come last in the new round, so for each superblock the latest item
+  // below it (low) decides over the latest at or after it (high). The items of
+  // the last LineDepth arrivals are classed only once a later newest copy can
+  // no longer move the resume point past them.
+  logic                      best_valid_q;
+  logic [ WriteSeqWidth-1:0] best_seq_q;
+  logic [ItemCountWidth-1:0] resume_q;
+  logic                      line_valid_q [LineDepth];
+  logic [ItemCountWidth-1:0] line_item_q  [LineDepth];
+  logic [      PosWidth-1:0] line_pos_q   [LineDepth];
+  logic                      all_valid_q  [    Slots];
+  logic [ItemCountWidth-1:0] all_item_q   [    Slots];
+  logic                      low_valid_q  [    Slots];
+  logic [ItemCountWidth-1:0] low_item_q   [    Slots];
+  logic                      high_valid_q [    Slots];
+  logic [ItemCountWidth-1:0] high_item_q  [    Slots];
+  logic                      arrive;
+  logic                      newer;
+  logic [ItemCountWidth-1:0] resume_next;
+  logic                      leave;
+  logic [ItemCountWidth-1:0] leave_item;
+  logic [      PosWidth-1:0] leave_pos;
+  logic [               2:0] flush_q;
+
+  assign arrive = s2_valid_q;
+  assign newer = arrive && s2_copy_q && (!best_valid_q || (s2_seq_q > best_seq_q));
+  assign resume_next = newer ? ((s2_item_q >= ItemCountWidth'(3)) ? s2_item_q - ItemCountWidth'(3) :
+                                s2_item_q + round_items_i - ItemCountWidth'(3)) : resume_q;
+  assign leave = (arrive && line_valid_q[LineDepth-1]) || ((step_q == NdFlush) && line_valid_q[LineDepth-1]);
+  assign leave_item = line_item_q[LineDepth-1];
+  assign leave_pos = line_pos_q[LineDepth-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_valid_q <= 1'b0;
+      best_seq_q   <= '0;
+      resume_q     <= '0;
+      for (int l = 0; l < LineDepth; l++) begin
+        line_valid_q[l] <= 1'b0;
+        line_item_q[l]  <= '0;
+        line_pos_q[l]   <= '0;
+      end
+      for (int i = 0; i < Slots; i++) begin
+        all_valid_q[i]  <= 1'b0;
+        all_item_q[i]   <= '0;
+        low_valid_q[i]  <= 1'b0;
+        low_item_q[i]   <= '0;
+        high_valid_q[i] <= 1'b0;
+        high_item_q[i]  <= '0;
+      end
+    end else if (load_start_i) begin
+      best_valid_q <= 1'b0;
+      resume_q     <= '0;
+      for (int l = 0; l < LineDepth; l++) begin
+        line_valid_q[l] <= 1'b0;
+      end
+      for (int i = 0; i < Slots; i++) begin
+        all_valid_q[i]  <= 1'b0;
+        low_valid_q[i]  <= 1'b0;
+        high_valid_q[i] <= 1'b0;
+      end
+    end else begin
+      // Take a newer copy: everything already classed lies before the new resume point
+      if (newer) begin
+        best_valid_q <= 1'b1;
+        best_seq_q   <= s2_seq_q;
+        resume_q     <= resume_next;
+        for (int i = 0; i < Slots; i++) begin
+          low_valid_q[i]  <= all_valid_q[i];
+          low_item_q[i]   <= all_item_q[i];
+          high_valid_q[i] <= 1'b0;
+        end
+      end
+
+      // Class the item leaving the line
+      if (leave) begin
+        all_valid_q[leave_pos] <= 1'b1;
+        all_item_q[leave_pos]  <= leave_item;
+        if (leave_item < resume_next) begin
+          low_valid_q[leave_pos] <= 1'b1;
+          low_item_q[leave_pos]  <= leave_item;
+        end else begin
+          high_valid_q[leave_pos] <= 1'b1;
+          high_item_q[leave_pos]  <= leave_item;
+        end
+      end
+
+      // Shift the line
+      if (arrive || (step_q == NdFlush)) begin
+        line_valid_q[0] <= arrive;
+        line_item_q[0]  <= s2_item_q;
+        line_pos_q[0]   <= s2_pos_q;
+        for (int l = 1; l < LineDepth; l++) begin
+          line_valid_q[l] <= line_valid_q[l-1];
+          line_item_q[l]  <= line_item_q[l-1];
+          line_pos_q[l]   <= line_pos_q[l-1];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counts: items of the new round each superblock waits for
+  // ---------------------------------------------------------------------------
+
+  logic [ItemCountWidth-1:0] value_q     [Slots];
+  logic [ItemCountWidth-1:0] count_q     [Slots];
+  logic [      PosWidth-1:0] walk_q;
+  logic [ItemCountWidth-1:0] run_max_q;
+  logic [      PosWidth-1:0] lead_q;
+  logic                      lead_open_q;
+  logic [      PosWidth-1:0] emit_last_q;
+
+  // Position order of the values: the value of position p sits at index p
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Slots; i++) begin
+        value_q[i] <= '0;
+        count_q[i] <= '0;
+      end
+      walk_q      <= '0;
+      run_max_q   <= '0;
+      lead_q      <= '0;
+      lead_open_q <= 1'b1;
+      emit_last_q <= '0;
+    end else if (step_q == NdValue) begin
+      for (int i = 0; i < Slots; i++) begin
+        if (low_valid_q[i]) begin
+          value_q[i] <= low_item_q[i] + round_items_i - resume_q + 1'b1;
+        end else if (high_valid_q[i]) begin
+          value_q[i] <= high_item_q[i] - resume_q + 1'b1;
+        end else begin
+          value_q[i] <= '0;
+        end
+      end
+      walk_q      <= '0;
+      run_max_q   <= '0;
+      lead_q      <= '0;
+      lead_open_q <= 1'b1;
+    end else if (step_q == NdPrefix) begin
+      // Keep counts monotone, because the log erases in ring order
+      logic [ItemCountWidth-1:0] next_max;
+      next_max = (value_q[walk_q] > run_max_q) ? value_q[walk_q] : run_max_q;
+      count_q[walk_q] <= next_max;
+      run_max_q <= next_max;
+      if (lead_open_q && (next_max == '0)) begin
+        lead_q <= lead_q + 1'b1;
+      end else begin
+        lead_open_q <= 1'b0;
+      end
+      walk_q <= walk_q + 1'b1;
+    end else if (step_q == NdEmit) begin
+      walk_q <= walk_q + 1'b1;
+    end else if (emit_i) begin
+      walk_q      <= emit_from_i;
+      emit_last_q <= emit_last_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Steps
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q  <= NdIdle;
+      flush_q <= '0;
+    end else if (load_start_i) begin
+      step_q <= NdLoad;
+    end else begin
+      unique case (step_q)
+        NdLoad: begin
+          // Let the two stages drain behind the last item
+          if (load_done_i) begin
+            step_q  <= NdFlush;
+            flush_q <= '0;
+          end
+        end
+        NdFlush: begin
+          flush_q <= flush_q + 1'b1;
+          if (flush_q == 3'(LineDepth + 2)) begin
+            step_q <= NdValue;
+          end
+        end
+        NdValue: begin
+          step_q <= NdPrefix;
+        end
+        NdPrefix: begin
+          if (walk_q == newest_pos_q) begin
+            step_q <= NdReady;
+          end
+        end
+        NdReady: begin
+          if (emit_i) begin
+            step_q <= NdEmit;
+          end
+        end
+        NdEmit: begin
+          if (walk_q == emit_last_q) begin
+            step_q <= NdIdle;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign ready_o = (step_q == NdReady);
+  assign resume_o = resume_q;
+  assign lead_zero_o = lead_q;
+
+  // A group ends where the next position waits for more items, and the last
+  // at the newest superblock
+  logic [SbWidth:0] end_sum;
+
+  assign end_sum = {1'b0, oldest_sb_i} + (SbWidth + 1)'(walk_q) + 1'b1;
+  logic [PosWidth-1:0] walk_next;
+
+  assign walk_next = (walk_q == PosWidth'(Slots - 1)) ? walk_q : walk_q + 1'b1;
+  assign group_valid_o = (step_q == NdEmit) &&
+                         ((walk_q == emit_last_q) || (count_q[walk_next] != count_q[walk_q]));
+  assign group_end_o = (end_sum > {1'b0, cfg_i.meta_sb_last}) ?
+                       SbWidth'(end_sum - range_len) : SbWidth'(end_sum);
+  assign group_count_o = count_q[walk_q];
+
+  logic unused_bits;
+  assign unused_bits = ^{item_i.reserved_0, hits_twice[2*Slots-1:Slots]};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `MW_ASSERT(
+      a_items_in_round,
+      !(load_done_i && !load_error_i && (step_q == NdLoad) && (item_count_q != round_items_i)))
+  `MW_ASSERT(a_range_fits, range_len <= (SbWidth + 1)'(Slots))
+  `MW_ASSERT(a_emit_ready, !(emit_i && (step_q != NdReady)))
+  `MW_ASSERT(a_count_bound, !((step_q == NdEmit) && (group_count_o > round_items_i)))
+  `MW_COVER(c_resume_wraps, newer && (s2_item_q < ItemCountWidth'(3)))
+  `MW_COVER(c_lead_zero, ready_o && (lead_q != '0))
+
+endmodule
