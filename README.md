@@ -453,7 +453,7 @@ Weaknesses found by review, probes or runs:
 - GC's last fit lets the GC stream take the last free superblock while its victims' remaining units exceed its room by at most SB_UNITS, but it counts that superblock at full size. A free superblock that lost members can be taken and still not hold them, and the partition then sits at F = 0 with a stalled victim, where writes end NO_SPACE until a TRIM or an overwrite lowers the count. A victim counts as stalled only after a whole pass without progress, so in these failure cases held host units can wait about one pass and the 4,096-cycle retry before NO_SPACE, beyond the 2,000-cycle target. The stalled path to NO_SPACE is exercised by unit_alloc only; in gc_fail_last_free_stall the last fit resolves the case.
 - A partition holds at most four OPEN superblocks outside failed programs, so a stream can wait at a superblock boundary while its full superblock waits for its updates. throughput_r11 did not change (280,451 units/s), but the free-space wait of pacing_r8_wait and streams_r4_wait was not measured under the limit.
 - A format now ends only once its table copies are on flash. A power-fail warning during those copies stops them, and the format then does not end until a reset. A mount before the first whole checkpoint round writes 4 KiB of zeros for every map and bitmap segment without a copy, up to 4 GiB at the full geometry.
-- The metadata log after a mount: the mount erases the superblocks it does not need and holds no reserve back, so that the round which lets the log reclaim has room. Until the log's second erase after the mount there is no power-fail reserve, and a warning in that window whose stream has no spare sends no power-fail program, which misses the 64,000-cycle target for the last journal page. A mount that leaves the stream only its restart superblock holds READY low until a round is whole, which needs a whole round's copies to fit in one metadata superblock. Nothing checks that, and at the full geometry (about 1.03 M items against 499,712 units a superblock) they do not fit, so such a mount would hold for ever. The FORMAT check of the metadata range still counts no pad units.
+- The metadata log after a mount: the mount erases the superblocks it does not need and holds no reserve back. Until the log's second erase after the mount there is no power-fail reserve, and a warning in that window whose stream has no spare sends no power-fail program, which misses the 64,000-cycle target for the last journal page. The mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The FORMAT check counts journal units without their pad units (see below).
 - A test that ends a traffic thread with `disable fork` while that thread is inside a register access leaves the AXI-Lite driver locked, so the completion ring fills and the block stops completing. cut_trim_3 stopped this way on commit 7abe72c. The power-cut traffic now waits for a free register port before it is ended, but about 20 other `disable fork` sites in the tests do not.
 - The register port of the testbench lets the thread that freed it go on until another waiter has waited 1,000 cycles. Under a strict first-come order, pf_glitch_no_victim (seed 8101) stopped from about cycle 638,000 with 16 WRITEs in flight, PART_FREE 4, GC victims 14, 18, 19 and 23 all draining with every check slot busy, the allocator's intake offering a GC unit with all its inputs held, and only one stream holding a superblock. The driver of this tree does not reach that state, and it was not traced.
 - With the testbench's random stream shifted (a driver change that was not kept), reset_traffic (seed 11) failed on a valid count of superblock 0 of 146 against 145 from the journal replay. Not traced.
@@ -463,10 +463,10 @@ Weaknesses found by review, probes or runs:
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. No top-level test forces the flush into the reserve. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - A reserve held at all times was built and tested on a branch that did not go into this release: FORMAT refusing ranges without room for it (five metadata superblocks at the small test geometry), the mount holding READY until it exists, and an assertion. There a power fail as the stream wrote its last superblock before the reserve sent its journal units into the reserve in 469 cycles and every unit read back, but the mounted valid counts of two superblocks disagreed with the map, which was not traced. A test on that branch that made metadata superblock 61 unusable also found that a mount makes no transfer for 17,548 cycles when an unusable metadata superblock lies between the restart superblock and the oldest one in use, because the mount's restart rule takes them as adjacent. This release has the same restart rule, so the case applies to it too. That was found by reading, not by a run of this tree, and is not fixed.
 - The checkpoint does not keep pace with its credit, which the FORMAT check of the metadata range assumes. In ckpt_long_round it puts 1.3 items on flash per journal unit against a CKPT_RATE of 15, and 31% of the metadata units are pad units (`make regress`, ckpt_long_round). The run passes at the smallest range only because its metadata superblocks keep all their dies (36 units each, where the check counts 12), so a range at the minimum whose metadata superblocks have lost dies can stop for metadata space. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
-- The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks, and it counts no pad units. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die. The test ranges of four superblocks leave the stream little room beside the restart superblock.
+- The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks. It counts a copy as one unit per plane, its share of a die program of four copies, but a journal unit as one unit, although an early-closed journal unit, and a copy offered alone while credit is left, can each go out in a padded die program of their own. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die. The test ranges of four superblocks leave the stream little room beside the restart superblock.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
-- Mount: a mount that restarts in the last erased metadata superblock holds READY low for one more checkpoint round and the erases that follow it. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
+- Mount: a mount that restarts next to the oldest metadata superblock in use holds READY low until the log has erased enough to leave two erased superblocks between the stream and the oldest in use. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. The 130-mount run (many_mounts, `make regress`) ran to its end on this release in 22.1 M cycles (63 min of wall time, 2,370 s of CPU time, beside other runs): every mount reached READY, every unit read back right and every metadata unit carried the epoch of its mount, up to 130. It failed on the counts after mounts 9 and 10, because GC was still relocating units while the read-back compared the counts with the PPAs it had read. The read-back now reads again when the journal head moved meanwhile (the GC item below). A second run of many_mounts with an earlier form of that fix, which waited for quiet die ports, passed 88 of the 130 mounts (18.0 M cycles) with no error before it was stopped, and no run with the read-back of this tree was made. cut_full_3 (`make regress`), whose counts had failed in the same way, passes with both forms.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. The first reads of victims in collection reach the die ports in the order of the die queues, and the journal records of the counts that a selection saw can reach the DRAM ring after the victim's first read. The model therefore accepts a victim that the records seen at its first GC operation do not explain when it becomes a possible choice at a later record, up to the first record of its own relocation, LOST commit or erase, where the victims that GC touched after it may have been chosen first. A victim whose records a cut took away is reported with a warning and not judged. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. Of these only cut_full_2 to 5 ran on this release (`scripts/run_top_tests.sh` with their lines of `dv/tests/regress.txt`), and they passed.
