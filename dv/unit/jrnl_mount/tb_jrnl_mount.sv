@@ -42,7 +42,11 @@ module tb_jrnl_mount;
   logic [WriteSeqWidth-1:0] restart_write_seq;
   logic [SbWidth-1:0] restart_meta_sb;
   logic hold;
-  logic log_erase_done;
+  logic log_room;
+  logic [23:0] restart_resume;
+  logic group_valid;
+  logic [SbWidth-1:0] group_end;
+  logic [23:0] group_count;
   logic [SbWidth-1:0] restart_tail_sb;
   rd_req_t rd_req;
   logic rd_valid;
@@ -131,8 +135,13 @@ module tb_jrnl_mount;
       .restart_write_seq_o    (restart_write_seq),
       .restart_meta_sb_o      (restart_meta_sb),
       .restart_tail_sb_o      (restart_tail_sb),
+      .restart_resume_o       (restart_resume),
+      .group_valid_o          (group_valid),
+      .group_end_o            (group_end),
+      .group_count_o          (group_count),
+      .round_items_i          (24'(items.size())),
       .hold_o                 (hold),
-      .log_erase_done_i       (log_erase_done),
+      .log_room_i             (log_room),
       .rd_req_o               (rd_req),
       .rd_valid_o             (rd_valid),
       .rd_ready_i             (rd_ready),
@@ -785,10 +794,10 @@ module tb_jrnl_mount;
     end
   endfunction
 
-  // Restart superblock: the one after the newest, or the newest when it is reused.
-  // After a whole round of a hold the newest superblock is the only one kept.
+  // Restart superblock: the one after the newest, or the newest when it is reused
   bit reuse_newest;
-  bit advance_past;
+  bit free_front;
+  int lead_zero;
 
   function automatic int restart_expected();
     if (reuse_newest) return newest_sb;
@@ -804,7 +813,7 @@ module tb_jrnl_mount;
   function automatic int kept_expected();
     int kept = newest_sb;
     bit whole = all_found;
-    if (reuse_newest || advance_past || segment_missing || !all_found || !start_found) return min_sb;
+    if (segment_missing || !all_found || !start_found) return min_sb;
     if (((newest_sb == MetaLast) ? MetaFirst : newest_sb + 1) == min_sb) return min_sb;
 
     // Take the oldest superblock when every item comes from a newest epoch without journal units
@@ -827,25 +836,139 @@ module tb_jrnl_mount;
   endfunction
 
   function automatic int tail_expected();
-    return advance_past ? newest_sb : kept_expected();
+    if (reuse_newest) return min_sb;
+    if (free_front) return MetaFirst + (min_sb - MetaFirst + lead_zero) % MetaCount;
+    return kept_expected();
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Log stand-in: erases the group ahead of a tight restart one by one
+  // Items each superblock in use waits for, from the rule of the specification
+  // ---------------------------------------------------------------------------
+
+  int need_count[int];
+  int need_resume;
+
+  // Count for every ring position from the oldest superblock, with the copies
+  // in the newest superblock taken as missing when drop is set
+  function automatic void need_table(bit drop);
+    int n = items.size();
+    longint best = -1;
+    int newest_item = -1;
+    bit newest_jrnl = 0;
+    int value[int];
+    int run = 0;
+    foreach (flash[k])
+      if (!flash[k].torn && flash[k].oob.kind == OobJournal && int'(oob_epoch(flash[k].oob)) == newest_epoch)
+        newest_jrnl = 1;
+    foreach (items[i]) begin
+      string nm = item_name(items[i].kind, items[i].index);
+      if (!best_key.exists(nm) || (drop && block_of(best_key[nm]) == newest_sb)) continue;
+      if (longint'(flash[best_key[nm]].oob.seq) > best) begin
+        best = longint'(flash[best_key[nm]].oob.seq);
+        newest_item = i;
+      end
+    end
+    need_resume = (newest_item < 0) ? 0 : (newest_item - 3 + n) % n;
+    for (int d = 0; d < MetaCount; d++) value[d] = 0;
+    foreach (items[i]) begin
+      string nm = item_name(items[i].kind, items[i].index);
+      int p = (i - need_resume + n) % n;
+      int first = 0;
+      if (best_key.exists(nm) && !(drop && block_of(best_key[nm]) == newest_sb)) begin
+        unit_t c = flash[best_key[nm]];
+        first = ring_ahead(block_of(best_key[nm]));
+        if (!(int'(oob_epoch(c.oob)) == newest_epoch && !newest_jrnl)) begin
+          foreach (flash[k]) begin
+            unit_t u = flash[k];
+            if (u.torn || u.oob.kind != OobJournal) continue;
+            if (int'(32'(u.oob.word) + 32'd255 - 32'(c.oob.word)) >= 0 && ring_ahead(block_of(k)) < first)
+              first = ring_ahead(block_of(k));
+          end
+        end
+      end
+      if (p + 1 > value[first]) value[first] = p + 1;
+    end
+    need_count.delete();
+    for (int d = 0; d < MetaCount; d++) begin
+      if (value[d] > run) run = value[d];
+      need_count[d] = run;
+    end
+  endfunction
+
+  // Decide the restart of a full log from table A, then keep the table in use
+  function automatic void need_expect();
+    bit full = (((newest_sb == MetaLast) ? MetaFirst : newest_sb + 1) == min_sb);
+    need_table(0);
+    lead_zero = 0;
+    while (lead_zero < MetaCount && need_count[lead_zero] == 0) lead_zero++;
+    reuse_newest = full && (need_count[0] != 0);
+    free_front = full && (need_count[0] == 0);
+    if (reuse_newest) need_table(1);
+  endfunction
+
+  // Groups the mount hands to the log after the restart
+  int groups_seen[$];
+  int groups_end[$];
+
+  always @(posedge clk) begin
+    if (rst_n && group_valid) begin
+      groups_end.push_back(int'(group_end));
+      groups_seen.push_back(int'(group_count));
+    end
+  end
+
+  task automatic check_groups();
+    int from = ring_ahead(tail_expected());
+    int last = ring_ahead(reuse_newest ? ((newest_sb == MetaFirst) ? MetaLast : newest_sb - 1) : newest_sb);
+    int want_end[$];
+    int want_count[$];
+    for (int d = from; d <= last; d++) begin
+      if (d == last || need_count[d+1] != need_count[d]) begin
+        want_end.push_back(MetaFirst + (min_sb - MetaFirst + d + 1) % MetaCount);
+        want_count.push_back(need_count[d]);
+      end
+    end
+    if (int'(restart_resume) != need_resume)
+      fail($sformatf("round resumes at item %0d, expected %0d", restart_resume, need_resume));
+    if (groups_seen.size() != want_count.size())
+      fail($sformatf("%0d groups handed to the log, expected %0d", groups_seen.size(), want_count.size()));
+    else
+      foreach (want_count[g])
+        if (groups_seen[g] != want_count[g] || groups_end[g] != want_end[g])
+          fail($sformatf("group %0d ends at %0d and waits for %0d items, expected %0d and %0d", g,
+                         groups_end[g], groups_seen[g], want_end[g], want_count[g]));
+    $display("%0d groups, round resumes at item %0d of %0d", groups_seen.size(), restart_resume, items.size());
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Log stand-in: erases the oldest superblock in use every 60 cycles of a hold,
+  // and reports room once two erased superblocks lie between the restart
+  // superblock and the oldest in use
   // ---------------------------------------------------------------------------
 
   int log_erases;
   int hold_cycles;
   int log_gap;
 
+  int room_tail;
+  int room_restart;
+
+  always_comb begin
+    log_room = ((room_tail + log_erases - room_restart + 2 * MetaCount) % MetaCount) >= 3;
+  end
+
+  // Log erases a hold needs before the stream has room
+  function automatic int hold_erases();
+    int ahead = (tail_expected() - restart_expected() + MetaCount) % MetaCount;
+    return (ahead >= 1 && ahead <= 2) ? 3 - ahead : 0;
+  endfunction
+
   always @(posedge clk) begin
-    log_erase_done <= 1'b0;
     if (!rst_n) begin
       log_gap <= 0;
     end else if (hold) begin
       hold_cycles++;
       if (log_gap == 60) begin
-        log_erase_done <= 1'b1;
         log_erases++;
         log_gap <= 0;
       end else begin
@@ -1142,7 +1265,7 @@ module tb_jrnl_mount;
     int sb = restart_expected();
     int bbt_sig = flash[best_key[item_name(int'(OobCkptBbt), 0)]].sig;
     bit want[int];
-    if (!advance_past && tail_expected() != min_sb)
+    if (tail_expected() != min_sb)
       $display("oldest superblock %0d holds nothing needed, kept from %0d", min_sb, tail_expected());
     while (sb != tail_expected()) begin
       logic [63:0] mask = table_beat(bbt_sig, sb / 2)[64*(sb%2)+:64];
@@ -1202,6 +1325,9 @@ module tb_jrnl_mount;
     int waited = 0;
     ended = 0;
     ok = 0;
+    need_expect();
+    room_tail = tail_expected();
+    room_restart = restart_expected();
     start <= 1'b1;
     @(posedge clk);
     start <= 1'b0;
@@ -1227,7 +1353,9 @@ module tb_jrnl_mount;
     replay_seen = 0;
     restart_seen = 0;
     reuse_newest = 0;
-    advance_past = 0;
+    free_front = 0;
+    groups_seen.delete();
+    groups_end.delete();
     unpaced_erases = 0;
     log_erases = 0;
     hold_cycles = 0;
@@ -1268,6 +1396,7 @@ module tb_jrnl_mount;
       fail($sformatf("%0d OOB reads, expected %0d", scan_reads, MetaCount * Pages * Members * 4));
     check_loads();
     check_erases();
+    check_groups();
     if (fail_block != min_sb && !bad_written.exists(fail_block * 64 + fail_member))
       fail("failed metadata erase not marked bad");
   endtask
@@ -1305,6 +1434,7 @@ module tb_jrnl_mount;
       if (!replay_seen) fail("replay never started");
       if (!start_found || start_first != 0) fail("log built without a journal unit at sequence 0");
       check_loads();
+      check_groups();
     end else begin
       if (!ended || ok) fail("mount with a missing item did not end with an error");
       if (replay_seen) fail("replay started after a missing item");
@@ -1350,19 +1480,25 @@ module tb_jrnl_mount;
     build_items();
     copies_once = 1;
     build_log(-1, 0);
-    copies_once = 0;
     expect_log();
+    if (!all_found) begin
+      $display("tight log %0d superblocks from %0d holds no full round, rebuilt", used_sbs, oldest_sb);
+      build_log(-1, 0);
+      expect_log();
+    end
+    copies_once = 0;
     clear_results();
-    $display("tight restart: %0d superblocks in use from %0d", used_sbs, oldest_sb);
+    $display("tight restart: %0d superblocks in use from %0d, %0d items found", used_sbs, oldest_sb, best_key.size());
     reset_dut();
     mount(ok, ended);
     if (!ended) fail("tight mount did not end");
     else if (!ok) fail("tight mount ended with an error");
     if (!restart_seen) fail("tight mount never restarted");
-    if (log_erases != used_sbs)
-      fail($sformatf("tight mount held for %0d log erases, expected %0d", log_erases, used_sbs));
+    if (log_erases != hold_erases())
+      fail($sformatf("tight mount held for %0d log erases, expected %0d", log_erases, hold_erases()));
     check_loads();
     check_erases();
+    check_groups();
     $display("tight restart held for %0d cycles and %0d log erases", hold_cycles, log_erases);
   endtask
 
@@ -1411,8 +1547,6 @@ module tb_jrnl_mount;
     end
     expect_log();
     clear_results();
-    reuse_newest = (outcome == OutReuse);
-    advance_past = (outcome == OutAdvance);
 
     // Nothing is replayed after a whole round of the hold
     if (outcome inside {OutAdvance, OutSkip}) start_found = 0;
@@ -1423,14 +1557,17 @@ module tb_jrnl_mount;
     if (!ended) fail("mount did not end");
     else if (ok != expect_ok) fail($sformatf("mount ended with ok %0d, expected %0d", ok, expect_ok));
     if (!expect_ok) return;
-    if (outcome inside {OutReuse, OutSkip} && log_erases != MetaCount - 1)
-      fail($sformatf("mount held for %0d log erases, expected %0d", log_erases, MetaCount - 1));
+    if (log_erases != hold_erases())
+      fail($sformatf("mount held for %0d log erases, expected %0d", log_erases, hold_erases()));
     if (outcome == OutAdvance && (log_erases != 0 || hold_cycles != 0))
       fail($sformatf("mount after a whole round held for %0d cycles", hold_cycles));
     if (outcome == OutAdvance && unpaced_erases != 0)
       fail($sformatf("%0d erases sent before the one ahead had finished", unpaced_erases));
+    $display("restart in %0d, oldest in use %0d, %0s", restart_expected(), tail_expected(),
+             reuse_newest ? "newest superblock reused" : (free_front ? "oldest superblocks erased" : "after the newest"));
     check_loads();
     check_erases();
+    check_groups();
     if (outcome == OutAdvance) check_erase_order();
   endtask
 
