@@ -251,22 +251,15 @@ task automatic test_metalog_cut_warned();
 endtask
 
 // Mount after a cut and cut again a seeded while later, so that the stream
-// has written little more than its restart superblock
-task automatic metalog_cut_after_mount(int unsigned window, string label, output bit ok);
+// has written little more than its restart superblock. No command is sent in
+// between, because the models are restored only after the last mount.
+task automatic metalog_cut_after_mount(string label, output bit ok);
   int unsigned more = $urandom % 3_000;
   cut_mount(ok);
   if (!ok) return;
-  fork
-    begin
-      fork
-        metalog_traffic(window);
-      join_none
-      wait_cycles(int'(more));
-      tb_note($sformatf("%s: stream in superblock %0d, %0d erased metadata superblocks, cut after %0d cycles", label,
-                        track_meta_block, meta_free_count(), more));
-      disable fork;
-    end
-  join
+  wait_cycles(int'(more));
+  tb_note($sformatf("%s: stream in superblock %0d, %0d erased metadata superblocks, cut after %0d cycles", label,
+                    track_meta_block, meta_free_count(), more));
   power_cut(-1, {label, ", cut again"});
 endtask
 
@@ -321,9 +314,9 @@ task automatic test_metalog_cut_run();
     return;
   end
   metalog_cut_near_gate(window, "first cut");
-  metalog_cut_after_mount(window, "first mount", ok);
+  metalog_cut_after_mount("first mount", ok);
   if (!ok) return;
-  metalog_cut_after_mount(window, "second mount", ok);
+  metalog_cut_after_mount("second mount", ok);
   if (!ok) return;
   metalog_mount_traffic(window, "third mount", ok);
   if (!ok) return;
