@@ -118,9 +118,14 @@ TOP_TESTS=cmd_status`, and the unit and mutant summaries will then fail on the m
 Unit testbenches are built at `-O0`, except cmd, gc, mapc and par (`UNITS_O1` in the Makefile),
 whose tests run long enough to repay `-O1`. A mutant is built like its unit. Every testbench
 build compiles the Verilator runtime at `-O1`, and after the first build ccache serves it from
-`build/ccache` (`.ci/run` installs ccache). The top-level testbench stays at `-O1`, because at
-`-O2` (`-O0` for the one-time code) its compile took 45% more CPU time and two tests ran no
-faster.
+`build/ccache` (`.ci/run` installs ccache). The top-level testbench stays at `-O1`. Built with
+the design's code at `-O2` and the rest at `-O1`, cmd_status, ecc and overlap took 7 to 11% more
+CPU time, and cmd_status took 24% more at `-Os`, each run beside its `-O1` build on the same
+loaded machine. In a profile of overlap and gc_r5_aba, about 84% of the CPU time goes to
+evaluating the design and the clocked blocks of the testbench (under 5% of the total in the
+monitors), 6% to sampling for the assertions, 3% to the scheduler and about 7% to the test
+threads, the DPI calls, the reference model and the rest. The top-level tests therefore cost
+what the design costs to evaluate, and a cheaper testbench would save little.
 
 The last check run (`.ci/run` on a clean clone of commit 3528d07, empty HOME, nothing else
 running on the 8-core machine) passed in 1,447 s of `make ci` with `JOBS=8`: 112 top-level
