@@ -116,16 +116,21 @@ you can name the units and top-level tests, as in `make ci UNITS="upd wear"
 TOP_TESTS=cmd_status`, and the unit and mutant summaries will then fail on the missing results.
 
 Unit testbenches are built at `-O0`, except cmd, gc, mapc and par (`UNITS_O1` in the Makefile),
-whose tests run long enough to repay `-O1`. A mutant is built like its unit. Every testbench
-build compiles the Verilator runtime at `-O1`, and after the first build ccache serves it from
-`build/ccache` (`.ci/run` installs ccache). The top-level testbench stays at `-O1`. Built with
-the design's code at `-O2` and the rest at `-O1`, cmd_status, ecc and overlap took 7 to 11% more
-CPU time, and cmd_status took 24% more at `-Os`, each run beside its `-O1` build on the same
-loaded machine. In a profile of overlap and gc_r5_aba, about 84% of the CPU time goes to
-evaluating the design and the clocked blocks of the testbench (under 5% of the total in the
-monitors), 6% to sampling for the assertions, 3% to the scheduler and about 7% to the test
-threads, the DPI calls, the reference model and the rest. The top-level tests therefore cost
-what the design costs to evaluate, and a cheaper testbench would save little.
+whose tests run long enough to repay `-O1`. Built and run side by side on a loaded machine, cmd,
+gc and par took 20 to 52% less CPU time at `-O1` than at `-O0`, mapc 4% more, and jrnl and
+jrnl_mount 41% and 98% more. A mutant is built like its unit. Every testbench build compiles the
+Verilator runtime at `-O1`, and after the first build ccache serves it from `build/ccache`
+(`.ci/run` installs ccache), together with the files of a mutant's testbench that its planted
+line leaves unchanged. Building takes about 90% of the unit tests' CPU time in `make ci`.
+Verilator inlines every call of a module task, so tb_jrnl_mount, whose tests are module tasks,
+verilates to 68 MB of C++. The top-level testbench stays at `-O1`. Built with the design's code
+at `-O2` and the rest at `-O1`, cmd_status, ecc and overlap took 7 to 11% more CPU time, and
+cmd_status took 24% more at `-Os`, each run beside its `-O1` build on the same loaded machine.
+In a profile of overlap and gc_r5_aba, about 84% of the CPU time goes to evaluating the design
+and the clocked blocks of the testbench (under 5% of the total in the monitors), 6% to sampling
+for the assertions, 3% to the scheduler and about 7% to the test threads, the DPI calls, the
+reference model and the rest. The top-level tests therefore cost what the design costs to
+evaluate, and a cheaper testbench would save little.
 
 The last check run (`.ci/run` on a clean clone of commit 3528d07, empty HOME, nothing else
 running on the 8-core machine) passed in 1,447 s of `make ci` with `JOBS=8`: 112 top-level
