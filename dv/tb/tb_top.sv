@@ -278,6 +278,7 @@ module tb_top;
     `include "edge_tests.svh"
     `include "space_tests.svh"
     `include "metalog_tests.svh"
+    `include "metalog2_tests.svh"
     `include "gc_pf_tests.svh"
     `include "top_tests.svh"
   endclass
