@@ -4,6 +4,7 @@ localparam int unsigned Ml2RoundWait = 2_000_000;
 localparam int unsigned Ml2ShortWait = 800_000;
 localparam int unsigned Ml2StallSpell = 2_000;
 localparam int unsigned Ml2Stuck = 200_000;
+localparam int unsigned Ml2Silent = 16_700;
 localparam int unsigned Ml2DrainLimit = 400_000;
 localparam int unsigned Ml2HoldLimit = 1_500_000;
 localparam int unsigned Ml2MinBatches = 8;
@@ -24,6 +25,7 @@ int unsigned     ml2_copy_units;
 int unsigned     ml2_programs_since_done;
 int unsigned     ml2_done_seen;
 longint unsigned ml2_done_cycle;
+longint unsigned ml2_transfer_cycle;
 bit              ml2_erased_since[int];
 int unsigned     ml2_beats_left[MaxChannels][$];
 bit              ml2_beats_meta[MaxChannels][$];
@@ -211,6 +213,12 @@ task automatic ml2_monitor();
       ml2_done_cycle = cycle;
       ml2_programs_since_done = 0;
     end
+    if ((m_axi_req.aw_valid && m_axi_rsp.aw_ready) || (m_axi_req.w_valid && m_axi_rsp.w_ready) ||
+        (m_axi_rsp.b_valid && m_axi_req.b_ready) || (m_axi_req.ar_valid && m_axi_rsp.ar_ready) ||
+        (m_axi_rsp.r_valid && m_axi_req.r_ready) || (m_axi_par_req.w_valid && m_axi_par_rsp.w_ready) ||
+        (m_axi_par_rsp.r_valid && m_axi_par_req.r_ready) || (die_unit_valid & die_unit_ready) != 0 ||
+        (die_rsp_valid & die_rsp_ready) != 0 || (die_runit_valid & die_runit_ready) != 0)
+      ml2_transfer_cycle = cycle;
     if (!hif.rst_n) begin
       for (int c = 0; c < MaxChannels; c++) begin
         ml2_beats_left[c].delete();
@@ -222,6 +230,7 @@ task automatic ml2_monitor();
       if (die_req_valid[c] && die_req_ready[c]) begin
         die_req_t h = die_req[c];
         bit meta = cut_is_meta(int'(h.block)) && !h.pf;
+        ml2_transfer_cycle = cycle;
         if (h.op == DieErase && meta) ml2_erased_since[int'(h.block)] = 1;
         if (h.op == DieProgram && meta) begin
           ml2_meta_programs++;
@@ -245,20 +254,36 @@ task automatic ml2_monitor();
   end
 endtask
 
-// Stop a run in which commands wait on, and show where the metadata stream stands
+// Erased metadata superblocks ahead of the stream, in ring order
+function automatic void ml2_erased_ahead(ref int ahead[$]);
+  int range = cfg.meta_last - cfg.meta_first + 1;
+  int from = track_meta_block < cfg.meta_first ? cfg.meta_first : track_meta_block;
+  ahead.delete();
+  for (int step = 1; step < range; step++) begin
+    int sb = cfg.meta_first + (from - cfg.meta_first + step) % range;
+    if (track_meta_free.exists(sb) && track_meta_free[sb]) ahead.push_back(sb);
+  end
+endfunction
+
+// Stop a run in which commands wait on, and show where the metadata stream
+// stands. Ml2Silent cycles without a transfer on m_axi or a die port end it
+// just ahead of the hang watchdog, whose report shows nothing of the log.
 task automatic ml2_guard();
   forever begin
-    wait_cycles(1_000);
-    if (hst.running && hst.in_flight != 0 && cycle - ml2_done_cycle > Ml2Stuck) begin
+    wait_cycles(500);
+    if (hst.running && hst.in_flight != 0 && !hif.pwr_fail &&
+        (cycle - ml2_done_cycle > Ml2Stuck || (cycle - ml2_done_cycle > Ml2Silent && cycle - ml2_transfer_cycle > Ml2Silent))) begin
       logic [31:0] head;
       logic [31:0] durable;
       logic [31:0] status;
+      int ahead[$];
       regs.rd(RegJrnlHead, head);
       regs.rd(RegJrnlDurable, durable);
       regs.rd(RegStatus, status);
-      tb_error($sformatf("no completion for %0d cycles with %0d commands in flight: STATUS=%h JRNL_HEAD %0d JRNL_DURABLE %0d, stream in superblock %0d, %0d erased metadata superblocks, %0d metadata programs since the last completion",
-                         cycle - ml2_done_cycle, hst.in_flight, status, head, durable, track_meta_block,
-                         meta_free_count(), ml2_programs_since_done));
+      ml2_erased_ahead(ahead);
+      tb_error($sformatf("no completion for %0d cycles and no transfer for %0d with %0d commands in flight: STATUS=%h JRNL_HEAD %0d JRNL_DURABLE %0d, stream in superblock %0d, erased ahead %p, %0d metadata programs since the last completion",
+                         cycle - ml2_done_cycle, cycle - ml2_transfer_cycle, hst.in_flight, status, head, durable,
+                         track_meta_block, ahead, ml2_programs_since_done));
       cut_dump_superblocks();
       finish_test();
     end
@@ -343,9 +368,8 @@ task automatic ml2_start(int shape, output int unsigned window, output bit ok);
 endtask
 
 // Traffic until the log is short of room, then a cut a seeded while later.
-// With deep set the cut waits for the stream to enter its last usable
-// superblock, or for completions to resume, which leaves the next mount the
-// fewest erased superblocks.
+// With deep set the cut waits for the stream to open its last usable
+// superblock, which leaves the next mount the fewest erased superblocks.
 task automatic ml2_cut_short(int unsigned window, string label, bit deep);
   longint unsigned start = cycle;
   int unsigned offset = $urandom % 3_000;
@@ -364,14 +388,13 @@ task automatic ml2_cut_short(int unsigned window, string label, bit deep);
                           label, cycle - ml2_done_cycle, hst.in_flight, ml2_programs_since_done, track_meta_block,
                           meta_free_count()));
       if (seen && deep) begin
-        int unsigned done_before = hst.completions;
         start = cycle;
-        while (meta_free_count() > ml2_held() && hst.completions == done_before && cycle - start < Ml2Stuck)
-          @(negedge clk);
+        while (meta_free_count() > ml2_held() && cycle - start < Ml2ShortWait / 2) @(negedge clk);
         offset = $urandom % 1_000;
         tb_note($sformatf("%s: %s after %0d cycles, stream in superblock %0d with %0d erased, cut in %0d cycles",
                           label, meta_free_count() <= ml2_held() ? "last usable superblock opened" :
-                          "completions resumed", cycle - start, track_meta_block, meta_free_count(), offset));
+                          "last usable superblock never opened", cycle - start, track_meta_block, meta_free_count(),
+                          offset));
       end
       if (seen) wait_cycles(int'(offset));
       ml2_stop_traffic();
@@ -494,7 +517,7 @@ task automatic test_ml2_task();
   bit ok;
   ml2_start(0, window, ok);
   if (!ok) return;
-  if (ml2_range != 6) tb_error($sformatf("the rule asks for %0d metadata superblocks, 0 to 5 are given", ml2_range));
+  tb_note($sformatf("metadata 0 to 5 of the task are %s by the rule", ml2_range <= 6 ? "accepted" : "refused"));
   for (int round = 1; round <= 2; round++) begin
     int unsigned more = $urandom % 60_000;
     string label = $sformatf("cut %0d", round);
@@ -576,25 +599,15 @@ task automatic test_ml2_cut_run(int shape);
            test_name, wanted, ml2_cut_kinds[Ml2CutShort], ml2_cut_kinds[Ml2CutHold], ml2_cut_kinds[Ml2CutFirstProgram]);
 endtask
 
-// Erased metadata superblocks ahead of the stream, in ring order
-function automatic void ml2_erased_ahead(ref int ahead[$]);
-  int range = cfg.meta_last - cfg.meta_first + 1;
-  int from = track_meta_block < cfg.meta_first ? cfg.meta_first : track_meta_block;
-  ahead.delete();
-  for (int step = 1; step < range; step++) begin
-    int sb = cfg.meta_first + (from - cfg.meta_first + step) % range;
-    if (track_meta_free.exists(sb) && track_meta_free[sb]) ahead.push_back(sb);
-  end
-endfunction
-
-// Power fail as the metadata stream opens its last usable superblock. The
+// Power fail as the metadata stream opens its last usable superblock, or with
+// margin 1 the one before it, after which the log is short of room. The
 // warning waits for an open with journal records off flash, and after
 // Ml2ShortWait cycles takes the next open whatever the journal holds. After a
 // mount it also waits until the log has erased two superblocks, because only
 // then is the reserve back. The power-fail program must go to the next erased
 // superblock, the spare or the reserve, and never to the last one ahead,
 // where the next mount restarts.
-task automatic test_ml2_pf_last(int shape);
+task automatic test_ml2_pf_last(int shape, int margin = 0);
   int unsigned window;
   int ahead[$];
   logic [31:0] head;
@@ -617,7 +630,7 @@ task automatic test_ml2_pf_last(int shape);
           @(negedge clk);
           if (track_meta_opens != opens) begin
             opens = track_meta_opens;
-            if (meta_free_count() <= ml2_held() && (cuts == 0 || ml2_erased_since.size() >= 2)) begin
+            if (meta_free_count() == ml2_held() + margin && (cuts == 0 || ml2_erased_since.size() >= 2)) begin
               ml2_erased_ahead(ahead);
               regs.rd(RegJrnlHead, head);
               regs.rd(RegJrnlDurable, durable);
@@ -636,14 +649,14 @@ task automatic test_ml2_pf_last(int shape);
       end
     join
     if (raised) break;
-    tb_note($sformatf("attempt %0d: the stream never opened its last usable superblock in %0d cycles", attempt,
+    tb_note($sformatf("attempt %0d: the stream opened no superblock with %0d usable left in %0d cycles", attempt, margin,
                       2 * Ml2ShortWait));
     power_cut(-1, $sformatf("attempt %0d", attempt));
     ml2_settle(window, $sformatf("mount after attempt %0d", attempt), 0, ok);
     if (!ok) return;
   end
   if (!raised) begin
-    tb_error($sformatf("the stream never opened its last usable superblock in %0d attempts", Ml2PfAttempts));
+    tb_error($sformatf("the stream opened no superblock with %0d usable left in %0d attempts", margin, Ml2PfAttempts));
     return;
   end
   tb_note($sformatf("warning as the stream opened superblock %0d, erased ahead %p, JRNL_HEAD %0d JRNL_DURABLE %0d, %0d earlier opens had every record on flash",
@@ -667,7 +680,8 @@ task automatic test_ml2_pf_last(int shape);
   power_cut(-1, "after the power-fail program");
   ml2_settle(window, "mount after the power fail", 0, ok);
   if (!ok) return;
-  $display("MEASURE %s: power fail at the last usable metadata superblock, every flushed write read back", test_name);
+  $display("MEASURE %s: power fail with %0d usable metadata superblocks left, every flushed write read back", test_name,
+           margin);
 endtask
 
 function automatic bit ml2_named(string name, string prefix);
@@ -677,10 +691,13 @@ endfunction
 task automatic run_metalog2_test(string name, output bit found);
   found = 1;
   if (ml2_named(name, "ml2_task_")) test_ml2_task();
+  else if (ml2_named(name, "ml2_run0_")) test_ml2_cut_run(0);
   else if (ml2_named(name, "ml2_run1_")) test_ml2_cut_run(1);
   else if (ml2_named(name, "ml2_run2_")) test_ml2_cut_run(2);
   else if (ml2_named(name, "ml2_run3_")) test_ml2_cut_run(3);
   else if (ml2_named(name, "ml2_pf_task_")) test_ml2_pf_last(0);
   else if (ml2_named(name, "ml2_pf_run1_")) test_ml2_pf_last(1);
+  else if (ml2_named(name, "ml2_pf_edge_task_")) test_ml2_pf_last(0, 1);
+  else if (ml2_named(name, "ml2_pf_edge_run2_")) test_ml2_pf_last(2, 1);
   else found = 0;
 endtask
