@@ -390,7 +390,10 @@ task automatic ml2_cut_short(int unsigned window, string label, bit deep);
       if (seen && deep) begin
         start = cycle;
         while (meta_free_count() > ml2_held() && cycle - start < Ml2ShortWait / 2) @(negedge clk);
-        offset = $urandom % 1_000;
+
+        // Let the first program into the superblock finish, or the mount
+        // finds it empty and restarts in it
+        offset = t_prog + 200 + $urandom % 3_000;
         tb_note($sformatf("%s: %s after %0d cycles, stream in superblock %0d with %0d erased, cut in %0d cycles",
                           label, meta_free_count() <= ml2_held() ? "last usable superblock opened" :
                           "last usable superblock never opened", cycle - start, track_meta_block, meta_free_count(),
