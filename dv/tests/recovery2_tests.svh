@@ -618,7 +618,12 @@ task automatic test_meta_prog_fail_cut();
       copies = track_bbt_copies;
       while (track_fails != 0 && track_bbt_copies < copies + MetaFailCopies && cycle - start < 1_200_000)
         @(negedge clk);
+
+      // Stop the traffic between register accesses, or a killed access
+      // keeps the register port locked
+      regs.lock();
       disable fork;
+      regs.busy = 0;
     end
   join
   if (track_fails == 0) begin
