@@ -788,11 +788,13 @@ endtask
 // metadata programs off flash, so the stream stops after about one more row. With data_fails set, that many data
 // programs of the same die fail next. No program may reach the failed block, and
 // a cut and mount must read back every flushed write with the counts equal to
-// the map.
+// the map. With recut set, a second cut follows at once when the first mount
+// ends, while the restarted stream writes a superblock whose retired block
+// still holds units of its earlier use.
 localparam int unsigned MetaFailHold = 20_000;
 localparam int unsigned MetaFailHoldMax = 100_000;
 
-task automatic test_meta_fail_queued(int data_fails, string name);
+task automatic test_meta_fail_queued(int data_fails, string name, bit recut = 0);
   int unsigned window = 512;
   int block;
   int queued;
@@ -899,6 +901,13 @@ task automatic test_meta_fail_queued(int data_fails, string name);
 
   cut_mount(ok);
   if (!ok) return;
+
+  // Cut again as soon as the mount has ended
+  if (recut) begin
+    power_cut(-1, "right after the mount");
+    cut_mount(ok);
+    if (!ok) return;
+  end
   tb_note("mount done, waiting for GC to settle before the read-back");
   wait_gc_idle();
   read_back_all = 1;
@@ -1211,6 +1220,7 @@ task automatic run_recovery2_test(string name, output bit found);
     "meta_prog_fail_stay": test_meta_prog_fail_stay();
     "meta_fail_queued": test_meta_fail_queued(0, "meta_fail_queued");
     "meta_fail_queued_data": test_meta_fail_queued(2, "meta_fail_queued_data");
+    "meta_fail_queued_recut": test_meta_fail_queued(0, "meta_fail_queued_recut", 1);
     "many_mounts": many_mounts(130, 0);
     "many_mounts_short": many_mounts(8, 1);
     default: begin
