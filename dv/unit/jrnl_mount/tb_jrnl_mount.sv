@@ -1467,7 +1467,8 @@ module tb_jrnl_mount;
     build_log(-1, 0);
     copies_once = 0;
     expect_log();
-    if (!reuse_newest) fail("full log built without a needed unit in its oldest superblock");
+    need_expect();
+    if (free_front) fail("full log built without a needed unit in its oldest superblock");
     clear_results();
     reset_dut();
     mount(ok, ended);
@@ -1484,6 +1485,7 @@ module tb_jrnl_mount;
     build_items();
     build_log(-1, 0);
     expect_log();
+    need_expect();
     if (!free_front) fail("full log built with a needed unit in its oldest superblock");
     clear_results();
     $display("full log from %0d, %0d superblocks erased at its front", min_sb, lead_zero);
@@ -1574,6 +1576,13 @@ module tb_jrnl_mount;
         fill_table_image(flash[positions[pos]].sig, items[pos % items.size()].kind);
     end
     expect_log();
+
+    // A journal unit of the newer epoch means no hold left the log, so it
+    // restarts only when its oldest superblocks hold nothing needed
+    if (with_journal) begin
+      need_expect();
+      expect_ok = free_front;
+    end
     clear_results();
 
     // Nothing is replayed after a whole round of the hold
