@@ -180,17 +180,16 @@ known and new failures.
 `make regress` starts its shortest tests first (`ORDER=shortest` of
 `scripts/run_top_tests.sh`), so that a run stopped early has finished as many tests as it could.
 
-The last `make regress` ran on a copy of commit 5d9bae5 (2026-12-22), with two jobs at low
-priority beside the development work, and was stopped after 5 h 45 min. Shortest first, 156 of
-its 161 tests had finished: 147 passed and 9 failed. Three of the failures were the listed
-targets (pacing_r8_wait, streams_r4_wait and wear_level_random), and reset_port_idle and
-metalog_cut_room were listed and are fixed since. cut_sweep_27, 53 and 97 (a GC victim that
-differed from the model's prediction) and cut_seq_5 (programmed data that the model matched to
-no WRITE in flight, after WRITEs that ended NO_SPACE) were new, and all four pass with the
-reference model of this tree (`scripts/run_top_tests.sh` with their lines of
-`dv/tests/regress.txt`). gc_copy_rate_32, gc_random_long, many_mounts, pacing_r8_wait_long and
-wear_level_long did not finish. The RTL and test changes after that commit were not run in
-`make regress`.
+The last `make regress` ran on a copy of commit fdbe97e (2026-12-23), with two jobs at low
+priority beside the development work, and was stopped after 4 h 15 min, with 123 of its 160
+runs finished, shortest first: 119 passed and 4 failed. meta_fail_queued and
+meta_fail_queued_data were listed then and are mended since. cut_sweep_8 and cut_sweep_92 failed
+their own precondition, because no GC operation had run before the cut, and are listed. The
+longest runs did not finish, among them ckpt_long_round, cut_full_2 and 5, cut_repeat_3 to 10,
+gc_fail_traffic_long, gc_random, gc_random_long, gc_reserve_one, gc_small_fills, many_mounts,
+recovery_cut_long, wear_level_long and the listed targets. gc_fail_traffic_long and many_mounts
+were run alone on the branches of this release and passed, in 4,998,675 and 22,462,506 cycles. The RTL and test
+changes after that commit were not run in `make regress`.
 
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
