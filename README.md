@@ -529,6 +529,9 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
+- Metadata log: ml2_run1_1. At the range that the FORMAT rule gives, a mount after a second cut while the log is short leaves the stream two superblocks and does not hold, and the log then stops with 24 commands in flight. Not traced to its rule.
+- Recovery: meta_fail_queued_recut loses flushed data. A metadata block retired by a failed program keeps the units of its earlier use, which keep the lowest write sequence after the log reuses their superblock, so the mount scan can take a superblock in the middle of the log as the oldest in use and erase superblocks that are still needed. A second cut right after a mount that restarted in such a superblock shows it.
+- Power-cut sweep: cut_sweep_8 and cut_sweep_92 (`make regress`) fail their own precondition, because their random traffic ran no GC operation before the cut.
 
 Weaknesses found by review, probes or runs:
 
