@@ -3498,8 +3498,8 @@ Metadata log after a mount
 --------------------------
 
 The newest superblock Sn is the one that holds the intact metadata unit with
-the highest write sequence, and the oldest superblock So the one that holds
-the intact unit with the lowest. The superblocks from So to Sn in ring order
+the highest write sequence, and the oldest superblock So the one whose newest
+intact unit has the lowest. The superblocks from So to Sn in ring order
 are in use. The first of them that holds the loaded copy of an item or the
 journal unit where the replay starts is Sk. The superblocks from So up to the
 one before Sk hold nothing that this or a later mount reads, for example when
@@ -3512,11 +3512,11 @@ oldest superblock that the mount keeps So.
 
 A block retired by a failed program is never erased again, so it keeps the
 metadata units that it held when the log erased the rest of its superblock.
-These units are older than every unit in use and can make that superblock So.
-When such a So follows Sn, the log is full, and the mount restarts by the
-counts of the copies as after a hold (see `Restart in the last erased
-superblock`_). Nothing that the mount reads lies in such a So, so its count is
-0.
+These units are older than every unit in use, so a superblock that holds
+nothing else can be So. When such a So follows Sn, the log is full, and the
+mount restarts by the counts of the copies as after a hold (see `Restart in the
+last erased superblock`_). Nothing that the mount reads lies in such a So, so
+its count is 0.
 
 The mount restarts the metadata stream in the superblock after Sn, which the
 log keeps erased in normal operation (see `Metadata log`_). It erases the good

@@ -295,17 +295,13 @@ module mw_jrnl_mount_scan
 
   assign jrnl_span_o = high_first_q - low_first_q;
 
-  // Track the newest and oldest units by write sequence
-  logic [WriteSeqWidth-1:0] oldest_seq_q;
-
+  // Track the newest unit by write sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       found_o        <= 1'b0;
       newest_seq_o   <= '0;
       newest_epoch_o <= '0;
       newest_sb_o    <= '0;
-      oldest_seq_q   <= '0;
-      oldest_sb_o    <= '0;
     end else if (start_i) begin
       found_o <= 1'b0;
     end else if (intact) begin
@@ -315,12 +311,102 @@ module mw_jrnl_mount_scan
         newest_epoch_o <= oob_epoch(rd_done_i.oob);
         newest_sb_o    <= rd_done_i.ppa.block;
       end
-      if (!found_o || (rd_done_i.oob.seq < oldest_seq_q)) begin
-        oldest_seq_q <= rd_done_i.oob.seq;
-        oldest_sb_o  <= rd_done_i.ppa.block;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Oldest superblock: the one whose newest unit is the oldest
+  // ---------------------------------------------------------------------------
+
+  // A member retired by a failed program keeps the units of an earlier use of
+  // its superblock, which are older than every unit in use. Ranking each
+  // superblock by its newest unit keeps them from naming a reused superblock.
+  localparam int unsigned Slots = 33;
+  localparam int unsigned SlotWidth = 6;
+
+  logic                     age_valid_q;
+  logic [    SlotWidth-1:0] age_slot_q;
+  logic [WriteSeqWidth-1:0] age_seq_q;
+  logic                     slot_seen_q  [Slots];
+  logic [WriteSeqWidth-1:0] slot_newest_q[Slots];
+
+  // Register each intact unit ahead of its slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_valid_q <= 1'b0;
+      age_slot_q  <= '0;
+      age_seq_q   <= '0;
+    end else begin
+      age_valid_q <= intact;
+      age_slot_q  <= SlotWidth'(rd_done_i.ppa.block - cfg_i.meta_sb_first);
+      age_seq_q   <= rd_done_i.oob.seq;
+    end
+  end
+
+  // Keep the newest unit of each superblock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Slots; i++) begin
+        slot_seen_q[i]   <= 1'b0;
+        slot_newest_q[i] <= '0;
+      end
+    end else if (start_i) begin
+      for (int i = 0; i < Slots; i++) begin
+        slot_seen_q[i] <= 1'b0;
+      end
+    end else if (age_valid_q) begin
+      slot_seen_q[age_slot_q] <= 1'b1;
+      if (!slot_seen_q[age_slot_q] || (age_seq_q > slot_newest_q[age_slot_q])) begin
+        slot_newest_q[age_slot_q] <= age_seq_q;
       end
     end
   end
+
+  // Walk the slots one per cycle once every read has returned
+  logic                     walk_wait_q;
+  logic                     walk_q;
+  logic [    SlotWidth-1:0] walk_slot_q;
+  logic                     walk_last;
+  logic                     oldest_found_q;
+  logic [WriteSeqWidth-1:0] oldest_newest_q;
+  logic [    SlotWidth-1:0] oldest_slot_q;
+
+  assign walk_last = (SbWidth'(walk_slot_q) == (sb_end_q - cfg_i.meta_sb_first)) ||
+                     (walk_slot_q == SlotWidth'(Slots - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wait_q     <= 1'b0;
+      walk_q          <= 1'b0;
+      walk_slot_q     <= '0;
+      oldest_found_q  <= 1'b0;
+      oldest_newest_q <= '0;
+      oldest_slot_q   <= '0;
+    end else if (start_i) begin
+      walk_wait_q    <= 1'b1;
+      walk_q         <= 1'b0;
+      walk_slot_q    <= '0;
+      oldest_found_q <= 1'b0;
+    end else if (walk_wait_q) begin
+      if (!issuing_q && (open_q == '0) && !age_valid_q) begin
+        walk_wait_q <= 1'b0;
+        walk_q      <= 1'b1;
+      end
+    end else if (walk_q) begin
+      if (slot_seen_q[walk_slot_q] &&
+          (!oldest_found_q || (slot_newest_q[walk_slot_q] < oldest_newest_q))) begin
+        oldest_found_q  <= 1'b1;
+        oldest_newest_q <= slot_newest_q[walk_slot_q];
+        oldest_slot_q   <= walk_slot_q;
+      end
+      walk_slot_q <= walk_slot_q + 1'b1;
+      if (walk_last) begin
+        walk_q <= 1'b0;
+      end
+    end
+  end
+
+  assign oldest_sb_o = cfg_i.meta_sb_first + SbWidth'(oldest_slot_q);
 
   // Track the newest unit of an older epoch and the journal units of the newest
   logic                     older_valid_q;
@@ -823,7 +909,7 @@ module mw_jrnl_mount_scan
   logic busy_q;
   logic idle;
 
-  assign idle = !issuing_q && (open_q == '0) && fifo_empty && !region_valid_q &&
+  assign idle = !issuing_q && (open_q == '0) && !walk_wait_q && !walk_q && fifo_empty && !region_valid_q &&
                 !op_valid_q && (ring_live_q == '0) && !ar_valid_q && !list_ar_q &&
                 (list_left_q == '0) && (list_open_q == '0);
 

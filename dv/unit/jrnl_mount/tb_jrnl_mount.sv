@@ -733,6 +733,7 @@ module tb_jrnl_mount;
 
   function automatic void expect_log();
     longint min_seq;
+    longint sb_newest[int];
     best_key.delete();
     all_found = 1;
     newest_seq = -1;
@@ -746,10 +747,8 @@ module tb_jrnl_mount;
         newest_epoch = int'(oob_epoch(u.oob));
         newest_sb = block_of(k);
       end
-      if (min_seq < 0 || longint'(u.oob.seq) < min_seq) begin
-        min_seq = longint'(u.oob.seq);
-        min_sb = block_of(k);
-      end
+      if (!sb_newest.exists(block_of(k)) || longint'(u.oob.seq) > sb_newest[block_of(k)])
+        sb_newest[block_of(k)] = longint'(u.oob.seq);
       if (u.oob.kind != OobJournal) begin
         string n = item_name(int'(u.oob.kind), int'(u.oob.index));
         if (!best_key.exists(n)) best_key[n] = k;
@@ -760,6 +759,15 @@ module tb_jrnl_mount;
         end
       end
     end
+
+    // Rank each superblock by its newest unit
+    foreach (sb_newest[b]) begin
+      if (min_seq < 0 || sb_newest[b] < min_seq) begin
+        min_seq = sb_newest[b];
+        min_sb = b;
+      end
+    end
+
     oldest_label = 0;
     segment_missing = 0;
     foreach (items[i]) begin
@@ -792,6 +800,7 @@ module tb_jrnl_mount;
       end
       if (f == start_first) start_keys.push_back(k);
     end
+    need_expect();
   endfunction
 
   // Restart superblock: the one after the newest, or the newest when it is reused
@@ -1401,6 +1410,56 @@ module tb_jrnl_mount;
       fail("failed metadata erase not marked bad");
   endtask
 
+  // Units of an earlier use on a retired member, older than every unit of the
+  // log, in a superblock in use. They must not make that superblock the oldest.
+  task automatic test_leftover(bit in_newest);
+    bit ok, ended;
+    int left_sb;
+    int tries = 0;
+    do begin
+      oldest_sb = MetaFirst + $urandom % MetaCount;
+      used_sbs = MetaCount - 1;
+      fill_end = 100 + $urandom % 100;
+      build_items();
+      copies_once = 1;
+      build_log(-1, 0);
+      copies_once = 0;
+      left_sb = MetaFirst + (oldest_sb - MetaFirst + (in_newest ? used_sbs - 1 : 1)) % MetaCount;
+
+      // Replace member ch0 die0 plane0 of that superblock with old copies
+      for (int page = 0; page < Pages; page++)
+        for (int unit = 0; unit < 4; unit++) begin
+          int key = ppa_key(left_sb, page, 0, 0, 0, unit);
+          oob_t oob = '0;
+          flash.delete(key);
+          if (page >= Pages / 2) continue;
+          oob.kind = OobCkptBitmap;
+          oob.index = 20'(16 * (page * 4 + unit));
+          oob.seq = WriteSeqWidth'(100 + page * 4 + unit);
+          oob.epoch = 8'(epoch);
+          oob.aux[15:8] = 8'(epoch >> 8);
+          oob.word = 32'(page * 4 + unit);
+          place(key, oob, 1'b0);
+        end
+      expect_log();
+      tries++;
+    end while ((!all_found || !start_found) && tries < 8);
+    if (!all_found || !start_found) fail("no log with a whole round around the old units");
+    if (min_sb == left_sb) fail("old units built as the oldest superblock in use");
+    if (tail_expected() != min_sb) fail("log built without a needed unit in its oldest superblock");
+    clear_results();
+    $display("old units in superblock %0d, %0d superblocks in use from %0d, newest %0d", left_sb, used_sbs,
+             oldest_sb, newest_sb);
+    reset_dut();
+    mount(ok, ended);
+    if (!ended) fail("mount with old units did not end");
+    else if (!ok) fail("mount with old units ended with an error");
+    if (!replay_seen) fail("replay never started");
+    check_loads();
+    check_erases();
+    check_groups();
+  endtask
+
   // A table item without an intact copy ends the mount before the replay, and
   // so does a segment without one when some label is past 0 and the journal
   // does not start at sequence 0. With that journal the segment is zeroed and
@@ -1551,7 +1610,9 @@ module tb_jrnl_mount;
     used_sbs = (outcome == OutSkip) ? MetaCount - 2 : MetaCount - 1;
     fill_end = 100 + $urandom % 100;
     build_items();
+    copies_once = (outcome == OutError);
     build_log(-1, 0);
+    copies_once = 0;
     sb = MetaFirst + (oldest_sb - MetaFirst + used_sbs) % MetaCount;
     fill_positions(sb);
     foreach (positions[p]) flash.delete(positions[p]);
@@ -1574,6 +1635,8 @@ module tb_jrnl_mount;
         fill_table_image(flash[positions[pos]].sig, items[pos % items.size()].kind);
     end
     expect_log();
+    if (outcome == OutError && free_front) fail("refused log built without a needed unit in its oldest superblock");
+    if (outcome == OutTrim && !free_front) fail("trimmed log built with a needed unit in its oldest superblock");
     clear_results();
 
     // Nothing is replayed after a whole round of the hold
@@ -1721,6 +1784,10 @@ module tb_jrnl_mount;
     test_log_full();
     $display("test full log, front erased");
     test_log_full_trim();
+    $display("test old units on a retired member, middle of the log");
+    test_leftover(0);
+    $display("test old units on a retired member, newest superblock");
+    test_leftover(1);
     $display("test tight restart");
     test_tight(1);
     $display("test restart with two erased superblocks");
