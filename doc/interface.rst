@@ -3536,8 +3536,11 @@ round are.
 The mount works out for each superblock S from So to Sn the number c(S) of
 items of the resumed round that must be on flash before the log may erase S.
 Item x needs the superblock that holds its loaded copy and every superblock
-that may hold a journal record at or above its label J, which is any
-superblock holding a journal unit whose first sequence is at least J − 255. A
+S that may hold a journal record at or above its label J. Let h(S) be the
+highest first sequence of the journal units in S. S may hold such a record
+when h(S) is at least J − 255, unless a later superblock in ring order has its
+lowest first sequence above h(S) and at or below J, because the records of a
+journal unit end before the first record of every unit written after it. A
 copy of the newest epoch needs no journal superblock when that epoch has no
 journal unit, and an item without a copy needs So. Then
 

@@ -346,6 +346,9 @@ module mw_jrnl_mount
   logic                log_full;
   logic                reuse;
 
+  logic                scan_end;
+
+  assign scan_end = (step_q == MScan) && scan_done;
   assign jrnl_seen = mount_done_valid && (step_q == MScan) && !rd_done_i.err &&
                      (rd_done_i.oob.kind == OobJournal);
 
@@ -355,6 +358,7 @@ module mw_jrnl_mount
       .cfg_i         (cfg_i),
       .round_items_i (round_items_i),
       .scan_start_i  (scan_start),
+      .scan_done_i   (scan_end),
       .jrnl_valid_i  (jrnl_seen),
       .jrnl_sb_i     (rd_done_i.ppa.block),
       .jrnl_first_i  (rd_done_i.oob.word),
@@ -385,6 +389,7 @@ module mw_jrnl_mount
       .cfg_i         (cfg_i),
       .round_items_i (round_items_i),
       .scan_start_i  (scan_start),
+      .scan_done_i   (scan_end),
       .jrnl_valid_i  (jrnl_seen),
       .jrnl_sb_i     (rd_done_i.ppa.block),
       .jrnl_first_i  (rd_done_i.oob.word),

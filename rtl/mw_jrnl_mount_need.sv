@@ -17,6 +17,7 @@ module mw_jrnl_mount_need
 
     // Journal units of the scan
     input logic                    scan_start_i,
+    input logic                    scan_done_i,
     input logic                    jrnl_valid_i,
     input logic [     SbWidth-1:0] jrnl_sb_i,
     input logic [JrnlSeqWidth-1:0] jrnl_first_i,
@@ -92,11 +93,12 @@ module mw_jrnl_mount_need
   end
 
   // ---------------------------------------------------------------------------
-  // Highest first sequence of the journal units in each superblock
+  // Highest and lowest first sequence of the journal units in each superblock
   // ---------------------------------------------------------------------------
 
   logic                    jrnl_seen_q[Slots];
   logic [JrnlSeqWidth-1:0] jrnl_high_q[Slots];
+  logic [JrnlSeqWidth-1:0] jrnl_low_q [Slots];
   logic [    PosWidth-1:0] jrnl_slot;
 
   assign jrnl_slot = PosWidth'(jrnl_sb_i - cfg_i.meta_sb_first);
@@ -106,6 +108,7 @@ module mw_jrnl_mount_need
       for (int i = 0; i < Slots; i++) begin
         jrnl_seen_q[i] <= 1'b0;
         jrnl_high_q[i] <= '0;
+        jrnl_low_q[i]  <= '0;
       end
     end else if (scan_start_i) begin
       for (int i = 0; i < Slots; i++) begin
@@ -115,7 +118,88 @@ module mw_jrnl_mount_need
       if (!jrnl_seen_q[jrnl_slot] || seq_reached(jrnl_first_i, jrnl_high_q[jrnl_slot])) begin
         jrnl_high_q[jrnl_slot] <= jrnl_first_i;
       end
+      if (!jrnl_seen_q[jrnl_slot] || seq_reached(jrnl_low_q[jrnl_slot], jrnl_first_i)) begin
+        jrnl_low_q[jrnl_slot] <= jrnl_first_i;
+      end
       jrnl_seen_q[jrnl_slot] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Where the records of each superblock end
+  // ---------------------------------------------------------------------------
+
+  // The records of a journal unit end before the first record of any unit
+  // written after it, so a later superblock whose lowest first sequence lies
+  // above the highest of S bounds the records of S. A later superblock whose
+  // units straddle that sequence gives no bound, which only keeps S longer.
+  // The walk takes one superblock per cycle after the scan, well before the
+  // loaded items arrive.
+  logic                    walk_busy_q;
+  logic [    PosWidth-1:0] walk_slot_q;
+  logic                    cand_valid_q;
+  logic                    cand_seen_q;
+  logic [JrnlSeqWidth-1:0] cand_low_q;
+  logic [    PosWidth-1:0] cand_pos_q;
+  logic                    bound_valid_q[Slots];
+  logic [JrnlSeqWidth-1:0] bound_q      [Slots];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_busy_q  <= 1'b0;
+      walk_slot_q  <= '0;
+      cand_valid_q <= 1'b0;
+      cand_seen_q  <= 1'b0;
+      cand_low_q   <= '0;
+      cand_pos_q   <= '0;
+    end else begin
+      // Step through the slots of the range
+      if (scan_done_i) begin
+        walk_busy_q <= 1'b1;
+        walk_slot_q <= '0;
+      end else if (walk_busy_q) begin
+        walk_busy_q <= (walk_slot_q + 1'b1 != PosWidth'(range_len));
+        walk_slot_q <= walk_slot_q + 1'b1;
+      end
+
+      // Register the candidate superblock
+      cand_valid_q <= walk_busy_q;
+      cand_seen_q  <= jrnl_seen_q[walk_slot_q];
+      cand_low_q   <= jrnl_low_q[walk_slot_q];
+      cand_pos_q   <= slot_pos_q[walk_slot_q];
+    end
+  end
+
+  // Keep the lowest candidate above each superblock's highest first sequence
+  logic [Slots-1:0] cand_above;
+  logic [Slots-1:0] cand_lower;
+  logic [Slots-1:0] label_inside;
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      cand_above[i]   = jrnl_seen_q[i] && !seq_reached(jrnl_high_q[i], cand_low_q);
+      cand_lower[i]   = !bound_valid_q[i] || !seq_reached(cand_low_q, bound_q[i]);
+      label_inside[i] = !bound_valid_q[i] || !seq_reached(item_i.label, bound_q[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Slots; i++) begin
+        bound_valid_q[i] <= 1'b0;
+        bound_q[i]       <= '0;
+      end
+    end else if (scan_done_i) begin
+      for (int i = 0; i < Slots; i++) begin
+        bound_valid_q[i] <= 1'b0;
+      end
+    end else if (cand_valid_q && cand_seen_q) begin
+      for (int i = 0; i < Slots; i++) begin
+        if (cand_above[i] && cand_lower[i] && (cand_pos_q > slot_pos_q[i])) begin
+          bound_valid_q[i] <= 1'b1;
+          bound_q[i]       <= cand_low_q;
+        end
+      end
     end
   end
 
@@ -160,7 +244,7 @@ module mw_jrnl_mount_need
       s1_copy_pos_q <= slot_pos_q[PosWidth'(item_i.ppa.block-cfg_i.meta_sb_first)];
       s1_seq_q      <= item_i.seq;
       for (int i = 0; i < Slots; i++) begin
-        s1_hits_q[i] <= jrnl_seen_q[i] && (PosWidth'(i) < PosWidth'(range_len)) &&
+        s1_hits_q[i] <= jrnl_seen_q[i] && label_inside[i] && (PosWidth'(i) < PosWidth'(range_len)) &&
                         !(copy_kept && no_journal) &&
                         seq_reached(jrnl_high_q[i] + JrnlSeqWidth'(255), item_i.label);
       end
@@ -471,6 +555,7 @@ module mw_jrnl_mount_need
       a_items_in_round,
       !(load_done_i && !load_error_i && (step_q == NdLoad) && (item_count_q != round_items_i)))
   `MW_ASSERT(a_range_fits, range_len <= (SbWidth + 1)'(Slots))
+  `MW_ASSERT(a_walk_before_items, !(walk_busy_q && item_valid_i))
   `MW_ASSERT(a_emit_ready, !(emit_i && (step_q != NdReady)))
   `MW_ASSERT(a_count_bound, !((step_q == NdEmit) && (group_count_o > round_items_i)))
   `MW_COVER(c_resume_wraps, newer && (s2_item_q < ItemCountWidth'(3)))

@@ -847,6 +847,9 @@ module tb_jrnl_mount;
 
   int need_count[int];
   int need_resume;
+  bit [31:0] high_first[int];
+  bit [31:0] low_first[int];
+  bit [31:0] end_bound[int];
 
   // Count for every ring position from the oldest superblock, with the copies
   // in the newest superblock taken as missing when drop is set
@@ -870,6 +873,27 @@ module tb_jrnl_mount;
     end
     need_resume = (newest_item < 0) ? 0 : (newest_item - 3 + n) % n;
     for (int d = 0; d < MetaCount; d++) value[d] = 0;
+
+    // Highest and lowest first sequence of the journal units at each ring position
+    high_first.delete();
+    low_first.delete();
+    foreach (flash[k]) begin
+      unit_t u = flash[k];
+      int d = ring_ahead(block_of(k));
+      if (u.torn || u.oob.kind != OobJournal) continue;
+      if (!high_first.exists(d) || int'(32'(u.oob.word) - 32'(high_first[d])) > 0) high_first[d] = u.oob.word;
+      if (!low_first.exists(d) || int'(32'(low_first[d]) - 32'(u.oob.word)) > 0) low_first[d] = u.oob.word;
+    end
+
+    // Records at a position end before the lowest first sequence above them at a later position
+    end_bound.delete();
+    foreach (high_first[d]) begin
+      foreach (low_first[t]) begin
+        if (t <= d || int'(32'(low_first[t]) - 32'(high_first[d])) <= 0) continue;
+        if (!end_bound.exists(d) || int'(32'(end_bound[d]) - 32'(low_first[t])) > 0) end_bound[d] = low_first[t];
+      end
+    end
+
     foreach (items[i]) begin
       string nm = item_name(items[i].kind, items[i].index);
       int p = (i - need_resume + n) % n;
@@ -878,11 +902,10 @@ module tb_jrnl_mount;
         unit_t c = flash[best_key[nm]];
         first = ring_ahead(block_of(best_key[nm]));
         if (!(int'(oob_epoch(c.oob)) == newest_epoch && !newest_jrnl)) begin
-          foreach (flash[k]) begin
-            unit_t u = flash[k];
-            if (u.torn || u.oob.kind != OobJournal) continue;
-            if (int'(32'(u.oob.word) + 32'd255 - 32'(c.oob.word)) >= 0 && ring_ahead(block_of(k)) < first)
-              first = ring_ahead(block_of(k));
+          foreach (high_first[d]) begin
+            if (int'(32'(high_first[d]) + 32'd255 - 32'(c.oob.word)) < 0) continue;
+            if (end_bound.exists(d) && int'(32'(end_bound[d]) - 32'(c.oob.word)) <= 0) continue;
+            if (d < first) first = d;
           end
         end
       end
