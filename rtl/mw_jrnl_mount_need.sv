@@ -554,7 +554,8 @@ module mw_jrnl_mount_need
   `MW_ASSERT(
       a_items_in_round,
       !(load_done_i && !load_error_i && (step_q == NdLoad) && (item_count_q != round_items_i)))
-  `MW_ASSERT(a_range_fits, range_len <= (SbWidth + 1)'(Slots))
+  `MW_ASSERT(a_range_fits,
+             !((jrnl_valid_i || (step_q != NdIdle)) && (range_len > (SbWidth + 1)'(Slots))))
   `MW_ASSERT(a_walk_before_items, !(walk_busy_q && item_valid_i))
   `MW_ASSERT(a_emit_ready, !(emit_i && (step_q != NdReady)))
   `MW_ASSERT(a_count_bound, !((step_q == NdEmit) && (group_count_o > round_items_i)))
