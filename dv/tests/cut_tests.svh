@@ -2,6 +2,8 @@
 
 localparam int unsigned CutActiveWindow = 15_000;
 localparam int unsigned CutWaitLimit = 500_000;
+localparam int unsigned CutFillLimit = 1_500_000;
+localparam int unsigned CutFillInFlight = 16;
 localparam int unsigned CutEventLimit = 400_000;
 localparam int unsigned CutMountLimit = 800_000;
 localparam int unsigned CutWindowMax = 900;
@@ -32,6 +34,7 @@ int unsigned     cut_gc_ops;
 int unsigned     cut_ckpt_units;
 int unsigned     cut_erases;
 int unsigned     cut_meta_erases;
+int unsigned     cut_part_erases[2];
 
 // First header of the armed event since it was armed
 cut_event_e      cut_event;
@@ -62,6 +65,9 @@ function automatic void cut_header(int c, die_req_t h);
     cut_erases++;
     cut_erase_cycle = cycle;
     if (cut_is_meta(int'(h.block))) cut_meta_erases++;
+    for (int p = 0; p < 2; p++)
+      if (cfg.part_enable[p] && int'(h.block) >= cfg.part_first[p] && int'(h.block) <= cfg.part_last[p])
+        cut_part_erases[p]++;
   end
   if ((h.op == DieRead && is_gc_buffer(longint'(h.first.addr))) ||
       (h.op == DieProgram && h.first.oob.kind == OobGc)) begin
@@ -250,9 +256,49 @@ task automatic cut_traffic(int unsigned window);
                    cut_mix.pct_flush);
 endtask
 
+// Overwrite the window in whole commands until GC has started in every
+// partition. The seeded mix alone can take longer than the wait limit to get
+// there at two partitions of eleven large superblocks. GC can raise PART_FREE
+// above GC_START again between two reads, so the erase of a data superblock
+// also counts, which after the format only GC issues.
+task automatic cut_fill_to_gc_start(int unsigned window, output bit reached);
+  longint unsigned start = cycle;
+  int unsigned units = 0;
+  int unsigned chunk = window < 32 ? window : 32;
+  bit done[2] = '{0, 0};
+  reached = 0;
+
+  // Keep few commands queued, so that little is written past GC_START
+  hst.max_in_flight = CutFillInFlight;
+  while (!reached && cycle - start < CutFillLimit) begin
+    reached = 1;
+    for (int p = 0; p < 2; p++) begin
+      logic [31:0] free;
+      if (!cfg.part_enable[p] || cfg.part_seq[p] || done[p]) continue;
+
+      // Check the free count and the victim erases
+      regs.rd(RegPartFree + PartStride * p, free);
+      if (free <= cfg.gc_start || cut_part_erases[p] != 0) begin
+        done[p] = 1;
+        tb_note($sformatf("partition %0d: PART_FREE %0d, %0d data erases after %0d fill units, %0d cycles", p, free,
+                          cut_part_erases[p], units, cycle - start));
+        continue;
+      end
+      reached = 0;
+
+      // Overwrite one chunk at a random place
+      hst.write(p, $urandom % (window - chunk + 1), chunk, $urandom % 3);
+      units += chunk;
+    end
+  end
+  hst.max_in_flight = 0;
+endtask
+
 // Traffic for at least min_cycles, then until GC, the checkpoint and an erase
-// have each been seen on a die port within the last CutActiveWindow cycles
-task automatic cut_traffic_until_active(int min_cycles, int unsigned window, output bit active);
+// have each been seen on a die port within the last CutActiveWindow cycles.
+// With after_gc the count starts only once a GC operation has been seen.
+task automatic cut_traffic_until_active(int min_cycles, int unsigned window, output bit active,
+                                        input bit after_gc = 0);
   longint unsigned start = cycle;
   active = 0;
   fork
@@ -260,6 +306,14 @@ task automatic cut_traffic_until_active(int min_cycles, int unsigned window, out
       fork
         cut_traffic(window);
       join_none
+
+      // Wait for the first GC operation
+      if (after_gc) begin
+        while (cut_gc_ops == 0 && cycle - start < CutWaitLimit && cycle < timeout_cycles - 400_000) wait_cycles(50);
+        tb_note($sformatf("first GC operation %0s after %0d cycles of mixed traffic",
+                          cut_gc_ops == 0 ? "not seen" : "seen", cycle - start));
+        start = cycle;
+      end
       wait_cycles(min_cycles);
       while (!cut_all_active() && cycle - start < CutWaitLimit && cycle < timeout_cycles - 400_000) wait_cycles(50);
       active = cut_all_active();
@@ -386,10 +440,16 @@ task automatic test_cut_sweep();
   int warn;
   bit active;
   bit ok;
+  bit reached;
   tb_cfg_t c = cut_sweep_cfg();
   cut_mix = cut_sweep_mix();
   cut_setup(c, window);
-  cut_traffic_until_active(5_000 + int'($urandom % 80_000), window, active);
+  cut_fill_to_gc_start(window, reached);
+  if (!reached) begin
+    tb_error($sformatf("GC did not start in every partition within %0d cycles of the fill", CutFillLimit));
+    return;
+  end
+  cut_traffic_until_active(5_000 + int'($urandom % 80_000), window, active, 1);
   tb_note(cut_activity());
   if (!active) begin
     tb_error("GC, checkpoint and erases never ran together before the cut");
