@@ -256,11 +256,9 @@ task automatic cut_traffic(int unsigned window);
                    cut_mix.pct_flush);
 endtask
 
-// Overwrite the window in whole commands until GC has started in every
-// partition. The seeded mix alone can take longer than the wait limit to get
-// there at two partitions of eleven large superblocks. GC can raise PART_FREE
-// above GC_START again between two reads, so the erase of a data superblock
-// also counts, which after the format only GC issues.
+// Overwrite the window until GC has started in every partition. GC can raise
+// PART_FREE above GC_START again between two reads, so an erase of a data
+// superblock, which after the format only GC issues, also counts.
 task automatic cut_fill_to_gc_start(int unsigned window, output bit reached);
   longint unsigned start = cycle;
   int unsigned units = 0;
