@@ -1,17 +1,18 @@
 // Space bound and idle stop tests
 
-// Tiny superblocks of 48 units on four members, metadata in superblocks 0 to 5
+// Tiny superblocks of 48 units on four members, metadata in superblocks 0 to 7:
+// the smallest range that FORMAT accepts with both partitions at CKPT_RATE 1
 function automatic tb_cfg_t tiny_cfg();
   tb_cfg_t c = small_cfg();
   c.channels = 2;
   c.dies = 1;
   c.planes = 2;
   c.pages = 4;
-  c.blocks = 22;
+  c.blocks = 24;
   c.meta_first = 0;
-  c.meta_last = 5;
-  c.part_first = '{6, 14};
-  c.part_last = '{13, 21};
+  c.meta_last = 7;
+  c.part_first = '{8, 16};
+  c.part_last = '{15, 23};
   c.part_enable = '{1, 0};
   c.part_op = '{0, 0};
   c.gc_start = 2;
