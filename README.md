@@ -529,9 +529,7 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
-- Metadata log: ml2_run1_1. At the range that the FORMAT rule gives, a mount after a second cut while the log is short leaves the stream two superblocks and does not hold, and the log then stops with 24 commands in flight. Not traced to its rule.
-- Recovery: meta_fail_queued_recut loses flushed data. A metadata block retired by a failed program keeps the units of its earlier use, which keep the lowest write sequence after the log reuses their superblock, so the mount scan can take a superblock in the middle of the log as the oldest in use and erase superblocks that are still needed. A second cut right after a mount that restarted in such a superblock shows it.
-- Power-cut sweep: cut_sweep_8 and cut_sweep_92 (`make regress`) fail their own precondition, because their random traffic ran no GC operation before the cut.
+- Power-cut sweep: cut_sweep_53 (`make regress`) ends at a refused format. Its random configuration gives a metadata range of four superblocks, which the FORMAT rule that counts a copy as one unit per plane no longer accepts, so the test's generator is at fault. cut_sweep_8 and cut_sweep_92 failed their own precondition (no GC operation before the cut) in the last `make regress`, before the sweep filled the partition to GC_START ahead of its cut.
 
 Weaknesses found by review, probes or runs:
 
@@ -549,7 +547,7 @@ Weaknesses found by review, probes or runs:
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
 - Mount: a mount that restarts next to the oldest metadata superblock in use holds READY low until the log has erased enough to leave two erased superblocks between the stream and the oldest in use. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset.
-- The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. many_mounts (`make regress`) passes its 130 mounts in a row in 22.5 M cycles (3,081 s of CPU time beside other runs): every mount reached READY, each of its 154 read-backs (24 of them repeated because the journal head moved) read all 512 units at their flushed generation, and every metadata unit carried the epoch of its mount, up to 130. epoch_row_short (`make test`) keeps a journal unit stranded behind a gap on flash through 12 mounts, each cut at the first metadata program of its epoch, 6 of them holding, and reads the window back unchanged. epoch_row (`make regress`) runs the same row for 300 mounts, past epoch 256, in 23.8 M cycles (3,095 s of CPU time): the stranded unit stayed on flash through all 300 mounts, 294 of them holding, no mount ended with an error, every metadata unit carried the 16 bits of its epoch (1,247 units) and the window read back unchanged after the last one. Units of a power-fail program are checked in bits 7:0 only, because the specification gives their `oob.aux` as 0.
+- The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. many_mounts (`make regress`) passes its 130 mounts in a row in 22.5 M cycles (3,081 s of CPU time beside other runs): every mount reached READY, each of its 154 read-backs (24 of them repeated because the journal head moved) read all 512 units at their flushed generation, and every metadata unit carried the epoch of its mount, up to 130. epoch_row_short (`make test`) keeps a journal unit stranded behind a gap on flash through 12 mounts, each cut at the first metadata program of its epoch, 6 of them holding, and reads the window back unchanged. epoch_row (`make regress`) runs the same row for 300 mounts, past epoch 256, in 23.8 M cycles (3,095 s of CPU time): the stranded unit stayed on flash through all 300 mounts, 294 of them holding, no mount ended with an error, every metadata unit carried the 16 bits of its epoch (1,247 units) and the window read back unchanged after the last one.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. The first reads of victims in collection reach the die ports in the order of the die queues, and the journal records of the counts that a selection saw can reach the DRAM ring after the victim's first read. The model therefore accepts a victim that the records seen at its first GC operation do not explain when it becomes a possible choice at a later record, up to the first record of its own relocation, LOST commit or erase, where the victims that GC touched after it may have been chosen first. A victim whose records a cut took away is reported with a warning and not judged. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. Of these only cut_full_2 to 5 ran on this release (`scripts/run_top_tests.sh` with their lines of `dv/tests/regress.txt`), and they passed.
 - GC can start again long after a mount while the host is idle (in cut_full_3 about 96,000 cycles after READY, with 479 relocations during the read-back), because a partition at GC_START retries its selection. The read-back after a mount therefore compares the superblock counts only when the journal head stood still from its first read to its last count, and reads back again otherwise. Why the selection waited that long was not traced. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
