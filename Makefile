@@ -98,7 +98,7 @@ lint:
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	ELAB_BUILD=$(BUILD)/elab TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 # Unit and top-level tests of CI. The known-failing top-level tests run in make regress.
 test:
