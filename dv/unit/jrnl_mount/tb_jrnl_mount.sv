@@ -202,10 +202,10 @@ module tb_jrnl_mount;
       .replay_wptr_i          ('0)
   );
 
-  task automatic fail(string what);
+  function automatic void fail(string what);
     errors++;
     $display("ERROR %0t: %s", $time, what);
-  endtask
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Flash: the metadata units and the content of each copy
@@ -562,17 +562,21 @@ module tb_jrnl_mount;
   // Slot positions of one superblock that carry data, in stripe order
   int positions[$];
 
+  // Walk the slots in one loop, unit fastest and page slowest. Verilator
+  // unrolls short nested loops at every call, which multiplies the model.
   function automatic void fill_positions(int sb);
     positions.delete();
-    for (int page = 0; page < Pages; page++)
-      for (int die = 0; die < Dies; die++)
-        for (int ch = 0; ch < Channels; ch++)
-          for (int plane = 0; plane < Planes; plane++)
-            for (int unit = 0; unit < 4; unit++) begin
-              // The last member in stripe order holds parity
-              if (ch == Channels - 1 && die == Dies - 1 && plane == Planes - 1) continue;
-              positions.push_back(ppa_key(sb, page, ch, die, plane, unit));
-            end
+    for (int slot = 0; slot < Pages * Dies * Channels * Planes * 4; slot++) begin
+      int unit = slot % 4;
+      int plane = (slot / 4) % Planes;
+      int ch = (slot / (4 * Planes)) % Channels;
+      int die = (slot / (4 * Planes * Channels)) % Dies;
+      int page = slot / (4 * Planes * Channels * Dies);
+
+      // The last member in stripe order holds parity
+      if (ch == Channels - 1 && die == Dies - 1 && plane == Planes - 1) continue;
+      positions.push_back(ppa_key(sb, page, ch, die, plane, unit));
+    end
   endfunction
 
   function automatic void place(int key, oob_t oob, bit torn);
@@ -612,7 +616,7 @@ module tb_jrnl_mount;
   // Copy each item once, so that the oldest superblock holds newest copies
   bit copies_once;
 
-  task automatic build_log(int missing_item, bit pf_page);
+  function automatic void build_log(int missing_item, bit pf_page);
     bit wrapped = 0;
     int pos;
     int sb_index;
@@ -705,7 +709,7 @@ module tb_jrnl_mount;
       place(positions[0], oob, 1'b0);
       journal_head += 5;
     end
-  endtask
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Expected results from the log
@@ -949,7 +953,7 @@ module tb_jrnl_mount;
     end
   end
 
-  task automatic check_groups();
+  function automatic void check_groups();
     int from = ring_ahead(tail_expected());
     int last = ring_ahead(reuse_newest ? ((newest_sb == MetaFirst) ? MetaLast : newest_sb - 1) : newest_sb);
     int want_end[$];
@@ -970,7 +974,7 @@ module tb_jrnl_mount;
           fail($sformatf("group %0d ends at %0d and waits for %0d items, expected %0d and %0d", g,
                          groups_end[g], groups_seen[g], want_end[g], want_count[g]));
     $display("%0d groups, round resumes at item %0d of %0d", groups_seen.size(), restart_resume, items.size());
-  endtask
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Log stand-in: erases the oldest superblock in use every 60 cycles of a hold,
@@ -1228,7 +1232,7 @@ module tb_jrnl_mount;
     return ((m >> 3) < Channels) && (((m >> 1) & 3) < Dies) && ((m & 1) < Planes);
   endfunction
 
-  task automatic check_loads();
+  function automatic void check_loads();
     // Map and bitmap copies in their DRAM places
     foreach (items[i]) begin
       string n = item_name(items[i].kind, items[i].index);
@@ -1280,20 +1284,20 @@ module tb_jrnl_mount;
     begin
       int sig = flash[best_key[item_name(int'(OobCkptBbt), 0)]].sig;
       int expected = 0;
-      for (int blk = 0; blk < Blocks; blk++) begin
+      for (int entry = 0; entry < Blocks * MaxMembers; entry++) begin
+        int blk = entry / MaxMembers;
+        int m = entry % MaxMembers;
         logic [63:0] mask = table_beat(sig, blk / 2)[64*(blk%2)+:64];
-        for (int m = 0; m < MaxMembers; m++) begin
-          bit bad = member_exists(m) && !mask[m];
-          if (bad) expected++;
-          if (bad != bad_written.exists(blk * 64 + m) && !(blk >= MetaFirst && bad_written.exists(blk * 64 + m)))
-            fail($sformatf("bad-block entry of block %0d member %0d", blk, m));
-        end
+        bit bad = member_exists(m) && !mask[m];
+        if (bad) expected++;
+        if (bad != bad_written.exists(blk * 64 + m) && !(blk >= MetaFirst && bad_written.exists(blk * 64 + m)))
+          fail($sformatf("bad-block entry of block %0d member %0d", blk, m));
       end
     end
-  endtask
+  endfunction
 
   // Every unused metadata superblock erased on the good members of the loaded table
-  task automatic check_erases();
+  function automatic void check_erases();
     int sb = restart_expected();
     int bbt_sig = flash[best_key[item_name(int'(OobCkptBbt), 0)]].sig;
     bit want[int];
@@ -1309,7 +1313,7 @@ module tb_jrnl_mount;
       else want.delete(erased[i]);
     end
     if (want.size() != 0) fail($sformatf("%0d members not erased", want.size()));
-  endtask
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Test flow
@@ -1327,7 +1331,7 @@ module tb_jrnl_mount;
     @(posedge clk);
   endtask
 
-  task automatic set_config();
+  function automatic void set_config();
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.channels = 4'(Channels);
@@ -1351,7 +1355,7 @@ module tb_jrnl_mount;
     cfg.part[1].sb_last = 59;
     cfg.part[1].map_base = MapIdxWidth'(part_map_base[1]);
     cfg.part[1].capacity = (LbaWidth + 1)'(part_capacity[1]);
-  endtask
+  endfunction
 
   task automatic mount(output bit ok, output bit ended);
     int waited = 0;
@@ -1375,7 +1379,7 @@ module tb_jrnl_mount;
     end
   endtask
 
-  task automatic clear_results();
+  function automatic void clear_results();
     sets.delete();
     set_count = 0;
     bad_written.delete();
@@ -1392,17 +1396,75 @@ module tb_jrnl_mount;
     log_erases = 0;
     hold_cycles = 0;
     good_mask.delete();
-    for (int b = 0; b < Blocks; b++) begin
-      good_mask[b] = '0;
-      for (int m = 0; m < MaxMembers; m++) good_mask[b][m] = member_exists(m);
+    for (int entry = 0; entry < Blocks * MaxMembers; entry++) begin
+      int b = entry / MaxMembers;
+      int m = entry % MaxMembers;
+      if (m == 0) good_mask[b] = '0;
+      good_mask[b][m] = member_exists(m);
     end
     fail_member = ($urandom % Channels) * 8 + ($urandom % Dies) * 2 + ($urandom % Planes);
     fail_block = -1;
-  endtask
+  endfunction
+
+  // Every case builds its log in a setup function, is mounted by run_case and
+  // checked in a check function. Verilator inlines a task at each call, so the
+  // mount is called from one place only to keep the model small.
+
+  typedef enum {
+    OutError,
+    OutTrim,
+    OutReuse,
+    OutAdvance,
+    OutSkip
+  } reuse_outcome_e;
+
+  typedef enum {
+    CaseMount,
+    CaseMissing,
+    CaseRefused,
+    CaseLogFull,
+    CaseLogFullTrim,
+    CaseLeftover,
+    CaseTight,
+    CaseReuse,
+    CaseLimits
+  } case_kind_e;
+
+  // Copies of a reuse case: a count, or one of these
+  localparam int CopiesPartial = -1;
+  localparam int CopiesRound = -2;
+
+  typedef struct {
+    case_kind_e     kind;
+    string          title;
+    bit             pf_page;
+    bit             segment;
+    bit             from_zero;
+    bit             in_newest;
+    int             erased_left;
+    int             copies;
+    bit             with_journal;
+    reuse_outcome_e outcome;
+    int unsigned    mark;
+  } case_t;
+
+  case_t cases[$];
+
+  // Checks shared by the cases, run once from run_case
+  typedef struct packed {
+    bit loads;
+    bit erases;
+    bit groups;
+  } common_t;
+
+  function automatic case_t new_case(case_kind_e kind, string title);
+    case_t tc;
+    tc = '{kind: kind, title: title, outcome: OutError, default: 0};
+    return tc;
+  endfunction
 
   // A clean mount, with and without a power-fail page
-  task automatic test_mount(bit pf_page);
-    bit ok, ended;
+  function automatic void setup_mount(bit pf_page);
     oldest_sb = MetaFirst + $urandom % MetaCount;
     used_sbs = 1 + $urandom % (MetaCount - 2);
     fill_end = 100 + $urandom % 100;
@@ -1419,24 +1481,25 @@ module tb_jrnl_mount;
     fail_block = (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
     $display("mount: %0d superblocks in use from %0d, oldest label %0d, power-fail page %0d",
              used_sbs, oldest_sb, oldest_label, pf_page);
-    reset_dut();
-    mount(ok, ended);
+  endfunction
+
+  function automatic common_t check_mount(bit ok, bit ended);
     if (!ended) fail("mount did not end");
     else if (!ok) fail("mount ended with an error");
     if (!replay_seen) fail("replay never started");
     if (scan_reads != MetaCount * Pages * Members * 4)
       fail($sformatf("%0d OOB reads, expected %0d", scan_reads, MetaCount * Pages * Members * 4));
-    check_loads();
-    check_erases();
-    check_groups();
+    return '{loads: 1, erases: 1, groups: 1};
+  endfunction
+
+  function automatic void check_failed_erase();
     if (fail_block != min_sb && !bad_written.exists(fail_block * 64 + fail_member))
       fail("failed metadata erase not marked bad");
-  endtask
+  endfunction
 
   // Units of an earlier use on a retired member, older than every unit of the
   // log, in a superblock in use. They must not make that superblock the oldest.
-  task automatic test_leftover(bit in_newest);
-    bit ok, ended;
+  function automatic void setup_leftover(bit in_newest);
     int left_sb;
     int tries = 0;
     do begin
@@ -1473,22 +1536,20 @@ module tb_jrnl_mount;
     clear_results();
     $display("old units in superblock %0d, %0d superblocks in use from %0d, newest %0d", left_sb, used_sbs,
              oldest_sb, newest_sb);
-    reset_dut();
-    mount(ok, ended);
+  endfunction
+
+  function automatic common_t check_leftover(bit ok, bit ended);
     if (!ended) fail("mount with old units did not end");
     else if (!ok) fail("mount with old units ended with an error");
     if (!replay_seen) fail("replay never started");
-    check_loads();
-    check_erases();
-    check_groups();
-  endtask
+    return '{loads: 1, erases: 1, groups: 1};
+  endfunction
 
   // A table item without an intact copy ends the mount before the replay, and
   // so does a segment without one when some label is past 0 and the journal
   // does not start at sequence 0. With that journal the segment is zeroed and
   // the replay starts at its first unit.
-  task automatic test_missing(bit segment, bit from_zero);
-    bit ok, ended;
+  function automatic void setup_missing(bit segment, bit from_zero);
     int missing;
     oldest_sb = MetaFirst;
     used_sbs = 2;
@@ -1508,39 +1569,33 @@ module tb_jrnl_mount;
     clear_results();
     $display("missing item %0d: %s, journal from sequence 0 %0d", missing,
              item_name(items[missing].kind, items[missing].index), from_zero);
-    reset_dut();
-    mount(ok, ended);
+  endfunction
+
+  function automatic common_t check_missing(bit segment, bit from_zero, bit ok, bit ended);
     journal_from_zero = 0;
     if (segment && from_zero) begin
       if (!ended || !ok) fail("mount with a zeroed segment and the journal from 0 did not succeed");
       if (!replay_seen) fail("replay never started");
       if (!start_found || start_first != 0) fail("log built without a journal unit at sequence 0");
-      check_loads();
-      check_groups();
-    end else begin
-      if (!ended || ok) fail("mount with a missing item did not end with an error");
-      if (replay_seen) fail("replay started after a missing item");
+      return '{loads: 1, erases: 0, groups: 1};
     end
-  endtask
+    if (!ended || ok) fail("mount with a missing item did not end with an error");
+    if (replay_seen) fail("replay started after a missing item");
+    return '0;
+  endfunction
 
   // A mount while ready is refused at once
-  task automatic test_refused();
-    bit ok, ended;
-    int reads_before;
-    clear_results();
-    reset_dut();
-    ready_in = 1'b1;
-    reads_before = scan_reads;
-    mount(ok, ended);
+  int reads_before;
+
+  function automatic void check_refused(bit ok, bit ended);
     ready_in = 1'b0;
     if (!ended || ok) fail("mount while ready was not refused");
     if (scan_reads != reads_before) fail("refused mount read flash");
-  endtask
+  endfunction
 
   // A full log not left by a hold cannot restart while its oldest superblock
   // holds the only copy of an item
-  task automatic test_log_full();
-    bit ok, ended;
+  function automatic void setup_log_full();
     oldest_sb = MetaFirst + 1;
     used_sbs = MetaCount;
     fill_end = 40;
@@ -1551,15 +1606,11 @@ module tb_jrnl_mount;
     expect_log();
     if (!reuse_newest) fail("full log built without a needed unit in its oldest superblock");
     clear_results();
-    reset_dut();
-    mount(ok, ended);
-    if (!ended || ok) fail("mount of a full log did not end with an error");
-  endtask
+  endfunction
 
   // A full log whose oldest superblock holds nothing that the mount reads, as
   // one left with units of an earlier use on a retired member, restarts there
-  task automatic test_log_full_trim();
-    bit ok, ended;
+  function automatic void setup_log_full_trim();
     oldest_sb = MetaFirst + 1;
     used_sbs = MetaCount;
     fill_end = 40;
@@ -1569,20 +1620,18 @@ module tb_jrnl_mount;
     if (!free_front) fail("full log built with a needed unit in its oldest superblock");
     clear_results();
     $display("full log from %0d, %0d superblocks erased at its front", min_sb, lead_zero);
-    reset_dut();
-    mount(ok, ended);
+  endfunction
+
+  function automatic common_t check_log_full_trim(bit ok, bit ended);
     if (!ended) fail("mount of a trimmed full log did not end");
     else if (!ok) fail("mount of a trimmed full log ended with an error");
     if (!restart_seen) fail("mount of a trimmed full log never restarted");
-    check_loads();
-    check_erases();
-    check_groups();
-  endtask
+    return '{loads: 1, erases: 1, groups: 1};
+  endfunction
 
   // One or two erased superblocks left: the restart holds until the log has
   // erased the other superblocks, and the replay goes live only then
-  task automatic test_tight(int erased_left);
-    bit ok, ended;
+  function automatic void setup_tight(int erased_left);
     oldest_sb = MetaFirst + $urandom % MetaCount;
     used_sbs = MetaCount - erased_left;
     fill_end = 100 + $urandom % 100;
@@ -1598,18 +1647,16 @@ module tb_jrnl_mount;
     copies_once = 0;
     clear_results();
     $display("tight restart: %0d superblocks in use from %0d, %0d items found", used_sbs, oldest_sb, best_key.size());
-    reset_dut();
-    mount(ok, ended);
+  endfunction
+
+  function automatic common_t check_tight(bit ok, bit ended);
     if (!ended) fail("tight mount did not end");
     else if (!ok) fail("tight mount ended with an error");
     if (!restart_seen) fail("tight mount never restarted");
     if (log_erases != hold_erases())
       fail($sformatf("tight mount held for %0d log erases, expected %0d", log_erases, hold_erases()));
-    check_loads();
-    check_erases();
-    check_groups();
-    $display("tight restart held for %0d cycles and %0d log erases", hold_cycles, log_erases);
-  endtask
+    return '{loads: 1, erases: 1, groups: 1};
+  endfunction
 
   // Units of a newer epoch in the last erased superblock, written during such
   // a hold. The mount reuses that superblock when it holds checkpoint copies
@@ -1617,18 +1664,17 @@ module tb_jrnl_mount;
   // With an erased superblock left after a whole round, as after a cut in the
   // log's erases at the end of the hold, the mount restarts there as usual but
   // replays nothing.
-  typedef enum {
-    OutError,
-    OutTrim,
-    OutReuse,
-    OutAdvance,
-    OutSkip
-  } reuse_outcome_e;
-
-  task automatic test_reuse(int copies, bit with_journal, reuse_outcome_e outcome);
-    bit ok, ended;
-    bit expect_ok = (outcome != OutError);
+  function automatic void setup_reuse(int copies_wanted, bit with_journal, reuse_outcome_e outcome);
+    int copies;
     int sb;
+
+    // Copies of the case, drawn ahead of the log
+    case (copies_wanted)
+      CopiesPartial: copies = 1 + $urandom % (items.size() - 1);
+      CopiesRound: copies = items.size();
+      default: copies = copies_wanted;
+    endcase
+
     oldest_sb = MetaFirst + $urandom % MetaCount;
     used_sbs = (outcome == OutSkip) ? MetaCount - 2 : MetaCount - 1;
     fill_end = 100 + $urandom % 100;
@@ -1666,11 +1712,13 @@ module tb_jrnl_mount;
     if (outcome inside {OutAdvance, OutSkip}) start_found = 0;
     $display("newest superblock %0d with %0d copies of epoch %0d, journal unit %0d", sb, copies, epoch,
              with_journal);
-    reset_dut();
-    mount(ok, ended);
+  endfunction
+
+  function automatic common_t check_reuse(reuse_outcome_e outcome, bit ok, bit ended);
+    bit expect_ok = (outcome != OutError);
     if (!ended) fail("mount did not end");
     else if (ok != expect_ok) fail($sformatf("mount ended with ok %0d, expected %0d", ok, expect_ok));
-    if (!expect_ok) return;
+    if (!expect_ok) return '0;
     if (log_erases != hold_erases())
       fail($sformatf("mount held for %0d log erases, expected %0d", log_erases, hold_erases()));
     if (outcome == OutAdvance && (log_erases != 0 || hold_cycles != 0))
@@ -1679,21 +1727,18 @@ module tb_jrnl_mount;
       fail($sformatf("%0d erases sent before the one ahead had finished", unpaced_erases));
     $display("restart in %0d, oldest in use %0d, %0s", restart_expected(), tail_expected(),
              reuse_newest ? "newest superblock reused" : (free_front ? "oldest superblocks erased" : "after the newest"));
-    check_loads();
-    check_erases();
-    check_groups();
-    if (outcome == OutAdvance) check_erase_order();
-  endtask
+    return '{loads: 1, erases: 1, groups: 1};
+  endfunction
 
   // Erased members in ring order from the restart superblock
-  task automatic check_erase_order();
+  function automatic void check_erase_order();
     int last_distance = 0;
     foreach (erased[i]) begin
       int distance = (erased[i] / 64 - restart_expected() + MetaCount) % MetaCount;
       if (distance < last_distance) fail($sformatf("block %0d erased out of ring order", erased[i] / 64));
       last_distance = distance;
     end
-  endtask
+  endfunction
 
   // Width of the journal key that the span of the intact units needs
   function automatic int expected_key();
@@ -1718,12 +1763,9 @@ module tb_jrnl_mount;
 
   // The directory at its limits: the last map segment of the 2^30-unit map, and a
   // journal unit on the highest key, with units past the wrap of the key
-  task automatic test_limits(int unsigned mark);
-    bit ok, ended;
-    int key;
-    longint slot_addr;
-    logic [127:0] beat;
-    dir_jrnl_t slot;
+  int limits_key;
+
+  function automatic void setup_limits(int unsigned mark);
     bit seen = 0;
     part_map_base = '{0, (1 << 30) - 3000};
     part_capacity = '{5000, 3000};
@@ -1737,15 +1779,18 @@ module tb_jrnl_mount;
     build_log(-1, 0);
     expect_log();
     clear_results();
-    key = expected_key();
+    limits_key = expected_key();
     foreach (flash[k]) if (!flash[k].torn && flash[k].oob.kind == OobJournal && flash[k].oob.word == mark) seen = 1;
     $display("limits: last map segment %0d, mark %0d, key width %0d, mark unit intact %0d",
-             (part_map_base[1] + part_capacity[1] - 1) / 1024, mark, key, seen);
+             (part_map_base[1] + part_capacity[1] - 1) / 1024, mark, limits_key, seen);
     if (!seen) fail("the log holds no intact unit on the mark");
-    reset_dut();
-    mount(ok, ended);
-    if (!ended || !ok) fail("mount at the limits did not end cleanly");
-    check_loads();
+  endfunction
+
+  function automatic void check_limits(int unsigned mark);
+    int key = limits_key;
+    longint slot_addr;
+    logic [127:0] beat;
+    dir_jrnl_t slot;
 
     // Slot of the mark, the top slot of the journal region
     slot_addr = longint'(ScratchBase) + longint'(DirJournalOffset) +
@@ -1761,7 +1806,7 @@ module tb_jrnl_mount;
     journal_mark = 0;
     journal_start = 300;
     set_config();
-  endtask
+  endfunction
 
   // Highest end of a write into the journal slots
   longint journal_write_top;
@@ -1777,6 +1822,126 @@ module tb_jrnl_mount;
     end
   end
 
+  task automatic run_case(case_t tc);
+    bit ok, ended;
+    common_t common;
+
+    // Build the log
+    case (tc.kind)
+      CaseMount: setup_mount(tc.pf_page);
+      CaseMissing: setup_missing(tc.segment, tc.from_zero);
+      CaseRefused: clear_results();
+      CaseLogFull: setup_log_full();
+      CaseLogFullTrim: setup_log_full_trim();
+      CaseLeftover: setup_leftover(tc.in_newest);
+      CaseTight: setup_tight(tc.erased_left);
+      CaseReuse: setup_reuse(tc.copies, tc.with_journal, tc.outcome);
+      CaseLimits: setup_limits(tc.mark);
+      default: fail("unknown case");
+    endcase
+
+    // Mount, with ready already set for the refused case
+    reset_dut();
+    if (tc.kind == CaseRefused) begin
+      ready_in = 1'b1;
+      reads_before = scan_reads;
+    end
+    mount(ok, ended);
+
+    // Check the outcome of the case
+    common = '0;
+    case (tc.kind)
+      CaseMount: common = check_mount(ok, ended);
+      CaseMissing: common = check_missing(tc.segment, tc.from_zero, ok, ended);
+      CaseRefused: check_refused(ok, ended);
+      CaseLogFull: if (!ended || ok) fail("mount of a full log did not end with an error");
+      CaseLogFullTrim: common = check_log_full_trim(ok, ended);
+      CaseLeftover: common = check_leftover(ok, ended);
+      CaseTight: common = check_tight(ok, ended);
+      CaseReuse: common = check_reuse(tc.outcome, ok, ended);
+      CaseLimits: begin
+        if (!ended || !ok) fail("mount at the limits did not end cleanly");
+        common.loads = 1;
+      end
+      default: fail("unknown case");
+    endcase
+
+    // Check the loads, erases and groups that the case asks for
+    if (common.loads) check_loads();
+    if (common.erases) check_erases();
+    if (common.groups) check_groups();
+
+    // Finish the checks of the case
+    case (tc.kind)
+      CaseMount: check_failed_erase();
+      CaseTight: $display("tight restart held for %0d cycles and %0d log erases", hold_cycles, log_erases);
+      CaseReuse: if (tc.outcome == OutAdvance) check_erase_order();
+      CaseLimits: check_limits(tc.mark);
+      default: ;
+    endcase
+  endtask
+
+  // List the cases in run order
+  function automatic void add_cases();
+    case_t tc;
+    for (int t = 0; t < 4; t++) begin
+      tc = new_case(CaseMount, $sformatf("mount %0d", t));
+      tc.pf_page = t % 2;
+      cases.push_back(tc);
+    end
+    tc = new_case(CaseMissing, "missing item");
+    cases.push_back(tc);
+    tc = new_case(CaseMissing, "missing segment, journal not from sequence 0");
+    tc.segment = 1;
+    cases.push_back(tc);
+    tc = new_case(CaseMissing, "missing segment, journal from sequence 0");
+    tc.segment = 1;
+    tc.from_zero = 1;
+    cases.push_back(tc);
+    cases.push_back(new_case(CaseRefused, "refused mount"));
+    cases.push_back(new_case(CaseLogFull, "full log"));
+    cases.push_back(new_case(CaseLogFullTrim, "full log, front erased"));
+    tc = new_case(CaseLeftover, "old units on a retired member, middle of the log");
+    cases.push_back(tc);
+    tc = new_case(CaseLeftover, "old units on a retired member, newest superblock");
+    tc.in_newest = 1;
+    cases.push_back(tc);
+    tc = new_case(CaseTight, "tight restart");
+    tc.erased_left = 1;
+    cases.push_back(tc);
+    tc = new_case(CaseTight, "restart with two erased superblocks");
+    tc.erased_left = 2;
+    cases.push_back(tc);
+    tc = new_case(CaseReuse, "reuse of a partial round");
+    tc.copies = CopiesPartial;
+    tc.outcome = OutReuse;
+    cases.push_back(tc);
+    tc = new_case(CaseReuse, "reuse refused, journal unit");
+    tc.copies = 2;
+    tc.with_journal = 1;
+    tc.outcome = OutError;
+    cases.push_back(tc);
+    tc = new_case(CaseReuse, "restart after a whole round of the hold");
+    tc.copies = CopiesRound;
+    tc.outcome = OutAdvance;
+    cases.push_back(tc);
+    tc = new_case(CaseReuse, "restart after a whole round, journal unit, front erased");
+    tc.copies = CopiesRound;
+    tc.with_journal = 1;
+    tc.outcome = OutTrim;
+    cases.push_back(tc);
+    tc = new_case(CaseReuse, "whole round with an erased superblock after it");
+    tc.copies = CopiesRound;
+    tc.outcome = OutSkip;
+    cases.push_back(tc);
+    tc = new_case(CaseLimits, "limits, key wrap at 2^17");
+    tc.mark = 32'h0001_FFFF;
+    cases.push_back(tc);
+    tc = new_case(CaseLimits, "limits, key wrap at 2^32");
+    tc.mark = 32'hFFFF_FFFF;
+    cases.push_back(tc);
+  endfunction
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1791,44 +1956,11 @@ module tb_jrnl_mount;
     erase_done = '0;
     mask_rsp = '0;
 
-    for (int t = 0; t < 4; t++) begin
-      $display("test mount %0d", t);
-      test_mount(t % 2);
+    add_cases();
+    foreach (cases[c]) begin
+      $display("test %s", cases[c].title);
+      run_case(cases[c]);
     end
-    $display("test missing item");
-    test_missing(0, 0);
-    $display("test missing segment, journal not from sequence 0");
-    test_missing(1, 0);
-    $display("test missing segment, journal from sequence 0");
-    test_missing(1, 1);
-    $display("test refused mount");
-    test_refused();
-    $display("test full log");
-    test_log_full();
-    $display("test full log, front erased");
-    test_log_full_trim();
-    $display("test old units on a retired member, middle of the log");
-    test_leftover(0);
-    $display("test old units on a retired member, newest superblock");
-    test_leftover(1);
-    $display("test tight restart");
-    test_tight(1);
-    $display("test restart with two erased superblocks");
-    test_tight(2);
-    $display("test reuse of a partial round");
-    test_reuse(1 + $urandom % (items.size() - 1), 0, OutReuse);
-    $display("test reuse refused, journal unit");
-    test_reuse(2, 1, OutError);
-    $display("test restart after a whole round of the hold");
-    test_reuse(items.size(), 0, OutAdvance);
-    $display("test restart after a whole round, journal unit, front erased");
-    test_reuse(items.size(), 1, OutTrim);
-    $display("test whole round with an erased superblock after it");
-    test_reuse(items.size(), 0, OutSkip);
-    $display("test limits, key wrap at 2^17");
-    test_limits(32'h0001_FFFF);
-    $display("test limits, key wrap at 2^32");
-    test_limits(32'hFFFF_FFFF);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
