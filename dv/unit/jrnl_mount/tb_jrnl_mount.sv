@@ -22,7 +22,6 @@ module tb_jrnl_mount;
   always #5 clk = ~clk;
 
   int unsigned seed;
-  int errors = 0;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -202,9 +201,9 @@ module tb_jrnl_mount;
       .replay_wptr_i          ('0)
   );
 
+  // Stop at the first error, as the other unit testbenches do
   function automatic void fail(string what);
-    errors++;
-    $display("ERROR %0t: %s", $time, what);
+    $fatal(1, "ERROR %0t: %s", $time, what);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1962,8 +1961,7 @@ module tb_jrnl_mount;
       run_case(cases[c]);
     end
 
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
+    $display("TEST PASSED");
     $finish;
   end
 
