@@ -228,7 +228,11 @@ def prove(row, build, jobs):
         files = " ".join(str(base / p) for p in sources)
         sections.append(f"[{side}]\nread_slang --keep-hierarchy -I {base / 'rtl'} {files} --top {top}\n"
                         + (f"blackbox {boxes}\n" if boxes else "") + f"prep -top {top}\nmemory_map\n")
-    (folder / "boxed.eqy").write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 5\n")
+    # Prove the module in one group. Left to split at every matched net, eqy
+    # starts a Yosys process for each of up to some thousand partitions, which
+    # costs several times the CPU of the proof itself.
+    (folder / "boxed.eqy").write_text("\n".join(sections) + "\n[collect *]\ngroup *\n"
+                                      + "\n[strategy sat]\nuse sat\ndepth 5\n")
     # Leave out -j under make -j, where eqy's own make takes the partitions'
     # jobs from the job server
     parallel = [] if "--jobserver-auth=" in os.environ.get("MAKEFLAGS", "") else ["-j", str(jobs)]
