@@ -292,12 +292,7 @@ module tb_alloc;
   endfunction
 
   function automatic int count_ones(input logic [MaxMembers-1:0] mask);
-    int n;
-    n = 0;
-    for (int m = 0; m < MaxMembers; m++) begin
-      n += int'(mask[m]);
-    end
-    return n;
+    return $countones(mask);
   endfunction
 
   // Refusals the GC space rules allow: a host stream at a free count of zero, or at

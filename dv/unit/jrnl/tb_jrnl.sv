@@ -1153,18 +1153,18 @@ module tb_jrnl;
   // Format checks
   // ---------------------------------------------------------------------------
 
+  // Walk the region and the 16 bytes on either side in one loop. Verilator
+  // unrolls a fixed 16-pass loop, with both region searches, at every call.
   task automatic check_zero(input logic [AddrWidth-1:0] start, input int bytes, input string name);
-    for (int b = 0; b < bytes; b++) begin
-      if (read_byte(start + 40'(b)) != 8'h00) $fatal(1, "%s: byte %0d not zero", name, b);
-    end
-    // Bytes just outside the region keep their contents
-    for (int b = 1; b <= 16; b++) begin
-      logic [AddrWidth-1:0] lower;
-      logic [AddrWidth-1:0] upper;
-      lower = start - 40'(b);
-      upper = start + 40'(bytes) + 40'(b - 1);
-      if (!in_any_region(lower) && read_byte(lower) == 8'h00) $fatal(1, "%s: byte before the region cleared", name);
-      if (!in_any_region(upper) && read_byte(upper) == 8'h00) $fatal(1, "%s: byte after the region cleared", name);
+    for (int b = -16; b < bytes + 16; b++) begin
+      logic [AddrWidth-1:0] addr;
+      addr = start + 40'(b);
+      if (b >= 0 && b < bytes) begin
+        if (read_byte(addr) != 8'h00) $fatal(1, "%s: byte %0d not zero", name, b);
+      end else if (!in_any_region(addr) && read_byte(addr) == 8'h00) begin
+        // Bytes just outside the region keep their contents
+        $fatal(1, "%s: byte %s the region cleared", name, (b < 0) ? "before" : "after");
+      end
     end
   endtask
 
