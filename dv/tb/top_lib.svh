@@ -256,7 +256,10 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
     return;
   end
 
-  if (resp != 2'b00) tb_error("enable with format refused");
+  if (resp != 2'b00 && !ml2_rule_holds(c))
+    tb_error($sformatf("enable with format refused, and the metadata range %0d to %0d breaks the rules of FORMAT",
+                       c.meta_first, c.meta_last));
+  else if (resp != 2'b00) tb_error("enable with format refused");
   regs.rd(RegStatus, value);
   if (!value[StatusEnabled]) tb_error($sformatf("STATUS=%h after enable", value));
   if (value[StatusSpaceError+:2] != 2'b00) tb_error($sformatf("STATUS=%h after enable, SPACE_ERROR set", value));

@@ -190,6 +190,10 @@ function automatic tb_cfg_t cut_sweep_cfg();
 
   // Keep one partition at 16 pages, where two fill too slowly for GC to start in time
   if (c.pages == 16) c.part_enable[1] = 1'b0;
+
+  // Widen the metadata range down until FORMAT accepts it. A low CKPT_RATE on
+  // a shape of one die per channel needs more superblocks than the seeded range.
+  while (!ml2_rule_holds(c) && c.meta_first > c.part_last[1] + 1) c.meta_first--;
   return c;
 endfunction
 
