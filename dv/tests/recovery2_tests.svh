@@ -1339,6 +1339,123 @@ task automatic test_cut_trim();
   cut_mount_round(hst.part_capacity[0], "cut_trim", ok, 0);
 endtask
 
+// Metadata program failure sweep: random traffic on a seeded small geometry,
+// one failure at a seeded metadata program, then two or three cuts at seeded
+// cycles with a mount, a read-back and more traffic after each. Some mounts
+// are cut once more on the way.
+localparam int unsigned MetaFailSkipMax = 64;
+localparam int unsigned MetaFailCkptSkipMax = 16;
+localparam int unsigned MetaFailWait = 600_000;
+
+task automatic test_cut_meta_fail();
+  int unsigned window;
+  int rounds = 2 + int'($urandom % 2);
+  bit ckpt_only = $urandom % 2;
+  int skip = int'($urandom % (ckpt_only ? MetaFailCkptSkipMax : MetaFailSkipMax));
+  bit fill = $urandom % 2;
+  int mount_cuts = 0;
+  int block;
+  logic [63:0] failed;
+  longint bad_seq = -1;
+  int first_offset;
+  bit retire_kept = 0;
+  bit reached;
+  bit ok;
+  tb_cfg_t c = cut_sweep_cfg();
+  cut_mix = cut_sweep_mix();
+  strict_rule["prog_after_fail"] = 1;
+  strict_rule["retired_block_used"] = 1;
+  track_start();
+  cut_setup(c, window);
+  if (fill) begin
+    cut_fill_to_gc_start(window, reached);
+    if (!reached) begin
+      tb_error($sformatf("GC did not start in every partition within %0d cycles of the fill", CutFillLimit));
+      return;
+    end
+  end
+
+  // Fail a seeded metadata program under traffic
+  fail_program_block = -3;
+  fail_program_skip = skip;
+  fail_program_ckpt = ckpt_only;
+  cut_mount_estimate = 100_000;
+  tb_note($sformatf("%s program %0d from now fails, %0d cuts follow", ckpt_only ? string'("checkpoint") :
+                    string'("metadata"), skip + 1, rounds));
+  for (int r = 0; r < rounds; r++) begin
+    int offset = ($urandom % 2) ? int'($urandom % 4_000) : int'(4_000 + $urandom % 60_000);
+    int warn = cut_warning();
+    longint unsigned start = cycle;
+    fork
+      begin
+        fork
+          cut_traffic(window);
+        join_none
+
+        // Wait for the failure, then note when its SB_BAD records reach the ring
+        if (r == 0) begin
+          while (track_fails == 0 && cycle - start < MetaFailWait) @(negedge clk);
+          start = cycle;
+          first_offset = offset;
+          failed = members_of(track_fail_channel, track_fail_hdr);
+          while (track_fails != 0 && cycle - start < offset) begin
+            bit all_seen = 1;
+            @(negedge clk);
+            for (int m = 0; m < 64; m++)
+              if (failed[m] && !mdl_fault_bad_seen(int'(track_fail_hdr.block), m)) all_seen = 0;
+            if (all_seen && bad_seq < 0) bad_seq = jrnl_last_seq;
+          end
+        end else begin
+          wait_cycles(offset);
+        end
+        disable fork;
+      end
+    join
+    if (r == 0 && track_fails == 0) begin
+      tb_error($sformatf("no metadata program failed within %0d cycles of traffic", MetaFailWait));
+      return;
+    end
+    if (r == 0) begin
+      block = int'(track_fail_hdr.block);
+      tb_note($sformatf("ch%0d die%0d: metadata superblock %0d page %0d failed, members %h, SB_BAD records %s",
+                        track_fail_channel, track_fail_hdr.die, block, track_fail_hdr.page, failed,
+                        bad_seq < 0 ? "not yet in the ring" : $sformatf("in the ring by sequence %0d", bad_seq)));
+    end
+    power_cut(warn, $sformatf("round %0d, %0d cycles after the %s", r, offset, r == 0 ? string'("failure") :
+                                                                                    string'("last mount")));
+
+    // Keep the retirement strict only when its records were durable at the first cut
+    if (r == 0) begin
+      retire_kept = bad_seq >= 0 && cut_durable > bad_seq;
+      tb_note($sformatf("JRNL_DURABLE %0d at the cut, the retirement %s", cut_durable,
+                        retire_kept ? string'("is durable") : string'("may be lost")));
+      if (!retire_kept) strict_rule.delete("retired_block_used");
+    end
+
+    // Cut a third of the mounts at a seeded cycle
+    if ($urandom % 3 == 0) begin
+      longint unsigned at = 500 + $urandom % (cut_mount_estimate + 1);
+      mount_start();
+      wait_cycles(int'(at));
+      mount_irq_armed = 0;
+      mount_cuts++;
+      power_cut(-1, $sformatf("round %0d, %0d cycles into the mount", r, at));
+    end
+    cut_mount_round(window, $sformatf("round %0d", r), ok);
+    if (!ok) return;
+    if (retire_kept) begin
+      logic [63:0] mask;
+      window_mask(block, mask);
+      if ((mask & failed) != 0)
+        tb_error($sformatf("round %0d: superblock %0d mask %h still holds the failed members %h", r, block, mask,
+                           failed));
+    end
+  end
+  $display("MEASURE %s: failure after %0d %s programs, %0d cycles before the first cut, %0d cuts and %0d mount cuts, retirement %s, %0d program failures",
+           test_name, skip, ckpt_only ? string'("checkpoint") : string'("metadata"), first_offset, rounds, mount_cuts, retire_kept ? string'("durable") : string'("not durable"),
+           track_fails);
+endtask
+
 task automatic run_recovery2_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1359,6 +1476,7 @@ task automatic run_recovery2_test(string name, output bit found);
       if (name.len() > 9 && name.substr(0, 8) == "cut_full_") test_cut_full();
       else if (name.len() > 8 && name.substr(0, 7) == "cut_seq_") test_cut_seq();
       else if (name.len() > 9 && name.substr(0, 8) == "cut_trim_") test_cut_trim();
+      else if (name.len() > 14 && name.substr(0, 13) == "cut_meta_fail_") test_cut_meta_fail();
       else found = 0;
     end
   endcase
