@@ -644,6 +644,48 @@ task automatic test_cut_pf_flush();
   cut_mount_round(window, "power-fail flush cut", ok);
 endtask
 
+// FORMAT answers on the sweep's shapes: one or two partitions of eleven
+// superblocks of eight pages, every CKPT_RATE the sweep picks and metadata
+// ranges of four to eight superblocks, each against the round rule
+task automatic test_cut_format_ranges();
+  int checked = 0;
+  int accepted_count = 0;
+  int rates[4] = '{2, 4, 8, 15};
+  for (int shape = 0; shape < 3; shape++)
+    for (int parts = 1; parts <= 2; parts++)
+      foreach (rates[k])
+        for (int range = 4; range <= 8; range++) begin
+          tb_cfg_t c = cut_cfg();
+          logic [31:0] status;
+          bit accepted;
+          bit expected;
+          c.dies = shape == 2 ? 1 : 2;
+          c.planes = shape == 1 ? 1 : 2;
+          c.pages = 8;
+          c.part_first = '{0, 11};
+          c.part_last = '{10, 21};
+          c.part_enable = '{1'b1, parts == 2};
+          c.ckpt_rate = rates[k];
+          c.meta_first = 64 - range;
+          c.meta_last = 63;
+          expected = ml2_rule_holds(c);
+
+          // Ask for a format and compare the answer with the rule
+          ml2_format_answer(c, accepted, status);
+          checked++;
+          if (accepted) accepted_count++;
+          if (accepted != expected || status[StatusSpaceError+:2] != 2'b00)
+            tb_error($sformatf("%0d x %0d x %0d members, %0d partitions, CKPT_RATE %0d, metadata %0d to 63: FORMAT %s, the rule %s (K %0d), STATUS=%h",
+                               c.channels, c.dies, c.planes, parts, c.ckpt_rate, c.meta_first,
+                               accepted ? string'("accepted") : string'("refused"),
+                               expected ? string'("accepts") : string'("refuses"), ml2_round_sbs(fit_space_bound(c)),
+                               status));
+        end
+  tb_note($sformatf("%0d configurations asked for FORMAT, %0d accepted", checked, accepted_count));
+  if (accepted_count == 0 || accepted_count == checked)
+    tb_error("the ranges did not reach both sides of the round rule");
+endtask
+
 task automatic run_cut_test(string name, output bit found);
   found = 1;
   if (name.len() > 10 && name.substr(0, 9) == "cut_sweep_") test_cut_sweep();
@@ -652,5 +694,6 @@ task automatic run_cut_test(string name, output bit found);
   else if (name.len() > 15 && name.substr(0, 14) == "cut_meta_erase_") test_cut_meta_erase();
   else if (name.len() > 15 && name.substr(0, 14) == "cut_first_prog_") test_cut_first_prog();
   else if (name.len() > 13 && name.substr(0, 12) == "cut_pf_flush_") test_cut_pf_flush();
+  else if (name == "cut_format_ranges") test_cut_format_ranges();
   else found = 0;
 endtask
