@@ -260,6 +260,9 @@ task automatic bring_up(tb_cfg_t c, bit fresh = 1);
     tb_error($sformatf("enable with format refused, and the metadata range %0d to %0d breaks the rules of FORMAT",
                        c.meta_first, c.meta_last));
   else if (resp != 2'b00) tb_error("enable with format refused");
+
+  // End the test at a refused format, which leaves nothing to run
+  if (resp != 2'b00) finish_test();
   regs.rd(RegStatus, value);
   if (!value[StatusEnabled]) tb_error($sformatf("STATUS=%h after enable", value));
   if (value[StatusSpaceError+:2] != 2'b00) tb_error($sformatf("STATUS=%h after enable, SPACE_ERROR set", value));
