@@ -220,10 +220,11 @@ module tb_channel
     end
   endfunction
 
-  // Keep a program that carries a unit of kind hold_kind waiting at its die
+  // Keep a program that carries a unit of kind hold_kind waiting at its die. A
+  // power-fail program is never held, because it carries the ring's journal units.
   function automatic void mark_hold(int d, int s);
     bit match = 0;
-    if (slots[d][s].hdr.op != DieProgram || hold_kind == 0 || hold_count == 0) return;
+    if (slots[d][s].hdr.op != DieProgram || slots[d][s].hdr.pf || hold_kind == 0 || hold_count == 0) return;
     for (int i = 0; i < slots[d][s].received; i++) if (int'(slots[d][s].units[i].oob.kind) == int'(hold_kind)) match = 1;
     if (!match) return;
     slots[d][s].marked = 1;

@@ -283,6 +283,7 @@ module tb_top;
     `include "metalog_tests.svh"
     `include "metalog2_tests.svh"
     `include "gc_pf_tests.svh"
+    `include "pf_rules_tests.svh"
     `include "top_tests.svh"
   endclass
 
