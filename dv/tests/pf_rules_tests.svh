@@ -10,7 +10,7 @@ localparam int unsigned PrFailHoldMin = 2_000;
 localparam int unsigned PrFailLimit = 600_000;
 localparam int unsigned PrReserveLimit = 4_000_000;
 localparam int unsigned PrRingLimit = 400_000;
-localparam int unsigned PrReserveErase = 12_000;
+localparam int unsigned PrReserveErase = 4_000;
 
 typedef struct {
   longint unsigned cycle;
@@ -40,6 +40,9 @@ int              pr_meta_first = -1;
 int unsigned     pr_meta_journals;
 int              pr_meta_journal_block = -1;
 bit              pr_meta_erased[int];  // metadata superblocks erased OK and not yet programmed
+int              pr_beats_block[MaxChannels][$];  // metadata block of each program owing unit beats, -1 other
+int              pr_beats_left[MaxChannels][$];
+bit              pr_beats_journal[MaxChannels][$];  // a journal unit of it has been counted
 
 function automatic void pr_clear();
   for (int c = 0; c < MaxChannels; c++)
@@ -52,6 +55,17 @@ function automatic void pr_clear();
   pr_fails.delete();
   pr_fail_rsp_cycle = 0;
   pr_pf_answered = 0;
+  for (int c = 0; c < MaxChannels; c++) begin
+    pr_beats_block[c].delete();
+    pr_beats_left[c].delete();
+    pr_beats_journal[c].delete();
+  end
+endfunction
+
+// A metadata program that carries a journal unit, counted once at its first journal unit
+function automatic void pr_meta_journal(int block);
+  pr_meta_journals++;
+  pr_meta_journal_block = block;
 endfunction
 
 // Sample at the falling edge, where a handshake seen completes at the next rising edge
@@ -78,10 +92,24 @@ task automatic pr_monitor();
         if (h.op == DieProgram && !h.pf && cut_is_meta(int'(h.block))) begin
           pr_meta_erased[int'(h.block)] = 0;
           if (pr_meta_first == -2) pr_meta_first = int'(h.block);
-          if (op.journal) begin
-            pr_meta_journals++;
-            pr_meta_journal_block = int'(h.block);
-          end
+          if (op.journal) pr_meta_journal(int'(h.block));
+        end
+        if (h.op == DieProgram && h.count > 1) begin
+          pr_beats_block[c].push_back(!h.pf && cut_is_meta(int'(h.block)) ? int'(h.block) : -1);
+          pr_beats_left[c].push_back(int'(h.count) - 1);
+          pr_beats_journal[c].push_back(op.journal);
+        end
+      end
+      if (die_unit_valid[c] && die_unit_ready[c] && pr_beats_left[c].size() != 0) begin
+        if (pr_beats_block[c][0] >= 0 && !pr_beats_journal[c][0] && die_unit[c].oob.kind == OobJournal) begin
+          pr_beats_journal[c][0] = 1;
+          pr_meta_journal(pr_beats_block[c][0]);
+        end
+        pr_beats_left[c][0]--;
+        if (pr_beats_left[c][0] == 0) begin
+          void'(pr_beats_block[c].pop_front());
+          void'(pr_beats_left[c].pop_front());
+          void'(pr_beats_journal[c].pop_front());
         end
       end
       if (die_rsp_valid[c] && die_rsp_ready[c]) begin
@@ -596,7 +624,9 @@ endtask
 // power-fail program must go to the reserve, the nearer of the two erased
 // superblocks that the log holds back, within the 64,000-cycle target, and the
 // mount must restart in the room after it and replay every record it carried.
-task automatic test_pf_reserve_flush();
+// With lost_die set, every metadata superblock has lost the die of channel 0,
+// as the format rule counts it, so the first good die is on channel 1.
+task automatic test_pf_reserve_flush(int shape, bit lost_die);
   int unsigned window;
   int ahead[$];
   int reserve = -1;
@@ -606,8 +636,11 @@ task automatic test_pf_reserve_flush();
   logic [31:0] durable;
   bit raised = 0;
   bit ok;
+  if (lost_die)
+    for (int sb = 0; sb < int'(ml2_range_min(shape)); sb++)
+      for (int p = 0; p < 2; p++) factory_bad[block_key(0, 0, p, sb)] = 1;
   pr_monitor_start();
-  ml2_start(0, window, ok);
+  ml2_start(shape, window, ok);
   if (!ok) return;
   strict_rule["journal_slot"] = 1;
   if (ml2_held() != 2) begin
@@ -617,7 +650,7 @@ task automatic test_pf_reserve_flush();
 
   // Slow erases let the stream fill its superblock while the log reclaims the
   // oldest. They stay below the quiet spell that ends an ml2 run.
-  t_erase = PrReserveErase;
+  if (!lost_die) t_erase = PrReserveErase;
   tb_note($sformatf("erases take %0d cycles", t_erase));
   fork
     begin
@@ -703,7 +736,10 @@ task automatic test_pf_full_ring_min();
   end
   c = ml2_cfg(3, range);
   c.ckpt_rate = 0;
-  c.pad_timeout = 512;
+
+  // A journal unit is closed early after PAD_TIMEOUT, so keep it longer than a
+  // unit takes to fill
+  c.pad_timeout = 20_000;
   strict_rule["write_seq"] = 1;
   strict_rule["journal_slot"] = 1;
   gc_fast_flash();
@@ -747,7 +783,8 @@ task automatic run_pf_rules_test(string name, output bit found);
   case (name)
     "pf_erase_dropped": test_pf_erase_dropped();
     "prog_fail_held_rows": test_prog_fail_held_rows();
-    "pf_reserve_flush": test_pf_reserve_flush();
+    "pf_reserve_flush": test_pf_reserve_flush(1, 0);
+    "pf_reserve_flush_lost_die": test_pf_reserve_flush(0, 1);
     "pf_full_ring_min": test_pf_full_ring_min();
     default: found = 0;
   endcase
