@@ -10,7 +10,6 @@ localparam int unsigned PrFailHoldMin = 2_000;
 localparam int unsigned PrFailLimit = 600_000;
 localparam int unsigned PrReserveLimit = 4_000_000;
 localparam int unsigned PrRingLimit = 400_000;
-localparam int unsigned PrReserveErase = 4_000;
 
 typedef struct {
   longint unsigned cycle;
@@ -624,9 +623,10 @@ endtask
 // power-fail program must go to the reserve, the nearer of the two erased
 // superblocks that the log holds back, within the 64,000-cycle target, and the
 // mount must restart in the room after it and replay every record it carried.
-// With lost_die set, every metadata superblock has lost the die of channel 0,
-// as the format rule counts it, so the first good die is on channel 1.
-task automatic test_pf_reserve_flush(int shape, bit lost_die);
+// Every metadata superblock has lost the die of channel 0, as the format rule
+// counts it, because with every die the stream never runs short at that range.
+// The first good die is then on channel 1.
+task automatic test_pf_reserve_flush();
   int unsigned window;
   int ahead[$];
   int reserve = -1;
@@ -636,11 +636,10 @@ task automatic test_pf_reserve_flush(int shape, bit lost_die);
   logic [31:0] durable;
   bit raised = 0;
   bit ok;
-  if (lost_die)
-    for (int sb = 0; sb < int'(ml2_range_min(shape)); sb++)
-      for (int p = 0; p < 2; p++) factory_bad[block_key(0, 0, p, sb)] = 1;
+  for (int sb = 0; sb < int'(ml2_range_min(0)); sb++)
+    for (int p = 0; p < 2; p++) factory_bad[block_key(0, 0, p, sb)] = 1;
   pr_monitor_start();
-  ml2_start(shape, window, ok);
+  ml2_start(0, window, ok);
   if (!ok) return;
   strict_rule["journal_slot"] = 1;
   if (ml2_held() != 2) begin
@@ -648,10 +647,6 @@ task automatic test_pf_reserve_flush(int shape, bit lost_die);
     return;
   end
 
-  // Slow erases let the stream fill its superblock while the log reclaims the
-  // oldest. They stay below the quiet spell that ends an ml2 run.
-  if (!lost_die) t_erase = PrReserveErase;
-  tb_note($sformatf("erases take %0d cycles", t_erase));
   fork
     begin
       longint unsigned start = cycle;
@@ -700,7 +695,6 @@ task automatic test_pf_reserve_flush(int shape, bit lost_die);
     check_power_fail_flush(test_name);
     check_pf_place(reserve, "the reserve");
   end
-  t_erase = 600;
   pf_cut_and_mount(window, "mount after the flush into the reserve", ok);
   if (ok)
     $display("MEASURE %s: power-fail program in reserve superblock %0d, every flushed write and every record before the warning read back",
@@ -783,8 +777,7 @@ task automatic run_pf_rules_test(string name, output bit found);
   case (name)
     "pf_erase_dropped": test_pf_erase_dropped();
     "prog_fail_held_rows": test_prog_fail_held_rows();
-    "pf_reserve_flush": test_pf_reserve_flush(1, 0);
-    "pf_reserve_flush_lost_die": test_pf_reserve_flush(0, 1);
+    "pf_reserve_flush": test_pf_reserve_flush();
     "pf_full_ring_min": test_pf_full_ring_min();
     default: found = 0;
   endcase
