@@ -2,13 +2,12 @@
 
 localparam int unsigned PrEraseSettle = 64;
 localparam int unsigned PrEraseProgTime = 6_000;
-localparam int unsigned PrEraseAttempts = 40;
 localparam int unsigned PrEraseWatch = 3_000_000;
 localparam int unsigned PrReeraseLimit = 2_000_000;
 localparam int unsigned PrFailHoldMax = 100_000;
 localparam int unsigned PrFailHoldMin = 2_000;
 localparam int unsigned PrFailLimit = 600_000;
-localparam int unsigned PrReserveLimit = 4_000_000;
+localparam int unsigned PrReserveLimit = 1_500_000;
 localparam int unsigned PrRingLimit = 400_000;
 
 typedef struct {
@@ -31,7 +30,6 @@ bit              pr_tag_slot[MaxChannels][1 << DieTagWidth];
 die_req_t        pr_tag_hdr[MaxChannels][1 << DieTagWidth];
 pr_op_t          pr_erases[$];
 pr_op_t          pr_programs[$];
-pr_op_t          pr_fails[$];
 longint unsigned pr_fail_rsp_cycle;
 int              pr_watch_block = -1;
 bit              pr_pf_answered;
@@ -51,7 +49,6 @@ function automatic void pr_clear();
     end
   pr_erases.delete();
   pr_programs.delete();
-  pr_fails.delete();
   pr_fail_rsp_cycle = 0;
   pr_pf_answered = 0;
   for (int c = 0; c < MaxChannels; c++) begin
@@ -120,10 +117,9 @@ task automatic pr_monitor();
         if (h.op == DieProgram && h.pf) pr_pf_answered = 1;
         if (h.op == DieErase && die_rsp[c].status == DieOk && cut_is_meta(int'(h.block)))
           pr_meta_erased[int'(h.block)] = 1;
-        if (h.op == DieProgram && die_rsp[c].status == DieProgFail) begin
-          pr_fails.push_back('{cycle, c, int'(h.die), int'(h.block), int'(h.page), h.plane_mask, 0});
-          if (int'(h.block) == pr_watch_block && pr_fail_rsp_cycle == 0) pr_fail_rsp_cycle = cycle;
-        end
+        if (h.op == DieProgram && die_rsp[c].status == DieProgFail && int'(h.block) == pr_watch_block &&
+            pr_fail_rsp_cycle == 0)
+          pr_fail_rsp_cycle = cycle;
       end
     end
 
@@ -636,6 +632,8 @@ task automatic test_pf_reserve_flush();
   logic [31:0] durable;
   bit raised = 0;
   bit ok;
+
+  // Take the die of channel 0 out of every metadata superblock
   for (int sb = 0; sb < int'(ml2_range_min(0)); sb++)
     for (int p = 0; p < 2; p++) factory_bad[block_key(0, 0, p, sb)] = 1;
   pr_monitor_start();
@@ -647,6 +645,7 @@ task automatic test_pf_reserve_flush();
     return;
   end
 
+  // Warn as a journal unit goes into the last usable superblock
   fork
     begin
       longint unsigned start = cycle;
