@@ -123,6 +123,29 @@ gate_reset() {
   echo "gate_reset $count" >> "$summary"
 }
 
+# Flatten a netlist into the liberty functions of its cells, with the SRAM macros kept as
+# instances. Arguments: the netlist, its top module and the output file.
+flatten_cells() {
+  local netlist=$1 top=$2 flat=$3
+  local lib=$FLOW_HOME/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+  local sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib
+  local macro
+
+  {
+    echo "read_liberty -ignore_miss_func $lib"
+    for macro in $(grep -oE '^\s*RM_IHPSG13_\w+' "$netlist" | sort -u); do
+      echo "read_liberty -lib $sram/${macro}_typ_1p20V_25C.lib"
+    done
+    echo "read_verilog $netlist"
+    echo "hierarchy -top $top"
+    echo "flatten"
+    echo "opt_clean"
+    echo "write_verilog -noattr $flat"
+  } > "${flat%.v}.ys"
+  echo "synth.sh: flattening $top into cell functions"
+  yosys -q -l "${flat%.v}.log" -s "${flat%.v}.ys" || { tail -30 "${flat%.v}.log"; return 1; }
+}
+
 # Build the top testbench with netlists in place of their modules' RTL, run the smoke
 # test and add the count of failed tests to a summary. Arguments: the summary, then
 # module=netlist pairs (mw_top=... replaces every module).
@@ -132,7 +155,7 @@ gate_top() {
   local dir=$work/gate_top/$(basename "$summary" .summary)
   local cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
   local sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
-  local pair module netlist modules=() netlists=() excludes=()
+  local pair module netlist index modules=() netlists=() excludes=()
 
   for pair in "$@"; do
     module=${pair%%=*}
@@ -153,15 +176,23 @@ gate_top() {
     -e 's/^(\s*)(ihp_(dff|latch)\w*) \((\w+), (.*)$/\1wire \4_state;\n\1\2 (\4_state, \5\n\1assign #0.1 \4 = \4_state;/' \
     "$cells/sg13g2_stdcell.v" > "$dir/sg13g2_stdcell.v"
 
-  # List the RTL without the replaced modules, then the netlists and models
+  # List the RTL without the replaced modules, then the netlists and models. The flat
+  # netlist of mw_top goes in as cell functions, because Verilator counts the instances of
+  # a cell module once for every instance when it decides what to inline, which would take
+  # about a day at a million cells.
   {
     if [[ " ${modules[*]} " == *" mw_top "* ]]; then
       grep -x -e '+incdir+.*' -e 'rtl/mw_pkg.sv' rtl/mw.f
+      for index in "${!modules[@]}"; do
+        [[ ${modules[index]} == mw_top ]] || continue
+        flatten_cells "${netlists[index]}" mw_top "$dir/mw_top_flat.v" >&2 || return 1
+      done
+      echo "$dir/mw_top_flat.v"
     else
       grep -v -x -F "${excludes[@]}" rtl/mw.f
+      printf '%s\n' "${netlists[@]}" "$dir/sg13g2_stdcell.v" "$cells/sg13g2_udp.v"
     fi
-    printf '%s\n' "${netlists[@]}" "$dir/sg13g2_stdcell.v" "$cells/sg13g2_udp.v" \
-      "$sram"/RM_IHPSG13_*_core_behavioral*.v
+    printf '%s\n' "$sram"/RM_IHPSG13_*_core_behavioral*.v
   } > "$dir/files.f"
 
   # Run smoke with a wall-clock limit for gate-level speed, which is about 200 cycles a

@@ -250,8 +250,12 @@ The build uses a copy of `sg13g2_stdcell.v` in `build/syn/gate_top/` with two ch
 Verilator. It ignores specify blocks, where the timing checks drive the delayed pin copies that
 the flops and latches read, so the copy reads the pins. It also updates a sequential UDP at once,
 so that the next flop of a netlist takes the new value on the same clock edge, so the copy delays
-the state of every flop and latch by 0.1 ns. The run of a netlist is much slower than the RTL, so
-the wall-clock limit of the smoke run is 4 hours (`WALL_LIMIT`).
+the state of every flop and latch by 0.1 ns. The flat netlist of mw_top does not use the cell
+models. Yosys first flattens it into the functions that the typical-corner liberty file gives its
+cells (`build/syn/gate_top/mw_top/mw_top_flat.v`), with the SRAM macros kept as instances, because
+Verilator counts the instances of a cell module once for every instance when it decides what to
+inline. At a million cells that step alone would take about a day. The run of a netlist is much
+slower than the RTL, so the wall-clock limit of the smoke run is 4 hours (`WALL_LIMIT`).
 
 The build defines `MW_NETLIST`, which leaves out what the testbench reads inside mw_top, because a
 flat netlist does not keep those nets. None of them lets a fault of the design pass, because the
@@ -459,7 +463,7 @@ at the R beat and read at the R beat and the W beat, so it would need two RAMs. 
 beat queue holds eight 256-bit beats, which would fill eight macros. The replay's close compares
 every entry of its open-superblock list each cycle.
 
-The whole mw_top was synthesized ten times: twice on the host path before GC, recovery and
+The whole mw_top was synthesized eleven times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
 checkpoint, the power-fail flush and the reconstruction of closed rows, once with mount and
 the failure policy added, once after mw_die's restructure and the first timing fixes of
@@ -467,8 +471,10 @@ mw_jrnl, mw_alloc and mw_mapc, once with the GC space rules, once after the area
 mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl, once on commit 7abe72c, which holds
 the mount and replay queues in RAMs and the later mw_die rows of the table above, and once on
 commit 5d9bae5, with the wear spread of mw_gc_select, the pad units of rebuilds and the
-m_axi_par readies. The format's table copies, the mount and metadata log changes, the GC last
-fit and the four-superblock open limit came after that run:
+m_axi_par readies, and once on commit fdbe97e, with the format's table copies, the mount and
+metadata log changes, the GC last fit and the four-superblock open limit. The mount's resumed
+checkpoint round and need table, its shared zero burst engine and GC's shared port arbiter came
+after that run:
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
@@ -482,14 +488,19 @@ fit and the four-superblock open limit came after that run:
 | after the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl (commit a8032a3), flat | 1,117,015 | 90 | 30.65 mm² | -27.25 ns (-32.79 ns before the flow's buffering), 12,405 failing endpoints. The worst path runs from mw_gc's pacing debt compare (`u_gc.u_pace.debt_q`) through the allocator's intake to the program slots' requeue flags (`u_alloc.u_slots.st_requeue_q`), 36 levels, and 31.2 ns of its 42.7 ns arrival are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. Hold -0.71 ns before placement at an SRAM macro | `make synth` |
 | the tree of commit 7abe72c (mount and replay queues in RAMs, mw_die's shared read completions, the GC read port slice taken out), flat | 1,007,084 | 111 | 30.07 mm² | -15.63 ns (-25.23 ns before the flow's buffering), 12,316 failing endpoints, total negative slack -100,263 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) to the metadata stream's superblock output (`u_alloc.u_stream.cur_sb_o`), 68 levels with 43 buffers. Hold -0.71 ns before placement | `make synth` |
 | commit 5d9bae5, flat | 1,010,408 | 111 | 30.14 mm² | -5.47 ns (-25.60 ns before the flow's buffering), 10,421 failing endpoints, total negative slack -17,538 ns. The worst path runs register to register from a read group's push flag in mw_die (`u_die.g_chan[5].u_chan.u_reads.host_push_q`) to mw_cmd's read request (`u_cmd.u_read.rd_req_o`), 44 levels with 18 buffers. Hold -0.71 ns before placement | `make synth` |
+| commit fdbe97e, flat | 1,022,043 | 111 | 30.25 mm² | -9.32 ns (-23.00 ns before the flow's buffering), 15,198 failing endpoints, total negative slack -66,617 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) to the metadata stream's superblock output (`u_alloc.u_stream.cur_sb_o`), 75 levels with 51 buffers. Hold -0.71 ns before placement | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
 
 The gate-level checks (Building and testing) ran on commit fdbe97e's netlists of mw_wear, mw_csr
-and mw_upd from `make synth UNIT=...` and on the routed netlist of mw_wear from `make pnr`. Two
-copies of a netlist in `build/` with the reset of one flop taken out show that the reset check
-fails. The wall times were taken on the shared 8-core machine beside other builds.
+and mw_upd from `make synth UNIT=...`, on the routed netlist of mw_wear from `make pnr` and on the
+flat netlist of mw_top from `make synth` of commit fdbe97e (its row above). The checks of mw_top
+ran in a worktree of commit fdbe97e, so that the testbench matches the netlist, with this tree's
+`syn/synth.sh`, `syn/tb_gate_reset.sv`, `syn/verdict.sh` and `scripts/run_top_tests.sh` and the
+testbench's `MW_NETLIST` guards copied in. Two copies of a netlist in `build/` with the reset of
+one flop taken out show that the reset check fails. The wall times were taken on the shared
+8-core machine beside other builds.
 
 | netlist | control bits at X or Z | payload bits at X or Z | wall time |
 |---|---|---|---|
@@ -497,8 +508,12 @@ fails. The wall times were taken on the shared 8-core machine beside other build
 | mw_wear, routed | 0 | 0 | 6 s |
 | mw_csr, synthesized | 0 | 0 | 9 s |
 | mw_upd, synthesized | 0 | 107 (`cnt_o` 12, `jrec_o` 95) | 7 s |
+| mw_top, synthesized flat | 0 | 2,605 (`m_axi_req_o` 253, `m_axi_par_req_o` 304, `die_req_o` 680, `die_unit_o` 1,368) | 326 s |
 | mw_wear, synthesized, `sweep_q` without reset | 2 (`ready_o`, `retire_ready_o`) | 0 | 6 s |
 | mw_csr, synthesized, the register port's `b_valid_q` without reset | 1 (the `b_valid` field of `s_axil_rsp_o`) | 0 | 40 s |
+
+The reset check of mw_top took 326 s of wall time (about 3.5 minutes for the Icarus compile and 2
+for the run), 299 s of CPU time and 8.5 GB of memory.
 
 `make gate_top UNIT="mw_csr mw_upd mw_wear"` put the three synthesized netlists into the RTL top,
 and smoke passed in 150,299 cycles (1,811 s of CPU time, about 80 cycles a second, against 11 s
@@ -514,13 +529,13 @@ build, so the verdict failed on the missing figure.
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- The gate-level checks of the whole design: neither the reset check from X nor the smoke test has run on a netlist of mw_top, because no flat `make synth` of this tree had ended. The reset check ran on the netlists of mw_wear, mw_csr and mw_upd and on the routed mw_wear, and `make pnr` was run on mw_wear alone, whose verdict failed only because its smoke test was stopped (Measured results). The smoke test ran only with the netlists of mw_csr, mw_upd and mw_wear in the RTL top, where it passed (Measured results). How long Icarus and Verilator take on a netlist of about a million cells is not known.
+- The smoke test on the netlist of mw_top. The reset check from X passed on the flat netlist of commit fdbe97e, but the smoke test on that netlist has not run to its end (Measured results). Neither check has run on a netlist of this tree, whose mount and GC changes came after commit fdbe97e. `make pnr` was run on mw_wear alone, whose verdict failed only because its smoke test was stopped.
 - The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (8 GiB at full geometry with eight metadata superblocks). The block has no register for the size of the scratch region, so nothing checks that it holds them.
 
 Targets missed or not shown:
 
-- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit 5d9bae5) read 1,010,408 cells and 111 macros (30.14 mm²), against 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
-- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit 5d9bae5) reads -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
+- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit fdbe97e) read 1,022,043 cells and 111 macros (30.25 mm²), against 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit fdbe97e) reads -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
 - Unit synthesis of this tree: mw_alloc (the intake's GC bypass, the open limit and the last fit), mw_gc (the last fit and stalled status), mw_jrnl (the format's copies, the mount's erase and hold) and mw_die (the metadata failure entry) changed after their last `make synth UNIT=...` runs, and mw_gc was last synthesized with the GC read port slice that this release took out again, so their rows under Synthesis describe earlier trees.
 - CI time (20 minutes on 8 cores): the last check run took 1,447 s (24 min) on 8 idle cores, against 1,227 s before this release's new tests, so the aim is missed by 4 minutes. On 2 cores it would take about 96 minutes, inside CI's 120-minute limit.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
