@@ -515,6 +515,21 @@ one flop taken out show that the reset check fails. The wall times were taken on
 The reset check of mw_top took 326 s of wall time (about 3.5 minutes for the Icarus compile and 2
 for the run), 299 s of CPU time and 8.5 GB of memory.
 
+`make gate_top NETLIST=<file>` on the flat netlist of mw_top passed smoke in 150,385 cycles, with
+no RTL in the build beside the package, the netlist and the SRAM macro models:
+
+| step | wall time | CPU time | peak memory |
+|---|---|---|---|
+| Yosys flattening into cell functions | 544 s | 476 s | 9.7 GB |
+| Verilator | 1,695 s | 1,565 s | 16.6 GB |
+| C++ compile, two jobs | about 2,700 s | | |
+| smoke run | 311 s | 310 s (about 480 cycles a second) | |
+| whole `make gate_top` | 5,306 s | 6,107 s | 17.0 GB |
+
+A first build with the cell models was stopped after 15 minutes of CPU time in Verilator's inline
+decision, which walked its lists at about 2.4 million steps a second against 1.86 × 10¹¹ steps for
+this netlist (about 21 hours).
+
 `make gate_top UNIT="mw_csr mw_upd mw_wear"` put the three synthesized netlists into the RTL top,
 and smoke passed in 150,299 cycles (1,811 s of CPU time, about 80 cycles a second, against 11 s
 for the RTL). The testbench build took 4,895 s of wall time with three compile jobs.
@@ -529,7 +544,7 @@ build, so the verdict failed on the missing figure.
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- The smoke test on the netlist of mw_top. The reset check from X passed on the flat netlist of commit fdbe97e, but the smoke test on that netlist has not run to its end (Measured results). Neither check has run on a netlist of this tree, whose mount and GC changes came after commit fdbe97e. `make pnr` was run on mw_wear alone, whose verdict failed only because its smoke test was stopped.
+- Gate-level checks of this tree. The reset check from X and the smoke test passed on the flat netlist of commit fdbe97e (Measured results), but neither has run on a netlist of this tree, whose mount and GC changes came after that commit. The smoke test of the flat netlist takes the cell functions from the liberty file, not the PDK's Verilog cell models. `make pnr` was run on mw_wear alone, whose verdict failed only because its smoke test was stopped.
 - The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (8 GiB at full geometry with eight metadata superblocks). The block has no register for the size of the scratch region, so nothing checks that it holds them.
 
 Targets missed or not shown:
