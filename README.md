@@ -498,8 +498,8 @@ and mw_upd from `make synth UNIT=...`, on the routed netlist of mw_wear from `ma
 flat netlist of mw_top from `make synth` of commit fdbe97e (its row above). The checks of mw_top
 ran in a worktree of commit fdbe97e, so that the testbench matches the netlist, with this tree's
 `syn/synth.sh`, `syn/tb_gate_reset.sv`, `syn/verdict.sh` and `scripts/run_top_tests.sh` and the
-testbench's `MW_NETLIST` guards copied in. Two copies of a netlist in `build/` with the reset of
-one flop taken out show that the reset check fails. The wall times were taken on the shared
+testbench's `MW_NETLIST` guards copied in. Copies of three netlists in `build/` with the reset of
+one or two flops taken out show that the reset check fails. The wall times were taken on the shared
 8-core machine beside other builds.
 
 | netlist | control bits at X or Z | payload bits at X or Z | wall time |
@@ -511,6 +511,7 @@ one flop taken out show that the reset check fails. The wall times were taken on
 | mw_top, synthesized flat | 0 | 2,605 (`m_axi_req_o` 253, `m_axi_par_req_o` 304, `die_req_o` 680, `die_unit_o` 1,368) | 326 s |
 | mw_wear, synthesized, `sweep_q` without reset | 2 (`ready_o`, `retire_ready_o`) | 0 | 6 s |
 | mw_csr, synthesized, the register port's `b_valid_q` without reset | 1 (the `b_valid` field of `s_axil_rsp_o`) | 0 | 40 s |
+| mw_top, synthesized flat, the register port's `b_valid_q` and channel 0's `die_req_valid_o` flop without reset | 2 (the `b_valid` field of `s_axil_rsp_o`, `die_req_valid_o[0]`) | 2,605 | 247 s |
 
 The reset check of mw_top took 326 s of wall time (about 3.5 minutes for the Icarus compile and 2
 for the run), 299 s of CPU time and 8.5 GB of memory.
