@@ -527,6 +527,10 @@ no RTL in the build beside the package, the netlist and the SRAM macro models:
 | smoke run | 311 s | 310 s (about 480 cycles a second) | |
 | whole `make gate_top` | 5,306 s | 6,107 s | 17.0 GB |
 
+A copy of the flattened netlist in `build/` with bit 0 of the register port's read data inverted
+fails smoke with 548 testbench errors and 2 model errors, the first at cycle 2,288 (STATUS read
+after the enable), so the smoke test on the netlist can fail.
+
 A first build with the cell models was stopped after 15 minutes of CPU time in Verilator's inline
 decision, which walked its lists at about 2.4 million steps a second against 1.86 × 10¹¹ steps for
 this netlist (about 21 hours).
