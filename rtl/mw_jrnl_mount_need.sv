@@ -423,45 +423,66 @@ module mw_jrnl_mount_need
   // Counts: items of the new round each superblock waits for
   // ---------------------------------------------------------------------------
 
-  logic [ItemCountWidth-1:0] value_q     [Slots];
-  logic [ItemCountWidth-1:0] count_q     [Slots];
+  logic [ItemCountWidth-1:0] value_q      [Slots];
+  logic [ItemCountWidth-1:0] count_q      [Slots];
   logic [      PosWidth-1:0] walk_q;
   logic [ItemCountWidth-1:0] run_max_q;
   logic [      PosWidth-1:0] lead_q;
   logic                      lead_open_q;
   logic [      PosWidth-1:0] emit_last_q;
+  logic [ItemCountWidth-1:0] value_d      [Slots];
+  logic [ItemCountWidth-1:0] walk_value_q;
+  logic [         Slots-1:0] rise_q;
+  logic [      PosWidth-1:0] walk_next;
 
-  // Position order of the values: the value of position p sits at index p
+  assign walk_next = (walk_q == PosWidth'(Slots - 1)) ? walk_q : walk_q + 1'b1;
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      if (low_valid_q[i]) begin
+        value_d[i] = low_item_q[i] + round_items_i - resume_q + 1'b1;
+      end else if (high_valid_q[i]) begin
+        value_d[i] = high_item_q[i] - resume_q + 1'b1;
+      end else begin
+        value_d[i] = '0;
+      end
+    end
+  end
+
+  // Position order of the values: the value of position p sits at index p.
+  // Read each value one step ahead into walk_value_q, because the 33-way read
+  // in front of the compare does not fit in the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < Slots; i++) begin
         value_q[i] <= '0;
         count_q[i] <= '0;
       end
-      walk_q      <= '0;
-      run_max_q   <= '0;
-      lead_q      <= '0;
-      lead_open_q <= 1'b1;
-      emit_last_q <= '0;
+      walk_q       <= '0;
+      walk_value_q <= '0;
+      rise_q       <= '0;
+      run_max_q    <= '0;
+      lead_q       <= '0;
+      lead_open_q  <= 1'b1;
+      emit_last_q  <= '0;
     end else if (step_q == NdValue) begin
       for (int i = 0; i < Slots; i++) begin
-        if (low_valid_q[i]) begin
-          value_q[i] <= low_item_q[i] + round_items_i - resume_q + 1'b1;
-        end else if (high_valid_q[i]) begin
-          value_q[i] <= high_item_q[i] - resume_q + 1'b1;
-        end else begin
-          value_q[i] <= '0;
-        end
+        value_q[i] <= value_d[i];
       end
-      walk_q      <= '0;
-      run_max_q   <= '0;
-      lead_q      <= '0;
-      lead_open_q <= 1'b1;
+      walk_q       <= '0;
+      walk_value_q <= value_d[0];
+      rise_q       <= '0;
+      run_max_q    <= '0;
+      lead_q       <= '0;
+      lead_open_q  <= 1'b1;
     end else if (step_q == NdPrefix) begin
       // Keep counts monotone, because the log erases in ring order
+      logic rise;
       logic [ItemCountWidth-1:0] next_max;
-      next_max = (value_q[walk_q] > run_max_q) ? value_q[walk_q] : run_max_q;
+      rise = walk_value_q > run_max_q;
+      next_max = rise ? walk_value_q : run_max_q;
       count_q[walk_q] <= next_max;
+      rise_q[walk_q] <= rise;
       run_max_q <= next_max;
       if (lead_open_q && (next_max == '0)) begin
         lead_q <= lead_q + 1'b1;
@@ -469,6 +490,7 @@ module mw_jrnl_mount_need
         lead_open_q <= 1'b0;
       end
       walk_q <= walk_q + 1'b1;
+      walk_value_q <= value_q[walk_next];
     end else if (step_q == NdEmit) begin
       walk_q <= walk_q + 1'b1;
     end else if (emit_i) begin
@@ -531,21 +553,37 @@ module mw_jrnl_mount_need
   assign lead_zero_o = lead_q;
 
   // A group ends where the next position waits for more items, and the last
-  // at the newest superblock
-  logic [SbWidth:0] end_sum;
+  // at the newest superblock. Counts only rise along the ring, so the walk's
+  // rise flags mark where the next position's count differs.
+  logic [      PosWidth-1:0] show_pos;
+  logic [         SbWidth:0] end_sum;
+  logic [         Slots-1:0] rise_next;
+  logic [       SbWidth-1:0] group_end_q;
+  logic [ItemCountWidth-1:0] group_count_q;
 
-  assign end_sum = {1'b0, oldest_sb_i} + (SbWidth + 1)'(walk_q) + 1'b1;
-  logic [PosWidth-1:0] walk_next;
+  // Register the end and count one position ahead. The oldest superblock and
+  // the counts do not change while the groups go out.
+  assign show_pos = (step_q == NdEmit) ? walk_next : emit_from_i;
+  assign end_sum  = {1'b0, oldest_sb_i} + (SbWidth + 1)'(show_pos) + 1'b1;
 
-  assign walk_next = (walk_q == PosWidth'(Slots - 1)) ? walk_q : walk_q + 1'b1;
-  assign group_valid_o = (step_q == NdEmit) &&
-                         ((walk_q == emit_last_q) || (count_q[walk_next] != count_q[walk_q]));
-  assign group_end_o = (end_sum > {1'b0, cfg_i.meta_sb_last}) ?
-                       SbWidth'(end_sum - range_len) : SbWidth'(end_sum);
-  assign group_count_o = count_q[walk_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_end_q   <= '0;
+      group_count_q <= '0;
+    end else begin
+      group_end_q <= (end_sum > {1'b0, cfg_i.meta_sb_last}) ?
+                     SbWidth'(end_sum - range_len) : SbWidth'(end_sum);
+      group_count_q <= count_q[show_pos];
+    end
+  end
+
+  assign rise_next = {1'b0, rise_q[Slots-1:1]};
+  assign group_valid_o = (step_q == NdEmit) && ((walk_q == emit_last_q) || rise_next[walk_q]);
+  assign group_end_o = group_end_q;
+  assign group_count_o = group_count_q;
 
   logic unused_bits;
-  assign unused_bits = ^{item_i.reserved_0, hits_twice[2*Slots-1:Slots]};
+  assign unused_bits = ^{item_i.reserved_0, hits_twice[2*Slots-1:Slots], rise_q[0]};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -558,6 +596,7 @@ module mw_jrnl_mount_need
              !((jrnl_valid_i || (step_q != NdIdle)) && (range_len > (SbWidth + 1)'(Slots))))
   `MW_ASSERT(a_walk_before_items, !(walk_busy_q && item_valid_i))
   `MW_ASSERT(a_emit_ready, !(emit_i && (step_q != NdReady)))
+  `MW_ASSERT_PAST(a_oldest_steady, (step_q == NdEmit) |-> $stable(oldest_sb_i))
   `MW_ASSERT(a_count_bound, !((step_q == NdEmit) && (group_count_o > round_items_i)))
   `MW_COVER(c_resume_wraps, newer && (s2_item_q < ItemCountWidth'(3)))
   `MW_COVER(c_lead_zero, ready_o && (lead_q != '0))
