@@ -158,7 +158,7 @@ module mw_jrnl_mount
 
   logic [SbWidth:0] range_len;
 
-  assign range_len = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
+  assign range_len = mcfg_run.meta_count;
 
   // ---------------------------------------------------------------------------
   // Configuration figures
@@ -343,6 +343,8 @@ module mw_jrnl_mount
   logic                need_emit;
   logic [PosWidth-1:0] emit_from;
   logic [PosWidth-1:0] emit_last;
+  logic [PosWidth-1:0] emit_from_q;
+  logic [PosWidth-1:0] emit_last_q;
   logic                log_full;
   logic                reuse;
 
@@ -355,7 +357,7 @@ module mw_jrnl_mount
   mw_jrnl_mount_need u_need_a (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
+      .mcfg_i        (mcfg_run),
       .round_items_i (round_items_i),
       .scan_start_i  (scan_start),
       .scan_done_i   (scan_end),
@@ -376,8 +378,8 @@ module mw_jrnl_mount
       .resume_o      (need_a_resume),
       .lead_zero_o   (need_a_lead),
       .emit_i        (need_emit && !reuse),
-      .emit_from_i   (emit_from),
-      .emit_last_i   (emit_last),
+      .emit_from_i   (emit_from_q),
+      .emit_last_i   (emit_last_q),
       .group_valid_o (need_a_valid),
       .group_end_o   (need_a_end),
       .group_count_o (need_a_count)
@@ -386,7 +388,7 @@ module mw_jrnl_mount
   mw_jrnl_mount_need u_need_b (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
+      .mcfg_i        (mcfg_run),
       .round_items_i (round_items_i),
       .scan_start_i  (scan_start),
       .scan_done_i   (scan_end),
@@ -407,8 +409,8 @@ module mw_jrnl_mount
       .resume_o      (need_b_resume),
       .lead_zero_o   (need_b_lead),
       .emit_i        (need_emit && reuse),
-      .emit_from_i   (emit_from),
-      .emit_last_i   (emit_last),
+      .emit_from_i   (emit_from_q),
+      .emit_last_i   (emit_last_q),
       .group_valid_o (need_b_valid),
       .group_end_o   (need_b_end),
       .group_count_o (need_b_count)
@@ -434,18 +436,19 @@ module mw_jrnl_mount
   logic stuck_full;
   logic tight;
   logic [SbWidth-1:0] tail_sb;
+  logic [SbWidth-1:0] tail_sb_q;
   logic trim;
   logic [SbWidth-1:0] kept_sb;
   logic [SbWidth:0] front_sum;
   logic [SbWidth-1:0] front_sb;
 
-  assign log_full = (ring_next(newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last) == oldest_sb);
+  assign log_full = (ring_next(newest_sb, mcfg_run.meta_first, mcfg_run.meta_last) == oldest_sb);
   assign round_whole = epoch_alone && !load_stale;
   assign reuse = log_full && epoch_alone && (need_a_lead == '0);
   assign free_front = log_full && (need_a_lead != '0);
   assign stuck_full = log_full && !epoch_alone && (need_a_lead == '0);
   assign front_sum = {1'b0, oldest_sb} + (SbWidth + 1)'(need_a_lead);
-  assign front_sb = (front_sum > {1'b0, cfg_i.meta_sb_last}) ? SbWidth'(front_sum - range_len) :
+  assign front_sb = (front_sum > {1'b0, mcfg_run.meta_last}) ? SbWidth'(front_sum - range_len) :
                     SbWidth'(front_sum);
 
   logic erase_start;
@@ -461,29 +464,44 @@ module mw_jrnl_mount
 
   // Erase from the restart superblock up to the oldest superblock kept, in ring order
   assign erase_first = reuse ? newest_sb : ring_next(
-      newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last
+      newest_sb, mcfg_run.meta_first, mcfg_run.meta_last
   );
   assign tail_sb = free_front ? front_sb : (trim ? kept_sb : oldest_sb);
-  assign erase_count = ring_count(erase_first, tail_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
+  assign erase_count = ring_count(erase_first, tail_sb, mcfg_run.meta_first, mcfg_run.meta_last);
 
   // Hold when the stream would get no more than the restart superblock and
   // the one kept erased before the oldest in use
   logic [SbWidth-1:0] restart_next;
 
-  assign restart_next = ring_next(erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
-  assign tight = (restart_next == tail_sb) || (ring_next(
-      restart_next, cfg_i.meta_sb_first, cfg_i.meta_sb_last
-  ) == tail_sb);
+  assign restart_next = ring_next(erase_first, mcfg_run.meta_first, mcfg_run.meta_last);
+  assign tight = (restart_next == tail_sb_q) || (ring_next(
+      restart_next, mcfg_run.meta_first, mcfg_run.meta_last
+  ) == tail_sb_q);
 
   // Groups from the oldest superblock kept up to the last one in use
   assign emit_from = PosWidth'(ring_ahead(tail_sb, oldest_sb, range_len));
   assign emit_last = PosWidth'(ring_ahead(
       reuse ? ring_prev(
-          newest_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last
+          newest_sb, mcfg_run.meta_first, mcfg_run.meta_last
       ) : newest_sb,
       oldest_sb,
       range_len
   ));
+
+  // Register the tail and the group positions in two stages to cut the ring
+  // arithmetic. They hold still from the search on and are read only at the
+  // restart, which the settled assertions check.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_sb_q   <= '0;
+      emit_from_q <= '0;
+      emit_last_q <= '0;
+    end else begin
+      tail_sb_q   <= tail_sb;
+      emit_from_q <= PosWidth'(ring_ahead(tail_sb_q, oldest_sb, range_len));
+      emit_last_q <= emit_last;
+    end
+  end
 
   // Erase a full log one superblock at a time, oldest first. A cut then
   // leaves the erased superblocks right after Sn and the ones in use
@@ -508,7 +526,7 @@ module mw_jrnl_mount
       erase_wait_q <= erase_count;
     end else begin
       if (erase_fire) begin
-        erase_sb_q   <= ring_next(erase_sb_q, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
+        erase_sb_q   <= ring_next(erase_sb_q, mcfg_run.meta_first, mcfg_run.meta_last);
         erase_left_q <= erase_left_q - 1'b1;
       end
       if (erase_done_i) begin
@@ -713,7 +731,7 @@ module mw_jrnl_mount
                                     replay_end_i.write_seq : replay_ctx_o.write_seq) +
                                    WriteSeqWidth'(WriteSeqGap);
             restart_meta_sb_o <= erase_first;
-            restart_tail_sb_o <= tail_sb;
+            restart_tail_sb_o <= tail_sb_q;
             restart_resume_o <= reuse ? need_b_resume : need_a_resume;
             step_q <= tight ? MHold : MLive;
           end
@@ -879,6 +897,9 @@ module mw_jrnl_mount
   `MW_ASSERT(a_replay_end_once, !(replay_end_valid_i && (step_q != MReplay)))
   `MW_ASSERT(a_no_replay_read_early, !(replay_rd_valid_i && !replay_owns))
   `MW_ASSERT(a_start_idle, !(start_i && busy_o))
+  `MW_ASSERT(a_tail_settled, !(replay_end_valid_i && (step_q == MReplay) && (tail_sb_q != tail_sb)))
+  `MW_ASSERT(a_emit_settled,
+             !(need_emit && ((emit_from_q != emit_from) || (emit_last_q != emit_last))))
   `MW_COVER(c_mount_ok, done_o && !error_o)
   `MW_COVER(c_mount_error, done_o && error_o)
   `MW_COVER(c_zeroed_replay, replay_start_o && load_zeroed && replay_ctx_o.start_found)

@@ -76,6 +76,9 @@ module mw_jrnl_mount_cfg
     mcfg_d.load_base        = cfg_i.scratch_base + DirLoadOffset;
     mcfg_d.map_base         = cfg_i.map_base;
     mcfg_d.bitmap_base      = cfg_i.bitmap_base;
+    mcfg_d.meta_first       = cfg_i.meta_sb_first;
+    mcfg_d.meta_last        = cfg_i.meta_sb_last;
+    mcfg_d.meta_count       = meta_count_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

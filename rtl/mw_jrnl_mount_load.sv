@@ -751,7 +751,7 @@ module mw_jrnl_mount_load
   logic [SbWidth:0] copy_ahead;
   logic [SbWidth:0] copy_ahead_q;
 
-  assign range_len = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
+  assign range_len = mcfg_i.meta_count;
   assign copy_ahead = (slot.ppa.block >= oldest_sb_i) ? {1'b0, slot.ppa.block - oldest_sb_i} :
                       {1'b0, slot.ppa.block} + range_len - {1'b0, oldest_sb_i};
 

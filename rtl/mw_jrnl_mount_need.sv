@@ -11,7 +11,7 @@ module mw_jrnl_mount_need
     input logic rst_ni,
     // Reads the metadata range only
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t cfg_i,
+    input mount_cfg_t mcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [ItemCountWidth-1:0] round_items_i,
 
@@ -68,14 +68,14 @@ module mw_jrnl_mount_need
   need_step_e step_q;
 
   logic [SbWidth:0] range_len;
-  assign range_len = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
+  assign range_len = mcfg_i.meta_count;
 
   // Ring position of each superblock of the range, from the oldest in use
   logic [PosWidth-1:0] slot_pos_q[Slots];
   logic [PosWidth-1:0] oldest_slot;
   logic [PosWidth-1:0] newest_pos_q;
 
-  assign oldest_slot = PosWidth'(oldest_sb_i - cfg_i.meta_sb_first);
+  assign oldest_slot = PosWidth'(oldest_sb_i - mcfg_i.meta_first);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,7 +88,7 @@ module mw_jrnl_mount_need
         slot_pos_q[i] <= (PosWidth'(i) >= oldest_slot) ? PosWidth'(i) - oldest_slot :
                          PosWidth'(PosWidth'(i) + PosWidth'(range_len) - oldest_slot);
       end
-      newest_pos_q <= slot_pos_q[PosWidth'(newest_sb_i-cfg_i.meta_sb_first)];
+      newest_pos_q <= slot_pos_q[PosWidth'(newest_sb_i-mcfg_i.meta_first)];
     end
   end
 
@@ -96,12 +96,45 @@ module mw_jrnl_mount_need
   // Highest and lowest first sequence of the journal units in each superblock
   // ---------------------------------------------------------------------------
 
-  logic                    jrnl_seen_q[Slots];
-  logic [JrnlSeqWidth-1:0] jrnl_high_q[Slots];
-  logic [JrnlSeqWidth-1:0] jrnl_low_q [Slots];
+  logic                    jrnl_seen_q  [Slots];
+  logic [JrnlSeqWidth-1:0] jrnl_high_q  [Slots];
+  logic [JrnlSeqWidth-1:0] jrnl_low_q   [Slots];
   logic [    PosWidth-1:0] jrnl_slot;
+  logic                    jrnl_valid_q;
+  logic [       Slots-1:0] jrnl_hot_q;
+  logic [JrnlSeqWidth-1:0] jrnl_first_q;
+  logic                    jrnl_seen;
+  logic [JrnlSeqWidth-1:0] jrnl_high;
+  logic [JrnlSeqWidth-1:0] jrnl_low;
 
-  assign jrnl_slot = PosWidth'(jrnl_sb_i - cfg_i.meta_sb_first);
+  assign jrnl_slot = PosWidth'(jrnl_sb_i - mcfg_i.meta_first);
+
+  // Stage each journal unit with its superblock decoded, so that the table
+  // update reads its entry through a one-hot select rather than a wide mux
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jrnl_valid_q <= 1'b0;
+      jrnl_hot_q   <= '0;
+      jrnl_first_q <= '0;
+    end else begin
+      jrnl_valid_q <= jrnl_valid_i && !scan_start_i;
+      jrnl_first_q <= jrnl_first_i;
+      for (int i = 0; i < Slots; i++) begin
+        jrnl_hot_q[i] <= (jrnl_slot == PosWidth'(i));
+      end
+    end
+  end
+
+  always_comb begin
+    jrnl_seen = 1'b0;
+    jrnl_high = '0;
+    jrnl_low  = '0;
+    for (int i = 0; i < Slots; i++) begin
+      jrnl_seen = jrnl_seen | (jrnl_hot_q[i] & jrnl_seen_q[i]);
+      jrnl_high = jrnl_high | ({JrnlSeqWidth{jrnl_hot_q[i]}} & jrnl_high_q[i]);
+      jrnl_low  = jrnl_low | ({JrnlSeqWidth{jrnl_hot_q[i]}} & jrnl_low_q[i]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,14 +147,18 @@ module mw_jrnl_mount_need
       for (int i = 0; i < Slots; i++) begin
         jrnl_seen_q[i] <= 1'b0;
       end
-    end else if (jrnl_valid_i) begin
-      if (!jrnl_seen_q[jrnl_slot] || seq_reached(jrnl_first_i, jrnl_high_q[jrnl_slot])) begin
-        jrnl_high_q[jrnl_slot] <= jrnl_first_i;
+    end else if (jrnl_valid_q) begin
+      for (int i = 0; i < Slots; i++) begin
+        if (jrnl_hot_q[i]) begin
+          if (!jrnl_seen || seq_reached(jrnl_first_q, jrnl_high)) begin
+            jrnl_high_q[i] <= jrnl_first_q;
+          end
+          if (!jrnl_seen || seq_reached(jrnl_low, jrnl_first_q)) begin
+            jrnl_low_q[i] <= jrnl_first_q;
+          end
+          jrnl_seen_q[i] <= 1'b1;
+        end
       end
-      if (!jrnl_seen_q[jrnl_slot] || seq_reached(jrnl_low_q[jrnl_slot], jrnl_first_i)) begin
-        jrnl_low_q[jrnl_slot] <= jrnl_first_i;
-      end
-      jrnl_seen_q[jrnl_slot] <= 1'b1;
     end
   end
 
@@ -241,7 +278,7 @@ module mw_jrnl_mount_need
       end
       s1_item_q     <= item_count_q;
       s1_copy_q     <= copy_kept;
-      s1_copy_pos_q <= slot_pos_q[PosWidth'(item_i.ppa.block-cfg_i.meta_sb_first)];
+      s1_copy_pos_q <= slot_pos_q[PosWidth'(item_i.ppa.block-mcfg_i.meta_first)];
       s1_seq_q      <= item_i.seq;
       for (int i = 0; i < Slots; i++) begin
         s1_hits_q[i] <= jrnl_seen_q[i] && label_inside[i] && (PosWidth'(i) < PosWidth'(range_len)) &&
@@ -571,7 +608,7 @@ module mw_jrnl_mount_need
       group_end_q   <= '0;
       group_count_q <= '0;
     end else begin
-      group_end_q <= (end_sum > {1'b0, cfg_i.meta_sb_last}) ?
+      group_end_q <= (end_sum > {1'b0, mcfg_i.meta_last}) ?
                      SbWidth'(end_sum - range_len) : SbWidth'(end_sum);
       group_count_q <= count_q[show_pos];
     end
@@ -595,6 +632,7 @@ module mw_jrnl_mount_need
   `MW_ASSERT(a_range_fits,
              !((jrnl_valid_i || (step_q != NdIdle)) && (range_len > (SbWidth + 1)'(Slots))))
   `MW_ASSERT(a_walk_before_items, !(walk_busy_q && item_valid_i))
+  `MW_ASSERT(a_walk_after_units, !(jrnl_valid_q && (walk_busy_q || cand_valid_q)))
   `MW_ASSERT(a_emit_ready, !(emit_i && (step_q != NdReady)))
   `MW_ASSERT_PAST(a_oldest_steady, (step_q == NdEmit) |-> $stable(oldest_sb_i))
   `MW_ASSERT(a_count_bound, !((step_q == NdEmit) && (group_count_o > round_items_i)))

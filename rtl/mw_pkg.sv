@@ -948,6 +948,9 @@ package mw_pkg;
     logic [AddrWidth-1:0]        load_base;
     logic [AddrWidth-1:0]        map_base;
     logic [AddrWidth-1:0]        bitmap_base;
+    logic [SbWidth-1:0]          meta_first;
+    logic [SbWidth-1:0]          meta_last;
+    logic [SbWidth:0]            meta_count;
   } mount_cfg_t;
 
   // Directory lookup of the replay. kind is a checkpoint kind or OobJournal.
