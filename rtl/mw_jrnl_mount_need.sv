@@ -174,17 +174,35 @@ module mw_jrnl_mount_need
   // loaded items arrive.
   logic                    walk_busy_q;
   logic [    PosWidth-1:0] walk_slot_q;
+  logic [       Slots-1:0] walk_hot_q;
   logic                    cand_valid_q;
   logic                    cand_seen_q;
   logic [JrnlSeqWidth-1:0] cand_low_q;
   logic [    PosWidth-1:0] cand_pos_q;
   logic                    bound_valid_q[Slots];
   logic [JrnlSeqWidth-1:0] bound_q      [Slots];
+  logic                    walk_seen;
+  logic [JrnlSeqWidth-1:0] walk_low;
+  logic [    PosWidth-1:0] walk_pos;
+
+  // Read the walked slot through its one-hot copy, because the slot count
+  // alone would fan out to every bit of three 33-way selects
+  always_comb begin
+    walk_seen = 1'b0;
+    walk_low  = '0;
+    walk_pos  = '0;
+    for (int i = 0; i < Slots; i++) begin
+      walk_seen = walk_seen | (walk_hot_q[i] & jrnl_seen_q[i]);
+      walk_low  = walk_low | ({JrnlSeqWidth{walk_hot_q[i]}} & jrnl_low_q[i]);
+      walk_pos  = walk_pos | ({PosWidth{walk_hot_q[i]}} & slot_pos_q[i]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_busy_q  <= 1'b0;
       walk_slot_q  <= '0;
+      walk_hot_q   <= '0;
       cand_valid_q <= 1'b0;
       cand_seen_q  <= 1'b0;
       cand_low_q   <= '0;
@@ -194,16 +212,18 @@ module mw_jrnl_mount_need
       if (scan_done_i) begin
         walk_busy_q <= 1'b1;
         walk_slot_q <= '0;
+        walk_hot_q  <= Slots'(1);
       end else if (walk_busy_q) begin
         walk_busy_q <= (walk_slot_q + 1'b1 != PosWidth'(range_len));
         walk_slot_q <= walk_slot_q + 1'b1;
+        walk_hot_q  <= walk_hot_q << 1;
       end
 
       // Register the candidate superblock
       cand_valid_q <= walk_busy_q;
-      cand_seen_q  <= jrnl_seen_q[walk_slot_q];
-      cand_low_q   <= jrnl_low_q[walk_slot_q];
-      cand_pos_q   <= slot_pos_q[walk_slot_q];
+      cand_seen_q  <= walk_seen;
+      cand_low_q   <= walk_low;
+      cand_pos_q   <= walk_pos;
     end
   end
 
@@ -387,23 +407,18 @@ module mw_jrnl_mount_need
   assign leave_item = line_item_q[LineDepth-1];
   assign leave_pos = line_pos_q[LineDepth-1];
 
+  // Flags, cleared at the start of the loads
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       best_valid_q <= 1'b0;
-      best_seq_q   <= '0;
       resume_q     <= '0;
       for (int l = 0; l < LineDepth; l++) begin
         line_valid_q[l] <= 1'b0;
-        line_item_q[l]  <= '0;
-        line_pos_q[l]   <= '0;
       end
       for (int i = 0; i < Slots; i++) begin
         all_valid_q[i]  <= 1'b0;
-        all_item_q[i]   <= '0;
         low_valid_q[i]  <= 1'b0;
-        low_item_q[i]   <= '0;
         high_valid_q[i] <= 1'b0;
-        high_item_q[i]  <= '0;
       end
     end else if (load_start_i) begin
       best_valid_q <= 1'b0;
@@ -420,11 +435,9 @@ module mw_jrnl_mount_need
       // Take a newer copy: everything already classed lies before the new resume point
       if (newer) begin
         best_valid_q <= 1'b1;
-        best_seq_q   <= s2_seq_q;
         resume_q     <= resume_next;
         for (int i = 0; i < Slots; i++) begin
           low_valid_q[i]  <= all_valid_q[i];
-          low_item_q[i]   <= all_item_q[i];
           high_valid_q[i] <= 1'b0;
         end
       end
@@ -432,25 +445,61 @@ module mw_jrnl_mount_need
       // Class the item leaving the line
       if (leave) begin
         all_valid_q[leave_pos] <= 1'b1;
-        all_item_q[leave_pos]  <= leave_item;
         if (leave_item < resume_next) begin
           low_valid_q[leave_pos] <= 1'b1;
-          low_item_q[leave_pos]  <= leave_item;
         end else begin
           high_valid_q[leave_pos] <= 1'b1;
-          high_item_q[leave_pos]  <= leave_item;
         end
       end
 
       // Shift the line
       if (arrive || (step_q == NdFlush)) begin
         line_valid_q[0] <= arrive;
-        line_item_q[0]  <= s2_item_q;
-        line_pos_q[0]   <= s2_pos_q;
         for (int l = 1; l < LineDepth; l++) begin
           line_valid_q[l] <= line_valid_q[l-1];
-          line_item_q[l]  <= line_item_q[l-1];
-          line_pos_q[l]   <= line_pos_q[l-1];
+        end
+      end
+    end
+  end
+
+  // Items and positions. They follow the same steps without the start of the
+  // loads, which keeps that wide net off their enables. An entry written in
+  // that cycle is never read, because its flag is cleared.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_seq_q <= '0;
+      for (int l = 0; l < LineDepth; l++) begin
+        line_item_q[l] <= '0;
+        line_pos_q[l]  <= '0;
+      end
+      for (int i = 0; i < Slots; i++) begin
+        all_item_q[i]  <= '0;
+        low_item_q[i]  <= '0;
+        high_item_q[i] <= '0;
+      end
+    end else begin
+      if (newer) begin
+        best_seq_q <= s2_seq_q;
+        for (int i = 0; i < Slots; i++) begin
+          low_item_q[i] <= all_item_q[i];
+        end
+      end
+
+      if (leave) begin
+        all_item_q[leave_pos] <= leave_item;
+        if (leave_item < resume_next) begin
+          low_item_q[leave_pos] <= leave_item;
+        end else begin
+          high_item_q[leave_pos] <= leave_item;
+        end
+      end
+
+      if (arrive || (step_q == NdFlush)) begin
+        line_item_q[0] <= s2_item_q;
+        line_pos_q[0]  <= s2_pos_q;
+        for (int l = 1; l < LineDepth; l++) begin
+          line_item_q[l] <= line_item_q[l-1];
+          line_pos_q[l]  <= line_pos_q[l-1];
         end
       end
     end
@@ -632,6 +681,7 @@ module mw_jrnl_mount_need
   `MW_ASSERT(a_range_fits,
              !((jrnl_valid_i || (step_q != NdIdle)) && (range_len > (SbWidth + 1)'(Slots))))
   `MW_ASSERT(a_walk_before_items, !(walk_busy_q && item_valid_i))
+  `MW_ASSERT(a_walk_hot, !walk_busy_q || (walk_hot_q == (Slots'(1) << walk_slot_q)))
   `MW_ASSERT(a_walk_after_units, !(jrnl_valid_q && (walk_busy_q || cand_valid_q)))
   `MW_ASSERT(a_emit_ready, !(emit_i && (step_q != NdReady)))
   `MW_ASSERT_PAST(a_oldest_steady, (step_q == NdEmit) |-> $stable(oldest_sb_i))

@@ -325,21 +325,38 @@ module mw_jrnl_mount_scan
   localparam int unsigned SlotWidth = 6;
 
   logic                     age_valid_q;
-  logic [    SlotWidth-1:0] age_slot_q;
+  logic [        Slots-1:0] age_hot_q;
   logic [WriteSeqWidth-1:0] age_seq_q;
   logic                     slot_seen_q  [Slots];
   logic [WriteSeqWidth-1:0] slot_newest_q[Slots];
+  logic [    SlotWidth-1:0] age_slot;
+  logic                     age_seen;
+  logic [WriteSeqWidth-1:0] age_newest;
 
-  // Register each intact unit ahead of its slot
+  assign age_slot = SlotWidth'(rd_done_i.ppa.block - cfg_i.meta_sb_first);
+
+  // Register each intact unit ahead of its slot, decoded one-hot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_valid_q <= 1'b0;
-      age_slot_q  <= '0;
+      age_hot_q   <= '0;
       age_seq_q   <= '0;
     end else begin
       age_valid_q <= intact;
-      age_slot_q  <= SlotWidth'(rd_done_i.ppa.block - cfg_i.meta_sb_first);
       age_seq_q   <= rd_done_i.oob.seq;
+      for (int i = 0; i < Slots; i++) begin
+        age_hot_q[i] <= (age_slot == SlotWidth'(i));
+      end
+    end
+  end
+
+  // Select the unit's entry by AND-OR
+  always_comb begin
+    age_seen   = 1'b0;
+    age_newest = '0;
+    for (int i = 0; i < Slots; i++) begin
+      age_seen   = age_seen | (age_hot_q[i] & slot_seen_q[i]);
+      age_newest = age_newest | ({WriteSeqWidth{age_hot_q[i]}} & slot_newest_q[i]);
     end
   end
 
@@ -355,9 +372,13 @@ module mw_jrnl_mount_scan
         slot_seen_q[i] <= 1'b0;
       end
     end else if (age_valid_q) begin
-      slot_seen_q[age_slot_q] <= 1'b1;
-      if (!slot_seen_q[age_slot_q] || (age_seq_q > slot_newest_q[age_slot_q])) begin
-        slot_newest_q[age_slot_q] <= age_seq_q;
+      for (int i = 0; i < Slots; i++) begin
+        if (age_hot_q[i]) begin
+          slot_seen_q[i] <= 1'b1;
+          if (!age_seen || (age_seq_q > age_newest)) begin
+            slot_newest_q[i] <= age_seq_q;
+          end
+        end
       end
     end
   end
@@ -366,19 +387,34 @@ module mw_jrnl_mount_scan
   logic                     walk_wait_q;
   logic                     walk_q;
   logic [    SlotWidth-1:0] walk_slot_q;
+  logic [        Slots-1:0] walk_hot_q;
   logic                     walk_last;
+  logic                     walk_seen;
+  logic [WriteSeqWidth-1:0] walk_newest;
   logic                     oldest_found_q;
   logic [WriteSeqWidth-1:0] oldest_newest_q;
   logic [    SlotWidth-1:0] oldest_slot_q;
+  logic [      SbWidth-1:0] oldest_sb_q;
 
   assign walk_last = (SbWidth'(walk_slot_q) == (sb_end_q - cfg_i.meta_sb_first)) ||
                      (walk_slot_q == SlotWidth'(Slots - 1));
+
+  // Read the walked slot through its one-hot copy
+  always_comb begin
+    walk_seen   = 1'b0;
+    walk_newest = '0;
+    for (int i = 0; i < Slots; i++) begin
+      walk_seen   = walk_seen | (walk_hot_q[i] & slot_seen_q[i]);
+      walk_newest = walk_newest | ({WriteSeqWidth{walk_hot_q[i]}} & slot_newest_q[i]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_wait_q     <= 1'b0;
       walk_q          <= 1'b0;
       walk_slot_q     <= '0;
+      walk_hot_q      <= '0;
       oldest_found_q  <= 1'b0;
       oldest_newest_q <= '0;
       oldest_slot_q   <= '0;
@@ -386,6 +422,7 @@ module mw_jrnl_mount_scan
       walk_wait_q    <= 1'b1;
       walk_q         <= 1'b0;
       walk_slot_q    <= '0;
+      walk_hot_q     <= Slots'(1);
       oldest_found_q <= 1'b0;
     end else if (walk_wait_q) begin
       if (!issuing_q && (open_q == '0) && !age_valid_q) begin
@@ -393,20 +430,30 @@ module mw_jrnl_mount_scan
         walk_q      <= 1'b1;
       end
     end else if (walk_q) begin
-      if (slot_seen_q[walk_slot_q] &&
-          (!oldest_found_q || (slot_newest_q[walk_slot_q] < oldest_newest_q))) begin
+      if (walk_seen && (!oldest_found_q || (walk_newest < oldest_newest_q))) begin
         oldest_found_q  <= 1'b1;
-        oldest_newest_q <= slot_newest_q[walk_slot_q];
+        oldest_newest_q <= walk_newest;
         oldest_slot_q   <= walk_slot_q;
       end
       walk_slot_q <= walk_slot_q + 1'b1;
+      walk_hot_q  <= walk_hot_q << 1;
       if (walk_last) begin
         walk_q <= 1'b0;
       end
     end
   end
 
-  assign oldest_sb_o = cfg_i.meta_sb_first + SbWidth'(oldest_slot_q);
+  // Register the oldest superblock. The walk ends at least a cycle before
+  // done_o, so the register has settled by then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_sb_q <= '0;
+    end else begin
+      oldest_sb_q <= cfg_i.meta_sb_first + SbWidth'(oldest_slot_q);
+    end
+  end
+
+  assign oldest_sb_o = oldest_sb_q;
 
   // Track the newest unit of an older epoch and the journal units of the newest
   logic                     older_valid_q;
@@ -951,6 +998,9 @@ module mw_jrnl_mount_scan
   `MW_ASSERT(a_list_alone, !(intact && list_pass_q))
   `MW_ASSERT(a_order_room, !((ar_fire || list_ar_fire) && order_full))
   `MW_ASSERT(a_r_ordered, !(axi_rsp_i.r_valid && order_empty))
+  `MW_ASSERT(a_oldest_settled,
+             !(done_o && (oldest_sb_q != cfg_i.meta_sb_first + SbWidth'(oldest_slot_q))))
+  `MW_ASSERT(a_walk_hot, !walk_q || (walk_hot_q == (Slots'(1) << walk_slot_q)))
   `MW_ASSERT(a_no_start_staged, !(start_i && (region_valid_q || op_valid_q)))
   `MW_COVER(c_hazard, op_valid_q && hazard)
   `MW_COVER(c_list_skip, r_skip && axi_rsp_i.r_valid && !order_list)
