@@ -407,20 +407,38 @@ module mw_jrnl_mount_need
   assign leave_item = line_item_q[LineDepth-1];
   assign leave_pos = line_pos_q[LineDepth-1];
 
-  // Flags, cleared at the start of the loads
+  // Clear the flags a cycle after the start of the loads, because that net
+  // would otherwise reach every enable of the tables. No item reaches stage 3
+  // before then.
+  logic load_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_clear_q <= 1'b0;
+    end else begin
+      load_clear_q <= load_start_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       best_valid_q <= 1'b0;
+      best_seq_q   <= '0;
       resume_q     <= '0;
       for (int l = 0; l < LineDepth; l++) begin
         line_valid_q[l] <= 1'b0;
+        line_item_q[l]  <= '0;
+        line_pos_q[l]   <= '0;
       end
       for (int i = 0; i < Slots; i++) begin
         all_valid_q[i]  <= 1'b0;
+        all_item_q[i]   <= '0;
         low_valid_q[i]  <= 1'b0;
+        low_item_q[i]   <= '0;
         high_valid_q[i] <= 1'b0;
+        high_item_q[i]  <= '0;
       end
-    end else if (load_start_i) begin
+    end else if (load_clear_q) begin
       best_valid_q <= 1'b0;
       resume_q     <= '0;
       for (int l = 0; l < LineDepth; l++) begin
@@ -435,9 +453,11 @@ module mw_jrnl_mount_need
       // Take a newer copy: everything already classed lies before the new resume point
       if (newer) begin
         best_valid_q <= 1'b1;
+        best_seq_q   <= s2_seq_q;
         resume_q     <= resume_next;
         for (int i = 0; i < Slots; i++) begin
           low_valid_q[i]  <= all_valid_q[i];
+          low_item_q[i]   <= all_item_q[i];
           high_valid_q[i] <= 1'b0;
         end
       end
@@ -445,61 +465,25 @@ module mw_jrnl_mount_need
       // Class the item leaving the line
       if (leave) begin
         all_valid_q[leave_pos] <= 1'b1;
+        all_item_q[leave_pos]  <= leave_item;
         if (leave_item < resume_next) begin
           low_valid_q[leave_pos] <= 1'b1;
+          low_item_q[leave_pos]  <= leave_item;
         end else begin
           high_valid_q[leave_pos] <= 1'b1;
+          high_item_q[leave_pos]  <= leave_item;
         end
       end
 
       // Shift the line
       if (arrive || (step_q == NdFlush)) begin
         line_valid_q[0] <= arrive;
+        line_item_q[0]  <= s2_item_q;
+        line_pos_q[0]   <= s2_pos_q;
         for (int l = 1; l < LineDepth; l++) begin
           line_valid_q[l] <= line_valid_q[l-1];
-        end
-      end
-    end
-  end
-
-  // Items and positions. They follow the same steps without the start of the
-  // loads, which keeps that wide net off their enables. An entry written in
-  // that cycle is never read, because its flag is cleared.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      best_seq_q <= '0;
-      for (int l = 0; l < LineDepth; l++) begin
-        line_item_q[l] <= '0;
-        line_pos_q[l]  <= '0;
-      end
-      for (int i = 0; i < Slots; i++) begin
-        all_item_q[i]  <= '0;
-        low_item_q[i]  <= '0;
-        high_item_q[i] <= '0;
-      end
-    end else begin
-      if (newer) begin
-        best_seq_q <= s2_seq_q;
-        for (int i = 0; i < Slots; i++) begin
-          low_item_q[i] <= all_item_q[i];
-        end
-      end
-
-      if (leave) begin
-        all_item_q[leave_pos] <= leave_item;
-        if (leave_item < resume_next) begin
-          low_item_q[leave_pos] <= leave_item;
-        end else begin
-          high_item_q[leave_pos] <= leave_item;
-        end
-      end
-
-      if (arrive || (step_q == NdFlush)) begin
-        line_item_q[0] <= s2_item_q;
-        line_pos_q[0]  <= s2_pos_q;
-        for (int l = 1; l < LineDepth; l++) begin
-          line_item_q[l] <= line_item_q[l-1];
-          line_pos_q[l]  <= line_pos_q[l-1];
+          line_item_q[l]  <= line_item_q[l-1];
+          line_pos_q[l]   <= line_pos_q[l-1];
         end
       end
     end
@@ -681,6 +665,7 @@ module mw_jrnl_mount_need
   `MW_ASSERT(a_range_fits,
              !((jrnl_valid_i || (step_q != NdIdle)) && (range_len > (SbWidth + 1)'(Slots))))
   `MW_ASSERT(a_walk_before_items, !(walk_busy_q && item_valid_i))
+  `MW_ASSERT(a_clear_before_items, !(load_clear_q && s2_valid_q))
   `MW_ASSERT(a_walk_hot, !walk_busy_q || (walk_hot_q == (Slots'(1) << walk_slot_q)))
   `MW_ASSERT(a_walk_after_units, !(jrnl_valid_q && (walk_busy_q || cand_valid_q)))
   `MW_ASSERT(a_emit_ready, !(emit_i && (step_q != NdReady)))
