@@ -386,6 +386,7 @@ module mw_jrnl_mount_load
   logic beat_push;
   logic beat_pop;
   logic beat_empty;
+  logic beat_held_q;
   logic [AxiDataWidth-1:0] beat;
 
   assign beats_total = (table_q == TablePart) ? BeatIdxWidth'(1) : BeatIdxWidth'(256);
@@ -401,6 +402,16 @@ module mw_jrnl_mount_load
     end else begin
       beats_open_q <= beats_open_q + ((table_ar_valid && ar_fire && !slot_ar_valid) ?
                                       5'(table_ar_len) + 5'd1 : 5'd0) - 5'(beat_push);
+    end
+  end
+
+  // Keep a registered copy of the queue's fill for the valid outputs, because
+  // its empty flag is a compare with a wide fanout
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_held_q <= 1'b0;
+    end else begin
+      beat_held_q <= (beat_count + BeatCountWidth'(beat_push) - BeatCountWidth'(beat_pop)) != '0;
     end
   end
 
@@ -474,13 +485,13 @@ module mw_jrnl_mount_load
   logic in_table;
 
   assign in_table = (entry_block < blocks_q);
-  assign set_valid_o = (step_q == LdStream) && (table_q == TableSbt) && !beat_empty && in_table;
+  assign set_valid_o = (step_q == LdStream) && (table_q == TableSbt) && beat_held_q && in_table;
 
   assign bbt_wr_o = '{block: entry_block[SbWidth-1:0], member: bad_member, bad: 1'b1};
-  assign bbt_wr_valid_o = (step_q == LdStream) && (table_q == TableBbt) && !beat_empty &&
+  assign bbt_wr_valid_o = (step_q == LdStream) && (table_q == TableBbt) && beat_held_q &&
                           bad_loaded_q && (bad_q != '0);
 
-  assign wptr_valid_o = (step_q == LdStream) && (table_q == TablePart) && !beat_empty;
+  assign wptr_valid_o = (step_q == LdStream) && (table_q == TablePart) && beat_held_q;
   assign wptr_part_o = half_q;
   assign wptr_o = half_q ? (LbaWidth + 1)'(beat[61:31]) : (LbaWidth + 1)'(beat[30:0]);
 
@@ -780,6 +791,7 @@ module mw_jrnl_mount_load
   // Assertions
   // ---------------------------------------------------------------------------
 
+  `MW_ASSERT(a_beat_held, beat_held_q == !beat_empty)
   `MW_ASSERT_HANDSHAKE(a_rd_handshake, rd_valid_o, rd_ready_i, rd_req_o)
   `MW_ASSERT_HANDSHAKE(a_ar_handshake, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
   `MW_ASSERT_HANDSHAKE(a_set_handshake, set_valid_o, set_ready_i, set_o)

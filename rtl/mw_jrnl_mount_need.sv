@@ -382,15 +382,15 @@ module mw_jrnl_mount_need
   logic                      best_valid_q;
   logic [ WriteSeqWidth-1:0] best_seq_q;
   logic [ItemCountWidth-1:0] resume_q;
-  logic                      line_valid_q [LineDepth];
-  logic [ItemCountWidth-1:0] line_item_q  [LineDepth];
-  logic [      PosWidth-1:0] line_pos_q   [LineDepth];
-  logic                      all_valid_q  [    Slots];
-  logic [ItemCountWidth-1:0] all_item_q   [    Slots];
-  logic                      low_valid_q  [    Slots];
-  logic [ItemCountWidth-1:0] low_item_q   [    Slots];
-  logic                      high_valid_q [    Slots];
-  logic [ItemCountWidth-1:0] high_item_q  [    Slots];
+  logic                      line_valid_q  [LineDepth];
+  logic [ItemCountWidth-1:0] line_item_q   [LineDepth];
+  logic [      PosWidth-1:0] line_pos_q    [LineDepth];
+  logic                      all_valid_q   [    Slots];
+  logic [ItemCountWidth-1:0] all_item_q    [    Slots];
+  logic                      low_valid_q   [    Slots];
+  logic [ItemCountWidth-1:0] low_item_q    [    Slots];
+  logic                      high_valid_q  [    Slots];
+  logic [ItemCountWidth-1:0] high_item_q   [    Slots];
   logic                      arrive;
   logic                      newer;
   logic [ItemCountWidth-1:0] resume_next;
@@ -399,10 +399,21 @@ module mw_jrnl_mount_need
   logic [      PosWidth-1:0] leave_pos;
   logic [               2:0] flush_q;
 
+  // Register the round size, which is static while a mount runs
+  logic [ItemCountWidth-1:0] round_items_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_items_q <= '0;
+    end else begin
+      round_items_q <= round_items_i;
+    end
+  end
+
   assign arrive = s2_valid_q;
   assign newer = arrive && s2_copy_q && (!best_valid_q || (s2_seq_q > best_seq_q));
   assign resume_next = newer ? ((s2_item_q >= ItemCountWidth'(3)) ? s2_item_q - ItemCountWidth'(3) :
-                                s2_item_q + round_items_i - ItemCountWidth'(3)) : resume_q;
+                                s2_item_q + round_items_q - ItemCountWidth'(3)) : resume_q;
   assign leave = (arrive && line_valid_q[LineDepth-1]) || ((step_q == NdFlush) && line_valid_q[LineDepth-1]);
   assign leave_item = line_item_q[LineDepth-1];
   assign leave_pos = line_pos_q[LineDepth-1];
@@ -504,13 +515,51 @@ module mw_jrnl_mount_need
   logic [ItemCountWidth-1:0] walk_value_q;
   logic [         Slots-1:0] rise_q;
   logic [      PosWidth-1:0] walk_next;
+  logic [         Slots-1:0] next_hot_q;
+  logic [         Slots-1:0] from_hot_q;
+  logic [ItemCountWidth-1:0] next_value;
+  logic [ItemCountWidth-1:0] next_count;
+  logic [ItemCountWidth-1:0] from_count;
 
   assign walk_next = (walk_q == PosWidth'(Slots - 1)) ? walk_q : walk_q + 1'b1;
+
+  // Read the tables through one-hot copies of the next walk position and of
+  // the first position to emit, because the 6-bit positions would fan out to
+  // every bit of the 33-way selects
+  always_comb begin
+    next_value = '0;
+    next_count = '0;
+    from_count = '0;
+    for (int i = 0; i < Slots; i++) begin
+      next_value = next_value | ({ItemCountWidth{next_hot_q[i]}} & value_q[i]);
+      next_count = next_count | ({ItemCountWidth{next_hot_q[i]}} & count_q[i]);
+      from_count = from_count | ({ItemCountWidth{from_hot_q[i]}} & count_q[i]);
+    end
+  end
+
+  // Step the one-hot copies, which stop at the last slot as walk_next does
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_hot_q <= '0;
+      from_hot_q <= '0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        from_hot_q[i] <= (emit_from_i == PosWidth'(i));
+      end
+      if (step_q == NdValue) begin
+        next_hot_q <= Slots'(2);
+      end else if ((step_q == NdPrefix) || (step_q == NdEmit)) begin
+        next_hot_q <= next_hot_q[Slots-1] ? next_hot_q : next_hot_q << 1;
+      end else if (emit_i) begin
+        next_hot_q <= from_hot_q[Slots-1] ? from_hot_q : from_hot_q << 1;
+      end
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
       if (low_valid_q[i]) begin
-        value_d[i] = low_item_q[i] + round_items_i - resume_q + 1'b1;
+        value_d[i] = low_item_q[i] + round_items_q - resume_q + 1'b1;
       end else if (high_valid_q[i]) begin
         value_d[i] = high_item_q[i] - resume_q + 1'b1;
       end else begin
@@ -560,7 +609,7 @@ module mw_jrnl_mount_need
         lead_open_q <= 1'b0;
       end
       walk_q <= walk_q + 1'b1;
-      walk_value_q <= value_q[walk_next];
+      walk_value_q <= next_value;
     end else if (step_q == NdEmit) begin
       walk_q <= walk_q + 1'b1;
     end else if (emit_i) begin
@@ -643,7 +692,7 @@ module mw_jrnl_mount_need
     end else begin
       group_end_q <= (end_sum > {1'b0, mcfg_i.meta_last}) ?
                      SbWidth'(end_sum - range_len) : SbWidth'(end_sum);
-      group_count_q <= count_q[show_pos];
+      group_count_q <= (step_q == NdEmit) ? next_count : from_count;
     end
   end
 
@@ -666,6 +715,11 @@ module mw_jrnl_mount_need
              !((jrnl_valid_i || (step_q != NdIdle)) && (range_len > (SbWidth + 1)'(Slots))))
   `MW_ASSERT(a_walk_before_items, !(walk_busy_q && item_valid_i))
   `MW_ASSERT(a_clear_before_items, !(load_clear_q && s2_valid_q))
+  `MW_ASSERT(a_round_steady,
+             !((step_q inside {NdLoad, NdFlush, NdValue}) && (round_items_i != round_items_q)))
+  `MW_ASSERT(a_from_settled, !(emit_i && (from_hot_q != (Slots'(1) << emit_from_i))))
+  `MW_ASSERT(a_next_hot,
+             !((step_q inside {NdPrefix, NdEmit}) && (next_hot_q != (Slots'(1) << walk_next))))
   `MW_ASSERT(a_walk_hot, !walk_busy_q || (walk_hot_q == (Slots'(1) << walk_slot_q)))
   `MW_ASSERT(a_walk_after_units, !(jrnl_valid_q && (walk_busy_q || cand_valid_q)))
   `MW_ASSERT(a_emit_ready, !(emit_i && (step_q != NdReady)))
