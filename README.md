@@ -384,8 +384,12 @@ period 15.625 ns, every port with a maximum delay of 30% of the period and a min
 corner (1.08 V, 125 °C), after synthesis only. Every RAM wrapper above 4,096 bits maps to
 SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, and the rows of mw_csr, mw_upd
 and mw_wear on commit fdbe97e. The rows of mw_cmd, mw_alloc,
-mw_gc, mw_jrnl, mw_jrnl_mount, mw_mapc and mw_die were run on their branches of this release
-before the merge. The metadata stream's shrink after a failed metadata program, merged into
+mw_gc, mw_jrnl, mw_mapc and mw_die were run on their branches of this release
+before the merge. The mw_jrnl_mount row was run on commit 1b249b6 and the figures it marks as
+before on commit f31350a. The mw_jrnl_mount_need row was run on the table of commit b9ca017
+before its registered load start, and the figures it marks as before on commit b1d1438. Commit
+1b249b6 changed that table again without a run of its own. The metadata stream's shrink after
+a failed metadata program, merged into
 mw_alloc's stream contexts afterwards, was not synthesized. In every flat run about half of the
 cells are buffers that synthesis adds before placement. The mw_cmd row was run on commit
 2abb0e1 and the figures it marks as before on commit 4d72109. The mw_gc row was run on commit
@@ -400,7 +404,8 @@ with neither on commit 4d72109.
 | mw_gc | 137,283 with the map check drops registered ahead of u_copy's counts and a two-entry slice on GC's read port, which this release then took out again (Known issues) (145,871 before, with the pacing hold registered and the read port slice, 134,946 with 71,318 buffers with the area cuts of the relocation ends and scoring stages alone, 144,013 with neither, 177,501 on this release's merged tree before the check and lost queues moved into one RAM) | 4 | +0.39 ns, none failing (-0.90 ns before, 24 failing endpoints, every one from `mapc_rsp_i` to u_copy's outstanding and upstream counts in 35 levels, +1.22 ns with the area cuts alone, +0.96 ns with neither) | `info_rsp_i` to u_room's `no_victim_q` (80 levels), register to register +2.38 ns in the cost-benefit lanes | `make synth UNIT=mw_gc` |
 | mw_csr | 19,858 (13,663 on an earlier tree) | 0 | +4.75 ns (+6.15 ns before) | `s_axil_req_i` to a statistics counter (44 levels), register to register +7.60 ns | `make synth UNIT=mw_csr` |
 | mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 148,277 (161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before) | +1.05 ns, none failing (-1.59 ns with 171 failing endpoints before the mount scan registered its configuration and room flag) | the mount scan's write pointer to `mount_axi_req_o` (11 levels), register to register +2.04 ns in the metadata log | `make synth UNIT=mw_jrnl` |
-| mw_jrnl_mount (the mount alone, inside mw_jrnl) | 86,692 (106,842 before its queues moved into RAMs) | 8 (0 before) | +1.24 ns, none failing (+0.78 ns before) | the scan's write pointer to `axi_req_o` (9 levels), register to register +4.15 ns | `make synth UNIT=mw_jrnl_mount` |
+| mw_jrnl_mount (the mount alone, inside mw_jrnl) | 388,917 (86,692 before the need tables) | 8 | +0.29 ns, none failing (-13.44 ns with 4,221 failing endpoints before, from the metadata range in `cfg_i` and the need tables' walk) | register to register, the load's beat queue count to its `bad_q` (27 levels) | `make synth UNIT=mw_jrnl_mount` |
+| mw_jrnl_mount_need (one of the mount's two need tables) | 137,565 (133,379 before) | 0 | +1.55 ns, none failing (-4.68 ns with 825 failing endpoints before, every one from the walk register) | `round_items_i` to `high_item_q` (65 levels), register to register +5.60 ns | `make synth UNIT=mw_jrnl_mount_need` |
 | mw_jrnl_replay (the journal replay, in mw_top) | 43,404 (96,415 before its queues moved into RAMs) | 12 (0 before) | +3.94 ns, none failing (-5.74 ns with 281 failing endpoints before, from the answer queue's read pointer to the walk's unit registers, 74 levels) | `cfg_i` to the write pointer output (45 levels), register to register +7.93 ns | `make synth UNIT=mw_jrnl_replay` |
 | mw_upd | 16,759 (13,539 on an earlier tree) | 0 | +5.64 ns (+5.66 ns before) | `stop_i` to `req_ready_o` (5 levels), register to register +11.05 ns | `make synth UNIT=mw_upd` |
 | mw_mapc | 74,790, of them 43,086 buffers (79,747 with 45,436 buffers before the write-back halves and the MSHR line read moved to one read port each) | 9 | +1.76 ns, none failing | tag RAM to the statistics output (22 levels), register to register +3.15 ns | `make synth UNIT=mw_mapc` |
