@@ -11,7 +11,7 @@ module mw_jrnl_mount_need
     input logic rst_ni,
     // Reads the metadata range only
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_t cfg_i,
+    input mount_cfg_t mcfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [ItemCountWidth-1:0] round_items_i,
 
@@ -68,14 +68,14 @@ module mw_jrnl_mount_need
   need_step_e step_q;
 
   logic [SbWidth:0] range_len;
-  assign range_len = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
+  assign range_len = mcfg_i.meta_count;
 
   // Ring position of each superblock of the range, from the oldest in use
   logic [PosWidth-1:0] slot_pos_q[Slots];
   logic [PosWidth-1:0] oldest_slot;
   logic [PosWidth-1:0] newest_pos_q;
 
-  assign oldest_slot = PosWidth'(oldest_sb_i - cfg_i.meta_sb_first);
+  assign oldest_slot = PosWidth'(oldest_sb_i - mcfg_i.meta_first);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -88,7 +88,7 @@ module mw_jrnl_mount_need
         slot_pos_q[i] <= (PosWidth'(i) >= oldest_slot) ? PosWidth'(i) - oldest_slot :
                          PosWidth'(PosWidth'(i) + PosWidth'(range_len) - oldest_slot);
       end
-      newest_pos_q <= slot_pos_q[PosWidth'(newest_sb_i-cfg_i.meta_sb_first)];
+      newest_pos_q <= slot_pos_q[PosWidth'(newest_sb_i-mcfg_i.meta_first)];
     end
   end
 
@@ -96,12 +96,45 @@ module mw_jrnl_mount_need
   // Highest and lowest first sequence of the journal units in each superblock
   // ---------------------------------------------------------------------------
 
-  logic                    jrnl_seen_q[Slots];
-  logic [JrnlSeqWidth-1:0] jrnl_high_q[Slots];
-  logic [JrnlSeqWidth-1:0] jrnl_low_q [Slots];
+  logic                    jrnl_seen_q  [Slots];
+  logic [JrnlSeqWidth-1:0] jrnl_high_q  [Slots];
+  logic [JrnlSeqWidth-1:0] jrnl_low_q   [Slots];
   logic [    PosWidth-1:0] jrnl_slot;
+  logic                    jrnl_valid_q;
+  logic [       Slots-1:0] jrnl_hot_q;
+  logic [JrnlSeqWidth-1:0] jrnl_first_q;
+  logic                    jrnl_seen;
+  logic [JrnlSeqWidth-1:0] jrnl_high;
+  logic [JrnlSeqWidth-1:0] jrnl_low;
 
-  assign jrnl_slot = PosWidth'(jrnl_sb_i - cfg_i.meta_sb_first);
+  assign jrnl_slot = PosWidth'(jrnl_sb_i - mcfg_i.meta_first);
+
+  // Stage each journal unit with its superblock decoded, so that the table
+  // update reads its entry through a one-hot select rather than a wide mux
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jrnl_valid_q <= 1'b0;
+      jrnl_hot_q   <= '0;
+      jrnl_first_q <= '0;
+    end else begin
+      jrnl_valid_q <= jrnl_valid_i && !scan_start_i;
+      jrnl_first_q <= jrnl_first_i;
+      for (int i = 0; i < Slots; i++) begin
+        jrnl_hot_q[i] <= (jrnl_slot == PosWidth'(i));
+      end
+    end
+  end
+
+  always_comb begin
+    jrnl_seen = 1'b0;
+    jrnl_high = '0;
+    jrnl_low  = '0;
+    for (int i = 0; i < Slots; i++) begin
+      jrnl_seen = jrnl_seen | (jrnl_hot_q[i] & jrnl_seen_q[i]);
+      jrnl_high = jrnl_high | ({JrnlSeqWidth{jrnl_hot_q[i]}} & jrnl_high_q[i]);
+      jrnl_low  = jrnl_low | ({JrnlSeqWidth{jrnl_hot_q[i]}} & jrnl_low_q[i]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -114,14 +147,18 @@ module mw_jrnl_mount_need
       for (int i = 0; i < Slots; i++) begin
         jrnl_seen_q[i] <= 1'b0;
       end
-    end else if (jrnl_valid_i) begin
-      if (!jrnl_seen_q[jrnl_slot] || seq_reached(jrnl_first_i, jrnl_high_q[jrnl_slot])) begin
-        jrnl_high_q[jrnl_slot] <= jrnl_first_i;
+    end else if (jrnl_valid_q) begin
+      for (int i = 0; i < Slots; i++) begin
+        if (jrnl_hot_q[i]) begin
+          if (!jrnl_seen || seq_reached(jrnl_first_q, jrnl_high)) begin
+            jrnl_high_q[i] <= jrnl_first_q;
+          end
+          if (!jrnl_seen || seq_reached(jrnl_low, jrnl_first_q)) begin
+            jrnl_low_q[i] <= jrnl_first_q;
+          end
+          jrnl_seen_q[i] <= 1'b1;
+        end
       end
-      if (!jrnl_seen_q[jrnl_slot] || seq_reached(jrnl_low_q[jrnl_slot], jrnl_first_i)) begin
-        jrnl_low_q[jrnl_slot] <= jrnl_first_i;
-      end
-      jrnl_seen_q[jrnl_slot] <= 1'b1;
     end
   end
 
@@ -137,17 +174,35 @@ module mw_jrnl_mount_need
   // loaded items arrive.
   logic                    walk_busy_q;
   logic [    PosWidth-1:0] walk_slot_q;
+  logic [       Slots-1:0] walk_hot_q;
   logic                    cand_valid_q;
   logic                    cand_seen_q;
   logic [JrnlSeqWidth-1:0] cand_low_q;
   logic [    PosWidth-1:0] cand_pos_q;
   logic                    bound_valid_q[Slots];
   logic [JrnlSeqWidth-1:0] bound_q      [Slots];
+  logic                    walk_seen;
+  logic [JrnlSeqWidth-1:0] walk_low;
+  logic [    PosWidth-1:0] walk_pos;
+
+  // Read the walked slot through its one-hot copy, because the slot count
+  // alone would fan out to every bit of three 33-way selects
+  always_comb begin
+    walk_seen = 1'b0;
+    walk_low  = '0;
+    walk_pos  = '0;
+    for (int i = 0; i < Slots; i++) begin
+      walk_seen = walk_seen | (walk_hot_q[i] & jrnl_seen_q[i]);
+      walk_low  = walk_low | ({JrnlSeqWidth{walk_hot_q[i]}} & jrnl_low_q[i]);
+      walk_pos  = walk_pos | ({PosWidth{walk_hot_q[i]}} & slot_pos_q[i]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_busy_q  <= 1'b0;
       walk_slot_q  <= '0;
+      walk_hot_q   <= '0;
       cand_valid_q <= 1'b0;
       cand_seen_q  <= 1'b0;
       cand_low_q   <= '0;
@@ -157,16 +212,18 @@ module mw_jrnl_mount_need
       if (scan_done_i) begin
         walk_busy_q <= 1'b1;
         walk_slot_q <= '0;
+        walk_hot_q  <= Slots'(1);
       end else if (walk_busy_q) begin
         walk_busy_q <= (walk_slot_q + 1'b1 != PosWidth'(range_len));
         walk_slot_q <= walk_slot_q + 1'b1;
+        walk_hot_q  <= walk_hot_q << 1;
       end
 
       // Register the candidate superblock
       cand_valid_q <= walk_busy_q;
-      cand_seen_q  <= jrnl_seen_q[walk_slot_q];
-      cand_low_q   <= jrnl_low_q[walk_slot_q];
-      cand_pos_q   <= slot_pos_q[walk_slot_q];
+      cand_seen_q  <= walk_seen;
+      cand_low_q   <= walk_low;
+      cand_pos_q   <= walk_pos;
     end
   end
 
@@ -241,7 +298,7 @@ module mw_jrnl_mount_need
       end
       s1_item_q     <= item_count_q;
       s1_copy_q     <= copy_kept;
-      s1_copy_pos_q <= slot_pos_q[PosWidth'(item_i.ppa.block-cfg_i.meta_sb_first)];
+      s1_copy_pos_q <= slot_pos_q[PosWidth'(item_i.ppa.block-mcfg_i.meta_first)];
       s1_seq_q      <= item_i.seq;
       for (int i = 0; i < Slots; i++) begin
         s1_hits_q[i] <= jrnl_seen_q[i] && label_inside[i] && (PosWidth'(i) < PosWidth'(range_len)) &&
@@ -325,15 +382,15 @@ module mw_jrnl_mount_need
   logic                      best_valid_q;
   logic [ WriteSeqWidth-1:0] best_seq_q;
   logic [ItemCountWidth-1:0] resume_q;
-  logic                      line_valid_q [LineDepth];
-  logic [ItemCountWidth-1:0] line_item_q  [LineDepth];
-  logic [      PosWidth-1:0] line_pos_q   [LineDepth];
-  logic                      all_valid_q  [    Slots];
-  logic [ItemCountWidth-1:0] all_item_q   [    Slots];
-  logic                      low_valid_q  [    Slots];
-  logic [ItemCountWidth-1:0] low_item_q   [    Slots];
-  logic                      high_valid_q [    Slots];
-  logic [ItemCountWidth-1:0] high_item_q  [    Slots];
+  logic                      line_valid_q  [LineDepth];
+  logic [ItemCountWidth-1:0] line_item_q   [LineDepth];
+  logic [      PosWidth-1:0] line_pos_q    [LineDepth];
+  logic                      all_valid_q   [    Slots];
+  logic [ItemCountWidth-1:0] all_item_q    [    Slots];
+  logic                      low_valid_q   [    Slots];
+  logic [ItemCountWidth-1:0] low_item_q    [    Slots];
+  logic                      high_valid_q  [    Slots];
+  logic [ItemCountWidth-1:0] high_item_q   [    Slots];
   logic                      arrive;
   logic                      newer;
   logic [ItemCountWidth-1:0] resume_next;
@@ -342,13 +399,37 @@ module mw_jrnl_mount_need
   logic [      PosWidth-1:0] leave_pos;
   logic [               2:0] flush_q;
 
+  // Register the round size, which is static while a mount runs
+  logic [ItemCountWidth-1:0] round_items_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_items_q <= '0;
+    end else begin
+      round_items_q <= round_items_i;
+    end
+  end
+
   assign arrive = s2_valid_q;
   assign newer = arrive && s2_copy_q && (!best_valid_q || (s2_seq_q > best_seq_q));
   assign resume_next = newer ? ((s2_item_q >= ItemCountWidth'(3)) ? s2_item_q - ItemCountWidth'(3) :
-                                s2_item_q + round_items_i - ItemCountWidth'(3)) : resume_q;
+                                s2_item_q + round_items_q - ItemCountWidth'(3)) : resume_q;
   assign leave = (arrive && line_valid_q[LineDepth-1]) || ((step_q == NdFlush) && line_valid_q[LineDepth-1]);
   assign leave_item = line_item_q[LineDepth-1];
   assign leave_pos = line_pos_q[LineDepth-1];
+
+  // Clear the flags a cycle after the start of the loads, because that net
+  // would otherwise reach every enable of the tables. No item reaches stage 3
+  // before then.
+  logic load_clear_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_clear_q <= 1'b0;
+    end else begin
+      load_clear_q <= load_start_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,7 +449,7 @@ module mw_jrnl_mount_need
         high_valid_q[i] <= 1'b0;
         high_item_q[i]  <= '0;
       end
-    end else if (load_start_i) begin
+    end else if (load_clear_q) begin
       best_valid_q <= 1'b0;
       resume_q     <= '0;
       for (int l = 0; l < LineDepth; l++) begin
@@ -423,45 +504,104 @@ module mw_jrnl_mount_need
   // Counts: items of the new round each superblock waits for
   // ---------------------------------------------------------------------------
 
-  logic [ItemCountWidth-1:0] value_q     [Slots];
-  logic [ItemCountWidth-1:0] count_q     [Slots];
+  logic [ItemCountWidth-1:0] value_q      [Slots];
+  logic [ItemCountWidth-1:0] count_q      [Slots];
   logic [      PosWidth-1:0] walk_q;
   logic [ItemCountWidth-1:0] run_max_q;
   logic [      PosWidth-1:0] lead_q;
   logic                      lead_open_q;
   logic [      PosWidth-1:0] emit_last_q;
+  logic [ItemCountWidth-1:0] value_d      [Slots];
+  logic [ItemCountWidth-1:0] walk_value_q;
+  logic [         Slots-1:0] rise_q;
+  logic [      PosWidth-1:0] walk_next;
+  logic [         Slots-1:0] next_hot_q;
+  logic [         Slots-1:0] from_hot_q;
+  logic [ItemCountWidth-1:0] next_value;
+  logic [ItemCountWidth-1:0] next_count;
+  logic [ItemCountWidth-1:0] from_count;
 
-  // Position order of the values: the value of position p sits at index p
+  assign walk_next = (walk_q == PosWidth'(Slots - 1)) ? walk_q : walk_q + 1'b1;
+
+  // Read the tables through one-hot copies of the next walk position and of
+  // the first position to emit, because the 6-bit positions would fan out to
+  // every bit of the 33-way selects
+  always_comb begin
+    next_value = '0;
+    next_count = '0;
+    from_count = '0;
+    for (int i = 0; i < Slots; i++) begin
+      next_value = next_value | ({ItemCountWidth{next_hot_q[i]}} & value_q[i]);
+      next_count = next_count | ({ItemCountWidth{next_hot_q[i]}} & count_q[i]);
+      from_count = from_count | ({ItemCountWidth{from_hot_q[i]}} & count_q[i]);
+    end
+  end
+
+  // Step the one-hot copies, which stop at the last slot as walk_next does
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_hot_q <= '0;
+      from_hot_q <= '0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        from_hot_q[i] <= (emit_from_i == PosWidth'(i));
+      end
+      if (step_q == NdValue) begin
+        next_hot_q <= Slots'(2);
+      end else if ((step_q == NdPrefix) || (step_q == NdEmit)) begin
+        next_hot_q <= next_hot_q[Slots-1] ? next_hot_q : next_hot_q << 1;
+      end else if (emit_i) begin
+        next_hot_q <= from_hot_q[Slots-1] ? from_hot_q : from_hot_q << 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      if (low_valid_q[i]) begin
+        value_d[i] = low_item_q[i] + round_items_q - resume_q + 1'b1;
+      end else if (high_valid_q[i]) begin
+        value_d[i] = high_item_q[i] - resume_q + 1'b1;
+      end else begin
+        value_d[i] = '0;
+      end
+    end
+  end
+
+  // Position order of the values: the value of position p sits at index p.
+  // Read each value one step ahead into walk_value_q, because the 33-way read
+  // in front of the compare does not fit in the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < Slots; i++) begin
         value_q[i] <= '0;
         count_q[i] <= '0;
       end
-      walk_q      <= '0;
-      run_max_q   <= '0;
-      lead_q      <= '0;
-      lead_open_q <= 1'b1;
-      emit_last_q <= '0;
+      walk_q       <= '0;
+      walk_value_q <= '0;
+      rise_q       <= '0;
+      run_max_q    <= '0;
+      lead_q       <= '0;
+      lead_open_q  <= 1'b1;
+      emit_last_q  <= '0;
     end else if (step_q == NdValue) begin
       for (int i = 0; i < Slots; i++) begin
-        if (low_valid_q[i]) begin
-          value_q[i] <= low_item_q[i] + round_items_i - resume_q + 1'b1;
-        end else if (high_valid_q[i]) begin
-          value_q[i] <= high_item_q[i] - resume_q + 1'b1;
-        end else begin
-          value_q[i] <= '0;
-        end
+        value_q[i] <= value_d[i];
       end
-      walk_q      <= '0;
-      run_max_q   <= '0;
-      lead_q      <= '0;
-      lead_open_q <= 1'b1;
+      walk_q       <= '0;
+      walk_value_q <= value_d[0];
+      rise_q       <= '0;
+      run_max_q    <= '0;
+      lead_q       <= '0;
+      lead_open_q  <= 1'b1;
     end else if (step_q == NdPrefix) begin
       // Keep counts monotone, because the log erases in ring order
+      logic rise;
       logic [ItemCountWidth-1:0] next_max;
-      next_max = (value_q[walk_q] > run_max_q) ? value_q[walk_q] : run_max_q;
+      rise = walk_value_q > run_max_q;
+      next_max = rise ? walk_value_q : run_max_q;
       count_q[walk_q] <= next_max;
+      rise_q[walk_q] <= rise;
       run_max_q <= next_max;
       if (lead_open_q && (next_max == '0)) begin
         lead_q <= lead_q + 1'b1;
@@ -469,6 +609,7 @@ module mw_jrnl_mount_need
         lead_open_q <= 1'b0;
       end
       walk_q <= walk_q + 1'b1;
+      walk_value_q <= next_value;
     end else if (step_q == NdEmit) begin
       walk_q <= walk_q + 1'b1;
     end else if (emit_i) begin
@@ -531,21 +672,37 @@ module mw_jrnl_mount_need
   assign lead_zero_o = lead_q;
 
   // A group ends where the next position waits for more items, and the last
-  // at the newest superblock
-  logic [SbWidth:0] end_sum;
+  // at the newest superblock. Counts only rise along the ring, so the walk's
+  // rise flags mark where the next position's count differs.
+  logic [      PosWidth-1:0] show_pos;
+  logic [         SbWidth:0] end_sum;
+  logic [         Slots-1:0] rise_next;
+  logic [       SbWidth-1:0] group_end_q;
+  logic [ItemCountWidth-1:0] group_count_q;
 
-  assign end_sum = {1'b0, oldest_sb_i} + (SbWidth + 1)'(walk_q) + 1'b1;
-  logic [PosWidth-1:0] walk_next;
+  // Register the end and count one position ahead. The oldest superblock and
+  // the counts do not change while the groups go out.
+  assign show_pos = (step_q == NdEmit) ? walk_next : emit_from_i;
+  assign end_sum  = {1'b0, oldest_sb_i} + (SbWidth + 1)'(show_pos) + 1'b1;
 
-  assign walk_next = (walk_q == PosWidth'(Slots - 1)) ? walk_q : walk_q + 1'b1;
-  assign group_valid_o = (step_q == NdEmit) &&
-                         ((walk_q == emit_last_q) || (count_q[walk_next] != count_q[walk_q]));
-  assign group_end_o = (end_sum > {1'b0, cfg_i.meta_sb_last}) ?
-                       SbWidth'(end_sum - range_len) : SbWidth'(end_sum);
-  assign group_count_o = count_q[walk_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_end_q   <= '0;
+      group_count_q <= '0;
+    end else begin
+      group_end_q <= (end_sum > {1'b0, mcfg_i.meta_last}) ?
+                     SbWidth'(end_sum - range_len) : SbWidth'(end_sum);
+      group_count_q <= (step_q == NdEmit) ? next_count : from_count;
+    end
+  end
+
+  assign rise_next = {1'b0, rise_q[Slots-1:1]};
+  assign group_valid_o = (step_q == NdEmit) && ((walk_q == emit_last_q) || rise_next[walk_q]);
+  assign group_end_o = group_end_q;
+  assign group_count_o = group_count_q;
 
   logic unused_bits;
-  assign unused_bits = ^{item_i.reserved_0, hits_twice[2*Slots-1:Slots]};
+  assign unused_bits = ^{item_i.reserved_0, hits_twice[2*Slots-1:Slots], rise_q[0]};
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -557,7 +714,16 @@ module mw_jrnl_mount_need
   `MW_ASSERT(a_range_fits,
              !((jrnl_valid_i || (step_q != NdIdle)) && (range_len > (SbWidth + 1)'(Slots))))
   `MW_ASSERT(a_walk_before_items, !(walk_busy_q && item_valid_i))
+  `MW_ASSERT(a_clear_before_items, !(load_clear_q && s2_valid_q))
+  `MW_ASSERT(a_round_steady,
+             !((step_q inside {NdLoad, NdFlush, NdValue}) && (round_items_i != round_items_q)))
+  `MW_ASSERT(a_from_settled, !(emit_i && (from_hot_q != (Slots'(1) << emit_from_i))))
+  `MW_ASSERT(a_next_hot,
+             !((step_q inside {NdPrefix, NdEmit}) && (next_hot_q != (Slots'(1) << walk_next))))
+  `MW_ASSERT(a_walk_hot, !walk_busy_q || (walk_hot_q == (Slots'(1) << walk_slot_q)))
+  `MW_ASSERT(a_walk_after_units, !(jrnl_valid_q && (walk_busy_q || cand_valid_q)))
   `MW_ASSERT(a_emit_ready, !(emit_i && (step_q != NdReady)))
+  `MW_ASSERT_PAST(a_oldest_steady, (step_q == NdEmit) |-> $stable(oldest_sb_i))
   `MW_ASSERT(a_count_bound, !((step_q == NdEmit) && (group_count_o > round_items_i)))
   `MW_COVER(c_resume_wraps, newer && (s2_item_q < ItemCountWidth'(3)))
   `MW_COVER(c_lead_zero, ready_o && (lead_q != '0))
