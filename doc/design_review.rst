@@ -298,9 +298,13 @@ below.
        and ``meta_fail`` inject random data and metadata program
        failures. ``meta_prog_fail_stay`` fails a metadata program and checks
        that the stream stays in its superblock and journals the retirement.
-       ``meta_fail_queued`` (failing) holds a metadata program failure while later
-       programs of its block queue on the die, fails two data programs of
-       that die next, then cuts power and mounts.
+       ``prog_fail_held_rows`` fails a program while a later row of its
+       superblock is held for that die. ``meta_fail_queued`` holds a metadata
+       program failure while later programs of its block queue on the die,
+       fails two data programs of that die next, then cuts power and mounts,
+       and ``meta_fail_queued_recut`` cuts again after that mount.
+       ``cut_meta_fail_<n>`` fails a random metadata program and then cuts two
+       or three times.
    * - Power cut during a checkpoint or an erase
      - ``cut_ckpt``, ``cut_erase`` and ``ckpt_cut_r2``.
        ``cut_meta_prog_<n>`` cuts inside a program of a metadata page and
@@ -308,6 +312,8 @@ below.
        log or by the mount. The ``cut_sweep_<n>`` seeds cut only once GC, the
        checkpoint and an erase have all been seen on the die ports within the
        last 15,000 cycles.
+       ``pf_erase_queued`` and ``pf_erase_dropped`` warn while victim erases
+       wait in the die queues and check that none starts after the warning.
    * - An uncorrectable page in a GC source
      - ``gc_src_rebuild`` (rebuilt from parity) and ``gc_src_lost`` (LOST)
    * - An erase failure on the last free superblock
