@@ -3558,16 +3558,17 @@ holds back none of them.
 Restart in the last erased superblock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When So follows the restart superblock or the superblock after it, the mount
-holds after the restart. During the hold the checkpoint runs and the log
-reclaims as in normal operation, but no record is appended (the EPOCH record
-included), no open superblock is closed and READY stays low. The stream may
-write every erased superblock up to So, the one before So included, and it
-receives only checkpoint copies of the new epoch, all labelled G. The
-power-fail reserve does not form during a hold. The hold ends once at least
-two erased superblocks lie between the superblock that the stream writes and
-the oldest superblock in use. The EPOCH record, the close and READY then follow
-as after any mount.
+When the mount leaves no more than two superblocks that the stream can use
+from the restart superblock up to So, it holds after the restart. A superblock
+with too few good members lies in the ring but is not counted. During the hold
+the checkpoint runs and the log reclaims as in normal operation, but no record
+is appended (the EPOCH record included), no open superblock is closed and READY
+stays low. The stream may write every erased superblock up to So, the one
+before So included, and it receives only checkpoint copies of the new epoch,
+all labelled G. The power-fail reserve does not form during a hold. The hold
+ends once at least two erased superblocks that the stream can use lie between
+the superblock that it writes and the oldest superblock in use. The EPOCH
+record, the close and READY then follow as after any mount.
 
 The log is full when So follows Sn. A cut during a hold that restarted in the
 superblock before So leaves such a log, with only checkpoint copies of the

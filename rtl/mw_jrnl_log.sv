@@ -491,21 +491,11 @@ module mw_jrnl_log
 
   // Let the stream write up to the oldest superblock in use during a mount's
   // hold, which appends no record, so a mount after a cut finds only copies
-  // there. The hold ends once the stream has an erased superblock ahead of it
-  // besides the one kept for the restart.
-  logic [SbWidth-1:0] restart_sb_q;
-  logic [SbWidth-1:0] stream_sb;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restart_sb_q <= '0;
-    end else if (restart_i) begin
-      restart_sb_q <= restart_sb_i;
-    end
-  end
-
-  assign stream_sb = cur_valid_q ? cur_sb_q : restart_sb_q;
-  assign room_o = tail_valid_q && (ahead(tail_sb_q, stream_sb, range_len) >= (SbWidth + 1)'(3));
+  // there. The hold ends once the stream has two usable erased superblocks
+  // ahead. Count them rather than ring steps, because the stream skips a
+  // superblock that lost its members. Before the first unit the count still
+  // holds the restart superblock, and the mount then takes it for its hold.
+  assign room_o = (free_q >= (cur_valid_q ? (SbWidth + 1)'(2) : (SbWidth + 1)'(3)));
 
   // The nearest held superblock stops the stream, else the restart reserve
   logic [SbWidth-1:0] gate_sb;

@@ -466,14 +466,10 @@ module mw_jrnl_mount
   assign tail_sb = free_front ? front_sb : (trim ? kept_sb : oldest_sb);
   assign erase_count = ring_count(erase_first, tail_sb, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
-  // Hold when the stream would get no more than the restart superblock and
-  // the one kept erased before the oldest in use
-  logic [SbWidth-1:0] restart_next;
-
-  assign restart_next = ring_next(erase_first, cfg_i.meta_sb_first, cfg_i.meta_sb_last);
-  assign tight = (restart_next == tail_sb) || (ring_next(
-      restart_next, cfg_i.meta_sb_first, cfg_i.meta_sb_last
-  ) == tail_sb);
+  // Hold when the erases leave the stream no more than two usable superblocks
+  // before the oldest in use. The log counts them, because a superblock that
+  // lost its members lies in the ring but is skipped by the stream.
+  assign tight = !log_room_i;
 
   // Groups from the oldest superblock kept up to the last one in use
   assign emit_from = PosWidth'(ring_ahead(tail_sb, oldest_sb, range_len));

@@ -5,6 +5,8 @@ localparam int unsigned LastFreeWait = 400_000;
 localparam int unsigned EraseTries = 3;
 localparam int unsigned HoldCuts = 3;
 localparam int unsigned HoldRounds = 6;
+localparam int GapBlock = 61;
+localparam int unsigned GapRounds = 4;
 
 // Die-port tracker: metadata superblocks erased and not yet written, unit kinds
 // of each program, metadata epochs, program failures and erase headers
@@ -446,6 +448,82 @@ task automatic test_meta_hold_cuts();
   if (!whole_cut) tb_error($sformatf("only %0d cuts fell into a hold, %0d wanted", held, HoldCuts));
   $display("MEASURE meta_hold_cuts: %0d cuts in a row during holds, the last with the round whole, every round read back",
            held);
+endtask
+
+// Five metadata superblocks that keep one die on each channel, of which 61 has
+// no good member at all, and two partitions, so that a round of the checkpoint
+// spans more than one metadata superblock
+function automatic tb_cfg_t gap_cfg();
+  tb_cfg_t c = short_log_cfg();
+  c.meta_first = 59;
+  c.ckpt_rate = 1;
+  c.part_enable = '{1, 1};
+  c.part_first = '{0, 20};
+  c.part_last = '{19, 39};
+  for (int sb = c.meta_first; sb <= c.meta_last; sb++)
+    for (int ch = 0; ch < c.channels; ch++)
+      for (int d = 0; d < c.dies; d++)
+        for (int p = 0; p < c.planes; p++)
+          if (d != 0 || sb == GapBlock) factory_bad[block_key(ch, d, p, sb)] = 1;
+  return c;
+endfunction
+
+// Cuts while the stream writes the superblock before the unusable one or the
+// one before that, so that the mount restarts with the unusable superblock
+// between the restart superblock and the oldest in use. Every mount must be
+// followed by traffic that completes, and by a read-back of every flushed write.
+task automatic test_meta_gap_restart();
+  int unsigned window = 256;
+  int targets[$] = '{GapBlock - 1, GapBlock - 2};
+  bit ok;
+  tb_cfg_t c = gap_cfg();
+  strict_rule["write_seq"] = 1;
+  strict_rule["journal_slot"] = 1;
+  gc_fast_flash();
+  cut_mix = '{32, 80, 15, 0, 5};
+  track_start();
+  bring_up(c);
+  cut_monitor_start();
+  fill_window(window);
+  for (int round = 0; round < GapRounds; round++) begin
+    int target = targets[round % targets.size()];
+    int unsigned opens = track_meta_opens;
+    int unsigned more = 500 + $urandom % 3_000;
+    longint unsigned start = cycle;
+    bit reached = 0;
+    string label = $sformatf("round %0d", round);
+
+    // Run traffic until the stream opens the target, and on for a while in it
+    fork
+      begin
+        fork
+          cut_traffic(window);
+        join_none
+        while (!reached && cycle - start < LastFreeWait) begin
+          @(negedge clk);
+          reached = (track_meta_opens != opens) && (track_meta_block == target);
+          opens = track_meta_opens;
+        end
+        if (reached) begin
+          start = cycle;
+          while (track_meta_block == target && cycle - start < more) @(negedge clk);
+        end
+        disable fork;
+      end
+    join
+    if (!reached) begin
+      tb_error($sformatf("%s: the metadata stream did not open superblock %0d within %0d cycles", label, target,
+                         LastFreeWait));
+      return;
+    end
+    tb_note($sformatf("%s: cut with the stream in superblock %0d, %0d erased ahead", label, track_meta_block,
+                      meta_free_count()));
+    power_cut(-1, label);
+    cut_mount_round(window, label, ok, 1);
+    if (!ok) return;
+  end
+  $display("MEASURE meta_gap_restart: %0d mounts with superblock %0d unusable, every one read back after traffic",
+           GapRounds, GapBlock);
 endtask
 
 // Power fail while erases of a victim are still queued: no erase header may
@@ -1461,6 +1539,7 @@ task automatic run_recovery2_test(string name, output bit found);
   case (name)
     "pf_meta_last_free": test_pf_meta_last_free();
     "meta_hold_cuts": test_meta_hold_cuts();
+    "meta_gap_restart": test_meta_gap_restart();
     "pf_erase_queued": test_pf_erase_queued();
     "prog_fail_queued": test_prog_fail_queued();
     "meta_prog_fail_cut": test_meta_prog_fail_cut();
