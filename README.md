@@ -137,24 +137,23 @@ for the assertions, 3% to the scheduler and about 7% to the test threads, the DP
 reference model and the rest. The top-level tests therefore cost what the design costs to
 evaluate, and a cheaper testbench would save little.
 
-The last check run (`.ci/run` on a clean clone of commit 3528d07, empty HOME, nothing else
-running on the 8-core machine) passed in 1,447 s of `make ci` with `JOBS=8`: 112 top-level
-tests passed and 4 were skipped as known failing, and the 15 unit tests, lint, elab and every
-mutant row passed as listed under Mutation tests. The run before it, on commit 43a666f, took
-1,502 s and failed only because wear_idle_stop was named twice in `dv/tests/top_times.txt`.
+The last check run (`.ci/run` on a clean clone of commit 8561895, empty HOME, nothing else
+running on the 8-core machine) passed in 1,758 s of `make ci` with `JOBS=8`: 126 top-level
+tests passed and 2 were skipped as known failing, and the 15 unit tests, lint, elab and every
+mutant row passed as listed under Mutation tests.
 
 | stage | jobs | CPU time | wall time |
 |---|---|---|---|
-| unit tests | 15 | 655 s | 127 s |
-| lint | 1 | 14 s | 15 s |
-| elab | 1 | 21 s | 20 s |
-| mutants | 51 | 2,162 s | 609 s |
-| top-level build | 1 | 385 s | 345 s |
-| top-level tests | 112 | 8,228 s | 1,100 s |
-| `make ci` | 181 | 11,468 s | 1,447 s |
+| unit tests | 15 | 583 s | 87 s |
+| lint | 1 | 17 s | 19 s |
+| elab | 1 | 28 s | 26 s |
+| mutants | 51 | 1,343 s | 213 s |
+| top-level build | 1 | 401 s | 301 s |
+| top-level tests | 126 | 11,399 s | 1,456 s |
+| `make ci` | 195 | 13,774 s | 1,758 s |
 
-Over 2 cores the same CPU time comes to about 5,730 s (96 minutes), inside the 120-minute limit
-of CI but far beyond the 20-minute aim.
+Over 2 cores the same CPU time comes to about 6,900 s (115 minutes), just inside the 120-minute
+limit of CI and far beyond the 20-minute aim.
 
 `scripts/run_top_tests.sh` starts the longest top-level tests first, by the CPU times in
 `dv/tests/top_times.txt`, and the tests without a time ahead of them. You can run single tests
@@ -570,7 +569,7 @@ Targets missed or not shown:
 - Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit fdbe97e) read 1,022,043 cells and 111 macros (30.25 mm²), against 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit fdbe97e) reads -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
 - Unit synthesis of this tree: mw_alloc (the intake's GC bypass, the open limit and the last fit), mw_gc (the last fit and stalled status), mw_jrnl (the format's copies, the mount's erase and hold) and mw_die (the metadata failure entry) changed after their last `make synth UNIT=...` runs, and mw_gc was last synthesized with the GC read port slice that this release took out again, so their rows under Synthesis describe earlier trees.
-- CI time (20 minutes on 8 cores): `make ci` of this release took 2,094 s on 8 jobs beside other work, with 12,529 s of CPU time (9,959 s of it in 125 top-level tests), so on 8 idle cores it needs at least about 1,570 s (26 min), and the aim is missed by about 6 minutes. On 2 cores it would take about 105 minutes, inside CI's 120-minute limit. Measured one by one in CPU time on a loaded machine: a cold build and run of tb_jrnl_mount takes 130 s instead of 446 s, and its mutants M38 and M41 take 74 s and 63 s, where each rebuilt the whole testbench before. tb_jrnl takes 108 s instead of 124 s and tb_alloc 73 s instead of 85 s, once for the unit and again for each of their seven mutants. The eqy proofs of M04 and M22 take 47 s and 104 s instead of 244 s and 384 s. cut_repeat_2, recovery_cut_2 and recovery_cut_3, now in `make regress`, took 262 s in an idle run. These savings were outweighed by the new tests of this release. The top-level tests take about 80% of the CPU time of CI. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
+- CI time (20 minutes on 8 cores): the last check run took 1,758 s (29 min) on 8 idle cores with 13,774 s of CPU time, so the aim is missed by about 10 minutes. On 2 cores it would take about 115 minutes, within 5 minutes of CI's 120-minute limit, so any further test in CI needs a saving first. Measured one by one in CPU time on a loaded machine: a cold build and run of tb_jrnl_mount takes 130 s instead of 446 s, and its mutants M38 and M41 take 74 s and 63 s, where each rebuilt the whole testbench before. tb_jrnl takes 108 s instead of 124 s and tb_alloc 73 s instead of 85 s, once for the unit and again for each of their seven mutants. The eqy proofs of M04 and M22 take 47 s and 104 s instead of 244 s and 384 s. cut_repeat_2, recovery_cut_2 and recovery_cut_3, now in `make regress`, took 262 s in an idle run. These savings were outweighed by the new tests of this release. The top-level tests take about 80% of the CPU time of CI. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
 
