@@ -126,9 +126,14 @@ function automatic bit ml2_rule_holds(tb_cfg_t c);
   return members - c.planes >= least && stream >= ml2_round_sbs(c) && range <= 33 && range * sb_units < (1 << 23);
 endfunction
 
-// Smallest range of a shape that the rule accepts, 0 when none does
-function automatic int unsigned ml2_range_min(int shape);
-  for (int unsigned range = 1; range <= 33; range++) if (ml2_rule_holds(ml2_cfg(shape, range))) return range;
+// Smallest range of a shape that the rule accepts, 0 when none does. A rate
+// of 0 or more replaces the shape's CKPT_RATE.
+function automatic int unsigned ml2_range_min(int shape, int rate = -1);
+  for (int unsigned range = 1; range <= 33; range++) begin
+    tb_cfg_t c = ml2_cfg(shape, range);
+    if (rate >= 0) c.ckpt_rate = rate;
+    if (ml2_rule_holds(c)) return range;
+  end
   return 0;
 endfunction
 
@@ -254,14 +259,14 @@ task automatic ml2_monitor();
   end
 endtask
 
-// Erased metadata superblocks ahead of the stream, in ring order
-function automatic void ml2_erased_ahead(ref int ahead[$]);
+// Metadata superblocks marked erased in a map, ahead of the stream in ring order
+function automatic void meta_erased_ahead(ref bit erased[int], ref int ahead[$]);
   int range = cfg.meta_last - cfg.meta_first + 1;
   int from = track_meta_block < cfg.meta_first ? cfg.meta_first : track_meta_block;
   ahead.delete();
   for (int step = 1; step < range; step++) begin
     int sb = cfg.meta_first + (from - cfg.meta_first + step) % range;
-    if (track_meta_free.exists(sb) && track_meta_free[sb]) ahead.push_back(sb);
+    if (erased.exists(sb) && erased[sb]) ahead.push_back(sb);
   end
 endfunction
 
@@ -280,7 +285,7 @@ task automatic ml2_guard();
       regs.rd(RegJrnlHead, head);
       regs.rd(RegJrnlDurable, durable);
       regs.rd(RegStatus, status);
-      ml2_erased_ahead(ahead);
+      meta_erased_ahead(track_meta_free, ahead);
       tb_error($sformatf("no completion for %0d cycles and no transfer for %0d with %0d commands in flight: STATUS=%h JRNL_HEAD %0d JRNL_DURABLE %0d, stream in superblock %0d, erased ahead %p, %0d metadata programs since the last completion",
                          cycle - ml2_done_cycle, cycle - ml2_transfer_cycle, hst.in_flight, status, head, durable,
                          track_meta_block, ahead, ml2_programs_since_done));
@@ -634,7 +639,7 @@ task automatic test_ml2_pf_last(int shape, int margin = 0);
           if (track_meta_opens != opens) begin
             opens = track_meta_opens;
             if (meta_free_count() == ml2_held() + margin && (cuts == 0 || ml2_erased_since.size() >= 2)) begin
-              ml2_erased_ahead(ahead);
+              meta_erased_ahead(track_meta_free, ahead);
               regs.rd(RegJrnlHead, head);
               regs.rd(RegJrnlDurable, durable);
               if (head != durable || cycle - start > Ml2ShortWait) begin

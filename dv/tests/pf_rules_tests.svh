@@ -505,18 +505,6 @@ function automatic void first_good_die(int sb, output int ch, output int die, ou
       end
 endfunction
 
-// Metadata superblocks erased and not yet written, ahead of the stream in ring
-// order. An erase counts from its answer, as the block counts it.
-function automatic void pr_erased_ahead(ref int ahead[$]);
-  int range = cfg.meta_last - cfg.meta_first + 1;
-  int from = track_meta_block < cfg.meta_first ? cfg.meta_first : track_meta_block;
-  ahead.delete();
-  for (int step = 1; step < range; step++) begin
-    int sb = cfg.meta_first + (from - cfg.meta_first + step) % range;
-    if (pr_meta_erased.exists(sb) && pr_meta_erased[sb]) ahead.push_back(sb);
-  end
-endfunction
-
 // Next metadata superblock in ring order
 function automatic int meta_next(int sb);
   return sb == cfg.meta_last ? cfg.meta_first : sb + 1;
@@ -656,7 +644,7 @@ task automatic test_pf_reserve_flush();
       join_none
       while (!raised && cycle - start < PrReserveLimit) begin
         @(negedge clk);
-        pr_erased_ahead(ahead);
+        meta_erased_ahead(pr_meta_erased, ahead);
 
         // Count the stays in the last usable superblock and the journal units written there
         if (ahead.size() == 2 && !last) stays++;
@@ -700,16 +688,6 @@ task automatic test_pf_reserve_flush();
              test_name, reserve);
 endtask
 
-// Smallest metadata range that the format rule accepts for a configuration
-function automatic int unsigned pr_range_min(int shape, int rate);
-  for (int unsigned range = 1; range <= 33; range++) begin
-    tb_cfg_t c = ml2_cfg(shape, range);
-    c.ckpt_rate = rate;
-    if (ml2_rule_holds(c)) return range;
-  end
-  return 0;
-endfunction
-
 // Power fail with the journal ring full (three units, 768 records off flash,
 // the update pipeline waiting for space) at the smallest metadata range that
 // the format rule accepts with a reserve. Journal programs are held at the
@@ -720,7 +698,7 @@ task automatic test_pf_full_ring_min();
   int unsigned window;
   int ahead[$];
   int target;
-  int unsigned range = pr_range_min(3, 0);
+  int unsigned range = ml2_range_min(3, 0);
   bit ok;
   tb_cfg_t c;
   if (range == 0) begin
@@ -758,7 +736,7 @@ task automatic test_pf_full_ring_min();
   hst.trim(0, 0, window);
   wait_ring_full(768, PrRingLimit);
   if (hst.in_flight == 0) tb_error("every command completed, so no update waits for journal space");
-  pr_erased_ahead(ahead);
+  meta_erased_ahead(pr_meta_erased, ahead);
   target = ahead.size() != 0 ? ahead[0] : -1;
   tb_note($sformatf("ring full with the stream in superblock %0d, erased ahead %p", track_meta_block, ahead));
   raise_power_fail();
