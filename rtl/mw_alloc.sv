@@ -517,11 +517,13 @@ module mw_alloc
   logic [NumStreams-1:0] stream_prog_full;
 
   // NO_SPACE: a unit completes with StNoSpace when its stream has no open or
-  // opening superblock and may not open one. A host stream is refused at a free
-  // count of zero, or at the GC reserve once GC of its partition has no victim or
-  // is stalled. A GC stream is refused below the free count it may open at. Only
-  // the step that ends a data superblock needs room for its close event, so closes
-  // that wait for their updates never stop the other streams.
+  // opening superblock and may not open one. A host stream is refused at the GC
+  // reserve only once GC of its partition has no victim or is stalled. A free
+  // count of zero alone does not refuse it, because a GC last fit takes the last
+  // free superblock while victims still wait for their erases. A GC stream is
+  // refused below the free count it may open at. Only the step that ends a data
+  // superblock needs room for its close event, so closes that wait for their
+  // updates never stop the other streams.
   logic [1:0] host_short;
   logic [1:0] gc_short;
   logic [1:0] gc_short_last;
@@ -542,9 +544,8 @@ module mw_alloc
       gc_blocked[p] = !cur_valid_q[gc] && !next_valid_q[gc] &&
                       !(open_busy && (open_busy_stream == gc)) &&
                       (last_free_ok[gc] ? gc_short_last[p] : gc_short[p]);
-      host_short[p] = (free_count_i[p] == '0) ||
-                      ((gc_status_i.no_victim[p] || (gc_status_i.stalled[p] && gc_blocked[p])) &&
-                       (free_count_i[p] <= host_open_floor(cfg_i)));
+      host_short[p] = (gc_status_i.no_victim[p] || (gc_status_i.stalled[p] && gc_blocked[p])) &&
+                      (free_count_i[p] <= host_open_floor(cfg_i));
     end
   end
 
@@ -893,11 +894,19 @@ module mw_alloc
   `MW_COVER(c_gc_pad_held, pad_hold[StreamWidth'(TempGc)] && prog_open_q[StreamWidth'(TempGc)])
   `MW_COVER(c_gc_last_free, open_done && stream_gc(open_stream) && (free_count_i[stream_part(
             open_stream)] == (SbWidth + 1)'(1)))
+  `MW_COVER(c_host_gc_stalled, in_consume && !place && in_host && gc_status_i.stalled[act_part])
+  `MW_COVER(c_host_no_victim, in_consume && !place && in_host && gc_status_i.no_victim[act_part])
+
+  // Check host refusals against the GC status
+  logic host_data;
+
+  assign host_data = in_host && !stream_gc(act_stream);
+
+  `MW_ASSERT(
+      a_host_refuse_no_gc,
+      (in_consume && !place && host_data) |-> (gc_status_i.no_victim[act_part] || gc_status_i.stalled[act_part]))
   `MW_COVER(
-      c_host_gc_stalled,
-      in_consume && !place && in_host && gc_status_i.stalled[act_part] && (free_count_i[act_part] != '0))
-  `MW_COVER(
-      c_host_no_victim,
-      in_consume && !place && in_host && gc_status_i.no_victim[act_part] && (free_count_i[act_part] != '0))
+      c_host_waits_at_zero,
+      in_valid && !special_valid && !in_consume && host_data && !cur_valid_q[act_stream] && (free_count_i[act_part] == '0))
 
 endmodule

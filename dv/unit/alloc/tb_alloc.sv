@@ -295,13 +295,12 @@ module tb_alloc;
     return $countones(mask);
   endfunction
 
-  // Refusals the GC space rules allow: a host stream at a free count of zero, or at
-  // the GC reserve once GC has no victim or is stalled, and a GC stream below two
-  // free superblocks unless the mount's collection or a last fit may take the last one
+  // Refusals the GC space rules allow: a host stream at the GC reserve once GC has
+  // no victim or is stalled, and a GC stream below two free superblocks unless the
+  // mount's collection or a last fit may take the last one
   function automatic bit host_may_refuse(input int part);
-    return (free_list[part].size() == 0) ||
-           ((gc_status.no_victim[part] || gc_status.stalled[part]) &&
-            (free_list[part].size() <= int'(cfg.gc_reserve)));
+    return (gc_status.no_victim[part] || gc_status.stalled[part]) &&
+           (free_list[part].size() <= int'(cfg.gc_reserve));
   endfunction
 
   function automatic bit gc_may_refuse(input int part);
@@ -1586,7 +1585,9 @@ module tb_alloc;
     gc_unit = '0;
     gc_unit_valid = 1'b0;
     pace_hold = '0;
+    // Report no victim wherever no step drives GC, so host units end NO_SPACE at zero free
     gc_status = '0;
+    gc_status.no_victim = '1;
     mount_collect = '0;
     jrnl_head = '0;
     jrnl_durable = '0;
@@ -1809,6 +1810,7 @@ module tb_alloc;
       int sb;
       int progs_before;
       int room_placed;
+      int gc_filled;
       longint release_cycle;
       longint wait_start;
 
@@ -1863,6 +1865,7 @@ module tb_alloc;
                longint'(cycle) - release_cycle, gc_room[1]);
 
       // A host stream held at the GC reserve waits, and completes NO_SPACE once GC has no victim
+      gc_status.no_victim = '0;
       cfg.gc_reserve = 1;
       if (free_list[0].size() == 0) recycle_closed(0, 1);
       while (free_list[0].size() > 1) parked[0].push_back(free_list[0].pop_back());
@@ -1909,17 +1912,65 @@ module tb_alloc;
       end
       $display("tb_alloc: GC unit placed in the last free superblock %0d by the last fit", sb);
 
-      // The waiting host unit then finds no free superblock
+      // The waiting host unit stays at zero free superblocks while the victims are collected
+      gc_status.stalled[0] = 1'b0;
+      repeat (2000) @(negedge clk);
+      if (host_full[0] != full_before || !wr_unit_valid) begin
+        $fatal(1, "host unit ended at zero free superblocks while victims were being collected");
+      end
+      $display("tb_alloc: host unit waits at zero free superblocks while GC collects into superblock %0d",
+               sb);
+
+      // It also waits for a stalled GC while the GC stream can still place copies
+      gc_status.stalled[0] = 1'b1;
+      repeat (2000) @(negedge clk);
+      if (host_full[0] != full_before || !wr_unit_valid) begin
+        $fatal(1, "host unit ended at zero free superblocks while the stalled GC held a superblock");
+      end
+
+      // Erase two victims, and the host stream opens one for the unit
+      recycle_closed(0, 2);
+      wait_start = longint'(cycle);
       wait fork;
       repeat (5) @(negedge clk);
-      if (host_full[0] != full_before + 1) begin
-        $fatal(1, "host unit at a free count of zero did not complete NO_SPACE");
+      if (host_full[0] != full_before || !u_dut.cur_valid_q[0]) begin
+        $fatal(1, "host unit did not take a superblock once victims were erased: %0d NO_SPACE",
+               host_full[0] - full_before);
       end
+      $display("tb_alloc: host unit placed %0d cycles after two victims were erased, %0d free",
+               longint'(cycle) - wait_start, free_list[0].size());
+
+      // Fill the GC superblock at zero free superblocks with GC stalled, and a cold
+      // host unit waits until the GC stream has no superblock left
+      while (free_list[0].size() > 0) parked[0].push_back(free_list[0].pop_back());
+      full_before = host_full[0];
+      fork
+        send_host(0, 1);
+      join_none
+      gc_filled = 0;
+      while (u_dut.cur_valid_q[TempGc] && gc_filled < 2 * sb_capacity(sb)) begin
+        if (host_full[0] != full_before) begin
+          $fatal(1, "host unit ended NO_SPACE while the stalled GC still held superblock %0d", sb);
+        end
+        send_gc(0, 1'b0);
+        gc_filled++;
+      end
+      wait fork;
+      repeat (5) @(negedge clk);
+      if (u_dut.cur_valid_q[TempGc] || host_full[0] != full_before + 1) begin
+        $fatal(1, "host unit at zero free superblocks with GC stalled and blocked did not complete NO_SPACE");
+      end
+      $display("tb_alloc: host unit ended NO_SPACE once %0d GC units filled superblock %0d with GC stalled",
+               gc_filled, sb);
       gc_status = '0;
+      gc_status.no_victim = '1;
       cfg.gc_reserve = '0;
       foreach (parked[p]) begin
         foreach (parked[p][i]) free_list[p].push_back(parked[p][i]);
       end
+
+      // Leave room for the cold and GC streams to open a superblock each
+      if (free_list[0].size() < 4) recycle_closed(0, 4 - free_list[0].size());
     end
     drain_all();
 
