@@ -1551,8 +1551,8 @@ otherwise it waits.
      - Condition
      - Outcome
    * - Host write unit
-     - F = 0, or F ≤ GC_RESERVE or F ≤ 2 while GC of the partition has no
-       victim (see `Pacing`_)
+     - F ≤ GC_RESERVE or F ≤ 2 while GC of the partition has no victim (see
+       `Pacing`_)
      - NO_SPACE completion
    * - Host write unit
      - the host stream may not open a superblock, and GC of the partition is
@@ -1563,6 +1563,13 @@ otherwise it waits.
    * - GC unit
      - F ≤ 1, or F = 0 where the stream may take the last superblock
      - ends uncommitted, and GC tries it again in a later pass
+
+F can reach 0 without any failure, because the GC stream may take the last
+free superblock for the remaining units of its victims. A free count of zero
+does not end a host unit by itself. The unit waits while a victim of the
+partition is being collected or waits for its erase, because that erase returns
+a superblock to the pool, and it ends NO_SPACE only under one of the two host
+rows above.
 
 GC is told, for each partition, the units left to the GC stream: the data units
 still unplaced in its current superblock (pad units count as placed), plus the
@@ -2877,7 +2884,10 @@ the partition needs a superblock that it may not open (F at or below
 GC_RESERVE or 2), no victim of the partition is in collection and the partition's
 latest selection chose no victim. The NO_SPACE condition starts when such a
 selection ends and stops when a selection chooses a victim or the partition's
-GC stops running.
+GC stops running. The same rule holds at F = 0, which the GC stream's last fit
+can reach (see Streams_). Host units then wait while a victim is in collection
+or waits for its erase, and they end NO_SPACE only once no victim is left and a
+selection has chosen none, or once GC is stalled as described in Streams_.
 
 Space bound
 -----------

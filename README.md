@@ -568,7 +568,7 @@ Targets missed or not shown:
 
 - Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit fdbe97e) read 1,022,043 cells and 111 macros (30.25 mm²), against 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit fdbe97e) reads -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
-- Unit synthesis of this tree: mw_alloc (the intake's GC bypass, the open limit and the last fit), mw_gc (the last fit and stalled status), mw_jrnl (the format's copies, the mount's erase and hold) and mw_die (the metadata failure entry) changed after their last `make synth UNIT=...` runs, and mw_gc was last synthesized with the GC read port slice that this release took out again, so their rows under Synthesis describe earlier trees.
+- Unit synthesis of this tree: mw_alloc (the intake's GC bypass, the open limit, the last fit and the NO_SPACE rule at zero free superblocks), mw_gc (the last fit and stalled status), mw_jrnl (the format's copies, the mount's erase and hold) and mw_die (the metadata failure entry) changed after their last `make synth UNIT=...` runs, and mw_gc was last synthesized with the GC read port slice that this release took out again, so their rows under Synthesis describe earlier trees.
 - CI time (20 minutes on 8 cores): the last check run took 1,758 s (29 min) on 8 idle cores with 13,774 s of CPU time, so the aim is missed by about 10 minutes. On 2 cores it would take about 115 minutes, within 5 minutes of CI's 120-minute limit, so any further test in CI needs a saving first. Measured one by one in CPU time on a loaded machine: a cold build and run of tb_jrnl_mount takes 130 s instead of 446 s, and its mutants M38 and M41 take 74 s and 63 s, where each rebuilt the whole testbench before. tb_jrnl takes 108 s instead of 124 s and tb_alloc 73 s instead of 85 s, once for the unit and again for each of their seven mutants. The eqy proofs of M04 and M22 take 47 s and 104 s instead of 244 s and 384 s. cut_repeat_2, recovery_cut_2 and recovery_cut_3, now in `make regress`, took 262 s in an idle run. These savings were outweighed by the new tests of this release. The top-level tests take about 80% of the CPU time of CI. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
@@ -581,12 +581,12 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 Weaknesses found by review, probes or runs:
 
-- GC's last fit lets the GC stream take the last free superblock while its victims' remaining units exceed its room by at most SB_UNITS, but it counts that superblock at full size. A free superblock that lost members can be taken and still not hold them, and the partition then sits at F = 0 with a stalled victim, where writes end NO_SPACE until a TRIM or an overwrite lowers the count. A victim counts as stalled only after a whole pass without progress, so in these failure cases held host units can wait about one pass and the 4,096-cycle retry before NO_SPACE, beyond the 2,000-cycle target. The stalled path to NO_SPACE is exercised by unit_alloc only; in gc_fail_last_free_stall the last fit resolves the case.
+- GC's last fit lets the GC stream take the last free superblock while its victims' remaining units exceed its room by at most SB_UNITS, but it counts that superblock at full size. A free superblock that lost members can be taken and still not hold them, and the partition then sits at F = 0 with a stalled victim, where writes end NO_SPACE until a TRIM or an overwrite lowers the count. A free count of zero alone does not end a host unit, so host units wait there until a pass of the victim ends without progress while the GC stream holds no superblock. In these failure cases held host units can therefore wait about one pass and the 4,096-cycle retry before NO_SPACE, beyond the 2,000-cycle target. The stalled path to NO_SPACE is exercised by unit_alloc only; in gc_fail_last_free_stall the last fit resolves the case.
 - A partition holds at most four OPEN superblocks outside failed programs, so a stream can wait at a superblock boundary while its full superblock waits for its updates. throughput_r11 did not change (280,451 units/s), but the free-space wait of pacing_r8_wait and streams_r4_wait was not measured under the limit.
 - A format now ends only once its table copies are on flash. A power-fail warning during those copies stops them, and the format then does not end until a reset. A mount before the first whole checkpoint round writes 4 KiB of zeros for every map and bitmap segment without a copy, up to 4 GiB at the full geometry.
 - The metadata log after a mount: the mount erases the superblocks it does not need and holds no reserve back. Until the log's second erase after the mount there is no power-fail reserve, and a warning in that window whose stream has no spare sends no power-fail program, which misses the 64,000-cycle target for the last journal page. The mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The same can happen without a full log: after a cut early in a hold of two superblocks, the mount restarts after the cut superblock and leaves one superblock for nearly the whole demand (found by reading, not tested). Tests that cut four times into holds (ml2_holds) were written on a branch, but none of their mounts held within their time-outs, so they do not reach the case. The FORMAT check counts journal units without their pad units (see below).
 - cut_meta_fail checks that the block whose program failed is retired only when its SB_BAD records were durable at the first cut, judged by an upper bound on the records' sequence, so a retirement that was in fact durable can go unchecked. In 9 of its first 24 seeds the cut came earlier, and the log later erased the failed block, which the testbench reports as a warning only.
-- unit_alloc passes on seeds 1 to 20. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
+- unit_alloc passes on seeds 1 to 13 and 15 to 20. With seed 14 it stops in the step that uses up the metadata range. A program had failed in the first row of superblock 56, the stream had written the first row of superblock 58 (seven good members), and then a program reached the first row of superblock 56 again, which the check reads as the stream leaving superblock 58 early (not traced). Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
 - The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. pf_reserve_flush (`make regress`) forces the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never ran short at the smallest range, and it then fails after the mount (Failing tests). The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
