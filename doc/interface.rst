@@ -2885,9 +2885,8 @@ GC_RESERVE or 2), no victim of the partition is in collection and the partition'
 latest selection chose no victim. The NO_SPACE condition starts when such a
 selection ends and stops when a selection chooses a victim or the partition's
 GC stops running. The same rule holds at F = 0, which the GC stream's last fit
-can reach (see Streams_). Host units then wait while a victim is in collection
-or waits for its erase, and they end NO_SPACE only once no victim is left and a
-selection has chosen none, or once GC is stalled as described in Streams_.
+can reach (see Streams_), so host units wait there while a victim is in
+collection or waits for its erase.
 
 Space bound
 -----------
