@@ -75,6 +75,7 @@ module mw_alloc_open
     output logic                       jrec_valid_o,
     input  logic                       jrec_ready_i,
     input  logic    [JrnlSeqWidth-1:0] jrnl_head_i,
+    output logic                       event_owed_o,
 
     // Oldest metadata superblock the log has not reclaimed
     input logic               meta_block_valid_i,
@@ -100,11 +101,11 @@ module mw_alloc_open
     OpenMaskReq,
     OpenMaskRsp,
     OpenCapacity,
-    OpenSet,
     OpenJrec,
+    OpenSet,
     OpenDone,
-    CloseSet,
     CloseJrec,
+    CloseSet,
     BadRetire,
     BadJrec
   } open_state_e;
@@ -359,12 +360,16 @@ module mw_alloc_open
   logic                  meta_offer_q;
 
   // A metadata superblock needs a parity member and at least one data member
-  assign meta_min = (cfg_i.min_members > CountWidth'(2)) ? cfg_i.min_members : CountWidth'(2);
+  assign meta_min  = (cfg_i.min_members > CountWidth'(2)) ? cfg_i.min_members : CountWidth'(2);
   assign meta_skip = (members < meta_min);
 
-  // After a power fail the journal takes no record, so a pending event record is dropped
-  assign close_pop = (state_q == CloseSet && set_ready_i && !close_journal_q[close_rd_q]) ||
-                     (state_q == CloseJrec && (jrec_ready_i || pwr_fail_i));
+  // Leave the close queue once the table is written
+  logic closing;
+  logic close_clear;
+
+  assign closing     = (state_q == CloseJrec) || (state_q == CloseSet);
+  assign close_clear = close_armed_q && !close_slot_busy_i;
+  assign close_pop   = (state_q == CloseSet) && set_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,7 +420,7 @@ module mw_alloc_open
             // Mark the failed block before its superblock can turn RETIRING
             state_q <= BadRetire;
           end else if (close_go) begin
-            state_q <= CloseSet;
+            state_q <= close_journal_q[close_rd_q] ? CloseJrec : CloseSet;
           end else if (pick_valid && cfg_i.enable) begin
             stream_q <= pick;
             part_q   <= (pick >= StreamWidth'(3));
@@ -446,7 +451,7 @@ module mw_alloc_open
         end
         OpenCapacity: begin
           members_q <= members;
-          state_q   <= OpenSet;
+          state_q   <= OpenJrec;
           // Go back through the idle state after a skipped superblock so the
           // next one is checked against the log again
           if (stream_q == MetaStream) begin
@@ -457,30 +462,34 @@ module mw_alloc_open
             end
           end
         end
-        OpenSet: begin
+        // Journal every superblock event before its table write. A table
+        // segment's checkpoint waits for the writes of records already taken,
+        // so the copy and its label agree. After a power fail the journal takes
+        // no record, so a pending event record is dropped.
+        OpenJrec: begin
           // The metadata range stays out of the table and the journal
           if (stream_q == MetaStream) begin
             state_q <= OpenDone;
-          end else if (set_ready_i) begin
-            state_q <= OpenJrec;
+          end else if (jrec_ready_i || pwr_fail_i) begin
+            seq_q   <= jrnl_head_i;
+            state_q <= OpenSet;
           end
         end
-        OpenJrec: begin
-          if (jrec_ready_i || pwr_fail_i) begin
-            seq_q   <= jrnl_head_i;
+        OpenSet: begin
+          if (set_ready_i) begin
             state_q <= OpenDone;
           end
         end
         OpenDone: begin
           state_q <= OpenIdle;
         end
-        CloseSet: begin
-          if (set_ready_i) begin
-            state_q <= close_journal_q[close_rd_q] ? CloseJrec : OpenIdle;
-          end
-        end
         CloseJrec: begin
           if (jrec_ready_i || pwr_fail_i) begin
+            state_q <= CloseSet;
+          end
+        end
+        CloseSet: begin
+          if (set_ready_i) begin
             state_q <= OpenIdle;
           end
         end
@@ -564,7 +573,7 @@ module mw_alloc_open
       set_o       = close_head;
     end
     // Superblock events carry {part, stream, sb} in the low map index bits
-    if (state_q == OpenJrec) begin
+    if ((state_q == OpenJrec) && (stream_q != MetaStream)) begin
       jrec_valid_o   = !pwr_fail_i;
       jrec_o.typ     = JrSbOpen;
       jrec_o.map_idx = MapIdxWidth'({part_q, stream_q, sb_q});
@@ -585,6 +594,9 @@ module mw_alloc_open
     end
   end
 
+  // Journaled table writes still to land
+  assign event_owed_o = (state_q == OpenSet) || ((state_q == CloseSet) && close_journal_q[close_rd_q]);
+
   assign done_o = (state_q == OpenDone);
   assign done_stream_o = stream_q;
   assign done_sb_o = sb_q;
@@ -603,7 +615,8 @@ module mw_alloc_open
   `MW_ASSERT_HANDSHAKE(a_set_hs, set_valid_o, set_ready_i, set_o)
   `MW_ASSERT_PAST(a_jrec_hs, $past(jrec_valid_o && !jrec_ready_i && !pwr_fail_i)
                              |-> (jrec_valid_o || pwr_fail_i))
-  `MW_ASSERT(a_close_after_updates, (state_q == CloseSet) |-> (close_armed_q && !close_slot_busy_i))
+  `MW_ASSERT_PAST(a_close_after_updates, $rose(closing) |-> $past(close_clear))
+  `MW_ASSERT_PAST(a_set_after_record, $rose(event_owed_o) |-> $past(jrec_ready_i || pwr_fail_i))
   `MW_ASSERT(a_part_open_limit, (part_held[0] <= PartOpenLimit) && (part_held[1] <= PartOpenLimit))
   `MW_COVER(c_open_limited, |open_limited)
   `MW_ASSERT(a_free_rsp_expected, free_rsp_valid_i |-> (state_q == OpenPopRsp))

@@ -40,6 +40,7 @@ module mw_gc
     output sb_set_t                 set_o,
     output logic                    set_valid_o,
     input  logic                    set_ready_i,
+    output logic                    event_owed_o,
 
     // Member masks and bad blocks
     output logic                     mask_req_valid_o,
@@ -454,6 +455,7 @@ module mw_gc
       .set_o             (erase_set),
       .set_valid_o       (erase_set_valid),
       .set_ready_i       (erase_set_ready),
+      .event_owed_o      (event_owed_o),
       .erased_o          (erased),
       .erase_failed_o    (erase_failed)
   );

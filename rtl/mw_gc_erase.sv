@@ -34,6 +34,7 @@ module mw_gc_erase
     output sb_set_t set_o,
     output logic    set_valid_o,
     input  logic    set_ready_i,
+    output logic    event_owed_o,
 
     output logic erased_o,
     output logic erase_failed_o
@@ -63,8 +64,10 @@ module mw_gc_erase
   logic       [      DieIdWidth-1:0] die_q;
   logic       [   DieCountWidth-1:0] open_q;
   logic                              bbt_sent_q;
-  logic       [MemberCountWidth-1:0] good;
-  logic                              usable;
+  logic                              dead_q;
+  logic       [MemberCountWidth-1:0] members;
+  logic                              falls;
+  logic                              last_bad;
   logic       [      MaxMembers-1:0] exist_mask;
   logic       [       MaxPlanes-1:0] die_planes;
   logic                              die_exists;
@@ -87,15 +90,19 @@ module mw_gc_erase
   assign issue_fire = erase_valid_o && erase_ready_i;
   assign done_fire = erase_done_valid_i;
 
-  // Count the members that survive
+  // Count the members still in the mask
   always_comb begin
-    good = '0;
+    members = '0;
     for (int m = 0; m < MaxMembers; m++) begin
-      good = good + MemberCountWidth'(mask_q[m] && !fail_q[m]);
+      members = members + MemberCountWidth'(mask_q[m]);
     end
   end
 
-  assign usable = (good >= cfg_i.min_members);
+  // The superblock turns BAD at the SB_BAD record that leaves it short of
+  // MIN_MEMBERS, as a replay of the records would find it, and its table write
+  // follows that record before any further one
+  assign falls    = !dead_q && ((members - 1'b1) < cfg_i.min_members);
+  assign last_bad = ((fail_q & ~(MaxMembers'(1) << bad_member)) == '0);
 
   // Lowest failed member not yet recorded
   always_comb begin
@@ -140,10 +147,13 @@ module mw_gc_erase
     set_o            = '0;
     set_o.sb         = victim_q.sb;
     set_o.part       = victim_q.part;
-    set_o.state      = usable ? SbFree : SbBad;
-    set_o.bump_erase = usable;
+    set_o.state      = dead_q ? SbBad : SbFree;
+    set_o.bump_erase = !dead_q;
   end
-  assign set_valid_o = (state_q == ErSet);
+  assign set_valid_o  = (state_q == ErSet);
+
+  // Every table write follows its record, so it is owed from the record's handshake on
+  assign event_owed_o = (state_q == ErSet);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -154,6 +164,7 @@ module mw_gc_erase
       die_q          <= '0;
       open_q         <= '0;
       bbt_sent_q     <= 1'b0;
+      dead_q         <= 1'b0;
       done_valid_o   <= 1'b0;
       done_ctx_o     <= '0;
       erased_o       <= 1'b0;
@@ -199,6 +210,7 @@ module mw_gc_erase
           if ((open_q == '0) && !done_fire) begin
             state_q    <= (fail_q != '0) ? ErBad : ErRecord;
             bbt_sent_q <= 1'b0;
+            dead_q     <= 1'b0;
           end
         end
         ErBad: begin
@@ -209,8 +221,15 @@ module mw_gc_erase
             bbt_sent_q         <= 1'b0;
             fail_q[bad_member] <= 1'b0;
             mask_q[bad_member] <= 1'b0;
-            if ((fail_q & ~(MaxMembers'(1) << bad_member)) == '0) begin
-              state_q <= usable ? ErRecord : ErSet;
+            if (falls) begin
+              dead_q  <= 1'b1;
+              state_q <= ErSet;
+            end else if (last_bad && !dead_q) begin
+              state_q <= ErRecord;
+            end else if (last_bad) begin
+              state_q      <= ErIdle;
+              done_valid_o <= 1'b1;
+              done_ctx_o   <= victim_q.ctx;
             end
           end
         end
@@ -220,11 +239,14 @@ module mw_gc_erase
           end
         end
         default: begin
-          if (set_ready_i) begin
+          // Record the members that failed after the one that made it BAD
+          if (set_ready_i && (fail_q != '0)) begin
+            state_q <= ErBad;
+          end else if (set_ready_i) begin
             state_q      <= ErIdle;
             done_valid_o <= 1'b1;
             done_ctx_o   <= victim_q.ctx;
-            erased_o     <= usable;
+            erased_o     <= !dead_q;
           end
         end
       endcase
@@ -244,8 +266,13 @@ module mw_gc_erase
       a_done_own_tag,
       erase_done_valid_i |-> erase_done_i.tag[EraseTagGcBit] && (erase_done_i.tag[DieIdWidth+:GcVictimWidth] == victim_q.ctx))
   `MW_ASSERT(a_start_idle, start_valid_i |-> start_ready_o)
-  `MW_COVER(c_erase_fail_free,
-            (state_q == ErSet) && set_ready_i && usable && (good != '0) && (victim_q.sb != '0))
-  `MW_COVER(c_erase_fail_bad, (state_q == ErSet) && set_ready_i && !usable)
+  logic members_lost;
+
+  assign members_lost = (mask_q != (victim_q.mask & exist_mask));
+
+  `MW_ASSERT_PAST(a_set_after_record, $rose(event_owed_o) |-> $past(jrec_valid_o && jrec_ready_i))
+  `MW_COVER(c_erase_fail_free, (state_q == ErSet) && set_ready_i && !dead_q && members_lost)
+  `MW_COVER(c_erase_fail_bad, (state_q == ErSet) && set_ready_i && dead_q)
+  `MW_COVER(c_bad_before_last, (state_q == ErSet) && set_ready_i && dead_q && (fail_q != '0))
 
 endmodule

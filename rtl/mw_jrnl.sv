@@ -25,9 +25,11 @@ module mw_jrnl
     input  logic                       flush_i,
     output logic                       space_grant_o,
 
-    // Update pipeline hold for checkpoint labels
-    output logic upd_hold_o,
-    input  logic upd_idle_i,
+    // Update pipeline hold for checkpoint labels, and the superblock table
+    // writes still owed for event records already appended, by source
+    output logic                      upd_hold_o,
+    input  logic                      upd_idle_i,
+    input  logic [NumJrnlSources-1:0] event_owed_i,
 
     // Superblock table entries and write pointers for the checkpoint
     output logic                                info_req_valid_o,
@@ -274,6 +276,9 @@ module mw_jrnl
 
   logic [JrnlSeqWidth-1:0] head_q;
   logic [JrnlSeqWidth-1:0] durable_q;
+  logic [NumJrnlSources-1:0] append_ready;
+  logic [NumJrnlSources-1:0] event_gate;
+  logic event_hold;
   logic meta_load;
   logic pf_active;
   logic zero_valid;
@@ -307,8 +312,8 @@ module mw_jrnl
       .restart_seq_i    (fmt_start ? '0 : mount_seq),
       .accepting_i      (accepting),
       .jrec_i           (jrec_i),
-      .jrec_valid_i     (jrec_valid_i),
-      .jrec_ready_o     (jrec_ready_o),
+      .jrec_valid_i     (jrec_valid_i & ~event_gate),
+      .jrec_ready_o     (append_ready),
       .space_grant_o    (space_grant_o),
       .flush_i          (flush_i),
       .ckpt_pad_i       (ckpt_pad),
@@ -354,6 +359,10 @@ module mw_jrnl
   );
 
   assign pf_active_o = pf_active;
+
+  // Take no superblock event record while the checkpoint holds events
+  assign event_gate = event_hold ? ~(NumJrnlSources'(1) << JrnlSrcUpd) : '0;
+  assign jrec_ready_o = append_ready & ~event_gate;
 
   assign head_o = head_q;
   assign durable_o = durable_q;
@@ -473,6 +482,9 @@ module mw_jrnl
       .log_quiet_o           (log_quiet),
       .upd_hold_o            (upd_hold_o),
       .upd_idle_i            (upd_idle_i),
+      .event_hold_o          (event_hold),
+      .event_owed_i          (|event_owed_i),
+      .pf_active_i           (pf_active),
       .mapc_req_o            (mapc_req_o),
       .mapc_valid_o          (mapc_valid_o),
       .mapc_ready_i          (mapc_ready_i),

@@ -36,6 +36,11 @@ module mw_jrnl_ckpt
     output logic upd_hold_o,
     input  logic upd_idle_i,
 
+    // Superblock event hold
+    output logic event_hold_o,
+    input  logic event_owed_i,
+    input  logic pf_active_i,
+
     // Map cache CLEAN
     output mapc_req_t mapc_req_o,
     output logic      mapc_valid_o,
@@ -159,6 +164,7 @@ module mw_jrnl_ckpt
   logic       [     BeatWidth-1:0] item_beats_q;
   logic       [  JrnlSeqWidth-1:0] label_q;
   logic                            second_quiet_q;
+  logic                            event_hold_q;
   logic       [               3:0] settle_q;
   logic       [   CreditWidth-1:0] credit_q;
   logic       [      BufWidth-1:0] alloc_ptr_q;
@@ -196,7 +202,14 @@ module mw_jrnl_ckpt
                  (buf_state_q[alloc_ptr_q] == BufFree) &&
                  (tables_i ? tables_left : ((credit_q != '0) || eager_i));
   assign advance = (step_q == StQueue);
-  assign quiet_reached = (step_q == StQuiet) && upd_idle_i && (settle_q == 4'(Settle));
+
+  // Wait for the table writes of superblock events journaled before a table
+  // segment's label. A record taken in the cycle before the hold shows as owed
+  // in its first cycle.
+  logic quiet_now;
+
+  assign quiet_now = upd_idle_i && !(event_hold_q && event_owed_i);
+  assign quiet_reached = (step_q == StQuiet) && quiet_now && (settle_q == 4'(Settle));
 
   // Hold the pipeline for the label and, for the tables, through the copy.
   // While the log is short of space the pipeline stays held, so the space
@@ -226,7 +239,7 @@ module mw_jrnl_ckpt
       // Earn CKPT_RATE items per journal unit
       credit_q <= credit_next;
 
-      if (step_q == StQuiet && upd_idle_i) begin
+      if (step_q == StQuiet && quiet_now) begin
         settle_q <= (settle_q == 4'(Settle)) ? settle_q : settle_q + 1'b1;
       end else begin
         settle_q <= '0;
@@ -287,6 +300,23 @@ module mw_jrnl_ckpt
   end
 
   assign items_started_o = item_count_q;
+
+  // Hold superblock events from the start of a table segment item to the end
+  // of its copy. The journal takes no event record meanwhile, so no event can
+  // fall between the label and the copy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_hold_q <= 1'b0;
+    end else if (restart_i) begin
+      event_hold_q <= 1'b0;
+    end else if ((step_q == StIdle) && start) begin
+      event_hold_q <= (kind == CkptSbt);
+    end else if ((step_q == StCopy) && copy_done) begin
+      event_hold_q <= 1'b0;
+    end
+  end
+
+  assign event_hold_o = event_hold_q;
 
   // CLEAN of the item's lines, 32 bytes each
   always_comb begin
@@ -599,6 +629,13 @@ module mw_jrnl_ckpt
   `MW_ASSERT(
       a_hold_quiet,
       ((step_q == StCopy) && (item_kind_q == CkptSbt || item_kind_q == CkptPart)) |-> upd_idle_i)
+  `MW_ASSERT(
+      a_event_hold_step,
+      event_hold_q == (((step_q == StQuiet) || (step_q == StCopy)) && (item_kind_q == CkptSbt)))
+  // A record dropped at a power failure lets its table write go ahead
+  `MW_ASSERT(a_event_quiet,
+             ((step_q == StCopy) && (item_kind_q == CkptSbt) && !pf_active_i) |-> !event_owed_i)
   `MW_COVER(c_eager_item, start && (credit_q == '0))
+  `MW_COVER(c_event_owed_label, event_hold_q && (step_q == StQuiet) && event_owed_i)
 
 endmodule

@@ -36,9 +36,12 @@ module mw_jrnl_meta
     output logic                    ckpt_pad_o,
     output logic                    log_quiet_o,
 
-    // Update pipeline hold for checkpoint labels
+    // Update pipeline and superblock event holds for checkpoint labels
     output logic upd_hold_o,
     input  logic upd_idle_i,
+    output logic event_hold_o,
+    input  logic event_owed_i,
+    input  logic pf_active_i,
 
     // Map cache
     output mapc_req_t mapc_req_o,
@@ -172,6 +175,9 @@ module mw_jrnl_meta
       .round_items_o    (round_items),
       .upd_hold_o       (upd_hold_o),
       .upd_idle_i       (upd_idle_i),
+      .event_hold_o     (event_hold_o),
+      .event_owed_i     (event_owed_i),
+      .pf_active_i      (pf_active_i),
       .mapc_req_o       (mapc_req_o),
       .mapc_valid_o     (mapc_valid_o),
       .mapc_ready_i     (mapc_ready_i),

@@ -81,6 +81,7 @@ module mw_jrnl_replay
     output jrec_t                  jrec_o,
     output logic                   jrec_valid_o,
     input  logic                   jrec_ready_i,
+    output logic                   event_owed_o,
 
     // Relocation of unfinished rows: GC runs on the partitions in collect_o
     output logic [        1:0] collect_o,
@@ -587,6 +588,7 @@ module mw_jrnl_replay
       .jrec_o          (jrec_o),
       .jrec_valid_o    (jrec_valid_o),
       .jrec_ready_i    (jrec_ready_i),
+      .event_owed_o    (event_owed_o),
       .collect_o       (collect_o),
       .zero_valid_i    (zero_valid_i),
       .zero_sb_i       (zero_sb_i)

@@ -51,6 +51,7 @@ module mw_jrnl_replay_close
     output jrec_t   jrec_o,
     output logic    jrec_valid_o,
     input  logic    jrec_ready_i,
+    output logic    event_owed_o,
 
     // Relocation of unfinished rows through GC
     output logic [        1:0] collect_o,
@@ -87,8 +88,9 @@ module mw_jrnl_replay_close
     CPageWait,
     CScanned,
     CWaitGo,
-    CSet,
+    CClose,
     CJrec,
+    CSet,
     CCollect
   } state_e;
 
@@ -347,24 +349,32 @@ module mw_jrnl_replay_close
         CWaitGo: begin
           if (go_i) begin
             index_q <= '0;
-            state_q <= CSet;
+            state_q <= CClose;
           end
         end
 
-        CSet: begin
+        // Journal each close before its table write, as every superblock
+        // event is, so that a table segment's checkpoint can wait for the write
+        CClose: begin
           if (index_q == count_q) begin
             state_q <= CCollect;
           end else if (current.closed) begin
             index_q <= index_q + 1'b1;
-          end else if (set_ready_i) begin
+          end else begin
             state_q <= CJrec;
           end
         end
 
         CJrec: begin
           if (jrec_ready_i) begin
-            index_q <= index_q + 1'b1;
             state_q <= CSet;
+          end
+        end
+
+        CSet: begin
+          if (set_ready_i) begin
+            index_q <= index_q + 1'b1;
+            state_q <= CClose;
           end
         end
 
@@ -425,7 +435,8 @@ module mw_jrnl_replay_close
     set_o.close_seq = close_seq_i;
   end
 
-  assign set_valid_o = (state_q == CSet) && (index_q != count_q) && !current.closed;
+  assign set_valid_o  = (state_q == CSet);
+  assign event_owed_o = (state_q == CSet);
 
   always_comb begin
     jrec_o = '0;

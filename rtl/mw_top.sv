@@ -172,6 +172,10 @@ module mw_top
   logic                                                 jrnl_info_rsp_valid;
   logic                                                 upd_hold;
   logic                                                 upd_idle;
+  logic            [NumJrnlSources-1:0]                 event_owed;
+  logic                                                 gc_event_owed;
+  logic                                                 alloc_event_owed;
+  logic                                                 replay_event_owed;
   logic                                                 meta_block_valid;
   logic            [       SbWidth-1:0]                 meta_block;
 
@@ -578,6 +582,7 @@ module mw_top
       .set_o             (sb_set[SetSrcGc]),
       .set_valid_o       (sb_set_valid[SetSrcGc]),
       .set_ready_i       (sb_set_ready[SetSrcGc]),
+      .event_owed_o      (gc_event_owed),
       .mask_req_valid_o  (mask_req_valid[MaskPortGc]),
       .mask_req_sb_o     (mask_req_sb[MaskPortGc]),
       .mask_req_ready_i  (mask_req_ready[MaskPortGc]),
@@ -721,6 +726,7 @@ module mw_top
       .jrec_ready_i          (alloc_jrec_ready),
       .jrnl_head_i           (jrnl_head),
       .jrnl_durable_i        (jrnl_durable),
+      .event_owed_o          (alloc_event_owed),
       .meta_block_valid_i    (meta_block_valid),
       .meta_block_i          (meta_block),
       .meta_restart_valid_i  (meta_restart_valid),
@@ -813,6 +819,7 @@ module mw_top
       .space_grant_o          (space_grant),
       .upd_hold_o             (upd_hold),
       .upd_idle_i             (upd_idle),
+      .event_owed_i           (event_owed),
       .info_req_valid_o       (jrnl_info_req_valid),
       .info_req_sb_o          (jrnl_info_req_sb),
       .info_req_ready_i       (jrnl_info_req_ready),
@@ -971,6 +978,7 @@ module mw_top
       .jrec_o          (replay_jrec),
       .jrec_valid_o    (replay_jrec_valid),
       .jrec_ready_i    (replay_jrec_ready),
+      .event_owed_o    (replay_event_owed),
       .collect_o       (replay_collect),
       .zero_valid_i    (zero_valid),
       .zero_sb_i       (zero_sb)
@@ -998,6 +1006,11 @@ module mw_top
   assign jrec_valid[JrnlSrcAlloc] = alloc_jrec_valid || replay_jrec_valid;
   assign alloc_jrec_ready = jrec_ready[JrnlSrcAlloc];
   assign replay_jrec_ready = jrec_ready[JrnlSrcAlloc] && !alloc_jrec_valid;
+
+  // Superblock table writes owed for event records already appended
+  assign event_owed[JrnlSrcUpd] = 1'b0;
+  assign event_owed[JrnlSrcAlloc] = alloc_event_owed || replay_event_owed;
+  assign event_owed[JrnlSrcGc] = gc_event_owed;
 
   // Bad-block writes: format's grown bad blocks, then GC erase failures, then the load window
   always_comb begin

@@ -63,6 +63,7 @@ module tb_alloc;
   jrec_t           jrec;
   logic            jrec_valid;
   logic            jrec_ready;
+  logic            event_owed;
   logic [JrnlSeqWidth-1:0] jrnl_head;
   logic [JrnlSeqWidth-1:0] jrnl_durable;
   // Metadata log model: the first superblock written is never reclaimed
@@ -152,6 +153,7 @@ module tb_alloc;
     .jrec_ready_i           (jrec_ready),
     .jrnl_head_i            (jrnl_head),
     .jrnl_durable_i         (jrnl_durable),
+    .event_owed_o           (event_owed),
     .meta_block_valid_i     (meta_block_valid),
     .meta_block_i           (meta_block),
     .meta_restart_valid_i   (1'b0),
@@ -217,6 +219,14 @@ module tb_alloc;
   bit          sb_failed [64];
   sb_set_t     sb_close_set [64];
   bit          sb_retired [64];
+
+  // Superblock events: the record first, then the table write, owed in between
+  int          open_record [int];
+  jrec_t       close_record [int];
+  bit          owed_model;
+  int unsigned events_recorded;
+  int unsigned unjournaled_sets;
+  int unsigned unjournaled_changes;
 
   unit_t       units_by_addr [logic [AddrWidth-1:0]];
   bit          host_pending [int unsigned];
@@ -336,6 +346,22 @@ module tb_alloc;
     closes_checked++;
   endfunction
 
+  // Match a close with the SB_CLOSE record that went ahead of it
+  function automatic void take_close_record(input int sb, input sb_set_t set);
+    jrec_t rec;
+    if (!close_record.exists(sb) || !owed_model) begin
+      $fatal(1, "superblock %0d set %0d before its SB_CLOSE record", sb, set.state);
+    end
+    rec = close_record[sb];
+    if (rec.map_idx[15] != (set.state == SbRetiring) ||
+        48'({rec.old_loc.ppa, rec.new_loc.ppa}) != set.close_seq ||
+        rec.map_idx[SbWidth+:StreamWidth] != set.owner || rec.old_loc.valid || rec.new_loc.valid) begin
+      $fatal(1, "close record %p does not carry the state and close sequence of %p", rec, set);
+    end
+    close_record.delete(sb);
+    owed_model <= 1'b0;
+  endfunction
+
   int free_rsp_due;
   int free_rsp_part_q;
   int mask_due [$];
@@ -365,12 +391,17 @@ module tb_alloc;
             if (set.part != (sb >= int'(Part1First))) begin
               $fatal(1, "superblock %0d opened in the wrong partition", sb);
             end
+            if (!open_record.exists(sb) || open_record[sb] != int'(set.owner) || !owed_model) begin
+              $fatal(1, "superblock %0d set OPEN before its SB_OPEN record", sb);
+            end
+            open_record.delete(sb);
+            owed_model <= 1'b0;
             sb_state[sb] = SbOpen;
             sb_owner[sb] = int'(set.owner);
           end
           SbClosed: begin
             sb_close_set[sb] = set;
-            check_close(sb, "CLOSED");
+            take_close_record(sb, set);
             if (sb_state[sb] != SbOpen || sb_owner[sb] != int'(set.owner)) begin
               $fatal(1, "CLOSE of superblock %0d in state %0d", sb, sb_state[sb]);
             end
@@ -381,7 +412,14 @@ module tb_alloc;
           end
           SbRetiring: begin
             sb_close_set[sb] = set;
-            check_close(sb, "RETIRING");
+            if (close_record.exists(sb)) begin
+              take_close_record(sb, set);
+            end else begin
+              // A failed program in a superblock whose close already left the queue
+              check_close(sb, "RETIRING");
+              unjournaled_sets++;
+              if (sb_state[sb] != SbRetiring) unjournaled_changes++;
+            end
             if (!sb_failed[sb]) begin
               $fatal(1, "superblock %0d retired without a failed program", sb);
             end
@@ -553,27 +591,40 @@ module tb_alloc;
       if (jrec.typ == JrSbOpen) begin
         int sb;
         sb = int'(jrec.map_idx[SbWidth-1:0]);
-        if (jrec.map_idx[SbWidth+:StreamWidth] != StreamWidth'(sb_owner[sb]) ||
-            sb_state[sb] != SbOpen) begin
-          $fatal(1, "open record of superblock %0d does not match the table", sb);
+        if (sb_state[sb] != SbFree || sb_owner[sb] != -2 || open_record.exists(sb)) begin
+          $fatal(1, "open record of superblock %0d that was not popped", sb);
         end
+        open_record[sb] = int'(jrec.map_idx[SbWidth+:StreamWidth]);
+        owed_model <= 1'b1;
+        events_recorded++;
         sb_open_seq[sb] = longint'(jrnl_head);
       end else if (jrec.typ == JrSbBad) begin
         check_bad_record(jrec);
       end else if (jrec.typ == JrSbClose) begin
-        sb_set_t closed;
-        closed = sb_close_set[int'(jrec.map_idx[SbWidth-1:0])];
-        if (jrec.map_idx[15] != (closed.state == SbRetiring) ||
-            48'({jrec.old_loc.ppa, jrec.new_loc.ppa}) != closed.close_seq ||
-            jrec.old_loc.valid || jrec.new_loc.valid) begin
-          $fatal(1, "close record %p does not carry the state and close sequence of %p", jrec, closed);
+        int sb;
+        sb = int'(jrec.map_idx[SbWidth-1:0]);
+        if (sb_state[sb] != SbOpen || close_record.exists(sb)) begin
+          $fatal(1, "close record of superblock %0d in state %0d", sb, sb_state[sb]);
         end
+        check_close(sb, "journaled");
+        close_record[sb] = jrec;
+        owed_model <= 1'b1;
+        events_recorded++;
       end else begin
         $fatal(1, "unexpected journal record type %0d", jrec.typ);
       end
       durable_due.push_back(longint'(cycle) + longint'($urandom_range(30, 400)));
       durable_value.push_back(jrnl_head + 1'b1);
       jrnl_head <= jrnl_head + 1'b1;
+    end
+  end
+
+  // The table write of a journaled event is owed from the cycle after its record
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed_model <= 1'b0;
+    end else if (event_owed !== owed_model) begin
+      $fatal(1, "event owed %0b, expected %0b", event_owed, owed_model);
     end
   end
 
@@ -1614,6 +1665,8 @@ module tb_alloc;
       sb_owner[sb] = -1;
       sb_open_seq[sb] = 0;
       sb_failed[sb] = 1'b0;
+      open_record.delete(sb);
+      close_record.delete(sb);
       sb_retired[sb] = 1'b0;
     end
     // Metadata superblocks below the member minimum
@@ -2245,6 +2298,11 @@ module tb_alloc;
     end
     $display("tb_alloc: %0d retire writes (%0d metadata), %0d SB_BAD records", retire_writes,
              meta_retire_writes, bad_records);
+    $display("tb_alloc: %0d SB_OPEN and SB_CLOSE records, each ahead of its table write, %0d RETIRING sets without one (%0d changing the state)",
+             events_recorded, unjournaled_sets, unjournaled_changes);
+    if (events_recorded == 0 || open_record.size() != 0 || close_record.size() != 0) begin
+      $fatal(1, "superblock events not seen or left without their table write");
+    end
     $display("tb_alloc: %0d metadata programs in later rows of a superblock after a failure in it",
              meta_stay_progs);
     if (meta_retire_writes == 0 || bad_records == 0 || meta_stay_progs == 0) begin

@@ -65,6 +65,7 @@ module tb_gc;
   sb_set_t                         set;
   logic                            set_valid;
   logic                            set_ready;
+  logic                            event_owed;
   logic                            mask_req_valid;
   logic          [    SbWidth-1:0] mask_req_sb;
   logic                            mask_req_ready;
@@ -145,6 +146,7 @@ module tb_gc;
     .set_o             (set),
     .set_valid_o       (set_valid),
     .set_ready_i       (set_ready),
+    .event_owed_o      (event_owed),
     .mask_req_valid_o  (mask_req_valid),
     .mask_req_sb_o     (mask_req_sb),
     .mask_req_ready_i  (mask_req_ready),
@@ -580,7 +582,12 @@ module tb_gc;
   bit [MaxMembers-1:0] erase_failed_members [MaxSuperblocks];
   bit [MaxMembers-1:0] erase_done_members [MaxSuperblocks];
   int unsigned bad_records [MaxSuperblocks];
+  bit [MaxMembers-1:0] bad_recorded [MaxSuperblocks];
   bit erase_record [MaxSuperblocks];
+
+  // A table write is owed from the cycle after its record to its handshake
+  bit owed_model = 1'b0;
+  int unsigned bad_before_last = 0;
 
   assign set_ready = set_valid && (rnd[2][1:0] == 0);
 
@@ -654,6 +661,7 @@ module tb_gc;
           erase_failed_members[sb] = '0;
           erase_done_members[sb] = '0;
           bad_records[sb] = 0;
+          bad_recorded[sb] = '0;
           erase_record[sb] = 1'b0;
           if (sbt[sb].count == 0) note_zero(sb);
         end
@@ -665,11 +673,19 @@ module tb_gc;
             fail($sformatf("superblock %0d set old_count every member erase returned", sb));
           left = sbt[sb].mask & ~erase_failed_members[sb];
           good = $countones(left);
-          if ((set.state == SbFree) != (good >= 2))
+          if ((set.state == SbFree) != (good >= cfg.min_members))
             fail($sformatf("superblock %0d set %s with %0d good members", sb, set.state.name(), good));
-          if (bad_records[sb] != $countones(erase_failed_members[sb]))
+          if (!owed_model) fail($sformatf("superblock %0d set %s without its record", sb, set.state.name()));
+          owed_model <= 1'b0;
+          // BAD follows the SB_BAD record that left fewer than MIN_MEMBERS, FREE every record
+          if ((set.state == SbBad) &&
+              ($countones(sbt[sb].mask & ~bad_recorded[sb]) != int'(cfg.min_members) - 1))
+            fail($sformatf("superblock %0d set BAD with %0d members left by its records", sb,
+                           $countones(sbt[sb].mask & ~bad_recorded[sb])));
+          if ((set.state == SbFree) && (bad_records[sb] != $countones(erase_failed_members[sb])))
             fail($sformatf("superblock %0d has %0d SB_BAD records for %0d failed members", sb,
                            bad_records[sb], $countones(erase_failed_members[sb])));
+          if ((set.state == SbBad) && (bad_recorded[sb] != erase_failed_members[sb])) bad_before_last++;
           if ((set.state == SbFree) != erase_record[sb])
             fail($sformatf("superblock %0d SB_ERASE record missing or extra", sb));
           if (set.bump_erase != (set.state == SbFree)) fail("erase count bump wrong");
@@ -916,7 +932,10 @@ module tb_gc;
     if (!rst_n) begin
       jrnl_head <= '0;
       jrnl_durable <= '0;
+      owed_model <= 1'b0;
     end else begin
+      if (event_owed !== owed_model)
+        fail($sformatf("event owed %0b, expected %0b", event_owed, owed_model));
       if ($urandom_range(0, 19) == 0) jrnl_head <= jrnl_head + 1;
       if (!hold_durable && (jrnl_durable != jrnl_head) && ($urandom_range(0, 3) == 0))
         jrnl_durable <= jrnl_durable + 1;
@@ -935,6 +954,7 @@ module tb_gc;
               fail($sformatf("SB_ERASE of %0d carries count %0d, expected %0d", sb,
                              jrec.new_loc.ppa[15:0], sbt[sb].erase_count + 1));
             erase_record[sb] = 1'b1;
+            owed_model <= 1'b1;
           end
           JrSbBad: begin
             int unsigned member;
@@ -942,7 +962,13 @@ module tb_gc;
             if ((jrec.new_loc.ppa.block != sb) || !erase_failed_members[sb][member] ||
                 !jrec.new_loc.valid)
               fail($sformatf("SB_BAD of %0d names member %0d", sb, member));
+            if (sbt[sb].state != SbVictim && sbt[sb].state != SbBad)
+              fail($sformatf("SB_BAD of %0d in %s", sb, sbt[sb].state.name()));
             bad_records[sb]++;
+            bad_recorded[sb][member] = 1'b1;
+            if ((sbt[sb].state == SbVictim) &&
+                ($countones(sbt[sb].mask & ~bad_recorded[sb]) == int'(cfg.min_members) - 1))
+              owed_model <= 1'b1;
           end
           default: fail($sformatf("unexpected GC journal record %s", jrec.typ.name()));
         endcase
@@ -1629,6 +1655,8 @@ module tb_gc;
       sbt[sb].mask = '0;
       relocs_open[sb] = 0;
       zero_head[sb] = 0;
+      erase_failed_members[sb] = '0;
+      bad_recorded[sb] = '0;
       for (int t = 0; t < tag_total; t++) snap_gen[sb][t] = 32'hffff_ffff;
     end
   endfunction
@@ -1710,6 +1738,9 @@ module tb_gc;
       if (refs[sb] != sbt[sb].count) fail($sformatf("superblock %0d count %0d, %0d map_model entries", sb,
                                                    sbt[sb].count, refs[sb]));
       if ((sbt[sb].state == SbFree) && (refs[sb] != 0)) fail($sformatf("FREE %0d holds data", sb));
+      if ((sbt[sb].state == SbBad) && (bad_recorded[sb] != erase_failed_members[sb]))
+        fail($sformatf("BAD %0d has SB_BAD records of members %h, failed %h", sb, bad_recorded[sb],
+                       erase_failed_members[sb]));
     end
   endtask
 
@@ -2261,6 +2292,29 @@ module tb_gc;
     if (wear_windows < 2) fail("too few wear passes");
     if (wear_hold_cycles == 0) fail("wear pacing never held the host");
     if (alternations < 2) fail("wear nominations never gave way to a policy victim");
+
+    // With every member needed, the first SB_BAD of a failed die erase turns the
+    // victim BAD, and its table write goes ahead of the die's second SB_BAD
+    $display("[%0t] erase failures with MIN_MEMBERS %0d", $time, Members);
+    do_reset();
+    set_policy(GcGreedy);
+    format_and_fill(0);
+    cfg.min_members = 7'(Members);
+    erase_fail_pct = 30;
+    host_traffic = 1'b1;
+    refill = 1'b1;
+    state_ready = 1'b1;
+    for (int c = 0; c < 200000 && bad_before_last < 2; c++) @(posedge clk);
+    host_traffic = 1'b0;
+    refill = 1'b0;
+    settle(400000);
+    state_ready = 1'b0;
+    erase_fail_pct = 0;
+    cfg.min_members = 7'd2;
+    audit();
+    $display("[%0t] %0d BAD, %0d of them set BAD before their last SB_BAD record", $time, bad_seen,
+             bad_before_last);
+    if (bad_before_last == 0) fail("no victim turned BAD before its last SB_BAD record");
 
     // Totals
     if (relocated < 200) fail($sformatf("only %0d relocations", relocated));

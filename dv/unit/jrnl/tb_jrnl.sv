@@ -29,6 +29,7 @@ module tb_jrnl;
   jrec_t [NumJrnlSources-1:0] jrec;
   logic [NumJrnlSources-1:0] jrec_valid;
   logic [NumJrnlSources-1:0] jrec_ready;
+  logic [NumJrnlSources-1:0] event_owed;
   logic [JrnlSeqWidth-1:0] head;
   logic [JrnlSeqWidth-1:0] durable;
   logic flush;
@@ -101,6 +102,7 @@ module tb_jrnl;
     .flush_i            (flush),
     .upd_hold_o         (upd_hold),
     .upd_idle_i         (upd_idle),
+    .event_owed_i       (event_owed),
     .info_req_valid_o   (info_req_valid),
     .info_req_sb_o      (info_req_sb),
     .info_req_ready_i   (info_req_ready),
@@ -353,6 +355,23 @@ module tb_jrnl;
   int ckpt_idle_max;
   int ckpt_starts_checked;
   int ckpt_prompt_starts;
+
+  // Superblock event sources
+  typedef enum int {
+    EvIdle,
+    EvOffered,
+    EvOwed
+  } ev_state_e;
+  bit event_case;
+  ev_state_e ev_state[NumJrnlSources];
+  int ev_sb[NumJrnlSources];
+  sb_entry_t ev_entry[NumJrnlSources];
+  int ev_wait[NumJrnlSources];
+  int ev_seq[NumJrnlSources];
+  int events_done;
+  int event_case_head;
+  int event_copies;
+  int owed_at_label;
   int format_copies;
   int journal_units_sent;
   bit meta_range_usable;
@@ -368,6 +387,25 @@ module tb_jrnl;
     e.part = 1'(sb);
     e.owner = StreamWidth'(sb % 7);
     e.close_seq = WriteSeqWidth'(sb * 1001);
+    return e;
+  endfunction
+
+  // Superblock events of the event case: each changes one table entry after
+  // its record was appended, so the table at a label holds the events below it
+  sb_entry_t sbt_live[int];
+  int sbt_event_seq[int][$];
+  sb_entry_t sbt_event_entry[int][$];
+
+  function automatic sb_entry_t sbt_now(input int sb);
+    return sbt_live.exists(sb) ? sbt_live[sb] : sbt_entry(sb);
+  endfunction
+
+  function automatic sb_entry_t sbt_at(input int sb, input int label);
+    sb_entry_t e;
+    e = sbt_entry(sb);
+    if (sbt_event_seq.exists(sb)) begin
+      foreach (sbt_event_seq[sb][i]) if (sbt_event_seq[sb][i] < label) e = sbt_event_entry[sb][i];
+    end
     return e;
   endfunction
 
@@ -459,7 +497,9 @@ module tb_jrnl;
       end
       OobCkptSbt: begin
         for (int e = 0; e < 256 && index * 256 + e < int'(cfg.blocks); e++)
-          if (read_beat(wr.addr + 40'(16 * e)) != 128'(sbt_entry(index * 256 + e))) $fatal(1, "table segment %0d entry %0d differs", index, e);
+          if (read_beat(wr.addr + 40'(16 * e)) != 128'(sbt_at(index * 256 + e, int'(wr.oob.word))))
+            $fatal(1, "table segment %0d entry %0d differs from the table at label %0d", index, e, wr.oob.word);
+        if (event_case && int'(wr.oob.word) > event_case_head) event_copies++;
       end
       OobCkptPart: begin
         if (read_beat(wr.addr) != 128'({part_wptr[1], part_wptr[0]})) $fatal(1, "partition state copy differs");
@@ -572,6 +612,9 @@ module tb_jrnl;
     place_fill = 0;
     last_log_block = -1;
     last_durable = 0;
+    sbt_live.delete();
+    sbt_event_seq.delete();
+    sbt_event_entry.delete();
   endtask
 
   // Check one ring unit at the metadata write: records in sequence, then pads
@@ -635,6 +678,8 @@ module tb_jrnl;
     cycle++;
     if (!rst_n) begin
       jrec_valid <= '0;
+      event_owed <= '0;
+      foreach (ev_state[s]) ev_state[s] = EvIdle;
       upd_credits = 0;
       upd_reserved = 0;
       upd_wait = 0;
@@ -699,6 +744,10 @@ module tb_jrnl;
           rec.seq = JrnlSeqWidth'(model_head);
           records[model_head] = rec;
           append_cycle[model_head] = cycle;
+          if (s != JrnlSrcUpd && ev_state[s] == EvOffered) begin
+            ev_state[s] = EvOwed;
+            ev_seq[s] = model_head;
+          end
           model_head++;
         end
       end
@@ -817,7 +866,7 @@ module tb_jrnl;
       info_rsp_valid <= 1'b0;
       if (info_due.size() != 0 && info_due[0] <= cycle) begin
         info_rsp_valid <= 1'b1;
-        info_rsp <= sbt_entry(int'(info_sb[0]));
+        info_rsp <= sbt_now(int'(info_sb[0]));
         void'(info_due.pop_front());
         void'(info_sb.pop_front());
       end
@@ -1001,8 +1050,51 @@ module tb_jrnl;
       end
       bbt_ready <= ($urandom_range(0, 1) != 0);
 
+      // No superblock event record while the checkpoint holds events
+      if (dut.event_hold && ((jrec_valid & jrec_ready & ~(NumJrnlSources'(1) << JrnlSrcUpd)) != '0))
+        $fatal(1, "event record taken during the event hold");
+      if (dut.event_hold && event_owed != '0 && dut.u_meta.u_ckpt.step_q == dut.u_meta.u_ckpt.StQuiet) owed_at_label++;
+
+      // Event sources: record, then the table write a few cycles later, owed in between
+      for (int s = 0; s < NumJrnlSources; s++) begin
+        if (s == JrnlSrcUpd) continue;
+        if (ev_state[s] == EvOwed && !event_owed[s]) begin
+          event_owed[s] <= 1'b1;
+          jrec_valid[s] <= 1'b0;
+        end else if (ev_state[s] == EvOwed && ev_wait[s] == 0) begin
+          sbt_live[ev_sb[s]] = ev_entry[s];
+          sbt_event_seq[ev_sb[s]].push_back(ev_seq[s]);
+          sbt_event_entry[ev_sb[s]].push_back(ev_entry[s]);
+          event_owed[s] <= 1'b0;
+          ev_state[s] = EvIdle;
+          events_done++;
+        end else if (ev_state[s] == EvOwed) begin
+          ev_wait[s]--;
+        end else if (event_case && ev_state[s] == EvIdle && !(jrec_valid[s] && !jrec_ready[s]) &&
+                     $urandom_range(0, 99) >= 8) begin
+          jrec_valid[s] <= 1'b0;
+        end else if (event_case && ev_state[s] == EvIdle && !(jrec_valid[s] && !jrec_ready[s])) begin
+          jrec_t rec;
+          // Alloc takes the even superblocks and GC the odd ones, so the events
+          // of one superblock come from one source in record order
+          ev_sb[s] = 2 * $urandom_range(0, int'(cfg.blocks) / 2 - 1) + int'(s == JrnlSrcGc);
+          ev_entry[s] = sb_entry_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+          // Some table writes are slow, so that a label waits for them while
+          // the copy would read the entry before they land
+          ev_wait[s] = ($urandom_range(0, 3) == 0) ? $urandom_range(100, 400) : $urandom_range(0, 6);
+          rec = '0;
+          rec.typ = JrSbErase;
+          rec.map_idx = MapIdxWidth'(ev_sb[s]);
+          rec.new_loc.ppa = PpaWidth'(ev_entry[s].erase_count);
+          jrec[s] <= rec;
+          jrec_valid[s] <= 1'b1;
+          ev_state[s] = EvOffered;
+        end
+      end
+
       // Sources
       for (int s = 0; s < NumJrnlSources; s++) begin
+        if (s != JrnlSrcUpd && (event_case || ev_state[s] != EvIdle)) continue;
         if (!(jrec_valid[s] && !jrec_ready[s])) begin
           if (s == JrnlSrcUpd && upd_credits == 0) begin
             jrec_valid[s] <= 1'b0;
@@ -1553,6 +1645,8 @@ module tb_jrnl;
     mount_start = 1'b0;
     flush = 1'b0;
     jrec_valid = '0;
+    event_owed = '0;
+    event_case = 1'b0;
     meta_done_valid = 1'b0;
     erase_done_valid = 1'b0;
     mask_rsp_valid = 1'b0;
@@ -1684,6 +1778,33 @@ module tb_jrnl;
       cfg.pad_timeout = 16'd3000;
       record_pct = 30;
       gen_records = 1'b1;
+    end
+
+    // Superblock events around the table copies: a copy labelled J must hold
+    // every event below J and none at or above it
+    begin
+      int waited;
+      $display("[%0d] superblock events: start", cycle);
+      event_case_head = model_head;
+      event_copies = 0;
+      events_done = 0;
+      owed_at_label = 0;
+      cfg.ckpt_rate = 4'd6;
+      event_case = 1'b1;
+      waited = 0;
+      while (event_copies < 8) begin
+        @(posedge clk);
+        waited++;
+        if (waited % 20000 == 0) $display("[%0d] superblock events: %0d events, %0d table copies checked", cycle, events_done, event_copies);
+        if (waited > 400000) $fatal(1, "only %0d table copies in the event case", event_copies);
+      end
+      event_case = 1'b0;
+      while (ev_state[JrnlSrcAlloc] != EvIdle || ev_state[JrnlSrcGc] != EvIdle) @(posedge clk);
+      cfg.ckpt_rate = 4'd2;
+      $display("[%0d] superblock events: %0d events, %0d table copies checked, %0d cycles of a label waiting for a table write",
+               cycle, events_done, event_copies, owed_at_label);
+      if (owed_at_label == 0) $fatal(1, "no table segment label waited for an owed table write");
+      report("superblock events");
     end
 
     // Keep the checkpoint going until the log has wrapped the metadata range

@@ -72,6 +72,7 @@ module tb_jrnl_replay;
   jrec_t                    jrec;
   logic                     jrec_valid;
   logic                     jrec_ready;
+  logic                     event_owed;
   logic     [          1:0] collect;
   logic                     zero_valid;
   logic     [  SbWidth-1:0] zero_sb;
@@ -131,6 +132,7 @@ module tb_jrnl_replay;
       .jrec_o          (jrec),
       .jrec_valid_o    (jrec_valid),
       .jrec_ready_i    (jrec_ready),
+      .event_owed_o    (event_owed),
       .collect_o       (collect),
       .zero_valid_i    (zero_valid),
       .zero_sb_i       (zero_sb)
@@ -501,6 +503,7 @@ module tb_jrnl_replay;
   longint      upd_due[$];
   int unsigned upd_open = 0;
   jrec_t       closes[$];
+  bit          close_owed;
   longint      mask_due = -1;
   logic [SbWidth-1:0] mask_sb;
   int unsigned scan_next = 0;
@@ -523,6 +526,7 @@ module tb_jrnl_replay;
       scan_req_ready <= 1'b0;
       scan_valid <= 1'b0;
       scan_on = 1'b0;
+      close_owed <= 1'b0;
     end else begin
       effect_t e;
 
@@ -559,6 +563,14 @@ module tb_jrnl_replay;
         observed.push_back(e);
       end
       if (jrec_valid && jrec_ready) closes.push_back(jrec);
+
+      // Each close appends its record first, and its table write is owed until the set
+      if (event_owed !== close_owed) $fatal(1, "event owed %0b, expected %0b", event_owed, close_owed);
+      if (live && set_valid && set_ready) begin
+        if (!close_owed) $fatal(1, "superblock %0d closed before its SB_CLOSE record", set.sb);
+        close_owed <= 1'b0;
+      end
+      if (jrec_valid && jrec_ready) close_owed <= 1'b1;
 
       // Member masks
       mask_rsp_valid <= 1'b0;
