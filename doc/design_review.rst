@@ -50,13 +50,15 @@ First round
        read use the copy. No item is programmed before the durable pointer has
        passed the sequence at the end of its copy. Superblock table segments
        and the partition state are copied exactly at J with the update pipeline
-       held.
+       held, and a table segment also holds superblock events, which append
+       their records before their table writes.
      - ``ckpt_cut_r2`` overwrites flushed units while every journal program
        is held at the die model and the checkpoint runs, cuts power, mounts
        and requires the flushed data and matching counts. The checkpoint is built:
        ``dv/unit/jrnl`` checks that every copy equals its source and is sent
        only after the durable pointer has passed the head at the end of its
-       copy, and ``ckpt_log_wrap`` runs it at the top level. Every top-level
+       copy and that a table segment shows exactly the superblock events
+       below its label, and ``ckpt_log_wrap`` runs it at the top level. Every top-level
        test also compares each programmed superblock table segment with the
        counts that the journal gives below its label.
    * - R3

@@ -2439,6 +2439,13 @@ the model-checked protocols described in the Protocol models document.
        on any one map entry. JRNL_DURABLE advances only over a run of journal
        units that have all been programmed, even when later units finish
        earlier on other dies.
+   * - Superblock event against a copy of the superblock table
+     - A copy of a superblock table segment labelled J shows every superblock
+       event whose record is below J and none whose record is at or above J
+       (see `Checkpoint`_). After a failed erase the superblock turns BAD in
+       the table right after the SB_BAD record that leaves it fewer than
+       MIN_MEMBERS good members, and the SB_BAD records of its other failed
+       members follow.
    * - Erase of a superblock
      - A superblock is erased only when its count is zero, every host read in
        flight when it reached zero has finished, every relocation and LOST
@@ -3022,8 +3029,9 @@ An item is taken in these steps:
    checkpoint copy while updates go on. At the end of the copy the pipeline is
    held and drained again and the journal head is latched as the end E.
 3. For a superblock table segment and the partition state the pipeline stays
-   held through the copy, so the copy is exact at J and E equals J. The
-   bad-block table is copied without a hold.
+   held through the copy, so the copy is exact at J and E equals J. A
+   superblock table segment also holds superblock events, as described below.
+   The bad-block table is copied without a hold.
 4. The copy is programmed only after JRNL_DURABLE has reached E (Recovery rule
    4). Copies go to the metadata stream after the journal units that are ready
    at the same time, oldest first, and a copy whose program fails is sent again.
@@ -3049,9 +3057,22 @@ the OOB of every unit of the metadata range, load N items and replay at most
 the journal units of two rounds, 256 records each, so its time grows with the
 metadata range, with N (which grows with capacity) and with N / CKPT_RATE.
 
+A superblock event (SB_OPEN, SB_CLOSE, SB_ERASE and SB_BAD) changes the
+superblock table outside the update pipeline, so a superblock table segment
+orders the events against its label as well. Every event appends its record
+before it writes the table. From the start of a superblock table segment item
+to the end of its copy the journal takes no superblock event record, and J is
+latched only once the table writes of the event records appended before the
+item have landed. The copy is therefore exact at J for superblock events too.
+The other items need no
+such hold, because superblock events change no map, bitmap or partition state,
+and the bad-block table is marked before an SB_BAD record is appended.
+
 While an item is taken, its hold stops the update pipeline for the drain
 before J and E and, for the superblock table, for 256 table lookups. Host
-writes see this as extra completion time, never as an error.
+writes see this as extra completion time, never as an error. Opens, closes
+and erases of superblocks wait at their records while a superblock table
+segment is taken.
 
 Metadata log
 ------------
