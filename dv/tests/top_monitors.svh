@@ -444,6 +444,9 @@ localparam int CkptSteps = 8;
 longint ckpt_step_cycles[CkptSteps];  // idle free, idle no credit, idle buffer busy, quiet, clean, copy, end quiet, queue
 longint ckpt_buf_cycles[3];  // waiting for JRNL_DURABLE, waiting for the stream, programming
 longint ckpt_items_started;
+longint ckpt_table_items;
+longint ckpt_event_owed_cycles;  // table label waiting for an owed table write
+longint ckpt_event_held_cycles;  // superblock event record held at the journal
 longint ckpt_items_done;
 longint ckpt_first_start;
 longint ckpt_last_done;
@@ -453,6 +456,9 @@ function automatic void ckpt_pace_clear();
   foreach (ckpt_buf_cycles[i]) ckpt_buf_cycles[i] = 0;
   ckpt_items_started = 0;
   ckpt_items_done = 0;
+  ckpt_table_items = 0;
+  ckpt_event_owed_cycles = 0;
+  ckpt_event_held_cycles = 0;
   ckpt_first_start = -1;
   ckpt_last_done = 0;
   foreach (ckpt_meta_units[i]) ckpt_meta_units[i] = 0;
@@ -466,6 +472,12 @@ initial ckpt_pace_clear();
 // Report at the end of the run, so that a stopped run still gives its pace
 final if (ckpt_pace_name != "") ckpt_pace_report(ckpt_pace_name);
 
+// Report the cost of the superblock event hold wherever events met a table item
+final if (ckpt_event_owed_cycles + ckpt_event_held_cycles != 0)
+  $display("MEASURE %s: %0d superblock table items, label wait for owed table writes %0.1f cycles and superblock event records held %0.0f cycles an item",
+           test_name, ckpt_table_items, real'(ckpt_event_owed_cycles) / real'(ckpt_table_items),
+           real'(ckpt_event_held_cycles) / real'(ckpt_table_items));
+
 `ifndef MW_NETLIST
 always @(posedge clk) begin
   if (hif.rst_n && u_dut.u_jrnl.u_meta.u_ckpt.enable_i) begin
@@ -474,6 +486,7 @@ always @(posedge clk) begin
     if (step == 0) begin
       if (u_dut.u_jrnl.u_meta.u_ckpt.start) begin
         ckpt_items_started++;
+        if (u_dut.u_jrnl.u_meta.u_ckpt.kind == CkptSbt) ckpt_table_items++;
         if (ckpt_first_start < 0) ckpt_first_start = longint'(cycle);
       end
       if (u_dut.u_jrnl.u_meta.u_ckpt.buf_state_q[u_dut.u_jrnl.u_meta.u_ckpt.alloc_ptr_q] != 0)
@@ -485,6 +498,9 @@ always @(posedge clk) begin
     else if (step == 2 || step == 3) ckpt_step_cycles[4]++;
     else if (step == 4) ckpt_step_cycles[5]++;
     else ckpt_step_cycles[7]++;
+    if (step == 1 && u_dut.u_jrnl.u_meta.u_ckpt.event_hold_q && u_dut.u_jrnl.u_meta.u_ckpt.event_owed_i)
+      ckpt_event_owed_cycles++;
+    if ((u_dut.u_jrnl.jrec_valid_i & u_dut.u_jrnl.event_gate) != '0) ckpt_event_held_cycles++;
     for (int b = 0; b < 4; b++) begin
       if (u_dut.u_jrnl.u_meta.u_ckpt.buf_state_q[b] == 1)
         ckpt_buf_cycles[seq_reached(u_dut.u_jrnl.u_meta.u_ckpt.durable_i, u_dut.u_jrnl.u_meta.u_ckpt.buf_end_q[b]) ? 1 : 0]++;
