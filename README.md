@@ -577,7 +577,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Power-fail reserve: pf_reserve_flush. The flush into the reserve passes its checks, but with every metadata superblock one die short at the smallest range that the format rule accepts, the metadata log then stops in traffic after the mount with 24 commands in flight and the stream in its last usable superblock. Not traced.
-- Power-cut sweep: cut_sweep_2, and cut_sweep_6, cut_sweep_11, cut_sweep_66 and cut_sweep_94 (`make regress`), fail their own precondition, because their random traffic never ran GC, the checkpoint and an erase together before the cut. Seeds 2, 6 and 11 passed before superblock events were ordered with the table copies. In those runs the event hold never held a record and no label waited for a table write, so the timing moved through the record-first order, in which a full superblock turns CLOSED only once the journal has taken its SB_CLOSE record. Of cut_sweep_1 to cut_sweep_13, these three fail and the other ten pass.
+- Power-cut sweep: cut_sweep_2, and cut_sweep_6, cut_sweep_11, cut_sweep_66 and cut_sweep_94 (`make regress`), fail their own precondition, because their random traffic never ran GC, the checkpoint and an erase together before the cut. Seeds 2, 6 and 11 passed before superblock events were ordered with the table copies. In those runs the event hold never held a record and no label waited for a table write. With the allocator's earlier order (table write before record) and the rest of the change, all three passed, so the timing moved through the allocator's record-first order, in which a full superblock turns CLOSED only once the journal has taken its SB_CLOSE record. Of cut_sweep_1 to cut_sweep_13, these three fail and the other ten pass.
 
 Weaknesses found by review, probes or runs:
 
