@@ -29,14 +29,15 @@ parallel="-j $jobs"
 echo "top: building testbench in $sim_dir"
 start=$(date +%s)
 obj="$sim_dir/obj"
-# TOP_FILES and TOP_VFLAGS put a netlist in place of the RTL (make gate_top)
+# TOP_FILES and TOP_VFLAGS put a netlist in place of the RTL (make gate_top). The
+# slow files hold code that runs once, at start-up, so they are compiled at -O0.
 build_top() {
   verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
     --output-split 4000 --output-split-cfuncs 4000 -Mdir "$obj" -y rtl ${TOP_VFLAGS:-} \
     -f "${TOP_FILES:-rtl/mw.f}" -f dv/tb/tb.f --top-module tb_top -o ../sim || return 1
   make -C "$obj" -f Vtb_top.mk $parallel OBJCACHE="$(command -v ccache)" \
-    OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+    OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 }
 export -f build_top
 export obj parallel TOP_FILES TOP_VFLAGS
