@@ -34,7 +34,7 @@ obj="$sim_dir/obj"
 build_top() {
   verilator --main --exe --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique \
-    --output-split 4000 --output-split-cfuncs 4000 -Mdir "$obj" -y rtl ${TOP_VFLAGS:-} \
+    -Mdir "$obj" -y rtl ${TOP_VFLAGS:-} \
     -f "${TOP_FILES:-rtl/mw.f}" -f dv/tb/tb.f --top-module tb_top -o ../sim || return 1
   make -C "$obj" -f Vtb_top.mk $parallel OBJCACHE="$(command -v ccache)" \
     OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
