@@ -128,14 +128,37 @@ Verilator inlines every task and function at each of its calls and unrolls const
 to 64 passes, so tb_jrnl_mount mounts every case from one task (`run_case`), and the unit
 testbenches write long fixed loops as single loops. tb_jrnl_mount verilates to 7 MB of C++,
 tb_jrnl to 4.9 MB and tb_alloc to 4.2 MB. Every unit testbench stops at its first failed check,
-so a killed mutant costs its build and the cases up to the kill. The top-level testbench stays at `-O1`. Built with the design's code
-at `-O2` and the rest at `-O1`, cmd_status, ecc and overlap took 7 to 11% more CPU time, and
-cmd_status took 24% more at `-Os`, each run beside its `-O1` build on the same loaded machine.
-In a profile of overlap and gc_r5_aba, about 84% of the CPU time goes to evaluating the design
-and the clocked blocks of the testbench (under 5% of the total in the monitors), 6% to sampling
-for the assertions, 3% to the scheduler and about 7% to the test threads, the DPI calls, the
-reference model and the rest. The top-level tests therefore cost what the design costs to
-evaluate, and a cheaper testbench would save little.
+so a killed mutant costs its build and the cases up to the kill.
+
+The top-level testbench is compiled at `-O1` in Verilator's default file split, except its slow
+files, which hold the code that runs once at start-up and are compiled at `-O0`. Compiled side
+by side with `make -j1`, the default split took 264 s of CPU time against 342 s for files of
+4,000 statements, and the runs took the same time within 5%. The slow files at `-O0` save about
+9 s. Built with the design's code at `-O2` and the rest at `-O1`, cmd_status, ecc and overlap
+took 7 to 11% more CPU time, cmd_status took 24% more at `-Os`, and overlap took 18% more with
+every module inlined (`--inline-mult 0`), each run beside its reference build on the same loaded
+machine. `--no-sched-zero-delay` saved 4% on overlap, but it changed the order of events and
+with it the run (536,028 cycles became 537,622), so it is not used.
+
+A profile of overlap (perf) shows where a top-level test spends its CPU time:
+
+| part | CPU time |
+|---|---|
+| die scheduler (`mw_die`), of which the 32 read queues (`mw_die_rdq`) take 12.3% | 33.7% |
+| journal (`mw_jrnl`), of which the mount takes 10.6% and its two need tables 6.4% | 14.0% |
+| rest of the design | 30.8% |
+| sampling for the assertions | 6.6% |
+| scheduler, test threads, DPI calls, reference model and the rest | 10.9% |
+| testbench models and monitors | 3.9% |
+
+Verilator evaluates every module at every clock edge, whether it has work or not, so the six
+channels that a test at two channels leaves idle cost as much as the busy ones, and the mount
+costs its 10.6% in overlap, which never mounts. Sampling copies about 3,750 signals that the
+assertions read at each of the three time steps of a cycle: both clock edges and the register
+driver's recovery step 1 ps after the falling edge. Only the rising edge needs them. The
+channel model's functions used to be inlined into its clocked block, whose locals Verilator
+clears at every edge. They are class methods now, which took 9 to 11% off overlap, cut_sweep_3
+and meta_prog_fail_cut with the same cycles and logs.
 
 The last check run (`.ci/run` on a clean clone of commit 8561895, empty HOME, nothing else
 running on the 8-core machine) passed in 1,758 s of `make ci` with `JOBS=8`: 126 top-level
@@ -569,7 +592,7 @@ Targets missed or not shown:
 - Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit fdbe97e) read 1,022,043 cells and 111 macros (30.25 mm²), against 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit fdbe97e) reads -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
 - Unit synthesis of this tree: mw_alloc (the intake's GC bypass, the open limit and the last fit), mw_gc (the last fit and stalled status), mw_jrnl (the format's copies, the mount's erase and hold) and mw_die (the metadata failure entry) changed after their last `make synth UNIT=...` runs, and mw_gc was last synthesized with the GC read port slice that this release took out again, so their rows under Synthesis describe earlier trees.
-- CI time (20 minutes on 8 cores): the last check run took 1,758 s (29 min) on 8 idle cores with 13,774 s of CPU time, so the aim is missed by about 10 minutes. On 2 cores it would take about 115 minutes, within 5 minutes of CI's 120-minute limit, so any further test in CI needs a saving first. Measured one by one in CPU time on a loaded machine: a cold build and run of tb_jrnl_mount takes 130 s instead of 446 s, and its mutants M38 and M41 take 74 s and 63 s, where each rebuilt the whole testbench before. tb_jrnl takes 108 s instead of 124 s and tb_alloc 73 s instead of 85 s, once for the unit and again for each of their seven mutants. The eqy proofs of M04 and M22 take 47 s and 104 s instead of 244 s and 384 s. cut_repeat_2, recovery_cut_2 and recovery_cut_3, now in `make regress`, took 262 s in an idle run. These savings were outweighed by the new tests of this release. The top-level tests take about 80% of the CPU time of CI. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
+- CI time (20 minutes on 8 cores): the last check run took 1,758 s (29 min) on 8 idle cores with 13,774 s of CPU time, so the aim is missed by about 10 minutes. On 2 cores it would take about 115 minutes, within 5 minutes of CI's 120-minute limit, so any further test in CI needs a saving first. Measured one by one in CPU time on a loaded machine: a cold build and run of tb_jrnl_mount takes 130 s instead of 446 s, and its mutants M38 and M41 take 74 s and 63 s, where each rebuilt the whole testbench before. tb_jrnl takes 108 s instead of 124 s and tb_alloc 73 s instead of 85 s, once for the unit and again for each of their seven mutants. The eqy proofs of M04 and M22 take 47 s and 104 s instead of 244 s and 384 s. cut_repeat_2, recovery_cut_2 and recovery_cut_3, now in `make regress`, took 262 s in an idle run. These savings were outweighed by the new tests of this release. The top-level tests take about 80% of the CPU time of CI. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp. Since that run the channel model's functions became class methods, which took 9 to 11% off each top-level test measured (about 1,000 to 1,250 s of the 11,399 s of the top-level tests if that holds across CI), and the top-level build compiles in about a quarter less CPU time (default file split, slow files at `-O0`). `make ci` was not run again. Most of what is left is the evaluation of the design (see CI stages).
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
 
