@@ -170,7 +170,7 @@ module mw_alloc
   logic    [         KWidth-1:0]                         open_first;
   logic    [         KWidth-1:0]                         open_last;
   sb_set_t                                               event_set;
-  logic                                                  event_journal;
+  logic                                                  event_current;
   logic                                                  event_valid;
   logic                                                  event_ready;
   logic    [     BlockWidth-1:0]                         close_sb;
@@ -300,7 +300,7 @@ module mw_alloc
       .done_first_o        (open_first),
       .done_last_o         (open_last),
       .close_i             (event_set),
-      .close_journal_i     (event_journal),
+      .close_current_i     (event_current),
       .close_valid_i       (event_valid),
       .close_ready_o       (event_ready),
       .bad_i               (open_bad),
@@ -626,7 +626,7 @@ module mw_alloc
   // Close event from the intake: end of superblock or abandon
   sb_set_t intake_event;
   logic    intake_event_valid;
-  logic    intake_event_journal;
+  logic    intake_event_current;
   logic    row_end;
   logic    sb_end;
 
@@ -636,14 +636,14 @@ module mw_alloc
   always_comb begin
     intake_event = '0;
     intake_event_valid = 1'b0;
-    intake_event_journal = 1'b1;
+    intake_event_current = 1'b1;
     intake_event.part = act_part;
     intake_event.owner = act_stream;
     intake_event.capacity = cur_capacity_q[act_stream];
     intake_event.close_seq = seq_d;
     if (abandon) begin
       intake_event_valid = (act_stream != MetaStream);
-      intake_event_journal = abandon_current;
+      intake_event_current = abandon_current;
       intake_event.sb = abandon_sb_q[act_stream];
       intake_event.state = SbRetiring;
     end else if (sb_end) begin
@@ -654,7 +654,7 @@ module mw_alloc
   end
 
   assign event_set = intake_event;
-  assign event_journal = intake_event_journal;
+  assign event_current = intake_event_current;
   assign event_valid = intake_event_valid;
 
   // ---------------------------------------------------------------------------

@@ -32,7 +32,7 @@ module mw_alloc_open
 
     // Close and retire events
     input  sb_set_t close_i,
-    input  logic    close_journal_i,
+    input  logic    close_current_i,
     input  logic    close_valid_i,
     output logic    close_ready_o,
 
@@ -127,34 +127,92 @@ module mw_alloc_open
   // ---------------------------------------------------------------------------
 
   sb_set_t     [     CloseDepth-1:0] close_mem_q;
-  logic        [     CloseDepth-1:0] close_journal_q;
   logic        [  ClosePtrWidth-1:0] close_wr_q;
   logic        [  ClosePtrWidth-1:0] close_rd_q;
   logic        [    ClosePtrWidth:0] close_count_q;
+  logic                              close_take;
   logic                              close_push;
   logic                              close_pop;
   sb_set_t                           close_head;
+  sb_set_t                           close_entry;
 
   assign close_ready_o = (close_count_q != (ClosePtrWidth + 1)'(CloseDepth));
-  assign close_push = close_valid_i && close_ready_o;
+  assign close_take = close_valid_i && close_ready_o;
   assign close_head = close_mem_q[close_rd_q];
 
+  // Last close of each data stream that has left the queue
+  typedef struct packed {
+    logic                       valid;
+    logic [SbWidth-1:0]         sb;
+    logic                       retiring;
+    logic                       part;
+    logic [ValidCountWidth-1:0] capacity;
+    logic [WriteSeqWidth-1:0]   close_seq;
+  } left_close_t;
+
+  left_close_t [NumStreams-2:0] left_q;
+  left_close_t                  left_hit;
+  logic                         left_found;
+
   // A program can fail after its superblock has entered the queue as CLOSED. The
-  // stream then abandons a superblock it has already left, and that unjournaled
-  // RETIRING event turns the queued close into a RETIRING one, so the SB_CLOSE
-  // record carries the bit. A head already being set or journaled is left alone.
-  logic [CloseDepth-1:0] close_turn;
+  // RETIRING close of that superblock needs an SB_CLOSE record of its own, or a table
+  // copy could show RETIRING where a mount gives CLOSED. It turns a waiting CLOSED
+  // entry, or else goes in as a RETIRING copy of the head or of the stream's last
+  // close, and is dropped where that copy would change nothing.
+  logic        [CloseDepth-1:0] close_waiting;
+  logic        [CloseDepth-1:0] close_turn;
+  logic                         head_hit;
+  logic                         close_left;
+  logic                         close_drop;
 
   always_comb begin
     for (int e = 0; e < CloseDepth; e++) begin
       logic [ClosePtrWidth-1:0] offset;
       offset = ClosePtrWidth'(e) - close_rd_q;
-      close_turn[e] = close_push && (close_i.state == SbRetiring) && !close_journal_i &&
-                      ((ClosePtrWidth + 1)'(offset) < close_count_q) &&
-                      (close_mem_q[e].sb == close_i.sb) && (close_mem_q[e].state == SbClosed) &&
-                      !((offset == '0) && ((state_q == CloseSet) || (state_q == CloseJrec)));
+      close_waiting[e] = ((ClosePtrWidth + 1)'(offset) < close_count_q) &&
+                         (close_mem_q[e].sb == close_i.sb) &&
+                         !((offset == '0) && ((state_q == CloseSet) || (state_q == CloseJrec)));
+      close_turn[e] = close_take && close_left && close_waiting[e] &&
+                      (close_mem_q[e].state == SbClosed);
     end
   end
+
+  assign close_left = !close_current_i;
+  assign head_hit = ((state_q == CloseSet) || (state_q == CloseJrec)) &&
+                    (close_head.sb == close_i.sb);
+
+  // Find the stream's last close
+  always_comb begin
+    left_hit = left_q[0];
+    for (int s = 0; s < NumStreams - 1; s++) begin
+      if (close_i.owner == StreamWidth'(s)) begin
+        left_hit = left_q[s];
+      end
+    end
+    left_found = left_hit.valid && (left_hit.sb == close_i.sb);
+  end
+
+  // Choose the entry to push
+  always_comb begin
+    close_drop  = 1'b0;
+    close_entry = close_i;
+    if (close_left) begin
+      if (close_waiting != '0) begin
+        close_drop = 1'b1;
+      end else if (head_hit) begin
+        close_drop        = (close_head.state == SbRetiring);
+        close_entry       = close_head;
+        close_entry.state = SbRetiring;
+      end else if (left_found) begin
+        close_drop            = left_hit.retiring;
+        close_entry.part      = left_hit.part;
+        close_entry.capacity  = left_hit.capacity;
+        close_entry.close_seq = left_hit.close_seq;
+      end
+    end
+  end
+
+  assign close_push = close_take && !close_drop;
 
   // Count the full superblocks of each stream that wait in the queue. They stay
   // OPEN until they leave it, so they count against the stream's open limit.
@@ -178,8 +236,8 @@ module mw_alloc_open
     end else begin
       for (int s = 0; s < NumStreams; s++) begin
         closing_q[s] <= closing_q[s]
-            + (ClosePtrWidth + 1)'(close_push && (close_i.state == SbClosed) &&
-                                  (close_i.owner == StreamWidth'(s)))
+            + (ClosePtrWidth + 1)'(close_push && (close_entry.state == SbClosed) &&
+                                  (close_entry.owner == StreamWidth'(s)))
             - (ClosePtrWidth + 1)'(close_pop && (close_head.state == SbClosed) &&
                                   (close_head.owner == StreamWidth'(s)))
             - (ClosePtrWidth + 1)'(turned[s]);
@@ -194,8 +252,30 @@ module mw_alloc_open
       end
     end
     if (close_push) begin
-      close_mem_q[close_wr_q]     <= close_i;
-      close_journal_q[close_wr_q] <= close_journal_i;
+      close_mem_q[close_wr_q] <= close_entry;
+    end
+  end
+
+  // Keep each stream's last close, and forget it once the superblock opens again
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q <= '0;
+    end else begin
+      for (int s = 0; s < NumStreams - 1; s++) begin
+        if ((state_q == OpenSet) && set_ready_i && (left_q[s].sb == sb_q)) begin
+          left_q[s].valid <= 1'b0;
+        end
+        if (close_pop && (close_head.owner == StreamWidth'(s))) begin
+          left_q[s] <= '{
+              valid: 1'b1,
+              sb: close_head.sb,
+              retiring: (close_head.state == SbRetiring),
+              part: close_head.part,
+              capacity: close_head.capacity,
+              close_seq: close_head.close_seq
+          };
+        end
+      end
     end
   end
 
@@ -420,7 +500,7 @@ module mw_alloc_open
             // Mark the failed block before its superblock can turn RETIRING
             state_q <= BadRetire;
           end else if (close_go) begin
-            state_q <= close_journal_q[close_rd_q] ? CloseJrec : CloseSet;
+            state_q <= CloseJrec;
           end else if (pick_valid && cfg_i.enable) begin
             stream_q <= pick;
             part_q   <= (pick >= StreamWidth'(3));
@@ -595,7 +675,7 @@ module mw_alloc_open
   end
 
   // Journaled table writes still to land
-  assign event_owed_o = (state_q == OpenSet) || ((state_q == CloseSet) && close_journal_q[close_rd_q]);
+  assign event_owed_o = (state_q == OpenSet) || (state_q == CloseSet);
 
   assign done_o = (state_q == OpenDone);
   assign done_stream_o = stream_q;
@@ -625,6 +705,12 @@ module mw_alloc_open
                                                                      retire_members_o})
   `MW_ASSERT(a_bad_planes_left, (state_q == BadJrec) |-> (bad_left_q != '0))
   `MW_COVER(c_close_turned, |close_turn)
+  `MW_ASSERT(a_left_close_retiring, (close_valid_i && close_left) |-> (close_i.state == SbRetiring))
+  `MW_COVER(c_close_after_head, close_push && close_left && head_hit)
+  `MW_COVER(c_close_after_left, close_push && close_left && !head_hit && left_found)
+  `MW_COVER(c_close_unknown,
+            close_push && close_left && (close_waiting == '0) && !head_hit && !left_found)
+  `MW_COVER(c_close_dropped, close_take && close_drop)
   `MW_ASSERT(a_meta_bad_marked, (state_q == BadRetire) |-> (bad_q.stream != MetaStream))
   `MW_ASSERT(a_meta_offer_left, meta_offer_q |-> (bad_pend_q && (bad_left_q != '0)))
   `MW_ASSERT(a_meta_offer_alone,

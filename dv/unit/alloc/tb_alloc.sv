@@ -225,8 +225,17 @@ module tb_alloc;
   jrec_t       close_record [int];
   bit          owed_model;
   int unsigned events_recorded;
-  int unsigned unjournaled_sets;
-  int unsigned unjournaled_changes;
+  int unsigned second_closes;
+  int unsigned second_head;
+  int unsigned second_left;
+  int unsigned second_dropped;
+
+  // Hold the table write of one superblock, and fail the last program of a
+  // superblock of one stream
+  int          hold_sb = -1;
+  bit          hold_failed_sb;
+  int          fail_last_stream = -1;
+  int          fail_last_sb = -1;
 
   unit_t       units_by_addr [logic [AddrWidth-1:0]];
   bit          host_pending [int unsigned];
@@ -411,15 +420,17 @@ module tb_alloc;
             sb_state[sb] = SbClosed;
           end
           SbRetiring: begin
-            sb_close_set[sb] = set;
-            if (close_record.exists(sb)) begin
-              take_close_record(sb, set);
-            end else begin
-              // A failed program in a superblock whose close already left the queue
-              check_close(sb, "RETIRING");
-              unjournaled_sets++;
-              if (sb_state[sb] != SbRetiring) unjournaled_changes++;
+            if (sb_state[sb] == SbClosed && (set.capacity != sb_close_set[sb].capacity ||
+                                             set.part != sb_close_set[sb].part)) begin
+              $fatal(1, "second close of superblock %0d changes more than its state: %p after %p", sb,
+                     set, sb_close_set[sb]);
             end
+            sb_close_set[sb] = set;
+            if (!close_record.exists(sb)) begin
+              $fatal(1, "superblock %0d set RETIRING from state %0d without an SB_CLOSE record", sb,
+                     sb_state[sb]);
+            end
+            take_close_record(sb, set);
             if (!sb_failed[sb]) begin
               $fatal(1, "superblock %0d retired without a failed program", sb);
             end
@@ -439,7 +450,7 @@ module tb_alloc;
   always @(negedge clk) begin
     free_req_ready = ($urandom_range(0, 2) != 0);
     mask_req_ready = ($urandom_range(0, 2) != 0);
-    set_ready = ($urandom_range(0, 3) != 0);
+    set_ready = !(set_valid && int'(set.sb) == hold_sb) && ($urandom_range(0, 3) != 0);
     free_rsp_valid = 1'b0;
     mask_rsp_valid = 1'b0;
     if (free_rsp_due >= 0 && int'(cycle) >= free_rsp_due) begin
@@ -571,7 +582,29 @@ module tb_alloc;
         hit = i;
       end
     end
-    if (hit < 0) $fatal(1, "SB_BAD record for PPA %h without a marked failure", ppa);
+    // A retire write names no page, so two failed programs of one die in one block
+    // are told apart by their records. Move the mark to the failure that this record names.
+    if (hit < 0) begin
+      int other;
+      other = -1;
+      foreach (failed_progs[i]) begin
+        if (hit < 0 && !failed_progs[i].marked && failed_progs[i].block == int'(ppa.block) &&
+            failed_progs[i].page == int'(ppa.page) && failed_progs[i].ch == int'(ppa.ch) &&
+            failed_progs[i].die == int'(ppa.die) && failed_progs[i].planes_left[ppa.plane]) begin
+          hit = i;
+        end
+      end
+      foreach (failed_progs[i]) begin
+        if (other < 0 && hit >= 0 && failed_progs[i].marked && failed_progs[i].block == int'(ppa.block) &&
+            failed_progs[i].page != int'(ppa.page) &&
+            failed_members(failed_progs[i]) == failed_members(failed_progs[hit])) begin
+          other = i;
+        end
+      end
+      if (hit < 0 || other < 0) $fatal(1, "SB_BAD record for PPA %h without a marked failure", ppa);
+      failed_progs[other].marked = 1'b0;
+      failed_progs[hit].marked = 1'b1;
+    end
     failed_progs[hit].planes_left[ppa.plane] = 1'b0;
     if (failed_progs[hit].planes_left == '0) failed_progs.delete(hit);
     bad_records++;
@@ -603,8 +636,17 @@ module tb_alloc;
       end else if (jrec.typ == JrSbClose) begin
         int sb;
         sb = int'(jrec.map_idx[SbWidth-1:0]);
-        if (sb_state[sb] != SbOpen || close_record.exists(sb)) begin
-          $fatal(1, "close record of superblock %0d in state %0d", sb, sb_state[sb]);
+        // A RETIRING close may follow a CLOSED one, after a program of the superblock failed
+        if (close_record.exists(sb) ||
+            !(sb_state[sb] == SbOpen || (sb_state[sb] == SbClosed && jrec.map_idx[15]))) begin
+          $fatal(1, "close record %p of superblock %0d in state %0d", jrec, sb, sb_state[sb]);
+        end
+        if (sb_state[sb] == SbClosed) begin
+          if (!sb_failed[sb] || jrec.map_idx[SbWidth+:StreamWidth] != StreamWidth'(sb_owner[sb]) ||
+              48'({jrec.old_loc.ppa, jrec.new_loc.ppa}) != sb_close_set[sb].close_seq) begin
+            $fatal(1, "second close record %p of superblock %0d does not repeat its close", jrec, sb);
+          end
+          second_closes++;
         end
         check_close(sb, "journaled");
         close_record[sb] = jrec;
@@ -616,6 +658,15 @@ module tb_alloc;
       durable_due.push_back(longint'(cycle) + longint'($urandom_range(30, 400)));
       durable_value.push_back(jrnl_head + 1'b1);
       jrnl_head <= jrnl_head + 1'b1;
+    end
+  end
+
+  // Count how closes of superblocks already left by their stream enter the queue
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_open.close_take && u_dut.u_open.close_left) begin
+      if (u_dut.u_open.close_drop) second_dropped++;
+      else if (u_dut.u_open.head_hit) second_head++;
+      else if (u_dut.u_open.left_found) second_left++;
     end
   end
 
@@ -740,6 +791,14 @@ module tb_alloc;
         if (fail_meta && sb >= int'(MetaFirst)) begin
           e.fail = 1'b1;
           fail_meta = 1'b0;
+        end
+        if (fail_last_stream >= 0 && sb < int'(MetaFirst) && sb_owner[sb] == fail_last_stream &&
+            int'(prog.page) == int'(Pages) - 1 &&
+            int'(prog.die) * 8 + int'(prog.ch) == last_die_program(sb)) begin
+          e.fail = 1'b1;
+          fail_last_sb = sb;
+          fail_last_stream = -1;
+          if (hold_failed_sb) hold_sb = sb;
         end
         prog_read_q.push_back(e);
       end
@@ -2193,6 +2252,69 @@ module tb_alloc;
     wait fork;
     drain_all();
 
+    // Fail the last program of a superblock, so the stream abandons a superblock it
+    // has already closed. The abandon is hidden from the intake until the CLOSED
+    // write has landed, then until the CLOSED close waits at its table write.
+    $display("tb_alloc: program failure in a superblock the stream has already closed");
+    fail_pct = 0;
+    for (int round = 0; round < 2; round++) begin
+      longint start;
+      int sb;
+      int unsigned second_before;
+      int unsigned path_before;
+      second_before = second_closes;
+      path_before = (round == 0) ? second_left : second_head;
+      if (free_list[0].size() < 3) recycle_closed(0, 3 - free_list[0].size());
+      force u_dut.abandon_q = '0;
+      hold_failed_sb = (round == 1);
+      fail_last_sb = -1;
+      fail_last_stream = 0;
+      // Send from a thread of its own, because a held close also holds the next open
+      fork
+        while (fail_last_sb < 0) send_host(0, 0);
+      join_none
+      start = longint'(cycle);
+      while (fail_last_sb < 0) begin
+        @(negedge clk);
+        if (longint'(cycle) > start + 40000) $fatal(1, "no last program of stream 0 failed");
+      end
+      sb = fail_last_sb;
+      hold_failed_sb = 1'b0;
+
+      // Wait for the failure to reach the stream and for the close to land or wait
+      start = longint'(cycle);
+      while (!u_dut.u_stream.abandon_q[0] ||
+             ((round == 0) ? (sb_state[sb] != SbClosed) :
+                             !(u_dut.u_open.state_q == u_dut.u_open.CloseSet &&
+                               int'(u_dut.u_open.close_head.sb) == sb))) begin
+        @(negedge clk);
+        if (longint'(cycle) > start + 40000) begin
+          $fatal(1, "round %0d: superblock %0d in state %0d, abandon pending %0b", round, sb,
+                 sb_state[sb], u_dut.u_stream.abandon_q[0]);
+        end
+      end
+      if (sb_state[sb] != ((round == 0) ? SbClosed : SbOpen) || !close_record.exists(sb) == (round == 1)) begin
+        $fatal(1, "round %0d: superblock %0d in state %0d before the abandon", round, sb, sb_state[sb]);
+      end
+      release u_dut.abandon_q;
+      start = longint'(cycle);
+      while (u_dut.u_stream.abandon_q[0]) begin
+        @(negedge clk);
+        if (longint'(cycle) > start + 20000) $fatal(1, "abandon of superblock %0d never taken", sb);
+      end
+      hold_sb = -1;
+      wait fork;
+      drain_all();
+      if (sb_state[sb] != SbRetiring || second_closes != second_before + 1 ||
+          ((round == 0) ? second_left : second_head) != path_before + 1) begin
+        $fatal(1, "round %0d: superblock %0d in state %0d after %0d second closes", round, sb,
+               sb_state[sb], second_closes - second_before);
+      end
+      $display("tb_alloc: superblock %0d closed, then turned RETIRING by an SB_CLOSE record of its own (%s)",
+               sb, (round == 0) ? string'("CLOSED write landed") : string'("CLOSED write held"));
+    end
+    fail_pct = 3;
+
     // Use up the metadata range: the stream wraps to the unreclaimed first
     // superblock and waits there, so nothing is reprogrammed
     $display("tb_alloc: metadata range used up");
@@ -2298,8 +2420,8 @@ module tb_alloc;
     end
     $display("tb_alloc: %0d retire writes (%0d metadata), %0d SB_BAD records", retire_writes,
              meta_retire_writes, bad_records);
-    $display("tb_alloc: %0d SB_OPEN and SB_CLOSE records, each ahead of its table write, %0d RETIRING sets without one (%0d changing the state)",
-             events_recorded, unjournaled_sets, unjournaled_changes);
+    $display("tb_alloc: %0d SB_OPEN and SB_CLOSE records, each ahead of its table write, %0d RETIRING closes after a CLOSED one (%0d at the head, %0d after it left), %0d merged or dropped",
+             events_recorded, second_closes, second_head, second_left, second_dropped);
     if (events_recorded == 0 || open_record.size() != 0 || close_record.size() != 0) begin
       $fatal(1, "superblock events not seen or left without their table write");
     end
