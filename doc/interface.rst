@@ -2048,6 +2048,19 @@ handles a failed program in this order.
 Other failed programs of the same superblock, already issued on other dies,
 are handled one after the other in the same way.
 
+A program in the last row can fail after the stream has already left the
+superblock and queued its close as CLOSED. The superblock still becomes
+RETIRING, and the change always travels in an SB_CLOSE record with map_idx bit
+15 set:
+
+* While the CLOSED close still waits for its updates, it is turned into a
+  RETIRING close, and its one record carries bit 15.
+* Once the CLOSED record has been appended, a second SB_CLOSE record follows
+  with bit 15 set and the capacity, partition, stream and close sequence of
+  the first. Only the state changes in the table.
+* A superblock that is already RETIRING gets no further record or table write
+  for a later failure.
+
 Units placed again go ahead of new host and GC units. A host stream that has
 lost its superblock may have to wait for its next one at GC_RESERVE, and only
 GC can free that space. While the stream of the first unit to be placed again
@@ -2439,6 +2452,10 @@ the model-checked protocols described in the Protocol models document.
        on any one map entry. JRNL_DURABLE advances only over a run of journal
        units that have all been programmed, even when later units finish
        earlier on other dies.
+   * - Program failure against the close of its superblock
+     - The superblock ends RETIRING. Each state it takes in the table, CLOSED
+       included, comes with an SB_CLOSE record, in record order (see
+       `Program failures`_).
    * - Superblock event against a copy of the superblock table
      - A copy of a superblock table segment labelled J shows every superblock
        event whose record is below J and none whose record is at or above J
@@ -3068,6 +3085,28 @@ The other items need no
 such hold, because superblock events change no map, bitmap or partition state,
 and the bad-block table is marked before an SB_BAD record is appended.
 
+Three kinds of table write have no record. A copy can show each of them, and a
+mount restores the table without replaying them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Write
+     - After a mount
+   * - Pop from a free list by the allocator
+     - The entry stays FREE until the SB_OPEN record and the write of OPEN, and
+       only the list changes. The load rebuilds the free lists from the states
+       of the entries.
+   * - VICTIM, set by GC when it selects a superblock
+     - A stored VICTIM is loaded as CLOSED (see `Loads`_), and GC selects it
+       again. A superblock that was RETIRING when GC selected it therefore
+       comes back CLOSED, and the mount does not collect it before READY.
+   * - SET_ASIDE, set by GC after a pass
+     - A copy taken after the write loads SET_ASIDE. An older copy gives the
+       state before the selection, or CLOSED for VICTIM, and GC selects the
+       superblock again and sets it aside after its next pass.
+
 While an item is taken, its hold stops the update pipeline for the drain
 before J and E and, for the superblock table, for 256 table lookups. Host
 writes see this as extra completion time, never as an error. Opens, closes
@@ -3256,7 +3295,8 @@ Mount will read the metadata units' OOB to find the newest intact copy of each
 checkpoint item, replay the journal from the oldest item's J up to the first
 gap, move each SEQ_APPEND write pointer past the map index of every replayed
 host record, scan the OOB of every open superblock and close it. A replayed
-record applies to an item only when its sequence is above that item's J. Mount
+record applies to an item only when its sequence is at or past that item's J,
+because the copy labelled J shows the item before record J. Mount
 must also read page 0 of the metadata superblock after the last one in use,
 where a power-fail program may sit, and accept a journal unit that it finds
 twice.
