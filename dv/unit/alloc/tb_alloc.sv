@@ -2039,6 +2039,9 @@ module tb_alloc;
     // its end, and the units wait for the next one
     $display("tb_alloc: GC hold arriving while a GC program is padded");
     fail_pct = 0;
+
+    // Leave the GC stream room to open, because the last fit above can fill a small superblock
+    if (free_list[0].size() < 2) recycle_closed(0, 2 - free_list[0].size());
     for (int offset = 0; offset < 2; offset++) begin
       longint start;
       int pads_before;

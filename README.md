@@ -587,7 +587,7 @@ Weaknesses found by review, probes or runs:
 - The metadata log after a mount: the mount erases the superblocks it does not need and holds no reserve back. Until the log's second erase after the mount there is no power-fail reserve, and a warning in that window whose stream has no spare sends no power-fail program, which misses the 64,000-cycle target for the last journal page. The mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The same can happen without a full log: after a cut early in a hold of two superblocks, the mount restarts after the cut superblock and leaves one superblock for nearly the whole demand (found by reading, not tested). Tests that cut four times into holds (ml2_holds) were written on a branch, but none of their mounts held within their time-outs, so they do not reach the case. The FORMAT check counts journal units without their pad units (see below).
 - cut_meta_fail checks that the block whose program failed is retired only when its SB_BAD records were durable at the first cut, judged by an upper bound on the records' sequence, so a retirement that was in fact durable can go unchecked. In 9 of its first 24 seeds the cut came earlier, and the log later erased the failed block, which the testbench reports as a warning only.
 - GC sets a superblock VICTIM without a record, and a mount loads a stored VICTIM as CLOSED. A RETIRING superblock whose table segment is copied while it is a victim therefore comes back CLOSED after a cut. When an earlier mount closed it RETIRING for an unfinished row, the next mount does not collect it before READY (found by reading, not tested).
-- unit_alloc passes on seeds 1 to 5 and 7 to 20. Seed 6 stops at "GC program never padded" in the GC hold case, and it stops there on the tree before the second-close change as well. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
+- unit_alloc passes on seeds 1 to 20. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
 - The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. pf_reserve_flush (`make regress`) forces the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never ran short at the smallest range, and it then fails after the mount (Failing tests). The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
