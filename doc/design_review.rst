@@ -354,7 +354,9 @@ way, and the plan took every finding below.
        bound is reported in PART_SPACE and the SPACE_LOW interrupt.
      - ``gc_shrunken_head`` (a shrunken superblock at the head of the lowest
        bucket, GC still selects) and ``gc_no_victim_nospace`` (NO_SPACE, no
-       hang). ``dv/unit/gc`` checks the fallback under both policies.
+       hang). ``nospace_below_bound`` checks that writes on a partition with
+       half of its superblocks BAD end NO_SPACE within 100,000 cycles.
+       ``dv/unit/gc`` checks the fallback under both policies.
    * - G2
      - The GC stream could spend the last free superblock. At one free
        superblock GC opens it, a program in it fails and the failed program's
@@ -368,6 +370,9 @@ way, and the plan took every finding below.
        where GC starts at two, so the GC stream can always open one.
      - ``gc_prog_fail_last_free``, ``gc_cut_last_free`` and
        ``gc_reserve_one`` (GC_RESERVE 1 beside GC_START 2).
+       ``nospace_within_cap`` writes within the capacity while the last fit
+       holds the free count at zero, where host units must wait for the
+       victims' erases instead of ending NO_SPACE.
    * - G3
      - Wear-nominated victims are mostly valid. With a spread of 300 and 100
        full cold superblocks each nominated victim latches I = 0, the debt

@@ -280,6 +280,7 @@ module tb_top;
     `include "mount_full_tests.svh"
     `include "edge_tests.svh"
     `include "space_tests.svh"
+    `include "space2_tests.svh"
     `include "metalog_tests.svh"
     `include "metalog2_tests.svh"
     `include "gc_pf_tests.svh"
