@@ -571,7 +571,7 @@ Targets missed or not shown:
 - Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit fdbe97e) read 1,022,043 cells and 111 macros (30.25 mm²), against 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit fdbe97e) reads -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` the hold register's worst input path is +2.34 ns from `pace_evt_i` against the 30% input budget. GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The mw_gc figure above was measured with the slice, so the unit without it was not synthesized. The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
 - Unit synthesis of this tree: mw_alloc (the intake's GC bypass, the open limit and the last fit), mw_gc (the last fit and stalled status), mw_jrnl (the format's copies, the mount's erase and hold) and mw_die (the metadata failure entry) changed after their last `make synth UNIT=...` runs, and mw_gc was last synthesized with the GC read port slice that this release took out again, so their rows under Synthesis describe earlier trees.
-- CI time (20 minutes on 8 cores): the last check run took 1,758 s (29 min) on 8 idle cores with 13,774 s of CPU time, so the aim is missed by about 10 minutes. On 2 cores it would take about 115 minutes, within 5 minutes of CI's 120-minute limit, so any further test in CI needs a saving first. Measured one by one in CPU time on a loaded machine: a cold build and run of tb_jrnl_mount takes 130 s instead of 446 s, and its mutants M38 and M41 take 74 s and 63 s, where each rebuilt the whole testbench before. tb_jrnl takes 108 s instead of 124 s and tb_alloc 73 s instead of 85 s, once for the unit and again for each of their seven mutants. The eqy proofs of M04 and M22 take 47 s and 104 s instead of 244 s and 384 s. cut_repeat_2, recovery_cut_2 and recovery_cut_3, now in `make regress`, took 262 s in an idle run. These savings were outweighed by the new tests of this release. The top-level tests take about 80% of the CPU time of CI. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp. nospace_within_cap and nospace_below_bound, added after the check run, take about 80 s of CPU time more.
+- CI time (20 minutes on 8 cores): the last check run took 1,758 s (29 min) on 8 idle cores with 13,774 s of CPU time, so the aim is missed by about 10 minutes. On 2 cores it would take about 115 minutes, within 5 minutes of CI's 120-minute limit, so any further test in CI needs a saving first. Measured one by one in CPU time on a loaded machine: a cold build and run of tb_jrnl_mount takes 130 s instead of 446 s, and its mutants M38 and M41 take 74 s and 63 s, where each rebuilt the whole testbench before. tb_jrnl takes 108 s instead of 124 s and tb_alloc 73 s instead of 85 s, once for the unit and again for each of their seven mutants. The eqy proofs of M04 and M22 take 47 s and 104 s instead of 244 s and 384 s. cut_repeat_2, recovery_cut_2 and recovery_cut_3, now in `make regress`, took 262 s in an idle run. These savings were outweighed by the new tests of this release. The top-level tests take about 80% of the CPU time of CI. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
 
@@ -603,7 +603,7 @@ Weaknesses found by review, probes or runs:
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. The last `make regress` ran most of the cut_sweep seeds (see Building and testing). cut_full_2 to 5 ran alone on an earlier tree of this release and passed.
 - GC can start again long after a mount while the host is idle (in cut_full_3 about 96,000 cycles after READY, with 479 relocations during the read-back), because a partition at GC_START retries its selection. The read-back after a mount therefore compares the superblock counts only when the journal head stood still from its first read to its last count, and reads back again otherwise. Why the selection waited that long was not traced. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
 - After a failed metadata program the parity pages of its row, and of later rows sent before the allocator took the failure, cover units that never reached flash, because a failure returns one program time after the program was sent and the parity page goes with the row's last program. No metadata unit is rebuilt from parity, so nothing reads these pages, but a row's parity does not match what reached flash. The die program that the metadata stream was filling for the failed die when it took the failure, and the rest of a row in which only failed members are left ahead of the stream, still go to the die scheduler and are cancelled there. While the SB_BAD record of a metadata block waits for journal space, the open sequencer still opens no data superblock and journals no close, because their records could only follow it through the same journal port (Program failures, Metadata program failures, in the interface specification).
-- nospace_within_cap meets the case it was written for, a host stream out of its superblock while the GC stream's last fit holds the free count at zero and the victims wait for their erase, only in some rounds. On the tree before host units waited at a free count of zero, a WRITE ended NO_SPACE in the first round at seed 4001 and in the tenth round of nospace_within_cap_long at seed 4003, and in 2 of 32 rounds at seeds 4002 and 4003 with 100 overwrites a round. With at most 16 commands in flight and 220 overwrites a round, none of 27 rounds did. A change of timing can therefore let a regression pass both seeds.
+- nospace_within_cap meets the case it was written for, a host stream out of its superblock while the GC stream's last fit holds the free count at zero and the victims wait for their erase, only in some rounds. On the tree before host units waited at a free count of zero, a WRITE ended NO_SPACE in the first round at seed 4001 and in the tenth round of nospace_within_cap_long at seed 4003, and in 2 of 32 rounds at seeds 4002 and 4003 with 100 overwrites a round. With at most 16 commands in flight and 220 overwrites a round, none of 27 rounds did. A change of timing can therefore let a regression pass both seeds. nospace_within_cap and nospace_below_bound came after the last check run and add about 80 s of CPU time to CI.
 - GC units go ahead of a requeued host unit whose stream has no superblock, but units of a failed GC program that sit in the requeue behind such a host program still wait for it. A failed GC program then keeps its victim from being erased until the host stream gets a superblock. No test forces that case.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
 - In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced.
