@@ -392,6 +392,8 @@ Other figures:
 | reconstruction sequencing | 60 rebuilds of closed rows (29 rebuilt, 31 media errors) and 48 rebuilds from accumulators (24 rebuilt, 24 media errors) | `make test` (unit_par) |
 | wear leveling on an idle partition after a cold fill and hot overwrites, WL_THRESHOLD 1 | 0 superblock erases in the 200,171 idle cycles after the host stopped, against a bound of 16 from the Space bound section (on commit 7abe72c, before the wear spread change, 16 erases in 206,171 idle cycles against a bound of 15) | `make test` (wear_idle_stop) |
 | GC of an idle partition after the writes stop | 2 victims against the bound of 25 (I0 634, MIN_GAIN 32), then no further program | `make test` (gc_idle_quiet) |
+| writes within the capacity on the smallest partition that the space bound accepts (61 units on eight superblocks of 48, GC_START 2, GC_RESERVE 1 and 2, the submission ring full) | 6 rounds of a fill and 80 overwrites, 0 NO_SPACE. PART_FREE fell to 0 in 2 of the rounds, while the GC stream held two OPEN superblocks and four victims were in collection. 24 rounds at another seed, 0 NO_SPACE | `make test` (nospace_within_cap), `make regress` (nospace_within_cap_long) |
+| writes on the same partition with four of its eight superblocks BAD | 228 WRITEs, 213 ended NO_SPACE, the slowest after 24,423 cycles against the test's bound of 100,000 | `make test` (nospace_below_bound) |
 | erases queued at the power-fail warning | 2 of 4 erases of a victim queued, 0 erase headers offered after the warning | `make test` (pf_erase_queued) |
 | programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued) |
 | metadata program failure held at the die for 20,000 cycles | 1 later program of the failed block queued behind it, 0 programs offered to failed blocks after their failure, 512 units read back after the cut, 0 wrong, on the test's own branch before the merge (it fails on this tree, Known issues) | `make test` (meta_fail_queued) |
@@ -625,6 +627,7 @@ Weaknesses found by review, probes or runs:
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. The last `make regress` ran most of the cut_sweep seeds (see Building and testing). cut_full_2 to 5 ran alone on an earlier tree of this release and passed.
 - GC can start again long after a mount while the host is idle (in cut_full_3 about 96,000 cycles after READY, with 479 relocations during the read-back), because a partition at GC_START retries its selection. The read-back after a mount therefore compares the superblock counts only when the journal head stood still from its first read to its last count, and reads back again otherwise. Why the selection waited that long was not traced. After a cut in a SEQ_APPEND partition the write pointer may come back past the last flushed append, which the specification allows.
 - After a failed metadata program the parity pages of its row, and of later rows sent before the allocator took the failure, cover units that never reached flash, because a failure returns one program time after the program was sent and the parity page goes with the row's last program. No metadata unit is rebuilt from parity, so nothing reads these pages, but a row's parity does not match what reached flash. The die program that the metadata stream was filling for the failed die when it took the failure, and the rest of a row in which only failed members are left ahead of the stream, still go to the die scheduler and are cancelled there. While the SB_BAD record of a metadata block waits for journal space, the open sequencer still opens no data superblock and journals no close, because their records could only follow it through the same journal port (Program failures, Metadata program failures, in the interface specification).
+- nospace_within_cap meets the case it was written for, a host stream out of its superblock while the GC stream's last fit holds the free count at zero and the victims wait for their erase, only in some rounds. On the tree before host units waited at a free count of zero, a WRITE ended NO_SPACE in the first round at seed 4001 and in the tenth round of nospace_within_cap_long at seed 4003, and in 2 of 32 rounds at seeds 4002 and 4003 with 100 overwrites a round. With at most 16 commands in flight and 220 overwrites a round, none of 27 rounds did. A change of timing can therefore let a regression pass both seeds. nospace_within_cap and nospace_below_bound came after the last check run and add about 80 s of CPU time to CI.
 - GC units go ahead of a requeued host unit whose stream has no superblock, but units of a failed GC program that sit in the requeue behind such a host program still wait for it. A failed GC program then keeps its victim from being erased until the host stream gets a superblock. No test forces that case.
 - STAT_JRNL_PROG and STAT_CKPT_PROG count units handed to the metadata stream, so a unit rewritten after a failed program counts twice. Wear leveling has no counter of its own.
 - In unit_jrnl, a phase of write responses 300 to 600 cycles late placed right after the first traffic phase left the metadata log short and the log-wrap phase after it stopped at 3 of 6 log erases. The phase runs near the end of the test instead. Not traced.
