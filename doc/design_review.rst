@@ -58,7 +58,12 @@ First round
        only after the durable pointer has passed the head at the end of its
        copy, and ``ckpt_log_wrap`` runs it at the top level. Every top-level
        test also compares each programmed superblock table segment with the
-       counts that the journal gives below its label.
+       counts that the journal gives below its label, and every superblock
+       table segment and partition state copy with the state, erase count,
+       count, capacity, owner, close sequence and write pointer that the
+       journal units on flash give below its label. ``ckpt_table_exact``
+       makes that check strict while GC erases and the checkpoint copies the
+       table (failing).
    * - R3
      - A single TRIM range record could not be replayed into valid counts,
        because it held no old PPAs and checkpoint items are taken at different

@@ -265,6 +265,7 @@ module tb_top;
   longint unsigned timeout_cycles;
 
   `include "top_monitors.svh"
+  `include "ckpt_table_check.svh"
 
   // Keep the library and the tests in a class. Verilator inlines every call of a
   // module task, which turned the tests into one coroutine too large to compile,
@@ -284,6 +285,7 @@ module tb_top;
     `include "metalog2_tests.svh"
     `include "gc_pf_tests.svh"
     `include "pf_rules_tests.svh"
+    `include "ckpt_table_tests.svh"
     `include "top_tests.svh"
   endclass
 
