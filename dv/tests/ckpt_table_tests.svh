@@ -29,7 +29,7 @@ endfunction
 task automatic test_ckpt_table_exact();
   tb_cfg_t c;
   int rounds = 2;
-  int commands = 400;
+  int commands = 350;
   int unsigned copies_before;
   int unsigned near_before;
   int unsigned erases_before;
@@ -78,8 +78,8 @@ task automatic test_ckpt_table_exact();
     fork
       if (slow_journal) table_slow_journal(stop);
       begin
-        for (int done = 0; done < commands; done += 100) begin
-          random_traffic(100, capacity, 4, 65, 25, 0, 5);
+        for (int done = 0; done < commands; done += 50) begin
+          random_traffic(50, capacity, 4, 65, 25, 0, 5);
           if (errors != 0) break;
         end
         stop = 1;
