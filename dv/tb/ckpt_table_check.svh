@@ -42,7 +42,6 @@ typedef struct {
   int unsigned     label;
   bit [127:0]      words[256];
   bit              wanted[256];
-  longint unsigned cycle;
 } table_copy_t;
 
 // Configuration seen on the register port
@@ -301,7 +300,6 @@ function automatic void table_take_copy(die_unit_t u);
   copy.kind = int'(u.oob.kind);
   copy.index = u.oob.index;
   copy.label = u.oob.word;
-  copy.cycle = cycle;
   if (u.oob.kind == OobCkptSbt && table_base_pending) table_take_base();
   if (table_base_pending) return;
   for (int i = 0; i < 256; i++) begin
@@ -351,7 +349,8 @@ function automatic void table_mismatch_state(table_copy_t copy, int sb, int seen
                                   table_around(sb, copy.label)));
 endfunction
 
-// Compare what the records decide at the label. GC marks VICTIM and
+// Compare what the records decide at the label. Counts are exact there too,
+// because the update pipeline stays held through the copy. GC marks VICTIM and
 // SET_ASIDE without a record, so those stand for CLOSED or RETIRING. Capacity,
 // partition and owner are set by SB_OPEN and the close sequence by SB_CLOSE.
 function automatic void table_judge_sbt(table_copy_t copy);
