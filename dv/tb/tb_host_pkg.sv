@@ -531,12 +531,19 @@ package mw_tb_host_pkg;
           host_cmd w = finished[i];
           if (w.id > c.id || w.opcode != OpcWrite) continue;
           foreach (w.journal_keys[k]) begin
-            if (!jrnl_seq_of.exists(w.journal_keys[k]))
-              tb_error($sformatf("FLUSH %0d: no journal record for command %0d map index %0h", c.id, w.id,
-                                 int'(w.journal_keys[k] >> 30)));
-            else if (!seq_reached(durable, jrnl_seq_of[w.journal_keys[k]] + 1))
+            int unsigned idx = int'((w.journal_keys[k] >> 30) & 64'h3fff_ffff);
+            longint seq = -1;
+
+            // Find the unit's record by its generation, because after an erase
+            // the same PPA can hold the index again under a later record
+            if (rec_gens.exists(idx))
+              foreach (rec_gens[idx][r])
+                if (seq < 0 && rec_gens[idx][r].gen == int'(w.gen)) seq = longint'(rec_gens[idx][r].seq);
+            if (seq < 0)
+              tb_error($sformatf("FLUSH %0d: no journal record for command %0d map index %0h", c.id, w.id, idx));
+            else if (!seq_reached(durable, 32'(seq) + 1))
               tb_error($sformatf("FLUSH %0d: record %0d of command %0d not below the durable pointer %0d", c.id,
-                                 jrnl_seq_of[w.journal_keys[k]], w.id, durable));
+                                 seq, w.id, durable));
           end
         end
         finished = finished.find(x) with (x.id > c.id);
