@@ -7,6 +7,13 @@ localparam int unsigned CutFillInFlight = 16;
 localparam int unsigned CutEventLimit = 400_000;
 localparam int unsigned CutMountLimit = 800_000;
 localparam int unsigned CutWindowMax = 900;
+localparam int unsigned CutRoom = 400_000;
+
+// The sweep waits long enough for four superblocks of 448 units to fill at 3
+// units per 1,000 cycles after its seeded wait. It takes at most about 200,000
+// cycles from its cut to its end, so it keeps less room before the time-out.
+localparam int unsigned CutSweepWaitLimit = 800_000;
+localparam int unsigned CutSweepRoom = 300_000;
 
 typedef struct {
   int max_units;
@@ -298,10 +305,14 @@ endtask
 
 // Traffic for at least min_cycles, then until GC, the checkpoint and an erase
 // have each been seen on a die port within the last CutActiveWindow cycles.
-// With after_gc the count starts only once a GC operation has been seen.
+// With after_gc the count starts only once a GC operation has been seen. The
+// wait ends after limit cycles or room cycles before the time-out, to leave
+// time for the cut and the mount.
 task automatic cut_traffic_until_active(int min_cycles, int unsigned window, output bit active,
-                                        input bit after_gc = 0);
+                                        input bit after_gc = 0, input int unsigned limit = CutWaitLimit,
+                                        input int unsigned room = CutRoom);
   longint unsigned start = cycle;
+  longint unsigned deadline = timeout_cycles > room ? timeout_cycles - room : 0;
   active = 0;
   fork
     begin
@@ -311,13 +322,14 @@ task automatic cut_traffic_until_active(int min_cycles, int unsigned window, out
 
       // Wait for the first GC operation
       if (after_gc) begin
-        while (cut_gc_ops == 0 && cycle - start < CutWaitLimit && cycle < timeout_cycles - 400_000) wait_cycles(50);
+        while (cut_gc_ops == 0 && cycle - start < limit && cycle < deadline) wait_cycles(50);
         tb_note($sformatf("first GC operation %0s after %0d cycles of mixed traffic",
                           cut_gc_ops == 0 ? "not seen" : "seen", cycle - start));
         start = cycle;
       end
       wait_cycles(min_cycles);
-      while (!cut_all_active() && cycle - start < CutWaitLimit && cycle < timeout_cycles - 400_000) wait_cycles(50);
+      if (after_gc) tb_note($sformatf("seeded wait of %0d cycles over, %s", min_cycles, cut_activity()));
+      while (!cut_all_active() && cycle - start < limit && cycle < deadline) wait_cycles(50);
       active = cut_all_active();
       if (active) wait_cycles(int'($urandom % 1000));
       disable fork;
@@ -330,6 +342,17 @@ function automatic string cut_activity();
                    cut_age(cut_gc_cycle), cut_age(cut_ckpt_cycle), cut_age(cut_erase_cycle), cut_gc_ops,
                    cut_ckpt_units, cut_erases, cut_meta_erases);
 endfunction
+
+// Print the free counts against GC_START, for a wait that ended without GC
+task automatic cut_show_free();
+  for (int p = 0; p < 2; p++) begin
+    logic [31:0] free;
+    if (!cfg.part_enable[p]) continue;
+    regs.rd(RegPartFree + PartStride * p, free);
+    tb_note($sformatf("partition %0d: PART_FREE %0d, GC_START %0d, %0d data erases", p, free, cfg.gc_start,
+                      cut_part_erases[p]));
+  end
+endtask
 
 // Reset alone, released with a register read and a doorbell already presented
 task automatic cut_reset_with_access(string why);
@@ -451,10 +474,16 @@ task automatic test_cut_sweep();
     tb_error($sformatf("GC did not start in every partition within %0d cycles of the fill", CutFillLimit));
     return;
   end
-  cut_traffic_until_active(5_000 + int'($urandom % 80_000), window, active, 1);
+
+  // GC runs only at or below GC_START, and its nearly empty victims raise
+  // PART_FREE by up to four, so the next GC can be 100,000 cycles or more
+  // away. Extra writes do not bring it closer, because the mix already fills
+  // the ring at the block's write rate.
+  cut_traffic_until_active(5_000 + int'($urandom % 80_000), window, active, 1, CutSweepWaitLimit, CutSweepRoom);
   tb_note(cut_activity());
   if (!active) begin
     tb_error("GC, checkpoint and erases never ran together before the cut");
+    cut_show_free();
     return;
   end
   warn = cut_warning();
