@@ -188,7 +188,8 @@ runs finished, shortest first: 104 passed and 5 failed. cut_sweep_53, 61 and 68 
 format that the FORMAT rule refuses, because the sweep's generator gave them a range of four
 metadata superblocks. The generator now widens the range until the rule holds, and
 cut_sweep_53 passes with it. cut_sweep_66 and cut_sweep_94 failed their own precondition (GC,
-the checkpoint and an erase never ran together before the cut) and are listed. cut_sweep_8 and
+the checkpoint and an erase never ran together before the cut), because their wait ended before
+GC ran again. Both pass with the sweep's longer wait (see Watchdogs). cut_sweep_8 and
 cut_sweep_92 passed, and so did many_mounts (22,363,542 cycles) and epoch_row (23,320,615
 cycles). The longest runs did not finish, among them ckpt_long_round, cut_full_2 to 5,
 cut_repeat_3 to 10, gc_fail_traffic_long, gc_random, gc_random_long, gc_reserve_one,
@@ -220,6 +221,17 @@ its longest quiet spell. The limits of every test line are set from its own pass
 | `+STALL` | four times the longest wait for a completion in the passing run, rounded up to the next 50,000, and at least 100,000 |
 
 A test that has not passed yet, or has not been run, keeps the limits it was written with.
+
+The power-cut sweep (`cut_sweep_<n>`) cuts only once GC, a checkpoint program and an erase have
+all been seen on the die ports within the last 15,000 cycles. GC runs only while PART_FREE is at
+or below GC_START, and the sweep's nearly empty victims raise the free count by up to four
+superblocks at a time. With the ring full, the host writes place 3 to 4.5 units per 1,000
+cycles, so they use up a superblock in about 20,000 cycles at 96 units and about 140,000 cycles
+at 448 units, and GC can stay idle for more than 100,000 cycles. Extra writes do not shorten
+this. The sweep therefore waits up to 800,000 cycles after its first GC operation and stops
+waiting 300,000 cycles before `+TIMEOUT`, which leaves room for the cut, the mount and the
+read-back (at most 200,380 cycles in cut_sweep_1 to 13). A sweep that still fails its
+precondition prints PART_FREE and GC_START of each partition.
 
 ### Gate-level checks
 
@@ -577,7 +589,6 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Power-fail reserve: pf_reserve_flush. The flush into the reserve passes its checks, but with every metadata superblock one die short at the smallest range that the format rule accepts, the metadata log then stops in traffic after the mount with 24 commands in flight and the stream in its last usable superblock. Not traced.
-- Power-cut sweep: cut_sweep_66 and cut_sweep_94 (`make regress`) fail their own precondition, because their random traffic never ran GC, the checkpoint and an erase together before the cut.
 
 Weaknesses found by review, probes or runs:
 
