@@ -211,7 +211,8 @@ runs finished, shortest first: 104 passed and 5 failed. cut_sweep_53, 61 and 68 
 format that the FORMAT rule refuses, because the sweep's generator gave them a range of four
 metadata superblocks. The generator now widens the range until the rule holds, and
 cut_sweep_53 passes with it. cut_sweep_66 and cut_sweep_94 failed their own precondition (GC,
-the checkpoint and an erase never ran together before the cut) and are listed. cut_sweep_8 and
+the checkpoint and an erase never ran together before the cut), because their wait ended before
+GC ran again. Both pass with the sweep's longer wait (see Watchdogs). cut_sweep_8 and
 cut_sweep_92 passed, and so did many_mounts (22,363,542 cycles) and epoch_row (23,320,615
 cycles). The longest runs did not finish, among them ckpt_long_round, cut_full_2 to 5,
 cut_repeat_3 to 10, gc_fail_traffic_long, gc_random, gc_random_long, gc_reserve_one,
@@ -243,6 +244,17 @@ its longest quiet spell. The limits of every test line are set from its own pass
 | `+STALL` | four times the longest wait for a completion in the passing run, rounded up to the next 50,000, and at least 100,000 |
 
 A test that has not passed yet, or has not been run, keeps the limits it was written with.
+
+The power-cut sweep (`cut_sweep_<n>`) cuts only once GC, a checkpoint program and an erase have
+all been seen on the die ports within the last 15,000 cycles. GC runs only while PART_FREE is at
+or below GC_START, and the sweep's nearly empty victims raise the free count by up to four
+superblocks at a time. With the ring full, the host writes place 3 to 4.5 units per 1,000
+cycles, so they use up a superblock in about 20,000 cycles at 96 units and about 140,000 cycles
+at 448 units, and GC can stay idle for more than 100,000 cycles. Extra writes do not shorten
+this. The sweep therefore waits up to 800,000 cycles after its first GC operation and stops
+waiting 300,000 cycles before `+TIMEOUT`, which leaves room for the cut, the mount and the
+read-back (at most 200,380 cycles in cut_sweep_1 to 13). A sweep that still fails its
+precondition prints PART_FREE and GC_START of each partition.
 
 ### Gate-level checks
 
@@ -602,8 +614,6 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Power-fail reserve: pf_reserve_flush. The flush into the reserve passes its checks, but with every metadata superblock one die short at the smallest range that the format rule accepts, the metadata log then stops in traffic after the mount with 24 commands in flight and the stream in its last usable superblock. Not traced.
-- Power-cut sweep: cut_sweep_2, and cut_sweep_6, cut_sweep_11, cut_sweep_66 and cut_sweep_94 (`make regress`), fail their own precondition, because their random traffic never ran GC, the checkpoint and an erase together before the cut. Seeds 2, 6 and 11 passed before superblock events were ordered with the table copies. In those runs the event hold never held a record and no label waited for a table write. With the allocator's earlier order (table write before record) and the rest of the change, all three passed, so the timing moved through the allocator's record-first order, in which a full superblock turns CLOSED only once the journal has taken its SB_CLOSE record. Of cut_sweep_1 to cut_sweep_13, these three fail and the other ten pass.
-- Superblock table copies: ckpt_table_exact, and its longer run ckpt_table_exact_long (`make regress`, not run on this tree). A copy of the superblock table labelled J shows superblock events whose SB_OPEN or SB_ERASE record got sequence J or later, against the Checkpoint section, so a mount from that copy applies the event a second time and the copy disagrees with the journal. On seed 4141 the copy labelled 453 shows superblock 248 FREE with erase count 3, and the SB_ERASE record with that count is record 453. With the partition at superblocks 7 to 14, 10 of 31 runs of 0.95 to 2 million cycles (seeds and traffic mixes of the test's development) showed such a copy. With the partition at 247 to 254, at the end of the table segment, all three runs did within 370,000 cycles of the round. Merged with the superblock event hold of commit 4f4b6ab, which appends each event's record before its table write and holds the events through a table copy, the test passes on seed 4141 in 1,024,414 cycles (102 s of CPU time beside other runs) with 36 table copies judged, 20 of them with a superblock record within four sequences of the label, and no mismatch. In a development run on seed 4104 with both rounds at superblocks 7 to 14, the copies labelled 77 and 168 show RETIRING superblock 7 with close sequence 72 after a failed host program, while the last record of it below both labels is its SB_CLOSE as RETIRING with close sequence 68.
 
 Weaknesses found by review, probes or runs:
 
