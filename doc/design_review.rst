@@ -58,10 +58,11 @@ First round
        only after the durable pointer has passed the head at the end of its
        copy, and ``ckpt_log_wrap`` runs it at the top level. Every top-level
        test also compares each programmed superblock table segment with the
-       counts that the journal gives below its label, and every superblock
-       table segment and partition state copy with the state, erase count,
-       count, capacity, owner, close sequence and write pointer that the
-       journal units on flash give below its label. ``ckpt_table_exact``
+       counts that the journal gives below its label. A second check compares
+       every superblock table segment with the state, erase count, count,
+       capacity, owner and close sequence that the journal units on flash
+       give below its label, and every partition state copy with the SEQ_APPEND
+       write pointers of the HOST records below it. ``ckpt_table_exact``
        makes that check strict while GC erases and the checkpoint copies the
        table (failing).
    * - R3
