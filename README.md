@@ -578,7 +578,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Power-fail reserve: pf_reserve_flush. The flush into the reserve passes its checks, but with every metadata superblock one die short at the smallest range that the format rule accepts, the metadata log then stops in traffic after the mount with 24 commands in flight and the stream in its last usable superblock. Not traced.
 - Power-cut sweep: cut_sweep_66 and cut_sweep_94 (`make regress`) fail their own precondition, because their random traffic never ran GC, the checkpoint and an erase together before the cut.
-- Superblock table copies: ckpt_table_exact, and its longer run ckpt_table_exact_long (`make regress`). A copy of the superblock table labelled J shows superblock events whose SB_OPEN or SB_ERASE record got sequence J or later, against the Checkpoint section, so a mount from that copy applies the event a second time and the copy disagrees with the journal. On seed 4141 the copy labelled 453 shows superblock 248 FREE with erase count 3, and the SB_ERASE record with that count is record 453. With the partition at superblocks 7 to 14, 10 of 31 runs of 0.95 to 2 million cycles (seeds and traffic mixes of the test's development) showed such a copy. With the partition at 247 to 254, at the end of the table segment, all three runs did within 370,000 cycles of the round. Merged with the superblock event hold of commit 4f4b6ab, which appends each event's record before its table write and holds the events through a table copy, the test passes on seed 4141 in 1,024,414 cycles (102 s of CPU time beside other runs) with 36 table copies judged, 20 of them with a superblock record within four sequences of the label, and no mismatch. ckpt_table_exact_long on that merged tree judged 82 copies in two rounds without a mismatch and then failed in its third round, with failed host programs: the copy labelled 1087 shows RETIRING superblock 8 with close sequence 2248, while its last record below the label is its SB_CLOSE as RETIRING with close sequence 2236 (record 1085). The table takes a second close sequence without a record. A development run on seed 4104 showed the same on this tree (superblock 7, 72 in the copies labelled 77 and 168 against 68).
+- Superblock table copies: ckpt_table_exact, and its longer run ckpt_table_exact_long (`make regress`). A copy of the superblock table labelled J shows superblock events whose SB_OPEN or SB_ERASE record got sequence J or later, against the Checkpoint section, so a mount from that copy applies the event a second time and the copy disagrees with the journal. On seed 4141 the copy labelled 453 shows superblock 248 FREE with erase count 3, and the SB_ERASE record with that count is record 453. With the partition at superblocks 7 to 14, 10 of 31 runs of 0.95 to 2 million cycles (seeds and traffic mixes of the test's development) showed such a copy. With the partition at 247 to 254, at the end of the table segment, all three runs did within 370,000 cycles of the round. Merged with the superblock event hold of commit 4f4b6ab, which appends each event's record before its table write and holds the events through a table copy, the test passes on seed 4141 in 1,024,414 cycles (102 s of CPU time beside other runs) with 36 table copies judged, 20 of them with a superblock record within four sequences of the label, and no mismatch. ckpt_table_exact_long on that merged tree judged 82 copies in two rounds without a mismatch and then failed in its third round, with failed host programs: the copy labelled 1087 shows RETIRING superblock 8 with close sequence 2248, while its last record below the label is its SB_CLOSE as RETIRING with close sequence 2236 (record 1085). The table takes a second close sequence without a record. With commit 1556174 merged as well, which journals that close, ckpt_table_exact_long passes in 9,840,927 cycles (1,045 s of CPU time) with 346 table copies judged, 215 of them with a superblock record within four sequences of the label, and no mismatch. A development run on seed 4104 showed the same on this tree (superblock 7, 72 in the copies labelled 77 and 168 against 68).
 
 Weaknesses found by review, probes or runs:
 
