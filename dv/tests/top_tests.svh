@@ -859,6 +859,10 @@ endtask
 
 task automatic run_test(string name);
   knobs_default();
+
+  // Check every superblock table copy against the journal in every test
+  strict_rule["ckpt_table"] = 1;
+
   case (name)
     "smoke": test_smoke();
     "fmt_meta_range": test_fmt_meta_range();
