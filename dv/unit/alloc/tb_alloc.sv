@@ -2271,6 +2271,20 @@ module tb_alloc;
     // Refill the free list, because the search above can use it up and the failed
     // units then wait for a free superblock instead of the journal
     if (free_list[0].size() < 2) recycle_closed(0, 2 - free_list[0].size());
+
+    // Wait for the records still in the journal to become durable. The open record of
+    // the current superblock can be among them, and held there it keeps stream 0 from
+    // programming, so nothing fails and nothing is requeued.
+    begin
+      longint start;
+      start = longint'(cycle);
+      while (durable_due.size() != 0 || !u_dut.gate_ok[0]) begin
+        @(negedge clk);
+        if (longint'(cycle) > start + 2000) begin
+          $fatal(1, "open record of superblock %0d never became durable", u_dut.u_stream.cur_sb_q[0]);
+        end
+      end
+    end
     durable_hold = 1'b1;
     fail_stream = 0;
     fork
