@@ -1911,6 +1911,10 @@ module tb_alloc;
 
     // GC space rules, from a reset so that no stream holds a superblock
     $display("tb_alloc: GC space rules");
+
+    // Keep programs from failing here, because a failed GC program abandons the
+    // superblock that the host unit waits on, and the unit then ends NO_SPACE by rule
+    fail_pct = 0;
     rst_n = 1'b0;
     clear_in_flight();
     repeat (3) @(negedge clk);
