@@ -747,16 +747,14 @@ module tb_alloc;
           // Drop the failed members of an earlier use, because the reopen takes the full mask
           if (fresh_use) begin
             meta_lost.delete(sb);
+            meta_mark_page.delete(sb);
             for (int i = meta_turns.size() - 1; i >= 0; i--) begin
               if (meta_turns[i].sb == sb) meta_turns.delete(i);
             end
           end
 
           // Count rows started in a metadata superblock after its failed block was marked
-          if (prog.page == '0) begin
-            meta_mark_page.delete(sb);
-            meta_top_page[sb] = 0;
-          end
+          if (prog.page == '0) meta_top_page[sb] = 0;
           if (meta_mark_page.exists(sb) && int'(prog.page) > meta_mark_page[sb] + 1) meta_stay_progs++;
           if (int'(prog.page) > meta_top_page[sb]) meta_top_page[sb] = int'(prog.page);
           if (!meta_block_valid) begin
@@ -1390,6 +1388,7 @@ module tb_alloc;
 
   task automatic send_meta();
     unit_t u;
+    longint start;
     u.map_idx = 0;
     u.addr = MetaBase + AddrWidth'(meta_sent) * 4096;
     u.tag = unsigned'(meta_sent);
@@ -1409,8 +1408,10 @@ module tb_alloc;
     meta_wr.oob = u.oob;
     meta_wr_valid = 1'b1;
     meta_sent++;
+    start = longint'(cycle);
     do begin
       @(negedge clk);
+      if (longint'(cycle) > start + 200000) $fatal(1, "metadata unit %0d never accepted", u.tag);
     end while (!meta_taken);
     meta_wr_valid = 1'b0;
   endtask
@@ -2459,6 +2460,16 @@ module tb_alloc;
         end
         send_meta();
         repeat (40) @(negedge clk);
+
+        // Hold the next unit until the failure is marked, because rows started before
+        // the mark do not count and the range can run out while each failure is marked late
+        if (forced_sb >= 0 && !fail_meta && meta_open_sb == forced_sb) begin
+          longint hold_start;
+          hold_start = longint'(cycle);
+          while (!meta_mark_page.exists(forced_sb) && longint'(cycle) < hold_start + 4000) begin
+            @(negedge clk);
+          end
+        end
         if (longint'(cycle) > start + 60000) begin
           $fatal(1, "no metadata program in a later row after the failure in superblock %0d", forced_sb);
         end

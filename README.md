@@ -624,7 +624,7 @@ Weaknesses found by review, probes or runs:
 - The checkpoint table check (`dv/tb/ckpt_table_check.svh`) reads every journal unit, superblock table segment and partition state copy as the die ports take them. It compares each copy with what the journal records below its label decide: state, count, erase count, and capacity, partition, owner and close sequence from the superblock's SB_OPEN and SB_CLOSE on, and the floor that HOST records put under PART_WPTR of a SEQ_APPEND partition. A CLOSED or RETIRING superblock may show VICTIM or SET_ASIDE, which GC sets without a record, and the erase count of a BAD superblock is not compared. The check runs in every top-level test, but its rule (`ckpt_table`) is strict only in ckpt_table_exact and smoke. Elsewhere a mismatch is a warning, because the copies are not yet exact (Failing tests).
 - cut_meta_fail checks that the block whose program failed is retired only when its SB_BAD records were durable at the first cut, judged by an upper bound on the records' sequence, so a retirement that was in fact durable can go unchecked. In 9 of its first 24 seeds the cut came earlier, and the log later erased the failed block, which the testbench reports as a warning only.
 - GC sets a superblock VICTIM without a record, and a mount loads a stored VICTIM as CLOSED. A RETIRING superblock whose table segment is copied while it is a victim therefore comes back CLOSED after a cut. When an earlier mount closed it RETIRING for an unfinished row, the next mount does not collect it before READY (found by reading, not tested).
-- unit_alloc passes on seeds 1 to 13 and 15 to 20. With seed 14 it stops in the step that uses up the metadata range. A program had failed in the first row of superblock 56, the stream had written the first row of superblock 58 (seven good members), and then a program reached the first row of superblock 56 again, which the check reads as the stream leaving superblock 58 early (not traced). Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
+- unit_alloc passes on seeds 1 to 20, 45, 57 and 69. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
 - The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. pf_reserve_flush (`make regress`) forces the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never ran short at the smallest range, and it then fails after the mount (Failing tests). The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
