@@ -747,16 +747,14 @@ module tb_alloc;
           // Drop the failed members of an earlier use, because the reopen takes the full mask
           if (fresh_use) begin
             meta_lost.delete(sb);
+            meta_mark_page.delete(sb);
             for (int i = meta_turns.size() - 1; i >= 0; i--) begin
               if (meta_turns[i].sb == sb) meta_turns.delete(i);
             end
           end
 
           // Count rows started in a metadata superblock after its failed block was marked
-          if (prog.page == '0) begin
-            meta_mark_page.delete(sb);
-            meta_top_page[sb] = 0;
-          end
+          if (prog.page == '0) meta_top_page[sb] = 0;
           if (meta_mark_page.exists(sb) && int'(prog.page) > meta_mark_page[sb] + 1) meta_stay_progs++;
           if (int'(prog.page) > meta_top_page[sb]) meta_top_page[sb] = int'(prog.page);
           if (!meta_block_valid) begin
@@ -1390,6 +1388,7 @@ module tb_alloc;
 
   task automatic send_meta();
     unit_t u;
+    longint start;
     u.map_idx = 0;
     u.addr = MetaBase + AddrWidth'(meta_sent) * 4096;
     u.tag = unsigned'(meta_sent);
@@ -1409,8 +1408,10 @@ module tb_alloc;
     meta_wr.oob = u.oob;
     meta_wr_valid = 1'b1;
     meta_sent++;
+    start = longint'(cycle);
     do begin
       @(negedge clk);
+      if (longint'(cycle) > start + 200000) $fatal(1, "metadata unit %0d never accepted", u.tag);
     end while (!meta_taken);
     meta_wr_valid = 1'b0;
   endtask
@@ -1911,6 +1912,10 @@ module tb_alloc;
 
     // GC space rules, from a reset so that no stream holds a superblock
     $display("tb_alloc: GC space rules");
+
+    // Keep programs from failing here, because a failed GC program abandons the
+    // superblock that the host unit waits on, and the unit then ends NO_SPACE by rule
+    fail_pct = 0;
     rst_n = 1'b0;
     clear_in_flight();
     repeat (3) @(negedge clk);
@@ -2271,6 +2276,20 @@ module tb_alloc;
     // Refill the free list, because the search above can use it up and the failed
     // units then wait for a free superblock instead of the journal
     if (free_list[0].size() < 2) recycle_closed(0, 2 - free_list[0].size());
+
+    // Wait for the records still in the journal to become durable. The open record of
+    // the current superblock can be among them, and held there it keeps stream 0 from
+    // programming, so nothing fails and nothing is requeued.
+    begin
+      longint start;
+      start = longint'(cycle);
+      while (durable_due.size() != 0 || !u_dut.gate_ok[0]) begin
+        @(negedge clk);
+        if (longint'(cycle) > start + 2000) begin
+          $fatal(1, "open record of superblock %0d never became durable", u_dut.u_stream.cur_sb_q[0]);
+        end
+      end
+    end
     durable_hold = 1'b1;
     fail_stream = 0;
     fork
@@ -2441,6 +2460,16 @@ module tb_alloc;
         end
         send_meta();
         repeat (40) @(negedge clk);
+
+        // Hold the next unit until the failure is marked, because rows started before
+        // the mark do not count and the range can run out while each failure is marked late
+        if (forced_sb >= 0 && !fail_meta && meta_open_sb == forced_sb) begin
+          longint hold_start;
+          hold_start = longint'(cycle);
+          while (!meta_mark_page.exists(forced_sb) && longint'(cycle) < hold_start + 4000) begin
+            @(negedge clk);
+          end
+        end
         if (longint'(cycle) > start + 60000) begin
           $fatal(1, "no metadata program in a later row after the failure in superblock %0d", forced_sb);
         end
