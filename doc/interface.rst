@@ -1113,33 +1113,38 @@ Metadata range for a format
 The metadata log erases its oldest superblock only once N checkpoint items
 started after that superblock was sealed are on flash (see `Metadata log`_).
 Until then the stream holds the oldest superblock, the partly filled one in
-which the round started, and enough superblocks for the round itself. The round
-is N items and the journal units written during it, and each journal unit gives
-CKPT_RATE credits (see `Checkpoint`_). While the log is short of space or a
-mount holds, the checkpoint starts items without credit and offers its four
-copies together, so they share a die program of four units per plane and each
-copy takes one unit per plane, its pad units included.
+which the round started, and enough superblocks for the round itself. The log
+sizes the round by what it costs while the log is short of space, because the
+log goes short before a superblock in use could fail to reach its count (see
+`Metadata log`_). In that state no update is appended,
+the checkpoint starts items without credit, and the metadata stream keeps its
+die program open while another copy is on its way. Copies then go out four to
+a die program, and the journal unit that a batch of four copies waits for takes
+at most one more die program. The round is counted in die programs, for N items
+and eight more that can be in flight at a seal or a cut, with two more for the
+programs that are open when the log goes short.
 
 A metadata program or erase failure retires the blocks of one die (see
 `Metadata program failures`_). The range is sized so that every metadata
 superblock can lose one die in this way and still stay in use and hold its
-share of the round. The block therefore counts the round in superblocks that
-have each lost one die:
+share of the round. The block therefore counts the die programs of data in a
+row of a superblock that has lost one die. With one plane, the last die of a
+row holds the parity alone and carries no data.
 
 .. code-block:: text
 
-   members    = CHANNELS * DIES_PER_CH * PLANES
-   SB_UNITS   = (members - 1) * pages * 4
-   META_UNITS = (members - PLANES - 1) * pages * 4
-   rate       = CKPT_RATE, or 1 when CKPT_RATE is 0
-   journal    = ceil(N / rate)
-   K          = ceil((N * PLANES + journal) / META_UNITS) + 2
-   R          = META_SB.LAST - META_SB.FIRST + 1
-   stream     = R - 2 when R >= 5, else R - 1
+   dies      = CHANNELS * DIES_PER_CH
+   kept      = dies - 1 when PLANES is 2, dies - 2 when PLANES is 1
+   per_sb    = kept * pages
+   programs  = 2 * ceil((N + 8) / 4) + 2
+   K         = ceil(programs / per_sb) + 2
+   R         = META_SB.LAST - META_SB.FIRST + 1
+   stream    = R - 2 when R >= 5, else R - 1
 
 N is the round size of `Checkpoint`_, taken with the capacities that the enable
-has just computed, and pages follows CELL_MODE. The block refuses FORMAT when
-any of these rules is broken:
+has just computed, and pages follows CELL_MODE. CKPT_RATE does not enter the
+rule, because the log holds the journal while it is short. The block refuses
+FORMAT when any of these rules is broken:
 
 .. list-table::
    :header-rows: 1
@@ -1151,8 +1156,8 @@ any of these rules is broken:
      - A metadata superblock that loses one die keeps enough members for the
        stream to stay in it.
    * - stream >= K
-     - The stream can hold the oldest superblock, the partly filled one and a
-       whole round of copies with their pad units and its journal units.
+     - The stream can hold the oldest superblock, the partly filled one and the
+       die programs of a whole round.
    * - R <= 33
      - The log keeps the item count of at most 32 groups of sealed superblocks
        (see `Metadata log`_), which a range of 33 superblocks never exceeds.
@@ -1167,12 +1172,8 @@ for them.
 The stream gives up one superblock to the restart of a mount in every range,
 and a second one to the power-fail reserve from five on. For example K = 3
 needs R = 4, and K = 4 needs R = 6. A cut costs the unfilled rest of the
-superblock being written, and the mount releases the reserve, so the rules
-count no room for the cut (see `Metadata log`_).
-
-CKPT_RATE 0 gives no credit, so the checkpoint runs only when the log is short
-of space and no register bounds the journal units of a round. The block then
-assumes one journal unit per item, the figure of CKPT_RATE 1.
+superblock being written and up to three items of the resumed round, which
+the eight items in flight and the open programs cover (see `Metadata log`_).
 
 .. list-table::
    :header-rows: 1
@@ -1180,31 +1181,30 @@ assumes one journal unit per item, the figure of CKPT_RATE 1.
 
    * - Configuration
      - N
-     - META_UNITS
-     - CKPT_RATE
+     - per_sb
+     - programs
      - K
      - Smallest R
    * - Small test geometry (2 channels, 2 dies, 2 planes, 64 TLC pages, 64
        blocks, two partitions of 30 superblocks at OP_PCT 7)
      - 161
-     - 1,280
-     - 8
+     - 192
+     - 88
      - 3
      - 4
    * - Full geometry (8 channels, 4 dies, 2 planes, 2,048 TLC pages, 2,048
        blocks, partitions 0 to 999 and 1,000 to 1,999 at OP_PCT 1)
      - 1,029,933
-     - 499,712
-     - 8
-     - 7
-     - 9
+     - 63,488
+     - 514,974
+     - 11
+     - 13
 
-At full geometry the same configuration needs K = 9 with CKPT_RATE 0 or 1, and
-so R = 11. The largest range at full geometry is 16 superblocks, because 17
-reach 2^23 units. The unit testbench of the register block (``make unit
-U=csr``) checks the full-geometry case, the round rule on three more geometries
-and each of the other three rules one step inside and one step past its limit.
-The top-level test fmt_meta_range checks the small test geometry.
+The largest range at full geometry is 16 superblocks, because 17 reach 2^23
+units. The unit testbench of the register block (``make unit U=csr``) checks
+the full-geometry case, the round rule on three more geometries and each of
+the other three rules one step inside and one step past its limit. The
+top-level test fmt_meta_range checks the small test geometry.
 
 The check does not read the bad-block table, so it assumes that every block of
 the metadata range is good. The rules hold for your array only when they also
@@ -1213,10 +1213,7 @@ the factory marks. A metadata superblock of one die, for example, loses every
 member in its first failure. The room covers one failed die in each metadata
 superblock. Each further failure in the same superblock takes another die or
 the whole superblock, so you should add one superblock for each such failure
-that you expect over the life of the array. The journal units are counted
-without pad units, although an early-closed journal unit can go out in a
-padded die program of its own, and a copy offered alone with credit can too.
-The partly filled superblock in K gives some room for them.
+that you expect over the life of the array.
 
 Superblock window
 -----------------
@@ -3104,19 +3101,39 @@ until every superblock has been erased once since. The checkpoint starts items
 without credit once at most R / 2 (rounded down) erased superblocks are left
 ahead of the one being written, held ones included, so rounds follow each
 other as fast as the copies allow. The stream itself may use R − 2 superblocks
-when the log holds two, and R − 1 otherwise. When at most one erased superblock
-that the stream may use is left ahead (none, when the stream may use only
-two), the log also holds the update pipeline and the checkpoint starts items
-without credit, so the space left goes to the round that lets the log reclaim.
-Host commands then wait for their updates and complete once the log has erased
-a superblock. Only superblocks that the
-metadata stream can use count as erased. A superblock that an erase or program
-failure left with fewer good members than the stream needs is never counted.
+when the log holds two, and R − 1 otherwise.
+
+The log is short of space when no erased superblock that the stream may use is
+left ahead of the one being written, or when a group of sealed superblocks
+could not reach its count at the cost of the short state. For each group the
+log compares two figures. One is the die programs that the items the group
+still waits for take while the log is short, 2 × ceil(n / 4) + 2 for n items.
+The other is the room the group can count on: the erased superblocks that the
+stream may use ahead of the one being written and the superblocks of the older
+groups, which the log erases first, each counted as per_sb die programs of
+`Metadata range for a format`_. The log checks one group a cycle from the
+oldest and is short from the end of a pass in which a group falls short until
+the end of a pass in which none does. While the log is short it holds the
+update pipeline and the checkpoint starts items without credit, so the space
+left goes to the rounds that let the log reclaim. Host commands then wait for
+their updates and complete once the log has room again. Only superblocks that
+the metadata stream can use count as erased. A superblock that an erase or
+program failure left with fewer good members than the stream needs is never
+counted.
+
+While the log is short, and during the hold of a mount, the metadata stream
+keeps a partly assembled die program open past PAD_TIMEOUT as long as the
+checkpoint has another copy on its way: one in its sequencer, one that can
+start, or one that waits with its records durable. The program is padded
+PAD_TIMEOUT cycles after the checkpoint has none on its way. Copies therefore
+share die programs, and a journal unit that a copy waits for goes out once
+the checkpoint can take no further item. At other times the metadata stream
+pads after PAD_TIMEOUT like any stream.
 
 You must choose the metadata range so that this works out. The superblocks
-that the stream may use must hold the oldest superblock, a whole round with
-its journal units and the superblock in which the round starts, as `Metadata
-range for a format`_ states, and a format refuses a range that is smaller. A
+that the stream may use must hold the oldest superblock, the die programs of a
+whole round and the superblock in which the round starts, as `Metadata range
+for a format`_ states, and a format refuses a range that is smaller. A
 program failure costs the failed members only, unless it leaves the superblock
 with too few members (see `Metadata program failures`_). The format rules make
 sure that the first failed die of each metadata superblock never does. At the small test

@@ -61,6 +61,7 @@ module mw_alloc
     input  logic    [ JrnlSeqWidth-1:0]            jrnl_durable_i,
     input  logic                                   meta_block_valid_i,
     input  logic    [      SbWidth-1:0]            meta_block_i,
+    input  logic                                   meta_pad_hold_i,
     input  logic                                   meta_restart_valid_i,
     input  logic    [      SbWidth-1:0]            meta_restart_sb_i,
     input  logic                                   seq_load_valid_i,
@@ -217,6 +218,9 @@ module mw_alloc
       pad_hold[s] = stream_gc(StreamWidth'(s)) &&
           gc_status_i.units_pending[stream_part(StreamWidth'(s))];
     end
+
+    // Keep the metadata program open while the log waits for more copies
+    pad_hold[MetaStream] = meta_pad_hold_i;
   end
 
   alloc_bad_t                  host_bad;

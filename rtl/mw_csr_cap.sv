@@ -74,7 +74,6 @@ module mw_csr_cap
   logic       [             1:0][ SbWidth:0] checked_q;
   logic                                      below_rise_q;
   logic       [   ItemWidth-1:0]             items_q;
-  logic                                      meta_rate_q;
   logic                                      meta_fail_q;
 
   // Geometry terms
@@ -119,9 +118,9 @@ module mw_csr_cap
   logic [ItemWidth-1:0] round_items;
   logic [SbWidth:0] meta_count;
   logic [SbWidth:0] stream_sb;
-  logic [3:0] ckpt_rate;
   logic [6:0] member_floor;
-  logic [6:0] members_kept;
+  logic [6:0] dies_cut;
+  logic [6:0] dies_kept;
   logic meta_spare_ok;
   logic meta_short;
 
@@ -147,21 +146,25 @@ module mw_csr_cap
     meta_count = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
     stream_sb = (meta_count >= (SbWidth + 1)'(ReserveMin)) ? meta_count - (SbWidth + 1)'(2)
                                                             : meta_count - 1'b1;
-    ckpt_rate = (cfg_i.ckpt_rate == '0) ? 4'd1 : cfg_i.ckpt_rate;
 
     // Refuse a metadata superblock that one failed die would take out of use, and a
     // range longer than the log's list of sealed groups covers
     member_floor = (cfg_i.min_members > 7'd2) ? cfg_i.min_members : 7'd2;
-    members_kept = members - 7'(cfg_i.planes);
+    // Die programs of data in a row once one die is lost. With one plane the
+    // last die of a row holds the parity alone.
+    dies_cut = (cfg_i.planes == 2'd1) ? 7'd2 : 7'd1;
+    dies_kept = (7'(cfg_i.channels) * 7'(cfg_i.dies_per_ch) > dies_cut) ?
+                7'(cfg_i.channels) * 7'(cfg_i.dies_per_ch) - dies_cut : 7'd0;
     meta_spare_ok = (members >= 7'(cfg_i.planes) + member_floor);
     meta_short = !meta_spare_ok || (meta_count > (SbWidth + 1)'(MetaGroups + 1));
   end
 
-  // Count a copy as one unit per plane, because copies go out four to a die
-  // program of four units per plane
-  logic [ProductWidth-1:0] copy_units;
+  // Count the die programs of a round while the log is short: each batch of
+  // four copies and the journal unit it waits for take one each, for N items
+  // and eight more in flight, and two programs open when the log goes short
+  logic [ProductWidth-1:0] round_programs;
 
-  assign copy_units = (cfg_i.planes == 2'd2) ? ProductWidth'(items_q) << 1 : ProductWidth'(items_q);
+  assign round_programs = ((ProductWidth'(items_q) + ProductWidth'(11)) >> 2 << 1) + ProductWidth'(2);
 
   // Range checks
   logic geo_ok;
@@ -265,7 +268,6 @@ module mw_csr_cap
       checked_q       <= '0;
       below_rise_q    <= 1'b0;
       items_q         <= '0;
-      meta_rate_q     <= 1'b0;
       meta_fail_q     <= 1'b0;
     end else begin
       done_q       <= 1'b0;
@@ -299,7 +301,7 @@ module mw_csr_cap
             geo_ok_q     <= geo_ok && meta_ok && (&part_ok) && parts_apart;
             part_q       <= 1'b0;
             span_q       <= SpanWidth'(members_m1) * SpanWidth'(pages);
-            meta_span_q  <= SpanWidth'(members_kept - 7'd1) * SpanWidth'(pages);
+            meta_span_q  <= SpanWidth'(dies_kept) * SpanWidth'(pages);
             bound_fail_q <= '0;
             below_q      <= '0;
             meta_fail_q  <= 1'b0;
@@ -396,11 +398,10 @@ module mw_csr_cap
 
           // Count the room for the round in superblocks that have each lost one die
           MetaLoad: begin
-            acc_q       <= '0;
-            mcand_q     <= ProductWidth'({meta_span_q, 2'b00});
-            mult_q      <= MultWidth'(stream_sb - 2'd2);
-            meta_rate_q <= 1'b0;
-            if (stream_sb > (SbWidth + 1)'(2)) begin
+            acc_q   <= '0;
+            mcand_q <= ProductWidth'(meta_span_q);
+            mult_q  <= MultWidth'(stream_sb - 2'd2);
+            if ((stream_sb > (SbWidth + 1)'(2)) && (meta_span_q != '0)) begin
               state_q <= MetaMul;
             end else begin
               meta_fail_q <= 1'b1;
@@ -408,16 +409,9 @@ module mw_csr_cap
             end
           end
 
-          // Check PLANES * N + ceil(N / rate) <= room as N <= rate * (room - PLANES * N)
           MetaMul: begin
-            acc_q       <= '0;
-            mcand_q     <= acc_q - copy_units;
-            mult_q      <= MultWidth'(ckpt_rate);
-            meta_rate_q <= 1'b1;
-            if (meta_rate_q || (acc_q < copy_units)) begin
-              meta_fail_q <= meta_rate_q ? (acc_q < ProductWidth'(items_q)) : 1'b1;
-              state_q     <= CapFinal;
-            end
+            meta_fail_q <= (acc_q < round_programs);
+            state_q     <= CapFinal;
           end
 
           CapFinal: begin
@@ -454,7 +448,7 @@ module mw_csr_cap
                         cfg_i.part[0].policy, cfg_i.part[0].capacity, cfg_i.part[1].mode,
                         cfg_i.part[1].policy, cfg_i.part[1].capacity,
                         cfg_i.gc_reserve, cfg_i.bucket_shift, cfg_i.pace_limit,
-                        cfg_i.pad_timeout, cfg_i.retry_max, cfg_i.wl_threshold};
+                        cfg_i.pad_timeout, cfg_i.retry_max, cfg_i.wl_threshold, cfg_i.ckpt_rate};
 
   // Checks
   `MW_ASSERT(a_start_idle, start_i |-> ((state_q == CapIdle) || monitor_q))

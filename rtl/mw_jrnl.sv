@@ -40,6 +40,7 @@ module mw_jrnl
     // Metadata stream
     output logic                     meta_block_valid_o,
     output logic       [SbWidth-1:0] meta_block_o,
+    output logic                     meta_pad_hold_o,
     output meta_wr_t                 meta_wr_o,
     output logic                     meta_wr_valid_o,
     input  logic                     meta_wr_ready_i,
@@ -470,6 +471,7 @@ module mw_jrnl
       .durable_i             (durable_q),
       .ckpt_quiet_o          (ckpt_quiet),
       .ckpt_pad_o            (ckpt_pad),
+      .meta_pad_hold_o       (meta_pad_hold_o),
       .log_quiet_o           (log_quiet),
       .upd_hold_o            (upd_hold_o),
       .upd_idle_i            (upd_idle_i),

@@ -28,6 +28,7 @@ module mw_jrnl_ckpt
     input  logic [  JrnlSeqWidth-1:0] durable_i,
     output logic                      quiet_o,
     output logic                      pad_o,
+    output logic                      fill_o,
     output logic [ItemCountWidth-1:0] items_started_o,
     output logic [ItemCountWidth-1:0] items_done_o,
     output logic [ItemCountWidth-1:0] round_items_o,
@@ -570,6 +571,25 @@ module mw_jrnl_ckpt
   end
 
   assign quiet_o = (step_q == StIdle) && copy_idle;
+
+  // Tell the log that a copy is on its way: one in the sequencer, one that can
+  // start, or one that waits to be offered with its records durable
+  logic can_start;
+  logic fill_q;
+
+  assign can_start = pos_valid && (buf_state_q[alloc_ptr_q] == BufFree) &&
+                     (tables_i ? tables_left : ((credit_q != '0) || eager_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= 1'b0;
+    end else begin
+      fill_q <= enable_i && !restart_i &&
+                ((step_q != StIdle) || can_start || pick_ready || (lock_q && lock_ckpt_q));
+    end
+  end
+
+  assign fill_o = fill_q;
 
   // Report the format's copies on flash
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -518,14 +518,160 @@ module mw_jrnl_log
   assign pf_sb_o = spare_room ? spare_sb_i : reserve_sb_q;
   assign pf_mask_o = spare_room ? spare_mask_i : reserve_mask_q;
 
+  // ---------------------------------------------------------------------------
+  // Room for the rounds the groups wait for
+  // ---------------------------------------------------------------------------
+
+  // While the log is short, a batch of four copies takes one die program and
+  // the journal unit it waits for at most one more, so n items take at most
+  // 2 * ceil(n / 4) + 2 programs, two of them open when the log goes short. A
+  // group can reach its count when the erased superblocks ahead of the stream,
+  // together with the superblocks of the older groups that the log erases
+  // before it, hold that many programs for the items it still waits for. Each
+  // superblock is counted as per_sb programs, without one die. The log is short
+  // while a group cannot, and the stream then places units only at that cost,
+  // so every group still reaches its count.
+  localparam int unsigned ProgWidth = ItemCountWidth + 2;
+  localparam int unsigned RoomWidth = 6;
+
+  logic [MemberWidth:0] dies_total;
+  logic [MemberWidth:0] dies_kept;
+  logic [MemberWidth:0] dies_left_q;
+  logic [ProgWidth-1:0] per_sb_acc_q;
+  logic [ProgWidth-1:0] per_sb_q;
+
+  assign dies_total = (MemberWidth + 1)'(cfg_i.channels) * (MemberWidth + 1)'(cfg_i.dies_per_ch);
+  assign dies_kept = (dies_total > (MemberWidth + 1)'(1 + (cfg_i.planes == 2'd1))) ?
+                     dies_total - (MemberWidth + 1)'(1 + (cfg_i.planes == 2'd1)) : '0;
+
+  // Add the pages once per die kept, and start again, so that per_sb follows
+  // the configuration a few dozen cycles late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dies_left_q  <= '0;
+      per_sb_acc_q <= '0;
+      per_sb_q     <= '0;
+    end else if (dies_left_q == '0) begin
+      per_sb_q     <= per_sb_acc_q;
+      per_sb_acc_q <= '0;
+      dies_left_q  <= dies_kept;
+    end else begin
+      per_sb_acc_q <= per_sb_acc_q + ProgWidth'(cfg_i.pages);
+      dies_left_q  <= dies_left_q - 1'b1;
+    end
+  end
+
+  function automatic logic [ProgWidth-1:0] room_programs(input logic [RoomWidth-1:0] sbs,
+                                                         input logic [ProgWidth-1:0] per_sb);
+    logic [ProgWidth-1:0] sum;
+    sum = '0;
+    for (int b = 0; b < RoomWidth; b++) begin
+      if (sbs[b]) begin
+        sum = sum + (per_sb << b);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Walk the groups from the oldest, one a cycle, in three registered stages:
+  // the room and items left, the programs each stands for, the compare. The
+  // log is short from the end of a pass in which any group failed.
+  logic [   GroupPtrWidth:0] scan_pos_q;
+  logic                      scan_fail_q;
+  logic                      scan_short_q;
+  logic                      a_valid_q;
+  logic                      a_last_q;
+  logic [         SbWidth:0] a_room_q;
+  logic [  ItemCountWidth:0] a_need_q;
+  logic                      b_valid_q;
+  logic                      b_last_q;
+  logic [     ProgWidth-1:0] b_room_q;
+  logic [     ProgWidth-1:0] b_need_q;
+  logic [ GroupPtrWidth-1:0] scan_entry;
+  logic [ GroupPtrWidth-1:0] scan_before;
+  logic                      scan_valid;
+  logic                      scan_last;
+  logic [         SbWidth:0] scan_room;
+  logic [ItemCountWidth-1:0] scan_age;
+  logic [  ItemCountWidth:0] scan_left;
+  logic [     ProgWidth-1:0] need_programs;
+
+  assign scan_entry = group_rd_q + GroupPtrWidth'(scan_pos_q);
+  assign scan_before = scan_entry - 1'b1;
+  assign scan_valid = (scan_pos_q < group_count_q);
+  assign scan_last = (scan_pos_q + 1'b1 >= group_count_q);
+  assign scan_room = free_ahead + ((scan_pos_q == '0) ? '0 : ahead(
+      group_end_q[scan_before], tail_sb_q, range_len
+  ));
+  assign scan_age = items_done_i - group_item_q[scan_entry];
+  assign scan_left = {1'b0, round_items_i} - {scan_age[ItemCountWidth-1], scan_age};
+  assign need_programs = ((ProgWidth'(a_need_q) + ProgWidth'(3)) >> 2 << 1) + ProgWidth'(2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_pos_q   <= '0;
+      scan_fail_q  <= 1'b0;
+      scan_short_q <= 1'b0;
+      a_valid_q    <= 1'b0;
+      a_last_q     <= 1'b0;
+      a_room_q     <= '0;
+      a_need_q     <= '0;
+      b_valid_q    <= 1'b0;
+      b_last_q     <= 1'b0;
+      b_room_q     <= '0;
+      b_need_q     <= '0;
+    end else if (clear_i || restart_i) begin
+      scan_pos_q   <= '0;
+      scan_fail_q  <= 1'b0;
+      scan_short_q <= 1'b0;
+      a_valid_q    <= 1'b0;
+      b_valid_q    <= 1'b0;
+    end else begin
+      // Room and items left of the group at the scan position. A count
+      // already reached leaves nothing, and one still ahead of the done
+      // count leaves more than a round.
+      a_valid_q <= scan_valid;
+      a_last_q  <= scan_last;
+      a_room_q  <= scan_room;
+      a_need_q  <= scan_left[ItemCountWidth] ? '0 : scan_left;
+      if (scan_last || !scan_valid) begin
+        scan_pos_q <= '0;
+      end else begin
+        scan_pos_q <= scan_pos_q + 1'b1;
+      end
+
+      // Programs of the room and of the items left
+      b_valid_q <= a_valid_q;
+      b_last_q  <= a_last_q;
+      b_room_q  <= '0;
+      b_need_q  <= need_programs;
+      if (a_room_q >= (SbWidth + 1)'(1 << RoomWidth)) begin
+        b_room_q <= '1;
+      end else begin
+        b_room_q <= room_programs(RoomWidth'(a_room_q), per_sb_q);
+      end
+
+      // Compare, and take the pass's verdict at its last group
+      if (b_valid_q) begin
+        if (b_last_q) begin
+          scan_short_q <= scan_fail_q || (b_need_q > b_room_q);
+          scan_fail_q  <= 1'b0;
+        end else begin
+          scan_fail_q <= scan_fail_q || (b_need_q > b_room_q);
+        end
+      end else if (!a_valid_q && !scan_valid) begin
+        scan_short_q <= 1'b0;
+        scan_fail_q  <= 1'b0;
+      end
+    end
+  end
+
   // Run the checkpoint without credit once half the other superblocks are in
-  // use, and hold the updates as well when one is left. A two-superblock range
-  // holds the updates only when none is left, because one is all it ever has.
-  // The hold counts only what the stream may use, while the credit-free start
-  // counts the held superblocks too. A hold always starts items without credit.
+  // use, and hold the updates as well when a group is short of room, or when
+  // none is left ahead at all. The hold counts only what the stream may use,
+  // while the credit-free start counts the held superblocks too. A hold always
+  // starts items without credit.
   logic [SbWidth:0] other_span;
-  logic [SbWidth:0] stream_span;
-  logic [SbWidth:0] short_limit;
   logic [SbWidth:0] eager_limit;
   logic [SbWidth:0] held_count;
 
@@ -534,12 +680,10 @@ module mw_jrnl_log
   assign held_count  = (held_q != '0) ? (SbWidth + 1)'(held_q) :
                        (SbWidth + 1)'((free_q != '0) && !last_open_q);
   assign other_span = (usable_q != '0) ? usable_q - 1'b1 : '0;
-  assign stream_span = reserve_on ? usable_q - (SbWidth + 1)'(3) : ((other_span != '0) ? other_span - 1'b1 : '0);
   assign free_ahead = reserve_on ? free_q - held_count :
                       ((free_q != '0) && !last_open_q) ? free_q - 1'b1 : free_q;
-  assign short_limit = (stream_span >= (SbWidth + 1)'(2)) ? (SbWidth + 1)'(1) : '0;
   assign eager_limit = (other_span + 1'b1) >> 1;
-  assign short_o = (free_ahead <= short_limit);
+  assign short_o = (free_ahead == '0) || scan_short_q;
   assign eager_o = (free_q <= eager_limit) || short_o || hold_i;
 
   assign quiet_o = (erase_step_q == ErIdle);

@@ -34,6 +34,7 @@ module mw_jrnl_meta
     input  logic [JrnlSeqWidth-1:0] durable_i,
     output logic                    ckpt_quiet_o,
     output logic                    ckpt_pad_o,
+    output logic                    meta_pad_hold_o,
     output logic                    log_quiet_o,
 
     // Update pipeline hold for checkpoint labels
@@ -134,6 +135,7 @@ module mw_jrnl_meta
   logic [          23:0] round_items;
   logic                  log_eager;
   logic                  log_short;
+  logic                  ckpt_fill;
   logic                  ckpt_mask_req_valid;
   logic [   SbWidth-1:0] ckpt_mask_req_sb;
   logic                  ckpt_mask_req_ready;
@@ -167,6 +169,7 @@ module mw_jrnl_meta
       .durable_i        (durable_i),
       .quiet_o          (ckpt_quiet_o),
       .pad_o            (ckpt_pad_o),
+      .fill_o           (ckpt_fill),
       .items_started_o  (items_started),
       .items_done_o     (items_done),
       .round_items_o    (round_items),
@@ -210,6 +213,21 @@ module mw_jrnl_meta
   );
 
   assign round_items_o = round_items;
+
+  // Keep the metadata stream from padding its die program while the log is
+  // short or a mount holds and another copy is on its way, so that copies fill
+  // the program instead of pad units. The format pads as usual.
+  logic pad_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_hold_q <= 1'b0;
+    end else begin
+      pad_hold_q <= (log_short || hold_i) && ckpt_fill && !fmt_busy_i;
+    end
+  end
+
+  assign meta_pad_hold_o = pad_hold_q;
 
   mw_jrnl_log u_log (
       .clk_i               (clk_i),

@@ -174,6 +174,7 @@ module mw_top
   logic                                                 upd_idle;
   logic                                                 meta_block_valid;
   logic            [       SbWidth-1:0]                 meta_block;
+  logic                                                 meta_pad_hold;
 
   // member masks
   logic            [  NumMaskPorts-1:0]                 mask_req_valid;
@@ -723,6 +724,7 @@ module mw_top
       .jrnl_durable_i        (jrnl_durable),
       .meta_block_valid_i    (meta_block_valid),
       .meta_block_i          (meta_block),
+      .meta_pad_hold_i       (meta_pad_hold),
       .meta_restart_valid_i  (meta_restart_valid),
       .meta_restart_sb_i     (meta_restart_sb),
       .seq_load_valid_i      (seq_load_valid),
@@ -821,6 +823,7 @@ module mw_top
       .part_wptr_i            (part_wptr),
       .meta_block_valid_o     (meta_block_valid),
       .meta_block_o           (meta_block),
+      .meta_pad_hold_o        (meta_pad_hold),
       .meta_wr_o              (meta_wr),
       .meta_wr_valid_o        (meta_wr_valid),
       .meta_wr_ready_i        (meta_wr_ready),

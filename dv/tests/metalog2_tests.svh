@@ -107,13 +107,7 @@ endfunction
 
 // Superblocks the round rule asks the stream to hold
 function automatic longint ml2_round_sbs(tb_cfg_t c);
-  longint members = c.channels * c.dies * c.planes;
-  longint meta_units = (members - c.planes - 1) * c.pages * 4;
-  longint rate = c.ckpt_rate == 0 ? 1 : c.ckpt_rate;
-  longint items = longint'(ml2_round(c));
-  longint journal = (items + rate - 1) / rate;
-  if (meta_units <= 0) return 64'h7fff_ffff;
-  return (items * c.planes + journal + meta_units - 1) / meta_units + 2;
+  return meta_round_sbs(c, ml2_round(c));
 endfunction
 
 // Whether FORMAT accepts the metadata range of the configuration

@@ -792,14 +792,24 @@ task automatic test_update_rate();
   $display("MEASURE update_rate: completion spacing includes parity reads, program issue and the completion path, so it bounds the update pipeline from above only");
 endtask
 
-// Metadata superblocks a format needs: a round and its journal units, the oldest
-// superblock and the partly filled one, in what the stream may use, each counted
-// without one die. A copy takes one unit per plane, its share of a die program
-// of four copies.
+// Metadata superblocks the stream must be allowed to use for a round of the
+// given items: the oldest superblock, the partly filled one and the die
+// programs of the round while the log is short, each superblock counted
+// without one die. A batch of four copies and the journal unit it waits for
+// take one die program each, for the round, eight items in flight and two
+// programs open when the log goes short.
+function automatic longint meta_round_sbs(tb_cfg_t c, longint unsigned items);
+  longint dies = c.channels * c.dies;
+  longint kept = dies - 1 - (c.planes == 1 ? 1 : 0);
+  longint per_sb = kept * c.pages;
+  longint programs = 2 * ((longint'(items) + 11) / 4) + 2;
+  if (per_sb <= 0) return 64'h7fff_ffff;
+  return (programs + per_sb - 1) / per_sb + 2;
+endfunction
+
+// Metadata superblocks a format needs for the configuration
 function automatic int unsigned meta_sbs_needed(tb_cfg_t c);
   longint unsigned items = (c.blocks + 255) / 256 + 1 + (c.blocks + 511) / 512;
-  longint unsigned sb_units = (c.channels * c.dies * c.planes - c.planes - 1) * c.pages * 4;
-  longint unsigned rate = (c.ckpt_rate == 0) ? 1 : c.ckpt_rate;
   longint unsigned cap;
   for (int p = 0; p < 2; p++) begin
     if (!c.part_enable[p]) continue;
@@ -807,7 +817,7 @@ function automatic int unsigned meta_sbs_needed(tb_cfg_t c);
     items += (c.part_last[p] - c.part_first[p] + 1) * ((c.pages + 127) / 128);
     if (cap != 0) items += (c.part_map_base[p] + cap - 1) / 1024 - c.part_map_base[p] / 1024 + 1;
   end
-  return int'((items * c.planes + (items + rate - 1) / rate + sb_units - 1) / sb_units + 2);
+  return int'(meta_round_sbs(c, items));
 endfunction
 
 // Smallest metadata range whose stream holds the needed superblocks: one is kept

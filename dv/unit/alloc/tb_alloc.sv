@@ -154,6 +154,7 @@ module tb_alloc;
     .jrnl_durable_i         (jrnl_durable),
     .meta_block_valid_i     (meta_block_valid),
     .meta_block_i           (meta_block),
+    .meta_pad_hold_i        (1'b0),
     .meta_restart_valid_i   (1'b0),
     .meta_restart_sb_i      ('0),
     .seq_load_valid_i       (1'b0),

@@ -548,9 +548,10 @@ module tb_csr;
       return (sb_count * sb_units >= capacity + needed);
     endfunction
 
-    // Metadata range needed by a format: a whole round of N items, one unit per plane each,
-    // and its journal units, plus the oldest superblock and the partly filled one, in the
-    // superblocks the stream may use
+    // Metadata range needed by a format: the die programs of a round while the log is short
+    // (a batch of four copies and the journal unit it waits for take one each, for N items and
+    // eight more in flight, and two programs open), plus the oldest superblock and the partly
+    // filled one, in the superblocks the stream may use, each counted without one die
     static function automatic longint unsigned ref_round_items(longint unsigned cap[2]);
       longint unsigned pages;
       longint unsigned blocks;
@@ -575,18 +576,19 @@ module tb_csr;
 
     static function automatic longint unsigned ref_meta_needed(longint unsigned cap[2]);
       logic [31:0] g;
-      longint unsigned sb_units;
+      longint unsigned dies;
+      longint unsigned cut;
+      longint unsigned per_sb;
       longint unsigned items;
-      longint unsigned rate;
-      longint unsigned journal;
+      longint unsigned programs;
       g = mreg[AGeometry];
-      sb_units = (longint'(g[3:0]) * longint'(g[6:4]) * longint'(g[9:8]) - longint'(g[9:8]) - 1) * 4
-                 * (g[12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]));
+      dies = longint'(g[3:0]) * longint'(g[6:4]);
+      cut = (g[9:8] == 1) ? 2 : 1;
+      if (dies <= cut) return 64'hFFFF;
+      per_sb = (dies - cut) * (g[12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]));
       items = ref_round_items(cap);
-      rate = (mreg[ACkptRate][3:0] == 0) ? 1 : longint'(mreg[ACkptRate][3:0]);
-      journal = (items + rate - 1) / rate;
-      // Copies go out four to a die program of four units per plane
-      return (items * longint'(g[9:8]) + journal + sb_units - 1) / sb_units + 2;
+      programs = 2 * ((items + 11) / 4) + 2;
+      return (programs + per_sb - 1) / per_sb + 2;
     endfunction
 
     // A metadata superblock must stay in use after losing one die, and the range must

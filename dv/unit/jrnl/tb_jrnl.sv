@@ -77,6 +77,7 @@ module tb_jrnl;
   sb_entry_t info_rsp;
   logic [1:0][LbaWidth:0] part_wptr;
   logic meta_block_valid;
+  logic meta_pad_hold;
   logic [SbWidth-1:0] meta_block;
   logic mapc_ready;
   mapc_rsp_t mapc_rsp;
@@ -109,6 +110,7 @@ module tb_jrnl;
     .part_wptr_i        (part_wptr),
     .meta_block_valid_o (meta_block_valid),
     .meta_block_o       (meta_block),
+    .meta_pad_hold_o    (meta_pad_hold),
     .meta_wr_o          (meta_wr),
     .meta_wr_valid_o    (meta_wr_valid),
     .meta_wr_ready_i    (meta_wr_ready),

@@ -166,6 +166,59 @@ module tb_jrnl_log;
 
   always @(negedge clk) erase_ready = ($urandom_range(0, 3) != 0);
 
+  // Die programs of data in a metadata superblock that has lost one die
+  function automatic int ref_per_sb(input int channels, input int dies, input int planes, input int pages);
+    int kept;
+    kept = channels * dies - ((planes == 1) ? 2 : 1);
+    return (kept <= 0) ? 0 : kept * pages;
+  endfunction
+
+  task automatic set_geometry(input int channels, input int dies, input int planes, input int pages);
+    cfg.channels    = 4'(channels);
+    cfg.dies_per_ch = 3'(dies);
+    cfg.planes      = 2'(planes);
+    cfg.pages       = (PageWidth + 1)'(pages);
+  endtask
+
+  // Check the programs counted per superblock on a few geometries
+  task automatic check_per_sb(input int channels, input int dies, input int planes, input int pages);
+    int expected;
+    set_geometry(channels, dies, planes, pages);
+    repeat (100) @(negedge clk);
+    expected = ref_per_sb(channels, dies, planes, pages);
+    if (int'(dut.per_sb_q) != expected)
+      $fatal(1, "[%0d] %0dx%0dx%0d, %0d pages: %0d die programs a superblock, expected %0d", cycle, channels, dies,
+             planes, pages, dut.per_sb_q, expected);
+    $display("[%0d] %0dx%0dx%0d, %0d pages: %0d die programs a superblock", cycle, channels, dies, planes, pages,
+             expected);
+  endtask
+
+  // Whether the log must be short: no erased superblock left ahead, or a
+  // sealed superblock whose remaining items, at two die programs a batch of
+  // four and two more, exceed the erased superblocks ahead and those in use
+  // before it
+  function automatic bit ref_short(input int held);
+    int free_ahead;
+    int older;
+    int per_sb;
+    bit short_now;
+    per_sb     = ref_per_sb(int'(cfg.channels), int'(cfg.dies_per_ch), int'(cfg.planes), int'(cfg.pages));
+    free_ahead = erased_sb.size() - held;
+    short_now  = (free_ahead <= 0);
+    older      = 0;
+    for (int sb = oldest_sb; sb != stream_sb; sb = ring_next(sb)) begin
+      int left;
+      int programs;
+      if (!seal_item.exists(sb)) break;
+      left = RoundItems - (int'(items_done) - seal_item[sb]);
+      if (left < 0) left = 0;
+      programs = 2 * ((left + 3) / 4) + 2;
+      if (programs > (free_ahead + older) * per_sb) short_now = 1'b1;
+      older++;
+    end
+    return short_now;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -179,6 +232,7 @@ module tb_jrnl_log;
     cfg.meta_sb_first = SbWidth'(first);
     cfg.meta_sb_last  = SbWidth'(last);
     cfg.min_members   = 7'd2;
+    set_geometry(2, 1, 2, 4);
     range_first       = first;
     range_last        = last;
     erased_sb.delete();
@@ -315,12 +369,17 @@ module tb_jrnl_log;
   endtask
 
   // Fill the stream while no checkpoint item finishes, so that every seal
-  // waits with its own item count
-  task automatic fill_without_rounds(output int sealed);
+  // waits with its own item count. With held given, check at each new
+  // superblock that the log is short exactly when no more than the room for a
+  // round is left erased ahead, besides the held superblocks.
+  task automatic fill_without_rounds(output int sealed, input int held = -1);
     bit placed;
     int stalled;
+    bit expected;
+    int shorts;
     sealed  = 0;
     stalled = 0;
+    shorts  = 0;
     while (stalled < 200) begin
       place_unit(placed);
       if (!placed) begin
@@ -329,9 +388,21 @@ module tb_jrnl_log;
       end else if (units_in_sb == 1) begin
         items_started = items_started + 2;
         idle(2);
+        if (held >= 0) begin
+          idle(60);
+          expected = ref_short(held);
+          if (short_hold != expected)
+            $fatal(1, "[%0d] short %0d with %0d superblocks erased ahead, stream in %0d, oldest in use %0d", cycle,
+                   short_hold, erased_sb.size() - held, stream_sb, oldest_sb);
+          shorts += int'(expected);
+        end
       end
     end
     sealed = seals;
+    if (held >= 0) begin
+      if (shorts == 0) $fatal(1, "[%0d] the log was never short while the stream filled the range", cycle);
+      $display("[%0d] short at %0d of %0d new superblocks", cycle, shorts, sealed + 1);
+    end
   endtask
 
   // Write while the checkpoint runs slower than the stream, so many groups
@@ -381,9 +452,22 @@ module tb_jrnl_log;
     group_end       = '0;
     group_count     = '0;
 
-    // Sixteen superblocks: more seals wait than four seals and four groups hold
+    rst_n = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+    check_per_sb(2, 1, 2, 4);
+    check_per_sb(2, 2, 2, 64);
+    check_per_sb(4, 1, 1, 4);
+    check_per_sb(1, 1, 2, 64);
+    check_per_sb(8, 4, 2, 2048);
+
+    // Sixteen superblocks: more seals wait than four seals and four groups hold.
+    // The log is short once a sealed superblock can no longer reach its round.
     do_format(344, 359);
-    fill_without_rounds(sealed);
+    idle(300);
+    if (short_hold) $fatal(1, "[%0d] the log is short right after the format", cycle);
+    fill_without_rounds(sealed, 2);
+    if (!short_hold) $fatal(1, "[%0d] the stream stopped but the log is not short", cycle);
     $display("[%0d] 16-superblock range: %0d superblocks sealed and waiting for a round", cycle, sealed);
     if (sealed < 12) $fatal(1, "only %0d seals before the stream stopped", sealed);
     if (log_erases != 0) $fatal(1, "log erased %0d superblocks before any round", log_erases);
