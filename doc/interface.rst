@@ -3103,9 +3103,10 @@ ahead of the one being written, held ones included, so rounds follow each
 other as fast as the copies allow. The stream itself may use R − 2 superblocks
 when the log holds two, and R − 1 otherwise.
 
-The log is short of space when no erased superblock that the stream may use is
-left ahead of the one being written, or when a group of sealed superblocks
-could not reach its count at the cost of the short state. For each group the
+The log is short of space when at most one erased superblock that the stream
+may use is left ahead of the one being written (none, when the stream may use
+only two), or when a group of sealed superblocks could not reach its count at
+the cost of the short state. For each group the
 log compares two figures. One is the die programs that the items the group
 still waits for take while the log is short, 2 × ceil(n / 4) + 2 for n items.
 The other is the room the group can count on: the erased superblocks that the

@@ -667,11 +667,15 @@ module mw_jrnl_log
   end
 
   // Run the checkpoint without credit once half the other superblocks are in
-  // use, and hold the updates as well when a group is short of room, or when
-  // none is left ahead at all. The hold counts only what the stream may use,
-  // while the credit-free start counts the held superblocks too. A hold always
-  // starts items without credit.
+  // use, and hold the updates as well when a group is short of room or one
+  // superblock is left ahead. One left keeps a spare for the power-fail flush
+  // in a range without a reserve. A two-superblock range holds the updates
+  // only when none is left, because one is all it ever has. The hold counts
+  // only what the stream may use, while the credit-free start counts the held
+  // superblocks too. A hold always starts items without credit.
   logic [SbWidth:0] other_span;
+  logic [SbWidth:0] stream_span;
+  logic [SbWidth:0] short_limit;
   logic [SbWidth:0] eager_limit;
   logic [SbWidth:0] held_count;
 
@@ -680,10 +684,12 @@ module mw_jrnl_log
   assign held_count  = (held_q != '0) ? (SbWidth + 1)'(held_q) :
                        (SbWidth + 1)'((free_q != '0) && !last_open_q);
   assign other_span = (usable_q != '0) ? usable_q - 1'b1 : '0;
+  assign stream_span = reserve_on ? usable_q - (SbWidth + 1)'(3) : ((other_span != '0) ? other_span - 1'b1 : '0);
   assign free_ahead = reserve_on ? free_q - held_count :
                       ((free_q != '0) && !last_open_q) ? free_q - 1'b1 : free_q;
+  assign short_limit = (stream_span >= (SbWidth + 1)'(2)) ? (SbWidth + 1)'(1) : '0;
   assign eager_limit = (other_span + 1'b1) >> 1;
-  assign short_o = (free_ahead == '0) || scan_short_q;
+  assign short_o = (free_ahead <= short_limit) || scan_short_q;
   assign eager_o = (free_q <= eager_limit) || short_o || hold_i;
 
   assign quiet_o = (erase_step_q == ErIdle);

@@ -193,7 +193,7 @@ module tb_jrnl_log;
              expected);
   endtask
 
-  // Whether the log must be short: no erased superblock left ahead, or a
+  // Whether the log must be short: one erased superblock left ahead, or a
   // sealed superblock whose remaining items, at two die programs a batch of
   // four and two more, exceed the erased superblocks ahead and those in use
   // before it
@@ -204,7 +204,7 @@ module tb_jrnl_log;
     bit short_now;
     per_sb     = ref_per_sb(int'(cfg.channels), int'(cfg.dies_per_ch), int'(cfg.planes), int'(cfg.pages));
     free_ahead = erased_sb.size() - held;
-    short_now  = (free_ahead <= 0);
+    short_now  = (free_ahead <= 1);
     older      = 0;
     for (int sb = oldest_sb; sb != stream_sb; sb = ring_next(sb)) begin
       int left;
