@@ -30,6 +30,7 @@ module mw_jrnl_append
     output logic                       space_grant_o,
     input  logic                       flush_i,
     input  logic                       ckpt_pad_i,
+    input  logic                       pad_hold_i,
     input  logic                       epoch_pending_i,
     input  logic  [   MapIdxWidth-1:0] epoch_map_idx_i,
     output logic                       epoch_append_o,
@@ -216,12 +217,14 @@ module mw_jrnl_append
 
   // Pad early only when the reserved records still fit in the units behind. The timeout
   // waits until no sealed unit is off flash, so units fill under load. A power fail pads
-  // at once because the update pipeline has stopped.
-  assign flush_pad = (flush_i || ckpt_pad_i || flush_wait_q) && open_valid_q && (fill_q != '0) &&
-                     space_pad_ok;
+  // at once because the update pipeline has stopped. While the metadata log is short
+  // only the checkpoint pads, so records from other sources than the update pipeline
+  // share the journal unit that a batch of copies waits for, and a flush waits for it.
+  assign flush_pad = (((flush_i || flush_wait_q) && !pad_hold_i) || ckpt_pad_i) && open_valid_q &&
+                     (fill_q != '0) && space_pad_ok;
   assign timeout_pad = open_valid_q && (fill_q != '0) &&
-                       (((timer_q >= pad_timeout_i) && (used_units == 3'd1) && space_pad_ok) ||
-                        pf_active);
+                       (((timer_q >= pad_timeout_i) && (used_units == 3'd1) && space_pad_ok &&
+                         !pad_hold_i) || pf_active);
   assign retire = (unit_state_q[tail_q] == UnitDone);
 
   // Write engine signals used by the unit bookkeeping

@@ -483,21 +483,32 @@ module mw_jrnl_ckpt
 
   // Offer copies in batches, so that they share die programs instead of each
   // being padded into one of its own. A batch opens once no new item can
-  // start, and closes when no copy is left to offer.
+  // start, and closes when no copy is left to offer. While items start without
+  // credit, a batch also waits until no copy is in flight and every waiting
+  // copy has its records durable, because copies of buffers that come free one
+  // by one would otherwise go out one to a die program. Buffers are taken in
+  // turn, so the batches settle at four copies.
   logic batch_open;
   logic any_waiting;
+  logic any_sent;
+  logic whole;
 
   always_comb begin
     any_waiting = 1'b0;
+    any_sent    = 1'b0;
     for (int b = 0; b < Buffers; b++) begin
       if (buf_state_q[b] == BufWait) begin
         any_waiting = 1'b1;
       end
+      if (buf_state_q[b] == BufSent) begin
+        any_sent = 1'b1;
+      end
     end
   end
 
-  assign batch_open = next_busy || !enable_i || ((credit_q == '0) && !eager_i) ||
-                      (tables_i && !tables_left);
+  assign whole = next_busy && !any_sent && !any_blocked;
+  assign batch_open = !enable_i || (tables_i && !tables_left) ||
+                      (eager_i ? whole : (next_busy || (credit_q == '0)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -573,7 +584,7 @@ module mw_jrnl_ckpt
   assign quiet_o = (step_q == StIdle) && copy_idle;
 
   // Tell the log that a copy is on its way: one in the sequencer, one that can
-  // start, or one that waits to be offered with its records durable
+  // start, or one that waits to be offered in an open or whole batch
   logic can_start;
   logic fill_q;
 
@@ -585,7 +596,8 @@ module mw_jrnl_ckpt
       fill_q <= 1'b0;
     end else begin
       fill_q <= enable_i && !restart_i &&
-                ((step_q != StIdle) || can_start || pick_ready || (lock_q && lock_ckpt_q));
+                ((step_q != StIdle) || can_start || (pick_ready && (batch_q || whole)) ||
+                 (lock_q && lock_ckpt_q));
     end
   end
 

@@ -458,8 +458,8 @@ function automatic tb_cfg_t gap_cfg();
   c.meta_first = 59;
   c.ckpt_rate = 1;
   c.part_enable = '{1, 1};
-  c.part_first = '{0, 15};
-  c.part_last = '{14, 29};
+  c.part_first = '{0, 14};
+  c.part_last = '{13, 27};
   for (int sb = c.meta_first; sb <= c.meta_last; sb++)
     for (int ch = 0; ch < c.channels; ch++)
       for (int d = 0; d < c.dies; d++)
