@@ -1116,9 +1116,10 @@ Until then the stream holds the oldest superblock, the partly filled one in
 which the round started, and enough superblocks for the round itself. The log
 sizes the round by what it costs while the log is short of space, because the
 log goes short before a superblock in use could fail to reach its count (see
-`Metadata log`_). In that state no update is appended,
-the checkpoint starts items without credit, and the metadata stream keeps its
-die program open while another copy is on its way. Copies then go out four to
+`Metadata log`_). In that state the update pipeline appends nothing, the
+checkpoint starts items without credit, the journal closes a unit early only
+for a copy, and the metadata stream keeps its die program open while another
+copy is on its way. Copies then go out four to
 a die program, and the journal unit that a batch of four copies waits for takes
 at most one more die program. The round is counted in die programs, for N items
 and eight more that can be in flight at a seal or a cut, with two more for the
@@ -1172,8 +1173,10 @@ for them.
 The stream gives up one superblock to the restart of a mount in every range,
 and a second one to the power-fail reserve from five on. For example K = 3
 needs R = 4, and K = 4 needs R = 6. A cut costs the unfilled rest of the
-superblock being written and up to three items of the resumed round, which
-the eight items in flight and the open programs cover (see `Metadata log`_).
+superblock being written and up to three items of the resumed round. When that
+leaves a group of the superblocks in use short of room, the mount holds (see
+`Restart in the last erased superblock`_), and a hold, which writes no journal
+unit, needs about half the die programs that the rule counts for its items.
 
 .. list-table::
    :header-rows: 1
@@ -1506,8 +1509,9 @@ pad units and issued, so a lone write is acknowledged in bounded time. Rows are
 never padded. The GC stream of a partition is not padded while GC of the
 partition has units to come (see `Copying valid units`_). Its PAD_TIMEOUT count
 starts again in every such cycle, so its program is padded PAD_TIMEOUT cycles
-after the last one. The metadata stream and the host streams keep the plain
-PAD_TIMEOUT.
+after the last one. The host streams keep the plain PAD_TIMEOUT, and so does
+the metadata stream except while the metadata log is short of space or a mount
+holds (see `Metadata log`_).
 
 A stream opens its next superblock when its current one reaches its last row, or
 at once when it has none. A full superblock stays OPEN until the updates of its
@@ -2379,9 +2383,10 @@ new_loc bits 15:0 carry the new erase count, and for SB_BAD, new_loc holds a PPA
 of the bad block. An SB_BAD record of a failed program has map_idx bit 15 set,
 the superblock, stream and partition in bits 14:0 as for SB_OPEN, and in
 new_loc the PPA of the failed page (unit 0). An SB_BAD record of a failed erase
-has bit 15 clear and page 0. A journal unit that is closed early (by a FLUSH or after
-PAD_TIMEOUT cycles) is filled with PAD records, which are all zero and take no
-sequence number.
+has bit 15 clear and page 0. A journal unit that is closed early (by a FLUSH,
+after PAD_TIMEOUT cycles or for a checkpoint copy) is filled with PAD records,
+which are all zero and take no sequence number. While the metadata log is short
+of space only the checkpoint closes a journal unit early (see `Metadata log`_).
 
 
 Ordering rules
@@ -2527,8 +2532,9 @@ the same state as one whose erase was cut (Recovery rule 10).
 * A metadata superblock that the log was erasing holds no unit that any mount
   needs. The mount erases it again (see `Metadata log after a mount`_).
 
-Note that when the dropped erase was for the metadata stream's next superblock,
-the stream has no spare superblock and no power-fail program is sent.
+Note that in a range without a reserve, when the dropped erase was for the
+metadata stream's next superblock, the stream has no spare superblock and no
+power-fail program is sent.
 
 A warning during the hold of a mount (see `Restart in the last erased
 superblock`_) finds every record on flash, because the hold appends none, so
@@ -2588,10 +2594,10 @@ When no journal unit is outstanding, no power-fail program is sent. The
 power-fail program does not advance JRNL_DURABLE. A journal
 unit that was already in a normal program can reach flash twice, and both
 copies hold the same records. The flush waits while there is neither a spare
-nor a reserve. With five or more usable metadata superblocks the reserve
-is missing only after a mount, until the log has erased two superblocks. With four or fewer there is no
-reserve, and the flush waits for good when the stream has no
-spare. Records that were not durable before the warning are then lost, while
+nor a reserve. With five or more usable metadata superblocks the log holds
+the reserve whenever the journal takes records, right after a mount included,
+so the flush always has a place. With four or fewer there is no reserve, and
+the flush waits for good when the stream has no spare. Records that were not durable before the warning are then lost, while
 every write that a completed FLUSH covered is already on flash. The block then
 waits for the reset that follows the cut.
 
@@ -3031,11 +3037,13 @@ JRNL_DURABLE, the open journal unit is padded and closed as on a FLUSH, so the
 round never waits for a journal unit to fill.
 
 Copies are offered in batches. A batch opens when the next copy in turn is
-still taken, when no credit is left (and the log is not short of space) or when the
-checkpoint is stopped, and it stays open until no copy waits. Back-to-back
-copies share die programs of the metadata stream instead of each being padded
-into a program of its own, which matters while the checkpoint runs without
-credit.
+still taken or no credit is left, or when the checkpoint is stopped, and it
+stays open until no copy waits. While items start without credit, a batch opens
+only when the next copy in turn is still taken, no copy is in flight and every
+waiting copy has its records durable, so batches settle at four copies.
+Back-to-back copies share die programs of the metadata stream instead of each
+being padded into a program of its own, which matters while the checkpoint runs
+without credit.
 
 A new item starts only when a copy is free and a credit is left. Each journal
 unit handed to the metadata stream adds CKPT_RATE credits (saturating at 15)
@@ -3071,10 +3079,11 @@ which takes the power-fail program when the stream has no spare for it (see
 restarts the stream. The stream waits at the reserve as it waits at the oldest
 superblock in use, so no journal, checkpoint or pad unit is ever placed in
 either of them. Each superblock that the log erases becomes the new room and
-releases the old reserve to the stream. The log holds back none of the
-superblocks that a mount erases, because the round that lets the log reclaim
-after the mount may need all of them. The reserve therefore forms again with
-the log's second erase after a mount.
+releases the old reserve to the stream. The log holds back the reserve and the
+room from the superblocks that a mount erases in the same way, so the reserve
+is there whenever the journal takes records. Only the hold of a mount lets the
+stream write them, nearest first, and each leaves the reserve or the room as
+the stream opens it. The hold ends only once the log holds both again.
 
 A metadata superblock is sealed when every unit sent before the first unit of
 the next superblock has returned. It is erased and reused once N checkpoint
@@ -3130,6 +3139,14 @@ PAD_TIMEOUT cycles after the checkpoint has none on its way. Copies therefore
 share die programs, and a journal unit that a copy waits for goes out once
 the checkpoint can take no further item. At other times the metadata stream
 pads after PAD_TIMEOUT like any stream.
+
+While the log is short and the checkpoint runs, the journal closes its open
+unit early only when a copy waits for its records, never after PAD_TIMEOUT or
+for a FLUSH. Records that do
+not pass the update pipeline, such as superblock events of the allocator and
+GC, then join the unit that the next batch of copies waits for, so a batch
+still costs at most one journal program. A FLUSH that comes meanwhile completes
+once that unit is durable.
 
 You must choose the metadata range so that this works out. The superblocks
 that the stream may use must hold the oldest superblock, the die programs of a
@@ -3570,23 +3587,28 @@ and c(S) is 0 when no item needs S or one before it. The log erases the
 superblocks in use in ring order, each once c(S) items of the resumed round
 are on flash. Superblocks sealed after the restart wait for N items started
 after their seal, as in normal operation. Until then the stream may use every
-superblock that the mount erased except the one before So, because the log
-holds back none of them.
+superblock that the mount erased except the reserve and the room, or except
+the one before So in a range without a reserve.
 
 Restart in the last erased superblock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-When the mount leaves no more than two superblocks that the stream can use
-from the restart superblock up to So, it holds after the restart. A superblock
-with too few good members lies in the ring but is not counted. During the hold
-the checkpoint runs and the log reclaims as in normal operation, but no record
-is appended (the EPOCH record included), no open superblock is closed and READY
-stays low. The stream may write every erased superblock up to So, the one
-before So included, and it receives only checkpoint copies of the new epoch,
-all labelled G. The power-fail reserve does not form during a hold. The hold
-ends once at least two erased superblocks that the stream can use lie between
-the superblock that it writes and the oldest superblock in use. The EPOCH
-record, the close and READY then follow as after any mount.
+The mount decides after the restart whether it holds. It waits 192 cycles,
+so that the groups of the superblocks in use reach the log and the log has
+checked their room, and it then holds when the log has no room. The log has
+room when the erased superblocks that the stream can use from the restart
+superblock up to So number at least three, or four with a reserve (the reserve
+and the room among them), when it holds the reserve and the room, and when no
+group is short of room (see `Metadata log`_). A superblock with too few good
+members lies in the ring but is not counted. The 192 cycles count as part of
+the hold. During the hold the checkpoint runs and the log reclaims as in normal
+operation, but no record is appended (the EPOCH record included), no open
+superblock is closed and READY stays low. The stream may write every erased
+superblock up to So, the one before So, the reserve and the room included, and
+it receives only checkpoint copies of the new epoch, all labelled G. The hold
+ends once the log has room, counted from the superblock that the stream
+writes, where two erased superblocks, or three with a reserve, are then
+enough. The EPOCH record, the close and READY then follow as after any mount.
 
 The log is full when So follows Sn. A cut during a hold that restarted in the
 superblock before So leaves such a log, with only checkpoint copies of the

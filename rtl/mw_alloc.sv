@@ -100,7 +100,11 @@ module mw_alloc
     // Spare metadata superblock for the power-fail flush
     output logic                  spare_valid_o,
     output logic [   SbWidth-1:0] spare_sb_o,
-    output logic [MaxMembers-1:0] spare_mask_o
+    output logic [MaxMembers-1:0] spare_mask_o,
+
+    // Metadata superblock opened ahead of the current one
+    output logic               meta_ahead_valid_o,
+    output logic [SbWidth-1:0] meta_ahead_sb_o
 );
 
   `include "mw_assert.svh"
@@ -749,6 +753,8 @@ module mw_alloc
   assign spare_valid_o = meta_fresh || next_valid_q[MetaStream];
   assign spare_sb_o = meta_fresh ? cur_sb_q[MetaStream] : next_sb_q[MetaStream];
   assign spare_mask_o = meta_fresh ? cur_mask_q[MetaStream] : next_mask_q[MetaStream];
+  assign meta_ahead_valid_o = next_valid_q[MetaStream];
+  assign meta_ahead_sb_o = next_sb_q[MetaStream];
 
   // Map updates not yet answered, counting the one waiting at the port, for the
   // deferred close

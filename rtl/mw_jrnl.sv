@@ -85,6 +85,8 @@ module mw_jrnl
     input  logic                             spare_valid_i,
     input  logic      [         SbWidth-1:0] spare_sb_i,
     input  logic      [      MaxMembers-1:0] spare_mask_i,
+    input  logic                             meta_ahead_valid_i,
+    input  logic      [         SbWidth-1:0] meta_ahead_sb_i,
     input  logic      [   WriteSeqWidth-1:0] write_seq_i,
     output logic                             pf_active_o,
     output die_req_t                         pf_req_o,
@@ -176,6 +178,7 @@ module mw_jrnl
   logic                           ring_done_valid;
   logic                           ckpt_quiet;
   logic                           ckpt_pad;
+  logic                           log_short;
   logic                           log_quiet;
 
   // ---------------------------------------------------------------------------
@@ -313,6 +316,7 @@ module mw_jrnl
       .space_grant_o    (space_grant_o),
       .flush_i          (flush_i),
       .ckpt_pad_i       (ckpt_pad),
+      .pad_hold_i       (log_short),
       .epoch_pending_i  (epoch_pending_q),
       .epoch_map_idx_i  (MapIdxWidth'({epoch_prev_q, epoch_q})),
       .epoch_append_o   (epoch_append),
@@ -462,6 +466,7 @@ module mw_jrnl
       .group_end_i           (mount_group_end),
       .group_count_i         (mount_group_count),
       .hold_i                (mount_hold),
+      .live_i                (accepting),
       .log_room_o            (log_room),
       .round_items_o         (round_items),
       .fmt_busy_i            (fmt_busy),
@@ -471,6 +476,7 @@ module mw_jrnl
       .durable_i             (durable_q),
       .ckpt_quiet_o          (ckpt_quiet),
       .ckpt_pad_o            (ckpt_pad),
+      .log_short_o           (log_short),
       .meta_pad_hold_o       (meta_pad_hold_o),
       .log_quiet_o           (log_quiet),
       .upd_hold_o            (upd_hold_o),
@@ -510,6 +516,8 @@ module mw_jrnl
       .spare_valid_i         (spare_valid_i),
       .spare_sb_i            (spare_sb_i),
       .spare_mask_i          (spare_mask_i),
+      .ahead_valid_i         (meta_ahead_valid_i),
+      .ahead_sb_i            (meta_ahead_sb_i),
       .pf_valid_o            (pf_target_valid),
       .pf_sb_o               (pf_target_sb),
       .pf_mask_o             (pf_target_mask),

@@ -25,6 +25,7 @@ module mw_jrnl_log
     input  logic [       SbWidth-1:0] group_end_i,
     input  logic [ItemCountWidth-1:0] group_count_i,
     input  logic                      hold_i,
+    input  logic                      live_i,
     output logic                      room_o,
 
     // Metadata units in flight
@@ -48,6 +49,8 @@ module mw_jrnl_log
     // Target of the power-fail program: the stream's spare, else the reserve
     input  logic                  spare_valid_i,
     input  logic [   SbWidth-1:0] spare_sb_i,
+    input  logic                  ahead_valid_i,
+    input  logic [   SbWidth-1:0] ahead_sb_i,
     input  logic [MaxMembers-1:0] spare_mask_i,
     output logic                  pf_valid_o,
     output logic [   SbWidth-1:0] pf_sb_o,
@@ -61,7 +64,6 @@ module mw_jrnl_log
     input  logic                  erase_start_i,
     input  logic [   SbWidth-1:0] erase_start_sb_i,
     input  logic                  erase_done_meta_i,
-    input  logic                  erase_done_mount_i,
     input  logic [ MemberWidth:0] erase_done_members_i,
     input  logic [MaxMembers-1:0] erase_done_mask_i,
     input  logic                  erase_done_i
@@ -422,11 +424,23 @@ module mw_jrnl_log
   assign reserve_ahead = ahead(reserve_sb_q, ref_sb, range_len);
   assign room_ahead = ahead(room_sb_q, ref_sb, range_len);
 
-  // The stream's first superblock is never held. Nor is any superblock that a
-  // mount erases, because the round that reclaims the superblocks in use at the
-  // mount may need all of them. The reserve forms again from the log's own
-  // erases.
-  assign hold_new = reserve_on && erased_usable && (new_ahead != '0) && !erase_done_mount_i && !hold_i;
+  // The stream's first superblock is never held. The superblocks that a mount
+  // erases are held like any other, so that the reserve is there before the
+  // journal takes records again.
+  assign hold_new = reserve_on && erased_usable && (new_ahead != '0);
+
+  // During a mount's hold the stream may take the held superblocks, nearest
+  // first, and they leave the hold as soon as it opens one ahead of need as
+  // its spare or writes its first unit there
+  logic enter_reserve;
+  logic enter_room;
+
+  assign enter_reserve = (held_q == 2'd2) &&
+      ((stream_opened && (meta_done_i.ppa.block == reserve_sb_q)) ||
+       (spare_valid_i && (spare_sb_i == reserve_sb_q)) || (ahead_valid_i && (ahead_sb_i == reserve_sb_q)));
+  assign enter_room = (held_q != '0) &&
+      ((stream_opened && (meta_done_i.ppa.block == room_sb_q)) ||
+       (spare_valid_i && (spare_sb_i == room_sb_q)) || (ahead_valid_i && (ahead_sb_i == room_sb_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,8 +461,13 @@ module mw_jrnl_log
         start_known_q <= 1'b1;
       end
 
-      // Keep the two farthest ahead, the room farther than the reserve
-      if (hold_new) begin
+      // Keep the two farthest ahead, the room farther than the reserve. An
+      // erase never ends in the superblock the stream opens in that cycle.
+      if (enter_room) begin
+        held_q <= '0;
+      end else if (enter_reserve) begin
+        held_q <= 2'd1;
+      end else if (hold_new) begin
         if (held_q == 2'd0) begin
           room_sb_q   <= erase_done_sb_i;
           room_mask_q <= erase_done_mask_i;
@@ -489,13 +508,6 @@ module mw_jrnl_log
       tail_sb_q, cfg_i.meta_sb_first, cfg_i.meta_sb_last
   );
 
-  // Let the stream write up to the oldest superblock in use during a mount's
-  // hold, which appends no record, so a mount after a cut finds only copies
-  // there. The hold ends once the stream has two usable erased superblocks
-  // ahead. Count them rather than ring steps, because the stream skips a
-  // superblock that lost its members. Before the first unit the count still
-  // holds the restart superblock, and the mount then takes it for its hold.
-  assign room_o = (free_q >= (cur_valid_q ? (SbWidth + 1)'(2) : (SbWidth + 1)'(3)));
 
   // The nearest held superblock stops the stream, else the restart reserve
   logic [SbWidth-1:0] gate_sb;
@@ -504,8 +516,8 @@ module mw_jrnl_log
   assign gate_sb = (held_q == 2'd2) ? reserve_sb_q : room_sb_q;
   assign reserve_ready = reserve_on && (held_q == 2'd2);
 
-  assign meta_block_valid_o = tail_valid_q || (reserve_on && (held_q != '0));
-  assign meta_block_o = (reserve_on && (held_q != '0)) ? gate_sb : stop_sb;
+  assign meta_block_valid_o = tail_valid_q || (reserve_on && (held_q != '0) && !hold_i);
+  assign meta_block_o = (reserve_on && (held_q != '0) && !hold_i) ? gate_sb : stop_sb;
 
   // Pass over a spare right before the oldest superblock in use, because the
   // mount after the cut would have no room to restart
@@ -666,6 +678,19 @@ module mw_jrnl_log
     end
   end
 
+  // Let the stream write up to the oldest superblock in use during a mount's
+  // hold, which appends no record, so a mount after a cut finds only copies
+  // there. The hold ends once the reserve and the room are held, one more
+  // usable erased superblock lies ahead of the stream (two without a reserve,
+  // the room before the oldest in use among them), and no group is short of
+  // room. Count superblocks rather than ring steps, because the stream skips a
+  // superblock that lost its members. Before the first unit the count still
+  // holds the restart superblock, and the mount then takes it for its hold.
+  logic [SbWidth:0] room_least;
+
+  assign room_least = (cur_valid_q ? (SbWidth + 1)'(2) : (SbWidth + 1)'(3)) + (SbWidth + 1)'(reserve_on);
+  assign room_o = (free_q >= room_least) && (!reserve_on || (held_q == 2'd2)) && !scan_short_q;
+
   // Run the checkpoint without credit once half the other superblocks are in
   // use, and hold the updates as well when a group is short of room or one
   // superblock is left ahead. One left keeps a spare for the power-fail flush
@@ -716,7 +741,9 @@ module mw_jrnl_log
   `MW_ASSERT(a_held_free, !reserve_on || (free_q >= (SbWidth + 1)'(held_q)) || clear_i || restart_i)
   `MW_ASSERT(
       a_reserve_kept,
-      !(placed && !late_done && reserve_on && (held_q != '0) && ((meta_done_i.ppa.block == room_sb_q) || ((held_q == 2'd2) && (meta_done_i.ppa.block == reserve_sb_q)))))
+      !(placed && !late_done && reserve_on && (held_q != '0) && !hold_i && ((meta_done_i.ppa.block == room_sb_q) || ((held_q == 2'd2) && (meta_done_i.ppa.block == reserve_sb_q)))))
+  // The power-fail flush has the reserve whenever the journal takes records
+  `MW_ASSERT(a_reserve_held, (live_i && reserve_on && !clear_i && !restart_i) |-> (held_q == 2'd2))
   `MW_ASSERT(a_pf_target_known, (pf_valid_o && !spare_room) |-> (pf_mask_o != '0))
   `MW_COVER(c_reclaim, reclaim_go)
   `MW_COVER(c_group_fold, seal_pop && group_full)

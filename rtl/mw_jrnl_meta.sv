@@ -25,6 +25,7 @@ module mw_jrnl_meta
     input  logic [     SbWidth-1:0] group_end_i,
     input  logic [            23:0] group_count_i,
     input  logic                    hold_i,
+    input  logic                    live_i,
     output logic                    log_room_o,
     output logic [            23:0] round_items_o,
     input  logic                    fmt_busy_i,
@@ -35,6 +36,7 @@ module mw_jrnl_meta
     output logic                    ckpt_quiet_o,
     output logic                    ckpt_pad_o,
     output logic                    meta_pad_hold_o,
+    output logic                    log_short_o,
     output logic                    log_quiet_o,
 
     // Update pipeline hold for checkpoint labels
@@ -84,6 +86,8 @@ module mw_jrnl_meta
     // Power-fail program target
     input  logic                  spare_valid_i,
     input  logic [   SbWidth-1:0] spare_sb_i,
+    input  logic                  ahead_valid_i,
+    input  logic [   SbWidth-1:0] ahead_sb_i,
     input  logic [MaxMembers-1:0] spare_mask_i,
     output logic                  pf_valid_o,
     output logic [   SbWidth-1:0] pf_sb_o,
@@ -216,18 +220,24 @@ module mw_jrnl_meta
 
   // Keep the metadata stream from padding its die program while the log is
   // short or a mount holds and another copy is on its way, so that copies fill
-  // the program instead of pad units. The format pads as usual.
+  // the program instead of pad units. The format pads as usual. The journal
+  // leaves its early pads to the checkpoint only while the checkpoint runs,
+  // because the end of a mount appends records before the checkpoint starts.
   logic pad_hold_q;
+  logic short_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pad_hold_q <= 1'b0;
+      short_q    <= 1'b0;
     end else begin
       pad_hold_q <= (log_short || hold_i) && ckpt_fill && !fmt_busy_i;
+      short_q    <= log_short && ckpt_enable_i && !fmt_busy_i;
     end
   end
 
   assign meta_pad_hold_o = pad_hold_q;
+  assign log_short_o = short_q;
 
   mw_jrnl_log u_log (
       .clk_i               (clk_i),
@@ -242,6 +252,7 @@ module mw_jrnl_meta
       .group_end_i         (group_end_i),
       .group_count_i       (group_count_i),
       .hold_i              (hold_i),
+      .live_i              (live_i),
       .room_o              (log_room_o),
       .fmt_busy_i          (fmt_busy_i || mount_busy_i),
       .meta_fire_i         (meta_wr_valid_o && meta_wr_ready_i),
@@ -258,6 +269,8 @@ module mw_jrnl_meta
       .meta_block_o        (meta_block_o),
       .spare_valid_i       (spare_valid_i),
       .spare_sb_i          (spare_sb_i),
+      .ahead_valid_i       (ahead_valid_i),
+      .ahead_sb_i          (ahead_sb_i),
       .spare_mask_i        (spare_mask_i),
       .pf_valid_o          (pf_valid_o),
       .pf_sb_o             (pf_sb_o),
@@ -269,7 +282,6 @@ module mw_jrnl_meta
       .erase_start_i       (ext_erase_start),
       .erase_start_sb_i    (engine_sb),
       .erase_done_meta_i   (!done_ctx_o[1]),
-      .erase_done_mount_i  (done_ctx_o == 2'b01),
       .erase_done_members_i(done_members_o),
       .erase_done_mask_i   (done_mask),
       .erase_done_i        (done_o)

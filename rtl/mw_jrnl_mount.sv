@@ -111,6 +111,11 @@ module mw_jrnl_mount
   localparam int unsigned CfgSettle = 6;
   localparam int unsigned SettleWidth = $clog2(CfgSettle + 1);
 
+  // Cycles after the restart before the hold is decided, long enough for the
+  // groups to reach the log and for two passes of its room check
+  localparam int unsigned DecideCycles = 192;
+  localparam int unsigned DecideWidth = $clog2(DecideCycles + 1);
+
   typedef enum logic [3:0] {
     MIdle,
     MWait,
@@ -122,12 +127,14 @@ module mw_jrnl_mount
     MErase,
     MSearch,
     MReplay,
+    MDecide,
     MHold,
     MLive,
     MFinish
   } mount_step_e;
 
   mount_step_e step_q;
+  logic [DecideWidth-1:0] decide_q;
   mount_cfg_t mcfg_run;
   logic scan_done;
   logic fail_q;
@@ -469,9 +476,11 @@ module mw_jrnl_mount
   assign tail_sb = free_front ? front_sb : (trim ? kept_sb : oldest_sb);
   assign erase_count = ring_count(erase_first, tail_sb, mcfg_run.meta_first, mcfg_run.meta_last);
 
-  // Hold when the erases leave the stream no more than two usable superblocks
-  // before the oldest in use. The log counts them, because a superblock that
-  // lost its members lies in the ring but is skipped by the stream.
+  // Hold when the log has no room: too few usable superblocks before the
+  // oldest in use, no power-fail reserve yet, or a group of the superblocks in
+  // use that could not reach its count at the cost of the short state. The
+  // log counts them, because a superblock that lost its members lies in the
+  // ring but is skipped by the stream.
   assign tight = !log_room_i;
 
   // Groups from the oldest superblock kept up to the last one in use
@@ -729,6 +738,11 @@ module mw_jrnl_mount
             restart_meta_sb_o <= erase_first;
             restart_tail_sb_o <= tail_sb_q;
             restart_resume_o <= reuse ? need_b_resume : need_a_resume;
+            step_q <= MDecide;
+          end
+        end
+        MDecide: begin
+          if (decide_q == DecideWidth'(DecideCycles)) begin
             step_q <= tight ? MHold : MLive;
           end
         end
@@ -761,7 +775,18 @@ module mw_jrnl_mount
   assign search_start = (step_q == MLoad) && load_done && !load_error;
   assign erase_start = (step_q == MSearch) && search_end;
   assign replay_live_o = (step_q == MLive);
-  assign hold_o = (step_q == MHold);
+  assign hold_o = (step_q inside {MDecide, MHold});
+
+  // Count the cycles of the decision
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_q <= '0;
+    end else if (step_q != MDecide) begin
+      decide_q <= '0;
+    end else if (decide_q != DecideWidth'(DecideCycles)) begin
+      decide_q <= decide_q + 1'b1;
+    end
+  end
 
   // Wait in the search for the need tables, which finish a few cycles after the loads
   always_ff @(posedge clk_i or negedge rst_ni) begin

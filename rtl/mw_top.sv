@@ -334,6 +334,8 @@ module mw_top
   logic                             spare_valid;
   logic      [         SbWidth-1:0] spare_sb;
   logic      [      MaxMembers-1:0] spare_mask;
+  logic                             meta_ahead_valid;
+  logic      [         SbWidth-1:0] meta_ahead_sb;
   die_req_t                         pf_req;
   logic      [         ChWidth-1:0] pf_req_ch;
   logic                             pf_req_valid;
@@ -755,7 +757,9 @@ module mw_top
       .write_seq_o           (write_seq),
       .spare_valid_o         (spare_valid),
       .spare_sb_o            (spare_sb),
-      .spare_mask_o          (spare_mask)
+      .spare_mask_o          (spare_mask),
+      .meta_ahead_valid_o    (meta_ahead_valid),
+      .meta_ahead_sb_o       (meta_ahead_sb)
   );
 
   mw_par u_par (
@@ -856,6 +860,8 @@ module mw_top
       .spare_valid_i          (spare_valid),
       .spare_sb_i             (spare_sb),
       .spare_mask_i           (spare_mask),
+      .meta_ahead_valid_i     (meta_ahead_valid),
+      .meta_ahead_sb_i        (meta_ahead_sb),
       .write_seq_i            (write_seq),
       .pf_active_o            (pf_active),
       .pf_req_o               (pf_req),

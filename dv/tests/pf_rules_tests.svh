@@ -610,7 +610,11 @@ endtask
 // Every metadata superblock has lost the die of channel 0, as the format rule
 // counts it, because with every die the stream never runs short at that range.
 // The first good die is then on channel 1.
-task automatic test_pf_reserve_flush();
+// With after_mount set, a cut while the log is short and a mount come first,
+// and the warning takes the first time after the mount that the stream writes
+// a journal unit into its last usable superblock, however few superblocks the
+// log has erased since the mount.
+task automatic test_pf_reserve_flush(bit after_mount = 0);
   int unsigned window;
   int ahead[$];
   int reserve = -1;
@@ -631,6 +635,12 @@ task automatic test_pf_reserve_flush();
   if (ml2_held() != 2) begin
     tb_error($sformatf("metadata range of %0d superblocks holds no reserve", ml2_range));
     return;
+  end
+  if (after_mount) begin
+    ml2_cut_short(window, "cut before the warning", 1);
+    cut_mount_round(window, "mount before the warning", ok, 0);
+    if (!ok) return;
+    ml2_erased_since.delete();
   end
 
   // Warn as a journal unit goes into the last usable superblock
@@ -666,6 +676,9 @@ task automatic test_pf_reserve_flush();
   join
   tb_note($sformatf("%0d stays of the stream in its last usable superblock, %0d journal programs there", stays,
                     journals));
+  if (after_mount)
+    $display("MEASURE %s: warning with %0d metadata superblocks erased by the log since the mount", test_name,
+             ml2_erased_since.size());
   if (!raised) begin
     tb_error($sformatf("no journal unit went to the last usable metadata superblock in %0d cycles", PrReserveLimit));
     return;
@@ -755,6 +768,7 @@ task automatic run_pf_rules_test(string name, output bit found);
     "pf_erase_dropped": test_pf_erase_dropped();
     "prog_fail_held_rows": test_prog_fail_held_rows();
     "pf_reserve_flush": test_pf_reserve_flush();
+    "pf_reserve_mount": test_pf_reserve_flush(1);
     "pf_full_ring_min": test_pf_full_ring_min();
     default: found = 0;
   endcase

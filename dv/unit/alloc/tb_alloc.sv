@@ -185,7 +185,9 @@ module tb_alloc;
     .write_seq_o            (write_seq),
     .spare_valid_o          (),
     .spare_sb_o             (),
-    .spare_mask_o           ()
+    .spare_mask_o           (),
+    .meta_ahead_valid_o     (),
+    .meta_ahead_sb_o        ()
   );
 
   initial clk = 1'b0;

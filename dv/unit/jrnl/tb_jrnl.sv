@@ -143,6 +143,8 @@ module tb_jrnl;
     .space_grant_o      (space_grant),
     .spare_valid_i      (pf_spare_valid),
     .spare_sb_i         (PfSpareSb),
+    .meta_ahead_valid_i (1'b0),
+    .meta_ahead_sb_i    ('0),
     .spare_mask_i       ('1),
     .write_seq_i        (PfWriteSeq),
     .pf_active_o        (pf_active),

@@ -63,6 +63,7 @@ module tb_jrnl_log;
       .group_end_i         (group_end),
       .group_count_i       (group_count),
       .hold_i              (1'b0),
+      .live_i              (!fmt_busy && !clear),
       .room_o              (room),
       .meta_fire_i         (meta_fire),
       .meta_tag_i          (meta_tag),
@@ -78,6 +79,8 @@ module tb_jrnl_log;
       .meta_block_o        (meta_block),
       .spare_valid_i       (1'b0),
       .spare_sb_i          ('0),
+      .ahead_valid_i       (1'b0),
+      .ahead_sb_i          ('0),
       .spare_mask_i        ('0),
       .pf_valid_o          (pf_valid),
       .pf_sb_o             (pf_sb),
@@ -89,7 +92,6 @@ module tb_jrnl_log;
       .erase_start_i       (erase_start),
       .erase_start_sb_i    (erase_start_sb),
       .erase_done_meta_i   (1'b1),
-      .erase_done_mount_i  (mount_erasing),
       .erase_done_members_i((MemberWidth + 1)'(4)),
       .erase_done_mask_i   (MaxMembers'(4'b1111)),
       .erase_done_i        (erase_done)
@@ -474,26 +476,28 @@ module tb_jrnl_log;
     run_laps(3, 6);
     $display("[%0d] 16-superblock range: %0d log erases, %0d seals", cycle, log_erases, seals);
 
-    // A mount holds back none of the superblocks it erased: the stream may use
-    // all but the one before the oldest in use, and the reserve forms again
-    // from the log's own erases
+    // A mount holds back the reserve and the room from the superblocks it
+    // erased, so the power-fail flush has the reserve as soon as the journal
+    // takes records, and the stream may use the rest
     do_format(344, 359);
     for (int u = 0; u < 5 * UnitsPerSb; u++) place_unit(placed);
     do_mount();
-    if (!meta_block_valid || int'(meta_block) != ring_prev(oldest_sb))
-      $fatal(1, "[%0d] after the mount the stream stops at %0d, expected %0d", cycle, meta_block,
-             ring_prev(oldest_sb));
-    if (pf_valid) $fatal(1, "[%0d] a power-fail reserve is held right after the mount", cycle);
-    fill_without_rounds(sealed);
-    if (stream_sb != ring_prev(ring_prev(oldest_sb)))
-      $fatal(1, "[%0d] the stream stopped in %0d after the mount, expected %0d", cycle, stream_sb,
+    if (!meta_block_valid || int'(meta_block) != ring_prev(ring_prev(oldest_sb)))
+      $fatal(1, "[%0d] after the mount the stream stops at %0d, expected the reserve %0d", cycle, meta_block,
              ring_prev(ring_prev(oldest_sb)));
+    if (!pf_valid || int'(pf_sb) != ring_prev(ring_prev(oldest_sb)))
+      $fatal(1, "[%0d] right after the mount the power-fail target is %0d (valid %0d), expected the reserve %0d",
+             cycle, pf_sb, pf_valid, ring_prev(ring_prev(oldest_sb)));
+    fill_without_rounds(sealed);
+    if (stream_sb != ring_prev(ring_prev(ring_prev(oldest_sb))))
+      $fatal(1, "[%0d] the stream stopped in %0d after the mount, expected %0d", cycle, stream_sb,
+             ring_prev(ring_prev(ring_prev(oldest_sb))));
     if (log_erases != 0) $fatal(1, "log erased %0d superblocks before the round after the mount", log_erases);
     $display("[%0d] after the mount the stream filled up to superblock %0d", cycle, stream_sb);
     reserve_seen = 1'b0;
     run_laps(2, 6);
-    if (!reserve_seen) $fatal(1, "the power-fail reserve never formed again after the mount");
-    $display("[%0d] after the mount: %0d log erases, the reserve formed again", cycle, log_erases);
+    if (!reserve_seen || !pf_valid) $fatal(1, "the power-fail reserve was not kept after the mount");
+    $display("[%0d] after the mount: %0d log erases, the reserve kept", cycle, log_erases);
 
     // Forty superblocks: the group list fills and folds seals into its newest group
     do_format(200, 239);

@@ -976,10 +976,13 @@ module tb_jrnl_mount;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Log stand-in: erases the oldest superblock in use every 60 cycles of a hold,
-  // and reports room once two erased superblocks lie between the restart
-  // superblock and the oldest in use
+  // Log stand-in: erases the oldest superblock in use every 60 cycles of a hold
+  // once the mount's decision is past, and reports room once two erased
+  // superblocks lie between the restart superblock and the oldest in use
   // ---------------------------------------------------------------------------
+
+  // Cycles of the hold in which every mount decides whether it holds
+  localparam int DecideCycles = 192;
 
   int log_erases;
   int hold_cycles;
@@ -1003,7 +1006,9 @@ module tb_jrnl_mount;
       log_gap <= 0;
     end else if (hold) begin
       hold_cycles++;
-      if (log_gap == 60) begin
+      if (hold_cycles <= DecideCycles + 1) begin
+        log_gap <= 0;
+      end else if (log_gap == 60) begin
         log_erases++;
         log_gap <= 0;
       end else begin
@@ -1720,7 +1725,7 @@ module tb_jrnl_mount;
     if (!expect_ok) return '0;
     if (log_erases != hold_erases())
       fail($sformatf("mount held for %0d log erases, expected %0d", log_erases, hold_erases()));
-    if (outcome == OutAdvance && (log_erases != 0 || hold_cycles != 0))
+    if (outcome == OutAdvance && (log_erases != 0 || hold_cycles > DecideCycles + 1))
       fail($sformatf("mount after a whole round held for %0d cycles", hold_cycles));
     if (outcome == OutAdvance && unpaced_erases != 0)
       fail($sformatf("%0d erases sent before the one ahead had finished", unpaced_erases));

@@ -576,25 +576,24 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
-- Power-cut sweep: cut_sweep_66 and cut_sweep_94 (`make regress`) fail their own precondition, because their random traffic never ran GC, the checkpoint and an erase together before the cut.
+- Power-cut sweep: cut_sweep_2 (CI), cut_sweep_66 and cut_sweep_94 (`make regress`) fail their own precondition, because their random traffic never ran GC, the checkpoint and an erase together before the cut. cut_sweep_2 passed before the metadata log's room check and whole batches changed the timing of its run; in the failing run GC made no operation for the last 114,170 cycles before the cut, with 127 commands in flight and the log not short (not traced further).
 
 Weaknesses found by review, probes or runs:
 
 - GC's last fit lets the GC stream take the last free superblock while its victims' remaining units exceed its room by at most SB_UNITS, but it counts that superblock at full size. A free superblock that lost members can be taken and still not hold them, and the partition then sits at F = 0 with a stalled victim, where writes end NO_SPACE until a TRIM or an overwrite lowers the count. A victim counts as stalled only after a whole pass without progress, so in these failure cases held host units can wait about one pass and the 4,096-cycle retry before NO_SPACE, beyond the 2,000-cycle target. The stalled path to NO_SPACE is exercised by unit_alloc only; in gc_fail_last_free_stall the last fit resolves the case.
 - A partition holds at most four OPEN superblocks outside failed programs, so a stream can wait at a superblock boundary while its full superblock waits for its updates. throughput_r11 did not change (280,451 units/s), but the free-space wait of pacing_r8_wait and streams_r4_wait was not measured under the limit.
 - A format now ends only once its table copies are on flash. A power-fail warning during those copies stops them, and the format then does not end until a reset. A mount before the first whole checkpoint round writes 4 KiB of zeros for every map and bitmap segment without a copy, up to 4 GiB at the full geometry.
-- The metadata log after a mount: the mount erases the superblocks it does not need and holds no reserve back. Until the log's second erase after the mount there is no power-fail reserve, and a warning in that window whose stream has no spare sends no power-fail program, which misses the 64,000-cycle target for the last journal page. The mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The same can happen without a full log: after a cut early in a hold of two superblocks, the mount restarts after the cut superblock and leaves one superblock for nearly the whole demand (found by reading, not tested). Tests that cut four times into holds (ml2_holds) were written on a branch, but none of their mounts held within their time-outs, so they do not reach the case. The log's room check and the FORMAT rule give a hold twice the room that its copies need, because they count a journal program for every batch of four copies and a hold writes no journal unit, so a single cut early in a hold of several superblocks is covered, but a run of such cuts is not.
+- The metadata log after a mount: the mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The same can happen without a full log: after a cut early in a hold of two superblocks, the mount restarts after the cut superblock and leaves one superblock for nearly the whole demand (found by reading, not tested). Tests that cut four times into holds (ml2_holds) were written on a branch, but none of their mounts held within their time-outs, so they do not reach the case. The log's room check and the FORMAT rule give a hold twice the room that its copies need, because they count a journal program for every batch of four copies and a hold writes no journal unit, so a single cut early in a hold of several superblocks is covered, but a run of such cuts is not.
 - cut_meta_fail checks that the block whose program failed is retired only when its SB_BAD records were durable at the first cut, judged by an upper bound on the records' sequence, so a retirement that was in fact durable can go unchecked. In 9 of its first 24 seeds the cut came earlier, and the log later erased the failed block, which the testbench reports as a warning only.
 - unit_alloc passes on seeds 1 to 20. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
 - The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
-- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. pf_reserve_flush (`make regress`) forces the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never ran short at the smallest range, and it then fails after the mount (Failing tests). The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
-- A reserve held at all times was built on a branch that did not go into this release: the log keeps the two erased superblocks farthest ahead of the stream, FORMAT counts stream = R - 3 (six metadata superblocks at the small test geometry, ten at full geometry), the mount holds READY until the reserve exists, and an assertion checks it while READY is high. There the unit tests passed, but pf_meta_last_free stopped after its first mount with no transfer for 17,548 cycles, the figure of the restart case that this release mends (the branch was not run with that mend), meta_hold_cuts no longer cut into a hold at six metadata superblocks, and its new test pf_reserve_last_free never had a record waiting when the stream reached the reserve, so no top-level run sent a power-fail program into it.
-- The checkpoint does not keep pace with its credit. The FORMAT check and the metadata log no longer rely on it, because the log goes short (update pipeline held, items without credit, metadata programs kept open while copies are on their way) whenever a group of sealed superblocks could not reach its count at two die programs for each batch of four copies. In ckpt_long_round it puts 1.3 items on flash per journal unit against a CKPT_RATE of 15, and 31% of the metadata units are pad units (`make regress`, ckpt_long_round). That figure was measured before the room check and was not run again. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
+- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks. There the log holds the reserve and the room whenever the journal takes records, the superblocks that a mount erases included, and the assertion a_reserve_held checks it. With four or fewer there is no reserve, and without a spare of the stream the flush sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. pf_reserve_flush and pf_reserve_mount (`make regress`) force the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never runs short at the smallest range. pf_reserve_mount cuts while the log is short, mounts, and warns the first time the stream writes a journal unit into its last usable superblock: seeds 8408 to 8413 passed, seed 8410 with one log erase since the mount, inside the window where the log held no reserve before, the others after two to nine. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
+- The checkpoint does not keep pace with its credit. The FORMAT check and the metadata log no longer rely on it, because the log goes short (update pipeline held, items without credit, metadata programs kept open while copies are on their way, journal units closed early only for copies, so a FLUSH waits for the next batch, and copies offered only in batches that settle at four while items start without credit) whenever a group of sealed superblocks could not reach its count at two die programs for each batch of four copies. In ckpt_long_round it puts 1.3 items on flash per journal unit against a CKPT_RATE of 15, and 31% of the metadata units are pad units (`make regress`, ckpt_long_round). That figure was measured before the room check and was not run again. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
 - The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks. It counts the round in die programs of the short state, two for each batch of four copies and two more, for N + 8 items, which gives K = 11 and R = 13 at full geometry for every CKPT_RATE, K = 3 and R = 4 at the small test geometry, and R = 9 for the two-die, four-page shape of the ml2 tests (R = 7 before). The log's room check counts the superblocks of older groups by ring position, so a superblock in use that a failure made unusable still counts as room for the groups after it. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
-- Mount: a mount that restarts next to the oldest metadata superblock in use holds READY low until the log has erased enough to leave two erased superblocks between the stream and the oldest in use. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset. The mount's hold and its end count usable erased metadata superblocks, but the superblock that the log keeps erased for the next restart is chosen by ring position, so when it is unusable no usable restart superblock is kept and a cut there can leave the mount one superblock or none for its hold (found by reading, not tested). The jrnl_log unit testbench ties the hold input low, so the hold's end is checked only at the top level (meta_gap_restart, meta_hold_cuts). With five metadata superblocks of which four are usable (meta_gap_restart), commands wait up to 104,026 cycles for a completion.
+- Mount: every mount holds for 192 cycles after its restart and then goes on holding READY low while the log has no room: no usable erased superblock ahead of the stream besides the reserve and the room (fewer than two without a reserve, the one before the oldest in use among them), the reserve or the room not held, or a group of the superblocks in use short of room. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset. The mount's hold and its end count usable erased metadata superblocks, but the superblock that the log keeps erased for the next restart is chosen by ring position, so when it is unusable no usable restart superblock is kept and a cut there can leave the mount one superblock or none for its hold (found by reading, not tested). The jrnl_log unit testbench ties the hold input low, so the hold's end is checked only at the top level (meta_gap_restart, meta_hold_cuts). With five metadata superblocks of which four are usable (meta_gap_restart), commands wait up to 104,026 cycles for a completion.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. many_mounts (`make regress`) passes its 130 mounts in a row in 22.5 M cycles (3,081 s of CPU time beside other runs): every mount reached READY, each of its 154 read-backs (24 of them repeated because the journal head moved) read all 512 units at their flushed generation, and every metadata unit carried the epoch of its mount, up to 130. epoch_row_short (`make test`) keeps a journal unit stranded behind a gap on flash through 12 mounts, each cut at the first metadata program of its epoch, 6 of them holding, and reads the window back unchanged. epoch_row (`make regress`) runs the same row for 300 mounts, past epoch 256, in 23.8 M cycles (3,095 s of CPU time): the stranded unit stayed on flash through all 300 mounts, 294 of them holding, no mount ended with an error, every metadata unit carried the 16 bits of its epoch (1,247 units) and the window read back unchanged after the last one.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. The first reads of victims in collection reach the die ports in the order of the die queues, and the journal records of the counts that a selection saw can reach the DRAM ring after the victim's first read. The model therefore accepts a victim that the records seen at its first GC operation do not explain when it becomes a possible choice at a later record, up to the first record of its own relocation, LOST commit or erase, where the victims that GC touched after it may have been chosen first. A victim whose records a cut took away is reported with a warning and not judged. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. The last `make regress` ran most of the cut_sweep seeds (see Building and testing). cut_full_2 to 5 ran alone on an earlier tree of this release and passed.
