@@ -62,6 +62,7 @@ module mw_alloc
     output logic                                   event_owed_o,
     input  logic                                   meta_block_valid_i,
     input  logic    [      SbWidth-1:0]            meta_block_i,
+    input  logic                                   meta_pad_hold_i,
     input  logic                                   meta_restart_valid_i,
     input  logic    [      SbWidth-1:0]            meta_restart_sb_i,
     input  logic                                   seq_load_valid_i,
@@ -100,7 +101,11 @@ module mw_alloc
     // Spare metadata superblock for the power-fail flush
     output logic                  spare_valid_o,
     output logic [   SbWidth-1:0] spare_sb_o,
-    output logic [MaxMembers-1:0] spare_mask_o
+    output logic [MaxMembers-1:0] spare_mask_o,
+
+    // Metadata superblock opened ahead of the current one
+    output logic               meta_ahead_valid_o,
+    output logic [SbWidth-1:0] meta_ahead_sb_o
 );
 
   `include "mw_assert.svh"
@@ -218,6 +223,9 @@ module mw_alloc
       pad_hold[s] = stream_gc(StreamWidth'(s)) &&
           gc_status_i.units_pending[stream_part(StreamWidth'(s))];
     end
+
+    // Keep the metadata program open while the log waits for more copies
+    pad_hold[MetaStream] = meta_pad_hold_i;
   end
 
   alloc_bad_t                  host_bad;
@@ -748,6 +756,8 @@ module mw_alloc
   assign spare_valid_o = meta_fresh || next_valid_q[MetaStream];
   assign spare_sb_o = meta_fresh ? cur_sb_q[MetaStream] : next_sb_q[MetaStream];
   assign spare_mask_o = meta_fresh ? cur_mask_q[MetaStream] : next_mask_q[MetaStream];
+  assign meta_ahead_valid_o = next_valid_q[MetaStream];
+  assign meta_ahead_sb_o = next_sb_q[MetaStream];
 
   // Map updates not yet answered, counting the one waiting at the port, for the
   // deferred close

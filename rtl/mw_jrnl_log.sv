@@ -25,6 +25,7 @@ module mw_jrnl_log
     input  logic [       SbWidth-1:0] group_end_i,
     input  logic [ItemCountWidth-1:0] group_count_i,
     input  logic                      hold_i,
+    input  logic                      live_i,
     output logic                      room_o,
 
     // Metadata units in flight
@@ -48,6 +49,8 @@ module mw_jrnl_log
     // Target of the power-fail program: the stream's spare, else the reserve
     input  logic                  spare_valid_i,
     input  logic [   SbWidth-1:0] spare_sb_i,
+    input  logic                  ahead_valid_i,
+    input  logic [   SbWidth-1:0] ahead_sb_i,
     input  logic [MaxMembers-1:0] spare_mask_i,
     output logic                  pf_valid_o,
     output logic [   SbWidth-1:0] pf_sb_o,
@@ -61,7 +64,6 @@ module mw_jrnl_log
     input  logic                  erase_start_i,
     input  logic [   SbWidth-1:0] erase_start_sb_i,
     input  logic                  erase_done_meta_i,
-    input  logic                  erase_done_mount_i,
     input  logic [ MemberWidth:0] erase_done_members_i,
     input  logic [MaxMembers-1:0] erase_done_mask_i,
     input  logic                  erase_done_i
@@ -422,11 +424,23 @@ module mw_jrnl_log
   assign reserve_ahead = ahead(reserve_sb_q, ref_sb, range_len);
   assign room_ahead = ahead(room_sb_q, ref_sb, range_len);
 
-  // The stream's first superblock is never held. Nor is any superblock that a
-  // mount erases, because the round that reclaims the superblocks in use at the
-  // mount may need all of them. The reserve forms again from the log's own
-  // erases.
-  assign hold_new = reserve_on && erased_usable && (new_ahead != '0) && !erase_done_mount_i && !hold_i;
+  // The stream's first superblock is never held. The superblocks that a mount
+  // erases are held like any other, so that the reserve is there before the
+  // journal takes records again.
+  assign hold_new = reserve_on && erased_usable && (new_ahead != '0);
+
+  // During a mount's hold the stream may take the held superblocks, nearest
+  // first, and they leave the hold as soon as it opens one ahead of need as
+  // its spare or writes its first unit there
+  logic enter_reserve;
+  logic enter_room;
+
+  assign enter_reserve = (held_q == 2'd2) &&
+      ((stream_opened && (meta_done_i.ppa.block == reserve_sb_q)) ||
+       (spare_valid_i && (spare_sb_i == reserve_sb_q)) || (ahead_valid_i && (ahead_sb_i == reserve_sb_q)));
+  assign enter_room = (held_q != '0) &&
+      ((stream_opened && (meta_done_i.ppa.block == room_sb_q)) ||
+       (spare_valid_i && (spare_sb_i == room_sb_q)) || (ahead_valid_i && (ahead_sb_i == room_sb_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,8 +461,13 @@ module mw_jrnl_log
         start_known_q <= 1'b1;
       end
 
-      // Keep the two farthest ahead, the room farther than the reserve
-      if (hold_new) begin
+      // Keep the two farthest ahead, the room farther than the reserve. An
+      // erase never ends in the superblock the stream opens in that cycle.
+      if (enter_room) begin
+        held_q <= '0;
+      end else if (enter_reserve) begin
+        held_q <= 2'd1;
+      end else if (hold_new) begin
         if (held_q == 2'd0) begin
           room_sb_q   <= erase_done_sb_i;
           room_mask_q <= erase_done_mask_i;
@@ -489,13 +508,6 @@ module mw_jrnl_log
       tail_sb_q, cfg_i.meta_sb_first, cfg_i.meta_sb_last
   );
 
-  // Let the stream write up to the oldest superblock in use during a mount's
-  // hold, which appends no record, so a mount after a cut finds only copies
-  // there. The hold ends once the stream has two usable erased superblocks
-  // ahead. Count them rather than ring steps, because the stream skips a
-  // superblock that lost its members. Before the first unit the count still
-  // holds the restart superblock, and the mount then takes it for its hold.
-  assign room_o = (free_q >= (cur_valid_q ? (SbWidth + 1)'(2) : (SbWidth + 1)'(3)));
 
   // The nearest held superblock stops the stream, else the restart reserve
   logic [SbWidth-1:0] gate_sb;
@@ -504,8 +516,8 @@ module mw_jrnl_log
   assign gate_sb = (held_q == 2'd2) ? reserve_sb_q : room_sb_q;
   assign reserve_ready = reserve_on && (held_q == 2'd2);
 
-  assign meta_block_valid_o = tail_valid_q || (reserve_on && (held_q != '0));
-  assign meta_block_o = (reserve_on && (held_q != '0)) ? gate_sb : stop_sb;
+  assign meta_block_valid_o = tail_valid_q || (reserve_on && (held_q != '0) && !hold_i);
+  assign meta_block_o = (reserve_on && (held_q != '0) && !hold_i) ? gate_sb : stop_sb;
 
   // Pass over a spare right before the oldest superblock in use, because the
   // mount after the cut would have no room to restart
@@ -518,11 +530,174 @@ module mw_jrnl_log
   assign pf_sb_o = spare_room ? spare_sb_i : reserve_sb_q;
   assign pf_mask_o = spare_room ? spare_mask_i : reserve_mask_q;
 
+  // ---------------------------------------------------------------------------
+  // Room for the rounds the groups wait for
+  // ---------------------------------------------------------------------------
+
+  // While the log is short, a batch of four copies takes one die program and
+  // the journal unit it waits for at most one more, so n items take at most
+  // 2 * ceil(n / 4) + 2 programs, two of them open when the log goes short. A
+  // group can reach its count when the erased superblocks ahead of the stream,
+  // together with the superblocks of the older groups that the log erases
+  // before it, hold that many programs for the items it still waits for. Each
+  // superblock is counted as per_sb programs, without one die. The log is short
+  // while a group cannot, and the stream then places units only at that cost,
+  // so every group still reaches its count.
+  localparam int unsigned ProgWidth = ItemCountWidth + 2;
+  localparam int unsigned RoomWidth = 6;
+
+  logic [MemberWidth:0] dies_total;
+  logic [MemberWidth:0] dies_kept;
+  logic [MemberWidth:0] dies_left_q;
+  logic [ProgWidth-1:0] per_sb_acc_q;
+  logic [ProgWidth-1:0] per_sb_q;
+
+  assign dies_total = (MemberWidth + 1)'(cfg_i.channels) * (MemberWidth + 1)'(cfg_i.dies_per_ch);
+  assign dies_kept = (dies_total > (MemberWidth + 1)'(1 + (cfg_i.planes == 2'd1))) ?
+                     dies_total - (MemberWidth + 1)'(1 + (cfg_i.planes == 2'd1)) : '0;
+
+  // Add the pages once per die kept, and start again, so that per_sb follows
+  // the configuration a few dozen cycles late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dies_left_q  <= '0;
+      per_sb_acc_q <= '0;
+      per_sb_q     <= '0;
+    end else if (dies_left_q == '0) begin
+      per_sb_q     <= per_sb_acc_q;
+      per_sb_acc_q <= '0;
+      dies_left_q  <= dies_kept;
+    end else begin
+      per_sb_acc_q <= per_sb_acc_q + ProgWidth'(cfg_i.pages);
+      dies_left_q  <= dies_left_q - 1'b1;
+    end
+  end
+
+  function automatic logic [ProgWidth-1:0] room_programs(input logic [RoomWidth-1:0] sbs,
+                                                         input logic [ProgWidth-1:0] per_sb);
+    logic [ProgWidth-1:0] sum;
+    sum = '0;
+    for (int b = 0; b < RoomWidth; b++) begin
+      if (sbs[b]) begin
+        sum = sum + (per_sb << b);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Walk the groups from the oldest, one a cycle, in three registered stages:
+  // the room and items left, the programs each stands for, the compare. The
+  // log is short from the end of a pass in which any group failed.
+  logic [   GroupPtrWidth:0] scan_pos_q;
+  logic                      scan_fail_q;
+  logic                      scan_short_q;
+  logic                      a_valid_q;
+  logic                      a_last_q;
+  logic [         SbWidth:0] a_room_q;
+  logic [  ItemCountWidth:0] a_need_q;
+  logic                      b_valid_q;
+  logic                      b_last_q;
+  logic [     ProgWidth-1:0] b_room_q;
+  logic [     ProgWidth-1:0] b_need_q;
+  logic [ GroupPtrWidth-1:0] scan_entry;
+  logic [ GroupPtrWidth-1:0] scan_before;
+  logic                      scan_valid;
+  logic                      scan_last;
+  logic [         SbWidth:0] scan_room;
+  logic [ItemCountWidth-1:0] scan_age;
+  logic [  ItemCountWidth:0] scan_left;
+  logic [     ProgWidth-1:0] need_programs;
+
+  assign scan_entry = group_rd_q + GroupPtrWidth'(scan_pos_q);
+  assign scan_before = scan_entry - 1'b1;
+  assign scan_valid = (scan_pos_q < group_count_q);
+  assign scan_last = (scan_pos_q + 1'b1 >= group_count_q);
+  assign scan_room = free_ahead + ((scan_pos_q == '0) ? '0 : ahead(
+      group_end_q[scan_before], tail_sb_q, range_len
+  ));
+  assign scan_age = items_done_i - group_item_q[scan_entry];
+  assign scan_left = {1'b0, round_items_i} - {scan_age[ItemCountWidth-1], scan_age};
+  assign need_programs = ((ProgWidth'(a_need_q) + ProgWidth'(3)) >> 2 << 1) + ProgWidth'(2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_pos_q   <= '0;
+      scan_fail_q  <= 1'b0;
+      scan_short_q <= 1'b0;
+      a_valid_q    <= 1'b0;
+      a_last_q     <= 1'b0;
+      a_room_q     <= '0;
+      a_need_q     <= '0;
+      b_valid_q    <= 1'b0;
+      b_last_q     <= 1'b0;
+      b_room_q     <= '0;
+      b_need_q     <= '0;
+    end else if (clear_i || restart_i) begin
+      scan_pos_q   <= '0;
+      scan_fail_q  <= 1'b0;
+      scan_short_q <= 1'b0;
+      a_valid_q    <= 1'b0;
+      b_valid_q    <= 1'b0;
+    end else begin
+      // Room and items left of the group at the scan position. A count
+      // already reached leaves nothing, and one still ahead of the done
+      // count leaves more than a round.
+      a_valid_q <= scan_valid;
+      a_last_q  <= scan_last;
+      a_room_q  <= scan_room;
+      a_need_q  <= scan_left[ItemCountWidth] ? '0 : scan_left;
+      if (scan_last || !scan_valid) begin
+        scan_pos_q <= '0;
+      end else begin
+        scan_pos_q <= scan_pos_q + 1'b1;
+      end
+
+      // Programs of the room and of the items left
+      b_valid_q <= a_valid_q;
+      b_last_q  <= a_last_q;
+      b_room_q  <= '0;
+      b_need_q  <= need_programs;
+      if (a_room_q >= (SbWidth + 1)'(1 << RoomWidth)) begin
+        b_room_q <= '1;
+      end else begin
+        b_room_q <= room_programs(RoomWidth'(a_room_q), per_sb_q);
+      end
+
+      // Compare, and take the pass's verdict at its last group
+      if (b_valid_q) begin
+        if (b_last_q) begin
+          scan_short_q <= scan_fail_q || (b_need_q > b_room_q);
+          scan_fail_q  <= 1'b0;
+        end else begin
+          scan_fail_q <= scan_fail_q || (b_need_q > b_room_q);
+        end
+      end else if (!a_valid_q && !scan_valid) begin
+        scan_short_q <= 1'b0;
+        scan_fail_q  <= 1'b0;
+      end
+    end
+  end
+
+  // Let the stream write up to the oldest superblock in use during a mount's
+  // hold, which appends no record, so a mount after a cut finds only copies
+  // there. The hold ends once the reserve and the room are held, one more
+  // usable erased superblock lies ahead of the stream (two without a reserve,
+  // the room before the oldest in use among them), and no group is short of
+  // room. Count superblocks rather than ring steps, because the stream skips a
+  // superblock that lost its members. Before the first unit the count still
+  // holds the restart superblock, and the mount then takes it for its hold.
+  logic [SbWidth:0] room_least;
+
+  assign room_least = (cur_valid_q ? (SbWidth + 1)'(2) : (SbWidth + 1)'(3)) + (SbWidth + 1)'(reserve_on);
+  assign room_o = (free_q >= room_least) && (!reserve_on || (held_q == 2'd2)) && !scan_short_q;
+
   // Run the checkpoint without credit once half the other superblocks are in
-  // use, and hold the updates as well when one is left. A two-superblock range
-  // holds the updates only when none is left, because one is all it ever has.
-  // The hold counts only what the stream may use, while the credit-free start
-  // counts the held superblocks too. A hold always starts items without credit.
+  // use, and hold the updates as well when a group is short of room or one
+  // superblock is left ahead. One left keeps a spare for the power-fail flush
+  // in a range without a reserve. A two-superblock range holds the updates
+  // only when none is left, because one is all it ever has. The hold counts
+  // only what the stream may use, while the credit-free start counts the held
+  // superblocks too. A hold always starts items without credit.
   logic [SbWidth:0] other_span;
   logic [SbWidth:0] stream_span;
   logic [SbWidth:0] short_limit;
@@ -539,7 +714,7 @@ module mw_jrnl_log
                       ((free_q != '0) && !last_open_q) ? free_q - 1'b1 : free_q;
   assign short_limit = (stream_span >= (SbWidth + 1)'(2)) ? (SbWidth + 1)'(1) : '0;
   assign eager_limit = (other_span + 1'b1) >> 1;
-  assign short_o = (free_ahead <= short_limit);
+  assign short_o = (free_ahead <= short_limit) || scan_short_q;
   assign eager_o = (free_q <= eager_limit) || short_o || hold_i;
 
   assign quiet_o = (erase_step_q == ErIdle);
@@ -566,7 +741,9 @@ module mw_jrnl_log
   `MW_ASSERT(a_held_free, !reserve_on || (free_q >= (SbWidth + 1)'(held_q)) || clear_i || restart_i)
   `MW_ASSERT(
       a_reserve_kept,
-      !(placed && !late_done && reserve_on && (held_q != '0) && ((meta_done_i.ppa.block == room_sb_q) || ((held_q == 2'd2) && (meta_done_i.ppa.block == reserve_sb_q)))))
+      !(placed && !late_done && reserve_on && (held_q != '0) && !hold_i && ((meta_done_i.ppa.block == room_sb_q) || ((held_q == 2'd2) && (meta_done_i.ppa.block == reserve_sb_q)))))
+  // The power-fail flush has the reserve whenever the journal takes records
+  `MW_ASSERT(a_reserve_held, (live_i && reserve_on && !clear_i && !restart_i) |-> (held_q == 2'd2))
   `MW_ASSERT(a_pf_target_known, (pf_valid_o && !spare_room) |-> (pf_mask_o != '0))
   `MW_COVER(c_reclaim, reclaim_go)
   `MW_COVER(c_group_fold, seal_pop && group_full)

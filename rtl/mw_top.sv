@@ -178,6 +178,7 @@ module mw_top
   logic                                                 replay_event_owed;
   logic                                                 meta_block_valid;
   logic            [       SbWidth-1:0]                 meta_block;
+  logic                                                 meta_pad_hold;
 
   // member masks
   logic            [  NumMaskPorts-1:0]                 mask_req_valid;
@@ -337,6 +338,8 @@ module mw_top
   logic                             spare_valid;
   logic      [         SbWidth-1:0] spare_sb;
   logic      [      MaxMembers-1:0] spare_mask;
+  logic                             meta_ahead_valid;
+  logic      [         SbWidth-1:0] meta_ahead_sb;
   die_req_t                         pf_req;
   logic      [         ChWidth-1:0] pf_req_ch;
   logic                             pf_req_valid;
@@ -729,6 +732,7 @@ module mw_top
       .event_owed_o          (alloc_event_owed),
       .meta_block_valid_i    (meta_block_valid),
       .meta_block_i          (meta_block),
+      .meta_pad_hold_i       (meta_pad_hold),
       .meta_restart_valid_i  (meta_restart_valid),
       .meta_restart_sb_i     (meta_restart_sb),
       .seq_load_valid_i      (seq_load_valid),
@@ -759,7 +763,9 @@ module mw_top
       .write_seq_o           (write_seq),
       .spare_valid_o         (spare_valid),
       .spare_sb_o            (spare_sb),
-      .spare_mask_o          (spare_mask)
+      .spare_mask_o          (spare_mask),
+      .meta_ahead_valid_o    (meta_ahead_valid),
+      .meta_ahead_sb_o       (meta_ahead_sb)
   );
 
   mw_par u_par (
@@ -828,6 +834,7 @@ module mw_top
       .part_wptr_i            (part_wptr),
       .meta_block_valid_o     (meta_block_valid),
       .meta_block_o           (meta_block),
+      .meta_pad_hold_o        (meta_pad_hold),
       .meta_wr_o              (meta_wr),
       .meta_wr_valid_o        (meta_wr_valid),
       .meta_wr_ready_i        (meta_wr_ready),
@@ -860,6 +867,8 @@ module mw_top
       .spare_valid_i          (spare_valid),
       .spare_sb_i             (spare_sb),
       .spare_mask_i           (spare_mask),
+      .meta_ahead_valid_i     (meta_ahead_valid),
+      .meta_ahead_sb_i        (meta_ahead_sb),
       .write_seq_i            (write_seq),
       .pf_active_o            (pf_active),
       .pf_req_o               (pf_req),

@@ -156,6 +156,7 @@ module tb_alloc;
     .event_owed_o           (event_owed),
     .meta_block_valid_i     (meta_block_valid),
     .meta_block_i           (meta_block),
+    .meta_pad_hold_i        (1'b0),
     .meta_restart_valid_i   (1'b0),
     .meta_restart_sb_i      ('0),
     .seq_load_valid_i       (1'b0),
@@ -186,7 +187,9 @@ module tb_alloc;
     .write_seq_o            (write_seq),
     .spare_valid_o          (),
     .spare_sb_o             (),
-    .spare_mask_o           ()
+    .spare_mask_o           (),
+    .meta_ahead_valid_o     (),
+    .meta_ahead_sb_o        ()
   );
 
   initial clk = 1'b0;

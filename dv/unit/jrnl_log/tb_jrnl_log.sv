@@ -63,6 +63,7 @@ module tb_jrnl_log;
       .group_end_i         (group_end),
       .group_count_i       (group_count),
       .hold_i              (1'b0),
+      .live_i              (!fmt_busy && !clear),
       .room_o              (room),
       .meta_fire_i         (meta_fire),
       .meta_tag_i          (meta_tag),
@@ -78,6 +79,8 @@ module tb_jrnl_log;
       .meta_block_o        (meta_block),
       .spare_valid_i       (1'b0),
       .spare_sb_i          ('0),
+      .ahead_valid_i       (1'b0),
+      .ahead_sb_i          ('0),
       .spare_mask_i        ('0),
       .pf_valid_o          (pf_valid),
       .pf_sb_o             (pf_sb),
@@ -89,7 +92,6 @@ module tb_jrnl_log;
       .erase_start_i       (erase_start),
       .erase_start_sb_i    (erase_start_sb),
       .erase_done_meta_i   (1'b1),
-      .erase_done_mount_i  (mount_erasing),
       .erase_done_members_i((MemberWidth + 1)'(4)),
       .erase_done_mask_i   (MaxMembers'(4'b1111)),
       .erase_done_i        (erase_done)
@@ -166,6 +168,59 @@ module tb_jrnl_log;
 
   always @(negedge clk) erase_ready = ($urandom_range(0, 3) != 0);
 
+  // Die programs of data in a metadata superblock that has lost one die
+  function automatic int ref_per_sb(input int channels, input int dies, input int planes, input int pages);
+    int kept;
+    kept = channels * dies - ((planes == 1) ? 2 : 1);
+    return (kept <= 0) ? 0 : kept * pages;
+  endfunction
+
+  task automatic set_geometry(input int channels, input int dies, input int planes, input int pages);
+    cfg.channels    = 4'(channels);
+    cfg.dies_per_ch = 3'(dies);
+    cfg.planes      = 2'(planes);
+    cfg.pages       = (PageWidth + 1)'(pages);
+  endtask
+
+  // Check the programs counted per superblock on a few geometries
+  task automatic check_per_sb(input int channels, input int dies, input int planes, input int pages);
+    int expected;
+    set_geometry(channels, dies, planes, pages);
+    repeat (100) @(negedge clk);
+    expected = ref_per_sb(channels, dies, planes, pages);
+    if (int'(dut.per_sb_q) != expected)
+      $fatal(1, "[%0d] %0dx%0dx%0d, %0d pages: %0d die programs a superblock, expected %0d", cycle, channels, dies,
+             planes, pages, dut.per_sb_q, expected);
+    $display("[%0d] %0dx%0dx%0d, %0d pages: %0d die programs a superblock", cycle, channels, dies, planes, pages,
+             expected);
+  endtask
+
+  // Whether the log must be short: one erased superblock left ahead, or a
+  // sealed superblock whose remaining items, at two die programs a batch of
+  // four and two more, exceed the erased superblocks ahead and those in use
+  // before it
+  function automatic bit ref_short(input int held);
+    int free_ahead;
+    int older;
+    int per_sb;
+    bit short_now;
+    per_sb     = ref_per_sb(int'(cfg.channels), int'(cfg.dies_per_ch), int'(cfg.planes), int'(cfg.pages));
+    free_ahead = erased_sb.size() - held;
+    short_now  = (free_ahead <= 1);
+    older      = 0;
+    for (int sb = oldest_sb; sb != stream_sb; sb = ring_next(sb)) begin
+      int left;
+      int programs;
+      if (!seal_item.exists(sb)) break;
+      left = RoundItems - (int'(items_done) - seal_item[sb]);
+      if (left < 0) left = 0;
+      programs = 2 * ((left + 3) / 4) + 2;
+      if (programs > (free_ahead + older) * per_sb) short_now = 1'b1;
+      older++;
+    end
+    return short_now;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
@@ -179,6 +234,7 @@ module tb_jrnl_log;
     cfg.meta_sb_first = SbWidth'(first);
     cfg.meta_sb_last  = SbWidth'(last);
     cfg.min_members   = 7'd2;
+    set_geometry(2, 1, 2, 4);
     range_first       = first;
     range_last        = last;
     erased_sb.delete();
@@ -315,12 +371,17 @@ module tb_jrnl_log;
   endtask
 
   // Fill the stream while no checkpoint item finishes, so that every seal
-  // waits with its own item count
-  task automatic fill_without_rounds(output int sealed);
+  // waits with its own item count. With held given, check at each new
+  // superblock that the log is short exactly when no more than the room for a
+  // round is left erased ahead, besides the held superblocks.
+  task automatic fill_without_rounds(output int sealed, input int held = -1);
     bit placed;
     int stalled;
+    bit expected;
+    int shorts;
     sealed  = 0;
     stalled = 0;
+    shorts  = 0;
     while (stalled < 200) begin
       place_unit(placed);
       if (!placed) begin
@@ -329,9 +390,21 @@ module tb_jrnl_log;
       end else if (units_in_sb == 1) begin
         items_started = items_started + 2;
         idle(2);
+        if (held >= 0) begin
+          idle(60);
+          expected = ref_short(held);
+          if (short_hold != expected)
+            $fatal(1, "[%0d] short %0d with %0d superblocks erased ahead, stream in %0d, oldest in use %0d", cycle,
+                   short_hold, erased_sb.size() - held, stream_sb, oldest_sb);
+          shorts += int'(expected);
+        end
       end
     end
     sealed = seals;
+    if (held >= 0) begin
+      if (shorts == 0) $fatal(1, "[%0d] the log was never short while the stream filled the range", cycle);
+      $display("[%0d] short at %0d of %0d new superblocks", cycle, shorts, sealed + 1);
+    end
   endtask
 
   // Write while the checkpoint runs slower than the stream, so many groups
@@ -381,35 +454,50 @@ module tb_jrnl_log;
     group_end       = '0;
     group_count     = '0;
 
-    // Sixteen superblocks: more seals wait than four seals and four groups hold
+    rst_n = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+    check_per_sb(2, 1, 2, 4);
+    check_per_sb(2, 2, 2, 64);
+    check_per_sb(4, 1, 1, 4);
+    check_per_sb(1, 1, 2, 64);
+    check_per_sb(8, 4, 2, 2048);
+
+    // Sixteen superblocks: more seals wait than four seals and four groups hold.
+    // The log is short once a sealed superblock can no longer reach its round.
     do_format(344, 359);
-    fill_without_rounds(sealed);
+    idle(300);
+    if (short_hold) $fatal(1, "[%0d] the log is short right after the format", cycle);
+    fill_without_rounds(sealed, 2);
+    if (!short_hold) $fatal(1, "[%0d] the stream stopped but the log is not short", cycle);
     $display("[%0d] 16-superblock range: %0d superblocks sealed and waiting for a round", cycle, sealed);
     if (sealed < 12) $fatal(1, "only %0d seals before the stream stopped", sealed);
     if (log_erases != 0) $fatal(1, "log erased %0d superblocks before any round", log_erases);
     run_laps(3, 6);
     $display("[%0d] 16-superblock range: %0d log erases, %0d seals", cycle, log_erases, seals);
 
-    // A mount holds back none of the superblocks it erased: the stream may use
-    // all but the one before the oldest in use, and the reserve forms again
-    // from the log's own erases
+    // A mount holds back the reserve and the room from the superblocks it
+    // erased, so the power-fail flush has the reserve as soon as the journal
+    // takes records, and the stream may use the rest
     do_format(344, 359);
     for (int u = 0; u < 5 * UnitsPerSb; u++) place_unit(placed);
     do_mount();
-    if (!meta_block_valid || int'(meta_block) != ring_prev(oldest_sb))
-      $fatal(1, "[%0d] after the mount the stream stops at %0d, expected %0d", cycle, meta_block,
-             ring_prev(oldest_sb));
-    if (pf_valid) $fatal(1, "[%0d] a power-fail reserve is held right after the mount", cycle);
-    fill_without_rounds(sealed);
-    if (stream_sb != ring_prev(ring_prev(oldest_sb)))
-      $fatal(1, "[%0d] the stream stopped in %0d after the mount, expected %0d", cycle, stream_sb,
+    if (!meta_block_valid || int'(meta_block) != ring_prev(ring_prev(oldest_sb)))
+      $fatal(1, "[%0d] after the mount the stream stops at %0d, expected the reserve %0d", cycle, meta_block,
              ring_prev(ring_prev(oldest_sb)));
+    if (!pf_valid || int'(pf_sb) != ring_prev(ring_prev(oldest_sb)))
+      $fatal(1, "[%0d] right after the mount the power-fail target is %0d (valid %0d), expected the reserve %0d",
+             cycle, pf_sb, pf_valid, ring_prev(ring_prev(oldest_sb)));
+    fill_without_rounds(sealed);
+    if (stream_sb != ring_prev(ring_prev(ring_prev(oldest_sb))))
+      $fatal(1, "[%0d] the stream stopped in %0d after the mount, expected %0d", cycle, stream_sb,
+             ring_prev(ring_prev(ring_prev(oldest_sb))));
     if (log_erases != 0) $fatal(1, "log erased %0d superblocks before the round after the mount", log_erases);
     $display("[%0d] after the mount the stream filled up to superblock %0d", cycle, stream_sb);
     reserve_seen = 1'b0;
     run_laps(2, 6);
-    if (!reserve_seen) $fatal(1, "the power-fail reserve never formed again after the mount");
-    $display("[%0d] after the mount: %0d log erases, the reserve formed again", cycle, log_erases);
+    if (!reserve_seen || !pf_valid) $fatal(1, "the power-fail reserve was not kept after the mount");
+    $display("[%0d] after the mount: %0d log erases, the reserve kept", cycle, log_erases);
 
     // Forty superblocks: the group list fills and folds seals into its newest group
     do_format(200, 239);
