@@ -284,6 +284,7 @@ module tb_top;
     `include "metalog2_tests.svh"
     `include "gc_pf_tests.svh"
     `include "pf_rules_tests.svh"
+    `include "metalog3_tests.svh"
     `include "top_tests.svh"
   endclass
 

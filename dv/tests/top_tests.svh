@@ -903,6 +903,7 @@ task automatic run_test(string name);
       if (!found) run_metalog2_test(name, found);
       if (!found) run_gc_pf_test(name, found);
       if (!found) run_pf_rules_test(name, found);
+      if (!found) run_metalog3_test(name, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase

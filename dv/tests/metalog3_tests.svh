@@ -1,0 +1,367 @@
+// Metadata log at the range FORMAT accepts
+
+localparam int unsigned Ml3FirstRange = 6;
+localparam int unsigned Ml3CutSpread = 60_000;
+localparam int unsigned Ml3RoundSpread = 20_000;
+localparam int unsigned Ml3WarnLimit = 1_500_000;
+localparam int unsigned Ml3AfterMountLimit = 600_000;
+localparam int unsigned Ml3MountAttempts = 4;
+
+// Cuts of the running test, for the report of a stop
+int unsigned     ml3_format_count;
+longint unsigned ml3_cut_cycles[$];
+string           ml3_case;
+
+// Metadata superblocks erased and not programmed since, at the last READY
+bit              ml3_ready_seen;
+int              ml3_ready_erased[$];
+int              ml3_ready_block;
+
+// ---------------------------------------------------------------------------
+// Range and start
+// ---------------------------------------------------------------------------
+
+// Ask FORMAT for the shape at first_range metadata superblocks and widen the
+// range while FORMAT refuses it with a configuration error
+task automatic ml3_pick_range(int shape, int unsigned first_range, output tb_cfg_t c, output bit ok);
+  logic [31:0] status;
+  bit accepted = 0;
+  int unsigned range = first_range;
+  ok = 0;
+  while (range <= 33) begin
+    c = ml2_cfg(shape, range);
+    ml2_format_answer(c, accepted, status);
+    if (accepted) break;
+    if (!status[StatusConfigError] || status[StatusSpaceError+:2] != 2'b00) begin
+      tb_error($sformatf("FORMAT with metadata 0 to %0d refused without a configuration error alone: STATUS=%h",
+                         range - 1, status));
+      return;
+    end
+    tb_note($sformatf("FORMAT refused metadata 0 to %0d with a configuration error, widening", range - 1));
+    range++;
+  end
+  if (!accepted) begin
+    tb_error($sformatf("FORMAT refused every metadata range from %0d to 33 superblocks", first_range));
+    return;
+  end
+  ml2_range = range;
+  tb_note($sformatf("FORMAT accepts metadata 0 to %0d (asked from 0 to %0d, the round rule of the testbench gives %0d superblocks)",
+                    range - 1, first_range - 1, ml2_range_min(shape)));
+  ok = 1;
+endtask
+
+// Format a fresh array, fill the window and run traffic until a whole round is
+// on flash, then on for a seeded while
+task automatic ml3_start(tb_cfg_t c, output int unsigned window, output bit ok);
+  longint unsigned start;
+  int unsigned round_size;
+  ok = 0;
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  track_start();
+  pf_monitor_clear();
+  cut_monitor_start();
+  ml2_monitor_start();
+  tb_note($sformatf("configuration: %s", ml2_describe(fit_space_bound(c))));
+  bring_up(c);
+  ml3_format_count++;
+  ml3_cut_cycles.delete();
+  hst.max_in_flight = 24;
+  window = hst.part_capacity[0] / 3;
+  fill_window(window);
+
+  // Run traffic through the first round
+  round_size = int'(ml2_round(cfg));
+  start = cycle;
+  fork
+    begin
+      fork
+        ml2_traffic(window);
+      join_none
+      while (ckpt_on_flash.size() < round_size && cycle - start < Ml2RoundWait) @(negedge clk);
+      wait_cycles(int'($urandom % Ml3RoundSpread));
+      ml2_stop_traffic();
+      disable fork;
+      regs.busy = 0;
+    end
+  join
+  tb_note($sformatf("%0d of %0d checkpoint items on flash, %0d metadata programs, window of %0d units",
+                    ckpt_on_flash.size(), round_size, ml2_meta_programs, window));
+  if (ckpt_on_flash.size() < round_size) begin
+    tb_error("the first checkpoint round never reached flash");
+    return;
+  end
+  ok = 1;
+endtask
+
+// Traffic for a seeded number of cycles, then a cut
+task automatic ml3_cut_in_traffic(int unsigned window, string label);
+  int unsigned more = $urandom % Ml3CutSpread;
+  fork
+    begin
+      fork
+        ml2_traffic(window);
+      join_none
+      wait_cycles(int'(more));
+      ml2_stop_traffic();
+      disable fork;
+      regs.busy = 0;
+    end
+  join
+  ml3_cut_cycles.push_back(cycle);
+  ml3_case = $sformatf("seed %0d, format %0d, cuts at cycles", seed, ml3_format_count);
+  foreach (ml3_cut_cycles[i]) ml3_case = {ml3_case, $sformatf("%s %0d", i == 0 ? "" : ",", ml3_cut_cycles[i])};
+  tb_note($sformatf("%s after %0d cycles of traffic: stream in superblock %0d, erased metadata superblocks %0d (%s)",
+                    label, more, track_meta_block, meta_free_count(), ml3_case));
+  power_cut(-1, label);
+endtask
+
+// Name the cuts behind a stop just before the guard of the metadata-log tests
+// ends the run on it
+task automatic ml3_stop_report();
+  bit shown = 0;
+  forever begin
+    wait_cycles(250);
+    if (!shown && hst.running && hst.in_flight != 0 && !hif.pwr_fail &&
+        (cycle - ml2_done_cycle > Ml2Stuck - 1_000 ||
+         (cycle - ml2_done_cycle > Ml2Silent - 1_000 && cycle - ml2_transfer_cycle > Ml2Silent - 1_000))) begin
+      shown = 1;
+      tb_note($sformatf("commands stop, %0d in flight with no completion for %0d cycles: %s", hst.in_flight,
+                        cycle - ml2_done_cycle, ml3_case));
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// Tests
+// ---------------------------------------------------------------------------
+
+// Cuts in a row at seeded cycles of traffic, each followed by a mount, a
+// read-back and traffic in which every command must complete. The range is
+// the smallest from six superblocks on that FORMAT accepts. Each format runs
+// cuts_per_format cuts, and the test formats again up to formats times.
+task automatic test_ml3_cuts(int unsigned cuts_per_format, int unsigned formats_wanted);
+  tb_cfg_t c;
+  int unsigned window;
+  bit ok;
+  void'($value$plusargs("ML3_CUTS=%d", cuts_per_format));
+  void'($value$plusargs("ML3_FORMATS=%d", formats_wanted));
+  fork
+    ml3_stop_report();
+  join_none
+  ml3_pick_range(0, Ml3FirstRange, c, ok);
+  if (!ok) return;
+  tb_note($sformatf("%0d formats of %0d cuts each", formats_wanted, cuts_per_format));
+
+  for (int unsigned f = 1; f <= formats_wanted; f++) begin
+    ml3_start(c, window, ok);
+    if (!ok) return;
+    for (int unsigned k = 1; k <= cuts_per_format; k++) begin
+      ml3_cut_in_traffic(window, $sformatf("format %0d cut %0d", f, k));
+      ml2_settle(window, $sformatf("format %0d mount %0d", f, k), 0, ok);
+      if (!ok) begin
+        tb_error($sformatf("stop after mount %0d: %s", k, ml3_case));
+        return;
+      end
+    end
+    tb_note($sformatf("format %0d: %0d cuts, every command completed and every flushed write read back (%s)", f,
+                      cuts_per_format, ml3_case));
+  end
+  $display("MEASURE %s: metadata 0 to %0d, %0d formats of %0d cuts, every command completed and every flushed write read back",
+           test_name, ml2_range - 1, formats_wanted, cuts_per_format);
+endtask
+
+// Metadata superblocks erased and not programmed since, in ring order ahead of the stream
+function automatic string ml3_list(int blocks[$]);
+  string text = "";
+  foreach (blocks[i]) text = {text, $sformatf("%s%0d", i == 0 ? "" : " ", blocks[i])};
+  return blocks.size() == 0 ? "none" : text;
+endfunction
+
+// Take the erased metadata superblocks at the interrupt that ends the next mount
+task automatic ml3_ready_watch();
+  ml3_ready_seen = 0;
+  wait (mount_irq_armed);
+  wait (!mount_irq_armed);
+  ml3_ready_block = track_meta_block;
+  meta_erased_ahead(pr_meta_erased, ml3_ready_erased);
+  ml2_erased_since.delete();
+  ml3_ready_seen = 1;
+endtask
+
+// Traffic until a journal unit goes into a metadata superblock that the stream
+// opened with at most `most` erased superblocks left ahead of it, then the
+// warning at once, so that the records of that unit are off flash
+task automatic ml3_warn_at_open(int unsigned window, int most, longint unsigned limit, bit after_mount,
+                                output bit raised, ref int ahead[$]);
+  raised = 0;
+  fork
+    begin
+      longint unsigned start = cycle;
+      int unsigned journals = pr_meta_journals;
+      int unsigned opens = track_meta_opens;
+      int opened = -1;
+      fork
+        ml2_traffic(window);
+      join_none
+      while (!raised && cycle - start < limit && !(after_mount && ml2_erased_since.size() >= 2)) begin
+        @(negedge clk);
+        if (track_meta_opens != opens) begin
+          opens = track_meta_opens;
+          opened = track_meta_block;
+        end
+        if (pr_meta_journals != journals) begin
+          journals = pr_meta_journals;
+          meta_erased_ahead(pr_meta_erased, ahead);
+          if (opened >= 0 && pr_meta_journal_block == opened && ahead.size() <= most) begin
+            raise_power_fail();
+            raised = 1;
+          end
+        end
+      end
+      ml2_stop_traffic();
+      disable fork;
+      regs.busy = 0;
+    end
+  join
+endtask
+
+// Check the power-fail program after a warning: in time, carrying every
+// record off flash, and placed in the nearest erased superblock ahead
+task automatic ml3_check_flush(string label, int ahead[$], output logic [31:0] head);
+  logic [31:0] durable;
+  regs.rd(RegJrnlHead, head);
+  regs.rd(RegJrnlDurable, durable);
+  tb_note($sformatf("%s: warning with the stream in superblock %0d, erased ahead %s, JRNL_HEAD %0d JRNL_DURABLE %0d",
+                    label, track_meta_block, ml3_list(ahead), head, durable));
+  if (head == durable) begin
+    tb_error($sformatf("%s: every record was on flash at the warning", label));
+    return;
+  end
+  check_power_fail_flush(label);
+  if (pf_headers.size() == 0) return;
+  if (ahead.size() == 0) begin
+    tb_error($sformatf("%s: power-fail program to superblock %0d with no erased metadata superblock", label,
+                       pf_headers[0].block));
+    return;
+  end
+  check_pf_place(ahead[0], "the nearest erased superblock");
+endtask
+
+// Wait for the answer of the power-fail program, cut and mount. At the
+// interrupt that ends the mount the range must hold an erased superblock that
+// the stream has not written. Every unit must read back at the generation of
+// the last record before the warning, and the stream must restart after the
+// superblock of the power-fail program.
+task automatic ml3_pf_mount(int unsigned window, string label, output bit ok);
+  int restart = -1;
+  ok = 0;
+  if (pf_headers.size() != 0) begin
+    longint unsigned start = cycle;
+    restart = meta_next(int'(pf_headers[0].block));
+    while (!pr_pf_answered && cycle - start < 4 * t_prog + 20_000) @(negedge clk);
+    if (!pr_pf_answered) tb_error($sformatf("%s: the power-fail program was never answered", label));
+  end
+  wait_cycles(200);
+  power_cut(-1, label);
+  pr_meta_first = -2;
+  fork
+    ml3_ready_watch();
+  join_none
+  cut_mount(ok);
+  if (!ok) return;
+  if (!ml3_ready_seen) tb_error($sformatf("%s: no interrupt at the end of the mount", label));
+  tb_note($sformatf("%s: at READY the stream was in superblock %0d with erased superblocks %s ahead", label,
+                    ml3_ready_block, ml3_list(ml3_ready_erased)));
+  if (ml3_ready_erased.size() == 0)
+    tb_error($sformatf("%s: no metadata superblock at READY that was erased and not written since", label));
+  if (restart >= 0 && pr_meta_first >= 0 && pr_meta_first != restart)
+    tb_error($sformatf("%s: the mount restarted the metadata stream in superblock %0d, expected %0d after the power-fail program",
+                       label, pr_meta_first, restart));
+
+  // Read back against the records before the warning
+  read_back_all = 1;
+  read_back(window, label);
+  check_replay_prefix(label);
+  if (pf_headers.size() != 0) check_replay_at_head(label);
+  restore_models(label);
+  read_back_all = 0;
+  $display("MEASURE %s: %s mount took %0d cycles, %0d units read back", test_name, label, mount_cycles,
+           back_gen.size());
+  ok = 1;
+endtask
+
+// Power fail as the metadata stream takes its last superblock, first in
+// traffic and then right after the mount that follows. Every power-fail
+// program must reach the die port within 64,000 cycles in an erased metadata
+// superblock, and the mount after it must restore every record up to the head
+// at the warning. After a mount the warning must come before the log has
+// erased two superblocks, and the test repeats both steps until it does.
+task automatic test_ml3_pf_last();
+  tb_cfg_t c;
+  int unsigned window;
+  int ahead[$];
+  logic [31:0] head;
+  bit raised;
+  bit after = 0;
+  bit ok;
+  pr_monitor_start();
+  ml3_pick_range(0, Ml3FirstRange, c, ok);
+  if (!ok) return;
+  void'($value$plusargs("ML3_PAD=%d", c.pad_timeout));
+  ml3_start(c, window, ok);
+  if (!ok) return;
+  strict_rule["journal_slot"] = 1;
+  if (ml2_held() != 2) begin
+    tb_error($sformatf("metadata range of %0d superblocks holds no reserve", ml2_range));
+    return;
+  end
+
+  for (int attempt = 1; attempt <= int'(Ml3MountAttempts) && !after; attempt++) begin
+    string label = $sformatf("attempt %0d", attempt);
+
+    // Warn in traffic as the stream opens its last usable superblock
+    pf_monitor_clear();
+    ml3_warn_at_open(window, ml2_held(), Ml3WarnLimit, 0, raised, ahead);
+    if (!raised) begin
+      tb_error($sformatf("%s: no journal unit went into a newly opened superblock with %0d erased ahead in %0d cycles",
+                         label, ml2_held(), Ml3WarnLimit));
+      return;
+    end
+    ml3_check_flush({label, " in traffic"}, ahead, head);
+    ml3_pf_mount(window, {label, ", mount after the power fail in traffic"}, ok);
+    if (!ok) return;
+
+    // Warn again if the stream takes its last superblock before the log's second erase
+    pf_monitor_clear();
+    ml3_warn_at_open(window, ml2_held(), Ml3AfterMountLimit, 1, raised, ahead);
+    if (!raised) begin
+      tb_note($sformatf("%s: the log erased %0d superblocks after the mount before the stream took its last one",
+                        label, ml2_erased_since.size()));
+      continue;
+    end
+    after = 1;
+    tb_note($sformatf("%s: warning after the mount, %0d log erases since READY", label, ml2_erased_since.size()));
+    ml3_check_flush({label, " after the mount"}, ahead, head);
+    ml3_pf_mount(window, {label, ", mount after the power fail after a mount"}, ok);
+    if (!ok) return;
+  end
+  if (!after) begin
+    tb_error($sformatf("in %0d attempts the stream never took its last superblock before the log's second erase after a mount",
+                       Ml3MountAttempts));
+    return;
+  end
+
+  // Traffic after the last mount must complete
+  ml2_traffic_after(window, "after the last mount", ok);
+  if (ok)
+    $display("MEASURE %s: power fail at the last metadata superblock in traffic and after a mount, every record up to the head read back",
+             test_name);
+endtask
+
+task automatic run_metalog3_test(string name, output bit found);
+  found = 1;
+  if (ml2_named(name, "ml3_cuts_")) test_ml3_cuts(2, 1);
+  else if (ml2_named(name, "ml3_pf_last_")) test_ml3_pf_last();
+  else found = 0;
+endtask
