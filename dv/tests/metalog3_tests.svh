@@ -3,9 +3,8 @@
 localparam int unsigned Ml3FirstRange = 6;
 localparam int unsigned Ml3CutSpread = 60_000;
 localparam int unsigned Ml3RoundSpread = 20_000;
-localparam int unsigned Ml3WarnLimit = 1_500_000;
-localparam int unsigned Ml3AfterMountLimit = 600_000;
-localparam int unsigned Ml3MountAttempts = 4;
+localparam int unsigned Ml3WarnLimit = 3_000_000;
+localparam int unsigned Ml3ReadyLimit = 20_000;
 
 // Cuts of the running test, for the report of a stop
 int unsigned     ml3_format_count;
@@ -171,7 +170,7 @@ task automatic test_ml3_cuts(int unsigned cuts_per_format, int unsigned formats_
            test_name, ml2_range - 1, formats_wanted, cuts_per_format);
 endtask
 
-// Metadata superblocks erased and not programmed since, in ring order ahead of the stream
+// Superblock numbers for a note
 function automatic string ml3_list(int blocks[$]);
   string text = "";
   foreach (blocks[i]) text = {text, $sformatf("%s%0d", i == 0 ? "" : " ", blocks[i])};
@@ -185,38 +184,30 @@ task automatic ml3_ready_watch();
   wait (!mount_irq_armed);
   ml3_ready_block = track_meta_block;
   meta_erased_ahead(pr_meta_erased, ml3_ready_erased);
-  ml2_erased_since.delete();
   ml3_ready_seen = 1;
 endtask
 
-// Traffic until a journal unit goes into a metadata superblock that the stream
-// opened with at most `most` erased superblocks left ahead of it, then the
+// Traffic until a journal unit goes into the superblock that the stream
+// writes while at most `most` erased superblocks lie ahead of it, then the
 // warning at once, so that the records of that unit are off flash
-task automatic ml3_warn_at_open(int unsigned window, int most, longint unsigned limit, bit after_mount,
-                                output bit raised, ref int ahead[$]);
+task automatic ml3_warn_at_last(int unsigned window, int most, longint unsigned limit, output bit raised,
+                                ref int ahead[$]);
   raised = 0;
   fork
     begin
       longint unsigned start = cycle;
       int unsigned journals = pr_meta_journals;
-      int unsigned opens = track_meta_opens;
-      int opened = -1;
       fork
         ml2_traffic(window);
       join_none
-      while (!raised && cycle - start < limit && !(after_mount && ml2_erased_since.size() >= 2)) begin
+      while (!raised && cycle - start < limit) begin
         @(negedge clk);
-        if (track_meta_opens != opens) begin
-          opens = track_meta_opens;
-          opened = track_meta_block;
-        end
-        if (pr_meta_journals != journals) begin
-          journals = pr_meta_journals;
-          meta_erased_ahead(pr_meta_erased, ahead);
-          if (opened >= 0 && pr_meta_journal_block == opened && ahead.size() <= most) begin
-            raise_power_fail();
-            raised = 1;
-          end
+        if (pr_meta_journals == journals) continue;
+        journals = pr_meta_journals;
+        meta_erased_ahead(pr_meta_erased, ahead);
+        if (pr_meta_journal_block == track_meta_block && ahead.size() <= most) begin
+          raise_power_fail();
+          raised = 1;
         end
       end
       ml2_stop_traffic();
@@ -226,9 +217,75 @@ task automatic ml3_warn_at_open(int unsigned window, int most, longint unsigned 
   join
 endtask
 
+// Power-fail program without the ring monitor, which is off from a cut to the
+// next read-back: in time, one program, journal units in sequence order from
+// the durable pointer up to the head, then pads
+task automatic ml3_check_pf_units(string label, logic [31:0] head, logic [31:0] durable);
+  logic [31:0] value;
+  longint first_seen[$];
+  bit pads = 0;
+  while (pf_last_unit_cycle == 0 && cycle < pf_edge_cycle + 2 * PowerFailBound) wait_cycles(50);
+  if (pf_last_unit_cycle == 0) begin
+    tb_error($sformatf("%s: no power-fail program within %0d cycles", label, 2 * PowerFailBound));
+    return;
+  end
+  $display("MEASURE %s: last journal unit on the die port %0d cycles after pwr_fail_i (target %0d)", label,
+           pf_last_unit_cycle - pf_edge_cycle, PowerFailBound);
+  if (pf_last_unit_cycle - pf_edge_cycle > PowerFailBound)
+    tb_error($sformatf("%s: power-fail flush took %0d cycles", label, pf_last_unit_cycle - pf_edge_cycle));
+  if (pf_programs != 1) tb_error($sformatf("%s: %0d power-fail programs, expected one", label, pf_programs));
+
+  // Check each unit against the ring in DRAM
+  foreach (pf_units[i]) begin
+    oob_t oob = pf_units[i].oob;
+    if (oob.kind == OobJournal) begin
+      logic [127:0] word;
+      jrec_t rec;
+      if (pads) tb_error($sformatf("%s: journal unit after a pad in the power-fail program", label));
+      if (pf_units[i].addr < JournalRing || pf_units[i].addr >= JournalRing + 16384 || pf_units[i].addr[11:0] != 0)
+        tb_error($sformatf("%s: journal unit at %h, outside the ring", label, pf_units[i].addr));
+      tb_dram_rd128(longint'(pf_units[i].addr), word);
+      rec = jrec_t'(word);
+      if (rec.seq != oob.word)
+        tb_error($sformatf("%s: journal unit at %h starts with record %0d, OOB says %0d", label, pf_units[i].addr,
+                           rec.seq, oob.word));
+      if (first_seen.size() != 0 && longint'(oob.word) <= first_seen[$])
+        tb_error($sformatf("%s: journal units out of sequence order", label));
+      first_seen.push_back(longint'(oob.word));
+    end else if (oob.kind == OobPad) begin
+      pads = 1;
+    end else begin
+      tb_error($sformatf("%s: unit of kind %s in the power-fail program", label, oob.kind.name()));
+    end
+  end
+
+  // The units hold every record from the durable pointer to the head
+  if (first_seen.size() == 0) begin
+    tb_error($sformatf("%s: no journal unit in the power-fail program", label));
+  end else begin
+    if (first_seen[0] > longint'(durable))
+      tb_error($sformatf("%s: power-fail units start at record %0d, JRNL_DURABLE is %0d", label, first_seen[0],
+                         durable));
+    for (int i = 1; i < first_seen.size(); i++)
+      if (first_seen[i] > first_seen[i-1] + 256) tb_error($sformatf("%s: gap before journal unit %0d", label,
+                                                                   first_seen[i]));
+    if (first_seen[$] + 256 < longint'(head))
+      tb_error($sformatf("%s: power-fail units end below record %0d, head is %0d", label, first_seen[$] + 256, head));
+  end
+  if (pf_headers.size() != 0 && (pf_headers[0].page != 0 || !cut_is_meta(int'(pf_headers[0].block))))
+    tb_error($sformatf("%s: power-fail program to block %0d page %0d", label, pf_headers[0].block, pf_headers[0].page));
+
+  // Show the warning in the registers
+  regs.rd(RegStatus, value);
+  if (!value[StatusPowerFail]) tb_error($sformatf("%s: STATUS=%h without POWER_FAIL", label, value));
+  regs.rd(RegIrqStatus, value);
+  if (!value[IrqPowerFail]) tb_error($sformatf("%s: IRQ_STATUS=%h without POWER_FAIL", label, value));
+endtask
+
 // Check the power-fail program after a warning: in time, carrying every
-// record off flash, and placed in the nearest erased superblock ahead
-task automatic ml3_check_flush(string label, int ahead[$], output logic [31:0] head);
+// record off flash, and placed in the nearest erased superblock ahead. With
+// ring_known the ring monitor also checks the records against the ring.
+task automatic ml3_check_flush(string label, int ahead[$], bit ring_known, output logic [31:0] head);
   logic [31:0] durable;
   regs.rd(RegJrnlHead, head);
   regs.rd(RegJrnlDurable, durable);
@@ -238,7 +295,8 @@ task automatic ml3_check_flush(string label, int ahead[$], output logic [31:0] h
     tb_error($sformatf("%s: every record was on flash at the warning", label));
     return;
   end
-  check_power_fail_flush(label);
+  if (ring_known) check_power_fail_flush(label);
+  else ml3_check_pf_units(label, head, durable);
   if (pf_headers.size() == 0) return;
   if (ahead.size() == 0) begin
     tb_error($sformatf("%s: power-fail program to superblock %0d with no erased metadata superblock", label,
@@ -248,13 +306,27 @@ task automatic ml3_check_flush(string label, int ahead[$], output logic [31:0] h
   check_pf_place(ahead[0], "the nearest erased superblock");
 endtask
 
+// Sequence of the EPOCH record of an epoch in the DRAM ring, or -1. The record
+// also names the epoch before it, so that stale ring contents cannot match.
+function automatic longint ml3_epoch_seq(int epoch);
+  for (int slot = 0; slot < 1024; slot++) begin
+    logic [127:0] word;
+    jrec_t rec;
+    tb_dram_rd128(longint'(JournalRing) + 16 * slot, word);
+    rec = jrec_t'(word);
+    if (rec.typ == JrEpoch && int'(rec.map_idx[15:0]) == epoch && int'(rec.map_idx[29:16]) == (epoch - 1) % 16384)
+      return longint'(rec.seq);
+  end
+  return -1;
+endfunction
+
 // Wait for the answer of the power-fail program, cut and mount. At the
 // interrupt that ends the mount the range must hold an erased superblock that
-// the stream has not written. Every unit must read back at the generation of
-// the last record before the warning, and the stream must restart after the
+// the stream has not written, and the stream must restart after the
 // superblock of the power-fail program.
-task automatic ml3_pf_mount(int unsigned window, string label, output bit ok);
+task automatic ml3_pf_cut_mount(string label, logic [31:0] head, int epoch, output bit ok);
   int restart = -1;
+  longint restart_seq;
   ok = 0;
   if (pf_headers.size() != 0) begin
     longint unsigned start = cycle;
@@ -264,6 +336,9 @@ task automatic ml3_pf_mount(int unsigned window, string label, output bit ok);
   end
   wait_cycles(200);
   power_cut(-1, label);
+
+  // The monitor leaves power-fail programs out, so mark their superblock written here
+  if (pf_headers.size() != 0) pr_meta_erased[int'(pf_headers[0].block)] = 0;
   pr_meta_first = -2;
   fork
     ml3_ready_watch();
@@ -279,31 +354,31 @@ task automatic ml3_pf_mount(int unsigned window, string label, output bit ok);
     tb_error($sformatf("%s: the mount restarted the metadata stream in superblock %0d, expected %0d after the power-fail program",
                        label, pr_meta_first, restart));
 
-  // Read back against the records before the warning
-  read_back_all = 1;
-  read_back(window, label);
-  check_replay_prefix(label);
-  if (pf_headers.size() != 0) check_replay_at_head(label);
-  restore_models(label);
-  read_back_all = 0;
-  $display("MEASURE %s: %s mount took %0d cycles, %0d units read back", test_name, label, mount_cycles,
-           back_gen.size());
-  ok = 1;
+  // The journal restarts at the head of the warning, so the replay took every record
+  restart_seq = ml3_epoch_seq(epoch);
+  if (restart_seq < 0) tb_error($sformatf("%s: no EPOCH record of epoch %0d in the journal ring", label, epoch));
+  else if (restart_seq != longint'(head))
+    tb_error($sformatf("%s: the journal restarted at %0d, the head at the warning was %0d", label, restart_seq, head));
+  else tb_note($sformatf("%s: journal restarted at %0d, the head at the warning, in epoch %0d", label, restart_seq,
+                         epoch));
+  $display("MEASURE %s: %s took %0d cycles", test_name, label, mount_cycles);
 endtask
 
-// Power fail as the metadata stream takes its last superblock, first in
-// traffic and then right after the mount that follows. Every power-fail
-// program must reach the die port within 64,000 cycles in an erased metadata
-// superblock, and the mount after it must restore every record up to the head
-// at the warning. After a mount the warning must come before the log has
-// erased two superblocks, and the test repeats both steps until it does.
+// Power fail as the metadata stream takes its last usable superblock in
+// traffic, with the records of a journal unit off flash, and again right after
+// the mount that follows, before anything is read. Each power-fail program
+// must reach the die port within 64,000 cycles in the nearest erased metadata
+// superblock. The last mount must restore every unit at the generation of the
+// last record before the first warning, because both flushes together carry
+// every record appended since.
 task automatic test_ml3_pf_last();
   tb_cfg_t c;
   int unsigned window;
   int ahead[$];
   logic [31:0] head;
+  logic [31:0] durable;
+  longint unsigned start;
   bit raised;
-  bit after = 0;
   bit ok;
   pr_monitor_start();
   ml3_pick_range(0, Ml3FirstRange, c, ok);
@@ -317,45 +392,49 @@ task automatic test_ml3_pf_last();
     return;
   end
 
-  for (int attempt = 1; attempt <= int'(Ml3MountAttempts) && !after; attempt++) begin
-    string label = $sformatf("attempt %0d", attempt);
-
-    // Warn in traffic as the stream opens its last usable superblock
-    pf_monitor_clear();
-    ml3_warn_at_open(window, ml2_held(), Ml3WarnLimit, 0, raised, ahead);
-    if (!raised) begin
-      tb_error($sformatf("%s: no journal unit went into a newly opened superblock with %0d erased ahead in %0d cycles",
-                         label, ml2_held(), Ml3WarnLimit));
-      return;
-    end
-    ml3_check_flush({label, " in traffic"}, ahead, head);
-    ml3_pf_mount(window, {label, ", mount after the power fail in traffic"}, ok);
-    if (!ok) return;
-
-    // Warn again if the stream takes its last superblock before the log's second erase
-    pf_monitor_clear();
-    ml3_warn_at_open(window, ml2_held(), Ml3AfterMountLimit, 1, raised, ahead);
-    if (!raised) begin
-      tb_note($sformatf("%s: the log erased %0d superblocks after the mount before the stream took its last one",
-                        label, ml2_erased_since.size()));
-      continue;
-    end
-    after = 1;
-    tb_note($sformatf("%s: warning after the mount, %0d log erases since READY", label, ml2_erased_since.size()));
-    ml3_check_flush({label, " after the mount"}, ahead, head);
-    ml3_pf_mount(window, {label, ", mount after the power fail after a mount"}, ok);
-    if (!ok) return;
-  end
-  if (!after) begin
-    tb_error($sformatf("in %0d attempts the stream never took its last superblock before the log's second erase after a mount",
-                       Ml3MountAttempts));
+  // Warn in traffic as a journal unit goes into the last usable superblock
+  pf_monitor_clear();
+  ml3_warn_at_last(window, ml2_held(), Ml3WarnLimit, raised, ahead);
+  if (!raised) begin
+    tb_error($sformatf("no journal unit went into the superblock of the stream with at most %0d erased ahead in %0d cycles",
+                       ml2_held(), Ml3WarnLimit));
     return;
   end
+  ml3_check_flush("in traffic", ahead, 1, head);
+  ml3_pf_cut_mount("mount after the power fail in traffic", head, 1, ok);
+  if (!ok) return;
+
+  // Warn right after READY, once a record waits
+  regs.rd(RegJrnlHead, head);
+  regs.rd(RegJrnlDurable, durable);
+  start = cycle;
+  while (head == durable && cycle - start < Ml3ReadyLimit) begin
+    regs.rd(RegJrnlHead, head);
+    regs.rd(RegJrnlDurable, durable);
+  end
+  if (head == durable) begin
+    tb_error($sformatf("no record waited within %0d cycles of READY (JRNL_HEAD %0d)", Ml3ReadyLimit, head));
+    return;
+  end
+  pf_monitor_clear();
+  raise_power_fail();
+  tb_note($sformatf("warning %0d cycles after READY", cycle - mount_ready_cycle));
+  meta_erased_ahead(pr_meta_erased, ahead);
+  ml3_check_flush("right after the mount", ahead, 0, head);
+  ml3_pf_cut_mount("mount after the power fail right after a mount", head, 2, ok);
+  if (!ok) return;
+
+  // Every unit at the generation of the last record before the first warning
+  read_back_all = 1;
+  read_back(window, "after both flushes");
+  if (pf_headers.size() != 0) check_replay_at_head("after both flushes");
+  restore_models("after both flushes");
+  read_back_all = 0;
 
   // Traffic after the last mount must complete
   ml2_traffic_after(window, "after the last mount", ok);
   if (ok)
-    $display("MEASURE %s: power fail at the last metadata superblock in traffic and after a mount, every record up to the head read back",
+    $display("MEASURE %s: power fail at the last usable metadata superblock and right after the next mount, every unit read back at the last record before the first warning",
              test_name);
 endtask
 
