@@ -324,12 +324,12 @@ endfunction
 // interrupt that ends the mount the range must hold an erased superblock that
 // the stream has not written, and the stream must restart after the
 // superblock of the power-fail program.
-task automatic ml3_pf_cut_mount(string label, logic [31:0] head, int epoch, output bit ok);
+task automatic ml3_pf_cut_mount(string label, output bit ok);
   int restart = -1;
-  longint restart_seq;
+  longint unsigned start;
   ok = 0;
   if (pf_headers.size() != 0) begin
-    longint unsigned start = cycle;
+    start = cycle;
     restart = meta_next(int'(pf_headers[0].block));
     while (!pr_pf_answered && cycle - start < 4 * t_prog + 20_000) @(negedge clk);
     if (!pr_pf_answered) tb_error($sformatf("%s: the power-fail program was never answered", label));
@@ -354,14 +354,24 @@ task automatic ml3_pf_cut_mount(string label, logic [31:0] head, int epoch, outp
     tb_error($sformatf("%s: the mount restarted the metadata stream in superblock %0d, expected %0d after the power-fail program",
                        label, pr_meta_first, restart));
 
-  // The journal restarts at the head of the warning, so the replay took every record
-  restart_seq = ml3_epoch_seq(epoch);
+  $display("MEASURE %s: %s took %0d cycles", test_name, label, mount_cycles);
+endtask
+
+// The journal of a mount restarts at the head of the warning before it, so
+// the replay took every record. The block may keep the EPOCH record on chip
+// until its unit is padded, or until a warning writes the ring out.
+task automatic ml3_check_restart(string label, logic [31:0] head, int epoch);
+  longint restart_seq;
+  longint unsigned start = cycle;
+  do begin
+    restart_seq = ml3_epoch_seq(epoch);
+    if (restart_seq < 0) wait_cycles(100);
+  end while (restart_seq < 0 && cycle - start < 4 * cfg.pad_timeout + Ml3ReadyLimit);
   if (restart_seq < 0) tb_error($sformatf("%s: no EPOCH record of epoch %0d in the journal ring", label, epoch));
   else if (restart_seq != longint'(head))
     tb_error($sformatf("%s: the journal restarted at %0d, the head at the warning was %0d", label, restart_seq, head));
   else tb_note($sformatf("%s: journal restarted at %0d, the head at the warning, in epoch %0d", label, restart_seq,
                          epoch));
-  $display("MEASURE %s: %s took %0d cycles", test_name, label, mount_cycles);
 endtask
 
 // Power fail as the metadata stream takes its last usable superblock in
@@ -376,6 +386,7 @@ task automatic test_ml3_pf_last();
   int unsigned window;
   int ahead[$];
   logic [31:0] head;
+  logic [31:0] first_head;
   logic [31:0] durable;
   longint unsigned start;
   bit raised;
@@ -401,7 +412,8 @@ task automatic test_ml3_pf_last();
     return;
   end
   ml3_check_flush("in traffic", ahead, 1, head);
-  ml3_pf_cut_mount("mount after the power fail in traffic", head, 1, ok);
+  first_head = head;
+  ml3_pf_cut_mount("mount after the power fail in traffic", ok);
   if (!ok) return;
 
   // Warn right after READY, once a record waits
@@ -420,9 +432,11 @@ task automatic test_ml3_pf_last();
   raise_power_fail();
   tb_note($sformatf("warning %0d cycles after READY", cycle - mount_ready_cycle));
   meta_erased_ahead(pr_meta_erased, ahead);
+  ml3_check_restart("first mount", first_head, 1);
   ml3_check_flush("right after the mount", ahead, 0, head);
-  ml3_pf_cut_mount("mount after the power fail right after a mount", head, 2, ok);
+  ml3_pf_cut_mount("mount after the power fail right after a mount", ok);
   if (!ok) return;
+  ml3_check_restart("second mount", head, 2);
 
   // Every unit at the generation of the last record before the first warning
   read_back_all = 1;
