@@ -380,8 +380,10 @@ endtask
 // must reach the die port within 64,000 cycles in the nearest erased metadata
 // superblock. The last mount must restore every unit at the generation of the
 // last record before the first warning, because both flushes together carry
-// every record appended since.
-task automatic test_ml3_pf_last();
+// every record appended since. With lose_die every metadata superblock lacks
+// the die of channel 0, as the format rule counts it, so that the log runs
+// short within a short run.
+task automatic test_ml3_pf_last(bit lose_die);
   tb_cfg_t c;
   int unsigned window;
   int ahead[$];
@@ -394,7 +396,11 @@ task automatic test_ml3_pf_last();
   pr_monitor_start();
   ml3_pick_range(0, Ml3FirstRange, c, ok);
   if (!ok) return;
-  void'($value$plusargs("ML3_PAD=%d", c.pad_timeout));
+
+  // Take the die of channel 0 out of every metadata superblock
+  if (lose_die)
+    for (int sb = c.meta_first; sb <= c.meta_last; sb++)
+      for (int p = 0; p < c.planes; p++) factory_bad[block_key(0, 0, p, sb)] = 1;
   ml3_start(c, window, ok);
   if (!ok) return;
   strict_rule["journal_slot"] = 1;
@@ -455,6 +461,7 @@ endtask
 task automatic run_metalog3_test(string name, output bit found);
   found = 1;
   if (ml2_named(name, "ml3_cuts_")) test_ml3_cuts(2, 1);
-  else if (ml2_named(name, "ml3_pf_last_")) test_ml3_pf_last();
+  else if (ml2_named(name, "ml3_pf_last_")) test_ml3_pf_last(0);
+  else if (ml2_named(name, "ml3_pf_lost_die_")) test_ml3_pf_last(1);
   else found = 0;
 endtask
