@@ -49,6 +49,15 @@ task automatic ml3_pick_range(int shape, int unsigned first_range, output tb_cfg
   ok = 1;
 endtask
 
+// Take the die of channel 0 out of every metadata superblock, a loss that the
+// format rule counts in each of them
+function automatic void ml3_lose_die(tb_cfg_t c);
+  for (int sb = c.meta_first; sb <= c.meta_last; sb++)
+    for (int p = 0; p < c.planes; p++) factory_bad[block_key(0, 0, p, sb)] = 1;
+  tb_note($sformatf("die of channel 0 marked factory bad in metadata superblocks %0d to %0d", c.meta_first,
+                    c.meta_last));
+endfunction
+
 // Format a fresh array, fill the window and run traffic until a whole round is
 // on flash, then on for a seeded while
 task automatic ml3_start(tb_cfg_t c, output int unsigned window, output bit ok);
@@ -65,6 +74,7 @@ task automatic ml3_start(tb_cfg_t c, output int unsigned window, output bit ok);
   bring_up(c);
   ml3_format_count++;
   ml3_cut_cycles.delete();
+  ml3_case = $sformatf("seed %0d, format %0d, before the first cut", seed, ml3_format_count);
   hst.max_in_flight = 24;
   window = hst.part_capacity[0] / 3;
   fill_window(window);
@@ -138,8 +148,9 @@ endtask
 // Cuts in a row at seeded cycles of traffic, each followed by a mount, a
 // read-back and traffic in which every command must complete. The range is
 // the smallest from six superblocks on that FORMAT accepts. Each format runs
-// cuts_per_format cuts, and the test formats again up to formats times.
-task automatic test_ml3_cuts(int unsigned cuts_per_format, int unsigned formats_wanted);
+// cuts_per_format cuts, and the test formats again up to formats_wanted
+// times. With lose_die every metadata superblock lacks the die of channel 0.
+task automatic test_ml3_cuts(int unsigned cuts_per_format, int unsigned formats_wanted, bit lose_die);
   tb_cfg_t c;
   int unsigned window;
   bit ok;
@@ -150,6 +161,7 @@ task automatic test_ml3_cuts(int unsigned cuts_per_format, int unsigned formats_
   join_none
   ml3_pick_range(0, Ml3FirstRange, c, ok);
   if (!ok) return;
+  if (lose_die) ml3_lose_die(c);
   tb_note($sformatf("%0d formats of %0d cuts each", formats_wanted, cuts_per_format));
 
   for (int unsigned f = 1; f <= formats_wanted; f++) begin
@@ -359,15 +371,31 @@ endtask
 
 // The journal of a mount restarts at the head of the warning before it, so
 // the replay took every record. The block may keep the EPOCH record on chip
-// until its unit is padded, or until a warning writes the ring out.
+// until its unit is closed, so a FLUSH is sent first unless a warning has
+// written the ring out.
 task automatic ml3_check_restart(string label, logic [31:0] head, int epoch);
   longint restart_seq;
-  longint unsigned start = cycle;
+  longint unsigned start;
+  if (!hif.pwr_fail) begin
+    hst.flush();
+    hst.drain(Ml2DrainLimit);
+  end
+  start = cycle;
   do begin
     restart_seq = ml3_epoch_seq(epoch);
     if (restart_seq < 0) wait_cycles(100);
   end while (restart_seq < 0 && cycle - start < 4 * cfg.pad_timeout + Ml3ReadyLimit);
-  if (restart_seq < 0) tb_error($sformatf("%s: no EPOCH record of epoch %0d in the journal ring", label, epoch));
+  if (restart_seq < 0) begin
+    tb_error($sformatf("%s: no EPOCH record of epoch %0d in the journal ring", label, epoch));
+    for (int slot = 0; slot < 1024; slot++) begin
+      logic [127:0] word;
+      jrec_t rec;
+      tb_dram_rd128(longint'(JournalRing) + 16 * slot, word);
+      rec = jrec_t'(word);
+      if (rec.typ == JrEpoch)
+        tb_note($sformatf("  ring slot %0d: EPOCH-type record, sequence %0d, map_idx %h", slot, rec.seq, rec.map_idx));
+    end
+  end
   else if (restart_seq != longint'(head))
     tb_error($sformatf("%s: the journal restarted at %0d, the head at the warning was %0d", label, restart_seq, head));
   else tb_note($sformatf("%s: journal restarted at %0d, the head at the warning, in epoch %0d", label, restart_seq,
@@ -397,10 +425,7 @@ task automatic test_ml3_pf_last(bit lose_die);
   ml3_pick_range(0, Ml3FirstRange, c, ok);
   if (!ok) return;
 
-  // Take the die of channel 0 out of every metadata superblock
-  if (lose_die)
-    for (int sb = c.meta_first; sb <= c.meta_last; sb++)
-      for (int p = 0; p < c.planes; p++) factory_bad[block_key(0, 0, p, sb)] = 1;
+  if (lose_die) ml3_lose_die(c);
   ml3_start(c, window, ok);
   if (!ok) return;
   strict_rule["journal_slot"] = 1;
@@ -460,7 +485,8 @@ endtask
 
 task automatic run_metalog3_test(string name, output bit found);
   found = 1;
-  if (ml2_named(name, "ml3_cuts_")) test_ml3_cuts(2, 1);
+  if (ml2_named(name, "ml3_cuts_lost_die_")) test_ml3_cuts(2, 1, 1);
+  else if (ml2_named(name, "ml3_cuts_")) test_ml3_cuts(2, 1, 0);
   else if (ml2_named(name, "ml3_pf_last_")) test_ml3_pf_last(0);
   else if (ml2_named(name, "ml3_pf_lost_die_")) test_ml3_pf_last(1);
   else found = 0;
