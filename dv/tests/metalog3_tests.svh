@@ -178,7 +178,8 @@ task automatic test_ml3_cuts(int unsigned cuts_per_format, int unsigned formats_
     tb_note($sformatf("format %0d: %0d cuts, every command completed and every flushed write read back (%s)", f,
                       cuts_per_format, ml3_case));
   end
-  $display("MEASURE %s: metadata 0 to %0d, %0d formats of %0d cuts, every command completed and every flushed write read back",
+  if (errors == 0)
+    $display("MEASURE %s: metadata 0 to %0d, %0d formats of %0d cuts, every command completed and every flushed write read back",
            test_name, ml2_range - 1, formats_wanted, cuts_per_format);
 endtask
 
@@ -371,12 +372,14 @@ endtask
 
 // The journal of a mount restarts at the head of the warning before it, so
 // the replay took every record. The block may keep the EPOCH record on chip
-// until its unit is closed, so a FLUSH is sent first unless a warning has
-// written the ring out.
-task automatic ml3_check_restart(string label, logic [31:0] head, int epoch);
+// until its journal unit is closed. Unless a warning has written the ring
+// out, a write past the window and a FLUSH close the unit, because a FLUSH
+// with no write before it closes nothing.
+task automatic ml3_check_restart(string label, logic [31:0] head, int epoch, int unsigned window);
   longint restart_seq;
   longint unsigned start;
   if (!hif.pwr_fail) begin
+    hst.write(0, window, 1);
     hst.flush();
     hst.drain(Ml2DrainLimit);
   end
@@ -463,22 +466,22 @@ task automatic test_ml3_pf_last(bit lose_die);
   raise_power_fail();
   tb_note($sformatf("warning %0d cycles after READY", cycle - mount_ready_cycle));
   meta_erased_ahead(pr_meta_erased, ahead);
-  ml3_check_restart("first mount", first_head, 1);
+  ml3_check_restart("first mount", first_head, 1, window);
   ml3_check_flush("right after the mount", ahead, 0, head);
   ml3_pf_cut_mount("mount after the power fail right after a mount", ok);
   if (!ok) return;
-  ml3_check_restart("second mount", head, 2);
+  ml3_check_restart("second mount", head, 2, window);
 
   // Every unit at the generation of the last record before the first warning
   read_back_all = 1;
   read_back(window, "after both flushes");
-  if (pf_headers.size() != 0) check_replay_at_head("after both flushes");
+  check_replay_at_head("after both flushes");
   restore_models("after both flushes");
   read_back_all = 0;
 
   // Traffic after the last mount must complete
   ml2_traffic_after(window, "after the last mount", ok);
-  if (ok)
+  if (ok && errors == 0)
     $display("MEASURE %s: power fail at the last usable metadata superblock and right after the next mount, every unit read back at the last record before the first warning",
              test_name);
 endtask
