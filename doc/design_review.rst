@@ -138,11 +138,12 @@ First round
        dies) measure the bound with three journal units off flash and the update
        pipeline waiting for space. The journal space credit of Recovery rule 8
        is checked in ``dv/unit/upd`` and ``dv/unit/jrnl``.
-       ``ml3_pf_last_1`` and ``ml3_pf_lost_die_1`` warn as a journal unit goes
-       into the last usable metadata superblock and again right after the
-       mount that follows, at the smallest metadata range that FORMAT
-       accepts, and check the bound, the superblock of each flush and the
-       journal restart at the head of each warning.
+       ``ml3_pf_lost_die_1`` (failing) warns as a journal unit goes into the
+       last usable metadata superblock and again right after the mount that
+       follows, at the smallest metadata range that FORMAT accepts with one
+       die lost in every metadata superblock, and checks the bound, the
+       superblock of each flush and the journal restart at the head of each
+       warning.
    * - R10
      - A SEQ_APPEND write pointer did not survive a reset. Mount came back with
        the pointer at its reset value, so flushed data read as zeros and could be
@@ -319,7 +320,8 @@ below.
        last 15,000 cycles.
        ``ml3_cuts_<n>`` cuts two to six times in a row at seeded cycles of
        traffic at the smallest metadata range that FORMAT accepts, and every
-       command after each mount must complete.
+       command after each mount must complete. ``ml3_cuts_lost_die_1``
+       (failing) does the same with one die lost in every metadata superblock.
        ``pf_erase_queued`` and ``pf_erase_dropped`` warn while victim erases
        wait in the die queues and check that none starts after the warning.
    * - An uncorrectable page in a GC source

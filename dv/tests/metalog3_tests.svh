@@ -16,6 +16,10 @@ bit              ml3_ready_seen;
 int              ml3_ready_erased[$];
 int              ml3_ready_block;
 
+// Sequence and epoch of the EPOCH record of the last mount
+longint          ml3_restart_seq;
+int              ml3_restart_epoch;
+
 // ---------------------------------------------------------------------------
 // Range and start
 // ---------------------------------------------------------------------------
@@ -319,19 +323,29 @@ task automatic ml3_check_flush(string label, int ahead[$], bit ring_known, outpu
   check_pf_place(ahead[0], "the nearest erased superblock");
 endtask
 
-// Sequence of the EPOCH record of an epoch in the DRAM ring, or -1. The record
-// also names the epoch before it, so that stale ring contents cannot match.
-function automatic longint ml3_epoch_seq(int epoch);
-  for (int slot = 0; slot < 1024; slot++) begin
-    logic [127:0] word;
-    jrec_t rec;
-    tb_dram_rd128(longint'(JournalRing) + 16 * slot, word);
-    rec = jrec_t'(word);
-    if (rec.typ == JrEpoch && int'(rec.map_idx[15:0]) == epoch && int'(rec.map_idx[29:16]) == (epoch - 1) % 16384)
-      return longint'(rec.seq);
+// Watch the DRAM ring from a cut until the mount writes its EPOCH record,
+// and keep the record's sequence. Only slots that change after the cut count,
+// so the random contents that a cut leaves in DRAM cannot match.
+task automatic ml3_epoch_watch();
+  logic [127:0] before[1024];
+  longint unsigned start = cycle;
+  ml3_restart_seq = -1;
+  ml3_restart_epoch = -1;
+  for (int slot = 0; slot < 1024; slot++) tb_dram_rd128(longint'(JournalRing) + 16 * slot, before[slot]);
+  while (ml3_restart_seq < 0 && cycle - start < CutMountLimit) begin
+    wait_cycles(200);
+    for (int slot = 0; slot < 1024 && ml3_restart_seq < 0; slot++) begin
+      logic [127:0] word;
+      jrec_t rec;
+      tb_dram_rd128(longint'(JournalRing) + 16 * slot, word);
+      rec = jrec_t'(word);
+      if (word != before[slot] && rec.typ == JrEpoch) begin
+        ml3_restart_seq = longint'(rec.seq);
+        ml3_restart_epoch = int'(rec.map_idx[15:0]);
+      end
+    end
   end
-  return -1;
-endfunction
+endtask
 
 // Wait for the answer of the power-fail program, cut and mount. At the
 // interrupt that ends the mount the range must hold an erased superblock that
@@ -355,6 +369,7 @@ task automatic ml3_pf_cut_mount(string label, output bit ok);
   pr_meta_first = -2;
   fork
     ml3_ready_watch();
+    ml3_epoch_watch();
   join_none
   cut_mount(ok);
   if (!ok) return;
@@ -370,39 +385,17 @@ task automatic ml3_pf_cut_mount(string label, output bit ok);
   $display("MEASURE %s: %s took %0d cycles", test_name, label, mount_cycles);
 endtask
 
-// The journal of a mount restarts at the head of the warning before it, so
-// the replay took every record. The block may keep the EPOCH record on chip
-// until its journal unit is closed. Unless a warning has written the ring
-// out, a write past the window and a FLUSH close the unit, because a FLUSH
-// with no write before it closes nothing.
-task automatic ml3_check_restart(string label, logic [31:0] head, int epoch, int unsigned window);
-  longint restart_seq;
-  longint unsigned start;
-  if (!hif.pwr_fail) begin
-    hst.write(0, window, 1);
-    hst.flush();
-    hst.drain(Ml2DrainLimit);
-  end
-  start = cycle;
-  do begin
-    restart_seq = ml3_epoch_seq(epoch);
-    if (restart_seq < 0) wait_cycles(100);
-  end while (restart_seq < 0 && cycle - start < 4 * cfg.pad_timeout + Ml3ReadyLimit);
-  if (restart_seq < 0) begin
-    tb_error($sformatf("%s: no EPOCH record of epoch %0d in the journal ring", label, epoch));
-    for (int slot = 0; slot < 1024; slot++) begin
-      logic [127:0] word;
-      jrec_t rec;
-      tb_dram_rd128(longint'(JournalRing) + 16 * slot, word);
-      rec = jrec_t'(word);
-      if (rec.typ == JrEpoch)
-        tb_note($sformatf("  ring slot %0d: EPOCH-type record, sequence %0d, map_idx %h", slot, rec.seq, rec.map_idx));
-    end
-  end
-  else if (restart_seq != longint'(head))
-    tb_error($sformatf("%s: the journal restarted at %0d, the head at the warning was %0d", label, restart_seq, head));
-  else tb_note($sformatf("%s: journal restarted at %0d, the head at the warning, in epoch %0d", label, restart_seq,
-                         epoch));
+// The journal of the last mount restarts at the head of the warning before
+// it, so the replay took every record
+task automatic ml3_check_restart(string label, logic [31:0] head);
+  longint unsigned start = cycle;
+  while (ml3_restart_seq < 0 && cycle - start < Ml3ReadyLimit) wait_cycles(50);
+  if (ml3_restart_seq < 0) tb_error($sformatf("%s: no EPOCH record reached the journal ring", label));
+  else if (ml3_restart_seq != longint'(head))
+    tb_error($sformatf("%s: the journal restarted at %0d in epoch %0d, the head at the warning was %0d", label,
+                       ml3_restart_seq, ml3_restart_epoch, head));
+  else tb_note($sformatf("%s: journal restarted at %0d in epoch %0d, the head at the warning", label, ml3_restart_seq,
+                         ml3_restart_epoch));
 endtask
 
 // Power fail as the metadata stream takes its last usable superblock in
@@ -411,10 +404,10 @@ endtask
 // must reach the die port within 64,000 cycles in the nearest erased metadata
 // superblock. The last mount must restore every unit at the generation of the
 // last record before the first warning, because both flushes together carry
-// every record appended since. With lose_die every metadata superblock lacks
-// the die of channel 0, as the format rule counts it, so that the log runs
-// short within a short run.
-task automatic test_ml3_pf_last(bit lose_die);
+// every record appended since. Every metadata superblock lacks the die of
+// channel 0, as the format rule counts it, because with every die the stream
+// seldom reaches its last usable superblock.
+task automatic test_ml3_pf_last();
   tb_cfg_t c;
   int unsigned window;
   int ahead[$];
@@ -428,7 +421,7 @@ task automatic test_ml3_pf_last(bit lose_die);
   ml3_pick_range(0, Ml3FirstRange, c, ok);
   if (!ok) return;
 
-  if (lose_die) ml3_lose_die(c);
+  ml3_lose_die(c);
   ml3_start(c, window, ok);
   if (!ok) return;
   strict_rule["journal_slot"] = 1;
@@ -466,11 +459,11 @@ task automatic test_ml3_pf_last(bit lose_die);
   raise_power_fail();
   tb_note($sformatf("warning %0d cycles after READY", cycle - mount_ready_cycle));
   meta_erased_ahead(pr_meta_erased, ahead);
-  ml3_check_restart("first mount", first_head, 1, window);
+  ml3_check_restart("first mount", first_head);
   ml3_check_flush("right after the mount", ahead, 0, head);
   ml3_pf_cut_mount("mount after the power fail right after a mount", ok);
   if (!ok) return;
-  ml3_check_restart("second mount", head, 2, window);
+  ml3_check_restart("second mount", head);
 
   // Every unit at the generation of the last record before the first warning
   read_back_all = 1;
@@ -490,7 +483,6 @@ task automatic run_metalog3_test(string name, output bit found);
   found = 1;
   if (ml2_named(name, "ml3_cuts_lost_die_")) test_ml3_cuts(2, 1, 1);
   else if (ml2_named(name, "ml3_cuts_")) test_ml3_cuts(2, 1, 0);
-  else if (ml2_named(name, "ml3_pf_last_")) test_ml3_pf_last(0);
-  else if (ml2_named(name, "ml3_pf_lost_die_")) test_ml3_pf_last(1);
+  else if (ml2_named(name, "ml3_pf_lost_die_")) test_ml3_pf_last();
   else found = 0;
 endtask

@@ -355,7 +355,7 @@ measured.
 | power fail with only the format's table copies in the metadata range | 64,000 cycles | 504 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 65,535 cycles, the counter's limit (60 superblocks of 16 pages, 18% OP, fast die times; 28,811 on an earlier tree). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
-| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 (three rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), gc_cut_last_free, pf_erase_queued, recovery_cut_1, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_stay (a failed metadata program before the cut), cut_meta_fail_15 and 16 (a failed metadata program, then two or three cuts, some inside the mount; seeds 1 to 42 in `make regress`), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 2 erased metadata superblocks left ahead of the stream in traffic) meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock, the last as the hold's round became whole), fmtcut_first_round and mount_no_round (cuts before the first whole checkpoint round): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
+| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 (three rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), ml3_cuts_1 (two cuts in a row at seeded cycles, at the smallest metadata range that FORMAT accepts), gc_cut_last_free, pf_erase_queued, recovery_cut_1, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_stay (a failed metadata program before the cut), cut_meta_fail_15 and 16 (a failed metadata program, then two or three cuts, some inside the mount; seeds 1 to 42 in `make regress`), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 2 erased metadata superblocks left ahead of the stream in traffic) meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock, the last as the hold's round became whole), fmtcut_first_round and mount_no_round (cuts before the first whole checkpoint round): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
 | mount time (plan review R12) | reported | 899,916 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 724,004 cycles with map segments 0 and 1,048,531 to 1,048,575 in use (1,017,806 and 853,849 before the mount and replay queues moved into RAMs); 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block, measured before that change (cut_sweep_1, cut_repeat_1 and recovery_cut_1 read 85,408 to 110,726 cycles after it) | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
@@ -577,6 +577,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Power-fail reserve: pf_reserve_flush. The flush into the reserve passes its checks, but with every metadata superblock one die short at the smallest range that the format rule accepts, the metadata log then stops in traffic after the mount with 24 commands in flight and the stream in its last usable superblock. Not traced.
+- Metadata log with a die lost: ml3_cuts_lost_die_1 and ml3_pf_lost_die_1. With the die of channel 0 marked bad in every metadata superblock, a loss that the FORMAT rule counts, the log stops at metadata 0 to 6, the smallest range that FORMAT accepts for 2 x 1 x 2 members and 4 pages. The stream stands in superblock 1 with only the reserve and the room (2 and 3) erased, JRNL_HEAD equals JRNL_DURABLE, and 24 commands never complete, in the traffic after the first mount (ml3_cuts_lost_die_1) or before any cut (ml3_pf_lost_die_1). With every die, ml3_cuts_1 and runs of 13 more seeds (48 cuts in all) found no stop at that range, and FORMAT refuses metadata 0 to 5.
 - Power-cut sweep: cut_sweep_66 and cut_sweep_94 (`make regress`) fail their own precondition, because their random traffic never ran GC, the checkpoint and an erase together before the cut.
 
 Weaknesses found by review, probes or runs:
