@@ -577,8 +577,8 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Power-fail reserve: pf_reserve_flush. The flush into the reserve passes its checks, but with every metadata superblock one die short at the smallest range that the format rule accepts, the metadata log then stops in traffic after the mount with 24 commands in flight and the stream in its last usable superblock. Not traced.
-- Metadata log with a die lost: ml3_cuts_lost_die_1 and ml3_pf_lost_die_1. With the die of channel 0 marked bad in every metadata superblock, a loss that the FORMAT rule counts, the log stops at metadata 0 to 6, the smallest range that FORMAT accepts for 2 x 1 x 2 members and 4 pages. The stream stands in superblock 1 with only the reserve and the room (2 and 3) erased, JRNL_HEAD equals JRNL_DURABLE, and 24 commands never complete, in the traffic after the first mount (ml3_cuts_lost_die_1) or before any cut (ml3_pf_lost_die_1). With every die, ml3_cuts_1 and runs of 13 more seeds (48 cuts in all) found no stop at that range, and FORMAT refuses metadata 0 to 5.
 - Power-cut sweep: cut_sweep_66 and cut_sweep_94 (`make regress`) fail their own precondition, because their random traffic never ran GC, the checkpoint and an erase together before the cut.
+- Metadata log with a die lost: ml3_cuts_lost_die_1 and ml3_pf_lost_die_1. With the die of channel 0 marked bad in every metadata superblock, a loss that the FORMAT rule counts, the log stops at metadata 0 to 6, the smallest range that FORMAT accepts for 2 x 1 x 2 members and 4 pages. The stream stands in superblock 1 with only the reserve and the room (2 and 3) erased, JRNL_HEAD equals JRNL_DURABLE, and 24 commands never complete, in the traffic after the first mount (ml3_cuts_lost_die_1) or before any cut (ml3_pf_lost_die_1). With every die, ml3_cuts_1 and runs of 13 more seeds (48 cuts in all) found no stop at that range, and FORMAT refuses metadata 0 to 5.
 
 Weaknesses found by review, probes or runs:
 
