@@ -327,11 +327,11 @@ endtask
 // and keep the record's sequence. Only slots that change after the cut count,
 // so the random contents that a cut leaves in DRAM cannot match.
 task automatic ml3_epoch_watch();
-  logic [127:0] before[1024];
+  logic [127:0] at_cut[1024];
   longint unsigned start = cycle;
   ml3_restart_seq = -1;
   ml3_restart_epoch = -1;
-  for (int slot = 0; slot < 1024; slot++) tb_dram_rd128(longint'(JournalRing) + 16 * slot, before[slot]);
+  for (int slot = 0; slot < 1024; slot++) tb_dram_rd128(longint'(JournalRing) + 16 * slot, at_cut[slot]);
   while (ml3_restart_seq < 0 && cycle - start < CutMountLimit) begin
     wait_cycles(200);
     for (int slot = 0; slot < 1024 && ml3_restart_seq < 0; slot++) begin
@@ -339,7 +339,7 @@ task automatic ml3_epoch_watch();
       jrec_t rec;
       tb_dram_rd128(longint'(JournalRing) + 16 * slot, word);
       rec = jrec_t'(word);
-      if (word != before[slot] && rec.typ == JrEpoch) begin
+      if (word != at_cut[slot] && rec.typ == JrEpoch) begin
         ml3_restart_seq = longint'(rec.seq);
         ml3_restart_epoch = int'(rec.map_idx[15:0]);
       end
