@@ -7,7 +7,6 @@ localparam int unsigned Ml3WarnLimit = 3_000_000;
 localparam int unsigned Ml3ReadyLimit = 20_000;
 
 // Cuts of the running test, for the report of a stop
-int unsigned     ml3_format_count;
 longint unsigned ml3_cut_cycles[$];
 string           ml3_case;
 
@@ -62,8 +61,8 @@ function automatic void ml3_lose_die(tb_cfg_t c);
                     c.meta_last));
 endfunction
 
-// Format a fresh array, fill the window and run traffic until a whole round is
-// on flash, then on for a seeded while
+// Format, fill the window and run traffic until a whole round is on flash,
+// then on for a seeded while
 task automatic ml3_start(tb_cfg_t c, output int unsigned window, output bit ok);
   longint unsigned start;
   int unsigned round_size;
@@ -76,9 +75,8 @@ task automatic ml3_start(tb_cfg_t c, output int unsigned window, output bit ok);
   ml2_monitor_start();
   tb_note($sformatf("configuration: %s", ml2_describe(fit_space_bound(c))));
   bring_up(c);
-  ml3_format_count++;
   ml3_cut_cycles.delete();
-  ml3_case = $sformatf("seed %0d, format %0d, before the first cut", seed, ml3_format_count);
+  ml3_case = $sformatf("seed %0d, before the first cut", seed);
   hst.max_in_flight = 24;
   window = hst.part_capacity[0] / 3;
   fill_window(window);
@@ -122,7 +120,7 @@ task automatic ml3_cut_in_traffic(int unsigned window, string label);
     end
   join
   ml3_cut_cycles.push_back(cycle);
-  ml3_case = $sformatf("seed %0d, format %0d, cuts at cycles", seed, ml3_format_count);
+  ml3_case = $sformatf("seed %0d, cuts at cycles", seed);
   foreach (ml3_cut_cycles[i]) ml3_case = {ml3_case, $sformatf("%s %0d", i == 0 ? "" : ",", ml3_cut_cycles[i])};
   tb_note($sformatf("%s after %0d cycles of traffic: stream in superblock %0d, erased metadata superblocks %0d (%s)",
                     label, more, track_meta_block, meta_free_count(), ml3_case));
@@ -151,40 +149,34 @@ endtask
 
 // Cuts in a row at seeded cycles of traffic, each followed by a mount, a
 // read-back and traffic in which every command must complete. The range is
-// the smallest from six superblocks on that FORMAT accepts. Each format runs
-// cuts_per_format cuts, and the test formats again up to formats_wanted
-// times. With lose_die every metadata superblock lacks the die of channel 0.
-task automatic test_ml3_cuts(int unsigned cuts_per_format, int unsigned formats_wanted, bit lose_die);
+// the smallest from six superblocks on that FORMAT accepts. ML3_CUTS sets the
+// number of cuts. With lose_die every metadata superblock lacks the die of
+// channel 0.
+task automatic test_ml3_cuts(int unsigned cuts_wanted, bit lose_die);
   tb_cfg_t c;
   int unsigned window;
   bit ok;
-  void'($value$plusargs("ML3_CUTS=%d", cuts_per_format));
-  void'($value$plusargs("ML3_FORMATS=%d", formats_wanted));
+  void'($value$plusargs("ML3_CUTS=%d", cuts_wanted));
   fork
     ml3_stop_report();
   join_none
   ml3_pick_range(0, Ml3FirstRange, c, ok);
   if (!ok) return;
   if (lose_die) ml3_lose_die(c);
-  tb_note($sformatf("%0d formats of %0d cuts each", formats_wanted, cuts_per_format));
-
-  for (int unsigned f = 1; f <= formats_wanted; f++) begin
-    ml3_start(c, window, ok);
-    if (!ok) return;
-    for (int unsigned k = 1; k <= cuts_per_format; k++) begin
-      ml3_cut_in_traffic(window, $sformatf("format %0d cut %0d", f, k));
-      ml2_settle(window, $sformatf("format %0d mount %0d", f, k), 0, ok);
-      if (!ok) begin
-        tb_error($sformatf("stop after mount %0d: %s", k, ml3_case));
-        return;
-      end
+  tb_note($sformatf("%0d cuts in a row", cuts_wanted));
+  ml3_start(c, window, ok);
+  if (!ok) return;
+  for (int unsigned k = 1; k <= cuts_wanted; k++) begin
+    ml3_cut_in_traffic(window, $sformatf("cut %0d", k));
+    ml2_settle(window, $sformatf("mount %0d", k), 0, ok);
+    if (!ok) begin
+      tb_error($sformatf("stop after mount %0d: %s", k, ml3_case));
+      return;
     end
-    tb_note($sformatf("format %0d: %0d cuts, every command completed and every flushed write read back (%s)", f,
-                      cuts_per_format, ml3_case));
   end
   if (errors == 0)
-    $display("MEASURE %s: metadata 0 to %0d, %0d formats of %0d cuts, every command completed and every flushed write read back",
-           test_name, ml2_range - 1, formats_wanted, cuts_per_format);
+    $display("MEASURE %s: metadata 0 to %0d, %0d cuts (%s), every command completed and every flushed write read back",
+             test_name, ml2_range - 1, cuts_wanted, ml3_case);
 endtask
 
 // Superblock numbers for a note
@@ -481,8 +473,8 @@ endtask
 
 task automatic run_metalog3_test(string name, output bit found);
   found = 1;
-  if (ml2_named(name, "ml3_cuts_lost_die_")) test_ml3_cuts(2, 1, 1);
-  else if (ml2_named(name, "ml3_cuts_")) test_ml3_cuts(2, 1, 0);
+  if (ml2_named(name, "ml3_cuts_lost_die_")) test_ml3_cuts(2, 1);
+  else if (ml2_named(name, "ml3_cuts_")) test_ml3_cuts(2, 0);
   else if (ml2_named(name, "ml3_pf_lost_die_")) test_ml3_pf_last();
   else found = 0;
 endtask
