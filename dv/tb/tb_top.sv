@@ -287,6 +287,7 @@ module tb_top;
     `include "gc_pf_tests.svh"
     `include "pf_rules_tests.svh"
     `include "ckpt_table_tests.svh"
+    `include "metalog3_tests.svh"
     `include "top_tests.svh"
   endclass
 
