@@ -2353,10 +2353,10 @@ range as a circular log. Each is one 4 KiB unit whose OOB kind gives its type.
 
 The ``word`` of a checkpoint unit is its label J, and the unit holds every
 update whose record is below J. Bytes past the item's size are not defined. A
-superblock table entry holds, from bit 110 down: count (20 bits), capacity
-(20), erase count (16), state (3), partition (1), owner stream (3) and close
-sequence (48). The layouts above and the record layout below are what mount
-will read.
+superblock table entry holds, from bit 111 down: the RETIRING mark (1 bit),
+count (20), capacity (20), erase count (16), state (3), partition (1), owner
+stream (3) and close sequence (48). The layouts above and the record layout
+below are what mount will read.
 
 Journal record
 --------------
@@ -3108,13 +3108,15 @@ mount restores the table without replaying them.
        only the list changes. The load rebuilds the free lists from the states
        of the entries.
    * - VICTIM, set by GC when it selects a superblock
-     - A stored VICTIM is loaded as CLOSED (see `Loads`_), and GC selects it
-       again. A superblock that was RETIRING when GC selected it therefore
-       comes back CLOSED, and the mount does not collect it before READY.
+     - A copy shows VICTIM with the RETIRING mark set when the superblock was
+       RETIRING at the write. Every other write of the entry clears the mark.
+       The load turns a VICTIM back into RETIRING or CLOSED by the mark (see
+       `Loads`_), and GC selects it again. A RETIRING superblock is therefore
+       still RETIRING after a cut, and a mount collects it before READY.
    * - SET_ASIDE, set by GC after a pass
      - A copy taken after the write loads SET_ASIDE. An older copy gives the
-       state before the selection, or CLOSED for VICTIM, and GC selects the
-       superblock again and sets it aside after its next pass.
+       state before the selection, or the load of VICTIM above, and GC selects
+       the superblock again and sets it aside after its next pass.
 
 While an item is taken, its hold stops the update pipeline for the drain
 before J and E and, for the superblock table, for 256 table lookups. Host
@@ -3414,7 +3416,8 @@ Loads
    * - CKPT_SBT
      - Each 16-byte entry of a superblock below BLOCKS is written into the
        superblock table, count and erase count included. A superblock stored
-       as VICTIM is loaded as CLOSED, so GC selects it again.
+       as VICTIM is loaded as RETIRING when its RETIRING mark is set and as
+       CLOSED otherwise, so GC selects it again.
    * - CKPT_PART
      - PART_WPTR[0] and PART_WPTR[1]
    * - CKPT_BBT
@@ -3793,7 +3796,9 @@ never taken as FREE without an erase.
 A second scan of the table lists every data superblock that is already
 RETIRING after the walk and still holds valid units, in the list entries left
 over (32 in all). Such a superblock was closed by an earlier mount that was cut
-before its collection ended, or retired by a failed program. The mount then
+before its collection ended, or retired by a failed program. It is listed even
+when the copy of its table segment shows it as a victim, because the load gives
+such a victim back as RETIRING (see `Loads`_). The mount then
 lets GC run on the partition of every listed RETIRING superblock, the ones it
 closed and the ones it found, whatever the free count, and ends only when the
 counts of all of them have fallen to zero. A RETIRING superblock is the first

@@ -73,6 +73,7 @@ module mw_blk
 
   // Fields written by set only
   typedef struct packed {
+    logic                       was_retiring;
     logic [ValidCountWidth-1:0] capacity;
     logic [EraseCountWidth-1:0] erase_count;
     logic [StreamWidth-1:0]     owner;
@@ -350,6 +351,9 @@ module mw_blk
     set_target.part = list_part;
     set_target.bucket = bucket_of(set_new_hot.count, cfg_i.bucket_shift);
 
+    // Mark VICTIM set over RETIRING. GC sets VICTIM without a record, so a table copy
+    // must carry the RETIRING state for a mount to load.
+    set_new_cold.was_retiring = (op_set.state == SbVictim) && (set_old_hot.state == SbRetiring);
     set_new_cold.capacity = op_set.capacity;
     set_new_cold.erase_count = op_set.load ? op_set.erase_count :
                                set_old_erase + EraseCountWidth'(op_set.bump_erase);
@@ -672,13 +676,14 @@ module mw_blk
   // Assemble entries from both words
   function automatic sb_entry_t entry_of(input scan_t hot, input cold_t cold);
     sb_entry_t entry;
-    entry.count       = hot.count;
-    entry.capacity    = cold.capacity;
-    entry.erase_count = cold.erase_count;
-    entry.state       = hot.state;
-    entry.part        = hot.part;
-    entry.owner       = cold.owner;
-    entry.close_seq   = cold.close_seq;
+    entry.was_retiring = cold.was_retiring;
+    entry.count        = hot.count;
+    entry.capacity     = cold.capacity;
+    entry.erase_count  = cold.erase_count;
+    entry.state        = hot.state;
+    entry.part         = hot.part;
+    entry.owner        = cold.owner;
+    entry.close_seq    = cold.close_seq;
     return entry;
   endfunction
 

@@ -179,9 +179,11 @@ module mw_csr_window
     endcase
   end
 
-  // The close sequence is not shown, and the gaps of BBT_ENTRY are ignored
+  // The close sequence and a victim's RETIRING mark are not shown, and the gaps of BBT_ENTRY are ignored
   logic unused_bits;
-  assign unused_bits = ^{info_q.close_seq, wr_data_i[30:16+MemberWidth], wr_data_i[15:BlockWidth]};
+  assign unused_bits = ^{
+    info_q.was_retiring, info_q.close_seq, wr_data_i[30:16+MemberWidth], wr_data_i[15:BlockWidth]
+  };
 
   // ---------------------------------------------------------------------------
   // Checks

@@ -469,10 +469,20 @@ module mw_jrnl_mount_load
     end
   end
 
+  // Load a victim as CLOSED, or as RETIRING when GC took it from RETIRING, so GC selects it again
+  sb_state_e load_state;
+
+  always_comb begin
+    load_state = sbt_entry.state;
+    if (sbt_entry.state == SbVictim) begin
+      load_state = sbt_entry.was_retiring ? SbRetiring : SbClosed;
+    end
+  end
+
   always_comb begin
     set_o             = '0;
     set_o.sb          = entry_block[SbWidth-1:0];
-    set_o.state       = (sbt_entry.state == SbVictim) ? SbClosed : sbt_entry.state;
+    set_o.state       = load_state;
     set_o.part        = sbt_entry.part;
     set_o.owner       = sbt_entry.owner;
     set_o.capacity    = sbt_entry.capacity;

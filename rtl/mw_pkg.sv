@@ -798,6 +798,7 @@ package mw_pkg;
   } sb_set_t;
 
   typedef struct packed {
+    logic                       was_retiring;  // VICTIM taken over RETIRING
     logic [ValidCountWidth-1:0] count;
     logic [ValidCountWidth-1:0] capacity;
     logic [EraseCountWidth-1:0] erase_count;

@@ -351,8 +351,9 @@ endfunction
 
 // Compare what the records decide at the label. Counts are exact there too,
 // because the update pipeline stays held through the copy. GC marks VICTIM and
-// SET_ASIDE without a record, so those stand for CLOSED or RETIRING. Capacity,
-// partition and owner are set by SB_OPEN and the close sequence by SB_CLOSE.
+// SET_ASIDE without a record, so those stand for CLOSED or RETIRING, and a VICTIM
+// has bit 111 set exactly when it stands for RETIRING. Capacity, partition and
+// owner are set by SB_OPEN and the close sequence by SB_CLOSE.
 function automatic void table_judge_sbt(table_copy_t copy);
   for (int i = 0; i < 256; i++) begin
     bit [127:0] w = copy.words[i];
@@ -360,6 +361,7 @@ function automatic void table_judge_sbt(table_copy_t copy);
     table_entry_t e;
     int state;
     bit state_ok;
+    bit marked;
     if (!copy.wanted[i]) continue;
     e = table_now[sb];
     state = int'(w[54:52]);
@@ -368,6 +370,9 @@ function automatic void table_judge_sbt(table_copy_t copy);
       state_ok = state == e.state || state == int'(SbVictim) || state == int'(SbSetAside);
     else state_ok = state == e.state;
     if (!state_ok) table_mismatch_state(copy, sb, state, e.state);
+    marked = state == int'(SbVictim) && e.state == int'(SbRetiring);
+    if (state_ok && w[111] != marked)
+      table_mismatch(copy, sb, "RETIRING mark of a victim", longint'(w[111]), longint'(marked));
     if (int'(w[110:91]) != e.count) table_mismatch(copy, sb, "count", longint'(w[110:91]), longint'(e.count));
     if (e.erase_count >= 0 && int'(w[70:55]) != e.erase_count)
       table_mismatch(copy, sb, "erase count", longint'(w[70:55]), longint'(e.erase_count));

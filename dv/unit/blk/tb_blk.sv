@@ -171,6 +171,7 @@ module tb_blk;
       else bucket_list[part][bucket_of(m.entry.count)].push_back(s.sb);
     end
     m.listed = wants;
+    m.entry.was_retiring = (s.state == SbVictim) && (m.entry.state == SbRetiring);
     m.entry.state = s.state;
     m.entry.part = part;
     m.entry.capacity = s.capacity;
@@ -487,6 +488,43 @@ module tb_blk;
     end
   endtask
 
+  // A victim taken from RETIRING keeps the mark through info and scan, and the
+  // next set of any other state clears it
+  task automatic check_retiring_victims();
+    sb_set_t     s;
+    int unsigned first;
+    first = 12;
+    $display("[%0t] victims taken from RETIRING and from CLOSED", $time);
+    for (int unsigned k = 0; k < 4; k++) begin
+      s = random_set(first + k);
+      s.state = (k[0] == 1'b0) ? SbRetiring : SbClosed;
+      do_set(0, s);
+      s.state = SbVictim;
+      do_set(2, s);
+    end
+    repeat (5) @(posedge clk);
+    for (int unsigned k = 0; k < 4; k++) begin
+      if (model[first+k].entry.was_retiring != (k[0] == 1'b0)) begin
+        $fatal(1, "model: victim %0d has the RETIRING mark %0b", first + k,
+               model[first+k].entry.was_retiring);
+      end
+    end
+    check_info(first, first + 3);
+    check_scan(first, NumBlocks, 1'b1);
+
+    // Clear the mark with SET_ASIDE and with the erase to FREE
+    s = random_set(first);
+    s.state = SbSetAside;
+    do_set(2, s);
+    s = random_set(first + 2);
+    s.state = SbFree;
+    s.bump_erase = 1'b1;
+    do_set(1, s);
+    repeat (5) @(posedge clk);
+    check_info(first, first + 3);
+    $display("[%0t] the mark is kept under VICTIM only", $time);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -661,6 +699,7 @@ module tb_blk;
       $display("[%0t] round %0d: format", $time, round);
       format_table();
       check_info(0, NumBlocks - 1);
+      if (round == 0) check_retiring_victims();
 
       $display("[%0t] round %0d: random count, set, pop and victim traffic", $time, round);
       run_traffic(6000);

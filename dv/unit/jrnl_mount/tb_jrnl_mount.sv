@@ -591,9 +591,15 @@ module tb_jrnl_mount;
       logic [127:0] v = {$urandom, $urandom, $urandom, $urandom};
       if (kind == OobCkptSbt) begin
         sb_entry_t e;
-        e = sb_entry_t'(v[110:0]);
+        e = sb_entry_t'(v[$bits(sb_entry_t)-1:0]);
         e.state = sb_state_e'($urandom % 6);
-        v[110:0] = e;
+
+        // Make every fourth entry a victim, half of them taken from RETIRING
+        if (b % 4 == 3) begin
+          e.state = SbVictim;
+          e.was_retiring = (b % 8 == 7);
+        end
+        v[$bits(sb_entry_t)-1:0] = e;
       end else if (kind == OobCkptBbt) begin
         // Mostly good blocks, a few members bad
         for (int h = 0; h < 2; h++) begin
@@ -1259,16 +1265,22 @@ module tb_jrnl_mount;
     // Superblock table entries
     begin
       int sig = flash[best_key[item_name(int'(OobCkptSbt), 0)]].sig;
+      int retiring_victims = 0;
       if (set_count != Blocks) fail($sformatf("%0d superblock entries loaded", set_count));
       for (int sb = 0; sb < Blocks; sb++) begin
-        sb_entry_t e = sb_entry_t'(table_beat(sig, sb)[110:0]);
-        sb_state_e st = (e.state == SbVictim) ? SbClosed : e.state;
+        sb_entry_t e = sb_entry_t'(table_beat(sig, sb)[$bits(sb_entry_t)-1:0]);
+        sb_state_e st = e.state;
+
+        // Expect a victim back in the state GC took it from
+        if (e.state == SbVictim) st = e.was_retiring ? SbRetiring : SbClosed;
         if (!sets.exists(sb)) continue;
+        if (e.state == SbVictim && e.was_retiring) retiring_victims++;
         if (!sets[sb].load || sets[sb].state != st || sets[sb].count != e.count ||
             sets[sb].capacity != e.capacity || sets[sb].erase_count != e.erase_count ||
             sets[sb].owner != e.owner || sets[sb].close_seq != e.close_seq)
           fail($sformatf("superblock %0d loaded with the wrong entry", sb));
       end
+      if (retiring_victims == 0) fail("no victim taken from RETIRING among the loaded entries");
     end
 
     // Write pointers

@@ -621,9 +621,8 @@ Weaknesses found by review, probes or runs:
 - A partition holds at most four OPEN superblocks outside failed programs, so a stream can wait at a superblock boundary while its full superblock waits for its updates. throughput_r11 did not change (280,451 units/s), but the free-space wait of pacing_r8_wait and streams_r4_wait was not measured under the limit.
 - A format now ends only once its table copies are on flash. A power-fail warning during those copies stops them, and the format then does not end until a reset. A mount before the first whole checkpoint round writes 4 KiB of zeros for every map and bitmap segment without a copy, up to 4 GiB at the full geometry.
 - The metadata log after a mount: the mount erases the superblocks it does not need and holds no reserve back. Until the log's second erase after the mount there is no power-fail reserve, and a warning in that window whose stream has no spare sends no power-fail program, which misses the 64,000-cycle target for the last journal page. The mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The same can happen without a full log: after a cut early in a hold of two superblocks, the mount restarts after the cut superblock and leaves one superblock for nearly the whole demand (found by reading, not tested). Tests that cut four times into holds (ml2_holds) were written on a branch, but none of their mounts held within their time-outs, so they do not reach the case. The FORMAT check counts journal units without their pad units (see below).
-- The checkpoint table check (`dv/tb/ckpt_table_check.svh`) reads every journal unit, superblock table segment and partition state copy as the die ports take them. It compares each copy with what the journal records below its label decide: state, count, erase count, and capacity, partition, owner and close sequence from the superblock's SB_OPEN and SB_CLOSE on, and the floor that HOST records put under PART_WPTR of a SEQ_APPEND partition. A CLOSED or RETIRING superblock may show VICTIM or SET_ASIDE, which GC sets without a record, and the erase count of a BAD superblock is not compared. The check runs in every top-level test, but its rule (`ckpt_table`) is strict only in ckpt_table_exact and smoke. Elsewhere a mismatch is a warning, because the copies are not yet exact (Failing tests).
+- The checkpoint table check (`dv/tb/ckpt_table_check.svh`) reads every journal unit, superblock table segment and partition state copy as the die ports take them. It compares each copy with what the journal records below its label decide: state, count, erase count, and capacity, partition, owner and close sequence from the superblock's SB_OPEN and SB_CLOSE on, and the floor that HOST records put under PART_WPTR of a SEQ_APPEND partition. A CLOSED or RETIRING superblock may show VICTIM or SET_ASIDE, which GC sets without a record, and a VICTIM must carry the RETIRING mark exactly when the records give RETIRING. The erase count of a BAD superblock is not compared. The check runs in every top-level test, but its rule (`ckpt_table`) is strict only in ckpt_table_exact and smoke. Elsewhere a mismatch is a warning, because the copies are not yet exact (Failing tests).
 - cut_meta_fail checks that the block whose program failed is retired only when its SB_BAD records were durable at the first cut, judged by an upper bound on the records' sequence, so a retirement that was in fact durable can go unchecked. In 9 of its first 24 seeds the cut came earlier, and the log later erased the failed block, which the testbench reports as a warning only.
-- GC sets a superblock VICTIM without a record, and a mount loads a stored VICTIM as CLOSED. A RETIRING superblock whose table segment is copied while it is a victim therefore comes back CLOSED after a cut. When an earlier mount closed it RETIRING for an unfinished row, the next mount does not collect it before READY (found by reading, not tested).
 - unit_alloc passes on seeds 1 to 13 and 15 to 20. With seed 14 it stops in the step that uses up the metadata range. A program had failed in the first row of superblock 56, the stream had written the first row of superblock 58 (seven good members), and then a program reached the first row of superblock 56 again, which the check reads as the stream leaving superblock 58 early (not traced). Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
 - The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
