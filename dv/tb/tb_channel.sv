@@ -402,6 +402,11 @@ module tb_channel
               if (u.oob.kind == OobCkptMap) ckpt_map_done[u.oob.index] = cycle;
               if (u.oob.kind inside {[OobCkptMap : OobCkptBbt]})
                 ckpt_on_flash[(longint'(u.oob.kind) << 32) | longint'(u.oob.index)] = 1;
+              if (u.oob.kind == OobCkptSbt && watch_sb >= 0 && int'(u.oob.index) == watch_sb / 256) begin
+                automatic bit [127:0] entry;
+                tb_dram_rd128(longint'(u.addr) + 16 * (watch_sb % 256), entry);
+                watch_sb_entries.push_back(entry);
+              end
               if (u.oob.kind == OobGc) gc_unit_cycle[u.oob.word] = cycle;
               if (u.oob.kind == OobJournal) journal_units_done++;
               if (u.oob.kind == OobGc) begin

@@ -368,6 +368,8 @@ package mw_tb_pkg;
   bit          hold_release;  // let marked programs start
   int unsigned held_programs;
   longint unsigned ckpt_map_done[int unsigned];  // map segment -> cycle its copy reached flash
+  int              watch_sb = -1;  // superblock whose entry is kept from each table copy on flash
+  logic [127:0]    watch_sb_entries[$];  // its entries, oldest copy first
   bit          ckpt_on_flash[longint];  // {kind, index} of every item with a copy on flash since format
 
   // From a cut until the model is restored after the mount, the model is not

@@ -945,6 +945,96 @@ task automatic test_unfinished_row_case6();
   end
 endtask
 
+// A superblock retired by a failed program is a victim with units left in a
+// copy of its table segment on flash when power is cut. The mount must load
+// it RETIRING and collect it before READY.
+task automatic test_retiring_victim_cut();
+  int unsigned window = 1024;
+  tb_cfg_t c = directed_cfg();
+  int retiring_sb = -1;
+  int copies = 0;
+  int unsigned lba = 0;
+  bit marked = 0;
+  bit ok;
+  logic [31:0] count;
+  logic [31:0] state;
+  strict_rule["write_seq"] = 1;
+  gc_fast_flash();
+  bring_up(c);
+  if (window > hst.part_capacity[0]) window = hst.part_capacity[0] / 8 * 8;
+  complete_round();
+  hst.write(0, 0, 32);
+  hst.flush();
+  hst.drain();
+
+  // Fail a program into the open hot superblock
+  for (int sb = cfg.part_first[0]; sb <= cfg.part_last[0]; sb++)
+    if (mdl_sbt_state(sb) == int'(SbOpen)) retiring_sb = sb;
+  if (retiring_sb < 0) begin
+    tb_error("no OPEN superblock to fail a program in");
+    return;
+  end
+  watch_sb = retiring_sb;
+  watch_sb_entries.delete();
+  fail_program_block = retiring_sb;
+  while (fail_program_block >= 0 && lba < window) begin
+    hst.write(0, lba, 8);
+    lba += 8;
+    wait_cycles(200);
+  end
+  hst.flush();
+  hst.drain();
+  regs.wr(RegSbInfoSel, retiring_sb);
+  regs.rd(RegSbInfoState, state);
+  tb_note($sformatf("superblock %0d after its program failure: state %0d", retiring_sb, state[2:0]));
+  mdl_sbt_set_retiring(retiring_sb);
+
+  // Write on until a table copy on flash shows the superblock as a victim with units left.
+  // Slow reads hold back GC's copies, which the host writes do not need.
+  t_read = 4000;
+  while (!marked && lba < 40 * window && errors == 0) begin
+    hst.write(0, lba % window, 8);
+    lba += 8;
+    if (lba % 64 == 0) hst.flush();
+    wait_cycles(100);
+    while (copies < watch_sb_entries.size()) begin
+      logic [127:0] entry = watch_sb_entries[copies];
+      tb_note($sformatf("table copy %0d on flash: superblock %0d state %0d, RETIRING mark %0d, count %0d", copies,
+                        retiring_sb, entry[54:52], entry[111], entry[110:91]));
+      if (entry[54:52] == SbVictim && entry[110:91] != 0) marked = 1;
+      copies++;
+    end
+  end
+  watch_sb = -1;
+  regs.wr(RegSbInfoSel, retiring_sb);
+  regs.rd(RegSbInfoCount, count);
+  regs.rd(RegSbInfoState, state);
+  tb_note($sformatf("superblock %0d at the cut: state %0d, count %0d", retiring_sb, state[2:0], count));
+  if (!marked || state[2:0] != SbVictim || count == 0) begin
+    tb_error($sformatf("no table copy on flash showed superblock %0d as a victim with units left before the cut",
+                       retiring_sb));
+    return;
+  end
+  power_cut(-1, "victim in the table copy");
+  gc_fast_flash();
+
+  // Mount and expect the superblock empty at READY
+  mount_block(ok);
+  if (!ok) return;
+  regs.wr(RegSbInfoSel, retiring_sb);
+  regs.rd(RegSbInfoCount, count);
+  regs.rd(RegSbInfoState, state);
+  tb_note($sformatf("superblock %0d at READY: state %0d, count %0d", retiring_sb, state[2:0], count));
+  if (count != 0)
+    tb_error($sformatf("superblock %0d holds %0d units in state %0d at READY, expected it collected", retiring_sb,
+                       count, state[2:0]));
+  read_back(window, "retiring_victim_cut");
+  check_replay_prefix("retiring_victim_cut");
+  restore_models("retiring_victim_cut");
+  $display("MEASURE retiring_victim_cut: superblock %0d in state %0d with %0d units at READY, %0d table copies seen, %0d units written",
+           retiring_sb, state[2:0], count, copies, lba);
+endtask
+
 // Model counterexample: a segment labelled before its CLEAN, programmed after
 // a TRIM and rewrite of the same unit
 task automatic model_ckpt_cut(string label, bit end_with_trim);
@@ -1152,6 +1242,7 @@ task automatic run_mount_test(string name, output bit found);
     "mount_r12_time": test_mount_r12_time();
     "reopen_case3_mount": test_reopen_case3_mount();
     "unfinished_row_case6": test_unfinished_row_case6();
+    "retiring_victim_cut": test_retiring_victim_cut();
     "model_map_label_before_clean": model_ckpt_cut("model_map_label_before_clean", 0);
     "model_map_item_waits_pipeline": model_ckpt_cut("model_map_item_waits_pipeline", 1);
     "model_replay_stops_at_gap": test_model_replay_stops_at_gap();

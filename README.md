@@ -613,6 +613,7 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
+- Program failure and counts: retiring_victim_cut. The mount loads the victim of a failed program RETIRING and collects it before READY, but a superblock's valid count ends 4 above the map entries that point into it. This shows already after the failed program, before the cut, and also on the tree without the RETIRING mark, and its cause is not found.
 - Power-fail reserve: pf_reserve_flush. The flush into the reserve passes its checks, but with every metadata superblock one die short at the smallest range that the format rule accepts, the metadata log then stops in traffic after the mount with 24 commands in flight and the stream in its last usable superblock. Not traced.
 
 Weaknesses found by review, probes or runs:
