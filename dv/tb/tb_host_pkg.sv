@@ -33,9 +33,10 @@ package mw_tb_host_pkg;
     logic [31:0] answer_data;
     logic [1:0] answer_resp;
 
-    // Signs of life of the thread holding the port since recover() last ran
-    bit taken;
-    bit sampled;
+    // Last sign of life of the thread holding the port, and the last two falling edges
+    longint seen_at;
+    longint previous_edge = -1;
+    longint current_edge = -1;
 
     // Longest wait of one thread while another goes on with back-to-back accesses
     localparam longint unsigned HoldCycles = 1000;
@@ -69,7 +70,7 @@ package mw_tb_host_pkg;
     function automatic void take();
       busy = 1;
       held = 0;
-      taken = 1;
+      seen_at = $time;
       access = AccessNone;
     endfunction
 
@@ -116,7 +117,7 @@ package mw_tb_host_pkg;
 
     // Sample the answers at a falling edge, for the handshakes of the next rising edge
     function automatic void sample();
-      sampled = 1;
+      seen_at = $time;
       if (access == AccessWrite) begin
         addr_done = addr_pending && vif.axil_rsp.aw_ready;
         data_done = data_pending && vif.axil_rsp.w_ready;
@@ -168,21 +169,28 @@ package mw_tb_host_pkg;
       return 0;
     endfunction
 
+    // Note a falling edge, and return 1 while a thread holds the port through
+    // lock(), the only case in which recover() can act 1 ps later. Every extra
+    // time step samples the assertion inputs again, so it is left out otherwise.
+    function automatic bit falling_edge();
+      previous_edge = current_edge;
+      current_edge = $time;
+      return busy && !held;
+    endfunction
+
     // Finish the access of a thread that a test killed while it held the port.
-    // This runs a little after each falling edge. A live holder has taken the
-    // port or sampled an answer since the last run, so a holder that did
+    // This runs 1 ps after a falling edge. A live holder has taken the port or
+    // sampled an answer after the falling edge before, so a holder that did
     // neither was killed, and the step that it missed at this edge is made here,
     // still ahead of the next rising edge. The port is freed only once the
     // handshake has ended, or the block would see a request held for a second
     // transfer or an answer that is never taken.
     function automatic void recover();
-      bit alive = taken || sampled;
-      taken = 0;
-      sampled = 0;
-      if (!busy || held || alive) return;
+      longint seen = seen_at;
+      if (!busy || held || seen > previous_edge) return;
       if (access != AccessNone && !step()) begin
         sample();
-        sampled = 0;
+        seen_at = seen;
         return;
       end
       release_port();

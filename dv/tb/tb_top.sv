@@ -294,8 +294,10 @@ module tb_top;
 
   // Finish a register access whose thread was killed
   always @(negedge clk) begin
-    #1;
-    if (regs != null) regs.recover();
+    if (regs != null && regs.falling_edge()) begin
+      #1;
+      regs.recover();
+    end
   end
 
   // End a hung run early rather than at its time-out. The default limit is a
