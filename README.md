@@ -154,10 +154,15 @@ A profile of overlap (perf) shows where a top-level test spends its CPU time:
 Verilator evaluates every module at every clock edge, whether it has work or not, so the six
 channels that a test at two channels leaves idle cost as much as the busy ones, and the mount
 costs its 10.6% in overlap, which never mounts. Sampling copies about 3,750 signals that the
-assertions read at each of the three time steps of a cycle: both clock edges and the register
-driver's recovery step 1 ps after the falling edge. Only the rising edge needs them. The
-channel model's functions used to be inlined into its clocked block, whose locals Verilator
-clears at every edge. They are class methods now, which took 9 to 11% off overlap, cut_sweep_3
+assertions read at each time step: both clock edges and, in the cycles in which a thread holds
+the register port, the register driver's recovery step 1 ps after the falling edge. Only the
+rising edge needs them. The recovery step used to run in every cycle. Run only while a thread
+holds the port, it left the cycles and logs of 29 top-level tests unchanged and took 2 to 4%
+off their total CPU time, less than the spread of single runs (up to 20%) beside other work on
+the machine. Twelve more tests that kill register traffic (meta_gap_restart, cut_mount,
+cut_sweep_1 and 4, cut_meta_fail_16, four metalog_cut and three meta_fail_queued tests) were
+not run against that change. The channel model's functions used to be inlined into its
+clocked block, whose locals Verilator clears at every edge. They are class methods now, which took 9 to 11% off overlap, cut_sweep_3
 and meta_prog_fail_cut with the same cycles and logs.
 
 The last check run (`.ci/run` on a clean clone of commit 8561895, empty HOME, nothing else
