@@ -386,6 +386,7 @@ package mw_tb_host_pkg;
     task automatic submit(host_cmd c);
       sq_entry_t d;
       logic [255:0] image;
+      logic [1:0] resp;
       while (ring_full() || (max_in_flight != 0 && in_flight >= max_in_flight)) begin
         logic [31:0] head;
         repeat (32) @(negedge vif.clk);
@@ -440,7 +441,14 @@ package mw_tb_host_pkg;
       pending.push_back(c);
       in_flight++;
       sq_tail = (sq_tail + 1) % RingEntries;
-      regs.wr(RegSqTail, sq_tail);
+
+      // Ring the doorbell with the tail as it stands once the port is taken.
+      // A second submitting thread can pass a waiting doorbell on the register
+      // port, and an older tail written after a newer one moves SQ_TAIL back.
+      regs.lock();
+      @(negedge vif.clk);
+      regs.write(RegSqTail, sq_tail, resp, 1);
+      if (resp != 2'b00 && vif.rst_n) tb_error($sformatf("doorbell write of SQ_TAIL got response %0d", resp));
     endtask
 
     // Convenience builders
