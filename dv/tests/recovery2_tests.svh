@@ -1313,6 +1313,7 @@ task automatic test_cut_seq();
   bring_up(c);
   cut_monitor_start();
   window = 512 + $urandom % 64;
+  if (window > hst.part_capacity[0]) window = hst.part_capacity[0];
   limit = hst.part_capacity[1] * 3 / 4;
   fill_window(window);
   complete_round(0);
@@ -1388,7 +1389,11 @@ task automatic test_cut_trim();
   tb_note($sformatf("configuration: %s", cut_describe(c, cut_mix)));
   bring_up(c);
   cut_monitor_start();
+
+  // Keep the window inside the shortest TRIM below. The space bound can leave
+  // the partition little more than 512 units.
   window = 512 + $urandom % 64;
+  if (window > hst.part_capacity[0] - 64) window = hst.part_capacity[0] - 64;
   fill_window(window);
   complete_round(0);
   cut_traffic_until_active(5_000 + int'($urandom % 40_000), window, active);
