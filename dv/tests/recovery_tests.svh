@@ -419,16 +419,17 @@ endtask
 // Metadata log with a round longer than eight metadata superblocks, in the
 // smallest range that a format accepts. Three-page superblocks on two
 // single-die channels give metadata superblocks of 36 units, which the format
-// counts as 12 after the loss of a die, so a round of about 310 items over 300
-// data superblocks spans about nine of them and needs a range of 32.
-// Sequential passes wrap the metadata range. Three pages need OP_PCT 46 under
-// the space bound.
+// counts as 12 after the loss of a die. The format counts a copy as one unit
+// per plane, so a round of 156 items over 150 data superblocks needs a range
+// of 31 and spans about nine real superblocks. Ranges above 33 are refused,
+// which caps the data superblocks near 160. Seven sequential passes wrap the
+// metadata range. Three pages need OP_PCT 48 under the space bound.
 task automatic test_ckpt_long_round();
   tb_cfg_t c = long_wait_cfg();
   int meta_erases;
   int capacity;
-  int sbs = 300;
-  int passes = 3;
+  int sbs = 150;
+  int passes = 7;
   int unsigned range;
   void'($value$plusargs("SBS=%d", sbs));
   void'($value$plusargs("PASSES=%d", passes));
