@@ -417,7 +417,7 @@ Other figures:
 | checkpoint and metadata log | 21 of 21 items, 150 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
 | journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 95 times with copy bursts open | `make test` (unit_jrnl) |
 | metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
-| checkpoint pace at the top level, 300 superblocks of 3 pages, a round of about 310 items (mostly six-beat bitmap segments), CKPT_RATE 15, the smallest metadata range that FORMAT accepts (32 superblocks) | one item on flash per 2,932 cycles, 1.3 items per journal unit against the credit of 15. An item spends about 250 cycles in the sequencer (201 of them in the copy), which then waits 2,680 cycles an item for a free copy. Each copy waits 5,496 cycles for JRNL_DURABLE and 5,744 for its program, most of both in metadata die programs that are padded after PAD_TIMEOUT (4,096). 907 journal, 2,387 checkpoint and 1,506 pad units were programmed, and the log erased 73 metadata superblocks | `make regress` (ckpt_long_round, with the testbench's checkpoint monitor) |
+| checkpoint pace at the top level, 150 superblocks of 3 pages, a round of 156 items (mostly six-beat bitmap segments), CKPT_RATE 15, the smallest metadata range that FORMAT accepts (31 superblocks) | one item on flash per 3,578 cycles, 1.0 items per journal unit against the credit of 15. An item spends about 260 cycles in the sequencer (205 of them in the copy), which then waits 3,315 cycles an item for a free copy. Each copy waits 6,830 cycles for JRNL_DURABLE and 7,102 for its program, most of both in metadata die programs that are padded after PAD_TIMEOUT (4,096). 1,061 journal, 2,144 checkpoint and 1,107 pad units were programmed, and the log erased 152 metadata superblocks | `scripts/run_top_tests.sh` with `dv/tests/regress.txt` (ckpt_long_round, with the testbench's checkpoint monitor) |
 | checkpoint pace with 4 KiB map segments, ckpt_log_wrap (CKPT_RATE 15, four metadata superblocks of two members) | one item on flash per 4,448 cycles. The copy takes 2,099 cycles an item behind its write window of two bursts and the CLEAN 236, and each copy waits 4,807 cycles for JRNL_DURABLE and 5,369 for its program. 165 journal, 1,501 checkpoint and 558 pad units were programmed | `make test` (ckpt_log_wrap, with the testbench's checkpoint monitor) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
 | decode to first die operation inside mw_cmd, map hit | 4 cycles, and 4 cycles from the descriptor's last R beat (6 before the decode moved onto that beat) | `make test` (unit_cmd) |
@@ -629,7 +629,7 @@ Weaknesses found by review, probes or runs:
 
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks, and not after a mount until the log has erased two more. Without one and without a spare of the stream it sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. pf_reserve_flush (`make regress`) forces the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never ran short at the smallest range, and it then fails after the mount (Failing tests). The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - A reserve held at all times was built on a branch that did not go into this release: the log keeps the two erased superblocks farthest ahead of the stream, FORMAT counts stream = R - 3 (six metadata superblocks at the small test geometry, ten at full geometry), the mount holds READY until the reserve exists, and an assertion checks it while READY is high. There the unit tests passed, but pf_meta_last_free stopped after its first mount with no transfer for 17,548 cycles, the figure of the restart case that this release mends (the branch was not run with that mend), meta_hold_cuts no longer cut into a hold at six metadata superblocks, and its new test pf_reserve_last_free never had a record waiting when the stream reached the reserve, so no top-level run sent a power-fail program into it.
-- The checkpoint does not keep pace with its credit, which the FORMAT check of the metadata range assumes. In ckpt_long_round it puts 1.3 items on flash per journal unit against a CKPT_RATE of 15, and 31% of the metadata units are pad units (`make regress`, ckpt_long_round). The run passes at the smallest range only because its metadata superblocks keep all their dies (36 units each, where the check counts 12), so a range at the minimum whose metadata superblocks have lost dies can stop for metadata space. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
+- The checkpoint does not keep pace with its credit, which the FORMAT check of the metadata range assumes. In ckpt_long_round it puts 1.0 items on flash per journal unit against a CKPT_RATE of 15, and 26% of the metadata units are pad units (ckpt_long_round, seed 81). The run passes at the smallest range only because its metadata superblocks keep all their dies (36 units each, where the check counts 12), so a range at the minimum whose metadata superblocks have lost dies can stop for metadata space. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
 - The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks. It counts a copy as one unit per plane, its share of a die program of four copies, but a journal unit as one unit, although an early-closed journal unit, and a copy offered alone while credit is left, can each go out in a padded die program of their own. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die. The test ranges of four superblocks leave the stream little room beside the restart superblock. A branch that charges a padded die program for every journal unit and every batch of four copies, and offers copies only in whole batches, gave K = 13 and R = 15 at full geometry (CKPT_RATE 8, and CKPT_RATE 6 or below cannot be formatted there). With its ranges of 11 to 22 superblocks the log never ran short within the time-outs of ml2_run1_1, ml2_run2_2, ml2_pf_edge_task_1 and ml2_pf_edge_run2_1, so it did not go into this release.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
