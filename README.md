@@ -614,6 +614,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Power-fail reserve: pf_reserve_flush. The flush into the reserve passes its checks, but with every metadata superblock one die short at the smallest range that the format rule accepts, the metadata log then stops in traffic after the mount with 24 commands in flight and the stream in its last usable superblock. Not traced.
+- Metadata log power fail: ml2_pf_run1_1. The test raises the warning as the metadata stream opens a superblock with only the two held-back superblocks erased ahead, a point that the specification allows but never forces. At seed 9601 the log was that short at five opens in 7,905,386 cycles, and only one of them (cycle 413,050) fell inside a watch, with every journal record on flash. The run therefore ends at its time-out, and with a time-out of 9,000,000 cycles it reports that none of its four attempts found the open. A merge with the reworked room of the metadata log (a range of 11) kept three or more superblocks erased at every open before the first cut and ended at the same time-out. No fault of the block was seen. The traffic of the test has to drive the log short for it to reach its case.
 
 Weaknesses found by review, probes or runs:
 
