@@ -66,6 +66,7 @@ module mw_jrnl_mount_need
   } need_step_e;
 
   need_step_e step_q;
+  need_step_e step_d;
 
   logic [SbWidth:0] range_len;
   assign range_len = mcfg_i.meta_count;
@@ -507,6 +508,11 @@ module mw_jrnl_mount_need
   logic [ItemCountWidth-1:0] value_q      [Slots];
   logic [ItemCountWidth-1:0] count_q      [Slots];
   logic [      PosWidth-1:0] walk_q;
+  logic [      PosWidth-1:0] walk_d;
+  logic [         Slots-1:0] value_load_q;
+  logic [         Slots-1:0] count_load_q;
+  logic                      prefix_rise;
+  logic [ItemCountWidth-1:0] prefix_max;
   logic [ItemCountWidth-1:0] run_max_q;
   logic [      PosWidth-1:0] lead_q;
   logic                      lead_open_q;
@@ -568,52 +574,105 @@ module mw_jrnl_mount_need
     end
   end
 
+  // Step the walk
+  always_comb begin
+    walk_d = walk_q;
+    if (step_q == NdValue) begin
+      walk_d = '0;
+    end else if ((step_q == NdPrefix) || (step_q == NdEmit)) begin
+      walk_d = walk_q + 1'b1;
+    end else if (emit_i) begin
+      walk_d = emit_from_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_q <= '0;
+    end else begin
+      walk_q <= walk_d;
+    end
+  end
+
+  // Give every slot its own registered load flags, decoded from the next step
+  // and walk position. A single step decode would reach all 1,584 value and
+  // count bits, a net that the flow does not buffer in the larger units.
+  // Each value flag also clears itself, so that synthesis cannot merge the 33
+  // equal registers into one. NdValue never lasts two cycles, so the flag
+  // still follows the step exactly.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      value_load_q <= '0;
+      count_load_q <= '0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        value_load_q[i] <= (step_d == NdValue) && !value_load_q[i];
+        count_load_q[i] <= (step_d == NdPrefix) && (walk_d == PosWidth'(i));
+      end
+    end
+  end
+
+  // Load the values
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Slots; i++) begin
+        value_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        if (value_load_q[i]) begin
+          value_q[i] <= value_d[i];
+        end
+      end
+    end
+  end
+
+  // Keep counts monotone, because the log erases in ring order
+  assign prefix_rise = walk_value_q > run_max_q;
+  assign prefix_max  = prefix_rise ? walk_value_q : run_max_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Slots; i++) begin
+        count_q[i] <= '0;
+      end
+      rise_q <= '0;
+    end else begin
+      for (int i = 0; i < Slots; i++) begin
+        if (value_load_q[i]) begin
+          rise_q[i] <= 1'b0;
+        end else if (count_load_q[i]) begin
+          count_q[i] <= prefix_max;
+          rise_q[i]  <= prefix_rise;
+        end
+      end
+    end
+  end
+
   // Position order of the values: the value of position p sits at index p.
   // Read each value one step ahead into walk_value_q, because the 33-way read
   // in front of the compare does not fit in the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int i = 0; i < Slots; i++) begin
-        value_q[i] <= '0;
-        count_q[i] <= '0;
-      end
-      walk_q       <= '0;
       walk_value_q <= '0;
-      rise_q       <= '0;
       run_max_q    <= '0;
       lead_q       <= '0;
       lead_open_q  <= 1'b1;
       emit_last_q  <= '0;
     end else if (step_q == NdValue) begin
-      for (int i = 0; i < Slots; i++) begin
-        value_q[i] <= value_d[i];
-      end
-      walk_q       <= '0;
       walk_value_q <= value_d[0];
-      rise_q       <= '0;
       run_max_q    <= '0;
       lead_q       <= '0;
       lead_open_q  <= 1'b1;
     end else if (step_q == NdPrefix) begin
-      // Keep counts monotone, because the log erases in ring order
-      logic rise;
-      logic [ItemCountWidth-1:0] next_max;
-      rise = walk_value_q > run_max_q;
-      next_max = rise ? walk_value_q : run_max_q;
-      count_q[walk_q] <= next_max;
-      rise_q[walk_q] <= rise;
-      run_max_q <= next_max;
-      if (lead_open_q && (next_max == '0)) begin
+      run_max_q <= prefix_max;
+      if (lead_open_q && (prefix_max == '0)) begin
         lead_q <= lead_q + 1'b1;
       end else begin
         lead_open_q <= 1'b0;
       end
-      walk_q <= walk_q + 1'b1;
       walk_value_q <= next_value;
-    end else if (step_q == NdEmit) begin
-      walk_q <= walk_q + 1'b1;
-    end else if (emit_i) begin
-      walk_q      <= emit_from_i;
+    end else if ((step_q != NdEmit) && emit_i) begin
       emit_last_q <= emit_last_i;
     end
   end
@@ -622,48 +681,59 @@ module mw_jrnl_mount_need
   // Steps
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q  <= NdIdle;
-      flush_q <= '0;
-    end else if (load_start_i) begin
-      step_q <= NdLoad;
+  // Pick the next step
+  always_comb begin
+    step_d = step_q;
+    if (load_start_i) begin
+      step_d = NdLoad;
     end else begin
       unique case (step_q)
         NdLoad: begin
           // Let the two stages drain behind the last item
           if (load_done_i) begin
-            step_q  <= NdFlush;
-            flush_q <= '0;
+            step_d = NdFlush;
           end
         end
         NdFlush: begin
-          flush_q <= flush_q + 1'b1;
           if (flush_q == 3'(LineDepth + 2)) begin
-            step_q <= NdValue;
+            step_d = NdValue;
           end
         end
         NdValue: begin
-          step_q <= NdPrefix;
+          step_d = NdPrefix;
         end
         NdPrefix: begin
           if (walk_q == newest_pos_q) begin
-            step_q <= NdReady;
+            step_d = NdReady;
           end
         end
         NdReady: begin
           if (emit_i) begin
-            step_q <= NdEmit;
+            step_d = NdEmit;
           end
         end
         NdEmit: begin
           if (walk_q == emit_last_q) begin
-            step_q <= NdIdle;
+            step_d = NdIdle;
           end
         end
         default: begin
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q  <= NdIdle;
+      flush_q <= '0;
+    end else begin
+      step_q <= step_d;
+      if (!load_start_i && (step_q == NdLoad) && load_done_i) begin
+        flush_q <= '0;
+      end else if (!load_start_i && (step_q == NdFlush)) begin
+        flush_q <= flush_q + 1'b1;
+      end
     end
   end
 
@@ -720,6 +790,9 @@ module mw_jrnl_mount_need
   `MW_ASSERT(a_from_settled, !(emit_i && (from_hot_q != (Slots'(1) << emit_from_i))))
   `MW_ASSERT(a_next_hot,
              !((step_q inside {NdPrefix, NdEmit}) && (next_hot_q != (Slots'(1) << walk_next))))
+  `MW_ASSERT(a_value_load, value_load_q == {Slots{step_q == NdValue}})
+  `MW_ASSERT(a_count_load,
+             count_load_q == ((step_q == NdPrefix) ? (Slots'(1) << walk_q) : Slots'(0)))
   `MW_ASSERT(a_walk_hot, !walk_busy_q || (walk_hot_q == (Slots'(1) << walk_slot_q)))
   `MW_ASSERT(a_walk_after_units, !(jrnl_valid_q && (walk_busy_q || cand_valid_q)))
   `MW_ASSERT(a_emit_ready, !(emit_i && (step_q != NdReady)))
