@@ -431,12 +431,12 @@ Synthesis with the OpenROAD flow on IHP SG13G2 (`syn/config.mk`, `syn/constraint
 period 15.625 ns, every port with a maximum delay of 30% of the period and a minimum of 0, slow
 corner (1.08 V, 125 °C), after synthesis only. Every RAM wrapper above 4,096 bits maps to
 SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, and the rows of mw_csr, mw_upd
-and mw_wear on commit fdbe97e. The rows of mw_alloc, mw_gc and mw_jrnl were run on commit
-f3d811d. The rows of mw_cmd, mw_mapc and mw_die, and the figures that the mw_alloc and mw_jrnl
+and mw_wear on commit fdbe97e. The rows of mw_alloc and mw_gc were run on commit f3d811d, and
+the mw_jrnl row on commit b5b7dc6 with the figures it marks as before the per-slot load flags
+from commit f3d811d. The rows of mw_cmd, mw_mapc and mw_die, and the figures that the mw_alloc and mw_jrnl
 rows mark as before, were run on their branches of this release before the merge. The mw_jrnl_mount row was run on commit 1b249b6 and the figures it marks as
-before on commit f31350a. The mw_jrnl_mount_need row was run on the table of commit b9ca017
-before its registered load start, and the figures it marks as before on commit b1d1438. Commit
-1b249b6 changed that table again without a run of its own. The metadata stream's shrink after
+before on commit f31350a. The mw_jrnl_mount_need row was run on commit b5b7dc6. Its figures
+for commit b9ca017 were run on that table before its registered load start. The metadata stream's shrink after
 a failed metadata program, merged into
 mw_alloc's stream contexts afterwards, was not synthesized. In every flat run about half of the
 cells are buffers that synthesis adds before placement. The mw_cmd row was run on commit
@@ -451,9 +451,9 @@ commit 4d72109 with the area cuts alone or with neither.
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 135,291, of them 71,452 buffers, 1.93 mm², without the read port slice (137,283 on commit 9ee443d with the map check drops registered ahead of u_copy's counts and a two-entry slice on GC's read port, which this release then took out again, 145,871 before it, with the pacing hold registered and the read port slice, 134,946 with 71,318 buffers with the area cuts of the relocation ends and scoring stages alone, 144,013 with neither, 177,501 on this release's merged tree before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing (+0.39 ns on commit 9ee443d, -0.90 ns before it with 24 failing endpoints, every one from `mapc_rsp_i` to u_copy's outstanding and upstream counts in 35 levels, +1.22 ns with the area cuts alone, +0.96 ns with neither) | `pace_evt_i` to the pacing hold register (72 levels), register to register +1.53 ns from u_pace's `pace_limit_q` to `scaled_q` in the pacing multiply (83 levels). On commit 9ee443d `info_rsp_i` to u_room's `no_victim_q` (80 levels), register to register +2.38 ns in the cost-benefit lanes | `make synth UNIT=mw_gc` |
 | mw_csr | 19,858 (13,663 on an earlier tree) | 0 | +4.75 ns (+6.15 ns before) | `s_axil_req_i` to a statistics counter (44 levels), register to register +7.60 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 441,740, of them 237,709 buffers, 5.92 mm² (148,277 before the mount's need tables, 161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before the queues moved) | -4.39 ns, 334 failing endpoints, total negative slack -1,087 ns (+1.05 ns before the need tables, -1.59 ns with 171 failing endpoints before the mount scan registered its configuration and room flag) | register to register from need table A's step register (`u_mount.u_need_a.step_q`) to its item counts (`count_q`), 14 levels with 11 buffers. One step bit drives 1,664 pins on a net that the high-fanout repair leaves unbuffered, so it takes 11.0 ns alone. The 256 failing endpoints of need table A all end in its `count_q`, `value_q`, `emit_last_q`, `walk_value_q`, `lead_zero_o` and `next_hot_q`. The other 78 run from `spare_sb_i` to the power-fail flush's launch registers in u_append.u_pf (-0.93 ns). Before the need tables, the mount scan's write pointer to `mount_axi_req_o` (11 levels), register to register +2.04 ns in the metadata log | `make synth UNIT=mw_jrnl` |
+| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 447,916, of them 240,920 buffers, 5.99 mm² (441,740 with 237,709 buffers before the need tables' per-slot load flags, 148,277 before the mount's need tables, 161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before the queues moved) | -1.67 ns, 1,247 failing endpoints, total negative slack -1,296 ns (-4.39 ns with 334 failing endpoints before the per-slot load flags, +1.05 ns before the need tables, -1.59 ns with 171 failing endpoints before the mount scan registered its configuration and room flag) | register to register from the mount scan's read pointer (`u_mount.u_scan.r_ptr_q[0]`) to its ring data (`ring_data_q`), 95 levels with 79 buffers. That pointer bit drives 266 pins that the high-fanout repair leaves unbuffered, so it takes 5.59 ns alone. The 1,024 failing endpoints of the scan all end in `ring_data_q`. The other 223 run from `cfg_i` to the power-fail flush's launch registers in u_append.u_pf (-0.67 ns). No endpoint of either need table fails. Their worst paths are +2.09 ns from `mount_axi_rsp_i` to need table A's `s1_hits_q` and +1.98 ns register to register from the round size register, which synthesis shares between the tables, to need table B's `high_item_q`. Before the per-slot load flags, the worst path ran from need table A's step register (`u_mount.u_need_a.step_q`) to its item counts (`count_q`) on one step bit of 1,664 pins (11.0 ns). Before the need tables, the mount scan's write pointer to `mount_axi_req_o` (11 levels), register to register +2.04 ns in the metadata log | `make synth UNIT=mw_jrnl` |
 | mw_jrnl_mount (the mount alone, inside mw_jrnl) | 388,917 (86,692 before the need tables) | 8 | +0.29 ns, none failing (-13.44 ns with 4,221 failing endpoints before, from the metadata range in `cfg_i` and the need tables' walk) | register to register, the load's beat queue count to its `bad_q` (27 levels) | `make synth UNIT=mw_jrnl_mount` |
-| mw_jrnl_mount_need (one of the mount's two need tables) | 137,565 (133,379 before) | 0 | +1.55 ns, none failing (-4.68 ns with 825 failing endpoints before, every one from the walk register) | `round_items_i` to `high_item_q` (65 levels), register to register +5.60 ns | `make synth UNIT=mw_jrnl_mount_need` |
+| mw_jrnl_mount_need (one of the mount's two need tables) | 141,657, of them 74,785 buffers (137,565 on commit b9ca017, 133,379 on commit b1d1438) | 0 | +3.11 ns, none failing (+1.55 ns on commit b9ca017, -4.68 ns with 825 failing endpoints on commit b1d1438, every one from the walk register) | `mcfg_i` to stage 2's position `s2_pos_q` (55 levels), register to register +6.01 ns from the registered round size to `low_item_q` (56 levels). No step decode drives more than 125 pins before the high-fanout repair | `make synth UNIT=mw_jrnl_mount_need` |
 | mw_jrnl_replay (the journal replay, in mw_top) | 43,404 (96,415 before its queues moved into RAMs) | 12 (0 before) | +3.94 ns, none failing (-5.74 ns with 281 failing endpoints before, from the answer queue's read pointer to the walk's unit registers, 74 levels) | `cfg_i` to the write pointer output (45 levels), register to register +7.93 ns | `make synth UNIT=mw_jrnl_replay` |
 | mw_upd | 16,759 (13,539 on an earlier tree) | 0 | +5.64 ns (+5.66 ns before) | `stop_i` to `req_ready_o` (5 levels), register to register +11.05 ns | `make synth UNIT=mw_upd` |
 | mw_mapc | 74,790, of them 43,086 buffers (79,747 with 45,436 buffers before the write-back halves and the MSHR line read moved to one read port each) | 9 | +1.76 ns, none failing | tag RAM to the statistics output (22 levels), register to register +3.15 ns | `make synth UNIT=mw_mapc` |
@@ -605,7 +605,7 @@ Targets missed or not shown:
 
 - Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit fdbe97e) read 1,022,043 cells and 111 macros (30.25 mm²), against 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit fdbe97e) reads -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` of commit f3d811d the hold register's worst input path is +0.96 ns from `pace_evt_i` against the 30% input budget (+2.34 ns on an earlier tree). GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The unit without the slice meets timing on its own (Synthesis). The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
-- Unit synthesis of commit f3d811d (Synthesis): mw_alloc and mw_gc meet 64 MHz at the slow corner with +0.52 ns and +0.96 ns, and no path through the superblock event hold, the event owed flags or the host refusal rule fails. The closest is mw_alloc's worst path, from the GC reserve in `cfg_i` through the host refusal compare to `wr_unit_ready_o` (+0.52 ns). `gc_status_i` reaches the same ready with +3.63 ns, and `event_owed_i` reaches the checkpoint in mw_jrnl with +8.20 ns. mw_jrnl fails with -4.39 ns and 334 failing endpoints. Of them, 256 are register to register in the mount's need table A, where one bit of the step register drives 1,664 pins that the high-fanout repair leaves unbuffered. The step decode needs a copy per slot group, or a register of its own, to split that 11 ns net. The other 78 run from `spare_sb_i` to the power-fail flush's launch registers (-0.93 ns) against the 30% input budget. Neither the need table nor the flush has changed since commit 1b249b6, where mw_jrnl_mount alone met timing (+0.29 ns). mw_jrnl grew from 148,277 to 441,740 cells with the need tables, against the budget of 400,000 for the whole mw_top. mw_die (the metadata failure entry) and mw_jrnl_replay (the close queue and the event owed flag) changed after their last `make synth UNIT=...` runs, so their rows describe earlier trees.
+- Unit synthesis of commit f3d811d (Synthesis): mw_alloc and mw_gc meet 64 MHz at the slow corner with +0.52 ns and +0.96 ns, and no path through the superblock event hold, the event owed flags or the host refusal rule fails. The closest is mw_alloc's worst path, from the GC reserve in `cfg_i` through the host refusal compare to `wr_unit_ready_o` (+0.52 ns). `gc_status_i` reaches the same ready with +3.63 ns, and `event_owed_i` reaches the checkpoint in mw_jrnl with +8.20 ns. On commit b5b7dc6, where each need table loads its values and counts through registered per-slot flags, mw_jrnl reads -1.67 ns with 1,247 failing endpoints, none of them in a need table. 1,024 run register to register in the mount scan, from one bit of its read pointer (`u_mount.u_scan.r_ptr_q[0]`) through 266 unbuffered pins (5.59 ns) to its ring data. The scan has not changed since commit f3d811d, where none of its paths failed, so the buffering of that net moved with the rest of the netlist. The read pointer needs a copy per group of ring entries. The other 223 run from `cfg_i` to the power-fail flush's launch registers (-0.67 ns) against the 30% input budget. The flush has not changed since commit 1b249b6, where mw_jrnl_mount alone met timing (+0.29 ns). mw_jrnl grew from 148,277 to 447,916 cells with the need tables, against the budget of 400,000 for the whole mw_top. mw_die (the metadata failure entry) and mw_jrnl_replay (the close queue and the event owed flag) changed after their last `make synth UNIT=...` runs, so their rows describe earlier trees.
 - CI time (20 minutes on 8 cores): the last check run took 1,758 s (29 min) on 8 idle cores with 13,774 s of CPU time, so the aim is missed by about 10 minutes. On 2 cores it would take about 115 minutes, within 5 minutes of CI's 120-minute limit, so any further test in CI needs a saving first. Measured one by one in CPU time on a loaded machine: a cold build and run of tb_jrnl_mount takes 130 s instead of 446 s, and its mutants M38 and M41 take 74 s and 63 s, where each rebuilt the whole testbench before. tb_jrnl takes 108 s instead of 124 s and tb_alloc 73 s instead of 85 s, once for the unit and again for each of their seven mutants. The eqy proofs of M04 and M22 take 47 s and 104 s instead of 244 s and 384 s. cut_repeat_2, recovery_cut_2 and recovery_cut_3, now in `make regress`, took 262 s in an idle run. These savings were outweighed by the new tests of this release. The top-level tests take about 80% of the CPU time of CI. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp. Since that run the channel model's functions became class methods, which took 9 to 11% off each top-level test measured (about 1,000 to 1,250 s of the 11,399 s of the top-level tests if that holds across CI), and the top-level build compiles in about a quarter less CPU time (default file split, slow files at `-O0`). `make ci` was not run again. Most of what is left is the evaluation of the design (see CI stages).
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
