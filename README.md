@@ -210,20 +210,22 @@ known and new failures.
 `make regress` starts its shortest tests first (`ORDER=shortest` of
 `scripts/run_top_tests.sh`), so that a run stopped early has finished as many tests as it could.
 
-The last `make regress` ran on a copy of commit b1d1438 (2026-12-23), with two jobs at low
-priority beside the development work, and was stopped after 5 h 14 min, with 109 of its 173
-runs finished, shortest first: 104 passed and 5 failed. cut_sweep_53, 61 and 68 ended at a
-format that the FORMAT rule refuses, because the sweep's generator gave them a range of four
-metadata superblocks. The generator now widens the range until the rule holds, and
-cut_sweep_53 passes with it. cut_sweep_66 and cut_sweep_94 failed their own precondition (GC,
-the checkpoint and an erase never ran together before the cut), because their wait ended before
-GC ran again. Both pass with the sweep's longer wait (see Watchdogs). cut_sweep_8 and
-cut_sweep_92 passed, and so did many_mounts (22,363,542 cycles) and epoch_row (23,320,615
-cycles). The longest runs did not finish, among them ckpt_long_round, cut_full_2 to 5,
-cut_repeat_3 to 10, gc_fail_traffic_long, gc_random, gc_random_long, gc_reserve_one,
-gc_small_fills, recovery_cut_long, wear_level_long and the listed targets. The RTL and test
-changes after that commit (the mount's timing work, the restart count of usable superblocks,
-the metadata-failure cut sweep and the power-fail rule tests) were not run in `make regress`.
+The last `make regress` ran on a copy of commit 92ed2f2 (2026-12-24), with two jobs at low
+priority beside the development work, and was stopped after 4 h 31 min, with 212 of its 219
+runs finished, shortest first: 201 passed and 11 failed. Among the passes were many_mounts
+(22,363,542 cycles), epoch_row (23,320,615 cycles), gc_random (3,346,583 cycles), cut_full_2 to
+5 and cut_repeat_3 to 10. Of the failures, pacing_r8_wait, streams_r4_wait and wear_level_random
+are the listed targets, and pf_reserve_flush was listed as failing on that commit and now
+passes. cut_sweep_66 and cut_sweep_94 failed their own precondition because their wait ended
+before GC ran again, and both pass with the sweep's longer wait (see Watchdogs). cut_seq_2 and
+cut_seq_4 failed on a race of the testbench's SQ_TAIL doorbell between two submitting threads,
+cut_trim_2 on a window that reached past the capacity, and ckpt_long_round on a range of 58
+superblocks that FORMAT refuses. These four were testbench faults and pass since their fixes.
+ml2_pf_run1_1 ran out of time (listed as failing). gc_copy_rate_32, gc_random_long,
+gc_reserve_one, gc_small_fills, pacing_r8_wait_long, recovery_cut_long and wear_level_long did
+not finish. The RTL and test changes after that commit (the NO_SPACE rule at zero free
+superblocks, the superblock event hold, the metadata log's room check and reserve, the RETIRING
+mark of victims) were not run in `make regress`.
 
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
