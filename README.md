@@ -654,4 +654,3 @@ Weaknesses found by review, probes or runs:
 - Write throughput with 32-unit writes is 72% of the program bandwidth: the first data program waits one program time for its superblock's open record to become durable, and the last partial row leaves most dies idle.
 - The largest modules (mw_gc_copy, mw_alloc, mw_gc, mw_par) have 609 to 654 non-blank, non-comment lines with their port lists and assertions, at the house limit of about 600 lines of logic.
 - The protocol models are checked to a bounded depth only (30 steps and 8 cycles), and their progress property is not checked. The GC space rules, the power-fail reserve and the program cancellation have no protocol model.
-
