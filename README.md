@@ -613,7 +613,7 @@ Targets missed or not shown:
 Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI skips them and `make regress` runs them:
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
-- Program failure and counts: retiring_victim_cut. The mount loads the victim of a failed program RETIRING and collects it before READY, but a superblock's valid count ends 4 above the map entries that point into it. This shows already after the failed program, before the cut, and also on the tree without the RETIRING mark, and its cause is not found.
+- Program failure and a victim in a table copy: retiring_victim_cut. The superblock of the failed program turns RETIRING, but GC collects and erases it between the first two table copies on flash. A later copy shows the reused superblock as a victim with units left, but GC has emptied it by the time the test reads its count, so the test stops before its cut. The valid count 4 above the map entries that it reported earlier is not a design fault. The test reads back only the partition's capacity rounded down to 8 units (560 of 564), while complete_round writes up to map index 563, so 4 mapped units are counted in their superblock and never read back. A read-back of the whole partition after the same program failure finds every count equal to the map entries.
 - Power-fail reserve: pf_reserve_flush. The flush into the reserve passes its checks, but with every metadata superblock one die short at the smallest range that the format rule accepts, the metadata log then stops in traffic after the mount with 24 commands in flight and the stream in its last usable superblock. Not traced.
 
 Weaknesses found by review, probes or runs:
