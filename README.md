@@ -415,7 +415,7 @@ Other figures:
 | writes on the same partition with four of its eight superblocks BAD | 228 WRITEs, 213 ended NO_SPACE, the slowest after 24,423 cycles against the test's bound of 100,000 | `make test` (nospace_below_bound) |
 | erases queued at the power-fail warning | 2 of 4 erases of a victim queued, 0 erase headers offered after the warning | `make test` (pf_erase_queued) |
 | programs of a failed block queued on its die | 0 programs offered to the failed block after its failure | `make test` (prog_fail_queued) |
-| metadata program failure held at the die for 20,000 cycles | 1 later program of the failed block queued behind it, 0 programs offered to failed blocks after their failure, 512 units read back after the cut, 0 wrong, on the test's own branch before the merge (it fails on this tree, Known issues) | `make test` (meta_fail_queued) |
+| metadata program failure held at the die for 20,000 cycles | 1 later program of the failed block queued behind it, 0 programs offered to failed blocks after their failure, 512 units read back after the cut, 0 wrong, measured on an earlier tree (the test passes in `make test` on this one) | `make test` (meta_fail_queued) |
 | held metadata program failure, then two data programs of the same die fail | 3 program failures, 0 programs offered to failed blocks after their failure, 512 units read back after the cut, 0 wrong | `make test` (meta_fail_queued_data) |
 | GC race with host overwrites | 3 of 3 overwrites landed between the GC read and the GC program | `make test` (gc_host_overwrite) |
 | journal replay walk, directory answers 40 to 100 cycles late | 5.66 cycles per record (7.13 before the answer queue took 64 lookups) | `make test` (unit_jrnl_replay) |
@@ -629,7 +629,7 @@ Weaknesses found by review, probes or runs:
 - GC's last fit lets the GC stream take the last free superblock while its victims' remaining units exceed its room by at most SB_UNITS, but it counts that superblock at full size. A free superblock that lost members can be taken and still not hold them, and the partition then sits at F = 0 with a stalled victim, where writes end NO_SPACE until a TRIM or an overwrite lowers the count. A free count of zero alone does not end a host unit, so host units wait there until a pass of the victim ends without progress while the GC stream holds no superblock. In these failure cases held host units can therefore wait about one pass and the 4,096-cycle retry before NO_SPACE, beyond the 2,000-cycle target. The stalled path to NO_SPACE is exercised by unit_alloc only; in gc_fail_last_free_stall the last fit resolves the case.
 - A partition holds at most four OPEN superblocks outside failed programs, so a stream can wait at a superblock boundary while its full superblock waits for its updates. throughput_r11 did not change (280,451 units/s), but the free-space wait of pacing_r8_wait and streams_r4_wait was not measured under the limit.
 - A format now ends only once its table copies are on flash. A power-fail warning during those copies stops them, and the format then does not end until a reset. A mount before the first whole checkpoint round writes 4 KiB of zeros for every map and bitmap segment without a copy, up to 4 GiB at the full geometry.
-- The metadata log after a mount: the mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The same can happen without a full log: after a cut early in a hold of two superblocks, the mount restarts after the cut superblock and leaves one superblock for nearly the whole demand (found by reading, not tested). Tests that cut four times into holds (ml2_holds) were written on a branch, but none of their mounts held within their time-outs, so they do not reach the case. The log's room check and the FORMAT rule give a hold twice the room that its copies need, because they count a journal program for every batch of four copies and a hold writes no journal unit, so a single cut early in a hold of several superblocks is covered, but a run of such cuts is not.
+- The metadata log after a mount: the mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The same can happen without a full log: after a cut early in a hold of two superblocks, the mount restarts after the cut superblock and leaves one superblock for nearly the whole demand (found by reading, not tested). Tests that cut four times into holds were tried, but none of their mounts held within their time-outs, so no test reaches the case. The log's room check and the FORMAT rule give a hold twice the room that its copies need, because they count a journal program for every batch of four copies and a hold writes no journal unit, so a single cut early in a hold of several superblocks is covered, but a run of such cuts is not.
 - The checkpoint table check (`dv/tb/ckpt_table_check.svh`) reads every journal unit, superblock table segment and partition state copy as the die ports take them. It compares each copy with what the journal records below its label decide: state, count, erase count, and capacity, partition, owner and close sequence from the superblock's SB_OPEN and SB_CLOSE on, and the floor that HOST records put under PART_WPTR of a SEQ_APPEND partition. A CLOSED or RETIRING superblock may show VICTIM or SET_ASIDE, which GC sets without a record, and a VICTIM must carry the RETIRING mark exactly when the records give RETIRING. The erase count of a BAD superblock is not compared. The check runs in every top-level test, and a mismatch fails the test.
 - cut_meta_fail checks that the block whose program failed is retired only when its SB_BAD records were durable at the first cut, judged by an upper bound on the records' sequence, so a retirement that was in fact durable can go unchecked. In 9 of its first 24 seeds the cut came earlier, and the log later erased the failed block, which the testbench reports as a warning only.
 - unit_alloc passes on seeds 1 to 20, 45, 57 and 69. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
