@@ -64,9 +64,11 @@ First round
        every superblock table segment with the state, erase count, count,
        capacity, owner and close sequence that the journal units on flash
        give below its label, and every partition state copy with the SEQ_APPEND
-       write pointers of the HOST records below it. ``ckpt_table_exact``
-       makes that check strict while GC erases and the checkpoint copies the
-       table (failing).
+       write pointers of the HOST records below it, and fails the test on a
+       mismatch. ``ckpt_table_exact`` runs it while GC erases and the
+       checkpoint copies the table. ``retiring_victim_cut`` (failing) cuts
+       while a copy shows a RETIRING victim with units left and requires the
+       mount to collect it before READY.
    * - R3
      - A single TRIM range record could not be replayed into valid counts,
        because it held no old PPAs and checkpoint items are taken at different
@@ -151,7 +153,9 @@ First round
        follows, at the smallest metadata range that FORMAT accepts with one
        die lost in every metadata superblock, and checks the bound, the
        superblock of each flush and the journal restart at the head of each
-       warning.
+       warning. ``pf_reserve_flush`` forces the flush into the reserve, and
+       ``pf_reserve_mount`` warns as the stream writes its last usable
+       superblock after a mount (both in ``make regress``).
    * - R10
      - A SEQ_APPEND write pointer did not survive a reset. Mount came back with
        the pointer at its reset value, so flushed data read as zeros and could be
@@ -329,7 +333,7 @@ below.
        ``ml3_cuts_<n>`` cuts two to six times in a row at seeded cycles of
        traffic at the smallest metadata range that FORMAT accepts, and every
        command after each mount must complete. ``ml3_cuts_lost_die_1``
-       (failing) does the same with one die lost in every metadata superblock.
+       does the same with one die lost in every metadata superblock.
        ``pf_erase_queued`` and ``pf_erase_dropped`` warn while victim erases
        wait in the die queues and check that none starts after the warning.
    * - An uncorrectable page in a GC source
