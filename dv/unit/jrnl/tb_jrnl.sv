@@ -549,6 +549,7 @@ module tb_jrnl;
   // format expectations
   int erases_seen[string];
   bit sb_erase_fail[int];
+  bit erase_fail_off = 1'b0;
   int sets_seen[int];
   sb_state_e set_state[int];
   bit bbt_expect[string];
@@ -1010,7 +1011,7 @@ module tb_jrnl;
         if (erase_hold && (erase_hold_end == 0 || cycle < erase_hold_end)) break;
         if (erase_q[i].due <= cycle) begin
           bit fail;
-          fail = ($urandom_range(0, 39) == 0);
+          fail = ($urandom_range(0, 39) == 0) && !erase_fail_off;
           erase_done_valid <= 1'b1;
           erase_done.tag <= erase_q[i].req.tag;
           erase_done.status <= fail ? DieEraseFail : DieOk;
@@ -1833,11 +1834,15 @@ module tb_jrnl;
     gen_records = 1'b0;
     dirty_regions();
 
-    // Hold erase completions so that the erase window of the format fills
+    // Hold erase completions so that the erase window of the format fills. Keep
+    // every metadata superblock usable, because the CKPT_RATE 0 phase below needs
+    // a log with space.
     held_sbs.delete();
     erase_hold = 1'b1;
     erase_hold_end = 0;
+    erase_fail_off = 1'b1;
     run_format();
+    erase_fail_off = 1'b0;
     erase_hold = 1'b0;
     if (held_sbs.size() != EraseWindow) begin
       $fatal(1, "%0d superblocks erased while completions were held, expected %0d", held_sbs.size(), EraseWindow);
