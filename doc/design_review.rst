@@ -146,7 +146,7 @@ First round
        dies) measure the bound with three journal units off flash and the update
        pipeline waiting for space. The journal space credit of Recovery rule 8
        is checked in ``dv/unit/upd`` and ``dv/unit/jrnl``.
-       ``ml3_pf_lost_die_1`` (failing) warns as a journal unit goes into the
+       ``ml3_pf_lost_die_1`` warns as a journal unit goes into the
        last usable metadata superblock and again right after the mount that
        follows, at the smallest metadata range that FORMAT accepts with one
        die lost in every metadata superblock, and checks the bound, the
