@@ -5,6 +5,7 @@ localparam int unsigned StatusMountError = 4;
 localparam int unsigned ReadBackUnits = 64;
 localparam int ReadBackAttempts = 4;
 localparam int unsigned MountLimit = 3_000_000;
+localparam int unsigned RetiringReadHold = 400_000;
 
 int unsigned     cuts;
 longint unsigned mount_start_cycle;
@@ -954,11 +955,21 @@ task automatic test_retiring_victim_cut();
   int retiring_sb = -1;
   int copies = 0;
   int unsigned lba = 0;
+  longint unsigned held_from;
+  int unsigned victim_lbas[$];
+  bit chunk_skipped[int unsigned];
+  int unsigned chunks[$];
+  logic [127:0] entry;
   bit marked = 0;
   bit ok;
   logic [31:0] count;
   logic [31:0] state;
   strict_rule["write_seq"] = 1;
+
+  // Start GC early and allow the most pacing debt, so that the host keeps
+  // writing, and the checkpoint keeps running, while the victim's reads are held
+  c.gc_start = 4;
+  c.pace_limit = 65535;
   gc_fast_flash();
   bring_up(c);
   if (window > hst.part_capacity[0]) window = hst.part_capacity[0] / 8 * 8;
@@ -977,6 +988,13 @@ task automatic test_retiring_victim_cut();
   watch_sb = retiring_sb;
   watch_sb_entries.delete();
   fail_program_block = retiring_sb;
+
+  // Hold back the answers to reads of the superblock from the failure on. Only
+  // GC reads it in this test, and its first reads follow the selection at once,
+  // so a later start could let the victim empty before a table copy shows it.
+  delay_rsp_block = retiring_sb;
+  delay_rsp_op = DieRead;
+  delay_rsp_cycles = RetiringReadHold;
   while (fail_program_block >= 0 && lba < window) begin
     hst.write(0, lba, 8);
     lba += 8;
@@ -989,36 +1007,57 @@ task automatic test_retiring_victim_cut();
   tb_note($sformatf("superblock %0d after its program failure: state %0d", retiring_sb, state[2:0]));
   mdl_sbt_set_retiring(retiring_sb);
 
-  // Write on until a table copy on flash shows the superblock as a victim with units left.
-  // Slow reads hold back GC's copies, which the host writes do not need.
-  t_read = 4000;
-  while (!marked && lba < 40 * window && errors == 0) begin
-    hst.write(0, lba % window, 8);
+  // Leave out every chunk that holds a unit of the superblock, because a host
+  // overwrite empties the victim as surely as GC does
+  lbas_in_sb(0, retiring_sb, 0, int'(window), victim_lbas);
+  foreach (victim_lbas[i]) chunk_skipped[victim_lbas[i] / 8] = 1;
+  for (int unsigned chunk = 0; chunk < window / 8; chunk++) if (!chunk_skipped.exists(chunk)) chunks.push_back(chunk);
+  tb_note($sformatf("superblock %0d holds %0d units of the window, %0d chunks of 8 left to write", retiring_sb,
+                    victim_lbas.size(), chunks.size()));
+  if (chunks.size() == 0) begin
+    tb_error("every chunk of the window holds a unit of the failed superblock");
+    delay_rsp_block = -1;
+    return;
+  end
+
+  // Write and flush until a table copy on flash shows the victim with its mark and units
+  held_from = cycle;
+  while (!marked && cycle - held_from < RetiringReadHold / 2 && errors == 0) begin
+    hst.write(0, 8 * chunks[(lba / 8) % chunks.size()], 8);
     lba += 8;
-    if (lba % 64 == 0) hst.flush();
+    if (lba % 32 == 0) hst.flush();
     wait_cycles(100);
     while (copies < watch_sb_entries.size()) begin
-      logic [127:0] entry = watch_sb_entries[copies];
+      entry = watch_sb_entries[copies];
       tb_note($sformatf("table copy %0d on flash: superblock %0d state %0d, RETIRING mark %0d, count %0d", copies,
                         retiring_sb, entry[54:52], entry[111], entry[110:91]));
-      if (entry[54:52] == SbVictim && entry[110:91] != 0) marked = 1;
+      marked = entry[54:52] == SbVictim && entry[111] && entry[110:91] != 0;
       copies++;
     end
   end
+
+  // Check the newest copy and the window just before the cut
   watch_sb = -1;
   regs.wr(RegSbInfoSel, retiring_sb);
   regs.rd(RegSbInfoCount, count);
   regs.rd(RegSbInfoState, state);
-  tb_note($sformatf("superblock %0d at the cut: state %0d, count %0d", retiring_sb, state[2:0], count));
+  tb_note($sformatf("superblock %0d at the cut: state %0d, count %0d, %0d table copies seen", retiring_sb, state[2:0],
+                    count, watch_sb_entries.size()));
+  if (watch_sb_entries.size() != 0) begin
+    entry = watch_sb_entries[$];
+    marked = entry[54:52] == SbVictim && entry[111] && entry[110:91] != 0;
+  end
   if (!marked || state[2:0] != SbVictim || count == 0) begin
-    tb_error($sformatf("no table copy on flash showed superblock %0d as a victim with units left before the cut",
+    tb_error($sformatf("no table copy on flash showed superblock %0d as a victim with the RETIRING mark and units left before the cut",
                        retiring_sb));
+    delay_rsp_block = -1;
     return;
   end
+  delay_rsp_block = -1;
   power_cut(-1, "victim in the table copy");
   gc_fast_flash();
 
-  // Mount and expect the superblock empty at READY
+  // Mount and expect the superblock collected at READY
   mount_block(ok);
   if (!ok) return;
   regs.wr(RegSbInfoSel, retiring_sb);
@@ -1028,7 +1067,9 @@ task automatic test_retiring_victim_cut();
   if (count != 0)
     tb_error($sformatf("superblock %0d holds %0d units in state %0d at READY, expected it collected", retiring_sb,
                        count, state[2:0]));
-  read_back(window, "retiring_victim_cut");
+
+  // Read back the whole partition, which complete_round writes to its last unit
+  read_back(hst.part_capacity[0], "retiring_victim_cut");
   check_replay_prefix("retiring_victim_cut");
   restore_models("retiring_victim_cut");
   $display("MEASURE retiring_victim_cut: superblock %0d in state %0d with %0d units at READY, %0d table copies seen, %0d units written",
