@@ -622,7 +622,6 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Metadata log with a die lost: ml3_pf_lost_die_1 (seed 9971, metadata superblocks 0 to 8 with the die of channel 0 bad in each, the smallest range FORMAT accepts there). The log stops in traffic at cycle 707,600 with 24 commands waiting, the stream in superblock 5 with only the reserve and the room erased and JRNL_HEAD equal to JRNL_DURABLE, so the short state still costs more die programs than its room check counts (not traced).
 - Metadata log power fail: ml2_pf_run1_1. The test raises the warning as the metadata stream opens a superblock with only the two held-back superblocks erased ahead, a point that the specification allows but never forces. At seed 9601 the log was that short at five opens in 7,905,386 cycles, and only one of them (cycle 413,050) fell inside a watch, with every journal record on flash. The run therefore ends at its time-out, and with a time-out of 9,000,000 cycles it reports that none of its four attempts found the open. A merge with the reworked room of the metadata log (a range of 11) kept three or more superblocks erased at every open before the first cut and ended at the same time-out. No fault of the block was seen. The traffic of the test has to drive the log short for it to reach its case.
-- Program failure and a victim in a table copy: retiring_victim_cut. The superblock of the failed program turns RETIRING, but GC collects and erases it between the first two table copies on flash. A later copy shows the reused superblock as a victim with units left, but GC has emptied it by the time the test reads its count, so the test stops before its cut. The valid count 4 above the map entries that it reported earlier is not a design fault. The test reads back only the partition's capacity rounded down to 8 units (560 of 564), while complete_round writes up to map index 563, so 4 mapped units are counted in their superblock and never read back. A read-back of the whole partition after the same program failure finds every count equal to the map entries.
 
 Weaknesses found by review, probes or runs:
 
