@@ -66,7 +66,7 @@ First round
        give below its label, and every partition state copy with the SEQ_APPEND
        write pointers of the HOST records below it, and fails the test on a
        mismatch. ``ckpt_table_exact`` runs it while GC erases and the
-       checkpoint copies the table. ``retiring_victim_cut`` (failing) cuts
+       checkpoint copies the table. ``retiring_victim_cut`` cuts
        while a copy shows a RETIRING victim with units left and requires the
        mount to collect it before READY.
    * - R3
