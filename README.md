@@ -52,8 +52,8 @@ into each die operation.
 | Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
-| Round-robin checkpoint of every metadata item and the metadata range as a circular log | built |
-| Power-fail flush of the journal ring through one power-fail program, two erased metadata superblocks kept in reserve, no erase after the warning | built |
+| Round-robin checkpoint of every metadata item, superblock table copies exact at their labels, and the metadata range as a circular log that goes short before a round could not fit | built; the log's room check counts the stream's next superblock as erased until its first unit returns (known issues) |
+| Power-fail flush of the journal ring through one power-fail program, two erased metadata superblocks kept in reserve whenever the journal takes records (ranges of five or more usable superblocks), no erase after the warning | built; no reserve in ranges of four or fewer |
 | FORMAT refused when the metadata range cannot hold a checkpoint round | built |
 | Per-die read and program/erase queues, read payloads in one SRAM per channel, program and erase payloads in one SRAM for all channels, read merging, read retry, READ-first channel arbitration, GC reads behind host reads with a bounded hold-off | built |
 | Bad-block table and member masks | built |
