@@ -21,8 +21,9 @@ typedef struct {
 } table_record_t;
 
 // State of a data superblock entry after the records below a label. The
-// records leave the erase count of a BAD superblock open (-1), and the close
-// sequence of a superblock that was not closed since its erase.
+// records leave the erase count and close sequence of a BAD superblock open
+// (-1), and the close sequence of a superblock that was not closed since its
+// erase.
 typedef struct {
   int          state;
   int          count;
@@ -251,6 +252,7 @@ function automatic void table_apply(bit [127:0] w, int unsigned seq);
         if (!map_idx[15] && $countones(table_now[sb].good) < table_min_members) begin
           table_now[sb].state = int'(SbBad);
           table_now[sb].erase_count = -1;
+          table_now[sb].close_seq = -1;
         end
       end
     end

@@ -396,6 +396,7 @@ task automatic test_open_sb_nospace_repro();
   c.part_policy = '{0, 1};
   c.pad_timeout = 256;
   c.ckpt_rate = 8;
+  c = tiny_cfg_fit(c);
   strict_rule["write_seq"] = 1;
   gc_fast_flash();
   bring_up(c);

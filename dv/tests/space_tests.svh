@@ -21,6 +21,20 @@ function automatic tb_cfg_t tiny_cfg();
   return c;
 endfunction
 
+// Grow the metadata range of a tiny configuration ahead of its partitions until
+// the FORMAT rule holds for the partitions enabled
+function automatic tb_cfg_t tiny_cfg_fit(tb_cfg_t c);
+  while (meta_range_min(meta_sbs_needed(fit_space_bound(c))) > c.meta_last - c.meta_first + 1) begin
+    c.blocks++;
+    c.meta_last++;
+    for (int p = 0; p < 2; p++) begin
+      c.part_first[p]++;
+      c.part_last[p]++;
+    end
+  end
+  return c;
+endfunction
+
 // Window of one superblock
 task automatic sb_info(int sb, output int count, output int capacity, output int state, output int erase);
   logic [31:0] value;
@@ -289,6 +303,7 @@ task automatic test_space_open_nospace();
   c.part_policy = '{0, 1};
   c.pad_timeout = 256;
   c.ckpt_rate = 8;
+  c = tiny_cfg_fit(c);
   space_rules_strict = 1;
   gc_fast_flash();
   bring_up(c);
