@@ -119,7 +119,6 @@ module mw_csr_cap
   logic [SbWidth:0] meta_count;
   logic [SbWidth:0] stream_sb;
   logic [6:0] member_floor;
-  logic [6:0] dies_cut;
   logic [6:0] dies_kept;
   logic meta_spare_ok;
   logic meta_short;
@@ -150,21 +149,18 @@ module mw_csr_cap
     // Refuse a metadata superblock that one failed die would take out of use, and a
     // range longer than the log's list of sealed groups covers
     member_floor = (cfg_i.min_members > 7'd2) ? cfg_i.min_members : 7'd2;
-    // Die programs of data in a row once one die is lost. With one plane the
-    // last die of a row holds the parity alone.
-    dies_cut = (cfg_i.planes == 2'd1) ? 7'd2 : 7'd1;
-    dies_kept = (7'(cfg_i.channels) * 7'(cfg_i.dies_per_ch) > dies_cut) ?
-                7'(cfg_i.channels) * 7'(cfg_i.dies_per_ch) - dies_cut : 7'd0;
+    dies_kept = meta_dies_kept(cfg_i);
     meta_spare_ok = (members >= 7'(cfg_i.planes) + member_floor);
     meta_short = !meta_spare_ok || (meta_count > (SbWidth + 1)'(MetaGroups + 1));
   end
 
-  // Count the die programs of a round while the log is short: each batch of
-  // four copies and the journal unit it waits for take one each, for N items
-  // and eight more in flight, and two programs open when the log goes short
+  // Count the die programs of a round while the log is short, for N items and
+  // eight more in flight
   logic [ProductWidth-1:0] round_programs;
 
-  assign round_programs = ((ProductWidth'(items_q) + ProductWidth'(11)) >> 2 << 1) + ProductWidth'(2);
+  assign round_programs = ProductWidth'(meta_short_programs(
+      MetaProgWidth'(items_q) + MetaProgWidth'(8)
+  ));
 
   // Range checks
   logic geo_ok;

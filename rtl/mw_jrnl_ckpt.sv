@@ -199,9 +199,14 @@ module mw_jrnl_ckpt
   logic tables_left;
 
   assign tables_left = (item_count_q != table_items);
-  assign start = enable_i && (step_q == StIdle) && pos_valid &&
-                 (buf_state_q[alloc_ptr_q] == BufFree) &&
-                 (tables_i ? tables_left : ((credit_q != '0) || eager_i));
+
+  // An item can start with a free copy buffer and a credit, or without credit
+  // while the log runs the checkpoint eagerly
+  logic can_start;
+
+  assign can_start = pos_valid && (buf_state_q[alloc_ptr_q] == BufFree) &&
+                     (tables_i ? tables_left : ((credit_q != '0) || eager_i));
+  assign start = enable_i && (step_q == StIdle) && can_start;
   assign advance = (step_q == StQueue);
 
   // Wait for the table writes of superblock events journaled before a table
@@ -615,11 +620,7 @@ module mw_jrnl_ckpt
 
   // Tell the log that a copy is on its way: one in the sequencer, one that can
   // start, or one that waits to be offered in an open or whole batch
-  logic can_start;
   logic fill_q;
-
-  assign can_start = pos_valid && (buf_state_q[alloc_ptr_q] == BufFree) &&
-                     (tables_i ? tables_left : ((credit_q != '0) || eager_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

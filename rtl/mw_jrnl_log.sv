@@ -546,15 +546,12 @@ module mw_jrnl_log
   localparam int unsigned ProgWidth = ItemCountWidth + 2;
   localparam int unsigned RoomWidth = 6;
 
-  logic [MemberWidth:0] dies_total;
   logic [MemberWidth:0] dies_kept;
   logic [MemberWidth:0] dies_left_q;
   logic [ProgWidth-1:0] per_sb_acc_q;
   logic [ProgWidth-1:0] per_sb_q;
 
-  assign dies_total = (MemberWidth + 1)'(cfg_i.channels) * (MemberWidth + 1)'(cfg_i.dies_per_ch);
-  assign dies_kept = (dies_total > (MemberWidth + 1)'(1 + (cfg_i.planes == 2'd1))) ?
-                     dies_total - (MemberWidth + 1)'(1 + (cfg_i.planes == 2'd1)) : '0;
+  assign dies_kept = meta_dies_kept(cfg_i);
 
   // Add the pages once per die kept, and start again, so that per_sb follows
   // the configuration a few dozen cycles late
@@ -617,7 +614,7 @@ module mw_jrnl_log
   ));
   assign scan_age = items_done_i - group_item_q[scan_entry];
   assign scan_left = {1'b0, round_items_i} - {scan_age[ItemCountWidth-1], scan_age};
-  assign need_programs = ((ProgWidth'(a_need_q) + ProgWidth'(3)) >> 2 << 1) + ProgWidth'(2);
+  assign need_programs = ProgWidth'(meta_short_programs(MetaProgWidth'(a_need_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1158,6 +1158,25 @@ package mw_pkg;
     return present;
   endfunction
 
+  // Dies of a row that carry data in a metadata superblock that has lost one
+  // die. With one plane the last die of a row holds the parity alone.
+  function automatic logic [MemberWidth:0] meta_dies_kept(input cfg_t cfg);
+    logic [MemberWidth:0] dies;
+    logic [MemberWidth:0] cut;
+    dies = (MemberWidth + 1)'(cfg.channels) * (MemberWidth + 1)'(cfg.dies_per_ch);
+    cut  = (cfg.planes == 2'd1) ? (MemberWidth + 1)'(2) : (MemberWidth + 1)'(1);
+    return (dies > cut) ? dies - cut : '0;
+  endfunction
+
+  // Die programs of n items while the metadata log is short: one for each
+  // batch of four copies, one for the journal unit that the batch waits for,
+  // and two open when the log goes short
+  localparam int unsigned MetaProgWidth = 32;
+
+  function automatic logic [MetaProgWidth-1:0] meta_short_programs(input logic [MetaProgWidth-1:0] items);
+    return ((items + MetaProgWidth'(3)) >> 2 << 1) + MetaProgWidth'(2);
+  endfunction
+
   // Lowest unit set in a plane page mask
   function automatic logic [UnitWidth-1:0] lowest_unit(input logic [UnitsPerPlanePage-1:0] mask);
     logic [UnitWidth-1:0] index;
