@@ -164,22 +164,22 @@ check run below and passed. The channel model's functions used to be inlined int
 clocked block, whose locals Verilator clears at every edge. They are class methods now, which took 9 to 11% off overlap, cut_sweep_3
 and meta_prog_fail_cut with the same cycles and logs.
 
-The last check run (`.ci/run` on a clean clone of commit fba2c75, empty HOME, nothing else
-running on the 8-core machine) passed in 1,621 s of `make ci` with `JOBS=8`: 133 top-level
+The last check run (`.ci/run` on a clean clone of commit d318727, empty HOME, nothing else
+running on the 8-core machine) passed in 1,493 s of `make ci` with `JOBS=8`: 133 top-level
 tests passed and 2 were skipped as known failing, and the 15 unit tests, lint, elab and every
 mutant row passed as listed under Mutation tests.
 
 | stage | jobs | CPU time | wall time |
 |---|---|---|---|
-| unit tests | 15 | 530 s | 84 s |
-| lint | 1 | 17 s | 19 s |
-| elab | 1 | 21 s | 20 s |
-| mutants | 51 | 1,272 s | 456 s |
-| top-level build | 1 | 312 s | 237 s |
-| top-level tests | 133 | 10,728 s | 1,382 s |
-| `make ci` | 202 | 12,882 s | 1,621 s |
+| unit tests | 15 | 533 s | 87 s |
+| lint | 1 | 14 s | 15 s |
+| elab | 1 | 19 s | 18 s |
+| mutants | 51 | 982 s | 415 s |
+| top-level build | 1 | 273 s | 209 s |
+| top-level tests | 133 | 10,038 s | 1,283 s |
+| `make ci` | 202 | 11,861 s | 1,493 s |
 
-Over 2 cores the same CPU time comes to about 6,450 s (107 minutes), inside the 120-minute
+Over 2 cores the same CPU time comes to about 5,930 s (99 minutes), inside the 120-minute
 limit of CI and far beyond the 20-minute aim.
 
 `scripts/run_top_tests.sh` starts the longest top-level tests first, by the CPU times in
@@ -612,7 +612,7 @@ Targets missed or not shown:
 - Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit fdbe97e) read 1,022,043 cells and 111 macros (30.25 mm²), against 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit fdbe97e) reads -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` of commit f3d811d the hold register's worst input path is +0.96 ns from `pace_evt_i` against the 30% input budget (+2.34 ns on an earlier tree). GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The unit without the slice meets timing on its own (Synthesis). The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
 - Unit synthesis of commit f3d811d (Synthesis): mw_alloc and mw_gc meet 64 MHz at the slow corner with +0.52 ns and +0.96 ns, and no path through the superblock event hold, the event owed flags or the host refusal rule fails. The closest is mw_alloc's worst path, from the GC reserve in `cfg_i` through the host refusal compare to `wr_unit_ready_o` (+0.52 ns). `gc_status_i` reaches the same ready with +3.63 ns, and `event_owed_i` reaches the checkpoint in mw_jrnl with +8.20 ns. On commit b5b7dc6, where each need table loads its values and counts through registered per-slot flags, mw_jrnl reads -1.67 ns with 1,247 failing endpoints, none of them in a need table. 1,024 run register to register in the mount scan, from one bit of its read pointer (`u_mount.u_scan.r_ptr_q[0]`) through 266 unbuffered pins (5.59 ns) to its ring data. The scan has not changed since commit f3d811d, where none of its paths failed, so the buffering of that net moved with the rest of the netlist. The read pointer needs a copy per group of ring entries. The other 223 run from `cfg_i` to the power-fail flush's launch registers (-0.67 ns) against the 30% input budget. The flush has not changed since commit 1b249b6, where mw_jrnl_mount alone met timing (+0.29 ns). mw_jrnl grew from 148,277 to 447,916 cells with the need tables, against the budget of 400,000 for the whole mw_top. mw_die (the metadata failure entry) and mw_jrnl_replay (the close queue and the event owed flag) changed after their last `make synth UNIT=...` runs, so their rows describe earlier trees. The metadata log's room check and reserve (mw_jrnl_log, mw_jrnl_mount, mw_jrnl_append, mw_csr_cap), the journaled second close (mw_alloc_open) and the RETIRING mark of victims (mw_blk, mw_jrnl_mount_load) came after commits f3d811d and b5b7dc6 and were not synthesized.
-- CI time (20 minutes on 8 cores): the last check run took 1,621 s (27 min) on 8 idle cores with 12,882 s of CPU time, so the aim is missed by about 7 minutes. On 2 cores it would take about 107 minutes, within 13 minutes of CI's 120-minute limit. The channel model's functions as class methods (9 to 14% off each top-level test measured) and the top-level build options (312 s of CPU against 401 s) paid for the seven tests that this release added to CI, and the register recovery step that now runs only while the port is held saved 2 to 4% more in runs beside other work. The top-level tests take about 83% of the CPU time of CI, and a profile of overlap puts a third of it in mw_die (its 32 read queues alone 12%) and 14% in mw_jrnl, most of which Verilator evaluates every cycle whether or not the unit is busy. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
+- CI time (20 minutes on 8 cores): the last check run took 1,493 s (25 min) on 8 idle cores with 11,861 s of CPU time, so the aim is missed by about 5 minutes. On 2 cores it would take about 99 minutes, within 21 minutes of CI's 120-minute limit. The run before it, on commit fba2c75 with the same tests, took 1,621 s and 12,882 s. The channel model's functions as class methods (9 to 14% off each top-level test measured) and the top-level build options (273 s of CPU against 401 s) paid for the seven tests that this release added to CI, and the register recovery step that now runs only while the port is held saved 2 to 4% more in runs beside other work. The top-level tests take about 85% of the CPU time of CI, and a profile of overlap puts a third of it in mw_die (its 32 read queues alone 12%) and 14% in mw_jrnl, most of which Verilator evaluates every cycle whether or not the unit is busy. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
 
