@@ -776,6 +776,31 @@ module mw_jrnl_mount_scan
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
   assign b_fire = axi_rsp_i.b_valid;
 
+  // Read the entry's value through copies of the read pointer, one per 16-bit slice.
+  // A single pointer bit would reach a few hundred mux pins, which the flow leaves
+  // unbuffered. Each copy counts from its own value, so synthesis cannot merge them.
+  localparam int unsigned ReadSlices = 8;
+  localparam int unsigned SliceWidth = AxiDataWidth / ReadSlices;
+
+  logic [RingPtrWidth-1:0] r_slice_at_q[ReadSlices];
+  logic [AxiDataWidth-1:0] r_data;
+
+  always_comb begin
+    for (int s = 0; s < ReadSlices; s++) begin
+      r_data[s*SliceWidth+:SliceWidth] = ring_data_q[r_slice_at_q[s]][s*SliceWidth+:SliceWidth];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_slice_at_q <= '{default: '0};
+    end else if (r_fire || r_skip) begin
+      for (int s = 0; s < ReadSlices; s++) begin
+        r_slice_at_q[s] <= r_slice_at_q[s] + 1'b1;
+      end
+    end
+  end
+
   // Merge the slot read from DRAM with the found unit
   logic [AxiDataWidth-1:0] merged;
 
@@ -786,10 +811,10 @@ module mw_jrnl_mount_scan
     logic [JrnlSeqWidth-1:0] new_first;
 
     old_item = dir_item_t'(axi_rsp_i.r.data);
-    new_item = dir_item_t'(ring_data_q[r_at]);
+    new_item = dir_item_t'(r_data);
     upper = ring_addr_q[r_at][3];
     old_jrnl = dir_jrnl_t'(upper ? axi_rsp_i.r.data[127:64] : axi_rsp_i.r.data[63:0]);
-    new_jrnl = dir_jrnl_t'(ring_data_q[r_at][63:0]);
+    new_jrnl = dir_jrnl_t'(r_data[63:0]);
     // Both units share the slot, so only the kept high bits can differ
     new_first = {new_jrnl.seq_high, ring_first_q[r_at]};
     old_first = {old_jrnl.seq_high, ring_first_q[r_at]};
@@ -797,12 +822,12 @@ module mw_jrnl_mount_scan
     if (ring_journal_q[r_at]) begin
       take = !old_jrnl.valid || ((new_first != old_first) && seq_reached(new_first, old_first)) ||
           ((new_first == old_first) && epoch_newer(new_jrnl.epoch, old_jrnl.epoch));
-      merged = take ? ring_data_q[r_at] : {old_jrnl, old_jrnl};
+      merged = take ? r_data : {old_jrnl, old_jrnl};
     end else begin
       take = !old_item.valid ||
           ((new_item.label != old_item.label) && seq_reached(new_item.label, old_item.label)) ||
           ((new_item.label == old_item.label) && (new_item.seq > old_item.seq));
-      merged = take ? ring_data_q[r_at] : axi_rsp_i.r.data;
+      merged = take ? r_data : axi_rsp_i.r.data;
     end
   end
 
@@ -993,6 +1018,9 @@ module mw_jrnl_mount_scan
   `MW_ASSERT(a_b_expected, !(b_fire && (b_ptr_q == w_ptr_q)))
   `MW_ASSERT(a_ring_bound, (alloc_ptr_q - b_ptr_q) <= (RingPtrWidth + 1)'(RingDepth))
   `MW_ASSERT(a_r_single, !r_fire || axi_rsp_i.r.last)
+  for (genvar s = 0; s < ReadSlices; s++) begin : g_slice_check
+    `MW_ASSERT(a_r_slice_at, r_slice_at_q[s] == r_at)
+  end
   `MW_ASSERT(a_no_start_busy, !((start_i || list_start_i) && busy_q))
   `MW_ASSERT(a_one_ar, !(ar_valid_q && list_ar_q))
   `MW_ASSERT(a_list_alone, !(intact && list_pass_q))
