@@ -44,9 +44,10 @@ module mw_jrnl_pf
   localparam logic [StreamWidth-1:0] MetaStream = StreamWidth'(NumStreams - 1);
   localparam int unsigned SeqUpperWidth = WriteSeqWidth - ProgUnitIdxWidth;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PfIdle,
     PfDrain,
+    PfPick,
     PfSend,
     PfDone
   } pf_state_e;
@@ -55,10 +56,12 @@ module mw_jrnl_pf
   logic      [RingUnitWidth-1:0] tail_q;
   logic      [              2:0] units_q;
   logic      [      SbWidth-1:0] block_q;
+  logic      [   MaxMembers-1:0] mask_q;
   logic      [       KWidth-1:0] k_q;
   logic      [    MaxPlanes-1:0] planes_q;
   logic      [WriteSeqWidth-1:0] seq_q;
-  logic      [    AddrWidth-1:0] slot_addr_q      [RingUnits];
+  logic      [    AddrWidth-1:0] base_q;
+  logic      [    AddrWidth-1:0] slot_addr        [RingUnits];
   logic      [SeqUpperWidth-1:0] seq_upper_next_q;
 
   logic      [       KWidth-1:0] first_k;
@@ -69,14 +72,14 @@ module mw_jrnl_pf
   always_comb begin
     first_k = '0;
     for (int k = MaxDies - 1; k >= 0; k--) begin
-      if (spare_mask_i[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b0}] ||
-          spare_mask_i[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}]) begin
+      if (mask_q[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b0}] ||
+          mask_q[{k[ChWidth-1:0], k[KWidth-1:ChWidth], 1'b1}]) begin
         first_k = KWidth'(k);
       end
     end
     first_planes = {
-      spare_mask_i[{first_k[ChWidth-1:0], first_k[KWidth-1:ChWidth], 1'b1}],
-      spare_mask_i[{first_k[ChWidth-1:0], first_k[KWidth-1:ChWidth], 1'b0}]
+      mask_q[{first_k[ChWidth-1:0], first_k[KWidth-1:ChWidth], 1'b1}],
+      mask_q[{first_k[ChWidth-1:0], first_k[KWidth-1:ChWidth], 1'b0}]
     };
   end
 
@@ -85,17 +88,7 @@ module mw_jrnl_pf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= PfIdle;
-      tail_q           <= '0;
-      units_q          <= '0;
-      block_q          <= '0;
-      k_q              <= '0;
-      planes_q         <= '0;
-      seq_q            <= '0;
-      seq_upper_next_q <= '0;
-      for (int r = 0; r < RingUnits; r++) begin
-        slot_addr_q[r] <= '0;
-      end
+      state_q <= PfIdle;
     end else begin
       unique case (state_q)
         PfIdle: begin
@@ -105,20 +98,11 @@ module mw_jrnl_pf
         end
         PfDrain: begin
           if (launch) begin
-            state_q          <= (ring_units_i == '0) ? PfDone : PfSend;
-            tail_q           <= ring_tail_i;
-            units_q          <= ring_units_i;
-            block_q          <= spare_sb_i;
-            k_q              <= first_k;
-            planes_q         <= first_planes;
-            seq_q            <= write_seq_i;
-
-            // Add ahead of the program so the unit index meets only a mux
-            seq_upper_next_q <= write_seq_i[WriteSeqWidth-1:ProgUnitIdxWidth] + 1'b1;
-            for (int r = 0; r < RingUnits; r++) begin
-              slot_addr_q[r] <= ring_base_i + (AddrWidth'(r) << 12);
-            end
+            state_q <= (ring_units_i == '0) ? PfDone : PfPick;
           end
+        end
+        PfPick: begin
+          state_q <= PfSend;
         end
         PfSend: begin
           if (req_ready_i) begin
@@ -127,6 +111,52 @@ module mw_jrnl_pf
         end
         default: state_q <= PfDone;
       endcase
+    end
+  end
+
+  // Capture the program fields in every drain cycle
+  // Only the state register waits for launch, which cfg_i reaches through the metadata
+  // log's spare check. The fields keep the values of the last drain cycle, which are those
+  // at launch. The die pick follows a cycle later from the captured mask, because behind
+  // the spare check it misses the input budget.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_q           <= '0;
+      units_q          <= '0;
+      block_q          <= '0;
+      mask_q           <= '0;
+      seq_q            <= '0;
+      seq_upper_next_q <= '0;
+      base_q           <= '0;
+    end else if (state_q == PfDrain) begin
+      tail_q           <= ring_tail_i;
+      units_q          <= ring_units_i;
+      block_q          <= spare_sb_i;
+      mask_q           <= spare_mask_i;
+      seq_q            <= write_seq_i;
+      base_q           <= ring_base_i;
+
+      // Add ahead of the program so the unit index meets only a mux
+      seq_upper_next_q <= write_seq_i[WriteSeqWidth-1:ProgUnitIdxWidth] + 1'b1;
+    end
+  end
+
+  // Pick the die and planes of the program
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      k_q      <= '0;
+      planes_q <= '0;
+    end else if (state_q == PfPick) begin
+      k_q      <= first_k;
+      planes_q <= first_planes;
+    end
+  end
+
+  // Place the ring units 4 KiB apart from the captured base
+  // The adds follow base_q, so unit_index_i still meets only a mux.
+  always_comb begin
+    for (int r = 0; r < RingUnits; r++) begin
+      slot_addr[r] = base_q + (AddrWidth'(r) << 12);
     end
   end
 
@@ -150,13 +180,13 @@ module mw_jrnl_pf
     unit.unit = index[UnitWidth-1:0];
     unit.oob.seq = {seq_upper, seq_lower[ProgUnitIdxWidth-1:0]};
     if (3'(index) < units_q) begin
-      unit.addr      = slot_addr_q[slot];
+      unit.addr      = slot_addr[slot];
       unit.oob.kind  = OobJournal;
       unit.oob.index = 20'(slot);
       unit.oob.word  = unit_first_i[slot];
     end else begin
       // Pad units read the ring base; their data is never used
-      unit.addr     = slot_addr_q[0];
+      unit.addr     = slot_addr[0];
       unit.oob.kind = OobPad;
       unit.oob.aux  = 16'(MetaStream);
     end
