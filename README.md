@@ -390,10 +390,10 @@ measured.
 | map-cache miss rate with 16 MSHRs | 1 miss per 6 cycles (plan budget) | 1 miss per 6.08 cycles from an empty cache, 5.95 with dirty victims | `make test` (unit_mapc) |
 | writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,883 cycles per write under reads, 6,916 alone (3,839 and 6,955 with the overlap scan in the context RAM) | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
-| last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 19 cycles | `make test` (pf_r9_full_ring) |
+| last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 21 cycles | `make test` (pf_r9_full_ring) |
 | the same at 32 dies | 64,000 cycles | 15 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 940 cycles, TRIM cut after 561 records and left uncompleted | `make measure` (pf_r3_trim) |
-| power fail with only the format's table copies in the metadata range | 64,000 cycles | 504 cycles | `make test` (pf_fresh_meta) |
+| power fail with only the format's table copies in the metadata range | 64,000 cycles | 528 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 65,535 cycles, the counter's limit (60 superblocks of 16 pages, 18% OP, fast die times; 28,811 on an earlier tree). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
 | every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 (three rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), ml3_cuts_1 (two cuts in a row at seeded cycles, at the smallest metadata range that FORMAT accepts), gc_cut_last_free, pf_erase_queued, recovery_cut_1, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_stay (a failed metadata program before the cut), cut_meta_fail_15 and 16 (a failed metadata program, then two or three cuts, some inside the mount; seeds 1 to 42 in `make regress`), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 2 erased metadata superblocks left ahead of the stream in traffic) meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock, the last as the hold's round became whole), fmtcut_first_round and mount_no_round (cuts before the first whole checkpoint round): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
@@ -438,9 +438,9 @@ period 15.625 ns, every port with a maximum delay of 30% of the period and a min
 corner (1.08 V, 125 °C), after synthesis only. Every RAM wrapper above 4,096 bits maps to
 SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, and the rows of mw_csr, mw_upd
 and mw_wear on commit fdbe97e. The rows of mw_alloc and mw_gc were run on commit f3d811d, and
-the mw_jrnl row on commit b5b7dc6 with the figures it marks as before the per-slot load flags
-from commit f3d811d. The rows of mw_cmd, mw_mapc and mw_die, and the figures that the mw_alloc and mw_jrnl
-rows mark as before, were run on their branches of this release before the merge. The mw_jrnl_mount row was run on commit 1b249b6 and the figures it marks as
+the rows of mw_jrnl, mw_jrnl_replay and mw_die on commit f38f271. The figures that the mw_jrnl
+row marks as before the per-slot load flags are from commit f3d811d. The rows of mw_cmd and mw_mapc, and the figures that the mw_alloc, mw_jrnl
+and mw_die rows mark as before, were run on their branches of this release before the merge. The mw_jrnl_mount row was run on commit 1b249b6 and the figures it marks as
 before on commit f31350a. The mw_jrnl_mount_need row was run on commit b5b7dc6. Its figures
 for commit b9ca017 were run on that table before its registered load start. The metadata stream's shrink after
 a failed metadata program, merged into
@@ -457,13 +457,13 @@ commit 4d72109 with the area cuts alone or with neither.
 | mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
 | mw_gc | 135,291, of them 71,452 buffers, 1.93 mm², without the read port slice (137,283 on commit 9ee443d with the map check drops registered ahead of u_copy's counts and a two-entry slice on GC's read port, which this release then took out again, 145,871 before it, with the pacing hold registered and the read port slice, 134,946 with 71,318 buffers with the area cuts of the relocation ends and scoring stages alone, 144,013 with neither, 177,501 on this release's merged tree before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing (+0.39 ns on commit 9ee443d, -0.90 ns before it with 24 failing endpoints, every one from `mapc_rsp_i` to u_copy's outstanding and upstream counts in 35 levels, +1.22 ns with the area cuts alone, +0.96 ns with neither) | `pace_evt_i` to the pacing hold register (72 levels), register to register +1.53 ns from u_pace's `pace_limit_q` to `scaled_q` in the pacing multiply (83 levels). On commit 9ee443d `info_rsp_i` to u_room's `no_victim_q` (80 levels), register to register +2.38 ns in the cost-benefit lanes | `make synth UNIT=mw_gc` |
 | mw_csr | 19,858 (13,663 on an earlier tree) | 0 | +4.75 ns (+6.15 ns before) | `s_axil_req_i` to a statistics counter (44 levels), register to register +7.60 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 447,916, of them 240,920 buffers, 5.99 mm² (441,740 with 237,709 buffers before the need tables' per-slot load flags, 148,277 before the mount's need tables, 161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before the queues moved) | -1.67 ns, 1,247 failing endpoints, total negative slack -1,296 ns (-4.39 ns with 334 failing endpoints before the per-slot load flags, +1.05 ns before the need tables, -1.59 ns with 171 failing endpoints before the mount scan registered its configuration and room flag) | register to register from the mount scan's read pointer (`u_mount.u_scan.r_ptr_q[0]`) to its ring data (`ring_data_q`), 95 levels with 79 buffers. That pointer bit drives 266 pins that the high-fanout repair leaves unbuffered, so it takes 5.59 ns alone. The 1,024 failing endpoints of the scan all end in `ring_data_q`. The other 223 run from `cfg_i` to the power-fail flush's launch registers in u_append.u_pf (-0.67 ns). No endpoint of either need table fails. Their worst paths are +2.09 ns from `mount_axi_rsp_i` to need table A's `s1_hits_q` and +1.98 ns register to register from the round size register, which synthesis shares between the tables, to need table B's `high_item_q`. Before the per-slot load flags, the worst path ran from need table A's step register (`u_mount.u_need_a.step_q`) to its item counts (`count_q`) on one step bit of 1,664 pins (11.0 ns). Before the need tables, the mount scan's write pointer to `mount_axi_req_o` (11 levels), register to register +2.04 ns in the metadata log | `make synth UNIT=mw_jrnl` |
+| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 436,193, of them 235,139 buffers, 5.91 mm² (441,839 with 237,913 buffers on commit 4849559, 447,916 with 240,920 buffers on commit b5b7dc6, 441,740 before the need tables' per-slot load flags, 148,277 before the mount's need tables, 161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before the queues moved) | -2.50 ns, 59 failing endpoints, total negative slack -62.8 ns (-0.15 ns with 21 failing endpoints on commit 4849559, -1.67 ns with 1,247 on commit b5b7dc6, -4.39 ns with 334 before the per-slot load flags, +1.05 ns before the need tables, -1.59 ns with 171 before the mount scan registered its configuration and room flag) | register to register in the metadata log, from its group read pointer (`u_meta.u_log.group_rd_q`) to the items left of the scanned group (`a_need_q`), 148 levels with 132 buffers, 24 failing endpoints. The other failing endpoints are 31 bits of `mount_axi_req_o` from the mount's step register (`u_mount.step_q`) through one gate of fanout 167 that the repair leaves unbuffered (-0.51 ns, 8.9 ns on that net), and 4 bits of the checkpoint's `item_src_q` from `cfg_i` (-0.26 ns). On commit 4849559 the worst path was the same path of the log (-0.15 ns). Queried on the same netlist, the mount scan's ring data, which reads its entry through a copy of the read pointer per 16-bit slice, has +4.44 ns from the read pointers and +2.25 ns from `mount_axi_rsp_i`. The power-fail flush's registers have +2.82 ns (`write_seq_i` to `seq_upper_next_q`) and +5.99 ns from `cfg_i`. On commit b5b7dc6 one read pointer bit (`u_mount.u_scan.r_ptr_q[0]`) drove 266 unbuffered pins (5.59 ns) to the 1,024 bits of `ring_data_q`, and 223 endpoints ran from `cfg_i` through the launch enable to the flush's registers (-0.67 ns). No endpoint of either need table fails. Before the per-slot load flags, the worst path ran from need table A's step register (`u_mount.u_need_a.step_q`) to its item counts (`count_q`) on one step bit of 1,664 pins (11.0 ns) | `make synth UNIT=mw_jrnl` |
 | mw_jrnl_mount (the mount alone, inside mw_jrnl) | 388,917 (86,692 before the need tables) | 8 | +0.29 ns, none failing (-13.44 ns with 4,221 failing endpoints before, from the metadata range in `cfg_i` and the need tables' walk) | register to register, the load's beat queue count to its `bad_q` (27 levels) | `make synth UNIT=mw_jrnl_mount` |
 | mw_jrnl_mount_need (one of the mount's two need tables) | 141,657, of them 74,785 buffers (137,565 on commit b9ca017, 133,379 on commit b1d1438) | 0 | +3.11 ns, none failing (+1.55 ns on commit b9ca017, -4.68 ns with 825 failing endpoints on commit b1d1438, every one from the walk register) | `mcfg_i` to stage 2's position `s2_pos_q` (55 levels), register to register +6.01 ns from the registered round size to `low_item_q` (56 levels). No step decode drives more than 125 pins before the high-fanout repair | `make synth UNIT=mw_jrnl_mount_need` |
-| mw_jrnl_replay (the journal replay, in mw_top) | 43,404 (96,415 before its queues moved into RAMs) | 12 (0 before) | +3.94 ns, none failing (-5.74 ns with 281 failing endpoints before, from the answer queue's read pointer to the walk's unit registers, 74 levels) | `cfg_i` to the write pointer output (45 levels), register to register +7.93 ns | `make synth UNIT=mw_jrnl_replay` |
+| mw_jrnl_replay (the journal replay, in mw_top) | 42,087, of them 11,874 buffers, 1.17 mm² (43,404 on an earlier tree, 96,415 before its queues moved into RAMs) | 12 (0 before) | +4.17 ns, none failing (+3.94 ns on the earlier tree, -5.74 ns with 281 failing endpoints before the queues moved, from the answer queue's read pointer to the walk's unit registers, 74 levels) | `cfg_i` to the apply stage's write pointer register (`u_apply.wptr_o`, 41 levels), register to register +8.02 ns from the join queue's head to the same register (45 levels) | `make synth UNIT=mw_jrnl_replay` |
 | mw_upd | 16,759 (13,539 on an earlier tree) | 0 | +5.64 ns (+5.66 ns before) | `stop_i` to `req_ready_o` (5 levels), register to register +11.05 ns | `make synth UNIT=mw_upd` |
 | mw_mapc | 74,790, of them 43,086 buffers (79,747 with 45,436 buffers before the write-back halves and the MSHR line read moved to one read port each) | 9 | +1.76 ns, none failing | tag RAM to the statistics output (22 levels), register to register +3.15 ns | `make synth UNIT=mw_mapc` |
-| mw_die | 244,320, of them 138,458 buffers (308,278 with 173,005 buffers before the read completions moved to one shared stage and the key compares to one set per channel, 351,048 before the program queue RAM, 370,354 before this release) | 18 | +2.09 ns, none failing | `host_push_q` to `gc_rd_req_ready_o`, 57 levels, register to register +4.97 ns | `make synth UNIT=mw_die` |
+| mw_die | 256,231, of them 144,679 buffers, 5.06 mm² (244,320 with 138,458 buffers before the metadata failure entry, 308,278 with 173,005 buffers before the read completions moved to one shared stage and the key compares to one set per channel, 351,048 before the program queue RAM, 370,354 before this release) | 18 | +1.20 ns, none failing (+2.09 ns before the metadata failure entry) | `host_push_q` to `gc_rd_req_ready_o`, 52 levels with 37 buffers, register to register +3.31 ns from a read queue's host order pointer to another queue's `waiting_q` (23 levels) | `make synth UNIT=mw_die` |
 | mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
 | mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
 
@@ -611,7 +611,7 @@ Targets missed or not shown:
 
 - Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit fdbe97e) read 1,022,043 cells and 111 macros (30.25 mm²), against 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit fdbe97e) reads -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` of commit f3d811d the hold register's worst input path is +0.96 ns from `pace_evt_i` against the 30% input budget (+2.34 ns on an earlier tree). GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The unit without the slice meets timing on its own (Synthesis). The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
-- Unit synthesis of commit f3d811d (Synthesis): mw_alloc and mw_gc meet 64 MHz at the slow corner with +0.52 ns and +0.96 ns, and no path through the superblock event hold, the event owed flags or the host refusal rule fails. The closest is mw_alloc's worst path, from the GC reserve in `cfg_i` through the host refusal compare to `wr_unit_ready_o` (+0.52 ns). `gc_status_i` reaches the same ready with +3.63 ns, and `event_owed_i` reaches the checkpoint in mw_jrnl with +8.20 ns. On commit b5b7dc6, where each need table loads its values and counts through registered per-slot flags, mw_jrnl reads -1.67 ns with 1,247 failing endpoints, none of them in a need table. 1,024 run register to register in the mount scan, from one bit of its read pointer (`u_mount.u_scan.r_ptr_q[0]`) through 266 unbuffered pins (5.59 ns) to its ring data. The scan has not changed since commit f3d811d, where none of its paths failed, so the buffering of that net moved with the rest of the netlist. The read pointer needs a copy per group of ring entries. The other 223 run from `cfg_i` to the power-fail flush's launch registers (-0.67 ns) against the 30% input budget. The flush has not changed since commit 1b249b6, where mw_jrnl_mount alone met timing (+0.29 ns). mw_jrnl grew from 148,277 to 447,916 cells with the need tables, against the budget of 400,000 for the whole mw_top. mw_die (the metadata failure entry) and mw_jrnl_replay (the close queue and the event owed flag) changed after their last `make synth UNIT=...` runs, so their rows describe earlier trees. The metadata log's room check and reserve (mw_jrnl_log, mw_jrnl_mount, mw_jrnl_append, mw_csr_cap), the journaled second close (mw_alloc_open) and the RETIRING mark of victims (mw_blk, mw_jrnl_mount_load) came after commits f3d811d and b5b7dc6 and were not synthesized.
+- Unit synthesis of commit f3d811d (Synthesis): mw_alloc and mw_gc meet 64 MHz at the slow corner with +0.52 ns and +0.96 ns, and no path through the superblock event hold, the event owed flags or the host refusal rule fails. The closest is mw_alloc's worst path, from the GC reserve in `cfg_i` through the host refusal compare to `wr_unit_ready_o` (+0.52 ns). `gc_status_i` reaches the same ready with +3.63 ns, and `event_owed_i` reaches the checkpoint in mw_jrnl with +8.20 ns. mw_jrnl fails 64 MHz on commit f38f271 with -2.50 ns and 59 failing endpoints, none of them in the mount scan, the power-fail flush or a need table. 24 run register to register in the metadata log, from its group read pointer (`u_meta.u_log.group_rd_q`) through the group table read and two subtractions to `a_need_q` (148 levels with 132 buffers). 31 run from the mount's step register (`u_mount.step_q`) to `mount_axi_req_o` through one gate of fanout 167 that the repair leaves unbuffered (-0.51 ns), and 4 from `cfg_i` to the checkpoint's `item_src_q` (-0.26 ns). Commit 4849559, the same tree without the scan and flush changes, read -0.15 ns with 21 failing endpoints on the same log path, so the slack of that path moved by 2.35 ns with the buffering of the rest of the netlist. The failures of commit b5b7dc6 are gone: the mount scan reads its ring data through a copy of the read pointer per 16-bit slice (+4.44 ns), and the power-fail flush loads its fields in every drain cycle and picks its die a cycle after launch, so `cfg_i` reaches only its state register and captured inputs (+5.99 ns). mw_jrnl has 436,193 cells, against the budget of 400,000 for the whole mw_top. mw_jrnl_replay (+4.17 ns) and mw_die (+1.20 ns) meet timing on commit f38f271. The journaled second close (mw_alloc_open), the RETIRING mark in mw_blk and the metadata log's room check in mw_csr_cap came after commit f3d811d and were not synthesized.
 - CI time (20 minutes on 8 cores): the last check run took 1,493 s (25 min) on 8 idle cores with 11,861 s of CPU time, so the aim is missed by about 5 minutes. On 2 cores it would take about 99 minutes, within 21 minutes of CI's 120-minute limit. The run before it, on commit fba2c75 with the same tests, took 1,621 s and 12,882 s. The channel model's functions as class methods (9 to 14% off each top-level test measured) and the top-level build options (273 s of CPU against 401 s) paid for the seven tests that this release added to CI, and the register recovery step that now runs only while the port is held saved 2 to 4% more in runs beside other work. The top-level tests take about 85% of the CPU time of CI, and a profile of overlap puts a third of it in mw_die (its 32 read queues alone 12%) and 14% in mw_jrnl, most of which Verilator evaluates every cycle whether or not the unit is busy. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
