@@ -355,11 +355,14 @@ endtask
 // power-fail program must go to the next erased superblock, which is the
 // spare or, with only the two held back left, the reserve, within the
 // 64,000-cycle target. The mount must restart after it and restore every
-// record that it carried.
+// record that it carried. +RSV_STAY picks a later stay in that state, and
+// +RSV_WATCH sets the cycles watched.
 task automatic test_reserve_last_free(int shape);
   int unsigned range = rsv_range_min(shape);
   int unsigned window = RsvWindow;
   int wanted = 1 + int'($urandom % 3);
+  int stay_wanted = 1;
+  int unsigned watch = RsvWarnLimit;
   int ahead[$];
   int at_warning[$];
   int fewest = -1;
@@ -375,7 +378,10 @@ task automatic test_reserve_last_free(int shape);
   c.pad_timeout = RsvPadTimeout;
   rsv_start(c, window, ok);
   if (!ok) return;
-  tb_note($sformatf("warning at journal program %0d with at most one usable superblock ahead", wanted));
+  void'($value$plusargs("RSV_STAY=%d", stay_wanted));
+  void'($value$plusargs("RSV_WATCH=%d", watch));
+  tb_note($sformatf("warning at journal program %0d of stay %0d with at most one usable superblock ahead", wanted,
+                    stay_wanted));
 
   // Run until the wanted journal program goes out with the fewest superblocks ahead
   fork
@@ -386,21 +392,22 @@ task automatic test_reserve_last_free(int shape);
       fork
         ml2_traffic(window);
       join_none
-      while (!raised && cycle - start < RsvWarnLimit) begin
+      while (!raised && cycle - start < watch) begin
         @(negedge clk);
         meta_erased_ahead(pr_meta_erased, ahead);
         rsv_check_held(ahead);
         if (fewest < 0 || ahead.size() < fewest) fewest = ahead.size();
         if (ahead.size() <= 3 && !last) begin
           stays++;
-          tb_note($sformatf("stream in superblock %0d with erased ahead %p", track_meta_block, ahead));
+          journals = 0;
+          tb_note($sformatf("stay %0d: stream in superblock %0d with erased ahead %p", stays, track_meta_block, ahead));
         end
         last = ahead.size() <= 3;
         if (pr_meta_journals != seen) begin
           seen = pr_meta_journals;
           if (last && pr_meta_journal_block == track_meta_block) begin
             journals++;
-            if (journals == wanted || ahead.size() == 2) begin
+            if ((stays >= stay_wanted && journals == wanted) || ahead.size() == 2) begin
               at_warning = ahead;
               raise_power_fail();
               raised = 1;
@@ -413,11 +420,11 @@ task automatic test_reserve_last_free(int shape);
       regs.busy = 0;
     end
   join
-  tb_note($sformatf("%0d stays with at most one usable superblock ahead, %0d journal programs there, fewest erased ahead %0d",
+  tb_note($sformatf("%0d stays with at most one usable superblock ahead, %0d journal programs in the last, fewest erased ahead %0d",
                     stays, journals, fewest));
   if (!raised) begin
-    tb_error($sformatf("journal program %0d with at most one usable metadata superblock ahead never came in %0d cycles",
-                       wanted, RsvWarnLimit));
+    tb_error($sformatf("journal program %0d of stay %0d with at most one usable metadata superblock ahead never came in %0d cycles",
+                       wanted, stay_wanted, watch));
     return;
   end
 
@@ -438,15 +445,16 @@ task automatic test_reserve_last_free(int shape);
   end
   pf_cut_and_mount(window, {"mount after the flush into ", place}, ok);
   if (ok)
-    $display("MEASURE %s: power-fail program in %s (superblock %0d, %0d erased ahead, fewest seen %0d) at journal program %0d, every flushed write and every record before the warning read back",
-             test_name, place, at_warning[0], at_warning.size(), fewest, wanted);
+    $display("MEASURE %s: power-fail program in %s (superblock %0d, %0d erased ahead, fewest seen %0d) at journal program %0d of stay %0d, every flushed write and every record before the warning read back",
+             test_name, place, at_warning[0], at_warning.size(), fewest, journals, stays);
 endtask
 
 // Power fail while the log erases a metadata superblock, with some of its
 // members queued or in flight. The warning waits in each erase batch for a
 // record off flash, and in the last batch tried (+RSV_TRIES, 2 by default) it
 // comes at the seeded offset alone. +RSV_PROG and +RSV_ERASE set the program
-// and erase times after the window is written. No erase may follow it. With records off flash the power-fail program
+// and erase times after the window is written, and +RSV_WATCH the cycles
+// watched. No erase may follow it. With records off flash the power-fail program
 // must go out to erased planes and hold them, otherwise none may go out, and
 // the mount must restore every flushed write.
 task automatic test_reserve_erase_dropped(int shape);
@@ -456,6 +464,7 @@ task automatic test_reserve_erase_dropped(int shape);
   int unsigned batches_seen;
   int unsigned tries = 0;
   int unsigned tries_most = 2;
+  int unsigned watch = RsvWarnLimit;
   int block = -1;
   int ahead[$];
   logic [31:0] head;
@@ -470,6 +479,7 @@ task automatic test_reserve_erase_dropped(int shape);
   batches_seen = rsv_erase_batches;
   delay = $urandom % (t_erase / 2);
   void'($value$plusargs("RSV_TRIES=%d", tries_most));
+  void'($value$plusargs("RSV_WATCH=%d", watch));
 
   // Slow programs let erases queue behind them at the dies, and slow erases
   // leave the batch open longer
@@ -486,7 +496,7 @@ task automatic test_reserve_erase_dropped(int shape);
       fork
         ml2_traffic(window);
       join_none
-      while (!raised && cycle - start < RsvWarnLimit) begin
+      while (!raised && cycle - start < watch) begin
         @(negedge clk);
         meta_erased_ahead(pr_meta_erased, ahead);
         rsv_check_held(ahead);
@@ -528,7 +538,7 @@ task automatic test_reserve_erase_dropped(int shape);
     end
   join
   if (!raised) begin
-    tb_error($sformatf("no metadata erase batch to warn into in %0d cycles (%0d batches seen)", RsvWarnLimit, tries));
+    tb_error($sformatf("no metadata erase batch to warn into in %0d cycles (%0d batches seen)", watch, tries));
     return;
   end
   regs.rd(RegJrnlHead, head);
