@@ -323,6 +323,41 @@ function automatic void rsv_check_held(ref int ahead[$]);
                        track_meta_block, ahead.size(), ahead));
 endfunction
 
+// Traffic until the log is short, a cut a seeded while later, and a mount
+task automatic rsv_cut_short(int unsigned window, output bit ok);
+  int ahead[$];
+  int unsigned offset = $urandom % 20_000;
+  bit seen = 0;
+  ok = 0;
+  fork
+    begin
+      longint unsigned start = cycle;
+      fork
+        ml2_traffic(window);
+      join_none
+      while (!seen && cycle - start < RsvWarnLimit) begin
+        @(negedge clk);
+        meta_erased_ahead(pr_meta_erased, ahead);
+        seen = ahead.size() <= 3;
+      end
+      if (seen) begin
+        tb_note($sformatf("stream in superblock %0d with erased ahead %p, cut in %0d cycles", track_meta_block, ahead,
+                          offset));
+        wait_cycles(int'(offset));
+      end
+      ml2_stop_traffic();
+      disable fork;
+      regs.busy = 0;
+    end
+  join
+  if (!seen) begin
+    tb_error($sformatf("the stream never had at most one usable superblock ahead in %0d cycles", RsvWarnLimit));
+    return;
+  end
+  power_cut(-1, "while the log is short");
+  cut_mount_round(window, "mount before the warning", ok, 0);
+endtask
+
 // ---------------------------------------------------------------------------
 // Tests
 // ---------------------------------------------------------------------------
@@ -355,8 +390,9 @@ endtask
 // power-fail program must go to the next erased superblock, which is the
 // spare or, with only the two held back left, the reserve, within the
 // 64,000-cycle target. The mount must restart after it and restore every
-// record that it carried. +RSV_STAY picks a later stay in that state, and
-// +RSV_WATCH sets the cycles watched.
+// record that it carried. +RSV_STAY picks a later stay in that state,
+// +RSV_WATCH sets the cycles watched, and +RSV_CUT puts a cut while the log
+// is short and a mount ahead of the watch.
 task automatic test_reserve_last_free(int shape);
   int unsigned range = rsv_range_min(shape);
   int unsigned window = RsvWindow;
@@ -380,6 +416,10 @@ task automatic test_reserve_last_free(int shape);
   if (!ok) return;
   void'($value$plusargs("RSV_STAY=%d", stay_wanted));
   void'($value$plusargs("RSV_WATCH=%d", watch));
+  if ($test$plusargs("RSV_CUT")) begin
+    rsv_cut_short(window, ok);
+    if (!ok) return;
+  end
   tb_note($sformatf("warning at journal program %0d of stay %0d with at most one usable superblock ahead", wanted,
                     stay_wanted));
 
@@ -451,12 +491,12 @@ endtask
 
 // Power fail while the log erases a metadata superblock, with some of its
 // members queued or in flight. The warning waits in each erase batch for a
-// record off flash, and in the last batch tried (+RSV_TRIES, 2 by default) it
-// comes at the seeded offset alone. +RSV_PROG and +RSV_ERASE set the program
-// and erase times after the window is written, and +RSV_WATCH the cycles
-// watched. No erase may follow it. With records off flash the power-fail program
-// must go out to erased planes and hold them, otherwise none may go out, and
-// the mount must restore every flushed write.
+// record off flash, and in the last batch tried it comes at the seeded offset
+// alone. No erase may follow it. With records off flash the power-fail
+// program must go out to erased planes and hold them, otherwise none may go
+// out, and the mount must restore every flushed write. +RSV_TRIES sets the
+// batches tried (2 by default), +RSV_PROG and +RSV_ERASE the die times after
+// the window is written, and +RSV_WATCH the cycles watched.
 task automatic test_reserve_erase_dropped(int shape);
   int unsigned range = rsv_range_min(shape);
   int unsigned window = RsvWindow;
@@ -481,8 +521,7 @@ task automatic test_reserve_erase_dropped(int shape);
   void'($value$plusargs("RSV_TRIES=%d", tries_most));
   void'($value$plusargs("RSV_WATCH=%d", watch));
 
-  // Slow programs let erases queue behind them at the dies, and slow erases
-  // leave the batch open longer
+  // Slow the dies when asked, so that erases queue behind programs and batches stay open longer
   if ($value$plusargs("RSV_PROG=%d", t_prog)) tb_note($sformatf("programs now take %0d cycles", t_prog));
   if ($value$plusargs("RSV_ERASE=%d", t_erase)) tb_note($sformatf("erases now take %0d cycles", t_erase));
   tb_note($sformatf("warning from %0d cycles into a metadata erase batch", delay));
