@@ -639,7 +639,7 @@ Weaknesses found by review, probes or runs:
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
 - Mount: every mount holds for 192 cycles after its restart and then goes on holding READY low while the log has no room: no usable erased superblock ahead of the stream besides the reserve and the room (fewer than two without a reserve, the one before the oldest in use among them), the reserve or the room not held, or a group of the superblocks in use short of room. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset. The mount's hold and its end count usable erased metadata superblocks, but the superblock that the log keeps erased for the next restart is chosen by ring position, so when it is unusable no usable restart superblock is kept and a cut there can leave the mount one superblock or none for its hold (found by reading, not tested). The jrnl_log unit testbench ties the hold input low, so the hold's end is checked only at the top level (meta_gap_restart, meta_hold_cuts). With five metadata superblocks of which four are usable (meta_gap_restart), commands wait up to 104,026 cycles for a completion.
-- At 2 TLC pages with the die of channel 0 factory bad in every metadata superblock (hold_early_small_1, seed 2901), commands stopped after a mount that did not hold. 24 commands stayed in flight with no transfer on any port for 16,832 cycles, five journal records stayed off flash and three VICTIM superblocks of count 0 were never erased. This was not traced. With 4 pages and the same lost die, the cuts around a hold pass in hold_early_cut_1 (early in a hold whose copies take two metadata superblocks), hold_cut_run_1 and hold_cut_run_short_1 (three to five cuts in a row, each in the hold of the mount before it) and hold_ready_cut_1 (a cut between the end of a hold and READY). At the geometry of ml3_cuts, which keeps every die, no mount held after eight cuts while the log was short, so no test cuts a hold there.
+- At 2 TLC pages with the die of channel 0 factory bad in every metadata superblock (hold_early_small_1, seed 2901), commands stopped after a mount that did not hold. 24 commands stayed in flight with no transfer on any port for 16,832 cycles, five journal records stayed off flash and three VICTIM superblocks of count 0 were never erased. This was not traced. At 4 pages with the same lost die, hold_early_cut_5 (seed 2956) stopped in the same way after two cuts while the log was short and a mount that did not hold, once the stream had opened its last usable superblock (only the reserve and the room erased), with every record durable and no checkpoint copy or metadata erase for 17,090 cycles. With 4 pages and the same lost die, the cuts around a hold pass in hold_early_cut_1 to 4 (early in a hold whose copies take two metadata superblocks), hold_cut_run_1 and hold_cut_run_short_1 (three to five cuts in a row, each in the hold of the mount before it) and hold_ready_cut_1 (a cut between the end of a hold and READY). At the geometry of ml3_cuts, which keeps every die, no mount held after eight cuts while the log was short, so no test cuts a hold there.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. many_mounts (`make regress`) passes its 130 mounts in a row in 22.5 M cycles (3,081 s of CPU time beside other runs): every mount reached READY, each of its 154 read-backs (24 of them repeated because the journal head moved) read all 512 units at their flushed generation, and every metadata unit carried the epoch of its mount, up to 130. epoch_row_short (`make test`) keeps a journal unit stranded behind a gap on flash through 12 mounts, each cut at the first metadata program of its epoch, 6 of them holding, and reads the window back unchanged. epoch_row (`make regress`) runs the same row for 300 mounts, past epoch 256, in 23.8 M cycles (3,095 s of CPU time): the stranded unit stayed on flash through all 300 mounts, 294 of them holding, no mount ended with an error, every metadata unit carried the 16 bits of its epoch (1,247 units) and the window read back unchanged after the last one.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. The first reads of victims in collection reach the die ports in the order of the die queues, and the journal records of the counts that a selection saw can reach the DRAM ring after the victim's first read. The model therefore accepts a victim that the records seen at its first GC operation do not explain when it becomes a possible choice at a later record, up to the first record of its own relocation, LOST commit or erase, where the victims that GC touched after it may have been chosen first. A victim whose records a cut took away is reported with a warning and not judged. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. The last `make regress` ran most of the cut_sweep seeds (see Building and testing). cut_full_2 to 5 ran alone on an earlier tree of this release and passed.
