@@ -289,6 +289,7 @@ module tb_top;
     `include "ckpt_table_tests.svh"
     `include "metalog3_tests.svh"
     `include "reserve_tests.svh"
+    `include "holdrun_tests.svh"
     `include "top_tests.svh"
   endclass
 
