@@ -3663,6 +3663,13 @@ after their seal, as in normal operation. Until then the stream may use every
 superblock that the mount erased except the reserve and the room, or except
 the one before So in a range without a reserve.
 
+From the restart until READY the checkpoint runs, and the log reclaims and
+goes short of space by the rules of `Metadata log`_, as after READY. The
+EPOCH record, the SB_CLOSE records of the close and the records of the
+collection are therefore placed like any other records. While the log is
+short, the update pipeline holds the relocations of the collection and the
+journal closes its unit early only for a copy.
+
 Restart in the last erased superblock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -3959,7 +3966,7 @@ only when every RETIRING superblock that it closed has been collected whole.
 
 No target binds the mount time. After a flushed fill of both partitions at the
 small test geometry (four metadata superblocks, CKPT_RATE 8) the mount took
-900,258 cycles (mount_r12_time in ``make measure``).
+1,144,429 cycles (mount_r12_time in ``make measure``).
 
 
 Targets and how they are measured

@@ -452,8 +452,14 @@ module mw_jrnl
   logic               log_room;
   logic [       23:0] round_items;
 
-  // The format's copies of the tables go before READY
-  assign ckpt_enable = (ready_q || mount_hold || fmt_copy) && !fmt_busy && !fmt_pending_q && !pf_active;
+  // Run the checkpoint and the short state from the restart of a mount. The
+  // close and the collection before READY append records like host updates,
+  // and without the short state their journal units would go out one program
+  // each and eat the room that the hold counted.
+  logic               mount_alone;
+
+  assign mount_alone = mount_busy && !mount_hold && !live_q;
+  assign ckpt_enable = (ready_q || live_q || mount_hold || fmt_copy) && !fmt_busy && !fmt_pending_q && !pf_active;
 
   mw_jrnl_meta #(
       .LaneDepth(FifoDepth)
@@ -479,7 +485,7 @@ module mw_jrnl
       .log_room_o            (log_room),
       .round_items_o         (round_items),
       .fmt_busy_i            (fmt_busy),
-      .mount_busy_i          (mount_busy && !mount_hold),
+      .mount_busy_i          (mount_alone),
       .unit_sent_i           (meta_load),
       .head_i                (head_q),
       .durable_i             (durable_q),

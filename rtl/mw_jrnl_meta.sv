@@ -227,8 +227,7 @@ module mw_jrnl_meta
   // Keep the metadata stream from padding its die program while the log is
   // short or a mount holds and another copy is on its way, so that copies fill
   // the program instead of pad units. The format pads as usual. The journal
-  // leaves its early pads to the checkpoint only while the checkpoint runs,
-  // because the end of a mount appends records before the checkpoint starts.
+  // leaves its early pads to the checkpoint only while the checkpoint runs.
   logic pad_hold_q;
   logic short_q;
 
@@ -303,9 +302,7 @@ module mw_jrnl_meta
   logic               ext_mask_req_ready;
   logic               ext_mask_rsp_valid;
 
-  // Format and mount run alone, and the log waits for both. The mask port
-  // serves the mount's replay lookups during a mount and the checkpoint's
-  // otherwise.
+  // Format and mount run alone up to the restart, and the log waits for both
   always_comb begin
     engine_sb    = log_erase_sb;
     engine_mark  = 1'b1;
@@ -327,12 +324,33 @@ module mw_jrnl_meta
   assign ext_erase_start = engine_valid && engine_ready && (fmt_busy_i || mount_busy_i) && !engine_ctx[1];
   assign done_o = done_valid_o && engine_done_ready;
 
-  assign ext_mask_req_valid = mount_busy_i ? mount_mask_req_valid_i : ckpt_mask_req_valid;
-  assign ext_mask_req_sb = mount_busy_i ? mount_mask_req_sb_i : ckpt_mask_req_sb;
-  assign mount_mask_req_ready_o = mount_busy_i && ext_mask_req_ready;
-  assign mount_mask_rsp_valid_o = mount_busy_i && ext_mask_rsp_valid;
-  assign ckpt_mask_req_ready = !mount_busy_i && ext_mask_req_ready;
-  assign ckpt_mask_rsp_valid = !mount_busy_i && ext_mask_rsp_valid;
+  // Share the mask port after the restart of a mount, whose close still looks
+  // up masks while the checkpoint runs. The owner of a lookup keeps the port
+  // until its answer.
+  logic mask_lock_q;
+  logic mask_mount_q;
+  logic mask_mount;
+
+  assign mask_mount = mask_lock_q ? mask_mount_q : (mount_busy_i || mount_mask_req_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_lock_q  <= 1'b0;
+      mask_mount_q <= 1'b0;
+    end else if (ext_mask_rsp_valid) begin
+      mask_lock_q <= 1'b0;
+    end else if (ext_mask_req_valid && !mask_lock_q) begin
+      mask_lock_q  <= 1'b1;
+      mask_mount_q <= mask_mount;
+    end
+  end
+
+  assign ext_mask_req_valid = mask_mount ? mount_mask_req_valid_i : ckpt_mask_req_valid;
+  assign ext_mask_req_sb = mask_mount ? mount_mask_req_sb_i : ckpt_mask_req_sb;
+  assign mount_mask_req_ready_o = mask_mount && ext_mask_req_ready;
+  assign mount_mask_rsp_valid_o = mask_mount && ext_mask_rsp_valid;
+  assign ckpt_mask_req_ready = !mask_mount && ext_mask_req_ready;
+  assign ckpt_mask_rsp_valid = !mask_mount && ext_mask_rsp_valid;
 
   mw_jrnl_erase u_erase (
       .clk_i               (clk_i),

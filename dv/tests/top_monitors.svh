@@ -193,6 +193,11 @@ function automatic bit ckpt_meta_block(int block);
   return block >= ckpt_meta_lo && block <= ckpt_meta_hi;
 endfunction
 
+// Journal and checkpoint units with their cycle, kept while metadata_watch is set
+bit              metadata_watch;
+oob_t            metadata_oob[$];
+longint unsigned metadata_cycle[$];
+
 // GC copies, host reads, programs and erases per superblock, for the GC tests
 
 typedef struct {
@@ -245,6 +250,10 @@ function automatic void port_unit(int c, die_req_t h, die_unit_t u);
   longint unsigned addr = longint'(u.addr);
   if (h.op == DieProgram && ckpt_meta_block(int'(h.block)))
     ckpt_meta_units[u.oob.kind == OobJournal ? 0 : u.oob.kind == OobPad ? 2 : 1]++;
+  if (metadata_watch && h.op == DieProgram && !h.pf && u.oob.kind >= OobJournal) begin
+    metadata_oob.push_back(u.oob);
+    metadata_cycle.push_back(cycle);
+  end
   if (h.op == DieProgram && u.oob.kind == OobGc) begin
     int map_idx = int'(u.oob.word);
     port_placed[int'(h.block)] = port_count(port_placed, int'(h.block)) + 1;
