@@ -397,7 +397,7 @@ measured.
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 65,535 cycles, the counter's limit (60 superblocks of 16 pages, 18% OP, fast die times; 28,811 on an earlier tree). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
 | every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 (three rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), ml3_cuts_1 (two cuts in a row at seeded cycles, at the smallest metadata range that FORMAT accepts), gc_cut_last_free, pf_erase_queued, recovery_cut_1, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_stay (a failed metadata program before the cut), cut_meta_fail_15 and 16 (a failed metadata program, then two or three cuts, some inside the mount; seeds 1 to 42 in `make regress`), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 2 erased metadata superblocks left ahead of the stream in traffic) meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock, the last as the hold's round became whole), fmtcut_first_round and mount_no_round (cuts before the first whole checkpoint round): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
-| mount time (plan review R12) | reported | 899,916 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 724,004 cycles with map segments 0 and 1,048,531 to 1,048,575 in use (1,017,806 and 853,849 before the mount and replay queues moved into RAMs); 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block, measured before that change (cut_sweep_1, cut_repeat_1 and recovery_cut_1 read 85,408 to 110,726 cycles after it) | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
+| mount time (plan review R12) | reported | 1,144,429 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8), against 854,096 before the checkpoint ran from the restart of a mount to READY (not traced further); 724,004 cycles with map segments 0 and 1,048,531 to 1,048,575 in use (1,017,806 and 853,849 before the mount and replay queues moved into RAMs); 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block, measured before that change (cut_sweep_1, cut_repeat_1 and recovery_cut_1 read 85,408 to 110,726 cycles after it) | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
@@ -632,8 +632,8 @@ Weaknesses found by review, probes or runs:
 - unit_alloc passes on seeds 1 to 20, 45, 57 and 69. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
 - The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
-- The metadata log learns that the stream has moved to the next superblock only when the first unit there comes back from its die program, so until then its short state and room check count that superblock as erased. In traced runs of pf_reserve_flush (seed 8405) and ml3_pf_lost_die (seed 9972), with four pages and one die lost in every metadata superblock, the stream had issued one to four of that superblock's four die programs by then, and the log was at times not short where an exact count would have made it short. ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seeds 8405 and 8406) pass on this tree, so the stop that they showed on an earlier merge was not reproduced. Counting the superblock from its first unit, when it stops being the stream's spare, was tried and backed out. With it, pf_reserve_mount (seed 8408) stopped after its mount at cycle 333,559 with 24 commands waiting and the stream in its last usable superblock. The mount's hold had ended with the oldest group 9 items from its count and room for the 8 die programs that the rule counts for them. The two superblocks then took 6 journal units, each in a die program of its own, and 5 copies in two programs. Three of those journal units and the lone copy went out between the end of the hold and READY, while the checkpoint is not enabled and the journal pads at PAD_TIMEOUT, and neither the hold nor the room check counts those programs. With the same change ml3_pf_lost_die_1 no longer found a journal unit in the last usable superblock within its time-out of 1,500,000 cycles.
-- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks. There the log holds the reserve and the room whenever the journal takes records, the superblocks that a mount erases included, and the assertion a_reserve_held checks it. With four or fewer there is no reserve, and without a spare of the stream the flush sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. pf_reserve_flush and pf_reserve_mount (`make regress`) force the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never runs short at the smallest range. pf_reserve_mount cuts while the log is short, mounts, and warns the first time the stream writes a journal unit into its last usable superblock: seeds 8408 to 8411 and 8413 passed, seed 8410 with one log erase since the mount, inside the window where the log held no reserve before, the others after seven to nine. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
+- The metadata log learns that the stream has moved to the next superblock only when the first unit there comes back from its die program, so until then its short state and room check count that superblock as erased. In traced runs of pf_reserve_flush (seed 8405) and ml3_pf_lost_die (seed 9972), with four pages and one die lost in every metadata superblock, the stream had issued one to four of that superblock's four die programs by then, and the log was at times not short where an exact count would have made it short. ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seeds 8405 and 8406) pass on this tree, so the stop that they showed on an earlier merge was not reproduced. Counting the superblock from its first unit, when it stops being the stream's spare, was tried. With it alone, pf_reserve_mount (seed 8408) stopped after its mount at cycle 333,559 with 24 commands waiting and the stream in its last usable superblock, because journal units and a lone copy went out between the end of the mount's hold and READY, each in a die program of its own, while the checkpoint was stopped. The checkpoint and the short state now run from the restart of a mount (mount_window_ckpt), and with both changes pf_reserve_mount passes seeds 8408 to 8411 and 8413. The count itself was not taken over, because with both changes ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seed 8406) fail their own precondition. Within their watches of 1,500,000 cycles the stream reached its last usable superblock 8 and 5 times, but no journal unit went there, and both tests raise the warning only at such a unit, which the specification allows but never forces. With a time-out of 4,000,000 cycles ml3_pf_lost_die_1 found the case and passed in 2,166,189 cycles (181 s of CPU time, against 59 s in CI now). The tests need another trigger before the count can change.
+- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks. There the log holds the reserve and the room whenever the journal takes records, the superblocks that a mount erases included, and the assertion a_reserve_held checks it. With four or fewer there is no reserve, and without a spare of the stream the flush sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. pf_reserve_flush and pf_reserve_mount (`make regress`) force the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never runs short at the smallest range. pf_reserve_mount cuts while the log is short, mounts, and warns the first time the stream writes a journal unit into its last usable superblock: seeds 8408 to 8411 and 8413 passed, seed 8409 with two log erases since the mount, the others after seven to nine. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - The checkpoint does not keep pace with its credit. The FORMAT check and the metadata log no longer rely on it, because the log goes short (update pipeline held, items without credit, metadata programs kept open while copies are on their way, journal units closed early only for copies, so a FLUSH waits for the next batch, and copies offered only in batches that settle at four while items start without credit) whenever a group of sealed superblocks could not reach its count at two die programs for each batch of four copies. In ckpt_long_round (seed 81, 150 data superblocks) it put 1.0 items on flash per journal unit against a CKPT_RATE of 15, and 26% of the metadata units were pad units (`make regress`). That figure was measured before the room check and was not run again. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
 - The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks. It counts the round in die programs of the short state, two for each batch of four copies and two more, for N + 8 items, which gives K = 11 and R = 13 at full geometry for every CKPT_RATE, K = 3 and R = 4 at the small test geometry, and R = 9 for the two-die, four-page shape of the ml2 tests (R = 7 before). The log's room check counts the superblocks of older groups by ring position, so a superblock in use that a failure made unusable still counts as room for the groups after it. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
