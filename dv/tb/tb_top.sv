@@ -290,6 +290,7 @@ module tb_top;
     `include "metalog3_tests.svh"
     `include "reserve_tests.svh"
     `include "holdrun_tests.svh"
+    `include "logroom_tests.svh"
     `include "top_tests.svh"
   endclass
 
