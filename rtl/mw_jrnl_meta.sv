@@ -327,12 +327,38 @@ module mw_jrnl_meta
   assign ext_erase_start = engine_valid && engine_ready && (fmt_busy_i || mount_busy_i) && !engine_ctx[1];
   assign done_o = done_valid_o && engine_done_ready;
 
-  assign ext_mask_req_valid = mount_busy_i ? mount_mask_req_valid_i : ckpt_mask_req_valid;
-  assign ext_mask_req_sb = mount_busy_i ? mount_mask_req_sb_i : ckpt_mask_req_sb;
-  assign mount_mask_req_ready_o = mount_busy_i && ext_mask_req_ready;
-  assign mount_mask_rsp_valid_o = mount_busy_i && ext_mask_rsp_valid;
-  assign ckpt_mask_req_ready = !mount_busy_i && ext_mask_req_ready;
-  assign ckpt_mask_rsp_valid = !mount_busy_i && ext_mask_rsp_valid;
+  // Keep the mask port with its client from a request to its answer. The
+  // hold of a mount ends on a timer, and a checkpoint item started in the
+  // hold would otherwise lose the answer of its lookup to the mount and never
+  // finish its copy, which keeps the metadata program from padding.
+  logic mask_to_mount;
+  logic mask_to_mount_q;
+  logic mask_asked;
+  logic mask_owed_q;
+
+  assign mask_asked = mask_to_mount_q ? mount_mask_req_valid_i : ckpt_mask_req_valid;
+  assign mask_to_mount = (mask_owed_q || mask_asked) ? mask_to_mount_q : mount_busy_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_to_mount_q <= 1'b0;
+      mask_owed_q     <= 1'b0;
+    end else begin
+      mask_to_mount_q <= mask_to_mount;
+      if (ext_mask_req_valid && ext_mask_req_ready) begin
+        mask_owed_q <= 1'b1;
+      end else if (ext_mask_rsp_valid) begin
+        mask_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ext_mask_req_valid = mask_to_mount ? mount_mask_req_valid_i : ckpt_mask_req_valid;
+  assign ext_mask_req_sb = mask_to_mount ? mount_mask_req_sb_i : ckpt_mask_req_sb;
+  assign mount_mask_req_ready_o = mask_to_mount && ext_mask_req_ready;
+  assign mount_mask_rsp_valid_o = mask_to_mount && ext_mask_rsp_valid;
+  assign ckpt_mask_req_ready = !mask_to_mount && ext_mask_req_ready;
+  assign ckpt_mask_rsp_valid = !mask_to_mount && ext_mask_rsp_valid;
 
   mw_jrnl_erase u_erase (
       .clk_i               (clk_i),
@@ -373,5 +399,7 @@ module mw_jrnl_meta
 
   `MW_ASSERT_HANDSHAKE(a_meta_handshake, meta_wr_valid_o, meta_wr_ready_i, meta_wr_o)
   `MW_ASSERT(a_one_owner, !(fmt_busy_i && mount_busy_i))
+  `MW_ASSERT(a_mask_answer_owed, !(ext_mask_rsp_valid && !mask_owed_q))
+  `MW_ASSERT(a_mask_owner_kept, mask_owed_q |-> (mask_to_mount == mask_to_mount_q))
 
 endmodule

@@ -632,7 +632,8 @@ Weaknesses found by review, probes or runs:
 - unit_alloc passes on seeds 1 to 20, 45, 57 and 69. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
 - The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
-- The metadata log learns that the stream has moved to the next superblock only when the first unit there comes back from its die program, so until then its short state and room check count that superblock as erased. In traced runs of pf_reserve_flush (seed 8405) and ml3_pf_lost_die (seed 9972), with four pages and one die lost in every metadata superblock, the stream had issued one to four of that superblock's four die programs by then, and the log was at times not short where an exact count would have made it short. ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seeds 8405 and 8406) pass on this tree, so the stop that they showed on an earlier merge was not reproduced. Counting the superblock from its first unit, when it stops being the stream's spare, was tried and backed out. With it, pf_reserve_mount (seed 8408) stopped after its mount at cycle 333,559 with 24 commands waiting and the stream in its last usable superblock. The mount's hold had ended with the oldest group 9 items from its count and room for the 8 die programs that the rule counts for them. The two superblocks then took 6 journal units, each in a die program of its own, and 5 copies in two programs. Three of those journal units and the lone copy went out between the end of the hold and READY, while the checkpoint is not enabled and the journal pads at PAD_TIMEOUT, and neither the hold nor the room check counts those programs. With the same change ml3_pf_lost_die_1 no longer found a journal unit in the last usable superblock within its time-out of 1,500,000 cycles.
+- The metadata log learns that the stream has moved to the next superblock only when the first unit there comes back from its die program, so until then its short state and room check count that superblock as erased. In traced runs of pf_reserve_flush (seed 8405) and ml3_pf_lost_die (seed 9972), with four pages and one die lost in every metadata superblock, the stream had issued one to four of that superblock's four die programs by then, and the log was at times not short where an exact count would have made it short. ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seeds 8405 and 8406) pass on this tree, so the stop that they showed on an earlier merge was not reproduced. Counting the superblock from its first unit, when it stops being the stream's spare, was tried and backed out. With it, pf_reserve_mount (seed 8408) stopped after its mount at cycle 333,559 with 24 commands waiting and the stream in its last usable superblock. The mount's hold had ended with the oldest group 9 items from its count and room for the 8 die programs that the rule counts for them. The two superblocks then took 6 journal units, each in a die program of its own, and 5 copies in two programs. Three of those journal units and the lone copy went out between the end of the hold and READY, while the checkpoint is not enabled and the journal pads at PAD_TIMEOUT, and neither the hold nor the room check counts those programs. With the same change ml3_pf_lost_die_1 no longer found a journal unit in the last usable superblock within its time-out of 1,500,000 cycles. The lag is larger where a metadata superblock holds only two die programs. With 2 TLC pages and the die of channel 0 lost in every metadata superblock (8 data units each), a top-level run at seed 2901 that is not yet in the test lists had the stream two superblocks ahead of the log's count, and after a mount it stopped in its last usable superblock with only the reserve and the room erased ahead, four copies waiting for a program and 24 commands in flight (cycle 224,275, and cycle 882,278 in a longer run of the same shape).
+- The mask port of the metadata log now stays with the checkpoint or the mount from a lookup to its answer. Before, a checkpoint item that started in the first 192 cycles of a mount, while the mount decides whether to hold, could lose its bad-block table lookup to the mount when the decision ended, and its copy never finished, so the metadata program was never padded and GC waited for JRNL_DURABLE. The same run at seed 2901 stopped that way after its first mount (cycle 188,448), but no test in the lists reaches the case. A test written with the same stimulus mounted 539 cycles faster and passed with and without the change, and the assertions a_mask_answer_owed and a_mask_owner_kept check the hand-over in every run.
 - The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks. There the log holds the reserve and the room whenever the journal takes records, the superblocks that a mount erases included, and the assertion a_reserve_held checks it. With four or fewer there is no reserve, and without a spare of the stream the flush sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. pf_reserve_flush and pf_reserve_mount (`make regress`) force the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never runs short at the smallest range. pf_reserve_mount cuts while the log is short, mounts, and warns the first time the stream writes a journal unit into its last usable superblock: seeds 8408 to 8411 and 8413 passed, seed 8410 with one log erase since the mount, inside the window where the log held no reserve before, the others after seven to nine. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - The checkpoint does not keep pace with its credit. The FORMAT check and the metadata log no longer rely on it, because the log goes short (update pipeline held, items without credit, metadata programs kept open while copies are on their way, journal units closed early only for copies, so a FLUSH waits for the next batch, and copies offered only in batches that settle at four while items start without credit) whenever a group of sealed superblocks could not reach its count at two die programs for each batch of four copies. In ckpt_long_round (seed 81, 150 data superblocks) it put 1.0 items on flash per journal unit against a CKPT_RATE of 15, and 26% of the metadata units were pad units (`make regress`). That figure was measured before the room check and was not run again. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
 - The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks. It counts the round in die programs of the short state, two for each batch of four copies and two more, for N + 8 items, which gives K = 11 and R = 13 at full geometry for every CKPT_RATE, K = 3 and R = 4 at the small test geometry, and R = 9 for the two-die, four-page shape of the ml2 tests (R = 7 before). The log's room check counts the superblocks of older groups by ring position, so a superblock in use that a failure made unusable still counts as room for the groups after it. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die.
