@@ -391,5 +391,6 @@ module mw_jrnl_meta
 
   `MW_ASSERT_HANDSHAKE(a_meta_handshake, meta_wr_valid_o, meta_wr_ready_i, meta_wr_o)
   `MW_ASSERT(a_one_owner, !(fmt_busy_i && mount_busy_i))
+  `MW_ASSERT(a_mask_answer_owed, !(ext_mask_rsp_valid && !mask_lock_q))
 
 endmodule
