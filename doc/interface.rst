@@ -1140,7 +1140,7 @@ row holds the parity alone and carries no data.
    programs  = 2 * ceil((N + 8) / 4) + 2
    K         = ceil(programs / per_sb) + 2
    R         = META_SB.LAST - META_SB.FIRST + 1
-   stream    = R - 2 when R >= 5, else R - 1
+   stream    = R - 2
 
 N is the round size of `Checkpoint`_, taken with the capacities that the enable
 has just computed, and pages follows CELL_MODE. CKPT_RATE does not enter the
@@ -1170,9 +1170,10 @@ The format's copies of the tables count as items like those of any round, so
 the log reclaims past them by the same rule and K needs no room of its own
 for them.
 
-The stream gives up one superblock to the restart of a mount in every range,
-and a second one to the power-fail reserve from five on. For example K = 3
-needs R = 4, and K = 4 needs R = 6. A cut costs the unfilled rest of the
+The log holds back two superblocks of every range, the power-fail reserve and
+the room in which the mount after a power-fail program restarts (see `Metadata
+log`_), so the stream may use R - 2. The smallest range is therefore K + 2,
+which is 5 for the smallest K of 3. A cut costs the unfilled rest of the
 superblock being written and up to three items of the resumed round. When that
 leaves a group of the superblocks in use short of room, the mount holds (see
 `Restart in the last erased superblock`_), and a hold, which writes no journal
@@ -1189,12 +1190,12 @@ unit, needs about half the die programs that the rule counts for its items.
      - K
      - Smallest R
    * - Small test geometry (2 channels, 2 dies, 2 planes, 64 TLC pages, 64
-       blocks, two partitions of 30 superblocks at OP_PCT 7)
-     - 161
+       blocks, partitions of 30 and 29 superblocks at OP_PCT 7)
+     - 159
      - 192
-     - 88
+     - 86
      - 3
-     - 4
+     - 5
    * - Full geometry (8 channels, 4 dies, 2 planes, 2,048 TLC pages, 2,048
        blocks, partitions 0 to 999 and 1,000 to 1,999 at OP_PCT 1)
      - 1,029,933
@@ -1217,6 +1218,12 @@ member in its first failure. The room covers one failed die in each metadata
 superblock. Each further failure in the same superblock takes another die or
 the whole superblock, so you should add one superblock for each such failure
 that you expect over the life of the array.
+
+Failures beyond those that the rules count can leave fewer than five usable
+metadata superblocks. The log then holds back only the superblock before the
+oldest one in use, which a mount needs to restart, and keeps no reserve. In
+such a range the power-fail flush has a place only while the metadata stream
+has a spare (see `Power fail`_).
 
 Superblock window
 -----------------
@@ -2563,8 +2570,9 @@ the same state as one whose erase was cut (Recovery rule 10).
 * A metadata superblock that the log was erasing holds no unit that any mount
   needs. The mount erases it again (see `Metadata log after a mount`_).
 
-Note that in a range without a reserve, when the dropped erase was for the
-metadata stream's next superblock, the stream has no spare superblock and no
+Note that in a range that failures have left without a reserve (see `Metadata
+range for a format`_), when the dropped erase was for the metadata stream's
+next superblock, the stream has no spare superblock and no
 power-fail program is sent.
 
 A warning during the hold of a mount (see `Restart in the last erased
@@ -2625,9 +2633,10 @@ When no journal unit is outstanding, no power-fail program is sent. The
 power-fail program does not advance JRNL_DURABLE. A journal
 unit that was already in a normal program can reach flash twice, and both
 copies hold the same records. The flush waits while there is neither a spare
-nor a reserve. With five or more usable metadata superblocks the log holds
-the reserve whenever the journal takes records, right after a mount included,
-so the flush always has a place. With four or fewer there is no reserve, and
+nor a reserve. In every range that a format accepts the log holds the reserve
+whenever the journal takes records, right after a mount included, so the flush
+always has a place. This holds while five or more metadata superblocks stay
+usable. A range that failures have left with four or fewer has no reserve, and
 the flush waits for good when the stream has no spare. Records that were not durable before the warning are then lost, while
 every write that a completed FLUSH covered is already on flash. The block then
 waits for the reset that follows the cut.
@@ -3142,9 +3151,8 @@ stays erased. It is the restart superblock that a mount after a cut needs (see
 `Metadata log after a mount`_), and only the hold of such a mount lets the
 stream write there.
 
-With five or more usable superblocks in the range, the log also holds back the
-two usable erased superblocks farthest ahead of the stream. A smaller range
-holds none. The nearer one is the reserve,
+The log also holds back the two usable erased superblocks farthest ahead of the
+stream. The nearer one is the reserve,
 which takes the power-fail program when the stream has no spare for it (see
 `Power fail`_). The farther one is the room where the mount after that program
 restarts the stream. The stream waits at the reserve as it waits at the oldest
@@ -3154,7 +3162,9 @@ releases the old reserve to the stream. The log holds back the reserve and the
 room from the superblocks that a mount erases in the same way, so the reserve
 is there whenever the journal takes records. Only the hold of a mount lets the
 stream write them, nearest first, and each leaves the reserve or the room as
-the stream opens it. The hold ends only once the log holds both again.
+the stream opens it. The hold ends only once the log holds both again. The log
+holds neither in a range that failures have left with fewer than five usable
+superblocks (see `Metadata range for a format`_).
 
 A metadata superblock is sealed when every unit sent before the first unit of
 the next superblock has returned. It is erased and reused once N checkpoint
@@ -3958,8 +3968,8 @@ the OOB of each open superblock up to its first erased page, and the mount ends
 only when every RETIRING superblock that it closed has been collected whole.
 
 No target binds the mount time. After a flushed fill of both partitions at the
-small test geometry (four metadata superblocks, CKPT_RATE 8) the mount took
-900,258 cycles (mount_r12_time in ``make measure``).
+small test geometry (five metadata superblocks, CKPT_RATE 8) the mount took
+896,749 cycles (mount_r12_time in ``make measure``).
 
 
 Targets and how they are measured

@@ -35,7 +35,6 @@ module mw_csr_cap
   localparam logic [MultWidth-1:0] PercentScale = 16'd41943;
   localparam logic [31:0] MapLimit = 32'h4000_0000;
   localparam int unsigned ItemWidth = 22;
-  localparam int unsigned ReserveMin = 5;
   localparam int unsigned MetaGroups = 32;
   localparam int unsigned MetaQuadLimit = 1 << 21;
 
@@ -106,8 +105,9 @@ module mw_csr_cap
   assign bound_step = {span_q - SpanWidth'(members), 2'b00};
 
   // Checkpoint round and metadata room
-  // The stream may use R superblocks, or R - 2 once the log keeps its power-fail reserve.
-  // One of them is the oldest in use and one is partly filled when the round starts.
+  // The log holds back the power-fail reserve and the restart room, so the stream may
+  // use R - 2 superblocks. One of them is the oldest in use and one is partly filled
+  // when the round starts.
   logic [1:0][  LbaWidth:0] map_last_index;
   logic [1:0][   SbWidth:0] part_sbs;
   logic [1:0][ItemWidth-1:0] map_segs;
@@ -143,8 +143,7 @@ module mw_csr_cap
     round_items = map_segs[0] + map_segs[1] + bitmap_segs[0] + bitmap_segs[1]
                   + ItemWidth'(sbt_segs) + ItemWidth'(bbt_segs) + 1'b1;
     meta_count = {1'b0, cfg_i.meta_sb_last} - {1'b0, cfg_i.meta_sb_first} + 1'b1;
-    stream_sb = (meta_count >= (SbWidth + 1)'(ReserveMin)) ? meta_count - (SbWidth + 1)'(2)
-                                                            : meta_count - 1'b1;
+    stream_sb = (meta_count > (SbWidth + 1)'(2)) ? meta_count - (SbWidth + 1)'(2) : '0;
 
     // Refuse a metadata superblock that one failed die would take out of use, and a
     // range longer than the log's list of sealed groups covers

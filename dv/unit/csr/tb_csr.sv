@@ -607,7 +607,7 @@ module tb_csr;
       range_units = range_sbs * (members - 1) * 4
                     * (g[12] ? longint'(mreg[APages][27:16]) : longint'(mreg[APages][11:0]));
       if (range_units >= 64'd1 << 23) return 0;
-      stream = (range_sbs >= 5) ? range_sbs - 2 : range_sbs - 1;
+      stream = (range_sbs > 2) ? range_sbs - 2 : 0;
       return stream >= ref_meta_needed(cap);
     endfunction
 
@@ -1190,9 +1190,10 @@ module tb_csr;
       check_read(AStatus);
       model_write(ACtrl, 32'h0);
 
-      // Two more superblocks take the reserve and may still fall short
-      model_write(AMetaSb, 32'(data_last + 1) | (32'(data_last + range_min + 2) << 16));
+      // Check one superblock above the minimum
+      model_write(AMetaSb, 32'(data_last + 1) | (32'(data_last + range_min + 1) << 16));
       model_write(ACtrl, 32'h3);
+      if (!m_enable) $fatal(1, "metadata range %0d above the minimum refused", range_min + 1);
       check_read(AStatus);
       model_write(ACtrl, 32'h0);
     endtask
@@ -1626,10 +1627,12 @@ module tb_csr;
     Host::meta_range_case(32'h0000_0221, 64, 32'h0010_0010, 39, 55, 0, 3);
 
     // Spare die, sealed groups and range size, each just inside and just past its limit
-    Host::meta_limit_case("MIN_MEMBERS 6 of 8 members", 32'h0000_0222, 64, 32'h0020_0040, 6, 29, 60,
+    Host::meta_limit_case("MIN_MEMBERS 6 of 8 members", 32'h0000_0222, 64, 32'h0020_0040, 6, 29, 59,
                           63, 1);
-    Host::meta_limit_case("MIN_MEMBERS 7 of 8 members", 32'h0000_0222, 64, 32'h0020_0040, 7, 29, 60,
+    Host::meta_limit_case("MIN_MEMBERS 7 of 8 members", 32'h0000_0222, 64, 32'h0020_0040, 7, 29, 59,
                           63, 0);
+    Host::meta_limit_case("4 superblocks at K = 3", 32'h0000_0222, 64, 32'h0020_0040, 2, 29, 60, 63, 0);
+    Host::meta_limit_case("5 superblocks at K = 3", 32'h0000_0222, 64, 32'h0020_0040, 2, 29, 59, 63, 1);
     Host::meta_limit_case("one die of two planes", 32'h0000_0211, 64, 32'h0010_0010, 2, 39, 40, 63,
                           0);
     Host::meta_limit_case("33 superblocks", 32'h0000_0222, 64, 32'h0020_0040, 2, 30, 31, 63, 1);
