@@ -39,12 +39,12 @@ function automatic tb_cfg_t small_cfg();
   c.planes = 2;
   c.blocks = 64;
   c.pages = 64;
-  c.meta_first = 60;
+  c.meta_first = 59;
   c.meta_last = 63;
   c.part_enable = '{1, 1};
   c.part_seq = '{0, 0};
   c.part_first = '{0, 30};
-  c.part_last = '{29, 59};
+  c.part_last = '{29, 58};
   c.part_op = '{7, 7};
   c.part_map_base = '{0, 32'h0010_0000};
   c.gc_start = 2;
@@ -61,15 +61,17 @@ function automatic tb_cfg_t small_cfg();
   return c;
 endfunction
 
-// Full die count: 8 channels x 4 dies x 2 planes, few blocks and pages
+// Full die count: 8 channels x 4 dies x 2 planes, few blocks and pages. A
+// partition of six superblocks holds the space bound at no OP_PCT, so the
+// metadata range takes a block of its own.
 function automatic tb_cfg_t wide_cfg();
   tb_cfg_t c = small_cfg();
   c.channels = 8;
   c.dies = 4;
-  c.blocks = 18;
+  c.blocks = 19;
   c.pages = 16;
   c.meta_first = 14;
-  c.meta_last = 17;
+  c.meta_last = 18;
   c.part_first = '{0, 7};
   c.part_last = '{6, 13};
   return c;

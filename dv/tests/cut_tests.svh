@@ -527,12 +527,12 @@ task automatic test_cut_repeat();
   $display("MEASURE cut_repeat: %0d rounds, %0d mounts cut, every round read back", rounds, mount_cuts);
 endtask
 
-// Metadata range of four superblocks with one good die per channel, so that
+// Metadata range of five superblocks with one good die per channel, so that
 // the log reclaims superblocks under short traffic. One die less per superblock
-// leaves the stream too little room beside the restart superblock.
+// leaves the stream too little room beside the reserve and the restart room.
 function automatic tb_cfg_t cut_small_log_cfg();
   tb_cfg_t c = cut_cfg();
-  c.meta_first = 60;
+  c.meta_first = 59;
   c.meta_last = 63;
   c.ckpt_rate = 15;
   for (int sb = c.meta_first; sb <= c.meta_last; sb++)

@@ -887,8 +887,6 @@ task automatic test_meta_fail();
   void'($value$plusargs("ONE_DIE=%d", one_die));
   void'($value$plusargs("FAIL_PERMILLE=%d", permille));
   c.pages = 16;
-  c.meta_first = 60;
-  c.meta_last = 63;
   c.part_first = '{0, 10};
   c.part_last = '{9, 19};
   c.ckpt_rate = 15;
@@ -896,7 +894,7 @@ task automatic test_meta_fail();
   strict_rule["write_seq"] = 1;
 
   // Keep the first dies in stripe order of every metadata superblock
-  for (int sb = 60; sb <= 63; sb++)
+  for (int sb = c.meta_first; sb <= c.meta_last; sb++)
     for (int ch = 0; ch < 2; ch++)
       for (int d = 0; d < 2; d++)
         for (int p = 0; p < 2; p++)
@@ -946,7 +944,7 @@ task automatic test_meta_fail();
                     meta_erases, stat_erase_fails, journal_fails, ckpt_fails));
 
   // Count the dies that each metadata superblock lost
-  for (int sb = 60; sb <= 63; sb++) begin
+  for (int sb = cfg.meta_first; sb <= cfg.meta_last; sb++) begin
     bit die_hit[int];
     foreach (retired_block[k]) if (k % 2048 == sb) die_hit[(k / 2048) / 2] = 1;
     foreach (grown_bad[k]) if (k % 2048 == sb) die_hit[(k / 2048) / 2] = 1;

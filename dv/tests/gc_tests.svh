@@ -1199,10 +1199,11 @@ endtask
 
 // Geometry for the short free-space wait runs: 60 superblocks of 16 pages per
 // partition, at the lowest OP_PCT the space bound accepts (18), because 7% needs
-// far larger partitions
+// far larger partitions. A sixteenth of the blocks, and at least the five
+// that FORMAT asks for, go to the metadata range.
 function automatic tb_cfg_t wait_cfg(bit two_parts, int blocks);
   tb_cfg_t c = small_cfg();
-  int data = blocks - blocks / 16;
+  int data = blocks - (blocks / 16 < 5 ? 5 : blocks / 16);
   c.blocks = blocks;
   c.pages = 16;
   c.part_enable = '{1, two_parts};
@@ -1298,7 +1299,7 @@ task automatic free_space_wait(string name, tb_cfg_t c, bit mix_hints, int warm_
 endtask
 
 task automatic test_pacing_r8_wait();
-  free_space_wait("pacing_r8_wait", wait_cfg(0, 64), 0, 4, 6);
+  free_space_wait("pacing_r8_wait", wait_cfg(0, 65), 0, 4, 6);
 endtask
 
 task automatic test_streams_r4_wait();
@@ -1540,9 +1541,9 @@ task automatic test_gc_copy_rate_32();
   c.part_enable = '{1, 0};
   c.part_first = '{0, 0};
   c.part_last = '{13, 13};
-  c.blocks = 18;
+  c.blocks = 19;
   c.meta_first = 14;
-  c.meta_last = 17;
+  c.meta_last = 18;
   c.gc_start = 4;
   c.gc_reserve = 2;
   c.bucket_shift = 8;

@@ -115,7 +115,7 @@ function automatic bit ml2_rule_holds(tb_cfg_t c);
   longint members = c.channels * c.dies * c.planes;
   longint sb_units = (members - 1) * c.pages * 4;
   longint range = c.meta_last - c.meta_first + 1;
-  longint stream = range >= 5 ? range - 2 : range - 1;
+  longint stream = range > 2 ? range - 2 : 0;
   longint least = c.min_members > 2 ? c.min_members : 2;
   return members - c.planes >= least && stream >= ml2_round_sbs(c) && range <= 33 && range * sb_units < (1 << 23);
 endfunction

@@ -192,7 +192,7 @@ task automatic window_mask(int sb, output logic [63:0] mask);
   mask = {hi, lo};
 endtask
 
-// Four metadata superblocks of two good members each, so that the log runs
+// Five metadata superblocks of two good members each, so that the log runs
 // out of free superblocks within a short test
 function automatic tb_cfg_t short_log_cfg();
   tb_cfg_t c = cut_small_log_cfg();
@@ -209,6 +209,12 @@ function automatic int meta_free_count();
   int free = 0;
   foreach (track_meta_free[sb]) if (track_meta_free[sb]) free++;
   return free;
+endfunction
+
+// Erased superblocks that the log holds back from traffic: the reserve and
+// the room, or the restart superblock alone below five usable superblocks
+function automatic int meta_held(int usable);
+  return (usable >= 5) ? 2 : 1;
 endfunction
 
 // Start a mount and return once it has ended or restarted the metadata stream
@@ -247,10 +253,10 @@ task automatic hold_read_back(int unsigned window, string label, output bit ok);
            back_gen.size());
 endtask
 
-// Traffic until the metadata stream has one erased superblock left ahead, and
-// on for a short while, so that its current superblock holds intact units at
-// the cut but the log has not yet reclaimed the oldest
-task automatic traffic_to_last(int unsigned window);
+// Traffic until the metadata stream has only the held superblocks erased
+// ahead, and on for a short while, so that its current superblock holds intact
+// units at the cut but the log has not yet reclaimed the oldest
+task automatic traffic_to_last(int unsigned window, int held);
   longint unsigned start = cycle;
   int unsigned more = 1_000 + $urandom % 4_000;
   fork
@@ -258,9 +264,9 @@ task automatic traffic_to_last(int unsigned window);
       fork
         cut_traffic(window);
       join_none
-      while (meta_free_count() > 1 && cycle - start < LastFreeWait) @(negedge clk);
+      while (meta_free_count() > held && cycle - start < LastFreeWait) @(negedge clk);
       start = cycle;
-      while (meta_free_count() == 1 && cycle - start < more) @(negedge clk);
+      while (meta_free_count() == held && cycle - start < more) @(negedge clk);
       disable fork;
     end
   join
@@ -281,6 +287,7 @@ task automatic test_pf_meta_last_free();
   bit seen = 0;
   bit ok;
   tb_cfg_t c = short_log_cfg();
+  int held = meta_held(c.meta_last - c.meta_first + 1);
   c.ckpt_rate = 1;
   strict_rule["write_seq"] = 1;
   strict_rule["journal_slot"] = 1;
@@ -322,11 +329,13 @@ task automatic test_pf_meta_last_free();
     if (!ok) return;
   end
 
-  // Show that the log came within one superblock of the restart superblock
+  // Show that the log came within one superblock of those it holds back
   if (!seen) begin
     $display("MEASURE pf_meta_last_free: fewest erased metadata superblocks ahead of the stream in traffic %0d",
              fewest);
-    if (fewest > 2) tb_error($sformatf("the log never ran short: %0d erased superblocks ahead at least", fewest));
+    if (fewest > held + 1)
+      tb_error($sformatf("the log never ran short: %0d erased superblocks ahead at least, %0d held back", fewest,
+                         held));
 
     // Raise the warning once the log is as short of space as it came in traffic
     begin
@@ -361,15 +370,23 @@ task automatic test_pf_meta_last_free();
   cut_mount_round(window, "pf_meta_last_free", ok, 0);
 endtask
 
-// Four metadata superblocks, of which 61 keeps a single data member. When the
-// stream enters 61 with the updates held, the round spills into 62, and a cut
-// there leaves the mount a single erased superblock, where it restarts and holds.
+// Five metadata superblocks, of which 59 has no good member and 61 keeps a
+// single data member. The four usable ones leave the log without a reserve,
+// as failures beyond the FORMAT rule would. When the stream enters 61 with the
+// updates held, the round spills into 62, and a cut there leaves the mount a
+// single erased superblock, where it restarts and holds. With a reserve the
+// mounts after these cuts never reached the last erased superblock.
+localparam int HoldUsable = 4;
+
 function automatic tb_cfg_t hold_cfg();
   tb_cfg_t c = short_log_cfg();
   c.ckpt_rate = 1;
   c.part_enable = '{1, 1};
   c.part_first = '{0, 8};
   c.part_last = '{7, 23};
+  for (int ch = 0; ch < c.channels; ch++)
+    for (int d = 0; d < c.dies; d++)
+      for (int p = 0; p < c.planes; p++) factory_bad[block_key(ch, d, p, 59)] = 1;
   for (int p = 0; p < c.planes; p++) factory_bad[block_key(1, 0, p, 61)] = 1;
   return c;
 endfunction
@@ -401,7 +418,7 @@ task automatic test_meta_hold_cuts();
   round_size = round_items(cfg);
   tb_note($sformatf("checkpoint round of %0d items", round_size));
   for (int round = 0; round < HoldRounds && !whole_cut; round++) begin
-    traffic_to_last(window);
+    traffic_to_last(window, meta_held(HoldUsable));
     power_cut(-1, $sformatf("round %0d", round));
     mount_watch_last(last);
     while (last && !whole_cut) begin
@@ -1020,11 +1037,11 @@ task automatic many_mounts(int rounds, bit stranded);
   int stranded_mounts = 0;
   bit ok;
   tb_cfg_t c = directed_cfg();
-  c.meta_first = 60;
+  c.meta_first = 59;
   c.meta_last = 63;
 
   // Eight metadata superblocks keep the stranded unit from a log short of
-  // space. Four are short of space after every mount.
+  // space
   if (stranded) begin
     c.meta_first = 56;
     c.ckpt_rate = 4;

@@ -24,12 +24,12 @@ endfunction
 // Small geometry with a partition large enough for a 65,536-unit TRIM
 function automatic tb_cfg_t trim_cfg();
   tb_cfg_t c = small_cfg();
-  c.part_last = '{44, 59};
+  c.part_last = '{44, 58};
   c.part_first = '{0, 45};
   return c;
 endfunction
 
-// Full die count with four metadata superblocks and no checkpoint credit. With
+// Full die count with five metadata superblocks and no checkpoint credit. With
 // two, the log is short of space from the start, and the checkpoint copies that
 // wait for JRNL_DURABLE pad the open journal unit, so the ring never holds 768
 // records.
@@ -375,19 +375,17 @@ task automatic test_reset_first_access();
   check_superblocks();
 endtask
 
-// Metadata log under traffic. Three metadata superblocks with two good members
+// Metadata log under traffic. Five metadata superblocks with two good members
 // each hold 256 units apiece, so the log must erase and reuse them. Small
 // partitions keep a checkpoint round at 57 items.
 task automatic test_ckpt_log_wrap();
   tb_cfg_t c = small_cfg();
   int erases_start;
   int meta_erases;
-  c.meta_first = 60;
-  c.meta_last = 63;
   c.part_first = '{0, 10};
   c.part_last = '{9, 19};
   c.ckpt_rate = 15;
-  for (int sb = 60; sb <= 63; sb++)
+  for (int sb = c.meta_first; sb <= c.meta_last; sb++)
     for (int ch = 0; ch < 2; ch++)
       for (int d = 0; d < 2; d++)
         for (int p = 0; p < 2; p++)
@@ -499,13 +497,15 @@ task automatic test_mount_directory();
   int slot;
   int ckpt_units;
   int victims_before;
+  int unsigned items;
   bring_up(c);
   c = cfg;
+  items = round_items(c);
 
   // One journal unit per FLUSH gives the checkpoint a credit, so flush until a
-  // round of 169 items and some more are on flash
+  // whole round and some more are on flash
   ckpt_units = 0;
-  for (int i = 0; i < 4000 && ckpt_units < 169 + 20; i++) begin
+  for (int i = 0; i < 4000 && ckpt_units < items + 20; i++) begin
     hst.write(i % 2, (i * 37) % 2000, 1 + i % 4);
     hst.flush();
     if (i % 20 == 19) begin
@@ -516,7 +516,8 @@ task automatic test_mount_directory();
     if (i % 100 == 99) tb_note($sformatf("%0d flushes, %0d checkpoint units", i + 1, ckpt_units));
   end
   hst.drain();
-  if (ckpt_units < 169 + 20) tb_error($sformatf("only %0d checkpoint units written", ckpt_units));
+  if (ckpt_units < items + 20)
+    tb_error($sformatf("only %0d checkpoint units written, the round has %0d items", ckpt_units, items));
   regs.rd(RegJrnlDurable, durable);
   tb_note($sformatf("durable pointer %0d before the cut", durable));
   cut_power();
@@ -552,8 +553,10 @@ task automatic test_mount_directory();
   check_directory_slot(ScratchBase + 64'h41_0000, durable, "superblock table segment 0");
   check_directory_slot(ScratchBase + 64'h41_0000 + 16 * 8, durable, "partition state");
   check_directory_slot(ScratchBase + 64'h41_0000 + 16 * 9, durable, "bad-block table segment 0");
-  for (int sb = 0; sb < 60; sb++)
-    check_directory_slot(ScratchBase + 64'h48_0000 + 16 * (16 * sb), durable, $sformatf("bitmap of superblock %0d", sb));
+  for (int p = 0; p < 2; p++)
+    for (int sb = c.part_first[p]; sb <= c.part_last[p]; sb++)
+      check_directory_slot(ScratchBase + 64'h48_0000 + 16 * (16 * sb), durable,
+                           $sformatf("bitmap of superblock %0d", sb));
   slot = 0;
   for (int p = 0; p < 2; p++) begin
     int first = c.part_map_base[p] / 1024;

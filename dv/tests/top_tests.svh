@@ -77,7 +77,7 @@ task automatic test_reg_access();
   // refuses at OP_PCT 7, so its capacity is read after the refusal
   c = small_cfg();
   c.part_first = '{0, 40};
-  c.part_last = '{31, 59};
+  c.part_last = '{31, 58};
   c.gc_start = 4;
   c.part_op[1] = space_op_min(c, 1);
   c.keep_op = 1;
@@ -513,7 +513,7 @@ task automatic test_no_space();
   logic [31:0] irq;
   int written = 0;
   c.part_first = '{0, 10};
-  c.part_last = '{6, 59};
+  c.part_last = '{6, 58};
   c.part_op = '{0, 7};
   c.gc_reserve = 0;
 
@@ -820,11 +820,10 @@ function automatic int unsigned meta_sbs_needed(tb_cfg_t c);
   return int'(meta_round_sbs(c, items));
 endfunction
 
-// Smallest metadata range whose stream holds the needed superblocks: one is kept
-// for the restart below five, and two from five on
+// Smallest metadata range whose stream holds the needed superblocks beside the
+// reserve and the restart room
 function automatic int unsigned meta_range_min(int unsigned needed);
-  for (int unsigned range = needed; ; range++)
-    if (((range >= 5) ? range - 2 : range - 1) >= needed) return range;
+  return needed + 2;
 endfunction
 
 // Format refused with one metadata superblock too few, accepted at the minimum

@@ -53,8 +53,8 @@ into each die operation.
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
 | Round-robin checkpoint of every metadata item, superblock table copies exact at their labels, and the metadata range as a circular log that goes short before a round could not fit | built; the log's room check counts the stream's next superblock as erased until its first unit returns (known issues) |
-| Power-fail flush of the journal ring through one power-fail program, two erased metadata superblocks kept in reserve whenever the journal takes records (ranges of five or more usable superblocks), no erase after the warning | built; no reserve in ranges of four or fewer |
-| FORMAT refused when the metadata range cannot hold a checkpoint round | built |
+| Power-fail flush of the journal ring through one power-fail program, two erased metadata superblocks kept in reserve whenever the journal takes records in every metadata range that FORMAT accepts, no erase after the warning | built; no reserve once failures beyond the FORMAT rule leave four or fewer usable metadata superblocks |
+| FORMAT refused when the metadata range cannot hold a checkpoint round beside the power-fail reserve and the restart room | built |
 | Per-die read and program/erase queues, read payloads in one SRAM per channel, program and erase payloads in one SRAM for all channels, read merging, read retry, READ-first channel arbitration, GC reads behind host reads with a bounded hold-off | built |
 | Bad-block table and member masks | built |
 | Registers, interrupts, superblock information window, factory bad-block load window | built |
@@ -391,13 +391,13 @@ measured.
 | writes in one partition beside a saturating read stream in the other | complete (plan review R6) | 3,883 cycles per write under reads, 6,916 alone (3,839 and 6,955 with the overlap scan in the context RAM) | `make measure` (read_starve_r6) |
 | TRIM records | one per mapped unit (plan review R3) | 16 records for 16 mapped units of a 32-unit range | `make measure` (trim_r3_records) |
 | last journal page after `pwr_fail_i` with a full ring, 2 channels x 2 dies | 64,000 cycles | 19 cycles | `make test` (pf_r9_full_ring) |
-| the same at 32 dies | 64,000 cycles | 15 cycles with the ring full (768 records off flash, four metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
+| the same at 32 dies | 64,000 cycles | 15 cycles with the ring full (768 records off flash, five metadata superblocks, CKPT_RATE 0) | `make test` (pf_r9_full_ring_wide) |
 | power fail in the middle of a 65,536-unit TRIM | 64,000 cycles | 940 cycles, TRIM cut after 561 records and left uncompleted | `make measure` (pf_r3_trim) |
 | power fail with only the format's table copies in the metadata range | 64,000 cycles | 504 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 65,535 cycles, the counter's limit (60 superblocks of 16 pages, 18% OP, fast die times; 28,811 on an earlier tree). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
-| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 (three rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), ml3_cuts_1 (two cuts in a row at seeded cycles, at the smallest metadata range that FORMAT accepts), gc_cut_last_free, pf_erase_queued, recovery_cut_1, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_stay (a failed metadata program before the cut), cut_meta_fail_15 and 16 (a failed metadata program, then two or three cuts, some inside the mount; seeds 1 to 42 in `make regress`), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 2 erased metadata superblocks left ahead of the stream in traffic) meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock, the last as the hold's round became whole), fmtcut_first_round and mount_no_round (cuts before the first whole checkpoint round): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
-| mount time (plan review R12) | reported | 899,916 cycles at the small test geometry after a flushed fill of both partitions (4 metadata superblocks, CKPT_RATE 8); 724,004 cycles with map segments 0 and 1,048,531 to 1,048,575 in use (1,017,806 and 853,849 before the mount and replay queues moved into RAMs); 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block, measured before that change (cut_sweep_1, cut_repeat_1 and recovery_cut_1 read 85,408 to 110,726 cycles after it) | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
+| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 (three rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), ml3_cuts_1 (two cuts in a row at seeded cycles, at the smallest metadata range that FORMAT accepts), gc_cut_last_free, pf_erase_queued, recovery_cut_1, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_stay (a failed metadata program before the cut), cut_meta_fail_15 and 16 (a failed metadata program, then two or three cuts, some inside the mount; seeds 1 to 42 in `make regress`), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 3 erased metadata superblocks left ahead of the stream in traffic, the reserve and the room among them) meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock of a range that failures have left without a reserve, the last as the hold's round became whole), fmtcut_first_round and mount_no_round (cuts before the first whole checkpoint round): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
+| mount time (plan review R12) | reported | 896,749 cycles at the small test geometry after a flushed fill of both partitions (5 metadata superblocks, CKPT_RATE 8); 724,004 cycles with map segments 0 and 1,048,531 to 1,048,575 in use (1,017,806 and 853,849 before the mount and replay queues moved into RAMs); 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block, measured before that change (cut_sweep_1, cut_repeat_1 and recovery_cut_1 read 85,408 to 110,726 cycles after it) | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
@@ -422,9 +422,9 @@ Other figures:
 | GC unit | 52 victims matched an independent prediction under both policies; in the random phase 1,980 victims, 61,802 relocations, 2,165 failed compares, 16 LOST commits | `make test` (unit_gc) |
 | checkpoint and metadata log | 21 of 21 items, 150 checkpoint units, 6 log erases | `make test` (unit_jrnl) |
 | journal m_axi writes outstanding with write responses 300 to 600 cycles late and checkpoint copies running | at most 16, the client limit, reached 95 times with copy bursts open | `make test` (unit_jrnl) |
-| metadata log at the top level | 4 metadata superblock erases, 237 map segments (6,978 entries) checked against the journal | `make test` (ckpt_log_wrap) |
+| metadata log at the top level | 4 metadata superblock erases, 141 map segments (13,765 entries) checked against the journal | `make test` (ckpt_log_wrap) |
 | checkpoint pace at the top level, 150 superblocks of 3 pages, a round of 156 items (mostly six-beat bitmap segments), CKPT_RATE 15, the smallest metadata range that FORMAT accepts (31 superblocks) | one item on flash per 3,578 cycles, 1.0 items per journal unit against the credit of 15. An item spends about 260 cycles in the sequencer (205 of them in the copy), which then waits 3,315 cycles an item for a free copy. Each copy waits 6,830 cycles for JRNL_DURABLE and 7,102 for its program, most of both in metadata die programs that are padded after PAD_TIMEOUT (4,096). 1,061 journal, 2,144 checkpoint and 1,107 pad units were programmed, and the log erased 152 metadata superblocks | `scripts/run_top_tests.sh` with `dv/tests/regress.txt` (ckpt_long_round, with the testbench's checkpoint monitor) |
-| checkpoint pace with 4 KiB map segments, ckpt_log_wrap (CKPT_RATE 15, four metadata superblocks of two members) | one item on flash per 4,448 cycles. The copy takes 2,099 cycles an item behind its write window of two bursts and the CLEAN 236, and each copy waits 4,807 cycles for JRNL_DURABLE and 5,369 for its program. 165 journal, 1,501 checkpoint and 558 pad units were programmed | `make test` (ckpt_log_wrap, with the testbench's checkpoint monitor) |
+| checkpoint pace with 4 KiB map segments, ckpt_log_wrap (CKPT_RATE 15, five metadata superblocks of two members) | one item on flash per 4,318 cycles. The copy takes 1,912 cycles an item behind its write window of two bursts and the CLEAN 214, and the sequencer waits 2,099 cycles an item for a free copy buffer. Each copy waits 5,009 cycles for JRNL_DURABLE and 5,572 for its program. 172 journal, 1,483 checkpoint and 569 pad units were programmed | `make test` (ckpt_log_wrap, with the testbench's checkpoint monitor) |
 | statistics against the model | every counter the block moves equals the model's count | `make test` (unit_csr) |
 | decode to first die operation inside mw_cmd, map hit | 4 cycles, and 4 cycles from the descriptor's last R beat (6 before the decode moved onto that beat) | `make test` (unit_cmd) |
 | WRITE dispatch, descriptor to first unit | 7 cycles with no WRITE or TRIM in flight, 15 with 63 in flight (a full overlap pass of 8 steps) | `make test` (unit_cmd) |
@@ -633,7 +633,8 @@ Weaknesses found by review, probes or runs:
 - The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
 - The metadata log learns that the stream has moved to the next superblock only when the first unit there comes back from its die program, so until then its short state and room check count that superblock as erased. In traced runs of pf_reserve_flush (seed 8405) and ml3_pf_lost_die (seed 9972), with four pages and one die lost in every metadata superblock, the stream had issued one to four of that superblock's four die programs by then, and the log was at times not short where an exact count would have made it short. ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seeds 8405 and 8406) pass on this tree, so the stop that they showed on an earlier merge was not reproduced. Counting the superblock from its first unit, when it stops being the stream's spare, was tried and backed out. With it, pf_reserve_mount (seed 8408) stopped after its mount at cycle 333,559 with 24 commands waiting and the stream in its last usable superblock. The mount's hold had ended with the oldest group 9 items from its count and room for the 8 die programs that the rule counts for them. The two superblocks then took 6 journal units, each in a die program of its own, and 5 copies in two programs. Three of those journal units and the lone copy went out between the end of the hold and READY, while the checkpoint is not enabled and the journal pads at PAD_TIMEOUT, and neither the hold nor the room check counts those programs. With the same change ml3_pf_lost_die_1 no longer found a journal unit in the last usable superblock within its time-out of 1,500,000 cycles.
-- The power-fail flush has a reserved metadata superblock only with five or more usable metadata superblocks. There the log holds the reserve and the room whenever the journal takes records, the superblocks that a mount erases included, and the assertion a_reserve_held checks it. With four or fewer there is no reserve, and without a spare of the stream the flush sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. pf_reserve_flush and pf_reserve_mount (`make regress`) force the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never runs short at the smallest range. pf_reserve_mount cuts while the log is short, mounts, and warns the first time the stream writes a journal unit into its last usable superblock: seeds 8408 to 8411 and 8413 passed, seed 8410 with one log erase since the mount, inside the window where the log held no reserve before, the others after seven to nine. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
+- FORMAT refuses every metadata range whose stream cannot hold a checkpoint round beside the power-fail reserve and the restart room (R - 2 >= K, so at least five superblocks), and in every range that it accepts the log holds the reserve and the room whenever the journal takes records, the superblocks that a mount erases included. The assertion a_reserve_held checks it. The reserve is lost only when failures beyond those that the rule counts (a second failed die in a metadata superblock, or factory-bad blocks in the range, which the check does not read) leave four or fewer usable metadata superblocks. The log then keeps only the restart superblock, without a spare of the stream the flush sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. meta_gap_restart runs such a range (five superblocks, one without a good member). pf_reserve_flush and pf_reserve_mount (`make regress`) force the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never runs short at the smallest range. pf_reserve_mount cuts while the log is short, mounts, and warns the first time the stream writes a journal unit into its last usable superblock: seeds 8408 to 8411 and 8413 passed, seed 8410 with one log erase since the mount, inside the window where the log held no reserve before, the others after seven to nine. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
+- No test reaches a mount that restarts in the last erased metadata superblock while the log holds a reserve. meta_hold_cuts (seed 7102) with five usable metadata superblocks, one of them with a single data member (at 60, 61, 62 or 63, or at 61 and 63), saw no such mount in six rounds, so it runs in a range of five in which one superblock has no good member. With the single-member superblock at 63 the run stopped after its first mount and read-back, with 127 commands in flight and no transfer on any port for 17,548 cycles from cycle 515,851 (not traced). That range keeps one die per channel, which the FORMAT rule does not cover once the factory marks are counted.
 - The checkpoint does not keep pace with its credit. The FORMAT check and the metadata log no longer rely on it, because the log goes short (update pipeline held, items without credit, metadata programs kept open while copies are on their way, journal units closed early only for copies, so a FLUSH waits for the next batch, and copies offered only in batches that settle at four while items start without credit) whenever a group of sealed superblocks could not reach its count at two die programs for each batch of four copies. In ckpt_long_round (seed 81, 150 data superblocks) it put 1.0 items on flash per journal unit against a CKPT_RATE of 15, and 26% of the metadata units were pad units (`make regress`). That figure was measured before the room check and was not run again. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
 - The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks. It counts the round in die programs of the short state, two for each batch of four copies and two more, for N + 8 items, which gives K = 11 and R = 13 at full geometry for every CKPT_RATE, K = 3 and R = 4 at the small test geometry, and R = 9 for the two-die, four-page shape of the ml2 tests (R = 7 before). The log's room check counts the superblocks of older groups by ring position, so a superblock in use that a failure made unusable still counts as room for the groups after it. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
