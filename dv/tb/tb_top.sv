@@ -288,6 +288,7 @@ module tb_top;
     `include "pf_rules_tests.svh"
     `include "ckpt_table_tests.svh"
     `include "metalog3_tests.svh"
+    `include "holdcut_tests.svh"
     `include "top_tests.svh"
   endclass
 

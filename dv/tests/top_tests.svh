@@ -920,6 +920,7 @@ task automatic run_test(string name);
       if (!found) run_space2_test(name, found);
       if (!found) run_ckpt_table_test(name, found);
       if (!found) run_metalog3_test(name, found);
+      if (!found) run_holdcut_test(name, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase
