@@ -2567,8 +2567,8 @@ Note that in a range without a reserve, when the dropped erase was for the
 metadata stream's next superblock, the stream has no spare superblock and no
 power-fail program is sent.
 
-A warning during the first hold of a mount (see `Restart in the last erased
-superblock`_) finds every record on flash, because that hold appends none, so
+A warning during the hold of a mount (see `Restart in the last erased
+superblock`_) finds every record on flash, because the hold appends none, so
 no power-fail program is sent. The cut that follows is handled like any cut
 during a hold.
 
@@ -2626,9 +2626,8 @@ power-fail program does not advance JRNL_DURABLE. A journal
 unit that was already in a normal program can reach flash twice, and both
 copies hold the same records. The flush waits while there is neither a spare
 nor a reserve. With five or more usable metadata superblocks the log holds
-the reserve whenever the journal takes host records, so the flush has a place
-at all times except during the close of a mount that held (see `Restart in
-the last erased superblock`_). With four or fewer there is no reserve, and
+the reserve whenever the journal takes records, right after a mount included,
+so the flush always has a place. With four or fewer there is no reserve, and
 the flush waits for good when the stream has no spare. Records that were not durable before the warning are then lost, while
 every write that a completed FLUSH covered is already on flash. The block then
 waits for the reset that follows the cut.
@@ -3153,9 +3152,9 @@ superblock in use, so no journal, checkpoint or pad unit is ever placed in
 either of them. Each superblock that the log erases becomes the new room and
 releases the old reserve to the stream. The log holds back the reserve and the
 room from the superblocks that a mount erases in the same way, so the reserve
-is there whenever the journal takes host records. Only the holds of a mount let
-the stream write them, nearest first, and each leaves the reserve or the room
-as the stream opens it. READY rises only once the log holds both again.
+is there whenever the journal takes records. Only the hold of a mount lets the
+stream write them, nearest first, and each leaves the reserve or the room as
+the stream opens it. The hold ends only once the log holds both again.
 
 A metadata superblock is sealed when every unit sent before the first unit of
 the next superblock has returned. It is erased and reused once N checkpoint
@@ -3411,10 +3410,9 @@ Steps
    epoch and no journal unit of that epoch exists. That epoch never moved
    JRNL_DURABLE, so every label is the G at which it restarted.
 6. **Erase.** Every metadata superblock outside the part of the log still in
-   use (see `Metadata log after a mount`_) is erased. A mount that drops the
-   copies of a hold erases the superblocks that hold them as well, and a full
-   log has So and the superblocks after it that nothing needs, or Sn, erased
-   instead (see `Restart in the last erased superblock`_).
+   use (see `Metadata log after a mount`_) is erased. A full log has So and
+   the superblocks after it that nothing needs, or Sn, erased instead (see
+   `Restart in the last erased superblock`_).
 7. **Replay.** The replay walks the journal from the unit of step 5 and applies each
    record to the items whose label it is at or past (sequence ≥ J). It stops at
    the first gap. It then reports the end sequence G, the first sequence it did
@@ -3426,9 +3424,9 @@ Steps
    metadata stream resume as described in `Metadata log after a mount`_. The first record appended is an EPOCH record. The replay then closes
    the open superblocks and relocates the valid units of unfinished rows, with
    their records appended as in normal operation.
-9. **Ready.** STATUS.READY rises and IRQ_STATUS.MOUNT_DONE is set once the
-   log has room (see `Restart in the last erased superblock`_). A restart next
-   to the oldest superblock in use first holds.
+9. **Ready.** STATUS.READY rises and IRQ_STATUS.MOUNT_DONE is set. A restart
+   next to the oldest superblock in use first holds (see `Restart in the last
+   erased superblock`_).
 
 An error in steps 1 to 7 ends the mount at once with STATUS.MOUNT_ERROR,
 IRQ_STATUS.MOUNT_DONE and IRQ_STATUS.ERROR set and READY low. After it you must
@@ -3614,19 +3612,19 @@ are in use. The first of them that holds the loaded copy of an item or the
 journal unit where the replay starts is Sk. The superblocks from So up to the
 one before Sk hold nothing that this or a later mount reads, for example when
 the warning of a cut dropped the log's erase of So. The mount therefore takes
-Sk as the oldest superblock in use, except when the log is full or the mount
-drops the copies of a hold (see `Restart in the last erased superblock`_), when
-a map or bitmap segment was zeroed, when no start unit was found, or when every
-item comes from a newest epoch without journal units. In those cases it keeps
-So. The rest of this section calls the oldest superblock that the mount keeps
-So.
+Sk as the oldest superblock in use, except when the log is full (see `Restart
+in the last erased superblock`_), when a map or bitmap segment was zeroed, when
+no start unit was found, or when every item comes from a newest epoch without
+journal units. In those cases it keeps So. The rest of this section calls the
+oldest superblock that the mount keeps So.
 
 A block retired by a failed program is never erased again, so it keeps the
 metadata units that it held when the log erased the rest of its superblock.
 These units are older than every unit in use, so a superblock that holds
-nothing else can be So. When such a So follows Sn, the log is full (see
-`Restart in the last erased superblock`_). Nothing that the mount reads lies in
-such a So, so its count is 0.
+nothing else can be So. When such a So follows Sn, the log is full, and the
+mount restarts by the counts of the copies as after a hold (see `Restart in the
+last erased superblock`_). Nothing that the mount reads lies in such a So, so
+its count is 0.
 
 The mount restarts the metadata stream in the superblock after Sn, which the
 log keeps erased in normal operation (see `Metadata log`_). It erases the good
@@ -3665,104 +3663,72 @@ after their seal, as in normal operation. Until then the stream may use every
 superblock that the mount erased except the reserve and the room, or except
 the one before So in a range without a reserve.
 
-The log starts no erase from the restart until the journal unit that holds the
-EPOCH record is durable, even for a superblock whose count is on flash. Until
-then nothing on flash depends on the copies of the new epoch, and a mount after
-a cut drops them.
-
 Restart in the last erased superblock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The mount decides after the restart whether it holds. It waits 192 cycles,
 so that the groups of the superblocks in use reach the log and the log has
-checked their room, and it then holds when the log has no room and c(So) items
-are not yet on flash. The log has room when the erased superblocks that the
-stream can use from the restart superblock up to So number at least three, or
-four with a reserve (the reserve and the room among them), when it holds the
-reserve and the room, and when no group is short of room (see `Metadata log`_).
-A superblock with too few good members lies in the ring but is not counted.
-The 192 cycles count as part of the hold.
+checked their room, and it then holds when the log has no room. The log has
+room when the erased superblocks that the stream can use from the restart
+superblock up to So number at least three, or four with a reserve (the reserve
+and the room among them), when it holds the reserve and the room, and when no
+group is short of room (see `Metadata log`_). A superblock with too few good
+members lies in the ring but is not counted. The 192 cycles count as part of
+the hold. During the hold the checkpoint runs and the log reclaims as in normal
+operation, but no record is appended (the EPOCH record included), no open
+superblock is closed and READY stays low. The stream may write every erased
+superblock up to So, the one before So, the reserve and the room included, and
+it receives only checkpoint copies of the new epoch, all labelled G. The hold
+ends once the log has room, counted from the superblock that the stream
+writes, where two erased superblocks, or three with a reserve, are then
+enough. The EPOCH record, the close and READY then follow as after any mount.
 
-During the hold the checkpoint runs and the log erases nothing. No record is
-appended (the EPOCH record included), no open superblock is closed and READY
-stays low. The stream may write every erased superblock up to So, the one
-before So, the reserve and the room included, and it receives only checkpoint
-copies of the new epoch, all labelled G. The hold ends once c(So) items of the
-resumed round are on flash, or once the log has room. The EPOCH record and the
-close then follow as after any mount.
-
-After the close every mount holds a second time, in the same way but with the
-EPOCH record on flash, so the log erases again once the journal unit of that
-record is durable. The second hold ends once the log has room, counted from the
-superblock that the stream writes, where two erased superblocks, or three with
-a reserve, are then enough, and READY rises only then. The journal therefore
-takes host records only with the reserve in place. It takes the records of the
-close without it, and a power-fail warning during the close finds no superblock
-for its program. Those records are lost at the cut, and the next mount closes
-the same superblocks again.
-
-So holds the copies of about c(So) items with the journal units that they
-waited for. The first hold writes them again without journal units, so they
-take about half the die programs that they took in So, and in a range that
-FORMAT accepts they fit in the restart superblock together with the journal
-units of the close (see `Metadata range for a format`_). A range whose
-metadata superblocks lost more members than the FORMAT rule allows for can
-leave too little room, and the first hold then stops the mount before READY.
-
-A newest epoch whose intact units are all checkpoint copies, when units of an
-older epoch exist too, was cut in its first hold or before the journal unit of
-its EPOCH record was durable. The log erased nothing since that restart, so the
-mount drops the epoch. It loads the items as usual, counts every item whose
-loaded copy belongs to the dropped epoch as an item without a copy, and resumes
-the round after the newest copy of an older epoch. It erases the superblocks
-from the one after the newest unit of an older epoch up to So, one at a time in
-ring order, and restarts in the first of them. That is the state in which the
-dropped hold started, with the same counts and the same room, so the mount
-holds again and writes the same copies. Any number of cuts in a row during
-first holds therefore leaves the array mountable, and the next mount that is
-not cut reaches READY. A format leaves no older epoch, so the copies of a
-format are never dropped.
-
-The log is full when So follows Sn. The mount then restarts by the counts of
-the copies on flash, Sn included, unless it drops an epoch as above.
+The log is full when So follows Sn. A cut during a hold that restarted in the
+superblock before So leaves such a log, with only checkpoint copies of the
+newest epoch in Sn, so no unit of an older epoch shares Sn and no journal unit
+of the newest epoch exists. The mount decides a full log by the counts of the
+copies on flash, Sn included.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Full log
+   * - Count of So
      - Restart
    * - c(So) = 0
      - The log may have begun to erase So. The mount erases So and the
        following superblocks whose count is 0, one at a time in ring order,
        restarts in So and keeps the rest up to Sn in use.
-   * - c(So) > 0, and Sn holds only checkpoint copies of the newest epoch
-     - A cut during a second hold. The log erases in ring order from So, so it
-       erased nothing relying on the copies in Sn. The mount erases Sn,
-       restarts in it and holds again. The items whose loaded copy lay in Sn
-       count as items without a copy, and the round resumes after the newest
-       copy outside Sn.
-   * - c(So) > 0, other cases
+   * - c(So) > 0, after a hold
+     - The log has not erased So. The mount erases Sn, restarts in it and
+       holds again. The items whose loaded copy lay in Sn count as items
+       without a copy, and the round resumes after the newest copy outside
+       Sn.
+   * - c(So) > 0, and the log was not left by a hold
      - The mount ends with MOUNT_ERROR, which the log never causes.
 
-The mount and the log erase one superblock at a time from the oldest, so a cut
-during an erase leaves at most that one superblock torn, and the next mount
-finds one of the cases above or an erased superblock after Sn. A cut during a
-second hold costs the copies in Sn when the log is full, and otherwise no more
-than a cut in normal operation.
+Any number of cuts in a row therefore leaves the array mountable. No record
+is appended during a hold, so every mount in such a row restores the state
+that the first hold started from. A mount erases only what that state no
+longer needs: So and the superblocks after it whose count is 0, or Sn with
+copies that the log never relied on. A whole round of a hold in Sn makes every
+other superblock count 0, so the mount replays nothing (see `Steps`_) and
+restarts in So with Sn as the oldest superblock in use. The mount and the log
+erase one superblock at a time from the oldest, so a cut during an erase
+leaves at most that one superblock torn, and the next mount finds one of the
+two cases above or an erased superblock after Sn. Each cut during a hold costs
+only the copies that its hold had written into Sn.
 
 Cuts during a mount
 -------------------
 
 Up to the restart, a mount changes flash only by erasing superblocks that hold
-no intact unit, the superblocks of an epoch that it drops, or in a full log the
-superblocks whose content the state at G no longer needs. A cut therefore
-leaves flash as a new mount needs it. Once the journal unit of the EPOCH record
-is durable, the units of the new epoch continue the journal at G, and a mount
-that follows a cut walks into them. The copies that the first mount loaded are
-still the newest ones, so a second mount loads the same items and replays the
-same records and then those of the new epoch. Before that point the second
-mount drops the copies of the new epoch and repeats the first mount.
+no intact unit, or after a hold the superblocks whose content the state at G
+no longer needs. A cut therefore leaves flash as a new mount needs it. After the
+restart, the units of the new epoch continue the journal at G, and a mount that
+follows a cut walks into them. The copies that the first mount loaded are still
+the newest ones, so a second mount loads the same items and replays the same
+records and then those of the new epoch.
 
 Replay
 ------
