@@ -26,8 +26,6 @@ module mw_jrnl_log
     input  logic [ItemCountWidth-1:0] group_count_i,
     input  logic                      hold_i,
     input  logic                      live_i,
-    // The new epoch has no record yet, and the log may not erase
-    input  logic                      copies_only_i,
     output logic                      room_o,
 
     // Metadata units in flight
@@ -685,15 +683,10 @@ module mw_jrnl_log
   // room. Count superblocks rather than ring steps, because the stream skips a
   // superblock that lost its members. Before the first unit the count still
   // holds the restart superblock, and the mount then takes it for its hold.
-  // Before the EPOCH record of a mount the log may not erase, and its first
-  // hold ends as soon as the oldest group has reached its count.
   logic [SbWidth:0] room_least;
-  logic             oldest_ripe;
 
   assign room_least = (cur_valid_q ? (SbWidth + 1)'(2) : (SbWidth + 1)'(3)) + (SbWidth + 1)'(reserve_on);
-  assign oldest_ripe = (group_count_q == '0) || group_ripe;
-  assign room_o = ((free_q >= room_least) && (!reserve_on || (held_q == 2'd2)) && !scan_short_q) ||
-                  (copies_only_i && oldest_ripe);
+  assign room_o = (free_q >= room_least) && (!reserve_on || (held_q == 2'd2)) && !scan_short_q;
 
   // Run the checkpoint without credit once half the other superblocks are in
   // use, and hold the updates as well when a group is short of room or one

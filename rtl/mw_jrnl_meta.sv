@@ -245,32 +245,6 @@ module mw_jrnl_meta
   assign meta_pad_hold_o = pad_hold_q;
   assign log_short_o = short_q;
 
-  // Erase nothing from the restart of a mount until the journal unit of its
-  // EPOCH record is durable. A later mount may then drop the copies of an epoch
-  // that has no journal unit, because nothing was erased relying on them. Until
-  // the record is appended, the log counts the groups that reached their count
-  // as erased, so that the hold can end. The journal takes the records of the
-  // mount's own close before the log has the reserve back.
-  logic                    epoch_wait_q;
-  logic                    epoch_sent_q;
-  logic [JrnlSeqWidth-1:0] epoch_mark_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_wait_q <= 1'b0;
-      epoch_sent_q <= 1'b0;
-      epoch_mark_q <= '0;
-    end else if (clear_i || restart_i) begin
-      epoch_wait_q <= restart_i && tail_load_i;
-      epoch_sent_q <= 1'b0;
-    end else if (epoch_wait_q && !epoch_sent_q && (head_i != durable_i)) begin
-      epoch_sent_q <= 1'b1;
-      epoch_mark_q <= durable_i;
-    end else if (epoch_wait_q && epoch_sent_q && (durable_i != epoch_mark_q)) begin
-      epoch_wait_q <= 1'b0;
-    end
-  end
-
   mw_jrnl_log u_log (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
@@ -284,10 +258,9 @@ module mw_jrnl_meta
       .group_end_i         (group_end_i),
       .group_count_i       (group_count_i),
       .hold_i              (hold_i),
-      .live_i              (live_i && !mount_busy_i),
-      .copies_only_i       (epoch_wait_q && !epoch_sent_q),
+      .live_i              (live_i),
       .room_o              (log_room_o),
-      .fmt_busy_i          (fmt_busy_i || mount_busy_i || epoch_wait_q),
+      .fmt_busy_i          (fmt_busy_i || mount_busy_i),
       .meta_fire_i         (meta_wr_valid_o && meta_wr_ready_i),
       .meta_tag_i          (meta_wr_o.tag),
       .meta_done_i         (meta_done_i),
@@ -354,34 +327,12 @@ module mw_jrnl_meta
   assign ext_erase_start = engine_valid && engine_ready && (fmt_busy_i || mount_busy_i) && !engine_ctx[1];
   assign done_o = done_valid_o && engine_done_ready;
 
-  // Hand the mask port to the mount or back only between lookups. A mount
-  // changes owner at each hold, and a request or answer in flight would
-  // otherwise reach the other side.
-  logic mask_mount_q;
-  logic mask_open_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mask_mount_q <= 1'b0;
-      mask_open_q  <= 1'b0;
-    end else begin
-      if (ext_mask_req_valid && ext_mask_req_ready) begin
-        mask_open_q <= 1'b1;
-      end else if (ext_mask_rsp_valid) begin
-        mask_open_q <= 1'b0;
-      end
-      if (!mask_open_q && !ext_mask_req_valid) begin
-        mask_mount_q <= mount_busy_i;
-      end
-    end
-  end
-
-  assign ext_mask_req_valid = mask_mount_q ? mount_mask_req_valid_i : ckpt_mask_req_valid;
-  assign ext_mask_req_sb = mask_mount_q ? mount_mask_req_sb_i : ckpt_mask_req_sb;
-  assign mount_mask_req_ready_o = mask_mount_q && ext_mask_req_ready;
-  assign mount_mask_rsp_valid_o = mask_mount_q && ext_mask_rsp_valid;
-  assign ckpt_mask_req_ready = !mask_mount_q && ext_mask_req_ready;
-  assign ckpt_mask_rsp_valid = !mask_mount_q && ext_mask_rsp_valid;
+  assign ext_mask_req_valid = mount_busy_i ? mount_mask_req_valid_i : ckpt_mask_req_valid;
+  assign ext_mask_req_sb = mount_busy_i ? mount_mask_req_sb_i : ckpt_mask_req_sb;
+  assign mount_mask_req_ready_o = mount_busy_i && ext_mask_req_ready;
+  assign mount_mask_rsp_valid_o = mount_busy_i && ext_mask_rsp_valid;
+  assign ckpt_mask_req_ready = !mount_busy_i && ext_mask_req_ready;
+  assign ckpt_mask_rsp_valid = !mount_busy_i && ext_mask_rsp_valid;
 
   mw_jrnl_erase u_erase (
       .clk_i               (clk_i),

@@ -130,7 +130,6 @@ module mw_jrnl_mount
     MDecide,
     MHold,
     MLive,
-    MRoom,
     MFinish
   } mount_step_e;
 
@@ -144,6 +143,12 @@ module mw_jrnl_mount
                                                    input logic [SbWidth-1:0] first,
                                                    input logic [SbWidth-1:0] last);
     return (sb == last) ? first : sb + 1'b1;
+  endfunction
+
+  function automatic logic [SbWidth-1:0] ring_prev(input logic [SbWidth-1:0] sb,
+                                                   input logic [SbWidth-1:0] first,
+                                                   input logic [SbWidth-1:0] last);
+    return (sb == first) ? last : sb - 1'b1;
   endfunction
 
   function automatic logic [SbWidth:0] ring_ahead(
@@ -228,8 +233,6 @@ module mw_jrnl_mount
   logic [SbWidth-1:0] oldest_sb;
   logic epoch_alone;
   logic newest_jrnl;
-  logic older_valid;
-  logic [SbWidth-1:0] older_sb;
   logic mount_done_valid;
 
   assign mount_done_valid = rd_done_valid_i && (rd_done_i.src == RdSrcMount) &&
@@ -258,8 +261,6 @@ module mw_jrnl_mount
       .oldest_sb_o    (oldest_sb),
       .epoch_alone_o  (epoch_alone),
       .newest_jrnl_o  (newest_jrnl),
-      .older_valid_o  (older_valid),
-      .older_sb_o     (older_sb),
       .jrnl_found_o   (jrnl_found),
       .jrnl_span_o    (jrnl_span)
   );
@@ -329,9 +330,8 @@ module mw_jrnl_mount
   // Items each superblock in use waits for
   // ---------------------------------------------------------------------------
 
-  // Table A counts every copy. Table B counts copies of the newest epoch as
-  // missing, all of them or those in the newest superblock, for a log whose
-  // superblocks that hold them are erased.
+  // Table A counts every copy. Table B counts the copies in the newest
+  // superblock as missing, for a full log whose newest superblock is erased.
   localparam int unsigned PosWidth = 6;
 
   logic                jrnl_seen;
@@ -354,10 +354,6 @@ module mw_jrnl_mount
   logic [PosWidth-1:0] emit_last_q;
   logic                log_full;
   logic                reuse;
-  logic                drop;
-  logic                drop_newest;
-  logic                newest_jrnl_sb;
-  logic                unused_jrnl_sb;
 
   logic                scan_end;
 
@@ -366,90 +362,82 @@ module mw_jrnl_mount
                      (rd_done_i.oob.kind == OobJournal);
 
   mw_jrnl_mount_need u_need_a (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .mcfg_i          (mcfg_run),
-      .round_items_i   (round_items_i),
-      .scan_start_i    (scan_start),
-      .scan_done_i     (scan_end),
-      .jrnl_valid_i    (jrnl_seen),
-      .jrnl_sb_i       (rd_done_i.ppa.block),
-      .jrnl_first_i    (rd_done_i.oob.word),
-      .oldest_sb_i     (oldest_sb),
-      .newest_sb_i     (newest_sb),
-      .newest_epoch_i  (newest_epoch),
-      .newest_jrnl_i   (newest_jrnl),
-      .drop_i          (1'b0),
-      .drop_newest_i   (1'b0),
-      .load_start_i    (load_start),
-      .item_valid_i    (load_item_valid && (step_q == MLoad)),
-      .item_i          (load_item),
-      .load_done_i     (load_done && (step_q == MLoad)),
-      .load_error_i    (load_error),
-      .ready_o         (need_a_ready),
-      .resume_o        (need_a_resume),
-      .lead_zero_o     (need_a_lead),
-      .newest_jrnl_sb_o(newest_jrnl_sb),
-      .emit_i          (need_emit && !reuse),
-      .emit_from_i     (emit_from_q),
-      .emit_last_i     (emit_last_q),
-      .group_valid_o   (need_a_valid),
-      .group_end_o     (need_a_end),
-      .group_count_o   (need_a_count)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .mcfg_i        (mcfg_run),
+      .round_items_i (round_items_i),
+      .scan_start_i  (scan_start),
+      .scan_done_i   (scan_end),
+      .jrnl_valid_i  (jrnl_seen),
+      .jrnl_sb_i     (rd_done_i.ppa.block),
+      .jrnl_first_i  (rd_done_i.oob.word),
+      .oldest_sb_i   (oldest_sb),
+      .newest_sb_i   (newest_sb),
+      .newest_epoch_i(newest_epoch),
+      .newest_jrnl_i (newest_jrnl),
+      .drop_newest_i (1'b0),
+      .load_start_i  (load_start),
+      .item_valid_i  (load_item_valid && (step_q == MLoad)),
+      .item_i        (load_item),
+      .load_done_i   (load_done && (step_q == MLoad)),
+      .load_error_i  (load_error),
+      .ready_o       (need_a_ready),
+      .resume_o      (need_a_resume),
+      .lead_zero_o   (need_a_lead),
+      .emit_i        (need_emit && !reuse),
+      .emit_from_i   (emit_from_q),
+      .emit_last_i   (emit_last_q),
+      .group_valid_o (need_a_valid),
+      .group_end_o   (need_a_end),
+      .group_count_o (need_a_count)
   );
 
   mw_jrnl_mount_need u_need_b (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .mcfg_i          (mcfg_run),
-      .round_items_i   (round_items_i),
-      .scan_start_i    (scan_start),
-      .scan_done_i     (scan_end),
-      .jrnl_valid_i    (jrnl_seen),
-      .jrnl_sb_i       (rd_done_i.ppa.block),
-      .jrnl_first_i    (rd_done_i.oob.word),
-      .oldest_sb_i     (oldest_sb),
-      .newest_sb_i     (newest_sb),
-      .newest_epoch_i  (newest_epoch),
-      .newest_jrnl_i   (newest_jrnl),
-      .drop_i          (reuse),
-      .drop_newest_i   (drop_newest),
-      .load_start_i    (load_start),
-      .item_valid_i    (load_item_valid && (step_q == MLoad)),
-      .item_i          (load_item),
-      .load_done_i     (load_done && (step_q == MLoad)),
-      .load_error_i    (load_error),
-      .ready_o         (need_b_ready),
-      .resume_o        (need_b_resume),
-      .lead_zero_o     (need_b_lead),
-      .newest_jrnl_sb_o(unused_jrnl_sb),
-      .emit_i          (need_emit && reuse),
-      .emit_from_i     (emit_from_q),
-      .emit_last_i     (emit_last_q),
-      .group_valid_o   (need_b_valid),
-      .group_end_o     (need_b_end),
-      .group_count_o   (need_b_count)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .mcfg_i        (mcfg_run),
+      .round_items_i (round_items_i),
+      .scan_start_i  (scan_start),
+      .scan_done_i   (scan_end),
+      .jrnl_valid_i  (jrnl_seen),
+      .jrnl_sb_i     (rd_done_i.ppa.block),
+      .jrnl_first_i  (rd_done_i.oob.word),
+      .oldest_sb_i   (oldest_sb),
+      .newest_sb_i   (newest_sb),
+      .newest_epoch_i(newest_epoch),
+      .newest_jrnl_i (newest_jrnl),
+      .drop_newest_i (log_full),
+      .load_start_i  (load_start),
+      .item_valid_i  (load_item_valid && (step_q == MLoad)),
+      .item_i        (load_item),
+      .load_done_i   (load_done && (step_q == MLoad)),
+      .load_error_i  (load_error),
+      .ready_o       (need_b_ready),
+      .resume_o      (need_b_resume),
+      .lead_zero_o   (need_b_lead),
+      .emit_i        (need_emit && reuse),
+      .emit_from_i   (emit_from_q),
+      .emit_last_i   (emit_last_q),
+      .group_valid_o (need_b_valid),
+      .group_end_o   (need_b_end),
+      .group_count_o (need_b_count)
   );
 
-  // Table B leads with the dropped copies taken as missing, so its lead is not used
+  // Table B leads with the copies of Sn taken as missing, so its lead is not used
   logic unused_need;
-  assign unused_need   = ^{need_b_lead, unused_jrnl_sb};
+  assign unused_need   = ^need_b_lead;
 
   assign group_valid_o = reuse ? need_b_valid : need_a_valid;
   assign group_end_o   = reuse ? need_b_end : need_a_end;
   assign group_count_o = reuse ? need_b_count : need_a_count;
 
-  // A newest epoch with checkpoint copies alone was cut before its EPOCH
-  // record was durable, so the log erased nothing since its restart. The mount
-  // drops those copies, erases their superblocks and restarts after the newest
-  // unit of an older epoch, which repeats the first hold. A full log was
-  // otherwise cut while a later hold wrote copies alone into Sn, or its oldest
-  // superblock holds only old units on a member that a program failure
-  // retired, which no erase reaches. When no item needs So, the mount erases
-  // the superblocks that nothing needs and restarts in the first of them.
-  // When only copies lie in Sn, nothing was erased relying on them, and the
-  // mount erases Sn and restarts in it with those items taken as missing. Any
-  // other full log fails.
+  // A full log was cut during a hold, which leaves only checkpoint copies of
+  // the newest epoch in Sn, or its oldest superblock holds only old units on a
+  // member that a program failure retired, which no erase reaches. When no
+  // item needs So once every copy counts, the mount erases the superblocks that
+  // nothing needs and restarts in the first of them. Otherwise the log never
+  // erased So after a hold, and the mount erases Sn and restarts in it, with
+  // the items of Sn taken from their older copies. Any other full log fails.
   logic round_whole;
   logic free_front;
   logic stuck_full;
@@ -463,12 +451,9 @@ module mw_jrnl_mount
 
   assign log_full = (ring_next(newest_sb, mcfg_run.meta_first, mcfg_run.meta_last) == oldest_sb);
   assign round_whole = epoch_alone && !load_stale;
-  assign drop = epoch_alone && older_valid;
-  assign drop_newest = log_full && !drop && (need_a_lead == '0) && !newest_jrnl_sb &&
-                       !(older_valid && (older_sb == newest_sb));
-  assign reuse = drop || drop_newest;
-  assign free_front = log_full && !drop && (need_a_lead != '0);
-  assign stuck_full = log_full && !reuse && (need_a_lead == '0);
+  assign reuse = log_full && epoch_alone && (need_a_lead == '0);
+  assign free_front = log_full && (need_a_lead != '0);
+  assign stuck_full = log_full && !epoch_alone && (need_a_lead == '0);
   assign front_sum = {1'b0, oldest_sb} + (SbWidth + 1)'(need_a_lead);
   assign front_sb = (front_sum > {1'b0, mcfg_run.meta_last}) ? SbWidth'(front_sum - range_len) :
                     SbWidth'(front_sum);
@@ -485,8 +470,8 @@ module mw_jrnl_mount
   logic erase_paced;
 
   // Erase from the restart superblock up to the oldest superblock kept, in ring order
-  assign erase_first = drop_newest ? newest_sb : ring_next(
-      drop ? older_sb : newest_sb, mcfg_run.meta_first, mcfg_run.meta_last
+  assign erase_first = reuse ? newest_sb : ring_next(
+      newest_sb, mcfg_run.meta_first, mcfg_run.meta_last
   );
   assign tail_sb = free_front ? front_sb : (trim ? kept_sb : oldest_sb);
   assign erase_count = ring_count(erase_first, tail_sb, mcfg_run.meta_first, mcfg_run.meta_last);
@@ -501,8 +486,12 @@ module mw_jrnl_mount
   // Groups from the oldest superblock kept up to the last one in use
   assign emit_from = PosWidth'(ring_ahead(tail_sb, oldest_sb, range_len));
   assign emit_last = PosWidth'(ring_ahead(
-      drop ? older_sb : newest_sb, oldest_sb, range_len
-  ) - (SbWidth + 1)'(drop_newest));
+      reuse ? ring_prev(
+          newest_sb, mcfg_run.meta_first, mcfg_run.meta_last
+      ) : newest_sb,
+      oldest_sb,
+      range_len
+  ));
 
   // Register the tail and the group positions in two stages to cut the ring
   // arithmetic. They hold still from the search on and are read only at the
@@ -519,10 +508,10 @@ module mw_jrnl_mount
     end
   end
 
-  // Erase a full log or a dropped epoch one superblock at a time, oldest
-  // first. A cut then leaves the erased superblocks right after the ones in
-  // use, as the log's own reclaims do.
-  assign erase_paced = !(log_full || reuse) || (erase_wait_q == erase_left_q);
+  // Erase a full log one superblock at a time, oldest first. A cut then
+  // leaves the erased superblocks right after Sn and the ones in use
+  // contiguous, as the log's own reclaims do.
+  assign erase_paced = !log_full || (erase_wait_q == erase_left_q);
 
   assign erase_sb_o = erase_sb_q;
   assign erase_valid_o = (step_q == MErase) && (erase_left_q != '0) && erase_paced;
@@ -614,7 +603,7 @@ module mw_jrnl_mount
   assign copy_ahead = ring_ahead(load_copy_sb, oldest_sb, range_len);
   assign start_ahead = ring_ahead(replay_ctx_o.start_ppa.block, oldest_sb, range_len);
   assign newest_ahead = ring_ahead(newest_sb, oldest_sb, range_len);
-  assign trim = !log_full && !reuse && !round_whole && !load_zeroed && load_copy_seen && dir_start_found;
+  assign trim = !log_full && !round_whole && !load_zeroed && load_copy_seen && dir_start_found;
 
   always_comb begin
     kept_sb = newest_sb;
@@ -765,14 +754,6 @@ module mw_jrnl_mount
         MLive: begin
           if (replay_done_i) begin
             fail_q <= replay_error_i;
-            step_q <= replay_error_i ? MFinish : MRoom;
-          end
-        end
-        // Hold again after the close until the log has room. The log erases
-        // nothing before the EPOCH record is durable, so the reserve and the
-        // room that the hold counted on may come back only now.
-        MRoom: begin
-          if (log_room_i) begin
             step_q <= MFinish;
           end
         end
@@ -794,7 +775,7 @@ module mw_jrnl_mount
   assign search_start = (step_q == MLoad) && load_done && !load_error;
   assign erase_start = (step_q == MSearch) && search_end;
   assign replay_live_o = (step_q == MLive);
-  assign hold_o = (step_q inside {MDecide, MHold, MRoom});
+  assign hold_o = (step_q inside {MDecide, MHold});
 
   // Count the cycles of the decision
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -22,13 +22,12 @@ module mw_jrnl_mount_need
     input logic [     SbWidth-1:0] jrnl_sb_i,
     input logic [JrnlSeqWidth-1:0] jrnl_first_i,
 
-    // Log found by the scan. Copies of the newest epoch count as missing when
-    // drop_i is set, only those in the newest superblock with drop_newest_i.
+    // Log found by the scan. Copies in the newest superblock count as missing
+    // when drop_newest_i is set.
     input logic [        SbWidth-1:0] oldest_sb_i,
     input logic [        SbWidth-1:0] newest_sb_i,
     input logic [MountEpochWidth-1:0] newest_epoch_i,
     input logic                       newest_jrnl_i,
-    input logic                       drop_i,
     input logic                       drop_newest_i,
 
     // Loaded items in round order
@@ -42,7 +41,6 @@ module mw_jrnl_mount_need
     output logic                      ready_o,
     output logic [ItemCountWidth-1:0] resume_o,
     output logic [      PosWidth-1:0] lead_zero_o,
-    output logic                      newest_jrnl_sb_o,
 
     // Groups for the log, oldest first, from one position up to the newest superblock
     input  logic                      emit_i,
@@ -280,8 +278,7 @@ module mw_jrnl_mount_need
   logic                      copy_kept;
   logic                      no_journal;
 
-  assign copy_kept = item_i.valid && !(drop_i && (item_i.epoch == newest_epoch_i) &&
-                                       (!drop_newest_i || (item_i.ppa.block == newest_sb_i)));
+  assign copy_kept  = item_i.valid && !(drop_newest_i && (item_i.ppa.block == newest_sb_i));
   assign no_journal = (item_i.epoch == newest_epoch_i) && !newest_jrnl_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -741,7 +738,6 @@ module mw_jrnl_mount_need
   end
 
   assign ready_o = (step_q == NdReady);
-  assign newest_jrnl_sb_o = jrnl_seen_q[PosWidth'(newest_sb_i-mcfg_i.meta_first)];
   assign resume_o = resume_q;
   assign lead_zero_o = lead_q;
 

@@ -39,9 +39,6 @@ module mw_jrnl_mount_scan
     // The newest epoch has no journal unit and no older unit shares its superblock
     output logic                       epoch_alone_o,
     output logic                       newest_jrnl_o,
-    // Superblock of the newest unit of an older epoch
-    output logic                       older_valid_o,
-    output logic [        SbWidth-1:0] older_sb_o,
 
     // Span of the first sequences of the intact journal units
     output logic                    jrnl_found_o,
@@ -500,8 +497,6 @@ module mw_jrnl_mount_scan
 
   assign epoch_alone_o = found_o && !newest_jrnl_q && !(older_valid_q && (older_sb_q == newest_sb_o));
   assign newest_jrnl_o = newest_jrnl_q;
-  assign older_valid_o = older_valid_q;
-  assign older_sb_o = older_sb_q;
 
   // ---------------------------------------------------------------------------
   // Directory slots of the oldest found unit

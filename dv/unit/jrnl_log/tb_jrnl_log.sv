@@ -64,7 +64,6 @@ module tb_jrnl_log;
       .group_count_i       (group_count),
       .hold_i              (1'b0),
       .live_i              (!fmt_busy && !clear),
-      .copies_only_i       (1'b0),
       .room_o              (room),
       .meta_fire_i         (meta_fire),
       .meta_tag_i          (meta_tag),

@@ -812,18 +812,12 @@ module tb_jrnl_mount;
     need_expect();
   endfunction
 
-  // Restart superblock: the one after the newest, the newest when it is
-  // reused, or the one after the newest unit of an older epoch when the newest
-  // epoch holds checkpoint copies alone and is dropped
+  // Restart superblock: the one after the newest, or the newest when it is reused
   bit reuse_newest;
-  bit drop_epoch;
-  bit oldest_needed;
   bit free_front;
   int lead_zero;
-  int older_sb;
 
   function automatic int restart_expected();
-    if (drop_epoch) return (older_sb == MetaLast) ? MetaFirst : older_sb + 1;
     if (reuse_newest) return newest_sb;
     return (newest_sb == MetaLast) ? MetaFirst : newest_sb + 1;
   endfunction
@@ -860,7 +854,7 @@ module tb_jrnl_mount;
   endfunction
 
   function automatic int tail_expected();
-    if (reuse_newest || drop_epoch) return min_sb;
+    if (reuse_newest) return min_sb;
     if (free_front) return MetaFirst + (min_sb - MetaFirst + lead_zero) % MetaCount;
     return kept_expected();
   endfunction
@@ -875,15 +869,8 @@ module tb_jrnl_mount;
   bit [31:0] low_first[int];
   bit [31:0] end_bound[int];
 
-  // Copy taken as missing: of the newest epoch when it is dropped, else in
-  // the newest superblock
-  function automatic bit dropped(int k);
-    if (drop_epoch) return int'(oob_epoch(flash[k].oob)) == newest_epoch;
-    return block_of(k) == newest_sb;
-  endfunction
-
   // Count for every ring position from the oldest superblock, with the copies
-  // that dropped() names taken as missing when drop is set
+  // in the newest superblock taken as missing when drop is set
   function automatic void need_table(bit drop);
     int n = items.size();
     longint best = -1;
@@ -896,7 +883,7 @@ module tb_jrnl_mount;
         newest_jrnl = 1;
     foreach (items[i]) begin
       string nm = item_name(items[i].kind, items[i].index);
-      if (!best_key.exists(nm) || (drop && dropped(best_key[nm]))) continue;
+      if (!best_key.exists(nm) || (drop && block_of(best_key[nm]) == newest_sb)) continue;
       if (longint'(flash[best_key[nm]].oob.seq) > best) begin
         best = longint'(flash[best_key[nm]].oob.seq);
         newest_item = i;
@@ -929,7 +916,7 @@ module tb_jrnl_mount;
       string nm = item_name(items[i].kind, items[i].index);
       int p = (i - need_resume + n) % n;
       int first = 0;
-      if (best_key.exists(nm) && !(drop && dropped(best_key[nm]))) begin
+      if (best_key.exists(nm) && !(drop && block_of(best_key[nm]) == newest_sb)) begin
         unit_t c = flash[best_key[nm]];
         first = ring_ahead(block_of(best_key[nm]));
         if (!(int'(oob_epoch(c.oob)) == newest_epoch && !newest_jrnl)) begin
@@ -949,33 +936,15 @@ module tb_jrnl_mount;
     end
   endfunction
 
-  // Drop a newest epoch of checkpoint copies alone, else decide the restart
-  // of a full log from table A, then keep the table in use
+  // Decide the restart of a full log from table A, then keep the table in use
   function automatic void need_expect();
     bit full = (((newest_sb == MetaLast) ? MetaFirst : newest_sb + 1) == min_sb);
-    bit newest_jrnl = 0;
-    bit newest_copies_only = 1;
-    longint older_seq = -1;
-    foreach (flash[k]) begin
-      unit_t u = flash[k];
-      bit newest = (int'(oob_epoch(u.oob)) == newest_epoch);
-      if (u.torn || !(u.oob.kind inside {OobJournal, OobCkptMap, OobCkptBitmap, OobCkptSbt, OobCkptPart,
-                                         OobCkptBbt})) continue;
-      if (newest && u.oob.kind == OobJournal) newest_jrnl = 1;
-      if (block_of(k) == newest_sb && (!newest || u.oob.kind == OobJournal)) newest_copies_only = 0;
-      if (!newest && longint'(u.oob.seq) > older_seq) begin
-        older_seq = longint'(u.oob.seq);
-        older_sb = block_of(k);
-      end
-    end
-    drop_epoch = !newest_jrnl && (older_seq >= 0) && (older_sb != newest_sb);
     need_table(0);
     lead_zero = 0;
     while (lead_zero < MetaCount && need_count[lead_zero] == 0) lead_zero++;
-    oldest_needed = full && (need_count[0] != 0);
-    reuse_newest = !drop_epoch && oldest_needed && newest_copies_only;
-    free_front = !drop_epoch && full && (need_count[0] == 0);
-    if (drop_epoch || reuse_newest) need_table(1);
+    reuse_newest = full && (need_count[0] != 0);
+    free_front = full && (need_count[0] == 0);
+    if (reuse_newest) need_table(1);
   endfunction
 
   // Groups the mount hands to the log after the restart
@@ -991,8 +960,7 @@ module tb_jrnl_mount;
 
   function automatic void check_groups();
     int from = ring_ahead(tail_expected());
-    int last = ring_ahead(drop_epoch ? older_sb :
-                          (reuse_newest ? ((newest_sb == MetaFirst) ? MetaLast : newest_sb - 1) : newest_sb));
+    int last = ring_ahead(reuse_newest ? ((newest_sb == MetaFirst) ? MetaLast : newest_sb - 1) : newest_sb);
     int want_end[$];
     int want_count[$];
     for (int d = from; d <= last; d++) begin
@@ -1437,8 +1405,6 @@ module tb_jrnl_mount;
     replay_seen = 0;
     restart_seen = 0;
     reuse_newest = 0;
-    drop_epoch = 0;
-    oldest_needed = 0;
     free_front = 0;
     groups_seen.delete();
     groups_end.delete();
@@ -1654,7 +1620,7 @@ module tb_jrnl_mount;
     build_log(-1, 0);
     copies_once = 0;
     expect_log();
-    if (!oldest_needed) fail("full log built without a needed unit in its oldest superblock");
+    if (!reuse_newest) fail("full log built without a needed unit in its oldest superblock");
     clear_results();
   endfunction
 
@@ -1709,11 +1675,11 @@ module tb_jrnl_mount;
   endfunction
 
   // Units of a newer epoch in the last erased superblock, written during such
-  // a hold. When they are checkpoint copies alone, the mount drops them,
-  // erases that superblock and restarts in it, whether the round is whole or
-  // not and whether an erased superblock is left after it. With a journal
-  // unit of the newer epoch a whole round lets it erase the superblocks that
-  // nothing needs instead, and a partial one ends the mount with an error.
+  // a hold. The mount reuses that superblock when it holds checkpoint copies
+  // alone and no whole round, and restarts after it when the round is whole.
+  // With an erased superblock left after a whole round, as after a cut in the
+  // log's erases at the end of the hold, the mount restarts there as usual but
+  // replays nothing.
   function automatic void setup_reuse(int copies_wanted, bit with_journal, reuse_outcome_e outcome);
     int copies;
     int sb;
@@ -1771,12 +1737,12 @@ module tb_jrnl_mount;
     if (!expect_ok) return '0;
     if (log_erases != hold_erases())
       fail($sformatf("mount held for %0d log erases, expected %0d", log_erases, hold_erases()));
-    if (outcome inside {OutReuse, OutAdvance, OutSkip} && !drop_epoch) fail("copies of the newer epoch not dropped");
+    if (outcome == OutAdvance && (log_erases != 0 || hold_cycles > DecideCycles + 1))
+      fail($sformatf("mount after a whole round held for %0d cycles", hold_cycles));
     if (outcome == OutAdvance && unpaced_erases != 0)
       fail($sformatf("%0d erases sent before the one ahead had finished", unpaced_erases));
     $display("restart in %0d, oldest in use %0d, %0s", restart_expected(), tail_expected(),
-             drop_epoch ? "newer epoch dropped" : (reuse_newest ? "newest superblock reused" :
-                                                  (free_front ? "oldest superblocks erased" : "after the newest")));
+             reuse_newest ? "newest superblock reused" : (free_front ? "oldest superblocks erased" : "after the newest"));
     return '{loads: 1, erases: 1, groups: 1};
   endfunction
 
@@ -1971,7 +1937,7 @@ module tb_jrnl_mount;
     tc.with_journal = 1;
     tc.outcome = OutError;
     cases.push_back(tc);
-    tc = new_case(CaseReuse, "drop after a whole round of the hold");
+    tc = new_case(CaseReuse, "restart after a whole round of the hold");
     tc.copies = CopiesRound;
     tc.outcome = OutAdvance;
     cases.push_back(tc);
