@@ -168,8 +168,6 @@ endtask
 
 task automatic run_holdcut_test(string name, output bit found);
   found = 1;
-  case (name)
-    "holdcut": test_holdcut();
-    default: found = 0;
-  endcase
+  if (name == "holdcut" || (name.len() > 8 && name.substr(0, 7) == "holdcut_")) test_holdcut();
+  else found = 0;
 endtask

@@ -626,7 +626,7 @@ Weaknesses found by review, probes or runs:
 - GC's last fit lets the GC stream take the last free superblock while its victims' remaining units exceed its room by at most SB_UNITS, but it counts that superblock at full size. A free superblock that lost members can be taken and still not hold them, and the partition then sits at F = 0 with a stalled victim, where writes end NO_SPACE until a TRIM or an overwrite lowers the count. A free count of zero alone does not end a host unit, so host units wait there until a pass of the victim ends without progress while the GC stream holds no superblock. In these failure cases held host units can therefore wait about one pass and the 4,096-cycle retry before NO_SPACE, beyond the 2,000-cycle target. The stalled path to NO_SPACE is exercised by unit_alloc only; in gc_fail_last_free_stall the last fit resolves the case.
 - A partition holds at most four OPEN superblocks outside failed programs, so a stream can wait at a superblock boundary while its full superblock waits for its updates. throughput_r11 did not change (280,451 units/s), but the free-space wait of pacing_r8_wait and streams_r4_wait was not measured under the limit.
 - A format now ends only once its table copies are on flash. A power-fail warning during those copies stops them, and the format then does not end until a reset. A mount before the first whole checkpoint round writes 4 KiB of zeros for every map and bitmap segment without a copy, up to 4 GiB at the full geometry.
-- The metadata log after a mount: the mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The same can happen without a full log: after a cut early in a hold of two superblocks, the mount restarts after the cut superblock and leaves one superblock for nearly the whole demand (found by reading, not tested). Tests that cut four times into holds were tried, but none of their mounts held within their time-outs, so no test reaches the case. The log's room check and the FORMAT rule give a hold twice the room that its copies need, because they count a journal program for every batch of four copies and a hold writes no journal unit, so a single cut early in a hold of several superblocks is covered, but a run of such cuts is not.
+- The metadata log after a mount: the mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The same happens without a full log: after a cut early in a hold of two superblocks, the mount restarts after the cut superblock and leaves one superblock for nearly the whole demand. holdcut (seed 7301, listed as failing) reproduces it with two small metadata superblocks of 32 units: after two cuts early in holds the third mount holds in the last small superblock, fills it and stops with no port transfer for 17,548 cycles. A mend was built and backed out. It kept the log from erasing anything from a mount's restart until the EPOCH record was durable, dropped a newest epoch of checkpoint copies alone and repeated its hold, ended the first hold at the oldest superblock's count and held READY low after the close until the log had room. holdcut, meta_hold_cuts, meta_gap_restart, pf_meta_last_free and the other mount and cut tests of the check passed with it (meta_hold_cuts and ml3_pf_lost_die_1 with expectations changed to the new rules), but holdcut_2 (seed 7302, three rounds of four cuts) then programmed page 0 of metadata block 60 twice without an erase during the third round's last mount (cycle 2,560,757, a_free_counted), which was not traced. That mend also relaxes the power-fail reserve during the close of a mount that held, because a hold cannot regain the reserve without erasing. The log's room check and the FORMAT rule give a hold twice the room that its copies need, because they count a journal program for every batch of four copies and a hold writes no journal unit, so a single cut early in a hold of several superblocks is covered, but a run of such cuts is not.
 - The checkpoint table check (`dv/tb/ckpt_table_check.svh`) reads every journal unit, superblock table segment and partition state copy as the die ports take them. It compares each copy with what the journal records below its label decide: state, count, erase count, and capacity, partition, owner and close sequence from the superblock's SB_OPEN and SB_CLOSE on, and the floor that HOST records put under PART_WPTR of a SEQ_APPEND partition. A CLOSED or RETIRING superblock may show VICTIM or SET_ASIDE, which GC sets without a record, and a VICTIM must carry the RETIRING mark exactly when the records give RETIRING. The erase count and close sequence of a BAD superblock are not compared. The check runs in every top-level test, and a mismatch fails the test.
 - cut_meta_fail checks that the block whose program failed is retired only when its SB_BAD records were durable at the first cut, judged by an upper bound on the records' sequence, so a retirement that was in fact durable can go unchecked. In 9 of its first 24 seeds the cut came earlier, and the log later erased the failed block, which the testbench reports as a warning only.
 - unit_alloc passes on seeds 1 to 20, 45, 57 and 69. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
