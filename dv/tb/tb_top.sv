@@ -291,6 +291,7 @@ module tb_top;
     `include "reserve_tests.svh"
     `include "holdrun_tests.svh"
     `include "logroom_tests.svh"
+    `include "holdcut_tests.svh"
     `include "top_tests.svh"
   endclass
 
