@@ -394,8 +394,8 @@ task automatic holdrun_check_epoch_record(string label);
   tb_dram_rd128(holdrun_ring_addr, word);
   rec = jrec_t'(word);
   if (rec.typ != JrEpoch)
-    tb_error($sformatf("%s: first record of the mount at %h is of type %0d, expected EPOCH", label, holdrun_ring_addr,
-                       rec.typ));
+    tb_error($sformatf("%s: first record of the mount at %h is of type %0d with sequence %0d, expected EPOCH at %0d",
+                       label, holdrun_ring_addr, rec.typ, rec.seq, holdrun_label));
   else if (holdrun_epoch >= 0 && (int'(rec.map_idx[15:0]) != holdrun_epoch || rec.seq != holdrun_label))
     tb_error($sformatf("%s: EPOCH record at %0d for epoch %0d, the hold's copies carry epoch %0d and label %0d", label,
                        rec.seq, rec.map_idx[15:0], holdrun_epoch, holdrun_label));
