@@ -311,6 +311,9 @@ module mw_top
   logic            [  JrnlSeqWidth-1:0]                 jrnl_head;
   logic            [  JrnlSeqWidth-1:0]                 jrnl_durable;
   logic                                                 flush_req;
+  meta_wr_t                                             jrnl_meta_wr;
+  logic                                                 jrnl_meta_wr_valid;
+  logic                                                 jrnl_meta_wr_ready;
   meta_wr_t                                             meta_wr;
   logic                                                 meta_wr_valid;
   logic                                                 meta_wr_ready;
@@ -835,9 +838,9 @@ module mw_top
       .meta_block_valid_o     (meta_block_valid),
       .meta_block_o           (meta_block),
       .meta_pad_hold_o        (meta_pad_hold),
-      .meta_wr_o              (meta_wr),
-      .meta_wr_valid_o        (meta_wr_valid),
-      .meta_wr_ready_i        (meta_wr_ready),
+      .meta_wr_o              (jrnl_meta_wr),
+      .meta_wr_valid_o        (jrnl_meta_wr_valid),
+      .meta_wr_ready_i        (jrnl_meta_wr_ready),
       .meta_done_i            (meta_done),
       .meta_done_valid_i      (meta_done_valid),
       .axi_req_o              (axi_client_req[AxiClientJrnl]),
@@ -926,6 +929,34 @@ module mw_top
       .replay_wptr_valid_i    (replay_wptr_valid),
       .replay_wptr_part_i     (replay_wptr_part),
       .replay_wptr_i          (replay_wptr)
+  );
+
+  // Register the metadata writes between the journal and the allocator. The checkpoint
+  // picks its copy from the mount step, and the allocator's intake closes a superblock
+  // from that unit in the same cycle, so the two units' logic would share one path.
+  // The slice refuses new writes once the power-fail flush starts, because the
+  // allocator takes none from then on.
+  logic       meta_slice_empty;
+  logic       meta_slice_full;
+  logic [1:0] unused_meta_slice_count;
+
+  assign jrnl_meta_wr_ready = !meta_slice_full && !pf_active;
+  assign meta_wr_valid = !meta_slice_empty;
+
+  mw_fifo #(
+      .T           (meta_wr_t),
+      .Depth       (2),
+      .HeadRegister(1'b1)
+  ) u_meta_slice (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (jrnl_meta_wr_valid && jrnl_meta_wr_ready),
+      .data_i (jrnl_meta_wr),
+      .pop_i  (meta_wr_valid && meta_wr_ready),
+      .data_o (meta_wr),
+      .empty_o(meta_slice_empty),
+      .full_o (meta_slice_full),
+      .count_o(unused_meta_slice_count)
   );
 
   // ---------------------------------------------------------------------------
