@@ -518,7 +518,7 @@ at the R beat and read at the R beat and the W beat, so it would need two RAMs. 
 beat queue holds eight 256-bit beats, which would fill eight macros. The replay's close compares
 every entry of its open-superblock list each cycle.
 
-The whole mw_top was synthesized eleven times: twice on the host path before GC, recovery and
+The whole mw_top was synthesized thirteen times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
 checkpoint, the power-fail flush and the reconstruction of closed rows, once with mount and
 the failure policy added, once after mw_die's restructure and the first timing fixes of
@@ -526,10 +526,11 @@ mw_jrnl, mw_alloc and mw_mapc, once with the GC space rules, once after the area
 mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl, once on commit 7abe72c, which holds
 the mount and replay queues in RAMs and the later mw_die rows of the table above, and once on
 commit 5d9bae5, with the wear spread of mw_gc_select, the pad units of rebuilds and the
-m_axi_par readies, and once on commit fdbe97e, with the format's table copies, the mount and
-metadata log changes, the GC last fit and the four-superblock open limit. The mount's resumed
-checkpoint round and need table, its shared zero burst engine and GC's shared port arbiter came
-after that run:
+m_axi_par readies, once on commit fdbe97e, with the format's table copies, the mount and
+metadata log changes, the GC last fit and the four-superblock open limit, once on commit
+4849559, which adds the mount's resumed checkpoint round and need tables, its shared zero burst
+engine and GC's shared port arbiter, and once on commit f0788fd, which registers the metadata
+writes between mw_jrnl and mw_alloc:
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
@@ -544,6 +545,8 @@ after that run:
 | the tree of commit 7abe72c (mount and replay queues in RAMs, mw_die's shared read completions, the GC read port slice taken out), flat | 1,007,084 | 111 | 30.07 mm² | -15.63 ns (-25.23 ns before the flow's buffering), 12,316 failing endpoints, total negative slack -100,263 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) to the metadata stream's superblock output (`u_alloc.u_stream.cur_sb_o`), 68 levels with 43 buffers. Hold -0.71 ns before placement | `make synth` |
 | commit 5d9bae5, flat | 1,010,408 | 111 | 30.14 mm² | -5.47 ns (-25.60 ns before the flow's buffering), 10,421 failing endpoints, total negative slack -17,538 ns. The worst path runs register to register from a read group's push flag in mw_die (`u_die.g_chan[5].u_chan.u_reads.host_push_q`) to mw_cmd's read request (`u_cmd.u_read.rd_req_o`), 44 levels with 18 buffers. Hold -0.71 ns before placement | `make synth` |
 | commit fdbe97e, flat | 1,022,043 | 111 | 30.25 mm² | -9.32 ns (-23.00 ns before the flow's buffering), 15,198 failing endpoints, total negative slack -66,617 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) to the metadata stream's superblock output (`u_alloc.u_stream.cur_sb_o`), 75 levels with 51 buffers. Hold -0.71 ns before placement | `make synth` |
+| commit 4849559, flat | 1,315,032 | 111 | 33.68 mm² | -19.46 ns (-31.46 ns before the flow's buffering), 16,928 failing endpoints, total negative slack -109,080 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) through the checkpoint's enable and copy pick, the metadata write port and the allocator's intake to its close queue (`u_alloc.u_open.close_mem_q`), 63 levels with 35 buffers. Two nets of fanout 263 and 89 on it, which the flow leaves unbuffered, take 14.3 ns and 11.0 ns. Hold -0.69 ns before placement | `make synth` |
+| commit f0788fd, flat | 1,312,742 | 111 | 33.68 mm² | -8.66 ns (-30.53 ns before the flow's buffering), 13,732 failing endpoints, total negative slack -39,115 ns. The worst path runs register to register inside the metadata log, from its group read pointer (`u_jrnl.u_meta.u_log.group_rd_q`) to the room check's item need (`a_need_q`), 166 levels with 153 buffers. The pointer bit drives 284 pins unbuffered (5.08 ns), and the 153 buffers add 16.72 ns, most of them in one chain of buffers of fanout 2 between two xor gates of the pointer and a multiplexer. A listing of every failing endpoint of the same netlist after the same repair puts 6,803 of them in mw_alloc, worst -7.35 ns from the requeue head (`u_alloc.u_slots.u_requeue.head_o`) to the close queue (59 levels, with nets of fanout 251 and 165 at 3.0 ns each), 3,233 in mw_upd (-4.29 ns), 1,090 in mw_gc, 947 in mw_blk, 635 in mw_die, 384 in mw_mapc, 342 in mw_cmd (-5.28 ns), 192 in mw_jrnl and 98 in mw_jrnl_replay (-5.13 ns). The worst path between units runs from the R read pointer of the m_axi slice (`u_axi_slice.u_r.read_ptr_q`) into need table A of the mount (-4.14 ns). Hold -0.69 ns before placement | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
@@ -609,8 +612,8 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit fdbe97e) read 1,022,043 cells and 111 macros (30.25 mm²), against 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
-- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit fdbe97e) reads -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` of commit f3d811d the hold register's worst input path is +0.96 ns from `pace_evt_i` against the 30% input budget (+2.34 ns on an earlier tree). GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The unit without the slice meets timing on its own (Synthesis). The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
+- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit f0788fd) read 1,312,742 cells and 111 macros (33.68 mm²), against 1,315,032 on commit 4849559, 1,022,043 on commit fdbe97e, 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit f0788fd) reads -8.66 ns with 13,732 failing endpoints and a total negative slack of -39,115 ns. Its worst path lies inside the metadata log, from the group read pointer to the room check's item need (166 levels), and 153 buffers that synthesis adds take 16.72 ns of it. Next come mw_alloc's requeue head to its close queue (-7.35 ns, 6,803 of the failing endpoints) and, between units, the m_axi slice's R read pointer into the mount's need table A (-4.14 ns). Commit 4849559 read -19.46 ns with 16,928 failing endpoints and -109,080 ns. Its worst path ran from the mount's step register through the mount hold, the checkpoint's enable and copy pick and the metadata write port into the allocator's intake and its close queue (63 levels), and two nets of fanout 263 and 89 on it took 25.3 ns. On the flattened RTL of commit 4849559 a Yosys cone query finds the step register reaching the metadata stream's logic in mw_alloc, where the worst paths of commits fdbe97e and 7abe72c ended, only through the metadata write port. Commit f0788fd registers the metadata writes in a two-entry slice between mw_jrnl and mw_alloc, which takes no write once the power-fail flush starts. On its RTL the same query finds no combinational path from the step register into mw_alloc's close queue or its stream logic. Commit fdbe97e read -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` of commit f3d811d the hold register's worst input path is +0.96 ns from `pace_evt_i` against the 30% input budget (+2.34 ns on an earlier tree). GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The unit without the slice meets timing on its own (Synthesis). The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. On the flattened RTL of commit f0788fd the replay's set, bad block, mask request and write pointer ports reach mw_jrnl's outputs to mw_blk, mw_wear and mw_cmd without a register, its R ready reaches `mount_axi_req_o`, and its AR valid reaches `dir_req_ready_o`. The step register still reaches 624 flip-flop cells of that netlist outside mw_jrnl within one cycle, most of them in mw_gc, mw_upd, mw_mapc and mw_cmd. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
 - Unit synthesis of commit f3d811d (Synthesis): mw_alloc and mw_gc meet 64 MHz at the slow corner with +0.52 ns and +0.96 ns, and no path through the superblock event hold, the event owed flags or the host refusal rule fails. The closest is mw_alloc's worst path, from the GC reserve in `cfg_i` through the host refusal compare to `wr_unit_ready_o` (+0.52 ns). `gc_status_i` reaches the same ready with +3.63 ns, and `event_owed_i` reaches the checkpoint in mw_jrnl with +8.20 ns. On commit b5b7dc6, where each need table loads its values and counts through registered per-slot flags, mw_jrnl reads -1.67 ns with 1,247 failing endpoints, none of them in a need table. 1,024 run register to register in the mount scan, from one bit of its read pointer (`u_mount.u_scan.r_ptr_q[0]`) through 266 unbuffered pins (5.59 ns) to its ring data. The scan has not changed since commit f3d811d, where none of its paths failed, so the buffering of that net moved with the rest of the netlist. The read pointer needs a copy per group of ring entries. The other 223 run from `cfg_i` to the power-fail flush's launch registers (-0.67 ns) against the 30% input budget. The flush has not changed since commit 1b249b6, where mw_jrnl_mount alone met timing (+0.29 ns). mw_jrnl grew from 148,277 to 447,916 cells with the need tables, against the budget of 400,000 for the whole mw_top. mw_die (the metadata failure entry) and mw_jrnl_replay (the close queue and the event owed flag) changed after their last `make synth UNIT=...` runs, so their rows describe earlier trees. The metadata log's room check and reserve (mw_jrnl_log, mw_jrnl_mount, mw_jrnl_append, mw_csr_cap), the journaled second close (mw_alloc_open) and the RETIRING mark of victims (mw_blk, mw_jrnl_mount_load) came after commits f3d811d and b5b7dc6 and were not synthesized.
 - CI time (20 minutes on 8 cores): the last check run took 1,493 s (25 min) on 8 idle cores with 11,861 s of CPU time, so the aim is missed by about 5 minutes. On 2 cores it would take about 99 minutes, within 21 minutes of CI's 120-minute limit. The run before it, on commit fba2c75 with the same tests, took 1,621 s and 12,882 s. The channel model's functions as class methods (9 to 14% off each top-level test measured) and the top-level build options (273 s of CPU against 401 s) paid for the seven tests that this release added to CI, and the register recovery step that now runs only while the port is held saved 2 to 4% more in runs beside other work. The top-level tests take about 85% of the CPU time of CI, and a profile of overlap puts a third of it in mw_die (its 32 read queues alone 12%) and 14% in mw_jrnl, most of which Verilator evaluates every cycle whether or not the unit is busy. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
