@@ -3976,7 +3976,7 @@ only when every RETIRING superblock that it closed has been collected whole.
 
 No target binds the mount time. After a flushed fill of both partitions at the
 small test geometry (five metadata superblocks, CKPT_RATE 8) the mount took
-896,749 cycles (mount_r12_time in ``make measure``).
+1,191,603 cycles (mount_r12_time in ``make measure``).
 
 
 Targets and how they are measured

@@ -397,7 +397,7 @@ measured.
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 65,535 cycles, the counter's limit (60 superblocks of 16 pages, 18% OP, fast die times; 28,811 on an earlier tree). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
 | every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 (three rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), ml3_cuts_1 (two cuts in a row at seeded cycles, at the smallest metadata range that FORMAT accepts), gc_cut_last_free, pf_erase_queued, recovery_cut_1, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_stay (a failed metadata program before the cut), cut_meta_fail_15 and 16 (a failed metadata program, then two or three cuts, some inside the mount; seeds 1 to 42 in `make regress`), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 3 erased metadata superblocks left ahead of the stream in traffic, the reserve and the room among them) meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock of a range that failures have left without a reserve, the last as the hold's round became whole), fmtcut_first_round and mount_no_round (cuts before the first whole checkpoint round): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
-| mount time (plan review R12) | reported | 896,749 cycles at the small test geometry after a flushed fill of both partitions (5 metadata superblocks, CKPT_RATE 8); 724,004 cycles with map segments 0 and 1,048,531 to 1,048,575 in use (1,017,806 and 853,849 before the mount and replay queues moved into RAMs); 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block, measured before that change (cut_sweep_1, cut_repeat_1 and recovery_cut_1 read 85,408 to 110,726 cycles after it) | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
+| mount time (plan review R12) | reported | 1,191,603 cycles at the small test geometry after a flushed fill of both partitions (5 metadata superblocks, CKPT_RATE 8, with the checkpoint running from the restart); 724,004 cycles with map segments 0 and 1,048,531 to 1,048,575 in use (1,017,806 and 853,849 before the mount and replay queues moved into RAMs); 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block, measured before that change (cut_sweep_1, cut_repeat_1 and recovery_cut_1 read 85,408 to 110,726 cycles after it) | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
 Other figures:
@@ -518,7 +518,7 @@ at the R beat and read at the R beat and the W beat, so it would need two RAMs. 
 beat queue holds eight 256-bit beats, which would fill eight macros. The replay's close compares
 every entry of its open-superblock list each cycle.
 
-The whole mw_top was synthesized eleven times: twice on the host path before GC, recovery and
+The whole mw_top was synthesized thirteen times: twice on the host path before GC, recovery and
 the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
 checkpoint, the power-fail flush and the reconstruction of closed rows, once with mount and
 the failure policy added, once after mw_die's restructure and the first timing fixes of
@@ -526,10 +526,11 @@ mw_jrnl, mw_alloc and mw_mapc, once with the GC space rules, once after the area
 mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl, once on commit 7abe72c, which holds
 the mount and replay queues in RAMs and the later mw_die rows of the table above, and once on
 commit 5d9bae5, with the wear spread of mw_gc_select, the pad units of rebuilds and the
-m_axi_par readies, and once on commit fdbe97e, with the format's table copies, the mount and
-metadata log changes, the GC last fit and the four-superblock open limit. The mount's resumed
-checkpoint round and need table, its shared zero burst engine and GC's shared port arbiter came
-after that run:
+m_axi_par readies, once on commit fdbe97e, with the format's table copies, the mount and
+metadata log changes, the GC last fit and the four-superblock open limit, once on commit
+4849559, which adds the mount's resumed checkpoint round and need tables, its shared zero burst
+engine and GC's shared port arbiter, and once on commit f0788fd, which registers the metadata
+writes between mw_jrnl and mw_alloc:
 
 | run | cells | macros | area | worst setup slack | make target |
 |---|---|---|---|---|---|
@@ -544,6 +545,8 @@ after that run:
 | the tree of commit 7abe72c (mount and replay queues in RAMs, mw_die's shared read completions, the GC read port slice taken out), flat | 1,007,084 | 111 | 30.07 mm² | -15.63 ns (-25.23 ns before the flow's buffering), 12,316 failing endpoints, total negative slack -100,263 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) to the metadata stream's superblock output (`u_alloc.u_stream.cur_sb_o`), 68 levels with 43 buffers. Hold -0.71 ns before placement | `make synth` |
 | commit 5d9bae5, flat | 1,010,408 | 111 | 30.14 mm² | -5.47 ns (-25.60 ns before the flow's buffering), 10,421 failing endpoints, total negative slack -17,538 ns. The worst path runs register to register from a read group's push flag in mw_die (`u_die.g_chan[5].u_chan.u_reads.host_push_q`) to mw_cmd's read request (`u_cmd.u_read.rd_req_o`), 44 levels with 18 buffers. Hold -0.71 ns before placement | `make synth` |
 | commit fdbe97e, flat | 1,022,043 | 111 | 30.25 mm² | -9.32 ns (-23.00 ns before the flow's buffering), 15,198 failing endpoints, total negative slack -66,617 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) to the metadata stream's superblock output (`u_alloc.u_stream.cur_sb_o`), 75 levels with 51 buffers. Hold -0.71 ns before placement | `make synth` |
+| commit 4849559, flat | 1,315,032 | 111 | 33.68 mm² | -19.46 ns (-31.46 ns before the flow's buffering), 16,928 failing endpoints, total negative slack -109,080 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) through the checkpoint's enable and copy pick, the metadata write port and the allocator's intake to its close queue (`u_alloc.u_open.close_mem_q`), 63 levels with 35 buffers. Two nets of fanout 263 and 89 on it, which the flow leaves unbuffered, take 14.3 ns and 11.0 ns. Hold -0.69 ns before placement | `make synth` |
+| commit f0788fd, flat | 1,312,742 | 111 | 33.68 mm² | -8.66 ns (-30.53 ns before the flow's buffering), 13,732 failing endpoints, total negative slack -39,115 ns. The worst path runs register to register inside the metadata log, from its group read pointer (`u_jrnl.u_meta.u_log.group_rd_q`) to the room check's item need (`a_need_q`), 166 levels with 153 buffers. The pointer bit drives 284 pins unbuffered (5.08 ns), and the 153 buffers add 16.72 ns, most of them in one chain of buffers of fanout 2 between two xor gates of the pointer and a multiplexer. A listing of every failing endpoint of the same netlist after the same repair puts 6,803 of them in mw_alloc, worst -7.35 ns from the requeue head (`u_alloc.u_slots.u_requeue.head_o`) to the close queue (59 levels, with nets of fanout 251 and 165 at 3.0 ns each), 3,233 in mw_upd (-4.29 ns), 1,090 in mw_gc, 947 in mw_blk, 635 in mw_die, 384 in mw_mapc, 342 in mw_cmd (-5.28 ns), 192 in mw_jrnl and 98 in mw_jrnl_replay (-5.13 ns). The worst path between units runs from the R read pointer of the m_axi slice (`u_axi_slice.u_r.read_ptr_q`) into need table A of the mount (-4.14 ns). Hold -0.69 ns before placement | `make synth` |
 
 In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
 mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
@@ -609,8 +612,8 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit fdbe97e) read 1,022,043 cells and 111 macros (30.25 mm²), against 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
-- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit fdbe97e) reads -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` of commit f3d811d the hold register's worst input path is +0.96 ns from `pace_evt_i` against the 30% input budget (+2.34 ns on an earlier tree). GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The unit without the slice meets timing on its own (Synthesis). The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
+- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit f0788fd) read 1,312,742 cells and 111 macros (33.68 mm²), against 1,315,032 on commit 4849559, 1,022,043 on commit fdbe97e, 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit f0788fd) reads -8.66 ns with 13,732 failing endpoints and a total negative slack of -39,115 ns. Its worst path lies inside the metadata log, from the group read pointer to the room check's item need (166 levels), and 153 buffers that synthesis adds take 16.72 ns of it. Next come mw_alloc's requeue head to its close queue (-7.35 ns, 6,803 of the failing endpoints) and, between units, the m_axi slice's R read pointer into the mount's need table A (-4.14 ns). Commit 4849559 read -19.46 ns with 16,928 failing endpoints and -109,080 ns. Its worst path ran from the mount's step register through the mount hold, the checkpoint's enable and copy pick and the metadata write port into the allocator's intake and its close queue (63 levels), and two nets of fanout 263 and 89 on it took 25.3 ns. On the flattened RTL of commit 4849559 a Yosys cone query finds the step register reaching the metadata stream's logic in mw_alloc, where the worst paths of commits fdbe97e and 7abe72c ended, only through the metadata write port. Commit f0788fd registers the metadata writes in a two-entry slice between mw_jrnl and mw_alloc, which takes no write once the power-fail flush starts. On its RTL the same query finds no combinational path from the step register into mw_alloc's close queue or its stream logic. Commit fdbe97e read -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` of commit f3d811d the hold register's worst input path is +0.96 ns from `pace_evt_i` against the 30% input budget (+2.34 ns on an earlier tree). GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The unit without the slice meets timing on its own (Synthesis). The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. On the flattened RTL of commit f0788fd the replay's set, bad block, mask request and write pointer ports reach mw_jrnl's outputs to mw_blk, mw_wear and mw_cmd without a register, its R ready reaches `mount_axi_req_o`, and its AR valid reaches `dir_req_ready_o`. The step register still reaches 624 flip-flop cells of that netlist outside mw_jrnl within one cycle, most of them in mw_gc, mw_upd, mw_mapc and mw_cmd. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
 - Unit synthesis of commit f3d811d (Synthesis): mw_alloc and mw_gc meet 64 MHz at the slow corner with +0.52 ns and +0.96 ns, and no path through the superblock event hold, the event owed flags or the host refusal rule fails. The closest is mw_alloc's worst path, from the GC reserve in `cfg_i` through the host refusal compare to `wr_unit_ready_o` (+0.52 ns). `gc_status_i` reaches the same ready with +3.63 ns, and `event_owed_i` reaches the checkpoint in mw_jrnl with +8.20 ns. mw_jrnl fails 64 MHz on commit f38f271 with -2.50 ns and 59 failing endpoints, none of them in the mount scan, the power-fail flush or a need table. 24 run register to register in the metadata log, from its group read pointer (`u_meta.u_log.group_rd_q`) through the group table read and two subtractions to `a_need_q` (148 levels with 132 buffers). 31 run from the mount's step register (`u_mount.step_q`) to `mount_axi_req_o` through one gate of fanout 167 that the repair leaves unbuffered (-0.51 ns), and 4 from `cfg_i` to the checkpoint's `item_src_q` (-0.26 ns). Commit 4849559, the same tree without the scan and flush changes, read -0.15 ns with 21 failing endpoints on the same log path, so the slack of that path moved by 2.35 ns with the buffering of the rest of the netlist. The failures of commit b5b7dc6 are gone: the mount scan reads its ring data through a copy of the read pointer per 16-bit slice (+4.44 ns), and the power-fail flush loads its fields in every drain cycle and picks its die a cycle after launch, so `cfg_i` reaches only its state register and captured inputs (+5.99 ns). mw_jrnl has 436,193 cells, against the budget of 400,000 for the whole mw_top. mw_jrnl_replay (+4.17 ns) and mw_die (+1.20 ns) meet timing on commit f38f271. The journaled second close (mw_alloc_open), the RETIRING mark in mw_blk and the metadata log's room check in mw_csr_cap came after commit f3d811d and were not synthesized.
 - CI time (20 minutes on 8 cores): the last check run took 1,493 s (25 min) on 8 idle cores with 11,861 s of CPU time, so the aim is missed by about 5 minutes. On 2 cores it would take about 99 minutes, within 21 minutes of CI's 120-minute limit. The run before it, on commit fba2c75 with the same tests, took 1,621 s and 12,882 s. The channel model's functions as class methods (9 to 14% off each top-level test measured) and the top-level build options (273 s of CPU against 401 s) paid for the seven tests that this release added to CI, and the register recovery step that now runs only while the port is held saved 2 to 4% more in runs beside other work. The top-level tests take about 85% of the CPU time of CI, and a profile of overlap puts a third of it in mw_die (its 32 read queues alone 12%) and 14% in mw_jrnl, most of which Verilator evaluates every cycle whether or not the unit is busy. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
