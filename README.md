@@ -209,22 +209,22 @@ known and new failures.
 `make regress` starts its shortest tests first (`ORDER=shortest` of
 `scripts/run_top_tests.sh`), so that a run stopped early has finished as many tests as it could.
 
-The last `make regress` ran on a copy of commit 92ed2f2 (2026-12-24), with two jobs at low
-priority beside the development work, and was stopped after 4 h 31 min, with 212 of its 219
-runs finished, shortest first: 201 passed and 11 failed. Among the passes were many_mounts
-(22,363,542 cycles), epoch_row (23,320,615 cycles), gc_random (3,346,583 cycles), cut_full_2 to
-5 and cut_repeat_3 to 10. Of the failures, pacing_r8_wait, streams_r4_wait and wear_level_random
-are the listed targets, and pf_reserve_flush was listed as failing on that commit and now
-passes. cut_sweep_66 and cut_sweep_94 failed their own precondition because their wait ended
-before GC ran again, and both pass with the sweep's longer wait (see Watchdogs). cut_seq_2 and
-cut_seq_4 failed on a race of the testbench's SQ_TAIL doorbell between two submitting threads,
-cut_trim_2 on a window that reached past the capacity, and ckpt_long_round on a range of 58
-superblocks that FORMAT refuses. These four were testbench faults and pass since their fixes.
-ml2_pf_run1_1 ran out of time (listed as failing). gc_copy_rate_32, gc_random_long,
-gc_reserve_one, gc_small_fills, pacing_r8_wait_long, recovery_cut_long and wear_level_long did
-not finish. The RTL and test changes after that commit (the NO_SPACE rule at zero free
-superblocks, the superblock event hold, the metadata log's room check and reserve, the RETIRING
-mark of victims) were not run in `make regress`.
+The last `make regress` ran on a copy of commit 4849559 (2026-12-24), with two jobs at low
+priority beside the development work, and was stopped after 7 h 13 min with 224 of its 225 runs
+finished, shortest first: 209 passed and 15 failed. pacing_r8_wait_long did not finish. Among the
+passes were epoch_row (25,552,135 cycles), ckpt_table_exact_long, nospace_within_cap_long,
+gc_reserve_one, gc_small_fills, recovery_cut_long, wear_level_long, cut_full_2 to 5,
+pf_reserve_flush, pf_reserve_mount and ml3_cuts_2 and 4. Of the failures, pacing_r8_wait,
+streams_r4_wait, wear_level_random, gc_copy_rate_32 and ml2_pf_run1_1 are listed as failing.
+cut_meta_fail_11, 20, 34 and 40, ml3_cuts_3, ml2_run1_2 and many_mounts stopped with commands in
+flight and no transfer on any port, the stop of the metadata log's mask port that a checkpoint
+lookup lost to the mount (Known issues). The first six of them pass on this tree (run alone after
+the mend); many_mounts was not run again. gc_random_long ran out of its 60,000,000 cycles and
+ml2_pf_task_1 out of its 2,700,000, neither traced, and ml2_run1_3 never saw the log short
+before its cut (its own precondition). The changes after that commit (the FORMAT rule with a
+reserve in every range and the testbench's five metadata superblocks, the checkpoint from the
+mount's restart, the mask port, the register slice on the metadata write port and the unit
+timing fixes of mw_jrnl) were not run in `make regress`.
 
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
