@@ -172,13 +172,13 @@ mutant row passed as listed under Mutation tests.
 
 | stage | jobs | CPU time | wall time |
 |---|---|---|---|
-| unit tests | 15 | 533 s | 87 s |
-| lint | 1 | 14 s | 15 s |
-| elab | 1 | 19 s | 18 s |
-| mutants | 51 | 982 s | 415 s |
-| top-level build | 1 | 273 s | 209 s |
-| top-level tests | 133 | 10,038 s | 1,283 s |
-| `make ci` | 202 | 11,861 s | 1,493 s |
+| unit tests | 15 | 391 s | 75 s |
+| lint | 1 | 10 s | 13 s |
+| elab | 1 | 15 s | 17 s |
+| mutants | 51 | 893 s | 563 s |
+| top-level build | 1 | 223 s | 204 s |
+| top-level tests | 140 | 9,581 s | 1,393 s |
+| `make ci` | 209 | 11,116 s | 1,600 s |
 
 Over 2 cores the same CPU time comes to about 5,930 s (99 minutes), inside the 120-minute
 limit of CI and far beyond the 20-minute aim.
