@@ -3572,9 +3572,11 @@ is at most
 
    W_max = max(15, 8 + ceil(log2(R * SB_UNITS)))
 
-You must reserve 0xA00_0000 + 2^W_max × 8 bytes of scratch. The small test
-geometry (R = 4, SB_UNITS = 1,792) gives W_max = 21 and 16 MiB of journal
-slots, and the full geometry with R = 8 gives W_max = 30 and 8 GiB. Sequences
+You must reserve 0xA00_0000 + 2^W_max × 8 bytes of scratch. At the smallest
+ranges that a format accepts, the small test geometry (R = 5, SB_UNITS = 1,792,
+so R × SB_UNITS = 8,960) gives W_max = 22 and 32 MiB of journal slots, and the
+full geometry with R = 13 (13 × 516,096 = 6,709,248 units) gives W_max = 31
+and 16 GiB, as does the largest range of 16 metadata superblocks. Sequences
 must stay within 2^31 of each other to be ordered by serial arithmetic, so the
 mount ends with an error at once when R × SB_UNITS is 2^23 or more. At full
 geometry that allows up to 16 metadata superblocks. A format refuses such a

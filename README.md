@@ -609,7 +609,7 @@ Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
 - Gate-level checks of this tree. The reset check from X and the smoke test passed on the flat netlist of commit fdbe97e (Measured results), but neither has run on a netlist of this tree, whose mount and GC changes came after that commit. The smoke test of the flat netlist takes the cell functions from the liberty file, not the PDK's Verilog cell models. `make pnr` was run on mw_wear alone, whose verdict failed only because its smoke test was stopped.
-- The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (8 GiB at full geometry with eight metadata superblocks). The block has no register for the size of the scratch region, so nothing checks that it holds them.
+- The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (16 GiB at full geometry with the 13 to 16 metadata superblocks that a format accepts there). The block has no register for the size of the scratch region, so nothing checks that it holds them.
 
 Targets missed or not shown:
 
@@ -642,7 +642,7 @@ Weaknesses found by review, probes or runs:
 - FORMAT refuses every metadata range whose stream cannot hold a checkpoint round beside the power-fail reserve and the restart room (R - 2 >= K, so at least five superblocks), and in every range that it accepts the log holds the reserve and the room whenever the journal takes records, the superblocks that a mount erases included. The assertion a_reserve_held checks it. The reserve is lost only when failures beyond those that the rule counts (a second failed die in a metadata superblock, or factory-bad blocks in the range, which the check does not read) leave four or fewer usable metadata superblocks. The log then keeps only the restart superblock, without a spare of the stream the flush sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. meta_gap_restart runs such a range (five superblocks, one without a good member). pf_reserve_flush and pf_reserve_mount (`make regress`) force the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never runs short at the smallest range. pf_reserve_mount cuts while the log is short, mounts, and warns the first time the stream writes a journal unit into its last usable superblock: seeds 8408 to 8411 and 8413 passed, seed 8410 with one log erase since the mount, inside the window where the log held no reserve before, the others after seven to nine. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - No test reaches a mount that restarts in the last erased metadata superblock while the log holds a reserve. meta_hold_cuts (seed 7102) with five usable metadata superblocks, one of them with a single data member (at 60, 61, 62 or 63, or at 61 and 63), saw no such mount in six rounds, so it runs in a range of five in which one superblock has no good member. With the single-member superblock at 63 the run stopped after its first mount and read-back, with 127 commands in flight and no transfer on any port for 17,548 cycles from cycle 515,851 (not traced). That range keeps one die per channel, which the FORMAT rule does not cover once the factory marks are counted.
 - The checkpoint does not keep pace with its credit. The FORMAT check and the metadata log no longer rely on it, because the log goes short (update pipeline held, items without credit, metadata programs kept open while copies are on their way, journal units closed early only for copies, so a FLUSH waits for the next batch, and copies offered only in batches that settle at four while items start without credit) whenever a group of sealed superblocks could not reach its count at two die programs for each batch of four copies. In ckpt_long_round (seed 81, 150 data superblocks) it put 1.0 items on flash per journal unit against a CKPT_RATE of 15, and 26% of the metadata units were pad units (`make regress`). That figure was measured before the room check and was not run again. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
-- The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks. It counts the round in die programs of the short state, two for each batch of four copies and two more, for N + 8 items, which gives K = 11 and R = 13 at full geometry for every CKPT_RATE, K = 3 and R = 4 at the small test geometry, and R = 9 for the two-die, four-page shape of the ml2 tests (R = 7 before). The log's room check counts the superblocks of older groups by ring position, so a superblock in use that a failure made unusable still counts as room for the groups after it. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die.
+- The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks. It counts the round in die programs of the short state, two for each batch of four copies and two more, for N + 8 items, which gives K = 11 and R = 13 at full geometry for every CKPT_RATE, K = 3 and R = 5 at the small test geometry, and R = 9 for the two-die, four-page shape of the ml2 tests. The log's room check counts the superblocks of older groups by ring position, so a superblock in use that a failure made unusable still counts as room for the groups after it. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
 - Mount: every mount holds for 192 cycles after its restart and then goes on holding READY low while the log has no room: no usable erased superblock ahead of the stream besides the reserve and the room (fewer than two without a reserve, the one before the oldest in use among them), the reserve or the room not held, or a group of the superblocks in use short of room. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset. The mount's hold and its end count usable erased metadata superblocks, but the superblock that the log keeps erased for the next restart is chosen by ring position, so when it is unusable no usable restart superblock is kept and a cut there can leave the mount one superblock or none for its hold (found by reading, not tested). The jrnl_log unit testbench ties the hold input low, so the hold's end is checked only at the top level (meta_gap_restart, meta_hold_cuts). With five metadata superblocks of which four are usable (meta_gap_restart), commands wait up to 104,026 cycles for a completion.
