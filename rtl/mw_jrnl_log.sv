@@ -336,6 +336,7 @@ module mw_jrnl_log
   logic                        stream_opened;
   logic [           SbWidth:0] free_q;
   logic [           SbWidth:0] free_ahead;
+  logic [                 1:0] held_owed;
 
   assign meta_min = (cfg_i.min_members > MemberCountWidth'(2)) ? MemberCountWidth'(cfg_i.min_members) :
                     MemberCountWidth'(2);
@@ -542,7 +543,9 @@ module mw_jrnl_log
   // before it, hold that many programs for the items it still waits for. Each
   // superblock is counted as per_sb programs, without one die. The log is short
   // while a group cannot, and the stream then places units only at that cost,
-  // so every group still reaches its count.
+  // so every group still reaches its count. While the log lacks a held
+  // superblock, its next erases restore that one before they give the stream
+  // room, so as many older superblocks are left out of the room.
   localparam int unsigned ProgWidth = ItemCountWidth + 2;
   localparam int unsigned RoomWidth = 6;
 
@@ -582,95 +585,150 @@ module mw_jrnl_log
     return sum;
   endfunction
 
-  // Walk the groups from the oldest, one a cycle, in three registered stages:
-  // the room and items left, the programs each stands for, the compare. The
-  // log is short from the end of a pass in which any group failed.
+  // Walk the groups from the oldest, one a cycle, in four registered stages:
+  // the ring steps of the older groups and the items left, the room in
+  // superblocks, the programs each stands for, the compare. The log is short
+  // from the end of a pass in which any group failed.
   logic [   GroupPtrWidth:0] scan_pos_q;
   logic                      scan_fail_q;
   logic                      scan_short_q;
+  logic                      run_fresh_q;
   logic                      a_valid_q;
   logic                      a_last_q;
-  logic [         SbWidth:0] a_room_q;
+  logic                      a_fresh_q;
+  logic [         SbWidth:0] a_older_q;
   logic [  ItemCountWidth:0] a_need_q;
+  logic                      r_valid_q;
+  logic                      r_last_q;
+  logic                      r_fresh_q;
+  logic [         SbWidth:0] r_room_q;
+  logic [     ProgWidth-1:0] r_need_q;
   logic                      b_valid_q;
   logic                      b_last_q;
+  logic                      b_fresh_q;
   logic [     ProgWidth-1:0] b_room_q;
   logic [     ProgWidth-1:0] b_need_q;
+  logic                      verdict_fresh_q;
   logic [ GroupPtrWidth-1:0] scan_entry;
   logic [ GroupPtrWidth-1:0] scan_before;
   logic                      scan_valid;
   logic                      scan_last;
-  logic [         SbWidth:0] scan_room;
+  logic                      scan_fresh;
+  logic                      scan_change;
+  logic                      verdict_take;
+  logic                      verdict_fail;
+  logic [         SbWidth:0] scan_older;
   logic [ItemCountWidth-1:0] scan_age;
   logic [  ItemCountWidth:0] scan_left;
+  logic [         SbWidth:0] older_kept;
   logic [     ProgWidth-1:0] need_programs;
+
+  // Note every change of the erased and held superblocks, the tail or the
+  // groups. Progress of the checkpoint only lowers what a group needs, so it
+  // is left out.
+  assign scan_change = erase_done_i || stream_opened || enter_room || enter_reserve || group_push_i ||
+                       seal_pop || group_pop || (placed && !tail_valid_q);
 
   assign scan_entry = group_rd_q + GroupPtrWidth'(scan_pos_q);
   assign scan_before = scan_entry - 1'b1;
   assign scan_valid = (scan_pos_q < group_count_q);
   assign scan_last = (scan_pos_q + 1'b1 >= group_count_q);
-  assign scan_room = free_ahead + ((scan_pos_q == '0) ? '0 : ahead(
+  assign scan_fresh = ((scan_pos_q == '0) || run_fresh_q) && !scan_change;
+  assign scan_older = (scan_pos_q == '0) ? '0 : ahead(
       group_end_q[scan_before], tail_sb_q, range_len
-  ));
+  );
   assign scan_age = items_done_i - group_item_q[scan_entry];
   assign scan_left = {1'b0, round_items_i} - {scan_age[ItemCountWidth-1], scan_age};
+  assign older_kept = (a_older_q > (SbWidth + 1)'(held_owed)) ? a_older_q - (SbWidth + 1)'(held_owed) : '0;
   assign need_programs = ProgWidth'(meta_short_programs(MetaProgWidth'(a_need_q)));
+  assign verdict_take = b_valid_q && b_last_q;
+  assign verdict_fail = scan_fail_q || (b_need_q > b_room_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scan_pos_q   <= '0;
-      scan_fail_q  <= 1'b0;
-      scan_short_q <= 1'b0;
-      a_valid_q    <= 1'b0;
-      a_last_q     <= 1'b0;
-      a_room_q     <= '0;
-      a_need_q     <= '0;
-      b_valid_q    <= 1'b0;
-      b_last_q     <= 1'b0;
-      b_room_q     <= '0;
-      b_need_q     <= '0;
+      scan_pos_q      <= '0;
+      scan_fail_q     <= 1'b0;
+      scan_short_q    <= 1'b0;
+      run_fresh_q     <= 1'b0;
+      a_valid_q       <= 1'b0;
+      a_last_q        <= 1'b0;
+      a_fresh_q       <= 1'b0;
+      a_older_q       <= '0;
+      a_need_q        <= '0;
+      r_valid_q       <= 1'b0;
+      r_last_q        <= 1'b0;
+      r_fresh_q       <= 1'b0;
+      r_room_q        <= '0;
+      r_need_q        <= '0;
+      b_valid_q       <= 1'b0;
+      b_last_q        <= 1'b0;
+      b_fresh_q       <= 1'b0;
+      b_room_q        <= '0;
+      b_need_q        <= '0;
+      verdict_fresh_q <= 1'b0;
     end else if (clear_i || restart_i) begin
-      scan_pos_q   <= '0;
-      scan_fail_q  <= 1'b0;
-      scan_short_q <= 1'b0;
-      a_valid_q    <= 1'b0;
-      b_valid_q    <= 1'b0;
+      scan_pos_q      <= '0;
+      scan_fail_q     <= 1'b0;
+      scan_short_q    <= 1'b0;
+      run_fresh_q     <= 1'b0;
+      a_valid_q       <= 1'b0;
+      r_valid_q       <= 1'b0;
+      b_valid_q       <= 1'b0;
+      verdict_fresh_q <= 1'b0;
     end else begin
-      // Room and items left of the group at the scan position. A count
-      // already reached leaves nothing, and one still ahead of the done
-      // count leaves more than a round.
-      a_valid_q <= scan_valid;
-      a_last_q  <= scan_last;
-      a_room_q  <= scan_room;
-      a_need_q  <= scan_left[ItemCountWidth] ? '0 : scan_left;
+      // Ring steps of the older groups and items left of the group at the
+      // scan position. A count already reached leaves nothing, and one still
+      // ahead of the done count leaves more than a round.
+      a_valid_q   <= scan_valid;
+      a_last_q    <= scan_last;
+      a_fresh_q   <= scan_fresh;
+      run_fresh_q <= scan_fresh;
+      a_older_q   <= scan_older;
+      a_need_q    <= scan_left[ItemCountWidth] ? '0 : scan_left;
       if (scan_last || !scan_valid) begin
         scan_pos_q <= '0;
       end else begin
         scan_pos_q <= scan_pos_q + 1'b1;
       end
 
-      // Programs of the room and of the items left
-      b_valid_q <= a_valid_q;
-      b_last_q  <= a_last_q;
-      b_room_q  <= '0;
-      b_need_q  <= need_programs;
-      if (a_room_q >= (SbWidth + 1)'(1 << RoomWidth)) begin
+      // Room in superblocks. The first superblocks that the log erases go to
+      // the held ones it lacks, so only the rest count for the stream.
+      r_valid_q <= a_valid_q;
+      r_last_q  <= a_last_q;
+      r_fresh_q <= a_fresh_q && !scan_change;
+      r_room_q  <= free_ahead + older_kept;
+      r_need_q  <= need_programs;
+
+      // Programs of the room
+      b_valid_q <= r_valid_q;
+      b_last_q  <= r_last_q;
+      b_fresh_q <= r_fresh_q && !scan_change;
+      b_need_q  <= r_need_q;
+      if (r_room_q >= (SbWidth + 1)'(1 << RoomWidth)) begin
         b_room_q <= '1;
       end else begin
-        b_room_q <= room_programs(RoomWidth'(a_room_q), per_sb_q);
+        b_room_q <= room_programs(RoomWidth'(r_room_q), per_sb_q);
       end
 
-      // Compare, and take the pass's verdict at its last group
+      // Compare, and take the pass's verdict at its last group. The verdict
+      // is fresh when no change came since its pass started.
       if (b_valid_q) begin
         if (b_last_q) begin
-          scan_short_q <= scan_fail_q || (b_need_q > b_room_q);
+          scan_short_q <= verdict_fail;
           scan_fail_q  <= 1'b0;
         end else begin
-          scan_fail_q <= scan_fail_q || (b_need_q > b_room_q);
+          scan_fail_q <= verdict_fail;
         end
-      end else if (!a_valid_q && !scan_valid) begin
+      end else if (!r_valid_q && !a_valid_q && !scan_valid) begin
         scan_short_q <= 1'b0;
         scan_fail_q  <= 1'b0;
+      end
+      if (verdict_take) begin
+        verdict_fresh_q <= b_fresh_q && !scan_change;
+      end else if (!b_valid_q && !r_valid_q && !a_valid_q && !scan_valid) begin
+        verdict_fresh_q <= !scan_change;
+      end else if (scan_change) begin
+        verdict_fresh_q <= 1'b0;
       end
     end
   end
@@ -683,10 +741,13 @@ module mw_jrnl_log
   // room. Count superblocks rather than ring steps, because the stream skips a
   // superblock that lost its members. Before the first unit the count still
   // holds the restart superblock, and the mount then takes it for its hold.
+  // Take the group verdict only from a pass that began after the last change,
+  // because an older pass can have counted an erase that then restores the
+  // reserve.
   logic [SbWidth:0] room_least;
 
   assign room_least = (cur_valid_q ? (SbWidth + 1)'(2) : (SbWidth + 1)'(3)) + (SbWidth + 1)'(reserve_on);
-  assign room_o = (free_q >= room_least) && (!reserve_on || (held_q == 2'd2)) && !scan_short_q;
+  assign room_o = (free_q >= room_least) && (!reserve_on || (held_q == 2'd2)) && verdict_fresh_q && !scan_short_q;
 
   // Run the checkpoint without credit once half the other superblocks are in
   // use, and hold the updates as well when a group is short of room or one
@@ -700,15 +761,16 @@ module mw_jrnl_log
   logic [SbWidth:0] short_limit;
   logic [SbWidth:0] eager_limit;
   logic [SbWidth:0] held_count;
+  logic             restart_kept;
 
   // Count the superblock before the oldest in use as held while the reserve
   // is empty, as it is after a mount
-  assign held_count  = (held_q != '0) ? (SbWidth + 1)'(held_q) :
-                       (SbWidth + 1)'((free_q != '0) && !last_open_q);
+  assign restart_kept = (free_q != '0) && !last_open_q;
+  assign held_count = (reserve_on && (held_q != '0)) ? (SbWidth + 1)'(held_q) : (SbWidth + 1)'(restart_kept);
+  assign held_owed = (reserve_on ? 2'd2 : 2'd1) - held_count[1:0];
   assign other_span = (usable_q != '0) ? usable_q - 1'b1 : '0;
   assign stream_span = reserve_on ? usable_q - (SbWidth + 1)'(3) : ((other_span != '0) ? other_span - 1'b1 : '0);
-  assign free_ahead = reserve_on ? free_q - held_count :
-                      ((free_q != '0) && !last_open_q) ? free_q - 1'b1 : free_q;
+  assign free_ahead = free_q - held_count;
   assign short_limit = (stream_span >= (SbWidth + 1)'(2)) ? (SbWidth + 1)'(1) : '0;
   assign eager_limit = (other_span + 1'b1) >> 1;
   assign short_o = (free_ahead <= short_limit) || scan_short_q;
@@ -742,6 +804,42 @@ module mw_jrnl_log
   // The power-fail flush has the reserve whenever the journal takes records
   `MW_ASSERT(a_reserve_held, (live_i && reserve_on && !clear_i && !restart_i) |-> (held_q == 2'd2))
   `MW_ASSERT(a_pf_target_known, (pf_valid_o && !spare_room) |-> (pf_mask_o != '0))
+  // The hold ends with every held superblock back and one more for the stream
+  `MW_ASSERT(a_hold_end_room, room_o |-> ((held_owed == '0) && (free_ahead != '0) && !scan_short_q))
+
+  // An erase that yields a usable superblock never takes room from a group,
+  // so a group goes short only after the stream opened a superblock, a
+  // failure, a new group or a change of the held ones or the configuration
+`ifndef SYNTHESIS
+  logic                      verdict_room_q;
+  logic                      reserve_was_q;
+  logic [ItemCountWidth-1:0] round_was_q;
+  logic                      room_taken;
+
+  assign room_taken = stream_opened || enter_room || enter_reserve || group_push_i || seal_pop ||
+                      (erased_meta && !erased_usable) || (placed && !tail_valid_q) ||
+                      (reserve_on != reserve_was_q) || (round_items_i != round_was_q) ||
+                      ((dies_left_q == '0) && (per_sb_acc_q != per_sb_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_room_q <= 1'b0;
+      reserve_was_q  <= 1'b0;
+      round_was_q    <= '0;
+    end else begin
+      reserve_was_q <= reserve_on;
+      round_was_q   <= round_items_i;
+      if (clear_i || restart_i || room_taken) begin
+        verdict_room_q <= 1'b0;
+      end else if (verdict_take && b_fresh_q) begin
+        verdict_room_q <= !verdict_fail;
+      end
+    end
+  end
+`endif
+
+  `MW_ASSERT(a_room_kept,
+             (verdict_room_q && verdict_take && b_fresh_q && !scan_change) |-> !verdict_fail)
   `MW_COVER(c_reclaim, reclaim_go)
   `MW_COVER(c_group_fold, seal_pop && group_full)
   `MW_COVER(c_pf_reserve, pf_valid_o && !spare_room)

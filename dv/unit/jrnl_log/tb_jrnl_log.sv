@@ -48,6 +48,9 @@ module tb_jrnl_log;
   logic       [   SbWidth-1:0] group_end;
   logic [ItemCountWidth-1:0]   group_count;
   logic                        room;
+  logic                        hold;
+  logic                        spare_valid;
+  logic       [   SbWidth-1:0] spare_sb;
 
   mw_jrnl_log dut (
       .clk_i               (clk),
@@ -62,8 +65,8 @@ module tb_jrnl_log;
       .group_push_i        (group_push),
       .group_end_i         (group_end),
       .group_count_i       (group_count),
-      .hold_i              (1'b0),
-      .live_i              (!fmt_busy && !clear),
+      .hold_i              (hold),
+      .live_i              (!fmt_busy && !clear && !hold),
       .room_o              (room),
       .meta_fire_i         (meta_fire),
       .meta_tag_i          (meta_tag),
@@ -77,8 +80,8 @@ module tb_jrnl_log;
       .quiet_o             (quiet),
       .meta_block_valid_o  (meta_block_valid),
       .meta_block_o        (meta_block),
-      .spare_valid_i       (1'b0),
-      .spare_sb_i          ('0),
+      .spare_valid_i       (spare_valid),
+      .spare_sb_i          (spare_sb),
       .ahead_valid_i       (1'b0),
       .ahead_sb_i          ('0),
       .spare_mask_i        ('0),
@@ -200,14 +203,19 @@ module tb_jrnl_log;
   // four and two more, exceed the erased superblocks ahead and those in use
   // before it
   function automatic bit ref_short(input int held);
-    int free_ahead;
+    return ref_room_short(erased_sb.size() - held, 0) || (erased_sb.size() - held <= 1);
+  endfunction
+
+  // Whether a sealed superblock could not reach its round with the room
+  // counted for the stream. While the log holds fewer superblocks than it
+  // keeps back, the first superblocks in use that it erases restore those.
+  function automatic bit ref_room_short(input int free_ahead, input int owed);
     int older;
     int per_sb;
     bit short_now;
-    per_sb     = ref_per_sb(int'(cfg.channels), int'(cfg.dies_per_ch), int'(cfg.planes), int'(cfg.pages));
-    free_ahead = erased_sb.size() - held;
-    short_now  = (free_ahead <= 1);
-    older      = 0;
+    per_sb    = ref_per_sb(int'(cfg.channels), int'(cfg.dies_per_ch), int'(cfg.planes), int'(cfg.pages));
+    short_now = 1'b0;
+    older     = 0;
     for (int sb = oldest_sb; sb != stream_sb; sb = ring_next(sb)) begin
       int left;
       int programs;
@@ -215,7 +223,7 @@ module tb_jrnl_log;
       left = RoundItems - (int'(items_done) - seal_item[sb]);
       if (left < 0) left = 0;
       programs = 2 * ((left + 3) / 4) + 2;
-      if (programs > (free_ahead + older) * per_sb) short_now = 1'b1;
+      if (programs > (free_ahead + ((older > owed) ? older - owed : 0)) * per_sb) short_now = 1'b1;
       older++;
     end
     return short_now;
@@ -318,7 +326,7 @@ module tb_jrnl_log;
 
   // Cut and mount: erase every superblock from the one after the stream's up to
   // the one before the oldest in use, then restart the stream after the newest
-  task automatic do_mount();
+  task automatic do_mount(input bit hold_after = 1'b0, input int split_end = -1, input int split_count = 0);
     int first_sb;
     int stop_sb;
     int sb;
@@ -344,9 +352,13 @@ module tb_jrnl_log;
     idle(2);
     mount_erasing = 1'b0;
 
-    // Take the superblocks in use as one group that waits for a whole round
+    // Take the superblocks in use as one group that waits for a whole round,
+    // or split them into an older group that waits for fewer items
     seal_item.delete();
     for (sb = oldest_sb; sb != first_sb; sb = ring_next(sb)) seal_item[sb] = 0;
+    if (split_end >= 0) begin
+      for (sb = oldest_sb; sb != split_end; sb = ring_next(sb)) seal_item[sb] = split_count - RoundItems;
+    end
     items_started = '0;
     items_done    = '0;
     tail_load     = 1'b1;
@@ -356,6 +368,13 @@ module tb_jrnl_log;
     idle(1);
     restart        = 1'b0;
     tail_load      = 1'b0;
+    hold           = hold_after;
+    if (split_end >= 0) begin
+      group_push  = 1'b1;
+      group_end   = SbWidth'(split_end);
+      group_count = ItemCountWidth'(split_count);
+      idle(1);
+    end
     group_push     = 1'b1;
     group_end      = SbWidth'(first_sb);
     group_count    = ItemCountWidth'(RoundItems);
@@ -430,6 +449,78 @@ module tb_jrnl_log;
     end
   endtask
 
+  // Check that the hold cannot end while a group is short of room
+  bit hold_watch;
+  always @(negedge clk) begin
+    if (rst_n && hold_watch && room)
+      $fatal(1, "[%0d] the hold may end with %0d items done, but a group is short of room", cycle, items_done);
+  end
+
+  // A mount holds, and the stream takes the reserve as its spare. The next
+  // superblock that the log erases goes back to the reserve, so the scan must
+  // not count it as room for the newer group, and the hold must not end on a
+  // pass from before that erase.
+  task automatic hold_reserve_taken();
+    bit placed;
+    bit expected;
+    int reserve;
+    int watch_start;
+    do_format(100, 111);
+    for (int u = 0; u < 6 * UnitsPerSb; u++) place_unit(placed);
+    do_mount(1'b1, 102, 4);
+    hold_watch = 1'b0;
+
+    // Fill the mount's four free superblocks, then offer the reserve as spare
+    for (int u = 0; u < 4 * UnitsPerSb; u++) begin
+      place_unit(placed);
+      if (!placed) $fatal(1, "[%0d] the stream stopped in %0d during the hold", cycle, stream_sb);
+    end
+    reserve = ring_next(stream_sb);
+    if (int'(dut.held_q) != 2 || int'(dut.reserve_sb_q) != reserve)
+      $fatal(1, "[%0d] %0d superblocks held and the reserve is %0d, expected 2 and %0d", cycle, dut.held_q,
+             dut.reserve_sb_q, reserve);
+    spare_valid = 1'b1;
+    spare_sb    = SbWidth'(reserve);
+    idle(100);
+
+    // Two erased superblocks, one of them still held, with one owed
+    expected = ref_room_short(erased_sb.size() - 1, 1);
+    $display("[%0d] hold: reserve %0d taken as spare, %0d erased, scan short %0d, expected %0d", cycle, reserve,
+             erased_sb.size(), dut.scan_short_q, expected);
+    if (!expected) $fatal(1, "the case leaves no group short of room");
+    if (dut.scan_short_q != expected)
+      $fatal(1, "[%0d] the scan counts the superblock that restores the reserve as room", cycle);
+    if (room) $fatal(1, "[%0d] the hold may end without the reserve", cycle);
+
+    // Let the older group reach its count. The log erases its two superblocks,
+    // the first of which restores the reserve.
+    hold_watch  = 1'b1;
+    watch_start = log_erases;
+    items_started = 8;
+    items_done    = 4;
+    while (log_erases < watch_start + 2) idle(1);
+    idle(200);
+    if (int'(dut.held_q) != 2) $fatal(1, "[%0d] the erases did not restore the reserve", cycle);
+    $display("[%0d] hold: the log erased %0d superblocks and holds %0d, no room yet", cycle, log_erases - watch_start,
+             dut.held_q);
+
+    // The newer group needs 12 items left, at 8 die programs, for its room of two
+    // erased superblocks
+    for (int item = 5; item <= 8; item++) begin
+      if (item == 8) hold_watch = 1'b0;
+      items_started = ItemCountWidth'(item + 4);
+      items_done    = ItemCountWidth'(item);
+      idle(100);
+    end
+    if (!room) $fatal(1, "[%0d] no room for the hold to end with %0d items done", cycle, items_done);
+    if (ref_room_short(erased_sb.size() - 2, 0))
+      $fatal(1, "[%0d] the hold may end, but the reference finds a group short of room", cycle);
+    $display("[%0d] hold: room with %0d items done, %0d erased", cycle, items_done, erased_sb.size());
+    hold        = 1'b0;
+    spare_valid = 1'b0;
+    idle(10);
+  endtask
+
   initial begin
     int sealed;
     bit placed;
@@ -453,6 +544,10 @@ module tb_jrnl_log;
     group_push      = 1'b0;
     group_end       = '0;
     group_count     = '0;
+    hold            = 1'b0;
+    hold_watch      = 1'b0;
+    spare_valid     = 1'b0;
+    spare_sb        = '0;
 
     rst_n = 1'b0;
     idle(3);
@@ -498,6 +593,8 @@ module tb_jrnl_log;
     run_laps(2, 6);
     if (!reserve_seen || !pf_valid) $fatal(1, "the power-fail reserve was not kept after the mount");
     $display("[%0d] after the mount: %0d log erases, the reserve kept", cycle, log_erases);
+
+    hold_reserve_taken();
 
     // Forty superblocks: the group list fills and folds seals into its newest group
     do_format(200, 239);
