@@ -3202,7 +3202,10 @@ still waits for take while the log is short, 2 × ceil(n / 4) + 2 for n items.
 The other is the room the group can count on: the erased superblocks that the
 stream may use ahead of the one being written and the superblocks of the older
 groups, which the log erases first, each counted as per_sb die programs of
-`Metadata range for a format`_. The log checks one group a cycle from the
+`Metadata range for a format`_. While the log holds fewer superblocks than it
+keeps back, as after a hold that used the reserve, the superblocks that it
+erases next restore the held ones first, so the room of each group leaves out
+that many superblocks of the older groups. The log checks one group a cycle from the
 oldest and is short from the end of a pass in which a group falls short until
 the end of a pass in which none does. While the log is short it holds the
 update pipeline and the checkpoint starts items without credit, so the space
@@ -3692,7 +3695,10 @@ room when the erased superblocks that the stream can use from the restart
 superblock up to So number at least three, or four with a reserve (the reserve
 and the room among them), when it holds the reserve and the room, and when no
 group is short of room (see `Metadata log`_). A superblock with too few good
-members lies in the ring but is not counted. The 192 cycles count as part of
+members lies in the ring but is not counted. The log takes the last point only
+from a check of every group that began after the last change of the erased or
+held superblocks, the oldest superblock in use or the groups, which ends at
+most 2n + 3 cycles after that change for n groups. The 192 cycles count as part of
 the hold. During the hold the checkpoint runs and the log reclaims as in normal
 operation, but no record is appended (the EPOCH record included), no open
 superblock is closed and READY stays low. The stream may write every erased
