@@ -346,6 +346,14 @@ module tb_channel
             fail_data_left--;
           end
 
+          // Fail the first program of each metadata superblock on the chosen die
+          if (fail_meta_channel == Ch && d == 0 && !h.pf && int'(h.block) >= meta_sb_first &&
+              int'(h.block) <= meta_sb_last && !fail_meta_taken.exists(int'(h.block))) begin
+            fail = 1;
+            fail_meta_taken[int'(h.block)] = 1;
+            tb_note($sformatf("%s: first program of the die in metadata superblock %0d fails as asked", where, h.block));
+          end
+
           // Count the program in its class and fail the one asked for
           if (!h.pf && program_class(op) >= 0) begin
             automatic int k = program_class(op);

@@ -310,6 +310,8 @@ package mw_tb_pkg;
   int unsigned class_fails[3];
   int          fail_erase_block = -1;  // the next fail_erase_left ERASEs of this block (-2 any data block) fail
   int          fail_erase_left;
+  int          fail_meta_channel = -1;  // the first program on die 0 of this channel into each metadata superblock fails
+  bit          fail_meta_taken[int];  // metadata superblocks whose program on that die has failed
 
   int          delay_rsp_block = -1;  // responses of operations on this block are held back
   die_op_e     delay_rsp_op = DieRead;
@@ -639,6 +641,8 @@ package mw_tb_pkg;
     fail_held_ch = -1;
     fail_erase_block = -1;
     fail_erase_left = 0;
+    fail_meta_channel = -1;
+    fail_meta_taken.delete();
     foreach (class_programs[k]) begin
       class_programs[k] = 0;
       class_fail_at[k].delete();
