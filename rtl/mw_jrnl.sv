@@ -280,6 +280,7 @@ module mw_jrnl
 
   logic [JrnlSeqWidth-1:0] head_q;
   logic [JrnlSeqWidth-1:0] durable_q;
+  logic [JrnlSeqWidth-1:0] sealed_q;
   logic [NumJrnlSources-1:0] append_ready;
   logic [NumJrnlSources-1:0] event_gate;
   logic event_hold;
@@ -327,6 +328,7 @@ module mw_jrnl
       .epoch_append_o   (epoch_append),
       .head_o           (head_q),
       .durable_o        (durable_q),
+      .sealed_o         (sealed_q),
       .journal_idle_o   (journal_idle),
       .zero_valid_i     (zero_valid),
       .zero_addr_i      (zero_addr),
@@ -489,6 +491,7 @@ module mw_jrnl
       .unit_sent_i           (meta_load),
       .head_i                (head_q),
       .durable_i             (durable_q),
+      .sealed_i              (sealed_q),
       .ckpt_quiet_o          (ckpt_quiet),
       .ckpt_pad_o            (ckpt_pad),
       .log_short_o           (log_short),

@@ -38,6 +38,7 @@ module mw_jrnl_append
     // Ring state
     output logic [JrnlSeqWidth-1:0] head_o,
     output logic [JrnlSeqWidth-1:0] durable_o,
+    output logic [JrnlSeqWidth-1:0] sealed_o,
     output logic                    journal_idle_o,
 
     // Format zeroing through the ring writes
@@ -107,6 +108,7 @@ module mw_jrnl_append
 
   logic  [  JrnlSeqWidth-1:0] head_q;
   logic  [  JrnlSeqWidth-1:0] durable_q;
+  logic  [  JrnlSeqWidth-1:0] sealed_q;
   logic                       open_valid_q;
   logic  [ RingUnitWidth-1:0] open_unit_q;
   logic  [     FillWidth-1:0] fill_q;
@@ -251,6 +253,7 @@ module mw_jrnl_append
     if (!rst_ni) begin
       head_q        <= '0;
       durable_q     <= '0;
+      sealed_q      <= '0;
       open_valid_q  <= 1'b0;
       open_unit_q   <= '0;
       fill_q        <= '0;
@@ -272,6 +275,7 @@ module mw_jrnl_append
     end else if (restart_i) begin
       head_q       <= restart_seq_i;
       durable_q    <= restart_seq_i;
+      sealed_q     <= restart_seq_i;
       open_valid_q <= 1'b0;
       fill_q       <= '0;
       padding_q    <= 1'b0;
@@ -310,10 +314,11 @@ module mw_jrnl_append
         timer_q <= timer_q + 1'b1;
       end
       if (seal) begin
-        open_valid_q <= 1'b0;
-        padding_q    <= 1'b0;
+        open_valid_q              <= 1'b0;
+        padding_q                 <= 1'b0;
         unit_state_q[open_unit_q] <= UnitSealed;
         unit_end_q[open_unit_q]   <= head_q + JrnlSeqWidth'(append);
+        sealed_q                  <= head_q + JrnlSeqWidth'(append);
       end else if (open_now) begin
         open_valid_q                <= 1'b1;
         open_unit_q                 <= next_unit_q;
@@ -454,6 +459,7 @@ module mw_jrnl_append
 
   assign head_o = head_q;
   assign durable_o = durable_q;
+  assign sealed_o = sealed_q;
   assign rec_push_o = fifo_push;
   assign rec_data_o = fifo_push_data;
   assign rec_beat_o = w_journal_q;
@@ -520,6 +526,9 @@ module mw_jrnl_append
   assign unused_done = ^{meta_done_i.ppa, meta_done_i.tag[OpTagWidth-1:RingUnitWidth], unused_pf_done};
 
   `MW_ASSERT(a_durable_le_head, seq_reached(head_q, durable_q))
+  `MW_ASSERT(a_sealed_open_first, sealed_q == (open_valid_q ? unit_first_q[open_unit_q] : head_q))
+  // The checkpoint pads only a unit that holds a record one of its copies needs
+  `MW_ASSERT(a_ckpt_pad_records, ckpt_pad_i |-> (open_valid_q && (head_q != sealed_q)))
   `MW_ASSERT(a_ring_occupancy, used_units <= 3'(MaxUnitsOpen))
   `MW_ASSERT(a_open_unit_state, !open_valid_q || (unit_state_q[open_unit_q] == UnitFill))
   `MW_ASSERT(a_done_sent, !(done_fire && (unit_state_q[done_unit] != UnitSent)))

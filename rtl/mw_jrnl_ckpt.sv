@@ -26,6 +26,7 @@ module mw_jrnl_ckpt
     input  logic                      short_i,
     input  logic [  JrnlSeqWidth-1:0] head_i,
     input  logic [  JrnlSeqWidth-1:0] durable_i,
+    input  logic [  JrnlSeqWidth-1:0] sealed_i,
     output logic                      quiet_o,
     output logic                      pad_o,
     output logic                      fill_o,
@@ -498,23 +499,30 @@ module mw_jrnl_ckpt
     end
   end
 
-  // Ask for the open journal unit to be padded when an item is due but the
-  // next copy in turn is taken, because a copy may wait for records that no
-  // full unit will carry soon
+  // Ask for the open journal unit to be padded when an item is due, the next
+  // copy in turn is taken and a waiting copy needs a record of that unit,
+  // because no full unit may carry it soon. A copy that waits only for sealed
+  // units asks for nothing, so later records stay in the open unit and the
+  // next batch of copies shares it.
   logic next_busy;
   logic any_blocked;
+  logic any_open_need;
 
   always_comb begin
-    any_blocked = 1'b0;
+    any_blocked   = 1'b0;
+    any_open_need = 1'b0;
     for (int b = 0; b < Buffers; b++) begin
       if ((buf_state_q[b] == BufWait) && !seq_reached(durable_i, buf_end_q[b])) begin
         any_blocked = 1'b1;
+      end
+      if ((buf_state_q[b] == BufWait) && !seq_reached(sealed_i, buf_end_q[b])) begin
+        any_open_need = 1'b1;
       end
     end
   end
 
   assign next_busy = (buf_state_q[alloc_ptr_q] != BufFree);
-  assign pad_o     = next_busy && any_blocked && enable_i && ((credit_q != '0) || eager_i);
+  assign pad_o     = next_busy && any_open_need && enable_i && ((credit_q != '0) || eager_i);
 
   // Offer copies in batches, so that they share die programs instead of each
   // being padded into one of its own. A batch opens once no new item can
@@ -657,6 +665,7 @@ module mw_jrnl_ckpt
                                                                            buf_end_q[offer_buf]))
   `MW_ASSERT(a_offer_waiting, (sel_ckpt && meta_wr_valid_o) |-> (buf_state_q[offer_buf] == BufWait))
   `MW_ASSERT(a_offer_oldest, (!lock_q && sel_ckpt && meta_wr_valid_o) |-> (offer_buf == pick_buf))
+  `MW_ASSERT(a_pad_open_records, pad_o |-> !seq_reached(sealed_i, head_i))
   `MW_ASSERT(a_label_before_end, (buf_state_q[offer_buf] == BufWait) |-> seq_reached(
                                  buf_end_q[offer_buf], buf_label_q[offer_buf]))
   `MW_ASSERT(

@@ -378,6 +378,8 @@ module tb_jrnl;
   int owed_at_label;
   int format_copies;
   int journal_units_sent;
+  int journal_pads_sent;
+  int journal_sent_end;
   bit meta_range_usable;
   bit log_left_first;
 
@@ -1177,6 +1179,11 @@ module tb_jrnl;
 
       // Earn credit per journal unit
       if (meta_wr_valid && meta_wr_ready && meta_wr.tag < 4) begin
+        int count;
+        count = 0;
+        while (count < RecordsPerUnit && read_beat(meta_wr.addr + 40'(16 * count)) != '0) count++;
+        if (count < RecordsPerUnit) journal_pads_sent++;
+        journal_sent_end = int'(meta_wr.oob.word) + count;
         journal_units_sent++;
         ckpt_credit += int'(cfg.ckpt_rate);
         if (ckpt_credit > CreditMax) ckpt_credit = CreditMax;
@@ -1512,6 +1519,76 @@ module tb_jrnl;
     $display("[%0d] directed: unit k finished after unit k+1, durable reached %0d %0d cycles later",
              cycle, durable, waited);
     meta_fail_pct = fail_pct;
+    gen_records = 1'b1;
+  endtask
+
+  // Four copies wait for a sealed unit whose program is held, and a record
+  // then enters the next unit. No copy needs that record, so the unit must
+  // stay open instead of costing one more journal program.
+  task automatic case_ckpt_pad_next_unit();
+    int waited;
+    int pads_start;
+    int fail_pct;
+    int lone_record;
+    $display("[%0d] checkpoint pad: start", cycle);
+    fail_pct = meta_fail_pct;
+    meta_fail_pct = 0;
+    gen_records = 1'b0;
+    cfg.ckpt_rate = 4'd0;
+    while (jrec_valid != '0) @(posedge clk);
+
+    // Drain the checkpoint and the ring
+    waited = 0;
+    while (dut.u_meta.u_ckpt.credit_q != '0 || !dut.u_meta.u_ckpt.quiet_o) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 100000) $fatal(1, "checkpoint never paused before the pad case");
+    end
+    flush_and_wait("before the checkpoint pad case");
+    waited = 0;
+    while (durable != head || meta_q.size() != 0 || ckpt_copy_busy.or() != 1'b0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) $fatal(1, "ring or copies never went idle before the pad case");
+    end
+    if (dut.u_meta.u_log.short_o) $fatal(1, "metadata log short at the pad case");
+
+    // Close a unit of two records by a short timeout and hold its program. Its
+    // credit starts four items, whose copies wait for it.
+    pads_start = journal_pads_sent;
+    meta_hold_first = model_head;
+    cfg.pad_timeout = 16'd64;
+    cfg.ckpt_rate = 4'd6;
+    append_directed(2);
+    waited = 0;
+    while (journal_pads_sent == pads_start) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 4000) $fatal(1, "pad timeout never closed the held unit");
+    end
+    cfg.pad_timeout = 16'd3000;
+    if (journal_sent_end != model_head) $fatal(1, "held unit ends at %0d, head %0d", journal_sent_end, model_head);
+    waited = 0;
+    while (ckpt_copy_busy.and() != 1'b1 || !dut.u_meta.u_ckpt.quiet_o) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 40000) $fatal(1, "four copies never waited for the held unit");
+    end
+
+    // A record for the next unit, which no copy needs
+    lone_record = model_head;
+    append_directed(1);
+    repeat (1500) begin
+      @(posedge clk);
+      if (journal_pads_sent != pads_start + 1)
+        $fatal(1, "unit with record %0d padded while every copy waits for a sealed unit", lone_record);
+    end
+    $display("[%0d] checkpoint pad: record %0d stays in the open unit while four copies wait", cycle,
+             lone_record);
+
+    meta_hold_first = -1;
+    meta_fail_pct = fail_pct;
+    cfg.ckpt_rate = 4'd2;
     gen_records = 1'b1;
   endtask
 
@@ -1866,6 +1943,9 @@ module tb_jrnl;
                journal_units_sent - units_before);
       cfg.ckpt_rate = 4'd2;
     end
+
+    // A checkpoint pad for the copies closes only the unit they wait for
+    case_ckpt_pad_next_unit();
 
     // Answer writes late while records and checkpoint copies flow, so the ring
     // and the copy engine together reach the client limit
