@@ -3075,9 +3075,11 @@ An item is taken in these steps:
    at the same time, oldest first, and a copy whose program fails is sent again.
 
 Four copies can wait for their programs at once, and they are used in turn.
-When an item is due, the next copy is still taken and a copy waits for
-JRNL_DURABLE, the open journal unit is padded and closed as on a FLUSH, so the
-round never waits for a journal unit to fill.
+When an item is due, the next copy is still taken and a copy waits for a
+record of the open journal unit, that unit is padded and closed as on a FLUSH,
+so the round never waits for a journal unit to fill. While every waiting copy
+needs only records of sealed units, the open unit is not padded, so records
+that no copy needs stay in it for the next copies.
 
 Copies are offered in batches. A batch opens when the next copy in turn is
 still taken or no credit is left, or when the checkpoint is stopped, and it
