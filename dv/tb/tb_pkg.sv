@@ -415,6 +415,12 @@ package mw_tb_pkg;
   int              jrnl_pad_from;
   longint          jrnl_last_seq;
 
+  // Record written first at one watched ring address
+  longint unsigned ring_watch_addr;
+  bit              ring_watch_armed;
+  bit              ring_watch_seen;
+  logic [127:0]    ring_watch_data;
+
   // First cycle of each READ header on the die ports
   longint unsigned read_hdr_cycle[$];
   int unsigned     read_hdr_ppa[$];
@@ -498,6 +504,10 @@ package mw_tb_pkg;
 
   // DRAM write beats on m_axi, one 16-byte word at a time
   function automatic void mon_m_axi_write(longint unsigned addr, logic [127:0] data, logic [15:0] strb);
+    if (ring_watch_armed && !ring_watch_seen && addr == ring_watch_addr && strb == 16'hffff) begin
+      ring_watch_seen = 1;
+      ring_watch_data = data;
+    end
     if (addr >= JournalRing && addr < JournalRing + 16384 && strb == 16'hffff && !model_stale) begin
       jrec_t rec = jrec_t'(data);
       int slot = int'((addr - JournalRing) >> 4);

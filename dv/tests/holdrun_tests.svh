@@ -154,6 +154,9 @@ task automatic holdrun_monitor();
         longint'(m_axi_req.aw.addr) < longint'(JournalRing) + 16384) begin
       holdrun_ring_cycle = cycle;
       holdrun_ring_addr = longint'(m_axi_req.aw.addr);
+      ring_watch_addr = holdrun_ring_addr;
+      ring_watch_seen = 0;
+      ring_watch_armed = 1;
     end
     for (int c = 0; c < MaxChannels; c++) begin
       if (die_req_valid[c] && die_req_ready[c]) holdrun_header(c, die_req[c]);
@@ -383,19 +386,25 @@ function automatic void holdrun_hold_done(string label);
 endfunction
 
 // The first record of the mount in the journal ring is the EPOCH record at G
-// with the new epoch
+// with the new epoch. Take it from the write beat, because the four ring units
+// are used in turn and a short log can pad enough units before READY to write
+// that slot again.
 task automatic holdrun_check_epoch_record(string label);
-  logic [127:0] word;
   jrec_t rec;
   if (holdrun_ring_cycle == 0) begin
     tb_error($sformatf("%s: no record reached the journal ring before READY", label));
     return;
   end
-  tb_dram_rd128(holdrun_ring_addr, word);
-  rec = jrec_t'(word);
+  if (!ring_watch_seen) begin
+    tb_error($sformatf("%s: no write beat reached %h after its burst address", label, holdrun_ring_addr));
+    return;
+  end
+  rec = jrec_t'(ring_watch_data);
+  ring_watch_armed = 0;
   if (rec.typ != JrEpoch)
-    tb_error($sformatf("%s: first record of the mount at %h is of type %0d with sequence %0d, expected EPOCH at %0d",
-                       label, holdrun_ring_addr, rec.typ, rec.seq, holdrun_label));
+    tb_error($sformatf("%s: first record of the mount at %h is of type %0d with sequence %0d, expected EPOCH%s",
+                       label, holdrun_ring_addr, rec.typ, rec.seq,
+                       holdrun_epoch >= 0 ? $sformatf(" at %0d", holdrun_label) : ""));
   else if (holdrun_epoch >= 0 && (int'(rec.map_idx[15:0]) != holdrun_epoch || rec.seq != holdrun_label))
     tb_error($sformatf("%s: EPOCH record at %0d for epoch %0d, the hold's copies carry epoch %0d and label %0d", label,
                        rec.seq, rec.map_idx[15:0], holdrun_epoch, holdrun_label));
