@@ -346,6 +346,13 @@ module tb_channel
             fail_data_left--;
           end
 
+          // Fail the first program into each metadata superblock on die 0 of the lost channel
+          if (meta_lose_ch == Ch && d == 0 && !h.pf && int'(h.block) >= meta_sb_first &&
+              int'(h.block) <= meta_sb_last && !meta_lost_sb.exists(int'(h.block))) begin
+            fail = 1;
+            meta_lost_sb[int'(h.block)] = 1;
+          end
+
           // Count the program in its class and fail the one asked for
           if (!h.pf && program_class(op) >= 0) begin
             automatic int k = program_class(op);
