@@ -6,6 +6,7 @@ localparam int unsigned     JcostShortErased = 3;
 localparam longint unsigned JcostCopyBase = ScratchBase + 64'h11_0000;
 localparam int unsigned     JcostRunCycles = 900_000;
 localparam int unsigned     JcostWantJudged = 12;
+localparam int unsigned     JcostQuietTimeout = 4_096;
 
 // A journal unit is closed early when a PAD record follows its records in the
 // ring. While the log is short, the unit may close only for a copy that waits
@@ -65,9 +66,12 @@ int              jcost_beat_tag[MaxChannels][$];
 int unsigned     jcost_beat_left[MaxChannels][$];
 longint unsigned jcost_journal_done[int unsigned];
 
-// JRNL_HEAD reads: cycle of the request and value
+// JRNL_HEAD reads: cycle of the request and value. JRNL_DURABLE reads: cycle
+// of the answer and value, for the report of a copy's send.
 longint unsigned jcost_poll_cycle[$];
 int unsigned     jcost_poll_value[$];
+longint unsigned jcost_durable_cycle[$];
+int unsigned     jcost_durable_value[$];
 
 // Cycle since which the ports have shown the log short, 0 while they do not
 longint unsigned jcost_short_since;
@@ -105,13 +109,23 @@ function automatic void jcost_clear();
   jcost_journal_done.delete();
   jcost_poll_cycle.delete();
   jcost_poll_value.delete();
+  jcost_durable_cycle.delete();
+  jcost_durable_value.delete();
   jcost_short_since = 0;
   {jcost_closed, jcost_short_closed, jcost_judged, jcost_broken, jcost_stray_pads} = '0;
 endfunction
 
+// Latest JRNL_DURABLE answered before a cycle, -1 when none was
+function automatic longint jcost_durable_before(longint unsigned at);
+  for (int i = jcost_durable_value.size() - 1; i >= 0; i--)
+    if (jcost_durable_cycle[i] < at) return longint'(jcost_durable_value[i]);
+  return -1;
+endfunction
+
 function automatic string jcost_copy_text(int k);
   jcost_copy_t copy = jcost_copies[k];
-  string sent = copy.sent == 0 ? "not sent" : $sformatf("sent %0d", copy.sent);
+  string sent = copy.sent == 0 ? "not sent" :
+                $sformatf("sent %0d with JRNL_DURABLE at least %0d", copy.sent, jcost_durable_before(copy.sent));
   return $sformatf("%s %0d (buffer %0d, begun %0d, %s, label %0d)", copy.kind.name(), copy.index, copy.buffer,
                    copy.start, sent, copy.label);
 endfunction
@@ -287,12 +301,12 @@ task automatic jcost_monitor();
     for (int c = 0; c < MaxChannels; c++) begin
       if (die_req_valid[c] && die_req_ready[c]) begin
         die_req_t h = die_req[c];
-        bit program = h.op == DieProgram && !h.pf;
+        bit watched = h.op == DieProgram && !h.pf;
         jcost_tag_words[c][h.tag].delete();
         jcost_tag_buffers[c][h.tag].delete();
-        if (program && h.count != 0) jcost_unit(c, int'(h.tag), h.first);
+        if (watched && h.count != 0) jcost_unit(c, int'(h.tag), h.first);
         if (h.op == DieProgram && h.count > 1) begin
-          jcost_beat_tag[c].push_back(program ? int'(h.tag) : -1);
+          jcost_beat_tag[c].push_back(watched ? int'(h.tag) : -1);
           jcost_beat_left[c].push_back(int'(h.count) - 1);
         end
       end
@@ -309,14 +323,18 @@ task automatic jcost_monitor();
   end
 endtask
 
-// Read JRNL_HEAD at short intervals, for the earliest cycle of each close
+// Read JRNL_HEAD and JRNL_DURABLE at short intervals, for the earliest cycle of each close
 task automatic jcost_poll();
   forever begin
     longint unsigned asked = cycle;
     logic [31:0] head;
+    logic [31:0] durable;
     regs.rd(RegJrnlHead, head);
     jcost_poll_cycle.push_back(asked);
     jcost_poll_value.push_back(head);
+    regs.rd(RegJrnlDurable, durable);
+    jcost_durable_cycle.push_back(cycle);
+    jcost_durable_value.push_back(durable);
     wait_cycles(JcostPollGap);
   end
 endtask
@@ -335,11 +353,19 @@ endtask
 // Test
 // ---------------------------------------------------------------------------
 
+// Commands of 1 to 4 units over the window of partition 0, FLUSH among them
+// only with flushes set
+task automatic jcost_traffic(int unsigned window, bit flushes);
+  forever random_traffic(16, int'(window), 4, 45, 25, 15, flushes ? 15 : 0);
+endtask
+
 // The configuration of the metadata-log tests at the smallest range FORMAT
 // accepts, DRAM latency 20 to 60 cycles, and after the format the first
 // program of each metadata superblock on the die of channel 0 fails, which
-// leaves every metadata superblock the die of channel 1
-task automatic test_jcost_short(int unsigned run_cycles);
+// leaves every metadata superblock the die of channel 1. Without flushes
+// PAD_TIMEOUT is 4,096, and JCOST_CKPT_RATE=0 keeps the checkpoint idle
+// until the log is short.
+task automatic test_jcost_short(int unsigned run_cycles, bit flushes);
   tb_cfg_t c;
   int unsigned window;
   int unsigned round_size;
@@ -360,9 +386,12 @@ task automatic test_jcost_short(int unsigned run_cycles);
   gc_fast_flash();
   track_start();
   cut_monitor_start();
-  ml2_monitor_start();
   jcost_monitor_start();
-  tb_note($sformatf("configuration: %s", ml2_describe(fit_space_bound(c))));
+  if (!flushes) c.pad_timeout = JcostQuietTimeout;
+  void'($value$plusargs("JCOST_PAD_TIMEOUT=%d", c.pad_timeout));
+  void'($value$plusargs("JCOST_CKPT_RATE=%d", c.ckpt_rate));
+  tb_note($sformatf("configuration: %s, %s", ml2_describe(fit_space_bound(c)),
+                    flushes ? "FLUSH in the traffic" : "no FLUSH in the traffic"));
   bring_up(c);
   meta_lose_ch = 0;
   hst.max_in_flight = 24;
@@ -375,7 +404,7 @@ task automatic test_jcost_short(int unsigned run_cycles);
   fork
     begin
       fork
-        ml2_traffic(window);
+        jcost_traffic(window, flushes);
         jcost_poll();
       join_none
       while (cycle - start < run_cycles && jcost_broken == 0 && jcost_judged < JcostWantJudged) wait_cycles(100);
@@ -402,6 +431,7 @@ endtask
 
 task automatic run_jcost_test(string name, output bit found);
   found = 1;
-  if (ml2_named(name, "jcost_short_")) test_jcost_short(JcostRunCycles);
+  if (ml2_named(name, "jcost_short_")) test_jcost_short(JcostRunCycles, 0);
+  else if (ml2_named(name, "jcost_flush_")) test_jcost_short(JcostRunCycles, 1);
   else found = 0;
 endtask
