@@ -293,6 +293,7 @@ module tb_top;
     `include "logroom_tests.svh"
     `include "holdcut_tests.svh"
     `include "lostdie_log_tests.svh"
+    `include "jcost_tests.svh"
     `include "top_tests.svh"
   endclass
 
