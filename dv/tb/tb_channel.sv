@@ -357,6 +357,11 @@ module tb_channel
                 tb_note($sformatf("%s: program %0d of class %0d fails as asked", where, class_programs[k], k));
               end
           end
+          if (meta_die_fail && Ch == 0 && d == 0 && !h.pf && int'(h.block) >= meta_sb_first &&
+              int'(h.block) <= meta_sb_last && !meta_die_failed.exists(int'(h.block))) begin
+            fail = 1;
+            meta_die_failed[int'(h.block)] = 1;
+          end
           if (hold) begin
             fail_held_ch = Ch;
             fail_held_die = d;

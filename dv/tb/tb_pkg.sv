@@ -310,6 +310,8 @@ package mw_tb_pkg;
   int unsigned class_fails[3];
   int          fail_erase_block = -1;  // the next fail_erase_left ERASEs of this block (-2 any data block) fail
   int          fail_erase_left;
+  bit          meta_die_fail;  // the first program on die 0 of channel 0 in each metadata superblock fails
+  bit          meta_die_failed[int];  // metadata superblock -> that program has failed
 
   int          delay_rsp_block = -1;  // responses of operations on this block are held back
   die_op_e     delay_rsp_op = DieRead;
@@ -639,6 +641,8 @@ package mw_tb_pkg;
     fail_held_ch = -1;
     fail_erase_block = -1;
     fail_erase_left = 0;
+    meta_die_fail = 0;
+    meta_die_failed.delete();
     foreach (class_programs[k]) begin
       class_programs[k] = 0;
       class_fail_at[k].delete();

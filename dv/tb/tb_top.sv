@@ -292,6 +292,7 @@ module tb_top;
     `include "holdrun_tests.svh"
     `include "logroom_tests.svh"
     `include "holdcut_tests.svh"
+    `include "holdrun2_tests.svh"
     `include "top_tests.svh"
   endclass
 

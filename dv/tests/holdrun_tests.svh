@@ -5,6 +5,7 @@ localparam int unsigned HoldrunWatchLimit = 1_500_000;
 localparam int unsigned HoldrunEndSpread = 16;
 localparam int unsigned HoldrunReadySpan = 2_000;
 localparam int unsigned HoldrunReadyMargin = 32;
+localparam int unsigned HoldrunRingWait = 2_000;
 
 typedef enum int {
   HoldrunFirstBatch,
@@ -21,6 +22,9 @@ longint unsigned holdrun_restart_cycle;
 int              holdrun_restart_block;
 longint unsigned holdrun_ring_cycle;
 longint unsigned holdrun_ring_addr;
+logic [127:0]    holdrun_ring_before;
+logic [127:0]    holdrun_ring_word;
+bit              holdrun_ring_taken;
 longint unsigned holdrun_ready_cycle;
 int unsigned     holdrun_copies;
 int unsigned     holdrun_copies_done;
@@ -154,6 +158,15 @@ task automatic holdrun_monitor();
         longint'(m_axi_req.aw.addr) < longint'(JournalRing) + 16384) begin
       holdrun_ring_cycle = cycle;
       holdrun_ring_addr = longint'(m_axi_req.aw.addr);
+      holdrun_ring_taken = 0;
+      tb_dram_rd128(holdrun_ring_addr, holdrun_ring_before);
+    end
+
+    // Take the first record as it is written, because the four units of the
+    // ring are reused long before READY when the close appends many records
+    if (holdrun_ring_cycle != 0 && !holdrun_ring_taken) begin
+      tb_dram_rd128(holdrun_ring_addr, holdrun_ring_word);
+      holdrun_ring_taken = holdrun_ring_word != holdrun_ring_before || cycle - holdrun_ring_cycle > HoldrunRingWait;
     end
     for (int c = 0; c < MaxChannels; c++) begin
       if (die_req_valid[c] && die_req_ready[c]) holdrun_header(c, die_req[c]);
@@ -391,7 +404,8 @@ task automatic holdrun_check_epoch_record(string label);
     tb_error($sformatf("%s: no record reached the journal ring before READY", label));
     return;
   end
-  tb_dram_rd128(holdrun_ring_addr, word);
+  if (holdrun_ring_taken) word = holdrun_ring_word;
+  else tb_dram_rd128(holdrun_ring_addr, word);
   rec = jrec_t'(word);
   if (rec.typ != JrEpoch)
     tb_error($sformatf("%s: first record of the mount at %h is of type %0d with sequence %0d, expected EPOCH at %0d",

@@ -923,6 +923,7 @@ task automatic run_test(string name);
       if (!found) run_holdrun_test(name, found);
       if (!found) run_logroom_test(name, found);
       if (!found) run_holdcut_test(name, found);
+      if (!found) run_holdrun2_test(name, found);
       if (!found) tb_error($sformatf("unknown test %s", name));
     end
   endcase
