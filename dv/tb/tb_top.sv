@@ -294,6 +294,7 @@ module tb_top;
     `include "holdcut_tests.svh"
     `include "lostdie_log_tests.svh"
     `include "jcost_tests.svh"
+    `include "holdrun2_tests.svh"
     `include "top_tests.svh"
   endclass
 
