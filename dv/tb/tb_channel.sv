@@ -204,7 +204,7 @@ module tb_channel
     endfunction
 
     // Placement and sequence of a programmed unit
-    function automatic void check_oob(int d, die_req_t h, oob_t oob, inout bit first_unit);
+    function automatic void check_oob(int d, die_req_t h, oob_t oob, longint pk, inout bit first_unit);
       string where = $sformatf("ch%0d die%0d blk %0d pg %0d", Ch, d, h.block, h.page);
       if (oob.kind == OobHost || oob.kind == OobGc) begin
         automatic int p = int'(oob.aux[3]);
@@ -215,9 +215,11 @@ module tb_channel
           tb_error($sformatf("%s: metadata unit outside the metadata superblocks", where));
       end
       if (oob.kind != OobParity) begin
+        // A sequence may come back only once every unit that carried it is erased
         if (seq_seen.exists(oob.seq))
           tb_rule("write_seq", $sformatf("%s: write sequence %0d used twice (kind %s)", where, oob.seq, oob.kind.name()));
         seq_seen[oob.seq] = 1;
+        page_seqs[pk].push_back(oob.seq);
         if (first_unit) first_unit = 0;
         else if (oob.seq <= last_seq[d])
           tb_rule("write_seq", $sformatf("%s: write sequence %0d not above %0d within one program (kind %s)", where,
@@ -402,7 +404,7 @@ module tb_channel
                 page_ecc[pk] = level;
               end
               uniform = tb_stage_uniform(stage_slot(d, h.pf), i, word);
-              check_oob(d, h, u.oob, first_unit);
+              check_oob(d, h, u.oob, pk, first_unit);
               mdl_fault_program(int'(h.block), int'(h.page), Ch * 8 + d * 2 + int'(u.plane), int'(u.unit),
                                 int'(u.oob.kind));
               ckpt_check_unit(u.oob, longint'(u.addr));
@@ -464,6 +466,10 @@ module tb_channel
                 if (page_torn.exists(pk)) page_torn.delete(pk);
                 if (page_ecc.exists(pk)) page_ecc.delete(pk);
                 for (int u = 0; u < 4; u++) if (unit_oob.exists(pk * 4 + u)) unit_oob.delete(pk * 4 + u);
+                if (page_seqs.exists(pk)) begin
+                  foreach (page_seqs[pk][k]) if (seq_seen.exists(page_seqs[pk][k])) seq_seen.delete(page_seqs[pk][k]);
+                  page_seqs.delete(pk);
+                end
               end
               tb_nand_erase(block_key(Ch, d, p, h.block), int'(geo_pages));
               mdl_fault_erase(int'(h.block), Ch * 8 + d * 2 + p);

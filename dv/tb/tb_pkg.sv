@@ -432,7 +432,8 @@ package mw_tb_pkg;
   int          part_sb_last[2] = '{-2, -2};
   int          meta_sb_first;
   int          meta_sb_last;
-  bit          seq_seen[longint unsigned];
+  bit          seq_seen[longint unsigned];  // write sequences of the units now on flash
+  longint unsigned page_seqs[longint][$];  // page -> write sequences programmed there
 
   function automatic longint jrnl_key(int typ, int map_idx, int loc);
     return (longint'(typ) << 60) | (longint'(map_idx) << 30) | longint'(loc & 32'h3fff_ffff);

@@ -162,7 +162,7 @@ task automatic hold2_watch(string label, output bit held, output bit plain);
   holdrun_blocks.delete();
   holdrun_epoch = -1;
   holdrun_close_reads = 0;
-  holdrun_epoch_low = holdrun_epoch_done + 1;
+  holdrun_epoch_low = holdrun_intact_epoch() + 1;
   holdrun_epoch_high = holdrun_epoch_sent + 1;
   mount_start();
   holdrun_mounting = 1;

@@ -29,9 +29,10 @@ int              holdrun_epoch;
 logic [31:0]     holdrun_label;
 int unsigned     holdrun_close_reads;
 
-// Epochs of metadata units sent and answered OK, and the bounds of the next mount's epoch
+// Epochs of metadata units sent, the newest epoch of the units answered OK in
+// each metadata block and not erased since, and the bounds of the next mount's epoch
 int              holdrun_epoch_sent;
-int              holdrun_epoch_done;
+int              holdrun_block_epoch[longint];
 int              holdrun_epoch_low;
 int              holdrun_epoch_high;
 
@@ -125,10 +126,32 @@ function automatic void holdrun_header(int c, die_req_t h);
   end
 endfunction
 
+// Newest epoch on flash. A mount takes one more than the epoch of the newest
+// unit it finds, so an epoch whose units were all erased may come back.
+function automatic int holdrun_intact_epoch();
+  int newest = 0;
+  foreach (holdrun_block_epoch[k]) if (holdrun_block_epoch[k] > newest) newest = holdrun_block_epoch[k];
+  return newest;
+endfunction
+
 function automatic void holdrun_response(int c, die_rsp_t r);
   die_req_t h = holdrun_tag_hdr[c][r.tag];
-  if (h.op != DieProgram || r.status != DieOk) return;
-  if (holdrun_tag_epoch[c][r.tag] > holdrun_epoch_done) holdrun_epoch_done = holdrun_tag_epoch[c][r.tag];
+  if (r.status != DieOk || !cut_is_meta(int'(h.block))) return;
+
+  // Forget the epochs of an erased block
+  if (h.op == DieErase) begin
+    for (int p = 0; p < MaxPlanes; p++)
+      if (h.plane_mask[p] && holdrun_block_epoch.exists(block_key(c, int'(h.die), p, int'(h.block))))
+        holdrun_block_epoch.delete(block_key(c, int'(h.die), p, int'(h.block)));
+    return;
+  end
+  if (h.op != DieProgram) return;
+  for (int p = 0; p < MaxPlanes; p++) begin
+    automatic longint key = block_key(c, int'(h.die), p, int'(h.block));
+    if (!h.plane_mask[p] || holdrun_tag_epoch[c][r.tag] < 0) continue;
+    if (!holdrun_block_epoch.exists(key) || holdrun_block_epoch[key] < holdrun_tag_epoch[c][r.tag])
+      holdrun_block_epoch[key] = holdrun_tag_epoch[c][r.tag];
+  end
   holdrun_copies_done += holdrun_tag_copies[c][r.tag];
   holdrun_tag_copies[c][r.tag] = 0;
 endfunction
@@ -176,7 +199,7 @@ endtask
 // Start before the format, so that the epochs of every metadata program are seen
 task automatic holdrun_monitor_start();
   holdrun_epoch_sent = 0;
-  holdrun_epoch_done = 0;
+  holdrun_block_epoch.delete();
   holdrun_mounting = 0;
   holdrun_last_copies = 0;
   holdrun_widest = 0;
@@ -323,7 +346,7 @@ task automatic holdrun_watch(string label, output bit held, output bit running);
   holdrun_blocks.delete();
   holdrun_epoch = -1;
   holdrun_close_reads = 0;
-  holdrun_epoch_low = holdrun_epoch_done + 1;
+  holdrun_epoch_low = holdrun_intact_epoch() + 1;
   holdrun_epoch_high = holdrun_epoch_sent + 1;
   mount_start();
   holdrun_mounting = 1;

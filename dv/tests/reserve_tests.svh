@@ -220,6 +220,7 @@ task automatic rsv_check_refusal(tb_cfg_t c, string what);
   mdl_format();
   sbt_format(c);
   seq_seen.delete();
+  page_seqs.delete();
   jrnl_seq_of.delete();
   jrnl_ring_reset();
 
