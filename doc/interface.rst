@@ -3426,7 +3426,7 @@ Steps
 7. **Replay.** The replay walks the journal from the unit of step 5 and applies each
    record to the items whose label it is at or past (sequence ≥ J). It stops at
    the first gap. It then reports the end sequence G, the first sequence it did
-   not replay.
+   not replay, or Jo when the walk stopped below Jo.
 8. **Restart.** JRNL_HEAD and JRNL_DURABLE are set to G, the write sequence is
    set to 1,024 above the highest write sequence found on flash (the replay's
    value or one above the newest metadata unit), because torn programs used
@@ -3618,10 +3618,10 @@ Metadata log after a mount
 --------------------------
 
 The newest superblock Sn is the one that holds the intact metadata unit with
-the highest write sequence, and the oldest superblock So the one whose newest
-intact unit has the lowest. The superblocks from So to Sn in ring order
-are in use. The first of them that holds the loaded copy of an item or the
-journal unit where the replay starts is Sk. The superblocks from So up to the
+the highest write sequence, and the oldest superblock So is the first
+superblock after Sn in ring order that holds an intact unit. The superblocks
+from So to Sn in ring order are in use. The first of them that holds the
+loaded copy of an item or the journal unit where the replay starts is Sk. The superblocks from So up to the
 one before Sk hold nothing that this or a later mount reads, for example when
 the warning of a cut dropped the log's erase of So. The mount therefore takes
 Sk as the oldest superblock in use, except when the log is full (see `Restart
@@ -3632,8 +3632,11 @@ oldest superblock that the mount keeps So.
 
 A block retired by a failed program is never erased again, so it keeps the
 metadata units that it held when the log erased the rest of its superblock.
-These units are older than every unit in use, so a superblock that holds
-nothing else can be So. When such a So follows Sn, the log is full, and the
+These units are older than every unit in use, but the stream skips a
+superblock with too few good members, so such a superblock can also lie
+between two superblocks in use. Ring order therefore decides So, and never the
+age of the units. A superblock that holds nothing but such units can be So.
+When such a So follows Sn, the log is full, and the
 mount restarts by the counts of the copies as after a hold (see `Restart in the
 last erased superblock`_). Nothing that the mount reads lies in such a So, so
 its count is 0.
@@ -3769,6 +3772,11 @@ holds:
 * the unit reads as uncorrectable, or its OOB is not a JOURNAL unit with the
   expected first sequence;
 * a record inside a unit does not carry the next sequence.
+
+The start unit can end below Jo when the log has reclaimed every unit after
+it, for example when the unit lies on a retired member that kept it. A walk
+that stops below Jo has replayed nothing, so it reports Jo as G and the
+journal restarts at or above every label.
 
 Each record takes effect on an item only when its sequence is at or past that
 item's label J. The effects are judged one by one, because the items were
@@ -3978,7 +3986,7 @@ only when every RETIRING superblock that it closed has been collected whole.
 
 No target binds the mount time. After a flushed fill of both partitions at the
 small test geometry (five metadata superblocks, CKPT_RATE 8) the mount took
-1,191,603 cycles (mount_r12_time in ``make measure``).
+1,184,678 cycles (mount_r12_time in ``make measure``).
 
 
 Targets and how they are measured

@@ -315,23 +315,20 @@ module mw_jrnl_mount_scan
   end
 
   // ---------------------------------------------------------------------------
-  // Oldest superblock: the one whose newest unit is the oldest
+  // Oldest superblock: the first one after the newest in ring order
   // ---------------------------------------------------------------------------
 
   // A member retired by a failed program keeps the units of an earlier use of
-  // its superblock, which are older than every unit in use. Ranking each
-  // superblock by its newest unit keeps them from naming a reused superblock.
+  // its superblock, and the stream skips a superblock that lost too many
+  // members. Such units can therefore lie between superblocks in use, although
+  // they are older than all of them, so ring order decides So and not age.
   localparam int unsigned Slots = 33;
   localparam int unsigned SlotWidth = 6;
 
-  logic                     age_valid_q;
-  logic [        Slots-1:0] age_hot_q;
-  logic [WriteSeqWidth-1:0] age_seq_q;
-  logic                     slot_seen_q  [Slots];
-  logic [WriteSeqWidth-1:0] slot_newest_q[Slots];
-  logic [    SlotWidth-1:0] age_slot;
-  logic                     age_seen;
-  logic [WriteSeqWidth-1:0] age_newest;
+  logic                 age_valid_q;
+  logic [    Slots-1:0] age_hot_q;
+  logic                 slot_seen_q [Slots];
+  logic [SlotWidth-1:0] age_slot;
 
   assign age_slot = SlotWidth'(rd_done_i.ppa.block - cfg_i.meta_sb_first);
 
@@ -340,32 +337,19 @@ module mw_jrnl_mount_scan
     if (!rst_ni) begin
       age_valid_q <= 1'b0;
       age_hot_q   <= '0;
-      age_seq_q   <= '0;
     end else begin
       age_valid_q <= intact;
-      age_seq_q   <= rd_done_i.oob.seq;
       for (int i = 0; i < Slots; i++) begin
         age_hot_q[i] <= (age_slot == SlotWidth'(i));
       end
     end
   end
 
-  // Select the unit's entry by AND-OR
-  always_comb begin
-    age_seen   = 1'b0;
-    age_newest = '0;
-    for (int i = 0; i < Slots; i++) begin
-      age_seen   = age_seen | (age_hot_q[i] & slot_seen_q[i]);
-      age_newest = age_newest | ({WriteSeqWidth{age_hot_q[i]}} & slot_newest_q[i]);
-    end
-  end
-
-  // Keep the newest unit of each superblock
+  // Mark the superblocks that hold an intact unit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int i = 0; i < Slots; i++) begin
-        slot_seen_q[i]   <= 1'b0;
-        slot_newest_q[i] <= '0;
+        slot_seen_q[i] <= 1'b0;
       end
     end else if (start_i) begin
       for (int i = 0; i < Slots; i++) begin
@@ -375,65 +359,78 @@ module mw_jrnl_mount_scan
       for (int i = 0; i < Slots; i++) begin
         if (age_hot_q[i]) begin
           slot_seen_q[i] <= 1'b1;
-          if (!age_seen || (age_seq_q > age_newest)) begin
-            slot_newest_q[i] <= age_seq_q;
-          end
         end
       end
     end
   end
 
   // Walk the slots one per cycle once every read has returned
-  logic                     walk_wait_q;
-  logic                     walk_q;
-  logic [    SlotWidth-1:0] walk_slot_q;
-  logic [        Slots-1:0] walk_hot_q;
-  logic                     walk_last;
-  logic                     walk_seen;
-  logic [WriteSeqWidth-1:0] walk_newest;
-  logic                     oldest_found_q;
-  logic [WriteSeqWidth-1:0] oldest_newest_q;
-  logic [    SlotWidth-1:0] oldest_slot_q;
-  logic [      SbWidth-1:0] oldest_sb_q;
+  logic                 walk_wait_q;
+  logic                 walk_q;
+  logic [SlotWidth-1:0] walk_slot_q;
+  logic [    Slots-1:0] walk_hot_q;
+  logic                 walk_last;
+  logic                 walk_seen;
+  logic [SlotWidth-1:0] newest_slot_q;
+  logic                 first_found_q;
+  logic [SlotWidth-1:0] first_slot_q;
+  logic                 after_found_q;
+  logic [SlotWidth-1:0] after_slot_q;
+  logic [SlotWidth-1:0] oldest_slot;
+  logic [  SbWidth-1:0] oldest_sb_q;
 
   assign walk_last = (SbWidth'(walk_slot_q) == (sb_end_q - cfg_i.meta_sb_first)) ||
                      (walk_slot_q == SlotWidth'(Slots - 1));
 
   // Read the walked slot through its one-hot copy
   always_comb begin
-    walk_seen   = 1'b0;
-    walk_newest = '0;
+    walk_seen = 1'b0;
     for (int i = 0; i < Slots; i++) begin
-      walk_seen   = walk_seen | (walk_hot_q[i] & slot_seen_q[i]);
-      walk_newest = walk_newest | ({WriteSeqWidth{walk_hot_q[i]}} & slot_newest_q[i]);
+      walk_seen = walk_seen | (walk_hot_q[i] & slot_seen_q[i]);
     end
   end
 
+  // The newest unit has settled a cycle before the walk starts
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_wait_q     <= 1'b0;
-      walk_q          <= 1'b0;
-      walk_slot_q     <= '0;
-      walk_hot_q      <= '0;
-      oldest_found_q  <= 1'b0;
-      oldest_newest_q <= '0;
-      oldest_slot_q   <= '0;
+      newest_slot_q <= '0;
+    end else begin
+      newest_slot_q <= SlotWidth'(newest_sb_o - cfg_i.meta_sb_first);
+    end
+  end
+
+  // Find the first superblock with a unit above Sn and the first one overall,
+  // which follows Sn after the wrap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wait_q   <= 1'b0;
+      walk_q        <= 1'b0;
+      walk_slot_q   <= '0;
+      walk_hot_q    <= '0;
+      first_found_q <= 1'b0;
+      first_slot_q  <= '0;
+      after_found_q <= 1'b0;
+      after_slot_q  <= '0;
     end else if (start_i) begin
-      walk_wait_q    <= 1'b1;
-      walk_q         <= 1'b0;
-      walk_slot_q    <= '0;
-      walk_hot_q     <= Slots'(1);
-      oldest_found_q <= 1'b0;
+      walk_wait_q   <= 1'b1;
+      walk_q        <= 1'b0;
+      walk_slot_q   <= '0;
+      walk_hot_q    <= Slots'(1);
+      first_found_q <= 1'b0;
+      after_found_q <= 1'b0;
     end else if (walk_wait_q) begin
       if (!issuing_q && (open_q == '0) && !age_valid_q) begin
         walk_wait_q <= 1'b0;
         walk_q      <= 1'b1;
       end
     end else if (walk_q) begin
-      if (walk_seen && (!oldest_found_q || (walk_newest < oldest_newest_q))) begin
-        oldest_found_q  <= 1'b1;
-        oldest_newest_q <= walk_newest;
-        oldest_slot_q   <= walk_slot_q;
+      if (walk_seen && !first_found_q) begin
+        first_found_q <= 1'b1;
+        first_slot_q  <= walk_slot_q;
+      end
+      if (walk_seen && !after_found_q && (walk_slot_q > newest_slot_q)) begin
+        after_found_q <= 1'b1;
+        after_slot_q  <= walk_slot_q;
       end
       walk_slot_q <= walk_slot_q + 1'b1;
       walk_hot_q  <= walk_hot_q << 1;
@@ -443,13 +440,15 @@ module mw_jrnl_mount_scan
     end
   end
 
+  assign oldest_slot = after_found_q ? after_slot_q : first_slot_q;
+
   // Register the oldest superblock. The walk ends at least a cycle before
   // done_o, so the register has settled by then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       oldest_sb_q <= '0;
     end else begin
-      oldest_sb_q <= cfg_i.meta_sb_first + SbWidth'(oldest_slot_q);
+      oldest_sb_q <= cfg_i.meta_sb_first + SbWidth'(oldest_slot);
     end
   end
 
@@ -1027,7 +1026,7 @@ module mw_jrnl_mount_scan
   `MW_ASSERT(a_order_room, !((ar_fire || list_ar_fire) && order_full))
   `MW_ASSERT(a_r_ordered, !(axi_rsp_i.r_valid && order_empty))
   `MW_ASSERT(a_oldest_settled,
-             !(done_o && (oldest_sb_q != cfg_i.meta_sb_first + SbWidth'(oldest_slot_q))))
+             !(done_o && (oldest_sb_q != cfg_i.meta_sb_first + SbWidth'(oldest_slot))))
   `MW_ASSERT(a_walk_hot, !walk_q || (walk_hot_q == (Slots'(1) << walk_slot_q)))
   `MW_ASSERT(a_no_start_staged, !(start_i && (region_valid_q || op_valid_q)))
   `MW_COVER(c_hazard, op_valid_q && hazard)

@@ -460,6 +460,12 @@ module mw_jrnl_replay
   assign close_start = (state_q == StDrain) && pipe_idle;
   assign close_go    = (state_q == StLive) && live_i;
 
+  // Report no end below Jo. A walk that stops there has replayed nothing, and
+  // every label is at or above Jo.
+  logic [JrnlSeqWidth-1:0] end_seq;
+
+  assign end_seq = seq_reached(end_seq_q, ctx_i.oldest_label) ? end_seq_q : ctx_i.oldest_label;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       end_valid_o <= 1'b0;
@@ -468,7 +474,7 @@ module mw_jrnl_replay
     end else begin
       end_valid_o <= (state_q == StClose) && close_scanned;
       if ((state_q == StClose) && close_scanned) begin
-        end_o.end_seq   <= end_seq_q;
+        end_o.end_seq   <= end_seq;
         end_o.write_seq <= (close_write_seq > ctx_i.write_seq) ? close_write_seq : ctx_i.write_seq;
       end
       done_o <= (state_q == StFinish) && close_done;

@@ -741,12 +741,10 @@ module tb_jrnl_mount;
   int start_keys[$];
 
   function automatic void expect_log();
-    longint min_seq;
     longint sb_newest[int];
     best_key.delete();
     all_found = 1;
     newest_seq = -1;
-    min_seq = -1;
     foreach (flash[k]) begin
       unit_t u = flash[k];
       if (u.torn || !(u.oob.kind inside {OobJournal, OobCkptMap, OobCkptBitmap, OobCkptSbt,
@@ -769,11 +767,12 @@ module tb_jrnl_mount;
       end
     end
 
-    // Rank each superblock by its newest unit
-    foreach (sb_newest[b]) begin
-      if (min_seq < 0 || sb_newest[b] < min_seq) begin
-        min_seq = sb_newest[b];
+    // Take the first superblock with a unit after the newest, in ring order
+    for (int d = 1; d <= MetaCount; d++) begin
+      int b = MetaFirst + (newest_sb - MetaFirst + d) % MetaCount;
+      if (sb_newest.exists(b)) begin
         min_sb = b;
+        break;
       end
     end
 
@@ -1441,6 +1440,7 @@ module tb_jrnl_mount;
     CaseLogFull,
     CaseLogFullTrim,
     CaseLeftover,
+    CaseSkipped,
     CaseTight,
     CaseReuse,
     CaseLimits
@@ -1559,6 +1559,62 @@ module tb_jrnl_mount;
     else if (!ok) fail("mount with old units ended with an error");
     if (!replay_seen) fail("replay never started");
     return '{loads: 1, erases: 1, groups: 1};
+  endfunction
+
+  // Units of an earlier use on a retired member, in a superblock that the
+  // stream skipped between the log and its power-fail program. They are older
+  // than every unit of the log but must not make that superblock the oldest.
+  function automatic void setup_skipped();
+    int left_sb;
+    int pf_sb;
+    oob_t pf_oob;
+    int tries = 0;
+    do begin
+      oldest_sb = MetaFirst + $urandom % MetaCount;
+      used_sbs = MetaCount - 3;
+      fill_end = Pages * (Members - 1) * 4;
+      build_items();
+      copies_once = 1;
+      build_log(-1, 0);
+      copies_once = 0;
+      left_sb = MetaFirst + (oldest_sb - MetaFirst + used_sbs) % MetaCount;
+      pf_sb = MetaFirst + (oldest_sb - MetaFirst + used_sbs + 1) % MetaCount;
+
+      // Clear both superblocks, then put old copies on member ch0 die0 plane0
+      fill_positions(left_sb);
+      foreach (positions[p]) flash.delete(positions[p]);
+      fill_positions(pf_sb);
+      foreach (positions[p]) flash.delete(positions[p]);
+      for (int page = 0; page < Pages / 2; page++)
+        for (int unit = 0; unit < 4; unit++) begin
+          oob_t oob = '0;
+          oob.kind = OobCkptBitmap;
+          oob.index = 20'(16 * (page * 4 + unit));
+          oob.seq = WriteSeqWidth'(100 + page * 4 + unit);
+          oob.epoch = 8'(epoch);
+          oob.aux[15:8] = 8'(epoch >> 8);
+          oob.word = 32'(page * 4 + unit);
+          place(ppa_key(left_sb, page, 0, 0, 0, unit), oob, 1'b0);
+        end
+
+      // Place the power-fail program past the skipped superblock
+      pf_oob = '0;
+      pf_oob.kind = OobJournal;
+      pf_oob.seq = WriteSeqWidth'(write_seq++);
+      pf_oob.epoch = 8'(epoch);
+      pf_oob.aux[15:8] = 8'(epoch >> 8);
+      pf_oob.word = 32'(journal_head);
+      place(ppa_key(pf_sb, 0, 0, 0, 0, 0), pf_oob, 1'b0);
+      journal_head += 5;
+      expect_log();
+      tries++;
+    end while ((!all_found || !start_found) && tries < 8);
+    if (!all_found || !start_found) fail("no log with a whole round before the skipped superblock");
+    if (newest_sb != pf_sb) fail("power-fail program built below the newest unit");
+    if (min_sb != oldest_sb) fail("skipped superblock built as the oldest in use");
+    clear_results();
+    $display("old units in skipped superblock %0d, log in %0d from %0d, power-fail program in %0d", left_sb,
+             used_sbs, oldest_sb, pf_sb);
   endfunction
 
   // A table item without an intact copy ends the mount before the replay, and
@@ -1850,6 +1906,7 @@ module tb_jrnl_mount;
       CaseLogFull: setup_log_full();
       CaseLogFullTrim: setup_log_full_trim();
       CaseLeftover: setup_leftover(tc.in_newest);
+      CaseSkipped: setup_skipped();
       CaseTight: setup_tight(tc.erased_left);
       CaseReuse: setup_reuse(tc.copies, tc.with_journal, tc.outcome);
       CaseLimits: setup_limits(tc.mark);
@@ -1872,7 +1929,7 @@ module tb_jrnl_mount;
       CaseRefused: check_refused(ok, ended);
       CaseLogFull: if (!ended || ok) fail("mount of a full log did not end with an error");
       CaseLogFullTrim: common = check_log_full_trim(ok, ended);
-      CaseLeftover: common = check_leftover(ok, ended);
+      CaseLeftover, CaseSkipped: common = check_leftover(ok, ended);
       CaseTight: common = check_tight(ok, ended);
       CaseReuse: common = check_reuse(tc.outcome, ok, ended);
       CaseLimits: begin
@@ -1922,6 +1979,7 @@ module tb_jrnl_mount;
     tc = new_case(CaseLeftover, "old units on a retired member, newest superblock");
     tc.in_newest = 1;
     cases.push_back(tc);
+    cases.push_back(new_case(CaseSkipped, "old units on a retired member, skipped superblock before a power-fail program"));
     tc = new_case(CaseTight, "tight restart");
     tc.erased_left = 1;
     cases.push_back(tc);

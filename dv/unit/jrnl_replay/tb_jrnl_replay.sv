@@ -1131,6 +1131,20 @@ module tb_jrnl_replay;
     add_open(11'd1, 1'b0, 3'd0, 1, 0, 0);
     run_replay("case 4", 1'b0, 8'd1);
 
+    // The start unit ends below the oldest label and no unit follows it, as on a
+    // retired member that kept it after the log reclaimed the rest: the end is
+    // the oldest label, not the gap below it
+    $display("[%0t] case 4b: start unit ends below the oldest label", $time);
+    new_scenario();
+    add_unit(100, 8'd1);
+    oldest = seq_next + 60;
+    walk_end = oldest;
+    label_low = oldest;
+    label_span = 10;
+    part_j = oldest;
+    add_open(11'd3, 1'b0, 3'd0, 1, 0, 0);
+    run_replay("case 4b", 1'b1, 8'd2);
+
     // Throughput with every port ready and directory answers 40 to 100 cycles late, as from DRAM
     $display("[%0t] case 5: replay rate at DRAM latency", $time);
     new_scenario();
