@@ -125,14 +125,16 @@ module mw_jrnl_log
   // Current superblock and seal queue
   // ---------------------------------------------------------------------------
 
-  // A superblock is sealed once every unit issued before the first unit of
-  // the next superblock came back, because units are placed in issue order.
+  // The first unit that comes back from a later superblock seals every
+  // superblock before it once every unit issued ahead of it came back, because
+  // units are placed in issue order. A superblock that only late units wrote
+  // is sealed with the one before it.
   logic                    cur_valid_q;
   logic [     SbWidth-1:0] cur_sb_q;
   logic                    tail_valid_q;
   logic [     SbWidth-1:0] tail_sb_q;
 
-  logic [     SbWidth-1:0] seal_sb_q    [SealDepth];
+  logic [     SbWidth-1:0] seal_end_q   [SealDepth];
   logic [    TagSlots-1:0] seal_mask_q  [SealDepth];
   logic [SealPtrWidth-1:0] seal_rd_q;
   logic [SealPtrWidth-1:0] seal_wr_q;
@@ -178,7 +180,6 @@ module mw_jrnl_log
   logic                      reclaim_go;
   logic                      group_pop;
   logic                      group_extend;
-  logic [       SbWidth-1:0] sealed_next;
 
   assign group_full = (group_count_q == (GroupPtrWidth + 1)'(GroupDepth));
   assign group_last = group_wr_q - 1'b1;
@@ -190,7 +191,6 @@ module mw_jrnl_log
   // superblock early.
   assign group_extend = (group_count_q != '0) &&
                         ((group_item_q[group_last] == items_started_i) || group_full);
-  assign sealed_next = ring_next(seal_sb_q[seal_rd_q], cfg_i.meta_sb_first, cfg_i.meta_sb_last);
 
   // Every item has a newer copy once a whole round of items started after the
   // seal is on flash
@@ -213,7 +213,7 @@ module mw_jrnl_log
       group_wr_q    <= '0;
       group_count_q <= '0;
       for (int e = 0; e < SealDepth; e++) begin
-        seal_sb_q[e]   <= '0;
+        seal_end_q[e]  <= '0;
         seal_mask_q[e] <= '0;
       end
       for (int g = 0; g < GroupDepth; g++) begin
@@ -243,7 +243,7 @@ module mw_jrnl_log
         seal_mask_q[e] <= seal_mask_q[e] & ~done_bit;
       end
       if (seal_push) begin
-        seal_sb_q[seal_wr_q]   <= cur_sb_q;
+        seal_end_q[seal_wr_q]  <= meta_done_i.ppa.block;
         seal_mask_q[seal_wr_q] <= open_q & ~done_bit;
         seal_wr_q              <= seal_wr_q + 1'b1;
       end
@@ -261,10 +261,10 @@ module mw_jrnl_log
         group_wr_q               <= group_wr_q + 1'b1;
       end else if (seal_pop) begin
         if (group_extend) begin
-          group_end_q[group_last]  <= sealed_next;
+          group_end_q[group_last]  <= seal_end_q[seal_rd_q];
           group_item_q[group_last] <= items_started_i;
         end else begin
-          group_end_q[group_wr_q]  <= sealed_next;
+          group_end_q[group_wr_q]  <= seal_end_q[seal_rd_q];
           group_item_q[group_wr_q] <= items_started_i;
           group_wr_q               <= group_wr_q + 1'b1;
         end
@@ -327,13 +327,14 @@ module mw_jrnl_log
   // ---------------------------------------------------------------------------
 
   // Count every metadata superblock that an erase of format, mount or log left
-  // with enough good members, and take one off whenever the stream starts a
-  // new superblock. Superblocks that the stream skips are never counted.
+  // with enough good members, and take one off for each superblock the stream
+  // starts. Superblocks that the stream skips are never counted.
   localparam int unsigned MemberCountWidth = MemberWidth + 1;
 
   logic [MemberCountWidth-1:0] meta_min;
   logic                        erased_usable;
   logic                        stream_opened;
+  logic [         SbWidth-1:0] opened_sb;
   logic [           SbWidth:0] free_q;
   logic [           SbWidth:0] free_ahead;
   logic [                 1:0] held_owed;
@@ -341,7 +342,59 @@ module mw_jrnl_log
   assign meta_min = (cfg_i.min_members > MemberCountWidth'(2)) ? MemberCountWidth'(cfg_i.min_members) :
                     MemberCountWidth'(2);
   assign erased_usable = erase_done_i && erase_done_meta_i && (erase_done_members_i >= meta_min);
-  assign stream_opened = placed && !late_done && (!cur_valid_q || seal_push);
+
+  // Follow the superblock the stream writes from the allocator's spare, which
+  // is the current superblock until its first unit and the one opened ahead
+  // after that. The completions alone cannot tell a new superblock, because
+  // units of several superblocks come back in any order and late units never
+  // move cur_sb_q.
+  logic               fresh_valid_q;
+  logic [SbWidth-1:0] fresh_sb_q;
+  logic               stream_known_q;
+  logic [SbWidth-1:0] stream_sb_q;
+  logic               stream_counted_q;
+  logic               stream_moved;
+  logic               stream_left;
+  logic               first_on_flash;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_valid_q <= 1'b0;
+      fresh_sb_q    <= '0;
+    end else begin
+      fresh_valid_q <= spare_valid_i && !(ahead_valid_i && (spare_sb_i == ahead_sb_i));
+      fresh_sb_q    <= spare_sb_i;
+    end
+  end
+
+  // Take a superblock off at its first unit on flash, or when the stream moves
+  // on before that unit came back. A unit that lands before the allocator
+  // showed any superblock starts the one it lands in.
+  assign stream_moved = fresh_valid_q && (!stream_known_q || (fresh_sb_q != stream_sb_q));
+  assign stream_left = stream_moved && stream_known_q && !stream_counted_q;
+  assign first_on_flash = placed && !stream_counted_q &&
+                          (!stream_known_q || (meta_done_i.ppa.block == stream_sb_q));
+  assign stream_opened = stream_left || first_on_flash;
+  assign opened_sb = first_on_flash ? meta_done_i.ppa.block : stream_sb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_known_q   <= 1'b0;
+      stream_sb_q      <= '0;
+      stream_counted_q <= 1'b0;
+    end else if (clear_i || restart_i) begin
+      stream_known_q   <= 1'b0;
+      stream_counted_q <= 1'b0;
+    end else if (stream_moved) begin
+      stream_known_q   <= 1'b1;
+      stream_sb_q      <= fresh_sb_q;
+      stream_counted_q <= first_on_flash && (meta_done_i.ppa.block == fresh_sb_q);
+    end else if (first_on_flash) begin
+      stream_known_q   <= 1'b1;
+      stream_sb_q      <= meta_done_i.ppa.block;
+      stream_counted_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -437,10 +490,10 @@ module mw_jrnl_log
   logic enter_room;
 
   assign enter_reserve = (held_q == 2'd2) &&
-      ((stream_opened && (meta_done_i.ppa.block == reserve_sb_q)) ||
+      ((stream_opened && (opened_sb == reserve_sb_q)) ||
        (spare_valid_i && (spare_sb_i == reserve_sb_q)) || (ahead_valid_i && (ahead_sb_i == reserve_sb_q)));
   assign enter_room = (held_q != '0) &&
-      ((stream_opened && (meta_done_i.ppa.block == room_sb_q)) ||
+      ((stream_opened && (opened_sb == room_sb_q)) ||
        (spare_valid_i && (spare_sb_i == room_sb_q)) || (ahead_valid_i && (ahead_sb_i == room_sb_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -793,6 +846,46 @@ module mw_jrnl_log
   `MW_ASSERT(a_group_room,
              !(seal_pop && group_full && (range_len <= (SbWidth + 1)'(GroupDepth + 1))))
   `MW_ASSERT(a_free_counted, !(stream_opened && (free_q == '0) && !clear_i && !restart_i))
+  `MW_ASSERT(a_entered_first, !(stream_moved && placed && (meta_done_i.ppa.block == fresh_sb_q)))
+
+  // Keep the erased superblocks by number as well. A unit never lands in one
+  // that is still counted as erased, and the count never drifts from them.
+`ifndef SYNTHESIS
+  localparam int unsigned SbCount = 1 << SbWidth;
+
+  logic [SbCount-1:0] erased_map_q;
+  logic [  SbWidth:0] erased_total_q;
+  logic               opened_erased;
+  logic               erased_new;
+
+  assign opened_erased = stream_opened && erased_map_q[opened_sb];
+  assign erased_new = erased_usable && !erased_map_q[erase_done_sb_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erased_map_q   <= '0;
+      erased_total_q <= '0;
+    end else if (clear_i) begin
+      erased_map_q   <= '0;
+      erased_total_q <= '0;
+    end else begin
+      if (opened_erased) begin
+        erased_map_q[opened_sb] <= 1'b0;
+      end
+      if (erased_usable) begin
+        erased_map_q[erase_done_sb_i] <= 1'b1;
+      end
+      erased_total_q <= erased_total_q + (SbWidth + 1)'(erased_new) - (SbWidth + 1)'(opened_erased);
+    end
+  end
+`endif
+
+  `MW_ASSERT(a_free_by_number, free_q == erased_total_q)
+  `MW_ASSERT(a_opened_erased, !(stream_opened && !erased_map_q[opened_sb] && !clear_i))
+  `MW_ASSERT(a_erased_once, !(erased_usable && erased_map_q[erase_done_sb_i] && !clear_i))
+  `MW_ASSERT(
+      a_placed_counted,
+      !(placed && erased_map_q[meta_done_i.ppa.block] && !(stream_opened && (opened_sb == meta_done_i.ppa.block))))
   `MW_ASSERT(a_never_erase_current, !(erase_valid_o && cur_valid_q && (erase_sb_o == cur_sb_q)))
   `MW_ASSERT(
       a_erase_in_range,
@@ -844,6 +937,9 @@ module mw_jrnl_log
   `MW_COVER(c_group_fold, seal_pop && group_full)
   `MW_COVER(c_pf_reserve, pf_valid_o && !spare_room)
   `MW_COVER(c_late_done, late_done)
+  `MW_COVER(c_left_early, stream_left)
+  `MW_COVER(c_seal_several, seal_push && (meta_done_i.ppa.block != ring_next(
+            cur_sb_q, cfg_i.meta_sb_first, cfg_i.meta_sb_last)))
   `MW_COVER(c_skip_counted, erase_done_i && erase_done_meta_i && !erased_usable)
 
 endmodule

@@ -143,10 +143,11 @@ module tb_jrnl;
     .bbt_wr_valid_o     (bbt_wr_valid),
     .bbt_ready_i        (bbt_ready),
     .space_grant_o      (space_grant),
-    .spare_valid_i      (pf_spare_valid),
-    .spare_sb_i         (PfSpareSb),
-    .meta_ahead_valid_i (1'b0),
-    .meta_ahead_sb_i    ('0),
+    // From the power fail on, the model offers only its fixed spare
+    .spare_valid_i      (pf_spare_valid || (meta_fresh && !pwr_fail)),
+    .spare_sb_i         ((meta_fresh && !pwr_fail) ? SbWidth'(place_block) : PfSpareSb),
+    .meta_ahead_valid_i (pf_spare_valid),
+    .meta_ahead_sb_i    (PfSpareSb),
     .spare_mask_i       ('1),
     .write_seq_i        (PfWriteSeq),
     .pf_active_o        (pf_active),
@@ -336,6 +337,7 @@ module tb_jrnl;
   bit formatting;
   int place_block;
   int place_fill;
+  bit meta_fresh;
   int place_order;
   Placed placed_in[int][$];
   int newest_order[string];
@@ -615,6 +617,7 @@ module tb_jrnl;
     newest_label.delete();
     place_block = -1;
     place_fill = 0;
+    meta_fresh = 1'b0;
     last_log_block = -1;
     last_durable = 0;
     sbt_live.delete();
@@ -900,16 +903,9 @@ module tb_jrnl;
         op = new();
         op.wr = meta_wr;
         op.due = cycle + $urandom_range(10, 400);
-        // Place units in issue order, a few to a superblock, and wait at the log's oldest
-        if (place_block < 0) begin
-          place_block = meta_usable(int'(cfg.meta_sb_first)) ? int'(cfg.meta_sb_first) :
-                        next_place(int'(cfg.meta_sb_first));
-          place_fill = 0;
-        end else if (place_fill == UnitsPerMetaSb) begin
-          place_block = next_place(place_block);
-          place_fill = 0;
-          if (meta_block_valid && int'(meta_block) == place_block) $fatal(1, "metadata unit placed in unreclaimed superblock %0d", place_block);
-        end
+        // Place units in issue order, a few to a superblock
+        if (place_block < 0 || place_fill == UnitsPerMetaSb) $fatal(1, "metadata unit accepted with no superblock entered");
+        meta_fresh = 1'b0;
         place_fill++;
         op.block = place_block;
         op.order = place_order++;
@@ -922,8 +918,23 @@ module tb_jrnl;
         end
         meta_q.push_back(op);
       end
-      meta_wr_ready <= ($urandom_range(0, 2) != 0) &&
-                       !(place_fill == UnitsPerMetaSb && place_blocked(place_block));
+
+      // Enter the next superblock ahead of its first unit, and wait at the
+      // log's oldest. The allocator shows the superblock as its spare until
+      // that unit is written.
+      if (meta_wr_valid && !meta_wr_ready && place_block < 0) begin
+        place_block = meta_usable(int'(cfg.meta_sb_first)) ? int'(cfg.meta_sb_first) :
+                      next_place(int'(cfg.meta_sb_first));
+        place_fill = 0;
+        meta_fresh = 1'b1;
+      end else if (meta_wr_valid && !meta_wr_ready && place_fill == UnitsPerMetaSb &&
+                   !place_blocked(place_block)) begin
+        place_block = next_place(place_block);
+        place_fill = 0;
+        meta_fresh = 1'b1;
+        if (meta_block_valid && int'(meta_block) == place_block) $fatal(1, "metadata unit placed in unreclaimed superblock %0d", place_block);
+      end
+      meta_wr_ready <= ($urandom_range(0, 2) != 0) && (place_block >= 0) && (place_fill < UnitsPerMetaSb);
       meta_done_valid <= 1'b0;
       if (!meta_stall) begin
         foreach (meta_q[i]) begin
@@ -1299,6 +1310,7 @@ module tb_jrnl;
     newest_label.delete();
     place_block = -1;
     place_fill = 0;
+    meta_fresh = 1'b0;
     last_log_block = -1;
     clear_credit_model();
     format_copies = 0;

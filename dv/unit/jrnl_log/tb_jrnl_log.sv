@@ -51,6 +51,8 @@ module tb_jrnl_log;
   logic                        hold;
   logic                        spare_valid;
   logic       [   SbWidth-1:0] spare_sb;
+  logic                        ahead_valid;
+  logic       [   SbWidth-1:0] ahead_sb;
 
   mw_jrnl_log dut (
       .clk_i               (clk),
@@ -82,8 +84,8 @@ module tb_jrnl_log;
       .meta_block_o        (meta_block),
       .spare_valid_i       (spare_valid),
       .spare_sb_i          (spare_sb),
-      .ahead_valid_i       (1'b0),
-      .ahead_sb_i          ('0),
+      .ahead_valid_i       (ahead_valid),
+      .ahead_sb_i          (ahead_sb),
       .spare_mask_i        ('0),
       .pf_valid_o          (pf_valid),
       .pf_sb_o             (pf_sb),
@@ -107,6 +109,7 @@ module tb_jrnl_log;
   int  range_first;
   int  range_last;
   int  stream_sb;
+  int  seal_sb;
   int  units_in_sb;
   int  tag_next;
   int  erased_sb[int];
@@ -249,6 +252,7 @@ module tb_jrnl_log;
     seal_item.delete();
     erase_pending.delete();
     stream_sb      = first;
+    seal_sb        = first;
     oldest_sb      = first;
     units_in_sb    = 0;
     stream_started = 1'b0;
@@ -283,44 +287,113 @@ module tb_jrnl_log;
     $display("[%0d] format of superblocks %0d..%0d done", cycle, first, last);
   endtask
 
+  // Pick the superblock of the next unit, entering the next one when the
+  // current one is full and the log allows it. The allocator then shows the
+  // new superblock as its spare until the first unit is written. Returns -1
+  // when the stream has to wait.
+  task automatic enter_target(output int target);
+    target = stream_sb;
+    if (stream_started && units_in_sb == UnitsPerSb) begin
+      target = ring_next(stream_sb);
+      if (meta_block_valid && (int'(meta_block) == target)) begin
+        target = -1;
+        return;
+      end
+      if (!erased_sb.exists(target)) begin
+        target = -1;
+        return;
+      end
+    end
+    if (target != stream_sb || !stream_started) begin
+      spare_valid = 1'b1;
+      spare_sb    = SbWidth'(target);
+      idle(2);
+      erased_sb.delete(target);
+      stream_sb      = target;
+      units_in_sb    = 0;
+      stream_started = 1'b1;
+    end
+  endtask
+
+  // Issue one unit of the stream's superblock
+  task automatic fire_unit(output int tag);
+    tag       = tag_next;
+    meta_fire = 1'b1;
+    meta_tag  = OpTagWidth'(tag);
+    idle(1);
+    meta_fire   = 1'b0;
+    spare_valid = ahead_valid;
+    spare_sb    = ahead_sb;
+    tag_next    = (tag_next + 1) % 8;
+    units_in_sb++;
+  endtask
+
+  // Complete one unit. The first unit that comes back from a superblock after
+  // the last one sealed seals every superblock before it, unless it is late.
+  task automatic complete_unit(input int tag, input int target, input bit late);
+    meta_done           = '0;
+    meta_done.tag       = OpTagWidth'(tag);
+    meta_done.ppa.block = BlockWidth'(target);
+    meta_done.ok        = 1'b1;
+    meta_done_valid     = 1'b1;
+    idle(1);
+    meta_done_valid = 1'b0;
+    if (!late && target != seal_sb) begin
+      for (int sb = seal_sb; sb != target; sb = ring_next(sb)) begin
+        seal_item[sb] = int'(items_started);
+        seals++;
+      end
+      seal_sb = target;
+    end
+  endtask
+
   // Place one unit, moving to the next superblock when the current one is full
   // and the log allows it. Returns 0 when the stream has to wait.
   task automatic place_unit(output bit placed);
     int target;
+    int tag;
+    bit first;
     placed = 1'b0;
-    target = stream_sb;
-    if (stream_started && units_in_sb == UnitsPerSb) begin
-      target = ring_next(stream_sb);
-      if (meta_block_valid && (int'(meta_block) == target)) return;
-      if (!erased_sb.exists(target)) return;
-    end
-
-    meta_fire = 1'b1;
-    meta_tag  = OpTagWidth'(tag_next);
-    idle(1);
-    meta_fire                 = 1'b0;
-    meta_done                 = '0;
-    meta_done.tag             = OpTagWidth'(tag_next);
-    meta_done.ppa.block       = BlockWidth'(target);
-    meta_done.ok              = 1'b1;
-    meta_done_valid           = 1'b1;
-    idle(1);
-    meta_done_valid = 1'b0;
-    tag_next        = (tag_next + 1) % 8;
-
-    // The previous superblock is sealed by the first unit of the next one
-    if (target != stream_sb || !stream_started) begin
-      if (stream_started) begin
-        seal_item[stream_sb] = int'(items_started);
-        seals++;
-      end
-      erased_sb.delete(target);
-      stream_sb   = target;
-      units_in_sb = 0;
-    end
-    stream_started = 1'b1;
-    units_in_sb++;
+    first  = !stream_started;
+    enter_target(target);
+    if (target < 0) return;
+    if (first) seal_sb = target;
+    fire_unit(tag);
+    complete_unit(tag, target, 1'b0);
     placed = 1'b1;
+    idle(2);
+  endtask
+
+  // Issue the given number of units before any comes back, then complete them
+  // in issue order. Every unit after the first one that lands beyond the
+  // superblock last sealed is late, so a superblock that the burst enters
+  // after that one is written by late units only. Returns the units placed.
+  task automatic place_burst(input int units, output int placed);
+    int targets[$];
+    int tags[$];
+    int target;
+    int tag;
+    int sealed_before;
+    bit first;
+    bit switched;
+    placed = 0;
+    while (placed < units) begin
+      first = !stream_started;
+      enter_target(target);
+      if (target < 0) break;
+      if (first) seal_sb = target;
+      fire_unit(tag);
+      targets.push_back(target);
+      tags.push_back(tag);
+      placed++;
+    end
+    switched = 1'b0;
+    foreach (targets[u]) begin
+      sealed_before = seal_sb;
+      complete_unit(tags[u], targets[u], switched);
+      if (seal_sb != sealed_before) switched = 1'b1;
+      idle($urandom_range(0, 2));
+    end
     idle(2);
   endtask
 
@@ -382,6 +455,7 @@ module tb_jrnl_log;
     group_push     = 1'b0;
     fmt_busy       = 1'b0;
     stream_sb      = first_sb;
+    seal_sb        = first_sb;
     units_in_sb    = 0;
     stream_started = 1'b0;
     idle(2);
@@ -428,13 +502,19 @@ module tb_jrnl_log;
 
   // Write while the checkpoint runs slower than the stream, so many groups
   // wait, until the log has wrapped the given number of times
-  task automatic run_laps(input int laps, input int item_period);
+  task automatic run_laps(input int laps, input int item_period, input bit bursts = 1'b0);
     bit placed;
+    int burst;
     int since_item;
     since_item = 0;
     while (log_erases < laps * (range_last - range_first + 1)) begin
       if (cycle > CycleLimit) $fatal(1, "[%0d] log stalled after %0d erases", cycle, log_erases);
-      place_unit(placed);
+      if (bursts && units_in_sb == UnitsPerSb) begin
+        place_burst(2 * UnitsPerSb, burst);
+        placed = (burst != 0);
+      end else begin
+        place_unit(placed);
+      end
       if (!placed) idle(1);
       since_item++;
       if (since_item >= item_period) begin
@@ -479,6 +559,8 @@ module tb_jrnl_log;
     if (int'(dut.held_q) != 2 || int'(dut.reserve_sb_q) != reserve)
       $fatal(1, "[%0d] %0d superblocks held and the reserve is %0d, expected 2 and %0d", cycle, dut.held_q,
              dut.reserve_sb_q, reserve);
+    ahead_valid = 1'b1;
+    ahead_sb    = SbWidth'(reserve);
     spare_valid = 1'b1;
     spare_sb    = SbWidth'(reserve);
     idle(100);
@@ -518,7 +600,62 @@ module tb_jrnl_log;
     $display("[%0d] hold: room with %0d items done, %0d erased", cycle, items_done, erased_sb.size());
     hold        = 1'b0;
     spare_valid = 1'b0;
+    ahead_valid = 1'b0;
     idle(10);
+  endtask
+
+  // Write each superblock after the first in bursts that cover two superblocks,
+  // as a stream with one die a superblock does when it issues the units of the
+  // superblock after next before the first unit of the next one comes back.
+  // Every second superblock is then written by late units only. The log must
+  // count it as started, go short as the erased superblocks run out, keep the
+  // reserve, and reclaim it in ring order.
+  task automatic late_only_superblocks();
+    bit placed;
+    int burst;
+    int late_only;
+    int shorts;
+    int reserve;
+    bit expected;
+    do_format(100, 111);
+    for (int u = 0; u < UnitsPerSb; u++) place_unit(placed);
+    late_only = 0;
+    shorts    = 0;
+    forever begin
+      place_burst(2 * UnitsPerSb, burst);
+      if (burst == 0) break;
+      if (burst == 2 * UnitsPerSb) late_only++;
+      items_started = items_started + 2;
+      idle(60);
+
+      // Check the free count and the short state at the ports
+      expected = ref_short(2);
+      $display("[%0d] burst of %0d units up to superblock %0d: %0d erased, short %0d, expected %0d", cycle, burst,
+               stream_sb, erased_sb.size(), short_hold, expected);
+      if (short_hold != expected)
+        $fatal(1, "[%0d] short %0d with %0d superblocks erased, stream in %0d", cycle, short_hold,
+               erased_sb.size(), stream_sb);
+      if (eager != (expected || erased_sb.size() <= (range_last - range_first + 1) / 2))
+        $fatal(1, "[%0d] eager %0d with %0d superblocks erased", cycle, eager, erased_sb.size());
+      if (int'(dut.free_q) != erased_sb.size())
+        $fatal(1, "[%0d] the log counts %0d erased superblocks, %0d are erased", cycle, dut.free_q,
+               erased_sb.size());
+      shorts += int'(expected);
+      if (burst < 2 * UnitsPerSb) break;
+    end
+    if (late_only < 3) $fatal(1, "only %0d superblocks were written by late units only", late_only);
+    if (shorts == 0) $fatal(1, "[%0d] the log was never short", cycle);
+
+    // The stream stops right before the reserve, which is the power-fail target
+    reserve = ring_next(stream_sb);
+    if (!meta_block_valid || int'(meta_block) != reserve || !pf_valid || int'(pf_sb) != reserve)
+      $fatal(1, "[%0d] the stream stops at %0d with power-fail target %0d (valid %0d), expected the reserve %0d",
+             cycle, meta_block, pf_sb, pf_valid, reserve);
+    if (erased_sb.size() != 2) $fatal(1, "[%0d] %0d superblocks erased when the stream stopped", cycle, erased_sb.size());
+    $display("[%0d] %0d superblocks written by late units only, the stream stops before the reserve %0d", cycle,
+             late_only, reserve);
+    run_laps(2, 6, 1'b1);
+    $display("[%0d] late units only: %0d log erases, %0d seals", cycle, log_erases, seals);
   endtask
 
   initial begin
@@ -548,6 +685,8 @@ module tb_jrnl_log;
     hold_watch      = 1'b0;
     spare_valid     = 1'b0;
     spare_sb        = '0;
+    ahead_valid     = 1'b0;
+    ahead_sb        = '0;
 
     rst_n = 1'b0;
     idle(3);
@@ -595,6 +734,7 @@ module tb_jrnl_log;
     $display("[%0d] after the mount: %0d log erases, the reserve kept", cycle, log_erases);
 
     hold_reserve_taken();
+    late_only_superblocks();
 
     // Forty superblocks: the group list fills and folds seals into its newest group
     do_format(200, 239);
