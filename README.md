@@ -52,7 +52,7 @@ into each die operation.
 | Program-failure retirement: failed blocks marked in the bad-block table, SB_BAD records, superblock RETIRING, the failed program's units rewritten, programs queued for the failed block cancelled and placed again, the metadata stream going on in its superblock without the failed block | built |
 | DRAM journal ring, durable pointer over out-of-order journal units, format | built |
 | One metadata erase engine for the format, the metadata log and the mount, with four superblocks in flight and failed members marked bad | built |
-| Round-robin checkpoint of every metadata item, superblock table copies exact at their labels, and the metadata range as a circular log that goes short before a round could not fit | built; the log's room check counts the stream's next superblock as erased until its first unit returns (known issues) |
+| Round-robin checkpoint of every metadata item, superblock table copies exact at their labels, and the metadata range as a circular log that goes short before a round could not fit | built; the log counts the superblock that the stream has entered as erased until its first unit returns or the stream enters the next one (known issues) |
 | Power-fail flush of the journal ring through one power-fail program, two erased metadata superblocks kept in reserve whenever the journal takes records in every metadata range that FORMAT accepts, no erase after the warning | built; no reserve once failures beyond the FORMAT rule leave four or fewer usable metadata superblocks |
 | FORMAT refused when the metadata range cannot hold a checkpoint round beside the power-fail reserve and the restart room | built |
 | Per-die read and program/erase queues, read payloads in one SRAM per channel, program and erase payloads in one SRAM for all channels, read merging, read retry, READ-first channel arbitration, GC reads behind host reads with a bounded hold-off | built |
@@ -624,7 +624,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Metadata log power fail: ml2_pf_run1_1. The test raises the warning as the metadata stream opens a superblock with only the two held-back superblocks erased ahead, a point that the specification allows but never forces. At seed 9601 the log was that short at five opens in 7,905,386 cycles, and only one of them (cycle 413,050) fell inside a watch, with every journal record on flash. The run therefore ends at its time-out, and with a time-out of 9,000,000 cycles it reports that none of its four attempts found the open. A merge with the reworked room of the metadata log (a range of 11) kept three or more superblocks erased at every open before the first cut and ended at the same time-out. No fault of the block was seen. The traffic of the test has to drive the log short for it to reach its case.
-- Mount holds and the metadata log with a die lost in every metadata superblock: hold_early_small_1 (2 TLC pages, metadata 0 to 12) stops after a mount with 24 commands in flight and the stream at the reserve, where the log counts the stream's next superblock too late (the count from the first unit was tried and kept out, see the weaknesses below). hold_early_cut_5 stops after two cuts while the log was short with no checkpoint copy and no metadata erase (not traced on this tree). holdcut and holdcut_2 reproduced, on the tree with four metadata superblocks, a mount that never reached READY after a cut early in a hold of two small superblocks. A mend that dropped the copies of an epoch without journal units passed holdcut but made holdcut_2 program a metadata page twice without an erase and was taken out. At the five superblocks that FORMAT now requires the test no longer reaches its case.
+- Mount holds and the metadata log with a die lost in every metadata superblock: hold_early_cut_5 stops after two cuts while the log was short with no checkpoint copy and no metadata erase (not traced on this tree). holdcut and holdcut_2 reproduced, on the tree with four metadata superblocks, a mount that never reached READY after a cut early in a hold of two small superblocks. A mend that dropped the copies of an epoch without journal units passed holdcut but made holdcut_2 program a metadata page twice without an erase and was taken out. At the five superblocks that FORMAT now requires the test no longer reaches its case.
 
 Weaknesses found by review, probes or runs:
 
@@ -637,7 +637,7 @@ Weaknesses found by review, probes or runs:
 - unit_alloc passes on seeds 1 to 20, 45, 57 and 69. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
 - The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
-- The metadata log learns that the stream has moved to the next superblock only when the first unit there comes back from its die program, so until then its short state and room check count that superblock as erased. In traced runs of pf_reserve_flush (seed 8405) and ml3_pf_lost_die (seed 9972), with four pages and one die lost in every metadata superblock, the stream had issued one to four of that superblock's four die programs by then, and the log was at times not short where an exact count would have made it short. ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seeds 8405 and 8406) pass on this tree, so the stop that they showed on an earlier merge was not reproduced. Counting the superblock from its first unit, when it stops being the stream's spare, was tried. With it alone, pf_reserve_mount (seed 8408) stopped after its mount at cycle 333,559 with 24 commands waiting and the stream in its last usable superblock, because journal units and a lone copy went out between the end of the mount's hold and READY, each in a die program of its own, while the checkpoint was stopped. The checkpoint and the short state now run from the restart of a mount (mount_window_ckpt), and with both changes pf_reserve_mount passes seeds 8408 to 8411 and 8413. The count itself was not taken over, because with both changes ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seed 8406) fail their own precondition. Within their watches of 1,500,000 cycles the stream reached its last usable superblock 8 and 5 times, but no journal unit went there, and both tests raise the warning only at such a unit, which the specification allows but never forces. With a time-out of 4,000,000 cycles ml3_pf_lost_die_1 found the case and passed in 2,166,189 cycles (181 s of CPU time, against 59 s in CI now). The tests need another trigger before the count can change. The lag is larger where a metadata superblock holds only two die programs. With 2 TLC pages and the die of channel 0 lost in every metadata superblock (8 data units each), a top-level run at seed 2901 that is not yet in the test lists had the stream two superblocks ahead of the log's count, and after a mount it stopped in its last usable superblock with only the reserve and the room erased ahead, four copies waiting for a program and 24 commands in flight (cycle 224,275, and cycle 882,278 in a longer run of the same shape).
+- The metadata log takes the superblock that the stream has entered off its count of erased superblocks only when the first unit there comes back from its die program, or when the stream enters the next superblock before that, so until then its short state and room check count that superblock as erased. In traced runs of pf_reserve_flush (seed 8405) and ml3_pf_lost_die (seed 9972), with four pages and one die lost in every metadata superblock, the stream had issued one to four of that superblock's four die programs by then, and the log was at times not short where an exact count would have made it short. ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seeds 8405 and 8406) pass on this tree, so the stop that they showed on an earlier merge was not reproduced. Counting the superblock from its first unit, when it stops being the stream's spare, was tried. With it alone, pf_reserve_mount (seed 8408) stopped after its mount at cycle 333,559 with 24 commands waiting and the stream in its last usable superblock, because journal units and a lone copy went out between the end of the mount's hold and READY, each in a die program of its own, while the checkpoint was stopped. The checkpoint and the short state now run from the restart of a mount (mount_window_ckpt), and with both changes pf_reserve_mount passes seeds 8408 to 8411 and 8413. The count itself was not taken over, because with both changes ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seed 8406) fail their own precondition. Within their watches of 1,500,000 cycles the stream reached its last usable superblock 8 and 5 times, but no journal unit went there, and both tests raise the warning only at such a unit, which the specification allows but never forces. With a time-out of 4,000,000 cycles ml3_pf_lost_die_1 found the case and passed in 2,166,189 cycles (181 s of CPU time, against 59 s in CI now). The tests need another trigger before the count can change. The lag is never more than that one superblock, whatever order its units and those of the next superblocks come back in.
 - The mask port of the metadata log now stays with the checkpoint or the mount from a lookup to its answer. Before, a checkpoint item that started in the first 192 cycles of a mount, while the mount decides whether to hold, could lose its bad-block table lookup to the mount when the decision ended, and its copy never finished, so the metadata program was never padded and GC waited for JRNL_DURABLE. The same run at seed 2901 stopped that way after its first mount (cycle 188,448), but no test in the lists reaches the case. A test written with the same stimulus mounted 539 cycles faster and passed with and without the change, and the assertion a_mask_answer_owed checks the hand-over in every run.
 - FORMAT refuses every metadata range whose stream cannot hold a checkpoint round beside the power-fail reserve and the restart room (R - 2 >= K, so at least five superblocks), and in every range that it accepts the log holds the reserve and the room whenever the journal takes records, the superblocks that a mount erases included. The assertion a_reserve_held checks it. The reserve is lost only when failures beyond those that the rule counts (a second failed die in a metadata superblock, or factory-bad blocks in the range, which the check does not read) leave four or fewer usable metadata superblocks. The log then keeps only the restart superblock, without a spare of the stream the flush sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. meta_gap_restart runs such a range (five superblocks, one without a good member). pf_reserve_flush and pf_reserve_mount (`make regress`) force the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never runs short at the smallest range. pf_reserve_mount cuts while the log is short, mounts, and warns the first time the stream writes a journal unit into its last usable superblock: seeds 8408 to 8411 and 8413 passed, seed 8410 with one log erase since the mount, inside the window where the log held no reserve before, the others after seven to nine. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - No test reaches a mount that restarts in the last erased metadata superblock while the log holds a reserve. meta_hold_cuts (seed 7102) with five usable metadata superblocks, one of them with a single data member (at 60, 61, 62 or 63, or at 61 and 63), saw no such mount in six rounds, so it runs in a range of five in which one superblock has no good member. With the single-member superblock at 63 the run stopped after its first mount and read-back, with 127 commands in flight and no transfer on any port for 17,548 cycles from cycle 515,851 (not traced). That range keeps one die per channel, which the FORMAT rule does not cover once the factory marks are counted.
@@ -646,7 +646,7 @@ Weaknesses found by review, probes or runs:
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
 - Mount: every mount holds for 192 cycles after its restart and then goes on holding READY low while the log has no room: no usable erased superblock ahead of the stream besides the reserve and the room (fewer than two without a reserve, the one before the oldest in use among them), the reserve or the room not held, or a group of the superblocks in use short of room. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset. The mount's hold and its end count usable erased metadata superblocks, but the superblock that the log keeps erased for the next restart is chosen by ring position, so when it is unusable no usable restart superblock is kept and a cut there can leave the mount one superblock or none for its hold (found by reading, not tested). The jrnl_log unit testbench ties the hold input low, so the hold's end is checked only at the top level (meta_gap_restart, meta_hold_cuts). With five metadata superblocks of which four are usable (meta_gap_restart), commands wait up to 104,026 cycles for a completion.
-- At 2 TLC pages with the die of channel 0 factory bad in every metadata superblock (hold_early_small_1, seed 2901), commands stopped after a mount that did not hold. 24 commands stayed in flight with no transfer on any port for 16,832 cycles, five journal records stayed off flash and three VICTIM superblocks of count 0 were never erased. This was not traced. At 4 pages with the same lost die, hold_early_cut_5 (seed 2956) stopped in the same way after two cuts while the log was short and a mount that did not hold, once the stream had opened its last usable superblock (only the reserve and the room erased), with every record durable and no checkpoint copy or metadata erase for 17,090 cycles. With 4 pages and the same lost die, the cuts around a hold pass in hold_early_cut_1 to 4 (early in a hold whose copies take two metadata superblocks), hold_cut_run_1 and hold_cut_run_short_1 (three to five cuts in a row, each in the hold of the mount before it) and hold_ready_cut_1 (a cut between the end of a hold and READY). At the geometry of ml3_cuts, which keeps every die, no mount held after eight cuts while the log was short, so no test cuts a hold there.
+- At 2 TLC pages with the die of channel 0 factory bad in every metadata superblock, hold_early_small_1 (seed 2901) runs all its cuts and mounts to the end. At 4 pages with the same lost die, hold_early_cut_5 (seed 2956) stopped in the same way after two cuts while the log was short and a mount that did not hold, once the stream had opened its last usable superblock (only the reserve and the room erased), with every record durable and no checkpoint copy or metadata erase for 17,090 cycles. With 4 pages and the same lost die, the cuts around a hold pass in hold_early_cut_1 to 4 (early in a hold whose copies take two metadata superblocks), hold_cut_run_1 and hold_cut_run_short_1 (three to five cuts in a row, each in the hold of the mount before it) and hold_ready_cut_1 (a cut between the end of a hold and READY). At the geometry of ml3_cuts, which keeps every die, no mount held after eight cuts while the log was short, so no test cuts a hold there.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. many_mounts (`make regress`) passes its 130 mounts in a row in 22.5 M cycles (3,081 s of CPU time beside other runs): every mount reached READY, each of its 154 read-backs (24 of them repeated because the journal head moved) read all 512 units at their flushed generation, and every metadata unit carried the epoch of its mount, up to 130. epoch_row_short (`make test`) keeps a journal unit stranded behind a gap on flash through 12 mounts, each cut at the first metadata program of its epoch, 6 of them holding, and reads the window back unchanged. epoch_row (`make regress`) runs the same row for 300 mounts, past epoch 256, in 23.8 M cycles (3,095 s of CPU time): the stranded unit stayed on flash through all 300 mounts, 294 of them holding, no mount ended with an error, every metadata unit carried the 16 bits of its epoch (1,247 units) and the window read back unchanged after the last one.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. The first reads of victims in collection reach the die ports in the order of the die queues, and the journal records of the counts that a selection saw can reach the DRAM ring after the victim's first read. The model therefore accepts a victim that the records seen at its first GC operation do not explain when it becomes a possible choice at a later record, up to the first record of its own relocation, LOST commit or erase, where the victims that GC touched after it may have been chosen first. A victim whose records a cut took away is reported with a warning and not judged. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. The last `make regress` ran most of the cut_sweep seeds (see Building and testing). cut_full_2 to 5 ran alone on an earlier tree of this release and passed.
