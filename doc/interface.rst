@@ -3737,8 +3737,9 @@ copies on flash, Sn included.
    * - c(So) > 0, and the log was not left by a hold
      - The mount ends with MOUNT_ERROR, which the log never causes.
 
-Any number of cuts in a row therefore leaves the array mountable. No record
-is appended during a hold, so every mount in such a row restores the state
+Any number of cuts in a row therefore leaves the array mountable, provided
+that a hold in Sn alone can write the copies that So waits for (see below). No
+record is appended during a hold, so every mount in such a row restores the state
 that the first hold started from. A mount erases only what that state no
 longer needs: So and the superblocks after it whose count is 0, or Sn with
 copies that the log never relied on. A whole round of a hold in Sn makes every
@@ -3748,6 +3749,12 @@ erase one superblock at a time from the oldest, so a cut during an erase
 leaves at most that one superblock torn, and the next mount finds one of the
 two cases above or an erased superblock after Sn. Each cut during a hold costs
 only the copies that its hold had written into Sn.
+
+A hold in Sn alone has only Sn for the c(So) copies that free So, and a format
+does not check that they fit. Where a round takes more than one metadata
+superblock (at full geometry, and with a lost die in the smallest ranges of
+small arrays), a cut that leaves the log full while So still waits for more
+copies than Sn holds leaves the mount a hold that cannot end.
 
 Cuts during a mount
 -------------------

@@ -210,22 +210,20 @@ known and new failures.
 `make regress` starts its shortest tests first (`ORDER=shortest` of
 `scripts/run_top_tests.sh`), so that a run stopped early has finished as many tests as it could.
 
-The last `make regress` ran on a copy of commit 4849559 (2026-12-24), with two jobs at low
-priority beside the development work, and was stopped after 7 h 13 min with 224 of its 225 runs
-finished, shortest first: 209 passed and 15 failed. pacing_r8_wait_long did not finish. Among the
-passes were epoch_row (25,552,135 cycles), ckpt_table_exact_long, nospace_within_cap_long,
-gc_reserve_one, gc_small_fills, recovery_cut_long, wear_level_long, cut_full_2 to 5,
-pf_reserve_flush, pf_reserve_mount and ml3_cuts_2 and 4. Of the failures, pacing_r8_wait,
-streams_r4_wait, wear_level_random, gc_copy_rate_32 and ml2_pf_run1_1 are listed as failing.
-cut_meta_fail_11, 20, 34 and 40, ml3_cuts_3, ml2_run1_2 and many_mounts stopped with commands in
-flight and no transfer on any port, the stop of the metadata log's mask port that a checkpoint
-lookup lost to the mount (Known issues). The first six of them pass on this tree (run alone after
-the mend); many_mounts was not run again. gc_random_long ran out of its 60,000,000 cycles and
-ml2_pf_task_1 out of its 2,700,000, neither traced, and ml2_run1_3 never saw the log short
-before its cut (its own precondition). The changes after that commit (the FORMAT rule with a
-reserve in every range and the testbench's five metadata superblocks, the checkpoint from the
-mount's restart, the mask port, the register slice on the metadata write port and the unit
-timing fixes of mw_jrnl) were not run in `make regress`.
+The last `make regress` ran on a copy of commit ada962e (2026-12-24), with two jobs at low
+priority beside the development work, and was stopped after 1 h 47 min with 129 of its 247 runs
+finished, shortest first: 126 passed and 3 failed. cut_meta_fail_17 and cut_meta_fail_36 failed
+on the units that a metadata block retired by a failed program keeps after the log reclaimed the
+rest of its superblock: one mount took the journal's start from such a unit and restarted the
+journal below the labels of the copies, the other chose the oldest superblock in use by them and
+erased the live log. Both are mended on this tree and run in CI. hold_early_cut_3 stopped with 16
+commands in flight, the stream in metadata superblock 7 and only 8 and 0 erased ahead (not
+traced on that tree). The long runs, among them epoch_row, many_mounts and the cut_full seeds,
+were not reached. The run before it, on commit 4849559, finished 224 of 225 runs and passed
+epoch_row (25,552,135 cycles), ckpt_table_exact_long, nospace_within_cap_long, recovery_cut_long,
+wear_level_long, cut_full_2 to 5, pf_reserve_flush and pf_reserve_mount. gc_random_long ran out
+of its 60,000,000 cycles and ml2_pf_task_1 out of its 2,700,000 there, neither traced. The
+changes after commit ada962e were not run in `make regress`.
 
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
@@ -397,7 +395,7 @@ measured.
 | power fail with only the format's table copies in the metadata range | 64,000 cycles | 528 cycles | `make test` (pf_fresh_meta) |
 | free-space wait at 7% OP, uniform random 4 KiB writes | 2,000 cycles | not shown at 7%. At the lowest OP_PCT that the space bound accepts, STAT_WAIT_MAX reads 65,535 cycles, the counter's limit (60 superblocks of 16 pages, 18% OP, fast die times; 28,811 on an earlier tree). The run at 7% (344 superblocks of 25 pages over two single-die channels, die times scaled by 2/32 so that the two dies program one unit per 164 cycles) was started without its write-overs and stopped in the fill at an assertion of the metadata log (known issues) | `make test` (pacing_r8_wait), `make regress` (pacing_r8_wait_long) |
 | array program rate while GC copies, 32 dies, full die times | one unit per 164 cycles | one unit per 514.1 cycles with victims at 64.4% valid, die utilization 52.8% (known issues) | `make regress` (gc_copy_rate_32) |
-| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 (three rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), ml3_cuts_1 (two cuts in a row at seeded cycles, at the smallest metadata range that FORMAT accepts), gc_cut_last_free, pf_erase_queued, recovery_cut_1, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_stay (a failed metadata program before the cut), cut_meta_fail_15 and 16 (a failed metadata program, then two or three cuts, some inside the mount; seeds 1 to 42 in `make regress`), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 3 erased metadata superblocks left ahead of the stream in traffic, the reserve and the room among them) meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock of a range that failures have left without a reserve, the last as the hold's round became whole), fmtcut_first_round and mount_no_round (cuts before the first whole checkpoint round): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
+| every flushed write restored after a cut | all | met in cut_sweep_1 to 5 (random cut cycle, geometry and traffic, with GC, a checkpoint program and an erase seen on the die ports within 15,000 cycles before the cut), cut_repeat_1 (three rounds, cuts inside the mount), the cuts placed in a metadata program, a metadata erase, the power-fail program and the mount's first program, cut_full_1 (84% of the partition live, 3,024 units read back), cut_seq_1 (SEQ_APPEND), cut_trim_1 (a TRIM in flight), ml3_cuts_1 (two cuts in a row at seeded cycles, at the smallest metadata range that FORMAT accepts), gc_cut_last_free, pf_erase_queued, recovery_cut_1, reset_mount, cut_ckpt, cut_erase, cut_mount, ckpt_cut_r2, flush_r1_delayed_journal, unfinished_row_case6, seqappend_r10_mount, meta_prog_fail_stay (a failed metadata program before the cut), cut_meta_fail_15 and 16 (a failed metadata program, then two or three cuts, some inside the mount; seeds 1 to 42 in `make regress`), mount_full_map (map segments up to 1,048,575), pf_meta_last_free (four rounds near a full metadata log, at least 3 erased metadata superblocks left ahead of the stream in traffic, the reserve and the room among them), meta_hold_cuts (three cuts in a row into mounts that hold in the last erased metadata superblock of a range that failures have left without a reserve, the last as the hold's round became whole), fmtcut_first_round and mount_no_round (cuts before the first whole checkpoint round), lostdie_log_1 and 2 (four rounds of a cut in traffic and up to three mounts in a row cut within 1,500 cycles of their first metadata program, with the die of channel 0 lost in every metadata superblock), hold2_pair_fail_1 (three cuts in a row, each early in the hold of the mount before it) and cut_meta_fail_17 and 36 (a metadata block retired by a failed program keeping units of an earlier use of its superblock): 0 wrong units read back, counts matched | `make test` (the tests named), `make regress` (further seeds, not run on this release) |
 | mount time (plan review R12) | reported | 1,184,678 cycles at the small test geometry after a flushed fill of both partitions (5 metadata superblocks, CKPT_RATE 8, with the checkpoint running from the restart); 724,004 cycles with map segments 0 and 1,048,531 to 1,048,575 in use (1,017,806 and 853,849 before the mount and replay queues moved into RAMs); 82,196 to 165,151 cycles in the power-cut tests at 8 and 16 pages a block, measured before that change (cut_sweep_1, cut_repeat_1 and recovery_cut_1 read 85,408 to 110,726 cycles after it) | `make test` (mount_r12_time, mount_full_map, cut_sweep_<n>, meta_prog_fail_cut) |
 | cost-benefit scan pass at 2,048 superblocks | 512 cycles (plan budget) | 524 cycles from the scan request to the victim's lookup | `make test` (unit_gc) |
 
@@ -624,29 +622,30 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Metadata log power fail: ml2_pf_run1_1. The test raises the warning as the metadata stream opens a superblock with only the two held-back superblocks erased ahead, a point that the specification allows but never forces. At seed 9601 the log was that short at five opens in 7,905,386 cycles, and only one of them (cycle 413,050) fell inside a watch, with every journal record on flash. The run therefore ends at its time-out, and with a time-out of 9,000,000 cycles it reports that none of its four attempts found the open. A merge with the reworked room of the metadata log (a range of 11) kept three or more superblocks erased at every open before the first cut and ended at the same time-out. No fault of the block was seen. The traffic of the test has to drive the log short for it to reach its case.
-- Mount holds and the metadata log with a die lost in every metadata superblock: hold_early_cut_5 stops after two cuts while the log was short with no checkpoint copy and no metadata erase (not traced on this tree). holdcut and holdcut_2 reproduced, on the tree with four metadata superblocks, a mount that never reached READY after a cut early in a hold of two small superblocks. A mend that dropped the copies of an epoch without journal units passed holdcut but made holdcut_2 program a metadata page twice without an erase and was taken out. At the five superblocks that FORMAT now requires the test no longer reaches its case.
+- Metadata log with a die lost in every metadata superblock: hold_early_cut_4 needs a mount that holds after a cut while the log is short, and now that the checkpoint pads a journal unit only for a copy that needs its records, the log keeps room after such cuts, so no mount held in four tries of its fourth row (no stop, every read-back matched). jcost_flush_2 (seed 4502) sees a journal unit closed by PAD_TIMEOUT while the ports show the log short, inside the lag of the log's count described below. hold2_small_fail_1 (small test geometry, five metadata superblocks) waits a whole checkpoint round of about 278,000 cycles without a completion when the stream leaves its first metadata superblock, which is longer than the test allows (see the R = 5 item below). holdcut and holdcut_2 no longer reach their case (above).
 
 Weaknesses found by review, probes or runs:
 
 - GC's last fit lets the GC stream take the last free superblock while its victims' remaining units exceed its room by at most SB_UNITS, but it counts that superblock at full size. A free superblock that lost members can be taken and still not hold them, and the partition then sits at F = 0 with a stalled victim, where writes end NO_SPACE until a TRIM or an overwrite lowers the count. A free count of zero alone does not end a host unit, so host units wait there until a pass of the victim ends without progress while the GC stream holds no superblock. In these failure cases held host units can therefore wait about one pass and the 4,096-cycle retry before NO_SPACE, beyond the 2,000-cycle target. The stalled path to NO_SPACE is exercised by unit_alloc only; in gc_fail_last_free_stall the last fit resolves the case.
 - A partition holds at most four OPEN superblocks outside failed programs, so a stream can wait at a superblock boundary while its full superblock waits for its updates. throughput_r11 did not change (280,451 units/s), but the free-space wait of pacing_r8_wait and streams_r4_wait was not measured under the limit.
 - A format now ends only once its table copies are on flash. A power-fail warning during those copies stops them, and the format then does not end until a reset. A mount before the first whole checkpoint round writes 4 KiB of zeros for every map and bitmap segment without a copy, up to 4 GiB at the full geometry.
-- The metadata log after a mount: the mount resumes the checkpoint round and gives each superblock in use the count of items it waits for, so a hold needs only the copies that free the oldest superblocks and may write up to the oldest one. A cut during a hold that leaves the log full while So is still needed makes the mount erase Sn and hold in it alone, and that hold needs the items that So waits for to fit in one superblock at one unit per plane. Nothing checks that, so a run of such cuts can still stop the log where the oldest superblock holds more copies than that. The same happens without a full log: after a cut early in a hold of two superblocks, the mount restarts after the cut superblock and leaves one superblock for nearly the whole demand. holdcut (seed 7301, listed as failing) reproduces it with two small metadata superblocks of 32 units: after two cuts early in holds the third mount holds in the last small superblock, fills it and stops with no port transfer for 17,548 cycles. A mend was built and backed out. It kept the log from erasing anything from a mount's restart until the EPOCH record was durable, dropped a newest epoch of checkpoint copies alone and repeated its hold, ended the first hold at the oldest superblock's count and held READY low after the close until the log had room. holdcut, meta_hold_cuts, meta_gap_restart, pf_meta_last_free and the other mount and cut tests of the check passed with it (meta_hold_cuts and ml3_pf_lost_die_1 with expectations changed to the new rules), but holdcut_2 (seed 7302, three rounds of four cuts) then programmed page 0 of metadata block 60 twice without an erase during the third round's last mount (cycle 2,560,757, a_free_counted), which was not traced. That mend also relaxes the power-fail reserve during the close of a mount that held, because a hold cannot regain the reserve without erasing. The log's room check and the FORMAT rule give a hold twice the room that its copies need, because they count a journal program for every batch of four copies and a hold writes no journal unit, so a single cut early in a hold of several superblocks is covered, but a run of such cuts is not.
+- Runs of cuts early in mount holds: hold2_pair_fail_1 (CI) and the other hold2_pair seeds of `make regress` cut each mount early in the hold of the mount before it, 3 to 8 times in a row, at the two-die, four-page shape with its smallest metadata range of nine superblocks, with and without the die of channel 0 lost in every metadata superblock. Every run reached READY after its last cut and read back every flushed write, the full-log case (the mount erases Sn and holds there again) included. hold_cut_run_1 and hold_cut_run_short_1 do the same at four pages over nine superblocks. At the small test geometry one run of three such cuts with every die good passed, and with the lost die the run does not reach its cuts (hold2_small_fail_1). The rule of the interface specification that any number of cuts in a row leaves the array mountable needs a hold in Sn alone to write the copies that So waits for, and a format does not check that they fit (Restart in the last erased superblock). holdcut and holdcut_2 no longer reach their case, a cut early in a hold of two small superblocks, at the five metadata superblocks that FORMAT requires.
 - The checkpoint table check (`dv/tb/ckpt_table_check.svh`) reads every journal unit, superblock table segment and partition state copy as the die ports take them. It compares each copy with what the journal records below its label decide: state, count, erase count, and capacity, partition, owner and close sequence from the superblock's SB_OPEN and SB_CLOSE on, and the floor that HOST records put under PART_WPTR of a SEQ_APPEND partition. A CLOSED or RETIRING superblock may show VICTIM or SET_ASIDE, which GC sets without a record, and a VICTIM must carry the RETIRING mark exactly when the records give RETIRING. The erase count and close sequence of a BAD superblock are not compared. The check runs in every top-level test, and a mismatch fails the test.
 - cut_meta_fail checks that the block whose program failed is retired only when its SB_BAD records were durable at the first cut, judged by an upper bound on the records' sequence, so a retirement that was in fact durable can go unchecked. In 9 of its first 24 seeds the cut came earlier, and the log later erased the failed block, which the testbench reports as a warning only.
 - unit_alloc passes on seeds 1 to 20, 45, 57 and 69. Within one page of a metadata program failure its check accepts the row's parity page on either the old or the new last good die.
 - The register driver of the testbench finishes the handshake of a thread that was killed during a register access. A traffic thread killed while it waits for the port to ring the SQ_TAIL doorbell still leaves a command counted as in flight without a doorbell until the next submission. Every test that kills traffic resets or cuts right after, so no test reaches that case.
 
-- The metadata log takes the superblock that the stream has entered off its count of erased superblocks only when the first unit there comes back from its die program, or when the stream enters the next superblock before that, so until then its short state and room check count that superblock as erased. In traced runs of pf_reserve_flush (seed 8405) and ml3_pf_lost_die (seed 9972), with four pages and one die lost in every metadata superblock, the stream had issued one to four of that superblock's four die programs by then, and the log was at times not short where an exact count would have made it short. ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seeds 8405 and 8406) pass on this tree, so the stop that they showed on an earlier merge was not reproduced. Counting the superblock from its first unit, when it stops being the stream's spare, was tried. With it alone, pf_reserve_mount (seed 8408) stopped after its mount at cycle 333,559 with 24 commands waiting and the stream in its last usable superblock, because journal units and a lone copy went out between the end of the mount's hold and READY, each in a die program of its own, while the checkpoint was stopped. The checkpoint and the short state now run from the restart of a mount (mount_window_ckpt), and with both changes pf_reserve_mount passes seeds 8408 to 8411 and 8413. The count itself was not taken over, because with both changes ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seed 8406) fail their own precondition. Within their watches of 1,500,000 cycles the stream reached its last usable superblock 8 and 5 times, but no journal unit went there, and both tests raise the warning only at such a unit, which the specification allows but never forces. With a time-out of 4,000,000 cycles ml3_pf_lost_die_1 found the case and passed in 2,166,189 cycles (181 s of CPU time, against 59 s in CI now). The tests need another trigger before the count can change. The lag is never more than that one superblock, whatever order its units and those of the next superblocks come back in.
+- The metadata log takes the superblock that the stream has entered off its count of erased superblocks only when the first unit there comes back from its die program, or when the stream enters the next superblock before that, so until then its short state and room check count that superblock as erased. In traced runs of pf_reserve_flush (seed 8405) and ml3_pf_lost_die (seed 9972), with four pages and one die lost in every metadata superblock, the stream had issued one to four of that superblock's four die programs by then, and the log was at times not short where an exact count would have made it short. ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seeds 8405 and 8406) pass on this tree, so the stop that they showed on an earlier merge was not reproduced. Counting the superblock from its first unit, when it stops being the stream's spare, was tried. With it alone, pf_reserve_mount (seed 8408) stopped after its mount at cycle 333,559 with 24 commands waiting and the stream in its last usable superblock, because journal units and a lone copy went out between the end of the mount's hold and READY, each in a die program of its own, while the checkpoint was stopped. The checkpoint and the short state now run from the restart of a mount (mount_window_ckpt), and with both changes pf_reserve_mount passes seeds 8408 to 8411 and 8413. The count itself was not taken over, because with both changes ml3_pf_lost_die_1 (seed 9971) and pf_reserve_flush (seed 8406) fail their own precondition. Within their watches of 1,500,000 cycles the stream reached its last usable superblock 8 and 5 times, but no journal unit went there, and both tests raise the warning only at such a unit, which the specification allows but never forces. With a time-out of 4,000,000 cycles ml3_pf_lost_die_1 found the case and passed in 2,166,189 cycles (181 s of CPU time, against 59 s in CI now). The tests need another trigger before the count can change. The lag is never more than that one superblock, whatever order its units and those of the next superblocks come back in. Inside it the log is not short although the ports show at most one erased superblock for the stream, so a journal unit can close after PAD_TIMEOUT there (jcost_flush_2, listed as failing).
 - The mask port of the metadata log now stays with the checkpoint or the mount from a lookup to its answer. Before, a checkpoint item that started in the first 192 cycles of a mount, while the mount decides whether to hold, could lose its bad-block table lookup to the mount when the decision ended, and its copy never finished, so the metadata program was never padded and GC waited for JRNL_DURABLE. The same run at seed 2901 stopped that way after its first mount (cycle 188,448), but no test in the lists reaches the case. A test written with the same stimulus mounted 539 cycles faster and passed with and without the change, and the assertion a_mask_answer_owed checks the hand-over in every run.
 - FORMAT refuses every metadata range whose stream cannot hold a checkpoint round beside the power-fail reserve and the restart room (R - 2 >= K, so at least five superblocks), and in every range that it accepts the log holds the reserve and the room whenever the journal takes records, the superblocks that a mount erases included. The assertion a_reserve_held checks it. The reserve is lost only when failures beyond those that the rule counts (a second failed die in a metadata superblock, or factory-bad blocks in the range, which the check does not read) leave four or fewer usable metadata superblocks. The log then keeps only the restart superblock, without a spare of the stream the flush sends nothing, and a dropped erase of the superblock it would use leaves it nothing too. meta_gap_restart runs such a range (five superblocks, one without a good member). pf_reserve_flush and pf_reserve_mount (`make regress`) force the flush into the reserve only with the metadata superblocks short of a die, because with every die the stream never runs short at the smallest range. pf_reserve_mount cuts while the log is short, mounts, and warns the first time the stream writes a journal unit into its last usable superblock: seeds 8408 to 8411 and 8413 passed, seed 8410 with one log erase since the mount, inside the window where the log held no reserve before, the others after seven to nine. The whole ring goes in one program on one die. In the full-ring tests every record is already in DRAM, so the 17-cycle figures are the trivial case.
 - No test reaches a mount that restarts in the last erased metadata superblock while the log holds a reserve. meta_hold_cuts (seed 7102) with five usable metadata superblocks, one of them with a single data member (at 60, 61, 62 or 63, or at 61 and 63), saw no such mount in six rounds, so it runs in a range of five in which one superblock has no good member. With the single-member superblock at 63 the run stopped after its first mount and read-back, with 127 commands in flight and no transfer on any port for 17,548 cycles from cycle 515,851 (not traced). That range keeps one die per channel, which the FORMAT rule does not cover once the factory marks are counted.
 - The checkpoint does not keep pace with its credit. The FORMAT check and the metadata log no longer rely on it, because the log goes short (update pipeline held, items without credit, metadata programs kept open while copies are on their way, journal units closed early only for copies, so a FLUSH waits for the next batch, and copies offered only in batches that settle at four while items start without credit) whenever a group of sealed superblocks could not reach its count at two die programs for each batch of four copies. In ckpt_long_round (seed 81, 150 data superblocks) it put 1.0 items on flash per journal unit against a CKPT_RATE of 15, and 26% of the metadata units were pad units (`make regress`). That figure was measured before the room check and was not run again. Sixteen copies in flight with a hold of the update pipeline while the checkpoint owes more than 31 items, and a FORMAT check that counts the copies in flight and the journal units of that hold, were tried and backed out. The copies and the hold alone (commit cf32999) gave one item per 637 cycles and 11.8 items per journal unit in the same run. With them mount_r12_time stopped with 13 commands in flight and no completion for 100,000 cycles, probably because the hold waits for 4 KiB map segment copies, which took 1,604 cycles each in ckpt_log_wrap behind the copy's write window of two bursts (not traced), and pf_meta_last_free (seed 7101) mounted after its second cut with counts that disagree with the map (`make test` on that commit). That run used the read-back of the time, which compared counts while GC still relocated (the GC item below), and was not repeated with the fixed read-back.
+- At the smallest metadata range that FORMAT accepts (R = 5 at the small test geometry) the stream may use three superblocks, so whenever it leaves one only one erased superblock is left ahead of the reserve and the room. The log is then short, holds the update pipeline and completes no WRITE, TRIM or FLUSH until a whole checkpoint round started after the seal of the superblock left behind is on flash. The specification allows this wait and gives it no bound. In hold2_small_fail_1 (die of channel 0 lost in every metadata superblock) it lasted about 278,000 cycles, at about 1,940 cycles an item, where a batch of four copies takes one die program and waits PAD_TIMEOUT after its fourth copy. Going short there only through the group check while the log holds a reserve would remove the wait but changes a rule of the specification, and was not made.
 - The FORMAT check of the metadata range covers one failed die in each metadata superblock but does not see factory bad blocks. It counts the round in die programs of the short state, two for each batch of four copies and two more, for N + 8 items, which gives K = 11 and R = 13 at full geometry for every CKPT_RATE, K = 3 and R = 5 at the small test geometry, and R = 9 for the two-die, four-page shape of the ml2 tests. The log's room check counts the superblocks of older groups by ring position, so a superblock in use that a failure made unusable still counts as room for the groups after it. Arrays whose superblocks have two members (one die of two planes) can no longer be formatted, because a metadata superblock must keep max(MIN_MEMBERS, 2) good members after losing a die.
 - The room that GC counts for its copies takes every free superblock at full capacity, so it overstates the space by the missing members of superblocks that lost members in an erase failure. The space bound checked after ENABLE counts a superblock that lost members as whole.
 - A superblock whose erase was cut, or whose erase was dropped at a power-fail warning, comes back CLOSED with a count of zero and GC erases it again. A mount waits without a time-out if a partition has no free superblock and no such superblock.
-- Mount: every mount holds for 192 cycles after its restart and then goes on holding READY low while the log has no room: no usable erased superblock ahead of the stream besides the reserve and the room (fewer than two without a reserve, the one before the oldest in use among them), the reserve or the room not held, or a group of the superblocks in use short of room. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. When the journal unit that the next walk would start from sat on a torn member and an older one in range survived, the walk ends below the oldest label and the journal restarts there. No test forces that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset. The mount's hold and its end count usable erased metadata superblocks, but the superblock that the log keeps erased for the next restart is chosen by ring position, so when it is unusable no usable restart superblock is kept and a cut there can leave the mount one superblock or none for its hold (found by reading, not tested). The jrnl_log unit testbench ties the hold input low, so the hold's end is checked only at the top level (meta_gap_restart, meta_hold_cuts). With five metadata superblocks of which four are usable (meta_gap_restart), commands wait up to 104,026 cycles for a completion.
-- At 2 TLC pages with the die of channel 0 factory bad in every metadata superblock, hold_early_small_1 (seed 2901) runs all its cuts and mounts to the end. At 4 pages with the same lost die, hold_early_cut_5 (seed 2956) stopped in the same way after two cuts while the log was short and a mount that did not hold, once the stream had opened its last usable superblock (only the reserve and the room erased), with every record durable and no checkpoint copy or metadata erase for 17,090 cycles. With 4 pages and the same lost die, the cuts around a hold pass in hold_early_cut_1 to 4 (early in a hold whose copies take two metadata superblocks), hold_cut_run_1 and hold_cut_run_short_1 (three to five cuts in a row, each in the hold of the mount before it) and hold_ready_cut_1 (a cut between the end of a hold and READY). At the geometry of ml3_cuts, which keeps every die, no mount held after eight cuts while the log was short, so no test cuts a hold there.
+- Mount: every mount holds for 192 cycles after its restart and then goes on holding READY low while the log has no room: no usable erased superblock ahead of the stream besides the reserve and the room (fewer than two without a reserve, the one before the oldest in use among them), the reserve or the room not held, or a group of the superblocks in use short of room. A cut in the log's erase of a metadata superblock of several members can tear some members and leave others intact. A walk that ends below the oldest label, where the start unit that the scan found holds older records than the label (a stale unit on a member retired by a failed program, or on a torn member), ends at that label, so the journal never restarts below it. The scan takes the start unit as the unit with the highest first sequence up to 255 below the oldest label, so a stale unit of an older epoch inside the span of the real start unit would hide it. No test builds that case. The scan reads every page of every metadata block, so mount time grows with the metadata range. At most 16 open superblocks are closed at mount and at most 32 OPEN or RETIRING superblocks are collected before READY, and the mount collects the whole RETIRING superblock, not only its unfinished row. Disabling the block during a mount stops it until a reset. The mount's hold and its end count usable erased metadata superblocks, but the superblock that the log keeps erased for the next restart is chosen by ring position, so when it is unusable no usable restart superblock is kept and a cut there can leave the mount one superblock or none for its hold (found by reading, not tested). The hold ends only on a check of every group that began after the last change of the erased or held superblocks, which the jrnl_log unit testbench drives through a mount whose stream takes the reserve. With five metadata superblocks of which four are usable (meta_gap_restart), commands wait up to 104,026 cycles for a completion.
+- At 2 TLC pages with the die of channel 0 factory bad in every metadata superblock, hold_early_small_1 (seed 2901) runs all its cuts and mounts to the end. At 4 pages with the same lost die, hold_early_cut_5 (seed 2956, `make regress`) runs its cuts to the end. With 4 pages and the same lost die, the cuts around a hold pass in hold_early_cut_1 to 4 (early in a hold whose copies take two metadata superblocks), hold_cut_run_1 and hold_cut_run_short_1 (three to five cuts in a row, each in the hold of the mount before it) and hold_ready_cut_1 (a cut between the end of a hold and READY). At the geometry of ml3_cuts, which keeps every die, no mount held after eight cuts while the log was short, so no test cuts a hold there.
 - The 16-bit mount epoch tells a stranded unit apart only while fewer than 32,768 mounts separate it, that is 32,767 cuts in a row, each before the first checkpoint round after its mount is on flash. many_mounts (`make regress`) passes its 130 mounts in a row in 22.5 M cycles (3,081 s of CPU time beside other runs): every mount reached READY, each of its 154 read-backs (24 of them repeated because the journal head moved) read all 512 units at their flushed generation, and every metadata unit carried the epoch of its mount, up to 130. epoch_row_short (`make test`) keeps a journal unit stranded behind a gap on flash through 12 mounts, each cut at the first metadata program of its epoch, 6 of them holding, and reads the window back unchanged. epoch_row (`make regress`) runs the same row for 300 mounts, past epoch 256, in 23.8 M cycles (3,095 s of CPU time): the stranded unit stayed on flash through all 300 mounts, 294 of them holding, no mount ended with an error, every metadata unit carried the 16 bits of its epoch (1,247 units) and the window read back unchanged after the last one.
 - model_map_label_before_clean and model_map_item_waits_pipeline cannot force their interleaving from the ports, so they depend on traffic timing. After a mount the GC victim prediction is off and erases before the read-back are not checked against counts. An empty victim has no reads, so the model places it in the order of selection by the rules alone. The first reads of victims in collection reach the die ports in the order of the die queues, and the journal records of the counts that a selection saw can reach the DRAM ring after the victim's first read. The model therefore accepts a victim that the records seen at its first GC operation do not explain when it becomes a possible choice at a later record, up to the first record of its own relocation, LOST commit or erase, where the victims that GC touched after it may have been chosen first. A victim whose records a cut took away is reported with a warning and not judged. In wear_level the policy finds only empty victims while nominations run, so a wrong alternation of nominations and policy victims goes unnoticed there.
 - The power-cut sweeps at high fill, in SEQ_APPEND partitions and with a TRIM in flight run one seed each in CI (cut_full_1, cut_seq_1, cut_trim_1). Their further seeds and the other power-cut sweeps past cut_sweep_5 are in `make regress`. The last `make regress` ran most of the cut_sweep seeds (see Building and testing). cut_full_2 to 5 ran alone on an earlier tree of this release and passed.
