@@ -3752,8 +3752,8 @@ only the copies that its hold had written into Sn.
 
 A hold in Sn alone has only Sn for the c(So) copies that free So, and a format
 does not check that they fit. Where a round takes more than one metadata
-superblock (at full geometry, and with a lost die in the smallest ranges of
-small arrays), a cut that leaves the log full while So still waits for more
+superblock (programs above per_sb in `Metadata range for a format`_, as at
+full geometry), a cut that leaves the log full while So still waits for more
 copies than Sn holds leaves the mount a hold that cannot end.
 
 Cuts during a mount
