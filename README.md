@@ -622,6 +622,7 @@ Failing tests, listed with their reasons in `dv/tests/known_failing.txt`. CI ski
 
 - Free-space wait and GC: pacing_r8_wait, streams_r4_wait, wear_level_random, pacing_r8_wait_long and gc_copy_rate_32 (the targets above).
 - Metadata log power fail: ml2_pf_run1_1. The test raises the warning as the metadata stream opens a superblock with only the two held-back superblocks erased ahead, a point that the specification allows but never forces. At seed 9601 the log was that short at five opens in 7,905,386 cycles, and only one of them (cycle 413,050) fell inside a watch, with every journal record on flash. The run therefore ends at its time-out, and with a time-out of 9,000,000 cycles it reports that none of its four attempts found the open. A merge with the reworked room of the metadata log (a range of 11) kept three or more superblocks erased at every open before the first cut and ended at the same time-out. No fault of the block was seen. The traffic of the test has to drive the log short for it to reach its case.
+- Metadata log short before a cut: ml2_run1_1 cuts only once the log is short in its traffic, and now that the checkpoint pads a journal unit only for a copy that needs its records the log kept three to five erased metadata superblocks at every open until its time-out, so it never cut. No fault of the block was seen.
 - Metadata log with a die lost in every metadata superblock: hold_early_cut_4 needs a mount that holds after a cut while the log is short, and now that the checkpoint pads a journal unit only for a copy that needs its records, the log keeps room after such cuts, so no mount held in four tries of its fourth row (no stop, every read-back matched). jcost_flush_2 (seed 4502) sees a journal unit closed by PAD_TIMEOUT while the ports show the log short, inside the lag of the log's count described below. hold2_small_fail_1 (small test geometry, five metadata superblocks) waits a whole checkpoint round of about 278,000 cycles without a completion when the stream leaves its first metadata superblock, which is longer than the test allows (see the R = 5 item below). holdcut and holdcut_2 no longer reach their case (above).
 
 Weaknesses found by review, probes or runs:
