@@ -222,8 +222,10 @@ traced on that tree). The long runs, among them epoch_row, many_mounts and the c
 were not reached. The run before it, on commit 4849559, finished 224 of 225 runs and passed
 epoch_row (25,552,135 cycles), ckpt_table_exact_long, nospace_within_cap_long, recovery_cut_long,
 wear_level_long, cut_full_2 to 5, pf_reserve_flush and pf_reserve_mount. gc_random_long ran out
-of its 60,000,000 cycles and ml2_pf_task_1 out of its 2,700,000 there, neither traced. The
-changes after commit ada962e were not run in `make regress`.
+of its 60,000,000 cycles and ml2_pf_task_1 out of its 2,700,000 there, neither traced. Of the
+regression list, hold_early_cut_1, 2, 3 and 5, hold_cut_run_1, hold2_pair_fail_2, lostdie_log_3,
+ml3_cuts_3, many_mounts_short, pf_reserve_flush and pf_reserve_mount passed on this tree, run
+alone. The rest of `make regress` was not run on it.
 
 A new test goes into `dv/tests/top_tests.txt` when it is the first of its kind, and into
 `dv/tests/regress.txt` when it repeats a covered test on further seeds or runs for more than
