@@ -615,7 +615,7 @@ Targets missed or not shown:
 
 - Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit f0788fd) read 1,312,742 cells and 111 macros (33.68 mm²), against 1,315,032 on commit 4849559, 1,022,043 on commit fdbe97e, 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit f0788fd) reads -8.66 ns with 13,732 failing endpoints and a total negative slack of -39,115 ns. Its worst path lies inside the metadata log, from the group read pointer to the room check's item need (166 levels), and 153 buffers that synthesis adds take 16.72 ns of it. Next come mw_alloc's requeue head to its close queue (-7.35 ns, 6,803 of the failing endpoints) and, between units, the m_axi slice's R read pointer into the mount's need table A (-4.14 ns). Commit 4849559 read -19.46 ns with 16,928 failing endpoints and -109,080 ns. Its worst path ran from the mount's step register through the mount hold, the checkpoint's enable and copy pick and the metadata write port into the allocator's intake and its close queue (63 levels), and two nets of fanout 263 and 89 on it took 25.3 ns. On the flattened RTL of commit 4849559 a Yosys cone query finds the step register reaching the metadata stream's logic in mw_alloc, where the worst paths of commits fdbe97e and 7abe72c ended, only through the metadata write port. Commit f0788fd registers the metadata writes in a two-entry slice between mw_jrnl and mw_alloc, which takes no write once the power-fail flush starts. On its RTL the same query finds no combinational path from the step register into mw_alloc's close queue or its stream logic. Commit fdbe97e read -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` of commit f3d811d the hold register's worst input path is +0.96 ns from `pace_evt_i` against the 30% input budget (+2.34 ns on an earlier tree). GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The unit without the slice meets timing on its own (Synthesis). The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. On the flattened RTL of commit f0788fd the replay's set, bad block, mask request and write pointer ports reach mw_jrnl's outputs to mw_blk, mw_wear and mw_cmd without a register, its R ready reaches `mount_axi_req_o`, and its AR valid reaches `dir_req_ready_o`. The step register still reaches 624 flip-flop cells of that netlist outside mw_jrnl within one cycle, most of them in mw_gc, mw_upd, mw_mapc and mw_cmd. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
-- Unit synthesis of commit f3d811d (Synthesis): mw_alloc and mw_gc meet 64 MHz at the slow corner with +0.52 ns and +0.96 ns, and no path through the superblock event hold, the event owed flags or the host refusal rule fails. The closest is mw_alloc's worst path, from the GC reserve in `cfg_i` through the host refusal compare to `wr_unit_ready_o` (+0.52 ns). `gc_status_i` reaches the same ready with +3.63 ns, and `event_owed_i` reaches the checkpoint in mw_jrnl with +8.20 ns. mw_jrnl fails 64 MHz on commit 49a7676 with -2.57 ns and 36 failing endpoints (424,044 cells, total negative slack -88.6 ns), the worst again from the metadata log's group read pointer to `a_need_q` (117 levels with 105 buffers), which the room check's new stage leaves unchanged. On commit f38f271 it failed with -2.50 ns and 59 failing endpoints, none of them in the mount scan, the power-fail flush or a need table. 24 run register to register in the metadata log, from its group read pointer (`u_meta.u_log.group_rd_q`) through the group table read and two subtractions to `a_need_q` (148 levels with 132 buffers). 31 run from the mount's step register (`u_mount.step_q`) to `mount_axi_req_o` through one gate of fanout 167 that the repair leaves unbuffered (-0.51 ns), and 4 from `cfg_i` to the checkpoint's `item_src_q` (-0.26 ns). Commit 4849559, the same tree without the scan and flush changes, read -0.15 ns with 21 failing endpoints on the same log path, so the slack of that path moved by 2.35 ns with the buffering of the rest of the netlist. The failures of commit b5b7dc6 are gone: the mount scan reads its ring data through a copy of the read pointer per 16-bit slice (+4.44 ns), and the power-fail flush loads its fields in every drain cycle and picks its die a cycle after launch, so `cfg_i` reaches only its state register and captured inputs (+5.99 ns). mw_jrnl has 436,193 cells, against the budget of 400,000 for the whole mw_top. mw_jrnl_replay (+4.17 ns) and mw_die (+1.20 ns) meet timing on commit f38f271. The journaled second close (mw_alloc_open), the RETIRING mark in mw_blk and the metadata log's room check in mw_csr_cap came after commit f3d811d and were not synthesized.
+- Unit synthesis of commit f3d811d (Synthesis): mw_alloc and mw_gc meet 64 MHz at the slow corner with +0.52 ns and +0.96 ns, and no path through the superblock event hold, the event owed flags or the host refusal rule fails. The closest is mw_alloc's worst path, from the GC reserve in `cfg_i` through the host refusal compare to `wr_unit_ready_o` (+0.52 ns). `gc_status_i` reaches the same ready with +3.63 ns, and `event_owed_i` reaches the checkpoint in mw_jrnl with +8.20 ns. mw_jrnl fails 64 MHz on commit 49a7676 with -2.57 ns and 36 failing endpoints (424,044 cells, total negative slack -88.6 ns), the worst again from the metadata log's group read pointer to `a_need_q` (117 levels with 105 buffers), a path that the room check's new stage does not lengthen. On commit f38f271 it failed with -2.50 ns and 59 failing endpoints, none of them in the mount scan, the power-fail flush or a need table. 24 run register to register in the metadata log, from its group read pointer (`u_meta.u_log.group_rd_q`) through the group table read and two subtractions to `a_need_q` (148 levels with 132 buffers). 31 run from the mount's step register (`u_mount.step_q`) to `mount_axi_req_o` through one gate of fanout 167 that the repair leaves unbuffered (-0.51 ns), and 4 from `cfg_i` to the checkpoint's `item_src_q` (-0.26 ns). Commit 4849559, the same tree without the scan and flush changes, read -0.15 ns with 21 failing endpoints on the same log path, so the slack of that path moved by 2.35 ns with the buffering of the rest of the netlist. The failures of commit b5b7dc6 are gone: the mount scan reads its ring data through a copy of the read pointer per 16-bit slice (+4.44 ns), and the power-fail flush loads its fields in every drain cycle and picks its die a cycle after launch, so `cfg_i` reaches only its state register and captured inputs (+5.99 ns). mw_jrnl has 424,044 cells on commit 49a7676, against the budget of 400,000 for the whole mw_top. mw_jrnl_replay (+4.17 ns) and mw_die (+1.20 ns) meet timing on commit f38f271. The journaled second close (mw_alloc_open), the RETIRING mark in mw_blk and the metadata log's room check in mw_csr_cap came after commit f3d811d and were not synthesized.
 - CI time (20 minutes on 8 cores): the last check run took 1,881 s (31 min) on 8 idle cores with 14,382 s of CPU time, so the aim is missed by about 11 minutes. On 2 cores it would take about 120 minutes, at CI's 120-minute limit, so a two-core machine may not finish it. The run before it, on commit 93209d6 with 140 top-level tests, took 1,600 s and 11,116 s. Part of the rise is this machine's speed on the day: run side by side today, gc_greedy_order took 267 s of CPU on a build of commit ada962e and 281 s on this tree, against 211 s when its time was recorded, and mount_full_map 270 s on both, against 197 s. The tests added to CI (lostdie_log_1 and 2, jcost_flush_1, hold2_pair_fail_1, cut_meta_fail_17 and 36) add about 750 s. The channel model's functions as class methods (9 to 14% off each top-level test measured) and the top-level build options (273 s of CPU against 401 s) paid for the seven tests that this release added to CI, and the register recovery step that now runs only while the port is held saved 2 to 4% more in runs beside other work. The top-level tests take about 85% of the CPU time of CI, and a profile of overlap puts a third of it in mw_die (its 32 read queues alone 12%) and 14% in mw_jrnl, most of which Verilator evaluates every cycle whether or not the unit is busy. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
