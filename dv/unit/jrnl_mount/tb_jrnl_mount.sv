@@ -1515,6 +1515,18 @@ module tb_jrnl_mount;
 
   // Units of an earlier use on a retired member, older than every unit of the
   // log, in a superblock in use. They must not make that superblock the oldest.
+  // Bitmap copy of an earlier use of a superblock, older than every unit of the log
+  function automatic oob_t old_copy_oob(int page, int unit);
+    oob_t oob = '0;
+    oob.kind = OobCkptBitmap;
+    oob.index = 20'(16 * (page * 4 + unit));
+    oob.seq = WriteSeqWidth'(100 + page * 4 + unit);
+    oob.epoch = 8'(epoch);
+    oob.aux[15:8] = 8'(epoch >> 8);
+    oob.word = 32'(page * 4 + unit);
+    return oob;
+  endfunction
+
   function automatic void setup_leftover(bit in_newest);
     int left_sb;
     int tries = 0;
@@ -1532,16 +1544,9 @@ module tb_jrnl_mount;
       for (int page = 0; page < Pages; page++)
         for (int unit = 0; unit < 4; unit++) begin
           int key = ppa_key(left_sb, page, 0, 0, 0, unit);
-          oob_t oob = '0;
           flash.delete(key);
           if (page >= Pages / 2) continue;
-          oob.kind = OobCkptBitmap;
-          oob.index = 20'(16 * (page * 4 + unit));
-          oob.seq = WriteSeqWidth'(100 + page * 4 + unit);
-          oob.epoch = 8'(epoch);
-          oob.aux[15:8] = 8'(epoch >> 8);
-          oob.word = 32'(page * 4 + unit);
-          place(key, oob, 1'b0);
+          place(key, old_copy_oob(page, unit), 1'b0);
         end
       expect_log();
       tries++;
@@ -1586,16 +1591,7 @@ module tb_jrnl_mount;
       fill_positions(pf_sb);
       foreach (positions[p]) flash.delete(positions[p]);
       for (int page = 0; page < Pages / 2; page++)
-        for (int unit = 0; unit < 4; unit++) begin
-          oob_t oob = '0;
-          oob.kind = OobCkptBitmap;
-          oob.index = 20'(16 * (page * 4 + unit));
-          oob.seq = WriteSeqWidth'(100 + page * 4 + unit);
-          oob.epoch = 8'(epoch);
-          oob.aux[15:8] = 8'(epoch >> 8);
-          oob.word = 32'(page * 4 + unit);
-          place(ppa_key(left_sb, page, 0, 0, 0, unit), oob, 1'b0);
-        end
+        for (int unit = 0; unit < 4; unit++) place(ppa_key(left_sb, page, 0, 0, 0, unit), old_copy_oob(page, unit), 1'b0);
 
       // Place the power-fail program past the skipped superblock
       pf_oob = '0;
