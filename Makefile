@@ -146,11 +146,11 @@ model:
 synth:
 	syn/synth.sh synth $(UNIT)
 
-# Place and route of one unit, timed at both corners: make pnr UNIT=mw_upd. Fails on negative
-# setup or hold slack at either corner, router DRC violations, an unrouted net or a missing figure.
+# Place and route timed at both corners: every layout of syn/layouts.txt, or one unit with
+# make pnr UNIT=mw_upd [PARAMS="name=value ..."]. Fails on negative setup or hold slack at either
+# corner, router DRC violations, an unrouted net or a missing figure.
 pnr:
-	@test -n "$(UNIT)" || (echo "set UNIT=<module>"; exit 1)
-	syn/synth.sh pnr $(UNIT)
+	$(if $(UNIT),syn/synth.sh pnr $(UNIT) $(PARAMS),syn/synth.sh layouts)
 
 # Reset from X in Icarus on the netlist of make synth UNIT=<module>, or on NETLIST=<file>
 gate_reset:

@@ -53,6 +53,7 @@ export PDN_TCL           = $(MW_SYN)/pdn.tcl
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.2
 
-# Reset recovery and removal are timed once placement has buffered the reset net
-export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(MW_SYN)/reset_timing.tcl
-export PRE_CTS_TCL                      = $(MW_SYN)/reset_timing.tcl
+# Reset timing and the hold repair limit, from placement on
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(MW_SYN)/flow_hooks.tcl
+export PRE_CTS_TCL                      = $(MW_SYN)/flow_hooks.tcl
+export PRE_GLOBAL_ROUTE_TCL             = $(MW_SYN)/flow_hooks.tcl

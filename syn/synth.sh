@@ -6,6 +6,7 @@ cd "$(dirname "$0")/.."
 root=$PWD
 step=${1:-synth}
 unit=${2:-}
+params=("${@:3}")
 if [[ -z $unit ]]; then
   [[ $step == pnr ]] && { echo "synth.sh: pnr needs a module name" >&2; exit 1; }
   unit=mw_top
@@ -18,14 +19,27 @@ export FLOW_HOME PDK_ROOT
 export TMPDIR=/tmp
 cores=${NUM_CORES:-$(nproc)}
 work=$root/build/syn
-logs=$work/logs/ihp-sg13g2/$unit/base
-results=$work/results/ihp-sg13g2/$unit/base
-reports=$work/reports/ihp-sg13g2/$unit/base
+
+# A layout at reduced size sets top-level parameters and keeps its own results
+variant=base
+name=$unit
+top_params=
+if (( ${#params[@]} > 0 )); then
+  variant=$(IFS=_; echo "${params[*]}" | tr -d '=')
+  name=$unit.$variant
+  for param in "${params[@]}"; do
+    top_params+="${param%%=*} ${param#*=} "
+  done
+fi
+logs=$work/logs/ihp-sg13g2/$unit/$variant
+results=$work/results/ihp-sg13g2/$unit/$variant
+reports=$work/reports/ihp-sg13g2/$unit/$variant
 mkdir -p "$work"
 
 orfs() {
   make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-    DESIGN_NAME="$unit" WORK_HOME="$work" NUM_CORES="$cores" "$@"
+    DESIGN_NAME="$unit" FLOW_VARIANT="$variant" VERILOG_TOP_PARAMS="$top_params" \
+    WORK_HOME="$work" NUM_CORES="$cores" "$@"
 }
 
 # Print cells, macros and area from the synthesis statistics
@@ -45,18 +59,18 @@ slow_timing() {
     STA_LIBS="$platform/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(ls "$sram"/lib/*_slow_1p08V_125C.lib | tr '\n' ' ')" \
     STA_LEFS="$platform/lef/sg13g2_tech.lef $platform/lef/sg13g2_stdcell.lef $(ls "$sram"/lef/*.lef | tr '\n' ' ')" \
     STA_DONT_USE="sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2" \
-    STA_REPORT=$work/$unit.sta \
-    openroad -no_init -no_splash -exit "$root/syn/sta.tcl" > "$work/$unit.sta.log" 2>&1
+    STA_REPORT=$work/$name.sta \
+    openroad -no_init -no_splash -exit "$root/syn/sta.tcl" > "$work/$name.sta.log" 2>&1
 }
 
 # Time the routed design with extracted parasitics at both corners
 routed_timing() {
   local sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/lib
   local cells=$FLOW_HOME/platforms/ihp-sg13g2/lib
-  STA_TOP=$unit STA_RESULTS=$results STA_REPORT=$work/$unit.signoff \
+  STA_TOP=$unit STA_RESULTS=$results STA_REPORT=$work/$name.signoff \
     STA_SLOW_LIBS="$cells/sg13g2_stdcell_slow_1p08V_125C.lib $(ls "$sram"/*_slow_1p08V_125C.lib | tr '\n' ' ')" \
     STA_FAST_LIBS="$cells/sg13g2_stdcell_fast_1p32V_m40C.lib $(ls "$sram"/*_fast_1p32V_m55C.lib | tr '\n' ' ')" \
-    sta -no_init -no_splash -exit "$root/syn/signoff.tcl" > "$work/$unit.signoff.log" 2>&1
+    sta -no_init -no_splash -exit "$root/syn/signoff.tcl" > "$work/$name.signoff.log" 2>&1
 }
 
 # Start a netlist from X in Icarus, release reset and add the count of unknown control
@@ -65,7 +79,7 @@ routed_timing() {
 # name ends in _data. An AXI struct port is checked on its valid and ready fields.
 gate_reset() {
   local netlist=$1 summary=$2
-  local dir=$work/gate/$unit
+  local dir=$work/gate/$name
   local cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
   local sram=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
   local count
@@ -208,28 +222,53 @@ gate_top() {
 case $step in
   synth)
     echo "synth.sh: synthesizing $unit"
-    orfs synth > "$work/$unit.synth.log" 2>&1 || { tail -30 "$work/$unit.synth.log"; exit 1; }
+    orfs synth > "$work/$name.synth.log" 2>&1 || { tail -30 "$work/$name.synth.log"; exit 1; }
     echo "synth.sh: timing $unit at the slow corner"
-    slow_timing || { tail -30 "$work/$unit.sta.log"; exit 1; }
-    { echo "unit $unit"; cell_count; cat "$work/$unit.sta"; } | tee "$work/$unit.summary"
-    syn/verdict.sh synth "$work/$unit.summary"
+    slow_timing || { tail -30 "$work/$name.sta.log"; exit 1; }
+    { echo "unit $unit"; cell_count; cat "$work/$name.sta"; } | tee "$work/$name.summary"
+    syn/verdict.sh synth "$work/$name.summary"
     ;;
   pnr)
     for stage in synth floorplan place cts route finish; do
       echo "synth.sh: $unit $stage"
-      orfs "$stage" > "$work/$unit.$stage.log" 2>&1 || { tail -30 "$work/$unit.$stage.log"; exit 1; }
+      orfs "$stage" > "$work/$name.$stage.log" 2>&1 || { tail -30 "$work/$name.$stage.log"; exit 1; }
     done
     echo "synth.sh: timing $unit at both corners"
-    routed_timing || { tail -30 "$work/$unit.signoff.log"; exit 1; }
+    routed_timing || { tail -30 "$work/$name.signoff.log"; exit 1; }
     { echo "unit $unit"
       cell_count
       grep -h "Number of violations" "$logs/5_2_route.log" | tail -1 || true
       echo "read_db $results/6_final.odb; puts \"routed [design_is_routed -verbose]\"" \
         | openroad -no_init -no_splash -exit 2>&1 | grep "^routed" || true
-      cat "$work/$unit.signoff"; } | tee "$work/$unit.pnr.summary"
-    gate_reset "$results/6_final.v" "$work/$unit.pnr.summary" || echo "synth.sh: the reset check did not run"
-    gate_top "$work/$unit.pnr.summary" "$unit=$results/6_final.v" || echo "synth.sh: the smoke test did not run"
-    syn/verdict.sh pnr "$work/$unit.pnr.summary"
+      cat "$work/$name.signoff"; } | tee "$work/$name.pnr.summary"
+    gate_reset "$results/6_final.v" "$work/$name.pnr.summary" || echo "synth.sh: the reset check did not run"
+    # A netlist at reduced size does not fit the ports of the full-size top
+    if [[ $variant == base ]]; then
+      gate_top "$work/$name.pnr.summary" "$unit=$results/6_final.v" || echo "synth.sh: the smoke test did not run"
+    else
+      echo "gate_top_skipped reduced_size" >> "$work/$name.pnr.summary"
+    fi
+    syn/verdict.sh pnr "$work/$name.pnr.summary"
+    ;;
+  layouts)
+    # Lay out every unit of syn/layouts.txt, LAYOUT_JOBS at a time, and list the verdicts
+    jobs=${LAYOUT_JOBS:-1}
+    mkdir -p "$work/layouts"
+    rm -f "$work/layouts"/*.verdict
+    grep -v -e '^\s*#' -e '^\s*$' syn/layouts.txt | while read -r line; do
+      echo "$line"
+    done | xargs -P "$jobs" -I{} bash -c '
+      read -r -a words <<< "{}"
+      log=$0/layouts/$(IFS=.; echo "${words[*]}" | tr -d "=").log
+      echo "synth.sh: layout of {}"
+      if NUM_CORES=$1 syn/synth.sh pnr "${words[@]}" > "$log" 2>&1; then verdict=passed; else verdict=FAILED; fi
+      echo "{} $verdict" > "${log%.log}.verdict"
+      echo "synth.sh: layout of {} $verdict"' "$work" $(( (cores + jobs - 1) / jobs ))
+    cat "$work/layouts"/*.verdict | sort | tee "$work/layouts.summary"
+    expected=$(grep -c -v -e '^\s*#' -e '^\s*$' syn/layouts.txt)
+    passed=$(grep -c ' passed$' "$work/layouts.summary" || true)
+    echo "layouts passed $passed of $expected"
+    (( passed == expected ))
     ;;
   gate_top)
     pairs=()
@@ -243,9 +282,9 @@ case $step in
     syn/verdict.sh gate_top "$summary"
     ;;
   gate_reset)
-    echo "unit $unit" > "$work/$unit.gate.summary"
-    gate_reset "${NETLIST:-$results/1_2_yosys.v}" "$work/$unit.gate.summary" || echo "synth.sh: the reset check did not run"
-    syn/verdict.sh gate_reset "$work/$unit.gate.summary"
+    echo "unit $unit" > "$work/$name.gate.summary"
+    gate_reset "${NETLIST:-$results/1_2_yosys.v}" "$work/$name.gate.summary" || echo "synth.sh: the reset check did not run"
+    syn/verdict.sh gate_reset "$work/$name.gate.summary"
     ;;
   macros)
     echo "synth.sh: building the SRAM macro check"
@@ -264,7 +303,7 @@ case $step in
     "$work/macros/sim" +verilator+seed+1
     ;;
   *)
-    echo "usage: syn/synth.sh synth [module] | pnr module | gate_reset [module] | gate_top [modules] | macros" >&2
+    echo "usage: syn/synth.sh synth [module] | pnr module [param=value ...] | layouts | gate_reset [module] | gate_top [modules] | macros" >&2
     exit 1
     ;;
 esac

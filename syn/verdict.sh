@@ -25,6 +25,7 @@ awk -v mode="$mode" '
   }
   $1 == "gate_reset" { gate = $2 }
   $1 == "gate_top" { smoke = $2 }
+  $1 == "gate_top_skipped" { smoke_skipped = $2 }
   END {
     if (mode == "synth") {
       check("setup slack at the slow corner", setup["synth"], setup["synth"] >= 0)
@@ -37,7 +38,10 @@ awk -v mode="$mode" '
         check("hold slack at the " corner " corner", hold[corner], hold[corner] >= 0)
       }
       check("gate-level reset from X, outputs with X", gate, gate == 0)
-      check("smoke test on the netlist, tests failed", smoke, smoke == 0)
+      if (smoke_skipped != "")
+        printf "SKIP smoke test on the netlist: %s\n", smoke_skipped
+      else
+        check("smoke test on the netlist, tests failed", smoke, smoke == 0)
     } else if (mode == "gate_reset") {
       check("gate-level reset from X, outputs with X", gate, gate == 0)
     } else if (mode == "gate_top") {
