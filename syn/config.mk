@@ -22,6 +22,9 @@ export SDC_FILE             = $(MW_SYN)/constraint.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+# Keep the module hierarchy through mapping. ABC buffers each netlist that it maps for the
+# wire-load model of that netlist's area, which for a flat mw_top is the largest in the library.
+export SYNTH_HIERARCHICAL = 1
 
 # SRAM macros that the RAM wrappers can select
 MW_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist \

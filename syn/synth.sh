@@ -42,13 +42,16 @@ orfs() {
     WORK_HOME="$work" NUM_CORES="$cores" "$@"
 }
 
-# Print cells, macros and area from the synthesis statistics
+# Print cells, macros and area from the synthesis statistics. A hierarchical netlist gives its
+# totals in the design hierarchy section, on the line of the top module.
 cell_count() {
-  awk '/^ +[0-9]+ +[0-9.eE+-]+ +cells$/ { cells = $1 }
-       /^ +[0-9]+ +cells$/ { cells = $1 }
-       /RM_IHPSG13_/ { macros += $1 }
-       /Chip area for module/ { area = $NF }
-       END { printf "cells %d\nmacros %d\narea_um2 %.0f\n", cells, macros, area }' "$reports/synth_stat.txt"
+  awk '/^=== design hierarchy ===/ { hier = 1 }
+       hier && !top && $1 ~ /^[0-9]+$/ && NF == 3 { cells = $1; top = 1 }
+       !hier && /^ +[0-9]+ +[0-9.eE+-]+ +cells$/ { cells = $1 }
+       !hier && /^ +[0-9]+ +cells$/ { cells = $1 }
+       /Chip area for (top )?module/ { area = $NF }
+       END { printf "cells %d\narea_um2 %.0f\n", cells, area }' "$reports/synth_stat.txt"
+  echo "macros $(grep -c -E '^\s*RM_IHPSG13_\w+ ' "$results/1_2_yosys.v")"
 }
 
 # Time the synthesized netlist at the slow corner
