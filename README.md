@@ -89,7 +89,7 @@ make ci
 | `make unit U=<unit>` | one unit testbench |
 | `make measure` | the top-level tests that measure targets, including runs of `dv/tests/regress.txt` (outside CI) |
 | `make model` | the Murphi protocol models, about 5 minutes (outside CI, needs `apt-get install rumur`) |
-| `make synth [UNIT=<module>]` | OpenROAD flow synthesis timed at the slow corner (outside CI, needs `$FLOW_HOME` and `$PDK_ROOT`) |
+| `make synth [UNIT=<module>]` | OpenROAD flow synthesis of mw_top or one module, each module mapped on its own, timed at the slow corner (outside CI, needs `$FLOW_HOME` and `$PDK_ROOT`) |
 | `make pnr UNIT=<module>` | place and route of one unit, timed at the slow and fast corners, then the two gate-level checks on the routed netlist (outside CI) |
 | `make gate_reset UNIT=<module> [NETLIST=<file>]` | the reset check from X in Icarus on the netlist of `make synth UNIT=<module>` (outside CI, needs Icarus Verilog 13) |
 | `make gate_top [UNIT="<module> ..."] [NETLIST=<file>]` | the smoke test of the top testbench on the netlist of mw_top, or on the RTL top with the named units' netlists (outside CI) |
@@ -434,127 +434,55 @@ Other figures:
 | Murphi pipeline model, safe, bounded at 8 cycles | 856,615 states, 17 s | `make model` |
 | Murphi unsafe variants | 15 of 15 find their counterexample | `make model` |
 
-Synthesis with the OpenROAD flow on IHP SG13G2 (`syn/config.mk`, `syn/constraint.sdc`), clock
-period 15.625 ns, every port with a maximum delay of 30% of the period and a minimum of 0, slow
-corner (1.08 V, 125 °C), after synthesis only. Every RAM wrapper above 4,096 bits maps to
-SG13G2 SRAM macros. Each row was run on the unit's RTL of the day, and the rows of mw_csr, mw_upd
-and mw_wear on commit fdbe97e. The rows of mw_alloc and mw_gc were run on commit f3d811d, and
-the rows of mw_jrnl, mw_jrnl_replay and mw_die on commit f38f271. The figures that the mw_jrnl
-row marks as before the per-slot load flags are from commit f3d811d. The rows of mw_cmd and mw_mapc, and the figures that the mw_alloc, mw_jrnl
-and mw_die rows mark as before, were run on their branches of this release before the merge. The mw_jrnl_mount row was run on commit 1b249b6 and the figures it marks as
-before on commit f31350a. The mw_jrnl_mount_need row was run on commit b5b7dc6. Its figures
-for commit b9ca017 were run on that table before its registered load start. The metadata stream's shrink after
-a failed metadata program, merged into
-mw_alloc's stream contexts afterwards, was not synthesized. In every flat run about half of the
-cells are buffers that synthesis adds before placement. The mw_cmd row was run on commit
-2abb0e1 and the figures it marks as before on commit 4d72109. The older figures of the mw_gc
-row are from commit 9ee443d, from commit ce844d8 where they are marked as before it, and from
-commit 4d72109 with the area cuts alone or with neither.
+Synthesis runs the OpenROAD flow on IHP SG13G2 (`syn/config.mk`, `syn/constraint.sdc`) with a
+clock period of 15.625 ns, every port with a maximum delay of 30% of the period and a minimum of
+0, and times the netlist at the slow corner (1.08 V, 125 °C) before placement, after the
+resizer's design repair on an unplaced floorplan (`syn/sta.tcl`). Every RAM wrapper above 4,096
+bits maps to SG13G2 SRAM macros. The flow keeps the module hierarchy through technology mapping
+(`SYNTH_HIERARCHICAL = 1`), so ABC maps each module on its own, and the timing links the whole
+netlist and times every path across module boundaries. The figures below are from commit 7373e53,
+whose RTL is that of commit 6d6a7be:
 
-| unit | cells | macros | worst setup slack | worst path | make target |
-|---|---|---|---|---|---|
-| mw_cmd | 96,818, of them 53,750 buffers (102,843 with 57,392 buffers before the range table kept spans and the free tags a bitmap, 46,387 with the overlap scan in the context RAM, 145,903 before the context RAM) | 4 | +1.26 ns, none failing (+1.13 ns before, +3.08 ns with the scan in the context RAM) | `axi_rsp_i` to `lookup_valid_o` (43 levels), register to register +2.77 ns | `make synth UNIT=mw_cmd` |
-| mw_alloc | 110,064, of them 60,824 buffers, 2.49 mm² (96,385 with about 53,500 buffers before the intake's GC bypass, the open limit, the last fit, the NO_SPACE rule at zero free superblocks and the superblock event hold, 126,356 on this release's starting tree) | 7 | +0.52 ns, none failing (+1.43 ns before) | `cfg_i` (the GC reserve) through the host streams' reserve compare (`host_short`) to `wr_unit_ready_o` (44 levels), register to register +3.92 ns (+5.90 ns before) from the metadata drain's free slot output to the metadata stream's `shrink_q` (75 levels) | `make synth UNIT=mw_alloc` |
-| mw_par (before the split into mw_par_snap and mw_par_axi) | 36,078 | 23 | +3.24 ns, none failing | `cfg_i` to the parity master's request | `make synth UNIT=mw_par` |
-| mw_gc | 135,291, of them 71,452 buffers, 1.93 mm², without the read port slice (137,283 on commit 9ee443d with the map check drops registered ahead of u_copy's counts and a two-entry slice on GC's read port, which this release then took out again, 145,871 before it, with the pacing hold registered and the read port slice, 134,946 with 71,318 buffers with the area cuts of the relocation ends and scoring stages alone, 144,013 with neither, 177,501 on this release's merged tree before the check and lost queues moved into one RAM) | 4 | +0.96 ns, none failing (+0.39 ns on commit 9ee443d, -0.90 ns before it with 24 failing endpoints, every one from `mapc_rsp_i` to u_copy's outstanding and upstream counts in 35 levels, +1.22 ns with the area cuts alone, +0.96 ns with neither) | `pace_evt_i` to the pacing hold register (72 levels), register to register +1.53 ns from u_pace's `pace_limit_q` to `scaled_q` in the pacing multiply (83 levels). On commit 9ee443d `info_rsp_i` to u_room's `no_victim_q` (80 levels), register to register +2.38 ns in the cost-benefit lanes | `make synth UNIT=mw_gc` |
-| mw_csr | 19,858 (13,663 on an earlier tree) | 0 | +4.75 ns (+6.15 ns before) | `s_axil_req_i` to a statistics counter (44 levels), register to register +7.60 ns | `make synth UNIT=mw_csr` |
-| mw_jrnl (with checkpoint, metadata log, shared erase engine, power-fail flush and mount) | 436,193, of them 235,139 buffers, 5.91 mm² (441,839 with 237,913 buffers on commit 4849559, 447,916 with 240,920 buffers on commit b5b7dc6, 441,740 before the need tables' per-slot load flags, 148,277 before the mount's need tables, 161,064 before the mount's queues moved into RAMs, 149,132 on an earlier tree) | 12 (4 before the queues moved) | -2.50 ns, 59 failing endpoints, total negative slack -62.8 ns (-0.15 ns with 21 failing endpoints on commit 4849559, -1.67 ns with 1,247 on commit b5b7dc6, -4.39 ns with 334 before the per-slot load flags, +1.05 ns before the need tables, -1.59 ns with 171 before the mount scan registered its configuration and room flag) | register to register in the metadata log, from its group read pointer (`u_meta.u_log.group_rd_q`) to the items left of the scanned group (`a_need_q`), 148 levels with 132 buffers, 24 failing endpoints. The other failing endpoints are 31 bits of `mount_axi_req_o` from the mount's step register (`u_mount.step_q`) through one gate of fanout 167 that the repair leaves unbuffered (-0.51 ns, 8.9 ns on that net), and 4 bits of the checkpoint's `item_src_q` from `cfg_i` (-0.26 ns). On commit 4849559 the worst path was the same path of the log (-0.15 ns). Queried on the same netlist, the mount scan's ring data, which reads its entry through a copy of the read pointer per 16-bit slice, has +4.44 ns from the read pointers and +2.25 ns from `mount_axi_rsp_i`. The power-fail flush's registers have +2.82 ns (`write_seq_i` to `seq_upper_next_q`) and +5.99 ns from `cfg_i`. On commit b5b7dc6 one read pointer bit (`u_mount.u_scan.r_ptr_q[0]`) drove 266 unbuffered pins (5.59 ns) to the 1,024 bits of `ring_data_q`, and 223 endpoints ran from `cfg_i` through the launch enable to the flush's registers (-0.67 ns). No endpoint of either need table fails. Before the per-slot load flags, the worst path ran from need table A's step register (`u_mount.u_need_a.step_q`) to its item counts (`count_q`) on one step bit of 1,664 pins (11.0 ns) | `make synth UNIT=mw_jrnl` |
-| mw_jrnl_mount (the mount alone, inside mw_jrnl) | 388,917 (86,692 before the need tables) | 8 | +0.29 ns, none failing (-13.44 ns with 4,221 failing endpoints before, from the metadata range in `cfg_i` and the need tables' walk) | register to register, the load's beat queue count to its `bad_q` (27 levels) | `make synth UNIT=mw_jrnl_mount` |
-| mw_jrnl_mount_need (one of the mount's two need tables) | 141,657, of them 74,785 buffers (137,565 on commit b9ca017, 133,379 on commit b1d1438) | 0 | +3.11 ns, none failing (+1.55 ns on commit b9ca017, -4.68 ns with 825 failing endpoints on commit b1d1438, every one from the walk register) | `mcfg_i` to stage 2's position `s2_pos_q` (55 levels), register to register +6.01 ns from the registered round size to `low_item_q` (56 levels). No step decode drives more than 125 pins before the high-fanout repair | `make synth UNIT=mw_jrnl_mount_need` |
-| mw_jrnl_replay (the journal replay, in mw_top) | 42,087, of them 11,874 buffers, 1.17 mm² (43,404 on an earlier tree, 96,415 before its queues moved into RAMs) | 12 (0 before) | +4.17 ns, none failing (+3.94 ns on the earlier tree, -5.74 ns with 281 failing endpoints before the queues moved, from the answer queue's read pointer to the walk's unit registers, 74 levels) | `cfg_i` to the apply stage's write pointer register (`u_apply.wptr_o`, 41 levels), register to register +8.02 ns from the join queue's head to the same register (45 levels) | `make synth UNIT=mw_jrnl_replay` |
-| mw_upd | 16,759 (13,539 on an earlier tree) | 0 | +5.64 ns (+5.66 ns before) | `stop_i` to `req_ready_o` (5 levels), register to register +11.05 ns | `make synth UNIT=mw_upd` |
-| mw_mapc | 74,790, of them 43,086 buffers (79,747 with 45,436 buffers before the write-back halves and the MSHR line read moved to one read port each) | 9 | +1.76 ns, none failing | tag RAM to the statistics output (22 levels), register to register +3.15 ns | `make synth UNIT=mw_mapc` |
-| mw_die | 256,231, of them 144,679 buffers, 5.06 mm² (244,320 with 138,458 buffers before the metadata failure entry, 308,278 with 173,005 buffers before the read completions moved to one shared stage and the key compares to one set per channel, 351,048 before the program queue RAM, 370,354 before this release) | 18 | +1.20 ns, none failing (+2.09 ns before the metadata failure entry) | `host_push_q` to `gc_rd_req_ready_o`, 52 levels with 37 buffers, register to register +3.31 ns from a read queue's host order pointer to another queue's `waiting_q` (23 levels) | `make synth UNIT=mw_die` |
-| mw_blk (earlier release) | 15,693 | 20 | +4.43 ns | SRAM read to bucket tail, 20 levels | `make synth UNIT=mw_blk` |
-| mw_wear | 1,639 | 2 | +3.90 ns | | `make synth UNIT=mw_wear` |
+| design | cells | macros | area | worst setup slack | worst path | make target |
+|---|---|---|---|---|---|---|
+| mw_top | 862,316 | 111 | 30.96 mm² | +3.354 ns, none failing | register to register, a map cache data macro through the word stage to the set stage's forward set (16 levels) | `make synth` |
+| mw_jrnl | 379,514 | 12 | 5.71 mm² | +1.303 ns, none failing | `mount_axi_rsp_i` to need table A's stage 1 hits (61 levels), register to register +4.560 ns | `make synth UNIT=mw_jrnl` |
+| mw_die | 126,552 | 18 | 4.35 mm² | +3.501 ns, none failing | `pwr_fail_i` to `slot_rd_o` (13 levels), register to register +8.253 ns | `make synth UNIT=mw_die` |
+| mw_gc | 86,286 | 4 | 1.52 mm² | +4.609 ns, none failing | `gc_room_i` to the room register (39 levels), register to register +7.444 ns | `make synth UNIT=mw_gc` |
+| mw_cmd | 54,832 | 4 | 1.22 mm² | +3.797 ns, none failing | `axi_rsp_i` to `lookup_valid_o` (13 levels), register to register +5.725 ns | `make synth UNIT=mw_cmd` |
+| mw_alloc | 51,230 | 7 | 2.08 mm² | +0.054 ns, none failing | `cfg_i` to the stream's empty push flags (64 levels), register to register +4.535 ns | `make synth UNIT=mw_alloc` |
+| mw_mapc | 37,769 | 9 | 3.64 mm² | +3.006 ns, none failing | state macro to `stat_o` (8 levels), register to register +3.636 ns | `make synth UNIT=mw_mapc` |
+| mw_jrnl_replay | 36,581 | 12 | 1.15 mm² | +5.253 ns, none failing | `cfg_i` to the apply stage's write pointer (31 levels), register to register +8.418 ns | `make synth UNIT=mw_jrnl_replay` |
+| mw_par | 31,071 | 23 | 5.74 mm² | +3.566 ns, none failing | `cfg_i` to `axi_req_o` (14 levels), register to register +5.887 ns | `make synth UNIT=mw_par` |
+| mw_csr | 20,809 | 0 | 0.29 mm² | +6.144 ns, none failing | `bbt_ready_i` to `bbt_wr_valid_o` (1 level), register to register +7.626 ns | `make synth UNIT=mw_csr` |
+| mw_upd | 17,258 | 0 | 0.42 mm² | +5.643 ns, none failing | `stop_i` to `req_ready_o` (5 levels), register to register +10.226 ns | `make synth UNIT=mw_upd` |
+| mw_blk | 15,639 | 20 | 3.77 mm² | +3.804 ns, none failing | register to register, list macro to list macro enable (24 levels) | `make synth UNIT=mw_blk` |
+| mw_axi_slice | 2,282 | 0 | 0.07 mm² | +9.583 ns, none failing | `in_req_i` to the W slice (7 levels), register to register +13.548 ns | `make synth UNIT=mw_axi_slice` |
+| mw_wear | 1,664 | 2 | 1.01 mm² | +3.857 ns, none failing | `mask_req_valid_i` to `mask_req_ready_o` (14 levels), register to register +4.409 ns | `make synth UNIT=mw_wear` |
+| mw_axi_mux | 1,106 | 0 | 0.02 mm² | +4.660 ns, none failing | `client_req_i` to `axi_req_o` (9 levels), register to register +13.004 ns | `make synth UNIT=mw_axi_mux` |
 
-Run hierarchically (`SYNTH_HIERARCHICAL=1 make synth UNIT=mw_die`) on this release's starting
-tree, mw_die took 146,937 cells: the 32 read-group queues 63,778, the flop FIFOs 30,044 (14,896 of
-them in the two OOB-wide read-completion FIFOs of each channel), the eight channel schedulers
-21,411 and the 64 program and erase key queues 12,560. The flat run of the same tree has 173,005
-`sg13g2_buf_1` cells against 6,867 in the hierarchical run, spread over the outputs of ordinary
-gates rather than a few high-fanout nets. ABC buffers against the liberty wire-load model that it
-selects from the area of the netlist it maps. The flat unit's 1.2 mm² of logic falls in the 200k
-model of the slow-corner library, and below 635,040 µm² ABC would take the 100k model, with about a
-third of its wire load per net. The buffers also shrink with the logic: the run in the table above
-has 138,458 at 0.99 mm² of logic.
+Mapped flat, as the flow does by default, the same RTL (commit c10f462) gives 1,302,146 cells and
+33.63 mm², and fails at -26.607 ns with 16,229 failing endpoints and a total negative slack of
+-167,274 ns. ABC sizes and buffers each netlist that it maps for the wire-load model that the
+liberty selects by the netlist's area, and a flat mw_top takes the largest model of the library, so it holds 711,630
+buffers against 233,060 when the same modules are mapped one by one. Its worst path runs from the count
+of the metadata write slice (`u_meta_slice`) through the allocator's intake to the close counts
+of its open list (`u_alloc.u_open.closing_q`), 26 levels. Two of its nets, of fanout 318 and 125,
+keep slews of 20.0 ns and 6.0 ns and take 24.4 ns of its 42.0 ns arrival, although the design
+repair before timing reports every fanout, slew and capacitance violation repaired. Why the
+repair leaves those nets was not found. Earlier trees were all mapped flat, and their figures are
+in the history of this file.
 
-Most of the buffers of the flat runs are not on high-fanout nets. `scripts/netlist_buffers.py`
-follows each buffer back to the net that feeds its tree: in the mw_gc run with the area cuts
-alone 49,915 of the 71,318 buffers are single buffers on nets of one to three sinks, and in the
-mw_cmd run 34,118 of 53,750. Apart from the tie-high net of the flops without reset, no buffered net drives more than
-288 sinks in mw_gc or 368 in mw_cmd. The buffer count therefore follows the logic, and the cuts
-in the two rows came from logic and flops:
+The largest modules of mw_top are the mount's two need tables (`mw_jrnl_mount_need`, 139,218
+and 138,732 cells), which hold item counts and journal sequence bounds in flops for each of the 33 superblocks of
+the largest metadata range, then mw_gc_select
+(34,790), mw_jrnl_replay_close (19,555), mw_cmd_write (16,842) and the metadata log
+(`mw_jrnl_log`, 16,732). The eight channel schedulers of mw_die take 14,500 cells each.
 
-| change | unit | what went |
-|---|---|---|
-| range table keeps the first LBA and a 16-bit span (units - 1) instead of the last LBA | mw_cmd_write | 14 of 61 bits per tag, the decode adder |
-| free tags in a bitmap with a round-robin pick and a registered next tag, instead of a 64-entry FIFO | mw_cmd_fetch | 319 flops and the FIFO's write and read muxes |
-| relocation ends take their victim from a 256 x 2 RAM, and the other unit ends carry it | mw_gc_copy | three of the four read muxes of the buffer victim table |
-| scoring stages and completion stages load every cycle, qualified by their valid bits | mw_gc_select, mw_gc_copy | the load-enable mux of about 2,300 flops |
-| clamps at zero and the age's close_seq compare from the borrow of their subtraction | mw_gc_select, mw_gc_room | ten comparators |
-
-The mw_gc run with the area cuts alone is larger in area (1.96 mm² against 1.88 mm²) although it has fewer cells,
-because ABC sized 13,153 of that run's buffers as `sg13g2_buf_4` and `sg13g2_buf_8` (3 before),
-on the cost-benefit multiply and the pacing limit among others. mw_cmd fell from 1.67 mm² to 1.57 mm². Run hierarchically on this release's tree
-(`SYNTH_HIERARCHICAL=1 make synth`), the largest parts were mw_gc_select with 38,283 cells (four
-24 x 16 multipliers, four eight-step dividers and the scoring registers of the four scan
-lanes), mw_gc_copy 16,010 and mw_gc_room 8,497 in mw_gc, and mw_cmd_write 19,496 (the range
-table of 3,904 flops read eight entries a cycle), mw_cmd_tags 13,822 (64 unit counters that five
-event sources count down in one cycle) and five 64-entry tag FIFOs of about 1,400 each in
-mw_cmd, of which the free tag list has since become the bitmap.
-
-The journal's ring records and checkpoint copy beats share one 64 x 128 two-port RAM, four of
-the macros of the mw_jrnl row, and the other eight are the mount's. Run hierarchically
-(`SYNTH_HIERARCHICAL=1 make synth UNIT=mw_jrnl`) on the tree before the walker's round count and
-the format's region end were registered, mw_jrnl took 85,533 cells (97,524 before), of which the
-mount took 55,304, with +1.34 ns and no failing endpoint.
-
-The mount scan's found queue, the mount load's unit queue and the replay's record, join and
-answer queues are FIFOs on two-port RAMs (`mw_fifo_ram`), each deep enough to exceed 4,096 bits,
-so that it maps to 64-word macros. The mount's macros raise its area from 1.40 mm² to 1.52 mm² (`make
-synth UNIT=mw_jrnl_mount`), while the replay's fall from 1.37 mm² to 1.18 mm². Three arrays
-stay in flops. The mount scan's read-modify-write ring (1,024 bits) is written at allocation and
-at the R beat and read at the R beat and the W beat, so it would need two RAMs. The mount load's
-beat queue holds eight 256-bit beats, which would fill eight macros. The replay's close compares
-every entry of its open-superblock list each cycle.
-
-The whole mw_top was synthesized thirteen times: twice on the host path before GC, recovery and
-the timing fixes of mw_cmd, mw_alloc and mw_par, once with GC added, once with GC, the
-checkpoint, the power-fail flush and the reconstruction of closed rows, once with mount and
-the failure policy added, once after mw_die's restructure and the first timing fixes of
-mw_jrnl, mw_alloc and mw_mapc, once with the GC space rules, once after the area work of
-mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl, once on commit 7abe72c, which holds
-the mount and replay queues in RAMs and the later mw_die rows of the table above, and once on
-commit 5d9bae5, with the wear spread of mw_gc_select, the pad units of rebuilds and the
-m_axi_par readies, once on commit fdbe97e, with the format's table copies, the mount and
-metadata log changes, the GC last fit and the four-superblock open limit, once on commit
-4849559, which adds the mount's resumed checkpoint round and need tables, its shared zero burst
-engine and GC's shared port arbiter, and once on commit f0788fd, which registers the metadata
-writes between mw_jrnl and mw_alloc:
-
-| run | cells | macros | area | worst setup slack | make target |
-|---|---|---|---|---|---|
-| host path, flat | 772,526 | 79 | 28.93 mm² | -18.19 ns, 8,096 failing endpoints, worst in mw_cmd's read hit queue through a net of fanout 581 that the pre-placement timing leaves unbuffered | `make synth` |
-| host path, hierarchical | 466,630 | 82 | 28.30 mm² | +3.69 ns, none failing | `SYNTH_HIERARCHICAL=1 make synth` |
-| with GC, flat | 1,089,393 | 81 | 33.30 mm² | -18.42 ns, 29,453 failing endpoints, worst from mw_gc's relocation FIFO through the allocator's intake to a stream register, 57 levels | `make synth` |
-| with GC and recovery, flat | 1,214,952 | 66 | 30.09 mm² | -20.68 ns, 53,468 failing endpoints: the checkpoint copy pick of mw_jrnl_ckpt through the allocator's intake (45 levels, about 6,800 endpoints), then paths inside mw_die (-14.17 ns, 32,796 endpoints), mw_cmd's descriptor RAM to its read and write stages (-4.86 ns), mw_gc (-5.69 ns, fixed since), mw_par_recon to mw_die (-3.60 ns) and mw_mapc's word stage (-3.01 ns) | `make synth` |
-| with mount and the failure policy, flat | 1,426,229 | 67 | 33.72 mm² | -18.77 ns, 53,775 failing endpoints: the journal replay's record queue to its write pointer output (61 levels, about 3,500 endpoints), the m_axi port paths (-17.40 ns from `m_axi_rsp_i` into the descriptor fetch, -16.26 ns to `m_axi_req_o`), the mount scan (-13.73 ns), mount reads into the die queues (-6.1 ns), mw_die's channels (-8.52 ns) and the allocator's requeue queue (-5.86 ns) | `make synth` |
-| after mw_die's restructure and the first mw_jrnl, mw_alloc and mw_mapc fixes, flat | 1,209,723 | 83 | 32.41 mm² | -16.30 ns, 9,068 failing endpoints: mw_mapc's write-back pointer to `m_axi_req_o` (-16.30 ns), and register to register the journal replay's join queue to its write pointer output (-14.79 ns, 57 levels) | `make synth` |
-| the tree before the last area work of the units, flat | 1,295,765, of which 717,190 buffers | 83 | 32.94 mm² | -8.01 ns (-25.36 ns before the flow's buffering of high-fanout nets), 23,335 failing endpoints, worst register to register from the allocator's requeue queue count to the program slots' busy flags (22 levels), a queue this release removed; hold -0.71 ns before placement | `make synth` |
-| after the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl (commit a8032a3), flat | 1,117,015 | 90 | 30.65 mm² | -27.25 ns (-32.79 ns before the flow's buffering), 12,405 failing endpoints. The worst path runs from mw_gc's pacing debt compare (`u_gc.u_pace.debt_q`) through the allocator's intake to the program slots' requeue flags (`u_alloc.u_slots.st_requeue_q`), 36 levels, and 31.2 ns of its 42.7 ns arrival are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. Hold -0.71 ns before placement at an SRAM macro | `make synth` |
-| the tree of commit 7abe72c (mount and replay queues in RAMs, mw_die's shared read completions, the GC read port slice taken out), flat | 1,007,084 | 111 | 30.07 mm² | -15.63 ns (-25.23 ns before the flow's buffering), 12,316 failing endpoints, total negative slack -100,263 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) to the metadata stream's superblock output (`u_alloc.u_stream.cur_sb_o`), 68 levels with 43 buffers. Hold -0.71 ns before placement | `make synth` |
-| commit 5d9bae5, flat | 1,010,408 | 111 | 30.14 mm² | -5.47 ns (-25.60 ns before the flow's buffering), 10,421 failing endpoints, total negative slack -17,538 ns. The worst path runs register to register from a read group's push flag in mw_die (`u_die.g_chan[5].u_chan.u_reads.host_push_q`) to mw_cmd's read request (`u_cmd.u_read.rd_req_o`), 44 levels with 18 buffers. Hold -0.71 ns before placement | `make synth` |
-| commit fdbe97e, flat | 1,022,043 | 111 | 30.25 mm² | -9.32 ns (-23.00 ns before the flow's buffering), 15,198 failing endpoints, total negative slack -66,617 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) to the metadata stream's superblock output (`u_alloc.u_stream.cur_sb_o`), 75 levels with 51 buffers. Hold -0.71 ns before placement | `make synth` |
-| commit 4849559, flat | 1,315,032 | 111 | 33.68 mm² | -19.46 ns (-31.46 ns before the flow's buffering), 16,928 failing endpoints, total negative slack -109,080 ns. The worst path runs register to register from the mount's step register (`u_jrnl.u_mount.step_q`) through the checkpoint's enable and copy pick, the metadata write port and the allocator's intake to its close queue (`u_alloc.u_open.close_mem_q`), 63 levels with 35 buffers. Two nets of fanout 263 and 89 on it, which the flow leaves unbuffered, take 14.3 ns and 11.0 ns. Hold -0.69 ns before placement | `make synth` |
-| commit f0788fd, flat | 1,312,742 | 111 | 33.68 mm² | -8.66 ns (-30.53 ns before the flow's buffering), 13,732 failing endpoints, total negative slack -39,115 ns. The worst path runs register to register inside the metadata log, from its group read pointer (`u_jrnl.u_meta.u_log.group_rd_q`) to the room check's item need (`a_need_q`), 166 levels with 153 buffers. The pointer bit drives 284 pins unbuffered (5.08 ns), and the 153 buffers add 16.72 ns, most of them in one chain of buffers of fanout 2 between two xor gates of the pointer and a multiplexer. A listing of every failing endpoint of the same netlist after the same repair puts 6,803 of them in mw_alloc, worst -7.35 ns from the requeue head (`u_alloc.u_slots.u_requeue.head_o`) to the close queue (59 levels, with nets of fanout 251 and 165 at 3.0 ns each), 3,233 in mw_upd (-4.29 ns), 1,090 in mw_gc, 947 in mw_blk, 635 in mw_die, 384 in mw_mapc, 342 in mw_cmd (-5.28 ns), 192 in mw_jrnl and 98 in mw_jrnl_replay (-5.13 ns). The worst path between units runs from the R read pointer of the m_axi slice (`u_axi_slice.u_r.read_ptr_q`) into need table A of the mount (-4.14 ns). Hold -0.69 ns before placement | `make synth` |
-
-In the hierarchical run mw_die takes 201,332 cells (32 read queues in flops), mw_cmd 84,203,
-mw_alloc 49,091, mw_par 38,870 and mw_mapc 35,417. mw_axi_mux and mw_axi_slice were not timed alone.
-
-The gate-level checks (Building and testing) ran on commit fdbe97e's netlists of mw_wear, mw_csr
+The reset check ran on the netlist of mw_top from `make synth` of commit 7373e53 (mapped module by
+module). Earlier, the gate-level checks ran on commit fdbe97e's netlists of mw_wear, mw_csr
 and mw_upd from `make synth UNIT=...`, on the routed netlist of mw_wear from `make pnr` and on the
-flat netlist of mw_top from `make synth` of commit fdbe97e (its row above). The checks of mw_top
+flat netlist of mw_top from `make synth` of commit fdbe97e. The checks of that mw_top
 ran in a worktree of commit fdbe97e, so that the testbench matches the netlist, with this tree's
 `syn/synth.sh`, `syn/tb_gate_reset.sv`, `syn/verdict.sh` and `scripts/run_top_tests.sh` and the
 testbench's `MW_NETLIST` guards copied in. Copies of three netlists in `build/` with the reset of
@@ -567,7 +495,8 @@ one or two flops taken out show that the reset check fails. The wall times were 
 | mw_wear, routed | 0 | 0 | 6 s |
 | mw_csr, synthesized | 0 | 0 | 9 s |
 | mw_upd, synthesized | 0 | 107 (`cnt_o` 12, `jrec_o` 95) | 7 s |
-| mw_top, synthesized flat | 0 | 2,605 (`m_axi_req_o` 253, `m_axi_par_req_o` 304, `die_req_o` 680, `die_unit_o` 1,368) | 326 s |
+| mw_top, synthesized module by module (commit 7373e53) | 0 | 2,611 (`m_axi_req_o` 259, `m_axi_par_req_o` 304, `die_req_o` 680, `die_unit_o` 1,368) | 275 s |
+| mw_top, synthesized flat (commit fdbe97e) | 0 | 2,605 (`m_axi_req_o` 253, `m_axi_par_req_o` 304, `die_req_o` 680, `die_unit_o` 1,368) | 326 s |
 | mw_wear, synthesized, `sweep_q` without reset | 2 (`ready_o`, `retire_ready_o`) | 0 | 6 s |
 | mw_csr, synthesized, the register port's `b_valid_q` without reset | 1 (the `b_valid` field of `s_axil_rsp_o`) | 0 | 40 s |
 | mw_top, synthesized flat, the register port's `b_valid_q` and channel 0's `die_req_valid_o` flop without reset | 2 (the `b_valid` field of `s_axil_rsp_o`, `die_req_valid_o[0]`) | 2,605 | 247 s |
@@ -608,14 +537,13 @@ build, so the verdict failed on the missing figure.
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- Gate-level checks of this tree. The reset check from X and the smoke test passed on the flat netlist of commit fdbe97e (Measured results), but neither has run on a netlist of this tree, whose mount and GC changes came after that commit. The smoke test of the flat netlist takes the cell functions from the liberty file, not the PDK's Verilog cell models. `make pnr` was run on mw_wear alone, whose verdict failed only because its smoke test was stopped.
+- The smoke test on the synthesized netlist of mw_top has not run on this tree (it takes about 90 minutes and 17 GB). It passed on the flat netlist of commit fdbe97e, and the reset check from X passed on this tree's netlist of commit 7373e53 (Measured results). The smoke test of a netlist of mw_top takes the cell functions from the liberty file, not the PDK's Verilog cell models.
 - The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (16 GiB at full geometry with the 13 to 16 metadata superblocks that a format accepts there). The block has no register for the size of the scratch region, so nothing checks that it holds them.
 
 Targets missed or not shown:
 
-- Standard cells (400,000 for the whole mw_top). The last flat `make synth` (commit f0788fd) read 1,312,742 cells and 111 macros (33.68 mm²), against 1,315,032 on commit 4849559, 1,022,043 on commit fdbe97e, 1,010,408 on commit 5d9bae5, 1,007,084 on commit 7abe72c, 1,117,015 and 90 on commit a8032a3 and 1,295,765 and 83 before the area work of mw_die, mw_cmd, mw_alloc, mw_gc, mw_mapc and mw_jrnl. About half of every flat count is buffers that synthesis adds before placement, most of them single buffers on nets of one to three sinks, so they shrink only with the logic (Synthesis). The units cut since, on their branches (Synthesis): mw_jrnl 161,064 to 148,277 and mw_jrnl_replay 96,415 to 43,404 (mount and replay queues in RAMs), mw_die 308,278 to 244,320 (read completions in one shared stage, key compares one set per channel), mw_cmd 102,843 to 96,818 (range spans, free tag bitmap) and mw_gc 144,013 to 134,946 (one victim lookup for the relocation ends, scoring stages without load enables). Cuts of this size leave the units far from the budget. The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
-- Timing at 64 MHz (see Synthesis): the last flat mw_top measured (commit f0788fd) reads -8.66 ns with 13,732 failing endpoints and a total negative slack of -39,115 ns. Its worst path lies inside the metadata log, from the group read pointer to the room check's item need (166 levels), and 153 buffers that synthesis adds take 16.72 ns of it. Next come mw_alloc's requeue head to its close queue (-7.35 ns, 6,803 of the failing endpoints) and, between units, the m_axi slice's R read pointer into the mount's need table A (-4.14 ns). Commit 4849559 read -19.46 ns with 16,928 failing endpoints and -109,080 ns. Its worst path ran from the mount's step register through the mount hold, the checkpoint's enable and copy pick and the metadata write port into the allocator's intake and its close queue (63 levels), and two nets of fanout 263 and 89 on it took 25.3 ns. On the flattened RTL of commit 4849559 a Yosys cone query finds the step register reaching the metadata stream's logic in mw_alloc, where the worst paths of commits fdbe97e and 7abe72c ended, only through the metadata write port. Commit f0788fd registers the metadata writes in a two-entry slice between mw_jrnl and mw_alloc, which takes no write once the power-fail flush starts. On its RTL the same query finds no combinational path from the step register into mw_alloc's close queue or its stream logic. Commit fdbe97e read -9.32 ns with 15,198 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (75 levels). Commit 5d9bae5 read -5.47 ns with 10,421 failing endpoints, worst from a read group's push flag in mw_die to mw_cmd's read request (44 levels), where mw_die answers the read port's ready from the request's die. Commit 7abe72c read -15.63 ns with 12,316 failing endpoints, worst from the mount's step register to the metadata stream's superblock output (68 levels). The run before that (commit a8032a3) read -27.25 ns with 12,405 failing endpoints (-8.01 ns and 23,335 on the tree before). Its worst path went from mw_gc's pacing debt compare through the allocator's intake to the program slots' requeue flags, and 31.2 ns of it are two nets of fanout 240 and 140 that the flow leaves unbuffered before placement. The pacing hold now leaves mw_gc from a flop. In `make synth UNIT=mw_gc` of commit f3d811d the hold register's worst input path is +0.96 ns from `pace_evt_i` against the 30% input budget (+2.34 ns on an earlier tree). GC's read request still comes from deep logic in u_lost (9.6 ns at the unit's output), and mw_die answers ready from the request's die, so that path crosses two units. A two-entry register slice on GC's read port was built and taken out again, because with it gc_set_aside read valid counts that disagreed with the journal and meta_fail_queued stopped with 126 commands in flight (`make test`, not traced). The unit without the slice meets timing on its own (Synthesis). The flat run of commit 7abe72c holds both changes. A Yosys cone query on each unit's RTL (outputs in the combinational fanout of its inputs) finds these units still passing a handshake through: mw_alloc's three ready outputs depend on the offered units and on `upd_done_i`, `jrnl_durable_i`, `free_count_i` and `gc_status_i`, mw_mapc's `req_ready_o` on the requests, mw_cmd's `lookup_valid_o` on `axi_rsp_i`, mw_die's read-port readies on the requests, and mw_jrnl passes the replay's mount ports straight through. On the flattened RTL of commit f0788fd the replay's set, bad block, mask request and write pointer ports reach mw_jrnl's outputs to mw_blk, mw_wear and mw_cmd without a register, its R ready reaches `mount_axi_req_o`, and its AR valid reaches `dir_req_ready_o`. The step register still reaches 624 flip-flop cells of that netlist outside mw_jrnl within one cycle, most of them in mw_gc, mw_upd, mw_mapc and mw_cmd. They are the candidates for the next flat run. No placement of the flat top was run. Hold slack is negative before placement at the SRAM macros.
-- Unit synthesis of commit f3d811d (Synthesis): mw_alloc and mw_gc meet 64 MHz at the slow corner with +0.52 ns and +0.96 ns, and no path through the superblock event hold, the event owed flags or the host refusal rule fails. The closest is mw_alloc's worst path, from the GC reserve in `cfg_i` through the host refusal compare to `wr_unit_ready_o` (+0.52 ns). `gc_status_i` reaches the same ready with +3.63 ns, and `event_owed_i` reaches the checkpoint in mw_jrnl with +8.20 ns. mw_jrnl fails 64 MHz on commit 49a7676 with -2.57 ns and 36 failing endpoints (424,044 cells, total negative slack -88.6 ns), the worst again from the metadata log's group read pointer to `a_need_q` (117 levels with 105 buffers), a path that the room check's new stage does not lengthen. On commit f38f271 it failed with -2.50 ns and 59 failing endpoints, none of them in the mount scan, the power-fail flush or a need table. 24 run register to register in the metadata log, from its group read pointer (`u_meta.u_log.group_rd_q`) through the group table read and two subtractions to `a_need_q` (148 levels with 132 buffers). 31 run from the mount's step register (`u_mount.step_q`) to `mount_axi_req_o` through one gate of fanout 167 that the repair leaves unbuffered (-0.51 ns), and 4 from `cfg_i` to the checkpoint's `item_src_q` (-0.26 ns). Commit 4849559, the same tree without the scan and flush changes, read -0.15 ns with 21 failing endpoints on the same log path, so the slack of that path moved by 2.35 ns with the buffering of the rest of the netlist. The failures of commit b5b7dc6 are gone: the mount scan reads its ring data through a copy of the read pointer per 16-bit slice (+4.44 ns), and the power-fail flush loads its fields in every drain cycle and picks its die a cycle after launch, so `cfg_i` reaches only its state register and captured inputs (+5.99 ns). mw_jrnl has 424,044 cells on commit 49a7676, against the budget of 400,000 for the whole mw_top. mw_jrnl_replay (+4.17 ns) and mw_die (+1.20 ns) meet timing on commit f38f271. The journaled second close (mw_alloc_open), the RETIRING mark in mw_blk and the metadata log's room check in mw_csr_cap came after commit f3d811d and were not synthesized.
+- Standard cells (400,000 for the whole mw_top). `make synth` of commit 7373e53 reads 862,316 cells and 111 macros (30.96 mm²), and 1,302,146 when the same RTL is mapped flat. The mount's two need tables take 277,950 of them, mw_gc_select 34,790 and the eight channel schedulers of mw_die about 116,000 (Synthesis). The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
+- Timing at 64 MHz mapped flat. `make synth` of commit 7373e53 meets 64 MHz at the slow corner in mw_top (+3.354 ns, no failing endpoint) and in every unit, the tightest being mw_alloc (+0.054 ns, from `cfg_i` to the stream's empty push flags), with the module hierarchy kept through mapping (Synthesis). The plan's timing budget names the flat mw_top. Mapped flat, the same RTL reads -26.607 ns with 16,229 failing endpoints, on nets of fanout up to 318 that the repair before timing leaves with slews of up to 20 ns, and why it leaves them was not found. Hold slack before placement is -0.705 ns at an SRAM macro, and only `make pnr` times hold. No placement of mw_top as one design was run.
 - CI time (20 minutes on 8 cores): the last check run took 1,881 s (31 min) on 8 idle cores with 14,382 s of CPU time, so the aim is missed by about 11 minutes. On 2 cores it would take about 120 minutes, at CI's 120-minute limit, so a two-core machine may not finish it. The run before it, on commit 93209d6 with 140 top-level tests, took 1,600 s and 11,116 s. Part of the rise is this machine's speed on the day: run side by side today, gc_greedy_order took 267 s of CPU on a build of commit ada962e and 281 s on this tree, against 211 s when its time was recorded, and mount_full_map 270 s on both, against 197 s. The tests added to CI (lostdie_log_1 and 2, jcost_flush_1, hold2_pair_fail_1, cut_meta_fail_17 and 36) add about 750 s. The channel model's functions as class methods (9 to 14% off each top-level test measured) and the top-level build options (273 s of CPU against 401 s) paid for the seven tests that this release added to CI, and the register recovery step that now runs only while the port is held saved 2 to 4% more in runs beside other work. The top-level tests take about 85% of the CPU time of CI, and a profile of overlap puts a third of it in mw_die (its 32 read queues alone 12%) and 14% in mw_jrnl, most of which Verilator evaluates every cycle whether or not the unit is busy. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
