@@ -5,7 +5,14 @@ set clk_period 15.625
 set io_fraction 0.3
 
 # Core clock, 64 MHz
-create_clock -name $clk_name -period $clk_period [get_ports clk_i]
+# A purely combinational part has no clock port, so its ports are timed against a virtual clock of
+# the same period.
+set clk_port [get_ports -quiet clk_i]
+if {[llength $clk_port] > 0} {
+  create_clock -name $clk_name -period $clk_period $clk_port
+} else {
+  create_clock -name $clk_name -period $clk_period
+}
 
 # Inputs and outputs
 # Every port gets a separate max and min delay so that setup and hold are both checked at the
