@@ -26,8 +26,11 @@ repair_design
 
 # Report the worst paths in full
 report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 3 > $report.paths
-report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-  -group_path_count 5 -fields {fanout cap slew} -digits 3 >> $report.paths
+set clock_pins [all_registers -clock_pins]
+if {[llength $clock_pins] > 0} {
+  report_checks -path_delay max -from $clock_pins -to [all_registers -data_pins] \
+    -group_path_count 5 -fields {fanout cap slew} -digits 3 >> $report.paths
+}
 report_checks -path_delay min -group_path_count 1 -digits 3 >> $report.paths
 
 # Describe one path end: slack, start, end and gate levels
@@ -70,7 +73,7 @@ proc describe {handle label ends} {
 }
 
 # Index the register clock pins
-foreach pin [all_registers -clock_pins] {
+foreach pin $clock_pins {
   set ::clock_pin([get_full_name $pin]) 1
 }
 
@@ -85,8 +88,13 @@ foreach end [find_timing_paths -path_delay max -group_path_count 100000 -endpoin
 }
 puts $handle "failing_endpoints $failing"
 describe $handle worst_path [find_timing_paths -path_delay max -group_path_count 1]
-describe $handle worst_reg2reg [find_timing_paths -path_delay max -group_path_count 1 \
-  -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+# A purely combinational part has no register to register path
+if {[llength $clock_pins] > 0} {
+  describe $handle worst_reg2reg [find_timing_paths -path_delay max -group_path_count 1 \
+    -from $clock_pins -to [all_registers -data_pins]]
+} else {
+  describe $handle worst_reg2reg {}
+}
 puts $handle "hold_worst_slack_ns [format %.3f [worst_slack -min]]"
 close $handle
 exit
