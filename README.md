@@ -479,8 +479,8 @@ the largest metadata range, then mw_gc_select
 (34,790), mw_jrnl_replay_close (19,555), mw_cmd_write (16,842) and the metadata log
 (`mw_jrnl_log`, 16,732). The eight channel schedulers of mw_die take 14,500 cells each.
 
-The reset check ran on the netlist of mw_top from `make synth` of commit 7373e53 (mapped module by
-module). Earlier, the gate-level checks ran on commit fdbe97e's netlists of mw_wear, mw_csr
+The reset check and the smoke test ran on the netlist of mw_top from `make synth` of commit 7373e53
+(mapped module by module). Earlier, the gate-level checks ran on commit fdbe97e's netlists of mw_wear, mw_csr
 and mw_upd from `make synth UNIT=...`, on the routed netlist of mw_wear from `make pnr` and on the
 flat netlist of mw_top from `make synth` of commit fdbe97e. The checks of that mw_top
 ran in a worktree of commit fdbe97e, so that the testbench matches the netlist, with this tree's
@@ -504,8 +504,11 @@ one or two flops taken out show that the reset check fails. The wall times were 
 The reset check of mw_top took 326 s of wall time (about 3.5 minutes for the Icarus compile and 2
 for the run), 299 s of CPU time and 8.5 GB of memory.
 
-`make gate_top NETLIST=<file>` on the flat netlist of mw_top passed smoke in 150,385 cycles, with
-no RTL in the build beside the package, the netlist and the SRAM macro models:
+`make gate_top` on the netlist of mw_top from `make synth` of commit 7373e53 (mapped module by
+module) passed smoke in 150,270 cycles. Its testbench build took 3,442 s of wall time with two
+compile jobs, Verilator peaked at 19.3 GB, and the run took 518 s. Earlier, on the flat netlist
+of commit fdbe97e, smoke passed in 150,385 cycles, with no RTL in the build beside the package,
+the netlist and the SRAM macro models:
 
 | step | wall time | CPU time | peak memory |
 |---|---|---|---|
@@ -537,7 +540,6 @@ build, so the verdict failed on the missing figure.
 Features not built yet:
 
 - The formal and coverage stages, and a routed `make pnr` result of the top.
-- The smoke test on the synthesized netlist of mw_top has not run on this tree (it takes about 90 minutes and 17 GB). It passed on the flat netlist of commit fdbe97e, and the reset check from X passed on this tree's netlist of commit 7373e53 (Measured results). The smoke test of a netlist of mw_top takes the cell functions from the liberty file, not the PDK's Verilog cell models.
 - The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (16 GiB at full geometry with the 13 to 16 metadata superblocks that a format accepts there). The block has no register for the size of the scratch region, so nothing checks that it holds them.
 
 Targets missed or not shown:
