@@ -45,7 +45,18 @@ export CORNERS   = slow fast
 export LIB_FILES = $(PLATFORM_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(ADDITIONAL_SLOW_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 35
+# A unit of few cells and many ports would get a core at 35% utilization too small for its pins
+# at the placer's pitch of two tracks, or for the power ring. Such a unit is placed on a square
+# die of a given side instead (um), with the same core margin.
+MW_DIE_SIDE_mw_axi_mux   = 520
+MW_DIE_SIDE_mw_die_erase = 160
+MW_DIE_SIDE := $(MW_DIE_SIDE_$(DESIGN_NAME))
+ifneq ($(MW_DIE_SIDE),)
+  export DIE_AREA  = 0 0 $(MW_DIE_SIDE) $(MW_DIE_SIDE)
+  export CORE_AREA = 20 20 $(shell expr $(MW_DIE_SIDE) - 20) $(shell expr $(MW_DIE_SIDE) - 20)
+else
+  export CORE_UTILIZATION ?= 35
+endif
 export PLACE_DENSITY    ?= 0.60
 export CORE_MARGIN       = 20
 export MACRO_PLACE_HALO  = 20 20
