@@ -76,7 +76,8 @@ routed_timing() {
 # Start a netlist from X in Icarus, release reset and add the count of unknown control
 # output bits to a summary. Inputs are held at zero. An output is data when a valid
 # of its name's prefix qualifies it (mask_rsp_o by mask_rsp_valid_o), or when its
-# name ends in _data. An AXI struct port is checked on its valid and ready fields.
+# name ends in _data. An AXI struct port, known by its name or by its type in the
+# RTL, is checked on its valid and ready fields.
 gate_reset() {
   local netlist=$1 summary=$2
   local dir=$work/gate/$name
@@ -88,19 +89,29 @@ gate_reset() {
   rm -rf "$dir"
   mkdir -p "$dir"
 
+  # Find the outputs that the RTL declares as AXI bundles, which the netlist keeps as plain vectors
+  local rtl_file=$root/rtl/$unit.sv
+  [[ -r $rtl_file ]] || rtl_file=/dev/null
+  awk '$1 == "output" && $2 ~ /^(axi|axil|par)_(req|rsp)_t$/ {
+         name = $NF
+         sub(/[,);].*/, "", name)
+         print name
+       }' "$rtl_file" > "$dir/gate_axi_ports.txt"
+
   # List the ports of the unit
   awk -v unit="$unit" -v ports="$dir/gate_ports.svh" -v outputs="$dir/gate_outputs.svh" '
     function kind(name,   stem, prefix) {
       stem = name
       sub(/_o$/, "", stem)
       if (stem ~ /(^|_)(valid|ready)$/) return "control"
-      if (stem ~ /axi/) return "axi"
+      if (stem ~ /axi/ || name in is_axi) return "axi"
       if (stem ~ /_data$/) return "data"
       for (prefix = stem; ; sub(/_[^_]*$/, "", prefix)) {
         if ((prefix "_valid_o") in is_output) return "data"
         if (prefix !~ /_/) return "control"
       }
     }
+    FILENAME ~ /gate_axi_ports/ { is_axi[$1] = 1; next }
     $1 == "module" { inside = ($2 == unit || index($2, unit "(") == 1) }
     inside && ($1 == "input" || $1 == "output") {
       range = ($2 ~ /^\[/) ? $2 " " : ""
@@ -119,7 +130,7 @@ gate_reset() {
       if (count == 0) { print "synth.sh: no output of " unit " in the netlist" > "/dev/stderr"; exit 1 }
       print "localparam int NumOutputs = " count ";" > ports
       for (i = 0; i < count; i++) printf "`GATE_OUTPUT(%d, %s, \"%s\")\n", i, order[i], kind(order[i]) > outputs
-    }' "$netlist" || return 1
+    }' "$dir/gate_axi_ports.txt" "$netlist" || return 1
 
   # Build with the cell and SRAM models
   echo "synth.sh: building the reset check of $unit on $(basename "$netlist")"
@@ -229,6 +240,10 @@ case $step in
     syn/verdict.sh synth "$work/$name.summary"
     ;;
   pnr)
+    # Start the layout afresh, because the flow rebuilds a stage only when its inputs are newer and
+    # would keep the results of an earlier floorplan or repair setting
+    orfs clean_floorplan clean_place clean_cts clean_route clean_finish > "$work/$name.clean.log" 2>&1 \
+      || { tail -30 "$work/$name.clean.log"; exit 1; }
     for stage in synth floorplan place cts route finish; do
       echo "synth.sh: $unit $stage"
       orfs "$stage" > "$work/$name.$stage.log" 2>&1 || { tail -30 "$work/$name.$stage.log"; exit 1; }

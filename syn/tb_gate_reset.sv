@@ -29,24 +29,64 @@ module tb_gate_reset;
     return MaxWidth'((one << width) - 1'b1);
   endfunction
 
-  // Handshake fields of a struct port, chosen by its width
+  // Handshake fields of an AXI struct port or a packed array of them, chosen by its width
   function automatic logic [MaxWidth-1:0] handshake_mask(string name, int width);
     axi_req_t  axi_req = '0;
+    axi_rsp_t  axi_rsp = '0;
     par_req_t  par_req = '0;
+    par_rsp_t  par_rsp = '0;
+    axil_req_t axil_req = '0;
     axil_rsp_t axil_rsp = '0;
-    if (width == $bits(axi_req_t)) begin
-      {axi_req.aw_valid, axi_req.w_valid, axi_req.b_ready, axi_req.ar_valid, axi_req.r_ready} = '1;
-      return MaxWidth'(axi_req);
+    logic [MaxWidth-1:0] element;
+    logic [MaxWidth-1:0] mask;
+    int element_width;
+    int fits = 0;
+
+    // Mark the fields of each bundle
+    {axi_req.aw_valid, axi_req.w_valid, axi_req.b_ready, axi_req.ar_valid, axi_req.r_ready} = '1;
+    {axi_rsp.aw_ready, axi_rsp.w_ready, axi_rsp.b_valid, axi_rsp.ar_ready, axi_rsp.r_valid} = '1;
+    {par_req.aw_valid, par_req.w_valid, par_req.b_ready, par_req.ar_valid, par_req.r_ready} = '1;
+    {par_rsp.aw_ready, par_rsp.w_ready, par_rsp.b_valid, par_rsp.ar_ready, par_rsp.r_valid} = '1;
+    {axil_req.aw_valid, axil_req.w_valid, axil_req.b_ready, axil_req.ar_valid, axil_req.r_ready} = '1;
+    {axil_rsp.aw_ready, axil_rsp.w_ready, axil_rsp.b_valid, axil_rsp.ar_ready, axil_rsp.r_valid} = '1;
+
+    // Pick the one bundle whose width divides the port
+    if (width % $bits(axi_req_t) == 0) begin
+      element = MaxWidth'(axi_req);
+      element_width = $bits(axi_req_t);
+      fits++;
     end
-    if (width == $bits(par_req_t)) begin
-      {par_req.aw_valid, par_req.w_valid, par_req.b_ready, par_req.ar_valid, par_req.r_ready} = '1;
-      return MaxWidth'(par_req);
+    if (width % $bits(axi_rsp_t) == 0) begin
+      element = MaxWidth'(axi_rsp);
+      element_width = $bits(axi_rsp_t);
+      fits++;
     end
-    if (width == $bits(axil_rsp_t)) begin
-      {axil_rsp.aw_ready, axil_rsp.w_ready, axil_rsp.b_valid, axil_rsp.ar_ready, axil_rsp.r_valid} = '1;
-      return MaxWidth'(axil_rsp);
+    if (width % $bits(par_req_t) == 0) begin
+      element = MaxWidth'(par_req);
+      element_width = $bits(par_req_t);
+      fits++;
     end
-    $fatal(1, "gate_reset: no AXI struct of %0d bits for %s", width, name);
+    if (width % $bits(par_rsp_t) == 0) begin
+      element = MaxWidth'(par_rsp);
+      element_width = $bits(par_rsp_t);
+      fits++;
+    end
+    if (width % $bits(axil_req_t) == 0) begin
+      element = MaxWidth'(axil_req);
+      element_width = $bits(axil_req_t);
+      fits++;
+    end
+    if (width % $bits(axil_rsp_t) == 0) begin
+      element = MaxWidth'(axil_rsp);
+      element_width = $bits(axil_rsp_t);
+      fits++;
+    end
+    if (fits != 1) $fatal(1, "gate_reset: %0d AXI structs fit the %0d bits of %s", fits, width, name);
+
+    // Repeat it for every element of an array
+    mask = '0;
+    for (int offset = 0; offset < width; offset += element_width) mask |= element << offset;
+    return mask;
   endfunction
 
   function automatic logic [MaxWidth-1:0] unknown_bits(logic [MaxWidth-1:0] value, int width);
