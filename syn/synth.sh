@@ -243,9 +243,9 @@ case $step in
     syn/verdict.sh synth "$work/$name.summary"
     ;;
   pnr)
-    # Start the layout afresh, because the flow rebuilds a stage only when its inputs are newer and
-    # would keep the results of an earlier floorplan or repair setting
-    orfs clean_floorplan clean_place clean_cts clean_route clean_finish > "$work/$name.clean.log" 2>&1 \
+    # Start the layout afresh from synthesis, because the flow rebuilds a stage only when its input
+    # files are newer and would keep the results of an earlier synthesis, floorplan or repair setting
+    orfs clean_synth clean_floorplan clean_place clean_cts clean_route clean_finish > "$work/$name.clean.log" 2>&1 \
       || { tail -30 "$work/$name.clean.log"; exit 1; }
     for stage in synth floorplan place cts route finish; do
       echo "synth.sh: $unit $stage"
