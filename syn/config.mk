@@ -67,7 +67,8 @@ export PDN_TCL           = $(MW_SYN)/pdn.tcl
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.2
 
-# Reset timing and the hold repair limit, from placement on
+# Reset timing and the hold repair limit, from placement on, and the reset buffers for the
+# clock tree stage
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(MW_SYN)/flow_hooks.tcl
-export PRE_CTS_TCL                      = $(MW_SYN)/flow_hooks.tcl
+export PRE_CTS_TCL                      = $(MW_SYN)/cts_hooks.tcl
 export PRE_GLOBAL_ROUTE_TCL             = $(MW_SYN)/flow_hooks.tcl
