@@ -78,9 +78,10 @@ routed_timing() {
 
 # Start a netlist from X in Icarus, release reset and add the count of unknown control
 # output bits to a summary. Inputs are held at zero. An output is data when a valid
-# of its name's prefix qualifies it (mask_rsp_o by mask_rsp_valid_o), or when its
-# name ends in _data. An AXI struct port, known by its name or by its type in the
-# RTL, is checked on its valid and ready fields.
+# of its name's prefix qualifies it (mask_rsp_o by mask_rsp_valid_o), or a one-bit
+# output named by its prefix (tag_free_tag_o by tag_free_o), when its name ends in
+# _data, or when syn/gate_payload.txt lists it. An AXI struct port, known by its name
+# or by its type in the RTL, is checked on its valid and ready fields.
 gate_reset() {
   local netlist=$1 summary=$2
   local dir=$work/gate/$name
@@ -101,6 +102,9 @@ gate_reset() {
          print name
        }' "$rtl_file" > "$dir/gate_axi_ports.txt"
 
+  # Take the listed payload outputs
+  awk '!/^#/ && NF' "$root/syn/gate_payload.txt" > "$dir/gate_payload.txt"
+
   # List the ports of the unit
   awk -v unit="$unit" -v ports="$dir/gate_ports.svh" -v outputs="$dir/gate_outputs.svh" '
     function kind(name,   stem, prefix) {
@@ -108,13 +112,15 @@ gate_reset() {
       sub(/_o$/, "", stem)
       if (stem ~ /(^|_)(valid|ready)$/) return "control"
       if (stem ~ /axi/ || name in is_axi) return "axi"
-      if (stem ~ /_data$/) return "data"
+      if (stem ~ /_data$/ || name in is_payload) return "data"
       for (prefix = stem; ; sub(/_[^_]*$/, "", prefix)) {
         if ((prefix "_valid_o") in is_output) return "data"
+        if (prefix != stem && (prefix "_o") in is_bit) return "data"
         if (prefix !~ /_/) return "control"
       }
     }
     FILENAME ~ /gate_axi_ports/ { is_axi[$1] = 1; next }
+    FILENAME ~ /gate_payload/ { if ($1 == unit) is_payload[$2 "_o"] = 1; next }
     $1 == "module" { inside = ($2 == unit || index($2, unit "(") == 1) }
     inside && ($1 == "input" || $1 == "output") {
       range = ($2 ~ /^\[/) ? $2 " " : ""
@@ -123,6 +129,7 @@ gate_reset() {
       if ($1 == "output") {
         order[count++] = name
         is_output[name] = 1
+        if (range == "") is_bit[name] = 1
         print "wire " range name ";" > ports
       } else if (name != "clk_i" && name != "rst_ni") {
         print "wire " range name " = " "\x27" "0;" > ports
@@ -133,7 +140,7 @@ gate_reset() {
       if (count == 0) { print "synth.sh: no output of " unit " in the netlist" > "/dev/stderr"; exit 1 }
       print "localparam int NumOutputs = " count ";" > ports
       for (i = 0; i < count; i++) printf "`GATE_OUTPUT(%d, %s, \"%s\")\n", i, order[i], kind(order[i]) > outputs
-    }' "$dir/gate_axi_ports.txt" "$netlist" || return 1
+    }' "$dir/gate_axi_ports.txt" "$dir/gate_payload.txt" "$netlist" || return 1
 
   # Build with the cell and SRAM models
   echo "synth.sh: building the reset check of $unit on $(basename "$netlist")"
