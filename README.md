@@ -441,7 +441,9 @@ resizer's design repair on an unplaced floorplan (`syn/sta.tcl`). Every RAM wrap
 bits maps to SG13G2 SRAM macros. The flow keeps the module hierarchy through technology mapping
 (`SYNTH_HIERARCHICAL = 1`), so ABC maps each module on its own, and the timing links the whole
 netlist and times every path across module boundaries. The figures below are from commit 7373e53,
-whose RTL is that of commit 6d6a7be:
+whose RTL is that of commit 6d6a7be. `make synth` of mw_top on commit 0bd3e4f, where the slot
+count of the mount's need table became a parameter, gave the same figures, and so did its reset
+check from X (with the payload rules of commit 5b176e7).
 
 | design | cells | macros | area | worst setup slack | worst path | make target |
 |---|---|---|---|---|---|---|
