@@ -3,9 +3,9 @@
 module mw_jrnl_mount_need
   import mw_pkg::*;
 #(
+    parameter  int unsigned Slots          = 33,
     localparam int unsigned ItemCountWidth = 24,
-    localparam int unsigned Slots = 33,
-    localparam int unsigned PosWidth = 6
+    localparam int unsigned PosWidth       = $clog2(Slots + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,6 +52,11 @@ module mw_jrnl_mount_need
 );
 
   `include "mw_assert.svh"
+
+  // Check the size, because the walks step one-hot copies from slot 1
+  if (Slots < 2) begin : g_bad_slots
+    $error("mw_jrnl_mount_need: Slots must be at least 2");
+  end
 
   localparam int unsigned LineDepth = 3;
 
@@ -187,7 +192,7 @@ module mw_jrnl_mount_need
   logic [    PosWidth-1:0] walk_pos;
 
   // Read the walked slot through its one-hot copy, because the slot count
-  // alone would fan out to every bit of three 33-way selects
+  // alone would fan out to every bit of three slot-wide selects
   always_comb begin
     walk_seen = 1'b0;
     walk_low  = '0;
@@ -530,8 +535,8 @@ module mw_jrnl_mount_need
   assign walk_next = (walk_q == PosWidth'(Slots - 1)) ? walk_q : walk_q + 1'b1;
 
   // Read the tables through one-hot copies of the next walk position and of
-  // the first position to emit, because the 6-bit positions would fan out to
-  // every bit of the 33-way selects
+  // the first position to emit, because the binary positions would fan out to
+  // every bit of the slot-wide selects
   always_comb begin
     next_value = '0;
     next_count = '0;
@@ -595,10 +600,10 @@ module mw_jrnl_mount_need
   end
 
   // Give every slot its own registered load flags, decoded from the next step
-  // and walk position. A single step decode would reach all 1,584 value and
-  // count bits, a net that the flow does not buffer in the larger units.
-  // Each value flag also clears itself, so that synthesis cannot merge the 33
-  // equal registers into one. NdValue never lasts two cycles, so the flag
+  // and walk position. A single step decode would reach every value and count
+  // bit (1,584 at 33 slots), a net that the flow does not buffer in the larger
+  // units. Each value flag also clears itself, so that synthesis cannot merge
+  // the equal registers into one. NdValue never lasts two cycles, so the flag
   // still follows the step exactly.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -650,8 +655,8 @@ module mw_jrnl_mount_need
   end
 
   // Position order of the values: the value of position p sits at index p.
-  // Read each value one step ahead into walk_value_q, because the 33-way read
-  // in front of the compare does not fit in the cycle.
+  // Read each value one step ahead into walk_value_q, because the slot-wide
+  // read in front of the compare does not fit in the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_value_q <= '0;
