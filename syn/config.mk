@@ -22,6 +22,9 @@ export SDC_FILE             = $(MW_SYN)/constraint.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+# Keep the module hierarchy through mapping. ABC buffers each netlist that it maps for the
+# wire-load model of that netlist's area, which for a flat mw_top is the largest in the library.
+export SYNTH_HIERARCHICAL = 1
 
 # SRAM macros that the RAM wrappers can select
 MW_MACROS = RM_IHPSG13_1P_64x64_c2_bm_bist \
@@ -45,7 +48,18 @@ export CORNERS   = slow fast
 export LIB_FILES = $(PLATFORM_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(ADDITIONAL_SLOW_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION ?= 35
+# A unit of few cells and many ports would get a core at 35% utilization too small for its pins
+# at the placer's pitch of two tracks, or for the power ring. Such a unit is placed on a square
+# die of a given side instead (um), with the same core margin.
+MW_DIE_SIDE_mw_axi_mux   = 520
+MW_DIE_SIDE_mw_die_erase = 160
+MW_DIE_SIDE := $(MW_DIE_SIDE_$(DESIGN_NAME))
+ifneq ($(MW_DIE_SIDE),)
+  export DIE_AREA  = 0 0 $(MW_DIE_SIDE) $(MW_DIE_SIDE)
+  export CORE_AREA = 20 20 $(shell expr $(MW_DIE_SIDE) - 20) $(shell expr $(MW_DIE_SIDE) - 20)
+else
+  export CORE_UTILIZATION ?= 35
+endif
 export PLACE_DENSITY    ?= 0.60
 export CORE_MARGIN       = 20
 export MACRO_PLACE_HALO  = 20 20
@@ -53,7 +67,8 @@ export PDN_TCL           = $(MW_SYN)/pdn.tcl
 export TNS_END_PERCENT   = 100
 export HOLD_SLACK_MARGIN = 0.2
 
-# Reset timing and the hold repair limit, from placement on
+# Reset timing and the hold repair limit, from placement on, and the reset buffers for the
+# clock tree stage
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(MW_SYN)/flow_hooks.tcl
-export PRE_CTS_TCL                      = $(MW_SYN)/flow_hooks.tcl
+export PRE_CTS_TCL                      = $(MW_SYN)/cts_hooks.tcl
 export PRE_GLOBAL_ROUTE_TCL             = $(MW_SYN)/flow_hooks.tcl
