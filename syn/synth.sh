@@ -233,7 +233,10 @@ gate_top() {
   # Run smoke with a wall-clock limit for gate-level speed, which is about 200 cycles a
   # second with three unit netlists on a loaded machine
   echo "synth.sh: smoke test of the top testbench with ${modules[*]} from the netlist"
-  TOP_FILES=$dir/files.f TOP_VFLAGS="+define+MW_NETLIST +define+FUNCTIONAL -y $sram -Wno-SPECIFYIGN" \
+  # A netlist keeps no parameters, so the build drops the values that the RTL passes to a replaced
+  # module (PINNOTFOUND). Its layout synthesized it at its defaults, which every instance of a
+  # module laid out at full size in syn/layouts.txt also takes.
+  TOP_FILES=$dir/files.f TOP_VFLAGS="+define+MW_NETLIST +define+FUNCTIONAL -y $sram -Wno-SPECIFYIGN -Wno-PINNOTFOUND" \
     WALL_LIMIT=${WALL_LIMIT:-14400} JOBS=${JOBS:-2} \
     scripts/run_top_tests.sh "$dir" dv/tests/top_tests.txt smoke || true
   [[ -s $dir/top/results.txt ]] || { echo "synth.sh: the smoke test gave no result" >&2; return 1; }

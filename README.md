@@ -90,7 +90,7 @@ make ci
 | `make measure` | the top-level tests that measure targets, including runs of `dv/tests/regress.txt` (outside CI) |
 | `make model` | the Murphi protocol models, about 5 minutes (outside CI, needs `apt-get install rumur`) |
 | `make synth [UNIT=<module>]` | OpenROAD flow synthesis of mw_top or one module, each module mapped on its own, timed at the slow corner (outside CI, needs `$FLOW_HOME` and `$PDK_ROOT`) |
-| `make pnr UNIT=<module>` | place and route of one unit, timed at the slow and fast corners, then the two gate-level checks on the routed netlist (outside CI) |
+| `make pnr [UNIT=<module> [PARAMS="Name=value ..."]]` | the layouts of `syn/layouts.txt`, or one module's, each timed at the slow and fast corners after routing and followed by the two gate-level checks on its routed netlist (outside CI, Layouts) |
 | `make gate_reset UNIT=<module> [NETLIST=<file>]` | the reset check from X in Icarus on the netlist of `make synth UNIT=<module>` (outside CI, needs Icarus Verilog 13) |
 | `make gate_top [UNIT="<module> ..."] [NETLIST=<file>]` | the smoke test of the top testbench on the netlist of mw_top, or on the RTL top with the named units' netlists (outside CI) |
 
@@ -263,6 +263,45 @@ waiting 300,000 cycles before `+TIMEOUT`, which leaves room for the cut, the mou
 read-back (at most 200,380 cycles in cut_sweep_1 to 13). A sweep that still fails its
 precondition prints PART_FREE and GC_START of each partition.
 
+### Layouts
+
+`make pnr` lays out every line of `syn/layouts.txt` with the stock OpenROAD flow, from one config
+(`syn/config.mk`) and one SDC (`syn/constraint.sdc`). Each layout starts afresh from synthesis
+and runs floorplan, placement, clock tree, global and detailed routing and the final stage. The
+routed design is then timed with its extracted parasitics at the slow and fast corners
+(`syn/signoff.tcl`), and its netlist goes through the two gate-level checks below. The verdict
+(`syn/verdict.sh`) fails on a router DRC violation, an unrouted net, negative setup or hold slack
+at either corner, a control output at X after reset, a failed smoke test or a missing figure.
+Plain `make pnr` fails unless every layout passed, and writes the verdicts to
+`build/syn/layouts.summary`. `LAYOUT_JOBS=n` runs n layouts side by side and divides the cores
+among them. `make pnr UNIT=<module> [PARAMS="Name=value ..."]` lays out one module.
+
+A unit of up to 40,000 cells in synthesis (with the module hierarchy kept) is laid out whole:
+mw_wear, mw_csr, mw_upd, mw_blk, mw_par, mw_mapc, mw_jrnl_replay, mw_die_erase, mw_axi_mux and
+mw_axi_slice. mw_cmd, mw_alloc, mw_gc, mw_die and mw_jrnl are larger and are laid out as their
+parts. mw_die is taken as one of its eight identical channel schedulers (mw_die_chan), and the
+mount's need table at 9 of its 33 slots (`mw_jrnl_mount_need Slots=9`, 23,296 cells against
+139,218 at full size), the only layout at reduced size. A line with parameters also carries a
+value that the design sets (`mw_jrnl_append FifoDepth=32`). The smoke test needs the full-size
+ports of the top, so a line with parameters skips it and the verdict prints it as `SKIP`.
+
+The own logic of the units that are laid out as parts is in no layout, and only `make synth`
+times it. In the synthesis of mw_top these are:
+
+| module | cells | also left out |
+|---|---|---|
+| mw_die | 10,691 | five round-robin arbiters (310 cells) and the program queue RAM (2 macros) |
+| mw_gc | 5,582 | the two port arbiters (`mw_gc_share`, 255 cells) |
+| mw_jrnl_mount | 4,750 | |
+| mw_alloc | 2,929 | |
+| mw_cmd | 879 | the context RAM (4 macros) |
+| mw_jrnl | 433 | the mount's read FIFO (1,093 cells) |
+| mw_top | 550 | the metadata write slice (`u_meta_slice`, 2,355 cells) and the power-fail synchronizer |
+
+A whole run of `make pnr` takes many hours. About 30,000 cells route in an hour on 8 cores, and a
+unit with SRAM macros spends much of its detailed routing on the macros' pins (mw_wear, 1,664
+cells and two macros, took 32 minutes on 2 cores).
+
 ### Gate-level checks
 
 Two checks run on a gate-level netlist with the SG13G2 cell models and the SRAM macro models of
@@ -280,14 +319,16 @@ list from the netlist, so you can run it on any unit with `make gate_reset UNIT=
 
 Payload outputs are not counted, because the specification gives them no meaning while their
 valid is low. The payload bits at X are printed as `gate_reset_data` for information. The check
-sorts the outputs by name:
+sorts the outputs by name, and by type where the RTL declares an AXI bundle:
 
 | output | class |
 |---|---|
 | a name ending in `_valid_o` or `_ready_o` | control |
-| a name that contains `axi` (an AXI struct) | control in its valid and ready fields, payload in the rest |
+| a name that contains `axi`, or an output of an AXI, AXI4-Lite or parity bundle type in the RTL | control in its valid and ready fields, payload in the rest |
 | a name ending in `_data_o` | payload |
 | a name whose prefix has an output `<prefix>_valid_o` (`mask_rsp_o`, `info_req_sb_o`, `mapc_req_o`) | payload |
+| a name whose prefix is a one-bit output `<prefix>_o` (`tag_free_tag_o` of `tag_free_o`) | payload |
+| an output listed in `syn/gate_payload.txt` with what qualifies it | payload |
 | every other output (`cfg_o`, `idle_o`, `irq_o`, counts and status) | control |
 
 The smoke test on a netlist (`make gate_top`) builds the top testbench with Verilator and a
@@ -541,7 +582,7 @@ build, so the verdict failed on the missing figure.
 
 Features not built yet:
 
-- The formal and coverage stages, and a routed `make pnr` result of the top.
+- The formal and coverage stages, and a layout of mw_top as one design (`make pnr` takes it unit by unit, Layouts).
 - The journal slots of the recovery directory take up to 2^W_max × 8 bytes of scratch DRAM (16 GiB at full geometry with the 13 to 16 metadata superblocks that a format accepts there). The block has no register for the size of the scratch region, so nothing checks that it holds them.
 
 Targets missed or not shown:
