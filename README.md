@@ -210,7 +210,13 @@ known and new failures.
 `make regress` starts its shortest tests first (`ORDER=shortest` of
 `scripts/run_top_tests.sh`), so that a run stopped early has finished as many tests as it could.
 
-The last `make regress` ran on a copy of commit ada962e (2026-12-24), with two jobs at low
+The last `make regress` ran on a copy of commit 7373e53 (2027-01-04), whose RTL is that of
+commit 6d6a7be, with one job at low priority beside synthesis and layout runs, and was stopped
+after 5 h 10 min with 102 of its 259 runs finished, shortest first: 101 passed and ml2_run1_1
+failed, a listed known failure. The stop cut off cut_sweep_18 and cut_sweep_8, which the log
+reports as failed without a figure. The long runs were not reached.
+
+The run before it ran on a copy of commit ada962e (2026-12-24), with two jobs at low
 priority beside the development work, and was stopped after 1 h 47 min with 129 of its 247 runs
 finished, shortest first: 126 passed and 3 failed. cut_meta_fail_17 and cut_meta_fail_36 failed
 on the units that a metadata block retired by a failed program keeps after the log reclaimed the
@@ -573,10 +579,45 @@ this netlist (about 21 hours).
 and smoke passed in 150,299 cycles (1,811 s of CPU time, about 80 cycles a second, against 11 s
 for the RTL). The testbench build took 4,895 s of wall time with three compile jobs.
 
-`make pnr UNIT=mw_wear` (commit 3f279fd) routed the unit with no router DRC violation. Its
-worst setup and hold slack were +0.54 ns and +0.48 ns at the slow corner and +4.02 ns and
-+0.20 ns at the fast corner. Its reset check passed, but its smoke test was stopped during the
-build, so the verdict failed on the missing figure.
+Each layout below is one run of `make pnr UNIT=<module>` (Layouts) on this tree, with two to four
+of them side by side on 2 cores each beside other work. Every run below used the module hierarchy
+kept through synthesis, except where marked flat. The flow hooks changed twice during these
+runs: commit 79eca7d upsized the reset buffers before the clock tree, and commit f7343f0 calls
+hold repair again while hold slack stays below its margin. A run on a commit before f7343f0 was
+not repeated after those changes. Commit 232220f, the last change to the flow, builds the smoke
+test without the parameter values that the RTL passes to the replaced module, after the first
+run of mw_axi_mux failed to build there. The runs of commit 05b45e6 were not repeated after it,
+and none of their modules gets parameter values in the RTL.
+
+| layout | commit | cells | macros | slow setup / hold | fast setup / hold | DRC | reset check | smoke | verdict |
+|---|---|---|---|---|---|---|---|---|---|
+| mw_wear | f7343f0 | 1,664 | 2 | +0.685 / +0.475 ns | +4.759 / +0.193 ns | 0 | 0 | passed | passed |
+| mw_die_erase | f7343f0 | 74 | 0 | +3.117 / +0.534 ns | +4.989 / +0.222 ns | 0 | 0 | passed | passed |
+| mw_axi_slice | f7343f0 | 2,282 | 0 | +6.832 / +0.486 ns | +9.325 / +0.198 ns | 0 | 0 | passed | passed |
+| mw_axi_mux | 232220f | 1,106 | 0 | +1.245 / +0.444 ns | +4.232 / +0.188 ns | 0 | 0 | passed | passed |
+| mw_cmd_cq | 05b45e6 | 1,096 | 0 | +3.174 / +0.468 ns | +5.019 / +0.193 ns | 0 | 0 | passed | passed |
+| mw_cmd_flush | 05b45e6 | 4,514 | 0 | +6.931 / +0.466 ns | +9.331 / +0.192 ns | 0 | 0 | passed | passed |
+| mw_alloc_stripe (no clock port) | 05b45e6 | 1,132 | 0 | +0.452 / +0.509 ns | +3.965 / +0.204 ns | 0 | 0 | passed | passed |
+| mw_gc_erase | 05b45e6 | 2,385 | 0 | +6.489 / +0.481 ns | +9.219 / +0.197 ns | 0 | 0 | passed | passed |
+| mw_jrnl_fmt | 05b45e6 | 3,316 | 0 | +3.226 / +0.486 ns | +5.058 / +0.201 ns | 0 | 0 | passed | passed |
+| mw_jrnl_mount_cfg | 05b45e6 | 4,898 | 0 | +1.955 / +0.473 ns | +7.350 / +0.189 ns | 0 | 0 | passed | passed |
+
+The layouts that had not passed on this tree when it was last measured:
+
+| layout | commit | what happened |
+|---|---|---|
+| mw_upd | 53b68d8 | routed with +3.267 / +0.461 ns at the slow corner and +5.043 / +0.190 ns at the fast corner, reset check 0 and smoke passed, but a stopped second route overwrote its route log, so the verdict failed on the missing DRC figure. Its DRC report was empty |
+| mw_par | 79eca7d | global routing did not converge (Known issues) |
+| mw_csr | f7343f0 | stopped in detailed routing after its first pass, at 24,251 violations |
+| mw_jrnl_replay | 05ec8e3 | still in its first pass of detailed routing (39,070 violations at 80%) when it was stopped after 3 h 40 min |
+| mw_cmd_read, mw_jrnl_mount_dir | 05b45e6 | stopped in routing and at the clock tree |
+| mw_alloc_intake | c10f462, flat | stopped in detailed routing, which started at 3,649 violations on a die too small for its 863 pins |
+
+Of the 39 lines of `syn/layouts.txt`, the rest were not laid out on this tree. Before synthesis
+kept the module hierarchy (commit c10f462, flat), mw_mapc_word, mw_jrnl_fmt, mw_gc_erase and
+mw_jrnl_replay_dir (with `AnsDepth=64`, no longer a line) passed, and mw_cmd_cq, mw_cmd_flush and
+mw_mapc_front routed with no negative slack and no DRC violation but failed the reset check on
+strobe-qualified payload outputs that the rules of commit 5b176e7 now take as payload.
 
 ## Known issues
 
@@ -587,6 +628,11 @@ Features not built yet:
 
 Targets missed or not shown:
 
+- `make pnr` does not pass. Of the 39 layouts of `syn/layouts.txt`, 10 passed on this tree (Measured results), mw_par fails in global routing, and the rest did not finish or were not run in the time of this release, among them every part of mw_jrnl, mw_gc_seq, mw_alloc_slots, mw_cmd_write and mw_die_chan. A whole run takes many hours.
+- mw_par does not route. Global routing of its 4.1 mm die did not converge, and its overflow grew from 40,349 to 46,148 between the fifth and tenth extra iteration, mostly horizontal around the column of eight two-port macros at its left edge and the row of 2048 x 64 macros at its bottom, which the flow places 40 µm apart. Wider macro halos or channels were not tried.
+- Seven parts have more pins than the edge of the die that 35% utilization gives them and need a die of a given side, as mw_axi_mux and mw_die_erase have: mw_alloc_intake (863 pins, which started detailed routing with 3,649 violations on a 197 µm die), mw_cmd_decode (1,380), mw_cmd_fetch (1,301), mw_gc_lost (1,350), mw_jrnl_append (2,546), mw_jrnl_mount_axi (1,546) and mw_jrnl_mount_clear (1,221). None has a die side yet, and none but mw_alloc_intake was laid out.
+- A line of `syn/layouts.txt` with parameters skips the smoke test, also where the parameters are the design's own (`mw_jrnl_append FifoDepth=32`).
+- The own logic of mw_cmd, mw_alloc, mw_gc, mw_die, mw_jrnl, mw_jrnl_mount and mw_top is in no layout (Layouts), and the mount's need table is laid out at 9 of its 33 slots.
 - Standard cells (400,000 for the whole mw_top). `make synth` of commit 7373e53 reads 862,316 cells and 111 macros (30.96 mm²), and 1,302,146 when the same RTL is mapped flat. The mount's two need tables take 277,950 of them, mw_gc_select 34,790 and the eight channel schedulers of mw_die about 116,000 (Synthesis). The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz mapped flat. `make synth` of commit 7373e53 meets 64 MHz at the slow corner in mw_top (+3.354 ns, no failing endpoint) and in every unit, the tightest being mw_alloc (+0.054 ns, from `cfg_i` to the stream's empty push flags), with the module hierarchy kept through mapping (Synthesis). The plan's timing budget names the flat mw_top. Mapped flat, the same RTL reads -26.607 ns with 16,229 failing endpoints, on nets of fanout up to 318 that the repair before timing leaves with slews of up to 20 ns, and why it leaves them was not found. Hold slack before placement is -0.705 ns at an SRAM macro, and only `make pnr` times hold. No placement of mw_top as one design was run.
 - CI time (20 minutes on 8 cores): the last check run took 1,881 s (31 min) on 8 idle cores with 14,382 s of CPU time, so the aim is missed by about 11 minutes. On 2 cores it would take about 120 minutes, at CI's 120-minute limit, so a two-core machine may not finish it. The run before it, on commit 93209d6 with 140 top-level tests, took 1,600 s and 11,116 s. Part of the rise is this machine's speed on the day: run side by side today, gc_greedy_order took 267 s of CPU on a build of commit ada962e and 281 s on this tree, against 211 s when its time was recorded, and mount_full_map 270 s on both, against 197 s. The tests added to CI (lostdie_log_1 and 2, jcost_flush_1, hold2_pair_fail_1, cut_meta_fail_17 and 36) add about 750 s. The channel model's functions as class methods (9 to 14% off each top-level test measured) and the top-level build options (273 s of CPU against 401 s) paid for the seven tests that this release added to CI, and the register recovery step that now runs only while the port is held saved 2 to 4% more in runs beside other work. The top-level tests take about 85% of the CPU time of CI, and a profile of overlap puts a third of it in mw_die (its 32 read queues alone 12%) and 14% in mw_jrnl, most of which Verilator evaluates every cycle whether or not the unit is busy. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
