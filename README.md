@@ -628,7 +628,7 @@ Features not built yet:
 
 Targets missed or not shown:
 
-- `make pnr` does not pass. Of the 39 layouts of `syn/layouts.txt`, 10 passed on this tree (Measured results), mw_par fails in global routing, and the rest did not finish or were not run in the time of this release, among them every part of mw_jrnl, mw_gc_seq, mw_alloc_slots, mw_cmd_write and mw_die_chan. A whole run takes many hours.
+- `make pnr` does not pass. Of the 39 layouts of `syn/layouts.txt`, 10 passed on this tree (Measured results), mw_par fails in global routing, and the rest did not finish or were not run in the time of this release, among them mw_csr, mw_blk, mw_mapc, mw_jrnl_replay, mw_jrnl_meta, mw_jrnl_mount_need, mw_gc_seq, mw_alloc_slots, mw_cmd_write and mw_die_chan. mw_upd routed with every figure met, but its verdict failed on a route log overwritten by a stopped rerun. A whole run takes many hours.
 - mw_par does not route. Global routing of its 4.1 mm die did not converge, and its overflow grew from 40,349 to 46,148 between the fifth and tenth extra iteration, mostly horizontal around the column of eight two-port macros at its left edge and the row of 2048 x 64 macros at its bottom, which the flow places 40 µm apart. Wider macro halos or channels were not tried.
 - Seven parts have more pins than the edge of the die that 35% utilization gives them and need a die of a given side, as mw_axi_mux and mw_die_erase have: mw_alloc_intake (863 pins, which started detailed routing with 3,649 violations on a 197 µm die), mw_cmd_decode (1,380), mw_cmd_fetch (1,301), mw_gc_lost (1,350), mw_jrnl_append (2,546), mw_jrnl_mount_axi (1,546) and mw_jrnl_mount_clear (1,221). None has a die side yet, and none but mw_alloc_intake was laid out.
 - A line of `syn/layouts.txt` with parameters skips the smoke test, also where the parameters are the design's own (`mw_jrnl_append FifoDepth=32`).
