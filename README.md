@@ -286,8 +286,8 @@ A unit of up to 40,000 cells in synthesis (with the module hierarchy kept) is la
 mw_wear, mw_csr, mw_upd, mw_blk, mw_par, mw_mapc, mw_jrnl_replay, mw_die_erase, mw_axi_mux and
 mw_axi_slice. mw_cmd, mw_alloc, mw_gc, mw_die and mw_jrnl are larger and are laid out as their
 parts. mw_die is taken as one of its eight identical channel schedulers (mw_die_chan), and the
-mount's need table at 9 of its 33 slots (`mw_jrnl_mount_need Slots=9`, 23,296 cells against
-139,218 at full size), the only layout at reduced size. A line with parameters also carries a
+mount's need table at 9 of its 33 slots (`mw_jrnl_mount_need Slots=9`, 23,296 cells in a flat
+synthesis against 139,218 at full size in mw_top), the only layout at reduced size. A line with parameters also carries a
 value that the design sets (`mw_jrnl_append FifoDepth=32`). The smoke test needs the full-size
 ports of the top, so a line with parameters skips it and the verdict prints it as `SKIP`.
 
