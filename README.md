@@ -634,7 +634,7 @@ Targets missed or not shown:
 - The own logic of mw_cmd, mw_alloc, mw_gc, mw_die, mw_jrnl, mw_jrnl_mount and mw_top is in no layout (Layouts), and the mount's need table is laid out at 9 of its 33 slots.
 - Standard cells (400,000 for the whole mw_top). `make synth` of commit 7373e53 reads 862,316 cells and 111 macros (30.96 mm²), and 1,302,146 when the same RTL is mapped flat. The mount's two need tables take 277,950 of them, mw_gc_select 34,790 and the eight channel schedulers of mw_die about 116,000 (Synthesis). The largest remaining parts are set by the plan (the cost-benefit scan's four multiply lanes for four entries a cycle, mw_cmd's range table for eight overlap entries a cycle) or by mw_cmd's per-tag unit counters, which five event sources can count down in one cycle. What stays in flops is mostly below the 4,096-bit macro threshold of the RAM wrappers or read several entries a cycle (compare keys, per-tag counters, OOB-wide channel FIFOs, the cost-benefit scan's four lanes).
 - Timing at 64 MHz mapped flat. `make synth` of commit 7373e53 meets 64 MHz at the slow corner in mw_top (+3.354 ns, no failing endpoint) and in every unit, the tightest being mw_alloc (+0.054 ns, from `cfg_i` to the stream's empty push flags), with the module hierarchy kept through mapping (Synthesis). The plan's timing budget names the flat mw_top. Mapped flat, the same RTL reads -26.607 ns with 16,229 failing endpoints, on nets of fanout up to 318 that the repair before timing leaves with slews of up to 20 ns, and why it leaves them was not found. Hold slack before placement is -0.705 ns at an SRAM macro, and only `make pnr` times hold. No placement of mw_top as one design was run.
-- CI time (20 minutes on 8 cores): the last check run took 2,051 s (34 min) on 8 idle cores with 16,288 s of CPU time, so the aim is missed by about 14 minutes. On 2 cores it would take about 136 minutes, beyond CI's 120-minute limit, so a two-core machine would not finish it. The check run of commit 49a7676 took 1,881 s and 14,382 s with the same tests, so part of the rise is the machine's speed on the day. The run before it, on commit 93209d6 with 140 top-level tests, took 1,600 s and 11,116 s. Part of the rise is this machine's speed on the day: run side by side today, gc_greedy_order took 267 s of CPU on a build of commit ada962e and 281 s on this tree, against 211 s when its time was recorded, and mount_full_map 270 s on both, against 197 s. The tests added to CI (lostdie_log_1 and 2, jcost_flush_1, hold2_pair_fail_1, cut_meta_fail_17 and 36) add about 750 s. The channel model's functions as class methods (9 to 14% off each top-level test measured) and the top-level build options (273 s of CPU against 401 s) paid for the seven tests that this release added to CI, and the register recovery step that now runs only while the port is held saved 2 to 4% more in runs beside other work. The top-level tests take about 85% of the CPU time of CI, and a profile of overlap puts a third of it in mw_die (its 32 read queues alone 12%) and 14% in mw_jrnl, most of which Verilator evaluates every cycle whether or not the unit is busy. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
+- CI time (20 minutes on 8 cores): the last check run took 2,051 s (34 min) on 8 idle cores with 16,288 s of CPU time, so the aim is missed by about 14 minutes. On 2 cores it would take about 136 minutes, beyond CI's 120-minute limit, so a two-core machine would not finish it. The check run of commit 49a7676 took 1,881 s and 14,382 s with the same test lists, and the cause of the rise was not measured. The run before it, on commit 93209d6 with 140 top-level tests, took 1,600 s and 11,116 s. Part of the rise is this machine's speed on the day: run side by side today, gc_greedy_order took 267 s of CPU on a build of commit ada962e and 281 s on this tree, against 211 s when its time was recorded, and mount_full_map 270 s on both, against 197 s. The tests added to CI (lostdie_log_1 and 2, jcost_flush_1, hold2_pair_fail_1, cut_meta_fail_17 and 36) add about 750 s. The channel model's functions as class methods (9 to 14% off each top-level test measured) and the top-level build options (273 s of CPU against 401 s) paid for the seven tests that this release added to CI, and the register recovery step that now runs only while the port is held saved 2 to 4% more in runs beside other work. The top-level tests take about 85% of the CPU time of CI, and a profile of overlap puts a third of it in mw_die (its 32 read queues alone 12%) and 14% in mw_jrnl, most of which Verilator evaluates every cycle whether or not the unit is busy. cut_sweep_3 took the same CPU time (94 s) with the testbench built at `-O2` as at `-O1`, 5% more with the model verilated at `-O3`, and a build for profile-guided optimization stops GCC 12 with an internal compiler error in Vtb_top.cpp.
 - The free-space wait at 7% OP (2,000 cycles). The space bound refuses 7% at the requirements' small geometry, so the short runs use the lowest OP_PCT it accepts: pacing_r8_wait reads STAT_WAIT_MAX 65,535 cycles, the counter's limit, at 60 superblocks of 16 pages and 18% (28,811 on an earlier tree, and 65,535 on commit 4d72109 before the pacing hold was registered), streams_r4_wait 55,140 and 61,157. The run at the stated condition, pacing_r8_wait_long (344 superblocks of 25 pages over two single-die channels at 7%, die times scaled by 2/32), fills at about 179 cycles a unit because the parity master reads every data unit, so the fill alone is about 17 M cycles and the two write-overs add well over 100 M. Its run without write-overs stopped in the fill at the metadata log's a_seal_room assertion, which this release fixed (jrnl_log unit test). It was not run again.
 - The array program rate while GC copies (one unit per 164 cycles). gc_copy_rate_32 reads one unit per 514.1 cycles at 32 dies with full die times (victims at 64.4% valid, PAD_TIMEOUT 16,384), with the dies busy 52.8% of the time, because its 4 KiB host writes on 64 tags arrive only about one per 1,340 cycles.
 
