@@ -102,9 +102,6 @@ gate_reset() {
          print name
        }' "$rtl_file" > "$dir/gate_axi_ports.txt"
 
-  # Take the listed payload outputs
-  awk '!/^#/ && NF' "$root/syn/gate_payload.txt" > "$dir/gate_payload.txt"
-
   # List the ports of the unit
   awk -v unit="$unit" -v ports="$dir/gate_ports.svh" -v outputs="$dir/gate_outputs.svh" '
     function kind(name,   stem, prefix) {
@@ -140,7 +137,7 @@ gate_reset() {
       if (count == 0) { print "synth.sh: no output of " unit " in the netlist" > "/dev/stderr"; exit 1 }
       print "localparam int NumOutputs = " count ";" > ports
       for (i = 0; i < count; i++) printf "`GATE_OUTPUT(%d, %s, \"%s\")\n", i, order[i], kind(order[i]) > outputs
-    }' "$dir/gate_axi_ports.txt" "$dir/gate_payload.txt" "$netlist" || return 1
+    }' "$dir/gate_axi_ports.txt" "$root/syn/gate_payload.txt" "$netlist" || return 1
 
   # Build with the cell and SRAM models
   echo "synth.sh: building the reset check of $unit on $(basename "$netlist")"
